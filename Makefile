@@ -1,0 +1,81 @@
+# Maribo-NVMe build, lint and test
+
+SHELL := bash
+ROOT := $(abspath .)
+BUILD_DIR ?= $(ROOT)/build
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+JOBS ?= $(shell nproc)
+
+BUILDS := pf sriov
+RTL_LIST = rtl/top/mbo_nvme_$(1).f
+MODEL_LIST := rtl/common/asap7/asap7_models.f
+LINT_WAIVERS := rtl/lint/waivers.vlt
+
+# Simulation flags shared by every testbench
+SIM_FLAGS := --binary --timing --assert -Wall -Wno-fatal -j $(JOBS) \
+	--x-assign unique --x-initial unique -O2 \
+	-CFLAGS -O1 -CFLAGS -fno-strict-aliasing
+
+.PHONY: all lint elab test model clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+all: lint elab test
+
+# Lint each shipped build with Verilator and slang
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	@echo "lint: verilator $*"
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -F $(call RTL_LIST,$*) --top-module mbo_nvme_$*
+	@echo "lint: slang $*"
+	$(SLANG) --quiet -F $(call RTL_LIST,$*) --top mbo_nvme_$*
+
+# Elaborate each build in Yosys and fail on latches, loops and bad drivers
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@mkdir -p $(BUILD_DIR)/elab
+	@echo "elab: yosys $*"
+	TMPDIR=/tmp MBO_BUILD=$* MBO_ROOT=$(ROOT) $(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -c syn/elab.tcl
+	@echo "elab: $* clean"
+
+# Unit and top-level test fragments
+UNIT_TESTS :=
+TOP_TESTS :=
+TOP_TESTS_RANDINIT :=
+-include dv/unit/common/Makefile.inc
+-include $(wildcard dv/unit/*/unit.mk)
+-include dv/tb/tb.mk
+-include dv/tests/tests.mk
+-include model/model.mk
+
+define unit_rule
+$(BUILD_DIR)/unit/$(1)/V$$($(1)_TOP): $$($(1)_SRCS)
+	@mkdir -p $(BUILD_DIR)/unit/$(1)
+	$(VERILATOR) $(SIM_FLAGS) --top-module $$($(1)_TOP) -Mdir $(BUILD_DIR)/unit/$(1) \
+		-o V$$($(1)_TOP) $$($(1)_SRCS) > $(BUILD_DIR)/unit/$(1)/build.log 2>&1 || \
+		(tail -n 30 $(BUILD_DIR)/unit/$(1)/build.log; exit 1)
+endef
+$(foreach t,$(UNIT_TESTS),$(eval $(call unit_rule,$(t))))
+
+UNIT_BINS := $(foreach t,$(UNIT_TESTS),$(BUILD_DIR)/unit/$(t)/V$($(t)_TOP))
+
+# Assemble the suite: one line per test, name then command
+$(BUILD_DIR)/test_list.txt: FORCE
+	@mkdir -p $(BUILD_DIR)
+	@: > $@
+	@$(foreach t,$(UNIT_TESTS),echo "unit_$(t) $(BUILD_DIR)/unit/$(t)/V$($(t)_TOP) +SEED=1" >> $@;)
+	@$(foreach t,$(TOP_TESTS),echo "top_$(subst @,_s,$(t)) $(TB_PF_BIN) +TEST=$(word 1,$(subst @, ,$(t))) +SEED=$(word 2,$(subst @, ,$(t)) 1)" >> $@;)
+	@$(foreach t,$(TOP_TESTS_RANDINIT),echo "randinit_$(subst @,_s,$(t)) $(TB_PF_BIN) +TEST=$(word 1,$(subst @, ,$(t))) +SEED=$(word 2,$(subst @, ,$(t)) 1) +verilator+rand+reset+2 +verilator+seed+$(word 2,$(subst @, ,$(t)) 1)" >> $@;)
+
+FORCE:
+
+test-bins: $(UNIT_BINS) $(TB_PF_BIN)
+
+test: test-bins $(BUILD_DIR)/test_list.txt
+	@echo "test: running $$(wc -l < $(BUILD_DIR)/test_list.txt) tests"
+	dv/run_tests.sh $(BUILD_DIR)/test_list.txt dv/tests/known_issues.txt $(BUILD_DIR)/logs
+
+clean:
+	rm -rf $(BUILD_DIR)

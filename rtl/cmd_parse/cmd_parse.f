@@ -1,0 +1,1 @@
+mbo_cmd_parse.sv

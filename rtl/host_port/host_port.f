@@ -1,0 +1,1 @@
+mbo_host_port.sv

@@ -1,0 +1,3 @@
+`verilator_config
+
+// Waivers for the shipped builds. Each entry names the rule, the file and the reason.

@@ -1,0 +1,1 @@
+mbo_prp_walk.sv

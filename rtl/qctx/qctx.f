@@ -1,0 +1,1 @@
+mbo_qctx.sv

@@ -1,0 +1,1 @@
+mbo_rd_mover.sv

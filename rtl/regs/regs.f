@@ -1,0 +1,1 @@
+mbo_regs.sv

@@ -1,0 +1,1 @@
+mbo_sq_arb.sv

@@ -1,0 +1,1 @@
+mbo_wr_mover.sv
