@@ -25,16 +25,16 @@ all: lint elab test
 # Lint each shipped build with Verilator and slang
 lint: $(addprefix lint-,$(BUILDS))
 
-lint-%:
+$(addprefix lint-,$(BUILDS)): lint-%:
 	@echo "lint: verilator $*"
-	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -F $(call RTL_LIST,$*) --top-module mbo_nvme_$*
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -F $(call RTL_LIST,$*) -F $(MODEL_LIST) --top-module mbo_nvme_$*
 	@echo "lint: slang $*"
-	$(SLANG) --quiet -F $(call RTL_LIST,$*) --top mbo_nvme_$*
+	$(SLANG) --quiet -F $(call RTL_LIST,$*) -F $(MODEL_LIST) --top mbo_nvme_$*
 
 # Elaborate each build in Yosys and fail on latches, loops and bad drivers
 elab: $(addprefix elab-,$(BUILDS))
 
-elab-%:
+$(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
 	@echo "elab: yosys $*"
 	TMPDIR=/tmp MBO_BUILD=$* MBO_ROOT=$(ROOT) $(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -c syn/elab.tcl

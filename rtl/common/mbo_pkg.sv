@@ -44,7 +44,7 @@ package mbo_pkg;
   localparam int HBEAT_BYTES = HDATA_W / 8;
   localparam int HID_W = 6;
   localparam int HLEN_W = 8;
-  localparam int HSIZE_BEAT = 3'd5;
+  localparam logic [2:0] HSIZE_BEAT = 3'd5;
 
   // Host port ID map
   localparam int ID_RD_BASE = 0;
@@ -71,9 +71,9 @@ package mbo_pkg;
   // BAR0
   localparam int BAR_ADDR_W = 14;
   localparam int BAR_DATA_W = 32;
-  localparam int BAR_DB_BASE = 14'h1000;
-  localparam int BAR_MSIX_TABLE_BASE = 14'h2000;
-  localparam int BAR_MSIX_PBA_BASE = 14'h3000;
+  localparam logic [BAR_ADDR_W-1:0] BAR_DB_BASE = 14'h1000;
+  localparam logic [BAR_ADDR_W-1:0] BAR_MSIX_TABLE_BASE = 14'h2000;
+  localparam logic [BAR_ADDR_W-1:0] BAR_MSIX_PBA_BASE = 14'h3000;
 
   // Namespaces and opcode tables
   localparam int NS_PER_FUNC = 16;

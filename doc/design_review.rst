@@ -1,0 +1,90 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part in it and read only
+the requirements and the plan. They worked concrete cases through it and reported the faults they
+could show. The plan was fixed for each finding below, and the table names the test or run that
+covers it. Findings of the protocol models are listed in :doc:`protocol_models`.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - A fetch in flight when CC.EN clears returns after the function's tags were closed, allocates
+       new tags and releases them, so data and CQEs reach freed host memory after CSTS.RDY clears.
+     - high
+     - Disable first marks the function disabling and advances its epoch. The parser discards the
+       function's entries, no CQE or MSI-X write is started, older-epoch completions free their tags
+       silently, and queued completions and interrupts are discarded after outstanding host accesses
+       return.
+     - Not yet written. The epoch is carried and checked (``ERR_CPL_STALE``), but disable under
+       traffic is not built in this release.
+   * - A list command waiting for its first group leaks its tag when a disable closes it, because
+       firmware never learned of it.
+     - high
+     - A tag closed before its release is returned to the pool by the front end once its list reads
+       have returned or been dropped.
+     - Not yet written. PRP lists and disable under traffic are not built in this release.
+   * - A PRP list read error on a D2H command completes as success with data missing.
+     - high
+     - Every data error the front end sees sets the tag's data-error flag, and the completion engine
+       turns a success status into the matching error status.
+     - ``data_errors`` covers data read and write errors. The list-read part waits for PRP lists.
+   * - A normal completion closes a tag while its last D2H data is still buffered, so the CQE either
+       hangs, reports success with data missing, or translates through a reused list slot.
+     - high
+     - A completion drains its tag first. The close and the CQE follow only when every accepted D2H
+       byte is written and acknowledged.
+     - ``cpl_after_last_beat``
+   * - A full error FIFO drops records that carry tags, so those commands are never completed and
+       the tag pool drains away.
+     - high
+     - A record with a tag is never dropped, and its sender waits. Only tagless records are dropped
+       and counted.
+     - ``err_burst_slow_fw``
+   * - Admin commands with data had no data path, and 32 admin tags inside a 1,024-entry table
+       capped I/O in flight near 985.
+     - high
+     - 1,024 I/O tags and a separate pool of 64 admin tags, with 1,088-entry command table and PRP
+       contexts. Admin entries register PRPs, and release to the mailbox counts as release for the
+       movers. A grant needs one unpromised free tag and is capped at the unpromised count.
+     - ``admin_data``, ``all_tags``
+   * - The read mover's rotation was said to change after the first page, which misplaces every later
+       beat by the PRP1 offset.
+     - medium
+     - The rotation is PRP1 modulo 32 for the whole command.
+     - ``dword_offsets``, ``prp2_page``, and the read mover's own testbench
+   * - A bounded grant wait cannot hold across strict-priority classes.
+     - medium
+     - The bound is stated per class and holds across high, medium and low only while no admin or
+       urgent queue is ready.
+     - Not yet written. The formal proof and the weighted round robin test come with full arbitration.
+   * - A reassembly buffer banked by beat index with a yielding drain caps H2D near 80% under beat
+       interleaving.
+     - high
+     - The reassembly buffer takes one write and one read every cycle without conflict.
+     - The read mover's own testbench measures the H2D busy fraction under beat interleaving. The
+       2 MiB write target waits for PRP lists.
+   * - A completion pool of 32 entries lets one full CQ stall every CQ.
+     - medium
+     - A parked completion is held in its tag's entry and linked on a list per CQ, retried in order at
+       that CQ's head doorbell.
+     - ``cq_full``
+   * - An offset PRP1 doubles the write count, and 48 write IDs then cap the 128 KiB read target near
+       81%.
+     - medium
+     - The write mover takes from its buffer exactly the length the walker returns, so writes follow
+       host 512-byte boundaries.
+     - Not yet written. The 128 KiB read target needs PRP lists.
+   * - A one-entry first list group stalls the walker for up to about 357 cycles.
+     - low
+     - The walker fetches the first two groups at registration.
+     - Not yet written. PRP lists are not built in this release.
+
+Two limits were noted without a change. Reads of 512 bytes retired in order tolerate about 0.5 µs
+of spread in host latency beyond 800 ns. List commands hold their list slot while the back end serves
+them, so the 90% D2H target needs the back end's mean time per 128 KiB read below about 245 µs.

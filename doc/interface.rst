@@ -1,0 +1,742 @@
+Maribo-NVMe interface specification
+===================================
+
+Maribo-NVMe is the command and data path front end of an NVMe controller. It takes BAR0 register
+and doorbell writes from the PCIe endpoint, fetches commands from host submission queues, hands I/O
+commands to the flash back end and admin commands to firmware under an internal tag, moves their
+data between host memory and two tagged streams, and writes completions and MSI-X messages to host
+memory. This document describes everything that can be seen at its ports and registers. You can
+write a reference model and tests from it alone.
+
+The package ``mbo_pkg`` (``rtl/common/mbo_pkg.sv``) defines every width, enumeration and port
+payload named here. Field layouts below are given most significant field first, as in the packed
+structs.
+
+Builds
+------
+
+One RTL serves two builds with the same port list.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - top module
+     - functions
+     - I/O queue pairs per function
+     - queues in all
+     - MSI-X vectors per function
+   * - PF
+     - ``mbo_nvme_pf``
+     - 1
+     - 128
+     - 129
+     - 129
+   * - SR-IOV
+     - ``mbo_nvme_sriov``
+     - 32
+     - 8
+     - 288
+     - 9
+
+Every function has its own register set, its own admin queue pair and its own I/O queue pairs with
+queue IDs 1 to 128 (PF) or 1 to 8 (SR-IOV). Per-function port vectors are 32 bits wide in both
+builds, and the PF build uses index 0 only. In the PF build the AxUSER function number on BAR0 is
+ignored and every access goes to function 0.
+
+Inside the block a queue is named by its global index ``gq = function × (1 + I/O queues per
+function) + queue ID``, and a vector by ``function × (1 + I/O queues per function) + vector``.
+These indices appear in no register but in the host port's ``AxUSER`` only as the function number.
+
+Clock and reset
+---------------
+
+There is one clock, ``clk``, at 575 MHz (1.739 ns). ``rst_n`` is active low and asynchronous. It is
+released inside the block through a two-stage synchronizer, so the first cycle in which any port
+can act is the third rising edge after ``rst_n`` rises. Every control output is low while reset is
+asserted. Ready outputs that are held high (``m_axi_rready``, ``m_axi_bready``) are high from the
+first cycle after reset.
+
+Ports
+-----
+
+Host AXI4 manager
+~~~~~~~~~~~~~~~~~
+
+Every host memory access goes through this port: submission queue fetches, PRP list reads, data
+reads and writes, completion queue entries and MSI-X messages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width
+     - notes
+   * - ``m_axi_ar*``: ``id``, ``addr``, ``len``, ``size``, ``burst``, ``user``
+     - 6, 64, 8, 3, 2, 5
+     - ``size`` is always 5 (32 bytes), ``burst`` always INCR, ``user`` is the function number
+   * - ``m_axi_r*``: ``id``, ``data``, ``resp``, ``last``
+     - 6, 256, 2, 1
+     - ``rready`` is held high
+   * - ``m_axi_aw*``: as AR
+     - 6, 64, 8, 3, 2, 5
+     -
+   * - ``m_axi_w*``: ``data``, ``strb``, ``last``
+     - 256, 32, 1
+     - W beats follow the order of their AW requests
+   * - ``m_axi_b*``: ``id``, ``resp``
+     - 6, 2
+     - ``bready`` is held high
+
+``ARADDR`` is always 32-byte aligned. ``AWADDR`` is the byte address of the first byte written and
+can be unaligned. Beat *i* of a write covers the 32-byte line at ``(AWADDR & ~31) + 32·i``, and
+``WSTRB`` marks the bytes written. No burst crosses a 512-byte boundary of host memory, so none
+crosses 4 KiB. Several accesses can be outstanding on one ID. The subordinate can return responses
+of different IDs in any order and interleave read beats of different IDs beat by beat, but keeps
+the order of responses within one ID. A response other than OKAY is an error.
+
+.. list-table:: ID map
+   :header-rows: 1
+
+   * - ID
+     - read client
+     - write client
+   * - 0 to 47
+     - read mover (one ID per reassembly slot)
+     - write mover
+   * - 48 to 55
+     - submission fetcher (fetch slot modulo 8)
+     - completion engine (CQE)
+   * - 56 to 63
+     - PRP walker (list reads)
+     - interrupt block (MSI-X)
+
+A function whose ``cfg_bus_master_en`` bit is clear issues no host access. An access that it would
+have made is completed inside the block with SLVERR, and an ``ERR_BME_BLOCKED`` record is sent.
+
+BAR0 AXI4-Lite subordinate
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``s_axil_*`` carries register, doorbell and MSI-X accesses. The address is 14 bits (a 16 KiB BAR
+per function), the data 32 bits, and ``AxUSER`` carries the function number in the SR-IOV build.
+The port accepts one write and one read a cycle, and AW and W can arrive in either order. A write
+is answered after it has taken effect, except that a doorbell write is answered once it is stored
+in the pending-tail table.
+
+.. list-table:: Responses
+   :header-rows: 1
+
+   * - access
+     - response
+     - effect
+   * - defined register, dword aligned
+     - OKAY
+     - as the register map says
+   * - reserved dword address inside the BAR
+     - OKAY
+     - reads return 0, writes are ignored
+   * - address not dword aligned
+     - SLVERR
+     - none
+   * - doorbell write with ``WSTRB`` other than ``4'hF``
+     - SLVERR
+     - dropped, ``ERR_BAR_ACCESS`` record
+
+Command stream
+~~~~~~~~~~~~~~
+
+``cmd_valid``, ``cmd_ready`` and ``cmd`` (``mbo_cmd_t``) carry one beat per I/O command released to
+the back end. Admin commands never appear here.
+
+.. list-table:: ``mbo_cmd_t``
+   :header-rows: 1
+
+   * - field
+     - width
+     - meaning
+   * - ``sqe``
+     - 512
+     - the 64-byte submission queue entry as fetched (byte 0 in bits 7:0)
+   * - ``tag``
+     - 11
+     - internal tag, 0 to 1,023
+   * - ``fn``
+     - 5
+     - function
+   * - ``qid``
+     - 8
+     - submission queue ID inside the function
+   * - ``length``
+     - 22
+     - data length in bytes from the opcode table, 0 for a command without data
+
+H2D data stream
+~~~~~~~~~~~~~~~
+
+``h2d_t*`` is an AXI4-Stream output of 256-bit beats with the host data of H2D commands (writes to
+the device, and admin commands that carry data to firmware). ``tid`` is the tag. Each command's data
+is sent contiguously, in byte order, and commands are sent in the order they were released.
+``tkeep`` is all ones except on the last beat of a command whose length is not a multiple of 32,
+where it marks the low ``length mod 32`` bytes. ``tlast`` marks the last beat of a command.
+``tuser`` set on a beat means its data is not valid because a host read failed (see Errors). The
+back end must accept a command's ``tlast`` beat before it sends that command's completion.
+
+D2H data stream
+~~~~~~~~~~~~~~~
+
+``d2h_t*`` is an AXI4-Stream input of 256-bit beats with the data of D2H commands (reads from the
+device, and admin commands such as Identify that return data). ``tid`` is the tag and ``tlast`` ends
+a packet. The sender must follow these rules:
+
+* A command's data is sent in byte order from byte 0. Stream byte ``32·i + k`` of a tag is lane *k*
+  of the *i*-th beat sent for that tag.
+* Every packet except the last one of a command carries a multiple of 32 bytes.
+* Packets of different tags interleave only at ``tlast``.
+* The completion of a tag is sent only after the last D2H beat of that tag has been accepted.
+
+There is no ``tkeep``. Lanes past the command's length in its last beat are ignored, and bytes sent
+past the length are accepted, dropped and reported with ``ERR_D2H_EXCESS``.
+
+Admin mailbox
+~~~~~~~~~~~~~
+
+``mbx_valid``, ``mbx_ready`` and ``mbx`` (``mbo_mbx_t``) carry every admin command to firmware:
+``sqe`` (512), ``tag`` (11, 1,024 to 1,087), ``fn`` (5), ``length`` (22) and ``check`` (8). ``check``
+is ``ERR_NONE`` when the entry passed the parser's checks, or the error code of the first failed
+check. An admin command that failed a check has no data path.
+
+Completion port
+~~~~~~~~~~~~~~~
+
+``cpl_req_valid``, ``cpl_req_ready`` and ``cpl_req`` (``mbo_cpl_req_t``) carry one completion per
+command, from the back end for I/O commands and from firmware for admin commands and for I/O
+commands that were reported on the error stream: ``tag`` (11), ``status`` (15), ``dw0`` (32) and
+``dw1`` (32). ``status`` is the NVMe status field without the phase bit (DNR in bit 14, M in 13,
+CRD in 12:11, SCT in 10:8, SC in 7:0).
+
+Firmware control port
+~~~~~~~~~~~~~~~~~~~~~
+
+``fwc_req_valid``, ``fwc_req_ready`` and ``fwc_req`` (``mbo_fwc_req_t``) carry requests, and
+``fwc_rsp_valid``, ``fwc_rsp_ready`` and ``fwc_rsp`` (``mbo_fwc_rsp_t``: ``status`` 4, ``data`` 32)
+their responses, one per request and in request order. Request fields are ``op`` (4), ``fn`` (5),
+``qid`` (8), ``addr`` (64), ``size`` (16), ``aux`` (16), ``flags`` (8) and ``data`` (32).
+
+.. list-table:: Operations
+   :header-rows: 1
+
+   * - op
+     - fields used
+     - action
+   * - ``FWC_CREATE_CQ`` (1)
+     - ``fn``, ``qid``, ``addr`` base, ``size`` entries minus one, ``aux`` vector, ``flags`` PC (bit 0)
+       and IEN (bit 1)
+     - creates an I/O CQ
+   * - ``FWC_CREATE_SQ`` (2)
+     - ``fn``, ``qid``, ``addr`` base, ``size`` entries minus one, ``aux`` CQ ID, ``flags`` PC (bit 0)
+       and priority class (bits 3:2)
+     - creates an I/O SQ bound to the CQ
+   * - ``FWC_DELETE_SQ`` (3)
+     - ``fn``, ``qid``
+     - deletes an I/O SQ, responding once every entry already claimed has been retired
+   * - ``FWC_DELETE_CQ`` (4)
+     - ``fn``, ``qid``
+     - deletes an I/O CQ
+   * - ``FWC_SET_OPCODE`` (5)
+     - ``aux`` bit 8 selects the admin table, ``aux`` 7:0 the opcode, ``data`` the entry
+     - writes an opcode table entry
+   * - ``FWC_SET_NAMESPACE`` (6)
+     - ``fn``, ``aux`` 3:0 NSID minus one, ``data`` the entry
+     - writes a namespace table entry
+   * - ``FWC_SET_ARB`` (7)
+     - ``fn``, ``data`` HPW 31:24, MPW 23:16, LPW 15:8, AB 2:0
+     - arbitration settings (reset: AB 3, weights 0)
+   * - ``FWC_SET_FN_ARB`` (8)
+     - ``fn``, ``data`` outstanding limit 26:16, weight 7:0
+     - function arbitration (SR-IOV)
+   * - ``FWC_SET_COALESCE`` (9)
+     - ``fn``, ``aux`` vector, ``data`` CD 16, TIME 15:8, THR 7:0
+     - interrupt coalescing of a vector
+   * - ``FWC_SET_TICK`` (10)
+     - ``data`` cycles per aggregation time unit
+     - coalescing time base
+   * - ``FWC_READ_STATUS`` (11)
+     - ``aux`` 3:0 selects, ``fn``
+     - ``data`` returns the error overflow count (0), free I/O tags (1), free admin tags of ``fn``
+       (2), or the function state (3: ready 0, disabling 1, quiesce 2, epoch 7:4)
+
+A create checks, in this order, the queue ID (1 to the number of I/O queues, else
+``FWS_BAD_QID``), the function is ready (``FWS_NOT_READY``), the size (1 to 65,535, else
+``FWS_BAD_SIZE``), the vector of a CQ (below the function's vector count, else
+``FWS_BAD_VECTOR``), PC set and the base 4 KiB aligned (``FWS_BAD_PARAM``), the queue not already
+there (``FWS_QUEUE_EXISTS``) and, for an SQ, its CQ present (``FWS_CQ_ABSENT``). A delete of an
+absent queue answers ``FWS_QUEUE_ABSENT``. An unknown op answers ``FWS_BAD_OP``. Firmware is
+expected to keep NVMe's rules that the block does not check: an SQ is deleted before its CQ, and
+every command of a deleted SQ is completed before the Delete I/O SQ command.
+
+.. list-table:: Opcode table entry (``mbo_opcode_ent_t``, 27 bits)
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 26:5
+     - ``fixed_dwords``
+     - length in dwords for the FIXED rule
+   * - 4:3
+     - ``len_rule``
+     - NONE 0, BLOCKS 1, FIXED 2, DWORDS 3
+   * - 2:1
+     - ``dir``
+     - NONE 0, H2D 1, D2H 2 (3 is treated as unsupported)
+   * - 0
+     - ``supported``
+     -
+
+The length of a command is 0 for NONE, ``(CDW12[15:0] + 1) << (9 + lbads)`` for BLOCKS,
+``4 · fixed_dwords`` for FIXED, and ``4 · (CDW10 + 1)`` for DWORDS. Every opcode table entry resets
+to unsupported, so firmware loads the tables before the host enables the controller.
+
+The namespace table holds 16 entries per function (NSID 1 to 16), each ``lbads`` in bits 2:1 (LBA
+size ``512 << lbads``) and ``valid`` in bit 0. Every entry resets to invalid.
+
+Error and event stream
+~~~~~~~~~~~~~~~~~~~~~~
+
+``err_valid``, ``err_ready`` and ``err_record`` (``mbo_err_rec_t``, 65 bits) report every error the
+front end detects and every controller event.
+
+.. list-table:: Record
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 64:57
+     - ``code``
+   * - 56:52
+     - ``fn``
+   * - 51:44
+     - ``qid``
+   * - 43:33
+     - ``tag``
+   * - 32:1
+     - ``info``
+   * - 0
+     - ``tag_valid``
+
+A record with ``tag_valid`` set is never dropped, and its source waits for room. A record without a
+tag is dropped when the stream cannot take it, and the drop is counted in a sticky 16-bit
+saturating count read with ``FWC_READ_STATUS``.
+
+PCIe function configuration
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``cfg_bus_master_en``, ``cfg_msix_en`` and ``cfg_msix_fn_mask`` are level inputs, one bit per
+function, taken from the endpoint's configuration space.
+
+Registers
+---------
+
+Each function has the register set below at the start of its BAR0. Fields not listed are reserved,
+read 0 and ignore writes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - register
+     - access
+     - reset
+     - fields
+   * - 0x00
+     - CAP low
+     - RO
+     - 0x1E03_FFFF
+     - MQES 15:0 = 0xFFFF, CQR 16 = 1, AMS 18:17 = 01 (weighted round robin with urgent), TO 31:24 = 30
+   * - 0x04
+     - CAP high
+     - RO
+     - 0x0040_0020
+     - DSTRD 3:0 = 0, NSSRS 4 = 0, CSS 12:5 = 0x01, MPSMIN 19:16 = 0, MPSMAX 23:20 = 4
+   * - 0x08
+     - VS
+     - RO
+     - 0x0001_0400
+     - version 1.4
+   * - 0x0C
+     - INTMS
+     - RW1S
+     - 0
+     - mask bits of vectors 0 to 31, read returns the mask
+   * - 0x10
+     - INTMC
+     - RW1C
+     - 0
+     - clears mask bits, read returns the mask
+   * - 0x14
+     - CC
+     - RW
+     - 0
+     - EN 0, CSS 6:4, MPS 10:7, AMS 13:11, SHN 15:14, IOSQES 19:16, IOCQES 23:20
+   * - 0x1C
+     - CSTS
+     - RO
+     - 0
+     - RDY 0, CFS 1, SHST 3:2
+   * - 0x20
+     - NSSR
+     - RO
+     - 0
+     - not supported (NSSRS = 0)
+   * - 0x24
+     - AQA
+     - RW
+     - 0
+     - ASQS 11:0, ACQS 27:16 (entries minus one)
+   * - 0x28, 0x2C
+     - ASQ
+     - RW
+     - 0
+     - admin SQ base, bits 11:0 read 0
+   * - 0x30, 0x34
+     - ACQ
+     - RW
+     - 0
+     - admin CQ base, bits 11:0 read 0
+   * - 0x1000 + 8·y
+     - SQ *y* tail doorbell
+     - WO
+     - 0
+     - new tail 15:0, bits 31:16 must be 0
+   * - 0x1004 + 8·y
+     - CQ *y* head doorbell
+     - WO
+     - 0
+     - new head 15:0, bits 31:16 must be 0
+   * - 0x2000 + 16·v
+     - MSI-X table entry *v*
+     - RW
+     - mask 1
+     - +0 address low, +4 address high, +8 data, +C vector control (bit 0 mask)
+   * - 0x3000 + 4·k
+     - PBA dword *k*
+     - RO
+     - 0
+     - pending bit of vector ``32·k + j`` in bit *j*
+
+While CC.EN or CSTS.RDY is set, a CC write can change only EN and SHN. The halves of CAP, ASQ and
+ACQ can be accessed in either order. INTMS and INTMC mask vectors 0 to 31 of the function in
+addition to the MSI-X masks.
+
+Controller operation
+--------------------
+
+Enable
+~~~~~~
+
+Setting CC.EN checks CC and AQA. MPS must be at most 4, AMS must be 0 (round robin) or 1 (weighted
+round robin with urgent), CSS must be 0, and ASQS and ACQS must be at least 1. On a failed check
+CSTS.CFS is set, CSTS.RDY stays clear and an ``EVT_ENABLE_FAILED`` record is sent. Otherwise the
+block creates the admin CQ (base ACQ, ACQS + 1 entries, vector 0, interrupts enabled) and the admin
+SQ (base ASQ, ASQS + 1 entries), sets CSTS.RDY and sends ``EVT_ENABLED``.
+
+Disable
+~~~~~~~
+
+Clearing CC.EN advances the function's epoch, deletes every queue of the function, clears CSTS.RDY,
+CFS and SHST, and sends ``EVT_DISABLED``. In this release you must clear CC.EN only when the
+function has no command outstanding. Disable under traffic is described in the known-issues list of
+the README.
+
+Shutdown
+~~~~~~~~
+
+Writing a non-zero CC.SHN while CSTS.RDY is set stops grants for the function and sets CSTS.SHST to
+1. Once no tag of the function is allocated and no completion, CQE write, MSI-X write or host
+access of the function is in progress, SHST becomes 2 and an ``EVT_SHUTDOWN_DONE`` record is sent.
+
+Submission queues
+-----------------
+
+Doorbells
+~~~~~~~~~
+
+A doorbell write is checked as soon as it arrives. It is dropped and reported when the queue ID is
+above the function's last I/O queue (``ERR_DB_RANGE``), when the queue does not exist
+(``ERR_DB_DELETED``), or when the value is not below the queue size or has bits 31:16 set
+(``ERR_DB_VALUE``). The record carries ``fn``, ``qid`` and ``info`` = the written value, with
+``info[31]`` set for a CQ head doorbell.
+
+A valid write is kept in a pending-tail table with one entry per SQ tail and per CQ head. The entry
+holds the newest value, so several doorbells to one queue before the entry drains are merged into
+one update with the last value. Entries drain round robin, at most one a cycle, into the queue
+context store, which applies the checks that need live state:
+
+* The queue must still exist (``ERR_DB_DELETED``).
+* An SQ tail is accepted only when ``(new − tail) mod size ≤ size − 1 − (tail − head) mod size``,
+  where ``head`` is the consumed head. Otherwise ``ERR_DB_SQ_OVERRUN``.
+* A CQ head is accepted only when ``(new − head) mod size ≤ (tail − head) mod size``. Otherwise
+  ``ERR_DB_CQ_OVERRUN``.
+
+A rejected update changes nothing. Deleting a queue discards its pending entry.
+
+Fetch and the consumed head
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A grant claims up to eight entries of one SQ from its fetch pointer. The claim never passes the
+tail, the end of the ring or a 4 KiB boundary of host memory, so one claim is one read of 64 bytes
+per entry. Up to 32 claims are in flight. Entries reach the parser in ring order, and the SQ's
+consumed head advances when a claim's read has returned. The SQ head reported in a CQE is the
+consumed head at the time the completion is posted. A read error on a fetch discards every entry of
+that read, marks the SQ failed, and sends ``ERR_FETCH_READ``. A failed SQ is not fetched again until
+it is deleted and created anew.
+
+Arbitration
+~~~~~~~~~~~
+
+Admin SQs win first. With CC.AMS = 0 every ready I/O SQ of the function shares one round robin. A
+claim takes at most ``2^AB`` entries, and never more than 8. A queue is not granted again until its
+previous claim has been applied. A grant needs a free fetch slot, a free tag in the queue's pool
+that no other claim has already counted on, and the function ready and not shutting down. A claim
+is capped at the number of such tags, so all 1,024 I/O tags can be in use at once.
+
+Commands
+--------
+
+Tags
+~~~~
+
+Tags 0 to 1,023 are I/O tags, shared by every function. Tags 1,024 to 1,087 are admin tags: all 64
+belong to function 0 in the PF build, and function *f* owns tags ``1024 + 2f`` and ``1025 + 2f`` in
+the SR-IOV build. A tag is owned by the front end from parse to release, then by the back end or
+firmware until its completion request, then by the completion engine until its CQE write is
+acknowledged. A tag is never allocated while it is owned.
+
+Parser checks
+~~~~~~~~~~~~~
+
+Every fetched entry passes these steps in order. The first failing check decides.
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition
+     - action for an I/O entry
+     - code
+   * - SQ deleted, or function not ready or disabling
+     - discarded without a tag
+     - ``ERR_ENTRY_DISCARDED`` (no tag)
+   * - SQ being deleted
+     - tag allocated, reported, not sent
+     - ``ERR_CMD_SQ_DELETING``
+   * - opcode not supported, or direction 3
+     - tag allocated, reported, not sent
+     - ``ERR_CMD_OPCODE``
+   * - FUSE (CDW0 9:8) or PSDT (CDW0 15:14) not zero
+     - as above
+     - ``ERR_CMD_FIELD``
+   * - BLOCKS rule and NSID not 1 to 16 or namespace invalid
+     - as above
+     - ``ERR_CMD_NAMESPACE``
+   * - length above 2 MiB
+     - as above
+     - ``ERR_CMD_LENGTH``
+   * - PRP1 bits 1:0 not zero
+     - as above
+     - ``ERR_CMD_PRP_OFFSET``
+   * - two-page transfer and PRP2 not page aligned
+     - as above
+     - ``ERR_CMD_PRP_OFFSET``
+   * - list transfer and PRP2 bits 2:0 not zero
+     - as above
+     - ``ERR_CMD_PRP_OFFSET``
+   * - list transfer
+     - as above (PRP lists are not supported in this release)
+     - ``ERR_CMD_LIST``
+
+A reported I/O command carries ``tag``, ``fn``, ``qid`` and ``info`` (CID in 15:0, opcode in 23:16).
+Firmware completes it through the completion port, normally with the status of the table below.
+An admin entry always goes to the mailbox, with the code of its first failed check in ``check``.
+
+.. list-table:: Suggested NVMe status for reported commands
+   :header-rows: 1
+
+   * - code
+     - status
+   * - ``ERR_CMD_OPCODE``
+     - 0x0001 Invalid Command Opcode
+   * - ``ERR_CMD_FIELD``, ``ERR_CMD_LENGTH``, ``ERR_CMD_LIST``
+     - 0x0002 Invalid Field in Command
+   * - ``ERR_CMD_NAMESPACE``
+     - 0x000B Invalid Namespace or Format
+   * - ``ERR_CMD_PRP_OFFSET``
+     - 0x0013 PRP Offset Invalid
+   * - ``ERR_CMD_SQ_DELETING``
+     - 0x0008 Command Aborted due to SQ Deletion
+
+Data transfer
+-------------
+
+The memory page size is ``4096 << CC.MPS``. A transfer touches
+``n = ceil((PRP1 mod page + length) / page)`` pages. With ``n ≤ 1`` only PRP1 is used. With
+``n = 2`` PRP2 is the address of the second page. With ``n > 2`` PRP2 points to a PRP list.
+PRP1 can carry any dword offset. Stream byte *s* of a command is host byte ``PRP1 + s`` while
+``s < page − PRP1 mod page``, and ``PRP2 + s − (page − PRP1 mod page)`` after that. No host byte
+outside those pages is read or written.
+
+Host accesses for data never cross a 512-byte boundary of host memory or a memory page. In steady
+state, every data write is a full 512-byte burst whatever the PRP1 offset. Data reads are issued for
+the 32-byte lines that cover the requested bytes.
+
+Completions and interrupts
+--------------------------
+
+A completion request drains its tag first. Every D2H byte accepted before the completion is
+written and acknowledged, and every host read of the tag has returned, before the CQE write is
+issued. The CQE is one 16-byte write:
+
+.. list-table::
+   :header-rows: 1
+
+   * - dword
+     - contents
+   * - 0
+     - DW0 from the completion request
+   * - 1
+     - DW1 from the completion request
+   * - 2
+     - SQ ID (31:16), SQ head (15:0)
+   * - 3
+     - status (31:17), phase (16), CID (15:0)
+
+A success status becomes an error status when the front end saw a data error for the command:
+0x0013 PRP Offset Invalid for an invalid PRP list entry, which takes precedence, or 0x0004 Data
+Transfer Error for a failed list read, data read or data write. Any other status is kept.
+
+A completion for a tag that the back end or firmware does not own (free, already completed, or
+still in the front end) is dropped and reported with ``ERR_CPL_TAG``. A completion whose command
+was fetched before the function's last disable frees its tag without a CQE (``ERR_CPL_STALE``).
+
+When the CQ is full (its tail plus one equals its head) the completion is parked. Parked
+completions of one CQ are posted in their order of arrival when a CQ head doorbell makes room, and
+completions to other CQs are not held up. A completion whose CQ no longer exists frees its tag and
+is reported (``ERR_CPL_CQ_ABSENT``). The tag is freed when the CQE write is acknowledged.
+
+Only an acknowledged CQE counts toward an interrupt. For a CQ with interrupts enabled and MSI-X
+enabled on the function, the vector fires on every CQE in this release. A vector that fires while
+masked by its table entry, by ``cfg_msix_fn_mask`` or by INTMS sets its PBA bit, and clearing the
+mask later sends the message and clears the bit. The message is a 4-byte write of the table entry's
+data to its address. A failed MSI-X write is reported (``ERR_MSIX_WRITE``).
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - action
+     - record
+   * - doorbell out of range, to a deleted queue, or with a bad value
+     - dropped
+     - ``ERR_DB_*`` (no tag)
+   * - SQ tail past the consumed head, CQ head past the tail
+     - dropped
+     - ``ERR_DB_SQ_OVERRUN``, ``ERR_DB_CQ_OVERRUN``
+   * - SQ fetch read error
+     - entries of that read discarded, SQ failed
+     - ``ERR_FETCH_READ``
+   * - I/O command fails a check
+     - not sent to the back end
+     - ``ERR_CMD_*`` with tag
+   * - data read error
+     - ``tuser`` set and data zero from that chunk to the command's ``tlast``, no further reads,
+       status becomes 0x0004
+     - ``ERR_DATA_READ`` with tag
+   * - data write error
+     - status becomes 0x0004
+     - ``ERR_DATA_WRITE`` with tag
+   * - D2H data for a tag without an open data transfer
+     - accepted and dropped
+     - ``ERR_D2H_CLOSED`` (no tag, ``info`` = TID)
+   * - D2H bytes past the command's length
+     - accepted and dropped
+     - ``ERR_D2H_EXCESS`` with tag
+   * - completion for a free, duplicate or front-end tag
+     - dropped
+     - ``ERR_CPL_TAG`` (no tag, ``info`` = tag)
+   * - completion from an older epoch
+     - tag freed, no CQE
+     - ``ERR_CPL_STALE``
+   * - CQE or MSI-X write error
+     - tag freed as usual
+     - ``ERR_CQE_WRITE`` with tag, ``ERR_MSIX_WRITE``
+   * - access of a function with bus master enable clear
+     - completed inside the block with SLVERR
+     - ``ERR_BME_BLOCKED``
+
+Ordering and concurrency
+------------------------
+
+Operations on one queue are applied in the order they reach its context, exactly as if they ran
+one at a time. Commands can be dispatched and completed in any order. The cases below are where
+requests can meet on one address or resource.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - two doorbells to one queue before it drains
+     - merged, the queue sees the second value only
+   * - a doorbell written in the cycle its entry drains
+     - the drain carries the older value, the entry stays pending with the new one and drains later
+   * - a doorbell against a queue delete
+     - a doorbell checked before the delete is applied and then discarded with the queue; one
+       checked after it is dropped with ``ERR_DB_DELETED``; the order between the two is free
+   * - a CQ head doorbell against a post to the same CQ
+     - applied in context order; a post that finds the CQ full parks and is retried after the head
+       update, so no completion is lost either way
+   * - back-to-back operations on one queue context
+     - each sees the result of the one before it
+   * - two chunk requests for one tag
+     - translated in request order, the second continues where the first ended
+   * - a completion against the last D2H beat of its tag
+     - the sender must let the beat be accepted first; every byte accepted before the completion is
+       written before the CQE
+   * - a completion against a disable of its function
+     - a completion of an older epoch frees its tag without a CQE
+   * - a register write against a doorbell in flight
+     - independent; a doorbell already stored is applied even if CC changes after it, unless the
+       queue is deleted first
+   * - CC.EN cleared during a list read
+     - not reachable in this release (PRP lists are not supported)
+   * - a CQE write and the MSI-X message it causes
+     - the message is issued only after the CQE write is acknowledged
+   * - data writes and the CQE of one command
+     - the CQE write is issued only after every data write of the command is acknowledged
+
+Limits
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - value
+   * - queue size
+     - 2 to 65,536 entries
+   * - commands in flight
+     - 1,024 I/O and 64 admin
+   * - fetches in flight
+     - 32 claims of up to 8 entries
+   * - transfer length
+     - 2 MiB
+   * - memory page size
+     - 4 KiB to 64 KiB
+   * - host data reads in flight
+     - 48 of up to 512 bytes
+   * - host data writes in flight
+     - 48
+   * - namespaces
+     - 16 per function

@@ -1,0 +1,82 @@
+# Maribo-NVMe
+
+Maribo-NVMe is the command and data path front end of an enterprise NVMe SSD controller for a
+PCIe Gen5 x4 host link. It sits between the PCIe endpoint's DMA bridge and the flash back end. It
+takes BAR0 doorbells, fetches commands from host submission queues, hands I/O commands to the back
+end and admin commands to firmware under internal tags, moves their data through a 256-bit AXI4
+host port and two tagged AXI4-Stream ports, and writes completions and MSI-X messages. It is written
+in SystemVerilog for one 575 MHz clock on ASAP7.
+
+```
+                 +------------------------------------------------------------+
+  BAR0 AXI4-Lite | mbo_regs ---> mbo_qctx <--- mbo_sq_arb                      |
+  -------------->|  (doorbells)   (contexts)       |                            |
+                 |      |            |         mbo_sq_fetch --> mbo_cmd_parse ---+--> command stream
+  firmware ctrl  |  mbo_ctrl --------+                 |              |    |     +--> admin mailbox
+  -------------->|                                     |        mbo_prp_walk     |
+                 |                                     |          |       |      |
+                 |  mbo_rd_mover <---------------------+----------+       |      +--> H2D stream
+                 |  mbo_wr_mover <--------------------------------+-------+      |<-- D2H stream
+                 |  mbo_cpl <------------------------------------------------------<-- completions
+                 |  mbo_intr (MSI-X)                                           |
+                 |  mbo_host_port  <== every host access ==>                    |==> host AXI4
+                 |  error merge  ----------------------------------------------+--> error stream
+                 +------------------------------------------------------------+
+```
+
+## Builds
+
+| build | top module | file list | functions | I/O queue pairs |
+|---|---|---|---|---|
+| PF | `mbo_nvme_pf` | `rtl/top/mbo_nvme_pf.f` | 1 | 128 |
+| SR-IOV | `mbo_nvme_sriov` | `rtl/top/mbo_nvme_sriov.f` | 32 | 8 each |
+
+The SRAM arrays sit behind `mbo_ram_sp` and `mbo_ram_1r1w`, which map arrays over 4,096 bits to
+ASAP7 fakeram and fakeregfile macros. Simulation models of those macros are listed in
+`rtl/common/asap7/asap7_models.f`. You add that list for simulation and leave it out for synthesis.
+
+## Features in this release
+
+- Register set per function (CAP, VS, INTMS, INTMC, CC, CSTS, NSSR, AQA, ASQ, ACQ), MSI-X table and
+  PBA.
+- Pending-tail table that merges repeated doorbells, with range, value and overrun checks.
+- Queue context store with bypassed read-modify-write pipelines.
+- Round-robin submission arbitration with the admin queue first and claims of up to eight entries.
+- Submission fetch with 32 claims in flight, returned in ring order.
+- Command parser with opcode and namespace tables, 1,024 I/O tags and 64 admin tags, the admin
+  mailbox and the error stream.
+- PRP1 with any dword offset and PRP2 as the second page, page sizes from 4 KiB to 64 KiB.
+- Host read mover with 48 reads of 512 bytes in flight and a conflict-free reassembly buffer.
+- Host write mover with writes on host 512-byte boundaries and per-command write tracking.
+- Completion engine with drain before close, CQ-full parking per CQ, and data-error status.
+- MSI-X per vector with masking and pending bits.
+- Host port arbiter with the fixed ID map and bus master gating.
+
+The specification is `doc/interface.rst`. The microarchitecture is described in
+`doc/architecture.rst`, the design review in `doc/design_review.rst`, the protocol models in
+`doc/protocol_models.rst` and the test plan in `doc/verification.rst`. Software sees the block
+through `sw/mbo_nvme_regs.h`.
+
+## Running the checks
+
+You need Verilator 5.052, slang and Yosys with `read_slang` on the PATH. The continuous integration
+script `.ci/run` installs the Debian packages it needs and runs the same command as you do:
+
+```
+make lint elab test
+```
+
+| target | what it runs |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on both builds |
+| `make elab` | Yosys elaboration of both builds, failing on latches, loops and bad drivers |
+| `make test` | unit testbenches and the top-level tests, with a closing `N passed, N failed` line |
+| `make model` | the Murphi protocol models (needs the Debian package `rumur`, not run in CI) |
+
+## Measured results
+
+Results are filled in from the make target that measured them.
+
+## Known issues
+
+Known issues are listed here, one line and a reason each.
