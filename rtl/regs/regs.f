@@ -1,1 +1,2 @@
+mbo_regs_db.sv
 mbo_regs.sv
