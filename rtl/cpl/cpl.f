@@ -1,1 +1,2 @@
+mbo_cpl_cq.sv
 mbo_cpl.sv

@@ -3,94 +3,809 @@
 module mbo_cpl
   import mbo_pkg::*;
 #(
-  parameter int NUM_FUNCS = PF_FUNCS,
-  parameter int IOQ_PER_FUNC = PF_IOQ_PER_FUNC,
-  localparam int QUEUES_PER_FUNC = IOQ_PER_FUNC + 1,
-  localparam int NUM_QUEUES = NUM_FUNCS * QUEUES_PER_FUNC
+    parameter int NUM_FUNCS = PF_FUNCS,
+    parameter int IOQ_PER_FUNC = PF_IOQ_PER_FUNC,
+    localparam int QUEUES_PER_FUNC = IOQ_PER_FUNC + 1,
+    localparam int NUM_QUEUES = NUM_FUNCS * QUEUES_PER_FUNC
 ) (
-  input  logic                          clk,
-  input  logic                          rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Completion port
-  input  logic                          cpl_req_valid,
-  output logic                          cpl_req_ready,
-  input  mbo_cpl_req_t                  cpl_req,
+    // Completion port
+    input  logic         cpl_req_valid,
+    output logic         cpl_req_ready,
+    input  mbo_cpl_req_t cpl_req,
 
-  // Command table
-  output logic                          cpl_parse_claim_valid,
-  input  logic                          parse_cpl_claim_ready,
-  output logic          [TAG_W-1:0]     cpl_parse_claim_tag,
-  input  logic                          parse_cpl_claim_rsp_valid,
-  input  mbo_cpl_claim_rsp_t            parse_cpl_claim_rsp,
-  output logic                          cpl_parse_free_valid,
-  input  logic                          parse_cpl_free_ready,
-  output logic          [TAG_W-1:0]     cpl_parse_free_tag,
-  output logic                          cpl_arb_tag_free_valid,
-  output mbo_tag_free_t                 cpl_arb_tag_free,
+    // Command table
+    output logic                           cpl_parse_claim_valid,
+    input  logic                           parse_cpl_claim_ready,
+    output logic               [TAG_W-1:0] cpl_parse_claim_tag,
+    input  logic                           parse_cpl_claim_rsp_valid,
+    input  mbo_cpl_claim_rsp_t             parse_cpl_claim_rsp,
+    output logic                           cpl_parse_free_valid,
+    input  logic                           parse_cpl_free_ready,
+    output logic               [TAG_W-1:0] cpl_parse_free_tag,
+    output logic                           cpl_arb_tag_free_valid,
+    output mbo_tag_free_t                  cpl_arb_tag_free,
 
-  // Drain and close
-  output logic                          cpl_wr_drain_valid,
-  input  logic                          wr_cpl_drain_ready,
-  output mbo_tag_t                      cpl_wr_drain,
-  input  logic                          wr_cpl_drain_done_valid,
-  input  mbo_tag_t                      wr_cpl_drain_done,
-  output logic                          cpl_walk_close_valid,
-  input  logic                          walk_cpl_close_ready,
-  output mbo_tag_t                      cpl_walk_close,
-  output logic                          cpl_rd_close_valid,
-  input  logic                          rd_cpl_close_ready,
-  output mbo_tag_t                      cpl_rd_close,
-  input  logic                          rd_cpl_close_done_valid,
-  input  mbo_tag_t                      rd_cpl_close_done,
+    // Drain and close
+    output logic     cpl_wr_drain_valid,
+    input  logic     wr_cpl_drain_ready,
+    output mbo_tag_t cpl_wr_drain,
+    input  logic     wr_cpl_drain_done_valid,
+    input  mbo_tag_t wr_cpl_drain_done,
+    output logic     cpl_walk_close_valid,
+    input  logic     walk_cpl_close_ready,
+    output mbo_tag_t cpl_walk_close,
+    output logic     cpl_rd_close_valid,
+    input  logic     rd_cpl_close_ready,
+    output mbo_tag_t cpl_rd_close,
+    input  logic     rd_cpl_close_done_valid,
+    input  mbo_tag_t rd_cpl_close_done,
 
-  // Data errors
-  input  logic                          walk_cpl_derr_valid,
-  output logic                          cpl_walk_derr_ready,
-  input  mbo_data_err_t                 walk_cpl_derr,
-  input  logic                          rd_cpl_derr_valid,
-  output logic                          cpl_rd_derr_ready,
-  input  mbo_data_err_t                 rd_cpl_derr,
-  input  logic                          wr_cpl_derr_valid,
-  output logic                          cpl_wr_derr_ready,
-  input  mbo_data_err_t                 wr_cpl_derr,
+    // Data errors
+    input  logic          walk_cpl_derr_valid,
+    output logic          cpl_walk_derr_ready,
+    input  mbo_data_err_t walk_cpl_derr,
+    input  logic          rd_cpl_derr_valid,
+    output logic          cpl_rd_derr_ready,
+    input  mbo_data_err_t rd_cpl_derr,
+    input  logic          wr_cpl_derr_valid,
+    output logic          cpl_wr_derr_ready,
+    input  mbo_data_err_t wr_cpl_derr,
 
-  // Queue context store
-  output logic                          cpl_qctx_head_valid,
-  input  logic                          qctx_cpl_head_ready,
-  output logic          [GQ_W-1:0]      cpl_qctx_head_gq,
-  input  logic                          qctx_cpl_head_rsp_valid,
-  input  mbo_head_rsp_t                 qctx_cpl_head_rsp,
-  output logic                          cpl_qctx_post_valid,
-  input  logic                          qctx_cpl_post_ready,
-  output logic          [GQ_W-1:0]      cpl_qctx_post_gq,
-  input  logic                          qctx_cpl_post_rsp_valid,
-  input  mbo_post_rsp_t                 qctx_cpl_post_rsp,
-  input  logic                          qctx_cpl_cq_head_valid,
-  input  logic          [GQ_W-1:0]      qctx_cpl_cq_head_gq,
+    // Queue context store
+    output logic                     cpl_qctx_head_valid,
+    input  logic                     qctx_cpl_head_ready,
+    output logic          [GQ_W-1:0] cpl_qctx_head_gq,
+    input  logic                     qctx_cpl_head_rsp_valid,
+    input  mbo_head_rsp_t            qctx_cpl_head_rsp,
+    output logic                     cpl_qctx_post_valid,
+    input  logic                     qctx_cpl_post_ready,
+    output logic          [GQ_W-1:0] cpl_qctx_post_gq,
+    input  logic                     qctx_cpl_post_rsp_valid,
+    input  mbo_post_rsp_t            qctx_cpl_post_rsp,
+    input  logic                     qctx_cpl_cq_head_valid,
+    input  logic          [GQ_W-1:0] qctx_cpl_cq_head_gq,
 
-  // Host port CQE writes
-  output logic                          cpl_hport_aw_valid,
-  input  logic                          hport_cpl_aw_ready,
-  output mbo_ax_t                       cpl_hport_aw,
-  output logic                          cpl_hport_w_valid,
-  input  logic                          hport_cpl_w_ready,
-  output mbo_w_t                        cpl_hport_w,
-  input  logic                          hport_cpl_b_valid,
-  input  mbo_b_t                        hport_cpl_b,
+    // Host port CQE writes
+    output logic    cpl_hport_aw_valid,
+    input  logic    hport_cpl_aw_ready,
+    output mbo_ax_t cpl_hport_aw,
+    output logic    cpl_hport_w_valid,
+    input  logic    hport_cpl_w_ready,
+    output mbo_w_t  cpl_hport_w,
+    input  logic    hport_cpl_b_valid,
+    input  mbo_b_t  hport_cpl_b,
 
-  // Interrupt block
-  output logic                          cpl_intr_cqe_valid,
-  input  logic                          intr_cpl_cqe_ready,
-  output mbo_cqe_done_t                 cpl_intr_cqe,
+    // Interrupt block
+    output logic          cpl_intr_cqe_valid,
+    input  logic          intr_cpl_cqe_ready,
+    output mbo_cqe_done_t cpl_intr_cqe,
 
-  // Controller
-  input  mbo_fn_state_t [MAX_FUNCS-1:0] ctrl_all_fn_state,
-  output logic          [MAX_FUNCS-1:0] cpl_ctrl_fn_idle,
+    // Controller
+    input  mbo_fn_state_t [MAX_FUNCS-1:0] ctrl_all_fn_state,
+    output logic          [MAX_FUNCS-1:0] cpl_ctrl_fn_idle,
 
-  // Error records
-  output logic                          cpl_err_valid,
-  input  logic                          err_cpl_ready,
-  output mbo_err_rec_t                  cpl_err_record
+    // Error records
+    output logic         cpl_err_valid,
+    input  logic         err_cpl_ready,
+    output mbo_err_rec_t cpl_err_record
 );
+
+  localparam int CLAIM_DEPTH = 4;
+  localparam int DRAIN_DEPTH = 4;
+  localparam int DONE_DEPTH = 16;
+  localparam int DONE_COUNT_W = $clog2(DONE_DEPTH + 1);
+  localparam int HEAD_DEPTH = 4;
+  localparam int HEAD_COUNT_W = $clog2(HEAD_DEPTH + 1);
+  localparam int RETIRE_DEPTH = 4;
+  localparam int TAG_COUNT_W = $clog2(NUM_TAGS + 1);
+
+  // Retire kinds
+  typedef enum logic [2:0] {
+    RETIRE_TAG     = 3'd0,
+    RETIRE_STALE   = 3'd1,
+    RETIRE_ABSENT  = 3'd2,
+    RETIRE_CQE     = 3'd3,
+    RETIRE_CQE_ERR = 3'd4
+  } retire_kind_e;
+
+  // Completion context kept per tag
+  typedef struct packed {
+    logic [STATUS_W-1:0] status;
+    logic [31:0]         dw0;
+    logic [31:0]         dw1;
+    logic [FN_W-1:0]     fn;
+    logic [GQ_W-1:0]     gq;
+    logic [QID_W-1:0]    qid;
+    logic [15:0]         cid;
+  } cpl_ctx_t;
+
+  // Work that ends in a tag free or a record
+  typedef struct packed {
+    logic [2:0]       kind;
+    logic [TAG_W-1:0] tag;
+    logic [QID_W-1:0] qid;
+    mbo_cqe_done_t    cqe;
+  } retire_t;
+
+  // Head read in flight
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [FN_W-1:0]  fn;
+    logic [GQ_W-1:0]  gq;
+    logic [QID_W-1:0] qid;
+  } head_req_t;
+
+  localparam int CTX_W = $bits(cpl_ctx_t);
+
+  // ------------------------------------------------------------------
+  // Claim at the command table
+  // ------------------------------------------------------------------
+
+  logic               req_out_valid;
+  logic               req_out_ready;
+  mbo_cpl_req_t       req_out;
+  logic               pend_in_ready;
+  logic               pend_out_valid;
+  logic               pend_out_ready;
+  mbo_cpl_req_t       pend_out;
+  logic               claim_rsp_out_valid;
+  mbo_cpl_claim_rsp_t claim_rsp_out;
+  logic               claim_fire;
+
+  mbo_skid #(
+      .WIDTH($bits(mbo_cpl_req_t))
+  ) u_req_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (cpl_req_valid),
+      .in_ready (cpl_req_ready),
+      .in_data  (cpl_req),
+      .out_valid(req_out_valid),
+      .out_ready(req_out_ready),
+      .out_data (req_out)
+  );
+
+  assign cpl_parse_claim_valid = req_out_valid && pend_in_ready;
+  assign cpl_parse_claim_tag   = req_out.tag;
+  assign claim_fire            = cpl_parse_claim_valid && parse_cpl_claim_ready;
+  assign req_out_ready         = claim_fire;
+
+  mbo_fifo #(
+      .WIDTH($bits(mbo_cpl_req_t)),
+      .DEPTH(CLAIM_DEPTH)
+  ) u_claim_pend (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (claim_fire),
+      .in_ready (pend_in_ready),
+      .in_data  (req_out),
+      .out_valid(pend_out_valid),
+      .out_ready(pend_out_ready),
+      .out_data (pend_out),
+      /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed, in_ready gates the claims
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Hold claim replies; there are never more than claims pending
+  mbo_fifo #(
+      .WIDTH($bits(mbo_cpl_claim_rsp_t)),
+      .DEPTH(CLAIM_DEPTH)
+  ) u_claim_rsp (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (parse_cpl_claim_rsp_valid),
+      /* verilator lint_off PINCONNECTEMPTY */  // bounded by the pending claims
+      .in_ready (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .in_data  (parse_cpl_claim_rsp),
+      .out_valid(claim_rsp_out_valid),
+      .out_ready(pend_out_ready),
+      .out_data (claim_rsp_out),
+      /* verilator lint_off PINCONNECTEMPTY */  // bounded by the pending claims
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // ------------------------------------------------------------------
+  // Dispatch claimed tags
+  // ------------------------------------------------------------------
+
+  // Opcode, direction and length of the entry are not needed for the completion.
+  /* verilator lint_off UNUSEDSIGNAL */
+  mbo_cmd_ent_t            claim_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                    claim_pair;
+  logic                    claim_stale;
+  logic                    claim_live;
+  logic                    drain_in_ready;
+  logic                    early_in_valid;
+  logic                    early_in_ready;
+  retire_t                 early_in;
+  logic                    count_up;
+  logic         [FN_W-1:0] count_up_fn;
+  cpl_ctx_t                ctx_wdata;
+
+  assign claim_entry = claim_rsp_out.entry;
+  assign claim_pair = pend_out_valid && claim_rsp_out_valid;
+  assign claim_stale = claim_rsp_out.owned &&
+      ctrl_all_fn_state[claim_entry.fn].epoch != claim_entry.epoch;
+  assign claim_live = claim_rsp_out.owned && !claim_stale;
+
+  assign pend_out_ready = claim_pair && (claim_live ? drain_in_ready : early_in_ready);
+  assign early_in_valid = claim_pair && !claim_live;
+  assign early_in = '{
+          kind: claim_stale ? RETIRE_STALE : RETIRE_TAG,
+          tag: pend_out.tag,
+          qid: claim_entry.qid,
+          cqe: '{fn: claim_entry.fn, cq_gq: '0, vector: '0, ien: 1'b0}
+      };
+
+  assign count_up = pend_out_ready && claim_rsp_out.owned;
+  assign count_up_fn = claim_entry.fn;
+
+  assign ctx_wdata = '{
+          status: pend_out.status,
+          dw0: pend_out.dw0,
+          dw1: pend_out.dw1,
+          fn: claim_entry.fn,
+          gq: claim_entry.gq,
+          qid: claim_entry.qid,
+          cid: claim_entry.cid
+      };
+
+  // Per-tag completion context
+  logic                 ctx_read;
+  logic     [TAG_W-1:0] ctx_read_tag;
+  cpl_ctx_t             ctx_rdata;
+  logic                 cq_ctx_read;
+  logic     [TAG_W-1:0] cq_ctx_read_tag;
+  logic                 head_ctx_read;
+  logic     [TAG_W-1:0] head_ctx_read_tag;
+
+  assign ctx_read     = cq_ctx_read || head_ctx_read;
+  assign ctx_read_tag = cq_ctx_read ? cq_ctx_read_tag : head_ctx_read_tag;
+
+  mbo_ram_1r1w #(
+      .DEPTH(NUM_TAGS),
+      .WIDTH(CTX_W)
+  ) u_ctx_ram (
+      .clk  (clk),
+      .re   (ctx_read),
+      .raddr(ctx_read_tag),
+      .rdata(ctx_rdata),
+      .we   (pend_out_ready && claim_live),
+      .waddr(pend_out.tag),
+      .wdata(ctx_wdata)
+  );
+
+  // ------------------------------------------------------------------
+  // Drain at the write mover, then close
+  // ------------------------------------------------------------------
+
+  logic                        drain_out_valid;
+  mbo_tag_t                    drain_out;
+  logic                        drain_fire;
+  logic     [DONE_COUNT_W-1:0] drains_out;
+  logic                        done_out_valid;
+  logic                        done_out_ready;
+  mbo_tag_t                    done_out;
+  logic                        walk_sent;
+  logic                        rd_sent;
+  logic                        walk_fire;
+  logic                        rd_fire;
+  logic     [DONE_COUNT_W-1:0] closes_out;
+  logic                        close_room;
+  logic                        closed_out_valid;
+  logic                        closed_out_ready;
+  mbo_tag_t                    closed_out;
+
+  mbo_fifo #(
+      .WIDTH($bits(mbo_tag_t)),
+      .DEPTH(DRAIN_DEPTH)
+  ) u_drain_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (pend_out_ready && claim_live),
+      .in_ready (drain_in_ready),
+      .in_data  (pend_out.tag),
+      .out_valid(drain_out_valid),
+      .out_ready(drain_fire),
+      .out_data (drain_out),
+      /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed, in_ready gates the pushes
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Keep drains outstanding within the done queue
+  assign cpl_wr_drain_valid = drain_out_valid && drains_out < DONE_COUNT_W'(DONE_DEPTH);
+  assign cpl_wr_drain       = drain_out;
+  assign drain_fire         = cpl_wr_drain_valid && wr_cpl_drain_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drains_out <= '0;
+    end else if (drain_fire != done_out_ready) begin
+      drains_out <= drain_fire ? drains_out + 1'b1 : drains_out - 1'b1;
+    end
+  end
+
+  mbo_fifo #(
+      .WIDTH($bits(mbo_tag_t)),
+      .DEPTH(DONE_DEPTH)
+  ) u_done_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (wr_cpl_drain_done_valid),
+      /* verilator lint_off PINCONNECTEMPTY */  // bounded by drains_out
+      .in_ready (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .in_data  (wr_cpl_drain_done),
+      .out_valid(done_out_valid),
+      .out_ready(done_out_ready),
+      .out_data (done_out),
+      /* verilator lint_off PINCONNECTEMPTY */  // bounded by drains_out
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Close at the walker and the read mover
+  assign close_room           = closes_out < DONE_COUNT_W'(DONE_DEPTH);
+  assign cpl_walk_close_valid = done_out_valid && close_room && !walk_sent;
+  assign cpl_walk_close       = done_out;
+  assign cpl_rd_close_valid   = done_out_valid && close_room && !rd_sent;
+  assign cpl_rd_close         = done_out;
+  assign walk_fire            = cpl_walk_close_valid && walk_cpl_close_ready;
+  assign rd_fire              = cpl_rd_close_valid && rd_cpl_close_ready;
+  assign done_out_ready       = done_out_valid && (walk_sent || walk_fire) && (rd_sent || rd_fire);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_sent  <= 1'b0;
+      rd_sent    <= 1'b0;
+      closes_out <= '0;
+    end else begin
+      if (done_out_ready) begin
+        walk_sent <= 1'b0;
+        rd_sent   <= 1'b0;
+      end else begin
+        if (walk_fire) begin
+          walk_sent <= 1'b1;
+        end
+        if (rd_fire) begin
+          rd_sent <= 1'b1;
+        end
+      end
+      if (done_out_ready != closed_out_ready) begin
+        closes_out <= done_out_ready ? closes_out + 1'b1 : closes_out - 1'b1;
+      end
+    end
+  end
+
+  mbo_fifo #(
+      .WIDTH($bits(mbo_tag_t)),
+      .DEPTH(DONE_DEPTH)
+  ) u_closed_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rd_cpl_close_done_valid),
+      /* verilator lint_off PINCONNECTEMPTY */  // bounded by closes_out
+      .in_ready (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .in_data  (rd_cpl_close_done),
+      .out_valid(closed_out_valid),
+      .out_ready(closed_out_ready),
+      .out_data (closed_out),
+      /* verilator lint_off PINCONNECTEMPTY */  // bounded by closes_out
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // ------------------------------------------------------------------
+  // SQ head read
+  // ------------------------------------------------------------------
+
+  logic                             head_valid_s1;
+  logic          [       TAG_W-1:0] head_tag_s1;
+  logic          [HEAD_COUNT_W-1:0] head_wait_count;
+  logic                             head_wait_out_valid;
+  head_req_t                        head_wait_out;
+  head_req_t                        head_wait_in;
+  logic                             head_fire;
+  logic                             head_flight_in_ready;
+  logic                             head_flight_out_valid;
+  logic                             head_pair_ready;
+  // The SQ index is spent once the read is issued.
+  /* verilator lint_off UNUSEDSIGNAL */
+  head_req_t                        head_flight_out;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                             head_rsp_out_valid;
+  mbo_head_rsp_t                    head_rsp_out;
+  logic                             head_pair;
+  logic                             head_cq_in_range;
+  logic                             append_valid;
+  logic                             append_ready;
+  logic                             head_absent_ready;
+
+  // Read the context when the CQ side leaves the RAM port free
+  assign head_ctx_read     = closed_out_valid && !cq_ctx_read &&
+      (head_wait_count + HEAD_COUNT_W'(head_valid_s1)) < HEAD_COUNT_W'(HEAD_DEPTH);
+  assign head_ctx_read_tag = closed_out.tag;
+  assign closed_out_ready = head_ctx_read;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_s1 <= 1'b0;
+      head_tag_s1   <= '0;
+    end else begin
+      head_valid_s1 <= head_ctx_read;
+      if (head_ctx_read) begin
+        head_tag_s1 <= closed_out.tag;
+      end
+    end
+  end
+
+  assign head_wait_in = '{
+          tag: head_tag_s1,
+          fn: ctx_rdata.fn,
+          gq: ctx_rdata.gq,
+          qid: ctx_rdata.qid
+      };
+
+  mbo_fifo #(
+      .WIDTH($bits(head_req_t)),
+      .DEPTH(HEAD_DEPTH)
+  ) u_head_wait (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (head_valid_s1),
+      /* verilator lint_off PINCONNECTEMPTY */  // the read credit keeps room
+      .in_ready (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .in_data  (head_wait_in),
+      .out_valid(head_wait_out_valid),
+      .out_ready(head_fire),
+      .out_data (head_wait_out),
+      .count    (head_wait_count)
+  );
+
+  assign cpl_qctx_head_valid = head_wait_out_valid && head_flight_in_ready;
+  assign cpl_qctx_head_gq    = head_wait_out.gq;
+  assign head_fire           = cpl_qctx_head_valid && qctx_cpl_head_ready;
+
+  mbo_fifo #(
+      .WIDTH($bits(head_req_t)),
+      .DEPTH(HEAD_DEPTH)
+  ) u_head_flight (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (head_fire),
+      .in_ready (head_flight_in_ready),
+      .in_data  (head_wait_out),
+      .out_valid(head_flight_out_valid),
+      .out_ready(head_pair_ready),
+      .out_data (head_flight_out),
+      /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed, in_ready gates the reads
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  mbo_fifo #(
+      .WIDTH($bits(mbo_head_rsp_t)),
+      .DEPTH(HEAD_DEPTH)
+  ) u_head_rsp (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (qctx_cpl_head_rsp_valid),
+      /* verilator lint_off PINCONNECTEMPTY */  // bounded by the reads in flight
+      .in_ready (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .in_data  (qctx_cpl_head_rsp),
+      .out_valid(head_rsp_out_valid),
+      .out_ready(head_pair_ready),
+      .out_data (head_rsp_out),
+      /* verilator lint_off PINCONNECTEMPTY */  // bounded by the reads in flight
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Queue the completion on its CQ, or retire it when the SQ is gone
+  assign head_pair        = head_flight_out_valid && head_rsp_out_valid;
+  assign head_cq_in_range = head_rsp_out.valid && head_rsp_out.cq_gq < GQ_W'(NUM_QUEUES);
+  assign append_valid     = head_pair && head_cq_in_range;
+  assign head_pair_ready  = head_pair && (head_cq_in_range ? append_ready : head_absent_ready);
+
+  retire_t head_absent_in;
+  logic    head_absent_out_valid;
+  logic    head_absent_out_ready;
+  retire_t head_absent_out;
+
+  assign head_absent_in = '{
+          kind: RETIRE_ABSENT,
+          tag: head_flight_out.tag,
+          qid: head_flight_out.qid,
+          cqe: '{fn: head_flight_out.fn, cq_gq: head_rsp_out.cq_gq, vector: '0, ien: 1'b0}
+      };
+
+  mbo_fifo #(
+      .WIDTH($bits(retire_t)),
+      .DEPTH(RETIRE_DEPTH)
+  ) u_absent_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (head_pair && !head_cq_in_range),
+      .in_ready (head_absent_ready),
+      .in_data  (head_absent_in),
+      .out_valid(head_absent_out_valid),
+      .out_ready(head_absent_out_ready),
+      .out_data (head_absent_out),
+      /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed, in_ready gates the pushes
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  logic    early_out_valid;
+  logic    early_out_ready;
+  retire_t early_out;
+
+  mbo_fifo #(
+      .WIDTH($bits(retire_t)),
+      .DEPTH(RETIRE_DEPTH)
+  ) u_early_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (early_in_valid),
+      .in_ready (early_in_ready),
+      .in_data  (early_in),
+      .out_valid(early_out_valid),
+      .out_ready(early_out_ready),
+      .out_data (early_out),
+      /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed, in_ready gates the pushes
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // ------------------------------------------------------------------
+  // Data error flags
+  // ------------------------------------------------------------------
+
+  logic [NUM_TAGS-1:0] derr_list;
+  logic [NUM_TAGS-1:0] derr_transfer;
+  logic [   TAG_W-1:0] derr_query_tag;
+  logic                free_fire;
+  logic [   TAG_W-1:0] free_tag;
+
+  assign cpl_walk_derr_ready = 1'b1;
+  assign cpl_rd_derr_ready   = 1'b1;
+  assign cpl_wr_derr_ready   = 1'b1;
+
+  // Set from any reporter, clear when the tag goes back to its pool
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      derr_list     <= '0;
+      derr_transfer <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        if (free_fire && free_tag == TAG_W'(t)) begin
+          derr_list[t]     <= 1'b0;
+          derr_transfer[t] <= 1'b0;
+        end else begin
+          if ((walk_cpl_derr_valid && walk_cpl_derr.tag == TAG_W'(t) &&
+               walk_cpl_derr.kind == DERR_LIST) ||
+              (rd_cpl_derr_valid && rd_cpl_derr.tag == TAG_W'(t) &&
+               rd_cpl_derr.kind == DERR_LIST) ||
+              (wr_cpl_derr_valid && wr_cpl_derr.tag == TAG_W'(t) &&
+               wr_cpl_derr.kind == DERR_LIST)) begin
+            derr_list[t] <= 1'b1;
+          end
+          if ((walk_cpl_derr_valid && walk_cpl_derr.tag == TAG_W'(t) &&
+               walk_cpl_derr.kind == DERR_TRANSFER) ||
+              (rd_cpl_derr_valid && rd_cpl_derr.tag == TAG_W'(t) &&
+               rd_cpl_derr.kind == DERR_TRANSFER) ||
+              (wr_cpl_derr_valid && wr_cpl_derr.tag == TAG_W'(t) &&
+               wr_cpl_derr.kind == DERR_TRANSFER)) begin
+            derr_transfer[t] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // CQ lists, posting and CQE writes
+  // ------------------------------------------------------------------
+
+  logic                      cq_retire_valid;
+  logic                      cq_retire_ready;
+  logic                      cq_retire_error;
+  logic                      cq_retire_absent;
+  logic          [TAG_W-1:0] cq_retire_tag;
+  logic          [QID_W-1:0] cq_retire_qid;
+  mbo_cqe_done_t             cq_retire_cqe;
+
+  mbo_cpl_cq #(
+      .NUM_QUEUES(NUM_QUEUES)
+  ) u_cq (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .append_valid           (append_valid),
+      .append_ready           (append_ready),
+      .append_tag             (head_flight_out.tag),
+      .append_cq              (head_rsp_out.cq_gq),
+      .append_sq_head         (head_rsp_out.head),
+      .ctx_read               (cq_ctx_read),
+      .ctx_read_tag           (cq_ctx_read_tag),
+      .ctx_status             (ctx_rdata.status),
+      .ctx_dw0                (ctx_rdata.dw0),
+      .ctx_dw1                (ctx_rdata.dw1),
+      .ctx_fn                 (ctx_rdata.fn),
+      .ctx_qid                (ctx_rdata.qid),
+      .ctx_cid                (ctx_rdata.cid),
+      .derr_query_tag         (derr_query_tag),
+      .derr_query_list        (derr_list[derr_query_tag]),
+      .derr_query_transfer    (derr_transfer[derr_query_tag]),
+      .cpl_qctx_post_valid    (cpl_qctx_post_valid),
+      .qctx_cpl_post_ready    (qctx_cpl_post_ready),
+      .cpl_qctx_post_gq       (cpl_qctx_post_gq),
+      .qctx_cpl_post_rsp_valid(qctx_cpl_post_rsp_valid),
+      .qctx_cpl_post_rsp      (qctx_cpl_post_rsp),
+      .qctx_cpl_cq_head_valid (qctx_cpl_cq_head_valid),
+      .qctx_cpl_cq_head_gq    (qctx_cpl_cq_head_gq),
+      .cpl_hport_aw_valid     (cpl_hport_aw_valid),
+      .hport_cpl_aw_ready     (hport_cpl_aw_ready),
+      .cpl_hport_aw           (cpl_hport_aw),
+      .cpl_hport_w_valid      (cpl_hport_w_valid),
+      .hport_cpl_w_ready      (hport_cpl_w_ready),
+      .cpl_hport_w            (cpl_hport_w),
+      .hport_cpl_b_valid      (hport_cpl_b_valid),
+      .hport_cpl_b            (hport_cpl_b),
+      .retire_valid           (cq_retire_valid),
+      .retire_ready           (cq_retire_ready),
+      .retire_error           (cq_retire_error),
+      .retire_absent          (cq_retire_absent),
+      .retire_tag             (cq_retire_tag),
+      .retire_qid             (cq_retire_qid),
+      .retire_cqe             (cq_retire_cqe)
+  );
+
+  // ------------------------------------------------------------------
+  // Retire: free the tag, report the CQE and the error
+  // ------------------------------------------------------------------
+
+  retire_t retire_q;
+  logic    retire_valid_q;
+  logic    free_todo;
+  logic    intr_todo;
+  logic    err_todo;
+  logic    intr_fire;
+  logic    err_fire;
+  logic    retire_load;
+  retire_t retire_next;
+  logic    retire_next_valid;
+
+  assign free_fire = cpl_parse_free_valid && parse_cpl_free_ready;
+  assign free_tag = retire_q.tag;
+  assign intr_fire = cpl_intr_cqe_valid && intr_cpl_cqe_ready;
+  assign err_fire = cpl_err_valid && err_cpl_ready;
+
+  assign retire_load = !retire_valid_q ||
+      ((!free_todo || free_fire) && (!intr_todo || intr_fire) && (!err_todo || err_fire));
+
+  // Take CQE retires first, they hold host write IDs
+  always_comb begin
+    retire_next_valid     = 1'b1;
+    cq_retire_ready       = 1'b0;
+    head_absent_out_ready = 1'b0;
+    early_out_ready       = 1'b0;
+    retire_next           = early_out;
+    if (cq_retire_valid) begin
+      cq_retire_ready = retire_load;
+      retire_next = '{
+          kind: cq_retire_absent ? RETIRE_ABSENT : (cq_retire_error ? RETIRE_CQE_ERR : RETIRE_CQE),
+          tag: cq_retire_tag,
+          qid: cq_retire_qid,
+          cqe: cq_retire_cqe
+      };
+    end else if (head_absent_out_valid) begin
+      head_absent_out_ready = retire_load;
+      retire_next           = head_absent_out;
+    end else if (early_out_valid) begin
+      early_out_ready = retire_load;
+    end else begin
+      retire_next_valid = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retire_valid_q <= 1'b0;
+      retire_q       <= '0;
+      free_todo      <= 1'b0;
+      intr_todo      <= 1'b0;
+      err_todo       <= 1'b0;
+    end else if (retire_load) begin
+      retire_valid_q <= retire_next_valid;
+      retire_q <= retire_next;
+      free_todo <= retire_next_valid && retire_next.kind != RETIRE_TAG;
+      intr_todo      <= retire_next_valid &&
+          (retire_next.kind == RETIRE_CQE || retire_next.kind == RETIRE_CQE_ERR);
+      err_todo <= retire_next_valid && retire_next.kind != RETIRE_CQE;
+    end else begin
+      if (free_fire) begin
+        free_todo <= 1'b0;
+      end
+      if (intr_fire) begin
+        intr_todo <= 1'b0;
+      end
+      if (err_fire) begin
+        err_todo <= 1'b0;
+      end
+    end
+  end
+
+  assign cpl_parse_free_valid   = retire_valid_q && free_todo;
+  assign cpl_parse_free_tag     = retire_q.tag;
+  assign cpl_arb_tag_free_valid = free_fire;
+  assign cpl_arb_tag_free       = '{tag: retire_q.tag, fn: retire_q.cqe.fn};
+
+  assign cpl_intr_cqe_valid     = retire_valid_q && intr_todo;
+  assign cpl_intr_cqe           = retire_q.cqe;
+
+  // Build the error record of the retire
+  always_comb begin
+    cpl_err_valid = retire_valid_q && err_todo;
+    cpl_err_record = '0;
+    cpl_err_record.fn = retire_q.cqe.fn;
+    cpl_err_record.qid = retire_q.qid;
+    cpl_err_record.info = 32'(retire_q.tag);
+    case (retire_q.kind)
+      RETIRE_TAG: begin
+        cpl_err_record.code = ERR_CPL_TAG;
+        cpl_err_record.fn   = '0;
+        cpl_err_record.qid  = '0;
+      end
+      RETIRE_STALE: begin
+        cpl_err_record.code = ERR_CPL_STALE;
+      end
+      RETIRE_ABSENT: begin
+        cpl_err_record.code = ERR_CPL_CQ_ABSENT;
+      end
+      default: begin
+        cpl_err_record.code      = ERR_CQE_WRITE;
+        cpl_err_record.tag       = retire_q.tag;
+        cpl_err_record.tag_valid = 1'b1;
+      end
+    endcase
+  end
+
+  // ------------------------------------------------------------------
+  // Function idle
+  // ------------------------------------------------------------------
+
+  logic [TAG_COUNT_W-1:0] fn_busy[MAX_FUNCS];
+
+  // Count tags of a function from claim to free
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int f = 0; f < MAX_FUNCS; f++) begin
+        fn_busy[f] <= '0;
+      end
+    end else begin
+      for (int f = 0; f < MAX_FUNCS; f++) begin
+        if ((count_up && count_up_fn == FN_W'(f)) != (free_fire && retire_q.cqe.fn == FN_W'(f))) begin
+          fn_busy[f] <= (count_up && count_up_fn == FN_W'(f)) ? fn_busy[f] + 1'b1 : fn_busy[f] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int f = 0; f < MAX_FUNCS; f++) begin
+      cpl_ctrl_fn_idle[f] = (f >= NUM_FUNCS) || fn_busy[f] == '0;
+    end
+  end
 
 endmodule

@@ -1,1 +1,2 @@
+mbo_wr_align.sv
 mbo_wr_mover.sv

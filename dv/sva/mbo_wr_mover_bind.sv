@@ -1,0 +1,68 @@
+// Write mover checker binds
+
+bind mbo_wr_mover mbo_wr_mover_sva u_mbo_wr_mover_sva (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .walk_wr_rsp_valid      (walk_wr_rsp_valid),
+    .walk_wait              (walk_wait_q),
+    .wr_hport_aw_valid      (wr_hport_aw_valid),
+    .wr_hport_aw            (wr_hport_aw),
+    .wr_hport_w_valid       (wr_hport_w_valid),
+    .wr_hport_w             (wr_hport_w),
+    .hport_wr_b_valid       (hport_wr_b_valid),
+    .hport_wr_b             (hport_wr_b),
+    .id_busy                (id_busy),
+    .write_ptr              (write_ptr),
+    .free_ptr               (free_ptr),
+    .wr_cpl_drain_done_valid(wr_cpl_drain_done_valid)
+);
+
+bind mbo_wr_mover mbo_vr_sva #(
+    .WIDTH($bits(mbo_pkg::mbo_chunk_req_t))
+) u_walk_req_vr (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(wr_walk_req_valid),
+    .ready(walk_wr_req_ready),
+    .data (wr_walk_req)
+);
+
+bind mbo_wr_mover mbo_vr_sva #(
+    .WIDTH($bits(mbo_pkg::mbo_ax_t))
+) u_aw_vr (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(wr_hport_aw_valid),
+    .ready(hport_wr_aw_ready),
+    .data (wr_hport_aw)
+);
+
+bind mbo_wr_mover mbo_vr_sva #(
+    .WIDTH($bits(mbo_pkg::mbo_w_t))
+) u_w_vr (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(wr_hport_w_valid),
+    .ready(hport_wr_w_ready),
+    .data (wr_hport_w)
+);
+
+bind mbo_wr_mover mbo_vr_sva #(
+    .WIDTH($bits(mbo_pkg::mbo_data_err_t))
+) u_derr_vr (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(wr_cpl_derr_valid),
+    .ready(cpl_wr_derr_ready),
+    .data (wr_cpl_derr)
+);
+
+bind mbo_wr_mover mbo_vr_sva #(
+    .WIDTH($bits(mbo_pkg::mbo_err_rec_t))
+) u_err_vr (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(wr_err_valid),
+    .ready(err_wr_ready),
+    .data (wr_err_record)
+);

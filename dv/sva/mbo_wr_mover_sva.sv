@@ -1,0 +1,108 @@
+// Write mover checker
+
+module mbo_wr_mover_sva
+  import mbo_pkg::*;
+#(
+    parameter int BUF_BEATS  = 128,
+    parameter int BEAT_PTR_W = $clog2(BUF_BEATS)
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    walk_wr_rsp_valid,
+    input logic                    walk_wait,
+    input logic                    wr_hport_aw_valid,
+    input mbo_ax_t                 wr_hport_aw,
+    input logic                    wr_hport_w_valid,
+    input mbo_w_t                  wr_hport_w,
+    input logic                    hport_wr_b_valid,
+    input mbo_b_t                  hport_wr_b,
+    input logic    [ID_WR_NUM-1:0] id_busy,
+    input logic    [ BEAT_PTR_W:0] write_ptr,
+    input logic    [ BEAT_PTR_W:0] free_ptr,
+    input logic                    wr_cpl_drain_done_valid
+);
+
+  // Waive the mixed reset warning in checkers. The disable iff clause samples rst_n,
+  // which the linter reports against the asynchronous reset of the design flops.
+  /* verilator lint_off SYNCASYNCNET */
+
+  localparam int LINE_BYTES = HBEAT_BYTES;
+
+  logic [HADDR_W-1:0] aw_block_end;
+
+  assign aw_block_end = {55'd0, wr_hport_aw.addr[8:0]} - {59'd0, wr_hport_aw.addr[4:0]} +
+      LINE_BYTES * (64'(wr_hport_aw.len) + 1);
+
+  // Walker replies only to an outstanding request
+  a_rsp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_wr_rsp_valid |-> walk_wait)
+  else $error("walker response without a request");
+
+  // Bursts stay inside one 512-byte block with fixed size and ID range
+  a_aw_in_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_hport_aw_valid |-> aw_block_end <= 64'(CHUNK_BYTES))
+  else
+    $error("write burst at %h len %0d crosses a 512-byte block", wr_hport_aw.addr, wr_hport_aw.len);
+
+  a_aw_id_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_hport_aw_valid |-> wr_hport_aw.id < HID_W'(ID_WR_BASE + ID_WR_NUM))
+  else $error("write ID %0d outside the write mover range", wr_hport_aw.id);
+
+  // Write responses belong to busy IDs
+  a_b_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hport_wr_b_valid |-> hport_wr_b.id < HID_W'(ID_WR_NUM) && id_busy[hport_wr_b.id])
+  else $error("B for idle write ID %0d", hport_wr_b.id);
+
+  // Buffer occupancy
+  a_buffer_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (write_ptr - free_ptr) <= (BEAT_PTR_W + 1)'(BUF_BEATS))
+  else $error("chunk buffer overfilled");
+
+  // Masked lanes carry zero
+  logic [HDATA_W-1:0] strobe_bits;
+
+  always_comb begin
+    for (int lane = 0; lane < HSTRB_W; lane++) begin
+      strobe_bits[8*lane+:8] = {8{wr_hport_w.strb[lane]}};
+    end
+  end
+
+  a_w_masked_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_hport_w_valid |-> (wr_hport_w.data & ~strobe_bits) == '0)
+  else $error("W beat carries data in masked lanes");
+
+  a_w_strobe_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_hport_w_valid |-> wr_hport_w.strb != '0)
+  else $error("W beat without strobes");
+
+  // Control fields are known when valid
+  a_aw_known :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_hport_aw_valid |-> !$isunknown(
+      wr_hport_aw
+  ))
+  else $error("AW fields unknown");
+
+  a_w_last_known :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_hport_w_valid |-> !$isunknown(
+      wr_hport_w.last
+  ))
+  else $error("WLAST unknown");
+
+  a_b_resp_known :
+  assert property (@(posedge clk) disable iff (!rst_n) hport_wr_b_valid |-> !$isunknown(
+      hport_wr_b.resp
+  ))
+  else $error("BRESP unknown");
+
+  a_done_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(wr_cpl_drain_done_valid))
+  else $error("drain done unknown");
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule

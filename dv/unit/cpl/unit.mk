@@ -1,0 +1,31 @@
+# Write mover and completion engine bench
+
+CPL_UNIT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+CPL_ROOT := $(abspath $(CPL_UNIT_DIR)/../../..)
+
+UNIT_TESTS += tb_mbo_cpl_wr
+tb_mbo_cpl_wr_SRCS := \
+	$(CPL_ROOT)/rtl/common/mbo_pkg.sv \
+	$(sort $(wildcard $(CPL_ROOT)/rtl/common/asap7/*.sv)) \
+	$(CPL_ROOT)/rtl/common/mbo_ram_sp_macro.sv \
+	$(CPL_ROOT)/rtl/common/mbo_ram_sp.sv \
+	$(CPL_ROOT)/rtl/common/mbo_ram_1r1w_macro.sv \
+	$(CPL_ROOT)/rtl/common/mbo_ram_1r1w.sv \
+	$(CPL_ROOT)/rtl/common/mbo_fifo.sv \
+	$(CPL_ROOT)/rtl/common/mbo_skid.sv \
+	$(CPL_ROOT)/rtl/common/mbo_err_merge.sv \
+	$(CPL_ROOT)/rtl/wr_mover/mbo_wr_align.sv \
+	$(CPL_ROOT)/rtl/wr_mover/mbo_wr_mover.sv \
+	$(CPL_ROOT)/rtl/cpl/mbo_cpl_cq.sv \
+	$(CPL_ROOT)/rtl/cpl/mbo_cpl.sv \
+	$(CPL_ROOT)/dv/sva/mbo_vr_sva.sv \
+	$(CPL_ROOT)/dv/sva/mbo_fifo_sva.sv \
+	$(CPL_ROOT)/dv/sva/mbo_skid_sva.sv \
+	$(CPL_ROOT)/dv/sva/mbo_err_merge_sva.sv \
+	$(CPL_ROOT)/dv/sva/mbo_common_bind.sv \
+	$(CPL_ROOT)/dv/sva/mbo_wr_mover_sva.sv \
+	$(CPL_ROOT)/dv/sva/mbo_wr_mover_bind.sv \
+	$(CPL_ROOT)/dv/sva/mbo_cpl_sva.sv \
+	$(CPL_ROOT)/dv/sva/mbo_cpl_bind.sv \
+	$(CPL_UNIT_DIR)/tb_mbo_cpl_wr.sv
+tb_mbo_cpl_wr_TOP := tb_mbo_cpl_wr

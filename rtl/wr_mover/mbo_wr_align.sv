@@ -1,0 +1,190 @@
+// Write mover chunk buffer and realigner
+
+module mbo_wr_align
+  import mbo_pkg::*;
+#(
+    parameter  int BUF_BEATS   = 128,
+    localparam int BEAT_PTR_W  = $clog2(BUF_BEATS),
+    localparam int DWORD_W     = $clog2(HBEAT_BYTES / 4),
+    localparam int LANE_W      = $clog2(HBEAT_BYTES),
+    localparam int OUT_BEATS_W = $clog2(CHUNK_BYTES / HBEAT_BYTES)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Buffer writes
+    input logic                  buf_write,
+    input logic [BEAT_PTR_W-1:0] buf_write_beat,
+    input logic [   HDATA_W-1:0] buf_write_data,
+
+    // Descriptor in
+    input  logic                   desc_valid,
+    output logic                   desc_ready,
+    input  logic                   desc_write,
+    input  logic [     LANE_W-1:0] desc_addr_lane,
+    input  logic [ BEAT_PTR_W-1:0] desc_start_beat,
+    input  logic [    DWORD_W-1:0] desc_start_dword,
+    input  logic [OUT_BEATS_W-1:0] desc_beats_m1,
+    input  logic [     LANE_W-1:0] desc_last_lane,
+
+    // Host W beats
+    output logic   w_valid,
+    input  logic   w_ready,
+    output mbo_w_t w_beat
+);
+
+  localparam int BANK_DEPTH = BUF_BEATS / 2;
+  localparam int BANK_ADDR_W = BEAT_PTR_W - 1;
+  localparam int OUT_DEPTH = 8;
+  localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int DWORD_BITS = 32;
+
+  // Output beat metadata
+  typedef struct packed {
+    logic               swap;
+    logic [DWORD_W-1:0] rotate;
+    logic [LANE_W-1:0]  first_lane;
+    logic [LANE_W-1:0]  last_lane;
+    logic               last;
+  } beat_meta_t;
+
+  logic       [OUT_BEATS_W-1:0] beat_index;
+  logic                         read_issue;
+  logic                         head_aligned;
+  logic       [ BEAT_PTR_W-1:0] read_beat;
+  logic       [BANK_ADDR_W-1:0] even_read_addr;
+  logic       [BANK_ADDR_W-1:0] odd_read_addr;
+  logic       [    HDATA_W-1:0] even_rdata_s1;
+  logic       [    HDATA_W-1:0] odd_rdata_s1;
+  beat_meta_t                   meta_s0;
+  beat_meta_t                   meta_s1;
+  // The bank swap is spent at s2, the rest of the fields travel on.
+  /* verilator lint_off UNUSEDSIGNAL */
+  beat_meta_t                   meta_s2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                         valid_s1;
+  logic                         valid_s2;
+  logic       [    HDATA_W-1:0] low_s2;
+  logic       [    HDATA_W-1:0] high_s2;
+  logic       [OUT_COUNT_W-1:0] out_count;
+  // The read credit keeps room for every beat in flight, so the push never waits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                         out_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                         out_credit;
+  mbo_w_t                       out_in;
+
+  // Read a beat pair once the output queue has room for it
+  assign out_credit = (out_count + OUT_COUNT_W'(valid_s1) + OUT_COUNT_W'(valid_s2)) <
+      OUT_COUNT_W'(OUT_DEPTH);
+  assign read_issue = desc_valid && desc_write && out_credit;
+  assign desc_ready = desc_valid && (!desc_write || (read_issue && beat_index == desc_beats_m1));
+
+  // Start one beat early when the host lane is ahead of the buffer lane
+  assign head_aligned = desc_start_dword >= desc_addr_lane[LANE_W-1:2];
+  assign read_beat = desc_start_beat + BEAT_PTR_W'(beat_index) - BEAT_PTR_W'(!head_aligned);
+  assign odd_read_addr = read_beat[BEAT_PTR_W-1:1];
+  assign even_read_addr = read_beat[BEAT_PTR_W-1:1] + BANK_ADDR_W'(read_beat[0]);
+
+  assign meta_s0 = '{
+          swap: read_beat[0],
+          rotate: desc_start_dword - desc_addr_lane[LANE_W-1:2],
+          first_lane: (beat_index == '0) ? desc_addr_lane : '0,
+          last_lane: (beat_index == desc_beats_m1) ? desc_last_lane : '1,
+          last: beat_index == desc_beats_m1
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_index <= '0;
+    end else if (read_issue) begin
+      beat_index <= (beat_index == desc_beats_m1) ? '0 : beat_index + 1'b1;
+    end
+  end
+
+  // Banks by beat parity
+  mbo_ram_1r1w #(
+      .DEPTH(BANK_DEPTH),
+      .WIDTH(HDATA_W)
+  ) u_even_bank (
+      .clk  (clk),
+      .re   (read_issue),
+      .raddr(even_read_addr),
+      .rdata(even_rdata_s1),
+      .we   (buf_write && !buf_write_beat[0]),
+      .waddr(buf_write_beat[BEAT_PTR_W-1:1]),
+      .wdata(buf_write_data)
+  );
+
+  mbo_ram_1r1w #(
+      .DEPTH(BANK_DEPTH),
+      .WIDTH(HDATA_W)
+  ) u_odd_bank (
+      .clk  (clk),
+      .re   (read_issue),
+      .raddr(odd_read_addr),
+      .rdata(odd_rdata_s1),
+      .we   (buf_write && buf_write_beat[0]),
+      .waddr(buf_write_beat[BEAT_PTR_W-1:1]),
+      .wdata(buf_write_data)
+  );
+
+  // Pipeline valids
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+      valid_s2 <= 1'b0;
+    end else begin
+      valid_s1 <= read_issue;
+      valid_s2 <= valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_issue) begin
+      meta_s1 <= meta_s0;
+    end
+  end
+
+  // Order the pair as older and newer beat
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      meta_s2 <= meta_s1;
+      low_s2  <= meta_s1.swap ? odd_rdata_s1 : even_rdata_s1;
+      high_s2 <= meta_s1.swap ? even_rdata_s1 : odd_rdata_s1;
+    end
+  end
+
+  // Rotate by dwords and mask the lanes outside the chunk
+  always_comb begin
+    // Only the low half of the shifted pair is a beat.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [2*HDATA_W-1:0] pair;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [  HDATA_W-1:0] rotated;
+    pair    = {high_s2, low_s2} >> (DWORD_BITS * int'(meta_s2.rotate));
+    rotated = pair[HDATA_W-1:0];
+    out_in  = '0;
+    for (int lane = 0; lane < HSTRB_W; lane++) begin
+      out_in.strb[lane] = LANE_W'(lane) >= meta_s2.first_lane && LANE_W'(lane) <= meta_s2.last_lane;
+      out_in.data[8*lane+:8] = out_in.strb[lane] ? rotated[8*lane+:8] : 8'h00;
+    end
+    out_in.last = meta_s2.last;
+  end
+
+  mbo_fifo #(
+      .WIDTH($bits(mbo_w_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (valid_s2),
+      .in_ready (out_in_ready),
+      .in_data  (out_in),
+      .out_valid(w_valid),
+      .out_ready(w_ready),
+      .out_data (w_beat),
+      .count    (out_count)
+  );
+
+endmodule
