@@ -1,0 +1,206 @@
+// Host read mover checker
+
+// Waive unused bits of the port payloads. The checker takes whole structs and reads the fields
+// it needs.
+/* verilator lint_off UNUSEDSIGNAL */
+module mbo_rd_mover_sva
+  import mbo_pkg::*;
+(
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           parse_rd_release_valid,
+    input logic                           rd_parse_release_ready,
+    input mbo_h2d_release_t               parse_rd_release,
+    input logic                           rd_walk_req_valid,
+    input logic                           walk_rd_req_ready,
+    input mbo_chunk_req_t                 rd_walk_req,
+    input logic                           walk_rd_rsp_valid,
+    input mbo_chunk_rsp_t                 walk_rd_rsp,
+    input logic                           rd_hport_ar_valid,
+    input logic                           hport_rd_ar_ready,
+    input mbo_ax_t                        rd_hport_ar,
+    input logic                           hport_rd_r_valid,
+    input mbo_r_t                         hport_rd_r,
+    input logic                           h2d_tvalid,
+    input logic                           h2d_tready,
+    input logic             [HDATA_W-1:0] h2d_tdata,
+    input logic             [HSTRB_W-1:0] h2d_tkeep,
+    input logic                           h2d_tlast,
+    input logic             [  TAG_W-1:0] h2d_tid,
+    input logic                           h2d_tuser,
+    input logic                           cpl_rd_close_valid,
+    input logic                           rd_cpl_close_ready,
+    input mbo_tag_t                       cpl_rd_close,
+    input logic                           rd_cpl_close_done_valid,
+    input mbo_tag_t                       rd_cpl_close_done,
+    input logic                           rd_cpl_derr_valid,
+    input logic                           cpl_rd_derr_ready,
+    input mbo_data_err_t                  rd_cpl_derr,
+    input logic                           rd_err_valid,
+    input logic                           err_rd_ready,
+    input mbo_err_rec_t                   rd_err_record,
+    input logic             [        5:0] slot_used,
+    input logic             [        3:0] req_inflight,
+    input logic                           track_in_ready,
+    input logic                           track_valid,
+    input logic                           ar_in_ready,
+    input logic                           read_s1,
+    input logic                           out_in_ready,
+    input logic                           out_push,
+    input logic             [       47:0] slot_done,
+    input logic             [        5:0] head_ptr,
+    input logic                           host_step,
+    input logic             [  TAG_W-1:0] head_tag,
+    input logic             [  TAG_W-1:0] cmd_tag,
+    input logic                           r_valid_s1,
+    input logic             [        5:0] r_slot_s1,
+    input logic                           rsp_valid_s1
+);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Waive the mixed reset warning in checkers. The disable iff clause samples rst_n,
+  // which the linter reports against the asynchronous reset of the design flops.
+  /* verilator lint_off SYNCASYNCNET */
+
+  localparam int SLOTS = ID_RD_NUM;
+  localparam int SLOT_BEATS = CHUNK_BYTES / HBEAT_BYTES;
+
+  logic [HSTRB_W:0] keep_plus_one;
+
+  assign keep_plus_one = {1'b0, h2d_tkeep} + 1'b1;
+
+  // Check the handshakes
+  mbo_vr_sva #(
+      .WIDTH($bits(mbo_h2d_release_t))
+  ) u_release_vr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(parse_rd_release_valid),
+      .ready(rd_parse_release_ready),
+      .data (parse_rd_release)
+  );
+
+  mbo_vr_sva #(
+      .WIDTH($bits(mbo_chunk_req_t))
+  ) u_req_vr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(rd_walk_req_valid),
+      .ready(walk_rd_req_ready),
+      .data (rd_walk_req)
+  );
+
+  mbo_vr_sva #(
+      .WIDTH($bits(mbo_ax_t))
+  ) u_ar_vr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(rd_hport_ar_valid),
+      .ready(hport_rd_ar_ready),
+      .data (rd_hport_ar)
+  );
+
+  mbo_vr_sva #(
+      .WIDTH(HDATA_W + HSTRB_W + 1 + TAG_W + 1)
+  ) u_h2d_vr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(h2d_tvalid),
+      .ready(h2d_tready),
+      .data ({h2d_tdata, h2d_tkeep, h2d_tlast, h2d_tid, h2d_tuser})
+  );
+
+  mbo_vr_sva #(
+      .WIDTH($bits(mbo_tag_t))
+  ) u_close_vr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(cpl_rd_close_valid),
+      .ready(rd_cpl_close_ready),
+      .data (cpl_rd_close)
+  );
+
+  mbo_vr_sva #(
+      .WIDTH($bits(mbo_data_err_t))
+  ) u_derr_vr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(rd_cpl_derr_valid),
+      .ready(cpl_rd_derr_ready),
+      .data (rd_cpl_derr)
+  );
+
+  mbo_vr_sva #(
+      .WIDTH($bits(mbo_err_rec_t))
+  ) u_err_vr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(rd_err_valid),
+      .ready(err_rd_ready),
+      .data (rd_err_record)
+  );
+
+  // Check the reads
+  a_ar_shape :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_hport_ar_valid |->
+      rd_hport_ar.id < HID_W'(ID_RD_BASE + SLOTS) && rd_hport_ar.addr[4:0] == '0 &&
+      32'(rd_hport_ar.addr[8:5]) + 32'(rd_hport_ar.len) < SLOT_BEATS)
+  else
+    $error(
+        "read of %0d beats at %h leaves its 512-byte block", rd_hport_ar.len + 1, rd_hport_ar.addr
+    );
+
+  a_r_id_range :
+  assume property (@(posedge clk) disable iff (!rst_n) hport_rd_r_valid |->
+      hport_rd_r.id < HID_W'(ID_RD_BASE + SLOTS))
+  else $error("read data for ID %0d outside the read mover range", hport_rd_r.id);
+
+  a_r_slot_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) r_valid_s1 |-> !slot_done[r_slot_s1])
+  else $error("read data for slot %0d that holds no outstanding read", r_slot_s1);
+
+  // Keep every internal FIFO from overflowing
+  a_slot_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(slot_used) + 32'(req_inflight) <= SLOTS)
+  else $error("%0d slots used with %0d requests in flight", slot_used, req_inflight);
+
+  a_track_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_walk_req_valid && walk_rd_req_ready |->
+      track_in_ready)
+  else $error("request issued with the tracking FIFO full");
+
+  a_track_present :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid_s1 |-> track_valid)
+  else $error("walker response without a request outstanding");
+
+  a_ar_room :
+  assert property (@(posedge clk) disable iff (!rst_n) read_s1 |-> ar_in_ready)
+  else $error("read queued with the AR FIFO full");
+
+  a_out_room :
+  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_in_ready)
+  else $error("beat pushed with the output FIFO full");
+
+
+  // Drain only the command that owns the head slot
+  a_head_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) host_step |-> head_tag == cmd_tag)
+  else $error("head slot of tag %0d drained for command %0d", head_tag, cmd_tag);
+
+  // Check the stream beats
+  a_keep_full :
+  assert property (@(posedge clk) disable iff (!rst_n) h2d_tvalid && !h2d_tlast |-> h2d_tkeep == '1)
+  else $error("partial tkeep %h before the last beat", h2d_tkeep);
+
+  a_keep_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n) h2d_tvalid |->
+      h2d_tkeep != '0 && (keep_plus_one & {1'b0, h2d_tkeep}) == '0)
+  else $error("tkeep %h is not a run of low bytes", h2d_tkeep);
+
+  a_error_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) h2d_tvalid && h2d_tuser |-> h2d_tdata == '0)
+  else $error("flagged beat carries data");
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule

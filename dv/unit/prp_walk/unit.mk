@@ -1,0 +1,20 @@
+# PRP walker unit test
+
+PRP_WALK_UNIT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+PRP_WALK_ROOT := $(abspath $(PRP_WALK_UNIT_DIR)/../../..)
+
+UNIT_TESTS += tb_mbo_prp_walk
+
+tb_mbo_prp_walk_TOP := tb_mbo_prp_walk
+tb_mbo_prp_walk_SRCS := \
+	$(PRP_WALK_ROOT)/rtl/common/mbo_pkg.sv \
+	$(sort $(wildcard $(PRP_WALK_ROOT)/rtl/common/asap7/*.sv)) \
+	$(PRP_WALK_ROOT)/rtl/common/mbo_ram_sp_macro.sv \
+	$(PRP_WALK_ROOT)/rtl/common/mbo_ram_sp.sv \
+	$(PRP_WALK_ROOT)/rtl/common/mbo_ram_1r1w_macro.sv \
+	$(PRP_WALK_ROOT)/rtl/common/mbo_ram_1r1w.sv \
+	$(PRP_WALK_ROOT)/rtl/prp_walk/mbo_prp_walk.sv \
+	$(PRP_WALK_ROOT)/dv/sva/mbo_vr_sva.sv \
+	$(PRP_WALK_ROOT)/dv/sva/mbo_prp_walk_sva.sv \
+	$(PRP_WALK_ROOT)/dv/sva/mbo_prp_walk_bind.sv \
+	$(PRP_WALK_UNIT_DIR)/tb_mbo_prp_walk.sv

@@ -1,0 +1,739 @@
+// Host read mover unit testbench
+
+module tb_mbo_rd_mover;
+  import mbo_pkg::*;
+
+  // Waive unused bits for the whole bench. Model variables are plain ints wider than the
+  // fields they feed.
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  localparam int SLOTS = ID_RD_NUM;
+  localparam int RANDOM_COMMANDS = 700;
+  localparam int SPEED_COMMANDS = 24;
+  localparam int SPEED_LATENCY = 460;
+  localparam int MAX_IN_FLIGHT = 96;
+  localparam int TIMEOUT = 200000;
+
+  logic                           clk;
+  logic                           rst_n;
+  logic                           parse_rd_release_valid;
+  logic                           rd_parse_release_ready;
+  mbo_h2d_release_t               parse_rd_release;
+  logic                           rd_walk_req_valid;
+  logic                           walk_rd_req_ready;
+  mbo_chunk_req_t                 rd_walk_req;
+  logic                           walk_rd_rsp_valid;
+  mbo_chunk_rsp_t                 walk_rd_rsp;
+  logic                           rd_hport_ar_valid;
+  logic                           hport_rd_ar_ready;
+  mbo_ax_t                        rd_hport_ar;
+  logic                           hport_rd_r_valid;
+  mbo_r_t                         hport_rd_r;
+  logic                           h2d_tvalid;
+  logic                           h2d_tready;
+  logic             [HDATA_W-1:0] h2d_tdata;
+  logic             [HSTRB_W-1:0] h2d_tkeep;
+  logic                           h2d_tlast;
+  logic             [  TAG_W-1:0] h2d_tid;
+  logic                           h2d_tuser;
+  logic                           cpl_rd_close_valid;
+  logic                           rd_cpl_close_ready;
+  mbo_tag_t                       cpl_rd_close;
+  logic                           rd_cpl_close_done_valid;
+  mbo_tag_t                       rd_cpl_close_done;
+  logic                           rd_cpl_derr_valid;
+  logic                           cpl_rd_derr_ready;
+  mbo_data_err_t                  rd_cpl_derr;
+  logic                           rd_err_valid;
+  logic                           err_rd_ready;
+  mbo_err_rec_t                   rd_err_record;
+
+  mbo_rd_mover u_dut (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .parse_rd_release_valid (parse_rd_release_valid),
+      .rd_parse_release_ready (rd_parse_release_ready),
+      .parse_rd_release       (parse_rd_release),
+      .rd_walk_req_valid      (rd_walk_req_valid),
+      .walk_rd_req_ready      (walk_rd_req_ready),
+      .rd_walk_req            (rd_walk_req),
+      .walk_rd_rsp_valid      (walk_rd_rsp_valid),
+      .walk_rd_rsp            (walk_rd_rsp),
+      .rd_hport_ar_valid      (rd_hport_ar_valid),
+      .hport_rd_ar_ready      (hport_rd_ar_ready),
+      .rd_hport_ar            (rd_hport_ar),
+      .hport_rd_r_valid       (hport_rd_r_valid),
+      .hport_rd_r             (hport_rd_r),
+      .h2d_tvalid             (h2d_tvalid),
+      .h2d_tready             (h2d_tready),
+      .h2d_tdata              (h2d_tdata),
+      .h2d_tkeep              (h2d_tkeep),
+      .h2d_tlast              (h2d_tlast),
+      .h2d_tid                (h2d_tid),
+      .h2d_tuser              (h2d_tuser),
+      .cpl_rd_close_valid     (cpl_rd_close_valid),
+      .rd_cpl_close_ready     (rd_cpl_close_ready),
+      .cpl_rd_close           (cpl_rd_close),
+      .rd_cpl_close_done_valid(rd_cpl_close_done_valid),
+      .rd_cpl_close_done      (rd_cpl_close_done),
+      .rd_cpl_derr_valid      (rd_cpl_derr_valid),
+      .cpl_rd_derr_ready      (cpl_rd_derr_ready),
+      .rd_cpl_derr            (rd_cpl_derr),
+      .rd_err_valid           (rd_err_valid),
+      .err_rd_ready           (err_rd_ready),
+      .rd_err_record          (rd_err_record)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  // Commands by tag
+  bit              tag_in_use           [NUM_TAGS];
+  int unsigned     cmd_fn               [NUM_TAGS];
+  longint unsigned cmd_prp1             [NUM_TAGS];
+  longint unsigned cmd_prp2             [NUM_TAGS];
+  int unsigned     cmd_mps              [NUM_TAGS];
+  int unsigned     cmd_length           [NUM_TAGS];
+  int              cmd_error_beat       [NUM_TAGS];
+  bit              cmd_read_error       [NUM_TAGS];
+  bit              cmd_early_close      [NUM_TAGS];
+  int unsigned     cmd_beat             [NUM_TAGS];
+  bit              cmd_tlast_seen       [NUM_TAGS];
+  int              cmd_error_cycle      [NUM_TAGS];
+  int unsigned     cmd_records          [NUM_TAGS];
+  int unsigned     cmd_derrs            [NUM_TAGS];
+  bit              walk_valid           [NUM_TAGS];
+  int unsigned     walk_cursor          [NUM_TAGS];
+  bit              close_expected       [NUM_TAGS];
+  int              close_deadline       [NUM_TAGS];
+
+  // Host memory errors by 512-byte block
+  bit              error_block          [longint unsigned];
+
+  // Stimulus and model queues
+  int unsigned     release_queue        [       $];
+  int unsigned     stream_order         [       $];
+  int unsigned     close_queue          [       $];
+  int              close_due            [       $];
+  int unsigned     close_wait           [       $];
+  mbo_chunk_rsp_t  walk_pipe            [       $];
+  int              walk_due             [       $];
+  longint unsigned burst_addr           [   SLOTS]         [$];
+  int unsigned     burst_beats          [   SLOTS]         [$];
+  int              burst_due            [   SLOTS]         [$];
+  int unsigned     burst_sent           [   SLOTS];
+
+  // Knobs per phase
+  int              release_percent;
+  int              walk_ready_percent;
+  int              ar_ready_percent;
+  int              r_percent;
+  int              tready_percent;
+  int              latency_min;
+  int              latency_max;
+  int              walk_latency_max;
+
+  int              cycle;
+  int              errors;
+  int              beats_checked;
+  int              commands_done;
+  int              commands_released;
+  int              read_error_commands;
+  int              early_close_commands;
+  int              offset_seen          [       8];
+  int              mid_beat_endings;
+  int              interleaved_beats;
+  int              last_r_id;
+  int              records_seen;
+  int              derrs_seen;
+  int              speed_first_cycle;
+  int              speed_last_cycle;
+  int              speed_beats;
+  bit              speed_phase;
+  bit              release_taken;
+  bit              close_taken;
+
+  function automatic int unsigned pick(input int unsigned limit);
+    return $urandom_range(limit - 1, 0);
+  endfunction
+
+  function automatic bit chance(input int percent);
+    return int'(pick(100)) < percent;
+  endfunction
+
+  // Derive memory contents from the address
+  function automatic logic [7:0] memory_byte(input longint unsigned addr);
+    longint unsigned x;
+    x = (addr >> 2) ^ 64'h5bd1_e995_1234_5678;
+    x = x * 64'hbf58_476d_1ce4_e5b9;
+    x = x ^ (x >> 31);
+    return x[8*int'(addr%4)+:8];
+  endfunction
+
+  // Map a stream byte to its host address
+  function automatic longint unsigned host_address(input int unsigned tag, input int unsigned s);
+    longint unsigned page;
+    longint unsigned first_bytes;
+    page        = 64'd4096 << cmd_mps[tag];
+    first_bytes = page - (cmd_prp1[tag] % page);
+    if (longint'(s) < first_bytes) return cmd_prp1[tag] + longint'(s);
+    return cmd_prp2[tag] + (longint'(s) - first_bytes);
+  endfunction
+
+  // Translate a chunk from the PRP rules
+  function automatic mbo_chunk_rsp_t walk_chunk(input int unsigned tag,
+                                                input int unsigned max_bytes);
+    mbo_chunk_rsp_t rsp;
+    longint unsigned addr;
+    longint unsigned page;
+    longint unsigned first_bytes;
+    int unsigned to_page;
+    int unsigned length;
+    rsp     = '0;
+    rsp.tag = TAG_W'(tag);
+    if (!walk_valid[tag] || walk_cursor[tag] == cmd_length[tag]) begin
+      rsp.status = CHUNK_CLOSED;
+      if (tag_in_use[tag] && walk_cursor[tag] < cmd_length[tag]) begin
+        int beat;
+        beat = int'(walk_cursor[tag] / 32);
+        if (cmd_error_beat[tag] < 0 || beat < cmd_error_beat[tag]) cmd_error_beat[tag] = beat;
+      end
+      return rsp;
+    end
+    page        = 64'd4096 << cmd_mps[tag];
+    first_bytes = page - (cmd_prp1[tag] % page);
+    addr        = host_address(tag, walk_cursor[tag]);
+    if (longint'(walk_cursor[tag]) < first_bytes) begin
+      to_page = int'(first_bytes) - walk_cursor[tag];
+    end else begin
+      to_page = int'(page) - (walk_cursor[tag] - int'(first_bytes));
+    end
+    length = cmd_length[tag] - walk_cursor[tag];
+    if (max_bytes < length) length = max_bytes;
+    if (to_page < length) length = to_page;
+    if (512 - int'(addr % 512) < length) length = 512 - int'(addr % 512);
+    walk_cursor[tag] += length;
+    rsp.fn     = FN_W'(cmd_fn[tag]);
+    rsp.addr   = addr;
+    rsp.length = CHUNK_W'(length);
+    rsp.last   = walk_cursor[tag] == cmd_length[tag];
+    rsp.status = CHUNK_OK;
+    return rsp;
+  endfunction
+
+  // Find the command whose PRP pages hold an address
+  function automatic int find_owner(input longint unsigned addr);
+    for (int tag = 0; tag < NUM_TAGS; tag++) begin
+      if (tag_in_use[tag]) begin
+        longint unsigned page;
+        longint unsigned first_bytes;
+        page        = 64'd4096 << cmd_mps[tag];
+        first_bytes = page - (cmd_prp1[tag] % page);
+        if (addr >= (cmd_prp1[tag] & ~(page - 1)) && addr < cmd_prp1[tag] + first_bytes) begin
+          return tag;
+        end
+        if (longint'(cmd_length[tag]) > first_bytes && addr >= cmd_prp2[tag] &&
+            addr < cmd_prp2[tag] + page) begin
+          return tag;
+        end
+      end
+    end
+    return -1;
+  endfunction
+
+  // Create one command
+  task automatic new_command(input bit speed);
+    int unsigned tag;
+    int unsigned roll;
+    int unsigned mps;
+    longint unsigned page;
+    longint unsigned offset;
+    int unsigned limit;
+    do begin
+      tag = (pick(4) == 0) ? ADMIN_TAG_BASE + pick(ADMIN_TAGS) : pick(IO_TAGS);
+    end while (tag_in_use[tag]);
+    roll = pick(100);
+    mps = speed ? 4 : (roll < 70) ? 0 : (roll < 85) ? 4 : 1 + pick(3);
+    page = 64'd4096 << mps;
+    offset = 4 * longint'(pick(int'(page / 4)));
+    roll = pick(100);
+    if (roll < 25) offset = 4 * longint'(pick(8));
+    else if (roll < 35) offset = page - 4 * (longint'(pick(16)) + 1);
+    else if (roll < 45) offset = 512 * longint'(pick(int'(page / 512))) + 4 * longint'(pick(8));
+    limit           = int'(2 * page - offset);
+    tag_in_use[tag] = 1'b1;
+    cmd_fn[tag]     = pick(32);
+    cmd_mps[tag]    = mps;
+    cmd_prp1[tag]   = ({$urandom(), $urandom()} & ~(page - 1)) | offset;
+    cmd_prp2[tag]   = {$urandom(), $urandom()} & ~(page - 1);
+    roll            = pick(100);
+    if (speed) cmd_length[tag] = limit - 4 * pick(8);
+    else if (roll < 20) cmd_length[tag] = 1 + pick(96);
+    else if (roll < 45) cmd_length[tag] = 4 * (1 + pick(400));
+    else if (roll < 55) cmd_length[tag] = limit;
+    else if (roll < 60) cmd_length[tag] = 1 + pick(limit);
+    else if (mps == 0) cmd_length[tag] = 4 * (1 + pick(limit / 4));
+    else cmd_length[tag] = 4 * (1 + pick(6000));
+    if (cmd_length[tag] > limit) cmd_length[tag] = limit;
+    if (!speed && pick(100) < 2) cmd_length[tag] = 0;
+    cmd_error_beat[tag]  = -1;
+    cmd_read_error[tag]  = 1'b0;
+    cmd_early_close[tag] = 1'b0;
+    cmd_beat[tag]        = 0;
+    cmd_tlast_seen[tag]  = 1'b0;
+    cmd_error_cycle[tag] = -1;
+    cmd_records[tag]     = 0;
+    cmd_derrs[tag]       = 0;
+    close_expected[tag]  = 1'b0;
+    roll                 = pick(100);
+    if (!speed && cmd_length[tag] != 0 && roll < 8) begin
+      int unsigned s_pick;
+      longint unsigned addr;
+      int unsigned s_start;
+      s_pick  = pick(cmd_length[tag]);
+      addr    = host_address(tag, s_pick);
+      s_start = (s_pick > int'(addr % 512)) ? s_pick - int'(addr % 512) : 0;
+      error_block[addr & ~64'd511] = 1'b1;
+      cmd_read_error[tag] = 1'b1;
+      cmd_error_beat[tag] = int'(s_start / 32);
+      read_error_commands++;
+    end else if (!speed && cmd_length[tag] != 0 && roll < 12) begin
+      cmd_early_close[tag] = 1'b1;
+      early_close_commands++;
+    end
+    if (cmd_length[tag] != 0) begin
+      offset_seen[int'(cmd_prp1[tag]%32)/4]++;
+      if (cmd_length[tag] % 32 != 0) mid_beat_endings++;
+    end
+    release_queue.push_back(tag);
+  endtask
+
+  // Finish a command once its close is done
+  task automatic retire_tag(input int unsigned tag);
+    longint unsigned page;
+    if (cmd_read_error[tag]) begin
+      if (cmd_records[tag] != 1 || cmd_derrs[tag] != 1) begin
+        $display("ERROR tag %0d read error reported %0d records and %0d derrs", tag,
+                 cmd_records[tag], cmd_derrs[tag]);
+        errors++;
+      end
+    end else if (cmd_records[tag] != 0 || cmd_derrs[tag] != 0) begin
+      $display("ERROR tag %0d without read error reported an error", tag);
+      errors++;
+    end
+    tag_in_use[tag] = 1'b0;
+    walk_valid[tag] = 1'b0;
+    commands_done++;
+  endtask
+
+  // Check one H2D beat
+  task automatic check_beat();
+    int unsigned tag;
+    int unsigned beat;
+    int unsigned total;
+    logic [HSTRB_W-1:0] keep;
+    bit flagged;
+    if (stream_order.size() == 0) begin
+      $display("ERROR H2D beat with no command released");
+      errors++;
+      return;
+    end
+    tag   = stream_order[0];
+    beat  = cmd_beat[tag];
+    total = (cmd_length[tag] + 31) / 32;
+    keep  = '1;
+    if (beat == total - 1 && cmd_length[tag] % 32 != 0) begin
+      keep = HSTRB_W'((33'd1 << (cmd_length[tag] % 32)) - 1);
+    end
+    flagged = cmd_error_beat[tag] >= 0 && int'(beat) >= cmd_error_beat[tag];
+    if (int'(h2d_tid) != int'(tag) || h2d_tlast != (beat == total - 1) || h2d_tkeep != keep ||
+        h2d_tuser != flagged) begin
+      $display(
+          "ERROR beat %0d of tag %0d: tid %0d tlast %0d tkeep %h tuser %0d, want tlast %0d tkeep %h tuser %0d",
+          beat, tag, h2d_tid, h2d_tlast, h2d_tkeep, h2d_tuser, beat == total - 1, keep, flagged);
+      errors++;
+    end else if (flagged) begin
+      if (h2d_tdata != '0) begin
+        $display("ERROR flagged beat %0d of tag %0d carries data", beat, tag);
+        errors++;
+      end
+    end else begin
+      for (int k = 0; k < HBEAT_BYTES; k++) begin
+        if (keep[k]) begin
+          logic [7:0] want;
+          want = memory_byte(host_address(tag, 32 * beat + k));
+          if (h2d_tdata[8*k+:8] != want) begin
+            $display("ERROR tag %0d beat %0d byte %0d: got %h want %h (len %0d prp1 %h)", tag,
+                     beat, k, h2d_tdata[8*k+:8], want, cmd_length[tag], cmd_prp1[tag]);
+            errors++;
+            break;
+          end
+        end
+      end
+    end
+    beats_checked++;
+    cmd_beat[tag]++;
+    if (h2d_tlast || beat == total - 1) begin
+      void'(stream_order.pop_front());
+      cmd_tlast_seen[tag] = 1'b1;
+      close_deadline[tag] = cycle + 200;
+      if (!cmd_early_close[tag]) begin
+        close_queue.push_back(tag);
+        close_due.push_back(cycle + int'(pick(12)));
+      end
+    end
+  endtask
+
+  // Run the bench until every command has retired
+  task automatic run_until_idle(input int unsigned commands);
+    int start;
+    start = cycle;
+    while (commands_done < commands || release_queue.size() != 0) begin
+      step();
+      if (cycle - start > TIMEOUT) begin
+        $display("ERROR timeout with %0d of %0d commands done, %0d in stream order", commands_done,
+                 commands, stream_order.size());
+        errors++;
+        $fatal(1, "FAIL tb_mbo_rd_mover: timeout");
+      end
+    end
+  endtask
+
+  // Advance every model by one cycle
+  task automatic step();
+    bit release_take;
+    bit walk_take;
+    bit ar_take;
+    bit h2d_take;
+    bit close_take;
+    bit err_take;
+    bit derr_take;
+
+    @(negedge clk);
+    cycle++;
+
+    // Drop the requests taken at the last edge
+    if (release_taken) parse_rd_release_valid = 1'b0;
+    if (close_taken) cpl_rd_close_valid = 1'b0;
+
+    // Sample the pulses of the last edge
+    if (rd_cpl_close_done_valid) begin
+      int unsigned tag;
+      tag = int'(rd_cpl_close_done.tag);
+      if (!close_expected[tag]) begin
+        $display("ERROR close done for tag %0d without a close", tag);
+        errors++;
+      end else if (!cmd_tlast_seen[tag] && cmd_length[tag] != 0) begin
+        $display("ERROR close done for tag %0d before its TLAST", tag);
+        errors++;
+      end
+      close_expected[tag] = 1'b0;
+      retire_tag(tag);
+    end
+    foreach (close_wait[i]) begin
+      int unsigned tag;
+      tag = close_wait[i];
+      if (close_expected[tag] && (cmd_tlast_seen[tag] || cmd_length[tag] == 0) &&
+          cycle > close_deadline[tag]) begin
+        $display("ERROR close of tag %0d not done in time", tag);
+        errors++;
+        close_expected[tag] = 1'b0;
+      end
+    end
+    for (int i = close_wait.size() - 1; i >= 0; i--) begin
+      if (!close_expected[close_wait[i]]) close_wait.delete(i);
+    end
+
+    // Drive the release
+    if (!parse_rd_release_valid && release_queue.size() != 0 && chance(
+            release_percent
+        ) && stream_order.size() < MAX_IN_FLIGHT) begin
+      int unsigned tag;
+      tag                     = release_queue[0];
+      parse_rd_release_valid  = 1'b1;
+      parse_rd_release.tag    = TAG_W'(tag);
+      parse_rd_release.fn     = FN_W'(cmd_fn[tag]);
+      parse_rd_release.length = LEN_W'(cmd_length[tag]);
+    end
+
+    // Drive the walker
+    walk_rd_req_ready = chance(walk_ready_percent);
+    walk_rd_rsp_valid = 1'b0;
+    if (walk_pipe.size() != 0 && walk_due[0] <= cycle) begin
+      walk_rd_rsp_valid = 1'b1;
+      walk_rd_rsp       = walk_pipe.pop_front();
+      void'(walk_due.pop_front());
+    end
+
+    // Drive the host port
+    hport_rd_ar_ready = chance(ar_ready_percent);
+    hport_rd_r_valid  = 1'b0;
+    if (chance(r_percent)) begin
+      int ready_ids[$];
+      for (int id = 0; id < SLOTS; id++) begin
+        if (burst_due[id].size() != 0 && burst_due[id][0] <= cycle) ready_ids.push_back(id);
+      end
+      if (ready_ids.size() != 0) begin
+        int id;
+        longint unsigned line;
+        id   = ready_ids[pick(ready_ids.size())];
+        line = burst_addr[id][0] + 32 * longint'(burst_sent[id]);
+        hport_rd_r_valid = 1'b1;
+        hport_rd_r.id    = HID_W'(id);
+        for (int k = 0; k < HBEAT_BYTES; k++) begin
+          hport_rd_r.data[8*k+:8] = memory_byte(line + longint'(k));
+        end
+        hport_rd_r.resp = RESP_OKAY;
+        if (error_block.exists(line & ~64'd511)) begin
+          int owner;
+          hport_rd_r.resp = RESP_SLVERR;
+          owner = find_owner(line);
+          if (owner >= 0 && cmd_error_cycle[owner] < 0) cmd_error_cycle[owner] = cycle;
+        end
+        burst_sent[id]++;
+        hport_rd_r.last = burst_sent[id] == burst_beats[id][0];
+        if (id != last_r_id && last_r_id >= 0 && burst_sent[id] > 1) interleaved_beats++;
+        last_r_id = id;
+        if (hport_rd_r.last) begin
+          void'(burst_addr[id].pop_front());
+          void'(burst_beats[id].pop_front());
+          void'(burst_due[id].pop_front());
+          burst_sent[id] = 0;
+        end
+      end
+    end
+
+    // Drive the stream, close and error sinks
+    h2d_tready = chance(tready_percent);
+    err_rd_ready = chance(50);
+    cpl_rd_derr_ready = chance(50);
+    if (!cpl_rd_close_valid && close_queue.size() != 0 && close_due[0] <= cycle) begin
+      cpl_rd_close_valid = 1'b1;
+      cpl_rd_close.tag   = TAG_W'(close_queue[0]);
+    end
+
+    // Apply the handshakes of the coming edge
+    #1;
+    release_take  = parse_rd_release_valid && rd_parse_release_ready;
+    release_taken = release_take;
+    walk_take     = rd_walk_req_valid && walk_rd_req_ready;
+    ar_take       = rd_hport_ar_valid && hport_rd_ar_ready;
+    h2d_take      = h2d_tvalid && h2d_tready;
+    close_take    = cpl_rd_close_valid && rd_cpl_close_ready;
+    close_taken   = close_take;
+    err_take      = rd_err_valid && err_rd_ready;
+    derr_take     = rd_cpl_derr_valid && cpl_rd_derr_ready;
+
+    if (release_take) begin
+      int unsigned tag;
+      tag = release_queue.pop_front();
+      walk_valid[tag] = 1'b1;
+      walk_cursor[tag] = 0;
+      commands_released++;
+      if (cmd_length[tag] != 0) stream_order.push_back(tag);
+      if (cmd_early_close[tag] || cmd_length[tag] == 0) begin
+        close_queue.push_back(tag);
+        close_due.push_back(cycle + int'(pick(3)));
+      end
+    end
+
+    if (walk_take) begin
+      int due;
+      due = cycle + 2 + int'(pick(walk_latency_max));
+      if (walk_due.size() != 0 && walk_due[walk_due.size()-1] > due)
+        due = walk_due[walk_due.size()-1];
+      if (!tag_in_use[rd_walk_req.tag]) begin
+        $display("ERROR chunk request for idle tag %0d", rd_walk_req.tag);
+        errors++;
+      end
+      if (rd_walk_req.max_bytes == 0 || rd_walk_req.max_bytes > CHUNK_W'(CHUNK_BYTES)) begin
+        $display("ERROR chunk request for %0d bytes", rd_walk_req.max_bytes);
+        errors++;
+      end
+      walk_pipe.push_back(walk_chunk(int'(rd_walk_req.tag), int'(rd_walk_req.max_bytes)));
+      walk_due.push_back(due);
+    end
+
+    if (ar_take) begin
+      int owner;
+      int id;
+      int latency;
+      longint unsigned addr;
+      id    = int'(rd_hport_ar.id);
+      addr  = rd_hport_ar.addr;
+      owner = find_owner(addr);
+      if (id >= SLOTS || addr % 32 != 0 || (addr % 512) + 32 * (longint'(rd_hport_ar.len) + 1) > 512) begin
+        $display("ERROR read id %0d addr %h len %0d", id, addr, rd_hport_ar.len);
+        errors++;
+      end else if (owner < 0) begin
+        $display("ERROR read at %h belongs to no command", addr);
+        errors++;
+      end else begin
+        if (int'(rd_hport_ar.fn) != int'(cmd_fn[owner])) begin
+          $display("ERROR read for tag %0d carries fn %0d", owner, rd_hport_ar.fn);
+          errors++;
+        end
+        if (cmd_error_cycle[owner] >= 0 && cycle > cmd_error_cycle[owner] + 40) begin
+          $display("ERROR read for tag %0d issued %0d cycles after its read error", owner,
+                   cycle - cmd_error_cycle[owner]);
+          errors++;
+        end
+        if (burst_due[id].size() != 0) begin
+          $display("ERROR read on ID %0d while its slot still has a read outstanding", id);
+          errors++;
+        end
+        latency = latency_min + int'(pick(latency_max - latency_min + 1));
+        burst_addr[id].push_back(addr);
+        burst_beats[id].push_back(rd_hport_ar.len + 1);
+        burst_due[id].push_back(cycle + latency);
+      end
+    end
+
+    if (h2d_take) begin
+      check_beat();
+      if (speed_phase) begin
+        if (speed_beats == 0) speed_first_cycle = cycle;
+        speed_last_cycle = cycle;
+        speed_beats++;
+      end
+    end
+
+    if (close_take) begin
+      int unsigned tag;
+      tag = close_queue.pop_front();
+      void'(close_due.pop_front());
+      close_expected[tag] = 1'b1;
+      close_deadline[tag] = cycle + 200;
+      close_wait.push_back(tag);
+      walk_valid[tag] = 1'b0;
+    end
+
+    if (err_take) begin
+      int unsigned tag;
+      tag = int'(rd_err_record.tag);
+      records_seen++;
+      if (rd_err_record.code != ERR_DATA_READ || !rd_err_record.tag_valid ||
+          int'(rd_err_record.fn) != int'(cmd_fn[tag])) begin
+        $display("ERROR bad error record code %h tag %0d fn %0d", rd_err_record.code, tag,
+                 rd_err_record.fn);
+        errors++;
+      end
+      cmd_records[tag]++;
+    end
+
+    if (derr_take) begin
+      int unsigned tag;
+      tag = int'(rd_cpl_derr.tag);
+      derrs_seen++;
+      if (rd_cpl_derr.kind != DERR_TRANSFER) begin
+        $display("ERROR derr for tag %0d has kind %0d", tag, rd_cpl_derr.kind);
+        errors++;
+      end
+      cmd_derrs[tag]++;
+    end
+  endtask
+
+  initial begin
+    int  seed;
+    real busy;
+
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_mbo_rd_mover: seed %0d", seed);
+
+    rst_n                  = 1'b0;
+    parse_rd_release_valid = 1'b0;
+    parse_rd_release       = '0;
+    walk_rd_req_ready      = 1'b0;
+    walk_rd_rsp_valid      = 1'b0;
+    walk_rd_rsp            = '0;
+    hport_rd_ar_ready      = 1'b0;
+    hport_rd_r_valid       = 1'b0;
+    hport_rd_r             = '0;
+    h2d_tready             = 1'b0;
+    cpl_rd_close_valid     = 1'b0;
+    cpl_rd_close           = '0;
+    cpl_rd_derr_ready      = 1'b0;
+    err_rd_ready           = 1'b0;
+    last_r_id              = -1;
+    repeat (5) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    // Run random traffic with every offset, errors and early closes
+    $display("tb_mbo_rd_mover: random phase, %0d commands", RANDOM_COMMANDS);
+    release_percent    = 60;
+    walk_ready_percent = 75;
+    ar_ready_percent   = 70;
+    r_percent          = 85;
+    tready_percent     = 70;
+    latency_min        = 10;
+    latency_max        = 300;
+    walk_latency_max   = 6;
+    for (int i = 0; i < RANDOM_COMMANDS; i++) begin
+      new_command(1'b0);
+      if (i % 50 == 49) begin
+        run_until_idle(i + 1);
+        $display("tb_mbo_rd_mover: %0d commands done, %0d beats checked, %0d errors",
+                 commands_done, beats_checked, errors);
+      end
+    end
+    run_until_idle(RANDOM_COMMANDS);
+
+    // Measure the stream rate under long latency
+    $display("tb_mbo_rd_mover: rate phase, %0d commands of up to 128 KiB, latency %0d",
+             SPEED_COMMANDS, SPEED_LATENCY);
+    release_percent    = 100;
+    walk_ready_percent = 100;
+    ar_ready_percent   = 100;
+    r_percent          = 100;
+    tready_percent     = 100;
+    latency_min        = SPEED_LATENCY;
+    latency_max        = SPEED_LATENCY;
+    walk_latency_max   = 1;
+    speed_phase        = 1'b1;
+    for (int i = 0; i < SPEED_COMMANDS; i++) begin
+      new_command(1'b1);
+    end
+    run_until_idle(RANDOM_COMMANDS + SPEED_COMMANDS);
+    speed_phase = 1'b0;
+    busy = real'(speed_beats) / real'(speed_last_cycle - speed_first_cycle + 1);
+
+    $display("tb_mbo_rd_mover: %0d commands, %0d beats checked, %0d interleaved R beats",
+             commands_done, beats_checked, interleaved_beats);
+    $display("tb_mbo_rd_mover: %0d read error commands, %0d records, %0d derrs, %0d early closes",
+             read_error_commands, records_seen, derrs_seen, early_close_commands);
+    $display(
+        "tb_mbo_rd_mover: PRP1 dword offsets %0d %0d %0d %0d %0d %0d %0d %0d, %0d mid-beat ends",
+        offset_seen[0], offset_seen[1], offset_seen[2], offset_seen[3], offset_seen[4],
+        offset_seen[5], offset_seen[6], offset_seen[7], mid_beat_endings);
+    $display("tb_mbo_rd_mover: H2D busy %0.2f%% (%0d beats in %0d cycles, latency %0d)",
+             100.0 * busy, speed_beats, speed_last_cycle - speed_first_cycle + 1, SPEED_LATENCY);
+
+    // Require coverage and rate
+    for (int i = 0; i < 8; i++) begin
+      if (offset_seen[i] < 20) begin
+        $display("ERROR dword offset %0d seen %0d times", i, offset_seen[i]);
+        errors++;
+      end
+    end
+    if (read_error_commands < 20 || records_seen != read_error_commands ||
+        derrs_seen != read_error_commands || early_close_commands < 10 ||
+        mid_beat_endings < 100 || interleaved_beats < 1000) begin
+      $display("ERROR coverage target missed");
+      errors++;
+    end
+    if (busy < 0.95) begin
+      $display("ERROR H2D busy below 95%%");
+      errors++;
+    end
+
+    if (errors != 0) begin
+      $fatal(1, "FAIL tb_mbo_rd_mover: %0d errors", errors);
+    end
+    $display("PASS tb_mbo_rd_mover");
+    $finish;
+  end
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,23 @@
+# Host read mover unit test
+
+RD_MOVER_UNIT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+RD_MOVER_ROOT := $(abspath $(RD_MOVER_UNIT_DIR)/../../..)
+
+UNIT_TESTS += tb_mbo_rd_mover
+
+tb_mbo_rd_mover_TOP := tb_mbo_rd_mover
+tb_mbo_rd_mover_SRCS := \
+	$(RD_MOVER_ROOT)/rtl/common/mbo_pkg.sv \
+	$(sort $(wildcard $(RD_MOVER_ROOT)/rtl/common/asap7/*.sv)) \
+	$(RD_MOVER_ROOT)/rtl/common/mbo_ram_1r1w_macro.sv \
+	$(RD_MOVER_ROOT)/rtl/common/mbo_ram_1r1w.sv \
+	$(RD_MOVER_ROOT)/rtl/common/mbo_fifo.sv \
+	$(RD_MOVER_ROOT)/rtl/rd_mover/mbo_rd_mover.sv \
+	$(RD_MOVER_ROOT)/dv/sva/mbo_vr_sva.sv \
+	$(RD_MOVER_ROOT)/dv/sva/mbo_fifo_sva.sv \
+	$(RD_MOVER_ROOT)/dv/sva/mbo_skid_sva.sv \
+	$(RD_MOVER_ROOT)/dv/sva/mbo_err_merge_sva.sv \
+	$(RD_MOVER_ROOT)/dv/sva/mbo_common_bind.sv \
+	$(RD_MOVER_ROOT)/dv/sva/mbo_rd_mover_sva.sv \
+	$(RD_MOVER_ROOT)/dv/sva/mbo_rd_mover_bind.sv \
+	$(RD_MOVER_UNIT_DIR)/tb_mbo_rd_mover.sv
