@@ -1,0 +1,63 @@
+// Round-robin arbiter
+
+module mbo_rr_arb #(
+    parameter  int N           = 4,
+    localparam int INDEX_WIDTH = (N > 1) ? $clog2(N) : 1
+) (
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic [          N-1:0] req,
+    input  logic                   advance,
+    output logic [          N-1:0] grant,
+    output logic [INDEX_WIDTH-1:0] grant_index,
+    output logic                   grant_valid
+);
+
+  logic [N-1:0] priority_mask;
+  logic [N-1:0] masked_req;
+  logic [N-1:0] masked_grant;
+  logic [N-1:0] unmasked_grant;
+  logic [N-1:0] next_mask;
+
+  // OR all lower bits in log2(N) levels
+  function automatic logic [N-1:0] any_below(input logic [N-1:0] bits);
+    logic [N-1:0] below;
+    below = '0;
+    for (int i = 1; i < N; i++) begin
+      below[i] = bits[i-1];
+    end
+    for (int span = 1; span < N; span = span * 2) begin
+      below = below | (below << span);
+    end
+    return below;
+  endfunction
+
+  // Prefer requests at or above the pointer, then wrap
+  assign masked_req     = req & priority_mask;
+  assign masked_grant   = masked_req & ~any_below(masked_req);
+  assign unmasked_grant = req & ~any_below(req);
+  assign grant          = (|masked_req) ? masked_grant : unmasked_grant;
+  assign grant_valid    = |req;
+
+  // Encode the one-hot grant
+  always_comb begin
+    grant_index = '0;
+    for (int i = 0; i < N; i++) begin
+      if (grant[i]) begin
+        grant_index = grant_index | INDEX_WIDTH'(i);
+      end
+    end
+  end
+
+  // Point just past the granted index
+  assign next_mask = any_below(grant);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      priority_mask <= '1;
+    end else if (advance && grant_valid) begin
+      priority_mask <= next_mask;
+    end
+  end
+
+endmodule
