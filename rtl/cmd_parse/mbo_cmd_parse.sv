@@ -2,73 +2,496 @@
 
 module mbo_cmd_parse
   import mbo_pkg::*;
+  import mbo_cmd_parse_pkg::*;
 #(
-  parameter int NUM_FUNCS = PF_FUNCS,
-  parameter int IOQ_PER_FUNC = PF_IOQ_PER_FUNC,
-  localparam int QUEUES_PER_FUNC = IOQ_PER_FUNC + 1,
-  localparam int NUM_QUEUES = NUM_FUNCS * QUEUES_PER_FUNC
+    parameter int NUM_FUNCS = PF_FUNCS,
+    parameter int IOQ_PER_FUNC = PF_IOQ_PER_FUNC,
+    localparam int QUEUES_PER_FUNC = IOQ_PER_FUNC + 1,
+    localparam int NUM_QUEUES = NUM_FUNCS * QUEUES_PER_FUNC
 ) (
-  input  logic                               clk,
-  input  logic                               rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Fetched entries
-  input  logic                               fetch_parse_sqe_valid,
-  output logic                               parse_fetch_sqe_ready,
-  input  mbo_sqe_t                           fetch_parse_sqe,
+    // Fetched entries
+    input  logic     fetch_parse_sqe_valid,
+    output logic     parse_fetch_sqe_ready,
+    input  mbo_sqe_t fetch_parse_sqe,
 
-  // Queue, function and register state
-  input  logic          [NUM_QUEUES-1:0]     qctx_parse_sq_valid,
-  input  logic          [NUM_QUEUES-1:0]     qctx_parse_sq_deleting,
-  input  mbo_fn_state_t [MAX_FUNCS-1:0]      ctrl_all_fn_state,
-  input  logic                               ctrl_all_cfg_wr_valid,
-  input  mbo_cfg_wr_t                        ctrl_all_cfg_wr,
-  input  mbo_cc_t       [MAX_FUNCS-1:0]      regs_all_cc,
+    // Queue, function and register state
+    input logic          [NUM_QUEUES-1:0] qctx_parse_sq_valid,
+    input logic          [NUM_QUEUES-1:0] qctx_parse_sq_deleting,
+    input mbo_fn_state_t [ MAX_FUNCS-1:0] ctrl_all_fn_state,
+    input logic                           ctrl_all_cfg_wr_valid,
+    input mbo_cfg_wr_t                    ctrl_all_cfg_wr,
+    input mbo_cc_t       [ MAX_FUNCS-1:0] regs_all_cc,
 
-  // Tag pool state
-  output logic                               parse_arb_entry_done_valid,
-  output mbo_entry_done_t                    parse_arb_entry_done,
-  output logic          [TAG_W-1:0]          parse_all_io_free,
-  output logic          [MAX_FUNCS-1:0][6:0] parse_all_admin_free,
-  output logic          [MAX_FUNCS-1:0]      parse_ctrl_fn_idle,
+    // Tag pool state
+    output logic                                 parse_arb_entry_done_valid,
+    output mbo_entry_done_t                      parse_arb_entry_done,
+    output logic            [    TAG_W-1:0]      parse_all_io_free,
+    output logic            [MAX_FUNCS-1:0][6:0] parse_all_admin_free,
+    output logic            [MAX_FUNCS-1:0]      parse_ctrl_fn_idle,
 
-  // Command stream
-  output logic                               cmd_valid,
-  input  logic                               cmd_ready,
-  output mbo_cmd_t                           cmd,
+    // Command stream
+    output logic     cmd_valid,
+    input  logic     cmd_ready,
+    output mbo_cmd_t cmd,
 
-  // Admin mailbox
-  output logic                               mbx_valid,
-  input  logic                               mbx_ready,
-  output mbo_mbx_t                           mbx,
+    // Admin mailbox
+    output logic     mbx_valid,
+    input  logic     mbx_ready,
+    output mbo_mbx_t mbx,
 
-  // PRP walker
-  output logic                               parse_walk_reg_valid,
-  input  logic                               walk_parse_reg_ready,
-  output mbo_prp_reg_t                       parse_walk_reg,
-  input  logic                               walk_parse_release_valid,
-  input  logic          [LIST_SLOT_W-1:0]    walk_parse_release_slot,
-  input  logic                               walk_parse_slot_free_valid,
-  input  logic          [LIST_SLOT_W-1:0]    walk_parse_slot_free_slot,
+    // PRP walker
+    output logic                           parse_walk_reg_valid,
+    input  logic                           walk_parse_reg_ready,
+    output mbo_prp_reg_t                   parse_walk_reg,
+    input  logic                           walk_parse_release_valid,
+    input  logic         [LIST_SLOT_W-1:0] walk_parse_release_slot,
+    input  logic                           walk_parse_slot_free_valid,
+    input  logic         [LIST_SLOT_W-1:0] walk_parse_slot_free_slot,
 
-  // Read mover
-  output logic                               parse_rd_release_valid,
-  input  logic                               rd_parse_release_ready,
-  output mbo_h2d_release_t                   parse_rd_release,
+    // Read mover
+    output logic             parse_rd_release_valid,
+    input  logic             rd_parse_release_ready,
+    output mbo_h2d_release_t parse_rd_release,
 
-  // Completion engine
-  input  logic                               cpl_parse_claim_valid,
-  output logic                               parse_cpl_claim_ready,
-  input  logic          [TAG_W-1:0]          cpl_parse_claim_tag,
-  output logic                               parse_cpl_claim_rsp_valid,
-  output mbo_cpl_claim_rsp_t                 parse_cpl_claim_rsp,
-  input  logic                               cpl_parse_free_valid,
-  output logic                               parse_cpl_free_ready,
-  input  logic          [TAG_W-1:0]          cpl_parse_free_tag,
+    // Completion engine
+    input  logic                           cpl_parse_claim_valid,
+    output logic                           parse_cpl_claim_ready,
+    input  logic               [TAG_W-1:0] cpl_parse_claim_tag,
+    output logic                           parse_cpl_claim_rsp_valid,
+    output mbo_cpl_claim_rsp_t             parse_cpl_claim_rsp,
+    input  logic                           cpl_parse_free_valid,
+    output logic                           parse_cpl_free_ready,
+    input  logic               [TAG_W-1:0] cpl_parse_free_tag,
 
-  // Error records
-  output logic                               parse_err_valid,
-  input  logic                               err_parse_ready,
-  output mbo_err_rec_t                       parse_err_record
+    // Error records
+    output logic         parse_err_valid,
+    input  logic         err_parse_ready,
+    output mbo_err_rec_t parse_err_record
 );
+
+  localparam int DISPATCH_DEPTH = 6;
+  localparam int CREDIT_W = $clog2(DISPATCH_DEPTH + 1);
+  localparam int OPCODE_TABLE_DEPTH = 2 << OPCODE_W;
+  localparam int OPCODE_ADDR_W = OPCODE_W + 1;
+  localparam int OPCODE_ENT_W = $bits(mbo_opcode_ent_t);
+  localparam int NS_ENT_W = $bits(mbo_ns_ent_t);
+  localparam int FN_SEL_W = (NUM_FUNCS > 1) ? $clog2(NUM_FUNCS) : 1;
+  localparam int NS_SEL_W = $clog2(NS_PER_FUNC);
+  localparam int GQ_SEL_W = $clog2(NUM_QUEUES);
+  localparam int NSID_FIELD_W = 32;
+  localparam int CDW_W = 32;
+  localparam int PAGE_SHIFT_MIN = 12;
+  localparam int LBA_SHIFT_MIN = 9;
+  localparam int MAX_XFER_SHIFT = $clog2(MAX_XFER_BYTES);
+  localparam int BLOCK_COUNT_SHIFT = MAX_XFER_SHIFT - LBA_SHIFT_MIN;
+  localparam int DWORD_SHIFT = 2;
+  localparam int DWORD_COUNT_W = MAX_XFER_SHIFT - DWORD_SHIFT;
+  localparam int MAX_XFER_DWORDS = MAX_XFER_BYTES >> DWORD_SHIFT;
+  localparam int PAGE_OFFSET_W = PAGE_SHIFT_MIN + MPS_MAX;
+  localparam int END_W = LEN_W + 1;
+  localparam int LBADS_W = 2;
+  localparam int PRP1_ALIGN_W = 2;
+  localparam int PRP2_LIST_ALIGN_W = 3;
+
+  // List commands are reported with ERR_CMD_LIST until the walker serves lists. Setting this
+  // removes the check and sends them through the held-entry path.
+  localparam bit LIST_SUPPORT = 1'b0;
+
+  typedef struct packed {
+    mbo_sqe_t                 entry;
+    logic                     admin;
+    logic                     op_valid;
+    mbo_opcode_ent_t          op;
+    logic                     ns_ok;
+    logic [LBADS_W-1:0]       lbads;
+    logic                     field_bad;
+    logic [MPS_W-1:0]         mps;
+    logic [EPOCH_W-1:0]       epoch;
+    logic                     supported;
+    logic                     ns_bad;
+    logic                     over;
+    logic [LEN_W-1:0]         length;
+    logic [PAGE_OFFSET_W-1:0] prp1_offset;
+    logic                     prp1_low_bad;
+    logic                     prp2_page_bad;
+    logic                     prp2_low_bad;
+    logic [END_W-1:0]         end_offset;
+    logic                     discard;
+    logic [7:0]               code;
+    logic                     has_data;
+    logic                     list;
+  } parse_stage_t;
+
+  // Tables
+  logic            [OPCODE_TABLE_DEPTH-1:0]                  opcode_valid;
+  mbo_ns_ent_t     [         NUM_FUNCS-1:0][NS_PER_FUNC-1:0] ns_table;
+  logic                                                      opcode_write;
+  logic                                                      cfg_fn_in_build;
+  logic            [     OPCODE_ADDR_W-1:0]                  opcode_waddr;
+  logic            [     OPCODE_ADDR_W-1:0]                  opcode_raddr;
+  mbo_opcode_ent_t                                           opcode_rdata_s1;
+
+  // Pipeline
+  logic                                                      accept;
+  logic            [          CREDIT_W-1:0]                  credit_used;
+  logic                                                      valid_s1;
+  logic                                                      valid_s2;
+  logic                                                      valid_s3;
+  logic                                                      valid_s4;
+  logic                                                      valid_s5;
+  parse_stage_t                                              stage_s0;
+  parse_stage_t                                              stage_s1;
+  parse_stage_t                                              stage_s2;
+  parse_stage_t                                              stage_s3;
+  parse_stage_t                                              stage_s4;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Every stage carries the whole record, and the fields no later step reads are trimmed
+  // by synthesis.
+  parse_stage_t                                              stage_s5;
+  /* verilator lint_on UNUSEDSIGNAL */
+  parse_stage_t                                              next_s1;
+  parse_stage_t                                              next_s2;
+  parse_stage_t                                              next_s3;
+  parse_stage_t                                              next_s4;
+
+  // Allocation and dispatch
+  logic                                                      take_s5;
+  mbo_cmd_ent_t                                              table_entry_s5;
+  logic            [             TAG_W-1:0]                  tag_s5;
+  parse_disp_t                                               disp_s5;
+  logic                                                      disp_pop;
+  logic            [      BACK_SOURCES-1:0]                  back_valid;
+  logic            [      BACK_SOURCES-1:0][      TAG_W-1:0] back_tag;
+
+  // Tag states seen only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            [          NUM_TAGS-1:0][            1:0] tag_state;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The PF build ignores the function number.
+  function automatic logic [FN_SEL_W-1:0] fn_select(input logic [FN_W-1:0] fn);
+    return (NUM_FUNCS > 1) ? FN_SEL_W'(fn) : '0;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Load the tables from the configuration broadcast
+  if (NUM_FUNCS < MAX_FUNCS) begin : g_cfg_fn_check
+    assign cfg_fn_in_build = ctrl_all_cfg_wr.fn < FN_W'(NUM_FUNCS);
+  end else begin : g_cfg_fn_all
+    assign cfg_fn_in_build = 1'b1;
+  end
+
+  assign opcode_write = ctrl_all_cfg_wr_valid
+      && ((ctrl_all_cfg_wr.target == CFG_OPCODE_ADMIN) || (ctrl_all_cfg_wr.target == CFG_OPCODE_IO));
+  assign opcode_waddr = {
+    ctrl_all_cfg_wr.target == CFG_OPCODE_ADMIN, ctrl_all_cfg_wr.index[OPCODE_W-1:0]
+  };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      opcode_valid <= '0;
+      ns_table     <= '0;
+    end else if (ctrl_all_cfg_wr_valid) begin
+      if (opcode_write) begin
+        opcode_valid[opcode_waddr] <= 1'b1;
+      end
+      if ((ctrl_all_cfg_wr.target == CFG_NAMESPACE) && cfg_fn_in_build) begin
+        ns_table[fn_select(ctrl_all_cfg_wr.fn)][ctrl_all_cfg_wr.index[NS_SEL_W-1:0]] <=
+            ctrl_all_cfg_wr.data[NS_ENT_W-1:0];
+      end
+    end
+  end
+
+  // Opcode entries live in RAM, their valid bits in flops.
+  mbo_ram_1r1w #(
+      .DEPTH(OPCODE_TABLE_DEPTH),
+      .WIDTH(OPCODE_ENT_W)
+  ) u_opcode_table (
+      .clk  (clk),
+      .re   (accept),
+      .raddr(opcode_raddr),
+      .rdata(opcode_rdata_s1),
+      .we   (opcode_write),
+      .waddr(opcode_waddr),
+      .wdata(ctrl_all_cfg_wr.data[OPCODE_ENT_W-1:0])
+  );
+
+  // Accept an entry with dispatch room reserved
+  assign parse_fetch_sqe_ready = credit_used < CREDIT_W'(DISPATCH_DEPTH);
+  assign accept = fetch_parse_sqe_valid && parse_fetch_sqe_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_used <= '0;
+    end else begin
+      credit_used <= credit_used + CREDIT_W'(accept) - CREDIT_W'(disp_pop)
+          - CREDIT_W'(valid_s5 && stage_s5.entry.drop);
+    end
+  end
+
+  // S0 look up the opcode
+  assign opcode_raddr = {fetch_parse_sqe.qid == '0, fetch_parse_sqe.sqe[SQE_OPCODE_LSB+:OPCODE_W]};
+
+  always_comb begin
+    stage_s0          = '0;
+    stage_s0.entry    = fetch_parse_sqe;
+    stage_s0.admin    = fetch_parse_sqe.qid == '0;
+    stage_s0.op_valid = opcode_valid[opcode_raddr];
+  end
+
+  // S1 take the table entries and field checks
+  always_comb begin
+    logic        [NSID_FIELD_W-1:0] nsid;
+    logic        [    NS_SEL_W-1:0] ns_index;
+    mbo_ns_ent_t                    ns_entry;
+    logic        [       MPS_W-1:0] mps;
+
+    nsid = stage_s1.entry.sqe[SQE_NSID_LSB+:NSID_FIELD_W];
+    ns_index = NS_SEL_W'(nsid - 1'b1);
+    ns_entry = ns_table[fn_select(stage_s1.entry.fn)][ns_index];
+    mps = regs_all_cc[stage_s1.entry.fn].mps;
+
+    next_s1 = stage_s1;
+    next_s1.op = stage_s1.op_valid ? opcode_rdata_s1 : '0;
+    next_s1.ns_ok = (nsid != '0) && (nsid <= NSID_FIELD_W'(NS_PER_FUNC)) && ns_entry.valid;
+    next_s1.lbads = ns_entry.lbads;
+    next_s1.field_bad = (stage_s1.entry.sqe[SQE_FUSE_LSB+:SQE_FUSE_W] != '0)
+        || (stage_s1.entry.sqe[SQE_PSDT_LSB+:SQE_PSDT_W] != '0);
+    next_s1.mps = (mps > MPS_W'(MPS_MAX)) ? MPS_W'(MPS_MAX) : mps;
+    next_s1.epoch = ctrl_all_fn_state[stage_s1.entry.fn].epoch;
+  end
+
+  // S2 length and PRP offsets
+  always_comb begin
+    logic [    SQE_NLB_W-1:0] nlb;
+    logic [        CDW_W-1:0] cdw10;
+    logic [PAGE_OFFSET_W-1:0] prp1;
+    logic [PAGE_OFFSET_W-1:0] prp2;
+    logic [PAGE_OFFSET_W-1:0] page_mask;
+    logic                     has_rule;
+    logic [        LEN_W-1:0] rule_length;
+    logic                     rule_over;
+
+    nlb       = stage_s2.entry.sqe[SQE_CDW12_LSB+:SQE_NLB_W];
+    cdw10     = stage_s2.entry.sqe[SQE_CDW10_LSB+:CDW_W];
+    prp1      = stage_s2.entry.sqe[SQE_PRP1_LSB+:PAGE_OFFSET_W];
+    prp2      = stage_s2.entry.sqe[SQE_PRP2_LSB+:PAGE_OFFSET_W];
+    page_mask = PAGE_OFFSET_W'((32'd1 << (PAGE_SHIFT_MIN + 32'(stage_s2.mps))) - 32'd1);
+    has_rule  = (stage_s2.op.dir != DIR_NONE) && (stage_s2.op.len_rule != LEN_NONE);
+
+    // Pick the length rule
+    case (stage_s2.op.len_rule)
+      LEN_BLOCKS: begin
+        rule_length = LEN_W'((32'(nlb) + 32'd1) << (LBA_SHIFT_MIN + 32'(stage_s2.lbads)));
+        rule_over   = (nlb >> (BLOCK_COUNT_SHIFT - 32'(stage_s2.lbads))) != '0;
+      end
+      LEN_FIXED: begin
+        rule_length = LEN_W'(stage_s2.op.fixed_dwords << DWORD_SHIFT);
+        rule_over   = stage_s2.op.fixed_dwords > $bits(stage_s2.op.fixed_dwords)'(MAX_XFER_DWORDS);
+      end
+      LEN_DWORDS: begin
+        rule_length = LEN_W'((LEN_W'(cdw10[DWORD_COUNT_W-1:0]) + 1'b1) << DWORD_SHIFT);
+        rule_over   = cdw10[CDW_W-1:DWORD_COUNT_W] != '0;
+      end
+      default: begin
+        rule_length = '0;
+        rule_over   = 1'b0;
+      end
+    endcase
+
+    next_s2               = stage_s2;
+    next_s2.supported     = stage_s2.op.supported && (stage_s2.op.dir != DIR_BIDI);
+    next_s2.ns_bad        = (stage_s2.op.len_rule == LEN_BLOCKS) && !stage_s2.ns_ok;
+    next_s2.length        = has_rule ? rule_length : '0;
+    next_s2.over          = has_rule && rule_over;
+    next_s2.prp1_offset   = prp1 & page_mask;
+    next_s2.prp1_low_bad  = prp1[PRP1_ALIGN_W-1:0] != '0;
+    next_s2.prp2_page_bad = (prp2 & page_mask) != '0;
+    next_s2.prp2_low_bad  = prp2[PRP2_LIST_ALIGN_W-1:0] != '0;
+  end
+
+  // S3 end of the transfer within its pages
+  always_comb begin
+    next_s3            = stage_s3;
+    next_s3.end_offset = END_W'(stage_s3.prp1_offset) + END_W'(stage_s3.length);
+    next_s3.has_data   = stage_s3.length != '0;
+  end
+
+  // S4 page count, first failing check and queue state
+  always_comb begin
+    logic [   END_W-1:0] page;
+    logic                two_page;
+    logic                list;
+    logic [         7:0] code;
+    logic                fn_ready;
+    logic                fn_disabling;
+    logic [GQ_SEL_W-1:0] gq;
+
+    page = END_W'(1) << (PAGE_SHIFT_MIN + 32'(stage_s4.mps));
+    two_page = stage_s4.has_data && (stage_s4.end_offset > page)
+        && (stage_s4.end_offset <= (page << 1));
+    list = stage_s4.has_data && (stage_s4.end_offset > (page << 1));
+    fn_ready = ctrl_all_fn_state[stage_s4.entry.fn].ready;
+    fn_disabling = ctrl_all_fn_state[stage_s4.entry.fn].disabling;
+    gq = GQ_SEL_W'(stage_s4.entry.gq);
+
+    if (!stage_s4.supported) begin
+      code = ERR_CMD_OPCODE;
+    end else if (stage_s4.field_bad) begin
+      code = ERR_CMD_FIELD;
+    end else if (stage_s4.ns_bad) begin
+      code = ERR_CMD_NAMESPACE;
+    end else if (stage_s4.over) begin
+      code = ERR_CMD_LENGTH;
+    end else if (stage_s4.has_data && stage_s4.prp1_low_bad) begin
+      code = ERR_CMD_PRP_OFFSET;
+    end else if (two_page && stage_s4.prp2_page_bad) begin
+      code = ERR_CMD_PRP_OFFSET;
+    end else if (list && stage_s4.prp2_low_bad) begin
+      code = ERR_CMD_PRP_OFFSET;
+    end else if (list && !LIST_SUPPORT) begin
+      code = ERR_CMD_LIST;
+    end else begin
+      code = ERR_NONE;
+    end
+
+    next_s4         = stage_s4;
+    next_s4.list    = list;
+    next_s4.discard = !qctx_parse_sq_valid[gq] || !fn_ready || fn_disabling;
+    next_s4.code    = (!stage_s4.admin && qctx_parse_sq_deleting[gq]) ? ERR_CMD_SQ_DELETING : code;
+  end
+
+  // Stage registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+      valid_s2 <= 1'b0;
+      valid_s3 <= 1'b0;
+      valid_s4 <= 1'b0;
+      valid_s5 <= 1'b0;
+    end else begin
+      valid_s1 <= accept;
+      valid_s2 <= valid_s1;
+      valid_s3 <= valid_s2;
+      valid_s4 <= valid_s3;
+      valid_s5 <= valid_s4;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      stage_s1 <= stage_s0;
+    end
+    if (valid_s1) begin
+      stage_s2 <= next_s1;
+    end
+    if (valid_s2) begin
+      stage_s3 <= next_s2;
+    end
+    if (valid_s3) begin
+      stage_s4 <= next_s3;
+    end
+    if (valid_s4) begin
+      stage_s5 <= next_s4;
+    end
+  end
+
+  // S5 allocate a tag
+  assign take_s5 = !stage_s5.entry.drop && !stage_s5.discard;
+
+  always_comb begin
+    table_entry_s5        = '0;
+    table_entry_s5.fn     = stage_s5.entry.fn;
+    table_entry_s5.epoch  = stage_s5.epoch;
+    table_entry_s5.gq     = stage_s5.entry.gq;
+    table_entry_s5.qid    = stage_s5.entry.qid;
+    table_entry_s5.cid    = stage_s5.entry.sqe[SQE_CID_LSB+:SQE_CID_W];
+    table_entry_s5.opcode = stage_s5.entry.sqe[SQE_OPCODE_LSB+:OPCODE_W];
+    table_entry_s5.dir    = stage_s5.op.dir;
+    table_entry_s5.length = stage_s5.length;
+  end
+
+  mbo_cmd_parse_tags #(
+      .NUM_FUNCS(NUM_FUNCS)
+  ) u_tags (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .alloc_valid_s5  (valid_s5),
+      .alloc_take_s5   (take_s5),
+      .alloc_admin_s5  (stage_s5.admin),
+      .alloc_fn_s5     (stage_s5.entry.fn),
+      .alloc_entry_s5  (table_entry_s5),
+      .alloc_tag_s5    (tag_s5),
+      .back_valid      (back_valid),
+      .back_tag        (back_tag),
+      .claim_valid     (cpl_parse_claim_valid),
+      .claim_tag       (cpl_parse_claim_tag),
+      .claim_rsp_valid (parse_cpl_claim_rsp_valid),
+      .claim_rsp       (parse_cpl_claim_rsp),
+      .free_valid      (cpl_parse_free_valid),
+      .free_tag        (cpl_parse_free_tag),
+      .entry_done_valid(parse_arb_entry_done_valid),
+      .entry_done      (parse_arb_entry_done),
+      .io_free         (parse_all_io_free),
+      .admin_free      (parse_all_admin_free),
+      .fn_idle         (parse_ctrl_fn_idle),
+      .tag_state       (tag_state)
+  );
+
+  // Claims and frees are taken every cycle
+  assign parse_cpl_claim_ready = 1'b1;
+  assign parse_cpl_free_ready  = 1'b1;
+
+  // Queue the entry for dispatch
+  always_comb begin
+    disp_s5          = '0;
+    disp_s5.sqe      = stage_s5.entry.sqe;
+    disp_s5.tag      = take_s5 ? tag_s5 : '0;
+    disp_s5.fn       = stage_s5.entry.fn;
+    disp_s5.qid      = stage_s5.entry.qid;
+    disp_s5.length   = stage_s5.length;
+    disp_s5.mps      = stage_s5.mps;
+    disp_s5.code     = stage_s5.code;
+    disp_s5.discard  = stage_s5.discard;
+    disp_s5.admin    = stage_s5.admin;
+    disp_s5.has_data = stage_s5.has_data;
+    disp_s5.h2d      = stage_s5.op.dir == DIR_H2D;
+    disp_s5.list     = stage_s5.list;
+  end
+
+  mbo_cmd_parse_dispatch #(
+      .DEPTH(DISPATCH_DEPTH)
+  ) u_dispatch (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .disp_valid_s5             (valid_s5 && !stage_s5.entry.drop),
+      .disp_s5                   (disp_s5),
+      .disp_pop                  (disp_pop),
+      .cmd_valid                 (cmd_valid),
+      .cmd_ready                 (cmd_ready),
+      .cmd                       (cmd),
+      .mbx_valid                 (mbx_valid),
+      .mbx_ready                 (mbx_ready),
+      .mbx                       (mbx),
+      .parse_walk_reg_valid      (parse_walk_reg_valid),
+      .walk_parse_reg_ready      (walk_parse_reg_ready),
+      .parse_walk_reg            (parse_walk_reg),
+      .walk_parse_release_valid  (walk_parse_release_valid),
+      .walk_parse_release_slot   (walk_parse_release_slot),
+      .walk_parse_slot_free_valid(walk_parse_slot_free_valid),
+      .walk_parse_slot_free_slot (walk_parse_slot_free_slot),
+      .parse_rd_release_valid    (parse_rd_release_valid),
+      .rd_parse_release_ready    (rd_parse_release_ready),
+      .parse_rd_release          (parse_rd_release),
+      .parse_err_valid           (parse_err_valid),
+      .err_parse_ready           (err_parse_ready),
+      .parse_err_record          (parse_err_record),
+      .back_valid                (back_valid),
+      .back_tag                  (back_tag)
+  );
 
 endmodule

@@ -3,36 +3,421 @@
 module mbo_sq_fetch
   import mbo_pkg::*;
 #(
-  parameter int NUM_FUNCS = PF_FUNCS,
-  parameter int IOQ_PER_FUNC = PF_IOQ_PER_FUNC
+    /* verilator lint_off UNUSEDPARAM */
+    // Kept for a uniform instance in the top, the fetcher does not depend on the build.
+    parameter int NUM_FUNCS = PF_FUNCS,
+    parameter int IOQ_PER_FUNC = PF_IOQ_PER_FUNC
+    /* verilator lint_on UNUSEDPARAM */
 ) (
-  input  logic         clk,
-  input  logic         rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Claims from the queue context store
-  input  logic         qctx_fetch_claim_valid,
-  input  mbo_claim_t   qctx_fetch_claim,
-  output logic         fetch_arb_slot_free,
-  output logic         fetch_qctx_retire_valid,
-  input  logic         qctx_fetch_retire_ready,
-  output mbo_retire_t  fetch_qctx_retire,
+    // Claims from the queue context store
+    input  logic        qctx_fetch_claim_valid,
+    input  mbo_claim_t  qctx_fetch_claim,
+    output logic        fetch_arb_slot_free,
+    output logic        fetch_qctx_retire_valid,
+    input  logic        qctx_fetch_retire_ready,
+    output mbo_retire_t fetch_qctx_retire,
 
-  // Host port reads
-  output logic         fetch_hport_ar_valid,
-  input  logic         hport_fetch_ar_ready,
-  output mbo_ax_t      fetch_hport_ar,
-  input  logic         hport_fetch_r_valid,
-  input  mbo_r_t       hport_fetch_r,
+    // Host port reads
+    output logic    fetch_hport_ar_valid,
+    input  logic    hport_fetch_ar_ready,
+    output mbo_ax_t fetch_hport_ar,
+    input  logic    hport_fetch_r_valid,
+    input  mbo_r_t  hport_fetch_r,
 
-  // Entries to the parser
-  output logic         fetch_parse_sqe_valid,
-  input  logic         parse_fetch_sqe_ready,
-  output mbo_sqe_t     fetch_parse_sqe,
+    // Entries to the parser
+    output logic     fetch_parse_sqe_valid,
+    input  logic     parse_fetch_sqe_ready,
+    output mbo_sqe_t fetch_parse_sqe,
 
-  // Error records
-  output logic         fetch_err_valid,
-  input  logic         err_fetch_ready,
-  output mbo_err_rec_t fetch_err_record
+    // Error records
+    output logic         fetch_err_valid,
+    input  logic         err_fetch_ready,
+    output mbo_err_rec_t fetch_err_record
 );
+
+  localparam int SLOT_W = $clog2(FETCH_SLOTS);
+  localparam int ID_SLOT_W = $clog2(ID_FETCH_NUM);
+  localparam int ROUND_W = SLOT_W - ID_SLOT_W;
+  localparam int ENTRY_W = $clog2(FETCH_MAX_ENTRIES);
+  localparam int BEATS_PER_ENTRY = SQE_BYTES / HBEAT_BYTES;
+  localparam int HALF_W = $clog2(BEATS_PER_ENTRY);
+  localparam int BEAT_W = ENTRY_W + HALF_W;
+  localparam int BUFFER_DEPTH = FETCH_SLOTS * FETCH_MAX_ENTRIES * BEATS_PER_ENTRY;
+  localparam int BUFFER_ADDR_W = $clog2(BUFFER_DEPTH);
+  localparam int OUT_DEPTH = 4;
+  localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int RETIRE_DEPTH = 2;
+  localparam int ERR_DEPTH = 2;
+  localparam int FREE_PENDING_W = $clog2(FETCH_SLOTS + 1) + 1;
+
+  typedef struct packed {
+    logic [GQ_W-1:0]    gq;
+    logic [FN_W-1:0]    fn;
+    logic [QID_W-1:0]   qid;
+    logic [QPTR_W-1:0]  index;
+    logic [CLAIM_W-1:0] count;
+  } slot_meta_t;
+
+  typedef struct packed {
+    mbo_sqe_t           sqe;
+    logic               last;
+    logic [CLAIM_W-1:0] count;
+    logic [QPTR_W-1:0]  index;
+  } out_entry_t;
+
+  typedef struct packed {
+    slot_meta_t meta;
+    logic       half;
+    logic       last;
+    logic       drop;
+  } drain_read_t;
+
+  // Slot bookkeeping
+  slot_meta_t                                slot_meta        [ FETCH_SLOTS];
+  logic         [           FETCH_SLOTS-1:0] slot_failed;
+  logic         [           FETCH_SLOTS-1:0] slot_arrived;
+  logic         [                SLOT_W-1:0] alloc_slot;
+  logic         [                SLOT_W-1:0] head_slot;
+
+  // Claim intake
+  logic                                      claim_alloc;
+  logic                                      claim_zero;
+  mbo_ax_t                                   claim_ar;
+
+  // Fill path
+  logic                                      r_valid_s1;
+  mbo_r_t                                    r_s1;
+  logic         [             ID_SLOT_W-1:0] fill_id_s1;
+  logic         [                SLOT_W-1:0] fill_slot_s1;
+  logic         [                BEAT_W-1:0] fill_beat_s1;
+  logic         [               ROUND_W-1:0] rx_round         [ID_FETCH_NUM];
+  logic         [                BEAT_W-1:0] rx_beat          [ID_FETCH_NUM];
+
+  // Drain path
+  logic         [               ENTRY_W-1:0] drain_entry;
+  logic                                      drain_half;
+  logic                                      drain_credit;
+  logic                                      drain_read;
+  logic                                      drain_last_entry;
+  logic                                      drain_slot_done;
+  logic         [           OUT_COUNT_W-1:0] drain_in_flight;
+  logic                                      drain_read_s1;
+  drain_read_t                               drain_info_s1;
+  logic         [               HDATA_W-1:0] drain_low_s2;
+  slot_meta_t                                head_meta;
+
+  // Buffer port
+  logic                                      buffer_en;
+  logic                                      buffer_we;
+  logic         [         BUFFER_ADDR_W-1:0] buffer_addr;
+  logic         [               HDATA_W-1:0] buffer_rdata_s1;
+
+  // Output queues
+  logic                                      out_push;
+  out_entry_t                                out_in;
+  logic                                      out_valid;
+  logic                                      out_pop;
+  out_entry_t                                out_head;
+  logic         [           OUT_COUNT_W-1:0] out_count;
+  logic                                      out_last_pop;
+  mbo_retire_t                               retire_in;
+  logic                                      retire_in_ready;
+  mbo_err_rec_t                              err_in;
+  logic                                      err_in_ready;
+  logic                                      out_side_room;
+
+  // Queue levels seen only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                      ar_fifo_in_ready;
+  logic         [ $clog2(FETCH_SLOTS+1)-1:0] ar_fifo_count;
+  logic                                      out_in_ready;
+  logic         [$clog2(RETIRE_DEPTH+1)-1:0] retire_count;
+  logic         [   $clog2(ERR_DEPTH+1)-1:0] err_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [        FREE_PENDING_W-1:0] free_pending;
+
+  // Take every claim
+  assign claim_alloc = qctx_fetch_claim_valid && (qctx_fetch_claim.count != '0);
+  assign claim_zero  = qctx_fetch_claim_valid && (qctx_fetch_claim.count == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_slot <= '0;
+    end else if (claim_alloc) begin
+      alloc_slot <= alloc_slot + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (claim_alloc) begin
+      slot_meta[alloc_slot] <= '{
+          gq: qctx_fetch_claim.gq,
+          fn: qctx_fetch_claim.fn,
+          qid: qctx_fetch_claim.qid,
+          index: qctx_fetch_claim.index,
+          count: qctx_fetch_claim.count
+      };
+    end
+  end
+
+  // Queue one read per slot
+  always_comb begin
+    claim_ar      = '0;
+    claim_ar.id   = HID_W'(ID_FETCH_BASE) + HID_W'(alloc_slot[ID_SLOT_W-1:0]);
+    claim_ar.addr = qctx_fetch_claim.addr;
+    claim_ar.len  = HLEN_W'({qctx_fetch_claim.count, {HALF_W{1'b0}}}) - 1'b1;
+    claim_ar.fn   = qctx_fetch_claim.fn;
+  end
+
+  // The arbiter never grants past the slot credit, so this queue cannot overflow.
+  mbo_fifo #(
+      .WIDTH($bits(mbo_ax_t)),
+      .DEPTH(FETCH_SLOTS)
+  ) u_ar_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (claim_alloc),
+      .in_ready (ar_fifo_in_ready),
+      .in_data  (claim_ar),
+      .out_valid(fetch_hport_ar_valid),
+      .out_ready(hport_fetch_ar_ready),
+      .out_data (fetch_hport_ar),
+      .count    (ar_fifo_count)
+  );
+
+  // Register the R beats
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_valid_s1 <= 1'b0;
+    end else begin
+      r_valid_s1 <= hport_fetch_r_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hport_fetch_r_valid) begin
+      r_s1 <= hport_fetch_r;
+    end
+  end
+
+  // Locate the beat in its slot
+  // Slots sharing an ID are issued in ring order and answered in order, so a two-bit
+  // round counter per ID names the slot that receives the next beat.
+  assign fill_id_s1   = r_s1.id[ID_SLOT_W-1:0];
+  assign fill_slot_s1 = {rx_round[fill_id_s1], fill_id_s1};
+  assign fill_beat_s1 = rx_beat[fill_id_s1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int id = 0; id < ID_FETCH_NUM; id++) begin
+        rx_round[id] <= '0;
+        rx_beat[id]  <= '0;
+      end
+    end else if (r_valid_s1) begin
+      if (r_s1.last) begin
+        rx_round[fill_id_s1] <= rx_round[fill_id_s1] + 1'b1;
+        rx_beat[fill_id_s1]  <= '0;
+      end else begin
+        rx_beat[fill_id_s1] <= rx_beat[fill_id_s1] + 1'b1;
+      end
+    end
+  end
+
+  // Track slot completion and errors
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_failed  <= '0;
+      slot_arrived <= '0;
+    end else begin
+      if (claim_alloc) begin
+        slot_failed[alloc_slot] <= 1'b0;
+      end
+      if (drain_slot_done) begin
+        slot_arrived[head_slot] <= 1'b0;
+      end
+      if (r_valid_s1 && (r_s1.resp != RESP_OKAY)) begin
+        slot_failed[fill_slot_s1] <= 1'b1;
+      end
+      if (r_valid_s1 && r_s1.last) begin
+        slot_arrived[fill_slot_s1] <= 1'b1;
+      end
+    end
+  end
+
+  // Read the head slot when no fill needs the port
+  assign head_meta        = slot_meta[head_slot];
+  assign drain_credit     = (out_count + drain_in_flight) < OUT_COUNT_W'(OUT_DEPTH);
+  assign drain_read       = slot_arrived[head_slot] && !r_valid_s1 && (drain_half || drain_credit);
+  assign drain_last_entry = drain_entry == ENTRY_W'(head_meta.count - 1'b1);
+  assign drain_slot_done  = drain_read && drain_half && drain_last_entry;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_slot   <= '0;
+      drain_entry <= '0;
+      drain_half  <= 1'b0;
+    end else if (drain_read) begin
+      drain_half <= !drain_half;
+      if (drain_slot_done) begin
+        head_slot   <= head_slot + 1'b1;
+        drain_entry <= '0;
+      end else if (drain_half) begin
+        drain_entry <= drain_entry + 1'b1;
+      end
+    end
+  end
+
+  // Count entries between their first read and the push
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_in_flight <= '0;
+    end else if ((drain_read && !drain_half) != out_push) begin
+      drain_in_flight <= out_push ? drain_in_flight - 1'b1 : drain_in_flight + 1'b1;
+    end
+  end
+
+  // Fetch buffer
+  assign buffer_en = r_valid_s1 || drain_read;
+  assign buffer_we = r_valid_s1;
+  assign buffer_addr = r_valid_s1 ? {fill_slot_s1, fill_beat_s1}
+                                  : {head_slot, drain_entry, drain_half};
+
+  mbo_ram_sp #(
+      .DEPTH(BUFFER_DEPTH),
+      .WIDTH(HDATA_W)
+  ) u_buffer (
+      .clk  (clk),
+      .en   (buffer_en),
+      .we   (buffer_we),
+      .addr (buffer_addr),
+      .wdata(r_s1.data),
+      .rdata(buffer_rdata_s1)
+  );
+
+  // Pair the two beats of an entry
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_read_s1 <= 1'b0;
+    end else begin
+      drain_read_s1 <= drain_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (drain_read) begin
+      drain_info_s1 <= '{
+          meta: head_meta,
+          half: drain_half,
+          last: drain_last_entry,
+          drop: slot_failed[head_slot]
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (drain_read_s1 && !drain_info_s1.half) begin
+      drain_low_s2 <= buffer_rdata_s1;
+    end
+  end
+
+  assign out_push = drain_read_s1 && drain_info_s1.half;
+
+  always_comb begin
+    out_in          = '0;
+    out_in.sqe.sqe  = {buffer_rdata_s1, drain_low_s2};
+    out_in.sqe.gq   = drain_info_s1.meta.gq;
+    out_in.sqe.fn   = drain_info_s1.meta.fn;
+    out_in.sqe.qid  = drain_info_s1.meta.qid;
+    out_in.sqe.drop = drain_info_s1.drop;
+    out_in.last     = drain_info_s1.last;
+    out_in.count    = drain_info_s1.meta.count;
+    out_in.index    = drain_info_s1.meta.index;
+  end
+
+  mbo_fifo #(
+      .WIDTH($bits(out_entry_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (out_push),
+      .in_ready (out_in_ready),
+      .in_data  (out_in),
+      .out_valid(out_valid),
+      .out_ready(out_pop),
+      .out_data (out_head),
+      .count    (out_count)
+  );
+
+  // Hold the last entry of a slot until its retire and record have room
+  assign out_side_room         = retire_in_ready && (err_in_ready || !out_head.sqe.drop);
+  assign fetch_parse_sqe_valid = out_valid && (!out_head.last || out_side_room);
+  assign fetch_parse_sqe       = out_head.sqe;
+  assign out_pop               = fetch_parse_sqe_valid && parse_fetch_sqe_ready;
+  assign out_last_pop          = out_pop && out_head.last;
+
+  // Retire after the last entry
+  always_comb begin
+    retire_in        = '0;
+    retire_in.gq     = out_head.sqe.gq;
+    retire_in.count  = out_head.count;
+    retire_in.failed = out_head.sqe.drop;
+  end
+
+  mbo_fifo #(
+      .WIDTH($bits(mbo_retire_t)),
+      .DEPTH(RETIRE_DEPTH)
+  ) u_retire_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (out_last_pop),
+      .in_ready (retire_in_ready),
+      .in_data  (retire_in),
+      .out_valid(fetch_qctx_retire_valid),
+      .out_ready(qctx_fetch_retire_ready),
+      .out_data (fetch_qctx_retire),
+      .count    (retire_count)
+  );
+
+  // Report a failed read once
+  always_comb begin
+    err_in      = '0;
+    err_in.code = ERR_FETCH_READ;
+    err_in.fn   = out_head.sqe.fn;
+    err_in.qid  = out_head.sqe.qid;
+    err_in.info = 32'(out_head.index);
+  end
+
+  mbo_fifo #(
+      .WIDTH($bits(mbo_err_rec_t)),
+      .DEPTH(ERR_DEPTH)
+  ) u_err_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (out_last_pop && out_head.sqe.drop),
+      .in_ready (err_in_ready),
+      .in_data  (err_in),
+      .out_valid(fetch_err_valid),
+      .out_ready(err_fetch_ready),
+      .out_data (fetch_err_record),
+      .count    (err_count)
+  );
+
+  // Return slot credits one a cycle
+  // An empty claim and the last entry of a slot can free credits in the same cycle,
+  // so the pulses are counted and paced out.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_pending <= '0;
+    end else if (claim_zero || out_last_pop || fetch_arb_slot_free) begin
+      free_pending <= free_pending + FREE_PENDING_W'(claim_zero) + FREE_PENDING_W'(out_last_pop)
+          - FREE_PENDING_W'(fetch_arb_slot_free);
+    end
+  end
+
+  assign fetch_arb_slot_free = free_pending != '0;
 
 endmodule

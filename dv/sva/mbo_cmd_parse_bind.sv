@@ -1,0 +1,38 @@
+// Command parser checker binds
+
+bind mbo_cmd_parse mbo_cmd_parse_sva #(
+    .NUM_FUNCS(NUM_FUNCS)
+) u_mbo_cmd_parse_sva (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .fetch_parse_sqe_valid     (fetch_parse_sqe_valid),
+    .parse_fetch_sqe_ready     (parse_fetch_sqe_ready),
+    .parse_arb_entry_done_valid(parse_arb_entry_done_valid),
+    .parse_all_io_free         (parse_all_io_free),
+    .parse_all_admin_free      (parse_all_admin_free),
+    .cmd_valid                 (cmd_valid),
+    .cmd_ready                 (cmd_ready),
+    .cmd                       (cmd),
+    .mbx_valid                 (mbx_valid),
+    .mbx_ready                 (mbx_ready),
+    .mbx                       (mbx),
+    .parse_walk_reg_valid      (parse_walk_reg_valid),
+    .walk_parse_reg_ready      (walk_parse_reg_ready),
+    .parse_walk_reg            (parse_walk_reg),
+    .parse_rd_release_valid    (parse_rd_release_valid),
+    .rd_parse_release_ready    (rd_parse_release_ready),
+    .parse_rd_release          (parse_rd_release),
+    .cpl_parse_claim_valid     (cpl_parse_claim_valid),
+    .parse_cpl_claim_rsp_valid (parse_cpl_claim_rsp_valid),
+    .parse_cpl_claim_rsp       (parse_cpl_claim_rsp),
+    .cpl_parse_free_valid      (cpl_parse_free_valid),
+    .cpl_parse_free_tag        (cpl_parse_free_tag),
+    .parse_err_valid           (parse_err_valid),
+    .err_parse_ready           (err_parse_ready),
+    .parse_err_record          (parse_err_record),
+    .tag_state                 (tag_state),
+    .alloc_s5                  (valid_s5 && take_s5),
+    .alloc_tag_s5              (tag_s5),
+    .disp_push                 (valid_s5 && !stage_s5.entry.drop),
+    .disp_in_ready             (u_dispatch.disp_in_ready)
+);

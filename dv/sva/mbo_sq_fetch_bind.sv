@@ -1,0 +1,33 @@
+// Submission fetcher checker bind
+
+bind mbo_sq_fetch mbo_sq_fetch_sva u_mbo_sq_fetch_sva (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .qctx_fetch_claim_valid (qctx_fetch_claim_valid),
+    .qctx_fetch_claim       (qctx_fetch_claim),
+    .fetch_arb_slot_free    (fetch_arb_slot_free),
+    .fetch_qctx_retire_valid(fetch_qctx_retire_valid),
+    .qctx_fetch_retire_ready(qctx_fetch_retire_ready),
+    .fetch_qctx_retire      (fetch_qctx_retire),
+    .fetch_hport_ar_valid   (fetch_hport_ar_valid),
+    .hport_fetch_ar_ready   (hport_fetch_ar_ready),
+    .fetch_hport_ar         (fetch_hport_ar),
+    .hport_fetch_r_valid    (hport_fetch_r_valid),
+    .hport_fetch_r          (hport_fetch_r),
+    .fetch_parse_sqe_valid  (fetch_parse_sqe_valid),
+    .parse_fetch_sqe_ready  (parse_fetch_sqe_ready),
+    .fetch_parse_sqe        (fetch_parse_sqe),
+    .fetch_err_valid        (fetch_err_valid),
+    .err_fetch_ready        (err_fetch_ready),
+    .fetch_err_record       (fetch_err_record),
+    .claim_alloc            (claim_alloc),
+    .ar_fifo_in_ready       (ar_fifo_in_ready),
+    .out_push               (out_push),
+    .out_in_ready           (out_in_ready),
+    .fill_valid_s1          (r_valid_s1),
+    .fill_last_s1           (r_s1.last),
+    .fill_beat_s1           (fill_beat_s1),
+    .fill_count_s1          (slot_meta[fill_slot_s1].count),
+    .drain_read             (drain_read),
+    .buffer_we              (buffer_we)
+);

@@ -1,0 +1,171 @@
+// Submission fetcher checker
+
+module mbo_sq_fetch_sva
+  import mbo_pkg::*;
+// The checks read only some fields of the claim and R payloads.
+/* verilator lint_off UNUSEDSIGNAL */
+(
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       qctx_fetch_claim_valid,
+    input mbo_claim_t                 qctx_fetch_claim,
+    input logic                       fetch_arb_slot_free,
+    input logic                       fetch_qctx_retire_valid,
+    input logic                       qctx_fetch_retire_ready,
+    input mbo_retire_t                fetch_qctx_retire,
+    input logic                       fetch_hport_ar_valid,
+    input logic                       hport_fetch_ar_ready,
+    input mbo_ax_t                    fetch_hport_ar,
+    input logic                       hport_fetch_r_valid,
+    input mbo_r_t                     hport_fetch_r,
+    input logic                       fetch_parse_sqe_valid,
+    input logic                       parse_fetch_sqe_ready,
+    input mbo_sqe_t                   fetch_parse_sqe,
+    input logic                       fetch_err_valid,
+    input logic                       err_fetch_ready,
+    input mbo_err_rec_t               fetch_err_record,
+    input logic                       claim_alloc,
+    input logic                       ar_fifo_in_ready,
+    input logic                       out_push,
+    input logic                       out_in_ready,
+    input logic                       fill_valid_s1,
+    input logic                       fill_last_s1,
+    input logic         [        3:0] fill_beat_s1,
+    input logic         [CLAIM_W-1:0] fill_count_s1,
+    input logic                       drain_read,
+    input logic                       buffer_we
+);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Waive the mixed reset warning in checkers. The disable iff clause samples rst_n,
+  // which the linter reports against the asynchronous reset of the design flops.
+  /* verilator lint_off SYNCASYNCNET */
+
+  localparam int CREDIT_W = $clog2(FETCH_SLOTS + 1) + 1;
+  localparam int OUTSTANDING_W = $clog2(FETCH_SLOTS + 1);
+
+  logic [CREDIT_W-1:0] credit_used;
+  logic [OUTSTANDING_W-1:0] outstanding[ID_FETCH_NUM];
+  logic [$clog2(ID_FETCH_NUM)-1:0] ar_id;
+  logic [$clog2(ID_FETCH_NUM)-1:0] r_id;
+
+  // Handshakes
+  mbo_vr_sva #(
+      .WIDTH($bits(mbo_ax_t))
+  ) u_ar_vr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(fetch_hport_ar_valid),
+      .ready(hport_fetch_ar_ready),
+      .data (fetch_hport_ar)
+  );
+
+  mbo_vr_sva #(
+      .WIDTH($bits(mbo_sqe_t))
+  ) u_sqe_vr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(fetch_parse_sqe_valid),
+      .ready(parse_fetch_sqe_ready),
+      .data (fetch_parse_sqe)
+  );
+
+  mbo_vr_sva #(
+      .WIDTH($bits(mbo_retire_t))
+  ) u_retire_vr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(fetch_qctx_retire_valid),
+      .ready(qctx_fetch_retire_ready),
+      .data (fetch_qctx_retire)
+  );
+
+  mbo_vr_sva #(
+      .WIDTH(ERR_REC_W)
+  ) u_err_vr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(fetch_err_valid),
+      .ready(err_fetch_ready),
+      .data (fetch_err_record)
+  );
+
+  // Track slot credits and reads per ID
+  assign ar_id = fetch_hport_ar.id[$clog2(ID_FETCH_NUM)-1:0];
+  assign r_id  = hport_fetch_r.id[$clog2(ID_FETCH_NUM)-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_used <= '0;
+      for (int id = 0; id < ID_FETCH_NUM; id++) begin
+        outstanding[id] <= '0;
+      end
+    end else begin
+      credit_used <= credit_used + CREDIT_W'(qctx_fetch_claim_valid)
+          - CREDIT_W'(fetch_arb_slot_free);
+      for (int id = 0; id < ID_FETCH_NUM; id++) begin
+        outstanding[id] <= outstanding[id]
+            + OUTSTANDING_W'(fetch_hport_ar_valid && hport_fetch_ar_ready && (32'(ar_id) == id))
+            - OUTSTANDING_W'(hport_fetch_r_valid && hport_fetch_r.last && (32'(r_id) == id));
+      end
+    end
+  end
+
+  // Claims stay inside the slot credit
+  a_claim_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qctx_fetch_claim_valid |-> credit_used < CREDIT_W'(FETCH_SLOTS))
+  else $error("claim with every fetch slot in use");
+
+  a_claim_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qctx_fetch_claim_valid |-> qctx_fetch_claim.count <= CLAIM_W'(FETCH_MAX_ENTRIES))
+  else $error("claim count %0d above %0d", qctx_fetch_claim.count, FETCH_MAX_ENTRIES);
+
+  a_free_has_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_arb_slot_free |-> credit_used != '0)
+  else $error("slot free pulse with no slot in use");
+
+  // Reads and their beats
+  a_ar_id_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_hport_ar_valid |-> (fetch_hport_ar.id >= HID_W'(ID_FETCH_BASE))
+        && (fetch_hport_ar.id < HID_W'(ID_FETCH_BASE + ID_FETCH_NUM)))
+  else $error("fetch ARID %0d outside the fetch range", fetch_hport_ar.id);
+
+  a_ar_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_hport_ar_valid |-> fetch_hport_ar.len[0] && (fetch_hport_ar.len < HLEN_W'(2 * FETCH_MAX_ENTRIES)))
+  else $error("fetch ARLEN %0d is not a whole number of entries", fetch_hport_ar.len);
+
+  a_ar_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_hport_ar_valid |-> fetch_hport_ar.addr[5:0] == '0)
+  else $error("fetch ARADDR %h not entry aligned", fetch_hport_ar.addr);
+
+  a_ar_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) claim_alloc |-> ar_fifo_in_ready)
+  else $error("read queue overflow");
+
+  a_r_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hport_fetch_r_valid |-> outstanding[r_id] != '0)
+  else $error("R beat for ID %0d with no read outstanding", hport_fetch_r.id);
+
+  a_r_last_matches_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_valid_s1 |-> fill_last_s1 == (fill_beat_s1 == 4'({fill_count_s1, 1'b0} - 1'b1)))
+  else $error("RLAST at beat %0d of a %0d-entry read", fill_beat_s1, fill_count_s1);
+
+  // Buffer port and queues
+  a_fill_priority :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_valid_s1 |-> buffer_we && !drain_read)
+  else $error("drain read in a fill cycle");
+
+  a_out_room :
+  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_in_ready)
+  else $error("entry queue overflow");
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule

@@ -1,0 +1,583 @@
+// Submission fetcher testbench
+
+`timescale 1ps / 1ps
+
+module tb_mbo_sq_fetch;
+  import mbo_pkg::*;
+
+  localparam int CLOCK_PERIOD = 1739;
+  localparam int QUEUES = 6;
+  localparam int RING_ENTRIES = 64;
+  localparam int RANDOM_CLAIMS = 10000;
+  localparam int BURST_CLAIMS = 16;
+  localparam int DRAIN_TIMEOUT = 20000;
+  localparam int CLAIM_TIMEOUT = RANDOM_CLAIMS * 60;
+  localparam int WORDS_PER_BEAT = HDATA_W / 32;
+  localparam int BEATS_PER_ENTRY = SQE_BYTES / HBEAT_BYTES;
+
+  typedef struct {
+    logic [GQ_W-1:0]  gq;
+    logic [FN_W-1:0]  fn;
+    logic [QID_W-1:0] qid;
+    longint unsigned  base;
+    int unsigned      pointer;
+    int unsigned      next_index;
+  } queue_t;
+
+  typedef struct {
+    int unsigned     queue;
+    longint unsigned addr;
+    int unsigned     index;
+    int unsigned     count;
+    int unsigned     slot;
+    bit              failed;
+    int unsigned     received;
+  } fetch_t;
+
+  typedef struct {
+    int unsigned     fetch;
+    int unsigned     id;
+    longint unsigned addr;
+    int unsigned     beats;
+    int unsigned     sent;
+    longint unsigned ready_cycle;
+    bit              failed;
+    int unsigned     fail_beat;
+  } read_t;
+
+  logic         clk;
+  logic         rst_n;
+
+  logic         qctx_fetch_claim_valid;
+  mbo_claim_t   qctx_fetch_claim;
+  logic         fetch_arb_slot_free;
+  logic         fetch_qctx_retire_valid;
+  logic         qctx_fetch_retire_ready;
+  mbo_retire_t  fetch_qctx_retire;
+  logic         fetch_hport_ar_valid;
+  logic         hport_fetch_ar_ready;
+  mbo_ax_t      fetch_hport_ar;
+  logic         hport_fetch_r_valid;
+  mbo_r_t       hport_fetch_r;
+  logic         fetch_parse_sqe_valid;
+  logic         parse_fetch_sqe_ready;
+  mbo_sqe_t     fetch_parse_sqe;
+  logic         fetch_err_valid;
+  logic         err_fetch_ready;
+  mbo_err_rec_t fetch_err_record;
+
+  mbo_sq_fetch u_dut (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .qctx_fetch_claim_valid (qctx_fetch_claim_valid),
+      .qctx_fetch_claim       (qctx_fetch_claim),
+      .fetch_arb_slot_free    (fetch_arb_slot_free),
+      .fetch_qctx_retire_valid(fetch_qctx_retire_valid),
+      .qctx_fetch_retire_ready(qctx_fetch_retire_ready),
+      .fetch_qctx_retire      (fetch_qctx_retire),
+      .fetch_hport_ar_valid   (fetch_hport_ar_valid),
+      .hport_fetch_ar_ready   (hport_fetch_ar_ready),
+      .fetch_hport_ar         (fetch_hport_ar),
+      .hport_fetch_r_valid    (hport_fetch_r_valid),
+      .hport_fetch_r          (hport_fetch_r),
+      .fetch_parse_sqe_valid  (fetch_parse_sqe_valid),
+      .parse_fetch_sqe_ready  (parse_fetch_sqe_ready),
+      .fetch_parse_sqe        (fetch_parse_sqe),
+      .fetch_err_valid        (fetch_err_valid),
+      .err_fetch_ready        (err_fetch_ready),
+      .fetch_err_record       (fetch_err_record)
+  );
+
+  // Test state
+  queue_t          queues               [      QUEUES];
+  fetch_t          fetches              [           $];
+  read_t           reads                [ID_FETCH_NUM] [$];
+  int unsigned     expect_fetch         [           $];
+  int unsigned     expect_entry         [           $];
+  int unsigned     failed_fetches       [           $];
+  longint unsigned cycle;
+  int unsigned     claims_issued;
+  int unsigned     zero_claims;
+  int unsigned     slots_done;
+  int unsigned     free_pulses;
+  int unsigned     ar_count;
+  int unsigned     entry_count;
+  int unsigned     drop_count;
+  int unsigned     retire_count;
+  int unsigned     err_count;
+  int unsigned     error_count;
+  int unsigned     next_slot;
+  int unsigned     retire_fetch;
+  int unsigned     err_fetch;
+
+  // Knobs of the running phase
+  bit              claims_on;
+  int unsigned     claim_target;
+  int unsigned     claim_pct;
+  int unsigned     claim_min;
+  int unsigned     claim_max;
+  int unsigned     ar_ready_pct;
+  int unsigned     beat_pct;
+  int unsigned     latency_min;
+  int unsigned     latency_max;
+  int unsigned     fail_pct;
+  int unsigned     parse_ready_pct;
+  int unsigned     retire_ready_pct;
+  int unsigned     err_ready_pct;
+
+  // Burst measurements
+  longint unsigned last_ar_cycle;
+  int unsigned     ar_gaps;
+  longint unsigned last_beat_cycle;
+  longint unsigned last_entry_cycle;
+  int unsigned     entries_at_last_beat;
+
+  initial begin
+    clk = 1'b0;
+    forever #(CLOCK_PERIOD / 2) clk = ~clk;
+  end
+
+  function automatic logic [31:0] host_word(input longint unsigned addr);
+    logic [63:0] mixed;
+    mixed = addr * 64'h9E37_79B9_7F4A_7C15;
+    return mixed[63:32] ^ mixed[31:0] ^ 32'h5A17_C3E1;
+  endfunction
+
+  function automatic logic [HDATA_W-1:0] host_beat(input longint unsigned addr);
+    logic [HDATA_W-1:0] beat;
+    for (int w = 0; w < WORDS_PER_BEAT; w++) begin
+      beat[32*w+:32] = host_word(addr + longint'(4 * w));
+    end
+    return beat;
+  endfunction
+
+  function automatic logic [SQE_W-1:0] host_entry(input longint unsigned addr);
+    logic [SQE_W-1:0] entry;
+    for (int b = 0; b < BEATS_PER_ENTRY; b++) begin
+      entry[HDATA_W*b+:HDATA_W] = host_beat(addr + longint'(HBEAT_BYTES * b));
+    end
+    return entry;
+  endfunction
+
+  function automatic bit chance(input int unsigned percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  task automatic fail(input string message);
+    error_count++;
+    $display("FAIL tb_mbo_sq_fetch: cycle %0d: %s", cycle, message);
+    $fatal(1, "FAIL tb_mbo_sq_fetch: %s", message);
+  endtask
+
+  // Drive and check every cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      check_outputs();
+      drive_inputs();
+    end
+  end
+
+  task automatic check_outputs();
+    // AR against the next fetch with entries
+    if (fetch_hport_ar_valid && hport_fetch_ar_ready) begin
+      read_t read;
+      fetch_t fetch;
+      int unsigned id;
+      int unsigned latency;
+      if (ar_count >= fetches.size()) begin
+        fail("read issued with no claim outstanding");
+      end
+      while (ar_count < fetches.size() && fetches[ar_count].count == 0) begin
+        ar_count++;
+      end
+      if (ar_count >= fetches.size()) begin
+        fail("read issued for an empty claim");
+      end
+      fetch = fetches[ar_count];
+      if (fetch_hport_ar.id != HID_W'(ID_FETCH_BASE + (fetch.slot % ID_FETCH_NUM))) begin
+        fail($sformatf("ARID %0d for slot %0d", fetch_hport_ar.id, fetch.slot));
+      end
+      if (fetch_hport_ar.addr != fetch.addr) begin
+        fail($sformatf("ARADDR %h expected %h", fetch_hport_ar.addr, fetch.addr));
+      end
+      if (fetch_hport_ar.len != HLEN_W'(BEATS_PER_ENTRY * fetch.count - 1)) begin
+        fail($sformatf("ARLEN %0d for %0d entries", fetch_hport_ar.len, fetch.count));
+      end
+      if (fetch_hport_ar.fn != queues[fetch.queue].fn) begin
+        fail("AxUSER is not the function");
+      end
+      if (last_ar_cycle != 0 && cycle != last_ar_cycle + 1) begin
+        ar_gaps++;
+      end
+      last_ar_cycle = cycle;
+      id = 32'(fetch_hport_ar.id) - ID_FETCH_BASE;
+      read.fetch = ar_count;
+      read.id = id;
+      read.addr = fetch_hport_ar.addr;
+      read.beats = 32'(fetch_hport_ar.len) + 1;
+      read.sent = 0;
+      latency = latency_min + ($urandom % (latency_max - latency_min + 1));
+      read.ready_cycle = cycle + longint'(latency);
+      read.failed = chance(fail_pct);
+      read.fail_beat = $urandom % read.beats;
+      fetches[ar_count].failed = read.failed;
+      if (read.failed) begin
+        failed_fetches.push_back(ar_count);
+      end
+      reads[id].push_back(read);
+      ar_count++;
+    end
+
+    // Entries in claim order
+    if (fetch_parse_sqe_valid && parse_fetch_sqe_ready) begin
+      int unsigned f;
+      int unsigned e;
+      fetch_t fetch;
+      queue_t queue;
+      if (expect_fetch.size() == 0) begin
+        fail("entry delivered that was never claimed");
+      end
+      f = expect_fetch.pop_front();
+      e = expect_entry.pop_front();
+      fetch = fetches[f];
+      queue = queues[fetch.queue];
+      if (fetch_parse_sqe.gq != queue.gq || fetch_parse_sqe.fn != queue.fn
+          || fetch_parse_sqe.qid != queue.qid) begin
+        fail($sformatf(
+             "entry of gq %0d delivered where gq %0d was due", fetch_parse_sqe.gq, queue.gq));
+      end
+      if ((fetch.index + e) % RING_ENTRIES != queue.next_index) begin
+        fail($sformatf(
+             "queue %0d entry %0d out of ring order, expected %0d",
+             fetch.queue,
+             fetch.index + e,
+             queue.next_index
+             ));
+      end
+      queues[fetch.queue].next_index = (queue.next_index + 1) % RING_ENTRIES;
+      if (fetch_parse_sqe.drop != fetch.failed) begin
+        fail($sformatf("drop %0d for fetch %0d failed %0d", fetch_parse_sqe.drop, f, fetch.failed));
+      end
+      if (!fetch.failed && fetch_parse_sqe.sqe != host_entry(
+              fetch.addr + longint'(SQE_BYTES * e)
+          )) begin
+        fail($sformatf("entry content wrong at %h", fetch.addr + longint'(SQE_BYTES * e)));
+      end
+      if (fetch_parse_sqe.drop) begin
+        drop_count++;
+      end
+      entry_count++;
+      fetches[f].received++;
+      if (fetches[f].received == fetch.count) begin
+        slots_done++;
+      end
+      last_entry_cycle = cycle;
+    end
+
+    // Retire after the last entry of each fetch
+    if (fetch_qctx_retire_valid && qctx_fetch_retire_ready) begin
+      fetch_t fetch;
+      while (retire_fetch < fetches.size() && fetches[retire_fetch].count == 0) begin
+        retire_fetch++;
+      end
+      if (retire_fetch >= fetches.size()) begin
+        fail("retire without a fetch");
+      end
+      fetch = fetches[retire_fetch];
+      if (fetch.received != fetch.count) begin
+        fail($sformatf(
+             "retire of fetch %0d after %0d of %0d entries",
+             retire_fetch,
+             fetch.received,
+             fetch.count
+             ));
+      end
+      if (fetch_qctx_retire.gq != queues[fetch.queue].gq
+          || fetch_qctx_retire.count != CLAIM_W'(fetch.count)
+          || fetch_qctx_retire.failed != fetch.failed) begin
+        fail($sformatf(
+             "retire gq %0d count %0d failed %0d, expected gq %0d count %0d failed %0d",
+             fetch_qctx_retire.gq,
+             fetch_qctx_retire.count,
+             fetch_qctx_retire.failed,
+             queues[fetch.queue].gq,
+             fetch.count,
+             fetch.failed
+             ));
+      end
+      retire_fetch++;
+      retire_count++;
+    end
+
+    // One record per failed read
+    if (fetch_err_valid && err_fetch_ready) begin
+      fetch_t fetch;
+      if (err_fetch >= failed_fetches.size()) begin
+        fail("error record without a failed read");
+      end
+      fetch = fetches[failed_fetches[err_fetch]];
+      if (fetches[failed_fetches[err_fetch]].received != fetch.count) begin
+        fail("error record ahead of the entries");
+      end
+      if (fetch_err_record.code != ERR_FETCH_READ || fetch_err_record.tag_valid
+          || fetch_err_record.fn != queues[fetch.queue].fn
+          || fetch_err_record.qid != queues[fetch.queue].qid
+          || fetch_err_record.info != 32'(fetch.index)) begin
+        fail($sformatf(
+             "error record code %h fn %0d qid %0d info %0d",
+             fetch_err_record.code,
+             fetch_err_record.fn,
+             fetch_err_record.qid,
+             fetch_err_record.info
+             ));
+      end
+      err_fetch++;
+      err_count++;
+    end
+
+    // Slot credits never run ahead of freed slots
+    if (fetch_arb_slot_free) begin
+      free_pulses++;
+      if (free_pulses > zero_claims + slots_done) begin
+        fail($sformatf("%0d slot frees for %0d freed slots", free_pulses, zero_claims + slots_done
+             ));
+      end
+    end
+  endtask
+
+  task automatic drive_inputs();
+    int unsigned ready_ids[$];
+
+    // Claims within the slot credit
+    qctx_fetch_claim_valid <= 1'b0;
+    if (claims_on && claims_issued < claim_target && (claims_issued - free_pulses) < FETCH_SLOTS
+        && chance(
+            claim_pct
+        )) begin
+      fetch_t fetch;
+      mbo_claim_t claim;
+      int unsigned q;
+      int unsigned room;
+      q = $urandom % QUEUES;
+      room = RING_ENTRIES - queues[q].pointer;
+      fetch.queue = q;
+      fetch.count = claim_min + $urandom % (claim_max - claim_min + 1);
+      if (fetch.count > room) begin
+        fetch.count = room;
+      end
+      fetch.index = queues[q].pointer;
+      fetch.addr = queues[q].base + longint'(SQE_BYTES * queues[q].pointer);
+      fetch.failed = 1'b0;
+      fetch.received = 0;
+      fetch.slot = next_slot;
+      if (fetch.count == 0) begin
+        zero_claims++;
+      end else begin
+        next_slot = (next_slot + 1) % FETCH_SLOTS;
+        for (int e = 0; e < fetch.count; e++) begin
+          expect_fetch.push_back(fetches.size());
+          expect_entry.push_back(e);
+        end
+      end
+      queues[q].pointer = (queues[q].pointer + fetch.count) % RING_ENTRIES;
+      fetches.push_back(fetch);
+      claim = '0;
+      claim.gq = queues[q].gq;
+      claim.fn = queues[q].fn;
+      claim.qid = queues[q].qid;
+      claim.addr = fetch.addr;
+      claim.index = QPTR_W'(fetch.index);
+      claim.count = CLAIM_W'(fetch.count);
+      qctx_fetch_claim_valid <= 1'b1;
+      qctx_fetch_claim <= claim;
+      claims_issued++;
+    end
+
+    // Host memory answers one beat a cycle from any ready ID
+    hport_fetch_r_valid <= 1'b0;
+    for (int id = 0; id < ID_FETCH_NUM; id++) begin
+      if (reads[id].size() != 0 && reads[id][0].ready_cycle <= cycle) begin
+        ready_ids.push_back(id);
+      end
+    end
+    if (ready_ids.size() != 0 && chance(beat_pct)) begin
+      int unsigned id;
+      read_t read;
+      mbo_r_t beat;
+      id = ready_ids[$urandom%ready_ids.size()];
+      read = reads[id][0];
+      beat = '0;
+      beat.id = HID_W'(ID_FETCH_BASE + id);
+      beat.data = host_beat(read.addr + longint'(HBEAT_BYTES * read.sent));
+      beat.resp = (read.failed && read.sent == read.fail_beat) ?
+          (chance(50) ? RESP_SLVERR : RESP_DECERR) : RESP_OKAY;
+      beat.last = read.sent == read.beats - 1;
+      hport_fetch_r_valid <= 1'b1;
+      hport_fetch_r <= beat;
+      reads[id][0].sent++;
+      if (beat.last) begin
+        void'(reads[id].pop_front());
+      end
+      last_beat_cycle = cycle;
+      entries_at_last_beat = entry_count;
+    end
+
+    hport_fetch_ar_ready <= chance(ar_ready_pct);
+    parse_fetch_sqe_ready <= chance(parse_ready_pct);
+    qctx_fetch_retire_ready <= chance(retire_ready_pct);
+    err_fetch_ready <= chance(err_ready_pct);
+  endtask
+
+  function automatic bit all_done();
+    int unsigned nonzero;
+    nonzero = 0;
+    foreach (fetches[f]) begin
+      if (fetches[f].count != 0) begin
+        nonzero++;
+      end
+    end
+    return claims_issued == claim_target && expect_fetch.size() == 0 && retire_count == nonzero
+        && err_count == failed_fetches.size() && free_pulses == claims_issued;
+  endfunction
+
+  task automatic wait_drained(input string phase);
+    int unsigned waited;
+    waited = 0;
+    while (!all_done()) begin
+      @(posedge clk);
+      waited++;
+      if (waited > DRAIN_TIMEOUT + claim_target * 40) begin
+        fail($sformatf(
+             "%s did not drain: %0d entries due, %0d retires, %0d of %0d frees",
+             phase,
+             expect_fetch.size(),
+             retire_count,
+             free_pulses,
+             claims_issued
+             ));
+      end
+    end
+  endtask
+
+  initial begin
+    int unsigned seed;
+    int unsigned burst_entries;
+    int unsigned burst_first_entry;
+    int unsigned drain_budget;
+
+    if (!$value$plusargs("SEED=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    $display("tb_mbo_sq_fetch: seed %0d", seed);
+
+    for (int q = 0; q < QUEUES; q++) begin
+      queues[q].gq = GQ_W'(q * 23 + 1);
+      queues[q].fn = FN_W'(q * 5);
+      queues[q].qid = QID_W'(q + 1);
+      queues[q].base = 64'h0000_0012_3400_0000 + longint'(q) * 64'h10_0000 + 64'h3000;
+      queues[q].pointer = $urandom % RING_ENTRIES;
+      queues[q].next_index = queues[q].pointer;
+    end
+
+    rst_n = 1'b0;
+    qctx_fetch_claim_valid = 1'b0;
+    qctx_fetch_claim = '0;
+    hport_fetch_ar_ready = 1'b0;
+    hport_fetch_r_valid = 1'b0;
+    hport_fetch_r = '0;
+    parse_fetch_sqe_ready = 1'b0;
+    qctx_fetch_retire_ready = 1'b0;
+    err_fetch_ready = 1'b0;
+    claims_on = 1'b0;
+    claim_target = 0;
+    repeat (20) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+
+    // Random traffic with reordering, interleaving, errors and back-pressure
+    $display("tb_mbo_sq_fetch: random phase, %0d claims", RANDOM_CLAIMS);
+    claim_pct = 70;
+    claim_min = 0;
+    claim_max = FETCH_MAX_ENTRIES;
+    ar_ready_pct = 75;
+    beat_pct = 85;
+    latency_min = 4;
+    latency_max = 120;
+    fail_pct = 8;
+    parse_ready_pct = 70;
+    retire_ready_pct = 70;
+    err_ready_pct = 50;
+    claim_target = RANDOM_CLAIMS;
+    claims_on = 1'b1;
+    while (claims_issued < claim_target) begin
+      @(posedge clk);
+      if (cycle > longint'(CLAIM_TIMEOUT)) begin
+        fail(
+            $sformatf(
+            "claims stalled at %0d of %0d, %0d slot frees", claims_issued, claim_target, free_pulses
+            ));
+      end
+      if (claims_issued % 2000 == 0 && qctx_fetch_claim_valid) begin
+        $display("tb_mbo_sq_fetch: %0d claims, %0d entries, %0d retires, %0d read errors",
+                 claims_issued, entry_count, retire_count, failed_fetches.size());
+      end
+    end
+    wait_drained("random phase");
+    $display(
+        "tb_mbo_sq_fetch: random phase drained, %0d entries (%0d dropped), %0d retires, %0d records, %0d empty claims",
+        entry_count, drop_count, retire_count, err_count, zero_claims);
+    if (failed_fetches.size() == 0 || zero_claims == 0 || drop_count == 0) begin
+      fail("random phase did not exercise read errors and empty claims");
+    end
+
+    // Back-to-back reads and drain rate
+    $display("tb_mbo_sq_fetch: burst phase, %0d claims of %0d", BURST_CLAIMS, FETCH_MAX_ENTRIES);
+    claims_on = 1'b0;
+    repeat (2) @(posedge clk);
+    claim_pct = 100;
+    claim_min = FETCH_MAX_ENTRIES;
+    claim_max = FETCH_MAX_ENTRIES;
+    ar_ready_pct = 100;
+    beat_pct = 100;
+    latency_min = 30;
+    latency_max = 30;
+    fail_pct = 0;
+    parse_ready_pct = 100;
+    retire_ready_pct = 100;
+    err_ready_pct = 100;
+    for (int q = 0; q < QUEUES; q++) begin
+      queues[q].pointer = 0;
+      queues[q].next_index = 0;
+    end
+    burst_first_entry = entry_count;
+    last_ar_cycle = 0;
+    ar_gaps = 0;
+    claim_target = claims_issued + BURST_CLAIMS;
+    claims_on = 1'b1;
+    wait_drained("burst phase");
+    burst_entries = entry_count - burst_first_entry;
+    if (burst_entries != BURST_CLAIMS * FETCH_MAX_ENTRIES) begin
+      fail($sformatf("burst phase claimed %0d entries, expected full claims", burst_entries));
+    end
+    if (ar_gaps != 0) begin
+      fail($sformatf("burst reads not back to back, %0d gaps", ar_gaps));
+    end
+    $display(
+        "tb_mbo_sq_fetch: burst reads back to back, %0d entries in %0d cycles after the last beat",
+        entry_count - entries_at_last_beat, last_entry_cycle - last_beat_cycle);
+    drain_budget = 2 * (entry_count - entries_at_last_beat) + 8;
+    if (last_entry_cycle - last_beat_cycle > longint'(drain_budget)) begin
+      fail("drain slower than one entry every two cycles");
+    end
+
+    if (error_count == 0) begin
+      $display("PASS tb_mbo_sq_fetch");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,314 @@
+// Tag pools and command table
+
+module mbo_cmd_parse_tags
+  import mbo_pkg::*;
+  import mbo_cmd_parse_pkg::*;
+#(
+    parameter int NUM_FUNCS = PF_FUNCS
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Allocation stage
+    input  logic                     alloc_valid_s5,
+    input  logic                     alloc_take_s5,
+    input  logic                     alloc_admin_s5,
+    input  logic         [ FN_W-1:0] alloc_fn_s5,
+    input  mbo_cmd_ent_t             alloc_entry_s5,
+    output logic         [TAG_W-1:0] alloc_tag_s5,
+
+    // Hand-over to the back end or firmware
+    input logic [BACK_SOURCES-1:0]            back_valid,
+    input logic [BACK_SOURCES-1:0][TAG_W-1:0] back_tag,
+
+    // Completion engine
+    input  logic                           claim_valid,
+    input  logic               [TAG_W-1:0] claim_tag,
+    output logic                           claim_rsp_valid,
+    output mbo_cpl_claim_rsp_t             claim_rsp,
+    input  logic                           free_valid,
+    input  logic               [TAG_W-1:0] free_tag,
+
+    // Pool state
+    output logic                                 entry_done_valid,
+    output mbo_entry_done_t                      entry_done,
+    output logic            [    TAG_W-1:0]      io_free,
+    output logic            [MAX_FUNCS-1:0][6:0] admin_free,
+    output logic            [MAX_FUNCS-1:0]      fn_idle,
+    output logic            [ NUM_TAGS-1:0][1:0] tag_state
+);
+
+  localparam int IO_TAG_W = $clog2(IO_TAGS);
+  localparam int ADMIN_PER_FUNC = ADMIN_TAGS / NUM_FUNCS;
+  localparam int ADMIN_LOCAL_W = (ADMIN_PER_FUNC > 1) ? $clog2(ADMIN_PER_FUNC) : 1;
+  localparam int ADMIN_FREE_W = 7;
+  localparam int POOL_SEL_W = (NUM_FUNCS > 1) ? $clog2(NUM_FUNCS) : 1;
+  localparam int FN_COUNT_W = $clog2(NUM_TAGS + 1);
+  localparam int CMD_ENT_W = $bits(mbo_cmd_ent_t);
+
+  logic                                                    alloc_io_s5;
+  logic                                                    alloc_adm_s5;
+  logic         [       POOL_SEL_W-1:0]                    alloc_pool_s5;
+  logic         [         IO_TAG_W-1:0]                    io_tag;
+  logic         [        NUM_FUNCS-1:0][ADMIN_LOCAL_W-1:0] admin_local;
+  logic         [    ADMIN_LOCAL_W-1:0]                    alloc_admin_local_s5;
+
+  logic                                                    free_io;
+  logic                                                    free_admin;
+  logic         [       POOL_SEL_W-1:0]                    free_pool;
+  logic                                                    free_valid_s1;
+  logic                                                    free_admin_s1;
+  logic         [       POOL_SEL_W-1:0]                    free_pool_s1;
+  logic         [             FN_W-1:0]                    free_io_fn_s1;
+  logic                                                    free_valid_s2;
+  logic         [             FN_W-1:0]                    free_fn_s2;
+  logic         [        NUM_FUNCS-1:0][   FN_COUNT_W-1:0] fn_count;
+
+  logic                                                    claim_owned;
+
+  // Pool levels seen only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                    io_ready;
+  logic         [        NUM_FUNCS-1:0]                    admin_ready;
+  logic         [$clog2(IO_TAGS+1)-1:0]                    io_fresh_count;
+  logic         [$clog2(IO_TAGS+1)-1:0]                    io_fifo_count;
+  logic                                                    io_free_ready;
+  logic         [        NUM_FUNCS-1:0]                    admin_free_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                    claim_valid_s1;
+  logic                                                    claim_owned_s1;
+  mbo_cmd_ent_t                                            table_rdata_s1;
+
+  // Pool of the allocation
+  assign alloc_io_s5  = alloc_valid_s5 && alloc_take_s5 && !alloc_admin_s5;
+  assign alloc_adm_s5 = alloc_valid_s5 && alloc_take_s5 && alloc_admin_s5;
+
+  if (NUM_FUNCS > 1) begin : g_pool_multi
+    assign alloc_pool_s5 = POOL_SEL_W'(alloc_fn_s5);
+    assign free_pool     = POOL_SEL_W'(free_tag[TAG_W-2:0] >> ADMIN_LOCAL_W);
+  end else begin : g_pool_single
+    assign alloc_pool_s5 = '0;
+    assign free_pool     = '0;
+  end
+
+  // Return by tag range
+  assign free_io    = free_valid && !free_tag[TAG_W-1];
+  assign free_admin = free_valid && free_tag[TAG_W-1];
+
+  // I/O pool
+  mbo_cmd_parse_free_list #(
+      .DEPTH(IO_TAGS)
+  ) u_io_pool (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .alloc      (alloc_io_s5),
+      .alloc_ready(io_ready),
+      .alloc_value(io_tag),
+      .free_valid (free_io),
+      .free_value (free_tag[IO_TAG_W-1:0]),
+      .free_ready (io_free_ready),
+      .fresh_count(io_fresh_count),
+      .fifo_count (io_fifo_count)
+  );
+
+  // Admin pools, one per function
+  for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_admin_pool
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [$clog2(ADMIN_PER_FUNC+1)-1:0] fresh_count;
+    logic [$clog2(ADMIN_PER_FUNC+1)-1:0] fifo_count;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    mbo_cmd_parse_free_list #(
+        .DEPTH(ADMIN_PER_FUNC)
+    ) u_admin_pool (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .alloc      (alloc_adm_s5 && (alloc_pool_s5 == POOL_SEL_W'(f))),
+        .alloc_ready(admin_ready[f]),
+        .alloc_value(admin_local[f]),
+        .free_valid (free_admin && (free_pool == POOL_SEL_W'(f))),
+        .free_value (free_tag[ADMIN_LOCAL_W-1:0]),
+        .free_ready (admin_free_ready[f]),
+        .fresh_count(fresh_count),
+        .fifo_count (fifo_count)
+    );
+  end
+
+  // Tag of the allocation
+  assign alloc_admin_local_s5 = admin_local[alloc_pool_s5];
+  assign alloc_tag_s5 = alloc_admin_s5
+      ? TAG_W'(ADMIN_TAG_BASE) + TAG_W'({alloc_pool_s5, alloc_admin_local_s5})
+      : TAG_W'(io_tag);
+
+  // Tag states
+  // Only the claim checks the state, the other moves follow the tag's ownership.
+  assign claim_owned = claim_valid && (tag_state[claim_tag] == TAG_BACK);
+
+  for (genvar t = 0; t < NUM_TAGS; t++) begin : g_tag_state
+    logic       to_front;
+    logic       to_back;
+    logic       to_cpl;
+    logic       to_free;
+    logic [1:0] next_state;
+
+    assign to_front = alloc_valid_s5 && alloc_take_s5 && (alloc_tag_s5 == TAG_W'(t));
+    assign to_cpl   = claim_owned && (claim_tag == TAG_W'(t));
+    assign to_free  = free_valid && (free_tag == TAG_W'(t));
+
+    always_comb begin
+      to_back = 1'b0;
+      for (int s = 0; s < BACK_SOURCES; s++) begin
+        to_back = to_back || (back_valid[s] && (back_tag[s] == TAG_W'(t)));
+      end
+    end
+
+    always_comb begin
+      next_state = tag_state[t];
+      if (to_front) begin
+        next_state = TAG_FRONT;
+      end
+      if (to_back) begin
+        next_state = TAG_BACK;
+      end
+      if (to_cpl) begin
+        next_state = TAG_CPL;
+      end
+      if (to_free) begin
+        next_state = TAG_FREE;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tag_state[t] <= TAG_FREE;
+      end else if (to_front || to_back || to_cpl || to_free) begin
+        tag_state[t] <= next_state;
+      end
+    end
+  end
+
+  // Command table
+  mbo_ram_1r1w #(
+      .DEPTH(NUM_TAGS),
+      .WIDTH(CMD_ENT_W)
+  ) u_table (
+      .clk  (clk),
+      .re   (claim_valid),
+      .raddr(claim_tag),
+      .rdata(table_rdata_s1),
+      .we   (alloc_valid_s5 && alloc_take_s5),
+      .waddr(alloc_tag_s5),
+      .wdata(alloc_entry_s5)
+  );
+
+  // Answer claims two cycles later
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claim_valid_s1  <= 1'b0;
+      claim_owned_s1  <= 1'b0;
+      claim_rsp_valid <= 1'b0;
+    end else begin
+      claim_valid_s1  <= claim_valid;
+      claim_owned_s1  <= claim_owned;
+      claim_rsp_valid <= claim_valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (claim_valid_s1) begin
+      claim_rsp.owned <= claim_owned_s1;
+      claim_rsp.entry <= claim_owned_s1 ? table_rdata_s1 : '0;
+    end
+  end
+
+  // Function of each I/O tag, needed when it is freed
+  if (NUM_FUNCS > 1) begin : g_fn_table
+    mbo_ram_1r1w #(
+        .DEPTH(IO_TAGS),
+        .WIDTH(FN_W)
+    ) u_fn_table (
+        .clk  (clk),
+        .re   (free_io),
+        .raddr(free_tag[IO_TAG_W-1:0]),
+        .rdata(free_io_fn_s1),
+        .we   (alloc_io_s5),
+        .waddr(io_tag),
+        .wdata(alloc_fn_s5)
+    );
+  end else begin : g_fn_single
+    assign free_io_fn_s1 = '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_valid_s1 <= 1'b0;
+      free_valid_s2 <= 1'b0;
+    end else begin
+      free_valid_s1 <= free_valid;
+      free_valid_s2 <= free_valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (free_valid) begin
+      free_admin_s1 <= free_admin;
+      free_pool_s1  <= free_pool;
+    end
+    if (free_valid_s1) begin
+      free_fn_s2 <= free_admin_s1 ? FN_W'(free_pool_s1) : free_io_fn_s1;
+    end
+  end
+
+  // Allocated tags per function
+  // A free is counted two cycles late, which can only delay an idle indication.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fn_count <= '0;
+    end else begin
+      for (int f = 0; f < NUM_FUNCS; f++) begin
+        if ((alloc_valid_s5 && alloc_take_s5 && (alloc_fn_s5 == FN_W'(f)))
+            != (free_valid_s2 && (free_fn_s2 == FN_W'(f)))) begin
+          fn_count[f] <= (free_valid_s2 && (free_fn_s2 == FN_W'(f))) ? fn_count[f] - 1'b1
+              : fn_count[f] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    fn_idle = '1;
+    for (int f = 0; f < NUM_FUNCS; f++) begin
+      fn_idle[f] = fn_count[f] == '0;
+    end
+  end
+
+  // Free counts move with the entry-done pulse
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_done_valid <= 1'b0;
+      entry_done       <= '0;
+      io_free          <= TAG_W'(IO_TAGS);
+      admin_free       <= '0;
+      for (int f = 0; f < NUM_FUNCS; f++) begin
+        admin_free[f] <= ADMIN_FREE_W'(ADMIN_PER_FUNC);
+      end
+    end else begin
+      entry_done_valid <= alloc_valid_s5;
+      if (alloc_valid_s5) begin
+        entry_done.admin <= alloc_admin_s5;
+        entry_done.fn    <= alloc_fn_s5;
+      end
+      if (alloc_io_s5 != free_io) begin
+        io_free <= free_io ? io_free + 1'b1 : io_free - 1'b1;
+      end
+      for (int f = 0; f < NUM_FUNCS; f++) begin
+        if ((alloc_adm_s5 && (alloc_pool_s5 == POOL_SEL_W'(f)))
+            != (free_admin && (free_pool == POOL_SEL_W'(f)))) begin
+          admin_free[f] <= (free_admin && (free_pool == POOL_SEL_W'(f))) ? admin_free[f] + 1'b1
+              : admin_free[f] - 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule
