@@ -1,1 +1,5 @@
+mbo_intr_pkg.sv
+mbo_intr_scan.sv
+mbo_intr_msg.sv
+mbo_intr_fn_count.sv
 mbo_intr.sv

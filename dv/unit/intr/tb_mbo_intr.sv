@@ -1,0 +1,49 @@
+// Interrupt block testbench
+
+module tb_mbo_intr;
+
+  logic              clk;
+  logic              rst_n;
+  logic        [1:0] done;
+  int unsigned       seed;
+
+  tb_mbo_intr_case #(
+      .NUM_FUNCS   (mbo_pkg::PF_FUNCS),
+      .IOQ_PER_FUNC(mbo_pkg::PF_IOQ_PER_FUNC),
+      .NAME        ("pf")
+  ) u_pf (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .done (done[0])
+  );
+
+  tb_mbo_intr_case #(
+      .NUM_FUNCS   (mbo_pkg::SRIOV_FUNCS),
+      .IOQ_PER_FUNC(mbo_pkg::SRIOV_IOQ_PER_FUNC),
+      .NAME        ("sriov")
+  ) u_sriov (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .done (done[1])
+  );
+
+  always #5 clk = !clk;
+
+  // Seed, reset and wait for both cases
+  initial begin
+    if (!$value$plusargs("SEED=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    $display("tb_mbo_intr: seed %0d", seed);
+    clk   = 1'b0;
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    $display("tb_mbo_intr: running pf and sriov cases");
+    wait (done == '1);
+    $display("PASS tb_mbo_intr");
+    $finish;
+  end
+
+endmodule

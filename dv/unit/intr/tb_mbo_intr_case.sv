@@ -1,0 +1,538 @@
+// Interrupt block test case
+
+module tb_mbo_intr_case
+  import mbo_pkg::*;
+#(
+    parameter int    NUM_FUNCS    = PF_FUNCS,
+    parameter int    IOQ_PER_FUNC = PF_IOQ_PER_FUNC,
+    parameter string NAME         = "pf"
+) (
+    input  logic clk,
+    input  logic rst_n,
+    output logic done
+);
+
+  localparam int QPF = IOQ_PER_FUNC + 1;
+  localparam int FN = (NUM_FUNCS > 1) ? 3 : 0;
+  localparam int OTHER_FN = (NUM_FUNCS > 1) ? 5 : 0;
+  localparam int LOCAL = 2;
+  localparam int HIGH_LOCAL = QPF - 1;
+  localparam int QUIET_CYCLES = 60;
+
+  typedef struct {
+    logic [HADDR_W-1:0] addr;
+    logic [31:0]        data;
+    logic [FN_W-1:0]    fn;
+  } message_t;
+
+  typedef struct {
+    logic [HID_W-1:0]   id;
+    logic [HADDR_W-1:0] addr;
+    logic [HLEN_W-1:0]  len;
+  } read_t;
+
+  // Interrupt block ports
+  logic                           bar_valid;
+  logic                           bar_ready;
+  mbo_bar_req_t                   bar_req;
+  logic                           bar_rsp_valid;
+  logic          [BAR_DATA_W-1:0] bar_rdata;
+  logic                           cqe_valid;
+  logic                           cqe_ready;
+  mbo_cqe_done_t                  cqe;
+  logic                           intr_aw_valid;
+  logic                           intr_aw_ready;
+  mbo_ax_t                        intr_aw;
+  logic                           intr_w_valid;
+  logic                           intr_w_ready;
+  mbo_w_t                         intr_w;
+  logic                           intr_b_valid;
+  mbo_b_t                         intr_b;
+  logic          [ MAX_FUNCS-1:0] msix_en;
+  logic          [ MAX_FUNCS-1:0] msix_fn_mask;
+  logic          [ MAX_FUNCS-1:0] intr_idle;
+  logic                           intr_err_valid;
+  mbo_err_rec_t                   intr_err_record;
+
+  // Host port ports
+  logic                           rd_ar_valid;
+  logic                           rd_ar_ready;
+  mbo_ax_t                        rd_ar;
+  logic                           rd_r_valid;
+  mbo_r_t                         rd_r;
+  logic                           fetch_r_valid;
+  mbo_r_t                         fetch_r;
+  logic                           walk_r_valid;
+  mbo_r_t                         walk_r;
+  logic                           wr_b_valid;
+  mbo_b_t                         wr_b;
+  logic                           cpl_b_valid;
+  mbo_b_t                         cpl_b;
+  logic                           unused_ready;
+  logic          [           4:0] unused_readies;
+  logic                           m_axi_awvalid;
+  logic          [     HID_W-1:0] m_axi_awid;
+  logic          [   HADDR_W-1:0] m_axi_awaddr;
+  logic          [    HLEN_W-1:0] m_axi_awlen;
+  logic          [           2:0] m_axi_awsize;
+  logic          [           1:0] m_axi_awburst;
+  logic          [      FN_W-1:0] m_axi_awuser;
+  logic                           m_axi_wvalid;
+  logic          [   HDATA_W-1:0] m_axi_wdata;
+  logic          [   HSTRB_W-1:0] m_axi_wstrb;
+  logic                           m_axi_wlast;
+  logic                           m_axi_bvalid;
+  logic                           m_axi_bready;
+  logic          [     HID_W-1:0] m_axi_bid;
+  logic          [           1:0] m_axi_bresp;
+  logic                           m_axi_arvalid;
+  logic          [     HID_W-1:0] m_axi_arid;
+  logic          [   HADDR_W-1:0] m_axi_araddr;
+  logic          [    HLEN_W-1:0] m_axi_arlen;
+  logic          [           2:0] m_axi_arsize;
+  logic          [           1:0] m_axi_arburst;
+  logic          [      FN_W-1:0] m_axi_aruser;
+  logic                           m_axi_rvalid;
+  logic                           m_axi_rready;
+  logic          [     HID_W-1:0] m_axi_rid;
+  logic          [   HDATA_W-1:0] m_axi_rdata;
+  logic          [           1:0] m_axi_rresp;
+  logic                           m_axi_rlast;
+  logic          [ MAX_FUNCS-1:0] bus_master_en;
+  logic          [ MAX_FUNCS-1:0] hport_idle;
+  logic                           hport_err_valid;
+  mbo_err_rec_t                   hport_err_record;
+
+  // Bench state
+  message_t                       messages         [$];
+  read_t                          host_reads       [$];
+  mbo_r_t                         client_beats     [$];
+  mbo_err_rec_t                   records          [$];
+  logic          [           1:0] next_bresp;
+  logic          [     HID_W-1:0] aw_ids           [$];
+  message_t                       aw_pending       [$];
+
+  mbo_intr #(
+      .NUM_FUNCS   (NUM_FUNCS),
+      .IOQ_PER_FUNC(IOQ_PER_FUNC)
+  ) u_intr (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .regs_intr_bar_valid    (bar_valid),
+      .intr_regs_bar_ready    (bar_ready),
+      .regs_intr_bar          (bar_req),
+      .intr_regs_bar_rsp_valid(bar_rsp_valid),
+      .intr_regs_bar_rdata    (bar_rdata),
+      .cpl_intr_cqe_valid     (cqe_valid),
+      .intr_cpl_cqe_ready     (cqe_ready),
+      .cpl_intr_cqe           (cqe),
+      .intr_hport_aw_valid    (intr_aw_valid),
+      .hport_intr_aw_ready    (intr_aw_ready),
+      .intr_hport_aw          (intr_aw),
+      .intr_hport_w_valid     (intr_w_valid),
+      .hport_intr_w_ready     (intr_w_ready),
+      .intr_hport_w           (intr_w),
+      .hport_intr_b_valid     (intr_b_valid),
+      .hport_intr_b           (intr_b),
+      .cfg_msix_en            (msix_en),
+      .cfg_msix_fn_mask       (msix_fn_mask),
+      .ctrl_all_fn_state      ('0),
+      .ctrl_all_cfg_wr_valid  (1'b0),
+      .ctrl_all_cfg_wr        ('0),
+      .intr_ctrl_fn_idle      (intr_idle),
+      .intr_err_valid         (intr_err_valid),
+      .err_intr_ready         (1'b1),
+      .intr_err_record        (intr_err_record)
+  );
+
+  mbo_host_port #(
+      .NUM_FUNCS(NUM_FUNCS)
+  ) u_host_port (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .fetch_hport_ar_valid(1'b0),
+      .hport_fetch_ar_ready(unused_readies[0]),
+      .fetch_hport_ar      ('0),
+      .hport_fetch_r_valid (fetch_r_valid),
+      .hport_fetch_r       (fetch_r),
+      .walk_hport_ar_valid (1'b0),
+      .hport_walk_ar_ready (unused_readies[1]),
+      .walk_hport_ar       ('0),
+      .hport_walk_r_valid  (walk_r_valid),
+      .hport_walk_r        (walk_r),
+      .rd_hport_ar_valid   (rd_ar_valid),
+      .hport_rd_ar_ready   (rd_ar_ready),
+      .rd_hport_ar         (rd_ar),
+      .hport_rd_r_valid    (rd_r_valid),
+      .hport_rd_r          (rd_r),
+      .wr_hport_aw_valid   (1'b0),
+      .hport_wr_aw_ready   (unused_readies[2]),
+      .wr_hport_aw         ('0),
+      .wr_hport_w_valid    (1'b0),
+      .hport_wr_w_ready    (unused_readies[3]),
+      .wr_hport_w          ('0),
+      .hport_wr_b_valid    (wr_b_valid),
+      .hport_wr_b          (wr_b),
+      .cpl_hport_aw_valid  (1'b0),
+      .hport_cpl_aw_ready  (unused_readies[4]),
+      .cpl_hport_aw        ('0),
+      .cpl_hport_w_valid   (1'b0),
+      .hport_cpl_w_ready   (unused_ready),
+      .cpl_hport_w         ('0),
+      .hport_cpl_b_valid   (cpl_b_valid),
+      .hport_cpl_b         (cpl_b),
+      .intr_hport_aw_valid (intr_aw_valid),
+      .hport_intr_aw_ready (intr_aw_ready),
+      .intr_hport_aw       (intr_aw),
+      .intr_hport_w_valid  (intr_w_valid),
+      .hport_intr_w_ready  (intr_w_ready),
+      .intr_hport_w        (intr_w),
+      .hport_intr_b_valid  (intr_b_valid),
+      .hport_intr_b        (intr_b),
+      .m_axi_awvalid       (m_axi_awvalid),
+      .m_axi_awready       (1'b1),
+      .m_axi_awid          (m_axi_awid),
+      .m_axi_awaddr        (m_axi_awaddr),
+      .m_axi_awlen         (m_axi_awlen),
+      .m_axi_awsize        (m_axi_awsize),
+      .m_axi_awburst       (m_axi_awburst),
+      .m_axi_awuser        (m_axi_awuser),
+      .m_axi_wvalid        (m_axi_wvalid),
+      .m_axi_wready        (1'b1),
+      .m_axi_wdata         (m_axi_wdata),
+      .m_axi_wstrb         (m_axi_wstrb),
+      .m_axi_wlast         (m_axi_wlast),
+      .m_axi_bvalid        (m_axi_bvalid),
+      .m_axi_bready        (m_axi_bready),
+      .m_axi_bid           (m_axi_bid),
+      .m_axi_bresp         (m_axi_bresp),
+      .m_axi_arvalid       (m_axi_arvalid),
+      .m_axi_arready       (1'b1),
+      .m_axi_arid          (m_axi_arid),
+      .m_axi_araddr        (m_axi_araddr),
+      .m_axi_arlen         (m_axi_arlen),
+      .m_axi_arsize        (m_axi_arsize),
+      .m_axi_arburst       (m_axi_arburst),
+      .m_axi_aruser        (m_axi_aruser),
+      .m_axi_rvalid        (m_axi_rvalid),
+      .m_axi_rready        (m_axi_rready),
+      .m_axi_rid           (m_axi_rid),
+      .m_axi_rdata         (m_axi_rdata),
+      .m_axi_rresp         (m_axi_rresp),
+      .m_axi_rlast         (m_axi_rlast),
+      .cfg_bus_master_en   (bus_master_en),
+      .hport_ctrl_fn_idle  (hport_idle),
+      .hport_err_valid     (hport_err_valid),
+      .err_hport_ready     (1'b1),
+      .hport_err_record    (hport_err_record)
+  );
+
+  function automatic logic [HDATA_W-1:0] line_data(input logic [HADDR_W-1:0] addr);
+    logic [HDATA_W-1:0] data;
+    for (int k = 0; k < HDATA_W / 32; k++) begin
+      data[32*k+:32] = addr[31:0] ^ (32'h0101_0101 * 32'(k + 1));
+    end
+    return data;
+  endfunction
+
+  task automatic fail(input string message);
+    $fatal(1, "FAIL tb_mbo_intr: %s: %s", NAME, message);
+  endtask
+
+  task automatic expect_equal(input string what, input logic [63:0] seen, input logic [63:0] want);
+    if (seen !== want) begin
+      fail($sformatf("%s: got %0h, expected %0h", what, seen, want));
+    end
+  endtask
+
+  // Host: take writes, answer them, serve reads
+  always @(negedge clk) begin
+    if (rst_n) begin
+      m_axi_bvalid <= 1'b0;
+      m_axi_rvalid <= 1'b0;
+      if (m_axi_awvalid) begin
+        if (m_axi_awlen != 0 || m_axi_awsize != 3'd5 || m_axi_awburst != 2'b01) begin
+          fail("message AW is not a single 32-byte INCR beat");
+        end
+        aw_ids.push_back(m_axi_awid);
+        aw_pending.push_back('{addr: m_axi_awaddr, data: '0, fn: m_axi_awuser});
+      end
+      if (m_axi_wvalid) begin
+        message_t message;
+        int lane;
+        if (aw_pending.size() == 0) begin
+          fail("W beat before its AW");
+        end
+        message = aw_pending.pop_front();
+        lane = int'(message.addr[4:2]);
+        if (!m_axi_wlast || m_axi_wstrb != (HSTRB_W'(4'hF) << (4 * lane))) begin
+          fail($sformatf("message strobes %08h for address %0h", m_axi_wstrb, message.addr));
+        end
+        message.data = m_axi_wdata[32*lane+:32];
+        messages.push_back(message);
+        m_axi_bvalid <= 1'b1;
+        m_axi_bid <= aw_ids.pop_front();
+        m_axi_bresp <= next_bresp;
+      end
+      if (m_axi_arvalid) begin
+        host_reads.push_back('{id: m_axi_arid, addr: m_axi_araddr, len: m_axi_arlen});
+      end else if (host_reads.size() > 0) begin
+        m_axi_rvalid <= 1'b1;
+        m_axi_rid <= host_reads[0].id;
+        m_axi_rdata <= line_data(host_reads[0].addr);
+        m_axi_rresp <= RESP_OKAY;
+        m_axi_rlast <= host_reads[0].len == 0;
+        if (host_reads[0].len == 0) begin
+          void'(host_reads.pop_front());
+        end else begin
+          host_reads[0].len--;
+          host_reads[0].addr += 32;
+        end
+      end
+    end
+  end
+
+  // Collect client beats and records
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (rd_r_valid) begin
+        client_beats.push_back(rd_r);
+      end
+      if (intr_err_valid) begin
+        records.push_back(intr_err_record);
+      end
+      if (hport_err_valid) begin
+        records.push_back(hport_err_record);
+      end
+      if (fetch_r_valid || walk_r_valid || wr_b_valid || cpl_b_valid) begin
+        fail("response routed to an idle client");
+      end
+    end
+  end
+
+  // Window access through the register block handshake
+  task automatic bar_access(input logic write, input int fn, input int addr,
+                            input logic [31:0] wdata, input logic [3:0] wstrb,
+                            output logic [31:0] rdata);
+    @(negedge clk);
+    bar_valid = 1'b1;
+    bar_req   = '{write: write, fn: FN_W'(fn), addr: BAR_ADDR_W'(addr), wdata: wdata, wstrb: wstrb};
+    #1;
+    while (!bar_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    bar_valid = 1'b0;
+    while (!bar_rsp_valid) begin
+      @(negedge clk);
+    end
+    rdata = bar_rdata;
+  endtask
+
+  task automatic bar_write(input int fn, input int addr, input logic [31:0] wdata,
+                           input logic [3:0] wstrb);
+    logic [31:0] ignored;
+    bar_access(1'b1, fn, addr, wdata, wstrb, ignored);
+  endtask
+
+  task automatic bar_expect(input string what, input int fn, input int addr,
+                            input logic [31:0] want);
+    logic [31:0] rdata;
+    bar_access(1'b0, fn, addr, '0, '0, rdata);
+    expect_equal(what, 64'(rdata), 64'(want));
+  endtask
+
+  task automatic send_cqe(input int fn, input int local_vector, input logic ien);
+    @(negedge clk);
+    cqe_valid = 1'b1;
+    cqe = '{
+        fn: FN_W'(fn),
+        cq_gq: GQ_W'(fn * QPF + 1),
+        vector: VEC_W'(fn * QPF + local_vector),
+        ien: ien
+    };
+    #1;
+    while (!cqe_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    cqe_valid = 1'b0;
+  endtask
+
+  // Wait a while and check the messages that arrived
+  task automatic expect_messages(input string what, input int count, input logic [63:0] addr,
+                                 input logic [31:0] data, input int fn);
+    repeat (QUIET_CYCLES) @(negedge clk);
+    if (messages.size() != count) begin
+      fail($sformatf("%s: %0d messages, expected %0d", what, messages.size(), count));
+    end
+    while (messages.size() > 0) begin
+      message_t message;
+      message = messages.pop_front();
+      expect_equal({what, " address"}, message.addr, addr);
+      expect_equal({what, " data"}, 64'(message.data), 64'(data));
+      expect_equal({what, " function"}, 64'(message.fn), 64'(fn));
+    end
+  endtask
+
+  task automatic expect_record(input string what, input logic [7:0] code, input int fn,
+                               input logic [31:0] info);
+    int hit;
+    hit = -1;
+    foreach (records[i]) begin
+      if (hit < 0 && records[i].code == code && int'(records[i].fn) == fn
+          && records[i].info == info && !records[i].tag_valid) begin
+        hit = i;
+      end
+    end
+    if (hit < 0) begin
+      fail($sformatf("%s: no record code %0h fn %0d info %0h", what, code, fn, info));
+    end
+    records.delete(hit);
+  endtask
+
+  function automatic int entry(input int local_vector, input int dword);
+    return 'h2000 + 16 * local_vector + 4 * dword;
+  endfunction
+
+  // Run the directed steps
+  initial begin
+    logic [63:0] vector_addr;
+    logic [63:0] high_addr;
+    done          = 1'b0;
+    bar_valid     = 1'b0;
+    bar_req       = '0;
+    cqe_valid     = 1'b0;
+    cqe           = '0;
+    rd_ar_valid   = 1'b0;
+    rd_ar         = '0;
+    msix_en       = '0;
+    msix_fn_mask  = '0;
+    next_bresp    = RESP_OKAY;
+    bus_master_en = '1;
+    vector_addr   = 64'h0000_00AB_1234_5678;
+    high_addr     = 64'h0000_0001_FEE0_0004;
+    @(posedge rst_n);
+
+    $display("tb_mbo_intr: %s: table reset values and byte writes", NAME);
+    bar_expect("reset address", FN, entry(LOCAL, 0), 32'h0);
+    bar_expect("reset mask", FN, entry(LOCAL, 3), 32'h1);
+    bar_expect("reset PBA", FN, 'h3000, 32'h0);
+    bar_write(FN, entry(LOCAL, 0), 32'h1234_567B, 4'b0011);
+    bar_write(FN, entry(LOCAL, 0), 32'h1234_0000, 4'b1100);
+    bar_expect("address low with RO bits", FN, entry(LOCAL, 0), 32'h1234_5678);
+    bar_write(FN, entry(LOCAL, 1), 32'h0000_00AB, 4'b1111);
+    bar_write(FN, entry(LOCAL, 2), 32'hCAFE_0003, 4'b1111);
+    bar_write(FN, entry(LOCAL, 2), 32'h0000_BE00, 4'b0010);
+    bar_expect("address high", FN, entry(LOCAL, 1), 32'h0000_00AB);
+    bar_expect("data with byte strobe", FN, entry(LOCAL, 2), 32'hCAFE_BE03);
+    bar_write(FN, entry(QPF, 2), 32'hFFFF_FFFF, 4'b1111);
+    bar_write(FN, entry(QPF, 3), 32'h0, 4'b1111);
+    bar_expect("entry past the vector count", FN, entry(QPF, 2), 32'h0);
+    bar_expect("mask past the vector count", FN, entry(QPF, 3), 32'h0);
+    if (NUM_FUNCS > 1) begin
+      bar_expect("other function untouched", OTHER_FN, entry(LOCAL, 2), 32'h0);
+    end
+
+    $display("tb_mbo_intr: %s: events on a masked and on an unmasked vector", NAME);
+    msix_en[FN] = 1'b1;
+    send_cqe(FN, LOCAL, 1'b1);
+    expect_messages("masked vector", 0, '0, '0, 0);
+    bar_expect("PBA after masked event", FN, 'h3000, 32'(1 << LOCAL));
+    bar_write(FN, entry(LOCAL, 3), 32'h0, 4'b0001);
+    expect_messages("unmask sends", 1, vector_addr, 32'hCAFE_BE03, FN);
+    bar_expect("PBA after unmask", FN, 'h3000, 32'h0);
+    bar_expect("mask after unmask", FN, entry(LOCAL, 3), 32'h0);
+    send_cqe(FN, LOCAL, 1'b1);
+    send_cqe(FN, LOCAL, 1'b1);
+    expect_messages("one message per CQE", 2, vector_addr, 32'hCAFE_BE03, FN);
+
+    $display("tb_mbo_intr: %s: ien, MSI-X enable, INTMS/INTMC and function mask", NAME);
+    send_cqe(FN, LOCAL, 1'b0);
+    msix_en[FN] = 1'b0;
+    send_cqe(FN, LOCAL, 1'b1);
+    expect_messages("ien clear or MSI-X off", 0, '0, '0, 0);
+    bar_expect("PBA with MSI-X off", FN, 'h3000, 32'h0);
+    msix_en[FN] = 1'b1;
+    bar_write(FN, 'h0C, 32'(1 << LOCAL), 4'b0001);
+    bar_expect("INTMS reads the mask", FN, 'h0C, 32'(1 << LOCAL));
+    send_cqe(FN, LOCAL, 1'b1);
+    expect_messages("INTMS masks", 0, '0, '0, 0);
+    bar_expect("PBA under INTMS", FN, 'h3000, 32'(1 << LOCAL));
+    bar_write(FN, 'h10, 32'(1 << LOCAL), 4'b0001);
+    expect_messages("INTMC sends", 1, vector_addr, 32'hCAFE_BE03, FN);
+    bar_expect("INTMC reads the mask", FN, 'h10, 32'h0);
+    msix_fn_mask[FN] = 1'b1;
+    send_cqe(FN, LOCAL, 1'b1);
+    expect_messages("function mask", 0, '0, '0, 0);
+    msix_fn_mask[FN] = 1'b0;
+    expect_messages("function unmask sends", 1, vector_addr, 32'hCAFE_BE03, FN);
+
+    $display("tb_mbo_intr: %s: highest vector of the function", NAME);
+    bar_write(FN, entry(HIGH_LOCAL, 0), high_addr[31:0], 4'b1111);
+    bar_write(FN, entry(HIGH_LOCAL, 1), high_addr[63:32], 4'b1111);
+    bar_write(FN, entry(HIGH_LOCAL, 2), 32'h0000_0042, 4'b1111);
+    send_cqe(FN, HIGH_LOCAL, 1'b1);
+    bar_expect("PBA of the highest vector", FN, 'h3000 + 4 * (HIGH_LOCAL / 32),
+               32'(1 << (HIGH_LOCAL % 32)));
+    bar_write(FN, entry(HIGH_LOCAL, 3), 32'h0, 4'b1111);
+    expect_messages("highest vector", 1, high_addr, 32'h42, FN);
+
+    $display("tb_mbo_intr: %s: write errors and bus master gating", NAME);
+    next_bresp = RESP_SLVERR;
+    send_cqe(FN, LOCAL, 1'b1);
+    expect_messages("message with SLVERR", 1, vector_addr, 32'hCAFE_BE03, FN);
+    expect_record("host SLVERR", ERR_MSIX_WRITE, FN, 32'(FN * QPF + LOCAL));
+    next_bresp = RESP_OKAY;
+    bus_master_en[FN] = 1'b0;
+    send_cqe(FN, LOCAL, 1'b1);
+    expect_messages("blocked message", 0, '0, '0, 0);
+    expect_record("blocked message write", ERR_MSIX_WRITE, FN, 32'(FN * QPF + LOCAL));
+    expect_record("blocked message access", ERR_BME_BLOCKED, FN, vector_addr[31:0]);
+    bus_master_en[FN] = 1'b1;
+
+    $display("tb_mbo_intr: %s: host port read round trip", NAME);
+    for (int blocked = 0; blocked < 2; blocked++) begin
+      mbo_r_t beat;
+      bus_master_en[OTHER_FN] = !blocked;
+      @(negedge clk);
+      rd_ar_valid = 1'b1;
+      rd_ar = '{id: HID_W'(7), addr: 64'h0000_0002_0000_1000, len: 8'd2, fn: FN_W'(OTHER_FN)};
+      #1;
+      while (!rd_ar_ready) begin
+        @(negedge clk);
+        #1;
+      end
+      @(negedge clk);
+      rd_ar_valid = 1'b0;
+      repeat (QUIET_CYCLES) @(negedge clk);
+      if (client_beats.size() != 3) begin
+        fail($sformatf("read returned %0d beats, expected 3", client_beats.size()));
+      end
+      for (int i = 0; i < 3; i++) begin
+        beat = client_beats.pop_front();
+        expect_equal("read ID", 64'(beat.id), 64'd7);
+        expect_equal("read last", 64'(beat.last), 64'(i == 2));
+        expect_equal("read resp", 64'(beat.resp), blocked ? 64'(RESP_SLVERR) : 64'(RESP_OKAY));
+        if (beat.data != (blocked ? '0 : line_data(64'h0000_0002_0000_1000 + 64'(32 * i)))) begin
+          fail($sformatf("read beat %0d data wrong (blocked %0d)", i, blocked));
+        end
+      end
+    end
+    expect_record("blocked read", ERR_BME_BLOCKED, OTHER_FN, 32'h0000_1000);
+    bus_master_en = '1;
+
+    repeat (QUIET_CYCLES) @(negedge clk);
+    if (records.size() != 0) begin
+      fail($sformatf("%0d unexpected records, first code %0h", records.size(), records[0].code));
+    end
+    if (intr_idle != '1 || hport_idle != '1) begin
+      fail($sformatf("not idle at the end: intr %08h host port %08h", intr_idle, hport_idle));
+    end
+    $display("tb_mbo_intr: %s: done", NAME);
+    done = 1'b1;
+  end
+
+endmodule

@@ -1,0 +1,289 @@
+// Host port read side
+
+module mbo_host_port_rd
+  import mbo_pkg::*;
+  import mbo_host_port_pkg::*;
+#(
+    parameter int NUM_FUNCS = PF_FUNCS
+) (
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic         [  CLIENTS-1:0] client_ar_valid,
+    output logic         [  CLIENTS-1:0] client_ar_ready,
+    input  mbo_ax_t      [  CLIENTS-1:0] client_ar,
+    output logic         [  CLIENTS-1:0] client_r_valid,
+    output mbo_r_t       [  CLIENTS-1:0] client_r,
+    output logic                         m_axi_arvalid,
+    input  logic                         m_axi_arready,
+    output logic         [    HID_W-1:0] m_axi_arid,
+    output logic         [  HADDR_W-1:0] m_axi_araddr,
+    output logic         [   HLEN_W-1:0] m_axi_arlen,
+    output logic         [          2:0] m_axi_arsize,
+    output logic         [          1:0] m_axi_arburst,
+    output logic         [     FN_W-1:0] m_axi_aruser,
+    input  logic                         m_axi_rvalid,
+    output logic                         m_axi_rready,
+    input  logic         [    HID_W-1:0] m_axi_rid,
+    input  logic         [  HDATA_W-1:0] m_axi_rdata,
+    input  logic         [          1:0] m_axi_rresp,
+    input  logic                         m_axi_rlast,
+    input  logic         [MAX_FUNCS-1:0] cfg_bus_master_en,
+    output logic         [MAX_FUNCS-1:0] rd_fn_idle,
+    output logic                         rd_err_valid,
+    input  logic                         rd_err_ready,
+    output mbo_err_rec_t                 rd_err_record
+);
+
+  localparam int BLOCKED_COUNT_W = $clog2(BLOCKED_DEPTH + 1);
+
+  logic                  [            CLIENTS-1:0] ar_enabled;
+  logic                  [            CLIENTS-1:0] ar_request;
+  logic                  [            CLIENTS-1:0] ar_grant;
+  logic                  [           CLIENT_W-1:0] ar_grant_index;
+  logic                                            ar_take;
+  logic                                            ar_send;
+  logic                                            ar_block;
+  mbo_ax_t                                         ar_pick;
+  logic                                            ar_slice_ready;
+  mbo_ax_t                                         ar_slice_out;
+  logic                  [            NUM_IDS-1:0] id_full;
+  logic                  [            NUM_IDS-1:0] id_empty;
+  logic                  [    BLOCKED_COUNT_W-1:0] id_blocked           [NUM_IDS];
+  logic                                            blocked_in_ready;
+  logic                                            blocked_out_valid;
+  mbo_hport_blocked_rd_t                           blocked_in;
+  mbo_hport_blocked_rd_t                           blocked_head;
+  logic                                            err_in_ready;
+  logic                  [            CLIENTS-1:0] real_hit;
+  logic                  [           CLIENT_W-1:0] head_client;
+  logic                                            internal_go;
+  logic                                            internal_last;
+  logic                  [             HLEN_W-1:0] internal_beat;
+  logic                  [            CLIENTS-1:0] r_valid_s1;
+  logic                  [            CLIENTS-1:0] r_internal_s1;
+  logic                  [              HID_W-1:0] r_id_s1              [CLIENTS];
+  logic                  [                    1:0] r_resp_s1            [CLIENTS];
+  logic                  [            CLIENTS-1:0] r_last_s1;
+  logic                  [            HDATA_W-1:0] r_data_s1;
+  logic                                            real_last_s1;
+  logic                  [              HID_W-1:0] real_id_s1;
+  logic                                            internal_last_s1;
+  logic                  [               FN_W-1:0] internal_fn_s1;
+  logic                  [               FN_W-1:0] real_fn_s1;
+  logic                                            rready;
+  logic                  [$clog2(ERR_DEPTH+1)-1:0] unused_err_count;
+  logic                  [    BLOCKED_COUNT_W-1:0] unused_blocked_count;
+
+  // Qualify each client by its function and ID state
+  always_comb begin
+    for (int c = 0; c < CLIENTS; c++) begin
+      ar_enabled[c] = cfg_bus_master_en[(NUM_FUNCS>1)?client_ar[c].fn : '0];
+      if (ar_enabled[c]) begin
+        ar_request[c] = client_ar_valid[c] && ar_slice_ready && !id_full[client_ar[c].id]
+            && (id_blocked[client_ar[c].id] == '0);
+      end else begin
+        ar_request[c] = client_ar_valid[c] && blocked_in_ready && err_in_ready;
+      end
+    end
+  end
+
+  mbo_rr_arb #(
+      .N(CLIENTS)
+  ) u_ar_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (ar_request),
+      .advance    (1'b1),
+      .grant      (ar_grant),
+      .grant_index(ar_grant_index),
+      .grant_valid(ar_take)
+  );
+
+  assign client_ar_ready = ar_grant;
+  assign ar_pick         = client_ar[ar_grant_index];
+  assign ar_send         = ar_take && ar_enabled[ar_grant_index];
+  assign ar_block        = ar_take && !ar_enabled[ar_grant_index];
+
+  // Register the AXI read address
+  mbo_skid #(
+      .WIDTH($bits(mbo_ax_t))
+  ) u_ar_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ar_send),
+      .in_ready (ar_slice_ready),
+      .in_data  (ar_pick),
+      .out_valid(m_axi_arvalid),
+      .out_ready(m_axi_arready),
+      .out_data (ar_slice_out)
+  );
+
+  assign m_axi_arid    = ar_slice_out.id;
+  assign m_axi_araddr  = ar_slice_out.addr;
+  assign m_axi_arlen   = ar_slice_out.len;
+  assign m_axi_arsize  = HSIZE_BEAT;
+  assign m_axi_arburst = BURST_INCR;
+  assign m_axi_aruser  = ar_slice_out.fn;
+
+  // Track real reads per ID
+  mbo_host_port_ids #(
+      .NUM_FUNCS(NUM_FUNCS)
+  ) u_ids (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(ar_send),
+      .push_id   (ar_pick.id),
+      .push_fn   (ar_pick.fn),
+      .pop_valid (real_last_s1),
+      .pop_id    (real_id_s1),
+      .pop_fn    (real_fn_s1),
+      .id_full   (id_full),
+      .id_empty  (id_empty)
+  );
+
+  // Queue blocked reads and their records
+  assign blocked_in = '{id: ar_pick.id, len: ar_pick.len, fn: ar_pick.fn};
+
+  mbo_fifo #(
+      .WIDTH($bits(mbo_hport_blocked_rd_t)),
+      .DEPTH(BLOCKED_DEPTH)
+  ) u_blocked (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ar_block),
+      .in_ready (blocked_in_ready),
+      .in_data  (blocked_in),
+      .out_valid(blocked_out_valid),
+      .out_ready(internal_last),
+      .out_data (blocked_head),
+      .count    (unused_blocked_count)
+  );
+
+  mbo_fifo #(
+      .WIDTH(ERR_REC_W),
+      .DEPTH(ERR_DEPTH)
+  ) u_err (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ar_block),
+      .in_ready (err_in_ready),
+      .in_data  (bme_record(ar_pick.fn, ar_pick.addr[31:0])),
+      .out_valid(rd_err_valid),
+      .out_ready(rd_err_ready),
+      .out_data (rd_err_record),
+      .count    (unused_err_count)
+  );
+
+  // Count blocked reads per ID
+  // A real read is held back while its ID has a blocked one pending, and the internal reply
+  // starts only once the ID has no real read left, so replies stay in order per ID.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int id = 0; id < NUM_IDS; id++) begin
+        id_blocked[id] <= '0;
+      end
+    end else begin
+      for (int id = 0; id < NUM_IDS; id++) begin
+        if ((ar_block && ar_pick.id == HID_W'(id))
+            != (internal_last && blocked_head.id == HID_W'(id))) begin
+          id_blocked[id] <= (ar_block && ar_pick.id == HID_W'(id)) ? id_blocked[id] + 1'b1
+              : id_blocked[id] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Pick the beat for each client
+  always_comb begin
+    for (int c = 0; c < CLIENTS; c++) begin
+      real_hit[c] = m_axi_rvalid && rready && (client_of(m_axi_rid) == CLIENT_W'(c));
+    end
+  end
+
+  assign head_client   = client_of(blocked_head.id);
+  assign internal_go   = blocked_out_valid && id_empty[blocked_head.id] && !real_hit[head_client];
+  assign internal_last = internal_go && (internal_beat == blocked_head.len);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      internal_beat <= '0;
+    end else if (internal_go) begin
+      internal_beat <= internal_last ? '0 : internal_beat + 1'b1;
+    end
+  end
+
+  // Register the routed beats
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_valid_s1       <= '0;
+      real_last_s1     <= 1'b0;
+      internal_last_s1 <= 1'b0;
+    end else begin
+      for (int c = 0; c < CLIENTS; c++) begin
+        r_valid_s1[c] <= real_hit[c] || (internal_go && head_client == CLIENT_W'(c));
+      end
+      real_last_s1     <= m_axi_rvalid && rready && m_axi_rlast;
+      internal_last_s1 <= internal_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CLIENTS; c++) begin
+      if (real_hit[c]) begin
+        r_internal_s1[c] <= 1'b0;
+        r_id_s1[c]       <= m_axi_rid;
+        r_resp_s1[c]     <= m_axi_rresp;
+        r_last_s1[c]     <= m_axi_rlast;
+      end else if (internal_go && head_client == CLIENT_W'(c)) begin
+        r_internal_s1[c] <= 1'b1;
+        r_id_s1[c]       <= blocked_head.id;
+        r_resp_s1[c]     <= RESP_SLVERR;
+        r_last_s1[c]     <= internal_last;
+      end
+    end
+    if (m_axi_rvalid) begin
+      r_data_s1  <= m_axi_rdata;
+      real_id_s1 <= m_axi_rid;
+    end
+    if (internal_last) begin
+      internal_fn_s1 <= blocked_head.fn;
+    end
+  end
+
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_r
+    assign client_r_valid[c] = r_valid_s1[c];
+    assign client_r[c] = '{
+            id: r_id_s1[c],
+            data: r_internal_s1[c] ? '0 : r_data_s1,
+            resp: r_resp_s1[c],
+            last: r_last_s1[c]
+        };
+  end
+
+  // Count outstanding reads per function
+  mbo_host_port_fn_count #(
+      .NUM_FUNCS(NUM_FUNCS)
+  ) u_fn_count (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .start_valid        (ar_take),
+      .start_fn           (ar_pick.fn),
+      .real_done_valid    (real_last_s1),
+      .real_done_fn       (real_fn_s1),
+      .internal_done_valid(internal_last_s1),
+      .internal_done_fn   (internal_fn_s1),
+      .fn_idle            (rd_fn_idle)
+  );
+
+  // Hold RREADY high once out of reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rready <= 1'b0;
+    end else begin
+      rready <= 1'b1;
+    end
+  end
+
+  assign m_axi_rready = rready;
+
+endmodule
