@@ -1,0 +1,327 @@
+// Firmware model
+
+class mbo_fwc_op;
+  mbo_fwc_req_t req;
+  mbo_fwc_rsp_t rsp;
+  bit done;
+endclass
+
+class mbo_vendor_rec;
+  bit [FN_W-1:0] fn;
+  bit [15:0] cid;
+  byte unsigned data[];
+  bit error_flag;
+endclass
+
+class mbo_firmware;
+  mbo_env env;
+  virtual mbo_tb_if vif;
+
+  // Knobs
+  int unsigned err_drain_gap = 0;
+  int unsigned mbx_bp_pct = 0;
+  int unsigned fwc_rsp_bp_pct = 0;
+
+  // Logs
+  mbo_err_rec_t err_log[$];
+  mbo_mbx_t mbx_log[$];
+  mbo_vendor_rec vendor_h2d[$];
+  bit [31:0] arb_feature[TB_FUNCS];
+
+  // Control port
+  mbo_fwc_op fwc_pending[$];
+  mbo_fwc_op fwc_wait[$];
+  mbo_fwc_op fwc_current;
+  bit fwc_rsp_ready;
+
+  // Mailbox and error stream
+  mbo_mbx_t mbx_queue[$];
+  bit mbx_ready;
+  bit err_ready;
+  int unsigned err_gap_left;
+
+  // Admin data in flight
+  mbo_h2d_data admin_h2d[int unsigned];
+  longint unsigned admin_done;
+  int unsigned generation;
+
+  function new(mbo_env env, virtual mbo_tb_if vif);
+    this.env = env;
+    this.vif = vif;
+    foreach (arb_feature[i]) arb_feature[i] = 32'h3;
+  endfunction
+
+  function bit idle();
+    return mbx_queue.size() == 0 && fwc_pending.size() == 0 && fwc_wait.size() == 0;
+  endfunction
+
+  // Control port request, responses return in request order
+  task fwc(mbo_fwc_req_t req, output mbo_fwc_rsp_t rsp);
+    mbo_fwc_op op = new;
+    int unsigned started = generation;
+    op.req = req;
+    fwc_pending.push_back(op);
+    while (!op.done && generation == started) @(posedge vif.clk);
+    rsp = op.rsp;
+    if (!op.done) rsp.status = FWS_NOT_READY;
+  endtask
+
+  task fwc_expect_ok(mbo_fwc_req_t req, string what);
+    mbo_fwc_rsp_t rsp;
+    fwc(req, rsp);
+    if (rsp.status != FWS_OK) env.fail($sformatf("firmware %s: status %0d", what, rsp.status));
+  endtask
+
+  // Opcode and namespace tables
+  task set_opcode(bit admin, bit [7:0] opcode, mbo_dir_e dir, mbo_len_rule_e len_rule,
+                  int unsigned fixed_dwords = 0);
+    mbo_fwc_req_t req = '0;
+    mbo_opcode_ent_t entry = '0;
+    entry.supported = 1;
+    entry.dir = dir;
+    entry.len_rule = len_rule;
+    entry.fixed_dwords = 22'(fixed_dwords);
+    req.op = FWC_SET_OPCODE;
+    req.aux = {7'd0, admin, opcode};
+    req.data = 32'(entry);
+    fwc_expect_ok(req, $sformatf("%s opcode %h", admin ? "admin" : "I/O", opcode));
+    if (!admin) env.be.io_dir[opcode] = dir;
+  endtask
+
+  task set_namespace(int fn, int unsigned nsid, bit [1:0] lbads);
+    mbo_fwc_req_t req = '0;
+    mbo_ns_ent_t entry = '0;
+    entry.valid = 1;
+    entry.lbads = lbads;
+    req.op = FWC_SET_NAMESPACE;
+    req.fn = FN_W'(fn);
+    req.aux = 16'(nsid - 1);
+    req.data = 32'(entry);
+    fwc_expect_ok(req, $sformatf("namespace %0d of function %0d", nsid, fn));
+  endtask
+
+  task load_tables();
+    set_opcode(0, 8'h00, DIR_NONE, LEN_NONE);
+    set_opcode(0, 8'h01, DIR_H2D, LEN_BLOCKS);
+    set_opcode(0, 8'h02, DIR_D2H, LEN_BLOCKS);
+    set_opcode(1, 8'h00, DIR_NONE, LEN_NONE);
+    set_opcode(1, 8'h01, DIR_NONE, LEN_NONE);
+    set_opcode(1, 8'h04, DIR_NONE, LEN_NONE);
+    set_opcode(1, 8'h05, DIR_NONE, LEN_NONE);
+    set_opcode(1, 8'h06, DIR_D2H, LEN_FIXED, 1024);
+    set_opcode(1, 8'h09, DIR_NONE, LEN_NONE);
+    set_opcode(1, 8'h0A, DIR_NONE, LEN_NONE);
+    set_opcode(1, 8'hC1, DIR_H2D, LEN_DWORDS);
+    set_opcode(1, 8'hC2, DIR_D2H, LEN_DWORDS);
+    for (int fn = 0; fn < TB_FUNCS; fn++) begin
+      set_namespace(fn, 1, 2'd0);
+      set_namespace(fn, 2, 2'd3);
+    end
+  endtask
+
+  // Admin command service
+  task run();
+    forever begin
+      mbo_mbx_t entry;
+      while (mbx_queue.size() == 0) @(posedge vif.clk);
+      entry = mbx_queue.pop_front();
+      serve_admin(entry);
+    end
+  endtask
+
+  function int unsigned expected_length(bit [SQE_W-1:0] sqe);
+    case (sqe[7:0])
+      8'h06: return 4096;
+      8'hC1, 8'hC2: return (mbo_sqe_dword(sqe, 10) + 1) * 4;
+      default: return 0;
+    endcase
+  endfunction
+
+  task serve_admin(mbo_mbx_t entry);
+    bit [SQE_W-1:0] sqe = entry.sqe;
+    bit [7:0] opcode = sqe[7:0];
+    bit [31:0] cdw10 = mbo_sqe_dword(sqe, 10);
+    bit [31:0] cdw11 = mbo_sqe_dword(sqe, 11);
+    bit [63:0] prp1 = {mbo_sqe_dword(sqe, 7), mbo_sqe_dword(sqe, 6)};
+    bit [14:0] status = 0;
+    bit [31:0] dw0 = 0;
+    mbo_fwc_req_t req = '0;
+    mbo_fwc_rsp_t rsp;
+    mbo_cpl_req_t cpl;
+    int fn = int'(entry.fn);
+    int unsigned started = generation;
+
+    // Reported check failures complete at once with no data
+    if (entry.check != ERR_NONE) begin
+      if (!mbo_err_status(entry.check, status)) begin
+        env.fail($sformatf("mailbox tag %0d carries unknown check code %h", entry.tag,
+                           entry.check));
+        status = NVME_SC_INTERNAL;
+      end
+    end else begin
+      if (int'(entry.length) != expected_length(sqe))
+        env.fail($sformatf("mailbox tag %0d opcode %h: length %0d, expected %0d", entry.tag,
+                           opcode, entry.length, expected_length(sqe)));
+      req.fn = entry.fn;
+      req.qid = QID_W'(cdw10[15:0]);
+      case (opcode)
+        8'h05: begin
+          req.op = FWC_CREATE_CQ;
+          req.addr = prp1;
+          req.size = cdw10[31:16];
+          req.aux = cdw11[31:16];
+          req.flags = {6'd0, cdw11[1], cdw11[0]};
+          fwc(req, rsp);
+          status = mbo_fws_status(rsp.status);
+        end
+        8'h01: begin
+          req.op = FWC_CREATE_SQ;
+          req.addr = prp1;
+          req.size = cdw10[31:16];
+          req.aux = cdw11[31:16];
+          req.flags = {4'd0, cdw11[2:1], 1'b0, cdw11[0]};
+          fwc(req, rsp);
+          status = mbo_fws_status(rsp.status);
+        end
+        8'h00, 8'h04: begin
+          req.op = opcode == 8'h00 ? FWC_DELETE_SQ : FWC_DELETE_CQ;
+          fwc(req, rsp);
+          status = mbo_fws_status(rsp.status);
+        end
+        8'h06: send_admin_data(entry.tag, 4096, {56'd0, cdw10[7:0]});
+        8'hC2: send_admin_data(entry.tag, int'(entry.length), {32'd0, mbo_sqe_dword(sqe, 12)});
+        8'hC1: begin
+          mbo_vendor_rec record = new;
+          while (!admin_h2d.exists(int'(entry.tag)) && generation == started) @(posedge vif.clk);
+          if (generation != started) return;
+          record.fn = entry.fn;
+          record.cid = sqe[31:16];
+          record.data = admin_h2d[int'(entry.tag)].data;
+          record.error_flag = admin_h2d[int'(entry.tag)].error_flag;
+          admin_h2d.delete(int'(entry.tag));
+          if (record.data.size() != int'(entry.length))
+            env.fail($sformatf("vendor H2D tag %0d: %0d bytes, expected %0d", entry.tag,
+                               record.data.size(), entry.length));
+          vendor_h2d.push_back(record);
+        end
+        8'h09, 8'h0A: begin
+          case (cdw10[7:0])
+            8'h07: dw0 = {16'(TB_IOQ_PER_FUNC - 1), 16'(TB_IOQ_PER_FUNC - 1)};
+            8'h01: begin
+              if (opcode == 8'h09) begin
+                req.op = FWC_SET_ARB;
+                req.data = {cdw11[31:8], 5'd0, cdw11[2:0]};
+                fwc(req, rsp);
+                status = mbo_fws_status(rsp.status);
+                if (rsp.status == FWS_OK) arb_feature[fn] = req.data;
+              end else begin
+                dw0 = arb_feature[fn];
+              end
+            end
+            default: status = NVME_SC_INVALID_FIELD;
+          endcase
+        end
+        default: status = NVME_SC_INVALID_OPCODE;
+      endcase
+    end
+
+    // Drop the completion of a command that a device reset overtook
+    if (generation != started) return;
+    cpl.tag = entry.tag;
+    cpl.status = status;
+    cpl.dw0 = dw0;
+    cpl.dw1 = 0;
+    env.cpl_port.send(cpl);
+    admin_done++;
+  endtask
+
+  task send_admin_data(bit [TAG_W-1:0] tag, int unsigned length, bit [63:0] slba);
+    mbo_d2h_job job;
+    int unsigned started = generation;
+    if (length == 0) return;
+    job = env.d2h_port.start(tag, length, 0, slba, 1);
+    while (!job.done && generation == started) @(posedge vif.clk);
+  endtask
+
+  function void d2h_done(mbo_d2h_job job);
+  endfunction
+
+  function void h2d_done(mbo_h2d_data done);
+    if (admin_h2d.exists(int'(done.tag)))
+      env.fail($sformatf("admin H2D data of tag %0d arrived twice", done.tag));
+    admin_h2d[int'(done.tag)] = done;
+  endfunction
+
+  // Mailbox entry
+  function void accept_mbx();
+    mbo_mbx_t entry = vif.mbx;
+    if (int'(entry.tag) < ADMIN_TAG_BASE || int'(entry.tag) >= NUM_TAGS)
+      env.fail($sformatf("mailbox carries tag %0d outside the admin pool", entry.tag));
+    if (int'(entry.fn) >= TB_FUNCS)
+      env.fail($sformatf("mailbox carries function %0d", entry.fn));
+    mbx_log.push_back(entry);
+    mbx_queue.push_back(entry);
+  endfunction
+
+  // Error record
+  function void accept_err();
+    mbo_err_rec_t record = vif.err_record;
+    bit [14:0] status;
+    err_log.push_back(record);
+    if (record.tag_valid && int'(record.tag) < IO_TAGS && mbo_err_status(record.code, status)) begin
+      mbo_cpl_req_t cpl;
+      cpl.tag = record.tag;
+      cpl.status = status;
+      cpl.dw0 = 0;
+      cpl.dw1 = 0;
+      env.cpl_port.send(cpl);
+    end
+  endfunction
+
+  // Per-cycle update before the edge
+  function void sample();
+    if (fwc_current != null && vif.fwc_req_ready) begin
+      fwc_wait.push_back(fwc_pending.pop_front());
+    end
+    if (vif.fwc_rsp_valid && fwc_rsp_ready) begin
+      if (fwc_wait.size() == 0) begin
+        env.fail("firmware control response without a request");
+      end else begin
+        mbo_fwc_op op = fwc_wait.pop_front();
+        op.rsp = vif.fwc_rsp;
+        op.done = 1;
+      end
+    end
+    if (vif.mbx_valid && mbx_ready) accept_mbx();
+    if (vif.err_valid && err_ready) begin
+      accept_err();
+      err_gap_left = err_drain_gap;
+    end else if (err_gap_left != 0) begin
+      err_gap_left--;
+    end
+
+    fwc_current = fwc_pending.size() != 0 ? fwc_pending[0] : null;
+    fwc_rsp_ready = !mbo_chance(fwc_rsp_bp_pct);
+    mbx_ready = !mbo_chance(mbx_bp_pct);
+    err_ready = err_gap_left == 0;
+  endfunction
+
+  // Outputs after the edge
+  function void drive();
+    vif.fwc_req_valid <= fwc_current != null;
+    if (fwc_current != null) vif.fwc_req <= fwc_current.req;
+    vif.fwc_rsp_ready <= fwc_rsp_ready;
+    vif.mbx_ready <= mbx_ready;
+    vif.err_ready <= err_ready;
+  endfunction
+
+  function void reset();
+    fwc_pending.delete();
+    fwc_wait.delete();
+    fwc_current = null;
+    mbx_queue.delete();
+    admin_h2d.delete();
+    err_gap_left = 0;
+    generation++;
+  endfunction
+endclass

@@ -1,0 +1,83 @@
+# Top-level testbench build and run
+
+BUILD_DIR ?= build
+TB_ROOT ?= $(CURDIR)
+VERILATOR ?= verilator
+TB_SEED ?= 1
+TB_RUN_ARGS ?=
+
+TB_PF_DIR := $(BUILD_DIR)/tb_pf
+TB_PF_BIN := $(TB_PF_DIR)/Vtb_top
+TB_SRIOV_DIR := $(BUILD_DIR)/tb_sriov
+TB_SRIOV_BIN := $(TB_SRIOV_DIR)/Vtb_top
+TB_SELFTEST_DIR := $(BUILD_DIR)/tb_selftest
+TB_SELFTEST_BIN := $(TB_SELFTEST_DIR)/Vtb_top
+
+# Optional inputs written by other owners
+# The RAM macro models are found through -y while their file list does not exist yet.
+TB_ASAP7_F := $(wildcard $(TB_ROOT)/rtl/common/asap7/asap7_models.f)
+TB_SVA := $(sort $(wildcard $(TB_ROOT)/dv/sva/*.sv))
+TB_TEST_SV := $(sort $(wildcard $(TB_ROOT)/dv/tests/*.sv))
+TB_HAVE_TESTS := $(shell grep -ls 'class *mbo_tests\b' $(TB_ROOT)/dv/tests/*.sv* 2>/dev/null)
+
+-include $(TB_ROOT)/dv/tests/tests.mk
+TB_TESTS := smoke $(TOP_TESTS)
+
+TB_VFLAGS := --binary --timing --assert -Wall -j 4 \
+	--x-assign unique --x-initial unique \
+	--top-module tb_top -o Vtb_top --timescale 1ps/1ps \
+	-CFLAGS -O2 \
+	$(if $(TB_HAVE_TESTS),+define+MBO_HAVE_TESTS) \
+	-I$(TB_ROOT)/dv/env -I$(TB_ROOT)/dv/tests -I$(TB_ROOT)/dv/model -I$(TB_ROOT)/dv/tb \
+	-y $(TB_ROOT)/rtl/common -y $(TB_ROOT)/rtl/common/asap7 \
+	$(TB_ROOT)/dv/tb/tb_waivers.vlt
+
+TB_ENV_FILES := $(TB_ROOT)/dv/env/mbo_tb_pkg.sv $(TB_TEST_SV) \
+	$(TB_ROOT)/dv/tb/mbo_tb_if.sv $(TB_ROOT)/dv/tb/tb_top.sv $(TB_ROOT)/dv/tb/mbo_tb_dpi.cpp
+TB_COMMON_FILES := $(if $(TB_ASAP7_F),-F $(TB_ASAP7_F)) $(TB_SVA) $(TB_ENV_FILES)
+
+TB_DEPS := $(shell find $(TB_ROOT)/rtl $(TB_ROOT)/dv/env $(TB_ROOT)/dv/tb $(TB_ROOT)/dv/sva \
+	$(TB_ROOT)/dv/tests $(TB_ROOT)/dv/model -type f \
+	\( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.vlt' -o -name '*.cpp' \
+	-o -name '*.mk' \) 2>/dev/null)
+
+$(TB_PF_BIN): $(TB_DEPS)
+	@mkdir -p $(TB_PF_DIR)
+	$(VERILATOR) $(TB_VFLAGS) -Mdir $(TB_PF_DIR) \
+		-F $(TB_ROOT)/rtl/top/mbo_nvme_pf.f $(TB_COMMON_FILES)
+
+$(TB_SRIOV_BIN): $(TB_DEPS)
+	@mkdir -p $(TB_SRIOV_DIR)
+	$(VERILATOR) $(TB_VFLAGS) +define+MBO_SRIOV -Mdir $(TB_SRIOV_DIR) \
+		-F $(TB_ROOT)/rtl/top/mbo_nvme_sriov.f $(TB_COMMON_FILES)
+
+# The self-test build has no DUT and checks the models against each other
+$(TB_SELFTEST_BIN): $(TB_DEPS)
+	@mkdir -p $(TB_SELFTEST_DIR)
+	$(VERILATOR) $(TB_VFLAGS) +define+MBO_TB_NO_DUT -Mdir $(TB_SELFTEST_DIR) \
+		$(TB_ROOT)/rtl/common/mbo_pkg.sv $(TB_ENV_FILES)
+
+.PHONY: tb-pf tb-sriov tb-selftest tb-tests tb-test-%
+
+tb-pf: $(TB_PF_BIN)
+
+tb-sriov: $(TB_SRIOV_BIN)
+
+tb-selftest: $(TB_SELFTEST_BIN)
+	$(TB_SELFTEST_BIN) +TEST=env_selftest +SEED=$(TB_SEED) $(TB_RUN_ARGS)
+
+# Command for one run: $(call run-test,<name>,<seed>,<extra plusargs>)
+# Set TB_RAND_INIT=1 to start the DUT flops from random values drawn from the seed.
+TB_RAND_INIT ?= 0
+run-test = $(TB_PF_BIN) +TEST=$(1) +SEED=$(or $(2),$(TB_SEED)) \
+	$(if $(filter 1,$(TB_RAND_INIT)),+verilator+rand+reset+2 +verilator+seed+$(or $(2),$(TB_SEED))) \
+	$(3) $(TB_RUN_ARGS)
+
+tb-test-%: $(TB_PF_BIN)
+	$(call run-test,$*,$(TB_SEED))
+
+tb-tests: $(TB_PF_BIN)
+	@set -e; for test in $(TB_TESTS); do \
+		echo "== $$test seed $(TB_SEED)"; \
+		$(call run-test,$$test,$(TB_SEED)); \
+	done
