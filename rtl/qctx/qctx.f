@@ -1,1 +1,4 @@
+mbo_qctx_pkg.sv
+mbo_qctx_sq.sv
+mbo_qctx_cq.sv
 mbo_qctx.sv

@@ -1,0 +1,440 @@
+// SQ context pipeline
+
+module mbo_qctx_sq
+  import mbo_pkg::*;
+  import mbo_qctx_pkg::*;
+#(
+    parameter  int NUM_FUNCS       = PF_FUNCS,
+    parameter  int IOQ_PER_FUNC    = PF_IOQ_PER_FUNC,
+    localparam int QUEUES_PER_FUNC = IOQ_PER_FUNC + 1,
+    localparam int NUM_QUEUES      = NUM_FUNCS * QUEUES_PER_FUNC
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Selected operation and the held controller request
+    input logic                             op_valid_s0,
+    input mbo_qctx_sq_op_t                  op_s0,
+    input logic            [    BASE_W-1:0] create_base,
+    input logic            [    QPTR_W-1:0] create_size_m1,
+    input logic            [      GQ_W-1:0] create_cq_gq,
+    input logic            [           1:0] create_prio,
+    input logic            [NUM_QUEUES-1:0] cq_valid,
+
+    // Results
+    output logic                                 qctx_arb_claim_done_valid,
+    output mbo_claim_done_t                      qctx_arb_claim_done,
+    output logic                                 qctx_fetch_claim_valid,
+    output mbo_claim_t                           qctx_fetch_claim,
+    output logic                                 qctx_cpl_head_rsp_valid,
+    output mbo_head_rsp_t                        qctx_cpl_head_rsp,
+    output logic                                 sq_done_valid,
+    output logic            [STATUS_FIELD_W-1:0] sq_done_status,
+    output logic                                 sq_qinfo_valid,
+    output mbo_qinfo_t                           sq_qinfo,
+    output logic                                 sq_err_valid,
+    output mbo_err_rec_t                         sq_err_record,
+
+    // Queue state flops
+    output logic [NUM_QUEUES-1:0]      qctx_arb_sq_ready,
+    output logic [NUM_QUEUES-1:0][1:0] qctx_arb_sq_prio,
+    output logic [NUM_QUEUES-1:0]      qctx_parse_sq_valid,
+    output logic [NUM_QUEUES-1:0]      qctx_parse_sq_deleting
+);
+
+  localparam int INDEX_W = $clog2(NUM_QUEUES);
+  localparam int RAM_W = $bits(mbo_qctx_sq_ram_t);
+  localparam int SIZE_W = QPTR_W + 1;
+  localparam int PAGE_ROOM_W = SQE_PER_PAGE_W + 1;
+  localparam logic [CLAIM_W-1:0] CLAIM_MAX = CLAIM_W'(FETCH_MAX_ENTRIES);
+  localparam logic [PAGE_ROOM_W-1:0] SQE_PER_PAGE = PAGE_ROOM_W'(1 << SQE_PER_PAGE_W);
+
+  // Carry the result to S3
+  typedef struct packed {
+    logic                      claim;
+    logic                      head;
+    logic                      done;
+    logic [STATUS_FIELD_W-1:0] status;
+    logic                      qinfo;
+    logic                      qinfo_exists;
+    logic                      prio_write;
+    logic [7:0]                err_code;
+    logic [CLAIM_W-1:0]        limit;
+    logic [CLAIM_W-1:0]        count;
+    logic [QPTR_W-1:0]         index;
+    logic [SQ_ADDR_LOW_W-1:0]  addr_low;
+    logic                      addr_carry;
+    logic [QPTR_W-1:0]         value;
+  } result_t;
+
+  logic                                          valid_s1;
+  mbo_qctx_sq_op_t                               op_s1;
+  logic                                          valid_s2;
+  mbo_qctx_sq_op_t                               op_s2;
+  logic               [                FN_W-1:0] fn_s2;
+  logic               [               QID_W-1:0] qid_s2;
+  mbo_qctx_sq_ram_t                              ram_rdata_s1;
+  mbo_qctx_sq_ram_t                              ram_s2;
+  mbo_qctx_sq_flags_t                            flags_s2;
+  mbo_qctx_sq_ctx_t                              ctx_s2;
+  mbo_qctx_sq_ctx_t                              ctx_next_s2;
+  result_t                                       result_s2;
+  logic                                          valid_s3;
+  logic               [                GQ_W-1:0] gq_s3;
+  logic               [                FN_W-1:0] fn_s3;
+  logic               [               QID_W-1:0] qid_s3;
+  mbo_qctx_sq_ctx_t                              ctx_s3;
+  result_t                                       result_s3;
+  logic                                          valid_s4;
+  logic               [                GQ_W-1:0] gq_s4;
+  mbo_qctx_sq_ctx_t                              ctx_s4;
+  logic                                          valid_s5;
+  logic               [                GQ_W-1:0] gq_s5;
+  mbo_qctx_sq_ctx_t                              ctx_s5;
+  logic               [                FN_W-1:0] fn_s1;
+  logic               [BASE_W-SQ_ADDR_LOW_W-1:0] addr_high_s3;
+
+  logic               [          NUM_QUEUES-1:0] sq_failed;
+
+  function automatic logic [CLAIM_W-1:0] saturate(input logic [SIZE_W-1:0] entries);
+    return (entries >= SIZE_W'(FETCH_MAX_ENTRIES)) ? CLAIM_MAX : CLAIM_W'(entries);
+  endfunction
+
+  function automatic logic [CLAIM_W-1:0] smaller(input logic [CLAIM_W-1:0] a,
+                                                 input logic [CLAIM_W-1:0] b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // Store the contexts
+  mbo_ram_1r1w #(
+      .DEPTH(NUM_QUEUES),
+      .WIDTH(RAM_W)
+  ) u_ram (
+      .clk  (clk),
+      .re   (op_valid_s0),
+      .raddr(INDEX_W'(op_s0.gq)),
+      .rdata(ram_rdata_s1),
+      .we   (valid_s3),
+      .waddr(INDEX_W'(gq_s3)),
+      .wdata(ctx_s3.ram)
+  );
+
+  // Register S0 into S1
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+    end else begin
+      valid_s1 <= op_valid_s0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_valid_s0) begin
+      op_s1 <= op_s0;
+    end
+  end
+
+  // Register S1 into S2
+  assign fn_s1 = queue_function(op_s1.gq, QUEUES_PER_FUNC, NUM_FUNCS);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2 <= 1'b0;
+    end else begin
+      valid_s2 <= valid_s1;
+    end
+  end
+
+  // Flags are read one stage after the RAM. They then hold every write the RAM read missed
+  // except those still in S3 and S4, which the bypass covers.
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      op_s2             <= op_s1;
+      fn_s2             <= fn_s1;
+      qid_s2            <= queue_id(op_s1.gq, fn_s1, QUEUES_PER_FUNC);
+      ram_s2            <= ram_rdata_s1;
+      flags_s2.valid    <= qctx_parse_sq_valid[INDEX_W'(op_s1.gq)];
+      flags_s2.failed   <= sq_failed[INDEX_W'(op_s1.gq)];
+      flags_s2.deleting <= qctx_parse_sq_deleting[INDEX_W'(op_s1.gq)];
+    end
+  end
+
+  // Take the youngest matching write
+  always_comb begin
+    if (valid_s3 && gq_s3 == op_s2.gq) begin
+      ctx_s2 = ctx_s3;
+    end else if (valid_s4 && gq_s4 == op_s2.gq) begin
+      ctx_s2 = ctx_s4;
+    end else if (valid_s5 && gq_s5 == op_s2.gq) begin
+      ctx_s2 = ctx_s5;
+    end else begin
+      ctx_s2 = '{flags: flags_s2, ram: ram_s2};
+    end
+  end
+
+  // Compute in S2
+  always_comb begin
+    logic [     SIZE_W-1:0] size;
+    logic [     SIZE_W-1:0] to_tail;
+    logic [     SIZE_W-1:0] to_end;
+    logic [PAGE_ROOM_W-1:0] to_page;
+    logic [    CLAIM_W-1:0] count;
+    logic [     SIZE_W-1:0] fetch_sum;
+    logic [     SIZE_W-1:0] head_sum;
+    logic [     QPTR_W-1:0] head_next;
+    logic                   usable;
+    logic                   tail_fits;
+    logic [     QPTR_W-1:0] old_tail;
+    logic [     QPTR_W-1:0] old_head;
+    logic [     QPTR_W-1:0] new_tail;
+
+    ctx_next_s2 = ctx_s2;
+    result_s2 = '0;
+    result_s2.limit = op_s2.count;
+    result_s2.index = ctx_s2.ram.fetch;
+    result_s2.value = op_s2.value;
+    {result_s2.addr_carry, result_s2.addr_low} =
+        (SQ_ADDR_LOW_W + 1)'(ctx_s2.ram.base[SQ_ADDR_LOW_W-1:0])
+        + (SQ_ADDR_LOW_W + 1)'(ctx_s2.ram.fetch[QPTR_W-1:SQE_PER_PAGE_W]);
+
+    size = SIZE_W'(ctx_s2.ram.size_m1) + 1'b1;
+    usable = ctx_s2.flags.valid && !ctx_s2.flags.deleting && !ctx_s2.flags.failed;
+
+    // Take the smallest of the four claim limits
+    to_tail = (ctx_s2.ram.tail >= ctx_s2.ram.fetch)
+        ? SIZE_W'(ctx_s2.ram.tail - ctx_s2.ram.fetch) : SIZE_W'(FETCH_MAX_ENTRIES);
+    to_end = size - SIZE_W'(ctx_s2.ram.fetch);
+    to_page = SQE_PER_PAGE - PAGE_ROOM_W'(ctx_s2.ram.fetch[SQE_PER_PAGE_W-1:0]);
+    count = smaller(smaller(op_s2.count, saturate(to_tail)),
+                    smaller(saturate(to_end), saturate(SIZE_W'(to_page))));
+    if (!usable) begin
+      count = '0;
+    end
+    fetch_sum = SIZE_W'(ctx_s2.ram.fetch) + SIZE_W'(count);
+
+    // Advance the consumed head in ring order
+    head_sum  = SIZE_W'(ctx_s2.ram.head) + SIZE_W'(op_s2.count);
+    head_next = (head_sum >= size) ? QPTR_W'(head_sum - size) : QPTR_W'(head_sum);
+
+    // Keep the new tail inside the free stretch from the tail up to the head
+    old_tail  = ctx_s2.ram.tail;
+    old_head  = ctx_s2.ram.head;
+    new_tail  = op_s2.value;
+    if (old_tail < old_head) begin
+      tail_fits = new_tail >= old_tail && new_tail < old_head;
+    end else if (old_tail > old_head) begin
+      tail_fits = new_tail >= old_tail || new_tail < old_head;
+    end else begin
+      tail_fits = 1'b1;
+    end
+    tail_fits = tail_fits && new_tail <= ctx_s2.ram.size_m1;
+
+    unique case (op_s2.kind)
+      SQOP_CREATE: begin
+        result_s2.done = 1'b1;
+        if (ctx_s2.flags.valid) begin
+          result_s2.status = FWS_QUEUE_EXISTS;
+        end else if (!cq_valid[INDEX_W'(create_cq_gq)]) begin
+          result_s2.status = FWS_CQ_ABSENT;
+        end else begin
+          result_s2.status = FWS_OK;
+          result_s2.qinfo = 1'b1;
+          result_s2.qinfo_exists = 1'b1;
+          result_s2.prio_write = 1'b1;
+          ctx_next_s2.flags = '{valid: 1'b1, failed: 1'b0, deleting: 1'b0};
+          ctx_next_s2.ram = '{
+              base: create_base,
+              size_m1: create_size_m1,
+              tail: '0,
+              fetch: '0,
+              head: '0,
+              cq_gq: create_cq_gq
+          };
+        end
+      end
+
+      SQOP_DELETE: begin
+        if (!ctx_s2.flags.valid) begin
+          result_s2.done   = 1'b1;
+          result_s2.status = FWS_QUEUE_ABSENT;
+        end else begin
+          result_s2.qinfo = 1'b1;
+          ctx_next_s2.flags.deleting = 1'b1;
+          if (ctx_s2.ram.fetch == ctx_s2.ram.head) begin
+            result_s2.done    = 1'b1;
+            result_s2.status  = FWS_OK;
+            ctx_next_s2.flags = '0;
+          end
+        end
+      end
+
+      SQOP_TAIL: begin
+        if (!ctx_s2.flags.valid || ctx_s2.flags.deleting) begin
+          result_s2.err_code = ERR_DB_DELETED;
+        end else if (!tail_fits) begin
+          result_s2.err_code = ERR_DB_SQ_OVERRUN;
+        end else begin
+          ctx_next_s2.ram.tail = new_tail;
+        end
+      end
+
+      SQOP_CLAIM: begin
+        result_s2.claim       = 1'b1;
+        result_s2.count       = count;
+        ctx_next_s2.ram.fetch = (fetch_sum == size) ? '0 : QPTR_W'(fetch_sum);
+      end
+
+      SQOP_RETIRE: begin
+        // Finish a waiting delete once every claimed entry is back
+        if (ctx_s2.flags.valid) begin
+          ctx_next_s2.ram.head = head_next;
+          if (op_s2.failed) begin
+            ctx_next_s2.flags.failed = 1'b1;
+          end
+          if (ctx_s2.flags.deleting && head_next == ctx_s2.ram.fetch) begin
+            result_s2.done    = 1'b1;
+            result_s2.status  = FWS_OK;
+            ctx_next_s2.flags = '0;
+          end
+        end
+      end
+
+      SQOP_HEAD: begin
+        result_s2.head = 1'b1;
+      end
+
+      default: begin
+      end
+    endcase
+  end
+
+  // Register S2 into S3
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s3 <= 1'b0;
+    end else begin
+      valid_s3 <= valid_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s2) begin
+      gq_s3     <= op_s2.gq;
+      fn_s3     <= fn_s2;
+      qid_s3    <= qid_s2;
+      ctx_s3    <= ctx_next_s2;
+      result_s3 <= result_s2;
+    end
+  end
+
+  // Keep the last two writes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s4 <= 1'b0;
+      valid_s5 <= 1'b0;
+    end else begin
+      valid_s4 <= valid_s3;
+      valid_s5 <= valid_s4;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s3) begin
+      gq_s4  <= gq_s3;
+      ctx_s4 <= ctx_s3;
+    end
+    if (valid_s4) begin
+      gq_s5  <= gq_s4;
+      ctx_s5 <= ctx_s4;
+    end
+  end
+
+  // Update the queue flops at S3
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
+    logic write;
+
+    assign write = valid_s3 && gq_s3 == GQ_W'(q);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        qctx_parse_sq_valid[q]    <= 1'b0;
+        qctx_parse_sq_deleting[q] <= 1'b0;
+        sq_failed[q]              <= 1'b0;
+        qctx_arb_sq_ready[q]      <= 1'b0;
+        qctx_arb_sq_prio[q]       <= '0;
+      end else if (write) begin
+        qctx_parse_sq_valid[q] <= ctx_s3.flags.valid;
+        qctx_parse_sq_deleting[q] <= ctx_s3.flags.deleting;
+        sq_failed[q] <= ctx_s3.flags.failed;
+        qctx_arb_sq_ready[q]      <= ctx_s3.flags.valid && !ctx_s3.flags.failed
+            && !ctx_s3.flags.deleting && ctx_s3.ram.fetch != ctx_s3.ram.tail;
+        if (result_s3.prio_write) begin
+          qctx_arb_sq_prio[q] <= create_prio;
+        end
+      end
+    end
+  end
+
+  // Finish the address add in S3
+  assign addr_high_s3 = ctx_s3.ram.base[BASE_W-1:SQ_ADDR_LOW_W]
+      + (BASE_W - SQ_ADDR_LOW_W)'(result_s3.addr_carry);
+
+  // Register the results
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qctx_arb_claim_done_valid <= 1'b0;
+      qctx_fetch_claim_valid    <= 1'b0;
+      qctx_cpl_head_rsp_valid   <= 1'b0;
+      sq_done_valid             <= 1'b0;
+      sq_qinfo_valid            <= 1'b0;
+    end else begin
+      qctx_arb_claim_done_valid <= valid_s3 && result_s3.claim;
+      qctx_fetch_claim_valid    <= valid_s3 && result_s3.claim;
+      qctx_cpl_head_rsp_valid   <= valid_s3 && result_s3.head;
+      sq_done_valid             <= valid_s3 && result_s3.done;
+      sq_qinfo_valid            <= valid_s3 && result_s3.qinfo;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s3 && result_s3.claim) begin
+      qctx_arb_claim_done.gq <= gq_s3;
+      qctx_arb_claim_done.limit <= result_s3.limit;
+      qctx_arb_claim_done.count <= result_s3.count;
+      qctx_fetch_claim.gq <= gq_s3;
+      qctx_fetch_claim.fn <= fn_s3;
+      qctx_fetch_claim.qid <= qid_s3;
+      qctx_fetch_claim.addr <= {
+        addr_high_s3, result_s3.addr_low, result_s3.index[SQE_PER_PAGE_W-1:0], SQE_SHIFT'(0)
+      };
+      qctx_fetch_claim.index <= result_s3.index;
+      qctx_fetch_claim.count <= result_s3.count;
+    end
+    if (valid_s3 && result_s3.head) begin
+      qctx_cpl_head_rsp.valid <= ctx_s3.flags.valid;
+      qctx_cpl_head_rsp.head  <= ctx_s3.ram.head;
+      qctx_cpl_head_rsp.cq_gq <= ctx_s3.ram.cq_gq;
+    end
+    if (valid_s3 && result_s3.done) begin
+      sq_done_status <= result_s3.status;
+    end
+    if (valid_s3 && result_s3.qinfo) begin
+      sq_qinfo.is_cq   <= 1'b0;
+      sq_qinfo.gq      <= gq_s3;
+      sq_qinfo.exists  <= result_s3.qinfo_exists;
+      sq_qinfo.size_m1 <= ctx_s3.ram.size_m1;
+    end
+  end
+
+  // Report doorbell records from S3
+  assign sq_err_valid = valid_s3 && result_s3.err_code != ERR_NONE;
+  assign sq_err_record = '{
+          code: result_s3.err_code,
+          fn: fn_s3,
+          qid: qid_s3,
+          tag: '0,
+          info: 32'(result_s3.value),
+          tag_valid: 1'b0
+      };
+
+endmodule
