@@ -16,7 +16,7 @@ LINT_WAIVERS := rtl/lint/waivers.vlt
 # Simulation flags shared by every testbench
 SIM_FLAGS := --binary --timing --assert -Wall -Wno-fatal -j $(JOBS) \
 	--x-assign unique --x-initial unique -O2 \
-	-CFLAGS -O1 -CFLAGS -fno-strict-aliasing
+	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 .PHONY: all lint elab test model clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
