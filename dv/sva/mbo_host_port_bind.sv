@@ -34,20 +34,6 @@ bind mbo_host_port mbo_host_port_sva u_mbo_host_port_sva (
     .m_axi_rlast    (m_axi_rlast)
 );
 
-bind mbo_host_port_fn_count mbo_host_port_count_sva #(
-    .NUM_FUNCS(NUM_FUNCS)
-) u_mbo_host_port_count_sva (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .start_valid        (start_valid),
-    .start_fn           (start_fn),
-    .real_done_valid    (real_done_valid),
-    .real_done_fn       (real_done_fn),
-    .internal_done_valid(internal_done_valid),
-    .internal_done_fn   (internal_done_fn),
-    .fn_count           (fn_count)
-);
-
 bind mbo_host_port mbo_vr_sva #(
     .WIDTH(mbo_pkg::HID_W + mbo_pkg::HADDR_W + mbo_pkg::HLEN_W + mbo_pkg::FN_W)
 ) u_ar_vr (

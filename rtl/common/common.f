@@ -8,3 +8,4 @@ mbo_ram_1r1w.sv
 mbo_ram_1r1w_macro.sv
 mbo_rr_arb.sv
 mbo_err_merge.sv
+mbo_fn_count.sv

@@ -1,6 +1,5 @@
 mbo_host_port_pkg.sv
 mbo_host_port_ids.sv
-mbo_host_port_fn_count.sv
 mbo_host_port_rd.sv
 mbo_host_port_wr.sv
 mbo_host_port.sv

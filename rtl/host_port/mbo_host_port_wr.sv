@@ -330,18 +330,19 @@ module mbo_host_port_wr
   end
 
   // Count outstanding writes per function
-  mbo_host_port_fn_count #(
-      .NUM_FUNCS(NUM_FUNCS)
+  mbo_fn_count #(
+      .NUM_FUNCS(NUM_FUNCS),
+      .COUNT_W  (FN_COUNT_W),
+      .ADDS     (1),
+      .SUBS     (2)
   ) u_fn_count (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .start_valid        (aw_take),
-      .start_fn           (aw_pick.fn),
-      .real_done_valid    (real_done_s1),
-      .real_done_fn       (real_fn_s1),
-      .internal_done_valid(internal_done_s1),
-      .internal_done_fn   (internal_fn_s1),
-      .fn_idle            (wr_fn_idle)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .add_valid(aw_take),
+      .add_fn   ('{aw_pick.fn}),
+      .sub_valid({internal_done_s1, real_done_s1}),
+      .sub_fn   ('{real_fn_s1, internal_fn_s1}),
+      .fn_idle  (wr_fn_idle)
   );
 
   // Hold BREADY high once out of reset

@@ -1,5 +1,4 @@
 mbo_intr_pkg.sv
 mbo_intr_scan.sv
 mbo_intr_msg.sv
-mbo_intr_fn_count.sv
 mbo_intr.sv

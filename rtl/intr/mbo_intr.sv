@@ -349,20 +349,19 @@ module mbo_intr
   );
 
   // Count events and messages per function
-  mbo_intr_fn_count #(
-      .NUM_FUNCS(NUM_FUNCS)
+  mbo_fn_count #(
+      .NUM_FUNCS(NUM_FUNCS),
+      .COUNT_W  (FN_COUNT_W),
+      .ADDS     (2),
+      .SUBS     (2)
   ) u_fn_count (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .event_valid  (event_push),
-      .event_fn     (cpl_intr_cqe.fn),
-      .pending_valid(scan_send),
-      .pending_fn   (scan_fn),
-      .retire_valid (event_drop || event_park),
-      .retire_fn    (event_head.fn),
-      .done_valid   (done_valid),
-      .done_fn      (done_fn),
-      .fn_idle      (intr_ctrl_fn_idle)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .add_valid({scan_send, event_push}),
+      .add_fn   ('{cpl_intr_cqe.fn, scan_fn}),
+      .sub_valid({done_valid, event_drop || event_park}),
+      .sub_fn   ('{event_head.fn, done_fn}),
+      .fn_idle  (intr_ctrl_fn_idle)
   );
 
   // Accept one window access at a time

@@ -23,12 +23,13 @@ INTR_COMMON_SRCS := \
 INTR_HPORT_SRCS := \
 	$(INTR_ROOT)/rtl/host_port/mbo_host_port_pkg.sv \
 	$(INTR_ROOT)/rtl/host_port/mbo_host_port_ids.sv \
-	$(INTR_ROOT)/rtl/host_port/mbo_host_port_fn_count.sv \
+	$(INTR_ROOT)/rtl/common/mbo_fn_count.sv \
 	$(INTR_ROOT)/rtl/host_port/mbo_host_port_rd.sv \
 	$(INTR_ROOT)/rtl/host_port/mbo_host_port_wr.sv \
 	$(INTR_ROOT)/rtl/host_port/mbo_host_port.sv \
 	$(INTR_ROOT)/dv/sva/mbo_host_port_sva.sv \
-	$(INTR_ROOT)/dv/sva/mbo_host_port_count_sva.sv \
+	$(INTR_ROOT)/dv/sva/mbo_fn_count_sva.sv \
+	$(INTR_ROOT)/dv/sva/mbo_fn_count_bind.sv \
 	$(INTR_ROOT)/dv/sva/mbo_host_port_bind.sv
 
 UNIT_TESTS += tb_mbo_host_port
@@ -43,7 +44,6 @@ INTR_SRCS := \
 	$(INTR_ROOT)/rtl/intr/mbo_intr_pkg.sv \
 	$(INTR_ROOT)/rtl/intr/mbo_intr_scan.sv \
 	$(INTR_ROOT)/rtl/intr/mbo_intr_msg.sv \
-	$(INTR_ROOT)/rtl/intr/mbo_intr_fn_count.sv \
 	$(INTR_ROOT)/rtl/intr/mbo_intr.sv \
 	$(INTR_ROOT)/dv/sva/mbo_intr_sva.sv \
 	$(INTR_ROOT)/dv/sva/mbo_intr_bind.sv
