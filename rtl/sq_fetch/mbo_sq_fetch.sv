@@ -63,6 +63,7 @@ module mbo_sq_fetch
 
   typedef struct packed {
     mbo_sqe_t           sqe;
+    logic               first;
     logic               last;
     logic [CLAIM_W-1:0] count;
     logic [QPTR_W-1:0]  index;
@@ -71,6 +72,7 @@ module mbo_sq_fetch
   typedef struct packed {
     slot_meta_t meta;
     logic       half;
+    logic       first;
     logic       last;
     logic       drop;
   } drain_read_t;
@@ -122,6 +124,7 @@ module mbo_sq_fetch
   logic                                      out_pop;
   out_entry_t                                out_head;
   logic         [           OUT_COUNT_W-1:0] out_count;
+  logic                                      out_first_pop;
   logic                                      out_last_pop;
   mbo_retire_t                               retire_in;
   logic                                      retire_in_ready;
@@ -311,6 +314,7 @@ module mbo_sq_fetch
       drain_info_s1 <= '{
           meta: head_meta,
           half: drain_half,
+          first: drain_entry == '0,
           last: drain_last_entry,
           drop: slot_failed[head_slot]
       };
@@ -332,6 +336,7 @@ module mbo_sq_fetch
     out_in.sqe.fn   = drain_info_s1.meta.fn;
     out_in.sqe.qid  = drain_info_s1.meta.qid;
     out_in.sqe.drop = drain_info_s1.drop;
+    out_in.first    = drain_info_s1.first;
     out_in.last     = drain_info_s1.last;
     out_in.count    = drain_info_s1.meta.count;
     out_in.index    = drain_info_s1.meta.index;
@@ -352,14 +357,18 @@ module mbo_sq_fetch
       .count    (out_count)
   );
 
-  // Hold the last entry of a slot until its retire and record have room
+  // Hold the first entry of a slot until its retire and record have room
+  // The retire leaves before any entry of the slot reaches the parser, so every later head read
+  // of that SQ, which has lower priority in the context pipeline, sees the slot consumed. A CQE
+  // then always reports a head past its own entry.
   assign out_side_room         = retire_in_ready && (err_in_ready || !out_head.sqe.drop);
-  assign fetch_parse_sqe_valid = out_valid && (!out_head.last || out_side_room);
+  assign fetch_parse_sqe_valid = out_valid && (!out_head.first || out_side_room);
   assign fetch_parse_sqe       = out_head.sqe;
   assign out_pop               = fetch_parse_sqe_valid && parse_fetch_sqe_ready;
+  assign out_first_pop         = out_pop && out_head.first;
   assign out_last_pop          = out_pop && out_head.last;
 
-  // Retire after the last entry
+  // Retire with the first entry
   always_comb begin
     retire_in        = '0;
     retire_in.gq     = out_head.sqe.gq;
@@ -373,7 +382,7 @@ module mbo_sq_fetch
   ) u_retire_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (out_last_pop),
+      .in_valid (out_first_pop),
       .in_ready (retire_in_ready),
       .in_data  (retire_in),
       .out_valid(fetch_qctx_retire_valid),
@@ -397,7 +406,7 @@ module mbo_sq_fetch
   ) u_err_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (out_last_pop && out_head.sqe.drop),
+      .in_valid (out_first_pop && out_head.sqe.drop),
       .in_ready (err_in_ready),
       .in_data  (err_in),
       .out_valid(fetch_err_valid),

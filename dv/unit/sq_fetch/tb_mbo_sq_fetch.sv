@@ -31,6 +31,7 @@ module tb_mbo_sq_fetch;
     int unsigned     count;
     int unsigned     slot;
     bit              failed;
+    bit              read_done;
     int unsigned     received;
   } fetch_t;
 
@@ -277,7 +278,7 @@ module tb_mbo_sq_fetch;
       last_entry_cycle = cycle;
     end
 
-    // Retire after the last entry of each fetch
+    // Retire once the read of each fetch is complete
     if (fetch_qctx_retire_valid && qctx_fetch_retire_ready) begin
       fetch_t fetch;
       while (retire_fetch < fetches.size() && fetches[retire_fetch].count == 0) begin
@@ -287,13 +288,8 @@ module tb_mbo_sq_fetch;
         fail("retire without a fetch");
       end
       fetch = fetches[retire_fetch];
-      if (fetch.received != fetch.count) begin
-        fail($sformatf(
-             "retire of fetch %0d after %0d of %0d entries",
-             retire_fetch,
-             fetch.received,
-             fetch.count
-             ));
+      if (!fetch.read_done) begin
+        fail($sformatf("retire of fetch %0d before its read completed", retire_fetch));
       end
       if (fetch_qctx_retire.gq != queues[fetch.queue].gq
           || fetch_qctx_retire.count != CLAIM_W'(fetch.count)
@@ -319,8 +315,8 @@ module tb_mbo_sq_fetch;
         fail("error record without a failed read");
       end
       fetch = fetches[failed_fetches[err_fetch]];
-      if (fetches[failed_fetches[err_fetch]].received != fetch.count) begin
-        fail("error record ahead of the entries");
+      if (!fetch.read_done) begin
+        fail("error record ahead of the failed read");
       end
       if (fetch_err_record.code != ERR_FETCH_READ || fetch_err_record.tag_valid
           || fetch_err_record.fn != queues[fetch.queue].fn
@@ -371,6 +367,7 @@ module tb_mbo_sq_fetch;
       fetch.index = queues[q].pointer;
       fetch.addr = queues[q].base + longint'(SQE_BYTES * queues[q].pointer);
       fetch.failed = 1'b0;
+      fetch.read_done = 1'b0;
       fetch.received = 0;
       fetch.slot = next_slot;
       if (fetch.count == 0) begin
@@ -419,6 +416,7 @@ module tb_mbo_sq_fetch;
       hport_fetch_r <= beat;
       reads[id][0].sent++;
       if (beat.last) begin
+        fetches[read.fetch].read_done = 1'b1;
         void'(reads[id].pop_front());
       end
       last_beat_cycle = cycle;
