@@ -49,6 +49,7 @@ TOP_TESTS_RANDINIT :=
 -include dv/tb/tb.mk
 -include dv/tests/tests.mk
 -include model/model.mk
+-include syn/syn.mk
 
 define unit_rule
 $(BUILD_DIR)/unit/$(1)/V$$($(1)_TOP): $$($(1)_SRCS)

@@ -1,0 +1,45 @@
+# Maribo-NVMe flow configuration
+
+MBO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# Select the build
+MBO_BUILD ?= pf
+
+export PLATFORM    = asap7
+export DESIGN_NAME = mbo_nvme_$(MBO_BUILD)
+
+# Expand a file list, following -F lists relative to their own folder
+mbo_file_list = $(foreach entry,$(shell sed -e 's|//.*||' -e 's|^-F[[:space:]]*|-F:|' $(1)),$(if $(filter -F:%,$(entry)),$(call mbo_file_list,$(abspath $(dir $(1))$(entry:-F:%=%))),$(abspath $(dir $(1))$(entry))))
+
+# Keep the macro simulation models out, because the macros are black boxes
+export VERILOG_FILES := $(filter-out $(MBO_ROOT)/rtl/common/asap7/%,$(call mbo_file_list,$(MBO_ROOT)/rtl/top/$(DESIGN_NAME).f))
+export SDC_FILE      = $(MBO_ROOT)/syn/constraints.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+
+# Macros behind the RAM wrappers
+# Add a shape here when a wrapper starts to use it, because the front end
+# stops on a macro that has no Liberty view.
+MBO_MACROS = fakeram7_256x256 fakeram7_64x25 fakeram_256x128 \
+             fakeregfile_128x64 fakeregfile_32x46 fakeregfile_64x64
+
+export ADDITIONAL_LEFS = $(foreach macro,$(MBO_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MBO_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+# Corners
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Leave the adder map empty so that abc maps the Kogge-Stone carry logic
+# instead of extracting ripple chains of full-adder cells
+export ADDER_MAP_FILE =
+
+# Floorplan
+export CORE_UTILIZATION = 30
+export MACRO_PLACE_HALO = 2 2
+
+# The fakeram and fakeregfile macros have no layout
+export GDS_ALLOW_EMPTY = fake.*

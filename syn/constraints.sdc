@@ -1,0 +1,25 @@
+# Maribo-NVMe constraints
+
+set clk_name      clk
+set clk_port_name clk
+set clk_period    1739
+
+# Clock
+create_clock -name $clk_name -period $clk_period [get_ports $clk_port_name]
+
+# I/O budget
+# Give the logic outside the block 30% of the period on every port until
+# the SoC integration supplies real budgets.
+set io_delay    [expr {0.3 * $clk_period}]
+set data_inputs [delete_from_list [all_inputs] [get_ports [list $clk_port_name rst_n]]]
+
+set_input_delay  $io_delay -clock $clk_name $data_inputs
+set_output_delay $io_delay -clock $clk_name [all_outputs]
+
+# Asynchronous reset
+# Do not time rst_n from the port, because it is asserted asynchronously and
+# enters the clock domain only through the reset synchronizer.
+set_false_path -from [get_ports rst_n]
+
+# Output load in fF
+set_load 4 [all_outputs]
