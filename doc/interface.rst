@@ -90,8 +90,8 @@ reads and writes, completion queue entries and MSI-X messages.
 
 ``ARADDR`` is always 32-byte aligned. ``AWADDR`` is the byte address of the first byte written and
 can be unaligned. Beat *i* of a write covers the 32-byte line at ``(AWADDR & ~31) + 32·i``, and
-``WSTRB`` marks the bytes written. No burst crosses a 512-byte boundary of host memory, so none
-crosses 4 KiB. Several accesses can be outstanding on one ID. The subordinate can return responses
+``WSTRB`` marks the bytes written. No data burst crosses a 512-byte boundary of host memory, and no
+burst of any kind crosses 4 KiB. Several accesses can be outstanding on one ID. The subordinate can return responses
 of different IDs in any order and interleave read beats of different IDs beat by beat, but keeps
 the order of responses within one ID. A response other than OKAY is an error.
 
@@ -487,7 +487,8 @@ A grant claims up to eight entries of one SQ from its fetch pointer. The claim n
 tail, the end of the ring or a 4 KiB boundary of host memory, so one claim is one read of 64 bytes
 per entry. Up to 32 claims are in flight. Entries reach the parser in ring order, and the SQ's
 consumed head advances when a claim's read has returned. The SQ head reported in a CQE is the
-consumed head at the time the completion is posted. A read error on a fetch discards every entry of
+consumed head read while the completion is processed. It always lies past the command's own entry
+and never past the tail the host has written, but its exact value depends on fetch timing. A read error on a fetch discards every entry of
 that read, marks the SQ failed, and sends ``ERR_FETCH_READ``. A failed SQ is not fetched again until
 it is deleted and created anew.
 
@@ -554,7 +555,8 @@ Every fetched entry passes these steps in order. The first failing check decides
      - as above (PRP lists are not supported in this release)
      - ``ERR_CMD_LIST``
 
-A reported I/O command carries ``tag``, ``fn``, ``qid`` and ``info`` (CID in 15:0, opcode in 23:16).
+The PRP checks apply only to commands whose length is not zero. A reported I/O command carries
+``tag``, ``fn``, ``qid`` and ``info`` (CID in 15:0, opcode in 23:16).
 Firmware completes it through the completion port, normally with the status of the table below.
 An admin entry always goes to the mailbox, with the code of its first failed check in ``check``.
 

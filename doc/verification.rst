@@ -1,0 +1,328 @@
+Verification plan
+=================
+
+The top-level testbench drives ``mbo_nvme_pf`` through its ports only. Models of the outside
+devices stand on every port, a host driver plays the NVMe host, and a reference model written from
+the Maribo-NVMe interface specification predicts every completion, every host byte and every error
+record. Expected values come only from the reference model and from the stimulus, never from the
+design. The testbench is plain SystemVerilog classes under Verilator with ``--timing`` and
+``--assert``.
+
+Testbench
+---------
+
+.. list-table:: Components
+   :header-rows: 1
+
+   * - component
+     - role
+   * - host memory
+     - AXI4 subordinate with a sparse byte store, random ready on AR, AW and W, response reordering
+       across IDs, beat interleaving, a fixed latency and injected SLVERR ranges. Observers see
+       every read at its address handshake, every write when its last W beat is taken, and the
+       end of every read.
+   * - BAR driver
+     - AXI4-Lite manager for register, doorbell and MSI-X table accesses, blocking or posted.
+   * - back end
+     - Takes the command stream, serves each command after a random service time, sends D2H
+       data in packets of random length that interleave across tags at TLAST, and sends the
+       completion after the last D2H beat or H2D TLAST.
+   * - firmware
+     - Serves the admin mailbox (queue create and delete through the control port, Identify,
+       Get Features, vendor data commands), loads the opcode and namespace tables, drains the
+       error stream at a set pace and completes reported I/O commands.
+   * - MSI-X receiver
+     - Logs every write into the MSI-X address window.
+   * - host driver
+     - Enables the controller, creates I/O queues with real admin commands, writes entries,
+       rings tail doorbells at random spacing or once per command, consumes CQEs by phase and
+       rings CQ head doorbells.
+   * - reference model
+     - Holds the opcode and namespace tables, the queue contexts as the host sees them, the
+       parser checks in their order, the PRP address map, the data-error substitution and the
+       list of records that must appear.
+   * - scoreboard
+     - Compares every observed access, stream beat, mailbox entry, record and CQE with the model.
+   * - port assertions
+     - Concurrent assertions bound to ``mbo_nvme`` on every port.
+
+You run one test with ``make tb-test-<name> TB_SEED=<seed>`` and the suite with ``make test``. A
+test prints its phases and counts and ends with the harness line ``PASS <test>`` or
+``FAIL <test>``. Any error, assertion failure or watchdog expiry fails the test.
+
+Reference model
+---------------
+
+The model keeps one record per submitted entry. When the host writes an entry, the model applies
+the parser checks of the specification in their order and predicts the check code, the data
+length from the opcode table (BLOCKS, FIXED and DWORDS rules, with the namespace LBA size), the
+direction and the host address of every stream byte. Stream byte *s* maps to ``PRP1 + s`` in the
+first page and to ``PRP2`` plus the rest after it, for a page size of ``4096 << CC.MPS``.
+
+.. list-table:: Predicted values
+   :header-rows: 1
+
+   * - item
+     - prediction
+   * - CQE DW0, DW1
+     - the values the back end or firmware put in the completion request
+   * - CQE status
+     - the suggested status of a failed check, else the status of the request, else 0x0004 when
+       an injected error range meets one of the command's data reads or writes
+   * - CQE SQ ID and CID
+     - the command's own SQ and CID
+   * - CQE SQ head
+     - past the command's own entry and not past the tail the host last wrote
+   * - CQ slot and phase
+     - the next slot of the CQ in posting order, with the phase flipping at each wrap
+   * - D2H host bytes
+     - ``mbo_d2h_byte()`` of the command's namespace, starting LBA and stream offset, at the
+       addresses the PRPs describe
+   * - H2D stream bytes
+     - the host buffer at submission, and zero with ``tuser`` set from the first chunk whose read
+       meets an injected error range
+   * - error records
+     - every ``ERR_CMD_*`` record with its tag, every data error record, and the doorbell, fetch,
+       bus master and event records the test provokes
+
+Checks
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - how
+   * - every entry fetched exactly once
+     - Each fetch read must cover posted, unfetched entries of one SQ, inside the ring and one
+       4 KiB page, with the bytes the host wrote.
+   * - dispatched exactly once under its own CID
+     - Each command stream beat and mailbox entry must match one submitted entry, whole SQE,
+       length and check code, with a tag of the right pool that no other command owns.
+   * - completed exactly once
+     - Each CQE must match one outstanding command, and at the end every command that was not lost
+       to a fetch error has exactly one CQE, consumed by the host.
+   * - no access outside the PRP pages
+     - A data read must lie inside the 32-byte lines of its command's bytes, and every strobed
+       byte of a data write must be one of its command's bytes with the predicted value. Fetch
+       reads must lie in SQ rings, CQE writes in CQ rings and MSI-X writes at a programmed vector
+       address. A PRP list read fails the test because no command in this release has a list.
+   * - CQE after the data
+     - When a CQE write arrives, every data write of its command must have its write response and
+       every data read must have returned. A D2H command must have every byte written.
+   * - MSI-X after an acknowledged CQE
+     - A message of a vector needs an acknowledged CQE of a CQ on that vector since the previous
+       message. With no mask in use, the number of messages equals the number of acknowledged
+       CQEs.
+   * - CQ not overrun
+     - A CQE must not go into a slot that the host has not freed with a head doorbell.
+   * - bus master gating
+     - No host access of a function while its ``cfg_bus_master_en`` bit is clear.
+   * - end of test
+     - ``FWC_READ_STATUS`` shows 1,024 free I/O tags and 64 free admin tags, CSTS is ready without
+       CFS, every posted entry of a working SQ was fetched, every expected record appeared and no
+       other record did. A tagless record can be missing only up to the error overflow count.
+
+.. list-table:: Port assertions
+   :header-rows: 1
+
+   * - assertion
+     - rule
+   * - ``a_<port>_held``, ``a_<port>_stable``
+     - valid and payload held until ready, on every valid/ready port
+   * - ``a_ready_held``
+     - RREADY and BREADY high from the third edge after reset release
+   * - ``a_reset_quiet``
+     - every valid output low while reset is asserted
+   * - ``a_ar_size``, ``a_aw_size``, ``a_ar_aligned``
+     - AxSIZE 5, INCR bursts, ARADDR 32-byte aligned
+   * - ``a_ar_4k``, ``a_aw_4k``
+     - no burst crosses 4 KiB
+   * - ``a_ar_data_512``, ``a_aw_data_512``
+     - no data burst crosses a 512-byte boundary
+   * - ``a_h2d_keep_middle``, ``a_h2d_keep_last``
+     - TKEEP all ones except a low mask on TLAST beats
+   * - ``a_h2d_same_tid``, ``a_h2d_error_sticky``
+     - one TID per command, TUSER held to TLAST once set
+   * - ``a_cmd_tag``, ``a_mbx_tag``, ``a_h2d_tid``
+     - tags inside their pools
+   * - ``a_valid_known``
+     - no unknown control output
+
+Tests
+-----
+
+Every test checks the scoreboard and the end-of-test conditions above in addition to its own
+goal. Priority 1 tests prove the first release. Priority 2 tests are directed at one feature or
+corner case each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - test
+     - priority
+     - stimulus
+   * - ``first_release_rw``
+     - 1
+     - 4 KiB and 8 KiB reads and writes over 16 I/O queue pairs with random SQ and CQ sizes
+       (one SQ and one CQ of 2 entries), ring wrap, random PRP1 dword offsets within two pages,
+       PRP2 as a page, random doorbell spacing, random back-end status on 5 % of commands, and
+       backpressure on host AR, AW and W, the command, H2D, mailbox and error streams, with
+       reordered and interleaved host responses. Seeds 1, 2 and 3, and seed 4 from random flop
+       state.
+   * - ``first_release_rw_64k``
+     - 1
+     - the same with CC.MPS = 4 (64 KiB pages)
+   * - ``prp2_page``
+     - 2
+     - two-page transfers of 512 bytes to 4 KiB with PRP1 a few dwords or blocks before the page
+       end, both directions
+   * - ``dword_offsets``
+     - 2
+     - vendor DWORDS commands (H2D 0xC1, D2H 0xC2) and 512-byte block reads and writes at every
+       dword offset of a 32-byte line, in mid page and near the page end, with lengths that end
+       mid beat
+   * - ``db_merge``
+     - 2
+     - 16 tail doorbells to one SQ back to back, three rounds; fewer fetch reads than doorbells
+   * - ``db_overrun``
+     - 2
+     - a tail doorbell behind the consumed head while a fetch is held in flight;
+       ``ERR_DB_SQ_OVERRUN``, nothing fetched, the SQ works afterwards
+   * - ``db_deleted``
+     - 2
+     - doorbells to a deleted queue pair, to queue IDs above 128, with a value at or above the
+       size or with bits 31:16 set, and a CQ head past the tail; ``ERR_DB_DELETED``,
+       ``ERR_DB_RANGE``, ``ERR_DB_VALUE``, ``ERR_DB_CQ_OVERRUN``, nothing fetched
+   * - ``db_drain_race``
+     - 2
+     - posted tail doorbells at one per cycle with growing values while the SQ is busy, three
+       rounds with wrap; every entry fetched once and the last tail reached
+   * - ``fetch_wrap_4k``
+     - 2
+     - SQs of 100, 70 and 130 entries so claims meet the ring end and 4 KiB boundaries; no fetch
+       crosses either, and each SQ dispatches in ring order
+   * - ``fetch_error``
+     - 2
+     - SLVERR on the fetch of one entry of SQ 2; ``ERR_FETCH_READ``, the entries of that read never
+       dispatched or completed, SQ 2 not fetched again, other SQs unaffected
+   * - ``parser_checks``
+     - 2
+     - one entry per parser check (opcode, FUSE, PSDT, NSID 0, 3 and 17, length over 2 MiB, PRP1
+       not dword aligned, PRP2 not page aligned, list transfer with PRP2 aligned and not), first
+       failing check precedence, and failing admin entries; each reported with its tag and
+       completed with the suggested status
+   * - ``err_burst_slow_fw``
+     - 2
+     - bursts of unsupported opcodes on 8 SQs with an error stream drained every 60 cycles; one
+       CQE per command
+   * - ``all_tags``
+     - 2
+     - 1,088 flushes with a back end that holds them for 25,000 cycles; exactly 1,024 in the back
+       end at once, no free I/O tag, Identify and Get Features still complete
+   * - ``admin_data``
+     - 2
+     - Identify at several PRP1 offsets and vendor H2D and D2H data up to 8 KiB, byte for byte
+   * - ``d2h_interleave``
+     - 2
+     - 112 reads of up to 8 KiB on 8 SQs with D2H packets of 1 to 3 beats interleaved across
+       tags
+   * - ``cpl_after_last_beat``
+     - 2
+     - 8 KiB reads with 60 % AW and W backpressure and the completion in the cycle after the last
+       D2H beat; every byte written and acknowledged before its CQE
+   * - ``data_errors``
+     - 2
+     - SLVERR on a data read (H2D ``tuser`` from the failing chunk, status 0x0004) and on a data
+       write (status 0x0004), and both with a failing back-end status that is kept
+   * - ``cq_full``
+     - 2
+     - a CQ of 8 entries shared by two SQs that the host stops consuming, while a third pair
+       keeps completing; exactly 7 CQEs posted, then the parked completions in order of arrival
+   * - ``msix_mask``
+     - 2
+     - a vector masked by its table entry, by ``cfg_msix_fn_mask`` and by INTMS; PBA bit set and
+       no message while masked, one message and a clear PBA bit after unmasking
+   * - ``bme_clear``
+     - 2
+     - bus mastering cleared on an idle controller, then a tail doorbell; no host access,
+       ``ERR_BME_BLOCKED`` and ``ERR_FETCH_READ``, other SQs work once bus mastering is set again
+   * - ``shutdown_idle``
+     - 2
+     - CC.SHN = 01 on an idle controller; SHST 1 or 2 at the first read, then 2, and
+       ``EVT_SHUTDOWN_DONE``
+   * - ``enable_fail``
+     - 2
+     - CC.EN with MPS = 5; CFS set, RDY clear, ``EVT_ENABLE_FAILED``, then a correct enable works
+
+Features against tests
+----------------------
+
+.. list-table:: Features of this release
+   :header-rows: 1
+   :widths: 35 65
+
+   * - feature
+     - tests
+   * - registers, enable and its checks
+     - every test enables the controller; ``enable_fail``, ``msix_mask`` (INTMS, INTMC, PBA).
+       Register reset values and the CC write rules while ready are not yet covered.
+   * - doorbells, merging and their checks
+     - ``db_merge``, ``db_drain_race``, ``db_overrun``, ``db_deleted``. The doorbell with a
+       partial WSTRB (``ERR_BAR_ACCESS``) and unaligned BAR accesses are not yet covered.
+   * - queue contexts, create and delete
+     - every test creates queues through admin commands; ``db_deleted`` deletes a pair. Create
+       errors (``FWS_*``) are not yet covered.
+   * - round-robin arbitration, admin first
+     - ``first_release_rw``, ``all_tags`` (admin commands complete while I/O tags are exhausted).
+       Fairness between I/O SQs is not yet measured.
+   * - single- and multi-entry fetch, ring end and 4 KiB
+     - ``fetch_wrap_4k``, ``db_merge``, every traffic test
+   * - fetch read error
+     - ``fetch_error``, ``bme_clear``
+   * - parser checks
+     - ``parser_checks``, ``err_burst_slow_fw``; every traffic test predicts the check of each
+       entry
+   * - tags, 1,024 I/O and 64 admin
+     - ``all_tags``, end-of-test tag counts in every test
+   * - PRP1 with dword offsets and PRP2 as a page
+     - ``first_release_rw``, ``first_release_rw_64k``, ``prp2_page``, ``dword_offsets``
+   * - read mover (H2D)
+     - every test with writes, ``data_errors``
+   * - write mover (D2H)
+     - every test with reads, ``d2h_interleave``, ``cpl_after_last_beat``
+   * - completions, status substitution, CQ-full parking
+     - every test, ``data_errors``, ``cq_full``
+   * - plain MSI-X
+     - every test counts one message per acknowledged CQE; ``msix_mask``
+   * - bus master gating
+     - ``bme_clear``
+   * - shutdown
+     - ``shutdown_idle``
+   * - D2H bytes past the length, D2H to a closed tag, completion for a free tag, CQE and MSI-X
+       write errors
+     - not yet covered
+
+.. list-table:: Later features
+   :header-rows: 1
+   :widths: 35 65
+
+   * - feature
+     - tests
+   * - PRP lists
+     - not yet covered (``parser_checks`` checks that list transfers are reported)
+   * - weighted round robin with urgent class
+     - not yet covered
+   * - interrupt coalescing
+     - not yet covered
+   * - disable under traffic
+     - not yet covered
+   * - SR-IOV traffic
+     - not yet covered
+   * - functional coverage
+     - not yet covered
+   * - formal proofs
+     - not yet covered
+   * - mutation runs
+     - not yet covered

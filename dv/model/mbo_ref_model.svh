@@ -1,0 +1,453 @@
+// Queue and PRP reference model
+
+class mbo_ref_cmd;
+  int fn;
+  int sqid;
+  int cqid;
+  bit admin;
+  int unsigned index;
+  int unsigned slot;
+  bit [15:0] cid;
+  bit [SQE_W-1:0] sqe;
+  bit [7:0] opcode;
+  bit [7:0] check;
+  mbo_dir_e dir;
+  int unsigned length;
+  longint unsigned prp1;
+  longint unsigned prp2;
+  int unsigned page;
+  int unsigned first_bytes;
+
+  // Data expectations
+  byte unsigned h2d_data[];
+  bit [31:0] d2h_nsid;
+  bit [63:0] d2h_slba;
+  bit written[];
+  int unsigned written_count;
+  int pending_writes;
+  int pending_reads;
+  bit read_error;
+  bit write_error;
+  int unsigned read_fail_at;
+  longint unsigned frames[$];
+
+  // Completion
+  bit status_known;
+  bit [14:0] status;
+  bit [31:0] dw0;
+  bit [31:0] dw1;
+  int tag = -1;
+  int forced_status = -1;
+  int dispatches;
+  int reports;
+  int data_reports;
+  bit h2d_checked;
+  int cqes;
+  bit consumed;
+  bit fetched;
+  bit lost;
+  bit [63:0] submit_cycle;
+
+  function string name();
+    return $sformatf("fn %0d SQ %0d CID %h (opcode %h)", fn, sqid, cid, opcode);
+  endfunction
+endclass
+
+class mbo_ref_sq;
+  int fn;
+  int qid;
+  longint unsigned base;
+  int unsigned size;
+  int cqid;
+  int unsigned host_tail;
+  int unsigned db_tail;
+  int unsigned fetch_low;
+  bit failed;
+  bit [63:0] failed_cycle;
+  mbo_ref_cmd by_index[int unsigned];
+  bit fetched[int unsigned];
+  int unsigned fetch_reads;
+  int unsigned dispatch_order[$];
+endclass
+
+class mbo_ref_cq;
+  int fn;
+  int qid;
+  longint unsigned base;
+  int unsigned size;
+  int vector;
+  bit ien;
+  int unsigned tail;
+  bit phase = 1;
+  int unsigned db_head;
+  int unsigned host_head;
+  bit host_phase = 1;
+  int unsigned posted;
+  mbo_ref_cmd post_order[$];
+endclass
+
+class mbo_ref_error_range;
+  longint unsigned lo;
+  longint unsigned hi;
+  bit on_write;
+endclass
+
+class mbo_ref_expect;
+  bit [7:0] code;
+  int fn;
+  int qid = -1;
+  longint info = -1;
+  int min_count = 1;
+  int max_count = 1;
+  int seen;
+  bit tagless = 1;
+endclass
+
+class mbo_ref_model;
+  int unsigned queues_per_func = TB_QUEUES_PER_FUNC;
+
+  // Tables loaded by firmware
+  mbo_opcode_ent_t io_table[256];
+  mbo_opcode_ent_t admin_table[256];
+  mbo_ns_ent_t ns_table[TB_FUNCS][NS_PER_FUNC];
+  bit [3:0] mps[TB_FUNCS];
+
+  // Queues and commands
+  mbo_ref_sq sqs[int];
+  mbo_ref_cq cqs[int];
+  mbo_ref_cmd cmds[string];
+  mbo_ref_cmd history[$];
+  mbo_ref_error_range error_ranges[$];
+  mbo_ref_expect expects[$];
+
+  // MSI-X table as programmed
+  longint unsigned msix_addr[int];
+  bit [31:0] msix_data[int];
+  int msix_vector_at[longint unsigned];
+
+  function new();
+    foreach (io_table[i]) io_table[i] = '0;
+    foreach (admin_table[i]) admin_table[i] = '0;
+    foreach (ns_table[f, n]) ns_table[f][n] = '0;
+    foreach (mps[f]) mps[f] = 0;
+  endfunction
+
+  // Table content the firmware model loads
+  function void set_opcode(bit admin, bit [7:0] opcode, mbo_dir_e dir, mbo_len_rule_e rule,
+                           int unsigned fixed_dwords = 0);
+    mbo_opcode_ent_t entry = '0;
+    entry.supported = 1;
+    entry.dir = dir;
+    entry.len_rule = rule;
+    entry.fixed_dwords = 22'(fixed_dwords);
+    if (admin) admin_table[opcode] = entry;
+    else io_table[opcode] = entry;
+  endfunction
+
+  function void load_standard_tables();
+    set_opcode(0, 8'h00, DIR_NONE, LEN_NONE);
+    set_opcode(0, 8'h01, DIR_H2D, LEN_BLOCKS);
+    set_opcode(0, 8'h02, DIR_D2H, LEN_BLOCKS);
+    set_opcode(1, 8'h00, DIR_NONE, LEN_NONE);
+    set_opcode(1, 8'h01, DIR_NONE, LEN_NONE);
+    set_opcode(1, 8'h04, DIR_NONE, LEN_NONE);
+    set_opcode(1, 8'h05, DIR_NONE, LEN_NONE);
+    set_opcode(1, 8'h06, DIR_D2H, LEN_FIXED, 1024);
+    set_opcode(1, 8'h09, DIR_NONE, LEN_NONE);
+    set_opcode(1, 8'h0A, DIR_NONE, LEN_NONE);
+    set_opcode(1, 8'hC1, DIR_H2D, LEN_DWORDS);
+    set_opcode(1, 8'hC2, DIR_D2H, LEN_DWORDS);
+    for (int f = 0; f < TB_FUNCS; f++) begin
+      ns_table[f][0] = 3'b001;
+      ns_table[f][1] = 3'b111;
+    end
+  endfunction
+
+  function int gq(int fn, int qid);
+    return fn * int'(queues_per_func) + qid;
+  endfunction
+
+  function string key(int fn, int sqid, bit [15:0] cid);
+    return $sformatf("%0d.%0d.%0h", fn, sqid, cid);
+  endfunction
+
+  function int unsigned page_size(int fn);
+    return 32'd4096 << mps[fn];
+  endfunction
+
+  // Queue creation
+  function mbo_ref_cq add_cq(int fn, int qid, longint unsigned base, int unsigned size,
+                             int vector, bit ien);
+    mbo_ref_cq cq = new;
+    cq.fn = fn;
+    cq.qid = qid;
+    cq.base = base;
+    cq.size = size;
+    cq.vector = vector;
+    cq.ien = ien;
+    cqs[gq(fn, qid)] = cq;
+    return cq;
+  endfunction
+
+  function mbo_ref_sq add_sq(int fn, int qid, longint unsigned base, int unsigned size, int cqid);
+    mbo_ref_sq sq = new;
+    sq.fn = fn;
+    sq.qid = qid;
+    sq.base = base;
+    sq.size = size;
+    sq.cqid = cqid;
+    sqs[gq(fn, qid)] = sq;
+    return sq;
+  endfunction
+
+  function void delete_sq(int fn, int qid);
+    sqs.delete(gq(fn, qid));
+  endfunction
+
+  function void delete_cq(int fn, int qid);
+    cqs.delete(gq(fn, qid));
+  endfunction
+
+  // Queue lookup by host address
+  function mbo_ref_sq sq_at(longint unsigned addr);
+    foreach (sqs[i])
+      if (addr >= sqs[i].base && addr < sqs[i].base + 64'(64 * sqs[i].size)) return sqs[i];
+    return null;
+  endfunction
+
+  function mbo_ref_cq cq_at(longint unsigned addr);
+    foreach (cqs[i])
+      if (addr >= cqs[i].base && addr < cqs[i].base + 64'(16 * cqs[i].size)) return cqs[i];
+    return null;
+  endfunction
+
+  // Parser checks, first failing one decides
+  function bit [7:0] parse_check(int fn, bit admin, bit [SQE_W-1:0] sqe,
+                                 output int unsigned length);
+    bit [7:0] opcode = sqe[7:0];
+    mbo_opcode_ent_t entry = admin ? admin_table[opcode] : io_table[opcode];
+    bit [31:0] dw0 = sqe[31:0];
+    bit [31:0] nsid = sqe[63:32];
+    bit [63:0] prp1 = sqe[255:192];
+    bit [63:0] prp2 = sqe[319:256];
+    bit [31:0] cdw10 = sqe[351:320];
+    bit [31:0] cdw12 = sqe[415:384];
+    longint unsigned bytes = 0;
+    longint unsigned page = 64'(page_size(fn));
+    longint unsigned pages;
+
+    length = 0;
+    if (!entry.supported || entry.dir == DIR_BIDI) return ERR_CMD_OPCODE;
+    if (dw0[9:8] != 0 || dw0[15:14] != 0) return ERR_CMD_FIELD;
+    if (entry.len_rule == LEN_BLOCKS) begin
+      if (nsid < 1 || nsid > 16) return ERR_CMD_NAMESPACE;
+      if (!ns_table[fn][nsid-1].valid) return ERR_CMD_NAMESPACE;
+    end
+    case (entry.len_rule)
+      LEN_BLOCKS: begin
+        mbo_ns_ent_t ns = ns_table[fn][nsid-1];
+        bytes = (64'(cdw12[15:0]) + 1) << (9 + int'(ns.lbads));
+      end
+      LEN_FIXED: bytes = 64'(entry.fixed_dwords) * 4;
+      LEN_DWORDS: bytes = (64'(cdw10) + 1) * 4;
+      default: bytes = 0;
+    endcase
+    if (entry.dir == DIR_NONE) bytes = 0;
+    if (bytes > 64'(MAX_XFER_BYTES)) return ERR_CMD_LENGTH;
+    length = int'(bytes);
+    if (prp1[1:0] != 0) return ERR_CMD_PRP_OFFSET;
+    pages = (prp1 % page + bytes + page - 1) / page;
+    if (pages == 2 && prp2 % page != 0) return ERR_CMD_PRP_OFFSET;
+    if (pages > 2 && prp2[2:0] != 0) return ERR_CMD_PRP_OFFSET;
+    if (pages > 2) return ERR_CMD_LIST;
+    return ERR_NONE;
+  endfunction
+
+  // Suggested status for a reported command
+  function bit [14:0] reported_status(bit [7:0] code);
+    case (code)
+      ERR_CMD_OPCODE: return 15'h0001;
+      ERR_CMD_FIELD, ERR_CMD_LENGTH, ERR_CMD_LIST: return 15'h0002;
+      ERR_CMD_NAMESPACE: return 15'h000B;
+      ERR_CMD_PRP_OFFSET: return 15'h0013;
+      ERR_CMD_SQ_DELETING: return 15'h0008;
+      default: return 15'h0006;
+    endcase
+  endfunction
+
+  // Build the record of a command the host is about to submit
+  function mbo_ref_cmd new_cmd(mbo_ref_sq sq, bit [SQE_W-1:0] sqe);
+    mbo_ref_cmd c = new;
+    mbo_opcode_ent_t entry;
+    c.fn = sq.fn;
+    c.sqid = sq.qid;
+    c.cqid = sq.cqid;
+    c.admin = sq.qid == 0;
+    c.sqe = sqe;
+    c.cid = sqe[31:16];
+    c.opcode = sqe[7:0];
+    c.check = parse_check(c.fn, c.admin, sqe, c.length);
+    entry = c.admin ? admin_table[c.opcode] : io_table[c.opcode];
+    c.dir = c.check == ERR_NONE && c.length != 0 ? mbo_dir_e'(entry.dir) : DIR_NONE;
+    if (c.check != ERR_NONE) c.length = 0;
+    c.prp1 = sqe[255:192];
+    c.prp2 = sqe[319:256];
+    c.page = page_size(c.fn);
+    c.first_bytes = c.page - int'(c.prp1 % 64'(c.page));
+    c.written = new[c.length];
+
+    // D2H content key, as the data source uses it
+    if (c.admin) begin
+      c.d2h_nsid = 0;
+      c.d2h_slba = c.opcode == 8'h06 ? {56'd0, sqe[327:320]} : {32'd0, sqe[415:384]};
+    end else begin
+      c.d2h_nsid = sqe[63:32];
+      c.d2h_slba = sqe[383:320];
+    end
+    if (c.check != ERR_NONE) begin
+      c.status_known = 1;
+      c.status = reported_status(c.check);
+    end
+    return c;
+  endfunction
+
+  function void register(mbo_ref_cmd c);
+    cmds[key(c.fn, c.sqid, c.cid)] = c;
+    history.push_back(c);
+  endfunction
+
+  function mbo_ref_cmd find(int fn, int sqid, bit [15:0] cid);
+    string k = key(fn, sqid, cid);
+    if (!cmds.exists(k)) return null;
+    return cmds[k];
+  endfunction
+
+  // Entries of a failed SQ that were never fetched stay in host memory
+  function bit abandoned(mbo_ref_cmd c);
+    int g = gq(c.fn, c.sqid);
+    return c.lost || (!c.fetched && sqs.exists(g) && sqs[g].failed);
+  endfunction
+
+  function void retire(mbo_ref_cmd c);
+    cmds.delete(key(c.fn, c.sqid, c.cid));
+  endfunction
+
+  // Stream byte to host address
+  function longint unsigned host_addr(mbo_ref_cmd c, int unsigned s);
+    if (s < c.first_bytes) return c.prp1 + 64'(s);
+    return c.prp2 + 64'(s - c.first_bytes);
+  endfunction
+
+  // Host address to stream byte, -1 outside the command
+  function longint stream_offset(mbo_ref_cmd c, longint unsigned addr);
+    longint unsigned first = c.first_bytes < c.length ? 64'(c.first_bytes) : 64'(c.length);
+    if (addr >= c.prp1 && addr < c.prp1 + first) return longint'(addr - c.prp1);
+    if (c.length > c.first_bytes && addr >= c.prp2 &&
+        addr < c.prp2 + 64'(c.length - c.first_bytes))
+      return longint'(addr - c.prp2) + longint'(c.first_bytes);
+    return -1;
+  endfunction
+
+  // A data read may cover only the 32-byte lines of the command's bytes
+  function bit read_allowed(mbo_ref_cmd c, longint unsigned lo, longint unsigned hi);
+    longint unsigned first = c.first_bytes < c.length ? 64'(c.first_bytes) : 64'(c.length);
+    longint unsigned seg_lo = c.prp1 & ~64'h1F;
+    longint unsigned seg_hi = (c.prp1 + first + 31) & ~64'h1F;
+    if (lo >= seg_lo && hi <= seg_hi) return 1;
+    if (c.length > c.first_bytes) begin
+      seg_lo = c.prp2;
+      seg_hi = (c.prp2 + 64'(c.length - c.first_bytes) + 31) & ~64'h1F;
+      if (lo >= seg_lo && hi <= seg_hi) return 1;
+    end
+    return 0;
+  endfunction
+
+  function byte unsigned d2h_byte(mbo_ref_cmd c, int unsigned s);
+    return mbo_d2h_byte(c.d2h_nsid, c.d2h_slba, s);
+  endfunction
+
+  // Injected host errors
+  function void add_error(longint unsigned lo, longint unsigned hi, bit on_write);
+    mbo_ref_error_range range = new;
+    range.lo = lo;
+    range.hi = hi;
+    range.on_write = on_write;
+    error_ranges.push_back(range);
+  endfunction
+
+  function bit range_fails(longint unsigned lo, longint unsigned hi, bit on_write);
+    foreach (error_ranges[i])
+      if (error_ranges[i].on_write == on_write && lo < error_ranges[i].hi &&
+          hi > error_ranges[i].lo)
+        return 1;
+    return 0;
+  endfunction
+
+  // Data errors follow from the injected ranges and the 512-byte chunks of the transfer
+  function void predict_data_errors(mbo_ref_cmd c);
+    int unsigned s = 0;
+    c.read_error = 0;
+    c.write_error = 0;
+    c.read_fail_at = c.length;
+    while (s < c.length) begin
+      longint unsigned addr = host_addr(c, s);
+      int unsigned seg_left = s < c.first_bytes ? c.first_bytes - s : c.length - s;
+      int unsigned span = 512 - int'(addr % 512);
+      if (span > seg_left) span = seg_left;
+      if (span > c.length - s) span = c.length - s;
+      if (c.dir == DIR_H2D && !c.read_error &&
+          range_fails(addr & ~64'h1F, (addr + 64'(span) + 31) & ~64'h1F, 0)) begin
+        c.read_error = 1;
+        c.read_fail_at = s;
+      end
+      if (c.dir == DIR_D2H && range_fails(addr, addr + 64'(span), 1)) c.write_error = 1;
+      s += span;
+    end
+  endfunction
+
+  // CQE status after the data-error substitution
+  function bit [14:0] expected_status(mbo_ref_cmd c);
+    if (c.check != ERR_NONE) return reported_status(c.check);
+    if (c.status != 0) return c.status;
+    if (c.read_error || c.write_error) return STATUS_DATA_XFER_ERROR;
+    return 0;
+  endfunction
+
+  // SQ head in a CQE lies past the command's entry and not past the rung tail
+  function bit head_ok(mbo_ref_sq sq, mbo_ref_cmd c, int unsigned head);
+    int unsigned after = (c.slot + 1) % sq.size;
+    int unsigned to_head = (head + sq.size - after) % sq.size;
+    int unsigned to_tail = (sq.db_tail % sq.size + sq.size - after) % sq.size;
+    if (head >= sq.size) return 0;
+    return to_head <= to_tail;
+  endfunction
+
+  // Records that must appear on the error stream
+  function mbo_ref_expect expect_record(bit [7:0] code, int fn, int qid = -1, longint info = -1,
+                                        int min_count = 1, int max_count = 1);
+    mbo_ref_expect e = new;
+    e.code = code;
+    e.fn = fn;
+    e.qid = qid;
+    e.info = info;
+    e.min_count = min_count;
+    e.max_count = max_count;
+    expects.push_back(e);
+    return e;
+  endfunction
+
+  function bit record_matches(mbo_ref_expect e, mbo_err_rec_t r);
+    if (r.code != e.code || int'(r.fn) != e.fn) return 0;
+    if (e.qid >= 0 && int'(r.qid) != e.qid) return 0;
+    if (e.info >= 0 && longint'(r.info) != e.info) return 0;
+    return 1;
+  endfunction
+
+  // MSI-X vectors as the host programs them
+  function void set_msix(int fn, int vector, longint unsigned addr, bit [31:0] data);
+    int v = gq(fn, vector);
+    msix_addr[v] = addr;
+    msix_data[v] = data;
+    msix_vector_at[addr] = v;
+  endfunction
+endclass

@@ -1,0 +1,628 @@
+// Scoreboard of host accesses, streams and completions
+
+typedef class mbo_scoreboard;
+
+class mbo_sb_write;
+  mbo_ref_cmd cmd;
+  mbo_ref_cq cq;
+  bit is_cqe;
+endclass
+
+class mbo_sb_be_observer extends mbo_be_observer;
+  mbo_scoreboard sb;
+
+  function new(mbo_scoreboard sb);
+    this.sb = sb;
+  endfunction
+
+  virtual function void command(mbo_cmd_t c);
+    sb.on_command(c);
+  endfunction
+
+  virtual function void h2d_done(mbo_cmd_t c, byte unsigned data[], bit error_flag);
+    sb.on_h2d(c, data, error_flag);
+  endfunction
+
+  virtual function void status_for(mbo_cmd_t c, ref bit [14:0] status, ref bit [31:0] dw0,
+                                   ref bit [31:0] dw1);
+    sb.on_status(c, status, dw0, dw1);
+  endfunction
+
+  virtual function void completion_sent(mbo_cpl_req_t request);
+    sb.on_completion(request);
+  endfunction
+endclass
+
+class mbo_scoreboard extends mbo_mem_observer;
+  mbo_env env;
+  mbo_ref_model model;
+  mbo_sb_be_observer be_observer;
+
+  // Knobs
+  int unsigned status_pct = 0;
+  bit strict_msix = 1;
+  bit check_bme = 1;
+  bit [63:0] bme_grace_until;
+
+  // Ownership and ordering state
+  mbo_ref_cmd tag_owner[int];
+  mbo_ref_cmd frame_owner[longint unsigned];
+  mbo_ref_cmd read_fifo[64][$];
+  mbo_sb_write write_fifo[64][$];
+  int msix_credit[int];
+  int msix_messages[int];
+  int acked_cqes[int];
+  mbo_ref_cmd arrivals[int][$];
+  int unsigned err_seen;
+  int unsigned mbx_seen;
+  int unsigned vendor_seen;
+  mbo_err_rec_t other_records[$];
+
+  // Statistics
+  longint unsigned data_reads;
+  longint unsigned data_writes;
+  longint unsigned fetch_reads;
+  longint unsigned cqe_writes;
+  longint unsigned full_bursts;
+
+  function new(mbo_env env, mbo_ref_model model);
+    this.env = env;
+    this.model = model;
+    be_observer = new(this);
+    env.be.add_observer(be_observer);
+    env.mem.add_observer(this);
+  endfunction
+
+  function void fail(string msg);
+    env.fail({"scoreboard: ", msg});
+  endfunction
+
+  // Data frames of a command
+  function void own_frames(mbo_ref_cmd c);
+    foreach (c.frames[i]) begin
+      if (frame_owner.exists(c.frames[i]))
+        fail($sformatf("frame %h given to two commands", c.frames[i]));
+      frame_owner[c.frames[i]] = c;
+    end
+  endfunction
+
+  function void release_frames(mbo_ref_cmd c);
+    foreach (c.frames[i]) frame_owner.delete(c.frames[i]);
+  endfunction
+
+  function mbo_ref_cmd cmd_at(longint unsigned addr, int unsigned page);
+    longint unsigned frame = addr & ~(64'(page) - 1);
+    if (!frame_owner.exists(frame)) return null;
+    return frame_owner[frame];
+  endfunction
+
+  function bit bme_blocked(bit [FN_W-1:0] fn);
+    return check_bme && !env.bus_master_en[fn] && env.cycle > bme_grace_until;
+  endfunction
+
+  // Host reads
+  virtual function void access(mbo_mem_access a);
+    if (bme_blocked(a.fn))
+      fail($sformatf("host %s id %0d at %h while bus mastering is off", a.is_write ? "write" :
+                     "read", a.id, a.addr));
+    if (a.is_write) write_access(a);
+    else read_access(a);
+  endfunction
+
+  function void read_access(mbo_mem_access a);
+    longint unsigned lo = a.addr;
+    longint unsigned hi = a.addr + 64'(a.len);
+    if (int'(a.id) < ID_RD_NUM) begin
+      mbo_ref_cmd c = cmd_at(lo, model.page_size(int'(a.fn)));
+      data_reads++;
+      if (c == null || c.dir != DIR_H2D || c.check != ERR_NONE || !c.fetched) begin
+        fail($sformatf("data read id %0d at %h, %0d bytes, belongs to no H2D command", a.id, lo,
+                       a.len));
+      end else if (!model.read_allowed(c, lo, hi)) begin
+        fail($sformatf("%s: data read at %h, %0d bytes, outside its PRP pages", c.name(), lo,
+                       a.len));
+      end else if (int'(a.fn) != c.fn) begin
+        fail($sformatf("%s: data read carries function %0d", c.name(), a.fn));
+      end
+      if (c != null) c.pending_reads++;
+      read_fifo[a.id].push_back(c);
+    end else if (int'(a.id) < ID_WALK_BASE) begin
+      fetch_access(a);
+    end else begin
+      fail($sformatf("PRP list read id %0d at %h, but no command uses a list", a.id, lo));
+    end
+  endfunction
+
+  virtual function void read_done(mbo_mem_access a);
+    if (int'(a.id) < ID_RD_NUM && read_fifo[a.id].size() != 0) begin
+      mbo_ref_cmd c = read_fifo[a.id].pop_front();
+      if (c != null) c.pending_reads--;
+    end
+  endfunction
+
+  // Fetch reads claim posted entries exactly once
+  function void fetch_access(mbo_mem_access a);
+    mbo_ref_sq sq = model.sq_at(a.addr);
+    int unsigned slot;
+    int unsigned count;
+    fetch_reads++;
+    if (sq == null) begin
+      fail($sformatf("fetch read at %h outside every SQ", a.addr));
+      return;
+    end
+    slot = int'((a.addr - sq.base) / 64);
+    count = a.len / 64;
+    sq.fetch_reads++;
+    if (a.addr % 64 != 0 || a.len % 64 != 0 || count == 0 || count > FETCH_MAX_ENTRIES)
+      fail($sformatf("SQ %0d fetch at %h of %0d bytes is not whole entries", sq.qid, a.addr,
+                     a.len));
+    if (slot + count > sq.size)
+      fail($sformatf("SQ %0d fetch of %0d entries from slot %0d passes the ring end", sq.qid,
+                     count, slot));
+    if ((a.addr & 64'hFFF) + 64'(a.len) > 64'h1000)
+      fail($sformatf("SQ %0d fetch at %h crosses 4 KiB", sq.qid, a.addr));
+    if (int'(a.fn) != sq.fn) fail($sformatf("SQ %0d fetch carries function %0d", sq.qid, a.fn));
+    if (sq.failed && env.cycle > sq.failed_cycle + 64'(2 * env.mem.latency + 500))
+      fail($sformatf("SQ %0d fetched at slot %0d after a fetch error", sq.qid, slot));
+    for (int unsigned k = 0; k < count && slot + k < sq.size; k++) begin
+      int unsigned s = slot + k;
+      mbo_ref_cmd c = null;
+      bit [SQE_W-1:0] fetched;
+      for (int unsigned i = sq.fetch_low; i < sq.db_tail; i++) begin
+        if (i % sq.size == s && !sq.fetched.exists(i)) begin
+          c = sq.by_index[i];
+          break;
+        end
+      end
+      if (c == null) begin
+        fail($sformatf("SQ %0d slot %0d fetched but not posted (rung tail %0d)", sq.qid, s,
+                       sq.db_tail % sq.size));
+        continue;
+      end
+      sq.fetched[c.index] = 1;
+      c.fetched = 1;
+      while (sq.fetched.exists(sq.fetch_low)) sq.fetch_low++;
+      for (int b = 0; b < 64; b++) fetched[8*b+:8] = a.data[64*k+b];
+      if (fetched != c.sqe) fail($sformatf("%s: fetched entry differs from the host's", c.name()));
+      if (a.resp != RESP_OKAY) c.lost = 1;
+    end
+    if (a.resp != RESP_OKAY) begin
+      sq.failed = 1;
+      sq.failed_cycle = env.cycle;
+      void'(model.expect_record(ERR_FETCH_READ, sq.fn, sq.qid));
+      env.note($sformatf("scoreboard: SQ %0d fetch at %h failed, %0d entries lost", sq.qid,
+                         a.addr, count));
+    end
+  endfunction
+
+  // Host writes
+  function void write_access(mbo_mem_access a);
+    mbo_sb_write w = new;
+    if (int'(a.id) < ID_WR_NUM) data_write(a, w);
+    else if (int'(a.id) < ID_INTR_BASE) cqe_write(a, w);
+    else msix_write(a);
+    if (int'(a.id) < ID_INTR_BASE) write_fifo[a.id].push_back(w);
+  endfunction
+
+  function void data_write(mbo_mem_access a, mbo_sb_write w);
+    mbo_ref_cmd c = null;
+    int unsigned strobed = 0;
+    int unsigned wrong = 0;
+    data_writes++;
+    if (a.len == 512) full_bursts++;
+    foreach (a.strb[i]) begin
+      longint unsigned addr = a.base + 64'(i);
+      mbo_ref_cmd owner;
+      longint s;
+      if (!a.strb[i]) continue;
+      strobed++;
+      owner = cmd_at(addr, model.page_size(int'(a.fn)));
+      if (c == null) c = owner;
+      if (owner == null || owner != c || owner.dir != DIR_D2H || !owner.fetched) begin
+        fail($sformatf("data write id %0d byte at %h belongs to no D2H command of the burst",
+                       a.id, addr));
+        c = null;
+        break;
+      end
+      s = model.stream_offset(c, addr);
+      if (s < 0) begin
+        fail($sformatf("%s: data write at %h outside its PRP bytes", c.name(), addr));
+        continue;
+      end
+      if (a.data[i] != model.d2h_byte(c, int'(s))) wrong++;
+      if (!c.written[s]) begin
+        c.written[s] = 1;
+        c.written_count++;
+      end
+    end
+    if (strobed == 0) fail($sformatf("data write id %0d at %h strobes no byte", a.id, a.addr));
+    if (c != null) begin
+      if (wrong != 0)
+        fail($sformatf("%s: %0d bytes of the write at %h differ from the D2H data", c.name(),
+                       wrong, a.addr));
+      if (int'(a.fn) != c.fn) fail($sformatf("%s: write carries function %0d", c.name(), a.fn));
+      if (c.cqes != 0) fail($sformatf("%s: data written after its CQE", c.name()));
+      c.pending_writes++;
+    end
+    w.cmd = c;
+  endfunction
+
+  function bit [31:0] dword_of(mbo_mem_access a, int unsigned offset);
+    return {a.data[offset+3], a.data[offset+2], a.data[offset+1], a.data[offset]};
+  endfunction
+
+  // CQE content, slot and order
+  function void cqe_write(mbo_mem_access a, mbo_sb_write w);
+    mbo_ref_cq cq = model.cq_at(a.addr);
+    int unsigned offset = int'(a.addr - a.base);
+    int unsigned strobed = 0;
+    bit [31:0] dw[4];
+    int unsigned slot;
+    mbo_ref_cmd c;
+    mbo_ref_sq sq;
+    bit [14:0] status;
+    cqe_writes++;
+    w.is_cqe = 1;
+    if (cq == null) begin
+      fail($sformatf("CQE write id %0d at %h outside every CQ", a.id, a.addr));
+      return;
+    end
+    w.cq = cq;
+    foreach (a.strb[i]) if (a.strb[i]) strobed++;
+    if (a.addr % 16 != 0 || a.len != 32 || strobed != 16 || !a.strb[offset] ||
+        !a.strb[offset+15])
+      fail($sformatf("CQ %0d CQE write at %h is not one 16-byte entry (%0d bytes strobed)",
+                     cq.qid, a.addr, strobed));
+    for (int i = 0; i < 4; i++) dw[i] = dword_of(a, offset + 4 * i);
+    slot = int'((a.addr - cq.base) / 16);
+    if (slot != cq.tail)
+      fail($sformatf("CQ %0d CQE in slot %0d, expected slot %0d", cq.qid, slot, cq.tail));
+    if (dw[3][16] != cq.phase)
+      fail($sformatf("CQ %0d slot %0d phase %0d, expected %0d", cq.qid, slot, dw[3][16],
+                     cq.phase));
+    if ((cq.tail + cq.size - cq.db_head % cq.size) % cq.size >= cq.size - 1)
+      fail($sformatf("CQ %0d CQE written into a full ring (tail %0d, head %0d)", cq.qid, cq.tail,
+                     cq.db_head % cq.size));
+    if (int'(a.fn) != cq.fn) fail($sformatf("CQ %0d CQE carries function %0d", cq.qid, a.fn));
+    cq.tail = (cq.tail + 1) % cq.size;
+    if (cq.tail == 0) cq.phase = !cq.phase;
+    cq.posted++;
+
+    c = model.find(cq.fn, int'(dw[2][31:16]), dw[3][15:0]);
+    if (c == null || c.cqes != 0 || c.lost) begin
+      fail($sformatf("CQ %0d CQE for SQ %0d CID %h matches no outstanding command", cq.qid,
+                     dw[2][31:16], dw[3][15:0]));
+      return;
+    end
+    w.cmd = c;
+    c.cqes++;
+    cq.post_order.push_back(c);
+    if (c.cqid != cq.qid) fail($sformatf("%s: CQE posted to CQ %0d, bound to CQ %0d", c.name(),
+                                        cq.qid, c.cqid));
+    if (!c.status_known) fail($sformatf("%s: CQE before any completion request", c.name()));
+    status = model.expected_status(c);
+    if (dw[3][31:17] != status)
+      fail($sformatf("%s: CQE status %h, expected %h", c.name(), dw[3][31:17], status));
+    if (dw[0] != c.dw0 || dw[1] != c.dw1)
+      fail($sformatf("%s: CQE DW0 %h DW1 %h, expected %h %h", c.name(), dw[0], dw[1], c.dw0,
+                     c.dw1));
+    sq = model.sqs.exists(model.gq(c.fn, c.sqid)) ? model.sqs[model.gq(c.fn, c.sqid)] : null;
+    if (sq != null && !model.head_ok(sq, c, int'(dw[2][15:0])))
+      fail($sformatf("%s: SQ head %0d not past slot %0d or past tail %0d", c.name(), dw[2][15:0],
+                     c.slot, sq.db_tail % sq.size));
+    if (c.pending_writes != 0)
+      fail($sformatf("%s: CQE written with %0d data writes unacknowledged", c.name(),
+                     c.pending_writes));
+    if (c.pending_reads != 0)
+      fail($sformatf("%s: CQE written with %0d data reads outstanding", c.name(),
+                     c.pending_reads));
+    if (c.dir == DIR_D2H && c.written_count != c.length)
+      fail($sformatf("%s: CQE after %0d of %0d data bytes", c.name(), c.written_count,
+                     c.length));
+    if (c.dir == DIR_H2D && !c.h2d_checked)
+      fail($sformatf("%s: CQE before its H2D data reached the back end", c.name()));
+    if (c.tag >= 0) tag_owner.delete(c.tag);
+  endfunction
+
+  // MSI-X messages follow acknowledged CQEs of their vector
+  function void msix_write(mbo_mem_access a);
+    int first = -1;
+    longint unsigned addr;
+    int v;
+    foreach (a.strb[i]) if (a.strb[i] && first < 0) first = i;
+    if (first < 0) begin
+      fail($sformatf("MSI-X write at %h strobes no byte", a.addr));
+      return;
+    end
+    addr = a.base + 64'(first);
+    if (!model.msix_vector_at.exists(addr)) begin
+      fail($sformatf("MSI-X write to %h, which no vector uses", addr));
+      return;
+    end
+    v = model.msix_vector_at[addr];
+    if (dword_of(a, first) != model.msix_data[v])
+      fail($sformatf("MSI-X vector %0d data %h, expected %h", v, dword_of(a, first),
+                     model.msix_data[v]));
+    if (!msix_credit.exists(v) || msix_credit[v] == 0) begin
+      fail($sformatf("MSI-X vector %0d message without an acknowledged CQE", v));
+    end else if (strict_msix) begin
+      msix_credit[v]--;
+    end else begin
+      msix_credit[v] = 0;
+    end
+    msix_messages[v] = msix_messages.exists(v) ? msix_messages[v] + 1 : 1;
+  endfunction
+
+  // Write responses, in AW order per ID
+  function void on_b(bit [HID_W-1:0] id, bit [1:0] resp);
+    mbo_sb_write w;
+    if (int'(id) >= ID_INTR_BASE) return;
+    if (write_fifo[id].size() == 0) begin
+      fail($sformatf("write response id %0d without a write", id));
+      return;
+    end
+    w = write_fifo[id].pop_front();
+    if (w.is_cqe) begin
+      if (w.cq != null && w.cq.ien && env.msix_en[w.cq.fn]) begin
+        int v = model.gq(w.cq.fn, w.cq.vector);
+        msix_credit[v] = msix_credit.exists(v) ? msix_credit[v] + 1 : 1;
+        acked_cqes[v] = acked_cqes.exists(v) ? acked_cqes[v] + 1 : 1;
+      end
+    end else if (w.cmd != null) begin
+      w.cmd.pending_writes--;
+    end
+  endfunction
+
+  // Command stream
+  function void on_command(mbo_cmd_t cmd);
+    mbo_ref_cmd c = model.find(int'(cmd.fn), int'(cmd.qid), cmd.sqe[31:16]);
+    if (c == null || c.admin) begin
+      fail($sformatf("command stream: fn %0d SQ %0d CID %h matches no submitted I/O command",
+                     cmd.fn, cmd.qid, cmd.sqe[31:16]));
+      return;
+    end
+    c.dispatches++;
+    if (c.dispatches > 1) fail($sformatf("%s: dispatched %0d times", c.name(), c.dispatches));
+    if (c.check != ERR_NONE)
+      fail($sformatf("%s: dispatched although it fails check %h", c.name(), c.check));
+    if (c.lost) fail($sformatf("%s: dispatched although its fetch failed", c.name()));
+    if (cmd.sqe != c.sqe) fail($sformatf("%s: dispatched entry differs from the host's", c.name()));
+    if (int'(cmd.length) != c.length)
+      fail($sformatf("%s: length %0d, expected %0d", c.name(), cmd.length, c.length));
+    claim_tag(c, int'(cmd.tag), 0);
+    model.sqs[model.gq(c.fn, c.sqid)].dispatch_order.push_back(c.index);
+  endfunction
+
+  function void claim_tag(mbo_ref_cmd c, int tag, bit admin);
+    int lo = admin ? ADMIN_TAG_BASE + (TB_FUNCS == 1 ? 0 : 2 * c.fn) : 0;
+    int hi = admin ? (TB_FUNCS == 1 ? NUM_TAGS : lo + 2) : IO_TAGS;
+    if (tag < lo || tag >= hi) fail($sformatf("%s: tag %0d outside its pool", c.name(), tag));
+    if (tag_owner.exists(tag))
+      fail($sformatf("%s: tag %0d still owned by %s", c.name(), tag, tag_owner[tag].name()));
+    c.tag = tag;
+    tag_owner[tag] = c;
+  endfunction
+
+  function mbo_ref_cmd by_tag(int tag, string what);
+    if (!tag_owner.exists(tag)) begin
+      fail($sformatf("%s for tag %0d, which no command owns", what, tag));
+      return null;
+    end
+    return tag_owner[tag];
+  endfunction
+
+  // H2D data against the host buffer
+  function void check_h2d(mbo_ref_cmd c, byte unsigned data[], bit error_flag);
+    int unsigned wrong = 0;
+    if (c.dir != DIR_H2D) begin
+      fail($sformatf("%s: H2D data for a command without H2D data", c.name()));
+      return;
+    end
+    if (c.h2d_checked) fail($sformatf("%s: H2D data twice", c.name()));
+    c.h2d_checked = 1;
+    if (data.size() != int'(c.length)) begin
+      fail($sformatf("%s: %0d H2D bytes, expected %0d", c.name(), data.size(), c.length));
+      return;
+    end
+    if (error_flag != c.read_error)
+      fail($sformatf("%s: H2D error flag %0d, expected %0d", c.name(), error_flag, c.read_error));
+    foreach (data[i]) begin
+      byte unsigned expected = i < int'(c.read_fail_at) ? c.h2d_data[i] : 8'h00;
+      if (data[i] != expected) wrong++;
+    end
+    if (wrong != 0) fail($sformatf("%s: %0d of %0d H2D bytes differ", c.name(), wrong, c.length));
+  endfunction
+
+  function void on_h2d(mbo_cmd_t cmd, byte unsigned data[], bit error_flag);
+    mbo_ref_cmd c = by_tag(int'(cmd.tag), "H2D data");
+    if (c != null) check_h2d(c, data, error_flag);
+  endfunction
+
+  // Back end completion content
+  function void on_status(mbo_cmd_t cmd, ref bit [14:0] status, ref bit [31:0] dw0,
+                          ref bit [31:0] dw1);
+    mbo_ref_cmd c = by_tag(int'(cmd.tag), "back end completion");
+    if (c == null) return;
+    if (c.forced_status >= 0) status = 15'(c.forced_status);
+    else if (mbo_chance(status_pct)) status = {7'h02, 8'(32'h80 + $urandom_range(0, 63))};
+    dw0 = $urandom;
+    dw1 = $urandom;
+    c.status = status;
+    c.dw0 = dw0;
+    c.dw1 = dw1;
+    c.status_known = 1;
+  endfunction
+
+  function void on_completion(mbo_cpl_req_t request);
+    mbo_ref_cmd c;
+    if (!tag_owner.exists(int'(request.tag))) return;
+    c = tag_owner[int'(request.tag)];
+    arrivals[model.gq(c.fn, c.cqid)].push_back(c);
+  endfunction
+
+  // Error stream
+  function void on_record(mbo_err_rec_t r);
+    bit [7:0] code = r.code;
+    mbo_ref_cmd c;
+    case (code)
+      ERR_CMD_OPCODE, ERR_CMD_FIELD, ERR_CMD_NAMESPACE, ERR_CMD_PRP_OFFSET, ERR_CMD_LENGTH,
+      ERR_CMD_SQ_DELETING, ERR_CMD_LIST: begin
+        c = model.find(int'(r.fn), int'(r.qid), r.info[15:0]);
+        if (c == null || c.admin) begin
+          fail($sformatf("record %h for fn %0d SQ %0d CID %h matches no I/O command", code, r.fn,
+                         r.qid, r.info[15:0]));
+          return;
+        end
+        c.reports++;
+        if (!r.tag_valid) fail($sformatf("%s: record %h without a tag", c.name(), code));
+        if (code != c.check) fail($sformatf("%s: reported %h, expected %h", c.name(), code,
+                                            c.check));
+        if (r.info[23:16] != c.opcode)
+          fail($sformatf("%s: record opcode %h", c.name(), r.info[23:16]));
+        if (c.reports > 1) fail($sformatf("%s: reported %0d times", c.name(), c.reports));
+        claim_tag(c, int'(r.tag), 0);
+      end
+      ERR_DATA_READ, ERR_DATA_WRITE: begin
+        c = r.tag_valid ? by_tag(int'(r.tag), "data error record") : null;
+        if (!r.tag_valid) fail($sformatf("record %h without a tag", code));
+        if (c == null) return;
+        c.data_reports++;
+        if (code == ERR_DATA_READ && !c.read_error || code == ERR_DATA_WRITE && !c.write_error)
+          fail($sformatf("%s: unexpected record %h", c.name(), code));
+      end
+      default: other_records.push_back(r);
+    endcase
+  endfunction
+
+  // Mailbox entries and admin H2D data
+  function void on_mailbox(mbo_mbx_t m);
+    mbo_ref_cmd c = model.find(int'(m.fn), 0, m.sqe[31:16]);
+    if (c == null) begin
+      fail($sformatf("mailbox: fn %0d CID %h matches no admin command", m.fn, m.sqe[31:16]));
+      return;
+    end
+    c.dispatches++;
+    if (c.dispatches > 1) fail($sformatf("%s: in the mailbox %0d times", c.name(), c.dispatches));
+    if (m.sqe != c.sqe) fail($sformatf("%s: mailbox entry differs from the host's", c.name()));
+    if (m.check != c.check)
+      fail($sformatf("%s: mailbox check %h, expected %h", c.name(), m.check, c.check));
+    if (c.check == ERR_NONE && int'(m.length) != c.length)
+      fail($sformatf("%s: mailbox length %0d, expected %0d", c.name(), m.length, c.length));
+    if (c.lost) fail($sformatf("%s: in the mailbox although its fetch failed", c.name()));
+    claim_tag(c, int'(m.tag), 1);
+  endfunction
+
+  function void on_vendor(mbo_vendor_rec v);
+    mbo_ref_cmd c = model.find(int'(v.fn), 0, v.cid);
+    if (c == null) begin
+      fail($sformatf("vendor H2D data for CID %h matches no admin command", v.cid));
+      return;
+    end
+    check_h2d(c, v.data, v.error_flag);
+  endfunction
+
+  // Per-cycle monitor of write responses and firmware logs
+  task run();
+    forever begin
+      @(posedge env.vif.clk);
+      #(TB_SAMPLE_PS);
+      if (env.vif.rst_n !== 1'b1) continue;
+      if (env.vif.m_axi_bvalid && env.vif.m_axi_bready) on_b(env.vif.m_axi_bid,
+                                                             env.vif.m_axi_bresp);
+      while (mbx_seen < env.fw.mbx_log.size()) on_mailbox(env.fw.mbx_log[mbx_seen++]);
+      while (err_seen < env.fw.err_log.size()) on_record(env.fw.err_log[err_seen++]);
+      while (vendor_seen < env.fw.vendor_h2d.size()) on_vendor(env.fw.vendor_h2d[vendor_seen++]);
+    end
+  endtask
+
+  function bit msix_balanced();
+    if (!strict_msix) return 1;
+    foreach (acked_cqes[v])
+      if ((msix_messages.exists(v) ? msix_messages[v] : 0) < acked_cqes[v]) return 0;
+    return 1;
+  endfunction
+
+  function int acked(int v);
+    return acked_cqes.exists(v) ? acked_cqes[v] : 0;
+  endfunction
+
+  function int messages(int v);
+    return msix_messages.exists(v) ? msix_messages[v] : 0;
+  endfunction
+
+  function bit writes_settled();
+    foreach (write_fifo[i]) if (write_fifo[i].size() != 0) return 0;
+    return env.mem.reads_outstanding == 0 && env.mem.writes_outstanding == 0;
+  endfunction
+
+  // Records against the expectations, tagless ones may be lost only to the overflow count
+  function void check_records(int unsigned overflow);
+    int unsigned missing = 0;
+    foreach (other_records[i]) begin
+      bit matched = 0;
+      foreach (model.expects[j]) begin
+        if (model.record_matches(model.expects[j], other_records[i]) &&
+            model.expects[j].seen < model.expects[j].max_count) begin
+          model.expects[j].seen++;
+          matched = 1;
+          break;
+        end
+      end
+      if (!matched)
+        fail($sformatf("unexpected record code %h fn %0d qid %0d tag %0d info %h",
+                       other_records[i].code, other_records[i].fn, other_records[i].qid,
+                       other_records[i].tag, other_records[i].info));
+    end
+    foreach (model.expects[j]) begin
+      if (model.expects[j].seen < model.expects[j].min_count) begin
+        missing += model.expects[j].min_count - model.expects[j].seen;
+        env.note($sformatf("scoreboard: record %h fn %0d qid %0d info %0h seen %0d times, %0d expected",
+                           model.expects[j].code, model.expects[j].fn, model.expects[j].qid,
+                           model.expects[j].info, model.expects[j].seen,
+                           model.expects[j].min_count));
+      end
+    end
+    if (missing > overflow)
+      fail($sformatf("%0d expected records missing, overflow count %0d", missing, overflow));
+  endfunction
+
+  // Every command done exactly once
+  function void check_commands();
+    foreach (model.history[k]) begin
+      mbo_ref_cmd c = model.history[k];
+      if (model.abandoned(c)) begin
+        if (c.cqes != 0 || c.dispatches != 0)
+          fail($sformatf("%s: lost entry dispatched or completed", c.name()));
+        continue;
+      end
+      if (c.cqes != 1 || !c.consumed)
+        fail($sformatf("%s: %0d CQEs, consumed %0d", c.name(), c.cqes, c.consumed));
+      if (!c.admin && c.check == ERR_NONE && c.dispatches != 1)
+        fail($sformatf("%s: dispatched %0d times", c.name(), c.dispatches));
+      if (c.admin && c.dispatches != 1)
+        fail($sformatf("%s: in the mailbox %0d times", c.name(), c.dispatches));
+      if (!c.admin && c.check != ERR_NONE && c.reports != 1)
+        fail($sformatf("%s: reported %0d times", c.name(), c.reports));
+      if ((c.read_error || c.write_error) && c.data_reports != 1)
+        fail($sformatf("%s: %0d data error records", c.name(), c.data_reports));
+      if (c.dir == DIR_H2D && !c.h2d_checked)
+        fail($sformatf("%s: H2D data never arrived", c.name()));
+    end
+    foreach (model.sqs[i]) begin
+      mbo_ref_sq sq = model.sqs[i];
+      if (!sq.failed && sq.fetch_low != sq.db_tail)
+        fail($sformatf("SQ %0d: %0d posted entries never fetched", sq.qid,
+                       sq.db_tail - sq.fetch_low));
+    end
+  endfunction
+
+  function void check_msix();
+    if (!strict_msix) return;
+    foreach (acked_cqes[v]) begin
+      int sent = msix_messages.exists(v) ? msix_messages[v] : 0;
+      if (sent != acked_cqes[v])
+        fail($sformatf("vector %0d: %0d MSI-X messages for %0d acknowledged CQEs", v, sent,
+                       acked_cqes[v]));
+    end
+  endfunction
+endclass

@@ -1,0 +1,14 @@
+// Top-level tests
+
+// Helper classes share the file of the class that uses them, and constructors take arguments
+// named after the members they set. Lint does not follow writes to members through handles.
+/* verilator lint_off DECLFILENAME */
+/* verilator lint_off VARHIDDEN */
+/* verilator lint_off UNDRIVEN */
+`include "mbo_ref_model.svh"
+`include "mbo_scoreboard.svh"
+`include "mbo_host_driver.svh"
+`include "mbo_tests.svh"
+/* verilator lint_on UNDRIVEN */
+/* verilator lint_on VARHIDDEN */
+/* verilator lint_on DECLFILENAME */

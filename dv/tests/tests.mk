@@ -1,0 +1,14 @@
+# Top-level tests
+
+ifndef MBO_TESTS_MK
+MBO_TESTS_MK := 1
+
+TOP_TESTS += first_release_rw@1 first_release_rw@2 first_release_rw@3 first_release_rw_64k@1
+TOP_TESTS += prp2_page@1 dword_offsets@1 db_merge@1 db_overrun@1 db_deleted@1 db_drain_race@1
+TOP_TESTS += fetch_wrap_4k@1 fetch_error@1 parser_checks@1 err_burst_slow_fw@1 all_tags@1
+TOP_TESTS += admin_data@1 d2h_interleave@1 cpl_after_last_beat@1 data_errors@1 cq_full@1
+TOP_TESTS += msix_mask@1 bme_clear@1 shutdown_idle@1 enable_fail@1
+
+TOP_TESTS_RANDINIT += first_release_rw@4
+
+endif
