@@ -23,6 +23,7 @@ bind mbo_cmd_parse mbo_cmd_parse_sva #(
     .rd_parse_release_ready    (rd_parse_release_ready),
     .parse_rd_release          (parse_rd_release),
     .cpl_parse_claim_valid     (cpl_parse_claim_valid),
+    .cpl_parse_claim_tag       (cpl_parse_claim_tag),
     .parse_cpl_claim_rsp_valid (parse_cpl_claim_rsp_valid),
     .parse_cpl_claim_rsp       (parse_cpl_claim_rsp),
     .cpl_parse_free_valid      (cpl_parse_free_valid),
@@ -30,9 +31,9 @@ bind mbo_cmd_parse mbo_cmd_parse_sva #(
     .parse_err_valid           (parse_err_valid),
     .err_parse_ready           (err_parse_ready),
     .parse_err_record          (parse_err_record),
-    .tag_state                 (tag_state),
     .alloc_s5                  (valid_s5 && take_s5),
     .alloc_tag_s5              (tag_s5),
+    .alloc_ready_s5            (u_tags.alloc_ready_s5),
     .disp_push                 (valid_s5 && !stage_s5.entry.drop),
     .disp_in_ready             (u_dispatch.disp_in_ready)
 );

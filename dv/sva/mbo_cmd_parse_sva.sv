@@ -25,6 +25,7 @@ module mbo_cmd_parse_sva
     input logic                                    rd_parse_release_ready,
     input mbo_h2d_release_t                        parse_rd_release,
     input logic                                    cpl_parse_claim_valid,
+    input logic               [    TAG_W-1:0]      cpl_parse_claim_tag,
     input logic                                    parse_cpl_claim_rsp_valid,
     input mbo_cpl_claim_rsp_t                      parse_cpl_claim_rsp,
     input logic                                    cpl_parse_free_valid,
@@ -32,9 +33,9 @@ module mbo_cmd_parse_sva
     input logic                                    parse_err_valid,
     input logic                                    err_parse_ready,
     input mbo_err_rec_t                            parse_err_record,
-    input logic               [ NUM_TAGS-1:0][1:0] tag_state,
     input logic                                    alloc_s5,
     input logic               [    TAG_W-1:0]      alloc_tag_s5,
+    input logic                                    alloc_ready_s5,
     input logic                                    disp_push,
     input logic                                    disp_in_ready
 );
@@ -50,9 +51,12 @@ module mbo_cmd_parse_sva
   localparam int ADMIN_PER_FUNC = ADMIN_TAGS / NUM_FUNCS;
   localparam int PENDING_W = 4;
   localparam int PIPELINE_ENTRIES = 5;
+  localparam int CLAIM_LATENCY = 3;
 
-  logic [PENDING_W-1:0] entries_pending;
-  logic [ NUM_TAGS-1:0] registered;
+  logic [PENDING_W-1:0]      entries_pending;
+  logic [ NUM_TAGS-1:0]      registered;
+  logic [ NUM_TAGS-1:0][1:0] tag_state;
+  logic                      claim_expect;
 
   // Handshakes
   mbo_vr_sva #(
@@ -104,6 +108,36 @@ module mbo_cmd_parse_sva
       .ready(err_parse_ready),
       .data (parse_err_record)
   );
+
+  // Model the tag states from the port events
+  // A claim owns the tag if it finds it in BACK, and the later moves of the same cycle win.
+  assign claim_expect = cpl_parse_claim_valid && (cpl_parse_claim_tag < TAG_W'(NUM_TAGS))
+      && (tag_state[cpl_parse_claim_tag] == STATE_BACK);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_state <= '0;
+    end else begin
+      if (alloc_s5) begin
+        tag_state[alloc_tag_s5] <= STATE_FRONT;
+      end
+      if (cmd_valid && cmd_ready) begin
+        tag_state[cmd.tag] <= STATE_BACK;
+      end
+      if (mbx_valid && mbx_ready) begin
+        tag_state[mbx.tag] <= STATE_BACK;
+      end
+      if (parse_err_valid && err_parse_ready && parse_err_record.tag_valid) begin
+        tag_state[parse_err_record.tag] <= STATE_BACK;
+      end
+      if (claim_expect) begin
+        tag_state[cpl_parse_claim_tag] <= STATE_CPL;
+      end
+      if (cpl_parse_free_valid) begin
+        tag_state[cpl_parse_free_tag] <= STATE_FREE;
+      end
+    end
+  end
 
   // Count entries between intake and their done pulse
   always_ff @(posedge clk or negedge rst_n) begin
@@ -177,6 +211,10 @@ module mbo_cmd_parse_sva
     alloc_s5 |-> (alloc_tag_s5 < TAG_W'(NUM_TAGS)) && (tag_state[alloc_tag_s5] == STATE_FREE))
   else $error("allocated tag %0d is not free", alloc_tag_s5);
 
+  a_alloc_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_s5 |-> alloc_ready_s5)
+  else $error("tag allocated from an empty pool");
+
   a_free_from_cpl :
   assert property (@(posedge clk) disable iff (!rst_n)
     cpl_parse_free_valid |-> tag_state[cpl_parse_free_tag] == STATE_CPL)
@@ -184,14 +222,21 @@ module mbo_cmd_parse_sva
 
   a_claim_response :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cpl_parse_claim_valid |-> ##2 parse_cpl_claim_rsp_valid)
-  else $error("claim not answered two cycles later");
+    cpl_parse_claim_valid |-> ##CLAIM_LATENCY parse_cpl_claim_rsp_valid)
+  else $error("claim not answered %0d cycles later", CLAIM_LATENCY);
 
   a_claim_response_asked :
   assert property (@(posedge clk) disable iff (!rst_n) parse_cpl_claim_rsp_valid |-> $past(
-      cpl_parse_claim_valid, 2
+      cpl_parse_claim_valid, CLAIM_LATENCY
   ))
   else $error("claim response without a claim");
+
+  a_claim_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) parse_cpl_claim_rsp_valid |->
+      parse_cpl_claim_rsp.owned == $past(
+      claim_expect, CLAIM_LATENCY
+  ))
+  else $error("claim answer owned %0b does not match the tag state", parse_cpl_claim_rsp.owned);
 
   a_claim_refused_empty :
   assert property (@(posedge clk) disable iff (!rst_n)

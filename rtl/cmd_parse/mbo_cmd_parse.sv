@@ -166,11 +166,6 @@ module mbo_cmd_parse
   logic            [      BACK_SOURCES-1:0]                  back_valid;
   logic            [      BACK_SOURCES-1:0][      TAG_W-1:0] back_tag;
 
-  // Tag states seen only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic            [          NUM_TAGS-1:0][            1:0] tag_state;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   /* verilator lint_off UNUSEDSIGNAL */
   // The PF build ignores the function number.
   function automatic logic [FN_SEL_W-1:0] fn_select(input logic [FN_W-1:0] fn);
@@ -438,8 +433,7 @@ module mbo_cmd_parse
       .entry_done      (parse_arb_entry_done),
       .io_free         (parse_all_io_free),
       .admin_free      (parse_all_admin_free),
-      .fn_idle         (parse_ctrl_fn_idle),
-      .tag_state       (tag_state)
+      .fn_idle         (parse_ctrl_fn_idle)
   );
 
   // Claims and frees are taken every cycle

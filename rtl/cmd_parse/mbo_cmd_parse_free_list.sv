@@ -18,19 +18,38 @@ module mbo_cmd_parse_free_list #(
 );
 
   logic             fresh_left;
+  logic             source_valid;
+  logic             head_load;
   logic             fifo_out_valid;
   logic [WIDTH-1:0] fifo_out_data;
 
   // Hand out never-used values first
   // Counting through unused values replaces a reset sweep of the FIFO RAM.
-  assign fresh_left  = fresh_count != COUNT_W'(DEPTH);
-  assign alloc_ready = fresh_left || fifo_out_valid;
-  assign alloc_value = fresh_left ? WIDTH'(fresh_count) : fifo_out_data;
+  assign fresh_left = fresh_count != COUNT_W'(DEPTH);
+  assign source_valid = fresh_left || fifo_out_valid;
+
+  // Refill the head register when it is empty or taken
+  // Allocation reads only the head register, which keeps the FIFO read mux off the tag path.
+  assign head_load = source_valid && (!alloc_ready || alloc);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_ready <= 1'b0;
+    end else if (head_load || alloc) begin
+      alloc_ready <= head_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_load) begin
+      alloc_value <= fresh_left ? WIDTH'(fresh_count) : fifo_out_data;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fresh_count <= '0;
-    end else if (alloc && fresh_left) begin
+    end else if (head_load && fresh_left) begin
       fresh_count <= fresh_count + 1'b1;
     end
   end
@@ -46,7 +65,7 @@ module mbo_cmd_parse_free_list #(
       .in_ready (free_ready),
       .in_data  (free_value),
       .out_valid(fifo_out_valid),
-      .out_ready(alloc && !fresh_left),
+      .out_ready(head_load && !fresh_left),
       .out_data (fifo_out_data),
       .count    (fifo_count)
   );

@@ -34,8 +34,7 @@ module mbo_cmd_parse_tags
     output mbo_entry_done_t                      entry_done,
     output logic            [    TAG_W-1:0]      io_free,
     output logic            [MAX_FUNCS-1:0][6:0] admin_free,
-    output logic            [MAX_FUNCS-1:0]      fn_idle,
-    output logic            [ NUM_TAGS-1:0][1:0] tag_state
+    output logic            [MAX_FUNCS-1:0]      fn_idle
 );
 
   localparam int IO_TAG_W = $clog2(IO_TAGS);
@@ -45,6 +44,16 @@ module mbo_cmd_parse_tags
   localparam int POOL_SEL_W = (NUM_FUNCS > 1) ? $clog2(NUM_FUNCS) : 1;
   localparam int FN_COUNT_W = $clog2(NUM_TAGS + 1);
   localparam int CMD_ENT_W = $bits(mbo_cmd_ent_t);
+  localparam int MEMBER_W = 5;
+  localparam int GROUP_SIZE = 1 << MEMBER_W;
+  localparam int GROUPS = NUM_TAGS / GROUP_SIZE;
+  localparam int GROUP_W = TAG_W - MEMBER_W;
+
+  // Tag decoded into a group and a member within it
+  typedef struct packed {
+    logic [GROUPS-1:0]     group;
+    logic [GROUP_SIZE-1:0] member;
+  } tag_select_t;
 
   logic                                                    alloc_io_s5;
   logic                                                    alloc_adm_s5;
@@ -64,8 +73,6 @@ module mbo_cmd_parse_tags
   logic         [             FN_W-1:0]                    free_fn_s2;
   logic         [        NUM_FUNCS-1:0][   FN_COUNT_W-1:0] fn_count;
 
-  logic                                                    claim_owned;
-
   // Pool levels seen only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                                    io_ready;
@@ -74,10 +81,43 @@ module mbo_cmd_parse_tags
   logic         [$clog2(IO_TAGS+1)-1:0]                    io_fifo_count;
   logic                                                    io_free_ready;
   logic         [        NUM_FUNCS-1:0]                    admin_free_ready;
+  logic                                                    alloc_ready_s5;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Tag ownership
+  logic         [           GROUPS-1:0][   GROUP_SIZE-1:0] tag_open;
+  logic         [           GROUPS-1:0][   GROUP_SIZE-1:0] tag_out;
+  tag_select_t                                             alloc_select_s6;
+  tag_select_t  [     BACK_SOURCES-1:0]                    back_select_s1;
+  tag_select_t                                             free_select_s1;
+  tag_select_t                                             claim_select_s3;
+
+  // Claim pipeline
   logic                                                    claim_valid_s1;
-  logic                                                    claim_owned_s1;
-  mbo_cmd_ent_t                                            table_rdata_s1;
+  logic         [            TAG_W-1:0]                    claim_tag_s1;
+  logic         [       GROUP_SIZE-1:0]                    claim_member_s1;
+  logic                                                    claim_valid_s2;
+  logic         [            TAG_W-1:0]                    claim_tag_s2;
+  logic         [           GROUPS-1:0]                    claim_group_s2;
+  logic         [           GROUPS-1:0]                    claim_held_s2;
+  logic                                                    claim_hit_s2;
+  logic                                                    claim_owned_s2;
+  mbo_cmd_ent_t                                            table_rdata_s2;
+  logic                                                    claim_owned_s3;
+  logic         [            TAG_W-1:0]                    claim_tag_s3;
+  logic                                                    claim_owned_s4;
+  logic         [            TAG_W-1:0]                    claim_tag_s4;
+
+  function automatic tag_select_t tag_select(input logic valid, input logic [TAG_W-1:0] tag);
+    tag_select_t select;
+    for (int g = 0; g < GROUPS; g++) begin
+      select.group[g] = valid && (tag[TAG_W-1:MEMBER_W] == GROUP_W'(g));
+    end
+    for (int m = 0; m < GROUP_SIZE; m++) begin
+      select.member[m] = tag[MEMBER_W-1:0] == MEMBER_W'(m);
+    end
+    return select;
+  endfunction
 
   // Pool of the allocation
   assign alloc_io_s5  = alloc_valid_s5 && alloc_take_s5 && !alloc_admin_s5;
@@ -134,58 +174,113 @@ module mbo_cmd_parse_tags
     );
   end
 
+  assign alloc_ready_s5 = alloc_admin_s5 ? admin_ready[alloc_pool_s5] : io_ready;
+
   // Tag of the allocation
   assign alloc_admin_local_s5 = admin_local[alloc_pool_s5];
   assign alloc_tag_s5 = alloc_admin_s5
       ? TAG_W'(ADMIN_TAG_BASE) + TAG_W'({alloc_pool_s5, alloc_admin_local_s5})
       : TAG_W'(io_tag);
 
-  // Tag states
-  // Only the claim checks the state, the other moves follow the tag's ownership.
-  assign claim_owned = claim_valid && (tag_state[claim_tag] == TAG_BACK);
-
-  for (genvar t = 0; t < NUM_TAGS; t++) begin : g_tag_state
-    logic       to_front;
-    logic       to_back;
-    logic       to_cpl;
-    logic       to_free;
-    logic [1:0] next_state;
-
-    assign to_front = alloc_valid_s5 && alloc_take_s5 && (alloc_tag_s5 == TAG_W'(t));
-    assign to_cpl   = claim_owned && (claim_tag == TAG_W'(t));
-    assign to_free  = free_valid && (free_tag == TAG_W'(t));
-
-    always_comb begin
-      to_back = 1'b0;
+  // Decode every write port into a register
+  // Each port writes the ownership bits one cycle after its request, from decoded selects so
+  // that no tag compare fans out into the state array.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_select_s6 <= '0;
+      back_select_s1  <= '0;
+      free_select_s1  <= '0;
+      claim_select_s3 <= '0;
+    end else begin
+      alloc_select_s6 <= tag_select(alloc_valid_s5 && alloc_take_s5, alloc_tag_s5);
       for (int s = 0; s < BACK_SOURCES; s++) begin
-        to_back = to_back || (back_valid[s] && (back_tag[s] == TAG_W'(t)));
+        back_select_s1[s] <= tag_select(back_valid[s], back_tag[s]);
       end
+      free_select_s1  <= tag_select(free_valid, free_tag);
+      claim_select_s3 <= tag_select(claim_owned_s2, claim_tag_s2);
     end
+  end
 
-    always_comb begin
-      next_state = tag_state[t];
-      if (to_front) begin
-        next_state = TAG_FRONT;
-      end
-      if (to_back) begin
-        next_state = TAG_BACK;
-      end
-      if (to_cpl) begin
-        next_state = TAG_CPL;
-      end
-      if (to_free) begin
-        next_state = TAG_FREE;
-      end
-    end
+  // Ownership bits
+  // An open tag is allocated and not yet claimed, an out tag is released and not yet freed.
+  // FRONT is open only, BACK is both and CPL is out only, so each bit has one set and one
+  // clear port.
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    for (genvar m = 0; m < GROUP_SIZE; m++) begin : g_member
+      logic open_set;
+      logic open_clear;
+      logic out_set;
+      logic out_clear;
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        tag_state[t] <= TAG_FREE;
-      end else if (to_front || to_back || to_cpl || to_free) begin
-        tag_state[t] <= next_state;
+      assign open_set   = alloc_select_s6.group[g] && alloc_select_s6.member[m];
+      assign open_clear = claim_select_s3.group[g] && claim_select_s3.member[m];
+      assign out_clear  = free_select_s1.group[g] && free_select_s1.member[m];
+
+      always_comb begin
+        out_set = 1'b0;
+        for (int s = 0; s < BACK_SOURCES; s++) begin
+          out_set = out_set || (back_select_s1[s].group[g] && back_select_s1[s].member[m]);
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          tag_open[g][m] <= 1'b0;
+          tag_out[g][m]  <= 1'b0;
+        end else begin
+          if (open_set || open_clear) begin
+            tag_open[g][m] <= !open_clear;
+          end
+          if (out_set || out_clear) begin
+            tag_out[g][m] <= !out_clear;
+          end
+        end
       end
     end
   end
+
+  // Claim S1 read one member of every group
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claim_valid_s1 <= 1'b0;
+      claim_valid_s2 <= 1'b0;
+      claim_owned_s3 <= 1'b0;
+      claim_owned_s4 <= 1'b0;
+    end else begin
+      claim_valid_s1 <= claim_valid;
+      claim_valid_s2 <= claim_valid_s1;
+      claim_owned_s3 <= claim_owned_s2;
+      claim_owned_s4 <= claim_owned_s3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (claim_valid) begin
+      claim_tag_s1    <= claim_tag;
+      claim_member_s1 <= tag_select(1'b1, claim_tag).member;
+    end
+    if (claim_valid_s1) begin
+      claim_tag_s2   <= claim_tag_s1;
+      claim_group_s2 <= tag_select(1'b1, claim_tag_s1).group;
+      for (int g = 0; g < GROUPS; g++) begin
+        claim_held_s2[g] <= |(tag_open[g] & tag_out[g] & claim_member_s1);
+      end
+    end
+    if (claim_valid_s2) begin
+      claim_tag_s3 <= claim_tag_s2;
+    end
+    if (claim_owned_s3) begin
+      claim_tag_s4 <= claim_tag_s3;
+    end
+  end
+
+  // Claim S2 pick the group and own the tag
+  // The S1 read misses the two claims ahead, whose clears are still in flight, so an owned
+  // claim of the same tag among them refuses this one. Ports other than the claim write one
+  // cycle after their request, so the S1 read sees exactly the requests before the claim.
+  assign claim_hit_s2 = (claim_owned_s3 && (claim_tag_s3 == claim_tag_s2))
+      || (claim_owned_s4 && (claim_tag_s4 == claim_tag_s2));
+  assign claim_owned_s2 = claim_valid_s2 && |(claim_held_s2 & claim_group_s2) && !claim_hit_s2;
 
   // Command table
   mbo_ram_1r1w #(
@@ -193,31 +288,27 @@ module mbo_cmd_parse_tags
       .WIDTH(CMD_ENT_W)
   ) u_table (
       .clk  (clk),
-      .re   (claim_valid),
-      .raddr(claim_tag),
-      .rdata(table_rdata_s1),
+      .re   (claim_valid_s1),
+      .raddr(claim_tag_s1),
+      .rdata(table_rdata_s2),
       .we   (alloc_valid_s5 && alloc_take_s5),
       .waddr(alloc_tag_s5),
       .wdata(alloc_entry_s5)
   );
 
-  // Answer claims two cycles later
+  // Answer claims three cycles later
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      claim_valid_s1  <= 1'b0;
-      claim_owned_s1  <= 1'b0;
       claim_rsp_valid <= 1'b0;
     end else begin
-      claim_valid_s1  <= claim_valid;
-      claim_owned_s1  <= claim_owned;
-      claim_rsp_valid <= claim_valid_s1;
+      claim_rsp_valid <= claim_valid_s2;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (claim_valid_s1) begin
-      claim_rsp.owned <= claim_owned_s1;
-      claim_rsp.entry <= claim_owned_s1 ? table_rdata_s1 : '0;
+    if (claim_valid_s2) begin
+      claim_rsp.owned <= claim_owned_s2;
+      claim_rsp.entry <= claim_owned_s2 ? table_rdata_s2 : '0;
     end
   end
 
