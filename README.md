@@ -75,8 +75,41 @@ make lint elab test
 
 ## Measured results
 
-Results are filled in from the make target that measured them.
+Each figure names the make target that measured it. The performance targets of the requirements
+are measured by the top-level tests once PRP lists and full arbitration are built, and are listed
+below as not yet measured.
+
+| result | figure | measured by |
+|---|---|---|
+| top-level tests (first release proof and directed tests) | all pass, see the closing line of the run | `make test` |
+| H2D stream busy with 460-cycle host latency, beat-interleaved reads, 512 B chunks | 99.6% of cycles (seed 1) | `make test` (`unit_tb_mbo_rd_mover`) |
+| round-robin grant bound over ready I/O SQs | 127 grants (PF), 255 (SR-IOV) | `make test` (`unit_sq_arb`) |
+| class shares with weights 8:4:2 in the arbiter alone | 0.571, 0.286, 0.143 | `make test` (`unit_sq_arb`) |
+| synthesized standard cells, PF build | 354,938 cells and 323 macros | `make synth` |
+| worst setup slack before placement, PF build | −2,000 ps at WC, +251 ps at BC | `make synth` |
+
+| requirement target | status |
+|---|---|
+| 128 KiB sequential reads, D2H busy at least 90% | not yet measured (needs PRP lists) |
+| 4 KiB random reads over 128 queues, 3.5 M completions a second | not yet measured |
+| 2 MiB chained-list writes, H2D busy at least 88%, list stalls under 1% | not yet measured (needs PRP lists) |
+| weighted round robin 8:4:2 within 5% over 100,000 commands | not yet measured at the top level |
+
+The design tolerates about 0.5 µs of spread in host read latency beyond 800 ns, because 48 reads of
+512 bytes cover 1.33 µs at full rate. The 90% D2H target assumes a mean back-end service time per
+128 KiB read below about 245 µs, because list commands hold their list slot while the back end
+serves them.
 
 ## Known issues
 
-Known issues are listed here, one line and a reason each.
+| issue | reason |
+|---|---|
+| PRP lists are not supported | A transfer of more than two memory pages is reported with `ERR_CMD_LIST`. The walker's list cache and chain prefetch are not built, and the parser's list path is built but switched off until they are. |
+| Setup timing fails at the slow corner | The first synthesis gives −2,000 ps worst slack before placement, mostly from the parser's tag state, the completion engine's per-tag error flags and CQ list, and the read mover's command pointer. |
+| Weighted round robin is not tested at the top level | The arbiter implements CC.AMS = 1 with the urgent class and its own testbench measures the shares, but no top-level test runs it. |
+| SR-IOV function arbitration is not built | The firmware-weighted round robin across functions and the per-function outstanding limits are missing, and no top-level test runs the SR-IOV build. |
+| Interrupt coalescing is not built | Every acknowledged CQE fires its vector. |
+| Disable under traffic is not built | CC.EN must be cleared only on an idle function. Parked completions of a deleted CQ are not discarded. |
+| Writes split under interleaved D2H packets | The write mover cannot merge a chunk across another tag's packet, so interleaved packets give shorter writes than 512 bytes. |
+| Local record drops are not counted in the overflow count | The register block and the queue context store drop tagless records when their own four-entry FIFOs are full, and count them only internally. |
+| Coverage, formal proofs and mutants are not in CI | These targets come once every feature is built. |
