@@ -85,6 +85,58 @@ covers it. Findings of the protocol models are listed in :doc:`protocol_models`.
      - The walker fetches the first two groups at registration.
      - Not yet written. PRP lists are not built in this release.
 
+Protocol model findings
+-----------------------
+
+The protocol models found these cases while they were written. Each was found by leaving out the
+rule in the fix column, and the shipped rules pass both models (``make model``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - A tag held by the back end across two disables looks current again when the epoch wraps,
+       and its completion heads for a CQE after its queues were deleted.
+     - high
+     - A disable marks every tag the function holds as stale, and a stale completion frees its tag
+       without a CQE however many disables have passed.
+     - ``nvme_queue`` model. The RTL compares the 4-bit epoch only, which is listed as a known
+       issue until disable under traffic is built.
+   * - A stale tag is freed while its data write is still in flight.
+     - high
+     - A stale tag is drained like any other before it is freed.
+     - ``nvme_queue`` model. Top-level test not yet written.
+   * - A fetch slot outlives the disable and retires against the deleted SQ, or dispatches an
+       abandoned entry after the next enable.
+     - high
+     - CSTS.RDY clears only when no host access is outstanding and every fetch slot of the function
+       has retired.
+     - ``nvme_queue`` model. Not yet built (disable under traffic).
+   * - A pending doorbell survives the disable and commits its tail into the newly created SQ.
+     - medium
+     - Deleting a queue discards its pending doorbell.
+     - ``nvme_queue`` model and ``db_deleted``.
+   * - Completions to one CQ read the SQ head in one order and claim CQ slots in the other, so the
+       host sees the SQ head move backward.
+     - medium
+     - Completions to one CQ read the head and claim slots in one order, through one list per CQ.
+     - ``nvme_queue`` model. The scoreboard checks every SQ head against the command's own entry but
+       not the order between CQEs.
+   * - A create followed one cycle later by a tail commit takes the valid flag from the flops at S2
+       and rejects the commit.
+     - medium
+     - The flags reach S2 through the same S3 bypass as the context.
+     - ``sq_pipeline`` model and the queue context store's own testbench.
+   * - Without the S5 history register, a tail commit three cycles after another reads stale RAM.
+     - high
+     - The compute stage takes the youngest of S3, S4 and S5.
+     - ``sq_pipeline_without_s5``, the negative check of ``make model``, and the queue context
+       store's own testbench.
+
 Two limits were noted without a change. Reads of 512 bytes retired in order tolerate about 0.5 µs
 of spread in host latency beyond 800 ns. List commands hold their list slot while the back end serves
 them, so the 90% D2H target needs the back end's mean time per 128 KiB read below about 245 µs.
