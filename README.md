@@ -85,6 +85,7 @@ below as not yet measured.
 | H2D stream busy with 460-cycle host latency, beat-interleaved reads, 512 B chunks | 99.6% of cycles (seed 1) | `make test` (`unit_tb_mbo_rd_mover`) |
 | round-robin grant bound over ready I/O SQs | 127 grants (PF), 255 (SR-IOV) | `make test` (`unit_sq_arb`) |
 | class shares with weights 8:4:2 in the arbiter alone | 0.571, 0.286, 0.143 | `make test` (`unit_sq_arb`) |
+| protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s | `make model` |
 | synthesized standard cells, PF build | 354,938 cells and 323 macros | `make synth` |
 | worst setup slack before placement, PF build | −2,000 ps at WC, +251 ps at BC | `make synth` |
 
@@ -110,6 +111,7 @@ serves them.
 | SR-IOV function arbitration is not built | The firmware-weighted round robin across functions and the per-function outstanding limits are missing, and no top-level test runs the SR-IOV build. |
 | Interrupt coalescing is not built | Every acknowledged CQE fires its vector. |
 | Disable under traffic is not built | CC.EN must be cleared only on an idle function. Parked completions of a deleted CQ are not discarded. |
+| Stale completions are found by the epoch alone | The 4-bit epoch wraps after 16 disables, which the queue protocol model shows can let a held tag look current. The stale mark per tag comes with disable under traffic. |
 | Writes split under interleaved D2H packets | The write mover cannot merge a chunk across another tag's packet, so interleaved packets give shorter writes than 512 bytes. |
 | Local record drops are not counted in the overflow count | The register block and the queue context store drop tagless records when their own four-entry FIFOs are full, and count them only internally. |
 | Coverage, formal proofs and mutants are not in CI | These targets come once every feature is built. |
