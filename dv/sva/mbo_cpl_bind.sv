@@ -21,7 +21,18 @@ bind mbo_cpl mbo_cpl_sva u_mbo_cpl_sva (
     .head_rsp_push         (qctx_cpl_head_rsp_valid),
     .head_rsp_room         (u_head_rsp.in_ready),
     .post_rsp_push         (qctx_cpl_post_rsp_valid),
-    .post_rsp_room         (u_cq.u_post_rsp.in_ready)
+    .post_rsp_room         (u_cq.u_post_rsp.in_ready),
+    .pop_start             (u_cq.pop_start),
+    .pop_start_tag         (u_cq.pop_start_tag),
+    .pop_head_tag          (u_cq.list_head[u_cq.pop_start_cq]),
+    .derr_query_valid      (u_cq.read_valid_s2),
+    .derr_query_tag        (derr_query_tag),
+    .walk_cpl_derr_valid   (walk_cpl_derr_valid),
+    .walk_cpl_derr_tag     (walk_cpl_derr.tag),
+    .rd_cpl_derr_valid     (rd_cpl_derr_valid),
+    .rd_cpl_derr_tag       (rd_cpl_derr.tag),
+    .wr_cpl_derr_valid     (wr_cpl_derr_valid),
+    .wr_cpl_derr_tag       (wr_cpl_derr.tag)
 );
 
 bind mbo_cpl mbo_vr_sva #(

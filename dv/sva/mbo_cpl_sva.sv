@@ -3,27 +3,38 @@
 module mbo_cpl_sva
   import mbo_pkg::*;
 (
-    input logic    clk,
-    input logic    rst_n,
-    input logic    cpl_parse_free_valid,
-    input logic    parse_cpl_free_ready,
-    input logic    cpl_arb_tag_free_valid,
-    input logic    cpl_hport_aw_valid,
-    input mbo_ax_t cpl_hport_aw,
-    input logic    cpl_hport_w_valid,
-    input mbo_w_t  cpl_hport_w,
-    input logic    hport_cpl_b_valid,
-    input mbo_b_t  hport_cpl_b,
-    input logic    claim_rsp_push,
-    input logic    claim_rsp_room,
-    input logic    done_push,
-    input logic    done_room,
-    input logic    closed_push,
-    input logic    closed_room,
-    input logic    head_rsp_push,
-    input logic    head_rsp_room,
-    input logic    post_rsp_push,
-    input logic    post_rsp_room
+    input logic                clk,
+    input logic                rst_n,
+    input logic                cpl_parse_free_valid,
+    input logic                parse_cpl_free_ready,
+    input logic                cpl_arb_tag_free_valid,
+    input logic                cpl_hport_aw_valid,
+    input mbo_ax_t             cpl_hport_aw,
+    input logic                cpl_hport_w_valid,
+    input mbo_w_t              cpl_hport_w,
+    input logic                hport_cpl_b_valid,
+    input mbo_b_t              hport_cpl_b,
+    input logic                claim_rsp_push,
+    input logic                claim_rsp_room,
+    input logic                done_push,
+    input logic                done_room,
+    input logic                closed_push,
+    input logic                closed_room,
+    input logic                head_rsp_push,
+    input logic                head_rsp_room,
+    input logic                post_rsp_push,
+    input logic                post_rsp_room,
+    input logic                pop_start,
+    input logic    [TAG_W-1:0] pop_start_tag,
+    input logic    [TAG_W-1:0] pop_head_tag,
+    input logic                derr_query_valid,
+    input logic    [TAG_W-1:0] derr_query_tag,
+    input logic                walk_cpl_derr_valid,
+    input logic    [TAG_W-1:0] walk_cpl_derr_tag,
+    input logic                rd_cpl_derr_valid,
+    input logic    [TAG_W-1:0] rd_cpl_derr_tag,
+    input logic                wr_cpl_derr_valid,
+    input logic    [TAG_W-1:0] wr_cpl_derr_tag
 );
 
   // Waive the mixed reset warning in checkers. The disable iff clause samples rst_n,
@@ -50,6 +61,27 @@ module mbo_cpl_sva
   a_post_rsp_room :
   assert property (@(posedge clk) disable iff (!rst_n) post_rsp_push |-> post_rsp_room)
   else $error("post reply queue overflow");
+
+  // A pop takes the list head that was read at the pick
+  a_pop_head :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_start |-> pop_start_tag == pop_head_tag)
+  else $error("popped tag is not the list head");
+
+  // Data errors of a tag arrive before its flags are read for the CQE
+  a_derr_walk_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      derr_query_valid && walk_cpl_derr_valid |-> walk_cpl_derr_tag != derr_query_tag)
+  else $error("walker data error after the CQE status was read");
+
+  a_derr_rd_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      derr_query_valid && rd_cpl_derr_valid |-> rd_cpl_derr_tag != derr_query_tag)
+  else $error("read mover data error after the CQE status was read");
+
+  a_derr_wr_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      derr_query_valid && wr_cpl_derr_valid |-> wr_cpl_derr_tag != derr_query_tag)
+  else $error("write mover data error after the CQE status was read");
 
   // Pool free goes with the table free
   a_free_pair :

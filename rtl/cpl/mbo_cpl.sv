@@ -101,6 +101,11 @@ module mbo_cpl
   localparam int HEAD_COUNT_W = $clog2(HEAD_DEPTH + 1);
   localparam int RETIRE_DEPTH = 4;
   localparam int TAG_COUNT_W = $clog2(NUM_TAGS + 1);
+  localparam int DERR_PORTS = 3;
+  localparam int LOW_W = 5;
+  localparam int LOW_TAGS = 1 << LOW_W;
+  localparam int HIGH_W = TAG_W - LOW_W;
+  localparam int HIGH_TAGS = (NUM_TAGS + LOW_TAGS - 1) / LOW_TAGS;
 
   // Retire kinds
   typedef enum logic [2:0] {
@@ -137,6 +142,13 @@ module mbo_cpl
     logic [GQ_W-1:0]  gq;
     logic [QID_W-1:0] qid;
   } head_req_t;
+
+  // Completion ready for its CQ list
+  typedef struct packed {
+    logic [TAG_W-1:0]  tag;
+    logic [GQ_W-1:0]   cq;
+    logic [QPTR_W-1:0] sq_head;
+  } append_t;
 
   localparam int CTX_W = $bits(cpl_ctx_t);
 
@@ -426,8 +438,12 @@ module mbo_cpl
   mbo_head_rsp_t                    head_rsp_out;
   logic                             head_pair;
   logic                             head_cq_in_range;
-  logic                             append_valid;
-  logic                             append_ready;
+  logic                             append_in_valid;
+  logic                             append_in_ready;
+  append_t                          append_in;
+  logic                             append_out_valid;
+  logic                             append_out_ready;
+  append_t                          append_out;
   logic                             head_absent_ready;
 
   // Read the context when the CQ side leaves the RAM port free
@@ -513,10 +529,30 @@ module mbo_cpl
   );
 
   // Queue the completion on its CQ, or retire it when the SQ is gone
-  assign head_pair        = head_flight_out_valid && head_rsp_out_valid;
+  assign head_pair = head_flight_out_valid && head_rsp_out_valid;
   assign head_cq_in_range = head_rsp_out.valid && head_rsp_out.cq_gq < GQ_W'(NUM_QUEUES);
-  assign append_valid     = head_pair && head_cq_in_range;
-  assign head_pair_ready  = head_pair && (head_cq_in_range ? append_ready : head_absent_ready);
+  assign append_in_valid = head_pair && head_cq_in_range;
+  assign head_pair_ready = head_pair && (head_cq_in_range ? append_in_ready : head_absent_ready);
+
+  assign append_in = '{
+          tag: head_flight_out.tag,
+          cq: head_rsp_out.cq_gq,
+          sq_head: head_rsp_out.head
+      };
+
+  // Register the append ahead of the list tail lookup
+  mbo_skid #(
+      .WIDTH($bits(append_t))
+  ) u_append_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (append_in_valid),
+      .in_ready (append_in_ready),
+      .in_data  (append_in),
+      .out_valid(append_out_valid),
+      .out_ready(append_out_ready),
+      .out_data (append_out)
+  );
 
   retire_t head_absent_in;
   logic    head_absent_out_valid;
@@ -572,45 +608,125 @@ module mbo_cpl
   // Data error flags
   // ------------------------------------------------------------------
 
-  logic [NUM_TAGS-1:0] derr_list;
-  logic [NUM_TAGS-1:0] derr_transfer;
-  logic [   TAG_W-1:0] derr_query_tag;
-  logic                free_fire;
-  logic [   TAG_W-1:0] free_tag;
+  logic                           free_fire;
+  logic          [     TAG_W-1:0] free_tag;
+  logic          [DERR_PORTS-1:0] derr_in_valid;
+  mbo_data_err_t [DERR_PORTS-1:0] derr_in;
+  logic          [DERR_PORTS-1:0] derr_valid_s1;
+  mbo_data_err_t [DERR_PORTS-1:0] derr_s1;
+  logic                           free_valid_s1;
+  logic          [     TAG_W-1:0] free_tag_s1;
+  logic          [ HIGH_TAGS-1:0] list_high_s1        [DERR_PORTS];
+  logic          [ HIGH_TAGS-1:0] transfer_high_s1    [DERR_PORTS];
+  logic          [  LOW_TAGS-1:0] set_low_s1          [DERR_PORTS];
+  logic          [ HIGH_TAGS-1:0] free_high_s1;
+  logic          [  LOW_TAGS-1:0] free_low_s1;
+  logic          [  NUM_TAGS-1:0] derr_list;
+  logic          [  NUM_TAGS-1:0] derr_transfer;
+  logic          [     TAG_W-1:0] derr_query_tag;
+  logic                           derr_query_list;
+  logic                           derr_query_transfer;
 
   assign cpl_walk_derr_ready = 1'b1;
   assign cpl_rd_derr_ready   = 1'b1;
   assign cpl_wr_derr_ready   = 1'b1;
 
-  // Set from any reporter, clear when the tag goes back to its pool
+  assign derr_in_valid       = {wr_cpl_derr_valid, rd_cpl_derr_valid, walk_cpl_derr_valid};
+  assign derr_in             = {wr_cpl_derr, rd_cpl_derr, walk_cpl_derr};
+
+  // Register the reports and the free
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      derr_list     <= '0;
-      derr_transfer <= '0;
+      derr_valid_s1 <= '0;
+      derr_s1       <= '0;
+      free_valid_s1 <= 1'b0;
+      free_tag_s1   <= '0;
     end else begin
-      for (int t = 0; t < NUM_TAGS; t++) begin
-        if (free_fire && free_tag == TAG_W'(t)) begin
-          derr_list[t]     <= 1'b0;
-          derr_transfer[t] <= 1'b0;
-        end else begin
-          if ((walk_cpl_derr_valid && walk_cpl_derr.tag == TAG_W'(t) &&
-               walk_cpl_derr.kind == DERR_LIST) ||
-              (rd_cpl_derr_valid && rd_cpl_derr.tag == TAG_W'(t) &&
-               rd_cpl_derr.kind == DERR_LIST) ||
-              (wr_cpl_derr_valid && wr_cpl_derr.tag == TAG_W'(t) &&
-               wr_cpl_derr.kind == DERR_LIST)) begin
-            derr_list[t] <= 1'b1;
+      derr_valid_s1 <= derr_in_valid;
+      for (int p = 0; p < DERR_PORTS; p++) begin
+        if (derr_in_valid[p]) begin
+          derr_s1[p] <= derr_in[p];
+        end
+      end
+      free_valid_s1 <= free_fire;
+      if (free_fire) begin
+        free_tag_s1 <= free_tag;
+      end
+    end
+  end
+
+  // Decode each registered tag into a row and a column
+  always_comb begin
+    for (int p = 0; p < DERR_PORTS; p++) begin
+      set_low_s1[p] = LOW_TAGS'(1) << derr_s1[p].tag[LOW_W-1:0];
+      for (int h = 0; h < HIGH_TAGS; h++) begin
+        list_high_s1[p][h] = derr_valid_s1[p] && derr_s1[p].kind == DERR_LIST &&
+            derr_s1[p].tag[TAG_W-1:LOW_W] == HIGH_W'(h);
+        transfer_high_s1[p][h] = derr_valid_s1[p] && derr_s1[p].kind == DERR_TRANSFER &&
+            derr_s1[p].tag[TAG_W-1:LOW_W] == HIGH_W'(h);
+      end
+    end
+    free_low_s1 = LOW_TAGS'(1) << free_tag_s1[LOW_W-1:0];
+    for (int h = 0; h < HIGH_TAGS; h++) begin
+      free_high_s1[h] = free_valid_s1 && free_tag_s1[TAG_W-1:LOW_W] == HIGH_W'(h);
+    end
+  end
+
+  // Set from any reporter, clear when the tag goes back to its pool
+  // A clear in the same cycle as a set of one tag wins, as the tag is already free.
+  for (genvar h = 0; h < HIGH_TAGS; h++) begin : g_row
+    for (genvar l = 0; l < LOW_TAGS; l++) begin : g_column
+      if (h * LOW_TAGS + l < NUM_TAGS) begin : g_flag
+        logic list_set;
+        logic transfer_set;
+        logic clear;
+
+        always_comb begin
+          list_set     = 1'b0;
+          transfer_set = 1'b0;
+          for (int p = 0; p < DERR_PORTS; p++) begin
+            list_set     = list_set || (list_high_s1[p][h] && set_low_s1[p][l]);
+            transfer_set = transfer_set || (transfer_high_s1[p][h] && set_low_s1[p][l]);
           end
-          if ((walk_cpl_derr_valid && walk_cpl_derr.tag == TAG_W'(t) &&
-               walk_cpl_derr.kind == DERR_TRANSFER) ||
-              (rd_cpl_derr_valid && rd_cpl_derr.tag == TAG_W'(t) &&
-               rd_cpl_derr.kind == DERR_TRANSFER) ||
-              (wr_cpl_derr_valid && wr_cpl_derr.tag == TAG_W'(t) &&
-               wr_cpl_derr.kind == DERR_TRANSFER)) begin
-            derr_transfer[t] <= 1'b1;
+        end
+
+        assign clear = free_high_s1[h] && free_low_s1[l];
+
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            derr_list[h*LOW_TAGS+l]     <= 1'b0;
+            derr_transfer[h*LOW_TAGS+l] <= 1'b0;
+          end else begin
+            if (clear || list_set) begin
+              derr_list[h*LOW_TAGS+l] <= !clear;
+            end
+            if (clear || transfer_set) begin
+              derr_transfer[h*LOW_TAGS+l] <= !clear;
+            end
           end
         end
       end
+    end
+  end
+
+  // Answer a query from the flags and the registered updates
+  // The bypass lets a report seen up to the cycle before the query reach the CQE.
+  always_comb begin
+    derr_query_list     = derr_list[derr_query_tag];
+    derr_query_transfer = derr_transfer[derr_query_tag];
+    for (int p = 0; p < DERR_PORTS; p++) begin
+      if (derr_valid_s1[p] && derr_s1[p].tag == derr_query_tag) begin
+        if (derr_s1[p].kind == DERR_LIST) begin
+          derr_query_list = 1'b1;
+        end
+        if (derr_s1[p].kind == DERR_TRANSFER) begin
+          derr_query_transfer = 1'b1;
+        end
+      end
+    end
+    if (free_valid_s1 && free_tag_s1 == derr_query_tag) begin
+      derr_query_list     = 1'b0;
+      derr_query_transfer = 1'b0;
     end
   end
 
@@ -631,11 +747,11 @@ module mbo_cpl
   ) u_cq (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .append_valid           (append_valid),
-      .append_ready           (append_ready),
-      .append_tag             (head_flight_out.tag),
-      .append_cq              (head_rsp_out.cq_gq),
-      .append_sq_head         (head_rsp_out.head),
+      .append_valid           (append_out_valid),
+      .append_ready           (append_out_ready),
+      .append_tag             (append_out.tag),
+      .append_cq              (append_out.cq),
+      .append_sq_head         (append_out.sq_head),
       .ctx_read               (cq_ctx_read),
       .ctx_read_tag           (cq_ctx_read_tag),
       .ctx_status             (ctx_rdata.status),
@@ -645,8 +761,8 @@ module mbo_cpl
       .ctx_qid                (ctx_rdata.qid),
       .ctx_cid                (ctx_rdata.cid),
       .derr_query_tag         (derr_query_tag),
-      .derr_query_list        (derr_list[derr_query_tag]),
-      .derr_query_transfer    (derr_transfer[derr_query_tag]),
+      .derr_query_list        (derr_query_list),
+      .derr_query_transfer    (derr_query_transfer),
       .cpl_qctx_post_valid    (cpl_qctx_post_valid),
       .qctx_cpl_post_ready    (qctx_cpl_post_ready),
       .cpl_qctx_post_gq       (cpl_qctx_post_gq),

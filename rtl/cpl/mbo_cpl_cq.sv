@@ -28,7 +28,7 @@ module mbo_cpl_cq
     input  logic [   QID_W-1:0] ctx_qid,
     input  logic [        15:0] ctx_cid,
 
-    // Data error flags of a tag
+    // Data error flags of a tag, answered in the same cycle
     output logic [TAG_W-1:0] derr_query_tag,
     input  logic             derr_query_list,
     input  logic             derr_query_transfer,
@@ -64,7 +64,8 @@ module mbo_cpl_cq
 
   localparam int CQ_W = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
   localparam int POST_DEPTH = 4;
-  localparam int POST_COUNT_W = $clog2(POST_DEPTH + 1);
+  localparam int WAIT_DEPTH = POST_DEPTH + 1;
+  localparam int POST_COUNT_W = $clog2(WAIT_DEPTH + 1);
   localparam int CQE_IDS = ID_CPL_NUM;
   localparam int CQE_ID_W = $clog2(CQE_IDS);
   localparam int HALF_BITS = HDATA_W / 2;
@@ -106,6 +107,7 @@ module mbo_cpl_cq
   logic                  append_link;
   logic                  pop_start;
   logic [      CQ_W-1:0] pop_start_cq;
+  logic [     TAG_W-1:0] pop_start_tag;
   logic                  pop_finish_q;
   logic [      CQ_W-1:0] pop_cq_q;
   logic [     TAG_W-1:0] pop_tag_q;
@@ -125,7 +127,7 @@ module mbo_cpl_cq
   ) u_next_ram (
       .clk  (clk),
       .re   (pop_start),
-      .raddr(list_head[pop_start_cq]),
+      .raddr(pop_start_tag),
       .rdata(next_rdata),
       .we   (append_fire && append_link),
       .waddr(list_tail[append_index]),
@@ -150,7 +152,9 @@ module mbo_cpl_cq
       .wdata(append_sq_head)
   );
 
-  // Append and pop; a pop reads the link first and holds off appends for two cycles
+  // Append and pop
+  // A pop reads the link first and holds off appends for two cycles. The popped tag is
+  // the list head that was read at the pick, because a busy CQ keeps its head.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       list_nonempty <= '0;
@@ -165,7 +169,7 @@ module mbo_cpl_cq
       pop_finish_q <= pop_start;
       if (pop_start) begin
         pop_cq_q  <= pop_start_cq;
-        pop_tag_q <= list_head[pop_start_cq];
+        pop_tag_q <= pop_start_tag;
       end
       if (append_fire) begin
         list_tail[append_index]     <= append_tag;
@@ -198,6 +202,12 @@ module mbo_cpl_cq
   logic                    read_valid_s2;
   logic [        CQ_W-1:0] read_cq_s2;
   logic [       TAG_W-1:0] read_tag_s2;
+  logic                    post_valid_s3;
+  logic [        CQ_W-1:0] post_cq_s3;
+  logic [       TAG_W-1:0] post_tag_s3;
+  logic                    derr_list_s3;
+  logic                    derr_transfer_s3;
+  logic [    STATUS_W-1:0] post_status_s3;
   logic [POST_COUNT_W-1:0] post_wait_count;
   logic                    post_credit;
   logic                    result_full;
@@ -206,7 +216,7 @@ module mbo_cpl_cq
 
   assign eligible = list_nonempty & ~cq_busy & (~cq_blocked | cq_kick);
   assign post_credit = (post_wait_count + POST_COUNT_W'(pick_valid_s1) +
-      POST_COUNT_W'(read_valid_s2)) < POST_COUNT_W'(POST_DEPTH);
+      POST_COUNT_W'(read_valid_s2) + POST_COUNT_W'(post_valid_s3)) < POST_COUNT_W'(WAIT_DEPTH);
   assign pick = pick_any && post_credit;
 
   // Round robin from just past the last pick
@@ -269,28 +279,53 @@ module mbo_cpl_cq
     end
   end
 
-  // Read the context and SQ head of the list head
-  assign ctx_read          = pick_valid_s1;
-  assign ctx_read_tag      = list_head[pick_cq_s1];
-  assign head_ram_read     = pick_valid_s1;
-  assign head_ram_read_tag = list_head[pick_cq_s1];
+  // Read the context, SQ head and data error flags of the registered list head
+  assign ctx_read          = read_valid_s2;
+  assign ctx_read_tag      = read_tag_s2;
+  assign head_ram_read     = read_valid_s2;
+  assign head_ram_read_tag = read_tag_s2;
+  assign derr_query_tag    = read_tag_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pick_valid_s1 <= 1'b0;
-      pick_cq_s1    <= '0;
-      read_valid_s2 <= 1'b0;
-      read_cq_s2    <= '0;
-      read_tag_s2   <= '0;
+      pick_valid_s1    <= 1'b0;
+      pick_cq_s1       <= '0;
+      read_valid_s2    <= 1'b0;
+      read_cq_s2       <= '0;
+      read_tag_s2      <= '0;
+      post_valid_s3    <= 1'b0;
+      post_cq_s3       <= '0;
+      post_tag_s3      <= '0;
+      derr_list_s3     <= 1'b0;
+      derr_transfer_s3 <= 1'b0;
     end else begin
       pick_valid_s1 <= pick;
       read_valid_s2 <= pick_valid_s1;
+      post_valid_s3 <= read_valid_s2;
       if (pick) begin
         pick_cq_s1 <= pick_cq;
       end
       if (pick_valid_s1) begin
         read_cq_s2  <= pick_cq_s1;
         read_tag_s2 <= list_head[pick_cq_s1];
+      end
+      if (read_valid_s2) begin
+        post_cq_s3       <= read_cq_s2;
+        post_tag_s3      <= read_tag_s2;
+        derr_list_s3     <= derr_query_list;
+        derr_transfer_s3 <= derr_query_transfer;
+      end
+    end
+  end
+
+  // Substitute the status of a success that saw a data error
+  always_comb begin
+    post_status_s3 = ctx_status;
+    if (ctx_status == STATUS_SUCCESS) begin
+      if (derr_list_s3) begin
+        post_status_s3 = STATUS_PRP_OFFSET_INVALID;
+      end else if (derr_transfer_s3) begin
+        post_status_s3 = STATUS_DATA_XFER_ERROR;
       end
     end
   end
@@ -311,9 +346,9 @@ module mbo_cpl_cq
   logic          result_valid;
 
   assign post_wait_in = '{
-          cq: read_cq_s2,
-          tag: read_tag_s2,
-          status: ctx_status,
+          cq: post_cq_s3,
+          tag: post_tag_s3,
+          status: post_status_s3,
           dw0: ctx_dw0,
           dw1: ctx_dw1,
           fn: ctx_fn,
@@ -324,11 +359,11 @@ module mbo_cpl_cq
 
   mbo_fifo #(
       .WIDTH($bits(post_ent_t)),
-      .DEPTH(POST_DEPTH)
+      .DEPTH(WAIT_DEPTH)
   ) u_post_wait (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (read_valid_s2),
+      .in_valid (post_valid_s3),
       /* verilator lint_off PINCONNECTEMPTY */  // the pick credit keeps room
       .in_ready (),
       /* verilator lint_on PINCONNECTEMPTY */
@@ -398,7 +433,6 @@ module mbo_cpl_cq
   logic                     retire_load;
   logic                     done_any;
   logic     [ CQE_ID_W-1:0] done_id;
-  logic     [ STATUS_W-1:0] cqe_status;
   logic     [HALF_BITS-1:0] cqe_bits;
   mbo_ax_t                  aw_in;
   mbo_w_t                   w_in;
@@ -418,23 +452,10 @@ module mbo_cpl_cq
   assign result_take = (result_valid && result_full) || absent_load || cqe_issue;
   assign pop_start = absent_load || cqe_issue;
   assign pop_start_cq = result_cq;
-
-  // Substitute the status of a success that saw a data error
-  assign derr_query_tag = post_flight_out.tag;
-
-  always_comb begin
-    cqe_status = post_flight_out.status;
-    if (post_flight_out.status == STATUS_SUCCESS) begin
-      if (derr_query_list) begin
-        cqe_status = STATUS_PRP_OFFSET_INVALID;
-      end else if (derr_query_transfer) begin
-        cqe_status = STATUS_DATA_XFER_ERROR;
-      end
-    end
-  end
+  assign pop_start_tag = post_flight_out.tag;
 
   assign cqe_bits = {
-    cqe_status,
+    post_flight_out.status,
     post_rsp_out.phase,
     post_flight_out.cid,
     QPTR_W'(post_flight_out.qid),

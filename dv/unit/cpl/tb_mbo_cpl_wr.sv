@@ -6,6 +6,7 @@ module tb_mbo_cpl_wr;
   localparam int CLOCK_HALF_PS = 870;
   localparam int WALK_LATENCY = 4;
   localparam int TABLE_LATENCY = 2;
+  localparam int TABLE_JITTER = 6;
   localparam int QCTX_LATENCY = 3;
   localparam int CLOSE_LATENCY = 3;
   localparam int NUM_FUNCS_TB = PF_FUNCS;
@@ -432,7 +433,7 @@ module tb_mbo_cpl_wr;
       int tag;
       /* verilator lint_on UNUSEDSIGNAL */
       tag               = int'(cpl_parse_claim_tag);
-      pending.due       = cycle + TABLE_LATENCY;
+      pending.due       = cycle + TABLE_LATENCY + int'($urandom_range(TABLE_JITTER));
       pending.rsp.owned = table_state[tag] == 1;
       pending.rsp.entry = table_entry[tag];
       if (table_state[tag] == 1) table_state[tag] = 2;
