@@ -255,6 +255,42 @@ corner case each.
    * - ``enable_fail``
      - 2
      - CC.EN with MPS = 5; CFS set, RDY clear, ``EVT_ENABLE_FAILED``, then a correct enable works
+   * - ``regs_reset``
+     - 2
+     - every register read before the enable against its reset value (CAP, VS, INTMS, INTMC, CC,
+       CSTS, NSSR, AQA, ASQ, ACQ, every doorbell, every MSI-X vector control and PBA dword, and
+       reserved addresses), writes to read-only and reserved addresses, the writable field masks,
+       and CC writes while ready that change only EN and SHN
+   * - ``bar_access_errors``
+     - 2
+     - tail and head doorbells with WSTRB other than 4'hF (SLVERR, ``ERR_BAR_ACCESS``, nothing
+       fetched), unaligned doorbell, register, MSI-X and PBA reads and writes (SLVERR, no effect on
+       CC, INTMS, AQA or the vector data)
+   * - ``fwc_create_errors``
+     - 2
+     - create and delete requests on the firmware control port before and after the enable, each
+       failing one check while the later checks fail too where possible, so the answers prove the
+       check order from ``FWS_BAD_QID`` to ``FWS_CQ_ABSENT``; also ``FWS_QUEUE_ABSENT``,
+       ``FWS_BAD_OP`` and queues of 65,536 entries
+   * - ``d2h_bad_data``
+     - 2
+     - D2H packets on free I/O and admin tags (``ERR_D2H_CLOSED`` with the TID, no host write),
+       and reads whose D2H data runs one or two beats past the length (``ERR_D2H_EXCESS`` with the
+       command's tag, the command completes with exactly its own bytes written)
+   * - ``cpl_bad_tag``
+     - 2
+     - completions for free tags, duplicate completions of I/O and admin commands one cycle after
+       the first, and a completion for a tag held at the command stream; ``ERR_CPL_TAG`` with the
+       tag, no CQE, no tag lost, other commands complete
+   * - ``cqe_msix_write_errors``
+     - 2
+     - SLVERR on the CQE of a CQ without interrupts (``ERR_CQE_WRITE`` with the tag, tag freed)
+       and on one MSI-X message (``ERR_MSIX_WRITE``), with traffic before and after on other queues
+   * - ``rr_fairness``
+     - 2
+     - 96 flushes on each of 16 I/O SQs rung together, more than the 1,024 I/O tags; while every
+       SQ has entries left, no SQ waits more than 15 claims of others and no other SQ is claimed
+       twice between two claims of one SQ, measured from the fetch reads
 
 Features against tests
 ----------------------
@@ -266,17 +302,17 @@ Features against tests
    * - feature
      - tests
    * - registers, enable and its checks
-     - every test enables the controller; ``enable_fail``, ``msix_mask`` (INTMS, INTMC, PBA).
-       Register reset values and the CC write rules while ready are not yet covered.
+     - every test enables the controller; ``enable_fail``, ``msix_mask`` (INTMS, INTMC, PBA),
+       ``regs_reset`` (reset values, field masks, CC write rules while ready)
    * - doorbells, merging and their checks
-     - ``db_merge``, ``db_drain_race``, ``db_overrun``, ``db_deleted``. The doorbell with a
-       partial WSTRB (``ERR_BAR_ACCESS``) and unaligned BAR accesses are not yet covered.
+     - ``db_merge``, ``db_drain_race``, ``db_overrun``, ``db_deleted``, ``bar_access_errors``
+       (partial WSTRB and unaligned BAR accesses)
    * - queue contexts, create and delete
-     - every test creates queues through admin commands; ``db_deleted`` deletes a pair. Create
-       errors (``FWS_*``) are not yet covered.
+     - every test creates queues through admin commands; ``db_deleted`` deletes a pair;
+       ``fwc_create_errors`` (``FWS_*`` answers in check order)
    * - round-robin arbitration, admin first
-     - ``first_release_rw``, ``all_tags`` (admin commands complete while I/O tags are exhausted).
-       Fairness between I/O SQs is not yet measured.
+     - ``first_release_rw``, ``all_tags`` (admin commands complete while I/O tags are exhausted),
+       ``rr_fairness`` (round-robin bound over 16 busy SQs)
    * - single- and multi-entry fetch, ring end and 4 KiB
      - ``fetch_wrap_4k``, ``db_merge``, every traffic test
    * - fetch read error
@@ -302,7 +338,7 @@ Features against tests
      - ``shutdown_idle``
    * - D2H bytes past the length, D2H to a closed tag, completion for a free tag, CQE and MSI-X
        write errors
-     - not yet covered
+     - ``d2h_bad_data``, ``cpl_bad_tag``, ``cqe_msix_write_errors``
 
 .. list-table:: Later features
    :header-rows: 1

@@ -1,5 +1,7 @@
 // Top-level tests
 
+typedef class mbo_tests_more;
+
 class mbo_tests;
   static mbo_env env;
   static mbo_ref_model model;
@@ -891,6 +893,13 @@ class mbo_tests;
       "bme_clear": bme_clear();
       "shutdown_idle": shutdown_idle();
       "enable_fail": enable_fail();
+      "regs_reset": mbo_tests_more::regs_reset();
+      "bar_access_errors": mbo_tests_more::bar_access_errors();
+      "fwc_create_errors": mbo_tests_more::fwc_create_errors();
+      "d2h_bad_data": mbo_tests_more::d2h_bad_data();
+      "cpl_bad_tag": mbo_tests_more::cpl_bad_tag();
+      "cqe_msix_write_errors": mbo_tests_more::cqe_msix_write_errors();
+      "rr_fairness": mbo_tests_more::rr_fairness();
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     env.note($sformatf("tests: %s done", name));

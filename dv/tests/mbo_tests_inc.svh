@@ -9,6 +9,7 @@
 `include "mbo_scoreboard.svh"
 `include "mbo_host_driver.svh"
 `include "mbo_tests.svh"
+`include "mbo_tests_more.svh"
 /* verilator lint_on UNDRIVEN */
 /* verilator lint_on VARHIDDEN */
 /* verilator lint_on DECLFILENAME */

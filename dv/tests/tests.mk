@@ -8,6 +8,8 @@ TOP_TESTS += prp2_page@1 dword_offsets@1 db_merge@1 db_overrun@1 db_deleted@1 db
 TOP_TESTS += fetch_wrap_4k@1 fetch_error@1 parser_checks@1 err_burst_slow_fw@1 all_tags@1
 TOP_TESTS += admin_data@1 d2h_interleave@1 cpl_after_last_beat@1 data_errors@1 cq_full@1
 TOP_TESTS += msix_mask@1 bme_clear@1 shutdown_idle@1 enable_fail@1
+TOP_TESTS += regs_reset@1 bar_access_errors@1 fwc_create_errors@1 d2h_bad_data@1 cpl_bad_tag@1
+TOP_TESTS += cqe_msix_write_errors@1 rr_fairness@1
 
 TOP_TESTS_RANDINIT += first_release_rw@4
 
