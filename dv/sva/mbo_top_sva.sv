@@ -234,7 +234,7 @@ module mbo_top_sva
   a_cmd_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
     cmd_valid |-> cmd.tag < TAG_W'(IO_TAGS) && cmd.length <= LEN_W'(MAX_XFER_BYTES) &&
-                  cmd.fn < FN_W'(NUM_FUNCS))
+                  (FN_W + 1)'(cmd.fn) < (FN_W + 1)'(NUM_FUNCS))
   else $error("command tag %0d length %0d fn %0d", cmd.tag, cmd.length, cmd.fn);
 
   a_mbx_tag :
