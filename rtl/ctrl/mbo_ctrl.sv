@@ -639,6 +639,8 @@ module mbo_ctrl
       FWC_CREATE_CQ, FWC_CREATE_SQ: begin
         if (!fwc_qid_ok) begin
           fwc_decode_status = FWS_BAD_QID;
+        end else if (fwc_fn_ok && !fwc_fn_ready) begin
+          fwc_decode_status = FWS_NOT_READY;
         end else if (fwc_req_q.size == '0) begin
           fwc_decode_status = FWS_BAD_SIZE;
         end else if ((fwc_req_q.op == FWC_CREATE_CQ) && !fwc_vector_ok) begin
@@ -796,6 +798,7 @@ module mbo_ctrl
           fwc_state <= fwc_needs_port ? FWC_LOCK : FWC_RESPOND;
         end
 
+        // Check readiness again under the lock, because a disable can start after the decode
         FWC_LOCK: begin
           if (port_owner == PORT_FWC) begin
             if (fwc_issue) begin
