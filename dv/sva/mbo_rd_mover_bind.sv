@@ -49,5 +49,9 @@ bind mbo_rd_mover mbo_rd_mover_sva u_mbo_rd_mover_sva (
     .cmd_tag                (cmd_tag),
     .r_valid_s1             (r_valid_s1),
     .r_slot_s1              (r_slot_s1),
-    .rsp_valid_s1           (rsp_valid_s1)
+    .rsp_valid_s1           (rsp_valid_s1),
+    .head_entry_match       (head_s0 == slot_entry[head_ptr]),
+    .head_state_match       (head_done_s0 == slot_done[head_ptr] &&
+                             head_read_error_s0 == slot_read_error[head_ptr]),
+    .head_beat_match        (head_beat_s0 == head_s0.first_beat + entry_beat)
 );

@@ -54,7 +54,10 @@ module mbo_rd_mover_sva
     input logic             [  TAG_W-1:0] cmd_tag,
     input logic                           r_valid_s1,
     input logic             [        5:0] r_slot_s1,
-    input logic                           rsp_valid_s1
+    input logic                           rsp_valid_s1,
+    input logic                           head_entry_match,
+    input logic                           head_state_match,
+    input logic                           head_beat_match
 );
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -186,6 +189,19 @@ module mbo_rd_mover_sva
   a_head_owner :
   assert property (@(posedge clk) disable iff (!rst_n) host_step |-> head_tag == cmd_tag)
   else $error("head slot of tag %0d drained for command %0d", head_tag, cmd_tag);
+
+  // Keep the registered head copy equal to the slot it stands for
+  a_head_entry_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_used != '0 |-> head_entry_match)
+  else $error("head copy differs from slot %0d", head_ptr);
+
+  a_head_state_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) head_state_match)
+  else $error("head done or error copy differs from slot %0d", head_ptr);
+
+  a_head_beat_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) head_beat_match)
+  else $error("buffer read beat differs from the head entry beat");
 
   // Check the stream beats
   a_keep_full :

@@ -168,12 +168,13 @@ module mbo_rd_mover
   mbo_ax_t                                 ar_s1;
   logic             [      AR_COUNT_W-1:0] ar_count;
 
-  rd_slot_t                                slot_entry         [SLOTS];
-  logic             [          BEAT_W-1:0] slot_next_beat     [SLOTS];
+  rd_slot_t                                slot_entry           [SLOTS];
+  logic             [          BEAT_W-1:0] slot_next_beat       [SLOTS];
   logic             [           SLOTS-1:0] slot_done;
   logic             [           SLOTS-1:0] slot_read_error;
   logic             [          SLOT_W-1:0] alloc_ptr;
   logic             [          SLOT_W-1:0] head_ptr;
+  logic             [          SLOT_W-1:0] head_plus;
   logic             [    SLOT_COUNT_W-1:0] slot_used;
 
   logic                                    r_valid_s1;
@@ -203,6 +204,24 @@ module mbo_rd_mover
   // verilator lint_on UNUSEDSIGNAL
   logic                                    head_done_s0;
   logic                                    head_read_error_s0;
+  logic             [          BEAT_W-1:0] head_beat_s0;
+  logic                                    alloc_at_head;
+  logic                                    alloc_at_next;
+  logic                                    r_at_head;
+  logic                                    r_at_next;
+  rd_slot_t                                stay_entry;
+  rd_slot_t                                next_entry;
+  logic             [          BEAT_W-1:0] stay_beat;
+  logic                                    stay_done;
+  logic                                    next_done;
+  logic                                    stay_read_error;
+  logic                                    next_read_error;
+  rd_slot_t                                head_entry_next;
+  logic                                    head_done_next;
+  logic                                    head_read_error_next;
+  logic             [          BEAT_W-1:0] head_beat_next;
+  logic                                    count_at_total;
+  logic                                    count_short_one;
   logic                                    room_s0;
   logic                                    drain_go_s0;
   logic                                    host_step_s0;
@@ -462,13 +481,15 @@ module mbo_rd_mover
     if (!rst_n) begin
       alloc_ptr <= '0;
       head_ptr  <= '0;
+      head_plus <= SLOT_W'(1);
       slot_used <= '0;
     end else begin
       if (allocate_s1) begin
         alloc_ptr <= next_slot(alloc_ptr);
       end
       if (entry_end_s0) begin
-        head_ptr <= next_slot(head_ptr);
+        head_ptr  <= head_plus;
+        head_plus <= next_slot(head_plus);
       end
       if (allocate_s1 != entry_end_s0) begin
         slot_used <= allocate_s1 ? slot_used + 1'b1 : slot_used - 1'b1;
@@ -485,26 +506,95 @@ module mbo_rd_mover
   ) u_buffer (
       .clk  (clk),
       .re   (host_item_s0),
-      .raddr({head_ptr, head_s0.first_beat + entry_beat}),
+      .raddr({head_ptr, head_beat_s0}),
       .rdata(buffer_rdata_d1),
       .we   (r_valid_s1),
       .waddr({r_slot_s1, slot_next_beat[r_slot_s1]}),
       .wdata(r_s1.data)
   );
 
+  // Keep a copy of the head slot
+  // The copy and the buffer read address are flops, so the drain decision starts from registers
+  // instead of a 48-way slot select. Both the current head and the one after it are selected
+  // ahead of the step, and the step only picks between them.
+  assign alloc_at_head = allocate_s1 && alloc_ptr == head_ptr;
+  assign alloc_at_next = allocate_s1 && alloc_ptr == head_plus;
+  assign r_at_head = r_valid_s1 && r_slot_s1 == head_ptr;
+  assign r_at_next = r_valid_s1 && r_slot_s1 == head_plus;
+
+  assign stay_entry = alloc_at_head ? entry_s1 : head_s0;
+  assign next_entry = alloc_at_next ? entry_s1 : slot_entry[head_plus];
+  assign stay_beat = alloc_at_head ? entry_s1.first_beat + entry_beat : head_beat_s0;
+
+  always_comb begin
+    if (alloc_at_head) begin
+      stay_done       = !read_s1;
+      stay_read_error = chunk_ok_s1 && error_s1;
+    end else if (r_at_head) begin
+      stay_done       = head_done_s0 || r_s1.last;
+      stay_read_error = head_read_error_s0 || r_s1.resp != RESP_OKAY;
+    end else begin
+      stay_done       = head_done_s0;
+      stay_read_error = head_read_error_s0;
+    end
+    if (alloc_at_next) begin
+      next_done       = !read_s1;
+      next_read_error = chunk_ok_s1 && error_s1;
+    end else if (r_at_next) begin
+      next_done       = slot_done[head_plus] || r_s1.last;
+      next_read_error = slot_read_error[head_plus] || r_s1.resp != RESP_OKAY;
+    end else begin
+      next_done       = slot_done[head_plus];
+      next_read_error = slot_read_error[head_plus];
+    end
+  end
+
+  // Select the next head copy
+  always_comb begin
+    head_entry_next      = entry_end_s0 ? next_entry : stay_entry;
+    head_done_next       = entry_end_s0 ? next_done : stay_done;
+    head_read_error_next = entry_end_s0 ? next_read_error : stay_read_error;
+    if (cmd_load) begin
+      head_beat_next = entry_end_s0 ? next_entry.first_beat : stay_entry.first_beat;
+    end else if (cmd_finish) begin
+      head_beat_next = entry_end_s0 ? next_entry.first_beat + entry_beat : stay_beat;
+    end else if (entry_end_s0) begin
+      head_beat_next = next_entry.first_beat;
+    end else if (host_item_s0) begin
+      head_beat_next = stay_beat + 1'b1;
+    end else begin
+      head_beat_next = stay_beat;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_s0            <= '0;
+      head_done_s0       <= 1'b0;
+      head_read_error_s0 <= 1'b0;
+      head_beat_s0       <= '0;
+    end else begin
+      head_s0            <= head_entry_next;
+      head_done_s0       <= head_done_next;
+      head_read_error_s0 <= head_read_error_next;
+      head_beat_s0       <= head_beat_next;
+    end
+  end
+
+  // Compare the output count with the total ahead of the step
+  assign count_at_total = cmd_out_count == cmd_out_total;
+  assign count_short_one = cmd_out_count + 1'b1 == cmd_out_total;
+
   // Drain the head slot
   // An unaligned command spends one step filling the carry before its first output beat, and
   // a command whose data fit in as many host beats as stream beats takes one fill step at the
   // end to push out the carry.
-  assign head_s0 = slot_entry[head_ptr];
-  assign head_done_s0 = slot_done[head_ptr];
-  assign head_read_error_s0 = slot_read_error[head_ptr];
   assign room_s0 = OUT_FIFO_COUNT_W'(out_count + OUT_FIFO_COUNT_W'(item_d1.valid) +
       OUT_FIFO_COUNT_W'(item_d2.valid)) < OUT_FIFO_COUNT_W'(OUT_DEPTH);
   assign drain_go_s0 = cmd_active && room_s0 && !rd_err_valid && !rd_cpl_derr_valid;
   assign host_step_s0 = drain_go_s0 && !cmd_filling && slot_used != '0 && head_done_s0;
   assign host_item_s0 = host_step_s0 && !head_s0.fill;
-  assign fill_item_s0 = drain_go_s0 && cmd_filling && cmd_out_count != cmd_out_total;
+  assign fill_item_s0 = drain_go_s0 && cmd_filling && !count_at_total;
   assign entry_end_s0 = host_step_s0 &&
       (head_s0.fill || BEAT_COUNT_W'(entry_beat) == head_s0.beats - 1'b1);
   assign item_rot_s0 = cmd_started ? cmd_rot : (host_item_s0 && head_s0.first) ? head_s0.rot : '0;
@@ -513,7 +603,8 @@ module mbo_rd_mover
   assign new_report_s0 = host_item_s0 && head_read_error_s0 && !cmd_reported;
   assign out_count_next_s0 = cmd_out_count + OUT_COUNT_W'(item_emits_s0);
   assign filling_next_s0 = cmd_filling || (entry_end_s0 && head_s0.last);
-  assign cmd_finish = cmd_active && filling_next_s0 && out_count_next_s0 == cmd_out_total;
+  assign cmd_finish = cmd_active && filling_next_s0 &&
+      (item_emits_s0 ? count_short_one : count_at_total);
   assign cmd_load = command_valid && (!cmd_active || cmd_finish);
 
   always_comb begin
@@ -522,7 +613,7 @@ module mbo_rd_mover
     item_s0.read       = host_item_s0;
     item_s0.error      = item_error_s0;
     item_s0.emits      = item_emits_s0;
-    item_s0.last       = item_emits_s0 && out_count_next_s0 == cmd_out_total;
+    item_s0.last       = item_emits_s0 && count_short_one;
     item_s0.rot        = item_rot_s0;
     item_s0.tail_bytes = cmd_tail_bytes;
     item_s0.tag        = cmd_tag;
