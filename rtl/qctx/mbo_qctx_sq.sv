@@ -76,6 +76,9 @@ module mbo_qctx_sq
   mbo_qctx_sq_ram_t                              ram_rdata_s1;
   mbo_qctx_sq_ram_t                              ram_s2;
   mbo_qctx_sq_flags_t                            flags_s2;
+  logic                                          bypass_s3_hit_s2;
+  logic                                          bypass_s4_hit_s2;
+  logic                                          bypass_s5_hit_s2;
   mbo_qctx_sq_ctx_t                              ctx_s2;
   mbo_qctx_sq_ctx_t                              ctx_next_s2;
   result_t                                       result_s2;
@@ -88,8 +91,6 @@ module mbo_qctx_sq
   logic                                          valid_s4;
   logic               [                GQ_W-1:0] gq_s4;
   mbo_qctx_sq_ctx_t                              ctx_s4;
-  logic                                          valid_s5;
-  logic               [                GQ_W-1:0] gq_s5;
   mbo_qctx_sq_ctx_t                              ctx_s5;
   logic               [                FN_W-1:0] fn_s1;
   logic               [BASE_W-SQ_ADDR_LOW_W-1:0] addr_high_s3;
@@ -159,13 +160,24 @@ module mbo_qctx_sq
     end
   end
 
+  // Match the bypass one stage early
+  // The operations now in S2, S3 and S4 are the ones S3, S4 and S5 will hold when this
+  // operation reaches S2, so the compares are made here and only the match bits reach S2.
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      bypass_s3_hit_s2 <= valid_s2 && op_s2.gq == op_s1.gq;
+      bypass_s4_hit_s2 <= valid_s3 && gq_s3 == op_s1.gq;
+      bypass_s5_hit_s2 <= valid_s4 && gq_s4 == op_s1.gq;
+    end
+  end
+
   // Take the youngest matching write
   always_comb begin
-    if (valid_s3 && gq_s3 == op_s2.gq) begin
+    if (bypass_s3_hit_s2) begin
       ctx_s2 = ctx_s3;
-    end else if (valid_s4 && gq_s4 == op_s2.gq) begin
+    end else if (bypass_s4_hit_s2) begin
       ctx_s2 = ctx_s4;
-    end else if (valid_s5 && gq_s5 == op_s2.gq) begin
+    end else if (bypass_s5_hit_s2) begin
       ctx_s2 = ctx_s5;
     end else begin
       ctx_s2 = '{flags: flags_s2, ram: ram_s2};
@@ -179,8 +191,9 @@ module mbo_qctx_sq
     logic [     SIZE_W-1:0] to_end;
     logic [PAGE_ROOM_W-1:0] to_page;
     logic [    CLAIM_W-1:0] count;
-    logic [     SIZE_W-1:0] fetch_sum;
-    logic [     SIZE_W-1:0] head_sum;
+    logic [     QPTR_W-1:0] fetch_sum;
+    logic [     QPTR_W-1:0] head_sum;
+    logic [       SIZE_W:0] head_over;
     logic [     QPTR_W-1:0] head_next;
     logic                   usable;
     logic                   tail_fits;
@@ -210,16 +223,20 @@ module mbo_qctx_sq
     if (!usable) begin
       count = '0;
     end
-    fetch_sum = SIZE_W'(ctx_s2.ram.fetch) + SIZE_W'(count);
+    fetch_sum = ctx_s2.ram.fetch + QPTR_W'(count);
 
     // Advance the consumed head in ring order
-    head_sum  = SIZE_W'(ctx_s2.ram.head) + SIZE_W'(op_s2.count);
-    head_next = (head_sum >= size) ? QPTR_W'(head_sum - size) : QPTR_W'(head_sum);
+    // The wrapped sum is formed beside the plain one as head + count - size_m1 - 1, and its
+    // sign picks between them, so no compare waits for the add.
+    head_sum = ctx_s2.ram.head + QPTR_W'(op_s2.count);
+    head_over = (SIZE_W + 1)'(ctx_s2.ram.head) + (SIZE_W + 1)'(op_s2.count)
+        + ~(SIZE_W + 1)'(ctx_s2.ram.size_m1);
+    head_next = head_over[SIZE_W] ? head_sum : QPTR_W'(head_over);
 
     // Keep the new tail inside the free stretch from the tail up to the head
-    old_tail  = ctx_s2.ram.tail;
-    old_head  = ctx_s2.ram.head;
-    new_tail  = op_s2.value;
+    old_tail = ctx_s2.ram.tail;
+    old_head = ctx_s2.ram.head;
+    new_tail = op_s2.value;
     if (old_tail < old_head) begin
       tail_fits = new_tail >= old_tail && new_tail < old_head;
     end else if (old_tail > old_head) begin
@@ -281,7 +298,8 @@ module mbo_qctx_sq
       SQOP_CLAIM: begin
         result_s2.claim       = 1'b1;
         result_s2.count       = count;
-        ctx_next_s2.ram.fetch = (fetch_sum == size) ? '0 : QPTR_W'(fetch_sum);
+        // Wrap when the claim reaches the end, found without waiting for the fetch add
+        ctx_next_s2.ram.fetch = (to_end == SIZE_W'(count)) ? '0 : fetch_sum;
       end
 
       SQOP_RETIRE: begin
@@ -328,13 +346,12 @@ module mbo_qctx_sq
   end
 
   // Keep the last two writes
+  // S5 needs no queue index of its own, because its match is taken from S4 a cycle earlier.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s4 <= 1'b0;
-      valid_s5 <= 1'b0;
     end else begin
       valid_s4 <= valid_s3;
-      valid_s5 <= valid_s4;
     end
   end
 
@@ -344,7 +361,6 @@ module mbo_qctx_sq
       ctx_s4 <= ctx_s3;
     end
     if (valid_s4) begin
-      gq_s5  <= gq_s4;
       ctx_s5 <= ctx_s4;
     end
   end
