@@ -99,6 +99,7 @@ module mbo_regs_db
   logic           [        GROUPS-1:0] cand_valid_s1;
   logic           [        GROUPS-1:0] cand_live_s1;
   logic           [ GROUP_INDEX_W-1:0] cand_index_s1     [GROUPS];
+  logic           [    GROUP_SIZE-1:0] cand_onehot_s1    [GROUPS];
   logic           [        GROUPS-1:0] group_grant;
   logic           [       GROUP_W-1:0] group_grant_index;
   logic                                group_grant_valid;
@@ -106,10 +107,13 @@ module mbo_regs_db
   logic                                drain_credit;
   logic                                drain_fire;
   logic           [ GROUP_INDEX_W-1:0] drain_pick_index;
+  logic           [    GROUP_SIZE-1:0] drain_pick_onehot;
 
   logic                                drain_valid_s2;
   logic           [       GROUP_W-1:0] drain_group_s2;
   logic           [ GROUP_INDEX_W-1:0] drain_index_s2;
+  logic           [        GROUPS-1:0] drain_here_s2;
+  logic           [    GROUP_SIZE-1:0] drain_onehot_s2;
   logic           [       ENTRY_W-1:0] drain_entry_s2;
   logic                                drain_valid_s3;
   logic           [       ENTRY_W-1:0] drain_entry_s3;
@@ -223,7 +227,6 @@ module mbo_regs_db
   // cycle, so a taken candidate is replaced without a bubble.
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
     logic [GROUP_SIZE-1:0] group_pending;
-    logic [GROUP_SIZE-1:0] cand_onehot_s1;
     logic [GROUP_SIZE-1:0] cand_above_s1;
     logic [GROUP_SIZE-1:0] drain_onehot;
     logic [GROUP_SIZE-1:0] exclude;
@@ -234,28 +237,27 @@ module mbo_regs_db
     logic                  load;
 
     assign group_pending = pending_padded[g*GROUP_SIZE+:GROUP_SIZE];
-    assign drain_onehot  = (drain_valid_s2 && (drain_group_s2 == GROUP_W'(g)))
-        ? (GROUP_SIZE'(1) << drain_index_s2) : '0;
-    assign exclude = (cand_valid_s1[g] ? cand_onehot_s1 : '0) | drain_onehot;
+    assign drain_onehot = drain_here_s2[g] ? drain_onehot_s2 : '0;
+    assign exclude = (cand_valid_s1[g] ? cand_onehot_s1[g] : '0) | drain_onehot;
     assign request = group_pending & ~exclude;
     assign request_above = request & cand_above_s1;
     assign next_onehot = lowest_set((|request_above) ? request_above : request);
     assign next_valid = |request;
 
-    assign cand_live_s1[g] = cand_valid_s1[g] && |(group_pending & cand_onehot_s1);
+    assign cand_live_s1[g] = cand_valid_s1[g] && |(group_pending & cand_onehot_s1[g]);
     assign load = group_consume[g] || !cand_live_s1[g];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         cand_valid_s1[g] <= 1'b0;
         cand_index_s1[g] <= '0;
-        cand_onehot_s1   <= '0;
+        cand_onehot_s1[g] <= '0;
         cand_above_s1    <= '1;
       end else if (load) begin
         cand_valid_s1[g] <= next_valid;
         if (next_valid) begin
           cand_index_s1[g] <= encode(next_onehot);
-          cand_onehot_s1   <= next_onehot;
+          cand_onehot_s1[g] <= next_onehot;
           cand_above_s1    <= above(next_onehot);
         end
       end
@@ -282,25 +284,33 @@ module mbo_regs_db
   assign group_consume = drain_fire ? group_grant : '0;
 
   always_comb begin
-    drain_pick_index = '0;
+    drain_pick_index  = '0;
+    drain_pick_onehot = '0;
     for (int g = 0; g < GROUPS; g++) begin
       if (group_grant[g]) begin
-        drain_pick_index = drain_pick_index | cand_index_s1[g];
+        drain_pick_index  = drain_pick_index | cand_index_s1[g];
+        drain_pick_onehot = drain_pick_onehot | cand_onehot_s1[g];
       end
     end
   end
 
   // Read the value and clear pending
+  // The drained position is also kept one-hot with a bit per group, so the next pick masks it
+  // without decoding the drained index.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drain_valid_s2 <= 1'b0;
-      drain_group_s2 <= '0;
-      drain_index_s2 <= '0;
+      drain_valid_s2  <= 1'b0;
+      drain_group_s2  <= '0;
+      drain_index_s2  <= '0;
+      drain_here_s2   <= '0;
+      drain_onehot_s2 <= '0;
     end else begin
       drain_valid_s2 <= drain_fire;
+      drain_here_s2  <= group_consume;
       if (drain_fire) begin
-        drain_group_s2 <= group_grant_index;
-        drain_index_s2 <= drain_pick_index;
+        drain_group_s2  <= group_grant_index;
+        drain_index_s2  <= drain_pick_index;
+        drain_onehot_s2 <= drain_pick_onehot;
       end
     end
   end
