@@ -44,7 +44,8 @@ and pushes the response and any error record.
 
 The pending-tail table keeps the newest value and the queue size of every SQ tail and CQ head in two
 1R1W RAMs, and the exists and pending bits in flops. The drain is a two-level round robin, with a
-register between a first level of 32 entries per group and the arbiter over the groups. A write
+register between a first level of 32 entries per group and the arbiter over the groups. The drained
+position is registered as a one-hot vector, so the group picks mask it without a decode. A write
 that lands on its entry in the drain cycle leaves the entry pending, and the drain sends the older
 value.
 
@@ -60,7 +61,9 @@ compares, so they are not stored.
 Both sides run the same six-stage pipeline without stalls. S0 accepts one operation by fixed
 priority and issues the RAM read. S1 receives the RAM data and reads the flags. S2 computes, taking
 the context from the youngest of the operations in S3, S4 and S5 that target the same queue, because
-the RAM returns old data when a read meets a write. S3 writes the RAM and the flags. Results leave
+the RAM returns old data when a read meets a write. On the SQ side the three queue matches are
+compared in S1 against the operations that will stand in S3, S4 and S5 one cycle later, and held in
+flops, so S2 only selects. S3 writes the RAM and the flags. Results leave
 through output registers four cycles after the accept, in the same cycle as the flag update, so the
 arbiter never sees a claim's result beside a stale ready bit. The address of the first claimed entry
 is added in two parts, the low page offset in S2 and the upper carry in S3.
@@ -97,7 +100,16 @@ already reserved for it. S0 reads the opcode table, S1 the namespace table and c
 S2 computes the length and the PRP offsets, S3 adds the PRP1 offset to the length, S4 counts pages
 and picks the first failing check, and S5 allocates the tag and writes the command table. The free
 counts and the arbiter's entry-done pulse change on the same edge. Tag pools are free-list FIFOs
-that hand out never-used tags from a counter first, so no initialization sweep is needed. The
+that hand out never-used tags from a counter first, so no initialization sweep is needed, and the
+next free tag of each pool waits in a register so allocation never reads through a FIFO pointer.
+
+Tag ownership is held as two bit arrays of 34 groups of 32. The open bit is set at allocation and
+cleared by an owned completion claim, and the out bit is set at release and cleared when the tag is
+freed, so FREE, FRONT, BACK and CPL are the four combinations and every port sets or clears one bit.
+Each port registers its tag as a group and a member one-hot before it writes. A claim reads one
+member of every group into registers, then picks the group and decides ownership a cycle later,
+comparing its tag against the two claims ahead of it so that a duplicate is refused. The claim
+answer comes three cycles after the claim. The
 dispatch stage sends the error record, then the walker registration, then the release, with the
 command stream, mailbox and read mover release pushed together so they keep one order. The list path
 (a 32-slot free list, a held-entry buffer indexed by list slot, release on the walker's pulse) is
@@ -130,7 +142,9 @@ The mover keeps a release FIFO of 64 commands, 48 slots of 512 bytes retired in 
 FIFO of 8 and a drain FIFO of 48 commands. The reassembly buffer is built from 1R1W tiles (768 words
 of 256 bits), so R beats and the drain never conflict. The drain starts a slot once all of its beats
 have arrived and passes them through a dword rotator with a carry register, with the rotation taken
-from the first chunk's address. A busy bit per tag, set at release and cleared when the command's
+from the first chunk's address. The head slot's entry and the one after it are kept in flops, and
+the buffer read address comes from a register, so no 48-way select or add stands in front of the
+RAM. A busy bit per tag, set at release and cleared when the command's
 last beat leaves, answers the completion engine's close. The mover always asks the walker for one
 chunk more than it needs and drops the closed answer, because the release does not carry PRP1.
 
@@ -154,6 +168,12 @@ through its CQ's list, which is a linked list with head and tail flops per CQ an
 1,088-entry RAM. Each CQ has one post in flight and CQs are served round robin, so a full CQ blocks
 only itself until its head doorbell arrives. CQE writes use eight IDs. The retire stage frees the tag
 at the parser and the arbiter together and then sends the interrupt event.
+
+The per-tag data-error flags are set from registered reports. Each port decodes its tag once into a
+row of 34 and a column of 32, and each flag is set by the AND of its row and column. A clear at the
+free wins over a set in the same cycle. The flags are read when a completion is picked for posting,
+which follows the drain and the close by many cycles, and the read also checks the registered update
+stage, so every error reported before the drain or the close reaches the CQE status.
 
 Interrupt block
 ~~~~~~~~~~~~~~~
