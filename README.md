@@ -106,7 +106,7 @@ serves them.
 | issue | reason |
 |---|---|
 | PRP lists are not supported | A transfer of more than two memory pages is reported with `ERR_CMD_LIST`. The walker's list cache and chain prefetch are not built, and the parser's list path is built but switched off until they are. |
-| Setup timing is not yet met at the slow corner | The first synthesis gave −2,000 ps worst slack before placement, mostly from the parser's tag state, the completion engine's per-tag error flags and CQ list, and the read mover's head slot. Those paths were restructured afterwards, and the whole design has not been synthesized again since, so the figure above is the first attempt. Layout (`make pnr`) has not been run. |
+| Setup timing is not yet met at the slow corner | The first synthesis gave −2,000 ps worst slack before placement, mostly from the parser's tag state, the completion engine's per-tag error flags and CQ list, and the read mover's head slot. Those paths were restructured afterwards, and the whole design has not been synthesized again since, so the figure above is the first attempt. Layout has not been run. |
 | Weighted round robin is not tested at the top level | The arbiter implements CC.AMS = 1 with the urgent class and its own testbench measures the shares, but no top-level test runs it. |
 | SR-IOV function arbitration is not built | The firmware-weighted round robin across functions and the per-function outstanding limits are missing, and no top-level test runs the SR-IOV build. |
 | Interrupt coalescing is not built | Every acknowledged CQE fires its vector. |
