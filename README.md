@@ -81,7 +81,7 @@ below as not yet measured.
 
 | result | figure | measured by |
 |---|---|---|
-| top-level tests (first release proof and directed tests) | all pass, see the closing line of the run | `make test` |
+| unit testbenches and top-level tests (first release proof, directed tests, one run from random initial state) | 47 passed, 0 failed, in 588 s on 8 cores with lint and elab | `make lint elab test` (`.ci/run`) |
 | H2D stream busy with 460-cycle host latency, beat-interleaved reads, 512 B chunks | 99.6% of cycles (seed 1) | `make test` (`unit_tb_mbo_rd_mover`) |
 | round-robin grant bound over ready I/O SQs | 127 grants (PF), 255 (SR-IOV) | `make test` (`unit_sq_arb`) |
 | class shares with weights 8:4:2 in the arbiter alone | 0.571, 0.286, 0.143 | `make test` (`unit_sq_arb`) |
