@@ -86,7 +86,8 @@ below as not yet measured.
 | round-robin grant bound over ready I/O SQs | 127 grants (PF), 255 (SR-IOV) | `make test` (`unit_sq_arb`) |
 | class shares with weights 8:4:2 in the arbiter alone | 0.571, 0.286, 0.143 | `make test` (`unit_sq_arb`) |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s | `make model` |
-| synthesized standard cells, PF build, first run | 354,938 cells and 323 macros | `make synth` |
+| synthesized standard cells, PF build | 348,721 cells and 323 macros | `make synth` |
+| worst setup slack before placement, PF build, second run | −348 ps at WC (TNS −37.7 ns), +788 ps at BC | `make synth` |
 | worst setup slack before placement, PF build, first run | −2,000 ps at WC, +251 ps at BC | `make synth` |
 
 | requirement target | status |
@@ -106,7 +107,7 @@ serves them.
 | issue | reason |
 |---|---|
 | PRP lists are not supported | A transfer of more than two memory pages is reported with `ERR_CMD_LIST`. The walker's list cache and chain prefetch are not built, and the parser's list path is built but switched off until they are. |
-| Setup timing is not yet met at the slow corner | The first synthesis gave −2,000 ps worst slack before placement, mostly from the parser's tag state, the completion engine's per-tag error flags and CQ list, and the read mover's head slot. Those paths were restructured afterwards, and the whole design has not been synthesized again since, so the figure above is the first attempt. Layout has not been run. |
+| Setup timing is not met at the slow corner after two attempts | The first synthesis gave −2,000 ps worst slack before placement. After the parser's tag state, the completion engine's error flags and CQ lists, the read mover's head slot, the SQ context bypass and the doorbell drain were restructured, the second gave −348 ps, with the worst path from the completion engine's append register into the write address of the CQ link RAM, which fans out to 34 macro banks. Placement buffering may close part of it, but layout has not been run. |
 | Weighted round robin is not tested at the top level | The arbiter implements CC.AMS = 1 with the urgent class and its own testbench measures the shares, but no top-level test runs it. |
 | SR-IOV function arbitration is not built | The firmware-weighted round robin across functions and the per-function outstanding limits are missing, and no top-level test runs the SR-IOV build. |
 | Interrupt coalescing is not built | Every acknowledged CQE fires its vector. |
