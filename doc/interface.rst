@@ -178,8 +178,13 @@ the device, and admin commands that carry data to firmware). ``tid`` is the tag.
 is sent contiguously, in byte order, and commands are sent in the order they were released.
 ``tkeep`` is all ones except on the last beat of a command whose length is not a multiple of 32,
 where it marks the low ``length mod 32`` bytes. ``tlast`` marks the last beat of a command.
-``tuser`` set on a beat means its data is not valid because a host read failed (see Errors). The
-back end must accept a command's ``tlast`` beat before it sends that command's completion.
+``tuser`` set on a beat means its data is not valid because a host read or list read failed (see
+Errors). The back end must accept a command's ``tlast`` beat before it sends that command's
+completion, except when it completes the command early with an error status. In that case, and
+when a disable closes the tag, the remaining beats of the command are cut short: the block sends
+at most the beats already read, then one beat with ``tuser`` and ``tlast`` set, and the tag is not
+freed until that ``tlast`` beat has been accepted. The back end must accept and discard such
+beats.
 
 D2H data stream
 ~~~~~~~~~~~~~~~
@@ -250,20 +255,27 @@ their responses, one per request and in request order. Request fields are ``op``
      - writes a namespace table entry
    * - ``FWC_SET_ARB`` (7)
      - ``fn``, ``data`` HPW 31:24, MPW 23:16, LPW 15:8, AB 2:0
-     - arbitration settings (reset: AB 3, weights 0)
+     - arbitration settings of the function, as in Set Features Arbitration (reset: AB 3, weights 0)
    * - ``FWC_SET_FN_ARB`` (8)
      - ``fn``, ``data`` outstanding limit 26:16, weight 7:0
-     - function arbitration (SR-IOV)
+     - function arbitration in the SR-IOV build (reset: limit 1,024, weight 0); ignored in the PF
+       build
    * - ``FWC_SET_COALESCE`` (9)
-     - ``fn``, ``aux`` vector, ``data`` CD 16, TIME 15:8, THR 7:0
-     - interrupt coalescing of a vector
+     - ``fn``; with ``aux`` bit 15 clear, ``data`` TIME 15:8 and THR 7:0 of the function; with
+       ``aux`` bit 15 set, ``aux`` 8:0 the vector and ``data`` bit 16 CD of that vector
+     - interrupt coalescing, as in Set Features Interrupt Coalescing and Interrupt Vector
+       Configuration (reset: THR 0, TIME 0, CD 0)
    * - ``FWC_SET_TICK`` (10)
-     - ``data`` cycles per aggregation time unit
-     - coalescing time base
+     - ``data`` 23:0 cycles per aggregation time unit
+     - coalescing time base (reset: 57,500, which is 100 µs at 575 MHz)
    * - ``FWC_READ_STATUS`` (11)
      - ``aux`` 3:0 selects, ``fn``
      - ``data`` returns the error overflow count (0), free I/O tags (1), free admin tags of ``fn``
-       (2), or the function state (3: ready 0, disabling 1, quiesce 2, epoch 7:4)
+       (2), or the function state (3: ready 0, disabling 1, quiesce 2, resetting 3, epoch 7:4)
+   * - ``FWC_SHUTDOWN_ACK`` (12)
+     - ``fn``
+     - firmware has finished its own shutdown work for the function (see Shutdown); answers
+       ``FWS_NOT_READY`` when no shutdown of the function is in progress
 
 A create checks, in this order, the queue ID (1 to the number of I/O queues, else
 ``FWS_BAD_QID``), the function is ready (``FWS_NOT_READY``), the size (1 to 65,535, else
@@ -326,13 +338,40 @@ front end detects and every controller event.
 
 A record with ``tag_valid`` set is never dropped, and its source waits for room. A record without a
 tag is dropped when the stream cannot take it, and the drop is counted in a sticky 16-bit
-saturating count read with ``FWC_READ_STATUS``.
+saturating count read with ``FWC_READ_STATUS``. Every record without a tag that the block does not
+deliver, wherever inside the block it is lost, is counted there.
+
+.. list-table:: Controller events (no tag)
+   :header-rows: 1
+
+   * - code
+     - sent when
+   * - ``EVT_ENABLED`` (0x60)
+     - CC.EN set and CSTS.RDY set
+   * - ``EVT_ENABLE_FAILED`` (0x61)
+     - CC.EN set and a check failed, CSTS.CFS set
+   * - ``EVT_DISABLED`` (0x62)
+     - a disable has finished and CSTS.RDY cleared
+   * - ``EVT_SHUTDOWN_DONE`` (0x63)
+     - CSTS.SHST became 2
+   * - ``EVT_SHUTDOWN_REQ`` (0x64)
+     - CC.SHN written non-zero, ``info`` 1:0 = SHN; firmware answers with ``FWC_SHUTDOWN_ACK``
+   * - ``EVT_FLR_DONE`` (0x65)
+     - a function-level reset has finished
+
+Events are never dropped while firmware drains the stream: the controller holds an event until the
+stream takes it.
 
 PCIe function configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``cfg_bus_master_en``, ``cfg_msix_en`` and ``cfg_msix_fn_mask`` are level inputs, one bit per
 function, taken from the endpoint's configuration space.
+
+``cfg_flr_req`` and ``cfg_flr_done`` carry function-level reset, one bit per function. The endpoint
+pulses ``cfg_flr_req[f]`` for one cycle to start a reset of function *f*, and the block pulses
+``cfg_flr_done[f]`` for one cycle when it has finished (see Function-level reset). A request for a
+function that is already resetting is ignored.
 
 Registers
 ---------
@@ -443,17 +482,66 @@ SQ (base ASQ, ASQS + 1 entries), sets CSTS.RDY and sends ``EVT_ENABLED``.
 Disable
 ~~~~~~~
 
-Clearing CC.EN advances the function's epoch, deletes every queue of the function, clears CSTS.RDY,
-CFS and SHST, and sends ``EVT_DISABLED``. In this release you must clear CC.EN only when the
-function has no command outstanding. Disable under traffic is described in the known-issues list of
-the README.
+CC.EN can be cleared at any time, with commands at any stage. The block then does the following
+for the function, in this order:
+
+1. It marks the function disabling and advances its epoch. From then on no claim is granted, every
+   entry fetched or being fetched for the function is discarded without a tag, and no new CQE or
+   MSI-X write is started.
+2. Every tag of the function that was never released is closed and returned to the pool by the
+   block, once any list read for it has returned or been dropped. Every released tag is closed for
+   data: later D2H data for it is dropped, its H2D data is cut short, and its completion frees it
+   without a CQE (``ERR_CPL_STALE``).
+3. It waits until every host access of the function has returned.
+4. It discards parked and queued completions and pending interrupts of the function, deletes all
+   its queues, clears CSTS.RDY, CFS and SHST, and sends ``EVT_DISABLED``.
+
+Released tags return to the pool only when firmware or the back end completes them, which may be
+after CSTS.RDY has cleared and after a new enable. Such a completion is recognized by a stale mark
+that the disable sets on the tag, so the epoch's wrap never makes an old tag look current. No host
+byte, CQE or MSI-X message of the function is written after CSTS.RDY clears, until the host sets
+CC.EN again. Setting CC.EN while the disable is still in progress takes effect once it has
+finished. Every command the host issued before the disable is either completed before CSTS.RDY
+clears or lost with its queue.
 
 Shutdown
 ~~~~~~~~
 
-Writing a non-zero CC.SHN while CSTS.RDY is set stops grants for the function and sets CSTS.SHST to
-1. Once no tag of the function is allocated and no completion, CQE write, MSI-X write or host
-access of the function is in progress, SHST becomes 2 and an ``EVT_SHUTDOWN_DONE`` record is sent.
+Writing a non-zero CC.SHN while CSTS.RDY is set stops grants for the function, sets CSTS.SHST to 1
+(processing) and sends an ``EVT_SHUTDOWN_REQ`` record with SHN in ``info`` 1:0 to firmware.
+Firmware then completes or aborts the commands it holds, saves its volatile state, and answers with
+``FWC_SHUTDOWN_ACK``. Commands such as Asynchronous Event Requests that firmware keeps do not hold
+up the shutdown. After the acknowledgement, once no completion, CQE write or MSI-X write of the
+function is in progress, SHST becomes 2 (complete) and an ``EVT_SHUTDOWN_DONE`` record is sent. An
+abrupt shutdown (SHN = 2) follows the same steps, and firmware is expected to acknowledge it
+without saving. Completions that firmware sends after the acknowledgement are still posted.
+Clearing CC.EN during or after a shutdown disables the function as above.
+
+NVM Subsystem Reset
+~~~~~~~~~~~~~~~~~~~
+
+CAP.NSSRS is 0. The NSSR register reads 0 and ignores writes, including the value 0x4E564D65, so the
+host resets a controller with CC.EN or, through the endpoint, with a function-level reset.
+
+Function-level reset
+~~~~~~~~~~~~~~~~~~~~
+
+A pulse on ``cfg_flr_req[f]`` disables function *f* as a CC.EN clear does, marking it resetting
+while it runs. It also returns the function's registers (CC, AQA, ASQ, ACQ, INTMS), its MSI-X table
+entries (masked), its PBA bits, its coalescing and arbitration settings to their reset values.
+When all of this is done, ``cfg_flr_done[f]`` pulses and an ``EVT_FLR_DONE`` record is sent. The
+other functions keep running. BAR0 accesses to a resetting function complete normally, writes are
+ignored and reads return reset values. The opcode and namespace tables are not affected.
+
+Queue deletion with commands outstanding
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``FWC_DELETE_SQ`` answers once every entry already claimed has been retired. Entries of the SQ that
+reach the parser after the delete has begun are reported with ``ERR_CMD_SQ_DELETING`` and their tag,
+so firmware completes them as aborted. Commands of the SQ already released keep running, and their
+completions post to the bound CQ as usual. ``FWC_DELETE_CQ`` discards every parked completion of the
+CQ. Each of them, and every later completion bound to the CQ, frees its tag without a CQE and is
+reported with ``ERR_CPL_CQ_ABSENT``.
 
 Submission queues
 -----------------
@@ -501,17 +589,44 @@ previous claim has been applied. A grant needs a free fetch slot, a free tag in 
 that no other claim has already counted on, and the function ready and not shutting down. A claim
 is capped at the number of such tags, so all 1,024 I/O tags can be in use at once.
 
+With CC.AMS = 1 (weighted round robin with urgent priority class) the order inside a function is:
+the admin SQ, then urgent SQs in round robin, then the high, medium and low classes. The three
+weighted classes share grants by weights HPW + 1, MPW + 1 and LPW + 1 counted in entries: each
+class starts a round with credit equal to its weight, a claim never takes more entries than its
+class has credit left, and a round ends when no class that has a ready SQ has credit, when every
+class's credit is then reloaded. Inside a class the SQs are served in round robin. Over any
+stretch in which all three classes stay ready, the share of entries of each class is within 5% of
+``weight / (HPW + MPW + LPW + 3)``. New HPW, MPW, LPW and AB values from ``FWC_SET_ARB`` are taken
+at the start of the function's next round, never in the middle of one.
+
+Under round robin, a ready I/O SQ is granted before any other I/O SQ of its function is granted
+twice. Under weighted round robin that bound holds within each class, and across the weighted
+classes for as long as no admin or urgent SQ of the function is ready, because strict priority
+admits no bound across it.
+
+In the SR-IOV build a weighted round robin across functions sits above the per-function order.
+Function *f* gets ``weight + 1`` grants a round, and a function with no ready SQ, with its
+outstanding limit reached, or not ready is skipped without costing a grant slot. A function whose
+outstanding commands (tags allocated and not yet freed, plus entries claimed and not yet parsed)
+reach its limit gets no grant until one of them ends. The admin SQ is not counted against the limit.
+
 Commands
 --------
 
 Tags
 ~~~~
 
-Tags 0 to 1,023 are I/O tags, shared by every function. Tags 1,024 to 1,087 are admin tags: all 64
-belong to function 0 in the PF build, and function *f* owns tags ``1024 + 2f`` and ``1025 + 2f`` in
-the SR-IOV build. A tag is owned by the front end from parse to release, then by the back end or
-firmware until its completion request, then by the completion engine until its CQE write is
-acknowledged. A tag is never allocated while it is owned.
+Tags 0 to 1,023 are I/O tags, shared by every function. The admin tags follow them. In the PF build
+tags 1,024 to 1,087 all belong to function 0. In the SR-IOV build function *f* owns the eight tags
+``1024 + 8f`` to ``1031 + 8f`` (1,024 to 1,279 in all), so a function can hold four Asynchronous
+Event Requests and still fetch, for example, Create I/O CQ and Abort. Firmware should advertise an
+Asynchronous Event Request Limit of at most 4 (AERL = 3) in the SR-IOV build.
+
+A tag is owned by the front end from parse to release, then by the back end or firmware until its
+completion request, then by the completion engine until its CQE write is acknowledged. A tag is
+never allocated while it is owned. A command is released when it is handed to the command stream,
+to the mailbox, or to firmware in an error record that carries its tag. In the last case firmware
+owns the tag and must complete it, and the command never reaches the back end.
 
 Parser checks
 ~~~~~~~~~~~~~
@@ -551,11 +666,11 @@ Every fetched entry passes these steps in order. The first failing check decides
    * - list transfer and PRP2 bits 2:0 not zero
      - as above
      - ``ERR_CMD_PRP_OFFSET``
-   * - list transfer
-     - as above (PRP lists are not supported in this release)
-     - ``ERR_CMD_LIST``
 
-The PRP checks apply only to commands whose length is not zero. A reported I/O command carries
+The PRP checks apply only to commands whose length is not zero. Entries of a claim that was made
+before the function's last disable began are discarded like those of a deleted SQ, whatever
+happens to the function or the SQ later, so no entry fetched before a controller reset is executed
+after it. A reported I/O command carries
 ``tag``, ``fn``, ``qid`` and ``info`` (CID in 15:0, opcode in 23:16).
 Firmware completes it through the completion port, normally with the status of the table below.
 An admin entry always goes to the mailbox, with the code of its first failed check in ``check``.
@@ -567,8 +682,12 @@ An admin entry always goes to the mailbox, with the code of its first failed che
      - status
    * - ``ERR_CMD_OPCODE``
      - 0x0001 Invalid Command Opcode
-   * - ``ERR_CMD_FIELD``, ``ERR_CMD_LENGTH``, ``ERR_CMD_LIST``
+   * - ``ERR_CMD_FIELD``, ``ERR_CMD_LENGTH``
      - 0x0002 Invalid Field in Command
+   * - ``ERR_LIST_READ``
+     - 0x0004 Data Transfer Error
+   * - ``ERR_LIST_ENTRY``
+     - 0x0013 PRP Offset Invalid
    * - ``ERR_CMD_NAMESPACE``
      - 0x000B Invalid Namespace or Format
    * - ``ERR_CMD_PRP_OFFSET``
@@ -589,6 +708,34 @@ outside those pages is read or written.
 Host accesses for data never cross a 512-byte boundary of host memory or a memory page. In steady
 state, every data write is a full 512-byte burst whatever the PRP1 offset. Data reads are issued for
 the 32-byte lines that cover the requested bytes.
+
+PRP lists
+~~~~~~~~~
+
+With ``n > 2`` PRP2 is the address of the first list entry and may have any qword offset in its
+page. The list holds the addresses of pages 2 to *n* in order. Each list page holds
+``page / 8`` entries. When more entries remain than fit in the rest of a list page, its last entry
+is a chain pointer to the next list page instead of a data page. When the transfer ends exactly at
+the last entry of a list page, that entry holds data and is not followed. Every list entry must be
+page aligned (bits ``log2(page) − 1`` to 0 zero), and a chain pointer must be qword aligned with bits
+2:0 zero.
+
+The walker reads list entries in groups of up to 64 entries (512 bytes) that never cross a
+512-byte boundary of host memory, so the first group can be shorter when PRP2 has an offset. Each
+list read is 16 beats at most, issued with an ID of 56 to 63 on the host port, and the list reads
+of one command can return in any order and interleaved. No list read goes past the last entry the
+transfer needs, and the chain pointer of a list page is read as soon as the walker enters that
+page. A list command is released to the command stream or mailbox only once its first group has
+arrived. Commands behind it can be released first.
+
+A list read that returns SLVERR or DECERR, or a list entry that is not page aligned, is a list
+error. Before release, the command is not released: an I/O command is handed to firmware in an
+``ERR_LIST_READ`` or ``ERR_LIST_ENTRY`` record with its tag, and an admin command goes to the
+mailbox with that code in ``check``. After release, the walker reports the record with the tag and
+marks the tag's data error. No data moves for a page at or after the failed entry. The rest of an
+H2D command's data leaves with ``tuser`` set and the command ends with its ``tlast``. D2H data for
+pages at or after the failed entry is accepted and dropped. The CQE status becomes the one the
+completions section names.
 
 Completions and interrupts
 --------------------------
@@ -624,11 +771,22 @@ completions of one CQ are posted in their order of arrival when a CQ head doorbe
 completions to other CQs are not held up. A completion whose CQ no longer exists frees its tag and
 is reported (``ERR_CPL_CQ_ABSENT``). The tag is freed when the CQE write is acknowledged.
 
-Only an acknowledged CQE counts toward an interrupt. For a CQ with interrupts enabled and MSI-X
-enabled on the function, the vector fires on every CQE in this release. A vector that fires while
-masked by its table entry, by ``cfg_msix_fn_mask`` or by INTMS sets its PBA bit, and clearing the
-mask later sends the message and clears the bit. The message is a 4-byte write of the table entry's
-data to its address. A failed MSI-X write is reported (``ERR_MSIX_WRITE``).
+Only an acknowledged CQE counts toward an interrupt, and only for a CQ with interrupts enabled and
+MSI-X enabled on the function. Each vector keeps a count of such CQEs since its last message and
+the time of the first of them. With the function's aggregation threshold THR and time TIME (from
+``FWC_SET_COALESCE``), a vector becomes due when its count reaches THR + 1, or when TIME units of
+the tick have passed since its first uncounted CQE, whichever comes first. The due vector sends one
+message, and its count and timer restart. The time is checked once per tick, so a vector due by time
+fires between TIME and TIME + 1 ticks after its first CQE. With THR and TIME both zero, with the
+vector's CD bit set, and always for vector 0 (the admin CQ's vector), every CQE makes the vector
+due at once. The tick is ``FWC_SET_TICK`` cycles long.
+
+A vector that becomes due while masked by its table entry, by ``cfg_msix_fn_mask`` or by INTMS sets
+its PBA bit instead of sending, and clearing the mask later sends one message and clears the bit.
+With ``cfg_msix_en`` clear nothing is counted or sent. The message is a 4-byte write of the table
+entry's data to its address, issued only after the CQE writes it covers are acknowledged. A failed
+MSI-X write is reported (``ERR_MSIX_WRITE``). A disable drops the function's counts, timers and
+pending bits.
 
 Errors
 ------
@@ -651,6 +809,9 @@ Errors
    * - I/O command fails a check
      - not sent to the back end
      - ``ERR_CMD_*`` with tag
+   * - list read error, or list entry not page aligned
+     - see PRP lists; status becomes 0x0004 or 0x0013
+     - ``ERR_LIST_READ``, ``ERR_LIST_ENTRY`` with tag
    * - data read error
      - ``tuser`` set and data zero from that chunk to the command's ``tlast``, no further reads,
        status becomes 0x0004
@@ -712,7 +873,16 @@ requests can meet on one address or resource.
      - independent; a doorbell already stored is applied even if CC changes after it, unless the
        queue is deleted first
    * - CC.EN cleared during a list read
-     - not reachable in this release (PRP lists are not supported)
+     - the read returns into a dropped generation, the list slot frees, and no byte of it reaches
+       host memory or the back end
+   * - a completion to a full CQ against a head doorbell that frees it
+     - the completion is posted once the head update is applied, whichever of the two reaches the
+       CQ context first
+   * - an early error completion against H2D data still queued for its tag
+     - the data is cut short as the H2D stream section states, and the tag is freed after its
+       ``tlast``
+   * - ``FWC_SET_ARB`` against traffic
+     - the new settings apply from the function's next round
    * - a CQE write and the MSI-X message it causes
      - the message is issued only after the CQE write is acknowledged
    * - data writes and the CQE of one command
@@ -729,7 +899,7 @@ Limits
    * - queue size
      - 2 to 65,536 entries
    * - commands in flight
-     - 1,024 I/O and 64 admin
+     - 1,024 I/O, and 64 admin (PF) or 8 admin per function (SR-IOV)
    * - fetches in flight
      - 32 claims of up to 8 entries
    * - transfer length

@@ -308,6 +308,7 @@ module mbo_cmd_parse_tags
   always_ff @(posedge clk) begin
     if (claim_valid_s2) begin
       claim_rsp.owned <= claim_owned_s2;
+      claim_rsp.stale <= 1'b0;
       claim_rsp.entry <= claim_owned_s2 ? table_rdata_s2 : '0;
     end
   end

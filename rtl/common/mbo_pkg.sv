@@ -21,11 +21,17 @@ package mbo_pkg;
   localparam int SRIOV_IOQ_PER_FUNC = 8;
 
   // Tags
+  // The admin pool is 64 tags for the one function of the PF build and eight per function in
+  // the SR-IOV build. Size per-tag storage with num_tags_of() of the build.
   localparam int TAG_W = 11;
   localparam int IO_TAGS = 1024;
-  localparam int ADMIN_TAGS = 64;
-  localparam int NUM_TAGS = IO_TAGS + ADMIN_TAGS;
+  localparam int ADMIN_TAGS_PF = 64;
+  localparam int ADMIN_TAGS_PER_VF = 8;
+  localparam int ADMIN_TAGS_MAX = SRIOV_FUNCS * ADMIN_TAGS_PER_VF;
+  localparam int NUM_TAGS_MAX = IO_TAGS + ADMIN_TAGS_MAX;
   localparam int ADMIN_TAG_BASE = IO_TAGS;
+  localparam int ADMIN_TAGS = ADMIN_TAGS_PF;
+  localparam int NUM_TAGS = IO_TAGS + ADMIN_TAGS;
 
   // Transfers
   localparam int LEN_W = 22;
@@ -148,7 +154,9 @@ package mbo_pkg;
     EVT_ENABLED         = 8'h60,
     EVT_ENABLE_FAILED   = 8'h61,
     EVT_DISABLED        = 8'h62,
-    EVT_SHUTDOWN_DONE   = 8'h63
+    EVT_SHUTDOWN_DONE   = 8'h63,
+    EVT_SHUTDOWN_REQ    = 8'h64,
+    EVT_FLR_DONE        = 8'h65
   } mbo_err_code_e;
 
   // Data error kind reported to the completion engine
@@ -176,7 +184,8 @@ package mbo_pkg;
     FWC_SET_FN_ARB    = 4'd8,
     FWC_SET_COALESCE  = 4'd9,
     FWC_SET_TICK      = 4'd10,
-    FWC_READ_STATUS   = 4'd11
+    FWC_READ_STATUS   = 4'd11,
+    FWC_SHUTDOWN_ACK  = 4'd12
   } mbo_fwc_op_e;
 
   // Firmware control response status
@@ -336,6 +345,7 @@ package mbo_pkg;
 
   // Function state published by the controller
   typedef struct packed {
+    logic               resetting;
     logic               ready;
     logic               disabling;
     logic               quiesce;
@@ -433,11 +443,12 @@ package mbo_pkg;
 
   // Fetched entry for the parser
   typedef struct packed {
-    logic [SQE_W-1:0] sqe;
-    logic [GQ_W-1:0]  gq;
-    logic [FN_W-1:0]  fn;
-    logic [QID_W-1:0] qid;
-    logic             drop;
+    logic [SQE_W-1:0]   sqe;
+    logic [GQ_W-1:0]    gq;
+    logic [FN_W-1:0]    fn;
+    logic [QID_W-1:0]   qid;
+    logic [EPOCH_W-1:0] epoch;
+    logic               drop;
   } mbo_sqe_t;
 
   // Entry leaving the fetch path (one per claimed entry)
@@ -518,6 +529,7 @@ package mbo_pkg;
   // Completion claim reply from the command table
   typedef struct packed {
     logic         owned;
+    logic         stale;
     mbo_cmd_ent_t entry;
   } mbo_cpl_claim_rsp_t;
 
@@ -571,6 +583,15 @@ package mbo_pkg;
     logic [HID_W-1:0] id;
     logic [1:0]       resp;
   } mbo_b_t;
+
+  // Tag pool sizes of a build
+  function automatic int admin_tags_of(input int funcs);
+    return (funcs == 1) ? ADMIN_TAGS_PF : funcs * ADMIN_TAGS_PER_VF;
+  endfunction
+
+  function automatic int num_tags_of(input int funcs);
+    return IO_TAGS + admin_tags_of(funcs);
+  endfunction
 
   // Queue index helpers
   function automatic logic [GQ_W-1:0] global_queue(

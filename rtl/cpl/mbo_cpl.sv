@@ -243,8 +243,8 @@ module mbo_cpl
 
   assign claim_entry = claim_rsp_out.entry;
   assign claim_pair = pend_out_valid && claim_rsp_out_valid;
-  assign claim_stale = claim_rsp_out.owned &&
-      ctrl_all_fn_state[claim_entry.fn].epoch != claim_entry.epoch;
+  assign claim_stale = claim_rsp_out.owned && (claim_rsp_out.stale ||
+      ctrl_all_fn_state[claim_entry.fn].epoch != claim_entry.epoch);
   assign claim_live = claim_rsp_out.owned && !claim_stale;
 
   assign pend_out_ready = claim_pair && (claim_live ? drain_in_ready : early_in_ready);
