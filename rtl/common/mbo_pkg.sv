@@ -218,7 +218,8 @@ package mbo_pkg;
     CFG_ARB          = 4'd3,
     CFG_FN_ARB       = 4'd4,
     CFG_COALESCE     = 4'd5,
-    CFG_TICK         = 4'd6
+    CFG_TICK         = 4'd6,
+    CFG_COALESCE_FN  = 4'd7
   } mbo_cfg_target_e;
 
   // SQ context operations
