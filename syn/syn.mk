@@ -35,6 +35,7 @@ set cell_count 0
 set cell_area 0.0
 set macro_area 0.0
 set macros [dict create]
+set units [dict create]
 foreach inst [[ord::get_db_block] getInsts] {
   set master [$inst getMaster]
   set area [expr {[$master getWidth] * [$master getHeight] / $micron / $micron}]
@@ -44,6 +45,11 @@ foreach inst [[ord::get_db_block] getInsts] {
   } else {
     incr cell_count
     set cell_area [expr {$cell_area + $area}]
+    if {[regexp {u_nvme[^A-Za-z0-9_]+(u_[A-Za-z0-9_]+)} [$inst getName] -> unit]} {
+      dict incr units $unit
+    } else {
+      dict incr units top
+    }
   }
 }
 puts "section design"
@@ -52,6 +58,9 @@ puts [format "cell_area %.1f" $cell_area]
 puts [format "macro_area %.1f" $macro_area]
 dict for {name count} $macros {
   puts "macro $name $count"
+}
+dict for {name count} $units {
+  puts "unit $name $count"
 }
 
 # Report setup
@@ -114,6 +123,14 @@ if ! grep -q '^macro ' "$design_log"; then
   missing=1
 fi
 awk '$1 == "macro" { printf "synth:   %-20s %5d\n", $2, $3 }' "$design_log"
+
+# Report the cells of each unit, because layout runs unit by unit past 40,000 cells
+if ! grep -q '^unit ' "$design_log"; then
+  echo "synth: cell count per unit missing from the reports"
+  missing=1
+fi
+echo "synth: cells per unit"
+awk '$1 == "unit" { printf "synth:   %-20s %7d\n", $2, $3 }' "$design_log" | sort -k3 -n -r
 
 # Report each corner
 for corner in $corners; do
