@@ -26,6 +26,11 @@ load_design 1_synth.odb 1_synth.sdc
 # Time data pins only, because the resets are not yet buffered
 set sta_recovery_removal_checks_enabled 0
 
+# Resize drivers against slew and load limits, as the flow does after floorplan
+# Without this step a minimum-size driver on a wide net counts several nanoseconds that placement
+# always removes.
+repair_design
+
 set corner $::env(CORNERS)
 set path_count $::env(SYN_PATHS)
 
