@@ -443,6 +443,9 @@ package mbo_pkg;
   } mbo_retire_t;
 
   // Fetched entry for the parser
+  // A dropped entry belongs to a claim overtaken by a disable and is discarded with a record.
+  // A failed entry came from a read that returned an error and is discarded silently, because
+  // the fetcher reports the read once.
   typedef struct packed {
     logic [SQE_W-1:0]   sqe;
     logic [GQ_W-1:0]    gq;
@@ -450,6 +453,7 @@ package mbo_pkg;
     logic [QID_W-1:0]   qid;
     logic [EPOCH_W-1:0] epoch;
     logic               drop;
+    logic               failed;
   } mbo_sqe_t;
 
   // Entry leaving the fetch path (one per claimed entry)
