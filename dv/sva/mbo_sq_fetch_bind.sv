@@ -29,5 +29,8 @@ bind mbo_sq_fetch mbo_sq_fetch_sva u_mbo_sq_fetch_sva (
     .fill_beat_s1           (fill_beat_s1),
     .fill_count_s1          (slot_meta[fill_slot_s1].count),
     .drain_read             (drain_read),
-    .buffer_we              (buffer_we)
+    .buffer_we              (buffer_we),
+    .ctrl_all_fn_state      (ctrl_all_fn_state),
+    .slot_dropped           (slot_dropped),
+    .alloc_slot             (alloc_slot)
 );

@@ -5,35 +5,38 @@ module mbo_sq_fetch_sva
 // The checks read only some fields of the claim and R payloads.
 /* verilator lint_off UNUSEDSIGNAL */
 (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       qctx_fetch_claim_valid,
-    input mbo_claim_t                 qctx_fetch_claim,
-    input logic                       fetch_arb_slot_free,
-    input logic                       fetch_qctx_retire_valid,
-    input logic                       qctx_fetch_retire_ready,
-    input mbo_retire_t                fetch_qctx_retire,
-    input logic                       fetch_hport_ar_valid,
-    input logic                       hport_fetch_ar_ready,
-    input mbo_ax_t                    fetch_hport_ar,
-    input logic                       hport_fetch_r_valid,
-    input mbo_r_t                     hport_fetch_r,
-    input logic                       fetch_parse_sqe_valid,
-    input logic                       parse_fetch_sqe_ready,
-    input mbo_sqe_t                   fetch_parse_sqe,
-    input logic                       fetch_err_valid,
-    input logic                       err_fetch_ready,
-    input mbo_err_rec_t               fetch_err_record,
-    input logic                       claim_alloc,
-    input logic                       ar_fifo_in_ready,
-    input logic                       out_push,
-    input logic                       out_in_ready,
-    input logic                       fill_valid_s1,
-    input logic                       fill_last_s1,
-    input logic         [        3:0] fill_beat_s1,
-    input logic         [CLAIM_W-1:0] fill_count_s1,
-    input logic                       drain_read,
-    input logic                       buffer_we
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    qctx_fetch_claim_valid,
+    input mbo_claim_t                              qctx_fetch_claim,
+    input logic                                    fetch_arb_slot_free,
+    input logic                                    fetch_qctx_retire_valid,
+    input logic                                    qctx_fetch_retire_ready,
+    input mbo_retire_t                             fetch_qctx_retire,
+    input logic                                    fetch_hport_ar_valid,
+    input logic                                    hport_fetch_ar_ready,
+    input mbo_ax_t                                 fetch_hport_ar,
+    input logic                                    hport_fetch_r_valid,
+    input mbo_r_t                                  hport_fetch_r,
+    input logic                                    fetch_parse_sqe_valid,
+    input logic                                    parse_fetch_sqe_ready,
+    input mbo_sqe_t                                fetch_parse_sqe,
+    input logic                                    fetch_err_valid,
+    input logic                                    err_fetch_ready,
+    input mbo_err_rec_t                            fetch_err_record,
+    input logic                                    claim_alloc,
+    input logic                                    ar_fifo_in_ready,
+    input logic                                    out_push,
+    input logic                                    out_in_ready,
+    input logic                                    fill_valid_s1,
+    input logic                                    fill_last_s1,
+    input logic          [                    3:0] fill_beat_s1,
+    input logic          [            CLAIM_W-1:0] fill_count_s1,
+    input logic                                    drain_read,
+    input logic                                    buffer_we,
+    input mbo_fn_state_t [          MAX_FUNCS-1:0] ctrl_all_fn_state,
+    input logic          [        FETCH_SLOTS-1:0] slot_dropped,
+    input logic          [$clog2(FETCH_SLOTS)-1:0] alloc_slot
 );
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -48,6 +51,9 @@ module mbo_sq_fetch_sva
   logic [OUTSTANDING_W-1:0] outstanding[ID_FETCH_NUM];
   logic [$clog2(ID_FETCH_NUM)-1:0] ar_id;
   logic [$clog2(ID_FETCH_NUM)-1:0] r_id;
+  logic [MAX_FUNCS-1:0][EPOCH_W-1:0] epoch_d1;
+  logic [MAX_FUNCS-1:0][EPOCH_W-1:0] epoch_d2;
+  logic [MAX_FUNCS-1:0][EPOCH_W-1:0] epoch_d3;
 
   // Handshakes
   mbo_vr_sva #(
@@ -161,6 +167,39 @@ module mbo_sq_fetch_sva
   a_fill_priority :
   assert property (@(posedge clk) disable iff (!rst_n) fill_valid_s1 |-> buffer_we && !drain_read)
   else $error("drain read in a fill cycle");
+
+  // Entries of a claim overtaken by a disable
+  // The mark follows the disable start by up to two cycles, so the check waits until the
+  // epoch has been steady for three.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_d1 <= '0;
+      epoch_d2 <= '0;
+      epoch_d3 <= '0;
+    end else begin
+      for (int f = 0; f < MAX_FUNCS; f++) begin
+        epoch_d1[f] <= ctrl_all_fn_state[f].epoch;
+      end
+      epoch_d2 <= epoch_d1;
+      epoch_d3 <= epoch_d2;
+    end
+  end
+
+  a_stale_epoch_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_parse_sqe_valid && (fetch_parse_sqe.epoch != ctrl_all_fn_state[fetch_parse_sqe.fn].epoch)
+        && (epoch_d3[fetch_parse_sqe.fn] == ctrl_all_fn_state[fetch_parse_sqe.fn].epoch)
+        |-> fetch_parse_sqe.drop)
+  else $error("entry of function %0d with a stale epoch is not dropped", fetch_parse_sqe.fn);
+
+  a_dropped_claim :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    claim_alloc && !(ctrl_all_fn_state[qctx_fetch_claim.fn].ready
+        && !ctrl_all_fn_state[qctx_fetch_claim.fn].disabling)
+        |=> slot_dropped[$past(
+      alloc_slot
+  )])
+  else $error("claim of a function that is not ready is not marked dropped");
 
   a_out_room :
   assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_in_ready)

@@ -48,6 +48,8 @@ module mbo_cmd_parse
     output mbo_prp_reg_t                   parse_walk_reg,
     input  logic                           walk_parse_release_valid,
     input  logic         [LIST_SLOT_W-1:0] walk_parse_release_slot,
+    input  logic                           walk_parse_release_error,
+    input  logic         [            7:0] walk_parse_release_code,
     input  logic                           walk_parse_slot_free_valid,
     input  logic         [LIST_SLOT_W-1:0] walk_parse_slot_free_slot,
 
@@ -96,10 +98,6 @@ module mbo_cmd_parse
   localparam int PRP1_ALIGN_W = 2;
   localparam int PRP2_LIST_ALIGN_W = 3;
 
-  // List commands are reported with ERR_CMD_LIST until the walker serves lists. Setting this
-  // removes the check and sends them through the held-entry path.
-  localparam bit LIST_SUPPORT = 1'b0;
-
   typedef struct packed {
     mbo_sqe_t                 entry;
     logic                     admin;
@@ -109,7 +107,6 @@ module mbo_cmd_parse
     logic [LBADS_W-1:0]       lbads;
     logic                     field_bad;
     logic [MPS_W-1:0]         mps;
-    logic [EPOCH_W-1:0]       epoch;
     logic                     supported;
     logic                     ns_bad;
     logic                     over;
@@ -165,6 +162,16 @@ module mbo_cmd_parse
   logic                                                      disp_pop;
   logic            [      BACK_SOURCES-1:0]                  back_valid;
   logic            [      BACK_SOURCES-1:0][      TAG_W-1:0] back_tag;
+  logic            [      BACK_SOURCES-1:0][       FN_W-1:0] back_fn;
+  logic                                                      front_free_valid;
+  mbo_tag_free_t                                             front_free;
+  logic            [              FN_W-1:0]                  disp_pop_fn;
+
+  // Function state
+  logic            [         MAX_FUNCS-1:0][    EPOCH_W-1:0] fn_epoch;
+  logic            [         NUM_FUNCS-1:0]                  fn_disabling;
+  logic            [         NUM_FUNCS-1:0][   CREDIT_W-1:0] pipe_count;
+  logic            [         NUM_FUNCS-1:0]                  pipe_idle;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The PF build ignores the function number.
@@ -224,7 +231,31 @@ module mbo_cmd_parse
       credit_used <= '0;
     end else begin
       credit_used <= credit_used + CREDIT_W'(accept) - CREDIT_W'(disp_pop)
-          - CREDIT_W'(valid_s5 && stage_s5.entry.drop);
+          - CREDIT_W'(valid_s5 && stage_s5.entry.failed);
+    end
+  end
+
+  // Count entries of each function in the pipeline
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_count <= '0;
+    end else begin
+      for (int f = 0; f < NUM_FUNCS; f++) begin
+        pipe_count[f] <=
+            pipe_count[f] + CREDIT_W'(accept && (fn_select(fetch_parse_sqe.fn) == FN_SEL_W'(f))) -
+            CREDIT_W'(disp_pop && (fn_select(disp_pop_fn) == FN_SEL_W'(f))) - CREDIT_W
+            '(valid_s5 && stage_s5.entry.failed && (fn_select(stage_s5.entry.fn) == FN_SEL_W'(f)));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int f = 0; f < NUM_FUNCS; f++) begin
+      pipe_idle[f]    = pipe_count[f] == '0;
+      fn_disabling[f] = ctrl_all_fn_state[f].disabling;
+    end
+    for (int f = 0; f < MAX_FUNCS; f++) begin
+      fn_epoch[f] = ctrl_all_fn_state[f].epoch;
     end
   end
 
@@ -257,7 +288,6 @@ module mbo_cmd_parse
     next_s1.field_bad = (stage_s1.entry.sqe[SQE_FUSE_LSB+:SQE_FUSE_W] != '0)
         || (stage_s1.entry.sqe[SQE_PSDT_LSB+:SQE_PSDT_W] != '0);
     next_s1.mps = (mps > MPS_W'(MPS_MAX)) ? MPS_W'(MPS_MAX) : mps;
-    next_s1.epoch = ctrl_all_fn_state[stage_s1.entry.fn].epoch;
   end
 
   // S2 length and PRP offsets
@@ -322,16 +352,16 @@ module mbo_cmd_parse
     logic                two_page;
     logic                list;
     logic [         7:0] code;
-    logic                fn_ready;
-    logic                fn_disabling;
+    logic                fn_live;
     logic [GQ_SEL_W-1:0] gq;
 
     page = END_W'(1) << (PAGE_SHIFT_MIN + 32'(stage_s4.mps));
     two_page = stage_s4.has_data && (stage_s4.end_offset > page)
         && (stage_s4.end_offset <= (page << 1));
     list = stage_s4.has_data && (stage_s4.end_offset > (page << 1));
-    fn_ready = ctrl_all_fn_state[stage_s4.entry.fn].ready;
-    fn_disabling = ctrl_all_fn_state[stage_s4.entry.fn].disabling;
+    fn_live = ctrl_all_fn_state[stage_s4.entry.fn].ready
+        && !ctrl_all_fn_state[stage_s4.entry.fn].disabling
+        && (ctrl_all_fn_state[stage_s4.entry.fn].epoch == stage_s4.entry.epoch);
     gq = GQ_SEL_W'(stage_s4.entry.gq);
 
     if (!stage_s4.supported) begin
@@ -348,15 +378,13 @@ module mbo_cmd_parse
       code = ERR_CMD_PRP_OFFSET;
     end else if (list && stage_s4.prp2_low_bad) begin
       code = ERR_CMD_PRP_OFFSET;
-    end else if (list && !LIST_SUPPORT) begin
-      code = ERR_CMD_LIST;
     end else begin
       code = ERR_NONE;
     end
 
     next_s4         = stage_s4;
     next_s4.list    = list;
-    next_s4.discard = !qctx_parse_sq_valid[gq] || !fn_ready || fn_disabling;
+    next_s4.discard = stage_s4.entry.drop || !qctx_parse_sq_valid[gq] || !fn_live;
     next_s4.code    = (!stage_s4.admin && qctx_parse_sq_deleting[gq]) ? ERR_CMD_SQ_DELETING : code;
   end
 
@@ -396,12 +424,13 @@ module mbo_cmd_parse
   end
 
   // S5 allocate a tag
-  assign take_s5 = !stage_s5.entry.drop && !stage_s5.discard;
+  // A failed entry leaves here without a record, because the fetcher reported its read.
+  assign take_s5 = !stage_s5.entry.failed && !stage_s5.discard;
 
   always_comb begin
     table_entry_s5        = '0;
     table_entry_s5.fn     = stage_s5.entry.fn;
-    table_entry_s5.epoch  = stage_s5.epoch;
+    table_entry_s5.epoch  = stage_s5.entry.epoch;
     table_entry_s5.gq     = stage_s5.entry.gq;
     table_entry_s5.qid    = stage_s5.entry.qid;
     table_entry_s5.cid    = stage_s5.entry.sqe[SQE_CID_LSB+:SQE_CID_W];
@@ -415,6 +444,8 @@ module mbo_cmd_parse
   ) u_tags (
       .clk             (clk),
       .rst_n           (rst_n),
+      .fn_disabling    (fn_disabling),
+      .pipe_idle       (pipe_idle),
       .alloc_valid_s5  (valid_s5),
       .alloc_take_s5   (take_s5),
       .alloc_admin_s5  (stage_s5.admin),
@@ -423,6 +454,9 @@ module mbo_cmd_parse
       .alloc_tag_s5    (tag_s5),
       .back_valid      (back_valid),
       .back_tag        (back_tag),
+      .back_fn         (back_fn),
+      .front_free_valid(front_free_valid),
+      .front_free      (front_free),
       .claim_valid     (cpl_parse_claim_valid),
       .claim_tag       (cpl_parse_claim_tag),
       .claim_rsp_valid (parse_cpl_claim_rsp_valid),
@@ -436,9 +470,9 @@ module mbo_cmd_parse
       .fn_idle         (parse_ctrl_fn_idle)
   );
 
-  // Claims and frees are taken every cycle
+  // Claims are taken every cycle, frees when the front end is not freeing a tag itself
   assign parse_cpl_claim_ready = 1'b1;
-  assign parse_cpl_free_ready  = 1'b1;
+  assign parse_cpl_free_ready  = !front_free_valid;
 
   // Queue the entry for dispatch
   always_comb begin
@@ -447,6 +481,7 @@ module mbo_cmd_parse
     disp_s5.tag      = take_s5 ? tag_s5 : '0;
     disp_s5.fn       = stage_s5.entry.fn;
     disp_s5.qid      = stage_s5.entry.qid;
+    disp_s5.epoch    = stage_s5.entry.epoch;
     disp_s5.length   = stage_s5.length;
     disp_s5.mps      = stage_s5.mps;
     disp_s5.code     = stage_s5.code;
@@ -462,9 +497,11 @@ module mbo_cmd_parse
   ) u_dispatch (
       .clk                       (clk),
       .rst_n                     (rst_n),
-      .disp_valid_s5             (valid_s5 && !stage_s5.entry.drop),
+      .fn_epoch                  (fn_epoch),
+      .disp_valid_s5             (valid_s5 && !stage_s5.entry.failed),
       .disp_s5                   (disp_s5),
       .disp_pop                  (disp_pop),
+      .disp_pop_fn               (disp_pop_fn),
       .cmd_valid                 (cmd_valid),
       .cmd_ready                 (cmd_ready),
       .cmd                       (cmd),
@@ -476,6 +513,8 @@ module mbo_cmd_parse
       .parse_walk_reg            (parse_walk_reg),
       .walk_parse_release_valid  (walk_parse_release_valid),
       .walk_parse_release_slot   (walk_parse_release_slot),
+      .walk_parse_release_error  (walk_parse_release_error),
+      .walk_parse_release_code   (walk_parse_release_code),
       .walk_parse_slot_free_valid(walk_parse_slot_free_valid),
       .walk_parse_slot_free_slot (walk_parse_slot_free_slot),
       .parse_rd_release_valid    (parse_rd_release_valid),
@@ -485,7 +524,10 @@ module mbo_cmd_parse
       .err_parse_ready           (err_parse_ready),
       .parse_err_record          (parse_err_record),
       .back_valid                (back_valid),
-      .back_tag                  (back_tag)
+      .back_tag                  (back_tag),
+      .back_fn                   (back_fn),
+      .front_free_valid          (front_free_valid),
+      .front_free                (front_free)
   );
 
 endmodule

@@ -35,18 +35,19 @@ package mbo_cmd_parse_pkg;
 
   // Entry after the checks, queued for dispatch
   typedef struct packed {
-    logic [SQE_W-1:0] sqe;
-    logic [TAG_W-1:0] tag;
-    logic [FN_W-1:0]  fn;
-    logic [QID_W-1:0] qid;
-    logic [LEN_W-1:0] length;
-    logic [MPS_W-1:0] mps;
-    logic [7:0]       code;
-    logic             discard;
-    logic             admin;
-    logic             has_data;
-    logic             h2d;
-    logic             list;
+    logic [SQE_W-1:0]   sqe;
+    logic [TAG_W-1:0]   tag;
+    logic [FN_W-1:0]    fn;
+    logic [QID_W-1:0]   qid;
+    logic [EPOCH_W-1:0] epoch;
+    logic [LEN_W-1:0]   length;
+    logic [MPS_W-1:0]   mps;
+    logic [7:0]         code;
+    logic               discard;
+    logic               admin;
+    logic               has_data;
+    logic               h2d;
+    logic               list;
   } parse_disp_t;
 
   // Command ready for release on the command stream or the mailbox

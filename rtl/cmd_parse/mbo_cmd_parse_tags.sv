@@ -9,6 +9,10 @@ module mbo_cmd_parse_tags
     input logic clk,
     input logic rst_n,
 
+    // Function state
+    input logic [NUM_FUNCS-1:0] fn_disabling,
+    input logic [NUM_FUNCS-1:0] pipe_idle,
+
     // Allocation stage
     input  logic                     alloc_valid_s5,
     input  logic                     alloc_take_s5,
@@ -20,6 +24,11 @@ module mbo_cmd_parse_tags
     // Hand-over to the back end or firmware
     input logic [BACK_SOURCES-1:0]            back_valid,
     input logic [BACK_SOURCES-1:0][TAG_W-1:0] back_tag,
+    input logic [BACK_SOURCES-1:0][ FN_W-1:0] back_fn,
+
+    // Tags closed by the front end
+    input logic          front_free_valid,
+    input mbo_tag_free_t front_free,
 
     // Completion engine
     input  logic                           claim_valid,
@@ -37,17 +46,20 @@ module mbo_cmd_parse_tags
     output logic            [MAX_FUNCS-1:0]      fn_idle
 );
 
+  localparam int TAGS = num_tags_of(NUM_FUNCS);
+  localparam int ADMIN_PER_FUNC = admin_tags_of(NUM_FUNCS) / NUM_FUNCS;
   localparam int IO_TAG_W = $clog2(IO_TAGS);
-  localparam int ADMIN_PER_FUNC = ADMIN_TAGS / NUM_FUNCS;
   localparam int ADMIN_LOCAL_W = (ADMIN_PER_FUNC > 1) ? $clog2(ADMIN_PER_FUNC) : 1;
   localparam int ADMIN_FREE_W = 7;
   localparam int POOL_SEL_W = (NUM_FUNCS > 1) ? $clog2(NUM_FUNCS) : 1;
-  localparam int FN_COUNT_W = $clog2(NUM_TAGS + 1);
+  localparam int FN_COUNT_W = $clog2(TAGS + 1);
   localparam int CMD_ENT_W = $bits(mbo_cmd_ent_t);
   localparam int MEMBER_W = 5;
   localparam int GROUP_SIZE = 1 << MEMBER_W;
-  localparam int GROUPS = NUM_TAGS / GROUP_SIZE;
+  localparam int GROUPS = TAGS / GROUP_SIZE;
   localparam int GROUP_W = TAG_W - MEMBER_W;
+  localparam int FN_SEL_W = (NUM_FUNCS > 1) ? $clog2(NUM_FUNCS) : 1;
+  localparam int DROP_SOURCES = BACK_SOURCES + 1;
 
   // Tag decoded into a group and a member within it
   typedef struct packed {
@@ -62,16 +74,18 @@ module mbo_cmd_parse_tags
   logic         [        NUM_FUNCS-1:0][ADMIN_LOCAL_W-1:0] admin_local;
   logic         [    ADMIN_LOCAL_W-1:0]                    alloc_admin_local_s5;
 
-  logic                                                    free_io;
-  logic                                                    free_admin;
-  logic         [       POOL_SEL_W-1:0]                    free_pool;
-  logic                                                    free_valid_s1;
-  logic                                                    free_admin_s1;
-  logic         [       POOL_SEL_W-1:0]                    free_pool_s1;
-  logic         [             FN_W-1:0]                    free_io_fn_s1;
-  logic                                                    free_valid_s2;
-  logic         [             FN_W-1:0]                    free_fn_s2;
-  logic         [        NUM_FUNCS-1:0][   FN_COUNT_W-1:0] fn_count;
+  // Frees from the completion engine and the front end share one port
+  logic                                                    return_valid;
+  logic         [            TAG_W-1:0]                    return_tag;
+  logic                                                    return_io;
+  logic                                                    return_admin;
+  logic         [       POOL_SEL_W-1:0]                    return_pool;
+
+  // Front-end owned tags per function
+  logic         [        NUM_FUNCS-1:0][   FN_COUNT_W-1:0] front_count;
+  logic         [        NUM_FUNCS-1:0]                    front_zero;
+  logic         [     DROP_SOURCES-1:0]                    drop_valid_s1;
+  logic         [     DROP_SOURCES-1:0][         FN_W-1:0] drop_fn_s1;
 
   // Pool levels seen only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -84,13 +98,16 @@ module mbo_cmd_parse_tags
   logic                                                    alloc_ready_s5;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Tag ownership
+  // Tag ownership and stale marks
   logic         [           GROUPS-1:0][   GROUP_SIZE-1:0] tag_open;
   logic         [           GROUPS-1:0][   GROUP_SIZE-1:0] tag_out;
+  logic         [           GROUPS-1:0][   GROUP_SIZE-1:0] tag_stale;
   tag_select_t                                             alloc_select_s6;
   tag_select_t  [     BACK_SOURCES-1:0]                    back_select_s1;
   tag_select_t                                             free_select_s1;
+  tag_select_t                                             front_select_s1;
   tag_select_t                                             claim_select_s3;
+  tag_select_t                                             sweep_select_c;
 
   // Claim pipeline
   logic                                                    claim_valid_s1;
@@ -100,6 +117,7 @@ module mbo_cmd_parse_tags
   logic         [            TAG_W-1:0]                    claim_tag_s2;
   logic         [           GROUPS-1:0]                    claim_group_s2;
   logic         [           GROUPS-1:0]                    claim_held_s2;
+  logic         [           GROUPS-1:0]                    claim_stale_s2;
   logic                                                    claim_hit_s2;
   logic                                                    claim_owned_s2;
   mbo_cmd_ent_t                                            table_rdata_s2;
@@ -107,6 +125,23 @@ module mbo_cmd_parse_tags
   logic         [            TAG_W-1:0]                    claim_tag_s3;
   logic                                                    claim_owned_s4;
   logic         [            TAG_W-1:0]                    claim_tag_s4;
+
+  // Disable sweep
+  logic         [        NUM_FUNCS-1:0]                    disabling_prev;
+  logic         [        NUM_FUNCS-1:0]                    disable_start;
+  logic         [        NUM_FUNCS-1:0]                    sweep_wanted;
+  logic         [        NUM_FUNCS-1:0]                    sweep_ready;
+  logic                                                    sweep_start;
+  logic         [         FN_SEL_W-1:0]                    sweep_start_fn;
+  logic                                                    sweep_active;
+  logic         [         FN_SEL_W-1:0]                    sweep_fn;
+  logic         [            TAG_W-1:0]                    sweep_tag;
+  logic                                                    sweep_valid_b;
+  logic         [            TAG_W-1:0]                    sweep_tag_b;
+  logic         [             FN_W-1:0]                    sweep_io_fn_b;
+  logic         [             FN_W-1:0]                    sweep_tag_fn_b;
+  logic                                                    sweep_hit_b;
+  logic                                                    sweep_valid_c;
 
   function automatic tag_select_t tag_select(input logic valid, input logic [TAG_W-1:0] tag);
     tag_select_t select;
@@ -119,21 +154,31 @@ module mbo_cmd_parse_tags
     return select;
   endfunction
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The PF build ignores the function number.
+  function automatic logic [FN_SEL_W-1:0] fn_select(input logic [FN_W-1:0] fn);
+    return (NUM_FUNCS > 1) ? FN_SEL_W'(fn) : '0;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Pool of the allocation
   assign alloc_io_s5  = alloc_valid_s5 && alloc_take_s5 && !alloc_admin_s5;
   assign alloc_adm_s5 = alloc_valid_s5 && alloc_take_s5 && alloc_admin_s5;
 
+  // Merge the two free sources
+  // The front end holds the completion engine off for the cycle it frees a tag itself.
+  assign return_valid = free_valid || front_free_valid;
+  assign return_tag   = front_free_valid ? front_free.tag : free_tag;
+  assign return_io    = return_valid && !return_tag[TAG_W-1];
+  assign return_admin = return_valid && return_tag[TAG_W-1];
+
   if (NUM_FUNCS > 1) begin : g_pool_multi
     assign alloc_pool_s5 = POOL_SEL_W'(alloc_fn_s5);
-    assign free_pool     = POOL_SEL_W'(free_tag[TAG_W-2:0] >> ADMIN_LOCAL_W);
+    assign return_pool   = POOL_SEL_W'(return_tag[TAG_W-2:0] >> ADMIN_LOCAL_W);
   end else begin : g_pool_single
     assign alloc_pool_s5 = '0;
-    assign free_pool     = '0;
+    assign return_pool   = '0;
   end
-
-  // Return by tag range
-  assign free_io    = free_valid && !free_tag[TAG_W-1];
-  assign free_admin = free_valid && free_tag[TAG_W-1];
 
   // I/O pool
   mbo_cmd_parse_free_list #(
@@ -144,8 +189,8 @@ module mbo_cmd_parse_tags
       .alloc      (alloc_io_s5),
       .alloc_ready(io_ready),
       .alloc_value(io_tag),
-      .free_valid (free_io),
-      .free_value (free_tag[IO_TAG_W-1:0]),
+      .free_valid (return_io),
+      .free_value (return_tag[IO_TAG_W-1:0]),
       .free_ready (io_free_ready),
       .fresh_count(io_fresh_count),
       .fifo_count (io_fifo_count)
@@ -166,8 +211,8 @@ module mbo_cmd_parse_tags
         .alloc      (alloc_adm_s5 && (alloc_pool_s5 == POOL_SEL_W'(f))),
         .alloc_ready(admin_ready[f]),
         .alloc_value(admin_local[f]),
-        .free_valid (free_admin && (free_pool == POOL_SEL_W'(f))),
-        .free_value (free_tag[ADMIN_LOCAL_W-1:0]),
+        .free_valid (return_admin && (return_pool == POOL_SEL_W'(f))),
+        .free_value (return_tag[ADMIN_LOCAL_W-1:0]),
         .free_ready (admin_free_ready[f]),
         .fresh_count(fresh_count),
         .fifo_count (fifo_count)
@@ -190,31 +235,36 @@ module mbo_cmd_parse_tags
       alloc_select_s6 <= '0;
       back_select_s1  <= '0;
       free_select_s1  <= '0;
+      front_select_s1 <= '0;
       claim_select_s3 <= '0;
     end else begin
       alloc_select_s6 <= tag_select(alloc_valid_s5 && alloc_take_s5, alloc_tag_s5);
       for (int s = 0; s < BACK_SOURCES; s++) begin
         back_select_s1[s] <= tag_select(back_valid[s], back_tag[s]);
       end
-      free_select_s1  <= tag_select(free_valid, free_tag);
+      free_select_s1  <= tag_select(free_valid && !front_free_valid, free_tag);
+      front_select_s1 <= tag_select(front_free_valid, front_free.tag);
       claim_select_s3 <= tag_select(claim_owned_s2, claim_tag_s2);
     end
   end
 
   // Ownership bits
   // An open tag is allocated and not yet claimed, an out tag is released and not yet freed.
-  // FRONT is open only, BACK is both and CPL is out only, so each bit has one set and one
-  // clear port.
+  // FRONT is open only, BACK is both and CPL is out only. The front end frees a FRONT tag by
+  // clearing its open bit.
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
     for (genvar m = 0; m < GROUP_SIZE; m++) begin : g_member
       logic open_set;
       logic open_clear;
       logic out_set;
       logic out_clear;
+      logic stale_set;
 
-      assign open_set   = alloc_select_s6.group[g] && alloc_select_s6.member[m];
-      assign open_clear = claim_select_s3.group[g] && claim_select_s3.member[m];
-      assign out_clear  = free_select_s1.group[g] && free_select_s1.member[m];
+      assign open_set = alloc_select_s6.group[g] && alloc_select_s6.member[m];
+      assign open_clear = (claim_select_s3.group[g] && claim_select_s3.member[m])
+          || (front_select_s1.group[g] && front_select_s1.member[m]);
+      assign out_clear = free_select_s1.group[g] && free_select_s1.member[m];
+      assign stale_set = sweep_select_c.group[g] && sweep_select_c.member[m] && tag_out[g][m];
 
       always_comb begin
         out_set = 1'b0;
@@ -225,14 +275,19 @@ module mbo_cmd_parse_tags
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          tag_open[g][m] <= 1'b0;
-          tag_out[g][m]  <= 1'b0;
+          tag_open[g][m]  <= 1'b0;
+          tag_out[g][m]   <= 1'b0;
+          tag_stale[g][m] <= 1'b0;
         end else begin
           if (open_set || open_clear) begin
             tag_open[g][m] <= !open_clear;
           end
           if (out_set || out_clear) begin
             tag_out[g][m] <= !out_clear;
+          end
+          // Clear the mark at the free and again at the next allocation
+          if (stale_set || out_clear || open_set) begin
+            tag_stale[g][m] <= !(out_clear || open_set);
           end
         end
       end
@@ -263,7 +318,8 @@ module mbo_cmd_parse_tags
       claim_tag_s2   <= claim_tag_s1;
       claim_group_s2 <= tag_select(1'b1, claim_tag_s1).group;
       for (int g = 0; g < GROUPS; g++) begin
-        claim_held_s2[g] <= |(tag_open[g] & tag_out[g] & claim_member_s1);
+        claim_held_s2[g]  <= |(tag_open[g] & tag_out[g] & claim_member_s1);
+        claim_stale_s2[g] <= |(tag_stale[g] & claim_member_s1);
       end
     end
     if (claim_valid_s2) begin
@@ -284,7 +340,7 @@ module mbo_cmd_parse_tags
 
   // Command table
   mbo_ram_1r1w #(
-      .DEPTH(NUM_TAGS),
+      .DEPTH(TAGS),
       .WIDTH(CMD_ENT_W)
   ) u_table (
       .clk  (clk),
@@ -308,69 +364,153 @@ module mbo_cmd_parse_tags
   always_ff @(posedge clk) begin
     if (claim_valid_s2) begin
       claim_rsp.owned <= claim_owned_s2;
-      claim_rsp.stale <= 1'b0;
+      claim_rsp.stale <= claim_owned_s2 && |(claim_stale_s2 & claim_group_s2);
       claim_rsp.entry <= claim_owned_s2 ? table_rdata_s2 : '0;
     end
   end
 
-  // Function of each I/O tag, needed when it is freed
+  // Find disable starts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disabling_prev <= '0;
+    end else begin
+      disabling_prev <= fn_disabling;
+    end
+  end
+
+  assign disable_start = fn_disabling & ~disabling_prev;
+
+  // Pick a function to sweep
+  // A sweep starts once the function has no front-end tag left, so no tag of it can be
+  // released behind the sweep.
+  assign sweep_ready   = sweep_wanted & front_zero;
+  assign sweep_start   = !sweep_active && !sweep_valid_b && !sweep_valid_c && |sweep_ready;
+
+  always_comb begin
+    sweep_start_fn = '0;
+    for (int f = NUM_FUNCS - 1; f >= 0; f--) begin
+      if (sweep_ready[f]) begin
+        sweep_start_fn = FN_SEL_W'(f);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_wanted <= '0;
+      sweep_active <= 1'b0;
+      sweep_fn     <= '0;
+      sweep_tag    <= '0;
+    end else begin
+      for (int f = 0; f < NUM_FUNCS; f++) begin
+        if (disable_start[f]) begin
+          sweep_wanted[f] <= 1'b1;
+        end else if (sweep_start && (sweep_start_fn == FN_SEL_W'(f))) begin
+          sweep_wanted[f] <= 1'b0;
+        end
+      end
+      if (sweep_start) begin
+        sweep_active <= 1'b1;
+        sweep_fn     <= sweep_start_fn;
+        sweep_tag    <= '0;
+      end else if (sweep_active) begin
+        sweep_active <= sweep_tag != TAG_W'(TAGS - 1);
+        sweep_tag    <= sweep_tag + 1'b1;
+      end
+    end
+  end
+
+  // Sweep A read the function of the tag
   if (NUM_FUNCS > 1) begin : g_fn_table
     mbo_ram_1r1w #(
         .DEPTH(IO_TAGS),
         .WIDTH(FN_W)
     ) u_fn_table (
         .clk  (clk),
-        .re   (free_io),
-        .raddr(free_tag[IO_TAG_W-1:0]),
-        .rdata(free_io_fn_s1),
+        .re   (sweep_active && !sweep_tag[TAG_W-1]),
+        .raddr(sweep_tag[IO_TAG_W-1:0]),
+        .rdata(sweep_io_fn_b),
         .we   (alloc_io_s5),
         .waddr(io_tag),
         .wdata(alloc_fn_s5)
     );
   end else begin : g_fn_single
-    assign free_io_fn_s1 = '0;
+    assign sweep_io_fn_b = '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_valid_s1 <= 1'b0;
-      free_valid_s2 <= 1'b0;
+      sweep_valid_b  <= 1'b0;
+      sweep_valid_c  <= 1'b0;
+      sweep_select_c <= '0;
     end else begin
-      free_valid_s1 <= free_valid;
-      free_valid_s2 <= free_valid_s1;
+      sweep_valid_b  <= sweep_active;
+      sweep_valid_c  <= sweep_valid_b;
+      sweep_select_c <= tag_select(sweep_hit_b, sweep_tag_b);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (free_valid) begin
-      free_admin_s1 <= free_admin;
-      free_pool_s1  <= free_pool;
-    end
-    if (free_valid_s1) begin
-      free_fn_s2 <= free_admin_s1 ? FN_W'(free_pool_s1) : free_io_fn_s1;
+    if (sweep_active) begin
+      sweep_tag_b <= sweep_tag;
     end
   end
 
-  // Allocated tags per function
-  // A free is counted two cycles late, which can only delay an idle indication.
+  // Sweep B match the function
+  // Admin tags name their function by number. The mark is set a cycle later and only on a tag
+  // that is still out, so a tag freed during the sweep is never marked.
+  always_comb begin
+    sweep_tag_fn_b = sweep_io_fn_b;
+    if (sweep_tag_b[TAG_W-1]) begin
+      sweep_tag_fn_b = (NUM_FUNCS > 1) ? FN_W'(sweep_tag_b[TAG_W-2:0] >> ADMIN_LOCAL_W) : '0;
+    end
+  end
+
+  assign sweep_hit_b = sweep_valid_b && (fn_select(sweep_tag_fn_b) == sweep_fn);
+
+  // Count front-end tags per function
+  // The count rises with the allocation and falls a cycle after a tag leaves, which can only
+  // delay an idle indication or a sweep.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fn_count <= '0;
+      drop_valid_s1 <= '0;
+      drop_fn_s1    <= '0;
+    end else begin
+      for (int s = 0; s < BACK_SOURCES; s++) begin
+        drop_valid_s1[s] <= back_valid[s];
+        drop_fn_s1[s]    <= back_fn[s];
+      end
+      drop_valid_s1[BACK_SOURCES] <= front_free_valid;
+      drop_fn_s1[BACK_SOURCES]    <= front_free.fn;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      front_count <= '0;
     end else begin
       for (int f = 0; f < NUM_FUNCS; f++) begin
-        if ((alloc_valid_s5 && alloc_take_s5 && (alloc_fn_s5 == FN_W'(f)))
-            != (free_valid_s2 && (free_fn_s2 == FN_W'(f)))) begin
-          fn_count[f] <= (free_valid_s2 && (free_fn_s2 == FN_W'(f))) ? fn_count[f] - 1'b1
-              : fn_count[f] + 1'b1;
+        logic [FN_COUNT_W-1:0] leaving;
+        leaving = '0;
+        for (int s = 0; s < DROP_SOURCES; s++) begin
+          leaving = leaving +
+              FN_COUNT_W'(drop_valid_s1[s] && (fn_select(drop_fn_s1[s]) == FN_SEL_W'(f)));
         end
+        front_count[f] <= front_count[f] - leaving + FN_COUNT_W'(alloc_valid_s5 && alloc_take_s5
+            && (fn_select(
+            alloc_fn_s5
+        ) == FN_SEL_W'(f)));
       end
     end
   end
 
+  // Report idle functions
   always_comb begin
     fn_idle = '1;
     for (int f = 0; f < NUM_FUNCS; f++) begin
-      fn_idle[f] = fn_count[f] == '0;
+      front_zero[f] = front_count[f] == '0;
+      fn_idle[f] = front_zero[f] && pipe_idle[f] && !sweep_wanted[f] && !disable_start[f]
+          && !((sweep_active || sweep_valid_b || sweep_valid_c) && (sweep_fn == FN_SEL_W'(f)));
     end
   end
 
@@ -390,14 +530,14 @@ module mbo_cmd_parse_tags
         entry_done.admin <= alloc_admin_s5;
         entry_done.fn    <= alloc_fn_s5;
       end
-      if (alloc_io_s5 != free_io) begin
-        io_free <= free_io ? io_free + 1'b1 : io_free - 1'b1;
+      if (alloc_io_s5 != return_io) begin
+        io_free <= return_io ? io_free + 1'b1 : io_free - 1'b1;
       end
       for (int f = 0; f < NUM_FUNCS; f++) begin
         if ((alloc_adm_s5 && (alloc_pool_s5 == POOL_SEL_W'(f)))
-            != (free_admin && (free_pool == POOL_SEL_W'(f)))) begin
-          admin_free[f] <= (free_admin && (free_pool == POOL_SEL_W'(f))) ? admin_free[f] + 1'b1
-              : admin_free[f] - 1'b1;
+            != (return_admin && (return_pool == POOL_SEL_W'(f)))) begin
+          admin_free[f] <= (return_admin && (return_pool == POOL_SEL_W'(f)))
+              ? admin_free[f] + 1'b1 : admin_free[f] - 1'b1;
         end
       end
     end

@@ -12,6 +12,9 @@ module mbo_sq_fetch
     input logic clk,
     input logic rst_n,
 
+    // Function state
+    input mbo_fn_state_t [MAX_FUNCS-1:0] ctrl_all_fn_state,
+
     // Claims from the queue context store
     input  logic        qctx_fetch_claim_valid,
     input  mbo_claim_t  qctx_fetch_claim,
@@ -49,6 +52,7 @@ module mbo_sq_fetch
   localparam int BUFFER_ADDR_W = $clog2(BUFFER_DEPTH);
   localparam int OUT_DEPTH = 4;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int OUT_PTR_W = $clog2(OUT_DEPTH);
   localparam int RETIRE_DEPTH = 2;
   localparam int ERR_DEPTH = 2;
   localparam int FREE_PENDING_W = $clog2(FETCH_SLOTS + 1) + 1;
@@ -59,6 +63,7 @@ module mbo_sq_fetch
     logic [QID_W-1:0]   qid;
     logic [QPTR_W-1:0]  index;
     logic [CLAIM_W-1:0] count;
+    logic [EPOCH_W-1:0] epoch;
   } slot_meta_t;
 
   typedef struct packed {
@@ -75,11 +80,13 @@ module mbo_sq_fetch
     logic       first;
     logic       last;
     logic       drop;
+    logic       failed;
   } drain_read_t;
 
   // Slot bookkeeping
   slot_meta_t                                slot_meta        [ FETCH_SLOTS];
   logic         [           FETCH_SLOTS-1:0] slot_failed;
+  logic         [           FETCH_SLOTS-1:0] slot_dropped;
   logic         [           FETCH_SLOTS-1:0] slot_arrived;
   logic         [                SLOT_W-1:0] alloc_slot;
   logic         [                SLOT_W-1:0] head_slot;
@@ -88,6 +95,12 @@ module mbo_sq_fetch
   logic                                      claim_alloc;
   logic                                      claim_zero;
   mbo_ax_t                                   claim_ar;
+  logic                                      claim_fn_live;
+  logic         [               EPOCH_W-1:0] claim_epoch;
+
+  // Disable starts
+  logic         [             MAX_FUNCS-1:0] disabling_prev;
+  logic         [             MAX_FUNCS-1:0] disable_start;
 
   // Fill path
   logic                                      r_valid_s1;
@@ -124,6 +137,9 @@ module mbo_sq_fetch
   logic                                      out_pop;
   out_entry_t                                out_head;
   logic         [           OUT_COUNT_W-1:0] out_count;
+  out_entry_t                                out_mem          [   OUT_DEPTH];
+  logic         [             OUT_PTR_W-1:0] out_write_ptr;
+  logic         [             OUT_PTR_W-1:0] out_read_ptr;
   logic                                      out_first_pop;
   logic                                      out_last_pop;
   mbo_retire_t                               retire_in;
@@ -144,7 +160,25 @@ module mbo_sq_fetch
 
   // Take every claim
   assign claim_alloc = qctx_fetch_claim_valid && (qctx_fetch_claim.count != '0);
-  assign claim_zero  = qctx_fetch_claim_valid && (qctx_fetch_claim.count == '0);
+  assign claim_zero = qctx_fetch_claim_valid && (qctx_fetch_claim.count == '0);
+  assign claim_fn_live  = ctrl_all_fn_state[qctx_fetch_claim.fn].ready
+      && !ctrl_all_fn_state[qctx_fetch_claim.fn].disabling;
+  assign claim_epoch = ctrl_all_fn_state[qctx_fetch_claim.fn].epoch;
+
+  // Register the disable starts
+  // Held slots and queued entries are marked from this registered pulse. An entry that slips
+  // past the mark in the cycle of the start still meets the disabling bit in the parser.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disabling_prev <= '0;
+      disable_start  <= '0;
+    end else begin
+      for (int f = 0; f < MAX_FUNCS; f++) begin
+        disabling_prev[f] <= ctrl_all_fn_state[f].disabling;
+        disable_start[f]  <= ctrl_all_fn_state[f].disabling && !disabling_prev[f];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -161,7 +195,8 @@ module mbo_sq_fetch
           fn: qctx_fetch_claim.fn,
           qid: qctx_fetch_claim.qid,
           index: qctx_fetch_claim.index,
-          count: qctx_fetch_claim.count
+          count: qctx_fetch_claim.count,
+          epoch: claim_epoch
       };
     end
   end
@@ -229,14 +264,21 @@ module mbo_sq_fetch
     end
   end
 
-  // Track slot completion and errors
+  // Track slot completion, errors and drops
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_failed  <= '0;
       slot_arrived <= '0;
+      slot_dropped <= '0;
     end else begin
+      for (int s = 0; s < FETCH_SLOTS; s++) begin
+        if (disable_start[slot_meta[s].fn]) begin
+          slot_dropped[s] <= 1'b1;
+        end
+      end
       if (claim_alloc) begin
-        slot_failed[alloc_slot] <= 1'b0;
+        slot_failed[alloc_slot]  <= 1'b0;
+        slot_dropped[alloc_slot] <= !claim_fn_live;
       end
       if (drain_slot_done) begin
         slot_arrived[head_slot] <= 1'b0;
@@ -316,7 +358,8 @@ module mbo_sq_fetch
           half: drain_half,
           first: drain_entry == '0,
           last: drain_last_entry,
-          drop: slot_failed[head_slot]
+          drop: slot_dropped[head_slot] || disable_start[head_meta.fn],
+          failed: slot_failed[head_slot]
       };
     end
   end
@@ -330,38 +373,60 @@ module mbo_sq_fetch
   assign out_push = drain_read_s1 && drain_info_s1.half;
 
   always_comb begin
-    out_in          = '0;
-    out_in.sqe.sqe  = {buffer_rdata_s1, drain_low_s2};
-    out_in.sqe.gq   = drain_info_s1.meta.gq;
-    out_in.sqe.fn   = drain_info_s1.meta.fn;
-    out_in.sqe.qid  = drain_info_s1.meta.qid;
-    out_in.sqe.drop = drain_info_s1.drop;
-    out_in.first    = drain_info_s1.first;
-    out_in.last     = drain_info_s1.last;
-    out_in.count    = drain_info_s1.meta.count;
-    out_in.index    = drain_info_s1.meta.index;
+    out_in            = '0;
+    out_in.sqe.sqe    = {buffer_rdata_s1, drain_low_s2};
+    out_in.sqe.gq     = drain_info_s1.meta.gq;
+    out_in.sqe.fn     = drain_info_s1.meta.fn;
+    out_in.sqe.qid    = drain_info_s1.meta.qid;
+    out_in.sqe.epoch  = drain_info_s1.meta.epoch;
+    out_in.sqe.drop   = drain_info_s1.drop || disable_start[drain_info_s1.meta.fn];
+    out_in.sqe.failed = drain_info_s1.failed;
+    out_in.first      = drain_info_s1.first;
+    out_in.last       = drain_info_s1.last;
+    out_in.count      = drain_info_s1.meta.count;
+    out_in.index      = drain_info_s1.meta.index;
   end
 
-  mbo_fifo #(
-      .WIDTH($bits(out_entry_t)),
-      .DEPTH(OUT_DEPTH)
-  ) u_out_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (out_push),
-      .in_ready (out_in_ready),
-      .in_data  (out_in),
-      .out_valid(out_valid),
-      .out_ready(out_pop),
-      .out_data (out_head),
-      .count    (out_count)
-  );
+  // Queue entries for the parser
+  // The queue is kept in flops rather than a FIFO so that a disable start can mark the
+  // entries already in it.
+  assign out_in_ready = out_count != OUT_COUNT_W'(OUT_DEPTH);
+  assign out_valid    = out_count != '0;
+  assign out_head     = out_mem[out_read_ptr];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_count     <= '0;
+      out_write_ptr <= '0;
+      out_read_ptr  <= '0;
+    end else begin
+      if (out_push != out_pop) begin
+        out_count <= out_pop ? out_count - 1'b1 : out_count + 1'b1;
+      end
+      if (out_push) begin
+        out_write_ptr <= out_write_ptr + 1'b1;
+      end
+      if (out_pop) begin
+        out_read_ptr <= out_read_ptr + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < OUT_DEPTH; i++) begin
+      if (out_push && (out_write_ptr == OUT_PTR_W'(i))) begin
+        out_mem[i] <= out_in;
+      end else if (disable_start[out_mem[i].sqe.fn]) begin
+        out_mem[i].sqe.drop <= 1'b1;
+      end
+    end
+  end
 
   // Hold the first entry of a slot until its retire and record have room
   // The retire leaves before any entry of the slot reaches the parser, so every later head read
   // of that SQ, which has lower priority in the context pipeline, sees the slot consumed. A CQE
   // then always reports a head past its own entry.
-  assign out_side_room         = retire_in_ready && (err_in_ready || !out_head.sqe.drop);
+  assign out_side_room         = retire_in_ready && (err_in_ready || !out_head.sqe.failed);
   assign fetch_parse_sqe_valid = out_valid && (!out_head.first || out_side_room);
   assign fetch_parse_sqe       = out_head.sqe;
   assign out_pop               = fetch_parse_sqe_valid && parse_fetch_sqe_ready;
@@ -373,7 +438,7 @@ module mbo_sq_fetch
     retire_in        = '0;
     retire_in.gq     = out_head.sqe.gq;
     retire_in.count  = out_head.count;
-    retire_in.failed = out_head.sqe.drop;
+    retire_in.failed = out_head.sqe.failed;
   end
 
   mbo_fifo #(
@@ -406,7 +471,7 @@ module mbo_sq_fetch
   ) u_err_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (out_first_pop && out_head.sqe.drop),
+      .in_valid (out_first_pop && out_head.sqe.failed),
       .in_ready (err_in_ready),
       .in_data  (err_in),
       .out_valid(fetch_err_valid),

@@ -197,6 +197,8 @@ module mbo_nvme
   logic walk_parse_reg_ready;
   logic walk_parse_release_valid;
   logic [LIST_SLOT_W-1:0] walk_parse_release_slot;
+  logic walk_parse_release_error;
+  logic [7:0] walk_parse_release_code;
   logic walk_parse_slot_free_valid;
   logic [LIST_SLOT_W-1:0] walk_parse_slot_free_slot;
   logic walk_rd_req_ready;
@@ -456,6 +458,7 @@ module mbo_nvme
   ) u_sq_fetch (
     .clk(clk),
     .rst_n(rst_n_sync),
+    .ctrl_all_fn_state(ctrl_all_fn_state),
     .qctx_fetch_claim_valid(qctx_fetch_claim_valid),
     .qctx_fetch_claim(qctx_fetch_claim),
     .fetch_arb_slot_free(fetch_arb_slot_free),
@@ -474,6 +477,10 @@ module mbo_nvme
     .err_fetch_ready(err_fetch_ready),
     .fetch_err_record(fetch_err_record)
   );
+
+  // Walker list release status
+  assign walk_parse_release_error = '0;
+  assign walk_parse_release_code = '0;
 
   mbo_cmd_parse #(
     .NUM_FUNCS(NUM_FUNCS),
@@ -506,6 +513,8 @@ module mbo_nvme
     .parse_walk_reg(parse_walk_reg),
     .walk_parse_release_valid(walk_parse_release_valid),
     .walk_parse_release_slot(walk_parse_release_slot),
+    .walk_parse_release_error(walk_parse_release_error),
+    .walk_parse_release_code(walk_parse_release_code),
     .walk_parse_slot_free_valid(walk_parse_slot_free_valid),
     .walk_parse_slot_free_slot(walk_parse_slot_free_slot),
     .parse_rd_release_valid(parse_rd_release_valid),
