@@ -27,6 +27,7 @@ bind mbo_cmd_parse mbo_cmd_parse_sva #(
     .parse_cpl_claim_rsp_valid (parse_cpl_claim_rsp_valid),
     .parse_cpl_claim_rsp       (parse_cpl_claim_rsp),
     .cpl_parse_free_valid      (cpl_parse_free_valid),
+    .parse_cpl_free_ready      (parse_cpl_free_ready),
     .cpl_parse_free_tag        (cpl_parse_free_tag),
     .parse_err_valid           (parse_err_valid),
     .err_parse_ready           (err_parse_ready),
@@ -34,6 +35,15 @@ bind mbo_cmd_parse mbo_cmd_parse_sva #(
     .alloc_s5                  (valid_s5 && take_s5),
     .alloc_tag_s5              (tag_s5),
     .alloc_ready_s5            (u_tags.alloc_ready_s5),
-    .disp_push                 (valid_s5 && !stage_s5.entry.drop),
-    .disp_in_ready             (u_dispatch.disp_in_ready)
+    .disp_push                 (valid_s5 && !stage_s5.entry.failed),
+    .disp_in_ready             (u_dispatch.disp_in_ready),
+    .ctrl_all_fn_state         (ctrl_all_fn_state),
+    .alloc_fn_s5               (stage_s5.entry.fn),
+    .alloc_epoch_s5            (stage_s5.entry.epoch),
+    .tag_stale                 (u_tags.tag_stale),
+    .front_free_valid          (front_free_valid),
+    .front_free_tag            (front_free.tag),
+    .main_release              (u_dispatch.rel_push_main),
+    .main_release_fn           (u_dispatch.head.fn),
+    .main_release_epoch        (u_dispatch.head.epoch)
 );

@@ -3,7 +3,8 @@
 module mbo_cmd_parse_sva
   import mbo_pkg::*;
 #(
-    parameter int NUM_FUNCS = PF_FUNCS
+    parameter  int NUM_FUNCS = PF_FUNCS,
+    localparam int TAGS      = num_tags_of(NUM_FUNCS)
 ) (
     input logic                                    clk,
     input logic                                    rst_n,
@@ -29,6 +30,7 @@ module mbo_cmd_parse_sva
     input logic                                    parse_cpl_claim_rsp_valid,
     input mbo_cpl_claim_rsp_t                      parse_cpl_claim_rsp,
     input logic                                    cpl_parse_free_valid,
+    input logic                                    parse_cpl_free_ready,
     input logic               [    TAG_W-1:0]      cpl_parse_free_tag,
     input logic                                    parse_err_valid,
     input logic                                    err_parse_ready,
@@ -37,7 +39,16 @@ module mbo_cmd_parse_sva
     input logic               [    TAG_W-1:0]      alloc_tag_s5,
     input logic                                    alloc_ready_s5,
     input logic                                    disp_push,
-    input logic                                    disp_in_ready
+    input logic                                    disp_in_ready,
+    input mbo_fn_state_t      [MAX_FUNCS-1:0]      ctrl_all_fn_state,
+    input logic               [     FN_W-1:0]      alloc_fn_s5,
+    input logic               [  EPOCH_W-1:0]      alloc_epoch_s5,
+    input logic               [     TAGS-1:0]      tag_stale,
+    input logic                                    front_free_valid,
+    input logic               [    TAG_W-1:0]      front_free_tag,
+    input logic                                    main_release,
+    input logic               [     FN_W-1:0]      main_release_fn,
+    input logic               [  EPOCH_W-1:0]      main_release_epoch
 );
 
   // Waive the mixed reset warning in checkers. The disable iff clause samples rst_n,
@@ -48,15 +59,17 @@ module mbo_cmd_parse_sva
   localparam logic [1:0] STATE_FRONT = 2'd1;
   localparam logic [1:0] STATE_BACK = 2'd2;
   localparam logic [1:0] STATE_CPL = 2'd3;
-  localparam int ADMIN_PER_FUNC = ADMIN_TAGS / NUM_FUNCS;
+  localparam int ADMIN_PER_FUNC = admin_tags_of(NUM_FUNCS) / NUM_FUNCS;
   localparam int PENDING_W = 4;
   localparam int PIPELINE_ENTRIES = 5;
   localparam int CLAIM_LATENCY = 3;
 
-  logic [PENDING_W-1:0]      entries_pending;
-  logic [ NUM_TAGS-1:0]      registered;
-  logic [ NUM_TAGS-1:0][1:0] tag_state;
-  logic                      claim_expect;
+  logic [PENDING_W-1:0]              entries_pending;
+  logic [     TAGS-1:0]              registered;
+  logic [     TAGS-1:0][        1:0] tag_state;
+  logic                              claim_expect;
+  logic                              cpl_free;
+  logic [MAX_FUNCS-1:0][EPOCH_W-1:0] epoch_d1;
 
   // Handshakes
   mbo_vr_sva #(
@@ -111,8 +124,9 @@ module mbo_cmd_parse_sva
 
   // Model the tag states from the port events
   // A claim owns the tag if it finds it in BACK, and the later moves of the same cycle win.
-  assign claim_expect = cpl_parse_claim_valid && (cpl_parse_claim_tag < TAG_W'(NUM_TAGS))
+  assign claim_expect = cpl_parse_claim_valid && (cpl_parse_claim_tag < TAG_W'(TAGS))
       && (tag_state[cpl_parse_claim_tag] == STATE_BACK);
+  assign cpl_free = cpl_parse_free_valid && parse_cpl_free_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -133,8 +147,11 @@ module mbo_cmd_parse_sva
       if (claim_expect) begin
         tag_state[cpl_parse_claim_tag] <= STATE_CPL;
       end
-      if (cpl_parse_free_valid) begin
+      if (cpl_free) begin
         tag_state[cpl_parse_free_tag] <= STATE_FREE;
+      end
+      if (front_free_valid) begin
+        tag_state[front_free_tag] <= STATE_FREE;
       end
     end
   end
@@ -197,7 +214,7 @@ module mbo_cmd_parse_sva
 
   a_mbx_tag_admin :
   assert property (@(posedge clk) disable iff (!rst_n)
-    mbx_valid |-> (mbx.tag >= TAG_W'(ADMIN_TAG_BASE)) && (mbx.tag < TAG_W'(NUM_TAGS))
+    mbx_valid |-> (mbx.tag >= TAG_W'(ADMIN_TAG_BASE)) && (mbx.tag < TAG_W'(TAGS))
         && (tag_state[mbx.tag] == STATE_FRONT))
   else $error("mailbox tag %0d not an admin tag owned by the parser", mbx.tag);
 
@@ -208,17 +225,58 @@ module mbo_cmd_parse_sva
 
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-    alloc_s5 |-> (alloc_tag_s5 < TAG_W'(NUM_TAGS)) && (tag_state[alloc_tag_s5] == STATE_FREE))
+    alloc_s5 |-> (alloc_tag_s5 < TAG_W'(TAGS)) && (tag_state[alloc_tag_s5] == STATE_FREE))
   else $error("allocated tag %0d is not free", alloc_tag_s5);
 
   a_alloc_ready :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_s5 |-> alloc_ready_s5)
   else $error("tag allocated from an empty pool");
 
+  // Every tag is freed once, by its owner
   a_free_from_cpl :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cpl_parse_free_valid |-> tag_state[cpl_parse_free_tag] == STATE_CPL)
+    cpl_free |-> tag_state[cpl_parse_free_tag] == STATE_CPL)
   else $error("freed tag %0d is not held by the completion engine", cpl_parse_free_tag);
+
+  a_front_free_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    front_free_valid |-> (front_free_tag < TAG_W'(TAGS))
+        && (tag_state[front_free_tag] == STATE_FRONT))
+  else $error("front end freed tag %0d that it does not own", front_free_tag);
+
+  a_one_free_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cpl_free && front_free_valid))
+  else $error("completion and front-end frees in one cycle");
+
+  // Stale marks and epochs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_d1 <= '0;
+    end else begin
+      for (int f = 0; f < MAX_FUNCS; f++) begin
+        epoch_d1[f] <= ctrl_all_fn_state[f].epoch;
+      end
+    end
+  end
+
+  a_alloc_not_stale :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_s5 |-> !tag_stale[alloc_tag_s5])
+  else $error("tag %0d handed out while it carries a stale mark", alloc_tag_s5);
+
+  a_stale_only_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    parse_cpl_claim_rsp_valid && parse_cpl_claim_rsp.stale |-> parse_cpl_claim_rsp.owned)
+  else $error("stale answer for a claim that was refused");
+
+  a_alloc_epoch_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc_s5 |-> alloc_epoch_s5 == epoch_d1[alloc_fn_s5])
+  else $error("tag %0d allocated for an entry of an older epoch", alloc_tag_s5);
+
+  a_release_epoch_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    main_release |-> main_release_epoch == ctrl_all_fn_state[main_release_fn].epoch)
+  else $error("command of function %0d released after its disable began", main_release_fn);
 
   a_claim_response :
   assert property (@(posedge clk) disable iff (!rst_n)
