@@ -47,13 +47,14 @@ module mbo_sq_fetch_sva
   localparam int CREDIT_W = $clog2(FETCH_SLOTS + 1) + 1;
   localparam int OUTSTANDING_W = $clog2(FETCH_SLOTS + 1);
 
-  logic [CREDIT_W-1:0] credit_used;
-  logic [OUTSTANDING_W-1:0] outstanding[ID_FETCH_NUM];
-  logic [$clog2(ID_FETCH_NUM)-1:0] ar_id;
-  logic [$clog2(ID_FETCH_NUM)-1:0] r_id;
-  logic [MAX_FUNCS-1:0][EPOCH_W-1:0] epoch_d1;
-  logic [MAX_FUNCS-1:0][EPOCH_W-1:0] epoch_d2;
-  logic [MAX_FUNCS-1:0][EPOCH_W-1:0] epoch_d3;
+  logic [            CREDIT_W-1:0]              credit_used;
+  logic [       OUTSTANDING_W-1:0]              outstanding   [ID_FETCH_NUM];
+  logic [$clog2(ID_FETCH_NUM)-1:0]              ar_id;
+  logic [$clog2(ID_FETCH_NUM)-1:0]              r_id;
+  logic                                         offer_waiting;
+  logic [           MAX_FUNCS-1:0][EPOCH_W-1:0] epoch_d1;
+  logic [           MAX_FUNCS-1:0][EPOCH_W-1:0] epoch_d2;
+  logic [           MAX_FUNCS-1:0][EPOCH_W-1:0] epoch_d3;
 
   // Handshakes
   mbo_vr_sva #(
@@ -170,7 +171,7 @@ module mbo_sq_fetch_sva
 
   // Entries of a claim overtaken by a disable
   // The mark follows the disable start by up to two cycles, so the check waits until the
-  // epoch has been steady for three.
+  // epoch has been steady for three. An entry already on offer keeps its payload.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       epoch_d1 <= '0;
@@ -185,9 +186,17 @@ module mbo_sq_fetch_sva
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_waiting <= 1'b0;
+    end else begin
+      offer_waiting <= fetch_parse_sqe_valid && !parse_fetch_sqe_ready;
+    end
+  end
+
   a_stale_epoch_dropped :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fetch_parse_sqe_valid && (fetch_parse_sqe.epoch != ctrl_all_fn_state[fetch_parse_sqe.fn].epoch)
+    fetch_parse_sqe_valid && !offer_waiting && (fetch_parse_sqe.epoch != ctrl_all_fn_state[fetch_parse_sqe.fn].epoch)
         && (epoch_d3[fetch_parse_sqe.fn] == ctrl_all_fn_state[fetch_parse_sqe.fn].epoch)
         |-> fetch_parse_sqe.drop)
   else $error("entry of function %0d with a stale epoch is not dropped", fetch_parse_sqe.fn);

@@ -389,7 +389,8 @@ module mbo_sq_fetch
 
   // Queue entries for the parser
   // The queue is kept in flops rather than a FIFO so that a disable start can mark the
-  // entries already in it.
+  // entries already in it. The entry on offer keeps its payload until the parser takes it,
+  // and the parser finds that one stale by its epoch.
   assign out_in_ready = out_count != OUT_COUNT_W'(OUT_DEPTH);
   assign out_valid    = out_count != '0;
   assign out_head     = out_mem[out_read_ptr];
@@ -416,7 +417,8 @@ module mbo_sq_fetch
     for (int i = 0; i < OUT_DEPTH; i++) begin
       if (out_push && (out_write_ptr == OUT_PTR_W'(i))) begin
         out_mem[i] <= out_in;
-      end else if (disable_start[out_mem[i].sqe.fn]) begin
+      end else if (disable_start[out_mem[i].sqe.fn]
+                   && !(fetch_parse_sqe_valid && (out_read_ptr == OUT_PTR_W'(i)))) begin
         out_mem[i].sqe.drop <= 1'b1;
       end
     end

@@ -14,6 +14,8 @@ module tb_mbo_sq_fetch;
   localparam int CLAIM_TIMEOUT = RANDOM_CLAIMS * 60;
   localparam int WORDS_PER_BEAT = HDATA_W / 32;
   localparam int BEATS_PER_ENTRY = SQE_BYTES / HBEAT_BYTES;
+  localparam int DISABLE_CLAIMS = 4000;
+  localparam int MARK_WINDOW = 5;
 
   typedef struct {
     logic [GQ_W-1:0]  gq;
@@ -25,14 +27,17 @@ module tb_mbo_sq_fetch;
   } queue_t;
 
   typedef struct {
-    int unsigned     queue;
-    longint unsigned addr;
-    int unsigned     index;
-    int unsigned     count;
-    int unsigned     slot;
-    bit              failed;
-    bit              read_done;
-    int unsigned     received;
+    int unsigned        queue;
+    longint unsigned    addr;
+    int unsigned        index;
+    int unsigned        count;
+    int unsigned        slot;
+    bit                 failed;
+    bit                 read_done;
+    int unsigned        received;
+    longint unsigned    claim_cycle;
+    bit                 claim_drop;
+    logic [EPOCH_W-1:0] epoch;
   } fetch_t;
 
   typedef struct {
@@ -46,30 +51,33 @@ module tb_mbo_sq_fetch;
     int unsigned     fail_beat;
   } read_t;
 
-  logic         clk;
-  logic         rst_n;
+  logic                          clk;
+  logic                          rst_n;
 
-  logic         qctx_fetch_claim_valid;
-  mbo_claim_t   qctx_fetch_claim;
-  logic         fetch_arb_slot_free;
-  logic         fetch_qctx_retire_valid;
-  logic         qctx_fetch_retire_ready;
-  mbo_retire_t  fetch_qctx_retire;
-  logic         fetch_hport_ar_valid;
-  logic         hport_fetch_ar_ready;
-  mbo_ax_t      fetch_hport_ar;
-  logic         hport_fetch_r_valid;
-  mbo_r_t       hport_fetch_r;
-  logic         fetch_parse_sqe_valid;
-  logic         parse_fetch_sqe_ready;
-  mbo_sqe_t     fetch_parse_sqe;
-  logic         fetch_err_valid;
-  logic         err_fetch_ready;
-  mbo_err_rec_t fetch_err_record;
+  logic                          qctx_fetch_claim_valid;
+  mbo_claim_t                    qctx_fetch_claim;
+  logic                          fetch_arb_slot_free;
+  logic                          fetch_qctx_retire_valid;
+  logic                          qctx_fetch_retire_ready;
+  mbo_retire_t                   fetch_qctx_retire;
+  logic                          fetch_hport_ar_valid;
+  logic                          hport_fetch_ar_ready;
+  mbo_ax_t                       fetch_hport_ar;
+  logic                          hport_fetch_r_valid;
+  mbo_r_t                        hport_fetch_r;
+  logic                          fetch_parse_sqe_valid;
+  logic                          parse_fetch_sqe_ready;
+  mbo_sqe_t                      fetch_parse_sqe;
+  logic                          fetch_err_valid;
+  logic                          err_fetch_ready;
+  mbo_err_rec_t                  fetch_err_record;
+
+  mbo_fn_state_t [MAX_FUNCS-1:0] ctrl_all_fn_state;
 
   mbo_sq_fetch u_dut (
       .clk                    (clk),
       .rst_n                  (rst_n),
+      .ctrl_all_fn_state      (ctrl_all_fn_state),
       .qctx_fetch_claim_valid (qctx_fetch_claim_valid),
       .qctx_fetch_claim       (qctx_fetch_claim),
       .fetch_arb_slot_free    (fetch_arb_slot_free),
@@ -110,6 +118,14 @@ module tb_mbo_sq_fetch;
   int unsigned     next_slot;
   int unsigned     retire_fetch;
   int unsigned     err_fetch;
+  longint unsigned disable_starts       [   MAX_FUNCS] [$];
+  int unsigned     stale_count;
+  int unsigned     either_count;
+  int unsigned     disable_count;
+  bit              directed_claim;
+  int unsigned     claims_to_note       [           $];
+  bit              offer_open;
+  longint unsigned offer_cycle;
 
   // Knobs of the running phase
   bit              claims_on;
@@ -182,6 +198,18 @@ module tb_mbo_sq_fetch;
   end
 
   task automatic check_outputs();
+    // Note the function state each claim met
+    // The state and a claim driven in one step reach the fetcher in the same cycle, so the
+    // state is read one step later, once both have settled.
+    while (claims_to_note.size() != 0 && fetches[claims_to_note[0]].claim_cycle < cycle) begin
+      int unsigned n;
+      logic [FN_W-1:0] fn;
+      n = claims_to_note.pop_front();
+      fn = queues[fetches[n].queue].fn;
+      fetches[n].claim_drop = !ctrl_all_fn_state[fn].ready || ctrl_all_fn_state[fn].disabling;
+      fetches[n].epoch = ctrl_all_fn_state[fn].epoch;
+    end
+
     // AR against the next fetch with entries
     if (fetch_hport_ar_valid && hport_fetch_ar_ready) begin
       read_t read;
@@ -233,6 +261,10 @@ module tb_mbo_sq_fetch;
     end
 
     // Entries in claim order
+    if (fetch_parse_sqe_valid && !offer_open) begin
+      offer_open  = 1'b1;
+      offer_cycle = cycle;
+    end
     if (fetch_parse_sqe_valid && parse_fetch_sqe_ready) begin
       int unsigned f;
       int unsigned e;
@@ -241,6 +273,7 @@ module tb_mbo_sq_fetch;
       if (expect_fetch.size() == 0) begin
         fail("entry delivered that was never claimed");
       end
+      offer_open = 1'b0;
       f = expect_fetch.pop_front();
       e = expect_entry.pop_front();
       fetch = fetches[f];
@@ -259,15 +292,22 @@ module tb_mbo_sq_fetch;
              ));
       end
       queues[fetch.queue].next_index = (queue.next_index + 1) % RING_ENTRIES;
-      if (fetch_parse_sqe.drop != fetch.failed) begin
-        fail($sformatf("drop %0d for fetch %0d failed %0d", fetch_parse_sqe.drop, f, fetch.failed));
+      if (fetch_parse_sqe.failed != fetch.failed) begin
+        fail($sformatf(
+             "failed %0d for fetch %0d read failed %0d", fetch_parse_sqe.failed, f, fetch.failed));
       end
+      if (fetch_parse_sqe.epoch != fetch.epoch) begin
+        fail($sformatf(
+             "epoch %0d for fetch %0d claimed in epoch %0d", fetch_parse_sqe.epoch, f, fetch.epoch
+             ));
+      end
+      check_drop(fetch, f);
       if (!fetch.failed && fetch_parse_sqe.sqe != host_entry(
               fetch.addr + longint'(SQE_BYTES * e)
           )) begin
         fail($sformatf("entry content wrong at %h", fetch.addr + longint'(SQE_BYTES * e)));
       end
-      if (fetch_parse_sqe.drop) begin
+      if (fetch_parse_sqe.failed) begin
         drop_count++;
       end
       entry_count++;
@@ -344,54 +384,119 @@ module tb_mbo_sq_fetch;
     end
   endtask
 
+  // A claim is dropped if its function was not live at the claim or began a disable after it.
+  // A disable start shortly before the entry was first offered may not have reached it, and
+  // an entry on offer is not changed, because the parser checks the epoch itself.
+  task automatic check_drop(input fetch_t fetch, input int unsigned f);
+    bit must_drop;
+    bit may_drop;
+    must_drop = fetch.claim_drop;
+    may_drop  = fetch.claim_drop;
+    foreach (disable_starts[queues[fetch.queue].fn][i]) begin
+      longint unsigned start;
+      start = disable_starts[queues[fetch.queue].fn][i];
+      if (start > fetch.claim_cycle && start + MARK_WINDOW <= offer_cycle) begin
+        must_drop = 1'b1;
+      end
+      if (start > fetch.claim_cycle) begin
+        may_drop = 1'b1;
+      end
+    end
+    if (must_drop && !fetch_parse_sqe.drop) begin
+      fail($sformatf(
+           "entry of fetch %0d not dropped after a disable of function %0d",
+           f,
+           queues[fetch.queue].fn
+           ));
+    end
+    if (!may_drop && fetch_parse_sqe.drop) begin
+      fail($sformatf("entry of fetch %0d dropped without a disable", f));
+    end
+    if (fetch_parse_sqe.drop) begin
+      stale_count++;
+    end
+    if (may_drop && !must_drop) begin
+      either_count++;
+    end
+  endtask
+
+  // Start and finish a disable of one function
+  task automatic disable_function(input int unsigned fn, input int unsigned hold_cycles);
+    ctrl_all_fn_state[fn].disabling <= 1'b1;
+    ctrl_all_fn_state[fn].epoch <= ctrl_all_fn_state[fn].epoch + 1'b1;
+    disable_starts[fn].push_back(cycle);
+    disable_count++;
+    repeat (hold_cycles) @(posedge clk);
+    ctrl_all_fn_state[fn].disabling <= 1'b0;
+    ctrl_all_fn_state[fn].ready <= 1'b0;
+    repeat (10) @(posedge clk);
+    ctrl_all_fn_state[fn].ready <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic make_claim(input int unsigned q, input int unsigned count);
+    fetch_t fetch;
+    mbo_claim_t claim;
+    int unsigned room;
+    room = RING_ENTRIES - queues[q].pointer;
+    fetch.queue = q;
+    fetch.count = count;
+    if (fetch.count > room) begin
+      fetch.count = room;
+    end
+    fetch.index = queues[q].pointer;
+    fetch.addr = queues[q].base + longint'(SQE_BYTES * queues[q].pointer);
+    fetch.failed = 1'b0;
+    fetch.read_done = 1'b0;
+    fetch.received = 0;
+    fetch.slot = next_slot;
+    fetch.claim_cycle = cycle;
+    claims_to_note.push_back(fetches.size());
+    if (fetch.count == 0) begin
+      zero_claims++;
+    end else begin
+      next_slot = (next_slot + 1) % FETCH_SLOTS;
+      for (int e = 0; e < fetch.count; e++) begin
+        expect_fetch.push_back(fetches.size());
+        expect_entry.push_back(e);
+      end
+    end
+    queues[q].pointer = (queues[q].pointer + fetch.count) % RING_ENTRIES;
+    fetches.push_back(fetch);
+    claim = '0;
+    claim.gq = queues[q].gq;
+    claim.fn = queues[q].fn;
+    claim.qid = queues[q].qid;
+    claim.addr = fetch.addr;
+    claim.index = QPTR_W'(fetch.index);
+    claim.count = CLAIM_W'(fetch.count);
+    qctx_fetch_claim_valid <= 1'b1;
+    qctx_fetch_claim <= claim;
+    claims_issued++;
+  endtask
+
+  // Claim from the test sequence, in the next cycle
+  task automatic issue_claim(input int unsigned q, input int unsigned count);
+    make_claim(q, count);
+    directed_claim = 1'b1;
+    @(posedge clk);
+  endtask
+
   task automatic drive_inputs();
     int unsigned ready_ids[$];
 
     // Claims within the slot credit
-    qctx_fetch_claim_valid <= 1'b0;
+    if (!directed_claim) begin
+      qctx_fetch_claim_valid <= 1'b0;
+    end
+    directed_claim = 1'b0;
     if (claims_on && claims_issued < claim_target && (claims_issued - free_pulses) < FETCH_SLOTS
         && chance(
             claim_pct
         )) begin
-      fetch_t fetch;
-      mbo_claim_t claim;
-      int unsigned q;
-      int unsigned room;
-      q = $urandom % QUEUES;
-      room = RING_ENTRIES - queues[q].pointer;
-      fetch.queue = q;
-      fetch.count = claim_min + $urandom % (claim_max - claim_min + 1);
-      if (fetch.count > room) begin
-        fetch.count = room;
-      end
-      fetch.index = queues[q].pointer;
-      fetch.addr = queues[q].base + longint'(SQE_BYTES * queues[q].pointer);
-      fetch.failed = 1'b0;
-      fetch.read_done = 1'b0;
-      fetch.received = 0;
-      fetch.slot = next_slot;
-      if (fetch.count == 0) begin
-        zero_claims++;
-      end else begin
-        next_slot = (next_slot + 1) % FETCH_SLOTS;
-        for (int e = 0; e < fetch.count; e++) begin
-          expect_fetch.push_back(fetches.size());
-          expect_entry.push_back(e);
-        end
-      end
-      queues[q].pointer = (queues[q].pointer + fetch.count) % RING_ENTRIES;
-      fetches.push_back(fetch);
-      claim = '0;
-      claim.gq = queues[q].gq;
-      claim.fn = queues[q].fn;
-      claim.qid = queues[q].qid;
-      claim.addr = fetch.addr;
-      claim.index = QPTR_W'(fetch.index);
-      claim.count = CLAIM_W'(fetch.count);
-      qctx_fetch_claim_valid <= 1'b1;
-      qctx_fetch_claim <= claim;
-      claims_issued++;
+      make_claim($urandom % QUEUES, claim_min + $urandom % (claim_max - claim_min + 1));
     end
+
 
     // Host memory answers one beat a cycle from any ready ID
     hport_fetch_r_valid <= 1'b0;
@@ -492,6 +597,15 @@ module tb_mbo_sq_fetch;
     err_fetch_ready = 1'b0;
     claims_on = 1'b0;
     claim_target = 0;
+    for (int f = 0; f < MAX_FUNCS; f++) begin
+      ctrl_all_fn_state[f] = '{
+          resetting: 1'b0,
+          ready: 1'b1,
+          disabling: 1'b0,
+          quiesce: 1'b0,
+          epoch: EPOCH_W'(f)
+      };
+    end
     repeat (20) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
@@ -526,7 +640,7 @@ module tb_mbo_sq_fetch;
     end
     wait_drained("random phase");
     $display(
-        "tb_mbo_sq_fetch: random phase drained, %0d entries (%0d dropped), %0d retires, %0d records, %0d empty claims",
+        "tb_mbo_sq_fetch: random phase drained, %0d entries (%0d from failed reads), %0d retires, %0d records, %0d empty claims",
         entry_count, drop_count, retire_count, err_count, zero_claims);
     if (failed_fetches.size() == 0 || zero_claims == 0 || drop_count == 0) begin
       fail("random phase did not exercise read errors and empty claims");
@@ -570,6 +684,78 @@ module tb_mbo_sq_fetch;
     drain_budget = 2 * (entry_count - entries_at_last_beat) + 8;
     if (last_entry_cycle - last_beat_cycle > longint'(drain_budget)) begin
       fail("drain slower than one entry every two cycles");
+    end
+
+    // Random traffic with disables of random functions
+    $display("tb_mbo_sq_fetch: disable phase, %0d claims", DISABLE_CLAIMS);
+    claims_on = 1'b0;
+    repeat (2) @(posedge clk);
+    claim_pct = 60;
+    claim_min = 0;
+    claim_max = FETCH_MAX_ENTRIES;
+    ar_ready_pct = 80;
+    beat_pct = 80;
+    latency_min = 4;
+    latency_max = 200;
+    fail_pct = 4;
+    parse_ready_pct = 50;
+    retire_ready_pct = 80;
+    err_ready_pct = 60;
+    stale_count = 0;
+    claim_target = claims_issued + DISABLE_CLAIMS;
+    claims_on = 1'b1;
+    while (claims_issued < claim_target) begin
+      repeat ($urandom_range(50, 400)) @(posedge clk);
+      disable_function(queues[$urandom%QUEUES].fn, $urandom_range(1, 80));
+    end
+    wait_drained("disable phase");
+    $display(
+        "tb_mbo_sq_fetch: disable phase drained, %0d disables, %0d entries dropped, %0d in the mark window",
+        disable_count, stale_count, either_count);
+    if (stale_count == 0) begin
+      fail("disable phase dropped no entry");
+    end
+
+    // Held entry overtaken by a disable and a new enable of its function
+    // Entries of two functions wait behind a stalled parser while the second function is
+    // disabled, enabled again and claims anew.
+    $display("tb_mbo_sq_fetch: stalled disable case");
+    claims_on = 1'b0;
+    repeat (2) @(posedge clk);
+    parse_ready_pct = 0;
+    fail_pct = 0;
+    latency_min = 4;
+    latency_max = 10;
+    stale_count = 0;
+    begin
+      int unsigned first;
+      int unsigned waited;
+      first = entry_count;
+      issue_claim(1, 1);
+      issue_claim(2, 2);
+      waited = 0;
+      while (!(fetches[fetches.size()-1].read_done && fetches[fetches.size()-2].read_done)) begin
+        @(posedge clk);
+        waited++;
+        if (waited > DRAIN_TIMEOUT) begin
+          fail("stalled case reads did not return");
+        end
+      end
+      repeat (20) @(posedge clk);
+      disable_function(queues[2].fn, 40);
+      issue_claim(2, 1);
+      repeat (200) @(posedge clk);
+      parse_ready_pct = 100;
+      claim_target = claims_issued;
+      wait_drained("stalled disable case");
+      if (entry_count - first != 4 || stale_count != 2) begin
+        fail($sformatf(
+             "stalled case delivered %0d entries with %0d dropped, expected 4 and 2",
+             entry_count - first,
+             stale_count
+             ));
+      end
+      $display("tb_mbo_sq_fetch: stalled case dropped both old entries and kept the new one");
     end
 
     if (error_count == 0) begin
