@@ -241,10 +241,15 @@ module mbo_cmd_parse
       pipe_count <= '0;
     end else begin
       for (int f = 0; f < NUM_FUNCS; f++) begin
-        pipe_count[f] <=
-            pipe_count[f] + CREDIT_W'(accept && (fn_select(fetch_parse_sqe.fn) == FN_SEL_W'(f))) -
-            CREDIT_W'(disp_pop && (fn_select(disp_pop_fn) == FN_SEL_W'(f))) - CREDIT_W
-            '(valid_s5 && stage_s5.entry.failed && (fn_select(stage_s5.entry.fn) == FN_SEL_W'(f)));
+        logic enter;
+        logic leave_disp;
+        logic leave_failed;
+        enter = accept && (fn_select(fetch_parse_sqe.fn) == FN_SEL_W'(f));
+        leave_disp = disp_pop && (fn_select(disp_pop_fn) == FN_SEL_W'(f));
+        leave_failed = valid_s5 && stage_s5.entry.failed &&
+            (fn_select(stage_s5.entry.fn) == FN_SEL_W'(f));
+        pipe_count[f] <= pipe_count[f] + CREDIT_W'(enter) - CREDIT_W'(leave_disp)
+            - CREDIT_W'(leave_failed);
       end
     end
   end

@@ -103,6 +103,8 @@ module mbo_cmd_parse_dispatch
   logic             [          LIST_SLOTS-1:0] slot_released;
   logic                                        slot_ready;
   logic             [         LIST_SLOT_W-1:0] slot_next;
+  logic             [         LIST_SLOT_W-1:0] slot_pick;
+  logic             [         LIST_SLOT_W-1:0] slot_offered;
   logic                                        slot_alloc;
   logic                                        slot_cancel;
   release_evt_t                                release_in;
@@ -301,14 +303,24 @@ module mbo_cmd_parse_dispatch
   assign slot_alloc = reg_fire && need_hold;
   assign slot_cancel = walk_parse_slot_free_valid && !slot_released[walk_parse_slot_free_slot]
       && !(walk_parse_release_valid && (walk_parse_release_slot == walk_parse_slot_free_slot));
-  assign slot_ready = ~&(slot_walker | slot_waiting);
+  assign slot_ready = reg_offered || !(&(slot_walker | slot_waiting));
 
   always_comb begin
-    slot_next = '0;
+    slot_pick = '0;
     for (int s = LIST_SLOTS - 1; s >= 0; s--) begin
       if (!slot_walker[s] && !slot_waiting[s]) begin
-        slot_next = LIST_SLOT_W'(s);
+        slot_pick = LIST_SLOT_W'(s);
       end
+    end
+  end
+
+  // Keep the offered slot until the walker takes the registration
+  // A walker free can expose a lower free slot while the offer waits.
+  assign slot_next = reg_offered ? slot_offered : slot_pick;
+
+  always_ff @(posedge clk) begin
+    if (parse_walk_reg_valid) begin
+      slot_offered <= slot_next;
     end
   end
 

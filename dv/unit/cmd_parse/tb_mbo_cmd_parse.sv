@@ -1,0 +1,928 @@
+// Command parser tag and disable testbench
+
+`timescale 1ps / 1ps
+
+module tb_mbo_cmd_parse #(
+    parameter int NUM_FUNCS = 32,
+    parameter int IOQ_PER_FUNC = 8
+);
+  import mbo_pkg::*;
+
+  localparam int CLOCK_PERIOD = 1739;
+  localparam int QUEUES_PER_FUNC = IOQ_PER_FUNC + 1;
+  localparam int NUM_QUEUES = NUM_FUNCS * QUEUES_PER_FUNC;
+  localparam int ADMIN_PER_FUNC = admin_tags_of(NUM_FUNCS) / NUM_FUNCS;
+  localparam int TAGS = num_tags_of(NUM_FUNCS);
+  localparam int RANDOM_ENTRIES = 3000;
+  localparam int QUIET_TIMEOUT = 20000;
+  localparam int CLAIM_LATENCY = 3;
+  localparam int WRAP_DISABLES = 1 << EPOCH_W;
+  localparam int PAGE_BYTES = 4096;
+
+  // Opcodes loaded into the tables
+  localparam logic [7:0] OP_IO_WRITE = 8'h01;
+  localparam logic [7:0] OP_IO_READ = 8'h02;
+  localparam logic [7:0] OP_IO_FLUSH = 8'h00;
+  localparam logic [7:0] OP_IO_BAD = 8'h7F;
+  localparam logic [7:0] OP_ADMIN_IDENTIFY = 8'h06;
+  localparam logic [7:0] OP_ADMIN_AER = 8'h0C;
+  localparam logic [7:0] OP_ADMIN_LOG = 8'h02;
+  localparam int IDENTIFY_DWORDS = 1024;
+  localparam int LOG_DWORDS = 4096;
+
+  typedef enum int {
+    OUT_CMD,
+    OUT_MBX,
+    OUT_ERR,
+    OUT_DISCARD,
+    OUT_SILENT,
+    OUT_CLOSED
+  } outcome_e;
+
+  // One entry as the model expects it
+  typedef struct {
+    int unsigned fn;
+    int unsigned qid;
+    logic [15:0] cid;
+    logic [7:0]  opcode;
+    int unsigned length;
+    bit          admin;
+    bit          list;
+    bit          h2d;
+    bit          list_error;
+    logic [7:0]  list_code;
+    logic [7:0]  check;
+    outcome_e    outcome;
+    bit          seen;
+  } expect_t;
+
+  // Tag held by the back end or firmware
+  typedef struct {
+    int unsigned fn;
+    logic [15:0] cid;
+    logic [7:0]  opcode;
+    bit          stale;
+    bit          keep;
+  } owned_t;
+
+  // List command held by the walker model
+  typedef struct {
+    logic [31:0]            key;
+    int unsigned            fn;
+    logic [LIST_SLOT_W-1:0] slot;
+    longint unsigned        release_cycle;
+    bit                     released;
+    bit                     hold;
+    longint unsigned        free_cycle;
+  } held_t;
+
+  logic                                      clk;
+  logic                                      rst_n;
+  logic                                      fetch_parse_sqe_valid;
+  logic                                      parse_fetch_sqe_ready;
+  mbo_sqe_t                                  fetch_parse_sqe;
+  logic               [ NUM_QUEUES-1:0]      qctx_parse_sq_valid;
+  logic               [ NUM_QUEUES-1:0]      qctx_parse_sq_deleting;
+  mbo_fn_state_t      [  MAX_FUNCS-1:0]      ctrl_all_fn_state;
+  logic                                      ctrl_all_cfg_wr_valid;
+  mbo_cfg_wr_t                               ctrl_all_cfg_wr;
+  mbo_cc_t            [  MAX_FUNCS-1:0]      regs_all_cc;
+  logic                                      parse_arb_entry_done_valid;
+  mbo_entry_done_t                           parse_arb_entry_done;
+  logic               [      TAG_W-1:0]      parse_all_io_free;
+  logic               [  MAX_FUNCS-1:0][6:0] parse_all_admin_free;
+  logic               [  MAX_FUNCS-1:0]      parse_ctrl_fn_idle;
+  logic                                      cmd_valid;
+  logic                                      cmd_ready;
+  mbo_cmd_t                                  cmd;
+  logic                                      mbx_valid;
+  logic                                      mbx_ready;
+  mbo_mbx_t                                  mbx;
+  logic                                      parse_walk_reg_valid;
+  logic                                      walk_parse_reg_ready;
+  mbo_prp_reg_t                              parse_walk_reg;
+  logic                                      walk_parse_release_valid;
+  logic               [LIST_SLOT_W-1:0]      walk_parse_release_slot;
+  logic                                      walk_parse_release_error;
+  logic               [            7:0]      walk_parse_release_code;
+  logic                                      walk_parse_slot_free_valid;
+  logic               [LIST_SLOT_W-1:0]      walk_parse_slot_free_slot;
+  logic                                      parse_rd_release_valid;
+  logic                                      rd_parse_release_ready;
+  mbo_h2d_release_t                          parse_rd_release;
+  logic                                      cpl_parse_claim_valid;
+  logic                                      parse_cpl_claim_ready;
+  logic               [      TAG_W-1:0]      cpl_parse_claim_tag;
+  logic                                      parse_cpl_claim_rsp_valid;
+  mbo_cpl_claim_rsp_t                        parse_cpl_claim_rsp;
+  logic                                      cpl_parse_free_valid;
+  logic                                      parse_cpl_free_ready;
+  logic               [      TAG_W-1:0]      cpl_parse_free_tag;
+  logic                                      parse_err_valid;
+  logic                                      err_parse_ready;
+  mbo_err_rec_t                              parse_err_record;
+
+  mbo_cmd_parse #(
+      .NUM_FUNCS   (NUM_FUNCS),
+      .IOQ_PER_FUNC(IOQ_PER_FUNC)
+  ) u_dut (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .fetch_parse_sqe_valid     (fetch_parse_sqe_valid),
+      .parse_fetch_sqe_ready     (parse_fetch_sqe_ready),
+      .fetch_parse_sqe           (fetch_parse_sqe),
+      .qctx_parse_sq_valid       (qctx_parse_sq_valid),
+      .qctx_parse_sq_deleting    (qctx_parse_sq_deleting),
+      .ctrl_all_fn_state         (ctrl_all_fn_state),
+      .ctrl_all_cfg_wr_valid     (ctrl_all_cfg_wr_valid),
+      .ctrl_all_cfg_wr           (ctrl_all_cfg_wr),
+      .regs_all_cc               (regs_all_cc),
+      .parse_arb_entry_done_valid(parse_arb_entry_done_valid),
+      .parse_arb_entry_done      (parse_arb_entry_done),
+      .parse_all_io_free         (parse_all_io_free),
+      .parse_all_admin_free      (parse_all_admin_free),
+      .parse_ctrl_fn_idle        (parse_ctrl_fn_idle),
+      .cmd_valid                 (cmd_valid),
+      .cmd_ready                 (cmd_ready),
+      .cmd                       (cmd),
+      .mbx_valid                 (mbx_valid),
+      .mbx_ready                 (mbx_ready),
+      .mbx                       (mbx),
+      .parse_walk_reg_valid      (parse_walk_reg_valid),
+      .walk_parse_reg_ready      (walk_parse_reg_ready),
+      .parse_walk_reg            (parse_walk_reg),
+      .walk_parse_release_valid  (walk_parse_release_valid),
+      .walk_parse_release_slot   (walk_parse_release_slot),
+      .walk_parse_release_error  (walk_parse_release_error),
+      .walk_parse_release_code   (walk_parse_release_code),
+      .walk_parse_slot_free_valid(walk_parse_slot_free_valid),
+      .walk_parse_slot_free_slot (walk_parse_slot_free_slot),
+      .parse_rd_release_valid    (parse_rd_release_valid),
+      .rd_parse_release_ready    (rd_parse_release_ready),
+      .parse_rd_release          (parse_rd_release),
+      .cpl_parse_claim_valid     (cpl_parse_claim_valid),
+      .parse_cpl_claim_ready     (parse_cpl_claim_ready),
+      .cpl_parse_claim_tag       (cpl_parse_claim_tag),
+      .parse_cpl_claim_rsp_valid (parse_cpl_claim_rsp_valid),
+      .parse_cpl_claim_rsp       (parse_cpl_claim_rsp),
+      .cpl_parse_free_valid      (cpl_parse_free_valid),
+      .parse_cpl_free_ready      (parse_cpl_free_ready),
+      .cpl_parse_free_tag        (cpl_parse_free_tag),
+      .parse_err_valid           (parse_err_valid),
+      .err_parse_ready           (err_parse_ready),
+      .parse_err_record          (parse_err_record)
+  );
+
+  // Model state
+  expect_t                       expects          [logic              [31:0]];
+  owned_t                        owned            [int unsigned];
+  held_t                         held             [         $];
+  mbo_sqe_t                      to_send          [         $];
+  int unsigned                   to_complete      [         $];
+  int unsigned                   rd_due           [int unsigned];
+  int unsigned                   rd_seen          [int unsigned];
+  logic            [       31:0] key_of_prp       [longint unsigned];
+  bit                            slot_busy        [LIST_SLOTS];
+  longint unsigned               cycle;
+  int unsigned                   error_count;
+  int unsigned                   entries_sent;
+  int unsigned                   entry_done_count;
+  int unsigned                   outputs_seen;
+  int unsigned                   front_closed;
+  int unsigned                   stale_answers;
+  int unsigned                   next_cid;
+  logic            [EPOCH_W-1:0] epoch_of         [ MAX_FUNCS];
+  int unsigned                   admin_out        [ MAX_FUNCS];
+  int unsigned                   io_out;
+
+  // Knobs
+  int unsigned                   cmd_ready_pct;
+  int unsigned                   mbx_ready_pct;
+  int unsigned                   err_ready_pct;
+  int unsigned                   reg_ready_pct;
+  int unsigned                   rd_ready_pct;
+  int unsigned                   list_error_pct;
+  bit                            complete_on;
+  bit                            walker_hold;
+
+  initial begin
+    clk = 1'b0;
+    forever #(CLOCK_PERIOD / 2) clk = ~clk;
+  end
+
+  function automatic bit chance(input int unsigned percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  task automatic fail(input string message);
+    error_count++;
+    $display("FAIL tb_mbo_cmd_parse: cycle %0d: %s", cycle, message);
+    $fatal(1, "FAIL tb_mbo_cmd_parse: %s", message);
+  endtask
+
+  function automatic logic [31:0] key_of(input int unsigned fn, input logic [15:0] cid);
+    return {8'(fn), 8'h00, cid};
+  endfunction
+
+  function automatic int unsigned admin_base(input int unsigned fn);
+    return ADMIN_TAG_BASE + fn * ADMIN_PER_FUNC;
+  endfunction
+
+  // Build one entry and its expectation
+  // Lengths follow the opcode table rules of the interface, and a transfer of more than two
+  // pages from a page-aligned PRP1 needs a list.
+  task automatic make_entry(input int unsigned fn, input int unsigned qid, input logic [7:0] opcode,
+                            input int unsigned blocks, input bit drop, input bit failed,
+                            input logic [EPOCH_W-1:0] epoch, input outcome_e outcome);
+    mbo_sqe_t entry;
+    expect_t e;
+    int unsigned pages;
+    entry = '0;
+    e.fn  = fn;
+    e.qid = qid;
+    e.cid = 16'(next_cid);
+    next_cid++;
+    e.opcode = opcode;
+    e.admin = qid == 0;
+    e.check = ERR_NONE;
+    e.h2d = 1'b0;
+    e.length = 0;
+    if (e.admin && opcode == OP_ADMIN_IDENTIFY) begin
+      e.length = 4 * IDENTIFY_DWORDS;
+    end else if (e.admin && opcode == OP_ADMIN_LOG) begin
+      e.length = 4 * LOG_DWORDS;
+    end else if (!e.admin && (opcode == OP_IO_WRITE || opcode == OP_IO_READ)) begin
+      e.length = blocks * 512;
+      e.h2d = opcode == OP_IO_WRITE;
+    end else if (!e.admin && opcode == OP_IO_BAD) begin
+      e.check = ERR_CMD_OPCODE;
+    end
+    pages = (e.length + PAGE_BYTES - 1) / PAGE_BYTES;
+    e.list = e.check == ERR_NONE && pages > 2;
+    e.list_error = 1'b0;
+    e.list_code = ERR_NONE;
+    e.seen = 1'b0;
+    e.outcome = outcome;
+    if (outcome == OUT_CMD && e.admin) begin
+      e.outcome = OUT_MBX;
+    end
+    if (outcome == OUT_CMD && !e.admin && e.check != ERR_NONE) begin
+      e.outcome = OUT_ERR;
+    end
+    entry.sqe[7:0] = opcode;
+    entry.sqe[31:16] = e.cid;
+    entry.sqe[63:32] = 32'd1;
+    entry.sqe[255:192] = 64'h0000_0040_0000_0000 + 64'(next_cid) * PAGE_BYTES;
+    key_of_prp[entry.sqe[255:192]] = key_of(fn, e.cid);
+    entry.sqe[319:256] = e.list ? 64'h0000_0050_0000_0008 : 64'h0000_0060_0000_0000;
+    entry.sqe[399:384] = 16'(blocks - 1);
+    entry.gq = GQ_W'(fn * QUEUES_PER_FUNC + qid);
+    entry.fn = FN_W'(fn);
+    entry.qid = QID_W'(qid);
+    entry.epoch = epoch;
+    entry.drop = drop;
+    entry.failed = failed;
+    expects[key_of(fn, e.cid)] = e;
+    to_send.push_back(entry);
+    if (e.outcome != OUT_DISCARD && e.outcome != OUT_SILENT) begin
+      if (e.admin) admin_out[fn]++;
+      else io_out++;
+    end
+  endtask
+
+  // Pick a random entry for a live function
+  // The arbiter grants only against free tags, so the sequence keeps within each pool.
+  task automatic random_entry(input int unsigned fn);
+    int unsigned pick;
+    pick = $urandom % 100;
+    if (pick < 10 && admin_out[fn] >= ADMIN_PER_FUNC) begin
+      pick = 50;
+    end
+    while (io_out >= IO_TAGS - 16) begin
+      @(posedge clk);
+    end
+    if (pick < 10) begin
+      make_entry(fn, 0, chance(50) ? OP_ADMIN_IDENTIFY : (chance(50) ? OP_ADMIN_LOG : OP_ADMIN_AER),
+                 1, 0, 0, epoch_of[fn], OUT_CMD);
+    end else if (pick < 15) begin
+      make_entry(fn, 1, OP_IO_BAD, 1, 0, 0, epoch_of[fn], OUT_CMD);
+    end else if (pick < 18) begin
+      make_entry(fn, 1, OP_IO_READ, 8, 0, 1, epoch_of[fn], OUT_SILENT);
+    end else if (pick < 21) begin
+      make_entry(fn, 1, OP_IO_READ, 8, 1, 0, epoch_of[fn], OUT_DISCARD);
+    end else if (pick < 45) begin
+      make_entry(fn, 1 + $urandom % IOQ_PER_FUNC, OP_IO_READ, 1 + $urandom % 64, 0, 0, epoch_of[fn],
+                 OUT_CMD);
+    end else if (pick < 90) begin
+      make_entry(fn, 1 + $urandom % IOQ_PER_FUNC, OP_IO_WRITE, 1 + $urandom % 64, 0, 0,
+                 epoch_of[fn], OUT_CMD);
+    end else begin
+      make_entry(fn, 1, OP_IO_FLUSH, 1, 0, 0, epoch_of[fn], OUT_CMD);
+    end
+  endtask
+
+  // Check one tagged output against the model
+  task automatic take_output(input outcome_e kind, input int unsigned fn, input logic [15:0] cid,
+                             input logic [7:0] opcode, input logic [TAG_W-1:0] tag,
+                             input logic [7:0] code, input int unsigned length);
+    logic    [31:0] key;
+    expect_t        e;
+    owned_t         o;
+    key = key_of(fn, cid);
+    if (!expects.exists(key)) begin
+      fail($sformatf("output %0d for unknown command fn %0d cid %0d", kind, fn, cid));
+    end
+    e = expects[key];
+    if (e.seen) begin
+      fail($sformatf("command fn %0d cid %0d delivered twice", fn, cid));
+    end
+    if (e.outcome != kind) begin
+      fail($sformatf(
+           "command fn %0d cid %0d opcode %h left as %0d with code %h, expected %0d",
+           fn,
+           cid,
+           opcode,
+           kind,
+           code,
+           e.outcome
+           ));
+    end
+    if (kind == OUT_ERR && code != (e.list_error ? e.list_code : e.check)) begin
+      fail($sformatf("record code %h for fn %0d cid %0d", code, fn, cid));
+    end
+    if (kind == OUT_MBX && code != (e.list_error ? e.list_code : e.check)) begin
+      fail($sformatf("mailbox check %h for fn %0d cid %0d", code, fn, cid));
+    end
+    if ((kind == OUT_CMD || kind == OUT_MBX) && length != e.length) begin
+      fail($sformatf("length %0d for fn %0d cid %0d, expected %0d", length, fn, cid, e.length));
+    end
+    if (e.admin) begin
+      if (tag < admin_base(fn) || tag >= admin_base(fn) + ADMIN_PER_FUNC) begin
+        fail($sformatf("admin tag %0d outside the pool of function %0d", tag, fn));
+      end
+    end else if (tag >= IO_TAGS) begin
+      fail($sformatf("I/O command with tag %0d", tag));
+    end
+    if (owned.exists(tag)) begin
+      fail($sformatf("tag %0d handed out while still owned", tag));
+    end
+    if (e.h2d && kind == OUT_CMD) begin
+      if (rd_seen.exists(tag)) begin
+        if (rd_seen[tag] != e.length) begin
+          fail($sformatf("read release of tag %0d with length %0d", tag, rd_seen[tag]));
+        end
+        rd_seen.delete(tag);
+      end else begin
+        rd_due[tag] = e.length;
+      end
+    end
+    e.seen = 1'b1;
+    expects[key] = e;
+    o.fn = fn;
+    o.cid = cid;
+    o.opcode = opcode;
+    o.stale = 1'b0;
+    o.keep = 1'b0;
+    owned[tag] = o;
+    to_complete.push_back(tag);
+    outputs_seen++;
+  endtask
+
+  // Drive and check every cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      monitor();
+      drive();
+    end
+  end
+
+  task automatic monitor();
+    if (fetch_parse_sqe_valid && parse_fetch_sqe_ready) begin
+      void'(to_send.pop_front());
+      entries_sent++;
+    end
+    if (parse_arb_entry_done_valid) begin
+      entry_done_count++;
+    end
+    if (cmd_valid && cmd_ready) begin
+      take_output(OUT_CMD, cmd.fn, cmd.sqe[31:16], cmd.sqe[7:0], cmd.tag, ERR_NONE, cmd.length);
+      if (cmd.qid == '0) begin
+        fail("admin command on the command stream");
+      end
+    end
+    if (mbx_valid && mbx_ready) begin
+      take_output(OUT_MBX, mbx.fn, mbx.sqe[31:16], mbx.sqe[7:0], mbx.tag, mbx.check, mbx.length);
+    end
+    if (parse_err_valid && err_parse_ready) begin
+      mbo_err_rec_t r;
+      r = parse_err_record;
+      if (r.code == ERR_CMD_LIST) begin
+        fail("list command reported as unsupported");
+      end
+      if (r.tag_valid) begin
+        take_output(OUT_ERR, r.fn, r.info[15:0], r.info[23:16], r.tag, r.code, 0);
+      end else begin
+        logic [31:0] key;
+        key = key_of(r.fn, r.info[15:0]);
+        if (r.code != ERR_ENTRY_DISCARDED || !expects.exists(
+                key
+            ) || expects[key].outcome != OUT_DISCARD || expects[key].seen) begin
+          fail($sformatf("unexpected tagless record %h fn %0d cid %0d", r.code, r.fn, r.info[15:0]
+               ));
+        end
+        expects[key].seen = 1'b1;
+        outputs_seen++;
+      end
+    end
+    if (parse_rd_release_valid && rd_parse_release_ready) begin
+      int unsigned tag;
+      tag = parse_rd_release.tag;
+      if (rd_due.exists(tag)) begin
+        if (rd_due[tag] != parse_rd_release.length) begin
+          fail($sformatf(
+               "read release for tag %0d length %0d, expected %0d",
+               tag,
+               parse_rd_release.length,
+               rd_due[tag]
+               ));
+        end
+        rd_due.delete(tag);
+      end else if (rd_seen.exists(tag)) begin
+        fail($sformatf("second read release for tag %0d", tag));
+      end else begin
+        rd_seen[tag] = parse_rd_release.length;
+      end
+    end
+    if (parse_walk_reg_valid && walk_parse_reg_ready) begin
+      take_registration();
+    end
+  endtask
+
+  // Walker model
+  task automatic take_registration();
+    logic [31:0] key;
+    if (!key_of_prp.exists(parse_walk_reg.prp1)) begin
+      fail($sformatf("registration with unknown PRP1 %h", parse_walk_reg.prp1));
+    end
+    key = key_of_prp[parse_walk_reg.prp1];
+    if (parse_walk_reg.list != expects[key].list
+        || parse_walk_reg.length != LEN_W'(expects[key].length)) begin
+      fail($sformatf(
+           "registration of fn %0d cid %0d with list %0d length %0d",
+           expects[key].fn,
+           expects[key].cid,
+           parse_walk_reg.list,
+           parse_walk_reg.length
+           ));
+    end
+    if (parse_walk_reg.list) begin
+      held_t h;
+      if (slot_busy[parse_walk_reg.list_slot]) begin
+        fail($sformatf("list slot %0d given out while the walker holds it", parse_walk_reg.list_slot
+             ));
+      end
+      slot_busy[parse_walk_reg.list_slot] = 1'b1;
+      h.key = key;
+      h.fn = parse_walk_reg.fn;
+      h.slot = parse_walk_reg.list_slot;
+      h.release_cycle = cycle + longint'($urandom_range(2, 60));
+      h.released = 1'b0;
+      h.hold = walker_hold;
+      h.free_cycle = 0;
+      held.push_back(h);
+    end
+  endtask
+
+  task automatic drive();
+    // Entries in order
+    fetch_parse_sqe_valid <= to_send.size() != 0;
+    if (to_send.size() != 0) begin
+      fetch_parse_sqe <= to_send[0];
+    end
+
+    // Walker releases, cancels and frees
+    walk_parse_release_valid   <= 1'b0;
+    walk_parse_slot_free_valid <= 1'b0;
+    begin
+      bit released;
+      bit freed;
+      released = 1'b0;
+      freed = 1'b0;
+      for (int i = 0; i < held.size(); i++) begin
+        bit cancel;
+        cancel = !held[i].released && ctrl_all_fn_state[held[i].fn].disabling;
+        if (!freed && (cancel || (held[i].released && held[i].free_cycle != 0
+            && held[i].free_cycle <= cycle))) begin
+          walk_parse_slot_free_valid <= 1'b1;
+          walk_parse_slot_free_slot  <= held[i].slot;
+          slot_busy[held[i].slot] = 1'b0;
+          if (cancel) begin
+            if (expects[held[i].key].outcome != OUT_CLOSED) begin
+              fail($sformatf("walker cancelled fn %0d cid %0d", held[i].fn, expects[held[i].key].cid
+                   ));
+            end
+            front_closed++;
+            io_out--;
+          end
+          held.delete(i);
+          freed = 1'b1;
+          break;
+        end
+      end
+      for (int i = 0; i < held.size(); i++) begin
+        if (!released && !held[i].released && !held[i].hold && held[i].release_cycle <= cycle
+            && !ctrl_all_fn_state[held[i].fn].disabling) begin
+          bit error;
+          logic [7:0] code;
+          error = chance(list_error_pct);
+          code  = chance(50) ? ERR_LIST_READ : ERR_LIST_ENTRY;
+          walk_parse_release_valid <= 1'b1;
+          walk_parse_release_slot  <= held[i].slot;
+          walk_parse_release_error <= error;
+          walk_parse_release_code  <= code;
+          held[i].released = 1'b1;
+          held[i].free_cycle = cycle + longint'($urandom_range(20, 200));
+          released = 1'b1;
+          if (error) begin
+            expects[held[i].key].list_error = 1'b1;
+            expects[held[i].key].list_code  = code;
+            if (!expects[held[i].key].admin) begin
+              expects[held[i].key].outcome = OUT_ERR;
+              expects[held[i].key].h2d = 1'b0;
+            end
+          end
+        end
+      end
+    end
+
+    cmd_ready <= chance(cmd_ready_pct);
+    mbx_ready <= chance(mbx_ready_pct);
+    err_parse_ready <= chance(err_ready_pct);
+    walk_parse_reg_ready <= chance(reg_ready_pct);
+    rd_parse_release_ready <= chance(rd_ready_pct);
+  endtask
+
+  // Completions from the back end and firmware
+  initial begin
+    cpl_parse_claim_valid = 1'b0;
+    cpl_parse_claim_tag = '0;
+    cpl_parse_free_valid = 1'b0;
+    cpl_parse_free_tag = '0;
+    forever begin
+      @(posedge clk);
+      if (complete_on && to_complete.size() != 0 && chance(30)) begin
+        int unsigned pick;
+        int unsigned tag;
+        owned_t o;
+        pick = $urandom % to_complete.size();
+        tag = to_complete[pick];
+        o = owned[tag];
+        if (!o.keep && !rd_due.exists(tag)) begin
+          to_complete.delete(pick);
+          complete_tag(tag);
+        end
+      end
+    end
+  end
+
+  task automatic complete_tag(input int unsigned tag);
+    owned_t o;
+    o = owned[tag];
+    cpl_parse_claim_valid <= 1'b1;
+    cpl_parse_claim_tag   <= TAG_W'(tag);
+    @(posedge clk);
+    cpl_parse_claim_valid <= 1'b0;
+    repeat (CLAIM_LATENCY) @(posedge clk);
+    if (!parse_cpl_claim_rsp_valid || !parse_cpl_claim_rsp.owned) begin
+      fail($sformatf("claim of owned tag %0d refused", tag));
+    end
+    if (parse_cpl_claim_rsp.stale != o.stale) begin
+      fail($sformatf(
+           "claim of tag %0d answered stale %0d, expected %0d",
+           tag,
+           parse_cpl_claim_rsp.stale,
+           o.stale
+           ));
+    end
+    if (parse_cpl_claim_rsp.entry.fn != FN_W'(o.fn) || parse_cpl_claim_rsp.entry.cid != o.cid
+        || parse_cpl_claim_rsp.entry.opcode != o.opcode) begin
+      fail($sformatf("claim of tag %0d returned another command", tag));
+    end
+    if (o.stale) begin
+      stale_answers++;
+    end
+    cpl_parse_free_valid <= 1'b1;
+    cpl_parse_free_tag   <= TAG_W'(tag);
+    @(posedge clk);
+    while (!parse_cpl_free_ready) begin
+      @(posedge clk);
+    end
+    cpl_parse_free_valid <= 1'b0;
+    owned.delete(tag);
+    if (tag >= IO_TAGS) admin_out[o.fn]--;
+    else io_out--;
+  endtask
+
+  // Start a disable of one function and mark its released tags
+  task automatic begin_disable(input int unsigned fn);
+    ctrl_all_fn_state[fn].disabling <= 1'b1;
+    ctrl_all_fn_state[fn].epoch <= epoch_of[fn] + 1'b1;
+    epoch_of[fn] = epoch_of[fn] + 1'b1;
+    foreach (owned[tag]) begin
+      if (owned[tag].fn == fn) begin
+        owned[tag].stale = 1'b1;
+      end
+    end
+    @(posedge clk);
+  endtask
+
+  // Wait for the idle output, then enable the function again
+  task automatic finish_disable(input int unsigned fn);
+    int unsigned waited;
+    waited = 0;
+    repeat (2) @(posedge clk);
+    while (!parse_ctrl_fn_idle[fn]) begin
+      @(posedge clk);
+      waited++;
+      if (waited > QUIET_TIMEOUT) begin
+        fail($sformatf("function %0d never idle after its disable", fn));
+      end
+    end
+    ctrl_all_fn_state[fn].disabling <= 1'b0;
+    ctrl_all_fn_state[fn].ready <= 1'b0;
+    repeat (4) @(posedge clk);
+    ctrl_all_fn_state[fn].ready <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  // Wait until nothing moves, then check pools and idle outputs
+  task automatic settle(input string phase);
+    int unsigned waited;
+    int unsigned io_owned;
+    int unsigned admin_owned[MAX_FUNCS];
+    waited = 0;
+    while (to_send.size() != 0 || (complete_on && to_complete.size() != 0) || held.size() != 0
+           || cmd_valid || mbx_valid || parse_err_valid || !(&parse_ctrl_fn_idle)) begin
+      @(posedge clk);
+      waited++;
+      if (waited > QUIET_TIMEOUT) begin
+        fail($sformatf(
+             "%s did not settle: %0d to send, %0d to complete, %0d held",
+             phase,
+             to_send.size(),
+             to_complete.size(),
+             held.size()
+             ));
+      end
+    end
+    repeat (40) @(posedge clk);
+    io_owned = 0;
+    foreach (admin_owned[f]) admin_owned[f] = 0;
+    foreach (owned[tag]) begin
+      if (tag < IO_TAGS) io_owned++;
+      else admin_owned[owned[tag].fn]++;
+    end
+    if (parse_all_io_free != TAG_W'(IO_TAGS - io_owned)) begin
+      fail($sformatf("%s: %0d free I/O tags with %0d owned", phase, parse_all_io_free, io_owned));
+    end
+    for (int f = 0; f < NUM_FUNCS; f++) begin
+      if (parse_all_admin_free[f] != 7'(ADMIN_PER_FUNC - admin_owned[f])) begin
+        fail($sformatf(
+             "%s: function %0d has %0d free admin tags with %0d owned",
+             phase,
+             f,
+             parse_all_admin_free[f],
+             admin_owned[f]
+             ));
+      end
+    end
+    if (entry_done_count != entries_sent) begin
+      fail($sformatf(
+           "%s: %0d entry done pulses for %0d entries", phase, entry_done_count, entries_sent));
+    end
+    foreach (expects[key]) begin
+      if (!expects[key].seen && expects[key].outcome != OUT_SILENT
+          && expects[key].outcome != OUT_CLOSED) begin
+        fail($sformatf(
+             "%s: command fn %0d cid %0d never delivered (expected %0d)",
+             phase,
+             expects[key].fn,
+             expects[key].cid,
+             expects[key].outcome
+             ));
+      end
+    end
+    if (rd_due.size() != 0 || rd_seen.size() != 0) begin
+      fail($sformatf(
+           "%s: %0d read releases missing, %0d without a command",
+           phase,
+           rd_due.size(),
+           rd_seen.size()
+           ));
+    end
+    $display(
+        "tb_mbo_cmd_parse: %s settled, %0d entries, %0d outputs, %0d tags closed here, %0d stale answers",
+        phase, entries_sent, outputs_seen, front_closed, stale_answers);
+  endtask
+
+  // Load the opcode and namespace tables
+  // The valid bit is cleared once after the last write. Clearing and setting it again in one
+  // time step loses the second write under the simulator's timing mode.
+  task automatic load_tables();
+    mbo_opcode_ent_t op;
+    op = '{
+        fixed_dwords: 22'(IDENTIFY_DWORDS),
+        len_rule: LEN_FIXED,
+        dir: DIR_D2H,
+        supported: 1'b1
+    };
+    write_cfg(CFG_OPCODE_ADMIN, 0, OP_ADMIN_IDENTIFY, 32'(op));
+    op = '{fixed_dwords: 22'(LOG_DWORDS), len_rule: LEN_FIXED, dir: DIR_D2H, supported: 1'b1};
+    write_cfg(CFG_OPCODE_ADMIN, 0, OP_ADMIN_LOG, 32'(op));
+    op = '{fixed_dwords: '0, len_rule: LEN_NONE, dir: DIR_NONE, supported: 1'b1};
+    write_cfg(CFG_OPCODE_ADMIN, 0, OP_ADMIN_AER, 32'(op));
+    op = '{fixed_dwords: '0, len_rule: LEN_BLOCKS, dir: DIR_H2D, supported: 1'b1};
+    write_cfg(CFG_OPCODE_IO, 0, OP_IO_WRITE, 32'(op));
+    op = '{fixed_dwords: '0, len_rule: LEN_BLOCKS, dir: DIR_D2H, supported: 1'b1};
+    write_cfg(CFG_OPCODE_IO, 0, OP_IO_READ, 32'(op));
+    op = '{fixed_dwords: '0, len_rule: LEN_NONE, dir: DIR_NONE, supported: 1'b1};
+    write_cfg(CFG_OPCODE_IO, 0, OP_IO_FLUSH, 32'(op));
+    for (int f = 0; f < NUM_FUNCS; f++) begin
+      write_cfg(CFG_NAMESPACE, f, 0, 32'h1);
+    end
+    ctrl_all_cfg_wr_valid <= 1'b0;
+  endtask
+
+  task automatic write_cfg(input mbo_cfg_target_e target, input int unsigned fn,
+                           input int unsigned index, input logic [31:0] data);
+    ctrl_all_cfg_wr_valid <= 1'b1;
+    ctrl_all_cfg_wr <= '{target: target, fn: FN_W'(fn), index: 9'(index), data: data};
+    @(posedge clk);
+  endtask
+
+  initial begin
+    int unsigned seed;
+    int unsigned wrap_tag;
+    int unsigned victim;
+    int unsigned other;
+
+    if (!$value$plusargs("SEED=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    $display("tb_mbo_cmd_parse: seed %0d, %0d functions, %0d tags", seed, NUM_FUNCS, TAGS);
+
+    rst_n = 1'b0;
+    fetch_parse_sqe_valid = 1'b0;
+    fetch_parse_sqe = '0;
+    qctx_parse_sq_valid = '1;
+    qctx_parse_sq_deleting = '0;
+    ctrl_all_cfg_wr_valid = 1'b0;
+    ctrl_all_cfg_wr = '0;
+    regs_all_cc = '0;
+    cmd_ready = 1'b0;
+    mbx_ready = 1'b0;
+    err_parse_ready = 1'b0;
+    walk_parse_reg_ready = 1'b0;
+    walk_parse_release_valid = 1'b0;
+    walk_parse_release_slot = '0;
+    walk_parse_release_error = 1'b0;
+    walk_parse_release_code = '0;
+    walk_parse_slot_free_valid = 1'b0;
+    walk_parse_slot_free_slot = '0;
+    rd_parse_release_ready = 1'b0;
+    for (int f = 0; f < MAX_FUNCS; f++) begin
+      epoch_of[f] = EPOCH_W'(f);
+      ctrl_all_fn_state[f] = '{
+          resetting: 1'b0,
+          ready: 1'b1,
+          disabling: 1'b0,
+          quiesce: 1'b0,
+          epoch: epoch_of[f]
+      };
+    end
+    foreach (slot_busy[s]) slot_busy[s] = 1'b0;
+    foreach (admin_out[f]) admin_out[f] = 0;
+    io_out = 0;
+    cmd_ready_pct = 70;
+    mbx_ready_pct = 70;
+    err_ready_pct = 60;
+    reg_ready_pct = 70;
+    rd_ready_pct = 70;
+    list_error_pct = 15;
+    complete_on = 1'b1;
+    walker_hold = 1'b0;
+    next_cid = 1;
+    repeat (10) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+    load_tables();
+
+    // Random traffic with lists, list errors and back-pressure
+    $display("tb_mbo_cmd_parse: random phase, %0d entries", RANDOM_ENTRIES);
+    for (int n = 0; n < RANDOM_ENTRIES; n++) begin
+      random_entry($urandom % NUM_FUNCS);
+      while (to_send.size() > 8) @(posedge clk);
+    end
+    settle("random phase");
+
+    // Disable with tags at every owner
+    // A function holds released tags (back end, mailbox and error record) and list commands
+    // that the walker has not released when its disable begins.
+    victim = NUM_FUNCS > 1 ? 3 : 0;
+    other  = NUM_FUNCS > 1 ? 1 : 0;
+    $display("tb_mbo_cmd_parse: disable of function %0d with tags at every owner", victim);
+    complete_on   = 1'b0;
+    cmd_ready_pct = 100;
+    mbx_ready_pct = 100;
+    err_ready_pct = 100;
+    reg_ready_pct = 100;
+    rd_ready_pct  = 100;
+    front_closed  = 0;
+    stale_answers = 0;
+    make_entry(victim, 1, OP_IO_READ, 8, 0, 0, epoch_of[victim], OUT_CMD);
+    make_entry(victim, 1, OP_IO_BAD, 1, 0, 0, epoch_of[victim], OUT_CMD);
+    make_entry(victim, 0, OP_ADMIN_AER, 1, 0, 0, epoch_of[victim], OUT_CMD);
+    make_entry(victim, 0, OP_ADMIN_AER, 1, 0, 0, epoch_of[victim], OUT_CMD);
+    repeat (60) @(posedge clk);
+    walker_hold = 1'b1;
+    make_entry(victim, 2, OP_IO_WRITE, 64, 0, 0, epoch_of[victim], OUT_CLOSED);
+    make_entry(victim, 2, OP_IO_READ, 40, 0, 0, epoch_of[victim], OUT_CLOSED);
+    make_entry(victim, 0, OP_ADMIN_IDENTIFY, 1, 0, 0, epoch_of[victim], OUT_MBX);
+    repeat (60) @(posedge clk);
+    if (held.size() != 2 || outputs_seen == 0) begin
+      fail($sformatf("%0d list commands held before the disable", held.size()));
+    end
+    begin_disable(victim);
+    finish_disable(victim);
+    walker_hold = 1'b0;
+    if (front_closed != 2) begin
+      fail($sformatf("%0d list tags closed by the front end, expected 2", front_closed));
+    end
+    wrap_tag = 0;
+    foreach (owned[tag]) begin
+      if (owned[tag].fn == victim && tag >= IO_TAGS && wrap_tag == 0) begin
+        wrap_tag = tag;
+        owned[tag].keep = 1'b1;
+      end
+    end
+    if (wrap_tag == 0) begin
+      fail("no admin tag of the function held by firmware");
+    end
+
+    // Disable again until the epoch wraps with one tag still held by firmware
+    $display("tb_mbo_cmd_parse: %0d disables while tag %0d stays with firmware", WRAP_DISABLES,
+             wrap_tag);
+    for (int n = 1; n < WRAP_DISABLES; n++) begin
+      make_entry(victim, 1, OP_IO_WRITE, 4, 0, 0, epoch_of[victim], OUT_CMD);
+      repeat (30) @(posedge clk);
+      begin_disable(victim);
+      finish_disable(victim);
+    end
+    if (epoch_of[victim] != EPOCH_W'(victim + WRAP_DISABLES)) begin
+      fail("epoch did not wrap");
+    end
+    owned[wrap_tag].keep = 1'b0;
+    complete_on = 1'b1;
+    settle("wrap phase");
+    if (stale_answers == 0) begin
+      fail("no stale claim answers");
+    end
+
+    // Stale entry of one function behind a stalled command of another
+    // Three commands of the other function fill the command stream and the queue head, so the
+    // admin entry of the disabled function waits behind them with its tag.
+    if (NUM_FUNCS > 1) begin
+      $display("tb_mbo_cmd_parse: stale entries behind a stalled command stream");
+      cmd_ready_pct = 0;
+      for (int n = 0; n < 3; n++) begin
+        make_entry(other, 1, OP_IO_READ, 8, 0, 0, epoch_of[other], OUT_CMD);
+      end
+      make_entry(victim, 0, OP_ADMIN_AER, 1, 0, 0, epoch_of[victim], OUT_CLOSED);
+      repeat (40) @(posedge clk);
+      begin_disable(victim);
+      repeat (40) @(posedge clk);
+      if (parse_ctrl_fn_idle[victim]) begin
+        fail("function idle with its tagged entry still queued");
+      end
+      make_entry(victim, 0, OP_ADMIN_AER, 1, 1, 0, epoch_of[victim] - 1'b1, OUT_DISCARD);
+      make_entry(victim, 0, OP_ADMIN_AER, 1, 0, 0, epoch_of[victim] - 1'b1, OUT_DISCARD);
+      cmd_ready_pct = 100;
+      finish_disable(victim);
+      admin_out[victim]--;
+      make_entry(victim, 0, OP_ADMIN_AER, 1, 0, 0, epoch_of[victim] - 1'b1, OUT_DISCARD);
+      make_entry(victim, 0, OP_ADMIN_AER, 1, 1, 0, epoch_of[victim], OUT_DISCARD);
+      make_entry(victim, 0, OP_ADMIN_AER, 1, 0, 0, epoch_of[victim], OUT_MBX);
+      settle("stalled stream phase");
+    end
+
+    if (error_count == 0) begin
+      $display("PASS tb_mbo_cmd_parse");
+    end
+    $finish;
+  end
+
+endmodule
