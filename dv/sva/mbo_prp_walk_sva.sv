@@ -184,13 +184,6 @@ module mbo_prp_walk_sva
       next_cursor_s2 <= finish_s2 && next_cursor_s2 > cursor_s2)
   else $error("cursor %0d moved to %0d with finish %0d", cursor_s2, next_cursor_s2, finish_s2);
 
-  // Keep the list ports idle
-  a_list_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !walk_parse_release_valid &&
-      !walk_parse_slot_free_valid && !walk_hport_ar_valid && !walk_cpl_derr_valid &&
-      !walk_err_valid)
-  else $error("list or error port active");
-
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -3,9 +3,9 @@
 module mbo_prp_walk
   import mbo_pkg::*;
 #(
-    // verilator lint_off UNUSEDPARAM
-    // Both builds share one context per tag, so the walker does not depend on the build shape.
     parameter int NUM_FUNCS = PF_FUNCS,
+    // verilator lint_off UNUSEDPARAM
+    // Tags carry their function, so the walker does not depend on the queue count.
     parameter int IOQ_PER_FUNC = PF_IOQ_PER_FUNC
     // verilator lint_on UNUSEDPARAM
 ) (
@@ -18,6 +18,8 @@ module mbo_prp_walk
     input  mbo_prp_reg_t                   parse_walk_reg,
     output logic                           walk_parse_release_valid,
     output logic         [LIST_SLOT_W-1:0] walk_parse_release_slot,
+    output logic                           walk_parse_release_error,
+    output logic         [            7:0] walk_parse_release_code,
     output logic                           walk_parse_slot_free_valid,
     output logic         [LIST_SLOT_W-1:0] walk_parse_slot_free_slot,
 
@@ -40,31 +42,30 @@ module mbo_prp_walk
     output logic          walk_cpl_close_ready,
     input  mbo_tag_t      cpl_walk_close,
     output logic          walk_cpl_derr_valid,
-    // verilator lint_off UNUSEDSIGNAL
-    // List errors are not produced yet, so the derr, list read and error handshakes are idle.
     input  logic          cpl_walk_derr_ready,
-    // verilator lint_on UNUSEDSIGNAL
     output mbo_data_err_t walk_cpl_derr,
+
+    // Function state
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the disabling bit of each function matters here.
+    input  mbo_fn_state_t [MAX_FUNCS-1:0] ctrl_all_fn_state,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic          [MAX_FUNCS-1:0] walk_ctrl_fn_idle,
 
     // Host port list reads
     output logic    walk_hport_ar_valid,
-    // verilator lint_off UNUSEDSIGNAL
     input  logic    hport_walk_ar_ready,
-    // verilator lint_on UNUSEDSIGNAL
     output mbo_ax_t walk_hport_ar,
-    // verilator lint_off UNUSEDSIGNAL
     input  logic    hport_walk_r_valid,
     input  mbo_r_t  hport_walk_r,
-    // verilator lint_on UNUSEDSIGNAL
 
     // Error records
     output logic         walk_err_valid,
-    // verilator lint_off UNUSEDSIGNAL
     input  logic         err_walk_ready,
-    // verilator lint_on UNUSEDSIGNAL
     output mbo_err_rec_t walk_err_record
 );
 
+  localparam int NUM_TAGS_BUILD = num_tags_of(NUM_FUNCS);
   localparam int POS_W = LEN_W + 1;
   localparam int SHIFT_W = 3;
   localparam int PAGE_SHIFT_MIN = 12;
@@ -74,6 +75,10 @@ module mbo_prp_walk
   localparam int REACH_W = CHUNK_W + 1;
   localparam int PAGE_OFFSET_W = PAGE_SHIFT_MIN + MPS_MAX;
   localparam logic [CHUNK_W-1:0] BLOCK_BYTES = CHUNK_W'(CHUNK_BYTES);
+  localparam int ENTRY_W = 10;
+  localparam int GEN_W = 4;
+  localparam int QUEUE_DEPTH = 8;
+  localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
   // Chunk state per tag
   // The cursor counts bytes from the base of PRP1's page, so it starts at PRP1's page offset
@@ -98,6 +103,7 @@ module mbo_prp_walk
   typedef struct packed {
     logic                     valid;
     logic                     registration;
+    logic                     sweep;
     logic                     from_wr;
     logic                     tag_valid;
     logic                     writes;
@@ -111,8 +117,30 @@ module mbo_prp_walk
     logic [LEN_W-1:0]         length;
   } walk_op_t;
 
+  // Translation waiting for its list entry
+  typedef struct packed {
+    mbo_chunk_rsp_t         rsp;
+    logic                   to_wr;
+    logic                   lookup;
+    logic [LIST_SLOT_W-1:0] slot;
+    logic [GEN_W-1:0]       gen;
+    logic [ENTRY_W-1:0]     entry;
+  } walk_xlat_t;
+
+  // List registration on its way to the list slots
+  typedef struct packed {
+    logic                   valid;
+    logic [LIST_SLOT_W-1:0] slot;
+    logic [TAG_W-1:0]       tag;
+    logic [FN_W-1:0]        fn;
+    logic [SHIFT_W-1:0]     shift;
+    logic [HADDR_W-1:0]     prp2;
+    logic [POS_W-1:0]       last_byte;
+  } walk_list_reg_t;
+
   localparam int STATE_W = $bits(walk_state_t);
   localparam int PRP_W = $bits(walk_prp_t);
+  localparam int XLAT_W = $bits(walk_xlat_t);
 
   // Derive the page geometry
   function automatic logic [POS_W-1:0] page_mask(input logic [SHIFT_W-1:0] shift);
@@ -136,68 +164,190 @@ module mbo_prp_walk
     endcase
   endfunction
 
-  logic                              reg_take_s0;
-  logic                              rd_take_s0;
-  logic                              wr_take_s0;
-  logic                              prefer_wr;
-  logic           [       TAG_W-1:0] tag_s0;
-  walk_op_t                          op_s0;
-  logic                              tag_in_range_s0;
-  logic                              match_s2_s0;
-  logic                              match_s3_s0;
-  logic                              match_s4_s0;
-  logic           [    NUM_TAGS-1:0] tag_valid;
+  logic                                       reg_take_s0;
+  logic                                       sweep_take_s0;
+  logic                                       rd_take_s0;
+  logic                                       wr_take_s0;
+  logic                                       mover_room_s0;
+  logic                                       prefer_wr;
+  logic           [                TAG_W-1:0] tag_s0;
+  walk_op_t                                   op_s0;
+  logic                                       tag_in_range_s0;
+  logic                                       reg_disabling_s0;
+  logic                                       match_s2_s0;
+  logic                                       match_s3_s0;
+  logic                                       match_s4_s0;
+  logic           [       NUM_TAGS_BUILD-1:0] tag_valid;
 
-  walk_op_t                          op_s1;
-  logic                              match_s2_s1;
-  logic                              match_s3_s1;
-  logic                              match_s4_s1;
-  walk_state_t                       ram_state_s1;
-  walk_prp_t                         ram_prp_s1;
-  walk_state_t                       reg_state_s1;
-  walk_state_t                       state_s1;
+  logic           [            MAX_FUNCS-1:0] fn_disabling;
+  logic           [            MAX_FUNCS-1:0] fn_disabling_q;
+  logic           [            MAX_FUNCS-1:0] fn_disable_start;
+  logic           [            MAX_FUNCS-1:0] sweep_pending;
+  logic           [            MAX_FUNCS-1:0] sweep_mask;
+  logic           [            MAX_FUNCS-1:0] list_fn_busy;
+  logic                                       sweep_active;
+  logic                                       sweep_turn;
+  logic           [                TAG_W-1:0] sweep_tag;
+  logic                                       sweep_in_flight;
+  logic                                       sweep_clear_s2;
 
-  walk_op_t                          op_s2;
-  walk_state_t                       state_s2;
-  walk_prp_t                         prp_s2;
-  walk_state_t                       next_state_s2;
-  logic           [     BLOCK_W-1:0] block_s2;
-  logic           [     CHUNK_W-1:0] limit_s2;
-  logic           [     REACH_W-1:0] reach_s2;
-  logic           [     CHUNK_W-1:0] new_low_s2;
-  logic           [       POS_W-1:0] next_cursor_s2;
-  logic                              closed_s2;
-  logic                              beyond_s2;
-  logic                              advance_s2;
-  logic           [PAGE_INDEX_W-1:0] page_index_s2;
-  logic           [       POS_W-1:0] page_mask_s2;
-  logic           [     HADDR_W-1:0] page_base_s2;
-  logic           [     HADDR_W-1:0] addr_s2;
+  walk_op_t                                   op_s1;
+  logic                                       match_s2_s1;
+  logic                                       match_s3_s1;
+  logic                                       match_s4_s1;
+  walk_state_t                                ram_state_s1;
+  walk_prp_t                                  ram_prp_s1;
+  walk_state_t                                reg_state_s1;
+  walk_state_t                                state_s1;
+
+  walk_op_t                                   op_s2;
+  walk_state_t                                state_s2;
+  walk_prp_t                                  prp_s2;
+  walk_state_t                                next_state_s2;
+  logic           [              BLOCK_W-1:0] block_s2;
+  logic           [              CHUNK_W-1:0] limit_s2;
+  logic           [              REACH_W-1:0] reach_s2;
+  logic           [              CHUNK_W-1:0] new_low_s2;
+  logic           [                POS_W-1:0] next_cursor_s2;
+  logic                                       closed_s2;
+  logic                                       beyond_s2;
+  logic                                       advance_s2;
+  logic                                       lookup_s2;
+  logic           [         PAGE_INDEX_W-1:0] page_index_s2;
+  logic           [                POS_W-1:0] page_mask_s2;
+  logic           [              HADDR_W-1:0] page_base_s2;
+  logic           [              HADDR_W-1:0] addr_s2;
 
   // verilator lint_off UNUSEDSIGNAL
   // Registration fields are consumed in stage 1 and only ride along afterwards.
-  walk_op_t                          op_s3;
+  walk_op_t                                   op_s3;
   // verilator lint_on UNUSEDSIGNAL
-  walk_state_t                       state_s3;
-  logic           [     CHUNK_W-1:0] old_low_s3;
-  logic           [     CHUNK_W-1:0] new_low_s3;
-  logic                              closed_s3;
-  logic                              beyond_s3;
-  logic           [     HADDR_W-1:0] addr_s3;
-  mbo_chunk_rsp_t                    rsp_s3;
+  walk_state_t                                state_s3;
+  logic           [              CHUNK_W-1:0] old_low_s3;
+  logic           [              CHUNK_W-1:0] new_low_s3;
+  logic                                       closed_s3;
+  logic                                       beyond_s3;
+  logic                                       lookup_s3;
+  logic           [              ENTRY_W-1:0] entry_s3;
+  logic           [                GEN_W-1:0] gen_s3;
+  logic           [              HADDR_W-1:0] addr_s3;
+  mbo_chunk_rsp_t                             rsp_s3;
+  walk_xlat_t                                 xlat_s3;
+  logic                                       push_s3;
 
-  walk_state_t                       state_s4;
-  logic                              rsp_valid_s4;
-  logic                              rsp_to_wr_s4;
-  mbo_chunk_rsp_t                    rsp_s4;
+  walk_state_t                                state_s4;
+  logic           [LIST_SLOTS-1:0][GEN_W-1:0] slot_gen;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The queue has room by construction, because requests are taken only against free entries.
+  logic                                       queue_in_ready;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                       queue_out_valid;
+  logic                                       queue_pop;
+  walk_xlat_t                                 queue_out;
+  logic           [        QUEUE_COUNT_W-1:0] queue_count;
+  logic           [                      1:0] in_flight;
+  logic                                       head_valid;
+  walk_xlat_t                                 head;
+  logic                                       head_go;
+  logic                                       head_load;
+  logic           [          LIST_SLOT_W-1:0] head_next_slot;
+  logic                                       lookup_go;
+  logic           [                      1:0] lookup_status;
+  logic           [                      1:0] lookup_lane;
+  logic           [              HDATA_W-1:0] lookup_rdata;
+  logic                                       done_valid_s1;
+  // verilator lint_off UNUSEDSIGNAL
+  // The lookup fields are spent once the translation is resolved.
+  walk_xlat_t                                 done_s1;
+  // verilator lint_on UNUSEDSIGNAL
+  logic           [                      1:0] done_status_s1;
+  logic           [              HADDR_W-1:0] entry_value_s1;
+  mbo_chunk_rsp_t                             rsp_out;
+  logic                                       rsp_valid_out;
+  logic                                       rsp_to_wr_out;
+
+  walk_list_reg_t                             list_reg_s1;
+  walk_list_reg_t                             list_reg_s2;
+  logic           [              ENTRY_W-1:0] list_entries_s2;
+
+  // Follow the function states
+  always_comb begin
+    for (int f = 0; f < MAX_FUNCS; f++) begin
+      fn_disabling[f] = ctrl_all_fn_state[f].disabling;
+    end
+  end
+
+  assign fn_disable_start = fn_disabling & ~fn_disabling_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fn_disabling_q <= '0;
+    end else begin
+      fn_disabling_q <= fn_disabling;
+    end
+  end
+
+  // Sweep the tags of disabled functions
+  // A disabled function's tags must stay closed for data after the function is enabled again,
+  // so every tag is visited once, one every other cycle, and cleared when its function is
+  // being swept. The epoch is not used because it wraps.
+  assign sweep_in_flight = (op_s1.valid && op_s1.sweep) || (op_s2.valid && op_s2.sweep);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_pending <= '0;
+      sweep_mask    <= '0;
+      sweep_active  <= 1'b0;
+      sweep_turn    <= 1'b0;
+      sweep_tag     <= '0;
+    end else begin
+      sweep_turn <= !sweep_turn;
+      if (!sweep_active && !sweep_in_flight && sweep_pending != '0) begin
+        sweep_active  <= 1'b1;
+        sweep_mask    <= sweep_pending;
+        sweep_pending <= fn_disable_start;
+        sweep_tag     <= '0;
+      end else begin
+        sweep_pending <= sweep_pending | fn_disable_start;
+        if (!sweep_active && !sweep_in_flight) begin
+          sweep_mask <= '0;
+        end
+      end
+      if (sweep_take_s0) begin
+        sweep_tag <= sweep_tag + 1'b1;
+        if (sweep_tag == TAG_W'(NUM_TAGS_BUILD - 1)) begin
+          sweep_active <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Report idle functions
+  always_comb begin
+    for (int f = 0; f < MAX_FUNCS; f++) begin
+      walk_ctrl_fn_idle[f] = !list_fn_busy[f] && !sweep_pending[f] && !sweep_mask[f] &&
+          !fn_disable_start[f];
+    end
+  end
 
   // Accept one operation a cycle
-  // Registration wins the slot, and the two movers alternate when both ask.
+  // Registration wins the slot, then a sweep step on alternate cycles, and the two movers
+  // alternate when both ask. A mover request is taken only when the translation queue has room
+  // for it and for every request still ahead of the queue.
   assign walk_parse_reg_ready = 1'b1;
   assign walk_cpl_close_ready = 1'b1;
+  assign in_flight = 2'(op_s1.valid && !op_s1.registration && !op_s1.sweep) +
+      2'(op_s2.valid && !op_s2.registration && !op_s2.sweep);
+  assign mover_room_s0 = (QUEUE_COUNT_W + 1)'(queue_count) + (QUEUE_COUNT_W + 1)'(in_flight) +
+      (QUEUE_COUNT_W + 1)'(push_s3) < (QUEUE_COUNT_W + 1)'(QUEUE_DEPTH);
   assign reg_take_s0 = parse_walk_reg_valid;
-  assign rd_take_s0 = !reg_take_s0 && rd_walk_req_valid && (!wr_walk_req_valid || !prefer_wr);
-  assign wr_take_s0 = !reg_take_s0 && wr_walk_req_valid && (!rd_walk_req_valid || prefer_wr);
+  assign sweep_take_s0 = !reg_take_s0 && sweep_active &&
+      (sweep_turn || !(rd_walk_req_valid || wr_walk_req_valid) || !mover_room_s0);
+  assign rd_take_s0 = !reg_take_s0 && !sweep_take_s0 && mover_room_s0 && rd_walk_req_valid &&
+      (!wr_walk_req_valid || !prefer_wr);
+  assign wr_take_s0 = !reg_take_s0 && !sweep_take_s0 && mover_room_s0 && wr_walk_req_valid &&
+      (!rd_walk_req_valid || prefer_wr);
   assign walk_rd_req_ready = rd_take_s0;
   assign walk_wr_req_ready = wr_take_s0;
 
@@ -210,13 +360,26 @@ module mbo_prp_walk
   end
 
   // Build the operation
-  assign tag_s0 = reg_take_s0 ? parse_walk_reg.tag : wr_take_s0 ? wr_walk_req.tag : rd_walk_req.tag;
-  assign tag_in_range_s0 = tag_s0 < TAG_W'(NUM_TAGS);
+  always_comb begin
+    if (reg_take_s0) begin
+      tag_s0 = parse_walk_reg.tag;
+    end else if (sweep_take_s0) begin
+      tag_s0 = sweep_tag;
+    end else if (wr_take_s0) begin
+      tag_s0 = wr_walk_req.tag;
+    end else begin
+      tag_s0 = rd_walk_req.tag;
+    end
+  end
+
+  assign tag_in_range_s0 = tag_s0 < TAG_W'(NUM_TAGS_BUILD);
+  assign reg_disabling_s0 = fn_disabling[parse_walk_reg.fn] || fn_disabling_q[parse_walk_reg.fn];
 
   always_comb begin
     op_s0 = '0;
-    op_s0.valid = reg_take_s0 || rd_take_s0 || wr_take_s0;
+    op_s0.valid = reg_take_s0 || sweep_take_s0 || rd_take_s0 || wr_take_s0;
     op_s0.registration = reg_take_s0;
+    op_s0.sweep = sweep_take_s0;
     op_s0.from_wr = wr_take_s0;
     op_s0.tag = tag_s0;
     op_s0.max_bytes = wr_take_s0 ? wr_walk_req.max_bytes : rd_walk_req.max_bytes;
@@ -230,21 +393,26 @@ module mbo_prp_walk
     if (tag_in_range_s0) begin
       op_s0.tag_valid = tag_valid[tag_s0];
     end
-    op_s0.writes = op_s0.valid && tag_in_range_s0 && (reg_take_s0 || op_s0.tag_valid);
+    op_s0.writes = op_s0.valid && !sweep_take_s0 && tag_in_range_s0 &&
+        (reg_take_s0 || op_s0.tag_valid);
   end
 
   // Track valid tags
   // A close in the same cycle as a request leaves that request served, because the request
-  // sampled the valid bit before the clear.
+  // sampled the valid bit before the clear. A registration of a disabling function stays
+  // closed, because the sweep may already have passed its tag.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_valid <= '0;
     end else begin
-      if (cpl_walk_close_valid && cpl_walk_close.tag < TAG_W'(NUM_TAGS)) begin
+      if (sweep_clear_s2) begin
+        tag_valid[op_s2.tag] <= 1'b0;
+      end
+      if (cpl_walk_close_valid && cpl_walk_close.tag < TAG_W'(NUM_TAGS_BUILD)) begin
         tag_valid[cpl_walk_close.tag] <= 1'b0;
       end
       if (reg_take_s0 && tag_in_range_s0) begin
-        tag_valid[tag_s0] <= 1'b1;
+        tag_valid[tag_s0] <= !reg_disabling_s0;
       end
     end
   end
@@ -258,11 +426,11 @@ module mbo_prp_walk
   // The PRP entries change only at registration, so a single-port RAM serves them and the
   // registration write takes the cycle it owns in the pipeline anyway.
   mbo_ram_sp #(
-      .DEPTH(NUM_TAGS),
+      .DEPTH(NUM_TAGS_BUILD),
       .WIDTH(PRP_W)
   ) u_prp_ram (
       .clk  (clk),
-      .en   (op_s0.valid && tag_in_range_s0),
+      .en   (op_s0.valid && !op_s0.sweep && tag_in_range_s0),
       .we   (op_s0.registration),
       .addr (op_s0.tag),
       .wdata({parse_walk_reg.prp1, parse_walk_reg.prp2}),
@@ -273,7 +441,7 @@ module mbo_prp_walk
   // Every request reads and writes back its tag's state, and one request a cycle needs a read
   // and a write in the same cycle, so this store is a 1R1W RAM.
   mbo_ram_1r1w #(
-      .DEPTH(NUM_TAGS),
+      .DEPTH(NUM_TAGS_BUILD),
       .WIDTH(STATE_W)
   ) u_state_ram (
       .clk  (clk),
@@ -358,11 +526,15 @@ module mbo_prp_walk
   };
 
   // Check the tag and the translatable pages
-  // Without list support only PRP1's page and PRP2's page can be translated.
+  // A list transfer takes every page after PRP1's page from its list, and a two-page transfer
+  // takes the second page from PRP2.
   assign page_index_s2 = page_index(state_s2.cursor, state_s2.shift);
-  assign closed_s2 = !op_s2.tag_valid || state_s2.cursor == state_s2.finish;
-  assign beyond_s2 = page_index_s2 > PAGE_INDEX_W'(state_s2.list ? 0 : 1);
-  assign advance_s2 = op_s2.valid && !op_s2.registration && !closed_s2 && !beyond_s2;
+  assign closed_s2 = !op_s2.tag_valid || state_s2.cursor == state_s2.finish ||
+      fn_disabling_q[state_s2.fn];
+  assign beyond_s2 = !state_s2.list && page_index_s2 > PAGE_INDEX_W'(1);
+  assign lookup_s2 = state_s2.list && page_index_s2 != '0;
+  assign advance_s2 = op_s2.valid && !op_s2.registration && !op_s2.sweep && !closed_s2 &&
+      !beyond_s2;
 
   always_comb begin
     next_state_s2 = state_s2;
@@ -371,11 +543,25 @@ module mbo_prp_walk
     end
   end
 
+  // Clear a swept tag
+  // A registration of the same tag behind the sweep step keeps its valid bit.
+  assign sweep_clear_s2 = op_s2.valid && op_s2.sweep && sweep_mask[state_s2.fn] &&
+      !(op_s1.valid && op_s1.registration && op_s1.tag == op_s2.tag) &&
+      !(reg_take_s0 && tag_s0 == op_s2.tag);
+
   // Form the host address
   // The page offset never carries into the page base, so the address is an OR and needs no
-  // 64-bit add.
+  // 64-bit add. A list page leaves the base to the lookup.
   assign page_mask_s2 = page_mask(state_s2.shift);
-  assign page_base_s2 = (page_index_s2 == '0) ? prp_s2.prp1 : prp_s2.prp2;
+  always_comb begin
+    if (lookup_s2) begin
+      page_base_s2 = '0;
+    end else if (page_index_s2 == '0) begin
+      page_base_s2 = prp_s2.prp1;
+    end else begin
+      page_base_s2 = prp_s2.prp2;
+    end
+  end
   assign addr_s2 = (page_base_s2 & ~HADDR_W'(page_mask_s2)) | HADDR_W'(state_s2.cursor &
       page_mask_s2);
 
@@ -395,6 +581,9 @@ module mbo_prp_walk
       new_low_s3 <= new_low_s2;
       closed_s3  <= closed_s2;
       beyond_s3  <= beyond_s2;
+      lookup_s3  <= lookup_s2;
+      entry_s3   <= ENTRY_W'(page_index_s2 - 1'b1);
+      gen_s3     <= slot_gen[state_s2.list_slot];
       addr_s3    <= addr_s2;
     end
   end
@@ -416,39 +605,184 @@ module mbo_prp_walk
     end
   end
 
+  assign push_s3 = op_s3.valid && !op_s3.registration && !op_s3.sweep;
+
+  always_comb begin
+    xlat_s3        = '0;
+    xlat_s3.rsp    = rsp_s3;
+    xlat_s3.to_wr  = op_s3.from_wr;
+    xlat_s3.lookup = lookup_s3 && !closed_s3;
+    xlat_s3.slot   = state_s3.list_slot;
+    xlat_s3.gen    = gen_s3;
+    xlat_s3.entry  = entry_s3;
+  end
+
   // Register stage 4
+  always_ff @(posedge clk) begin
+    if (op_s3.valid) begin
+      state_s4 <= state_s3;
+    end
+  end
+
+  // Queue translations in request order
+  mbo_fifo #(
+      .WIDTH(XLAT_W),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (push_s3),
+      .in_ready (queue_in_ready),
+      .in_data  (xlat_s3),
+      .out_valid(queue_out_valid),
+      .out_ready(queue_pop),
+      .out_data (queue_out),
+      .count    (queue_count)
+  );
+
+  // Hold the queue head until its list entry is resident
+  assign head_load = !head_valid || head_go;
+  assign queue_pop = queue_out_valid && head_load;
+  assign head_next_slot = head_load ? queue_out.slot : head.slot;
+  assign head_go = head_valid && (!head.lookup || lookup_go);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rsp_valid_s4 <= 1'b0;
-    end else begin
-      rsp_valid_s4 <= op_s3.valid && !op_s3.registration;
+      head_valid <= 1'b0;
+    end else if (head_load) begin
+      head_valid <= queue_out_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (op_s3.valid) begin
-      state_s4     <= state_s3;
-      rsp_to_wr_s4 <= op_s3.from_wr;
-      rsp_s4       <= rsp_s3;
+    if (queue_pop) begin
+      head <= queue_out;
+    end
+  end
+
+  // Register the resolved translation
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_valid_s1 <= 1'b0;
+    end else begin
+      done_valid_s1 <= head_go;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_go) begin
+      done_s1        <= head;
+      done_status_s1 <= head.lookup ? lookup_status : head.rsp.status;
+    end
+  end
+
+  // Take the entry from the cache line
+  always_comb begin
+    entry_value_s1 = lookup_rdata[lookup_lane*64+:64];
+  end
+
+  always_comb begin
+    rsp_out = done_s1.rsp;
+    if (done_s1.lookup) begin
+      rsp_out.status = done_status_s1;
+      if (done_status_s1 == CHUNK_OK) begin
+        rsp_out.addr = done_s1.rsp.addr | entry_value_s1;
+      end else begin
+        rsp_out.length = '0;
+        rsp_out.last   = 1'b0;
+      end
     end
   end
 
   // Answer the movers
-  assign walk_rd_rsp_valid = rsp_valid_s4 && !rsp_to_wr_s4;
-  assign walk_wr_rsp_valid = rsp_valid_s4 && rsp_to_wr_s4;
-  assign walk_rd_rsp = rsp_s4;
-  assign walk_wr_rsp = rsp_s4;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid_out <= 1'b0;
+    end else begin
+      rsp_valid_out <= done_valid_s1;
+    end
+  end
 
-  // Hold the list and error ports idle
-  assign walk_parse_release_valid = 1'b0;
-  assign walk_parse_release_slot = '0;
-  assign walk_parse_slot_free_valid = 1'b0;
-  assign walk_parse_slot_free_slot = '0;
-  assign walk_cpl_derr_valid = 1'b0;
-  assign walk_cpl_derr = '0;
-  assign walk_hport_ar_valid = 1'b0;
-  assign walk_hport_ar = '0;
-  assign walk_err_valid = 1'b0;
-  assign walk_err_record = '0;
+  always_ff @(posedge clk) begin
+    if (done_valid_s1) begin
+      rsp_to_wr_out <= done_s1.to_wr;
+      walk_rd_rsp   <= rsp_out;
+    end
+  end
+
+  assign walk_rd_rsp_valid = rsp_valid_out && !rsp_to_wr_out;
+  assign walk_wr_rsp_valid = rsp_valid_out && rsp_to_wr_out;
+  assign walk_wr_rsp = walk_rd_rsp;
+
+  // Count the list entries of a registration
+  // The last page index of the transfer is the number of list entries it needs.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_reg_s1 <= '0;
+      list_reg_s2 <= '0;
+    end else begin
+      list_reg_s1.valid <= reg_take_s0 && tag_in_range_s0 && parse_walk_reg.list;
+      if (reg_take_s0) begin
+        list_reg_s1.slot      <= parse_walk_reg.list_slot;
+        list_reg_s1.tag       <= parse_walk_reg.tag;
+        list_reg_s1.fn        <= parse_walk_reg.fn;
+        list_reg_s1.shift     <= op_s0.shift;
+        list_reg_s1.prp2      <= parse_walk_reg.prp2;
+        list_reg_s1.last_byte <= (POS_W'(op_s0.prp1_offset) & page_mask(op_s0.shift)) +
+            POS_W'(parse_walk_reg.length) - 1'b1;
+      end
+      list_reg_s2 <= list_reg_s1;
+    end
+  end
+
+  assign list_entries_s2 = ENTRY_W'(page_index(list_reg_s2.last_byte, list_reg_s2.shift));
+
+  // Keep the list slots
+  mbo_prp_list #(
+      .ENTRY_W  (ENTRY_W),
+      .GEN_W    (GEN_W),
+      .SHIFT_W  (SHIFT_W)
+  ) u_list (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .reg_valid       (list_reg_s2.valid),
+      .reg_slot        (list_reg_s2.slot),
+      .reg_tag         (list_reg_s2.tag),
+      .reg_fn          (list_reg_s2.fn),
+      .reg_shift       (list_reg_s2.shift),
+      .reg_prp2        (list_reg_s2.prp2),
+      .reg_entries     (list_entries_s2),
+      .close_valid     (cpl_walk_close_valid),
+      .close_tag       (cpl_walk_close.tag),
+      .fn_disabling    (fn_disabling_q),
+      .fn_busy         (list_fn_busy),
+      .slot_gen        (slot_gen),
+      .lookup_next_slot(head_next_slot),
+      .lookup_valid    (head_valid && head.lookup),
+      .lookup_slot     (head.slot),
+      .lookup_gen      (head.gen),
+      .lookup_entry    (head.entry),
+      .lookup_go       (lookup_go),
+      .lookup_status   (lookup_status),
+      .lookup_lane     (lookup_lane),
+      .lookup_rdata    (lookup_rdata),
+      .release_valid   (walk_parse_release_valid),
+      .release_slot    (walk_parse_release_slot),
+      .release_error   (walk_parse_release_error),
+      .release_code    (walk_parse_release_code),
+      .free_valid      (walk_parse_slot_free_valid),
+      .free_slot       (walk_parse_slot_free_slot),
+      .derr_valid      (walk_cpl_derr_valid),
+      .derr_ready      (cpl_walk_derr_ready),
+      .derr            (walk_cpl_derr),
+      .err_valid       (walk_err_valid),
+      .err_ready       (err_walk_ready),
+      .err_record      (walk_err_record),
+      .ar_valid        (walk_hport_ar_valid),
+      .ar_ready        (hport_walk_ar_ready),
+      .ar              (walk_hport_ar),
+      .r_valid         (hport_walk_r_valid),
+      .r               (hport_walk_r)
+  );
 
 endmodule

@@ -1,1 +1,2 @@
+mbo_prp_list.sv
 mbo_prp_walk.sv

@@ -197,6 +197,9 @@ module mbo_nvme
   logic walk_parse_reg_ready;
   logic walk_parse_release_valid;
   logic [LIST_SLOT_W-1:0] walk_parse_release_slot;
+  logic walk_parse_release_error;
+  logic [7:0] walk_parse_release_code;
+  logic [MAX_FUNCS-1:0] walk_ctrl_fn_idle;
   logic walk_parse_slot_free_valid;
   logic [LIST_SLOT_W-1:0] walk_parse_slot_free_slot;
   logic walk_rd_req_ready;
@@ -535,6 +538,8 @@ module mbo_nvme
     .parse_walk_reg(parse_walk_reg),
     .walk_parse_release_valid(walk_parse_release_valid),
     .walk_parse_release_slot(walk_parse_release_slot),
+    .walk_parse_release_error(walk_parse_release_error),
+    .walk_parse_release_code(walk_parse_release_code),
     .walk_parse_slot_free_valid(walk_parse_slot_free_valid),
     .walk_parse_slot_free_slot(walk_parse_slot_free_slot),
     .rd_walk_req_valid(rd_walk_req_valid),
@@ -553,6 +558,8 @@ module mbo_nvme
     .walk_cpl_derr_valid(walk_cpl_derr_valid),
     .cpl_walk_derr_ready(cpl_walk_derr_ready),
     .walk_cpl_derr(walk_cpl_derr),
+    .ctrl_all_fn_state(ctrl_all_fn_state),
+    .walk_ctrl_fn_idle(walk_ctrl_fn_idle),
     .walk_hport_ar_valid(walk_hport_ar_valid),
     .hport_walk_ar_ready(hport_walk_ar_ready),
     .walk_hport_ar(walk_hport_ar),

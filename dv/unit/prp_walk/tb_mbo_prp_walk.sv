@@ -19,6 +19,10 @@ module tb_mbo_prp_walk;
   mbo_prp_reg_t                     parse_walk_reg;
   logic                             walk_parse_release_valid;
   logic           [LIST_SLOT_W-1:0] walk_parse_release_slot;
+  logic                             walk_parse_release_error;
+  logic           [            7:0] walk_parse_release_code;
+  mbo_fn_state_t  [  MAX_FUNCS-1:0] ctrl_all_fn_state;
+  logic           [  MAX_FUNCS-1:0] walk_ctrl_fn_idle;
   logic                             walk_parse_slot_free_valid;
   logic           [LIST_SLOT_W-1:0] walk_parse_slot_free_slot;
   logic                             rd_walk_req_valid;
@@ -54,6 +58,8 @@ module tb_mbo_prp_walk;
       .parse_walk_reg            (parse_walk_reg),
       .walk_parse_release_valid  (walk_parse_release_valid),
       .walk_parse_release_slot   (walk_parse_release_slot),
+      .walk_parse_release_error  (walk_parse_release_error),
+      .walk_parse_release_code   (walk_parse_release_code),
       .walk_parse_slot_free_valid(walk_parse_slot_free_valid),
       .walk_parse_slot_free_slot (walk_parse_slot_free_slot),
       .rd_walk_req_valid         (rd_walk_req_valid),
@@ -72,6 +78,8 @@ module tb_mbo_prp_walk;
       .walk_cpl_derr_valid       (walk_cpl_derr_valid),
       .cpl_walk_derr_ready       (cpl_walk_derr_ready),
       .walk_cpl_derr             (walk_cpl_derr),
+      .ctrl_all_fn_state         (ctrl_all_fn_state),
+      .walk_ctrl_fn_idle         (walk_ctrl_fn_idle),
       .walk_hport_ar_valid       (walk_hport_ar_valid),
       .hport_walk_ar_ready       (hport_walk_ar_ready),
       .walk_hport_ar             (walk_hport_ar),
@@ -285,6 +293,7 @@ module tb_mbo_prp_walk;
     cpl_walk_close_valid = 1'b0;
     cpl_walk_close       = '0;
     cpl_walk_derr_ready  = 1'b1;
+    ctrl_all_fn_state    = '0;
     hport_walk_ar_ready  = 1'b1;
     hport_walk_r_valid   = 1'b0;
     hport_walk_r         = '0;

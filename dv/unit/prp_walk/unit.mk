@@ -13,6 +13,9 @@ tb_mbo_prp_walk_SRCS := \
 	$(PRP_WALK_ROOT)/rtl/common/mbo_ram_sp.sv \
 	$(PRP_WALK_ROOT)/rtl/common/mbo_ram_1r1w_macro.sv \
 	$(PRP_WALK_ROOT)/rtl/common/mbo_ram_1r1w.sv \
+	$(PRP_WALK_ROOT)/rtl/common/mbo_fifo.sv \
+	$(PRP_WALK_ROOT)/rtl/common/mbo_rr_arb.sv \
+	$(PRP_WALK_ROOT)/rtl/prp_walk/mbo_prp_list.sv \
 	$(PRP_WALK_ROOT)/rtl/prp_walk/mbo_prp_walk.sv \
 	$(PRP_WALK_ROOT)/dv/sva/mbo_vr_sva.sv \
 	$(PRP_WALK_ROOT)/dv/sva/mbo_prp_walk_sva.sv \
