@@ -1,12 +1,16 @@
 // PRP walker checker bind
 
-bind mbo_prp_walk mbo_prp_walk_sva u_mbo_prp_walk_sva (
+bind mbo_prp_walk mbo_prp_walk_sva #(
+    .NUM_FUNCS(NUM_FUNCS)
+) u_mbo_prp_walk_sva (
     .clk                       (clk),
     .rst_n                     (rst_n),
     .parse_walk_reg_valid      (parse_walk_reg_valid),
     .walk_parse_reg_ready      (walk_parse_reg_ready),
     .parse_walk_reg            (parse_walk_reg),
     .walk_parse_release_valid  (walk_parse_release_valid),
+    .walk_parse_release_error  (walk_parse_release_error),
+    .walk_parse_release_code   (walk_parse_release_code),
     .walk_parse_slot_free_valid(walk_parse_slot_free_valid),
     .rd_walk_req_valid         (rd_walk_req_valid),
     .walk_rd_req_ready         (walk_rd_req_ready),
@@ -34,4 +38,25 @@ bind mbo_prp_walk mbo_prp_walk_sva u_mbo_prp_walk_sva (
     .cursor_s2                 (state_s2.cursor),
     .finish_s2                 (state_s2.finish),
     .next_cursor_s2            (next_cursor_s2)
+);
+
+bind mbo_prp_list mbo_prp_list_sva u_mbo_prp_list_sva (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .free_any          (free_any),
+    .free_idle         (slots[free_index].reads == '0 &&
+                        !(issue_valid_s1 && issue_slot_s1 == free_index)),
+    .release_any       (release_any),
+    .release_resident  (slots[release_index].first_done && !slots[release_index].killed),
+    .issue_valid       (issue_valid_s1),
+    .issue_chain       (issue_chain_s1),
+    .issue_within      (32'(data_slots_s1) <= 32'(issue_state_s1.fetch_left) &&
+                        32'(read_slots_s1) <= 32'(group_slots_s1)),
+    .issue_id_free     (!reads[id_pick].valid),
+    .issue_reads_room  (issue_state_s1.reads != '1),
+    .beat_valid        (beat_valid_s1),
+    .beat_expected     (beat_read_s1.valid),
+    .lookup_read       (lookup_read),
+    .lookup_hit        (lookup_hit0 || lookup_hit1),
+    .fill_write        (fill_write)
 );

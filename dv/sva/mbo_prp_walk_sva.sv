@@ -5,13 +5,17 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module mbo_prp_walk_sva
   import mbo_pkg::*;
-(
+#(
+    parameter int NUM_FUNCS = PF_FUNCS
+) (
     input logic                     clk,
     input logic                     rst_n,
     input logic                     parse_walk_reg_valid,
     input logic                     walk_parse_reg_ready,
     input mbo_prp_reg_t             parse_walk_reg,
     input logic                     walk_parse_release_valid,
+    input logic                     walk_parse_release_error,
+    input logic           [      7:0] walk_parse_release_code,
     input logic                     walk_parse_slot_free_valid,
     input logic                     rd_walk_req_valid,
     input logic                     walk_rd_req_ready,
@@ -132,7 +136,7 @@ module mbo_prp_walk_sva
 
   a_reg_tag_range :
   assume property (@(posedge clk) disable iff (!rst_n) parse_walk_reg_valid |->
-      parse_walk_reg.tag < TAG_W'(NUM_TAGS))
+      parse_walk_reg.tag < TAG_W'(num_tags_of(NUM_FUNCS)))
   else $error("registration for tag %0d out of range", parse_walk_reg.tag);
 
   a_reg_close_apart :
@@ -183,6 +187,31 @@ module mbo_prp_walk_sva
   assert property (@(posedge clk) disable iff (!rst_n) advance_s2 |->
       next_cursor_s2 <= finish_s2 && next_cursor_s2 > cursor_s2)
   else $error("cursor %0d moved to %0d with finish %0d", cursor_s2, next_cursor_s2, finish_s2);
+
+  // Check the list outputs
+  a_release_code :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_parse_release_valid &&
+      walk_parse_release_error |->
+      walk_parse_release_code == ERR_LIST_READ || walk_parse_release_code == ERR_LIST_ENTRY)
+  else $error("release error with code %h", walk_parse_release_code);
+
+  a_err_record :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_err_valid |->
+      walk_err_record.tag_valid &&
+      (walk_err_record.code == ERR_LIST_READ || walk_err_record.code == ERR_LIST_ENTRY))
+  else $error("walker error record code %h without a list error", walk_err_record.code);
+
+  a_derr_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_cpl_derr_valid |->
+      walk_cpl_derr.kind == DERR_LIST || walk_cpl_derr.kind == DERR_TRANSFER)
+  else $error("walker data error of kind %0d", walk_cpl_derr.kind);
+
+  a_list_read_shape :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_hport_ar_valid |->
+      walk_hport_ar.id >= HID_W'(ID_WALK_BASE) && walk_hport_ar.addr[4:0] == '0 &&
+      32'(walk_hport_ar.addr[8:5]) + 32'(walk_hport_ar.len) < 32'(CHUNK_BYTES / HBEAT_BYTES))
+  else $error("list read %h of %0d beats on id %0d", walk_hport_ar.addr, walk_hport_ar.len + 1,
+              walk_hport_ar.id);
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -88,6 +88,7 @@ module mbo_prp_list
     logic                          killed;
     logic                          closed;
     logic                          first_done;
+    logic                          first_failed;
     logic                          error;
     logic                          entry_error;
     logic                          reported;
@@ -111,7 +112,6 @@ module mbo_prp_list
     logic [1:0][ENTRY_W-1:0]       bank_low;
     logic [1:0][ENTRY_W-1:0]       bank_high;
     logic [1:0][GROUP_W-1:0]       bank_offset;
-    logic [ENTRY_W-1:0]            first_high;
     logic [ENTRY_W-1:0]            error_entry;
     logic [ENTRY_W-1:0]            consumed;
     logic [SLOT_COUNT_W-1:0]       reads;
@@ -654,8 +654,7 @@ module mbo_prp_list
       free_valid    <= free_any;
       if (release_any) begin
         release_slot  <= release_index;
-        release_error <= slots[release_index].error &&
-            slots[release_index].error_entry < slots[release_index].first_high;
+        release_error <= slots[release_index].first_failed;
         release_code  <= slots[release_index].entry_error ? ERR_LIST_ENTRY : ERR_LIST_READ;
       end
       if (free_any) begin
@@ -731,6 +730,9 @@ module mbo_prp_list
             record_entry = 1'b1;
             record_index = beat_s2.chain_entry;
           end
+          if (record && beat_s2.first) begin
+            slots[s].first_failed <= 1'b1;
+          end
           if (record && (!slots[s].error || record_index < slots[s].error_entry)) begin
             slots[s].error       <= 1'b1;
             slots[s].entry_error <= record_entry;
@@ -776,9 +778,6 @@ module mbo_prp_list
             slots[s].next_bank                <= !slots[s].next_bank;
             slots[s].fetch_entry              <= slots[s].fetch_entry + ENTRY_W'(data_slots_s1);
             slots[s].fetch_left               <= slots[s].fetch_left - ENTRY_W'(data_slots_s1);
-            if (read_s1.first) begin
-              slots[s].first_high <= slots[s].fetch_entry + ENTRY_W'(data_slots_s1);
-            end
             if (with_chain_s1) begin
               slots[s].chain_wait <= 1'b1;
             end else begin
@@ -812,7 +811,7 @@ module mbo_prp_list
         end
         if (release_grant[s] && release_any) begin
           slots[s].released <= 1'b1;
-          if (slots[s].error && slots[s].error_entry < slots[s].first_high) begin
+          if (slots[s].first_failed) begin
             slots[s].reported <= 1'b1;
           end
         end

@@ -19,5 +19,13 @@ tb_mbo_prp_walk_SRCS := \
 	$(PRP_WALK_ROOT)/rtl/prp_walk/mbo_prp_walk.sv \
 	$(PRP_WALK_ROOT)/dv/sva/mbo_vr_sva.sv \
 	$(PRP_WALK_ROOT)/dv/sva/mbo_prp_walk_sva.sv \
+	$(PRP_WALK_ROOT)/dv/sva/mbo_prp_list_sva.sv \
 	$(PRP_WALK_ROOT)/dv/sva/mbo_prp_walk_bind.sv \
 	$(PRP_WALK_UNIT_DIR)/tb_mbo_prp_walk.sv
+
+UNIT_TESTS += tb_mbo_prp_walk_list
+
+tb_mbo_prp_walk_list_TOP := tb_mbo_prp_walk_list
+tb_mbo_prp_walk_list_SRCS := \
+	$(filter-out %/tb_mbo_prp_walk.sv,$(tb_mbo_prp_walk_SRCS)) \
+	$(PRP_WALK_UNIT_DIR)/tb_mbo_prp_walk_list.sv
