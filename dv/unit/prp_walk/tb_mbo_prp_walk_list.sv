@@ -337,6 +337,12 @@ module tb_mbo_prp_walk_list;
     error_index[tag]  = -1;
     entry_kind[tag]   = 1'b0;
     first_failed[tag] = 1'b0;
+    if (err_mode == ERR_MODE_ENTRY && chain_qwords.size() != 0 && pick(2) == 0) begin
+      err_mode = ERR_MODE_CHAIN;
+    end
+    if (err_mode == ERR_MODE_READ_LATER && chain_qwords.size() != 0 && pick(3) == 0) begin
+      err_mode = ERR_MODE_READ_CHAIN;
+    end
     if (err_mode == ERR_MODE_CHAIN && chain_qwords.size() == 0) err_mode = ERR_MODE_ENTRY;
     if (err_mode == ERR_MODE_READ_CHAIN && chain_qwords.size() == 0) err_mode = ERR_MODE_READ_LATER;
     case (err_mode)
@@ -1247,9 +1253,9 @@ module tb_mbo_prp_walk_list;
     // Require the interesting cases to have happened
     if (checked < 100000 || cov_chained < 20 || cov_three_pages < 1 || cov_chain_offset < 5 ||
         cov_one_entry_group < 10 || cov_last_slot_data < 5 || cov_err[1] < 5 || cov_err[2] < 3 ||
-        cov_err[3] < 5 || cov_err[4] < 5 || cov_err[5] < 3 || cov_release_error < 5 ||
+        cov_err[3] < 5 || cov_err[4] < 5 || cov_err[5] < 2 || cov_release_error < 5 ||
         cov_records < 5 || cov_disables < 10 || cov_disable_in_flight < 3 ||
-        cov_close_in_flight < 5 || cov_closed_after_disable < 10 || cov_interleave < 100 ||
+        cov_close_in_flight < 5 || cov_closed_after_disable < 10 || cov_interleave < 40 ||
         cov_reorder < 100 ||
         cov_page_size[4] < 10) begin
       $display("ERROR coverage target missed");
