@@ -2,7 +2,9 @@
 
 module mbo_rd_mover
   import mbo_pkg::*;
-(
+#(
+    parameter int NUM_FUNCS = PF_FUNCS
+) (
     input logic clk,
     input logic rst_n,
 
@@ -50,6 +52,7 @@ module mbo_rd_mover
     output mbo_err_rec_t rd_err_record
 );
 
+  localparam int TAGS = num_tags_of(NUM_FUNCS);
   localparam int SLOTS = ID_RD_NUM;
   localparam int SLOT_W = $clog2(SLOTS);
   localparam int SLOT_COUNT_W = $clog2(SLOTS + 1);
@@ -75,7 +78,8 @@ module mbo_rd_mover
 
   // Chunk held in a slot
   // A fill entry stands for the rest of a command the walker would not translate. It has no
-  // beats and makes the drain finish the command with flagged beats.
+  // beats and makes the drain finish the command with flagged beats. A cut fill comes from a
+  // closed tag and ends the command with a single flagged beat instead.
   typedef struct packed {
     logic [TAG_W-1:0]        tag;
     logic [BEAT_W-1:0]       first_beat;
@@ -84,6 +88,7 @@ module mbo_rd_mover
     logic                    first;
     logic                    last;
     logic                    fill;
+    logic                    cut;
   } rd_slot_t;
 
   // Host beat moving through the drain
@@ -146,6 +151,12 @@ module mbo_rd_mover
   logic                                    req_issue;
   logic                                    req_final;
   logic                                    req_load;
+  logic                                    req_stop;
+  logic                                    req_stop_seen;
+  logic                                    req_stop_q;
+  logic             [           TAG_W-1:0] issued_tag;
+  logic             [      AR_COUNT_W-1:0] issued_inflight;
+  logic                                    close_quiet;
   logic             [      AR_COUNT_W-1:0] req_inflight;
   logic             [        CREDIT_W-1:0] slot_credit;
   logic             [        CREDIT_W-1:0] ar_credit;
@@ -194,6 +205,7 @@ module mbo_rd_mover
   logic                                    cmd_error;
   logic                                    cmd_reported;
   logic                                    cmd_filling;
+  logic                                    cmd_cut;
   logic             [          BEAT_W-1:0] entry_beat;
   logic                                    cmd_load;
   logic                                    cmd_finish;
@@ -234,6 +246,8 @@ module mbo_rd_mover
   logic                                    new_report_s0;
   logic             [     OUT_COUNT_W-1:0] out_count_next_s0;
   logic                                    filling_next_s0;
+  logic                                    cut_next_s0;
+  logic                                    cut_item_s0;
   rd_item_t                                item_s0;
 
   rd_item_t                                item_d1;
@@ -247,7 +261,7 @@ module mbo_rd_mover
   logic             [OUT_FIFO_COUNT_W-1:0] out_count;
   rd_beat_t                                out_beat;
 
-  logic             [        NUM_TAGS-1:0] tag_busy;
+  logic             [            TAGS-1:0] tag_busy;
   logic                                    release_accept;
   logic                                    tlast_taken;
   logic                                    close_pending;
@@ -286,7 +300,23 @@ module mbo_rd_mover
   assign rd_walk_req.max_bytes = CHUNK_W'(CHUNK_BYTES);
   assign req_issue = rd_walk_req_valid && walk_rd_req_ready;
   assign req_final = req_remaining == CHUNK_COUNT_W'(1);
-  assign req_load = release_valid && command_in_ready && (!req_active || (req_issue && req_final));
+  assign req_load = release_valid && command_in_ready &&
+      (!req_active || req_stop || (req_issue && req_final));
+
+  // Stop requesting once the command's last chunk or a refusal is back
+  // A request sent after the close could be answered for the next command under the same tag.
+  // A request already offered to the walker is kept until taken.
+  assign req_stop_seen = req_active && rsp_valid_s1 && rsp_s1.tag == req_tag &&
+      (rsp_s1.status != CHUNK_OK || rsp_s1.last);
+  assign req_stop = (req_stop_seen || req_stop_q) && (!rd_walk_req_valid || walk_rd_req_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_stop_q <= 1'b0;
+    end else begin
+      req_stop_q <= (req_stop_seen || req_stop_q) && !req_stop;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -300,6 +330,8 @@ module mbo_rd_mover
       req_remaining <= CHUNK_COUNT_W'(release_head.length[LEN_W-1:BLOCK_SHIFT]) +
           CHUNK_COUNT_W'(release_head.length[BLOCK_SHIFT-1:0] != '0) + CHUNK_COUNT_W'(1);
       req_first <= 1'b1;
+    end else if (req_stop) begin
+      req_active <= 1'b0;
     end else if (req_issue) begin
       req_active    <= !req_final;
       req_remaining <= req_remaining - 1'b1;
@@ -315,6 +347,26 @@ module mbo_rd_mover
       req_inflight <= req_issue ? req_inflight + 1'b1 : req_inflight - 1'b1;
     end
   end
+
+  // Count the newest tag's requests in flight
+  // Responses return in order, so the older requests are the first to come back. A close
+  // waits until no request of its tag can still be answered.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_tag      <= '0;
+      issued_inflight <= '0;
+    end else if (req_issue && req_tag != issued_tag) begin
+      issued_tag      <= req_tag;
+      issued_inflight <= AR_COUNT_W'(1);
+    end else if (req_issue && !(rsp_valid_s1 && req_inflight == issued_inflight)) begin
+      issued_inflight <= issued_inflight + 1'b1;
+    end else if (!req_issue && rsp_valid_s1 && req_inflight == issued_inflight) begin
+      issued_inflight <= issued_inflight - 1'b1;
+    end
+  end
+
+  assign close_quiet = !(req_active && req_tag == close_tag) &&
+      ((close_tag == issued_tag) ? req_inflight == '0 : req_inflight == issued_inflight);
 
   // Mark the first request of each command
   mbo_fifo #(
@@ -384,6 +436,7 @@ module mbo_rd_mover
     entry_s1.first      = track_first_s1;
     entry_s1.last       = fill_s1 || rsp_s1.last;
     entry_s1.fill       = fill_s1;
+    entry_s1.cut        = fill_s1 && rsp_s1.status == CHUNK_CLOSED;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -594,7 +647,8 @@ module mbo_rd_mover
   assign drain_go_s0 = cmd_active && room_s0 && !rd_err_valid && !rd_cpl_derr_valid;
   assign host_step_s0 = drain_go_s0 && !cmd_filling && slot_used != '0 && head_done_s0;
   assign host_item_s0 = host_step_s0 && !head_s0.fill;
-  assign fill_item_s0 = drain_go_s0 && cmd_filling && !count_at_total;
+  assign fill_item_s0 = drain_go_s0 && cmd_filling && (cmd_cut || !count_at_total);
+  assign cut_item_s0 = fill_item_s0 && cmd_cut;
   assign entry_end_s0 = host_step_s0 &&
       (head_s0.fill || BEAT_COUNT_W'(entry_beat) == head_s0.beats - 1'b1);
   assign item_rot_s0 = cmd_started ? cmd_rot : (host_item_s0 && head_s0.first) ? head_s0.rot : '0;
@@ -603,8 +657,9 @@ module mbo_rd_mover
   assign new_report_s0 = host_item_s0 && head_read_error_s0 && !cmd_reported;
   assign out_count_next_s0 = cmd_out_count + OUT_COUNT_W'(item_emits_s0);
   assign filling_next_s0 = cmd_filling || (entry_end_s0 && head_s0.last);
+  assign cut_next_s0 = cmd_cut || (entry_end_s0 && head_s0.cut);
   assign cmd_finish = cmd_active && filling_next_s0 &&
-      (item_emits_s0 ? count_short_one : count_at_total);
+      (cmd_cut ? cut_item_s0 : item_emits_s0 ? count_short_one : count_at_total);
   assign cmd_load = command_valid && (!cmd_active || cmd_finish);
 
   always_comb begin
@@ -613,7 +668,7 @@ module mbo_rd_mover
     item_s0.read       = host_item_s0;
     item_s0.error      = item_error_s0;
     item_s0.emits      = item_emits_s0;
-    item_s0.last       = item_emits_s0 && count_short_one;
+    item_s0.last       = cut_item_s0 || (item_emits_s0 && count_short_one);
     item_s0.rot        = item_rot_s0;
     item_s0.tail_bytes = cmd_tail_bytes;
     item_s0.tag        = cmd_tag;
@@ -633,6 +688,7 @@ module mbo_rd_mover
       cmd_error      <= 1'b0;
       cmd_reported   <= 1'b0;
       cmd_filling    <= 1'b0;
+      cmd_cut        <= 1'b0;
       entry_beat     <= '0;
     end else if (cmd_load) begin
       cmd_active <= 1'b1;
@@ -647,6 +703,7 @@ module mbo_rd_mover
       cmd_error <= 1'b0;
       cmd_reported <= 1'b0;
       cmd_filling <= 1'b0;
+      cmd_cut <= 1'b0;
       entry_beat <= '0;
     end else if (cmd_finish) begin
       cmd_active <= 1'b0;
@@ -659,6 +716,7 @@ module mbo_rd_mover
       cmd_error     <= item_error_s0;
       cmd_reported  <= cmd_reported || new_report_s0;
       cmd_filling   <= filling_next_s0;
+      cmd_cut       <= cut_next_s0;
       if (entry_end_s0) begin
         entry_beat <= '0;
       end else if (host_item_s0) begin
@@ -769,8 +827,8 @@ module mbo_rd_mover
   // A command's slots have all retired by the time its TLAST leaves, so the tag then has no
   // read outstanding either.
   assign release_accept = parse_rd_release_valid && rd_parse_release_ready && release_push &&
-      parse_rd_release.tag < TAG_W'(NUM_TAGS);
-  assign tlast_taken = h2d_tvalid && h2d_tready && h2d_tlast && h2d_tid < TAG_W'(NUM_TAGS);
+      parse_rd_release.tag < TAG_W'(TAGS);
+  assign tlast_taken = h2d_tvalid && h2d_tready && h2d_tlast && h2d_tid < TAG_W'(TAGS);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -786,7 +844,8 @@ module mbo_rd_mover
   end
 
   // Answer closes
-  assign close_clear = close_pending && (close_tag >= TAG_W'(NUM_TAGS) || !tag_busy[close_tag]);
+  assign close_clear = close_pending && close_quiet &&
+      (close_tag >= TAG_W'(TAGS) || !tag_busy[close_tag]);
   assign rd_cpl_close_ready = !close_pending || close_clear;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -563,7 +563,9 @@ module mbo_nvme
     .walk_err_record(walk_err_record)
   );
 
-  mbo_rd_mover u_rd_mover (
+  mbo_rd_mover #(
+    .NUM_FUNCS(NUM_FUNCS)
+  ) u_rd_mover (
     .clk(clk),
     .rst_n(rst_n_sync),
     .parse_rd_release_valid(parse_rd_release_valid),

@@ -7,7 +7,12 @@ module tb_mbo_rd_mover;
   // fields they feed.
   /* verilator lint_off UNUSEDSIGNAL */
 
+  localparam int NUM_FUNCS = PF_FUNCS;
+  localparam int TAGS = num_tags_of(NUM_FUNCS);
+  localparam int ADMIN_POOL = admin_tags_of(NUM_FUNCS);
   localparam int SLOTS = ID_RD_NUM;
+  localparam int LONG_TAG = 17;
+  localparam int CUT_TAG = 5;
   localparam int RANDOM_COMMANDS = 700;
   localparam int SPEED_COMMANDS = 24;
   localparam int SPEED_LATENCY = 460;
@@ -48,7 +53,9 @@ module tb_mbo_rd_mover;
   logic                           err_rd_ready;
   mbo_err_rec_t                   rd_err_record;
 
-  mbo_rd_mover u_dut (
+  mbo_rd_mover #(
+      .NUM_FUNCS(NUM_FUNCS)
+  ) u_dut (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .parse_rd_release_valid (parse_rd_release_valid),
@@ -88,40 +95,46 @@ module tb_mbo_rd_mover;
   always #5 clk = !clk;
 
   // Commands by tag
-  bit              tag_in_use           [NUM_TAGS];
-  int unsigned     cmd_fn               [NUM_TAGS];
-  longint unsigned cmd_prp1             [NUM_TAGS];
-  longint unsigned cmd_prp2             [NUM_TAGS];
-  int unsigned     cmd_mps              [NUM_TAGS];
-  int unsigned     cmd_length           [NUM_TAGS];
-  int              cmd_error_beat       [NUM_TAGS];
-  bit              cmd_read_error       [NUM_TAGS];
-  bit              cmd_early_close      [NUM_TAGS];
-  int unsigned     cmd_beat             [NUM_TAGS];
-  bit              cmd_tlast_seen       [NUM_TAGS];
-  int              cmd_error_cycle      [NUM_TAGS];
-  int unsigned     cmd_records          [NUM_TAGS];
-  int unsigned     cmd_derrs            [NUM_TAGS];
-  bit              walk_valid           [NUM_TAGS];
-  int unsigned     walk_cursor          [NUM_TAGS];
-  bit              close_expected       [NUM_TAGS];
-  int              close_deadline       [NUM_TAGS];
+  bit              tag_in_use            [ TAGS];
+  int unsigned     cmd_fn                [ TAGS];
+  longint unsigned cmd_prp1              [ TAGS];
+  longint unsigned cmd_prp2              [ TAGS];
+  int unsigned     cmd_mps               [ TAGS];
+  int unsigned     cmd_length            [ TAGS];
+  int              cmd_error_beat        [ TAGS];
+  bit              cmd_read_error        [ TAGS];
+  bit              cmd_early_close       [ TAGS];
+  bit              cmd_late_close        [ TAGS];
+  bit              cmd_requested         [ TAGS];
+  int              cmd_cut_beat          [ TAGS];
+  int              cmd_close_beat        [ TAGS];
+  int              cmd_list_error_at     [ TAGS];
+  bit              cmd_list_failed       [ TAGS];
+  int unsigned     cmd_beat              [ TAGS];
+  bit              cmd_tlast_seen        [ TAGS];
+  int              cmd_error_cycle       [ TAGS];
+  int unsigned     cmd_records           [ TAGS];
+  int unsigned     cmd_derrs             [ TAGS];
+  bit              walk_valid            [ TAGS];
+  int unsigned     walk_cursor           [ TAGS];
+  bit              close_expected        [ TAGS];
+  int              close_deadline        [ TAGS];
 
   // Host memory errors by 512-byte block
-  bit              error_block          [longint unsigned];
+  bit              error_block           [longint unsigned];
 
   // Stimulus and model queues
-  int unsigned     release_queue        [       $];
-  int unsigned     stream_order         [       $];
-  int unsigned     close_queue          [       $];
-  int              close_due            [       $];
-  int unsigned     close_wait           [       $];
-  mbo_chunk_rsp_t  walk_pipe            [       $];
-  int              walk_due             [       $];
-  longint unsigned burst_addr           [   SLOTS]         [$];
-  int unsigned     burst_beats          [   SLOTS]         [$];
-  int              burst_due            [   SLOTS]         [$];
-  int unsigned     burst_sent           [   SLOTS];
+  int unsigned     release_queue         [    $];
+  int unsigned     stream_order          [    $];
+  int unsigned     close_queue           [    $];
+  int              close_due             [    $];
+  int unsigned     close_wait            [    $];
+  mbo_chunk_rsp_t  walk_pipe             [    $];
+  int              walk_due              [    $];
+  longint unsigned burst_addr            [SLOTS]            [$];
+  int unsigned     burst_beats           [SLOTS]            [$];
+  int              burst_due             [SLOTS]            [$];
+  int unsigned     burst_sent            [SLOTS];
 
   // Knobs per phase
   int              release_percent;
@@ -140,7 +153,13 @@ module tb_mbo_rd_mover;
   int              commands_released;
   int              read_error_commands;
   int              early_close_commands;
-  int              offset_seen          [       8];
+  int              late_close_commands;
+  int              list_error_commands;
+  int              cut_commands;
+  int              close_while_queued;
+  int              close_while_reading;
+  int              close_while_streaming;
+  int              offset_seen           [    8];
   int              mid_beat_endings;
   int              interleaved_beats;
   int              last_r_id;
@@ -152,6 +171,8 @@ module tb_mbo_rd_mover;
   bit              speed_phase;
   bit              release_taken;
   bit              close_taken;
+  int              cut_before_reuse;
+  int              close_pick;
 
   function automatic int unsigned pick(input int unsigned limit);
     return $urandom_range(limit - 1, 0);
@@ -193,10 +214,18 @@ module tb_mbo_rd_mover;
     rsp.tag = TAG_W'(tag);
     if (!walk_valid[tag] || walk_cursor[tag] == cmd_length[tag]) begin
       rsp.status = CHUNK_CLOSED;
-      if (tag_in_use[tag] && walk_cursor[tag] < cmd_length[tag]) begin
-        int beat;
-        beat = int'(walk_cursor[tag] / 32);
-        if (cmd_error_beat[tag] < 0 || beat < cmd_error_beat[tag]) cmd_error_beat[tag] = beat;
+      if (tag_in_use[tag] && walk_cursor[tag] < cmd_length[tag] && !cmd_list_failed[tag] &&
+          cmd_cut_beat[tag] < 0) begin
+        cmd_cut_beat[tag] = int'(walk_cursor[tag] / 32);
+        cut_commands++;
+      end
+      return rsp;
+    end
+    if (cmd_list_error_at[tag] >= 0 && int'(walk_cursor[tag]) >= cmd_list_error_at[tag]) begin
+      rsp.status = CHUNK_ERROR;
+      if (!cmd_list_failed[tag]) begin
+        cmd_list_failed[tag] = 1'b1;
+        cmd_error_beat[tag]  = int'(walk_cursor[tag] / 32);
       end
       return rsp;
     end
@@ -223,7 +252,7 @@ module tb_mbo_rd_mover;
 
   // Find the command whose PRP pages hold an address
   function automatic int find_owner(input longint unsigned addr);
-    for (int tag = 0; tag < NUM_TAGS; tag++) begin
+    for (int tag = 0; tag < TAGS; tag++) begin
       if (tag_in_use[tag]) begin
         longint unsigned page;
         longint unsigned first_bytes;
@@ -250,7 +279,7 @@ module tb_mbo_rd_mover;
     longint unsigned offset;
     int unsigned limit;
     do begin
-      tag = (pick(4) == 0) ? ADMIN_TAG_BASE + pick(ADMIN_TAGS) : pick(IO_TAGS);
+      tag = (pick(4) == 0) ? ADMIN_TAG_BASE + pick(ADMIN_POOL) : pick(IO_TAGS);
     end while (tag_in_use[tag]);
     roll = pick(100);
     mps = speed ? 4 : (roll < 70) ? 0 : (roll < 85) ? 4 : 1 + pick(3);
@@ -276,16 +305,22 @@ module tb_mbo_rd_mover;
     else cmd_length[tag] = 4 * (1 + pick(6000));
     if (cmd_length[tag] > limit) cmd_length[tag] = limit;
     if (!speed && pick(100) < 2) cmd_length[tag] = 0;
-    cmd_error_beat[tag]  = -1;
-    cmd_read_error[tag]  = 1'b0;
-    cmd_early_close[tag] = 1'b0;
-    cmd_beat[tag]        = 0;
-    cmd_tlast_seen[tag]  = 1'b0;
-    cmd_error_cycle[tag] = -1;
-    cmd_records[tag]     = 0;
-    cmd_derrs[tag]       = 0;
-    close_expected[tag]  = 1'b0;
-    roll                 = pick(100);
+    cmd_error_beat[tag]    = -1;
+    cmd_read_error[tag]    = 1'b0;
+    cmd_early_close[tag]   = 1'b0;
+    cmd_late_close[tag]    = 1'b0;
+    cmd_requested[tag]     = 1'b0;
+    cmd_cut_beat[tag]      = -1;
+    cmd_close_beat[tag]    = -1;
+    cmd_list_error_at[tag] = -1;
+    cmd_list_failed[tag]   = 1'b0;
+    cmd_beat[tag]          = 0;
+    cmd_tlast_seen[tag]    = 1'b0;
+    cmd_error_cycle[tag]   = -1;
+    cmd_records[tag]       = 0;
+    cmd_derrs[tag]         = 0;
+    close_expected[tag]    = 1'b0;
+    roll                   = pick(100);
     if (!speed && cmd_length[tag] != 0 && roll < 8) begin
       int unsigned s_pick;
       longint unsigned addr;
@@ -300,11 +335,48 @@ module tb_mbo_rd_mover;
     end else if (!speed && cmd_length[tag] != 0 && roll < 12) begin
       cmd_early_close[tag] = 1'b1;
       early_close_commands++;
+    end else if (!speed && cmd_length[tag] > 512 && roll < 20) begin
+      cmd_late_close[tag] = 1'b1;
+      late_close_commands++;
+      if (pick(3) != 0) cmd_close_beat[tag] = int'(pick(cmd_length[tag] / 64));
+    end else if (!speed && cmd_length[tag] > 512 && roll < 25) begin
+      cmd_list_error_at[tag] = 1 + int'(pick(cmd_length[tag] - 1));
+      list_error_commands++;
     end
     if (cmd_length[tag] != 0) begin
       offset_seen[int'(cmd_prp1[tag]%32)/4]++;
       if (cmd_length[tag] % 32 != 0) mid_beat_endings++;
     end
+    release_queue.push_back(tag);
+  endtask
+
+  // Create a command with a chosen tag, length and page size
+  task automatic fixed_command(input int unsigned tag, input int unsigned length,
+                               input int unsigned mps, input bit early_close);
+    longint unsigned page;
+    page                   = 64'd4096 << mps;
+    tag_in_use[tag]        = 1'b1;
+    cmd_fn[tag]            = pick(32);
+    cmd_mps[tag]           = mps;
+    cmd_prp1[tag]          = ({$urandom(), $urandom()} & ~(page - 1)) | 4 * longint'(pick(8));
+    cmd_prp2[tag]          = {$urandom(), $urandom()} & ~(page - 1);
+    cmd_length[tag]        = length;
+    cmd_error_beat[tag]    = -1;
+    cmd_read_error[tag]    = 1'b0;
+    cmd_early_close[tag]   = early_close;
+    cmd_late_close[tag]    = 1'b0;
+    cmd_requested[tag]     = 1'b0;
+    cmd_cut_beat[tag]      = -1;
+    cmd_close_beat[tag]    = -1;
+    cmd_list_error_at[tag] = -1;
+    cmd_list_failed[tag]   = 1'b0;
+    cmd_beat[tag]          = 0;
+    cmd_tlast_seen[tag]    = 1'b0;
+    cmd_error_cycle[tag]   = -1;
+    cmd_records[tag]       = 0;
+    cmd_derrs[tag]         = 0;
+    close_expected[tag]    = 1'b0;
+    if (early_close) early_close_commands++;
     release_queue.push_back(tag);
   endtask
 
@@ -340,12 +412,13 @@ module tb_mbo_rd_mover;
     end
     tag   = stream_order[0];
     beat  = cmd_beat[tag];
-    total = (cmd_length[tag] + 31) / 32;
+    total = (cmd_cut_beat[tag] >= 0) ? cmd_cut_beat[tag] + 1 : (cmd_length[tag] + 31) / 32;
     keep  = '1;
     if (beat == total - 1 && cmd_length[tag] % 32 != 0) begin
       keep = HSTRB_W'((33'd1 << (cmd_length[tag] % 32)) - 1);
     end
-    flagged = cmd_error_beat[tag] >= 0 && int'(beat) >= cmd_error_beat[tag];
+    flagged = (cmd_error_beat[tag] >= 0 && int'(beat) >= cmd_error_beat[tag]) ||
+        (cmd_cut_beat[tag] >= 0 && int'(beat) == cmd_cut_beat[tag]);
     if (int'(h2d_tid) != int'(tag) || h2d_tlast != (beat == total - 1) || h2d_tkeep != keep ||
         h2d_tuser != flagged) begin
       $display(
@@ -372,12 +445,16 @@ module tb_mbo_rd_mover;
       end
     end
     beats_checked++;
+    if (cmd_close_beat[tag] == int'(beat)) begin
+      close_queue.push_back(tag);
+      close_due.push_back(cycle + int'(pick(3)));
+    end
     cmd_beat[tag]++;
     if (h2d_tlast || beat == total - 1) begin
       void'(stream_order.pop_front());
       cmd_tlast_seen[tag] = 1'b1;
       close_deadline[tag] = cycle + 200;
-      if (!cmd_early_close[tag]) begin
+      if (!cmd_early_close[tag] && !cmd_late_close[tag]) begin
         close_queue.push_back(tag);
         close_due.push_back(cycle + int'(pick(12)));
       end
@@ -507,9 +584,15 @@ module tb_mbo_rd_mover;
     h2d_tready = chance(tready_percent);
     err_rd_ready = chance(50);
     cpl_rd_derr_ready = chance(50);
-    if (!cpl_rd_close_valid && close_queue.size() != 0 && close_due[0] <= cycle) begin
-      cpl_rd_close_valid = 1'b1;
-      cpl_rd_close.tag   = TAG_W'(close_queue[0]);
+    if (!cpl_rd_close_valid) begin
+      foreach (close_queue[i]) begin
+        if (close_due[i] <= cycle) begin
+          cpl_rd_close_valid = 1'b1;
+          cpl_rd_close.tag   = TAG_W'(close_queue[i]);
+          close_pick         = i;
+          break;
+        end
+      end
     end
 
     // Apply the handshakes of the coming edge
@@ -534,6 +617,9 @@ module tb_mbo_rd_mover;
       if (cmd_early_close[tag] || cmd_length[tag] == 0) begin
         close_queue.push_back(tag);
         close_due.push_back(cycle + int'(pick(3)));
+      end else if (cmd_late_close[tag] && cmd_close_beat[tag] < 0) begin
+        close_queue.push_back(tag);
+        close_due.push_back(cycle + 20 + int'(pick(1500)));
       end
     end
 
@@ -550,6 +636,7 @@ module tb_mbo_rd_mover;
         $display("ERROR chunk request for %0d bytes", rd_walk_req.max_bytes);
         errors++;
       end
+      cmd_requested[rd_walk_req.tag] = 1'b1;
       walk_pipe.push_back(walk_chunk(int'(rd_walk_req.tag), int'(rd_walk_req.max_bytes)));
       walk_due.push_back(due);
     end
@@ -600,12 +687,18 @@ module tb_mbo_rd_mover;
 
     if (close_take) begin
       int unsigned tag;
-      tag = close_queue.pop_front();
-      void'(close_due.pop_front());
+      tag = close_queue[close_pick];
+      close_queue.delete(close_pick);
+      close_due.delete(close_pick);
       close_expected[tag] = 1'b1;
       close_deadline[tag] = cycle + 200;
       close_wait.push_back(tag);
       walk_valid[tag] = 1'b0;
+      if (cmd_length[tag] != 0 && !cmd_tlast_seen[tag]) begin
+        if (!cmd_requested[tag]) close_while_queued++;
+        else if (cmd_beat[tag] == 0) close_while_reading++;
+        else close_while_streaming++;
+      end
     end
 
     if (err_take) begin
@@ -679,6 +772,20 @@ module tb_mbo_rd_mover;
     end
     run_until_idle(RANDOM_COMMANDS);
 
+    // Close a write queued behind a 2 MiB write, then reuse its tag
+    $display("tb_mbo_rd_mover: queued close phase, tag %0d behind a 2 MiB command", CUT_TAG);
+    cut_before_reuse = cut_commands;
+    fixed_command(LONG_TAG, MAX_XFER_BYTES, 9, 1'b0);
+    fixed_command(CUT_TAG, 4096, 0, 1'b1);
+    run_until_idle(RANDOM_COMMANDS + 2);
+    if (cut_commands != cut_before_reuse + 1 || cmd_cut_beat[CUT_TAG] != 0) begin
+      $display("ERROR queued close of tag %0d was not cut short at its first beat", CUT_TAG);
+      errors++;
+    end
+    fixed_command(CUT_TAG, 4096, 0, 1'b0);
+    run_until_idle(RANDOM_COMMANDS + 3);
+    $display("tb_mbo_rd_mover: queued close phase done, %0d errors", errors);
+
     // Measure the stream rate under long latency
     $display("tb_mbo_rd_mover: rate phase, %0d commands of up to 128 KiB, latency %0d",
              SPEED_COMMANDS, SPEED_LATENCY);
@@ -694,7 +801,7 @@ module tb_mbo_rd_mover;
     for (int i = 0; i < SPEED_COMMANDS; i++) begin
       new_command(1'b1);
     end
-    run_until_idle(RANDOM_COMMANDS + SPEED_COMMANDS);
+    run_until_idle(RANDOM_COMMANDS + 3 + SPEED_COMMANDS);
     speed_phase = 1'b0;
     busy = real'(speed_beats) / real'(speed_last_cycle - speed_first_cycle + 1);
 
@@ -702,6 +809,10 @@ module tb_mbo_rd_mover;
              commands_done, beats_checked, interleaved_beats);
     $display("tb_mbo_rd_mover: %0d read error commands, %0d records, %0d derrs, %0d early closes",
              read_error_commands, records_seen, derrs_seen, early_close_commands);
+    $display("tb_mbo_rd_mover: %0d late closes, %0d cut short, %0d list errors",
+             late_close_commands, cut_commands, list_error_commands);
+    $display("tb_mbo_rd_mover: closes while queued %0d, reading %0d, streaming %0d",
+             close_while_queued, close_while_reading, close_while_streaming);
     $display(
         "tb_mbo_rd_mover: PRP1 dword offsets %0d %0d %0d %0d %0d %0d %0d %0d, %0d mid-beat ends",
         offset_seen[0], offset_seen[1], offset_seen[2], offset_seen[3], offset_seen[4],
@@ -718,7 +829,9 @@ module tb_mbo_rd_mover;
     end
     if (read_error_commands < 20 || records_seen != read_error_commands ||
         derrs_seen != read_error_commands || early_close_commands < 10 ||
-        mid_beat_endings < 100 || interleaved_beats < 1000) begin
+        mid_beat_endings < 100 || interleaved_beats < 1000 || cut_commands < 20 ||
+        list_error_commands < 5 || close_while_queued < 5 || close_while_reading < 5 ||
+        close_while_streaming < 5) begin
       $display("ERROR coverage target missed");
       errors++;
     end
