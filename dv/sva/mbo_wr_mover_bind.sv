@@ -1,6 +1,9 @@
 // Write mover checker binds
 
-bind mbo_wr_mover mbo_wr_mover_sva u_mbo_wr_mover_sva (
+bind mbo_wr_mover mbo_wr_mover_sva #(
+    .CONTEXTS  (CONTEXTS),
+    .RING_BEATS(RING_BEATS)
+) u_mbo_wr_mover_sva (
     .clk                    (clk),
     .rst_n                  (rst_n),
     .walk_wr_rsp_valid      (walk_wr_rsp_valid),
@@ -12,8 +15,9 @@ bind mbo_wr_mover mbo_wr_mover_sva u_mbo_wr_mover_sva (
     .hport_wr_b_valid       (hport_wr_b_valid),
     .hport_wr_b             (hport_wr_b),
     .id_busy                (id_busy),
-    .write_ptr              (write_ptr),
-    .free_ptr               (free_ptr),
+    .ctx_valid_bits         (ctx_valid_bits),
+    .ctx_tag_bits           (ctx_tag_bits),
+    .ctx_used               (ctx_used),
     .wr_cpl_drain_done_valid(wr_cpl_drain_done_valid)
 );
 

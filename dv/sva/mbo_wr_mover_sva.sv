@@ -3,23 +3,25 @@
 module mbo_wr_mover_sva
   import mbo_pkg::*;
 #(
-    parameter int BUF_BEATS  = 128,
-    parameter int BEAT_PTR_W = $clog2(BUF_BEATS)
+    parameter int CONTEXTS   = 8,
+    parameter int RING_BEATS = 64,
+    parameter int RING_W     = $clog2(RING_BEATS)
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    walk_wr_rsp_valid,
-    input logic                    walk_wait,
-    input logic                    wr_hport_aw_valid,
-    input mbo_ax_t                 wr_hport_aw,
-    input logic                    wr_hport_w_valid,
-    input mbo_w_t                  wr_hport_w,
-    input logic                    hport_wr_b_valid,
-    input mbo_b_t                  hport_wr_b,
-    input logic    [ID_WR_NUM-1:0] id_busy,
-    input logic    [ BEAT_PTR_W:0] write_ptr,
-    input logic    [ BEAT_PTR_W:0] free_ptr,
-    input logic                    wr_cpl_drain_done_valid
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               walk_wr_rsp_valid,
+    input logic                               walk_wait,
+    input logic                               wr_hport_aw_valid,
+    input mbo_ax_t                            wr_hport_aw,
+    input logic                               wr_hport_w_valid,
+    input mbo_w_t                             wr_hport_w,
+    input logic                               hport_wr_b_valid,
+    input mbo_b_t                             hport_wr_b,
+    input logic    [ID_WR_NUM-1:0]            id_busy,
+    input logic    [ CONTEXTS-1:0]            ctx_valid_bits,
+    input logic    [ CONTEXTS-1:0][TAG_W-1:0] ctx_tag_bits,
+    input logic    [ CONTEXTS-1:0][ RING_W:0] ctx_used,
+    input logic                               wr_cpl_drain_done_valid
 );
 
   // Waive the mixed reset warning in checkers. The disable iff clause samples rst_n,
@@ -56,11 +58,30 @@ module mbo_wr_mover_sva
       hport_wr_b_valid |-> hport_wr_b.id < HID_W'(ID_WR_NUM) && id_busy[hport_wr_b.id])
   else $error("B for idle write ID %0d", hport_wr_b.id);
 
-  // Buffer occupancy
-  a_buffer_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (write_ptr - free_ptr) <= (BEAT_PTR_W + 1)'(BUF_BEATS))
-  else $error("chunk buffer overfilled");
+  // Ring occupancy and one context per tag
+  logic ring_over;
+  logic tag_twice;
+
+  always_comb begin
+    ring_over = 1'b0;
+    tag_twice = 1'b0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (ctx_valid_bits[c] && 32'(ctx_used[c]) > RING_BEATS) ring_over = 1'b1;
+      for (int j = 0; j < c; j++) begin
+        if (ctx_valid_bits[c] && ctx_valid_bits[j] && ctx_tag_bits[c] == ctx_tag_bits[j]) begin
+          tag_twice = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_ring_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !ring_over)
+  else $error("context ring overfilled");
+
+  a_tag_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) !tag_twice)
+  else $error("two open contexts hold one tag");
 
   // Masked lanes carry zero
   logic [HDATA_W-1:0] strobe_bits;

@@ -601,7 +601,9 @@ module mbo_nvme
     .rd_err_record(rd_err_record)
   );
 
-  mbo_wr_mover u_wr_mover (
+  mbo_wr_mover #(
+    .NUM_FUNCS(NUM_FUNCS)
+  ) u_wr_mover (
     .clk(clk),
     .rst_n(rst_n_sync),
     .d2h_tvalid(d2h_tvalid),

@@ -3,8 +3,10 @@
 module mbo_wr_align
   import mbo_pkg::*;
 #(
-    parameter  int BUF_BEATS   = 128,
-    localparam int BEAT_PTR_W  = $clog2(BUF_BEATS),
+    parameter  int CONTEXTS    = 8,
+    parameter  int RING_BEATS  = 64,
+    localparam int CTX_W       = $clog2(CONTEXTS),
+    localparam int RING_W      = $clog2(RING_BEATS),
     localparam int DWORD_W     = $clog2(HBEAT_BYTES / 4),
     localparam int LANE_W      = $clog2(HBEAT_BYTES),
     localparam int OUT_BEATS_W = $clog2(CHUNK_BYTES / HBEAT_BYTES)
@@ -13,16 +15,18 @@ module mbo_wr_align
     input logic rst_n,
 
     // Buffer writes
-    input logic                  buf_write,
-    input logic [BEAT_PTR_W-1:0] buf_write_beat,
-    input logic [   HDATA_W-1:0] buf_write_data,
+    input logic               buf_write,
+    input logic [  CTX_W-1:0] buf_write_ctx,
+    input logic [ RING_W-1:0] buf_write_beat,
+    input logic [HDATA_W-1:0] buf_write_data,
 
     // Descriptor in
     input  logic                   desc_valid,
     output logic                   desc_ready,
     input  logic                   desc_write,
+    input  logic [      CTX_W-1:0] desc_ctx,
     input  logic [     LANE_W-1:0] desc_addr_lane,
-    input  logic [ BEAT_PTR_W-1:0] desc_start_beat,
+    input  logic [     RING_W-1:0] desc_start_beat,
     input  logic [    DWORD_W-1:0] desc_start_dword,
     input  logic [OUT_BEATS_W-1:0] desc_beats_m1,
     input  logic [     LANE_W-1:0] desc_last_lane,
@@ -33,8 +37,9 @@ module mbo_wr_align
     output mbo_w_t w_beat
 );
 
-  localparam int BANK_DEPTH = BUF_BEATS / 2;
-  localparam int BANK_ADDR_W = BEAT_PTR_W - 1;
+  localparam int BANK_DEPTH = CONTEXTS * RING_BEATS / 2;
+  localparam int BANK_ADDR_W = CTX_W + RING_W - 1;
+  localparam int HALF_W = RING_W - 1;
   localparam int OUT_DEPTH = 8;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int DWORD_BITS = 32;
@@ -51,7 +56,7 @@ module mbo_wr_align
   logic       [OUT_BEATS_W-1:0] beat_index;
   logic                         read_issue;
   logic                         head_aligned;
-  logic       [ BEAT_PTR_W-1:0] read_beat;
+  logic       [     RING_W-1:0] read_beat;
   logic       [BANK_ADDR_W-1:0] even_read_addr;
   logic       [BANK_ADDR_W-1:0] odd_read_addr;
   logic       [    HDATA_W-1:0] even_rdata_s1;
@@ -81,10 +86,12 @@ module mbo_wr_align
   assign desc_ready = desc_valid && (!desc_write || (read_issue && beat_index == desc_beats_m1));
 
   // Start one beat early when the host lane is ahead of the buffer lane
+  // Ring positions wrap inside the context, and the beat before a chunk or after its end is
+  // read only for lanes that the strobes mask.
   assign head_aligned = desc_start_dword >= desc_addr_lane[LANE_W-1:2];
-  assign read_beat = desc_start_beat + BEAT_PTR_W'(beat_index) - BEAT_PTR_W'(!head_aligned);
-  assign odd_read_addr = read_beat[BEAT_PTR_W-1:1];
-  assign even_read_addr = read_beat[BEAT_PTR_W-1:1] + BANK_ADDR_W'(read_beat[0]);
+  assign read_beat = desc_start_beat + RING_W'(beat_index) - RING_W'(!head_aligned);
+  assign odd_read_addr = {desc_ctx, read_beat[RING_W-1:1]};
+  assign even_read_addr = {desc_ctx, read_beat[RING_W-1:1] + HALF_W'(read_beat[0])};
 
   assign meta_s0 = '{
           swap: read_beat[0],
@@ -112,7 +119,7 @@ module mbo_wr_align
       .raddr(even_read_addr),
       .rdata(even_rdata_s1),
       .we   (buf_write && !buf_write_beat[0]),
-      .waddr(buf_write_beat[BEAT_PTR_W-1:1]),
+      .waddr({buf_write_ctx, buf_write_beat[RING_W-1:1]}),
       .wdata(buf_write_data)
   );
 
@@ -125,7 +132,7 @@ module mbo_wr_align
       .raddr(odd_read_addr),
       .rdata(odd_rdata_s1),
       .we   (buf_write && buf_write_beat[0]),
-      .waddr(buf_write_beat[BEAT_PTR_W-1:1]),
+      .waddr({buf_write_ctx, buf_write_beat[RING_W-1:1]}),
       .wdata(buf_write_data)
   );
 

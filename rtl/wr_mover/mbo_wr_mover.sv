@@ -2,7 +2,11 @@
 
 module mbo_wr_mover
   import mbo_pkg::*;
-(
+#(
+    parameter int NUM_FUNCS  = PF_FUNCS,
+    parameter int CONTEXTS   = 8,
+    parameter int RING_BEATS = 64
+) (
     input logic clk,
     input logic rst_n,
 
@@ -10,7 +14,7 @@ module mbo_wr_mover
     input  logic               d2h_tvalid,
     output logic               d2h_tready,
     input  logic [HDATA_W-1:0] d2h_tdata,
-    // Runs end on a change of tag or at the drain, so packet ends add nothing here.
+    // Chunks follow the tag's own byte count, so packet ends add nothing here.
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic               d2h_tlast,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -49,10 +53,9 @@ module mbo_wr_mover
     output mbo_err_rec_t wr_err_record
 );
 
-  localparam int BUF_BEATS = 128;
-  localparam int BEAT_PTR_W = $clog2(BUF_BEATS);
-  localparam int RUN_SLOTS = 16;
-  localparam int RUN_PTR_W = $clog2(RUN_SLOTS);
+  localparam int TAGS = num_tags_of(NUM_FUNCS);
+  localparam int CTX_W = $clog2(CONTEXTS);
+  localparam int RING_W = $clog2(RING_BEATS);
   localparam int DESC_DEPTH = 4;
   localparam int WQ_DEPTH = 4;
   localparam int ERR_DEPTH = 2;
@@ -63,8 +66,10 @@ module mbo_wr_mover
   localparam int DWORD_W = $clog2(HBEAT_BYTES / 4);
   localparam int LANE_W = $clog2(HBEAT_BYTES);
   localparam int OUT_BEATS_W = $clog2(CHUNK_BYTES / HBEAT_BYTES);
-  localparam int AVAIL_W = BEAT_PTR_W + LANE_W + 1;
+  localparam int AVAIL_W = RING_W + LANE_W + 1;
   localparam int SPAN_W = CHUNK_W + 1;
+  localparam int IDLE_LIMIT = 256;
+  localparam int IDLE_W = $clog2(IDLE_LIMIT);
 
   // Request engine modes
   typedef enum logic [1:0] {
@@ -73,123 +78,269 @@ module mbo_wr_mover
     MODE_DEAD     = 2'd2
   } mode_e;
 
-  // Contiguous beats of one tag in the chunk buffer
+  // Open chunk context, one tag's beats in its own ring
   typedef struct packed {
-    logic [TAG_W-1:0]    tag;
-    logic [BEAT_PTR_W:0] start;
-    logic [BEAT_PTR_W:0] beats;
-    logic                complete;
-  } run_t;
+    logic               valid;
+    logic [TAG_W-1:0]   tag;
+    logic [FN_W-1:0]    fn;
+    mode_e              mode;
+    logic               excess_sent;
+    logic               flush;
+    logic [RING_W:0]    write;
+    logic [RING_W:0]    req;
+    logic [DWORD_W-1:0] dword;
+    logic [RING_W:0]    free;
+  } ctx_t;
 
-  // One host write or one dropped stretch of the buffer
+  // Beat held at the input
+  typedef struct packed {
+    logic [TAG_W-1:0]   tag;
+    logic [HDATA_W-1:0] data;
+  } in_beat_t;
+
+  // One host write or one dropped stretch of a ring
   typedef struct packed {
     logic                   write;
     logic [TAG_W-1:0]       tag;
     logic [FN_W-1:0]        fn;
     logic [HADDR_W-1:0]     addr;
-    logic [BEAT_PTR_W-1:0]  start_beat;
+    logic [CTX_W-1:0]       ctx;
+    logic [RING_W-1:0]      start_beat;
     logic [DWORD_W-1:0]     start_dword;
     logic [OUT_BEATS_W-1:0] beats_m1;
     logic [LANE_W-1:0]      last_lane;
-    logic [BEAT_PTR_W:0]    free_to;
-    logic                   run_done;
+    logic [RING_W:0]        free_to;
     logic [WR_ID_W-1:0]     id;
   } desc_t;
 
   localparam int DESC_W = $bits(desc_t);
 
   // ------------------------------------------------------------------
-  // Run queue and buffer write side
+  // Input register
   // ------------------------------------------------------------------
 
-  run_t                 runs           [RUN_SLOTS];
-  logic [RUN_SLOTS-1:0] run_slot_valid;
-  logic [  RUN_PTR_W:0] run_head;
-  logic [  RUN_PTR_W:0] run_req;
-  logic [  RUN_PTR_W:0] run_tail;
-  logic [RUN_PTR_W-1:0] run_tail_index;
-  logic [RUN_PTR_W-1:0] run_req_index;
-  logic [ BEAT_PTR_W:0] write_ptr;
-  logic [ BEAT_PTR_W:0] free_ptr;
-  logic                 buffer_full;
-  logic                 runs_full;
-  logic                 tail_open;
-  logic                 tail_cut;
-  logic                 beat_accept;
-  logic                 beat_append;
-  logic                 beat_new_run;
-  logic                 run_pop;
-  logic [RUN_PTR_W-1:0] run_pop_index;
+  logic     in_valid;
+  in_beat_t in_beat;
+  logic     in_take;
 
-  logic                 drain_accept;
-  logic [    TAG_W-1:0] drain_tag;
+  assign d2h_tready = !in_valid || in_take;
 
-  assign run_tail_index = run_tail[RUN_PTR_W-1:0] - 1'b1;
-  assign run_req_index = run_req[RUN_PTR_W-1:0];
-  assign run_pop_index = run_head[RUN_PTR_W-1:0];
-
-  assign buffer_full = (write_ptr - free_ptr) == (BEAT_PTR_W + 1)'(BUF_BEATS);
-  assign runs_full = (run_tail - run_head) == (RUN_PTR_W + 1)'(RUN_SLOTS);
-  assign tail_open = (run_tail != run_head) && !runs[run_tail_index].complete;
-  assign tail_cut = drain_accept && tail_open && runs[run_tail_index].tag == drain_tag;
-
-  assign d2h_tready = !buffer_full && !runs_full;
-  assign beat_accept = d2h_tvalid && d2h_tready;
-  assign beat_append = beat_accept && tail_open && !tail_cut && runs[run_tail_index].tag == d2h_tid;
-  assign beat_new_run = beat_accept && !beat_append;
-
-  // Request engine state used by the run queue
-  logic                 req_advance;
-  logic  [BEAT_PTR_W:0] req_beats;
-  logic  [ DWORD_W-1:0] req_dword;
-  mode_e                req_mode;
-  logic                 req_excess_sent;
-  logic  [    FN_W-1:0] req_fn;
-
-  // Append beats and open runs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_head       <= '0;
-      run_req        <= '0;
-      run_tail       <= '0;
-      run_slot_valid <= '0;
-      write_ptr      <= '0;
-      for (int s = 0; s < RUN_SLOTS; s++) begin
-        runs[s] <= '0;
+      in_valid <= 1'b0;
+    end else if (d2h_tready) begin
+      in_valid <= d2h_tvalid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (d2h_tvalid && d2h_tready) begin
+      in_beat <= '{tag: d2h_tid, data: d2h_tdata};
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Open chunk contexts
+  // ------------------------------------------------------------------
+
+  ctx_t                               ctx               [CONTEXTS];
+  logic  [CONTEXTS-1:0]               ctx_match;
+  logic  [CONTEXTS-1:0]               ctx_ring_full;
+  logic  [CONTEXTS-1:0]               ctx_close;
+  logic  [CONTEXTS-1:0]               ctx_drained;
+  logic  [CONTEXTS-1:0]               ctx_want_walk;
+  logic  [CONTEXTS-1:0]               ctx_want_drop;
+  logic  [    RING_W:0]               ctx_avail_beats   [CONTEXTS];
+  logic  [ AVAIL_W-1:0]               ctx_avail_bytes   [CONTEXTS];
+  logic  [CONTEXTS-1:0][CONTEXTS-1:0] recent;
+  logic                               in_hit;
+  logic  [   CTX_W-1:0]               in_hit_index;
+  logic                               ctx_free_valid;
+  logic  [   CTX_W-1:0]               ctx_free_index;
+  logic  [   CTX_W-1:0]               in_target;
+  logic                               in_alloc;
+  logic  [  RING_W-1:0]               in_slot;
+  logic                               any_flush;
+  logic                               evict;
+  logic  [   CTX_W-1:0]               victim;
+  logic  [  IDLE_W-1:0]               idle_count;
+  logic                               idle_flush;
+
+  // Request engine state used by the contexts
+  logic                               walk_busy;
+  logic  [   CTX_W-1:0]               walk_ctx_q;
+  logic                               walk_issue;
+  logic                               drop_push;
+  logic                               drop_needs_record;
+  logic  [   CTX_W-1:0]               sel;
+  logic                               rsp_take;
+  logic                               rsp_ok;
+  logic                               rsp_last_ok;
+  logic  [    RING_W:0]               rsp_req_next;
+  logic  [ DWORD_W-1:0]               rsp_new_dword;
+  logic                               wq_pop;
+  // The reader needs only the layout fields, and tag, function and ID stay with the AW stage.
+  /* verilator lint_off UNUSEDSIGNAL */
+  desc_t                              wq_out;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                               drain_accept;
+  logic  [   TAG_W-1:0]               drain_tag;
+
+  // Look up the beat's tag
+  always_comb begin
+    in_hit         = 1'b0;
+    in_hit_index   = '0;
+    ctx_free_valid = 1'b0;
+    ctx_free_index = '0;
+    any_flush      = 1'b0;
+    for (int c = CONTEXTS - 1; c >= 0; c--) begin
+      ctx_match[c]     = ctx[c].valid && ctx[c].tag == in_beat.tag;
+      ctx_ring_full[c] = (ctx[c].write - ctx[c].free) == (RING_W + 1)'(RING_BEATS);
+      if (ctx_match[c]) begin
+        in_hit       = 1'b1;
+        in_hit_index = CTX_W'(c);
+      end
+      if (!ctx[c].valid) begin
+        ctx_free_valid = 1'b1;
+        ctx_free_index = CTX_W'(c);
+      end
+      if (ctx[c].valid && ctx[c].flush) begin
+        any_flush = 1'b1;
+      end
+    end
+  end
+
+  assign in_take   = in_valid && (in_hit ? !ctx_ring_full[in_hit_index] : ctx_free_valid);
+  assign in_alloc  = in_take && !in_hit;
+  assign in_target = in_hit ? in_hit_index : ctx_free_index;
+  assign in_slot   = in_hit ? ctx[in_hit_index].write[RING_W-1:0] : '0;
+
+  // Pick the least recently written context
+  always_comb begin
+    victim = '0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (recent[c] == '0) begin
+        victim = CTX_W'(c);
+      end
+    end
+  end
+
+  // Flush the oldest partial chunk when a new tag finds every context taken
+  assign evict = in_valid && !in_hit && !ctx_free_valid && !any_flush;
+
+  // Flush every partial chunk once the stream has been idle for a while
+  // Data for a closed tag gets no drain, so its bytes and record would otherwise wait for
+  // the next eviction.
+  assign idle_flush = idle_count == IDLE_W'(IDLE_LIMIT - 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_count <= '0;
+    end else if (d2h_tvalid || in_valid) begin
+      idle_count <= '0;
+    end else begin
+      idle_count <= idle_count + 1'b1;
+    end
+  end
+
+  // Size each ring's unrequested data
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      ctx_avail_beats[c] = ctx[c].write - ctx[c].req;
+      ctx_avail_bytes[c] = (AVAIL_W'(ctx_avail_beats[c]) << LANE_W) - (AVAIL_W'(ctx[c].dword) << 2);
+      ctx_want_walk[c] = ctx[c].valid && ctx[c].mode == MODE_LIVE &&
+          (ctx_avail_bytes[c] >= AVAIL_W'(CHUNK_BYTES) ||
+           (ctx[c].flush && ctx_avail_bytes[c] != '0));
+      ctx_want_drop[c] = ctx[c].valid && ctx[c].mode != MODE_LIVE && ctx_avail_beats[c] != '0;
+      ctx_close[c] = ctx[c].valid && ctx[c].write == ctx[c].free &&
+          !(walk_busy && walk_ctx_q == CTX_W'(c)) && !(in_take && in_hit && in_hit_index == CTX_W'(c));
+      ctx_drained[c] = drain_accept && ctx[c].valid && ctx[c].tag == drain_tag;
+    end
+  end
+
+  // Update the contexts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        ctx[c] <= '0;
       end
     end else begin
-      if (tail_cut) begin
-        runs[run_tail_index].complete <= 1'b1;
-      end
-      if (beat_append) begin
-        runs[run_tail_index].beats <= runs[run_tail_index].beats + 1'b1;
-      end
-      if (beat_new_run) begin
-        if (tail_open) begin
-          runs[run_tail_index].complete <= 1'b1;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (in_alloc && in_target == CTX_W'(c)) begin
+          ctx[c]       <= '0;
+          ctx[c].valid <= 1'b1;
+          ctx[c].tag   <= in_beat.tag;
+          ctx[c].mode  <= MODE_LIVE;
+          ctx[c].write <= (RING_W + 1)'(1);
+        end else begin
+          if (ctx_close[c]) begin
+            ctx[c].valid <= 1'b0;
+            ctx[c].flush <= 1'b0;
+          end else if (ctx_drained[c] || idle_flush || (evict && victim == CTX_W'(c))) begin
+            ctx[c].flush <= 1'b1;
+          end
+          if (in_take && in_target == CTX_W'(c)) begin
+            ctx[c].write <= ctx[c].write + 1'b1;
+          end
+          if (wq_pop && wq_out.ctx == CTX_W'(c)) begin
+            ctx[c].free <= wq_out.free_to;
+          end
+          if (rsp_take && walk_ctx_q == CTX_W'(c)) begin
+            if (rsp_ok) begin
+              ctx[c].fn    <= walk_wr_rsp.fn;
+              ctx[c].req   <= rsp_req_next;
+              ctx[c].dword <= rsp_new_dword;
+              if (walk_wr_rsp.last) begin
+                ctx[c].mode <= MODE_FINISHED;
+              end
+            end else begin
+              ctx[c].mode        <= MODE_DEAD;
+              ctx[c].excess_sent <= 1'b1;
+            end
+          end
+          if (drop_push && sel == CTX_W'(c)) begin
+            ctx[c].req   <= ctx[c].write;
+            ctx[c].dword <= '0;
+            if (drop_needs_record) begin
+              ctx[c].excess_sent <= 1'b1;
+            end
+          end
         end
-        runs[run_tail[RUN_PTR_W-1:0]] <= '{
-            tag: d2h_tid,
-            start: write_ptr,
-            beats: (BEAT_PTR_W + 1)'(1),
-            complete: 1'b0
-        };
-        run_tail <= run_tail + 1'b1;
       end
-      if (beat_accept) begin
-        write_ptr <= write_ptr + 1'b1;
+    end
+  end
+
+  // Flatten the context state for the checker
+  // verilator lint_off UNUSEDSIGNAL
+  logic [CONTEXTS-1:0]            ctx_valid_bits;
+  logic [CONTEXTS-1:0][TAG_W-1:0] ctx_tag_bits;
+  logic [CONTEXTS-1:0][ RING_W:0] ctx_used;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      ctx_valid_bits[c] = ctx[c].valid;
+      ctx_tag_bits[c]   = ctx[c].tag;
+      ctx_used[c]       = ctx[c].write - ctx[c].free;
+    end
+  end
+
+  // Order the contexts by their last beat
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        for (int j = 0; j < CONTEXTS; j++) begin
+          recent[c][j] <= c > j;
+        end
       end
-      if (req_advance) begin
-        run_req <= run_req + 1'b1;
-      end
-      if (run_pop) begin
-        run_head <= run_head + 1'b1;
-      end
-      for (int s = 0; s < RUN_SLOTS; s++) begin
-        if (beat_new_run && run_tail[RUN_PTR_W-1:0] == RUN_PTR_W'(s)) begin
-          run_slot_valid[s] <= 1'b1;
-        end else if (run_pop && run_pop_index == RUN_PTR_W'(s)) begin
-          run_slot_valid[s] <= 1'b0;
+    end else if (in_take) begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        for (int j = 0; j < CONTEXTS; j++) begin
+          if (in_target == CTX_W'(c) && j != c) begin
+            recent[c][j] <= 1'b1;
+          end else if (in_target == CTX_W'(j)) begin
+            recent[c][j] <= 1'b0;
+          end
         end
       end
     end
@@ -199,70 +350,70 @@ module mbo_wr_mover
   // Chunk requests
   // ------------------------------------------------------------------
 
-  run_t                          req_run;
-  logic                          req_run_valid;
-  logic           [BEAT_PTR_W:0] avail_beats;
-  logic           [ AVAIL_W-1:0] avail_bytes;
-  logic                          flush;
-  logic                          walk_busy;
   logic                          walk_req_valid_q;
   logic                          walk_wait_q;
   mbo_chunk_req_t                walk_req_q;
-  logic                          walk_issue;
-  logic                          drop_push;
-  logic                          drop_needs_record;
-  logic                          rsp_take;
-  logic                          rsp_ok;
+  logic                          engine_free;
+  logic           [CONTEXTS-1:0] engine_req;
+  logic                          sel_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // the index is enough here
+  logic           [CONTEXTS-1:0] sel_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Each side reads only the fields it needs.
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctx_t                          sel_ctx;
+  logic           [ AVAIL_W-1:0] sel_avail_bytes;
+  ctx_t                          rsp_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                          desc_push;
   desc_t                         desc_in;
   logic                          desc_in_ready;
   logic                          req_err_push;
   mbo_err_rec_t                  req_err_in;
   logic                          req_err_in_ready;
-  logic           [NUM_TAGS-1:0] tag_finished;
+  logic           [    TAGS-1:0] tag_finished;
 
   // Cursor arithmetic of a response
   logic           [  SPAN_W-1:0] rsp_total;
-  logic           [BEAT_PTR_W:0] rsp_adv_beats;
-  logic           [ DWORD_W-1:0] rsp_new_dword;
-  logic           [BEAT_PTR_W:0] rsp_end_beats;
+  logic           [    RING_W:0] rsp_adv_beats;
+  logic           [    RING_W:0] rsp_end_beats;
   logic           [  SPAN_W-1:0] rsp_span_m1;
-  logic                          rsp_run_done;
 
-  assign req_run = runs[run_req_index];
-  assign req_run_valid = run_req != run_tail;
-  assign avail_beats = req_run.beats - req_beats;
-  assign avail_bytes = (AVAIL_W'(avail_beats) << LANE_W) - (AVAIL_W'(req_dword) << 2);
-  // Flush only a run that can no longer grow. The drain of its tag cuts the open run, so
-  // a command's last bytes never wait for a later beat.
-  assign flush = req_run.complete;
-  assign walk_busy = walk_req_valid_q || walk_wait_q;
+  assign walk_busy   = walk_req_valid_q || walk_wait_q;
+  assign engine_free = !walk_busy && desc_in_ready && req_err_in_ready;
+  assign engine_req  = (ctx_want_walk | ctx_want_drop) & {CONTEXTS{engine_free}};
 
-  // Ask for a chunk once a burst is buffered or the run has stopped growing
-  assign walk_issue = req_run_valid && req_mode == MODE_LIVE && !walk_busy && desc_in_ready &&
-      req_err_in_ready && (avail_bytes >= AVAIL_W'(CHUNK_BYTES) ||
-      (avail_bytes != '0 && flush));
+  // Serve the contexts in turn
+  mbo_rr_arb #(
+      .N(CONTEXTS)
+  ) u_engine_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (engine_req),
+      .advance    (1'b1),
+      .grant      (sel_grant),
+      .grant_index(sel),
+      .grant_valid(sel_valid)
+  );
 
-  // Drop the rest of a dead or finished run, or close an emptied one
-  assign drop_needs_record = req_mode == MODE_FINISHED && avail_beats != '0 && !req_excess_sent;
-  assign drop_push = req_run_valid && !walk_busy && desc_in_ready &&
-      (req_err_in_ready || !drop_needs_record) &&
-      ((req_mode != MODE_LIVE && (avail_beats != '0 || req_run.complete)) ||
-       (req_mode == MODE_LIVE && avail_bytes == '0 && req_run.complete));
+  assign sel_ctx = ctx[sel];
+  assign sel_avail_bytes = ctx_avail_bytes[sel];
+  assign walk_issue = sel_valid && ctx_want_walk[sel];
+  assign drop_push = sel_valid && !ctx_want_walk[sel];
+  assign drop_needs_record = sel_ctx.mode == MODE_FINISHED && !sel_ctx.excess_sent;
 
+  assign rsp_ctx = ctx[walk_ctx_q];
   assign rsp_take = walk_wait_q && walk_wr_rsp_valid;
   assign rsp_ok = walk_wr_rsp.status == CHUNK_OK && walk_wr_rsp.length != '0;
+  assign rsp_last_ok = rsp_take && rsp_ok && walk_wr_rsp.last;
 
-  assign rsp_total = SPAN_W'({req_dword, 2'b00}) + SPAN_W'(walk_wr_rsp.length);
-  assign rsp_adv_beats = (BEAT_PTR_W + 1)'(rsp_total >> LANE_W);
-  assign rsp_new_dword = rsp_total[LANE_W-1:2];
-  assign rsp_end_beats = req_beats + rsp_adv_beats +
-      (BEAT_PTR_W + 1)'(walk_wr_rsp.last && rsp_new_dword != '0);
+  assign rsp_total = SPAN_W'({rsp_ctx.dword, 2'b00}) + SPAN_W'(walk_wr_rsp.length);
+  assign rsp_adv_beats = (RING_W + 1)'(rsp_total >> LANE_W);
+  assign rsp_new_dword = walk_wr_rsp.last ? '0 : rsp_total[LANE_W-1:2];
+  assign rsp_end_beats = rsp_adv_beats +
+      (RING_W + 1)'(walk_wr_rsp.last && rsp_total[LANE_W-1:2] != '0);
+  assign rsp_req_next = rsp_ctx.req + rsp_end_beats;
   assign rsp_span_m1 = SPAN_W'(walk_wr_rsp.addr[LANE_W-1:0]) + SPAN_W'(walk_wr_rsp.length) - 1'b1;
-  assign rsp_run_done  = req_run.complete && rsp_end_beats == req_run.beats &&
-      (walk_wr_rsp.last || rsp_new_dword == '0);
-
-  assign req_advance = (drop_push && req_run.complete) || (rsp_take && rsp_ok && rsp_run_done);
 
   // Build the descriptor for a translated chunk or a dropped stretch
   always_comb begin
@@ -271,20 +422,20 @@ module mbo_wr_mover
     if (rsp_take && rsp_ok) begin
       desc_push           = 1'b1;
       desc_in.write       = 1'b1;
-      desc_in.tag         = req_run.tag;
+      desc_in.tag         = rsp_ctx.tag;
       desc_in.fn          = walk_wr_rsp.fn;
       desc_in.addr        = walk_wr_rsp.addr;
-      desc_in.start_beat  = BEAT_PTR_W'(req_run.start + req_beats);
-      desc_in.start_dword = req_dword;
+      desc_in.ctx         = walk_ctx_q;
+      desc_in.start_beat  = rsp_ctx.req[RING_W-1:0];
+      desc_in.start_dword = rsp_ctx.dword;
       desc_in.beats_m1    = OUT_BEATS_W'(rsp_span_m1 >> LANE_W);
       desc_in.last_lane   = rsp_span_m1[LANE_W-1:0];
-      desc_in.free_to     = req_run.start + rsp_end_beats;
-      desc_in.run_done    = rsp_run_done;
+      desc_in.free_to     = rsp_req_next;
     end else if (drop_push) begin
-      desc_push        = 1'b1;
-      desc_in.tag      = req_run.tag;
-      desc_in.free_to  = req_run.start + req_run.beats;
-      desc_in.run_done = req_run.complete;
+      desc_push       = 1'b1;
+      desc_in.tag     = sel_ctx.tag;
+      desc_in.ctx     = sel;
+      desc_in.free_to = sel_ctx.write;
     end
   end
 
@@ -294,22 +445,22 @@ module mbo_wr_mover
     req_err_in   = '0;
     if (rsp_take && !rsp_ok && walk_wr_rsp.status == CHUNK_CLOSED) begin
       req_err_push = 1'b1;
-      if (tag_finished[req_run.tag]) begin
+      if (tag_finished[rsp_ctx.tag]) begin
         req_err_in.code      = ERR_D2H_EXCESS;
         req_err_in.fn        = walk_wr_rsp.fn;
-        req_err_in.tag       = req_run.tag;
+        req_err_in.tag       = rsp_ctx.tag;
         req_err_in.tag_valid = 1'b1;
       end else begin
         req_err_in.code = ERR_D2H_CLOSED;
       end
-      req_err_in.info = 32'(req_run.tag);
+      req_err_in.info = 32'(rsp_ctx.tag);
     end else if (drop_push && drop_needs_record) begin
       req_err_push         = 1'b1;
       req_err_in.code      = ERR_D2H_EXCESS;
-      req_err_in.fn        = req_fn;
-      req_err_in.tag       = req_run.tag;
+      req_err_in.fn        = sel_ctx.fn;
+      req_err_in.tag       = sel_ctx.tag;
       req_err_in.tag_valid = 1'b1;
-      req_err_in.info      = 32'(req_run.tag);
+      req_err_in.info      = 32'(sel_ctx.tag);
     end
   end
 
@@ -319,12 +470,14 @@ module mbo_wr_mover
       walk_req_valid_q <= 1'b0;
       walk_wait_q      <= 1'b0;
       walk_req_q       <= '0;
+      walk_ctx_q       <= '0;
     end else begin
       if (walk_issue) begin
         walk_req_valid_q <= 1'b1;
-        walk_req_q.tag <= req_run.tag;
-        walk_req_q.max_bytes <= (avail_bytes >= AVAIL_W'(CHUNK_BYTES)) ?
-            CHUNK_W'(CHUNK_BYTES) : CHUNK_W'(avail_bytes);
+        walk_ctx_q <= sel;
+        walk_req_q.tag <= sel_ctx.tag;
+        walk_req_q.max_bytes <= (sel_avail_bytes >= AVAIL_W'(CHUNK_BYTES)) ?
+            CHUNK_W'(CHUNK_BYTES) : CHUNK_W'(sel_avail_bytes);
       end else if (walk_req_valid_q && walk_wr_req_ready) begin
         walk_req_valid_q <= 1'b0;
         walk_wait_q      <= 1'b1;
@@ -336,57 +489,6 @@ module mbo_wr_mover
 
   assign wr_walk_req_valid = walk_req_valid_q;
   assign wr_walk_req       = walk_req_q;
-
-  // Advance the cursor through the run
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      req_beats       <= '0;
-      req_dword       <= '0;
-      req_mode        <= MODE_LIVE;
-      req_excess_sent <= 1'b0;
-      req_fn          <= '0;
-    end else if (req_advance) begin
-      req_beats       <= '0;
-      req_dword       <= '0;
-      req_mode        <= MODE_LIVE;
-      req_excess_sent <= 1'b0;
-    end else if (rsp_take) begin
-      if (rsp_ok) begin
-        req_fn <= walk_wr_rsp.fn;
-        if (walk_wr_rsp.last) begin
-          req_beats <= rsp_end_beats;
-          req_dword <= '0;
-          req_mode  <= MODE_FINISHED;
-        end else begin
-          req_beats <= req_beats + rsp_adv_beats;
-          req_dword <= rsp_new_dword;
-        end
-      end else begin
-        req_mode        <= MODE_DEAD;
-        req_excess_sent <= 1'b1;
-      end
-    end else if (drop_push) begin
-      req_beats <= req_run.beats;
-      req_dword <= '0;
-      if (drop_needs_record) begin
-        req_excess_sent <= 1'b1;
-      end
-    end
-  end
-
-  // Remember which tags reached their last byte
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tag_finished <= '0;
-    end else begin
-      if (rsp_take && rsp_ok && walk_wr_rsp.last) begin
-        tag_finished[walk_wr_rsp.tag] <= 1'b1;
-      end
-      if (drain_accept) begin
-        tag_finished[drain_tag] <= 1'b0;
-      end
-    end
-  end
 
   // ------------------------------------------------------------------
   // Descriptor queue and AW issue
@@ -476,12 +578,8 @@ module mbo_wr_mover
   // W data path
   // ------------------------------------------------------------------
 
-  logic  wq_out_valid;
-  logic  wq_out_ready;
-  // The reader needs only the layout fields; tag, function and ID stay with the AW stage.
-  /* verilator lint_off UNUSEDSIGNAL */
-  desc_t wq_out;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic wq_out_valid;
+  logic wq_out_ready;
 
   mbo_fifo #(
       .WIDTH(DESC_W),
@@ -501,16 +599,19 @@ module mbo_wr_mover
   );
 
   mbo_wr_align #(
-      .BUF_BEATS(BUF_BEATS)
+      .CONTEXTS  (CONTEXTS),
+      .RING_BEATS(RING_BEATS)
   ) u_align (
       .clk             (clk),
       .rst_n           (rst_n),
-      .buf_write       (beat_accept),
-      .buf_write_beat  (write_ptr[BEAT_PTR_W-1:0]),
-      .buf_write_data  (d2h_tdata),
+      .buf_write       (in_take),
+      .buf_write_ctx   (in_target),
+      .buf_write_beat  (in_slot),
+      .buf_write_data  (in_beat.data),
       .desc_valid      (wq_out_valid),
       .desc_ready      (wq_out_ready),
       .desc_write      (wq_out.write),
+      .desc_ctx        (wq_out.ctx),
       .desc_addr_lane  (wq_out.addr[LANE_W-1:0]),
       .desc_start_beat (wq_out.start_beat),
       .desc_start_dword(wq_out.start_dword),
@@ -521,16 +622,8 @@ module mbo_wr_mover
       .w_beat          (wr_hport_w)
   );
 
-  assign run_pop = wq_out_ready && wq_out.run_done;
-
-  // Release buffer beats once the reader is past them
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      free_ptr <= '0;
-    end else if (wq_out_ready) begin
-      free_ptr <= wq_out.free_to;
-    end
-  end
+  // Release ring beats once the reader is past them
+  assign wq_pop = wq_out_ready;
 
   // ------------------------------------------------------------------
   // Write responses
@@ -706,24 +799,24 @@ module mbo_wr_mover
   // Drain tracking
   // ------------------------------------------------------------------
 
-  logic     [DRAIN_SLOTS-1:0]                drain_valid;
-  logic     [      TAG_W-1:0]                drain_slot_tag    [DRAIN_SLOTS];
-  logic     [DRAIN_SLOTS-1:0][RUN_SLOTS-1:0] drain_runs;
-  logic     [DRAIN_SLOTS-1:0][   WR_IDS-1:0] drain_ids;
-  logic                                      drain_free_valid;
-  logic     [DRAIN_IDX_W-1:0]                drain_free_index;
-  logic                                      drain_ready_valid;
-  logic     [DRAIN_IDX_W-1:0]                drain_ready_index;
-  logic     [  RUN_SLOTS-1:0]                run_pop_mask;
-  logic     [  RUN_SLOTS-1:0]                accept_runs;
-  logic     [     WR_IDS-1:0]                accept_ids;
-  logic     [     WR_IDS-1:0]                id_alloc_mask;
-  logic                                      drain_done_q;
-  mbo_tag_t                                  drain_done_tag_q;
+  logic     [DRAIN_SLOTS-1:0]               drain_valid;
+  logic     [      TAG_W-1:0]               drain_slot_tag    [DRAIN_SLOTS];
+  logic     [DRAIN_SLOTS-1:0][CONTEXTS-1:0] drain_ctxs;
+  logic     [DRAIN_SLOTS-1:0][  WR_IDS-1:0] drain_ids;
+  logic                                     drain_free_valid;
+  logic     [DRAIN_IDX_W-1:0]               drain_free_index;
+  logic                                     drain_ready_valid;
+  logic     [DRAIN_IDX_W-1:0]               drain_ready_index;
+  logic     [   CONTEXTS-1:0]               accept_ctxs;
+  logic     [     WR_IDS-1:0]               accept_ids;
+  logic     [     WR_IDS-1:0]               id_alloc_mask;
+  logic                                     drain_done_q;
+  mbo_tag_t                                 drain_done_tag_q;
 
-  assign drain_tag    = cpl_wr_drain.tag;
-  assign drain_accept = cpl_wr_drain_valid && drain_free_valid;
-  assign wr_cpl_drain_ready = drain_free_valid;
+  // Hold a drain while a beat of its tag waits at the input
+  assign drain_tag = cpl_wr_drain.tag;
+  assign wr_cpl_drain_ready = drain_free_valid && !(in_valid && in_beat.tag == drain_tag);
+  assign drain_accept = cpl_wr_drain_valid && wr_cpl_drain_ready;
 
   // Find a free slot and a finished drain
   always_comb begin
@@ -736,19 +829,16 @@ module mbo_wr_mover
         drain_free_valid = 1'b1;
         drain_free_index = DRAIN_IDX_W'(d);
       end
-      if (drain_valid[d] && drain_runs[d] == '0 && drain_ids[d] == '0) begin
+      if (drain_valid[d] && drain_ctxs[d] == '0 && drain_ids[d] == '0) begin
         drain_ready_valid = 1'b1;
         drain_ready_index = DRAIN_IDX_W'(d);
       end
     end
   end
 
-  // Snapshot the runs and writes of the drained tag
+  // Snapshot the contexts and writes of the drained tag
   always_comb begin
-    for (int s = 0; s < RUN_SLOTS; s++) begin
-      run_pop_mask[s] = run_pop && run_pop_index == RUN_PTR_W'(s);
-      accept_runs[s]  = run_slot_valid[s] && !run_pop_mask[s] && runs[s].tag == drain_tag;
-    end
+    accept_ctxs = ctx_drained & ~ctx_close;
     for (int i = 0; i < WR_IDS; i++) begin
       id_alloc_mask[i] = id_alloc && id_next == WR_ID_W'(i);
       accept_ids[i]    = ((id_busy[i] && id_tag[i] == drain_tag) ||
@@ -759,7 +849,7 @@ module mbo_wr_mover
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drain_valid      <= '0;
-      drain_runs       <= '0;
+      drain_ctxs       <= '0;
       drain_ids        <= '0;
       drain_done_q     <= 1'b0;
       drain_done_tag_q <= '0;
@@ -771,10 +861,10 @@ module mbo_wr_mover
         if (drain_accept && drain_free_index == DRAIN_IDX_W'(d)) begin
           drain_valid[d]    <= 1'b1;
           drain_slot_tag[d] <= drain_tag;
-          drain_runs[d]     <= accept_runs;
+          drain_ctxs[d]     <= accept_ctxs;
           drain_ids[d]      <= accept_ids;
         end else begin
-          drain_runs[d] <= drain_runs[d] & ~run_pop_mask;
+          drain_ctxs[d] <= drain_ctxs[d] & ~ctx_close;
           drain_ids[d]  <= (drain_ids[d] |
               (id_alloc_mask & {WR_IDS{desc_out.tag == drain_slot_tag[d]}})) & ~id_release;
           if (drain_ready_valid && drain_ready_index == DRAIN_IDX_W'(d)) begin
@@ -789,5 +879,21 @@ module mbo_wr_mover
 
   assign wr_cpl_drain_done_valid = drain_done_q;
   assign wr_cpl_drain_done       = drain_done_tag_q;
+
+  // Remember which tags reached their last byte
+  // The mark stays until the drain has finished, because the drain's flush can still find
+  // bytes past the length.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_finished <= '0;
+    end else begin
+      if (rsp_last_ok) begin
+        tag_finished[walk_wr_rsp.tag] <= 1'b1;
+      end
+      if (drain_ready_valid) begin
+        tag_finished[drain_slot_tag[drain_ready_index]] <= 1'b0;
+      end
+    end
+  end
 
 endmodule

@@ -1,0 +1,878 @@
+// Host write mover unit testbench
+
+module tb_mbo_wr_mover;
+  import mbo_pkg::*;
+
+  // Waive unused bits for the whole bench. Model variables are plain ints wider than the
+  // fields they feed.
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  localparam int NUM_FUNCS = PF_FUNCS;
+  localparam int TAGS = num_tags_of(NUM_FUNCS);
+  localparam int CONTEXTS = 8;
+  localparam int WR_IDS = ID_WR_NUM;
+  localparam int CLOSED_TAG_BASE = 1000;
+  localparam int CLOSED_TAGS = 24;
+  localparam int RANDOM_COMMANDS = 600;
+  localparam int EVICT_COMMANDS = 200;
+  localparam int RATE_COMMANDS = 48;
+  localparam int RATE_LATENCY = 460;
+  localparam int TIMEOUT = 400000;
+
+  logic                         clk;
+  logic                         rst_n;
+  logic                         d2h_tvalid;
+  logic                         d2h_tready;
+  logic           [HDATA_W-1:0] d2h_tdata;
+  logic                         d2h_tlast;
+  logic           [  TAG_W-1:0] d2h_tid;
+  logic                         wr_walk_req_valid;
+  logic                         walk_wr_req_ready;
+  mbo_chunk_req_t               wr_walk_req;
+  logic                         walk_wr_rsp_valid;
+  mbo_chunk_rsp_t               walk_wr_rsp;
+  logic                         wr_hport_aw_valid;
+  logic                         hport_wr_aw_ready;
+  mbo_ax_t                      wr_hport_aw;
+  logic                         wr_hport_w_valid;
+  logic                         hport_wr_w_ready;
+  mbo_w_t                       wr_hport_w;
+  logic                         hport_wr_b_valid;
+  mbo_b_t                       hport_wr_b;
+  logic                         cpl_wr_drain_valid;
+  logic                         wr_cpl_drain_ready;
+  mbo_tag_t                     cpl_wr_drain;
+  logic                         wr_cpl_drain_done_valid;
+  mbo_tag_t                     wr_cpl_drain_done;
+  logic                         wr_cpl_derr_valid;
+  logic                         cpl_wr_derr_ready;
+  mbo_data_err_t                wr_cpl_derr;
+  logic                         wr_err_valid;
+  logic                         err_wr_ready;
+  mbo_err_rec_t                 wr_err_record;
+
+  mbo_wr_mover #(
+      .NUM_FUNCS(NUM_FUNCS),
+      .CONTEXTS (CONTEXTS)
+  ) u_dut (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .d2h_tvalid             (d2h_tvalid),
+      .d2h_tready             (d2h_tready),
+      .d2h_tdata              (d2h_tdata),
+      .d2h_tlast              (d2h_tlast),
+      .d2h_tid                (d2h_tid),
+      .wr_walk_req_valid      (wr_walk_req_valid),
+      .walk_wr_req_ready      (walk_wr_req_ready),
+      .wr_walk_req            (wr_walk_req),
+      .walk_wr_rsp_valid      (walk_wr_rsp_valid),
+      .walk_wr_rsp            (walk_wr_rsp),
+      .wr_hport_aw_valid      (wr_hport_aw_valid),
+      .hport_wr_aw_ready      (hport_wr_aw_ready),
+      .wr_hport_aw            (wr_hport_aw),
+      .wr_hport_w_valid       (wr_hport_w_valid),
+      .hport_wr_w_ready       (hport_wr_w_ready),
+      .wr_hport_w             (wr_hport_w),
+      .hport_wr_b_valid       (hport_wr_b_valid),
+      .hport_wr_b             (hport_wr_b),
+      .cpl_wr_drain_valid     (cpl_wr_drain_valid),
+      .wr_cpl_drain_ready     (wr_cpl_drain_ready),
+      .cpl_wr_drain           (cpl_wr_drain),
+      .wr_cpl_drain_done_valid(wr_cpl_drain_done_valid),
+      .wr_cpl_drain_done      (wr_cpl_drain_done),
+      .wr_cpl_derr_valid      (wr_cpl_derr_valid),
+      .cpl_wr_derr_ready      (cpl_wr_derr_ready),
+      .wr_cpl_derr            (wr_cpl_derr),
+      .wr_err_valid           (wr_err_valid),
+      .err_wr_ready           (err_wr_ready),
+      .wr_err_record          (wr_err_record)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  // Commands by tag
+  bit              tag_in_use         [       TAGS];
+  bit              walk_open          [       TAGS];
+  int unsigned     walk_cursor        [       TAGS];
+  int unsigned     cmd_serial         [       TAGS];
+  int unsigned     cmd_fn             [       TAGS];
+  longint unsigned cmd_prp1           [       TAGS];
+  longint unsigned cmd_prp2           [       TAGS];
+  int unsigned     cmd_mps            [       TAGS];
+  int unsigned     cmd_length         [       TAGS];
+  int unsigned     cmd_sent_beats     [       TAGS];
+  int unsigned     cmd_beats          [       TAGS];
+  bit              cmd_excess         [       TAGS];
+  int unsigned     cmd_acked          [       TAGS];
+  int unsigned     cmd_written        [       TAGS];
+  int unsigned     cmd_failed         [       TAGS];
+  int unsigned     cmd_derrs          [       TAGS];
+  int unsigned     cmd_records        [       TAGS];
+  int unsigned     cmd_excess_records [       TAGS];
+  bit              drain_expected     [       TAGS];
+  bit              byte_written       [       TAGS]      [int unsigned];
+
+  // Host blocks owned by commands
+  int              block_owner        [longint unsigned];
+
+  // D2H source jobs
+  int unsigned     jobs               [          $];
+  int              job_current;
+  int unsigned     packet_left;
+  bit              presenting;
+
+  // Walker, host and drain models
+  mbo_chunk_rsp_t  walk_pipe          [          $];
+  int              walk_due           [          $];
+  mbo_ax_t         aw_queue           [          $];
+  mbo_w_t          w_queue            [          $];
+  int unsigned     aw_bytes_queue     [          $];
+  int              w_beat_index;
+  longint unsigned w_next_addr;
+  int unsigned     w_bytes;
+  int              w_tag;
+  int              b_due              [     WR_IDS]      [$];
+  int              b_tag              [     WR_IDS]      [$];
+  int unsigned     b_bytes            [     WR_IDS]      [$];
+  bit              b_fail             [     WR_IDS]      [$];
+  bit              id_outstanding     [     WR_IDS];
+  int unsigned     drain_queue        [          $];
+  int unsigned     retire_queue       [          $];
+  int              retire_due         [          $];
+  int              drain_due          [          $];
+  int unsigned     closed_jobs        [CLOSED_TAGS];
+  int unsigned     closed_records     [CLOSED_TAGS];
+
+  // Knobs per phase
+  int              max_active;
+  int              max_packet;
+  int              gap_percent;
+  int              walk_ready_percent;
+  int              walk_latency_max;
+  int              aw_ready_percent;
+  int              w_ready_percent;
+  int              b_latency_min;
+  int              b_latency_max;
+  int              b_error_percent;
+  int              excess_percent;
+  int              closed_percent;
+  int              drain_delay_max;
+  int              err_ready_percent;
+
+  // Counters
+  int              cycle;
+  int              errors;
+  int              commands_made;
+  int              commands_done;
+  int              commands_drained;
+  int              closed_in_flight;
+  int              evictions;
+  int              writes_seen;
+  int              full_writes;
+  int              predicted_writes;
+  int              predicted_full;
+  int              offset_seen        [          8];
+  int              mid_beat_endings;
+  int              switches;
+  int              excess_commands;
+  int              failed_writes;
+  int              drain_at_once;
+  int              beats_accepted;
+  int              rate_first_cycle;
+  int              rate_last_cycle;
+  int              rate_beats;
+  bit              rate_phase;
+  bit              drain_taken;
+  int              last_tid;
+
+  function automatic int unsigned pick(input int unsigned limit);
+    return $urandom_range(limit - 1, 0);
+  endfunction
+
+  function automatic bit chance(input int percent);
+    return int'(pick(100)) < percent;
+  endfunction
+
+  // Derive D2H data from the command and stream offset
+  function automatic logic [7:0] stream_byte(input int unsigned tag, input int unsigned s);
+    longint unsigned x;
+    x = {32'(cmd_serial[tag]), 32'(s)} ^ 64'h9e37_79b9_7f4a_7c15;
+    x = x * 64'hbf58_476d_1ce4_e5b9;
+    x = x ^ (x >> 29);
+    return x[7:0];
+  endfunction
+
+  // Map a stream byte to its host address
+  function automatic longint unsigned host_address(input int unsigned tag, input int unsigned s);
+    longint unsigned page;
+    longint unsigned first_bytes;
+    page        = 64'd4096 << cmd_mps[tag];
+    first_bytes = page - (cmd_prp1[tag] % page);
+    if (longint'(s) < first_bytes) return cmd_prp1[tag] + longint'(s);
+    return cmd_prp2[tag] + (longint'(s) - first_bytes);
+  endfunction
+
+  // Map a host address back to a stream byte, or -1
+  function automatic longint stream_offset(input int unsigned tag, input longint unsigned addr);
+    longint unsigned page;
+    longint unsigned first_bytes;
+    page        = 64'd4096 << cmd_mps[tag];
+    first_bytes = page - (cmd_prp1[tag] % page);
+    if (addr >= cmd_prp1[tag] && addr < cmd_prp1[tag] + first_bytes) return addr - cmd_prp1[tag];
+    if (addr >= cmd_prp2[tag] && addr < cmd_prp2[tag] + page)
+      return first_bytes + (addr - cmd_prp2[tag]);
+    return -1;
+  endfunction
+
+  // Bytes to the next 512-byte or page boundary
+  function automatic int unsigned chunk_room(input int unsigned tag, input int unsigned s);
+    longint unsigned addr;
+    addr = host_address(tag, s);
+    return 512 - int'(addr % 512);
+  endfunction
+
+  // Translate a chunk from the PRP rules
+  function automatic mbo_chunk_rsp_t walk_chunk(input int unsigned tag,
+                                                input int unsigned max_bytes);
+    mbo_chunk_rsp_t rsp;
+    int unsigned length;
+    rsp     = '0;
+    rsp.tag = TAG_W'(tag);
+    if (tag >= TAGS || !walk_open[tag] || walk_cursor[tag] == cmd_length[tag]) begin
+      rsp.status = CHUNK_CLOSED;
+      if (tag < TAGS) rsp.fn = FN_W'(cmd_fn[tag]);
+      return rsp;
+    end
+    length = cmd_length[tag] - walk_cursor[tag];
+    if (max_bytes < length) length = max_bytes;
+    if (chunk_room(tag, walk_cursor[tag]) < length) length = chunk_room(tag, walk_cursor[tag]);
+    rsp.fn     = FN_W'(cmd_fn[tag]);
+    rsp.addr   = host_address(tag, walk_cursor[tag]);
+    rsp.length = CHUNK_W'(length);
+    walk_cursor[tag] += length;
+    rsp.last   = walk_cursor[tag] == cmd_length[tag];
+    rsp.status = CHUNK_OK;
+    return rsp;
+  endfunction
+
+  // Count the writes of a command split at every 512-byte boundary
+  task automatic predict_writes(input int unsigned tag);
+    int unsigned s;
+    int unsigned length;
+    s = 0;
+    while (s < cmd_length[tag]) begin
+      length = cmd_length[tag] - s;
+      if (chunk_room(tag, s) < length) length = chunk_room(tag, s);
+      predicted_writes++;
+      if (length == 512) predicted_full++;
+      s += length;
+    end
+  endtask
+
+  // Claim the host blocks of a command, or report a clash
+  function automatic bit claim_blocks(input int unsigned tag);
+    longint unsigned first;
+    longint unsigned last;
+    first = host_address(tag, 0) >> 9;
+    last  = host_address(tag, cmd_length[tag] - 1) >> 9;
+    for (int unsigned s = 0; s < cmd_length[tag]; s += 512) begin
+      if (block_owner.exists(host_address(tag, s) >> 9)) return 1'b0;
+    end
+    if (block_owner.exists(first) || block_owner.exists(last)) return 1'b0;
+    for (int unsigned s = 0; s < cmd_length[tag]; s += 512) begin
+      block_owner[host_address(tag, s)>>9] = int'(tag);
+    end
+    block_owner[first] = int'(tag);
+    block_owner[last]  = int'(tag);
+    return 1'b1;
+  endfunction
+
+  // Create one command and its D2H job
+  task automatic new_command(input bit rate);
+    int unsigned tag;
+    int unsigned roll;
+    int unsigned mps;
+    longint unsigned page;
+    longint unsigned offset;
+    int unsigned limit;
+    do begin
+      tag = (pick(4) == 0) ? ADMIN_TAG_BASE + pick(admin_tags_of(NUM_FUNCS)) :
+          pick(CLOSED_TAG_BASE);
+    end while (tag_in_use[tag]);
+    forever begin
+      roll = pick(100);
+      mps = rate ? 4 : (roll < 70) ? 0 : (roll < 85) ? 4 : 1 + pick(3);
+      page = 64'd4096 << mps;
+      offset = 4 * longint'(pick(int'(page / 4)));
+      roll = pick(100);
+      if (roll < 30) offset = 4 * longint'(pick(8));
+      else if (roll < 40) offset = page - 4 * (longint'(pick(16)) + 1);
+      else if (roll < 55) offset = 512 * longint'(pick(int'(page / 512))) + 4 * longint'(pick(8));
+      if (rate) offset = 4 * longint'(pick(8));
+      limit         = int'(2 * page - offset);
+      cmd_mps[tag]  = mps;
+      cmd_prp1[tag] = ({$urandom(), $urandom()} & ~(page - 1) & 64'h0000_ffff_ffff_ffff) | offset;
+      cmd_prp2[tag] = {$urandom(), $urandom()} & ~(page - 1) & 64'h0000_ffff_ffff_ffff;
+      roll          = pick(100);
+      if (rate) cmd_length[tag] = 65536 - 4 * pick(8);
+      else if (roll < 20) cmd_length[tag] = 4 * (1 + pick(40));
+      else if (roll < 50) cmd_length[tag] = 4 * (1 + pick(1200));
+      else if (roll < 60) cmd_length[tag] = limit;
+      else if (roll < 80) cmd_length[tag] = 512 * (1 + pick(16)) - 4 * pick(8);
+      else cmd_length[tag] = 4 * (1 + pick(limit / 4));
+      if (cmd_length[tag] > limit) cmd_length[tag] = limit;
+      if (cmd_length[tag] == 0) cmd_length[tag] = 4;
+      if (claim_blocks(tag)) break;
+    end
+    commands_made++;
+    tag_in_use[tag]         = 1'b1;
+    walk_open[tag]          = 1'b1;
+    walk_cursor[tag]        = 0;
+    cmd_serial[tag]         = commands_made;
+    cmd_fn[tag]             = pick(32);
+    cmd_excess[tag]         = !rate && chance(excess_percent);
+    cmd_beats[tag]          = (cmd_length[tag] + 31) / 32 + (cmd_excess[tag] ? 1 + pick(40) : 0);
+    cmd_sent_beats[tag]     = 0;
+    cmd_acked[tag]          = 0;
+    cmd_written[tag]        = 0;
+    cmd_failed[tag]         = 0;
+    cmd_derrs[tag]          = 0;
+    cmd_records[tag]        = 0;
+    cmd_excess_records[tag] = 0;
+    drain_expected[tag]     = 1'b0;
+    byte_written[tag].delete();
+    if (cmd_excess[tag]) excess_commands++;
+    offset_seen[int'(cmd_prp1[tag]%32)/4]++;
+    if (cmd_length[tag] % 32 != 0) mid_beat_endings++;
+    if (!rate) predict_writes(tag);
+    jobs.push_back(tag);
+  endtask
+
+  // Start a D2H job on a tag that has no transfer
+  task automatic new_closed_job();
+    int unsigned index;
+    int unsigned tag;
+    index = pick(CLOSED_TAGS);
+    tag   = CLOSED_TAG_BASE + index;
+    foreach (jobs[i]) if (jobs[i] == tag) return;
+    if (job_current == int'(tag)) return;
+    cmd_serial[tag] = 0;
+    cmd_length[tag] = 0;
+    cmd_beats[tag]  = 16 + pick(9);
+    closed_in_flight++;
+    cmd_sent_beats[tag] = 0;
+    closed_jobs[index]++;
+    jobs.push_back(tag);
+  endtask
+
+  // Release a drained command
+  task automatic retire_tag(input int unsigned tag);
+    longint unsigned first;
+    if (cmd_failed[tag] != cmd_derrs[tag] || cmd_failed[tag] != cmd_records[tag]) begin
+      $display("ERROR tag %0d had %0d failed writes, %0d derrs and %0d records", tag,
+               cmd_failed[tag], cmd_derrs[tag], cmd_records[tag]);
+      errors++;
+    end
+    if ((cmd_beats[tag] > (cmd_length[tag] + 31) / 32) != (cmd_excess_records[tag] != 0)) begin
+      $display("ERROR tag %0d sent %0d beats for %0d bytes and got %0d excess records", tag,
+               cmd_beats[tag], cmd_length[tag], cmd_excess_records[tag]);
+      errors++;
+    end
+    for (int unsigned s = 0; s < cmd_length[tag]; s += 512) begin
+      block_owner.delete(host_address(tag, s) >> 9);
+    end
+    block_owner.delete(host_address(tag, 0) >> 9);
+    block_owner.delete(host_address(tag, cmd_length[tag] - 1) >> 9);
+    tag_in_use[tag] = 1'b0;
+    walk_open[tag]  = 1'b0;
+    commands_done++;
+  endtask
+
+  // Check one W beat against the head AW
+  task automatic check_w_beat(input mbo_w_t w);
+    mbo_ax_t aw;
+    longint unsigned line;
+    aw   = aw_queue[0];
+    line = (aw.addr & ~64'd31) + 32 * longint'(w_beat_index);
+    if (w_beat_index == 0) begin
+      w_next_addr = aw.addr;
+      w_bytes     = 0;
+      w_tag       = block_owner.exists(aw.addr >> 9) ? block_owner[aw.addr>>9] : -1;
+      if (w_tag < 0) begin
+        $display("ERROR write at %h belongs to no command", aw.addr);
+        errors++;
+      end else if (int'(aw.fn) != int'(cmd_fn[w_tag])) begin
+        $display("ERROR write for tag %0d carries fn %0d", w_tag, aw.fn);
+        errors++;
+      end
+    end
+    for (int k = 0; k < HBEAT_BYTES; k++) begin
+      if (w.strb[k]) begin
+        longint unsigned addr;
+        longint s;
+        addr = line + longint'(k);
+        if (addr != w_next_addr) begin
+          $display("ERROR write at %h: byte %h strobed, expected %h next", aw.addr, addr,
+                   w_next_addr);
+          errors++;
+          w_next_addr = addr;
+        end
+        w_next_addr++;
+        w_bytes++;
+        if (w_tag >= 0) begin
+          s = stream_offset(w_tag, addr);
+          if (s < 0 || s >= longint'(cmd_length[w_tag])) begin
+            $display("ERROR tag %0d write byte %h outside the command", w_tag, addr);
+            errors++;
+          end else if (byte_written[w_tag].exists(int'(s))) begin
+            $display("ERROR tag %0d stream byte %0d written twice", w_tag, s);
+            errors++;
+          end else begin
+            byte_written[w_tag][int'(s)] = 1'b1;
+            cmd_written[w_tag]++;
+            if (w.data[8*k+:8] != stream_byte(w_tag, int'(s))) begin
+              $display("ERROR tag %0d stream byte %0d at %h: got %h want %h", w_tag, s, addr,
+                       w.data[8*k+:8], stream_byte(w_tag, int'(s)));
+              errors++;
+            end
+          end
+        end
+      end
+    end
+    if (w.last != (w_beat_index == int'(aw.len))) begin
+      $display("ERROR WLAST %0d on beat %0d of a %0d-beat write", w.last, w_beat_index, aw.len + 1);
+      errors++;
+    end
+    if (w_beat_index == int'(aw.len)) begin
+      int id;
+      int latency;
+      id = int'(aw.id) - ID_WR_BASE;
+      writes_seen++;
+      if (aw.addr % 512 == 0 && aw.len == 15 && w_bytes == 512) full_writes++;
+      latency = b_latency_min + int'(pick(b_latency_max - b_latency_min + 1));
+      b_due[id].push_back(cycle + latency);
+      b_tag[id].push_back(w_tag);
+      b_bytes[id].push_back(w_bytes);
+      b_fail[id].push_back(chance(b_error_percent));
+      void'(aw_queue.pop_front());
+      w_beat_index = 0;
+    end else begin
+      w_beat_index++;
+    end
+  endtask
+
+  // Run the bench until every command has drained
+  task automatic run_until_idle();
+    int start;
+    start = cycle;
+    while (commands_done < commands_made || jobs.size() != 0 || job_current >= 0) begin
+      step();
+      if (cycle - start > TIMEOUT) begin
+        $display("ERROR timeout with %0d of %0d commands done, %0d jobs waiting", commands_done,
+                 commands_made, jobs.size());
+        errors++;
+        $fatal(1, "FAIL tb_mbo_wr_mover: timeout");
+      end
+    end
+    repeat (600) step();
+  endtask
+
+  // Keep the source busy with up to max_active commands
+  task automatic feed(input int unsigned commands, input bit rate);
+    int start;
+    start = commands_made;
+    while (commands_made - start < commands) begin
+      if (commands_made - commands_drained < max_active) begin
+        new_command(rate);
+        if (!rate && closed_in_flight == 0 && chance(closed_percent)) new_closed_job();
+      end
+      step();
+    end
+  endtask
+
+  // Advance every model by one cycle
+  task automatic step();
+    bit d2h_take;
+    bit walk_take;
+    bit aw_take;
+    bit w_take;
+    bit drain_take;
+    bit err_take;
+    bit derr_take;
+
+    @(negedge clk);
+    cycle++;
+
+    if (drain_taken) cpl_wr_drain_valid = 1'b0;
+    if (u_dut.evict) evictions++;
+
+    // Retire drained tags once their late records have had time to arrive
+    if (retire_queue.size() != 0 && retire_due[0] <= cycle) begin
+      retire_tag(retire_queue.pop_front());
+      void'(retire_due.pop_front());
+    end
+
+    // Check the drain answer of the last edge
+    if (wr_cpl_drain_done_valid) begin
+      int unsigned tag;
+      tag = int'(wr_cpl_drain_done.tag);
+      if (tag >= TAGS || !drain_expected[tag]) begin
+        $display("ERROR drain done for tag %0d without a drain", tag);
+        errors++;
+      end else begin
+        if (cmd_acked[tag] != cmd_length[tag] || cmd_written[tag] != cmd_length[tag]) begin
+          $display("ERROR drain done for tag %0d with %0d of %0d bytes written, %0d acknowledged",
+                   tag, cmd_written[tag], cmd_length[tag], cmd_acked[tag]);
+          errors++;
+        end
+        drain_expected[tag] = 1'b0;
+        commands_drained++;
+        retire_queue.push_back(tag);
+        retire_due.push_back(cycle + 300);
+      end
+    end
+
+    // Drive the D2H source
+    if (!presenting) begin
+      if (job_current < 0 && jobs.size() != 0) begin
+        int unsigned index;
+        index = pick(jobs.size());
+        job_current = int'(jobs[index]);
+        jobs.delete(index);
+        packet_left = 1 + pick(max_packet);
+        if (packet_left > cmd_beats[job_current] - cmd_sent_beats[job_current]) begin
+          packet_left = cmd_beats[job_current] - cmd_sent_beats[job_current];
+        end
+        if (last_tid >= 0 && last_tid != job_current) switches++;
+        last_tid = job_current;
+      end
+      if (job_current >= 0 && !chance(gap_percent)) begin
+        presenting = 1'b1;
+        d2h_tid    = TAG_W'(job_current);
+        d2h_tlast  = packet_left == 1;
+        for (int k = 0; k < HBEAT_BYTES; k++) begin
+          int unsigned s;
+          s = 32 * cmd_sent_beats[job_current] + k;
+          d2h_tdata[8*k+:8] = (s < cmd_length[job_current]) ? stream_byte(job_current, s) :
+              8'($urandom);
+        end
+      end
+    end
+    d2h_tvalid = presenting;
+
+    // Drive the walker
+    walk_wr_req_ready = chance(walk_ready_percent);
+    walk_wr_rsp_valid = 1'b0;
+    if (walk_pipe.size() != 0 && walk_due[0] <= cycle) begin
+      walk_wr_rsp_valid = 1'b1;
+      walk_wr_rsp       = walk_pipe.pop_front();
+      void'(walk_due.pop_front());
+    end
+
+    // Drive the host port
+    hport_wr_aw_ready = chance(aw_ready_percent);
+    hport_wr_w_ready  = chance(w_ready_percent);
+    hport_wr_b_valid  = 1'b0;
+    begin
+      int ready_ids[$];
+      for (int id = 0; id < WR_IDS; id++) begin
+        if (b_due[id].size() != 0 && b_due[id][0] <= cycle) ready_ids.push_back(id);
+      end
+      if (ready_ids.size() != 0) begin
+        int id;
+        int tag;
+        id = ready_ids[pick(ready_ids.size())];
+        tag = b_tag[id].pop_front();
+        hport_wr_b_valid = 1'b1;
+        hport_wr_b.id    = HID_W'(ID_WR_BASE + id);
+        hport_wr_b.resp  = RESP_OKAY;
+        if (b_fail[id].pop_front()) begin
+          hport_wr_b.resp = RESP_SLVERR;
+          failed_writes++;
+          if (tag >= 0) cmd_failed[tag]++;
+        end
+        if (tag >= 0) cmd_acked[tag] += b_bytes[id].pop_front();
+        else void'(b_bytes[id].pop_front());
+        void'(b_due[id].pop_front());
+      end
+    end
+
+    // Drive the drains and sinks
+    if (!cpl_wr_drain_valid && drain_queue.size() != 0 && drain_due[0] <= cycle) begin
+      cpl_wr_drain_valid = 1'b1;
+      cpl_wr_drain.tag   = TAG_W'(drain_queue[0]);
+    end
+    cpl_wr_derr_ready = chance(err_ready_percent);
+    err_wr_ready      = chance(err_ready_percent);
+
+    // Apply the handshakes of the coming edge
+    #1;
+    d2h_take    = d2h_tvalid && d2h_tready;
+    walk_take   = wr_walk_req_valid && walk_wr_req_ready;
+    aw_take     = wr_hport_aw_valid && hport_wr_aw_ready;
+    w_take      = wr_hport_w_valid && hport_wr_w_ready;
+    drain_take  = cpl_wr_drain_valid && wr_cpl_drain_ready;
+    drain_taken = drain_take;
+    err_take    = wr_err_valid && err_wr_ready;
+    derr_take   = wr_cpl_derr_valid && cpl_wr_derr_ready;
+
+    if (d2h_take) begin
+      int unsigned tag;
+      tag = job_current;
+      presenting = 1'b0;
+      beats_accepted++;
+      cmd_sent_beats[tag]++;
+      packet_left--;
+      if (rate_phase) begin
+        if (rate_beats == 0) rate_first_cycle = cycle;
+        rate_last_cycle = cycle;
+        rate_beats++;
+      end
+      if (cmd_sent_beats[tag] == cmd_beats[tag]) begin
+        job_current = -1;
+        if (tag < CLOSED_TAG_BASE || tag >= CLOSED_TAG_BASE + CLOSED_TAGS) begin
+          drain_queue.push_back(tag);
+          drain_due.push_back(cycle + (chance(50) ? 0 : int'(pick(drain_delay_max + 1))));
+        end else begin
+          closed_in_flight--;
+        end
+      end else if (packet_left == 0) begin
+        jobs.push_back(tag);
+        job_current = -1;
+      end
+    end
+
+    if (walk_take) begin
+      int due;
+      due = cycle + 1 + int'(pick(walk_latency_max));
+      if (wr_walk_req.max_bytes == 0 || wr_walk_req.max_bytes > CHUNK_W'(CHUNK_BYTES)) begin
+        $display("ERROR chunk request for %0d bytes", wr_walk_req.max_bytes);
+        errors++;
+      end
+      walk_pipe.push_back(walk_chunk(int'(wr_walk_req.tag), int'(wr_walk_req.max_bytes)));
+      walk_due.push_back(due);
+    end
+
+    if (aw_take) begin
+      int id;
+      id = int'(wr_hport_aw.id) - ID_WR_BASE;
+      if (id < 0 || id >= WR_IDS) begin
+        $display("ERROR write ID %0d", wr_hport_aw.id);
+        errors++;
+      end else begin
+        aw_queue.push_back(wr_hport_aw);
+      end
+    end
+
+    // Match W beats with their AW, which may come later
+    if (w_take) w_queue.push_back(wr_hport_w);
+    while (w_queue.size() != 0 && aw_queue.size() != 0) begin
+      check_w_beat(w_queue.pop_front());
+    end
+
+    if (drain_take) begin
+      int unsigned tag;
+      tag = drain_queue.pop_front();
+      void'(drain_due.pop_front());
+      if (cmd_sent_beats[tag] == cmd_beats[tag] && walk_cursor[tag] != cmd_length[tag]) begin
+        drain_at_once++;
+      end
+      drain_expected[tag] = 1'b1;
+    end
+
+    if (err_take) begin
+      int tag;
+      tag = int'(wr_err_record.tag);
+      case (wr_err_record.code)
+        ERR_DATA_WRITE: begin
+          if (!wr_err_record.tag_valid || tag >= TAGS || !tag_in_use[tag] ||
+              int'(wr_err_record.fn) != int'(cmd_fn[tag])) begin
+            $display("ERROR bad write error record for tag %0d", tag);
+            errors++;
+          end else begin
+            cmd_records[tag]++;
+          end
+        end
+        ERR_D2H_EXCESS: begin
+          if (!wr_err_record.tag_valid || tag >= TAGS || !tag_in_use[tag] ||
+              cmd_beats[tag] <= (cmd_length[tag] + 31) / 32) begin
+            $display("ERROR excess record for tag %0d without excess data", tag);
+            errors++;
+          end else begin
+            cmd_excess_records[tag]++;
+          end
+        end
+        ERR_D2H_CLOSED: begin
+          int index;
+          index = int'(wr_err_record.info) - CLOSED_TAG_BASE;
+          if (wr_err_record.tag_valid || index < 0 || index >= CLOSED_TAGS) begin
+            $display("ERROR closed record for tag %0d", wr_err_record.info);
+            errors++;
+          end else begin
+            closed_records[index]++;
+          end
+        end
+        default: begin
+          $display("ERROR unexpected record code %h", wr_err_record.code);
+          errors++;
+        end
+      endcase
+    end
+
+    if (derr_take) begin
+      int tag;
+      tag = int'(wr_cpl_derr.tag);
+      if (tag >= TAGS || !tag_in_use[tag] || wr_cpl_derr.kind != DERR_TRANSFER) begin
+        $display("ERROR derr for tag %0d kind %0d", tag, wr_cpl_derr.kind);
+        errors++;
+      end else begin
+        cmd_derrs[tag]++;
+      end
+    end
+  endtask
+
+  initial begin
+    int  seed;
+    int  full_before;
+    int  writes_before;
+    real full_fraction;
+    real predicted_fraction;
+    real busy;
+
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_mbo_wr_mover: seed %0d, %0d contexts", seed, CONTEXTS);
+
+    rst_n              = 1'b0;
+    d2h_tvalid         = 1'b0;
+    d2h_tdata          = '0;
+    d2h_tlast          = 1'b0;
+    d2h_tid            = '0;
+    walk_wr_req_ready  = 1'b0;
+    walk_wr_rsp_valid  = 1'b0;
+    walk_wr_rsp        = '0;
+    hport_wr_aw_ready  = 1'b0;
+    hport_wr_w_ready   = 1'b0;
+    hport_wr_b_valid   = 1'b0;
+    hport_wr_b         = '0;
+    cpl_wr_drain_valid = 1'b0;
+    cpl_wr_drain       = '0;
+    cpl_wr_derr_ready  = 1'b0;
+    err_wr_ready       = 1'b0;
+    job_current        = -1;
+    last_tid           = -1;
+    repeat (5) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    // Interleave up to as many tags as there are contexts
+    $display("tb_mbo_wr_mover: random phase, %0d commands, up to %0d tags at once",
+             RANDOM_COMMANDS, CONTEXTS);
+    max_active         = CONTEXTS - 2;
+    max_packet         = 12;
+    gap_percent        = 10;
+    walk_ready_percent = 70;
+    walk_latency_max   = 6;
+    aw_ready_percent   = 60;
+    w_ready_percent    = 70;
+    b_latency_min      = 5;
+    b_latency_max      = 400;
+    b_error_percent    = 2;
+    excess_percent     = 6;
+    closed_percent     = 4;
+    drain_delay_max    = 6;
+    err_ready_percent  = 60;
+    feed(RANDOM_COMMANDS, 1'b0);
+    run_until_idle();
+    full_fraction      = real'(full_writes) / real'(writes_seen);
+    predicted_fraction = real'(predicted_full) / real'(predicted_writes);
+    $display(
+        "tb_mbo_wr_mover: %0d commands, %0d writes, %0d full (%0.2f%%), model %0d writes, %0d full (%0.2f%%)",
+        commands_done, writes_seen, full_writes, 100.0 * full_fraction, predicted_writes,
+        predicted_full, 100.0 * predicted_fraction);
+    if (full_writes < predicted_full || writes_seen != predicted_writes) begin
+      $display("ERROR full-size writes below the model");
+      errors++;
+    end
+    $display("tb_mbo_wr_mover: %0d evictions in the random phase", evictions);
+    $display(
+        "tb_mbo_wr_mover: %0d tag switches, %0d excess commands, %0d failed writes, %0d drains at the last beat, %0d errors",
+        switches, excess_commands, failed_writes, drain_at_once, errors);
+
+    // Interleave more tags than contexts
+    $display("tb_mbo_wr_mover: eviction phase, %0d commands, up to %0d tags at once",
+             EVICT_COMMANDS, CONTEXTS + 6);
+    full_before   = full_writes;
+    writes_before = writes_seen;
+    max_active    = CONTEXTS + 6;
+    max_packet    = 6;
+    feed(EVICT_COMMANDS, 1'b0);
+    run_until_idle();
+    $display("tb_mbo_wr_mover: %0d writes, %0d full (%0.2f%%), %0d evictions, %0d errors",
+             writes_seen - writes_before, full_writes - full_before,
+             100.0 * real'(full_writes - full_before) / real'(writes_seen - writes_before),
+             evictions, errors);
+
+    // Measure the stream rate with slow write responses
+    $display("tb_mbo_wr_mover: rate phase, %0d commands of 64 KiB on 8 tags, B latency %0d",
+             RATE_COMMANDS, RATE_LATENCY);
+    full_before        = full_writes;
+    writes_before      = writes_seen;
+    max_active         = 8;
+    max_packet         = 16;
+    gap_percent        = 0;
+    walk_ready_percent = 100;
+    walk_latency_max   = 3;
+    aw_ready_percent   = 100;
+    w_ready_percent    = 100;
+    b_latency_min      = RATE_LATENCY;
+    b_latency_max      = RATE_LATENCY;
+    b_error_percent    = 0;
+    drain_delay_max    = 2;
+    err_ready_percent  = 100;
+    rate_phase         = 1'b1;
+    feed(RATE_COMMANDS, 1'b1);
+    run_until_idle();
+    rate_phase = 1'b0;
+    busy = real'(rate_beats) / real'(rate_last_cycle - rate_first_cycle + 1);
+    $display("tb_mbo_wr_mover: D2H busy %0.2f%% (%0d beats in %0d cycles), %0d writes, %0d full",
+             100.0 * busy, rate_beats, rate_last_cycle - rate_first_cycle + 1,
+             writes_seen - writes_before, full_writes - full_before);
+
+    // Require coverage and rate
+    $display(
+        "tb_mbo_wr_mover: PRP1 dword offsets %0d %0d %0d %0d %0d %0d %0d %0d, %0d mid-beat ends",
+        offset_seen[0], offset_seen[1], offset_seen[2], offset_seen[3], offset_seen[4],
+        offset_seen[5], offset_seen[6], offset_seen[7], mid_beat_endings);
+    for (int i = 0; i < 8; i++) begin
+      if (offset_seen[i] < 20) begin
+        $display("ERROR dword offset %0d seen %0d times", i, offset_seen[i]);
+        errors++;
+      end
+    end
+    for (int i = 0; i < CLOSED_TAGS; i++) begin
+      if (closed_jobs[i] != 0 && closed_records[i] == 0) begin
+        $display("ERROR D2H data on closed tag %0d gave no record", CLOSED_TAG_BASE + i);
+        errors++;
+      end
+    end
+    if (mid_beat_endings < 100 || switches < 5000 || excess_commands < 20 || failed_writes < 20 ||
+        drain_at_once < 50) begin
+      $display("ERROR coverage target missed");
+      errors++;
+    end
+    if (busy < 0.95) begin
+      $display("ERROR D2H busy below 95%%");
+      errors++;
+    end
+
+    if (errors != 0) begin
+      $fatal(1, "FAIL tb_mbo_wr_mover: %0d errors", errors);
+    end
+    $display("PASS tb_mbo_wr_mover");
+    $finish;
+  end
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

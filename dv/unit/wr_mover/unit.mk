@@ -1,0 +1,26 @@
+# Host write mover unit test
+
+WR_MOVER_UNIT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+WR_MOVER_ROOT := $(abspath $(WR_MOVER_UNIT_DIR)/../../..)
+
+UNIT_TESTS += tb_mbo_wr_mover
+
+tb_mbo_wr_mover_TOP := tb_mbo_wr_mover
+tb_mbo_wr_mover_SRCS := \
+	$(WR_MOVER_ROOT)/rtl/common/mbo_pkg.sv \
+	$(sort $(wildcard $(WR_MOVER_ROOT)/rtl/common/asap7/*.sv)) \
+	$(WR_MOVER_ROOT)/rtl/common/mbo_ram_1r1w_macro.sv \
+	$(WR_MOVER_ROOT)/rtl/common/mbo_ram_1r1w.sv \
+	$(WR_MOVER_ROOT)/rtl/common/mbo_fifo.sv \
+	$(WR_MOVER_ROOT)/rtl/common/mbo_skid.sv \
+	$(WR_MOVER_ROOT)/rtl/common/mbo_rr_arb.sv \
+	$(WR_MOVER_ROOT)/rtl/wr_mover/mbo_wr_align.sv \
+	$(WR_MOVER_ROOT)/rtl/wr_mover/mbo_wr_mover.sv \
+	$(WR_MOVER_ROOT)/dv/sva/mbo_vr_sva.sv \
+	$(WR_MOVER_ROOT)/dv/sva/mbo_fifo_sva.sv \
+	$(WR_MOVER_ROOT)/dv/sva/mbo_skid_sva.sv \
+	$(WR_MOVER_ROOT)/dv/sva/mbo_err_merge_sva.sv \
+	$(WR_MOVER_ROOT)/dv/sva/mbo_common_bind.sv \
+	$(WR_MOVER_ROOT)/dv/sva/mbo_wr_mover_sva.sv \
+	$(WR_MOVER_ROOT)/dv/sva/mbo_wr_mover_bind.sv \
+	$(WR_MOVER_UNIT_DIR)/tb_mbo_wr_mover.sv
