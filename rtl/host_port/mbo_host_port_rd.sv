@@ -36,73 +36,62 @@ module mbo_host_port_rd
 
   localparam int BLOCKED_COUNT_W = $clog2(BLOCKED_DEPTH + 1);
 
-  logic                  [            CLIENTS-1:0] ar_enabled;
-  logic                  [            CLIENTS-1:0] ar_request;
-  logic                  [            CLIENTS-1:0] ar_grant;
-  logic                  [           CLIENT_W-1:0] ar_grant_index;
-  logic                                            ar_take;
-  logic                                            ar_send;
-  logic                                            ar_block;
-  mbo_ax_t                                         ar_pick;
-  logic                                            ar_slice_ready;
-  mbo_ax_t                                         ar_slice_out;
-  logic                  [            NUM_IDS-1:0] id_full;
-  logic                  [            NUM_IDS-1:0] id_empty;
-  logic                  [    BLOCKED_COUNT_W-1:0] id_blocked           [NUM_IDS];
-  logic                                            blocked_in_ready;
-  logic                                            blocked_out_valid;
-  mbo_hport_blocked_rd_t                           blocked_in;
-  mbo_hport_blocked_rd_t                           blocked_head;
-  logic                                            err_in_ready;
-  logic                  [            CLIENTS-1:0] real_hit;
-  logic                  [           CLIENT_W-1:0] head_client;
-  logic                                            internal_go;
-  logic                                            internal_last;
-  logic                  [             HLEN_W-1:0] internal_beat;
-  logic                  [            CLIENTS-1:0] r_valid_s1;
-  logic                  [            CLIENTS-1:0] r_internal_s1;
-  logic                  [              HID_W-1:0] r_id_s1              [CLIENTS];
-  logic                  [                    1:0] r_resp_s1            [CLIENTS];
-  logic                  [            CLIENTS-1:0] r_last_s1;
-  logic                  [            HDATA_W-1:0] r_data_s1;
-  logic                                            real_last_s1;
-  logic                  [              HID_W-1:0] real_id_s1;
-  logic                                            internal_last_s1;
-  logic                  [               FN_W-1:0] internal_fn_s1;
-  logic                  [               FN_W-1:0] real_fn_s1;
-  logic                                            rready;
-  logic                  [$clog2(ERR_DEPTH+1)-1:0] unused_err_count;
-  logic                  [    BLOCKED_COUNT_W-1:0] unused_blocked_count;
+  logic                  [       CLIENT_W-1:0] unused_grant_index;
+  logic                                        ar_take;
+  logic                                        ar_send;
+  logic                                        ar_block;
+  mbo_ax_t                                     ar_pick;
+  logic                                        ar_slice_ready;
+  mbo_ax_t                                     ar_slice_out;
+  logic                  [        NUM_IDS-1:0] id_full;
+  logic                  [        NUM_IDS-1:0] id_empty;
+  logic                                        blocked_in_ready;
+  logic                                        blocked_out_valid;
+  mbo_hport_blocked_rd_t                       blocked_in;
+  mbo_hport_blocked_rd_t                       blocked_head;
+  logic                  [        CLIENTS-1:0] real_hit;
+  logic                  [       CLIENT_W-1:0] head_client;
+  logic                                        internal_go;
+  logic                                        internal_last;
+  logic                  [         HLEN_W-1:0] internal_beat;
+  logic                  [        CLIENTS-1:0] r_valid_s1;
+  logic                  [        CLIENTS-1:0] r_internal_s1;
+  logic                  [          HID_W-1:0] r_id_s1              [CLIENTS];
+  logic                  [                1:0] r_resp_s1            [CLIENTS];
+  logic                  [        CLIENTS-1:0] r_last_s1;
+  logic                  [        HDATA_W-1:0] r_data_s1;
+  logic                                        real_last_s1;
+  logic                  [          HID_W-1:0] real_id_s1;
+  logic                                        internal_last_s1;
+  logic                  [           FN_W-1:0] internal_fn_s1;
+  logic                  [           FN_W-1:0] real_fn_s1;
+  logic                                        rready;
+  logic                  [BLOCKED_COUNT_W-1:0] unused_blocked_count;
 
-  // Qualify each client by its function and ID state
-  always_comb begin
-    for (int c = 0; c < CLIENTS; c++) begin
-      ar_enabled[c] = cfg_bus_master_en[(NUM_FUNCS>1)?client_ar[c].fn : '0];
-      if (ar_enabled[c]) begin
-        ar_request[c] = client_ar_valid[c] && ar_slice_ready && !id_full[client_ar[c].id]
-            && (id_blocked[client_ar[c].id] == '0);
-      end else begin
-        ar_request[c] = client_ar_valid[c] && blocked_in_ready && err_in_ready;
-      end
-    end
-  end
-
-  mbo_rr_arb #(
-      .N(CLIENTS)
-  ) u_ar_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (ar_request),
-      .advance    (1'b1),
-      .grant      (ar_grant),
-      .grant_index(ar_grant_index),
-      .grant_valid(ar_take)
+  // Grant client addresses and answer blocked ones
+  mbo_host_port_grant #(
+      .NUM_FUNCS(NUM_FUNCS)
+  ) u_grant (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .client_valid     (client_ar_valid),
+      .client_ready     (client_ar_ready),
+      .client_ax        (client_ar),
+      .cfg_bus_master_en(cfg_bus_master_en),
+      .send_ready       (ar_slice_ready),
+      .block_ready      (blocked_in_ready),
+      .id_full          (id_full),
+      .unblock_valid    (internal_last),
+      .unblock_id       (blocked_head.id),
+      .take             (ar_take),
+      .send             (ar_send),
+      .block            (ar_block),
+      .grant_index      (unused_grant_index),
+      .pick             (ar_pick),
+      .err_valid        (rd_err_valid),
+      .err_ready        (rd_err_ready),
+      .err_record       (rd_err_record)
   );
-
-  assign client_ar_ready = ar_grant;
-  assign ar_pick         = client_ar[ar_grant_index];
-  assign ar_send         = ar_take && ar_enabled[ar_grant_index];
-  assign ar_block        = ar_take && !ar_enabled[ar_grant_index];
 
   // Register the AXI read address
   mbo_skid #(
@@ -141,7 +130,7 @@ module mbo_host_port_rd
       .id_empty  (id_empty)
   );
 
-  // Queue blocked reads and their records
+  // Queue blocked reads
   assign blocked_in = '{id: ar_pick.id, len: ar_pick.len, fn: ar_pick.fn};
 
   mbo_fifo #(
@@ -158,40 +147,6 @@ module mbo_host_port_rd
       .out_data (blocked_head),
       .count    (unused_blocked_count)
   );
-
-  mbo_fifo #(
-      .WIDTH(ERR_REC_W),
-      .DEPTH(ERR_DEPTH)
-  ) u_err (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (ar_block),
-      .in_ready (err_in_ready),
-      .in_data  (bme_record(ar_pick.fn, ar_pick.addr[31:0])),
-      .out_valid(rd_err_valid),
-      .out_ready(rd_err_ready),
-      .out_data (rd_err_record),
-      .count    (unused_err_count)
-  );
-
-  // Count blocked reads per ID
-  // A real read is held back while its ID has a blocked one pending, and the internal reply
-  // starts only once the ID has no real read left, so replies stay in order per ID.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int id = 0; id < NUM_IDS; id++) begin
-        id_blocked[id] <= '0;
-      end
-    end else begin
-      for (int id = 0; id < NUM_IDS; id++) begin
-        if ((ar_block && ar_pick.id == HID_W'(id))
-            != (internal_last && blocked_head.id == HID_W'(id))) begin
-          id_blocked[id] <= (ar_block && ar_pick.id == HID_W'(id)) ? id_blocked[id] + 1'b1
-              : id_blocked[id] - 1'b1;
-        end
-      end
-    end
-  end
 
   // Pick the beat for each client
   always_comb begin

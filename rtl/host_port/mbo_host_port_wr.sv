@@ -42,9 +42,6 @@ module mbo_host_port_wr
 
   localparam int BLOCKED_COUNT_W = $clog2(BLOCKED_DEPTH + 1);
 
-  logic                  [               CLIENTS-1:0] aw_enabled;
-  logic                  [               CLIENTS-1:0] aw_request;
-  logic                  [               CLIENTS-1:0] aw_grant;
   logic                  [              CLIENT_W-1:0] aw_grant_index;
   logic                                               aw_take;
   logic                                               aw_send;
@@ -56,7 +53,6 @@ module mbo_host_port_wr
   logic                  [           AW_CREDIT_W-1:0] aw_credit;
   logic                  [               NUM_IDS-1:0] id_full;
   logic                  [               NUM_IDS-1:0] id_empty;
-  logic                  [       BLOCKED_COUNT_W-1:0] id_blocked           [NUM_IDS];
   mbo_hport_wsteer_t                                  wsteer_in;
   logic                                               wsteer_in_ready;
   logic                                               wsteer_out_valid;
@@ -73,7 +69,6 @@ module mbo_host_port_wr
   logic                                               blocked_out_valid;
   mbo_hport_blocked_wr_t                              blocked_in;
   mbo_hport_blocked_wr_t                              blocked_head;
-  logic                                               err_in_ready;
   logic                  [               CLIENTS-1:0] real_hit;
   logic                  [              CLIENT_W-1:0] head_client;
   logic                                               internal_go;
@@ -86,39 +81,33 @@ module mbo_host_port_wr
   logic                                               internal_done_s1;
   logic                  [                  FN_W-1:0] internal_fn_s1;
   logic                                               bready;
-  logic                  [   $clog2(ERR_DEPTH+1)-1:0] unused_err_count;
   logic                  [       BLOCKED_COUNT_W-1:0] unused_blocked_count;
   logic                  [$clog2(WSTEER_DEPTH+1)-1:0] unused_wsteer_count;
 
-  // Qualify each client by its function and ID state
-  always_comb begin
-    for (int c = 0; c < CLIENTS; c++) begin
-      aw_enabled[c] = cfg_bus_master_en[(NUM_FUNCS>1)?client_aw[c].fn : '0];
-      if (aw_enabled[c]) begin
-        aw_request[c] = client_aw_valid[c] && wsteer_in_ready && aw_slice_ready
-            && !id_full[client_aw[c].id] && (id_blocked[client_aw[c].id] == '0);
-      end else begin
-        aw_request[c] = client_aw_valid[c] && wsteer_in_ready && blocked_in_ready && err_in_ready;
-      end
-    end
-  end
-
-  mbo_rr_arb #(
-      .N(CLIENTS)
-  ) u_aw_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (aw_request),
-      .advance    (1'b1),
-      .grant      (aw_grant),
-      .grant_index(aw_grant_index),
-      .grant_valid(aw_take)
+  // Grant client addresses and answer blocked ones
+  mbo_host_port_grant #(
+      .NUM_FUNCS(NUM_FUNCS)
+  ) u_grant (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .client_valid     (client_aw_valid),
+      .client_ready     (client_aw_ready),
+      .client_ax        (client_aw),
+      .cfg_bus_master_en(cfg_bus_master_en),
+      .send_ready       (wsteer_in_ready && aw_slice_ready),
+      .block_ready      (wsteer_in_ready && blocked_in_ready),
+      .id_full          (id_full),
+      .unblock_valid    (internal_go),
+      .unblock_id       (blocked_head.id),
+      .take             (aw_take),
+      .send             (aw_send),
+      .block            (aw_block),
+      .grant_index      (aw_grant_index),
+      .pick             (aw_pick),
+      .err_valid        (wr_err_valid),
+      .err_ready        (wr_err_ready),
+      .err_record       (wr_err_record)
   );
-
-  assign client_aw_ready = aw_grant;
-  assign aw_pick         = client_aw[aw_grant_index];
-  assign aw_send         = aw_take && aw_enabled[aw_grant_index];
-  assign aw_block        = aw_take && !aw_enabled[aw_grant_index];
 
   // Register the AXI write address
   mbo_skid #(
@@ -226,7 +215,7 @@ module mbo_host_port_wr
   assign m_axi_wstrb = w_slice_out.strb;
   assign m_axi_wlast = w_slice_out.last;
 
-  // Queue blocked writes and their records
+  // Queue blocked writes
   assign blocked_in  = '{id: aw_pick.id, fn: aw_pick.fn};
 
   mbo_fifo #(
@@ -243,40 +232,6 @@ module mbo_host_port_wr
       .out_data (blocked_head),
       .count    (unused_blocked_count)
   );
-
-  mbo_fifo #(
-      .WIDTH(ERR_REC_W),
-      .DEPTH(ERR_DEPTH)
-  ) u_err (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (aw_block),
-      .in_ready (err_in_ready),
-      .in_data  (bme_record(aw_pick.fn, aw_pick.addr[31:0])),
-      .out_valid(wr_err_valid),
-      .out_ready(wr_err_ready),
-      .out_data (wr_err_record),
-      .count    (unused_err_count)
-  );
-
-  // Count blocked writes per ID
-  // A real write is held back while its ID has a blocked one pending, and the internal
-  // response waits until the ID has no real write left, so responses stay in order per ID.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int id = 0; id < NUM_IDS; id++) begin
-        id_blocked[id] <= '0;
-      end
-    end else begin
-      for (int id = 0; id < NUM_IDS; id++) begin
-        if ((aw_block && aw_pick.id == HID_W'(id))
-            != (internal_go && blocked_head.id == HID_W'(id))) begin
-          id_blocked[id] <= (aw_block && aw_pick.id == HID_W'(id)) ? id_blocked[id] + 1'b1
-              : id_blocked[id] - 1'b1;
-        end
-      end
-    end
-  end
 
   // Pick the response for each client
   // A blocked write answers only after its W beats were dropped. Dropped bursts finish in

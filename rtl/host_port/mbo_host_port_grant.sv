@@ -1,0 +1,101 @@
+// Host port address grant
+
+module mbo_host_port_grant
+  import mbo_pkg::*;
+  import mbo_host_port_pkg::*;
+#(
+    parameter int NUM_FUNCS = PF_FUNCS
+) (
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic         [  CLIENTS-1:0] client_valid,
+    output logic         [  CLIENTS-1:0] client_ready,
+    input  mbo_ax_t      [  CLIENTS-1:0] client_ax,
+    input  logic         [MAX_FUNCS-1:0] cfg_bus_master_en,
+    input  logic                         send_ready,
+    input  logic                         block_ready,
+    input  logic         [  NUM_IDS-1:0] id_full,
+    input  logic                         unblock_valid,
+    input  logic         [    HID_W-1:0] unblock_id,
+    output logic                         take,
+    output logic                         send,
+    output logic                         block,
+    output logic         [ CLIENT_W-1:0] grant_index,
+    output mbo_ax_t                      pick,
+    output logic                         err_valid,
+    input  logic                         err_ready,
+    output mbo_err_rec_t                 err_record
+);
+
+  localparam int BLOCKED_COUNT_W = $clog2(BLOCKED_DEPTH + 1);
+
+  logic [            CLIENTS-1:0] enabled;
+  logic [            CLIENTS-1:0] request;
+  logic [    BLOCKED_COUNT_W-1:0] id_blocked       [NUM_IDS];
+  logic                           err_in_ready;
+  logic [$clog2(ERR_DEPTH+1)-1:0] unused_err_count;
+
+  // Qualify each client by its function and ID state
+  always_comb begin
+    for (int c = 0; c < CLIENTS; c++) begin
+      enabled[c] = cfg_bus_master_en[(NUM_FUNCS>1)?client_ax[c].fn : '0];
+      if (enabled[c]) begin
+        request[c] = client_valid[c] && send_ready && !id_full[client_ax[c].id]
+            && (id_blocked[client_ax[c].id] == '0);
+      end else begin
+        request[c] = client_valid[c] && block_ready && err_in_ready;
+      end
+    end
+  end
+
+  mbo_rr_arb #(
+      .N(CLIENTS)
+  ) u_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (request),
+      .advance    (1'b1),
+      .grant      (client_ready),
+      .grant_index(grant_index),
+      .grant_valid(take)
+  );
+
+  assign pick  = client_ax[grant_index];
+  assign send  = take && enabled[grant_index];
+  assign block = take && !enabled[grant_index];
+
+  // Queue the records of blocked accesses
+  mbo_fifo #(
+      .WIDTH(ERR_REC_W),
+      .DEPTH(ERR_DEPTH)
+  ) u_err (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (block),
+      .in_ready (err_in_ready),
+      .in_data  (bme_record(pick.fn, pick.addr[31:0])),
+      .out_valid(err_valid),
+      .out_ready(err_ready),
+      .out_data (err_record),
+      .count    (unused_err_count)
+  );
+
+  // Count blocked accesses per ID
+  // A real access is held back while its ID has a blocked one pending, and the internal
+  // answer waits until the ID has no real access left, so answers stay in order per ID.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int id = 0; id < NUM_IDS; id++) begin
+        id_blocked[id] <= '0;
+      end
+    end else begin
+      for (int id = 0; id < NUM_IDS; id++) begin
+        if ((block && pick.id == HID_W'(id)) != (unblock_valid && unblock_id == HID_W'(id))) begin
+          id_blocked[id] <= (block && pick.id == HID_W'(id)) ? id_blocked[id] + 1'b1
+              : id_blocked[id] - 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule
