@@ -59,8 +59,6 @@ module mbo_wr_mover
   localparam int DESC_DEPTH = 4;
   localparam int WQ_DEPTH = 4;
   localparam int ERR_DEPTH = 2;
-  localparam int DRAIN_SLOTS = 16;
-  localparam int DRAIN_IDX_W = $clog2(DRAIN_SLOTS);
   localparam int WR_IDS = ID_WR_NUM;
   localparam int WR_ID_W = $clog2(WR_IDS);
   localparam int DWORD_W = $clog2(HBEAT_BYTES / 4);
@@ -148,6 +146,7 @@ module mbo_wr_mover
   logic  [CONTEXTS-1:0]               ctx_ring_full;
   logic  [CONTEXTS-1:0]               ctx_close;
   logic  [CONTEXTS-1:0]               ctx_drained;
+  logic  [CONTEXTS-1:0]               ctx_drain_match;
   logic  [CONTEXTS-1:0]               ctx_want_walk;
   logic  [CONTEXTS-1:0]               ctx_want_drop;
   logic  [    RING_W:0]               ctx_avail_beats   [CONTEXTS];
@@ -254,7 +253,8 @@ module mbo_wr_mover
       ctx_want_drop[c] = ctx[c].valid && ctx[c].mode != MODE_LIVE && ctx_avail_beats[c] != '0;
       ctx_close[c] = ctx[c].valid && ctx[c].write == ctx[c].free &&
           !(walk_busy && walk_ctx_q == CTX_W'(c)) && !(in_take && in_hit && in_hit_index == CTX_W'(c));
-      ctx_drained[c] = drain_accept && ctx[c].valid && ctx[c].tag == drain_tag;
+      ctx_drain_match[c] = ctx[c].valid && ctx[c].tag == drain_tag;
+      ctx_drained[c] = drain_accept && ctx_drain_match[c];
     end
   end
 
@@ -494,25 +494,25 @@ module mbo_wr_mover
   // Descriptor queue and AW issue
   // ------------------------------------------------------------------
 
-  logic                  desc_out_valid;
-  logic                  desc_out_ready;
-  desc_t                 desc_out;
-  logic                  wq_in_valid;
-  logic                  wq_in_ready;
-  desc_t                 wq_in;
-  logic                  aw_in_valid;
-  logic                  aw_in_ready;
-  mbo_ax_t               aw_in;
-  logic    [ WR_IDS-1:0] id_busy;
-  logic    [ WR_IDS-1:0] id_error;
-  logic    [ WR_IDS-1:0] id_derr_todo;
-  logic    [ WR_IDS-1:0] id_record_todo;
-  logic    [  TAG_W-1:0] id_tag         [WR_IDS];
-  logic    [   FN_W-1:0] id_fn          [WR_IDS];
-  logic                  id_available;
-  logic    [WR_ID_W-1:0] id_next;
-  logic                  id_alloc;
-  logic    [ WR_IDS-1:0] id_release;
+  logic                             desc_out_valid;
+  logic                             desc_out_ready;
+  desc_t                            desc_out;
+  logic                             wq_in_valid;
+  logic                             wq_in_ready;
+  desc_t                            wq_in;
+  logic                             aw_in_valid;
+  logic                             aw_in_ready;
+  mbo_ax_t                          aw_in;
+  logic    [ WR_IDS-1:0]            id_busy;
+  logic    [ WR_IDS-1:0]            id_error;
+  logic    [ WR_IDS-1:0]            id_derr_todo;
+  logic    [ WR_IDS-1:0]            id_record_todo;
+  logic    [ WR_IDS-1:0][TAG_W-1:0] id_tag;
+  logic    [   FN_W-1:0]            id_fn          [WR_IDS];
+  logic                             id_available;
+  logic    [WR_ID_W-1:0]            id_next;
+  logic                             id_alloc;
+  logic    [ WR_IDS-1:0]            id_release;
 
   mbo_fifo #(
       .WIDTH(DESC_W),
@@ -799,86 +799,34 @@ module mbo_wr_mover
   // Drain tracking
   // ------------------------------------------------------------------
 
-  logic     [DRAIN_SLOTS-1:0]               drain_valid;
-  logic     [      TAG_W-1:0]               drain_slot_tag    [DRAIN_SLOTS];
-  logic     [DRAIN_SLOTS-1:0][CONTEXTS-1:0] drain_ctxs;
-  logic     [DRAIN_SLOTS-1:0][  WR_IDS-1:0] drain_ids;
-  logic                                     drain_free_valid;
-  logic     [DRAIN_IDX_W-1:0]               drain_free_index;
-  logic                                     drain_ready_valid;
-  logic     [DRAIN_IDX_W-1:0]               drain_ready_index;
-  logic     [   CONTEXTS-1:0]               accept_ctxs;
-  logic     [     WR_IDS-1:0]               accept_ids;
-  logic     [     WR_IDS-1:0]               id_alloc_mask;
-  logic                                     drain_done_q;
-  mbo_tag_t                                 drain_done_tag_q;
+  logic     drain_finish_valid;
+  mbo_tag_t drain_finish;
 
-  // Hold a drain while a beat of its tag waits at the input
   assign drain_tag = cpl_wr_drain.tag;
-  assign wr_cpl_drain_ready = drain_free_valid && !(in_valid && in_beat.tag == drain_tag);
-  assign drain_accept = cpl_wr_drain_valid && wr_cpl_drain_ready;
 
-  // Find a free slot and a finished drain
-  always_comb begin
-    drain_free_valid  = 1'b0;
-    drain_free_index  = '0;
-    drain_ready_valid = 1'b0;
-    drain_ready_index = '0;
-    for (int d = DRAIN_SLOTS - 1; d >= 0; d--) begin
-      if (!drain_valid[d]) begin
-        drain_free_valid = 1'b1;
-        drain_free_index = DRAIN_IDX_W'(d);
-      end
-      if (drain_valid[d] && drain_ctxs[d] == '0 && drain_ids[d] == '0) begin
-        drain_ready_valid = 1'b1;
-        drain_ready_index = DRAIN_IDX_W'(d);
-      end
-    end
-  end
-
-  // Snapshot the contexts and writes of the drained tag
-  always_comb begin
-    accept_ctxs = ctx_drained & ~ctx_close;
-    for (int i = 0; i < WR_IDS; i++) begin
-      id_alloc_mask[i] = id_alloc && id_next == WR_ID_W'(i);
-      accept_ids[i]    = ((id_busy[i] && id_tag[i] == drain_tag) ||
-          (id_alloc_mask[i] && desc_out.tag == drain_tag)) && !id_release[i];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drain_valid      <= '0;
-      drain_ctxs       <= '0;
-      drain_ids        <= '0;
-      drain_done_q     <= 1'b0;
-      drain_done_tag_q <= '0;
-      for (int d = 0; d < DRAIN_SLOTS; d++) begin
-        drain_slot_tag[d] <= '0;
-      end
-    end else begin
-      for (int d = 0; d < DRAIN_SLOTS; d++) begin
-        if (drain_accept && drain_free_index == DRAIN_IDX_W'(d)) begin
-          drain_valid[d]    <= 1'b1;
-          drain_slot_tag[d] <= drain_tag;
-          drain_ctxs[d]     <= accept_ctxs;
-          drain_ids[d]      <= accept_ids;
-        end else begin
-          drain_ctxs[d] <= drain_ctxs[d] & ~ctx_close;
-          drain_ids[d]  <= (drain_ids[d] |
-              (id_alloc_mask & {WR_IDS{desc_out.tag == drain_slot_tag[d]}})) & ~id_release;
-          if (drain_ready_valid && drain_ready_index == DRAIN_IDX_W'(d)) begin
-            drain_valid[d] <= 1'b0;
-          end
-        end
-      end
-      drain_done_q         <= drain_ready_valid;
-      drain_done_tag_q.tag <= drain_slot_tag[drain_ready_index];
-    end
-  end
-
-  assign wr_cpl_drain_done_valid = drain_done_q;
-  assign wr_cpl_drain_done       = drain_done_tag_q;
+  mbo_wr_drain #(
+      .CONTEXTS(CONTEXTS)
+  ) u_drain (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .drain_valid (cpl_wr_drain_valid),
+      .drain_ready (wr_cpl_drain_ready),
+      .drain       (cpl_wr_drain),
+      .drain_hold  (in_valid && in_beat.tag == drain_tag),
+      .drain_accept(drain_accept),
+      .done_valid  (wr_cpl_drain_done_valid),
+      .done        (wr_cpl_drain_done),
+      .finish_valid(drain_finish_valid),
+      .finish      (drain_finish),
+      .ctx_match   (ctx_drain_match),
+      .ctx_close   (ctx_close),
+      .id_busy     (id_busy),
+      .id_tag      (id_tag),
+      .id_release  (id_release),
+      .id_alloc    (id_alloc),
+      .id_next     (id_next),
+      .id_alloc_tag(desc_out.tag)
+  );
 
   // Remember which tags reached their last byte
   // The mark stays until the drain has finished, because the drain's flush can still find
@@ -890,8 +838,8 @@ module mbo_wr_mover
       if (rsp_last_ok) begin
         tag_finished[walk_wr_rsp.tag] <= 1'b1;
       end
-      if (drain_ready_valid) begin
-        tag_finished[drain_slot_tag[drain_ready_index]] <= 1'b0;
+      if (drain_finish_valid) begin
+        tag_finished[drain_finish.tag] <= 1'b0;
       end
     end
   end

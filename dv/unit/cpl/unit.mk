@@ -16,6 +16,7 @@ tb_mbo_cpl_wr_SRCS := \
 	$(CPL_ROOT)/rtl/common/mbo_err_merge.sv \
 	$(CPL_ROOT)/rtl/common/mbo_rr_arb.sv \
 	$(CPL_ROOT)/rtl/wr_mover/mbo_wr_align.sv \
+	$(CPL_ROOT)/rtl/wr_mover/mbo_wr_drain.sv \
 	$(CPL_ROOT)/rtl/wr_mover/mbo_wr_mover.sv \
 	$(CPL_ROOT)/rtl/cpl/mbo_cpl_cq.sv \
 	$(CPL_ROOT)/rtl/cpl/mbo_cpl.sv \

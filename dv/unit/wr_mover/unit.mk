@@ -15,6 +15,7 @@ tb_mbo_wr_mover_SRCS := \
 	$(WR_MOVER_ROOT)/rtl/common/mbo_skid.sv \
 	$(WR_MOVER_ROOT)/rtl/common/mbo_rr_arb.sv \
 	$(WR_MOVER_ROOT)/rtl/wr_mover/mbo_wr_align.sv \
+	$(WR_MOVER_ROOT)/rtl/wr_mover/mbo_wr_drain.sv \
 	$(WR_MOVER_ROOT)/rtl/wr_mover/mbo_wr_mover.sv \
 	$(WR_MOVER_ROOT)/dv/sva/mbo_vr_sva.sv \
 	$(WR_MOVER_ROOT)/dv/sva/mbo_fifo_sva.sv \

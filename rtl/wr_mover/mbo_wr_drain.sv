@@ -1,0 +1,122 @@
+// Write mover drain tracking
+
+module mbo_wr_drain
+  import mbo_pkg::*;
+#(
+    parameter  int CONTEXTS = 8,
+    localparam int WR_IDS   = ID_WR_NUM,
+    localparam int WR_ID_W  = $clog2(WR_IDS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Drain requests and answers
+    input  logic     drain_valid,
+    output logic     drain_ready,
+    input  mbo_tag_t drain,
+    input  logic     drain_hold,
+    output logic     drain_accept,
+    output logic     done_valid,
+    output mbo_tag_t done,
+    output logic     finish_valid,
+    output mbo_tag_t finish,
+
+    // Contexts of the drained tag
+    input logic [CONTEXTS-1:0] ctx_match,
+    input logic [CONTEXTS-1:0] ctx_close,
+
+    // Write IDs
+    input logic [ WR_IDS-1:0]            id_busy,
+    input logic [ WR_IDS-1:0][TAG_W-1:0] id_tag,
+    input logic [ WR_IDS-1:0]            id_release,
+    input logic                          id_alloc,
+    input logic [WR_ID_W-1:0]            id_next,
+    input logic [  TAG_W-1:0]            id_alloc_tag
+);
+
+  localparam int DRAIN_SLOTS = 16;
+  localparam int DRAIN_IDX_W = $clog2(DRAIN_SLOTS);
+
+  logic     [DRAIN_SLOTS-1:0]               slot_valid;
+  logic     [      TAG_W-1:0]               slot_tag      [DRAIN_SLOTS];
+  logic     [DRAIN_SLOTS-1:0][CONTEXTS-1:0] slot_ctxs;
+  logic     [DRAIN_SLOTS-1:0][  WR_IDS-1:0] slot_ids;
+  logic                                     free_valid;
+  logic     [DRAIN_IDX_W-1:0]               free_index;
+  logic                                     ready_valid;
+  logic     [DRAIN_IDX_W-1:0]               ready_index;
+  logic     [   CONTEXTS-1:0]               accept_ctxs;
+  logic     [     WR_IDS-1:0]               accept_ids;
+  logic     [     WR_IDS-1:0]               id_alloc_mask;
+  logic                                     done_q;
+  mbo_tag_t                                 done_tag_q;
+
+  // Hold a drain while a beat of its tag waits at the input
+  assign drain_ready  = free_valid && !drain_hold;
+  assign drain_accept = drain_valid && drain_ready;
+
+  // Find a free slot and a finished drain
+  always_comb begin
+    free_valid  = 1'b0;
+    free_index  = '0;
+    ready_valid = 1'b0;
+    ready_index = '0;
+    for (int d = DRAIN_SLOTS - 1; d >= 0; d--) begin
+      if (!slot_valid[d]) begin
+        free_valid = 1'b1;
+        free_index = DRAIN_IDX_W'(d);
+      end
+      if (slot_valid[d] && slot_ctxs[d] == '0 && slot_ids[d] == '0) begin
+        ready_valid = 1'b1;
+        ready_index = DRAIN_IDX_W'(d);
+      end
+    end
+  end
+
+  // Snapshot the contexts and writes of the drained tag
+  always_comb begin
+    accept_ctxs = ctx_match & ~ctx_close;
+    for (int i = 0; i < WR_IDS; i++) begin
+      id_alloc_mask[i] = id_alloc && id_next == WR_ID_W'(i);
+      accept_ids[i] = ((id_busy[i] && id_tag[i] == drain.tag) ||
+          (id_alloc_mask[i] && id_alloc_tag == drain.tag)) && !id_release[i];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid <= '0;
+      slot_ctxs  <= '0;
+      slot_ids   <= '0;
+      done_q     <= 1'b0;
+      done_tag_q <= '0;
+      for (int d = 0; d < DRAIN_SLOTS; d++) begin
+        slot_tag[d] <= '0;
+      end
+    end else begin
+      for (int d = 0; d < DRAIN_SLOTS; d++) begin
+        if (drain_accept && free_index == DRAIN_IDX_W'(d)) begin
+          slot_valid[d] <= 1'b1;
+          slot_tag[d]   <= drain.tag;
+          slot_ctxs[d]  <= accept_ctxs;
+          slot_ids[d]   <= accept_ids;
+        end else begin
+          slot_ctxs[d] <= slot_ctxs[d] & ~ctx_close;
+          slot_ids[d] <= (slot_ids[d] |
+              (id_alloc_mask & {WR_IDS{id_alloc_tag == slot_tag[d]}})) & ~id_release;
+          if (ready_valid && ready_index == DRAIN_IDX_W'(d)) begin
+            slot_valid[d] <= 1'b0;
+          end
+        end
+      end
+      done_q         <= ready_valid;
+      done_tag_q.tag <= slot_tag[ready_index];
+    end
+  end
+
+  assign done_valid   = done_q;
+  assign done         = done_tag_q;
+  assign finish_valid = ready_valid;
+  assign finish.tag   = slot_tag[ready_index];
+
+endmodule
