@@ -68,6 +68,7 @@ module mbo_wr_mover
   localparam int SPAN_W = CHUNK_W + 1;
   localparam int IDLE_LIMIT = 256;
   localparam int IDLE_W = $clog2(IDLE_LIMIT);
+  localparam int AGE_W = 10;
 
   // Request engine modes
   typedef enum logic [1:0] {
@@ -84,6 +85,7 @@ module mbo_wr_mover
     mode_e              mode;
     logic               excess_sent;
     logic               flush;
+    logic [RING_W:0]    flush_to;
     logic [RING_W:0]    write;
     logic [RING_W:0]    req;
     logic [DWORD_W-1:0] dword;
@@ -147,6 +149,8 @@ module mbo_wr_mover
   logic  [CONTEXTS-1:0]               ctx_close;
   logic  [CONTEXTS-1:0]               ctx_drained;
   logic  [CONTEXTS-1:0]               ctx_drain_match;
+  logic  [CONTEXTS-1:0]               ctx_flushing;
+  logic  [    RING_W:0]               ctx_flush_left    [CONTEXTS];
   logic  [CONTEXTS-1:0]               ctx_want_walk;
   logic  [CONTEXTS-1:0]               ctx_want_drop;
   logic  [    RING_W:0]               ctx_avail_beats   [CONTEXTS];
@@ -191,7 +195,6 @@ module mbo_wr_mover
     in_hit_index   = '0;
     ctx_free_valid = 1'b0;
     ctx_free_index = '0;
-    any_flush      = 1'b0;
     for (int c = CONTEXTS - 1; c >= 0; c--) begin
       ctx_match[c]     = ctx[c].valid && ctx[c].tag == in_beat.tag;
       ctx_ring_full[c] = (ctx[c].write - ctx[c].free) == (RING_W + 1)'(RING_BEATS);
@@ -202,9 +205,6 @@ module mbo_wr_mover
       if (!ctx[c].valid) begin
         ctx_free_valid = 1'b1;
         ctx_free_index = CTX_W'(c);
-      end
-      if (ctx[c].valid && ctx[c].flush) begin
-        any_flush = 1'b1;
       end
     end
   end
@@ -225,6 +225,7 @@ module mbo_wr_mover
   end
 
   // Flush the oldest partial chunk when a new tag finds every context taken
+  assign any_flush = |ctx_flushing;
   assign evict = in_valid && !in_hit && !ctx_free_valid && !any_flush;
 
   // Flush every partial chunk once the stream has been idle for a while
@@ -242,14 +243,40 @@ module mbo_wr_mover
     end
   end
 
+  // Flush a context once 1,023 beats of other tags have passed it
+  // A tag closed for data can be completed without a drain and then reused, so its bytes must
+  // not wait in a context for the next command on that tag.
+  logic [AGE_W-1:0] ctx_age[CONTEXTS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        ctx_age[c] <= '0;
+      end
+    end else if (in_take) begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (in_target == CTX_W'(c)) begin
+          ctx_age[c] <= '0;
+        end else if (ctx_age[c] != '1) begin
+          ctx_age[c] <= ctx_age[c] + 1'b1;
+        end
+      end
+    end
+  end
+
   // Size each ring's unrequested data
+  // A flush covers the beats present when it was asked for, so a tag that keeps sending
+  // goes back to full chunks.
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
+      ctx_flush_left[c] = ctx[c].flush_to - ctx[c].req;
+      ctx_flushing[c] = ctx[c].valid && ctx[c].flush && ctx_flush_left[c] != '0 &&
+          ctx_flush_left[c] <= (RING_W + 1)'(RING_BEATS);
       ctx_avail_beats[c] = ctx[c].write - ctx[c].req;
       ctx_avail_bytes[c] = (AVAIL_W'(ctx_avail_beats[c]) << LANE_W) - (AVAIL_W'(ctx[c].dword) << 2);
       ctx_want_walk[c] = ctx[c].valid && ctx[c].mode == MODE_LIVE &&
           (ctx_avail_bytes[c] >= AVAIL_W'(CHUNK_BYTES) ||
-           (ctx[c].flush && ctx_avail_bytes[c] != '0));
+           (ctx_flushing[c] && ctx_avail_bytes[c] != '0));
       ctx_want_drop[c] = ctx[c].valid && ctx[c].mode != MODE_LIVE && ctx_avail_beats[c] != '0;
       ctx_close[c] = ctx[c].valid && ctx[c].write == ctx[c].free &&
           !(walk_busy && walk_ctx_q == CTX_W'(c)) && !(in_take && in_hit && in_hit_index == CTX_W'(c));
@@ -276,8 +303,12 @@ module mbo_wr_mover
           if (ctx_close[c]) begin
             ctx[c].valid <= 1'b0;
             ctx[c].flush <= 1'b0;
-          end else if (ctx_drained[c] || idle_flush || (evict && victim == CTX_W'(c))) begin
-            ctx[c].flush <= 1'b1;
+          end else if (ctx_drained[c] || idle_flush || ctx_age[c] == '1 ||
+                       (evict && victim == CTX_W'(c))) begin
+            ctx[c].flush    <= 1'b1;
+            ctx[c].flush_to <= ctx[c].write;
+          end else if (!ctx_flushing[c]) begin
+            ctx[c].flush <= 1'b0;
           end
           if (in_take && in_target == CTX_W'(c)) begin
             ctx[c].write <= ctx[c].write + 1'b1;

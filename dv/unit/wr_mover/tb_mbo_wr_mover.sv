@@ -185,6 +185,8 @@ module tb_mbo_wr_mover;
   bit              rate_phase;
   bit              drain_taken;
   int              last_tid;
+  int              forced_tag;
+  int              stale_mark;
 
   function automatic int unsigned pick(input int unsigned limit);
     return $urandom_range(limit - 1, 0);
@@ -300,6 +302,7 @@ module tb_mbo_wr_mover;
       tag = (pick(4) == 0) ? ADMIN_TAG_BASE + pick(admin_tags_of(NUM_FUNCS)) :
           pick(CLOSED_TAG_BASE);
     end while (tag_in_use[tag]);
+    if (forced_tag >= 0) tag = forced_tag;
     forever begin
       roll = pick(100);
       mps = rate ? 4 : (roll < 70) ? 0 : (roll < 85) ? 4 : 1 + pick(3);
@@ -631,7 +634,7 @@ module tb_mbo_wr_mover;
       end
       if (cmd_sent_beats[tag] == cmd_beats[tag]) begin
         job_current = -1;
-        if (tag < CLOSED_TAG_BASE || tag >= CLOSED_TAG_BASE + CLOSED_TAGS) begin
+        if (cmd_length[tag] != 0) begin
           drain_queue.push_back(tag);
           drain_due.push_back(cycle + (chance(50) ? 0 : int'(pick(drain_delay_max + 1))));
         end else begin
@@ -762,6 +765,7 @@ module tb_mbo_wr_mover;
     err_wr_ready       = 1'b0;
     job_current        = -1;
     last_tid           = -1;
+    forced_tag         = -1;
     repeat (5) @(posedge clk);
     #1 rst_n = 1'b1;
 
@@ -798,6 +802,37 @@ module tb_mbo_wr_mover;
     $display(
         "tb_mbo_wr_mover: %0d tag switches, %0d excess commands, %0d failed writes, %0d drains at the last beat, %0d errors",
         switches, excess_commands, failed_writes, drain_at_once, errors);
+
+    // Leave a short stretch on a closed tag, then open a command on that tag
+    $display("tb_mbo_wr_mover: stale phase, 4 beats on closed tag %0d before its reuse",
+             CLOSED_TAG_BASE);
+    closed_percent                  = 0;
+    max_active                      = 4;
+    cmd_serial[CLOSED_TAG_BASE]     = 0;
+    cmd_length[CLOSED_TAG_BASE]     = 0;
+    cmd_beats[CLOSED_TAG_BASE]      = 4;
+    cmd_sent_beats[CLOSED_TAG_BASE] = 0;
+    closed_jobs[0]++;
+    closed_in_flight++;
+    jobs.push_back(CLOSED_TAG_BASE);
+    stale_mark = -1;
+    while (stale_mark < 0 || beats_accepted - stale_mark < 1100) begin
+      feed(1, 1'b0);
+      if (stale_mark < 0 && cmd_sent_beats[CLOSED_TAG_BASE] == cmd_beats[CLOSED_TAG_BASE]) begin
+        stale_mark = beats_accepted;
+      end
+    end
+    forced_tag = CLOSED_TAG_BASE;
+    feed(1, 1'b0);
+    forced_tag = -1;
+    feed(8, 1'b0);
+    run_until_idle();
+    if (closed_records[0] == 0) begin
+      $display("ERROR the stale stretch on tag %0d gave no record", CLOSED_TAG_BASE);
+      errors++;
+    end
+    $display("tb_mbo_wr_mover: stale phase done, %0d errors", errors);
+    closed_percent = 4;
 
     // Interleave more tags than contexts
     $display("tb_mbo_wr_mover: eviction phase, %0d commands, up to %0d tags at once",
