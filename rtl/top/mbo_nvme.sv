@@ -573,7 +573,9 @@ module mbo_nvme
     .walk_err_record(walk_err_record)
   );
 
-  mbo_rd_mover u_rd_mover (
+  mbo_rd_mover #(
+    .NUM_FUNCS(NUM_FUNCS)
+  ) u_rd_mover (
     .clk(clk),
     .rst_n(rst_n_sync),
     .parse_rd_release_valid(parse_rd_release_valid),
@@ -609,7 +611,9 @@ module mbo_nvme
     .rd_err_record(rd_err_record)
   );
 
-  mbo_wr_mover u_wr_mover (
+  mbo_wr_mover #(
+    .NUM_FUNCS(NUM_FUNCS)
+  ) u_wr_mover (
     .clk(clk),
     .rst_n(rst_n_sync),
     .d2h_tvalid(d2h_tvalid),
