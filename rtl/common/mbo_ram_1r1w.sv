@@ -1,10 +1,16 @@
 // Two-port RAM
 
 module mbo_ram_1r1w #(
-    parameter int DEPTH = 64,
-    parameter int WIDTH = 32
+    parameter int DEPTH       = 64,
+    parameter int WIDTH       = 32,
+    parameter bit WRITE_STAGE = 1'b0,
+    parameter int WRITE_GROUP = 8
 ) (
     input  logic                     clk,
+    // Only the registered write port of a macro array uses the reset.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                     rst_n = 1'b1,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                     re,
     input  logic [$clog2(DEPTH)-1:0] raddr,
     output logic [        WIDTH-1:0] rdata,
@@ -14,7 +20,9 @@ module mbo_ram_1r1w #(
 );
 
   // A read of the address written in the same cycle returns the old data, so callers
-  // must bypass the write data themselves.
+  // must bypass the write data themselves. WRITE_STAGE moves the write into registers kept
+  // per group of WRITE_GROUP banks and bypasses it to a read one cycle later, so the ports
+  // behave the same either way.
 
   localparam int ADDRESS_WIDTH = $clog2(DEPTH);
   localparam int FLOP_LIMIT_BITS = 4096;
@@ -104,40 +112,127 @@ module mbo_ram_1r1w #(
     localparam int BANK_WIDTH = (BANKS > 1) ? ADDRESS_WIDTH - MACRO_ADDRESS_WIDTH : 1;
     localparam int PADDED_WIDTH = SLICES * MACRO_WIDTH;
 
+    localparam int GROUPS = ceil_div(BANKS, WRITE_GROUP);
+
     logic [MACRO_ADDRESS_WIDTH-1:0] macro_raddr;
-    logic [MACRO_ADDRESS_WIDTH-1:0] macro_waddr;
     logic [         BANK_WIDTH-1:0] read_bank;
     logic [         BANK_WIDTH-1:0] read_bank_s1;
-    logic [         BANK_WIDTH-1:0] write_bank;
     logic [       PADDED_WIDTH-1:0] padded_wdata;
+    logic [             GROUPS-1:0] group_we;
+    logic [      ADDRESS_WIDTH-1:0] group_waddr    [GROUPS];
+    logic [       PADDED_WIDTH-1:0] group_wdata    [GROUPS];
+    logic                           bypass_hit_s1;
+    logic [              WIDTH-1:0] bypass_data_s1;
     // verilator lint_off UNUSEDSIGNAL
     // The padding bits of the last slice are never read.
-    logic [       PADDED_WIDTH-1:0] bank_rdata   [BANKS];
+    logic [       PADDED_WIDTH-1:0] bank_rdata     [ BANKS];
     logic [       PADDED_WIDTH-1:0] padded_rdata;
     // verilator lint_on UNUSEDSIGNAL
 
-    // Split the addresses into bank and row
+    // Split the read address into bank and row
     if (BANKS > 1) begin : g_banked
       assign read_bank   = raddr[ADDRESS_WIDTH-1:MACRO_ADDRESS_WIDTH];
-      assign write_bank  = waddr[ADDRESS_WIDTH-1:MACRO_ADDRESS_WIDTH];
       assign macro_raddr = raddr[MACRO_ADDRESS_WIDTH-1:0];
-      assign macro_waddr = waddr[MACRO_ADDRESS_WIDTH-1:0];
     end else begin : g_single
       assign read_bank   = '0;
-      assign write_bank  = '0;
       assign macro_raddr = MACRO_ADDRESS_WIDTH'(raddr);
-      assign macro_waddr = MACRO_ADDRESS_WIDTH'(waddr);
     end
 
     assign padded_wdata = PADDED_WIDTH'(wdata);
 
+    // Drive the write port of each bank group
+    if (WRITE_STAGE) begin : g_write_stage
+      logic                     pending_we;
+      logic [ADDRESS_WIDTH-1:0] pending_waddr;
+      logic [        WIDTH-1:0] pending_wdata;
+
+      // Register a copy of the write next to every group
+      for (genvar g = 0; g < GROUPS; g++) begin : g_group
+        logic group_hit;
+
+        if (BANKS > 1) begin : g_select
+          logic [31:0] write_bank;
+
+          logic        above_first;
+
+          assign write_bank = 32'(waddr[ADDRESS_WIDTH-1:MACRO_ADDRESS_WIDTH]);
+          if (g == 0) begin : g_first
+            assign above_first = 1'b1;
+          end else begin : g_later
+            assign above_first = write_bank >= 32'(g * WRITE_GROUP);
+          end
+          assign group_hit = above_first && write_bank < 32'((g + 1) * WRITE_GROUP);
+        end else begin : g_all
+          assign group_hit = 1'b1;
+        end
+
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            group_we[g] <= 1'b0;
+          end else begin
+            group_we[g] <= we && group_hit;
+          end
+        end
+
+        always_ff @(posedge clk) begin
+          if (we && group_hit) begin
+            group_waddr[g] <= waddr;
+            group_wdata[g] <= padded_wdata;
+          end
+        end
+      end
+
+      // Keep the write for a read in the next cycle
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pending_we <= 1'b0;
+        end else begin
+          pending_we <= we;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (we) begin
+          pending_waddr <= waddr;
+          pending_wdata <= wdata;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (re) begin
+          bypass_hit_s1  <= pending_we && raddr == pending_waddr;
+          bypass_data_s1 <= pending_wdata;
+        end
+      end
+    end else begin : g_write_direct
+      for (genvar g = 0; g < GROUPS; g++) begin : g_group
+        assign group_we[g]    = we;
+        assign group_waddr[g] = waddr;
+        assign group_wdata[g] = padded_wdata;
+      end
+
+      assign bypass_hit_s1  = 1'b0;
+      assign bypass_data_s1 = '0;
+    end
+
     // Tile the macros
     for (genvar b = 0; b < BANKS; b++) begin : g_bank
-      logic read_enable;
-      logic write_enable;
+      localparam int GROUP = b / WRITE_GROUP;
 
-      assign read_enable  = re && (read_bank == BANK_WIDTH'(b));
-      assign write_enable = we && (write_bank == BANK_WIDTH'(b));
+      logic                           read_enable;
+      logic                           write_enable;
+      logic [MACRO_ADDRESS_WIDTH-1:0] macro_waddr;
+
+      assign read_enable = re && (read_bank == BANK_WIDTH'(b));
+
+      if (BANKS > 1) begin : g_banked
+        assign write_enable = group_we[GROUP] &&
+            group_waddr[GROUP][ADDRESS_WIDTH-1:MACRO_ADDRESS_WIDTH] == BANK_WIDTH'(b);
+        assign macro_waddr = group_waddr[GROUP][MACRO_ADDRESS_WIDTH-1:0];
+      end else begin : g_single
+        assign write_enable = group_we[GROUP];
+        assign macro_waddr  = MACRO_ADDRESS_WIDTH'(group_waddr[GROUP]);
+      end
 
       for (genvar s = 0; s < SLICES; s++) begin : g_slice
         mbo_ram_1r1w_macro #(
@@ -151,7 +246,7 @@ module mbo_ram_1r1w #(
             .rdata(bank_rdata[b][s*MACRO_WIDTH+:MACRO_WIDTH]),
             .we   (write_enable),
             .waddr(macro_waddr),
-            .wdata(padded_wdata[s*MACRO_WIDTH+:MACRO_WIDTH])
+            .wdata(group_wdata[GROUP][s*MACRO_WIDTH+:MACRO_WIDTH])
         );
       end
     end
@@ -173,7 +268,7 @@ module mbo_ram_1r1w #(
       end
     end
 
-    assign rdata = padded_rdata[WIDTH-1:0];
+    assign rdata = bypass_hit_s1 ? bypass_data_s1 : padded_rdata[WIDTH-1:0];
   end
 
 endmodule
