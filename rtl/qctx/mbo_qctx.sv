@@ -59,11 +59,14 @@ module mbo_qctx
     output mbo_post_rsp_t            qctx_cpl_post_rsp,
     output logic                     qctx_cpl_cq_head_valid,
     output logic          [GQ_W-1:0] qctx_cpl_cq_head_gq,
+    output logic                     qctx_cpl_cq_deleted_valid,
+    output logic          [GQ_W-1:0] qctx_cpl_cq_deleted_gq,
 
     // Error records
     output logic         qctx_err_valid,
     input  logic         err_qctx_ready,
-    output mbo_err_rec_t qctx_err_record
+    output mbo_err_rec_t qctx_err_record,
+    output logic         qctx_err_drop
 );
 
   localparam int ERR_FIFO_DEPTH = 4;
@@ -227,25 +230,27 @@ module mbo_qctx
       .NUM_FUNCS   (NUM_FUNCS),
       .IOQ_PER_FUNC(IOQ_PER_FUNC)
   ) u_cq (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .op_valid_s0            (cq_op_valid_s0),
-      .op_s0                  (cq_op_s0),
-      .create_base            (ctrl_op.base[HADDR_W-1:PAGE_SHIFT]),
-      .create_size_m1         (ctrl_op.size_m1),
-      .create_vector          (ctrl_op.vector),
-      .create_ien             (ctrl_op.ien),
-      .qctx_cpl_post_rsp_valid(qctx_cpl_post_rsp_valid),
-      .qctx_cpl_post_rsp      (qctx_cpl_post_rsp),
-      .qctx_cpl_cq_head_valid (qctx_cpl_cq_head_valid),
-      .qctx_cpl_cq_head_gq    (qctx_cpl_cq_head_gq),
-      .cq_done_valid          (cq_done_valid),
-      .cq_done_status         (cq_done_status),
-      .cq_qinfo_valid         (cq_qinfo_valid),
-      .cq_qinfo               (cq_qinfo),
-      .cq_err_valid           (cq_err_valid),
-      .cq_err_record          (cq_err_record),
-      .cq_valid               (cq_valid)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .op_valid_s0              (cq_op_valid_s0),
+      .op_s0                    (cq_op_s0),
+      .create_base              (ctrl_op.base[HADDR_W-1:PAGE_SHIFT]),
+      .create_size_m1           (ctrl_op.size_m1),
+      .create_vector            (ctrl_op.vector),
+      .create_ien               (ctrl_op.ien),
+      .qctx_cpl_post_rsp_valid  (qctx_cpl_post_rsp_valid),
+      .qctx_cpl_post_rsp        (qctx_cpl_post_rsp),
+      .qctx_cpl_cq_head_valid   (qctx_cpl_cq_head_valid),
+      .qctx_cpl_cq_head_gq      (qctx_cpl_cq_head_gq),
+      .qctx_cpl_cq_deleted_valid(qctx_cpl_cq_deleted_valid),
+      .qctx_cpl_cq_deleted_gq   (qctx_cpl_cq_deleted_gq),
+      .cq_done_valid            (cq_done_valid),
+      .cq_done_status           (cq_done_status),
+      .cq_qinfo_valid           (cq_qinfo_valid),
+      .cq_qinfo                 (cq_qinfo),
+      .cq_err_valid             (cq_err_valid),
+      .cq_err_record            (cq_err_record),
+      .cq_valid                 (cq_valid)
   );
 
   // Merge controller replies and queue info
@@ -275,7 +280,15 @@ module mbo_qctx
       .count    (err_fifo_count)
   );
 
-  // Count records dropped on a full FIFO
+  // Report and count records dropped on a full FIFO
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qctx_err_drop <= 1'b0;
+    end else begin
+      qctx_err_drop <= err_push && !err_fifo_ready;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_drop_count <= '0;

@@ -25,6 +25,8 @@ module mbo_qctx_cq
     output mbo_post_rsp_t                      qctx_cpl_post_rsp,
     output logic                               qctx_cpl_cq_head_valid,
     output logic          [          GQ_W-1:0] qctx_cpl_cq_head_gq,
+    output logic                               qctx_cpl_cq_deleted_valid,
+    output logic          [          GQ_W-1:0] qctx_cpl_cq_deleted_gq,
     output logic                               cq_done_valid,
     output logic          [STATUS_FIELD_W-1:0] cq_done_status,
     output logic                               cq_qinfo_valid,
@@ -45,6 +47,7 @@ module mbo_qctx_cq
     logic                      post;
     logic                      full;
     logic                      head;
+    logic                      deleted;
     logic                      done;
     logic [STATUS_FIELD_W-1:0] status;
     logic                      qinfo;
@@ -79,8 +82,6 @@ module mbo_qctx_cq
   logic                                        valid_s4;
   logic             [                GQ_W-1:0] gq_s4;
   mbo_qctx_cq_ctx_t                            ctx_s4;
-  logic                                        valid_s5;
-  logic             [                GQ_W-1:0] gq_s5;
   mbo_qctx_cq_ctx_t                            ctx_s5;
   logic             [BASE_W-CQ_ADDR_LOW_W-1:0] addr_high_s3;
 
@@ -135,17 +136,24 @@ module mbo_qctx_cq
   end
 
   // Take the youngest matching write
-  always_comb begin
-    if (valid_s3 && gq_s3 == op_s2.gq) begin
-      ctx_s2 = ctx_s3;
-    end else if (valid_s4 && gq_s4 == op_s2.gq) begin
-      ctx_s2 = ctx_s4;
-    end else if (valid_s5 && gq_s5 == op_s2.gq) begin
-      ctx_s2 = ctx_s5;
-    end else begin
-      ctx_s2 = '{valid: valid_flag_s2, ram: ram_s2};
-    end
-  end
+  mbo_qctx_bypass #(
+      .WIDTH($bits(mbo_qctx_cq_ctx_t))
+  ) u_bypass (
+      .clk        (clk),
+      .valid_s1   (valid_s1),
+      .gq_s1      (op_s1.gq),
+      .valid_s2   (valid_s2),
+      .gq_s2      (op_s2.gq),
+      .valid_s3   (valid_s3),
+      .gq_s3      (gq_s3),
+      .valid_s4   (valid_s4),
+      .gq_s4      (gq_s4),
+      .read_ctx_s2({valid_flag_s2, ram_s2}),
+      .ctx_s3     (ctx_s3),
+      .ctx_s4     (ctx_s4),
+      .ctx_s5     (ctx_s5),
+      .ctx_s2     (ctx_s2)
+  );
 
   // Compute in S2
   always_comb begin
@@ -212,6 +220,7 @@ module mbo_qctx_cq
         end else begin
           result_s2.status  = FWS_OK;
           result_s2.qinfo   = 1'b1;
+          result_s2.deleted = 1'b1;
           ctx_next_s2.valid = 1'b0;
         end
       end
@@ -263,13 +272,12 @@ module mbo_qctx_cq
   end
 
   // Keep the last two writes
+  // S5 needs no queue index of its own, because its match is taken from S4 a cycle earlier.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s4 <= 1'b0;
-      valid_s5 <= 1'b0;
     end else begin
       valid_s4 <= valid_s3;
-      valid_s5 <= valid_s4;
     end
   end
 
@@ -279,7 +287,6 @@ module mbo_qctx_cq
       ctx_s4 <= ctx_s3;
     end
     if (valid_s4) begin
-      gq_s5  <= gq_s4;
       ctx_s5 <= ctx_s4;
     end
   end
@@ -302,15 +309,17 @@ module mbo_qctx_cq
   // Register the results
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      qctx_cpl_post_rsp_valid <= 1'b0;
-      qctx_cpl_cq_head_valid  <= 1'b0;
-      cq_done_valid           <= 1'b0;
-      cq_qinfo_valid          <= 1'b0;
+      qctx_cpl_post_rsp_valid   <= 1'b0;
+      qctx_cpl_cq_head_valid    <= 1'b0;
+      qctx_cpl_cq_deleted_valid <= 1'b0;
+      cq_done_valid             <= 1'b0;
+      cq_qinfo_valid            <= 1'b0;
     end else begin
-      qctx_cpl_post_rsp_valid <= valid_s3 && result_s3.post;
-      qctx_cpl_cq_head_valid  <= valid_s3 && result_s3.head;
-      cq_done_valid           <= valid_s3 && result_s3.done;
-      cq_qinfo_valid          <= valid_s3 && result_s3.qinfo;
+      qctx_cpl_post_rsp_valid   <= valid_s3 && result_s3.post;
+      qctx_cpl_cq_head_valid    <= valid_s3 && result_s3.head;
+      qctx_cpl_cq_deleted_valid <= valid_s3 && result_s3.deleted;
+      cq_done_valid             <= valid_s3 && result_s3.done;
+      cq_qinfo_valid            <= valid_s3 && result_s3.qinfo;
     end
   end
 
@@ -332,6 +341,9 @@ module mbo_qctx_cq
     end
     if (valid_s3 && result_s3.head) begin
       qctx_cpl_cq_head_gq <= gq_s3;
+    end
+    if (valid_s3 && result_s3.deleted) begin
+      qctx_cpl_cq_deleted_gq <= gq_s3;
     end
     if (valid_s3 && result_s3.done) begin
       cq_done_status <= result_s3.status;

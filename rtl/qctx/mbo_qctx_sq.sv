@@ -76,9 +76,6 @@ module mbo_qctx_sq
   mbo_qctx_sq_ram_t                              ram_rdata_s1;
   mbo_qctx_sq_ram_t                              ram_s2;
   mbo_qctx_sq_flags_t                            flags_s2;
-  logic                                          bypass_s3_hit_s2;
-  logic                                          bypass_s4_hit_s2;
-  logic                                          bypass_s5_hit_s2;
   mbo_qctx_sq_ctx_t                              ctx_s2;
   mbo_qctx_sq_ctx_t                              ctx_next_s2;
   result_t                                       result_s2;
@@ -160,29 +157,25 @@ module mbo_qctx_sq
     end
   end
 
-  // Match the bypass one stage early
-  // The operations now in S2, S3 and S4 are the ones S3, S4 and S5 will hold when this
-  // operation reaches S2, so the compares are made here and only the match bits reach S2.
-  always_ff @(posedge clk) begin
-    if (valid_s1) begin
-      bypass_s3_hit_s2 <= valid_s2 && op_s2.gq == op_s1.gq;
-      bypass_s4_hit_s2 <= valid_s3 && gq_s3 == op_s1.gq;
-      bypass_s5_hit_s2 <= valid_s4 && gq_s4 == op_s1.gq;
-    end
-  end
-
   // Take the youngest matching write
-  always_comb begin
-    if (bypass_s3_hit_s2) begin
-      ctx_s2 = ctx_s3;
-    end else if (bypass_s4_hit_s2) begin
-      ctx_s2 = ctx_s4;
-    end else if (bypass_s5_hit_s2) begin
-      ctx_s2 = ctx_s5;
-    end else begin
-      ctx_s2 = '{flags: flags_s2, ram: ram_s2};
-    end
-  end
+  mbo_qctx_bypass #(
+      .WIDTH($bits(mbo_qctx_sq_ctx_t))
+  ) u_bypass (
+      .clk        (clk),
+      .valid_s1   (valid_s1),
+      .gq_s1      (op_s1.gq),
+      .valid_s2   (valid_s2),
+      .gq_s2      (op_s2.gq),
+      .valid_s3   (valid_s3),
+      .gq_s3      (gq_s3),
+      .valid_s4   (valid_s4),
+      .gq_s4      (gq_s4),
+      .read_ctx_s2({flags_s2, ram_s2}),
+      .ctx_s3     (ctx_s3),
+      .ctx_s4     (ctx_s4),
+      .ctx_s5     (ctx_s5),
+      .ctx_s2     (ctx_s2)
+  );
 
   // Compute in S2
   always_comb begin

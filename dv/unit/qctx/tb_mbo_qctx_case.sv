@@ -96,6 +96,8 @@ module tb_mbo_qctx_case
     mbo_post_rsp_t   post_rsp;
     bit              cq_head;
     int              cq_head_gq;
+    bit              cq_deleted;
+    int              cq_deleted_gq;
     bit              op_done;
     int              status;
     bit              qinfo;
@@ -167,9 +169,12 @@ module tb_mbo_qctx_case
   mbo_post_rsp_t                         qctx_cpl_post_rsp;
   logic                                  qctx_cpl_cq_head_valid;
   logic            [      GQ_W-1:0]      qctx_cpl_cq_head_gq;
+  logic                                  qctx_cpl_cq_deleted_valid;
+  logic            [      GQ_W-1:0]      qctx_cpl_cq_deleted_gq;
   logic                                  qctx_err_valid;
   logic                                  err_qctx_ready;
   mbo_err_rec_t                          qctx_err_record;
+  logic                                  qctx_err_drop;
 
   mbo_qctx #(
       .NUM_FUNCS   (NUM_FUNCS),
@@ -213,41 +218,47 @@ module tb_mbo_qctx_case
       .qctx_cpl_post_rsp        (qctx_cpl_post_rsp),
       .qctx_cpl_cq_head_valid   (qctx_cpl_cq_head_valid),
       .qctx_cpl_cq_head_gq      (qctx_cpl_cq_head_gq),
+      .qctx_cpl_cq_deleted_valid(qctx_cpl_cq_deleted_valid),
+      .qctx_cpl_cq_deleted_gq   (qctx_cpl_cq_deleted_gq),
       .qctx_err_valid           (qctx_err_valid),
       .err_qctx_ready           (err_qctx_ready),
-      .qctx_err_record          (qctx_err_record)
+      .qctx_err_record          (qctx_err_record),
+      .qctx_err_drop            (qctx_err_drop)
   );
 
   // Reference state
-  sq_model_t       sq           [  NUM_QUEUES];
-  cq_model_t       cq           [  NUM_QUEUES];
-  bit              published    [  NUM_QUEUES] [MAX_ENTRIES];
-  bit              vis_valid    [  NUM_QUEUES];
-  bit              vis_deleting [  NUM_QUEUES];
-  bit              vis_ready    [  NUM_QUEUES];
-  int              vis_prio     [  NUM_QUEUES];
-  expect_t         expect_ring  [        RING];
-  expect_t         err_ring     [        RING];
-  mbo_err_rec_t    err_model    [           $];
+  sq_model_t       sq               [  NUM_QUEUES];
+  cq_model_t       cq               [  NUM_QUEUES];
+  bit              published        [  NUM_QUEUES] [MAX_ENTRIES];
+  bit              vis_valid        [  NUM_QUEUES];
+  bit              vis_deleting     [  NUM_QUEUES];
+  bit              vis_ready        [  NUM_QUEUES];
+  int              vis_prio         [  NUM_QUEUES];
+  expect_t         expect_ring      [        RING];
+  expect_t         err_ring         [        RING];
+  mbo_err_rec_t    err_model        [           $];
   int              drops;
-  claim_note_t     claims       [           $];
+  bit              drop_pulse_due;
+  int              drop_pulses;
+  int              cq_delete_pulses;
+  claim_note_t     claims           [           $];
 
   // Stimulus state
-  request_t        script       [     CLIENTS] [          $];
-  bit              busy         [     CLIENTS];
-  request_t        current      [     CLIENTS];
+  request_t        script           [     CLIENTS] [          $];
+  bit              busy             [     CLIENTS];
+  request_t        current          [     CLIENTS];
   bit              ctrl_waiting;
   bit              random_on;
   int              err_mode;
   longint          cycle;
   longint          accepted;
-  longint          accept_cycle [int];
+  longint          accept_cycle     [int];
   int              next_id;
-  int              events       [      EVENTS];
-  int              kind_count   [     CLIENTS];
-  int              test_queue   [ TEST_QUEUES];
-  int              size_choice  [SIZE_CHOICES];
-  longint unsigned base_choice  [           4];
+  int              events           [      EVENTS];
+  int              kind_count       [     CLIENTS];
+  int              test_queue       [ TEST_QUEUES];
+  int              size_choice      [SIZE_CHOICES];
+  longint unsigned base_choice      [           4];
   mbo_claim_done_t last_claim;
   mbo_post_rsp_t   last_post;
 
@@ -489,6 +500,8 @@ module tb_mbo_qctx_case
           end else begin
             e.status = int'(FWS_OK);
             cq[gq].valid = 0;
+            e.cq_deleted = 1;
+            e.cq_deleted_gq = gq;
             e.qinfo = 1;
             e.qinfo_data = '{is_cq: 1'b1, gq: GQ_W'(gq), exists: 1'b0, size_m1: '0};
           end
@@ -606,6 +619,17 @@ module tb_mbo_qctx_case
            ));
     end
 
+    if (qctx_cpl_cq_deleted_valid !== e.cq_deleted
+        || (e.cq_deleted && qctx_cpl_cq_deleted_gq !== GQ_W'(e.cq_deleted_gq))) begin
+      fail($sformatf(
+           "CQ deleted pulse %0b gq %0d, expected %0b gq %0d",
+           qctx_cpl_cq_deleted_valid,
+           qctx_cpl_cq_deleted_gq,
+           e.cq_deleted,
+           e.cq_deleted_gq
+           ));
+    end
+
     if (qctx_ctrl_op_done_valid !== e.op_done
         || (e.op_done && qctx_ctrl_op_status !== 4'(e.status))) begin
       fail($sformatf(
@@ -684,6 +708,11 @@ module tb_mbo_qctx_case
   task automatic step_err_fifo(input expect_t err);
     int held;
     held = err_model.size();
+    if (qctx_err_drop !== drop_pulse_due) begin
+      fail($sformatf("drop pulse %0b, expected %0b", qctx_err_drop, drop_pulse_due));
+    end
+    if (qctx_err_drop) drop_pulses++;
+    drop_pulse_due = 1'b0;
     if (qctx_err_valid !== (held > 0)) begin
       fail($sformatf("record valid %0b with %0d records expected", qctx_err_valid, held));
     end
@@ -698,6 +727,7 @@ module tb_mbo_qctx_case
         err_model.push_back(err.err_record);
       end else begin
         drops++;
+        drop_pulse_due = 1'b1;
         events[V_DROP]++;
       end
     end
@@ -972,6 +1002,7 @@ module tb_mbo_qctx_case
     check_outputs(e);
     observe_claim(e);
     if (e.cq_head) cq_head_pulses++;
+    if (e.cq_deleted) cq_delete_pulses++;
     if (e.op_done) op_done_cycle = cycle;
     if (e.flags) begin
       vis_valid[e.flags_gq]    = e.flag_valid;
@@ -1291,6 +1322,10 @@ module tb_mbo_qctx_case
     if (u_dut.err_drop_count != 16'(drops)) begin
       fail($sformatf("drop count %0d, expected %0d", u_dut.err_drop_count, drops));
     end
+    if (drop_pulses != drops) fail($sformatf("%0d drop pulses for %0d drops", drop_pulses, drops));
+    if (cq_delete_pulses == 0) fail("no CQ delete pulse seen");
+    $display("tb_mbo_qctx: %s %0d drop pulses, %0d CQ delete pulses", NAME, drop_pulses,
+             cq_delete_pulses);
     if (err_model.size() != 0 || qctx_err_valid) fail("records left in the FIFO");
     $display("tb_mbo_qctx: %s ops ctrl %0d commit %0d claim %0d retire %0d head %0d post %0d",
              NAME, kind_count[C_CTRL], kind_count[C_COMMIT], kind_count[C_CLAIM],
