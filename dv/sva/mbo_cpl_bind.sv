@@ -144,3 +144,25 @@ bind mbo_cpl mbo_vr_sva #(
     .ready(err_cpl_ready),
     .data (cpl_err_record)
 );
+
+bind mbo_cpl mbo_cpl_park_sva #(
+    .NUM_QUEUES(NUM_QUEUES)
+) u_park_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .list_nonempty   (u_cq.list_nonempty),
+    .cq_busy         (u_cq.cq_busy),
+    .cq_blocked      (u_cq.cq_blocked),
+    .cq_dropping     (u_cq.cq_dropping),
+    .cq_disabling    (u_cq.cq_disabling),
+    .post_credit     (u_cq.post_credit),
+    .post_fire       (u_cq.post_fire),
+    .post_drop       (u_cq.post_drop),
+    .post_gq         (cpl_qctx_post_gq),
+    .post_rsp_valid  (qctx_cpl_post_rsp_valid),
+    .post_rsp_full   (qctx_cpl_post_rsp.valid && qctx_cpl_post_rsp.full),
+    .cq_head_valid   (qctx_cpl_cq_head_valid),
+    .cq_head_gq      (qctx_cpl_cq_head_gq),
+    .cq_deleted_valid(qctx_cpl_cq_deleted_valid),
+    .cq_deleted_gq   (qctx_cpl_cq_deleted_gq)
+);

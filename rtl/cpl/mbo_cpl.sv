@@ -67,6 +67,8 @@ module mbo_cpl
     input  mbo_post_rsp_t            qctx_cpl_post_rsp,
     input  logic                     qctx_cpl_cq_head_valid,
     input  logic          [GQ_W-1:0] qctx_cpl_cq_head_gq,
+    input  logic                     qctx_cpl_cq_deleted_valid,
+    input  logic          [GQ_W-1:0] qctx_cpl_cq_deleted_gq,
 
     // Host port CQE writes
     output logic    cpl_hport_aw_valid,
@@ -100,12 +102,13 @@ module mbo_cpl
   localparam int HEAD_DEPTH = 4;
   localparam int HEAD_COUNT_W = $clog2(HEAD_DEPTH + 1);
   localparam int RETIRE_DEPTH = 4;
-  localparam int TAG_COUNT_W = $clog2(NUM_TAGS + 1);
+  localparam int TAGS = num_tags_of(NUM_FUNCS);
+  localparam int TAG_COUNT_W = $clog2(TAGS + 1);
   localparam int DERR_PORTS = 3;
   localparam int LOW_W = 5;
   localparam int LOW_TAGS = 1 << LOW_W;
   localparam int HIGH_W = TAG_W - LOW_W;
-  localparam int HIGH_TAGS = (NUM_TAGS + LOW_TAGS - 1) / LOW_TAGS;
+  localparam int HIGH_TAGS = (TAGS + LOW_TAGS - 1) / LOW_TAGS;
 
   // Retire kinds
   typedef enum logic [2:0] {
@@ -122,9 +125,11 @@ module mbo_cpl
     logic [31:0]         dw0;
     logic [31:0]         dw1;
     logic [FN_W-1:0]     fn;
+    logic [EPOCH_W-1:0]  epoch;
     logic [GQ_W-1:0]     gq;
     logic [QID_W-1:0]    qid;
     logic [15:0]         cid;
+    logic                stale;
   } cpl_ctx_t;
 
   // Work that ends in a tag free or a record
@@ -137,15 +142,17 @@ module mbo_cpl
 
   // Head read in flight
   typedef struct packed {
-    logic [TAG_W-1:0] tag;
-    logic [FN_W-1:0]  fn;
-    logic [GQ_W-1:0]  gq;
-    logic [QID_W-1:0] qid;
+    logic [TAG_W-1:0]   tag;
+    logic [FN_W-1:0]    fn;
+    logic [EPOCH_W-1:0] epoch;
+    logic [GQ_W-1:0]    gq;
+    logic [QID_W-1:0]   qid;
   } head_req_t;
 
   // Completion ready for its CQ list
   typedef struct packed {
     logic [TAG_W-1:0]  tag;
+    logic [FN_W-1:0]   fn;
     logic [GQ_W-1:0]   cq;
     logic [QPTR_W-1:0] sq_head;
   } append_t;
@@ -232,7 +239,7 @@ module mbo_cpl
   /* verilator lint_on UNUSEDSIGNAL */
   logic                    claim_pair;
   logic                    claim_stale;
-  logic                    claim_live;
+  logic                    claim_owned;
   logic                    drain_in_ready;
   logic                    early_in_valid;
   logic                    early_in_ready;
@@ -244,13 +251,17 @@ module mbo_cpl
   assign claim_entry = claim_rsp_out.entry;
   assign claim_pair = pend_out_valid && claim_rsp_out_valid;
   assign claim_stale = claim_rsp_out.owned && (claim_rsp_out.stale ||
+      ctrl_all_fn_state[claim_entry.fn].disabling ||
       ctrl_all_fn_state[claim_entry.fn].epoch != claim_entry.epoch);
-  assign claim_live = claim_rsp_out.owned && !claim_stale;
+  assign claim_owned = claim_rsp_out.owned;
 
-  assign pend_out_ready = claim_pair && (claim_live ? drain_in_ready : early_in_ready);
-  assign early_in_valid = claim_pair && !claim_live;
+  // Drain and close a stale completion too
+  // Its tag can still have H2D beats queued at the read mover, and the tag is freed only
+  // after the close answer has seen their last beat.
+  assign pend_out_ready = claim_pair && (claim_owned ? drain_in_ready : early_in_ready);
+  assign early_in_valid = claim_pair && !claim_owned;
   assign early_in = '{
-          kind: claim_stale ? RETIRE_STALE : RETIRE_TAG,
+          kind: RETIRE_TAG,
           tag: pend_out.tag,
           qid: claim_entry.qid,
           cqe: '{fn: claim_entry.fn, cq_gq: '0, vector: '0, ien: 1'b0}
@@ -264,9 +275,11 @@ module mbo_cpl
           dw0: pend_out.dw0,
           dw1: pend_out.dw1,
           fn: claim_entry.fn,
+          epoch: claim_entry.epoch,
           gq: claim_entry.gq,
           qid: claim_entry.qid,
-          cid: claim_entry.cid
+          cid: claim_entry.cid,
+          stale: claim_stale
       };
 
   // Per-tag completion context
@@ -281,15 +294,19 @@ module mbo_cpl
   assign ctx_read     = cq_ctx_read || head_ctx_read;
   assign ctx_read_tag = cq_ctx_read ? cq_ctx_read_tag : head_ctx_read_tag;
 
+  // The write port is registered next to its banks to keep the claim decision off the
+  // enables of every macro.
   mbo_ram_1r1w #(
-      .DEPTH(NUM_TAGS),
-      .WIDTH(CTX_W)
+      .DEPTH      (TAGS),
+      .WIDTH      (CTX_W),
+      .WRITE_STAGE(1'b1)
   ) u_ctx_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (ctx_read),
       .raddr(ctx_read_tag),
       .rdata(ctx_rdata),
-      .we   (pend_out_ready && claim_live),
+      .we   (pend_out_ready && claim_owned),
       .waddr(pend_out.tag),
       .wdata(ctx_wdata)
   );
@@ -321,7 +338,7 @@ module mbo_cpl
   ) u_drain_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (pend_out_ready && claim_live),
+      .in_valid (pend_out_ready && claim_owned),
       .in_ready (drain_in_ready),
       .in_data  (pend_out.tag),
       .out_valid(drain_out_valid),
@@ -420,35 +437,50 @@ module mbo_cpl
   // SQ head read
   // ------------------------------------------------------------------
 
-  logic                             head_valid_s1;
-  logic          [       TAG_W-1:0] head_tag_s1;
-  logic          [HEAD_COUNT_W-1:0] head_wait_count;
-  logic                             head_wait_out_valid;
-  head_req_t                        head_wait_out;
-  head_req_t                        head_wait_in;
-  logic                             head_fire;
-  logic                             head_flight_in_ready;
-  logic                             head_flight_out_valid;
-  logic                             head_pair_ready;
+  logic                                       head_valid_s1;
+  logic          [                 TAG_W-1:0] head_tag_s1;
+  logic          [          HEAD_COUNT_W-1:0] head_wait_count;
+  logic                                       head_wait_out_valid;
+  head_req_t                                  head_wait_out;
+  head_req_t                                  head_wait_in;
+  logic                                       head_fire;
+  logic                                       head_flight_in_ready;
+  logic                                       head_flight_out_valid;
+  logic                                       head_pair_ready;
   // The SQ index is spent once the read is issued.
   /* verilator lint_off UNUSEDSIGNAL */
-  head_req_t                        head_flight_out;
+  head_req_t                                  head_flight_out;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                             head_rsp_out_valid;
-  mbo_head_rsp_t                    head_rsp_out;
-  logic                             head_pair;
-  logic                             head_cq_in_range;
-  logic                             append_in_valid;
-  logic                             append_in_ready;
-  append_t                          append_in;
-  logic                             append_out_valid;
-  logic                             append_out_ready;
-  append_t                          append_out;
-  logic                             head_absent_ready;
+  logic                                       head_stale;
+  logic                                       head_rsp_out_valid;
+  mbo_head_rsp_t                              head_rsp_out;
+  logic                                       head_pair;
+  logic                                       head_cq_in_range;
+  logic                                       append_in_valid;
+  logic                                       append_in_ready;
+  append_t                                    append_in;
+  logic                                       append_out_valid;
+  logic                                       append_out_ready;
+  append_t                                    append_out;
+  logic                                       head_absent_ready;
+
+  retire_t                                    closed_stale_in;
+  logic                                       closed_stale;
+  logic          [$clog2(RETIRE_DEPTH+1)-1:0] closed_stale_count;
+  logic                                       closed_stale_out_valid;
+  logic                                       closed_stale_out_ready;
+  retire_t                                    closed_stale_out;
 
   // Read the context when the CQ side leaves the RAM port free
-  assign head_ctx_read     = closed_out_valid && !cq_ctx_read &&
-      (head_wait_count + HEAD_COUNT_W'(head_valid_s1)) < HEAD_COUNT_W'(HEAD_DEPTH);
+  // Both the head read queue and the stale queue keep room, because the context read
+  // decides which of them the completion takes.
+  assign head_ctx_read = closed_out_valid && !cq_ctx_read &&
+      (head_wait_count + HEAD_COUNT_W'(head_valid_s1)) < HEAD_COUNT_W'(HEAD_DEPTH) &&
+      (closed_stale_count + $bits(
+      closed_stale_count
+  )'(head_valid_s1)) < $bits(
+      closed_stale_count
+  )'(RETIRE_DEPTH);
   assign head_ctx_read_tag = closed_out.tag;
   assign closed_out_ready = head_ctx_read;
 
@@ -467,9 +499,38 @@ module mbo_cpl
   assign head_wait_in = '{
           tag: head_tag_s1,
           fn: ctx_rdata.fn,
+          epoch: ctx_rdata.epoch,
           gq: ctx_rdata.gq,
           qid: ctx_rdata.qid
       };
+
+  // Retire a stale completion after its close, without a head read
+  assign closed_stale = ctx_rdata.stale || ctrl_all_fn_state[ctx_rdata.fn].disabling ||
+      ctrl_all_fn_state[ctx_rdata.fn].epoch != ctx_rdata.epoch;
+
+  assign closed_stale_in = '{
+          kind: RETIRE_STALE,
+          tag: head_tag_s1,
+          qid: ctx_rdata.qid,
+          cqe: '{fn: ctx_rdata.fn, cq_gq: '0, vector: '0, ien: 1'b0}
+      };
+
+  mbo_fifo #(
+      .WIDTH($bits(retire_t)),
+      .DEPTH(RETIRE_DEPTH)
+  ) u_closed_stale_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (head_valid_s1 && closed_stale),
+      /* verilator lint_off PINCONNECTEMPTY */  // the read credit keeps room
+      .in_ready (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .in_data  (closed_stale_in),
+      .out_valid(closed_stale_out_valid),
+      .out_ready(closed_stale_out_ready),
+      .out_data (closed_stale_out),
+      .count    (closed_stale_count)
+  );
 
   mbo_fifo #(
       .WIDTH($bits(head_req_t)),
@@ -477,7 +538,7 @@ module mbo_cpl
   ) u_head_wait (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (head_valid_s1),
+      .in_valid (head_valid_s1 && !closed_stale),
       /* verilator lint_off PINCONNECTEMPTY */  // the read credit keeps room
       .in_ready (),
       /* verilator lint_on PINCONNECTEMPTY */
@@ -536,6 +597,7 @@ module mbo_cpl
 
   assign append_in = '{
           tag: head_flight_out.tag,
+          fn: head_flight_out.fn,
           cq: head_rsp_out.cq_gq,
           sq_head: head_rsp_out.head
       };
@@ -559,8 +621,11 @@ module mbo_cpl
   logic    head_absent_out_ready;
   retire_t head_absent_out;
 
+  assign head_stale = ctrl_all_fn_state[head_flight_out.fn].disabling ||
+      ctrl_all_fn_state[head_flight_out.fn].epoch != head_flight_out.epoch;
+
   assign head_absent_in = '{
-          kind: RETIRE_ABSENT,
+          kind: head_stale ? RETIRE_STALE : RETIRE_ABSENT,
           tag: head_flight_out.tag,
           qid: head_flight_out.qid,
           cqe: '{fn: head_flight_out.fn, cq_gq: head_rsp_out.cq_gq, vector: '0, ien: 1'b0}
@@ -621,8 +686,8 @@ module mbo_cpl
   logic          [  LOW_TAGS-1:0] set_low_s1          [DERR_PORTS];
   logic          [ HIGH_TAGS-1:0] free_high_s1;
   logic          [  LOW_TAGS-1:0] free_low_s1;
-  logic          [  NUM_TAGS-1:0] derr_list;
-  logic          [  NUM_TAGS-1:0] derr_transfer;
+  logic          [      TAGS-1:0] derr_list;
+  logic          [      TAGS-1:0] derr_transfer;
   logic          [     TAG_W-1:0] derr_query_tag;
   logic                           derr_query_list;
   logic                           derr_query_transfer;
@@ -676,7 +741,7 @@ module mbo_cpl
   // A clear in the same cycle as a set of one tag wins, as the tag is already free.
   for (genvar h = 0; h < HIGH_TAGS; h++) begin : g_row
     for (genvar l = 0; l < LOW_TAGS; l++) begin : g_column
-      if (h * LOW_TAGS + l < NUM_TAGS) begin : g_flag
+      if (h * LOW_TAGS + l < TAGS) begin : g_flag
         logic list_set;
         logic transfer_set;
         logic clear;
@@ -734,57 +799,70 @@ module mbo_cpl
   // CQ lists, posting and CQE writes
   // ------------------------------------------------------------------
 
-  logic                      cq_retire_valid;
-  logic                      cq_retire_ready;
-  logic                      cq_retire_error;
-  logic                      cq_retire_absent;
-  logic          [TAG_W-1:0] cq_retire_tag;
-  logic          [QID_W-1:0] cq_retire_qid;
-  mbo_cqe_done_t             cq_retire_cqe;
+  logic                          cq_retire_valid;
+  logic                          cq_retire_ready;
+  logic                          cq_retire_error;
+  logic                          cq_retire_absent;
+  logic                          cq_retire_stale;
+  logic                          cq_pop_valid;
+  logic          [     FN_W-1:0] cq_pop_fn;
+  logic          [MAX_FUNCS-1:0] cq_fn_list_active;
+  logic          [    TAG_W-1:0] cq_retire_tag;
+  logic          [    QID_W-1:0] cq_retire_qid;
+  mbo_cqe_done_t                 cq_retire_cqe;
 
   mbo_cpl_cq #(
-      .NUM_QUEUES(NUM_QUEUES)
+      .NUM_FUNCS   (NUM_FUNCS),
+      .IOQ_PER_FUNC(IOQ_PER_FUNC)
   ) u_cq (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .append_valid           (append_out_valid),
-      .append_ready           (append_out_ready),
-      .append_tag             (append_out.tag),
-      .append_cq              (append_out.cq),
-      .append_sq_head         (append_out.sq_head),
-      .ctx_read               (cq_ctx_read),
-      .ctx_read_tag           (cq_ctx_read_tag),
-      .ctx_status             (ctx_rdata.status),
-      .ctx_dw0                (ctx_rdata.dw0),
-      .ctx_dw1                (ctx_rdata.dw1),
-      .ctx_fn                 (ctx_rdata.fn),
-      .ctx_qid                (ctx_rdata.qid),
-      .ctx_cid                (ctx_rdata.cid),
-      .derr_query_tag         (derr_query_tag),
-      .derr_query_list        (derr_query_list),
-      .derr_query_transfer    (derr_query_transfer),
-      .cpl_qctx_post_valid    (cpl_qctx_post_valid),
-      .qctx_cpl_post_ready    (qctx_cpl_post_ready),
-      .cpl_qctx_post_gq       (cpl_qctx_post_gq),
-      .qctx_cpl_post_rsp_valid(qctx_cpl_post_rsp_valid),
-      .qctx_cpl_post_rsp      (qctx_cpl_post_rsp),
-      .qctx_cpl_cq_head_valid (qctx_cpl_cq_head_valid),
-      .qctx_cpl_cq_head_gq    (qctx_cpl_cq_head_gq),
-      .cpl_hport_aw_valid     (cpl_hport_aw_valid),
-      .hport_cpl_aw_ready     (hport_cpl_aw_ready),
-      .cpl_hport_aw           (cpl_hport_aw),
-      .cpl_hport_w_valid      (cpl_hport_w_valid),
-      .hport_cpl_w_ready      (hport_cpl_w_ready),
-      .cpl_hport_w            (cpl_hport_w),
-      .hport_cpl_b_valid      (hport_cpl_b_valid),
-      .hport_cpl_b            (hport_cpl_b),
-      .retire_valid           (cq_retire_valid),
-      .retire_ready           (cq_retire_ready),
-      .retire_error           (cq_retire_error),
-      .retire_absent          (cq_retire_absent),
-      .retire_tag             (cq_retire_tag),
-      .retire_qid             (cq_retire_qid),
-      .retire_cqe             (cq_retire_cqe)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .ctrl_all_fn_state        (ctrl_all_fn_state),
+      .append_valid             (append_out_valid),
+      .append_ready             (append_out_ready),
+      .append_tag               (append_out.tag),
+      .append_cq                (append_out.cq),
+      .append_sq_head           (append_out.sq_head),
+      .ctx_read                 (cq_ctx_read),
+      .ctx_read_tag             (cq_ctx_read_tag),
+      .ctx_status               (ctx_rdata.status),
+      .ctx_dw0                  (ctx_rdata.dw0),
+      .ctx_dw1                  (ctx_rdata.dw1),
+      .ctx_fn                   (ctx_rdata.fn),
+      .ctx_qid                  (ctx_rdata.qid),
+      .ctx_cid                  (ctx_rdata.cid),
+      .ctx_epoch                (ctx_rdata.epoch),
+      .derr_query_tag           (derr_query_tag),
+      .derr_query_list          (derr_query_list),
+      .derr_query_transfer      (derr_query_transfer),
+      .cpl_qctx_post_valid      (cpl_qctx_post_valid),
+      .qctx_cpl_post_ready      (qctx_cpl_post_ready),
+      .cpl_qctx_post_gq         (cpl_qctx_post_gq),
+      .qctx_cpl_post_rsp_valid  (qctx_cpl_post_rsp_valid),
+      .qctx_cpl_post_rsp        (qctx_cpl_post_rsp),
+      .qctx_cpl_cq_head_valid   (qctx_cpl_cq_head_valid),
+      .qctx_cpl_cq_head_gq      (qctx_cpl_cq_head_gq),
+      .qctx_cpl_cq_deleted_valid(qctx_cpl_cq_deleted_valid),
+      .qctx_cpl_cq_deleted_gq   (qctx_cpl_cq_deleted_gq),
+      .cpl_hport_aw_valid       (cpl_hport_aw_valid),
+      .hport_cpl_aw_ready       (hport_cpl_aw_ready),
+      .cpl_hport_aw             (cpl_hport_aw),
+      .cpl_hport_w_valid        (cpl_hport_w_valid),
+      .hport_cpl_w_ready        (hport_cpl_w_ready),
+      .cpl_hport_w              (cpl_hport_w),
+      .hport_cpl_b_valid        (hport_cpl_b_valid),
+      .hport_cpl_b              (hport_cpl_b),
+      .retire_valid             (cq_retire_valid),
+      .retire_ready             (cq_retire_ready),
+      .retire_error             (cq_retire_error),
+      .retire_absent            (cq_retire_absent),
+      .retire_stale             (cq_retire_stale),
+      .retire_tag               (cq_retire_tag),
+      .retire_qid               (cq_retire_qid),
+      .retire_cqe               (cq_retire_cqe),
+      .pop_valid                (cq_pop_valid),
+      .pop_fn                   (cq_pop_fn),
+      .fn_list_active           (cq_fn_list_active)
   );
 
   // ------------------------------------------------------------------
@@ -797,6 +875,7 @@ module mbo_cpl
   logic    intr_todo;
   logic    err_todo;
   logic    intr_fire;
+  logic    intr_skip;
   logic    err_fire;
   logic    retire_load;
   retire_t retire_next;
@@ -807,20 +886,30 @@ module mbo_cpl
   assign intr_fire = cpl_intr_cqe_valid && intr_cpl_cqe_ready;
   assign err_fire = cpl_err_valid && err_cpl_ready;
 
-  assign retire_load = !retire_valid_q ||
-      ((!free_todo || free_fire) && (!intr_todo || intr_fire) && (!err_todo || err_fire));
+  // Hand no CQE to the interrupt block while its function is disabling
+  assign intr_skip = ctrl_all_fn_state[retire_q.cqe.fn].disabling;
+
+  assign retire_load = !retire_valid_q || ((!free_todo || free_fire) &&
+      (!intr_todo || intr_fire || intr_skip) && (!err_todo || err_fire));
 
   // Take CQE retires first, they hold host write IDs
   always_comb begin
-    retire_next_valid     = 1'b1;
-    cq_retire_ready       = 1'b0;
-    head_absent_out_ready = 1'b0;
-    early_out_ready       = 1'b0;
-    retire_next           = early_out;
+    retire_next_valid      = 1'b1;
+    cq_retire_ready        = 1'b0;
+    head_absent_out_ready  = 1'b0;
+    closed_stale_out_ready = 1'b0;
+    early_out_ready        = 1'b0;
+    retire_next            = early_out;
     if (cq_retire_valid) begin
       cq_retire_ready = retire_load;
       retire_next = '{
-          kind: cq_retire_absent ? RETIRE_ABSENT : (cq_retire_error ? RETIRE_CQE_ERR : RETIRE_CQE),
+          kind:
+          cq_retire_stale
+          ?
+          RETIRE_STALE
+          : (
+          cq_retire_absent ? RETIRE_ABSENT : (cq_retire_error ? RETIRE_CQE_ERR : RETIRE_CQE)
+          ),
           tag: cq_retire_tag,
           qid: cq_retire_qid,
           cqe: cq_retire_cqe
@@ -828,6 +917,9 @@ module mbo_cpl
     end else if (head_absent_out_valid) begin
       head_absent_out_ready = retire_load;
       retire_next           = head_absent_out;
+    end else if (closed_stale_out_valid) begin
+      closed_stale_out_ready = retire_load;
+      retire_next            = closed_stale_out;
     end else if (early_out_valid) begin
       early_out_ready = retire_load;
     end else begin
@@ -867,7 +959,7 @@ module mbo_cpl
   assign cpl_arb_tag_free_valid = free_fire;
   assign cpl_arb_tag_free       = '{tag: retire_q.tag, fn: retire_q.cqe.fn};
 
-  assign cpl_intr_cqe_valid     = retire_valid_q && intr_todo;
+  assign cpl_intr_cqe_valid     = retire_valid_q && intr_todo && !intr_skip;
   assign cpl_intr_cqe           = retire_q.cqe;
 
   // Build the error record of the retire
@@ -885,9 +977,11 @@ module mbo_cpl
       end
       RETIRE_STALE: begin
         cpl_err_record.code = ERR_CPL_STALE;
+        cpl_err_record.tag  = retire_q.tag;
       end
       RETIRE_ABSENT: begin
         cpl_err_record.code = ERR_CPL_CQ_ABSENT;
+        cpl_err_record.tag  = retire_q.tag;
       end
       default: begin
         cpl_err_record.code      = ERR_CQE_WRITE;
@@ -901,18 +995,32 @@ module mbo_cpl
   // Function idle
   // ------------------------------------------------------------------
 
-  logic [TAG_COUNT_W-1:0] fn_busy[MAX_FUNCS];
+  logic                   append_fire;
+  logic [TAG_COUNT_W-1:0] fn_outside  [MAX_FUNCS];
 
-  // Count tags of a function from claim to free
+  assign append_fire = append_out_valid && append_out_ready;
+
+  // Count completions of a function outside its CQ lists, from claim to free
+  // A listed completion is seen through its CQ's state instead, so completions parked on a
+  // full CQ do not hold the function busy.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int f = 0; f < MAX_FUNCS; f++) begin
-        fn_busy[f] <= '0;
+        fn_outside[f] <= '0;
       end
     end else begin
       for (int f = 0; f < MAX_FUNCS; f++) begin
-        if ((count_up && count_up_fn == FN_W'(f)) != (free_fire && retire_q.cqe.fn == FN_W'(f))) begin
-          fn_busy[f] <= (count_up && count_up_fn == FN_W'(f)) ? fn_busy[f] + 1'b1 : fn_busy[f] - 1'b1;
+        logic claimed;
+        logic listed;
+        logic popped;
+        logic freed;
+        claimed = count_up && count_up_fn == FN_W'(f);
+        listed  = append_fire && append_out.fn == FN_W'(f);
+        popped  = cq_pop_valid && cq_pop_fn == FN_W'(f);
+        freed   = free_fire && retire_q.cqe.fn == FN_W'(f);
+        if (claimed || listed || popped || freed) begin
+          fn_outside[f] <= fn_outside[f] + TAG_COUNT_W'(claimed) + TAG_COUNT_W'(popped)
+              - TAG_COUNT_W'(listed) - TAG_COUNT_W'(freed);
         end
       end
     end
@@ -920,7 +1028,7 @@ module mbo_cpl
 
   always_comb begin
     for (int f = 0; f < MAX_FUNCS; f++) begin
-      cpl_ctrl_fn_idle[f] = (f >= NUM_FUNCS) || fn_busy[f] == '0;
+      cpl_ctrl_fn_idle[f] = (f >= NUM_FUNCS) || (fn_outside[f] == '0 && !cq_fn_list_active[f]);
     end
   end
 

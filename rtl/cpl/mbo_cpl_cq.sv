@@ -3,10 +3,16 @@
 module mbo_cpl_cq
   import mbo_pkg::*;
 #(
-    parameter int NUM_QUEUES = PF_FUNCS * (PF_IOQ_PER_FUNC + 1)
+    parameter  int NUM_FUNCS       = PF_FUNCS,
+    parameter  int IOQ_PER_FUNC    = PF_IOQ_PER_FUNC,
+    localparam int QUEUES_PER_FUNC = IOQ_PER_FUNC + 1,
+    localparam int NUM_QUEUES      = NUM_FUNCS * QUEUES_PER_FUNC
 ) (
     input logic clk,
     input logic rst_n,
+
+    // Function state
+    input mbo_fn_state_t [MAX_FUNCS-1:0] ctrl_all_fn_state,
 
     // Completions ready for their CQ
     input  logic              append_valid,
@@ -27,6 +33,7 @@ module mbo_cpl_cq
     input  logic [    FN_W-1:0] ctx_fn,
     input  logic [   QID_W-1:0] ctx_qid,
     input  logic [        15:0] ctx_cid,
+    input  logic [ EPOCH_W-1:0] ctx_epoch,
 
     // Data error flags of a tag, answered in the same cycle
     output logic [TAG_W-1:0] derr_query_tag,
@@ -41,6 +48,8 @@ module mbo_cpl_cq
     input  mbo_post_rsp_t            qctx_cpl_post_rsp,
     input  logic                     qctx_cpl_cq_head_valid,
     input  logic          [GQ_W-1:0] qctx_cpl_cq_head_gq,
+    input  logic                     qctx_cpl_cq_deleted_valid,
+    input  logic          [GQ_W-1:0] qctx_cpl_cq_deleted_gq,
 
     // Host port CQE writes
     output logic    cpl_hport_aw_valid,
@@ -57,12 +66,19 @@ module mbo_cpl_cq
     input  logic                      retire_ready,
     output logic                      retire_error,
     output logic                      retire_absent,
+    output logic                      retire_stale,
     output logic          [TAG_W-1:0] retire_tag,
     output logic          [QID_W-1:0] retire_qid,
-    output mbo_cqe_done_t             retire_cqe
+    output mbo_cqe_done_t             retire_cqe,
+
+    // List moves and per-function activity for the idle count
+    output logic                 pop_valid,
+    output logic [     FN_W-1:0] pop_fn,
+    output logic [MAX_FUNCS-1:0] fn_list_active
 );
 
   localparam int CQ_W = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
+  localparam int TAGS = num_tags_of(NUM_FUNCS);
   localparam int POST_DEPTH = 4;
   localparam int WAIT_DEPTH = POST_DEPTH + 1;
   localparam int POST_COUNT_W = $clog2(WAIT_DEPTH + 1);
@@ -80,9 +96,11 @@ module mbo_cpl_cq
     logic [31:0]         dw0;
     logic [31:0]         dw1;
     logic [FN_W-1:0]     fn;
+    logic [EPOCH_W-1:0]  epoch;
     logic [QID_W-1:0]    qid;
     logic [15:0]         cid;
     logic [QPTR_W-1:0]   sq_head;
+    logic                drop;
   } post_ent_t;
 
   // CQE write in flight
@@ -102,6 +120,9 @@ module mbo_cpl_cq
   logic [NUM_QUEUES-1:0] cq_busy;
   logic [NUM_QUEUES-1:0] cq_blocked;
   logic [NUM_QUEUES-1:0] cq_kick;
+  logic [NUM_QUEUES-1:0] cq_dropping;
+  logic [NUM_QUEUES-1:0] cq_disabling;
+  logic [NUM_QUEUES-1:0] cq_emptied;
   logic [      CQ_W-1:0] append_index;
   logic                  append_fire;
   logic                  append_link;
@@ -113,6 +134,8 @@ module mbo_cpl_cq
   logic [     TAG_W-1:0] pop_tag_q;
   logic [     TAG_W-1:0] next_rdata;
   logic                  list_busy;
+  logic                  link_read;
+  logic [     TAG_W-1:0] link_read_tag;
 
   assign append_index = CQ_W'(append_cq);
   assign list_busy    = pop_finish_q;
@@ -121,13 +144,18 @@ module mbo_cpl_cq
   assign append_link  = list_nonempty[append_index];
 
   // Link behind the current tail
+  // The write port is registered next to its banks, because the tail select fans out to
+  // every macro of the array. The link is read for any result, which is a superset of the
+  // pops, so the read enable does not wait for the CQE issue decision.
   mbo_ram_1r1w #(
-      .DEPTH(NUM_TAGS),
-      .WIDTH(TAG_W)
+      .DEPTH      (TAGS),
+      .WIDTH      (TAG_W),
+      .WRITE_STAGE(1'b1)
   ) u_next_ram (
       .clk  (clk),
-      .re   (pop_start),
-      .raddr(pop_start_tag),
+      .rst_n(rst_n),
+      .re   (link_read),
+      .raddr(link_read_tag),
       .rdata(next_rdata),
       .we   (append_fire && append_link),
       .waddr(list_tail[append_index]),
@@ -140,10 +168,12 @@ module mbo_cpl_cq
   logic [QPTR_W-1:0] sq_head_rdata;
 
   mbo_ram_1r1w #(
-      .DEPTH(NUM_TAGS),
-      .WIDTH(QPTR_W)
+      .DEPTH      (TAGS),
+      .WIDTH      (QPTR_W),
+      .WRITE_STAGE(1'b1)
   ) u_sq_head_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (head_ram_read),
       .raddr(head_ram_read_tag),
       .rdata(sq_head_rdata),
@@ -214,7 +244,16 @@ module mbo_cpl_cq
   logic                    result_take;
   logic [        CQ_W-1:0] result_cq;
 
-  assign eligible = list_nonempty & ~cq_busy & (~cq_blocked | cq_kick);
+  // Decode the function of every CQ
+  for (genvar c = 0; c < NUM_QUEUES; c++) begin : g_cq_state
+    assign cq_disabling[c] = ctrl_all_fn_state[c/QUEUES_PER_FUNC].disabling;
+    assign cq_emptied[c]   = pop_finish_q && pop_cq_q == CQ_W'(c) && list_tail[c] == pop_tag_q;
+  end
+
+  // A blocked CQ is retried after a head commit, except while its function is disabling,
+  // and a deleted CQ drains its list without posting.
+  assign eligible = list_nonempty & ~cq_busy &
+      (~cq_blocked | (cq_kick & ~cq_disabling) | cq_dropping);
   assign post_credit = (post_wait_count + POST_COUNT_W'(pick_valid_s1) +
       POST_COUNT_W'(read_valid_s2) + POST_COUNT_W'(post_valid_s3)) < POST_COUNT_W'(WAIT_DEPTH);
   assign pick = pick_any && post_credit;
@@ -256,9 +295,10 @@ module mbo_cpl_cq
   // Track which CQs have a post in flight or wait for a head commit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cq_busy    <= '0;
-      cq_blocked <= '0;
-      cq_kick    <= '0;
+      cq_busy     <= '0;
+      cq_blocked  <= '0;
+      cq_kick     <= '0;
+      cq_dropping <= '0;
     end else begin
       for (int c = 0; c < NUM_QUEUES; c++) begin
         if (pick && pick_cq == CQ_W'(c)) begin
@@ -270,11 +310,31 @@ module mbo_cpl_cq
         end else if (pop_finish_q && pop_cq_q == CQ_W'(c)) begin
           cq_busy[c] <= 1'b0;
         end
-        if (qctx_cpl_cq_head_valid && qctx_cpl_cq_head_gq == GQ_W'(c)) begin
+        if (qctx_cpl_cq_deleted_valid && qctx_cpl_cq_deleted_gq == GQ_W'(c)) begin
+          cq_kick[c] <= 1'b0;
+        end else if (qctx_cpl_cq_head_valid && qctx_cpl_cq_head_gq == GQ_W'(c) &&
+                     !cq_disabling[c]) begin
           cq_kick[c] <= 1'b1;
         end else if (pick && pick_cq == CQ_W'(c)) begin
           cq_kick[c] <= 1'b0;
         end
+        if (cq_emptied[c]) begin
+          cq_dropping[c] <= 1'b0;
+        end else if (qctx_cpl_cq_deleted_valid && qctx_cpl_cq_deleted_gq == GQ_W'(c) &&
+                     list_nonempty[c]) begin
+          cq_dropping[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Report CQs that still move completions of each function
+  always_comb begin
+    fn_list_active = '0;
+    for (int c = 0; c < NUM_QUEUES; c++) begin
+      if (cq_busy[c] || (list_nonempty[c] &&
+          (!cq_blocked[c] || cq_dropping[c] || (cq_kick[c] && !cq_disabling[c])))) begin
+        fn_list_active[c/QUEUES_PER_FUNC] = 1'b1;
       end
     end
   end
@@ -337,6 +397,8 @@ module mbo_cpl_cq
   post_ent_t     post_wait_in;
   logic          post_wait_out_valid;
   post_ent_t     post_wait_out;
+  post_ent_t     post_flight_in;
+  logic          post_drop;
   logic          post_fire;
   logic          post_flight_in_ready;
   logic          post_flight_out_valid;
@@ -352,9 +414,11 @@ module mbo_cpl_cq
           dw0: ctx_dw0,
           dw1: ctx_dw1,
           fn: ctx_fn,
+          epoch: ctx_epoch,
           qid: ctx_qid,
           cid: ctx_cid,
-          sq_head: sq_head_rdata
+          sq_head: sq_head_rdata,
+          drop: 1'b0
       };
 
   mbo_fifo #(
@@ -374,9 +438,19 @@ module mbo_cpl_cq
       .count    (post_wait_count)
   );
 
-  assign cpl_qctx_post_valid = post_wait_out_valid && post_flight_in_ready;
-  assign cpl_qctx_post_gq    = GQ_W'(post_wait_out.cq);
-  assign post_fire           = cpl_qctx_post_valid && qctx_cpl_post_ready;
+  // Skip the post of a deleted CQ or a disabling function
+  // A deleted CQ can be created again before its list has drained, so its parked
+  // completions must never take a slot.
+  assign post_drop = cq_dropping[post_wait_out.cq] || ctrl_all_fn_state[post_wait_out.fn].disabling;
+  assign cpl_qctx_post_valid = post_wait_out_valid && post_flight_in_ready && !post_drop;
+  assign cpl_qctx_post_gq = GQ_W'(post_wait_out.cq);
+  assign post_fire = post_wait_out_valid && post_flight_in_ready &&
+      (post_drop || qctx_cpl_post_ready);
+
+  always_comb begin
+    post_flight_in      = post_wait_out;
+    post_flight_in.drop = post_drop;
+  end
 
   mbo_fifo #(
       .WIDTH($bits(post_ent_t)),
@@ -386,7 +460,7 @@ module mbo_cpl_cq
       .rst_n    (rst_n),
       .in_valid (post_fire),
       .in_ready (post_flight_in_ready),
-      .in_data  (post_wait_out),
+      .in_data  (post_flight_in),
       .out_valid(post_flight_out_valid),
       .out_ready(result_take),
       .out_data (post_flight_out),
@@ -407,7 +481,7 @@ module mbo_cpl_cq
       /* verilator lint_on PINCONNECTEMPTY */
       .in_data  (qctx_cpl_post_rsp),
       .out_valid(post_rsp_out_valid),
-      .out_ready(result_take),
+      .out_ready(result_take && !post_flight_out.drop),
       .out_data (post_rsp_out),
       /* verilator lint_off PINCONNECTEMPTY */  // bounded by the posts in flight
       .count    ()
@@ -421,13 +495,17 @@ module mbo_cpl_cq
   logic     [  CQE_IDS-1:0] id_busy;
   logic     [  CQE_IDS-1:0] id_done;
   logic     [  CQE_IDS-1:0] id_error;
-  cqe_ent_t                 id_ent         [CQE_IDS];
+  cqe_ent_t                 id_ent           [CQE_IDS];
   logic                     id_available;
   logic     [ CQE_ID_W-1:0] id_next;
   logic                     aw_in_ready;
   logic                     w_in_ready;
   logic                     result_ok;
   logic                     result_absent;
+  logic                     result_stale;
+  logic                     result_discard;
+  logic                     result_disabling;
+  logic     [  EPOCH_W-1:0] result_epoch;
   logic                     cqe_issue;
   logic                     absent_load;
   logic                     retire_load;
@@ -438,21 +516,31 @@ module mbo_cpl_cq
   mbo_w_t                   w_in;
   logic                     retire_valid_q;
 
-  assign result_valid = post_flight_out_valid && post_rsp_out_valid;
+  assign result_valid = post_flight_out_valid && (post_flight_out.drop || post_rsp_out_valid);
   assign result_cq = post_flight_out.cq;
-  assign result_absent = !post_rsp_out.valid;
-  assign result_full = post_rsp_out.valid && post_rsp_out.full;
-  assign result_ok = post_rsp_out.valid && !post_rsp_out.full;
+  assign result_disabling = ctrl_all_fn_state[post_flight_out.fn].disabling;
+  assign result_epoch = ctrl_all_fn_state[post_flight_out.fn].epoch;
+  assign result_absent = post_flight_out.drop || !post_rsp_out.valid;
+  assign result_full = !post_flight_out.drop && post_rsp_out.valid && post_rsp_out.full;
+  assign result_ok = !post_flight_out.drop && post_rsp_out.valid && !post_rsp_out.full;
+  assign result_stale = result_disabling || result_epoch != post_flight_out.epoch;
 
-  // Absent CQ retires wait behind B retires for the output register
+  // Free without a CQE when the CQ is gone or the function is disabling
+  assign result_discard = result_absent || (result_ok && result_disabling);
+
+  // Discards wait behind B retires for the output register
   assign retire_load = !retire_valid_q || retire_ready;
-  assign absent_load = result_valid && result_absent && !list_busy && retire_load && !done_any;
-  assign cqe_issue   = result_valid && result_ok && !list_busy && id_available &&
-      aw_in_ready && w_in_ready;
+  assign absent_load = result_valid && result_discard && !list_busy && retire_load && !done_any;
+  assign cqe_issue = result_valid && result_ok && !result_disabling && !list_busy &&
+      id_available && aw_in_ready && w_in_ready;
   assign result_take = (result_valid && result_full) || absent_load || cqe_issue;
   assign pop_start = absent_load || cqe_issue;
   assign pop_start_cq = result_cq;
   assign pop_start_tag = post_flight_out.tag;
+  assign link_read = result_valid;
+  assign link_read_tag = post_flight_out.tag;
+  assign pop_valid = pop_start;
+  assign pop_fn = post_flight_out.fn;
 
   assign cqe_bits = {
     post_flight_out.status,
@@ -576,6 +664,7 @@ module mbo_cpl_cq
       retire_valid_q <= 1'b0;
       retire_error   <= 1'b0;
       retire_absent  <= 1'b0;
+      retire_stale   <= 1'b0;
       retire_tag     <= '0;
       retire_qid     <= '0;
       retire_cqe     <= '0;
@@ -584,12 +673,14 @@ module mbo_cpl_cq
       if (done_any) begin
         retire_error  <= id_error[done_id];
         retire_absent <= 1'b0;
+        retire_stale  <= 1'b0;
         retire_tag    <= id_ent[done_id].tag;
         retire_qid    <= id_ent[done_id].qid;
         retire_cqe    <= id_ent[done_id].cqe;
       end else if (absent_load) begin
         retire_error <= 1'b0;
-        retire_absent <= 1'b1;
+        retire_absent <= !result_stale;
+        retire_stale <= result_stale;
         retire_tag <= post_flight_out.tag;
         retire_qid <= post_flight_out.qid;
         retire_cqe <= '{

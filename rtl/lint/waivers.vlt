@@ -7,3 +7,7 @@ lint_off -rule UNUSEDPARAM -file "*/common/mbo_pkg.sv"
 
 // The synchronizer's last stage is the asynchronous reset of every flop downstream by design
 lint_off -rule SYNCASYNCNET -file "*/common/mbo_rst_sync.sv"
+
+// The queue context store's drop pulse is left open at the top level until the error merge
+// counts it, and the top level keeps no comments on its port list
+lint_off -rule PINCONNECTEMPTY -file "*/top/mbo_nvme.sv" -match "*qctx_err_drop*"

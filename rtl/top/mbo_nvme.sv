@@ -165,6 +165,8 @@ module mbo_nvme
   mbo_post_rsp_t qctx_cpl_post_rsp;
   logic qctx_cpl_cq_head_valid;
   logic [GQ_W-1:0] qctx_cpl_cq_head_gq;
+  logic qctx_cpl_cq_deleted_valid;
+  logic [GQ_W-1:0] qctx_cpl_cq_deleted_gq;
   logic qctx_err_valid;
   mbo_err_rec_t qctx_err_record;
   logic arb_qctx_claim_valid;
@@ -419,9 +421,12 @@ module mbo_nvme
     .qctx_cpl_post_rsp(qctx_cpl_post_rsp),
     .qctx_cpl_cq_head_valid(qctx_cpl_cq_head_valid),
     .qctx_cpl_cq_head_gq(qctx_cpl_cq_head_gq),
+    .qctx_cpl_cq_deleted_valid(qctx_cpl_cq_deleted_valid),
+    .qctx_cpl_cq_deleted_gq(qctx_cpl_cq_deleted_gq),
     .qctx_err_valid(qctx_err_valid),
     .err_qctx_ready(err_qctx_ready),
-    .qctx_err_record(qctx_err_record)
+    .qctx_err_record(qctx_err_record),
+    .qctx_err_drop()
   );
 
   mbo_sq_arb #(
@@ -686,6 +691,8 @@ module mbo_nvme
     .qctx_cpl_post_rsp(qctx_cpl_post_rsp),
     .qctx_cpl_cq_head_valid(qctx_cpl_cq_head_valid),
     .qctx_cpl_cq_head_gq(qctx_cpl_cq_head_gq),
+    .qctx_cpl_cq_deleted_valid(qctx_cpl_cq_deleted_valid),
+    .qctx_cpl_cq_deleted_gq(qctx_cpl_cq_deleted_gq),
     .cpl_hport_aw_valid(cpl_hport_aw_valid),
     .hport_cpl_aw_ready(hport_cpl_aw_ready),
     .cpl_hport_aw(cpl_hport_aw),

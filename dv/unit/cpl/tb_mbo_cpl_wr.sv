@@ -196,6 +196,8 @@ module tb_mbo_cpl_wr;
       .qctx_cpl_post_rsp        (qctx_cpl_post_rsp),
       .qctx_cpl_cq_head_valid   (qctx_cpl_cq_head_valid),
       .qctx_cpl_cq_head_gq      (qctx_cpl_cq_head_gq),
+      .qctx_cpl_cq_deleted_valid(1'b0),
+      .qctx_cpl_cq_deleted_gq   ('0),
       .cpl_hport_aw_valid       (cpl_hport_aw_valid),
       .hport_cpl_aw_ready       (hport_cpl_aw_ready),
       .cpl_hport_aw             (cpl_hport_aw),
@@ -435,6 +437,7 @@ module tb_mbo_cpl_wr;
       tag               = int'(cpl_parse_claim_tag);
       pending.due       = cycle + TABLE_LATENCY + int'($urandom_range(TABLE_JITTER));
       pending.rsp.owned = table_state[tag] == 1;
+      pending.rsp.stale = 1'b0;
       pending.rsp.entry = table_entry[tag];
       if (table_state[tag] == 1) table_state[tag] = 2;
       claim_queue.push_back(pending);

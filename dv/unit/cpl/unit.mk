@@ -26,6 +26,34 @@ tb_mbo_cpl_wr_SRCS := \
 	$(CPL_ROOT)/dv/sva/mbo_wr_mover_sva.sv \
 	$(CPL_ROOT)/dv/sva/mbo_wr_mover_bind.sv \
 	$(CPL_ROOT)/dv/sva/mbo_cpl_sva.sv \
+	$(CPL_ROOT)/dv/sva/mbo_cpl_park_sva.sv \
 	$(CPL_ROOT)/dv/sva/mbo_cpl_bind.sv \
 	$(CPL_UNIT_DIR)/tb_mbo_cpl_wr.sv
 tb_mbo_cpl_wr_TOP := tb_mbo_cpl_wr
+
+# Completion engine against the real queue context store
+UNIT_TESTS += tb_mbo_cpl_park
+tb_mbo_cpl_park_SRCS := \
+	$(CPL_ROOT)/rtl/common/mbo_pkg.sv \
+	$(CPL_ROOT)/rtl/qctx/mbo_qctx_pkg.sv \
+	$(sort $(wildcard $(CPL_ROOT)/rtl/common/asap7/*.sv)) \
+	$(CPL_ROOT)/rtl/common/mbo_ram_1r1w_macro.sv \
+	$(CPL_ROOT)/rtl/common/mbo_ram_1r1w.sv \
+	$(CPL_ROOT)/rtl/common/mbo_fifo.sv \
+	$(CPL_ROOT)/rtl/common/mbo_skid.sv \
+	$(CPL_ROOT)/rtl/qctx/mbo_qctx_bypass.sv \
+	$(CPL_ROOT)/rtl/qctx/mbo_qctx_sq.sv \
+	$(CPL_ROOT)/rtl/qctx/mbo_qctx_cq.sv \
+	$(CPL_ROOT)/rtl/qctx/mbo_qctx.sv \
+	$(CPL_ROOT)/rtl/cpl/mbo_cpl_cq.sv \
+	$(CPL_ROOT)/rtl/cpl/mbo_cpl.sv \
+	$(CPL_ROOT)/dv/sva/mbo_vr_sva.sv \
+	$(CPL_ROOT)/dv/sva/mbo_fifo_sva.sv \
+	$(CPL_ROOT)/dv/sva/mbo_skid_sva.sv \
+	$(CPL_ROOT)/dv/sva/mbo_qctx_sva.sv \
+	$(CPL_ROOT)/dv/sva/mbo_qctx_bind.sv \
+	$(CPL_ROOT)/dv/sva/mbo_cpl_sva.sv \
+	$(CPL_ROOT)/dv/sva/mbo_cpl_park_sva.sv \
+	$(CPL_ROOT)/dv/sva/mbo_cpl_bind.sv \
+	$(CPL_UNIT_DIR)/tb_mbo_cpl_park.sv
+tb_mbo_cpl_park_TOP := tb_mbo_cpl_park

@@ -1,0 +1,836 @@
+// Completion engine and CQ context bench
+
+module tb_mbo_cpl_park;
+  import mbo_pkg::*;
+
+  localparam int CLOCK_HALF_PS = 870;
+  localparam int NUM_FUNCS_TB = PF_FUNCS;
+  localparam int IOQ_TB = PF_IOQ_PER_FUNC;
+  localparam int TAGS_TB = num_tags_of(NUM_FUNCS_TB);
+  localparam int TABLE_LATENCY = 3;
+  localparam int DRAIN_LATENCY = 2;
+  localparam int CLOSE_LATENCY = 2;
+  localparam int B_LATENCY = 12;
+  localparam int CQE_BOUND = 600;
+  localparam int QUIET_CYCLES = 400;
+  localparam int SWEEP_FIRST = -8;
+  localparam int SWEEP_LAST = 16;
+  localparam int RACE_CQ = 1;
+  localparam int PARK_CQ = 5;
+  localparam int OTHER_CQ = 6;
+  localparam int RACE_SIZE = 4;
+  localparam int OTHER_SIZE = 64;
+  localparam logic [31:0] CID_MASK = 32'h5A00;
+
+  logic clk;
+  // The bench samples reset on the clock, the design resets asynchronously.
+  /* verilator lint_off SYNCASYNCNET */
+  logic rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+
+  initial begin
+    clk = 1'b0;
+    forever #(CLOCK_HALF_PS) clk = ~clk;
+  end
+
+  // ------------------------------------------------------------------
+  // Ports
+  // ------------------------------------------------------------------
+
+  logic                                                  ctrl_qctx_op_valid;
+  logic                                                  qctx_ctrl_op_ready;
+  mbo_qop_t                                              ctrl_qctx_op;
+  logic                                                  qctx_ctrl_op_done_valid;
+  logic               [                        3:0]      qctx_ctrl_op_status;
+  logic                                                  regs_qctx_commit_valid;
+  logic                                                  qctx_regs_commit_ready;
+  mbo_db_commit_t                                        regs_qctx_commit;
+  logic                                                  qctx_regs_qinfo_valid;
+  mbo_qinfo_t                                            qctx_regs_qinfo;
+  logic                                                  qctx_arb_claim_ready;
+  logic                                                  qctx_arb_claim_done_valid;
+  mbo_claim_done_t                                       qctx_arb_claim_done;
+  logic               [NUM_FUNCS_TB*(IOQ_TB+1)-1:0]      qctx_arb_sq_ready;
+  logic               [NUM_FUNCS_TB*(IOQ_TB+1)-1:0][1:0] qctx_arb_sq_prio;
+  logic                                                  qctx_fetch_claim_valid;
+  mbo_claim_t                                            qctx_fetch_claim;
+  logic                                                  qctx_fetch_retire_ready;
+  logic               [NUM_FUNCS_TB*(IOQ_TB+1)-1:0]      qctx_parse_sq_valid;
+  logic               [NUM_FUNCS_TB*(IOQ_TB+1)-1:0]      qctx_parse_sq_deleting;
+  logic                                                  cpl_qctx_head_valid;
+  logic                                                  qctx_cpl_head_ready;
+  logic               [                   GQ_W-1:0]      cpl_qctx_head_gq;
+  logic                                                  qctx_cpl_head_rsp_valid;
+  mbo_head_rsp_t                                         qctx_cpl_head_rsp;
+  logic                                                  cpl_qctx_post_valid;
+  logic                                                  qctx_cpl_post_ready;
+  logic               [                   GQ_W-1:0]      cpl_qctx_post_gq;
+  logic                                                  qctx_cpl_post_rsp_valid;
+  mbo_post_rsp_t                                         qctx_cpl_post_rsp;
+  logic                                                  qctx_cpl_cq_head_valid;
+  logic               [                   GQ_W-1:0]      qctx_cpl_cq_head_gq;
+  logic                                                  qctx_cpl_cq_deleted_valid;
+  logic               [                   GQ_W-1:0]      qctx_cpl_cq_deleted_gq;
+  logic                                                  qctx_err_valid;
+  mbo_err_rec_t                                          qctx_err_record;
+  logic                                                  qctx_err_drop;
+
+  logic                                                  cpl_req_valid;
+  logic                                                  cpl_req_ready;
+  mbo_cpl_req_t                                          cpl_req;
+  logic                                                  cpl_parse_claim_valid;
+  logic                                                  parse_cpl_claim_ready;
+  logic               [                  TAG_W-1:0]      cpl_parse_claim_tag;
+  logic                                                  parse_cpl_claim_rsp_valid;
+  mbo_cpl_claim_rsp_t                                    parse_cpl_claim_rsp;
+  logic                                                  cpl_parse_free_valid;
+  logic                                                  parse_cpl_free_ready;
+  logic               [                  TAG_W-1:0]      cpl_parse_free_tag;
+  logic                                                  cpl_arb_tag_free_valid;
+  mbo_tag_free_t                                         cpl_arb_tag_free;
+  logic                                                  cpl_wr_drain_valid;
+  mbo_tag_t                                              cpl_wr_drain;
+  logic                                                  wr_cpl_drain_done_valid;
+  mbo_tag_t                                              wr_cpl_drain_done;
+  logic                                                  cpl_walk_close_valid;
+  mbo_tag_t                                              cpl_walk_close;
+  logic                                                  cpl_rd_close_valid;
+  mbo_tag_t                                              cpl_rd_close;
+  logic                                                  rd_cpl_close_done_valid;
+  mbo_tag_t                                              rd_cpl_close_done;
+  logic                                                  cpl_walk_derr_ready;
+  logic                                                  cpl_rd_derr_ready;
+  logic                                                  cpl_wr_derr_ready;
+  logic                                                  cpl_hport_aw_valid;
+  mbo_ax_t                                               cpl_hport_aw;
+  logic                                                  cpl_hport_w_valid;
+  mbo_w_t                                                cpl_hport_w;
+  logic                                                  hport_cpl_b_valid;
+  mbo_b_t                                                hport_cpl_b;
+  logic                                                  cpl_intr_cqe_valid;
+  mbo_cqe_done_t                                         cpl_intr_cqe;
+  mbo_fn_state_t      [              MAX_FUNCS-1:0]      ctrl_all_fn_state;
+  logic               [              MAX_FUNCS-1:0]      cpl_ctrl_fn_idle;
+  logic                                                  cpl_err_valid;
+  mbo_err_rec_t                                          cpl_err_record;
+
+  mbo_qctx #(
+      .NUM_FUNCS   (NUM_FUNCS_TB),
+      .IOQ_PER_FUNC(IOQ_TB)
+  ) u_qctx (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .ctrl_qctx_op_valid       (ctrl_qctx_op_valid),
+      .qctx_ctrl_op_ready       (qctx_ctrl_op_ready),
+      .ctrl_qctx_op             (ctrl_qctx_op),
+      .qctx_ctrl_op_done_valid  (qctx_ctrl_op_done_valid),
+      .qctx_ctrl_op_status      (qctx_ctrl_op_status),
+      .regs_qctx_commit_valid   (regs_qctx_commit_valid),
+      .qctx_regs_commit_ready   (qctx_regs_commit_ready),
+      .regs_qctx_commit         (regs_qctx_commit),
+      .qctx_regs_qinfo_valid    (qctx_regs_qinfo_valid),
+      .qctx_regs_qinfo          (qctx_regs_qinfo),
+      .arb_qctx_claim_valid     (1'b0),
+      .qctx_arb_claim_ready     (qctx_arb_claim_ready),
+      .arb_qctx_claim           ('0),
+      .qctx_arb_claim_done_valid(qctx_arb_claim_done_valid),
+      .qctx_arb_claim_done      (qctx_arb_claim_done),
+      .qctx_arb_sq_ready        (qctx_arb_sq_ready),
+      .qctx_arb_sq_prio         (qctx_arb_sq_prio),
+      .qctx_fetch_claim_valid   (qctx_fetch_claim_valid),
+      .qctx_fetch_claim         (qctx_fetch_claim),
+      .fetch_qctx_retire_valid  (1'b0),
+      .qctx_fetch_retire_ready  (qctx_fetch_retire_ready),
+      .fetch_qctx_retire        ('0),
+      .qctx_parse_sq_valid      (qctx_parse_sq_valid),
+      .qctx_parse_sq_deleting   (qctx_parse_sq_deleting),
+      .cpl_qctx_head_valid      (cpl_qctx_head_valid),
+      .qctx_cpl_head_ready      (qctx_cpl_head_ready),
+      .cpl_qctx_head_gq         (cpl_qctx_head_gq),
+      .qctx_cpl_head_rsp_valid  (qctx_cpl_head_rsp_valid),
+      .qctx_cpl_head_rsp        (qctx_cpl_head_rsp),
+      .cpl_qctx_post_valid      (cpl_qctx_post_valid),
+      .qctx_cpl_post_ready      (qctx_cpl_post_ready),
+      .cpl_qctx_post_gq         (cpl_qctx_post_gq),
+      .qctx_cpl_post_rsp_valid  (qctx_cpl_post_rsp_valid),
+      .qctx_cpl_post_rsp        (qctx_cpl_post_rsp),
+      .qctx_cpl_cq_head_valid   (qctx_cpl_cq_head_valid),
+      .qctx_cpl_cq_head_gq      (qctx_cpl_cq_head_gq),
+      .qctx_cpl_cq_deleted_valid(qctx_cpl_cq_deleted_valid),
+      .qctx_cpl_cq_deleted_gq   (qctx_cpl_cq_deleted_gq),
+      .qctx_err_valid           (qctx_err_valid),
+      .err_qctx_ready           (1'b1),
+      .qctx_err_record          (qctx_err_record),
+      .qctx_err_drop            (qctx_err_drop)
+  );
+
+  mbo_cpl #(
+      .NUM_FUNCS   (NUM_FUNCS_TB),
+      .IOQ_PER_FUNC(IOQ_TB)
+  ) u_cpl (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .cpl_req_valid            (cpl_req_valid),
+      .cpl_req_ready            (cpl_req_ready),
+      .cpl_req                  (cpl_req),
+      .cpl_parse_claim_valid    (cpl_parse_claim_valid),
+      .parse_cpl_claim_ready    (parse_cpl_claim_ready),
+      .cpl_parse_claim_tag      (cpl_parse_claim_tag),
+      .parse_cpl_claim_rsp_valid(parse_cpl_claim_rsp_valid),
+      .parse_cpl_claim_rsp      (parse_cpl_claim_rsp),
+      .cpl_parse_free_valid     (cpl_parse_free_valid),
+      .parse_cpl_free_ready     (parse_cpl_free_ready),
+      .cpl_parse_free_tag       (cpl_parse_free_tag),
+      .cpl_arb_tag_free_valid   (cpl_arb_tag_free_valid),
+      .cpl_arb_tag_free         (cpl_arb_tag_free),
+      .cpl_wr_drain_valid       (cpl_wr_drain_valid),
+      .wr_cpl_drain_ready       (1'b1),
+      .cpl_wr_drain             (cpl_wr_drain),
+      .wr_cpl_drain_done_valid  (wr_cpl_drain_done_valid),
+      .wr_cpl_drain_done        (wr_cpl_drain_done),
+      .cpl_walk_close_valid     (cpl_walk_close_valid),
+      .walk_cpl_close_ready     (1'b1),
+      .cpl_walk_close           (cpl_walk_close),
+      .cpl_rd_close_valid       (cpl_rd_close_valid),
+      .rd_cpl_close_ready       (1'b1),
+      .cpl_rd_close             (cpl_rd_close),
+      .rd_cpl_close_done_valid  (rd_cpl_close_done_valid),
+      .rd_cpl_close_done        (rd_cpl_close_done),
+      .walk_cpl_derr_valid      (1'b0),
+      .cpl_walk_derr_ready      (cpl_walk_derr_ready),
+      .walk_cpl_derr            ('0),
+      .rd_cpl_derr_valid        (1'b0),
+      .cpl_rd_derr_ready        (cpl_rd_derr_ready),
+      .rd_cpl_derr              ('0),
+      .wr_cpl_derr_valid        (1'b0),
+      .cpl_wr_derr_ready        (cpl_wr_derr_ready),
+      .wr_cpl_derr              ('0),
+      .cpl_qctx_head_valid      (cpl_qctx_head_valid),
+      .qctx_cpl_head_ready      (qctx_cpl_head_ready),
+      .cpl_qctx_head_gq         (cpl_qctx_head_gq),
+      .qctx_cpl_head_rsp_valid  (qctx_cpl_head_rsp_valid),
+      .qctx_cpl_head_rsp        (qctx_cpl_head_rsp),
+      .cpl_qctx_post_valid      (cpl_qctx_post_valid),
+      .qctx_cpl_post_ready      (qctx_cpl_post_ready),
+      .cpl_qctx_post_gq         (cpl_qctx_post_gq),
+      .qctx_cpl_post_rsp_valid  (qctx_cpl_post_rsp_valid),
+      .qctx_cpl_post_rsp        (qctx_cpl_post_rsp),
+      .qctx_cpl_cq_head_valid   (qctx_cpl_cq_head_valid),
+      .qctx_cpl_cq_head_gq      (qctx_cpl_cq_head_gq),
+      .qctx_cpl_cq_deleted_valid(qctx_cpl_cq_deleted_valid),
+      .qctx_cpl_cq_deleted_gq   (qctx_cpl_cq_deleted_gq),
+      .cpl_hport_aw_valid       (cpl_hport_aw_valid),
+      .hport_cpl_aw_ready       (1'b1),
+      .cpl_hport_aw             (cpl_hport_aw),
+      .cpl_hport_w_valid        (cpl_hport_w_valid),
+      .hport_cpl_w_ready        (1'b1),
+      .cpl_hport_w              (cpl_hport_w),
+      .hport_cpl_b_valid        (hport_cpl_b_valid),
+      .hport_cpl_b              (hport_cpl_b),
+      .cpl_intr_cqe_valid       (cpl_intr_cqe_valid),
+      .intr_cpl_cqe_ready       (1'b1),
+      .cpl_intr_cqe             (cpl_intr_cqe),
+      .ctrl_all_fn_state        (ctrl_all_fn_state),
+      .cpl_ctrl_fn_idle         (cpl_ctrl_fn_idle),
+      .cpl_err_valid            (cpl_err_valid),
+      .err_cpl_ready            (1'b1),
+      .cpl_err_record           (cpl_err_record)
+  );
+
+  // ------------------------------------------------------------------
+  // Bench state
+  // ------------------------------------------------------------------
+
+  typedef struct {
+    int                 due;
+    mbo_cpl_claim_rsp_t rsp;
+  } claim_pending_t;
+
+  typedef struct {
+    int               due;
+    logic [TAG_W-1:0] tag;
+  } tag_pending_t;
+
+  typedef struct {
+    int         due;
+    logic [5:0] id;
+  } b_pending_t;
+
+  typedef struct {
+    logic [7:0] code;
+    int         tag;
+  } record_t;
+
+  int                           cycle;
+  int                           errors;
+
+  // Command table
+  int                           table_state          [TAGS_TB];
+  mbo_cmd_ent_t                 table_entry          [TAGS_TB];
+  bit                           table_stale          [TAGS_TB];
+  bit                           h2d_held             [TAGS_TB];
+  bit                           close_seen           [TAGS_TB];
+  claim_pending_t               claim_queue          [      $];
+  tag_pending_t                 drain_queue          [      $];
+  tag_pending_t                 close_queue          [      $];
+  int                           frees;
+
+  // Host view of each CQ
+  longint                       cq_base              [int];
+  int                           cq_size              [int];
+  int                           cq_posted            [int];
+  int                           cq_consumed          [int];
+  bit                           cq_phase             [int];
+  int                           cqe_order            [int]     [$];
+
+  // CQE and completion tracking
+  longint                       aw_queue             [      $];
+  b_pending_t                   b_queue              [      $];
+  mbo_cpl_req_t                 req_queue            [      $];
+  bit                           cqe_expected         [TAGS_TB];
+  int                           cqe_cycle            [TAGS_TB];
+  int                           req_cycle            [TAGS_TB];
+  logic           [       31:0] cqe_dw0              [TAGS_TB];
+  logic           [       14:0] cqe_status           [TAGS_TB];
+  int                           cqe_seen;
+  int                           intr_seen;
+  int                           intr_while_disabling;
+  int                           cqe_while_disabling;
+  record_t                      record_log           [      $];
+  int                           post_full_count      [int];
+  int                           post_fire_cycle      [int];
+  int                           commit_cycle;
+  logic           [EPOCH_W-1:0] epoch;
+
+  function automatic void fail(string message);
+    errors++;
+    $display("FAIL tb_mbo_cpl_park: cycle %0d: %s", cycle, message);
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Stand-ins, evaluated on the clock edge
+  // ------------------------------------------------------------------
+
+  task automatic model_table();
+    parse_cpl_claim_rsp_valid <= 1'b0;
+    wr_cpl_drain_done_valid   <= 1'b0;
+    rd_cpl_close_done_valid   <= 1'b0;
+    if (cpl_parse_claim_valid && parse_cpl_claim_ready) begin
+      claim_pending_t pending;
+      int tag;
+      tag               = int'(cpl_parse_claim_tag);
+      pending.due       = cycle + TABLE_LATENCY;
+      pending.rsp.owned = table_state[tag] == 1;
+      pending.rsp.stale = table_stale[tag];
+      pending.rsp.entry = table_entry[tag];
+      if (table_state[tag] == 1) table_state[tag] = 2;
+      claim_queue.push_back(pending);
+    end
+    if (claim_queue.size() != 0 && claim_queue[0].due <= cycle) begin
+      parse_cpl_claim_rsp_valid <= 1'b1;
+      parse_cpl_claim_rsp       <= claim_queue[0].rsp;
+      void'(claim_queue.pop_front());
+    end
+    if (cpl_wr_drain_valid) begin
+      drain_queue.push_back('{due: cycle + DRAIN_LATENCY, tag: cpl_wr_drain.tag});
+    end
+    if (drain_queue.size() != 0 && drain_queue[0].due <= cycle) begin
+      wr_cpl_drain_done_valid <= 1'b1;
+      wr_cpl_drain_done.tag   <= drain_queue[0].tag;
+      void'(drain_queue.pop_front());
+    end
+    if (cpl_rd_close_valid) begin
+      close_queue.push_back('{due: cycle + CLOSE_LATENCY, tag: cpl_rd_close.tag});
+      close_seen[cpl_rd_close.tag] = 1'b1;
+    end
+    // Hold the close answer while the tag still has H2D beats, as the read mover does
+    if (close_queue.size() != 0 && close_queue[0].due <= cycle && !h2d_held[close_queue[0].tag])
+    begin
+      rd_cpl_close_done_valid <= 1'b1;
+      rd_cpl_close_done.tag   <= close_queue[0].tag;
+      void'(close_queue.pop_front());
+    end
+    if (cpl_parse_free_valid && parse_cpl_free_ready) begin
+      int tag;
+      tag = int'(cpl_parse_free_tag);
+      if (table_state[tag] != 2) fail($sformatf("free of tag %0d not in completion", tag));
+      if (cqe_expected[tag]) fail($sformatf("tag %0d freed before its CQE", tag));
+      table_state[tag] = 0;
+      table_stale[tag] = 1'b0;
+      frees++;
+    end
+    parse_cpl_claim_ready <= 1'b1;
+    parse_cpl_free_ready  <= 1'b1;
+  endtask
+
+  // Check a CQE against the host view of its CQ
+  task automatic commit_cqe(longint addr, mbo_w_t w);
+    logic [127:0] entry;
+    int cq;
+    int slot;
+    int tag;
+    cq = -1;
+    foreach (cq_base[c]) begin
+      if (addr >= cq_base[c] && addr < cq_base[c] + 16 * longint'(cq_size[c])) cq = c;
+    end
+    entry = addr[4] ? w.data[255:128] : w.data[127:0];
+    tag   = int'(entry[111:96] ^ 16'(CID_MASK));
+    cqe_seen++;
+    if (ctrl_all_fn_state[0].disabling) cqe_while_disabling++;
+    if (cq < 0) begin
+      fail($sformatf("CQE for tag %0d at %h outside every CQ", tag, addr));
+      return;
+    end
+    slot = int'((addr - cq_base[cq]) / 16);
+    if (tag < 0 || tag >= TAGS_TB || !cqe_expected[tag]) begin
+      fail($sformatf("unexpected CQE for tag %0d on CQ %0d", tag, cq));
+      return;
+    end
+    cqe_expected[tag] = 1'b0;
+    cqe_cycle[tag] = cycle;
+    if (slot != cq_posted[cq] % cq_size[cq]) begin
+      fail($sformatf(
+           "CQE of tag %0d in slot %0d, expected %0d", tag, slot, cq_posted[cq] % cq_size[cq]));
+    end
+    if (cq_posted[cq] - cq_consumed[cq] >= cq_size[cq] - 1) begin
+      fail($sformatf("CQE of tag %0d overwrites an unread entry of CQ %0d", tag, cq));
+    end
+    if (entry[112] != cq_phase[cq]) fail($sformatf("CQE of tag %0d has the wrong phase", tag));
+    if (entry[31:0] != cqe_dw0[tag]) fail($sformatf("CQE of tag %0d has the wrong DW0", tag));
+    if (entry[127:113] != cqe_status[tag]) begin
+      fail($sformatf(
+           "CQE of tag %0d has status %h, expected %h", tag, entry[127:113], cqe_status[tag]));
+    end
+    cq_posted[cq]++;
+    if (cq_posted[cq] % cq_size[cq] == 0) cq_phase[cq] = !cq_phase[cq];
+    cqe_order[cq].push_back(tag);
+  endtask
+
+  task automatic model_host();
+    hport_cpl_b_valid <= 1'b0;
+    if (cpl_hport_aw_valid) aw_queue.push_back(longint'(cpl_hport_aw.addr));
+    if (cpl_hport_w_valid) begin
+      commit_cqe(aw_queue.pop_front(), cpl_hport_w);
+      b_queue.push_back('{due: cycle + B_LATENCY, id: cpl_hport_aw.id});
+    end
+    if (b_queue.size() != 0 && b_queue[0].due <= cycle) begin
+      hport_cpl_b_valid <= 1'b1;
+      hport_cpl_b       <= '{id: b_queue[0].id, resp: RESP_OKAY};
+      void'(b_queue.pop_front());
+    end
+  endtask
+
+  task automatic model_requests();
+    if (cpl_req_valid && cpl_req_ready) begin
+      void'(req_queue.pop_front());
+    end else if (cpl_req_valid) begin
+      return;
+    end
+    cpl_req_valid <= 1'b0;
+    if (req_queue.size() != 0) begin
+      cpl_req_valid <= 1'b1;
+      cpl_req       <= req_queue[0];
+      req_cycle[req_queue[0].tag] = cycle;
+    end
+  endtask
+
+  task automatic model_sinks();
+    if (cpl_intr_cqe_valid) begin
+      intr_seen++;
+      if (ctrl_all_fn_state[0].disabling) intr_while_disabling++;
+    end
+    if (cpl_err_valid) begin
+      record_log.push_back('{code: cpl_err_record.code, tag: int'(cpl_err_record.info)});
+    end
+    if (cpl_qctx_post_valid && qctx_cpl_post_ready && !post_fire_cycle.exists(
+            int'(cpl_qctx_post_gq)
+        )) begin
+      post_fire_cycle[int'(cpl_qctx_post_gq)] = cycle;
+    end
+    if (qctx_err_valid) begin
+      fail($sformatf("unexpected queue context record %h", qctx_err_record.code));
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cpl_req_valid             <= 1'b0;
+      cpl_req                   <= '0;
+      parse_cpl_claim_ready     <= 1'b0;
+      parse_cpl_claim_rsp_valid <= 1'b0;
+      parse_cpl_claim_rsp       <= '0;
+      parse_cpl_free_ready      <= 1'b0;
+      wr_cpl_drain_done_valid   <= 1'b0;
+      wr_cpl_drain_done         <= '0;
+      rd_cpl_close_done_valid   <= 1'b0;
+      rd_cpl_close_done         <= '0;
+      hport_cpl_b_valid         <= 1'b0;
+      hport_cpl_b               <= '0;
+    end else begin
+      // The cycle count is bench state read by the tasks below in the same edge.
+      /* verilator lint_off BLKSEQ */
+      cycle++;
+      /* verilator lint_on BLKSEQ */
+      model_table();
+      model_host();
+      model_requests();
+      model_sinks();
+    end
+  end
+
+  // Count full post replies per CQ, pairing replies with posts in order
+  int post_gq_queue[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (cpl_qctx_post_valid && qctx_cpl_post_ready)
+        post_gq_queue.push_back(int'(cpl_qctx_post_gq));
+      if (qctx_cpl_post_rsp_valid) begin
+        int gq;
+        gq = post_gq_queue.pop_front();
+        if (qctx_cpl_post_rsp.valid && qctx_cpl_post_rsp.full) begin
+          if (!post_full_count.exists(gq)) post_full_count[gq] = 0;
+          post_full_count[gq]++;
+        end
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Test steps
+  // ------------------------------------------------------------------
+
+  task automatic queue_op(mbo_qop_e op, int gq, int size, int cq_gq, logic [3:0] status);
+    @(negedge clk);
+    ctrl_qctx_op_valid = 1'b1;
+    ctrl_qctx_op = '{
+        op: op,
+        gq: GQ_W'(gq),
+        fn: '0,
+        base: 64'h0000_0001_0000_0000 + 64'h1_0000 * longint'(gq),
+        size_m1: QPTR_W'(size - 1),
+        cq_gq: GQ_W'(cq_gq),
+        vector: VEC_W'(gq),
+        ien: 1'b1,
+        prio: '0
+    };
+    #1;
+    while (!qctx_ctrl_op_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    ctrl_qctx_op_valid = 1'b0;
+    while (!qctx_ctrl_op_done_valid) @(negedge clk);
+    if (qctx_ctrl_op_status != status) begin
+      fail($sformatf("queue op %0d on %0d answered %0d", op, gq, qctx_ctrl_op_status));
+    end
+    if (op == QOP_CREATE_CQ) begin
+      cq_base[gq]     = 64'h0000_0001_0000_0000 + 64'h1_0000 * longint'(gq);
+      cq_size[gq]     = size;
+      cq_posted[gq]   = 0;
+      cq_consumed[gq] = 0;
+      cq_phase[gq]    = 1'b1;
+      cqe_order[gq].delete();
+    end
+    if (op == QOP_DELETE_CQ) begin
+      cq_base.delete(gq);
+      cq_size.delete(gq);
+    end
+  endtask
+
+  // Make a queue pair whose SQ and CQ share a queue ID
+  task automatic make_pair(int gq, int size);
+    queue_op(QOP_CREATE_CQ, gq, size, 0, FWS_OK);
+    queue_op(QOP_CREATE_SQ, gq, 64, gq, FWS_OK);
+  endtask
+
+  // Hand a command to the back end and queue its completion
+  task automatic complete(int tag, int sq, logic [EPOCH_W-1:0] command_epoch, bit stale,
+                          bit expect_cqe, logic [14:0] status = '0);
+    if (table_state[tag] != 0) fail($sformatf("bench reuses busy tag %0d", tag));
+    table_state[tag] = 1;
+    table_stale[tag] = stale;
+    table_entry[tag] = '{
+        fn: '0,
+        epoch: command_epoch,
+        gq: GQ_W'(sq),
+        qid: QID_W'(sq),
+        cid: 16'(32'(tag) ^ CID_MASK),
+        opcode: 8'h01,
+        dir: DIR_NONE,
+        length: '0
+    };
+    cqe_dw0[tag] = $urandom;
+    cqe_status[tag] = status;
+    cqe_expected[tag] = expect_cqe;
+    close_seen[tag] = 1'b0;
+    req_queue.push_back('{tag: TAG_W'(tag), status: status, dw0: cqe_dw0[tag], dw1: 32'(tag)});
+  endtask
+
+  // Commit a CQ head doorbell exactly at the given cycle
+  task automatic commit_head(int cq, int consumed, int at_cycle);
+    while (cycle < at_cycle) @(negedge clk);
+    regs_qctx_commit_valid = 1'b1;
+    regs_qctx_commit = '{is_cq: 1'b1, gq: GQ_W'(cq), value: QPTR_W'(consumed % cq_size[cq])};
+    #1;
+    if (!qctx_regs_commit_ready) fail("head commit refused");
+    @(negedge clk);
+    commit_cycle = cycle;
+    regs_qctx_commit_valid = 1'b0;
+    cq_consumed[cq] = consumed;
+  endtask
+
+  task automatic wait_cqe(int tag, string step);
+    int start;
+    start = cycle;
+    while (cqe_expected[tag]) begin
+      @(negedge clk);
+      if (cycle - start > CQE_BOUND) begin
+        fail($sformatf("%s: tag %0d has no CQE after %0d cycles", step, tag, CQE_BOUND));
+        return;
+      end
+    end
+  endtask
+
+  task automatic wait_quiet();
+    repeat (QUIET_CYCLES) @(negedge clk);
+  endtask
+
+  function automatic int count_records(logic [7:0] code, int tag);
+    int found;
+    found = 0;
+    foreach (record_log[i]) if (record_log[i].code == code && record_log[i].tag == tag) found++;
+    return found;
+  endfunction
+
+  // Fill the race CQ to full, then race the head commit against the last post
+  task automatic race_once(int offset, int first_tag, int post_latency, output bit parked,
+                           output int distance);
+    int base_count;
+    int req_at;
+    int full_before;
+    base_count = cq_posted[RACE_CQ];
+    for (int i = 0; i < 3; i++) begin
+      complete(first_tag + i, RACE_CQ, epoch, 1'b0, 1'b1);
+      wait_cqe(first_tag + i, "race fill");
+    end
+    repeat (20) @(negedge clk);
+    full_before = post_full_count.exists(RACE_CQ) ? post_full_count[RACE_CQ] : 0;
+    post_fire_cycle.delete(RACE_CQ);
+    complete(first_tag + 3, RACE_CQ, epoch, 1'b0, 1'b1);
+    while (req_queue.size() != 0) @(negedge clk);
+    req_at = req_cycle[first_tag+3];
+    commit_head(RACE_CQ, base_count + 3, req_at + post_latency + offset);
+    wait_cqe(first_tag + 3, $sformatf("race offset %0d", offset));
+    distance = commit_cycle - (post_fire_cycle.exists(RACE_CQ) ? post_fire_cycle[RACE_CQ] : 0);
+    parked   = post_full_count.exists(RACE_CQ) && post_full_count[RACE_CQ] != full_before;
+    commit_head(RACE_CQ, base_count + 4, cycle);
+    repeat (10) @(negedge clk);
+  endtask
+
+  initial begin
+    int seed;
+    int post_latency;
+    int parked_runs;
+    int clear_runs;
+    int first_distance;
+    int last_distance;
+    bit parked;
+    int distance;
+
+    rst_n                      = 1'b0;
+    ctrl_qctx_op_valid         = 1'b0;
+    ctrl_qctx_op               = '0;
+    regs_qctx_commit_valid     = 1'b0;
+    regs_qctx_commit           = '0;
+    ctrl_all_fn_state          = '0;
+    ctrl_all_fn_state[0].ready = 1'b1;
+    epoch                      = '0;
+    cycle                      = 0;
+    errors                     = 0;
+    frees                      = 0;
+    cqe_seen                   = 0;
+    intr_seen                  = 0;
+    intr_while_disabling       = 0;
+    cqe_while_disabling        = 0;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_mbo_cpl_park: seed %0d", seed);
+    foreach (table_state[t]) begin
+      table_state[t]  = 0;
+      table_stale[t]  = 1'b0;
+      h2d_held[t]     = 1'b0;
+      close_seen[t]   = 1'b0;
+      cqe_expected[t] = 1'b0;
+    end
+
+    repeat (10) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(negedge clk);
+
+    make_pair(RACE_CQ, RACE_SIZE);
+    make_pair(PARK_CQ, RACE_SIZE);
+    make_pair(OTHER_CQ, OTHER_SIZE);
+
+    // Step 1: measure the post of a fourth completion to a full CQ of four
+    $display("step 1: four completions to a CQ of four, head commit long after");
+    for (int i = 0; i < 3; i++) begin
+      complete(10 + i, RACE_CQ, epoch, 1'b0, 1'b1);
+      wait_cqe(10 + i, "step 1 fill");
+    end
+    post_fire_cycle.delete(RACE_CQ);
+    complete(13, RACE_CQ, epoch, 1'b0, 1'b1);
+    wait_quiet();
+    if (!cqe_expected[13]) fail("fourth completion posted to a full CQ");
+    if (!post_full_count.exists(RACE_CQ)) fail("fourth completion never saw the CQ full");
+    if (!cpl_ctrl_fn_idle[0]) fail("function not idle with only a parked completion");
+    post_latency = post_fire_cycle[RACE_CQ] - req_cycle[13];
+    commit_head(RACE_CQ, 3, cycle);
+    wait_cqe(13, "step 1");
+    commit_head(RACE_CQ, 4, cycle);
+    $display("step 1: post issued %0d cycles after the request, %0d errors", post_latency, errors);
+
+    // Step 2: sweep the head commit over the cycles around the failing post
+    $display("step 2: head commit from %0d to %0d cycles around the post", SWEEP_FIRST, SWEEP_LAST);
+    parked_runs    = 0;
+    clear_runs     = 0;
+    first_distance = 0;
+    last_distance  = 0;
+    for (int offset = SWEEP_FIRST; offset <= SWEEP_LAST; offset++) begin
+      race_once(offset, 20 + 4 * (offset - SWEEP_FIRST), post_latency, parked, distance);
+      if (parked) parked_runs++;
+      else clear_runs++;
+      if (offset == SWEEP_FIRST) first_distance = distance;
+      last_distance = distance;
+      if (parked) begin
+        $display("step 2: offset %0d, commit %0d cycles after the post, parked and retried",
+                 offset, distance);
+      end else begin
+        $display("step 2: offset %0d, commit %0d cycles after the post, posted at once", offset,
+                 distance);
+      end
+    end
+    if (parked_runs == 0 || clear_runs == 0) begin
+      fail($sformatf("sweep parked %0d times and posted at once %0d times", parked_runs, clear_runs
+           ));
+    end
+    if (first_distance >= 0 || last_distance <= 4) begin
+      fail($sformatf("sweep covered commit distances %0d to %0d only", first_distance, last_distance
+           ));
+    end
+    $display("step 2: %0d parked, %0d posted at once, %0d errors", parked_runs, clear_runs, errors);
+
+    // Step 3: disable with completions parked and in flight
+    $display("step 3: disable with two parked completions and one in flight");
+    for (int i = 0; i < 3; i++) begin
+      complete(200 + i, PARK_CQ, epoch, 1'b0, 1'b1);
+      wait_cqe(200 + i, "step 3 fill");
+    end
+    complete(203, PARK_CQ, epoch, 1'b0, 1'b0);
+    complete(204, PARK_CQ, epoch, 1'b0, 1'b0);
+    wait_quiet();
+    if (!cpl_ctrl_fn_idle[0]) fail("function not idle with only parked completions");
+    complete(210, OTHER_CQ, epoch, 1'b0, 1'b0);
+    while (!(cpl_qctx_head_valid && qctx_cpl_head_ready && cpl_qctx_head_gq == GQ_W'(OTHER_CQ)))
+    @(negedge clk);
+    ctrl_all_fn_state[0].disabling = 1'b1;
+    ctrl_all_fn_state[0].ready     = 1'b0;
+    epoch                          = epoch + 1'b1;
+    ctrl_all_fn_state[0].epoch     = epoch;
+    commit_head(PARK_CQ, 3, cycle + 5);
+    complete(211, OTHER_CQ, epoch - 1'b1, 1'b0, 1'b0);
+    complete(212, OTHER_CQ, epoch, 1'b1, 1'b0);
+    wait_quiet();
+    if (count_records(ERR_CPL_STALE, 210) != 1) fail("in-flight completion not freed as stale");
+    if (count_records(ERR_CPL_STALE, 211) != 1) fail("older epoch completion not freed as stale");
+    if (count_records(ERR_CPL_STALE, 212) != 1) fail("marked completion not freed as stale");
+    if (table_state[203] != 2 || table_state[204] != 2) begin
+      fail("head commit during the disable restarted the parked completions");
+    end
+    if (!cpl_ctrl_fn_idle[0]) fail("function not idle while disabling with parked completions");
+    queue_op(QOP_DELETE_SQ, PARK_CQ, 1, 0, FWS_OK);
+    queue_op(QOP_DELETE_CQ, PARK_CQ, 1, 0, FWS_OK);
+    wait_quiet();
+    if (count_records(ERR_CPL_STALE, 203) != 1 || count_records(ERR_CPL_STALE, 204) != 1) begin
+      fail("parked completions of the deleted CQ not freed as stale");
+    end
+    if (table_state[203] != 0 || table_state[204] != 0) fail("parked tags not freed");
+    if (cqe_while_disabling != 0 || intr_while_disabling != 0) begin
+      fail($sformatf(
+           "%0d CQEs and %0d interrupt events while disabling",
+           cqe_while_disabling,
+           intr_while_disabling
+           ));
+    end
+    if (!cpl_ctrl_fn_idle[0]) fail("function not idle after the disable");
+    ctrl_all_fn_state[0].disabling = 1'b0;
+    ctrl_all_fn_state[0].ready     = 1'b1;
+    $display("step 3: %0d records, %0d errors", record_log.size(), errors);
+
+    // Step 4: a new CQ in the same place starts clean
+    $display("step 4: CQ %0d created again after the disable", PARK_CQ);
+    make_pair(PARK_CQ, RACE_SIZE);
+    complete(220, PARK_CQ, epoch, 1'b0, 1'b1);
+    wait_cqe(220, "step 4");
+    complete(221, PARK_CQ, epoch, 1'b0, 1'b1);
+    complete(222, PARK_CQ, epoch, 1'b0, 1'b1);
+    wait_cqe(222, "step 4");
+    $display("step 4: %0d errors", errors);
+
+    // Step 5: firmware deletes a CQ that has parked completions
+    $display("step 5: CQ %0d deleted with two parked completions", PARK_CQ);
+    complete(223, PARK_CQ, epoch, 1'b0, 1'b0);
+    complete(224, PARK_CQ, epoch, 1'b0, 1'b0);
+    wait_quiet();
+    if (table_state[223] != 2 || table_state[224] != 2) fail("completions to a full CQ not parked");
+    queue_op(QOP_DELETE_CQ, PARK_CQ, 1, 0, FWS_OK);
+    wait_quiet();
+    complete(225, PARK_CQ, epoch, 1'b0, 1'b0);
+    wait_quiet();
+    if (count_records(
+            ERR_CPL_CQ_ABSENT, 223
+        ) != 1 || count_records(
+            ERR_CPL_CQ_ABSENT, 224
+        ) != 1) begin
+      fail("parked completions of the deleted CQ not reported absent");
+    end
+    if (count_records(ERR_CPL_CQ_ABSENT, 225) != 1) fail("later completion not reported absent");
+    $display("step 5: %0d errors", errors);
+
+    // Step 6: error completions while H2D beats are still queued for their tags
+    $display("step 6: early error completion and stale completion with H2D data queued");
+    h2d_held[300] = 1'b1;
+    h2d_held[301] = 1'b1;
+    complete(300, OTHER_CQ, epoch, 1'b0, 1'b1, 15'h0002);
+    wait_quiet();
+    if (!close_seen[300]) fail("early error completion never closed its tag");
+    if (table_state[300] != 2 || !cqe_expected[300]) begin
+      fail("early error completion finished before its H2D data ended");
+    end
+    h2d_held[300] = 1'b0;
+    wait_cqe(300, "step 6");
+    complete(301, OTHER_CQ, epoch, 1'b1, 1'b0);
+    wait_quiet();
+    if (!close_seen[301]) fail("stale completion never closed its tag");
+    if (table_state[301] != 2) fail("stale completion freed its tag before its H2D data ended");
+    h2d_held[301] = 1'b0;
+    wait_quiet();
+    if (table_state[300] != 0 || table_state[301] != 0) fail("step 6 tags not freed");
+    if (count_records(ERR_CPL_STALE, 301) != 1) fail("stale completion not reported");
+    $display("step 6: %0d errors", errors);
+
+    // Final accounting
+    repeat (50) @(negedge clk);
+    foreach (table_state[t]) if (table_state[t] != 0) fail($sformatf("tag %0d not freed", t));
+    foreach (cqe_expected[t]) if (cqe_expected[t]) fail($sformatf("tag %0d has no CQE", t));
+    if (record_log.size() != 9) fail($sformatf("%0d records, expected 9", record_log.size()));
+    if (intr_seen != cqe_seen)
+      fail($sformatf("%0d CQEs, %0d interrupt events", cqe_seen, intr_seen));
+    if (!cpl_ctrl_fn_idle[0]) fail("function not idle at the end");
+    if (errors != 0) $fatal(1, "FAIL tb_mbo_cpl_park: %0d errors", errors);
+    $display("PASS tb_mbo_cpl_park (%0d CQEs, %0d frees, %0d cycles)", cqe_seen, frees, cycle);
+    $finish;
+  end
+
+endmodule
