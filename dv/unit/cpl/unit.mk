@@ -57,3 +57,13 @@ tb_mbo_cpl_park_SRCS := \
 	$(CPL_ROOT)/dv/sva/mbo_cpl_bind.sv \
 	$(CPL_UNIT_DIR)/tb_mbo_cpl_park.sv
 tb_mbo_cpl_park_TOP := tb_mbo_cpl_park
+
+# RAM shapes of the completion engine with the registered write port
+UNIT_TESTS += tb_mbo_cpl_ram
+tb_mbo_cpl_ram_SRCS := \
+	$(sort $(wildcard $(CPL_ROOT)/rtl/common/asap7/*.sv)) \
+	$(CPL_ROOT)/rtl/common/mbo_ram_1r1w_macro.sv \
+	$(CPL_ROOT)/rtl/common/mbo_ram_1r1w.sv \
+	$(CPL_UNIT_DIR)/tb_mbo_cpl_ram_case.sv \
+	$(CPL_UNIT_DIR)/tb_mbo_cpl_ram.sv
+tb_mbo_cpl_ram_TOP := tb_mbo_cpl_ram
