@@ -123,6 +123,8 @@ module mbo_cpl_cq
   logic [NUM_QUEUES-1:0] cq_dropping;
   logic [NUM_QUEUES-1:0] cq_disabling;
   logic [NUM_QUEUES-1:0] cq_emptied;
+  logic [NUM_QUEUES-1:0] cq_drop_done;
+  logic [     TAG_W-1:0] drop_last     [NUM_QUEUES];
   logic [      CQ_W-1:0] append_index;
   logic                  append_fire;
   logic                  append_link;
@@ -248,6 +250,7 @@ module mbo_cpl_cq
   for (genvar c = 0; c < NUM_QUEUES; c++) begin : g_cq_state
     assign cq_disabling[c] = ctrl_all_fn_state[c/QUEUES_PER_FUNC].disabling;
     assign cq_emptied[c]   = pop_finish_q && pop_cq_q == CQ_W'(c) && list_tail[c] == pop_tag_q;
+    assign cq_drop_done[c] = pop_finish_q && pop_cq_q == CQ_W'(c) && drop_last[c] == pop_tag_q;
   end
 
   // A blocked CQ is retried after a head commit, except while its function is disabling,
@@ -318,12 +321,22 @@ module mbo_cpl_cq
         end else if (pick && pick_cq == CQ_W'(c)) begin
           cq_kick[c] <= 1'b0;
         end
-        if (cq_emptied[c]) begin
+        if (cq_drop_done[c]) begin
           cq_dropping[c] <= 1'b0;
         end else if (qctx_cpl_cq_deleted_valid && qctx_cpl_cq_deleted_gq == GQ_W'(c) &&
-                     list_nonempty[c]) begin
+                     list_nonempty[c] && !cq_emptied[c]) begin
           cq_dropping[c] <= 1'b1;
         end
+      end
+    end
+  end
+
+  // Remember the last completion listed before the delete
+  // Completions listed later go to the CQ context, which may hold a new CQ by then.
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_QUEUES; c++) begin
+      if (qctx_cpl_cq_deleted_valid && qctx_cpl_cq_deleted_gq == GQ_W'(c)) begin
+        drop_last[c] <= list_tail[c];
       end
     end
   end
@@ -439,8 +452,8 @@ module mbo_cpl_cq
   );
 
   // Skip the post of a deleted CQ or a disabling function
-  // A deleted CQ can be created again before its list has drained, so its parked
-  // completions must never take a slot.
+  // A deleted CQ can be created again before its list has drained, so the completions
+  // parked on it must never take a slot.
   assign post_drop = cq_dropping[post_wait_out.cq] || ctrl_all_fn_state[post_wait_out.fn].disabling;
   assign cpl_qctx_post_valid = post_wait_out_valid && post_flight_in_ready && !post_drop;
   assign cpl_qctx_post_gq = GQ_W'(post_wait_out.cq);

@@ -233,7 +233,7 @@ module tb_mbo_cpl_park;
       .ctrl_all_fn_state        (ctrl_all_fn_state),
       .cpl_ctrl_fn_idle         (cpl_ctrl_fn_idle),
       .cpl_err_valid            (cpl_err_valid),
-      .err_cpl_ready            (1'b1),
+      .err_cpl_ready            (err_ready),
       .cpl_err_record           (cpl_err_record)
   );
 
@@ -263,6 +263,7 @@ module tb_mbo_cpl_park;
 
   int                           cycle;
   int                           errors;
+  logic                         err_ready;
 
   // Command table
   int                           table_state          [TAGS_TB];
@@ -439,7 +440,7 @@ module tb_mbo_cpl_park;
       intr_seen++;
       if (ctrl_all_fn_state[0].disabling) intr_while_disabling++;
     end
-    if (cpl_err_valid) begin
+    if (cpl_err_valid && err_ready) begin
       record_log.push_back('{code: cpl_err_record.code, tag: int'(cpl_err_record.info)});
     end
     if (cpl_qctx_post_valid && qctx_cpl_post_ready && !post_fire_cycle.exists(
@@ -644,6 +645,7 @@ module tb_mbo_cpl_park;
     ctrl_qctx_op               = '0;
     regs_qctx_commit_valid     = 1'b0;
     regs_qctx_commit           = '0;
+    err_ready                  = 1'b1;
     ctrl_all_fn_state          = '0;
     ctrl_all_fn_state[0].ready = 1'b1;
     epoch                      = '0;
@@ -820,11 +822,45 @@ module tb_mbo_cpl_park;
     if (count_records(ERR_CPL_STALE, 301) != 1) fail("stale completion not reported");
     $display("step 6: %0d errors", errors);
 
+    // Step 7: the CQ comes back while the completions parked on the old one still drain
+    $display("step 7: CQ %0d created again while its old parked list drains", PARK_CQ);
+    queue_op(QOP_CREATE_CQ, PARK_CQ, RACE_SIZE, 0, FWS_OK);
+    for (int i = 0; i < 3; i++) begin
+      complete(410 + i, PARK_CQ, epoch, 1'b0, 1'b1);
+      wait_cqe(410 + i, "step 7 fill");
+    end
+    complete(413, PARK_CQ, epoch, 1'b0, 1'b0);
+    complete(414, PARK_CQ, epoch, 1'b0, 1'b0);
+    complete(416, PARK_CQ, epoch, 1'b0, 1'b0);
+    complete(417, PARK_CQ, epoch, 1'b0, 1'b0);
+    wait_quiet();
+    err_ready = 1'b0;
+    queue_op(QOP_DELETE_CQ, PARK_CQ, 1, 0, FWS_OK);
+    queue_op(QOP_CREATE_CQ, PARK_CQ, RACE_SIZE, 0, FWS_OK);
+    complete(415, PARK_CQ, epoch, 1'b0, 1'b1);
+    repeat (100) @(negedge clk);
+    if (table_state[417] != 2) fail("old parked list drained while its records were held");
+    err_ready = 1'b1;
+    wait_cqe(415, "step 7");
+    wait_quiet();
+    foreach (record_log[i]) begin
+      if (record_log[i].tag == 415) fail("completion for the new CQ was discarded");
+    end
+    for (int tag = 413; tag <= 417; tag++) begin
+      if (tag != 415 && count_records(ERR_CPL_CQ_ABSENT, tag) != 1) begin
+        fail($sformatf("parked tag %0d of the old CQ not reported absent", tag));
+      end
+    end
+    if (cqe_order[PARK_CQ].size() != 1 || cqe_order[PARK_CQ][0] != 415) begin
+      fail("new CQ does not hold exactly the new completion");
+    end
+    $display("step 7: %0d errors", errors);
+
     // Final accounting
     repeat (50) @(negedge clk);
     foreach (table_state[t]) if (table_state[t] != 0) fail($sformatf("tag %0d not freed", t));
     foreach (cqe_expected[t]) if (cqe_expected[t]) fail($sformatf("tag %0d has no CQE", t));
-    if (record_log.size() != 9) fail($sformatf("%0d records, expected 9", record_log.size()));
+    if (record_log.size() != 13) fail($sformatf("%0d records, expected 13", record_log.size()));
     if (intr_seen != cqe_seen)
       fail($sformatf("%0d CQEs, %0d interrupt events", cqe_seen, intr_seen));
     if (!cpl_ctrl_fn_idle[0]) fail("function not idle at the end");
