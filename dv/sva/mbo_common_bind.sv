@@ -27,16 +27,18 @@ bind mbo_skid mbo_skid_sva #(
 );
 
 bind mbo_err_merge mbo_err_merge_sva #(
-    .N_SRC  (N_SRC),
-    .REC_W  (REC_W),
-    .DEPTH  (DEPTH),
-    .TAG_BIT(TAG_BIT)
+    .N_SRC       (N_SRC),
+    .REC_W       (REC_W),
+    .DEPTH       (DEPTH),
+    .TAG_BIT     (TAG_BIT),
+    .NO_DROP_MASK(NO_DROP_MASK)
 ) u_mbo_err_merge_sva (
     .clk              (clk),
     .rst_n            (rst_n),
     .src_valid        (src_valid),
     .src_ready        (src_ready),
     .src_record       (src_record),
+    .src_drop         (src_drop),
     .out_valid        (out_valid),
     .out_ready        (out_ready),
     .out_record       (out_record),

@@ -1,16 +1,18 @@
 // Error merge checker
 
 module mbo_err_merge_sva #(
-    parameter int N_SRC   = 4,
-    parameter int REC_W   = 66,
-    parameter int DEPTH   = 32,
-    parameter int TAG_BIT = 0
+    parameter int N_SRC = 4,
+    parameter int REC_W = 66,
+    parameter int DEPTH = 32,
+    parameter int TAG_BIT = 0,
+    parameter logic [N_SRC-1:0] NO_DROP_MASK = '0
 ) (
     input logic                       clk,
     input logic                       rst_n,
     input logic [          N_SRC-1:0] src_valid,
     input logic [          N_SRC-1:0] src_ready,
     input logic [          REC_W-1:0] src_record       [N_SRC],
+    input logic [          N_SRC-1:0] src_drop,
     input logic                       out_valid,
     input logic                       out_ready,
     input logic [          REC_W-1:0] out_record,
@@ -29,6 +31,7 @@ module mbo_err_merge_sva #(
   localparam int COUNT_WIDTH = $clog2(DEPTH + 1);
   localparam logic [15:0] SATURATED = '1;
 
+  logic [N_SRC-1:0] waiting_record;
   logic [N_SRC-1:0] tagged_accept;
   logic [N_SRC-1:0] tagless_arrival;
   logic [N_SRC-1:0] tagless_lost;
@@ -36,8 +39,9 @@ module mbo_err_merge_sva #(
   logic [     15:0] overflow_previous;
 
   for (genvar s = 0; s < N_SRC; s++) begin : g_source
-    assign tagged_accept[s]   = src_valid[s] && src_ready[s] && src_record[s][TAG_BIT];
-    assign tagless_arrival[s] = src_valid[s] && !src_record[s][TAG_BIT];
+    assign waiting_record[s]  = src_record[s][TAG_BIT] || NO_DROP_MASK[s];
+    assign tagged_accept[s]   = src_valid[s] && src_ready[s] && waiting_record[s];
+    assign tagless_arrival[s] = src_valid[s] && !waiting_record[s];
     assign tagless_lost[s]    = tagless_arrival[s] && hold_count[s] == 2'd2;
 
     // Take tagless records at once
@@ -53,7 +57,7 @@ module mbo_err_merge_sva #(
 
     a_tagged_waits_for_room :
     assert property (@(posedge clk) disable iff (!rst_n)
-        src_valid[s] && src_record[s][TAG_BIT] && merge_fifo_count == COUNT_WIDTH'(DEPTH)
+        src_valid[s] && waiting_record[s] && merge_fifo_count == COUNT_WIDTH'(DEPTH)
         |-> !src_ready[s])
     else $error("source %0d tagged record accepted while the output FIFO is full", s);
 
@@ -79,7 +83,7 @@ module mbo_err_merge_sva #(
     );
   end
 
-  assign counted_loss = |tagless_lost && overflow_count != SATURATED;
+  assign counted_loss = (|tagless_lost || |src_drop) && overflow_count != SATURATED;
 
   // Remember the last counter value
   always_ff @(posedge clk) begin
@@ -92,7 +96,9 @@ module mbo_err_merge_sva #(
   else $error("tagless record lost without counting");
 
   a_overflow_needs_loss :
-  assert property (@(posedge clk) disable iff (!rst_n) !(|tagless_lost) |=> $stable(overflow_count))
+  assert property (@(posedge clk) disable iff (!rst_n) !(|tagless_lost) && !(|src_drop) |=> $stable(
+      overflow_count
+  ))
   else $error("overflow_count moved without a lost record");
 
   a_overflow_monotonic :

@@ -1,16 +1,18 @@
 // Error record merge
 
 module mbo_err_merge #(
-    parameter int N_SRC   = 4,
-    parameter int REC_W   = 66,
-    parameter int DEPTH   = 32,
-    parameter int TAG_BIT = 0
+    parameter int N_SRC = 4,
+    parameter int REC_W = 66,
+    parameter int DEPTH = 32,
+    parameter int TAG_BIT = 0,
+    parameter logic [N_SRC-1:0] NO_DROP_MASK = '0
 ) (
     input  logic             clk,
     input  logic             rst_n,
     input  logic [N_SRC-1:0] src_valid,
     output logic [N_SRC-1:0] src_ready,
     input  logic [REC_W-1:0] src_record    [N_SRC],
+    input  logic [N_SRC-1:0] src_drop,
     output logic             out_valid,
     input  logic             out_ready,
     output logic [REC_W-1:0] out_record,
@@ -18,14 +20,17 @@ module mbo_err_merge #(
 );
 
   // A tagless record is dropped and counted when its source's two-entry holding register is
-  // already full in the cycle it arrives, while a tagged record waits for room instead.
+  // already full in the cycle it arrives, while a tagged record waits for room instead. Sources
+  // in NO_DROP_MASK have every record treated as tagged, and src_drop counts records that a
+  // source lost before they reached this block.
 
   localparam int HOLD_DEPTH = 2;
   localparam int HOLD_COUNT_WIDTH = $clog2(HOLD_DEPTH + 1);
-  localparam int DROP_SUM_WIDTH = $clog2(N_SRC + 1);
+  localparam int DROP_SUM_WIDTH = $clog2(2 * N_SRC + 1);
   localparam int INDEX_WIDTH = (N_SRC > 1) ? $clog2(N_SRC) : 1;
 
   logic [           N_SRC-1:0] src_tagged;
+  logic [           N_SRC-1:0] src_waits;
   logic [           N_SRC-1:0] hold_push;
   logic [           N_SRC-1:0] hold_ready;
   logic [           N_SRC-1:0] hold_valid;
@@ -54,7 +59,8 @@ module mbo_err_merge #(
   // Hold tagless records per source
   for (genvar s = 0; s < N_SRC; s++) begin : g_source
     assign src_tagged[s] = src_record[s][TAG_BIT];
-    assign hold_push[s]  = src_valid[s] && !src_tagged[s];
+    assign src_waits[s]  = src_tagged[s] || NO_DROP_MASK[s];
+    assign hold_push[s]  = src_valid[s] && !src_waits[s];
     assign drop[s]       = hold_push[s] && !hold_ready[s];
 
     mbo_fifo #(
@@ -73,10 +79,10 @@ module mbo_err_merge #(
     );
 
     // Serve held records first to keep each source in order
-    assign arbiter_req[s] = hold_valid[s] || (src_valid[s] && src_tagged[s]);
+    assign arbiter_req[s] = hold_valid[s] || (src_valid[s] && src_waits[s]);
     assign hold_pop[s] = hold_valid[s] && arbiter_grant[s] && merge_fifo_ready;
     assign direct_accept[s] = !hold_valid[s] && arbiter_grant[s] && merge_fifo_ready;
-    assign src_ready[s] = !src_tagged[s] || direct_accept[s];
+    assign src_ready[s] = !src_waits[s] || direct_accept[s];
   end
 
   // Arbitrate between sources
@@ -124,7 +130,7 @@ module mbo_err_merge #(
   always_comb begin
     drop_sum = '0;
     for (int s = 0; s < N_SRC; s++) begin
-      drop_sum = drop_sum + DROP_SUM_WIDTH'(drop[s]);
+      drop_sum = drop_sum + DROP_SUM_WIDTH'(drop[s]) + DROP_SUM_WIDTH'(src_drop[s]);
     end
   end
 
@@ -133,7 +139,7 @@ module mbo_err_merge #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       overflow_count <= '0;
-    end else if (|drop) begin
+    end else if (|drop || |src_drop) begin
       overflow_count <= overflow_sum[16] ? '1 : overflow_sum[15:0];
     end
   end

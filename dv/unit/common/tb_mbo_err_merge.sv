@@ -4,7 +4,7 @@ module tb_mbo_err_merge;
 
   logic              clk;
   logic              rst_n;
-  logic        [1:0] done;
+  logic        [2:0] done;
   int unsigned       seed;
 
   tb_mbo_err_merge_case #(
@@ -29,6 +29,19 @@ module tb_mbo_err_merge;
       .clk  (clk),
       .rst_n(rst_n),
       .done (done[1])
+  );
+
+  tb_mbo_err_merge_case #(
+      .N_SRC       (3),
+      .REC_W       (66),
+      .DEPTH       (8),
+      .TAG_BIT     (0),
+      .NO_DROP_MASK(3'b010),
+      .NAME        ("3 sources, source 1 never drops")
+  ) u_no_drop (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .done (done[2])
   );
 
   always #5 clk = !clk;

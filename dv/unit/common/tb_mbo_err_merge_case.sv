@@ -1,11 +1,12 @@
 // Error merge test case
 
 module tb_mbo_err_merge_case #(
-    parameter int    N_SRC   = 4,
-    parameter int    REC_W   = 66,
-    parameter int    DEPTH   = 32,
-    parameter int    TAG_BIT = 0,
-    parameter string NAME    = "merge"
+    parameter int                N_SRC        = 4,
+    parameter int                REC_W        = 66,
+    parameter int                DEPTH        = 32,
+    parameter int                TAG_BIT      = 0,
+    parameter logic  [N_SRC-1:0] NO_DROP_MASK = '0,
+    parameter string             NAME         = "merge"
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -31,6 +32,7 @@ module tb_mbo_err_merge_case #(
   logic   [N_SRC-1:0] src_valid;
   logic   [N_SRC-1:0] src_ready;
   logic   [REC_W-1:0] src_record        [N_SRC];
+  logic   [N_SRC-1:0] src_drop;
   logic               out_valid;
   logic               out_ready;
   logic   [REC_W-1:0] out_record;
@@ -41,6 +43,8 @@ module tb_mbo_err_merge_case #(
   int                 resolved          [N_SRC];
   int                 valid_percent     [N_SRC];
   int                 tag_percent;
+  int                 drop_percent;
+  int                 source_drops;
   int                 out_percent;
   int                 cycle;
   logic   [     15:0] overflow_log      [    $];
@@ -54,16 +58,18 @@ module tb_mbo_err_merge_case #(
   int                 overflow_mark;
 
   mbo_err_merge #(
-      .N_SRC  (N_SRC),
-      .REC_W  (REC_W),
-      .DEPTH  (DEPTH),
-      .TAG_BIT(TAG_BIT)
+      .N_SRC       (N_SRC),
+      .REC_W       (REC_W),
+      .DEPTH       (DEPTH),
+      .TAG_BIT     (TAG_BIT),
+      .NO_DROP_MASK(NO_DROP_MASK)
   ) u_dut (
       .clk           (clk),
       .rst_n         (rst_n),
       .src_valid     (src_valid),
       .src_ready     (src_ready),
       .src_record    (src_record),
+      .src_drop      (src_drop),
       .out_valid     (out_valid),
       .out_ready     (out_ready),
       .out_record    (out_record),
@@ -112,9 +118,18 @@ module tb_mbo_err_merge_case #(
     @(posedge clk);
     overflow_log.push_back(overflow_count);
 
+    // Count losses reported by the sources
+    for (int s = 0; s < N_SRC; s++) begin
+      if (src_drop[s]) begin
+        source_drops++;
+        if (drops_at.exists(cycle)) drops_at[cycle]++;
+        else drops_at[cycle] = 1;
+      end
+    end
+
     // Accept source records into the log
     for (int s = 0; s < N_SRC; s++) begin
-      if (src_valid[s] && !src_record[s][TAG_BIT] && !src_ready[s]) begin
+      if (src_valid[s] && !src_record[s][TAG_BIT] && !NO_DROP_MASK[s] && !src_ready[s]) begin
         fail($sformatf("source %0d stalled a tagless record at cycle %0d", s, cycle));
       end
       if (src_valid[s] && src_ready[s]) begin
@@ -150,8 +165,8 @@ module tb_mbo_err_merge_case #(
         fail($sformatf("source %0d record %0d out of order or repeated", source, sequence_number));
       end
       for (int skipped = resolved[source]; skipped < sequence_number; skipped++) begin
-        if (log[key(source, skipped)].has_tag) begin
-          fail($sformatf("source %0d tagged record %0d was dropped", source, skipped));
+        if (log[key(source, skipped)].has_tag || NO_DROP_MASK[source]) begin
+          fail($sformatf("source %0d waiting record %0d was dropped", source, skipped));
         end
         log[key(source, skipped)].dropped = 1'b1;
       end
@@ -185,6 +200,9 @@ module tb_mbo_err_merge_case #(
         );
       end
     end
+    for (int s = 0; s < N_SRC; s++) begin
+      src_drop[s] <= $urandom_range(0, 99) < drop_percent;
+    end
     out_ready <= $urandom_range(0, 99) < out_percent;
   endtask
 
@@ -195,7 +213,8 @@ module tb_mbo_err_merge_case #(
   // Let queued records drain with the sources idle
   task automatic drain();
     set_sources(0);
-    out_percent = 100;
+    out_percent    = 100;
+    drop_percent   = 0;
     check_rotation = 1'b0;
     while (src_valid != '0 || out_valid) step();
     repeat (10) step();
@@ -203,8 +222,9 @@ module tb_mbo_err_merge_case #(
 
   task automatic random_phase();
     for (int s = 0; s < N_SRC; s++) valid_percent[s] = $urandom_range(0, 4) * 25;
-    tag_percent = $urandom_range(0, 4) * 25;
-    out_percent = $urandom_range(0, 4) * 25;
+    tag_percent  = $urandom_range(0, 4) * 25;
+    out_percent  = $urandom_range(0, 4) * 25;
+    drop_percent = $urandom_range(0, 2) * 5;
     repeat (PHASE_CYCLES) step();
   endtask
 
@@ -251,7 +271,9 @@ module tb_mbo_err_merge_case #(
       previous_delivery = -1;
       for (int n = 0; n < next_sequence[s]; n++) begin
         if (n >= resolved[s]) begin
-          if (log[key(s, n)].has_tag) fail($sformatf("source %0d tagged record %0d lost", s, n));
+          if (log[key(s, n)].has_tag || NO_DROP_MASK[s]) begin
+            fail($sformatf("source %0d waiting record %0d lost", s, n));
+          end
           log[key(s, n)].dropped = 1'b1;
         end
         if (log[key(s, n)].dropped) begin
@@ -282,10 +304,12 @@ module tb_mbo_err_merge_case #(
   endtask
 
   initial begin
-    src_valid   = '0;
-    out_ready   = 1'b0;
-    done        = 1'b0;
-    last_source = -1;
+    src_valid    = '0;
+    src_drop     = '0;
+    drop_percent = 0;
+    out_ready    = 1'b0;
+    done         = 1'b0;
+    last_source  = -1;
     for (int s = 0; s < N_SRC; s++) src_record[s] = '0;
     set_sources(0);
     wait (rst_n);
@@ -305,8 +329,9 @@ module tb_mbo_err_merge_case #(
     if (rotation_checks < PHASE_CYCLES)
       fail($sformatf("only %0d rotation checks", rotation_checks));
     if (tagged_delivered < 1000) fail($sformatf("only %0d tagged records", tagged_delivered));
-    $display("%s: done, %0d tagged and %0d tagless delivered, %0d dropped", NAME, tagged_delivered,
-             tagless_delivered, drops);
+    if (source_drops == 0) fail("no source-reported drops were exercised");
+    $display("%s: done, %0d tagged and %0d tagless delivered, %0d dropped, %0d reported by sources",
+             NAME, tagged_delivered, tagless_delivered, drops, source_drops);
     done = 1'b1;
   end
 
