@@ -21,5 +21,6 @@ bind mbo_ctrl mbo_ctrl_sva #(
     .ctrl_err_record        (ctrl_err_record),
     .op_issue               (op_issue),
     .op_waiting             (op_waiting),
-    .port_owner             (port_owner)
+    .port_owner             (port_owner),
+    .cfg_flr_done           (cfg_flr_done)
 );

@@ -23,7 +23,8 @@ module mbo_ctrl_sva
     input mbo_err_rec_t                  ctrl_err_record,
     input logic                          op_issue,
     input logic                          op_waiting,
-    input logic          [          1:0] port_owner
+    input logic          [          1:0] port_owner,
+    input logic          [MAX_FUNCS-1:0] cfg_flr_done
 );
 
   localparam logic [1:0] PORT_FREE = 2'd0;
@@ -99,13 +100,36 @@ module mbo_ctrl_sva
           !(ctrl_all_fn_state[f].ready && ctrl_all_fn_state[f].disabling))
       else $error("function %0d both ready and disabling", f);
 
+      a_resetting_disabling :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ctrl_all_fn_state[f].resetting |-> ctrl_all_fn_state[f].disabling)
+      else $error("function %0d resetting without disabling", f);
+
+      a_epoch_step :
+      assert property (@(posedge clk) disable iff (!rst_n) $rose(
+          ctrl_all_fn_state[f].disabling
+      ) |-> ctrl_all_fn_state[f].epoch == $past(
+          ctrl_all_fn_state[f].epoch
+      ) + 1'b1)
+      else $error("function %0d started a disable without advancing its epoch by one", f);
+
+      a_flr_done_pulse :
+      assert property (@(posedge clk) disable iff (!rst_n) cfg_flr_done[f] |=> !cfg_flr_done[f])
+      else $error("function %0d held cfg_flr_done for two cycles", f);
+
+      a_flr_done_after_reset :
+      assert property (@(posedge clk) disable iff (!rst_n) cfg_flr_done[f] |-> $past(
+          ctrl_all_fn_state[f].resetting
+      ) && !ctrl_all_fn_state[f].resetting && !ctrl_regs_csts[f].rdy)
+      else $error("function %0d signalled a reset end without a reset", f);
+
       a_shst_value :
       assert property (@(posedge clk) disable iff (!rst_n) ctrl_regs_csts[f].shst != 2'd3)
       else $error("function %0d reports a reserved SHST value", f);
     end else begin : g_unused
       a_unused_quiet :
       assert property (@(posedge clk) disable iff (!rst_n)
-          (ctrl_regs_csts[f] == '0) && (ctrl_all_fn_state[f] == '0))
+          (ctrl_regs_csts[f] == '0) && (ctrl_all_fn_state[f] == '0) && !cfg_flr_done[f])
       else $error("state of function %0d outside the build is not zero", f);
     end
   end

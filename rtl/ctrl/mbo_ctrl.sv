@@ -37,9 +37,17 @@ module mbo_ctrl
     input  logic           qctx_ctrl_op_done_valid,
     input  logic     [3:0] qctx_ctrl_op_status,
 
+    // Function-level reset
+    // verilator lint_off UNUSEDSIGNAL
+    // Requests for functions outside the build are ignored.
+    input  logic [MAX_FUNCS-1:0] cfg_flr_req,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic [MAX_FUNCS-1:0] cfg_flr_done,
+
     // Idle and status inputs
     input logic [MAX_FUNCS-1:0]      hport_ctrl_fn_idle,
     input logic [MAX_FUNCS-1:0]      parse_ctrl_fn_idle,
+    input logic [MAX_FUNCS-1:0]      walk_ctrl_fn_idle,
     input logic [MAX_FUNCS-1:0]      cpl_ctrl_fn_idle,
     input logic [MAX_FUNCS-1:0]      intr_ctrl_fn_idle,
     input logic [         15:0]      err_ctrl_overflow,
@@ -58,6 +66,7 @@ module mbo_ctrl
   localparam int FN_INDEX_W = (NUM_FUNCS > 1) ? $clog2(NUM_FUNCS) : 1;
   localparam int BASE_ALIGN_W = 12;
   localparam int QUEUE_INDEX_W = $clog2(NUM_QUEUES);
+  localparam int SETTLE_W = 3;
 
   // Shutdown status values
   localparam logic [1:0] SHST_NORMAL = 2'd0;
@@ -68,11 +77,25 @@ module mbo_ctrl
   localparam int STATE_READY_BIT = 0;
   localparam int STATE_DISABLING_BIT = 1;
   localparam int STATE_QUIESCE_BIT = 2;
+  localparam int STATE_RESETTING_BIT = 3;
   localparam int STATE_EPOCH_LSB = 4;
   localparam int STATE_RDY_BIT = 8;
   localparam int STATE_CFS_BIT = 9;
   localparam int STATE_SHST_LSB = 10;
   localparam int STATE_EN_BIT = 12;
+
+  // Configuration fields
+  localparam int COALESCE_VECTOR_BIT = 15;
+  localparam logic [31:0] COALESCE_FN_MASK = 32'h0000_FFFF;
+  localparam logic [31:0] COALESCE_CD_MASK = 32'h0001_0000;
+  localparam logic [31:0] TICK_MASK = 32'h00FF_FFFF;
+
+  // Shutdown progress
+  typedef enum logic [1:0] {
+    SD_NONE,
+    SD_WAIT_ACK,
+    SD_WAIT_IDLE
+  } shutdown_state_e;
 
   typedef enum logic [3:0] {
     ENG_IDLE,
@@ -107,91 +130,125 @@ module mbo_ctrl
   endfunction
 
   // Per-function controller state
-  logic          [               NUM_FUNCS-1:0] fn_en;
-  logic          [               NUM_FUNCS-1:0] fn_ready;
-  logic          [               NUM_FUNCS-1:0] fn_disabling;
-  logic          [               NUM_FUNCS-1:0] fn_quiesce;
-  logic          [                 EPOCH_W-1:0] fn_epoch            [NUM_FUNCS];
-  logic          [               NUM_FUNCS-1:0] fn_rdy;
-  logic          [               NUM_FUNCS-1:0] fn_cfs;
-  logic          [                         1:0] fn_shst             [NUM_FUNCS];
-  logic          [               NUM_FUNCS-1:0] fn_shutdown_wait;
+  typedef struct packed {
+    logic                en;
+    logic                ready;
+    logic                disabling;
+    logic                quiesce;
+    logic                resetting;
+    logic                flr_pending;
+    logic [EPOCH_W-1:0]  epoch;
+    logic                rdy;
+    logic                cfs;
+    logic [1:0]          shst;
+    shutdown_state_e     shutdown;
+    logic [SETTLE_W-1:0] settle;
+  } fn_ctrl_t;
+
+  fn_ctrl_t                                       fn_q                   [NUM_FUNCS];
 
   // Queues created by this block
-  logic          [              NUM_QUEUES-1:0] sq_created;
-  logic          [              NUM_QUEUES-1:0] cq_created;
+  logic            [              NUM_QUEUES-1:0] sq_created;
+  logic            [              NUM_QUEUES-1:0] cq_created;
 
   // Event queue
-  logic                                         cc_fifo_valid;
-  logic                                         cc_fifo_pop;
-  mbo_cc_evt_t                                  cc_fifo_out;
+  logic                                           cc_fifo_valid;
+  logic                                           cc_fifo_pop;
+  mbo_cc_evt_t                                    cc_fifo_out;
   // verilator lint_off UNUSEDSIGNAL
   // FIFO counts are not needed.
-  logic          [ $clog2(CC_FIFO_DEPTH+1)-1:0] cc_fifo_count;
-  logic          [$clog2(REC_FIFO_DEPTH+1)-1:0] rec_fifo_count;
+  logic            [ $clog2(CC_FIFO_DEPTH+1)-1:0] cc_fifo_count;
+  logic            [$clog2(REC_FIFO_DEPTH+1)-1:0] rec_fifo_count;
   // verilator lint_on UNUSEDSIGNAL
 
   // Queue context port
-  port_owner_e                                  port_owner;
-  logic                                         port_prefer_fwc;
-  logic                                         port_engine_request;
-  logic                                         port_fwc_request;
-  logic                                         port_release;
-  logic                                         op_issue;
-  mbo_qop_t                                     op_issue_data;
-  logic                                         op_waiting;
-  logic                                         op_done;
-  logic          [           QUEUE_INDEX_W-1:0] op_queue;
+  port_owner_e                                    port_owner;
+  logic                                           port_prefer_fwc;
+  logic                                           port_engine_request;
+  logic                                           port_fwc_request;
+  logic                                           port_release;
+  logic                                           op_issue;
+  mbo_qop_t                                       op_issue_data;
+  logic                                           op_waiting;
+  logic                                           op_done;
+  logic            [           QUEUE_INDEX_W-1:0] op_queue;
 
   // Event engine
-  engine_state_e                                eng_state;
-  mbo_cc_evt_t                                  eng_evt;
-  logic          [              FN_INDEX_W-1:0] eng_fn_index;
-  logic                                         eng_enabling;
-  logic                                         eng_issued;
-  mbo_err_code_e                                eng_code;
-  logic                                         eng_en_seen;
-  logic                                         eng_checks_ok;
-  logic          [         QUEUES_PER_FUNC-1:0] eng_sq_slice;
-  logic          [         QUEUES_PER_FUNC-1:0] eng_cq_slice;
-  logic          [             QID_INDEX_W-1:0] eng_scan_sq_qid;
-  logic          [             QID_INDEX_W-1:0] eng_scan_cq_qid;
-  logic                                         eng_target_is_cq;
-  logic          [                    GQ_W-1:0] eng_target_gq;
-  logic                                         eng_issue;
-  mbo_qop_t                                     eng_op;
-  logic                                         eng_rec_push;
+  engine_state_e                                  eng_state;
+  mbo_cc_evt_t                                    eng_evt;
+  logic            [              FN_INDEX_W-1:0] eng_fn_index;
+  logic                                           eng_enabling;
+  logic            [                        31:0] eng_info;
+  // verilator lint_off UNUSEDSIGNAL
+  // Each lookup reads only the fields its decision needs.
+  fn_ctrl_t                                       eng_fn_state;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                           eng_issued;
+  mbo_err_code_e                                  eng_code;
+  logic                                           eng_checks_ok;
+  logic            [         QUEUES_PER_FUNC-1:0] eng_sq_slice;
+  logic            [         QUEUES_PER_FUNC-1:0] eng_cq_slice;
+  logic            [             QID_INDEX_W-1:0] eng_scan_sq_qid;
+  logic            [             QID_INDEX_W-1:0] eng_scan_cq_qid;
+  logic                                           eng_target_is_cq;
+  logic            [                    GQ_W-1:0] eng_target_gq;
+  logic                                           eng_issue;
+  mbo_qop_t                                       eng_op;
 
-  // Shutdown completion
-  logic          [               NUM_FUNCS-1:0] sd_idle_s1;
-  logic          [               NUM_FUNCS-1:0] sd_candidates;
-  logic          [              FN_INDEX_W-1:0] sd_fn_index;
-  logic                                         sd_push;
+  // Deferred enable
+  logic                                           defer_valid;
+  mbo_cc_evt_t                                    defer_evt;
+  // verilator lint_off UNUSEDSIGNAL
+  fn_ctrl_t                                       defer_fn_state;
+  fn_ctrl_t                                       head_fn_state;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                           head_discard;
+  logic                                           head_blocked;
+  logic                                           head_defer;
+  logic                                           defer_take;
+  logic                                           head_take;
+
+  // Function scan
+  logic            [               NUM_FUNCS-1:0] idle_s1;
+  logic            [               NUM_FUNCS-1:0] shutdown_idle_s1;
+  logic            [              FN_INDEX_W-1:0] scan_fn_index;
+  // verilator lint_off UNUSEDSIGNAL
+  fn_ctrl_t                                       scan_fn_state;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                           scan_idle;
+  logic                                           scan_shutdown_idle;
+  logic                                           scan_finish;
+  logic                                           scan_shutdown_done;
+  logic                                           scan_take;
+  logic            [               NUM_FUNCS-1:0] flr_req_s1;
 
   // Firmware control
-  fwc_state_e                                   fwc_state;
-  mbo_fwc_req_t                                 fwc_req_q;
-  logic                                         fwc_fn_ok;
-  logic          [              FN_INDEX_W-1:0] fwc_fn_index;
-  logic                                         fwc_qid_ok;
-  logic                                         fwc_cqid_ok;
-  logic                                         fwc_vector_ok;
-  logic                                         fwc_param_ok;
-  logic                                         fwc_needs_port;
-  logic          [                         3:0] fwc_decode_status;
-  logic          [                        31:0] fwc_decode_data;
-  logic                                         fwc_decode_cfg;
-  mbo_cfg_wr_t                                  fwc_decode_cfg_wr;
-  logic                                         fwc_fn_ready;
-  logic                                         fwc_issue;
-  mbo_qop_t                                     fwc_op;
-  logic          [                         3:0] fwc_rsp_status;
-  logic          [                        31:0] fwc_rsp_data;
+  fwc_state_e                                     fwc_state;
+  mbo_fwc_req_t                                   fwc_req_q;
+  logic                                           fwc_fn_ok;
+  logic            [              FN_INDEX_W-1:0] fwc_fn_index;
+  logic                                           fwc_qid_ok;
+  logic                                           fwc_cqid_ok;
+  logic                                           fwc_vector_ok;
+  logic                                           fwc_coalesce_vector_ok;
+  logic                                           fwc_param_ok;
+  logic                                           fwc_needs_port;
+  logic            [                         3:0] fwc_decode_status;
+  logic            [                        31:0] fwc_decode_data;
+  logic                                           fwc_decode_cfg;
+  mbo_cfg_wr_t                                    fwc_decode_cfg_wr;
+  logic                                           fwc_fn_ready;
+  shutdown_state_e                                fwc_fn_shutdown;
+  logic                                           fwc_ack;
+  logic                                           fwc_issue;
+  mbo_qop_t                                       fwc_op;
+  logic            [                         3:0] fwc_rsp_status;
+  logic            [                        31:0] fwc_rsp_data;
 
   // Records
-  logic                                         rec_push;
-  mbo_err_rec_t                                 rec_data;
-  logic                                         rec_fifo_ready;
+  logic                                           rec_push;
+  mbo_err_rec_t                                   rec_data;
+  logic                                           rec_fifo_ready;
 
   // Accept cc events at once and serve them in order
   mbo_fifo #(
@@ -284,18 +341,34 @@ module mbo_ctrl
     end
   end
 
-  // Look up the event's function
+  // Look up the engine's, the oldest event's, the deferred event's and the scanned function
   assign eng_fn_index = FN_INDEX_W'(eng_evt.fn);
 
   always_comb begin
-    eng_en_seen  = 1'b0;
-    eng_sq_slice = '0;
-    eng_cq_slice = '0;
+    eng_fn_state       = '0;
+    head_fn_state      = '0;
+    defer_fn_state     = '0;
+    scan_fn_state      = '0;
+    scan_idle          = 1'b0;
+    scan_shutdown_idle = 1'b0;
+    eng_sq_slice       = '0;
+    eng_cq_slice       = '0;
     for (int f = 0; f < NUM_FUNCS; f++) begin
       if (eng_fn_index == FN_INDEX_W'(f)) begin
-        eng_en_seen  = fn_en[f];
+        eng_fn_state = fn_q[f];
         eng_sq_slice = sq_created[f*QUEUES_PER_FUNC+:QUEUES_PER_FUNC];
         eng_cq_slice = cq_created[f*QUEUES_PER_FUNC+:QUEUES_PER_FUNC];
+      end
+      if (FN_INDEX_W'(cc_fifo_out.fn) == FN_INDEX_W'(f)) begin
+        head_fn_state = fn_q[f];
+      end
+      if (FN_INDEX_W'(defer_evt.fn) == FN_INDEX_W'(f)) begin
+        defer_fn_state = fn_q[f];
+      end
+      if (scan_fn_index == FN_INDEX_W'(f)) begin
+        scan_fn_state      = fn_q[f];
+        scan_idle          = idle_s1[f];
+        scan_shutdown_idle = shutdown_idle_s1[f];
       end
     end
   end
@@ -347,10 +420,65 @@ module mbo_ctrl
 
   assign eng_issue = !eng_issued
       && ((eng_state == ENG_CREATE_CQ) || (eng_state == ENG_CREATE_SQ) || (eng_state == ENG_DELETE));
-  assign eng_rec_push = (eng_state == ENG_REPORT) && rec_fifo_ready;
-  assign cc_fifo_pop = (eng_state == ENG_IDLE) && cc_fifo_valid;
 
-  // Sequence enable, disable and shutdown start
+  // Choose the engine's next job
+  // An enable that finds its function still disabling is parked in the deferred slot, and later
+  // events of that function wait behind it so that they keep their order. Events of a function
+  // under reset are dropped, because the reset returns CC to zero.
+  assign head_discard = head_fn_state.resetting || head_fn_state.flr_pending;
+  assign head_defer = cc_fifo_out.cc.en && !head_fn_state.en && head_fn_state.disabling;
+  assign head_blocked = !head_discard && defer_valid
+      && ((defer_evt.fn == cc_fifo_out.fn) || head_defer);
+
+  assign defer_take = (eng_state == ENG_IDLE) && defer_valid && !defer_fn_state.disabling;
+  assign head_take = (eng_state == ENG_IDLE) && !defer_take && cc_fifo_valid && !head_blocked;
+  assign cc_fifo_pop = head_take;
+
+  // Scan the functions in turn for a finished wait
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_fn_index <= '0;
+    end else if (scan_fn_index == FN_INDEX_W'(NUM_FUNCS - 1)) begin
+      scan_fn_index <= '0;
+    end else begin
+      scan_fn_index <= scan_fn_index + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_s1          <= '0;
+      shutdown_idle_s1 <= '0;
+      flr_req_s1       <= '0;
+    end else begin
+      idle_s1 <= NUM_FUNCS'(parse_ctrl_fn_idle & walk_ctrl_fn_idle & cpl_ctrl_fn_idle
+          & intr_ctrl_fn_idle & hport_ctrl_fn_idle);
+      shutdown_idle_s1 <= NUM_FUNCS'(cpl_ctrl_fn_idle & intr_ctrl_fn_idle);
+      flr_req_s1 <= NUM_FUNCS'(cfg_flr_req);
+    end
+  end
+
+  assign scan_finish = scan_fn_state.disabling && !scan_fn_state.flr_pending
+      && (scan_fn_state.settle == '1) && scan_idle;
+  assign scan_shutdown_done = (scan_fn_state.shutdown == SD_WAIT_IDLE)
+      && !scan_fn_state.flr_pending && (scan_fn_state.settle == '1) && scan_shutdown_idle;
+  assign scan_take = (eng_state == ENG_IDLE) && !defer_take && !head_take
+      && (scan_finish || scan_shutdown_done);
+
+  // Hold one deferred enable
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      defer_valid <= 1'b0;
+      defer_evt   <= '0;
+    end else if (defer_take || (defer_valid && defer_fn_state.resetting)) begin
+      defer_valid <= 1'b0;
+    end else if (head_take && !head_discard && head_defer) begin
+      defer_valid <= 1'b1;
+      defer_evt   <= cc_fifo_out;
+    end
+  end
+
+  // Sequence enable, disable completion and shutdown events
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eng_state        <= ENG_IDLE;
@@ -358,6 +486,7 @@ module mbo_ctrl
       eng_enabling     <= 1'b0;
       eng_issued       <= 1'b0;
       eng_code         <= ERR_NONE;
+      eng_info         <= '0;
       eng_target_is_cq <= 1'b0;
       eng_target_gq    <= '0;
     end else begin
@@ -369,14 +498,30 @@ module mbo_ctrl
 
       case (eng_state)
         ENG_IDLE: begin
-          if (cc_fifo_valid) begin
+          eng_info <= '0;
+          if (defer_take) begin
+            eng_evt   <= defer_evt;
+            eng_state <= ENG_DECIDE;
+          end else if (head_take && !head_discard && !head_defer) begin
             eng_evt   <= cc_fifo_out;
             eng_state <= ENG_DECIDE;
+          end else if (scan_take) begin
+            eng_evt    <= '0;
+            eng_evt.fn <= FN_W'(scan_fn_index);
+            if (scan_finish) begin
+              eng_enabling <= 1'b0;
+              eng_state    <= ENG_LOCK;
+            end else begin
+              eng_code  <= EVT_SHUTDOWN_DONE;
+              eng_state <= ENG_REPORT;
+            end
           end
         end
 
         ENG_DECIDE: begin
-          if (!eng_en_seen && eng_evt.cc.en) begin
+          if (eng_fn_state.resetting) begin
+            eng_state <= ENG_IDLE;
+          end else if (!eng_fn_state.en && eng_evt.cc.en) begin
             eng_enabling <= 1'b1;
             if (eng_checks_ok) begin
               eng_state <= ENG_LOCK;
@@ -384,9 +529,13 @@ module mbo_ctrl
               eng_code  <= EVT_ENABLE_FAILED;
               eng_state <= ENG_REPORT;
             end
-          end else if (eng_en_seen && !eng_evt.cc.en) begin
-            eng_enabling <= 1'b0;
-            eng_state    <= ENG_LOCK;
+          end else if (eng_fn_state.en && !eng_evt.cc.en) begin
+            eng_state <= ENG_IDLE;
+          end else if (eng_fn_state.en && (eng_evt.cc.shn != 2'd0) && eng_fn_state.ready
+              && !eng_fn_state.quiesce) begin
+            eng_code  <= EVT_SHUTDOWN_REQ;
+            eng_info  <= 32'(eng_evt.cc.shn);
+            eng_state <= ENG_REPORT;
           end else begin
             eng_state <= ENG_IDLE;
           end
@@ -437,7 +586,7 @@ module mbo_ctrl
         end
 
         ENG_FINISH: begin
-          eng_code  <= EVT_DISABLED;
+          eng_code  <= eng_fn_state.resetting ? EVT_FLR_DONE : EVT_DISABLED;
           eng_state <= ENG_REPORT;
         end
 
@@ -463,99 +612,117 @@ module mbo_ctrl
     end
   end
 
-  // Wait for every idle signal of a shutting-down function
+  // Signal the end of a function-level reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sd_idle_s1 <= '0;
+      cfg_flr_done <= '0;
     end else begin
-      sd_idle_s1 <= NUM_FUNCS'(parse_ctrl_fn_idle & cpl_ctrl_fn_idle & intr_ctrl_fn_idle
-          & hport_ctrl_fn_idle);
-    end
-  end
-
-  assign sd_candidates = fn_shutdown_wait & sd_idle_s1;
-
-  always_comb begin
-    sd_fn_index = '0;
-    for (int f = NUM_FUNCS - 1; f >= 0; f--) begin
-      if (sd_candidates[f]) begin
-        sd_fn_index = FN_INDEX_W'(f);
+      cfg_flr_done <= '0;
+      if ((eng_state == ENG_FINISH) && eng_fn_state.resetting) begin
+        cfg_flr_done[eng_evt.fn] <= 1'b1;
       end
     end
   end
 
-  assign sd_push = (|sd_candidates) && rec_fifo_ready && (eng_state != ENG_REPORT)
-      && (eng_state != ENG_DECIDE) && (eng_state != ENG_FINISH);
-
   // Update the per-function state
   for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_function
     logic engine_here;
+    logic engine_owns;
     logic decide_here;
-    logic shutdown_done_here;
+    logic scan_here;
+    logic flr_apply;
 
     assign engine_here = eng_fn_index == FN_INDEX_W'(f);
-    assign decide_here = engine_here && (eng_state == ENG_DECIDE);
-    assign shutdown_done_here = sd_push && (sd_fn_index == FN_INDEX_W'(f));
+    assign engine_owns = engine_here && (eng_state != ENG_IDLE);
+    assign decide_here = engine_here && (eng_state == ENG_DECIDE) && !fn_q[f].resetting;
+    assign scan_here   = scan_take && (scan_fn_index == FN_INDEX_W'(f));
+
+    // Start a pending reset only while the engine is not working on the function
+    assign flr_apply   = fn_q[f].flr_pending && !engine_owns && !scan_here;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        fn_en[f]            <= 1'b0;
-        fn_ready[f]         <= 1'b0;
-        fn_disabling[f]     <= 1'b0;
-        fn_quiesce[f]       <= 1'b0;
-        fn_epoch[f]         <= '0;
-        fn_rdy[f]           <= 1'b0;
-        fn_cfs[f]           <= 1'b0;
-        fn_shst[f]          <= SHST_NORMAL;
-        fn_shutdown_wait[f] <= 1'b0;
+        fn_q[f] <= '0;
       end else begin
+        // Count settling cycles of a wait
+        if ((fn_q[f].disabling || (fn_q[f].shutdown == SD_WAIT_IDLE)) && (fn_q[f].settle != '1))
+        begin
+          fn_q[f].settle <= fn_q[f].settle + 1'b1;
+        end
+
         // Enable, disable or shutdown request
         if (decide_here) begin
-          if (!fn_en[f] && eng_evt.cc.en) begin
-            fn_en[f] <= 1'b1;
+          if (!fn_q[f].en && eng_evt.cc.en) begin
+            fn_q[f].en <= 1'b1;
             if (!eng_checks_ok) begin
-              fn_cfs[f] <= 1'b1;
+              fn_q[f].cfs <= 1'b1;
             end
-          end else if (fn_en[f] && !eng_evt.cc.en) begin
-            fn_en[f]            <= 1'b0;
-            fn_ready[f]         <= 1'b0;
-            fn_disabling[f]     <= 1'b1;
-            fn_epoch[f]         <= fn_epoch[f] + 1'b1;
-            fn_shutdown_wait[f] <= 1'b0;
-          end else if (fn_en[f] && (eng_evt.cc.shn != 2'd0) && fn_ready[f] && !fn_quiesce[f]) begin
-            fn_quiesce[f]       <= 1'b1;
-            fn_shst[f]          <= SHST_BUSY;
-            fn_shutdown_wait[f] <= 1'b1;
+          end else if (fn_q[f].en && !eng_evt.cc.en) begin
+            fn_q[f].en        <= 1'b0;
+            fn_q[f].ready     <= 1'b0;
+            fn_q[f].disabling <= 1'b1;
+            fn_q[f].epoch     <= fn_q[f].epoch + 1'b1;
+            fn_q[f].shutdown  <= SD_NONE;
+            fn_q[f].settle    <= '0;
+          end else if (fn_q[f].en && (eng_evt.cc.shn != 2'd0) && fn_q[f].ready
+              && !fn_q[f].quiesce) begin
+            fn_q[f].quiesce  <= 1'b1;
+            fn_q[f].shst     <= SHST_BUSY;
+            fn_q[f].shutdown <= SD_WAIT_ACK;
           end
         end
 
         // Admin queue creation result
         if (engine_here && op_done && (port_owner == PORT_ENGINE)) begin
           if ((eng_state == ENG_CREATE_CQ) && (qctx_ctrl_op_status != FWS_OK)) begin
-            fn_cfs[f] <= 1'b1;
+            fn_q[f].cfs <= 1'b1;
           end else if (eng_state == ENG_CREATE_SQ) begin
             if (qctx_ctrl_op_status == FWS_OK) begin
-              fn_rdy[f]   <= 1'b1;
-              fn_ready[f] <= 1'b1;
+              fn_q[f].rdy   <= 1'b1;
+              fn_q[f].ready <= 1'b1;
             end else begin
-              fn_cfs[f] <= 1'b1;
+              fn_q[f].cfs <= 1'b1;
             end
           end
         end
 
         // Disable complete
         if (engine_here && (eng_state == ENG_FINISH)) begin
-          fn_rdy[f]       <= 1'b0;
-          fn_cfs[f]       <= 1'b0;
-          fn_shst[f]      <= SHST_NORMAL;
-          fn_disabling[f] <= 1'b0;
-          fn_quiesce[f]   <= 1'b0;
+          fn_q[f].rdy       <= 1'b0;
+          fn_q[f].cfs       <= 1'b0;
+          fn_q[f].shst      <= SHST_NORMAL;
+          fn_q[f].disabling <= 1'b0;
+          fn_q[f].quiesce   <= 1'b0;
+          fn_q[f].resetting <= 1'b0;
+        end
+
+        // Shutdown acknowledged by firmware
+        if (fwc_ack && (fwc_fn_index == FN_INDEX_W'(f)) && (fn_q[f].shutdown == SD_WAIT_ACK)) begin
+          fn_q[f].shutdown <= SD_WAIT_IDLE;
+          fn_q[f].settle   <= '0;
         end
 
         // Shutdown complete
-        if (shutdown_done_here) begin
-          fn_shst[f]          <= SHST_DONE;
-          fn_shutdown_wait[f] <= 1'b0;
+        if (scan_here && scan_shutdown_done) begin
+          fn_q[f].shst     <= SHST_DONE;
+          fn_q[f].shutdown <= SD_NONE;
+        end
+
+        // Function-level reset
+        if (flr_req_s1[f] && !fn_q[f].resetting && !fn_q[f].flr_pending) begin
+          fn_q[f].flr_pending <= 1'b1;
+        end
+        if (flr_apply) begin
+          fn_q[f].flr_pending <= 1'b0;
+          fn_q[f].resetting   <= 1'b1;
+          fn_q[f].en          <= 1'b0;
+          fn_q[f].ready       <= 1'b0;
+          fn_q[f].disabling   <= 1'b1;
+          fn_q[f].shutdown    <= SD_NONE;
+          fn_q[f].settle      <= '0;
+          if (!fn_q[f].disabling) begin
+            fn_q[f].epoch <= fn_q[f].epoch + 1'b1;
+          end
         end
       end
     end
@@ -566,28 +733,27 @@ module mbo_ctrl
     ctrl_regs_csts    = '0;
     ctrl_all_fn_state = '0;
     for (int f = 0; f < NUM_FUNCS; f++) begin
-      ctrl_regs_csts[f].rdy          = fn_rdy[f];
-      ctrl_regs_csts[f].cfs          = fn_cfs[f];
-      ctrl_regs_csts[f].shst         = fn_shst[f];
-      ctrl_all_fn_state[f].ready     = fn_ready[f];
-      ctrl_all_fn_state[f].disabling = fn_disabling[f];
-      ctrl_all_fn_state[f].quiesce   = fn_quiesce[f];
-      ctrl_all_fn_state[f].epoch     = fn_epoch[f];
+      ctrl_regs_csts[f].rdy          = fn_q[f].rdy;
+      ctrl_regs_csts[f].cfs          = fn_q[f].cfs;
+      ctrl_regs_csts[f].shst         = fn_q[f].shst;
+      ctrl_all_fn_state[f].ready     = fn_q[f].ready;
+      ctrl_all_fn_state[f].disabling = fn_q[f].disabling;
+      ctrl_all_fn_state[f].quiesce   = fn_q[f].quiesce;
+      ctrl_all_fn_state[f].resetting = fn_q[f].resetting;
+      ctrl_all_fn_state[f].epoch     = fn_q[f].epoch;
     end
   end
 
   // Queue event records
+  // The engine waits in ENG_REPORT until the FIFO has room, so no event is lost here.
   always_comb begin
-    rec_push = eng_rec_push || sd_push;
-    rec_data = '0;
-    if (eng_rec_push) begin
-      rec_data.code = eng_code;
-      rec_data.fn   = eng_evt.fn;
-    end else begin
-      rec_data.code = EVT_SHUTDOWN_DONE;
-      rec_data.fn   = FN_W'(sd_fn_index);
-    end
+    rec_data      = '0;
+    rec_data.code = eng_code;
+    rec_data.fn   = eng_evt.fn;
+    rec_data.info = eng_info;
   end
+
+  assign rec_push = eng_state == ENG_REPORT;
 
   mbo_fifo #(
       .WIDTH($bits(mbo_err_rec_t)),
@@ -610,10 +776,12 @@ module mbo_ctrl
   assign fwc_fn_ok     = (NUM_FUNCS == 1) || ({1'b0, fwc_req_q.fn} < (FN_W + 1)'(NUM_FUNCS));
 
   always_comb begin
-    fwc_fn_ready = 1'b0;
+    fwc_fn_ready    = 1'b0;
+    fwc_fn_shutdown = SD_NONE;
     for (int f = 0; f < NUM_FUNCS; f++) begin
       if (fwc_fn_index == FN_INDEX_W'(f)) begin
-        fwc_fn_ready = fn_ready[f];
+        fwc_fn_ready    = fn_q[f].ready;
+        fwc_fn_shutdown = fn_q[f].shutdown;
       end
     end
   end
@@ -622,6 +790,7 @@ module mbo_ctrl
   assign fwc_qid_ok = (fwc_req_q.qid != '0) && ({1'b0, fwc_req_q.qid} <= (QID_W + 1)'(IOQ_PER_FUNC));
   assign fwc_cqid_ok = (fwc_req_q.aux != '0) && (fwc_req_q.aux <= 16'(IOQ_PER_FUNC));
   assign fwc_vector_ok = fwc_req_q.aux < 16'(QUEUES_PER_FUNC);
+  assign fwc_coalesce_vector_ok = fwc_req_q.aux[8:0] < 9'(QUEUES_PER_FUNC);
   assign fwc_param_ok = fwc_fn_ok && fwc_req_q.flags[FWC_FLAG_PC]
       && (fwc_req_q.addr[BASE_ALIGN_W-1:0] == '0);
 
@@ -684,11 +853,17 @@ module mbo_ctrl
         fwc_decode_status        = fwc_fn_ok ? FWS_OK : FWS_BAD_PARAM;
       end
       FWC_SET_COALESCE: begin
-        fwc_decode_cfg_wr.target = CFG_COALESCE;
-        fwc_decode_cfg_wr.index  = fwc_req_q.aux[8:0];
+        if (fwc_req_q.aux[COALESCE_VECTOR_BIT]) begin
+          fwc_decode_cfg_wr.target = CFG_COALESCE;
+          fwc_decode_cfg_wr.index  = fwc_req_q.aux[8:0];
+          fwc_decode_cfg_wr.data   = fwc_req_q.data & COALESCE_CD_MASK;
+        end else begin
+          fwc_decode_cfg_wr.target = CFG_COALESCE_FN;
+          fwc_decode_cfg_wr.data   = fwc_req_q.data & COALESCE_FN_MASK;
+        end
         if (!fwc_fn_ok) begin
           fwc_decode_status = FWS_BAD_PARAM;
-        end else if (!fwc_vector_ok) begin
+        end else if (fwc_req_q.aux[COALESCE_VECTOR_BIT] && !fwc_coalesce_vector_ok) begin
           fwc_decode_status = FWS_BAD_VECTOR;
         end else begin
           fwc_decode_cfg = 1'b1;
@@ -698,6 +873,14 @@ module mbo_ctrl
         fwc_decode_cfg           = 1'b1;
         fwc_decode_cfg_wr.target = CFG_TICK;
         fwc_decode_cfg_wr.fn     = '0;
+        fwc_decode_cfg_wr.data   = fwc_req_q.data & TICK_MASK;
+      end
+      FWC_SHUTDOWN_ACK: begin
+        if (!fwc_fn_ok) begin
+          fwc_decode_status = FWS_BAD_PARAM;
+        end else if (fwc_fn_shutdown == SD_NONE) begin
+          fwc_decode_status = FWS_NOT_READY;
+        end
       end
       FWC_READ_STATUS: begin
         case (fwc_req_q.aux[3:0])
@@ -713,14 +896,15 @@ module mbo_ctrl
           STAT_FN_STATE: begin
             for (int f = 0; f < NUM_FUNCS; f++) begin
               if (fwc_fn_index == FN_INDEX_W'(f)) begin
-                fwc_decode_data[STATE_READY_BIT]          = fn_ready[f];
-                fwc_decode_data[STATE_DISABLING_BIT]      = fn_disabling[f];
-                fwc_decode_data[STATE_QUIESCE_BIT]        = fn_quiesce[f];
-                fwc_decode_data[STATE_EPOCH_LSB+:EPOCH_W] = fn_epoch[f];
-                fwc_decode_data[STATE_RDY_BIT]            = fn_rdy[f];
-                fwc_decode_data[STATE_CFS_BIT]            = fn_cfs[f];
-                fwc_decode_data[STATE_SHST_LSB+:2]        = fn_shst[f];
-                fwc_decode_data[STATE_EN_BIT]             = fn_en[f];
+                fwc_decode_data[STATE_READY_BIT]          = fn_q[f].ready;
+                fwc_decode_data[STATE_DISABLING_BIT]      = fn_q[f].disabling;
+                fwc_decode_data[STATE_QUIESCE_BIT]        = fn_q[f].quiesce;
+                fwc_decode_data[STATE_RESETTING_BIT]      = fn_q[f].resetting;
+                fwc_decode_data[STATE_EPOCH_LSB+:EPOCH_W] = fn_q[f].epoch;
+                fwc_decode_data[STATE_RDY_BIT]            = fn_q[f].rdy;
+                fwc_decode_data[STATE_CFS_BIT]            = fn_q[f].cfs;
+                fwc_decode_data[STATE_SHST_LSB+:2]        = fn_q[f].shst;
+                fwc_decode_data[STATE_EN_BIT]             = fn_q[f].en;
               end
             end
           end
@@ -828,8 +1012,11 @@ module mbo_ctrl
     end
   end
 
-  assign fwc_rsp_valid  = fwc_state == FWC_RESPOND;
+  assign fwc_ack = (fwc_state == FWC_DECODE) && (fwc_req_q.op == FWC_SHUTDOWN_ACK)
+      && (fwc_decode_status == FWS_OK);
+
+  assign fwc_rsp_valid = fwc_state == FWC_RESPOND;
   assign fwc_rsp.status = fwc_rsp_status;
-  assign fwc_rsp.data   = fwc_rsp_data;
+  assign fwc_rsp.data = fwc_rsp_data;
 
 endmodule

@@ -39,6 +39,12 @@ module mbo_regs
     input  mbo_csts_t   [MAX_FUNCS-1:0] ctrl_regs_csts,
     output mbo_cc_t     [MAX_FUNCS-1:0] regs_all_cc,
 
+    // Function state
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the resetting bit of each function is needed here.
+    input mbo_fn_state_t [MAX_FUNCS-1:0] ctrl_all_fn_state,
+    // verilator lint_on UNUSEDSIGNAL
+
     // Queue context store
     output logic           regs_qctx_commit_valid,
     input  logic           qctx_regs_commit_ready,
@@ -56,7 +62,8 @@ module mbo_regs
     // Error records
     output logic         regs_err_valid,
     input  logic         err_regs_ready,
-    output mbo_err_rec_t regs_err_record
+    output mbo_err_rec_t regs_err_record,
+    output logic         regs_err_drop
 );
 
   localparam int ENTRIES = 2 * NUM_QUEUES;
@@ -68,7 +75,8 @@ module mbo_regs
   localparam int R_DEPTH = 4;
   localparam int R_COUNT_W = $clog2(R_DEPTH + 1);
   localparam int ERR_DEPTH = 4;
-  localparam int DROP_COUNT_W = 16;
+  localparam int TABLE_ENTRY_LSB = 4;
+  localparam int TABLE_ENTRY_W = 8;
 
   // Register offsets
   localparam logic [BAR_ADDR_W-1:0] OFFSET_CAP_LO = 14'h0000;
@@ -93,6 +101,8 @@ module mbo_regs
   localparam logic [31:0] CAP_LO_VALUE = {CAP_TO, 5'd0, CAP_AMS, 1'b1, CAP_MQES};
   localparam logic [31:0] CAP_HI_VALUE = {8'd0, CAP_MPSMAX, 4'd0, 3'd0, CAP_CSS, 1'b0, 4'd0};
   localparam logic [31:0] VS_VALUE = 32'h0001_0400;
+  localparam logic [1:0] MSIX_CONTROL_DWORD = 2'd3;
+  localparam logic [31:0] MSIX_CONTROL_RESET = 32'h0000_0001;
 
   // Base address fields kept per function
   localparam int BASE_LSB = 12;
@@ -188,11 +198,11 @@ module mbo_regs
   endfunction
 
   // Per-function registers
-  mbo_cc_t                                   cc_q              [NUM_FUNCS];
-  logic          [              QSIZE_W-1:0] asqs_q            [NUM_FUNCS];
-  logic          [              QSIZE_W-1:0] acqs_q            [NUM_FUNCS];
-  logic          [               BASE_W-1:0] asq_q             [NUM_FUNCS];
-  logic          [               BASE_W-1:0] acq_q             [NUM_FUNCS];
+  mbo_cc_t                                   cc_q                  [NUM_FUNCS];
+  logic          [              QSIZE_W-1:0] asqs_q                [NUM_FUNCS];
+  logic          [              QSIZE_W-1:0] acqs_q                [NUM_FUNCS];
+  logic          [               BASE_W-1:0] asq_q                 [NUM_FUNCS];
+  logic          [               BASE_W-1:0] acq_q                 [NUM_FUNCS];
 
   // AXI input buffers
   logic                                      aw_fifo_valid;
@@ -228,6 +238,7 @@ module mbo_regs
   logic                                      wr_valid_s1;
   logic          [                 FN_W-1:0] wr_fn_s1;
   logic                                      wr_fn_ok_s1;
+  logic                                      wr_resetting_s1;
   logic          [           BAR_ADDR_W-1:0] wr_addr_s1;
   logic          [           BAR_DATA_W-1:0] wr_data_s1;
   logic          [                      3:0] wr_strb_s1;
@@ -292,7 +303,6 @@ module mbo_regs
   // Error records
   mbo_err_rec_t                              err_record_s4;
   logic                                      err_push_s4;
-  logic          [         DROP_COUNT_W-1:0] err_drop_count;
 
   // Read pipeline
   logic                                      rd_load;
@@ -301,6 +311,9 @@ module mbo_regs
   logic                                      rd_valid_s1;
   logic          [                 FN_W-1:0] rd_fn_s1;
   logic                                      rd_fn_ok_s1;
+  logic                                      rd_resetting_s1;
+  logic                                      rd_constant_s1;
+  logic          [           BAR_DATA_W-1:0] rd_reset_intr_data_s1;
   logic          [           BAR_ADDR_W-1:0] rd_addr_s1;
   logic                                      rd_issued_s1;
   kind_e                                     rd_kind_s1;
@@ -416,8 +429,27 @@ module mbo_regs
     end
   end
 
+  // Look up whether the functions of the accesses are being reset
+  always_comb begin
+    wr_resetting_s1 = 1'b0;
+    rd_resetting_s1 = 1'b0;
+    for (int f = 0; f < NUM_FUNCS; f++) begin
+      if (wr_fn_s1 == FN_W'(f)) begin
+        wr_resetting_s1 = ctrl_all_fn_state[f].resetting;
+      end
+      if (rd_fn_s1 == FN_W'(f)) begin
+        rd_resetting_s1 = ctrl_all_fn_state[f].resetting;
+      end
+    end
+  end
+
   // Decode the write
-  assign wr_kind_s1 = decode_kind(wr_addr_s1[BAR_ADDR_W-1:2]);
+  // A write to a function under reset is treated as a write to a reserved offset, so it
+  // completes with OKAY and changes nothing. A write already handed on keeps its kind so that
+  // it still waits for its own response.
+  assign wr_kind_s1 = (wr_resetting_s1 && !wr_issued_s1) ? KIND_IGNORE : decode_kind(
+      wr_addr_s1[BAR_ADDR_W-1:2]
+  );
   assign wr_misaligned_s1 = wr_addr_s1[1:0] != 2'b00;
   assign wr_db_queue_s1 = wr_addr_s1[BAR_ADDR_W-3:3];
   assign wr_db_is_cq_s1 = wr_addr_s1[2];
@@ -533,6 +565,8 @@ module mbo_regs
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         cc_q[f] <= '0;
+      end else if (ctrl_all_fn_state[f].resetting) begin
+        cc_q[f] <= '0;
       end else if (selected && wr_cc_start_s1) begin
         cc_q[f] <= wr_cc_new_s1;
       end
@@ -540,6 +574,9 @@ module mbo_regs
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        asqs_q[f] <= '0;
+        acqs_q[f] <= '0;
+      end else if (ctrl_all_fn_state[f].resetting) begin
         asqs_q[f] <= '0;
         acqs_q[f] <= '0;
       end else if (selected && (wr_kind_s1 == KIND_AQA)) begin
@@ -551,6 +588,8 @@ module mbo_regs
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         asq_q[f] <= '0;
+      end else if (ctrl_all_fn_state[f].resetting) begin
+        asq_q[f] <= '0;
       end else if (selected && (wr_kind_s1 == KIND_ASQ_LO)) begin
         asq_q[f][31-BASE_LSB:0] <= asq_lo_word[31:BASE_LSB];
       end else if (selected && (wr_kind_s1 == KIND_ASQ_HI)) begin
@@ -561,6 +600,8 @@ module mbo_regs
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        acq_q[f] <= '0;
+      end else if (ctrl_all_fn_state[f].resetting) begin
         acq_q[f] <= '0;
       end else if (selected && (wr_kind_s1 == KIND_ACQ_LO)) begin
         acq_q[f][31-BASE_LSB:0] <= acq_lo_word[31:BASE_LSB];
@@ -716,7 +757,7 @@ module mbo_regs
 
   // Queue tagless records locally
   // The write path never waits for the error stream. A record that finds this FIFO full is
-  // dropped here and counted in err_drop_count.
+  // dropped here and reported on regs_err_drop for the overflow count.
   mbo_fifo #(
       .WIDTH($bits(mbo_err_rec_t)),
       .DEPTH(ERR_DEPTH)
@@ -734,9 +775,9 @@ module mbo_regs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_drop_count <= '0;
-    end else if (err_push_s4 && !err_fifo_ready && (err_drop_count != '1)) begin
-      err_drop_count <= err_drop_count + 1'b1;
+      regs_err_drop <= 1'b0;
+    end else begin
+      regs_err_drop <= err_push_s4 && !err_fifo_ready;
     end
   end
 
@@ -778,10 +819,24 @@ module mbo_regs
   end
 
   // Select the register value
-  assign rd_kind_s1       = decode_kind(rd_addr_s1[BAR_ADDR_W-1:2]);
+  assign rd_kind_s1 = decode_kind(rd_addr_s1[BAR_ADDR_W-1:2]);
   assign rd_misaligned_s1 = rd_addr_s1[1:0] != 2'b00;
-  assign rd_intr_s1       = (rd_kind_s1 == KIND_INTR) && !rd_misaligned_s1 && rd_fn_ok_s1;
-  assign rd_intr_want_s1  = rd_valid_s1 && rd_intr_s1 && !rd_issued_s1;
+  assign rd_intr_s1       = (rd_kind_s1 == KIND_INTR) && !rd_misaligned_s1 && rd_fn_ok_s1
+      && (!rd_resetting_s1 || rd_issued_s1);
+  assign rd_constant_s1 = ({rd_addr_s1[BAR_ADDR_W-1:2], 2'b00} == OFFSET_CAP_LO)
+      || ({rd_addr_s1[BAR_ADDR_W-1:2], 2'b00} == OFFSET_CAP_HI)
+      || ({rd_addr_s1[BAR_ADDR_W-1:2], 2'b00} == OFFSET_VS);
+
+  // Give the reset value of the interrupt window, with every table entry masked
+  always_comb begin
+    rd_reset_intr_data_s1 = '0;
+    if ((rd_addr_s1 >= BAR_MSIX_TABLE_BASE) && (rd_addr_s1 < BAR_MSIX_PBA_BASE)
+        && (rd_addr_s1[TABLE_ENTRY_LSB+:TABLE_ENTRY_W] < TABLE_ENTRY_W'(QUEUES_PER_FUNC))
+        && (rd_addr_s1[3:2] == MSIX_CONTROL_DWORD)) begin
+      rd_reset_intr_data_s1 = MSIX_CONTROL_RESET;
+    end
+  end
+  assign rd_intr_want_s1 = rd_valid_s1 && rd_intr_s1 && !rd_issued_s1;
 
   always_comb begin
     mbo_cc_t                 cc;
@@ -830,6 +885,12 @@ module mbo_regs
       rd_resp_s1 = RESP_SLVERR;
     end else if (rd_intr_s1) begin
       rd_data_s1 = intr_regs_bar_rdata;
+    end else if (rd_fn_ok_s1 && rd_resetting_s1) begin
+      if (rd_kind_s1 == KIND_INTR) begin
+        rd_data_s1 = rd_reset_intr_data_s1;
+      end else if (rd_constant_s1) begin
+        rd_data_s1 = rd_reg_data_s1;
+      end
     end else if (rd_fn_ok_s1) begin
       rd_data_s1 = rd_reg_data_s1;
     end

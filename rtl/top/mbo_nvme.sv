@@ -112,7 +112,9 @@ module mbo_nvme
   // PCIe function config
   input  logic [MAX_FUNCS-1:0]  cfg_bus_master_en,
   input  logic [MAX_FUNCS-1:0]  cfg_msix_en,
-  input  logic [MAX_FUNCS-1:0]  cfg_msix_fn_mask
+  input  logic [MAX_FUNCS-1:0]  cfg_msix_fn_mask,
+  input  logic [MAX_FUNCS-1:0]  cfg_flr_req,
+  output logic [MAX_FUNCS-1:0]  cfg_flr_done
 );
 
   // Error record sources
@@ -324,6 +326,10 @@ module mbo_nvme
   logic [ERR_SOURCES-1:0] err_src_valid;
   logic [ERR_SOURCES-1:0] err_src_ready;
   logic [ERR_REC_W-1:0] err_src_record[ERR_SOURCES];
+  logic [ERR_SOURCES-1:0] err_src_drop;
+  logic regs_err_drop;
+  logic qctx_err_drop;
+  logic [MAX_FUNCS-1:0] walk_ctrl_fn_idle;
 
   // Reset synchronizer
   mbo_rst_sync u_rst_sync (
@@ -362,6 +368,7 @@ module mbo_nvme
     .regs_ctrl_cc_evt(regs_ctrl_cc_evt),
     .ctrl_regs_csts(ctrl_regs_csts),
     .regs_all_cc(regs_all_cc),
+    .ctrl_all_fn_state(ctrl_all_fn_state),
     .regs_qctx_commit_valid(regs_qctx_commit_valid),
     .qctx_regs_commit_ready(qctx_regs_commit_ready),
     .regs_qctx_commit(regs_qctx_commit),
@@ -374,7 +381,8 @@ module mbo_nvme
     .intr_regs_bar_rdata(intr_regs_bar_rdata),
     .regs_err_valid(regs_err_valid),
     .err_regs_ready(err_regs_ready),
-    .regs_err_record(regs_err_record)
+    .regs_err_record(regs_err_record),
+    .regs_err_drop(regs_err_drop)
   );
 
   mbo_qctx #(
@@ -843,8 +851,11 @@ module mbo_nvme
     .ctrl_qctx_op(ctrl_qctx_op),
     .qctx_ctrl_op_done_valid(qctx_ctrl_op_done_valid),
     .qctx_ctrl_op_status(qctx_ctrl_op_status),
+    .cfg_flr_req(cfg_flr_req),
+    .cfg_flr_done(cfg_flr_done),
     .hport_ctrl_fn_idle(hport_ctrl_fn_idle),
     .parse_ctrl_fn_idle(parse_ctrl_fn_idle),
+    .walk_ctrl_fn_idle(walk_ctrl_fn_idle),
     .cpl_ctrl_fn_idle(cpl_ctrl_fn_idle),
     .intr_ctrl_fn_idle(intr_ctrl_fn_idle),
     .err_ctrl_overflow(err_ctrl_overflow),
@@ -855,7 +866,21 @@ module mbo_nvme
     .ctrl_err_record(ctrl_err_record)
   );
 
+  // Walker idle
+  assign walk_ctrl_fn_idle = '1;
+
+  // Queue context drops
+  assign qctx_err_drop = 1'b0;
+
   // Error record merge
+  // Controller events wait for room instead of being dropped, and records that the register
+  // block and the queue context store lose locally are added to the overflow count.
+  always_comb begin
+    err_src_drop = '0;
+    err_src_drop[ERR_SRC_REGS] = regs_err_drop;
+    err_src_drop[ERR_SRC_QCTX] = qctx_err_drop;
+  end
+
   assign err_src_valid[ERR_SRC_REGS] = regs_err_valid;
   assign err_src_record[ERR_SRC_REGS] = regs_err_record;
   assign err_regs_ready = err_src_ready[ERR_SRC_REGS];
@@ -904,13 +929,15 @@ module mbo_nvme
     .N_SRC(ERR_SOURCES),
     .REC_W(ERR_REC_W),
     .DEPTH(ERR_FIFO_DEPTH),
-    .TAG_BIT(0)
+    .TAG_BIT(0),
+    .NO_DROP_MASK(ERR_SOURCES'(1) << ERR_SRC_CTRL)
   ) u_err_merge (
     .clk(clk),
     .rst_n(rst_n_sync),
     .src_valid(err_src_valid),
     .src_ready(err_src_ready),
     .src_record(err_src_record),
+    .src_drop(err_src_drop),
     .out_valid(err_valid),
     .out_ready(err_ready),
     .out_record(err_record),

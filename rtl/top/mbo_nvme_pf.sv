@@ -107,7 +107,9 @@ module mbo_nvme_pf
   // PCIe function config
   input  logic [MAX_FUNCS-1:0]  cfg_bus_master_en,
   input  logic [MAX_FUNCS-1:0]  cfg_msix_en,
-  input  logic [MAX_FUNCS-1:0]  cfg_msix_fn_mask
+  input  logic [MAX_FUNCS-1:0]  cfg_msix_fn_mask,
+  input  logic [MAX_FUNCS-1:0]  cfg_flr_req,
+  output logic [MAX_FUNCS-1:0]  cfg_flr_done
 );
 
   mbo_nvme #(
@@ -198,7 +200,9 @@ module mbo_nvme_pf
     .err_record(err_record),
     .cfg_bus_master_en(cfg_bus_master_en),
     .cfg_msix_en(cfg_msix_en),
-    .cfg_msix_fn_mask(cfg_msix_fn_mask)
+    .cfg_msix_fn_mask(cfg_msix_fn_mask),
+    .cfg_flr_req(cfg_flr_req),
+    .cfg_flr_done(cfg_flr_done)
   );
 
 endmodule
