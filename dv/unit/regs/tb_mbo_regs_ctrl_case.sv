@@ -1,17 +1,15 @@
-// Register and controller smoke testbench
+// Register and controller test case
 
 `timescale 1ps / 1ps
 
-module tb_mbo_regs_ctrl;
+module tb_mbo_regs_ctrl_case
   import mbo_pkg::*;
+#(
+    parameter int    NUM_FUNCS    = PF_FUNCS,
+    parameter int    IOQ_PER_FUNC = PF_IOQ_PER_FUNC,
+    parameter string NAME         = "tb_mbo_regs_ctrl"
+);
 
-`ifdef MBO_SRIOV
-  localparam int NUM_FUNCS = SRIOV_FUNCS;
-  localparam int IOQ_PER_FUNC = SRIOV_IOQ_PER_FUNC;
-`else
-  localparam int NUM_FUNCS = PF_FUNCS;
-  localparam int IOQ_PER_FUNC = PF_IOQ_PER_FUNC;
-`endif
   localparam int QUEUES_PER_FUNC = IOQ_PER_FUNC + 1;
   localparam int NUM_QUEUES = NUM_FUNCS * QUEUES_PER_FUNC;
   localparam int OP_LATENCY = 4;
@@ -47,12 +45,25 @@ module tb_mbo_regs_ctrl;
   localparam logic [31:0] CC_ENABLE_MPS3 = CC_ENABLE | (32'd3 << 7);
   localparam logic [31:0] CC_ENABLE_MPS5 = CC_ENABLE | (32'd5 << 7);
   localparam logic [31:0] CC_SHUTDOWN = CC_ENABLE | (32'd1 << 14);
+  localparam logic [31:0] CC_ABRUPT = CC_ENABLE | (32'd2 << 14);
+  localparam logic [31:0] NSSR_RESET_VALUE = 32'h4E56_4D65;
+  localparam logic [13:0] MSIX_ENTRY_0 = 14'h2000;
+  localparam logic [13:0] MSIX_CONTROL_0 = 14'h200C;
+  localparam logic [13:0] MSIX_PBA_0 = 14'h3000;
+  localparam int IDLE_INPUTS = 5;
+  localparam int DROP_WRITES = 12;
+  localparam int EVENT_ROUNDS = 4;
 
   // CSTS values
   localparam logic [31:0] CSTS_RDY = 32'h1;
   localparam logic [31:0] CSTS_CFS = 32'h2;
   localparam logic [31:0] CSTS_SHST_BUSY = 32'h4;
   localparam logic [31:0] CSTS_SHST_DONE = 32'h8;
+
+  // Function state word bits of FWC_READ_STATUS
+  localparam int STATE_DISABLING = 1;
+  localparam int STATE_QUIESCE = 2;
+  localparam int STATE_RESETTING = 3;
 
   // Admin queue setup
   localparam logic [11:0] ADMIN_ASQS = 12'd31;
@@ -101,7 +112,9 @@ module tb_mbo_regs_ctrl;
   logic                                 bar_rsp_valid;
   logic           [BAR_DATA_W-1:0]      bar_rdata;
   logic                                 regs_err_valid;
+  logic                                 regs_err_ready;
   mbo_err_rec_t                         regs_err_record;
+  logic                                 regs_err_drop;
 
   logic                                 fwc_req_valid;
   logic                                 fwc_req_ready;
@@ -117,9 +130,16 @@ module tb_mbo_regs_ctrl;
   logic                                 op_done_valid;
   logic           [           3:0]      op_status;
   logic           [ MAX_FUNCS-1:0]      cpl_idle;
+  logic           [ MAX_FUNCS-1:0]      hport_idle;
+  logic           [ MAX_FUNCS-1:0]      parse_idle;
+  logic           [ MAX_FUNCS-1:0]      walk_idle;
+  logic           [ MAX_FUNCS-1:0]      intr_idle;
+  logic           [ MAX_FUNCS-1:0]      flr_req;
+  logic           [ MAX_FUNCS-1:0]      flr_done;
   logic           [     TAG_W-1:0]      io_free;
   logic           [ MAX_FUNCS-1:0][6:0] admin_free;
   logic                                 ctrl_err_valid;
+  logic                                 ctrl_err_ready;
   mbo_err_rec_t                         ctrl_err_record;
 
   // Testbench knobs and logs
@@ -132,6 +152,10 @@ module tb_mbo_regs_ctrl;
   mbo_bar_req_t                         bar_write_log   [$];
   logic           [           1:0]      b_log           [$];
   int                                   race_hits;
+  int                                   flr_done_log    [$];
+  int                                   regs_drops;
+  logic           [      FN_W-1:0]      bar_fn;
+  logic           [      FN_W-1:0]      fwc_fn;
 
   mbo_regs #(
       .NUM_FUNCS   (NUM_FUNCS),
@@ -163,6 +187,7 @@ module tb_mbo_regs_ctrl;
       .regs_ctrl_cc_evt       (cc_evt),
       .ctrl_regs_csts         (csts),
       .regs_all_cc            (all_cc),
+      .ctrl_all_fn_state      (fn_state),
       .regs_qctx_commit_valid (commit_valid),
       .qctx_regs_commit_ready (commit_ready),
       .regs_qctx_commit       (commit),
@@ -174,8 +199,9 @@ module tb_mbo_regs_ctrl;
       .intr_regs_bar_rsp_valid(bar_rsp_valid),
       .intr_regs_bar_rdata    (bar_rdata),
       .regs_err_valid         (regs_err_valid),
-      .err_regs_ready         (1'b1),
-      .regs_err_record        (regs_err_record)
+      .err_regs_ready         (regs_err_ready),
+      .regs_err_record        (regs_err_record),
+      .regs_err_drop          (regs_err_drop)
   );
 
   mbo_ctrl #(
@@ -202,15 +228,18 @@ module tb_mbo_regs_ctrl;
       .ctrl_qctx_op           (op),
       .qctx_ctrl_op_done_valid(op_done_valid),
       .qctx_ctrl_op_status    (op_status),
-      .hport_ctrl_fn_idle     ('1),
-      .parse_ctrl_fn_idle     ('1),
+      .cfg_flr_req            (flr_req),
+      .cfg_flr_done           (flr_done),
+      .hport_ctrl_fn_idle     (hport_idle),
+      .parse_ctrl_fn_idle     (parse_idle),
+      .walk_ctrl_fn_idle      (walk_idle),
       .cpl_ctrl_fn_idle       (cpl_idle),
-      .intr_ctrl_fn_idle      ('1),
+      .intr_ctrl_fn_idle      (intr_idle),
       .err_ctrl_overflow      (16'd0),
       .parse_all_io_free      (io_free),
       .parse_all_admin_free   (admin_free),
       .ctrl_err_valid         (ctrl_err_valid),
-      .err_ctrl_ready         (1'b1),
+      .err_ctrl_ready         (ctrl_err_ready),
       .ctrl_err_record        (ctrl_err_record)
   );
 
@@ -331,8 +360,12 @@ module tb_mbo_regs_ctrl;
   // Record sinks and monitors
   always @(posedge clk or negedge rst_n) begin
     if (rst_n) begin
-      if (regs_err_valid) regs_rec_log.push_back(regs_err_record);
-      if (ctrl_err_valid) ctrl_rec_log.push_back(ctrl_err_record);
+      if (regs_err_valid && regs_err_ready) regs_rec_log.push_back(regs_err_record);
+      if (ctrl_err_valid && ctrl_err_ready) ctrl_rec_log.push_back(ctrl_err_record);
+      if (regs_err_drop) regs_drops <= regs_drops + 1;
+      for (int f = 0; f < MAX_FUNCS; f++) begin
+        if (flr_done[f]) flr_done_log.push_back(f);
+      end
       if (cfg_wr_valid) cfg_log.push_back(cfg_wr);
       if (s_axil_bvalid && s_axil_bready) b_log.push_back(s_axil_bresp);
       if (dut_regs.u_db.update_fire_s4 && dut_regs.u_db.drain_valid_s2
@@ -359,7 +392,7 @@ module tb_mbo_regs_ctrl;
     w_done    = 1'b0;
     late_sent = skew == 0;
     s_axil_awaddr <= addr;
-    s_axil_awuser <= '0;
+    s_axil_awuser <= bar_fn;
     s_axil_wdata  <= data;
     s_axil_wstrb  <= strb;
     if (skew >= 0) s_axil_awvalid <= 1'b1;
@@ -387,7 +420,7 @@ module tb_mbo_regs_ctrl;
     s_axil_awvalid <= 1'b1;
     s_axil_wvalid  <= 1'b1;
     s_axil_awaddr  <= addr;
-    s_axil_awuser  <= '0;
+    s_axil_awuser  <= bar_fn;
     s_axil_wdata   <= data;
     s_axil_wstrb   <= 4'hF;
     do @(posedge clk); while (!(s_axil_awready && s_axil_wready));
@@ -423,7 +456,7 @@ module tb_mbo_regs_ctrl;
     int waited;
     s_axil_arvalid <= 1'b1;
     s_axil_araddr  <= addr;
-    s_axil_aruser  <= '0;
+    s_axil_aruser  <= bar_fn;
     do @(posedge clk); while (!s_axil_arready);
     s_axil_arvalid <= 1'b0;
     waited = 0;
@@ -493,7 +526,8 @@ module tb_mbo_regs_ctrl;
         ));
   endtask
 
-  task automatic expect_ctrl_record(input mbo_err_code_e code);
+  task automatic expect_ctrl_record(input mbo_err_code_e code, input int fn = 0,
+                                    input int info = 0);
     int           waited;
     mbo_err_rec_t record;
     waited = 0;
@@ -506,8 +540,18 @@ module tb_mbo_regs_ctrl;
       return;
     end
     record = ctrl_rec_log.pop_front();
-    check((record.code == code) && (record.fn == '0) && !record.tag_valid, $sformatf(
-          "controller event 0x%02h fn %0d, expected %s", record.code, record.fn, code.name()));
+    check(
+        (record.code == code) && (record.fn == FN_W'(fn)) && (record.info == 32'(info))
+            && !record.tag_valid,
+        $sformatf(
+        "controller event 0x%02h fn %0d info %0d, expected %s fn %0d info %0d",
+        record.code,
+        record.fn,
+        record.info,
+        code.name(),
+        fn,
+        info
+        ));
   endtask
 
   // Compare the next logged queue op
@@ -586,7 +630,7 @@ module tb_mbo_regs_ctrl;
     int waited;
     fwc_req_valid <= 1'b1;
     fwc_req.op    <= kind;
-    fwc_req.fn    <= '0;
+    fwc_req.fn    <= fwc_fn;
     fwc_req.qid   <= QID_W'(qid);
     fwc_req.addr  <= addr;
     fwc_req.size  <= 16'(size);
@@ -618,6 +662,102 @@ module tb_mbo_regs_ctrl;
     return 14'(BAR_DB_BASE + 8 * qid + 4);
   endfunction
 
+  // Drive one idle input of a function: host port, parser, walker, completion or interrupt
+  task automatic set_idle(input int which, input int fn, input bit value);
+    case (which)
+      0: hport_idle[fn] <= value;
+      1: parse_idle[fn] <= value;
+      2: walk_idle[fn] <= value;
+      3: cpl_idle[fn] <= value;
+      default: intr_idle[fn] <= value;
+    endcase
+  endtask
+
+  task automatic set_all_idle(input int fn, input bit value);
+    for (int i = 0; i < IDLE_INPUTS; i++) set_idle(i, fn, value);
+  endtask
+
+  // Pulse the reset request of one function
+  task automatic pulse_flr(input int fn);
+    flr_req[fn] <= 1'b1;
+    @(posedge clk);
+    flr_req[fn] <= 1'b0;
+  endtask
+
+  // Program the admin queues of a function and enable it
+  task automatic enable_function(input int fn);
+    bar_fn = FN_W'(fn);
+    op_log.delete();
+    bar_write(AQA, {4'd0, ADMIN_ACQS, 4'd0, ADMIN_ASQS}, 4'hF, RESP_OKAY);
+    bar_write(ASQ_LO, ADMIN_ASQ[31:0], 4'hF, RESP_OKAY);
+    bar_write(ASQ_HI, ADMIN_ASQ[63:32], 4'hF, RESP_OKAY);
+    bar_write(ACQ_LO, ADMIN_ACQ[31:0], 4'hF, RESP_OKAY);
+    bar_write(ACQ_HI, ADMIN_ACQ[63:32], 4'hF, RESP_OKAY);
+    bar_write(CC, CC_ENABLE, 4'hF, RESP_OKAY);
+    wait_csts(CSTS_RDY);
+    expect_ctrl_record(EVT_ENABLED, fn);
+    expect_op(QOP_CREATE_CQ, GQ_W'(fn * QUEUES_PER_FUNC), ADMIN_ACQ, QPTR_W'(ADMIN_ACQS), 0,
+              VEC_W'(fn * QUEUES_PER_FUNC), 1'b1, 0);
+    expect_op(QOP_CREATE_SQ, GQ_W'(fn * QUEUES_PER_FUNC), ADMIN_ASQ, QPTR_W'(ADMIN_ASQS),
+              GQ_W'(fn * QUEUES_PER_FUNC), 0, 1'b0, CLASS_URGENT);
+  endtask
+
+  // Create I/O queue pair 1 of a function through firmware
+  task automatic create_io_pair(input int fn);
+    logic [31:0] data;
+    fwc_fn = FN_W'(fn);
+    fwc_call(FWC_CREATE_CQ, 1, 64'h3000_0000, 63, 1, 8'h03, 0, FWS_OK, data);
+    fwc_call(FWC_CREATE_SQ, 1, 64'h4000_0000, 63, 1, 8'h01, 0, FWS_OK, data);
+    op_log.delete();
+    fwc_fn = '0;
+  endtask
+
+  // Check that the logged ops delete the queues of one function, every SQ before any CQ
+  task automatic expect_deletes(input int fn, input int sq_expected, input int cq_expected);
+    mbo_qop_t deleted;
+    int       sq_count;
+    int       cq_count;
+    bit       cq_seen;
+    sq_count = 0;
+    cq_count = 0;
+    cq_seen  = 1'b0;
+    while (op_log.size() > 0) begin
+      deleted = op_log.pop_front();
+      check(
+          (deleted.gq >= GQ_W'(fn * QUEUES_PER_FUNC))
+              && (deleted.gq < GQ_W'((fn + 1) * QUEUES_PER_FUNC)),
+          $sformatf("queue op on gq %0d outside function %0d", deleted.gq, fn));
+      if (deleted.op == QOP_DELETE_SQ) begin
+        sq_count++;
+        check(!cq_seen, "SQ deleted after a CQ");
+      end else if (deleted.op == QOP_DELETE_CQ) begin
+        cq_count++;
+        cq_seen = 1'b1;
+      end else begin
+        check(1'b0, "queue create during disable");
+      end
+    end
+    check((sq_count == sq_expected) && (cq_count == cq_expected), $sformatf(
+          "%0d SQ and %0d CQ deletes, expected %0d and %0d",
+          sq_count,
+          cq_count,
+          sq_expected,
+          cq_expected
+          ));
+  endtask
+
+  // Wait for a number of reset completions
+  task automatic wait_flr_done(input int count);
+    int waited;
+    waited = 0;
+    while ((flr_done_log.size() < count) && (waited < WAIT_LIMIT)) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(flr_done_log.size() >= count, $sformatf(
+          "%0d reset completions expected, %0d seen", count, flr_done_log.size()));
+  endtask
+
   // Tests
   initial begin
     int unsigned           seed;
@@ -628,16 +768,22 @@ module tb_mbo_regs_ctrl;
     int                    cq_deletes;
     bit                    cq_seen;
     int                    hits_before;
-    mbo_db_commit_t        expected    [$];
+    mbo_db_commit_t        expected     [$];
     mbo_qop_t              deleted;
     int                    first_cycle;
     int                    last_cycle;
     int                    read_count;
+    int                    order        [$];
+    logic           [ 3:0] epoch_before;
+    int                    target;
+    int                    drops_before;
+    int                    delivered;
+    int                    dropped;
+    mbo_err_rec_t          record;
 
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
-    $display("tb_mbo_regs_ctrl: seed %0d, %0d functions of %0d I/O queues", seed, NUM_FUNCS,
-             IOQ_PER_FUNC);
+    $display("%s: seed %0d, %0d functions of %0d I/O queues", NAME, seed, NUM_FUNCS, IOQ_PER_FUNC);
 
     errors         = 0;
     cycle          = 0;
@@ -658,6 +804,16 @@ module tb_mbo_regs_ctrl;
     fwc_req_valid  = 1'b0;
     fwc_req        = '0;
     cpl_idle       = '1;
+    hport_idle     = '1;
+    parse_idle     = '1;
+    walk_idle      = '1;
+    intr_idle      = '1;
+    flr_req        = '0;
+    ctrl_err_ready = 1'b1;
+    regs_err_ready = 1'b1;
+    regs_drops     = 0;
+    bar_fn         = '0;
+    fwc_fn         = '0;
     io_free        = TAG_W'(IO_TAGS);
     admin_free     = '0;
     admin_free[0]  = 7'(ADMIN_TAGS);
@@ -908,21 +1064,297 @@ module tb_mbo_regs_ctrl;
     wait_csts(32'h0);
     expect_ctrl_record(EVT_DISABLED);
 
-    $display("[%0d] shutdown", cycle);
+    $display("[%0d] disable waits for every idle input, released in different orders", cycle);
+    // Release the inputs in a different order every round, each input last in one round
+    for (int round = 0; round < IDLE_INPUTS; round++) begin
+      order.delete();
+      for (int i = 0; i < IDLE_INPUTS; i++) begin
+        if (i != round) order.push_back(i);
+      end
+      if (round % 2 == 1) order.reverse();
+      else if (round > 0) order.shuffle();
+      order.push_back(round);
+      enable_function(0);
+      create_io_pair(0);
+      epoch_before = fn_state[0].epoch;
+      set_all_idle(0, 1'b0);
+      bar_write(CC, CC_ENTRY_SIZES, 4'hF, RESP_OKAY);
+      idle(4);
+      check(
+          fn_state[0].disabling && !fn_state[0].ready && (fn_state[0].epoch == epoch_before + 4'd1),
+          $sformatf("round %0d: disable did not start with one epoch step", round));
+      fwc_call(FWC_READ_STATUS, 0, 0, 0, 32'(STAT_FN_STATE), 0, 0, FWS_OK, data);
+      check(data[STATE_DISABLING] && !data[0] && (data[7:4] == epoch_before + 4'd1), $sformatf(
+            "round %0d: function state word 0x%08h during disable", round, data));
+      foreach (order[i]) begin
+        idle(30);
+        check((op_log.size() == 0) && (ctrl_rec_log.size() == 0), $sformatf(
+              "round %0d: disable went on with %0d idle inputs still low", round, IDLE_INPUTS - i));
+        expect_read(CSTS, CSTS_RDY, RESP_OKAY);
+        set_idle(order[i], 0, 1'b1);
+      end
+      wait_csts(32'h0);
+      expect_ctrl_record(EVT_DISABLED);
+      expect_deletes(0, 2, 2);
+      check(!fn_state[0].disabling && (fn_state[0].epoch == epoch_before + 4'd1), $sformatf(
+            "round %0d: function state after the disable", round));
+    end
+
+    $display("[%0d] enable written during a disable takes effect after it", cycle);
+    enable_function(0);
+    set_all_idle(0, 1'b0);
+    bar_write(CC, CC_ENTRY_SIZES, 4'hF, RESP_OKAY);
+    idle(10);
     bar_write(CC, CC_ENABLE, 4'hF, RESP_OKAY);
-    wait_csts(CSTS_RDY);
+    idle(60);
+    check((op_log.size() == 0) && (ctrl_rec_log.size() == 0),
+          "enable acted before the disable finished");
+    expect_read(CSTS, CSTS_RDY, RESP_OKAY);
+    set_all_idle(0, 1'b1);
+    expect_ctrl_record(EVT_DISABLED);
     expect_ctrl_record(EVT_ENABLED);
-    op_log.delete();
-    cpl_idle = '0;
+    wait_csts(CSTS_RDY);
+    expect_op(QOP_DELETE_SQ, 0, 0, 0, 0, 0, 1'b0, 0);
+    expect_op(QOP_DELETE_CQ, 0, 0, 0, 0, 0, 1'b0, 0);
+    expect_op(QOP_CREATE_CQ, 0, ADMIN_ACQ, QPTR_W'(ADMIN_ACQS), 0, 0, 1'b1, 0);
+    expect_op(QOP_CREATE_SQ, 0, ADMIN_ASQ, QPTR_W'(ADMIN_ASQS), 0, 0, 1'b0, CLASS_URGENT);
+    check(fn_state[0].ready && !fn_state[0].disabling, "function not ready after the late enable");
+
+    $display("[%0d] shutdown waits for the firmware acknowledgement", cycle);
+    fwc_call(FWC_SHUTDOWN_ACK, 0, 0, 0, 0, 0, 0, FWS_NOT_READY, data);
+    for (int i = 0; i < 3; i++) set_idle(i, 0, 1'b0);
     bar_write(CC, CC_SHUTDOWN, 4'hF, RESP_OKAY);
     wait_csts(CSTS_RDY | CSTS_SHST_BUSY);
-    check(fn_state[0].quiesce, "function not quiesced during shutdown");
-    idle(20);
+    expect_ctrl_record(EVT_SHUTDOWN_REQ, 0, 1);
+    check(fn_state[0].quiesce && fn_state[0].ready, "function not quiesced during shutdown");
+    idle(60);
     expect_read(CSTS, CSTS_RDY | CSTS_SHST_BUSY, RESP_OKAY);
-    cpl_idle = '1;
+    cpl_idle[0] <= 1'b0;
+    fwc_call(FWC_SHUTDOWN_ACK, 0, 0, 0, 0, 0, 0, FWS_OK, data);
+    idle(60);
+    expect_read(CSTS, CSTS_RDY | CSTS_SHST_BUSY, RESP_OKAY);
+    cpl_idle[0]  <= 1'b1;
+    intr_idle[0] <= 1'b0;
+    idle(60);
+    expect_read(CSTS, CSTS_RDY | CSTS_SHST_BUSY, RESP_OKAY);
+    check(ctrl_rec_log.size() == 0, "shutdown finished with an interrupt write in progress");
+    intr_idle[0] <= 1'b1;
     wait_csts(CSTS_RDY | CSTS_SHST_DONE);
     expect_ctrl_record(EVT_SHUTDOWN_DONE);
+    fwc_call(FWC_SHUTDOWN_ACK, 0, 0, 0, 0, 0, 0, FWS_NOT_READY, data);
+    check(op_log.size() == 0, "shutdown deleted a queue");
+    set_all_idle(0, 1'b1);
+    bar_write(CC, CC_ENTRY_SIZES, 4'hF, RESP_OKAY);
+    wait_csts(32'h0);
+    expect_ctrl_record(EVT_DISABLED);
+    expect_deletes(0, 1, 1);
 
+    $display("[%0d] abrupt shutdown", cycle);
+    enable_function(0);
+    bar_write(CC, CC_ABRUPT, 4'hF, RESP_OKAY);
+    wait_csts(CSTS_RDY | CSTS_SHST_BUSY);
+    expect_ctrl_record(EVT_SHUTDOWN_REQ, 0, 2);
+    idle(40);
+    expect_read(CSTS, CSTS_RDY | CSTS_SHST_BUSY, RESP_OKAY);
+    fwc_call(FWC_SHUTDOWN_ACK, 0, 0, 0, 0, 0, 0, FWS_OK, data);
+    wait_csts(CSTS_RDY | CSTS_SHST_DONE);
+    expect_ctrl_record(EVT_SHUTDOWN_DONE);
+    bar_write(CC, CC_ENTRY_SIZES, 4'hF, RESP_OKAY);
+    wait_csts(32'h0);
+    expect_ctrl_record(EVT_DISABLED);
+    expect_deletes(0, 1, 1);
+
+    $display("[%0d] disable before the shutdown acknowledgement", cycle);
+    enable_function(0);
+    bar_write(CC, CC_SHUTDOWN, 4'hF, RESP_OKAY);
+    wait_csts(CSTS_RDY | CSTS_SHST_BUSY);
+    expect_ctrl_record(EVT_SHUTDOWN_REQ, 0, 1);
+    bar_write(CC, CC_ENTRY_SIZES, 4'hF, RESP_OKAY);
+    wait_csts(32'h0);
+    expect_ctrl_record(EVT_DISABLED);
+    expect_deletes(0, 1, 1);
+    fwc_call(FWC_SHUTDOWN_ACK, 0, 0, 0, 0, 0, 0, FWS_NOT_READY, data);
+
+    $display("[%0d] coalescing and tick decode", cycle);
+    fwc_fn = FN_W'(NUM_FUNCS - 1);
+    cfg_log.delete();
+    fwc_call(FWC_SET_COALESCE, 0, 0, 0, 32'h0000, 0, 32'h0000_5A3C, FWS_OK, data);
+    fwc_call(FWC_SET_COALESCE, 0, 0, 0, 32'h8000 | QUEUES_PER_FUNC - 1, 0, 32'h0001_0000, FWS_OK,
+             data);
+    fwc_call(FWC_SET_COALESCE, 0, 0, 0, 32'h8000 | QUEUES_PER_FUNC, 0, 32'h0001_0000,
+             FWS_BAD_VECTOR, data);
+    fwc_call(FWC_SET_COALESCE, 0, 0, 0, QUEUES_PER_FUNC, 0, 32'h0000_0102, FWS_OK, data);
+    fwc_call(FWC_SET_TICK, 0, 0, 0, 0, 0, 32'hAB12_3456, FWS_OK, data);
+    idle(1);
+    check(cfg_log.size() == 4, $sformatf("%0d configuration writes, expected 4", cfg_log.size()));
+    if (cfg_log.size() == 4) begin
+      check(
+          (cfg_log[0].target == CFG_COALESCE_FN) && (cfg_log[0].fn == fwc_fn)
+              && (cfg_log[0].data[15:0] == 16'h5A3C),
+          "function coalescing write wrong");
+      check(
+          (cfg_log[1].target == CFG_COALESCE) && (cfg_log[1].fn == fwc_fn)
+              && (cfg_log[1].index == 9'(QUEUES_PER_FUNC - 1)) && cfg_log[1].data[16],
+          "vector coalescing write wrong");
+      check((cfg_log[2].target == CFG_COALESCE_FN) && (cfg_log[2].data[15:0] == 16'h0102),
+            "function coalescing write with a large aux wrong");
+      check((cfg_log[3].target == CFG_TICK) && (cfg_log[3].data[23:0] == 24'h12_3456),
+            "tick write wrong");
+    end
+    fwc_fn = '0;
+
+    $display("[%0d] NSSR is not supported", cycle);
+    enable_function(0);
+    epoch_before = fn_state[0].epoch;
+    expect_read(CAP_HI, EXPECT_CAP_HI, RESP_OKAY);
+    bar_write(NSSR, NSSR_RESET_VALUE, 4'hF, RESP_OKAY);
+    bar_write(NSSR, 32'hFFFF_FFFF, 4'hF, RESP_OKAY);
+    expect_read(NSSR, 32'h0, RESP_OKAY);
+    idle(40);
+    expect_read(CSTS, CSTS_RDY, RESP_OKAY);
+    expect_read(CC, CC_ENABLE, RESP_OKAY);
+    check(
+        (op_log.size() == 0) && (ctrl_rec_log.size() == 0) && fn_state[0].ready
+            && (fn_state[0].epoch == epoch_before),
+        "NSSR write reset the controller");
+
+    $display("[%0d] controller events held while the stream stalls", cycle);
+    bar_write(CC, CC_ENTRY_SIZES, 4'hF, RESP_OKAY);
+    wait_csts(32'h0);
+    expect_ctrl_record(EVT_DISABLED);
+    op_log.delete();
+    ctrl_err_ready <= 1'b0;
+    for (int n = 0; n < EVENT_ROUNDS; n++) begin
+      bar_write(CC, CC_ENABLE_MPS5, 4'hF, RESP_OKAY);
+      bar_write(CC, CC_ENTRY_SIZES, 4'hF, RESP_OKAY);
+    end
+    idle(600);
+    check(ctrl_rec_log.size() == 0, "controller event delivered while the stream stalled");
+    ctrl_err_ready <= 1'b1;
+    for (int n = 0; n < EVENT_ROUNDS; n++) begin
+      expect_ctrl_record(EVT_ENABLE_FAILED);
+      expect_ctrl_record(EVT_DISABLED);
+    end
+    wait_csts(32'h0);
+    check(op_log.size() == 0, "failed enable created a queue");
+
+    $display("[%0d] register block drops reach the overflow count", cycle);
+    regs_rec_log.delete();
+    regs_err_ready <= 1'b0;
+    drops_before = regs_drops;
+    for (int n = 0; n < DROP_WRITES; n++) begin
+      bar_write(sq_doorbell(200), 32'(n), 4'hF, RESP_OKAY);
+    end
+    idle(20);
+    check(regs_rec_log.size() == 0, "record delivered while the stream stalled");
+    regs_err_ready <= 1'b1;
+    idle(40);
+    delivered = regs_rec_log.size();
+    dropped   = regs_drops - drops_before;
+    check((delivered + dropped == DROP_WRITES) && (dropped > 0) && (delivered > 0), $sformatf(
+          "%0d records delivered and %0d drops reported for %0d errors",
+          delivered,
+          dropped,
+          DROP_WRITES
+          ));
+    for (int n = 0; n < delivered; n++) begin
+      expect_regs_record(ERR_DB_RANGE, QID_W'(200), 32'(n), 1'b1);
+    end
+
+    $display("[%0d] function-level reset", cycle);
+    target = NUM_FUNCS - 1;
+    if (target != 0) enable_function(0);
+    enable_function(target);
+    create_io_pair(target);
+    bar_write(INTMS, 32'h0000_0001, 4'hF, RESP_OKAY);
+    bar_write_log.delete();
+    flr_done_log.delete();
+    set_all_idle(target, 1'b0);
+    pulse_flr(target);
+    idle(4);
+    check(fn_state[target].resetting && fn_state[target].disabling && !fn_state[target].ready,
+          "reset did not start");
+    fwc_fn = FN_W'(target);
+    fwc_call(FWC_READ_STATUS, 0, 0, 0, 32'(STAT_FN_STATE), 0, 0, FWS_OK, data);
+    check(data[STATE_RESETTING] && data[STATE_DISABLING], $sformatf(
+          "function state word 0x%08h during reset", data));
+    fwc_call(FWC_CREATE_CQ, 2, 64'h3000_0000, 63, 1, 8'h03, 0, FWS_NOT_READY, data);
+    fwc_fn = '0;
+    pulse_flr(target);
+    expect_read(CAP_LO, EXPECT_CAP_LO, RESP_OKAY);
+    expect_read(CAP_HI, EXPECT_CAP_HI, RESP_OKAY);
+    expect_read(VS, EXPECT_VS, RESP_OKAY);
+    expect_read(CC, 32'h0, RESP_OKAY);
+    expect_read(CSTS, 32'h0, RESP_OKAY);
+    expect_read(AQA, 32'h0, RESP_OKAY);
+    expect_read(ASQ_LO, 32'h0, RESP_OKAY);
+    expect_read(ASQ_HI, 32'h0, RESP_OKAY);
+    expect_read(ACQ_LO, 32'h0, RESP_OKAY);
+    expect_read(ACQ_HI, 32'h0, RESP_OKAY);
+    expect_read(INTMS, 32'h0, RESP_OKAY);
+    expect_read(MSIX_ENTRY_0, 32'h0, RESP_OKAY);
+    expect_read(MSIX_CONTROL_0, 32'h1, RESP_OKAY);
+    expect_read(MSIX_PBA_0, 32'h0, RESP_OKAY);
+    bar_write(AQA, 32'h0007_0007, 4'hF, RESP_OKAY);
+    bar_write(CC, CC_ENABLE, 4'hF, RESP_OKAY);
+    bar_write(INTMS, 32'h0000_0001, 4'hF, RESP_OKAY);
+    bar_write(sq_doorbell(1), 32'd1, 4'hF, RESP_OKAY);
+    bar_write(sq_doorbell(200), 32'd1, 4'hF, RESP_OKAY);
+    expect_read(AQA, 32'h0, RESP_OKAY);
+    expect_read(CC, 32'h0, RESP_OKAY);
+    idle(40);
+    check(bar_write_log.size() == 0, "write to a resetting function reached the interrupt block");
+    check(commit_log.size() == 0, "doorbell of a resetting function committed");
+    check(regs_rec_log.size() == 0, "write to a resetting function produced a record");
+    check((op_log.size() == 0) && (ctrl_rec_log.size() == 0) && (flr_done_log.size() == 0),
+          "reset finished before its function was idle");
+    if (target != 0) begin
+      bar_fn = '0;
+      expect_read(CSTS, CSTS_RDY, RESP_OKAY);
+      expect_read(AQA, {4'd0, ADMIN_ACQS, 4'd0, ADMIN_ASQS}, RESP_OKAY);
+      check(fn_state[0].ready && !fn_state[0].disabling, "reset reached another function");
+      bar_fn = FN_W'(target);
+    end
+    set_all_idle(target, 1'b1);
+    wait_flr_done(1);
+    if ((ctrl_rec_log.size() > 0) && (ctrl_rec_log[0].code == EVT_DISABLED)) begin
+      expect_ctrl_record(EVT_DISABLED, target);
+    end
+    expect_ctrl_record(EVT_FLR_DONE, target);
+    idle(20);
+    check((flr_done_log.size() == 1) && (flr_done_log[0] == target), $sformatf(
+          "%0d reset completions, expected one for function %0d", flr_done_log.size(), target));
+    expect_deletes(target, 2, 2);
+    check(!fn_state[target].resetting && !fn_state[target].disabling && !fn_state[target].ready,
+          "function state after the reset");
+    expect_read(CSTS, 32'h0, RESP_OKAY);
+    expect_read(CC, 32'h0, RESP_OKAY);
+    bar_write(AQA, 32'h0007_0007, 4'hF, RESP_OKAY);
+    expect_read(AQA, 32'h0007_0007, RESP_OKAY);
+    if (target != 0) begin
+      check(fn_state[0].ready, "function 0 lost its ready state");
+    end
+
+    $display("[%0d] reset of a disabled function", cycle);
+    flr_done_log.delete();
+    pulse_flr(target);
+    wait_flr_done(1);
+    expect_ctrl_record(EVT_FLR_DONE, target);
+    check(op_log.size() == 0, "reset of a disabled function issued a queue op");
+    expect_read(AQA, 32'h0, RESP_OKAY);
+    enable_function(target);
+    bar_write(CC, CC_ENTRY_SIZES, 4'hF, RESP_OKAY);
+    wait_csts(32'h0);
+    expect_ctrl_record(EVT_DISABLED, target);
+    expect_deletes(target, 1, 1);
+    if (target != 0) begin
+      bar_fn = '0;
+      bar_write(CC, CC_ENTRY_SIZES, 4'hF, RESP_OKAY);
+      wait_csts(32'h0);
+      expect_ctrl_record(EVT_DISABLED);
+      expect_deletes(0, 1, 1);
+    end
+    bar_fn = '0;
     idle(10);
     check(regs_rec_log.size() == 0, $sformatf("%0d unexpected doorbell records", regs_rec_log.size()
           ));
@@ -930,16 +1362,16 @@ module tb_mbo_regs_ctrl;
           "%0d unexpected controller events", ctrl_rec_log.size()));
     $display("[%0d] drain-cycle doorbells seen %0d times", cycle, race_hits);
     if (errors != 0) begin
-      $fatal(1, "FAIL tb_mbo_regs_ctrl: %0d errors", errors);
+      $fatal(1, "FAIL %s: %0d errors", NAME, errors);
     end
-    $display("PASS tb_mbo_regs_ctrl");
+    $display("PASS %s", NAME);
     $finish;
   end
 
   // Stop a run that hangs
   initial begin
     #(1739 * TIMEOUT_CYCLES);
-    $fatal(1, "FAIL tb_mbo_regs_ctrl: timeout");
+    $fatal(1, "FAIL %s: timeout", NAME);
   end
 
 endmodule

@@ -1,7 +1,5 @@
-# Register block and controller smoke test
-UNIT_TESTS += tb_mbo_regs_ctrl
-tb_mbo_regs_ctrl_TOP := tb_mbo_regs_ctrl
-tb_mbo_regs_ctrl_SRCS := rtl/common/mbo_pkg.sv rtl/common/mbo_fifo.sv rtl/common/mbo_rr_arb.sv \
+# Register block and controller tests, one binary per build
+REGS_CTRL_SRCS := rtl/common/mbo_pkg.sv rtl/common/mbo_fifo.sv rtl/common/mbo_rr_arb.sv \
 	rtl/common/mbo_ram_1r1w.sv rtl/common/mbo_ram_1r1w_macro.sv \
 	rtl/common/asap7/fakeregfile_128x64.sv rtl/common/asap7/fakeregfile_32x46.sv \
 	rtl/common/asap7/fakeregfile_64x64.sv \
@@ -9,4 +7,12 @@ tb_mbo_regs_ctrl_SRCS := rtl/common/mbo_pkg.sv rtl/common/mbo_fifo.sv rtl/common
 	dv/sva/mbo_vr_sva.sv dv/sva/mbo_fifo_sva.sv dv/sva/mbo_common_bind.sv \
 	dv/sva/mbo_regs_sva.sv dv/sva/mbo_regs_db_sva.sv dv/sva/mbo_regs_bind.sv \
 	dv/sva/mbo_ctrl_sva.sv dv/sva/mbo_ctrl_bind.sv \
-	dv/unit/regs/tb_mbo_regs_ctrl.sv
+	dv/unit/regs/tb_mbo_regs_ctrl_case.sv
+
+UNIT_TESTS += tb_mbo_regs_ctrl
+tb_mbo_regs_ctrl_TOP := tb_mbo_regs_ctrl
+tb_mbo_regs_ctrl_SRCS := $(REGS_CTRL_SRCS) dv/unit/regs/tb_mbo_regs_ctrl.sv
+
+UNIT_TESTS += tb_mbo_regs_ctrl_sriov
+tb_mbo_regs_ctrl_sriov_TOP := tb_mbo_regs_ctrl_sriov
+tb_mbo_regs_ctrl_sriov_SRCS := $(REGS_CTRL_SRCS) dv/unit/regs/tb_mbo_regs_ctrl_sriov.sv
