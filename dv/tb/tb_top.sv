@@ -107,7 +107,9 @@ module tb_top;
     .err_record(bus.err_record),
     .cfg_bus_master_en(bus.cfg_bus_master_en),
     .cfg_msix_en(bus.cfg_msix_en),
-    .cfg_msix_fn_mask(bus.cfg_msix_fn_mask)
+    .cfg_msix_fn_mask(bus.cfg_msix_fn_mask),
+    .cfg_flr_req('0),
+    .cfg_flr_done(bus.cfg_flr_done)
   );
 `endif
 
