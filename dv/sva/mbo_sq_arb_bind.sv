@@ -1,8 +1,8 @@
 // Submission arbiter checker binds
 
 bind mbo_sq_arb mbo_sq_arb_sva #(
-    .NUM_FUNCS (NUM_FUNCS),
-    .NUM_QUEUES(NUM_QUEUES)
+    .NUM_FUNCS   (NUM_FUNCS),
+    .IOQ_PER_FUNC(IOQ_PER_FUNC)
 ) u_mbo_sq_arb_sva (
     .clk                      (clk),
     .rst_n                    (rst_n),
@@ -11,16 +11,25 @@ bind mbo_sq_arb mbo_sq_arb_sva #(
     .qctx_arb_claim_done_valid(qctx_arb_claim_done_valid),
     .parse_all_io_free        (parse_all_io_free),
     .parse_all_admin_free     (parse_all_admin_free),
+    .qctx_arb_sq_ready        (qctx_arb_sq_ready),
+    .qctx_arb_sq_prio         (qctx_arb_sq_prio),
+    .regs_all_cc              (regs_all_cc),
+    .ctrl_all_fn_state        (ctrl_all_fn_state),
     .grant                    (grant),
     .win_gq                   (win_gq),
+    .win_weighted             (win_weighted),
+    .win_class                (win_class),
+    .win_fn                   (win_fn),
+    .win_limit                (win_limit),
     .in_flight                (in_flight),
     .fetch_credit             (fetch_credit),
     .io_promised_now          (io_promised_now),
     .admin_promised_now       (admin_promised_now),
     .note_ready               (note_ready),
     .note_valid               (note_valid),
-    .wrr_credit               (wrr_credit),
-    .wrr_reserved             (wrr_reserved)
+    .class_credit             (class_credit),
+    .fn_outstanding           (fn_outstanding),
+    .fn_limit                 (fn_limit)
 );
 
 bind mbo_sq_arb mbo_vr_sva #(

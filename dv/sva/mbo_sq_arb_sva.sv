@@ -3,32 +3,46 @@
 module mbo_sq_arb_sva
   import mbo_pkg::*;
 #(
-    parameter int NUM_FUNCS  = 1,
-    parameter int NUM_QUEUES = 129
+    parameter  int NUM_FUNCS       = 1,
+    parameter  int IOQ_PER_FUNC    = 128,
+    localparam int QUEUES_PER_FUNC = IOQ_PER_FUNC + 1,
+    localparam int NUM_QUEUES      = NUM_FUNCS * QUEUES_PER_FUNC
 ) (
-    input logic                                            clk,
-    input logic                                            rst_n,
-    input logic                                            arb_qctx_claim_valid,
-    input mbo_claim_req_t                                  arb_qctx_claim,
-    input logic                                            qctx_arb_claim_done_valid,
-    input logic           [                TAG_W-1:0]      parse_all_io_free,
-    input logic           [            MAX_FUNCS-1:0][6:0] parse_all_admin_free,
-    input logic                                            grant,
-    input logic           [                 GQ_W-1:0]      win_gq,
-    input logic           [           NUM_QUEUES-1:0]      in_flight,
-    input logic           [$clog2(FETCH_SLOTS+1)-1:0]      fetch_credit,
-    input logic           [                TAG_W-1:0]      io_promised_now,
-    input logic           [            NUM_FUNCS-1:0][6:0] admin_promised_now,
-    input logic                                            note_ready,
-    input logic                                            note_valid,
-    input logic           [                      8:0]      wrr_credit,
-    input logic           [                      8:0]      wrr_reserved
+    input logic                                                  clk,
+    input logic                                                  rst_n,
+    input logic                                                  arb_qctx_claim_valid,
+    input mbo_claim_req_t                                        arb_qctx_claim,
+    input logic                                                  qctx_arb_claim_done_valid,
+    input logic           [                TAG_W-1:0]            parse_all_io_free,
+    input logic           [            MAX_FUNCS-1:0][ 6:0]      parse_all_admin_free,
+    input logic           [           NUM_QUEUES-1:0]            qctx_arb_sq_ready,
+    input logic           [           NUM_QUEUES-1:0][ 1:0]      qctx_arb_sq_prio,
+    input mbo_cc_t        [            MAX_FUNCS-1:0]            regs_all_cc,
+    input mbo_fn_state_t  [            MAX_FUNCS-1:0]            ctrl_all_fn_state,
+    input logic                                                  grant,
+    input logic           [                 GQ_W-1:0]            win_gq,
+    input logic                                                  win_weighted,
+    input logic           [                      1:0]            win_class,
+    input logic           [                 FN_W-1:0]            win_fn,
+    input logic           [              CLAIM_W-1:0]            win_limit,
+    input logic           [           NUM_QUEUES-1:0]            in_flight,
+    input logic           [$clog2(FETCH_SLOTS+1)-1:0]            fetch_credit,
+    input logic           [                TAG_W-1:0]            io_promised_now,
+    input logic           [            NUM_FUNCS-1:0][ 6:0]      admin_promised_now,
+    input logic                                                  note_ready,
+    input logic                                                  note_valid,
+    input logic           [            NUM_FUNCS-1:0][ 2:0][8:0] class_credit,
+    input logic           [            NUM_FUNCS-1:0][10:0]      fn_outstanding,
+    input logic           [            NUM_FUNCS-1:0][10:0]      fn_limit
 );
 
   /* verilator lint_off SYNCASYNCNET */
 
   localparam int INDEX_W = $clog2(NUM_QUEUES);
   localparam int CREDIT_W = $clog2(FETCH_SLOTS + 1);
+  localparam int WAIT_BOUND = IOQ_PER_FUNC - 1;
+  localparam int FN_INDEX_W = (NUM_FUNCS > 1) ? $clog2(NUM_FUNCS) : 1;
+  localparam int WAIT_W = $clog2(IOQ_PER_FUNC) + 1;
 
   // Claim request
   a_limit_range :
@@ -67,12 +81,61 @@ module mbo_sq_arb_sva
     assert property (@(posedge clk) disable iff (!rst_n)
         admin_promised_now[f] <= parse_all_admin_free[f])
     else $error("more admin tags promised than free");
+
+    a_outstanding :
+    assert property (@(posedge clk) disable iff (!rst_n) fn_outstanding[f] <= fn_limit[f])
+    else $error("function %0d outstanding above its limit", f);
   end
 
-  // Weighted credit promised to claims in flight stays within the credit
-  a_wrr_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) wrr_reserved <= wrr_credit)
-  else $error("weighted credit over-promised");
+  // A weighted claim never takes more than its class has left
+  a_class_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) grant && win_weighted |->
+      9'(win_limit) <= class_credit[win_fn[FN_INDEX_W-1:0]][win_class-2'd1])
+  else $error("weighted claim above the class credit");
+
+  // Bound the wait of every ready I/O SQ
+  // The count holds the grants to other SQs of the function in the same class since the SQ
+  // became eligible. A grant in the first cycle of eligibility was picked before the SQ could
+  // compete, so counting starts a cycle later.
+  for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_wait_fn
+    logic fn_ok;
+    logic fn_wrr;
+
+    assign fn_ok = ctrl_all_fn_state[f].ready && !ctrl_all_fn_state[f].quiesce
+        && !ctrl_all_fn_state[f].disabling && !ctrl_all_fn_state[f].resetting;
+    assign fn_wrr = regs_all_cc[f].ams == 3'd1;
+
+    for (genvar q = 1; q <= IOQ_PER_FUNC; q++) begin : g_wait
+      localparam int GQ = f * QUEUES_PER_FUNC + q;
+      logic              eligible;
+      logic              eligible_before;
+      logic              rival;
+      logic [WAIT_W-1:0] waited;
+
+      assign eligible = qctx_arb_sq_ready[GQ] && !in_flight[GQ] && fn_ok;
+      assign rival = grant && win_gq != GQ_W'(GQ) && win_gq > GQ_W'(f * QUEUES_PER_FUNC)
+          && win_gq < GQ_W'((f + 1) * QUEUES_PER_FUNC)
+          && (!fn_wrr || qctx_arb_sq_prio[INDEX_W'(win_gq)] == qctx_arb_sq_prio[GQ]);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          eligible_before <= 1'b0;
+          waited          <= '0;
+        end else begin
+          eligible_before <= eligible;
+          if (!eligible || (grant && win_gq == GQ_W'(GQ))) begin
+            waited <= '0;
+          end else if (eligible_before && rival && waited != '1) begin
+            waited <= waited + 1'b1;
+          end
+        end
+      end
+
+      a_grant_wait :
+      assert property (@(posedge clk) disable iff (!rst_n) waited <= WAIT_W'(WAIT_BOUND))
+      else $error("SQ %0d passed over by %0d grants", GQ, waited);
+    end
+  end
 
   /* verilator lint_on SYNCASYNCNET */
 

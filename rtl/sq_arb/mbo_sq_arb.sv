@@ -28,7 +28,7 @@ module mbo_sq_arb
     input mbo_entry_done_t                      parse_arb_entry_done,
     input logic            [    TAG_W-1:0]      parse_all_io_free,
     // verilator lint_off UNUSEDSIGNAL
-    // Entries past NUM_FUNCS are unused, and tag frees are for the function stage.
+    // Entries past NUM_FUNCS are unused, and the PF build has no outstanding limit.
     input logic            [MAX_FUNCS-1:0][6:0] parse_all_admin_free,
     input logic                                 cpl_arb_tag_free_valid,
     input mbo_tag_free_t                        cpl_arb_tag_free,
@@ -36,7 +36,7 @@ module mbo_sq_arb
 
     // Controller and register state
     // verilator lint_off UNUSEDSIGNAL
-    // Only AMS, the function flags and the CFG_ARB fields are read here.
+    // Only AMS, the function flags and the CFG_ARB and CFG_FN_ARB fields are read here.
     input mbo_cc_t       [MAX_FUNCS-1:0] regs_all_cc,
     input mbo_fn_state_t [MAX_FUNCS-1:0] ctrl_all_fn_state,
     input logic                          ctrl_all_cfg_wr_valid,
@@ -45,24 +45,28 @@ module mbo_sq_arb
 );
 
   localparam int NUM_IO = NUM_FUNCS * IOQ_PER_FUNC;
-  localparam int IO_INDEX_W = $clog2(NUM_IO);
-  localparam int FN_SHIFT = $clog2(IOQ_PER_FUNC);
-  localparam int GROUP_SIZE = 64;
+  localparam int QUEUE_W = $clog2(IOQ_PER_FUNC);
+  localparam int GROUP_SIZE = (IOQ_PER_FUNC < 64) ? IOQ_PER_FUNC : 64;
   localparam int GROUP_W = $clog2(GROUP_SIZE);
-  localparam int NUM_GROUPS = (NUM_IO + GROUP_SIZE - 1) / GROUP_SIZE;
+  localparam int GROUPS_PER_FUNC = IOQ_PER_FUNC / GROUP_SIZE;
+  localparam int RING_W = (GROUPS_PER_FUNC > 1) ? $clog2(GROUPS_PER_FUNC) : 1;
+  localparam int NUM_GROUPS = NUM_FUNCS * GROUPS_PER_FUNC;
   localparam int GROUP_INDEX_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
-  localparam int ADMIN_INDEX_W = (NUM_FUNCS > 1) ? $clog2(NUM_FUNCS) : 1;
+  localparam int FN_INDEX_W = (NUM_FUNCS > 1) ? $clog2(NUM_FUNCS) : 1;
   localparam int CLASSES = 4;
+  localparam int WEIGHTED = 3;
   localparam int CREDIT_W = $clog2(FETCH_SLOTS + 1);
   localparam int ADMIN_FREE_W = 7;
   localparam int WEIGHT_W = 8;
   localparam int WRR_CREDIT_W = WEIGHT_W + 1;
-  localparam int ROUND_W = 2;
   localparam int AB_W = 3;
+  localparam int LIMIT_W = 11;
   localparam logic [AB_W-1:0] AB_RESET = AB_W'($clog2(FETCH_MAX_ENTRIES));
+  localparam logic [LIMIT_W-1:0] FN_LIMIT_RESET = LIMIT_W'(IO_TAGS);
   localparam logic [2:0] AMS_WRR = 3'd1;
   localparam logic [CLAIM_W-1:0] CLAIM_MAX = CLAIM_W'(FETCH_MAX_ENTRIES);
   localparam int NOTE_COUNT_W = $clog2(FETCH_SLOTS + 1);
+  localparam bit SRIOV = NUM_FUNCS > 1;
 
   // Arbitration settings of a function
   typedef struct packed {
@@ -72,19 +76,36 @@ module mbo_sq_arb
     logic [AB_W-1:0]     burst;
   } arb_cfg_t;
 
+  localparam arb_cfg_t ARB_CFG_RESET = '{
+      high_weight: '0,
+      medium_weight: '0,
+      low_weight: '0,
+      burst: AB_RESET
+  };
+
+  // Function arbitration settings
+  typedef struct packed {
+    logic [LIMIT_W-1:0]  limit;
+    logic [WEIGHT_W-1:0] weight;
+  } fn_cfg_t;
+
+  localparam fn_cfg_t FN_CFG_RESET = '{limit: FN_LIMIT_RESET, weight: '0};
+
   // Grant remembered until its claim is done
   typedef struct packed {
-    logic               weighted;
-    logic [ROUND_W-1:0] round;
+    logic            admin;
+    logic            weighted;
+    logic [FN_W-1:0] fn;
+    logic [1:0]      class_id;
   } grant_note_t;
 
+  typedef logic [NUM_FUNCS-1:0][ADMIN_FREE_W-1:0] admin_count_t;
+  typedef logic [NUM_FUNCS-1:0][WEIGHTED-1:0][WRR_CREDIT_W-1:0] class_credit_t;
+
   // Check the build
-  if ((1 << FN_SHIFT) != IOQ_PER_FUNC) begin : g_bad_ioq_per_func
+  if ((1 << QUEUE_W) != IOQ_PER_FUNC) begin : g_bad_ioq_per_func
     $error("IOQ_PER_FUNC must be a power of two");
   end
-
-  typedef logic [NUM_FUNCS-1:0][ADMIN_FREE_W-1:0] admin_count_t;
-  typedef logic [CLASSES-1:0][NUM_GROUPS-1:0][GROUP_W-1:0] io_pointer_t;
 
   // Pools, slots and settings
   logic [NUM_QUEUES-1:0] in_flight;
@@ -96,60 +117,79 @@ module mbo_sq_arb
   admin_count_t admin_promised_now;
   admin_count_t admin_unpromised;
   arb_cfg_t [NUM_FUNCS-1:0] arb_cfg;
+  arb_cfg_t [NUM_FUNCS-1:0] arb_active;
+  class_credit_t class_credit;
+  logic [NUM_FUNCS-1:0][NOTE_COUNT_W-1:0] weighted_pending;
   logic [NUM_FUNCS-1:0] fn_ok;
   logic [NUM_FUNCS-1:0] fn_wrr;
-
-  // Requests and pointers
-  logic [NUM_FUNCS-1:0] admin_req;
-  logic [CLASSES-1:0][NUM_IO-1:0] class_req;
-  logic [CLASSES-1:0] class_any;
-  logic [ADMIN_INDEX_W-1:0] admin_pointer;
-  logic [CLASSES-1:0][GROUP_INDEX_W-1:0] group_pointer;
-  io_pointer_t io_pointer;
-  logic [1:0] wrr_class;
-  logic [WRR_CREDIT_W-1:0] wrr_credit;
-  logic [WRR_CREDIT_W-1:0] wrr_reserved;
-  logic [WRR_CREDIT_W-1:0] wrr_available;
-  logic [ROUND_W-1:0] wrr_round;
-  logic wrr_done;
+  logic [NUM_FUNCS-1:0] fn_resetting;
+  logic [NUM_FUNCS-1:0] fn_below_limit;
+  logic [NUM_FUNCS-1:0][CLAIM_W-1:0] fn_room;
+  // verilator lint_off UNUSEDSIGNAL
+  // The PF build reads these in the bound checker only.
+  logic [NUM_FUNCS-1:0][LIMIT_W-1:0] fn_outstanding;
+  logic [NUM_FUNCS-1:0][LIMIT_W-1:0] fn_limit;
+  // verilator lint_on UNUSEDSIGNAL
 
   // First level
-  logic select_class_valid;
-  logic [1:0] select_class;
-  logic select_switch;
-  logic [NUM_IO-1:0] select_req;
-  logic admin_pick_valid;
-  logic [ADMIN_INDEX_W-1:0] admin_pick;
-  logic [NUM_GROUPS-1:0] group_pick_valid;
-  logic [NUM_GROUPS-1:0][GROUP_W-1:0] group_pick;
+  logic [NUM_FUNCS-1:0] admin_req;
+  logic [NUM_IO-1:0] io_eligible;
+  logic [CLASSES-1:0][NUM_IO-1:0] class_req;
+  logic [CLASSES-1:0][NUM_IO-1:0] class_ready;
+  logic [NUM_FUNCS-1:0][CLASSES-1:0] class_any;
+  logic [NUM_FUNCS-1:0][CLASSES-1:0] class_waiting;
+  logic [NUM_FUNCS-1:0] select_valid;
+  logic [NUM_FUNCS-1:0][1:0] select_class;
+  logic [NUM_FUNCS-1:0] round_end;
+  logic [NUM_FUNCS-1:0][CLAIM_W-1:0] io_limit;
+  logic [NUM_FUNCS-1:0][CLAIM_W-1:0] admin_limit;
+  logic [NUM_GROUPS-1:0][CLASSES-1:0] pick_valid;
+  logic [NUM_GROUPS-1:0][CLASSES-1:0][GROUP_W-1:0] pick_index;
+
+  // Register between the levels
+  logic [NUM_FUNCS-1:0] admin_req_s1;
+  logic [NUM_FUNCS-1:0][CLAIM_W-1:0] admin_limit_s1;
+  logic [NUM_GROUPS-1:0] group_valid_s1;
+  logic [NUM_GROUPS-1:0] group_work_s1;
+  logic [NUM_GROUPS-1:0][GROUP_W-1:0] group_index_s1;
+  logic [NUM_FUNCS-1:0][1:0] class_s1;
+  logic [NUM_FUNCS-1:0][CLAIM_W-1:0] io_limit_s1;
 
   // Second level
-  logic admin_valid_s2;
-  logic [ADMIN_INDEX_W-1:0] admin_fn_s2;
-  logic io_valid_s2;
-  logic [1:0] io_class_s2;
-  logic io_switch_s2;
-  logic [NUM_GROUPS-1:0] group_valid_s2;
-  logic [NUM_GROUPS-1:0][GROUP_W-1:0] group_index_s2;
-  logic io_win_valid;
-  logic [GROUP_INDEX_W-1:0] io_win_group;
-  logic [IO_INDEX_W-1:0] io_win;
+  logic [NUM_FUNCS-1:0] admin_candidate;
+  logic admin_valid;
+  logic [FN_INDEX_W-1:0] admin_index;
+  logic [NUM_FUNCS-1:0] fn_candidate;
+  // verilator lint_off UNUSEDSIGNAL
+  // The PF build has no function rounds.
+  logic [NUM_FUNCS-1:0] fn_work;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [NUM_FUNCS-1:0] fn_request;
+  logic fn_valid;
+  logic [FN_INDEX_W-1:0] fn_index;
+  logic [NUM_FUNCS-1:0][RING_W-1:0] ring_index;
 
   // Grant
   logic [FN_W-1:0] win_fn;
   logic [GQ_W-1:0] win_gq;
+  logic [GROUP_INDEX_W-1:0] win_group;
+  logic [QUEUE_W-1:0] win_queue;
+  logic [1:0] win_class;
   logic win_admin;
   logic win_weighted;
   logic win_ok;
   logic [CLAIM_W-1:0] win_limit;
-  logic [WRR_CREDIT_W-1:0] win_class_credit;
   logic grant;
   logic grant_block;
   logic claim_free;
 
+  // Pointer advance one cycle after the grant
+  logic advance_s1;
+  logic [GROUP_INDEX_W-1:0] advance_group_s1;
+  logic [1:0] advance_class_s1;
+  logic [GROUP_W-1:0] advance_index_s1;
+
   // Claim results
-  logic done_admin;
-  logic [FN_W-1:0] done_fn;
   logic [CLAIM_W-1:0] done_unused;
   grant_note_t grant_note;
   grant_note_t done_note;
@@ -160,69 +200,11 @@ module mbo_sq_arb
   logic [NOTE_COUNT_W-1:0] note_count;
   // verilator lint_on UNUSEDSIGNAL
 
-  // Take the lowest request at or after the pointer, else the lowest
-  function automatic logic [GROUP_W:0] pick_group(input logic [GROUP_SIZE-1:0] req,
-                                                  input logic [GROUP_W-1:0] pointer);
-    logic [GROUP_W:0] first;
-    logic [GROUP_W:0] after;
-    first = '0;
-    after = '0;
-    for (int i = GROUP_SIZE - 1; i >= 0; i--) begin
-      if (req[i]) begin
-        first = {1'b1, GROUP_W'(i)};
-        if (GROUP_W'(i) >= pointer) begin
-          after = {1'b1, GROUP_W'(i)};
-        end
-      end
-    end
-    return after[GROUP_W] ? after : first;
-  endfunction
-
-  function automatic logic [ADMIN_INDEX_W:0] pick_admin(input logic [NUM_FUNCS-1:0] req,
-                                                        input logic [ADMIN_INDEX_W-1:0] pointer);
-    logic [ADMIN_INDEX_W:0] first;
-    logic [ADMIN_INDEX_W:0] after;
-    first = '0;
-    after = '0;
-    for (int i = NUM_FUNCS - 1; i >= 0; i--) begin
-      if (req[i]) begin
-        first = {1'b1, ADMIN_INDEX_W'(i)};
-        if (ADMIN_INDEX_W'(i) >= pointer) begin
-          after = {1'b1, ADMIN_INDEX_W'(i)};
-        end
-      end
-    end
-    return after[ADMIN_INDEX_W] ? after : first;
-  endfunction
-
-  function automatic logic [GROUP_INDEX_W:0] pick_ring(input logic [NUM_GROUPS-1:0] req,
-                                                       input logic [GROUP_INDEX_W-1:0] pointer);
-    logic [GROUP_INDEX_W:0] first;
-    logic [GROUP_INDEX_W:0] after;
-    first = '0;
-    after = '0;
-    for (int i = NUM_GROUPS - 1; i >= 0; i--) begin
-      if (req[i]) begin
-        first = {1'b1, GROUP_INDEX_W'(i)};
-        if (GROUP_INDEX_W'(i) >= pointer) begin
-          after = {1'b1, GROUP_INDEX_W'(i)};
-        end
-      end
-    end
-    return after[GROUP_INDEX_W] ? after : first;
-  endfunction
-
-  function automatic logic [FN_W-1:0] io_function(input logic [IO_INDEX_W-1:0] io);
-    logic [IO_INDEX_W+FN_W-1:0] wide;
-    wide = (IO_INDEX_W + FN_W)'(io);
-    return FN_W'(wide >> FN_SHIFT);
-  endfunction
-
-  function automatic logic [GQ_W-1:0] io_queue(input logic [IO_INDEX_W-1:0] io);
-    logic [FN_W-1:0] fn;
-    fn = io_function(io);
-    return GQ_W'(fn * QUEUES_PER_FUNC) + GQ_W'(io[FN_SHIFT-1:0]) + GQ_W'(1);
-  endfunction
+  // verilator lint_off UNUSEDSIGNAL
+  // The one-hot grants and the ring valid of the arbiters are not needed.
+  logic [NUM_FUNCS-1:0] admin_onehot;
+  logic [NUM_FUNCS-1:0] fn_onehot;
+  // verilator lint_on UNUSEDSIGNAL
 
   function automatic logic [CLAIM_W-1:0] smaller(input logic [CLAIM_W-1:0] a,
                                                  input logic [CLAIM_W-1:0] b);
@@ -233,29 +215,32 @@ module mbo_sq_arb
     return (value >= TAG_W'(FETCH_MAX_ENTRIES)) ? CLAIM_MAX : CLAIM_W'(value);
   endfunction
 
-  // Decode function state and settings
+  function automatic logic [CLAIM_W-1:0] burst_entries(input logic [AB_W-1:0] burst);
+    return (burst >= AB_RESET) ? CLAIM_MAX : CLAIM_W'(1 << burst);
+  endfunction
+
+  function automatic logic [WRR_CREDIT_W-1:0] class_weight(
+      input logic [WEIGHT_W-1:0] high_weight, input logic [WEIGHT_W-1:0] medium_weight,
+      input logic [WEIGHT_W-1:0] low_weight, input int slot);
+    logic [WEIGHT_W-1:0] weight;
+    unique case (slot)
+      0:       weight = high_weight;
+      1:       weight = medium_weight;
+      default: weight = low_weight;
+    endcase
+    return WRR_CREDIT_W'(weight) + 1'b1;
+  endfunction
+
+  // Decode function state
   for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_fn
-    assign fn_ok[f]  = ctrl_all_fn_state[f].ready && !ctrl_all_fn_state[f].quiesce
-        && !ctrl_all_fn_state[f].disabling;
+    assign fn_resetting[f] = ctrl_all_fn_state[f].resetting;
+    assign fn_ok[f] = ctrl_all_fn_state[f].ready && !ctrl_all_fn_state[f].quiesce
+        && !ctrl_all_fn_state[f].disabling && !ctrl_all_fn_state[f].resetting;
     assign fn_wrr[f] = regs_all_cc[f].ams == AMS_WRR;
     assign admin_promised_now[f] = admin_promised[f] - ADMIN_FREE_W'(parse_arb_entry_done_valid
         && parse_arb_entry_done.admin && parse_arb_entry_done.fn == FN_W'(f));
     assign admin_unpromised[f] = (parse_all_admin_free[f] > admin_promised_now[f])
         ? parse_all_admin_free[f] - admin_promised_now[f] : '0;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        arb_cfg[f] <= '{high_weight: '0, medium_weight: '0, low_weight: '0, burst: AB_RESET};
-      end else if (ctrl_all_cfg_wr_valid && ctrl_all_cfg_wr.target == CFG_ARB
-                   && ctrl_all_cfg_wr.fn == FN_W'(f)) begin
-        arb_cfg[f] <= '{
-            high_weight: ctrl_all_cfg_wr.data[31:24],
-            medium_weight: ctrl_all_cfg_wr.data[23:16],
-            low_weight: ctrl_all_cfg_wr.data[15:8],
-            burst: ctrl_all_cfg_wr.data[AB_W-1:0]
-        };
-      end
-    end
   end
 
   // The free counts already reflect an entry finishing this cycle, so its promise is dropped
@@ -265,9 +250,7 @@ module mbo_sq_arb
   assign io_unpromised   = (parse_all_io_free > io_promised_now)
       ? parse_all_io_free - io_promised_now : '0;
 
-  // Sort the requests by class
-  // Round robin places every I/O SQ of the function in the urgent vector, which is served
-  // without weights.
+  // Gather admin requests
   for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_admin_req
     localparam int GQ = f * QUEUES_PER_FUNC;
     assign admin_req[f] = qctx_arb_sq_ready[GQ] && !in_flight[GQ] && fn_ok[f]
@@ -275,140 +258,324 @@ module mbo_sq_arb
   end
 
   // Place each I/O SQ by its function's mode and its own class
+  // Round robin places every I/O SQ of the function in the urgent vector, which is served
+  // without weights.
+  // A queue that waits only for tags or for the outstanding limit still holds its class in the
+  // round, so class_ready leaves those two out.
   always_comb begin
-    class_req = '0;
+    class_req   = '0;
+    class_ready = '0;
     for (int i = 0; i < NUM_IO; i++) begin
       int         fn;
       int         gq;
-      logic       eligible;
+      logic       waiting;
       logic [1:0] class_id;
-      fn = i >> FN_SHIFT;
+      fn = i >> QUEUE_W;
       gq = fn * QUEUES_PER_FUNC + (i & (IOQ_PER_FUNC - 1)) + 1;
-      eligible = qctx_arb_sq_ready[gq] && !in_flight[gq] && fn_ok[fn] && io_unpromised != '0;
+      waiting = qctx_arb_sq_ready[gq] && !in_flight[gq] && fn_ok[fn];
+      io_eligible[i] = waiting && fn_below_limit[fn] && io_unpromised != '0;
       class_id = fn_wrr[fn] ? qctx_arb_sq_prio[gq] : CLASS_URGENT;
-      class_req[class_id][i] = eligible;
+      class_req[class_id][i] = io_eligible[i];
+      class_ready[class_id][i] = waiting;
     end
   end
 
-  for (genvar c = 0; c < CLASSES; c++) begin : g_class_any
-    assign class_any[c] = |class_req[c];
-  end
+  // Choose the class of each function
+  // Urgent is strict. The weighted classes take turns by priority while they hold credit. A
+  // round ends once no class with a request has credit and no weighted claim of the function
+  // is in flight, because a short claim gives credit back.
+  for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_class
+    logic [    WEIGHTED-1:0] has_credit;
+    logic [    WEIGHTED-1:0] holds_credit;
+    logic [WRR_CREDIT_W-1:0] credit;
+    logic [     CLAIM_W-1:0] limit;
 
-  // Choose the class
-  // Urgent is strict. High, medium and low share by weight, counted in fetched commands. A
-  // class whose credit is all promised to claims in flight waits for their results, because
-  // a short claim gives credit back, and a class with no credit left hands over to the next
-  // class with requests, which reloads.
-  assign wrr_available = wrr_credit - wrr_reserved;
+    for (genvar c = 0; c < CLASSES; c++) begin : g_any
+      assign class_any[f][c] = |class_req[c][f*IOQ_PER_FUNC+:IOQ_PER_FUNC];
+      assign class_waiting[f][c] = |class_ready[c][f*IOQ_PER_FUNC+:IOQ_PER_FUNC];
+    end
 
-  always_comb begin
-    logic [1:0] candidate;
-    candidate          = wrr_class;
-    select_class_valid = 1'b1;
-    select_class       = CLASS_URGENT;
-    select_switch      = 1'b0;
-    if (class_any[CLASS_URGENT]) begin
-      select_class = CLASS_URGENT;
-    end else if (class_any[wrr_class] && wrr_available != '0) begin
-      select_class = wrr_class;
-    end else if (class_any[wrr_class] && wrr_reserved != '0) begin
-      select_class_valid = 1'b0;
-    end else begin
-      select_class_valid = 1'b0;
-      for (int step = 0; step < CLASSES - 1; step++) begin
-        candidate = (candidate == CLASS_LOW) ? CLASS_HIGH : candidate + 1'b1;
-        if (!select_class_valid && class_any[candidate]) begin
-          select_class_valid = 1'b1;
-          select_class       = candidate;
-          select_switch      = 1'b1;
-        end
+    for (genvar w = 0; w < WEIGHTED; w++) begin : g_credit
+      assign has_credit[w]   = class_any[f][w+1] && class_credit[f][w] != '0;
+      assign holds_credit[w] = class_waiting[f][w+1] && class_credit[f][w] != '0;
+    end
+
+    always_comb begin
+      select_valid[f] = 1'b1;
+      select_class[f] = CLASS_URGENT;
+      credit          = '0;
+      if (class_any[f][CLASS_URGENT]) begin
+        select_class[f] = CLASS_URGENT;
+      end else if (has_credit[0]) begin
+        select_class[f] = CLASS_HIGH;
+        credit          = class_credit[f][0];
+      end else if (has_credit[1]) begin
+        select_class[f] = CLASS_MEDIUM;
+        credit          = class_credit[f][1];
+      end else if (has_credit[2]) begin
+        select_class[f] = CLASS_LOW;
+        credit          = class_credit[f][2];
+      end else begin
+        select_valid[f] = 1'b0;
       end
     end
+
+    assign round_end[f] = !(|holds_credit) && weighted_pending[f] == '0;
+
+    // Size the claims of the function
+    always_comb begin
+      limit = smaller(burst_entries(arb_active[f].burst), cap(io_unpromised));
+      limit = smaller(limit, fn_room[f]);
+      if (select_class[f] != CLASS_URGENT) begin
+        limit = smaller(limit, cap(TAG_W'(credit)));
+      end
+      io_limit[f] = limit;
+      admin_limit[f] =
+          smaller(burst_entries(arb_active[f].burst), cap(TAG_W'(admin_unpromised[f])));
+    end
   end
 
-  assign select_req = class_req[select_class];
-
-  // Pick inside each group
-  always_comb begin
-    logic [ADMIN_INDEX_W:0] admin_result;
-    admin_result     = pick_admin(admin_req, admin_pointer);
-    admin_pick_valid = admin_result[ADMIN_INDEX_W];
-    admin_pick       = admin_result[ADMIN_INDEX_W-1:0];
-  end
-
+  // Pick inside each group, one arbiter per class
+  // The arbiter that granted is advanced a cycle after the grant with only the winner
+  // requesting, so its pointer moves past the queue that was granted, not past a newer pick.
+  // Its pick in that cycle is not valid, so the group sits out the next grant in that class
+  // only, because masking the whole group would starve it in the class served next.
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
     localparam int FIRST = g * GROUP_SIZE;
-    localparam int SIZE = (NUM_IO - FIRST < GROUP_SIZE) ? NUM_IO - FIRST : GROUP_SIZE;
-    logic [GROUP_SIZE-1:0] req;
-    logic [     GROUP_W:0] result;
 
-    assign req                 = GROUP_SIZE'(select_req[FIRST+:SIZE]);
-    assign result              = pick_group(req, io_pointer[select_class][g]);
-    assign group_pick_valid[g] = result[GROUP_W] && select_class_valid;
-    assign group_pick[g]       = result[GROUP_W-1:0];
+    for (genvar c = 0; c < CLASSES; c++) begin : g_pick
+      logic                  advance;
+      logic [GROUP_SIZE-1:0] req;
+      // verilator lint_off UNUSEDSIGNAL
+      // The one-hot form of the grant is not needed.
+      logic [GROUP_SIZE-1:0] onehot;
+      // verilator lint_on UNUSEDSIGNAL
+
+      assign advance = advance_s1 && advance_group_s1 == GROUP_INDEX_W'(g)
+          && advance_class_s1 == 2'(c);
+      assign req = advance ? GROUP_SIZE'(1) << advance_index_s1 : class_req[c][FIRST+:GROUP_SIZE];
+
+      mbo_rr_arb #(
+          .N(GROUP_SIZE)
+      ) u_pick (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .req        (req),
+          .advance    (advance),
+          .grant      (onehot),
+          .grant_index(pick_index[g][c]),
+          .grant_valid(pick_valid[g][c])
+      );
+    end
   end
 
-  // Register between the levels
+  // Register the first level
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      admin_valid_s2 <= 1'b0;
-      io_valid_s2    <= 1'b0;
-      group_valid_s2 <= '0;
+      admin_req_s1 <= '0;
     end else begin
-      admin_valid_s2 <= admin_pick_valid;
-      io_valid_s2    <= |group_pick_valid;
-      group_valid_s2 <= group_pick_valid;
+      admin_req_s1 <= admin_req;
     end
   end
 
   always_ff @(posedge clk) begin
-    admin_fn_s2    <= admin_pick;
-    io_class_s2    <= select_class;
-    io_switch_s2   <= select_switch;
-    group_index_s2 <= group_pick;
+    admin_limit_s1 <= admin_limit;
+    class_s1       <= select_class;
+    io_limit_s1    <= io_limit;
   end
 
-  // Pick the group
-  // A ready I/O SQ is granted within NUM_IO - 1 grants to other I/O SQs (127 PF, 255 SR-IOV),
-  // because each group pointer and the group ring both move past every grant.
-  always_comb begin
-    logic [GROUP_INDEX_W:0] result;
-    result       = pick_ring(group_valid_s2, group_pointer[io_class_s2]);
-    io_win_valid = io_valid_s2 && result[GROUP_INDEX_W];
-    io_win_group = result[GROUP_INDEX_W-1:0];
-    io_win       = IO_INDEX_W'({io_win_group, group_index_s2[io_win_group]});
-  end
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group_s1
+    localparam int FN = g / GROUPS_PER_FUNC;
 
-  // Size the winner's claim
-  always_comb begin
-    logic     [CLAIM_W-1:0] burst_limit;
-    arb_cfg_t               cfg;
-    win_admin    = admin_valid_s2;
-    win_fn       = admin_valid_s2 ? FN_W'(admin_fn_s2) : io_function(io_win);
-    win_gq       = admin_valid_s2 ? GQ_W'(admin_fn_s2 * QUEUES_PER_FUNC) : io_queue(io_win);
-    win_weighted = !admin_valid_s2 && io_class_s2 != CLASS_URGENT;
-    cfg          = arb_cfg[ADMIN_INDEX_W'(win_fn)];
+    logic work;
 
-    unique case (io_class_s2)
-      CLASS_HIGH:   win_class_credit = WRR_CREDIT_W'(cfg.high_weight) + 1'b1;
-      CLASS_MEDIUM: win_class_credit = WRR_CREDIT_W'(cfg.medium_weight) + 1'b1;
-      default:      win_class_credit = WRR_CREDIT_W'(cfg.low_weight) + 1'b1;
-    endcase
-    if (!io_switch_s2) begin
-      win_class_credit = wrr_available;
+    assign work = select_valid[FN] && pick_valid[g][select_class[FN]];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        group_valid_s1[g] <= 1'b0;
+        group_work_s1[g]  <= 1'b0;
+      end else begin
+        group_valid_s1[g] <= work && !(advance_s1 && advance_group_s1 == GROUP_INDEX_W'(g)
+            && advance_class_s1 == select_class[FN]);
+        group_work_s1[g] <= work;
+      end
     end
 
-    burst_limit = (cfg.burst >= AB_RESET) ? CLAIM_MAX : CLAIM_W'(1 << cfg.burst);
-    if (win_admin) begin
-      win_limit = smaller(burst_limit, cap(TAG_W'(admin_unpromised[ADMIN_INDEX_W'(win_fn)])));
-      win_ok    = fn_ok[ADMIN_INDEX_W'(win_fn)] && admin_unpromised[ADMIN_INDEX_W'(win_fn)] != '0;
-    end else begin
-      win_limit = smaller(burst_limit, cap(io_unpromised));
-      if (win_weighted) begin
-        win_limit = smaller(win_limit, cap(TAG_W'(win_class_credit)));
+    always_ff @(posedge clk) begin
+      group_index_s1[g] <= pick_index[g][select_class[FN]];
+    end
+  end
+
+  // Pick the admin SQ
+  assign admin_candidate = admin_req_s1 & fn_ok;
+
+  mbo_rr_arb #(
+      .N(NUM_FUNCS)
+  ) u_admin_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (admin_candidate),
+      .advance    (grant && win_admin),
+      .grant      (admin_onehot),
+      .grant_index(admin_index),
+      .grant_valid(admin_valid)
+  );
+
+  // Pick the group ring inside each function
+  for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_ring
+    localparam int FIRST = f * GROUPS_PER_FUNC;
+
+    assign fn_candidate[f] = |group_valid_s1[FIRST+:GROUPS_PER_FUNC] && fn_ok[f];
+    assign fn_work[f] = |group_work_s1[FIRST+:GROUPS_PER_FUNC] && fn_ok[f];
+
+    if (GROUPS_PER_FUNC > 1) begin : g_multi
+      logic [CLASSES-1:0][RING_W-1:0] class_ring;
+
+      for (genvar c = 0; c < CLASSES; c++) begin : g_class
+        logic [GROUPS_PER_FUNC-1:0] req;
+        logic                       advance;
+        // verilator lint_off UNUSEDSIGNAL
+        // Only the index of the ring pick is needed.
+        logic [GROUPS_PER_FUNC-1:0] onehot;
+        logic                       any;
+        // verilator lint_on UNUSEDSIGNAL
+
+        assign req = (class_s1[f] == 2'(c)) ? group_valid_s1[FIRST+:GROUPS_PER_FUNC] : '0;
+        assign advance = grant && !win_admin && win_fn == FN_W'(f) && win_class == 2'(c);
+
+        mbo_rr_arb #(
+            .N(GROUPS_PER_FUNC)
+        ) u_ring (
+            .clk        (clk),
+            .rst_n      (rst_n),
+            .req        (req),
+            .advance    (advance),
+            .grant      (onehot),
+            .grant_index(class_ring[c]),
+            .grant_valid(any)
+        );
       end
-      win_ok = io_win_valid && fn_ok[ADMIN_INDEX_W'(win_fn)] && io_unpromised != '0
-          && (!win_weighted || win_class_credit != '0);
+
+      assign ring_index[f] = class_ring[class_s1[f]];
+    end else begin : g_single
+      assign ring_index[f] = '0;
+    end
+  end
+
+  // Pick the function
+  // A function without a candidate is left out of the request, so it costs no grant slot.
+  if (SRIOV) begin : g_fn_arb
+    fn_cfg_t [NUM_FUNCS-1:0] fn_cfg;
+    logic [NUM_FUNCS-1:0][WRR_CREDIT_W-1:0] fn_credit;
+    logic [NUM_FUNCS-1:0] has_credit;
+    logic fn_new_round;
+
+    for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_fn
+      logic               free_here;
+      logic [LIMIT_W-1:0] room;
+      logic [LIMIT_W+1:0] next;
+
+      assign has_credit[f] = fn_work[f] && fn_credit[f] != '0;
+
+      // Load the function settings
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          fn_cfg[f] <= FN_CFG_RESET;
+        end else if (fn_resetting[f]) begin
+          fn_cfg[f] <= FN_CFG_RESET;
+        end else if (ctrl_all_cfg_wr_valid && ctrl_all_cfg_wr.target == CFG_FN_ARB
+                     && ctrl_all_cfg_wr.fn == FN_W'(f)) begin
+          fn_cfg[f] <= '{
+              limit: ctrl_all_cfg_wr.data[16+:LIMIT_W],
+              weight: ctrl_all_cfg_wr.data[WEIGHT_W-1:0]
+          };
+        end
+      end
+
+      // Spend and reload the grant credit
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          fn_credit[f] <= WRR_CREDIT_W'(1);
+        end else if (fn_resetting[f]) begin
+          fn_credit[f] <= WRR_CREDIT_W'(1);
+        end else if (grant && !win_admin) begin
+          if (fn_new_round) begin
+            fn_credit[f] <= WRR_CREDIT_W'(fn_cfg[f].weight) + 1'b1
+                - WRR_CREDIT_W'(win_fn == FN_W'(f));
+          end else if (win_fn == FN_W'(f)) begin
+            fn_credit[f] <= fn_credit[f] - 1'b1;
+          end
+        end
+      end
+
+      // Count outstanding I/O commands
+      // The count is cleared while the function is disabling, because entries dropped there
+      // take no tag and would otherwise never leave it. It saturates at zero for tags of an
+      // older enable that are freed later.
+      assign free_here = cpl_arb_tag_free_valid && cpl_arb_tag_free.tag < TAG_W'(IO_TAGS)
+          && cpl_arb_tag_free.fn == FN_W'(f);
+      assign next = (LIMIT_W + 2)'(fn_outstanding[f])
+          + ((grant && !win_admin && win_fn == FN_W'(f)) ? (LIMIT_W + 2)'(win_limit) : '0)
+          - ((qctx_arb_claim_done_valid && !done_note.admin && done_note.fn == FN_W'(f))
+             ? (LIMIT_W + 2)'(done_unused) : '0)
+          - (LIMIT_W + 2)'(free_here);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          fn_outstanding[f] <= '0;
+        end else if (ctrl_all_fn_state[f].disabling || fn_resetting[f] || next[LIMIT_W+1]) begin
+          fn_outstanding[f] <= '0;
+        end else begin
+          fn_outstanding[f] <= next[LIMIT_W-1:0];
+        end
+      end
+
+      assign fn_limit[f] = fn_cfg[f].limit;
+      assign fn_below_limit[f] = fn_outstanding[f] < fn_limit[f];
+      assign room = fn_limit[f] - fn_outstanding[f];
+      assign fn_room[f] = fn_below_limit[f] ? cap(TAG_W'(room)) : '0;
+    end
+
+    // A round ends when no function with work has credit. A function whose group is masked for
+    // the cycle after its grant still counts as having work, so it keeps its credit.
+    assign fn_new_round = !(|has_credit);
+    assign fn_request   = fn_new_round ? fn_candidate : fn_candidate & has_credit;
+  end else begin : g_fn_single
+    assign fn_below_limit = '1;
+    assign fn_room        = CLAIM_MAX;
+    assign fn_outstanding = '0;
+    assign fn_limit       = FN_LIMIT_RESET;
+    assign fn_request     = fn_candidate;
+  end
+
+  mbo_rr_arb #(
+      .N(NUM_FUNCS)
+  ) u_fn_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (fn_request),
+      .advance    (grant && !win_admin),
+      .grant      (fn_onehot),
+      .grant_index(fn_index),
+      .grant_valid(fn_valid)
+  );
+
+  // Name the winner and its claim
+  always_comb begin
+    win_admin = admin_valid;
+    win_fn = admin_valid ? FN_W'(admin_index) : FN_W'(fn_index);
+    win_class = class_s1[fn_index];
+    win_group = GROUP_INDEX_W'(fn_index * GROUPS_PER_FUNC) + GROUP_INDEX_W'(ring_index[fn_index]);
+    win_queue = QUEUE_W'({ring_index[fn_index], group_index_s1[win_group]});
+    win_weighted = !admin_valid && win_class != CLASS_URGENT;
+    win_ok = admin_valid || fn_valid;
+    if (admin_valid) begin
+      win_gq    = GQ_W'(admin_index * QUEUES_PER_FUNC);
+      win_limit = admin_limit_s1[admin_index];
+    end else begin
+      win_gq    = GQ_W'(fn_index * QUEUES_PER_FUNC) + GQ_W'(win_queue) + GQ_W'(1);
+      win_limit = io_limit_s1[fn_index];
     end
   end
 
@@ -422,8 +589,10 @@ module mbo_sq_arb
     if (!rst_n) begin
       grant_block          <= 1'b0;
       arb_qctx_claim_valid <= 1'b0;
+      advance_s1           <= 1'b0;
     end else begin
       grant_block <= grant;
+      advance_s1  <= grant && !win_admin;
       if (grant) begin
         arb_qctx_claim_valid <= 1'b1;
       end else if (qctx_arb_claim_ready) begin
@@ -436,51 +605,79 @@ module mbo_sq_arb
     if (grant) begin
       arb_qctx_claim.gq    <= win_gq;
       arb_qctx_claim.limit <= win_limit;
+      advance_group_s1     <= win_group;
+      advance_class_s1     <= win_class;
+      advance_index_s1     <= group_index_s1[win_group];
     end
   end
 
-  // Advance the round-robin pointers
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      admin_pointer <= '0;
-      group_pointer <= '0;
-      io_pointer    <= '0;
-    end else if (grant && win_admin) begin
-      admin_pointer <= admin_fn_s2 + 1'b1;
-    end else if (grant) begin
-      group_pointer[io_class_s2]            <= io_win_group + 1'b1;
-      io_pointer[io_class_s2][io_win_group] <= group_index_s2[io_win_group] + 1'b1;
+  // Keep the settings and weighted credit of each function
+  // New settings are taken only when a round ends, never in the middle of one.
+  for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_round
+    logic granted;
+    logic refunded;
+
+    assign granted  = grant && win_weighted && win_fn == FN_W'(f);
+    assign refunded = qctx_arb_claim_done_valid && done_note.weighted && done_note.fn == FN_W'(f);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        arb_cfg[f] <= ARB_CFG_RESET;
+      end else if (fn_resetting[f]) begin
+        arb_cfg[f] <= ARB_CFG_RESET;
+      end else if (ctrl_all_cfg_wr_valid && ctrl_all_cfg_wr.target == CFG_ARB
+                   && ctrl_all_cfg_wr.fn == FN_W'(f)) begin
+        arb_cfg[f] <= '{
+            high_weight: ctrl_all_cfg_wr.data[31:24],
+            medium_weight: ctrl_all_cfg_wr.data[23:16],
+            low_weight: ctrl_all_cfg_wr.data[15:8],
+            burst: ctrl_all_cfg_wr.data[AB_W-1:0]
+        };
+      end
     end
-  end
 
-  // Track the weighted credit
-  // A claim done is charged only to the round that granted it.
-  assign wrr_done = qctx_arb_claim_done_valid && done_note.weighted && done_note.round == wrr_round;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        arb_active[f] <= ARB_CFG_RESET;
+        for (int w = 0; w < WEIGHTED; w++) begin
+          class_credit[f][w] <= WRR_CREDIT_W'(1);
+        end
+      end else if (fn_resetting[f]) begin
+        arb_active[f] <= ARB_CFG_RESET;
+        for (int w = 0; w < WEIGHTED; w++) begin
+          class_credit[f][w] <= WRR_CREDIT_W'(1);
+        end
+      end else if (round_end[f] && !granted) begin
+        arb_active[f] <= arb_cfg[f];
+        for (int w = 0; w < WEIGHTED; w++) begin
+          class_credit[f][w] <= class_weight(arb_cfg[f].high_weight, arb_cfg[f].medium_weight,
+                                             arb_cfg[f].low_weight, w);
+        end
+      end else if (granted || refunded) begin
+        for (int w = 0; w < WEIGHTED; w++) begin
+          class_credit[f][w] <= class_credit[f][w]
+              - ((granted && win_class == 2'(w + 1)) ? WRR_CREDIT_W'(win_limit) : '0)
+              + ((refunded && done_note.class_id == 2'(w + 1))
+                 ? WRR_CREDIT_W'(done_unused) : '0);
+        end
+      end
+    end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wrr_class    <= CLASS_HIGH;
-      wrr_credit   <= '0;
-      wrr_reserved <= '0;
-      wrr_round    <= '0;
-    end else if (grant && win_weighted && io_switch_s2) begin
-      wrr_class    <= io_class_s2;
-      wrr_credit   <= win_class_credit;
-      wrr_reserved <= WRR_CREDIT_W'(win_limit);
-      wrr_round    <= wrr_round + 1'b1;
-    end else begin
-      wrr_credit <= wrr_credit - (wrr_done ? WRR_CREDIT_W'(qctx_arb_claim_done.count) : '0);
-      wrr_reserved <= wrr_reserved
-          + ((grant && win_weighted) ? WRR_CREDIT_W'(win_limit) : '0)
-          - (wrr_done ? WRR_CREDIT_W'(qctx_arb_claim_done.limit) : '0);
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        weighted_pending[f] <= '0;
+      end else if (granted != refunded) begin
+        weighted_pending[f] <= granted ? weighted_pending[f] + 1'b1 : weighted_pending[f] - 1'b1;
+      end
     end
   end
 
   // Remember each grant until its claim is done
-  // At most two grants follow a claim before its result returns, so two round bits cannot alias.
   assign grant_note = '{
+          admin: win_admin,
           weighted: win_weighted,
-          round: (win_weighted && io_switch_s2) ? wrr_round + 1'b1 : wrr_round
+          fn: win_fn,
+          class_id: win_class
       };
 
   mbo_fifo #(
@@ -497,6 +694,8 @@ module mbo_sq_arb
       .out_data (done_note),
       .count    (note_count)
   );
+
+  assign done_unused = qctx_arb_claim_done.limit - qctx_arb_claim_done.count;
 
   // Mark queues in flight
   always_ff @(posedge clk or negedge rst_n) begin
@@ -517,19 +716,6 @@ module mbo_sq_arb
     end
   end
 
-  // Find the pool of a finished claim
-  always_comb begin
-    done_admin = 1'b0;
-    done_fn    = '0;
-    for (int f = 0; f < NUM_FUNCS; f++) begin
-      if (qctx_arb_claim_done.gq == GQ_W'(f * QUEUES_PER_FUNC)) begin
-        done_admin = 1'b1;
-        done_fn    = FN_W'(f);
-      end
-    end
-    done_unused = qctx_arb_claim_done.limit - qctx_arb_claim_done.count;
-  end
-
   // Count promised tags per pool
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -537,7 +723,7 @@ module mbo_sq_arb
     end else begin
       io_promised <= io_promised
           + ((grant && !win_admin) ? TAG_W'(win_limit) : '0)
-          - ((qctx_arb_claim_done_valid && !done_admin) ? TAG_W'(done_unused) : '0)
+          - ((qctx_arb_claim_done_valid && !done_note.admin) ? TAG_W'(done_unused) : '0)
           - TAG_W'(parse_arb_entry_done_valid && !parse_arb_entry_done.admin);
     end
   end
@@ -548,8 +734,8 @@ module mbo_sq_arb
     logic parsed;
 
     assign granted = grant && win_admin && win_fn == FN_W'(f);
-    assign finished = qctx_arb_claim_done_valid && done_admin && done_fn == FN_W'(f);
-    assign parsed   = parse_arb_entry_done_valid && parse_arb_entry_done.admin
+    assign finished = qctx_arb_claim_done_valid && done_note.admin && done_note.fn == FN_W'(f);
+    assign parsed = parse_arb_entry_done_valid && parse_arb_entry_done.admin
         && parse_arb_entry_done.fn == FN_W'(f);
 
     always_ff @(posedge clk or negedge rst_n) begin

@@ -48,7 +48,7 @@ module tb_mbo_sq_arb;
 
   // Stop a hung run
   initial begin
-    repeat (1_000_000) @(posedge clk);
+    repeat (3_000_000) @(posedge clk);
     $display("FAIL tb_mbo_sq_arb: watchdog expired");
     $fatal(1, "tb_mbo_sq_arb watchdog");
   end

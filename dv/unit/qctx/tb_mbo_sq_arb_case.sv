@@ -16,9 +16,12 @@ module tb_mbo_sq_arb_case
   localparam int QUEUES_PER_FUNC = IOQ_PER_FUNC + 1;
   localparam int NUM_QUEUES = NUM_FUNCS * QUEUES_PER_FUNC;
   localparam int NUM_IO = NUM_FUNCS * IOQ_PER_FUNC;
-  localparam int CLAIM_LATENCY = 4;
-  localparam int ADMIN_PER_FUNC = ADMIN_TAGS / NUM_FUNCS;
+  localparam longint CLAIM_LATENCY = 4;
+  localparam int ADMIN_PER_FUNC = admin_tags_of(NUM_FUNCS) / NUM_FUNCS;
   localparam int CLASSES = 4;
+  localparam int WAIT_BOUND = IOQ_PER_FUNC - 1;
+  localparam longint SETTLE = 4;
+  localparam bit SRIOV = NUM_FUNCS > 1;
 
   // DUT ports
   logic            [NUM_QUEUES-1:0]      qctx_arb_sq_ready;
@@ -72,34 +75,62 @@ module tb_mbo_sq_arb_case
     longint due;
   } pending_t;
 
+  // Settings as firmware wrote them, as the model expects them, and the model round state
+  typedef struct {
+    int weight[CLASSES];
+    int burst;
+  } arb_set_t;
+
   // Environment state
-  int                        entries       [NUM_QUEUES];
-  bit                        in_flight     [NUM_QUEUES];
-  int                        waited        [NUM_QUEUES];
-  pending_t                  claim_pipe    [         $];
-  longint                    slot_due      [         $];
-  int                        parse_due     [         $];
-  longint                    parse_time    [         $];
-  int                        tag_free_due  [         $];
-  longint                    tag_free_time [         $];
+  int                        entries          [NUM_QUEUES];
+  bit                        in_flight        [NUM_QUEUES];
+  longint                    ready_since      [NUM_QUEUES];
+  int                        waited           [NUM_QUEUES];
+  pending_t                  claim_pipe       [         $];
+  longint                    slot_due         [         $];
+  int                        parse_due        [         $];
+  longint                    parse_time       [         $];
+  int                        tag_free_due     [         $];
+  longint                    tag_free_time    [         $];
   int                        io_free;
-  int                        admin_free    [ NUM_FUNCS];
+  int                        admin_free       [ NUM_FUNCS];
   int                        io_promised;
-  int                        admin_promised[ NUM_FUNCS];
+  int                        admin_promised   [ NUM_FUNCS];
   int                        slots_used;
-  int                        class_grants  [   CLASSES];
-  int                        class_entries [   CLASSES];
+  int                        slot_hold;
+  int                        class_grants     [   CLASSES];
+  int                        class_entries    [   CLASSES];
   int                        grants;
+  int                        fn_grants        [ NUM_FUNCS];
   int                        worst_wait;
   longint                    cycle;
-  bit                        free_tags;
   bit                        refill;
   bit                        shallow;
   bit                        check_bound;
-  int                        prio_of       [NUM_QUEUES];
+  int                        prio_of          [NUM_QUEUES];
+  bit                        refill_of        [NUM_QUEUES];
   bit                        claim_seen;
   bit                        claim_taken;
-  logic     [NUM_QUEUES-1:0] ready_history [         3];
+  logic     [NUM_QUEUES-1:0] ready_history    [         3];
+
+  // Class round model
+  arb_set_t                  written          [ NUM_FUNCS];
+  arb_set_t                  active           [ NUM_FUNCS];
+  int                        credit           [ NUM_FUNCS] [CLASSES];
+  longint                    credit_since     [ NUM_FUNCS] [CLASSES];
+  int                        rounds           [ NUM_FUNCS];
+  bit                        check_rounds;
+
+  // Function round model and outstanding limits
+  int                        fn_weight        [ NUM_FUNCS];
+  int                        fn_limit         [ NUM_FUNCS];
+  int                        fn_credit        [ NUM_FUNCS];
+  int                        fn_rounds;
+  bit                        check_fn_rounds;
+  int                        outstanding      [ NUM_FUNCS];
+  int                        worst_outstanding[ NUM_FUNCS];
+  bit                        hold_tags        [ NUM_FUNCS];
+  int                        held             [ NUM_FUNCS] [      $];
 
   task automatic fail(input string message);
     $display("FAIL tb_mbo_sq_arb: %s cycle %0d: %s", NAME, cycle, message);
@@ -117,6 +148,136 @@ module tb_mbo_sq_arb_case
   function automatic int min_of(input int a, input int b);
     return (a < b) ? a : b;
   endfunction
+
+  function automatic int burst_entries(input int burst);
+    return (burst >= 3) ? FETCH_MAX_ENTRIES : 1 << burst;
+  endfunction
+
+  // Class the spec serves a queue in: urgent for every I/O SQ under round robin
+  function automatic int class_of(input int gq);
+    return (regs_all_cc[queue_fn(gq)].ams == 3'd1) ? prio_of[gq] : 0;
+  endfunction
+
+  function automatic bit eligible(input int gq);
+    return qctx_arb_sq_ready[gq] && !in_flight[gq] && cycle - ready_since[gq] >= SETTLE;
+  endfunction
+
+  // Start a class round from the settings written so far
+  function automatic void start_round(input int fn);
+    active[fn] = written[fn];
+    for (int c = 1; c < CLASSES; c++) begin
+      credit[fn][c] = written[fn].weight[c] + 1;
+      credit_since[fn][c] = 0;
+    end
+    rounds[fn]++;
+  endfunction
+
+  // Check a new claim against the spec rules when it first appears
+  task automatic check_claim(input int gq, input int limit);
+    int fn;
+    int class_id;
+    fn = queue_fn(gq);
+
+    // Round-robin wait bound within the function and class
+    if (!is_admin(gq)) begin
+      class_id = class_of(gq);
+      for (int q = fn * QUEUES_PER_FUNC + 1; q < (fn + 1) * QUEUES_PER_FUNC; q++) begin
+        if (q != gq && class_of(q) == class_id && eligible(q)) begin
+          waited[q]++;
+          if (check_bound && waited[q] > WAIT_BOUND) begin
+            fail($sformatf("SQ %0d passed over for %0d grants", q, waited[q]));
+          end
+        end
+      end
+      if (waited[gq] > worst_wait) worst_wait = waited[gq];
+      waited[gq] = 0;
+    end
+
+    // Claim size against the burst of the settings in use
+    if (limit > burst_entries(written[fn].burst) && regs_all_cc[fn].ams == 3'd0) begin
+      fail($sformatf("SQ %0d claim of %0d above AB %0d", gq, limit, written[fn].burst));
+    end
+
+    // Weighted classes take turns by priority inside a round
+    if (!is_admin(gq) && class_id != 0) begin
+      int expected;
+      if (limit > credit[fn][class_id]) begin
+        if (check_rounds) begin
+          for (int c = 1; c < CLASSES; c++) begin
+            if (credit[fn][c] != 0) begin
+              fail($sformatf(
+                   "function %0d round ended with class %0d credit %0d", fn, c, credit[fn][c]));
+            end
+          end
+        end
+        start_round(fn);
+        if (limit > credit[fn][class_id]) fail("claim above the credit of a fresh round");
+      end
+      if (limit > burst_entries(active[fn].burst)) begin
+        fail($sformatf("SQ %0d claim of %0d above AB %0d", gq, limit, active[fn].burst));
+      end
+      expected = min_of(burst_entries(active[fn].burst), credit[fn][class_id]);
+      if (check_rounds && io_free - io_promised >= 2 * FETCH_MAX_ENTRIES && limit != expected) begin
+        fail($sformatf(
+             "function %0d class %0d claim %0d, expected %0d", fn, class_id, limit, expected));
+      end
+      if (check_rounds) begin
+        for (int c = 1; c < class_id; c++) begin
+          if (credit[fn][c] > 0 && cycle - credit_since[fn][c] >= SETTLE) begin
+            for (int q = fn * QUEUES_PER_FUNC + 1; q < (fn + 1) * QUEUES_PER_FUNC; q++) begin
+              if (class_of(q) == c && eligible(q)) begin
+                fail($sformatf(
+                     "class %0d granted while class %0d had credit and SQ %0d", class_id, c, q));
+              end
+            end
+          end
+        end
+      end
+      credit[fn][class_id] -= limit;
+    end
+
+    // Function rounds and outstanding limit
+    if (SRIOV && !is_admin(gq)) begin
+      if (fn_credit[fn] == 0) begin
+        if (check_fn_rounds) begin
+          for (int f = 0; f < NUM_FUNCS; f++) begin
+            bit busy;
+            busy = 0;
+            for (int q = f * QUEUES_PER_FUNC + 1; q < (f + 1) * QUEUES_PER_FUNC; q++) begin
+              if (eligible(q)) busy = 1;
+            end
+            if (fn_credit[f] != 0 && busy) begin
+              fail($sformatf("function round ended with function %0d credit %0d", f, fn_credit[f]));
+            end
+          end
+        end
+        for (int f = 0; f < NUM_FUNCS; f++) fn_credit[f] = fn_weight[f] + 1;
+        fn_rounds++;
+      end
+      fn_credit[fn]--;
+      outstanding[fn] += limit;
+      if (outstanding[fn] > fn_limit[fn]) begin
+        fail($sformatf(
+             "function %0d has %0d outstanding, limit %0d", fn, outstanding[fn], fn_limit[fn]));
+      end
+      if (outstanding[fn] > worst_outstanding[fn]) worst_outstanding[fn] = outstanding[fn];
+    end
+    if (!is_admin(gq)) fn_grants[fn]++;
+  endtask
+
+  // Return one tag of a queue and drive the free towards the arbiter
+  task automatic free_tag(input int gq);
+    if (is_admin(gq)) admin_free[queue_fn(gq)]++;
+    else begin
+      io_free++;
+      outstanding[queue_fn(gq)]--;
+    end
+    cpl_arb_tag_free_valid <= 1'b1;
+    cpl_arb_tag_free <= '{
+        tag: is_admin(gq) ? TAG_W'(ADMIN_TAG_BASE) : TAG_W'(gq % IO_TAGS),
+        fn: FN_W'(queue_fn(gq))
+    };
+  endtask
 
   // Claim port, slots and tag pools
   task automatic step();
@@ -136,6 +297,7 @@ module tb_mbo_sq_arb_case
       if (!ready_history[1][gq] && !ready_history[2][gq]) begin
         fail($sformatf("SQ %0d granted while not ready", gq));
       end
+      check_claim(gq, int'(arb_qctx_claim.limit));
     end
     claim_seen  = arb_qctx_claim_valid;
     claim_taken = arb_qctx_claim_valid && qctx_arb_claim_ready;
@@ -145,31 +307,16 @@ module tb_mbo_sq_arb_case
       int gq;
       int limit;
       int unpromised;
-      gq    = int'(arb_qctx_claim.gq);
+      gq = int'(arb_qctx_claim.gq);
       limit = int'(arb_qctx_claim.limit);
-      fn    = queue_fn(gq);
+      fn = queue_fn(gq);
       unpromised = is_admin(gq) ? admin_free[fn] - admin_promised[fn] : io_free - io_promised;
       if (in_flight[gq]) fail($sformatf("SQ %0d granted twice", gq));
       if (limit < 1 || limit > min_of(FETCH_MAX_ENTRIES, unpromised)) begin
         fail($sformatf("limit %0d with %0d unpromised tags", limit, unpromised));
       end
       if (slots_used >= FETCH_SLOTS) fail("grant without a free fetch slot");
-      if (check_bound && waited[gq] > NUM_IO - 1 && !is_admin(gq)) begin
-        fail($sformatf("SQ %0d waited %0d grants", gq, waited[gq]));
-      end
-      if (!is_admin(gq)) begin
-        for (int q = 0; q < NUM_QUEUES; q++) begin
-          if (q != gq && !is_admin(q) && qctx_arb_sq_ready[q] && !in_flight[q]) begin
-            waited[q]++;
-            if (check_bound && waited[q] > NUM_IO - 1) begin
-              fail($sformatf("SQ %0d passed over for %0d grants", q, waited[q]));
-            end
-          end
-        end
-        if (waited[gq] > worst_wait) worst_wait = waited[gq];
-        waited[gq] = 0;
-        class_grants[prio_of[gq]]++;
-      end
+      if (!is_admin(gq)) class_grants[prio_of[gq]]++;
       in_flight[gq] = 1;
       slots_used++;
       grants++;
@@ -182,12 +329,14 @@ module tb_mbo_sq_arb_case
     qctx_arb_claim_done_valid <= 1'b0;
     if (claim_pipe.size() > 0 && claim_pipe[0].due == cycle) begin
       pending_t p;
+      int       class_id;
       p = claim_pipe.pop_front();
+      fn = queue_fn(p.gq);
       done_count = min_of(p.limit, entries[p.gq]);
       entries[p.gq] -= done_count;
       if (!is_admin(p.gq)) class_entries[prio_of[p.gq]] += done_count;
-      if (refill && shallow) entries[p.gq] = 1 + $urandom % 3;
-      else if (refill && entries[p.gq] < 16) entries[p.gq] += 16;
+      if (refill && refill_of[p.gq] && shallow) entries[p.gq] = 1 + $urandom % 3;
+      else if (refill && refill_of[p.gq] && entries[p.gq] < 16) entries[p.gq] += 16;
       in_flight[p.gq] = 0;
       qctx_arb_claim_done_valid <= 1'b1;
       qctx_arb_claim_done <= '{
@@ -195,10 +344,18 @@ module tb_mbo_sq_arb_case
           limit: CLAIM_W'(p.limit),
           count: CLAIM_W'(done_count)
       };
-      if (is_admin(p.gq)) admin_promised[queue_fn(p.gq)] -= p.limit - done_count;
-      else io_promised -= p.limit - done_count;
+      if (is_admin(p.gq)) admin_promised[fn] -= p.limit - done_count;
+      else begin
+        io_promised -= p.limit - done_count;
+        outstanding[fn] -= p.limit - done_count;
+        class_id = class_of(p.gq);
+        if (class_id != 0 && p.limit > done_count) begin
+          if (credit[fn][class_id] == 0) credit_since[fn][class_id] = cycle;
+          credit[fn][class_id] += p.limit - done_count;
+        end
+      end
       if (done_count == 0) slot_due.push_back(cycle + 1);
-      else slot_due.push_back(cycle + 20 + $urandom % 200);
+      else slot_due.push_back(cycle + longint'(slot_hold) + longint'($urandom % (10 * slot_hold)));
       for (int k = 0; k < done_count; k++) begin
         parse_due.push_back(p.gq);
         parse_time.push_back(cycle + 10 + $urandom % 100);
@@ -235,7 +392,9 @@ module tb_mbo_sq_arb_case
         io_free--;
         io_promised--;
       end
-      if (free_tags) begin
+      if (!entry_admin && hold_tags[entry_fn]) begin
+        held[entry_fn].push_back(gq);
+      end else begin
         tag_free_due.push_back(gq);
         tag_free_time.push_back(cycle + 50 + $urandom % 300);
       end
@@ -243,13 +402,13 @@ module tb_mbo_sq_arb_case
     parse_arb_entry_done_valid <= entry_done;
     parse_arb_entry_done <= '{admin: entry_admin, fn: FN_W'(entry_fn)};
 
-    // Completed tags return
+    // Completed tags return, one a cycle
+    cpl_arb_tag_free_valid <= 1'b0;
     if (tag_free_time.size() > 0 && tag_free_time[0] <= cycle) begin
       int gq;
       gq = tag_free_due.pop_front();
       void'(tag_free_time.pop_front());
-      if (is_admin(gq)) admin_free[queue_fn(gq)]++;
-      else io_free++;
+      free_tag(gq);
     end
 
     if (io_promised < 0 || io_promised > io_free) fail("I/O promise accounting broken");
@@ -259,7 +418,10 @@ module tb_mbo_sq_arb_case
     parse_all_admin_free <= admin_free_bus;
 
     // Queue readiness follows the claim results
-    for (int q = 0; q < NUM_QUEUES; q++) ready[q] = entries[q] > 0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      ready[q] = entries[q] > 0;
+      if (!(qctx_arb_sq_ready[q] && !in_flight[q])) ready_since[q] = cycle + 1;
+    end
     qctx_arb_sq_ready <= ready;
     ready_history[2] = ready_history[1];
     ready_history[1] = ready_history[0];
@@ -278,8 +440,60 @@ module tb_mbo_sq_arb_case
         index: '0,
         data: {8'(high_weight), 8'(medium_weight), 8'(low_weight), 5'd0, 3'(burst)}
     };
+    written[fn].weight[1] = high_weight;
+    written[fn].weight[2] = medium_weight;
+    written[fn].weight[3] = low_weight;
+    written[fn].burst = burst;
     @(negedge clk);
     ctrl_all_cfg_wr_valid = 1'b0;
+  endtask
+
+  task automatic set_fn_arb(input int fn, input int limit, input int weight);
+    @(negedge clk);
+    ctrl_all_cfg_wr_valid = 1'b1;
+    ctrl_all_cfg_wr = '{
+        target: CFG_FN_ARB,
+        fn: FN_W'(fn),
+        index: '0,
+        data: {5'd0, 11'(limit), 8'd0, 8'(weight)}
+    };
+    fn_limit[fn] = limit;
+    fn_weight[fn] = weight;
+    @(negedge clk);
+    ctrl_all_cfg_wr_valid = 1'b0;
+  endtask
+
+  // Pulse a function-level reset of every function, which reloads one grant each
+  task automatic reset_functions();
+    @(negedge clk);
+    for (int f = 0; f < NUM_FUNCS; f++) begin
+      ctrl_all_fn_state[f] = '{
+          resetting: 1'b1,
+          ready: 1'b0,
+          disabling: 1'b1,
+          quiesce: 1'b0,
+          epoch: '0
+      };
+    end
+    repeat (10) @(negedge clk);
+    for (int f = 0; f < NUM_FUNCS; f++) begin
+      ctrl_all_fn_state[f] = '{
+          resetting: 1'b0,
+          ready: 1'b1,
+          disabling: 1'b0,
+          quiesce: 1'b0,
+          epoch: '0
+      };
+      written[f].burst = 3;
+      for (int c = 0; c < CLASSES; c++) written[f].weight[c] = 0;
+      fn_weight[f] = 0;
+      fn_limit[f]  = IO_TAGS;
+      fn_credit[f] = 1;
+    end
+  endtask
+
+  task automatic set_mode(input bit weighted);
+    for (int f = 0; f < NUM_FUNCS; f++) regs_all_cc[f].ams = weighted ? 3'd1 : 3'd0;
   endtask
 
   task automatic drain();
@@ -290,22 +504,40 @@ module tb_mbo_sq_arb_case
     while (claim_pipe.size() > 0 || slots_used > 0 || parse_time.size() > 0 ||
            tag_free_time.size() > 0);
     repeat (10) @(negedge clk);
-    for (int q = 0; q < NUM_QUEUES; q++) waited[q] = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      waited[q] = 0;
+      refill_of[q] = 1;
+    end
+    for (int f = 0; f < NUM_FUNCS; f++) begin
+      for (int c = 1; c < CLASSES; c++) credit[f][c] = 0;
+      fn_credit[f] = 0;
+    end
+  endtask
+
+  task automatic set_classes();
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      prio_of[q] = is_admin(q) ? 0 : 1 + (q % 3);
+      qctx_arb_sq_prio[q] = 2'(prio_of[q]);
+    end
   endtask
 
   // Serve the weighted classes until 20,000 commands and compare the shares with 8:4:2
-  task automatic run_weighted(input bit short_queues);
-    real total;
-    real share [CLASSES];
-    real target[CLASSES];
-    $display("tb_mbo_sq_arb: %s weighted round robin, %s queues", NAME,
-             short_queues ? "shallow" : "deep");
+  task automatic run_weighted(input bit short_queues, input int burst);
+    real   total;
+    real   share [CLASSES];
+    real   target[CLASSES];
+    string depth;
+    depth = short_queues ? "shallow" : "deep";
+    $display("tb_mbo_sq_arb: %s weighted round robin 8:4:2, AB %0d, %s queues", NAME, burst, depth);
+    for (int f = 0; f < NUM_FUNCS; f++) set_arb(f, 7, 3, 1, burst);
     shallow = short_queues;
+    check_rounds = 1;
     for (int c = 0; c < CLASSES; c++) class_entries[c] = 0;
     refill = 1;
     for (int q = 0; q < NUM_QUEUES; q++) if (!is_admin(q)) entries[q] = short_queues ? 2 : 16;
     do @(negedge clk); while (class_entries[1] + class_entries[2] + class_entries[3] < 20000);
     drain();
+    check_rounds = 0;
     shallow = 0;
     total = real'(class_entries[1] + class_entries[2] + class_entries[3]);
     target[1] = 8.0 / 14.0;
@@ -321,13 +553,169 @@ module tb_mbo_sq_arb_case
     end
   endtask
 
+  // Change the settings of function 0 just after one of its rounds has started
+  task automatic run_settings_change();
+    int first_round;
+    int change_round;
+    $display("tb_mbo_sq_arb: %s settings written during traffic", NAME);
+    for (int f = 0; f < NUM_FUNCS; f++) set_arb(f, 7, 3, 1, 1);
+    check_rounds = 1;
+    refill = 1;
+    for (int q = 0; q < NUM_QUEUES; q++) if (!is_admin(q)) entries[q] = 16;
+    first_round = rounds[0];
+    wait (rounds[0] >= first_round + 5);
+    change_round = rounds[0];
+    set_arb(0, 1, 3, 7, 0);
+    if (rounds[0] != change_round) fail("round ended before the settings were written");
+    wait (rounds[0] >= change_round + 6);
+    drain();
+    check_rounds = 0;
+    if (active[0].burst != 0 || active[0].weight[3] != 7) fail("new settings never applied");
+    $display("tb_mbo_sq_arb: %s old settings kept for the rest of round %0d, new from round %0d",
+             NAME, change_round, change_round + 1);
+  endtask
+
+  // Share grants between the functions by their weights
+  task automatic run_function_shares();
+    int  total;
+    int  weight_sum;
+    real share;
+    real target;
+    $display("tb_mbo_sq_arb: %s function weighted round robin", NAME);
+    set_mode(0);
+    reset_functions();
+    weight_sum = 0;
+    for (int f = 0; f < NUM_FUNCS; f++) begin
+      set_arb(f, 0, 0, 0, 7);
+      set_fn_arb(f, IO_TAGS, f % 4);
+      weight_sum += f % 4 + 1;
+      fn_grants[f] = 0;
+    end
+    check_fn_rounds = 1;
+    refill = 1;
+    for (int q = 0; q < NUM_QUEUES; q++) if (!is_admin(q)) entries[q] = 16;
+    wait (fn_rounds >= 2);
+    for (int f = 0; f < NUM_FUNCS; f++) fn_grants[f] = 0;
+    total = fn_rounds;
+    wait (fn_rounds >= total + 100);
+    check_fn_rounds = 0;
+    total = 0;
+    for (int f = 0; f < NUM_FUNCS; f++) total += fn_grants[f];
+    drain();
+    for (int f = 0; f < NUM_FUNCS; f++) begin
+      share  = real'(fn_grants[f]) / real'(total);
+      target = real'(f % 4 + 1) / real'(weight_sum);
+      if (share < target * 0.95 || share > target * 1.05) begin
+        fail($sformatf("function %0d share %0.4f target %0.4f", f, share, target));
+      end
+    end
+    $display("tb_mbo_sq_arb: %s %0d grants over 100 function rounds, shares within 5%%", NAME,
+             total);
+    for (int f = 0; f < NUM_FUNCS; f++) set_fn_arb(f, IO_TAGS, 0);
+  endtask
+
+  // Hold the tags of one function and watch its outstanding limit
+  task automatic run_function_limit();
+    localparam int LIMITED = 3;
+    localparam int LIMIT = 12;
+    int grants_before;
+    int others;
+    $display("tb_mbo_sq_arb: %s outstanding limit %0d on function %0d", NAME, LIMIT, LIMITED);
+    set_fn_arb(LIMITED, LIMIT, 0);
+    hold_tags[LIMITED] = 1;
+    refill = 1;
+    for (int q = 0; q < NUM_QUEUES; q++) if (!is_admin(q)) entries[q] = 16;
+    repeat (3000) @(negedge clk);
+    if (outstanding[LIMITED] != LIMIT) begin
+      fail($sformatf("function %0d stopped at %0d outstanding", LIMITED, outstanding[LIMITED]));
+    end
+    grants_before = fn_grants[LIMITED];
+    others = fn_grants[0];
+    repeat (1000) @(negedge clk);
+    if (fn_grants[LIMITED] != grants_before) fail("function at its limit was granted");
+    if (fn_grants[0] == others) fail("other functions stalled behind the limited one");
+
+    // Free the held tags and expect grants again
+    hold_tags[LIMITED] = 0;
+    while (held[LIMITED].size() > 0) begin
+      tag_free_due.push_back(held[LIMITED].pop_front());
+      tag_free_time.push_back(cycle);
+    end
+    repeat (1000) @(negedge clk);
+    if (fn_grants[LIMITED] == grants_before) fail("function not granted after its tags were freed");
+    drain();
+    set_fn_arb(LIMITED, IO_TAGS, 0);
+    $display("tb_mbo_sq_arb: %s function %0d held at %0d, resumed after frees", NAME, LIMITED,
+             LIMIT);
+  endtask
+
+  // A function-level reset returns AB to 3
+  task automatic run_function_reset();
+    int big;
+    $display("tb_mbo_sq_arb: %s function-level reset of the settings", NAME);
+    set_mode(0);
+    set_arb(0, 0, 0, 0, 0);
+    refill = 1;
+    for (int q = 1; q < QUEUES_PER_FUNC; q++) entries[q] = 16;
+    repeat (500) @(negedge clk);
+    drain();
+    @(negedge clk);
+    ctrl_all_fn_state[0] = '{
+        resetting: 1'b1,
+        ready: 1'b0,
+        disabling: 1'b1,
+        quiesce: 1'b0,
+        epoch: '0
+    };
+    repeat (10) @(negedge clk);
+    ctrl_all_fn_state[0] = '{
+        resetting: 1'b0,
+        ready: 1'b1,
+        disabling: 1'b0,
+        quiesce: 1'b0,
+        epoch: '0
+    };
+    written[0].burst = 3;
+    big = 0;
+    refill = 1;
+    for (int q = 1; q < QUEUES_PER_FUNC; q++) entries[q] = 16;
+    for (int i = 0; i < 2000; i++) begin
+      @(negedge clk);
+      if (arb_qctx_claim_valid && int'(arb_qctx_claim.limit) == FETCH_MAX_ENTRIES) big++;
+    end
+    drain();
+    if (big == 0) fail("AB not back at its reset value after the function reset");
+  endtask
+
   initial begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       entries[q] = 0;
       in_flight[q] = 0;
       waited[q] = 0;
       prio_of[q] = 0;
+      refill_of[q] = 1;
+      ready_since[q] = 0;
     end
+    for (int f = 0; f < NUM_FUNCS; f++) begin
+      written[f].burst = 3;
+      for (int c = 0; c < CLASSES; c++) begin
+        written[f].weight[c] = 0;
+        credit[f][c] = 0;
+      end
+      active[f] = written[f];
+      rounds[f] = 0;
+      fn_weight[f] = 0;
+      fn_limit[f] = IO_TAGS;
+      fn_credit[f] = 0;
+      outstanding[f] = 0;
+      worst_outstanding[f] = 0;
+      hold_tags[f] = 0;
+      fn_grants[f] = 0;
+    end
+    fn_rounds = 0;
+    check_rounds = 0;
+    check_fn_rounds = 0;
+    slot_hold = 20;
     qctx_arb_sq_ready = '0;
     qctx_arb_sq_prio = '0;
     qctx_arb_claim_ready = 1'b1;
@@ -363,32 +751,39 @@ module tb_mbo_sq_arb_case
 
   initial begin
     done = 1'b0;
-    free_tags = 1;
     check_bound = 1;
     wait (rst_n === 1'b1);
 
-    // Round robin with every queue busy
-    $display("tb_mbo_sq_arb: %s round robin over %0d I/O SQs", NAME, NUM_IO);
+    // Round robin with every queue busy and claims of mixed sizes
+    $display("tb_mbo_sq_arb: %s round robin over %0d I/O SQs, AB 1 to 3", NAME, NUM_IO);
+    for (int f = 0; f < NUM_FUNCS; f++) set_arb(f, 0, 0, 0, 1 + f % 3);
     refill = 1;
     for (int q = 0; q < NUM_QUEUES; q++) entries[q] = 1 + $urandom % 20;
     wait (grants >= 20 * NUM_IO);
     drain();
     $display("tb_mbo_sq_arb: %s %0d grants, worst wait %0d grants (bound %0d)", NAME, grants,
-             worst_wait, NUM_IO - 1);
+             worst_wait, WAIT_BOUND);
     if (worst_wait == 0) fail("bounded-wait check never saw a wait");
+    for (int f = 0; f < NUM_FUNCS; f++) set_arb(f, 0, 0, 0, 3);
 
     // Every I/O tag in use at once
     $display("tb_mbo_sq_arb: %s holding every I/O tag", NAME);
-    free_tags = 0;
+    for (int f = 0; f < NUM_FUNCS; f++) hold_tags[f] = 1;
     for (int q = 0; q < NUM_QUEUES; q++) if (!is_admin(q)) entries[q] = 64;
     do @(negedge clk); while (io_free > 0 && cycle < 200000);
     if (io_free != 0) fail($sformatf("only %0d I/O tags were used", IO_TAGS - io_free));
     repeat (200) @(negedge clk);
     if (io_promised != 0) fail("tags promised with an empty pool");
     for (int q = 0; q < NUM_QUEUES; q++) entries[q] = 0;
-    io_free   = IO_TAGS;
-    free_tags = 1;
+    for (int f = 0; f < NUM_FUNCS; f++) begin
+      hold_tags[f] = 0;
+      while (held[f].size() > 0) begin
+        tag_free_due.push_back(held[f].pop_front());
+        tag_free_time.push_back(cycle);
+      end
+    end
     drain();
+    if (io_free != IO_TAGS) fail("I/O tags not all returned");
 
     // Admin SQs come first
     $display("tb_mbo_sq_arb: %s admin priority", NAME);
@@ -398,21 +793,20 @@ module tb_mbo_sq_arb_case
     if (!is_admin(int'(arb_qctx_claim.gq))) fail("first grant went to an I/O SQ");
     drain();
 
-    // Weighted round robin 8:4:2 with a quiet urgent class, deep and then shallow queues
+    // Weighted round robin 8:4:2 with a quiet urgent class
     check_bound = 0;
-    for (int f = 0; f < NUM_FUNCS; f++) begin
-      regs_all_cc[f].ams = 3'd1;
-      set_arb(f, 7, 3, 1, 3);
-    end
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      prio_of[q] = is_admin(q) ? 0 : 1 + (q % 3);
-      qctx_arb_sq_prio[q] = 2'(prio_of[q]);
-    end
-    run_weighted(0);
-    run_weighted(1);
+    slot_hold   = 4;
+    set_mode(1);
+    set_classes();
+    run_weighted(0, 0);
+    run_weighted(0, 2);
+    run_weighted(0, 7);
+    run_weighted(1, 3);
+    run_settings_change();
 
-    // Urgent SQs are served strictly ahead of the weighted classes
+    // Urgent SQs starve the weighted classes, then release them
     $display("tb_mbo_sq_arb: %s urgent class", NAME);
+    for (int f = 0; f < NUM_FUNCS; f++) set_arb(f, 7, 3, 1, 3);
     for (int q = 0; q < NUM_QUEUES; q++) begin
       prio_of[q] = (!is_admin(q) && q % 2 == 1) ? 0 : 3;
       qctx_arb_sq_prio[q] = 2'(prio_of[q]);
@@ -424,8 +818,25 @@ module tb_mbo_sq_arb_case
     if (class_grants[0] == 0 || class_grants[3] != 0) begin
       fail($sformatf("urgent %0d grants, low %0d grants", class_grants[0], class_grants[3]));
     end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (prio_of[q] == 0 && !is_admin(q)) begin
+        refill_of[q] = 0;
+        entries[q]   = 0;
+      end
+    end
+    repeat (500) @(negedge clk);
+    if (class_grants[3] == 0) fail("low class not released after the urgent SQs drained");
     drain();
-    $display("tb_mbo_sq_arb: %s urgent %0d grants, low starved", NAME, class_grants[0]);
+    $display("tb_mbo_sq_arb: %s urgent %0d grants with low starved, low %0d grants after", NAME,
+             class_grants[0], class_grants[3]);
+    set_classes();
+
+    // Function arbitration of the SR-IOV build
+    if (SRIOV) begin
+      run_function_shares();
+      run_function_limit();
+    end
+    run_function_reset();
     done = 1'b1;
   end
 
