@@ -18,15 +18,19 @@ Testbench
      - role
    * - host memory
      - AXI4 subordinate with a sparse byte store, random ready on AR, AW and W, response reordering
-       across IDs, beat interleaving, a fixed latency and injected SLVERR ranges. Observers see
-       every read at its address handshake, every write when its last W beat is taken, and the
-       end of every read.
+       across IDs, beat interleaving, a fixed latency, extra latency on chosen read ranges and
+       injected SLVERR or DECERR ranges. When page checking is on, every access outside the
+       registered 4 KiB frames (rings, MSI-X window, data and list frames) fails the test.
+       Observers see every read at its address handshake, every write when its last W beat is
+       taken, and the end of every read.
    * - BAR driver
      - AXI4-Lite manager for register, doorbell and MSI-X table accesses, blocking or posted.
    * - back end
      - Takes the command stream, serves each command after a random service time, sends D2H
-       data in packets of random length that interleave across tags at TLAST, and sends the
-       completion after the last D2H beat or H2D TLAST.
+       data in packets of random length that interleave across tags at TLAST (or one command
+       at a time), and sends the completion after the last D2H beat or H2D TLAST. A chosen
+       command can be completed with an error in the cycle after it is accepted, and its H2D
+       beats are then accepted and discarded.
    * - firmware
      - Serves the admin mailbox (queue create and delete through the control port, Identify,
        Get Features, vendor data commands), loads the opcode and namespace tables, drains the
@@ -36,11 +40,13 @@ Testbench
    * - host driver
      - Enables the controller, creates I/O queues with real admin commands, writes entries,
        rings tail doorbells at random spacing or once per command, consumes CQEs by phase and
-       rings CQ head doorbells.
+       rings CQ head doorbells. It builds PRP lists in host memory with any PRP1 dword offset,
+       any PRP2 qword offset and chained list pages that start at chosen or random qword
+       offsets.
    * - reference model
      - Holds the opcode and namespace tables, the queue contexts as the host sees them, the
-       parser checks in their order, the PRP address map, the data-error substitution and the
-       list of records that must appear.
+       parser checks in their order, the PRP address map with list walks, the data-error
+       substitution and the list of records that must appear.
    * - scoreboard
      - Compares every observed access, stream beat, mailbox entry, record and CQE with the model.
    * - port assertions
@@ -57,7 +63,21 @@ The model keeps one record per submitted entry. When the host writes an entry, t
 the parser checks of the specification in their order and predicts the check code, the data
 length from the opcode table (BLOCKS, FIXED and DWORDS rules, with the namespace LBA size), the
 direction and the host address of every stream byte. Stream byte *s* maps to ``PRP1 + s`` in the
-first page and to ``PRP2`` plus the rest after it, for a page size of ``4096 << CC.MPS``.
+first page and to the next pages after it, for a page size of ``4096 << CC.MPS``. The next page is
+PRP2 for a two-page transfer. For a longer one the model walks the list that the host wrote,
+from PRP2 to the end of its page, following the last slot as a chain pointer whenever more
+entries remain than slots, and stopping at the last needed entry. The walk gives the data page of
+every stream byte, the 32-byte list lines that the walker may read, the first group (the entries
+up to the first 512-byte boundary of the list), and the first failing slot. A slot fails when an
+injected read error covers it or when it is a data entry that is not page aligned. Every page from
+the one that slot names onward moves no data.
+
+A failure inside the first group must stop the release. A failure after it can be seen either
+way, because the walker can read later groups and the chain before the first group returns, so
+the scoreboard takes the outcome from the record. A record for a tag that the back end holds
+means after release, and a record for a command not yet released means before it. Tests inject
+list read errors over whole 512-byte groups, so every list read of the group fails however the
+walker splits it.
 
 .. list-table:: Predicted values
    :header-rows: 1
@@ -80,10 +100,20 @@ first page and to ``PRP2`` plus the rest after it, for a page size of ``4096 << 
        addresses the PRPs describe
    * - H2D stream bytes
      - the host buffer at submission, and zero with ``tuser`` set from the first chunk whose read
-       meets an injected error range
+       meets an injected error range. After a list error the bytes ahead of the beat that holds
+       the first byte of the failed page are the host's, and ``tuser`` starts on that beat.
+   * - cut H2D stream of an early completion
+     - at most the bytes of the data reads issued by the completion request, each the host's,
+       then exactly one beat with ``tuser`` and ``tlast``
+   * - D2H bytes after a list error
+     - none before release, exactly the pages ahead of the failed entry after it
+   * - CQE status after a list error
+     - the suggested status (0x0004 for ``ERR_LIST_READ``, 0x0013 for ``ERR_LIST_ENTRY``) when
+       firmware completes the command before release, else the back-end status, or that status
+       or 0x0013 in place of success
    * - error records
-     - every ``ERR_CMD_*`` record with its tag, every data error record, and the doorbell, fetch,
-       bus master and event records the test provokes
+     - every ``ERR_CMD_*`` record with its tag, one ``ERR_LIST_*`` record per failed list, every
+       data error record, and the doorbell, fetch, bus master and event records the test provokes
 
 Checks
 ------
@@ -106,10 +136,17 @@ Checks
      - A data read must lie inside the 32-byte lines of its command's bytes, and every strobed
        byte of a data write must be one of its command's bytes with the predicted value. Fetch
        reads must lie in SQ rings, CQE writes in CQ rings and MSI-X writes at a programmed vector
-       address. A PRP list read fails the test because no command in this release has a list.
+       address. No data moves for a page at or after a failed list entry.
+   * - list reads
+     - Every line of a list read (IDs 56 to 63) must hold a needed entry of one live command of
+       the same function, no read crosses a 512-byte boundary, and none is issued after the
+       command's CQE.
    * - CQE after the data
      - When a CQE write arrives, every data write of its command must have its write response and
-       every data read must have returned. A D2H command must have every byte written.
+       every data and list read must have returned. A D2H command must have every byte written
+       that the model expects.
+   * - tag reuse after a cut
+     - A tag that the back end completed early is not dispatched again before its cut ``tlast``.
    * - MSI-X after an acknowledged CQE
      - A message of a vector needs an acknowledged CQE of a CQ on that vector since the previous
        message. With no mask in use, the number of messages equals the number of acknowledged
@@ -210,9 +247,9 @@ corner case each.
    * - ``parser_checks``
      - 2
      - one entry per parser check (opcode, FUSE, PSDT, NSID 0, 3 and 17, length over 2 MiB, PRP1
-       not dword aligned, PRP2 not page aligned, list transfer with PRP2 aligned and not), first
-       failing check precedence, and failing admin entries; each reported with its tag and
-       completed with the suggested status
+       not dword aligned, PRP2 not page aligned, list PRP2 not qword aligned), first failing check
+       precedence, and failing admin entries; each reported with its tag and completed with the
+       suggested status. Three list transfers with PRP2 qword aligned are walked and served.
    * - ``err_burst_slow_fw``
      - 2
      - bursts of unsupported opcodes on 8 SQs with an error stream drained every 60 cycles; one
@@ -291,6 +328,61 @@ corner case each.
      - 96 flushes on each of 16 I/O SQs rung together, more than the 1,024 I/O tags; while every
        SQ has entries left, no SQ waits more than 15 claims of others and no other SQ is claimed
        twice between two claims of one SQ, measured from the fetch reads
+   * - ``list_last_slot``
+     - 2
+     - both directions: a list of 10 entries that ends on the last slot of its page, a chained
+       list whose second page ends in data, and 2 MiB at PRP1 offset 4 whose 512 entries fill one
+       list page
+   * - ``list_read_errors_h2d``, ``list_read_errors_d2h``
+     - 2
+     - SLVERR and DECERR on list reads of the first group, a later group, the chain slot that is
+       the whole first group, and the chain of the second list page, among good list transfers;
+       also admin vendor commands failing in the first group (mailbox ``check``) and a later
+       group. Each gives one ``ERR_LIST_READ`` record and status 0x0004 and moves no data from
+       the failed page on, so a D2H list error never completes as success.
+   * - ``list_bad_entry``
+     - 2
+     - both directions: a data entry that is not page aligned in the first group, in a later
+       group (one with a failing back-end status that is kept) and in the last slot;
+       ``ERR_LIST_ENTRY`` and status 0x0013
+   * - ``list_offsets_4k``, ``_8k``, ``_16k``, ``_64k``
+     - 2
+     - random PRP1 dword offsets, PRP2 list offsets and chain offsets at CC.MPS 0, 1, 2 and 4,
+       3 pages up to 2 MiB, both directions, with 10 % backpressure
+   * - ``list_sizes``
+     - 2
+     - 3, 4, 64, 65, 66, 130 and 512 pages with two-page transfers (PRP2 a page) between them,
+       a first group of one entry, a chain of about nine list pages and admin vendor data
+       through lists
+   * - ``list_stale_prefetch``
+     - 2
+     - 320 KiB list writes whose later groups and chain reads are held 4,000 cycles, completed by
+       the back end with an error as soon as they are released, among normal list reads and
+       writes on reused slots and tags; no list read after the CQE, no CQE before the list reads
+       return, cut H2D data as specified, and every later transfer byte for byte
+   * - ``early_cpl_cut``, ``early_cpl_cut_pages``
+     - 2
+     - write W waits in the H2D order behind a 2 MiB list write (or behind an 8 KiB write whose
+       data reads are held 30,000 cycles), the back end completes W with status 0x0286 at once,
+       and 1,022 flushes held for 90,000 cycles leave W's tag the only one for a read R. R must
+       get W's tag only after W's cut ``tlast``, W's data is cut as specified, and R moves no H2D
+       data and writes only its own pages.
+   * - ``list_write_bw``, ``list_write_bw_group1``
+     - 2
+     - three 2 MiB writes on two SQs through lists at offset 3072 (``_group1``: offset 504, a first
+       group of one entry) chained at offset 2048, 4 KiB pages, 460-cycle host latency, back-end
+       service 20 cycles. Measures H2D busy between the beats at 5 % and 95 % of the run (target
+       at least 88 %) and list-entry stalls per H2D data cycle after the first page (target under
+       1 %). A stall is a cycle after a command's first page in which a list read of the command
+       is outstanding, no data read is, and no H2D beat moves.
+   * - ``list_read_bw``, ``list_read_bw_offset``, ``list_read_bw_interleave``
+     - 2
+     - 128 KiB reads on 8 SQs of 33 entries (room for 32 outstanding), 8 commands per SQ, 460-cycle
+       host latency, back-end service 20 to 200 cycles, D2H one command at a time in packets of up
+       to 16 beats. Measures host W busy between the beats at 5 % and 95 % of the run (target at
+       least 90 %). ``_offset`` uses PRP1 offset 1000 and reports data writes per command (at most
+       1 % above the 512-byte chunks covered), ``_interleave`` sends packets of up to 4 beats
+       interleaved across tags at TLAST.
 
 Features against tests
 ----------------------
@@ -323,7 +415,10 @@ Features against tests
    * - tags, 1,024 I/O and 64 admin
      - ``all_tags``, end-of-test tag counts in every test
    * - PRP1 with dword offsets and PRP2 as a page
-     - ``first_release_rw``, ``first_release_rw_64k``, ``prp2_page``, ``dword_offsets``
+     - ``first_release_rw``, ``first_release_rw_64k``, ``prp2_page``, ``dword_offsets``,
+       ``list_sizes``
+   * - PRP lists, chains, list errors and early completion
+     - ``list_*``, ``early_cpl_cut``, ``early_cpl_cut_pages``, ``parser_checks``
    * - read mover (H2D)
      - every test with writes, ``data_errors``
    * - write mover (D2H)
@@ -346,8 +441,6 @@ Features against tests
 
    * - feature
      - tests
-   * - PRP lists
-     - not yet covered (``parser_checks`` checks that list transfers are reported)
    * - weighted round robin with urgent class
      - not yet covered
    * - interrupt coalescing

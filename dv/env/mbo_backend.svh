@@ -1,10 +1,20 @@
 // Flash back end model
 
+typedef class mbo_h2d_data;
+
 class mbo_be_observer;
   virtual function void command(mbo_cmd_t c);
   endfunction
 
   virtual function void h2d_done(mbo_cmd_t c, byte unsigned data[], bit error_flag);
+  endfunction
+
+  // Beat detail of the H2D data that h2d_done or h2d_cut reports next
+  virtual function void h2d_detail(mbo_h2d_data done);
+  endfunction
+
+  // H2D data of a command that the back end completed early, accepted and discarded
+  virtual function void h2d_cut(mbo_cmd_t c, mbo_h2d_data done);
   endfunction
 
   virtual function void status_for(mbo_cmd_t c, ref bit [14:0] status, ref bit [31:0] dw0,
@@ -21,6 +31,7 @@ class mbo_be_cmd;
   mbo_dir_e dir;
   bit service_done;
   bit data_done;
+  bit early;
   bit [63:0] accept_cycle;
 endclass
 
@@ -28,6 +39,9 @@ class mbo_h2d_data;
   bit [TAG_W-1:0] tag;
   byte unsigned data[];
   bit error_flag;
+  int error_beat = -1;
+  int unsigned beats;
+  bit [63:0] last_cycle;
 endclass
 
 class mbo_backend;
@@ -42,6 +56,10 @@ class mbo_backend;
   int unsigned max_packet_beats = 16;
   mbo_dir_e io_dir[256];
 
+  // Commands completed at once, by {fn, qid, CID}, and the tags whose H2D beats are discarded
+  bit early_key[bit [28:0]];
+  mbo_be_cmd h2d_discard[int unsigned];
+
   mbo_be_observer observers[$];
 
   // Commands in service, by tag
@@ -55,6 +73,7 @@ class mbo_backend;
   logic [HDATA_W-1:0] h2d_beats[$];
   int unsigned h2d_bytes;
   bit h2d_error;
+  int h2d_error_beat;
 
   // Next outputs
   bit cmd_ready;
@@ -75,7 +94,7 @@ class mbo_backend;
   endfunction
 
   function bit idle();
-    return in_flight.size() == 0 && !h2d_busy;
+    return in_flight.size() == 0 && !h2d_busy && h2d_discard.size() == 0;
   endfunction
 
   // Command stream
@@ -94,18 +113,35 @@ class mbo_backend;
                                                   tag));
     in_flight[tag] = entry;
     foreach (observers[i]) observers[i].command(entry.cmd);
-    service_wheel[env.cycle + 64'($urandom_range(min_service, max_service))].push_back(entry);
 
     if (h2d_early.exists(tag)) begin
       mbo_h2d_data early = h2d_early[tag];
       h2d_early.delete(tag);
       h2d_matched(entry, early);
     end
+
+    // Complete a chosen command at once and let its H2D data go
+    if (early_key.exists({entry.cmd.fn, entry.cmd.qid, entry.cmd.sqe[31:16]})) begin
+      early_key.delete({entry.cmd.fn, entry.cmd.qid, entry.cmd.sqe[31:16]});
+      entry.early = 1;
+      if (entry.dir == DIR_H2D && !entry.data_done) h2d_discard[tag] = entry;
+      service_wheel[env.cycle + 1].push_back(entry);
+      return;
+    end
+    service_wheel[env.cycle + 64'($urandom_range(min_service, max_service))].push_back(entry);
+  endfunction
+
+  function void complete_early(int fn, int qid, bit [15:0] cid);
+    early_key[{FN_W'(fn), QID_W'(qid), cid}] = 1;
   endfunction
 
   // Service time elapsed
   function void service_done(mbo_be_cmd entry);
     entry.service_done = 1;
+    if (entry.early) begin
+      complete(entry);
+      return;
+    end
     case (entry.dir)
       DIR_D2H: begin
         if (entry.cmd.length == 0) begin
@@ -162,6 +198,7 @@ class mbo_backend;
       h2d_tag = tag;
       h2d_bytes = 0;
       h2d_error = 0;
+      h2d_error_beat = -1;
       h2d_beats.delete();
     end
 
@@ -170,6 +207,7 @@ class mbo_backend;
     if (kept == 0 || (kept < 32 && (keep >> kept) != 0) || (!vif.h2d_tlast && kept != 32))
       env.fail($sformatf("H2D tag %0d: tkeep %h on a %s beat", tag, keep,
                          vif.h2d_tlast ? "last" : "middle"));
+    if (vif.h2d_tuser && !h2d_error) h2d_error_beat = h2d_beats.size();
     h2d_beats.push_back(vif.h2d_tdata);
     h2d_bytes += kept;
     h2d_error |= vif.h2d_tuser;
@@ -180,12 +218,19 @@ class mbo_backend;
     mbo_h2d_data done = new;
     done.tag = h2d_tag;
     done.error_flag = h2d_error;
+    done.error_beat = h2d_error_beat;
+    done.beats = h2d_beats.size();
+    done.last_cycle = env.cycle;
     done.data = new[h2d_bytes];
     foreach (done.data[i]) done.data[i] = h2d_beats[i/32][8*(i%32)+:8];
     h2d_beats.delete();
     h2d_busy = 0;
 
-    if (int'(h2d_tag) >= IO_TAGS) begin
+    if (h2d_discard.exists(int'(h2d_tag))) begin
+      mbo_be_cmd entry = h2d_discard[int'(h2d_tag)];
+      h2d_discard.delete(int'(h2d_tag));
+      foreach (observers[i]) observers[i].h2d_cut(entry.cmd, done);
+    end else if (int'(h2d_tag) >= IO_TAGS) begin
       env.fw.h2d_done(done);
     end else if (in_flight.exists(int'(h2d_tag))) begin
       h2d_matched(in_flight[int'(h2d_tag)], done);
@@ -203,8 +248,9 @@ class mbo_backend;
       env.fail($sformatf("H2D data for tag %0d carries %0d bytes, command length %0d",
                          entry.cmd.tag, done.data.size(), entry.cmd.length));
     entry.data_done = 1;
+    foreach (observers[i]) observers[i].h2d_detail(done);
     foreach (observers[i]) observers[i].h2d_done(entry.cmd, done.data, done.error_flag);
-    if (entry.service_done) complete(entry);
+    if (entry.service_done && !entry.early) complete(entry);
   endfunction
 
   // Per-cycle update before the edge
@@ -229,6 +275,8 @@ class mbo_backend;
     in_flight.delete();
     service_wheel.delete();
     h2d_early.delete();
+    h2d_discard.delete();
+    early_key.delete();
     h2d_beats.delete();
     h2d_busy = 0;
     cmd_ready = 0;

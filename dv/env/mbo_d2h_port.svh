@@ -18,6 +18,7 @@ class mbo_d2h_port;
 
   // Knobs
   int unsigned gap_pct = 0;
+  bit interleave = 1;
 
   mbo_d2h_job active[$];
   mbo_d2h_job current;
@@ -73,14 +74,15 @@ class mbo_d2h_port;
         else env.be.d2h_done(current);
         current = null;
       end else if (packet_left == 0) begin
-        active.push_back(current);
+        if (interleave) active.push_back(current);
+        else active.push_front(current);
         current = null;
       end
     end
 
     // Packets of different tags interleave only at TLAST
     if (current == null && active.size() != 0) begin
-      int unsigned index = $urandom_range(0, active.size() - 1);
+      int unsigned index = interleave ? $urandom_range(0, active.size() - 1) : 0;
       int unsigned limit = env.be.max_packet_beats == 0 ? 1 : env.be.max_packet_beats;
       current = active[index];
       active.delete(index);

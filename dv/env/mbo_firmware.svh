@@ -268,6 +268,11 @@ class mbo_firmware;
     mbo_err_rec_t record = vif.err_record;
     bit [14:0] status;
     err_log.push_back(record);
+
+    // A list error after release only marks the data of a tag that the back end holds
+    if ((record.code == ERR_LIST_READ || record.code == ERR_LIST_ENTRY) &&
+        (env.be.in_flight.exists(int'(record.tag)) || env.be.h2d_discard.exists(int'(record.tag))))
+      return;
     if (record.tag_valid && int'(record.tag) < IO_TAGS && mbo_err_status(record.code, status)) begin
       mbo_cpl_req_t cpl;
       cpl.tag = record.tag;

@@ -13,6 +13,13 @@ class mbo_mem_error;
   longint unsigned hi;
   bit on_write;
   int count;
+  bit [1:0] resp;
+endclass
+
+class mbo_mem_delay;
+  longint unsigned lo;
+  longint unsigned hi;
+  int unsigned cycles;
 endclass
 
 class mbo_mem_read;
@@ -54,7 +61,13 @@ class mbo_host_mem;
   // Storage
   mbo_mem_page pages[longint unsigned];
   mbo_mem_error errors[$];
+  mbo_mem_delay delays[$];
   mbo_mem_observer observers[$];
+
+  // Registered 4 KiB frames, checked on every access when enabled
+  bit check_frames = 0;
+  bit frame_ok[longint unsigned];
+  longint unsigned stray_accesses;
 
   // Read state
   mbo_mem_read read_queue[64][$];
@@ -142,13 +155,52 @@ class mbo_host_mem;
   endfunction
 
   // Error injection and observers
-  function void add_error(longint unsigned lo, longint unsigned hi, bit on_write, int count = -1);
+  function void add_error(longint unsigned lo, longint unsigned hi, bit on_write, int count = -1,
+                          bit [1:0] resp = RESP_SLVERR);
     mbo_mem_error error = new;
     error.lo = lo;
     error.hi = hi;
     error.on_write = on_write;
     error.count = count;
+    error.resp = resp;
     errors.push_back(error);
+  endfunction
+
+  // Extra read latency for a range, to hold chosen reads in flight
+  function void add_delay(longint unsigned lo, longint unsigned hi, int unsigned cycles);
+    mbo_mem_delay delay = new;
+    delay.lo = lo;
+    delay.hi = hi;
+    delay.cycles = cycles;
+    delays.push_back(delay);
+  endfunction
+
+  function int unsigned extra_latency(longint unsigned lo, longint unsigned hi);
+    foreach (delays[i]) if (lo < delays[i].hi && hi > delays[i].lo) return delays[i].cycles;
+    return 0;
+  endfunction
+
+  function void register_frames(longint unsigned lo, longint unsigned len);
+    for (longint unsigned frame = lo & ~64'hFFF; frame < lo + len; frame += 64'h1000)
+      frame_ok[frame] = 1;
+  endfunction
+
+  function void unregister_frames(longint unsigned lo, longint unsigned len);
+    for (longint unsigned frame = lo & ~64'hFFF; frame < lo + len; frame += 64'h1000)
+      frame_ok.delete(frame);
+  endfunction
+
+  function void check_frame(string kind, bit [HID_W-1:0] id, longint unsigned lo,
+                            longint unsigned hi);
+    if (!check_frames) return;
+    for (longint unsigned frame = lo & ~64'hFFF; frame < hi; frame += 64'h1000) begin
+      if (!frame_ok.exists(frame)) begin
+        stray_accesses++;
+        env.fail($sformatf("host %s id %0d at %h, %0d bytes, outside every registered page", kind,
+                           id, lo, hi - lo));
+        return;
+      end
+    end
   endfunction
 
   function void clear_errors();
@@ -164,7 +216,7 @@ class mbo_host_mem;
       if (errors[i].on_write == is_write && errors[i].count != 0 && lo < errors[i].hi &&
           hi > errors[i].lo) begin
         if (errors[i].count > 0) errors[i].count--;
-        return RESP_SLVERR;
+        return errors[i].resp;
       end
     end
     return RESP_OKAY;
@@ -209,6 +261,7 @@ class mbo_host_mem;
     access.base = addr;
     access.len = 32 * burst.beats;
     access.cycle = env.cycle;
+    check_frame("read", burst.id, addr, addr + 64'(access.len));
     burst.resp = error_response(addr, addr + 64'(access.len), 0);
     access.resp = burst.resp;
     burst.access = access;
@@ -232,7 +285,8 @@ class mbo_host_mem;
     read_queue[burst.id].push_back(burst);
     reads_outstanding++;
     read_count++;
-    ready_cycle = env.cycle + 64'(latency) + 64'(reorder ? $urandom_range(0, reorder_spread) : 0);
+    ready_cycle = env.cycle + 64'(latency) + 64'(reorder ? $urandom_range(0, reorder_spread) : 0) +
+        64'(extra_latency(addr, addr + 64'(access.len)));
     read_wheel[ready_cycle].push_back(burst);
     foreach (observers[i]) observers[i].access(access);
   endfunction
@@ -257,6 +311,7 @@ class mbo_host_mem;
     access.data = new[access.len];
     access.strb = new[access.len];
     burst.access = access;
+    check_frame("write", burst.id, access.base, access.base + 64'(access.len));
 
     aw_queue.push_back(burst);
     b_queue[burst.id].push_back(burst);

@@ -31,6 +31,28 @@ class mbo_ref_cmd;
   int unsigned read_fail_at;
   longint unsigned frames[$];
 
+  // PRP pages and list
+  int unsigned pages;
+  longint unsigned page_addr[$];
+  int page_of[longint unsigned];
+  bit list;
+  longint unsigned slot_addr[$];
+  bit slot_chain[$];
+  int unsigned first_group;
+  int list_fail_slot = -1;
+  bit [7:0] list_code = ERR_NONE;
+  int unsigned list_fail_at;
+  bit list_before_release;
+  int list_outcome;
+  int pending_list_reads;
+  int unsigned list_reads;
+  int unsigned read_bytes;
+  int unsigned read_bytes_at_cpl;
+
+  // Early completion and a cut H2D stream
+  bit early;
+  bit cut_seen;
+
   // Completion
   bit status_known;
   bit [14:0] status;
@@ -259,7 +281,6 @@ class mbo_ref_model;
     pages = (prp1 % page + bytes + page - 1) / page;
     if (pages == 2 && prp2 % page != 0) return ERR_CMD_PRP_OFFSET;
     if (pages > 2 && prp2[2:0] != 0) return ERR_CMD_PRP_OFFSET;
-    if (pages > 2) return ERR_CMD_LIST;
     return ERR_NONE;
   endfunction
 
@@ -271,6 +292,8 @@ class mbo_ref_model;
       ERR_CMD_NAMESPACE: return 15'h000B;
       ERR_CMD_PRP_OFFSET: return 15'h0013;
       ERR_CMD_SQ_DELETING: return 15'h0008;
+      ERR_LIST_READ: return STATUS_DATA_XFER_ERROR;
+      ERR_LIST_ENTRY: return STATUS_PRP_OFFSET_INVALID;
       default: return 15'h0006;
     endcase
   endfunction
@@ -332,34 +355,130 @@ class mbo_ref_model;
     cmds.delete(key(c.fn, c.sqid, c.cid));
   endfunction
 
+  // Data pages and list slots, read back from host memory as the host wrote them
+  function void plan_prps(mbo_ref_cmd c, mbo_host_mem mem);
+    longint unsigned page = 64'(c.page);
+    longint unsigned addr;
+    int unsigned remaining;
+
+    c.pages = c.length == 0 ? 0 : int'((c.prp1 % page + 64'(c.length) + page - 1) / page);
+    c.page_addr.delete();
+    c.page_of.delete();
+    c.slot_addr.delete();
+    c.slot_chain.delete();
+    c.list = c.pages > 2;
+    c.list_fail_at = c.length;
+    if (c.pages == 0) return;
+    c.page_addr.push_back(c.prp1 & ~(page - 1));
+    if (c.pages == 2) c.page_addr.push_back(c.prp2);
+    if (c.list) begin
+      addr = c.prp2;
+      remaining = c.pages - 1;
+      while (remaining != 0) begin
+        longint unsigned page_end = (addr | (page - 1)) + 1;
+        int unsigned room = int'((page_end - addr) / 8);
+        if (remaining > room) begin
+          for (int unsigned k = 0; k + 1 < room; k++) begin
+            c.slot_addr.push_back(addr + 64'(8 * k));
+            c.slot_chain.push_back(0);
+            c.page_addr.push_back(mem.read64(addr + 64'(8 * k)));
+          end
+          c.slot_addr.push_back(page_end - 8);
+          c.slot_chain.push_back(1);
+          remaining -= room - 1;
+          addr = mem.read64(page_end - 8);
+        end else begin
+          for (int unsigned k = 0; k < remaining; k++) begin
+            c.slot_addr.push_back(addr + 64'(8 * k));
+            c.slot_chain.push_back(0);
+            c.page_addr.push_back(mem.read64(addr + 64'(8 * k)));
+          end
+          remaining = 0;
+        end
+      end
+
+      // First group ends at a 512-byte boundary of the list
+      c.first_group = 0;
+      foreach (c.slot_addr[k]) begin
+        if (k != 0 && (c.slot_addr[k] % 512 == 0 || c.slot_addr[k] != c.slot_addr[k-1] + 8)) break;
+        c.first_group++;
+      end
+    end
+    for (int unsigned p = 1; p < c.pages; p++)
+      if (!c.page_of.exists(c.page_addr[p])) c.page_of[c.page_addr[p]] = int'(p);
+    predict_list_errors(c);
+  endfunction
+
+  // First failing slot: an injected list read error or a data entry that is not page aligned.
+  // Every page from the one that slot names onward moves no data.
+  function void predict_list_errors(mbo_ref_cmd c);
+    int unsigned data_slots = 0;
+    c.list_fail_slot = -1;
+    c.list_code = ERR_NONE;
+    c.list_fail_at = c.length;
+    if (!c.list || c.check != ERR_NONE) return;
+    foreach (c.slot_addr[k]) begin
+      bit bad_read = range_fails(c.slot_addr[k] & ~64'h1F, (c.slot_addr[k] & ~64'h1F) + 32, 0);
+      bit bad_entry = !c.slot_chain[k] && c.page_addr[data_slots+1] % 64'(c.page) != 0;
+      if (bad_read || bad_entry) begin
+        c.list_fail_slot = k;
+        c.list_code = bad_read ? ERR_LIST_READ : ERR_LIST_ENTRY;
+        c.list_fail_at = c.first_bytes + (data_slots) * c.page;
+        c.list_before_release = k < int'(c.first_group);
+        break;
+      end
+      if (!c.slot_chain[k]) data_slots++;
+    end
+  endfunction
+
+  // 32-byte lines of list memory that the walker may read
+  function void list_lines(mbo_ref_cmd c, ref longint unsigned lines[$]);
+    lines.delete();
+    foreach (c.slot_addr[k]) begin
+      longint unsigned line = c.slot_addr[k] & ~64'h1F;
+      if (lines.size() == 0 || lines[$] != line) lines.push_back(line);
+    end
+  endfunction
+
   // Stream byte to host address
   function longint unsigned host_addr(mbo_ref_cmd c, int unsigned s);
-    if (s < c.first_bytes) return c.prp1 + 64'(s);
-    return c.prp2 + 64'(s - c.first_bytes);
+    longint unsigned page = 64'(c.page);
+    longint unsigned at;
+    int unsigned p;
+    if (s < c.first_bytes || c.pages < 2) return c.prp1 + 64'(s);
+    at = 64'(s - c.first_bytes);
+    p = 1 + int'(at / page);
+    if (p >= c.page_addr.size()) return c.prp2 + at;
+    return c.page_addr[p] + at % page;
   endfunction
 
   // Host address to stream byte, -1 outside the command
   function longint stream_offset(mbo_ref_cmd c, longint unsigned addr);
+    longint unsigned page = 64'(c.page);
     longint unsigned first = c.first_bytes < c.length ? 64'(c.first_bytes) : 64'(c.length);
+    longint unsigned frame = addr & ~(page - 1);
+    longint s;
     if (addr >= c.prp1 && addr < c.prp1 + first) return longint'(addr - c.prp1);
-    if (c.length > c.first_bytes && addr >= c.prp2 &&
-        addr < c.prp2 + 64'(c.length - c.first_bytes))
-      return longint'(addr - c.prp2) + longint'(c.first_bytes);
-    return -1;
+    if (c.length <= c.first_bytes || !c.page_of.exists(frame)) return -1;
+    s = longint'(c.first_bytes) + (longint'(c.page_of[frame]) - 1) * longint'(page) +
+        longint'(addr - frame);
+    return s < longint'(c.length) ? s : -1;
   endfunction
 
-  // A data read may cover only the 32-byte lines of the command's bytes
+  // A data read may cover only the 32-byte lines of the command's bytes in one page
   function bit read_allowed(mbo_ref_cmd c, longint unsigned lo, longint unsigned hi);
+    longint unsigned page = 64'(c.page);
     longint unsigned first = c.first_bytes < c.length ? 64'(c.first_bytes) : 64'(c.length);
     longint unsigned seg_lo = c.prp1 & ~64'h1F;
     longint unsigned seg_hi = (c.prp1 + first + 31) & ~64'h1F;
+    longint unsigned frame = lo & ~(page - 1);
+    longint s;
     if (lo >= seg_lo && hi <= seg_hi) return 1;
-    if (c.length > c.first_bytes) begin
-      seg_lo = c.prp2;
-      seg_hi = (c.prp2 + 64'(c.length - c.first_bytes) + 31) & ~64'h1F;
-      if (lo >= seg_lo && hi <= seg_hi) return 1;
-    end
-    return 0;
+    if (c.length <= c.first_bytes || !c.page_of.exists(frame)) return 0;
+    if (hi > frame + page) return 0;
+    s = longint'(c.first_bytes) + (longint'(c.page_of[frame]) - 1) * longint'(page);
+    if (s >= longint'(c.list_fail_at)) return 0;
+    return hi <= ((frame + 64'(longint'(c.length) - s) + 31) & ~64'h1F);
   endfunction
 
   function byte unsigned d2h_byte(mbo_ref_cmd c, int unsigned s);
@@ -389,9 +508,10 @@ class mbo_ref_model;
     c.read_error = 0;
     c.write_error = 0;
     c.read_fail_at = c.length;
-    while (s < c.length) begin
+    while (s < c.length && s < c.list_fail_at) begin
       longint unsigned addr = host_addr(c, s);
-      int unsigned seg_left = s < c.first_bytes ? c.first_bytes - s : c.length - s;
+      int unsigned seg_left = s < c.first_bytes ? c.first_bytes - s :
+          c.page - (s - c.first_bytes) % c.page;
       int unsigned span = 512 - int'(addr % 512);
       if (span > seg_left) span = seg_left;
       if (span > c.length - s) span = c.length - s;
@@ -408,8 +528,11 @@ class mbo_ref_model;
   // CQE status after the data-error substitution
   function bit [14:0] expected_status(mbo_ref_cmd c);
     if (c.check != ERR_NONE) return reported_status(c.check);
+    if (c.list_outcome == 1) return reported_status(c.list_code);
     if (c.status != 0) return c.status;
-    if (c.read_error || c.write_error) return STATUS_DATA_XFER_ERROR;
+    if (c.list_code == ERR_LIST_ENTRY) return STATUS_PRP_OFFSET_INVALID;
+    if (c.list_code == ERR_LIST_READ || c.read_error || c.write_error)
+      return STATUS_DATA_XFER_ERROR;
     return 0;
   endfunction
 

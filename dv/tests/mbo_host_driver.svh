@@ -69,7 +69,10 @@ class mbo_host_driver;
   function void make_frames(int unsigned count);
     longint unsigned page = 64'(model.page_size(fn));
     frame_pool.delete();
-    for (int unsigned i = 0; i < count; i++) frame_pool.push_back(frame_region + 2 * page * i);
+    for (int unsigned i = 0; i < count; i++) begin
+      frame_pool.push_back(frame_region + 2 * page * i);
+      env.mem.register_frames(frame_region + 2 * page * i, page);
+    end
   endfunction
 
   task alloc_frame(output longint unsigned frame);
@@ -121,6 +124,9 @@ class mbo_host_driver;
     byte unsigned zero[] = new[16 * acq_size];
 
     model.mps[fn] = 4'(mps);
+    env.mem.register_frames(asq_base, 64'(64 * asq_size));
+    env.mem.register_frames(acq_base, 64'(16 * acq_size));
+    env.mem.register_frames(msix_base, 64'(16 * TB_FUNCS * TB_QUEUES_PER_FUNC));
     env.mem.write(acq_base, zero);
     reg_write(14'h24, {4'd0, 12'(acq_size - 1), 4'd0, 12'(asq_size - 1)});
     reg_write(14'h28, asq_base[31:0]);
@@ -191,6 +197,7 @@ class mbo_host_driver;
     c.slot = index % sq.size;
     c.submit_cycle = env.cycle;
     c.frames = frames;
+    model.plan_prps(c, env.mem);
     model.predict_data_errors(c);
     if (c.dir == DIR_H2D) begin
       c.h2d_data = new[c.length];
@@ -287,6 +294,7 @@ class mbo_host_driver;
     if (vector < 0) vector = qid;
     if (base == 0) base = iocq_region + 64'(qid) * 64'h10_0000;
     zero = new[16 * size];
+    env.mem.register_frames(base, 64'(16 * size));
     env.mem.write(base, zero);
     admin(make_sqe(8'h05, 0, base, 0, {16'(size - 1), 16'(qid)}, {16'(vector), 14'd0, ien, 1'b1},
                    0), 0, 0, c);
@@ -298,6 +306,7 @@ class mbo_host_driver;
                  output mbo_ref_sq sq);
     mbo_ref_cmd c;
     if (base == 0) base = iosq_region + 64'(qid) * 64'h40_0000;
+    env.mem.register_frames(base, 64'(64 * size));
     admin(make_sqe(8'h01, 0, base, 0, {16'(size - 1), 16'(qid)}, {16'(cqid), 13'd0, 2'd0, 1'b1},
                    0), 0, 0, c);
     sq = model.add_sq(fn, qid, base, size, cqid);
@@ -342,6 +351,80 @@ class mbo_host_driver;
       prp2 = frame;
     end
     if (write != 0) fill_random(prp1, prp2, offset, length);
+    submit(sq, make_sqe(write != 0 ? 8'h01 : 8'h02, nsid, prp1, prp2, slba[31:0], slba[63:32],
+                        32'(blocks - 1)), c, frames);
+  endtask
+
+  // Data pages and PRP list of one transfer. The list starts list_offset bytes into its page, a
+  // random qword offset when negative. Chained list page i starts at chain_offsets[i], the last
+  // offset repeating, or at a random qword offset when there is none.
+  task build_prps(int unsigned length, int unsigned offset, int list_offset, int chain_offsets[$],
+                  output longint unsigned prp1, output longint unsigned prp2,
+                  ref longint unsigned frames[$]);
+    longint unsigned page = 64'(model.page_size(fn));
+    int unsigned pages = int'((64'(offset) + 64'(length) + page - 1) / page);
+    longint unsigned data[$];
+    longint unsigned frame;
+    longint unsigned addr;
+    int unsigned remaining;
+    int unsigned k = 0;
+    int unsigned chained = 0;
+
+    alloc_frame(frame);
+    frames.push_back(frame);
+    prp1 = frame + 64'(offset);
+    prp2 = {$urandom, $urandom} & ~64'h3;
+    if (pages == 2) begin
+      alloc_frame(frame);
+      frames.push_back(frame);
+      prp2 = frame;
+    end
+    if (pages <= 2) return;
+
+    // Data pages first, then the list pages that name them
+    for (int unsigned p = 1; p < pages; p++) begin
+      alloc_frame(frame);
+      frames.push_back(frame);
+      data.push_back(frame);
+    end
+    alloc_frame(frame);
+    frames.push_back(frame);
+    addr = frame + 64'(list_offset >= 0 ? list_offset : 8 * $urandom_range(0, int'(page / 8) - 1));
+    prp2 = addr;
+    remaining = pages - 1;
+    while (remaining != 0) begin
+      longint unsigned page_end = (addr | (page - 1)) + 1;
+      int unsigned room = int'((page_end - addr) / 8);
+      if (remaining > room) begin
+        longint unsigned next;
+        int chain_offset = chain_offsets.size() == 0 ? -1 :
+            chain_offsets[chained < chain_offsets.size() ? chained : chain_offsets.size() - 1];
+        chained++;
+        for (int unsigned j = 0; j + 1 < room; j++) env.mem.write64(addr + 64'(8 * j), data[k++]);
+        alloc_frame(frame);
+        frames.push_back(frame);
+        next = frame + 64'(chain_offset >= 0 ? chain_offset :
+                               8 * $urandom_range(0, int'(page / 8) - 2));
+        env.mem.write64(page_end - 8, next);
+        remaining -= room - 1;
+        addr = next;
+      end else begin
+        for (int unsigned j = 0; j < remaining; j++) env.mem.write64(addr + 64'(8 * j), data[k++]);
+        remaining = 0;
+      end
+    end
+  endtask
+
+  // Block read or write of any length through a PRP list
+  task list_rw(mbo_ref_sq sq, int write, int unsigned length, int unsigned offset,
+               int list_offset, int chain_offsets[$], output mbo_ref_cmd c);
+    longint unsigned frames[$];
+    longint unsigned prp1;
+    longint unsigned prp2;
+    bit [31:0] nsid = length % 4096 == 0 && $urandom_range(0, 1) != 0 ? 2 : 1;
+    int unsigned blocks = nsid == 2 ? length / 4096 : length / 512;
+    bit [63:0] slba = {32'd0, $urandom};
+    build_prps(length, offset, list_offset, chain_offsets, prp1, prp2, frames);
     submit(sq, make_sqe(write != 0 ? 8'h01 : 8'h02, nsid, prp1, prp2, slba[31:0], slba[63:32],
                         32'(blocks - 1)), c, frames);
   endtask
@@ -443,7 +526,7 @@ class mbo_host_driver;
     if (value != IO_TAGS) env.fail($sformatf("final: %0d free I/O tags, expected %0d", value,
                                              IO_TAGS));
     fwc_status(STAT_ADMIN_TAGS_FREE, value);
-    if (value != (TB_FUNCS == 1 ? ADMIN_TAGS : 2))
+    if (value != (TB_FUNCS == 1 ? ADMIN_TAGS : ADMIN_TAGS_PER_VF))
       env.fail($sformatf("final: %0d free admin tags", value));
     reg_read(14'h1C, value);
     if (!value[0] || value[1]) env.fail($sformatf("final: CSTS %h", value));

@@ -31,6 +31,14 @@ class mbo_sb_be_observer extends mbo_be_observer;
   virtual function void completion_sent(mbo_cpl_req_t request);
     sb.on_completion(request);
   endfunction
+
+  virtual function void h2d_detail(mbo_h2d_data done);
+    sb.h2d_last = done;
+  endfunction
+
+  virtual function void h2d_cut(mbo_cmd_t c, mbo_h2d_data done);
+    sb.on_h2d_cut(c, done);
+  endfunction
 endclass
 
 class mbo_scoreboard extends mbo_mem_observer;
@@ -48,6 +56,10 @@ class mbo_scoreboard extends mbo_mem_observer;
   mbo_ref_cmd tag_owner[int];
   mbo_ref_cmd frame_owner[longint unsigned];
   mbo_ref_cmd read_fifo[64][$];
+  mbo_ref_cmd list_owner[longint unsigned];
+  mbo_ref_cmd early_cmds[string];
+  mbo_ref_cmd early_tag[int];
+  mbo_h2d_data h2d_last;
   mbo_sb_write write_fifo[64][$];
   int msix_credit[int];
   int msix_messages[int];
@@ -64,6 +76,8 @@ class mbo_scoreboard extends mbo_mem_observer;
   longint unsigned fetch_reads;
   longint unsigned cqe_writes;
   longint unsigned full_bursts;
+  longint unsigned list_reads;
+  longint unsigned list_read_bytes;
 
   function new(mbo_env env, mbo_ref_model model);
     this.env = env;
@@ -77,17 +91,33 @@ class mbo_scoreboard extends mbo_mem_observer;
     env.fail({"scoreboard: ", msg});
   endfunction
 
-  // Data frames of a command
+  // Data frames and list lines of a command
   function void own_frames(mbo_ref_cmd c);
+    longint unsigned lines[$];
     foreach (c.frames[i]) begin
       if (frame_owner.exists(c.frames[i]))
         fail($sformatf("frame %h given to two commands", c.frames[i]));
       frame_owner[c.frames[i]] = c;
     end
+    model.list_lines(c, lines);
+    foreach (lines[i]) begin
+      if (list_owner.exists(lines[i]))
+        fail($sformatf("list line %h given to two commands", lines[i]));
+      list_owner[lines[i]] = c;
+    end
   endfunction
 
   function void release_frames(mbo_ref_cmd c);
+    longint unsigned lines[$];
     foreach (c.frames[i]) frame_owner.delete(c.frames[i]);
+    model.list_lines(c, lines);
+    foreach (lines[i]) list_owner.delete(lines[i]);
+  endfunction
+
+  // Early completion chosen by the test, keyed like the model's commands
+  function void mark_early(mbo_ref_cmd c);
+    c.early = 1;
+    early_cmds[model.key(c.fn, c.sqid, c.cid)] = c;
   endfunction
 
   function mbo_ref_cmd cmd_at(longint unsigned addr, int unsigned page);
@@ -124,19 +154,55 @@ class mbo_scoreboard extends mbo_mem_observer;
       end else if (int'(a.fn) != c.fn) begin
         fail($sformatf("%s: data read carries function %0d", c.name(), a.fn));
       end
-      if (c != null) c.pending_reads++;
+      if (c != null) begin
+        c.pending_reads++;
+        c.read_bytes += a.len;
+      end
       read_fifo[a.id].push_back(c);
     end else if (int'(a.id) < ID_WALK_BASE) begin
       fetch_access(a);
     end else begin
-      fail($sformatf("PRP list read id %0d at %h, but no command uses a list", a.id, lo));
+      list_access(a);
     end
   endfunction
 
+  // List reads cover only lines with entries the transfer needs, one group at a time
+  function void list_access(mbo_mem_access a);
+    mbo_ref_cmd c = null;
+    longint unsigned lo = a.addr;
+    longint unsigned hi = a.addr + 64'(a.len);
+    list_reads++;
+    list_read_bytes += 64'(a.len);
+    for (longint unsigned line = lo; line < hi; line += 32) begin
+      mbo_ref_cmd owner = list_owner.exists(line) ? list_owner[line] : null;
+      if (owner == null || (c != null && owner != c)) begin
+        fail($sformatf("list read id %0d at %h, %0d bytes: line %h holds no entry %s", a.id, lo,
+                       a.len, line, c == null ? "a command needs" : "of the same command"));
+        c = null;
+        break;
+      end
+      c = owner;
+    end
+    if ((lo & 64'h1FF) + 64'(a.len) > 64'h200)
+      fail($sformatf("list read id %0d at %h, %0d bytes, crosses a 512-byte group", a.id, lo,
+                     a.len));
+    if (c != null) begin
+      if (int'(a.fn) != c.fn) fail($sformatf("%s: list read carries function %0d", c.name(), a.fn));
+      if (c.cqes != 0) fail($sformatf("%s: list read at %h after its CQE", c.name(), lo));
+      if (!c.fetched) fail($sformatf("%s: list read at %h before its fetch", c.name(), lo));
+      c.pending_list_reads++;
+      c.list_reads++;
+    end
+    read_fifo[a.id].push_back(c);
+  endfunction
+
   virtual function void read_done(mbo_mem_access a);
-    if (int'(a.id) < ID_RD_NUM && read_fifo[a.id].size() != 0) begin
-      mbo_ref_cmd c = read_fifo[a.id].pop_front();
-      if (c != null) c.pending_reads--;
+    if (int'(a.id) < ID_FETCH_BASE || int'(a.id) >= ID_WALK_BASE) begin
+      if (read_fifo[a.id].size() != 0) begin
+        mbo_ref_cmd c = read_fifo[a.id].pop_front();
+        if (c != null && int'(a.id) < ID_FETCH_BASE) c.pending_reads--;
+        if (c != null && int'(a.id) >= ID_WALK_BASE) c.pending_list_reads--;
+      end
     end
   endfunction
 
@@ -229,6 +295,11 @@ class mbo_scoreboard extends mbo_mem_observer;
         fail($sformatf("%s: data write at %h outside its PRP bytes", c.name(), addr));
         continue;
       end
+      if (s >= longint'(c.list_fail_at)) begin
+        fail($sformatf("%s: data write at %h, stream byte %0d, at or after the failed list entry",
+                       c.name(), addr, s));
+        continue;
+      end
       if (a.data[i] != model.d2h_byte(c, int'(s))) wrong++;
       if (!c.written[s]) begin
         c.written[s] = 1;
@@ -245,6 +316,13 @@ class mbo_scoreboard extends mbo_mem_observer;
       c.pending_writes++;
     end
     w.cmd = c;
+  endfunction
+
+  // D2H bytes that reach host memory: none before release, the pages ahead of a failed entry after
+  function int unsigned expected_written(mbo_ref_cmd c);
+    if (c.list_outcome == 1) return 0;
+    if (c.list_code != ERR_NONE && c.list_fail_at < c.length) return c.list_fail_at;
+    return c.length;
   endfunction
 
   function bit [31:0] dword_of(mbo_mem_access a, int unsigned offset);
@@ -299,6 +377,12 @@ class mbo_scoreboard extends mbo_mem_observer;
     cq.post_order.push_back(c);
     if (c.cqid != cq.qid) fail($sformatf("%s: CQE posted to CQ %0d, bound to CQ %0d", c.name(),
                                         cq.qid, c.cqid));
+    if (c.list_code != ERR_NONE && c.list_outcome == 0) c.list_outcome = c.dispatches != 0 ? 2 : 1;
+    if (c.list_outcome == 1) begin
+      c.status_known = 1;
+      c.dw0 = 0;
+      c.dw1 = 0;
+    end
     if (!c.status_known) fail($sformatf("%s: CQE before any completion request", c.name()));
     status = model.expected_status(c);
     if (dw[3][31:17] != status)
@@ -316,10 +400,13 @@ class mbo_scoreboard extends mbo_mem_observer;
     if (c.pending_reads != 0)
       fail($sformatf("%s: CQE written with %0d data reads outstanding", c.name(),
                      c.pending_reads));
-    if (c.dir == DIR_D2H && c.written_count != c.length)
+    if (c.pending_list_reads != 0)
+      fail($sformatf("%s: CQE written with %0d list reads outstanding", c.name(),
+                     c.pending_list_reads));
+    if (c.dir == DIR_D2H && c.written_count != expected_written(c))
       fail($sformatf("%s: CQE after %0d of %0d data bytes", c.name(), c.written_count,
-                     c.length));
-    if (c.dir == DIR_H2D && !c.h2d_checked)
+                     expected_written(c)));
+    if (c.dir == DIR_H2D && !c.h2d_checked && !c.early && c.list_outcome != 1)
       fail($sformatf("%s: CQE before its H2D data reached the back end", c.name()));
     if (c.tag >= 0) tag_owner.delete(c.tag);
   endfunction
@@ -387,6 +474,13 @@ class mbo_scoreboard extends mbo_mem_observer;
       fail($sformatf("%s: dispatched although it fails check %h", c.name(), c.check));
     if (c.lost) fail($sformatf("%s: dispatched although its fetch failed", c.name()));
     if (cmd.sqe != c.sqe) fail($sformatf("%s: dispatched entry differs from the host's", c.name()));
+    if (c.list_code != ERR_NONE && c.list_before_release)
+      fail($sformatf("%s: released although its first list group fails", c.name()));
+    if (c.list_outcome == 1) fail($sformatf("%s: released after its list error record", c.name()));
+    if (early_tag.exists(int'(cmd.tag)) && !early_tag[int'(cmd.tag)].cut_seen)
+      fail($sformatf("%s: tag %0d reused before the cut H2D data of %s ended", c.name(), cmd.tag,
+                     early_tag[int'(cmd.tag)].name()));
+    if (c.early) early_tag[int'(cmd.tag)] = c;
     if (int'(cmd.length) != c.length)
       fail($sformatf("%s: length %0d, expected %0d", c.name(), cmd.length, c.length));
     claim_tag(c, int'(cmd.tag), 0);
@@ -394,8 +488,8 @@ class mbo_scoreboard extends mbo_mem_observer;
   endfunction
 
   function void claim_tag(mbo_ref_cmd c, int tag, bit admin);
-    int lo = admin ? ADMIN_TAG_BASE + (TB_FUNCS == 1 ? 0 : 2 * c.fn) : 0;
-    int hi = admin ? (TB_FUNCS == 1 ? NUM_TAGS : lo + 2) : IO_TAGS;
+    int lo = admin ? ADMIN_TAG_BASE + (TB_FUNCS == 1 ? 0 : ADMIN_TAGS_PER_VF * c.fn) : 0;
+    int hi = admin ? (TB_FUNCS == 1 ? NUM_TAGS : lo + ADMIN_TAGS_PER_VF) : IO_TAGS;
     if (tag < lo || tag >= hi) fail($sformatf("%s: tag %0d outside its pool", c.name(), tag));
     if (tag_owner.exists(tag))
       fail($sformatf("%s: tag %0d still owned by %s", c.name(), tag, tag_owner[tag].name()));
@@ -414,6 +508,8 @@ class mbo_scoreboard extends mbo_mem_observer;
   // H2D data against the host buffer
   function void check_h2d(mbo_ref_cmd c, byte unsigned data[], bit error_flag);
     int unsigned wrong = 0;
+    mbo_h2d_data detail = h2d_last;
+    h2d_last = null;
     if (c.dir != DIR_H2D) begin
       fail($sformatf("%s: H2D data for a command without H2D data", c.name()));
       return;
@@ -424,13 +520,66 @@ class mbo_scoreboard extends mbo_mem_observer;
       fail($sformatf("%s: %0d H2D bytes, expected %0d", c.name(), data.size(), c.length));
       return;
     end
+    if (c.list_code != ERR_NONE && !(c.read_error && c.read_fail_at < c.list_fail_at)) begin
+      check_h2d_list(c, data, error_flag, detail);
+      return;
+    end
     if (error_flag != c.read_error)
       fail($sformatf("%s: H2D error flag %0d, expected %0d", c.name(), error_flag, c.read_error));
+    if (detail != null && !c.read_error && detail.error_beat >= 0)
+      fail($sformatf("%s: TUSER on H2D beat %0d without an error", c.name(), detail.error_beat));
     foreach (data[i]) begin
       byte unsigned expected = i < int'(c.read_fail_at) ? c.h2d_data[i] : 8'h00;
       if (data[i] != expected) wrong++;
     end
     if (wrong != 0) fail($sformatf("%s: %0d of %0d H2D bytes differ", c.name(), wrong, c.length));
+  endfunction
+
+  // After a list error the pages ahead of the failed entry arrive intact and TUSER starts at the
+  // beat that holds the first byte of the failed page
+  function void check_h2d_list(mbo_ref_cmd c, byte unsigned data[], bit error_flag,
+                               mbo_h2d_data detail);
+    int unsigned valid = 32 * (c.list_fail_at / 32);
+    int unsigned wrong = 0;
+    if (!error_flag) fail($sformatf("%s: H2D data without TUSER after list error %h", c.name(),
+                                    c.list_code));
+    if (detail != null && detail.error_beat != int'(c.list_fail_at / 32))
+      fail($sformatf("%s: first TUSER beat %0d, expected %0d (failed page at stream byte %0d)",
+                     c.name(), detail.error_beat, c.list_fail_at / 32, c.list_fail_at));
+    for (int unsigned i = 0; i < valid && i < data.size(); i++)
+      if (data[i] != c.h2d_data[i]) wrong++;
+    if (wrong != 0)
+      fail($sformatf("%s: %0d of the %0d H2D bytes ahead of the failed list entry differ",
+                     c.name(), wrong, valid));
+  endfunction
+
+  // Cut H2D data of an early completion: beats already read, then one TUSER and TLAST beat
+  function void on_h2d_cut(mbo_cmd_t cmd, mbo_h2d_data done);
+    string k = model.key(int'(cmd.fn), int'(cmd.qid), cmd.sqe[31:16]);
+    mbo_ref_cmd c = early_cmds.exists(k) ? early_cmds[k] : null;
+    int unsigned kept = 32 * (done.beats - 1);
+    int unsigned wrong = 0;
+    if (c == null) begin
+      fail($sformatf("cut H2D data of tag %0d matches no early completion", cmd.tag));
+      return;
+    end
+    if (c.cut_seen || c.h2d_checked) fail($sformatf("%s: H2D data twice", c.name()));
+    c.cut_seen = 1;
+    c.h2d_checked = 1;
+    if (done.error_beat != int'(done.beats) - 1)
+      fail($sformatf("%s: cut H2D data of %0d beats with the first TUSER on beat %0d", c.name(),
+                     done.beats, done.error_beat));
+    if (done.beats > (c.length + 31) / 32)
+      fail($sformatf("%s: cut H2D data of %0d beats, longer than the command", c.name(),
+                     done.beats));
+    if (kept > c.read_bytes_at_cpl)
+      fail($sformatf("%s: %0d H2D bytes before the cut, only %0d read by the completion",
+                     c.name(), kept, c.read_bytes_at_cpl));
+    for (int unsigned i = 0; i < kept && i < c.length && i < done.data.size(); i++)
+      if (done.data[i] != c.h2d_data[i]) wrong++;
+    if (wrong != 0) fail($sformatf("%s: %0d H2D bytes before the cut differ", c.name(), wrong));
+    env.note($sformatf("scoreboard: %s cut after %0d of %0d beats", c.name(), done.beats - 1,
+                       (c.length + 31) / 32));
   endfunction
 
   function void on_h2d(mbo_cmd_t cmd, byte unsigned data[], bit error_flag);
@@ -457,6 +606,7 @@ class mbo_scoreboard extends mbo_mem_observer;
     mbo_ref_cmd c;
     if (!tag_owner.exists(int'(request.tag))) return;
     c = tag_owner[int'(request.tag)];
+    c.read_bytes_at_cpl = c.read_bytes;
     arrivals[model.gq(c.fn, c.cqid)].push_back(c);
   endfunction
 
@@ -482,6 +632,7 @@ class mbo_scoreboard extends mbo_mem_observer;
         if (c.reports > 1) fail($sformatf("%s: reported %0d times", c.name(), c.reports));
         claim_tag(c, int'(r.tag), 0);
       end
+      ERR_LIST_READ, ERR_LIST_ENTRY: list_record(r);
       ERR_DATA_READ, ERR_DATA_WRITE: begin
         c = r.tag_valid ? by_tag(int'(r.tag), "data error record") : null;
         if (!r.tag_valid) fail($sformatf("record %h without a tag", code));
@@ -494,6 +645,45 @@ class mbo_scoreboard extends mbo_mem_observer;
     endcase
   endfunction
 
+  // A list record before release hands the tag to firmware, after release it marks the data
+  function void list_record(mbo_err_rec_t r);
+    mbo_ref_cmd c;
+    bit released;
+    if (!r.tag_valid) begin
+      fail($sformatf("record %h without a tag", r.code));
+      return;
+    end
+    released = tag_owner.exists(int'(r.tag));
+    if (released) begin
+      c = tag_owner[int'(r.tag)];
+    end else begin
+      c = model.find(int'(r.fn), int'(r.qid), r.info[15:0]);
+      if (c == null || c.admin) begin
+        fail($sformatf("record %h tag %0d for fn %0d SQ %0d CID %h matches no I/O command", r.code,
+                       r.tag, r.fn, r.qid, r.info[15:0]));
+        return;
+      end
+      claim_tag(c, int'(r.tag), 0);
+    end
+    c.reports++;
+    if (c.reports > 1) fail($sformatf("%s: %0d list error records", c.name(), c.reports));
+    if (r.code != c.list_code)
+      fail($sformatf("%s: record %h, expected list error %h", c.name(), r.code, c.list_code));
+    if (released) begin
+      if (!c.admin && c.dispatches == 0)
+        fail($sformatf("%s: list record on tag %0d before release", c.name(), r.tag));
+      c.list_outcome = 2;
+    end else begin
+      if (r.info[23:16] != c.opcode)
+        fail($sformatf("%s: record opcode %h", c.name(), r.info[23:16]));
+      c.list_outcome = 1;
+      c.status_known = 1;
+      c.status = model.reported_status(r.code);
+    end
+    env.note($sformatf("scoreboard: %s list error %h %s release", c.name(), r.code,
+                       released ? "after" : "before"));
+  endfunction
+
   // Mailbox entries and admin H2D data
   function void on_mailbox(mbo_mbx_t m);
     mbo_ref_cmd c = model.find(int'(m.fn), 0, m.sqe[31:16]);
@@ -504,9 +694,15 @@ class mbo_scoreboard extends mbo_mem_observer;
     c.dispatches++;
     if (c.dispatches > 1) fail($sformatf("%s: in the mailbox %0d times", c.name(), c.dispatches));
     if (m.sqe != c.sqe) fail($sformatf("%s: mailbox entry differs from the host's", c.name()));
-    if (m.check != c.check)
+    if (c.check == ERR_NONE && c.list_code != ERR_NONE && m.check == c.list_code) begin
+      c.list_outcome = 1;
+      c.reports++;
+    end else if (m.check != c.check) begin
       fail($sformatf("%s: mailbox check %h, expected %h", c.name(), m.check, c.check));
-    if (c.check == ERR_NONE && int'(m.length) != c.length)
+    end else if (c.list_before_release) begin
+      fail($sformatf("%s: in the mailbox although its first list group fails", c.name()));
+    end
+    if (c.check == ERR_NONE && c.list_outcome != 1 && int'(m.length) != c.length)
       fail($sformatf("%s: mailbox length %0d, expected %0d", c.name(), m.length, c.length));
     if (c.lost) fail($sformatf("%s: in the mailbox although its fetch failed", c.name()));
     claim_tag(c, int'(m.tag), 1);
@@ -597,17 +793,26 @@ class mbo_scoreboard extends mbo_mem_observer;
       end
       if (c.cqes != 1 || !c.consumed)
         fail($sformatf("%s: %0d CQEs, consumed %0d", c.name(), c.cqes, c.consumed));
-      if (!c.admin && c.check == ERR_NONE && c.dispatches != 1)
+      if (!c.admin && c.check == ERR_NONE && c.list_outcome != 1 && c.dispatches != 1)
         fail($sformatf("%s: dispatched %0d times", c.name(), c.dispatches));
+      if (c.list_code != ERR_NONE && c.reports != 1)
+        fail($sformatf("%s: %0d list error reports, expected one of %h", c.name(), c.reports,
+                       c.list_code));
+      if (c.list_code == ERR_NONE && c.check == ERR_NONE && c.reports != 0)
+        fail($sformatf("%s: %0d error reports without an error", c.name(), c.reports));
+      if (c.early && c.dir == DIR_H2D && !c.h2d_checked)
+        fail($sformatf("%s: cut H2D data never ended", c.name()));
       if (c.admin && c.dispatches != 1)
         fail($sformatf("%s: in the mailbox %0d times", c.name(), c.dispatches));
       if (!c.admin && c.check != ERR_NONE && c.reports != 1)
         fail($sformatf("%s: reported %0d times", c.name(), c.reports));
       if ((c.read_error || c.write_error) && c.data_reports != 1)
         fail($sformatf("%s: %0d data error records", c.name(), c.data_reports));
-      if (c.dir == DIR_H2D && !c.h2d_checked)
+      if (c.dir == DIR_H2D && !c.h2d_checked && c.list_outcome != 1)
         fail($sformatf("%s: H2D data never arrived", c.name()));
     end
+    if (env.be.h2d_early.size() != 0)
+      fail($sformatf("%0d H2D transfers of tags that no H2D command holds", env.be.h2d_early.size()));
     foreach (model.sqs[i]) begin
       mbo_ref_sq sq = model.sqs[i];
       if (!sq.failed && sq.fetch_low != sq.db_tail)

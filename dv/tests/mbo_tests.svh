@@ -1,6 +1,7 @@
 // Top-level tests
 
 typedef class mbo_tests_more;
+typedef class mbo_tests_list;
 
 class mbo_tests;
   static mbo_env env;
@@ -384,10 +385,10 @@ class mbo_tests;
     host.submit(sqs[0], host.make_sqe(8'h01, 2, f1 + 2, 0, 0, 0, 0), c);
     host.submit(sqs[0], host.make_sqe(8'h02, 1, f1 + 1, f2, 0, 0, 15), c);
     host.submit(sqs[0], host.make_sqe(8'h02, 1, f1 + 256, f2 + 16, 0, 0, 7), c);
-    host.submit(sqs[0], host.make_sqe(8'h01, 1, f1 + 256, f2 + 4096, 0, 0, 15), c);
-    host.submit(sqs[0], host.make_sqe(8'h02, 2, f1, f2 + 8, 0, 0, 2), c);
+    parser_list(sqs[0], 8'h01, 1, 256, 0, 15);
+    parser_list(sqs[0], 8'h02, 2, 0, 8, 2);
     host.submit(sqs[0], host.make_sqe(8'h02, 2, f1, f2 + 4, 0, 0, 2), c);
-    host.submit(sqs[0], host.make_sqe(8'h01, 1, f1 + 4092, f2 + 8, 0, 0, 15), c);
+    parser_list(sqs[0], 8'h01, 1, 4092, 8, 15);
     for (int n = 0; n < 4; n++) begin
       mbo_ref_cmd ok;
       host.rw(sqs[0], n % 2, 4096, 4 * $urandom_range(0, 1023), ok);
@@ -401,6 +402,20 @@ class mbo_tests;
         env.note($sformatf("tests: %s check %h status %h", model.history[i].name(),
                            model.history[i].check, model.expected_status(model.history[i])));
     host.final_check();
+  endtask
+
+  // List transfers pass the parser and are walked
+  static task parser_list(mbo_ref_sq sq, bit [7:0] opcode, bit [31:0] nsid, int unsigned offset,
+                          int list_offset, bit [15:0] blocks);
+    longint unsigned frames[$];
+    longint unsigned prp1;
+    longint unsigned prp2;
+    mbo_ref_cmd c;
+    int unsigned length = (int'(blocks) + 1) * (nsid == 2 ? 4096 : 512);
+    host.build_prps(length, offset, list_offset, '{}, prp1, prp2, frames);
+    host.submit(sq, host.make_sqe(opcode, nsid, prp1, prp2, 0, 0, 32'(blocks)), c, frames);
+    expect_true(c.check == ERR_NONE && c.list, $sformatf("parser_checks: %s not a list transfer",
+                                                         c.name()));
   endtask
 
   static task err_burst_slow_fw();
@@ -496,21 +511,18 @@ class mbo_tests;
                  frames);
     end
     env.note("tests: identify data checked");
+    // Transfers of three pages go through a PRP list
     for (int n = 0; n < 12; n++) begin
       longint unsigned frames[$];
-      longint unsigned f1;
-      longint unsigned f2 = 0;
+      longint unsigned prp1;
+      longint unsigned prp2;
       int unsigned dwords = $urandom_range(1, 2048);
       int unsigned offset = 4 * $urandom_range(0, 1023);
-      host.alloc_frame(f1);
-      frames.push_back(f1);
-      if (offset + 4 * dwords > 4096) begin
-        host.alloc_frame(f2);
-        frames.push_back(f2);
-      end
-      if (n % 2 == 0) host.fill_random(f1 + 64'(offset), f2, offset, 4 * dwords);
-      host.admin(host.make_sqe(n % 2 == 0 ? 8'hC1 : 8'hC2, 0, f1 + 64'(offset), f2,
-                               32'(dwords - 1), 0, $urandom), 0, 0, c, frames);
+      host.build_prps(4 * dwords, offset, -1, '{}, prp1, prp2, frames);
+      if (n % 2 == 0 && offset + 4 * dwords <= 8192)
+        host.fill_random(prp1, prp2, offset, 4 * dwords);
+      host.admin(host.make_sqe(n % 2 == 0 ? 8'hC1 : 8'hC2, 0, prp1, prp2, 32'(dwords - 1), 0,
+                               $urandom), 0, 0, c, frames);
     end
     host.admin(host.make_sqe(8'h0A, 0, 0, 0, 7, 0, 0), 0,
                {16'(TB_IOQ_PER_FUNC - 1), 16'(TB_IOQ_PER_FUNC - 1)}, c);
@@ -900,6 +912,12 @@ class mbo_tests;
       "cpl_bad_tag": mbo_tests_more::cpl_bad_tag();
       "cqe_msix_write_errors": mbo_tests_more::cqe_msix_write_errors();
       "rr_fairness": mbo_tests_more::rr_fairness();
+      "list_write_bw", "list_write_bw_group1", "list_read_bw", "list_read_bw_offset",
+          "list_read_bw_interleave", "list_last_slot", "list_read_errors_h2d",
+          "list_read_errors_d2h", "list_bad_entry", "list_offsets_4k", "list_offsets_8k",
+          "list_offsets_16k", "list_offsets_64k", "list_sizes", "list_stale_prefetch",
+          "early_cpl_cut", "early_cpl_cut_pages":
+      mbo_tests_list::run(name);
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     env.note($sformatf("tests: %s done", name));

@@ -10,6 +10,7 @@
 `include "mbo_host_driver.svh"
 `include "mbo_tests.svh"
 `include "mbo_tests_more.svh"
+`include "mbo_tests_list.svh"
 /* verilator lint_on UNDRIVEN */
 /* verilator lint_on VARHIDDEN */
 /* verilator lint_on DECLFILENAME */
