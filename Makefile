@@ -44,6 +44,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 UNIT_TESTS :=
 TOP_TESTS :=
 TOP_TESTS_RANDINIT :=
+TOP_TESTS_SRIOV :=
 -include dv/unit/common/Makefile.inc
 -include $(wildcard dv/unit/*/unit.mk)
 -include dv/tb/tb.mk
@@ -68,11 +69,12 @@ $(BUILD_DIR)/test_list.txt: FORCE
 	@: > $@
 	@$(foreach t,$(UNIT_TESTS),echo "unit_$(t) $(BUILD_DIR)/unit/$(t)/V$($(t)_TOP) +SEED=1" >> $@;)
 	@$(foreach t,$(TOP_TESTS),echo "top_$(subst @,_s,$(t)) $(TB_PF_BIN) +TEST=$(word 1,$(subst @, ,$(t))) +SEED=$(word 2,$(subst @, ,$(t)) 1)" >> $@;)
+	@$(foreach t,$(TOP_TESTS_SRIOV),echo "sriov_$(subst @,_s,$(t)) $(TB_SRIOV_BIN) +TEST=$(word 1,$(subst @, ,$(t))) +SEED=$(word 2,$(subst @, ,$(t)) 1)" >> $@;)
 	@$(foreach t,$(TOP_TESTS_RANDINIT),echo "randinit_$(subst @,_s,$(t)) $(TB_PF_BIN) +TEST=$(word 1,$(subst @, ,$(t))) +SEED=$(word 2,$(subst @, ,$(t)) 1) +verilator+rand+reset+2 +verilator+seed+$(word 2,$(subst @, ,$(t)) 1)" >> $@;)
 
 FORCE:
 
-test-bins: $(UNIT_BINS) $(TB_PF_BIN)
+test-bins: $(UNIT_BINS) $(TB_PF_BIN) $(TB_SRIOV_BIN)
 
 test: test-bins $(BUILD_DIR)/test_list.txt
 	@echo "test: running $$(wc -l < $(BUILD_DIR)/test_list.txt) tests"

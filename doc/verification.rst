@@ -1,7 +1,7 @@
 Verification plan
 =================
 
-The top-level testbench drives ``mbo_nvme_pf`` through its ports only. Models of the outside
+The top-level testbench drives ``mbo_nvme_pf`` or ``mbo_nvme_sriov`` through its ports only. Models of the outside
 devices stand on every port, a host driver plays the NVMe host, and a reference model written from
 the Maribo-NVMe interface specification predicts every completion, every host byte and every error
 record. Expected values come only from the reference model and from the stimulus, never from the
@@ -43,10 +43,24 @@ Testbench
        list of records that must appear.
    * - scoreboard
      - Compares every observed access, stream beat, mailbox entry, record and CQE with the model.
+   * - function map
+     - Holds the host memory regions of each function (admin queues, I/O CQs, I/O SQs, data
+       frames and MSI-X addresses) and checks the AxUSER function number of every host access
+       against the owner of its address. In the SR-IOV tests an access outside every region fails.
+   * - arbitration model
+     - Logs every fetch read with its function, SQ, class and entry count. It predicts the claim
+       sizes of an idle SQ after one tail doorbell, bounds every claim by ``2^AB`` and the class
+       weight, tracks outstanding I/O commands per function against the limit, and checks the
+       round-robin grant bound from the doorbell write responses and the fetch reads.
+   * - interrupt model
+     - Predicts, for each vector, when a message is due from the acknowledged CQEs, THR, TIME, the
+       tick, the CD bit and the masks, and gives each expected message a window of cycles.
    * - port assertions
      - Concurrent assertions bound to ``mbo_nvme`` on every port.
 
-You run one test with ``make tb-test-<name> TB_SEED=<seed>`` and the suite with ``make test``. A
+You run one test with ``make tb-test-<name> TB_SEED=<seed>``, adding ``TB_SRIOV=1`` for the SR-IOV
+build, and the suite with ``make test``. The suite runner starts up to ``JOBS`` tests at once (the
+number of cores by default), keeps one log per test and prints each result as its test finishes. A
 test prints its phases and counts and ends with the harness line ``PASS <test>`` or
 ``FAIL <test>``. Any error, assertion failure or watchdog expiry fails the test.
 
@@ -118,8 +132,14 @@ Checks
      - A CQE must not go into a slot that the host has not freed with a head doorbell.
    * - bus master gating
      - No host access of a function while its ``cfg_bus_master_en`` bit is clear.
+   * - function number
+     - The AxUSER of every host access equals the function that owns the address.
+   * - claim bounds
+     - A fetch read takes at most ``2^AB`` entries, never more than 8, and under weighted round
+       robin never more than the weight of its class.
    * - end of test
-     - ``FWC_READ_STATUS`` shows 1,024 free I/O tags and 64 free admin tags, CSTS is ready without
+     - ``FWC_READ_STATUS`` shows 1,024 free I/O tags and 64 free admin tags (8 of each function
+       in the SR-IOV build), CSTS is ready without
        CFS, every posted entry of a working SQ was fetched, every expected record appeared and no
        other record did. A tagless record can be missing only up to the error overflow count.
 
@@ -291,6 +311,94 @@ corner case each.
      - 96 flushes on each of 16 I/O SQs rung together, more than the 1,024 I/O tags; while every
        SQ has entries left, no SQ waits more than 15 claims of others and no other SQ is claimed
        twice between two claims of one SQ, measured from the fetch reads
+   * - ``arb_wrr_shares``
+     - 2
+     - CC.AMS = 1 with HPW 7, MPW 3 and LPW 1 (weights 8:4:2), four SQs of 256 entries per class
+       kept stocked with flushes for 100,000 commands, fast host and back end. The rings hold more
+       entries than there are I/O tags, so every class keeps rung entries at every fetch in the
+       window (the test checks this at each fetch), and each class's share of fetched entries is within 5% of 8/14, 4/14 and
+       2/14 (the test prints the three shares)
+   * - ``arb_urgent``
+     - 2
+     - the same classes kept stocked, then three bursts of 120 flushes on each of four urgent SQs
+       with Get Features commands on the admin queue; no weighted entry is fetched while every
+       urgent SQ has entries left, the admin commands complete, and afterwards the weighted shares
+       are within 5%
+   * - ``arb_burst``
+     - 2
+     - three SQs of 256 entries per class, 8,000 commands with each of AB 0, 2 and 7; the largest claim is
+       exactly 1, 4 and 8 entries, no claim is larger, and the shares are within 5% at each AB
+   * - ``arb_rr_bound``
+     - 2
+     - CC.AMS = 0 with all 128 I/O SQs of 6 to 30 entries, fed in batches of 1 to 9 flushes for
+       30,000 commands; no SQ is granted twice while another SQ has waited more than 300 cycles
+       since its doorbell write response or its last grant, and claims of at least six sizes
+   * - ``fetch_batch``
+     - 2
+     - single tail doorbells on an idle SQ of 100 entries that meet the ring end and the 4 KiB
+       boundary, at AB 3, 1 and 0; each claim size equals the model's prediction. Then 24
+       doorbells of one entry each, four rounds; more than 2 and fewer than 24 fetch reads
+   * - ``perf_rand_read``
+     - 2
+     - 4 KiB reads on all 128 I/O queue pairs with rings of 64 entries, one doorbell per command,
+       460-cycle (800 ns) host latency, and the back end sending each command's 4 KiB as one
+       D2H packet; completions a second over a 100,000-cycle window after a
+       20,000-cycle warm-up, which must be at least 3.5 million (the test prints the figure).
+       The host holds 1,280 data frames, so 1,280 commands are in flight or queued at once,
+       which is more than the 1,024 I/O tags but less than 64 per queue, to keep the drain short
+   * - ``coal_threshold``
+     - 2
+     - THR 3 and TIME 255 on four CQs, two of them sharing vector 1; every message in the window
+       after the fourth acknowledged CQE of its vector, admin CQEs not coalesced
+   * - ``coal_time``
+     - 2
+     - a tick of 2,000 cycles, TIME 3 and THR 255, bursts of 1 to 5 CQEs on three CQs and two
+       vectors; each message between 3 and 4 ticks after the first CQE of its burst
+   * - ``coal_cd_admin``
+     - 2
+     - THR 3 with CD set on one vector and Get Features on the admin queue, then THR and TIME
+       both 0; every CQE of the CD vector, of vector 0 and of the second phase sends a message
+   * - ``coal_mask``
+     - 2
+     - THR 1 with the vector due while masked by its table entry, by ``cfg_msix_fn_mask`` and by
+       INTMS; PBA bit set, one message after unmasking and the bit clear; CQEs with
+       ``cfg_msix_en`` clear are not counted
+   * - ``coal_load``
+     - 2
+     - 4 KiB reads on 64 queue pairs over 8 vectors with THR 7, TIME 1 and a 5,000-cycle tick;
+       the completion and message rates are printed, and each vector sends between 1/8 of its
+       CQEs and fewer than its CQEs
+
+.. list-table:: SR-IOV build tests
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - test
+     - priority
+     - stimulus
+   * - ``fn_first_release``
+     - 1
+     - functions 0, 5, 17 and 31 at once, each with its admin queue, three I/O queue pairs of
+       random size, Identify and Get Features, and 4 KiB and 8 KiB reads and writes with random
+       PRP1 offsets and backpressure; every byte, CQE and AxUSER checked. Seeds 1 and 2
+   * - ``fn_regs``
+     - 2
+     - distinct AQA, ASQ, ACQ, INTMS and MSI-X table values written to all 32 functions and read
+       back, CAP of every function, then traffic on three functions with every vector sending
+   * - ``fn_shares``
+     - 2
+     - functions 0 to 3 with weights 0, 1, 3 and 7, four SQs of 256 entries each kept
+       stocked for 24,000 commands; each function's share of grants is within 5% of 1/15, 2/15, 4/15 and 8/15
+   * - ``fn_limit``
+     - 2
+     - function 1 with an outstanding limit of 6 and a back end that holds commands for 1,500
+       to 2,500 cycles; no grant to function 1 while 6 of its commands are outstanding, function 2
+       keeps running, and a raised limit lets function 1 past 14
+   * - ``fn_aer_tags``
+     - 2
+     - four Asynchronous Event Requests held by firmware on function 3; 4 admin tags free, then
+       Create I/O CQ and SQ, five Get Features and I/O traffic complete while the AERs are held,
+       function 0 is unaffected, and the AERs complete at the end
 
 Features against tests
 ----------------------
@@ -312,9 +420,13 @@ Features against tests
        ``fwc_create_errors`` (``FWS_*`` answers in check order)
    * - round-robin arbitration, admin first
      - ``first_release_rw``, ``all_tags`` (admin commands complete while I/O tags are exhausted),
-       ``rr_fairness`` (round-robin bound over 16 busy SQs)
+       ``rr_fairness`` (round-robin bound over 16 busy SQs), ``arb_rr_bound`` (all 128 SQs)
+   * - weighted round robin with urgent class, arbitration burst
+     - ``arb_wrr_shares``, ``arb_urgent``, ``arb_burst``
+   * - 4 KiB random-read rate
+     - ``perf_rand_read``
    * - single- and multi-entry fetch, ring end and 4 KiB
-     - ``fetch_wrap_4k``, ``db_merge``, every traffic test
+     - ``fetch_wrap_4k``, ``db_merge``, ``fetch_batch``, every traffic test
    * - fetch read error
      - ``fetch_error``, ``bme_clear``
    * - parser checks
@@ -348,14 +460,16 @@ Features against tests
      - tests
    * - PRP lists
      - not yet covered (``parser_checks`` checks that list transfers are reported)
-   * - weighted round robin with urgent class
-     - not yet covered
    * - interrupt coalescing
-     - not yet covered
+     - ``coal_threshold``, ``coal_time``, ``coal_cd_admin``, ``coal_mask``, ``coal_load``
    * - disable under traffic
      - not yet covered
-   * - SR-IOV traffic
-     - not yet covered
+   * - SR-IOV traffic, function arbitration and admin tags per function
+     - ``fn_first_release``, ``fn_regs``, ``fn_shares``, ``fn_limit``, ``fn_aer_tags``
+   * - function-level reset
+     - not yet covered (``cfg_flr_req`` is held low)
+   * - ``FWC_SET_ARB`` taken at the next round under traffic
+     - not yet covered (the tests change the settings only while the function is idle)
    * - functional coverage
      - not yet covered
    * - formal proofs

@@ -1,31 +1,41 @@
 #!/usr/bin/env bash
 # Test suite runner
-#
-# Reads "name command..." lines from the list file, runs each command with its own log, and
-# prints one result line per test and the closing tally. Tests named in the known-issues file are
-# run too, but their failure does not fail the suite.
 set -u
 
 list=$1
 known=${2:-/dev/null}
 logdir=${3:-build/logs}
 limit=${TEST_TIMEOUT:-900}
+jobs=${JOBS:-$(nproc 2>/dev/null || echo 1)}
 mkdir -p "$logdir"
+
+if [ ! -r "$list" ]; then
+  echo "cannot read test list $list"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+[ "$jobs" -ge 1 ] 2>/dev/null || jobs=1
 
 passed=0
 failed=0
 expected=0
 failures=()
-while read -r name cmd; do
-  [ -z "$name" ] && continue
-  case "$name" in \#*) continue ;; esac
-  log="$logdir/$name.log"
-  echo "running $name"
-  start=$(date +%s)
+declare -A names=()
+declare -A starts=()
+
+# Run one test and leave its exit code next to the log
+run_one() {
+  local name=$1 cmd=$2 log="$logdir/$1.log"
   timeout "$limit" bash -c "$cmd" >"$log" 2>&1
-  rc=$?
-  took=$(( $(date +%s) - start ))
-  if [ $rc -eq 0 ] && grep -q "^PASS" "$log" && ! grep -q "^FAIL" "$log"; then
+  echo $? >"$logdir/$name.rc"
+}
+
+# Judge a finished test and print its result line
+report() {
+  local name=$1 log="$logdir/$1.log" rc result took
+  rc=$(cat "$logdir/$name.rc" 2>/dev/null || echo 127)
+  took=$(( $(date +%s) - ${starts[$name]} ))
+  if [ "$rc" -eq 0 ] && grep -q "^PASS" "$log" && ! grep -q "^FAIL" "$log"; then
     result=pass
   else
     result=fail
@@ -42,13 +52,35 @@ while read -r name cmd; do
     echo "  $name: pass (${took}s)"
     passed=$((passed + 1))
   else
-    [ $rc -eq 124 ] && echo "  $name: timed out after ${limit}s"
+    [ "$rc" -eq 124 ] && echo "  $name: timed out after ${limit}s"
     echo "  $name: FAIL (${took}s, log $log)"
     tail -n 20 "$log" | sed 's/^/    /'
     failed=$((failed + 1))
     failures+=("$name")
   fi
+}
+
+# Wait for any running test and report it
+reap() {
+  local pid
+  wait -n -p pid
+  report "${names[$pid]}"
+  unset "names[$pid]"
+}
+
+# Start each listed test once a job is free
+echo "running with $jobs jobs"
+while read -r name cmd; do
+  [ -z "$name" ] && continue
+  case "$name" in \#*) continue ;; esac
+  while [ ${#names[@]} -ge "$jobs" ]; do reap; done
+  echo "running $name"
+  rm -f "$logdir/$name.rc"
+  starts[$name]=$(date +%s)
+  run_one "$name" "$cmd" &
+  names[$!]=$name
 done <"$list"
+while [ ${#names[@]} -gt 0 ]; do reap; done
 
 [ $expected -gt 0 ] && echo "$expected known issues failed as listed"
 [ $failed -gt 0 ] && echo "failed: ${failures[*]}"

@@ -12,6 +12,7 @@ class mbo_bar_op;
   bit aw_done;
   bit w_done;
   bit done;
+  bit [63:0] done_cycle;
 endclass
 
 class mbo_bar_driver;
@@ -123,6 +124,7 @@ class mbo_bar_driver;
         mbo_bar_op op = b_pending.pop_front();
         op.resp = vif.s_axil_bresp;
         op.done = 1;
+        op.done_cycle = env.cycle;
       end
     end
     if (vif.s_axil_rvalid && r_ready) begin
@@ -134,6 +136,7 @@ class mbo_bar_driver;
         op.data = vif.s_axil_rdata;
         op.resp = vif.s_axil_rresp;
         op.done = 1;
+        op.done_cycle = env.cycle;
       end
     end
 

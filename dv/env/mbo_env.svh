@@ -1,5 +1,47 @@
 // Testbench environment
 
+class mbo_fn_region;
+  longint unsigned lo;
+  longint unsigned hi;
+  int fn;
+endclass
+
+// AxUSER of every host access against the function that owns the address
+class mbo_fn_map extends mbo_mem_observer;
+  mbo_env env;
+  mbo_fn_region regions[$];
+  bit strict = 0;
+  longint unsigned checked;
+
+  function new(mbo_env env);
+    this.env = env;
+  endfunction
+
+  function void add(longint unsigned lo, longint unsigned hi, int fn);
+    mbo_fn_region region = new;
+    region.lo = lo;
+    region.hi = hi;
+    region.fn = fn;
+    regions.push_back(region);
+  endfunction
+
+  virtual function void access(mbo_mem_access a);
+    longint unsigned addr = a.is_write ? a.addr : a.base;
+    foreach (regions[i]) begin
+      if (addr >= regions[i].lo && addr < regions[i].hi) begin
+        checked++;
+        if (int'(a.fn) != regions[i].fn)
+          env.fail($sformatf("host %s id %0d at %h carries function %0d, owner is function %0d",
+                             a.is_write ? "write" : "read", a.id, addr, a.fn, regions[i].fn));
+        return;
+      end
+    end
+    if (strict)
+      env.fail($sformatf("host %s id %0d at %h (function %0d) is in no function's region",
+                         a.is_write ? "write" : "read", a.id, addr, a.fn));
+  endfunction
+endclass
+
 class mbo_env;
   virtual mbo_tb_if vif;
 
@@ -10,11 +52,14 @@ class mbo_env;
   mbo_msix_rx msix;
   mbo_cpl_port cpl_port;
   mbo_d2h_port d2h_port;
+  mbo_fn_map fn_map;
 
   // PCIe function configuration
   bit [MAX_FUNCS-1:0] bus_master_en = '1;
   bit [MAX_FUNCS-1:0] msix_en = '1;
   bit [MAX_FUNCS-1:0] msix_fn_mask = '0;
+  bit [MAX_FUNCS-1:0] flr_req = '0;
+  bit [MAX_FUNCS-1:0] flr_done_seen = '0;
 
   int unsigned errors;
   int unsigned max_printed = 50;
@@ -30,6 +75,8 @@ class mbo_env;
     d2h_port = new(this, vif);
     msix = new(this);
     mem.add_observer(msix);
+    fn_map = new(this);
+    mem.add_observer(fn_map);
     if ($test$plusargs("MEM_TRACE")) begin
       mbo_mem_tracer tracer = new;
       mem.add_observer(tracer);
@@ -69,6 +116,7 @@ class mbo_env;
       vif.cfg_bus_master_en <= bus_master_en;
       vif.cfg_msix_en <= msix_en;
       vif.cfg_msix_fn_mask <= msix_fn_mask;
+      vif.cfg_flr_req <= flr_req;
       #(TB_SAMPLE_PS - TB_DRIVE_PS);
       if (vif.rst_n === 1'b1) begin
         mem.sample();
@@ -77,6 +125,7 @@ class mbo_env;
         fw.sample();
         cpl_port.sample();
         d2h_port.sample();
+        flr_done_seen |= vif.cfg_flr_done;
       end
     end
   endtask
@@ -120,6 +169,7 @@ class mbo_env;
     vif.cfg_bus_master_en = 0;
     vif.cfg_msix_en = 0;
     vif.cfg_msix_fn_mask = 0;
+    vif.cfg_flr_req = 0;
   endfunction
 
   task wait_cycles(int unsigned count);

@@ -27,6 +27,7 @@ class mbo_firmware;
   mbo_mbx_t mbx_log[$];
   mbo_vendor_rec vendor_h2d[$];
   bit [31:0] arb_feature[TB_FUNCS];
+  mbo_mbx_t aer_held[$];
 
   // Control port
   mbo_fwc_op fwc_pending[$];
@@ -188,6 +189,10 @@ class mbo_firmware;
           fwc(req, rsp);
           status = mbo_fws_status(rsp.status);
         end
+        8'h0C: begin
+          aer_held.push_back(entry);
+          return;
+        end
         8'h06: send_admin_data(entry.tag, 4096, {56'd0, cdw10[7:0]});
         8'hC2: send_admin_data(entry.tag, int'(entry.length), {32'd0, mbo_sqe_dword(sqe, 12)});
         8'hC1: begin
@@ -235,6 +240,67 @@ class mbo_firmware;
     admin_done++;
   endtask
 
+  // Complete the held Asynchronous Event Requests of one function
+  function void release_aers(int fn, bit [31:0] dw0);
+    mbo_mbx_t kept[$];
+    foreach (aer_held[i]) begin
+      if (int'(aer_held[i].fn) == fn) begin
+        mbo_cpl_req_t cpl;
+        cpl.tag = aer_held[i].tag;
+        cpl.status = 0;
+        cpl.dw0 = dw0;
+        cpl.dw1 = 0;
+        env.cpl_port.send(cpl);
+        admin_done++;
+      end else begin
+        kept.push_back(aer_held[i]);
+      end
+    end
+    aer_held = kept;
+  endfunction
+
+  // Control port settings
+  task set_arb(int fn, int hpw, int mpw, int lpw, int ab);
+    mbo_fwc_req_t req = '0;
+    req.op = FWC_SET_ARB;
+    req.fn = FN_W'(fn);
+    req.data = {8'(hpw), 8'(mpw), 8'(lpw), 5'd0, 3'(ab)};
+    fwc_expect_ok(req, $sformatf("arbitration of function %0d", fn));
+    arb_feature[fn] = req.data;
+  endtask
+
+  task set_fn_arb(int fn, int limit, int weight);
+    mbo_fwc_req_t req = '0;
+    req.op = FWC_SET_FN_ARB;
+    req.fn = FN_W'(fn);
+    req.data = {5'd0, 11'(limit), 8'd0, 8'(weight)};
+    fwc_expect_ok(req, $sformatf("function arbitration of function %0d", fn));
+  endtask
+
+  task set_coalesce(int fn, int thr, int time_units);
+    mbo_fwc_req_t req = '0;
+    req.op = FWC_SET_COALESCE;
+    req.fn = FN_W'(fn);
+    req.data = {16'd0, 8'(time_units), 8'(thr)};
+    fwc_expect_ok(req, $sformatf("coalescing of function %0d", fn));
+  endtask
+
+  task set_vector_cd(int fn, int vector, bit cd);
+    mbo_fwc_req_t req = '0;
+    req.op = FWC_SET_COALESCE;
+    req.fn = FN_W'(fn);
+    req.aux = {1'b1, 6'd0, 9'(vector)};
+    req.data = {15'd0, cd, 16'd0};
+    fwc_expect_ok(req, $sformatf("CD of vector %0d of function %0d", vector, fn));
+  endtask
+
+  task set_tick(int unsigned cycles);
+    mbo_fwc_req_t req = '0;
+    req.op = FWC_SET_TICK;
+    req.data = {8'd0, 24'(cycles)};
+    fwc_expect_ok(req, $sformatf("tick of %0d cycles", cycles));
+  endtask
+
   task send_admin_data(bit [TAG_W-1:0] tag, int unsigned length, bit [63:0] slba);
     mbo_d2h_job job;
     int unsigned started = generation;
@@ -255,8 +321,10 @@ class mbo_firmware;
   // Mailbox entry
   function void accept_mbx();
     mbo_mbx_t entry = vif.mbx;
-    if (int'(entry.tag) < ADMIN_TAG_BASE || int'(entry.tag) >= NUM_TAGS)
+    if (int'(entry.tag) < ADMIN_TAG_BASE || int'(entry.tag) >= num_tags_of(TB_FUNCS))
       env.fail($sformatf("mailbox carries tag %0d outside the admin pool", entry.tag));
+    else if (TB_FUNCS > 1 && (int'(entry.tag) - ADMIN_TAG_BASE) / ADMIN_TAGS_PER_VF != int'(entry.fn))
+      env.fail($sformatf("mailbox carries tag %0d for function %0d", entry.tag, entry.fn));
     if (int'(entry.fn) >= TB_FUNCS)
       env.fail($sformatf("mailbox carries function %0d", entry.fn));
     mbx_log.push_back(entry);
@@ -321,6 +389,7 @@ class mbo_firmware;
     fwc_current = null;
     mbx_queue.delete();
     admin_h2d.delete();
+    aer_held.delete();
     err_gap_left = 0;
     generation++;
   endfunction

@@ -110,5 +110,7 @@ interface mbo_tb_if
   logic [MAX_FUNCS-1:0]  cfg_bus_master_en;
   logic [MAX_FUNCS-1:0]  cfg_msix_en;
   logic [MAX_FUNCS-1:0]  cfg_msix_fn_mask;
+  logic [MAX_FUNCS-1:0]  cfg_flr_req;
+  logic [MAX_FUNCS-1:0]  cfg_flr_done;
 
 endinterface

@@ -19,15 +19,18 @@ TB_ASAP7_F := $(wildcard $(TB_ROOT)/rtl/common/asap7/asap7_models.f)
 TB_SVA := $(sort $(wildcard $(TB_ROOT)/dv/sva/*.sv))
 TB_TEST_SV := $(sort $(wildcard $(TB_ROOT)/dv/tests/*.sv))
 TB_HAVE_TESTS := $(shell grep -ls 'class *mbo_tests\b' $(TB_ROOT)/dv/tests/*.sv* 2>/dev/null)
+TB_HAVE_FLR := $(shell grep -ls 'cfg_flr_req' $(TB_ROOT)/rtl/top/mbo_nvme.sv 2>/dev/null)
+TB_JOBS ?= $(or $(JOBS),4)
 
 -include $(TB_ROOT)/dv/tests/tests.mk
 TB_TESTS := smoke $(TOP_TESTS)
 
-TB_VFLAGS := --binary --timing --assert -Wall -j 4 \
+TB_VFLAGS := --binary --timing --assert -Wall -j $(TB_JOBS) \
 	--x-assign unique --x-initial unique \
 	--top-module tb_top -o Vtb_top --timescale 1ps/1ps \
 	-CFLAGS -O2 \
 	$(if $(TB_HAVE_TESTS),+define+MBO_HAVE_TESTS) \
+	$(if $(TB_HAVE_FLR),+define+MBO_HAVE_FLR) \
 	-I$(TB_ROOT)/dv/env -I$(TB_ROOT)/dv/tests -I$(TB_ROOT)/dv/model -I$(TB_ROOT)/dv/tb \
 	-y $(TB_ROOT)/rtl/common -y $(TB_ROOT)/rtl/common/asap7 \
 	$(TB_ROOT)/dv/tb/tb_waivers.vlt
@@ -67,13 +70,15 @@ tb-selftest: $(TB_SELFTEST_BIN)
 	$(TB_SELFTEST_BIN) +TEST=env_selftest +SEED=$(TB_SEED) $(TB_RUN_ARGS)
 
 # Command for one run: $(call run-test,<name>,<seed>,<extra plusargs>)
-# Set TB_RAND_INIT=1 to start the DUT flops from random values drawn from the seed.
+# Set TB_RAND_INIT=1 to start the DUT flops from random values drawn from the seed, and
+# TB_SRIOV=1 to run the SR-IOV build.
 TB_RAND_INIT ?= 0
-run-test = $(TB_PF_BIN) +TEST=$(1) +SEED=$(or $(2),$(TB_SEED)) \
+TB_SRIOV ?= 0
+run-test = $(if $(filter 1,$(TB_SRIOV)),$(TB_SRIOV_BIN),$(TB_PF_BIN)) +TEST=$(1) +SEED=$(or $(2),$(TB_SEED)) \
 	$(if $(filter 1,$(TB_RAND_INIT)),+verilator+rand+reset+2 +verilator+seed+$(or $(2),$(TB_SEED))) \
 	$(3) $(TB_RUN_ARGS)
 
-tb-test-%: $(TB_PF_BIN)
+tb-test-%: $(if $(filter 1,$(TB_SRIOV)),$(TB_SRIOV_BIN),$(TB_PF_BIN))
 	$(call run-test,$*,$(TB_SEED))
 
 tb-tests: $(TB_PF_BIN)

@@ -107,8 +107,16 @@ module tb_top;
     .err_record(bus.err_record),
     .cfg_bus_master_en(bus.cfg_bus_master_en),
     .cfg_msix_en(bus.cfg_msix_en),
+`ifdef MBO_HAVE_FLR
+    .cfg_flr_req(bus.cfg_flr_req),
+    .cfg_flr_done(bus.cfg_flr_done),
+`endif
     .cfg_msix_fn_mask(bus.cfg_msix_fn_mask)
   );
+
+`ifndef MBO_HAVE_FLR
+  assign bus.cfg_flr_done = '0;
+`endif
 `endif
 
   // Clock, 1739 ps

@@ -19,6 +19,7 @@ class mbo_host_driver;
   bit db_per_cmd = 0;
   int unsigned head_db_pct = 50;
   int unsigned poll_limit = 400000;
+  int unsigned ams = 0;
 
   // State
   mbo_ref_sq asq;
@@ -129,7 +130,7 @@ class mbo_host_driver;
     reg_write(14'h34, acq_base[63:32]);
     for (int v = 0; v < vectors; v++) program_vector(v, 0);
     void'(model.expect_record(EVT_ENABLED, fn));
-    reg_write(14'h14, {8'd0, 4'd4, 4'd6, 2'd0, 3'd0, 4'(mps), 3'd0, 3'd0, 1'b1});
+    reg_write(14'h14, {8'd0, 4'd4, 4'd6, 2'd0, 3'(ams), 4'(mps), 3'd0, 3'd0, 1'b1});
     do begin
       reg_read(14'h1C, value);
       polls++;
@@ -443,7 +444,7 @@ class mbo_host_driver;
     if (value != IO_TAGS) env.fail($sformatf("final: %0d free I/O tags, expected %0d", value,
                                              IO_TAGS));
     fwc_status(STAT_ADMIN_TAGS_FREE, value);
-    if (value != (TB_FUNCS == 1 ? ADMIN_TAGS : 2))
+    if (value != (TB_FUNCS == 1 ? ADMIN_TAGS : ADMIN_TAGS_PER_VF))
       env.fail($sformatf("final: %0d free admin tags", value));
     reg_read(14'h1C, value);
     if (!value[0] || value[1]) env.fail($sformatf("final: CSTS %h", value));

@@ -1,6 +1,7 @@
 // Top-level tests
 
 typedef class mbo_tests_more;
+typedef class mbo_tests_ctrl;
 
 class mbo_tests;
   static mbo_env env;
@@ -900,6 +901,10 @@ class mbo_tests;
       "cpl_bad_tag": mbo_tests_more::cpl_bad_tag();
       "cqe_msix_write_errors": mbo_tests_more::cqe_msix_write_errors();
       "rr_fairness": mbo_tests_more::rr_fairness();
+      "arb_wrr_shares", "arb_urgent", "arb_burst", "arb_rr_bound", "fetch_batch", "perf_rand_read",
+      "fn_first_release", "fn_regs", "fn_shares", "fn_limit", "fn_aer_tags", "coal_threshold",
+      "coal_time", "coal_cd_admin", "coal_mask", "coal_load":
+      mbo_tests_ctrl::run(name, env);
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     env.note($sformatf("tests: %s done", name));

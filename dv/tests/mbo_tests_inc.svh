@@ -8,8 +8,11 @@
 `include "mbo_ref_model.svh"
 `include "mbo_scoreboard.svh"
 `include "mbo_host_driver.svh"
+`include "mbo_arb_model.svh"
+`include "mbo_intr_model.svh"
 `include "mbo_tests.svh"
 `include "mbo_tests_more.svh"
+`include "mbo_tests_ctrl.svh"
 /* verilator lint_on UNDRIVEN */
 /* verilator lint_on VARHIDDEN */
 /* verilator lint_on DECLFILENAME */

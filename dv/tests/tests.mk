@@ -11,6 +11,13 @@ TOP_TESTS += msix_mask@1 bme_clear@1 shutdown_idle@1 enable_fail@1
 TOP_TESTS += regs_reset@1 bar_access_errors@1 fwc_create_errors@1 d2h_bad_data@1 cpl_bad_tag@1
 TOP_TESTS += cqe_msix_write_errors@1 rr_fairness@1
 
+TOP_TESTS += arb_wrr_shares@1 arb_urgent@1 arb_burst@1 arb_rr_bound@1 fetch_batch@1
+TOP_TESTS += perf_rand_read@1
+TOP_TESTS += coal_threshold@1 coal_time@1 coal_cd_admin@1 coal_mask@1 coal_load@1
+
 TOP_TESTS_RANDINIT += first_release_rw@4
+
+TOP_TESTS_SRIOV += fn_first_release@1 fn_first_release@2 fn_regs@1 fn_shares@1 fn_limit@1
+TOP_TESTS_SRIOV += fn_aer_tags@1
 
 endif

@@ -1,0 +1,237 @@
+// Arbitration and fetch model
+
+class mbo_fetch_rec;
+  int fn;
+  int gq;
+  int qid;
+  int cls;
+  int unsigned entries;
+  int unsigned slot;
+  bit [63:0] cycle;
+  bit dry;
+endclass
+
+class mbo_arb_model extends mbo_mem_observer;
+  mbo_env env;
+  mbo_ref_model model;
+  mbo_fetch_rec recs[$];
+
+  // Settings as firmware programmed them
+  int cls_of[int];
+  bit ams[TB_FUNCS];
+  int weight[TB_FUNCS][4];
+  int ab[TB_FUNCS];
+
+  // Outstanding I/O commands per function
+  int limit[MAX_FUNCS];
+  longint unsigned fetched_io[MAX_FUNCS];
+  longint unsigned acked_io[MAX_FUNCS];
+  longint unsigned peak[MAX_FUNCS];
+  longint unsigned limit_hits[MAX_FUNCS];
+  int cqe_fn[64][$];
+
+  // Round-robin bound under CC.AMS = 0
+  int rr_fn = -1;
+  int unsigned rr_slack = 300;
+  mbo_host_driver rr_host;
+  int unsigned rr_scanned;
+  int rr_tail[int];
+  bit [63:0] ready_since[int];
+  int seen_since[int][int];
+  longint unsigned rr_checked;
+  int unsigned rr_errors;
+
+  function new(mbo_env env, mbo_ref_model model);
+    this.env = env;
+    this.model = model;
+    foreach (limit[f]) limit[f] = 0;
+    foreach (ab[f]) begin
+      ab[f] = 3;
+      ams[f] = 0;
+      for (int c = 0; c < 4; c++) weight[f][c] = 1;
+    end
+  endfunction
+
+  function void set_arb(int fn, bit wrr, int hpw, int mpw, int lpw, int burst);
+    ams[fn] = wrr;
+    weight[fn][CLASS_HIGH] = hpw + 1;
+    weight[fn][CLASS_MEDIUM] = mpw + 1;
+    weight[fn][CLASS_LOW] = lpw + 1;
+    ab[fn] = burst;
+  endfunction
+
+  function int unsigned burst_cap(int fn);
+    int unsigned cap = ab[fn] >= 3 ? 8 : 1 << ab[fn];
+    return cap;
+  endfunction
+
+  // Claim sizes an idle SQ gets from one tail update
+  function void predict_claims(mbo_ref_sq sq, int unsigned from, int unsigned upto,
+                               int unsigned cap, ref int unsigned sizes[$]);
+    int unsigned index = from;
+    sizes.delete();
+    while (index < upto) begin
+      int unsigned slot = index % sq.size;
+      int unsigned count = upto - index;
+      int unsigned to_end = sq.size - slot;
+      int unsigned to_page = (4096 - int'((sq.base + 64'(64 * slot)) & 64'hFFF)) / 64;
+      if (count > cap) count = cap;
+      if (count > FETCH_MAX_ENTRIES) count = FETCH_MAX_ENTRIES;
+      if (count > to_end) count = to_end;
+      if (count > to_page) count = to_page;
+      sizes.push_back(count);
+      index += count;
+    end
+  endfunction
+
+  // Fetch reads and CQE writes at the host port
+  virtual function void access(mbo_mem_access a);
+    if (a.is_write) begin
+      if (int'(a.id) >= ID_CPL_BASE && int'(a.id) < ID_INTR_BASE) begin
+        mbo_ref_cq cq = model.cq_at(a.addr);
+        cqe_fn[a.id].push_back(cq == null || cq.qid == 0 ? -1 : cq.fn);
+      end
+      return;
+    end
+    if (int'(a.id) >= ID_FETCH_BASE && int'(a.id) < ID_WALK_BASE) fetch(a);
+  endfunction
+
+  function void fetch(mbo_mem_access a);
+    mbo_ref_sq sq = model.sq_at(a.addr);
+    mbo_fetch_rec rec;
+    int unsigned cap;
+    if (sq == null) return;
+    rec = new;
+    rec.fn = sq.fn;
+    rec.qid = sq.qid;
+    rec.gq = model.gq(sq.fn, sq.qid);
+    rec.cls = sq.qid == 0 ? -1 : (cls_of.exists(rec.gq) ? cls_of[rec.gq] : int'(CLASS_URGENT));
+    rec.entries = a.len / 64;
+    rec.slot = int'((a.addr - sq.base) / 64);
+    rec.cycle = a.cycle;
+    rec.dry = class_dry(sq.fn);
+    recs.push_back(rec);
+    if (sq.qid == 0) return;
+
+    // Burst and class credit bounds
+    cap = burst_cap(sq.fn);
+    if (rec.entries > cap)
+      env.fail($sformatf("arb: SQ %0d of function %0d claimed %0d entries with AB %0d", sq.qid,
+                         sq.fn, rec.entries, ab[sq.fn]));
+    if (ams[sq.fn] && rec.cls != int'(CLASS_URGENT) && rec.entries > weight[sq.fn][rec.cls])
+      env.fail($sformatf("arb: SQ %0d of class %0d claimed %0d entries, class weight %0d",
+                         sq.qid, rec.cls, rec.entries, weight[sq.fn][rec.cls]));
+
+    // A function at its outstanding limit gets no grant
+    if (limit[sq.fn] > 0) begin
+      longint unsigned outstanding = fetched_io[sq.fn] - acked_io[sq.fn];
+      if (outstanding >= longint'(limit[sq.fn]))
+        env.fail($sformatf("arb: function %0d granted with %0d commands outstanding, limit %0d",
+                           sq.fn, outstanding, limit[sq.fn]));
+    end
+    fetched_io[sq.fn] += 64'(rec.entries);
+    if (fetched_io[sq.fn] - acked_io[sq.fn] > peak[sq.fn])
+      peak[sq.fn] = fetched_io[sq.fn] - acked_io[sq.fn];
+    if (limit[sq.fn] > 0 && fetched_io[sq.fn] - acked_io[sq.fn] >= longint'(limit[sq.fn]))
+      limit_hits[sq.fn]++;
+    if (sq.fn == rr_fn) rr_grant(sq, rec);
+  endfunction
+
+  // A weighted class of the function with SQs but no rung entry left to fetch
+  function bit class_dry(int fn);
+    int left[4];
+    bit used[4];
+    foreach (left[c]) begin
+      left[c] = 0;
+      used[c] = 0;
+    end
+    if (!ams[fn]) return 0;
+    foreach (model.sqs[g]) begin
+      mbo_ref_sq sq = model.sqs[g];
+      if (sq.fn != fn || sq.qid == 0 || !cls_of.exists(g)) continue;
+      used[cls_of[g]] = 1;
+      left[cls_of[g]] += int'(sq.db_tail - sq.fetch_low);
+    end
+    for (int c = int'(CLASS_HIGH); c <= int'(CLASS_LOW); c++) if (used[c] && left[c] == 0) return 1;
+    return 0;
+  endfunction
+
+  function int unsigned dry_fetches(int fn, bit [63:0] lo, bit [63:0] hi);
+    int unsigned count = 0;
+    foreach (recs[i])
+      if (recs[i].fn == fn && recs[i].dry && recs[i].cycle >= lo && recs[i].cycle < hi) count++;
+    return count;
+  endfunction
+
+  // Entries the block has been told about and not yet fetched
+  function int unsigned known_left(mbo_ref_sq sq, int g);
+    if (!rr_tail.exists(g)) return 0;
+    return (int'(rr_tail[g]) + int'(sq.size) - int'(sq.fetch_low % sq.size)) % sq.size;
+  endfunction
+
+  // No other SQ is granted twice while a ready SQ waits
+  function void rr_grant(mbo_ref_sq sq, mbo_fetch_rec rec);
+    int q = rec.gq;
+    foreach (ready_since[p]) begin
+      if (p == q || rec.cycle <= ready_since[p] + 64'(rr_slack)) continue;
+      rr_checked++;
+      seen_since[p][q] = seen_since[p].exists(q) ? seen_since[p][q] + 1 : 1;
+      if (seen_since[p][q] == 2) begin
+        rr_errors++;
+        env.fail($sformatf("arb: SQ %0d granted twice while SQ %0d waited since cycle %0d",
+                           rec.qid, p % int'(model.queues_per_func), ready_since[p]));
+      end
+    end
+    seen_since.delete(q);
+    if (known_left(sq, q) != 0) ready_since[q] = rec.cycle;
+    else ready_since.delete(q);
+  endfunction
+
+  // Tail doorbells count once their write response is back
+  function void rr_scan();
+    while (rr_host != null && rr_scanned < rr_host.bar_ops.size() &&
+           rr_host.bar_ops[rr_scanned].done) begin
+      mbo_bar_op op = rr_host.bar_ops[rr_scanned++];
+      int qid;
+      int g;
+      if (op.addr < 14'h1008 || op.addr >= 14'h2000 || op.addr[2]) continue;
+      qid = (int'(op.addr) - 32'h1000) / 8;
+      g = model.gq(rr_fn, qid);
+      if (!model.sqs.exists(g)) continue;
+      rr_tail[g] = int'(op.data[15:0]);
+      if (known_left(model.sqs[g], g) != 0 && !ready_since.exists(g)) ready_since[g] = op.done_cycle;
+    end
+  endfunction
+
+  // Write responses of CQEs
+  task run();
+    forever begin
+      @(posedge env.vif.clk);
+      #(TB_SAMPLE_PS);
+      if (env.vif.rst_n !== 1'b1) continue;
+      if (env.vif.m_axi_bvalid && env.vif.m_axi_bready && int'(env.vif.m_axi_bid) >= ID_CPL_BASE &&
+          int'(env.vif.m_axi_bid) < ID_INTR_BASE && cqe_fn[env.vif.m_axi_bid].size() != 0) begin
+        int fn = cqe_fn[env.vif.m_axi_bid].pop_front();
+        if (fn >= 0) acked_io[fn]++;
+      end
+      rr_scan();
+    end
+  endtask
+
+  // Entries fetched per class of one function inside a window
+  function void class_entries(int fn, bit [63:0] lo, bit [63:0] hi, output longint unsigned by_class[4]);
+    foreach (by_class[c]) by_class[c] = 0;
+    foreach (recs[i])
+      if (recs[i].fn == fn && recs[i].cls >= 0 && recs[i].cycle >= lo && recs[i].cycle < hi)
+        by_class[recs[i].cls] += 64'(recs[i].entries);
+  endfunction
+
+  function int unsigned max_claim(int fn, bit [63:0] lo, bit [63:0] hi);
+    int unsigned best = 0;
+    foreach (recs[i])
+      if (recs[i].fn == fn && recs[i].cls >= 0 && recs[i].cycle >= lo && recs[i].cycle < hi &&
+          recs[i].entries > best)
+        best = recs[i].entries;
+    return best;
+  endfunction
+endclass

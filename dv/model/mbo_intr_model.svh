@@ -1,0 +1,175 @@
+// Interrupt coalescing model
+
+class mbo_intr_due;
+  bit [63:0] lo;
+  bit [63:0] hi;
+  string why;
+endclass
+
+class mbo_intr_model extends mbo_mem_observer;
+  mbo_env env;
+  mbo_ref_model model;
+
+  // Settings as firmware programmed them
+  int thr[TB_FUNCS];
+  int time_units[TB_FUNCS];
+  bit cd[int];
+  int unsigned tick = 57500;
+  int unsigned latency = 300;
+
+  // Masks as the host wrote them
+  bit table_mask[int];
+  bit [31:0] intms[TB_FUNCS];
+
+  // Vector state
+  int count[int];
+  bit [63:0] first[int];
+  bit pending[int];
+  mbo_intr_due expected[int][$];
+  int cqe_vector[64][$];
+  int unsigned ambiguous;
+  longint unsigned acked;
+
+  function new(mbo_env env, mbo_ref_model model);
+    this.env = env;
+    this.model = model;
+    foreach (thr[f]) begin
+      thr[f] = 0;
+      time_units[f] = 0;
+      intms[f] = 0;
+    end
+  endfunction
+
+  function bit masked(int v);
+    int fn = v / int'(model.queues_per_func);
+    int vector = v % int'(model.queues_per_func);
+    if (table_mask.exists(v) && table_mask[v]) return 1;
+    if (env.msix_fn_mask[fn]) return 1;
+    return vector < 32 && intms[fn][vector];
+  endfunction
+
+  function bit immediate(int v);
+    int fn = v / int'(model.queues_per_func);
+    return v % int'(model.queues_per_func) == 0 || (cd.exists(v) && cd[v]) ||
+        (thr[fn] == 0 && time_units[fn] == 0);
+  endfunction
+
+  function void expect_message(int v, bit [63:0] lo, bit [63:0] hi, string why);
+    mbo_intr_due due;
+    if (masked(v)) begin
+      pending[v] = 1;
+      return;
+    end
+    due = new;
+    due.lo = lo;
+    due.hi = hi;
+    due.why = why;
+    expected[v].push_back(due);
+  endfunction
+
+  // Acknowledged CQE of a vector
+  function void cqe_acked(int v);
+    int fn = v / int'(model.queues_per_func);
+    bit [63:0] now = env.cycle;
+    if (!env.msix_en[fn]) return;
+    acked++;
+    if (immediate(v)) begin
+      expect_message(v, now, now + 64'(latency), "immediate");
+      return;
+    end
+    if (count.exists(v) && count[v] != 0 && time_units[fn] != 0 &&
+        now > first[v] + 64'(time_units[fn]) * 64'(tick))
+      ambiguous++;
+    if (!count.exists(v) || count[v] == 0) begin
+      count[v] = 0;
+      first[v] = now;
+    end
+    count[v]++;
+    if (count[v] >= thr[fn] + 1) begin
+      count[v] = 0;
+      expect_message(v, now, now + 64'(latency), $sformatf("threshold %0d", thr[fn] + 1));
+    end
+  endfunction
+
+  // A mask cleared by the host sends the pending message
+  function void unmasked(int v);
+    bit [63:0] now = env.cycle;
+    if (!masked(v) && pending.exists(v) && pending[v]) begin
+      pending[v] = 0;
+      expect_message(v, now > 64'(latency) ? now - 64'(latency) : 64'd0, now + 64'(latency),
+                     "unmask");
+    end
+  endfunction
+
+  function void drop_function(int fn);
+    foreach (count[v]) if (v / int'(model.queues_per_func) == fn) count[v] = 0;
+    foreach (pending[v]) if (v / int'(model.queues_per_func) == fn) pending[v] = 0;
+  endfunction
+
+  virtual function void access(mbo_mem_access a);
+    mbo_ref_cq cq;
+    if (!a.is_write || int'(a.id) < ID_CPL_BASE || int'(a.id) >= ID_INTR_BASE) return;
+    cq = model.cq_at(a.addr);
+    cqe_vector[a.id].push_back(cq == null || !cq.ien ? -1 : model.gq(cq.fn, cq.vector));
+  endfunction
+
+  // CQE write responses and the time check
+  task run();
+    forever begin
+      @(posedge env.vif.clk);
+      #(TB_SAMPLE_PS);
+      if (env.vif.rst_n !== 1'b1) continue;
+      if (env.vif.m_axi_bvalid && env.vif.m_axi_bready && int'(env.vif.m_axi_bid) >= ID_CPL_BASE &&
+          int'(env.vif.m_axi_bid) < ID_INTR_BASE && cqe_vector[env.vif.m_axi_bid].size() != 0) begin
+        int v = cqe_vector[env.vif.m_axi_bid].pop_front();
+        if (v >= 0) cqe_acked(v);
+      end
+      foreach (count[v]) begin
+        int fn = v / int'(model.queues_per_func);
+        bit [63:0] due_at = first[v] + 64'(time_units[fn]) * 64'(tick);
+        if (count[v] == 0 || time_units[fn] == 0 || env.cycle < due_at) continue;
+        count[v] = 0;
+        expect_message(v, due_at, due_at + 64'(tick) + 64'(latency), "time");
+      end
+    end
+  endtask
+
+  // Every message in its window and no other
+  function void check(string what);
+    bit [63:0] cycles[int][$];
+    foreach (env.msix.msgs[i]) begin
+      mbo_msix_msg msg = env.msix.msgs[i];
+      if (!model.msix_vector_at.exists(msg.addr)) continue;
+      cycles[model.msix_vector_at[msg.addr]].push_back(msg.cycle);
+    end
+    if (ambiguous != 0)
+      env.fail($sformatf("%s: %0d CQEs arrived inside an open time window", what, ambiguous));
+    foreach (expected[v]) begin
+      int seen = cycles.exists(v) ? cycles[v].size() : 0;
+      if (seen != expected[v].size())
+        env.fail($sformatf("%s: vector %0d sent %0d messages, expected %0d", what, v, seen,
+                           expected[v].size()));
+      for (int i = 0; i < seen && i < expected[v].size(); i++) begin
+        mbo_intr_due due = expected[v][i];
+        if (cycles[v][i] < due.lo || cycles[v][i] > due.hi)
+          env.fail($sformatf("%s: vector %0d message %0d at cycle %0d, expected %0d to %0d (%s)",
+                             what, v, i, cycles[v][i], due.lo, due.hi, due.why));
+      end
+    end
+    foreach (cycles[v])
+      if (!expected.exists(v))
+        env.fail($sformatf("%s: vector %0d sent %0d messages, expected none", what, v,
+                           cycles[v].size()));
+    foreach (pending[v])
+      if (pending[v]) env.note($sformatf("%s: vector %0d still pending", what, v));
+  endfunction
+
+  function int messages_of(int v);
+    int seen = 0;
+    foreach (env.msix.msgs[i])
+      if (model.msix_vector_at.exists(env.msix.msgs[i].addr) &&
+          model.msix_vector_at[env.msix.msgs[i].addr] == v)
+        seen++;
+    return seen;
+  endfunction
+endclass

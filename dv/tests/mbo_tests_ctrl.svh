@@ -1,0 +1,1066 @@
+// Arbitration, function, rate and coalescing tests
+
+class mbo_tests_ctrl extends mbo_tests;
+  static mbo_arb_model arb;
+  static mbo_intr_model intr;
+  static mbo_host_driver hosts[int];
+  static int unsigned budget;
+  static int unsigned submitted;
+  static bit stop_feed;
+  static bit [63:0] stop_cycle;
+  static int feeding;
+
+  // Host memory layout of one function
+  static function mbo_host_driver host_for(int fn, bit reuse);
+    mbo_host_driver h = host;
+    if (!reuse) h = new(env, model, sb);
+    h.fn = fn;
+    h.asq_base = 64'h0000_0001_0000_0000 + 64'(fn) * 64'h2_0000;
+    h.acq_base = h.asq_base + 64'h1_0000;
+    h.iocq_region = 64'h0000_0001_2000_0000 + 64'(fn) * 64'h100_0000;
+    h.iosq_region = 64'h0000_0001_4000_0000 + 64'(fn) * 64'h400_0000;
+    h.frame_region = 64'h0000_0002_0000_0000 + 64'(fn) * 64'h1000_0000;
+    env.fn_map.add(h.asq_base, h.asq_base + 64'h2_0000, fn);
+    env.fn_map.add(h.iocq_region, h.iocq_region + 64'(TB_QUEUES_PER_FUNC) * 64'h10_0000, fn);
+    env.fn_map.add(h.iosq_region, h.iosq_region + 64'(TB_QUEUES_PER_FUNC) * 64'h40_0000, fn);
+    env.fn_map.add(h.frame_region, h.frame_region + 64'h1000_0000, fn);
+    env.fn_map.add(h.msix_base + 64'(16 * model.gq(fn, 0)),
+                   h.msix_base + 64'(16 * model.gq(fn, TB_QUEUES_PER_FUNC)), fn);
+    hosts[fn] = h;
+    return h;
+  endfunction
+
+  // Models, tables and the enable of every listed function
+  static task start(int fns[$], int unsigned ams = 0, int unsigned frames = 256,
+                    int unsigned vectors = 33);
+    int left = fns.size();
+    model = new;
+    sb = new(env, model);
+    host = new(env, model, sb);
+    arb = new(env, model);
+    intr = new(env, model);
+    env.mem.add_observer(arb);
+    env.mem.add_observer(intr);
+    fork
+      sb.run();
+      host.monitor();
+      arb.run();
+      intr.run();
+    join_none
+    hosts.delete();
+    foreach (fns[i]) void'(host_for(fns[i], i == 0));
+    env.fn_map.strict = 1;
+    host.load_tables();
+    foreach (fns[i]) begin
+      automatic mbo_host_driver h = hosts[fns[i]];
+      fork
+        begin
+          h.ams = ams;
+          h.enable(0, 32, 32, vectors < TB_QUEUES_PER_FUNC ? vectors : TB_QUEUES_PER_FUNC);
+          h.make_frames(frames);
+          left--;
+        end
+      join_none
+    end
+    while (left != 0) @(posedge env.vif.clk);
+    env.note($sformatf("tests: %0d functions enabled", fns.size()));
+  endtask
+
+  // I/O SQ in a priority class (QPRIO of CDW11)
+  static task create_sq_class(mbo_host_driver h, int qid, int unsigned size, int cqid,
+                              mbo_class_e cls, output mbo_ref_sq sq);
+    mbo_ref_cmd c;
+    longint unsigned base = h.iosq_region + 64'(qid) * 64'h40_0000;
+    h.admin(h.make_sqe(8'h01, 0, base, 0, {16'(size - 1), 16'(qid)},
+                       {16'(cqid), 13'd0, 2'(cls), 1'b1}, 0), 0, 0, c);
+    sq = model.add_sq(h.fn, qid, base, size, cqid);
+    arb.cls_of[model.gq(h.fn, qid)] = int'(cls);
+  endtask
+
+  // Set Features Arbitration through the admin queue
+  static task set_arb(mbo_host_driver h, int hpw, int mpw, int lpw, int burst);
+    mbo_ref_cmd c;
+    bit [31:0] cdw11 = {8'(hpw), 8'(mpw), 8'(lpw), 5'd0, 3'(burst)};
+    h.admin(h.make_sqe(8'h09, 0, 0, 0, 32'h1, cdw11, 0), 0, 0, c);
+    arb.set_arb(h.fn, h.ams != 0, hpw, mpw, lpw, burst);
+    env.note($sformatf("tests: function %0d arbitration HPW %0d MPW %0d LPW %0d AB %0d", h.fn,
+                       hpw, mpw, lpw, burst));
+  endtask
+
+  // Keep one SQ stocked with flush commands until the budget is spent
+  static task feed(mbo_host_driver h, mbo_ref_sq sq, int unsigned max_batch);
+    feeding++;
+    fork
+      begin
+        while (!stop_feed) begin
+          int unsigned batch = $urandom_range(1, max_batch);
+          for (int unsigned k = 0; k < batch && !stop_feed; k++) begin
+            mbo_ref_cmd c;
+            h.submit(sq, h.make_sqe(8'h00, 1, 0, 0, 0, 0, 0), c);
+            submitted++;
+            if (submitted % 10000 == 0) env.note($sformatf("tests: %0d commands submitted",
+                                                           submitted));
+            if (submitted >= budget && !stop_feed) begin
+              stop_feed = 1;
+              stop_cycle = env.cycle;
+            end
+          end
+          h.ring(sq);
+          @(posedge env.vif.clk);
+        end
+        h.ring(sq);
+        feeding--;
+      end
+    join_none
+  endtask
+
+  static task feed_all(mbo_ref_sq sqs[$], int unsigned count, int unsigned max_batch);
+    budget = count;
+    submitted = 0;
+    stop_feed = 0;
+    foreach (sqs[i]) feed(hosts[sqs[i].fn], sqs[i], max_batch);
+  endtask
+
+  static task wait_fed();
+    while (feeding != 0) @(posedge env.vif.clk);
+  endtask
+
+  // Cycle by which every listed SQ has been fetched once after a mark
+  static function bit [63:0] all_started(mbo_ref_sq sqs[$], bit [63:0] after);
+    bit [63:0] latest = 0;
+    foreach (sqs[i]) begin
+      bit found = 0;
+      int g = model.gq(sqs[i].fn, sqs[i].qid);
+      foreach (arb.recs[k]) begin
+        if (arb.recs[k].gq == g && arb.recs[k].cycle >= after) begin
+          if (arb.recs[k].cycle > latest) latest = arb.recs[k].cycle;
+          found = 1;
+          break;
+        end
+      end
+      if (!found) return 64'hFFFF_FFFF_FFFF_FFFF;
+    end
+    return latest;
+  endfunction
+
+  // Share of each weighted class against weight / (HPW + MPW + LPW + 3)
+  static function void check_shares(string what, int fn, bit [63:0] lo, bit [63:0] hi);
+    longint unsigned by_class[4];
+    longint unsigned total;
+    int weight_sum = arb.weight[fn][CLASS_HIGH] + arb.weight[fn][CLASS_MEDIUM] +
+        arb.weight[fn][CLASS_LOW];
+    int unsigned dry = arb.dry_fetches(fn, lo, hi);
+    arb.class_entries(fn, lo, hi, by_class);
+    total = by_class[CLASS_HIGH] + by_class[CLASS_MEDIUM] + by_class[CLASS_LOW];
+    if (dry != 0)
+      env.fail($sformatf("%s: %0d fetches found a weighted class without rung entries, so the shares are not measured under saturation",
+                         what, dry));
+    if (total == 0) begin
+      env.fail($sformatf("%s: no weighted entries fetched between cycles %0d and %0d", what, lo,
+                         hi));
+      return;
+    end
+    for (int c = int'(CLASS_HIGH); c <= int'(CLASS_LOW); c++) begin
+      real share = real'(by_class[c]) / real'(total);
+      real target = real'(arb.weight[fn][c]) / real'(weight_sum);
+      env.note($sformatf("%s: class %0d fetched %0d of %0d entries, share %0.4f, target %0.4f",
+                         what, c, by_class[c], total, share, target));
+      if (share < target * 0.95 || share > target * 1.05)
+        env.fail($sformatf("%s: class %0d share %0.4f outside 5%% of %0.4f", what, c, share,
+                           target));
+    end
+  endfunction
+
+  // Every class still had rung, unfetched entries when the window closed
+  static function void check_saturated(string what, mbo_ref_sq sqs[$]);
+    int left[4];
+    foreach (left[c]) left[c] = 0;
+    foreach (sqs[i]) left[arb.cls_of[model.gq(sqs[i].fn, sqs[i].qid)]] +=
+        int'(sqs[i].host_tail - sqs[i].fetch_low);
+    for (int c = int'(CLASS_HIGH); c <= int'(CLASS_LOW); c++)
+      if (left[c] == 0) env.fail($sformatf("%s: class %0d ran dry inside the window", what, c));
+  endfunction
+
+  // Weighted classes, four SQs each, with interrupts off
+  static task class_queues(int per_class, int unsigned depth, output mbo_ref_sq sqs[$]);
+    int qid = 1;
+    for (int c = int'(CLASS_HIGH); c <= int'(CLASS_LOW); c++) begin
+      for (int k = 0; k < per_class; k++) begin
+        mbo_ref_sq sq;
+        host.create_cq(qid, depth, qid, 0);
+        create_sq_class(host, qid, depth, qid, mbo_class_e'(c), sq);
+        sqs.push_back(sq);
+        qid++;
+      end
+    end
+    host.db_pct = 0;
+    env.note($sformatf("tests: %0d weighted SQs of %0d entries created", sqs.size(), depth));
+  endtask
+
+  static function void fast_models();
+    env.mem.latency = 40;
+    env.be.min_service = 1;
+    env.be.max_service = 4;
+    host.head_db_pct = 10;
+  endfunction
+
+  // Weighted round robin 8:4:2 over 100,000 commands
+  static task arb_wrr_shares();
+    mbo_ref_sq sqs[$];
+    bit [63:0] begin_cycle;
+    int fns[$] = '{0};
+    start(fns, 1);
+    fast_models();
+    class_queues(4, 256, sqs);
+    set_arb(host, 7, 3, 1, 3);
+    begin_cycle = env.cycle;
+    feed_all(sqs, 100000, 32);
+    wait_fed();
+    check_saturated("arb_wrr_shares", sqs);
+    host.wait_done();
+    check_shares("arb_wrr_shares", 0, all_started(sqs, begin_cycle), stop_cycle);
+    host.final_check();
+  endtask
+
+  // Urgent SQs starve the weighted classes while ready, admin commands still run
+  static task arb_urgent();
+    mbo_ref_sq sqs[$];
+    mbo_ref_sq urgent[$];
+    bit [63:0] begin_cycle;
+    bit [63:0] windows_lo[$];
+    bit [63:0] windows_hi[$];
+    longint unsigned by_class[4];
+    int fns[$] = '{0};
+    start(fns, 1);
+    fast_models();
+    class_queues(2, 512, sqs);
+    for (int k = 0; k < 4; k++) begin
+      mbo_ref_sq sq;
+      host.create_cq(20 + k, 128, 20 + k, 0);
+      create_sq_class(host, 20 + k, 128, 20 + k, CLASS_URGENT, sq);
+      urgent.push_back(sq);
+    end
+    set_arb(host, 7, 3, 1, 3);
+    begin_cycle = env.cycle;
+    feed_all(sqs, 40000, 32);
+    repeat (5000) @(posedge env.vif.clk);
+
+    for (int burst = 0; burst < 3; burst++) begin
+      bit [63:0] mark = env.cycle;
+      bit [63:0] lo = 0;
+      bit [63:0] hi = '1;
+      mbo_ref_cmd c;
+      longint unsigned none[$];
+      foreach (urgent[i]) for (int n = 0; n < 120; n++) flush(urgent[i], c);
+      foreach (urgent[i]) host.ring(urgent[i]);
+      for (int n = 0; n < 3; n++)
+        host.admin(host.make_sqe(8'h0A, 0, 0, 0, 32'h1, 0, 0), 0, env.fw.arb_feature[0], c, none, 0);
+      foreach (urgent[i]) begin
+        while (urgent[i].fetch_low != urgent[i].host_tail) @(posedge env.vif.clk);
+      end
+
+      // Window from the last urgent SQ's first claim to the first urgent SQ's last claim
+      foreach (urgent[i]) begin
+        bit [63:0] first_at = '1;
+        bit [63:0] last_at = 0;
+        int g = model.gq(0, urgent[i].qid);
+        foreach (arb.recs[k]) begin
+          if (arb.recs[k].gq != g || arb.recs[k].cycle < mark) continue;
+          if (arb.recs[k].cycle < first_at) first_at = arb.recs[k].cycle;
+          if (arb.recs[k].cycle > last_at) last_at = arb.recs[k].cycle;
+        end
+        if (first_at > lo) lo = first_at;
+        if (last_at < hi) hi = last_at;
+      end
+      arb.class_entries(0, lo + 16, hi, by_class);
+      env.note($sformatf("tests: urgent burst %0d held cycles %0d to %0d, %0d urgent and %0d weighted entries",
+                         burst, lo, hi, by_class[CLASS_URGENT],
+                         by_class[CLASS_HIGH] + by_class[CLASS_MEDIUM] + by_class[CLASS_LOW]));
+      expect_true(hi > lo + 16, $sformatf("arb_urgent: burst %0d left no window with every urgent SQ ready",
+                                         burst));
+      expect_true(by_class[CLASS_HIGH] + by_class[CLASS_MEDIUM] + by_class[CLASS_LOW] == 0,
+                  $sformatf("arb_urgent: weighted entries fetched while urgent SQs were ready (burst %0d)",
+                            burst));
+      windows_lo.push_back(lo);
+      windows_hi.push_back(hi);
+      repeat (burst == 2 ? 6000 : 3000) @(posedge env.vif.clk);
+    end
+    stop_feed = 1;
+    stop_cycle = env.cycle;
+    wait_fed();
+    check_saturated("arb_urgent", sqs);
+    host.wait_done();
+
+    // Weighted shares after the last burst
+    check_shares("arb_urgent", 0, windows_hi[2] + 200, stop_cycle);
+    host.final_check();
+  endtask
+
+  // Arbitration bursts of 1, 4 and 8 entries
+  static task arb_burst();
+    mbo_ref_sq sqs[$];
+    int bursts[3] = '{0, 2, 7};
+    int fns[$] = '{0};
+    start(fns, 1);
+    fast_models();
+    class_queues(3, 256, sqs);
+    foreach (bursts[b]) begin
+      bit [63:0] begin_cycle;
+      int unsigned cap;
+      int unsigned best;
+      set_arb(host, 7, 3, 1, bursts[b]);
+      cap = arb.burst_cap(0);
+      begin_cycle = env.cycle;
+      feed_all(sqs, 8000, 32);
+      wait_fed();
+      check_saturated($sformatf("arb_burst AB %0d", bursts[b]), sqs);
+      host.wait_done();
+      best = arb.max_claim(0, begin_cycle, env.cycle);
+      env.note($sformatf("tests: AB %0d, largest claim %0d entries, bound %0d", bursts[b], best,
+                         cap));
+      expect_true(best == cap, $sformatf("arb_burst: AB %0d gave claims of at most %0d, expected %0d",
+                                         bursts[b], best, cap));
+      check_shares($sformatf("arb_burst AB %0d", bursts[b]), 0, all_started(sqs, begin_cycle),
+                   stop_cycle);
+    end
+    host.final_check();
+  endtask
+
+  // Round-robin grant bound over every I/O SQ with mixed claim sizes
+  static task arb_rr_bound();
+    mbo_ref_sq sqs[$];
+    int fns[$] = '{0};
+    start(fns, 0, 64, 1);
+    fast_models();
+    for (int q = 1; q <= TB_IOQ_PER_FUNC; q++) begin
+      mbo_ref_sq sq;
+      host.create_cq(q, 32, 0, 0);
+      host.create_sq(q, $urandom_range(6, 30), q, 0, sq);
+      sqs.push_back(sq);
+    end
+    host.db_pct = 0;
+    env.note($sformatf("tests: %0d I/O queue pairs created", sqs.size()));
+    arb.rr_fn = 0;
+    arb.rr_host = host;
+    arb.rr_scanned = host.bar_ops.size();
+    feed_all(sqs, 30000, 9);
+    wait_fed();
+    host.wait_done();
+    env.note($sformatf("tests: %0d grant pairs checked against waiting SQs, %0d violations",
+                       arb.rr_checked, arb.rr_errors));
+    expect_true(arb.rr_checked > 10000, "arb_rr_bound: too few grants checked");
+    begin
+      int sizes[int];
+      foreach (arb.recs[i]) if (arb.recs[i].qid != 0) sizes[arb.recs[i].entries] = 1;
+      env.note($sformatf("tests: %0d different claim sizes", sizes.size()));
+      expect_true(sizes.size() >= 6, "arb_rr_bound: claim sizes were not mixed");
+    end
+    host.final_check();
+  endtask
+
+  static function string sizes_text(int unsigned sizes[$]);
+    string text = "";
+    foreach (sizes[i]) text = {text, i == 0 ? "" : " ", $sformatf("%0d", sizes[i])};
+    return text;
+  endfunction
+
+  // Claim sizes from single doorbells on an idle SQ, then merged doorbells
+  static task fetch_batch();
+    mbo_ref_sq sqs[$];
+    int unsigned steps[$] = '{64, 36, 13, 50, 5, 40, 20, 7};
+    mbo_ref_sq sq;
+    int fns[$] = '{0};
+    start(fns, 0);
+    host.create_cq(1, 128, 1, 1);
+    host.create_sq(1, 100, 1, 0, sq);
+    sqs.push_back(sq);
+    host.db_pct = 0;
+    foreach (steps[s]) begin
+      int unsigned expected_sizes[$];
+      int unsigned seen[$];
+      int unsigned from = sqs[0].host_tail;
+      int first_rec = arb.recs.size();
+      mbo_ref_cmd c;
+      if (s == 6) set_arb(host, 0, 0, 0, 1);
+      if (s == 7) set_arb(host, 0, 0, 0, 0);
+      for (int unsigned n = 0; n < steps[s]; n++) flush(sqs[0], c);
+      host.ring(sqs[0]);
+      host.wait_done();
+      arb.predict_claims(sqs[0], from, sqs[0].host_tail, arb.burst_cap(0), expected_sizes);
+      for (int k = first_rec; k < arb.recs.size(); k++)
+        if (arb.recs[k].qid == 1) seen.push_back(arb.recs[k].entries);
+      env.note($sformatf("tests: %0d entries from slot %0d, claims %s, expected %s", steps[s],
+                         from % sqs[0].size, sizes_text(seen), sizes_text(expected_sizes)));
+      expect_true(sizes_text(seen) == sizes_text(expected_sizes),
+                  $sformatf("fetch_batch: step %0d claims differ", s));
+    end
+
+    // Merged doorbells, one per entry
+    set_arb(host, 0, 0, 0, 3);
+    for (int round = 0; round < 4; round++) begin
+      int first_rec = arb.recs.size();
+      int unsigned first = sqs[0].host_tail;
+      int reads = 0;
+      for (int n = 0; n < 24; n++) begin
+        mbo_ref_cmd c;
+        flush(sqs[0], c);
+      end
+      for (int unsigned t = first + 1; t <= first + 24; t++) begin
+        sqs[0].db_tail = t;
+        host.post_reg(14'h1008, t % sqs[0].size);
+      end
+      host.wait_done();
+      for (int k = first_rec; k < arb.recs.size(); k++) if (arb.recs[k].qid == 1) reads++;
+      env.note($sformatf("tests: 24 doorbells gave %0d fetch reads", reads));
+      expect_true(reads >= 3 && reads < 24,
+                  $sformatf("fetch_batch: %0d fetch reads for 24 merged doorbells", reads));
+    end
+    host.final_check();
+  endtask
+
+  // 4 KiB random reads over every I/O queue at depth 64, one doorbell per command
+  static task perf_rand_read();
+    mbo_ref_sq sqs[$];
+    longint unsigned cqes_before;
+    bit [63:0] window_start;
+    int unsigned window = 100000;
+    real rate;
+    int fns[$] = '{0};
+    start(fns, 0, 1280, TB_QUEUES_PER_FUNC);
+    env.mem.latency = 40;
+    env.be.min_service = 20;
+    env.be.max_service = 200;
+    for (int q = 1; q <= TB_IOQ_PER_FUNC; q++) begin
+      mbo_ref_sq sq;
+      host.create_pair(q, 64, 64, sq);
+      sqs.push_back(sq);
+    end
+    env.note($sformatf("tests: %0d I/O queue pairs created", sqs.size()));
+
+    // Send each read's 4 KiB as one packet, because interleaving 1,000 tags in short packets
+    // stalls the D2H stream.
+    env.mem.latency = 460;
+    env.be.max_packet_beats = 128;
+    host.db_per_cmd = 1;
+    stop_feed = 0;
+    foreach (sqs[i]) begin
+      automatic mbo_ref_sq sq = sqs[i];
+      feeding++;
+      fork
+        begin
+          while (!stop_feed) begin
+            mbo_ref_cmd c;
+            host.rw(sq, 0, 4096, 0, c);
+          end
+          feeding--;
+        end
+      join_none
+    end
+    repeat (20000) @(posedge env.vif.clk);
+    cqes_before = sb.cqe_writes;
+    window_start = env.cycle;
+    for (int part = 0; part < 5; part++) begin
+      repeat (window / 5) @(posedge env.vif.clk);
+      env.note($sformatf("tests: %0d completions in %0d cycles", sb.cqe_writes - cqes_before,
+                         env.cycle - window_start));
+    end
+    rate = real'(sb.cqe_writes - cqes_before) / real'(env.cycle - window_start) * 575.0e6;
+    $display("perf_rand_read: %0.3f million completions a second (%0d in %0d cycles), target 3.5",
+             rate / 1.0e6, sb.cqe_writes - cqes_before, env.cycle - window_start);
+    expect_true(rate >= 3.5e6, $sformatf("perf_rand_read: %0.3f M completions a second, below 3.5 M",
+                                         rate / 1.0e6));
+    stop_feed = 1;
+    wait_fed();
+    host.final_check();
+  endtask
+
+  // Several functions at once, each with its admin queue and I/O queues
+  static task fn_first_release();
+    int fns[$] = '{0, 5, 17, 31};
+    int left;
+    start(fns);
+    backpressure($urandom_range(10, 30));
+    sb.status_pct = 5;
+    left = fns.size();
+    foreach (fns[i]) begin
+      automatic mbo_host_driver h = hosts[fns[i]];
+      fork
+        begin
+          mbo_ref_sq sqs[$];
+          longint unsigned frame;
+          longint unsigned frames[$];
+          longint unsigned none[$];
+          mbo_ref_cmd c;
+          for (int q = 1; q <= 3; q++) begin
+            mbo_ref_sq sq;
+            h.create_pair(q, $urandom_range(4, 32), $urandom_range(4, 32), sq);
+            sqs.push_back(sq);
+          end
+          h.alloc_frame(frame);
+          frames.push_back(frame);
+          h.admin(h.make_sqe(8'h06, 0, frame, 0, 1, 0, 0), 0, 0, c, frames, 0);
+          h.admin(h.make_sqe(8'h0A, 0, 0, 0, 32'h7, 0, 0), 0,
+                  {16'(TB_IOQ_PER_FUNC - 1), 16'(TB_IOQ_PER_FUNC - 1)}, c, none, 0);
+          traffic(h, sqs, 16, 60);
+          left--;
+        end
+      join_none
+    end
+    while (left != 0) @(posedge env.vif.clk);
+    env.note($sformatf("tests: %0d host accesses checked against their function", env.fn_map.checked));
+    final_all();
+  endtask
+
+  // Random 4 KiB and 8 KiB reads and writes of one function
+  static task traffic(mbo_host_driver h, mbo_ref_sq sqs[$], int unsigned per_queue,
+                      int unsigned max_gap);
+    int left = sqs.size();
+    foreach (sqs[i]) begin
+      automatic mbo_ref_sq sq = sqs[i];
+      fork
+        begin
+          for (int unsigned n = 0; n < per_queue; n++) begin
+            mbo_ref_cmd c;
+            int unsigned length = $urandom_range(0, 1) != 0 ? 4096 : 8192;
+            int unsigned offset = length == 4096 ? 4 * $urandom_range(0, 1023) : 0;
+            h.rw(sq, $urandom_range(0, 1), length, offset, c);
+            repeat ($urandom_range(0, max_gap)) @(posedge env.vif.clk);
+          end
+          h.ring(sq);
+          left--;
+        end
+      join_none
+    end
+    while (left != 0) @(posedge env.vif.clk);
+  endtask
+
+  // Final checks of every function
+  static task final_all();
+    bit [31:0] value;
+    foreach (hosts[f]) hosts[f].wait_done();
+    foreach (hosts[f])
+      foreach (model.cqs[i])
+        if (model.cqs[i].fn == f && model.cqs[i].db_head != model.cqs[i].host_head)
+          hosts[f].ring_head(model.cqs[i]);
+    host.final_check();
+    foreach (hosts[f]) begin
+      if (f == host.fn) continue;
+      hosts[f].fwc_status(STAT_ADMIN_TAGS_FREE, value);
+      if (value != (TB_FUNCS == 1 ? ADMIN_TAGS : ADMIN_TAGS_PER_VF))
+        env.fail($sformatf("final: function %0d has %0d free admin tags", f, value));
+      hosts[f].reg_read(14'h1C, value);
+      if (!value[0] || value[1]) env.fail($sformatf("final: function %0d CSTS %h", f, value));
+    end
+  endtask
+
+  // Registers and MSI-X table entries of every function are their own
+  static task fn_regs();
+    int fns[$];
+    bit [1:0] resp;
+    int vectors = TB_QUEUES_PER_FUNC;
+    for (int f = 0; f < TB_FUNCS; f++) begin
+      env.bar.post_write32(f, 14'h24, {4'd0, 12'(f + 3), 4'd0, 12'(2 * f + 1)});
+      env.bar.post_write32(f, 14'h28, 32'h1000 * (f + 1));
+      env.bar.post_write32(f, 14'h2C, 32'(f) ^ 32'hA500);
+      env.bar.post_write32(f, 14'h30, 32'h2000 * (f + 1));
+      env.bar.post_write32(f, 14'h34, 32'(f) ^ 32'h5A00);
+      env.bar.post_write32(f, 14'h0C, 32'(1 << (f % vectors)));
+      for (int v = 0; v < vectors; v++) begin
+        env.bar.post_write32(f, 14'h2000 + 14'(16 * v), 32'hFEE0_0000 + 32'(16 * (f * 16 + v)));
+        env.bar.post_write32(f, 14'h2004 + 14'(16 * v), 32'(f));
+        env.bar.post_write32(f, 14'h2008 + 14'(16 * v), {16'(f), 16'(v)});
+        env.bar.post_write32(f, 14'h200C + 14'(16 * v), 32'((f + v) % 2));
+      end
+    end
+    env.bar.wait_posted();
+    env.note("tests: registers of every function written");
+    for (int f = 0; f < TB_FUNCS; f++) begin
+      check_reg(f, 14'h00, 32'h1E03_FFFF);
+      check_reg(f, 14'h04, 32'h0040_0020);
+      check_reg(f, 14'h24, {4'd0, 12'(f + 3), 4'd0, 12'(2 * f + 1)});
+      check_reg(f, 14'h28, 32'h1000 * (f + 1));
+      check_reg(f, 14'h2C, 32'(f) ^ 32'hA500);
+      check_reg(f, 14'h30, 32'h2000 * (f + 1));
+      check_reg(f, 14'h34, 32'(f) ^ 32'h5A00);
+      check_reg(f, 14'h0C, 32'(1 << (f % vectors)));
+      check_reg(f, 14'h10, 32'(1 << (f % vectors)));
+      for (int v = 0; v < vectors; v++) begin
+        check_reg(f, 14'h2000 + 14'(16 * v), 32'hFEE0_0000 + 32'(16 * (f * 16 + v)));
+        check_reg(f, 14'h2004 + 14'(16 * v), 32'(f));
+        check_reg(f, 14'h2008 + 14'(16 * v), {16'(f), 16'(v)});
+        check_reg(f, 14'h200C + 14'(16 * v), 32'((f + v) % 2));
+      end
+      check_reg(f, 14'h3000, 0);
+    end
+    env.note("tests: registers of every function read back");
+
+    // Clear INTMS, then run traffic on three functions with their own vectors
+    for (int f = 0; f < TB_FUNCS; f++) begin
+      env.bar.write32(f, 14'h10, '1, resp);
+      check_reg(f, 14'h0C, 0);
+    end
+    fns = '{2, 9, 30};
+    start(fns);
+    foreach (fns[i]) begin
+      mbo_ref_sq sqs[$];
+      for (int q = 1; q <= TB_IOQ_PER_FUNC; q++) begin
+        mbo_ref_sq sq;
+        hosts[fns[i]].create_pair(q, 8, 8, sq);
+        sqs.push_back(sq);
+      end
+      traffic(hosts[fns[i]], sqs, 3, 20);
+    end
+    final_all();
+    foreach (fns[i])
+      for (int v = 0; v < TB_QUEUES_PER_FUNC; v++)
+        expect_true(sb.messages(model.gq(fns[i], v)) != 0,
+                    $sformatf("fn_regs: vector %0d of function %0d sent no message", v, fns[i]));
+  endtask
+
+  static task check_reg(int fn, bit [13:0] addr, bit [31:0] expected);
+    bit [31:0] value;
+    bit [1:0] resp;
+    env.bar.read32(fn, addr, value, resp);
+    if (resp != RESP_OKAY || value != expected)
+      env.fail($sformatf("function %0d register %h reads %h (resp %0d), expected %h", fn, addr,
+                         value, resp, expected));
+  endtask
+
+  // I/O SQs of every listed function, interrupts off
+  static task fn_queues(int fns[$], int per_fn, int unsigned depth, output mbo_ref_sq sqs[$]);
+    foreach (fns[i]) begin
+      for (int q = 1; q <= per_fn; q++) begin
+        mbo_ref_sq sq;
+        hosts[fns[i]].create_cq(q, depth, q, 0);
+        hosts[fns[i]].create_sq(q, depth, q, 0, sq);
+        hosts[fns[i]].db_pct = 0;
+        hosts[fns[i]].head_db_pct = 10;
+        sqs.push_back(sq);
+      end
+    end
+  endtask
+
+  // Function round robin against the weights
+  static task fn_shares();
+    mbo_ref_sq sqs[$];
+    int fns[$] = '{0, 1, 2, 3};
+    int weights[4] = '{0, 1, 3, 7};
+    longint unsigned grants[4];
+    longint unsigned total = 0;
+    bit [63:0] lo;
+    start(fns);
+    fast_models();
+    fn_queues(fns, 4, 256, sqs);
+    foreach (fns[i]) env.fw.set_fn_arb(fns[i], 1024, weights[i]);
+    lo = env.cycle;
+    feed_all(sqs, 24000, 32);
+    wait_fed();
+    foreach (fns[i]) begin
+      int left = 0;
+      foreach (sqs[k]) if (sqs[k].fn == fns[i]) left += int'(sqs[k].host_tail - sqs[k].fetch_low);
+      expect_true(left != 0, $sformatf("fn_shares: function %0d ran dry inside the window",
+                                       fns[i]));
+    end
+    lo = all_started(sqs, lo);
+    foreach (grants[i]) grants[i] = 0;
+    foreach (arb.recs[k])
+      if (arb.recs[k].qid != 0 && arb.recs[k].cycle >= lo && arb.recs[k].cycle < stop_cycle)
+        grants[arb.recs[k].fn]++;
+    foreach (grants[i]) total += grants[i];
+    foreach (fns[i]) begin
+      real share = real'(grants[i]) / real'(total);
+      real target = real'(weights[i] + 1) / 15.0;
+      env.note($sformatf("fn_shares: function %0d weight %0d, %0d of %0d grants, share %0.4f, target %0.4f",
+                         fns[i], weights[i], grants[i], total, share, target));
+      expect_true(share >= target * 0.95 && share <= target * 1.05,
+                  $sformatf("fn_shares: function %0d share %0.4f outside 5%% of %0.4f", fns[i],
+                            share, target));
+    end
+    final_all();
+  endtask
+
+  // A function at its outstanding limit waits while the others run
+  static task fn_limit();
+    mbo_ref_sq sqs[$];
+    int fns[$] = '{1, 2};
+    int limit = 6;
+    longint unsigned other_before;
+    start(fns);
+    env.mem.latency = 100;
+    env.be.min_service = 1500;
+    env.be.max_service = 2500;
+    fn_queues(fns, 4, 32, sqs);
+    env.fw.set_fn_arb(1, limit, 0);
+    arb.limit[1] = limit;
+    feed_all(sqs, 1600, 8);
+    repeat (4000) @(posedge env.vif.clk);
+    other_before = arb.fetched_io[2];
+    repeat (6000) @(posedge env.vif.clk);
+    env.note($sformatf("fn_limit: function 1 peak %0d outstanding, %0d grants at the limit; function 2 fetched %0d entries meanwhile",
+                       arb.peak[1], arb.limit_hits[1], arb.fetched_io[2] - other_before));
+    expect_true(arb.peak[1] >= longint'(limit), "fn_limit: function 1 never reached its limit");
+    expect_true(arb.fetched_io[2] - other_before > 64,
+                "fn_limit: function 2 stalled while function 1 sat at its limit");
+    wait_fed();
+    foreach (hosts[f]) hosts[f].wait_done();
+
+    // A raised limit lets the function past the old one
+    arb.limit[1] = 0;
+    env.fw.set_fn_arb(1, 1024, 0);
+    arb.peak[1] = 0;
+    feed_all(sqs, 800, 8);
+    wait_fed();
+    foreach (hosts[f]) hosts[f].wait_done();
+    env.note($sformatf("fn_limit: limit 1024, function 1 peak %0d outstanding", arb.peak[1]));
+    expect_true(arb.peak[1] > 64'(limit + 8), "fn_limit: the raised limit was not applied");
+    final_all();
+  endtask
+
+  // Four AERs held by firmware while the admin queue still takes other commands
+  static task fn_aer_tags();
+    int fns[$] = '{0, 3};
+    mbo_host_driver h;
+    mbo_ref_cmd aers[$];
+    mbo_ref_cmd c;
+    mbo_ref_sq sq;
+    bit [31:0] value;
+    longint unsigned none[$];
+    start(fns);
+    h = hosts[3];
+    env.fw.set_opcode(1, 8'h0C, DIR_NONE, LEN_NONE);
+    model.set_opcode(1, 8'h0C, DIR_NONE, LEN_NONE);
+    for (int n = 0; n < 4; n++) begin
+      h.admin(h.make_sqe(8'h0C, 0, 0, 0, 0, 0, 0), 0, 0, c, none, 0);
+      aers.push_back(c);
+    end
+    repeat (2000) @(posedge env.vif.clk);
+
+    // Fewer than four AERs in firmware leaves the admin queue blocked, so release them and stop
+    if (env.fw.aer_held.size() != 4) begin
+      int waited = 0;
+      env.fail($sformatf("fn_aer_tags: firmware holds %0d AERs, expected 4", env.fw.aer_held.size()));
+      foreach (aers[i]) begin
+        while (!aers[i].consumed && waited < 50000) begin
+          env.fw.release_aers(3, 0);
+          repeat (100) @(posedge env.vif.clk);
+          waited += 100;
+        end
+      end
+      final_all();
+      return;
+    end
+    h.fwc_status(STAT_ADMIN_TAGS_FREE, value);
+    env.note($sformatf("tests: 4 AERs held, %0d admin tags of function 3 free", value));
+    expect_true(value == ADMIN_TAGS_PER_VF - 4,
+                $sformatf("fn_aer_tags: %0d admin tags free with 4 AERs held", value));
+
+    // Create I/O CQ and SQ and a burst of five more admin commands
+    h.create_pair(1, 16, 16, sq);
+    for (int n = 0; n < 5; n++)
+      h.admin(h.make_sqe(8'h0A, 0, 0, 0, n % 2 != 0 ? 32'h7 : 32'h1, 0, 0), 0,
+              n % 2 != 0 ? {16'(TB_IOQ_PER_FUNC - 1), 16'(TB_IOQ_PER_FUNC - 1)} :
+                           env.fw.arb_feature[h.fn], c, none, 0);
+    for (int n = 0; n < 12; n++) h.rw(sq, n % 2, 4096, 0, c);
+    h.ring(sq);
+    begin
+      int waited = 0;
+      while (waited < 100000) begin
+        int busy = 0;
+        foreach (model.history[i])
+          if (model.history[i].fn == 3 && model.history[i].opcode != 8'h0C &&
+              !model.history[i].consumed)
+            busy++;
+        if (busy == 0) break;
+        repeat (16) @(posedge env.vif.clk);
+        waited += 16;
+      end
+      expect_true(waited < 100000, "fn_aer_tags: admin or I/O commands stuck behind the AERs");
+    end
+    foreach (aers[i]) expect_true(!aers[i].consumed, "fn_aer_tags: an AER completed early");
+    env.note("tests: admin and I/O commands done with 4 AERs held");
+
+    // Function 0 is unaffected, then the AERs complete
+    begin
+      mbo_ref_sq sq0;
+      hosts[0].create_pair(1, 8, 8, sq0);
+      for (int n = 0; n < 4; n++) hosts[0].rw(sq0, n % 2, 4096, 0, c);
+      hosts[0].ring(sq0);
+    end
+    env.fw.release_aers(3, 0);
+    final_all();
+  endtask
+
+  // Coalescing: threshold on CQs that share and do not share a vector
+  static task coal_threshold();
+    mbo_ref_sq sqs[$];
+    int counts[4] = '{10, 6, 12, 8};
+    int vectors[4] = '{1, 1, 3, 4};
+    int fns[$] = '{0};
+    start(fns);
+    sb.strict_msix = 0;
+    for (int q = 1; q <= 4; q++) begin
+      mbo_ref_sq sq;
+      host.create_cq(q, 32, vectors[q-1], 1);
+      host.create_sq(q, 32, q, 0, sq);
+      sqs.push_back(sq);
+    end
+    env.fw.set_coalesce(0, 3, 255);
+    intr.thr[0] = 3;
+    intr.time_units[0] = 255;
+    host.db_pct = 30;
+    for (int round = 0; round < 3; round++) begin
+      foreach (sqs[i]) begin
+        for (int n = 0; n < counts[i]; n++) begin
+          mbo_ref_cmd c;
+          flush(sqs[i], c);
+        end
+        host.ring(sqs[i]);
+      end
+      host.wait_done();
+      env.note($sformatf("tests: coalescing round %0d done", round));
+    end
+    host.settle();
+    repeat (2000) @(posedge env.vif.clk);
+    intr.check("coal_threshold");
+    host.final_check();
+  endtask
+
+  // Coalescing: time, within one tick of TIME
+  static task coal_time();
+    mbo_ref_sq sqs[$];
+    int fns[$] = '{0};
+    start(fns);
+    sb.strict_msix = 0;
+    for (int q = 1; q <= 3; q++) begin
+      mbo_ref_sq sq;
+      host.create_cq(q, 32, q == 3 ? 2 : q, 1);
+      host.create_sq(q, 32, q, 0, sq);
+      sqs.push_back(sq);
+    end
+    env.fw.set_tick(2000);
+    intr.tick = 2000;
+    env.fw.set_coalesce(0, 255, 3);
+    intr.thr[0] = 255;
+    intr.time_units[0] = 3;
+    host.db_pct = 100;
+    for (int burst = 0; burst < 5; burst++) begin
+      foreach (sqs[i]) begin
+        int count = $urandom_range(1, 5);
+        for (int n = 0; n < count; n++) begin
+          mbo_ref_cmd c;
+          flush(sqs[i], c);
+        end
+      end
+      host.wait_done();
+      repeat (4 * 2000 + 2000) @(posedge env.vif.clk);
+      env.note($sformatf("tests: time burst %0d done", burst));
+    end
+    host.settle();
+    intr.check("coal_time");
+    host.final_check();
+  endtask
+
+  // Coalescing: CD bit, the admin vector, and THR and TIME both zero
+  static task coal_cd_admin();
+    mbo_ref_sq sqs[$];
+    mbo_ref_cmd c;
+    longint unsigned none[$];
+    int fns[$] = '{0};
+    start(fns);
+    sb.strict_msix = 0;
+    for (int q = 1; q <= 2; q++) begin
+      mbo_ref_sq sq;
+      host.create_cq(q, 32, q + 1, 1);
+      host.create_sq(q, 32, q, 0, sq);
+      sqs.push_back(sq);
+    end
+    env.fw.set_coalesce(0, 3, 255);
+    intr.thr[0] = 3;
+    intr.time_units[0] = 255;
+    env.fw.set_vector_cd(0, 2, 1);
+    intr.cd[model.gq(0, 2)] = 1;
+    host.db_pct = 50;
+    for (int n = 0; n < 12; n++) begin
+      flush(sqs[0], c);
+      flush(sqs[1], c);
+      if (n % 3 == 0) host.admin(host.make_sqe(8'h0A, 0, 0, 0, 32'h1, 0, 0), 0,
+                                 env.fw.arb_feature[0], c, none, 0);
+    end
+    host.wait_done();
+    host.settle();
+    env.note("tests: CD and admin phase done");
+
+    // THR and TIME zero make every CQE due
+    env.fw.set_coalesce(0, 0, 0);
+    intr.thr[0] = 0;
+    intr.time_units[0] = 0;
+    for (int n = 0; n < 6; n++) flush(sqs[1], c);
+    host.ring(sqs[1]);
+    host.wait_done();
+    host.settle();
+    repeat (2000) @(posedge env.vif.clk);
+    intr.check("coal_cd_admin");
+    host.final_check();
+  endtask
+
+  // Coalescing: due while masked by the entry, the function mask or INTMS, and MSI-X off
+  static task coal_mask();
+    mbo_ref_sq sqs[$];
+    mbo_ref_sq sq;
+    mbo_ref_cmd c;
+    bit [31:0] value;
+    int v;
+    int fns[$] = '{0};
+    start(fns);
+    sb.strict_msix = 0;
+    host.create_pair(1, 32, 32, sq);
+    sqs.push_back(sq);
+    v = model.gq(0, 1);
+    env.fw.set_coalesce(0, 1, 255);
+    intr.thr[0] = 1;
+    intr.time_units[0] = 255;
+    host.db_pct = 100;
+
+    for (int kind = 0; kind < 3; kind++) begin
+      case (kind)
+        0: begin
+          host.reg_write(14'h201C, 1);
+          intr.table_mask[v] = 1;
+        end
+        1: begin
+          env.msix_fn_mask[0] = 1;
+          repeat (4) @(posedge env.vif.clk);
+        end
+        default: begin
+          host.reg_write(14'h0C, 32'h2);
+          intr.intms[0] = 32'h2;
+        end
+      endcase
+      for (int n = 0; n < 4; n++) flush(sqs[0], c);
+      host.wait_done();
+      host.settle();
+      repeat (500) @(posedge env.vif.clk);
+      host.reg_read(14'h3000, value);
+      env.note($sformatf("tests: mask kind %0d, PBA %h", kind, value));
+      expect_true(value[1], $sformatf("coal_mask: PBA bit clear while masked (kind %0d)", kind));
+      case (kind)
+        0: begin
+          host.reg_write(14'h201C, 0);
+          intr.table_mask[v] = 0;
+        end
+        1: begin
+          env.msix_fn_mask[0] = 0;
+          repeat (4) @(posedge env.vif.clk);
+        end
+        default: begin
+          host.reg_write(14'h10, 32'h2);
+          intr.intms[0] = 0;
+        end
+      endcase
+      intr.unmasked(v);
+      repeat (500) @(posedge env.vif.clk);
+      host.reg_read(14'h3000, value);
+      expect_true(!value[1], $sformatf("coal_mask: PBA bit set after unmask (kind %0d)", kind));
+    end
+
+    // MSI-X disabled counts nothing
+    env.msix_en[0] = 0;
+    repeat (4) @(posedge env.vif.clk);
+    for (int n = 0; n < 3; n++) flush(sqs[0], c);
+    host.wait_done();
+    host.settle();
+    env.msix_en[0] = 1;
+    repeat (4) @(posedge env.vif.clk);
+    for (int n = 0; n < 2; n++) flush(sqs[0], c);
+    host.wait_done();
+    host.settle();
+    repeat (1000) @(posedge env.vif.clk);
+    intr.check("coal_mask");
+    host.final_check();
+  endtask
+
+  // Coalescing under the 4 KiB random-read load
+  static task coal_load();
+    mbo_ref_sq sqs[$];
+    longint unsigned cqes_before;
+    longint unsigned msgs_before;
+    bit [63:0] window_start;
+    real cycles;
+    int fns[$] = '{0};
+    start(fns, 0, 512, 9);
+    sb.strict_msix = 0;
+    env.mem.latency = 40;
+    env.fw.set_tick(5000);
+    env.fw.set_coalesce(0, 7, 1);
+    for (int q = 1; q <= 64; q++) begin
+      mbo_ref_sq sq;
+      host.create_cq(q, 64, 1 + (q - 1) % 8, 1);
+      host.create_sq(q, 64, q, 0, sq);
+      sqs.push_back(sq);
+    end
+    env.mem.latency = 460;
+    env.be.max_packet_beats = 128;
+    host.db_per_cmd = 1;
+    stop_feed = 0;
+    foreach (sqs[i]) begin
+      automatic mbo_ref_sq sq = sqs[i];
+      feeding++;
+      fork
+        begin
+          while (!stop_feed) begin
+            mbo_ref_cmd c;
+            host.rw(sq, 0, 4096, 0, c);
+          end
+          feeding--;
+        end
+      join_none
+    end
+    repeat (20000) @(posedge env.vif.clk);
+    cqes_before = sb.cqe_writes;
+    msgs_before = 64'(env.msix.msgs.size());
+    window_start = env.cycle;
+    repeat (60000) @(posedge env.vif.clk);
+    cycles = real'(env.cycle - window_start);
+    $display("coal_load: %0.3f million completions and %0.3f million messages a second",
+             real'(sb.cqe_writes - cqes_before) / cycles * 575.0,
+             real'(64'(env.msix.msgs.size()) - msgs_before) / cycles * 575.0);
+    stop_feed = 1;
+    wait_fed();
+    host.wait_done();
+    host.settle();
+    repeat (3 * 5000) @(posedge env.vif.clk);
+    for (int vector = 1; vector <= 8; vector++) begin
+      int g = model.gq(0, vector);
+      int sent = intr.messages_of(g);
+      int acked = sb.acked(g);
+      env.note($sformatf("coal_load: vector %0d, %0d CQEs, %0d messages", vector, acked, sent));
+      expect_true(sent >= (acked + 7) / 8 && sent <= acked && sent < acked,
+                  $sformatf("coal_load: vector %0d sent %0d messages for %0d CQEs with THR 7",
+                            vector, sent, acked));
+    end
+    host.final_check();
+  endtask
+
+  static task run(string name, mbo_env e);
+    env = e;
+    case (name)
+      "arb_wrr_shares": arb_wrr_shares();
+      "arb_urgent": arb_urgent();
+      "arb_burst": arb_burst();
+      "arb_rr_bound": arb_rr_bound();
+      "fetch_batch": fetch_batch();
+      "perf_rand_read": perf_rand_read();
+      "fn_first_release": fn_first_release();
+      "fn_regs": fn_regs();
+      "fn_shares": fn_shares();
+      "fn_limit": fn_limit();
+      "fn_aer_tags": fn_aer_tags();
+      "coal_threshold": coal_threshold();
+      "coal_time": coal_time();
+      "coal_cd_admin": coal_cd_admin();
+      "coal_mask": coal_mask();
+      "coal_load": coal_load();
+      default: env.fail($sformatf("unknown test %s", name));
+    endcase
+  endtask
+endclass
