@@ -19,6 +19,7 @@ class mbo_host_driver;
   bit db_per_cmd = 0;
   int unsigned head_db_pct = 50;
   int unsigned poll_limit = 400000;
+  int unsigned ams = 0;
 
   // State
   mbo_ref_sq asq;
@@ -135,7 +136,7 @@ class mbo_host_driver;
     reg_write(14'h34, acq_base[63:32]);
     for (int v = 0; v < vectors; v++) program_vector(v, 0);
     void'(model.expect_record(EVT_ENABLED, fn));
-    reg_write(14'h14, {8'd0, 4'd4, 4'd6, 2'd0, 3'd0, 4'(mps), 3'd0, 3'd0, 1'b1});
+    reg_write(14'h14, {8'd0, 4'd4, 4'd6, 2'd0, 3'(ams), 4'(mps), 3'd0, 3'd0, 1'b1});
     do begin
       reg_read(14'h1C, value);
       polls++;

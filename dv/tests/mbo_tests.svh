@@ -2,6 +2,7 @@
 
 typedef class mbo_tests_more;
 typedef class mbo_tests_list;
+typedef class mbo_tests_ctrl;
 
 class mbo_tests;
   static mbo_env env;
@@ -918,6 +919,10 @@ class mbo_tests;
           "list_offsets_16k", "list_offsets_64k", "list_sizes", "list_stale_prefetch",
           "early_cpl_cut", "early_cpl_cut_pages":
       mbo_tests_list::run(name);
+      "arb_wrr_shares", "arb_urgent", "arb_burst", "arb_rr_bound", "fetch_batch", "perf_rand_read",
+      "fn_first_release", "fn_regs", "fn_shares", "fn_limit", "fn_aer_tags", "coal_threshold",
+      "coal_time", "coal_cd_admin", "coal_mask", "coal_load":
+      mbo_tests_ctrl::run(name, env);
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     env.note($sformatf("tests: %s done", name));

@@ -16,6 +16,13 @@ TOP_TESTS += list_sizes@1 list_stale_prefetch@1 early_cpl_cut@1 early_cpl_cut_pa
 TOP_TESTS += list_write_bw@1 list_write_bw_group1@1 list_read_bw@1 list_read_bw_offset@1
 TOP_TESTS += list_read_bw_interleave@1
 
+TOP_TESTS += arb_wrr_shares@1 arb_urgent@1 arb_burst@1 arb_rr_bound@1 fetch_batch@1
+TOP_TESTS += perf_rand_read@1
+TOP_TESTS += coal_threshold@1 coal_time@1 coal_cd_admin@1 coal_mask@1 coal_load@1
+
 TOP_TESTS_RANDINIT += first_release_rw@4
+
+TOP_TESTS_SRIOV += fn_first_release@1 fn_first_release@2 fn_regs@1 fn_shares@1 fn_limit@1
+TOP_TESTS_SRIOV += fn_aer_tags@1
 
 endif
