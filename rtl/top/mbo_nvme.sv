@@ -334,7 +334,6 @@ module mbo_nvme
   logic [ERR_SOURCES-1:0] err_src_drop;
   logic regs_err_drop;
   logic qctx_err_drop;
-  logic [MAX_FUNCS-1:0] walk_ctrl_fn_idle;
 
   // Reset synchronizer
   mbo_rst_sync u_rst_sync (
@@ -437,7 +436,7 @@ module mbo_nvme
     .qctx_err_valid(qctx_err_valid),
     .err_qctx_ready(err_qctx_ready),
     .qctx_err_record(qctx_err_record),
-    .qctx_err_drop()
+    .qctx_err_drop(qctx_err_drop)
   );
 
   mbo_sq_arb #(
@@ -886,12 +885,6 @@ module mbo_nvme
     .err_ctrl_ready(err_ctrl_ready),
     .ctrl_err_record(ctrl_err_record)
   );
-
-  // Walker idle
-  assign walk_ctrl_fn_idle = '1;
-
-  // Queue context drops
-  assign qctx_err_drop = 1'b0;
 
   // Error record merge
   // Controller events wait for room instead of being dropped, and records that the register
