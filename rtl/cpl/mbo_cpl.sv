@@ -102,6 +102,7 @@ module mbo_cpl
   localparam int HEAD_DEPTH = 4;
   localparam int HEAD_COUNT_W = $clog2(HEAD_DEPTH + 1);
   localparam int RETIRE_DEPTH = 4;
+  localparam int RETIRE_COUNT_W = $clog2(RETIRE_DEPTH + 1);
   localparam int TAGS = num_tags_of(NUM_FUNCS);
   localparam int TAG_COUNT_W = $clog2(TAGS + 1);
   localparam int DERR_PORTS = 3;
@@ -437,50 +438,46 @@ module mbo_cpl
   // SQ head read
   // ------------------------------------------------------------------
 
-  logic                                       head_valid_s1;
-  logic          [                 TAG_W-1:0] head_tag_s1;
-  logic          [          HEAD_COUNT_W-1:0] head_wait_count;
-  logic                                       head_wait_out_valid;
-  head_req_t                                  head_wait_out;
-  head_req_t                                  head_wait_in;
-  logic                                       head_fire;
-  logic                                       head_flight_in_ready;
-  logic                                       head_flight_out_valid;
-  logic                                       head_pair_ready;
+  logic                               head_valid_s1;
+  logic          [         TAG_W-1:0] head_tag_s1;
+  logic          [  HEAD_COUNT_W-1:0] head_wait_count;
+  logic                               head_wait_out_valid;
+  head_req_t                          head_wait_out;
+  head_req_t                          head_wait_in;
+  logic                               head_fire;
+  logic                               head_flight_in_ready;
+  logic                               head_flight_out_valid;
+  logic                               head_pair_ready;
   // The SQ index is spent once the read is issued.
   /* verilator lint_off UNUSEDSIGNAL */
-  head_req_t                                  head_flight_out;
+  head_req_t                          head_flight_out;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                       head_stale;
-  logic                                       head_rsp_out_valid;
-  mbo_head_rsp_t                              head_rsp_out;
-  logic                                       head_pair;
-  logic                                       head_cq_in_range;
-  logic                                       append_in_valid;
-  logic                                       append_in_ready;
-  append_t                                    append_in;
-  logic                                       append_out_valid;
-  logic                                       append_out_ready;
-  append_t                                    append_out;
-  logic                                       head_absent_ready;
+  logic                               head_stale;
+  logic                               head_rsp_out_valid;
+  mbo_head_rsp_t                      head_rsp_out;
+  logic                               head_pair;
+  logic                               head_cq_in_range;
+  logic                               append_in_valid;
+  logic                               append_in_ready;
+  append_t                            append_in;
+  logic                               append_out_valid;
+  logic                               append_out_ready;
+  append_t                            append_out;
+  logic                               head_absent_ready;
 
-  retire_t                                    closed_stale_in;
-  logic                                       closed_stale;
-  logic          [$clog2(RETIRE_DEPTH+1)-1:0] closed_stale_count;
-  logic                                       closed_stale_out_valid;
-  logic                                       closed_stale_out_ready;
-  retire_t                                    closed_stale_out;
+  retire_t                            closed_stale_in;
+  logic                               closed_stale;
+  logic          [RETIRE_COUNT_W-1:0] closed_stale_count;
+  logic                               closed_stale_out_valid;
+  logic                               closed_stale_out_ready;
+  retire_t                            closed_stale_out;
 
   // Read the context when the CQ side leaves the RAM port free
   // Both the head read queue and the stale queue keep room, because the context read
   // decides which of them the completion takes.
   assign head_ctx_read = closed_out_valid && !cq_ctx_read &&
       (head_wait_count + HEAD_COUNT_W'(head_valid_s1)) < HEAD_COUNT_W'(HEAD_DEPTH) &&
-      (closed_stale_count + $bits(
-      closed_stale_count
-  )'(head_valid_s1)) < $bits(
-      closed_stale_count
-  )'(RETIRE_DEPTH);
+      (closed_stale_count + RETIRE_COUNT_W'(head_valid_s1)) < RETIRE_COUNT_W'(RETIRE_DEPTH);
   assign head_ctx_read_tag = closed_out.tag;
   assign closed_out_ready = head_ctx_read;
 
