@@ -217,6 +217,28 @@ module mbo_rd_mover_sva
   assert property (@(posedge clk) disable iff (!rst_n) h2d_tvalid && h2d_tuser |-> h2d_tdata == '0)
   else $error("flagged beat carries data");
 
+  // Ask no chunk for a tag between its close answer and its next release
+  // A request then would be answered for the next command that reuses the tag.
+  logic [NUM_TAGS_MAX-1:0] tag_closed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_closed <= '0;
+    end else begin
+      if (rd_cpl_close_done_valid) begin
+        tag_closed[rd_cpl_close_done.tag] <= 1'b1;
+      end
+      if (parse_rd_release_valid && rd_parse_release_ready) begin
+        tag_closed[parse_rd_release.tag] <= 1'b0;
+      end
+    end
+  end
+
+  a_no_request_after_close :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_walk_req_valid |->
+      !tag_closed[rd_walk_req.tag])
+  else $error("chunk request for tag %0d after its close was answered", rd_walk_req.tag);
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
