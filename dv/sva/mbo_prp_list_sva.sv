@@ -35,8 +35,7 @@ module mbo_prp_list_sva (
 
   // Read no entry past the transfer
   a_issue_within :
-  assert property (@(posedge clk) disable iff (!rst_n) issue_valid && !issue_chain |->
-      issue_within)
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid && !issue_chain |-> issue_within)
   else $error("list read goes past the last entry the transfer needs");
 
   // Keep one read per ID

@@ -15,7 +15,7 @@ module mbo_prp_walk_sva
     input mbo_prp_reg_t             parse_walk_reg,
     input logic                     walk_parse_release_valid,
     input logic                     walk_parse_release_error,
-    input logic           [      7:0] walk_parse_release_code,
+    input logic           [    7:0] walk_parse_release_code,
     input logic                     walk_parse_slot_free_valid,
     input logic                     rd_walk_req_valid,
     input logic                     walk_rd_req_ready,
@@ -136,7 +136,9 @@ module mbo_prp_walk_sva
 
   a_reg_tag_range :
   assume property (@(posedge clk) disable iff (!rst_n) parse_walk_reg_valid |->
-      parse_walk_reg.tag < TAG_W'(num_tags_of(NUM_FUNCS)))
+      parse_walk_reg.tag < TAG_W'(num_tags_of(
+      NUM_FUNCS
+  )))
   else $error("registration for tag %0d out of range", parse_walk_reg.tag);
 
   a_reg_close_apart :
@@ -210,8 +212,13 @@ module mbo_prp_walk_sva
   assert property (@(posedge clk) disable iff (!rst_n) walk_hport_ar_valid |->
       walk_hport_ar.id >= HID_W'(ID_WALK_BASE) && walk_hport_ar.addr[4:0] == '0 &&
       32'(walk_hport_ar.addr[8:5]) + 32'(walk_hport_ar.len) < 32'(CHUNK_BYTES / HBEAT_BYTES))
-  else $error("list read %h of %0d beats on id %0d", walk_hport_ar.addr, walk_hport_ar.len + 1,
-              walk_hport_ar.id);
+  else
+    $error(
+        "list read %h of %0d beats on id %0d",
+        walk_hport_ar.addr,
+        walk_hport_ar.len + 1,
+        walk_hport_ar.id
+    );
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -4,7 +4,7 @@ module mbo_prp_list
   import mbo_pkg::*;
 #(
     parameter int ENTRY_W = 10,
-    parameter int GEN_W = 4,
+    parameter int GEN_W   = 4,
     parameter int SHIFT_W = 3
 ) (
     input logic clk,
@@ -82,39 +82,39 @@ module mbo_prp_list
 
   // State of one list slot
   typedef struct packed {
-    logic                          active;
-    logic                          started;
-    logic                          released;
-    logic                          killed;
-    logic                          closed;
-    logic                          first_done;
-    logic                          first_failed;
-    logic                          error;
-    logic                          entry_error;
-    logic                          reported;
-    logic                          page_new;
-    logic                          chain_wait;
-    logic                          chain_need;
-    logic                          chain_separate;
-    logic                          chain_valid;
-    logic                          next_bank;
-    logic [1:0]                    bank_used;
-    logic [1:0]                    bank_valid;
-    logic [GEN_W-1:0]              gen;
-    logic [TAG_W-1:0]              tag;
-    logic [FN_W-1:0]               fn;
-    logic [SHIFT_W-1:0]            shift;
-    logic [QADDR_W-1:0]            fetch_addr;
-    logic [ENTRY_W-1:0]            fetch_left;
-    logic [ENTRY_W-1:0]            fetch_entry;
-    logic [QADDR_W-1:0]            chain_addr;
-    logic [ENTRY_W-1:0]            chain_entry;
-    logic [1:0][ENTRY_W-1:0]       bank_low;
-    logic [1:0][ENTRY_W-1:0]       bank_high;
-    logic [1:0][GROUP_W-1:0]       bank_offset;
-    logic [ENTRY_W-1:0]            error_entry;
-    logic [ENTRY_W-1:0]            consumed;
-    logic [SLOT_COUNT_W-1:0]       reads;
+    logic                    active;
+    logic                    started;
+    logic                    released;
+    logic                    killed;
+    logic                    closed;
+    logic                    first_done;
+    logic                    first_failed;
+    logic                    error;
+    logic                    entry_error;
+    logic                    reported;
+    logic                    page_new;
+    logic                    chain_wait;
+    logic                    chain_need;
+    logic                    chain_separate;
+    logic                    chain_valid;
+    logic                    next_bank;
+    logic [1:0]              bank_used;
+    logic [1:0]              bank_valid;
+    logic [GEN_W-1:0]        gen;
+    logic [TAG_W-1:0]        tag;
+    logic [FN_W-1:0]         fn;
+    logic [SHIFT_W-1:0]      shift;
+    logic [QADDR_W-1:0]      fetch_addr;
+    logic [ENTRY_W-1:0]      fetch_left;
+    logic [ENTRY_W-1:0]      fetch_entry;
+    logic [QADDR_W-1:0]      chain_addr;
+    logic [ENTRY_W-1:0]      chain_entry;
+    logic [1:0][ENTRY_W-1:0] bank_low;
+    logic [1:0][ENTRY_W-1:0] bank_high;
+    logic [1:0][GROUP_W-1:0] bank_offset;
+    logic [ENTRY_W-1:0]      error_entry;
+    logic [ENTRY_W-1:0]      consumed;
+    logic [SLOT_COUNT_W-1:0] reads;
   } list_slot_t;
 
   // Context of one list read in flight
@@ -152,92 +152,111 @@ module mbo_prp_list
     logic [ENTRY_W-1:0]     chain_entry;
   } list_beat_t;
 
-  list_slot_t                     slots          [LIST_SLOTS];
-  list_read_t                     reads          [ID_WALK_NUM];
+  list_slot_t                         slots              [ LIST_SLOTS];
+  list_read_t                         reads              [ID_WALK_NUM];
 
-  logic       [   LIST_SLOTS-1:0] fetch_request;
+  logic       [  LIST_SLOTS-1:0]      fetch_request;
   // verilator lint_off UNUSEDSIGNAL
   // The issue arbiter is read by index.
-  logic       [   LIST_SLOTS-1:0] issue_grant;
+  logic       [  LIST_SLOTS-1:0]      issue_grant;
   // verilator lint_on UNUSEDSIGNAL
-  logic       [  LIST_SLOT_W-1:0] issue_grant_index;
-  logic                           issue_grant_valid;
-  logic                           issue_start;
-  logic                           issue_valid_s1;
-  logic       [  LIST_SLOT_W-1:0] issue_slot_s1;
-  // verilator lint_off UNUSEDSIGNAL
-  // The issue stage reads the fetch fields of the slot only.
-  list_slot_t                     issue_state_s1;
-  // verilator lint_on UNUSEDSIGNAL
-  logic       [  ID_WALK_NUM-1:0] id_free;
-  logic       [         ID_W-1:0] id_pick;
-  logic                           id_available;
+  logic       [ LIST_SLOT_W-1:0]      issue_grant_index;
+  logic                               issue_grant_valid;
+  logic                               issue_start;
+  logic                               issue_valid_s1;
+  logic       [ LIST_SLOT_W-1:0]      issue_slot_s1;
+  logic       [ ID_WALK_NUM-1:0]      id_free;
+  logic       [        ID_W-1:0]      id_pick;
+  logic                               id_available;
 
-  logic                           issue_chain_s1;
-  logic       [  PAGE_SLOT_W-1:0] page_slot_mask_s1;
-  logic       [  PAGE_SLOT_W-1:0] page_position_s1;
-  logic       [    PAGE_SLOT_W:0] to_page_end_s1;
-  logic       [      GROUP_W-1:0] group_start_s1;
-  logic       [        GROUP_W:0] group_slots_s1;
-  logic                           last_group_s1;
-  logic                           chained_page_s1;
-  logic                           with_chain_s1;
-  logic       [        GROUP_W:0] data_slots_s1;
-  logic       [        GROUP_W:0] read_slots_s1;
+  logic                               issue_valid_s2;
+  logic       [ LIST_SLOT_W-1:0]      issue_slot_s2;
+  list_slot_t                         issue_state_s2;
+  logic       [ PAGE_SLOT_W-1:0]      page_slot_mask_s2;
+  logic       [ PAGE_SLOT_W-1:0]      page_position_s2;
+  logic       [ PAGE_SLOT_W-1:0]      slots_after_s2;
+  logic       [     GROUP_W-1:0]      group_start_s2;
+  logic       [       GROUP_W:0]      group_slots_s2;
+  logic                               last_group_s2;
+  logic                               chained_page_s2;
+  logic                               with_chain_s2;
+  logic       [       GROUP_W:0]      data_slots_s2;
+  logic       [     QADDR_W-1:0]      next_addr_s2;
+  logic       [     QADDR_W-1:0]      chain_read_addr_s2;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The apply stage reads the fetch fields of the slot only.
+  list_slot_t                         issue_state_s3;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                               issue_valid_s3;
+  logic       [ LIST_SLOT_W-1:0]      issue_slot_s3;
+  logic                               issue_chain_s3;
+  // verilator lint_off UNUSEDSIGNAL
+  // A chained page has fewer slots left than entries remain, so the high bits are zero.
+  logic       [ PAGE_SLOT_W-1:0]      slots_after_s3;
+  // verilator lint_on UNUSEDSIGNAL
+  logic       [     GROUP_W-1:0]      group_start_s3;
+  logic       [       GROUP_W:0]      group_slots_s3;
+  logic                               last_group_s3;
+  logic                               chained_page_s3;
+  logic                               with_chain_s3;
+  logic       [       GROUP_W:0]      data_slots_s3;
+  logic       [       GROUP_W:0]      read_slots_s3;
   // verilator lint_off UNUSEDSIGNAL
   // Only the beat of the last slot sets the length.
-  logic       [      GROUP_W-1:0] last_slot_s1;
+  logic       [     GROUP_W-1:0]      last_slot_s3;
   // verilator lint_on UNUSEDSIGNAL
-  logic       [      QADDR_W-1:0] next_addr_s1;
-  logic       [      QADDR_W-1:0] chain_read_addr_s1;
-  logic       [      ENTRY_W-1:0] chain_entry_s1;
-  mbo_ax_t                        ar_s1;
-  list_read_t                     read_s1;
+  logic       [     QADDR_W-1:0]      next_addr_s3;
+  logic       [     QADDR_W-1:0]      chain_read_addr_s3;
+  logic       [     ENTRY_W-1:0]      chain_entry_s3;
+  logic                               issue_busy;
+  mbo_ax_t                            ar_s3;
+  list_read_t                         read_s3;
 
-  logic                           beat_valid_s1;
-  mbo_r_t                         beat_s1;
+  logic                               beat_valid_s1;
+  mbo_r_t                             beat_s1;
   // verilator lint_off UNUSEDSIGNAL
   // The valid bit of a read in flight is implied by its beat.
-  list_read_t                     beat_read_s1;
+  list_read_t                         beat_read_s1;
   // verilator lint_on UNUSEDSIGNAL
-  logic                           beat_live_s1;
-  logic       [      GROUP_W-1:0] beat_base_s1;
-  list_beat_t                     beat_result_s1;
-  list_beat_t                     beat_s2;
-  logic                           fill_write;
-  logic       [ CACHE_ADDR_W-1:0] fill_addr;
+  logic                               beat_live_s1;
+  logic       [     GROUP_W-1:0]      beat_base_s1;
+  list_beat_t                         beat_result_s1;
+  list_beat_t                         beat_s2;
+  logic                               fill_write;
+  logic       [CACHE_ADDR_W-1:0]      fill_addr;
 
-  logic       [   LIST_SLOTS-1:0] close_hit_s1;
-  logic                           close_valid_s1;
-  logic       [        TAG_W-1:0] close_tag_s1;
+  logic       [  LIST_SLOTS-1:0]      close_hit_s1;
+  logic                               close_valid_s1;
+  logic       [       TAG_W-1:0]      close_tag_s1;
 
-  logic       [   LIST_SLOTS-1:0] release_request;
-  logic       [   LIST_SLOTS-1:0] release_grant;
-  logic       [  LIST_SLOT_W-1:0] release_index;
-  logic                           release_any;
-  logic       [   LIST_SLOTS-1:0] free_request;
-  logic       [   LIST_SLOTS-1:0] free_grant;
-  logic       [  LIST_SLOT_W-1:0] free_index;
-  logic                           free_any;
-  logic       [   LIST_SLOTS-1:0] report_request;
-  logic       [   LIST_SLOTS-1:0] report_grant;
-  logic       [  LIST_SLOT_W-1:0] report_index;
-  logic                           report_any;
-  logic                           report_start;
-  logic       [   LIST_SLOTS-1:0] kill;
-  logic       [   LIST_SLOTS-1:0][1:0] bank_done;
+  logic       [  LIST_SLOTS-1:0]      release_request;
+  logic       [  LIST_SLOTS-1:0]      release_grant;
+  logic       [ LIST_SLOT_W-1:0]      release_index;
+  logic                               release_any;
+  logic       [  LIST_SLOTS-1:0]      free_request;
+  logic       [  LIST_SLOTS-1:0]      free_grant;
+  logic       [ LIST_SLOT_W-1:0]      free_index;
+  logic                               free_any;
+  logic       [  LIST_SLOTS-1:0]      report_request;
+  logic       [  LIST_SLOTS-1:0]      report_grant;
+  logic       [ LIST_SLOT_W-1:0]      report_index;
+  logic                               report_any;
+  logic                               report_start;
+  logic       [  LIST_SLOTS-1:0]      kill;
+  logic       [  LIST_SLOTS-1:0][1:0] bank_done;
 
   // verilator lint_off UNUSEDSIGNAL
   // The lookup reads the bank and error fields of the slot only.
-  list_slot_t                     lookup_state;
+  list_slot_t                         lookup_state;
   // verilator lint_on UNUSEDSIGNAL
-  logic                           lookup_hit0;
-  logic                           lookup_hit1;
-  logic                           lookup_bank;
-  logic       [      GROUP_W-1:0] lookup_position;
-  logic                           lookup_read;
-  logic                           lookup_ok;
-  logic       [ CACHE_ADDR_W-1:0] cache_addr;
+  logic                               lookup_hit0;
+  logic                               lookup_hit1;
+  logic                               lookup_bank;
+  logic       [     GROUP_W-1:0]      lookup_position;
+  logic                               lookup_read;
+  logic                               lookup_ok;
+  logic       [CACHE_ADDR_W-1:0]      cache_addr;
 
   // Derive the list page geometry
   function automatic logic [PAGE_SLOT_W-1:0] page_slot_mask(input logic [SHIFT_W-1:0] shift);
@@ -296,7 +315,6 @@ module mbo_prp_list
   always_comb begin
     for (int s = 0; s < LIST_SLOTS; s++) begin
       fetch_request[s] = slots[s].active && !slots[s].killed &&
-          !(issue_valid_s1 && issue_slot_s1 == LIST_SLOT_W'(s)) &&
           (slots[s].chain_need || (slots[s].fetch_left != '0 && !slots[s].chain_wait &&
           !slots[s].bank_used[slots[s].next_bank] &&
           !(slots[s].error && slots[s].fetch_entry >= slots[s].error_entry)));
@@ -315,7 +333,11 @@ module mbo_prp_list
     end
   end
 
-  assign issue_start = issue_grant_valid && id_available && !issue_valid_s1 && !ar_valid;
+  // Issue one read at a time
+  // A read passes three stages before it reaches the port, and no other read starts meanwhile,
+  // so the slot state seen by the issue stages cannot change under them.
+  assign issue_busy  = issue_valid_s1 || issue_valid_s2 || issue_valid_s3;
+  assign issue_start = issue_grant_valid && id_available && !issue_busy && !ar_valid;
 
   mbo_rr_arb #(
       .N(LIST_SLOTS)
@@ -341,73 +363,115 @@ module mbo_prp_list
     end
   end
 
-  // Shape the group or chain read of the granted slot
-  // A group ends at the next 512-byte boundary, which never lies past the page end. The chain
-  // slot is the last slot of the page, so only the page's last group can carry it.
-  assign issue_state_s1 = slots[issue_slot_s1];
-  assign issue_chain_s1 = issue_state_s1.chain_need;
-  assign page_slot_mask_s1 = page_slot_mask(issue_state_s1.shift);
-  assign page_position_s1 = PAGE_SLOT_W'(issue_state_s1.fetch_addr) & page_slot_mask_s1;
-  assign to_page_end_s1 = (PAGE_SLOT_W + 1)'(page_slot_mask_s1) + 1'b1 -
-      (PAGE_SLOT_W + 1)'(page_position_s1);
-  assign group_start_s1 = issue_state_s1.fetch_addr[GROUP_W-1:0];
-  assign group_slots_s1 = (GROUP_W + 1)'(GROUP_SLOTS) - (GROUP_W + 1)'(group_start_s1);
-  assign last_group_s1 = (page_position_s1 | PAGE_SLOT_W'(GROUP_SLOTS - 1)) == page_slot_mask_s1;
-  assign chained_page_s1 = (PAGE_SLOT_W + 1)'(issue_state_s1.fetch_left) > to_page_end_s1;
-  assign with_chain_s1 = last_group_s1 && chained_page_s1;
-
-  always_comb begin
-    if (with_chain_s1) begin
-      data_slots_s1 = group_slots_s1 - 1'b1;
-    end else if (ENTRY_W'(group_slots_s1) < issue_state_s1.fetch_left) begin
-      data_slots_s1 = group_slots_s1;
+  // Snapshot the granted slot
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_valid_s2 <= 1'b0;
+      issue_slot_s2  <= '0;
+      issue_state_s2 <= '0;
     end else begin
-      data_slots_s1 = (GROUP_W + 1)'(issue_state_s1.fetch_left);
+      issue_valid_s2 <= issue_valid_s1;
+      if (issue_valid_s1) begin
+        issue_slot_s2  <= issue_slot_s1;
+        issue_state_s2 <= slots[issue_slot_s1];
+      end
     end
   end
 
-  assign read_slots_s1 = with_chain_s1 ? group_slots_s1 : data_slots_s1;
-  assign last_slot_s1 = group_start_s1 + GROUP_W'(read_slots_s1 - 1'b1);
+  // Shape the group or chain read
+  // A group ends at the next 512-byte boundary, which never lies past the page end. The chain
+  // slot is the last slot of the page, so only the page's last group can carry it. The page is
+  // chained when more entries remain than the slots left in it.
+  assign page_slot_mask_s2 = page_slot_mask(issue_state_s2.shift);
+  assign page_position_s2 = PAGE_SLOT_W'(issue_state_s2.fetch_addr) & page_slot_mask_s2;
+  assign slots_after_s2 = ~page_position_s2 & page_slot_mask_s2;
+  assign group_start_s2 = issue_state_s2.fetch_addr[GROUP_W-1:0];
+  assign group_slots_s2 = (GROUP_W + 1)'(GROUP_SLOTS) - (GROUP_W + 1)'(group_start_s2);
+  assign last_group_s2 = (page_position_s2 | PAGE_SLOT_W'(GROUP_SLOTS - 1)) == page_slot_mask_s2;
+  assign chained_page_s2 = PAGE_SLOT_W'(issue_state_s2.fetch_left - 1'b1) > slots_after_s2;
+  assign with_chain_s2 = last_group_s2 && chained_page_s2;
+
+  always_comb begin
+    if (with_chain_s2) begin
+      data_slots_s2 = group_slots_s2 - 1'b1;
+    end else if (ENTRY_W'(group_slots_s2) < issue_state_s2.fetch_left) begin
+      data_slots_s2 = group_slots_s2;
+    end else begin
+      data_slots_s2 = (GROUP_W + 1)'(issue_state_s2.fetch_left);
+    end
+  end
 
   // Step to the next group inside the page
   // Only the slot bits inside the page change, so the step needs no full-width add.
   always_comb begin
     logic [PAGE_SLOT_W-1:0] stepped;
-    stepped      = (PAGE_SLOT_W'(issue_state_s1.fetch_addr) | PAGE_SLOT_W'(GROUP_SLOTS - 1)) + 1'b1;
-    next_addr_s1 = (issue_state_s1.fetch_addr & ~QADDR_W'(page_slot_mask_s1)) |
-        QADDR_W'(stepped & page_slot_mask_s1);
+    stepped = (PAGE_SLOT_W'(issue_state_s2.fetch_addr) | PAGE_SLOT_W'(GROUP_SLOTS - 1)) + 1'b1;
+    next_addr_s2 = (issue_state_s2.fetch_addr & ~QADDR_W'(page_slot_mask_s2)) |
+        QADDR_W'(stepped & page_slot_mask_s2);
   end
 
-  assign chain_read_addr_s1 = issue_state_s1.fetch_addr | QADDR_W'(page_slot_mask_s1);
-  assign chain_entry_s1 = issue_state_s1.fetch_entry + ENTRY_W'(to_page_end_s1) - 1'b1;
+  assign chain_read_addr_s2 = issue_state_s2.fetch_addr | QADDR_W'(page_slot_mask_s2);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_valid_s3 <= 1'b0;
+      issue_slot_s3  <= '0;
+      issue_state_s3 <= '0;
+    end else begin
+      issue_valid_s3 <= issue_valid_s2;
+      if (issue_valid_s2) begin
+        issue_slot_s3  <= issue_slot_s2;
+        issue_state_s3 <= issue_state_s2;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_valid_s2) begin
+      slots_after_s3     <= slots_after_s2;
+      group_start_s3     <= group_start_s2;
+      group_slots_s3     <= group_slots_s2;
+      last_group_s3      <= last_group_s2;
+      chained_page_s3    <= chained_page_s2;
+      with_chain_s3      <= with_chain_s2;
+      data_slots_s3      <= data_slots_s2;
+      next_addr_s3       <= next_addr_s2;
+      chain_read_addr_s3 <= chain_read_addr_s2;
+    end
+  end
+
+  // Build the read and its context
+  assign issue_chain_s3 = issue_state_s3.chain_need;
+  assign read_slots_s3  = with_chain_s3 ? group_slots_s3 : data_slots_s3;
+  assign last_slot_s3   = group_start_s3 + GROUP_W'(read_slots_s3 - 1'b1);
+  assign chain_entry_s3 = issue_state_s3.fetch_entry + ENTRY_W'(slots_after_s3);
 
   always_comb begin
-    ar_s1    = '0;
-    ar_s1.id = HID_W'(ID_WALK_BASE) | HID_W'(id_pick);
-    ar_s1.fn = issue_state_s1.fn;
-    read_s1  = '0;
-    read_s1.valid = 1'b1;
-    read_s1.slot  = issue_slot_s1;
-    read_s1.gen   = issue_state_s1.gen;
-    read_s1.shift = issue_state_s1.shift;
-    if (issue_chain_s1) begin
-      ar_s1.addr       = {issue_state_s1.chain_addr[QADDR_W-1:LANE_W], 5'b0};
-      ar_s1.len        = '0;
-      read_s1.chain    = 1'b1;
-      read_s1.low      = issue_state_s1.chain_entry;
-      read_s1.start    = GROUP_W'(GROUP_SLOTS - 1);
-      read_s1.beat     = BEAT_W'((GROUP_SLOTS - 1) >> LANE_W);
+    ar_s3         = '0;
+    ar_s3.id      = HID_W'(ID_WALK_BASE) | HID_W'(id_pick);
+    ar_s3.fn      = issue_state_s3.fn;
+    read_s3       = '0;
+    read_s3.valid = 1'b1;
+    read_s3.slot  = issue_slot_s3;
+    read_s3.gen   = issue_state_s3.gen;
+    read_s3.shift = issue_state_s3.shift;
+    if (issue_chain_s3) begin
+      ar_s3.addr    = {issue_state_s3.chain_addr[QADDR_W-1:LANE_W], 5'b0};
+      ar_s3.len     = '0;
+      read_s3.chain = 1'b1;
+      read_s3.low   = issue_state_s3.chain_entry;
+      read_s3.start = GROUP_W'(GROUP_SLOTS - 1);
+      read_s3.beat  = BEAT_W'((GROUP_SLOTS - 1) >> LANE_W);
     end else begin
-      ar_s1.addr            = {issue_state_s1.fetch_addr[QADDR_W-1:LANE_W], 5'b0};
-      ar_s1.len             = HLEN_W'(last_slot_s1[GROUP_W-1:LANE_W] -
-          group_start_s1[GROUP_W-1:LANE_W]);
-      read_s1.carries_chain = with_chain_s1 && !issue_state_s1.chain_separate;
-      read_s1.first         = !issue_state_s1.started;
-      read_s1.bank          = issue_state_s1.next_bank;
-      read_s1.start         = group_start_s1;
-      read_s1.count         = data_slots_s1;
-      read_s1.low           = issue_state_s1.fetch_entry;
-      read_s1.beat          = group_start_s1[GROUP_W-1:LANE_W];
+      ar_s3.addr = {issue_state_s3.fetch_addr[QADDR_W-1:LANE_W], 5'b0};
+      ar_s3.len = HLEN_W'(last_slot_s3[GROUP_W-1:LANE_W] - group_start_s3[GROUP_W-1:LANE_W]);
+      read_s3.carries_chain = with_chain_s3 && !issue_state_s3.chain_separate;
+      read_s3.first = !issue_state_s3.started;
+      read_s3.bank = issue_state_s3.next_bank;
+      read_s3.start = group_start_s3;
+      read_s3.count = data_slots_s3;
+      read_s3.low = issue_state_s3.fetch_entry;
+      read_s3.beat = group_start_s3[GROUP_W-1:LANE_W];
     end
   end
 
@@ -416,9 +480,9 @@ module mbo_prp_list
     if (!rst_n) begin
       ar_valid <= 1'b0;
       ar       <= '0;
-    end else if (issue_valid_s1) begin
+    end else if (issue_valid_s3) begin
       ar_valid <= 1'b1;
-      ar       <= ar_s1;
+      ar       <= ar_s3;
     end else if (ar_ready) begin
       ar_valid <= 1'b0;
     end
@@ -449,7 +513,7 @@ module mbo_prp_list
 
   always_comb begin
     logic [HADDR_W-1:0] entry;
-    logic [GROUP_W:0]   position;
+    logic [  GROUP_W:0] position;
     beat_result_s1                  = '0;
     beat_result_s1.valid            = beat_valid_s1;
     beat_result_s1.live             = beat_live_s1;
@@ -466,18 +530,20 @@ module mbo_prp_list
       position = (GROUP_W + 1)'(beat_base_s1) + (GROUP_W + 1)'(lane);
       if (!beat_read_s1.chain && position >= (GROUP_W + 1)'(beat_read_s1.start) &&
           position < (GROUP_W + 1)'(beat_read_s1.start) + beat_read_s1.count &&
-          (entry & page_byte_mask(beat_read_s1.shift)) != '0) begin
-        beat_result_s1.bad_entry       = 1'b1;
+          (entry & page_byte_mask(
+              beat_read_s1.shift
+          )) != '0) begin
+        beat_result_s1.bad_entry = 1'b1;
         beat_result_s1.bad_entry_index = beat_read_s1.low +
             ENTRY_W'(position - (GROUP_W + 1)'(beat_read_s1.start));
       end
     end
     if (beat_read_s1.chain || (beat_read_s1.carries_chain &&
                                beat_read_s1.beat == BEAT_W'((GROUP_SLOTS - 1) >> LANE_W))) begin
-      entry                       = beat_s1.data[HDATA_W-64+:64];
-      beat_result_s1.chain_found  = !beat_result_s1.read_error;
-      beat_result_s1.chain_bad    = entry[2:0] != '0;
-      beat_result_s1.chain_addr   = entry[HADDR_W-1:3];
+      entry = beat_s1.data[HDATA_W-64+:64];
+      beat_result_s1.chain_found = !beat_result_s1.read_error;
+      beat_result_s1.chain_bad = entry[2:0] != '0;
+      beat_result_s1.chain_addr = entry[HADDR_W-1:3];
       beat_result_s1.chain_entry  = beat_read_s1.chain ? beat_read_s1.low :
           beat_read_s1.low + ENTRY_W'(beat_read_s1.count);
       if (beat_read_s1.chain) begin
@@ -507,8 +573,8 @@ module mbo_prp_list
           reads[beat_s1.id[ID_W-1:0]].valid <= 1'b0;
         end
       end
-      if (issue_valid_s1) begin
-        reads[id_pick] <= read_s1;
+      if (issue_valid_s3) begin
+        reads[id_pick] <= read_s3;
       end
     end
   end
@@ -516,7 +582,7 @@ module mbo_prp_list
   // Write beats into the cache
   // Fills take the single port first, and a lookup in the same cycle waits one cycle.
   assign fill_write = beat_valid_s1 && beat_live_s1 && !beat_read_s1.chain;
-  assign fill_addr = {beat_read_s1.slot, beat_read_s1.bank, beat_read_s1.beat};
+  assign fill_addr  = {beat_read_s1.slot, beat_read_s1.bank, beat_read_s1.beat};
 
   // Resolve the lookup at the head of the translation queue
   // The slot state is taken from a register loaded a cycle earlier. It can only be late by one
@@ -595,8 +661,7 @@ module mbo_prp_list
       release_request[s] = slots[s].active && !slots[s].killed && slots[s].first_done &&
           !slots[s].released && !kill[s] && !close_hit_s1[s];
       free_request[s] = slots[s].active && slots[s].reads == '0 &&
-          !(issue_valid_s1 && issue_slot_s1 == LIST_SLOT_W'(s)) &&
-          (slots[s].closed || (slots[s].killed && !slots[s].released));
+          !issue_busy && (slots[s].closed || (slots[s].killed && !slots[s].released));
       report_request[s] = slots[s].active && !slots[s].killed && slots[s].released &&
           slots[s].error && !slots[s].reported;
     end
@@ -702,7 +767,7 @@ module mbo_prp_list
       for (int s = 0; s < LIST_SLOTS; s++) begin
         logic up;
         logic down;
-        up   = issue_valid_s1 && issue_slot_s1 == LIST_SLOT_W'(s);
+        up   = issue_valid_s3 && issue_slot_s3 == LIST_SLOT_W'(s);
         down = beat_s2.valid && beat_s2.last && beat_s2.slot == LIST_SLOT_W'(s);
         if (up && !down) begin
           slots[s].reads <= slots[s].reads + 1'b1;
@@ -712,9 +777,9 @@ module mbo_prp_list
 
         // Apply a returned beat
         if (beat_s2.valid && beat_s2.live && beat_s2.slot == LIST_SLOT_W'(s)) begin
-          logic                record;
-          logic                record_entry;
-          logic [ENTRY_W-1:0]  record_index;
+          logic               record;
+          logic               record_entry;
+          logic [ENTRY_W-1:0] record_index;
           record       = 1'b0;
           record_entry = 1'b0;
           record_index = '0;
@@ -763,31 +828,31 @@ module mbo_prp_list
 
         // Issue a group or the chain read
         if (up) begin
-          if (issue_chain_s1) begin
+          if (issue_chain_s3) begin
             slots[s].chain_need <= 1'b0;
           end else begin
-            slots[s].page_new                 <= 1'b0;
-            slots[s].started                  <= 1'b1;
-            slots[s].bank_used[slots[s].next_bank]   <= 1'b1;
-            slots[s].bank_valid[slots[s].next_bank]  <= 1'b0;
-            slots[s].bank_low[slots[s].next_bank]    <= slots[s].fetch_entry;
+            slots[s].page_new <= 1'b0;
+            slots[s].started <= 1'b1;
+            slots[s].bank_used[slots[s].next_bank] <= 1'b1;
+            slots[s].bank_valid[slots[s].next_bank] <= 1'b0;
+            slots[s].bank_low[slots[s].next_bank] <= slots[s].fetch_entry;
             slots[s].bank_high[slots[s].next_bank]   <= slots[s].fetch_entry +
-                ENTRY_W'(data_slots_s1);
-            slots[s].bank_offset[slots[s].next_bank] <= group_start_s1 -
+                ENTRY_W'(data_slots_s3);
+            slots[s].bank_offset[slots[s].next_bank] <= group_start_s3 -
                 GROUP_W'(slots[s].fetch_entry);
-            slots[s].next_bank                <= !slots[s].next_bank;
-            slots[s].fetch_entry              <= slots[s].fetch_entry + ENTRY_W'(data_slots_s1);
-            slots[s].fetch_left               <= slots[s].fetch_left - ENTRY_W'(data_slots_s1);
-            if (with_chain_s1) begin
+            slots[s].next_bank <= !slots[s].next_bank;
+            slots[s].fetch_entry <= slots[s].fetch_entry + ENTRY_W'(data_slots_s3);
+            slots[s].fetch_left <= slots[s].fetch_left - ENTRY_W'(data_slots_s3);
+            if (with_chain_s3) begin
               slots[s].chain_wait <= 1'b1;
             end else begin
-              slots[s].fetch_addr <= next_addr_s1;
+              slots[s].fetch_addr <= next_addr_s3;
             end
-            if (slots[s].page_new && chained_page_s1 && !last_group_s1) begin
+            if (slots[s].page_new && chained_page_s3 && !last_group_s3) begin
               slots[s].chain_need     <= 1'b1;
               slots[s].chain_separate <= 1'b1;
-              slots[s].chain_addr     <= chain_read_addr_s1;
-              slots[s].chain_entry    <= chain_entry_s1;
+              slots[s].chain_addr     <= chain_read_addr_s3;
+              slots[s].chain_entry    <= chain_entry_s3;
             end
           end
         end

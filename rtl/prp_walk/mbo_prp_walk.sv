@@ -164,112 +164,112 @@ module mbo_prp_walk
     endcase
   endfunction
 
-  logic                                       reg_take_s0;
-  logic                                       sweep_take_s0;
-  logic                                       rd_take_s0;
-  logic                                       wr_take_s0;
-  logic                                       mover_room_s0;
-  logic                                       prefer_wr;
-  logic           [                TAG_W-1:0] tag_s0;
-  walk_op_t                                   op_s0;
-  logic                                       tag_in_range_s0;
-  logic                                       reg_disabling_s0;
-  logic                                       match_s2_s0;
-  logic                                       match_s3_s0;
-  logic                                       match_s4_s0;
-  logic           [       NUM_TAGS_BUILD-1:0] tag_valid;
+  logic                                           reg_take_s0;
+  logic                                           sweep_take_s0;
+  logic                                           rd_take_s0;
+  logic                                           wr_take_s0;
+  logic                                           mover_room_s0;
+  logic                                           prefer_wr;
+  logic           [         TAG_W-1:0]            tag_s0;
+  walk_op_t                                       op_s0;
+  logic                                           tag_in_range_s0;
+  logic                                           reg_disabling_s0;
+  logic                                           match_s2_s0;
+  logic                                           match_s3_s0;
+  logic                                           match_s4_s0;
+  logic           [NUM_TAGS_BUILD-1:0]            tag_valid;
 
-  logic           [            MAX_FUNCS-1:0] fn_disabling;
-  logic           [            MAX_FUNCS-1:0] fn_disabling_q;
-  logic           [            MAX_FUNCS-1:0] fn_disable_start;
-  logic           [            MAX_FUNCS-1:0] sweep_pending;
-  logic           [            MAX_FUNCS-1:0] sweep_mask;
-  logic           [            MAX_FUNCS-1:0] list_fn_busy;
-  logic                                       sweep_active;
-  logic                                       sweep_turn;
-  logic           [                TAG_W-1:0] sweep_tag;
-  logic                                       sweep_in_flight;
-  logic                                       sweep_clear_s2;
+  logic           [     MAX_FUNCS-1:0]            fn_disabling;
+  logic           [     MAX_FUNCS-1:0]            fn_disabling_q;
+  logic           [     MAX_FUNCS-1:0]            fn_disable_start;
+  logic           [     MAX_FUNCS-1:0]            sweep_pending;
+  logic           [     MAX_FUNCS-1:0]            sweep_mask;
+  logic           [     MAX_FUNCS-1:0]            list_fn_busy;
+  logic                                           sweep_active;
+  logic                                           sweep_turn;
+  logic           [         TAG_W-1:0]            sweep_tag;
+  logic                                           sweep_in_flight;
+  logic                                           sweep_clear_s2;
 
-  walk_op_t                                   op_s1;
-  logic                                       match_s2_s1;
-  logic                                       match_s3_s1;
-  logic                                       match_s4_s1;
-  walk_state_t                                ram_state_s1;
-  walk_prp_t                                  ram_prp_s1;
-  walk_state_t                                reg_state_s1;
-  walk_state_t                                state_s1;
+  walk_op_t                                       op_s1;
+  logic                                           match_s2_s1;
+  logic                                           match_s3_s1;
+  logic                                           match_s4_s1;
+  walk_state_t                                    ram_state_s1;
+  walk_prp_t                                      ram_prp_s1;
+  walk_state_t                                    reg_state_s1;
+  walk_state_t                                    state_s1;
 
-  walk_op_t                                   op_s2;
-  walk_state_t                                state_s2;
-  walk_prp_t                                  prp_s2;
-  walk_state_t                                next_state_s2;
-  logic           [              BLOCK_W-1:0] block_s2;
-  logic           [              CHUNK_W-1:0] limit_s2;
-  logic           [              REACH_W-1:0] reach_s2;
-  logic           [              CHUNK_W-1:0] new_low_s2;
-  logic           [                POS_W-1:0] next_cursor_s2;
-  logic                                       closed_s2;
-  logic                                       beyond_s2;
-  logic                                       advance_s2;
-  logic                                       lookup_s2;
-  logic           [         PAGE_INDEX_W-1:0] page_index_s2;
-  logic           [                POS_W-1:0] page_mask_s2;
-  logic           [              HADDR_W-1:0] page_base_s2;
-  logic           [              HADDR_W-1:0] addr_s2;
+  walk_op_t                                       op_s2;
+  walk_state_t                                    state_s2;
+  walk_prp_t                                      prp_s2;
+  walk_state_t                                    next_state_s2;
+  logic           [       BLOCK_W-1:0]            block_s2;
+  logic           [       CHUNK_W-1:0]            limit_s2;
+  logic           [       REACH_W-1:0]            reach_s2;
+  logic           [       CHUNK_W-1:0]            new_low_s2;
+  logic           [         POS_W-1:0]            next_cursor_s2;
+  logic                                           closed_s2;
+  logic                                           beyond_s2;
+  logic                                           advance_s2;
+  logic                                           lookup_s2;
+  logic           [  PAGE_INDEX_W-1:0]            page_index_s2;
+  logic           [         POS_W-1:0]            page_mask_s2;
+  logic           [       HADDR_W-1:0]            page_base_s2;
+  logic           [       HADDR_W-1:0]            addr_s2;
 
   // verilator lint_off UNUSEDSIGNAL
   // Registration fields are consumed in stage 1 and only ride along afterwards.
-  walk_op_t                                   op_s3;
+  walk_op_t                                       op_s3;
   // verilator lint_on UNUSEDSIGNAL
-  walk_state_t                                state_s3;
-  logic           [              CHUNK_W-1:0] old_low_s3;
-  logic           [              CHUNK_W-1:0] new_low_s3;
-  logic                                       closed_s3;
-  logic                                       beyond_s3;
-  logic                                       lookup_s3;
-  logic           [              ENTRY_W-1:0] entry_s3;
-  logic           [                GEN_W-1:0] gen_s3;
-  logic           [              HADDR_W-1:0] addr_s3;
-  mbo_chunk_rsp_t                             rsp_s3;
-  walk_xlat_t                                 xlat_s3;
-  logic                                       push_s3;
+  walk_state_t                                    state_s3;
+  logic           [       CHUNK_W-1:0]            old_low_s3;
+  logic           [       CHUNK_W-1:0]            new_low_s3;
+  logic                                           closed_s3;
+  logic                                           beyond_s3;
+  logic                                           lookup_s3;
+  logic           [       ENTRY_W-1:0]            entry_s3;
+  logic           [         GEN_W-1:0]            gen_s3;
+  logic           [       HADDR_W-1:0]            addr_s3;
+  mbo_chunk_rsp_t                                 rsp_s3;
+  walk_xlat_t                                     xlat_s3;
+  logic                                           push_s3;
 
-  walk_state_t                                state_s4;
-  logic           [LIST_SLOTS-1:0][GEN_W-1:0] slot_gen;
+  walk_state_t                                    state_s4;
+  logic           [    LIST_SLOTS-1:0][GEN_W-1:0] slot_gen;
 
   // verilator lint_off UNUSEDSIGNAL
   // The queue has room by construction, because requests are taken only against free entries.
-  logic                                       queue_in_ready;
+  logic                                           queue_in_ready;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                       queue_out_valid;
-  logic                                       queue_pop;
-  walk_xlat_t                                 queue_out;
-  logic           [        QUEUE_COUNT_W-1:0] queue_count;
-  logic           [                      1:0] in_flight;
-  logic                                       head_valid;
-  walk_xlat_t                                 head;
-  logic                                       head_go;
-  logic                                       head_load;
-  logic           [          LIST_SLOT_W-1:0] head_next_slot;
-  logic                                       lookup_go;
-  logic           [                      1:0] lookup_status;
-  logic           [                      1:0] lookup_lane;
-  logic           [              HDATA_W-1:0] lookup_rdata;
-  logic                                       done_valid_s1;
+  logic                                           queue_out_valid;
+  logic                                           queue_pop;
+  walk_xlat_t                                     queue_out;
+  logic           [ QUEUE_COUNT_W-1:0]            queue_count;
+  logic           [               1:0]            in_flight;
+  logic                                           head_valid;
+  walk_xlat_t                                     head;
+  logic                                           head_go;
+  logic                                           head_load;
+  logic           [   LIST_SLOT_W-1:0]            head_next_slot;
+  logic                                           lookup_go;
+  logic           [               1:0]            lookup_status;
+  logic           [               1:0]            lookup_lane;
+  logic           [       HDATA_W-1:0]            lookup_rdata;
+  logic                                           done_valid_s1;
   // verilator lint_off UNUSEDSIGNAL
   // The lookup fields are spent once the translation is resolved.
-  walk_xlat_t                                 done_s1;
+  walk_xlat_t                                     done_s1;
   // verilator lint_on UNUSEDSIGNAL
-  logic           [                      1:0] done_status_s1;
-  logic           [              HADDR_W-1:0] entry_value_s1;
-  mbo_chunk_rsp_t                             rsp_out;
-  logic                                       rsp_valid_out;
-  logic                                       rsp_to_wr_out;
+  logic           [               1:0]            done_status_s1;
+  logic           [       HADDR_W-1:0]            entry_value_s1;
+  mbo_chunk_rsp_t                                 rsp_out;
+  logic                                           rsp_valid_out;
+  logic                                           rsp_to_wr_out;
 
-  walk_list_reg_t                             list_reg_s1;
-  walk_list_reg_t                             list_reg_s2;
-  logic           [              ENTRY_W-1:0] list_entries_s2;
+  walk_list_reg_t                                 list_reg_s1;
+  walk_list_reg_t                                 list_reg_s2;
+  logic           [       ENTRY_W-1:0]            list_entries_s2;
 
   // Follow the function states
   always_comb begin
@@ -372,7 +372,7 @@ module mbo_prp_walk
     end
   end
 
-  assign tag_in_range_s0 = tag_s0 < TAG_W'(NUM_TAGS_BUILD);
+  assign tag_in_range_s0  = tag_s0 < TAG_W'(NUM_TAGS_BUILD);
   assign reg_disabling_s0 = fn_disabling[parse_walk_reg.fn] || fn_disabling_q[parse_walk_reg.fn];
 
   always_comb begin
@@ -723,13 +723,14 @@ module mbo_prp_walk
     end else begin
       list_reg_s1.valid <= reg_take_s0 && tag_in_range_s0 && parse_walk_reg.list;
       if (reg_take_s0) begin
-        list_reg_s1.slot      <= parse_walk_reg.list_slot;
-        list_reg_s1.tag       <= parse_walk_reg.tag;
-        list_reg_s1.fn        <= parse_walk_reg.fn;
-        list_reg_s1.shift     <= op_s0.shift;
-        list_reg_s1.prp2      <= parse_walk_reg.prp2;
-        list_reg_s1.last_byte <= (POS_W'(op_s0.prp1_offset) & page_mask(op_s0.shift)) +
-            POS_W'(parse_walk_reg.length) - 1'b1;
+        list_reg_s1.slot <= parse_walk_reg.list_slot;
+        list_reg_s1.tag <= parse_walk_reg.tag;
+        list_reg_s1.fn <= parse_walk_reg.fn;
+        list_reg_s1.shift <= op_s0.shift;
+        list_reg_s1.prp2 <= parse_walk_reg.prp2;
+        list_reg_s1.last_byte <= (POS_W'(op_s0.prp1_offset) & page_mask(
+            op_s0.shift
+        )) + POS_W'(parse_walk_reg.length) - 1'b1;
       end
       list_reg_s2 <= list_reg_s1;
     end
@@ -739,9 +740,9 @@ module mbo_prp_walk
 
   // Keep the list slots
   mbo_prp_list #(
-      .ENTRY_W  (ENTRY_W),
-      .GEN_W    (GEN_W),
-      .SHIFT_W  (SHIFT_W)
+      .ENTRY_W(ENTRY_W),
+      .GEN_W  (GEN_W),
+      .SHIFT_W(SHIFT_W)
   ) u_list (
       .clk             (clk),
       .rst_n           (rst_n),

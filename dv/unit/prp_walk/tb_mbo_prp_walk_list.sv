@@ -130,97 +130,97 @@ module tb_mbo_prp_walk_list;
   } host_read_t;
 
   // Host memory by qword address
-  logic        [63:0] memory        [longint unsigned];
-  int                 needed_by     [longint unsigned];
-  bit                 poisoned      [longint unsigned];
-  int                 first_beats   [longint unsigned];
+  logic            [63:0] memory                   [longint unsigned];
+  int                     needed_by                [longint unsigned];
+  bit                     poisoned                 [longint unsigned];
+  int                     first_beats              [longint unsigned];
 
   // Command model per tag
-  bit                 live          [TAGS];
-  bit                 registered    [TAGS];
-  bit                 is_list       [TAGS];
-  bit                 to_wr         [TAGS];
-  bit                 released      [TAGS];
-  bit                 first_failed  [TAGS];
-  bit                 entry_kind    [TAGS];
-  bit                 record_due    [TAGS];
-  bit                 record_seen   [TAGS];
-  bit                 derr_seen     [TAGS];
-  bit                 record_optional[TAGS];
-  bit                 close_early   [TAGS];
-  bit                 close_sent    [TAGS];
-  bit                 disabled      [TAGS];
-  int                 slot_of       [TAGS];
-  int                 fn_of         [TAGS];
-  int                 mps_of        [TAGS];
-  int                 length_of     [TAGS];
-  int                 cursor_of     [TAGS];
-  int                 error_index   [TAGS];
-  int                 first_pending [TAGS];
-  int                 reads_open    [TAGS];
-  int                 pending_rsp   [TAGS];
-  int                 done_cycle    [TAGS];
-  longint unsigned    prp1_of       [TAGS];
-  longint unsigned    prp2_of       [TAGS];
-  longint unsigned    pages_of      [TAGS]   [$];
-  longint unsigned    owned_qwords  [TAGS]   [$];
+  bit                     live                     [       TAGS];
+  bit                     registered               [       TAGS];
+  bit                     is_list                  [       TAGS];
+  bit                     to_wr                    [       TAGS];
+  bit                     released                 [       TAGS];
+  bit                     first_failed             [       TAGS];
+  bit                     entry_kind               [       TAGS];
+  bit                     record_due               [       TAGS];
+  bit                     record_seen              [       TAGS];
+  bit                     derr_seen                [       TAGS];
+  bit                     record_optional          [       TAGS];
+  bit                     close_early              [       TAGS];
+  bit                     close_sent               [       TAGS];
+  bit                     disabled                 [       TAGS];
+  int                     slot_of                  [       TAGS];
+  int                     fn_of                    [       TAGS];
+  int                     mps_of                   [       TAGS];
+  int                     length_of                [       TAGS];
+  int                     cursor_of                [       TAGS];
+  int                     error_index              [       TAGS];
+  int                     first_pending            [       TAGS];
+  int                     reads_open               [       TAGS];
+  int                     pending_rsp              [       TAGS];
+  int                     done_cycle               [       TAGS];
+  longint unsigned        prp1_of                  [       TAGS];
+  longint unsigned        prp2_of                  [       TAGS];
+  longint unsigned        pages_of                 [       TAGS]      [$];
+  longint unsigned        owned_qwords             [       TAGS]      [$];
 
-  int                 slot_state    [LIST_SLOTS];
-  int                 slot_tag      [LIST_SLOTS];
-  int                 tag_pool      [TAG_POOL];
+  int                     slot_state               [ LIST_SLOTS];
+  int                     slot_tag                 [ LIST_SLOTS];
+  int                     tag_pool                 [   TAG_POOL];
 
-  expect_t            expect_rd     [$];
-  expect_t            expect_wr     [$];
-  host_read_t         host_reads    [ID_WALK_NUM][$];
+  expect_t                expect_rd                [          $];
+  expect_t                expect_wr                [          $];
+  host_read_t             host_reads               [ID_WALK_NUM]      [$];
 
-  longint unsigned    list_next;
-  int                 cycle;
-  int                 errors;
-  int                 checked;
-  int                 host_latency_min;
-  int                 host_latency_max;
-  int                 r_busy_percent;
-  int                 ar_busy_percent;
-  bit                 timing_mode;
-  bit                 movers_paused;
-  int                 fn_disabled;
-  int                 disable_started;
-  int                 wait_requests;
-  int                 wait_cycles;
-  int                 timed_requests;
-  int                 latency_max;
+  longint unsigned        list_next;
+  int                     cycle;
+  int                     errors;
+  int                     checked;
+  int                     host_latency_min;
+  int                     host_latency_max;
+  int                     r_busy_percent;
+  int                     ar_busy_percent;
+  bit                     timing_mode;
+  bit                     movers_paused;
+  int                     fn_disabled;
+  int                     disable_started;
+  int                     wait_requests;
+  int                     wait_cycles;
+  int                     timed_requests;
+  int                     latency_max;
 
   // Coverage counts
-  int                 cov_lists;
-  int                 cov_chained;
-  int                 cov_three_pages;
-  int                 cov_chain_offset;
-  int                 cov_one_entry_group;
-  int                 cov_last_slot_data;
-  int                 cov_err        [6];
-  int                 cov_release_error;
-  int                 cov_records;
-  int                 cov_close_in_flight;
-  int                 cov_disable_in_flight;
-  int                 cov_disables;
-  int                 cov_reorder;
-  int                 cov_interleave;
-  int                 cov_error_chunks;
-  int                 cov_closed_after_disable;
-  int                 cov_page_size      [5];
-  int                 last_r_id;
-  bit                 last_r_mid;
-  int                 timed_tag;
-  bit                 ar_waiting;
-  int                 close_cycle    [TAGS];
-  bit                 draining;
-  int                 read_order;
-  int                 model_page;
-  int                 request_gap;
-  int                 next_request;
-  int                 close_request;
-  bit                 register_pending;
-  mbo_prp_reg_t       register_entry;
+  int                     cov_lists;
+  int                     cov_chained;
+  int                     cov_three_pages;
+  int                     cov_chain_offset;
+  int                     cov_one_entry_group;
+  int                     cov_last_slot_data;
+  int                     cov_err                  [          6];
+  int                     cov_release_error;
+  int                     cov_records;
+  int                     cov_close_in_flight;
+  int                     cov_disable_in_flight;
+  int                     cov_disables;
+  int                     cov_reorder;
+  int                     cov_interleave;
+  int                     cov_error_chunks;
+  int                     cov_closed_after_disable;
+  int                     cov_page_size            [          5];
+  int                     last_r_id;
+  bit                     last_r_mid;
+  int                     timed_tag;
+  bit                     ar_waiting;
+  int                     close_cycle              [       TAGS];
+  bit                     draining;
+  int                     read_order;
+  int                     model_page;
+  int                     request_gap;
+  int                     next_request;
+  int                     close_request;
+  bit                     register_pending;
+  mbo_prp_reg_t           register_entry;
 
   function automatic int unsigned pick(input int unsigned limit);
     return $urandom_range(limit - 1, 0);
@@ -255,10 +255,10 @@ module tb_mbo_prp_walk_list;
     longint unsigned page;
     longint unsigned slots;
     longint unsigned qword;
-    longint unsigned chain_qwords[$];
-    int              chain_before[$];
-    longint unsigned slot_qwords[$];
-    int              slot_before[$];
+    longint unsigned chain_qwords [$];
+    int              chain_before [$];
+    longint unsigned slot_qwords  [$];
+    int              slot_before  [$];
     bit              slot_is_chain[$];
     int              entries;
     int              remaining;
@@ -266,13 +266,13 @@ module tb_mbo_prp_walk_list;
     int              list_pages;
     int              target;
     longint unsigned first_block;
-    page       = 64'd4096 << mps_of[tag];
-    slots      = page / 8;
-    entries    = pages_of[tag].size();
-    remaining  = entries;
-    done       = 0;
-    list_pages = 1;
-    qword      = (new_list_page() + 8 * longint'(first_slot)) >> 3;
+    page         = 64'd4096 << mps_of[tag];
+    slots        = page / 8;
+    entries      = pages_of[tag].size();
+    remaining    = entries;
+    done         = 0;
+    list_pages   = 1;
+    qword        = (new_list_page() + 8 * longint'(first_slot)) >> 3;
     prp2_of[tag] = qword << 3;
     while (remaining > 0) begin
       longint unsigned left;
@@ -361,7 +361,7 @@ module tb_mbo_prp_walk_list;
         target = pick(chain_qwords.size());
         memory[chain_qwords[target]] = memory[chain_qwords[target]] | 64'(1 + pick(7));
         error_index[tag] = chain_before[target];
-        entry_kind[tag]  = 1'b1;
+        entry_kind[tag] = 1'b1;
         if ((chain_qwords[target] >> 6) == first_block) first_failed[tag] = 1'b1;
       end
       ERR_MODE_READ_FIRST, ERR_MODE_READ_LATER, ERR_MODE_READ_CHAIN: begin
@@ -454,11 +454,9 @@ module tb_mbo_prp_walk_list;
     end
     want = queue.pop_front();
     pending_rsp[want.rsp.tag]--;
-    bad = got.tag != want.rsp.tag || got.status != want.rsp.status ||
-        got.length != want.rsp.length;
+    bad = got.tag != want.rsp.tag || got.status != want.rsp.status || got.length != want.rsp.length;
     if (want.rsp.status == CHUNK_OK) begin
-      bad = bad || got.addr != want.rsp.addr || got.last != want.rsp.last ||
-          got.fn != want.rsp.fn;
+      bad = bad || got.addr != want.rsp.addr || got.last != want.rsp.last || got.fn != want.rsp.fn;
     end
     if (bad) begin
       $display(
@@ -493,14 +491,18 @@ module tb_mbo_prp_walk_list;
     int candidate;
     if (previous >= 0 && live[previous] && released[previous] && to_wr[previous] == wr &&
         !close_early[previous] &&
-        cursor_of[previous] != length_of[previous] && !first_failed[previous] && pick(10) < 8) begin
+        cursor_of[previous] != length_of[previous] && !first_failed[previous] && pick(
+            10
+        ) < 8) begin
       return previous;
     end
     for (int attempt = 0; attempt < 8; attempt++) begin
       candidate = tag_pool[pick(TAG_POOL)];
       if (registered[candidate] && released[candidate] && to_wr[candidate] == wr &&
           !first_failed[candidate] && !close_early[candidate] && (live[candidate] ? cursor_of[candidate] !=
-          length_of[candidate] : pick(8) == 0)) begin
+          length_of[candidate] : pick(
+              8
+          ) == 0)) begin
         return candidate;
       end
     end
@@ -528,7 +530,7 @@ module tb_mbo_prp_walk_list;
     int              length;
     longint unsigned slots;
     roll = pick(100);
-    mps  = (roll < 65) ? 0 : (roll < 75) ? 1 : (roll < 83) ? 2 : (roll < 88) ? 3 : 4;
+    mps = (roll < 65) ? 0 : (roll < 75) ? 1 : (roll < 83) ? 2 : (roll < 88) ? 3 : 4;
     page = 64'd4096 << mps;
     slots = page / 8;
     offset = (pick(3) == 0) ? 0 : 4 * longint'(pick(int'(page / 4)));
@@ -571,17 +573,17 @@ module tb_mbo_prp_walk_list;
     slot_of[tag]         = slot;
     fn_of[tag]           = pick(FUNCS);
     if (fn_of[tag] == fn_disabled) fn_of[tag] = (fn_of[tag] + 1) % FUNCS;
-    mps_of[tag]          = mps;
-    length_of[tag]       = length;
-    cursor_of[tag]       = 0;
-    error_index[tag]     = -1;
-    first_failed[tag]    = 1'b0;
-    first_pending[tag]   = 0;
-    reads_open[tag]      = 0;
-    pending_rsp[tag]     = 0;
-    done_cycle[tag]      = 0;
-    prp1_of[tag]         = random_page(page) | offset;
-    prp2_of[tag]         = 0;
+    mps_of[tag]        = mps;
+    length_of[tag]     = length;
+    cursor_of[tag]     = 0;
+    error_index[tag]   = -1;
+    first_failed[tag]  = 1'b0;
+    first_pending[tag] = 0;
+    reads_open[tag]    = 0;
+    pending_rsp[tag]   = 0;
+    done_cycle[tag]    = 0;
+    prp1_of[tag]       = random_page(page) | offset;
+    prp2_of[tag]       = 0;
     pages_of[tag].delete();
     owned_qwords[tag].delete();
     cov_page_size[mps]++;
@@ -812,8 +814,8 @@ module tb_mbo_prp_walk_list;
     tag = int'(walk_cpl_derr.tag);
     if (tag >= TAGS || !(record_due[tag] || record_optional[tag]) || derr_seen[tag] ||
         walk_cpl_derr.kind != (entry_kind[tag] ? DERR_LIST : DERR_TRANSFER)) begin
-      $display("ERROR cycle %0d unexpected data error kind %0d tag %0d", cycle,
-               walk_cpl_derr.kind, tag);
+      $display("ERROR cycle %0d unexpected data error kind %0d tag %0d", cycle, walk_cpl_derr.kind,
+               tag);
       errors++;
     end else begin
       derr_seen[tag] = 1'b1;
@@ -844,7 +846,7 @@ module tb_mbo_prp_walk_list;
       if (registered[tag] && live[tag] && fn_of[tag] == fn) begin
         live[tag]        = 1'b0;
         close_cycle[tag] = cycle;
-        disabled[tag] = 1'b1;
+        disabled[tag]    = 1'b1;
         if (is_list[tag]) begin
           record_optional[tag] = record_due[tag];
           record_due[tag]      = 1'b0;
@@ -874,13 +876,13 @@ module tb_mbo_prp_walk_list;
         owner = needed_by[(walk_hport_ar.addr>>3)+longint'(lane)];
       end
     end
-    read.addr  = walk_hport_ar.addr;
+    read.addr = walk_hport_ar.addr;
     read.beats = int'(walk_hport_ar.len) + 1;
-    read.sent  = 0;
+    read.sent = 0;
     read.owner = owner;
     read.order = read_order++;
     read.ready = cycle + (timing_mode ? HOST_LATENCY :
-        host_latency_min + pick(host_latency_max - host_latency_min + 1));
+                          host_latency_min + pick(host_latency_max - host_latency_min + 1));
     if (id >= 0 && id < ID_WALK_NUM) begin
       host_reads[id].push_back(read);
     end
@@ -951,7 +953,9 @@ module tb_mbo_prp_walk_list;
           !(rd_walk_req_valid && rd_walk_req.tag == TAG_W'(tag)) &&
           !(wr_walk_req_valid && wr_walk_req.tag == TAG_W'(tag)) &&
           (first_failed[tag] || close_early[tag] || disabled[tag] ||
-          (transfer_done(tag) && (!record_due[tag] || (record_seen[tag] && derr_seen[tag]))))) begin
+          (transfer_done(
+              tag
+          ) && (!record_due[tag] || (record_seen[tag] && derr_seen[tag]))))) begin
         close_tag(tag);
       end
     end
@@ -1073,8 +1077,9 @@ module tb_mbo_prp_walk_list;
     timed_tag     = -1;
     close_request = tag;
     drive_cycle(1'b0);
-    $display("tb_mbo_prp_walk_list: timed %0d KiB pages, first slot %0d, %0d bytes, %0d requests waited so far",
-             4 << mps, first_slot, length, wait_requests);
+    $display(
+        "tb_mbo_prp_walk_list: timed %0d KiB pages, first slot %0d, %0d bytes, %0d requests waited so far",
+        4 << mps, first_slot, length, wait_requests);
   endtask
 
   initial begin
@@ -1102,7 +1107,7 @@ module tb_mbo_prp_walk_list;
     movers_paused        = 1'b0;
     fn_disabled          = -1;
     draining             = 1'b0;
-    read_order        = 0;
+    read_order           = 0;
     timed_tag            = -1;
     ar_waiting           = 1'b0;
     close_request        = -1;
@@ -1160,7 +1165,7 @@ module tb_mbo_prp_walk_list;
           end
         end
         ctrl_all_fn_state[fn_disabled].disabling = 1'b0;
-        fn_disabled  = -1;
+        fn_disabled = -1;
         next_disable = cycle + 6000 + pick(8000);
       end else if (fn_disabled >= 0 && cycle > disable_started + IDLE_TIMEOUT) begin
         $display("ERROR fn %0d never became idle after its disable", fn_disabled);
@@ -1221,8 +1226,9 @@ module tb_mbo_prp_walk_list;
     timed_transfer(2, 5, 1572864, 3);
     timed_transfer(4, 17, 2097152 - 64, 2);
     repeat (40) drive_cycle(1'b0);
-    $display("tb_mbo_prp_walk_list: %0d timed requests, longest %0d cycles, %0d waited on a list entry (%0d cycles)",
-             timed_requests, latency_max, wait_requests, wait_cycles);
+    $display(
+        "tb_mbo_prp_walk_list: %0d timed requests, longest %0d cycles, %0d waited on a list entry (%0d cycles)",
+        timed_requests, latency_max, wait_requests, wait_cycles);
     if (wait_requests != 0 || timed_requests < 20000) begin
       $display("ERROR chunk requests waited on list entries in steady state");
       errors++;
@@ -1234,19 +1240,22 @@ module tb_mbo_prp_walk_list;
       errors++;
     end
 
-    $display("tb_mbo_prp_walk_list: %0d responses, %0d list commands, %0d chained, %0d of three list pages",
-             checked, cov_lists, cov_chained, cov_three_pages);
-    $display("tb_mbo_prp_walk_list: pages 4K %0d 8K %0d 16K %0d 32K %0d 64K %0d",
-             cov_page_size[0], cov_page_size[1], cov_page_size[2], cov_page_size[3],
-             cov_page_size[4]);
-    $display("tb_mbo_prp_walk_list: chain offsets %0d, one-entry first groups %0d, last slot data %0d",
-             cov_chain_offset, cov_one_entry_group, cov_last_slot_data);
-    $display("tb_mbo_prp_walk_list: errors entry %0d chain %0d read first %0d later %0d chain slot %0d",
-             cov_err[1], cov_err[2], cov_err[3], cov_err[4], cov_err[5]);
+    $display(
+        "tb_mbo_prp_walk_list: %0d responses, %0d list commands, %0d chained, %0d of three list pages",
+        checked, cov_lists, cov_chained, cov_three_pages);
+    $display("tb_mbo_prp_walk_list: pages 4K %0d 8K %0d 16K %0d 32K %0d 64K %0d", cov_page_size[0],
+             cov_page_size[1], cov_page_size[2], cov_page_size[3], cov_page_size[4]);
+    $display(
+        "tb_mbo_prp_walk_list: chain offsets %0d, one-entry first groups %0d, last slot data %0d",
+        cov_chain_offset, cov_one_entry_group, cov_last_slot_data);
+    $display(
+        "tb_mbo_prp_walk_list: errors entry %0d chain %0d read first %0d later %0d chain slot %0d",
+        cov_err[1], cov_err[2], cov_err[3], cov_err[4], cov_err[5]);
     $display("tb_mbo_prp_walk_list: release errors %0d, records %0d, error chunks %0d",
              cov_release_error, cov_records, cov_error_chunks);
-    $display("tb_mbo_prp_walk_list: disables %0d, with reads in flight %0d, closes in flight %0d, closed after disable %0d",
-             cov_disables, cov_disable_in_flight, cov_close_in_flight, cov_closed_after_disable);
+    $display(
+        "tb_mbo_prp_walk_list: disables %0d, with reads in flight %0d, closes in flight %0d, closed after disable %0d",
+        cov_disables, cov_disable_in_flight, cov_close_in_flight, cov_closed_after_disable);
     $display("tb_mbo_prp_walk_list: beats passing older reads %0d, interleaved beats %0d",
              cov_reorder, cov_interleave);
 
