@@ -207,6 +207,8 @@ module tb_mbo_prp_walk_list;
   int                     cov_interleave;
   int                     cov_error_chunks;
   int                     cov_closed_after_disable;
+  int                     cov_closed_after_enable;
+  int                     enable_cycle             [  MAX_FUNCS];
   int                     cov_page_size            [          5];
   int                     last_r_id;
   bit                     last_r_mid;
@@ -406,7 +408,10 @@ module tb_mbo_prp_walk_list;
     rsp.tag = TAG_W'(tag);
     if (tag >= TAGS || !live[tag] || cursor_of[tag] == length_of[tag]) begin
       rsp.status = CHUNK_CLOSED;
-      if (tag < TAGS && disabled[tag]) cov_closed_after_disable++;
+      if (tag < TAGS && disabled[tag]) begin
+        cov_closed_after_disable++;
+        if (!ctrl_all_fn_state[fn_of[tag]].disabling) cov_closed_after_enable++;
+      end
       return rsp;
     end
     page        = 64'd4096 << mps_of[tag];
@@ -498,13 +503,12 @@ module tb_mbo_prp_walk_list;
     end
     for (int attempt = 0; attempt < 8; attempt++) begin
       candidate = tag_pool[pick(TAG_POOL)];
-      if (registered[candidate] && released[candidate] && to_wr[candidate] == wr &&
-          !first_failed[candidate] && !close_early[candidate] && (live[candidate] ? cursor_of[candidate] !=
-          length_of[candidate] : pick(
-              8
-          ) == 0)) begin
-        return candidate;
+      if (!registered[candidate] || !released[candidate] || to_wr[candidate] != wr ||
+          first_failed[candidate] || close_early[candidate]) begin
+        continue;
       end
+      if (live[candidate] && cursor_of[candidate] != length_of[candidate]) return candidate;
+      if (!live[candidate] && pick(disabled[candidate] ? 2 : 8) == 0) return candidate;
     end
     return -1;
   endfunction
@@ -952,7 +956,8 @@ module tb_mbo_prp_walk_list;
       if (registered[tag] && !close_sent[tag] && released[tag] && pending_rsp[tag] == 0 &&
           !(rd_walk_req_valid && rd_walk_req.tag == TAG_W'(tag)) &&
           !(wr_walk_req_valid && wr_walk_req.tag == TAG_W'(tag)) &&
-          (first_failed[tag] || close_early[tag] || disabled[tag] ||
+          (first_failed[tag] || close_early[tag] || (disabled[tag] &&
+          !ctrl_all_fn_state[fn_of[tag]].disabling && cycle > enable_cycle[fn_of[tag]] + 3000) ||
           (transfer_done(
               tag
           ) && (!record_due[tag] || (record_seen[tag] && derr_seen[tag]))))) begin
@@ -1165,6 +1170,7 @@ module tb_mbo_prp_walk_list;
           end
         end
         ctrl_all_fn_state[fn_disabled].disabling = 1'b0;
+        enable_cycle[fn_disabled] = cycle;
         fn_disabled = -1;
         next_disable = cycle + 6000 + pick(8000);
       end else if (fn_disabled >= 0 && cycle > disable_started + IDLE_TIMEOUT) begin
@@ -1253,9 +1259,10 @@ module tb_mbo_prp_walk_list;
         cov_err[1], cov_err[2], cov_err[3], cov_err[4], cov_err[5]);
     $display("tb_mbo_prp_walk_list: release errors %0d, records %0d, error chunks %0d",
              cov_release_error, cov_records, cov_error_chunks);
-    $display(
-        "tb_mbo_prp_walk_list: disables %0d, with reads in flight %0d, closes in flight %0d, closed after disable %0d",
-        cov_disables, cov_disable_in_flight, cov_close_in_flight, cov_closed_after_disable);
+    $display("tb_mbo_prp_walk_list: disables %0d, with reads in flight %0d, closes in flight %0d",
+             cov_disables, cov_disable_in_flight, cov_close_in_flight);
+    $display("tb_mbo_prp_walk_list: closed answers after a disable %0d, after the enable %0d",
+             cov_closed_after_disable, cov_closed_after_enable);
     $display("tb_mbo_prp_walk_list: beats passing older reads %0d, interleaved beats %0d",
              cov_reorder, cov_interleave);
 
@@ -1265,6 +1272,7 @@ module tb_mbo_prp_walk_list;
         cov_err[3] < 5 || cov_err[4] < 5 || cov_err[5] < 2 || cov_release_error < 5 ||
         cov_records < 5 || cov_disables < 10 || cov_disable_in_flight < 3 ||
         cov_close_in_flight < 5 || cov_closed_after_disable < 10 || cov_interleave < 40 ||
+        cov_closed_after_enable < 10 ||
         cov_reorder < 100 ||
         cov_page_size[4] < 10) begin
       $display("ERROR coverage target missed");
