@@ -17,7 +17,13 @@ bind mbo_intr mbo_intr_sva u_mbo_intr_sva (
     .err_count              (u_msg.err_count),
     .send_valid             (u_msg.send_valid),
     .aw_ready               (u_msg.aw_room),
-    .w_ready                (u_msg.w_room)
+    .w_ready                (u_msg.w_room),
+    .coalesce_valid_s1      (u_coalesce.valid_s1),
+    .coalesce_valid_s2      (u_coalesce.valid_s2),
+    .coalesce_vector_s1     (9'(u_coalesce.op_s1.vector)),
+    .coalesce_vector_s2     (9'(u_coalesce.op_s2.vector)),
+    .due_valid              (u_coalesce.due_valid),
+    .due_stopped            (u_coalesce.fn_stopped[u_coalesce.op_s2.fn])
 );
 
 bind mbo_intr mbo_vr_sva #(

@@ -23,7 +23,13 @@ module mbo_intr_sva
     input logic    [MSG_COUNT_W-1:0] err_count,
     input logic                      send_valid,
     input logic                      aw_ready,
-    input logic                      w_ready
+    input logic                      w_ready,
+    input logic                      coalesce_valid_s1,
+    input logic                      coalesce_valid_s2,
+    input logic    [            8:0] coalesce_vector_s1,
+    input logic    [            8:0] coalesce_vector_s2,
+    input logic                      due_valid,
+    input logic                      due_stopped
 );
 
   logic bar_open;
@@ -88,6 +94,16 @@ module mbo_intr_sva
   a_output_room :
   assert property (@(posedge clk) disable iff (!rst_n) send_valid |-> aw_ready && w_ready)
   else $error("message queue overflow");
+
+  // Coalescing read-modify-writes never overlap on one vector
+  a_coalesce_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      coalesce_valid_s1 && coalesce_valid_s2 |-> coalesce_vector_s1 != coalesce_vector_s2)
+  else $error("two coalescing operations on one vector");
+
+  a_due_running :
+  assert property (@(posedge clk) disable iff (!rst_n) due_valid |-> !due_stopped)
+  else $error("vector due for a function being disabled");
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -36,7 +36,10 @@ module mbo_intr
 
     // PCIe function config
     input logic [MAX_FUNCS-1:0] cfg_msix_en,
+    // verilator lint_off UNUSEDSIGNAL
+    // Entries past NUM_FUNCS are unused.
     input logic [MAX_FUNCS-1:0] cfg_msix_fn_mask,
+    // verilator lint_on UNUSEDSIGNAL
 
     // Controller
     input  mbo_fn_state_t [MAX_FUNCS-1:0] ctrl_all_fn_state,
@@ -82,13 +85,15 @@ module mbo_intr
   logic                                        event_valid;
   logic                                        event_push;
   logic            [           FN_INDEX_W-1:0] event_fn_index;
-  logic            [                 FN_W-1:0] event_fn;
   logic            [       VECTOR_INDEX_W-1:0] event_vector;
   logic                                        event_drop;
-  logic                                        event_masked;
-  logic                                        event_park;
-  logic                                        event_send;
+  logic                                        event_count;
+  logic                                        event_taken;
   logic                                        event_pop;
+  logic            [            NUM_FUNCS-1:0] fn_stopped;
+  logic            [            NUM_FUNCS-1:0] fn_resetting;
+  logic                                        due_valid;
+  logic            [       VECTOR_INDEX_W-1:0] due_vector;
   logic            [$clog2(EVENT_DEPTH+1)-1:0] unused_event_count;
 
   // Pick and message pipeline
@@ -98,7 +103,6 @@ module mbo_intr
   logic            [       VECTOR_INDEX_W-1:0] scan_index;
   logic                                        scan_send;
   logic                                        send_allowed;
-  logic                                        prefer_event;
   logic                                        msg_credit;
   logic                                        msg_valid_s0;
   mbo_intr_msg_t                               msg_s0;
@@ -137,19 +141,27 @@ module mbo_intr
   logic            [           BAR_DATA_W-1:0] bar_old_dword;
   logic                                        bar_holds_ram;
 
-  // Inputs kept for coalescing and function state
-  logic                                        unused_state;
+  // verilator lint_off UNUSEDSIGNAL
+  // The CQ of an event does not matter here, only its vector.
+  logic                                        unused_cq;
+  // verilator lint_on UNUSEDSIGNAL
 
-  assign unused_state = ^{ctrl_all_fn_state, ctrl_all_cfg_wr_valid, ctrl_all_cfg_wr,
-                          cpl_intr_cqe.cq_gq};
+  assign unused_cq = ^cpl_intr_cqe.cq_gq;
+
+  // Decode function state
+  for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_state
+    assign fn_stopped[f]   = ctrl_all_fn_state[f].disabling || ctrl_all_fn_state[f].resetting;
+    assign fn_resetting[f] = ctrl_all_fn_state[f].resetting;
+  end
 
   // Queue CQE events with their local vector
+  // MSI-X enable is sampled as the CQE is acknowledged, not when its event leaves the queue.
   always_comb begin
     event_in.fn = cpl_intr_cqe.fn;
     event_in.vector = cpl_intr_cqe.vector;
     event_in.local_vector = cpl_intr_cqe.vector
         - VEC_W'(VEC_W'(cpl_intr_cqe.fn) * VEC_W'(QUEUES_PER_FUNC));
-    event_in.ien = cpl_intr_cqe.ien;
+    event_in.ien = cpl_intr_cqe.ien && cfg_msix_en[cpl_intr_cqe.fn];
   end
 
   mbo_fifo #(
@@ -170,31 +182,35 @@ module mbo_intr
   assign event_push = cpl_intr_cqe_valid && intr_cpl_cqe_ready;
 
   // Classify the head event
+  // An event of a function with MSI-X disabled, or of a function being disabled, is dropped
+  // uncounted. The others go to the coalescer, and a due vector sets its pending bit, which
+  // the scan sends once the vector is unmasked.
   assign event_fn_index = FN_INDEX_W'(event_head.fn);
-  assign event_fn = (NUM_FUNCS > 1) ? event_head.fn : '0;
-  assign event_vector = VECTOR_INDEX_W'(event_head.vector);
-  assign event_drop = event_valid && (!event_head.ien || !cfg_msix_en[event_fn]);
-  assign event_masked   = vector_mask[event_vector] || cfg_msix_fn_mask[event_fn]
-      || ((event_head.local_vector < VEC_W'(LOCAL_MASKED))
-      && local_mask[event_fn_index][event_head.local_vector[$clog2(
-      LOCAL_MASK_BITS
-  )-1:0]]);
-  assign event_park = event_valid && !event_drop && event_masked;
+  assign event_drop = event_valid && (!event_head.ien || fn_stopped[event_fn_index]);
+  assign event_count = event_valid && !event_drop;
+  assign event_pop = event_drop || event_taken;
 
-  // Share the send slot between new events and pending vectors
+  mbo_intr_coalesce #(
+      .NUM_FUNCS      (NUM_FUNCS),
+      .QUEUES_PER_FUNC(QUEUES_PER_FUNC)
+  ) u_coalesce (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .event_valid          (event_count),
+      .event_ready          (event_taken),
+      .event_in             (event_head),
+      .ctrl_all_fn_state    (ctrl_all_fn_state),
+      .ctrl_all_cfg_wr_valid(ctrl_all_cfg_wr_valid),
+      .ctrl_all_cfg_wr      (ctrl_all_cfg_wr),
+      .due_valid            (due_valid),
+      .due_vector           (due_vector)
+  );
+
+  assign event_vector = due_vector;
+
+  // Send pending vectors
   assign send_allowed = msg_credit && !bar_holds_ram;
-  assign event_send = event_valid && !event_drop && !event_masked && send_allowed
-      && (prefer_event || !scan_valid);
-  assign scan_send = scan_valid && send_allowed && !event_send;
-  assign event_pop = event_drop || event_park || event_send;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prefer_event <= 1'b1;
-    end else if (event_send || scan_send) begin
-      prefer_event <= scan_send;
-    end
-  end
+  assign scan_send = scan_valid && send_allowed;
 
   mbo_intr_scan #(
       .NUM_FUNCS      (NUM_FUNCS),
@@ -212,13 +228,20 @@ module mbo_intr
   assign scan_index = VECTOR_INDEX_W'(scan_vector);
 
   // Update pending and mask bits
+  // A stopped function loses its pending bits, and a resetting one also returns its table
+  // masks and INTMS to their reset values.
   always_comb begin
     pending_next = pending;
     if (scan_send) begin
       pending_next[scan_index] = 1'b0;
     end
-    if (event_park) begin
+    if (due_valid) begin
       pending_next[event_vector] = 1'b1;
+    end
+    for (int f = 0; f < NUM_FUNCS; f++) begin
+      if (fn_stopped[f]) begin
+        pending_next[f*QUEUES_PER_FUNC+:QUEUES_PER_FUNC] = '0;
+      end
     end
   end
 
@@ -227,12 +250,19 @@ module mbo_intr
     if (bar_mask_write) begin
       vector_mask_next[bar_vector] = bar_req.wdata[0];
     end
+    for (int f = 0; f < NUM_FUNCS; f++) begin
+      if (fn_resetting[f]) begin
+        vector_mask_next[f*QUEUES_PER_FUNC+:QUEUES_PER_FUNC] = '1;
+      end
+    end
   end
 
   always_comb begin
     for (int f = 0; f < NUM_FUNCS; f++) begin
       local_mask_next[f] = local_mask[f];
-      if (bar_state == BAR_DECODE && bar_req.write && bar_fn_index == FN_INDEX_W'(f)) begin
+      if (fn_resetting[f]) begin
+        local_mask_next[f] = '0;
+      end else if (bar_state == BAR_DECODE && bar_req.write && bar_fn_index == FN_INDEX_W'(f)) begin
         if (bar_req.addr == BAR_INTMS) begin
           local_mask_next[f] = local_mask[f] | bar_bits;
         end else if (bar_req.addr == BAR_INTMC) begin
@@ -283,15 +313,13 @@ module mbo_intr
       msg_valid_s0 <= 1'b0;
       msg_valid_s1 <= 1'b0;
     end else begin
-      msg_valid_s0 <= event_send || scan_send;
+      msg_valid_s0 <= scan_send;
       msg_valid_s1 <= msg_valid_s0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (event_send) begin
-      msg_s0 <= '{fn: event_head.fn, vector: event_head.vector};
-    end else if (scan_send) begin
+    if (scan_send) begin
       msg_s0 <= '{fn: scan_fn, vector: scan_vector};
     end
     if (msg_valid_s0) begin
@@ -328,7 +356,7 @@ module mbo_intr
   mbo_intr_msg u_msg (
       .clk                (clk),
       .rst_n              (rst_n),
-      .reserve            (event_send || scan_send),
+      .reserve            (scan_send),
       .credit             (msg_credit),
       .send_valid         (msg_valid_s1),
       .send_msg           (msg_s1),
@@ -359,7 +387,7 @@ module mbo_intr
       .rst_n    (rst_n),
       .add_valid({scan_send, event_push}),
       .add_fn   ('{cpl_intr_cqe.fn, scan_fn}),
-      .sub_valid({done_valid, event_drop || event_park}),
+      .sub_valid({done_valid, event_pop}),
       .sub_fn   ('{event_head.fn, done_fn}),
       .fn_idle  (intr_ctrl_fn_idle)
   );
@@ -462,6 +490,11 @@ module mbo_intr
           bar_state <= BAR_IDLE;
         end
       endcase
+      for (int f = 0; f < NUM_FUNCS; f++) begin
+        if (fn_resetting[f]) begin
+          entry_written[f*QUEUES_PER_FUNC+:QUEUES_PER_FUNC] <= '0;
+        end
+      end
     end
   end
 

@@ -51,6 +51,9 @@ module tb_mbo_intr_case
   logic          [ MAX_FUNCS-1:0] msix_en;
   logic          [ MAX_FUNCS-1:0] msix_fn_mask;
   logic          [ MAX_FUNCS-1:0] intr_idle;
+  mbo_fn_state_t [ MAX_FUNCS-1:0] fn_state;
+  logic                           cfg_wr_valid;
+  mbo_cfg_wr_t                    cfg_wr;
   logic                           intr_err_valid;
   mbo_err_rec_t                   intr_err_record;
 
@@ -103,14 +106,22 @@ module tb_mbo_intr_case
   logic                           hport_err_valid;
   mbo_err_rec_t                   hport_err_record;
 
+  // Message seen at the host with the cycle it arrived
+  typedef struct {
+    logic [31:0] data;
+    longint      cycle;
+  } arrival_t;
+
   // Bench state
-  message_t                       messages         [$];
-  read_t                          host_reads       [$];
-  mbo_r_t                         client_beats     [$];
-  mbo_err_rec_t                   records          [$];
-  logic          [           1:0] next_bresp;
-  logic          [     HID_W-1:0] aw_ids           [$];
-  message_t                       aw_pending       [$];
+  message_t                 messages    [$];
+  arrival_t                 arrivals    [$];
+  longint                   cycle;
+  read_t                    host_reads  [$];
+  mbo_r_t                   client_beats[$];
+  mbo_err_rec_t             records     [$];
+  logic         [      1:0] next_bresp;
+  logic         [HID_W-1:0] aw_ids      [$];
+  message_t                 aw_pending  [$];
 
   mbo_intr #(
       .NUM_FUNCS   (NUM_FUNCS),
@@ -136,9 +147,9 @@ module tb_mbo_intr_case
       .hport_intr_b           (intr_b),
       .cfg_msix_en            (msix_en),
       .cfg_msix_fn_mask       (msix_fn_mask),
-      .ctrl_all_fn_state      ('0),
-      .ctrl_all_cfg_wr_valid  (1'b0),
-      .ctrl_all_cfg_wr        ('0),
+      .ctrl_all_fn_state      (fn_state),
+      .ctrl_all_cfg_wr_valid  (cfg_wr_valid),
+      .ctrl_all_cfg_wr        (cfg_wr),
       .intr_ctrl_fn_idle      (intr_idle),
       .intr_err_valid         (intr_err_valid),
       .err_intr_ready         (1'b1),
@@ -270,6 +281,7 @@ module tb_mbo_intr_case
         end
         message.data = m_axi_wdata[32*lane+:32];
         messages.push_back(message);
+        arrivals.push_back('{data: message.data, cycle: cycle});
         m_axi_bvalid <= 1'b1;
         m_axi_bid <= aw_ids.pop_front();
         m_axi_bresp <= next_bresp;
@@ -344,11 +356,18 @@ module tb_mbo_intr_case
   endtask
 
   task automatic send_cqe(input int fn, input int local_vector, input logic ien);
+    longint accepted;
+    send_cqe_of(fn, 1, local_vector, ien, accepted);
+  endtask
+
+  // Send one acknowledged CQE of a CQ and return the cycle it was taken
+  task automatic send_cqe_of(input int fn, input int cq, input int local_vector, input logic ien,
+                             output longint accepted);
     @(negedge clk);
     cqe_valid = 1'b1;
     cqe = '{
         fn: FN_W'(fn),
-        cq_gq: GQ_W'(fn * QPF + 1),
+        cq_gq: GQ_W'(fn * QPF + cq),
         vector: VEC_W'(fn * QPF + local_vector),
         ien: ien
     };
@@ -357,6 +376,7 @@ module tb_mbo_intr_case
       @(negedge clk);
       #1;
     end
+    accepted = cycle;
     @(negedge clk);
     cqe_valid = 1'b0;
   endtask
@@ -397,6 +417,318 @@ module tb_mbo_intr_case
     return 'h2000 + 16 * local_vector + 4 * dword;
   endfunction
 
+  // Coalescing model: settings as firmware wrote them and the open window of each vector
+  localparam int TICK = 600;
+  localparam longint SLACK = 40;
+  localparam int NV = NUM_FUNCS * QPF;
+  localparam int THR_VECTOR = 3;
+  localparam int SHARED_VECTOR = 4;
+  localparam int TIME_VECTOR = 5;
+  localparam int CD_VECTOR = 6;
+
+  int     model_threshold[NUM_FUNCS];
+  int     model_time     [NUM_FUNCS];
+  bit     model_cd       [       NV];
+  int     model_count    [       NV];
+  longint model_first    [       NV];
+  longint window_low     [       NV];
+  longint window_high    [       NV];
+  bit     window_open    [       NV];
+  int     model_messages;
+
+  function automatic logic [31:0] vector_data(input int v);
+    return 32'hC0A1_0000 + 32'(v);
+  endfunction
+
+  function automatic logic [63:0] vector_address(input int v);
+    return 64'h0000_0010_0000_0000 + 64'(16 * v);
+  endfunction
+
+  task automatic set_cfg(input logic [3:0] target, input int fn, input int index,
+                         input logic [31:0] data);
+    @(negedge clk);
+    cfg_wr_valid = 1'b1;
+    cfg_wr = '{target: target, fn: FN_W'(fn), index: 9'(index), data: data};
+    @(negedge clk);
+    cfg_wr_valid = 1'b0;
+  endtask
+
+  task automatic set_coalesce(input int fn, input int threshold, input int time_units);
+    set_cfg(CFG_COALESCE_FN, fn, 0, {16'd0, 8'(time_units), 8'(threshold)});
+    model_threshold[fn] = threshold;
+    model_time[fn] = time_units;
+  endtask
+
+  task automatic set_cd(input int fn, input int local_vector, input bit cd);
+    set_cfg(CFG_COALESCE, fn, local_vector, {15'd0, cd, 16'd0});
+    model_cd[fn*QPF+local_vector] = cd;
+  endtask
+
+  // Point a vector at its own address and data, then unmask it
+  task automatic program_vector(input int fn, input int local_vector);
+    int v;
+    v = fn * QPF + local_vector;
+    bar_write(fn, entry(local_vector, 0), vector_address(v) [31:0], 4'b1111);
+    bar_write(fn, entry(local_vector, 1), vector_address(v) [63:32], 4'b1111);
+    bar_write(fn, entry(local_vector, 2), vector_data(v), 4'b1111);
+    bar_write(fn, entry(local_vector, 3), 32'h0, 4'b1111);
+  endtask
+
+  // Predict when a counted CQE makes its vector due
+  // The spec's rule: due at THR + 1 CQEs, or between TIME and TIME + 1 ticks after the first
+  // uncounted one, and at once with THR and TIME zero, with CD, or on vector 0.
+  function automatic void model_cqe(input int fn, input int local_vector, input longint at);
+    int v;
+    v = fn * QPF + local_vector;
+    if ((model_threshold[fn] == 0 && model_time[fn] == 0) || model_cd[v] || local_vector == 0
+        || model_count[v] == model_threshold[fn]) begin
+      model_count[v] = 0;
+      window_open[v] = 1;
+      window_low[v]  = at;
+      window_high[v] = at + SLACK;
+      return;
+    end
+    if (model_count[v] == 0) begin
+      model_first[v] = at;
+      window_open[v] = 1;
+      window_low[v]  = at + longint'(model_time[fn]) * TICK;
+      window_high[v] = at + longint'(model_time[fn] + 1) * TICK + SLACK;
+    end
+    model_count[v]++;
+  endfunction
+
+  function automatic void model_drop(input int fn);
+    for (int l = 0; l < QPF; l++) begin
+      model_count[fn*QPF+l] = 0;
+      window_open[fn*QPF+l] = 0;
+    end
+  endfunction
+
+  task automatic counted_cqe(input int fn, input int cq, input int local_vector);
+    longint accepted;
+    send_cqe_of(fn, cq, local_vector, 1'b1, accepted);
+    model_cqe(fn, local_vector, accepted);
+  endtask
+
+  // Match every message against the open window of its vector
+  task automatic check_arrivals(input string what);
+    while (arrivals.size() > 0) begin
+      arrival_t arrival;
+      int       v;
+      arrival = arrivals.pop_front();
+      v = int'(arrival.data - 32'hC0A1_0000);
+      if (v < 0 || v >= NV) fail($sformatf("%s: message with data %08h", what, arrival.data));
+      if (!window_open[v]) begin
+        fail($sformatf(
+             "%s: vector %0d message at cycle %0d with no due window", what, v, arrival.cycle));
+      end
+      if (arrival.cycle < window_low[v] || arrival.cycle > window_high[v]) begin
+        fail($sformatf(
+             "%s: vector %0d message at cycle %0d outside %0d to %0d",
+             what,
+             v,
+             arrival.cycle,
+             window_low[v],
+             window_high[v]
+             ));
+      end
+      window_open[v] = 0;
+      model_count[v] = 0;
+      model_messages++;
+    end
+    for (int v = 0; v < NV; v++) begin
+      if (window_open[v] && cycle > window_high[v]) begin
+        fail($sformatf("%s: vector %0d not sent by cycle %0d", what, v, window_high[v]));
+      end
+    end
+  endtask
+
+  // Wait while checking messages as they arrive
+  task automatic watch(input string what, input longint cycles);
+    for (longint i = 0; i < cycles; i++) begin
+      @(negedge clk);
+      check_arrivals(what);
+    end
+  endtask
+
+  task automatic expect_pba(input string what, input int fn, input int local_vector, input bit set);
+    logic [31:0] rdata;
+    bar_access(1'b0, fn, 'h3000 + 4 * (local_vector / 32), '0, '0, rdata);
+    if (rdata[local_vector%32] != set) begin
+      fail($sformatf("%s: PBA bit of vector %0d is %0d", what, local_vector, !set));
+    end
+  endtask
+
+  task automatic set_fn_state(input int fn, input bit disabling, input bit resetting);
+    @(negedge clk);
+    fn_state[fn].disabling = disabling;
+    fn_state[fn].resetting = resetting;
+    fn_state[fn].ready = !disabling && !resetting;
+  endtask
+
+  task automatic run_coalescing();
+    int v;
+    messages.delete();
+    arrivals.delete();
+    model_messages = 0;
+    for (int f = 0; f < NUM_FUNCS; f++) begin
+      model_threshold[f] = 0;
+      model_time[f] = 0;
+    end
+    for (int i = 0; i < NV; i++) begin
+      model_cd[i] = 0;
+      model_count[i] = 0;
+      window_open[i] = 0;
+    end
+    msix_en[FN] = 1'b1;
+    set_cfg(CFG_TICK, 0, 0, 32'(TICK));
+    for (int l = 0; l <= CD_VECTOR; l++) program_vector(FN, l);
+
+    // Threshold on one vector fed by two CQs, and on two vectors fed in turn
+    $display("tb_mbo_intr: %s: threshold of 4 CQEs with CQs sharing and not sharing vectors", NAME);
+    set_coalesce(FN, 3, 40);
+    for (int round = 0; round < 3; round++) begin
+      for (int k = 0; k < 4; k++) counted_cqe(FN, 1 + k % 2, THR_VECTOR);
+      watch("threshold shared", 3 * SLACK);
+      for (int k = 0; k < 8; k++) counted_cqe(FN, 1 + k % 2, SHARED_VECTOR - k % 2);
+      watch("threshold apart", 3 * SLACK);
+    end
+    if (model_messages != 9) fail($sformatf("%0d threshold messages, expected 9", model_messages));
+    for (int k = 0; k < 3; k++) counted_cqe(FN, 1, THR_VECTOR);
+    watch("three of four", 10 * SLACK);
+    counted_cqe(FN, 1, THR_VECTOR);
+    watch("fourth", 3 * SLACK);
+
+    // Time limit with the threshold out of reach
+    $display("tb_mbo_intr: %s: time limit of 3 ticks of %0d cycles", NAME, TICK);
+    set_coalesce(FN, 200, 3);
+    counted_cqe(FN, 1, TIME_VECTOR);
+    watch("time first", TICK / 2 + 17);
+    counted_cqe(FN, 2, THR_VECTOR);
+    watch("time second", TICK + 5);
+    counted_cqe(FN, 1, TIME_VECTOR);
+    watch("time window", 5 * TICK);
+    if (model_messages != 12) fail($sformatf("%0d messages after the time test", model_messages));
+    set_coalesce(FN, 200, 0);
+    counted_cqe(FN, 1, TIME_VECTOR);
+    watch("time zero", 2 * TICK);
+
+    // CD and vector 0 skip coalescing
+    $display("tb_mbo_intr: %s: CD bit and vector 0", NAME);
+    set_coalesce(FN, 200, 30);
+    set_cd(FN, CD_VECTOR, 1);
+    for (int k = 0; k < 3; k++) begin
+      counted_cqe(FN, 1, CD_VECTOR);
+      watch("CD", 2 * SLACK);
+      counted_cqe(FN, 1, 0);
+      watch("vector 0", 2 * SLACK);
+    end
+    set_cd(FN, CD_VECTOR, 0);
+    counted_cqe(FN, 1, CD_VECTOR);
+    watch("CD cleared", 4 * SLACK);
+    if (!window_open[FN*QPF+CD_VECTOR]) fail("CQE after CD cleared was not held");
+    set_coalesce(FN, 1, 30);
+    counted_cqe(FN, 1, CD_VECTOR);
+    watch("CD cleared, second", 3 * SLACK);
+
+    // A vector due while masked keeps its PBA bit and sends once when unmasked
+    $display("tb_mbo_intr: %s: masking with pending state", NAME);
+    v = FN * QPF + THR_VECTOR;
+    for (int kind = 0; kind < 3; kind++) begin
+      string what;
+      what = (kind == 0) ? "vector mask" : (kind == 1) ? "function mask" : "INTMS";
+      if (kind == 0) bar_write(FN, entry(THR_VECTOR, 3), 32'h1, 4'b1111);
+      if (kind == 1) msix_fn_mask[FN] = 1'b1;
+      if (kind == 2) bar_write(FN, 'h0C, 32'(1 << THR_VECTOR), 4'b1111);
+      counted_cqe(FN, 1, THR_VECTOR);
+      counted_cqe(FN, 1, THR_VECTOR);
+      repeat (SLACK) @(negedge clk);
+      if (arrivals.size() != 0) fail({what, ": message sent while masked"});
+      expect_pba(what, FN, THR_VECTOR, 1);
+      window_low[v]  = cycle;
+      window_high[v] = cycle + 2 * SLACK;
+      if (kind == 0) bar_write(FN, entry(THR_VECTOR, 3), 32'h0, 4'b1111);
+      if (kind == 1) msix_fn_mask[FN] = 1'b0;
+      if (kind == 2) bar_write(FN, 'h10, 32'(1 << THR_VECTOR), 4'b1111);
+      watch(what, 3 * SLACK);
+      expect_pba({what, " after unmask"}, FN, THR_VECTOR, 0);
+    end
+    if (model_messages != 23) fail($sformatf("%0d messages after masking", model_messages));
+
+    // MSI-X disabled counts nothing
+    $display("tb_mbo_intr: %s: MSI-X disabled", NAME);
+    msix_en[FN] = 1'b0;
+    for (int k = 0; k < 4; k++) begin
+      longint accepted;
+      send_cqe_of(FN, 1, THR_VECTOR, 1'b1, accepted);
+    end
+    msix_en[FN] = 1'b1;
+    watch("MSI-X disabled", 2 * SLACK);
+    expect_pba("MSI-X disabled", FN, THR_VECTOR, 0);
+    counted_cqe(FN, 1, THR_VECTOR);
+    watch("count restarted", 4 * SLACK);
+    counted_cqe(FN, 1, THR_VECTOR);
+    watch("count restarted, second", 3 * SLACK);
+
+    // A disable drops counts, timers and pending bits
+    $display("tb_mbo_intr: %s: disable drops pending aggregation", NAME);
+    set_coalesce(FN, 3, 2);
+    counted_cqe(FN, 1, THR_VECTOR);
+    counted_cqe(FN, 1, THR_VECTOR);
+    bar_write(FN, entry(SHARED_VECTOR, 3), 32'h1, 4'b1111);
+    for (int k = 0; k < 4; k++) counted_cqe(FN, 1, SHARED_VECTOR);
+    repeat (SLACK) @(negedge clk);
+    expect_pba("masked before disable", FN, SHARED_VECTOR, 1);
+    set_fn_state(FN, 1, 0);
+    model_drop(FN);
+    repeat (20) @(negedge clk);
+    set_fn_state(FN, 0, 0);
+    expect_pba("masked after disable", FN, SHARED_VECTOR, 0);
+    bar_write(FN, entry(SHARED_VECTOR, 3), 32'h0, 4'b1111);
+    watch("after disable", 4 * TICK);
+    counted_cqe(FN, 1, THR_VECTOR);
+    counted_cqe(FN, 1, THR_VECTOR);
+    watch("two after disable", 2 * SLACK);
+    if (!window_open[FN*QPF+THR_VECTOR] || model_count[FN*QPF+THR_VECTOR] != 2) begin
+      fail("model lost the count after disable");
+    end
+    counted_cqe(FN, 1, THR_VECTOR);
+    counted_cqe(FN, 1, THR_VECTOR);
+    watch("four after disable", 3 * SLACK);
+
+    // A function-level reset returns the table, PBA and settings
+    $display("tb_mbo_intr: %s: function-level reset", NAME);
+    set_coalesce(FN, 3, 40);
+    bar_write(FN, entry(THR_VECTOR, 3), 32'h1, 4'b1111);
+    for (int k = 0; k < 4; k++) counted_cqe(FN, 1, THR_VECTOR);
+    repeat (SLACK) @(negedge clk);
+    expect_pba("masked before reset", FN, THR_VECTOR, 1);
+    set_fn_state(FN, 1, 1);
+    repeat (20) @(negedge clk);
+    set_fn_state(FN, 0, 0);
+    model_drop(FN);
+    for (int f = 0; f < NUM_FUNCS; f++) model_threshold[f] = (f == FN) ? 0 : model_threshold[f];
+    model_time[FN] = 0;
+    for (int l = 0; l < QPF; l++) model_cd[FN*QPF+l] = 0;
+    bar_expect("mask after reset", FN, entry(THR_VECTOR, 3), 32'h1);
+    bar_expect("address after reset", FN, entry(THR_VECTOR, 0), 32'h0);
+    expect_pba("PBA after reset", FN, THR_VECTOR, 0);
+    program_vector(FN, THR_VECTOR);
+    counted_cqe(FN, 1, THR_VECTOR);
+    watch("settings after reset", 3 * SLACK);
+    if (arrivals.size() != 0 || window_open[FN*QPF+THR_VECTOR])
+      fail("reset settings not immediate");
+    $display("tb_mbo_intr: %s: %0d coalesced messages inside their windows", NAME, model_messages);
+    messages.delete();
+  endtask
+
+
+  // Count cycles for the coalescing windows
+  always @(posedge clk) begin
+    if (!rst_n) cycle <= 0;
+    else cycle <= cycle + 1;
+  end
+
   // Run the directed steps
   initial begin
     logic [63:0] vector_addr;
@@ -412,6 +744,9 @@ module tb_mbo_intr_case
     msix_fn_mask  = '0;
     next_bresp    = RESP_OKAY;
     bus_master_en = '1;
+    fn_state      = '0;
+    cfg_wr_valid  = 1'b0;
+    cfg_wr        = '0;
     vector_addr   = 64'h0000_00AB_1234_5678;
     high_addr     = 64'h0000_0001_FEE0_0004;
     @(posedge rst_n);
@@ -475,6 +810,7 @@ module tb_mbo_intr_case
     bar_write(FN, entry(HIGH_LOCAL, 1), high_addr[63:32], 4'b1111);
     bar_write(FN, entry(HIGH_LOCAL, 2), 32'h0000_0042, 4'b1111);
     send_cqe(FN, HIGH_LOCAL, 1'b1);
+    repeat (10) @(negedge clk);
     bar_expect("PBA of the highest vector", FN, 'h3000 + 4 * (HIGH_LOCAL / 32),
                32'(1 << (HIGH_LOCAL % 32)));
     bar_write(FN, entry(HIGH_LOCAL, 3), 32'h0, 4'b1111);
@@ -523,6 +859,8 @@ module tb_mbo_intr_case
     end
     expect_record("blocked read", ERR_BME_BLOCKED, OTHER_FN, 32'h0000_1000);
     bus_master_en = '1;
+
+    run_coalescing();
 
     repeat (QUIET_CYCLES) @(negedge clk);
     if (records.size() != 0) begin

@@ -44,6 +44,7 @@ INTR_SRCS := \
 	$(INTR_ROOT)/rtl/intr/mbo_intr_pkg.sv \
 	$(INTR_ROOT)/rtl/intr/mbo_intr_scan.sv \
 	$(INTR_ROOT)/rtl/intr/mbo_intr_msg.sv \
+	$(INTR_ROOT)/rtl/intr/mbo_intr_coalesce.sv \
 	$(INTR_ROOT)/rtl/intr/mbo_intr.sv \
 	$(INTR_ROOT)/dv/sva/mbo_intr_sva.sv \
 	$(INTR_ROOT)/dv/sva/mbo_intr_bind.sv
