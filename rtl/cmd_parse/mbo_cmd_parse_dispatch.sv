@@ -79,6 +79,7 @@ module mbo_cmd_parse_dispatch
 
   // Steps of the head entry
   logic                                        head_valid_cmd;
+  logic                                        head_old;
   logic                                        head_stale;
   logic                                        reg_offered;
   logic                                        need_free;
@@ -186,13 +187,14 @@ module mbo_cmd_parse_dispatch
   // A tagged head whose function began a disable after its allocation is closed here and never
   // released. A registration already offered to the walker is finished first, because the
   // offer cannot be withdrawn.
-  assign head_stale = !head.discard && (fn_epoch[head.fn] != head.epoch) && !reg_offered;
+  assign head_old = !head.discard && (fn_epoch[head.fn] != head.epoch);
+  assign head_stale = head_old && !reg_offered;
   assign head_valid_cmd = !head.discard && (head.code == ERR_NONE);
   assign need_free = head_stale;
-  assign need_err = !head_stale && (head.discard || (!head.admin && (head.code != ERR_NONE)));
+  assign need_err = !head_old && (head.discard || (!head.admin && (head.code != ERR_NONE)));
   assign need_reg = !head_stale && head_valid_cmd && head.has_data;
   assign need_hold = head_valid_cmd && head.list;
-  assign need_rel = !head_stale && !head.discard && (head.admin || head_valid_cmd) && !need_hold;
+  assign need_rel = !head_old && !head.discard && (head.admin || head_valid_cmd) && !need_hold;
   assign disp_pop_fn = head.fn;
 
   // Error record
@@ -270,9 +272,11 @@ module mbo_cmd_parse_dispatch
   assign head_free_push = head_valid && need_free && free_in_ready && !free_push_held;
 
   // Retire the head when every step is done
+  // An old head that finishes an offered registration stays for its close, unless it is a list
+  // command, which the walker now holds and cancels.
   assign disp_pop = head_valid && (need_free ? head_free_push
       : ((!need_err || err_done || err_push) && reg_clear
-      && (!need_rel || rel_done || rel_push_main)));
+      && (!need_rel || rel_done || rel_push_main) && (!head_old || need_hold)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
