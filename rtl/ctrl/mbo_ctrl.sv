@@ -445,6 +445,7 @@ module mbo_ctrl
     end
   end
 
+  // Register the idle inputs and reset requests
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       idle_s1          <= '0;
@@ -458,6 +459,8 @@ module mbo_ctrl
     end
   end
 
+  // Trust the idle inputs only once the settle count has reached seven, because the other units
+  // see a new disabling bit or acknowledgement and report on it a few cycles later.
   assign scan_finish = scan_fn_state.disabling && !scan_fn_state.flr_pending
       && (scan_fn_state.settle == '1) && scan_idle;
   assign scan_shutdown_done = (scan_fn_state.shutdown == SD_WAIT_IDLE)

@@ -816,7 +816,7 @@ module tb_mbo_regs_ctrl_case
     fwc_fn         = '0;
     io_free        = TAG_W'(IO_TAGS);
     admin_free     = '0;
-    admin_free[0]  = 7'(ADMIN_TAGS);
+    admin_free[0]  = 7'(admin_tags_of(NUM_FUNCS) / NUM_FUNCS);
     idle(20);
     rst_n <= 1'b1;
     idle(5);
@@ -1017,7 +1017,8 @@ module tb_mbo_regs_ctrl_case
     fwc_call(FWC_READ_STATUS, 0, 0, 0, 32'(STAT_IO_TAGS_FREE), 0, 0, FWS_OK, data);
     check(data == 32'(IO_TAGS), $sformatf("free I/O tags %0d", data));
     fwc_call(FWC_READ_STATUS, 0, 0, 0, 32'(STAT_ADMIN_TAGS_FREE), 0, 0, FWS_OK, data);
-    check(data == 32'(ADMIN_TAGS), $sformatf("free admin tags %0d", data));
+    check(data == 32'(admin_tags_of(NUM_FUNCS) / NUM_FUNCS), $sformatf("free admin tags %0d", data
+          ));
     bar_write(sq_doorbell(1), 32'd9, 4'hF, RESP_OKAY);
     idle(10);
     expected = '{db_commit(0, 1, 9)};
