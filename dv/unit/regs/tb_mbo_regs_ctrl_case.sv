@@ -1356,6 +1356,49 @@ module tb_mbo_regs_ctrl_case
       expect_deletes(0, 1, 1);
     end
     bar_fn = '0;
+
+    $display("[%0d] reset requested during an enable", cycle);
+    for (int delay = 0; delay < 12; delay += 3) begin
+      int    creates;
+      int    deletes;
+      string outcome;
+      bar_fn = FN_W'(target);
+      op_log.delete();
+      flr_done_log.delete();
+      bar_write(AQA, {4'd0, ADMIN_ACQS, 4'd0, ADMIN_ASQS}, 4'hF, RESP_OKAY);
+      bar_write(CC, CC_ENABLE, 4'hF, RESP_OKAY);
+      idle(delay);
+      pulse_flr(target);
+      wait_flr_done(1);
+      outcome = ((ctrl_rec_log.size() > 0) && (ctrl_rec_log[0].code == EVT_ENABLED)) ? "finished"
+          : "was cut short";
+      $display("[%0d] delay %0d: enable %s before the reset", cycle, delay, outcome);
+      if ((ctrl_rec_log.size() > 0) && (ctrl_rec_log[0].code == EVT_ENABLED)) begin
+        expect_ctrl_record(EVT_ENABLED, target);
+      end
+      if ((ctrl_rec_log.size() > 0) && (ctrl_rec_log[0].code == EVT_DISABLED)) begin
+        expect_ctrl_record(EVT_DISABLED, target);
+      end
+      expect_ctrl_record(EVT_FLR_DONE, target);
+      creates = 0;
+      deletes = 0;
+      foreach (op_log[i]) begin
+        if ((op_log[i].op == QOP_CREATE_SQ) || (op_log[i].op == QOP_CREATE_CQ)) creates++;
+        else deletes++;
+      end
+      op_log.delete();
+      check(creates == deletes, $sformatf(
+            "delay %0d: %0d creates and %0d deletes around the reset", delay, creates, deletes));
+      for (int q = target * QUEUES_PER_FUNC; q < (target + 1) * QUEUES_PER_FUNC; q++) begin
+        check(!model_sq_valid[q] && !model_cq_valid[q], $sformatf(
+              "delay %0d: queue %0d left after the reset", delay, q));
+      end
+      expect_read(CSTS, 32'h0, RESP_OKAY);
+      expect_read(CC, 32'h0, RESP_OKAY);
+      check(!fn_state[target].ready && !fn_state[target].resetting, $sformatf(
+            "delay %0d: function state after the reset", delay));
+    end
+    bar_fn = '0;
     idle(10);
     check(regs_rec_log.size() == 0, $sformatf("%0d unexpected doorbell records", regs_rec_log.size()
           ));
