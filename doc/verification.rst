@@ -103,14 +103,15 @@ walker splits it.
        meets an injected error range. After a list error the bytes ahead of the beat that holds
        the first byte of the failed page are the host's, and ``tuser`` starts on that beat.
    * - cut H2D stream of an early completion
-     - at most the bytes of the data reads issued by the completion request, each the host's,
-       then exactly one beat with ``tuser`` and ``tlast``
+     - only bytes already read, each the host's, then exactly one beat with ``tuser`` and
+       ``tlast``. No data read of the command may be issued more than 200 cycles after its
+       completion request, the time allowed for the request to reach the movers.
    * - D2H bytes after a list error
      - none before release, exactly the pages ahead of the failed entry after it
    * - CQE status after a list error
      - the suggested status (0x0004 for ``ERR_LIST_READ``, 0x0013 for ``ERR_LIST_ENTRY``) when
-       firmware completes the command before release, else the back-end status, or that status
-       or 0x0013 in place of success
+       firmware completes the command before release, else the back-end status with 0x0004 or
+       0x0013 in place of success
    * - error records
      - every ``ERR_CMD_*`` record with its tag, one ``ERR_LIST_*`` record per failed list, every
        data error record, and the doorbell, fetch, bus master and event records the test provokes

@@ -19,6 +19,7 @@ class mbo_host_driver;
   bit db_per_cmd = 0;
   int unsigned head_db_pct = 50;
   int unsigned poll_limit = 400000;
+  int unsigned stall_limit = 60000;
 
   // State
   mbo_ref_sq asq;
@@ -442,7 +443,7 @@ class mbo_host_driver;
   endfunction
 
   // Progress report, and a dump of the oldest outstanding commands when nothing moves
-  task monitor(int unsigned period = 20000, int unsigned stall_limit = 60000);
+  task monitor(int unsigned period = 20000);
     int unsigned last_consumed = 0;
     int unsigned still = 0;
     bit dumped = 0;

@@ -48,6 +48,9 @@ class mbo_scoreboard extends mbo_mem_observer;
 
   // Knobs
   int unsigned status_pct = 0;
+
+  // Reads of an early-completed command may still leave while the completion reaches the movers
+  int unsigned early_read_window = 200;
   bit strict_msix = 1;
   bit check_bme = 1;
   bit [63:0] bme_grace_until;
@@ -157,6 +160,9 @@ class mbo_scoreboard extends mbo_mem_observer;
       if (c != null) begin
         c.pending_reads++;
         c.read_bytes += a.len;
+        if (c.early && c.cpl_cycle != 0 && env.cycle > c.cpl_cycle + 64'(early_read_window))
+          fail($sformatf("%s: data read at %h %0d cycles after its early completion", c.name(),
+                         lo, env.cycle - c.cpl_cycle));
       end
       read_fifo[a.id].push_back(c);
     end else if (int'(a.id) < ID_WALK_BASE) begin
@@ -572,9 +578,9 @@ class mbo_scoreboard extends mbo_mem_observer;
     if (done.beats > (c.length + 31) / 32)
       fail($sformatf("%s: cut H2D data of %0d beats, longer than the command", c.name(),
                      done.beats));
-    if (kept > c.read_bytes_at_cpl)
-      fail($sformatf("%s: %0d H2D bytes before the cut, only %0d read by the completion",
-                     c.name(), kept, c.read_bytes_at_cpl));
+    if (kept > c.read_bytes)
+      fail($sformatf("%s: %0d H2D bytes before the cut, only %0d read", c.name(), kept,
+                     c.read_bytes));
     for (int unsigned i = 0; i < kept && i < c.length && i < done.data.size(); i++)
       if (done.data[i] != c.h2d_data[i]) wrong++;
     if (wrong != 0) fail($sformatf("%s: %0d H2D bytes before the cut differ", c.name(), wrong));
@@ -606,7 +612,7 @@ class mbo_scoreboard extends mbo_mem_observer;
     mbo_ref_cmd c;
     if (!tag_owner.exists(int'(request.tag))) return;
     c = tag_owner[int'(request.tag)];
-    c.read_bytes_at_cpl = c.read_bytes;
+    c.cpl_cycle = env.cycle;
     arrivals[model.gq(c.fn, c.cqid)].push_back(c);
   endfunction
 

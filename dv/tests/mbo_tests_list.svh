@@ -168,10 +168,15 @@ class mbo_tests_list extends mbo_tests;
       addr = plan.slot_addr[slot];
       env.mem.write64(addr, env.mem.read64(addr) + 64'h200);
     end
-    env.note($sformatf("tests: %s on list slot %0d of %0d at %h", fault == FAULT_READ ?
-                       (resp == RESP_DECERR ? "DECERR" : "SLVERR") : "bad entry", slot,
+    env.note($sformatf("tests: %s on list slot %0d of %0d at %h", fault_name(fault, resp), slot,
                        plan.slot_addr.size(), addr));
   endtask
+
+  static function string fault_name(fault_e fault, bit [1:0] resp);
+    if (fault == FAULT_ENTRY) return "bad entry";
+    if (resp == RESP_DECERR) return "DECERR";
+    return "SLVERR";
+  endfunction
 
   static task list_cmd(mbo_ref_sq sq, bit write, int unsigned length, int unsigned offset,
                        int list_offset, int chain_offsets[$], fault_e fault, where_e where,
@@ -252,6 +257,7 @@ class mbo_tests_list extends mbo_tests;
   static task list_read_bw(int unsigned offset, bit interleave, int unsigned per_queue);
     mbo_ref_sq sqs[$];
     real w_busy;
+    string packets = "";
     int unsigned chunks = 0;
     int unsigned commands = 8 * per_queue;
     list_setup(0, 8 * 32 * 34 + 64, 8, 33, 64, sqs);
@@ -266,10 +272,10 @@ class mbo_tests_list extends mbo_tests;
     fork
       meter.run();
     join_none
+    if (interleave) packets = " interleaved across tags";
     env.note($sformatf("tests: host latency %0d cycles, back end service %0d to %0d cycles, D2H packets up to %0d beats%s, PRP1 offset %0d",
                        env.mem.latency, env.be.min_service, env.be.max_service,
-                       env.be.max_packet_beats, interleave ? " interleaved across tags" : "",
-                       offset));
+                       env.be.max_packet_beats, packets, offset));
     foreach (sqs[i]) begin
       automatic mbo_ref_sq sq = sqs[i];
       active++;
@@ -532,7 +538,9 @@ class mbo_tests_list extends mbo_tests;
     env.note($sformatf("tests: W dispatched with tag %0d behind the %0d-byte write on tag %0d",
                        w_tag, big.length, big.tag));
 
-    // Hold every other tag so W's tag is the only one left for R
+    // Hold every other tag so W's tag is the only one left for R. The host sees no completion
+    // for longer than its usual stall limit meanwhile.
+    host.stall_limit = 200000;
     env.be.min_service = 90000;
     env.be.max_service = 90000;
     for (int n = 0; n < IO_TAGS - 2; n++) begin
@@ -565,7 +573,7 @@ class mbo_tests_list extends mbo_tests;
   // Test dispatch
   static task run(string name);
     case (name)
-      "list_write_bw": list_write_bw(0, 3);
+      "list_write_bw": list_write_bw(3072, 3);
       "list_write_bw_group1": list_write_bw(504, 3);
       "list_read_bw": list_read_bw(0, 0, 8);
       "list_read_bw_offset": list_read_bw(1000, 0, 8);
