@@ -20,6 +20,7 @@ class mbo_host_driver;
   int unsigned head_db_pct = 50;
   int unsigned poll_limit = 400000;
   int unsigned ams = 0;
+  int unsigned stall_limit = 60000;
 
   // State
   mbo_ref_sq asq;
@@ -443,7 +444,7 @@ class mbo_host_driver;
   endfunction
 
   // Progress report, and a dump of the oldest outstanding commands when nothing moves
-  task monitor(int unsigned period = 20000, int unsigned stall_limit = 60000);
+  task monitor(int unsigned period = 20000);
     int unsigned last_consumed = 0;
     int unsigned still = 0;
     bit dumped = 0;
