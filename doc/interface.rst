@@ -496,7 +496,9 @@ for the function, in this order:
 4. It discards parked and queued completions and pending interrupts of the function, deletes all
    its queues, clears CSTS.RDY, CFS and SHST, and sends ``EVT_DISABLED``.
 
-Released tags return to the pool only when firmware or the back end completes them, which may be
+A command that is already offered on the command stream or the mailbox when the disable begins is
+still handed over and counts as released. Released tags return to the pool only when firmware or
+the back end completes them, which may be
 after CSTS.RDY has cleared and after a new enable. Such a completion is recognized by a stale mark
 that the disable sets on the tag, so the epoch's wrap never makes an old tag look current. No host
 byte, CQE or MSI-X message of the function is written after CSTS.RDY clears, until the host sets
@@ -529,7 +531,8 @@ Function-level reset
 A pulse on ``cfg_flr_req[f]`` disables function *f* as a CC.EN clear does, marking it resetting
 while it runs. It also returns the function's registers (CC, AQA, ASQ, ACQ, INTMS), its MSI-X table
 entries (masked), its PBA bits, its coalescing and arbitration settings to their reset values.
-When all of this is done, ``cfg_flr_done[f]`` pulses and an ``EVT_FLR_DONE`` record is sent. The
+When all of this is done, ``cfg_flr_done[f]`` pulses and an ``EVT_FLR_DONE`` record is sent in
+place of ``EVT_DISABLED``. The
 other functions keep running. BAR0 accesses to a resetting function complete normally, writes are
 ignored and reads return reset values. The opcode and namespace tables are not affected.
 
@@ -731,7 +734,8 @@ arrived. Commands behind it can be released first.
 A list read that returns SLVERR or DECERR, or a list entry that is not page aligned, is a list
 error. Before release, the command is not released: an I/O command is handed to firmware in an
 ``ERR_LIST_READ`` or ``ERR_LIST_ENTRY`` record with its tag, and an admin command goes to the
-mailbox with that code in ``check``. After release, the walker reports the record with the tag and
+mailbox with that code in ``check``. After release, the walker reports the record with the tag
+(``qid`` and ``info`` are 0 in it) and
 marks the tag's data error. No data moves for a page at or after the failed entry. The rest of an
 H2D command's data leaves with ``tuser`` set and the command ends with its ``tlast``. D2H data for
 pages at or after the failed entry is accepted and dropped. The CQE status becomes the one the
