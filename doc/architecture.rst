@@ -4,7 +4,9 @@ Maribo-NVMe microarchitecture
 The block is a set of units joined by valid-ready handshakes and a few broadcast vectors. Every unit
 runs on the one 575 MHz clock and is reset by the synchronized ``rst_n``. The port payloads are the
 packed structs of ``mbo_pkg``, and the top level ``mbo_nvme`` does nothing but wire the units
-together, so the unit boundaries below are exactly the module boundaries.
+together, so the unit boundaries below are exactly the module boundaries. The PF build
+(``mbo_nvme_pf``) has 1 function, 129 queues, 129 vectors and 1,088 tags. The SR-IOV build
+(``mbo_nvme_sriov``) has 32 functions, 288 queues, 288 vectors and 1,280 tags.
 
 Command path
 ------------
@@ -16,18 +18,61 @@ to ``mbo_qctx``, which caps it at the tail, the ring end and the next 4 KiB boun
 result to ``mbo_sq_fetch``. The fetcher reads the entries, returns them in ring order to
 ``mbo_cmd_parse`` and retires the claim, which advances the consumed head. The parser checks each
 entry, allocates a tag, writes the command table, registers the PRPs with ``mbo_prp_walk`` and
-releases the command to the command stream or the admin mailbox.
+releases the command to the command stream or the admin mailbox. A list command is held in the
+parser until the walker has read its first group of list entries.
 
 Data and completion path
 ------------------------
 
 ``mbo_rd_mover`` serves released H2D commands in release order. It asks the walker for chunks of at
 most 512 bytes, reads them into its reassembly buffer and sends them on the H2D stream.
-``mbo_wr_mover`` buffers D2H beats, asks the walker to translate them and writes them to host
-memory. ``mbo_cpl`` takes each completion request, drains and closes its tag, reads the consumed
-SQ head, posts to the CQ and writes the CQE. The acknowledged CQE is handed to ``mbo_intr``, which
-sends the MSI-X message. ``mbo_host_port`` merges every host access onto the AXI4 manager port.
-``mbo_ctrl`` owns the firmware control port and the enable, disable and shutdown sequences.
+``mbo_wr_mover`` collects D2H beats per tag, asks the walker to translate them and writes them to
+host memory. ``mbo_cpl`` takes each completion request, drains the tag at the write mover, closes it
+at the walker and read mover, reads the consumed SQ head, posts to the CQ and writes the CQE. The
+acknowledged CQE is handed to ``mbo_intr``, which counts it toward its vector and sends the MSI-X
+message when the vector is due. ``mbo_host_port`` merges every host access onto the AXI4 manager
+port. ``mbo_ctrl`` owns the firmware control port and the enable, disable, shutdown and
+function-level reset sequences.
+
+Function state
+--------------
+
+``mbo_ctrl`` broadcasts ``ctrl_all_fn_state``, one ``mbo_fn_state_t`` per function with the bits
+``ready``, ``disabling``, ``quiesce`` and ``resetting`` and a 4-bit ``epoch``. A disable clears
+``ready``, sets ``disabling`` and advances the epoch in one cycle. Each unit reacts as the table
+shows, and most of them report back on an idle vector that the controller waits for before it
+finishes the disable.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - reaction to a disable
+     - idle output
+   * - sq_arb
+     - no grant, outstanding count cleared
+     - none
+   * - sq_fetch
+     - held slots and queued entries marked dropped, entries stamped with the claim's epoch
+     - none
+   * - cmd_parse
+     - entries discarded, unreleased tags closed, stale mark swept onto released tags
+     - ``parse_ctrl_fn_idle``
+   * - prp_walk
+     - list slots killed, per-tag valid bits swept clear
+     - ``walk_ctrl_fn_idle``
+   * - cpl
+     - completions freed without a CQE, no posts, no CQE event to ``mbo_intr``
+     - ``cpl_ctrl_fn_idle``
+   * - intr
+     - events dropped, counts, timers and pending bits cleared
+     - ``intr_ctrl_fn_idle``
+   * - host_port
+     - none
+     - ``hport_ctrl_fn_idle``
+
+The fetcher has no idle output. Entries it still holds for a disabled function are marked dropped
+and are discarded by the parser whenever they arrive.
 
 Units
 -----
@@ -40,100 +85,305 @@ counters on the response buffers let the block take one write and one read a cyc
 four-stage pipeline. The first stage decodes and applies register writes. CC writes and writes to
 the interrupt window wait there until older writes have left the pipeline. The second stage reads
 the queue size, the third checks the doorbell, and the fourth stores the value, sets the pending bit
-and pushes the response and any error record.
+and pushes the response and any error record. A write to a function under reset is decoded as a
+write to a reserved offset, so it completes with OKAY and changes nothing.
 
 The pending-tail table keeps the newest value and the queue size of every SQ tail and CQ head in two
 1R1W RAMs, and the exists and pending bits in flops. The drain is a two-level round robin, with a
 register between a first level of 32 entries per group and the arbiter over the groups. The drained
 position is registered as a one-hot vector, so the group picks mask it without a decode. A write
 that lands on its entry in the drain cycle leaves the entry pending, and the drain sends the older
-value.
+value. A tagless record that finds the block's record FIFO full is dropped and reported on
+``regs_err_drop``, which the error merge adds to the overflow count.
 
 Queue context store
 ~~~~~~~~~~~~~~~~~~~
 
 Each side (SQ and CQ) keeps its contexts in one 1R1W RAM. The SQ side holds the base page, size,
 tail, fetch pointer, consumed head and bound CQ. The CQ side holds the base page, size, tail, head,
-phase, vector and interrupt enable. The valid, failed, deleting and ready bits and the priority class
-are flops. The function and queue ID of a queue are derived from its global index with constant
-compares, so they are not stored.
+phase, vector and interrupt enable. The SQ valid, failed and deleting bits, the SQ ready bits and
+the priority classes are flops, and so is the CQ valid bit. The function and queue ID of a queue are
+derived from its global index with constant compares, so they are not stored.
 
-Both sides run the same six-stage pipeline without stalls. S0 accepts one operation by fixed
-priority and issues the RAM read. S1 receives the RAM data and reads the flags. S2 computes, taking
-the context from the youngest of the operations in S3, S4 and S5 that target the same queue, because
-the RAM returns old data when a read meets a write. On the SQ side the three queue matches are
-compared in S1 against the operations that will stand in S3, S4 and S5 one cycle later, and held in
-flops, so S2 only selects. S3 writes the RAM and the flags. Results leave
-through output registers four cycles after the accept, in the same cycle as the flag update, so the
-arbiter never sees a claim's result beside a stale ready bit. The address of the first claimed entry
-is added in two parts, the low page offset in S2 and the upper carry in S3.
+Each side accepts one operation a cycle by fixed priority.
+
+.. list-table::
+   :header-rows: 1
+
+   * - side
+     - priority, highest first
+   * - SQ
+     - controller create or delete, fetch retire, tail commit, completion head read, arbiter claim
+   * - CQ
+     - controller create or delete, head commit, completion post
+
+The controller has one operation outstanding at a time, so the two sides never answer it together.
+
+Both sides run the same six-stage pipeline without stalls. S0 issues the RAM read, S1 receives the
+data, S2 computes, and S3 writes the RAM and the flags. The RAM returns old data when a read meets a
+write, so S2 takes the context from the youngest of the operations in S3, S4 and S5 that target the
+same queue. Both sides use the shared ``mbo_qctx_bypass`` module for this. It compares the queue in
+S1 against the operations that will stand in S3, S4 and S5 one cycle later and keeps the match bits
+in flops, so S2 only selects. Results leave through output registers four cycles after the accept,
+in the same cycle as the flag update, so the arbiter never sees a claim's result beside a stale
+ready bit. The address of the first claimed entry is added in two parts, the low page offset in S2
+and the upper carry in S3. The wrapped consumed head is formed beside the plain sum, and the sign of
+the wrapped sum picks between them, so no compare waits for the add.
+
+An SQ delete sets the deleting bit and finishes once the consumed head reaches the fetch pointer. A
+CQ delete clears the valid bit at once and pulses ``qctx_cpl_cq_deleted_valid`` with the queue, so
+the completion engine can discard what it holds for that CQ. Doorbell records from S3 enter a
+four-entry FIFO, and a tagless record that finds it full is reported on ``qctx_err_drop``.
 
 Submission arbiter
 ~~~~~~~~~~~~~~~~~~
 
-Ready SQs are sorted into per-class vectors, a class stage picks the class, and a round-robin pick
-runs in groups of 64 with a register before the pick over the groups. Admin SQs go first, round robin
-over functions. With CC.AMS = 0 every I/O SQ is placed in one class. With CC.AMS = 1 the urgent class
-is strict and high, medium and low share by weight plus one, counted in fetched commands, with each
-claim capped at the class's remaining credit and the unused part of a short claim given back. The
-arbiter grants at most every other cycle, so the first level always sees the in-flight bits, tag
-promises and credits of the previous grant. A ready I/O SQ is granted within NUM_IO − 1 grants to
-other I/O SQs under round robin (127 in the PF build, 255 in the SR-IOV build).
+The arbiter keeps per function the settings from ``FWC_SET_ARB``, the copy of them in force for the
+current round, and a credit for each weighted class. Ready SQs are placed in four class vectors.
+Under CC.AMS = 0 every I/O SQ of the function is placed in the urgent vector, which is served
+without weights. Under CC.AMS = 1 each SQ goes to the vector of its own class.
+
+The pick has two levels with a register between them. The first level runs one ``mbo_rr_arb`` per
+group and class, with groups of up to 64 SQs of one function (two groups per function in the PF
+build, one group of 8 in the SR-IOV build). The second level picks the admin SQ first, round robin
+over functions, and otherwise picks the group ring inside the winning function and the function
+itself. The arbiter that granted is advanced a cycle after the grant with only the winner
+requesting, so its pointer moves past the granted SQ. The group then sits out the next grant in that
+class only.
+
+Inside a function the urgent class is strict. The weighted classes are served in the order high,
+medium and low while they hold credit, and each claim is charged against its class's credit in
+entries. The claim limit is the smallest of ``2^AB``, the unpromised tags of the pool, the
+function's room below its outstanding limit and, for a weighted claim, the class's credit. The
+unused part of a short claim is given back when the claim is done. A round ends when no class with
+a waiting SQ holds credit and no weighted claim of the function is in flight. The arbiter then
+copies the stored settings (HPW, MPW, LPW and AB) into the active copy and reloads the credits with
+weight plus one, so new settings are taken only at the next round. An SQ that waits only for tags or
+for the outstanding limit keeps its class in the round.
+
+In the SR-IOV build a function round robin sits above this order. Each function has a credit of
+weight plus one grants a round from ``FWC_SET_FN_ARB``, a function without a candidate is left out
+of the request, and a new round starts when no function with work has credit. The outstanding count
+of a function rises by the claim limit at the grant, falls by the unused part when the claim is
+done, and falls by one when one of its I/O tags is freed. It is cleared while the function is
+disabling or resetting and saturates at zero. Note that an entry that is claimed but never gets a
+tag (a failed fetch read, or an entry the parser discards) is never taken off the count, so the
+function's headroom shrinks until its next disable. ``FWC_SET_FN_ARB`` settings apply at once.
+
+A grant needs a free fetch slot and a free claim port, and it is followed by one idle cycle, so the
+first level always sees the in-flight bits, tag promises and credits of the previous grant. The
+bound checker of the arbiter (assertion ``a_grant_wait``) counts the grants to other SQs of the same
+function and class while an SQ is eligible and fails above ``IOQ_PER_FUNC − 1`` (127 in the PF
+build, 7 in the SR-IOV build).
 
 Submission fetcher
 ~~~~~~~~~~~~~~~~~~
 
-A claim with a non-zero count takes the next slot and queues one read, so a claim is never refused.
-The slots that share an ID are issued in order, so a two-bit counter per ID finds the slot of an
-arriving beat. Beats are written into the 16 KiB single-port fetch buffer, where fills always win.
-The head slot drains once all its beats have arrived, two reads per entry, into a small queue to the
-parser. The retire leaves with the slot's first entry, before any entry of the slot reaches the
-parser. A head read for one of its commands comes later and has lower priority in the context
-pipeline, so every CQE reports a head past its own entry. The slot credit returns when the parser
-takes the slot's last entry, and an empty claim returns its credit without a slot.
+A claim with a non-zero count takes the next of 32 slots and queues one read, so a claim is never
+refused. The slot records the function's epoch at the claim, and a slot claimed for a function that
+is not ready or is disabling is marked dropped at once. The slots that share an ID are issued in
+order, so a two-bit counter per ID finds the slot of an arriving beat. Beats are written into the
+16 KiB single-port fetch buffer, where fills always win. The head slot drains once all its beats
+have arrived, two reads per entry, into a four-entry output queue to the parser.
+
+The fetcher registers the rising edge of each function's ``disabling`` bit. That pulse marks every
+slot of the function and every entry in the output queue as dropped, except the entry on offer to
+the parser, which keeps its payload and is found stale by its epoch. An entry that slips past the
+mark in the cycle of the start still meets the disabling bit in the parser.
+
+The retire leaves with the slot's first entry, before any entry of the slot reaches the parser. A
+head read for one of its commands comes later and has lower priority in the context pipeline, so
+every CQE reports a head past its own entry. A failed read is reported once, with the first entry.
+The slot credit returns when the parser takes the slot's last entry, and an empty claim returns its
+credit without a slot. Credits go back to the arbiter one a cycle.
 
 Command parser
 ~~~~~~~~~~~~~~
 
-An entry passes six stages without a stall, and is accepted only when room in the dispatch queue is
-already reserved for it. S0 reads the opcode table, S1 the namespace table and checks FUSE and PSDT,
-S2 computes the length and the PRP offsets, S3 adds the PRP1 offset to the length, S4 counts pages
-and picks the first failing check, and S5 allocates the tag and writes the command table. The free
-counts and the arbiter's entry-done pulse change on the same edge. Tag pools are free-list FIFOs
-that hand out never-used tags from a counter first, so no initialization sweep is needed, and the
-next free tag of each pool waits in a register so allocation never reads through a FIFO pointer.
+An entry passes six stages without a stall, and is accepted only when room in the six-entry dispatch
+queue is already reserved for it. S0 reads the opcode table, S1 the namespace table and checks FUSE
+and PSDT, S2 computes the length and the PRP offsets, S3 adds the PRP1 offset to the length, S4
+counts pages, picks the first failing check and applies the discard rule, and S5 allocates the tag
+and writes the command table. An entry is discarded when it is marked dropped, when its SQ is not
+valid, or when its function is not ready, is disabling or has an epoch other than the entry's.
+A discarded entry takes no tag and sends ``ERR_ENTRY_DISCARDED`` without a tag. An entry of a failed
+fetch read leaves at S5 without a record, because the fetcher has reported the read.
 
-Tag ownership is held as two bit arrays of 34 groups of 32. The open bit is set at allocation and
-cleared by an owned completion claim, and the out bit is set at release and cleared when the tag is
-freed, so FREE, FRONT, BACK and CPL are the four combinations and every port sets or clears one bit.
-Each port registers its tag as a group and a member one-hot before it writes. A claim reads one
-member of every group into registers, then picks the group and decides ownership a cycle later,
-comparing its tag against the two claims ahead of it so that a duplicate is refused. The claim
-answer comes three cycles after the claim. The
-dispatch stage sends the error record, then the walker registration, then the release, with the
-command stream, mailbox and read mover release pushed together so they keep one order. The list path
-(a 32-slot free list, a held-entry buffer indexed by list slot, release on the walker's pulse) is
-built behind the check that reports list transfers.
+The dispatch stage takes the head entry through its steps in order: the error record, the walker
+registration and the release. The command stream, the mailbox and the read mover release are pushed
+together, so they keep one order. A tagged head whose function began a disable after its allocation
+is never released. Its tag is closed at the pools by the front end, after any registration already
+offered to the walker has been taken, because the offer cannot be withdrawn. A list command whose
+registration was taken is cancelled through the walker instead.
+
+A list command takes the lowest free of 32 list slots, registers with the walker under that slot and
+writes its release into the held-entry RAM at the slot, and the dispatch queue moves on. The walker
+later sends a release, a release with error or a free for the slot, and the parser queues them and
+reads one held entry at a time, releases first. A release goes out like any other. A release with
+error sends an I/O command to firmware as an error record with its tag (``ERR_LIST_READ`` or
+``ERR_LIST_ENTRY``), which counts as its release, and sends an admin command to the mailbox with the
+code in ``check`` and no data path. A free of a slot that was never released is a cancel, and the
+tag is closed at the pools. A slot is reused only when the walker has freed it and its held entry
+has been read. The head of the dispatch queue waits when all 32 slots are in use, which holds up
+every command behind it.
+
+Tag pools are free-list FIFOs that hand out never-used tags from a counter first, so no
+initialization sweep is needed, and the next free tag of each pool waits in a register so allocation
+never reads through a FIFO pointer. There is one I/O pool of 1,024 tags. The admin pool has 64 tags
+for function 0 in the PF build, and the SR-IOV build has one pool of eight tags per function
+(``1024 + 8f`` to ``1031 + 8f``). Frees from the completion engine and from the front end share one
+port, and the front end holds the completion engine off for the cycle it frees a tag itself.
+
+Tag ownership is held as two bit arrays of groups of 32 (34 groups in the PF build, 40 in the SR-IOV
+build). The open bit is set at allocation and cleared by an owned completion claim, and the out bit
+is set at release and cleared when the tag is freed, so FREE, FRONT, BACK and CPL are the four
+combinations and every port sets or clears one bit. Each port registers its tag as a group and a
+member one-hot before it writes. A claim reads one member of every group into registers, then picks
+the group and decides ownership a cycle later, comparing its tag against the two claims ahead of it
+so that a duplicate is refused. The claim answer comes three cycles after the claim and carries the
+tag's stale mark.
+
+A third bit array holds the stale mark per tag. After a disable starts, the parser waits until the
+function has no front-end tag left and then sweeps every tag, one a cycle, one function at a time.
+An I/O tag's function is read from a 1,024-entry function table (SR-IOV build only), and an admin
+tag names its function by its number. The mark is set a cycle later and only on a tag that is still
+out, so a tag freed during the sweep is never marked. The mark is cleared when the tag is freed and
+again when it is allocated. ``parse_ctrl_fn_idle`` is high when the function has no front-end tag
+and no entry in the pipeline or dispatch queue, no sweep is pending or running for it, and its
+disable did not start in this cycle.
 
 Controller
 ~~~~~~~~~~
 
-CC events enter a FIFO deep enough for every function, and one engine serves them in order. The
-engine and the firmware control port share the queue context port through a lock that an enable or
-disable holds for its whole sequence, so a firmware create cannot slip in behind a disable. Disable
-deletes every queue the block created, SQs first. The shutdown wait runs per function beside the
-engine.
+The controller keeps one state record per function.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - ``en``
+     - CC.EN as last served
+   * - ``ready``, ``disabling``, ``quiesce``, ``resetting``, ``epoch``
+     - the broadcast function state
+   * - ``flr_pending``
+     - a function-level reset request waiting to start
+   * - ``rdy``, ``cfs``, ``shst``
+     - CSTS
+   * - ``shutdown``
+     - none, waiting for the firmware acknowledgement, or waiting for idle
+   * - ``settle``
+     - 3-bit count of cycles since the last disable start or acknowledgement
+
+CC events enter a FIFO with room for every function (4 entries in the PF build, 32 in the SR-IOV
+build), and one engine serves them in order. The engine and the firmware control port share the
+queue context port through a lock. The owner keeps it from its first operation to its release, so a
+firmware create cannot slip in behind a disable, and a create checks the function's readiness again
+while it holds the lock.
+
+An enable checks CC and AQA, takes the lock and creates the admin CQ and then the admin SQ. A clear
+of CC.EN sets ``disabling``, clears ``ready``, advances the epoch and restarts the settle count. A
+scan visits one function a cycle over registered copies of the idle inputs. A disabling function is
+finished once its settle count has reached seven and all five idle inputs are high, because the
+other units see a new disabling bit a few cycles late. The engine then takes the lock, deletes every
+queue the block created for the function (SQs first, lowest queue ID first), clears CSTS and the
+function flags and sends ``EVT_DISABLED``. An enable that finds its function still disabling is
+parked in a one-entry deferred slot, and later events of that function wait behind it so that they
+keep their order. The deferred enable runs once the disable has finished.
+
+A non-zero CC.SHN on a ready function sets ``quiesce`` and SHST = 1 and sends ``EVT_SHUTDOWN_REQ``
+with SHN in ``info``. ``FWC_SHUTDOWN_ACK`` moves the function to the idle wait and restarts the
+settle count. The scan then waits for a settle count of seven and for the completion engine and the
+interrupt block to be idle, sets SHST = 2 and sends ``EVT_SHUTDOWN_DONE``.
+
+A pulse on ``cfg_flr_req`` sets ``flr_pending``. The reset starts when the engine is not working on
+the function, and sets ``resetting`` and ``disabling``, clears ``en`` and ``ready``, and advances
+the epoch unless a disable is already running. It then runs the disable sequence, and its end sends
+``EVT_FLR_DONE`` and pulses ``cfg_flr_done``. CC events of a function under reset are dropped,
+because the reset returns CC to zero. The other units return their own per-function settings while
+``resetting`` is set.
+
+Controller events never drop. The engine waits until its four-entry record FIFO has room, and the
+error merge treats the controller as a source whose records all wait for room.
 
 PRP walker
 ~~~~~~~~~~
 
 PRP1 and PRP2 are kept in a single-port RAM, because they change only at registration. The per-tag
-chunk state (cursor, end, function, page shift, list flag and list slot) is kept in a 1R1W RAM,
-because every chunk request reads and writes it back. The valid bits are flops. A chunk passes a
-five-stage pipeline with a bypass, so requests for one tag can follow each other every cycle. The
-cursor counts from the base of PRP1's page, which keeps the loop that carries it from one request to
-the next to a 10-bit add, a compare and a select. The host address is the page base ORed with the
-page offset, so no 64-bit add is needed. Registration takes priority, and the two movers alternate.
+chunk state (cursor, finish position, function, page shift, list flag and list slot) is kept in a
+1R1W RAM, because every chunk request reads it and writes it back. The valid bit per tag is a flop.
+S0 accepts one operation a cycle. A registration wins, then a step of the disable sweep, which
+takes every other cycle while the movers ask, and the two movers alternate when both ask. A mover
+request is taken only when the translation queue has room for it and for every request still ahead
+of the queue, so the queue never refuses a push.
+
+S1 takes the state from the registration, from the youngest older write to the same tag in S2, S3
+or S4, or from the RAM. S2 advances the cursor and forms the host address, and S3 writes the state
+back and builds the response. The cursor counts from the base of PRP1's page, which keeps the loop
+from one request to the next to a 10-bit add, a compare and a select. The host address is the page
+base ORed with the page offset, so no 64-bit add is needed. A tag that is not valid, a finished
+transfer or a disabling function answers ``CHUNK_CLOSED``. A non-list transfer past its second page
+answers ``CHUNK_ERROR``.
+
+Responses pass through an eight-entry translation queue in request order. A response for a page
+after PRP1's page of a list transfer waits at the head until its list entry is in the list cache,
+and a waiting head holds up the responses of both movers behind it. The entry is read from the
+cache, ORed into the address and registered, and the response goes to the mover that asked.
+
+A completion close clears the tag's valid bit. A request in the same cycle is still served, because
+it sampled the bit before the clear. On the first cycle of a disable the walker queues a sweep of
+the function. The sweep visits every tag in turn and clears the valid bit of each tag whose function
+is being swept, so the function's tags stay closed for data after a new enable. The epoch is not
+used for this because it wraps. A registration of a disabling function is stored closed, because
+the sweep may already have passed its tag. ``walk_ctrl_fn_idle`` is high when no list slot of the
+function has a read in flight or is unreleased, no sweep is pending or running for it, and its
+disable did not start in this cycle.
+
+List slots
+^^^^^^^^^^
+
+``mbo_prp_list`` holds 32 list slots, one per list command, each with two banks of 64 list entries
+in the list cache. The cache is a single-port RAM of 1,024 lines of 256 bits, addressed by slot,
+bank and beat. Fills take the port first, and a lookup in the same cycle waits one cycle. A
+registration reaches the list slots two cycles after the walker takes it, with the number of list
+entries the transfer needs. Each registration advances the slot's 4-bit generation.
+
+Reads are shaped in groups of up to 64 entries that end at the next 512-byte boundary. A slot asks
+for a read when it has entries left to fetch, the chain is not pending and its next bank is free, so
+a new slot asks for its first two groups at once. A round-robin arbiter picks one slot, and the read
+passes three stages before it reaches the port. No other read starts meanwhile, so the slot state
+seen by the issue stages cannot change under them. Each read takes the lowest free of IDs 56 to 63
+and keeps it until its last beat, so each ID has one read at a time.
+
+A page is chained when more entries remain than slots are left in it. The chain slot is the last
+slot of the page, so only the page's last group can carry the chain pointer. When the walker enters
+a chained page whose first group is not the last one, it issues a separate one-beat read of the
+chain pointer right after the page's first group. Once the page's last group has been issued and the
+chain pointer is known, fetching moves to the next page.
+
+Returning beats are checked one cycle after they arrive. A beat of a killed slot or of an older
+generation is dropped there, before it can touch the cache or the slot. A data entry inside the
+read's range that is not page aligned is an entry error at that index, a chain pointer with bits 2:0
+set is an entry error at the chain's index, and a read that returns other than OKAY is a read error
+from its first entry. The slot keeps the earliest error. Lookups at or past the error entry answer
+``CHUNK_ERROR``, and no group at or past it is fetched.
+
+A bank is valid once its last beat has arrived without an error, and is freed for the next group
+once a lookup has moved past its last entry. The lookup takes the slot state from a register loaded
+a cycle earlier. It can only be late by one cycle, which delays a lookup but never serves a refilled
+bank. After a chain pointer with an offset, the first group of the new page is short, and its
+successor is asked for only when the lookups enter that group, so the translation queue can stall
+for a host read latency when the short group holds few entries.
+
+A slot asks for its release when its first group has arrived, unless it is killed or is being killed
+or closed in that cycle. The release carries an error and its code when the first group found one. A
+released slot that finds a later error sends an error record with the tag (``ERR_LIST_ENTRY`` or
+``ERR_LIST_READ``) and a data error to the completion engine (``DERR_LIST`` or ``DERR_TRANSFER``),
+both at once. A close from the completion engine compares its tag against the 32 slots, which is a
+compare of registers and not a search of a RAM, and kills and closes the matching slot. A disabling
+function kills its slots. A slot is freed, with a pulse to the parser, once it has no read in flight
+and is either closed or was killed before its release. A list slot is therefore held from
+registration to the command's close, so at most 32 list commands are in flight.
 
 Host read mover
 ~~~~~~~~~~~~~~~
@@ -144,57 +394,159 @@ of 256 bits), so R beats and the drain never conflict. The drain starts a slot o
 have arrived and passes them through a dword rotator with a carry register, with the rotation taken
 from the first chunk's address. The head slot's entry and the one after it are kept in flops, and
 the buffer read address comes from a register, so no 48-way select or add stands in front of the
-RAM. A busy bit per tag, set at release and cleared when the command's
-last beat leaves, answers the completion engine's close. The mover always asks the walker for one
-chunk more than it needs and drops the closed answer, because the release does not carry PRP1.
+RAM.
+
+The mover asks the walker for one chunk more than the length needs at offset zero and drops the
+spare closed answer, because the release does not carry PRP1. It stops asking for a command once the
+last chunk or a refusal comes back. A ``CHUNK_ERROR`` answer places a fill entry that finishes the
+command with flagged beats to its length. A ``CHUNK_CLOSED`` answer before the last chunk places a
+cut entry, which ends the command after the beats already read with a single beat that has
+``tuser`` and ``tlast`` set.
+
+A busy bit per tag is set at release and cleared when the command's ``tlast`` beat is accepted. The
+mover takes one close at a time and answers it only when the tag is not busy and no chunk request of
+the tag is active or in flight, so the completion engine frees the tag after its ``tlast``. A read
+error is reported once per command, with an error record and a data error.
 
 Host write mover
 ~~~~~~~~~~~~~~~~
 
-D2H beats enter a buffer of 128 beats in two 1R1W banks by beat parity, so an unaligned chunk reads
-two adjacent beats in one cycle and the input never yields. Consecutive beats of one tag form a
-run, and a run ends when another tag's beat arrives or when a drain for its tag arrives. A walker
-request for at most the buffered bytes of the run is sent once 512 bytes are buffered or the run has
-ended, and exactly the returned length is taken. Each write is rotated to the host alignment and
-its strobes are set, and it takes the lowest free of 48 IDs. A drain records the tag's runs still in
-the buffer and its IDs in flight, and answers when both are empty.
+D2H beats enter an input register and then one of eight open-chunk contexts. Each context belongs to
+one tag and has its own ring of 64 beats (2 KiB) in the chunk buffer, so packets of different tags
+can interleave without splitting a chunk. A beat of a tag that has a context goes to its ring unless
+the ring is full. A beat of a new tag takes a free context, and when none is free the least recently
+written context is flushed and the beat waits until a context closes. The chunk buffer is 512 beats
+in two 1R1W banks of 256 × 256 bits by beat parity, so an unaligned chunk reads two adjacent beats
+in one cycle.
+
+A request engine serves the contexts round robin with one walker request in flight. A context asks
+for a chunk once it holds 512 unrequested bytes, or holds any while it is flushing, and exactly the
+returned length is taken. A flush covers the beats present when it was asked for, so a tag that
+keeps sending goes back to full chunks. A context is flushed in four cases:
+
+* a drain for its tag arrives,
+* a new tag finds every context taken and this one is the least recently written,
+* the D2H stream has been idle for 256 cycles,
+* 1,023 beats of other tags have passed since its last beat.
+
+The last two exist because data for a closed tag gets no drain, and a tag closed for data can be
+completed and reused while its bytes still wait. A ``CHUNK_CLOSED`` answer makes the context drop
+the rest of its beats, with ``ERR_D2H_EXCESS`` when the tag has already reached its last byte and
+``ERR_D2H_CLOSED`` otherwise. Beats that arrive after the tag's last chunk are dropped with
+``ERR_D2H_EXCESS``, and a ``CHUNK_ERROR`` answer drops the beats without a record. A context closes
+when its ring is empty.
+
+Each write takes the lowest free of 48 IDs, goes out as an AW and a queued descriptor, and is
+rotated to the host alignment with its strobes set. Ring beats are released once the W reader is
+past them. A write that returns an error is reported with an error record and a data error, and its
+ID is freed once both are taken.
+
+Drain tracking sits in ``mbo_wr_drain``, which has 16 drain slots. A drain waits while a beat of its
+tag sits in the input register. When it is accepted, its slot takes a snapshot of the contexts that
+hold the tag and the write IDs in flight for it, adds IDs the tag takes later, and answers when both
+sets are empty.
 
 Completion engine
 ~~~~~~~~~~~~~~~~~
 
-A completion is claimed at the command table, kept in a per-tag context RAM, drained, closed at the
-walker and read mover, given its SQ head, and appended to its CQ's list. Every completion passes
-through its CQ's list, which is a linked list with head and tail flops per CQ and next links in a
-1,088-entry RAM. Each CQ has one post in flight and CQs are served round robin, so a full CQ blocks
-only itself until its head doorbell arrives. CQE writes use eight IDs. The retire stage frees the tag
-at the parser and the arbiter together and then sends the interrupt event.
+A completion request is claimed at the command table through a four-entry claim queue. A claim that
+is not owned retires as ``ERR_CPL_TAG``. An owned claim writes the per-tag context RAM (status, DW0,
+DW1, function, epoch, SQ, CID and a stale flag), drains at the write mover with up to 16 drains
+outstanding, and then closes at the walker and the read mover together with up to 16 closes
+outstanding. A claim is stale when it carries the stale mark, when its function is disabling, or
+when its epoch is not the function's. A stale completion is still drained and closed, because its
+tag can have H2D beats queued at the read mover, and the tag is freed only after the close answer
+has seen their last beat. After the close the context is read again. A stale completion then retires
+as ``ERR_CPL_STALE`` without a head read, and any other reads its SQ head from the queue context
+store. A completion whose SQ is gone retires as ``ERR_CPL_CQ_ABSENT``, or as ``ERR_CPL_STALE`` when
+its function began a disable meanwhile, and the rest are appended to their CQ's list.
 
-The per-tag data-error flags are set from registered reports. Each port decodes its tag once into a
-row of 34 and a column of 32, and each flag is set by the AND of its row and column. A clear at the
-free wins over a set in the same cycle. The flags are read when a completion is picked for posting,
-which follows the drain and the close by many cycles, and the read also checks the registered update
-stage, so every error reported before the drain or the close reaches the CQE status.
+Every CQ has a linked list with head and tail flops and next links in a RAM with one entry per tag.
+The SQ head read for each queued completion is stored in a second per-tag RAM. A pop reads the link
+first and holds off appends for two cycles. A CQ with a non-empty list, no post in flight and not
+blocked is picked round robin. The pick reads the list head, then the context, the SQ head and the
+data-error flags of the head tag, substitutes the status of a success that saw a data error, and
+posts to the CQ context. Up to five posts wait and four are in flight. A post that finds the CQ full
+blocks the CQ until a head doorbell for it is applied, so a full CQ holds up only itself. CQE writes
+use eight IDs, and each 16-byte entry is placed in its half of the beat.
+
+While a function is disabling, its CQs are not posted, a blocked CQ is not retried, post results are
+discarded, and every popped completion is freed without a CQE as ``ERR_CPL_STALE``. A CQ delete
+records the CQ's list tail at the time of the delete. The completions listed up to that tail skip
+their post and retire as ``ERR_CPL_CQ_ABSENT``. Completions listed after the delete post to the CQ
+context, which may hold a new CQ by then. ``mbo_ram_1r1w`` with ``WRITE_STAGE`` set is used for the
+context RAM, the link RAM and the SQ head RAM. Their write ports are registered next to the banks
+because the tail select and the claim decision would otherwise fan out to every macro, and a read in
+the next cycle is bypassed from the registered write.
+
+The retire stage takes CQE retires first, because they hold host write IDs. It frees the tag at the
+parser and the arbiter together, hands the CQE to the interrupt block unless the function is
+disabling, and sends the error record of the retire. ``ERR_CQE_WRITE`` carries its tag as a tagged
+record. ``ERR_CPL_STALE`` and ``ERR_CPL_CQ_ABSENT`` put the tag in the ``tag`` field but leave
+``tag_valid`` clear.
+
+The per-tag data-error flags are set from registered reports of the walker and both movers. Each
+report is decoded once into a row (34 in the PF build, 40 in the SR-IOV build) and a column of 32,
+and each flag is set by the AND of its row and column. A clear at the free wins over a set in the
+same cycle. A query also checks the registered update stage, so every error reported before the
+drain or the close reaches the CQE status. ``cpl_ctrl_fn_idle`` is high when no completion of the
+function is outside its CQ lists and none of its CQs is still moving completions, so completions
+parked on a full CQ do not hold the function busy.
 
 Interrupt block
 ~~~~~~~~~~~~~~~
 
 Register window accesses are served one at a time. The MSI-X table is a single-port RAM written by
 read-modify-write with byte strobes, with the mask bits and a written bit per entry in flops, so
-entries never written read as zero without a sweep after reset. CQE events enter a four-entry FIFO.
-The head event is dropped, parked in the PBA or sent. A two-level round-robin pick over the
-registered pending and unmasked bits sends parked vectors once they are unmasked. Each message
-reserves an ID, an output slot and an error slot before it starts, so its pipeline never stalls.
+entries never written read as zero without a sweep after reset. The window uses the RAM only in a
+cycle without a message read, and no new message is picked while it waits, so the message pipeline
+never stalls.
+
+CQE events enter a four-entry FIFO. The MSI-X enable is sampled with the interrupt enable when the
+CQE is acknowledged. An event of a CQ without interrupts, of a function with MSI-X disabled or of a
+stopped function (disabling or resetting) is dropped uncounted, and every other event goes to the
+coalescer.
+
+``mbo_intr_coalesce`` keeps an 8-bit count and an 8-bit timer per vector in a 1R1W RAM, with a
+valid bit per vector in flops. Each operation is a read-modify-write over three stages (S0 reads,
+S1 receives the data, S2 computes and writes). An operation on a vector still in S1 or S2 waits
+instead of being bypassed. Events and timer steps take turns when both wait. An event makes the
+vector due at once when THR and TIME of the function are both zero, when the vector's CD bit is
+set, or for vector 0. Otherwise it makes the vector due when the count already equals THR, and else
+counts it. A 24-bit prescaler divides the clock into ticks (57,500 cycles after reset, and a
+divisor of zero is taken as one). Each tick starts a sweep that visits every vector once, and a
+visit to a vector with a count either makes it due when its timer equals TIME or advances the timer.
+A due vector restarts its count and timer. A sweep takes at least as many cycles as there are
+vectors and up to twice that under event load, so a tick shorter than a sweep makes the timers run
+late. A stopped function clears its valid bits, which drops its counts and timers at once, and its
+operations still in the pipeline write nothing.
+
+A due vector sets its pending bit, which is the PBA bit. A vector is eligible when it is pending and
+not masked by its table entry, by INTMS (vectors 0 to 31), by ``cfg_msix_fn_mask`` or by a clear
+``cfg_msix_en``, and the eligible bits are registered. Note that every due vector passes through its
+pending bit, so a PBA read can show an unmasked vector's bit for the few cycles before its message
+is picked. ``mbo_intr_scan`` picks in two levels. It chooses a group of 32 vectors of one function
+round robin and holds it while it has work, then picks a vector inside it. Each message reserves an
+ID (56 to 63), an output slot and an error slot before it starts, reads its table entry and clears
+the pending bit. A stopped function loses its pending bits, and a resetting one also returns its
+table masks, INTMS, CD bits and coalescing settings to their reset values. ``intr_ctrl_fn_idle``
+counts queued events and messages in flight per function.
 
 Host port
 ~~~~~~~~~
 
-Reads and writes are merged by round-robin arbiters into register slices on the AXI side. A
-16-entry FIFO of granted bursts steers W, and a burst's W beats reach the bus only after its AW has
-been accepted. R and B are routed by ID range through one register stage. An access of a function
-with bus master enable clear is answered inside the block, in cycles with no real beat for that
-client, and a real access waits while its ID has a blocked one pending so that responses stay in
-order per ID. Each ID tracks up to four real accesses, and a counter per function drives the idle
-outputs.
+The read side serves the read mover (IDs 0 to 47), the fetcher (48 to 55) and the walker (56 to 63),
+and the write side serves the write mover, the completion engine and the interrupt block on the same
+ranges. Both sides use ``mbo_host_port_grant``, which qualifies each client by its function's bus
+master enable and its ID state and picks one round robin. An access of a function with bus master
+enable clear is answered inside the block with SLVERR and reported with ``ERR_BME_BLOCKED``. A
+real access waits while its ID has a blocked one pending or already has four real accesses, and a
+blocked answer waits until its ID has no real access left, so responses stay in order per ID.
+
+A 16-entry FIFO of granted bursts steers W, and a burst's W beats reach the bus only after its AW
+has been accepted. R and B are routed by ID range through one register stage. RREADY and BREADY are
+held high once out of reset. A counter per function of outstanding reads and writes drives
+``hport_ctrl_fn_idle``.
 
 Shared blocks
 ~~~~~~~~~~~~~
@@ -202,55 +554,214 @@ Shared blocks
 ``mbo_fifo`` is a first-word-fall-through FIFO in flops, or in a 1R1W RAM with a three-entry
 prefetch stage above 4,096 bits. ``mbo_ram_sp`` and ``mbo_ram_1r1w`` keep arrays up to 4,096 bits in
 flops and tile larger ones from ASAP7 fakeram and fakeregfile macros, taking the fewest macros that
-pad at most a quarter of the bits. ``mbo_err_merge`` gives every tagless source a two-entry holding
-register and drops a tagless record only when that register is full.
+pad at most a quarter of the bits. A read of the address written in the same cycle returns the old
+data. With ``WRITE_STAGE`` set, ``mbo_ram_1r1w`` registers the write next to each group of eight
+banks and bypasses it to a read in the next cycle, so the ports behave as without it. ``mbo_rr_arb``
+is the round-robin arbiter used throughout, with a pointer that moves past the granted index only
+when ``advance`` is set. ``mbo_fn_count`` counts work per function for the idle outputs.
+
+``mbo_err_merge`` gives every source a two-entry holding register for tagless records and drops a
+tagless record only when that register is full. Tagged records wait for room. Sources in
+``NO_DROP_MASK`` (the controller) have all their records treated as tagged. The ``src_drop`` inputs
+(``regs_err_drop`` and ``qctx_err_drop``) add records lost inside those units to the sticky 16-bit
+overflow count.
+
+Unit handshakes
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal group
+     - from
+     - to
+     - carries
+   * - ``regs_qctx_commit``
+     - regs
+     - qctx
+     - drained SQ tail or CQ head
+   * - ``arb_qctx_claim``, ``qctx_arb_claim_done``
+     - sq_arb, qctx
+     - qctx, sq_arb
+     - claim with its limit, applied claim with its count
+   * - ``qctx_fetch_claim``, ``fetch_qctx_retire``
+     - qctx, sq_fetch
+     - sq_fetch, qctx
+     - claim to read, retire with the failed flag
+   * - ``fetch_arb_slot_free``
+     - sq_fetch
+     - sq_arb
+     - one fetch slot credit a pulse
+   * - ``fetch_parse_sqe``
+     - sq_fetch
+     - cmd_parse
+     - entry with its epoch and drop mark
+   * - ``parse_arb_entry_done``
+     - cmd_parse
+     - sq_arb
+     - an entry left S5, so its tag promise is dropped
+   * - ``parse_walk_reg``
+     - cmd_parse
+     - prp_walk
+     - PRPs, length, page size and list slot
+   * - ``walk_parse_release``, ``walk_parse_slot_free``
+     - prp_walk
+     - cmd_parse
+     - list release with error and code, slot free
+   * - ``parse_rd_release``
+     - cmd_parse
+     - rd_mover
+     - released H2D command
+   * - ``rd_walk_req``, ``wr_walk_req``, ``walk_rd_rsp``, ``walk_wr_rsp``
+     - movers, prp_walk
+     - prp_walk, movers
+     - chunk request and its translation
+   * - ``cpl_parse_claim``, ``parse_cpl_claim_rsp``
+     - cpl, cmd_parse
+     - cmd_parse, cpl
+     - claim and its answer three cycles later
+   * - ``cpl_wr_drain``, ``wr_cpl_drain_done``
+     - cpl, wr_mover
+     - wr_mover, cpl
+     - drain of a tag and its answer
+   * - ``cpl_walk_close``, ``cpl_rd_close``, ``rd_cpl_close_done``
+     - cpl, rd_mover
+     - prp_walk and rd_mover, cpl
+     - close of a tag, and the read mover's answer after ``tlast``
+   * - ``*_cpl_derr``
+     - prp_walk, rd_mover, wr_mover
+     - cpl
+     - data error of a tag
+   * - ``cpl_qctx_head``, ``cpl_qctx_post``
+     - cpl
+     - qctx
+     - SQ head read and CQ post
+   * - ``qctx_cpl_cq_head_valid``, ``qctx_cpl_cq_deleted_valid``
+     - qctx
+     - cpl
+     - CQ head applied, CQ deleted
+   * - ``cpl_parse_free``, ``cpl_arb_tag_free``
+     - cpl
+     - cmd_parse, sq_arb
+     - freed tag, in the same cycle
+   * - ``cpl_intr_cqe``
+     - cpl
+     - intr
+     - acknowledged CQE with its vector
+   * - ``ctrl_all_fn_state``, ``ctrl_all_cfg_wr``
+     - ctrl
+     - every unit
+     - function state and firmware settings
 
 Storage
 -------
+
+Arrays up to 4,096 bits are kept in flops, and larger ones are tiled from macros by the RAM
+wrappers.
 
 .. list-table::
    :header-rows: 1
 
    * - array
      - unit
-     - size
+     - words × bits, PF
+     - words × bits, SR-IOV
      - kind
-   * - pending-tail values and sizes
+   * - pending-tail values
      - regs
-     - 2 × queues × 16 bits each
+     - 258 × 16
+     - 576 × 16
      - 1R1W
-   * - SQ and CQ contexts
+   * - pending-tail sizes
+     - regs
+     - 258 × 16
+     - 576 × 16
+     - 1R1W
+   * - SQ contexts
      - qctx
-     - one entry per queue
+     - 129 × 125
+     - 288 × 125
+     - 1R1W
+   * - CQ contexts
+     - qctx
+     - 129 × 111
+     - 288 × 111
      - 1R1W
    * - fetch buffer
      - sq_fetch
-     - 32 × 512 B
+     - 512 × 256
+     - 512 × 256
      - single-port, fills first
+   * - opcode table
+     - cmd_parse
+     - 512 × 27
+     - 512 × 27
+     - 1R1W
    * - command table
      - cmd_parse
-     - 1,088 entries
-     - RAM
-   * - PRP contexts
+     - 1,088 × 74
+     - 1,280 × 74
+     - 1R1W
+   * - held list commands
+     - cmd_parse
+     - 32 × 568
+     - 32 × 568
+     - 1R1W
+   * - I/O tag functions
+     - cmd_parse
+     - none
+     - 1,024 × 5
+     - 1R1W
+   * - PRP1 and PRP2
      - prp_walk
-     - 1,088 entries
-     - single-port (PRPs) and 1R1W (chunk state)
+     - 1,088 × 128
+     - 1,280 × 128
+     - single-port
+   * - chunk state
+     - prp_walk
+     - 1,088 × 60
+     - 1,280 × 60
+     - 1R1W
+   * - list cache
+     - prp_walk
+     - 1,024 × 256
+     - 1,024 × 256
+     - single-port, fills first
    * - reassembly buffer
      - rd_mover
-     - 48 × 512 B
+     - 768 × 256
+     - 768 × 256
      - 1R1W tiles
    * - chunk buffer
      - wr_mover
-     - 8 × 512 B
-     - two 1R1W banks
-   * - completion contexts and CQ links
+     - 2 × 256 × 256
+     - 2 × 256 × 256
+     - two 1R1W banks by beat parity
+   * - completion contexts
      - cpl
-     - 1,088 entries
-     - RAM
+     - 1,088 × 122
+     - 1,280 × 122
+     - 1R1W, registered write
+   * - CQ list links
+     - cpl
+     - 1,088 × 11
+     - 1,280 × 11
+     - 1R1W, registered write
+   * - SQ heads of listed completions
+     - cpl
+     - 1,088 × 16
+     - 1,280 × 16
+     - 1R1W, registered write
    * - MSI-X table
      - intr
-     - one entry per vector
+     - 129 × 96
+     - 288 × 96
      - single-port
+   * - coalescing count and timer
+     - intr
+     - 129 × 16 (flops)
+     - 288 × 16
+     - 1R1W
 
 Timing rules
 ------------
@@ -258,3 +769,6 @@ Timing rules
 Every 64-bit address add is split across two stages or avoided. Selection over more than 64
 requesters is a two-level tree with a register between levels. A RAM output passes through no more
 than a compare and a select before a flop. Nothing divides, and multiplies are by constants only.
+Two selections do not yet follow the two-level rule: the completion engine's CQ pick is one round
+robin over every CQ (129 or 288), and the controller finds the lowest created queue of a function in
+one step (129 queues in the PF build).
