@@ -732,11 +732,12 @@ page. A list command is released to the command stream or mailbox only once its 
 arrived. Commands behind it can be released first.
 
 A list read that returns SLVERR or DECERR, or a list entry that is not page aligned, is a list
-error. Before release, the command is not released: an I/O command is handed to firmware in an
+error. An error in the first group stops the release: an I/O command is handed to firmware in an
 ``ERR_LIST_READ`` or ``ERR_LIST_ENTRY`` record with its tag, and an admin command goes to the
-mailbox with that code in ``check``. After release, the walker reports the record with the tag
-(``qid`` and ``info`` are 0 in it) and
-marks the tag's data error. No data moves for a page at or after the failed entry. The rest of an
+mailbox with that code in ``check``. An error in any later group, even one found before the
+release, is reported after the release: the walker sends the record with the tag (``qid`` and
+``info`` are 0 in it) and marks the tag's data error. Only the first list error of a command is
+reported. No data moves for a page at or after the failed entry. The rest of an
 H2D command's data leaves with ``tuser`` set and the command ends with its ``tlast``. D2H data for
 pages at or after the failed entry is accepted and dropped. The CQE status becomes the one the
 completions section names.
@@ -783,10 +784,14 @@ the tick have passed since its first uncounted CQE, whichever comes first. The d
 message, and its count and timer restart. The time is checked once per tick, so a vector due by time
 fires between TIME and TIME + 1 ticks after its first CQE. With THR and TIME both zero, with the
 vector's CD bit set, and always for vector 0 (the admin CQ's vector), every CQE makes the vector
-due at once. The tick is ``FWC_SET_TICK`` cycles long.
+due at once. The tick is ``FWC_SET_TICK`` cycles long, and it must be at least twice the number of
+vectors of the build (258 cycles in the PF build, 576 in the SR-IOV build), because the timers are
+visited one vector a cycle. A shorter tick makes timers fire late.
 
 A vector that becomes due while masked by its table entry, by ``cfg_msix_fn_mask`` or by INTMS sets
 its PBA bit instead of sending, and clearing the mask later sends one message and clears the bit.
+An unmasked vector also passes through its PBA bit for a few cycles on its way to the message, so
+a PBA read can see it set.
 With ``cfg_msix_en`` clear nothing is counted or sent. The message is a 4-byte write of the table
 entry's data to its address, issued only after the CQE writes it covers are acknowledged. A failed
 MSI-X write is reported (``ERR_MSIX_WRITE``). A disable drops the function's counts, timers and
@@ -832,9 +837,10 @@ Errors
    * - completion for a free, duplicate or front-end tag
      - dropped
      - ``ERR_CPL_TAG`` (no tag, ``info`` = tag)
-   * - completion from an older epoch
+   * - completion from before the function's last disable, or bound to a deleted CQ
      - tag freed, no CQE
-     - ``ERR_CPL_STALE``
+     - ``ERR_CPL_STALE``, ``ERR_CPL_CQ_ABSENT`` (the tag in ``tag`` and ``info``, ``tag_valid``
+       clear, because firmware has nothing left to do for it)
    * - CQE or MSI-X write error
      - tag freed as usual
      - ``ERR_CQE_WRITE`` with tag, ``ERR_MSIX_WRITE``
