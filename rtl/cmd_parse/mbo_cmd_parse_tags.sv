@@ -527,8 +527,9 @@ module mbo_cmd_parse_tags
     end else begin
       entry_done_valid <= alloc_valid_s5;
       if (alloc_valid_s5) begin
-        entry_done.admin <= alloc_admin_s5;
-        entry_done.fn    <= alloc_fn_s5;
+        entry_done.admin    <= alloc_admin_s5;
+        entry_done.took_tag <= alloc_take_s5;
+        entry_done.fn       <= alloc_fn_s5;
       end
       if (alloc_io_s5 != return_io) begin
         io_free <= return_io ? io_free + 1'b1 : io_free - 1'b1;

@@ -459,6 +459,7 @@ package mbo_pkg;
   // Entry leaving the fetch path (one per claimed entry)
   typedef struct packed {
     logic            admin;
+    logic            took_tag;
     logic [FN_W-1:0] fn;
   } mbo_entry_done_t;
 

@@ -8,3 +8,6 @@ lint_off -rule UNUSEDPARAM -file "*/common/mbo_pkg.sv"
 // The synchronizer's last stage is the asynchronous reset of every flop downstream by design
 lint_off -rule SYNCASYNCNET -file "*/common/mbo_rst_sync.sv"
 
+
+// The PF build has no outstanding limit, so the arbiter ignores whether an entry took a tag
+lint_off -rule UNUSEDSIGNAL -file "*/sq_arb/mbo_sq_arb.sv" -match "*parse_arb_entry_done*"

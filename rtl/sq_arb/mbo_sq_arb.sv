@@ -473,6 +473,7 @@ module mbo_sq_arb
 
     for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_fn
       logic               free_here;
+      logic               untagged_here;
       logic [LIMIT_W-1:0] room;
       logic [LIMIT_W+1:0] next;
 
@@ -510,16 +511,19 @@ module mbo_sq_arb
       end
 
       // Count outstanding I/O commands
-      // The count is cleared while the function is disabling, because entries dropped there
-      // take no tag and would otherwise never leave it. It saturates at zero for tags of an
-      // older enable that are freed later.
+      // An entry leaves the count when the parser discards it without a tag, or when its tag is
+      // freed. The count is cleared while the function is disabling, because the parser frees
+      // the tags it still owns there itself, and it saturates at zero for tags of an older
+      // enable that are freed later.
+      assign untagged_here = parse_arb_entry_done_valid && !parse_arb_entry_done.admin
+          && !parse_arb_entry_done.took_tag && parse_arb_entry_done.fn == FN_W'(f);
       assign free_here = cpl_arb_tag_free_valid && cpl_arb_tag_free.tag < TAG_W'(IO_TAGS)
           && cpl_arb_tag_free.fn == FN_W'(f);
       assign next = (LIMIT_W + 2)'(fn_outstanding[f])
           + ((grant && !win_admin && win_fn == FN_W'(f)) ? (LIMIT_W + 2)'(win_limit) : '0)
           - ((qctx_arb_claim_done_valid && !done_note.admin && done_note.fn == FN_W'(f))
              ? (LIMIT_W + 2)'(done_unused) : '0)
-          - (LIMIT_W + 2)'(free_here);
+          - (LIMIT_W + 2)'(free_here) - (LIMIT_W + 2)'(untagged_here);
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
