@@ -124,7 +124,7 @@ module mbo_cpl_cq
   logic [NUM_QUEUES-1:0] cq_disabling;
   logic [NUM_QUEUES-1:0] cq_emptied;
   logic [NUM_QUEUES-1:0] cq_drop_done;
-  logic [     TAG_W-1:0] drop_last     [NUM_QUEUES];
+  logic [NUM_QUEUES-1:0][TAG_W-1:0] drop_last;
   logic [      CQ_W-1:0] append_index;
   logic                  append_fire;
   logic                  append_link;
