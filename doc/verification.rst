@@ -320,7 +320,8 @@ corner case each.
        2/14 (the test prints the three shares)
    * - ``arb_urgent``
      - 2
-     - the same classes kept stocked, then three bursts of 120 flushes on each of four urgent SQs
+     - the same weights with two SQs of 512 entries per class kept stocked, then three bursts of
+       120 flushes on each of four urgent SQs
        with Get Features commands on the admin queue; no weighted entry is fetched while every
        urgent SQ has entries left, the admin commands complete, and afterwards the weighted shares
        are within 5%
