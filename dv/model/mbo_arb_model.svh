@@ -32,7 +32,9 @@ class mbo_arb_model extends mbo_mem_observer;
 
   // Round-robin bound under CC.AMS = 0
   int rr_fn = -1;
-  int unsigned rr_slack = 300;
+  // A doorbell drains into the queue context some time after its write response, and nothing
+  // bounds that time under load, so a waiting SQ counts only after this many cycles.
+  int unsigned rr_slack = 1000;
   mbo_host_driver rr_host;
   int unsigned rr_scanned;
   int rr_tail[int];

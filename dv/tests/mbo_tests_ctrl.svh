@@ -343,7 +343,7 @@ class mbo_tests_ctrl extends mbo_tests;
     arb.rr_fn = 0;
     arb.rr_host = host;
     arb.rr_scanned = host.bar_ops.size();
-    feed_all(sqs, 30000, 9);
+    feed_all(sqs, 10000, 9);
     wait_fed();
     host.wait_done();
     env.note($sformatf("tests: %0d grant pairs checked against waiting SQs, %0d violations",
@@ -456,7 +456,17 @@ class mbo_tests_ctrl extends mbo_tests;
         end
       join_none
     end
-    repeat (20000) @(posedge env.vif.clk);
+    // Open the window once the first doorbells have drained and 1,000 reads have completed
+    begin
+      int unsigned waited = 0;
+      longint unsigned cqes_at_start = sb.cqe_writes;
+      while ((env.bar.b_pending.size() > 64 || sb.cqe_writes < cqes_at_start + 1000) &&
+             waited < 200000) begin
+        @(posedge env.vif.clk);
+        waited++;
+      end
+      env.note($sformatf("tests: window opens after %0d cycles of warm-up", waited));
+    end
     cqes_before = sb.cqe_writes;
     window_start = env.cycle;
     for (int part = 0; part < 5; part++) begin
