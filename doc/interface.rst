@@ -791,7 +791,9 @@ visited one vector a cycle. A shorter tick makes timers fire late.
 A vector that becomes due while masked by its table entry, by ``cfg_msix_fn_mask`` or by INTMS sets
 its PBA bit instead of sending, and clearing the mask later sends one message and clears the bit.
 An unmasked vector also passes through its PBA bit for a few cycles on its way to the message, so
-a PBA read can see it set.
+a PBA read can see it set. A vector that becomes due again while its message is still pending sends
+one message for both, so a vector can send fewer messages than it has CQEs, but every acknowledged
+CQE is followed by a message of its vector that is issued after it.
 With ``cfg_msix_en`` clear nothing is counted or sent. The message is a 4-byte write of the table
 entry's data to its address, issued only after the CQE writes it covers are acknowledged. A failed
 MSI-X write is reported (``ERR_MSIX_WRITE``). A disable drops the function's counts, timers and
