@@ -21,19 +21,21 @@ covers it. Findings of the protocol models are listed in :doc:`protocol_models`.
        function's entries, no CQE or MSI-X write is started, older-epoch completions free their tags
        silently, and queued completions and interrupts are discarded after outstanding host accesses
        return.
-     - Not yet written. The epoch is carried and checked (``ERR_CPL_STALE``), but disable under
-       traffic is not built in this release.
+     - @DISABLE_TESTS@, and the fetcher's and parser's own testbenches (``tb_mbo_sq_fetch``,
+       ``tb_mbo_cmd_parse``).
    * - A list command waiting for its first group leaks its tag when a disable closes it, because
        firmware never learned of it.
      - high
      - A tag closed before its release is returned to the pool by the front end once its list reads
        have returned or been dropped.
-     - Not yet written. PRP lists and disable under traffic are not built in this release.
+     - @LISTLEAK_TESTS@, and ``tb_mbo_prp_walk_list`` (disable while list reads are in flight).
    * - A PRP list read error on a D2H command completes as success with data missing.
      - high
      - Every data error the front end sees sets the tag's data-error flag, and the completion engine
        turns a success status into the matching error status.
-     - ``data_errors`` covers data read and write errors. The list-read part waits for PRP lists.
+     - ``data_errors`` for data read and write errors, ``list_read_errors_d2h``,
+       ``list_read_errors_h2d`` and ``list_bad_entry`` for list errors at the first group, a later
+       group and a chain slot.
    * - A normal completion closes a tag while its last D2H data is still buffered, so the CQE either
        hangs, reports success with data missing, or translates through a reused list slot.
      - high
@@ -62,13 +64,14 @@ covers it. Findings of the protocol models are listed in :doc:`protocol_models`.
      - medium
      - The bound is stated per class and holds across high, medium and low only while no admin or
        urgent queue is ready.
-     - Not yet written. The formal proof and the weighted round robin test come with full arbitration.
+     - The grant-wait assertion in the arbiter's bound checker (per class), ``arb_urgent`` and
+       ``arb_rr_bound``. The formal proof is not written.
    * - A reassembly buffer banked by beat index with a yielding drain caps H2D near 80% under beat
        interleaving.
      - high
      - The reassembly buffer takes one write and one read every cycle without conflict.
-     - The read mover's own testbench measures the H2D busy fraction under beat interleaving. The
-       2 MiB write target waits for PRP lists.
+     - The read mover's own testbench measures the H2D busy fraction under beat interleaving, and
+       ``list_write_bw`` measures the 2 MiB write target.
    * - A completion pool of 32 entries lets one full CQ stall every CQ.
      - medium
      - A parked completion is held in its tag's entry and linked on a list per CQ, retried in order at
@@ -79,11 +82,11 @@ covers it. Findings of the protocol models are listed in :doc:`protocol_models`.
      - medium
      - The write mover takes from its buffer exactly the length the walker returns, so writes follow
        host 512-byte boundaries.
-     - Not yet written. The 128 KiB read target needs PRP lists.
+     - ``list_read_bw_offset`` (PRP1 offset 1000, writes per command reported).
    * - A one-entry first list group stalls the walker for up to about 357 cycles.
      - low
      - The walker fetches the first two groups at registration.
-     - Not yet written. PRP lists are not built in this release.
+     - ``list_write_bw_group1`` and ``tb_mbo_prp_walk_list``.
 
 Protocol model findings
 -----------------------
@@ -104,18 +107,20 @@ rule in the fix column, and the shipped rules pass both models (``make model``).
      - high
      - A disable marks every tag the function holds as stale, and a stale completion frees its tag
        without a CQE however many disables have passed.
-     - ``nvme_queue`` model. The RTL compares the 4-bit epoch only, which is listed as a known
-       issue until disable under traffic is built.
+     - ``nvme_queue`` model, and ``tb_mbo_cmd_parse`` (16 disables wrap the epoch while firmware
+       holds a tag).
    * - A stale tag is freed while its data write is still in flight.
      - high
      - A stale tag is drained like any other before it is freed.
-     - ``nvme_queue`` model. Top-level test not yet written.
+     - ``nvme_queue`` model and ``tb_mbo_cpl_wr`` (stale completions are drained and closed before
+       the free).
    * - A fetch slot outlives the disable and retires against the deleted SQ, or dispatches an
        abandoned entry after the next enable.
      - high
      - CSTS.RDY clears only when no host access is outstanding and every fetch slot of the function
        has retired.
-     - ``nvme_queue`` model. Not yet built (disable under traffic).
+     - ``nvme_queue`` model. The fetcher marks every held slot of the function dropped when its
+       disable begins, so a late slot never dispatches (``tb_mbo_sq_fetch``).
    * - A pending doorbell survives the disable and commits its tail into the newly created SQ.
      - medium
      - Deleting a queue discards its pending doorbell.
@@ -136,6 +141,61 @@ rule in the fix column, and the shipped rules pass both models (``make model``).
      - The compute stage takes the youngest of S3, S4 and S5.
      - ``sq_pipeline_without_s5``, the negative check of ``make model``, and the queue context
        store's own testbench.
+
+Second review
+-------------
+
+A second reading of the plan against the requirements worked six more cases through it. Each held
+for the plan as written. The table gives the outcome in the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - A write completed early with an error frees its tag while its H2D data is still queued in
+       the read mover. The tag goes to a read, and the mover later asks the walker for chunks of
+       the reused tag, so the read's buffer leaves as H2D data.
+     - high
+     - The read mover answers a close only after the command's ``tlast`` has left, and a command
+       closed before its data has all left is cut short with one beat carrying ``tuser`` and
+       ``tlast``. The H2D stream section states this for the back end.
+     - ``early_cpl_cut``, ``early_cpl_cut_pages``, and ``tb_mbo_rd_mover``
+   * - Shutdown waits for every outstanding command, so a held Asynchronous Event Request hangs it,
+       and without one SHST reports complete before firmware has saved its cached data.
+     - high
+     - A shutdown request is reported to firmware (``EVT_SHUTDOWN_REQ``), and SHST becomes
+       complete only after ``FWC_SHUTDOWN_ACK`` and the function's completion and interrupt
+       writes. Commands that firmware holds do not count.
+     - @SHUTDOWN_TESTS@, ``shutdown_idle``, and ``tb_mbo_regs_ctrl``
+   * - An entry fetched before a controller reset waits behind a stalled entry of another function
+       and is dispatched after the re-enable with the new epoch.
+     - high
+     - Each fetch slot records the epoch at its claim, the fetcher marks the function's held
+       slots dropped when its disable begins, and the parser discards entries of an old epoch.
+     - @FETCHED_TESTS@, ``tb_mbo_sq_fetch`` (the stalled case), and ``tb_mbo_cmd_parse``
+   * - A tag handed to firmware in an error record is freed by a disable as if it had never been
+       released, then reused while firmware still completes the old record.
+     - high
+     - A tagged error record counts as release to firmware, including list errors before
+       dispatch. After a disable only firmware's completion frees such a tag.
+     - @ERRTAG_TESTS@, and ``tb_mbo_cmd_parse`` (disable with tags at every owner)
+   * - A completion parks on a full CQ just as the head doorbell that empties it commits, finds no
+       link yet, and is never retried.
+     - medium
+     - The design already links a completion on its CQ's list before the post, and a head commit
+       sets a retry flag that only a new pick clears, so the case cannot occur.
+     - ``tb_mbo_cpl_park`` (the head commit swept over the cycles around the failing post), the
+       parked-retry assertion, and @PARK_TESTS@
+   * - Two admin tags per function let held Asynchronous Event Requests block a virtual function's
+       admin queue for good.
+     - high
+     - Eight admin tags per function in the SR-IOV build (1,280 tags in all), and an advertised
+       event request limit of at most four.
+     - ``fn_aer_tags``
 
 Two limits were noted without a change. Reads of 512 bytes retired in order tolerate about 0.5 µs
 of spread in host latency beyond 800 ns. List commands hold their list slot while the back end serves

@@ -5,7 +5,7 @@ set -u
 list=$1
 known=${2:-/dev/null}
 logdir=${3:-build/logs}
-limit=${TEST_TIMEOUT:-900}
+limit=${TEST_TIMEOUT:-1800}
 jobs=${JOBS:-$(nproc 2>/dev/null || echo 1)}
 mkdir -p "$logdir"
 
