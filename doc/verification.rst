@@ -171,6 +171,13 @@ Checks
      - No host access of a function while its ``cfg_bus_master_en`` bit is clear.
    * - function number
      - The AxUSER of every host access equals the function that owns the address.
+   * - disable rule
+     - When CSTS.RDY is seen clear, every command of the function with a CQE written counts as
+       completed and every other one as lost with its queue. No host access of the function may
+       follow until the host sets CC.EN again, a lost command never reaches the command stream or
+       mailbox again and gets no CQE, and its tag is free only once the back end or firmware has
+       completed it. Released H2D data of the function is expected to be cut short from the
+       moment the CC.EN write is answered.
    * - claim bounds
      - A fetch read takes at most ``2^AB`` entries, never more than 8, and under weighted round
        robin never more than the weight of its class.
@@ -460,6 +467,54 @@ corner case each.
      - 4 KiB reads on 64 queue pairs over 8 vectors with THR 7, TIME 1 and a 5,000-cycle tick;
        the completion and message rates are printed, and each vector sends between 1/8 of its
        CQEs and fewer than its CQEs
+   * - ``disable_traffic``
+     - 1
+     - three rounds of 4 KiB and 8 KiB reads and writes over eight queue pairs with CC.EN cleared
+       after a random 300 to 12,000 cycles, one CQ of four entries left unread so that
+       completions park, and vector 2 masked so that its interrupts stay pending; after every
+       round the free tag counts are full, and new queues then carry traffic. Seeds 1 to 8
+   * - ``reset_traffic``
+     - 1
+     - ``rst_n`` asserted for 2 to 40 cycles in the middle of reads and writes on eight queue
+       pairs, then a new enable and the ``first_release_rw`` traffic over 16 queue pairs. Seed 1,
+       and seed 5 from random flop state
+   * - ``disable_fetch_race``
+     - 2
+     - a claim of eight entries whose fetch read is held for 3,000 cycles when CC.EN clears,
+       three times; none of the eight gets a tag, a record or a CQE
+   * - ``disable_list_leak``
+     - 2
+     - forty disables, each while three 16 KiB list commands wait for list reads held for 1,500
+       cycles; the free tag counts are full after each one
+   * - ``shutdown_normal``, ``shutdown_abrupt``
+     - 2
+     - CC.SHN = 01 or 10 with reads and writes in flight; SHST stays 1 for 3,000 cycles until
+       ``FWC_SHUTDOWN_ACK``, then becomes 2, ``EVT_SHUTDOWN_REQ`` carries SHN and comes before
+       ``EVT_SHUTDOWN_DONE``, every fetched command completes, and a disable and new enable
+       follow. An acknowledgement with no shutdown answers ``FWS_NOT_READY``
+   * - ``shutdown_aer``
+     - 2
+     - as ``shutdown_normal`` with two Asynchronous Event Requests held by firmware; they do not
+       hold up SHST 2, and their completions after the acknowledgement are posted
+   * - ``park_race``
+     - 2
+     - a CQ of four entries with three unread CQEs, a fourth completion that parks, and the head
+       doorbell for the three issued 0 to 15 cycles after that completion is accepted; the fourth
+       CQE is posted with no further doorbell
+   * - ``delete_outstanding``
+     - 2
+     - ``FWC_DELETE_SQ`` with 24 commands claimed, parsed and in the back end, then
+       ``FWC_DELETE_CQ`` with completions parked; entries parsed during the delete are reported
+       with ``ERR_CMD_SQ_DELETING`` and complete as aborted, and every later completion of the CQ
+       frees its tag with ``ERR_CPL_CQ_ABSENT``
+   * - ``err_overflow``
+     - 2
+     - 200 doorbells to queue 200 and a disable while the error stream is stalled; the delivered
+       ``ERR_DB_RANGE`` records plus the growth of the overflow count equal 200, and
+       ``EVT_DISABLED`` is delivered
+   * - ``nssr``
+     - 2
+     - 0x4E564D65 written to NSSR under traffic; NSSR reads 0 and CAP, CC and CSTS are unchanged
 
 .. list-table:: SR-IOV build tests
    :header-rows: 1
@@ -491,6 +546,17 @@ corner case each.
      - four Asynchronous Event Requests held by firmware on function 3; 4 admin tags free, then
        Create I/O CQ and SQ, five Get Features and I/O traffic complete while the AERs are held,
        function 0 is unaffected, and the AERs complete at the end
+   * - ``fetched_before_reset``
+     - 2
+     - the command stream held not ready with an I/O entry of function 1 in the parser and an
+       admin entry of function 2 behind it, while function 2 clears CC.EN, sees CSTS.RDY clear and
+       sets CC.EN again; the old admin entry never reaches the mailbox and gets no CQE
+   * - ``flr_traffic``
+     - 2
+     - functions 0, 5, 17 and 30 under traffic; a function-level reset of function 5, a disable
+       of function 17 and a shutdown of function 30 while function 0 keeps running. Function 5
+       reads reset values in CC, CSTS, AQA, ASQ, ACQ, INTMS, its MSI-X table (masked) and PBA
+       after ``cfg_flr_done``, and ``EVT_FLR_DONE`` is sent. All four functions then carry traffic
 
 Features against tests
 ----------------------
@@ -559,12 +625,15 @@ Features against tests
      - not yet covered (``parser_checks`` checks that list transfers are reported)
    * - interrupt coalescing
      - ``coal_threshold``, ``coal_time``, ``coal_cd_admin``, ``coal_mask``, ``coal_load``
-   * - disable under traffic
-     - not yet covered
+   * - disable, reset and shutdown under traffic
+     - ``disable_traffic``, ``reset_traffic``, ``disable_fetch_race``, ``disable_list_leak``,
+       ``shutdown_normal``, ``shutdown_abrupt``, ``shutdown_aer``, ``fetched_before_reset``
+   * - queue deletion with commands outstanding, error overflow count
+     - ``delete_outstanding``, ``err_overflow``
    * - SR-IOV traffic, function arbitration and admin tags per function
      - ``fn_first_release``, ``fn_regs``, ``fn_shares``, ``fn_limit``, ``fn_aer_tags``
    * - function-level reset
-     - not yet covered (``cfg_flr_req`` is held low)
+     - ``flr_traffic``
    * - ``FWC_SET_ARB`` taken at the next round under traffic
      - not yet covered (the tests change the settings only while the function is idle)
    * - functional coverage

@@ -32,6 +32,7 @@ class mbo_be_cmd;
   bit service_done;
   bit data_done;
   bit early;
+  bit closed;
   bit [63:0] accept_cycle;
 endclass
 
@@ -131,6 +132,21 @@ class mbo_backend;
     service_wheel[env.cycle + 64'($urandom_range(min_service, max_service))].push_back(entry);
   endfunction
 
+  // Disable of a function: the H2D data of its commands in service is cut short and discarded
+  function void close_function(int fn);
+    foreach (in_flight[t]) begin
+      mbo_be_cmd entry = in_flight[t];
+      if (int'(entry.cmd.fn) != fn) continue;
+      entry.closed = 1;
+      if (entry.dir == DIR_H2D && !entry.data_done && entry.cmd.length != 0) h2d_discard[t] = entry;
+    end
+
+    // Commands whose service time is over and that only wait for H2D data complete now
+    foreach (h2d_discard[t])
+      if (h2d_discard[t].closed && h2d_discard[t].service_done && in_flight.exists(t))
+        complete(h2d_discard[t]);
+  endfunction
+
   function void complete_early(int fn, int qid, bit [15:0] cid);
     early_key[{FN_W'(fn), QID_W'(qid), cid}] = 1;
   endfunction
@@ -138,7 +154,7 @@ class mbo_backend;
   // Service time elapsed
   function void service_done(mbo_be_cmd entry);
     entry.service_done = 1;
-    if (entry.early) begin
+    if (entry.early || (entry.closed && entry.dir == DIR_H2D)) begin
       complete(entry);
       return;
     end

@@ -70,6 +70,11 @@ class mbo_ref_cmd;
   bit lost;
   bit [63:0] submit_cycle;
 
+  // Disable of the function: data closed at the CC.EN write, lost with its queue at CSTS.RDY clear
+  bit closed;
+  bit disable_lost;
+  bit cpl_sent;
+
   function string name();
     return $sformatf("fn %0d SQ %0d CID %h (opcode %h)", fn, sqid, cid, opcode);
   endfunction
@@ -353,6 +358,32 @@ class mbo_ref_model;
 
   function void retire(mbo_ref_cmd c);
     cmds.delete(key(c.fn, c.sqid, c.cid));
+  endfunction
+
+  // Disable rule at CSTS.RDY clear: a command with its CQE written is complete, every other one
+  // is lost with its queue, and every queue of the function is gone.
+  function void disable_function(int fn, output int unsigned completed, output int unsigned lost);
+    int doomed[$];
+    completed = 0;
+    lost = 0;
+    foreach (history[i]) begin
+      mbo_ref_cmd c = history[i];
+      if (c.fn != fn || c.consumed || c.lost) continue;
+      if (c.cqes != 0) begin
+        c.consumed = 1;
+        retire(c);
+        completed++;
+      end else begin
+        c.lost = 1;
+        c.disable_lost = 1;
+        lost++;
+      end
+    end
+    foreach (sqs[g]) if (sqs[g].fn == fn) doomed.push_back(g);
+    foreach (doomed[i]) sqs.delete(doomed[i]);
+    doomed.delete();
+    foreach (cqs[g]) if (cqs[g].fn == fn) doomed.push_back(g);
+    foreach (doomed[i]) cqs.delete(doomed[i]);
   endfunction
 
   // Data pages and list slots, read back from host memory as the host wrote them

@@ -30,6 +30,8 @@ class mbo_host_driver;
   longint unsigned frame_pool[$];
   mbo_bar_op bar_ops[$];
   int unsigned consumed;
+  int unsigned generation;
+  bit halted;
 
   function new(mbo_env env, mbo_ref_model model, mbo_scoreboard sb);
     this.env = env;
@@ -78,10 +80,15 @@ class mbo_host_driver;
 
   task alloc_frame(output longint unsigned frame);
     int unsigned waited = 0;
-    while (frame_pool.size() == 0 && waited < poll_limit) begin
+    while (frame_pool.size() == 0 && waited < poll_limit && !halted) begin
       foreach (model.sqs[i]) ring(model.sqs[i]);
       @(posedge env.vif.clk);
       waited++;
+    end
+    // A halted host gets scratch memory that no command uses, and submits nothing
+    if (frame_pool.size() == 0 && halted) begin
+      frame = 64'h00F0_0000_0000_0000;
+      return;
     end
     if (frame_pool.size() == 0) begin
       env.fail("no free data frame");
@@ -175,11 +182,15 @@ class mbo_host_driver;
     bit [15:0] cid;
     int g = model.gq(sq.fn, sq.qid);
 
+    // Submit nothing while the controller is being disabled
+    c = null;
+    if (halted) return;
+
     // Wait until the entry one ring behind has completed
     if (index + 1 >= sq.size) begin
       int unsigned behind = index + 1 - sq.size;
       while (!sq.by_index[behind].consumed && !model.abandoned(sq.by_index[behind]) &&
-             waited < poll_limit)
+             waited < poll_limit && !halted)
       begin
         if (sq.db_tail != sq.host_tail) ring(sq);
         @(posedge env.vif.clk);
@@ -187,6 +198,7 @@ class mbo_host_driver;
       end
       if (waited >= poll_limit) env.fail($sformatf("SQ %0d: no room after %0d cycles", sq.qid,
                                                    waited));
+      if (halted) return;
     end
 
     if (!next_cid.exists(g)) next_cid[g] = 16'($urandom);
@@ -213,7 +225,7 @@ class mbo_host_driver;
   endtask
 
   function void ring(mbo_ref_sq sq);
-    if (sq.db_tail == sq.host_tail) return;
+    if (halted || sq.db_tail == sq.host_tail) return;
     sq.db_tail = sq.host_tail;
     post_reg(14'h1000 + 14'(8 * sq.qid), sq.db_tail % sq.size);
   endfunction
@@ -231,10 +243,12 @@ class mbo_host_driver;
 
   task consume(mbo_ref_cq cq);
     int g = model.gq(cq.fn, cq.qid);
+    int unsigned started = generation;
     forever begin
       longint unsigned addr = cq.base + 64'(16 * cq.host_head);
       bit [31:0] dw2 = env.mem.read32(addr + 8);
       bit [31:0] dw3 = env.mem.read32(addr + 12);
+      if (generation != started) return;
       if (!consume_on[g] || dw3[16] != cq.host_phase) begin
         if (cq.db_head != cq.host_head && consume_on[g]) ring_head(cq);
         @(posedge env.vif.clk);
@@ -260,6 +274,13 @@ class mbo_host_driver;
     foreach (c.frames[i]) frame_pool.push_back(c.frames[i]);
     model.retire(c);
     consumed++;
+  endfunction
+
+  // Consumers of queues that a disable deleted stop, so that new queues get their own
+  function void forget_queues();
+    generation++;
+    consume_on.delete();
+    consumer_started.delete();
   endfunction
 
   function void ring_head(mbo_ref_cq cq);
@@ -450,6 +471,10 @@ class mbo_host_driver;
     forever begin
       int unsigned outstanding = 0;
       repeat (period) @(posedge env.vif.clk);
+      if (halted) begin
+        still = 0;
+        continue;
+      end
       foreach (model.history[i])
         if (!model.history[i].consumed && !model.abandoned(model.history[i])) outstanding++;
       env.note($sformatf("host: %0d submitted, %0d consumed, %0d outstanding, %0d fetch reads, %0d CQEs",

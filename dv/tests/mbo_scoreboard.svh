@@ -52,6 +52,15 @@ class mbo_scoreboard extends mbo_mem_observer;
   bit check_bme = 1;
   bit [63:0] bme_grace_until;
 
+  // Functions between CSTS.RDY clearing and the next enable
+  bit quiet[int];
+
+  // Set when a device reset retires this scoreboard
+  bit stopped;
+
+  // SQs that firmware is deleting, by global index
+  bit sq_deleting[int];
+
   // Ownership and ordering state
   mbo_ref_cmd tag_owner[int];
   mbo_ref_cmd frame_owner[longint unsigned];
@@ -135,6 +144,9 @@ class mbo_scoreboard extends mbo_mem_observer;
     if (bme_blocked(a.fn))
       fail($sformatf("host %s id %0d at %h while bus mastering is off", a.is_write ? "write" :
                      "read", a.id, a.addr));
+    if (quiet.exists(int'(a.fn)) && quiet[int'(a.fn)])
+      fail($sformatf("host %s id %0d at %h of function %0d after CSTS.RDY cleared",
+                     a.is_write ? "write" : "read", a.id, a.addr, a.fn));
     if (a.is_write) write_access(a);
     else read_access(a);
   endfunction
@@ -145,7 +157,7 @@ class mbo_scoreboard extends mbo_mem_observer;
     if (int'(a.id) < ID_RD_NUM) begin
       mbo_ref_cmd c = cmd_at(lo, model.page_size(int'(a.fn)));
       data_reads++;
-      if (c == null || c.dir != DIR_H2D || c.check != ERR_NONE || !c.fetched) begin
+      if (c == null || c.dir != DIR_H2D || c.check != ERR_NONE || !c.fetched || c.disable_lost) begin
         fail($sformatf("data read id %0d at %h, %0d bytes, belongs to no H2D command", a.id, lo,
                        a.len));
       end else if (!model.read_allowed(c, lo, hi)) begin
@@ -313,6 +325,7 @@ class mbo_scoreboard extends mbo_mem_observer;
                        wrong, a.addr));
       if (int'(a.fn) != c.fn) fail($sformatf("%s: write carries function %0d", c.name(), a.fn));
       if (c.cqes != 0) fail($sformatf("%s: data written after its CQE", c.name()));
+      if (c.disable_lost) fail($sformatf("%s: data written after its queue was lost", c.name()));
       c.pending_writes++;
     end
     w.cmd = c;
@@ -563,6 +576,13 @@ class mbo_scoreboard extends mbo_mem_observer;
       fail($sformatf("cut H2D data of tag %0d matches no early completion", cmd.tag));
       return;
     end
+
+    // A tag closed by a disable may still deliver its whole data when it had been read in full
+    if (c.closed && done.error_beat < 0 && done.data.size() == int'(c.length)) begin
+      h2d_last = done;
+      check_h2d(c, done.data, 0);
+      return;
+    end
     if (c.cut_seen || c.h2d_checked) fail($sformatf("%s: H2D data twice", c.name()));
     c.cut_seen = 1;
     c.h2d_checked = 1;
@@ -572,9 +592,10 @@ class mbo_scoreboard extends mbo_mem_observer;
     if (done.beats > (c.length + 31) / 32)
       fail($sformatf("%s: cut H2D data of %0d beats, longer than the command", c.name(),
                      done.beats));
-    if (kept > c.read_bytes_at_cpl)
-      fail($sformatf("%s: %0d H2D bytes before the cut, only %0d read by the completion",
-                     c.name(), kept, c.read_bytes_at_cpl));
+    if (kept > (c.closed ? c.read_bytes : c.read_bytes_at_cpl))
+      fail($sformatf("%s: %0d H2D bytes before the cut, only %0d read by the %s", c.name(), kept,
+                     c.closed ? c.read_bytes : c.read_bytes_at_cpl,
+                     c.closed ? "disable" : "completion"));
     for (int unsigned i = 0; i < kept && i < c.length && i < done.data.size(); i++)
       if (done.data[i] != c.h2d_data[i]) wrong++;
     if (wrong != 0) fail($sformatf("%s: %0d H2D bytes before the cut differ", c.name(), wrong));
@@ -606,6 +627,11 @@ class mbo_scoreboard extends mbo_mem_observer;
     mbo_ref_cmd c;
     if (!tag_owner.exists(int'(request.tag))) return;
     c = tag_owner[int'(request.tag)];
+    c.cpl_sent = 1;
+    if (c.disable_lost) begin
+      tag_owner.delete(int'(request.tag));
+      return;
+    end
     c.read_bytes_at_cpl = c.read_bytes;
     arrivals[model.gq(c.fn, c.cqid)].push_back(c);
   endfunction
@@ -622,6 +648,14 @@ class mbo_scoreboard extends mbo_mem_observer;
           fail($sformatf("record %h for fn %0d SQ %0d CID %h matches no I/O command", code, r.fn,
                          r.qid, r.info[15:0]));
           return;
+        end
+        if (code == ERR_CMD_SQ_DELETING && c.check == ERR_NONE && c.dispatches == 0 &&
+            sq_deleting.exists(model.gq(c.fn, c.sqid))) begin
+          c.check = code;
+          c.dir = DIR_NONE;
+          c.length = 0;
+          c.status_known = 1;
+          c.status = model.reported_status(code);
         end
         c.reports++;
         if (!r.tag_valid) fail($sformatf("%s: record %h without a tag", c.name(), code));
@@ -722,6 +756,7 @@ class mbo_scoreboard extends mbo_mem_observer;
     forever begin
       @(posedge env.vif.clk);
       #(TB_SAMPLE_PS);
+      if (stopped) return;
       if (env.vif.rst_n !== 1'b1) continue;
       if (env.vif.m_axi_bvalid && env.vif.m_axi_bready) on_b(env.vif.m_axi_bid,
                                                              env.vif.m_axi_bresp);
@@ -730,6 +765,30 @@ class mbo_scoreboard extends mbo_mem_observer;
       while (vendor_seen < env.fw.vendor_h2d.size()) on_vendor(env.fw.vendor_h2d[vendor_seen++]);
     end
   endtask
+
+  // Disable of a function, first when the CC.EN write has taken effect: released H2D data is cut
+  function void close_function(int fn);
+    foreach (tag_owner[t]) begin
+      mbo_ref_cmd c = tag_owner[t];
+      if (c.fn != fn || c.cqes != 0) continue;
+      c.closed = 1;
+      if (c.dir == DIR_H2D && !c.h2d_checked && !c.admin && c.dispatches != 0) begin
+        mark_early(c);
+      end
+    end
+  endfunction
+
+  // Then at CSTS.RDY clear: tags already completed without a CQE are free, pending interrupts go
+  function void disabled_function(int fn);
+    int freed[$];
+    foreach (tag_owner[t]) if (tag_owner[t].disable_lost && tag_owner[t].cpl_sent) freed.push_back(t);
+    foreach (freed[i]) tag_owner.delete(freed[i]);
+    for (int q = 0; q < TB_QUEUES_PER_FUNC; q++) begin
+      int v = model.gq(fn, q);
+      if (acked_cqes.exists(v)) acked_cqes[v] = messages(v);
+      msix_credit[v] = 0;
+    end
+  endfunction
 
   function bit msix_balanced();
     if (!strict_msix) return 1;
@@ -787,7 +846,7 @@ class mbo_scoreboard extends mbo_mem_observer;
     foreach (model.history[k]) begin
       mbo_ref_cmd c = model.history[k];
       if (model.abandoned(c)) begin
-        if (c.cqes != 0 || c.dispatches != 0)
+        if (c.cqes != 0 || (c.dispatches != 0 && !c.disable_lost))
           fail($sformatf("%s: lost entry dispatched or completed", c.name()));
         continue;
       end

@@ -20,9 +20,16 @@ TOP_TESTS += arb_wrr_shares@1 arb_urgent@1 arb_burst@1 arb_rr_bound@1 fetch_batc
 TOP_TESTS += perf_rand_read@1
 TOP_TESTS += coal_threshold@1 coal_time@1 coal_cd_admin@1 coal_mask@1 coal_load@1
 
-TOP_TESTS_RANDINIT += first_release_rw@4
+TOP_TESTS += disable_traffic@1 disable_traffic@2 disable_traffic@3 disable_traffic@4
+TOP_TESTS += disable_traffic@5 disable_traffic@6 disable_traffic@7 disable_traffic@8
+TOP_TESTS += disable_fetch_race@1 disable_list_leak@1 shutdown_normal@1 shutdown_abrupt@1
+TOP_TESTS += shutdown_aer@1 park_race@1 nssr@1 reset_traffic@1 delete_outstanding@1
+TOP_TESTS += err_overflow@1
+
+TOP_TESTS_RANDINIT += first_release_rw@4 reset_traffic@5
 
 TOP_TESTS_SRIOV += fn_first_release@1 fn_first_release@2 fn_regs@1 fn_shares@1 fn_limit@1
 TOP_TESTS_SRIOV += fn_aer_tags@1
+TOP_TESTS_SRIOV += fetched_before_reset@1 flr_traffic@1
 
 endif
