@@ -507,6 +507,12 @@ corner case each.
        ``FWC_DELETE_CQ`` with completions parked; entries parsed during the delete are reported
        with ``ERR_CMD_SQ_DELETING`` and complete as aborted, and every later completion of the CQ
        frees its tag with ``ERR_CPL_CQ_ABSENT``
+   * - ``disable_err_tag``
+     - 2
+     - an I/O read with a PRP1 offset reported to firmware, which holds the tag across a disable
+       and a new enable; 1,023 free I/O tags and no reuse of the tag by 48 commands while it is
+       held, one ``ERR_CPL_STALE`` and no CQE when firmware completes it, then 1,024 free tags and
+       traffic that can take the tag again
    * - ``err_overflow``
      - 2
      - 200 doorbells to queue 200 and a disable while the error stream is stalled; the delivered
@@ -628,8 +634,9 @@ Features against tests
    * - disable, reset and shutdown under traffic
      - ``disable_traffic``, ``reset_traffic``, ``disable_fetch_race``, ``disable_list_leak``,
        ``shutdown_normal``, ``shutdown_abrupt``, ``shutdown_aer``, ``fetched_before_reset``
-   * - queue deletion with commands outstanding, error overflow count
-     - ``delete_outstanding``, ``err_overflow``
+   * - queue deletion with commands outstanding, error overflow count, tags held by firmware
+       across a disable
+     - ``delete_outstanding``, ``err_overflow``, ``disable_err_tag``
    * - SR-IOV traffic, function arbitration and admin tags per function
      - ``fn_first_release``, ``fn_regs``, ``fn_shares``, ``fn_limit``, ``fn_aer_tags``
    * - function-level reset

@@ -29,6 +29,10 @@ class mbo_firmware;
   bit [31:0] arb_feature[TB_FUNCS];
   mbo_mbx_t aer_held[$];
 
+  // Tagged I/O error records kept instead of completed at once
+  bit hold_err_tags = 0;
+  mbo_err_rec_t err_held[$];
+
   // Control port
   mbo_fwc_op fwc_pending[$];
   mbo_fwc_op fwc_wait[$];
@@ -240,6 +244,21 @@ class mbo_firmware;
     admin_done++;
   endtask
 
+  // Complete the held error records with their suggested status
+  function void release_err_tags();
+    foreach (err_held[i]) begin
+      mbo_cpl_req_t cpl;
+      bit [14:0] status;
+      void'(mbo_err_status(err_held[i].code, status));
+      cpl.tag = err_held[i].tag;
+      cpl.status = status;
+      cpl.dw0 = 0;
+      cpl.dw1 = 0;
+      env.cpl_port.send(cpl);
+    end
+    err_held.delete();
+  endfunction
+
   // Complete the held Asynchronous Event Requests of one function
   function void release_aers(int fn, bit [31:0] dw0);
     mbo_mbx_t kept[$];
@@ -341,6 +360,11 @@ class mbo_firmware;
     if ((record.code == ERR_LIST_READ || record.code == ERR_LIST_ENTRY) &&
         (env.be.in_flight.exists(int'(record.tag)) || env.be.h2d_discard.exists(int'(record.tag))))
       return;
+    if (hold_err_tags && record.tag_valid && int'(record.tag) < IO_TAGS &&
+        mbo_err_status(record.code, status)) begin
+      err_held.push_back(record);
+      return;
+    end
     if (record.tag_valid && int'(record.tag) < IO_TAGS && mbo_err_status(record.code, status)) begin
       mbo_cpl_req_t cpl;
       cpl.tag = record.tag;
@@ -395,6 +419,7 @@ class mbo_firmware;
     mbx_queue.delete();
     admin_h2d.delete();
     aer_held.delete();
+    err_held.delete();
     err_gap_left = 0;
     generation++;
   endfunction

@@ -924,10 +924,9 @@ class mbo_tests;
       "fn_first_release", "fn_regs", "fn_shares", "fn_limit", "fn_aer_tags", "coal_threshold",
       "coal_time", "coal_cd_admin", "coal_mask", "coal_load":
       mbo_tests_ctrl::run(name, env);
-      "disable_traffic", "reset_traffic", "disable_fetch_race", "disable_list_leak", "shutdown_normal",
-          "shutdown_abrupt", "shutdown_aer", "park_race", "delete_outstanding",
-          "err_overflow", "nssr", "fetched_before_reset",
-          "flr_traffic":
+      "disable_traffic", "reset_traffic", "disable_fetch_race", "disable_list_leak",
+          "shutdown_normal", "shutdown_abrupt", "shutdown_aer", "park_race", "delete_outstanding",
+          "disable_err_tag", "err_overflow", "nssr", "fetched_before_reset", "flr_traffic":
       mbo_tests_reset::run(name, env);
       default: env.fail($sformatf("unknown test %s", name));
     endcase

@@ -13,6 +13,9 @@ class mbo_tests_reset extends mbo_tests_ctrl;
     void'(model.expect_record(ERR_CPL_STALE, fn, -1, -1, 0, 4096));
     void'(model.expect_record(ERR_ENTRY_DISCARDED, fn, -1, -1, 0, 4096));
     void'(model.expect_record(ERR_D2H_CLOSED, fn, -1, -1, 0, 1 << 20));
+
+    // A closed TID has no owner, so its record can carry function 0
+    if (fn != 0) void'(model.expect_record(ERR_D2H_CLOSED, 0, -1, -1, 0, 1 << 20));
     void'(model.expect_record(ERR_DB_DELETED, fn, -1, -1, 0, 4096));
   endfunction
 
@@ -62,7 +65,7 @@ class mbo_tests_reset extends mbo_tests_ctrl;
 
   // Every tag comes back once the back end and firmware have completed what they hold
   static task tags_return(mbo_host_driver h, string what, int unsigned admin_held = 0,
-                          bit disabled = 1);
+                          bit disabled = 1, int unsigned io_held = 0);
     bit [31:0] value;
     int unsigned waited = 0;
     int unsigned admin_full = TB_FUNCS == 1 ? ADMIN_TAGS : ADMIN_TAGS_PER_VF;
@@ -75,8 +78,9 @@ class mbo_tests_reset extends mbo_tests_ctrl;
                          env.be.in_flight.size(), env.be.h2d_discard.size()));
     repeat (500) @(posedge env.vif.clk);
     h.fwc_status(STAT_IO_TAGS_FREE, value);
-    expect_true(value == IO_TAGS, $sformatf("%s: %0d free I/O tags after the disable, expected %0d",
-                                            what, value, IO_TAGS));
+    expect_true(value == IO_TAGS - io_held,
+                $sformatf("%s: %0d free I/O tags after the disable, expected %0d", what, value,
+                          IO_TAGS - io_held));
     h.fwc_status(STAT_ADMIN_TAGS_FREE, value);
     expect_true(value == admin_full - admin_held,
                 $sformatf("%s: %0d free admin tags after the disable, expected %0d", what, value,
@@ -213,6 +217,7 @@ class mbo_tests_reset extends mbo_tests_ctrl;
     mbo_ref_sq sq;
     setup(env, 0, 1024);
     for (int round = 0; round < 40; round++) begin
+      mbo_ref_cmd waiting[$];
       host.create_pair(1, 16, 16, sq);
       host.db_pct = 0;
       for (int n = 0; n < 3; n++) begin
@@ -221,11 +226,18 @@ class mbo_tests_reset extends mbo_tests_ctrl;
         host.list_rw(sq, n % 2, 16384, 0, -1, chain, c);
         foreach (c.slot_addr[k])
           env.mem.add_delay(c.slot_addr[k] & ~64'h1FF, (c.slot_addr[k] & ~64'h1FF) + 512, 1500);
+        waiting.push_back(c);
       end
       host.ring(sq);
       repeat ($urandom_range(600, 1400)) @(posedge env.vif.clk);
       if (round % 10 == 0) env.note($sformatf("tests: disable %0d of 40", round + 1));
       disable_fn(host);
+
+      // The first list group returns only after CC.EN cleared, so none of them may be released
+      foreach (waiting[i])
+        expect_true(waiting[i].dispatches == 0 && waiting[i].reports == 0,
+                    $sformatf("disable_list_leak: %s released or reported after the disable",
+                              waiting[i].name()));
       tags_return(host, $sformatf("disable_list_leak round %0d", round));
       env.mem.delays.delete();
       host.db_pct = 50;
@@ -458,9 +470,12 @@ class mbo_tests_reset extends mbo_tests_ctrl;
     start(fns);
     h1 = hosts[1];
     h2 = hosts[2];
-    h1.create_pair(1, 8, 8, sq1);
+    h1.create_pair(1, 128, 128, sq1);
     env.be.cmd_bp_pct = 100;
-    flush(sq1, stuck);
+
+    // Enough entries of function 1 to fill the dispatch queue, so that the parser stops
+    h1.db_pct = 0;
+    for (int n = 0; n < 100; n++) flush(sq1, stuck);
     h1.ring(sq1);
     while (!stuck.fetched && waited < 20000) begin
       @(posedge env.vif.clk);
@@ -477,9 +492,14 @@ class mbo_tests_reset extends mbo_tests_ctrl;
     end
     repeat (1500) @(posedge env.vif.clk);
     expect_true(stuck.fetched && old.fetched, "fetched_before_reset: entries not fetched");
-    expect_true(stuck.dispatches == 0 && old.dispatches == 0,
-                $sformatf("fetched_before_reset: %0d and %0d dispatches with the command stream stalled",
-                          stuck.dispatches, old.dispatches));
+    if (old.dispatches != 0) begin
+      env.fail($sformatf("fetched_before_reset: %s reached the mailbox with 100 entries of function 1 waiting for the command stream",
+                         old.name()));
+      env.be.cmd_bp_pct = 0;
+      h2.wait_done();
+      final_all();
+      return;
+    end
     env.note("tests: function 2 disabled with its admin entry behind a stalled I/O entry");
     disable_fn(h2);
     reenable(h2);
@@ -814,6 +834,79 @@ class mbo_tests_reset extends mbo_tests_ctrl;
     host.final_check();
   endtask
 
+  // A tag that firmware holds from an error record survives a disable until firmware completes it
+  static task disable_err_tag();
+    mbo_ref_sq sq;
+    mbo_ref_cmd bad;
+    bit [31:0] value;
+    int tag;
+    int unsigned waited = 0;
+    int unsigned reused = 0;
+    setup(env);
+    host.create_pair(1, 16, 16, sq);
+    env.fw.hold_err_tags = 1;
+    host.submit(sq, host.make_sqe(8'h02, 1, 64'h0000_0002_0000_0002, 0, 0, 0, 7), bad);
+    host.ring(sq);
+    while (env.fw.err_held.size() == 0 && waited < 20000) begin
+      @(posedge env.vif.clk);
+      waited++;
+    end
+    expect_true(env.fw.err_held.size() == 1, "disable_err_tag: no ERR_CMD_PRP_OFFSET record held");
+    if (env.fw.err_held.size() != 1) begin
+      env.fw.hold_err_tags = 0;
+      host.final_check();
+      return;
+    end
+    tag = int'(env.fw.err_held[0].tag);
+    env.note($sformatf("tests: firmware holds tag %0d of %s", tag, bad.name()));
+
+    disable_fn(host);
+    tags_return(host, "disable_err_tag held", 0, 1, 1);
+    reenable(host);
+    host.fwc_status(STAT_IO_TAGS_FREE, value);
+    expect_true(value == IO_TAGS - 1,
+                $sformatf("disable_err_tag: %0d free I/O tags while firmware holds one", value));
+
+    // Traffic while the tag is held must not get it
+    host.create_pair(1, 64, 64, sq);
+    for (int n = 0; n < 48; n++) begin
+      mbo_ref_cmd c;
+      host.rw(sq, n % 2, 4096, 0, c);
+    end
+    host.wait_done();
+    foreach (model.history[i]) if (model.history[i].tag == tag && model.history[i] != bad) reused++;
+    expect_true(reused == 0, $sformatf("disable_err_tag: tag %0d reused %0d times while held", tag,
+                                       reused));
+
+    // Completion by firmware frees it without a CQE, and the tag works again
+    begin
+      int from = env.fw.err_log.size();
+      int stale = 0;
+      env.fw.hold_err_tags = 0;
+      env.fw.release_err_tags();
+      repeat (500) @(posedge env.vif.clk);
+      for (int i = from; i < env.fw.err_log.size(); i++)
+        if (env.fw.err_log[i].code == ERR_CPL_STALE &&
+            (int'(env.fw.err_log[i].tag) == tag || int'(env.fw.err_log[i].info[10:0]) == tag))
+          stale++;
+      expect_true(stale == 1, $sformatf("disable_err_tag: %0d ERR_CPL_STALE records for tag %0d",
+                                        stale, tag));
+    end
+    host.fwc_status(STAT_IO_TAGS_FREE, value);
+    expect_true(value == IO_TAGS, $sformatf("disable_err_tag: %0d free I/O tags after the release",
+                                            value));
+    for (int n = 0; n < 48; n++) begin
+      mbo_ref_cmd c;
+      host.rw(sq, n % 2, 4096, 0, c);
+    end
+    host.wait_done();
+    reused = 0;
+    foreach (model.history[i]) if (model.history[i].tag == tag && model.history[i] != bad) reused++;
+    env.note($sformatf("tests: tag %0d given to %0d commands after the release", tag, reused));
+    expect_true(bad.cqes == 0, $sformatf("disable_err_tag: %s got a CQE", bad.name()));
+    host.final_check();
+  endtask
+
   static task run(string name, mbo_env e);
     env = e;
     case (name)
@@ -827,6 +920,7 @@ class mbo_tests_reset extends mbo_tests_ctrl;
       "park_race": park_race();
       "delete_outstanding": delete_outstanding();
       "err_overflow": err_overflow();
+      "disable_err_tag": disable_err_tag();
       "nssr": nssr();
       "fetched_before_reset": fetched_before_reset();
       "flr_traffic": flr_traffic();
