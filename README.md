@@ -39,18 +39,30 @@ ASAP7 fakeram and fakeregfile macros. Simulation models of those macros are list
 
 - Register set per function (CAP, VS, INTMS, INTMC, CC, CSTS, NSSR, AQA, ASQ, ACQ), MSI-X table and
   PBA.
-- Pending-tail table that merges repeated doorbells, with range, value and overrun checks.
+- Pending-tail table that merges repeated doorbells into one fetch request, with range, value and
+  overrun checks.
 - Queue context store with bypassed read-modify-write pipelines.
-- Round-robin submission arbitration with the admin queue first and claims of up to eight entries.
-- Submission fetch with 32 claims in flight, returned in ring order.
-- Command parser with opcode and namespace tables, 1,024 I/O tags and 64 admin tags, the admin
-  mailbox and the error stream.
-- PRP1 with any dword offset and PRP2 as the second page, page sizes from 4 KiB to 64 KiB.
-- Host read mover with 48 reads of 512 bytes in flight and a conflict-free reassembly buffer.
-- Host write mover with writes on host 512-byte boundaries and per-command write tracking.
-- Completion engine with drain before close, CQ-full parking per CQ, and data-error status.
-- MSI-X per vector with masking and pending bits.
+- Round robin and weighted round robin with the urgent class and arbitration burst, with new
+  settings taken at the next round, and in the SR-IOV build a firmware-weighted round robin across
+  functions with a per-function limit on outstanding commands.
+- Submission fetch of up to eight entries a read, with 32 claims in flight, returned in ring order.
+  Each claim carries its function's epoch, so entries fetched before a reset are discarded.
+- Command parser with opcode and namespace tables, 1,024 I/O tags, 64 admin tags (PF) or eight per
+  function (SR-IOV), the admin mailbox, the error stream and a stale mark per tag.
+- PRP walker with PRP1 at any dword offset, PRP2 as a page or a list pointer at any qword offset,
+  page sizes from 4 KiB to 64 KiB, a 32-command list cache of two 64-entry banks each, early chain
+  reads, bank refill and generation drop of late list reads.
+- Host read mover with 48 reads of 512 bytes in flight, a conflict-free reassembly buffer and a
+  cut-short end for closed commands.
+- Host write mover with open chunks per tag across interleaved D2H packets, writes on host 512-byte
+  boundaries and per-command write tracking.
+- Completion engine with drain before close, CQ-full parking per CQ, data-error status, and
+  discard of completions of deleted CQs and disabled functions.
+- Interrupt coalescer with aggregation threshold and time per function, coalescing disable per
+  vector, a programmable tick, and MSI-X masking with pending bits.
 - Host port arbiter with the fixed ID map and bus master gating.
+- Controller state with enable, disable under traffic, shutdown acknowledged by firmware, and
+  function-level reset through `cfg_flr_req` and `cfg_flr_done`.
 
 The specification is `doc/interface.rst`. The microarchitecture is described in
 `doc/architecture.rst`, the design review in `doc/design_review.rst`, the protocol models in
