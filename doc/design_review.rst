@@ -21,14 +21,14 @@ covers it. Findings of the protocol models are listed in :doc:`protocol_models`.
        function's entries, no CQE or MSI-X write is started, older-epoch completions free their tags
        silently, and queued completions and interrupts are discarded after outstanding host accesses
        return.
-     - @DISABLE_TESTS@, and the fetcher's and parser's own testbenches (``tb_mbo_sq_fetch``,
+     - ``disable_fetch_race``, ``disable_traffic``, and the fetcher's and parser's own testbenches (``tb_mbo_sq_fetch``,
        ``tb_mbo_cmd_parse``).
    * - A list command waiting for its first group leaks its tag when a disable closes it, because
        firmware never learned of it.
      - high
      - A tag closed before its release is returned to the pool by the front end once its list reads
        have returned or been dropped.
-     - @LISTLEAK_TESTS@, and ``tb_mbo_prp_walk_list`` (disable while list reads are in flight).
+     - ``disable_list_leak`` (forty disables), and ``tb_mbo_prp_walk_list`` (disable while list reads are in flight).
    * - A PRP list read error on a D2H command completes as success with data missing.
      - high
      - Every data error the front end sees sets the tag's data-error flag, and the completion engine
@@ -170,26 +170,26 @@ for the plan as written. The table gives the outcome in the design.
      - A shutdown request is reported to firmware (``EVT_SHUTDOWN_REQ``), and SHST becomes
        complete only after ``FWC_SHUTDOWN_ACK`` and the function's completion and interrupt
        writes. Commands that firmware holds do not count.
-     - @SHUTDOWN_TESTS@, ``shutdown_idle``, and ``tb_mbo_regs_ctrl``
+     - ``shutdown_normal``, ``shutdown_abrupt``, ``shutdown_aer``, ``shutdown_idle``, and ``tb_mbo_regs_ctrl``
    * - An entry fetched before a controller reset waits behind a stalled entry of another function
        and is dispatched after the re-enable with the new epoch.
      - high
      - Each fetch slot records the epoch at its claim, the fetcher marks the function's held
        slots dropped when its disable begins, and the parser discards entries of an old epoch.
-     - @FETCHED_TESTS@, ``tb_mbo_sq_fetch`` (the stalled case), and ``tb_mbo_cmd_parse``
+     - ``fetched_before_reset`` (SR-IOV), ``tb_mbo_sq_fetch`` (the stalled case), and ``tb_mbo_cmd_parse``
    * - A tag handed to firmware in an error record is freed by a disable as if it had never been
        released, then reused while firmware still completes the old record.
      - high
      - A tagged error record counts as release to firmware, including list errors before
        dispatch. After a disable only firmware's completion frees such a tag.
-     - @ERRTAG_TESTS@, and ``tb_mbo_cmd_parse`` (disable with tags at every owner)
+     - ``disable_err_tag``, and ``tb_mbo_cmd_parse`` (disable with tags at every owner)
    * - A completion parks on a full CQ just as the head doorbell that empties it commits, finds no
        link yet, and is never retried.
      - medium
      - The design already links a completion on its CQ's list before the post, and a head commit
        sets a retry flag that only a new pick clears, so the case cannot occur.
      - ``tb_mbo_cpl_park`` (the head commit swept over the cycles around the failing post), the
-       parked-retry assertion, and @PARK_TESTS@
+       parked-retry assertion, and ``park_race``
    * - Two admin tags per function let held Asynchronous Event Requests block a virtual function's
        admin queue for good.
      - high
