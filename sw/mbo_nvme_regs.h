@@ -92,7 +92,6 @@ enum mbo_err_code {
   MBO_ERR_CMD_PRP_OFFSET  = 0x23,
   MBO_ERR_CMD_LENGTH      = 0x24,
   MBO_ERR_CMD_SQ_DELETING = 0x25,
-  MBO_ERR_CMD_LIST        = 0x26,
   MBO_ERR_LIST_READ       = 0x30,
   MBO_ERR_LIST_ENTRY      = 0x31,
   MBO_ERR_DATA_READ       = 0x32,
@@ -108,7 +107,9 @@ enum mbo_err_code {
   MBO_EVT_ENABLED         = 0x60,
   MBO_EVT_ENABLE_FAILED   = 0x61,
   MBO_EVT_DISABLED        = 0x62,
-  MBO_EVT_SHUTDOWN_DONE   = 0x63
+  MBO_EVT_SHUTDOWN_DONE   = 0x63,
+  MBO_EVT_SHUTDOWN_REQ    = 0x64,
+  MBO_EVT_FLR_DONE        = 0x65
 };
 
 /* Error record fields, from the least significant bit of the 66-bit record */
@@ -132,7 +133,8 @@ enum mbo_fwc_op {
   MBO_FWC_SET_FN_ARB    = 8,
   MBO_FWC_SET_COALESCE  = 9,
   MBO_FWC_SET_TICK      = 10,
-  MBO_FWC_READ_STATUS   = 11
+  MBO_FWC_READ_STATUS   = 11,
+  MBO_FWC_SHUTDOWN_ACK  = 12
 };
 
 /* Firmware control response status */
@@ -153,6 +155,23 @@ enum mbo_fwc_status {
 #define MBO_FWC_FLAG_PC          (1u << 0)
 #define MBO_FWC_FLAG_IEN         (1u << 1)
 #define MBO_FWC_FLAG_CLASS_SHIFT 2
+
+/* FWC_SET_COALESCE selects a vector's CD bit with this aux bit, else the function's THR and TIME */
+#define MBO_FWC_COALESCE_VECTOR  (1u << 15)
+#define MBO_COALESCE_THR_SHIFT   0
+#define MBO_COALESCE_TIME_SHIFT  8
+#define MBO_COALESCE_CD          (1u << 16)
+
+/* FWC_SET_ARB and FWC_SET_FN_ARB data fields */
+#define MBO_ARB_AB_SHIFT         0
+#define MBO_ARB_LPW_SHIFT        8
+#define MBO_ARB_MPW_SHIFT        16
+#define MBO_ARB_HPW_SHIFT        24
+#define MBO_FN_ARB_WEIGHT_SHIFT  0
+#define MBO_FN_ARB_LIMIT_SHIFT   16
+
+/* Reset value of FWC_SET_TICK, 100 us at 575 MHz */
+#define MBO_TICK_RESET           57500u
 
 /* Opcode table entry */
 #define MBO_OPC_SUPPORTED        (1u << 0)
