@@ -239,11 +239,11 @@ module mbo_top_sva
 
   a_mbx_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
-    mbx_valid |-> mbx.tag >= TAG_W'(ADMIN_TAG_BASE) && mbx.tag < TAG_W'(NUM_TAGS))
+    mbx_valid |-> mbx.tag >= TAG_W'(ADMIN_TAG_BASE) && mbx.tag < TAG_W'(num_tags_of(NUM_FUNCS)))
   else $error("mailbox tag %0d", mbx.tag);
 
   a_h2d_tid :
-  assert property (@(posedge clk) disable iff (!rst_n) h2d_tvalid |-> h2d_tid < TAG_W'(NUM_TAGS))
+  assert property (@(posedge clk) disable iff (!rst_n) h2d_tvalid |-> h2d_tid < TAG_W'(num_tags_of(NUM_FUNCS)))
   else $error("H2D tid %0d", h2d_tid);
 
   // Known control outputs

@@ -528,7 +528,7 @@ class mbo_host_driver;
     if (value != IO_TAGS) env.fail($sformatf("final: %0d free I/O tags, expected %0d", value,
                                              IO_TAGS));
     fwc_status(STAT_ADMIN_TAGS_FREE, value);
-    if (value != (TB_FUNCS == 1 ? ADMIN_TAGS : ADMIN_TAGS_PER_VF))
+    if (value != (TB_FUNCS == 1 ? admin_tags_of(TB_FUNCS) : ADMIN_TAGS_PER_VF))
       env.fail($sformatf("final: %0d free admin tags", value));
     reg_read(14'h1C, value);
     if (!value[0] || value[1]) env.fail($sformatf("final: CSTS %h", value));

@@ -495,7 +495,7 @@ class mbo_scoreboard extends mbo_mem_observer;
 
   function void claim_tag(mbo_ref_cmd c, int tag, bit admin);
     int lo = admin ? ADMIN_TAG_BASE + (TB_FUNCS == 1 ? 0 : ADMIN_TAGS_PER_VF * c.fn) : 0;
-    int hi = admin ? (TB_FUNCS == 1 ? NUM_TAGS : lo + ADMIN_TAGS_PER_VF) : IO_TAGS;
+    int hi = admin ? (TB_FUNCS == 1 ? num_tags_of(TB_FUNCS) : lo + ADMIN_TAGS_PER_VF) : IO_TAGS;
     if (tag < lo || tag >= hi) fail($sformatf("%s: tag %0d outside its pool", c.name(), tag));
     if (tag_owner.exists(tag))
       fail($sformatf("%s: tag %0d still owned by %s", c.name(), tag, tag_owner[tag].name()));

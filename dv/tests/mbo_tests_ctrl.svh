@@ -556,7 +556,7 @@ class mbo_tests_ctrl extends mbo_tests;
     foreach (hosts[f]) begin
       if (f == host.fn) continue;
       hosts[f].fwc_status(STAT_ADMIN_TAGS_FREE, value);
-      if (value != (TB_FUNCS == 1 ? ADMIN_TAGS : ADMIN_TAGS_PER_VF))
+      if (value != (TB_FUNCS == 1 ? admin_tags_of(TB_FUNCS) : ADMIN_TAGS_PER_VF))
         env.fail($sformatf("final: function %0d has %0d free admin tags", f, value));
       hosts[f].reg_read(14'h1C, value);
       if (!value[0] || value[1]) env.fail($sformatf("final: function %0d CSTS %h", f, value));

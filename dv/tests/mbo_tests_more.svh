@@ -501,7 +501,7 @@ class mbo_tests_more extends mbo_tests;
     host.fwc_status(STAT_IO_TAGS_FREE, value);
     expect_true(value == IO_TAGS, $sformatf("cpl_bad_tag: %0d free I/O tags", value));
     host.fwc_status(STAT_ADMIN_TAGS_FREE, value);
-    expect_true(value == (TB_FUNCS == 1 ? ADMIN_TAGS : 2),
+    expect_true(value == (TB_FUNCS == 1 ? admin_tags_of(TB_FUNCS) : 2),
                 $sformatf("cpl_bad_tag: %0d free admin tags", value));
     env.note("tests: completions for free tags dropped");
 
