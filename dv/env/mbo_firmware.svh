@@ -21,6 +21,7 @@ class mbo_firmware;
   int unsigned err_drain_gap = 0;
   int unsigned mbx_bp_pct = 0;
   int unsigned fwc_rsp_bp_pct = 0;
+  bit shutdown_ack = 1;
 
   // Logs
   mbo_err_rec_t err_log[$];
@@ -28,6 +29,7 @@ class mbo_firmware;
   mbo_vendor_rec vendor_h2d[$];
   bit [31:0] arb_feature[TB_FUNCS];
   mbo_mbx_t aer_held[$];
+  int shutdown_fns[$];
 
   // Control port
   mbo_fwc_op fwc_pending[$];
@@ -122,11 +124,33 @@ class mbo_firmware;
 
   // Admin command service
   task run();
+    fork
+      ack_shutdowns();
+    join_none
     forever begin
       mbo_mbx_t entry;
       while (mbx_queue.size() == 0) @(posedge vif.clk);
       entry = mbx_queue.pop_front();
       serve_admin(entry);
+    end
+  endtask
+
+  // Shutdown acknowledgement
+  task ack_shutdowns();
+    forever begin
+      mbo_fwc_req_t req = '0;
+      mbo_fwc_rsp_t rsp;
+      int unsigned started;
+      while (shutdown_fns.size() == 0) @(posedge vif.clk);
+      req.op = FWC_SHUTDOWN_ACK;
+      req.fn = FN_W'(shutdown_fns.pop_front());
+      started = generation;
+      fwc(req, rsp);
+      if (generation != started) continue;
+      if (rsp.status != FWS_OK)
+        env.fail($sformatf("shutdown acknowledgement of function %0d answered %0d", req.fn,
+                           rsp.status));
+      else env.note($sformatf("firmware: shutdown of function %0d acknowledged", req.fn));
     end
   endtask
 
@@ -336,6 +360,7 @@ class mbo_firmware;
     mbo_err_rec_t record = vif.err_record;
     bit [14:0] status;
     err_log.push_back(record);
+    if (record.code == EVT_SHUTDOWN_REQ && shutdown_ack) shutdown_fns.push_back(int'(record.fn));
 
     // A list error after release only marks the data of a tag that the back end holds
     if ((record.code == ERR_LIST_READ || record.code == ERR_LIST_ENTRY) &&
@@ -395,6 +420,7 @@ class mbo_firmware;
     mbx_queue.delete();
     admin_h2d.delete();
     aer_held.delete();
+    shutdown_fns.delete();
     err_gap_left = 0;
     generation++;
   endfunction

@@ -811,29 +811,68 @@ class mbo_tests;
     host.final_check();
   endtask
 
+  static function int find_record(bit [7:0] code, int fn, int from);
+    for (int i = from; i < env.fw.err_log.size(); i++)
+      if (env.fw.err_log[i].code == code && int'(env.fw.err_log[i].fn) == fn) return i;
+    return -1;
+  endfunction
+
   static task shutdown_idle();
     mbo_ref_sq sqs[$];
     mbo_ref_cmd c;
+    mbo_fwc_req_t req = '0;
+    mbo_fwc_rsp_t rsp;
     bit [31:0] value;
-    bit seen_progress = 0;
+    int request;
+    int acked_at;
     int polls = 0;
     setup(env);
     pairs(1, 8, 8, sqs);
     for (int n = 0; n < 4; n++) host.rw(sqs[0], n % 2, 4096, 0, c);
     host.ring(sqs[0]);
     host.wait_done();
+
+    // Hold the acknowledgement back to see SHST 1
+    env.fw.shutdown_ack = 0;
+    void'(model.expect_record(EVT_SHUTDOWN_REQ, host.fn));
     void'(model.expect_record(EVT_SHUTDOWN_DONE, host.fn));
     host.reg_write(14'h14, {8'd0, 4'd4, 4'd6, 2'd1, 3'd0, 4'd0, 3'd0, 3'd0, 1'b1});
+    for (int waited = 0; waited < 5000; waited += 16) begin
+      if (find_record(EVT_SHUTDOWN_REQ, host.fn, 0) >= 0) break;
+      repeat (16) @(posedge env.vif.clk);
+    end
+    request = find_record(EVT_SHUTDOWN_REQ, host.fn, 0);
+    expect_true(request >= 0, "shutdown_idle: no EVT_SHUTDOWN_REQ after SHN");
+    if (request >= 0)
+      expect_true(env.fw.err_log[request].info[1:0] == 2'd1,
+                  $sformatf("shutdown_idle: EVT_SHUTDOWN_REQ info %h", env.fw.err_log[request].info));
+    for (int n = 0; n < 8; n++) begin
+      host.reg_read(14'h1C, value);
+      expect_true(value[3:2] == 2'd1,
+                  $sformatf("shutdown_idle: SHST %0d before the acknowledgement", value[3:2]));
+      repeat (100) @(posedge env.vif.clk);
+    end
+    expect_true(find_record(EVT_SHUTDOWN_DONE, host.fn, 0) < 0,
+                "shutdown_idle: EVT_SHUTDOWN_DONE before the acknowledgement");
+    env.note("tests: SHST 1 held until the acknowledgement");
+
+    // Acknowledge and wait for SHST 2
+    acked_at = env.fw.err_log.size();
+    req.op = FWC_SHUTDOWN_ACK;
+    req.fn = FN_W'(host.fn);
+    env.fw.fwc(req, rsp);
+    expect_true(rsp.status == FWS_OK,
+                $sformatf("shutdown_idle: FWC_SHUTDOWN_ACK answered %0d", rsp.status));
+    env.fw.shutdown_ack = 1;
     do begin
       host.reg_read(14'h1C, value);
-      if (value[3:2] == 2'd1) seen_progress = 1;
-      if (polls == 0)
-        expect_true(value[3:2] != 0, $sformatf("shutdown_idle: SHST %0d after SHN", value[3:2]));
       polls++;
     end while (value[3:2] != 2'd2 && polls < 1000);
     expect_true(value[3:2] == 2'd2, $sformatf("shutdown_idle: CSTS %h", value));
-    env.note($sformatf("tests: shutdown complete after %0d polls, SHST 1 %0s", polls,
-                       seen_progress ? "seen" : "not seen"));
+    repeat (100) @(posedge env.vif.clk);
+    expect_true(find_record(EVT_SHUTDOWN_DONE, host.fn, acked_at) >= 0,
+                "shutdown_idle: no EVT_SHUTDOWN_DONE after the acknowledgement");
+    env.note($sformatf("tests: shutdown complete %0d polls after the acknowledgement", polls));
     host.final_check();
   endtask
 

@@ -184,6 +184,7 @@ class mbo_tests_more extends mbo_tests;
     host.settle();
 
     // Shut down with an MPS change in the same write
+    void'(model.expect_record(EVT_SHUTDOWN_REQ, host.fn));
     void'(model.expect_record(EVT_SHUTDOWN_DONE, host.fn));
     host.reg_write(14'h14, {8'd0, 4'd4, 4'd6, 2'd1, 3'd0, 4'd3, 3'd0, 3'd0, 1'b1});
     expect_reg(14'h14, 32'h0046_4001, "CC after SHN with an MPS change");
