@@ -306,7 +306,9 @@ class mbo_tests_more extends mbo_tests;
     fwc_case(FWC_CREATE_SQ, 1, 7, 9, 0, base + 8, FWS_NOT_READY,
              "SQ 1 with PC clear on an absent CQ before enable");
     fwc_case(FWC_CREATE_CQ, 1, 7, 1, pc, base, FWS_NOT_READY, "valid CQ 1 before enable");
-    fwc_case(mbo_fwc_op_e'(4'd12), 1, 7, 1, pc, base, FWS_BAD_OP, "op 12 before enable");
+    fwc_case(mbo_fwc_op_e'(4'd13), 1, 7, 1, pc, base, FWS_BAD_OP, "op 13 before enable");
+    fwc_case(FWC_SHUTDOWN_ACK, 0, 0, 0, 0, 0, FWS_NOT_READY,
+             "shutdown acknowledgement before enable");
 
     host.enable(0);
     host.make_frames(64);
@@ -361,8 +363,10 @@ class mbo_tests_more extends mbo_tests;
     fwc_case(FWC_DELETE_CQ, 5, 0, 0, 0, 0, FWS_OK, "delete of CQ 5");
     fwc_case(FWC_DELETE_CQ, 5, 0, 0, 0, 0, FWS_QUEUE_ABSENT, "second delete of CQ 5");
     fwc_case(FWC_DELETE_CQ, 7, 0, 0, 0, 0, FWS_OK, "delete of CQ 7");
-    for (int op = 12; op < 16; op++)
+    for (int op = 13; op < 16; op++)
       fwc_case(mbo_fwc_op_e'(4'(op)), 1, 7, 1, pc, base, FWS_BAD_OP, $sformatf("op %0d", op));
+    fwc_case(FWC_SHUTDOWN_ACK, 0, 0, 0, 0, 0, FWS_NOT_READY,
+             "shutdown acknowledgement without a shutdown");
 
     // Run traffic after the failed requests
     pairs(2, 16, 16, sqs);
