@@ -243,7 +243,8 @@ module mbo_top_sva
   else $error("mailbox tag %0d", mbx.tag);
 
   a_h2d_tid :
-  assert property (@(posedge clk) disable iff (!rst_n) h2d_tvalid |-> h2d_tid < TAG_W'(num_tags_of(NUM_FUNCS)))
+  assert property (@(posedge clk) disable iff (!rst_n)
+    h2d_tvalid |-> h2d_tid < TAG_W'(num_tags_of(NUM_FUNCS)))
   else $error("H2D tid %0d", h2d_tid);
 
   // Known control outputs

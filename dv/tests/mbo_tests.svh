@@ -843,9 +843,10 @@ class mbo_tests;
     end
     request = find_record(EVT_SHUTDOWN_REQ, host.fn, 0);
     expect_true(request >= 0, "shutdown_idle: no EVT_SHUTDOWN_REQ after SHN");
-    if (request >= 0)
-      expect_true(env.fw.err_log[request].info[1:0] == 2'd1,
-                  $sformatf("shutdown_idle: EVT_SHUTDOWN_REQ info %h", env.fw.err_log[request].info));
+    if (request >= 0) begin
+      value = env.fw.err_log[request].info;
+      expect_true(value[1:0] == 2'd1, $sformatf("shutdown_idle: EVT_SHUTDOWN_REQ info %h", value));
+    end
     for (int n = 0; n < 8; n++) begin
       host.reg_read(14'h1C, value);
       expect_true(value[3:2] == 2'd1,
