@@ -34,7 +34,8 @@ Testbench
    * - firmware
      - Serves the admin mailbox (queue create and delete through the control port, Identify,
        Get Features, vendor data commands), loads the opcode and namespace tables, drains the
-       error stream at a set pace and completes reported I/O commands.
+       error stream at a set pace and completes reported I/O commands. It answers every
+       ``EVT_SHUTDOWN_REQ`` with ``FWC_SHUTDOWN_ACK`` unless a test holds the acknowledgement back.
    * - MSI-X receiver
      - Logs every write into the MSI-X address window.
    * - host driver
@@ -163,9 +164,10 @@ Checks
    * - tag reuse after a cut
      - A tag that the back end completed early is not dispatched again before its cut ``tlast``.
    * - MSI-X after an acknowledged CQE
-     - A message of a vector needs an acknowledged CQE of a CQ on that vector since the previous
-       message. With no mask in use, the number of messages equals the number of acknowledged
-       CQEs.
+     - A message of a vector must cover at least one CQE of that vector acknowledged before the
+       message was issued (its AW handshake) and not covered by an earlier message. It covers
+       every such CQE. At the end of the test, every acknowledged CQE must be covered, so a vector
+       can send fewer messages than CQEs but never more.
    * - CQ not overrun
      - A CQE must not go into a slot that the host has not freed with a head doorbell.
    * - bus master gating
@@ -308,8 +310,9 @@ corner case each.
        ``ERR_BME_BLOCKED`` and ``ERR_FETCH_READ``, other SQs work once bus mastering is set again
    * - ``shutdown_idle``
      - 2
-     - CC.SHN = 01 on an idle controller; SHST 1 or 2 at the first read, then 2, and
-       ``EVT_SHUTDOWN_DONE``
+     - CC.SHN = 01 on an idle controller with the firmware acknowledgement held back;
+       ``EVT_SHUTDOWN_REQ`` with SHN in ``info``, SHST 1 and no ``EVT_SHUTDOWN_DONE`` until
+       ``FWC_SHUTDOWN_ACK``, then SHST 2 and ``EVT_SHUTDOWN_DONE``
    * - ``enable_fail``
      - 2
      - CC.EN with MPS = 5; CFS set, RDY clear, ``EVT_ENABLE_FAILED``, then a correct enable works
@@ -329,7 +332,8 @@ corner case each.
      - create and delete requests on the firmware control port before and after the enable, each
        failing one check while the later checks fail too where possible, so the answers prove the
        check order from ``FWS_BAD_QID`` to ``FWS_CQ_ABSENT``; also ``FWS_QUEUE_ABSENT``,
-       ``FWS_BAD_OP`` and queues of 65,536 entries
+       ``FWS_BAD_OP`` for ops 13 to 15, ``FWC_SHUTDOWN_ACK`` without a shutdown
+       (``FWS_NOT_READY``) and queues of 65,536 entries
    * - ``d2h_bad_data``
      - 2
      - D2H packets on free I/O and admin tags (``ERR_D2H_CLOSED`` with the TID, no host write),
@@ -454,7 +458,8 @@ corner case each.
    * - ``coal_cd_admin``
      - 2
      - THR 3 with CD set on one vector and Get Features on the admin queue, then THR and TIME
-       both 0; every CQE of the CD vector, of vector 0 and of the second phase sends a message
+       both 0; every CQE of the CD vector, of vector 0 and of the second phase is due at once, and
+       a CQE that falls due while the message of its vector is pending shares that message
    * - ``coal_mask``
      - 2
      - THR 1 with the vector due while masked by its table entry, by ``cfg_msix_fn_mask`` and by
