@@ -382,7 +382,6 @@ class mbo_host_mem;
     burst.resp = any ? error_response(first, last + 1, 1) : RESP_OKAY;
     access.resp = burst.resp;
     access.cycle = env.cycle;
-    access.aw_cycle = burst.aw_cycle;
     if (burst.resp == RESP_OKAY) begin
       foreach (access.strb[i]) if (access.strb[i]) write_byte(access.base + 64'(i), access.data[i]);
     end

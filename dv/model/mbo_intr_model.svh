@@ -135,40 +135,26 @@ class mbo_intr_model extends mbo_mem_observer;
   endtask
 
   // Every message in its window and no other
-  // A message also covers the later expectations that fell due before it was sent, because a
-  // vector that becomes due again while its message is pending sends one message for both.
   function void check(string what);
     bit [63:0] cycles[int][$];
-    bit [63:0] issued[int][$];
     foreach (env.msix.msgs[i]) begin
       mbo_msix_msg msg = env.msix.msgs[i];
       if (!model.msix_vector_at.exists(msg.addr)) continue;
       cycles[model.msix_vector_at[msg.addr]].push_back(msg.cycle);
-      issued[model.msix_vector_at[msg.addr]].push_back(msg.aw_cycle);
     end
     if (ambiguous != 0)
       env.fail($sformatf("%s: %0d CQEs arrived inside an open time window", what, ambiguous));
     foreach (expected[v]) begin
       int seen = cycles.exists(v) ? cycles[v].size() : 0;
-      int next = 0;
-      for (int i = 0; i < seen; i++) begin
-        mbo_intr_due due;
-        if (next >= expected[v].size()) begin
-          env.fail($sformatf("%s: vector %0d message %0d at cycle %0d, expected none", what, v, i,
-                             cycles[v][i]));
-          continue;
-        end
-        due = expected[v][next++];
+      if (seen != expected[v].size())
+        env.fail($sformatf("%s: vector %0d sent %0d messages, expected %0d", what, v, seen,
+                           expected[v].size()));
+      for (int i = 0; i < seen && i < expected[v].size(); i++) begin
+        mbo_intr_due due = expected[v][i];
         if (cycles[v][i] < due.lo || cycles[v][i] > due.hi)
           env.fail($sformatf("%s: vector %0d message %0d at cycle %0d, expected %0d to %0d (%s)",
                              what, v, i, cycles[v][i], due.lo, due.hi, due.why));
-
-        // Merge the expectations due before this message
-        while (next < expected[v].size() && expected[v][next].lo < issued[v][i]) next++;
       end
-      if (next < expected[v].size())
-        env.fail($sformatf("%s: vector %0d sent %0d messages, %0d expected messages not covered",
-                           what, v, seen, expected[v].size() - next));
     end
     foreach (cycles[v])
       if (!expected.exists(v))

@@ -64,7 +64,7 @@ class mbo_scoreboard extends mbo_mem_observer;
   mbo_ref_cmd early_tag[int];
   mbo_h2d_data h2d_last;
   mbo_sb_write write_fifo[64][$];
-  bit [63:0] uncovered_acks[int][$];
+  int msix_credit[int];
   int msix_messages[int];
   int acked_cqes[int];
   mbo_ref_cmd arrivals[int][$];
@@ -436,14 +436,12 @@ class mbo_scoreboard extends mbo_mem_observer;
     if (dword_of(a, first) != model.msix_data[v])
       fail($sformatf("MSI-X vector %0d data %h, expected %h", v, dword_of(a, first),
                      model.msix_data[v]));
-
-    // Cover every CQE acknowledged before the message was issued
-    if (!uncovered_acks.exists(v) || uncovered_acks[v].size() == 0 ||
-        uncovered_acks[v][0] >= a.aw_cycle) begin
+    if (!msix_credit.exists(v) || msix_credit[v] == 0) begin
       fail($sformatf("MSI-X vector %0d message without an acknowledged CQE", v));
+    end else if (strict_msix) begin
+      msix_credit[v]--;
     end else begin
-      while (uncovered_acks[v].size() != 0 && uncovered_acks[v][0] < a.aw_cycle)
-        void'(uncovered_acks[v].pop_front());
+      msix_credit[v] = 0;
     end
     msix_messages[v] = msix_messages.exists(v) ? msix_messages[v] + 1 : 1;
   endfunction
@@ -460,7 +458,7 @@ class mbo_scoreboard extends mbo_mem_observer;
     if (w.is_cqe) begin
       if (w.cq != null && w.cq.ien && env.msix_en[w.cq.fn]) begin
         int v = model.gq(w.cq.fn, w.cq.vector);
-        uncovered_acks[v].push_back(env.cycle);
+        msix_credit[v] = msix_credit.exists(v) ? msix_credit[v] + 1 : 1;
         acked_cqes[v] = acked_cqes.exists(v) ? acked_cqes[v] + 1 : 1;
       end
     end else if (w.cmd != null) begin
@@ -741,7 +739,8 @@ class mbo_scoreboard extends mbo_mem_observer;
 
   function bit msix_balanced();
     if (!strict_msix) return 1;
-    foreach (uncovered_acks[v]) if (uncovered_acks[v].size() != 0) return 0;
+    foreach (acked_cqes[v])
+      if ((msix_messages.exists(v) ? msix_messages[v] : 0) < acked_cqes[v]) return 0;
     return 1;
   endfunction
 
@@ -830,9 +829,11 @@ class mbo_scoreboard extends mbo_mem_observer;
 
   function void check_msix();
     if (!strict_msix) return;
-    foreach (uncovered_acks[v])
-      if (uncovered_acks[v].size() != 0)
-        fail($sformatf("vector %0d: %0d of %0d acknowledged CQEs without a later MSI-X message", v,
-                       uncovered_acks[v].size(), acked_cqes[v]));
+    foreach (acked_cqes[v]) begin
+      int sent = msix_messages.exists(v) ? msix_messages[v] : 0;
+      if (sent != acked_cqes[v])
+        fail($sformatf("vector %0d: %0d MSI-X messages for %0d acknowledged CQEs", v, sent,
+                       acked_cqes[v]));
+    end
   endfunction
 endclass
