@@ -164,10 +164,9 @@ Checks
    * - tag reuse after a cut
      - A tag that the back end completed early is not dispatched again before its cut ``tlast``.
    * - MSI-X after an acknowledged CQE
-     - A message of a vector must cover at least one CQE of that vector acknowledged before the
-       message was issued (its AW handshake) and not covered by an earlier message. It covers
-       every such CQE. At the end of the test, every acknowledged CQE must be covered, so a vector
-       can send fewer messages than CQEs but never more.
+     - A message of a vector needs an acknowledged CQE of a CQ on that vector since the previous
+       message. With no mask in use, the number of messages equals the number of acknowledged
+       CQEs.
    * - CQ not overrun
      - A CQE must not go into a slot that the host has not freed with a head doorbell.
    * - bus master gating
@@ -458,8 +457,7 @@ corner case each.
    * - ``coal_cd_admin``
      - 2
      - THR 3 with CD set on one vector and Get Features on the admin queue, then THR and TIME
-       both 0; every CQE of the CD vector, of vector 0 and of the second phase is due at once, and
-       a CQE that falls due while the message of its vector is pending shares that message
+       both 0; every CQE of the CD vector, of vector 0 and of the second phase sends a message
    * - ``coal_mask``
      - 2
      - THR 1 with the vector due while masked by its table entry, by ``cfg_msix_fn_mask`` and by
