@@ -184,6 +184,7 @@ class mbo_tests_more extends mbo_tests;
     host.settle();
 
     // Shut down with an MPS change in the same write
+    void'(model.expect_record(EVT_SHUTDOWN_REQ, host.fn));
     void'(model.expect_record(EVT_SHUTDOWN_DONE, host.fn));
     host.reg_write(14'h14, {8'd0, 4'd4, 4'd6, 2'd1, 3'd0, 4'd3, 3'd0, 3'd0, 1'b1});
     expect_reg(14'h14, 32'h0046_4001, "CC after SHN with an MPS change");
@@ -305,7 +306,9 @@ class mbo_tests_more extends mbo_tests;
     fwc_case(FWC_CREATE_SQ, 1, 7, 9, 0, base + 8, FWS_NOT_READY,
              "SQ 1 with PC clear on an absent CQ before enable");
     fwc_case(FWC_CREATE_CQ, 1, 7, 1, pc, base, FWS_NOT_READY, "valid CQ 1 before enable");
-    fwc_case(mbo_fwc_op_e'(4'd12), 1, 7, 1, pc, base, FWS_BAD_OP, "op 12 before enable");
+    fwc_case(mbo_fwc_op_e'(4'd13), 1, 7, 1, pc, base, FWS_BAD_OP, "op 13 before enable");
+    fwc_case(FWC_SHUTDOWN_ACK, 0, 0, 0, 0, 0, FWS_NOT_READY,
+             "shutdown acknowledgement before enable");
 
     host.enable(0);
     host.make_frames(64);
@@ -360,8 +363,10 @@ class mbo_tests_more extends mbo_tests;
     fwc_case(FWC_DELETE_CQ, 5, 0, 0, 0, 0, FWS_OK, "delete of CQ 5");
     fwc_case(FWC_DELETE_CQ, 5, 0, 0, 0, 0, FWS_QUEUE_ABSENT, "second delete of CQ 5");
     fwc_case(FWC_DELETE_CQ, 7, 0, 0, 0, 0, FWS_OK, "delete of CQ 7");
-    for (int op = 12; op < 16; op++)
+    for (int op = 13; op < 16; op++)
       fwc_case(mbo_fwc_op_e'(4'(op)), 1, 7, 1, pc, base, FWS_BAD_OP, $sformatf("op %0d", op));
+    fwc_case(FWC_SHUTDOWN_ACK, 0, 0, 0, 0, 0, FWS_NOT_READY,
+             "shutdown acknowledgement without a shutdown");
 
     // Run traffic after the failed requests
     pairs(2, 16, 16, sqs);
@@ -501,7 +506,7 @@ class mbo_tests_more extends mbo_tests;
     host.fwc_status(STAT_IO_TAGS_FREE, value);
     expect_true(value == IO_TAGS, $sformatf("cpl_bad_tag: %0d free I/O tags", value));
     host.fwc_status(STAT_ADMIN_TAGS_FREE, value);
-    expect_true(value == (TB_FUNCS == 1 ? ADMIN_TAGS : 2),
+    expect_true(value == (TB_FUNCS == 1 ? admin_tags_of(TB_FUNCS) : 2),
                 $sformatf("cpl_bad_tag: %0d free admin tags", value));
     env.note("tests: completions for free tags dropped");
 
