@@ -68,7 +68,7 @@ class mbo_tests_reset extends mbo_tests_ctrl;
                           bit disabled = 1, int unsigned io_held = 0);
     bit [31:0] value;
     int unsigned waited = 0;
-    int unsigned admin_full = TB_FUNCS == 1 ? ADMIN_TAGS : ADMIN_TAGS_PER_VF;
+    int unsigned admin_full = admin_tags_of(TB_FUNCS) / TB_FUNCS;
     while (!(env.be.idle() && env.cpl_port.idle() && env.d2h_port.idle()) && waited < 100000) begin
       @(posedge env.vif.clk);
       waited++;

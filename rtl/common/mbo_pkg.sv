@@ -30,8 +30,6 @@ package mbo_pkg;
   localparam int ADMIN_TAGS_MAX = SRIOV_FUNCS * ADMIN_TAGS_PER_VF;
   localparam int NUM_TAGS_MAX = IO_TAGS + ADMIN_TAGS_MAX;
   localparam int ADMIN_TAG_BASE = IO_TAGS;
-  localparam int ADMIN_TAGS = ADMIN_TAGS_PF;
-  localparam int NUM_TAGS = IO_TAGS + ADMIN_TAGS;
 
   // Transfers
   localparam int LEN_W = 22;

@@ -2,6 +2,7 @@
 
 module tb_mbo_cpl_wr;
   import mbo_pkg::*;
+  localparam int NUM_TAGS_PF = num_tags_of(PF_FUNCS);
 
   localparam int CLOCK_HALF_PS = 870;
   localparam int WALK_LATENCY = 4;
@@ -287,17 +288,17 @@ module tb_mbo_cpl_wr;
   int                    b_max;
 
   // Walker contexts
-  bit                    walk_valid      [NUM_TAGS];
-  longint                walk_prp1       [NUM_TAGS];
-  longint                walk_prp2       [NUM_TAGS];
-  int                    walk_length     [NUM_TAGS];
-  int                    walk_page       [NUM_TAGS];
-  int                    walk_cursor     [NUM_TAGS];
+  bit                    walk_valid      [NUM_TAGS_PF];
+  longint                walk_prp1       [NUM_TAGS_PF];
+  longint                walk_prp2       [NUM_TAGS_PF];
+  int                    walk_length     [NUM_TAGS_PF];
+  int                    walk_page       [NUM_TAGS_PF];
+  int                    walk_cursor     [NUM_TAGS_PF];
   walk_pending_t         walk_queue      [       $];
 
   // Command table
-  int                    table_state     [NUM_TAGS];
-  mbo_cmd_ent_t          table_entry     [NUM_TAGS];
+  int                    table_state     [NUM_TAGS_PF];
+  mbo_cmd_ent_t          table_entry     [NUM_TAGS_PF];
   claim_pending_t        claim_queue     [       $];
   close_pending_t        close_queue     [       $];
   int                    frees;
@@ -326,10 +327,10 @@ module tb_mbo_cpl_wr;
   int                    wr_beat;
   b_pending_t            wr_b_queue      [       $];
   b_pending_t            cpl_b_queue     [       $];
-  int                    data_outstanding[NUM_TAGS];
-  int                    data_written    [NUM_TAGS];
-  int                    data_expected   [NUM_TAGS];
-  bit                    data_error_cmd  [NUM_TAGS];
+  int                    data_outstanding[NUM_TAGS_PF];
+  int                    data_written    [NUM_TAGS_PF];
+  int                    data_expected   [NUM_TAGS_PF];
+  bit                    data_error_cmd  [NUM_TAGS_PF];
 
   // D2H and completions
   d2h_cmd_t              d2h_active      [       $];
@@ -337,12 +338,12 @@ module tb_mbo_cpl_wr;
   cpl_pending_t          cpl_queue       [       $];
 
   // Expected CQEs
-  bit                    cqe_expected    [NUM_TAGS];
-  logic           [14:0] cqe_status      [NUM_TAGS];
-  logic           [14:0] req_status      [NUM_TAGS];
-  logic           [31:0] cqe_dw0         [NUM_TAGS];
-  logic           [31:0] cqe_dw1         [NUM_TAGS];
-  int                    cqe_gq          [NUM_TAGS];
+  bit                    cqe_expected    [NUM_TAGS_PF];
+  logic           [14:0] cqe_status      [NUM_TAGS_PF];
+  logic           [14:0] req_status      [NUM_TAGS_PF];
+  logic           [31:0] cqe_dw0         [NUM_TAGS_PF];
+  logic           [31:0] cqe_dw1         [NUM_TAGS_PF];
+  int                    cqe_gq          [NUM_TAGS_PF];
   int                    cqe_seen;
   int                    cqe_order       [int]      [$];
   int                    intr_seen;
@@ -569,7 +570,7 @@ module tb_mbo_cpl_wr;
     cid = int'(dw3[15:0]);
     tag = cid ^ 32'h5A00;
     cqe_seen++;
-    if (tag < 0 || tag >= NUM_TAGS || !cqe_expected[tag]) begin
+    if (tag < 0 || tag >= NUM_TAGS_PF || !cqe_expected[tag]) begin
       fail($sformatf("unexpected CQE with CID %h", cid));
       return;
     end

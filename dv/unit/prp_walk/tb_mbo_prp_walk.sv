@@ -2,6 +2,7 @@
 
 module tb_mbo_prp_walk;
   import mbo_pkg::*;
+  localparam int NUM_TAGS_PF = num_tags_of(PF_FUNCS);
 
   // Waive unused bits for the whole bench. Model variables are plain ints wider than the
   // fields they feed, and the idle ports are checked by their valid flags only.
@@ -94,13 +95,13 @@ module tb_mbo_prp_walk;
   always #5 clk = !clk;
 
   // Reference context per tag
-  bit                    model_valid        [  NUM_TAGS];
-  logic           [63:0] model_prp1         [  NUM_TAGS];
-  logic           [63:0] model_prp2         [  NUM_TAGS];
-  int unsigned           model_length       [  NUM_TAGS];
-  int unsigned           model_cursor       [  NUM_TAGS];
-  int unsigned           model_mps          [  NUM_TAGS];
-  int unsigned           model_fn           [  NUM_TAGS];
+  bit                    model_valid        [  NUM_TAGS_PF];
+  logic           [63:0] model_prp1         [  NUM_TAGS_PF];
+  logic           [63:0] model_prp2         [  NUM_TAGS_PF];
+  int unsigned           model_length       [  NUM_TAGS_PF];
+  int unsigned           model_cursor       [  NUM_TAGS_PF];
+  int unsigned           model_mps          [  NUM_TAGS_PF];
+  int unsigned           model_fn           [  NUM_TAGS_PF];
 
   int unsigned           pool               [      POOL];
   int unsigned           never_pool         [NEVER_POOL];
@@ -122,7 +123,7 @@ module tb_mbo_prp_walk;
   int                    small_pages;
   int unsigned           last_accept_tag;
   bit                    last_accept_valid;
-  int unsigned           closed_tag_seen    [  NUM_TAGS];
+  int unsigned           closed_tag_seen    [  NUM_TAGS_PF];
 
   function automatic int unsigned pick(input int unsigned limit);
     return $urandom_range(limit - 1, 0);
@@ -145,9 +146,9 @@ module tb_mbo_prp_walk;
     int unsigned length;
     rsp     = '0;
     rsp.tag = TAG_W'(tag);
-    if (tag >= NUM_TAGS || !model_valid[tag] || model_cursor[tag] == model_length[tag]) begin
+    if (tag >= NUM_TAGS_PF || !model_valid[tag] || model_cursor[tag] == model_length[tag]) begin
       rsp.status = CHUNK_CLOSED;
-      if (tag < NUM_TAGS && !model_valid[tag]) begin
+      if (tag < NUM_TAGS_PF && !model_valid[tag]) begin
         if (closed_tag_seen[tag] != 0) closed_after_close++;
         else closed_never++;
       end else begin
@@ -272,7 +273,7 @@ module tb_mbo_prp_walk;
     $display("tb_mbo_prp_walk: seed %0d", seed);
 
     for (int i = 0; i < POOL; i++) begin
-      pool[i] = (i < POOL / 2) ? pick(IO_TAGS) : ADMIN_TAG_BASE + pick(ADMIN_TAGS);
+      pool[i] = (i < POOL / 2) ? pick(IO_TAGS) : ADMIN_TAG_BASE + pick(ADMIN_TAGS_PF);
     end
     for (int i = 0; i < NEVER_POOL; i++) begin
       never_pool[i] = 1000 + i;
