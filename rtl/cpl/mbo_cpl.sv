@@ -383,14 +383,17 @@ module mbo_cpl
   );
 
   // Close at the walker and the read mover
-  assign close_room           = closes_out < DONE_COUNT_W'(DONE_DEPTH);
+  // The read mover is closed only once the walker has taken the close, because the walker holds
+  // it while list reads of the tag are in flight and the CQE follows the read mover's answer.
+  assign close_room = closes_out < DONE_COUNT_W'(DONE_DEPTH);
   assign cpl_walk_close_valid = done_out_valid && close_room && !walk_sent;
-  assign cpl_walk_close       = done_out;
-  assign cpl_rd_close_valid   = done_out_valid && close_room && !rd_sent;
-  assign cpl_rd_close         = done_out;
-  assign walk_fire            = cpl_walk_close_valid && walk_cpl_close_ready;
-  assign rd_fire              = cpl_rd_close_valid && rd_cpl_close_ready;
-  assign done_out_ready       = done_out_valid && (walk_sent || walk_fire) && (rd_sent || rd_fire);
+  assign cpl_walk_close = done_out;
+  assign cpl_rd_close_valid   = done_out_valid && close_room && !rd_sent &&
+      (walk_sent || walk_cpl_close_ready);
+  assign cpl_rd_close = done_out;
+  assign walk_fire = cpl_walk_close_valid && walk_cpl_close_ready;
+  assign rd_fire = cpl_rd_close_valid && rd_cpl_close_ready;
+  assign done_out_ready = done_out_valid && (walk_sent || walk_fire) && (rd_sent || rd_fire);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

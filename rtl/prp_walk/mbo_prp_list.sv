@@ -23,8 +23,9 @@ module mbo_prp_list
     input logic [    ENTRY_W-1:0] reg_entries,
 
     // Close from the completion engine
-    input logic             close_valid,
-    input logic [TAG_W-1:0] close_tag,
+    input  logic             close_valid,
+    output logic             close_ready,
+    input  logic [TAG_W-1:0] close_tag,
 
     // Function state
     input  logic [MAX_FUNCS-1:0] fn_disabling,
@@ -298,6 +299,18 @@ module mbo_prp_list
       close_hit_s1[s] = close_valid_s1 && slots[s].active && !slots[s].closed &&
           slots[s].tag == close_tag_s1;
       kill[s] = slots[s].active && !slots[s].killed && fn_disabling[slots[s].fn];
+    end
+  end
+
+  // Hold a close until the slot of its tag is freed
+  // The slot is killed as soon as the close is offered, and it is freed once its list reads have
+  // returned, so the completion cannot be written ahead of a list read of the tag.
+  always_comb begin
+    close_ready = 1'b1;
+    for (int s = 0; s < LIST_SLOTS; s++) begin
+      if (slots[s].active && slots[s].tag == close_tag) begin
+        close_ready = 1'b0;
+      end
     end
   end
 

@@ -336,7 +336,6 @@ module mbo_prp_walk
   // alternate when both ask. A mover request is taken only when the translation queue has room
   // for it and for every request still ahead of the queue.
   assign walk_parse_reg_ready = 1'b1;
-  assign walk_cpl_close_ready = 1'b1;
   assign in_flight = 2'(op_s1.valid && !op_s1.registration && !op_s1.sweep) +
       2'(op_s2.valid && !op_s2.registration && !op_s2.sweep);
   assign mover_room_s0 = (QUEUE_COUNT_W + 1)'(queue_count) + (QUEUE_COUNT_W + 1)'(in_flight) +
@@ -754,6 +753,7 @@ module mbo_prp_walk
       .reg_prp2        (list_reg_s2.prp2),
       .reg_entries     (list_entries_s2),
       .close_valid     (cpl_walk_close_valid),
+      .close_ready     (walk_cpl_close_ready),
       .close_tag       (cpl_walk_close.tag),
       .fn_disabling    (fn_disabling_q),
       .fn_busy         (list_fn_busy),

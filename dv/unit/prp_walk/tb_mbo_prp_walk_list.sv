@@ -111,6 +111,9 @@ module tb_mbo_prp_walk_list;
   initial clk = 1'b0;
   always #5 clk = !clk;
 
+  // Note a close taken at this edge
+  always @(posedge clk) close_taken <= cpl_walk_close_valid && walk_cpl_close_ready;
+
   // Expected chunk answer with its accept cycle
   typedef struct {
     mbo_chunk_rsp_t rsp;
@@ -221,6 +224,8 @@ module tb_mbo_prp_walk_list;
   int                     request_gap;
   int                     next_request;
   int                     close_request;
+  int                     cov_close_held;
+  bit                     close_taken;
   bit                     register_pending;
   mbo_prp_reg_t           register_entry;
 
@@ -946,8 +951,19 @@ module tb_mbo_prp_walk_list;
     end
 
     // Close finished commands and early closes
-    cpl_walk_close_valid = 1'b0;
-    if (close_request >= 0) begin
+    // A close is held until the walker takes it, because the walker waits for the list reads of
+    // the tag to return.
+    if (close_taken && is_list[cpl_walk_close.tag] && reads_open[cpl_walk_close.tag] != 0) begin
+      $display("ERROR cycle %0d close of tag %0d taken with %0d list reads open", cycle,
+               cpl_walk_close.tag, reads_open[cpl_walk_close.tag]);
+      errors++;
+    end
+    if (!cpl_walk_close_valid || close_taken) begin
+      cpl_walk_close_valid = 1'b0;
+    end
+    if (cpl_walk_close_valid) begin
+      cov_close_held++;
+    end else if (close_request >= 0) begin
       close_tag(close_request);
       close_request = -1;
     end else if (stimulus && pick(100) < 20) begin
@@ -1261,6 +1277,7 @@ module tb_mbo_prp_walk_list;
              cov_release_error, cov_records, cov_error_chunks);
     $display("tb_mbo_prp_walk_list: disables %0d, with reads in flight %0d, closes in flight %0d",
              cov_disables, cov_disable_in_flight, cov_close_in_flight);
+    $display("tb_mbo_prp_walk_list: cycles a close was held %0d", cov_close_held);
     $display("tb_mbo_prp_walk_list: closed answers after a disable %0d, after the enable %0d",
              cov_closed_after_disable, cov_closed_after_enable);
     $display("tb_mbo_prp_walk_list: beats passing older reads %0d, interleaved beats %0d",
