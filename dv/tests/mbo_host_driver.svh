@@ -446,6 +446,7 @@ class mbo_host_driver;
   // Progress report, and a dump of the oldest outstanding commands when nothing moves
   task monitor(int unsigned period = 20000);
     int unsigned last_consumed = 0;
+    longint unsigned last_bursts = 0;
     int unsigned still = 0;
     bit dumped = 0;
     forever begin
@@ -456,8 +457,11 @@ class mbo_host_driver;
       env.note($sformatf("host: %0d submitted, %0d consumed, %0d outstanding, %0d fetch reads, %0d CQEs",
                          model.history.size(), consumed, outstanding, sb.fetch_reads,
                          sb.cqe_writes));
-      still = consumed == last_consumed && outstanding != 0 ? still + period : 0;
+      // Count data traffic as progress too, because one 2 MiB transfer alone needs 65536 beats
+      still = consumed == last_consumed && sb.data_reads + sb.data_writes == last_bursts &&
+          outstanding != 0 ? still + period : 0;
       last_consumed = consumed;
+      last_bursts = sb.data_reads + sb.data_writes;
       if (still >= stall_limit && !dumped) begin
         int shown = 0;
         dumped = 1;
