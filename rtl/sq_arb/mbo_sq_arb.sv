@@ -468,16 +468,33 @@ module mbo_sq_arb
   if (SRIOV) begin : g_fn_arb
     fn_cfg_t [NUM_FUNCS-1:0] fn_cfg;
     logic [NUM_FUNCS-1:0][WRR_CREDIT_W-1:0] fn_credit;
+    logic [NUM_FUNCS-1:0][NOTE_COUNT_W-1:0] fn_pending;
     logic [NUM_FUNCS-1:0] has_credit;
     logic fn_new_round;
 
     for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_fn
       logic               free_here;
       logic               untagged_here;
+      logic               claimed;
+      logic               applied;
       logic [LIMIT_W-1:0] room;
       logic [LIMIT_W+1:0] next;
 
-      assign has_credit[f] = fn_work[f] && fn_credit[f] != '0;
+      // A function whose SQs all wait on their own claims still holds its credit, because
+      // ending the round there would reload every function and flatten the weights.
+      assign has_credit[f] = (fn_work[f] || fn_pending[f] != '0) && fn_credit[f] != '0;
+
+      // Count I/O claims in flight
+      assign claimed = grant && !win_admin && win_fn == FN_W'(f);
+      assign applied = qctx_arb_claim_done_valid && !done_note.admin && done_note.fn == FN_W'(f);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          fn_pending[f] <= '0;
+        end else if (claimed != applied) begin
+          fn_pending[f] <= claimed ? fn_pending[f] + 1'b1 : fn_pending[f] - 1'b1;
+        end
+      end
 
       // Load the function settings
       always_ff @(posedge clk or negedge rst_n) begin
@@ -541,8 +558,8 @@ module mbo_sq_arb
       assign fn_room[f] = fn_below_limit[f] ? cap(TAG_W'(room)) : '0;
     end
 
-    // A round ends when no function with work has credit. A function whose group is masked for
-    // the cycle after its grant still counts as having work, so it keeps its credit.
+    // A round ends when no function with work or a claim in flight has credit. A function whose
+    // group is masked for the cycle after its grant still counts as having work.
     assign fn_new_round = !(|has_credit);
     assign fn_request   = fn_new_round ? fn_candidate : fn_candidate & has_credit;
   end else begin : g_fn_single

@@ -17,6 +17,8 @@ module tb_mbo_sq_arb_case
   localparam int NUM_QUEUES = NUM_FUNCS * QUEUES_PER_FUNC;
   localparam int NUM_IO = NUM_FUNCS * IOQ_PER_FUNC;
   localparam longint CLAIM_LATENCY = 4;
+  localparam longint SLOW_CLAIM_LATENCY = 12;
+  localparam longint FN_CLAIM_LATENCY = 40;
   localparam int ADMIN_PER_FUNC = admin_tags_of(NUM_FUNCS) / NUM_FUNCS;
   localparam int CLASSES = 4;
   localparam int WAIT_BOUND = IOQ_PER_FUNC - 1;
@@ -106,6 +108,7 @@ module tb_mbo_sq_arb_case
   longint                    cycle;
   bit                        refill;
   bit                        shallow;
+  longint                    claim_latency;
   bit                        check_bound;
   int                        prio_of          [NUM_QUEUES];
   bit                        refill_of        [NUM_QUEUES];
@@ -244,7 +247,7 @@ module tb_mbo_sq_arb_case
             bit busy;
             busy = 0;
             for (int q = f * QUEUES_PER_FUNC + 1; q < (f + 1) * QUEUES_PER_FUNC; q++) begin
-              if (eligible(q)) busy = 1;
+              if (eligible(q) || in_flight[q]) busy = 1;
             end
             if (fn_credit[f] != 0 && busy) begin
               fail($sformatf("function round ended with function %0d credit %0d", f, fn_credit[f]));
@@ -322,7 +325,7 @@ module tb_mbo_sq_arb_case
       grants++;
       if (is_admin(gq)) admin_promised[fn] += limit;
       else io_promised += limit;
-      claim_pipe.push_back('{gq: gq, limit: limit, due: cycle + CLAIM_LATENCY});
+      claim_pipe.push_back('{gq: gq, limit: limit, due: cycle + claim_latency});
     end
 
     // Claim results
@@ -400,7 +403,7 @@ module tb_mbo_sq_arb_case
       end
     end
     parse_arb_entry_done_valid <= entry_done;
-    parse_arb_entry_done <= '{admin: entry_admin, fn: FN_W'(entry_fn)};
+    parse_arb_entry_done <= '{admin: entry_admin, took_tag: 1'b1, fn: FN_W'(entry_fn)};
 
     // Completed tags return, one a cycle
     cpl_arb_tag_free_valid <= 1'b0;
@@ -522,23 +525,45 @@ module tb_mbo_sq_arb_case
   endtask
 
   // Serve the weighted classes until 20,000 commands and compare the shares with 8:4:2
-  task automatic run_weighted(input bit short_queues, input int burst);
+  // A nonzero per_class leaves only that many busy SQs in each class of a function, and those
+  // few queues are slowed down with a longer claim latency, so every SQ of a class is often
+  // waiting on its own claim.
+  task automatic run_weighted(input bit short_queues, input int burst, input int per_class);
     real   total;
     real   share [CLASSES];
     real   target[CLASSES];
     string depth;
     depth = short_queues ? "shallow" : "deep";
-    $display("tb_mbo_sq_arb: %s weighted round robin 8:4:2, AB %0d, %s queues", NAME, burst, depth);
+    if (per_class == 0) begin
+      $display("tb_mbo_sq_arb: %s weighted round robin 8:4:2, AB %0d, %s queues", NAME, burst,
+               depth);
+    end else begin
+      $display("tb_mbo_sq_arb: %s weighted round robin 8:4:2, AB %0d, %0d %s SQs per class", NAME,
+               burst, per_class, depth);
+    end
     for (int f = 0; f < NUM_FUNCS; f++) set_arb(f, 7, 3, 1, burst);
     shallow = short_queues;
     check_rounds = 1;
     for (int c = 0; c < CLASSES; c++) class_entries[c] = 0;
     refill = 1;
     for (int q = 0; q < NUM_QUEUES; q++) if (!is_admin(q)) entries[q] = short_queues ? 2 : 16;
+
+    // Keep the first few SQs of each function busy
+    if (per_class != 0) begin
+      claim_latency = SLOW_CLAIM_LATENCY;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (!is_admin(q) && q % QUEUES_PER_FUNC > 3 * per_class) begin
+          refill_of[q] = 0;
+          entries[q]   = 0;
+        end
+      end
+    end
+
     do @(negedge clk); while (class_entries[1] + class_entries[2] + class_entries[3] < 20000);
     drain();
     check_rounds = 0;
     shallow = 0;
+    claim_latency = CLAIM_LATENCY;
     total = real'(class_entries[1] + class_entries[2] + class_entries[3]);
     target[1] = 8.0 / 14.0;
     target[2] = 4.0 / 14.0;
@@ -576,12 +601,17 @@ module tb_mbo_sq_arb_case
   endtask
 
   // Share grants between the functions by their weights
-  task automatic run_function_shares();
+  // A nonzero busy_queues keeps only that many I/O SQs of each function busy, with slow claims.
+  task automatic run_function_shares(input int busy_queues);
     int  total;
     int  weight_sum;
     real share;
     real target;
-    $display("tb_mbo_sq_arb: %s function weighted round robin", NAME);
+    if (busy_queues == 0) $display("tb_mbo_sq_arb: %s function weighted round robin", NAME);
+    else begin
+      $display("tb_mbo_sq_arb: %s function weighted round robin, %0d busy SQs per function", NAME,
+               busy_queues);
+    end
     set_mode(0);
     reset_functions();
     weight_sum = 0;
@@ -594,6 +624,18 @@ module tb_mbo_sq_arb_case
     check_fn_rounds = 1;
     refill = 1;
     for (int q = 0; q < NUM_QUEUES; q++) if (!is_admin(q)) entries[q] = 16;
+
+    // Leave the other SQs empty
+    if (busy_queues != 0) begin
+      claim_latency = FN_CLAIM_LATENCY;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (!is_admin(q) && q % QUEUES_PER_FUNC > busy_queues) begin
+          refill_of[q] = 0;
+          entries[q]   = 0;
+        end
+      end
+    end
+
     wait (fn_rounds >= 2);
     for (int f = 0; f < NUM_FUNCS; f++) fn_grants[f] = 0;
     total = fn_rounds;
@@ -602,6 +644,7 @@ module tb_mbo_sq_arb_case
     total = 0;
     for (int f = 0; f < NUM_FUNCS; f++) total += fn_grants[f];
     drain();
+    claim_latency = CLAIM_LATENCY;
     for (int f = 0; f < NUM_FUNCS; f++) begin
       share  = real'(fn_grants[f]) / real'(total);
       target = real'(f % 4 + 1) / real'(weight_sum);
@@ -716,6 +759,7 @@ module tb_mbo_sq_arb_case
     check_rounds = 0;
     check_fn_rounds = 0;
     slot_hold = 20;
+    claim_latency = CLAIM_LATENCY;
     qctx_arb_sq_ready = '0;
     qctx_arb_sq_prio = '0;
     qctx_arb_claim_ready = 1'b1;
@@ -798,10 +842,13 @@ module tb_mbo_sq_arb_case
     slot_hold   = 4;
     set_mode(1);
     set_classes();
-    run_weighted(0, 0);
-    run_weighted(0, 2);
-    run_weighted(0, 7);
-    run_weighted(1, 3);
+    run_weighted(0, 0, 0);
+    run_weighted(0, 2, 0);
+    run_weighted(0, 7, 0);
+    run_weighted(1, 3, 0);
+    run_weighted(0, 0, 2);
+    run_weighted(0, 0, 3);
+    run_weighted(0, 7, 3);
     run_settings_change();
 
     // Urgent SQs starve the weighted classes, then release them
@@ -833,7 +880,8 @@ module tb_mbo_sq_arb_case
 
     // Function arbitration of the SR-IOV build
     if (SRIOV) begin
-      run_function_shares();
+      run_function_shares(0);
+      run_function_shares(1);
       run_function_limit();
     end
     run_function_reset();
