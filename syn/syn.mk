@@ -50,10 +50,12 @@ foreach inst [[ord::get_db_block] getInsts] {
   } else {
     incr cell_count
     set cell_area [expr {$cell_area + $area}]
+    # Count a cell under its unit when its name keeps the unit path, which holds for flops and
+    # named cells; the cells that technology mapping names itself carry no unit
     if {[regexp {u_nvme[^A-Za-z0-9_]+(u_[A-Za-z0-9_]+)} [$inst getName] -> unit]} {
       dict incr units $unit
     } else {
-      dict incr units top
+      dict incr units unattributed
     }
   }
 }
@@ -134,7 +136,7 @@ if ! grep -q '^unit ' "$design_log"; then
   echo "synth: cell count per unit missing from the reports"
   missing=1
 fi
-echo "synth: cells per unit"
+echo "synth: cells per unit, by instance name"
 awk '$1 == "unit" { printf "synth:   %-20s %7d\n", $2, $3 }' "$design_log" | sort -k3 -n -r
 
 # Report each corner
