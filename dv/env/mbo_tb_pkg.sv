@@ -68,7 +68,6 @@ package mbo_tb_pkg;
       ERR_CMD_PRP_OFFSET: status = NVME_SC_PRP_OFFSET;
       ERR_CMD_LENGTH: status = NVME_SC_INVALID_FIELD;
       ERR_CMD_SQ_DELETING: status = NVME_SC_ABORT_SQ_DELETION;
-      ERR_CMD_LIST: status = NVME_SC_INVALID_FIELD;
       ERR_LIST_READ: status = STATUS_DATA_XFER_ERROR;
       ERR_LIST_ENTRY: status = NVME_SC_PRP_OFFSET;
       default: return 0;

@@ -293,7 +293,7 @@ class mbo_ref_model;
   function bit [14:0] reported_status(bit [7:0] code);
     case (code)
       ERR_CMD_OPCODE: return 15'h0001;
-      ERR_CMD_FIELD, ERR_CMD_LENGTH, ERR_CMD_LIST: return 15'h0002;
+      ERR_CMD_FIELD, ERR_CMD_LENGTH: return 15'h0002;
       ERR_CMD_NAMESPACE: return 15'h000B;
       ERR_CMD_PRP_OFFSET: return 15'h0013;
       ERR_CMD_SQ_DELETING: return 15'h0008;

@@ -649,7 +649,7 @@ class mbo_scoreboard extends mbo_mem_observer;
     mbo_ref_cmd c;
     case (code)
       ERR_CMD_OPCODE, ERR_CMD_FIELD, ERR_CMD_NAMESPACE, ERR_CMD_PRP_OFFSET, ERR_CMD_LENGTH,
-      ERR_CMD_SQ_DELETING, ERR_CMD_LIST: begin
+      ERR_CMD_SQ_DELETING: begin
         c = model.find(int'(r.fn), int'(r.qid), r.info[15:0]);
         if (c == null || c.admin) begin
           fail($sformatf("record %h for fn %0d SQ %0d CID %h matches no I/O command", code, r.fn,

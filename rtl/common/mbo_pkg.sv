@@ -136,7 +136,6 @@ package mbo_pkg;
     ERR_CMD_PRP_OFFSET  = 8'h23,
     ERR_CMD_LENGTH      = 8'h24,
     ERR_CMD_SQ_DELETING = 8'h25,
-    ERR_CMD_LIST        = 8'h26,
     ERR_LIST_READ       = 8'h30,
     ERR_LIST_ENTRY      = 8'h31,
     ERR_DATA_READ       = 8'h32,

@@ -419,9 +419,6 @@ module tb_mbo_cmd_parse #(
     if (parse_err_valid && err_parse_ready) begin
       mbo_err_rec_t r;
       r = parse_err_record;
-      if (r.code == ERR_CMD_LIST) begin
-        fail("list command reported as unsupported");
-      end
       if (r.tag_valid) begin
         take_output(OUT_ERR, r.fn, r.info[15:0], r.info[23:16], r.tag, r.code, 0);
       end else begin
