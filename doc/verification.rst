@@ -604,7 +604,7 @@ Features against tests
    * - parser checks
      - ``parser_checks``, ``err_burst_slow_fw``; every traffic test predicts the check of each
        entry
-   * - tags, 1,024 I/O and 64 admin
+   * - tags, 1,024 I/O and 64 admin (PF) or 8 per function (SR-IOV)
      - ``all_tags``, end-of-test tag counts in every test
    * - PRP1 with dword offsets and PRP2 as a page
      - ``first_release_rw``, ``first_release_rw_64k``, ``prp2_page``, ``dword_offsets``,
@@ -617,26 +617,23 @@ Features against tests
      - every test with reads, ``d2h_interleave``, ``cpl_after_last_beat``
    * - completions, status substitution, CQ-full parking
      - every test, ``data_errors``, ``cq_full``
-   * - plain MSI-X
-     - every test counts one message per acknowledged CQE; ``msix_mask``
+   * - MSI-X
+     - every test checks the messages of each vector against its acknowledged CQEs;
+       ``msix_mask``
    * - bus master gating
      - ``bme_clear``
-   * - shutdown
-     - ``shutdown_idle``
+   * - shutdown acknowledged by firmware
+     - ``shutdown_idle``, ``regs_reset``
    * - D2H bytes past the length, D2H to a closed tag, completion for a free tag, CQE and MSI-X
        write errors
      - ``d2h_bad_data``, ``cpl_bad_tag``, ``cqe_msix_write_errors``
 
-.. list-table:: Later features
+.. list-table:: Features of this release, continued
    :header-rows: 1
    :widths: 35 65
 
    * - feature
      - tests
-   * - weighted round robin with urgent class
-     - not yet covered
-   * - PRP lists
-     - not yet covered (``parser_checks`` checks that list transfers are reported)
    * - interrupt coalescing
      - ``coal_threshold``, ``coal_time``, ``coal_cd_admin``, ``coal_mask``, ``coal_load``
    * - disable, reset and shutdown under traffic
@@ -650,7 +647,8 @@ Features against tests
    * - function-level reset
      - ``flr_traffic``
    * - ``FWC_SET_ARB`` taken at the next round under traffic
-     - not yet covered (the tests change the settings only while the function is idle)
+     - the arbiter's own testbench; no top-level test (the tests change the settings only while
+       the function is idle)
    * - functional coverage
      - not yet covered
    * - formal proofs

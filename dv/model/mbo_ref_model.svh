@@ -47,6 +47,7 @@ class mbo_ref_cmd;
   int pending_list_reads;
   int unsigned list_reads;
   int unsigned read_bytes;
+  int unsigned read_bytes_at_cpl;
   bit [63:0] cpl_cycle;
 
   // Early completion and a cut H2D stream

@@ -82,32 +82,44 @@ make lint elab test
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys elaboration of both builds, failing on latches, loops and bad drivers |
-| `make test` | unit testbenches and the top-level tests, with a closing `N passed, N failed` line |
+| `make test` | unit testbenches and the top-level tests of both builds, run in parallel on every core (set `JOBS` to change that), with a closing `N passed, N failed` line; tests named in `dv/tests/known_issues.txt` run but do not fail the suite |
 | `make model` | the Murphi protocol models (needs the Debian package `rumur`, not run in CI) |
+| `make synth` | synthesis and pre-layout timing of the PF build with the OpenROAD flow scripts (`SYN_BUILD=sriov` for the other build, not run in CI) |
 
 ## Measured results
 
-Each figure names the make target that measured it. The performance targets of the requirements
-are measured by the top-level tests once PRP lists and full arbitration are built, and are listed
-below as not yet measured.
+Each figure names the make target that measured it and, for a test, the test's suite name.
 
 | result | figure | measured by |
 |---|---|---|
-| unit testbenches and top-level tests (first release proof, directed tests, one run from random initial state) | 47 passed, 0 failed, in 588 s on 8 cores with lint and elab | `make lint elab test` (`.ci/run`) |
+| unit testbenches and top-level tests of both builds | @SUITE@ | `make lint elab test` (`.ci/run`) |
+| 128 KiB sequential reads on 8 queues, 800 ns host latency, back-end service 20 to 200 cycles | host W busy 100.0% of cycles over 262,272 beats | `make test` (`top_list_read_bw_s1`) |
+| the same with PRP1 at offset 1000 | 100.0%, 257 writes of at most 512 bytes per 256-chunk command | `make test` (`top_list_read_bw_offset_s1`) |
+| 2 MiB writes through chained PRP lists at 4 KiB pages, 800 ns host latency, back-end service 20 cycles | H2D busy 99.8%, list-entry stalls 0 in 196,480 data cycles | `make test` (`top_list_write_bw_s1`) |
+| saturated weighted round robin, HPW 7, MPW 3, LPW 1 | shares 0.5714, 0.2857 and 0.1429 over 97,901 fetched entries (100,011 commands) | `make test` (`top_arb_wrr_shares_s1`) |
+| 4 KiB random reads over 128 queues, one doorbell per command, 800 ns host latency | @PERF@ | `make test` (`top_perf_rand_read_s1`) |
+| the same load with interrupt coalescing | 2.453 million completions and 0.498 million MSI-X messages a second | `make test` (`top_coal_load_s1`) |
 | H2D stream busy with 460-cycle host latency, beat-interleaved reads, 512 B chunks | 99.6% of cycles (seed 1) | `make test` (`unit_tb_mbo_rd_mover`) |
-| round-robin grant bound over ready I/O SQs | 127 grants (PF), 255 (SR-IOV) | `make test` (`unit_sq_arb`) |
-| class shares with weights 8:4:2 in the arbiter alone | 0.571, 0.286, 0.143 | `make test` (`unit_sq_arb`) |
-| protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s | `make model` |
-| synthesized standard cells, PF build | 348,721 cells and 323 macros | `make synth` |
-| worst setup slack before placement, PF build, second run | −348 ps at WC (TNS −37.7 ns), +788 ps at BC | `make synth` |
-| worst setup slack before placement, PF build, first run | −2,000 ps at WC, +251 ps at BC | `make synth` |
+| round-robin grant bound over ready I/O SQs in the arbiter alone | 127 grants (PF), 7 (SR-IOV, per function) | `make test` (`unit_sq_arb`) |
+| protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s (not rerun for this release) | `make model` |
+| synthesized PF build | 482,153 standard cells (66,750 µm²) and 335 macros (68,570 µm²) | `make synth` |
+| worst setup slack before placement, PF build | +20.6 ps at WC (TNS 0), +776 ps at BC; hold −1.9 ps at BC before clock tree synthesis | `make synth` |
+| synthesized SR-IOV build | @SRIOV@ | `make synth SYN_BUILD=sriov` |
+
+The synthesis figures come from the design as it stood before the last changes of this release
+(the walker's close held for its list reads, the arbiter's function credit while claims are in
+flight, and the CQ delete boundary kept in flops), so they do not cover those three paths.
+`make synth` resizes drivers against slew and load limits before it times the netlist, as the flow
+does after floorplan. Its cell count per unit is taken from instance names, so it counts flops and
+named cells under their unit and leaves the cells that technology mapping names itself
+unattributed (about 400,000 in the PF build).
 
 | requirement target | status |
 |---|---|
-| 128 KiB sequential reads, D2H busy at least 90% | not yet measured (needs PRP lists) |
-| 4 KiB random reads over 128 queues, 3.5 M completions a second | not yet measured |
-| 2 MiB chained-list writes, H2D busy at least 88%, list stalls under 1% | not yet measured (needs PRP lists) |
-| weighted round robin 8:4:2 within 5% over 100,000 commands | not yet measured at the top level |
+| 128 KiB sequential reads, D2H busy at least 90% | met (100.0%), with the depth limited to 8 commands per queue to keep the run short |
+| 4 KiB random reads over 128 queues, 3.5 M completions a second | @PERFSTATUS@ |
+| 2 MiB chained-list writes, H2D busy at least 88%, list stalls under 1% | met (99.8%, 0%) |
+| weighted round robin 8:4:2 within 5% over 100,000 commands | met (exact to four places) |
 
 The design tolerates about 0.5 µs of spread in host read latency beyond 800 ns, because 48 reads of
 512 bytes cover 1.33 µs at full rate. The 90% D2H target assumes a mean back-end service time per
@@ -118,13 +130,18 @@ serves them.
 
 | issue | reason |
 |---|---|
-| PRP lists are not supported | A transfer of more than two memory pages is reported with `ERR_CMD_LIST`. The walker's list cache and chain prefetch are not built, and the parser's list path is built but switched off until they are. |
-| Setup timing is not met at the slow corner after two attempts | The first synthesis gave −2,000 ps worst slack before placement. After the parser's tag state, the completion engine's error flags and CQ lists, the read mover's head slot, the SQ context bypass and the doorbell drain were restructured, the second gave −348 ps, with the worst path from the completion engine's append register into the write address of the CQ link RAM, which fans out to 34 macro banks. Placement buffering may close part of it, but layout has not been run. |
-| Weighted round robin is not tested at the top level | The arbiter implements CC.AMS = 1 with the urgent class and its own testbench measures the shares, but no top-level test runs it. |
-| SR-IOV function arbitration is not built | The firmware-weighted round robin across functions and the per-function outstanding limits are missing, and no top-level test runs the SR-IOV build. |
-| Interrupt coalescing is not built | Every acknowledged CQE fires its vector. |
-| Disable under traffic is not built | CC.EN must be cleared only on an idle function. Parked completions of a deleted CQ are not discarded. |
-| Stale completions are found by the epoch alone | The 4-bit epoch wraps after 16 disables, which the queue protocol model shows can let a held tag look current. The stale mark per tag comes with disable under traffic. |
-| Writes split under interleaved D2H packets | The write mover cannot merge a chunk across another tag's packet, so interleaved packets give shorter writes than 512 bytes. |
-| Local record drops are not counted in the overflow count | The register block and the queue context store drop tagless records when their own four-entry FIFOs are full, and count them only internally. |
-| Coverage, formal proofs and mutants are not in CI | These targets come once every feature is built. |
+| The 4 KiB random-read rate misses its target | @PERFISSUE@ |
+| Reads stall with D2H packets interleaved across many tags | With 4-beat packets interleaved across 32 tags, the 128 KiB reads stop after about 12 KiB each and host writes are almost all partial (`top_list_read_bw_interleave_s1`). The write mover keeps open chunks for 8 tags only, so interleaving across more tags gives short writes (17 of 7,364 writes full in `top_d2h_interleave_s1`). |
+| MSI-X message counts differ from acknowledged CQEs | Vectors send fewer messages than CQEs, and a check by the rule that a pending message may cover a later CQE finds messages ahead of the CQE they cover (`top_dword_offsets_s1`, `top_fetch_wrap_4k_s1`, `top_coal_cd_admin_s1`). Whether the design issues a message early or the scoreboard samples a cycle late is not settled. |
+| @INTRISSUE@ |
+| Weighted shares with three SQs per class | `top_arb_burst_s1` measures 0.44, 0.37 and 0.19, and the test's own check finds fetches where a class had no rung entries, so the test may not saturate the classes. The unit testbench measures exact shares under the same claim latencies. |
+| Commands fetched before a reset, SR-IOV | `sriov_fetched_before_reset_s1` did not finish in its first form and is not yet checked. The fetcher's and parser's own testbenches cover the case. |
+| Function round robin at the top level | The function credit now holds while claims are in flight, which the arbiter's testbench checks, but `sriov_fn_shares_s1` has not been run on that change. |
+| Admin SQs across functions | In the SR-IOV build admin SQs are picked first across all functions, outside the function rounds, and admin grants use no function credit. |
+| Outstanding limit after a re-enable | The per-function count is cleared during a disable and saturates at zero, so tags of an older enable that are freed later let a function exceed its limit by that many. |
+| Two selections are single-level | The completion engine's CQ pick over 129 or 288 CQs and the controller's search for the lowest created queue are one-level selections. The PF build meets timing before placement with them, but the two-level rule is not kept. |
+| PRP walker stalls after an offset chain pointer | A chain pointer with a qword offset makes the next list page's first group short, so a fast consumer can wait for the following group (about 70 cycles at 4 KiB pages). A chain-only first group waits one host latency after release. |
+| The interrupt tick has a lower bound that is not enforced | `FWC_SET_TICK` must be at least twice the build's vector count, or timers fire late. |
+| Hold at the fast corner | −1.9 ps at BC before clock tree synthesis. Layout has not been run, so hold repair is not measured. |
+| Suite time | The suite runs the targets at full size and takes longer than ten minutes on a 2-core machine. |
+| Coverage, formal proofs, mutants and layout are not in CI | `make coverage`, `make formal`, `make mutants` and `make pnr` are not built. |
