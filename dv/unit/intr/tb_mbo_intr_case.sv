@@ -703,6 +703,8 @@ module tb_mbo_intr_case
     for (int k = 0; k < 4; k++) counted_cqe(FN, 1, THR_VECTOR);
     repeat (SLACK) @(negedge clk);
     expect_pba("masked before reset", FN, THR_VECTOR, 1);
+    bar_write(FN, 'h0C, 32'h6, 4'b0001);
+    bar_expect("INTMS before reset", FN, 'h0C, 32'h6);
     set_fn_state(FN, 1, 1);
     repeat (20) @(negedge clk);
     set_fn_state(FN, 0, 0);
@@ -712,6 +714,8 @@ module tb_mbo_intr_case
     for (int l = 0; l < QPF; l++) model_cd[FN*QPF+l] = 0;
     bar_expect("mask after reset", FN, entry(THR_VECTOR, 3), 32'h1);
     bar_expect("address after reset", FN, entry(THR_VECTOR, 0), 32'h0);
+    bar_expect("data after reset", FN, entry(THR_VECTOR, 2), 32'h0);
+    bar_expect("INTMS after reset", FN, 'h0C, 32'h0);
     expect_pba("PBA after reset", FN, THR_VECTOR, 0);
     program_vector(FN, THR_VECTOR);
     counted_cqe(FN, 1, THR_VECTOR);
