@@ -380,7 +380,9 @@ or closed in that cycle. The release carries an error and its code when the firs
 released slot that finds a later error sends an error record with the tag (``ERR_LIST_ENTRY`` or
 ``ERR_LIST_READ``) and a data error to the completion engine (``DERR_LIST`` or ``DERR_TRANSFER``),
 both at once. A close from the completion engine compares its tag against the 32 slots, which is a
-compare of registers and not a search of a RAM, and kills and closes the matching slot. A disabling
+compare of registers and not a search of a RAM, and kills and closes the matching slot. The close
+is taken only once the slot's list reads have returned, so no list read of a tag is outstanding when
+its CQE is written. The compare drives the close handshake without a register in between. A disabling
 function kills its slots. A slot is freed, with a pulse to the parser, once it has no read in flight
 and is either closed or was killed before its release. A list slot is therefore held from
 registration to the command's close, so at most 32 list commands are in flight.
@@ -452,8 +454,8 @@ Completion engine
 A completion request is claimed at the command table through a four-entry claim queue. A claim that
 is not owned retires as ``ERR_CPL_TAG``. An owned claim writes the per-tag context RAM (status, DW0,
 DW1, function, epoch, SQ, CID and a stale flag), drains at the write mover with up to 16 drains
-outstanding, and then closes at the walker and the read mover together with up to 16 closes
-outstanding. A claim is stale when it carries the stale mark, when its function is disabling, or
+outstanding, and then closes at the walker and, once the walker has taken the close, at the read
+mover, with up to 16 closes outstanding. A claim is stale when it carries the stale mark, when its function is disabling, or
 when its epoch is not the function's. A stale completion is still drained and closed, because its
 tag can have H2D beats queued at the read mover, and the tag is freed only after the close answer
 has seen their last beat. After the close the context is read again. A stale completion then retires
