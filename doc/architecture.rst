@@ -163,12 +163,13 @@ for the outstanding limit keeps its class in the round.
 
 In the SR-IOV build a function round robin sits above this order. Each function has a credit of
 weight plus one grants a round from ``FWC_SET_FN_ARB``, a function without a candidate is left out
-of the request, and a new round starts when no function with work has credit. The outstanding count
-of a function rises by the claim limit at the grant, falls by the unused part when the claim is
-done, and falls by one when one of its I/O tags is freed. It is cleared while the function is
-disabling or resetting and saturates at zero. Note that an entry that is claimed but never gets a
-tag (a failed fetch read, or an entry the parser discards) is never taken off the count, so the
-function's headroom shrinks until its next disable. ``FWC_SET_FN_ARB`` settings apply at once.
+of the request, and a new round starts when no function with work has credit. A function with an
+I/O claim in flight counts as having work, so a function that waits only for its own claims keeps
+its credit and the round does not end early. The outstanding count of a function rises by the claim
+limit at the grant, falls by the unused part when the claim is done, falls by one for every entry
+the parser retires without a tag (a failed fetch read or a discarded entry), and falls by one when
+one of its I/O tags is freed. It is cleared while the function is disabling or resetting and
+saturates at zero. ``FWC_SET_FN_ARB`` settings apply at once.
 
 A grant needs a free fetch slot and a free claim port, and it is followed by one idle cycle, so the
 first level always sees the in-flight bits, tag promises and credits of the previous grant. The
