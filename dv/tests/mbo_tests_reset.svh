@@ -280,6 +280,9 @@ class mbo_tests_reset extends mbo_tests_ctrl;
     int unsigned waited = 0;
     setup(env, 0, 512);
     backpressure(20);
+
+    // Acknowledge the shutdown from the test, not from the firmware model
+    env.fw.shutdown_ack = 0;
     if (hold_aers) begin
       env.fw.set_opcode(1, 8'h0C, DIR_NONE, LEN_NONE);
       model.set_opcode(1, 8'h0C, DIR_NONE, LEN_NONE);
