@@ -92,7 +92,7 @@ Each figure names the make target that measured it and, for a test, the test's s
 
 | result | figure | measured by |
 |---|---|---|
-| unit testbenches and top-level tests of both builds | @SUITE@ | `make lint elab test` (`.ci/run`) |
+| unit testbenches and top-level tests of both builds | 98 passed and 4 failed in 37 minutes on 8 cores, with 15 listed known issues failing as listed; of the 4, the two shutdown tests were fixed and passed afterwards, and the two early-completion cut tests are now listed | `make lint elab test` (`.ci/run`) |
 | 128 KiB sequential reads on 8 queues, 800 ns host latency, back-end service 20 to 200 cycles | host W busy 100.0% of cycles over 262,272 beats | `make test` (`top_list_read_bw_s1`) |
 | the same with PRP1 at offset 1000 | 100.0%, 257 writes of at most 512 bytes per 256-chunk command | `make test` (`top_list_read_bw_offset_s1`) |
 | 2 MiB writes through chained PRP lists at 4 KiB pages, 800 ns host latency, back-end service 20 cycles | H2D busy 99.8%, list-entry stalls 0 in 196,480 data cycles | `make test` (`top_list_write_bw_s1`) |
@@ -104,7 +104,7 @@ Each figure names the make target that measured it and, for a test, the test's s
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s (not rerun for this release) | `make model` |
 | synthesized PF build | 482,153 standard cells (66,750 µm²) and 335 macros (68,570 µm²) | `make synth` |
 | worst setup slack before placement, PF build | +20.6 ps at WC (TNS 0), +776 ps at BC; hold −1.9 ps at BC before clock tree synthesis | `make synth` |
-| synthesized SR-IOV build | @SRIOV@ | `make synth SYN_BUILD=sriov` |
+| synthesized SR-IOV build | not finished for this release. An earlier state gave 449,483 cells and 262 macros with −413 ps worst setup slack at WC after driver resizing, on the CQ link RAM write address that this release registers | `make synth SYN_BUILD=sriov` |
 
 The synthesis figures come from the design as it stood before the last changes of this release
 (the walker's close held for its list reads, the arbiter's function credit while claims are in
