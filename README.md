@@ -92,7 +92,7 @@ Each figure names the make target that measured it and, for a test, the test's s
 
 | result | figure | measured by |
 |---|---|---|
-| unit testbenches and top-level tests of both builds | 98 passed and 4 failed in 37 minutes on 8 cores, with 15 listed known issues failing as listed; of the 4, the two shutdown tests were fixed and passed afterwards, and the two early-completion cut tests are now listed | `make lint elab test` (`.ci/run`) |
+| unit testbenches and top-level tests of both builds | 100 passed, 0 failed, and 10 listed known issues failing as listed, in 39 minutes on 8 cores with lint and elab | `make lint elab test` (`.ci/run` on a clean clone with an empty HOME) |
 | 128 KiB sequential reads on 8 queues, 800 ns host latency, back-end service 20 to 200 cycles | host W busy 100.0% of cycles over 262,272 beats | `make test` (`top_list_read_bw_s1`) |
 | the same with PRP1 at offset 1000 | 100.0%, 257 writes of at most 512 bytes per 256-chunk command | `make test` (`top_list_read_bw_offset_s1`) |
 | 2 MiB writes through chained PRP lists at 4 KiB pages, 800 ns host latency, back-end service 20 cycles | H2D busy 99.8%, list-entry stalls 0 in 196,480 data cycles | `make test` (`top_list_write_bw_s1`) |
