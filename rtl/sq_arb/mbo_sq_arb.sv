@@ -537,9 +537,8 @@ module mbo_sq_arb
       assign free_here = cpl_arb_tag_free_valid && cpl_arb_tag_free.tag < TAG_W'(IO_TAGS)
           && cpl_arb_tag_free.fn == FN_W'(f);
       assign next = (LIMIT_W + 2)'(fn_outstanding[f])
-          + ((grant && !win_admin && win_fn == FN_W'(f)) ? (LIMIT_W + 2)'(win_limit) : '0)
-          - ((qctx_arb_claim_done_valid && !done_note.admin && done_note.fn == FN_W'(f))
-             ? (LIMIT_W + 2)'(done_unused) : '0)
+          + (claimed ? (LIMIT_W + 2)'(win_limit) : '0)
+          - (applied ? (LIMIT_W + 2)'(done_unused) : '0)
           - (LIMIT_W + 2)'(free_here) - (LIMIT_W + 2)'(untagged_here);
 
       always_ff @(posedge clk or negedge rst_n) begin
