@@ -77,6 +77,8 @@ class mbo_host_mem;
   int unsigned reads_outstanding;
 
   // Write state
+  bit aw_waiting;
+  bit [63:0] aw_valid_since;
   mbo_mem_write aw_queue[$];
   logic [HDATA_W-1:0] w_early_data[$];
   logic [HSTRB_W-1:0] w_early_strb[$];
@@ -307,6 +309,9 @@ class mbo_host_mem;
     access.fn = vif.m_axi_awuser;
     access.addr = addr;
     access.base = addr & ~64'h1F;
+    access.issue_cycle = aw_valid_since;
+    access.aw_cycle = env.cycle;
+    aw_waiting = 0;
     access.len = 32 * burst.beats;
     access.data = new[access.len];
     access.strb = new[access.len];
@@ -440,6 +445,12 @@ class mbo_host_mem;
 
   // Per-cycle update before the edge
   function void sample();
+    // Note the first cycle of each AW request, its issue cycle
+    if (vif.m_axi_awvalid && !aw_waiting) begin
+      aw_waiting = 1;
+      aw_valid_since = env.cycle;
+    end
+
     if (vif.m_axi_arvalid && ar_ready) accept_read();
     if (vif.m_axi_awvalid && aw_ready) accept_aw();
     if (vif.m_axi_wvalid && w_ready) accept_w();
@@ -508,6 +519,7 @@ class mbo_host_mem;
     w_early_last.delete();
     read_current = null;
     b_current = null;
+    aw_waiting = 0;
     reads_outstanding = 0;
     writes_outstanding = 0;
     ar_ready = 0;

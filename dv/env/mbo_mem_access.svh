@@ -8,6 +8,8 @@ class mbo_mem_access;
   longint unsigned base;
   int unsigned len;
   bit [63:0] cycle;
+  bit [63:0] issue_cycle;
+  bit [63:0] aw_cycle;
   bit [1:0] resp;
   byte unsigned data[];
   bit strb[];

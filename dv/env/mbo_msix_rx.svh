@@ -5,6 +5,8 @@ class mbo_msix_msg;
   bit [31:0] data;
   bit [FN_W-1:0] fn;
   bit [63:0] cycle;
+  bit [63:0] issue_cycle;
+  bit [63:0] aw_cycle;
 endclass
 
 class mbo_msix_rx extends mbo_mem_observer;
@@ -39,6 +41,8 @@ class mbo_msix_rx extends mbo_mem_observer;
     msg.data = {a.data[first+3], a.data[first+2], a.data[first+1], a.data[first]};
     msg.fn = a.fn;
     msg.cycle = a.cycle;
+    msg.issue_cycle = a.issue_cycle;
+    msg.aw_cycle = a.aw_cycle;
     msgs.push_back(msg);
   endfunction
 endclass

@@ -74,7 +74,7 @@ class mbo_intr_model extends mbo_mem_observer;
     if (!env.msix_en[fn]) return;
     acked++;
     if (immediate(v)) begin
-      expect_message(v, now, now + 64'(latency), "immediate");
+      expect_message(v, now + 1, now + 64'(latency), "immediate");
       return;
     end
     if (count.exists(v) && count[v] != 0 && time_units[fn] != 0 &&
@@ -87,7 +87,7 @@ class mbo_intr_model extends mbo_mem_observer;
     count[v]++;
     if (count[v] >= thr[fn] + 1) begin
       count[v] = 0;
-      expect_message(v, now, now + 64'(latency), $sformatf("threshold %0d", thr[fn] + 1));
+      expect_message(v, now + 1, now + 64'(latency), $sformatf("threshold %0d", thr[fn] + 1));
     end
   endfunction
 
@@ -134,27 +134,47 @@ class mbo_intr_model extends mbo_mem_observer;
     end
   endtask
 
-  // Every message in its window and no other
+  // Every due answered in its window, and no message without a due before it.
+  // A message also answers the dues that came up after the one it is for but before it was
+  // issued, because a vector due again while its message is pending sends one message for both.
   function void check(string what);
     bit [63:0] cycles[int][$];
     foreach (env.msix.msgs[i]) begin
       mbo_msix_msg msg = env.msix.msgs[i];
       if (!model.msix_vector_at.exists(msg.addr)) continue;
-      cycles[model.msix_vector_at[msg.addr]].push_back(msg.cycle);
+      cycles[model.msix_vector_at[msg.addr]].push_back(msg.issue_cycle);
     end
     if (ambiguous != 0)
       env.fail($sformatf("%s: %0d CQEs arrived inside an open time window", what, ambiguous));
     foreach (expected[v]) begin
       int seen = cycles.exists(v) ? cycles[v].size() : 0;
-      if (seen != expected[v].size())
-        env.fail($sformatf("%s: vector %0d sent %0d messages, expected %0d", what, v, seen,
-                           expected[v].size()));
-      for (int i = 0; i < seen && i < expected[v].size(); i++) begin
-        mbo_intr_due due = expected[v][i];
-        if (cycles[v][i] < due.lo || cycles[v][i] > due.hi)
-          env.fail($sformatf("%s: vector %0d message %0d at cycle %0d, expected %0d to %0d (%s)",
-                             what, v, i, cycles[v][i], due.lo, due.hi, due.why));
+      int due = 0;
+      int merged = 0;
+      for (int i = 0; i < seen; i++) begin
+        bit [63:0] at = cycles[v][i];
+        if (due >= expected[v].size()) begin
+          env.fail($sformatf("%s: vector %0d message %0d issued at cycle %0d with no due left (%0d dues)",
+                             what, v, i, at, expected[v].size()));
+          break;
+        end
+        if (at < expected[v][due].lo || at > expected[v][due].hi)
+          env.fail($sformatf("%s: vector %0d message %0d issued at cycle %0d, expected %0d to %0d (%s)",
+                             what, v, i, at, expected[v][due].lo, expected[v][due].hi,
+                             expected[v][due].why));
+        due++;
+        while (due < expected[v].size() && expected[v][due].lo <= at &&
+               at <= expected[v][due].hi) begin
+          due++;
+          merged++;
+        end
       end
+      if (due < expected[v].size())
+        env.fail($sformatf("%s: vector %0d sent %0d messages, %0d dues from cycle %0d (%s) unanswered",
+                           what, v, seen, expected[v].size() - due, expected[v][due].lo,
+                           expected[v][due].why));
+      if (merged != 0)
+        env.note($sformatf("%s: vector %0d, %0d messages for %0d dues", what, v, seen,
+                           expected[v].size()));
     end
     foreach (cycles[v])
       if (!expected.exists(v))

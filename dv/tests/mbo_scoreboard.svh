@@ -52,6 +52,7 @@ class mbo_scoreboard extends mbo_mem_observer;
   // Reads of an early-completed command may still leave while the completion reaches the movers
   int unsigned early_read_window = 200;
   bit strict_msix = 1;
+  bit msix_trace = $test$plusargs("MSIX_TRACE");
   bit check_bme = 1;
   bit [63:0] bme_grace_until;
 
@@ -73,7 +74,9 @@ class mbo_scoreboard extends mbo_mem_observer;
   mbo_ref_cmd early_tag[int];
   mbo_h2d_data h2d_last;
   mbo_sb_write write_fifo[64][$];
-  int msix_credit[int];
+  bit [63:0] msix_uncovered[int][$];
+  bit [63:0] msix_last_ack[int];
+  bit [63:0] msix_last_issue[int];
   int msix_messages[int];
   int acked_cqes[int];
   mbo_ref_cmd arrivals[int][$];
@@ -434,6 +437,8 @@ class mbo_scoreboard extends mbo_mem_observer;
   function void msix_write(mbo_mem_access a);
     int first = -1;
     longint unsigned addr;
+    bit [31:0] data;
+    int covered = 0;
     int v;
     foreach (a.strb[i]) if (a.strb[i] && first < 0) first = i;
     if (first < 0) begin
@@ -441,21 +446,31 @@ class mbo_scoreboard extends mbo_mem_observer;
       return;
     end
     addr = a.base + 64'(first);
+    data = dword_of(a, first);
     if (!model.msix_vector_at.exists(addr)) begin
       fail($sformatf("MSI-X write to %h, which no vector uses", addr));
       return;
     end
     v = model.msix_vector_at[addr];
-    if (dword_of(a, first) != model.msix_data[v])
-      fail($sformatf("MSI-X vector %0d data %h, expected %h", v, dword_of(a, first),
-                     model.msix_data[v]));
-    if (!msix_credit.exists(v) || msix_credit[v] == 0) begin
-      fail($sformatf("MSI-X vector %0d message without an acknowledged CQE", v));
-    end else if (strict_msix) begin
-      msix_credit[v]--;
-    end else begin
-      msix_credit[v] = 0;
+    if (data != model.msix_data[v])
+      fail($sformatf("MSI-X vector %0d data %h, expected %h", v, data, model.msix_data[v]));
+
+    // Cover the CQEs whose B came before the first AWVALID cycle of the message
+    if (!msix_uncovered.exists(v)) msix_uncovered[v] = {};
+    while (msix_uncovered[v].size() != 0 && msix_uncovered[v][0] < a.issue_cycle) begin
+      void'(msix_uncovered[v].pop_front());
+      covered++;
     end
+    if (msix_trace || covered == 0)
+      env.note($sformatf("scoreboard: MSI-X vector %0d address %h data %h, AWVALID from cycle %0d, AW at %0d, W last at %0d, covers %0d CQEs, last CQE B at %0d, previous message issued at %0d, next CQE B at %0d",
+                         v, addr, data, a.issue_cycle, a.aw_cycle, a.cycle, covered,
+                         msix_last_ack.exists(v) ? msix_last_ack[v] : 64'd0,
+                         msix_last_issue.exists(v) ? msix_last_issue[v] : 64'd0,
+                         msix_uncovered[v].size() != 0 ? msix_uncovered[v][0] : 64'd0));
+    if (covered == 0)
+      fail($sformatf("MSI-X vector %0d message issued at cycle %0d covers no acknowledged CQE",
+                     v, a.issue_cycle));
+    msix_last_issue[v] = a.issue_cycle;
     msix_messages[v] = msix_messages.exists(v) ? msix_messages[v] + 1 : 1;
   endfunction
 
@@ -471,8 +486,12 @@ class mbo_scoreboard extends mbo_mem_observer;
     if (w.is_cqe) begin
       if (w.cq != null && w.cq.ien && env.msix_en[w.cq.fn]) begin
         int v = model.gq(w.cq.fn, w.cq.vector);
-        msix_credit[v] = msix_credit.exists(v) ? msix_credit[v] + 1 : 1;
+        msix_uncovered[v].push_back(env.cycle);
+        msix_last_ack[v] = env.cycle;
         acked_cqes[v] = acked_cqes.exists(v) ? acked_cqes[v] + 1 : 1;
+        if (msix_trace)
+          env.note($sformatf("scoreboard: CQ %0d CQE B on vector %0d, %0d uncovered", w.cq.qid,
+                             v, msix_uncovered[v].size()));
       end
     end else if (w.cmd != null) begin
       w.cmd.pending_writes--;
@@ -790,17 +809,13 @@ class mbo_scoreboard extends mbo_mem_observer;
     int freed[$];
     foreach (tag_owner[t]) if (tag_owner[t].disable_lost && tag_owner[t].cpl_sent) freed.push_back(t);
     foreach (freed[i]) tag_owner.delete(freed[i]);
-    for (int q = 0; q < TB_QUEUES_PER_FUNC; q++) begin
-      int v = model.gq(fn, q);
-      if (acked_cqes.exists(v)) acked_cqes[v] = messages(v);
-      msix_credit[v] = 0;
-    end
+    for (int q = 0; q < TB_QUEUES_PER_FUNC; q++) msix_uncovered.delete(model.gq(fn, q));
   endfunction
 
+  // Every acknowledged CQE has a message issued after it, unless the test lets vectors hold CQEs
   function bit msix_balanced();
     if (!strict_msix) return 1;
-    foreach (acked_cqes[v])
-      if ((msix_messages.exists(v) ? msix_messages[v] : 0) < acked_cqes[v]) return 0;
+    foreach (msix_uncovered[v]) if (msix_uncovered[v].size() != 0) return 0;
     return 1;
   endfunction
 
@@ -889,11 +904,9 @@ class mbo_scoreboard extends mbo_mem_observer;
 
   function void check_msix();
     if (!strict_msix) return;
-    foreach (acked_cqes[v]) begin
-      int sent = msix_messages.exists(v) ? msix_messages[v] : 0;
-      if (sent != acked_cqes[v])
-        fail($sformatf("vector %0d: %0d MSI-X messages for %0d acknowledged CQEs", v, sent,
-                       acked_cqes[v]));
-    end
+    foreach (msix_uncovered[v])
+      if (msix_uncovered[v].size() != 0)
+        fail($sformatf("vector %0d: %0d acknowledged CQEs without a later message, the first B at cycle %0d (%0d messages for %0d CQEs)",
+                       v, msix_uncovered[v].size(), msix_uncovered[v][0], messages(v), acked(v)));
   endfunction
 endclass

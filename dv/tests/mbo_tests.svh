@@ -726,8 +726,9 @@ class mbo_tests;
     host.wait_done();
     sb.strict_msix = 1;
     host.settle();
-    sb.strict_msix = 0;
-    expect_true(sb.messages(model.gq(host.fn, 1)) == base_count + 2,
+
+    // Allow one message for both CQEs when the second is acknowledged while the first is pending
+    expect_true(sb.messages(model.gq(host.fn, 1)) - base_count inside {[1:2]},
                 $sformatf("msix_mask: vector 1 sent %0d messages for 2 CQEs",
                           sb.messages(model.gq(host.fn, 1)) - base_count));
     host.final_check();
