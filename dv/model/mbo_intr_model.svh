@@ -134,9 +134,10 @@ class mbo_intr_model extends mbo_mem_observer;
     end
   endtask
 
-  // Every due answered in its window, and no message without a due before it.
-  // A message also answers the dues that came up after the one it is for but before it was
-  // issued, because a vector due again while its message is pending sends one message for both.
+  // Every due answered in its window, and every message answering a due.
+  // A due may share the message of the due before it, because a vector due again while its
+  // message is pending sends one message. The next message is tried first, so a due takes a
+  // message of its own whenever one falls in its window.
   function void check(string what);
     bit [63:0] cycles[int][$];
     foreach (env.msix.msgs[i]) begin
@@ -148,31 +149,24 @@ class mbo_intr_model extends mbo_mem_observer;
       env.fail($sformatf("%s: %0d CQEs arrived inside an open time window", what, ambiguous));
     foreach (expected[v]) begin
       int seen = cycles.exists(v) ? cycles[v].size() : 0;
-      int due = 0;
-      int merged = 0;
-      for (int i = 0; i < seen; i++) begin
-        bit [63:0] at = cycles[v][i];
-        if (due >= expected[v].size()) begin
-          env.fail($sformatf("%s: vector %0d message %0d issued at cycle %0d with no due left (%0d dues)",
-                             what, v, i, at, expected[v].size()));
-          break;
-        end
-        if (at < expected[v][due].lo || at > expected[v][due].hi)
-          env.fail($sformatf("%s: vector %0d message %0d issued at cycle %0d, expected %0d to %0d (%s)",
-                             what, v, i, at, expected[v][due].lo, expected[v][due].hi,
-                             expected[v][due].why));
-        due++;
-        while (due < expected[v].size() && expected[v][due].lo <= at &&
-               at <= expected[v][due].hi) begin
-          due++;
-          merged++;
+      int next = 0;
+      int shared = 0;
+      foreach (expected[v][d]) begin
+        mbo_intr_due due = expected[v][d];
+        if (next < seen && cycles[v][next] >= due.lo && cycles[v][next] <= due.hi) begin
+          next++;
+        end else if (next > 0 && cycles[v][next-1] >= due.lo && cycles[v][next-1] <= due.hi) begin
+          shared++;
+        end else begin
+          env.fail($sformatf("%s: vector %0d due %0d (%s) has no message from cycle %0d to %0d, next message %s",
+                             what, v, d, due.why, due.lo, due.hi,
+                             next < seen ? $sformatf("issued at %0d", cycles[v][next]) : "none"));
         end
       end
-      if (due < expected[v].size())
-        env.fail($sformatf("%s: vector %0d sent %0d messages, %0d dues from cycle %0d (%s) unanswered",
-                           what, v, seen, expected[v].size() - due, expected[v][due].lo,
-                           expected[v][due].why));
-      if (merged != 0)
+      for (int i = next; i < seen; i++)
+        env.fail($sformatf("%s: vector %0d message %0d issued at cycle %0d answers no due", what,
+                           v, i, cycles[v][i]));
+      if (shared != 0)
         env.note($sformatf("%s: vector %0d, %0d messages for %0d dues", what, v, seen,
                            expected[v].size()));
     end

@@ -74,7 +74,7 @@ class mbo_scoreboard extends mbo_mem_observer;
   mbo_ref_cmd early_tag[int];
   mbo_h2d_data h2d_last;
   mbo_sb_write write_fifo[64][$];
-  bit [63:0] msix_uncovered[int][$];
+  bit [63:0] msix_unclaimed[int][$];
   bit [63:0] msix_last_ack[int];
   bit [63:0] msix_last_issue[int];
   int msix_messages[int];
@@ -438,7 +438,7 @@ class mbo_scoreboard extends mbo_mem_observer;
     int first = -1;
     longint unsigned addr;
     bit [31:0] data;
-    int covered = 0;
+    bit claimed;
     int v;
     foreach (a.strb[i]) if (a.strb[i] && first < 0) first = i;
     if (first < 0) begin
@@ -455,21 +455,20 @@ class mbo_scoreboard extends mbo_mem_observer;
     if (data != model.msix_data[v])
       fail($sformatf("MSI-X vector %0d data %h, expected %h", v, data, model.msix_data[v]));
 
-    // Cover the CQEs whose B came before the first AWVALID cycle of the message
-    if (!msix_uncovered.exists(v)) msix_uncovered[v] = {};
-    while (msix_uncovered[v].size() != 0 && msix_uncovered[v][0] < a.issue_cycle) begin
-      void'(msix_uncovered[v].pop_front());
-      covered++;
-    end
-    if (msix_trace || covered == 0)
-      env.note($sformatf("scoreboard: MSI-X vector %0d address %h data %h, AWVALID from cycle %0d, AW at %0d, W last at %0d, covers %0d CQEs, last CQE B at %0d, previous message issued at %0d, next CQE B at %0d",
-                         v, addr, data, a.issue_cycle, a.aw_cycle, a.cycle, covered,
+    // Claim the oldest CQE whose B came before the first AWVALID cycle of the message.
+    // A message may also cover later CQEs, but which ones depends on when its PBA bit cleared,
+    // and that cycle is not visible here.
+    if (!msix_unclaimed.exists(v)) msix_unclaimed[v] = {};
+    claimed = msix_unclaimed[v].size() != 0 && msix_unclaimed[v][0] < a.issue_cycle;
+    if (msix_trace || !claimed)
+      env.note($sformatf("scoreboard: MSI-X vector %0d address %h data %h, AWVALID from cycle %0d, AW at %0d, W last at %0d, claims CQE B at %0d, %0d unclaimed, last CQE B at %0d, previous message issued at %0d",
+                         v, addr, data, a.issue_cycle, a.aw_cycle, a.cycle,
+                         claimed ? msix_unclaimed[v][0] : 64'd0, msix_unclaimed[v].size(),
                          msix_last_ack.exists(v) ? msix_last_ack[v] : 64'd0,
-                         msix_last_issue.exists(v) ? msix_last_issue[v] : 64'd0,
-                         msix_uncovered[v].size() != 0 ? msix_uncovered[v][0] : 64'd0));
-    if (covered == 0)
-      fail($sformatf("MSI-X vector %0d message issued at cycle %0d covers no acknowledged CQE",
-                     v, a.issue_cycle));
+                         msix_last_issue.exists(v) ? msix_last_issue[v] : 64'd0));
+    if (claimed) void'(msix_unclaimed[v].pop_front());
+    else fail($sformatf("MSI-X vector %0d message issued at cycle %0d without an unclaimed acknowledged CQE before it",
+                        v, a.issue_cycle));
     msix_last_issue[v] = a.issue_cycle;
     msix_messages[v] = msix_messages.exists(v) ? msix_messages[v] + 1 : 1;
   endfunction
@@ -486,12 +485,12 @@ class mbo_scoreboard extends mbo_mem_observer;
     if (w.is_cqe) begin
       if (w.cq != null && w.cq.ien && env.msix_en[w.cq.fn]) begin
         int v = model.gq(w.cq.fn, w.cq.vector);
-        msix_uncovered[v].push_back(env.cycle);
+        msix_unclaimed[v].push_back(env.cycle);
         msix_last_ack[v] = env.cycle;
         acked_cqes[v] = acked_cqes.exists(v) ? acked_cqes[v] + 1 : 1;
         if (msix_trace)
-          env.note($sformatf("scoreboard: CQ %0d CQE B on vector %0d, %0d uncovered", w.cq.qid,
-                             v, msix_uncovered[v].size()));
+          env.note($sformatf("scoreboard: CQ %0d CQE B on vector %0d, %0d unclaimed", w.cq.qid,
+                             v, msix_unclaimed[v].size()));
       end
     end else if (w.cmd != null) begin
       w.cmd.pending_writes--;
@@ -809,13 +808,20 @@ class mbo_scoreboard extends mbo_mem_observer;
     int freed[$];
     foreach (tag_owner[t]) if (tag_owner[t].disable_lost && tag_owner[t].cpl_sent) freed.push_back(t);
     foreach (freed[i]) tag_owner.delete(freed[i]);
-    for (int q = 0; q < TB_QUEUES_PER_FUNC; q++) msix_uncovered.delete(model.gq(fn, q));
+    for (int q = 0; q < TB_QUEUES_PER_FUNC; q++) begin
+      msix_unclaimed.delete(model.gq(fn, q));
+      msix_last_ack.delete(model.gq(fn, q));
+    end
+  endfunction
+
+  function bit msix_followed(int v);
+    return msix_last_issue.exists(v) && msix_last_issue[v] > msix_last_ack[v];
   endfunction
 
   // Every acknowledged CQE has a message issued after it, unless the test lets vectors hold CQEs
   function bit msix_balanced();
     if (!strict_msix) return 1;
-    foreach (msix_uncovered[v]) if (msix_uncovered[v].size() != 0) return 0;
+    foreach (msix_last_ack[v]) if (!msix_followed(v)) return 0;
     return 1;
   endfunction
 
@@ -903,10 +909,14 @@ class mbo_scoreboard extends mbo_mem_observer;
   endfunction
 
   function void check_msix();
+    foreach (msix_last_ack[v])
+      if (messages(v) != acked(v))
+        env.note($sformatf("scoreboard: vector %0d sent %0d MSI-X messages for %0d acknowledged CQEs",
+                           v, messages(v), acked(v)));
     if (!strict_msix) return;
-    foreach (msix_uncovered[v])
-      if (msix_uncovered[v].size() != 0)
-        fail($sformatf("vector %0d: %0d acknowledged CQEs without a later message, the first B at cycle %0d (%0d messages for %0d CQEs)",
-                       v, msix_uncovered[v].size(), msix_uncovered[v][0], messages(v), acked(v)));
+    foreach (msix_last_ack[v])
+      if (!msix_followed(v))
+        fail($sformatf("vector %0d: CQE acknowledged at cycle %0d has no later MSI-X message (last issued at %0d)",
+                       v, msix_last_ack[v], msix_last_issue.exists(v) ? msix_last_issue[v] : 64'd0));
   endfunction
 endclass
