@@ -61,7 +61,10 @@ Testbench
        round-robin grant bound from the doorbell write responses and the fetch reads.
    * - interrupt model
      - Predicts, for each vector, when a message is due from the acknowledged CQEs, THR, TIME, the
-       tick, the CD bit and the masks, and gives each expected message a window of cycles.
+       tick, the CD bit and the masks, and gives each due a window of cycles. The window of a due
+       caused by a CQE opens in the cycle after its write response and closes 300 cycles later.
+       Every due must be answered by a message issued inside its window, and every message must
+       answer a due. Two dues can share one message when it lies in both windows.
    * - port assertions
      - Concurrent assertions bound to ``mbo_nvme`` on every port.
 
@@ -164,9 +167,16 @@ Checks
    * - tag reuse after a cut
      - A tag that the back end completed early is not dispatched again before its cut ``tlast``.
    * - MSI-X after an acknowledged CQE
-     - A message of a vector needs an acknowledged CQE of a CQ on that vector since the previous
-       message. With no mask in use, the number of messages equals the number of acknowledged
-       CQEs.
+     - A CQE is acknowledged in the cycle of its B handshake, and a message is issued in the first
+       cycle its AW request is valid. Each message claims the oldest acknowledged CQE of its
+       vector that no earlier message has claimed, and that CQE must be acknowledged in an earlier
+       cycle than the message is issued. At the end of the test the last acknowledged CQE of each
+       vector must be followed by a message issued after it. A vector can send fewer messages
+       than CQEs, because a CQE that arrives while a message is pending shares it. The check never
+       requires a message to cover more than its own CQE, because the PBA bit clears on the way
+       to the AW port at a cycle that the ports do not show. Tests that mask vectors or coalesce let CQEs wait, and
+       there the interrupt model checks that every due is answered. A disable drops the function's
+       unclaimed CQEs when CSTS.RDY clears.
    * - CQ not overrun
      - A CQE must not go into a slot that the host has not freed with a head doorbell.
    * - bus master gating
@@ -309,7 +319,8 @@ corner case each.
    * - ``msix_mask``
      - 2
      - a vector masked by its table entry, by ``cfg_msix_fn_mask`` and by INTMS; PBA bit set and
-       no message while masked, one message and a clear PBA bit after unmasking
+       no message while masked, one message and a clear PBA bit after unmasking, then two CQEs
+       on vector 1 answered by one or two messages
    * - ``bme_clear``
      - 2
      - bus mastering cleared on an idle controller, then a tail doorbell; no host access,
@@ -464,7 +475,8 @@ corner case each.
    * - ``coal_cd_admin``
      - 2
      - THR 3 with CD set on one vector and Get Features on the admin queue, then THR and TIME
-       both 0; every CQE of the CD vector, of vector 0 and of the second phase sends a message
+       both 0; every CQE of the CD vector, of vector 0 and of the second phase is followed by a
+       message issued after its write response
    * - ``coal_mask``
      - 2
      - THR 1 with the vector due while masked by its table entry, by ``cfg_msix_fn_mask`` and by
@@ -618,8 +630,8 @@ Features against tests
    * - completions, status substitution, CQ-full parking
      - every test, ``data_errors``, ``cq_full``
    * - MSI-X
-     - every test checks the messages of each vector against its acknowledged CQEs;
-       ``msix_mask``
+     - every test checks that each message has an acknowledged CQE of its own before it and that
+       the last CQE of each vector is followed by a message; ``msix_mask``
    * - bus master gating
      - ``bme_clear``
    * - shutdown acknowledged by firmware
