@@ -133,7 +133,7 @@ serves them.
 |---|---|
 | The 4 KiB random-read rate misses its target | The rate is 3.312 million completions a second. The write mover starts an eviction of one of its 8 open-chunk contexts only once a beat of a new tag waits, so with D2H packets spread over about 1,000 tags the stream loses about a quarter of its cycles at the mover input. One attempt at the target has been made. |
 | Reads stall with D2H packets interleaved across many tags | With 4-beat packets interleaved across 32 tags, the 128 KiB reads stop after about 12 KiB each and host writes are almost all partial (`top_list_read_bw_interleave_s1`). The write mover keeps open chunks for 8 tags only, so interleaving across more tags gives short writes (17 of 7,364 writes full in `top_d2h_interleave_s1`). |
-| MSI-X merging is checked only from the ports | Each message must follow an acknowledged CQE of its own vector that no earlier message has claimed, and the last CQE of each vector must be followed by a message. A CQE that arrives while a message is pending shares that message, but the PBA bit clears on the way to the AW port at a cycle the ports do not show, so a design that sends one message per CQE also passes. The interrupt model bounds each message to a window of 300 cycles after its CQE in the coalescing tests. |
+| MSI-X merging is checked only from the ports | Each message must follow an acknowledged CQE of its own vector that no earlier message has claimed, and the last CQE of each vector must be followed by a message. A CQE that arrives while a message is pending shares that message, but the PBA bit clears on the way to the AW port at a cycle the ports do not show, so a design that sends one message per CQE also passes. In the coalescing tests the interrupt model also bounds each message to a window after its CQE. |
 | An MSI-X write can start in the first cycle of a disable | The interrupt scan's eligibility is registered, so in the first cycle a function is stopped it can still start one message. The message is counted, so CSTS.RDY waits for it, but no new MSI-X write should start once the disable has begun. |
 | H2D data after an early completion | When the back end completes a write early, its H2D data keeps flowing until the close reaches the read mover, which now waits until the walker has taken the close after the command's list reads return. `top_list_stale_prefetch_s1` and `top_early_cpl_cut_pages_s1` count only the bytes read by the completion, so they fail. |
 | Weighted shares with three SQs per class | `top_arb_burst_s1` measures 0.44, 0.37 and 0.19, and the test's own check finds fetches where a class had no rung entries, so the test may not saturate the classes. The unit testbench measures exact shares under the same claim latencies. |
