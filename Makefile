@@ -51,6 +51,7 @@ TOP_TESTS_SRIOV :=
 -include dv/tests/tests.mk
 -include model/model.mk
 -include syn/syn.mk
+-include dv/formal/formal.mk
 
 define unit_rule
 $(BUILD_DIR)/unit/$(1)/V$$($(1)_TOP): $$($(1)_SRCS)

@@ -1,0 +1,93 @@
+# Formal proofs and their harness simulations
+
+FORMAL_SRC_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+FORMAL_ROOT := $(abspath $(FORMAL_SRC_DIR)/../..)
+FORMAL_DIR = $(BUILD_DIR)/formal
+FORMAL_PKG = $(FORMAL_DIR)/small/mbo_pkg.sv
+FORMAL_TIMEOUT ?= 300
+SBY ?= sby
+
+# Proof jobs: name, sby file and task
+FORMAL_PROOFS := \
+	fetch_once:sq_fetch.sby:once \
+	arb_wait_pf:sq_arb.sby:pf \
+	arb_wait_sriov:sq_arb.sby:sriov
+
+# Harness simulations: name, top, parameters
+FORMAL_SIMS := \
+	sim_fetch:tb_mbo_sq_fetch_fv: \
+	sim_arb_pf:tb_mbo_sq_arb_fv:-GNUM_FUNCS=1,-GIOQ_PER_FUNC=16 \
+	sim_arb_sriov:tb_mbo_sq_arb_fv:-GNUM_FUNCS=4,-GIOQ_PER_FUNC=8
+
+FORMAL_FETCH_SIM_SRCS := \
+	$(FORMAL_ROOT)/rtl/common/mbo_pkg.sv \
+	$(sort $(wildcard $(FORMAL_ROOT)/rtl/common/asap7/*.sv)) \
+	$(FORMAL_ROOT)/rtl/common/mbo_ram_sp_macro.sv \
+	$(FORMAL_ROOT)/rtl/common/mbo_ram_sp.sv \
+	$(FORMAL_ROOT)/rtl/common/mbo_fifo.sv \
+	$(FORMAL_ROOT)/rtl/sq_fetch/mbo_sq_fetch.sv \
+	$(FORMAL_ROOT)/dv/sva/mbo_vr_sva.sv \
+	$(FORMAL_ROOT)/dv/sva/mbo_fifo_sva.sv \
+	$(FORMAL_ROOT)/dv/sva/mbo_sq_fetch_sva.sv \
+	$(FORMAL_ROOT)/dv/sva/mbo_sq_fetch_bind.sv \
+	$(FORMAL_SRC_DIR)/mbo_sq_fetch_fv.sv \
+	$(FORMAL_SRC_DIR)/mbo_sq_fetch_fv_sva.sv \
+	$(FORMAL_SRC_DIR)/mbo_sq_fetch_fv_bind.sv \
+	$(FORMAL_SRC_DIR)/tb_mbo_sq_fetch_fv.sv
+
+FORMAL_ARB_SIM_SRCS := \
+	$(FORMAL_ROOT)/rtl/common/mbo_pkg.sv \
+	$(FORMAL_ROOT)/rtl/common/mbo_fifo.sv \
+	$(FORMAL_ROOT)/rtl/common/mbo_rr_arb.sv \
+	$(FORMAL_ROOT)/rtl/sq_arb/mbo_sq_arb.sv \
+	$(FORMAL_SRC_DIR)/mbo_sq_arb_fv.sv \
+	$(FORMAL_SRC_DIR)/mbo_sq_arb_fv_sva.sv \
+	$(FORMAL_SRC_DIR)/mbo_sq_arb_fv_bind.sv \
+	$(FORMAL_SRC_DIR)/tb_mbo_sq_arb_fv.sv
+
+formal_sim_srcs = $(if $(findstring fetch,$(1)),$(FORMAL_FETCH_SIM_SRCS),$(FORMAL_ARB_SIM_SRCS))
+formal_field = $(word $(2),$(subst :, ,$(1)))
+
+.PHONY: formal formal-pkg
+
+# Build each harness simulation
+define formal_sim_rule
+$(FORMAL_DIR)/$(call formal_field,$(1),1)/Vsim: $(call formal_sim_srcs,$(1))
+	@mkdir -p $(FORMAL_DIR)/$(call formal_field,$(1),1)
+	@echo "formal: building $(call formal_field,$(1),1)"
+	@$(VERILATOR) $(SIM_FLAGS) --top-module $(call formal_field,$(1),2) \
+		$(subst $(comma), ,$(call formal_field,$(1),3)) \
+		-Mdir $(FORMAL_DIR)/$(call formal_field,$(1),1) -o Vsim $(call formal_sim_srcs,$(1)) \
+		> $(FORMAL_DIR)/$(call formal_field,$(1),1)/build.log 2>&1 || \
+		(tail -n 30 $(FORMAL_DIR)/$(call formal_field,$(1),1)/build.log; exit 1)
+endef
+comma := ,
+$(foreach s,$(FORMAL_SIMS),$(eval $(call formal_sim_rule,$(s))))
+
+FORMAL_SIM_BINS = $(foreach s,$(FORMAL_SIMS),$(FORMAL_DIR)/$(call formal_field,$(s),1)/Vsim)
+
+# Shrink the slot, ID and claim sizes for the proofs
+# The edit is checked line by line, so a renamed constant stops the target instead of proving
+# the full size by accident.
+formal-pkg:
+	@mkdir -p $(FORMAL_DIR)/small
+	@sed -e 's/^\(  localparam int FETCH_SLOTS = \)32;/\14;/' \
+		-e 's/^\(  localparam int ID_FETCH_NUM = \)8;/\12;/' \
+		-e 's/^\(  localparam int FETCH_MAX_ENTRIES = \)8;/\12;/' \
+		$(FORMAL_ROOT)/rtl/common/mbo_pkg.sv > $(FORMAL_PKG)
+	@test "$$(grep -c -E '^  localparam int (FETCH_SLOTS = 4|ID_FETCH_NUM = 2|FETCH_MAX_ENTRIES = 2);' $(FORMAL_PKG))" = 3 || \
+		(echo "formal: cannot shrink the fetch sizes in rtl/common/mbo_pkg.sv"; exit 1)
+	@echo "formal: proof package with 4 fetch slots, 2 fetch IDs and 2 entries a claim"
+
+# List the jobs and run them
+formal: formal-pkg $(FORMAL_SIM_BINS)
+	@: > $(FORMAL_DIR)/jobs.txt
+	@$(foreach p,$(FORMAL_PROOFS),echo "$(call formal_field,$(p),1) sby cd $(FORMAL_DIR) && \
+		TMPDIR=/tmp MBO_ROOT=$(FORMAL_ROOT) MBO_FORMAL_PKG=$(FORMAL_PKG) $(SBY) -f \
+		-d $(FORMAL_DIR)/$(call formal_field,$(p),1) \
+		$(FORMAL_SRC_DIR)/$(call formal_field,$(p),2) $(call formal_field,$(p),3)" \
+		>> $(FORMAL_DIR)/jobs.txt;)
+	@$(foreach s,$(FORMAL_SIMS),echo "$(call formal_field,$(s),1) sim \
+		$(FORMAL_DIR)/$(call formal_field,$(s),1)/Vsim +SEED=1" >> $(FORMAL_DIR)/jobs.txt;)
+	@FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) $(FORMAL_SRC_DIR)/run_formal.sh $(FORMAL_DIR)/jobs.txt \
+		$(FORMAL_DIR)/logs

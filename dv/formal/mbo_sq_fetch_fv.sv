@@ -1,0 +1,257 @@
+// Fetcher proof harness
+
+module mbo_sq_fetch_fv
+  import mbo_pkg::*;
+#(
+    parameter  int QUEUE_ID_W = 2,
+    parameter  bit STALLS = 1'b1,
+    localparam int NUMBER_W = $clog2(FETCH_SLOTS * FETCH_MAX_ENTRIES) + 1,
+    localparam int ID_SLOT_W = $clog2(ID_FETCH_NUM)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Queue under watch, taken while in reset
+    input logic [QUEUE_ID_W-1:0] watch_gq_in,
+
+    // Claim choices
+    input logic                claim_try,
+    input logic [QUEUE_ID_W-1:0] claim_gq,
+    input logic [    FN_W-1:0] claim_fn,
+    input logic [   QID_W-1:0] claim_qid,
+    input logic [  QPTR_W-1:0] claim_index,
+    input logic [ CLAIM_W-1:0] claim_count,
+
+    // Host port choices
+    input logic                 ar_accept,
+    input logic                 r_try,
+    input logic [ID_SLOT_W-1:0] r_pick,
+    input logic [          1:0] r_resp,
+
+    // Consumer choices
+    input logic                          parse_ready,
+    input logic                          retire_ready,
+    input logic                          err_ready,
+    input mbo_fn_state_t [MAX_FUNCS-1:0] fn_state
+);
+
+  localparam int SLOT_COUNT_W = $clog2(FETCH_SLOTS + 1);
+  localparam int READS_PER_ID = FETCH_SLOTS / ID_FETCH_NUM;
+  localparam int READ_PTR_W = (READS_PER_ID > 1) ? $clog2(READS_PER_ID) : 1;
+  localparam int READ_COUNT_W = $clog2(READS_PER_ID + 1);
+  localparam int NUMBER_LSB = 6;
+  localparam int GQ_LSB = NUMBER_LSB + NUMBER_W + 1;
+  localparam int WORD_W = GQ_LSB + QUEUE_ID_W;
+  localparam int BEAT_SHIFT = 5;
+  localparam logic [NUMBER_W-1:0] HELD_MAX = NUMBER_W'(FETCH_SLOTS * FETCH_MAX_ENTRIES);
+
+  typedef struct packed {
+    logic [HADDR_W-1:0] addr;
+    logic [HLEN_W-1:0]  len;
+  } read_t;
+
+  // Fetcher ports
+  logic                                            claim_valid;
+  mbo_claim_t                                      claim;
+  logic                                            slot_free;
+  logic                                            retire_valid;
+  mbo_retire_t                                     retire;
+  logic                                            ar_valid;
+  logic                                            ar_ready;
+  mbo_ax_t                                         ar;
+  logic                                            r_valid;
+  mbo_r_t                                          r;
+  logic                                            sqe_valid;
+  mbo_sqe_t                                        sqe;
+  logic                                            err_valid;
+  mbo_err_rec_t                                    err_record;
+
+  // Host memory model
+  read_t                                           read_queue   [ID_FETCH_NUM][READS_PER_ID];
+  logic         [ID_FETCH_NUM-1:0][ READ_PTR_W-1:0] read_head;
+  logic         [ID_FETCH_NUM-1:0][ READ_PTR_W-1:0] read_tail;
+  logic         [ID_FETCH_NUM-1:0][READ_COUNT_W-1:0] read_count;
+  logic         [ID_FETCH_NUM-1:0][     HLEN_W-1:0] read_beat;
+  logic         [   ID_SLOT_W-1:0]                  ar_slot;
+  read_t                                           r_read;
+  logic         [     HADDR_W-1:0]                  r_addr;
+
+  // Shadow state
+  logic                                            reset_seen = 1'b0;
+  logic                                            released = 1'b0;
+  logic         [  QUEUE_ID_W-1:0]                  watch_gq;
+  logic         [SLOT_COUNT_W-1:0]                  slots_used;
+  logic         [    NUMBER_W-1:0]                  claimed;
+  logic         [    NUMBER_W-1:0]                  delivered;
+  logic         [    NUMBER_W-1:0]                  held;
+  logic                                            sqe_pop;
+  logic                                            watch_claim;
+  logic                                            watch_pop;
+  logic         [      WORD_W-1:0]                  low_addr;
+  logic         [      WORD_W-1:0]                  high_addr;
+  logic         [  QUEUE_ID_W-1:0]                  sqe_data_gq;
+  logic         [    NUMBER_W-1:0]                  sqe_number;
+
+  // Start in reset and stay out of it once released
+  always_ff @(posedge clk) begin
+    reset_seen <= reset_seen || !rst_n;
+    released   <= released || rst_n;
+  end
+
+  always_ff @(posedge clk) begin
+    assume (reset_seen || !rst_n);
+    assume (!released || rst_n);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      watch_gq <= watch_gq_in;
+    end
+  end
+
+  // Offer claims inside the slot credit
+  // The address carries the queue and a running entry number, so the entry data names its
+  // own place in the queue.
+  always_ff @(posedge clk) begin
+    assume (claim_count <= CLAIM_W'(FETCH_MAX_ENTRIES));
+  end
+
+  assign claim_valid = claim_try && slots_used != SLOT_COUNT_W'(FETCH_SLOTS);
+  assign watch_claim = claim_valid && claim_gq == watch_gq;
+
+  always_comb begin
+    claim       = '0;
+    claim.gq    = GQ_W'(claim_gq);
+    claim.fn    = claim_fn;
+    claim.qid   = claim_qid;
+    claim.index = claim_index;
+    claim.count = claim_count;
+    claim.addr  = (HADDR_W'(claim_gq) << GQ_LSB)
+        | (HADDR_W'(watch_claim ? claimed : '0) << NUMBER_LSB);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slots_used <= '0;
+    end else begin
+      slots_used <= slots_used + SLOT_COUNT_W'(claim_valid) - SLOT_COUNT_W'(slot_free);
+    end
+  end
+
+  // Accept reads while the ID has room
+  assign ar_slot  = ar.id[ID_SLOT_W-1:0];
+  assign ar_ready = (ar_accept || !STALLS) && read_count[ar_slot] != READ_COUNT_W'(READS_PER_ID);
+
+  // Return beats of any ID, in order within the ID
+  assign r_read  = read_queue[r_pick][read_head[r_pick]];
+  assign r_addr  = r_read.addr + (HADDR_W'(read_beat[r_pick]) << BEAT_SHIFT);
+  assign r_valid = r_try && read_count[r_pick] != '0;
+
+  always_comb begin
+    r      = '0;
+    r.id   = HID_W'(ID_FETCH_BASE) + HID_W'(r_pick);
+    r.data = HDATA_W'(r_addr[WORD_W-1:0]);
+    r.resp = r_resp;
+    r.last = read_beat[r_pick] == r_read.len;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_head  <= '0;
+      read_tail  <= '0;
+      read_count <= '0;
+      read_beat  <= '0;
+    end else begin
+      for (int id = 0; id < ID_FETCH_NUM; id++) begin
+        logic push;
+        logic pop;
+        push = ar_valid && ar_ready && ar_slot == ID_SLOT_W'(id);
+        pop  = r_valid && r.last && r_pick == ID_SLOT_W'(id);
+        if (push) begin
+          read_tail[id] <= read_tail[id] + 1'b1;
+        end
+        if (pop) begin
+          read_head[id] <= read_head[id] + 1'b1;
+          read_beat[id] <= '0;
+        end else if (r_valid && r_pick == ID_SLOT_W'(id)) begin
+          read_beat[id] <= read_beat[id] + 1'b1;
+        end
+        read_count[id] <= read_count[id] + READ_COUNT_W'(push) - READ_COUNT_W'(pop);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_valid && ar_ready) begin
+      read_queue[ar_slot][read_tail[ar_slot]] <= '{addr: ar.addr, len: ar.len};
+    end
+  end
+
+  mbo_sq_fetch u_dut (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .ctrl_all_fn_state      (fn_state),
+      .qctx_fetch_claim_valid (claim_valid),
+      .qctx_fetch_claim       (claim),
+      .fetch_arb_slot_free    (slot_free),
+      .fetch_qctx_retire_valid(retire_valid),
+      .qctx_fetch_retire_ready(retire_ready || !STALLS),
+      .fetch_qctx_retire      (retire),
+      .fetch_hport_ar_valid   (ar_valid),
+      .hport_fetch_ar_ready   (ar_ready),
+      .fetch_hport_ar         (ar),
+      .hport_fetch_r_valid    (r_valid),
+      .hport_fetch_r          (r),
+      .fetch_parse_sqe_valid  (sqe_valid),
+      .parse_fetch_sqe_ready  (parse_ready || !STALLS),
+      .fetch_parse_sqe        (sqe),
+      .fetch_err_valid        (err_valid),
+      .err_fetch_ready        (err_ready || !STALLS),
+      .fetch_err_record       (err_record)
+  );
+
+  // Decode the delivered entry
+  assign sqe_pop     = sqe_valid && (parse_ready || !STALLS);
+  assign low_addr    = sqe.sqe[WORD_W-1:0];
+  assign high_addr   = sqe.sqe[HDATA_W+:WORD_W];
+  assign sqe_data_gq = low_addr[GQ_LSB+:QUEUE_ID_W];
+  assign sqe_number  = low_addr[NUMBER_LSB+:NUMBER_W];
+  assign watch_pop   = sqe_pop && sqe.gq == GQ_W'(watch_gq);
+
+  // Count entries of the watched queue
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claimed   <= '0;
+      delivered <= '0;
+    end else begin
+      if (watch_claim) begin
+        claimed <= claimed + NUMBER_W'(claim_count);
+      end
+      if (watch_pop) begin
+        delivered <= delivered + 1'b1;
+      end
+    end
+  end
+
+  assign held = claimed - delivered;
+
+  // Check delivery
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      assert (!sqe_pop || GQ_W'(sqe_data_gq) == sqe.gq);
+      assert (!sqe_pop || high_addr == low_addr + WORD_W'(HBEAT_BYTES));
+      assert (!watch_pop || sqe_number == delivered);
+      assert (held <= HELD_MAX);
+      assert (slots_used != '0 || held == '0);
+    end
+  end
+
+  // Reach deliveries from several claims and a full drain after them
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      cover (watch_pop && delivered == NUMBER_W'(2));
+      cover (slots_used == '0 && claimed > NUMBER_W'(2));
+    end
+  end
+
+endmodule

@@ -1,0 +1,151 @@
+// Fetcher harness simulation
+
+`timescale 1ps / 1ps
+
+module tb_mbo_sq_fetch_fv;
+  import mbo_pkg::*;
+
+  localparam int CLOCK_PERIOD = 1739;
+  localparam int QUEUE_ID_W = 2;
+  localparam int ID_SLOT_W = $clog2(ID_FETCH_NUM);
+  localparam int RUN_CYCLES = 40000;
+  localparam int REPORT_CYCLES = 10000;
+  localparam int DRAIN_TIMEOUT = 5000;
+
+  logic                                 clk;
+  logic                                 rst_n;
+  logic          [    QUEUE_ID_W-1:0]   watch_gq_in;
+  logic                                 claim_try;
+  logic          [    QUEUE_ID_W-1:0]   claim_gq;
+  logic          [          FN_W-1:0]   claim_fn;
+  logic          [         QID_W-1:0]   claim_qid;
+  logic          [        QPTR_W-1:0]   claim_index;
+  logic          [       CLAIM_W-1:0]   claim_count;
+  logic                                 ar_accept;
+  logic                                 r_try;
+  logic          [     ID_SLOT_W-1:0]   r_pick;
+  logic          [               1:0]   r_resp;
+  logic                                 parse_ready;
+  logic                                 retire_ready;
+  logic                                 err_ready;
+  mbo_fn_state_t [     MAX_FUNCS-1:0]   fn_state;
+
+  int unsigned                          seed;
+  int unsigned                          delivered_total;
+  int unsigned                          watch_total;
+  bit                                   draining;
+
+  mbo_sq_fetch_fv #(
+      .QUEUE_ID_W(QUEUE_ID_W)
+  ) u_harness (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .watch_gq_in (watch_gq_in),
+      .claim_try   (claim_try),
+      .claim_gq    (claim_gq),
+      .claim_fn    (claim_fn),
+      .claim_qid   (claim_qid),
+      .claim_index (claim_index),
+      .claim_count (claim_count),
+      .ar_accept   (ar_accept),
+      .r_try       (r_try),
+      .r_pick      (r_pick),
+      .r_resp      (r_resp),
+      .parse_ready (parse_ready),
+      .retire_ready(retire_ready),
+      .err_ready   (err_ready),
+      .fn_state    (fn_state)
+  );
+
+  // Clock
+  initial begin
+    clk = 1'b0;
+    forever #(CLOCK_PERIOD / 2) clk = !clk;
+  end
+
+  // Draw every choice after the rising edge
+  task automatic drive();
+    claim_try    = !draining && ($urandom_range(3) == 0);
+    claim_gq     = QUEUE_ID_W'($urandom);
+    claim_fn     = FN_W'($urandom_range(3));
+    claim_qid    = QID_W'($urandom);
+    claim_index  = QPTR_W'($urandom);
+    claim_count  = CLAIM_W'($urandom_range(FETCH_MAX_ENTRIES));
+    ar_accept    = draining || ($urandom_range(3) != 0);
+    r_try        = draining || ($urandom_range(3) != 0);
+    r_pick       = ID_SLOT_W'($urandom);
+    r_resp       = ($urandom_range(31) == 0) ? RESP_SLVERR : RESP_OKAY;
+    parse_ready  = draining || ($urandom_range(3) != 0);
+    retire_ready = draining || ($urandom_range(7) != 0);
+    err_ready    = draining || ($urandom_range(7) != 0);
+    for (int f = 0; f < MAX_FUNCS; f++) begin
+      fn_state[f].ready     = 1'b1;
+      fn_state[f].resetting = 1'b0;
+      fn_state[f].quiesce   = 1'b0;
+      fn_state[f].disabling = !draining && ($urandom_range(255) == 0);
+      fn_state[f].epoch     = EPOCH_W'(f);
+    end
+  endtask
+
+  // Count deliveries
+  always_ff @(posedge clk) begin
+    if (rst_n && u_harness.sqe_pop) begin
+      delivered_total <= delivered_total + 1;
+    end
+    if (rst_n && u_harness.watch_pop) begin
+      watch_total <= watch_total + 1;
+    end
+  end
+
+  initial begin
+    if (!$value$plusargs("SEED=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    delivered_total = 0;
+    watch_total     = 0;
+    draining        = 1'b0;
+    watch_gq_in     = QUEUE_ID_W'($urandom);
+    rst_n           = 1'b0;
+    drive();
+    $display("tb_mbo_sq_fetch_fv: seed %0d, watching queue %0d, %0d slots", seed, watch_gq_in,
+             FETCH_SLOTS);
+
+    // Release reset
+    repeat (4) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    // Run random traffic
+    for (int cycle = 1; cycle <= RUN_CYCLES; cycle++) begin
+      @(posedge clk);
+      #1 drive();
+      if (cycle % REPORT_CYCLES == 0) begin
+        $display("tb_mbo_sq_fetch_fv: cycle %0d, %0d entries delivered, %0d of the watched queue",
+                 cycle, delivered_total, watch_total);
+      end
+    end
+
+    // Drain every slot
+    draining = 1'b1;
+    for (int cycle = 0; cycle < DRAIN_TIMEOUT && u_harness.slots_used != '0; cycle++) begin
+      @(posedge clk);
+      #1 drive();
+    end
+    repeat (4) @(posedge clk);
+
+    if (u_harness.slots_used != '0) begin
+      $fatal(1, "tb_mbo_sq_fetch_fv: FAIL, %0d slots still in use after the drain",
+             u_harness.slots_used);
+    end
+    if (u_harness.held != '0) begin
+      $fatal(1, "tb_mbo_sq_fetch_fv: FAIL, %0d claimed entries never delivered", u_harness.held);
+    end
+    if (watch_total == 0) begin
+      $fatal(1, "tb_mbo_sq_fetch_fv: FAIL, no entry of the watched queue was delivered");
+    end
+    $display("tb_mbo_sq_fetch_fv: PASS, %0d entries delivered, %0d of the watched queue",
+             delivered_total, watch_total);
+    $finish;
+  end
+
+endmodule
