@@ -572,6 +572,105 @@ corner case each.
        reads reset values in CC, CSTS, AQA, ASQ, ACQ, INTMS, its MSI-X table (masked) and PBA
        after ``cfg_flr_done``, and ``EVT_FLR_DONE`` is sent. All four functions then carry traffic
 
+Formal proofs
+-------------
+
+``make formal`` proves the exactly-once fetch and the bounded grant wait with SymbiYosys, checks
+with cover statements that the proofs reach the cases they are about, and runs the same properties
+as concurrent assertions in Verilator. The RTL is read unchanged. The fetch slot count, the fetch
+ID count and the claim size are package constants, so the proofs read a copy of the package made
+by the target in which they are reduced to 4 slots, 2 IDs and 2 entries a claim. The target fails
+when that edit does not apply.
+
+Each harness drives every input of its unit freely from the first cycle after reset, within the
+rules the unit relies on. One queue (or one pair of queues) is chosen freely during reset and held,
+so a pass holds for every choice. A bounded proof passes when no counterexample exists within its
+depth, counted in cycles from reset. ``abc pdr`` was tried on both proofs and did not close within
+10 minutes, so both are bounded.
+
+Exactly-once fetch
+~~~~~~~~~~~~~~~~~~
+
+``mbo_sq_fetch_fv`` offers claims of 0 to 2 entries for two queues, never more than the free slot
+credit. Host memory accepts reads at random, returns reads of different IDs in any order with beats
+interleaved, keeps the order within one ID and answers any beat with an error. The parser, retire
+and error ports stall at random, and function disables arrive at any time. The claim address holds
+the queue and, for the watched queue, a running entry number, and each beat returns its own address
+as data, so every delivered entry names its queue and its place in the ring. The proof asserts that:
+
+* every delivered entry carries the data of its own queue, and its two halves are consecutive beats;
+* entries of the watched queue reach the parser in ring order, each exactly once;
+* no more entries of the watched queue are delivered than were claimed;
+* once every fetch slot has been returned, every claimed entry of the watched queue was delivered.
+
+Note that the first entry reaches the parser 10 cycles after reset, so the depth covers the first
+use of every slot and both rounds of each ID but not the reuse of a slot. Slot reuse is covered by
+the harness simulation only.
+
+Bounded grant wait
+~~~~~~~~~~~~~~~~~~
+
+``mbo_sq_arb_fv`` watches a target and a rival I/O SQ of one function, in the same class when the
+function uses weighted round robin. SQ readiness and function state change freely every cycle,
+``FWC_SET_ARB`` and ``FWC_SET_FN_ARB`` writes arrive at any time with any weights, burst and limit,
+claims are applied in order with any count up to their limit, fetch slots are freed at any time
+after their claims, and the tag pool inputs take any value. CC.AMS and the SQ classes are chosen at reset and held. While the target is ready, has no
+claim in flight and its function is ready and not quiescing, disabling or resetting, the rival must
+not be granted twice. This is the bound of the Arbitration section of the interface specification.
+Counting starts in the second cycle of eligibility, because a grant in the first cycle was picked
+in the cycle before. The proof sizes have one group per function, so the group ring of the PF build
+(two groups of 64 SQs) is not covered.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - sizes
+     - engine
+     - depth
+     - result
+   * - ``fetch_once``
+     - 4 slots, 2 IDs, 2 entries a claim, 2 queues
+     - smtbmc yices
+     - 16
+     - pass, @FETCH@ s
+   * - ``arb_wait_pf``
+     - 1 function, 4 I/O SQs
+     - smtbmc bitwuzla
+     - 24
+     - pass, @PF@ s
+   * - ``arb_wait_sriov``
+     - 2 functions, 2 I/O SQs each
+     - smtbmc bitwuzla
+     - 24
+     - pass, @SRIOV@ s
+   * - ``fetch_reach``, ``arb_reach_pf``, ``arb_reach_sriov``
+     - as above
+     - smtbmc cover
+     - 16, 24, 24
+     - every cover reached
+   * - ``sim_fetch``
+     - full package, 4 queues, 40,000 cycles
+     - Verilator
+     - none
+     - pass
+   * - ``sim_arb_pf``, ``sim_arb_sriov``
+     - 1 function of 16 I/O SQs, 4 functions of 8, 100,000 cycles
+     - Verilator
+     - none
+     - pass
+
+The simulations bind ``mbo_sq_fetch_fv_sva`` and ``mbo_sq_arb_fv_sva`` to the harnesses. The
+fetcher simulation also binds the fetcher's own checker, and it varies the claim rate and the
+parser stalls by phase so that slots are reused with the ring nearly empty as well as full. The
+arbiter checker tests every target and rival pair, not only the watched one. ``make formal`` prints
+each result as its job finishes and ends with a count line. A failure, an error, a time-out
+(``FORMAL_TIMEOUT``, 300 s a job) or an unreached cover fails the target. The whole target took
+@TOTAL@ on 2 cores, including the simulation builds.
+
 Features against tests
 ----------------------
 
@@ -652,6 +751,6 @@ Features against tests
    * - functional coverage
      - not yet covered
    * - formal proofs
-     - not yet covered
+     - ``make formal`` (exactly-once fetch and bounded grant wait)
    * - mutation runs
      - not yet covered

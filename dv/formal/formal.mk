@@ -7,11 +7,14 @@ FORMAL_PKG = $(FORMAL_DIR)/small/mbo_pkg.sv
 FORMAL_TIMEOUT ?= 300
 SBY ?= sby
 
-# Proof jobs: name, sby file and task
+# Proof and cover jobs: name, sby file and task
 FORMAL_PROOFS := \
 	fetch_once:sq_fetch.sby:once \
 	arb_wait_pf:sq_arb.sby:pf \
-	arb_wait_sriov:sq_arb.sby:sriov
+	arb_wait_sriov:sq_arb.sby:sriov \
+	fetch_reach:sq_fetch.sby:reach \
+	arb_reach_pf:sq_arb.sby:pf_reach \
+	arb_reach_sriov:sq_arb.sby:sriov_reach
 
 # Harness simulations: name, top, parameters
 FORMAL_SIMS := \

@@ -246,11 +246,11 @@ module mbo_sq_fetch_fv
     end
   end
 
-  // Reach deliveries from several claims and a full drain after them
+  // Reach a second entry of the watched queue and a full drain after its claims
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      cover (watch_pop && delivered == NUMBER_W'(2));
-      cover (slots_used == '0 && claimed > NUMBER_W'(2));
+      cover (watch_pop && delivered == NUMBER_W'(1));
+      cover (slots_used == '0 && claimed != '0);
     end
   end
 

@@ -11,6 +11,7 @@ module tb_mbo_sq_fetch_fv;
   localparam int RUN_CYCLES = 40000;
   localparam int REPORT_CYCLES = 10000;
   localparam int DRAIN_TIMEOUT = 5000;
+  localparam int PHASE_CYCLES = 2000;
 
   logic                                 clk;
   logic                                 rst_n;
@@ -31,6 +32,8 @@ module tb_mbo_sq_fetch_fv;
   mbo_fn_state_t [     MAX_FUNCS-1:0]   fn_state;
 
   int unsigned                          seed;
+  int unsigned                          claim_percent;
+  int unsigned                          parse_percent;
   int unsigned                          delivered_total;
   int unsigned                          watch_total;
   bit                                   draining;
@@ -65,7 +68,7 @@ module tb_mbo_sq_fetch_fv;
 
   // Draw every choice after the rising edge
   task automatic drive();
-    claim_try    = !draining && ($urandom_range(3) == 0);
+    claim_try    = !draining && ($urandom_range(99) < claim_percent);
     claim_gq     = QUEUE_ID_W'($urandom);
     claim_fn     = FN_W'($urandom_range(3));
     claim_qid    = QID_W'($urandom);
@@ -75,7 +78,7 @@ module tb_mbo_sq_fetch_fv;
     r_try        = draining || ($urandom_range(3) != 0);
     r_pick       = ID_SLOT_W'($urandom);
     r_resp       = ($urandom_range(31) == 0) ? RESP_SLVERR : RESP_OKAY;
-    parse_ready  = draining || ($urandom_range(3) != 0);
+    parse_ready  = draining || ($urandom_range(99) < parse_percent);
     retire_ready = draining || ($urandom_range(7) != 0);
     err_ready    = draining || ($urandom_range(7) != 0);
     for (int f = 0; f < MAX_FUNCS; f++) begin
@@ -105,6 +108,8 @@ module tb_mbo_sq_fetch_fv;
     delivered_total = 0;
     watch_total     = 0;
     draining        = 1'b0;
+    claim_percent   = 25;
+    parse_percent   = 75;
     watch_gq_in     = QUEUE_ID_W'($urandom);
     rst_n           = 1'b0;
     drive();
@@ -115,9 +120,15 @@ module tb_mbo_sq_fetch_fv;
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
 
-    // Run random traffic
+    // Run random traffic, changing the load by phase
+    // Light phases let the drain catch up with the fills, so slots are reused while the ring
+    // is nearly empty as well as while it is full.
     for (int cycle = 1; cycle <= RUN_CYCLES; cycle++) begin
       @(posedge clk);
+      if (cycle % PHASE_CYCLES == 0) begin
+        claim_percent = $urandom_range(60, 2);
+        parse_percent = $urandom_range(100, 30);
+      end
       #1 drive();
       if (cycle % REPORT_CYCLES == 0) begin
         $display("tb_mbo_sq_fetch_fv: cycle %0d, %0d entries delivered, %0d of the watched queue",
