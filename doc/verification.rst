@@ -585,8 +585,8 @@ when that edit does not apply.
 Each harness drives every input of its unit freely from the first cycle after reset, within the
 rules the unit relies on. One queue (or one pair of queues) is chosen freely during reset and held,
 so a pass holds for every choice. A bounded proof passes when no counterexample exists within its
-depth, counted in cycles from reset. ``abc pdr`` was tried on both proofs and did not close within
-10 minutes, so both are bounded.
+depth, counted in cycles from reset. ``abc pdr`` did not close the PF arbiter proof within 10
+minutes or the fetch proof within 3 minutes, so both proofs are bounded.
 
 Exactly-once fetch
 ~~~~~~~~~~~~~~~~~~
@@ -598,14 +598,16 @@ and error ports stall at random, and function disables arrive at any time. The c
 the queue and, for the watched queue, a running entry number, and each beat returns its own address
 as data, so every delivered entry names its queue and its place in the ring. The proof asserts that:
 
-* every delivered entry carries the data of its own queue, and its two halves are consecutive beats;
-* entries of the watched queue reach the parser in ring order, each exactly once;
-* no more entries of the watched queue are delivered than were claimed;
-* once every fetch slot has been returned, every claimed entry of the watched queue was delivered.
+* Every delivered entry carries the data of its own queue, and its two halves are consecutive
+  beats.
+* Entries of the watched queue reach the parser in ring order, each once.
+* No more entries of the watched queue are delivered than were claimed.
+* Once every fetch slot has been returned, every claimed entry of the watched queue has been
+  delivered.
 
-Note that the first entry reaches the parser 10 cycles after reset, so the depth covers the first
-use of every slot and both rounds of each ID but not the reuse of a slot. Slot reuse is covered by
-the harness simulation only.
+Note that the first entry reaches the parser 10 cycles after reset, so the depth reaches the first
+use of every slot but not the reuse of a slot. Slot reuse is checked by the harness simulation
+only.
 
 Bounded grant wait
 ~~~~~~~~~~~~~~~~~~
@@ -614,9 +616,9 @@ Bounded grant wait
 function uses weighted round robin. SQ readiness and function state change freely every cycle,
 ``FWC_SET_ARB`` and ``FWC_SET_FN_ARB`` writes arrive at any time with any weights, burst and limit,
 claims are applied in order with any count up to their limit, fetch slots are freed at any time
-after their claims, and the tag pool inputs take any value. CC.AMS and the SQ classes are chosen at reset and held. While the target is ready, has no
-claim in flight and its function is ready and not quiescing, disabling or resetting, the rival must
-not be granted twice. This is the bound of the Arbitration section of the interface specification.
+after their claims, and the tag pool inputs take any value. CC.AMS and the SQ classes are chosen
+at reset and held. While the target is ready, has no claim in flight and its function is ready and
+not quiescing, disabling or resetting, the rival must not be granted twice. This is the bound of the Arbitration section of the interface specification.
 Counting starts in the second cycle of eligibility, because a grant in the first cycle was picked
 in the cycle before. The proof sizes have one group per function, so the group ring of the PF build
 (two groups of 64 SQs) is not covered.
@@ -636,17 +638,17 @@ Results
      - 4 slots, 2 IDs, 2 entries a claim, 2 queues
      - smtbmc yices
      - 16
-     - pass, @FETCH@ s
+     - pass, 22 s
    * - ``arb_wait_pf``
      - 1 function, 4 I/O SQs
      - smtbmc bitwuzla
      - 24
-     - pass, @PF@ s
+     - pass, 43 s
    * - ``arb_wait_sriov``
      - 2 functions, 2 I/O SQs each
      - smtbmc bitwuzla
      - 24
-     - pass, @SRIOV@ s
+     - pass, 85 s
    * - ``fetch_reach``, ``arb_reach_pf``, ``arb_reach_sriov``
      - as above
      - smtbmc cover
@@ -669,7 +671,7 @@ parser stalls by phase so that slots are reused with the ring nearly empty as we
 arbiter checker tests every target and rival pair, not only the watched one. ``make formal`` prints
 each result as its job finishes and ends with a count line. A failure, an error, a time-out
 (``FORMAL_TIMEOUT``, 300 s a job) or an unreached cover fails the target. The whole target took
-@TOTAL@ on 2 cores, including the simulation builds.
+5 minutes 2 seconds on 2 cores, including the simulation builds.
 
 Features against tests
 ----------------------
