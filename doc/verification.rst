@@ -620,7 +620,8 @@ after their claims, and the tag pool inputs take any value. CC.AMS and the SQ cl
 at reset and held. While the target is ready, has no claim in flight and its function is ready and
 not quiescing, disabling or resetting, the rival must not be granted twice. This is the bound of the Arbitration section of the interface specification.
 Counting starts in the second cycle of eligibility, because a grant in the first cycle was picked
-in the cycle before. The proof sizes have one group per function, so the group ring of the PF build
+in the cycle before. The proof also asserts that the target is never granted again before its
+claim has been applied. The proof sizes have one group per function, so the group ring of the PF build
 (two groups of 64 SQs) is not covered.
 
 Results

@@ -14,17 +14,17 @@ module mbo_sq_arb_fv
     input logic rst_n,
 
     // Queues under watch and fixed queue settings, taken while in reset
-    input logic [     FN_INDEX_W-1:0]      watch_fn_in,
-    input logic [        QUEUE_W-1:0]      target_in,
-    input logic [        QUEUE_W-1:0]      rival_in,
-    input logic [     NUM_QUEUES-1:0][1:0] prio_in,
-    input logic [      NUM_FUNCS-1:0][2:0] ams_in,
+    input logic [FN_INDEX_W-1:0]      watch_fn_in,
+    input logic [   QUEUE_W-1:0]      target_in,
+    input logic [   QUEUE_W-1:0]      rival_in,
+    input logic [NUM_QUEUES-1:0][1:0] prio_in,
+    input logic [ NUM_FUNCS-1:0][2:0] ams_in,
 
     // Queue and function choices
-    input logic          [ NUM_QUEUES-1:0] sq_ready,
-    input mbo_fn_state_t [  NUM_FUNCS-1:0] fn_state,
-    input logic                            cfg_wr_valid,
-    input mbo_cfg_wr_t                     cfg_wr,
+    input logic          [NUM_QUEUES-1:0] sq_ready,
+    input mbo_fn_state_t [ NUM_FUNCS-1:0] fn_state,
+    input logic                           cfg_wr_valid,
+    input mbo_cfg_wr_t                    cfg_wr,
 
     // Claim path choices
     input logic               claim_ready,
@@ -46,41 +46,41 @@ module mbo_sq_arb_fv
   localparam logic [2:0] AMS_WRR = 3'd1;
 
   // Arbiter ports
-  logic                                  claim_valid;
-  mbo_claim_req_t                        claim;
-  logic                                  done_valid;
-  mbo_claim_done_t                       done;
-  logic                                  slot_free;
-  logic           [      NUM_QUEUES-1:0][1:0] prio;
-  mbo_cc_t        [       MAX_FUNCS-1:0] cc;
-  mbo_fn_state_t  [       MAX_FUNCS-1:0] fn_state_all;
+  logic                                    claim_valid;
+  mbo_claim_req_t                          claim;
+  logic                                    done_valid;
+  mbo_claim_done_t                         done;
+  logic                                    slot_free;
+  logic            [  NUM_QUEUES-1:0][1:0] prio;
+  mbo_cc_t         [   MAX_FUNCS-1:0]      cc;
+  mbo_fn_state_t   [   MAX_FUNCS-1:0]      fn_state_all;
 
   // Claim model
-  mbo_claim_req_t                        claim_queue [FETCH_SLOTS];
-  logic           [     CLAIM_PTR_W-1:0] claim_head;
-  logic           [     CLAIM_PTR_W-1:0] claim_tail;
-  logic           [    SLOT_COUNT_W-1:0] claim_count;
-  logic           [    SLOT_COUNT_W-1:0] slots_used;
-  logic                                  claim_push;
+  mbo_claim_req_t                          claim_queue            [FETCH_SLOTS];
+  logic            [ CLAIM_PTR_W-1:0]      claim_head;
+  logic            [ CLAIM_PTR_W-1:0]      claim_tail;
+  logic            [SLOT_COUNT_W-1:0]      claim_count;
+  logic            [SLOT_COUNT_W-1:0]      slots_used;
+  logic                                    claim_push;
 
   // Watch state
-  logic                                  reset_seen = 1'b0;
-  logic                                  released = 1'b0;
-  logic           [      FN_INDEX_W-1:0] watch_fn;
-  logic           [         QUEUE_W-1:0] target;
-  logic           [         QUEUE_W-1:0] rival;
-  logic           [       NUM_FUNCS-1:0][2:0] ams;
-  logic           [            GQ_W-1:0] target_gq;
-  logic           [            GQ_W-1:0] rival_gq;
-  logic                                  watch_wrr;
-  logic                                  target_ok;
-  logic                                  target_busy;
-  logic                                  target_eligible;
-  logic                                  target_eligible_before;
-  logic                                  target_waiting;
-  logic                                  target_granted;
-  logic                                  rival_granted;
-  logic           [                 1:0] rival_grants;
+  logic                                    reset_seen = 1'b0;
+  logic                                    released = 1'b0;
+  logic            [  FN_INDEX_W-1:0]      watch_fn;
+  logic            [     QUEUE_W-1:0]      target;
+  logic            [     QUEUE_W-1:0]      rival;
+  logic            [   NUM_FUNCS-1:0][2:0] ams;
+  logic            [        GQ_W-1:0]      target_gq;
+  logic            [        GQ_W-1:0]      rival_gq;
+  logic                                    watch_wrr;
+  logic                                    target_ok;
+  logic                                    target_busy;
+  logic                                    target_eligible;
+  logic                                    target_eligible_before;
+  logic                                    target_waiting;
+  logic                                    target_granted;
+  logic                                    rival_granted;
+  logic            [             1:0]      rival_grants;
 
   // Start in reset and stay out of it once released
   always_ff @(posedge clk) begin
@@ -181,33 +181,33 @@ module mbo_sq_arb_fv
       .NUM_FUNCS   (NUM_FUNCS),
       .IOQ_PER_FUNC(IOQ_PER_FUNC)
   ) u_dut (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .qctx_arb_sq_ready        (sq_ready),
-      .qctx_arb_sq_prio         (prio),
-      .arb_qctx_claim_valid     (claim_valid),
-      .qctx_arb_claim_ready     (claim_ready),
-      .arb_qctx_claim           (claim),
-      .qctx_arb_claim_done_valid(done_valid),
-      .qctx_arb_claim_done      (done),
-      .fetch_arb_slot_free      (slot_free),
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .qctx_arb_sq_ready         (sq_ready),
+      .qctx_arb_sq_prio          (prio),
+      .arb_qctx_claim_valid      (claim_valid),
+      .qctx_arb_claim_ready      (claim_ready),
+      .arb_qctx_claim            (claim),
+      .qctx_arb_claim_done_valid (done_valid),
+      .qctx_arb_claim_done       (done),
+      .fetch_arb_slot_free       (slot_free),
       .parse_arb_entry_done_valid(entry_done_valid),
-      .parse_arb_entry_done     (entry_done),
-      .parse_all_io_free        (io_free),
-      .parse_all_admin_free     (admin_free),
-      .cpl_arb_tag_free_valid   (tag_free_valid),
-      .cpl_arb_tag_free         (tag_free),
-      .regs_all_cc              (cc),
-      .ctrl_all_fn_state        (fn_state_all),
-      .ctrl_all_cfg_wr_valid    (cfg_wr_valid),
-      .ctrl_all_cfg_wr          (cfg_wr)
+      .parse_arb_entry_done      (entry_done),
+      .parse_all_io_free         (io_free),
+      .parse_all_admin_free      (admin_free),
+      .cpl_arb_tag_free_valid    (tag_free_valid),
+      .cpl_arb_tag_free          (tag_free),
+      .regs_all_cc               (cc),
+      .ctrl_all_fn_state         (fn_state_all),
+      .ctrl_all_cfg_wr_valid     (cfg_wr_valid),
+      .ctrl_all_cfg_wr           (cfg_wr)
   );
 
   // Track the target from its own claims
   // A grant in the first cycle of eligibility was picked from the cycle before, so the wait
   // starts one cycle after the target becomes eligible.
   assign target_granted = u_dut.grant && u_dut.win_gq == target_gq;
-  assign rival_granted  = u_dut.grant && u_dut.win_gq == rival_gq;
+  assign rival_granted = u_dut.grant && u_dut.win_gq == rival_gq;
   assign target_ok = fn_state[watch_fn].ready && !fn_state[watch_fn].quiesce
       && !fn_state[watch_fn].disabling && !fn_state[watch_fn].resetting;
   assign target_eligible = sq_ready[target_gq] && !target_busy && target_ok;
@@ -234,9 +234,11 @@ module mbo_sq_arb_fv
   end
 
   // Check the rival is granted at most once while the target waits
+  // The target is also never granted again before its claim is applied.
   always_ff @(posedge clk) begin
     if (rst_n) begin
       assert (!(target_waiting && rival_granted && rival_grants != '0));
+      assert (!(target_granted && target_busy));
     end
   end
 

@@ -8,16 +8,16 @@ module mbo_sq_arb_fv_sva
     localparam int QUEUES_PER_FUNC = IOQ_PER_FUNC + 1,
     localparam int NUM_QUEUES      = NUM_FUNCS * QUEUES_PER_FUNC
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 grant,
-    input logic          [      GQ_W-1:0]       win_gq,
-    input logic          [NUM_QUEUES-1:0]       sq_ready,
-    input logic          [NUM_QUEUES-1:0][1:0]  prio,
-    input logic          [ NUM_FUNCS-1:0][2:0]  ams,
-    input mbo_fn_state_t [ NUM_FUNCS-1:0]       fn_state,
-    input logic                                 done_valid,
-    input logic          [      GQ_W-1:0]       done_gq
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                grant,
+    input logic          [      GQ_W-1:0]      win_gq,
+    input logic          [NUM_QUEUES-1:0]      sq_ready,
+    input logic          [NUM_QUEUES-1:0][1:0] prio,
+    input logic          [ NUM_FUNCS-1:0][2:0] ams,
+    input mbo_fn_state_t [ NUM_FUNCS-1:0]      fn_state,
+    input logic                                done_valid,
+    input logic          [      GQ_W-1:0]      done_gq
 );
 
   /* verilator lint_off SYNCASYNCNET */
@@ -45,6 +45,11 @@ module mbo_sq_arb_fv_sva
     end
   end
 
+  // Grant a queue again only after its claim is applied
+  a_grant_applied :
+  assert property (@(posedge clk) disable iff (!rst_n) grant |-> !busy[win_gq])
+  else $error("SQ %0d granted with its claim in flight", win_gq);
+
   // Check every pair of I/O SQs in one function and class
   // Each waiting target keeps the set of rivals granted since its wait began, and a rival
   // already in the set must not be granted again.
@@ -59,9 +64,9 @@ module mbo_sq_arb_fv_sva
     for (genvar t = 1; t <= IOQ_PER_FUNC; t++) begin : g_target
       localparam int TARGET = f * QUEUES_PER_FUNC + t;
 
-      logic                    waiting;
-      logic [IOQ_PER_FUNC:1]   rival;
-      logic [IOQ_PER_FUNC:1]   granted_once;
+      logic                  waiting;
+      logic [IOQ_PER_FUNC:1] rival;
+      logic [IOQ_PER_FUNC:1] granted_once;
 
       assign eligible[TARGET] = sq_ready[TARGET] && !busy[TARGET] && fn_ok;
       assign waiting = eligible[TARGET] && eligible_before[TARGET];

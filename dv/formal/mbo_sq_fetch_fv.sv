@@ -3,8 +3,8 @@
 module mbo_sq_fetch_fv
   import mbo_pkg::*;
 #(
-    parameter  int QUEUE_ID_W = 2,
-    parameter  bit STALLS = 1'b1,
+    parameter int QUEUE_ID_W = 2,
+    parameter bit STALLS = 1'b1,
     localparam int NUMBER_W = $clog2(FETCH_SLOTS * FETCH_MAX_ENTRIES) + 1,
     localparam int ID_SLOT_W = $clog2(ID_FETCH_NUM)
 ) (
@@ -15,12 +15,12 @@ module mbo_sq_fetch_fv
     input logic [QUEUE_ID_W-1:0] watch_gq_in,
 
     // Claim choices
-    input logic                claim_try,
+    input logic                  claim_try,
     input logic [QUEUE_ID_W-1:0] claim_gq,
-    input logic [    FN_W-1:0] claim_fn,
-    input logic [   QID_W-1:0] claim_qid,
-    input logic [  QPTR_W-1:0] claim_index,
-    input logic [ CLAIM_W-1:0] claim_count,
+    input logic [      FN_W-1:0] claim_fn,
+    input logic [     QID_W-1:0] claim_qid,
+    input logic [    QPTR_W-1:0] claim_index,
+    input logic [   CLAIM_W-1:0] claim_count,
 
     // Host port choices
     input logic                 ar_accept,
@@ -51,46 +51,46 @@ module mbo_sq_fetch_fv
   } read_t;
 
   // Fetcher ports
-  logic                                            claim_valid;
-  mbo_claim_t                                      claim;
-  logic                                            slot_free;
-  logic                                            retire_valid;
-  mbo_retire_t                                     retire;
-  logic                                            ar_valid;
-  logic                                            ar_ready;
-  mbo_ax_t                                         ar;
-  logic                                            r_valid;
-  mbo_r_t                                          r;
-  logic                                            sqe_valid;
-  mbo_sqe_t                                        sqe;
-  logic                                            err_valid;
-  mbo_err_rec_t                                    err_record;
+  logic                                              claim_valid;
+  mbo_claim_t                                        claim;
+  logic                                              slot_free;
+  logic                                              retire_valid;
+  mbo_retire_t                                       retire;
+  logic                                              ar_valid;
+  logic                                              ar_ready;
+  mbo_ax_t                                           ar;
+  logic                                              r_valid;
+  mbo_r_t                                            r;
+  logic                                              sqe_valid;
+  mbo_sqe_t                                          sqe;
+  logic                                              err_valid;
+  mbo_err_rec_t                                      err_record;
 
   // Host memory model
-  read_t                                           read_queue   [ID_FETCH_NUM][READS_PER_ID];
-  logic         [ID_FETCH_NUM-1:0][ READ_PTR_W-1:0] read_head;
-  logic         [ID_FETCH_NUM-1:0][ READ_PTR_W-1:0] read_tail;
+  read_t                                             read_queue        [ID_FETCH_NUM][READS_PER_ID];
+  logic         [ID_FETCH_NUM-1:0][  READ_PTR_W-1:0] read_head;
+  logic         [ID_FETCH_NUM-1:0][  READ_PTR_W-1:0] read_tail;
   logic         [ID_FETCH_NUM-1:0][READ_COUNT_W-1:0] read_count;
-  logic         [ID_FETCH_NUM-1:0][     HLEN_W-1:0] read_beat;
-  logic         [   ID_SLOT_W-1:0]                  ar_slot;
-  read_t                                           r_read;
-  logic         [     HADDR_W-1:0]                  r_addr;
+  logic         [ID_FETCH_NUM-1:0][      HLEN_W-1:0] read_beat;
+  logic         [   ID_SLOT_W-1:0]                   ar_slot;
+  read_t                                             r_read;
+  logic         [     HADDR_W-1:0]                   r_addr;
 
   // Shadow state
-  logic                                            reset_seen = 1'b0;
-  logic                                            released = 1'b0;
-  logic         [  QUEUE_ID_W-1:0]                  watch_gq;
-  logic         [SLOT_COUNT_W-1:0]                  slots_used;
-  logic         [    NUMBER_W-1:0]                  claimed;
-  logic         [    NUMBER_W-1:0]                  delivered;
-  logic         [    NUMBER_W-1:0]                  held;
-  logic                                            sqe_pop;
-  logic                                            watch_claim;
-  logic                                            watch_pop;
-  logic         [      WORD_W-1:0]                  low_addr;
-  logic         [      WORD_W-1:0]                  high_addr;
-  logic         [  QUEUE_ID_W-1:0]                  sqe_data_gq;
-  logic         [    NUMBER_W-1:0]                  sqe_number;
+  logic                                              reset_seen = 1'b0;
+  logic                                              released = 1'b0;
+  logic         [  QUEUE_ID_W-1:0]                   watch_gq;
+  logic         [SLOT_COUNT_W-1:0]                   slots_used;
+  logic         [    NUMBER_W-1:0]                   claimed;
+  logic         [    NUMBER_W-1:0]                   delivered;
+  logic         [    NUMBER_W-1:0]                   held;
+  logic                                              sqe_pop;
+  logic                                              watch_claim;
+  logic                                              watch_pop;
+  logic         [      WORD_W-1:0]                   low_addr;
+  logic         [      WORD_W-1:0]                   high_addr;
+  logic         [  QUEUE_ID_W-1:0]                   sqe_data_gq;
+  logic         [    NUMBER_W-1:0]                   sqe_number;
 
   // Start in reset and stay out of it once released
   always_ff @(posedge clk) begin
@@ -110,8 +110,9 @@ module mbo_sq_fetch_fv
   end
 
   // Offer claims inside the slot credit
-  // The address carries the queue and a running entry number, so the entry data names its
-  // own place in the queue.
+  // The address carries the queue and a running entry number, so the entry data names its own
+  // place in the queue. A spare bit between the two fields takes the carry of a number that wraps
+  // inside a claim.
   always_ff @(posedge clk) begin
     assume (claim_count <= CLAIM_W'(FETCH_MAX_ENTRIES));
   end
@@ -120,10 +121,10 @@ module mbo_sq_fetch_fv
   assign watch_claim = claim_valid && claim_gq == watch_gq;
 
   always_comb begin
-    claim       = '0;
-    claim.gq    = GQ_W'(claim_gq);
-    claim.fn    = claim_fn;
-    claim.qid   = claim_qid;
+    claim = '0;
+    claim.gq = GQ_W'(claim_gq);
+    claim.fn = claim_fn;
+    claim.qid = claim_qid;
     claim.index = claim_index;
     claim.count = claim_count;
     claim.addr  = (HADDR_W'(claim_gq) << GQ_LSB)
@@ -143,9 +144,9 @@ module mbo_sq_fetch_fv
   assign ar_ready = (ar_accept || !STALLS) && read_count[ar_slot] != READ_COUNT_W'(READS_PER_ID);
 
   // Return beats of any ID, in order within the ID
-  assign r_read  = read_queue[r_pick][read_head[r_pick]];
-  assign r_addr  = r_read.addr + (HADDR_W'(read_beat[r_pick]) << BEAT_SHIFT);
-  assign r_valid = r_try && read_count[r_pick] != '0;
+  assign r_read   = read_queue[r_pick][read_head[r_pick]];
+  assign r_addr   = r_read.addr + (HADDR_W'(read_beat[r_pick]) << BEAT_SHIFT);
+  assign r_valid  = r_try && read_count[r_pick] != '0;
 
   always_comb begin
     r      = '0;

@@ -19,23 +19,23 @@ module tb_mbo_sq_arb_fv;
 
   logic                                  clk;
   logic                                  rst_n;
-  logic            [    FN_INDEX_W-1:0]  watch_fn_in;
-  logic            [       QUEUE_W-1:0]  target_in;
-  logic            [       QUEUE_W-1:0]  rival_in;
-  logic            [    NUM_QUEUES-1:0][1:0] prio_in;
-  logic            [     NUM_FUNCS-1:0][2:0] ams_in;
-  logic            [    NUM_QUEUES-1:0]  sq_ready;
-  mbo_fn_state_t   [     NUM_FUNCS-1:0]  fn_state;
+  logic            [FN_INDEX_W-1:0]      watch_fn_in;
+  logic            [   QUEUE_W-1:0]      target_in;
+  logic            [   QUEUE_W-1:0]      rival_in;
+  logic            [NUM_QUEUES-1:0][1:0] prio_in;
+  logic            [ NUM_FUNCS-1:0][2:0] ams_in;
+  logic            [NUM_QUEUES-1:0]      sq_ready;
+  mbo_fn_state_t   [ NUM_FUNCS-1:0]      fn_state;
   logic                                  cfg_wr_valid;
   mbo_cfg_wr_t                           cfg_wr;
   logic                                  claim_ready;
   logic                                  done_try;
-  logic            [       CLAIM_W-1:0]  done_count;
+  logic            [   CLAIM_W-1:0]      done_count;
   logic                                  slot_free_try;
   logic                                  entry_done_valid;
   mbo_entry_done_t                       entry_done;
-  logic            [         TAG_W-1:0]  io_free;
-  logic            [     MAX_FUNCS-1:0][6:0] admin_free;
+  logic            [     TAG_W-1:0]      io_free;
+  logic            [ MAX_FUNCS-1:0][6:0] admin_free;
   logic                                  tag_free_valid;
   mbo_tag_free_t                         tag_free;
 
@@ -141,8 +141,8 @@ module tb_mbo_sq_arb_fv;
     end
     rst_n = 1'b0;
     drive();
-    $display("tb_mbo_sq_arb_fv: seed %0d, %0d functions of %0d I/O SQs, function 0 AMS %0d",
-             seed, NUM_FUNCS, IOQ_PER_FUNC, ams_in[0]);
+    $display("tb_mbo_sq_arb_fv: seed %0d, %0d functions of %0d I/O SQs, function 0 AMS %0d", seed,
+             NUM_FUNCS, IOQ_PER_FUNC, ams_in[0]);
 
     // Release reset
     repeat (4) @(posedge clk);
@@ -165,8 +165,7 @@ module tb_mbo_sq_arb_fv;
       $fatal(1, "tb_mbo_sq_arb_fv: FAIL, %0d grants and %0d to the watched target", grants,
              watch_grants);
     end
-    $display("tb_mbo_sq_arb_fv: PASS, %0d grants, %0d to the watched target", grants,
-             watch_grants);
+    $display("tb_mbo_sq_arb_fv: PASS, %0d grants, %0d to the watched target", grants, watch_grants);
     $finish;
   end
 

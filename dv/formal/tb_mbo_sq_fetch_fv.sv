@@ -13,30 +13,30 @@ module tb_mbo_sq_fetch_fv;
   localparam int DRAIN_TIMEOUT = 5000;
   localparam int PHASE_CYCLES = 2000;
 
-  logic                                 clk;
-  logic                                 rst_n;
-  logic          [    QUEUE_ID_W-1:0]   watch_gq_in;
-  logic                                 claim_try;
-  logic          [    QUEUE_ID_W-1:0]   claim_gq;
-  logic          [          FN_W-1:0]   claim_fn;
-  logic          [         QID_W-1:0]   claim_qid;
-  logic          [        QPTR_W-1:0]   claim_index;
-  logic          [       CLAIM_W-1:0]   claim_count;
-  logic                                 ar_accept;
-  logic                                 r_try;
-  logic          [     ID_SLOT_W-1:0]   r_pick;
-  logic          [               1:0]   r_resp;
-  logic                                 parse_ready;
-  logic                                 retire_ready;
-  logic                                 err_ready;
-  mbo_fn_state_t [     MAX_FUNCS-1:0]   fn_state;
+  logic                           clk;
+  logic                           rst_n;
+  logic          [QUEUE_ID_W-1:0] watch_gq_in;
+  logic                           claim_try;
+  logic          [QUEUE_ID_W-1:0] claim_gq;
+  logic          [      FN_W-1:0] claim_fn;
+  logic          [     QID_W-1:0] claim_qid;
+  logic          [    QPTR_W-1:0] claim_index;
+  logic          [   CLAIM_W-1:0] claim_count;
+  logic                           ar_accept;
+  logic                           r_try;
+  logic          [ ID_SLOT_W-1:0] r_pick;
+  logic          [           1:0] r_resp;
+  logic                           parse_ready;
+  logic                           retire_ready;
+  logic                           err_ready;
+  mbo_fn_state_t [ MAX_FUNCS-1:0] fn_state;
 
-  int unsigned                          seed;
-  int unsigned                          claim_percent;
-  int unsigned                          parse_percent;
-  int unsigned                          delivered_total;
-  int unsigned                          watch_total;
-  bit                                   draining;
+  int unsigned                    seed;
+  int unsigned                    claim_percent;
+  int unsigned                    parse_percent;
+  int unsigned                    delivered_total;
+  int unsigned                    watch_total;
+  bit                             draining;
 
   mbo_sq_fetch_fv #(
       .QUEUE_ID_W(QUEUE_ID_W)
