@@ -54,8 +54,11 @@ module mbo_sq_fetch_fv
   logic                                              claim_valid;
   mbo_claim_t                                        claim;
   logic                                              slot_free;
+  // verilator lint_off UNUSEDSIGNAL
+  // The retire and error outputs are stalled but not checked.
   logic                                              retire_valid;
   mbo_retire_t                                       retire;
+  // verilator lint_on UNUSEDSIGNAL
   logic                                              ar_valid;
   logic                                              ar_ready;
   mbo_ax_t                                           ar;
@@ -63,8 +66,10 @@ module mbo_sq_fetch_fv
   mbo_r_t                                            r;
   logic                                              sqe_valid;
   mbo_sqe_t                                          sqe;
+  // verilator lint_off UNUSEDSIGNAL
   logic                                              err_valid;
   mbo_err_rec_t                                      err_record;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Host memory model
   read_t                                             read_queue        [ID_FETCH_NUM][READS_PER_ID];

@@ -41,7 +41,7 @@ while read -r name kind command; do
   if [ "$rc" -eq 124 ]; then
     status="TIMEOUT after ${limit} s"
   elif [ -z "$status" ]; then
-    status="ERROR, no result line (exit code $rc)"
+    status="no result line, exit code $rc"
   fi
 
   if [ "$rc" -eq 0 ] && [ "$status" = PASS ]; then

@@ -112,11 +112,16 @@ module tb_mbo_sq_arb_fv;
 
   // Count grants
   always_ff @(posedge clk) begin
-    if (rst_n && u_harness.u_dut.grant) begin
-      grants <= grants + 1;
-    end
-    if (rst_n && u_harness.target_granted) begin
-      watch_grants <= watch_grants + 1;
+    if (!rst_n) begin
+      grants       <= 0;
+      watch_grants <= 0;
+    end else begin
+      if (u_harness.u_dut.grant) begin
+        grants <= grants + 1;
+      end
+      if (u_harness.target_granted) begin
+        watch_grants <= watch_grants + 1;
+      end
     end
   end
 
@@ -125,8 +130,6 @@ module tb_mbo_sq_arb_fv;
       seed = 1;
     end
     void'($urandom(seed));
-    grants        = 0;
-    watch_grants  = 0;
     ready_percent = 90;
     watch_fn_in   = FN_INDEX_W'($urandom_range(NUM_FUNCS - 1));
     target_in     = QUEUE_W'($urandom);

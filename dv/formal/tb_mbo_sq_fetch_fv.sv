@@ -92,11 +92,16 @@ module tb_mbo_sq_fetch_fv;
 
   // Count deliveries
   always_ff @(posedge clk) begin
-    if (rst_n && u_harness.sqe_pop) begin
-      delivered_total <= delivered_total + 1;
-    end
-    if (rst_n && u_harness.watch_pop) begin
-      watch_total <= watch_total + 1;
+    if (!rst_n) begin
+      delivered_total <= 0;
+      watch_total     <= 0;
+    end else begin
+      if (u_harness.sqe_pop) begin
+        delivered_total <= delivered_total + 1;
+      end
+      if (u_harness.watch_pop) begin
+        watch_total <= watch_total + 1;
+      end
     end
   end
 
@@ -105,13 +110,11 @@ module tb_mbo_sq_fetch_fv;
       seed = 1;
     end
     void'($urandom(seed));
-    delivered_total = 0;
-    watch_total     = 0;
-    draining        = 1'b0;
-    claim_percent   = 25;
-    parse_percent   = 75;
-    watch_gq_in     = QUEUE_ID_W'($urandom);
-    rst_n           = 1'b0;
+    draining      = 1'b0;
+    claim_percent = 25;
+    parse_percent = 75;
+    watch_gq_in   = QUEUE_ID_W'($urandom);
+    rst_n         = 1'b0;
     drive();
     $display("tb_mbo_sq_fetch_fv: seed %0d, watching queue %0d, %0d slots", seed, watch_gq_in,
              FETCH_SLOTS);
