@@ -655,13 +655,13 @@ Results
      - smtbmc cover
      - 16, 24, 24
      - every cover reached
-   * - ``sim_fetch``
-     - full package, 4 queues, 40,000 cycles
+   * - ``sim_fetch_s<n>``
+     - full package, 4 queues, 40,000 cycles, seeds 1 to 3
      - Verilator
      - none
      - pass
-   * - ``sim_arb_pf``, ``sim_arb_sriov``
-     - 1 function of 16 I/O SQs, 4 functions of 8, 100,000 cycles
+   * - ``sim_arb_pf_s<n>``, ``sim_arb_sriov_s<n>``
+     - 1 function of 16 I/O SQs, 4 functions of 8, 100,000 cycles, seeds 1 to 3
      - Verilator
      - none
      - pass

@@ -5,6 +5,7 @@ FORMAL_ROOT := $(abspath $(FORMAL_SRC_DIR)/../..)
 FORMAL_DIR = $(BUILD_DIR)/formal
 FORMAL_PKG = $(FORMAL_DIR)/small/mbo_pkg.sv
 FORMAL_TIMEOUT ?= 300
+FORMAL_SIM_SEEDS ?= 1 2 3
 SBY ?= sby
 
 # Proof and cover jobs: name, sby file and task
@@ -90,7 +91,8 @@ formal: formal-pkg $(FORMAL_SIM_BINS)
 		-d $(FORMAL_DIR)/$(call formal_field,$(p),1) \
 		$(FORMAL_SRC_DIR)/$(call formal_field,$(p),2) $(call formal_field,$(p),3)" \
 		>> $(FORMAL_DIR)/jobs.txt;)
-	@$(foreach s,$(FORMAL_SIMS),echo "$(call formal_field,$(s),1) sim \
-		$(FORMAL_DIR)/$(call formal_field,$(s),1)/Vsim +SEED=1" >> $(FORMAL_DIR)/jobs.txt;)
+	@$(foreach s,$(FORMAL_SIMS),$(foreach n,$(FORMAL_SIM_SEEDS),echo \
+		"$(call formal_field,$(s),1)_s$(n) sim $(FORMAL_DIR)/$(call formal_field,$(s),1)/Vsim +SEED=$(n)" \
+		>> $(FORMAL_DIR)/jobs.txt;))
 	@FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) $(FORMAL_SRC_DIR)/run_formal.sh $(FORMAL_DIR)/jobs.txt \
 		$(FORMAL_DIR)/logs

@@ -149,5 +149,5 @@ serves them.
 | The interrupt tick has a lower bound that is not enforced | `FWC_SET_TICK` must be at least twice the build's vector count, or timers fire late. |
 | Hold at the fast corner | −1.9 ps at BC before clock tree synthesis. Layout has not been run, so hold repair is not measured. |
 | Suite time | The suite runs the targets at full size and takes longer than ten minutes on a 2-core machine. |
-| Fetch proof depth | The exactly-once fetch proof is bounded at 16 cycles, and the first entry reaches the parser 10 cycles after reset, so no fetch slot is reused within the bound. Slot reuse is checked only by the harness simulation (`sim_fetch` in `make formal`). `abc pdr` did not close the PF arbiter proof within 10 minutes or the fetch proof within 3 minutes. |
+| Reach of the formal proofs | The exactly-once fetch proof is bounded at 16 cycles, and the first entry reaches the parser 10 cycles after reset, so no fetch slot is reused within the bound. Slot reuse is checked only by the harness simulation (`sim_fetch_s<n>` in `make formal`). The grant-wait proof has one group per function, so the group ring of the PF build is not proved. `abc pdr` did not close the PF arbiter proof within 10 minutes or the fetch proof within 3 minutes. |
 | Formal proofs, coverage, mutants and layout are not in CI | `make formal` runs in about 5 minutes on 2 cores but `.ci/run` does not call it. `make coverage`, `make mutants` and `make pnr` are not built. |
