@@ -639,17 +639,17 @@ Results
      - 4 slots, 2 IDs, 2 entries a claim, 2 queues
      - smtbmc yices
      - 16
-     - pass, 22 s
+     - pass, 32 s
    * - ``arb_wait_pf``
      - 1 function, 4 I/O SQs
      - smtbmc bitwuzla
      - 24
-     - pass, 43 s
+     - pass, 61 s
    * - ``arb_wait_sriov``
      - 2 functions, 2 I/O SQs each
      - smtbmc bitwuzla
      - 24
-     - pass, 85 s
+     - pass, 88 s
    * - ``fetch_reach``, ``arb_reach_pf``, ``arb_reach_sriov``
      - as above
      - smtbmc cover
@@ -672,7 +672,7 @@ parser stalls by phase so that slots are reused with the ring nearly empty as we
 arbiter checker tests every target and rival pair, not only the watched one. ``make formal`` prints
 each result as its job finishes and ends with a count line. A failure, an error, a time-out
 (``FORMAL_TIMEOUT``, 300 s a job) or an unreached cover fails the target. The whole target took
-5 minutes 2 seconds on 2 cores, including the simulation builds.
+5 minutes 41 seconds on 2 cores of a loaded machine, including the simulation builds.
 
 Features against tests
 ----------------------

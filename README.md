@@ -85,7 +85,7 @@ make lint elab test
 | `make test` | unit testbenches and the top-level tests of both builds, run in parallel on every core (set `JOBS` to change that), with a closing `N passed, N failed` line; tests named in `dv/tests/known_issues.txt` run but do not fail the suite |
 | `make model` | the Murphi protocol models (needs the Debian package `rumur`, not run in CI) |
 | `make synth` | synthesis and pre-layout timing of the PF build with the OpenROAD flow scripts (`SYN_BUILD=sriov` for the other build, not run in CI) |
-| `make formal` | SymbiYosys proofs of exactly-once fetch and bounded grant wait at reduced sizes, their cover checks, and the same properties as assertions in Verilator harness simulations (not run in CI) |
+| `make formal` | SymbiYosys proofs of exactly-once fetch and bounded grant wait at reduced sizes, their cover checks, and the same properties as assertions in Verilator harness simulations (needs SymbiYosys with yices and bitwuzla, not run in CI) |
 
 ## Measured results
 
@@ -102,7 +102,7 @@ Each figure names the make target that measured it and, for a test, the test's s
 | the same load with interrupt coalescing | 2.453 million completions and 0.498 million MSI-X messages a second | `make test` (`top_coal_load_s1`) |
 | H2D stream busy with 460-cycle host latency, beat-interleaved reads, 512 B chunks | 99.6% of cycles (seed 1) | `make test` (`unit_tb_mbo_rd_mover`) |
 | round-robin grant bound over ready I/O SQs in the arbiter alone | 127 grants (PF), 7 (SR-IOV, per function) | `make test` (`unit_sq_arb`) |
-| formal proofs: exactly-once fetch (4 slots, depth 16), grant wait (PF-like and SR-IOV-like arbiters, depth 24), covers and harness simulations | 9 passed, 0 failed in 5 minutes 2 seconds on 2 cores | `make formal` |
+| formal proofs: exactly-once fetch (4 slots, depth 16), grant wait (PF-like and SR-IOV-like arbiters, depth 24), covers and harness simulations | 15 passed, 0 failed in 5 minutes 41 seconds on 2 cores | `make formal` |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s (not rerun for this release) | `make model` |
 | synthesized PF build | 482,153 standard cells (66,750 µm²) and 335 macros (68,570 µm²) | `make synth` |
 | worst setup slack before placement, PF build | +20.6 ps at WC (TNS 0), +776 ps at BC; hold −1.9 ps at BC before clock tree synthesis | `make synth` |
@@ -150,4 +150,4 @@ serves them.
 | Hold at the fast corner | −1.9 ps at BC before clock tree synthesis. Layout has not been run, so hold repair is not measured. |
 | Suite time | The suite runs the targets at full size and takes longer than ten minutes on a 2-core machine. |
 | Reach of the formal proofs | The exactly-once fetch proof is bounded at 16 cycles, and the first entry reaches the parser 10 cycles after reset, so no fetch slot is reused within the bound. Slot reuse is checked only by the harness simulation (`sim_fetch_s<n>` in `make formal`). The grant-wait proof has one group per function, so the group ring of the PF build is not proved. `abc pdr` did not close the PF arbiter proof within 10 minutes or the fetch proof within 3 minutes. |
-| Formal proofs, coverage, mutants and layout are not in CI | `make formal` runs in about 5 minutes on 2 cores but `.ci/run` does not call it. `make coverage`, `make mutants` and `make pnr` are not built. |
+| Formal proofs, coverage, mutants and layout are not in CI | `make formal` runs in under 6 minutes on 2 cores but `.ci/run` does not call it. `make coverage`, `make mutants` and `make pnr` are not built. |
