@@ -217,6 +217,12 @@ is never released. Its tag is closed at the pools by the front end, after any re
 offered to the walker has been taken, because the offer cannot be withdrawn. A list command whose
 registration was taken is cancelled through the walker instead.
 
+The command stream and the mailbox each leave through a one-entry register slice that takes a new
+entry only when it is empty. A second entry therefore never waits behind the offered one, where a
+disable could no longer withdraw it, and the stream still carries one command every two cycles. An
+offered entry whose function begins a disable is counted as handed over at once, so the disable
+does not wait for the back end or firmware to take it.
+
 A list command takes the lowest free of 32 list slots, registers with the walker under that slot and
 writes its release into the held-entry RAM at the slot, and the dispatch queue moves on. The walker
 later sends a release, a release with error or a free for the slot, and the parser queues them and

@@ -497,7 +497,9 @@ for the function, in this order:
    its queues, clears CSTS.RDY, CFS and SHST, and sends ``EVT_DISABLED``.
 
 A command that is already offered on the command stream or the mailbox when the disable begins is
-still handed over and counts as released. Released tags return to the pool only when firmware or
+still handed over and counts as released from that cycle, so the disable never waits for the back
+end or firmware to take it. No other command of the function is offered after the disable begins.
+Released tags return to the pool only when firmware or
 the back end completes them, which may be
 after CSTS.RDY has cleared and after a new enable. Such a completion is recognized by a stale mark
 that the disable sets on the tag, so the epoch's wrap never makes an old tag look current. No host

@@ -155,6 +155,28 @@ module mbo_cmd_parse_dispatch
   mbo_h2d_release_t                            rd_in;
   logic                                        err_in_ready;
 
+  // Offered entries with the epoch of their release
+  typedef struct packed {
+    logic [EPOCH_W-1:0] epoch;
+    mbo_cmd_t           cmd;
+  } cmd_stage_t;
+
+  typedef struct packed {
+    logic [EPOCH_W-1:0] epoch;
+    mbo_mbx_t           mbx;
+  } mbx_stage_t;
+
+  cmd_stage_t                                  cmd_stage_in;
+  cmd_stage_t                                  cmd_stage;
+  mbx_stage_t                                  mbx_stage_in;
+  mbx_stage_t                                  mbx_stage;
+  logic                                        cmd_disabled;
+  logic                                        mbx_disabled;
+  logic                                        cmd_hand;
+  logic                                        mbx_hand;
+  logic                                        cmd_handed;
+  logic                                        mbx_handed;
+
   // Queue levels seen only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic             [             COUNT_W-1:0] disp_count;
@@ -499,31 +521,68 @@ module mbo_cmd_parse_dispatch
     rd_in.length  = rel_in.length;
   end
 
-  mbo_skid #(
-      .WIDTH($bits(mbo_cmd_t))
-  ) u_cmd_skid (
+  // Offer one command or admin entry at a time
+  // A one-entry stage keeps a second entry from waiting behind the offered one, where a disable
+  // could no longer withdraw it. One entry every two cycles is far above the command rate.
+  assign cmd_stage_in.epoch = fn_epoch[rel_in.fn];
+  assign cmd_stage_in.cmd   = cmd_in;
+  assign mbx_stage_in.epoch = fn_epoch[rel_in.fn];
+  assign mbx_stage_in.mbx   = mbx_in;
+
+  mbo_reg_slice #(
+      .WIDTH($bits(cmd_stage_t))
+  ) u_cmd_stage (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (rel_push && !rel_in.admin),
       .in_ready (cmd_in_ready),
-      .in_data  (cmd_in),
+      .in_data  (cmd_stage_in),
       .out_valid(cmd_valid),
       .out_ready(cmd_ready),
-      .out_data (cmd)
+      .out_data (cmd_stage)
   );
 
-  mbo_skid #(
-      .WIDTH($bits(mbo_mbx_t))
-  ) u_mbx_skid (
+  mbo_reg_slice #(
+      .WIDTH($bits(mbx_stage_t))
+  ) u_mbx_stage (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (rel_push && rel_in.admin),
       .in_ready (mbx_in_ready),
-      .in_data  (mbx_in),
+      .in_data  (mbx_stage_in),
       .out_valid(mbx_valid),
       .out_ready(mbx_ready),
-      .out_data (mbx)
+      .out_data (mbx_stage)
   );
+
+  assign cmd = cmd_stage.cmd;
+  assign mbx = mbx_stage.mbx;
+
+  // Hand over an offered entry when its function begins a disable
+  // The offer cannot be withdrawn, so the tag leaves the front end at once and its completion
+  // later finds the stale mark. The flag keeps the handshake from counting the tag again.
+  assign cmd_disabled = fn_epoch[cmd.fn] != cmd_stage.epoch;
+  assign mbx_disabled = fn_epoch[mbx.fn] != mbx_stage.epoch;
+  assign cmd_hand = cmd_valid && !cmd_handed && (cmd_ready || cmd_disabled);
+  assign mbx_hand = mbx_valid && !mbx_handed && (mbx_ready || mbx_disabled);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_handed <= 1'b0;
+      mbx_handed <= 1'b0;
+    end else begin
+      if (cmd_valid && cmd_ready) begin
+        cmd_handed <= 1'b0;
+      end else if (cmd_hand) begin
+        cmd_handed <= 1'b1;
+      end
+      if (mbx_valid && mbx_ready) begin
+        mbx_handed <= 1'b0;
+      end else if (mbx_hand) begin
+        mbx_handed <= 1'b1;
+      end
+    end
+  end
 
   mbo_skid #(
       .WIDTH($bits(mbo_h2d_release_t))
@@ -562,10 +621,10 @@ module mbo_cmd_parse_dispatch
   );
 
   // Tags pass to the back end or firmware as they leave
-  assign back_valid[BACK_CMD] = cmd_valid && cmd_ready;
+  assign back_valid[BACK_CMD] = cmd_hand;
   assign back_tag[BACK_CMD]   = cmd.tag;
   assign back_fn[BACK_CMD]    = cmd.fn;
-  assign back_valid[BACK_MBX] = mbx_valid && mbx_ready;
+  assign back_valid[BACK_MBX] = mbx_hand;
   assign back_tag[BACK_MBX]   = mbx.tag;
   assign back_fn[BACK_MBX]    = mbx.fn;
   assign back_valid[BACK_ERR] = parse_err_valid && err_parse_ready && parse_err_record.tag_valid;

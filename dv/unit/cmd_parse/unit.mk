@@ -10,6 +10,7 @@ CMD_PARSE_SRCS := \
 	$(CMD_PARSE_ROOT)/rtl/common/mbo_ram_1r1w.sv \
 	$(CMD_PARSE_ROOT)/rtl/common/mbo_fifo.sv \
 	$(CMD_PARSE_ROOT)/rtl/common/mbo_skid.sv \
+	$(CMD_PARSE_ROOT)/rtl/common/mbo_reg_slice.sv \
 	$(CMD_PARSE_ROOT)/rtl/cmd_parse/mbo_cmd_parse_pkg.sv \
 	$(CMD_PARSE_ROOT)/rtl/cmd_parse/mbo_cmd_parse_free_list.sv \
 	$(CMD_PARSE_ROOT)/rtl/cmd_parse/mbo_cmd_parse_tags.sv \
