@@ -67,6 +67,10 @@ module mbo_ctrl
   localparam int BASE_ALIGN_W = 12;
   localparam int QUEUE_INDEX_W = $clog2(NUM_QUEUES);
   localparam int SETTLE_W = 3;
+  localparam int SEARCH_GROUP = 16;
+  localparam int SEARCH_MEMBER_W = $clog2(SEARCH_GROUP);
+  localparam int SEARCH_GROUPS = (QUEUES_PER_FUNC + SEARCH_GROUP - 1) / SEARCH_GROUP;
+  localparam int SEARCH_W = SEARCH_GROUPS * SEARCH_GROUP;
 
   // Shutdown status values
   localparam logic [1:0] SHST_NORMAL = 2'd0;
@@ -103,6 +107,7 @@ module mbo_ctrl
     ENG_LOCK,
     ENG_CREATE_CQ,
     ENG_CREATE_SQ,
+    ENG_SEARCH,
     ENG_SCAN,
     ENG_DELETE,
     ENG_FINISH,
@@ -128,6 +133,12 @@ module mbo_ctrl
                                                   input logic [QID_W-1:0] qid);
     return GQ_W'(fn * QUEUES_PER_FUNC) + GQ_W'(qid);
   endfunction
+
+  // Lowest created queue of one search group
+  typedef struct packed {
+    logic                       found;
+    logic [SEARCH_MEMBER_W-1:0] member;
+  } search_group_t;
 
   // Per-function controller state
   typedef struct packed {
@@ -188,6 +199,12 @@ module mbo_ctrl
   logic                                           eng_checks_ok;
   logic            [         QUEUES_PER_FUNC-1:0] eng_sq_slice;
   logic            [         QUEUES_PER_FUNC-1:0] eng_cq_slice;
+  search_group_t   [           SEARCH_GROUPS-1:0] eng_sq_group;
+  search_group_t   [           SEARCH_GROUPS-1:0] eng_cq_group;
+  search_group_t   [           SEARCH_GROUPS-1:0] eng_sq_group_s1;
+  search_group_t   [           SEARCH_GROUPS-1:0] eng_cq_group_s1;
+  logic                                           eng_scan_sq_found;
+  logic                                           eng_scan_cq_found;
   logic            [             QID_INDEX_W-1:0] eng_scan_sq_qid;
   logic            [             QID_INDEX_W-1:0] eng_scan_cq_qid;
   logic                                           eng_target_is_cq;
@@ -377,16 +394,51 @@ module mbo_ctrl
   assign eng_checks_ok = (eng_evt.cc.mps <= MPS_W'(MPS_MAX)) && (eng_evt.cc.ams <= 3'd1)
       && (eng_evt.cc.css == 3'd0) && (eng_evt.asqs != '0) && (eng_evt.acqs != '0);
 
-  // Find the lowest created queue of the function
+  // Find the lowest created queue of each group
   always_comb begin
-    eng_scan_sq_qid = '0;
-    eng_scan_cq_qid = '0;
-    for (int q = QUEUES_PER_FUNC - 1; q >= 0; q--) begin
-      if (eng_sq_slice[q]) begin
-        eng_scan_sq_qid = QID_INDEX_W'(q);
+    logic [SEARCH_W-1:0] sq_bits;
+    logic [SEARCH_W-1:0] cq_bits;
+    sq_bits      = SEARCH_W'(eng_sq_slice);
+    cq_bits      = SEARCH_W'(eng_cq_slice);
+    eng_sq_group = '0;
+    eng_cq_group = '0;
+    for (int g = 0; g < SEARCH_GROUPS; g++) begin
+      for (int m = SEARCH_GROUP - 1; m >= 0; m--) begin
+        if (sq_bits[g*SEARCH_GROUP+m]) begin
+          eng_sq_group[g] = '{found: 1'b1, member: SEARCH_MEMBER_W'(m)};
+        end
+        if (cq_bits[g*SEARCH_GROUP+m]) begin
+          eng_cq_group[g] = '{found: 1'b1, member: SEARCH_MEMBER_W'(m)};
+        end
       end
-      if (eng_cq_slice[q]) begin
-        eng_scan_cq_qid = QID_INDEX_W'(q);
+    end
+  end
+
+  // Register the groups in ENG_SEARCH, once the last delete has reached the created bits
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eng_sq_group_s1 <= '0;
+      eng_cq_group_s1 <= '0;
+    end else if (eng_state == ENG_SEARCH) begin
+      eng_sq_group_s1 <= eng_sq_group;
+      eng_cq_group_s1 <= eng_cq_group;
+    end
+  end
+
+  // Pick the lowest group
+  always_comb begin
+    eng_scan_sq_found = 1'b0;
+    eng_scan_cq_found = 1'b0;
+    eng_scan_sq_qid   = '0;
+    eng_scan_cq_qid   = '0;
+    for (int g = SEARCH_GROUPS - 1; g >= 0; g--) begin
+      if (eng_sq_group_s1[g].found) begin
+        eng_scan_sq_found = 1'b1;
+        eng_scan_sq_qid   = QID_INDEX_W'(g * SEARCH_GROUP + int'(eng_sq_group_s1[g].member));
+      end
+      if (eng_cq_group_s1[g].found) begin
+        eng_scan_cq_found = 1'b1;
+        eng_scan_cq_qid   = QID_INDEX_W'(g * SEARCH_GROUP + int'(eng_cq_group_s1[g].member));
       end
     end
   end
@@ -546,7 +598,7 @@ module mbo_ctrl
 
         ENG_LOCK: begin
           if (port_owner == PORT_ENGINE) begin
-            eng_state <= eng_enabling ? ENG_CREATE_CQ : ENG_SCAN;
+            eng_state <= eng_enabling ? ENG_CREATE_CQ : ENG_SEARCH;
           end
         end
 
@@ -568,12 +620,16 @@ module mbo_ctrl
           end
         end
 
+        ENG_SEARCH: begin
+          eng_state <= ENG_SCAN;
+        end
+
         ENG_SCAN: begin
-          if (|eng_sq_slice) begin
+          if (eng_scan_sq_found) begin
             eng_target_is_cq <= 1'b0;
             eng_target_gq    <= queue_index(eng_evt.fn, QID_W'(eng_scan_sq_qid));
             eng_state        <= ENG_DELETE;
-          end else if (|eng_cq_slice) begin
+          end else if (eng_scan_cq_found) begin
             eng_target_is_cq <= 1'b1;
             eng_target_gq    <= queue_index(eng_evt.fn, QID_W'(eng_scan_cq_qid));
             eng_state        <= ENG_DELETE;
@@ -584,7 +640,7 @@ module mbo_ctrl
 
         ENG_DELETE: begin
           if (op_done) begin
-            eng_state <= ENG_SCAN;
+            eng_state <= ENG_SEARCH;
           end
         end
 
