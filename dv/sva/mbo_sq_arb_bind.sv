@@ -29,7 +29,8 @@ bind mbo_sq_arb mbo_sq_arb_sva #(
     .note_valid               (note_valid),
     .class_credit             (class_credit),
     .fn_outstanding           (fn_outstanding),
-    .fn_limit                 (fn_limit)
+    .fn_limit                 (fn_limit),
+    .fn_underflow             (fn_underflow)
 );
 
 bind mbo_sq_arb mbo_vr_sva #(

@@ -33,7 +33,8 @@ module mbo_sq_arb_sva
     input logic                                                  note_valid,
     input logic           [            NUM_FUNCS-1:0][ 2:0][8:0] class_credit,
     input logic           [            NUM_FUNCS-1:0][10:0]      fn_outstanding,
-    input logic           [            NUM_FUNCS-1:0][10:0]      fn_limit
+    input logic           [            NUM_FUNCS-1:0][10:0]      fn_limit,
+    input logic           [            NUM_FUNCS-1:0]            fn_underflow
 );
 
   /* verilator lint_off SYNCASYNCNET */
@@ -85,6 +86,12 @@ module mbo_sq_arb_sva
     a_outstanding :
     assert property (@(posedge clk) disable iff (!rst_n) fn_outstanding[f] <= fn_limit[f])
     else $error("function %0d outstanding above its limit", f);
+
+    // The count is cleared while the function is disabling, so only then may it go below zero
+    a_outstanding_underflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !ctrl_all_fn_state[f].disabling && !ctrl_all_fn_state[f].resetting |-> !fn_underflow[f])
+    else $error("function %0d outstanding count below zero", f);
   end
 
   // A weighted claim never takes more than its class has left

@@ -28,6 +28,7 @@ module mbo_cmd_parse
     // Tag pool state
     output logic                                 parse_arb_entry_done_valid,
     output mbo_entry_done_t                      parse_arb_entry_done,
+    output logic                                 parse_arb_free_stale,
     output logic            [    TAG_W-1:0]      parse_all_io_free,
     output logic            [MAX_FUNCS-1:0][6:0] parse_all_admin_free,
     output logic            [MAX_FUNCS-1:0]      parse_ctrl_fn_idle,
@@ -468,6 +469,7 @@ module mbo_cmd_parse
       .claim_rsp       (parse_cpl_claim_rsp),
       .free_valid      (cpl_parse_free_valid),
       .free_tag        (cpl_parse_free_tag),
+      .free_stale_s2   (parse_arb_free_stale),
       .entry_done_valid(parse_arb_entry_done_valid),
       .entry_done      (parse_arb_entry_done),
       .io_free         (parse_all_io_free),

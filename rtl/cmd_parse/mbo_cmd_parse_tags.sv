@@ -37,6 +37,7 @@ module mbo_cmd_parse_tags
     output mbo_cpl_claim_rsp_t             claim_rsp,
     input  logic                           free_valid,
     input  logic               [TAG_W-1:0] free_tag,
+    output logic                           free_stale_s2,
 
     // Pool state
     output logic                                 entry_done_valid,
@@ -118,6 +119,7 @@ module mbo_cmd_parse_tags
   logic         [           GROUPS-1:0]                    claim_group_s2;
   logic         [           GROUPS-1:0]                    claim_held_s2;
   logic         [           GROUPS-1:0]                    claim_stale_s2;
+  logic         [           GROUPS-1:0]                    free_group_stale_s2;
   logic                                                    claim_hit_s2;
   logic                                                    claim_owned_s2;
   mbo_cmd_ent_t                                            table_rdata_s2;
@@ -329,6 +331,22 @@ module mbo_cmd_parse_tags
       claim_tag_s4 <= claim_tag_s3;
     end
   end
+
+  // Read the stale mark of a completion free
+  // The mark is read in the cycle its free clears it, so the answer comes two cycles after the
+  // free.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_group_stale_s2 <= '0;
+    end else begin
+      for (int g = 0; g < GROUPS; g++) begin
+        free_group_stale_s2[g] <= free_select_s1.group[g]
+            && |(tag_stale[g] & free_select_s1.member);
+      end
+    end
+  end
+
+  assign free_stale_s2 = |free_group_stale_s2;
 
   // Claim S2 pick the group and own the tag
   // The S1 read misses the two claims ahead, whose clears are still in flight, so an owned

@@ -30,6 +30,7 @@ module mbo_sq_arb
     // verilator lint_off UNUSEDSIGNAL
     // Entries past NUM_FUNCS are unused, and the PF build has no outstanding limit.
     input logic            [MAX_FUNCS-1:0][6:0] parse_all_admin_free,
+    input logic                                 parse_arb_free_stale,
     input logic                                 cpl_arb_tag_free_valid,
     input mbo_tag_free_t                        cpl_arb_tag_free,
     // verilator lint_on UNUSEDSIGNAL
@@ -129,6 +130,7 @@ module mbo_sq_arb
   // The PF build reads these in the bound checker only.
   logic [NUM_FUNCS-1:0][LIMIT_W-1:0] fn_outstanding;
   logic [NUM_FUNCS-1:0][LIMIT_W-1:0] fn_limit;
+  logic [NUM_FUNCS-1:0] fn_underflow;
   // verilator lint_on UNUSEDSIGNAL
 
   // First level
@@ -471,6 +473,30 @@ module mbo_sq_arb
     logic [NUM_FUNCS-1:0][NOTE_COUNT_W-1:0] fn_pending;
     logic [NUM_FUNCS-1:0] has_credit;
     logic fn_new_round;
+    logic tag_free_s1;
+    logic tag_free_s2;
+    logic [FN_W-1:0] tag_free_fn_s1;
+    logic [FN_W-1:0] tag_free_fn_s2;
+
+    // Delay each I/O tag free until the parser has read its stale mark
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tag_free_s1 <= 1'b0;
+        tag_free_s2 <= 1'b0;
+      end else begin
+        tag_free_s1 <= cpl_arb_tag_free_valid && cpl_arb_tag_free.tag < TAG_W'(IO_TAGS);
+        tag_free_s2 <= tag_free_s1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (cpl_arb_tag_free_valid) begin
+        tag_free_fn_s1 <= cpl_arb_tag_free.fn;
+      end
+      if (tag_free_s1) begin
+        tag_free_fn_s2 <= tag_free_fn_s1;
+      end
+    end
 
     for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_fn
       logic               free_here;
@@ -530,21 +556,21 @@ module mbo_sq_arb
       // Count outstanding I/O commands
       // An entry leaves the count when the parser discards it without a tag, or when its tag is
       // freed. The count is cleared while the function is disabling, because the parser frees
-      // the tags it still owns there itself, and it saturates at zero for tags of an older
-      // enable that are freed later.
+      // the tags it still owns there itself. A tag that was still out then carries the stale
+      // mark until it is freed, so its free is not taken off the count of the next enable.
       assign untagged_here = parse_arb_entry_done_valid && !parse_arb_entry_done.admin
           && !parse_arb_entry_done.took_tag && parse_arb_entry_done.fn == FN_W'(f);
-      assign free_here = cpl_arb_tag_free_valid && cpl_arb_tag_free.tag < TAG_W'(IO_TAGS)
-          && cpl_arb_tag_free.fn == FN_W'(f);
+      assign free_here = tag_free_s2 && !parse_arb_free_stale && tag_free_fn_s2 == FN_W'(f);
       assign next = (LIMIT_W + 2)'(fn_outstanding[f])
           + (claimed ? (LIMIT_W + 2)'(win_limit) : '0)
           - (applied ? (LIMIT_W + 2)'(done_unused) : '0)
           - (LIMIT_W + 2)'(free_here) - (LIMIT_W + 2)'(untagged_here);
+      assign fn_underflow[f] = next[LIMIT_W+1];
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           fn_outstanding[f] <= '0;
-        end else if (ctrl_all_fn_state[f].disabling || fn_resetting[f] || next[LIMIT_W+1]) begin
+        end else if (ctrl_all_fn_state[f].disabling || fn_resetting[f]) begin
           fn_outstanding[f] <= '0;
         end else begin
           fn_outstanding[f] <= next[LIMIT_W-1:0];
@@ -566,6 +592,7 @@ module mbo_sq_arb
     assign fn_room        = CLAIM_MAX;
     assign fn_outstanding = '0;
     assign fn_limit       = FN_LIMIT_RESET;
+    assign fn_underflow   = '0;
     assign fn_request     = fn_candidate;
   end
 

@@ -185,6 +185,7 @@ module mbo_nvme
   logic parse_fetch_sqe_ready;
   logic parse_arb_entry_done_valid;
   mbo_entry_done_t parse_arb_entry_done;
+  logic parse_arb_free_stale;
   logic [TAG_W-1:0] parse_all_io_free;
   logic [MAX_FUNCS-1:0][6:0] parse_all_admin_free;
   logic [MAX_FUNCS-1:0] parse_ctrl_fn_idle;
@@ -455,6 +456,7 @@ module mbo_nvme
     .fetch_arb_slot_free(fetch_arb_slot_free),
     .parse_arb_entry_done_valid(parse_arb_entry_done_valid),
     .parse_arb_entry_done(parse_arb_entry_done),
+    .parse_arb_free_stale(parse_arb_free_stale),
     .parse_all_io_free(parse_all_io_free),
     .parse_all_admin_free(parse_all_admin_free),
     .cpl_arb_tag_free_valid(cpl_arb_tag_free_valid),
@@ -508,6 +510,7 @@ module mbo_nvme
     .regs_all_cc(regs_all_cc),
     .parse_arb_entry_done_valid(parse_arb_entry_done_valid),
     .parse_arb_entry_done(parse_arb_entry_done),
+    .parse_arb_free_stale(parse_arb_free_stale),
     .parse_all_io_free(parse_all_io_free),
     .parse_all_admin_free(parse_all_admin_free),
     .parse_ctrl_fn_idle(parse_ctrl_fn_idle),
