@@ -159,8 +159,6 @@ module mbo_sq_arb
 
   // Second level
   logic [NUM_FUNCS-1:0] admin_candidate;
-  logic admin_valid;
-  logic [FN_INDEX_W-1:0] admin_index;
   logic [NUM_FUNCS-1:0] fn_candidate;
   // verilator lint_off UNUSEDSIGNAL
   // The PF build has no function rounds.
@@ -202,11 +200,7 @@ module mbo_sq_arb
   logic [NOTE_COUNT_W-1:0] note_count;
   // verilator lint_on UNUSEDSIGNAL
 
-  // verilator lint_off UNUSEDSIGNAL
-  // The one-hot grants and the ring valid of the arbiters are not needed.
-  logic [NUM_FUNCS-1:0] admin_onehot;
   logic [NUM_FUNCS-1:0] fn_onehot;
-  // verilator lint_on UNUSEDSIGNAL
 
   function automatic logic [CLAIM_W-1:0] smaller(input logic [CLAIM_W-1:0] a,
                                                  input logic [CLAIM_W-1:0] b);
@@ -409,27 +403,15 @@ module mbo_sq_arb
     end
   end
 
-  // Pick the admin SQ
+  // Offer each function with a waiting admin SQ or I/O group
   assign admin_candidate = admin_req_s1 & fn_ok;
 
-  mbo_rr_arb #(
-      .N(NUM_FUNCS)
-  ) u_admin_pick (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (admin_candidate),
-      .advance    (grant && win_admin),
-      .grant      (admin_onehot),
-      .grant_index(admin_index),
-      .grant_valid(admin_valid)
-  );
-
-  // Pick the group ring inside each function
   for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_ring
     localparam int FIRST = f * GROUPS_PER_FUNC;
 
-    assign fn_candidate[f] = |group_valid_s1[FIRST+:GROUPS_PER_FUNC] && fn_ok[f];
-    assign fn_work[f] = |group_work_s1[FIRST+:GROUPS_PER_FUNC] && fn_ok[f];
+    assign fn_candidate[f] = admin_candidate[f]
+        || (|group_valid_s1[FIRST+:GROUPS_PER_FUNC] && fn_ok[f]);
+    assign fn_work[f] = admin_candidate[f] || (|group_work_s1[FIRST+:GROUPS_PER_FUNC] && fn_ok[f]);
 
     if (GROUPS_PER_FUNC > 1) begin : g_multi
       logic [CLASSES-1:0][RING_W-1:0] class_ring;
@@ -467,6 +449,7 @@ module mbo_sq_arb
 
   // Pick the function
   // A function without a candidate is left out of the request, so it costs no grant slot.
+  // Admin and I/O grants both spend the function credit.
   if (SRIOV) begin : g_fn_arb
     fn_cfg_t [NUM_FUNCS-1:0] fn_cfg;
     logic [NUM_FUNCS-1:0][WRR_CREDIT_W-1:0] fn_credit;
@@ -501,6 +484,8 @@ module mbo_sq_arb
     for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_fn
       logic               free_here;
       logic               untagged_here;
+      logic               granted;
+      logic               finished;
       logic               claimed;
       logic               applied;
       logic [LIMIT_W-1:0] room;
@@ -510,15 +495,15 @@ module mbo_sq_arb
       // ending the round there would reload every function and flatten the weights.
       assign has_credit[f] = (fn_work[f] || fn_pending[f] != '0) && fn_credit[f] != '0;
 
-      // Count I/O claims in flight
-      assign claimed = grant && !win_admin && win_fn == FN_W'(f);
-      assign applied = qctx_arb_claim_done_valid && !done_note.admin && done_note.fn == FN_W'(f);
+      // Count claims in flight
+      assign granted = grant && win_fn == FN_W'(f);
+      assign finished = qctx_arb_claim_done_valid && done_note.fn == FN_W'(f);
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           fn_pending[f] <= '0;
-        end else if (claimed != applied) begin
-          fn_pending[f] <= claimed ? fn_pending[f] + 1'b1 : fn_pending[f] - 1'b1;
+        end else if (granted != finished) begin
+          fn_pending[f] <= granted ? fn_pending[f] + 1'b1 : fn_pending[f] - 1'b1;
         end
       end
 
@@ -543,7 +528,7 @@ module mbo_sq_arb
           fn_credit[f] <= WRR_CREDIT_W'(1);
         end else if (fn_resetting[f]) begin
           fn_credit[f] <= WRR_CREDIT_W'(1);
-        end else if (grant && !win_admin) begin
+        end else if (grant) begin
           if (fn_new_round) begin
             fn_credit[f] <= WRR_CREDIT_W'(fn_cfg[f].weight) + 1'b1
                 - WRR_CREDIT_W'(win_fn == FN_W'(f));
@@ -558,6 +543,8 @@ module mbo_sq_arb
       // freed. The count is cleared while the function is disabling, because the parser frees
       // the tags it still owns there itself. A tag that was still out then carries the stale
       // mark until it is freed, so its free is not taken off the count of the next enable.
+      assign claimed = granted && !win_admin;
+      assign applied = finished && !done_note.admin;
       assign untagged_here = parse_arb_entry_done_valid && !parse_arb_entry_done.admin
           && !parse_arb_entry_done.took_tag && parse_arb_entry_done.fn == FN_W'(f);
       assign free_here = tag_free_s2 && !parse_arb_free_stale && tag_free_fn_s2 == FN_W'(f);
@@ -602,24 +589,25 @@ module mbo_sq_arb
       .clk        (clk),
       .rst_n      (rst_n),
       .req        (fn_request),
-      .advance    (grant && !win_admin),
+      .advance    (grant),
       .grant      (fn_onehot),
       .grant_index(fn_index),
       .grant_valid(fn_valid)
   );
 
   // Name the winner and its claim
+  // The admin SQ of the winning function goes ahead of its I/O SQs.
   always_comb begin
-    win_admin = admin_valid;
-    win_fn = admin_valid ? FN_W'(admin_index) : FN_W'(fn_index);
+    win_admin = |(fn_onehot & admin_candidate);
+    win_fn = FN_W'(fn_index);
     win_class = class_s1[fn_index];
     win_group = GROUP_INDEX_W'(fn_index * GROUPS_PER_FUNC) + GROUP_INDEX_W'(ring_index[fn_index]);
     win_queue = QUEUE_W'({ring_index[fn_index], group_index_s1[win_group]});
-    win_weighted = !admin_valid && win_class != CLASS_URGENT;
-    win_ok = admin_valid || fn_valid;
-    if (admin_valid) begin
-      win_gq    = GQ_W'(admin_index * QUEUES_PER_FUNC);
-      win_limit = admin_limit_s1[admin_index];
+    win_weighted = !win_admin && win_class != CLASS_URGENT;
+    win_ok = fn_valid;
+    if (win_admin) begin
+      win_gq    = GQ_W'(fn_index * QUEUES_PER_FUNC);
+      win_limit = admin_limit_s1[fn_index];
     end else begin
       win_gq    = GQ_W'(fn_index * QUEUES_PER_FUNC) + GQ_W'(win_queue) + GQ_W'(1);
       win_limit = io_limit_s1[fn_index];

@@ -38,6 +38,7 @@ module tb_mbo_sq_arb_case
   mbo_entry_done_t                       parse_arb_entry_done;
   logic            [     TAG_W-1:0]      parse_all_io_free;
   logic            [ MAX_FUNCS-1:0][6:0] parse_all_admin_free;
+  logic                                  parse_arb_free_stale;
   logic                                  cpl_arb_tag_free_valid;
   mbo_tag_free_t                         cpl_arb_tag_free;
   mbo_cc_t         [ MAX_FUNCS-1:0]      regs_all_cc;
@@ -63,6 +64,7 @@ module tb_mbo_sq_arb_case
       .parse_arb_entry_done      (parse_arb_entry_done),
       .parse_all_io_free         (parse_all_io_free),
       .parse_all_admin_free      (parse_all_admin_free),
+      .parse_arb_free_stale      (parse_arb_free_stale),
       .cpl_arb_tag_free_valid    (cpl_arb_tag_free_valid),
       .cpl_arb_tag_free          (cpl_arb_tag_free),
       .regs_all_cc               (regs_all_cc),
@@ -134,6 +136,15 @@ module tb_mbo_sq_arb_case
   int                        worst_outstanding[ NUM_FUNCS];
   bit                        hold_tags        [ NUM_FUNCS];
   int                        held             [ NUM_FUNCS] [      $];
+  int                        stale_held       [ NUM_FUNCS] [      $];
+  bit                        release_stale    [ NUM_FUNCS];
+  bit                        stale_pipe       [         2];
+  int                        admin_grants     [ NUM_FUNCS];
+  int                        admin_waited     [ NUM_FUNCS];
+  int                        worst_admin_wait;
+  longint                    io_tags_since;
+  longint                    admin_tags_since [ NUM_FUNCS];
+  int                        admin_wait_bound;
 
   task automatic fail(input string message);
     $display("FAIL tb_mbo_sq_arb: %s cycle %0d: %s", NAME, cycle, message);
@@ -163,6 +174,16 @@ module tb_mbo_sq_arb_case
 
   function automatic bit eligible(input int gq);
     return qctx_arb_sq_ready[gq] && !in_flight[gq] && cycle - ready_since[gq] >= SETTLE;
+  endfunction
+
+  // A function has work when an SQ is eligible and its pool has had a tag that no claim has
+  // counted on for a few cycles
+  function automatic bit admin_eligible(input int fn);
+    return eligible(fn * QUEUES_PER_FUNC) && cycle - admin_tags_since[fn] >= SETTLE;
+  endfunction
+
+  function automatic bit io_eligible(input int gq);
+    return eligible(gq) && cycle - io_tags_since >= SETTLE;
   endfunction
 
   // Start a class round from the settings written so far
@@ -239,15 +260,15 @@ module tb_mbo_sq_arb_case
       credit[fn][class_id] -= limit;
     end
 
-    // Function rounds and outstanding limit
-    if (SRIOV && !is_admin(gq)) begin
+    // Function rounds count admin and I/O grants alike
+    if (SRIOV) begin
       if (fn_credit[fn] == 0) begin
         if (check_fn_rounds) begin
           for (int f = 0; f < NUM_FUNCS; f++) begin
             bit busy;
-            busy = 0;
+            busy = admin_eligible(f) || in_flight[f*QUEUES_PER_FUNC];
             for (int q = f * QUEUES_PER_FUNC + 1; q < (f + 1) * QUEUES_PER_FUNC; q++) begin
-              if (eligible(q) || in_flight[q]) busy = 1;
+              if (io_eligible(q) || in_flight[q]) busy = 1;
             end
             if (fn_credit[f] != 0 && busy) begin
               fail($sformatf("function round ended with function %0d credit %0d", f, fn_credit[f]));
@@ -258,6 +279,10 @@ module tb_mbo_sq_arb_case
         fn_rounds++;
       end
       fn_credit[fn]--;
+    end
+
+    // Outstanding limit, which admin SQs are not held to
+    if (SRIOV && !is_admin(gq)) begin
       outstanding[fn] += limit;
       if (outstanding[fn] > fn_limit[fn]) begin
         fail($sformatf(
@@ -265,16 +290,36 @@ module tb_mbo_sq_arb_case
       end
       if (outstanding[fn] > worst_outstanding[fn]) worst_outstanding[fn] = outstanding[fn];
     end
-    if (!is_admin(gq)) fn_grants[fn]++;
+
+    // Wait of every eligible admin SQ in grants to other functions
+    for (int f = 0; f < NUM_FUNCS; f++) begin
+      int aq;
+      aq = f * QUEUES_PER_FUNC;
+      if (aq == gq) begin
+        if (admin_waited[f] > worst_admin_wait) worst_admin_wait = admin_waited[f];
+        admin_waited[f] = 0;
+      end else if (f != fn && admin_eligible(f)) begin
+        admin_waited[f]++;
+        if (admin_wait_bound > 0 && admin_waited[f] > admin_wait_bound) begin
+          fail($sformatf("admin SQ of function %0d passed over for %0d grants", f, admin_waited[f]
+               ));
+        end
+      end
+    end
+    if (is_admin(gq)) admin_grants[fn]++;
+    fn_grants[fn]++;
   endtask
 
   // Return one tag of a queue and drive the free towards the arbiter
-  task automatic free_tag(input int gq);
+  // A stale tag belongs to an enable that has ended, so it is not in the count of the current
+  // one. The parser answers with the stale mark two cycles after the free.
+  task automatic free_tag(input int gq, input bit stale);
     if (is_admin(gq)) admin_free[queue_fn(gq)]++;
     else begin
       io_free++;
-      outstanding[queue_fn(gq)]--;
+      if (!stale) outstanding[queue_fn(gq)]--;
     end
+    stale_pipe[0] = stale;
     cpl_arb_tag_free_valid <= 1'b1;
     cpl_arb_tag_free <= '{
         tag: is_admin(gq) ? TAG_W'(ADMIN_TAG_BASE) : TAG_W'(gq % IO_TAGS),
@@ -405,13 +450,22 @@ module tb_mbo_sq_arb_case
     parse_arb_entry_done_valid <= entry_done;
     parse_arb_entry_done <= '{admin: entry_admin, took_tag: 1'b1, fn: FN_W'(entry_fn)};
 
-    // Completed tags return, one a cycle
+    // Completed tags return, one a cycle, stale ones first
     cpl_arb_tag_free_valid <= 1'b0;
-    if (tag_free_time.size() > 0 && tag_free_time[0] <= cycle) begin
+    parse_arb_free_stale <= stale_pipe[1];
+    stale_pipe[1] = stale_pipe[0];
+    stale_pipe[0] = 1'b0;
+    fn = -1;
+    for (int f = 0; f < NUM_FUNCS; f++) begin
+      if (fn < 0 && release_stale[f] && stale_held[f].size() > 0) fn = f;
+    end
+    if (fn >= 0) begin
+      free_tag(stale_held[fn].pop_front(), 1'b1);
+    end else if (tag_free_time.size() > 0 && tag_free_time[0] <= cycle) begin
       int gq;
       gq = tag_free_due.pop_front();
       void'(tag_free_time.pop_front());
-      free_tag(gq);
+      free_tag(gq, 1'b0);
     end
 
     if (io_promised < 0 || io_promised > io_free) fail("I/O promise accounting broken");
@@ -419,6 +473,12 @@ module tb_mbo_sq_arb_case
     admin_free_bus = '0;
     for (int f = 0; f < NUM_FUNCS; f++) admin_free_bus[f] = 7'(admin_free[f]);
     parse_all_admin_free <= admin_free_bus;
+
+    // Note when each pool last ran out of unpromised tags
+    if (io_free <= io_promised) io_tags_since = cycle + 1;
+    for (int f = 0; f < NUM_FUNCS; f++) begin
+      if (admin_free[f] <= admin_promised[f]) admin_tags_since[f] = cycle + 1;
+    end
 
     // Queue readiness follows the claim results
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -662,6 +722,7 @@ module tb_mbo_sq_arb_case
     localparam int LIMITED = 3;
     localparam int LIMIT = 12;
     int grants_before;
+    int admin_before;
     int others;
     $display("tb_mbo_sq_arb: %s outstanding limit %0d on function %0d", NAME, LIMIT, LIMITED);
     set_fn_arb(LIMITED, LIMIT, 0);
@@ -678,6 +739,15 @@ module tb_mbo_sq_arb_case
     if (fn_grants[LIMITED] != grants_before) fail("function at its limit was granted");
     if (fn_grants[0] == others) fail("other functions stalled behind the limited one");
 
+    // The admin SQ is not held to the limit
+    admin_before = admin_grants[LIMITED];
+    entries[LIMITED*QUEUES_PER_FUNC] = 4;
+    repeat (1000) @(negedge clk);
+    if (admin_grants[LIMITED] == admin_before) fail("admin SQ held back by the outstanding limit");
+    if (fn_grants[LIMITED] - grants_before != admin_grants[LIMITED] - admin_before) begin
+      fail("I/O SQ granted at the limit next to its admin SQ");
+    end
+
     // Free the held tags and expect grants again
     hold_tags[LIMITED] = 0;
     while (held[LIMITED].size() > 0) begin
@@ -690,6 +760,127 @@ module tb_mbo_sq_arb_case
     set_fn_arb(LIMITED, IO_TAGS, 0);
     $display("tb_mbo_sq_arb: %s function %0d held at %0d, resumed after frees", NAME, LIMITED,
              LIMIT);
+  endtask
+
+  // Free tags of an ended enable while the next enable of the function sits at its limit
+  task automatic run_function_reenable();
+    localparam int LIMITED = 5;
+    localparam int LIMIT = 12;
+    int grants_before;
+    $display("tb_mbo_sq_arb: %s outstanding limit %0d across a re-enable of function %0d", NAME,
+             LIMIT, LIMITED);
+    set_fn_arb(LIMITED, LIMIT, 0);
+    hold_tags[LIMITED] = 1;
+    refill = 1;
+    for (int q = 0; q < NUM_QUEUES; q++) if (!is_admin(q)) entries[q] = 16;
+    repeat (3000) @(negedge clk);
+    if (outstanding[LIMITED] != LIMIT) begin
+      fail($sformatf("function %0d stopped at %0d outstanding", LIMITED, outstanding[LIMITED]));
+    end
+
+    // Stop the function's SQs and let its claims and entries finish
+    for (int q = LIMITED * QUEUES_PER_FUNC; q < (LIMITED + 1) * QUEUES_PER_FUNC; q++) begin
+      refill_of[q] = 0;
+      entries[q]   = 0;
+    end
+    repeat (500) @(negedge clk);
+
+    // Disable and enable the function with its tags still held
+    @(negedge clk);
+    ctrl_all_fn_state[LIMITED].ready = 1'b0;
+    ctrl_all_fn_state[LIMITED].disabling = 1'b1;
+    repeat (20) @(negedge clk);
+    while (held[LIMITED].size() > 0) stale_held[LIMITED].push_back(held[LIMITED].pop_front());
+    outstanding[LIMITED] = 0;
+    ctrl_all_fn_state[LIMITED].disabling = 1'b0;
+    ctrl_all_fn_state[LIMITED].ready = 1'b1;
+    ctrl_all_fn_state[LIMITED].epoch = ctrl_all_fn_state[LIMITED].epoch + 1'b1;
+
+    // Fill the new enable to its limit, then return the old tags
+    for (int q = LIMITED * QUEUES_PER_FUNC + 1; q < (LIMITED + 1) * QUEUES_PER_FUNC; q++) begin
+      refill_of[q] = 1;
+      entries[q]   = 16;
+    end
+    repeat (3000) @(negedge clk);
+    if (outstanding[LIMITED] != LIMIT) begin
+      fail($sformatf(
+           "function %0d stopped at %0d outstanding after the re-enable",
+           LIMITED,
+           outstanding[LIMITED]
+           ));
+    end
+    grants_before = fn_grants[LIMITED];
+    release_stale[LIMITED] = 1;
+    repeat (1000) @(negedge clk);
+    if (stale_held[LIMITED].size() != 0) fail("old tags not all returned");
+    if (fn_grants[LIMITED] != grants_before) begin
+      fail($sformatf(
+           "function %0d granted %0d claims for tags of the ended enable",
+           LIMITED,
+           fn_grants[LIMITED] - grants_before
+           ));
+    end
+
+    // Free the tags of the new enable and expect grants again
+    release_stale[LIMITED] = 0;
+    hold_tags[LIMITED] = 0;
+    while (held[LIMITED].size() > 0) begin
+      tag_free_due.push_back(held[LIMITED].pop_front());
+      tag_free_time.push_back(cycle);
+    end
+    repeat (1000) @(negedge clk);
+    if (fn_grants[LIMITED] == grants_before) fail("function not granted after its tags were freed");
+    drain();
+    set_fn_arb(LIMITED, IO_TAGS, 0);
+    $display("tb_mbo_sq_arb: %s function %0d kept at %0d while %0d old tags returned", NAME,
+             LIMITED, LIMIT, LIMIT);
+  endtask
+
+  // Serve busy admin SQs inside the function rounds
+  // The round model charges admin grants to the function credit. The I/O pool runs dry at times
+  // under this load, which ends rounds early, so the shares are not compared with the weights.
+  task automatic run_function_admin();
+    int total;
+    int weight_sum;
+    int admin_total;
+    $display("tb_mbo_sq_arb: %s admin SQs inside the function rounds", NAME);
+    set_mode(0);
+    reset_functions();
+    weight_sum = 0;
+    for (int f = 0; f < NUM_FUNCS; f++) begin
+      set_arb(f, 0, 0, 0, 7);
+      set_fn_arb(f, IO_TAGS, f % 4);
+      weight_sum += f % 4 + 1;
+      fn_grants[f] = 0;
+      admin_grants[f] = 0;
+      admin_waited[f] = 0;
+    end
+    worst_admin_wait = 0;
+    check_fn_rounds = 1;
+    refill = 1;
+    for (int q = 0; q < NUM_QUEUES; q++) entries[q] = 16;
+    wait (fn_rounds >= 2);
+    admin_wait_bound = weight_sum + 2 * NUM_FUNCS;
+    for (int f = 0; f < NUM_FUNCS; f++) begin
+      fn_grants[f] = 0;
+      admin_grants[f] = 0;
+    end
+    total = fn_rounds;
+    wait (fn_rounds >= total + 100);
+    check_fn_rounds = 0;
+    admin_wait_bound = 0;
+    total = 0;
+    admin_total = 0;
+    for (int f = 0; f < NUM_FUNCS; f++) begin
+      total += fn_grants[f];
+      admin_total += admin_grants[f];
+      if (admin_grants[f] == 0) fail($sformatf("admin SQ of function %0d never granted", f));
+    end
+    drain();
+    $display(
+        "tb_mbo_sq_arb: %s %0d grants, %0d of them admin, worst admin wait %0d grants (bound %0d)",
+        NAME, total, admin_total, worst_admin_wait, weight_sum + 2 * NUM_FUNCS);
+    for (int f = 0; f < NUM_FUNCS; f++) set_fn_arb(f, IO_TAGS, 0);
   endtask
 
   // A function-level reset returns AB to 3
@@ -753,8 +944,17 @@ module tb_mbo_sq_arb_case
       outstanding[f] = 0;
       worst_outstanding[f] = 0;
       hold_tags[f] = 0;
+      release_stale[f] = 0;
       fn_grants[f] = 0;
+      admin_grants[f] = 0;
+      admin_waited[f] = 0;
+      admin_tags_since[f] = 0;
     end
+    io_tags_since = 0;
+    stale_pipe[0] = 1'b0;
+    stale_pipe[1] = 1'b0;
+    worst_admin_wait = 0;
+    admin_wait_bound = 0;
     fn_rounds = 0;
     check_rounds = 0;
     check_fn_rounds = 0;
@@ -779,6 +979,7 @@ module tb_mbo_sq_arb_case
     io_promised = 0;
     cpl_arb_tag_free_valid = 1'b0;
     cpl_arb_tag_free = '0;
+    parse_arb_free_stale = 1'b0;
     regs_all_cc = '0;
     ctrl_all_fn_state = '0;
     for (int f = 0; f < NUM_FUNCS; f++) ctrl_all_fn_state[f].ready = 1'b1;
@@ -882,7 +1083,9 @@ module tb_mbo_sq_arb_case
     if (SRIOV) begin
       run_function_shares(0);
       run_function_shares(1);
+      run_function_admin();
       run_function_limit();
+      run_function_reenable();
     end
     run_function_reset();
     done = 1'b1;
