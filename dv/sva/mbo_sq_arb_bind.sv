@@ -30,7 +30,8 @@ bind mbo_sq_arb mbo_sq_arb_sva #(
     .class_credit             (class_credit),
     .fn_outstanding           (fn_outstanding),
     .fn_limit                 (fn_limit),
-    .fn_underflow             (fn_underflow)
+    .fn_underflow             (fn_underflow),
+    .fn_entries               (fn_entries)
 );
 
 bind mbo_sq_arb mbo_vr_sva #(

@@ -34,7 +34,8 @@ module mbo_sq_arb_sva
     input logic           [            NUM_FUNCS-1:0][ 2:0][8:0] class_credit,
     input logic           [            NUM_FUNCS-1:0][10:0]      fn_outstanding,
     input logic           [            NUM_FUNCS-1:0][10:0]      fn_limit,
-    input logic           [            NUM_FUNCS-1:0]            fn_underflow
+    input logic           [            NUM_FUNCS-1:0]            fn_underflow,
+    input logic           [            NUM_FUNCS-1:0][ 8:0]      fn_entries
 );
 
   /* verilator lint_off SYNCASYNCNET */
@@ -92,6 +93,10 @@ module mbo_sq_arb_sva
     assert property (@(posedge clk) disable iff (!rst_n)
         !ctrl_all_fn_state[f].disabling && !ctrl_all_fn_state[f].resetting |-> !fn_underflow[f])
     else $error("function %0d outstanding count below zero", f);
+
+    a_outstanding_entries :
+    assert property (@(posedge clk) disable iff (!rst_n) fn_outstanding[f] >= 11'(fn_entries[f]))
+    else $error("function %0d outstanding below its entries still to be parsed", f);
   end
 
   // A weighted claim never takes more than its class has left

@@ -67,6 +67,7 @@ module mbo_sq_arb
   localparam logic [2:0] AMS_WRR = 3'd1;
   localparam logic [CLAIM_W-1:0] CLAIM_MAX = CLAIM_W'(FETCH_MAX_ENTRIES);
   localparam int NOTE_COUNT_W = $clog2(FETCH_SLOTS + 1);
+  localparam int ENTRY_COUNT_W = $clog2(FETCH_SLOTS * FETCH_MAX_ENTRIES + 1);
   localparam bit SRIOV = NUM_FUNCS > 1;
 
   // Arbitration settings of a function
@@ -131,6 +132,7 @@ module mbo_sq_arb
   logic [NUM_FUNCS-1:0][LIMIT_W-1:0] fn_outstanding;
   logic [NUM_FUNCS-1:0][LIMIT_W-1:0] fn_limit;
   logic [NUM_FUNCS-1:0] fn_underflow;
+  logic [NUM_FUNCS-1:0][ENTRY_COUNT_W-1:0] fn_entries;
   // verilator lint_on UNUSEDSIGNAL
 
   // First level
@@ -403,7 +405,7 @@ module mbo_sq_arb
     end
   end
 
-  // Offer each function with a waiting admin SQ or I/O group
+  // Offer each function with a waiting admin SQ or I/O group, and pick its group ring
   assign admin_candidate = admin_req_s1 & fn_ok;
 
   for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_ring
@@ -482,14 +484,16 @@ module mbo_sq_arb
     end
 
     for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_fn
-      logic               free_here;
-      logic               untagged_here;
-      logic               granted;
-      logic               finished;
-      logic               claimed;
-      logic               applied;
-      logic [LIMIT_W-1:0] room;
-      logic [LIMIT_W+1:0] next;
+      logic                     free_here;
+      logic                     entry_here;
+      logic                     untagged_here;
+      logic                     granted;
+      logic                     finished;
+      logic                     claimed;
+      logic                     applied;
+      logic [      LIMIT_W-1:0] room;
+      logic [      LIMIT_W+1:0] next;
+      logic [ENTRY_COUNT_W-1:0] entries_next;
 
       // A function whose SQs all wait on their own claims still holds its credit, because
       // ending the round there would reload every function and flatten the weights.
@@ -538,15 +542,31 @@ module mbo_sq_arb
         end
       end
 
-      // Count outstanding I/O commands
-      // An entry leaves the count when the parser discards it without a tag, or when its tag is
-      // freed. The count is cleared while the function is disabling, because the parser frees
-      // the tags it still owns there itself. A tag that was still out then carries the stale
-      // mark until it is freed, so its free is not taken off the count of the next enable.
+      // Count I/O entries claimed and not yet parsed
       assign claimed = granted && !win_admin;
       assign applied = finished && !done_note.admin;
-      assign untagged_here = parse_arb_entry_done_valid && !parse_arb_entry_done.admin
-          && !parse_arb_entry_done.took_tag && parse_arb_entry_done.fn == FN_W'(f);
+      assign entry_here = parse_arb_entry_done_valid && !parse_arb_entry_done.admin
+          && parse_arb_entry_done.fn == FN_W'(f);
+      assign entries_next = fn_entries[f]
+          + (claimed ? ENTRY_COUNT_W'(win_limit) : '0)
+          - (applied ? ENTRY_COUNT_W'(done_unused) : '0)
+          - ENTRY_COUNT_W'(entry_here);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          fn_entries[f] <= '0;
+        end else if (claimed || applied || entry_here) begin
+          fn_entries[f] <= entries_next;
+        end
+      end
+
+      // Count outstanding I/O commands
+      // An entry leaves the count when the parser discards it without a tag, or when its tag is
+      // freed. While the function is disabling the count holds only its entries still to be
+      // parsed, because the parser frees the tags it still owns there itself, and those entries
+      // can reach the parser after the next enable. A tag that was still out carries the stale
+      // mark until it is freed, so its free is not taken off the count of the next enable.
+      assign untagged_here = entry_here && !parse_arb_entry_done.took_tag;
       assign free_here = tag_free_s2 && !parse_arb_free_stale && tag_free_fn_s2 == FN_W'(f);
       assign next = (LIMIT_W + 2)'(fn_outstanding[f])
           + (claimed ? (LIMIT_W + 2)'(win_limit) : '0)
@@ -558,7 +578,7 @@ module mbo_sq_arb
         if (!rst_n) begin
           fn_outstanding[f] <= '0;
         end else if (ctrl_all_fn_state[f].disabling || fn_resetting[f]) begin
-          fn_outstanding[f] <= '0;
+          fn_outstanding[f] <= LIMIT_W'(entries_next);
         end else begin
           fn_outstanding[f] <= next[LIMIT_W-1:0];
         end
@@ -580,6 +600,7 @@ module mbo_sq_arb
     assign fn_outstanding = '0;
     assign fn_limit       = FN_LIMIT_RESET;
     assign fn_underflow   = '0;
+    assign fn_entries     = '0;
     assign fn_request     = fn_candidate;
   end
 

@@ -138,13 +138,16 @@ module tb_mbo_sq_arb_case
   int                        held             [ NUM_FUNCS] [      $];
   int                        stale_held       [ NUM_FUNCS] [      $];
   bit                        release_stale    [ NUM_FUNCS];
+  int                        late_entries     [ NUM_FUNCS] [      $];
+  bit                        release_late     [ NUM_FUNCS];
   bit                        stale_pipe       [         2];
   int                        admin_grants     [ NUM_FUNCS];
   int                        admin_waited     [ NUM_FUNCS];
   int                        worst_admin_wait;
+  bit                        check_admin_wait;
+  int                        admin_wait_bound [ NUM_FUNCS];
   longint                    io_tags_since;
   longint                    admin_tags_since [ NUM_FUNCS];
-  int                        admin_wait_bound;
 
   task automatic fail(input string message);
     $display("FAIL tb_mbo_sq_arb: %s cycle %0d: %s", NAME, cycle, message);
@@ -300,7 +303,7 @@ module tb_mbo_sq_arb_case
         admin_waited[f] = 0;
       end else if (f != fn && admin_eligible(f)) begin
         admin_waited[f]++;
-        if (admin_wait_bound > 0 && admin_waited[f] > admin_wait_bound) begin
+        if (check_admin_wait && admin_waited[f] > admin_wait_bound[f]) begin
           fail($sformatf("admin SQ of function %0d passed over for %0d grants", f, admin_waited[f]
                ));
         end
@@ -333,6 +336,7 @@ module tb_mbo_sq_arb_case
     int done_count;
     bit entry_done;
     bit entry_admin;
+    bit entry_took_tag;
     int entry_fn;
     bit slot_free;
     logic [NUM_QUEUES-1:0] ready;
@@ -423,10 +427,23 @@ module tb_mbo_sq_arb_case
     fetch_arb_slot_free <= slot_free;
 
     // Parsed entries take their tags, one a cycle
+    // Entries of an ended enable go first and are discarded without a tag.
     entry_done = 0;
     entry_admin = 0;
     entry_fn = 0;
-    if (parse_time.size() > 0 && parse_time[0] <= cycle) begin
+    entry_took_tag = 1;
+    fn = -1;
+    for (int f = 0; f < NUM_FUNCS; f++) begin
+      if (fn < 0 && release_late[f] && late_entries[f].size() > 0) fn = f;
+    end
+    if (fn >= 0) begin
+      void'(late_entries[fn].pop_front());
+      entry_done = 1;
+      entry_fn = fn;
+      entry_took_tag = 0;
+      io_promised--;
+      outstanding[fn]--;
+    end else if (parse_time.size() > 0 && parse_time[0] <= cycle) begin
       int gq;
       gq = parse_due.pop_front();
       void'(parse_time.pop_front());
@@ -448,7 +465,7 @@ module tb_mbo_sq_arb_case
       end
     end
     parse_arb_entry_done_valid <= entry_done;
-    parse_arb_entry_done <= '{admin: entry_admin, took_tag: 1'b1, fn: FN_W'(entry_fn)};
+    parse_arb_entry_done <= '{admin: entry_admin, took_tag: entry_took_tag, fn: FN_W'(entry_fn)};
 
     // Completed tags return, one a cycle, stale ones first
     cpl_arb_tag_free_valid <= 1'b0;
@@ -767,6 +784,8 @@ module tb_mbo_sq_arb_case
     localparam int LIMITED = 5;
     localparam int LIMIT = 12;
     int grants_before;
+    int late_count;
+    int stale_count;
     $display("tb_mbo_sq_arb: %s outstanding limit %0d across a re-enable of function %0d", NAME,
              LIMIT, LIMITED);
     set_fn_arb(LIMITED, LIMIT, 0);
@@ -778,23 +797,43 @@ module tb_mbo_sq_arb_case
       fail($sformatf("function %0d stopped at %0d outstanding", LIMITED, outstanding[LIMITED]));
     end
 
-    // Stop the function's SQs and let its claims and entries finish
+    // Raise the limit, then stop the function's SQs once a few claims have been applied
+    set_fn_arb(LIMITED, 2 * LIMIT, 0);
+    grants_before = fn_grants[LIMITED];
+    for (int i = 0; i < 2000 && fn_grants[LIMITED] == grants_before; i++) @(negedge clk);
+    repeat (2 * CLAIM_LATENCY) @(negedge clk);
     for (int q = LIMITED * QUEUES_PER_FUNC; q < (LIMITED + 1) * QUEUES_PER_FUNC; q++) begin
       refill_of[q] = 0;
       entries[q]   = 0;
     end
-    repeat (500) @(negedge clk);
+    repeat (2 * CLAIM_LATENCY) @(negedge clk);
+    foreach (claim_pipe[i]) begin
+      if (queue_fn(claim_pipe[i].gq) == LIMITED) fail("claim still in flight at the disable");
+    end
 
-    // Disable and enable the function with its tags still held
+    // Disable the function with its tags held and its last entries not yet parsed
     @(negedge clk);
     ctrl_all_fn_state[LIMITED].ready = 1'b0;
     ctrl_all_fn_state[LIMITED].disabling = 1'b1;
+    for (int i = parse_due.size() - 1; i >= 0; i--) begin
+      if (queue_fn(parse_due[i]) == LIMITED) begin
+        late_entries[LIMITED].push_front(parse_due[i]);
+        parse_due.delete(i);
+        parse_time.delete(i);
+      end
+    end
+    if (late_entries[LIMITED].size() == 0) fail("no entry left to parse at the disable");
     repeat (20) @(negedge clk);
     while (held[LIMITED].size() > 0) stale_held[LIMITED].push_back(held[LIMITED].pop_front());
-    outstanding[LIMITED] = 0;
+    outstanding[LIMITED] = late_entries[LIMITED].size();
+    set_fn_arb(LIMITED, LIMIT, 0);
+
+    // Enable it again and let the old entries arrive behind the new grants
     ctrl_all_fn_state[LIMITED].disabling = 1'b0;
     ctrl_all_fn_state[LIMITED].ready = 1'b1;
     ctrl_all_fn_state[LIMITED].epoch = ctrl_all_fn_state[LIMITED].epoch + 1'b1;
+    late_count = late_entries[LIMITED].size();
+    release_late[LIMITED] = 1;
 
     // Fill the new enable to its limit, then return the old tags
     for (int q = LIMITED * QUEUES_PER_FUNC + 1; q < (LIMITED + 1) * QUEUES_PER_FUNC; q++) begin
@@ -810,6 +849,7 @@ module tb_mbo_sq_arb_case
            ));
     end
     grants_before = fn_grants[LIMITED];
+    stale_count = stale_held[LIMITED].size();
     release_stale[LIMITED] = 1;
     repeat (1000) @(negedge clk);
     if (stale_held[LIMITED].size() != 0) fail("old tags not all returned");
@@ -830,10 +870,11 @@ module tb_mbo_sq_arb_case
     end
     repeat (1000) @(negedge clk);
     if (fn_grants[LIMITED] == grants_before) fail("function not granted after its tags were freed");
+    release_late[LIMITED] = 0;
     drain();
     set_fn_arb(LIMITED, IO_TAGS, 0);
-    $display("tb_mbo_sq_arb: %s function %0d kept at %0d while %0d old tags returned", NAME,
-             LIMITED, LIMIT, LIMIT);
+    $display("tb_mbo_sq_arb: %s function %0d kept at %0d past %0d old tags and %0d old entries",
+             NAME, LIMITED, LIMIT, stale_count, late_count);
   endtask
 
   // Serve busy admin SQs inside the function rounds
@@ -860,7 +901,12 @@ module tb_mbo_sq_arb_case
     refill = 1;
     for (int q = 0; q < NUM_QUEUES; q++) entries[q] = 16;
     wait (fn_rounds >= 2);
-    admin_wait_bound = weight_sum + 2 * NUM_FUNCS;
+    for (int f = 0; f < NUM_FUNCS; f++) begin
+      admin_wait_bound[f] = weight_sum - (f % 4 + 1) + NUM_FUNCS - 1;
+      admin_waited[f] = 0;
+    end
+    worst_admin_wait = 0;
+    check_admin_wait = 1;
     for (int f = 0; f < NUM_FUNCS; f++) begin
       fn_grants[f] = 0;
       admin_grants[f] = 0;
@@ -868,7 +914,7 @@ module tb_mbo_sq_arb_case
     total = fn_rounds;
     wait (fn_rounds >= total + 100);
     check_fn_rounds = 0;
-    admin_wait_bound = 0;
+    check_admin_wait = 0;
     total = 0;
     admin_total = 0;
     for (int f = 0; f < NUM_FUNCS; f++) begin
@@ -879,7 +925,7 @@ module tb_mbo_sq_arb_case
     drain();
     $display(
         "tb_mbo_sq_arb: %s %0d grants, %0d of them admin, worst admin wait %0d grants (bound %0d)",
-        NAME, total, admin_total, worst_admin_wait, weight_sum + 2 * NUM_FUNCS);
+        NAME, total, admin_total, worst_admin_wait, weight_sum - 1 + NUM_FUNCS - 1);
     for (int f = 0; f < NUM_FUNCS; f++) set_fn_arb(f, IO_TAGS, 0);
   endtask
 
@@ -945,6 +991,7 @@ module tb_mbo_sq_arb_case
       worst_outstanding[f] = 0;
       hold_tags[f] = 0;
       release_stale[f] = 0;
+      release_late[f] = 0;
       fn_grants[f] = 0;
       admin_grants[f] = 0;
       admin_waited[f] = 0;
@@ -954,7 +1001,7 @@ module tb_mbo_sq_arb_case
     stale_pipe[0] = 1'b0;
     stale_pipe[1] = 1'b0;
     worst_admin_wait = 0;
-    admin_wait_bound = 0;
+    check_admin_wait = 0;
     fn_rounds = 0;
     check_rounds = 0;
     check_fn_rounds = 0;
