@@ -712,21 +712,28 @@ module tb_mbo_regs_ctrl_case
     fwc_fn = '0;
   endtask
 
-  // Check that the logged ops delete the queues of one function, every SQ before any CQ
+  // Check that the logged ops delete the queues of one function, every SQ before any CQ and
+  // each kind in rising queue order
   task automatic expect_deletes(input int fn, input int sq_expected, input int cq_expected);
     mbo_qop_t deleted;
     int       sq_count;
     int       cq_count;
     bit       cq_seen;
+    int       last_gq;
     sq_count = 0;
     cq_count = 0;
     cq_seen  = 1'b0;
+    last_gq  = -1;
     while (op_log.size() > 0) begin
       deleted = op_log.pop_front();
       check(
           (deleted.gq >= GQ_W'(fn * QUEUES_PER_FUNC))
               && (deleted.gq < GQ_W'((fn + 1) * QUEUES_PER_FUNC)),
           $sformatf("queue op on gq %0d outside function %0d", deleted.gq, fn));
+      if (deleted.op == QOP_DELETE_CQ && !cq_seen) last_gq = -1;
+      check(int'(deleted.gq) > last_gq, $sformatf(
+            "delete op %0d of gq %0d after gq %0d", deleted.op, deleted.gq, last_gq));
+      last_gq = int'(deleted.gq);
       if (deleted.op == QOP_DELETE_SQ) begin
         sq_count++;
         check(!cq_seen, "SQ deleted after a CQ");
@@ -767,6 +774,7 @@ module tb_mbo_regs_ctrl_case
     int                    sq_deletes;
     int                    cq_deletes;
     bit                    cq_seen;
+    int                    spread_qid   [$];
     int                    hits_before;
     mbo_db_commit_t        expected     [$];
     mbo_qop_t              deleted;
@@ -1064,6 +1072,23 @@ module tb_mbo_regs_ctrl_case
     bar_write(CC, CC_ENTRY_SIZES, 4'hF, RESP_OKAY);
     wait_csts(32'h0);
     expect_ctrl_record(EVT_DISABLED);
+
+    $display("[%0d] disable deletes queues spread over the search groups, lowest first", cycle);
+    if (IOQ_PER_FUNC > 16) spread_qid = {IOQ_PER_FUNC, 16, 2, 15, 65};
+    else spread_qid = {IOQ_PER_FUNC, 2, 5};
+    enable_function(0);
+    op_log.delete();
+    foreach (spread_qid[i]) begin
+      fwc_call(FWC_CREATE_CQ, spread_qid[i], 64'h3000_0000 + 64'(i * 4096), 63, 1, 8'h03, 0, FWS_OK,
+               data);
+      fwc_call(FWC_CREATE_SQ, spread_qid[i], 64'h4000_0000 + 64'(i * 4096), 63, spread_qid[i],
+               8'h01, 0, FWS_OK, data);
+    end
+    op_log.delete();
+    bar_write(CC, CC_ENTRY_SIZES, 4'hF, RESP_OKAY);
+    wait_csts(32'h0);
+    expect_ctrl_record(EVT_DISABLED);
+    expect_deletes(0, spread_qid.size() + 1, spread_qid.size() + 1);
 
     $display("[%0d] disable waits for every idle input, released in different orders", cycle);
     // Release the inputs in a different order every round, each input last in one round
