@@ -50,7 +50,7 @@ finishes the disable.
      - reaction to a disable
      - idle output
    * - sq_arb
-     - no grant, outstanding count cleared
+     - no grant, outstanding count reduced to the entries still to be parsed
      - none
    * - sq_fetch
      - held slots and queued entries marked dropped, entries stamped with the claim's epoch
@@ -145,11 +145,11 @@ without weights. Under CC.AMS = 1 each SQ goes to the vector of its own class.
 
 The pick has two levels with a register between them. The first level runs one ``mbo_rr_arb`` per
 group and class, with groups of up to 64 SQs of one function (two groups per function in the PF
-build, one group of 8 in the SR-IOV build). The second level picks the admin SQ first, round robin
-over functions, and otherwise picks the group ring inside the winning function and the function
-itself. The arbiter that granted is advanced a cycle after the grant with only the winner
-requesting, so its pointer moves past the granted SQ. The group then sits out the next grant in that
-class only.
+build, one group of 8 in the SR-IOV build). The second level picks the function round robin among
+those with a waiting admin SQ or I/O group, then the admin SQ of the winning function if it waits,
+and otherwise the group ring inside that function. The arbiter that granted is advanced a cycle
+after the grant with only the winner requesting, so its pointer moves past the granted SQ. The group
+then sits out the next grant in that class only.
 
 Inside a function the urgent class is strict. The weighted classes are served in the order high,
 medium and low while they hold credit, and each claim is charged against its class's credit in
@@ -162,14 +162,25 @@ weight plus one, so new settings are taken only at the next round. An SQ that wa
 for the outstanding limit keeps its class in the round.
 
 In the SR-IOV build a function round robin sits above this order. Each function has a credit of
-weight plus one grants a round from ``FWC_SET_FN_ARB``, a function without a candidate is left out
-of the request, and a new round starts when no function with work has credit. A function with an
-I/O claim in flight counts as having work, so a function that waits only for its own claims keeps
-its credit and the round does not end early. The outstanding count of a function rises by the claim
-limit at the grant, falls by the unused part when the claim is done, falls by one for every entry
-the parser retires without a tag (a failed fetch read or a discarded entry), and falls by one when
-one of its I/O tags is freed. It is cleared while the function is disabling or resetting and
-saturates at zero. ``FWC_SET_FN_ARB`` settings apply at once.
+weight plus one grants a round from ``FWC_SET_FN_ARB``, and admin and I/O grants both spend it. A
+function without a candidate is left out of the request, and a new round starts when no function
+with work has credit. A function with a claim in flight counts as having work, so a function that
+waits only for its own claims keeps its credit and the round does not end early. The outstanding
+limit masks only the I/O candidates, so a function at its limit is still offered for its admin SQ.
+``FWC_SET_FN_ARB`` settings apply at once.
+
+The outstanding count of a function rises by the claim limit at an I/O grant, falls by the unused
+part when the claim is done, falls by one for every entry the parser retires without a tag (a
+failed fetch read or a discarded entry), and falls by one when one of its I/O tags is freed with a
+clear stale mark. The arbiter holds each free from ``cpl_arb_tag_free`` for two cycles, so that it
+meets the parser's answer on ``parse_arb_free_stale``. A second count per function holds its I/O
+entries that are claimed and not yet parsed. While the function is disabling or resetting the
+outstanding count is loaded with that second count, because the parser frees the tags it still owns
+itself, and entries fetched before the disable can still reach the parser after the next enable. A
+tag that was still out at the disable carries the stale mark until it is freed, so its free never
+comes off the count of a later enable. The bound checker asserts that the count never goes below
+zero outside a disable (``a_outstanding_underflow``) and never below the entries still to be parsed
+(``a_outstanding_entries``).
 
 A grant needs a free fetch slot and a free claim port, and it is followed by one idle cycle, so the
 first level always sees the in-flight bits, tag promises and credits of the previous grant. The
@@ -249,9 +260,11 @@ function has no front-end tag left and then sweeps every tag, one a cycle, one f
 An I/O tag's function is read from a 1,024-entry function table (SR-IOV build only), and an admin
 tag names its function by its number. The mark is set a cycle later and only on a tag that is still
 out, so a tag freed during the sweep is never marked. The mark is cleared when the tag is freed and
-again when it is allocated. ``parse_ctrl_fn_idle`` is high when the function has no front-end tag
-and no entry in the pipeline or dispatch queue, no sweep is pending or running for it, and its
-disable did not start in this cycle.
+again when it is allocated. A completion free also reads the mark of its tag, through the decoded
+select of the free port and one register per group, and the answer goes to the arbiter two cycles
+after the free. ``parse_ctrl_fn_idle`` is high when the function has no front-end tag and no entry
+in the pipeline or dispatch queue, no sweep is pending or running for it, and its disable did not
+start in this cycle.
 
 Controller
 ~~~~~~~~~~
@@ -288,9 +301,13 @@ scan visits one function a cycle over registered copies of the idle inputs. A di
 finished once its settle count has reached seven and all five idle inputs are high, because the
 other units see a new disabling bit a few cycles late. The engine then takes the lock, deletes every
 queue the block created for the function (SQs first, lowest queue ID first), clears CSTS and the
-function flags and sends ``EVT_DISABLED``. An enable that finds its function still disabling is
-parked in a one-entry deferred slot, and later events of that function wait behind it so that they
-keep their order. The deferred enable runs once the disable has finished.
+function flags and sends ``EVT_DISABLED``. The lowest created queue is found in two levels. In
+``ENG_SEARCH`` the engine registers the lowest queue of each group of 16 queue IDs, and in
+``ENG_SCAN`` it picks the lowest group that has one. ``ENG_SEARCH`` follows the lock and every
+delete, and the group register is loaded only there, once the created bits have taken the last
+delete. An enable that finds its function still disabling is parked in a one-entry deferred slot,
+and later events of that function wait behind it so that they keep their order. The deferred enable
+runs once the disable has finished.
 
 A non-zero CC.SHN on a ready function sets ``quiesce`` and SHST = 1 and sends ``EVT_SHUTDOWN_REQ``
 with SHN in ``info``. ``FWC_SHUTDOWN_ACK`` moves the function to the idle wait and restarts the
@@ -603,6 +620,10 @@ Unit handshakes
      - cmd_parse
      - sq_arb
      - an entry left S5, so its tag promise is dropped
+   * - ``parse_arb_free_stale``
+     - cmd_parse
+     - sq_arb
+     - stale mark of the tag freed by ``cpl_parse_free`` two cycles earlier
    * - ``parse_walk_reg``
      - cmd_parse
      - prp_walk
@@ -772,6 +793,5 @@ Timing rules
 Every 64-bit address add is split across two stages or avoided. Selection over more than 64
 requesters is a two-level tree with a register between levels. A RAM output passes through no more
 than a compare and a select before a flop. Nothing divides, and multiplies are by constants only.
-Two selections do not yet follow the two-level rule: the completion engine's CQ pick is one round
-robin over every CQ (129 or 288), and the controller finds the lowest created queue of a function in
-one step (129 queues in the PF build).
+One selection does not yet follow the two-level rule: the completion engine's CQ pick is one round
+robin over every CQ (129 or 288).

@@ -586,11 +586,12 @@ it is deleted and created anew.
 Arbitration
 ~~~~~~~~~~~
 
-Admin SQs win first. With CC.AMS = 0 every ready I/O SQ of the function shares one round robin. A
-claim takes at most ``2^AB`` entries, and never more than 8. A queue is not granted again until its
-previous claim has been applied. A grant needs a free fetch slot, a free tag in the queue's pool
-that no other claim has already counted on, and the function ready and not shutting down. A claim
-is capped at the number of such tags, so all 1,024 I/O tags can be in use at once.
+Inside a function the admin SQ wins first. With CC.AMS = 0 every ready I/O SQ of the function shares
+one round robin. A claim takes at most ``2^AB`` entries, and never more than 8. A queue is not
+granted again until its previous claim has been applied. A grant needs a free fetch slot, a free tag
+in the queue's pool that no other claim has already counted on, and the function ready and not
+shutting down. A claim is capped at the number of such tags, so all 1,024 I/O tags can be in use at
+once.
 
 With CC.AMS = 1 (weighted round robin with urgent priority class) the order inside a function is:
 the admin SQ, then urgent SQs in round robin, then the high, medium and low classes. The three
@@ -607,11 +608,16 @@ twice. Under weighted round robin that bound holds within each class, and across
 classes for as long as no admin or urgent SQ of the function is ready, because strict priority
 admits no bound across it.
 
-In the SR-IOV build a weighted round robin across functions sits above the per-function order.
-Function *f* gets ``weight + 1`` grants a round, and a function with no ready SQ, with its
-outstanding limit reached, or not ready is skipped without costing a grant slot. A function whose
-outstanding commands (tags allocated and not yet freed, plus entries claimed and not yet parsed)
-reach its limit gets no grant until one of them ends. The admin SQ is not counted against the limit.
+In the SR-IOV build a weighted round robin across functions sits above the per-function order, so
+admin SQs are served inside the function rounds. Function *f* gets ``weight + 1`` grants a round,
+admin and I/O grants alike, and each grant goes to the function's admin SQ if it can be granted and
+otherwise to one of its I/O SQs. A function that is not ready, or that has no SQ that can be
+granted, is skipped without costing a grant slot. A function whose outstanding I/O commands (tags
+allocated since the function was last enabled and not yet freed, plus entries claimed and not yet
+parsed) reach its limit gets no I/O grant until one of them ends. Admin commands are not counted
+against the limit and are still granted at it. While an admin SQ with a free admin tag waits, the
+other functions receive at most ``S − (weight_f + 1) + 31`` grants, where *S* is the sum of
+``weight + 1`` over all functions.
 
 Commands
 --------
