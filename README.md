@@ -44,7 +44,8 @@ ASAP7 fakeram and fakeregfile macros. Simulation models of those macros are list
 - Queue context store with bypassed read-modify-write pipelines.
 - Round robin and weighted round robin with the urgent class and arbitration burst, with new
   settings taken at the next round, and in the SR-IOV build a firmware-weighted round robin across
-  functions with a per-function limit on outstanding commands.
+  functions, which also serves each function's admin SQ, with a per-function limit on outstanding
+  I/O commands.
 - Submission fetch of up to eight entries a read, with 32 claims in flight, returned in ring order.
   Each claim carries its function's epoch, so entries fetched before a reset are discarded.
 - Command parser with opcode and namespace tables, 1,024 I/O tags, 64 admin tags (PF) or eight per
@@ -101,15 +102,17 @@ Each figure names the make target that measured it and, for a test, the test's s
 | the same load with interrupt coalescing | 2.453 million completions and 0.498 million MSI-X messages a second | `make test` (`top_coal_load_s1`) |
 | H2D stream busy with 460-cycle host latency, beat-interleaved reads, 512 B chunks | 99.6% of cycles (seed 1) | `make test` (`unit_tb_mbo_rd_mover`) |
 | round-robin grant bound over ready I/O SQs in the arbiter alone | 127 grants (PF), 7 (SR-IOV, per function) | `make test` (`unit_sq_arb`) |
+| wait of a busy admin SQ in the arbiter alone, SR-IOV, function weights 0 to 3, every SQ busy | at most 78 grants to other functions, against the bound of 107 to 110 | `make test` (`unit_sq_arb`) |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s (not rerun for this release) | `make model` |
 | synthesized PF build | 482,153 standard cells (66,750 µm²) and 335 macros (68,570 µm²) | `make synth` |
 | worst setup slack before placement, PF build | +20.6 ps at WC (TNS 0), +776 ps at BC; hold −1.9 ps at BC before clock tree synthesis | `make synth` |
 | synthesized SR-IOV build | 701,015 standard cells (95,667 µm²) and 440 macros; worst setup slack before placement −482.7 ps at WC (TNS −372.5 ns), on the parser's dispatch register into the admin tag pool select over 32 functions | `make synth SYN_BUILD=sriov` |
 
 The synthesis figures come from the design as it stood before the last changes of this release
-(the walker's close held for its list reads and the arbiter's function credit while claims are in
-flight, and for the PF build also the CQ delete boundary kept in flops), so they do not cover those
-paths.
+(the walker's close held for its list reads, the arbiter's function credit while claims are in
+flight, admin SQs served inside the function rounds, the stale answer on tag frees and the
+controller's two-level queue search, and for the PF build also the CQ delete boundary kept in
+flops), so they do not cover those paths.
 `make synth` resizes drivers against slew and load limits before it times the netlist, as the flow
 does after floorplan. Its cell count per unit is taken from instance names, so it counts flops and
 named cells under their unit and leaves the cells that technology mapping names itself
@@ -139,10 +142,8 @@ serves them.
 | Weighted shares with three SQs per class | `top_arb_burst_s1` measures 0.44, 0.37 and 0.19, and the test's own check finds fetches where a class had no rung entries, so the test may not saturate the classes. The unit testbench measures exact shares under the same claim latencies. |
 | Commands fetched before a reset, SR-IOV | `sriov_fetched_before_reset_s1` did not finish in its first form and is not yet checked. The fetcher's and parser's own testbenches cover the case. |
 | Function round robin at the top level | The function credit now holds while claims are in flight, which the arbiter's testbench checks, but `sriov_fn_shares_s1` has not been run on that change. |
-| Admin SQs across functions | In the SR-IOV build admin SQs are picked first across all functions, outside the function rounds, and admin grants use no function credit. |
-| Outstanding limit after a re-enable | The per-function count is cleared during a disable and saturates at zero, so tags of an older enable that are freed later let a function exceed its limit by that many. |
 | Setup timing of the SR-IOV build is not met | The first synthesis of this release leaves −482.7 ps at WC before placement, on the path from the parser's dispatch register through the admin tag pool select over 32 functions. The PF build meets timing on the same paths. One attempt has been made. |
-| Two selections are single-level | The completion engine's CQ pick over 129 or 288 CQs and the controller's search for the lowest created queue are one-level selections. The PF build meets timing before placement with them, but the two-level rule is not kept. |
+| One selection is single-level | The completion engine's CQ pick over 129 or 288 CQs is a one-level selection. The PF build meets timing before placement with it, but the two-level rule is not kept. |
 | PRP walker stalls after an offset chain pointer | A chain pointer with a qword offset makes the next list page's first group short, so a fast consumer can wait for the following group (about 70 cycles at 4 KiB pages). A chain-only first group waits one host latency after release. |
 | The interrupt tick has a lower bound that is not enforced | `FWC_SET_TICK` must be at least twice the build's vector count, or timers fire late. |
 | Hold at the fast corner | −1.9 ps at BC before clock tree synthesis. Layout has not been run, so hold repair is not measured. |
