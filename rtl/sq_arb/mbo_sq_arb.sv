@@ -30,6 +30,7 @@ module mbo_sq_arb
     // verilator lint_off UNUSEDSIGNAL
     // Entries past NUM_FUNCS are unused, and the PF build has no outstanding limit.
     input logic            [MAX_FUNCS-1:0][6:0] parse_all_admin_free,
+    input logic                                 parse_arb_free_stale,
     input logic                                 cpl_arb_tag_free_valid,
     input mbo_tag_free_t                        cpl_arb_tag_free,
     // verilator lint_on UNUSEDSIGNAL
@@ -66,6 +67,7 @@ module mbo_sq_arb
   localparam logic [2:0] AMS_WRR = 3'd1;
   localparam logic [CLAIM_W-1:0] CLAIM_MAX = CLAIM_W'(FETCH_MAX_ENTRIES);
   localparam int NOTE_COUNT_W = $clog2(FETCH_SLOTS + 1);
+  localparam int ENTRY_COUNT_W = $clog2(FETCH_SLOTS * FETCH_MAX_ENTRIES + 1);
   localparam bit SRIOV = NUM_FUNCS > 1;
 
   // Arbitration settings of a function
@@ -129,6 +131,8 @@ module mbo_sq_arb
   // The PF build reads these in the bound checker only.
   logic [NUM_FUNCS-1:0][LIMIT_W-1:0] fn_outstanding;
   logic [NUM_FUNCS-1:0][LIMIT_W-1:0] fn_limit;
+  logic [NUM_FUNCS-1:0] fn_underflow;
+  logic [NUM_FUNCS-1:0][ENTRY_COUNT_W-1:0] fn_entries;
   // verilator lint_on UNUSEDSIGNAL
 
   // First level
@@ -157,8 +161,6 @@ module mbo_sq_arb
 
   // Second level
   logic [NUM_FUNCS-1:0] admin_candidate;
-  logic admin_valid;
-  logic [FN_INDEX_W-1:0] admin_index;
   logic [NUM_FUNCS-1:0] fn_candidate;
   // verilator lint_off UNUSEDSIGNAL
   // The PF build has no function rounds.
@@ -200,11 +202,7 @@ module mbo_sq_arb
   logic [NOTE_COUNT_W-1:0] note_count;
   // verilator lint_on UNUSEDSIGNAL
 
-  // verilator lint_off UNUSEDSIGNAL
-  // The one-hot grants and the ring valid of the arbiters are not needed.
-  logic [NUM_FUNCS-1:0] admin_onehot;
   logic [NUM_FUNCS-1:0] fn_onehot;
-  // verilator lint_on UNUSEDSIGNAL
 
   function automatic logic [CLAIM_W-1:0] smaller(input logic [CLAIM_W-1:0] a,
                                                  input logic [CLAIM_W-1:0] b);
@@ -407,27 +405,15 @@ module mbo_sq_arb
     end
   end
 
-  // Pick the admin SQ
+  // Offer each function with a waiting admin SQ or I/O group, and pick its group ring
   assign admin_candidate = admin_req_s1 & fn_ok;
 
-  mbo_rr_arb #(
-      .N(NUM_FUNCS)
-  ) u_admin_pick (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (admin_candidate),
-      .advance    (grant && win_admin),
-      .grant      (admin_onehot),
-      .grant_index(admin_index),
-      .grant_valid(admin_valid)
-  );
-
-  // Pick the group ring inside each function
   for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_ring
     localparam int FIRST = f * GROUPS_PER_FUNC;
 
-    assign fn_candidate[f] = |group_valid_s1[FIRST+:GROUPS_PER_FUNC] && fn_ok[f];
-    assign fn_work[f] = |group_work_s1[FIRST+:GROUPS_PER_FUNC] && fn_ok[f];
+    assign fn_candidate[f] = admin_candidate[f]
+        || (|group_valid_s1[FIRST+:GROUPS_PER_FUNC] && fn_ok[f]);
+    assign fn_work[f] = admin_candidate[f] || (|group_work_s1[FIRST+:GROUPS_PER_FUNC] && fn_ok[f]);
 
     if (GROUPS_PER_FUNC > 1) begin : g_multi
       logic [CLASSES-1:0][RING_W-1:0] class_ring;
@@ -465,34 +451,63 @@ module mbo_sq_arb
 
   // Pick the function
   // A function without a candidate is left out of the request, so it costs no grant slot.
+  // Admin and I/O grants both spend the function credit.
   if (SRIOV) begin : g_fn_arb
     fn_cfg_t [NUM_FUNCS-1:0] fn_cfg;
     logic [NUM_FUNCS-1:0][WRR_CREDIT_W-1:0] fn_credit;
     logic [NUM_FUNCS-1:0][NOTE_COUNT_W-1:0] fn_pending;
     logic [NUM_FUNCS-1:0] has_credit;
     logic fn_new_round;
+    logic tag_free_s1;
+    logic tag_free_s2;
+    logic [FN_W-1:0] tag_free_fn_s1;
+    logic [FN_W-1:0] tag_free_fn_s2;
+
+    // Delay each I/O tag free until the parser has read its stale mark
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tag_free_s1 <= 1'b0;
+        tag_free_s2 <= 1'b0;
+      end else begin
+        tag_free_s1 <= cpl_arb_tag_free_valid && cpl_arb_tag_free.tag < TAG_W'(IO_TAGS);
+        tag_free_s2 <= tag_free_s1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (cpl_arb_tag_free_valid) begin
+        tag_free_fn_s1 <= cpl_arb_tag_free.fn;
+      end
+      if (tag_free_s1) begin
+        tag_free_fn_s2 <= tag_free_fn_s1;
+      end
+    end
 
     for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_fn
-      logic               free_here;
-      logic               untagged_here;
-      logic               claimed;
-      logic               applied;
-      logic [LIMIT_W-1:0] room;
-      logic [LIMIT_W+1:0] next;
+      logic                     free_here;
+      logic                     entry_here;
+      logic                     untagged_here;
+      logic                     granted;
+      logic                     finished;
+      logic                     claimed;
+      logic                     applied;
+      logic [      LIMIT_W-1:0] room;
+      logic [      LIMIT_W+1:0] next;
+      logic [ENTRY_COUNT_W-1:0] entries_next;
 
       // A function whose SQs all wait on their own claims still holds its credit, because
       // ending the round there would reload every function and flatten the weights.
       assign has_credit[f] = (fn_work[f] || fn_pending[f] != '0) && fn_credit[f] != '0;
 
-      // Count I/O claims in flight
-      assign claimed = grant && !win_admin && win_fn == FN_W'(f);
-      assign applied = qctx_arb_claim_done_valid && !done_note.admin && done_note.fn == FN_W'(f);
+      // Count claims in flight
+      assign granted = grant && win_fn == FN_W'(f);
+      assign finished = qctx_arb_claim_done_valid && done_note.fn == FN_W'(f);
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           fn_pending[f] <= '0;
-        end else if (claimed != applied) begin
-          fn_pending[f] <= claimed ? fn_pending[f] + 1'b1 : fn_pending[f] - 1'b1;
+        end else if (granted != finished) begin
+          fn_pending[f] <= granted ? fn_pending[f] + 1'b1 : fn_pending[f] - 1'b1;
         end
       end
 
@@ -517,7 +532,7 @@ module mbo_sq_arb
           fn_credit[f] <= WRR_CREDIT_W'(1);
         end else if (fn_resetting[f]) begin
           fn_credit[f] <= WRR_CREDIT_W'(1);
-        end else if (grant && !win_admin) begin
+        end else if (grant) begin
           if (fn_new_round) begin
             fn_credit[f] <= WRR_CREDIT_W'(fn_cfg[f].weight) + 1'b1
                 - WRR_CREDIT_W'(win_fn == FN_W'(f));
@@ -527,25 +542,43 @@ module mbo_sq_arb
         end
       end
 
+      // Count I/O entries claimed and not yet parsed
+      assign claimed = granted && !win_admin;
+      assign applied = finished && !done_note.admin;
+      assign entry_here = parse_arb_entry_done_valid && !parse_arb_entry_done.admin
+          && parse_arb_entry_done.fn == FN_W'(f);
+      assign entries_next = fn_entries[f]
+          + (claimed ? ENTRY_COUNT_W'(win_limit) : '0)
+          - (applied ? ENTRY_COUNT_W'(done_unused) : '0)
+          - ENTRY_COUNT_W'(entry_here);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          fn_entries[f] <= '0;
+        end else if (claimed || applied || entry_here) begin
+          fn_entries[f] <= entries_next;
+        end
+      end
+
       // Count outstanding I/O commands
       // An entry leaves the count when the parser discards it without a tag, or when its tag is
-      // freed. The count is cleared while the function is disabling, because the parser frees
-      // the tags it still owns there itself, and it saturates at zero for tags of an older
-      // enable that are freed later.
-      assign untagged_here = parse_arb_entry_done_valid && !parse_arb_entry_done.admin
-          && !parse_arb_entry_done.took_tag && parse_arb_entry_done.fn == FN_W'(f);
-      assign free_here = cpl_arb_tag_free_valid && cpl_arb_tag_free.tag < TAG_W'(IO_TAGS)
-          && cpl_arb_tag_free.fn == FN_W'(f);
+      // freed. While the function is disabling the count holds only its entries still to be
+      // parsed, because the parser frees the tags it still owns there itself, and those entries
+      // can reach the parser after the next enable. A tag that was still out carries the stale
+      // mark until it is freed, so its free is not taken off the count of the next enable.
+      assign untagged_here = entry_here && !parse_arb_entry_done.took_tag;
+      assign free_here = tag_free_s2 && !parse_arb_free_stale && tag_free_fn_s2 == FN_W'(f);
       assign next = (LIMIT_W + 2)'(fn_outstanding[f])
           + (claimed ? (LIMIT_W + 2)'(win_limit) : '0)
           - (applied ? (LIMIT_W + 2)'(done_unused) : '0)
           - (LIMIT_W + 2)'(free_here) - (LIMIT_W + 2)'(untagged_here);
+      assign fn_underflow[f] = next[LIMIT_W+1];
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           fn_outstanding[f] <= '0;
-        end else if (ctrl_all_fn_state[f].disabling || fn_resetting[f] || next[LIMIT_W+1]) begin
-          fn_outstanding[f] <= '0;
+        end else if (ctrl_all_fn_state[f].disabling || fn_resetting[f]) begin
+          fn_outstanding[f] <= LIMIT_W'(entries_next);
         end else begin
           fn_outstanding[f] <= next[LIMIT_W-1:0];
         end
@@ -566,6 +599,8 @@ module mbo_sq_arb
     assign fn_room        = CLAIM_MAX;
     assign fn_outstanding = '0;
     assign fn_limit       = FN_LIMIT_RESET;
+    assign fn_underflow   = '0;
+    assign fn_entries     = '0;
     assign fn_request     = fn_candidate;
   end
 
@@ -575,24 +610,25 @@ module mbo_sq_arb
       .clk        (clk),
       .rst_n      (rst_n),
       .req        (fn_request),
-      .advance    (grant && !win_admin),
+      .advance    (grant),
       .grant      (fn_onehot),
       .grant_index(fn_index),
       .grant_valid(fn_valid)
   );
 
   // Name the winner and its claim
+  // The admin SQ of the winning function goes ahead of its I/O SQs.
   always_comb begin
-    win_admin = admin_valid;
-    win_fn = admin_valid ? FN_W'(admin_index) : FN_W'(fn_index);
+    win_admin = |(fn_onehot & admin_candidate);
+    win_fn = FN_W'(fn_index);
     win_class = class_s1[fn_index];
     win_group = GROUP_INDEX_W'(fn_index * GROUPS_PER_FUNC) + GROUP_INDEX_W'(ring_index[fn_index]);
     win_queue = QUEUE_W'({ring_index[fn_index], group_index_s1[win_group]});
-    win_weighted = !admin_valid && win_class != CLASS_URGENT;
-    win_ok = admin_valid || fn_valid;
-    if (admin_valid) begin
-      win_gq    = GQ_W'(admin_index * QUEUES_PER_FUNC);
-      win_limit = admin_limit_s1[admin_index];
+    win_weighted = !win_admin && win_class != CLASS_URGENT;
+    win_ok = fn_valid;
+    if (win_admin) begin
+      win_gq    = GQ_W'(fn_index * QUEUES_PER_FUNC);
+      win_limit = admin_limit_s1[fn_index];
     end else begin
       win_gq    = GQ_W'(fn_index * QUEUES_PER_FUNC) + GQ_W'(win_queue) + GQ_W'(1);
       win_limit = io_limit_s1[fn_index];
