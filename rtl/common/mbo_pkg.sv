@@ -602,4 +602,57 @@ package mbo_pkg;
     return GQ_W'(fn * queues_per_func) + GQ_W'(qid);
   endfunction
 
+  // RAM macro shapes
+  // A wrapper lists its macros by the SHAPE index of its macro module, with unused entries zero.
+  localparam int RAM_SHAPES_MAX = 16;
+
+  typedef int ram_shape_table_t[RAM_SHAPES_MAX];
+
+  function automatic int ram_ceil_div(input int numerator, input int denominator);
+    return (numerator + denominator - 1) / denominator;
+  endfunction
+
+  // Take the fewest macros padding at most 25 percent, else the fewest padded bits
+  function automatic int ram_select_shape(input int depth, input int width, input int shape_count,
+                                          input ram_shape_table_t shape_depths,
+                                          input ram_shape_table_t shape_widths);
+    int     best_shape;
+    int     best_tiles;
+    longint best_bits;
+    bit     best_fits;
+    best_shape = 0;
+    best_tiles = 0;
+    best_bits  = 0;
+    best_fits  = 1'b0;
+    for (int shape = 0; shape < shape_count; shape++) begin
+      int     shape_depth;
+      int     shape_width;
+      int     tiles;
+      longint bits;
+      bit     fits;
+      bit     better;
+      shape_depth = shape_depths[shape];
+      shape_width = shape_widths[shape];
+      tiles = ram_ceil_div(depth, shape_depth) * ram_ceil_div(width, shape_width);
+      bits = longint'(tiles) * longint'(shape_depth) * longint'(shape_width);
+      fits = 4 * bits <= 5 * longint'(depth) * longint'(width);
+      if (shape == 0) begin
+        better = 1'b1;
+      end else if (fits != best_fits) begin
+        better = fits;
+      end else if (fits) begin
+        better = (tiles < best_tiles) || (tiles == best_tiles && bits < best_bits);
+      end else begin
+        better = (bits < best_bits) || (bits == best_bits && tiles < best_tiles);
+      end
+      if (better) begin
+        best_shape = shape;
+        best_tiles = tiles;
+        best_bits  = bits;
+        best_fits  = fits;
+      end
+    end
+    return best_shape;
+  endfunction
+
 endpackage

@@ -1,6 +1,8 @@
 // Single-port RAM
 
-module mbo_ram_sp #(
+module mbo_ram_sp
+  import mbo_pkg::*;
+#(
     parameter int DEPTH = 64,
     parameter int WIDTH = 32
 ) (
@@ -17,86 +19,42 @@ module mbo_ram_sp #(
   localparam int SHAPE_COUNT = 15;
 
   // List the macro shapes
-  function automatic int shape_depth(input int shape);
-    case (shape)
-      0: return 128;  // fakeram7_128x64
-      1: return 2048;  // fakeram7_2048x39
-      2: return 256;  // fakeram7_256x256
-      3: return 256;  // fakeram7_256x32
-      4: return 256;  // fakeram7_256x34
-      5: return 64;  // fakeram7_64x21
-      6: return 64;  // fakeram7_64x25
-      7: return 64;  // fakeram7_64x256
-      8: return 64;  // fakeram7_64x28
-      9: return 256;  // fakeram_256x128
-      10: return 256;  // fakeram_256x64
-      11: return 32;  // fakeram_32x46
-      12: return 512;  // fakeram_512x8
-      13: return 64;  // fakeram_64x20
-      default: return 64;  // fakeram_64x22
-    endcase
-  endfunction
-
-  function automatic int shape_width(input int shape);
-    case (shape)
-      0: return 64;
-      1: return 39;
-      2: return 256;
-      3: return 32;
-      4: return 34;
-      5: return 21;
-      6: return 25;
-      7: return 256;
-      8: return 28;
-      9: return 128;
-      10: return 64;
-      11: return 46;
-      12: return 8;
-      13: return 20;
-      default: return 22;
-    endcase
-  endfunction
-
-  function automatic int ceil_div(input int numerator, input int denominator);
-    return (numerator + denominator - 1) / denominator;
-  endfunction
-
-  // Take the fewest macros padding at most 25 percent, else the fewest padded bits
-  function automatic int select_shape(input int depth, input int width);
-    int     best_shape;
-    int     best_tiles;
-    longint best_bits;
-    bit     best_fits;
-    best_shape = 0;
-    best_tiles = 0;
-    best_bits  = 0;
-    best_fits  = 1'b0;
-    for (int shape = 0; shape < SHAPE_COUNT; shape++) begin
-      int     tiles;
-      longint bits;
-      bit     fits;
-      bit     better;
-      tiles = ceil_div(depth, shape_depth(shape)) * ceil_div(width, shape_width(shape));
-      bits  = longint'(tiles) * longint'(shape_depth(shape)) * longint'(shape_width(shape));
-      fits  = 4 * bits <= 5 * longint'(depth) * longint'(width);
-      if (shape == 0) begin
-        better = 1'b1;
-      end else if (fits != best_fits) begin
-        better = fits;
-      end else if (fits) begin
-        better = (tiles < best_tiles) || (tiles == best_tiles && bits < best_bits);
-      end else begin
-        better = (bits < best_bits) || (bits == best_bits && tiles < best_tiles);
-      end
-      if (better) begin
-        best_shape = shape;
-        best_tiles = tiles;
-        best_bits  = bits;
-        best_fits  = fits;
-      end
-    end
-    return best_shape;
-  endfunction
+  localparam ram_shape_table_t SHAPE_DEPTHS = '{
+      0: 128,  // fakeram7_128x64
+      1: 2048,  // fakeram7_2048x39
+      2: 256,  // fakeram7_256x256
+      3: 256,  // fakeram7_256x32
+      4: 256,  // fakeram7_256x34
+      5: 64,  // fakeram7_64x21
+      6: 64,  // fakeram7_64x25
+      7: 64,  // fakeram7_64x256
+      8: 64,  // fakeram7_64x28
+      9: 256,  // fakeram_256x128
+      10: 256,  // fakeram_256x64
+      11: 32,  // fakeram_32x46
+      12: 512,  // fakeram_512x8
+      13: 64,  // fakeram_64x20
+      14: 64,  // fakeram_64x22
+      default: 0
+  };
+  localparam ram_shape_table_t SHAPE_WIDTHS = '{
+      0: 64,
+      1: 39,
+      2: 256,
+      3: 32,
+      4: 34,
+      5: 21,
+      6: 25,
+      7: 256,
+      8: 28,
+      9: 128,
+      10: 64,
+      11: 46,
+      12: 8,
+      13: 20,
+      14: 22,
+      default: 0
+  };
 
   // Store words in flops or macros
   if (DEPTH * WIDTH <= FLOP_LIMIT_BITS) begin : g_flop
@@ -115,12 +73,12 @@ module mbo_ram_sp #(
     end
 
   end else begin : g_macro
-    localparam int SHAPE = select_shape(DEPTH, WIDTH);
-    localparam int MACRO_DEPTH = shape_depth(SHAPE);
-    localparam int MACRO_WIDTH = shape_width(SHAPE);
+    localparam int SHAPE = ram_select_shape(DEPTH, WIDTH, SHAPE_COUNT, SHAPE_DEPTHS, SHAPE_WIDTHS);
+    localparam int MACRO_DEPTH = SHAPE_DEPTHS[SHAPE];
+    localparam int MACRO_WIDTH = SHAPE_WIDTHS[SHAPE];
     localparam int MACRO_ADDRESS_WIDTH = $clog2(MACRO_DEPTH);
-    localparam int BANKS = ceil_div(DEPTH, MACRO_DEPTH);
-    localparam int SLICES = ceil_div(WIDTH, MACRO_WIDTH);
+    localparam int BANKS = ram_ceil_div(DEPTH, MACRO_DEPTH);
+    localparam int SLICES = ram_ceil_div(WIDTH, MACRO_WIDTH);
     localparam int BANK_WIDTH = (BANKS > 1) ? ADDRESS_WIDTH - MACRO_ADDRESS_WIDTH : 1;
     localparam int PADDED_WIDTH = SLICES * MACRO_WIDTH;
 
