@@ -233,16 +233,21 @@ initialization sweep is needed, and the next free tag of each pool waits in a re
 never reads through a FIFO pointer. There is one I/O pool of 1,024 tags. The admin pool has 64 tags
 for function 0 in the PF build, and the SR-IOV build has one pool of eight tags per function
 (``1024 + 8f`` to ``1031 + 8f``). Frees from the completion engine and from the front end share one
-port, and the front end holds the completion engine off for the cycle it frees a tag itself.
+port, and the front end holds the completion engine off for the cycle it frees a tag itself. The
+merged free is registered per pool, so the pools and the free counts see it a cycle later.
+
+The admin tag of an entry is picked in S4 from the head of its function's pool and registered for
+S5, so the allocation itself reads no mux over the 32 pools. When that pool allocates in S5 or has
+an empty head, the pick takes the value the head loads in that cycle instead.
 
 Tag ownership is held as two bit arrays of groups of 32 (34 groups in the PF build, 40 in the SR-IOV
 build). The open bit is set at allocation and cleared by an owned completion claim, and the out bit
 is set at release and cleared when the tag is freed, so FREE, FRONT, BACK and CPL are the four
 combinations and every port sets or clears one bit. Each port registers its tag as a group and a
-member one-hot before it writes. A claim reads one member of every group into registers, then picks
-the group and decides ownership a cycle later, comparing its tag against the two claims ahead of it
-so that a duplicate is refused. The claim answer comes three cycles after the claim and carries the
-tag's stale mark.
+member one-hot before it writes. The allocation registers its tag first and writes two cycles after
+S5. A claim reads one member of every group into registers, then picks the group and decides
+ownership a cycle later, comparing its tag against the two claims ahead of it so that a duplicate is
+refused. The claim answer comes three cycles after the claim and carries the tag's stale mark.
 
 A third bit array holds the stale mark per tag. After a disable starts, the parser waits until the
 function has no front-end tag left and then sweeps every tag, one a cycle, one function at a time.

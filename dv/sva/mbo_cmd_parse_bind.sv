@@ -35,6 +35,7 @@ bind mbo_cmd_parse mbo_cmd_parse_sva #(
     .alloc_s5                  (valid_s5 && take_s5),
     .alloc_tag_s5              (tag_s5),
     .alloc_ready_s5            (u_tags.alloc_ready_s5),
+    .alloc_pick_match_s5       (u_tags.alloc_pick_match_s5),
     .disp_push                 (valid_s5 && !stage_s5.entry.failed),
     .disp_in_ready             (u_dispatch.disp_in_ready),
     .ctrl_all_fn_state         (ctrl_all_fn_state),

@@ -38,6 +38,7 @@ module mbo_cmd_parse_sva
     input logic                                    alloc_s5,
     input logic               [    TAG_W-1:0]      alloc_tag_s5,
     input logic                                    alloc_ready_s5,
+    input logic                                    alloc_pick_match_s5,
     input logic                                    disp_push,
     input logic                                    disp_in_ready,
     input mbo_fn_state_t      [MAX_FUNCS-1:0]      ctrl_all_fn_state,
@@ -231,6 +232,10 @@ module mbo_cmd_parse_sva
   a_alloc_ready :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_s5 |-> alloc_ready_s5)
   else $error("tag allocated from an empty pool");
+
+  a_alloc_pick :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_s5 |-> alloc_pick_match_s5)
+  else $error("admin tag picked in S4 is not the head of its pool");
 
   // Every tag is freed once, by its owner
   a_free_from_cpl :

@@ -156,6 +156,7 @@ module mbo_cmd_parse
 
   // Allocation and dispatch
   logic                                                      take_s5;
+  logic            [         NUM_FUNCS-1:0]                  fn_hit_s5;
   mbo_cmd_ent_t                                              table_entry_s5;
   logic            [             TAG_W-1:0]                  tag_s5;
   parse_disp_t                                               disp_s5;
@@ -246,8 +247,7 @@ module mbo_cmd_parse
         logic leave_failed;
         enter = accept && (fn_select(fetch_parse_sqe.fn) == FN_SEL_W'(f));
         leave_disp = disp_pop && (fn_select(disp_pop_fn) == FN_SEL_W'(f));
-        leave_failed = valid_s5 && stage_s5.entry.failed &&
-            (fn_select(stage_s5.entry.fn) == FN_SEL_W'(f));
+        leave_failed = valid_s5 && stage_s5.entry.failed && fn_hit_s5[f];
         pipe_count[f] <= pipe_count[f] + CREDIT_W'(enter) - CREDIT_W'(leave_disp)
             - CREDIT_W'(leave_failed);
       end
@@ -428,6 +428,19 @@ module mbo_cmd_parse
     end
   end
 
+  // Decode the S5 function
+  // The per-function counters take a registered one-hot, which keeps the function number of S5
+  // off a fanout of 64 compares.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fn_hit_s5 <= '0;
+    end else if (valid_s4) begin
+      for (int f = 0; f < NUM_FUNCS; f++) begin
+        fn_hit_s5[f] <= fn_select(stage_s4.entry.fn) == FN_SEL_W'(f);
+      end
+    end
+  end
+
   // S5 allocate a tag
   // A failed entry leaves here without a record, because the fetcher reported its read.
   assign take_s5 = !stage_s5.entry.failed && !stage_s5.discard;
@@ -451,10 +464,14 @@ module mbo_cmd_parse
       .rst_n           (rst_n),
       .fn_disabling    (fn_disabling),
       .pipe_idle       (pipe_idle),
+      .alloc_valid_s4  (valid_s4),
+      .alloc_admin_s4  (stage_s4.admin),
+      .alloc_fn_s4     (stage_s4.entry.fn),
       .alloc_valid_s5  (valid_s5),
       .alloc_take_s5   (take_s5),
       .alloc_admin_s5  (stage_s5.admin),
       .alloc_fn_s5     (stage_s5.entry.fn),
+      .alloc_fn_hit_s5 (fn_hit_s5),
       .alloc_entry_s5  (table_entry_s5),
       .alloc_tag_s5    (tag_s5),
       .back_valid      (back_valid),

@@ -10,6 +10,8 @@ module mbo_cmd_parse_free_list #(
     input  logic               alloc,
     output logic               alloc_ready,
     output logic [  WIDTH-1:0] alloc_value,
+    output logic               fill_valid,
+    output logic [  WIDTH-1:0] fill_value,
     input  logic               free_valid,
     input  logic [  WIDTH-1:0] free_value,
     output logic               free_ready,
@@ -18,7 +20,6 @@ module mbo_cmd_parse_free_list #(
 );
 
   logic             fresh_left;
-  logic             source_valid;
   logic             head_load;
   logic             fifo_out_valid;
   logic [WIDTH-1:0] fifo_out_data;
@@ -26,11 +27,12 @@ module mbo_cmd_parse_free_list #(
   // Hand out never-used values first
   // Counting through unused values replaces a reset sweep of the FIFO RAM.
   assign fresh_left = fresh_count != COUNT_W'(DEPTH);
-  assign source_valid = fresh_left || fifo_out_valid;
+  assign fill_valid = fresh_left || fifo_out_valid;
+  assign fill_value = fresh_left ? WIDTH'(fresh_count) : fifo_out_data;
 
   // Refill the head register when it is empty or taken
   // Allocation reads only the head register, which keeps the FIFO read mux off the tag path.
-  assign head_load = source_valid && (!alloc_ready || alloc);
+  assign head_load  = fill_valid && (!alloc_ready || alloc);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -42,7 +44,7 @@ module mbo_cmd_parse_free_list #(
 
   always_ff @(posedge clk) begin
     if (head_load) begin
-      alloc_value <= fresh_left ? WIDTH'(fresh_count) : fifo_out_data;
+      alloc_value <= fill_value;
     end
   end
 

@@ -13,13 +13,20 @@ module mbo_cmd_parse_tags
     input logic [NUM_FUNCS-1:0] fn_disabling,
     input logic [NUM_FUNCS-1:0] pipe_idle,
 
-    // Allocation stage
-    input  logic                     alloc_valid_s5,
-    input  logic                     alloc_take_s5,
-    input  logic                     alloc_admin_s5,
-    input  logic         [ FN_W-1:0] alloc_fn_s5,
-    input  mbo_cmd_ent_t             alloc_entry_s5,
-    output logic         [TAG_W-1:0] alloc_tag_s5,
+    // Allocation stage and the stage before it
+    input  logic                         alloc_valid_s4,
+    input  logic                         alloc_admin_s4,
+    // The PF build ignores the function number.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic         [     FN_W-1:0] alloc_fn_s4,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                         alloc_valid_s5,
+    input  logic                         alloc_take_s5,
+    input  logic                         alloc_admin_s5,
+    input  logic         [     FN_W-1:0] alloc_fn_s5,
+    input  logic         [NUM_FUNCS-1:0] alloc_fn_hit_s5,
+    input  mbo_cmd_ent_t                 alloc_entry_s5,
+    output logic         [    TAG_W-1:0] alloc_tag_s5,
 
     // Hand-over to the back end or firmware
     input logic [BACK_SOURCES-1:0]            back_valid,
@@ -70,8 +77,12 @@ module mbo_cmd_parse_tags
   logic                                                    alloc_io_s5;
   logic                                                    alloc_adm_s5;
   logic         [       POOL_SEL_W-1:0]                    alloc_pool_s5;
+  logic         [       POOL_SEL_W-1:0]                    alloc_pool_s4;
+  logic                                                    alloc_reload_s4;
+  logic         [        NUM_FUNCS-1:0]                    alloc_pool_take_s5;
   logic         [         IO_TAG_W-1:0]                    io_tag;
   logic         [        NUM_FUNCS-1:0][ADMIN_LOCAL_W-1:0] admin_local;
+  logic         [        NUM_FUNCS-1:0][ADMIN_LOCAL_W-1:0] admin_fill_local;
   logic         [    ADMIN_LOCAL_W-1:0]                    alloc_admin_local_s5;
 
   // Frees from the completion engine and the front end share one port
@@ -80,6 +91,10 @@ module mbo_cmd_parse_tags
   logic                                                    return_io;
   logic                                                    return_admin;
   logic         [       POOL_SEL_W-1:0]                    return_pool;
+  logic                                                    return_io_s1;
+  logic         [         IO_TAG_W-1:0]                    return_io_tag_s1;
+  logic         [        NUM_FUNCS-1:0]                    return_admin_s1;
+  logic         [        NUM_FUNCS-1:0][ADMIN_LOCAL_W-1:0] return_local_s1;
 
   // Front-end owned tags per function
   logic         [        NUM_FUNCS-1:0][   FN_COUNT_W-1:0] front_count;
@@ -96,13 +111,19 @@ module mbo_cmd_parse_tags
   logic                                                    io_free_ready;
   logic         [        NUM_FUNCS-1:0]                    admin_free_ready;
   logic                                                    alloc_ready_s5;
+  logic                                                    alloc_pick_match_s5;
+  logic         [        NUM_FUNCS-1:0]                    admin_fill_valid;
+  logic                                                    io_fill_valid;
+  logic         [         IO_TAG_W-1:0]                    io_fill_value;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Tag ownership and stale marks
   logic         [           GROUPS-1:0][   GROUP_SIZE-1:0] tag_open;
   logic         [           GROUPS-1:0][   GROUP_SIZE-1:0] tag_out;
   logic         [           GROUPS-1:0][   GROUP_SIZE-1:0] tag_stale;
-  tag_select_t                                             alloc_select_s6;
+  logic                                                    alloc_valid_s6;
+  logic         [            TAG_W-1:0]                    alloc_tag_s6;
+  tag_select_t                                             alloc_select_s7;
   tag_select_t  [     BACK_SOURCES-1:0]                    back_select_s1;
   tag_select_t                                             free_select_s1;
   tag_select_t                                             front_select_s1;
@@ -172,13 +193,43 @@ module mbo_cmd_parse_tags
   assign return_io    = return_valid && !return_tag[TAG_W-1];
   assign return_admin = return_valid && return_tag[TAG_W-1];
 
+  // Register the merged free for every pool
+  // The local tag number is registered per pool, because it would otherwise fan out to every
+  // FIFO entry of all 32 admin pools. The pools and free counts see a free a cycle later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      return_io_s1    <= 1'b0;
+      return_admin_s1 <= '0;
+    end else begin
+      return_io_s1 <= return_io;
+      for (int f = 0; f < NUM_FUNCS; f++) begin
+        return_admin_s1[f] <= return_admin && (return_pool == POOL_SEL_W'(f));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (return_io) begin
+      return_io_tag_s1 <= return_tag[IO_TAG_W-1:0];
+    end
+    for (int f = 0; f < NUM_FUNCS; f++) begin
+      if (return_admin && (return_pool == POOL_SEL_W'(f))) begin
+        return_local_s1[f] <= return_tag[ADMIN_LOCAL_W-1:0];
+      end
+    end
+  end
+
   if (NUM_FUNCS > 1) begin : g_pool_multi
+    assign alloc_pool_s4 = POOL_SEL_W'(alloc_fn_s4);
     assign alloc_pool_s5 = POOL_SEL_W'(alloc_fn_s5);
     assign return_pool   = POOL_SEL_W'(return_tag[TAG_W-2:0] >> ADMIN_LOCAL_W);
   end else begin : g_pool_single
+    assign alloc_pool_s4 = '0;
     assign alloc_pool_s5 = '0;
     assign return_pool   = '0;
   end
+
+  assign alloc_pool_take_s5 = alloc_fn_hit_s5 & {NUM_FUNCS{alloc_adm_s5}};
 
   // I/O pool
   mbo_cmd_parse_free_list #(
@@ -189,8 +240,10 @@ module mbo_cmd_parse_tags
       .alloc      (alloc_io_s5),
       .alloc_ready(io_ready),
       .alloc_value(io_tag),
-      .free_valid (return_io),
-      .free_value (return_tag[IO_TAG_W-1:0]),
+      .fill_valid (io_fill_valid),
+      .fill_value (io_fill_value),
+      .free_valid (return_io_s1),
+      .free_value (return_io_tag_s1),
       .free_ready (io_free_ready),
       .fresh_count(io_fresh_count),
       .fifo_count (io_fifo_count)
@@ -208,11 +261,13 @@ module mbo_cmd_parse_tags
     ) u_admin_pool (
         .clk        (clk),
         .rst_n      (rst_n),
-        .alloc      (alloc_adm_s5 && (alloc_pool_s5 == POOL_SEL_W'(f))),
+        .alloc      (alloc_pool_take_s5[f]),
         .alloc_ready(admin_ready[f]),
         .alloc_value(admin_local[f]),
-        .free_valid (return_admin && (return_pool == POOL_SEL_W'(f))),
-        .free_value (return_tag[ADMIN_LOCAL_W-1:0]),
+        .fill_valid (admin_fill_valid[f]),
+        .fill_value (admin_fill_local[f]),
+        .free_valid (return_admin_s1[f]),
+        .free_value (return_local_s1[f]),
         .free_ready (admin_free_ready[f]),
         .fresh_count(fresh_count),
         .fifo_count (fifo_count)
@@ -221,30 +276,55 @@ module mbo_cmd_parse_tags
 
   assign alloc_ready_s5 = alloc_admin_s5 ? admin_ready[alloc_pool_s5] : io_ready;
 
+  // Pick the admin tag in S4
+  // The head of the S4 function is registered for S5, so allocation needs no mux over the pools.
+  // A pool that allocates in S5 or has an empty head reloads in this cycle, so its fill value is
+  // the head that S5 will see.
+  assign alloc_reload_s4 = !admin_ready[alloc_pool_s4]
+      || (alloc_adm_s5 && (alloc_pool_s5 == alloc_pool_s4));
+
+  always_ff @(posedge clk) begin
+    if (alloc_valid_s4 && alloc_admin_s4) begin
+      alloc_admin_local_s5 <= alloc_reload_s4
+          ? admin_fill_local[alloc_pool_s4] : admin_local[alloc_pool_s4];
+    end
+  end
+
+  assign alloc_pick_match_s5 = !alloc_admin_s5 || !admin_ready[alloc_pool_s5]
+      || (admin_local[alloc_pool_s5] == alloc_admin_local_s5);
+
   // Tag of the allocation
-  assign alloc_admin_local_s5 = admin_local[alloc_pool_s5];
   assign alloc_tag_s5 = alloc_admin_s5
       ? TAG_W'(ADMIN_TAG_BASE) + TAG_W'({alloc_pool_s5, alloc_admin_local_s5})
       : TAG_W'(io_tag);
 
   // Decode every write port into a register
   // Each port writes the ownership bits one cycle after its request, from decoded selects so
-  // that no tag compare fans out into the state array.
+  // that no tag compare fans out into the state array. The allocation registers its tag first
+  // and writes two cycles after S5, which is still ahead of any release of the tag.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alloc_select_s6 <= '0;
+      alloc_valid_s6  <= 1'b0;
+      alloc_select_s7 <= '0;
       back_select_s1  <= '0;
       free_select_s1  <= '0;
       front_select_s1 <= '0;
       claim_select_s3 <= '0;
     end else begin
-      alloc_select_s6 <= tag_select(alloc_valid_s5 && alloc_take_s5, alloc_tag_s5);
+      alloc_valid_s6  <= alloc_valid_s5 && alloc_take_s5;
+      alloc_select_s7 <= tag_select(alloc_valid_s6, alloc_tag_s6);
       for (int s = 0; s < BACK_SOURCES; s++) begin
         back_select_s1[s] <= tag_select(back_valid[s], back_tag[s]);
       end
       free_select_s1  <= tag_select(free_valid && !front_free_valid, free_tag);
       front_select_s1 <= tag_select(front_free_valid, front_free.tag);
       claim_select_s3 <= tag_select(claim_owned_s2, claim_tag_s2);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_valid_s5 && alloc_take_s5) begin
+      alloc_tag_s6 <= alloc_tag_s5;
     end
   end
 
@@ -260,7 +340,7 @@ module mbo_cmd_parse_tags
       logic out_clear;
       logic stale_set;
 
-      assign open_set = alloc_select_s6.group[g] && alloc_select_s6.member[m];
+      assign open_set = alloc_select_s7.group[g] && alloc_select_s7.member[m];
       assign open_clear = (claim_select_s3.group[g] && claim_select_s3.member[m])
           || (front_select_s1.group[g] && front_select_s1.member[m]);
       assign out_clear = free_select_s1.group[g] && free_select_s1.member[m];
@@ -339,11 +419,15 @@ module mbo_cmd_parse_tags
   assign claim_owned_s2 = claim_valid_s2 && |(claim_held_s2 & claim_group_s2) && !claim_hit_s2;
 
   // Command table
+  // Register the write next to each group of banks, because the tag and entry of S5 would
+  // otherwise drive every one of the 40 banks.
   mbo_ram_1r1w #(
-      .DEPTH(TAGS),
-      .WIDTH(CMD_ENT_W)
+      .DEPTH      (TAGS),
+      .WIDTH      (CMD_ENT_W),
+      .WRITE_STAGE(1'b1)
   ) u_table (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (claim_valid_s1),
       .raddr(claim_tag_s1),
       .rdata(table_rdata_s2),
@@ -496,10 +580,8 @@ module mbo_cmd_parse_tags
           leaving = leaving +
               FN_COUNT_W'(drop_valid_s1[s] && (fn_select(drop_fn_s1[s]) == FN_SEL_W'(f)));
         end
-        front_count[f] <= front_count[f] - leaving + FN_COUNT_W'(alloc_valid_s5 && alloc_take_s5
-            && (fn_select(
-            alloc_fn_s5
-        ) == FN_SEL_W'(f)));
+        front_count[f] <= front_count[f] - leaving
+            + FN_COUNT_W'(alloc_valid_s5 && alloc_take_s5 && alloc_fn_hit_s5[f]);
       end
     end
   end
@@ -531,14 +613,12 @@ module mbo_cmd_parse_tags
         entry_done.took_tag <= alloc_take_s5;
         entry_done.fn       <= alloc_fn_s5;
       end
-      if (alloc_io_s5 != return_io) begin
-        io_free <= return_io ? io_free + 1'b1 : io_free - 1'b1;
+      if (alloc_io_s5 != return_io_s1) begin
+        io_free <= return_io_s1 ? io_free + 1'b1 : io_free - 1'b1;
       end
       for (int f = 0; f < NUM_FUNCS; f++) begin
-        if ((alloc_adm_s5 && (alloc_pool_s5 == POOL_SEL_W'(f)))
-            != (return_admin && (return_pool == POOL_SEL_W'(f)))) begin
-          admin_free[f] <= (return_admin && (return_pool == POOL_SEL_W'(f)))
-              ? admin_free[f] + 1'b1 : admin_free[f] - 1'b1;
+        if (alloc_pool_take_s5[f] != return_admin_s1[f]) begin
+          admin_free[f] <= return_admin_s1[f] ? admin_free[f] + 1'b1 : admin_free[f] - 1'b1;
         end
       end
     end

@@ -195,6 +195,13 @@ module tb_mbo_cmd_parse #(
   int unsigned                   admin_out        [ MAX_FUNCS];
   int unsigned                   io_out;
 
+  // Admin allocation coverage
+  int unsigned                   same_pool_pairs;
+  int unsigned                   other_pool_pairs;
+  int unsigned                   alloc_free_hits;
+  bit                            admin_alloc_d1;
+  logic            [   FN_W-1:0] admin_fn_d1;
+
   // Knobs
   int unsigned                   cmd_ready_pct;
   int unsigned                   mbx_ready_pct;
@@ -386,6 +393,141 @@ module tb_mbo_cmd_parse #(
     owned[tag] = o;
     to_complete.push_back(tag);
     outputs_seen++;
+  endtask
+
+  // Count admin allocations back to back and against a free of the same pool
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      same_pool_pairs  <= 0;
+      other_pool_pairs <= 0;
+      alloc_free_hits  <= 0;
+      admin_alloc_d1   <= 1'b0;
+    end else begin
+      if (u_dut.u_tags.alloc_adm_s5 && admin_alloc_d1) begin
+        if (u_dut.u_tags.alloc_fn_s5 == admin_fn_d1) same_pool_pairs <= same_pool_pairs + 1;
+        else other_pool_pairs <= other_pool_pairs + 1;
+      end
+      if (u_dut.u_tags.alloc_adm_s5 && u_dut.u_tags.return_admin
+          && u_dut.u_tags.alloc_pool_s5 == u_dut.u_tags.return_pool) begin
+        alloc_free_hits <= alloc_free_hits + 1;
+      end
+      admin_alloc_d1 <= u_dut.u_tags.alloc_adm_s5;
+      admin_fn_d1    <= u_dut.u_tags.alloc_fn_s5;
+    end
+  end
+
+  // Send admin entries and wait until they are delivered
+  task automatic send_admin(input int unsigned fn, input int unsigned count);
+    for (int n = 0; n < count; n++) begin
+      make_entry(fn, 0, OP_ADMIN_AER, 1, 0, 0, epoch_of[fn], OUT_CMD);
+    end
+  endtask
+
+  // Complete the oldest held tag of one function
+  task automatic complete_one(input int unsigned fn);
+    for (int i = 0; i < to_complete.size(); i++) begin
+      int unsigned tag;
+      tag = to_complete[i];
+      if (owned[tag].fn == fn && tag >= IO_TAGS) begin
+        to_complete.delete(i);
+        complete_tag(tag);
+        return;
+      end
+    end
+    fail($sformatf("no admin tag of function %0d held", fn));
+  endtask
+
+  task automatic wait_delivered();
+    int unsigned waited;
+    waited = 0;
+    while (to_send.size() != 0 || mbx_valid) begin
+      @(posedge clk);
+      waited++;
+      if (waited > QUIET_TIMEOUT) begin
+        fail("admin entries not delivered");
+      end
+    end
+    repeat (10) @(posedge clk);
+  endtask
+
+  // Admin allocations back to back and against frees
+  // Every allocation is checked against the pool and the owned tags when it leaves. A pool runs
+  // dry and refills from its returned tags, so the heads come from fresh values and the FIFO.
+  task automatic admin_phase();
+    int unsigned first;
+    int unsigned second;
+    int unsigned pairs_before;
+    int unsigned hits_before;
+    first = NUM_FUNCS > 1 ? 5 : 0;
+    second = NUM_FUNCS > 1 ? 6 : 0;
+    complete_on = 1'b0;
+    mbx_ready_pct = 100;
+
+    // Drain one pool back to back, then again from returned tags
+    $display("tb_mbo_cmd_parse: %0d admin allocations back to back on function %0d",
+             ADMIN_PER_FUNC, first);
+    for (int round = 0; round < 2; round++) begin
+      pairs_before = same_pool_pairs;
+      send_admin(first, ADMIN_PER_FUNC);
+      wait_delivered();
+      if (same_pool_pairs - pairs_before < ADMIN_PER_FUNC / 2) begin
+        fail($sformatf(
+             "round %0d: %0d back-to-back pairs on one pool, expected at least %0d",
+             round,
+             same_pool_pairs - pairs_before,
+             ADMIN_PER_FUNC / 2
+             ));
+      end
+      for (int n = 0; n < ADMIN_PER_FUNC; n++) complete_one(first);
+    end
+
+    // Alternate two pools
+    if (NUM_FUNCS > 1) begin
+      $display("tb_mbo_cmd_parse: admin allocations alternating between functions %0d and %0d",
+               first, second);
+      pairs_before = other_pool_pairs;
+      for (int n = 0; n < ADMIN_PER_FUNC; n++) begin
+        send_admin(first, 1);
+        send_admin(second, 1);
+      end
+      wait_delivered();
+      if (other_pool_pairs - pairs_before < ADMIN_PER_FUNC) begin
+        fail($sformatf(
+             "%0d back-to-back pairs across pools, expected at least %0d",
+             other_pool_pairs - pairs_before,
+             2 * ADMIN_PER_FUNC - 1
+             ));
+      end
+      for (int n = 0; n < ADMIN_PER_FUNC; n++) begin
+        complete_one(first);
+        complete_one(second);
+      end
+    end
+
+    // Free a tag of the pool at every offset around its allocation
+    // One tag stays free, so each allocation takes the head while the free enters the FIFO.
+    $display("tb_mbo_cmd_parse: admin allocations against frees of function %0d", first);
+    send_admin(first, ADMIN_PER_FUNC - 1);
+    wait_delivered();
+    hits_before = alloc_free_hits;
+    for (int delay = 0; delay < 16; delay++) begin
+      fork
+        send_admin(first, 1);
+        begin
+          repeat (delay) @(posedge clk);
+          complete_one(first);
+        end
+      join
+      wait_delivered();
+    end
+    if (alloc_free_hits == hits_before) begin
+      fail("no allocation in the cycle of a free of its pool");
+    end
+    complete_on = 1'b1;
+    settle("admin phase");
+    $display(
+        "tb_mbo_cmd_parse: %0d same-pool pairs, %0d cross-pool pairs, %0d frees in the cycle of an allocation",
+        same_pool_pairs, other_pool_pairs, alloc_free_hits);
   endtask
 
   // Drive and check every cycle
@@ -825,6 +967,7 @@ module tb_mbo_cmd_parse #(
       while (to_send.size() > 8) @(posedge clk);
     end
     settle("random phase");
+    admin_phase();
 
     // Disable with tags at every owner
     // A function holds released tags (back end, mailbox and error record) and list commands
