@@ -104,12 +104,12 @@ Each figure names the make target that measured it and, for a test, the test's s
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s (not rerun for this release) | `make model` |
 | synthesized PF build | 482,153 standard cells (66,750 µm²) and 335 macros (68,570 µm²) | `make synth` |
 | worst setup slack before placement, PF build | +20.6 ps at WC (TNS 0), +776 ps at BC; hold −1.9 ps at BC before clock tree synthesis | `make synth` |
-| synthesized SR-IOV build | 701,015 standard cells (95,667 µm²) and 440 macros; worst setup slack before placement −482.7 ps at WC (TNS −372.5 ns), on the parser's dispatch register into the admin tag pool select over 32 functions | `make synth SYN_BUILD=sriov` |
+| synthesized SR-IOV build | 703,586 standard cells (96,051 µm²) and 440 macros (80,963 µm²); worst setup slack before placement −476.7 ps at WC (TNS −388.5 ns), on the parser's S5 register into the admin tag pool select over 32 functions, and +600.9 ps at BC; hold +1.4 ps at BC | `make synth SYN_BUILD=sriov` |
 
-The synthesis figures come from the design as it stood before the last changes of this release
-(the walker's close held for its list reads and the arbiter's function credit while claims are in
-flight, and for the PF build also the CQ delete boundary kept in flops), so they do not cover those
-paths.
+The PF figures come from the design as it stood before the last changes of this release (the
+walker's close held for its list reads, the arbiter's function credit while claims are in flight and
+the CQ delete boundary kept in flops), so they do not cover those paths. The SR-IOV figures come
+from commit 8f7cf8c, which has those changes but not the parser's admin tag pick in S4.
 `make synth` resizes drivers against slew and load limits before it times the netlist, as the flow
 does after floorplan. Its cell count per unit is taken from instance names, so it counts flops and
 named cells under their unit and leaves the cells that technology mapping names itself
@@ -141,7 +141,7 @@ serves them.
 | Function round robin at the top level | The function credit now holds while claims are in flight, which the arbiter's testbench checks, but `sriov_fn_shares_s1` has not been run on that change. |
 | Admin SQs across functions | In the SR-IOV build admin SQs are picked first across all functions, outside the function rounds, and admin grants use no function credit. |
 | Outstanding limit after a re-enable | The per-function count is cleared during a disable and saturates at zero, so tags of an older enable that are freed later let a function exceed its limit by that many. |
-| Setup timing of the SR-IOV build is not met | The first synthesis of this release leaves −482.7 ps at WC before placement, on the path from the parser's dispatch register through the admin tag pool select over 32 functions. The PF build meets timing on the same paths. One attempt has been made. |
+| Setup timing of the SR-IOV build is not met | The synthesis of commit 8f7cf8c leaves −476.7 ps at WC before placement, on the path from the parser's S5 register through the admin tag pool select over 32 functions. The parser now picks the admin tag in S4, registers its free port per pool and registers its command-table write next to each bank group, but a synthesis of the whole build with that change has not finished, so its slack is not measured. The same netlist also fails on paths outside the parser (completion engine into the queue contexts, queue contexts into the doorbell commit FIFO, and the bus-master enable inputs into the host port's read ID table), which the ten reported paths do not show. Two attempts have been made. |
 | Two selections are single-level | The completion engine's CQ pick over 129 or 288 CQs and the controller's search for the lowest created queue are one-level selections. The PF build meets timing before placement with them, but the two-level rule is not kept. |
 | PRP walker stalls after an offset chain pointer | A chain pointer with a qword offset makes the next list page's first group short, so a fast consumer can wait for the following group (about 70 cycles at 4 KiB pages). A chain-only first group waits one host latency after release. |
 | The interrupt tick has a lower bound that is not enforced | `FWC_SET_TICK` must be at least twice the build's vector count, or timers fire late. |
