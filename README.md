@@ -108,13 +108,11 @@ Each figure names the make target that measured it and, for a test, the test's s
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s (not rerun for this release) | `make model` |
 | synthesized PF build | 482,153 standard cells (66,750 µm²) and 335 macros (68,570 µm²) | `make synth` |
 | worst setup slack before placement, PF build | +20.6 ps at WC (TNS 0), +776 ps at BC; hold −1.9 ps at BC before clock tree synthesis | `make synth` |
-| synthesized SR-IOV build | 701,015 standard cells (95,667 µm²) and 440 macros; worst setup slack before placement −482.7 ps at WC (TNS −372.5 ns), on the parser's dispatch register into the admin tag pool select over 32 functions | `make synth SYN_BUILD=sriov` |
+| synthesized SR-IOV build | 703,586 standard cells (96,051 µm²) and 440 macros (80,963 µm²); worst setup slack before placement −476.7 ps at WC (TNS −388.5 ns), on the parser's S5 register into the admin tag pool select over 32 functions, and +600.9 ps at BC; hold +1.4 ps at BC | `make synth SYN_BUILD=sriov` |
 
-The synthesis figures come from the design as it stood before the last changes of this release
-(the walker's close held for its list reads, the arbiter's function credit while claims are in
-flight, admin SQs served inside the function rounds, the stale answer on tag frees and the
-controller's two-level queue search, and for the PF build also the CQ delete boundary kept in
-flops), so they do not cover those paths.
+The PF figures come from the design as it stood before the last changes of this release, so they
+do not cover those paths. The SR-IOV figures come from commit 8f7cf8c, which does not have the
+parser's admin tag pick in S4 or the other changes of this release.
 `make synth` resizes drivers against slew and load limits before it times the netlist, as the flow
 does after floorplan. Its cell count per unit is taken from instance names, so it counts flops and
 named cells under their unit and leaves the cells that technology mapping names itself
@@ -144,7 +142,7 @@ serves them.
 | Weighted shares with three SQs per class | `top_arb_burst_s1` measures 0.44, 0.37 and 0.19, and the test's own check finds fetches where a class had no rung entries, so the test may not saturate the classes. The unit testbench measures exact shares under the same claim latencies. |
 | Commands fetched before a reset, SR-IOV | `sriov_fetched_before_reset_s1` did not finish in its first form and is not yet checked. The fetcher's and parser's own testbenches cover the case. |
 | Function round robin at the top level | The function credit now holds while claims are in flight, which the arbiter's testbench checks, but `sriov_fn_shares_s1` has not been run on that change. |
-| Setup timing of the SR-IOV build is not met | The first synthesis of this release leaves −482.7 ps at WC before placement, on the path from the parser's dispatch register through the admin tag pool select over 32 functions. The PF build meets timing on the same paths. One attempt has been made. |
+| Setup timing of the SR-IOV build is not met | The synthesis of commit 8f7cf8c leaves −476.7 ps at WC before placement, on the path from the parser's S5 register through the admin tag pool select over 32 functions. The parser now picks the admin tag in S4, registers its free port per pool and registers its command-table write next to each bank group, but a synthesis of the whole build with that change has not finished, so its slack is not measured. The same netlist also fails on paths outside the parser (completion engine into the queue contexts, queue contexts into the doorbell commit FIFO, and the bus-master enable inputs into the host port's read ID table), which the ten reported paths do not show. Two attempts have been made. |
 | One selection is single-level | The completion engine's CQ pick over 129 or 288 CQs is a one-level selection. The PF build meets timing before placement with it, but the two-level rule is not kept. |
 | PRP walker stalls after an offset chain pointer | A chain pointer with a qword offset makes the next list page's first group short, so a fast consumer can wait for the following group (about 70 cycles at 4 KiB pages). A chain-only first group waits one host latency after release. |
 | The interrupt tick has a lower bound that is not enforced | `FWC_SET_TICK` must be at least twice the build's vector count, or timers fire late. |
