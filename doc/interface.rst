@@ -366,7 +366,8 @@ PCIe function configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``cfg_bus_master_en``, ``cfg_msix_en`` and ``cfg_msix_fn_mask`` are level inputs, one bit per
-function, taken from the endpoint's configuration space.
+function, taken from the endpoint's configuration space. The block registers
+``cfg_bus_master_en``, so a change takes effect one cycle later.
 
 ``cfg_flr_req`` and ``cfg_flr_done`` carry function-level reset, one bit per function. The endpoint
 pulses ``cfg_flr_req[f]`` for one cycle to start a reset of function *f*, and the block pulses

@@ -95,6 +95,7 @@ module mbo_host_port
     output mbo_err_rec_t hport_err_record
 );
 
+  logic         [  MAX_FUNCS-1:0] bus_master_en_s1;
   logic         [    CLIENTS-1:0] rd_ar_valid;
   logic         [    CLIENTS-1:0] rd_ar_ready;
   mbo_ax_t      [    CLIENTS-1:0] rd_ar;
@@ -130,6 +131,17 @@ module mbo_host_port
   assign hport_walk_r_valid   = rd_r_valid[CLIENT_HIGH];
   assign hport_walk_r         = rd_r[CLIENT_HIGH];
 
+  // Register the bus master enables
+  // They are level inputs from configuration space and fan out to every ID entry, so they are
+  // taken a cycle late.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bus_master_en_s1 <= '0;
+    end else begin
+      bus_master_en_s1 <= cfg_bus_master_en;
+    end
+  end
+
   mbo_host_port_rd #(
       .NUM_FUNCS(NUM_FUNCS)
   ) u_rd (
@@ -154,7 +166,7 @@ module mbo_host_port
       .m_axi_rdata      (m_axi_rdata),
       .m_axi_rresp      (m_axi_rresp),
       .m_axi_rlast      (m_axi_rlast),
-      .cfg_bus_master_en(cfg_bus_master_en),
+      .cfg_bus_master_en(bus_master_en_s1),
       .rd_fn_idle       (rd_fn_idle),
       .rd_err_valid     (err_valid[ERR_SOURCE_RD]),
       .rd_err_ready     (err_grant[ERR_SOURCE_RD]),
@@ -209,7 +221,7 @@ module mbo_host_port
       .m_axi_bready     (m_axi_bready),
       .m_axi_bid        (m_axi_bid),
       .m_axi_bresp      (m_axi_bresp),
-      .cfg_bus_master_en(cfg_bus_master_en),
+      .cfg_bus_master_en(bus_master_en_s1),
       .wr_fn_idle       (wr_fn_idle),
       .wr_err_valid     (err_valid[ERR_SOURCE_WR]),
       .wr_err_ready     (err_grant[ERR_SOURCE_WR]),

@@ -273,6 +273,8 @@ module mbo_regs
   mbo_err_code_e                             wr_code_s2;
   logic                                      wr_lookup_s2;
   logic          [              ENTRY_W-1:0] wr_entry_s2;
+  logic                                      qinfo_valid_s1;
+  mbo_qinfo_t                                qinfo_s1;
 
   logic                                      wr_valid_s3;
   logic          [                 FN_W-1:0] wr_fn_s3;
@@ -645,6 +647,23 @@ module mbo_regs
     end
   end
 
+  // Register queue sizes from the context store
+  // The size write decodes one of every doorbell entry and meets the drain compares, so it starts
+  // from a flop here rather than from the context store's output mux.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qinfo_valid_s1 <= 1'b0;
+    end else begin
+      qinfo_valid_s1 <= qctx_regs_qinfo_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (qctx_regs_qinfo_valid) begin
+      qinfo_s1 <= qctx_regs_qinfo;
+    end
+  end
+
   mbo_regs_db #(
       .NUM_QUEUES(NUM_QUEUES)
   ) u_db (
@@ -657,8 +676,8 @@ module mbo_regs
       .update_valid_s4  (wr_update_s4),
       .update_entry_s4  (wr_entry_s4),
       .update_value_s4  (wr_value_s4),
-      .qinfo_valid      (qctx_regs_qinfo_valid),
-      .qinfo            (qctx_regs_qinfo),
+      .qinfo_valid      (qinfo_valid_s1),
+      .qinfo            (qinfo_s1),
       .commit_valid     (regs_qctx_commit_valid),
       .commit_ready     (qctx_regs_commit_ready),
       .commit           (regs_qctx_commit)
