@@ -9,6 +9,8 @@ class mbo_fetch_rec;
   int unsigned slot;
   bit [63:0] cycle;
   bit dry;
+  bit [MAX_FUNCS-1:0] dry_fns;
+  bit at_limit;
 endclass
 
 class mbo_arb_model extends mbo_mem_observer;
@@ -21,6 +23,8 @@ class mbo_arb_model extends mbo_mem_observer;
   bit ams[TB_FUNCS];
   int weight[TB_FUNCS][4];
   int ab[TB_FUNCS];
+  int fn_weight[MAX_FUNCS];
+  int fn_limit[MAX_FUNCS];
 
   // Outstanding I/O commands per function
   int limit[MAX_FUNCS];
@@ -47,6 +51,10 @@ class mbo_arb_model extends mbo_mem_observer;
     this.env = env;
     this.model = model;
     foreach (limit[f]) limit[f] = 0;
+    foreach (fn_weight[f]) begin
+      fn_weight[f] = 0;
+      fn_limit[f] = IO_TAGS;
+    end
     foreach (ab[f]) begin
       ab[f] = 3;
       ams[f] = 0;
@@ -60,6 +68,11 @@ class mbo_arb_model extends mbo_mem_observer;
     weight[fn][CLASS_MEDIUM] = mpw + 1;
     weight[fn][CLASS_LOW] = lpw + 1;
     ab[fn] = burst;
+  endfunction
+
+  function void set_fn_arb(int fn, int outstanding, int weight_value);
+    fn_limit[fn] = outstanding;
+    fn_weight[fn] = weight_value;
   endfunction
 
   function int unsigned burst_cap(int fn);
@@ -112,6 +125,7 @@ class mbo_arb_model extends mbo_mem_observer;
     rec.slot = int'((a.addr - sq.base) / 64);
     rec.cycle = a.cycle;
     rec.dry = class_dry(sq.fn);
+    rec.dry_fns = fn_dry();
     recs.push_back(rec);
     if (sq.qid == 0) return;
 
@@ -136,6 +150,7 @@ class mbo_arb_model extends mbo_mem_observer;
       peak[sq.fn] = fetched_io[sq.fn] - acked_io[sq.fn];
     if (limit[sq.fn] > 0 && fetched_io[sq.fn] - acked_io[sq.fn] >= longint'(limit[sq.fn]))
       limit_hits[sq.fn]++;
+    rec.at_limit = fetched_io[sq.fn] - acked_io[sq.fn] >= longint'(fn_limit[sq.fn]);
     if (sq.fn == rr_fn) rr_grant(sq, rec);
   endfunction
 
@@ -156,6 +171,19 @@ class mbo_arb_model extends mbo_mem_observer;
     end
     for (int c = int'(CLASS_HIGH); c <= int'(CLASS_LOW); c++) if (used[c] && left[c] == 0) return 1;
     return 0;
+  endfunction
+
+  // Functions with I/O SQs but no rung entry left to fetch
+  function bit [MAX_FUNCS-1:0] fn_dry();
+    bit [MAX_FUNCS-1:0] used = '0;
+    bit [MAX_FUNCS-1:0] stocked = '0;
+    foreach (model.sqs[g]) begin
+      mbo_ref_sq sq = model.sqs[g];
+      if (sq.qid == 0) continue;
+      used[sq.fn] = 1'b1;
+      if (sq.db_tail != sq.fetch_low) stocked[sq.fn] = 1'b1;
+    end
+    return used & ~stocked;
   endfunction
 
   function int unsigned dry_fetches(int fn, bit [63:0] lo, bit [63:0] hi);
@@ -226,6 +254,71 @@ class mbo_arb_model extends mbo_mem_observer;
     foreach (recs[i])
       if (recs[i].fn == fn && recs[i].cls >= 0 && recs[i].cycle >= lo && recs[i].cycle < hi)
         by_class[recs[i].cls] += 64'(recs[i].entries);
+  endfunction
+
+  // I/O fetches inside a window that found the function without rung entries
+  function int unsigned fn_dry_fetches(int fn, bit [63:0] lo, bit [63:0] hi);
+    int unsigned count = 0;
+    foreach (recs[i])
+      if (recs[i].qid != 0 && recs[i].dry_fns[fn] && recs[i].cycle >= lo && recs[i].cycle < hi)
+        count++;
+    return count;
+  endfunction
+
+  function int unsigned limit_fetches(int fn, bit [63:0] lo, bit [63:0] hi);
+    int unsigned count = 0;
+    foreach (recs[i])
+      if (recs[i].fn == fn && recs[i].at_limit && recs[i].cycle >= lo && recs[i].cycle < hi)
+        count++;
+    return count;
+  endfunction
+
+  // Entries and claims of each weighted class in one round with every class saturated. A class
+  // takes claims of the burst size until its credit is left below it, then one claim of the rest.
+  function void round_entries(int fn, output int unsigned entries[4], output int unsigned claims[4]);
+    int unsigned cap = burst_cap(fn);
+    foreach (entries[c]) begin
+      entries[c] = 0;
+      claims[c] = 0;
+    end
+    for (int c = int'(CLASS_HIGH); c <= int'(CLASS_LOW); c++) begin
+      int unsigned credit = int'(weight[fn][c]);
+      while (credit != 0) begin
+        int unsigned take = credit < cap ? credit : cap;
+        entries[c] += take;
+        claims[c]++;
+        credit -= take;
+      end
+    end
+  endfunction
+
+  // Expected share of fetched entries of each weighted class
+  function void class_targets(int fn, output real target[4]);
+    int unsigned entries[4];
+    int unsigned claims[4];
+    int unsigned total = 0;
+    round_entries(fn, entries, claims);
+    for (int c = int'(CLASS_HIGH); c <= int'(CLASS_LOW); c++) total += entries[c];
+    foreach (target[c]) target[c] = total == 0 ? 0.0 : real'(entries[c]) / real'(total);
+  endfunction
+
+  // Expected shares of grants and entries of saturated functions below their limits. Each
+  // function gets its weight plus one grants a round, and each grant is one full burst.
+  function void fn_targets(int fns[$], output real grant_share[int], output real entry_share[int]);
+    real grant_total = 0.0;
+    real entry_total = 0.0;
+    grant_share.delete();
+    entry_share.delete();
+    foreach (fns[i]) begin
+      grant_share[fns[i]] = real'(fn_weight[fns[i]] + 1);
+      entry_share[fns[i]] = real'(fn_weight[fns[i]] + 1) * real'(burst_cap(fns[i]));
+      grant_total += grant_share[fns[i]];
+      entry_total += entry_share[fns[i]];
+    end
+    foreach (fns[i]) begin
+      grant_share[fns[i]] = grant_share[fns[i]] / grant_total;
+      entry_share[fns[i]] = entry_share[fns[i]] / entry_total;
+    end
   endfunction
 
   function int unsigned max_claim(int fn, bit [63:0] lo, bit [63:0] hi);

@@ -121,6 +121,40 @@ class mbo_tests_ctrl extends mbo_tests;
     foreach (sqs[i]) feed(hosts[sqs[i].fn], sqs[i], max_batch);
   endtask
 
+  // Keep one SQ rung a fixed number of entries ahead of its fetches until the budget is spent
+  static task stock(mbo_host_driver h, mbo_ref_sq sq, int unsigned level);
+    feeding++;
+    fork
+      begin
+        while (!stop_feed) begin
+          int unsigned ahead = sq.host_tail - sq.fetch_low;
+          for (int unsigned k = ahead; k < level && !stop_feed; k++) begin
+            mbo_ref_cmd c;
+            h.submit(sq, h.make_sqe(8'h00, 1, 0, 0, 0, 0, 0), c);
+            submitted++;
+            if (submitted % 10000 == 0) env.note($sformatf("tests: %0d commands submitted",
+                                                           submitted));
+            if (submitted >= budget && !stop_feed) begin
+              stop_feed = 1;
+              stop_cycle = env.cycle;
+            end
+          end
+          h.ring(sq);
+          @(posedge env.vif.clk);
+        end
+        h.ring(sq);
+        feeding--;
+      end
+    join_none
+  endtask
+
+  static task stock_all(mbo_ref_sq sqs[$], int unsigned count, int unsigned level);
+    budget = count;
+    submitted = 0;
+    stop_feed = 0;
+    foreach (sqs[i]) stock(hosts[sqs[i].fn], sqs[i], level);
+  endtask
+
   static task wait_fed();
     while (feeding != 0) @(posedge env.vif.clk);
   endtask
@@ -147,9 +181,9 @@ class mbo_tests_ctrl extends mbo_tests;
   static function void check_shares(string what, int fn, bit [63:0] lo, bit [63:0] hi);
     longint unsigned by_class[4];
     longint unsigned total;
-    int weight_sum = arb.weight[fn][CLASS_HIGH] + arb.weight[fn][CLASS_MEDIUM] +
-        arb.weight[fn][CLASS_LOW];
+    real targets[4];
     int unsigned dry = arb.dry_fetches(fn, lo, hi);
+    arb.class_targets(fn, targets);
     arb.class_entries(fn, lo, hi, by_class);
     total = by_class[CLASS_HIGH] + by_class[CLASS_MEDIUM] + by_class[CLASS_LOW];
     if (dry != 0)
@@ -162,7 +196,7 @@ class mbo_tests_ctrl extends mbo_tests;
     end
     for (int c = int'(CLASS_HIGH); c <= int'(CLASS_LOW); c++) begin
       real share = real'(by_class[c]) / real'(total);
-      real target = real'(arb.weight[fn][c]) / real'(weight_sum);
+      real target = targets[c];
       env.note($sformatf("%s: class %0d fetched %0d of %0d entries, share %0.4f, target %0.4f",
                          what, c, by_class[c], total, share, target));
       if (share < target * 0.95 || share > target * 1.05)
@@ -303,7 +337,7 @@ class mbo_tests_ctrl extends mbo_tests;
     int fns[$] = '{0};
     start(fns, 1);
     fast_models();
-    class_queues(3, 256, sqs);
+    class_queues(3, 1024, sqs);
     foreach (bursts[b]) begin
       bit [63:0] begin_cycle;
       int unsigned cap;
@@ -311,7 +345,10 @@ class mbo_tests_ctrl extends mbo_tests;
       set_arb(host, 7, 3, 1, bursts[b]);
       cap = arb.burst_cap(0);
       begin_cycle = env.cycle;
-      feed_all(sqs, 8000, 32);
+
+      // Keep every SQ rung well ahead of its fetches. The rings hold more entries than the block
+      // can have outstanding, so no class runs out of room while its commands are in flight.
+      stock_all(sqs, 8000, 128);
       wait_fed();
       check_saturated($sformatf("arb_burst AB %0d", bursts[b]), sqs);
       host.wait_done();
@@ -655,36 +692,72 @@ class mbo_tests_ctrl extends mbo_tests;
     mbo_ref_sq sqs[$];
     int fns[$] = '{0, 1, 2, 3};
     int weights[4] = '{0, 1, 3, 7};
+    real grant_target[int];
+    real entry_target[int];
     longint unsigned grants[4];
-    longint unsigned total = 0;
+    longint unsigned entries[4];
+    longint unsigned grant_total = 0;
+    longint unsigned entry_total = 0;
     bit [63:0] lo;
+    bit [63:0] hi;
     start(fns);
     fast_models();
-    fn_queues(fns, 4, 256, sqs);
-    foreach (fns[i]) env.fw.set_fn_arb(fns[i], 1024, weights[i]);
-    lo = env.cycle;
-    feed_all(sqs, 24000, 32);
-    wait_fed();
+    fn_queues(fns, 4, 1024, sqs);
     foreach (fns[i]) begin
-      int left = 0;
-      foreach (sqs[k]) if (sqs[k].fn == fns[i]) left += int'(sqs[k].host_tail - sqs[k].fetch_low);
-      expect_true(left != 0, $sformatf("fn_shares: function %0d ran dry inside the window",
-                                       fns[i]));
+      env.fw.set_fn_arb(fns[i], IO_TAGS, weights[i]);
+      arb.set_fn_arb(fns[i], IO_TAGS, weights[i]);
     end
+    arb.fn_targets(fns, grant_target, entry_target);
+
+    // Keep every SQ rung well ahead of its fetches. Four rings of 1,024 entries hold more than a
+    // function can have outstanding, so a function never runs out of room while it waits.
+    lo = env.cycle;
+    stock_all(sqs, 24000, 128);
+    wait_fed();
     lo = all_started(sqs, lo);
-    foreach (grants[i]) grants[i] = 0;
-    foreach (arb.recs[k])
-      if (arb.recs[k].qid != 0 && arb.recs[k].cycle >= lo && arb.recs[k].cycle < stop_cycle)
-        grants[arb.recs[k].fn]++;
-    foreach (grants[i]) total += grants[i];
+    hi = stop_cycle;
+    env.note($sformatf("fn_shares: window from cycle %0d to %0d", lo, hi));
+    expect_true(hi > lo, "fn_shares: no window with every SQ fetched");
+
+    // Check saturation at every fetch of the window
     foreach (fns[i]) begin
-      real share = real'(grants[i]) / real'(total);
-      real target = real'(weights[i] + 1) / 15.0;
-      env.note($sformatf("fn_shares: function %0d weight %0d, %0d of %0d grants, share %0.4f, target %0.4f",
-                         fns[i], weights[i], grants[i], total, share, target));
-      expect_true(share >= target * 0.95 && share <= target * 1.05,
-                  $sformatf("fn_shares: function %0d share %0.4f outside 5%% of %0.4f", fns[i],
-                            share, target));
+      int unsigned dry = arb.fn_dry_fetches(fns[i], lo, hi);
+      int unsigned capped = arb.limit_fetches(fns[i], lo, hi);
+      expect_true(dry == 0, $sformatf("fn_shares: %0d fetches found function %0d without rung entries",
+                                      dry, fns[i]));
+      expect_true(capped == 0, $sformatf("fn_shares: function %0d reached its outstanding limit at %0d fetches",
+                                         fns[i], capped));
+    end
+
+    // Compare grants and commands with the model
+    foreach (grants[i]) begin
+      grants[i] = 0;
+      entries[i] = 0;
+    end
+    foreach (arb.recs[k])
+      if (arb.recs[k].qid != 0 && arb.recs[k].cycle >= lo && arb.recs[k].cycle < hi &&
+          arb.recs[k].fn < 4) begin
+        grants[arb.recs[k].fn]++;
+        entries[arb.recs[k].fn] += 64'(arb.recs[k].entries);
+      end
+    foreach (grants[i]) begin
+      grant_total += grants[i];
+      entry_total += entries[i];
+    end
+    expect_true(entry_total != 0, "fn_shares: no I/O entries fetched inside the window");
+    foreach (fns[i]) begin
+      int f = fns[i];
+      real grant_share = real'(grants[f]) / real'(grant_total == 0 ? 1 : grant_total);
+      real entry_share = real'(entries[f]) / real'(entry_total == 0 ? 1 : entry_total);
+      env.note($sformatf("fn_shares: function %0d weight %0d, %0d of %0d grants (share %0.4f, target %0.4f), %0d of %0d commands (share %0.4f, target %0.4f)",
+                         f, weights[i], grants[f], grant_total, grant_share, grant_target[f],
+                         entries[f], entry_total, entry_share, entry_target[f]));
+      expect_true(grant_share >= grant_target[f] * 0.95 && grant_share <= grant_target[f] * 1.05,
+                  $sformatf("fn_shares: function %0d grant share %0.4f outside 5%% of %0.4f", f,
+                            grant_share, grant_target[f]));
+      expect_true(entry_share >= entry_target[f] * 0.95 && entry_share <= entry_target[f] * 1.05,
+                  $sformatf("fn_shares: function %0d command share %0.4f outside 5%% of %0.4f", f,
+                            entry_share, entry_target[f]));
     end
     final_all();
   endtask
