@@ -97,6 +97,7 @@ Each figure names the make target that measured it and, for a test, the test's s
 | the same with PRP1 at offset 1000 | 100.0%, 257 writes of at most 512 bytes per 256-chunk command | `make test` (`top_list_read_bw_offset_s1`) |
 | 2 MiB writes through chained PRP lists at 4 KiB pages, 800 ns host latency, back-end service 20 cycles | H2D busy 99.8%, list-entry stalls 0 in 196,480 data cycles | `make test` (`top_list_write_bw_s1`) |
 | saturated weighted round robin, HPW 7, MPW 3, LPW 1 | shares 0.5714, 0.2857 and 0.1429 over 97,901 fetched entries (100,011 commands) | `make test` (`top_arb_wrr_shares_s1`) |
+| the same weights with three SQs per class at AB 0, 2 and 7 | shares 0.5714, 0.2855 and 0.1431 at each AB, over 6,822, 6,808 and 6,808 fetched entries | `make test` (`top_arb_burst_s1`) |
 | 4 KiB random reads over 128 queues, one doorbell per command, 800 ns host latency | 3.312 million completions a second (576 in 100,000 cycles after 200,000 cycles of warm-up) | `make test` (`top_perf_rand_read_s1`) |
 | the same load with interrupt coalescing | 2.453 million completions and 0.498 million MSI-X messages a second | `make test` (`top_coal_load_s1`) |
 | H2D stream busy with 460-cycle host latency, beat-interleaved reads, 512 B chunks | 99.6% of cycles (seed 1) | `make test` (`unit_tb_mbo_rd_mover`) |
@@ -136,7 +137,6 @@ serves them.
 | MSI-X message counts differ from acknowledged CQEs | Vectors send fewer messages than CQEs, and a check by the rule that a pending message may cover a later CQE finds messages ahead of the CQE they cover (`top_dword_offsets_s1`, `top_fetch_wrap_4k_s1`, `top_coal_cd_admin_s1`). Whether the design issues a message early or the scoreboard samples a cycle late is not settled. |
 | An MSI-X write can start in the first cycle of a disable | The interrupt scan's eligibility is registered, so in the first cycle a function is stopped it can still start one message. The message is counted, so CSTS.RDY waits for it, but no new MSI-X write should start once the disable has begun. |
 | H2D data after an early completion | When the back end completes a write early, its H2D data keeps flowing until the close reaches the read mover, which now waits until the walker has taken the close after the command's list reads return. `top_list_stale_prefetch_s1` and `top_early_cpl_cut_pages_s1` count only the bytes read by the completion, so they fail. |
-| Weighted shares with three SQs per class | `top_arb_burst_s1` measures 0.44, 0.37 and 0.19, and the test's own check finds fetches where a class had no rung entries, so the test may not saturate the classes. The unit testbench measures exact shares under the same claim latencies. |
 | Commands fetched before a reset, SR-IOV | `sriov_fetched_before_reset_s1` did not finish in its first form and is not yet checked. The fetcher's and parser's own testbenches cover the case. |
 | Function round robin at the top level | The function credit now holds while claims are in flight, which the arbiter's testbench checks, but `sriov_fn_shares_s1` has not been run on that change. |
 | Admin SQs across functions | In the SR-IOV build admin SQs are picked first across all functions, outside the function rounds, and admin grants use no function credit. |
