@@ -303,7 +303,8 @@ class mbo_arb_model extends mbo_mem_observer;
   endfunction
 
   // Expected shares of grants and entries of saturated functions below their limits. Each
-  // function gets its weight plus one grants a round, and each grant is one full burst.
+  // function gets its weight plus one grants a round. Entries scale the grants by the burst size,
+  // which assumes that a shortage of free tags cuts every function's claims alike.
   function void fn_targets(int fns[$], output real grant_share[int], output real entry_share[int]);
     real grant_total = 0.0;
     real entry_total = 0.0;
