@@ -430,8 +430,12 @@ corner case each.
        are within 5%
    * - ``arb_burst``
      - 2
-     - three SQs of 256 entries per class, 8,000 commands with each of AB 0, 2 and 7; the largest claim is
-       exactly 1, 4 and 8 entries, no claim is larger, and the shares are within 5% at each AB
+     - three SQs of 1,024 entries per class, each kept rung 128 entries ahead of its fetches, 8,000
+       commands with each of AB 0, 2 and 7. The largest claim is exactly 1, 4 and 8 entries and no
+       claim is larger. No fetch in the window may find a class without rung entries, and each
+       class's share of entries is within 5% of the reference model's share for the weights and
+       AB, which is 8/14, 4/14 and 2/14 at all three values because a class takes claims until its
+       credit is spent
    * - ``arb_rr_bound``
      - 2
      - CC.AMS = 0 with all 128 I/O SQs of 6 to 30 entries, fed in batches of 1 to 9 flushes for
@@ -548,8 +552,11 @@ corner case each.
        back, CAP of every function, then traffic on three functions with every vector sending
    * - ``fn_shares``
      - 2
-     - functions 0 to 3 with weights 0, 1, 3 and 7, four SQs of 256 entries each kept
-       stocked for 24,000 commands; each function's share of grants is within 5% of 1/15, 2/15, 4/15 and 8/15
+     - functions 0 to 3 with weights 0, 1, 3 and 7 and the reset limit of 1,024, four SQs of 1,024
+       entries each kept rung 128 entries ahead of its fetches for 24,000 commands. No fetch in the
+       window may find a function without rung entries or at its outstanding limit. Each
+       function's share of grants and of commands is within 5% of the reference model's, which is
+       1/15, 2/15, 4/15 and 8/15
    * - ``fn_limit``
      - 2
      - function 1 with an outstanding limit of 6 and a back end that holds commands for 1,500
@@ -562,9 +569,15 @@ corner case each.
        function 0 is unaffected, and the AERs complete at the end
    * - ``fetched_before_reset``
      - 2
-     - the command stream held not ready with an I/O entry of function 1 in the parser and an
-       admin entry of function 2 behind it, while function 2 clears CC.EN, sees CSTS.RDY clear and
-       sets CC.EN again; the old admin entry never reaches the mailbox and gets no CQE
+     - the command stream held not ready with 64 flushes of function 1 fetched, one of them
+       offered on the stream, while function 2 has reads and writes queued behind them. Function 1
+       is reset with ``cfg_flr_req``, and in a second pass disabled with CC.EN. Each must finish
+       within 20,000 cycles with the stream still held, the offered command must stay offered, be
+       handed over once and be freed with exactly one ``ERR_CPL_STALE``, no other held entry may
+       reach the command stream or get a CQE, and function 2's commands complete. A third pass
+       holds an admin entry of function 2 behind 64 held entries of function 1 and disables
+       function 2, which must also finish within 20,000 cycles, and the old admin entry never
+       reaches the mailbox and gets no CQE
    * - ``flr_traffic``
      - 2
      - functions 0, 5, 17 and 30 under traffic; a function-level reset of function 5, a disable

@@ -57,6 +57,7 @@ class mbo_scoreboard extends mbo_mem_observer;
 
   // Functions between CSTS.RDY clearing and the next enable
   bit quiet[int];
+  bit handed_late[int];
 
   // Set when a device reset retires this scoreboard
   bit stopped;
@@ -491,7 +492,10 @@ class mbo_scoreboard extends mbo_mem_observer;
     if (c.dispatches > 1) fail($sformatf("%s: dispatched %0d times", c.name(), c.dispatches));
     if (c.check != ERR_NONE)
       fail($sformatf("%s: dispatched although it fails check %h", c.name(), c.check));
-    if (c.lost) fail($sformatf("%s: dispatched although its fetch failed", c.name()));
+    // The beat offered when a disable began is still handed over, once per disable
+    if (c.disable_lost && !handed_late.exists(c.fn)) handed_late[c.fn] = 1;
+    else if (c.lost) fail($sformatf("%s: dispatched although its fetch failed or its function was disabled",
+                                    c.name()));
     if (cmd.sqe != c.sqe) fail($sformatf("%s: dispatched entry differs from the host's", c.name()));
     if (c.list_code != ERR_NONE && c.list_before_release)
       fail($sformatf("%s: released although its first list group fails", c.name()));
@@ -790,6 +794,7 @@ class mbo_scoreboard extends mbo_mem_observer;
     int freed[$];
     foreach (tag_owner[t]) if (tag_owner[t].disable_lost && tag_owner[t].cpl_sent) freed.push_back(t);
     foreach (freed[i]) tag_owner.delete(freed[i]);
+    handed_late.delete(fn);
     for (int q = 0; q < TB_QUEUES_PER_FUNC; q++) begin
       int v = model.gq(fn, q);
       if (acked_cqes.exists(v)) acked_cqes[v] = messages(v);

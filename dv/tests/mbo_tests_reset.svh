@@ -2,6 +2,7 @@
 
 class mbo_tests_reset extends mbo_tests_ctrl;
   static int running;
+  static bit watching;
 
   // CC as the host driver writes it, with EN and SHN chosen
   static function bit [31:0] cc_value(mbo_host_driver h, bit en, bit [1:0] shn);
@@ -457,34 +458,193 @@ class mbo_tests_reset extends mbo_tests_ctrl;
     host.final_check();
   endtask
 
-  // An admin entry of function 2 waits in the parser behind an I/O entry of function 1 that the
-  // back end does not take, while function 2 is disabled and enabled again
-  static task fetched_before_reset();
-    int fns[$] = '{1, 2};
-    mbo_host_driver h1;
-    mbo_host_driver h2;
+  // Report every command of the function taken from the command stream while the flag is set
+  static task watch_handover(int fn);
+    watching = 1;
+    fork
+      begin
+        while (watching) begin
+          @(posedge env.vif.clk);
+          #(TB_SAMPLE_PS);
+          if (env.vif.cmd_valid === 1'b1 && env.vif.cmd_ready === 1'b1 && int'(env.vif.cmd.fn) == fn)
+            env.note($sformatf("tests: command stream hands over fn %0d SQ %0d CID %h on tag %0d",
+                               fn, env.vif.cmd.qid, env.vif.cmd.sqe[31:16], env.vif.cmd.tag));
+        end
+      end
+    join_none
+  endtask
+
+  // Reset or disable function 1 with its entries held on the command stream, behind it in the
+  // parser and in the fetch buffer, while function 2 keeps its own traffic running
+  static task held_reset(mbo_host_driver h1, mbo_host_driver h2, mbo_ref_sq sqs2[$], bit flr,
+                         int unsigned count, output bit finished);
     mbo_ref_sq sq1;
-    mbo_ref_sq sq2;
-    mbo_ref_cmd stuck;
+    mbo_ref_cmd held[$];
+    mbo_ref_cmd offered;
+    bit [15:0] offered_cid;
+    bit [TAG_W-1:0] offered_tag;
+    int unsigned fetched = 0;
+    int unsigned last = 0;
+    int unsigned still = 0;
+    int unsigned waited = 0;
+    int unsigned dispatched = 0;
+    int unsigned stale = 0;
+    int records_from;
+    bit done = 0;
+    bit [31:0] value;
+    string what = flr ? "function-level reset" : "disable";
+
+    finished = 0;
+    h1.create_pair(1, 128, 128, sq1);
+
+    // Stall the command stream, then fill the path with entries of function 1
+    env.be.cmd_bp_pct = 100;
+    h1.db_pct = 0;
+    for (int n = 0; n < int'(count); n++) begin
+      mbo_ref_cmd c;
+      h1.submit(sq1, h1.make_sqe(8'h00, 1, 0, 0, 0, 0, 0), c);
+      held.push_back(c);
+    end
+    h1.ring(sq1);
+
+    // Wait until fetching stops and a beat of function 1 is offered
+    while (still < 1000 && waited < 20000) begin
+      @(posedge env.vif.clk);
+      waited++;
+      fetched = 0;
+      foreach (held[i]) if (held[i].fetched) fetched++;
+      still = fetched == last && env.vif.cmd_valid === 1'b1 ? still + 1 : 0;
+      last = fetched;
+    end
+    offered_cid = env.vif.cmd.sqe[31:16];
+    offered_tag = env.vif.cmd.tag;
+    offered = null;
+    foreach (held[i]) if (held[i].cid == offered_cid) offered = held[i];
+    env.note($sformatf("tests: %0d of %0d entries of function 1 fetched, CID %h offered on tag %0d",
+                       fetched, count, offered_cid, offered_tag));
+    if (env.vif.cmd_valid !== 1'b1 || int'(env.vif.cmd.fn) != 1 || offered == null) begin
+      env.fail("fetched_before_reset: no command of function 1 offered on the held command stream");
+      env.be.cmd_bp_pct = 0;
+      return;
+    end
+    expect_true(fetched > 1, "fetched_before_reset: only the offered entry was fetched");
+
+    // Function 2 starts traffic that waits behind the held stream
+    background(h2, sqs2, 6, 10);
+
+    // Start the reset with the stream still held
+    records_from = env.fw.err_log.size();
+    h1.halted = 1;
+    if (flr) begin
+      void'(model.expect_record(EVT_FLR_DONE, 1));
+      env.flr_done_seen[1] = 0;
+      @(posedge env.vif.clk);
+      env.flr_req[1] = 1;
+      @(posedge env.vif.clk);
+      env.flr_req[1] = 0;
+    end else begin
+      void'(model.expect_record(EVT_DISABLED, 1));
+      h1.reg_write(14'h14, cc_value(h1, 0, 0));
+    end
+    expect_disable_records(1);
+    disable_started(h1);
+    watch_handover(1);
+
+    // The reset must finish without the back end taking the offered command
+    waited = 0;
+    while (!done && waited < 20000) begin
+      repeat (16) @(posedge env.vif.clk);
+      waited += 16;
+      if (flr) begin
+        done = env.flr_done_seen[1];
+      end else begin
+        h1.reg_read(14'h1C, value);
+        done = !value[0];
+      end
+    end
+    env.note($sformatf("tests: %s of function 1 %s after %0d cycles with the command stream held",
+                       what, done ? "finished" : "not finished", waited));
+    expect_true(done, $sformatf("fetched_before_reset: %s of function 1 not finished %0d cycles after it began, with the command stream held",
+                                what, waited));
+    expect_true(env.vif.cmd_valid === 1'b1 && env.vif.cmd.sqe[31:16] == offered_cid &&
+                int'(env.vif.cmd.fn) == 1 && env.vif.cmd.tag == offered_tag,
+                "fetched_before_reset: the offered command was withdrawn from the command stream");
+
+    // Let the back end take the stream again
+    env.be.cmd_bp_pct = 0;
+    env.note("tests: command stream released");
+    waited = 0;
+    while (!done && waited < 40000) begin
+      repeat (16) @(posedge env.vif.clk);
+      waited += 16;
+      if (flr) begin
+        done = env.flr_done_seen[1];
+      end else begin
+        h1.reg_read(14'h1C, value);
+        done = !value[0];
+      end
+    end
+    if (!done) begin
+      env.fail($sformatf("fetched_before_reset: %s of function 1 never finished, also %0d cycles after the stream was released",
+                         what, waited));
+      watching = 0;
+      return;
+    end
+    if (waited != 0) env.note($sformatf("tests: %s of function 1 finished %0d cycles after the stream was released",
+                                        what, waited));
+    disable_finished(h1, what);
+    if (flr) check_flr_regs(h1);
+
+    // Only the offered command is handed over, and it is freed without a CQE
+    wait_background();
+    h2.wait_done();
+    repeat (2000) @(posedge env.vif.clk);
+    foreach (held[i]) begin
+      if (held[i].dispatches != 0) dispatched++;
+      expect_true(held[i].dispatches == 0 || held[i] == offered,
+                  $sformatf("fetched_before_reset: %s reached the command stream after the %s began",
+                            held[i].name(), what));
+      expect_true(held[i].cqes == 0, $sformatf("fetched_before_reset: %s got a CQE", held[i].name()));
+    end
+    watching = 0;
+    for (int i = records_from; i < env.fw.err_log.size(); i++)
+      if (env.fw.err_log[i].code == ERR_CPL_STALE && int'(env.fw.err_log[i].fn) == 1) stale++;
+    env.note($sformatf("tests: %0d held commands of function 1 handed over, %0d stale completions",
+                       dispatched, stale));
+    expect_true(offered.dispatches == 1,
+                $sformatf("fetched_before_reset: the offered %s was handed over %0d times",
+                          offered.name(), offered.dispatches));
+    expect_true(stale == 1, $sformatf("fetched_before_reset: %0d stale completions of function 1, expected 1 for the offered command",
+                                      stale));
+    reenable(h1);
+    finished = 1;
+  endtask
+
+  // Disable function 2 while its admin entry waits in the parser behind held entries of function 1
+  static task held_other_disable(mbo_host_driver h1, mbo_host_driver h2, int unsigned count,
+                                 output bit finished);
+    mbo_ref_sq sq1;
+    mbo_ref_cmd last;
     mbo_ref_cmd old;
     longint unsigned none[$];
     int unsigned waited = 0;
     int unsigned mailbox_before;
-    start(fns);
-    h1 = hosts[1];
-    h2 = hosts[2];
-    h1.create_pair(1, 128, 128, sq1);
-    env.be.cmd_bp_pct = 100;
+    bit done = 0;
+    bit [31:0] value;
 
-    // Enough entries of function 1 to fill the dispatch queue, so that the parser stops
+    finished = 0;
+    h1.create_pair(3, 128, 128, sq1);
+    env.be.cmd_bp_pct = 100;
     h1.db_pct = 0;
-    for (int n = 0; n < 100; n++) flush(sq1, stuck);
+    for (int n = 0; n < int'(count); n++) h1.submit(sq1, h1.make_sqe(8'h00, 1, 0, 0, 0, 0, 0), last);
     h1.ring(sq1);
-    while (!stuck.fetched && waited < 20000) begin
+    while (!last.fetched && waited < 20000) begin
       @(posedge env.vif.clk);
       waited++;
     end
-    repeat (1500) @(posedge env.vif.clk);
+    repeat (1000) @(posedge env.vif.clk);
+
+    // Fetch an admin entry of function 2 behind them
     mailbox_before = env.fw.mbx_log.size();
     h2.admin(h2.make_sqe(8'h0A, 0, 0, 0, 32'h7, 0, 0), 0,
              {16'(TB_IOQ_PER_FUNC - 1), 16'(TB_IOQ_PER_FUNC - 1)}, old, none, 0);
@@ -493,37 +653,91 @@ class mbo_tests_reset extends mbo_tests_ctrl;
       @(posedge env.vif.clk);
       waited++;
     end
-    repeat (1500) @(posedge env.vif.clk);
-    expect_true(stuck.fetched && old.fetched, "fetched_before_reset: entries not fetched");
-    if (old.dispatches != 0) begin
-      env.fail($sformatf("fetched_before_reset: %s reached the mailbox with 100 entries of function 1 waiting for the command stream",
-                         old.name()));
+    repeat (1000) @(posedge env.vif.clk);
+    if (!last.fetched || !old.fetched || old.dispatches != 0) begin
+      env.fail($sformatf("fetched_before_reset: the admin entry of function 2 is not held behind function 1 (fetched %0d and %0d, in the mailbox %0d times)",
+                         last.fetched, old.fetched, old.dispatches));
       env.be.cmd_bp_pct = 0;
-      h2.wait_done();
-      final_all();
       return;
     end
-    env.note("tests: function 2 disabled with its admin entry behind a stalled I/O entry");
-    disable_fn(h2);
-    reenable(h2);
+
+    // Disable function 2 with the stream still held
+    env.note("tests: function 2 disabled with its admin entry behind held entries of function 1");
+    h2.halted = 1;
+    void'(model.expect_record(EVT_DISABLED, 2));
+    expect_disable_records(2);
+    h2.reg_write(14'h14, cc_value(h2, 0, 0));
+    disable_started(h2);
+    waited = 0;
+    while (!done && waited < 20000) begin
+      repeat (16) @(posedge env.vif.clk);
+      waited += 16;
+      h2.reg_read(14'h1C, value);
+      done = !value[0];
+    end
+    env.note($sformatf("tests: disable of function 2 %s after %0d cycles with the command stream held",
+                       done ? "finished" : "not finished", waited));
+    expect_true(done, $sformatf("fetched_before_reset: disable of function 2 not finished %0d cycles after it began, with its admin entry behind held entries of function 1",
+                                waited));
     env.be.cmd_bp_pct = 0;
+    waited = 0;
+    while (!done && waited < 40000) begin
+      repeat (16) @(posedge env.vif.clk);
+      waited += 16;
+      h2.reg_read(14'h1C, value);
+      done = !value[0];
+    end
+    if (!done) begin
+      env.fail($sformatf("fetched_before_reset: disable of function 2 never finished, also %0d cycles after the stream was released",
+                         waited));
+      return;
+    end
+    if (waited != 0) env.note($sformatf("tests: disable of function 2 finished %0d cycles after the stream was released",
+                                        waited));
+    disable_finished(h2, "disable");
+    reenable(h2);
     h1.wait_done();
-    repeat (3000) @(posedge env.vif.clk);
+    repeat (2000) @(posedge env.vif.clk);
     for (int i = int'(mailbox_before); i < env.fw.mbx_log.size(); i++)
       expect_true(!(env.fw.mbx_log[i].fn == 2 && env.fw.mbx_log[i].sqe[31:16] == old.cid &&
                     env.fw.mbx_log[i].sqe[7:0] == 8'h0A),
                   $sformatf("fetched_before_reset: old %s reached the mailbox", old.name()));
     expect_true(old.cqes == 0, $sformatf("fetched_before_reset: old %s got a CQE", old.name()));
+    finished = 1;
+  endtask
+
+  // Entries fetched before a function-level reset and before a disable
+  static task fetched_before_reset();
+    int fns[$] = '{1, 2};
+    mbo_ref_sq sqs2[$];
+    mbo_ref_sq sq1;
+    mbo_ref_sq sq2;
+    bit finished;
+    start(fns);
+    for (int q = 1; q <= 2; q++) begin
+      mbo_ref_sq sq;
+      hosts[2].create_pair(q, 16, 16, sq);
+      sqs2.push_back(sq);
+    end
+
+    // Stop at a reset that never finishes, because every later step would wait on it
+    held_reset(hosts[1], hosts[2], sqs2, 1, 64, finished);
+    if (!finished) return;
+    held_reset(hosts[1], hosts[2], sqs2, 0, 64, finished);
+    if (!finished) return;
+    held_other_disable(hosts[1], hosts[2], 64, finished);
+    if (!finished) return;
 
     // Both functions carry traffic afterwards
-    h2.create_pair(1, 8, 8, sq2);
+    hosts[1].create_pair(2, 8, 8, sq1);
+    hosts[2].create_pair(1, 8, 8, sq2);
     for (int n = 0; n < 6; n++) begin
       mbo_ref_cmd c;
-      h1.rw(sq1, n % 2, 4096, 0, c);
-      h2.rw(sq2, n % 2, 4096, 0, c);
+      hosts[1].rw(sq1, n % 2, 4096, 0, c);
+      hosts[2].rw(sq2, n % 2, 4096, 0, c);
     end
-    h1.ring(sq1);
-    h2.ring(sq2);
+    hosts[1].ring(sq1);
+    hosts[2].ring(sq2);
     final_all();
   endtask
 
