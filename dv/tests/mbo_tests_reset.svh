@@ -487,6 +487,7 @@ class mbo_tests_reset extends mbo_tests_ctrl;
     int unsigned last = 0;
     int unsigned still = 0;
     int unsigned waited = 0;
+    bit [63:0] mark;
     int unsigned dispatched = 0;
     int unsigned stale = 0;
     int records_from;
@@ -552,9 +553,10 @@ class mbo_tests_reset extends mbo_tests_ctrl;
 
     // The reset must finish without the back end taking the offered command
     waited = 0;
+    mark = env.cycle;
     while (!done && waited < 20000) begin
       repeat (16) @(posedge env.vif.clk);
-      waited += 16;
+      waited = int'(env.cycle - mark);
       if (flr) begin
         done = env.flr_done_seen[1];
       end else begin
@@ -574,9 +576,10 @@ class mbo_tests_reset extends mbo_tests_ctrl;
     env.be.cmd_bp_pct = 0;
     env.note("tests: command stream released");
     waited = 0;
+    mark = env.cycle;
     while (!done && waited < 40000) begin
       repeat (16) @(posedge env.vif.clk);
-      waited += 16;
+      waited = int'(env.cycle - mark);
       if (flr) begin
         done = env.flr_done_seen[1];
       end else begin
@@ -628,6 +631,7 @@ class mbo_tests_reset extends mbo_tests_ctrl;
     mbo_ref_cmd old;
     longint unsigned none[$];
     int unsigned waited = 0;
+    bit [63:0] mark;
     int unsigned mailbox_before;
     bit done = 0;
     bit [31:0] value;
@@ -669,9 +673,10 @@ class mbo_tests_reset extends mbo_tests_ctrl;
     h2.reg_write(14'h14, cc_value(h2, 0, 0));
     disable_started(h2);
     waited = 0;
+    mark = env.cycle;
     while (!done && waited < 20000) begin
       repeat (16) @(posedge env.vif.clk);
-      waited += 16;
+      waited = int'(env.cycle - mark);
       h2.reg_read(14'h1C, value);
       done = !value[0];
     end
@@ -681,9 +686,10 @@ class mbo_tests_reset extends mbo_tests_ctrl;
                                 waited));
     env.be.cmd_bp_pct = 0;
     waited = 0;
+    mark = env.cycle;
     while (!done && waited < 40000) begin
       repeat (16) @(posedge env.vif.clk);
-      waited += 16;
+      waited = int'(env.cycle - mark);
       h2.reg_read(14'h1C, value);
       done = !value[0];
     end
