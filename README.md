@@ -138,8 +138,8 @@ serves them.
 | MSI-X message counts differ from acknowledged CQEs | Vectors send fewer messages than CQEs, and a check by the rule that a pending message may cover a later CQE finds messages ahead of the CQE they cover (`top_dword_offsets_s1`, `top_fetch_wrap_4k_s1`, `top_coal_cd_admin_s1`). Whether the design issues a message early or the scoreboard samples a cycle late is not settled. |
 | An MSI-X write can start in the first cycle of a disable | The interrupt scan's eligibility is registered, so in the first cycle a function is stopped it can still start one message. The message is counted, so CSTS.RDY waits for it, but no new MSI-X write should start once the disable has begun. |
 | H2D data after an early completion | When the back end completes a write early, its H2D data keeps flowing until the close reaches the read mover, which now waits until the walker has taken the close after the command's list reads return. `top_list_stale_prefetch_s1` and `top_early_cpl_cut_pages_s1` count only the bytes read by the completion, so they fail. |
-| A disable waits for the command stream | With `cmd_ready` held low and a command of function 1 offered, neither a function-level reset nor a CC.EN clear of function 1 finishes within 20,000 cycles, and both finish about 1,340 cycles after the back end takes the stream again. A disable of function 2 whose admin entry waits behind the held entries of function 1 also waits for the release (`sriov_fetched_before_reset_s1`). |
-| A held entry is handed over after a reset | Once the stream is released after the reset began, the entry behind the offered command is also handed over, and both complete with `ERR_CPL_STALE` (`sriov_fetched_before_reset_s1`). Only the offered command should be handed over. |
+| A disable waits for the command stream | With `cmd_ready` held low and a command of function 1 offered, neither a function-level reset nor a CC.EN clear of function 1 finishes within 20,000 cycles, and both finish about 1,340 cycles after the back end takes the stream again. A disable of function 2 whose admin entry waits behind the held entries of function 1 also waits, and finishes about 160 cycles after the release (`sriov_fetched_before_reset_s1`). |
+| A held entry is handed over after a reset | Once the stream is released after the reset began, the entry behind the offered command is also handed over in the next cycle, and both complete with `ERR_CPL_STALE` (`sriov_fetched_before_reset_s1`). Only the offered command should be handed over. |
 | Admin SQs across functions | In the SR-IOV build admin SQs are picked first across all functions, outside the function rounds, and admin grants use no function credit. |
 | Outstanding limit after a re-enable | The per-function count is cleared during a disable and saturates at zero, so tags of an older enable that are freed later let a function exceed its limit by that many. |
 | Setup timing of the SR-IOV build is not met | The first synthesis of this release leaves −482.7 ps at WC before placement, on the path from the parser's dispatch register through the admin tag pool select over 32 functions. The PF build meets timing on the same paths. One attempt has been made. |
