@@ -42,6 +42,10 @@ module mbo_cpl
     output mbo_tag_t cpl_rd_close,
     input  logic     rd_cpl_close_done_valid,
     input  mbo_tag_t rd_cpl_close_done,
+    output logic     cpl_walk_stop_valid,
+    output mbo_tag_t cpl_walk_stop,
+    output logic     cpl_rd_stop_valid,
+    output mbo_tag_t cpl_rd_stop,
 
     // Data errors
     input  logic          walk_cpl_derr_valid,
@@ -234,7 +238,7 @@ module mbo_cpl
   // Dispatch claimed tags
   // ------------------------------------------------------------------
 
-  // Opcode, direction and length of the entry are not needed for the completion.
+  // Opcode and length of the entry are not needed for the completion.
   /* verilator lint_off UNUSEDSIGNAL */
   mbo_cmd_ent_t            claim_entry;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -267,6 +271,29 @@ module mbo_cpl
           qid: claim_entry.qid,
           cqe: '{fn: claim_entry.fn, cq_gq: '0, vector: '0, ien: 1'b0}
       };
+
+  // Stop the H2D data of a claimed tag
+  // The stop is sent at the claim, ahead of the drain and close, so an early completion ends
+  // the tag's host reads at once while the close still waits for the reads in flight.
+  logic     data_stop_valid;
+  mbo_tag_t data_stop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_stop_valid <= 1'b0;
+      data_stop       <= '0;
+    end else begin
+      data_stop_valid <= pend_out_ready && claim_owned && claim_entry.dir == DIR_H2D;
+      if (pend_out_ready) begin
+        data_stop.tag <= pend_out.tag;
+      end
+    end
+  end
+
+  assign cpl_walk_stop_valid = data_stop_valid;
+  assign cpl_walk_stop = data_stop;
+  assign cpl_rd_stop_valid = data_stop_valid;
+  assign cpl_rd_stop = data_stop;
 
   assign count_up = pend_out_ready && claim_rsp_out.owned;
   assign count_up_fn = claim_entry.fn;

@@ -27,6 +27,10 @@ module mbo_prp_list
     output logic             close_ready,
     input  logic [TAG_W-1:0] close_tag,
 
+    // Stop of a tag at its claim
+    input logic             stop_valid,
+    input logic [TAG_W-1:0] stop_tag,
+
     // Function state
     input  logic [MAX_FUNCS-1:0] fn_disabling,
     output logic [MAX_FUNCS-1:0] fn_busy,
@@ -230,6 +234,12 @@ module mbo_prp_list
   logic       [  LIST_SLOTS-1:0]      close_hit_s1;
   logic                               close_valid_s1;
   logic       [       TAG_W-1:0]      close_tag_s1;
+  logic                               close_busy;
+  logic                               close_busy_s1;
+  logic                               close_held_s1;
+  logic       [  LIST_SLOTS-1:0]      stop_hit_s1;
+  logic                               stop_valid_s1;
+  logic       [       TAG_W-1:0]      stop_tag_s1;
 
   logic       [  LIST_SLOTS-1:0]      release_request;
   logic       [  LIST_SLOTS-1:0]      release_grant;
@@ -282,14 +292,22 @@ module mbo_prp_list
   // Kill slots of closed tags and disabling functions
   // The close compares the tag against every live slot, which is a compare of 32 registers
   // and not a search of a RAM.
+  // A stop kills a released slot at the claim, so its lookups are refused and no further list
+  // read starts. The slot stays allocated until the close of the tag frees it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       close_valid_s1 <= 1'b0;
       close_tag_s1   <= '0;
+      stop_valid_s1  <= 1'b0;
+      stop_tag_s1    <= '0;
     end else begin
       close_valid_s1 <= close_valid;
       if (close_valid) begin
         close_tag_s1 <= close_tag;
+      end
+      stop_valid_s1 <= stop_valid;
+      if (stop_valid) begin
+        stop_tag_s1 <= stop_tag;
       end
     end
   end
@@ -298,21 +316,37 @@ module mbo_prp_list
     for (int s = 0; s < LIST_SLOTS; s++) begin
       close_hit_s1[s] = close_valid_s1 && slots[s].active && !slots[s].closed &&
           slots[s].tag == close_tag_s1;
+      stop_hit_s1[s] = stop_valid_s1 && slots[s].active && slots[s].released &&
+          !slots[s].killed && slots[s].tag == stop_tag_s1;
       kill[s] = slots[s].active && !slots[s].killed && fn_disabling[slots[s].fn];
     end
   end
 
   // Hold a close until the slot of its tag is freed
   // The slot is killed as soon as the close is offered, and it is freed once its list reads have
-  // returned, so the completion cannot be written ahead of a list read of the tag.
+  // returned, so the completion cannot be written ahead of a list read of the tag. The compare
+  // with every slot is registered, so the ready is a flop. It is given only to a close that was
+  // already offered in the previous cycle, which the valid-ready rule keeps unchanged.
   always_comb begin
-    close_ready = 1'b1;
+    close_busy = 1'b0;
     for (int s = 0; s < LIST_SLOTS; s++) begin
       if (slots[s].active && slots[s].tag == close_tag) begin
-        close_ready = 1'b0;
+        close_busy = 1'b1;
       end
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_held_s1 <= 1'b0;
+      close_busy_s1 <= 1'b0;
+    end else begin
+      close_held_s1 <= close_valid && !close_ready;
+      close_busy_s1 <= close_busy;
+    end
+  end
+
+  assign close_ready = close_held_s1 && !close_busy_s1;
 
   // Report busy functions
   always_comb begin
@@ -325,9 +359,11 @@ module mbo_prp_list
   end
 
   // Pick a slot that needs a list read
+  // A slot registered for a function that is already disabling is killed in its first cycle,
+  // so it is kept from the issue in that cycle too.
   always_comb begin
     for (int s = 0; s < LIST_SLOTS; s++) begin
-      fetch_request[s] = slots[s].active && !slots[s].killed &&
+      fetch_request[s] = slots[s].active && !slots[s].killed && !kill[s] &&
           (slots[s].chain_need || (slots[s].fetch_left != '0 && !slots[s].chain_wait &&
           !slots[s].bank_used[slots[s].next_bank] &&
           !(slots[s].error && slots[s].fetch_entry >= slots[s].error_entry)));
@@ -884,7 +920,7 @@ module mbo_prp_list
           slots[s].closed <= 1'b1;
           slots[s].killed <= 1'b1;
         end
-        if (kill[s]) begin
+        if (kill[s] || stop_hit_s1[s]) begin
           slots[s].killed <= 1'b1;
         end
         if (release_grant[s] && release_any) begin

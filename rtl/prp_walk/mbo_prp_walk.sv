@@ -41,6 +41,8 @@ module mbo_prp_walk
     input  logic          cpl_walk_close_valid,
     output logic          walk_cpl_close_ready,
     input  mbo_tag_t      cpl_walk_close,
+    input  logic          cpl_walk_stop_valid,
+    input  mbo_tag_t      cpl_walk_stop,
     output logic          walk_cpl_derr_valid,
     input  logic          cpl_walk_derr_ready,
     output mbo_data_err_t walk_cpl_derr,
@@ -399,7 +401,8 @@ module mbo_prp_walk
   // Track valid tags
   // A close in the same cycle as a request leaves that request served, because the request
   // sampled the valid bit before the clear. A registration of a disabling function stays
-  // closed, because the sweep may already have passed its tag.
+  // closed, because the sweep may already have passed its tag. A stop closes an H2D tag at its
+  // claim, ahead of its close.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_valid <= '0;
@@ -409,6 +412,9 @@ module mbo_prp_walk
       end
       if (cpl_walk_close_valid && cpl_walk_close.tag < TAG_W'(NUM_TAGS_BUILD)) begin
         tag_valid[cpl_walk_close.tag] <= 1'b0;
+      end
+      if (cpl_walk_stop_valid && cpl_walk_stop.tag < TAG_W'(NUM_TAGS_BUILD)) begin
+        tag_valid[cpl_walk_stop.tag] <= 1'b0;
       end
       if (reg_take_s0 && tag_in_range_s0) begin
         tag_valid[tag_s0] <= !reg_disabling_s0;
@@ -755,6 +761,8 @@ module mbo_prp_walk
       .close_valid     (cpl_walk_close_valid),
       .close_ready     (walk_cpl_close_ready),
       .close_tag       (cpl_walk_close.tag),
+      .stop_valid      (cpl_walk_stop_valid),
+      .stop_tag        (cpl_walk_stop.tag),
       .fn_disabling    (fn_disabling_q),
       .fn_busy         (list_fn_busy),
       .slot_gen        (slot_gen),

@@ -42,6 +42,8 @@ module mbo_rd_mover
     input  mbo_tag_t      cpl_rd_close,
     output logic          rd_cpl_close_done_valid,
     output mbo_tag_t      rd_cpl_close_done,
+    input  logic          cpl_rd_stop_valid,
+    input  mbo_tag_t      cpl_rd_stop,
     output logic          rd_cpl_derr_valid,
     input  logic          cpl_rd_derr_ready,
     output mbo_data_err_t rd_cpl_derr,
@@ -79,7 +81,7 @@ module mbo_rd_mover
   // Chunk held in a slot
   // A fill entry stands for the rest of a command the walker would not translate. It has no
   // beats and makes the drain finish the command with flagged beats. A cut fill comes from a
-  // closed tag and ends the command with a single flagged beat instead.
+  // closed or stopped tag and ends the command with a single flagged beat instead.
   typedef struct packed {
     logic [TAG_W-1:0]        tag;
     logic [BEAT_W-1:0]       first_beat;
@@ -126,6 +128,12 @@ module mbo_rd_mover
     return (slot == SLOT_W'(SLOTS - 1)) ? '0 : slot + 1'b1;
   endfunction
 
+  // Tell whether a tag is stopped, counting a stop that arrives now
+  function automatic logic stop_of(input logic [TAGS-1:0] stopped, input logic stop_valid,
+                                   input logic [TAG_W-1:0] stop_tag, input logic [TAG_W-1:0] tag);
+    return (tag < TAG_W'(TAGS) && stopped[tag]) || (stop_valid && stop_tag == tag);
+  endfunction
+
   logic                                    release_push;
   logic                                    release_in_ready;
   logic                                    release_valid;
@@ -165,6 +173,8 @@ module mbo_rd_mover
 
   logic                                    rsp_valid_s1;
   mbo_chunk_rsp_t                          rsp_s1;
+  logic                                    rsp_stop_s0;
+  logic                                    rsp_stopped_s1;
   logic                                    resp_ended;
   logic                                    resp_error;
   logic             [           TAG_W-1:0] resp_tag;
@@ -206,6 +216,10 @@ module mbo_rd_mover
   logic                                    cmd_reported;
   logic                                    cmd_filling;
   logic                                    cmd_cut;
+  logic                                    cmd_stopped;
+  logic                                    head_stop_s0;
+  logic                                    head_stopped;
+  logic                                    head_known;
   logic             [          BEAT_W-1:0] entry_beat;
   logic                                    cmd_load;
   logic                                    cmd_finish;
@@ -248,6 +262,7 @@ module mbo_rd_mover
   logic                                    filling_next_s0;
   logic                                    cut_next_s0;
   logic                                    cut_item_s0;
+  logic                                    cut_now_s0;
   rd_item_t                                item_s0;
 
   rd_item_t                                item_d1;
@@ -262,6 +277,7 @@ module mbo_rd_mover
   rd_beat_t                                out_beat;
 
   logic             [            TAGS-1:0] tag_busy;
+  logic             [            TAGS-1:0] tag_stopped;
   logic                                    release_accept;
   logic                                    tlast_taken;
   logic                                    close_pending;
@@ -307,7 +323,7 @@ module mbo_rd_mover
   // A request sent after the close could be answered for the next command under the same tag.
   // A request already offered to the walker is kept until taken.
   assign req_stop_seen = req_active && rsp_valid_s1 && rsp_s1.tag == req_tag &&
-      (rsp_s1.status != CHUNK_OK || rsp_s1.last);
+      (rsp_s1.status != CHUNK_OK || rsp_s1.last || rsp_stopped_s1);
   assign req_stop = (req_stop_seen || req_stop_q) && (!rd_walk_req_valid || walk_rd_req_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -401,11 +417,19 @@ module mbo_rd_mover
   );
 
   // Register walker responses
+  // Look up the stop of the response tag on the way in, so the classification below starts
+  // from a flop.
+  assign rsp_stop_s0 = stop_of(tag_stopped, cpl_rd_stop_valid, cpl_rd_stop.tag, walk_rd_rsp.tag);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rsp_valid_s1 <= 1'b0;
+      rsp_valid_s1   <= 1'b0;
+      rsp_stopped_s1 <= 1'b0;
     end else begin
       rsp_valid_s1 <= walk_rd_rsp_valid;
+      if (walk_rd_rsp_valid) begin
+        rsp_stopped_s1 <= rsp_stop_s0;
+      end
     end
   end
 
@@ -417,11 +441,12 @@ module mbo_rd_mover
 
   // Classify the response
   // After a command's last chunk, or after a chunk the walker refused, the remaining responses
-  // of that command are dropped. After a read error no further reads are issued for it.
+  // of that command are dropped. After a read error no further reads are issued for it. A chunk
+  // of a stopped tag is taken as a cut fill, so it starts no read.
   assign ended_s1 = !track_first_s1 && resp_ended;
   assign error_s1 = !track_first_s1 && resp_error;
-  assign chunk_ok_s1 = rsp_valid_s1 && !ended_s1 && rsp_s1.status == CHUNK_OK;
-  assign fill_s1 = rsp_valid_s1 && !ended_s1 && rsp_s1.status != CHUNK_OK;
+  assign chunk_ok_s1 = rsp_valid_s1 && !ended_s1 && rsp_s1.status == CHUNK_OK && !rsp_stopped_s1;
+  assign fill_s1 = rsp_valid_s1 && !ended_s1 && (rsp_s1.status != CHUNK_OK || rsp_stopped_s1);
   assign allocate_s1 = chunk_ok_s1 || fill_s1;
   assign read_s1 = chunk_ok_s1 && !error_s1;
   assign beats_s1 = BEAT_COUNT_W'((CHUNK_W'(rsp_s1.addr[LANE_W-1:0]) + rsp_s1.length +
@@ -436,7 +461,7 @@ module mbo_rd_mover
     entry_s1.first      = track_first_s1;
     entry_s1.last       = fill_s1 || rsp_s1.last;
     entry_s1.fill       = fill_s1;
-    entry_s1.cut        = fill_s1 && rsp_s1.status == CHUNK_CLOSED;
+    entry_s1.cut        = fill_s1 && (rsp_s1.status == CHUNK_CLOSED || rsp_stopped_s1);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -641,26 +666,51 @@ module mbo_rd_mover
   // Drain the head slot
   // An unaligned command spends one step filling the carry before its first output beat, and
   // a command whose data fit in as many host beats as stream beats takes one fill step at the
-  // end to push out the carry.
+  // end to push out the carry. A stopped command sends no further data. Each of its slots is
+  // retired in one step once its read has returned, and the cut beat follows the last one, so
+  // the tag still has no read outstanding when its TLAST leaves.
   assign room_s0 = OUT_FIFO_COUNT_W'(out_count + OUT_FIFO_COUNT_W'(item_d1.valid) +
       OUT_FIFO_COUNT_W'(item_d2.valid)) < OUT_FIFO_COUNT_W'(OUT_DEPTH);
   assign drain_go_s0 = cmd_active && room_s0 && !rd_err_valid && !rd_cpl_derr_valid;
+  assign cut_now_s0 = cmd_cut || cmd_stopped;
   assign host_step_s0 = drain_go_s0 && !cmd_filling && slot_used != '0 && head_done_s0;
-  assign host_item_s0 = host_step_s0 && !head_s0.fill;
-  assign fill_item_s0 = drain_go_s0 && cmd_filling && (cmd_cut || !count_at_total);
-  assign cut_item_s0 = fill_item_s0 && cmd_cut;
+  assign host_item_s0 = host_step_s0 && !head_s0.fill && !cmd_stopped;
+  assign fill_item_s0 = drain_go_s0 && cmd_filling && (cut_now_s0 || !count_at_total);
+  assign cut_item_s0 = fill_item_s0 && cut_now_s0;
   assign entry_end_s0 = host_step_s0 &&
-      (head_s0.fill || BEAT_COUNT_W'(entry_beat) == head_s0.beats - 1'b1);
+      (head_s0.fill || cmd_stopped || BEAT_COUNT_W'(entry_beat) == head_s0.beats - 1'b1);
   assign item_rot_s0 = cmd_started ? cmd_rot : (host_item_s0 && head_s0.first) ? head_s0.rot : '0;
   assign item_emits_s0 = host_item_s0 ? (cmd_started || item_rot_s0 == '0) : fill_item_s0;
-  assign item_error_s0 = cmd_error || (host_step_s0 && (head_read_error_s0 || head_s0.fill));
+  assign item_error_s0 = cmd_error || cmd_stopped ||
+      (host_step_s0 && (head_read_error_s0 || head_s0.fill));
   assign new_report_s0 = host_item_s0 && head_read_error_s0 && !cmd_reported;
   assign out_count_next_s0 = cmd_out_count + OUT_COUNT_W'(item_emits_s0);
   assign filling_next_s0 = cmd_filling || (entry_end_s0 && head_s0.last);
   assign cut_next_s0 = cmd_cut || (entry_end_s0 && head_s0.cut);
   assign cmd_finish = cmd_active && filling_next_s0 &&
-      (cmd_cut ? cut_item_s0 : item_emits_s0 ? count_short_one : count_at_total);
-  assign cmd_load = command_valid && (!cmd_active || cmd_finish);
+      (cut_now_s0 ? cut_item_s0 : item_emits_s0 ? count_short_one : count_at_total);
+  assign cmd_load = command_valid && head_known && (!cmd_active || cmd_finish);
+
+  // Follow the stops of the queue head and the drained command
+  // The head's stop is looked up a cycle ahead from a flop, so a command is loaded only once
+  // its head has been seen for a cycle.
+  assign head_stop_s0 = stop_of(tag_stopped, cpl_rd_stop_valid, cpl_rd_stop.tag, command_head.tag);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_known   <= 1'b0;
+      head_stopped <= 1'b0;
+      cmd_stopped  <= 1'b0;
+    end else begin
+      head_known   <= command_valid && !cmd_load;
+      head_stopped <= head_stop_s0;
+      if (cmd_load) begin
+        cmd_stopped <= head_stopped || (cpl_rd_stop_valid && cpl_rd_stop.tag == command_head.tag);
+      end else if (cpl_rd_stop_valid && cpl_rd_stop.tag == cmd_tag) begin
+        cmd_stopped <= 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     item_s0            = '0;
@@ -839,6 +889,22 @@ module mbo_rd_mover
       end
       if (release_accept) begin
         tag_busy[parse_rd_release.tag] <= 1'b1;
+      end
+    end
+  end
+
+  // Mark stopped tags
+  // A stop is kept until the close of its tag is answered, so it also covers a command of the
+  // tag that is still queued.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_stopped <= '0;
+    end else begin
+      if (close_clear && close_tag < TAG_W'(TAGS)) begin
+        tag_stopped[close_tag] <= 1'b0;
+      end
+      if (cpl_rd_stop_valid && cpl_rd_stop.tag < TAG_W'(TAGS)) begin
+        tag_stopped[cpl_rd_stop.tag] <= 1'b1;
       end
     end
   end

@@ -256,6 +256,10 @@ module mbo_nvme
   mbo_tag_t cpl_walk_close;
   logic cpl_rd_close_valid;
   mbo_tag_t cpl_rd_close;
+  logic cpl_walk_stop_valid;
+  mbo_tag_t cpl_walk_stop;
+  logic cpl_rd_stop_valid;
+  mbo_tag_t cpl_rd_stop;
   logic cpl_walk_derr_ready;
   logic cpl_rd_derr_ready;
   logic cpl_wr_derr_ready;
@@ -570,6 +574,8 @@ module mbo_nvme
     .cpl_walk_close_valid(cpl_walk_close_valid),
     .walk_cpl_close_ready(walk_cpl_close_ready),
     .cpl_walk_close(cpl_walk_close),
+    .cpl_walk_stop_valid(cpl_walk_stop_valid),
+    .cpl_walk_stop(cpl_walk_stop),
     .walk_cpl_derr_valid(walk_cpl_derr_valid),
     .cpl_walk_derr_ready(cpl_walk_derr_ready),
     .walk_cpl_derr(walk_cpl_derr),
@@ -615,6 +621,8 @@ module mbo_nvme
     .cpl_rd_close(cpl_rd_close),
     .rd_cpl_close_done_valid(rd_cpl_close_done_valid),
     .rd_cpl_close_done(rd_cpl_close_done),
+    .cpl_rd_stop_valid(cpl_rd_stop_valid),
+    .cpl_rd_stop(cpl_rd_stop),
     .rd_cpl_derr_valid(rd_cpl_derr_valid),
     .cpl_rd_derr_ready(cpl_rd_derr_ready),
     .rd_cpl_derr(rd_cpl_derr),
@@ -691,6 +699,10 @@ module mbo_nvme
     .cpl_rd_close(cpl_rd_close),
     .rd_cpl_close_done_valid(rd_cpl_close_done_valid),
     .rd_cpl_close_done(rd_cpl_close_done),
+    .cpl_walk_stop_valid(cpl_walk_stop_valid),
+    .cpl_walk_stop(cpl_walk_stop),
+    .cpl_rd_stop_valid(cpl_rd_stop_valid),
+    .cpl_rd_stop(cpl_rd_stop),
     .walk_cpl_derr_valid(walk_cpl_derr_valid),
     .cpl_walk_derr_ready(cpl_walk_derr_ready),
     .walk_cpl_derr(walk_cpl_derr),

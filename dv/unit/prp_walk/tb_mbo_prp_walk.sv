@@ -39,6 +39,8 @@ module tb_mbo_prp_walk;
   logic                             cpl_walk_close_valid;
   logic                             walk_cpl_close_ready;
   mbo_tag_t                         cpl_walk_close;
+  logic                             cpl_walk_stop_valid;
+  mbo_tag_t                         cpl_walk_stop;
   logic                             walk_cpl_derr_valid;
   logic                             cpl_walk_derr_ready;
   mbo_data_err_t                    walk_cpl_derr;
@@ -76,6 +78,8 @@ module tb_mbo_prp_walk;
       .cpl_walk_close_valid      (cpl_walk_close_valid),
       .walk_cpl_close_ready      (walk_cpl_close_ready),
       .cpl_walk_close            (cpl_walk_close),
+      .cpl_walk_stop_valid       (cpl_walk_stop_valid),
+      .cpl_walk_stop             (cpl_walk_stop),
       .walk_cpl_derr_valid       (walk_cpl_derr_valid),
       .cpl_walk_derr_ready       (cpl_walk_derr_ready),
       .walk_cpl_derr             (walk_cpl_derr),
@@ -124,6 +128,7 @@ module tb_mbo_prp_walk;
   int unsigned           last_accept_tag;
   bit                    last_accept_valid;
   int unsigned           closed_tag_seen    [  NUM_TAGS_PF];
+  int                    stops;
 
   function automatic int unsigned pick(input int unsigned limit);
     return $urandom_range(limit - 1, 0);
@@ -293,6 +298,8 @@ module tb_mbo_prp_walk;
     wr_walk_req          = '0;
     cpl_walk_close_valid = 1'b0;
     cpl_walk_close       = '0;
+    cpl_walk_stop_valid  = 1'b0;
+    cpl_walk_stop        = '0;
     cpl_walk_derr_ready  = 1'b1;
     ctrl_all_fn_state    = '0;
     hport_walk_ar_ready  = 1'b1;
@@ -334,16 +341,27 @@ module tb_mbo_prp_walk;
         wr_walk_req.max_bytes = CHUNK_W'(request_max());
       end
 
-      // Drive a close and a registration
-      cpl_walk_close_valid = 1'b0;
-      if (stimulus && pick(100) < 4) begin
+      // Drive a close, a stop and a registration
+      // A close is held until the walker takes it. A stop is a single pulse.
+      if (!cpl_walk_close_valid || close_take) begin
+        cpl_walk_close_valid = 1'b0;
+        if (stimulus && pick(100) < 4) begin
+          int unsigned candidate;
+          candidate = pool[pick(POOL)];
+          if (model_valid[candidate] && (model_cursor[candidate] == model_length[candidate] ||
+                                         pick(4) == 0)) begin
+            cpl_walk_close_valid = 1'b1;
+            cpl_walk_close.tag   = TAG_W'(candidate);
+          end
+        end
+      end
+      cpl_walk_stop_valid = 1'b0;
+      if (stimulus && pick(100) < 2) begin
         int unsigned candidate;
         candidate = pool[pick(POOL)];
-        if (model_valid[candidate] && (model_cursor[candidate] == model_length[candidate] || pick(
-                4
-            ) == 0)) begin
-          cpl_walk_close_valid = 1'b1;
-          cpl_walk_close.tag   = TAG_W'(candidate);
+        if (model_valid[candidate]) begin
+          cpl_walk_stop_valid = 1'b1;
+          cpl_walk_stop.tag   = TAG_W'(candidate);
         end
       end
       parse_walk_reg_valid = 1'b0;
@@ -351,14 +369,17 @@ module tb_mbo_prp_walk;
         int unsigned candidate;
         candidate = pool[pick(POOL)];
         if (!model_valid[candidate] &&
-            !(cpl_walk_close_valid && cpl_walk_close.tag == TAG_W'(candidate))) begin
+            !(cpl_walk_close_valid && cpl_walk_close.tag == TAG_W'(candidate)) &&
+            !(cpl_walk_stop_valid && cpl_walk_stop.tag == TAG_W'(candidate))) begin
           parse_walk_reg_valid = 1'b1;
           parse_walk_reg = new_registration(candidate);
         end
       end
 
       // Apply the handshakes of the coming edge to the model
-      // Requests see the context as it was before this cycle's close and registration.
+      // Requests see the context as it was before this cycle's close, stop and registration.
+      // An offered close or a stop ends the chunks of its tag at once, and a held close keeps it
+      // from being registered again until taken.
       #1;
       reg_take   = parse_walk_reg_valid && walk_parse_reg_ready;
       rd_take    = rd_walk_req_valid && walk_rd_req_ready;
@@ -374,10 +395,14 @@ module tb_mbo_prp_walk;
       end
       last_accept_valid = rd_take || wr_take;
       last_accept_tag   = rd_take ? int'(rd_walk_req.tag) : int'(wr_walk_req.tag);
-      if (close_take) begin
+      if (cpl_walk_close_valid) begin
         close_tag_value = int'(cpl_walk_close.tag);
         model_valid[close_tag_value] = 1'b0;
         closed_tag_seen[close_tag_value] = 1;
+      end
+      if (cpl_walk_stop_valid) begin
+        model_valid[int'(cpl_walk_stop.tag)] = 1'b0;
+        stops++;
       end
       if (reg_take) begin
         reg_entry                   = parse_walk_reg;
@@ -410,11 +435,12 @@ module tb_mbo_prp_walk;
              closed_never, closed_after_close, closed_done);
     $display("tb_mbo_prp_walk: registrations with 4 KiB pages %0d, 64 KiB pages %0d", small_pages,
              big_pages);
+    $display("tb_mbo_prp_walk: %0d stops", stops);
 
     // Require the interesting cases to have happened
     if (checked < 20000 || back_to_back < 2000 || second_page < 500 || page_end_cut < 20 ||
         block_cut < 500 || max_cut < 500 || closed_never < 100 || closed_after_close < 50 ||
-        closed_done < 100 || small_pages < 50 || big_pages < 50) begin
+        closed_done < 100 || small_pages < 50 || big_pages < 50 || stops < 100) begin
       $display("ERROR coverage target missed");
       errors++;
     end

@@ -51,6 +51,8 @@ module tb_mbo_prp_walk_list;
   logic                             cpl_walk_close_valid;
   logic                             walk_cpl_close_ready;
   mbo_tag_t                         cpl_walk_close;
+  logic                             cpl_walk_stop_valid;
+  mbo_tag_t                         cpl_walk_stop;
   logic                             walk_cpl_derr_valid;
   logic                             cpl_walk_derr_ready;
   mbo_data_err_t                    walk_cpl_derr;
@@ -93,6 +95,8 @@ module tb_mbo_prp_walk_list;
       .cpl_walk_close_valid      (cpl_walk_close_valid),
       .walk_cpl_close_ready      (walk_cpl_close_ready),
       .cpl_walk_close            (cpl_walk_close),
+      .cpl_walk_stop_valid       (cpl_walk_stop_valid),
+      .cpl_walk_stop             (cpl_walk_stop),
       .walk_cpl_derr_valid       (walk_cpl_derr_valid),
       .cpl_walk_derr_ready       (cpl_walk_derr_ready),
       .walk_cpl_derr             (walk_cpl_derr),
@@ -1051,7 +1055,8 @@ module tb_mbo_prp_walk_list;
     int              pages;
     tag  = tag_pool[0];
     page = 64'd4096 << mps;
-    while (registered[tag] && !(close_sent[tag] && slot_state[slot_of[tag]] == SLOT_FREE)) begin
+    while ((registered[tag] && !(close_sent[tag] && slot_state[slot_of[tag]] == SLOT_FREE)) ||
+           (cpl_walk_close_valid && cpl_walk_close.tag == TAG_W'(tag))) begin
       drive_cycle(1'b0);
     end
     registered[tag]      = 1'b1;
@@ -1142,6 +1147,8 @@ module tb_mbo_prp_walk_list;
     wr_walk_req          = '0;
     cpl_walk_close_valid = 1'b0;
     cpl_walk_close       = '0;
+    cpl_walk_stop_valid  = 1'b0;
+    cpl_walk_stop        = '0;
     cpl_walk_derr_ready  = 1'b1;
     ctrl_all_fn_state    = '0;
     hport_walk_ar_ready  = 1'b1;

@@ -18,6 +18,7 @@ module tb_mbo_rd_mover;
   localparam int SPEED_LATENCY = 460;
   localparam int MAX_IN_FLIGHT = 96;
   localparam int TIMEOUT = 200000;
+  localparam int STOP_AR_LIMIT = 40;
 
   logic                           clk;
   logic                           rst_n;
@@ -46,6 +47,8 @@ module tb_mbo_rd_mover;
   mbo_tag_t                       cpl_rd_close;
   logic                           rd_cpl_close_done_valid;
   mbo_tag_t                       rd_cpl_close_done;
+  logic                           cpl_rd_stop_valid;
+  mbo_tag_t                       cpl_rd_stop;
   logic                           rd_cpl_derr_valid;
   logic                           cpl_rd_derr_ready;
   mbo_data_err_t                  rd_cpl_derr;
@@ -83,6 +86,8 @@ module tb_mbo_rd_mover;
       .cpl_rd_close           (cpl_rd_close),
       .rd_cpl_close_done_valid(rd_cpl_close_done_valid),
       .rd_cpl_close_done      (rd_cpl_close_done),
+      .cpl_rd_stop_valid      (cpl_rd_stop_valid),
+      .cpl_rd_stop            (cpl_rd_stop),
       .rd_cpl_derr_valid      (rd_cpl_derr_valid),
       .cpl_rd_derr_ready      (cpl_rd_derr_ready),
       .rd_cpl_derr            (rd_cpl_derr),
@@ -119,6 +124,11 @@ module tb_mbo_rd_mover;
   int unsigned     walk_cursor           [ TAGS];
   bit              close_expected        [ TAGS];
   int              close_deadline        [ TAGS];
+  bit              cmd_stop_early        [ TAGS];
+  int              cmd_stop_beat         [ TAGS];
+  int              cmd_stop_cycle        [ TAGS];
+  longint unsigned cmd_ar_bytes          [ TAGS];
+  longint unsigned cmd_ar_bytes_at_stop  [ TAGS];
 
   // Host memory errors by 512-byte block
   bit              error_block           [longint unsigned];
@@ -129,6 +139,8 @@ module tb_mbo_rd_mover;
   int unsigned     close_queue           [    $];
   int              close_due             [    $];
   int unsigned     close_wait            [    $];
+  int unsigned     stop_queue            [    $];
+  int              stop_due              [    $];
   mbo_chunk_rsp_t  walk_pipe             [    $];
   int              walk_due              [    $];
   longint unsigned burst_addr            [SLOTS]            [$];
@@ -173,6 +185,12 @@ module tb_mbo_rd_mover;
   bit              close_taken;
   int              cut_before_reuse;
   int              close_pick;
+  int              stop_commands;
+  int              stop_cuts;
+  int              stop_after_tlast;
+  int              stop_while_queued;
+  int              stop_while_reading;
+  int              stop_while_streaming;
 
   function automatic int unsigned pick(input int unsigned limit);
     return $urandom_range(limit - 1, 0);
@@ -215,7 +233,7 @@ module tb_mbo_rd_mover;
     if (!walk_valid[tag] || walk_cursor[tag] == cmd_length[tag]) begin
       rsp.status = CHUNK_CLOSED;
       if (tag_in_use[tag] && walk_cursor[tag] < cmd_length[tag] && !cmd_list_failed[tag] &&
-          cmd_cut_beat[tag] < 0) begin
+          cmd_cut_beat[tag] < 0 && cmd_stop_cycle[tag] < 0) begin
         cmd_cut_beat[tag] = int'(walk_cursor[tag] / 32);
         cut_commands++;
       end
@@ -320,6 +338,10 @@ module tb_mbo_rd_mover;
     cmd_records[tag]       = 0;
     cmd_derrs[tag]         = 0;
     close_expected[tag]    = 1'b0;
+    cmd_stop_early[tag]    = 1'b0;
+    cmd_stop_beat[tag]     = -1;
+    cmd_stop_cycle[tag]    = -1;
+    cmd_ar_bytes[tag]      = 0;
     roll                   = pick(100);
     if (!speed && cmd_length[tag] != 0 && roll < 8) begin
       int unsigned s_pick;
@@ -342,6 +364,10 @@ module tb_mbo_rd_mover;
     end else if (!speed && cmd_length[tag] > 512 && roll < 25) begin
       cmd_list_error_at[tag] = 1 + int'(pick(cmd_length[tag] - 1));
       list_error_commands++;
+    end else if (!speed && cmd_length[tag] != 0 && roll < 32) begin
+      cmd_stop_early[tag] = 1'b1;
+      stop_commands++;
+      if (pick(2) == 0) cmd_stop_beat[tag] = int'(pick((cmd_length[tag] + 31) / 32));
     end
     if (cmd_length[tag] != 0) begin
       offset_seen[int'(cmd_prp1[tag]%32)/4]++;
@@ -376,6 +402,10 @@ module tb_mbo_rd_mover;
     cmd_records[tag]       = 0;
     cmd_derrs[tag]         = 0;
     close_expected[tag]    = 1'b0;
+    cmd_stop_early[tag]    = 1'b0;
+    cmd_stop_beat[tag]     = -1;
+    cmd_stop_cycle[tag]    = -1;
+    cmd_ar_bytes[tag]      = 0;
     if (early_close) early_close_commands++;
     release_queue.push_back(tag);
   endtask
@@ -398,6 +428,11 @@ module tb_mbo_rd_mover;
     commands_done++;
   endtask
 
+  function automatic bit stop_queued(input int unsigned tag);
+    foreach (stop_queue[i]) if (stop_queue[i] == tag) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Check one H2D beat
   task automatic check_beat();
     int unsigned tag;
@@ -413,12 +448,30 @@ module tb_mbo_rd_mover;
     tag   = stream_order[0];
     beat  = cmd_beat[tag];
     total = (cmd_cut_beat[tag] >= 0) ? cmd_cut_beat[tag] + 1 : (cmd_length[tag] + 31) / 32;
-    keep  = '1;
+
+    // Take a flagged TLAST beat after a stop as the cut
+    // Only bytes whose read was issued by the stop may come before it.
+    if (cmd_stop_cycle[tag] >= 0 && h2d_tuser && h2d_tlast) begin
+      total = beat + 1;
+      if (longint'(32 * beat) > cmd_ar_bytes_at_stop[tag]) begin
+        $display("ERROR tag %0d cut after %0d beats, only %0d bytes read by its stop", tag, beat,
+                 cmd_ar_bytes_at_stop[tag]);
+        errors++;
+      end
+      stop_cuts++;
+    end else if (cmd_stop_cycle[tag] >= 0 && longint'(32 * beat) >= cmd_ar_bytes_at_stop[tag]) begin
+      $display("ERROR tag %0d beat %0d sent after its stop, only %0d bytes read by then", tag,
+               beat, cmd_ar_bytes_at_stop[tag]);
+      errors++;
+    end
+
+    keep = '1;
     if (beat == total - 1 && cmd_length[tag] % 32 != 0) begin
       keep = HSTRB_W'((33'd1 << (cmd_length[tag] % 32)) - 1);
     end
     flagged = (cmd_error_beat[tag] >= 0 && int'(beat) >= cmd_error_beat[tag]) ||
-        (cmd_cut_beat[tag] >= 0 && int'(beat) == cmd_cut_beat[tag]);
+        (cmd_cut_beat[tag] >= 0 && int'(beat) == cmd_cut_beat[tag]) ||
+        (cmd_stop_cycle[tag] >= 0 && int'(beat) == int'(total) - 1 && h2d_tuser);
     if (int'(h2d_tid) != int'(tag) || h2d_tlast != (beat == total - 1) || h2d_tkeep != keep ||
         h2d_tuser != flagged) begin
       $display(
@@ -445,6 +498,10 @@ module tb_mbo_rd_mover;
       end
     end
     beats_checked++;
+    if (cmd_stop_beat[tag] == int'(beat) && cmd_stop_cycle[tag] < 0) begin
+      stop_queue.push_back(tag);
+      stop_due.push_back(cycle + int'(pick(3)));
+    end
     if (cmd_close_beat[tag] == int'(beat)) begin
       close_queue.push_back(tag);
       close_due.push_back(cycle + int'(pick(3)));
@@ -454,7 +511,16 @@ module tb_mbo_rd_mover;
       void'(stream_order.pop_front());
       cmd_tlast_seen[tag] = 1'b1;
       close_deadline[tag] = cycle + 200;
-      if (!cmd_early_close[tag] && !cmd_late_close[tag]) begin
+      if (cmd_stop_early[tag] && cmd_stop_cycle[tag] < 0 && !stop_queued(tag)) begin
+        stop_queue.push_back(tag);
+        stop_due.push_back(cycle + int'(pick(3)));
+      end else if (cmd_stop_early[tag]) begin
+        // The stop is sent or queued, and its close follows it
+      end else if (!cmd_early_close[tag] && !cmd_late_close[tag] && chance(50)) begin
+        stop_queue.push_back(tag);
+        stop_due.push_back(cycle + int'(pick(12)));
+        stop_after_tlast++;
+      end else if (!cmd_early_close[tag] && !cmd_late_close[tag]) begin
         close_queue.push_back(tag);
         close_due.push_back(cycle + int'(pick(12)));
       end
@@ -492,6 +558,29 @@ module tb_mbo_rd_mover;
     // Drop the requests taken at the last edge
     if (release_taken) parse_rd_release_valid = 1'b0;
     if (close_taken) cpl_rd_close_valid = 1'b0;
+
+    // Send a due stop, which has no handshake, and queue the close behind it
+    cpl_rd_stop_valid = 1'b0;
+    foreach (stop_queue[i]) begin
+      int unsigned tag;
+      if (stop_due[i] > cycle) continue;
+      tag = stop_queue[i];
+      stop_queue.delete(i);
+      stop_due.delete(i);
+      cpl_rd_stop_valid         = 1'b1;
+      cpl_rd_stop.tag           = TAG_W'(tag);
+      cmd_stop_cycle[tag]       = cycle;
+      cmd_ar_bytes_at_stop[tag] = cmd_ar_bytes[tag];
+      walk_valid[tag]           = 1'b0;
+      if (!cmd_tlast_seen[tag]) begin
+        if (!cmd_requested[tag]) stop_while_queued++;
+        else if (cmd_beat[tag] == 0) stop_while_reading++;
+        else stop_while_streaming++;
+      end
+      close_queue.push_back(tag);
+      close_due.push_back(cycle + 1 + int'(pick(6)));
+      break;
+    end
 
     // Sample the pulses of the last edge
     if (rd_cpl_close_done_valid) begin
@@ -614,7 +703,12 @@ module tb_mbo_rd_mover;
       walk_cursor[tag] = 0;
       commands_released++;
       if (cmd_length[tag] != 0) stream_order.push_back(tag);
-      if (cmd_early_close[tag] || cmd_length[tag] == 0) begin
+      if (cmd_stop_early[tag] && cmd_stop_beat[tag] >= 0) begin
+        // The stop follows a chosen beat
+      end else if (cmd_stop_early[tag]) begin
+        stop_queue.push_back(tag);
+        stop_due.push_back(cycle + ((pick(4) == 0) ? int'(pick(3)) : int'(pick(900))));
+      end else if (cmd_early_close[tag] || cmd_length[tag] == 0) begin
         close_queue.push_back(tag);
         close_due.push_back(cycle + int'(pick(3)));
       end else if (cmd_late_close[tag] && cmd_close_beat[tag] < 0) begin
@@ -660,6 +754,12 @@ module tb_mbo_rd_mover;
           $display("ERROR read for tag %0d carries fn %0d", owner, rd_hport_ar.fn);
           errors++;
         end
+        if (cmd_stop_cycle[owner] >= 0 && cycle > cmd_stop_cycle[owner] + STOP_AR_LIMIT) begin
+          $display("ERROR read for tag %0d issued %0d cycles after its stop", owner,
+                   cycle - cmd_stop_cycle[owner]);
+          errors++;
+        end
+        cmd_ar_bytes[owner] += 32 * (longint'(rd_hport_ar.len) + 1);
         if (cmd_error_cycle[owner] >= 0 && cycle > cmd_error_cycle[owner] + 40) begin
           $display("ERROR read for tag %0d issued %0d cycles after its read error", owner,
                    cycle - cmd_error_cycle[owner]);
@@ -745,6 +845,8 @@ module tb_mbo_rd_mover;
     hport_rd_r             = '0;
     h2d_tready             = 1'b0;
     cpl_rd_close_valid     = 1'b0;
+    cpl_rd_stop_valid      = 1'b0;
+    cpl_rd_stop            = '0;
     cpl_rd_close           = '0;
     cpl_rd_derr_ready      = 1'b0;
     err_rd_ready           = 1'b0;
@@ -813,6 +915,10 @@ module tb_mbo_rd_mover;
              late_close_commands, cut_commands, list_error_commands);
     $display("tb_mbo_rd_mover: closes while queued %0d, reading %0d, streaming %0d",
              close_while_queued, close_while_reading, close_while_streaming);
+    $display("tb_mbo_rd_mover: %0d stopped commands, %0d cut by a stop, %0d stops after TLAST",
+             stop_commands, stop_cuts, stop_after_tlast);
+    $display("tb_mbo_rd_mover: stops while queued %0d, reading %0d, streaming %0d",
+             stop_while_queued, stop_while_reading, stop_while_streaming);
     $display(
         "tb_mbo_rd_mover: PRP1 dword offsets %0d %0d %0d %0d %0d %0d %0d %0d, %0d mid-beat ends",
         offset_seen[0], offset_seen[1], offset_seen[2], offset_seen[3], offset_seen[4],
@@ -831,7 +937,8 @@ module tb_mbo_rd_mover;
         derrs_seen != read_error_commands || early_close_commands < 10 ||
         mid_beat_endings < 100 || interleaved_beats < 1000 || cut_commands < 20 ||
         list_error_commands < 5 || close_while_queued < 5 || close_while_reading < 5 ||
-        close_while_streaming < 5) begin
+        close_while_streaming < 5 || stop_cuts < 20 || stop_after_tlast < 50 ||
+        stop_while_queued < 3 || stop_while_reading < 3 || stop_while_streaming < 3) begin
       $display("ERROR coverage target missed");
       errors++;
     end
