@@ -331,8 +331,9 @@ after PRP1's page of a list transfer waits at the head until its list entry is i
 and a waiting head holds up the responses of both movers behind it. The entry is read from the
 cache, ORed into the address and registered, and the response goes to the mover that asked.
 
-A completion close clears the tag's valid bit. A request in the same cycle is still served, because
-it sampled the bit before the clear. On the first cycle of a disable the walker queues a sweep of
+A completion close clears the tag's valid bit, and so does the stop that the completion engine
+sends for an H2D tag when it claims the completion. A request in the same cycle is still served,
+because it sampled the bit before the clear. On the first cycle of a disable the walker queues a sweep of
 the function. The sweep visits every tag in turn and clears the valid bit of each tag whose function
 is being swept, so the function's tags stay closed for data after a new enable. The epoch is not
 used for this because it wraps. A registration of a disabling function is stored closed, because
@@ -383,8 +384,12 @@ released slot that finds a later error sends an error record with the tag (``ERR
 both at once. A close from the completion engine compares its tag against the 32 slots, which is a
 compare of registers and not a search of a RAM, and kills and closes the matching slot. The close
 is taken only once the slot's list reads have returned, so no list read of a tag is outstanding when
-its CQE is written. The compare drives the close handshake without a register in between. A disabling
-function kills its slots. A slot is freed, with a pulse to the parser, once it has no read in flight
+its CQE is written. The compare is registered, and the ready is given only to a close that was
+already offered in the previous cycle, so a close takes at least two cycles and no compare sits on
+the handshake. A stop kills a released slot of its tag at once, so its lookups answer
+``CHUNK_CLOSED`` and it starts no further list read, while the slot stays allocated until the close.
+A disabling function kills its slots, and a slot registered while its function is disabling is kept
+from the read issue in its first cycle. A slot is freed, with a pulse to the parser, once it has no read in flight
 and is either closed or was killed before its release. A list slot is therefore held from
 registration to the command's close, so at most 32 list commands are in flight.
 
@@ -405,6 +410,15 @@ last chunk or a refusal comes back. A ``CHUNK_ERROR`` answer places a fill entry
 command with flagged beats to its length. A ``CHUNK_CLOSED`` answer before the last chunk places a
 cut entry, which ends the command after the beats already read with a single beat that has
 ``tuser`` and ``tlast`` set.
+
+The completion engine sends a stop for every H2D tag whose completion it claims, ahead of the drain
+and the close. A stop bit per tag is set by the stop and cleared when the tag's close is answered. A
+chunk answer for a stopped tag places a cut entry instead of a read. A stopped command sends no
+further data. The drain retires each of its remaining slots in one step once the slot's read has
+returned, and then sends the cut beat, so only beats that were drained before the stop came are
+sent. The stop of the command at the head of the drain FIFO is looked up a cycle ahead, so a command
+is loaded only after its head has been present for a cycle. Reads already in the AR FIFO are still
+issued.
 
 A busy bit per tag is set at release and cleared when the command's ``tlast`` beat is accepted. The
 mover takes one close at a time and answers it only when the tag is not busy and no chunk request of
@@ -456,7 +470,9 @@ A completion request is claimed at the command table through a four-entry claim 
 is not owned retires as ``ERR_CPL_TAG``. An owned claim writes the per-tag context RAM (status, DW0,
 DW1, function, epoch, SQ, CID and a stale flag), drains at the write mover with up to 16 drains
 outstanding, and then closes at the walker and, once the walker has taken the close, at the read
-mover, with up to 16 closes outstanding. A claim is stale when it carries the stale mark, when its function is disabling, or
+mover, with up to 16 closes outstanding. An owned claim of an H2D command also sends a stop of its tag
+to the walker and the read mover in the next cycle, so an early completion ends the tag's chunk
+translations and data reads before the close arrives. A claim is stale when it carries the stale mark, when its function is disabling, or
 when its epoch is not the function's. A stale completion is still drained and closed, because its
 tag can have H2D beats queued at the read mover, and the tag is freed only after the close answer
 has seen their last beat. After the close the context is read again. A stale completion then retires
@@ -631,6 +647,10 @@ Unit handshakes
      - cpl, rd_mover
      - prp_walk and rd_mover, cpl
      - close of a tag, and the read mover's answer after ``tlast``
+   * - ``cpl_walk_stop``, ``cpl_rd_stop``
+     - cpl
+     - prp_walk, rd_mover
+     - stop of an H2D tag a cycle after its claim, a pulse without ready
    * - ``*_cpl_derr``
      - prp_walk, rd_mover, wr_mover
      - cpl

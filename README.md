@@ -53,7 +53,8 @@ ASAP7 fakeram and fakeregfile macros. Simulation models of those macros are list
   page sizes from 4 KiB to 64 KiB, a 32-command list cache of two 64-entry banks each, early chain
   reads, bank refill and generation drop of late list reads.
 - Host read mover with 48 reads of 512 bytes in flight, a conflict-free reassembly buffer and a
-  cut-short end for closed commands.
+  cut-short end for closed commands and for early completions, which stop the tag's reads at the
+  claim.
 - Host write mover with open chunks per tag across interleaved D2H packets, writes on host 512-byte
   boundaries and per-command write tracking.
 - Completion engine with drain before close, CQ-full parking per CQ, data-error status, and
@@ -135,7 +136,6 @@ serves them.
 | Reads stall with D2H packets interleaved across many tags | With 4-beat packets interleaved across 32 tags, the 128 KiB reads stop after about 12 KiB each and host writes are almost all partial (`top_list_read_bw_interleave_s1`). The write mover keeps open chunks for 8 tags only, so interleaving across more tags gives short writes (17 of 7,364 writes full in `top_d2h_interleave_s1`). |
 | MSI-X message counts differ from acknowledged CQEs | Vectors send fewer messages than CQEs, and a check by the rule that a pending message may cover a later CQE finds messages ahead of the CQE they cover (`top_dword_offsets_s1`, `top_fetch_wrap_4k_s1`, `top_coal_cd_admin_s1`). Whether the design issues a message early or the scoreboard samples a cycle late is not settled. |
 | An MSI-X write can start in the first cycle of a disable | The interrupt scan's eligibility is registered, so in the first cycle a function is stopped it can still start one message. The message is counted, so CSTS.RDY waits for it, but no new MSI-X write should start once the disable has begun. |
-| H2D data after an early completion | When the back end completes a write early, its H2D data keeps flowing until the close reaches the read mover, which now waits until the walker has taken the close after the command's list reads return. `top_list_stale_prefetch_s1` and `top_early_cpl_cut_pages_s1` count only the bytes read by the completion, so they fail. |
 | Weighted shares with three SQs per class | `top_arb_burst_s1` measures 0.44, 0.37 and 0.19, and the test's own check finds fetches where a class had no rung entries, so the test may not saturate the classes. The unit testbench measures exact shares under the same claim latencies. |
 | Commands fetched before a reset, SR-IOV | `sriov_fetched_before_reset_s1` did not finish in its first form and is not yet checked. The fetcher's and parser's own testbenches cover the case. |
 | Function round robin at the top level | The function credit now holds while claims are in flight, which the arbiter's testbench checks, but `sriov_fn_shares_s1` has not been run on that change. |
@@ -143,7 +143,7 @@ serves them.
 | Outstanding limit after a re-enable | The per-function count is cleared during a disable and saturates at zero, so tags of an older enable that are freed later let a function exceed its limit by that many. |
 | Setup timing of the SR-IOV build is not met | The first synthesis of this release leaves −482.7 ps at WC before placement, on the path from the parser's dispatch register through the admin tag pool select over 32 functions. The PF build meets timing on the same paths. One attempt has been made. |
 | Two selections are single-level | The completion engine's CQ pick over 129 or 288 CQs and the controller's search for the lowest created queue are one-level selections. The PF build meets timing before placement with them, but the two-level rule is not kept. |
-| PRP walker stalls after an offset chain pointer | A chain pointer with a qword offset makes the next list page's first group short, so a fast consumer can wait for the following group (about 70 cycles at 4 KiB pages). A chain-only first group waits one host latency after release. |
+| PRP walker stalls after an offset chain pointer | A chain pointer with a qword offset makes the next list page's first group short, so a fast consumer can wait for the following group (about 70 cycles at 4 KiB pages). A chain-only first group waits one host latency after release. With two banks per list slot, the group after a short one is asked for only when the lookups enter the short group, so moving the short group elsewhere in the page does not remove the wait. A third bank per slot would. |
 | The interrupt tick has a lower bound that is not enforced | `FWC_SET_TICK` must be at least twice the build's vector count, or timers fire late. |
 | Hold at the fast corner | −1.9 ps at BC before clock tree synthesis. Layout has not been run, so hold repair is not measured. |
 | Suite time | The suite runs the targets at full size and takes longer than ten minutes on a 2-core machine. |
