@@ -208,6 +208,12 @@ module tb_mbo_prp_walk_list;
   int                     cov_release_error;
   int                     cov_records;
   int                     cov_close_in_flight;
+  int                     cov_stops;
+  int                     cov_stop_refused;
+  int                     stop_cycle_of            [       TAGS];
+  int                     cov_stop_in_flight;
+  int                     stop_close_tag;
+  int                     stop_close_due;
   int                     cov_disable_in_flight;
   int                     cov_disables;
   int                     cov_reorder;
@@ -468,6 +474,21 @@ module tb_mbo_prp_walk_list;
     end
     want = queue.pop_front();
     pending_rsp[want.rsp.tag]--;
+
+    // Accept a refusal of a chunk asked before its tag's stop, and require a list lookup left
+    // waiting at the stop to be refused rather than served later
+    if (want.rsp.tag < TAGS && stop_cycle_of[want.rsp.tag] >= 0 &&
+        want.cycle <= stop_cycle_of[want.rsp.tag]) begin
+      if (got.tag == want.rsp.tag && got.status == CHUNK_CLOSED) begin
+        if (want.rsp.status != CHUNK_CLOSED) cov_stop_refused++;
+        want.rsp = got;
+      end else if (want.page != 0 && got.status == CHUNK_OK &&
+                   cycle > stop_cycle_of[want.rsp.tag] + 8) begin
+        $display("ERROR cycle %0d tag %0d list chunk served %0d cycles after its stop", cycle,
+                 got.tag, cycle - stop_cycle_of[want.rsp.tag]);
+        errors++;
+      end
+    end
     bad = got.tag != want.rsp.tag || got.status != want.rsp.status || got.length != want.rsp.length;
     if (want.rsp.status == CHUNK_OK) begin
       bad = bad || got.addr != want.rsp.addr || got.last != want.rsp.last || got.fn != want.rsp.fn;
@@ -573,6 +594,7 @@ module tb_mbo_prp_walk_list;
 
     registered[tag]      = 1'b1;
     live[tag]            = 1'b1;
+    stop_cycle_of[tag]   = -1;
     is_list[tag]         = list;
     to_wr[tag]           = pick(2);
     released[tag]        = !list;
@@ -835,12 +857,26 @@ module tb_mbo_prp_walk_list;
     end
   endtask
 
+  // Stop a released list tag as the completion engine does at the claim
+  // The close follows a few cycles later, and the list reads must end from the stop.
+  task automatic stop_tag(input int tag);
+    cpl_walk_stop_valid = 1'b1;
+    cpl_walk_stop.tag   = TAG_W'(tag);
+    close_cycle[tag]    = cycle;
+    stop_cycle_of[tag]  = cycle;
+    live[tag]           = 1'b0;
+    stop_close_tag      = tag;
+    stop_close_due      = cycle + 2 + int'(pick(40));
+    cov_stops++;
+    if (reads_open[tag] != 0) cov_stop_in_flight++;
+  endtask
+
   // Close a tag as the completion engine does
   task automatic close_tag(input int tag);
     cpl_walk_close_valid = 1'b1;
     cpl_walk_close.tag   = TAG_W'(tag);
     close_sent[tag]      = 1'b1;
-    close_cycle[tag]     = cycle;
+    if (live[tag]) close_cycle[tag] = cycle;
     if (is_list[tag] && slot_state[slot_of[tag]] == SLOT_BUSY && slot_tag[slot_of[tag]] == tag) begin
       slot_state[slot_of[tag]] = SLOT_DRAIN;
       if (reads_open[tag] != 0) cov_close_in_flight++;
@@ -965,15 +1001,27 @@ module tb_mbo_prp_walk_list;
     if (!cpl_walk_close_valid || close_taken) begin
       cpl_walk_close_valid = 1'b0;
     end
+    cpl_walk_stop_valid = 1'b0;
     if (cpl_walk_close_valid) begin
       cov_close_held++;
     end else if (close_request >= 0) begin
       close_tag(close_request);
       close_request = -1;
+    end else if (stop_close_tag >= 0 && cycle >= stop_close_due) begin
+      close_tag(stop_close_tag);
+      stop_close_tag = -1;
     end else if (stimulus && pick(100) < 20) begin
       int tag;
       tag = tag_pool[pick(TAG_POOL)];
-      if (registered[tag] && !close_sent[tag] && released[tag] && pending_rsp[tag] == 0 &&
+      if (is_list[tag] && !to_wr[tag] && live[tag] && stop_close_tag < 0 && registered[tag] &&
+          !close_sent[tag] && released[tag] && !record_due[tag] && !disabled[tag] &&
+          !first_failed[tag] &&
+          !(rd_walk_req_valid && rd_walk_req.tag == TAG_W'(tag)) &&
+          !(wr_walk_req_valid && wr_walk_req.tag == TAG_W'(tag)) && pick(
+              4
+          ) == 0) begin
+        stop_tag(tag);
+      end else if (registered[tag] && !close_sent[tag] && released[tag] && pending_rsp[tag] == 0 &&
           !(rd_walk_req_valid && rd_walk_req.tag == TAG_W'(tag)) &&
           !(wr_walk_req_valid && wr_walk_req.tag == TAG_W'(tag)) &&
           (first_failed[tag] || close_early[tag] || (disabled[tag] &&
@@ -1061,6 +1109,7 @@ module tb_mbo_prp_walk_list;
     end
     registered[tag]      = 1'b1;
     live[tag]            = 1'b1;
+    stop_cycle_of[tag]   = -1;
     is_list[tag]         = 1'b1;
     to_wr[tag]           = 1'b0;
     released[tag]        = 1'b0;
@@ -1149,6 +1198,7 @@ module tb_mbo_prp_walk_list;
     cpl_walk_close       = '0;
     cpl_walk_stop_valid  = 1'b0;
     cpl_walk_stop        = '0;
+    stop_close_tag       = -1;
     cpl_walk_derr_ready  = 1'b1;
     ctrl_all_fn_state    = '0;
     hport_walk_ar_ready  = 1'b1;
@@ -1285,6 +1335,8 @@ module tb_mbo_prp_walk_list;
     $display("tb_mbo_prp_walk_list: disables %0d, with reads in flight %0d, closes in flight %0d",
              cov_disables, cov_disable_in_flight, cov_close_in_flight);
     $display("tb_mbo_prp_walk_list: cycles a close was held %0d", cov_close_held);
+    $display("tb_mbo_prp_walk_list: stops %0d, with list reads in flight %0d, chunks refused %0d",
+             cov_stops, cov_stop_in_flight, cov_stop_refused);
     $display("tb_mbo_prp_walk_list: closed answers after a disable %0d, after the enable %0d",
              cov_closed_after_disable, cov_closed_after_enable);
     $display("tb_mbo_prp_walk_list: beats passing older reads %0d, interleaved beats %0d",
@@ -1296,7 +1348,7 @@ module tb_mbo_prp_walk_list;
         cov_err[3] < 5 || cov_err[4] < 5 || cov_err[5] < 2 || cov_release_error < 5 ||
         cov_records < 5 || cov_disables < 10 || cov_disable_in_flight < 3 ||
         cov_close_in_flight < 5 || cov_closed_after_disable < 10 || cov_interleave < 40 ||
-        cov_closed_after_enable < 10 ||
+        cov_closed_after_enable < 10 || cov_stops < 20 || cov_stop_refused < 5 ||
         cov_reorder < 100 ||
         cov_page_size[4] < 10) begin
       $display("ERROR coverage target missed");
