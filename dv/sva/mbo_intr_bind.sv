@@ -23,7 +23,9 @@ bind mbo_intr mbo_intr_sva u_mbo_intr_sva (
     .coalesce_vector_s1     (9'(u_coalesce.op_s1.vector)),
     .coalesce_vector_s2     (9'(u_coalesce.op_s2.vector)),
     .due_valid              (u_coalesce.due_valid),
-    .due_stopped            (u_coalesce.fn_stopped[u_coalesce.op_s2.fn])
+    .due_stopped            (u_coalesce.fn_stopped[u_coalesce.op_s2.fn]),
+    .message_start          (scan_send),
+    .message_fn_state       (ctrl_all_fn_state[scan_fn])
 );
 
 bind mbo_intr mbo_vr_sva #(

@@ -4,32 +4,34 @@ module mbo_intr_sva
   import mbo_pkg::*;
   import mbo_intr_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      regs_intr_bar_valid,
-    input logic                      intr_regs_bar_ready,
-    input logic                      intr_regs_bar_rsp_valid,
-    input logic                      intr_hport_aw_valid,
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            regs_intr_bar_valid,
+    input logic                            intr_regs_bar_ready,
+    input logic                            intr_regs_bar_rsp_valid,
+    input logic                            intr_hport_aw_valid,
     // verilator lint_off UNUSEDSIGNAL
     // Only the shape fields of the message channels are checked.
-    input mbo_ax_t                   intr_hport_aw,
-    input logic                      intr_hport_w_valid,
-    input mbo_w_t                    intr_hport_w,
-    input logic                      hport_intr_b_valid,
-    input mbo_b_t                    hport_intr_b,
+    input mbo_ax_t                         intr_hport_aw,
+    input logic                            intr_hport_w_valid,
+    input mbo_w_t                          intr_hport_w,
+    input logic                            hport_intr_b_valid,
+    input mbo_b_t                          hport_intr_b,
     // verilator lint_on UNUSEDSIGNAL
-    input logic    [    MSG_IDS-1:0] id_busy,
-    input logic    [MSG_COUNT_W-1:0] reserved,
-    input logic    [MSG_COUNT_W-1:0] err_count,
-    input logic                      send_valid,
-    input logic                      aw_ready,
-    input logic                      w_ready,
-    input logic                      coalesce_valid_s1,
-    input logic                      coalesce_valid_s2,
-    input logic    [            8:0] coalesce_vector_s1,
-    input logic    [            8:0] coalesce_vector_s2,
-    input logic                      due_valid,
-    input logic                      due_stopped
+    input logic          [    MSG_IDS-1:0] id_busy,
+    input logic          [MSG_COUNT_W-1:0] reserved,
+    input logic          [MSG_COUNT_W-1:0] err_count,
+    input logic                            send_valid,
+    input logic                            aw_ready,
+    input logic                            w_ready,
+    input logic                            coalesce_valid_s1,
+    input logic                            coalesce_valid_s2,
+    input logic          [            8:0] coalesce_vector_s1,
+    input logic          [            8:0] coalesce_vector_s2,
+    input logic                            due_valid,
+    input logic                            due_stopped,
+    input logic                            message_start,
+    input mbo_fn_state_t                   message_fn_state
 );
 
   logic bar_open;
@@ -104,6 +106,12 @@ module mbo_intr_sva
   a_due_running :
   assert property (@(posedge clk) disable iff (!rst_n) due_valid |-> !due_stopped)
   else $error("vector due for a function being disabled");
+
+  // No message starts once the disable of its function has begun
+  a_start_running :
+  assert property (@(posedge clk) disable iff (!rst_n) message_start |->
+      !message_fn_state.disabling && !message_fn_state.resetting)
+  else $error("MSI-X message started for a function being disabled");
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -102,6 +102,7 @@ module mbo_intr
   logic            [                 FN_W-1:0] scan_fn;
   logic            [       VECTOR_INDEX_W-1:0] scan_index;
   logic                                        scan_send;
+  logic                                        scan_stopped;
   logic                                        send_allowed;
   logic                                        msg_credit;
   logic                                        msg_valid_s0;
@@ -209,8 +210,10 @@ module mbo_intr
   assign event_vector = due_vector;
 
   // Send pending vectors
+  // Eligibility is a cycle old, so hold the pick of a function whose disable starts this cycle.
   assign send_allowed = msg_credit && !bar_holds_ram;
-  assign scan_send = scan_valid && send_allowed;
+  assign scan_stopped = fn_stopped[FN_INDEX_W'(scan_fn)];
+  assign scan_send = scan_valid && send_allowed && !scan_stopped;
 
   mbo_intr_scan #(
       .NUM_FUNCS      (NUM_FUNCS),
