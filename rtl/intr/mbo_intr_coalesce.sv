@@ -36,6 +36,7 @@ module mbo_intr_coalesce
   localparam int COUNT_W = 8;
   localparam int TICK_W = 24;
   localparam logic [TICK_W-1:0] TICK_RESET = TICK_W'(57_500);
+  localparam logic [TICK_W-1:0] TICK_MIN = TICK_W'(2 * NUM_VECTORS);
 
   // Aggregation state of a vector
   typedef struct packed {
@@ -140,16 +141,18 @@ module mbo_intr_coalesce
   end
 
   // Divide the clock into ticks
-  // A divisor of zero is taken as one.
+  // A tick below twice the vector count is raised to that count. Events take turns with the
+  // sweep, so a sweep can need that many cycles, and a shorter tick would make timers late.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tick_cycles <= TICK_RESET;
       tick_count  <= TICK_RESET - 1'b1;
     end else if (ctrl_all_cfg_wr_valid && ctrl_all_cfg_wr.target == CFG_TICK) begin
-      tick_cycles <= ctrl_all_cfg_wr.data[TICK_W-1:0];
-      tick_count  <= '0;
+      tick_cycles <= (ctrl_all_cfg_wr.data[TICK_W-1:0] < TICK_MIN) ? TICK_MIN
+          : ctrl_all_cfg_wr.data[TICK_W-1:0];
+      tick_count <= '0;
     end else if (tick) begin
-      tick_count <= (tick_cycles == '0) ? '0 : tick_cycles - 1'b1;
+      tick_count <= tick_cycles - 1'b1;
     end else begin
       tick_count <= tick_count - 1'b1;
     end
@@ -158,8 +161,8 @@ module mbo_intr_coalesce
   assign tick = tick_count == '0;
 
   // Visit every vector once per tick
-  // A sweep takes at least NUM_VECTORS cycles. A tick that comes while one runs starts the next
-  // sweep at its end, so the tick must be longer than a sweep for timers to keep time.
+  // A sweep takes NUM_VECTORS cycles, and up to twice that while events take turns with it. A
+  // tick that comes while one runs starts the next sweep at its end.
   assign sweep_last = sweep_vector == VECTOR_INDEX_W'(NUM_VECTORS - 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
