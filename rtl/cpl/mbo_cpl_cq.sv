@@ -87,6 +87,10 @@ module mbo_cpl_cq
   localparam int HALF_BITS = HDATA_W / 2;
   localparam int HALF_LANES = HSTRB_W / 2;
   localparam int HALF_LANE_BIT = $clog2(HALF_LANES);
+  localparam int GROUP_CQS = 32;
+  localparam int MEMBER_W = $clog2(GROUP_CQS);
+  localparam int GROUPS = (NUM_QUEUES + GROUP_CQS - 1) / GROUP_CQS;
+  localparam int GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
 
   // Completion waiting for its post reply
   typedef struct packed {
@@ -225,7 +229,22 @@ module mbo_cpl_cq
   // ------------------------------------------------------------------
 
   logic [  NUM_QUEUES-1:0] eligible;
-  logic [  NUM_QUEUES-1:0] rr_mask;
+  logic [   GROUP_CQS-1:0] group_eligible   [GROUPS];
+  logic [   GROUP_CQS-1:0] group_pointer    [GROUPS];
+  logic [      GROUPS-1:0] group_any;
+  logic [      GROUPS-1:0] group_grant;
+  logic [     GROUP_W-1:0] group_index;
+  logic                    group_found;
+  logic                    group_load;
+  logic                    group_valid_q;
+  logic [     GROUP_W-1:0] group_q;
+  logic [      GROUPS-1:0] group_select_q;
+  logic [   GROUP_CQS-1:0] member_eligible;
+  logic [   GROUP_CQS-1:0] member_pointer;
+  logic [   GROUP_CQS-1:0] member_ahead;
+  logic [   GROUP_CQS-1:0] member_grant;
+  logic [    MEMBER_W-1:0] member_index;
+  logic [  NUM_QUEUES-1:0] pick_select;
   logic                    pick_any;
   logic [        CQ_W-1:0] pick_cq;
   logic                    pick;
@@ -246,6 +265,16 @@ module mbo_cpl_cq
   logic                    result_take;
   logic [        CQ_W-1:0] result_cq;
 
+  // Flag every bit with a set bit below it, in log2 levels
+  function automatic logic [GROUP_CQS-1:0] any_below(input logic [GROUP_CQS-1:0] bits);
+    logic [GROUP_CQS-1:0] below;
+    below = bits << 1;
+    for (int span = 1; span < GROUP_CQS; span = span * 2) begin
+      below = below | (below << span);
+    end
+    return below;
+  endfunction
+
   // Decode the function of every CQ
   for (genvar c = 0; c < NUM_QUEUES; c++) begin : g_cq_state
     assign cq_disabling[c] = ctrl_all_fn_state[c/QUEUES_PER_FUNC].disabling;
@@ -261,36 +290,84 @@ module mbo_cpl_cq
       POST_COUNT_W'(read_valid_s2) + POST_COUNT_W'(post_valid_s3)) < POST_COUNT_W'(WAIT_DEPTH);
   assign pick = pick_any && post_credit;
 
-  // Round robin from just past the last pick
-  always_comb begin
-    logic found_upper;
-    logic found_any;
-    logic [CQ_W-1:0] upper_cq;
-    logic [CQ_W-1:0] lower_cq;
-    found_upper = 1'b0;
-    found_any   = 1'b0;
-    upper_cq    = '0;
-    lower_cq    = '0;
-    for (int c = NUM_QUEUES - 1; c >= 0; c--) begin
-      if (eligible[c] && rr_mask[c]) begin
-        found_upper = 1'b1;
-        upper_cq    = CQ_W'(c);
-      end
-      if (eligible[c]) begin
-        found_any = 1'b1;
-        lower_cq  = CQ_W'(c);
+  // Cut the CQs into groups of 32
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    for (genvar m = 0; m < GROUP_CQS; m++) begin : g_member
+      if (g * GROUP_CQS + m < NUM_QUEUES) begin : g_used
+        assign group_eligible[g][m] = eligible[g*GROUP_CQS+m];
+      end else begin : g_pad
+        assign group_eligible[g][m] = 1'b0;
       end
     end
-    pick_any = found_any;
-    pick_cq  = found_upper ? upper_cq : lower_cq;
+
+    assign group_any[g] = |group_eligible[g];
+  end
+
+  // Choose a group, then hold it until it picks or runs dry
+  // The group choice is registered to keep the pick to a group mux and one 32-way round robin.
+  mbo_rr_arb #(
+      .N(GROUPS)
+  ) u_group_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (group_any),
+      .advance    (group_load),
+      .grant      (group_grant),
+      .grant_index(group_index),
+      .grant_valid(group_found)
+  );
+
+  assign group_load = !group_valid_q || !pick_any || pick;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_valid_q  <= 1'b0;
+      group_q        <= '0;
+      group_select_q <= '0;
+    end else if (group_load) begin
+      group_valid_q  <= group_found;
+      group_q        <= group_index;
+      group_select_q <= group_found ? group_grant : '0;
+    end
+  end
+
+  // Pick round robin inside the held group
+  // Each group keeps its own pointer, because a shared one can skip a CQ for ever when picks
+  // alternate between groups.
+  assign member_eligible = group_valid_q ? group_eligible[group_q] : '0;
+  assign member_pointer  = group_pointer[group_q];
+
+  always_comb begin
+    logic [GROUP_CQS-1:0] masked;
+    masked = member_eligible & member_pointer;
+    member_grant = (|masked) ?
+        (masked & ~any_below(masked)) : (member_eligible & ~any_below(member_eligible));
+    member_index = '0;
+    for (int m = 0; m < GROUP_CQS; m++) begin
+      if (member_grant[m]) begin
+        member_index = member_index | MEMBER_W'(m);
+      end
+    end
+  end
+
+  assign member_ahead = any_below(member_grant);
+  assign pick_any = |member_eligible;
+  assign pick_cq = CQ_W'({group_q, member_index});
+
+  for (genvar c = 0; c < NUM_QUEUES; c++) begin : g_pick_select
+    assign pick_select[c] = pick && group_select_q[c/GROUP_CQS] && member_grant[c%GROUP_CQS];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rr_mask <= '1;
+      for (int g = 0; g < GROUPS; g++) begin
+        group_pointer[g] <= '1;
+      end
     end else if (pick) begin
-      for (int c = 0; c < NUM_QUEUES; c++) begin
-        rr_mask[c] <= CQ_W'(c) > pick_cq;
+      for (int g = 0; g < GROUPS; g++) begin
+        if (group_select_q[g]) begin
+          group_pointer[g] <= member_ahead;
+        end
       end
     end
   end
@@ -304,7 +381,7 @@ module mbo_cpl_cq
       cq_dropping <= '0;
     end else begin
       for (int c = 0; c < NUM_QUEUES; c++) begin
-        if (pick && pick_cq == CQ_W'(c)) begin
+        if (pick_select[c]) begin
           cq_busy[c]    <= 1'b1;
           cq_blocked[c] <= 1'b0;
         end else if (result_take && result_full && result_cq == CQ_W'(c)) begin
@@ -318,7 +395,7 @@ module mbo_cpl_cq
         end else if (qctx_cpl_cq_head_valid && qctx_cpl_cq_head_gq == GQ_W'(c) &&
                      !cq_disabling[c]) begin
           cq_kick[c] <= 1'b1;
-        end else if (pick && pick_cq == CQ_W'(c)) begin
+        end else if (pick_select[c]) begin
           cq_kick[c] <= 1'b0;
         end
         if (cq_drop_done[c]) begin
