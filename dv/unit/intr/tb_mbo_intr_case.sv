@@ -113,15 +113,17 @@ module tb_mbo_intr_case
   } arrival_t;
 
   // Bench state
-  message_t                 messages    [$];
-  arrival_t                 arrivals    [$];
+  message_t                 messages      [$];
+  arrival_t                 arrivals      [$];
   longint                   cycle;
-  read_t                    host_reads  [$];
-  mbo_r_t                   client_beats[$];
-  mbo_err_rec_t             records     [$];
+  read_t                    host_reads    [$];
+  mbo_r_t                   client_beats  [$];
+  mbo_err_rec_t             records       [$];
   logic         [      1:0] next_bresp;
-  logic         [HID_W-1:0] aw_ids      [$];
-  message_t                 aw_pending  [$];
+  logic         [HID_W-1:0] aw_ids        [$];
+  message_t                 aw_pending    [$];
+  logic                     host_aw_ready;
+  bit                       aw_stall;
 
   mbo_intr #(
       .NUM_FUNCS   (NUM_FUNCS),
@@ -201,7 +203,7 @@ module tb_mbo_intr_case
       .hport_intr_b_valid  (intr_b_valid),
       .hport_intr_b        (intr_b),
       .m_axi_awvalid       (m_axi_awvalid),
-      .m_axi_awready       (1'b1),
+      .m_axi_awready       (host_aw_ready),
       .m_axi_awid          (m_axi_awid),
       .m_axi_awaddr        (m_axi_awaddr),
       .m_axi_awlen         (m_axi_awlen),
@@ -261,7 +263,7 @@ module tb_mbo_intr_case
     if (rst_n) begin
       m_axi_bvalid <= 1'b0;
       m_axi_rvalid <= 1'b0;
-      if (m_axi_awvalid) begin
+      if (m_axi_awvalid && host_aw_ready) begin
         if (m_axi_awlen != 0 || m_axi_awsize != 3'd5 || m_axi_awburst != 2'b01) begin
           fail("message AW is not a single 32-byte INCR beat");
         end
@@ -727,6 +729,187 @@ module tb_mbo_intr_case
   endtask
 
 
+  // Merge rule: CQEs of one vector against the messages of that vector
+  // Every event must be followed by a message whose AW handshake at the host comes strictly
+  // later, and a vector never has more messages than events taken before them. A message that
+  // finds every earlier event already followed by a message is counted as a repeat. The design
+  // sends one when an event becomes due after the message before it has left the PBA but
+  // before that message's AW, which the rule allows.
+  int     merge_events    [NV];
+  int     merge_messages  [NV];
+  int     merge_uncovered [NV];
+  longint merge_first_open[NV];
+  longint merge_last_event[NV];
+  longint merge_last_aw   [NV];
+  int     merge_after_aw;
+  int     merge_repeats;
+  bit     merge_watch;
+
+  // Stall the host AW channel at random while the merge steps run
+  always @(posedge clk) begin
+    host_aw_ready <= !aw_stall || ($urandom_range(0, 99) >= 40);
+  end
+
+  // Close the open events of a vector at each message AW
+  always @(negedge clk) begin
+    if (rst_n && merge_watch && m_axi_awvalid && host_aw_ready) begin
+      longint offset;
+      int     v;
+      offset = longint'(m_axi_awaddr - vector_address(0));
+      v = int'(offset / 16);
+      if (offset < 0 || offset % 16 != 0 || v >= NV) begin
+        fail($sformatf("merge: message AW at %0h matches no vector", m_axi_awaddr));
+      end
+      if (merge_messages[v] + 1 > merge_events[v]) begin
+        fail($sformatf(
+             "merge: vector %0d message %0d at cycle %0d with only %0d events before it",
+             v,
+             merge_messages[v] + 1,
+             cycle,
+             merge_events[v]
+             ));
+      end
+      if (merge_uncovered[v] == 0) begin
+        if (merge_repeats == 0) begin
+          $display(
+              "tb_mbo_intr: %s: first repeat, vector %0d, event at %0d, message AWs at %0d and %0d",
+              NAME, v, merge_last_event[v], merge_last_aw[v], cycle);
+        end
+        merge_repeats++;
+      end
+      merge_messages[v]++;
+      merge_uncovered[v] = 0;
+      merge_last_aw[v]   = cycle;
+    end
+  end
+
+  // Offer one CQE a cycle at random to a set of vectors
+  task automatic merge_stream(input string what, input int vectors[], input int cycles,
+                              input int percent);
+    $display("tb_mbo_intr: %s: merge rule, %s, %0d cycles", NAME, what, cycles);
+    for (int i = 0; i < cycles; i++) begin
+      int local_vector;
+      int v;
+      @(negedge clk);
+      local_vector = vectors[$urandom_range(0, vectors.size()-1)];
+      v = FN * QPF + local_vector;
+      cqe_valid = $urandom_range(0, 99) < percent;
+      cqe = '{fn: FN_W'(FN), cq_gq: GQ_W'(FN * QPF + 1), vector: VEC_W'(v), ien: 1'b1};
+      #1;
+      if (cqe_valid && cqe_ready) begin
+        if (merge_uncovered[v] == 0) merge_first_open[v] = cycle;
+        if (merge_messages[v] > 0 && cycle - merge_last_aw[v] < 4) merge_after_aw++;
+        merge_events[v]++;
+        merge_uncovered[v]++;
+        merge_last_event[v] = cycle;
+      end
+    end
+    @(negedge clk);
+    cqe_valid = 1'b0;
+    repeat (20 * SLACK) @(negedge clk);
+    for (int v = 0; v < NV; v++) begin
+      if (merge_uncovered[v] != 0) begin
+        fail($sformatf(
+             "%s: vector %0d has %0d events from cycle %0d with no later message",
+             what,
+             v,
+             merge_uncovered[v],
+             merge_first_open[v]
+             ));
+      end
+    end
+  endtask
+
+  task automatic run_merge();
+    int total_events;
+    int total_messages;
+    for (int v = 0; v < NV; v++) begin
+      merge_events[v]    = 0;
+      merge_messages[v]  = 0;
+      merge_uncovered[v] = 0;
+      merge_last_aw[v]   = 0;
+    end
+    merge_after_aw = 0;
+    merge_repeats  = 0;
+    program_vector(FN, 0);
+    program_vector(FN, THR_VECTOR);
+    program_vector(FN, SHARED_VECTOR);
+    program_vector(FN, CD_VECTOR);
+    repeat (SLACK) @(negedge clk);
+    merge_watch = 1'b1;
+    aw_stall    = 1'b1;
+
+    set_coalesce(FN, 3, 40);
+    set_cd(FN, CD_VECTOR, 1);
+    merge_stream("vector 0 and CD", '{0, CD_VECTOR}, 3000, 70);
+    set_coalesce(FN, 0, 0);
+    set_cd(FN, CD_VECTOR, 0);
+    merge_stream("THR and TIME zero", '{0, THR_VECTOR, SHARED_VECTOR}, 3000, 70);
+    merge_stream("one vector", '{THR_VECTOR}, 2000, 50);
+
+    aw_stall    = 1'b0;
+    merge_watch = 1'b0;
+    total_events   = 0;
+    total_messages = 0;
+    for (int v = 0; v < NV; v++) begin
+      total_events += merge_events[v];
+      total_messages += merge_messages[v];
+    end
+    $display(
+        "tb_mbo_intr: %s: %0d events, %0d messages, %0d repeats, %0d events 0 to 3 cycles after an AW",
+        NAME, total_events, total_messages, merge_repeats, merge_after_aw);
+    if (total_messages >= total_events) fail("merge steps never merged two events");
+    if (merge_after_aw == 0) fail("merge steps placed no event next to a message AW");
+    repeat (SLACK) @(negedge clk);
+    messages.delete();
+    arrivals.delete();
+  endtask
+
+  // Disable against a message about to start
+  // The disable is moved one cycle at a time across the start of the message. The bound
+  // checker fails a start in a stopped cycle, and a message may only come from a start before.
+  task automatic run_disable_race();
+    int sent;
+    int held;
+    sent = 0;
+    held = 0;
+    $display("tb_mbo_intr: %s: disable moved across a message start", NAME);
+    set_coalesce(FN, 0, 0);
+    program_vector(FN, THR_VECTOR);
+    for (int delay = 0; delay < 12; delay++) begin
+      int earlier;
+      repeat (SLACK) @(negedge clk);
+      earlier = arrivals.size();
+      @(negedge clk);
+      cqe_valid = 1'b1;
+      cqe = '{
+          fn: FN_W'(FN),
+          cq_gq: GQ_W'(FN * QPF + 1),
+          vector: VEC_W'(FN * QPF + THR_VECTOR),
+          ien: 1'b1
+      };
+      @(negedge clk);
+      cqe_valid = 1'b0;
+      repeat (delay) @(negedge clk);
+      fn_state[FN].disabling = 1'b1;
+      fn_state[FN].ready = 1'b0;
+      repeat (SLACK) @(negedge clk);
+      expect_pba("PBA during disable", FN, THR_VECTOR, 0);
+      fn_state[FN].disabling = 1'b0;
+      fn_state[FN].ready = 1'b1;
+      repeat (SLACK) @(negedge clk);
+      if (arrivals.size() - earlier > 1) fail($sformatf("disable at %0d: two messages", delay));
+      if (arrivals.size() - earlier == 1) sent++;
+      else held++;
+      if (intr_idle != '1) fail($sformatf("disable at %0d: function not idle", delay));
+    end
+    $display("tb_mbo_intr: %s: %0d messages sent before the disable, %0d dropped", NAME, sent,
+             held);
+    if (sent == 0 || held == 0) fail("disable steps did not cross the message start");
+    messages.delete();
+    arrivals.delete();
+  endtask
+
   // Count cycles for the coalescing windows
   always @(posedge clk) begin
     if (!rst_n) cycle <= 0;
@@ -751,6 +934,8 @@ module tb_mbo_intr_case
     fn_state      = '0;
     cfg_wr_valid  = 1'b0;
     cfg_wr        = '0;
+    aw_stall      = 1'b0;
+    merge_watch   = 1'b0;
     vector_addr   = 64'h0000_00AB_1234_5678;
     high_addr     = 64'h0000_0001_FEE0_0004;
     @(posedge rst_n);
@@ -865,6 +1050,8 @@ module tb_mbo_intr_case
     bus_master_en = '1;
 
     run_coalescing();
+    run_merge();
+    run_disable_race();
 
     repeat (QUIET_CYCLES) @(negedge clk);
     if (records.size() != 0) begin
