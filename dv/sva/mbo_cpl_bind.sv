@@ -164,5 +164,8 @@ bind mbo_cpl mbo_cpl_park_sva #(
     .cq_head_valid   (qctx_cpl_cq_head_valid),
     .cq_head_gq      (qctx_cpl_cq_head_gq),
     .cq_deleted_valid(qctx_cpl_cq_deleted_valid),
-    .cq_deleted_gq   (qctx_cpl_cq_deleted_gq)
+    .cq_deleted_gq   (qctx_cpl_cq_deleted_gq),
+    .pick            (u_cq.pick),
+    .pick_select     (u_cq.pick_select),
+    .eligible        (u_cq.eligible)
 );

@@ -22,7 +22,10 @@ module mbo_cpl_park_sva
     input logic                  cq_head_valid,
     input logic [      GQ_W-1:0] cq_head_gq,
     input logic                  cq_deleted_valid,
-    input logic [      GQ_W-1:0] cq_deleted_gq
+    input logic [      GQ_W-1:0] cq_deleted_gq,
+    input logic                  pick,
+    input logic [NUM_QUEUES-1:0] pick_select,
+    input logic [NUM_QUEUES-1:0] eligible
 );
 
   // Waive the mixed reset warning in checkers. The disable iff clause samples rst_n,
@@ -98,6 +101,16 @@ module mbo_cpl_park_sva
   a_park_bound :
   assert property (@(posedge clk) disable iff (!rst_n) !overdue)
   else $error("CQ %0d has room but its parked completions were not retried", overdue_cq);
+
+  // A pick selects exactly one eligible CQ
+  a_pick_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((|pick_select) == pick) && ((pick_select & (pick_select - 1'b1)) == '0))
+  else $error("CQ pick selects %0d CQs", $countones(pick_select));
+
+  a_pick_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n) (pick_select & ~eligible) == '0)
+  else $error("CQ pick selects a CQ that is not eligible");
 
   /* verilator lint_on SYNCASYNCNET */
 

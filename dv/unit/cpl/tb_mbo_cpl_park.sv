@@ -20,6 +20,9 @@ module tb_mbo_cpl_park;
   localparam int OTHER_CQ = 6;
   localparam int RACE_SIZE = 4;
   localparam int OTHER_SIZE = 64;
+  localparam int SPREAD_CQS[3] = '{31, 32, 70};
+  localparam int LONE_CQ = 128;
+  localparam int GROUP_BURST = 12;
   localparam logic [31:0] CID_MASK = 32'h5A00;
 
   logic clk;
@@ -855,6 +858,51 @@ module tb_mbo_cpl_park;
       fail("new CQ does not hold exactly the new completion");
     end
     $display("step 7: %0d errors", errors);
+
+    // Step 8: CQs in different pick groups, one of them parked
+    $display("step 8: CQs %0d, %0d, %0d and %0d in four pick groups, %0d parked", SPREAD_CQS[0],
+             SPREAD_CQS[1], SPREAD_CQS[2], LONE_CQ, LONE_CQ);
+    foreach (SPREAD_CQS[i]) make_pair(SPREAD_CQS[i], OTHER_SIZE);
+    make_pair(LONE_CQ, RACE_SIZE);
+    for (int i = 0; i < 3; i++) begin
+      complete(600 + i, LONE_CQ, epoch, 1'b0, 1'b1);
+      wait_cqe(600 + i, "step 8 fill");
+    end
+    complete(603, LONE_CQ, epoch, 1'b0, 1'b1);
+    complete(604, LONE_CQ, epoch, 1'b0, 1'b1);
+    for (int i = 0; i < GROUP_BURST; i++) begin
+      foreach (SPREAD_CQS[g]) complete(620 + 20 * g + i, SPREAD_CQS[g], epoch, 1'b0, 1'b1);
+    end
+    for (int i = 0; i < GROUP_BURST; i++) begin
+      foreach (SPREAD_CQS[g]) wait_cqe(620 + 20 * g + i, "step 8 other groups");
+    end
+    if (!cqe_expected[603] || !cqe_expected[604]) fail("completions to the full CQ were posted");
+    foreach (SPREAD_CQS[g]) begin
+      if (cqe_order[SPREAD_CQS[g]].size() != GROUP_BURST) begin
+        fail($sformatf(
+             "CQ %0d has %0d CQEs, expected %0d",
+             SPREAD_CQS[g],
+             cqe_order[SPREAD_CQS[g]].size(),
+             GROUP_BURST
+             ));
+      end
+      foreach (cqe_order[SPREAD_CQS[g]][i]) begin
+        if (cqe_order[SPREAD_CQS[g]][i] != 620 + 20 * g + i) begin
+          fail($sformatf(
+               "CQ %0d entry %0d holds tag %0d", SPREAD_CQS[g], i, cqe_order[SPREAD_CQS[g]][i]));
+        end
+      end
+    end
+    commit_head(LONE_CQ, 3, cycle);
+    wait_cqe(603, "step 8 parked");
+    wait_cqe(604, "step 8 parked");
+    foreach (cqe_order[LONE_CQ][i]) begin
+      if (cqe_order[LONE_CQ][i] != 600 + i) begin
+        fail($sformatf("CQ %0d entry %0d holds tag %0d", LONE_CQ, i, cqe_order[LONE_CQ][i]));
+      end
+    end
+    commit_head(LONE_CQ, 5, cycle);
+    $display("step 8: %0d errors", errors);
 
     // Final accounting
     repeat (50) @(negedge clk);
