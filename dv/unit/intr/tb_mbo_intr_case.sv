@@ -910,6 +910,33 @@ module tb_mbo_intr_case
     arrivals.delete();
   endtask
 
+  // Tick below the floor of twice the vector count
+  task automatic run_tick_floor();
+    longint accepted;
+    longint low;
+    longint high;
+    $display("tb_mbo_intr: %s: tick of 3 cycles raised to %0d", NAME, 2 * NV);
+    program_vector(FN, TIME_VECTOR);
+    set_coalesce(FN, 200, 2);
+    set_cfg(CFG_TICK, 0, 0, 32'd3);
+    repeat (4 * NV) @(negedge clk);
+    arrivals.delete();
+    send_cqe_of(FN, 1, TIME_VECTOR, 1'b1, accepted);
+    low  = accepted + 2 * 2 * NV;
+    high = accepted + 3 * 2 * NV + SLACK;
+    while (arrivals.size() == 0 && cycle <= high) @(negedge clk);
+    if (arrivals.size() != 1) fail($sformatf("tick floor: no message by cycle %0d", high));
+    if (arrivals[0].cycle < low) begin
+      fail($sformatf("tick floor: message at cycle %0d, before %0d", arrivals[0].cycle, low));
+    end
+    $display("tb_mbo_intr: %s: timer of 2 units fired %0d cycles after its CQE", NAME,
+             arrivals[0].cycle - accepted);
+    set_cfg(CFG_TICK, 0, 0, 32'(TICK));
+    set_coalesce(FN, 0, 0);
+    messages.delete();
+    arrivals.delete();
+  endtask
+
   // Count cycles for the coalescing windows
   always @(posedge clk) begin
     if (!rst_n) cycle <= 0;
@@ -1052,6 +1079,7 @@ module tb_mbo_intr_case
     run_coalescing();
     run_merge();
     run_disable_race();
+    run_tick_floor();
 
     repeat (QUIET_CYCLES) @(negedge clk);
     if (records.size() != 0) begin
