@@ -467,9 +467,14 @@ its function began a disable meanwhile, and the rest are appended to their CQ's 
 Every CQ has a linked list with head and tail flops and next links in a RAM with one entry per tag.
 The SQ head read for each queued completion is stored in a second per-tag RAM. A pop reads the link
 first and holds off appends for two cycles. A CQ with a non-empty list, no post in flight and not
-blocked is picked round robin. The pick reads the list head, then the context, the SQ head and the
-data-error flags of the head tag, substitutes the status of a success that saw a data error, and
-posts to the CQ context. Up to five posts wait and four are in flight. A post that finds the CQ full
+blocked is eligible. The pick has two levels with a register between them. An ``mbo_rr_arb`` over
+groups of 32 CQs (5 groups in the PF build, 9 in the SR-IOV build) chooses a group with an eligible
+CQ and registers it, and a round robin with its own pointer per group then picks a CQ of the held
+group from the current eligible bits. The group is chosen again after every pick and whenever the
+held group has nothing eligible, so a busy group does not hold up the others. Because a picked CQ
+is busy until its post returns, its list is posted one completion at a time in list order. The pick
+reads the list head, then the context, the SQ head and the data-error flags of the head tag,
+substitutes the status of a success that saw a data error, and posts to the CQ context. Up to five posts wait and four are in flight. A post that finds the CQ full
 blocks the CQ until a head doorbell for it is applied, so a full CQ holds up only itself. CQE writes
 use eight IDs, and each 16-byte entry is placed in its half of the beat.
 
@@ -516,12 +521,11 @@ S1 receives the data, S2 computes and writes). An operation on a vector still in
 instead of being bypassed. Events and timer steps take turns when both wait. An event makes the
 vector due at once when THR and TIME of the function are both zero, when the vector's CD bit is
 set, or for vector 0. Otherwise it makes the vector due when the count already equals THR, and else
-counts it. A 24-bit prescaler divides the clock into ticks (57,500 cycles after reset, and a
-divisor of zero is taken as one). Each tick starts a sweep that visits every vector once, and a
-visit to a vector with a count either makes it due when its timer equals TIME or advances the timer.
-A due vector restarts its count and timer. A sweep takes at least as many cycles as there are
-vectors and up to twice that under event load, so a tick shorter than a sweep makes the timers run
-late. A stopped function clears its valid bits, which drops its counts and timers at once, and its
+counts it. A 24-bit prescaler divides the clock into ticks (57,500 cycles after reset). A loaded
+tick below twice the vector count is raised to that count, because a sweep takes as many cycles as
+there are vectors and up to twice that under event load. Each tick starts a sweep that visits every
+vector once, and a visit to a vector with a count either makes it due when its timer equals TIME or
+advances the timer. A due vector restarts its count and timer. A stopped function clears its valid bits, which drops its counts and timers at once, and its
 operations still in the pipeline write nothing.
 
 A due vector sets its pending bit, which is the PBA bit. A vector is eligible when it is pending and
@@ -531,7 +535,11 @@ pending bit, so a PBA read can show an unmasked vector's bit for the few cycles 
 is picked. ``mbo_intr_scan`` picks in two levels. It chooses a group of 32 vectors of one function
 round robin and holds it while it has work, then picks a vector inside it. Each message reserves an
 ID (56 to 63), an output slot and an error slot before it starts, reads its table entry and clears
-the pending bit. A stopped function loses its pending bits, and a resetting one also returns its
+the pending bit. The start is also gated by the current stop state of the picked function, because
+the registered eligible bits still show the function's pending vectors in the first cycle of its
+disable. A vector that becomes due after its message has started sets the pending bit again and
+sends a second message, even when its CQE was acknowledged before that message's AW. A stopped
+function loses its pending bits, and a resetting one also returns its
 table masks, INTMS, CD bits and coalescing settings to their reset values. ``intr_ctrl_fn_idle``
 counts queued events and messages in flight per function.
 
@@ -772,6 +780,5 @@ Timing rules
 Every 64-bit address add is split across two stages or avoided. Selection over more than 64
 requesters is a two-level tree with a register between levels. A RAM output passes through no more
 than a compare and a select before a flop. Nothing divides, and multiplies are by constants only.
-Two selections do not yet follow the two-level rule: the completion engine's CQ pick is one round
-robin over every CQ (129 or 288), and the controller finds the lowest created queue of a function in
-one step (129 queues in the PF build).
+One selection does not yet follow the two-level rule: the controller finds the lowest created
+queue of a function in one step (129 queues in the PF build).

@@ -267,7 +267,8 @@ their responses, one per request and in request order. Request fields are ``op``
        Configuration (reset: THR 0, TIME 0, CD 0)
    * - ``FWC_SET_TICK`` (10)
      - ``data`` 23:0 cycles per aggregation time unit
-     - coalescing time base (reset: 57,500, which is 100 µs at 575 MHz)
+     - coalescing time base (reset: 57,500, which is 100 µs at 575 MHz); a value below twice the
+       build's vector count (258 in the PF build, 576 in the SR-IOV build) is raised to that count
    * - ``FWC_READ_STATUS`` (11)
      - ``aux`` 3:0 selects, ``fn``
      - ``data`` returns the error overflow count (0), free I/O tags (1), free admin tags of ``fn``
@@ -784,9 +785,8 @@ the tick have passed since its first uncounted CQE, whichever comes first. The d
 message, and its count and timer restart. The time is checked once per tick, so a vector due by time
 fires between TIME and TIME + 1 ticks after its first CQE. With THR and TIME both zero, with the
 vector's CD bit set, and always for vector 0 (the admin CQ's vector), every CQE makes the vector
-due at once. The tick is ``FWC_SET_TICK`` cycles long, and it must be at least twice the number of
-vectors of the build (258 cycles in the PF build, 576 in the SR-IOV build), because the timers are
-visited one vector a cycle. A shorter tick makes timers fire late.
+due at once. The tick is ``FWC_SET_TICK`` cycles long, never shorter than the minimum in the
+firmware control table, because the timers are visited one vector a cycle.
 
 A vector that becomes due while masked by its table entry, by ``cfg_msix_fn_mask`` or by INTMS sets
 its PBA bit instead of sending, and clearing the mask later sends one message and clears the bit.
