@@ -107,9 +107,9 @@ Each figure names the make target that measured it and, for a test, the test's s
 | synthesized SR-IOV build | 701,015 standard cells (95,667 µm²) and 440 macros; worst setup slack before placement −482.7 ps at WC (TNS −372.5 ns), on the parser's dispatch register into the admin tag pool select over 32 functions | `make synth SYN_BUILD=sriov` |
 
 The synthesis figures come from the design as it stood before the last changes of this release
-(the walker's close held for its list reads and the arbiter's function credit while claims are in
-flight, and for the PF build also the CQ delete boundary kept in flops), so they do not cover those
-paths.
+(the walker's close held for its list reads, the arbiter's function credit while claims are in
+flight, the completion engine's two-level CQ pick and the stop gate on MSI-X starts, and for the PF
+build also the CQ delete boundary kept in flops), so they do not cover those paths.
 `make synth` resizes drivers against slew and load limits before it times the netlist, as the flow
 does after floorplan. Its cell count per unit is taken from instance names, so it counts flops and
 named cells under their unit and leaves the cells that technology mapping names itself
@@ -133,8 +133,7 @@ serves them.
 |---|---|
 | The 4 KiB random-read rate misses its target | The rate is 3.312 million completions a second. The write mover starts an eviction of one of its 8 open-chunk contexts only once a beat of a new tag waits, so with D2H packets spread over about 1,000 tags the stream loses about a quarter of its cycles at the mover input. One attempt at the target has been made. |
 | Reads stall with D2H packets interleaved across many tags | With 4-beat packets interleaved across 32 tags, the 128 KiB reads stop after about 12 KiB each and host writes are almost all partial (`top_list_read_bw_interleave_s1`). The write mover keeps open chunks for 8 tags only, so interleaving across more tags gives short writes (17 of 7,364 writes full in `top_d2h_interleave_s1`). |
-| MSI-X message counts differ from acknowledged CQEs | Vectors send fewer messages than CQEs, and a check by the rule that a pending message may cover a later CQE finds messages ahead of the CQE they cover (`top_dword_offsets_s1`, `top_fetch_wrap_4k_s1`, `top_coal_cd_admin_s1`). Whether the design issues a message early or the scoreboard samples a cycle late is not settled. |
-| An MSI-X write can start in the first cycle of a disable | The interrupt scan's eligibility is registered, so in the first cycle a function is stopped it can still start one message. The message is counted, so CSTS.RDY waits for it, but no new MSI-X write should start once the disable has begun. |
+| MSI-X message counts differ from acknowledged CQEs | Vectors send fewer messages than CQEs, and a check by the rule that a pending message may cover a later CQE finds messages ahead of the CQE they cover (`top_dword_offsets_s1`, `top_fetch_wrap_4k_s1`, `top_coal_cd_admin_s1`). The interrupt block merges a CQE only while the message of its vector has not started, so no CQE is merged into a message issued before its B, and a CQE acknowledged shortly before a message's AW can still get a message of its own. `unit_tb_mbo_intr` checks both rules at its ports, so the fault is in the scoreboard's checks. |
 | H2D data after an early completion | When the back end completes a write early, its H2D data keeps flowing until the close reaches the read mover, which now waits until the walker has taken the close after the command's list reads return. `top_list_stale_prefetch_s1` and `top_early_cpl_cut_pages_s1` count only the bytes read by the completion, so they fail. |
 | Weighted shares with three SQs per class | `top_arb_burst_s1` measures 0.44, 0.37 and 0.19, and the test's own check finds fetches where a class had no rung entries, so the test may not saturate the classes. The unit testbench measures exact shares under the same claim latencies. |
 | Commands fetched before a reset, SR-IOV | `sriov_fetched_before_reset_s1` did not finish in its first form and is not yet checked. The fetcher's and parser's own testbenches cover the case. |
@@ -142,9 +141,8 @@ serves them.
 | Admin SQs across functions | In the SR-IOV build admin SQs are picked first across all functions, outside the function rounds, and admin grants use no function credit. |
 | Outstanding limit after a re-enable | The per-function count is cleared during a disable and saturates at zero, so tags of an older enable that are freed later let a function exceed its limit by that many. |
 | Setup timing of the SR-IOV build is not met | The first synthesis of this release leaves −482.7 ps at WC before placement, on the path from the parser's dispatch register through the admin tag pool select over 32 functions. The PF build meets timing on the same paths. One attempt has been made. |
-| Two selections are single-level | The completion engine's CQ pick over 129 or 288 CQs and the controller's search for the lowest created queue are one-level selections. The PF build meets timing before placement with them, but the two-level rule is not kept. |
+| The controller's queue search is single-level | The controller's search for the lowest created queue over 129 queues is a one-level selection. The PF build meets timing before placement with it, but the two-level rule is not kept. |
 | PRP walker stalls after an offset chain pointer | A chain pointer with a qword offset makes the next list page's first group short, so a fast consumer can wait for the following group (about 70 cycles at 4 KiB pages). A chain-only first group waits one host latency after release. |
-| The interrupt tick has a lower bound that is not enforced | `FWC_SET_TICK` must be at least twice the build's vector count, or timers fire late. |
 | Hold at the fast corner | −1.9 ps at BC before clock tree synthesis. Layout has not been run, so hold repair is not measured. |
 | Suite time | The suite runs the targets at full size and takes longer than ten minutes on a 2-core machine. |
 | Coverage, formal proofs, mutants and layout are not in CI | `make coverage`, `make formal`, `make mutants` and `make pnr` are not built. |
