@@ -33,7 +33,9 @@ module mbo_intr_scan
   logic                     group_valid_q;
   logic [GROUP_INDEX_W-1:0] group_q;
   logic [   SCAN_GROUP-1:0] bits;
-  logic [   SCAN_GROUP-1:0] unused_bit_grant;
+  logic [   SCAN_GROUP-1:0] group_used         [GROUPS];
+  logic [   SCAN_GROUP-1:0] bit_pointer        [GROUPS];
+  logic [   SCAN_GROUP-1:0] bit_grant;
   logic [  BIT_INDEX_W-1:0] bit_index;
   logic                     bit_found;
 
@@ -45,8 +47,10 @@ module mbo_intr_scan
     for (genvar b = 0; b < SCAN_GROUP; b++) begin : g_bit
       if (FIRST + b < QUEUES_PER_FUNC) begin : g_used
         assign group_bits[g][b] = eligible[FN*QUEUES_PER_FUNC+FIRST+b];
+        assign group_used[g][b] = 1'b1;
       end else begin : g_pad
         assign group_bits[g][b] = 1'b0;
+        assign group_used[g][b] = 1'b0;
       end
     end
 
@@ -80,20 +84,49 @@ module mbo_intr_scan
     end
   end
 
+  // Flag every bit with a set bit below it, in log2 levels
+  function automatic logic [SCAN_GROUP-1:0] any_below(input logic [SCAN_GROUP-1:0] request);
+    logic [SCAN_GROUP-1:0] below;
+    below = request << 1;
+    for (int span = 1; span < SCAN_GROUP; span = span * 2) begin
+      below = below | (below << span);
+    end
+    return below;
+  endfunction
+
   // Pick a vector of the held group
+  // Each group keeps its own pointer, because a shared one can skip a vector for ever when
+  // picks alternate between groups.
   assign bits = group_valid_q ? group_bits[group_q] : '0;
 
-  mbo_rr_arb #(
-      .N(SCAN_GROUP)
-  ) u_bit_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (bits),
-      .advance    (take),
-      .grant      (unused_bit_grant),
-      .grant_index(bit_index),
-      .grant_valid(bit_found)
-  );
+  always_comb begin
+    logic [SCAN_GROUP-1:0] masked;
+    masked = bits & bit_pointer[group_q];
+    bit_grant = (|masked) ? (masked & ~any_below(masked)) : (bits & ~any_below(bits));
+    bit_index = '0;
+    for (int b = 0; b < SCAN_GROUP; b++) begin
+      if (bit_grant[b]) begin
+        bit_index = bit_index | BIT_INDEX_W'(b);
+      end
+    end
+  end
+
+  assign bit_found = |bits;
+
+  // Keep pointer bits of padding at zero so that their flops can be removed
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        bit_pointer[g] <= group_used[g];
+      end
+    end else begin
+      for (int g = 0; g < GROUPS; g++) begin
+        if (take && group_q == GROUP_INDEX_W'(g)) begin
+          bit_pointer[g] <= any_below(bit_grant) & group_used[g];
+        end
+      end
+    end
+  end
 
   assign pick_valid  = bit_found;
   assign pick_vector = group_base[group_q] + VEC_W'(bit_index);
