@@ -124,6 +124,7 @@ module tb_mbo_intr_case
   message_t                 aw_pending    [$];
   logic                     host_aw_ready;
   bit                       aw_stall;
+  int                       aw_stall_rate;
 
   mbo_intr #(
       .NUM_FUNCS   (NUM_FUNCS),
@@ -427,6 +428,8 @@ module tb_mbo_intr_case
   localparam int SHARED_VECTOR = 4;
   localparam int TIME_VECTOR = 5;
   localparam int CD_VECTOR = 6;
+  localparam int SCAN_GROUP_TB = 32;
+  localparam int FAIRNESS_CYCLES = 20000;
 
   int     model_threshold[NUM_FUNCS];
   int     model_time     [NUM_FUNCS];
@@ -747,7 +750,7 @@ module tb_mbo_intr_case
 
   // Stall the host AW channel at random while the merge steps run
   always @(posedge clk) begin
-    host_aw_ready <= !aw_stall || ($urandom_range(0, 99) >= 40);
+    host_aw_ready <= !aw_stall || ($urandom_range(0, 99) >= aw_stall_rate);
   end
 
   // Close the open events of a vector at each message AW
@@ -937,6 +940,70 @@ module tb_mbo_intr_case
     arrivals.delete();
   endtask
 
+  // Scan fairness with every vector of two groups kept pending
+  // Host AW is held most of the time, so messages wait for IDs while events keep every fed
+  // vector pending. Each fed vector must still send within the stream.
+  task automatic run_scan_fairness();
+    int fed[$];
+    int served[NV];
+    int stream_end;
+    int least;
+    int least_vector;
+    if (NUM_FUNCS > 1) begin
+      for (int l = 0; l < QPF; l++) fed.push_back(FN * QPF + l);
+      for (int l = 0; l < QPF; l++) fed.push_back(OTHER_FN * QPF + l);
+    end else begin
+      for (int v = 0; v < 2 * SCAN_GROUP_TB; v++) fed.push_back(v);
+    end
+    $display("tb_mbo_intr: %s: scan fairness over %0d vectors kept pending", NAME, fed.size());
+    msix_en[OTHER_FN] = 1'b1;
+    set_coalesce(FN, 0, 0);
+    set_coalesce(OTHER_FN, 0, 0);
+    foreach (fed[i]) program_vector(fed[i] / QPF, fed[i] % QPF);
+    repeat (SLACK) @(negedge clk);
+    arrivals.delete();
+    foreach (served[v]) served[v] = 0;
+    aw_stall_rate = 90;
+    aw_stall = 1'b1;
+    stream_end = int'(cycle) + FAIRNESS_CYCLES;
+    for (int i = 0; cycle < stream_end; i++) begin
+      int v;
+      v = fed[i%fed.size()];
+      @(negedge clk);
+      cqe_valid = 1'b1;
+      cqe = '{fn: FN_W'(v / QPF), cq_gq: GQ_W'(v), vector: VEC_W'(v), ien: 1'b1};
+      #1;
+      while (!cqe_ready) begin
+        @(negedge clk);
+        #1;
+      end
+      while (arrivals.size() > 0) begin
+        int data_vector;
+        data_vector = int'(arrivals.pop_front().data - 32'hC0A1_0000);
+        if (data_vector >= 0 && data_vector < NV) served[data_vector]++;
+      end
+    end
+    @(negedge clk);
+    cqe_valid = 1'b0;
+    least = FAIRNESS_CYCLES;
+    least_vector = 0;
+    foreach (fed[i]) begin
+      if (served[fed[i]] < least) begin
+        least = served[fed[i]];
+        least_vector = fed[i];
+      end
+    end
+    $display("tb_mbo_intr: %s: fewest messages in the stream: %0d, vector %0d", NAME, least,
+             least_vector);
+    if (least == 0) fail($sformatf("vector %0d kept pending but never sent", least_vector));
+    aw_stall = 1'b0;
+    aw_stall_rate = 40;
+    repeat (20 * SLACK) @(negedge clk);
+    messages.delete();
+    arrivals.delete();
+    if (intr_idle != '1) fail("not idle after the fairness stream");
+  endtask
+
   // Count cycles for the coalescing windows
   always @(posedge clk) begin
     if (!rst_n) cycle <= 0;
@@ -962,6 +1029,7 @@ module tb_mbo_intr_case
     cfg_wr_valid  = 1'b0;
     cfg_wr        = '0;
     aw_stall      = 1'b0;
+    aw_stall_rate = 40;
     merge_watch   = 1'b0;
     vector_addr   = 64'h0000_00AB_1234_5678;
     high_addr     = 64'h0000_0001_FEE0_0004;
@@ -1080,6 +1148,7 @@ module tb_mbo_intr_case
     run_merge();
     run_disable_race();
     run_tick_floor();
+    run_scan_fairness();
 
     repeat (QUIET_CYCLES) @(negedge clk);
     if (records.size() != 0) begin
