@@ -533,7 +533,9 @@ not masked by its table entry, by INTMS (vectors 0 to 31), by ``cfg_msix_fn_mask
 ``cfg_msix_en``, and the eligible bits are registered. Note that every due vector passes through its
 pending bit, so a PBA read can show an unmasked vector's bit for the few cycles before its message
 is picked. ``mbo_intr_scan`` picks in two levels. It chooses a group of 32 vectors of one function
-round robin and holds it while it has work, then picks a vector inside it. Each message reserves an
+round robin and holds it while it has work, then picks a vector inside it round robin. Each group
+keeps its own pointer, because with one shared pointer two busy groups that take turns can pass
+over the same vectors every round. Each message reserves an
 ID (56 to 63), an output slot and an error slot before it starts, reads its table entry and clears
 the pending bit. The start is also gated by the current stop state of the picked function, because
 the registered eligible bits still show the function's pending vectors in the first cycle of its
