@@ -649,8 +649,8 @@ Features against tests
    * - ``FWC_SET_ARB`` taken at the next round under traffic
      - the arbiter's own testbench; no top-level test (the tests change the settings only while
        the function is idle)
-   * - no MSI-X start once a disable has begun, the tick floor, and the merge rule at the
-       interrupt block with AW held back
+   * - no MSI-X start once a disable has begun, the tick floor, the merge rule at the
+       interrupt block with AW held back, and scan fairness with two groups kept pending
      - the interrupt block's own testbench (``tb_mbo_intr``), which moves the disable one cycle at
        a time across a message start
    * - CQs in different pick groups, one of them parked

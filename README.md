@@ -108,8 +108,9 @@ Each figure names the make target that measured it and, for a test, the test's s
 
 The synthesis figures come from the design as it stood before the last changes of this release
 (the walker's close held for its list reads, the arbiter's function credit while claims are in
-flight, the completion engine's two-level CQ pick and the stop gate on MSI-X starts, and for the PF
-build also the CQ delete boundary kept in flops), so they do not cover those paths.
+flight, the completion engine's two-level CQ pick, the stop gate on MSI-X starts and the interrupt
+scan's pointer per group, and for the PF build also the CQ delete boundary kept in flops), so they
+do not cover those paths.
 `make synth` resizes drivers against slew and load limits before it times the netlist, as the flow
 does after floorplan. Its cell count per unit is taken from instance names, so it counts flops and
 named cells under their unit and leaves the cells that technology mapping names itself
