@@ -140,13 +140,10 @@ serves them.
 | The 4 KiB random-read rate misses its target | The rate is 3.312 million completions a second. The write mover starts an eviction of one of its 8 open-chunk contexts only once a beat of a new tag waits, so with D2H packets spread over about 1,000 tags the stream loses about a quarter of its cycles at the mover input. One attempt at the target has been made. |
 | Reads stall with D2H packets interleaved across many tags | With 4-beat packets interleaved across 32 tags, the 128 KiB reads stop after about 12 KiB each and host writes are almost all partial (`top_list_read_bw_interleave_s1`). The write mover keeps open chunks for 8 tags only, so interleaving across more tags gives short writes (17 of 7,364 writes full in `top_d2h_interleave_s1`). |
 | MSI-X merging is checked only from the ports | Each message must follow an acknowledged CQE of its own vector that no earlier message has claimed, and the last CQE of each vector must be followed by a message. A CQE that arrives while a message is pending shares that message, but the PBA bit clears on the way to the AW port at a cycle the ports do not show, so a design that sends one message per CQE also passes. In the coalescing tests the interrupt model also bounds each message to a window after its CQE. |
-| An MSI-X write can start in the first cycle of a disable | The interrupt scan's eligibility is registered, so in the first cycle a function is stopped it can still start one message. The message is counted, so CSTS.RDY waits for it, but no new MSI-X write should start once the disable has begun. |
 | A disable waits for the command stream | With `cmd_ready` held low and a command of function 1 offered, neither a function-level reset nor a CC.EN clear of function 1 finishes within 20,000 cycles, and both finish about 1,340 cycles after the back end takes the stream again. A disable of function 2 whose admin entry waits behind the held entries of function 1 also waits, and finishes about 160 cycles after the release (`sriov_fetched_before_reset_s1`). |
 | A held entry is handed over after a reset | Once the stream is released after the reset began, the entry behind the offered command is also handed over in the next cycle, and both complete with `ERR_CPL_STALE` (`sriov_fetched_before_reset_s1`). Only the offered command should be handed over. |
 | Setup timing of the SR-IOV build is not met | The synthesis of commit 8f7cf8c leaves −476.7 ps at WC before placement, on the path from the parser's S5 register through the admin tag pool select over 32 functions. The parser now picks the admin tag in S4, registers its free port per pool and registers its command-table write next to each bank group, but a synthesis of the whole build with that change has not finished, so its slack is not measured. The same netlist also fails on paths outside the parser (completion engine into the queue contexts, queue contexts into the doorbell commit FIFO, and the bus-master enable inputs into the host port's read ID table), which the ten reported paths do not show. Two attempts have been made. |
-| One selection is single-level | The completion engine's CQ pick over 129 or 288 CQs is a one-level selection. The PF build meets timing before placement with it, but the two-level rule is not kept. |
 | PRP walker stalls after an offset chain pointer | A chain pointer with a qword offset makes the next list page's first group short, so a fast consumer can wait for the following group (about 70 cycles at 4 KiB pages). A chain-only first group waits one host latency after release. With two banks per list slot, the group after a short one is asked for only when the lookups enter the short group, so moving the short group elsewhere in the page does not remove the wait. A third bank per slot would. |
-| The interrupt tick has a lower bound that is not enforced | `FWC_SET_TICK` must be at least twice the build's vector count, or timers fire late. |
 | Hold at the fast corner | −1.9 ps at BC before clock tree synthesis. Layout has not been run, so hold repair is not measured. |
 | Suite time | The suite runs the targets at full size and takes longer than ten minutes on a 2-core machine. |
 | Reach of the formal proofs | The exactly-once fetch proof is bounded at 16 cycles, and the first entry reaches the parser 10 cycles after reset, so no fetch slot is reused within the bound. Slot reuse is checked only by the harness simulation (`sim_fetch_s<n>` in `make formal`). The grant-wait proof has one group per function, so the group ring of the PF build is not proved. `abc pdr` did not close the PF arbiter proof within 10 minutes or the fetch proof within 3 minutes. |
