@@ -485,6 +485,9 @@ module mbo_cpl_cq
   // ------------------------------------------------------------------
 
   post_ent_t     post_wait_in;
+  logic          post_queue_out_valid;
+  logic          post_queue_out_ready;
+  post_ent_t     post_queue_out;
   logic          post_wait_out_valid;
   post_ent_t     post_wait_out;
   post_ent_t     post_flight_in;
@@ -522,10 +525,26 @@ module mbo_cpl_cq
       .in_ready (),
       /* verilator lint_on PINCONNECTEMPTY */
       .in_data  (post_wait_in),
+      .out_valid(post_queue_out_valid),
+      .out_ready(post_queue_out_ready),
+      .out_data (post_queue_out),
+      .count    (post_wait_count)
+  );
+
+  // Register the head of the wait queue
+  // The drop check indexes every CQ with the head's number, so the number must come from a flop
+  // and not through the queue's read mux.
+  mbo_skid #(
+      .WIDTH($bits(post_ent_t))
+  ) u_post_head (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (post_queue_out_valid),
+      .in_ready (post_queue_out_ready),
+      .in_data  (post_queue_out),
       .out_valid(post_wait_out_valid),
       .out_ready(post_fire),
-      .out_data (post_wait_out),
-      .count    (post_wait_count)
+      .out_data (post_wait_out)
   );
 
   // Skip the post of a deleted CQ or a disabling function
