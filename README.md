@@ -73,11 +73,12 @@ through `sw/mbo_nvme_regs.h`.
 
 ## Running the checks
 
-You need Verilator 5.052, slang and Yosys with `read_slang` on the PATH. The continuous integration
-script `.ci/run` installs the Debian packages it needs and runs the same command as you do:
+You need Verilator 5.052, slang, Yosys with `read_slang`, and SymbiYosys with yices and bitwuzla on
+the PATH. The continuous integration script `.ci/run` installs the Debian packages it needs and runs
+the same command as you do:
 
 ```
-make lint elab test
+make lint elab test formal
 ```
 
 | target | what it runs |
@@ -87,7 +88,7 @@ make lint elab test
 | `make test` | unit testbenches and the top-level tests of both builds, run in parallel on every core (set `JOBS` to change that), with a closing `N passed, N failed` line; tests named in `dv/tests/known_issues.txt` run but do not fail the suite |
 | `make model` | the Murphi protocol models (needs the Debian package `rumur`, not run in CI) |
 | `make synth` | synthesis and pre-layout timing of the PF build with the OpenROAD flow scripts (`SYN_BUILD=sriov` for the other build, not run in CI) |
-| `make formal` | SymbiYosys proofs of exactly-once fetch and bounded grant wait at reduced sizes, their cover checks, and the same properties as assertions in Verilator harness simulations (needs SymbiYosys with yices and bitwuzla, not run in CI) |
+| `make formal` | SymbiYosys proofs of exactly-once fetch and bounded grant wait at reduced sizes, their cover checks, and the same properties as assertions in Verilator harness simulations |
 
 ## Measured results
 
@@ -147,4 +148,4 @@ serves them.
 | Hold at the fast corner | −1.9 ps at BC before clock tree synthesis. Layout has not been run, so hold repair is not measured. |
 | Suite time | The suite runs the targets at full size and takes longer than ten minutes on a 2-core machine. |
 | Reach of the formal proofs | The exactly-once fetch proof is bounded at 16 cycles, and the first entry reaches the parser 10 cycles after reset, so no fetch slot is reused within the bound. Slot reuse is checked only by the harness simulation (`sim_fetch_s<n>` in `make formal`). The grant-wait proof has one group per function, so the group ring of the PF build is not proved. `abc pdr` did not close the PF arbiter proof within 10 minutes or the fetch proof within 3 minutes. |
-| Formal proofs, coverage, mutants and layout are not in CI | `make formal` runs in under 6 minutes on 2 cores but `.ci/run` does not call it. `make coverage`, `make mutants` and `make pnr` are not built. |
+| Coverage, mutants and layout are not built | `make coverage`, `make mutants` and `make pnr` do not exist yet. |
