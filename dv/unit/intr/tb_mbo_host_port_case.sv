@@ -115,6 +115,7 @@ module tb_mbo_host_port_case
   logic         [          1:0] m_axi_rresp;
   logic                         m_axi_rlast;
   logic         [MAX_FUNCS-1:0] bus_master_en;
+  logic         [MAX_FUNCS-1:0] bus_master_en_seen;
   logic         [MAX_FUNCS-1:0] fn_idle;
   logic                         err_valid;
   logic                         err_ready;
@@ -356,7 +357,7 @@ module tb_mbo_host_port_case
           access.addr    = ar_q[c].addr;
           access.len     = int'(ar_q[c].len);
           access.fn      = int'(ar_q[c].fn);
-          access.blocked = !bus_master_en[(NUM_FUNCS>1)?ar_q[c].fn : '0];
+          access.blocked = !bus_master_en_seen[(NUM_FUNCS>1)?ar_q[c].fn : '0];
           rd_expect[ar_q[c].id].push_back(access);
           if (access.blocked) begin
             records.push_back('{fn: access.fn, info: access.addr[31:0]});
@@ -427,7 +428,7 @@ module tb_mbo_host_port_case
           access.addr    = aw_q[c].addr;
           access.len     = int'(aw_q[c].len);
           access.fn      = int'(aw_q[c].fn);
-          access.blocked = !bus_master_en[(NUM_FUNCS>1)?aw_q[c].fn : '0];
+          access.blocked = !bus_master_en_seen[(NUM_FUNCS>1)?aw_q[c].fn : '0];
           wr_expect[aw_q[c].id].push_back(access);
           if (access.blocked) begin
             records.push_back('{fn: access.fn, info: access.addr[31:0]});
@@ -608,6 +609,15 @@ module tb_mbo_host_port_case
       m_axi_awready <= $urandom_range(3) != 0;
       m_axi_wready  <= $urandom_range(3) != 0;
       err_ready     <= $urandom_range(1) != 0;
+    end
+  end
+
+  // Follow the enables a cycle late, as the block registers them
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bus_master_en_seen <= '0;
+    end else begin
+      bus_master_en_seen <= bus_master_en;
     end
   end
 
