@@ -7,7 +7,7 @@ bind mbo_wr_mover mbo_wr_mover_sva #(
     .clk                    (clk),
     .rst_n                  (rst_n),
     .walk_wr_rsp_valid      (walk_wr_rsp_valid),
-    .walk_wait              (walk_wait_q),
+    .walk_wait              (walk_wait),
     .wr_hport_aw_valid      (wr_hport_aw_valid),
     .wr_hport_aw            (wr_hport_aw),
     .wr_hport_w_valid       (wr_hport_w_valid),

@@ -56,9 +56,15 @@ module mbo_wr_mover
   localparam int TAGS = num_tags_of(NUM_FUNCS);
   localparam int CTX_W = $clog2(CONTEXTS);
   localparam int RING_W = $clog2(RING_BEATS);
-  localparam int DESC_DEPTH = 4;
+  localparam int WALK_DEPTH = 4;
+  localparam int WALK_COUNT_W = $clog2(WALK_DEPTH + 1);
+  localparam int DESC_DEPTH = 8;
+  localparam int DESC_COUNT_W = $clog2(DESC_DEPTH + 1);
   localparam int WQ_DEPTH = 4;
-  localparam int ERR_DEPTH = 2;
+  localparam int ERR_DEPTH = 6;
+  localparam int ERR_COUNT_W = $clog2(ERR_DEPTH + 1);
+  localparam int SPARE_CONTEXTS = 1;
+  localparam int CTX_COUNT_W = $clog2(CONTEXTS + 1);
   localparam int WR_IDS = ID_WR_NUM;
   localparam int WR_ID_W = $clog2(WR_IDS);
   localparam int DWORD_W = $clog2(HBEAT_BYTES / 4);
@@ -143,51 +149,55 @@ module mbo_wr_mover
   // Open chunk contexts
   // ------------------------------------------------------------------
 
-  ctx_t                               ctx               [CONTEXTS];
-  logic  [CONTEXTS-1:0]               ctx_match;
-  logic  [CONTEXTS-1:0]               ctx_ring_full;
-  logic  [CONTEXTS-1:0]               ctx_close;
-  logic  [CONTEXTS-1:0]               ctx_drained;
-  logic  [CONTEXTS-1:0]               ctx_drain_match;
-  logic  [CONTEXTS-1:0]               ctx_flushing;
-  logic  [    RING_W:0]               ctx_flush_left    [CONTEXTS];
-  logic  [CONTEXTS-1:0]               ctx_want_walk;
-  logic  [CONTEXTS-1:0]               ctx_want_drop;
-  logic  [    RING_W:0]               ctx_avail_beats   [CONTEXTS];
-  logic  [ AVAIL_W-1:0]               ctx_avail_bytes   [CONTEXTS];
-  logic  [CONTEXTS-1:0][CONTEXTS-1:0] recent;
-  logic                               in_hit;
-  logic  [   CTX_W-1:0]               in_hit_index;
-  logic                               ctx_free_valid;
-  logic  [   CTX_W-1:0]               ctx_free_index;
-  logic  [   CTX_W-1:0]               in_target;
-  logic                               in_alloc;
-  logic  [  RING_W-1:0]               in_slot;
-  logic                               any_flush;
-  logic                               evict;
-  logic  [   CTX_W-1:0]               victim;
-  logic  [  IDLE_W-1:0]               idle_count;
-  logic                               idle_flush;
+  ctx_t                                  ctx               [CONTEXTS];
+  logic  [   CONTEXTS-1:0]               ctx_match;
+  logic  [   CONTEXTS-1:0]               ctx_ring_full;
+  logic  [   CONTEXTS-1:0]               ctx_close;
+  logic  [   CONTEXTS-1:0]               ctx_drained;
+  logic  [   CONTEXTS-1:0]               ctx_drain_match;
+  logic  [   CONTEXTS-1:0]               ctx_flushing;
+  logic  [       RING_W:0]               ctx_flush_left    [CONTEXTS];
+  logic  [   CONTEXTS-1:0]               ctx_want_walk;
+  logic  [   CONTEXTS-1:0]               ctx_want_drop;
+  logic  [       RING_W:0]               ctx_avail_beats   [CONTEXTS];
+  logic  [    AVAIL_W-1:0]               ctx_avail_bytes   [CONTEXTS];
+  logic  [   CONTEXTS-1:0][CONTEXTS-1:0] recent;
+  logic                                  in_hit;
+  logic  [      CTX_W-1:0]               in_hit_index;
+  logic                                  ctx_free_valid;
+  logic  [      CTX_W-1:0]               ctx_free_index;
+  logic  [      CTX_W-1:0]               in_target;
+  logic                                  in_alloc;
+  logic  [     RING_W-1:0]               in_slot;
+  logic  [   CONTEXTS-1:0]               ctx_leaving;
+  logic  [   CONTEXTS-1:0]               ctx_kept;
+  logic  [CTX_COUNT_W-1:0]               spare_count;
+  logic                                  alloc_q;
+  logic  [   CONTEXTS-1:0]               ctx_flush_start;
+  logic                                  evict;
+  logic  [      CTX_W-1:0]               victim;
+  logic  [     IDLE_W-1:0]               idle_count;
+  logic                                  idle_flush;
 
   // Request engine state used by the contexts
-  logic                               walk_busy;
-  logic  [   CTX_W-1:0]               walk_ctx_q;
-  logic                               walk_issue;
-  logic                               drop_push;
-  logic                               drop_needs_record;
-  logic  [   CTX_W-1:0]               sel;
-  logic                               rsp_take;
-  logic                               rsp_ok;
-  logic                               rsp_last_ok;
-  logic  [    RING_W:0]               rsp_req_next;
-  logic  [ DWORD_W-1:0]               rsp_new_dword;
-  logic                               wq_pop;
+  logic  [   CONTEXTS-1:0]               ctx_walking;
+  logic  [      CTX_W-1:0]               walk_head_ctx;
+  logic                                  walk_issue;
+  logic                                  drop_push;
+  logic                                  drop_needs_record;
+  logic  [      CTX_W-1:0]               sel;
+  logic                                  rsp_take;
+  logic                                  rsp_ok;
+  logic                                  rsp_last_ok;
+  logic  [       RING_W:0]               rsp_req_next;
+  logic  [    DWORD_W-1:0]               rsp_new_dword;
+  logic                                  wq_pop;
   // The reader needs only the layout fields, and tag, function and ID stay with the AW stage.
   /* verilator lint_off UNUSEDSIGNAL */
-  desc_t                              wq_out;
+  desc_t                                 wq_out;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                               drain_accept;
-  logic  [   TAG_W-1:0]               drain_tag;
+  logic                                  drain_accept;
+  logic  [      TAG_W-1:0]               drain_tag;
 
   // Look up the beat's tag
   always_comb begin
@@ -214,19 +224,39 @@ module mbo_wr_mover
   assign in_target = in_hit ? in_hit_index : ctx_free_index;
   assign in_slot   = in_hit ? ctx[in_hit_index].write[RING_W-1:0] : '0;
 
-  // Pick the least recently written context
+  // Count the contexts that are free or closing
+  always_comb begin
+    spare_count = '0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      ctx_kept[c] = ctx[c].valid && !ctx_leaving[c];
+      spare_count = spare_count + CTX_COUNT_W'(!ctx_kept[c]);
+    end
+  end
+
+  // Pick the least recently written open context
   always_comb begin
     victim = '0;
     for (int c = 0; c < CONTEXTS; c++) begin
-      if (recent[c] == '0) begin
+      if (ctx_kept[c] && (recent[c] & ctx_kept) == '0) begin
         victim = CTX_W'(c);
       end
     end
   end
 
-  // Flush the oldest partial chunk when a new tag finds every context taken
-  assign any_flush = |ctx_flushing;
-  assign evict = in_valid && !in_hit && !ctx_free_valid && !any_flush;
+  // Flush the oldest open context once a new tag has taken the last spare
+  // A close waits for the walker round trip and the W read, so the flush starts before the
+  // next new tag arrives. Tags that keep their contexts start no flush this way. A new tag
+  // that finds no context flushes one itself unless one is already closing.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_q <= 1'b0;
+    end else begin
+      alloc_q <= in_alloc;
+    end
+  end
+
+  assign evict = (alloc_q && spare_count < CTX_COUNT_W'(SPARE_CONTEXTS)) ||
+      (in_valid && !in_hit && !ctx_free_valid && spare_count == '0);
 
   // Flush every partial chunk once the stream has been idle for a while
   // Data for a closed tag gets no drain, so its bytes and record would otherwise wait for
@@ -278,10 +308,12 @@ module mbo_wr_mover
           (ctx_avail_bytes[c] >= AVAIL_W'(CHUNK_BYTES) ||
            (ctx_flushing[c] && ctx_avail_bytes[c] != '0));
       ctx_want_drop[c] = ctx[c].valid && ctx[c].mode != MODE_LIVE && ctx_avail_beats[c] != '0;
-      ctx_close[c] = ctx[c].valid && ctx[c].write == ctx[c].free &&
-          !(walk_busy && walk_ctx_q == CTX_W'(c)) && !(in_take && in_hit && in_hit_index == CTX_W'(c));
+      ctx_close[c] = ctx[c].valid && ctx[c].write == ctx[c].free && !ctx_walking[c] &&
+          !(in_take && in_hit && in_hit_index == CTX_W'(c));
       ctx_drain_match[c] = ctx[c].valid && ctx[c].tag == drain_tag;
       ctx_drained[c] = drain_accept && ctx_drain_match[c];
+      ctx_flush_start[c] = ctx_drained[c] || idle_flush || ctx_age[c] == '1 ||
+          (evict && victim == CTX_W'(c));
     end
   end
 
@@ -303,8 +335,7 @@ module mbo_wr_mover
           if (ctx_close[c]) begin
             ctx[c].valid <= 1'b0;
             ctx[c].flush <= 1'b0;
-          end else if (ctx_drained[c] || idle_flush || ctx_age[c] == '1 ||
-                       (evict && victim == CTX_W'(c))) begin
+          end else if (ctx_flush_start[c]) begin
             ctx[c].flush    <= 1'b1;
             ctx[c].flush_to <= ctx[c].write;
           end else if (!ctx_flushing[c]) begin
@@ -316,7 +347,7 @@ module mbo_wr_mover
           if (wq_pop && wq_out.ctx == CTX_W'(c)) begin
             ctx[c].free <= wq_out.free_to;
           end
-          if (rsp_take && walk_ctx_q == CTX_W'(c)) begin
+          if (rsp_take && walk_head_ctx == CTX_W'(c)) begin
             if (rsp_ok) begin
               ctx[c].fn    <= walk_wr_rsp.fn;
               ctx[c].req   <= rsp_req_next;
@@ -377,42 +408,76 @@ module mbo_wr_mover
     end
   end
 
+  // Mark contexts that are flushed until their tag sends again
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_leaving <= '0;
+    end else begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (in_take && in_target == CTX_W'(c)) begin
+          ctx_leaving[c] <= 1'b0;
+        end else if (ctx_close[c]) begin
+          ctx_leaving[c] <= 1'b0;
+        end else if (ctx_flush_start[c]) begin
+          ctx_leaving[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // ------------------------------------------------------------------
   // Chunk requests
   // ------------------------------------------------------------------
 
-  logic                          walk_req_valid_q;
-  logic                          walk_wait_q;
-  mbo_chunk_req_t                walk_req_q;
-  logic                          engine_free;
-  logic           [CONTEXTS-1:0] engine_req;
-  logic                          sel_valid;
+  logic                              walk_req_valid_q;
+  mbo_chunk_req_t                    walk_req_q;
+  logic                              walk_wait;
+  logic           [WALK_COUNT_W-1:0] walk_owed;
+  logic                              walk_ctx_ready;
+  logic           [DESC_COUNT_W-1:0] desc_count;
+  logic           [ ERR_COUNT_W-1:0] req_err_count;
+  logic                              engine_room;
+  logic                              walk_room;
+  logic                              drop_room;
+  logic           [    CONTEXTS-1:0] engine_req;
+  logic                              sel_valid;
   /* verilator lint_off UNUSEDSIGNAL */  // the index is enough here
-  logic           [CONTEXTS-1:0] sel_grant;
+  logic           [    CONTEXTS-1:0] sel_grant;
   /* verilator lint_on UNUSEDSIGNAL */
   // Each side reads only the fields it needs.
   /* verilator lint_off UNUSEDSIGNAL */
-  ctx_t                          sel_ctx;
-  logic           [ AVAIL_W-1:0] sel_avail_bytes;
-  ctx_t                          rsp_ctx;
+  ctx_t                              sel_ctx;
+  logic           [     AVAIL_W-1:0] sel_avail_bytes;
+  ctx_t                              rsp_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                          desc_push;
-  desc_t                         desc_in;
-  logic                          desc_in_ready;
-  logic                          req_err_push;
-  mbo_err_rec_t                  req_err_in;
-  logic                          req_err_in_ready;
-  logic           [    TAGS-1:0] tag_finished;
+  logic                              desc_push;
+  desc_t                             desc_in;
+  // Pushes are counted against the reserved room, so the ready is never low at a push.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                              desc_in_ready;
+  logic                              req_err_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                              req_err_push;
+  mbo_err_rec_t                      req_err_in;
+  logic           [        TAGS-1:0] tag_finished;
 
   // Cursor arithmetic of a response
-  logic           [  SPAN_W-1:0] rsp_total;
-  logic           [    RING_W:0] rsp_adv_beats;
-  logic           [    RING_W:0] rsp_end_beats;
-  logic           [  SPAN_W-1:0] rsp_span_m1;
+  logic           [      SPAN_W-1:0] rsp_total;
+  logic           [        RING_W:0] rsp_adv_beats;
+  logic           [        RING_W:0] rsp_end_beats;
+  logic           [      SPAN_W-1:0] rsp_span_m1;
 
-  assign walk_busy   = walk_req_valid_q || walk_wait_q;
-  assign engine_free = !walk_busy && desc_in_ready && req_err_in_ready;
-  assign engine_req  = (ctx_want_walk | ctx_want_drop) & {CONTEXTS{engine_free}};
+  // Reserve queue room for every answer still owed
+  // The walker answers without a ready, so a request or a drop is started only when the
+  // descriptor and record queues can take it and every answer ahead of it.
+  assign walk_wait = walk_owed != '0;
+  assign engine_room = DESC_COUNT_W'(desc_count) + DESC_COUNT_W'(walk_owed) <
+      DESC_COUNT_W'(DESC_DEPTH) &&
+      ERR_COUNT_W'(req_err_count) + ERR_COUNT_W'(walk_owed) < ERR_COUNT_W'(ERR_DEPTH);
+  assign walk_room = engine_room && !walk_req_valid_q && walk_ctx_ready;
+  assign drop_room = engine_room && !walk_wr_rsp_valid;
+  assign engine_req  = (ctx_want_walk & ~ctx_walking & {CONTEXTS{walk_room}}) |
+      (ctx_want_drop & {CONTEXTS{drop_room}});
 
   // Serve the contexts in turn
   mbo_rr_arb #(
@@ -433,8 +498,8 @@ module mbo_wr_mover
   assign drop_push = sel_valid && !ctx_want_walk[sel];
   assign drop_needs_record = sel_ctx.mode == MODE_FINISHED && !sel_ctx.excess_sent;
 
-  assign rsp_ctx = ctx[walk_ctx_q];
-  assign rsp_take = walk_wait_q && walk_wr_rsp_valid;
+  assign rsp_ctx = ctx[walk_head_ctx];
+  assign rsp_take = walk_wait && walk_wr_rsp_valid;
   assign rsp_ok = walk_wr_rsp.status == CHUNK_OK && walk_wr_rsp.length != '0;
   assign rsp_last_ok = rsp_take && rsp_ok && walk_wr_rsp.last;
 
@@ -456,7 +521,7 @@ module mbo_wr_mover
       desc_in.tag         = rsp_ctx.tag;
       desc_in.fn          = walk_wr_rsp.fn;
       desc_in.addr        = walk_wr_rsp.addr;
-      desc_in.ctx         = walk_ctx_q;
+      desc_in.ctx         = walk_head_ctx;
       desc_in.start_beat  = rsp_ctx.req[RING_W-1:0];
       desc_in.start_dword = rsp_ctx.dword;
       desc_in.beats_m1    = OUT_BEATS_W'(rsp_span_m1 >> LANE_W);
@@ -499,21 +564,49 @@ module mbo_wr_mover
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_req_valid_q <= 1'b0;
-      walk_wait_q      <= 1'b0;
       walk_req_q       <= '0;
-      walk_ctx_q       <= '0;
     end else begin
       if (walk_issue) begin
         walk_req_valid_q <= 1'b1;
-        walk_ctx_q <= sel;
         walk_req_q.tag <= sel_ctx.tag;
         walk_req_q.max_bytes <= (sel_avail_bytes >= AVAIL_W'(CHUNK_BYTES)) ?
             CHUNK_W'(CHUNK_BYTES) : CHUNK_W'(sel_avail_bytes);
       end else if (walk_req_valid_q && walk_wr_req_ready) begin
         walk_req_valid_q <= 1'b0;
-        walk_wait_q      <= 1'b1;
-      end else if (rsp_take) begin
-        walk_wait_q <= 1'b0;
+      end
+    end
+  end
+
+  // Queue the contexts of requests in flight
+  // The walker answers in request order, so the head names the context of the next answer.
+  mbo_fifo #(
+      .WIDTH(CTX_W),
+      .DEPTH(WALK_DEPTH)
+  ) u_walk_ctx_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (walk_issue),
+      .in_ready (walk_ctx_ready),
+      .in_data  (sel),
+      /* verilator lint_off PINCONNECTEMPTY */  // a response is taken only while one is owed
+      .out_valid(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .out_ready(rsp_take),
+      .out_data (walk_head_ctx),
+      .count    (walk_owed)
+  );
+
+  // Mark contexts with a request in flight
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_walking <= '0;
+    end else begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (walk_issue && sel == CTX_W'(c)) begin
+          ctx_walking[c] <= 1'b1;
+        end else if (rsp_take && walk_head_ctx == CTX_W'(c)) begin
+          ctx_walking[c] <= 1'b0;
+        end
       end
     end
   end
@@ -557,9 +650,7 @@ module mbo_wr_mover
       .out_valid(desc_out_valid),
       .out_ready(desc_out_ready),
       .out_data (desc_out),
-      /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed, in_ready gates the pushes
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count    (desc_count)
   );
 
   // Pick the lowest free write ID
@@ -779,9 +870,7 @@ module mbo_wr_mover
       .out_valid(req_err_out_valid),
       .out_ready(req_err_out_ready),
       .out_data (req_err_out),
-      /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed, in_ready gates the pushes
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count    (req_err_count)
   );
 
   // Latch a B error ID for the record path
