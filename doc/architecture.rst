@@ -417,18 +417,29 @@ Host write mover
 D2H beats enter an input register and then one of eight open-chunk contexts. Each context belongs to
 one tag and has its own ring of 64 beats (2 KiB) in the chunk buffer, so packets of different tags
 can interleave without splitting a chunk. A beat of a tag that has a context goes to its ring unless
-the ring is full. A beat of a new tag takes a free context, and when none is free the least recently
-written context is flushed and the beat waits until a context closes. The chunk buffer is 512 beats
-in two 1R1W banks of 256 × 256 bits by beat parity, so an unaligned chunk reads two adjacent beats
-in one cycle.
+the ring is full, and a beat of a new tag takes a free context. The chunk buffer is 512 beats in two
+1R1W banks of 256 × 256 bits by beat parity, so an unaligned chunk reads two adjacent beats in one
+cycle.
 
-A request engine serves the contexts round robin with one walker request in flight. A context asks
-for a chunk once it holds 512 unrequested bytes, or holds any while it is flushing, and exactly the
-returned length is taken. A flush covers the beats present when it was asked for, so a tag that
-keeps sending goes back to full chunks. A context is flushed in four cases:
+The mover keeps one context free or closing. In the cycle after a new tag takes the last free
+context, the least recently written context that is not already flushed is flushed, so it has
+usually closed by the time the next new tag arrives. A new tag that finds every context taken and
+none closing flushes the least recently written one itself and waits. A context counts as closing
+from its flush until it closes or takes another beat of its tag. Tags that keep their contexts
+start no flush, so up to eight tags can interleave with full chunks while none of their rings runs
+empty.
+
+A request engine serves the contexts round robin with up to four walker requests in flight, one per
+context. The walker answers in request order, so a four-entry queue holds the context of each
+request. The walker answers without a ready, so a request or a drop starts only when the eight-entry
+descriptor queue and the six-entry record queue have room for it and for every answer still owed.
+A context asks for a chunk once it holds 512 unrequested bytes, or holds any while it is flushing,
+and exactly the returned length is taken. A flush covers the beats present when it was asked for,
+so a tag that keeps sending goes back to full chunks. A context is flushed in four cases:
 
 * a drain for its tag arrives,
-* a new tag finds every context taken and this one is the least recently written,
+* it is the least recently written open context when a new tag takes the last free context, or
+  when a new tag finds no context and none is closing,
 * the D2H stream has been idle for 256 cycles,
 * 1,023 beats of other tags have passed since its last beat.
 
