@@ -97,7 +97,7 @@ Each figure names the make target that measured it and, for a test, the test's s
 | the same with PRP1 at offset 1000 | 100.0%, 257 writes of at most 512 bytes per 256-chunk command | `make test` (`top_list_read_bw_offset_s1`) |
 | 2 MiB writes through chained PRP lists at 4 KiB pages, 800 ns host latency, back-end service 20 cycles | H2D busy 99.8%, list-entry stalls 0 in 196,480 data cycles | `make test` (`top_list_write_bw_s1`) |
 | saturated weighted round robin, HPW 7, MPW 3, LPW 1 | shares 0.5714, 0.2857 and 0.1429 over 97,901 fetched entries (100,011 commands) | `make test` (`top_arb_wrr_shares_s1`) |
-| 4 KiB random reads over 128 queues, one doorbell per command, 800 ns host latency | 3.312 million completions a second (576 in 100,000 cycles after 200,000 cycles of warm-up) | `make test` (`top_perf_rand_read_s1`) |
+| 4 KiB random reads over 128 queues, one doorbell per command, 800 ns host latency | 4.180 million completions a second (727 in 100,000 cycles after 190,272 cycles of warm-up) | `make test` (`top_perf_rand_read_s1`) |
 | the same load with interrupt coalescing | 2.453 million completions and 0.498 million MSI-X messages a second | `make test` (`top_coal_load_s1`) |
 | H2D stream busy with 460-cycle host latency, beat-interleaved reads, 512 B chunks | 99.6% of cycles (seed 1) | `make test` (`unit_tb_mbo_rd_mover`) |
 | round-robin grant bound over ready I/O SQs in the arbiter alone | 127 grants (PF), 7 (SR-IOV, per function) | `make test` (`unit_sq_arb`) |
@@ -118,7 +118,7 @@ unattributed (about 400,000 in the PF build).
 | requirement target | status |
 |---|---|
 | 128 KiB sequential reads, D2H busy at least 90% | met (100.0%), with the depth limited to 8 commands per queue to keep the run short |
-| 4 KiB random reads over 128 queues, 3.5 M completions a second | missed (3.312 M) |
+| 4 KiB random reads over 128 queues, 3.5 M completions a second | met (4.180 M) |
 | 2 MiB chained-list writes, H2D busy at least 88%, list stalls under 1% | met (99.8%, 0%) |
 | weighted round robin 8:4:2 within 5% over 100,000 commands | met (exact to four places) |
 
@@ -131,8 +131,7 @@ serves them.
 
 | issue | reason |
 |---|---|
-| The 4 KiB random-read rate misses its target | The rate is 3.312 million completions a second. The write mover starts an eviction of one of its 8 open-chunk contexts only once a beat of a new tag waits, so with D2H packets spread over about 1,000 tags the stream loses about a quarter of its cycles at the mover input. One attempt at the target has been made. |
-| Reads stall with D2H packets interleaved across many tags | With 4-beat packets interleaved across 32 tags, the 128 KiB reads stop after about 12 KiB each and host writes are almost all partial (`top_list_read_bw_interleave_s1`). The write mover keeps open chunks for 8 tags only, so interleaving across more tags gives short writes (17 of 7,364 writes full in `top_d2h_interleave_s1`). |
+| Short D2H packets interleaved across many tags are slow | With packets of up to 4 beats interleaved across 32 tags, host W is 19.3% busy (`top_list_read_bw_interleave_s1`), so the 32 reads that hold list slots finish after about 700,000 cycles and the test's 400,000-cycle limit is missed. The reads keep moving and do not stop. Almost every packet belongs to a tag without a context, and a context frees only after its flush has passed the walker and the W read, so with packets this short the stream waits at the mover input on most cycles. The mover keeps open chunks for 8 tags only, so these writes are a few beats each (7 of 7,376 writes full in `top_d2h_interleave_s1`), and at 800 ns the 48 write IDs would hold W near 25% busy even without that wait. Full bursts here need an open chunk per tag for every interleaved tag. |
 | MSI-X message counts differ from acknowledged CQEs | Vectors send fewer messages than CQEs, and a check by the rule that a pending message may cover a later CQE finds messages ahead of the CQE they cover (`top_dword_offsets_s1`, `top_fetch_wrap_4k_s1`, `top_coal_cd_admin_s1`). Whether the design issues a message early or the scoreboard samples a cycle late is not settled. |
 | An MSI-X write can start in the first cycle of a disable | The interrupt scan's eligibility is registered, so in the first cycle a function is stopped it can still start one message. The message is counted, so CSTS.RDY waits for it, but no new MSI-X write should start once the disable has begun. |
 | H2D data after an early completion | When the back end completes a write early, its H2D data keeps flowing until the close reaches the read mover, which now waits until the walker has taken the close after the command's list reads return. `top_list_stale_prefetch_s1` and `top_early_cpl_cut_pages_s1` count only the bytes read by the completion, so they fail. |
