@@ -17,6 +17,12 @@ module tb_mbo_wr_mover;
   localparam int EVICT_COMMANDS = 200;
   localparam int RATE_COMMANDS = 48;
   localparam int RATE_LATENCY = 460;
+  localparam int SPREAD_COMMANDS = 1500;
+  localparam int SPREAD_TAGS = 64;
+  localparam int SPREAD_BYTES = 4096;
+  // The random-read target of 609 completions of 4 KiB per 100,000 cycles needs the stream
+  // busy for 78% of cycles.
+  localparam real SPREAD_BUSY_MIN = 0.78;
   localparam int TIMEOUT = 400000;
 
   logic                         clk;
@@ -159,6 +165,7 @@ module tb_mbo_wr_mover;
   int              closed_percent;
   int              drain_delay_max;
   int              err_ready_percent;
+  int unsigned     rate_length;
 
   // Counters
   int              cycle;
@@ -318,7 +325,7 @@ module tb_mbo_wr_mover;
       cmd_prp1[tag] = ({$urandom(), $urandom()} & ~(page - 1) & 64'h0000_ffff_ffff_ffff) | offset;
       cmd_prp2[tag] = {$urandom(), $urandom()} & ~(page - 1) & 64'h0000_ffff_ffff_ffff;
       roll          = pick(100);
-      if (rate) cmd_length[tag] = 65536 - 4 * pick(8);
+      if (rate) cmd_length[tag] = rate_length - 4 * pick(8);
       else if (roll < 20) cmd_length[tag] = 4 * (1 + pick(40));
       else if (roll < 50) cmd_length[tag] = 4 * (1 + pick(1200));
       else if (roll < 60) cmd_length[tag] = limit;
@@ -742,6 +749,7 @@ module tb_mbo_wr_mover;
     real full_fraction;
     real predicted_fraction;
     real busy;
+    real spread_busy;
 
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -865,6 +873,7 @@ module tb_mbo_wr_mover;
     b_error_percent    = 0;
     drain_delay_max    = 2;
     err_ready_percent  = 100;
+    rate_length        = 65536;
     rate_phase         = 1'b1;
     feed(RATE_COMMANDS, 1'b1);
     run_until_idle();
@@ -873,6 +882,27 @@ module tb_mbo_wr_mover;
     $display("tb_mbo_wr_mover: D2H busy %0.2f%% (%0d beats in %0d cycles), %0d writes, %0d full",
              100.0 * busy, rate_beats, rate_last_cycle - rate_first_cycle + 1,
              writes_seen - writes_before, full_writes - full_before);
+
+    // Measure the stream rate with long packets spread over many tags
+    $display(
+        "tb_mbo_wr_mover: spread phase, %0d commands of 4 KiB on up to %0d tags, packets up to 128 beats",
+        SPREAD_COMMANDS, SPREAD_TAGS);
+    full_before      = full_writes;
+    writes_before    = writes_seen;
+    max_active       = SPREAD_TAGS;
+    max_packet       = 128;
+    walk_latency_max = 10;
+    rate_length      = SPREAD_BYTES;
+    rate_beats       = 0;
+    rate_phase       = 1'b1;
+    feed(SPREAD_COMMANDS, 1'b1);
+    run_until_idle();
+    rate_phase  = 1'b0;
+    spread_busy = real'(rate_beats) / real'(rate_last_cycle - rate_first_cycle + 1);
+    $display(
+        "tb_mbo_wr_mover: D2H busy %0.2f%% (%0d beats in %0d cycles), %0d writes, %0d evictions",
+        100.0 * spread_busy, rate_beats, rate_last_cycle - rate_first_cycle + 1,
+        writes_seen - writes_before, evictions);
 
     // Require coverage and rate
     $display(
@@ -898,6 +928,10 @@ module tb_mbo_wr_mover;
     end
     if (busy < 0.95) begin
       $display("ERROR D2H busy below 95%%");
+      errors++;
+    end
+    if (spread_busy < SPREAD_BUSY_MIN) begin
+      $display("ERROR D2H busy over many tags below %0.0f%%", 100.0 * SPREAD_BUSY_MIN);
       errors++;
     end
 
