@@ -63,6 +63,7 @@ module mbo_wr_mover
   localparam int WQ_DEPTH = 4;
   localparam int ERR_DEPTH = 6;
   localparam int ERR_COUNT_W = $clog2(ERR_DEPTH + 1);
+  localparam int ROOM_W = $clog2(DESC_DEPTH + ERR_DEPTH + WALK_DEPTH + 1);
   localparam int SPARE_CONTEXTS = 1;
   localparam int CTX_COUNT_W = $clog2(CONTEXTS + 1);
   localparam int WR_IDS = ID_WR_NUM;
@@ -471,9 +472,8 @@ module mbo_wr_mover
   // The walker answers without a ready, so a request or a drop is started only when the
   // descriptor and record queues can take it and every answer ahead of it.
   assign walk_wait = walk_owed != '0;
-  assign engine_room = DESC_COUNT_W'(desc_count) + DESC_COUNT_W'(walk_owed) <
-      DESC_COUNT_W'(DESC_DEPTH) &&
-      ERR_COUNT_W'(req_err_count) + ERR_COUNT_W'(walk_owed) < ERR_COUNT_W'(ERR_DEPTH);
+  assign engine_room = ROOM_W'(desc_count) + ROOM_W'(walk_owed) < ROOM_W'(DESC_DEPTH) &&
+      ROOM_W'(req_err_count) + ROOM_W'(walk_owed) < ROOM_W'(ERR_DEPTH);
   assign walk_room = engine_room && !walk_req_valid_q && walk_ctx_ready;
   assign drop_room = engine_room && !walk_wr_rsp_valid;
   assign engine_req  = (ctx_want_walk & ~ctx_walking & {CONTEXTS{walk_room}}) |
