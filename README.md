@@ -103,9 +103,10 @@ Each figure names the make target that measured it and, for a test, the test's s
 | saturated weighted round robin, HPW 7, MPW 3, LPW 1 | shares 0.5714, 0.2857 and 0.1429 over 97,901 fetched entries (100,011 commands) | `make test` (`top_arb_wrr_shares_s1`) |
 | the same weights with three SQs per class at AB 0, 2 and 7 | shares 0.5714, 0.2855 and 0.1431 at each AB, over 6,822, 6,808 and 6,808 fetched entries | `make test` (`top_arb_burst_s1`) |
 | function round robin in the SR-IOV build, weights 0, 1, 3 and 7 | grant shares 0.0667, 0.1333, 0.2667 and 0.5333 over 19,138 grants, command shares 0.0671, 0.1332, 0.2659 and 0.5338 over 21,680 commands | `make test` (`sriov_fn_shares_s1`) |
-| 4 KiB random reads over 128 queues, one doorbell per command, 800 ns host latency | 3.312 million completions a second (576 in 100,000 cycles after 200,000 cycles of warm-up) | `make test` (`top_perf_rand_read_s1`) |
+| 4 KiB random reads over 128 queues, one doorbell per command, 800 ns host latency | 4.180 million completions a second (727 in 100,000 cycles after 190,272 cycles of warm-up) | `make test` (`top_perf_rand_read_s1`) |
 | the same load with interrupt coalescing | 2.453 million completions and 0.498 million MSI-X messages a second | `make test` (`top_coal_load_s1`) |
 | H2D stream busy with 460-cycle host latency, beat-interleaved reads, 512 B chunks | 99.6% of cycles (seed 1) | `make test` (`unit_tb_mbo_rd_mover`) |
+| D2H stream busy at the write mover, 4 KiB commands on up to 64 tags, packets up to 128 beats, 460-cycle write responses | 91.3% of cycles (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
 | round-robin grant bound over ready I/O SQs in the arbiter alone | 127 grants (PF), 7 (SR-IOV, per function) | `make test` (`unit_sq_arb`) |
 | formal proofs: exactly-once fetch (4 slots, depth 16), grant wait (PF-like and SR-IOV-like arbiters, depth 24), covers and harness simulations | 15 passed, 0 failed in 5 minutes 41 seconds on 2 cores | `make formal` |
 | wait of a busy admin SQ in the arbiter alone, SR-IOV, function weights 0 to 3, every SQ busy | at most 78 grants to other functions, against the bound of 107 to 110 | `make test` (`unit_sq_arb`) |
@@ -125,7 +126,7 @@ unattributed (about 400,000 in the PF build).
 | requirement target | status |
 |---|---|
 | 128 KiB sequential reads, D2H busy at least 90% | met (100.0%), with the depth limited to 8 commands per queue to keep the run short |
-| 4 KiB random reads over 128 queues, 3.5 M completions a second | missed (3.312 M) |
+| 4 KiB random reads over 128 queues, 3.5 M completions a second | met (4.180 M) |
 | 2 MiB chained-list writes, H2D busy at least 88%, list stalls under 1% | met (99.8%, 0%) |
 | weighted round robin 8:4:2 within 5% over 100,000 commands | met (exact to four places) |
 
@@ -138,8 +139,7 @@ serves them.
 
 | issue | reason |
 |---|---|
-| The 4 KiB random-read rate misses its target | The rate is 3.312 million completions a second. The write mover starts an eviction of one of its 8 open-chunk contexts only once a beat of a new tag waits, so with D2H packets spread over about 1,000 tags the stream loses about a quarter of its cycles at the mover input. One attempt at the target has been made. |
-| Reads stall with D2H packets interleaved across many tags | With 4-beat packets interleaved across 32 tags, the 128 KiB reads stop after about 12 KiB each and host writes are almost all partial (`top_list_read_bw_interleave_s1`). The write mover keeps open chunks for 8 tags only, so interleaving across more tags gives short writes (17 of 7,364 writes full in `top_d2h_interleave_s1`). |
+| Short D2H packets interleaved across many tags are slow | With packets of up to 4 beats interleaved across 32 tags, host W is 19.3% busy (`top_list_read_bw_interleave_s1`), so the 32 reads that hold list slots finish after about 700,000 cycles and the test's 400,000-cycle limit is missed. The reads keep moving and do not stop. Almost every packet belongs to a tag without a context, and a context frees only after its flush has passed the walker and the W read, so with packets this short the stream waits at the mover input on most cycles. The mover keeps open chunks for 8 tags only, so these writes are a few beats each (7 of 7,376 writes full in `top_d2h_interleave_s1`), and at 800 ns the 48 write IDs would hold W near 25% busy even without that wait. Full bursts here need an open chunk per tag for every interleaved tag. |
 | MSI-X merging is checked only from the ports | Each message must follow an acknowledged CQE of its own vector that no earlier message has claimed, and the last CQE of each vector must be followed by a message. A CQE that arrives while a message is pending shares that message, but the PBA bit clears on the way to the AW port at a cycle the ports do not show, so a design that sends one message per CQE also passes. In the coalescing tests the interrupt model also bounds each message to a window after its CQE. |
 | A disable waits for the command stream | With `cmd_ready` held low and a command of function 1 offered, neither a function-level reset nor a CC.EN clear of function 1 finishes within 20,000 cycles, and both finish about 1,340 cycles after the back end takes the stream again. A disable of function 2 whose admin entry waits behind the held entries of function 1 also waits, and finishes about 160 cycles after the release (`sriov_fetched_before_reset_s1`). |
 | A held entry is handed over after a reset | Once the stream is released after the reset began, the entry behind the offered command is also handed over in the next cycle, and both complete with `ERR_CPL_STALE` (`sriov_fetched_before_reset_s1`). Only the offered command should be handed over. |
