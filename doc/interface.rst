@@ -608,9 +608,9 @@ stretch in which all three classes stay ready, the share of entries of each clas
 at the start of the function's next round, never in the middle of one.
 
 Under round robin, a ready I/O SQ is granted before any other I/O SQ of its function is granted
-twice. Under weighted round robin that bound holds within each class, and across the weighted
-classes for as long as no admin or urgent SQ of the function is ready, because strict priority
-admits no bound across it.
+twice. Under weighted round robin that bound holds within each class. Across the classes, every
+weighted class with a ready SQ is granted in each round for as long as no admin or urgent SQ of the
+function is ready, because strict priority admits no bound across it.
 
 In the SR-IOV build a weighted round robin across functions sits above the per-function order, so
 admin SQs are served inside the function rounds. Function *f* gets ``weight + 1`` grants a round,
