@@ -38,7 +38,8 @@ module mbo_sq_arb_fv
     input logic            [    TAG_W-1:0]      io_free,
     input logic            [MAX_FUNCS-1:0][6:0] admin_free,
     input logic                                 tag_free_valid,
-    input mbo_tag_free_t                        tag_free
+    input mbo_tag_free_t                        tag_free,
+    input logic                                 free_stale
 );
 
   localparam int SLOT_COUNT_W = $clog2(FETCH_SLOTS + 1);
@@ -197,6 +198,7 @@ module mbo_sq_arb_fv
       .parse_all_admin_free      (admin_free),
       .cpl_arb_tag_free_valid    (tag_free_valid),
       .cpl_arb_tag_free          (tag_free),
+      .parse_arb_free_stale      (free_stale),
       .regs_all_cc               (cc),
       .ctrl_all_fn_state         (fn_state_all),
       .ctrl_all_cfg_wr_valid     (cfg_wr_valid),

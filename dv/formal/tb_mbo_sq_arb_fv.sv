@@ -37,6 +37,7 @@ module tb_mbo_sq_arb_fv;
   logic            [     TAG_W-1:0]      io_free;
   logic            [ MAX_FUNCS-1:0][6:0] admin_free;
   logic                                  tag_free_valid;
+  logic                                  free_stale;
   mbo_tag_free_t                         tag_free;
 
   int unsigned                           seed;
@@ -68,7 +69,8 @@ module tb_mbo_sq_arb_fv;
       .io_free         (io_free),
       .admin_free      (admin_free),
       .tag_free_valid  (tag_free_valid),
-      .tag_free        (tag_free)
+      .tag_free        (tag_free),
+      .free_stale      (free_stale)
   );
 
   // Clock
@@ -106,6 +108,7 @@ module tb_mbo_sq_arb_fv;
       admin_free[f] = 7'($urandom_range(ADMIN_TAGS_PER_VF));
     end
     tag_free_valid = $urandom_range(3) == 0;
+    free_stale = $urandom_range(7) == 0;
     tag_free.tag   = TAG_W'($urandom_range(NUM_TAGS_MAX - 1));
     tag_free.fn    = FN_W'($urandom_range(NUM_FUNCS - 1));
   endtask

@@ -525,7 +525,9 @@ class mbo_scoreboard extends mbo_mem_observer;
     if (int'(cmd.length) != c.length)
       fail($sformatf("%s: length %0d, expected %0d", c.name(), cmd.length, c.length));
     claim_tag(c, int'(cmd.tag), 0);
-    model.sqs[model.gq(c.fn, c.sqid)].dispatch_order.push_back(c.index);
+    // A beat handed over after its disable began is outside the ring order, and its SQ may
+    // already be deleted
+    if (!c.disable_lost) model.sqs[model.gq(c.fn, c.sqid)].dispatch_order.push_back(c.index);
   endfunction
 
   function void claim_tag(mbo_ref_cmd c, int tag, bit admin);

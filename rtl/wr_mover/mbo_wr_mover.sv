@@ -164,6 +164,8 @@ module mbo_wr_mover
   logic  [    AVAIL_W-1:0]               ctx_avail_bytes   [CONTEXTS];
   logic  [   CONTEXTS-1:0][CONTEXTS-1:0] recent;
   logic                                  in_hit;
+  logic                                  in_hit_room;
+  logic  [   CONTEXTS-1:0]               in_onehot;
   logic  [      CTX_W-1:0]               in_hit_index;
   logic                                  ctx_free_valid;
   logic  [      CTX_W-1:0]               ctx_free_index;
@@ -220,8 +222,14 @@ module mbo_wr_mover
     end
   end
 
-  assign in_take   = in_valid && (in_hit ? !ctx_ring_full[in_hit_index] : ctx_free_valid);
+  // Judge room one-hot, because the matching context's index comes too late for a mux
+  assign in_hit_room = |(ctx_match & ~ctx_ring_full);
+  assign in_take   = in_valid && (in_hit ? in_hit_room : ctx_free_valid);
   assign in_alloc  = in_take && !in_hit;
+
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_in_onehot
+    assign in_onehot[c] = in_hit ? ctx_match[c] : ctx_free_index == CTX_W'(c);
+  end
   assign in_target = in_hit ? in_hit_index : ctx_free_index;
   assign in_slot   = in_hit ? ctx[in_hit_index].write[RING_W-1:0] : '0;
 
@@ -286,7 +294,7 @@ module mbo_wr_mover
       end
     end else if (in_take) begin
       for (int c = 0; c < CONTEXTS; c++) begin
-        if (in_target == CTX_W'(c)) begin
+        if (in_onehot[c]) begin
           ctx_age[c] <= '0;
         end else if (ctx_age[c] != '1) begin
           ctx_age[c] <= ctx_age[c] + 1'b1;
@@ -310,7 +318,7 @@ module mbo_wr_mover
            (ctx_flushing[c] && ctx_avail_bytes[c] != '0));
       ctx_want_drop[c] = ctx[c].valid && ctx[c].mode != MODE_LIVE && ctx_avail_beats[c] != '0;
       ctx_close[c] = ctx[c].valid && ctx[c].write == ctx[c].free && !ctx_walking[c] &&
-          !(in_take && in_hit && in_hit_index == CTX_W'(c));
+          !(in_take && in_hit && ctx_match[c]);
       ctx_drain_match[c] = ctx[c].valid && ctx[c].tag == drain_tag;
       ctx_drained[c] = drain_accept && ctx_drain_match[c];
       ctx_flush_start[c] = ctx_drained[c] || idle_flush || ctx_age[c] == '1 ||
@@ -326,7 +334,7 @@ module mbo_wr_mover
       end
     end else begin
       for (int c = 0; c < CONTEXTS; c++) begin
-        if (in_alloc && in_target == CTX_W'(c)) begin
+        if (in_alloc && in_onehot[c]) begin
           ctx[c]       <= '0;
           ctx[c].valid <= 1'b1;
           ctx[c].tag   <= in_beat.tag;
@@ -342,7 +350,7 @@ module mbo_wr_mover
           end else if (!ctx_flushing[c]) begin
             ctx[c].flush <= 1'b0;
           end
-          if (in_take && in_target == CTX_W'(c)) begin
+          if (in_take && in_onehot[c]) begin
             ctx[c].write <= ctx[c].write + 1'b1;
           end
           if (wq_pop && wq_out.ctx == CTX_W'(c)) begin
@@ -399,9 +407,9 @@ module mbo_wr_mover
     end else if (in_take) begin
       for (int c = 0; c < CONTEXTS; c++) begin
         for (int j = 0; j < CONTEXTS; j++) begin
-          if (in_target == CTX_W'(c) && j != c) begin
+          if (in_onehot[c] && j != c) begin
             recent[c][j] <= 1'b1;
-          end else if (in_target == CTX_W'(j)) begin
+          end else if (in_onehot[j]) begin
             recent[c][j] <= 1'b0;
           end
         end
@@ -415,7 +423,7 @@ module mbo_wr_mover
       ctx_leaving <= '0;
     end else begin
       for (int c = 0; c < CONTEXTS; c++) begin
-        if (in_take && in_target == CTX_W'(c)) begin
+        if (in_take && in_onehot[c]) begin
           ctx_leaving[c] <= 1'b0;
         end else if (ctx_close[c]) begin
           ctx_leaving[c] <= 1'b0;
