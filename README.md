@@ -141,8 +141,7 @@ serves them.
 |---|---|
 | Short D2H packets interleaved across many tags are slow | With packets of up to 4 beats interleaved across 32 tags, host W is 19.3% busy (`top_list_read_bw_interleave_s1`), so the 32 reads that hold list slots finish after about 700,000 cycles and the test's 400,000-cycle limit is missed. The reads keep moving and do not stop. Almost every packet belongs to a tag without a context, and a context frees only after its flush has passed the walker and the W read, so with packets this short the stream waits at the mover input on most cycles. The mover keeps open chunks for 8 tags only, so these writes are a few beats each (7 of 7,376 writes full in `top_d2h_interleave_s1`), and at 800 ns the 48 write IDs would hold W near 25% busy even without that wait. Full bursts here need an open chunk per tag for every interleaved tag. |
 | MSI-X merging is checked only from the ports | Each message must follow an acknowledged CQE of its own vector that no earlier message has claimed, and the last CQE of each vector must be followed by a message. A CQE that arrives while a message is pending shares that message, but the PBA bit clears on the way to the AW port at a cycle the ports do not show, so a design that sends one message per CQE also passes. In the coalescing tests the interrupt model also bounds each message to a window after its CQE. |
-| A disable waits for the command stream | With `cmd_ready` held low and a command of function 1 offered, neither a function-level reset nor a CC.EN clear of function 1 finishes within 20,000 cycles, and both finish about 1,340 cycles after the back end takes the stream again. A disable of function 2 whose admin entry waits behind the held entries of function 1 also waits, and finishes about 160 cycles after the release (`sriov_fetched_before_reset_s1`). |
-| A held entry is handed over after a reset | Once the stream is released after the reset began, the entry behind the offered command is also handed over in the next cycle, and both complete with `ERR_CPL_STALE` (`sriov_fetched_before_reset_s1`). Only the offered command should be handed over. |
+| A disable waits behind another function's held commands | The parser's dispatch queue is shared by every function and leaves in order. When the back end holds `cmd_ready` low with commands of one function in the queue, an entry of another function behind them cannot reach the head, so a disable of that function cannot close it and waits until the stream moves (`sriov_fetched_before_reset_s1`, pass C, 164 cycles after the release). A disable of the function whose command is offered does not wait, and only that offered command is handed over. |
 | Setup timing of the SR-IOV build is not met | The synthesis of commit 8f7cf8c leaves −476.7 ps at WC before placement, on the path from the parser's S5 register through the admin tag pool select over 32 functions. The parser now picks the admin tag in S4, registers its free port per pool and registers its command-table write next to each bank group, but a synthesis of the whole build with that change has not finished, so its slack is not measured. The same netlist also fails on paths outside the parser (completion engine into the queue contexts, queue contexts into the doorbell commit FIFO, and the bus-master enable inputs into the host port's read ID table), which the ten reported paths do not show. Two attempts have been made. |
 | PRP walker stalls after an offset chain pointer | A chain pointer with a qword offset makes the next list page's first group short, so a fast consumer can wait for the following group (about 70 cycles at 4 KiB pages). A chain-only first group waits one host latency after release. With two banks per list slot, the group after a short one is asked for only when the lookups enter the short group, so moving the short group elsewhere in the page does not remove the wait. A third bank per slot would. |
 | Hold at the fast corner | −1.9 ps at BC before clock tree synthesis. Layout has not been run, so hold repair is not measured. |
