@@ -111,17 +111,21 @@ Each figure names the make target that measured it and, for a test, the test's s
 | formal proofs: exactly-once fetch (4 slots, depth 16), grant wait (PF-like and SR-IOV-like arbiters, depth 24), covers and harness simulations | 15 passed, 0 failed in 5 minutes 41 seconds on 2 cores | `make formal` |
 | wait of a busy admin SQ in the arbiter alone, SR-IOV, function weights 0 to 3, every SQ busy | at most 78 grants to other functions, against the bound of 107 to 110 | `make test` (`unit_sq_arb`) |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s (not rerun for this release) | `make model` |
-| synthesized PF build | 482,153 standard cells (66,750 µm²) and 335 macros (68,570 µm²) | `make synth` |
-| worst setup slack before placement, PF build | +20.6 ps at WC (TNS 0), +776 ps at BC; hold −1.9 ps at BC before clock tree synthesis | `make synth` |
-| synthesized SR-IOV build | 703,586 standard cells (96,051 µm²) and 440 macros (80,963 µm²); worst setup slack before placement −476.7 ps at WC (TNS −388.5 ns), on the parser's S5 register into the admin tag pool select over 32 functions, and +600.9 ps at BC; hold +1.4 ps at BC | `make synth SYN_BUILD=sriov` |
+| synthesized PF build (commit ec1e957) | 480,321 standard cells (66,490 µm²) and 335 macros (68,570 µm²) | `make synth` |
+| worst setup slack before placement, PF build (commit ec1e957) | −64.9 ps at WC (TNS −147.8 ps, six endpoints, all in the write mover's context ages), +803.2 ps at BC; hold +47.8 ps at WC and −1.9 ps at BC before clock tree synthesis | `make synth` |
+| synthesized SR-IOV build (commit 8f7cf8c) | 703,586 standard cells (96,051 µm²) and 440 macros (80,963 µm²); worst setup slack before placement −476.7 ps at WC (TNS −388.5 ns), on the parser's S5 register into the admin tag pool select over 32 functions, and +600.9 ps at BC; hold +1.4 ps at BC | `make synth SYN_BUILD=sriov` |
 
-The PF figures come from the design as it stood before the last changes of this release, so they
-do not cover those paths. The SR-IOV figures come from commit 8f7cf8c, which does not have the
-parser's admin tag pick in S4 or the other changes of this release.
+Neither synthesis covers the whole release. The PF run (commit ec1e957) has the parser, arbiter,
+controller, doorbell-table and host-port changes, but not the changes to the write mover, the read
+mover and walker, the completion engine's CQ pick and post queue, or the interrupt scan. The SR-IOV
+run (commit 8f7cf8c) predates every change of this release. The parser alone in the SR-IOV
+configuration, with its admin tag pick moved to S4, meets the clock with +222.2 ps at WC in a unit
+run of the same flow, which is not a make target.
 `make synth` resizes drivers against slew and load limits before it times the netlist, as the flow
 does after floorplan. Its cell count per unit is taken from instance names, so it counts flops and
 named cells under their unit and leaves the cells that technology mapping names itself
-unattributed (about 400,000 in the PF build).
+unattributed (399,331 in the PF build, where the parser has 14,330 named cells, the walker 12,917 and
+the completion engine 12,827).
 
 | requirement target | status |
 |---|---|
@@ -142,9 +146,13 @@ serves them.
 | Short D2H packets interleaved across many tags are slow | With packets of up to 4 beats interleaved across 32 tags, host W is 19.3% busy (`top_list_read_bw_interleave_s1`), so the 32 reads that hold list slots finish after about 700,000 cycles and the test's 400,000-cycle limit is missed. The reads keep moving and do not stop. Almost every packet belongs to a tag without a context, and a context frees only after its flush has passed the walker and the W read, so with packets this short the stream waits at the mover input on most cycles. The mover keeps open chunks for 8 tags only, so these writes are a few beats each (7 of 7,376 writes full in `top_d2h_interleave_s1`), and at 800 ns the 48 write IDs would hold W near 25% busy even without that wait. Full bursts here need an open chunk per tag for every interleaved tag. |
 | MSI-X merging is checked only from the ports | Each message must follow an acknowledged CQE of its own vector that no earlier message has claimed, and the last CQE of each vector must be followed by a message. A CQE that arrives while a message is pending shares that message, but the PBA bit clears on the way to the AW port at a cycle the ports do not show, so a design that sends one message per CQE also passes. In the coalescing tests the interrupt model also bounds each message to a window after its CQE. |
 | A disable waits behind another function's held commands | The parser's dispatch queue is shared by every function and leaves in order. When the back end holds `cmd_ready` low with commands of one function in the queue, an entry of another function behind them cannot reach the head, so a disable of that function cannot close it and waits until the stream moves (`sriov_fetched_before_reset_s1`, pass C, 164 cycles after the release). A disable of the function whose command is offered does not wait, and only that offered command is handed over. |
-| Setup timing of the SR-IOV build is not met | The synthesis of commit 8f7cf8c leaves −476.7 ps at WC before placement, on the path from the parser's S5 register through the admin tag pool select over 32 functions. The parser now picks the admin tag in S4, registers its free port per pool and registers its command-table write next to each bank group, but a synthesis of the whole build with that change has not finished, so its slack is not measured. The same netlist also fails on paths outside the parser (completion engine into the queue contexts, queue contexts into the doorbell commit FIFO, and the bus-master enable inputs into the host port's read ID table), which the ten reported paths do not show. Two attempts have been made. |
+| Setup timing is not met before placement | After two attempts the SR-IOV build's best whole-build figure is still the one of commit 8f7cf8c, −476.7 ps at WC. Its failing paths were then fixed at their cause: the parser picks the admin tag in S4, registers its free port per pool and its command-table write per bank group, the completion engine registers the head of its post queue before the drop check, the doorbell table takes the queue sizes from a flop, and the host port registers the bus master enables. No synthesis of the whole SR-IOV build with these changes finished in time, so its slack is not measured. The PF build at commit ec1e957 misses by 64.9 ps on six endpoints of the write mover's context ages. The write mover now selects its input context one-hot, which shortens that path, but it has not been synthesized. |
 | PRP walker stalls after an offset chain pointer | A chain pointer with a qword offset makes the next list page's first group short, so a fast consumer can wait for the following group (about 70 cycles at 4 KiB pages). A chain-only first group waits one host latency after release. With two banks per list slot, the group after a short one is asked for only when the lookups enter the short group, so moving the short group elsewhere in the page does not remove the wait. A third bank per slot would. |
-| Hold at the fast corner | −1.9 ps at BC before clock tree synthesis. Layout has not been run, so hold repair is not measured. |
+| A stopped H2D command can still issue queued reads | Reads already in the read mover's 8-entry AR queue when an early completion's stop arrives are still issued, and their data is dropped. The bound on bytes read after an early completion relies on the stop (a few cycles after the completion) reaching the mover well within one host latency. A disable still stops a command's reads only through the walker's close. |
+| Write mover contexts | The write mover keeps 8 open-chunk contexts and one spare, so about seven tags stay open before flushes begin. Interleaving across more tags gives partial writes. |
+| Parser output rate | The command stream and the mailbox each take one entry every two cycles, so the parser's peak rate is one command every two cycles. This is far above the random-read target, but back-to-back tag allocation is now exercised only while the dispatch queue fills (at least four pairs per phase in `unit_tb_mbo_cmd_parse`). |
+| Checks that could be tighter | Nothing checks the parser's stale answer on tag frees directly, because the parser's bench ignores that output and the arbiter's bench models it. In `sriov_fn_shares_s1` claims average 1.13 entries because tags run out, so full-burst claims across functions are not exercised. The scoreboard lets one lost command per disable be handed over, and only `sriov_fetched_before_reset_s1` checks that it is exactly the offered one. Unclaimed acknowledged CQEs never expire in the MSI-X check, so a stray message long after a merge could claim one. |
+| Hold at the fast corner | −1.9 ps at BC before clock tree synthesis (PF, commit ec1e957). Layout has not been run, so hold repair is not measured. |
 | Suite time | The suite runs the targets at full size and takes longer than ten minutes on a 2-core machine. |
 | Reach of the formal proofs | The exactly-once fetch proof is bounded at 16 cycles, and the first entry reaches the parser 10 cycles after reset, so no fetch slot is reused within the bound. Slot reuse is checked only by the harness simulation (`sim_fetch_s<n>` in `make formal`). The grant-wait proof has one group per function, so the group ring of the PF build is not proved. `abc pdr` did not close the PF arbiter proof within 10 minutes or the fetch proof within 3 minutes. |
 | Coverage, mutants and layout are not built | `make coverage`, `make mutants` and `make pnr` do not exist yet. |
