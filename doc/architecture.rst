@@ -89,7 +89,8 @@ and pushes the response and any error record. A write to a function under reset 
 write to a reserved offset, so it completes with OKAY and changes nothing.
 
 The pending-tail table keeps the newest value and the queue size of every SQ tail and CQ head in two
-1R1W RAMs, and the exists and pending bits in flops. The drain is a two-level round robin, with a
+1R1W RAMs, and the exists and pending bits in flops. Queue sizes from the context store are
+registered before they reach the table. The drain is a two-level round robin, with a
 register between a first level of 32 entries per group and the arbiter over the groups. The drained
 position is registered as a one-hot vector, so the group picks mask it without a decode. A write
 that lands on its entry in the drain cycle leaves the entry pending, and the drain sends the older
@@ -529,7 +530,9 @@ group from the current eligible bits. The group is chosen again after every pick
 held group has nothing eligible, so a busy group does not hold up the others. Because a picked CQ
 is busy until its post returns, its list is posted one completion at a time in list order. The pick
 reads the list head, then the context, the SQ head and the data-error flags of the head tag,
-substitutes the status of a success that saw a data error, and posts to the CQ context. Up to five posts wait and four are in flight. A post that finds the CQ full
+substitutes the status of a success that saw a data error, and posts to the CQ context. Up to five posts wait and four are in flight.
+The head of the wait queue passes through a skid register before the drop check, because that check
+indexes the dropping bit of every CQ and the ready flag of every function with the head's numbers. A post that finds the CQ full
 blocks the CQ until a head doorbell for it is applied, so a full CQ holds up only itself. CQE writes
 use eight IDs, and each 16-byte entry is placed in its half of the beat.
 
@@ -606,7 +609,7 @@ Host port
 The read side serves the read mover (IDs 0 to 47), the fetcher (48 to 55) and the walker (56 to 63),
 and the write side serves the write mover, the completion engine and the interrupt block on the same
 ranges. Both sides use ``mbo_host_port_grant``, which qualifies each client by its function's bus
-master enable and its ID state and picks one round robin. An access of a function with bus master
+master enable (registered once for both sides) and its ID state and picks one round robin. An access of a function with bus master
 enable clear is answered inside the block with SLVERR and reported with ``ERR_BME_BLOCKED``. A
 real access waits while its ID has a blocked one pending or already has four real accesses, and a
 blocked answer waits until its ID has no real access left, so responses stay in order per ID.
