@@ -532,7 +532,7 @@ is busy until its post returns, its list is posted one completion at a time in l
 reads the list head, then the context, the SQ head and the data-error flags of the head tag,
 substitutes the status of a success that saw a data error, and posts to the CQ context. Up to five posts wait and four are in flight.
 The head of the wait queue passes through a skid register before the drop check, because that check
-indexes the dropping bit of every CQ and the ready flag of every function with the head's numbers. A post that finds the CQ full
+indexes the dropping bit of every CQ and the disabling flag of every function with the head's numbers. A post that finds the CQ full
 blocks the CQ until a head doorbell for it is applied, so a full CQ holds up only itself. CQE writes
 use eight IDs, and each 16-byte entry is placed in its half of the beat.
 
