@@ -64,6 +64,7 @@ tb_mbo_cpl_park_TOP := tb_mbo_cpl_park
 # RAM shapes of the completion engine with the registered write port
 UNIT_TESTS += tb_mbo_cpl_ram
 tb_mbo_cpl_ram_SRCS := \
+	$(CPL_ROOT)/rtl/common/mbo_pkg.sv \
 	$(sort $(wildcard $(CPL_ROOT)/rtl/common/asap7/*.sv)) \
 	$(CPL_ROOT)/rtl/common/mbo_ram_1r1w_macro.sv \
 	$(CPL_ROOT)/rtl/common/mbo_ram_1r1w.sv \
