@@ -96,19 +96,19 @@ Each figure names the make target that measured it and, for a test, the test's s
 
 | result | figure | measured by |
 |---|---|---|
-| unit testbenches and top-level tests of both builds | 100 passed, 0 failed, and 10 listed known issues failing as listed, in 39 minutes on 8 cores with lint and elab | `make lint elab test` (`.ci/run` on a clean clone with an empty HOME) |
+| unit testbenches and top-level tests of both builds, and the formal proofs | 106 passed, 0 failed, and 4 listed known issues failing as listed; `make formal` 15 passed, 0 failed in 173 s; 24 minutes in all on 8 cores | `make lint elab test formal` (`.ci/run` on a clean clone with an empty HOME) |
 | 128 KiB sequential reads on 8 queues, 800 ns host latency, back-end service 20 to 200 cycles | host W busy 100.0% of cycles over 262,272 beats | `make test` (`top_list_read_bw_s1`) |
 | the same with PRP1 at offset 1000 | 100.0%, 257 writes of at most 512 bytes per 256-chunk command | `make test` (`top_list_read_bw_offset_s1`) |
 | 2 MiB writes through chained PRP lists at 4 KiB pages, 800 ns host latency, back-end service 20 cycles | H2D busy 99.8%, list-entry stalls 0 in 196,480 data cycles | `make test` (`top_list_write_bw_s1`) |
 | saturated weighted round robin, HPW 7, MPW 3, LPW 1 | shares 0.5714, 0.2857 and 0.1429 over 97,901 fetched entries (100,011 commands) | `make test` (`top_arb_wrr_shares_s1`) |
 | the same weights with three SQs per class at AB 0, 2 and 7 | shares 0.5714, 0.2855 and 0.1431 at each AB, over 6,822, 6,808 and 6,808 fetched entries | `make test` (`top_arb_burst_s1`) |
 | function round robin in the SR-IOV build, weights 0, 1, 3 and 7 | grant shares 0.0667, 0.1333, 0.2667 and 0.5333 over 19,138 grants, command shares 0.0671, 0.1332, 0.2659 and 0.5338 over 21,680 commands | `make test` (`sriov_fn_shares_s1`) |
-| 4 KiB random reads over 128 queues, one doorbell per command, 800 ns host latency | 4.215 million completions a second (733 in 100,000 cycles after 189,581 cycles of warm-up), with one SQ starved (known issue) | `make test` (`top_perf_rand_read_s1`, run on commit 39fbefe's RTL without the write mover's one-hot select) |
+| 4 KiB random reads over 128 queues, one doorbell per command, 800 ns host latency | 4.215 million completions a second (733 in 100,000 cycles after 189,581 cycles of warm-up), with one SQ starved (known issue) | `make test` (`top_perf_rand_read_s1`) |
 | the same load with interrupt coalescing | 2.453 million completions and 0.498 million MSI-X messages a second | `make test` (`top_coal_load_s1`) |
 | H2D stream busy with 460-cycle host latency, beat-interleaved reads, 512 B chunks | 99.6% of cycles (seed 1) | `make test` (`unit_tb_mbo_rd_mover`) |
 | D2H stream busy at the write mover, 4 KiB commands on up to 64 tags, packets up to 128 beats, 460-cycle write responses | 91.3% of cycles (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
 | round-robin grant bound over ready I/O SQs in the arbiter alone | 127 grants (PF), 7 (SR-IOV, per function) | `make test` (`unit_sq_arb`) |
-| formal proofs: exactly-once fetch (4 slots, depth 16), grant wait (PF-like and SR-IOV-like arbiters, depth 24), covers and harness simulations | 15 passed, 0 failed in 5 minutes 41 seconds on 2 cores | `make formal` |
+| formal proofs: exactly-once fetch (4 slots, depth 16), grant wait (PF-like and SR-IOV-like arbiters, depth 24), covers and harness simulations | 15 passed, 0 failed in 173 s on a shared 8-core machine | `make formal` |
 | wait of a busy admin SQ in the arbiter alone, SR-IOV, function weights 0 to 3, every SQ busy | at most 78 grants to other functions, against the bound of 107 to 110 | `make test` (`unit_sq_arb`) |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s (not rerun for this release) | `make model` |
 | synthesized PF build (commit ec1e957) | 480,321 standard cells (66,490 µm²) and 335 macros (68,570 µm²) | `make synth` |
@@ -155,6 +155,6 @@ serves them.
 | Parser output rate | The command stream and the mailbox each take one entry every two cycles, so the parser's peak rate is one command every two cycles. This is far above the random-read target, but back-to-back tag allocation is now exercised only while the dispatch queue fills (at least four pairs per phase in `unit_tb_mbo_cmd_parse`). |
 | Checks that could be tighter | Nothing checks the parser's stale answer on tag frees directly, because the parser's bench ignores that output and the arbiter's bench models it. In `sriov_fn_shares_s1` claims average 1.13 entries because tags run out, so full-burst claims across functions are not exercised. The scoreboard lets one lost command per disable be handed over, and only `sriov_fetched_before_reset_s1` checks that it is exactly the offered one. Unclaimed acknowledged CQEs never expire in the MSI-X check, so a stray message long after a merge could claim one. |
 | Hold at the fast corner | −1.9 ps at BC before clock tree synthesis (PF, commit ec1e957). Layout has not been run, so hold repair is not measured. |
-| Suite time | The suite runs the targets at full size and takes longer than ten minutes on a 2-core machine. |
+| Suite time | The suite runs the targets at full size. It took 24 minutes on 8 cores with the formal proofs, so it takes longer than its ten-minute aim on a 2-core machine. |
 | Reach of the formal proofs | The exactly-once fetch proof is bounded at 16 cycles, and the first entry reaches the parser 10 cycles after reset, so no fetch slot is reused within the bound. Slot reuse is checked only by the harness simulation (`sim_fetch_s<n>` in `make formal`). The grant-wait proof has one group per function, so the group ring of the PF build is not proved. `abc pdr` did not close the PF arbiter proof within 10 minutes or the fetch proof within 3 minutes. |
 | Coverage, mutants and layout are not built | `make coverage`, `make mutants` and `make pnr` do not exist yet. |
