@@ -230,7 +230,8 @@ module mbo_cpl_cq
 
   logic [  NUM_QUEUES-1:0] eligible;
   logic [   GROUP_CQS-1:0] group_eligible   [GROUPS];
-  logic [   GROUP_CQS-1:0] group_pointer    [GROUPS];
+  logic [   GROUP_CQS-1:0] group_member_grant [GROUPS];
+  logic [    MEMBER_W-1:0] group_member_index [GROUPS];
   logic [      GROUPS-1:0] group_any;
   logic [      GROUPS-1:0] group_grant;
   logic [     GROUP_W-1:0] group_index;
@@ -240,8 +241,6 @@ module mbo_cpl_cq
   logic [     GROUP_W-1:0] group_q;
   logic [      GROUPS-1:0] group_select_q;
   logic [   GROUP_CQS-1:0] member_eligible;
-  logic [   GROUP_CQS-1:0] member_pointer;
-  logic [   GROUP_CQS-1:0] member_ahead;
   logic [   GROUP_CQS-1:0] member_grant;
   logic [    MEMBER_W-1:0] member_index;
   logic [  NUM_QUEUES-1:0] pick_select;
@@ -264,16 +263,6 @@ module mbo_cpl_cq
   logic                    result_full;
   logic                    result_take;
   logic [        CQ_W-1:0] result_cq;
-
-  // Flag every bit with a set bit below it, in log2 levels
-  function automatic logic [GROUP_CQS-1:0] any_below(input logic [GROUP_CQS-1:0] bits);
-    logic [GROUP_CQS-1:0] below;
-    below = bits << 1;
-    for (int span = 1; span < GROUP_CQS; span = span * 2) begin
-      below = below | (below << span);
-    end
-    return below;
-  endfunction
 
   // Decode the function of every CQ
   for (genvar c = 0; c < NUM_QUEUES; c++) begin : g_cq_state
@@ -334,42 +323,30 @@ module mbo_cpl_cq
   // Pick round robin inside the held group
   // Each group keeps its own pointer, because a shared one can skip a CQ for ever when picks
   // alternate between groups.
-  assign member_eligible = group_valid_q ? group_eligible[group_q] : '0;
-  assign member_pointer  = group_pointer[group_q];
-
-  always_comb begin
-    logic [GROUP_CQS-1:0] masked;
-    masked = member_eligible & member_pointer;
-    member_grant = (|masked) ?
-        (masked & ~any_below(masked)) : (member_eligible & ~any_below(member_eligible));
-    member_index = '0;
-    for (int m = 0; m < GROUP_CQS; m++) begin
-      if (member_grant[m]) begin
-        member_index = member_index | MEMBER_W'(m);
-      end
-    end
+  for (genvar g = 0; g < GROUPS; g++) begin : g_member_arb
+    /* verilator lint_off PINCONNECTEMPTY */  // the group's own request says it has work
+    mbo_rr_arb #(
+        .N(GROUP_CQS)
+    ) u_member_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req        (group_eligible[g]),
+        .advance    (pick && group_select_q[g]),
+        .grant      (group_member_grant[g]),
+        .grant_index(group_member_index[g]),
+        .grant_valid()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
   end
 
-  assign member_ahead = any_below(member_grant);
+  assign member_eligible = group_valid_q ? group_eligible[group_q] : '0;
+  assign member_grant    = group_valid_q ? group_member_grant[group_q] : '0;
+  assign member_index    = group_member_index[group_q];
   assign pick_any = |member_eligible;
   assign pick_cq = CQ_W'({group_q, member_index});
 
   for (genvar c = 0; c < NUM_QUEUES; c++) begin : g_pick_select
     assign pick_select[c] = pick && group_select_q[c/GROUP_CQS] && member_grant[c%GROUP_CQS];
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int g = 0; g < GROUPS; g++) begin
-        group_pointer[g] <= '1;
-      end
-    end else if (pick) begin
-      for (int g = 0; g < GROUPS; g++) begin
-        if (group_select_q[g]) begin
-          group_pointer[g] <= member_ahead;
-        end
-      end
-    end
   end
 
   // Track which CQs have a post in flight or wait for a head commit
