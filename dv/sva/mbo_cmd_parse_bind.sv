@@ -45,6 +45,26 @@ bind mbo_cmd_parse mbo_cmd_parse_sva #(
     .front_free_valid          (front_free_valid),
     .front_free_tag            (front_free.tag),
     .main_release              (u_dispatch.rel_push_main),
-    .main_release_fn           (u_dispatch.head.fn),
-    .main_release_epoch        (u_dispatch.head.epoch)
+    .main_release_fn           (u_dispatch.rel_main_fn),
+    .main_release_epoch        (u_dispatch.rel_main_epoch)
+);
+
+bind mbo_cmd_parse_queue mbo_cmd_parse_queue_sva #(
+    .DEPTH(DEPTH)
+) u_mbo_cmd_parse_queue_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .fn_epoch    (fn_epoch),
+    .in_valid    (in_valid),
+    .in_ready    (in_ready),
+    .head_valid  (head_valid),
+    .head_pop    (head_pop),
+    .drain_done  (drain_done),
+    .drain_slot  (drain_slot),
+    .read_pointer(read_pointer),
+    .slot_used   (slot_used),
+    .slot_dead   (slot_dead),
+    .drain_fn    (drain_fn),
+    .drain_epoch (memory[drain_slot].epoch),
+    .count       (count)
 );

@@ -75,8 +75,12 @@ module mbo_cmd_parse
     output mbo_err_rec_t parse_err_record
 );
 
-  localparam int DISPATCH_DEPTH = 6;
-  localparam int CREDIT_W = $clog2(DISPATCH_DEPTH + 1);
+  localparam int IO_DEPTH = 6;
+  localparam int ADMIN_DEPTH = 6;
+  localparam int IO_CREDIT_W = $clog2(IO_DEPTH + 1);
+  localparam int ADMIN_CREDIT_W = $clog2(ADMIN_DEPTH + 1);
+  localparam int PIPE_COUNT_W = $clog2(IO_DEPTH + ADMIN_DEPTH + 1);
+  localparam int LEAVE_SOURCES = 2 * DISP_QUEUES;
   localparam int OPCODE_TABLE_DEPTH = 2 << OPCODE_W;
   localparam int OPCODE_ADDR_W = OPCODE_W + 1;
   localparam int OPCODE_ENT_W = $bits(mbo_opcode_ent_t);
@@ -124,56 +128,64 @@ module mbo_cmd_parse
   } parse_stage_t;
 
   // Tables
-  logic            [OPCODE_TABLE_DEPTH-1:0]                  opcode_valid;
-  mbo_ns_ent_t     [         NUM_FUNCS-1:0][NS_PER_FUNC-1:0] ns_table;
-  logic                                                      opcode_write;
-  logic                                                      cfg_fn_in_build;
-  logic            [     OPCODE_ADDR_W-1:0]                  opcode_waddr;
-  logic            [     OPCODE_ADDR_W-1:0]                  opcode_raddr;
-  mbo_opcode_ent_t                                           opcode_rdata_s1;
+  logic            [OPCODE_TABLE_DEPTH-1:0]                   opcode_valid;
+  mbo_ns_ent_t     [         NUM_FUNCS-1:0][ NS_PER_FUNC-1:0] ns_table;
+  logic                                                       opcode_write;
+  logic                                                       cfg_fn_in_build;
+  logic            [     OPCODE_ADDR_W-1:0]                   opcode_waddr;
+  logic            [     OPCODE_ADDR_W-1:0]                   opcode_raddr;
+  mbo_opcode_ent_t                                            opcode_rdata_s1;
 
   // Pipeline
-  logic                                                      accept;
-  logic            [          CREDIT_W-1:0]                  credit_used;
-  logic                                                      valid_s1;
-  logic                                                      valid_s2;
-  logic                                                      valid_s3;
-  logic                                                      valid_s4;
-  logic                                                      valid_s5;
-  parse_stage_t                                              stage_s0;
-  parse_stage_t                                              stage_s1;
-  parse_stage_t                                              stage_s2;
-  parse_stage_t                                              stage_s3;
-  parse_stage_t                                              stage_s4;
+  logic                                                       accept;
+  logic                                                       accept_admin;
+  logic            [       IO_CREDIT_W-1:0]                   io_credit_used;
+  logic            [    ADMIN_CREDIT_W-1:0]                   admin_credit_used;
+  logic                                                       failed_s5;
+  logic                                                       valid_s1;
+  logic                                                       valid_s2;
+  logic                                                       valid_s3;
+  logic                                                       valid_s4;
+  logic                                                       valid_s5;
+  parse_stage_t                                               stage_s0;
+  parse_stage_t                                               stage_s1;
+  parse_stage_t                                               stage_s2;
+  parse_stage_t                                               stage_s3;
+  parse_stage_t                                               stage_s4;
   /* verilator lint_off UNUSEDSIGNAL */
   // Every stage carries the whole record, and the fields no later step reads are trimmed
   // by synthesis.
-  parse_stage_t                                              stage_s5;
+  parse_stage_t                                               stage_s5;
   /* verilator lint_on UNUSEDSIGNAL */
-  parse_stage_t                                              next_s1;
-  parse_stage_t                                              next_s2;
-  parse_stage_t                                              next_s3;
-  parse_stage_t                                              next_s4;
+  parse_stage_t                                               next_s1;
+  parse_stage_t                                               next_s2;
+  parse_stage_t                                               next_s3;
+  parse_stage_t                                               next_s4;
 
   // Allocation and dispatch
-  logic                                                      take_s5;
-  logic            [         NUM_FUNCS-1:0]                  fn_hit_s5;
-  mbo_cmd_ent_t                                              table_entry_s5;
-  logic            [             TAG_W-1:0]                  tag_s5;
-  parse_disp_t                                               disp_s5;
-  logic                                                      disp_pop;
-  logic            [      BACK_SOURCES-1:0]                  back_valid;
-  logic            [      BACK_SOURCES-1:0][      TAG_W-1:0] back_tag;
-  logic            [      BACK_SOURCES-1:0][       FN_W-1:0] back_fn;
-  logic                                                      front_free_valid;
-  mbo_tag_free_t                                             front_free;
-  logic            [              FN_W-1:0]                  disp_pop_fn;
+  logic                                                       take_s5;
+  logic            [         NUM_FUNCS-1:0]                   fn_hit_s5;
+  mbo_cmd_ent_t                                               table_entry_s5;
+  logic            [             TAG_W-1:0]                   tag_s5;
+  parse_disp_t                                                disp_s5;
+  logic            [       DISP_QUEUES-1:0]                   disp_return;
+  logic            [       DISP_QUEUES-1:0]                   disp_leave;
+  logic            [       DISP_QUEUES-1:0][        FN_W-1:0] disp_leave_fn;
+  logic            [       DISP_QUEUES-1:0]                   disp_drain;
+  logic            [       DISP_QUEUES-1:0][        FN_W-1:0] disp_drain_fn;
+  logic            [     LEAVE_SOURCES-1:0]                   leave_valid_d1;
+  logic            [     LEAVE_SOURCES-1:0][        FN_W-1:0] leave_fn_d1;
+  logic            [      BACK_SOURCES-1:0]                   back_valid;
+  logic            [      BACK_SOURCES-1:0][       TAG_W-1:0] back_tag;
+  logic            [      BACK_SOURCES-1:0][        FN_W-1:0] back_fn;
+  logic                                                       front_free_valid;
+  mbo_tag_free_t                                              front_free;
 
   // Function state
-  logic            [         MAX_FUNCS-1:0][    EPOCH_W-1:0] fn_epoch;
-  logic            [         NUM_FUNCS-1:0]                  fn_disabling;
-  logic            [         NUM_FUNCS-1:0][   CREDIT_W-1:0] pipe_count;
-  logic            [         NUM_FUNCS-1:0]                  pipe_idle;
+  logic            [         MAX_FUNCS-1:0][     EPOCH_W-1:0] fn_epoch;
+  logic            [         NUM_FUNCS-1:0]                   fn_disabling;
+  logic            [         NUM_FUNCS-1:0][PIPE_COUNT_W-1:0] pipe_count;
+  logic            [         NUM_FUNCS-1:0]                   pipe_idle;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The PF build ignores the function number.
@@ -224,16 +236,38 @@ module mbo_cmd_parse
       .wdata(ctrl_all_cfg_wr.data[OPCODE_ENT_W-1:0])
   );
 
-  // Accept an entry with dispatch room reserved
-  assign parse_fetch_sqe_ready = credit_used < CREDIT_W'(DISPATCH_DEPTH);
+  // Accept an entry with room reserved in the queue of its class
+  assign accept_admin = fetch_parse_sqe.qid == '0;
+  assign parse_fetch_sqe_ready = accept_admin
+      ? (admin_credit_used < ADMIN_CREDIT_W'(ADMIN_DEPTH))
+      : (io_credit_used < IO_CREDIT_W'(IO_DEPTH));
   assign accept = fetch_parse_sqe_valid && parse_fetch_sqe_ready;
+  assign failed_s5 = valid_s5 && stage_s5.entry.failed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      credit_used <= '0;
+      io_credit_used    <= '0;
+      admin_credit_used <= '0;
     end else begin
-      credit_used <= credit_used + CREDIT_W'(accept) - CREDIT_W'(disp_pop)
-          - CREDIT_W'(valid_s5 && stage_s5.entry.failed);
+      io_credit_used <= io_credit_used + IO_CREDIT_W'(accept && !accept_admin)
+          - IO_CREDIT_W'(disp_return[DISP_IO]) - IO_CREDIT_W'(failed_s5 && !stage_s5.admin);
+      admin_credit_used <= admin_credit_used + ADMIN_CREDIT_W'(accept && accept_admin)
+          - ADMIN_CREDIT_W'(disp_return[DISP_ADMIN])
+          - ADMIN_CREDIT_W'(failed_s5 && stage_s5.admin);
+    end
+  end
+
+  // Register the dispatch leaves
+  // A tagged head retires or a stale entry is drained. The count falls a cycle later, which can
+  // only delay an idle indication. A discarded entry leaves the count at S5, because it owns no
+  // tag and its record may follow the disable.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leave_valid_d1 <= '0;
+      leave_fn_d1    <= '0;
+    end else begin
+      leave_valid_d1 <= {disp_drain, disp_leave};
+      leave_fn_d1    <= {disp_drain_fn, disp_leave_fn};
     end
   end
 
@@ -243,14 +277,15 @@ module mbo_cmd_parse
       pipe_count <= '0;
     end else begin
       for (int f = 0; f < NUM_FUNCS; f++) begin
-        logic enter;
-        logic leave_disp;
-        logic leave_failed;
-        enter = accept && (fn_select(fetch_parse_sqe.fn) == FN_SEL_W'(f));
-        leave_disp = disp_pop && (fn_select(disp_pop_fn) == FN_SEL_W'(f));
-        leave_failed = valid_s5 && stage_s5.entry.failed && fn_hit_s5[f];
-        pipe_count[f] <= pipe_count[f] + CREDIT_W'(enter) - CREDIT_W'(leave_disp)
-            - CREDIT_W'(leave_failed);
+        logic [PIPE_COUNT_W-1:0] leaving;
+        logic                    enter;
+        enter   = accept && (fn_select(fetch_parse_sqe.fn) == FN_SEL_W'(f));
+        leaving = PIPE_COUNT_W'((failed_s5 || (valid_s5 && stage_s5.discard)) && fn_hit_s5[f]);
+        for (int s = 0; s < LEAVE_SOURCES; s++) begin
+          leaving = leaving +
+              PIPE_COUNT_W'(leave_valid_d1[s] && (fn_select(leave_fn_d1[s]) == FN_SEL_W'(f)));
+        end
+        pipe_count[f] <= pipe_count[f] + PIPE_COUNT_W'(enter) - leaving;
       end
     end
   end
@@ -517,15 +552,19 @@ module mbo_cmd_parse
   end
 
   mbo_cmd_parse_dispatch #(
-      .DEPTH(DISPATCH_DEPTH)
+      .IO_DEPTH   (IO_DEPTH),
+      .ADMIN_DEPTH(ADMIN_DEPTH)
   ) u_dispatch (
       .clk                       (clk),
       .rst_n                     (rst_n),
       .fn_epoch                  (fn_epoch),
       .disp_valid_s5             (valid_s5 && !stage_s5.entry.failed),
       .disp_s5                   (disp_s5),
-      .disp_pop                  (disp_pop),
-      .disp_pop_fn               (disp_pop_fn),
+      .disp_return               (disp_return),
+      .disp_leave                (disp_leave),
+      .disp_leave_fn             (disp_leave_fn),
+      .disp_drain                (disp_drain),
+      .disp_drain_fn             (disp_drain_fn),
       .cmd_valid                 (cmd_valid),
       .cmd_ready                 (cmd_ready),
       .cmd                       (cmd),

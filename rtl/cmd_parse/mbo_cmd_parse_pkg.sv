@@ -18,6 +18,11 @@ package mbo_cmd_parse_pkg;
   localparam int BACK_ERR = 2;
   localparam int BACK_SOURCES = 3;
 
+  // Dispatch queues
+  localparam int DISP_IO = 0;
+  localparam int DISP_ADMIN = 1;
+  localparam int DISP_QUEUES = 2;
+
   // SQE fields (bit offsets in the 64-byte entry)
   localparam int SQE_OPCODE_LSB = 0;
   localparam int SQE_FUSE_LSB = 8;

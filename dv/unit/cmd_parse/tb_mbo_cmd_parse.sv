@@ -195,6 +195,11 @@ module tb_mbo_cmd_parse #(
   int unsigned                   admin_out        [ MAX_FUNCS];
   int unsigned                   io_out;
 
+  // Command stream order of one function
+  bit                            order_watch;
+  int unsigned                   order_fn;
+  logic            [       15:0] order_expect     [         $];
+
   // Admin allocation coverage
   int unsigned                   same_pool_pairs;
   int unsigned                   other_pool_pairs;
@@ -555,6 +560,13 @@ module tb_mbo_cmd_parse #(
     end
     if (cmd_valid && cmd_ready) begin
       take_output(OUT_CMD, cmd.fn, cmd.sqe[31:16], cmd.sqe[7:0], cmd.tag, ERR_NONE, cmd.length);
+      if (order_watch && cmd.fn == FN_W'(order_fn)) begin
+        if (order_expect.size() == 0 || order_expect[0] != cmd.sqe[31:16]) begin
+          fail($sformatf(
+               "fn %0d cid %0d out of order on the command stream", order_fn, cmd.sqe[31:16]));
+        end
+        void'(order_expect.pop_front());
+      end
       if (cmd.qid == '0) begin
         fail("admin command on the command stream");
       end
@@ -871,6 +883,141 @@ module tb_mbo_cmd_parse #(
         phase, entries_sent, outputs_seen, front_closed, stale_answers);
   endtask
 
+  // Disable behind a held command stream
+  // Entries of one function that have not been offered are closed at the disable, wherever they
+  // wait, so the function becomes idle with the other function's commands still held. Their tags
+  // return to the pools, no record or release is sent for them, and a discarded entry keeps its
+  // record. Admin entries do not wait behind held I/O entries, and the other function's commands
+  // leave in order once the stream moves.
+  localparam int HELD_OTHER_IO = 3;
+  localparam int HELD_OTHER_ADMIN = 2;
+  localparam int IDLE_BOUND = TAGS + 200;
+
+  function automatic int unsigned owned_io();
+    int unsigned count;
+    count = 0;
+    foreach (owned[tag]) if (tag < IO_TAGS) count++;
+    return count;
+  endfunction
+
+  function automatic int unsigned owned_admin(input int unsigned fn);
+    int unsigned count;
+    count = 0;
+    foreach (owned[tag]) if (tag >= IO_TAGS && owned[tag].fn == fn) count++;
+    return count;
+  endfunction
+
+  task automatic held_stream_phase(input int unsigned other, input int unsigned victim);
+    int unsigned waited;
+    int unsigned closed_io;
+    int unsigned closed_admin;
+    int unsigned io_free_expect;
+    int unsigned admin_free_expect;
+    logic [15:0] other_admin_cid;
+
+    $display("tb_mbo_cmd_parse: disable of function %0d behind held commands of function %0d",
+             victim, other);
+    complete_on   = 1'b0;
+    cmd_ready_pct = 0;
+    mbx_ready_pct = 100;
+    order_watch   = 1'b1;
+    order_fn      = other;
+    order_expect.delete();
+
+    // Hold I/O entries of the other function, then queue the victim's behind them
+    for (int n = 0; n < HELD_OTHER_IO; n++) begin
+      order_expect.push_back(16'(next_cid));
+      make_entry(other, 1, OP_IO_READ, 8, 0, 0, epoch_of[other], OUT_CMD);
+    end
+    make_entry(victim, 1, OP_IO_READ, 8, 0, 0, epoch_of[victim], OUT_CLOSED);
+    make_entry(victim, 2, OP_IO_WRITE, 4, 0, 0, epoch_of[victim], OUT_CLOSED);
+    make_entry(victim, 1, OP_IO_BAD, 1, 0, 0, epoch_of[victim], OUT_CLOSED);
+    make_entry(victim, 1, OP_IO_READ, 8, 1, 0, epoch_of[victim], OUT_DISCARD);
+    closed_io = 3;
+
+    // An admin entry of the other function passes the held I/O entries
+    other_admin_cid = 16'(next_cid);
+    make_entry(other, 0, OP_ADMIN_AER, 1, 0, 0, epoch_of[other], OUT_CMD);
+    repeat (60) @(posedge clk);
+    if (!expects[key_of(other, other_admin_cid)].seen) begin
+      fail("admin entry waits behind held I/O entries");
+    end
+    if (!cmd_valid || cmd.fn != FN_W'(other) || to_send.size() != 0) begin
+      fail("command stream not held with the entries queued");
+    end
+
+    // Hold the mailbox with admin entries of the other function ahead of the victim's
+    mbx_ready_pct = 0;
+    repeat (4) @(posedge clk);
+    for (int n = 0; n < HELD_OTHER_ADMIN; n++) begin
+      make_entry(other, 0, OP_ADMIN_AER, 1, 0, 0, epoch_of[other], OUT_CMD);
+    end
+    make_entry(victim, 0, OP_ADMIN_AER, 1, 0, 0, epoch_of[victim], OUT_CLOSED);
+    closed_admin = 1;
+    repeat (60) @(posedge clk);
+    if (!mbx_valid || mbx.fn != FN_W'(other) || to_send.size() != 0) begin
+      fail("mailbox not held with the entries queued");
+    end
+
+    // The victim must become idle while both outputs stay held
+    begin_disable(victim);
+    waited = 0;
+    while (!parse_ctrl_fn_idle[victim]) begin
+      @(posedge clk);
+      waited++;
+      if (waited > IDLE_BOUND) begin
+        fail($sformatf(
+             "function %0d not idle %0d cycles after its disable, behind held commands",
+             victim,
+             waited
+             ));
+      end
+    end
+    $display("tb_mbo_cmd_parse: function %0d idle %0d cycles after its disable", victim, waited);
+    repeat (10) @(posedge clk);
+    if (!cmd_valid || cmd.fn != FN_W'(other) || !mbx_valid || mbx.fn != FN_W'(other)) begin
+      fail("held outputs changed during the disable");
+    end
+
+    // Closed tags are back in the pools, and the held entries keep theirs
+    io_free_expect = IO_TAGS - owned_io() - HELD_OTHER_IO;
+    if (parse_all_io_free != TAG_W'(io_free_expect)) begin
+      fail($sformatf(
+           "%0d free I/O tags after the disable, expected %0d", parse_all_io_free, io_free_expect));
+    end
+    admin_free_expect = ADMIN_PER_FUNC - owned_admin(victim);
+    if (parse_all_admin_free[victim] != 7'(admin_free_expect)) begin
+      fail($sformatf(
+           "%0d free admin tags of function %0d after the disable, expected %0d",
+           parse_all_admin_free[victim],
+           victim,
+           admin_free_expect
+           ));
+    end
+    admin_free_expect = ADMIN_PER_FUNC - owned_admin(other) - HELD_OTHER_ADMIN;
+    if (parse_all_admin_free[other] != 7'(admin_free_expect)) begin
+      fail($sformatf(
+           "%0d free admin tags of function %0d, expected %0d",
+           parse_all_admin_free[other],
+           other,
+           admin_free_expect
+           ));
+    end
+    finish_disable(victim);
+    io_out = io_out - closed_io;
+    admin_out[victim] = admin_out[victim] - closed_admin;
+
+    // Release the outputs
+    cmd_ready_pct = 100;
+    mbx_ready_pct = 100;
+    complete_on = 1'b1;
+    settle("held stream phase");
+    if (order_expect.size() != 0) begin
+      fail($sformatf("%0d held commands of function %0d never left", order_expect.size(), other));
+    end
+    order_watch = 1'b0;
+  endtask
+
   // Load the opcode and namespace tables
   // The valid bit is cleared once after the last write. Clearing and setting it again in one
   // time step loses the second write under the simulator's timing mode.
@@ -950,6 +1097,8 @@ module tb_mbo_cmd_parse #(
     foreach (slot_busy[s]) slot_busy[s] = 1'b0;
     foreach (admin_out[f]) admin_out[f] = 0;
     io_out = 0;
+    order_watch = 1'b0;
+    order_fn = 0;
     cmd_ready_pct = 70;
     mbx_ready_pct = 70;
     err_ready_pct = 60;
@@ -1036,31 +1185,8 @@ module tb_mbo_cmd_parse #(
       fail("no stale claim answers");
     end
 
-    // Stale entry of one function behind a stalled command of another
-    // Three commands of the other function fill the command stream and the queue head, so the
-    // admin entry of the disabled function waits behind them with its tag.
     if (NUM_FUNCS > 1) begin
-      $display("tb_mbo_cmd_parse: stale entries behind a stalled command stream");
-      cmd_ready_pct = 0;
-      for (int n = 0; n < 3; n++) begin
-        make_entry(other, 1, OP_IO_READ, 8, 0, 0, epoch_of[other], OUT_CMD);
-      end
-      make_entry(victim, 0, OP_ADMIN_AER, 1, 0, 0, epoch_of[victim], OUT_CLOSED);
-      repeat (40) @(posedge clk);
-      begin_disable(victim);
-      repeat (40) @(posedge clk);
-      if (parse_ctrl_fn_idle[victim]) begin
-        fail("function idle with its tagged entry still queued");
-      end
-      make_entry(victim, 0, OP_ADMIN_AER, 1, 1, 0, epoch_of[victim] - 1'b1, OUT_DISCARD);
-      make_entry(victim, 0, OP_ADMIN_AER, 1, 0, 0, epoch_of[victim] - 1'b1, OUT_DISCARD);
-      cmd_ready_pct = 100;
-      finish_disable(victim);
-      admin_out[victim]--;
-      make_entry(victim, 0, OP_ADMIN_AER, 1, 0, 0, epoch_of[victim] - 1'b1, OUT_DISCARD);
-      make_entry(victim, 0, OP_ADMIN_AER, 1, 1, 0, epoch_of[victim], OUT_DISCARD);
-      make_entry(victim, 0, OP_ADMIN_AER, 1, 0, 0, epoch_of[victim], OUT_MBX);
-      settle("stalled stream phase");
+      held_stream_phase(other, victim);
     end
 
     if (error_count == 0) begin

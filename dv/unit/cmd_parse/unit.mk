@@ -13,7 +13,12 @@ CMD_PARSE_SRCS := \
 	$(CMD_PARSE_ROOT)/rtl/common/mbo_reg_slice.sv \
 	$(CMD_PARSE_ROOT)/rtl/cmd_parse/mbo_cmd_parse_pkg.sv \
 	$(CMD_PARSE_ROOT)/rtl/cmd_parse/mbo_cmd_parse_free_list.sv \
+	$(CMD_PARSE_ROOT)/rtl/cmd_parse/mbo_cmd_parse_sweep.sv \
 	$(CMD_PARSE_ROOT)/rtl/cmd_parse/mbo_cmd_parse_tags.sv \
+	$(CMD_PARSE_ROOT)/rtl/cmd_parse/mbo_cmd_parse_queue.sv \
+	$(CMD_PARSE_ROOT)/rtl/cmd_parse/mbo_cmd_parse_head.sv \
+	$(CMD_PARSE_ROOT)/rtl/cmd_parse/mbo_cmd_parse_held.sv \
+	$(CMD_PARSE_ROOT)/rtl/cmd_parse/mbo_cmd_parse_offer.sv \
 	$(CMD_PARSE_ROOT)/rtl/cmd_parse/mbo_cmd_parse_dispatch.sv \
 	$(CMD_PARSE_ROOT)/rtl/cmd_parse/mbo_cmd_parse.sv \
 	$(CMD_PARSE_ROOT)/dv/sva/mbo_vr_sva.sv \
@@ -21,6 +26,7 @@ CMD_PARSE_SRCS := \
 	$(CMD_PARSE_ROOT)/dv/sva/mbo_skid_sva.sv \
 	$(CMD_PARSE_ROOT)/dv/sva/mbo_common_bind.sv \
 	$(CMD_PARSE_ROOT)/dv/sva/mbo_cmd_parse_sva.sv \
+	$(CMD_PARSE_ROOT)/dv/sva/mbo_cmd_parse_queue_sva.sv \
 	$(CMD_PARSE_ROOT)/dv/sva/mbo_cmd_parse_bind.sv \
 	$(CMD_PARSE_UNIT_DIR)/tb_mbo_cmd_parse.sv
 
