@@ -111,6 +111,7 @@ module mbo_cmd_parse_dispatch
   mbo_err_rec_t                                err_in;
   logic                                        err_in_ready;
   parse_rel_t                                  rel_in;
+  logic             [             EPOCH_W-1:0] rel_epoch;
   logic                                        rel_push;
   logic                                        cmd_in_ready;
   logic                                        mbx_in_ready;
@@ -303,21 +304,26 @@ module mbo_cmd_parse_dispatch
   assign rel_grant[DISP_IO] = !held_valid && rel_room[DISP_IO]
       && !(rel_request[DISP_ADMIN] && rel_room[DISP_ADMIN]);
 
+  // Pick the release and its epoch
+  // A head releases only in its own epoch, so its entry carries the epoch and no function
+  // lookup follows the pick.
   always_comb begin
     if (held_valid) begin
-      rel_in = held_rel;
+      rel_in    = held_rel;
+      rel_epoch = fn_epoch[held_rel.fn];
     end else if (rel_request[DISP_ADMIN] && rel_room[DISP_ADMIN]) begin
-      rel_in = head_rel[DISP_ADMIN];
+      rel_in    = head_rel[DISP_ADMIN];
+      rel_epoch = head[DISP_ADMIN].epoch;
     end else begin
-      rel_in = head_rel[DISP_IO];
+      rel_in    = head_rel[DISP_IO];
+      rel_epoch = head[DISP_IO].epoch;
     end
   end
 
   assign rel_push_main = |(rel_request & rel_grant);
   assign rel_push = (held_rel_request && held_rel_grant) || rel_push_main;
   assign rel_main_fn = rel_in.fn;
-  assign rel_main_epoch = (rel_request[DISP_ADMIN] && rel_room[DISP_ADMIN])
-      ? head[DISP_ADMIN].epoch : head[DISP_IO].epoch;
+  assign rel_main_epoch = rel_epoch;
 
   always_comb begin
     cmd_in        = '0;
@@ -350,6 +356,7 @@ module mbo_cmd_parse_dispatch
       .in_ready (cmd_in_ready),
       .in_data  (cmd_in),
       .in_fn    (rel_in.fn),
+      .in_epoch (rel_epoch),
       .out_valid(cmd_valid),
       .out_ready(cmd_ready),
       .out_data (cmd),
@@ -366,6 +373,7 @@ module mbo_cmd_parse_dispatch
       .in_ready (mbx_in_ready),
       .in_data  (mbx_in),
       .in_fn    (rel_in.fn),
+      .in_epoch (rel_epoch),
       .out_valid(mbx_valid),
       .out_ready(mbx_ready),
       .out_data (mbx),

@@ -12,10 +12,11 @@ module mbo_cmd_parse_offer
     input logic [MAX_FUNCS-1:0][EPOCH_W-1:0] fn_epoch,
 
     // Released entry
-    input  logic             in_valid,
-    output logic             in_ready,
-    input  logic [WIDTH-1:0] in_data,
-    input  logic [ FN_W-1:0] in_fn,
+    input  logic               in_valid,
+    output logic               in_ready,
+    input  logic [  WIDTH-1:0] in_data,
+    input  logic [   FN_W-1:0] in_fn,
+    input  logic [EPOCH_W-1:0] in_epoch,
 
     // Offered entry
     output logic             out_valid,
@@ -40,7 +41,7 @@ module mbo_cmd_parse_offer
   // Hold one entry with the epoch of its release
   // A one-entry stage keeps a second entry from waiting behind the offered one, where a disable
   // could no longer withdraw it.
-  assign stage_in = '{fn: in_fn, epoch: fn_epoch[in_fn], data: in_data};
+  assign stage_in = '{fn: in_fn, epoch: in_epoch, data: in_data};
 
   mbo_reg_slice #(
       .WIDTH($bits(stage_t))
