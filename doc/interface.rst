@@ -501,6 +501,11 @@ for the function, in this order:
 A command that is already offered on the command stream or the mailbox when the disable begins is
 still handed over and counts as released from that cycle, so the disable never waits for the back
 end or firmware to take it. No other command of the function is offered after the disable begins.
+A command of the function that waits in the block behind commands of other functions, which the
+back end or firmware is holding back, is closed as in step 2 without waiting for them. It sends
+no record and reaches no port. Commands of other functions keep their order. An entry that was
+discarded without a tag still sends its ``ERR_ENTRY_DISCARDED`` record, which can arrive after
+``EVT_DISABLED``.
 Released tags return to the pool only when firmware or
 the back end completes them, which may be
 after CSTS.RDY has cleared and after a new enable. Such a completion is recognized by a stale mark
@@ -890,6 +895,9 @@ requests can meet on one address or resource.
        written before the CQE
    * - a completion against a disable of its function
      - a completion of an older epoch frees its tag without a CQE
+   * - admin and I/O commands while one output is held
+     - the command stream and the mailbox are independent, so a held command stream never delays
+       the mailbox and the other way round; each keeps fetch order apart from list commands
    * - a register write against a doorbell in flight
      - independent; a doorbell already stored is applied even if CC changes after it, unless the
        queue is deleted first

@@ -44,7 +44,7 @@ bind mbo_cmd_parse mbo_cmd_parse_sva #(
     .tag_stale                 (u_tags.tag_stale),
     .front_free_valid          (front_free_valid),
     .front_free_tag            (front_free.tag),
-    .main_release              (u_dispatch.rel_push_main),
+    .main_release              (u_dispatch.rel_fire),
     .main_release_fn           (u_dispatch.rel_main_fn),
     .main_release_epoch        (u_dispatch.rel_main_epoch)
 );

@@ -6,50 +6,50 @@ module mbo_cmd_parse_sva
     parameter  int NUM_FUNCS = PF_FUNCS,
     localparam int TAGS      = num_tags_of(NUM_FUNCS)
 ) (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input logic                                    fetch_parse_sqe_valid,
-    input logic                                    parse_fetch_sqe_ready,
-    input logic                                    parse_arb_entry_done_valid,
-    input logic               [    TAG_W-1:0]      parse_all_io_free,
-    input logic               [MAX_FUNCS-1:0][6:0] parse_all_admin_free,
-    input logic                                    cmd_valid,
-    input logic                                    cmd_ready,
-    input mbo_cmd_t                                cmd,
-    input logic                                    mbx_valid,
-    input logic                                    mbx_ready,
-    input mbo_mbx_t                                mbx,
-    input logic                                    parse_walk_reg_valid,
-    input logic                                    walk_parse_reg_ready,
-    input mbo_prp_reg_t                            parse_walk_reg,
-    input logic                                    parse_rd_release_valid,
-    input logic                                    rd_parse_release_ready,
-    input mbo_h2d_release_t                        parse_rd_release,
-    input logic                                    cpl_parse_claim_valid,
-    input logic               [    TAG_W-1:0]      cpl_parse_claim_tag,
-    input logic                                    parse_cpl_claim_rsp_valid,
-    input mbo_cpl_claim_rsp_t                      parse_cpl_claim_rsp,
-    input logic                                    cpl_parse_free_valid,
-    input logic                                    parse_cpl_free_ready,
-    input logic               [    TAG_W-1:0]      cpl_parse_free_tag,
-    input logic                                    parse_err_valid,
-    input logic                                    err_parse_ready,
-    input mbo_err_rec_t                            parse_err_record,
-    input logic                                    alloc_s5,
-    input logic               [    TAG_W-1:0]      alloc_tag_s5,
-    input logic                                    alloc_ready_s5,
-    input logic                                    alloc_pick_match_s5,
-    input logic                                    disp_push,
-    input logic                                    disp_in_ready,
-    input mbo_fn_state_t      [MAX_FUNCS-1:0]      ctrl_all_fn_state,
-    input logic               [     FN_W-1:0]      alloc_fn_s5,
-    input logic               [  EPOCH_W-1:0]      alloc_epoch_s5,
-    input logic               [     TAGS-1:0]      tag_stale,
-    input logic                                    front_free_valid,
-    input logic               [    TAG_W-1:0]      front_free_tag,
-    input logic                                    main_release,
-    input logic               [     FN_W-1:0]      main_release_fn,
-    input logic               [  EPOCH_W-1:0]      main_release_epoch
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic                                            fetch_parse_sqe_valid,
+    input logic                                            parse_fetch_sqe_ready,
+    input logic                                            parse_arb_entry_done_valid,
+    input logic               [    TAG_W-1:0]              parse_all_io_free,
+    input logic               [MAX_FUNCS-1:0][        6:0] parse_all_admin_free,
+    input logic                                            cmd_valid,
+    input logic                                            cmd_ready,
+    input mbo_cmd_t                                        cmd,
+    input logic                                            mbx_valid,
+    input logic                                            mbx_ready,
+    input mbo_mbx_t                                        mbx,
+    input logic                                            parse_walk_reg_valid,
+    input logic                                            walk_parse_reg_ready,
+    input mbo_prp_reg_t                                    parse_walk_reg,
+    input logic                                            parse_rd_release_valid,
+    input logic                                            rd_parse_release_ready,
+    input mbo_h2d_release_t                                parse_rd_release,
+    input logic                                            cpl_parse_claim_valid,
+    input logic               [    TAG_W-1:0]              cpl_parse_claim_tag,
+    input logic                                            parse_cpl_claim_rsp_valid,
+    input mbo_cpl_claim_rsp_t                              parse_cpl_claim_rsp,
+    input logic                                            cpl_parse_free_valid,
+    input logic                                            parse_cpl_free_ready,
+    input logic               [    TAG_W-1:0]              cpl_parse_free_tag,
+    input logic                                            parse_err_valid,
+    input logic                                            err_parse_ready,
+    input mbo_err_rec_t                                    parse_err_record,
+    input logic                                            alloc_s5,
+    input logic               [    TAG_W-1:0]              alloc_tag_s5,
+    input logic                                            alloc_ready_s5,
+    input logic                                            alloc_pick_match_s5,
+    input logic                                            disp_push,
+    input logic                                            disp_in_ready,
+    input mbo_fn_state_t      [MAX_FUNCS-1:0]              ctrl_all_fn_state,
+    input logic               [     FN_W-1:0]              alloc_fn_s5,
+    input logic               [  EPOCH_W-1:0]              alloc_epoch_s5,
+    input logic               [     TAGS-1:0]              tag_stale,
+    input logic                                            front_free_valid,
+    input logic               [    TAG_W-1:0]              front_free_tag,
+    input logic               [          1:0]              main_release,
+    input logic               [          1:0][   FN_W-1:0] main_release_fn,
+    input logic               [          1:0][EPOCH_W-1:0] main_release_epoch
 );
 
   // Waive the mixed reset warning in checkers. The disable iff clause samples rst_n,
@@ -278,10 +278,12 @@ module mbo_cmd_parse_sva
     alloc_s5 |-> alloc_epoch_s5 == epoch_d1[alloc_fn_s5])
   else $error("tag %0d allocated for an entry of an older epoch", alloc_tag_s5);
 
-  a_release_epoch_current :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    main_release |-> main_release_epoch == ctrl_all_fn_state[main_release_fn].epoch)
-  else $error("command of function %0d released after its disable began", main_release_fn);
+  for (genvar q = 0; q < 2; q++) begin : g_release_epoch
+    a_release_epoch_current :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      main_release[q] |-> main_release_epoch[q] == ctrl_all_fn_state[main_release_fn[q]].epoch)
+    else $error("command of function %0d released after its disable began", main_release_fn[q]);
+  end
 
   a_claim_response :
   assert property (@(posedge clk) disable iff (!rst_n)

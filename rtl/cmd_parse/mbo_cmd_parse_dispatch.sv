@@ -64,84 +64,94 @@ module mbo_cmd_parse_dispatch
   localparam int FREE_DEPTH = 2;
 
   // Queues and their heads
-  logic             [         DISP_QUEUES-1:0] queue_in_valid;
-  logic             [         DISP_QUEUES-1:0] queue_in_ready;
-  logic             [         DISP_QUEUES-1:0] head_valid;
-  parse_disp_t      [         DISP_QUEUES-1:0] head;
-  logic             [         DISP_QUEUES-1:0] head_pop;
-  logic             [         DISP_QUEUES-1:0] drain_valid;
-  mbo_tag_free_t    [         DISP_QUEUES-1:0] drain_free;
-  logic             [         DISP_QUEUES-1:0] drain_ready;
-  logic             [         DISP_QUEUES-1:0] err_request;
-  logic             [         DISP_QUEUES-1:0] err_grant;
-  mbo_err_rec_t     [         DISP_QUEUES-1:0] head_err;
-  logic             [         DISP_QUEUES-1:0] reg_request;
-  logic             [         DISP_QUEUES-1:0] reg_select;
-  logic             [         DISP_QUEUES-1:0] reg_offered;
-  mbo_prp_reg_t     [         DISP_QUEUES-1:0] reg_payload;
-  logic             [         DISP_QUEUES-1:0] rel_request;
-  logic             [         DISP_QUEUES-1:0] rel_grant;
-  logic             [         DISP_QUEUES-1:0] rel_room;
-  parse_rel_t       [         DISP_QUEUES-1:0] head_rel;
-  logic             [         DISP_QUEUES-1:0] free_request;
-  logic             [         DISP_QUEUES-1:0] free_grant;
-  mbo_tag_free_t    [         DISP_QUEUES-1:0] head_free;
+  logic             [         DISP_QUEUES-1:0]              queue_in_valid;
+  logic             [         DISP_QUEUES-1:0]              queue_in_ready;
+  logic             [         DISP_QUEUES-1:0]              head_valid;
+  parse_disp_t      [         DISP_QUEUES-1:0]              head;
+  logic             [         DISP_QUEUES-1:0]              head_pop;
+  logic             [         DISP_QUEUES-1:0]              drain_valid;
+  mbo_tag_free_t    [         DISP_QUEUES-1:0]              drain_free;
+  logic             [         DISP_QUEUES-1:0]              drain_ready;
+  logic             [         DISP_QUEUES-1:0]              err_request;
+  logic             [         DISP_QUEUES-1:0]              err_grant;
+  mbo_err_rec_t     [         DISP_QUEUES-1:0]              head_err;
+  logic             [         DISP_QUEUES-1:0]              reg_request;
+  logic             [         DISP_QUEUES-1:0]              reg_select;
+  logic             [         DISP_QUEUES-1:0]              reg_offered;
+  mbo_prp_reg_t     [         DISP_QUEUES-1:0]              reg_payload;
+  logic             [         DISP_QUEUES-1:0]              rel_request;
+  logic             [         DISP_QUEUES-1:0]              rel_grant;
+  logic             [         DISP_QUEUES-1:0]              rel_fire;
+  parse_rel_t       [         DISP_QUEUES-1:0]              head_rel;
+  logic             [         DISP_QUEUES-1:0]              free_request;
+  logic             [         DISP_QUEUES-1:0]              free_grant;
+  mbo_tag_free_t    [         DISP_QUEUES-1:0]              head_free;
 
   // Walker port owner
-  logic                                        reg_owner;
-  logic                                        reg_offered_any;
-  logic                                        reg_fire;
-  logic                                        slot_ready;
-  logic             [         LIST_SLOT_W-1:0] slot_next;
+  logic                                                     reg_owner;
+  logic                                                     reg_offered_any;
+  logic                                                     reg_fire;
+  logic                                                     slot_ready;
+  logic             [         LIST_SLOT_W-1:0]              slot_next;
 
   // Held list commands
-  logic                                        held_valid;
-  logic                                        held_rel_request;
-  logic                                        held_rel_grant;
-  parse_rel_t                                  held_rel;
-  logic                                        held_err_request;
-  logic                                        held_err_grant;
-  mbo_err_rec_t                                held_err;
-  logic                                        held_free_request;
-  logic                                        held_free_grant;
-  mbo_tag_free_t                               held_free;
+  logic                                                     held_rel_request;
+  logic                                                     held_rel_grant;
+  parse_rel_t                                               held_rel;
+  logic                                                     held_err_request;
+  logic                                                     held_err_grant;
+  mbo_err_rec_t                                             held_err;
+  logic                                                     held_free_request;
+  logic                                                     held_free_grant;
+  mbo_tag_free_t                                            held_free;
 
   // Shared outputs
-  logic                                        err_in_valid;
-  mbo_err_rec_t                                err_in;
-  logic                                        err_in_ready;
-  parse_rel_t                                  rel_in;
-  logic             [             EPOCH_W-1:0] rel_epoch;
-  logic                                        rel_push;
-  logic                                        cmd_in_ready;
-  logic                                        mbx_in_ready;
-  logic                                        rd_in_ready;
-  mbo_cmd_t                                    cmd_in;
-  mbo_mbx_t                                    mbx_in;
-  mbo_h2d_release_t                            rd_in;
-  logic                                        cmd_hand;
-  logic                                        mbx_hand;
-  logic                                        free_in_valid;
-  mbo_tag_free_t                               free_in;
-  logic                                        free_in_ready;
-  logic                                        drain_fifo_in_valid;
-  mbo_tag_free_t                               drain_fifo_in;
-  logic                                        drain_fifo_in_ready;
-  logic                                        free_fifo_valid;
-  mbo_tag_free_t                               free_fifo_out;
-  logic                                        drain_fifo_valid;
-  mbo_tag_free_t                               drain_fifo_out;
+  logic                                                     err_in_valid;
+  mbo_err_rec_t                                             err_in;
+  logic                                                     err_in_ready;
+  logic                                                     held_cmd;
+  logic                                                     held_mbx;
+  logic                                                     held_rd;
+  logic                                                     admin_rd;
+  logic                                                     cmd_push;
+  logic                                                     mbx_push;
+  logic                                                     rd_push;
+  // Each output takes only its own fields of a release.
+  /* verilator lint_off UNUSEDSIGNAL */
+  parse_rel_t                                               cmd_rel;
+  parse_rel_t                                               mbx_rel;
+  parse_rel_t                                               rd_rel;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic             [             EPOCH_W-1:0]              cmd_epoch;
+  logic             [             EPOCH_W-1:0]              mbx_epoch;
+  logic                                                     cmd_in_ready;
+  logic                                                     mbx_in_ready;
+  logic                                                     rd_in_ready;
+  mbo_cmd_t                                                 cmd_in;
+  mbo_mbx_t                                                 mbx_in;
+  mbo_h2d_release_t                                         rd_in;
+  logic                                                     cmd_hand;
+  logic                                                     mbx_hand;
+  logic                                                     free_in_valid;
+  mbo_tag_free_t                                            free_in;
+  logic                                                     free_in_ready;
+  logic                                                     drain_fifo_in_valid;
+  mbo_tag_free_t                                            drain_fifo_in;
+  logic                                                     drain_fifo_in_ready;
+  logic                                                     free_fifo_valid;
+  mbo_tag_free_t                                            free_fifo_out;
+  logic                                                     drain_fifo_valid;
+  mbo_tag_free_t                                            drain_fifo_out;
 
   // Levels and flags seen only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                        disp_in_ready;
-  logic                                        rel_push_main;
-  logic             [                FN_W-1:0] rel_main_fn;
-  logic             [             EPOCH_W-1:0] rel_main_epoch;
-  logic             [          IO_COUNT_W-1:0] io_count;
-  logic             [       ADMIN_COUNT_W-1:0] admin_count;
-  logic             [$clog2(FREE_DEPTH+1)-1:0] free_fifo_count;
-  logic             [$clog2(FREE_DEPTH+1)-1:0] drain_fifo_count;
+  logic                                                     disp_in_ready;
+  logic             [         DISP_QUEUES-1:0][   FN_W-1:0] rel_main_fn;
+  logic             [         DISP_QUEUES-1:0][EPOCH_W-1:0] rel_main_epoch;
+  logic             [          IO_COUNT_W-1:0]              io_count;
+  logic             [       ADMIN_COUNT_W-1:0]              admin_count;
+  logic             [$clog2(FREE_DEPTH+1)-1:0]              free_fifo_count;
+  logic             [$clog2(FREE_DEPTH+1)-1:0]              drain_fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Queue checked entries by class
@@ -281,7 +291,6 @@ module mbo_cmd_parse_dispatch
       .walk_parse_release_code   (walk_parse_release_code),
       .walk_parse_slot_free_valid(walk_parse_slot_free_valid),
       .walk_parse_slot_free_slot (walk_parse_slot_free_slot),
-      .held_valid                (held_valid),
       .rel_request               (held_rel_request),
       .rel_grant                 (held_rel_grant),
       .rel                       (held_rel),
@@ -293,55 +302,65 @@ module mbo_cmd_parse_dispatch
       .free                      (held_free)
   );
 
-  // Release one entry a cycle
-  // A held entry goes first and holds both heads off until it is done. A head that cannot
-  // release does not hold the other one.
-  assign rel_room[DISP_IO] = cmd_in_ready && (!head_rel[DISP_IO].h2d || rd_in_ready);
-  assign rel_room[DISP_ADMIN] = mbx_in_ready && (!head_rel[DISP_ADMIN].h2d || rd_in_ready);
+  // Release to the offer stages
+  // A held entry goes ahead of the head of its own class only, and one H2D release enters the
+  // read mover queue a cycle, so a held output never stops the other class.
+  assign held_cmd = held_rel_request && !held_rel.admin;
+  assign held_mbx = held_rel_request && held_rel.admin;
   assign held_rel_grant = (held_rel.admin ? mbx_in_ready : cmd_in_ready)
       && (!held_rel.h2d || rd_in_ready);
-  assign rel_grant[DISP_ADMIN] = !held_valid && rel_room[DISP_ADMIN];
-  assign rel_grant[DISP_IO] = !held_valid && rel_room[DISP_IO]
-      && !(rel_request[DISP_ADMIN] && rel_room[DISP_ADMIN]);
+  assign held_rd = held_rel_request && held_rel_grant && held_rel.h2d;
+  assign rel_grant[DISP_ADMIN] = !held_mbx && mbx_in_ready
+      && (!head_rel[DISP_ADMIN].h2d || (rd_in_ready && !held_rd));
+  assign admin_rd = rel_request[DISP_ADMIN] && rel_grant[DISP_ADMIN] && head_rel[DISP_ADMIN].h2d;
+  assign rel_grant[DISP_IO] = !held_cmd && cmd_in_ready
+      && (!head_rel[DISP_IO].h2d || (rd_in_ready && !held_rd && !admin_rd));
 
-  // Pick the release and its epoch
+  assign rel_fire = rel_request & rel_grant;
+  assign cmd_push = (held_cmd && held_rel_grant) || rel_fire[DISP_IO];
+  assign mbx_push = (held_mbx && held_rel_grant) || rel_fire[DISP_ADMIN];
+  assign rd_push = held_rd || admin_rd || (rel_fire[DISP_IO] && head_rel[DISP_IO].h2d);
+
+  // Pick each release and its epoch
   // A head releases only in its own epoch, so its entry carries the epoch and no function
   // lookup follows the pick.
+  assign cmd_rel = held_cmd ? held_rel : head_rel[DISP_IO];
+  assign mbx_rel = held_mbx ? held_rel : head_rel[DISP_ADMIN];
+  assign cmd_epoch = held_cmd ? fn_epoch[held_rel.fn] : head[DISP_IO].epoch;
+  assign mbx_epoch = held_mbx ? fn_epoch[held_rel.fn] : head[DISP_ADMIN].epoch;
+
   always_comb begin
-    if (held_valid) begin
-      rel_in    = held_rel;
-      rel_epoch = fn_epoch[held_rel.fn];
-    end else if (rel_request[DISP_ADMIN] && rel_room[DISP_ADMIN]) begin
-      rel_in    = head_rel[DISP_ADMIN];
-      rel_epoch = head[DISP_ADMIN].epoch;
+    if (held_rd) begin
+      rd_rel = held_rel;
+    end else if (admin_rd) begin
+      rd_rel = head_rel[DISP_ADMIN];
     end else begin
-      rel_in    = head_rel[DISP_IO];
-      rel_epoch = head[DISP_IO].epoch;
+      rd_rel = head_rel[DISP_IO];
     end
   end
 
-  assign rel_push_main = |(rel_request & rel_grant);
-  assign rel_push = (held_rel_request && held_rel_grant) || rel_push_main;
-  assign rel_main_fn = rel_in.fn;
-  assign rel_main_epoch = rel_epoch;
-
   always_comb begin
     cmd_in        = '0;
-    cmd_in.sqe    = rel_in.sqe;
-    cmd_in.tag    = rel_in.tag;
-    cmd_in.fn     = rel_in.fn;
-    cmd_in.qid    = rel_in.qid;
-    cmd_in.length = rel_in.length;
+    cmd_in.sqe    = cmd_rel.sqe;
+    cmd_in.tag    = cmd_rel.tag;
+    cmd_in.fn     = cmd_rel.fn;
+    cmd_in.qid    = cmd_rel.qid;
+    cmd_in.length = cmd_rel.length;
     mbx_in        = '0;
-    mbx_in.sqe    = rel_in.sqe;
-    mbx_in.tag    = rel_in.tag;
-    mbx_in.fn     = rel_in.fn;
-    mbx_in.length = rel_in.length;
-    mbx_in.check  = rel_in.check;
+    mbx_in.sqe    = mbx_rel.sqe;
+    mbx_in.tag    = mbx_rel.tag;
+    mbx_in.fn     = mbx_rel.fn;
+    mbx_in.length = mbx_rel.length;
+    mbx_in.check  = mbx_rel.check;
     rd_in         = '0;
-    rd_in.tag     = rel_in.tag;
-    rd_in.fn      = rel_in.fn;
-    rd_in.length  = rel_in.length;
+    rd_in.tag     = rd_rel.tag;
+    rd_in.fn      = rd_rel.fn;
+    rd_in.length  = rd_rel.length;
+  end
+
+  for (genvar q = 0; q < DISP_QUEUES; q++) begin : g_main_release
+    assign rel_main_fn[q]    = head[q].fn;
+    assign rel_main_epoch[q] = head[q].epoch;
   end
 
   // Offer one command and one admin entry at a time
@@ -352,11 +371,11 @@ module mbo_cmd_parse_dispatch
       .clk      (clk),
       .rst_n    (rst_n),
       .fn_epoch (fn_epoch),
-      .in_valid (rel_push && !rel_in.admin),
+      .in_valid (cmd_push),
       .in_ready (cmd_in_ready),
       .in_data  (cmd_in),
-      .in_fn    (rel_in.fn),
-      .in_epoch (rel_epoch),
+      .in_fn    (cmd_rel.fn),
+      .in_epoch (cmd_epoch),
       .out_valid(cmd_valid),
       .out_ready(cmd_ready),
       .out_data (cmd),
@@ -369,11 +388,11 @@ module mbo_cmd_parse_dispatch
       .clk      (clk),
       .rst_n    (rst_n),
       .fn_epoch (fn_epoch),
-      .in_valid (rel_push && rel_in.admin),
+      .in_valid (mbx_push),
       .in_ready (mbx_in_ready),
       .in_data  (mbx_in),
-      .in_fn    (rel_in.fn),
-      .in_epoch (rel_epoch),
+      .in_fn    (mbx_rel.fn),
+      .in_epoch (mbx_epoch),
       .out_valid(mbx_valid),
       .out_ready(mbx_ready),
       .out_data (mbx),
@@ -385,7 +404,7 @@ module mbo_cmd_parse_dispatch
   ) u_rd_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (rel_push && rel_in.h2d),
+      .in_valid (rd_push),
       .in_ready (rd_in_ready),
       .in_data  (rd_in),
       .out_valid(parse_rd_release_valid),

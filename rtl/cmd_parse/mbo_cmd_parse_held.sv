@@ -26,7 +26,6 @@ module mbo_cmd_parse_held
     input logic [LIST_SLOT_W-1:0] walk_parse_slot_free_slot,
 
     // Held entry read back
-    output logic          held_valid,
     output logic          rel_request,
     input  logic          rel_grant,
     output parse_rel_t    rel,
@@ -78,6 +77,7 @@ module mbo_cmd_parse_held
   logic         [             7:0] code_s2;
   logic         [ LIST_SLOT_W-1:0] slot_s2;
   logic                            done;
+  logic                            held_valid;
 
   // Queue levels seen only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
