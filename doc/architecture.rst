@@ -213,8 +213,8 @@ credit without a slot. Credits go back to the arbiter one a cycle.
 Command parser
 ~~~~~~~~~~~~~~
 
-An entry passes six stages without a stall, and is accepted only when room in the six-entry dispatch
-queue is already reserved for it. S0 reads the opcode table, S1 the namespace table and checks FUSE
+An entry passes six stages without a stall, and is accepted only when room in the dispatch queue of
+its class is already reserved for it. S0 reads the opcode table, S1 the namespace table and checks FUSE
 and PSDT, S2 computes the length and the PRP offsets, S3 adds the PRP1 offset to the length, S4
 counts pages, picks the first failing check and applies the discard rule, and S5 allocates the tag
 and writes the command table. An entry is discarded when it is marked dropped, when its SQ is not
@@ -222,29 +222,53 @@ valid, or when its function is not ready, is disabling or has an epoch other tha
 A discarded entry takes no tag and sends ``ERR_ENTRY_DISCARDED`` without a tag. An entry of a failed
 fetch read leaves at S5 without a record, because the fetcher has reported the read.
 
-The dispatch stage takes the head entry through its steps in order: the error record, the walker
-registration and the release. The command stream, the mailbox and the read mover release are pushed
-together, so they keep one order. A tagged head whose function began a disable after its allocation
-is never released. Its tag is closed at the pools by the front end, after any registration already
-offered to the walker has been taken, because the offer cannot be withdrawn. A list command whose
-registration was taken is cancelled through the walker instead.
+I/O entries and admin entries wait in two separate six-entry queues (``mbo_cmd_parse_queue``), so
+an admin entry for firmware never waits behind I/O entries that the back end is holding. Each queue
+has its own head stage (``mbo_cmd_parse_head``), which takes the head through its steps in order:
+the error record, the walker registration and the release. The heads share the error stream, the
+walker port and the tag free queue, and the admin head goes first on each of them. A walker offer
+stays with its head until the walker takes it. A tagged head whose function began a disable after
+its allocation is never released. Its tag is closed at the pools by the front end, after any
+registration already offered to the walker has been taken, because the offer cannot be withdrawn.
+A list command whose registration was taken is cancelled through the walker instead.
 
-The command stream and the mailbox each leave through a one-entry register slice that takes a new
-entry only when it is empty. A second entry therefore never waits behind the offered one, where a
-disable could no longer withdraw it, and the stream still carries one command every two cycles. An
-offered entry whose function begins a disable is counted as handed over at once, so the disable
-does not wait for the back end or firmware to take it.
+Entries behind a head are closed without waiting for it. Every slot of a queue registers whether
+its tagged entry is of an older epoch than its function, and the lowest such slot other than the
+head is drained one a cycle: its tag goes to a separate two-entry free queue and the slot is marked
+dead, so it leaves on its own in one cycle when it reaches the head. The compare is registered, so
+a drain never lengthens the head path, and it closes an entry one cycle after its disable at the
+earliest. A discarded entry owns no tag and is never drained, so its ``ERR_ENTRY_DISCARDED`` record
+keeps its place. The per-function entry count of the parser falls when a tagged entry is retired or
+drained and when a discarded entry leaves S5, so a disable waits only for its own tags.
+
+The drain covers the parser only. The disable deletes the function's SQs, and a delete finishes
+only when every claim of the SQ has retired. A claim retires when the fetcher drains the first
+entry of its slot, and the fetcher drains slots in claim order, so a claim that sits in the fetch
+buffer behind entries of another function still waits until the parser can take those entries.
+With the command stream held, that is until the stream moves again.
+
+The command stream and the mailbox each leave through an offer stage (``mbo_cmd_parse_offer``), a
+one-entry register slice that takes a new entry only when it is empty. A second entry therefore
+never waits behind the offered one, where a disable could no longer withdraw it, and each output
+still carries one command every two cycles. The stage keeps the epoch of its entry's release, and
+an offered entry whose function begins a disable is counted as handed over at once, so the disable
+does not wait for the back end or firmware to take it. Both heads and a held list entry can release
+in one cycle as long as they go to different outputs. A command and its read mover release are
+pushed together, and one read mover release enters its queue a cycle, so the H2D data order is the
+release order.
 
 A list command takes the lowest free of 32 list slots, registers with the walker under that slot and
-writes its release into the held-entry RAM at the slot, and the dispatch queue moves on. The walker
+writes its release into the held-entry RAM at the slot (``mbo_cmd_parse_held``), and its queue moves
+on. The walker
 later sends a release, a release with error or a free for the slot, and the parser queues them and
-reads one held entry at a time, releases first. A release goes out like any other. A release with
+reads one held entry at a time, releases first. A release goes out ahead of the head of its own
+class. A release with
 error sends an I/O command to firmware as an error record with its tag (``ERR_LIST_READ`` or
 ``ERR_LIST_ENTRY``), which counts as its release, and sends an admin command to the mailbox with the
 code in ``check`` and no data path. A free of a slot that was never released is a cancel, and the
 tag is closed at the pools. A slot is reused only when the walker has freed it and its held entry
-has been read. The head of the dispatch queue waits when all 32 slots are in use, which holds up
-every command behind it.
+has been read. A head that needs a list slot waits when all 32 slots are in use, which holds up
+every command of its class behind it.
 
 Tag pools are free-list FIFOs that hand out never-used tags from a counter first, so no
 initialization sweep is needed, and the next free tag of each pool waits in a register so allocation
@@ -267,15 +291,16 @@ S5. A claim reads one member of every group into registers, then picks the group
 ownership a cycle later, comparing its tag against the two claims ahead of it so that a duplicate is
 refused. The claim answer comes three cycles after the claim and carries the tag's stale mark.
 
-A third bit array holds the stale mark per tag. After a disable starts, the parser waits until the
-function has no front-end tag left and then sweeps every tag, one a cycle, one function at a time.
+A third bit array holds the stale mark per tag. After a disable starts, the parser
+(``mbo_cmd_parse_sweep``) waits until the function has no front-end tag left and then sweeps every
+tag, one a cycle, one function at a time.
 An I/O tag's function is read from a 1,024-entry function table (SR-IOV build only), and an admin
 tag names its function by its number. The mark is set a cycle later and only on a tag that is still
 out, so a tag freed during the sweep is never marked. The mark is cleared when the tag is freed and
 again when it is allocated. A completion free also reads the mark of its tag, through the decoded
 select of the free port and one register per group, and the answer goes to the arbiter two cycles
-after the free. ``parse_ctrl_fn_idle`` is high when the function has no front-end tag and no entry
-in the pipeline or dispatch queue, no sweep is pending or running for it, and its disable did not
+after the free. ``parse_ctrl_fn_idle`` is high when the function has no front-end tag, no entry in the
+pipeline and no tagged entry in a dispatch queue, no sweep is pending or running for it, and its disable did not
 start in this cycle.
 
 Controller
