@@ -213,9 +213,9 @@ credit without a slot. Credits go back to the arbiter one a cycle.
 Command parser
 ~~~~~~~~~~~~~~
 
-An entry passes six stages without a stall, and is accepted only when room in the dispatch queue of
-its class is already reserved for it. S0 reads the opcode table, S1 the namespace table and checks FUSE
-and PSDT, S2 computes the length and the PRP offsets, S3 adds the PRP1 offset to the length, S4
+An entry passes six stages without a stall, and is accepted only when room in the dispatch queue
+of its class is already reserved for it. S0 reads the opcode table, S1 the namespace table and
+checks FUSE and PSDT, S2 computes the length and the PRP offsets, S3 adds the PRP1 offset to the length, S4
 counts pages, picks the first failing check and applies the discard rule, and S5 allocates the tag
 and writes the command table. An entry is discarded when it is marked dropped, when its SQ is not
 valid, or when its function is not ready, is disabling or has an epoch other than the entry's.
@@ -234,7 +234,7 @@ A list command whose registration was taken is cancelled through the walker inst
 
 Entries behind a head are closed without waiting for it. Every slot of a queue registers whether
 its tagged entry is of an older epoch than its function, and the lowest such slot other than the
-head is drained one a cycle: its tag goes to a separate two-entry free queue and the slot is marked
+head is drained one a cycle. Its tag goes to a separate two-entry free queue and the slot is marked
 dead, so it leaves on its own in one cycle when it reaches the head. The compare is registered, so
 a drain never lengthens the head path, and it closes an entry one cycle after its disable at the
 earliest. A discarded entry owns no tag and is never drained, so its ``ERR_ENTRY_DISCARDED`` record
@@ -242,10 +242,10 @@ keeps its place. The per-function entry count of the parser falls when a tagged 
 drained and when a discarded entry leaves S5, so a disable waits only for its own tags.
 
 The drain covers the parser only. The disable deletes the function's SQs, and a delete finishes
-only when every claim of the SQ has retired. A claim retires when the fetcher drains the first
-entry of its slot, and the fetcher drains slots in claim order, so a claim that sits in the fetch
-buffer behind entries of another function still waits until the parser can take those entries.
-With the command stream held, that is until the stream moves again.
+only when every claim of the SQ has retired. A claim retires when the parser takes the first entry
+of its slot, and the fetcher offers slots in claim order, so a claim that sits in the fetch buffer
+behind entries of another function still waits until the parser can take those entries. With the
+command stream held, that is until the stream moves again.
 
 The command stream and the mailbox each leave through an offer stage (``mbo_cmd_parse_offer``), a
 one-entry register slice that takes a new entry only when it is empty. A second entry therefore
@@ -258,12 +258,10 @@ pushed together, and one read mover release enters its queue a cycle, so the H2D
 release order.
 
 A list command takes the lowest free of 32 list slots, registers with the walker under that slot and
-writes its release into the held-entry RAM at the slot (``mbo_cmd_parse_held``), and its queue moves
-on. The walker
-later sends a release, a release with error or a free for the slot, and the parser queues them and
-reads one held entry at a time, releases first. A release goes out ahead of the head of its own
-class. A release with
-error sends an I/O command to firmware as an error record with its tag (``ERR_LIST_READ`` or
+writes its release into the held-entry RAM at the slot (``mbo_cmd_parse_held``), and its queue
+moves on. The walker later sends a release, a release with error or a free for the slot, and the
+parser queues them and reads one held entry at a time, releases first. A release goes out ahead of
+the head of its own class. A release with error sends an I/O command to firmware as an error record with its tag (``ERR_LIST_READ`` or
 ``ERR_LIST_ENTRY``), which counts as its release, and sends an admin command to the mailbox with the
 code in ``check`` and no data path. A free of a slot that was never released is a cancel, and the
 tag is closed at the pools. A slot is reused only when the walker has freed it and its held entry
@@ -299,9 +297,9 @@ tag names its function by its number. The mark is set a cycle later and only on 
 out, so a tag freed during the sweep is never marked. The mark is cleared when the tag is freed and
 again when it is allocated. A completion free also reads the mark of its tag, through the decoded
 select of the free port and one register per group, and the answer goes to the arbiter two cycles
-after the free. ``parse_ctrl_fn_idle`` is high when the function has no front-end tag, no entry in the
-pipeline and no tagged entry in a dispatch queue, no sweep is pending or running for it, and its disable did not
-start in this cycle.
+after the free. ``parse_ctrl_fn_idle`` is high when the function has no front-end tag, no entry
+in the pipeline and no tagged entry in a dispatch queue, no sweep is pending or running for it,
+and its disable did not start in this cycle.
 
 Controller
 ~~~~~~~~~~
