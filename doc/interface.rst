@@ -897,8 +897,8 @@ requests can meet on one address or resource.
      - a completion of an older epoch frees its tag without a CQE
    * - admin and I/O commands while one output is held
      - the command stream and the mailbox are independent, so holding one does not delay the
-       other, except that list commands of both share the walker's list slots. Each keeps fetch order
-       apart from list commands
+       other, except that list commands of both share the walker's list slots. Each keeps fetch
+       order apart from list commands
    * - a register write against a doorbell in flight
      - independent; a doorbell already stored is applied even if CC changes after it, unless the
        queue is deleted first
