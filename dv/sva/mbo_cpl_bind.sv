@@ -15,11 +15,11 @@ bind mbo_cpl mbo_cpl_sva u_mbo_cpl_sva (
     .claim_rsp_push        (parse_cpl_claim_rsp_valid),
     .claim_rsp_room        (u_claim_rsp.in_ready),
     .done_push             (wr_cpl_drain_done_valid),
-    .done_room             (u_done_fifo.in_ready),
+    .done_room             (u_close.u_done_fifo.in_ready),
     .closed_push           (rd_cpl_close_done_valid),
-    .closed_room           (u_closed_fifo.in_ready),
+    .closed_room           (u_close.u_closed_fifo.in_ready),
     .head_rsp_push         (qctx_cpl_head_rsp_valid),
-    .head_rsp_room         (u_head_rsp.in_ready),
+    .head_rsp_room         (u_head.u_head_rsp.in_ready),
     .post_rsp_push         (qctx_cpl_post_rsp_valid),
     .post_rsp_room         (u_cq.u_post_rsp.in_ready),
     .pop_start             (u_cq.pop_start),
@@ -145,19 +145,19 @@ bind mbo_cpl mbo_vr_sva #(
     .data (cpl_err_record)
 );
 
-bind mbo_cpl mbo_cpl_park_sva #(
+bind mbo_cpl_cq mbo_cpl_park_sva #(
     .NUM_QUEUES(NUM_QUEUES)
 ) u_park_sva (
     .clk             (clk),
     .rst_n           (rst_n),
-    .list_nonempty   (u_cq.list_nonempty),
-    .cq_busy         (u_cq.cq_busy),
-    .cq_blocked      (u_cq.cq_blocked),
-    .cq_dropping     (u_cq.cq_dropping),
-    .cq_disabling    (u_cq.cq_disabling),
-    .post_credit     (u_cq.post_credit),
-    .post_fire       (u_cq.post_fire),
-    .post_drop       (u_cq.post_drop),
+    .list_nonempty   (list_nonempty),
+    .cq_busy         (cq_busy),
+    .cq_blocked      (cq_blocked),
+    .cq_dropping     (cq_dropping),
+    .cq_disabling    (cq_disabling),
+    .post_credit     (post_credit),
+    .post_fire       (post_fire),
+    .post_drop       (post_drop),
     .post_gq         (cpl_qctx_post_gq),
     .post_rsp_valid  (qctx_cpl_post_rsp_valid),
     .post_rsp_full   (qctx_cpl_post_rsp.valid && qctx_cpl_post_rsp.full),
@@ -165,7 +165,7 @@ bind mbo_cpl mbo_cpl_park_sva #(
     .cq_head_gq      (qctx_cpl_cq_head_gq),
     .cq_deleted_valid(qctx_cpl_cq_deleted_valid),
     .cq_deleted_gq   (qctx_cpl_cq_deleted_gq),
-    .pick            (u_cq.pick),
-    .pick_select     (u_cq.pick_select),
-    .eligible        (u_cq.eligible)
+    .pick            (pick),
+    .pick_select     (pick_select),
+    .eligible        (eligible)
 );

@@ -2,11 +2,10 @@
 
 module mbo_cpl
   import mbo_pkg::*;
+  import mbo_cpl_pkg::*;
 #(
     parameter int NUM_FUNCS = PF_FUNCS,
-    parameter int IOQ_PER_FUNC = PF_IOQ_PER_FUNC,
-    localparam int QUEUES_PER_FUNC = IOQ_PER_FUNC + 1,
-    localparam int NUM_QUEUES = NUM_FUNCS * QUEUES_PER_FUNC
+    parameter int IOQ_PER_FUNC = PF_IOQ_PER_FUNC
 ) (
     input logic clk,
     input logic rst_n,
@@ -99,70 +98,12 @@ module mbo_cpl
     output mbo_err_rec_t cpl_err_record
 );
 
+
   localparam int CLAIM_DEPTH = 4;
-  localparam int DRAIN_DEPTH = 4;
-  localparam int DONE_DEPTH = 16;
-  localparam int DONE_COUNT_W = $clog2(DONE_DEPTH + 1);
-  localparam int HEAD_DEPTH = 4;
-  localparam int HEAD_COUNT_W = $clog2(HEAD_DEPTH + 1);
   localparam int RETIRE_DEPTH = 4;
-  localparam int RETIRE_COUNT_W = $clog2(RETIRE_DEPTH + 1);
   localparam int TAGS = num_tags_of(NUM_FUNCS);
   localparam int TAG_COUNT_W = $clog2(TAGS + 1);
-  localparam int DERR_PORTS = 3;
-  localparam int LOW_W = 5;
-  localparam int LOW_TAGS = 1 << LOW_W;
-  localparam int HIGH_W = TAG_W - LOW_W;
-  localparam int HIGH_TAGS = (TAGS + LOW_TAGS - 1) / LOW_TAGS;
-
-  // Retire kinds
-  typedef enum logic [2:0] {
-    RETIRE_TAG     = 3'd0,
-    RETIRE_STALE   = 3'd1,
-    RETIRE_ABSENT  = 3'd2,
-    RETIRE_CQE     = 3'd3,
-    RETIRE_CQE_ERR = 3'd4
-  } retire_kind_e;
-
-  // Completion context kept per tag
-  typedef struct packed {
-    logic [STATUS_W-1:0] status;
-    logic [31:0]         dw0;
-    logic [31:0]         dw1;
-    logic [FN_W-1:0]     fn;
-    logic [EPOCH_W-1:0]  epoch;
-    logic [GQ_W-1:0]     gq;
-    logic [QID_W-1:0]    qid;
-    logic [15:0]         cid;
-    logic                stale;
-  } cpl_ctx_t;
-
-  // Work that ends in a tag free or a record
-  typedef struct packed {
-    logic [2:0]       kind;
-    logic [TAG_W-1:0] tag;
-    logic [QID_W-1:0] qid;
-    mbo_cqe_done_t    cqe;
-  } retire_t;
-
-  // Head read in flight
-  typedef struct packed {
-    logic [TAG_W-1:0]   tag;
-    logic [FN_W-1:0]    fn;
-    logic [EPOCH_W-1:0] epoch;
-    logic [GQ_W-1:0]    gq;
-    logic [QID_W-1:0]   qid;
-  } head_req_t;
-
-  // Completion ready for its CQ list
-  typedef struct packed {
-    logic [TAG_W-1:0]  tag;
-    logic [FN_W-1:0]   fn;
-    logic [GQ_W-1:0]   cq;
-    logic [QPTR_W-1:0] sq_head;
-  } append_t;
-
-  localparam int CTX_W = $bits(cpl_ctx_t);
+  localparam int CTX_W = $bits(mbo_cpl_ctx_t);
 
   // ------------------------------------------------------------------
   // Claim at the command table
@@ -240,18 +181,18 @@ module mbo_cpl
 
   // Opcode and length of the entry are not needed for the completion.
   /* verilator lint_off UNUSEDSIGNAL */
-  mbo_cmd_ent_t            claim_entry;
+  mbo_cmd_ent_t               claim_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                    claim_pair;
-  logic                    claim_stale;
-  logic                    claim_owned;
-  logic                    drain_in_ready;
-  logic                    early_in_valid;
-  logic                    early_in_ready;
-  retire_t                 early_in;
-  logic                    count_up;
-  logic         [FN_W-1:0] count_up_fn;
-  cpl_ctx_t                ctx_wdata;
+  logic                       claim_pair;
+  logic                       claim_stale;
+  logic                       claim_owned;
+  logic                       drain_in_ready;
+  logic                       early_in_valid;
+  logic                       early_in_ready;
+  mbo_cpl_retire_t            early_in;
+  logic                       count_up;
+  logic            [FN_W-1:0] count_up_fn;
+  mbo_cpl_ctx_t               ctx_wdata;
 
   assign claim_entry = claim_rsp_out.entry;
   assign claim_pair = pend_out_valid && claim_rsp_out_valid;
@@ -311,13 +252,13 @@ module mbo_cpl
       };
 
   // Per-tag completion context
-  logic                 ctx_read;
-  logic     [TAG_W-1:0] ctx_read_tag;
-  cpl_ctx_t             ctx_rdata;
-  logic                 cq_ctx_read;
-  logic     [TAG_W-1:0] cq_ctx_read_tag;
-  logic                 head_ctx_read;
-  logic     [TAG_W-1:0] head_ctx_read_tag;
+  logic                     ctx_read;
+  logic         [TAG_W-1:0] ctx_read_tag;
+  mbo_cpl_ctx_t             ctx_rdata;
+  logic                     cq_ctx_read;
+  logic         [TAG_W-1:0] cq_ctx_read_tag;
+  logic                     head_ctx_read;
+  logic         [TAG_W-1:0] head_ctx_read_tag;
 
   assign ctx_read     = cq_ctx_read || head_ctx_read;
   assign ctx_read_tag = cq_ctx_read ? cq_ctx_read_tag : head_ctx_read_tag;
@@ -339,348 +280,13 @@ module mbo_cpl
       .wdata(ctx_wdata)
   );
 
-  // ------------------------------------------------------------------
-  // Drain at the write mover, then close
-  // ------------------------------------------------------------------
-
-  logic                        drain_out_valid;
-  mbo_tag_t                    drain_out;
-  logic                        drain_fire;
-  logic     [DONE_COUNT_W-1:0] drains_out;
-  logic                        done_out_valid;
-  logic                        done_out_ready;
-  mbo_tag_t                    done_out;
-  logic                        walk_sent;
-  logic                        rd_sent;
-  logic                        walk_fire;
-  logic                        rd_fire;
-  logic     [DONE_COUNT_W-1:0] closes_out;
-  logic                        close_room;
-  logic                        closed_out_valid;
-  logic                        closed_out_ready;
-  mbo_tag_t                    closed_out;
+  // Hold retires of tags that were not owned
+  logic            early_out_valid;
+  logic            early_out_ready;
+  mbo_cpl_retire_t early_out;
 
   mbo_fifo #(
-      .WIDTH($bits(mbo_tag_t)),
-      .DEPTH(DRAIN_DEPTH)
-  ) u_drain_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (pend_out_ready && claim_owned),
-      .in_ready (drain_in_ready),
-      .in_data  (pend_out.tag),
-      .out_valid(drain_out_valid),
-      .out_ready(drain_fire),
-      .out_data (drain_out),
-      /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed, in_ready gates the pushes
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  // Keep drains outstanding within the done queue
-  assign cpl_wr_drain_valid = drain_out_valid && drains_out < DONE_COUNT_W'(DONE_DEPTH);
-  assign cpl_wr_drain       = drain_out;
-  assign drain_fire         = cpl_wr_drain_valid && wr_cpl_drain_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drains_out <= '0;
-    end else if (drain_fire != done_out_ready) begin
-      drains_out <= drain_fire ? drains_out + 1'b1 : drains_out - 1'b1;
-    end
-  end
-
-  mbo_fifo #(
-      .WIDTH($bits(mbo_tag_t)),
-      .DEPTH(DONE_DEPTH)
-  ) u_done_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (wr_cpl_drain_done_valid),
-      /* verilator lint_off PINCONNECTEMPTY */  // bounded by drains_out
-      .in_ready (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .in_data  (wr_cpl_drain_done),
-      .out_valid(done_out_valid),
-      .out_ready(done_out_ready),
-      .out_data (done_out),
-      /* verilator lint_off PINCONNECTEMPTY */  // bounded by drains_out
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  // Close at the walker and the read mover
-  // The read mover is closed only once the walker has taken the close, because the walker holds
-  // it while list reads of the tag are in flight and the CQE follows the read mover's answer.
-  assign close_room = closes_out < DONE_COUNT_W'(DONE_DEPTH);
-  assign cpl_walk_close_valid = done_out_valid && close_room && !walk_sent;
-  assign cpl_walk_close = done_out;
-  assign cpl_rd_close_valid   = done_out_valid && close_room && !rd_sent &&
-      (walk_sent || walk_cpl_close_ready);
-  assign cpl_rd_close = done_out;
-  assign walk_fire = cpl_walk_close_valid && walk_cpl_close_ready;
-  assign rd_fire = cpl_rd_close_valid && rd_cpl_close_ready;
-  assign done_out_ready = done_out_valid && (walk_sent || walk_fire) && (rd_sent || rd_fire);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walk_sent  <= 1'b0;
-      rd_sent    <= 1'b0;
-      closes_out <= '0;
-    end else begin
-      if (done_out_ready) begin
-        walk_sent <= 1'b0;
-        rd_sent   <= 1'b0;
-      end else begin
-        if (walk_fire) begin
-          walk_sent <= 1'b1;
-        end
-        if (rd_fire) begin
-          rd_sent <= 1'b1;
-        end
-      end
-      if (done_out_ready != closed_out_ready) begin
-        closes_out <= done_out_ready ? closes_out + 1'b1 : closes_out - 1'b1;
-      end
-    end
-  end
-
-  mbo_fifo #(
-      .WIDTH($bits(mbo_tag_t)),
-      .DEPTH(DONE_DEPTH)
-  ) u_closed_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (rd_cpl_close_done_valid),
-      /* verilator lint_off PINCONNECTEMPTY */  // bounded by closes_out
-      .in_ready (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .in_data  (rd_cpl_close_done),
-      .out_valid(closed_out_valid),
-      .out_ready(closed_out_ready),
-      .out_data (closed_out),
-      /* verilator lint_off PINCONNECTEMPTY */  // bounded by closes_out
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  // ------------------------------------------------------------------
-  // SQ head read
-  // ------------------------------------------------------------------
-
-  logic                               head_valid_s1;
-  logic          [         TAG_W-1:0] head_tag_s1;
-  logic          [  HEAD_COUNT_W-1:0] head_wait_count;
-  logic                               head_wait_out_valid;
-  head_req_t                          head_wait_out;
-  head_req_t                          head_wait_in;
-  logic                               head_fire;
-  logic                               head_flight_in_ready;
-  logic                               head_flight_out_valid;
-  logic                               head_pair_ready;
-  // The SQ index is spent once the read is issued.
-  /* verilator lint_off UNUSEDSIGNAL */
-  head_req_t                          head_flight_out;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                               head_stale;
-  logic                               head_rsp_out_valid;
-  mbo_head_rsp_t                      head_rsp_out;
-  logic                               head_pair;
-  logic                               head_cq_in_range;
-  logic                               append_in_valid;
-  logic                               append_in_ready;
-  append_t                            append_in;
-  logic                               append_out_valid;
-  logic                               append_out_ready;
-  append_t                            append_out;
-  logic                               head_absent_ready;
-
-  retire_t                            closed_stale_in;
-  logic                               closed_stale;
-  logic          [RETIRE_COUNT_W-1:0] closed_stale_count;
-  logic                               closed_stale_out_valid;
-  logic                               closed_stale_out_ready;
-  retire_t                            closed_stale_out;
-
-  // Read the context when the CQ side leaves the RAM port free
-  // Both the head read queue and the stale queue keep room, because the context read
-  // decides which of them the completion takes.
-  assign head_ctx_read = closed_out_valid && !cq_ctx_read &&
-      (head_wait_count + HEAD_COUNT_W'(head_valid_s1)) < HEAD_COUNT_W'(HEAD_DEPTH) &&
-      (closed_stale_count + RETIRE_COUNT_W'(head_valid_s1)) < RETIRE_COUNT_W'(RETIRE_DEPTH);
-  assign head_ctx_read_tag = closed_out.tag;
-  assign closed_out_ready = head_ctx_read;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_valid_s1 <= 1'b0;
-      head_tag_s1   <= '0;
-    end else begin
-      head_valid_s1 <= head_ctx_read;
-      if (head_ctx_read) begin
-        head_tag_s1 <= closed_out.tag;
-      end
-    end
-  end
-
-  assign head_wait_in = '{
-          tag: head_tag_s1,
-          fn: ctx_rdata.fn,
-          epoch: ctx_rdata.epoch,
-          gq: ctx_rdata.gq,
-          qid: ctx_rdata.qid
-      };
-
-  // Retire a stale completion after its close, without a head read
-  assign closed_stale = ctx_rdata.stale || ctrl_all_fn_state[ctx_rdata.fn].disabling ||
-      ctrl_all_fn_state[ctx_rdata.fn].epoch != ctx_rdata.epoch;
-
-  assign closed_stale_in = '{
-          kind: RETIRE_STALE,
-          tag: head_tag_s1,
-          qid: ctx_rdata.qid,
-          cqe: '{fn: ctx_rdata.fn, cq_gq: '0, vector: '0, ien: 1'b0}
-      };
-
-  mbo_fifo #(
-      .WIDTH($bits(retire_t)),
-      .DEPTH(RETIRE_DEPTH)
-  ) u_closed_stale_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (head_valid_s1 && closed_stale),
-      /* verilator lint_off PINCONNECTEMPTY */  // the read credit keeps room
-      .in_ready (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .in_data  (closed_stale_in),
-      .out_valid(closed_stale_out_valid),
-      .out_ready(closed_stale_out_ready),
-      .out_data (closed_stale_out),
-      .count    (closed_stale_count)
-  );
-
-  mbo_fifo #(
-      .WIDTH($bits(head_req_t)),
-      .DEPTH(HEAD_DEPTH)
-  ) u_head_wait (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (head_valid_s1 && !closed_stale),
-      /* verilator lint_off PINCONNECTEMPTY */  // the read credit keeps room
-      .in_ready (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .in_data  (head_wait_in),
-      .out_valid(head_wait_out_valid),
-      .out_ready(head_fire),
-      .out_data (head_wait_out),
-      .count    (head_wait_count)
-  );
-
-  assign cpl_qctx_head_valid = head_wait_out_valid && head_flight_in_ready;
-  assign cpl_qctx_head_gq    = head_wait_out.gq;
-  assign head_fire           = cpl_qctx_head_valid && qctx_cpl_head_ready;
-
-  mbo_fifo #(
-      .WIDTH($bits(head_req_t)),
-      .DEPTH(HEAD_DEPTH)
-  ) u_head_flight (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (head_fire),
-      .in_ready (head_flight_in_ready),
-      .in_data  (head_wait_out),
-      .out_valid(head_flight_out_valid),
-      .out_ready(head_pair_ready),
-      .out_data (head_flight_out),
-      /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed, in_ready gates the reads
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  mbo_fifo #(
-      .WIDTH($bits(mbo_head_rsp_t)),
-      .DEPTH(HEAD_DEPTH)
-  ) u_head_rsp (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (qctx_cpl_head_rsp_valid),
-      /* verilator lint_off PINCONNECTEMPTY */  // bounded by the reads in flight
-      .in_ready (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .in_data  (qctx_cpl_head_rsp),
-      .out_valid(head_rsp_out_valid),
-      .out_ready(head_pair_ready),
-      .out_data (head_rsp_out),
-      /* verilator lint_off PINCONNECTEMPTY */  // bounded by the reads in flight
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  // Queue the completion on its CQ, or retire it when the SQ is gone
-  assign head_pair = head_flight_out_valid && head_rsp_out_valid;
-  assign head_cq_in_range = head_rsp_out.valid && head_rsp_out.cq_gq < GQ_W'(NUM_QUEUES);
-  assign append_in_valid = head_pair && head_cq_in_range;
-  assign head_pair_ready = head_pair && (head_cq_in_range ? append_in_ready : head_absent_ready);
-
-  assign append_in = '{
-          tag: head_flight_out.tag,
-          fn: head_flight_out.fn,
-          cq: head_rsp_out.cq_gq,
-          sq_head: head_rsp_out.head
-      };
-
-  // Register the append ahead of the list tail lookup
-  mbo_skid #(
-      .WIDTH($bits(append_t))
-  ) u_append_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (append_in_valid),
-      .in_ready (append_in_ready),
-      .in_data  (append_in),
-      .out_valid(append_out_valid),
-      .out_ready(append_out_ready),
-      .out_data (append_out)
-  );
-
-  retire_t head_absent_in;
-  logic    head_absent_out_valid;
-  logic    head_absent_out_ready;
-  retire_t head_absent_out;
-
-  assign head_stale = ctrl_all_fn_state[head_flight_out.fn].disabling ||
-      ctrl_all_fn_state[head_flight_out.fn].epoch != head_flight_out.epoch;
-
-  assign head_absent_in = '{
-          kind: head_stale ? RETIRE_STALE : RETIRE_ABSENT,
-          tag: head_flight_out.tag,
-          qid: head_flight_out.qid,
-          cqe: '{fn: head_flight_out.fn, cq_gq: head_rsp_out.cq_gq, vector: '0, ien: 1'b0}
-      };
-
-  mbo_fifo #(
-      .WIDTH($bits(retire_t)),
-      .DEPTH(RETIRE_DEPTH)
-  ) u_absent_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (head_pair && !head_cq_in_range),
-      .in_ready (head_absent_ready),
-      .in_data  (head_absent_in),
-      .out_valid(head_absent_out_valid),
-      .out_ready(head_absent_out_ready),
-      .out_data (head_absent_out),
-      /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed, in_ready gates the pushes
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  logic    early_out_valid;
-  logic    early_out_ready;
-  retire_t early_out;
-
-  mbo_fifo #(
-      .WIDTH($bits(retire_t)),
+      .WIDTH($bits(mbo_cpl_retire_t)),
       .DEPTH(RETIRE_DEPTH)
   ) u_early_fifo (
       .clk      (clk),
@@ -697,130 +303,109 @@ module mbo_cpl
   );
 
   // ------------------------------------------------------------------
+  // Drain at the write mover, then close
+  // ------------------------------------------------------------------
+
+  logic     closed_out_valid;
+  logic     closed_out_ready;
+  mbo_tag_t closed_out;
+
+  mbo_cpl_close u_close (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .claim_close_valid      (pend_out_ready && claim_owned),
+      .close_claim_ready      (drain_in_ready),
+      .claim_close_tag        (pend_out.tag),
+      .cpl_wr_drain_valid     (cpl_wr_drain_valid),
+      .wr_cpl_drain_ready     (wr_cpl_drain_ready),
+      .cpl_wr_drain           (cpl_wr_drain),
+      .wr_cpl_drain_done_valid(wr_cpl_drain_done_valid),
+      .wr_cpl_drain_done      (wr_cpl_drain_done),
+      .cpl_walk_close_valid   (cpl_walk_close_valid),
+      .walk_cpl_close_ready   (walk_cpl_close_ready),
+      .cpl_walk_close         (cpl_walk_close),
+      .cpl_rd_close_valid     (cpl_rd_close_valid),
+      .rd_cpl_close_ready     (rd_cpl_close_ready),
+      .cpl_rd_close           (cpl_rd_close),
+      .rd_cpl_close_done_valid(rd_cpl_close_done_valid),
+      .rd_cpl_close_done      (rd_cpl_close_done),
+      .close_head_valid       (closed_out_valid),
+      .head_close_ready       (closed_out_ready),
+      .close_head_tag         (closed_out)
+  );
+
+  // ------------------------------------------------------------------
+  // SQ head read
+  // ------------------------------------------------------------------
+
+  logic            append_out_valid;
+  logic            append_out_ready;
+  mbo_cpl_append_t append_out;
+  logic            head_absent_out_valid;
+  logic            head_absent_out_ready;
+  mbo_cpl_retire_t head_absent_out;
+  logic            closed_stale_out_valid;
+  logic            closed_stale_out_ready;
+  mbo_cpl_retire_t closed_stale_out;
+
+  mbo_cpl_head #(
+      .NUM_FUNCS   (NUM_FUNCS),
+      .IOQ_PER_FUNC(IOQ_PER_FUNC)
+  ) u_head (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .ctrl_all_fn_state       (ctrl_all_fn_state),
+      .close_head_valid        (closed_out_valid),
+      .head_close_ready        (closed_out_ready),
+      .close_head_tag          (closed_out),
+      .cq_ctx_read             (cq_ctx_read),
+      .head_ctx_read           (head_ctx_read),
+      .head_ctx_read_tag       (head_ctx_read_tag),
+      .ctx_head_rdata          (ctx_rdata),
+      .cpl_qctx_head_valid     (cpl_qctx_head_valid),
+      .qctx_cpl_head_ready     (qctx_cpl_head_ready),
+      .cpl_qctx_head_gq        (cpl_qctx_head_gq),
+      .qctx_cpl_head_rsp_valid (qctx_cpl_head_rsp_valid),
+      .qctx_cpl_head_rsp       (qctx_cpl_head_rsp),
+      .head_cq_append_valid    (append_out_valid),
+      .cq_head_append_ready    (append_out_ready),
+      .head_cq_append          (append_out),
+      .head_retire_absent_valid(head_absent_out_valid),
+      .retire_head_absent_ready(head_absent_out_ready),
+      .head_retire_absent      (head_absent_out),
+      .head_retire_stale_valid (closed_stale_out_valid),
+      .retire_head_stale_ready (closed_stale_out_ready),
+      .head_retire_stale       (closed_stale_out)
+  );
+
+  // ------------------------------------------------------------------
   // Data error flags
   // ------------------------------------------------------------------
 
-  logic                           free_fire;
-  logic          [     TAG_W-1:0] free_tag;
-  logic          [DERR_PORTS-1:0] derr_in_valid;
-  mbo_data_err_t [DERR_PORTS-1:0] derr_in;
-  logic          [DERR_PORTS-1:0] derr_valid_s1;
-  mbo_data_err_t [DERR_PORTS-1:0] derr_s1;
-  logic                           free_valid_s1;
-  logic          [     TAG_W-1:0] free_tag_s1;
-  logic          [ HIGH_TAGS-1:0] list_high_s1        [DERR_PORTS];
-  logic          [ HIGH_TAGS-1:0] transfer_high_s1    [DERR_PORTS];
-  logic          [  LOW_TAGS-1:0] set_low_s1          [DERR_PORTS];
-  logic          [ HIGH_TAGS-1:0] free_high_s1;
-  logic          [  LOW_TAGS-1:0] free_low_s1;
-  logic          [      TAGS-1:0] derr_list;
-  logic          [      TAGS-1:0] derr_transfer;
-  logic          [     TAG_W-1:0] derr_query_tag;
-  logic                           derr_query_list;
-  logic                           derr_query_transfer;
+  logic [TAG_W-1:0] derr_query_tag;
+  logic             derr_query_list;
+  logic             derr_query_transfer;
 
-  assign cpl_walk_derr_ready = 1'b1;
-  assign cpl_rd_derr_ready   = 1'b1;
-  assign cpl_wr_derr_ready   = 1'b1;
-
-  assign derr_in_valid       = {wr_cpl_derr_valid, rd_cpl_derr_valid, walk_cpl_derr_valid};
-  assign derr_in             = {wr_cpl_derr, rd_cpl_derr, walk_cpl_derr};
-
-  // Register the reports and the free
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      derr_valid_s1 <= '0;
-      derr_s1       <= '0;
-      free_valid_s1 <= 1'b0;
-      free_tag_s1   <= '0;
-    end else begin
-      derr_valid_s1 <= derr_in_valid;
-      for (int p = 0; p < DERR_PORTS; p++) begin
-        if (derr_in_valid[p]) begin
-          derr_s1[p] <= derr_in[p];
-        end
-      end
-      free_valid_s1 <= free_fire;
-      if (free_fire) begin
-        free_tag_s1 <= free_tag;
-      end
-    end
-  end
-
-  // Decode each registered tag into a row and a column
-  always_comb begin
-    for (int p = 0; p < DERR_PORTS; p++) begin
-      set_low_s1[p] = LOW_TAGS'(1) << derr_s1[p].tag[LOW_W-1:0];
-      for (int h = 0; h < HIGH_TAGS; h++) begin
-        list_high_s1[p][h] = derr_valid_s1[p] && derr_s1[p].kind == DERR_LIST &&
-            derr_s1[p].tag[TAG_W-1:LOW_W] == HIGH_W'(h);
-        transfer_high_s1[p][h] = derr_valid_s1[p] && derr_s1[p].kind == DERR_TRANSFER &&
-            derr_s1[p].tag[TAG_W-1:LOW_W] == HIGH_W'(h);
-      end
-    end
-    free_low_s1 = LOW_TAGS'(1) << free_tag_s1[LOW_W-1:0];
-    for (int h = 0; h < HIGH_TAGS; h++) begin
-      free_high_s1[h] = free_valid_s1 && free_tag_s1[TAG_W-1:LOW_W] == HIGH_W'(h);
-    end
-  end
-
-  // Set from any reporter, clear when the tag goes back to its pool
-  // A clear in the same cycle as a set of one tag wins, as the tag is already free.
-  for (genvar h = 0; h < HIGH_TAGS; h++) begin : g_row
-    for (genvar l = 0; l < LOW_TAGS; l++) begin : g_column
-      if (h * LOW_TAGS + l < TAGS) begin : g_flag
-        logic list_set;
-        logic transfer_set;
-        logic clear;
-
-        always_comb begin
-          list_set     = 1'b0;
-          transfer_set = 1'b0;
-          for (int p = 0; p < DERR_PORTS; p++) begin
-            list_set     = list_set || (list_high_s1[p][h] && set_low_s1[p][l]);
-            transfer_set = transfer_set || (transfer_high_s1[p][h] && set_low_s1[p][l]);
-          end
-        end
-
-        assign clear = free_high_s1[h] && free_low_s1[l];
-
-        always_ff @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            derr_list[h*LOW_TAGS+l]     <= 1'b0;
-            derr_transfer[h*LOW_TAGS+l] <= 1'b0;
-          end else begin
-            if (clear || list_set) begin
-              derr_list[h*LOW_TAGS+l] <= !clear;
-            end
-            if (clear || transfer_set) begin
-              derr_transfer[h*LOW_TAGS+l] <= !clear;
-            end
-          end
-        end
-      end
-    end
-  end
-
-  // Answer a query from the flags and the registered updates
-  // The bypass lets a report seen up to the cycle before the query reach the CQE.
-  always_comb begin
-    derr_query_list     = derr_list[derr_query_tag];
-    derr_query_transfer = derr_transfer[derr_query_tag];
-    for (int p = 0; p < DERR_PORTS; p++) begin
-      if (derr_valid_s1[p] && derr_s1[p].tag == derr_query_tag) begin
-        if (derr_s1[p].kind == DERR_LIST) begin
-          derr_query_list = 1'b1;
-        end
-        if (derr_s1[p].kind == DERR_TRANSFER) begin
-          derr_query_transfer = 1'b1;
-        end
-      end
-    end
-    if (free_valid_s1 && free_tag_s1 == derr_query_tag) begin
-      derr_query_list     = 1'b0;
-      derr_query_transfer = 1'b0;
-    end
-  end
+  mbo_cpl_derr #(
+      .NUM_FUNCS(NUM_FUNCS)
+  ) u_derr (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .walk_cpl_derr_valid   (walk_cpl_derr_valid),
+      .cpl_walk_derr_ready   (cpl_walk_derr_ready),
+      .walk_cpl_derr         (walk_cpl_derr),
+      .rd_cpl_derr_valid     (rd_cpl_derr_valid),
+      .cpl_rd_derr_ready     (cpl_rd_derr_ready),
+      .rd_cpl_derr           (rd_cpl_derr),
+      .wr_cpl_derr_valid     (wr_cpl_derr_valid),
+      .cpl_wr_derr_ready     (cpl_wr_derr_ready),
+      .wr_cpl_derr           (wr_cpl_derr),
+      .retire_derr_free_valid(cpl_arb_tag_free_valid),
+      .retire_derr_free_tag  (cpl_parse_free_tag),
+      .cq_derr_query_tag     (derr_query_tag),
+      .derr_cq_query_list    (derr_query_list),
+      .derr_cq_query_transfer(derr_query_transfer)
+  );
 
   // ------------------------------------------------------------------
   // CQ lists, posting and CQE writes
@@ -892,131 +477,44 @@ module mbo_cpl
       .fn_list_active           (cq_fn_list_active)
   );
 
+
   // ------------------------------------------------------------------
   // Retire: free the tag, report the CQE and the error
   // ------------------------------------------------------------------
 
-  retire_t retire_q;
-  logic    retire_valid_q;
-  logic    free_todo;
-  logic    intr_todo;
-  logic    err_todo;
-  logic    intr_fire;
-  logic    intr_skip;
-  logic    err_fire;
-  logic    retire_load;
-  retire_t retire_next;
-  logic    retire_next_valid;
-
-  assign free_fire = cpl_parse_free_valid && parse_cpl_free_ready;
-  assign free_tag = retire_q.tag;
-  assign intr_fire = cpl_intr_cqe_valid && intr_cpl_cqe_ready;
-  assign err_fire = cpl_err_valid && err_cpl_ready;
-
-  // Hand no CQE to the interrupt block while its function is disabling
-  assign intr_skip = ctrl_all_fn_state[retire_q.cqe.fn].disabling;
-
-  assign retire_load = !retire_valid_q || ((!free_todo || free_fire) &&
-      (!intr_todo || intr_fire || intr_skip) && (!err_todo || err_fire));
-
-  // Take CQE retires first, they hold host write IDs
-  always_comb begin
-    retire_next_valid      = 1'b1;
-    cq_retire_ready        = 1'b0;
-    head_absent_out_ready  = 1'b0;
-    closed_stale_out_ready = 1'b0;
-    early_out_ready        = 1'b0;
-    retire_next            = early_out;
-    if (cq_retire_valid) begin
-      cq_retire_ready = retire_load;
-      retire_next = '{
-          kind:
-          cq_retire_stale
-          ?
-          RETIRE_STALE
-          : (
-          cq_retire_absent ? RETIRE_ABSENT : (cq_retire_error ? RETIRE_CQE_ERR : RETIRE_CQE)
-          ),
-          tag: cq_retire_tag,
-          qid: cq_retire_qid,
-          cqe: cq_retire_cqe
-      };
-    end else if (head_absent_out_valid) begin
-      head_absent_out_ready = retire_load;
-      retire_next           = head_absent_out;
-    end else if (closed_stale_out_valid) begin
-      closed_stale_out_ready = retire_load;
-      retire_next            = closed_stale_out;
-    end else if (early_out_valid) begin
-      early_out_ready = retire_load;
-    end else begin
-      retire_next_valid = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      retire_valid_q <= 1'b0;
-      retire_q       <= '0;
-      free_todo      <= 1'b0;
-      intr_todo      <= 1'b0;
-      err_todo       <= 1'b0;
-    end else if (retire_load) begin
-      retire_valid_q <= retire_next_valid;
-      retire_q <= retire_next;
-      free_todo <= retire_next_valid && retire_next.kind != RETIRE_TAG;
-      intr_todo      <= retire_next_valid &&
-          (retire_next.kind == RETIRE_CQE || retire_next.kind == RETIRE_CQE_ERR);
-      err_todo <= retire_next_valid && retire_next.kind != RETIRE_CQE;
-    end else begin
-      if (free_fire) begin
-        free_todo <= 1'b0;
-      end
-      if (intr_fire) begin
-        intr_todo <= 1'b0;
-      end
-      if (err_fire) begin
-        err_todo <= 1'b0;
-      end
-    end
-  end
-
-  assign cpl_parse_free_valid   = retire_valid_q && free_todo;
-  assign cpl_parse_free_tag     = retire_q.tag;
-  assign cpl_arb_tag_free_valid = free_fire;
-  assign cpl_arb_tag_free       = '{tag: retire_q.tag, fn: retire_q.cqe.fn};
-
-  assign cpl_intr_cqe_valid     = retire_valid_q && intr_todo && !intr_skip;
-  assign cpl_intr_cqe           = retire_q.cqe;
-
-  // Build the error record of the retire
-  always_comb begin
-    cpl_err_valid = retire_valid_q && err_todo;
-    cpl_err_record = '0;
-    cpl_err_record.fn = retire_q.cqe.fn;
-    cpl_err_record.qid = retire_q.qid;
-    cpl_err_record.info = 32'(retire_q.tag);
-    case (retire_q.kind)
-      RETIRE_TAG: begin
-        cpl_err_record.code = ERR_CPL_TAG;
-        cpl_err_record.fn   = '0;
-        cpl_err_record.qid  = '0;
-      end
-      RETIRE_STALE: begin
-        cpl_err_record.code = ERR_CPL_STALE;
-        cpl_err_record.tag  = retire_q.tag;
-      end
-      RETIRE_ABSENT: begin
-        cpl_err_record.code = ERR_CPL_CQ_ABSENT;
-        cpl_err_record.tag  = retire_q.tag;
-      end
-      default: begin
-        cpl_err_record.code      = ERR_CQE_WRITE;
-        cpl_err_record.tag       = retire_q.tag;
-        cpl_err_record.tag_valid = 1'b1;
-      end
-    endcase
-  end
+  mbo_cpl_retire u_retire (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .ctrl_all_fn_state       (ctrl_all_fn_state),
+      .cq_retire_valid         (cq_retire_valid),
+      .retire_cq_ready         (cq_retire_ready),
+      .cq_retire_error         (cq_retire_error),
+      .cq_retire_absent        (cq_retire_absent),
+      .cq_retire_stale         (cq_retire_stale),
+      .cq_retire_tag           (cq_retire_tag),
+      .cq_retire_qid           (cq_retire_qid),
+      .cq_retire_cqe           (cq_retire_cqe),
+      .head_retire_absent_valid(head_absent_out_valid),
+      .retire_head_absent_ready(head_absent_out_ready),
+      .head_retire_absent      (head_absent_out),
+      .head_retire_stale_valid (closed_stale_out_valid),
+      .retire_head_stale_ready (closed_stale_out_ready),
+      .head_retire_stale       (closed_stale_out),
+      .claim_retire_early_valid(early_out_valid),
+      .retire_claim_early_ready(early_out_ready),
+      .claim_retire_early      (early_out),
+      .cpl_parse_free_valid    (cpl_parse_free_valid),
+      .parse_cpl_free_ready    (parse_cpl_free_ready),
+      .cpl_parse_free_tag      (cpl_parse_free_tag),
+      .cpl_arb_tag_free_valid  (cpl_arb_tag_free_valid),
+      .cpl_arb_tag_free        (cpl_arb_tag_free),
+      .cpl_intr_cqe_valid      (cpl_intr_cqe_valid),
+      .intr_cpl_cqe_ready      (intr_cpl_cqe_ready),
+      .cpl_intr_cqe            (cpl_intr_cqe),
+      .cpl_err_valid           (cpl_err_valid),
+      .err_cpl_ready           (err_cpl_ready),
+      .cpl_err_record          (cpl_err_record)
+  );
 
   // ------------------------------------------------------------------
   // Function idle
@@ -1044,7 +542,7 @@ module mbo_cpl
         claimed = count_up && count_up_fn == FN_W'(f);
         listed  = append_fire && append_out.fn == FN_W'(f);
         popped  = cq_pop_valid && cq_pop_fn == FN_W'(f);
-        freed   = free_fire && retire_q.cqe.fn == FN_W'(f);
+        freed   = cpl_arb_tag_free_valid && cpl_arb_tag_free.fn == FN_W'(f);
         if (claimed || listed || popped || freed) begin
           fn_outside[f] <= fn_outside[f] + TAG_COUNT_W'(claimed) + TAG_COUNT_W'(popped)
               - TAG_COUNT_W'(listed) - TAG_COUNT_W'(freed);

@@ -18,6 +18,11 @@ tb_mbo_cpl_wr_SRCS := \
 	$(CPL_ROOT)/rtl/wr_mover/mbo_wr_align.sv \
 	$(CPL_ROOT)/rtl/wr_mover/mbo_wr_drain.sv \
 	$(CPL_ROOT)/rtl/wr_mover/mbo_wr_mover.sv \
+	$(CPL_ROOT)/rtl/cpl/mbo_cpl_pkg.sv \
+	$(CPL_ROOT)/rtl/cpl/mbo_cpl_close.sv \
+	$(CPL_ROOT)/rtl/cpl/mbo_cpl_head.sv \
+	$(CPL_ROOT)/rtl/cpl/mbo_cpl_derr.sv \
+	$(CPL_ROOT)/rtl/cpl/mbo_cpl_retire.sv \
 	$(CPL_ROOT)/rtl/cpl/mbo_cpl_cq.sv \
 	$(CPL_ROOT)/rtl/cpl/mbo_cpl.sv \
 	$(CPL_ROOT)/dv/sva/mbo_vr_sva.sv \
@@ -48,6 +53,11 @@ tb_mbo_cpl_park_SRCS := \
 	$(CPL_ROOT)/rtl/qctx/mbo_qctx_sq.sv \
 	$(CPL_ROOT)/rtl/qctx/mbo_qctx_cq.sv \
 	$(CPL_ROOT)/rtl/qctx/mbo_qctx.sv \
+	$(CPL_ROOT)/rtl/cpl/mbo_cpl_pkg.sv \
+	$(CPL_ROOT)/rtl/cpl/mbo_cpl_close.sv \
+	$(CPL_ROOT)/rtl/cpl/mbo_cpl_head.sv \
+	$(CPL_ROOT)/rtl/cpl/mbo_cpl_derr.sv \
+	$(CPL_ROOT)/rtl/cpl/mbo_cpl_retire.sv \
 	$(CPL_ROOT)/rtl/cpl/mbo_cpl_cq.sv \
 	$(CPL_ROOT)/rtl/cpl/mbo_cpl.sv \
 	$(CPL_ROOT)/dv/sva/mbo_vr_sva.sv \
