@@ -24,7 +24,7 @@ bind mbo_cpl mbo_cpl_sva u_mbo_cpl_sva (
     .post_rsp_room         (u_cq.u_post_rsp.in_ready),
     .pop_start             (u_cq.pop_start),
     .pop_start_tag         (u_cq.pop_start_tag),
-    .pop_head_tag          (u_cq.list_head[u_cq.pop_start_cq]),
+    .pop_head_tag          (u_cq.u_list.list_head[u_cq.pop_start_cq]),
     .derr_query_valid      (u_cq.read_valid_s2),
     .derr_query_tag        (derr_query_tag),
     .walk_cpl_derr_valid   (walk_cpl_derr_valid),
@@ -151,10 +151,10 @@ bind mbo_cpl_cq mbo_cpl_park_sva #(
     .clk             (clk),
     .rst_n           (rst_n),
     .list_nonempty   (list_nonempty),
-    .cq_busy         (cq_busy),
-    .cq_blocked      (cq_blocked),
+    .cq_busy         (u_pick.cq_busy),
+    .cq_blocked      (u_pick.cq_blocked),
     .cq_dropping     (cq_dropping),
-    .cq_disabling    (cq_disabling),
+    .cq_disabling    (u_pick.cq_disabling),
     .post_credit     (post_credit),
     .post_fire       (post_fire),
     .post_drop       (post_drop),
@@ -166,6 +166,6 @@ bind mbo_cpl_cq mbo_cpl_park_sva #(
     .cq_deleted_valid(qctx_cpl_cq_deleted_valid),
     .cq_deleted_gq   (qctx_cpl_cq_deleted_gq),
     .pick            (pick),
-    .pick_select     (pick_select),
-    .eligible        (eligible)
+    .pick_select     (u_pick.pick_select),
+    .eligible        (u_pick.eligible)
 );

@@ -2,6 +2,7 @@
 
 module mbo_cpl_cq
   import mbo_pkg::*;
+  import mbo_cpl_pkg::*;
 #(
     parameter  int NUM_FUNCS       = PF_FUNCS,
     parameter  int IOQ_PER_FUNC    = PF_IOQ_PER_FUNC,
@@ -78,19 +79,13 @@ module mbo_cpl_cq
 );
 
   localparam int CQ_W = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
-  localparam int TAGS = num_tags_of(NUM_FUNCS);
   localparam int POST_DEPTH = 4;
   localparam int WAIT_DEPTH = POST_DEPTH + 1;
   localparam int POST_COUNT_W = $clog2(WAIT_DEPTH + 1);
-  localparam int CQE_IDS = ID_CPL_NUM;
-  localparam int CQE_ID_W = $clog2(CQE_IDS);
+  localparam int CQE_ID_W = $clog2(ID_CPL_NUM);
   localparam int HALF_BITS = HDATA_W / 2;
   localparam int HALF_LANES = HSTRB_W / 2;
   localparam int HALF_LANE_BIT = $clog2(HALF_LANES);
-  localparam int GROUP_CQS = 32;
-  localparam int MEMBER_W = $clog2(GROUP_CQS);
-  localparam int GROUPS = (NUM_QUEUES + GROUP_CQS - 1) / GROUP_CQS;
-  localparam int GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
 
   // Completion waiting for its post reply
   typedef struct packed {
@@ -107,151 +102,65 @@ module mbo_cpl_cq
     logic                drop;
   } post_ent_t;
 
-  // CQE write in flight
-  typedef struct packed {
-    logic [TAG_W-1:0] tag;
-    logic [QID_W-1:0] qid;
-    mbo_cqe_done_t    cqe;
-  } cqe_ent_t;
-
   // ------------------------------------------------------------------
   // Per-CQ lists
   // ------------------------------------------------------------------
 
-  logic [     TAG_W-1:0] list_head     [NUM_QUEUES];
-  logic [     TAG_W-1:0] list_tail     [NUM_QUEUES];
   logic [NUM_QUEUES-1:0] list_nonempty;
-  logic [NUM_QUEUES-1:0] cq_busy;
-  logic [NUM_QUEUES-1:0] cq_blocked;
-  logic [NUM_QUEUES-1:0] cq_kick;
   logic [NUM_QUEUES-1:0] cq_dropping;
-  logic [NUM_QUEUES-1:0] cq_disabling;
-  logic [NUM_QUEUES-1:0] cq_emptied;
-  logic [NUM_QUEUES-1:0] cq_drop_done;
-  logic [NUM_QUEUES-1:0][TAG_W-1:0] drop_last;
-  logic [      CQ_W-1:0] append_index;
-  logic                  append_fire;
-  logic                  append_link;
   logic                  pop_start;
   logic [      CQ_W-1:0] pop_start_cq;
   logic [     TAG_W-1:0] pop_start_tag;
-  logic                  pop_finish_q;
-  logic [      CQ_W-1:0] pop_cq_q;
-  logic [     TAG_W-1:0] pop_tag_q;
-  logic [     TAG_W-1:0] next_rdata;
+  logic                  pop_finish;
+  logic [      CQ_W-1:0] pop_finish_cq;
   logic                  list_busy;
   logic                  link_read;
   logic [     TAG_W-1:0] link_read_tag;
+  logic                  pick_valid_s1;
+  logic [      CQ_W-1:0] pick_cq_s1;
+  logic [     TAG_W-1:0] pick_head_tag_s1;
+  logic                  read_valid_s2;
+  logic [      CQ_W-1:0] read_cq_s2;
+  logic [     TAG_W-1:0] read_tag_s2;
+  logic [    QPTR_W-1:0] sq_head_rdata;
 
-  assign append_index = CQ_W'(append_cq);
-  assign list_busy    = pop_finish_q;
-  assign append_ready = !pop_start && !pop_finish_q;
-  assign append_fire  = append_valid && append_ready;
-  assign append_link  = list_nonempty[append_index];
+  assign list_busy = pop_finish;
 
-  // Link behind the current tail
-  // The write port is registered next to its banks, because the tail select fans out to
-  // every macro of the array. The link is read for any result, which is a superset of the
-  // pops, so the read enable does not wait for the CQE issue decision.
-  mbo_ram_1r1w #(
-      .DEPTH      (TAGS),
-      .WIDTH      (TAG_W),
-      .WRITE_STAGE(1'b1)
-  ) u_next_ram (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .re   (link_read),
-      .raddr(link_read_tag),
-      .rdata(next_rdata),
-      .we   (append_fire && append_link),
-      .waddr(list_tail[append_index]),
-      .wdata(append_tag)
+  mbo_cpl_cq_list #(
+      .NUM_FUNCS   (NUM_FUNCS),
+      .IOQ_PER_FUNC(IOQ_PER_FUNC)
+  ) u_list (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .head_list_append_valid   (append_valid),
+      .list_head_append_ready   (append_ready),
+      .head_list_append_tag     (append_tag),
+      .head_list_append_cq      (CQ_W'(append_cq)),
+      .head_list_append_sq_head (append_sq_head),
+      .post_list_pop_valid      (pop_start),
+      .post_list_pop_cq         (pop_start_cq),
+      .post_list_pop_tag        (pop_start_tag),
+      .post_list_link_read      (link_read),
+      .post_list_link_read_tag  (link_read_tag),
+      .list_post_pop_done_valid (pop_finish),
+      .list_post_pop_done_cq    (pop_finish_cq),
+      .pick_list_head_cq        (pick_cq_s1),
+      .list_pick_head_tag       (pick_head_tag_s1),
+      .pick_list_sq_head_read   (read_valid_s2),
+      .pick_list_sq_head_tag    (read_tag_s2),
+      .list_post_sq_head        (sq_head_rdata),
+      .qctx_cpl_cq_deleted_valid(qctx_cpl_cq_deleted_valid),
+      .qctx_cpl_cq_deleted_gq   (qctx_cpl_cq_deleted_gq),
+      .list_pick_nonempty       (list_nonempty),
+      .list_pick_dropping       (cq_dropping)
   );
-
-  // Remember the SQ head read for each queued completion
-  logic              head_ram_read;
-  logic [ TAG_W-1:0] head_ram_read_tag;
-  logic [QPTR_W-1:0] sq_head_rdata;
-
-  mbo_ram_1r1w #(
-      .DEPTH      (TAGS),
-      .WIDTH      (QPTR_W),
-      .WRITE_STAGE(1'b1)
-  ) u_sq_head_ram (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .re   (head_ram_read),
-      .raddr(head_ram_read_tag),
-      .rdata(sq_head_rdata),
-      .we   (append_fire),
-      .waddr(append_tag),
-      .wdata(append_sq_head)
-  );
-
-  // Append and pop
-  // A pop reads the link first and holds off appends for two cycles. The popped tag is
-  // the list head that was read at the pick, because a busy CQ keeps its head.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      list_nonempty <= '0;
-      pop_finish_q  <= 1'b0;
-      pop_cq_q      <= '0;
-      pop_tag_q     <= '0;
-      for (int c = 0; c < NUM_QUEUES; c++) begin
-        list_head[c] <= '0;
-        list_tail[c] <= '0;
-      end
-    end else begin
-      pop_finish_q <= pop_start;
-      if (pop_start) begin
-        pop_cq_q  <= pop_start_cq;
-        pop_tag_q <= pop_start_tag;
-      end
-      if (append_fire) begin
-        list_tail[append_index]     <= append_tag;
-        list_nonempty[append_index] <= 1'b1;
-        if (!append_link) begin
-          list_head[append_index] <= append_tag;
-        end
-      end
-      if (pop_finish_q) begin
-        if (list_tail[pop_cq_q] == pop_tag_q) begin
-          list_nonempty[pop_cq_q] <= 1'b0;
-        end else begin
-          list_head[pop_cq_q] <= next_rdata;
-        end
-      end
-    end
-  end
 
   // ------------------------------------------------------------------
   // Pick a CQ to post its list head
   // ------------------------------------------------------------------
 
-  logic [  NUM_QUEUES-1:0] eligible;
-  logic [   GROUP_CQS-1:0] group_eligible   [GROUPS];
-  logic [   GROUP_CQS-1:0] group_member_grant [GROUPS];
-  logic [    MEMBER_W-1:0] group_member_index [GROUPS];
-  logic [      GROUPS-1:0] group_any;
-  logic [      GROUPS-1:0] group_grant;
-  logic [     GROUP_W-1:0] group_index;
-  logic                    group_found;
-  logic                    group_load;
-  logic                    group_valid_q;
-  logic [     GROUP_W-1:0] group_q;
-  logic [      GROUPS-1:0] group_select_q;
-  logic [   GROUP_CQS-1:0] member_eligible;
-  logic [   GROUP_CQS-1:0] member_grant;
-  logic [    MEMBER_W-1:0] member_index;
-  logic [  NUM_QUEUES-1:0] pick_select;
-  logic                    pick_any;
-  logic [        CQ_W-1:0] pick_cq;
   logic                    pick;
-  logic                    pick_valid_s1;
-  logic [        CQ_W-1:0] pick_cq_s1;
-  logic                    read_valid_s2;
-  logic [        CQ_W-1:0] read_cq_s2;
-  logic [       TAG_W-1:0] read_tag_s2;
+  logic [        CQ_W-1:0] pick_cq;
   logic                    post_valid_s3;
   logic [        CQ_W-1:0] post_cq_s3;
   logic [       TAG_W-1:0] post_tag_s3;
@@ -264,154 +173,36 @@ module mbo_cpl_cq
   logic                    result_take;
   logic [        CQ_W-1:0] result_cq;
 
-  // Decode the function of every CQ
-  for (genvar c = 0; c < NUM_QUEUES; c++) begin : g_cq_state
-    assign cq_disabling[c] = ctrl_all_fn_state[c/QUEUES_PER_FUNC].disabling;
-    assign cq_emptied[c]   = pop_finish_q && pop_cq_q == CQ_W'(c) && list_tail[c] == pop_tag_q;
-    assign cq_drop_done[c] = pop_finish_q && pop_cq_q == CQ_W'(c) && drop_last[c] == pop_tag_q;
-  end
-
-  // A blocked CQ is retried after a head commit, except while its function is disabling,
-  // and a deleted CQ drains its list without posting.
-  assign eligible = list_nonempty & ~cq_busy &
-      (~cq_blocked | (cq_kick & ~cq_disabling) | cq_dropping);
   assign post_credit = (post_wait_count + POST_COUNT_W'(pick_valid_s1) +
       POST_COUNT_W'(read_valid_s2) + POST_COUNT_W'(post_valid_s3)) < POST_COUNT_W'(WAIT_DEPTH);
-  assign pick = pick_any && post_credit;
 
-  // Cut the CQs into groups of 32
-  for (genvar g = 0; g < GROUPS; g++) begin : g_group
-    for (genvar m = 0; m < GROUP_CQS; m++) begin : g_member
-      if (g * GROUP_CQS + m < NUM_QUEUES) begin : g_used
-        assign group_eligible[g][m] = eligible[g*GROUP_CQS+m];
-      end else begin : g_pad
-        assign group_eligible[g][m] = 1'b0;
-      end
-    end
-
-    assign group_any[g] = |group_eligible[g];
-  end
-
-  // Choose a group, then hold it until it picks or runs dry
-  // The group choice is registered to keep the pick to a group mux and one 32-way round robin.
-  mbo_rr_arb #(
-      .N(GROUPS)
-  ) u_group_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (group_any),
-      .advance    (group_load),
-      .grant      (group_grant),
-      .grant_index(group_index),
-      .grant_valid(group_found)
+  mbo_cpl_cq_pick #(
+      .NUM_FUNCS   (NUM_FUNCS),
+      .IOQ_PER_FUNC(IOQ_PER_FUNC)
+  ) u_pick (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .ctrl_all_fn_state        (ctrl_all_fn_state),
+      .list_pick_nonempty       (list_nonempty),
+      .list_pick_dropping       (cq_dropping),
+      .list_pick_pop_done_valid (pop_finish),
+      .list_pick_pop_done_cq    (pop_finish_cq),
+      .post_pick_credit         (post_credit),
+      .post_pick_full_valid     (result_take && result_full),
+      .post_pick_full_cq        (result_cq),
+      .qctx_cpl_cq_head_valid   (qctx_cpl_cq_head_valid),
+      .qctx_cpl_cq_head_gq      (qctx_cpl_cq_head_gq),
+      .qctx_cpl_cq_deleted_valid(qctx_cpl_cq_deleted_valid),
+      .qctx_cpl_cq_deleted_gq   (qctx_cpl_cq_deleted_gq),
+      .pick_post_valid          (pick),
+      .pick_post_cq             (pick_cq),
+      .pick_all_fn_list_active  (fn_list_active)
   );
 
-  assign group_load = !group_valid_q || !pick_any || pick;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      group_valid_q  <= 1'b0;
-      group_q        <= '0;
-      group_select_q <= '0;
-    end else if (group_load) begin
-      group_valid_q  <= group_found;
-      group_q        <= group_index;
-      group_select_q <= group_found ? group_grant : '0;
-    end
-  end
-
-  // Pick round robin inside the held group
-  // Each group keeps its own pointer, because a shared one can skip a CQ for ever when picks
-  // alternate between groups.
-  for (genvar g = 0; g < GROUPS; g++) begin : g_member_arb
-    /* verilator lint_off PINCONNECTEMPTY */  // the group's own request says it has work
-    mbo_rr_arb #(
-        .N(GROUP_CQS)
-    ) u_member_arb (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .req        (group_eligible[g]),
-        .advance    (pick && group_select_q[g]),
-        .grant      (group_member_grant[g]),
-        .grant_index(group_member_index[g]),
-        .grant_valid()
-    );
-    /* verilator lint_on PINCONNECTEMPTY */
-  end
-
-  assign member_eligible = group_valid_q ? group_eligible[group_q] : '0;
-  assign member_grant    = group_valid_q ? group_member_grant[group_q] : '0;
-  assign member_index    = group_member_index[group_q];
-  assign pick_any = |member_eligible;
-  assign pick_cq = CQ_W'({group_q, member_index});
-
-  for (genvar c = 0; c < NUM_QUEUES; c++) begin : g_pick_select
-    assign pick_select[c] = pick && group_select_q[c/GROUP_CQS] && member_grant[c%GROUP_CQS];
-  end
-
-  // Track which CQs have a post in flight or wait for a head commit
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cq_busy     <= '0;
-      cq_blocked  <= '0;
-      cq_kick     <= '0;
-      cq_dropping <= '0;
-    end else begin
-      for (int c = 0; c < NUM_QUEUES; c++) begin
-        if (pick_select[c]) begin
-          cq_busy[c]    <= 1'b1;
-          cq_blocked[c] <= 1'b0;
-        end else if (result_take && result_full && result_cq == CQ_W'(c)) begin
-          cq_busy[c]    <= 1'b0;
-          cq_blocked[c] <= 1'b1;
-        end else if (pop_finish_q && pop_cq_q == CQ_W'(c)) begin
-          cq_busy[c] <= 1'b0;
-        end
-        if (qctx_cpl_cq_deleted_valid && qctx_cpl_cq_deleted_gq == GQ_W'(c)) begin
-          cq_kick[c] <= 1'b0;
-        end else if (qctx_cpl_cq_head_valid && qctx_cpl_cq_head_gq == GQ_W'(c) &&
-                     !cq_disabling[c]) begin
-          cq_kick[c] <= 1'b1;
-        end else if (pick_select[c]) begin
-          cq_kick[c] <= 1'b0;
-        end
-        if (cq_drop_done[c]) begin
-          cq_dropping[c] <= 1'b0;
-        end else if (qctx_cpl_cq_deleted_valid && qctx_cpl_cq_deleted_gq == GQ_W'(c) &&
-                     list_nonempty[c] && !cq_emptied[c]) begin
-          cq_dropping[c] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // Remember the last completion listed before the delete
-  // Completions listed later go to the CQ context, which may hold a new CQ by then.
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < NUM_QUEUES; c++) begin
-      if (qctx_cpl_cq_deleted_valid && qctx_cpl_cq_deleted_gq == GQ_W'(c)) begin
-        drop_last[c] <= list_tail[c];
-      end
-    end
-  end
-
-  // Report CQs that still move completions of each function
-  always_comb begin
-    fn_list_active = '0;
-    for (int c = 0; c < NUM_QUEUES; c++) begin
-      if (cq_busy[c] || (list_nonempty[c] &&
-          (!cq_blocked[c] || cq_dropping[c] || (cq_kick[c] && !cq_disabling[c])))) begin
-        fn_list_active[c/QUEUES_PER_FUNC] = 1'b1;
-      end
-    end
-  end
-
   // Read the context, SQ head and data error flags of the registered list head
-  assign ctx_read          = read_valid_s2;
-  assign ctx_read_tag      = read_tag_s2;
-  assign head_ram_read     = read_valid_s2;
-  assign head_ram_read_tag = read_tag_s2;
-  assign derr_query_tag    = read_tag_s2;
+  assign ctx_read       = read_valid_s2;
+  assign ctx_read_tag   = read_tag_s2;
+  assign derr_query_tag = read_tag_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -434,7 +225,7 @@ module mbo_cpl_cq
       end
       if (pick_valid_s1) begin
         read_cq_s2  <= pick_cq_s1;
-        read_tag_s2 <= list_head[pick_cq_s1];
+        read_tag_s2 <= pick_head_tag_s1;
       end
       if (read_valid_s2) begin
         post_cq_s3       <= read_cq_s2;
@@ -578,29 +369,23 @@ module mbo_cpl_cq
   // Post result
   // ------------------------------------------------------------------
 
-  logic     [  CQE_IDS-1:0] id_busy;
-  logic     [  CQE_IDS-1:0] id_done;
-  logic     [  CQE_IDS-1:0] id_error;
-  cqe_ent_t                 id_ent           [CQE_IDS];
-  logic                     id_available;
-  logic     [ CQE_ID_W-1:0] id_next;
-  logic                     aw_in_ready;
-  logic                     w_in_ready;
-  logic                     result_ok;
-  logic                     result_absent;
-  logic                     result_stale;
-  logic                     result_discard;
-  logic                     result_disabling;
-  logic     [  EPOCH_W-1:0] result_epoch;
-  logic                     cqe_issue;
-  logic                     absent_load;
-  logic                     retire_load;
-  logic                     done_any;
-  logic     [ CQE_ID_W-1:0] done_id;
-  logic     [HALF_BITS-1:0] cqe_bits;
-  mbo_ax_t                  aw_in;
-  mbo_w_t                   w_in;
-  logic                     retire_valid_q;
+  logic                    id_available;
+  logic    [ CQE_ID_W-1:0] id_next;
+  logic                    aw_in_ready;
+  logic                    w_in_ready;
+  logic                    result_ok;
+  logic                    result_absent;
+  logic                    result_stale;
+  logic                    result_discard;
+  logic                    result_disabling;
+  logic    [  EPOCH_W-1:0] result_epoch;
+  logic                    cqe_issue;
+  logic                    absent_load;
+  logic                    retire_load;
+  logic                    done_any;
+  logic    [HALF_BITS-1:0] cqe_bits;
+  mbo_ax_t                 aw_in;
+  mbo_w_t                  w_in;
 
   assign result_valid = post_flight_out_valid && (post_flight_out.drop || post_rsp_out_valid);
   assign result_cq = post_flight_out.cq;
@@ -615,7 +400,6 @@ module mbo_cpl_cq
   assign result_discard = result_absent || (result_ok && result_disabling);
 
   // Discards wait behind B retires for the output register
-  assign retire_load = !retire_valid_q || retire_ready;
   assign absent_load = result_valid && result_discard && !list_busy && retire_load && !done_any;
   assign cqe_issue = result_valid && result_ok && !result_disabling && !list_busy &&
       id_available && aw_in_ready && w_in_ready;
@@ -683,55 +467,15 @@ module mbo_cpl_cq
       .out_data (cpl_hport_w)
   );
 
+
   // ------------------------------------------------------------------
   // CQE write IDs and B responses
   // ------------------------------------------------------------------
 
-  logic [CQE_ID_W-1:0] b_index;
+  mbo_cpl_cqe_ent_t cqe_ent;
+  mbo_cpl_cqe_ent_t absent_ent;
 
-  assign b_index = CQE_ID_W'(hport_cpl_b.id - HID_W'(ID_CPL_BASE));
-
-  always_comb begin
-    id_available = 1'b0;
-    id_next      = '0;
-    done_any     = 1'b0;
-    done_id      = '0;
-    for (int i = CQE_IDS - 1; i >= 0; i--) begin
-      if (!id_busy[i]) begin
-        id_available = 1'b1;
-        id_next      = CQE_ID_W'(i);
-      end
-      if (id_done[i]) begin
-        done_any = 1'b1;
-        done_id  = CQE_ID_W'(i);
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      id_busy  <= '0;
-      id_done  <= '0;
-      id_error <= '0;
-    end else begin
-      for (int i = 0; i < CQE_IDS; i++) begin
-        if (cqe_issue && id_next == CQE_ID_W'(i)) begin
-          id_busy[i] <= 1'b1;
-        end else if (retire_load && done_any && done_id == CQE_ID_W'(i)) begin
-          id_busy[i] <= 1'b0;
-          id_done[i] <= 1'b0;
-        end
-        if (hport_cpl_b_valid && b_index == CQE_ID_W'(i)) begin
-          id_done[i]  <= 1'b1;
-          id_error[i] <= hport_cpl_b.resp != RESP_OKAY;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (cqe_issue) begin
-      id_ent[id_next] <= '{
+  assign cqe_ent = '{
           tag: post_flight_out.tag,
           qid: post_flight_out.qid,
           cqe: '{
@@ -741,44 +485,40 @@ module mbo_cpl_cq
               ien: post_rsp_out.ien
           }
       };
-    end
-  end
 
-  // Retire register
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      retire_valid_q <= 1'b0;
-      retire_error   <= 1'b0;
-      retire_absent  <= 1'b0;
-      retire_stale   <= 1'b0;
-      retire_tag     <= '0;
-      retire_qid     <= '0;
-      retire_cqe     <= '0;
-    end else if (retire_load) begin
-      retire_valid_q <= done_any || absent_load;
-      if (done_any) begin
-        retire_error  <= id_error[done_id];
-        retire_absent <= 1'b0;
-        retire_stale  <= 1'b0;
-        retire_tag    <= id_ent[done_id].tag;
-        retire_qid    <= id_ent[done_id].qid;
-        retire_cqe    <= id_ent[done_id].cqe;
-      end else if (absent_load) begin
-        retire_error <= 1'b0;
-        retire_absent <= !result_stale;
-        retire_stale <= result_stale;
-        retire_tag <= post_flight_out.tag;
-        retire_qid <= post_flight_out.qid;
-        retire_cqe <= '{
-            fn: post_flight_out.fn,
-            cq_gq: GQ_W'(post_flight_out.cq),
-            vector: '0,
-            ien: 1'b0
-        };
-      end
-    end
-  end
+  assign absent_ent = '{
+          tag: post_flight_out.tag,
+          qid: post_flight_out.qid,
+          cqe: '{
+              fn: post_flight_out.fn,
+              cq_gq: GQ_W'(post_flight_out.cq),
+              vector: '0,
+              ien: 1'b0
+          }
+      };
 
-  assign retire_valid = retire_valid_q;
+  mbo_cpl_cq_ids u_ids (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .post_ids_issue       (cqe_issue),
+      .post_ids_issue_ent   (cqe_ent),
+      .ids_post_available   (id_available),
+      .ids_post_next        (id_next),
+      .post_ids_absent      (absent_load),
+      .post_ids_absent_stale(result_stale),
+      .post_ids_absent_ent  (absent_ent),
+      .ids_post_done        (done_any),
+      .ids_post_retire_load (retire_load),
+      .hport_cpl_b_valid    (hport_cpl_b_valid),
+      .hport_cpl_b          (hport_cpl_b),
+      .retire_valid         (retire_valid),
+      .retire_ready         (retire_ready),
+      .retire_error         (retire_error),
+      .retire_absent        (retire_absent),
+      .retire_stale         (retire_stale),
+      .retire_tag           (retire_tag),
+      .retire_qid           (retire_qid),
+      .retire_cqe           (retire_cqe)
+  );
 
 endmodule

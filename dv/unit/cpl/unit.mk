@@ -23,6 +23,9 @@ tb_mbo_cpl_wr_SRCS := \
 	$(CPL_ROOT)/rtl/cpl/mbo_cpl_head.sv \
 	$(CPL_ROOT)/rtl/cpl/mbo_cpl_derr.sv \
 	$(CPL_ROOT)/rtl/cpl/mbo_cpl_retire.sv \
+	$(CPL_ROOT)/rtl/cpl/mbo_cpl_cq_list.sv \
+	$(CPL_ROOT)/rtl/cpl/mbo_cpl_cq_pick.sv \
+	$(CPL_ROOT)/rtl/cpl/mbo_cpl_cq_ids.sv \
 	$(CPL_ROOT)/rtl/cpl/mbo_cpl_cq.sv \
 	$(CPL_ROOT)/rtl/cpl/mbo_cpl.sv \
 	$(CPL_ROOT)/dv/sva/mbo_vr_sva.sv \
@@ -58,6 +61,9 @@ tb_mbo_cpl_park_SRCS := \
 	$(CPL_ROOT)/rtl/cpl/mbo_cpl_head.sv \
 	$(CPL_ROOT)/rtl/cpl/mbo_cpl_derr.sv \
 	$(CPL_ROOT)/rtl/cpl/mbo_cpl_retire.sv \
+	$(CPL_ROOT)/rtl/cpl/mbo_cpl_cq_list.sv \
+	$(CPL_ROOT)/rtl/cpl/mbo_cpl_cq_pick.sv \
+	$(CPL_ROOT)/rtl/cpl/mbo_cpl_cq_ids.sv \
 	$(CPL_ROOT)/rtl/cpl/mbo_cpl_cq.sv \
 	$(CPL_ROOT)/rtl/cpl/mbo_cpl.sv \
 	$(CPL_ROOT)/dv/sva/mbo_vr_sva.sv \
