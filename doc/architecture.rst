@@ -336,6 +336,27 @@ because the reset returns CC to zero. The other units return their own per-funct
 Controller events never drop. The engine waits until its four-entry record FIFO has room, and the
 error merge treats the controller as a source whose records all wait for room.
 
+``mbo_ctrl`` keeps the queue context port lock, the queue operation in flight and the bits of the
+queues it created, and instantiates the three parts below. The state enums and the per-function
+record are in ``mbo_ctrl_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - instance
+     - contents
+   * - ``mbo_ctrl_engine``
+     - ``u_engine``
+     - CC event FIFO, deferred slot, function scan, queue search, engine state machine, record FIFO
+       and ``cfg_flr_done``
+   * - ``mbo_ctrl_fn``
+     - ``u_fn``
+     - per-function state records, CSTS and ``ctrl_all_fn_state``
+   * - ``mbo_ctrl_fwc``
+     - ``u_fwc``
+     - firmware request decode and checks, configuration writes and firmware queue operations
+
 PRP walker
 ~~~~~~~~~~
 
@@ -558,6 +579,40 @@ same cycle. A query also checks the registered update stage, so every error repo
 drain or the close reaches the CQE status. ``cpl_ctrl_fn_idle`` is high when no completion of the
 function is outside its CQ lists and none of its CQs is still moving completions, so completions
 parked on a full CQ do not hold the function busy.
+
+``mbo_cpl`` holds the claim, the dispatch, the stop pulse, the context RAM and the idle count, and
+instantiates the other parts of the engine. The types they exchange are in ``mbo_cpl_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - instance
+     - contents
+   * - ``mbo_cpl_close``
+     - ``u_close``
+     - drain queue, drain and close counts, walker and read mover closes
+   * - ``mbo_cpl_head``
+     - ``u_head``
+     - context read after the close, stale check, SQ head read, append register
+   * - ``mbo_cpl_derr``
+     - ``u_derr``
+     - per-tag data-error flags and their query
+   * - ``mbo_cpl_cq``
+     - ``u_cq``
+     - pick pipeline, status substitution, post queues, post result and CQE build
+   * - ``mbo_cpl_cq_list``
+     - ``u_cq.u_list``
+     - per-CQ lists, link RAM, SQ head RAM and the drop tracking of deleted CQs
+   * - ``mbo_cpl_cq_pick``
+     - ``u_cq.u_pick``
+     - eligible bits, busy, blocked and kick flags, two-level pick
+   * - ``mbo_cpl_cq_ids``
+     - ``u_cq.u_ids``
+     - CQE write IDs, B responses and the CQ side retire register
+   * - ``mbo_cpl_retire``
+     - ``u_retire``
+     - retire order, tag free, CQE hand-over and error records
 
 Interrupt block
 ~~~~~~~~~~~~~~~
