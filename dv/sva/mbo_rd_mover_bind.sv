@@ -1,4 +1,4 @@
-// Host read mover checker bind
+// Host read mover checker binds
 
 bind mbo_rd_mover mbo_rd_mover_sva u_mbo_rd_mover_sva (
     .clk                    (clk),
@@ -33,25 +33,48 @@ bind mbo_rd_mover mbo_rd_mover_sva u_mbo_rd_mover_sva (
     .rd_cpl_derr            (rd_cpl_derr),
     .rd_err_valid           (rd_err_valid),
     .err_rd_ready           (err_rd_ready),
-    .rd_err_record          (rd_err_record),
-    .slot_used              (slot_used),
-    .req_inflight           (req_inflight),
-    .track_in_ready         (track_in_ready),
-    .track_valid            (track_valid),
-    .ar_in_ready            (ar_in_ready),
-    .read_s1                (read_s1),
-    .out_in_ready           (out_in_ready),
-    .out_push               (item_d2.valid && item_d2.emits),
-    .slot_done              (slot_done),
-    .head_ptr               (head_ptr),
-    .host_step              (host_step_s0),
-    .head_tag               (head_s0.tag),
-    .cmd_tag                (cmd_tag),
-    .r_valid_s1             (r_valid_s1),
-    .r_slot_s1              (r_slot_s1),
-    .rsp_valid_s1           (rsp_valid_s1),
-    .head_entry_match       (head_s0 == slot_entry[head_ptr]),
-    .head_state_match       (head_done_s0 == slot_done[head_ptr] &&
-                             head_read_error_s0 == slot_read_error[head_ptr]),
-    .head_beat_match        (head_beat_s0 == head_s0.first_beat + entry_beat)
+    .rd_err_record          (rd_err_record)
+);
+
+bind mbo_rd_mover_req mbo_rd_mover_req_sva u_mbo_rd_mover_req_sva (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .rd_walk_req_valid    (rd_walk_req_valid),
+    .walk_rd_req_ready    (walk_rd_req_ready),
+    .slot_req_used        (slot_req_used),
+    .req_inflight         (req_inflight),
+    .track_in_ready       (track_in_ready),
+    .track_valid          (track_valid),
+    .slot_req_rsp_valid_s1(slot_req_rsp_valid_s1)
+);
+
+bind mbo_rd_mover_slot mbo_rd_mover_slot_sva u_mbo_rd_mover_slot_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .r_valid_s1      (r_valid_s1),
+    .r_slot_s1       (r_slot_s1),
+    .slot_done       (slot_done),
+    .read_s1         (read_s1),
+    .ar_in_ready     (ar_in_ready),
+    .slot_used       (slot_used),
+    .head_ptr        (head_ptr),
+    .head_entry_match(head_s0 == slot_entry[head_ptr]),
+    .head_state_match(head_done_s0 == slot_done[head_ptr] &&
+                      head_read_error_s0 == slot_read_error[head_ptr]),
+    .head_beat_match (head_beat_s0 == head_s0.first_beat + drain_slot_entry_beat)
+);
+
+bind mbo_rd_mover_drain mbo_rd_mover_drain_sva u_mbo_rd_mover_drain_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .host_step(host_step_s0),
+    .head_tag (head_s0.tag),
+    .cmd_tag  (cmd_tag)
+);
+
+bind mbo_rd_mover_out mbo_rd_mover_out_sva u_mbo_rd_mover_out_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .out_push    (item_d2.valid && item_d2.emits),
+    .out_in_ready(out_in_ready)
 );

@@ -38,26 +38,7 @@ module mbo_rd_mover_sva
     input mbo_data_err_t                  rd_cpl_derr,
     input logic                           rd_err_valid,
     input logic                           err_rd_ready,
-    input mbo_err_rec_t                   rd_err_record,
-    input logic             [        5:0] slot_used,
-    input logic             [        3:0] req_inflight,
-    input logic                           track_in_ready,
-    input logic                           track_valid,
-    input logic                           ar_in_ready,
-    input logic                           read_s1,
-    input logic                           out_in_ready,
-    input logic                           out_push,
-    input logic             [       47:0] slot_done,
-    input logic             [        5:0] head_ptr,
-    input logic                           host_step,
-    input logic             [  TAG_W-1:0] head_tag,
-    input logic             [  TAG_W-1:0] cmd_tag,
-    input logic                           r_valid_s1,
-    input logic             [        5:0] r_slot_s1,
-    input logic                           rsp_valid_s1,
-    input logic                           head_entry_match,
-    input logic                           head_state_match,
-    input logic                           head_beat_match
+    input mbo_err_rec_t                   rd_err_record
 );
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -157,51 +138,6 @@ module mbo_rd_mover_sva
   assume property (@(posedge clk) disable iff (!rst_n) hport_rd_r_valid |->
       hport_rd_r.id < HID_W'(ID_RD_BASE + SLOTS))
   else $error("read data for ID %0d outside the read mover range", hport_rd_r.id);
-
-  a_r_slot_waiting :
-  assert property (@(posedge clk) disable iff (!rst_n) r_valid_s1 |-> !slot_done[r_slot_s1])
-  else $error("read data for slot %0d that holds no outstanding read", r_slot_s1);
-
-  // Keep every internal FIFO from overflowing
-  a_slot_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(slot_used) + 32'(req_inflight) <= SLOTS)
-  else $error("%0d slots used with %0d requests in flight", slot_used, req_inflight);
-
-  a_track_room :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_walk_req_valid && walk_rd_req_ready |->
-      track_in_ready)
-  else $error("request issued with the tracking FIFO full");
-
-  a_track_present :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid_s1 |-> track_valid)
-  else $error("walker response without a request outstanding");
-
-  a_ar_room :
-  assert property (@(posedge clk) disable iff (!rst_n) read_s1 |-> ar_in_ready)
-  else $error("read queued with the AR FIFO full");
-
-  a_out_room :
-  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_in_ready)
-  else $error("beat pushed with the output FIFO full");
-
-
-  // Drain only the command that owns the head slot
-  a_head_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) host_step |-> head_tag == cmd_tag)
-  else $error("head slot of tag %0d drained for command %0d", head_tag, cmd_tag);
-
-  // Keep the registered head copy equal to the slot it stands for
-  a_head_entry_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_used != '0 |-> head_entry_match)
-  else $error("head copy differs from slot %0d", head_ptr);
-
-  a_head_state_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) head_state_match)
-  else $error("head done or error copy differs from slot %0d", head_ptr);
-
-  a_head_beat_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) head_beat_match)
-  else $error("buffer read beat differs from the head entry beat");
 
   // Check the stream beats
   a_keep_full :

@@ -12,6 +12,11 @@ tb_mbo_rd_mover_SRCS := \
 	$(RD_MOVER_ROOT)/rtl/common/mbo_ram_1r1w_macro.sv \
 	$(RD_MOVER_ROOT)/rtl/common/mbo_ram_1r1w.sv \
 	$(RD_MOVER_ROOT)/rtl/common/mbo_fifo.sv \
+	$(RD_MOVER_ROOT)/rtl/rd_mover/mbo_rd_mover_pkg.sv \
+	$(RD_MOVER_ROOT)/rtl/rd_mover/mbo_rd_mover_req.sv \
+	$(RD_MOVER_ROOT)/rtl/rd_mover/mbo_rd_mover_slot.sv \
+	$(RD_MOVER_ROOT)/rtl/rd_mover/mbo_rd_mover_drain.sv \
+	$(RD_MOVER_ROOT)/rtl/rd_mover/mbo_rd_mover_out.sv \
 	$(RD_MOVER_ROOT)/rtl/rd_mover/mbo_rd_mover.sv \
 	$(RD_MOVER_ROOT)/dv/sva/mbo_vr_sva.sv \
 	$(RD_MOVER_ROOT)/dv/sva/mbo_fifo_sva.sv \
@@ -19,5 +24,9 @@ tb_mbo_rd_mover_SRCS := \
 	$(RD_MOVER_ROOT)/dv/sva/mbo_err_merge_sva.sv \
 	$(RD_MOVER_ROOT)/dv/sva/mbo_common_bind.sv \
 	$(RD_MOVER_ROOT)/dv/sva/mbo_rd_mover_sva.sv \
+	$(RD_MOVER_ROOT)/dv/sva/mbo_rd_mover_req_sva.sv \
+	$(RD_MOVER_ROOT)/dv/sva/mbo_rd_mover_slot_sva.sv \
+	$(RD_MOVER_ROOT)/dv/sva/mbo_rd_mover_drain_sva.sv \
+	$(RD_MOVER_ROOT)/dv/sva/mbo_rd_mover_out_sva.sv \
 	$(RD_MOVER_ROOT)/dv/sva/mbo_rd_mover_bind.sv \
 	$(RD_MOVER_UNIT_DIR)/tb_mbo_rd_mover.sv

@@ -1,0 +1,353 @@
+// Read mover slot table
+
+module mbo_rd_mover_slot
+  import mbo_pkg::*;
+  import mbo_rd_mover_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Chunk responses
+    input logic           walk_rd_rsp_valid,
+    input mbo_chunk_rsp_t walk_rd_rsp,
+    input logic           tag_slot_rsp_stop_s0,
+    input logic           req_slot_first_s1,
+
+    // Host port reads
+    output logic    rd_hport_ar_valid,
+    input  logic    hport_rd_ar_ready,
+    output mbo_ax_t rd_hport_ar,
+    input  logic    hport_rd_r_valid,
+    input  mbo_r_t  hport_rd_r,
+
+    // Request credits and stops
+    output logic [SLOT_COUNT_W-1:0] slot_req_used,
+    output logic [  AR_COUNT_W-1:0] slot_req_ar_count,
+    output logic                    slot_req_rsp_valid_s1,
+    output logic [       TAG_W-1:0] slot_req_rsp_tag_s1,
+    output logic                    slot_req_rsp_end_s1,
+
+    // Head slot for the drain
+    output logic                  slot_drain_head_valid,
+    output rd_slot_t              slot_drain_head_s0,
+    output logic                  slot_drain_head_done_s0,
+    output logic                  slot_drain_head_read_error_s0,
+    input  logic                  drain_slot_read_s0,
+    input  logic                  drain_slot_entry_end_s0,
+    input  logic     [BEAT_W-1:0] drain_slot_entry_beat,
+    input  logic                  drain_command_load,
+    input  logic                  drain_slot_finish_s0,
+
+    // Buffer read data
+    output logic [HDATA_W-1:0] slot_out_data_d1
+);
+
+  logic                              rsp_valid_s1;
+  mbo_chunk_rsp_t                    rsp_s1;
+  logic                              rsp_stopped_s1;
+  logic                              resp_ended;
+  logic                              resp_error;
+  logic           [       TAG_W-1:0] resp_tag;
+  logic                              ended_s1;
+  logic                              error_s1;
+  logic                              chunk_ok_s1;
+  logic                              fill_s1;
+  logic                              allocate_s1;
+  logic                              read_s1;
+  logic           [BEAT_COUNT_W-1:0] beats_s1;
+  rd_slot_t                          entry_s1;
+  mbo_ax_t                           ar_s1;
+  // verilator lint_off UNUSEDSIGNAL
+  // The AR FIFO ready is only watched by the bound assertions.
+  logic                              ar_in_ready;
+  // verilator lint_on UNUSEDSIGNAL
+
+  rd_slot_t                          slot_entry           [SLOTS];
+  logic           [      BEAT_W-1:0] slot_next_beat       [SLOTS];
+  logic           [       SLOTS-1:0] slot_done;
+  logic           [       SLOTS-1:0] slot_read_error;
+  logic           [      SLOT_W-1:0] alloc_ptr;
+  logic           [      SLOT_W-1:0] head_ptr;
+  logic           [      SLOT_W-1:0] head_plus;
+  logic           [SLOT_COUNT_W-1:0] slot_used;
+
+  logic                              r_valid_s1;
+  mbo_r_t                            r_s1;
+  logic           [      SLOT_W-1:0] r_slot_s1;
+  logic                              r_error_s1;
+  logic                              r_error_match_s1;
+
+  rd_slot_t                          head_s0;
+  logic                              head_done_s0;
+  logic                              head_read_error_s0;
+  logic           [      BEAT_W-1:0] head_beat_s0;
+  logic                              alloc_at_head;
+  logic                              alloc_at_next;
+  logic                              r_at_head;
+  logic                              r_at_next;
+  rd_slot_t                          stay_entry;
+  rd_slot_t                          next_entry;
+  logic           [      BEAT_W-1:0] stay_beat;
+  logic                              stay_done;
+  logic                              next_done;
+  logic                              stay_read_error;
+  logic                              next_read_error;
+  rd_slot_t                          head_entry_next;
+  logic                              head_done_next;
+  logic                              head_read_error_next;
+  logic           [      BEAT_W-1:0] head_beat_next;
+
+  // Register walker responses
+  // The stop of the response tag is looked up on the way in, so the classification below
+  // starts from a flop.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid_s1   <= 1'b0;
+      rsp_stopped_s1 <= 1'b0;
+    end else begin
+      rsp_valid_s1 <= walk_rd_rsp_valid;
+      if (walk_rd_rsp_valid) begin
+        rsp_stopped_s1 <= tag_slot_rsp_stop_s0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_rd_rsp_valid) begin
+      rsp_s1 <= walk_rd_rsp;
+    end
+  end
+
+  assign slot_req_rsp_valid_s1 = rsp_valid_s1;
+  assign slot_req_rsp_tag_s1 = rsp_s1.tag;
+  assign slot_req_rsp_end_s1 = rsp_s1.status != CHUNK_OK || rsp_s1.last || rsp_stopped_s1;
+
+  // Classify the response
+  // After a command's last chunk, or after a chunk the walker refused, the remaining responses
+  // of that command are dropped. After a read error no further reads are issued for it. A chunk
+  // of a stopped tag is taken as a cut fill, so it starts no read.
+  assign ended_s1 = !req_slot_first_s1 && resp_ended;
+  assign error_s1 = !req_slot_first_s1 && resp_error;
+  assign chunk_ok_s1 = rsp_valid_s1 && !ended_s1 && rsp_s1.status == CHUNK_OK && !rsp_stopped_s1;
+  assign fill_s1 = rsp_valid_s1 && !ended_s1 && (rsp_s1.status != CHUNK_OK || rsp_stopped_s1);
+  assign allocate_s1 = chunk_ok_s1 || fill_s1;
+  assign read_s1 = chunk_ok_s1 && !error_s1;
+  assign beats_s1 = BEAT_COUNT_W'((CHUNK_W'(rsp_s1.addr[LANE_W-1:0]) + rsp_s1.length +
+      CHUNK_W'(HBEAT_BYTES - 1)) >> LANE_W);
+
+  always_comb begin
+    entry_s1            = '0;
+    entry_s1.tag        = rsp_s1.tag;
+    entry_s1.first_beat = rsp_s1.addr[BLOCK_SHIFT-1:LANE_W];
+    entry_s1.beats      = fill_s1 ? '0 : beats_s1;
+    entry_s1.rot        = rsp_s1.addr[LANE_W-1:2];
+    entry_s1.first      = req_slot_first_s1;
+    entry_s1.last       = fill_s1 || rsp_s1.last;
+    entry_s1.fill       = fill_s1;
+    entry_s1.cut        = fill_s1 && (rsp_s1.status == CHUNK_CLOSED || rsp_stopped_s1);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resp_ended <= 1'b0;
+      resp_error <= 1'b0;
+      resp_tag   <= '0;
+    end else begin
+      if (rsp_valid_s1) begin
+        resp_ended <= ended_s1 || fill_s1 || (chunk_ok_s1 && rsp_s1.last);
+      end
+      if (rsp_valid_s1 && req_slot_first_s1) begin
+        resp_tag   <= rsp_s1.tag;
+        resp_error <= 1'b0;
+      end else if (r_error_match_s1) begin
+        resp_error <= 1'b1;
+      end
+    end
+  end
+
+  // Queue the read of the new slot
+  always_comb begin
+    ar_s1      = '0;
+    ar_s1.id   = HID_W'(ID_RD_BASE) + HID_W'(alloc_ptr);
+    ar_s1.addr = {rsp_s1.addr[HADDR_W-1:LANE_W], LANE_W'(0)};
+    ar_s1.len  = HLEN_W'(beats_s1 - 1'b1);
+    ar_s1.fn   = rsp_s1.fn;
+  end
+
+  mbo_fifo #(
+      .WIDTH($bits(mbo_ax_t)),
+      .DEPTH(AR_DEPTH)
+  ) u_ar_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (read_s1),
+      .in_ready (ar_in_ready),
+      .in_data  (ar_s1),
+      .out_valid(rd_hport_ar_valid),
+      .out_ready(hport_rd_ar_ready),
+      .out_data (rd_hport_ar),
+      .count    (slot_req_ar_count)
+  );
+
+  // Register read data
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_valid_s1 <= 1'b0;
+    end else begin
+      r_valid_s1 <= hport_rd_r_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hport_rd_r_valid) begin
+      r_s1 <= hport_rd_r;
+    end
+  end
+
+  assign r_slot_s1 = SLOT_W'(r_s1.id - HID_W'(ID_RD_BASE));
+  assign r_error_s1 = r_valid_s1 && r_s1.resp != RESP_OKAY;
+  assign r_error_match_s1 = r_error_s1 && slot_entry[r_slot_s1].tag == resp_tag;
+
+  // Fill the slot table
+  always_ff @(posedge clk) begin
+    if (allocate_s1) begin
+      slot_entry[alloc_ptr] <= entry_s1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_done       <= '0;
+      slot_read_error <= '0;
+      for (int i = 0; i < SLOTS; i++) begin
+        slot_next_beat[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < SLOTS; i++) begin
+        if (allocate_s1 && alloc_ptr == SLOT_W'(i)) begin
+          slot_done[i]       <= !read_s1;
+          slot_read_error[i] <= chunk_ok_s1 && error_s1;
+          slot_next_beat[i]  <= entry_s1.first_beat;
+        end else if (r_valid_s1 && r_slot_s1 == SLOT_W'(i)) begin
+          slot_done[i]       <= slot_done[i] || r_s1.last;
+          slot_read_error[i] <= slot_read_error[i] || r_s1.resp != RESP_OKAY;
+          slot_next_beat[i]  <= slot_next_beat[i] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Advance the slot ring
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_ptr <= '0;
+      head_ptr  <= '0;
+      head_plus <= SLOT_W'(1);
+      slot_used <= '0;
+    end else begin
+      if (allocate_s1) begin
+        alloc_ptr <= next_slot(alloc_ptr);
+      end
+      if (drain_slot_entry_end_s0) begin
+        head_ptr  <= head_plus;
+        head_plus <= next_slot(head_plus);
+      end
+      if (allocate_s1 != drain_slot_entry_end_s0) begin
+        slot_used <= allocate_s1 ? slot_used + 1'b1 : slot_used - 1'b1;
+      end
+    end
+  end
+
+  assign slot_req_used = slot_used;
+  assign slot_drain_head_valid = slot_used != '0;
+
+  // Reassemble read data
+  // Built from 1R1W tiles, so the beat written from R and the beat read by the drain never
+  // contend and the drain runs every cycle whatever the interleaving of read data.
+  mbo_ram_1r1w #(
+      .DEPTH(BUFFER_DEPTH),
+      .WIDTH(HDATA_W)
+  ) u_buffer (
+      .clk  (clk),
+      .re   (drain_slot_read_s0),
+      .raddr({head_ptr, head_beat_s0}),
+      .rdata(slot_out_data_d1),
+      .we   (r_valid_s1),
+      .waddr({r_slot_s1, slot_next_beat[r_slot_s1]}),
+      .wdata(r_s1.data)
+  );
+
+  // Keep a copy of the head slot
+  // The copy and the buffer read address are flops, so the drain decision starts from registers
+  // instead of a 48-way slot select. Both the current head and the one after it are selected
+  // ahead of the step, and the step only picks between them.
+  assign alloc_at_head = allocate_s1 && alloc_ptr == head_ptr;
+  assign alloc_at_next = allocate_s1 && alloc_ptr == head_plus;
+  assign r_at_head = r_valid_s1 && r_slot_s1 == head_ptr;
+  assign r_at_next = r_valid_s1 && r_slot_s1 == head_plus;
+
+  assign stay_entry = alloc_at_head ? entry_s1 : head_s0;
+  assign next_entry = alloc_at_next ? entry_s1 : slot_entry[head_plus];
+  assign stay_beat = alloc_at_head ? entry_s1.first_beat + drain_slot_entry_beat : head_beat_s0;
+
+  always_comb begin
+    if (alloc_at_head) begin
+      stay_done       = !read_s1;
+      stay_read_error = chunk_ok_s1 && error_s1;
+    end else if (r_at_head) begin
+      stay_done       = head_done_s0 || r_s1.last;
+      stay_read_error = head_read_error_s0 || r_s1.resp != RESP_OKAY;
+    end else begin
+      stay_done       = head_done_s0;
+      stay_read_error = head_read_error_s0;
+    end
+    if (alloc_at_next) begin
+      next_done       = !read_s1;
+      next_read_error = chunk_ok_s1 && error_s1;
+    end else if (r_at_next) begin
+      next_done       = slot_done[head_plus] || r_s1.last;
+      next_read_error = slot_read_error[head_plus] || r_s1.resp != RESP_OKAY;
+    end else begin
+      next_done       = slot_done[head_plus];
+      next_read_error = slot_read_error[head_plus];
+    end
+  end
+
+  // Select the next head copy
+  always_comb begin
+    head_entry_next      = drain_slot_entry_end_s0 ? next_entry : stay_entry;
+    head_done_next       = drain_slot_entry_end_s0 ? next_done : stay_done;
+    head_read_error_next = drain_slot_entry_end_s0 ? next_read_error : stay_read_error;
+    if (drain_command_load) begin
+      head_beat_next = drain_slot_entry_end_s0 ? next_entry.first_beat : stay_entry.first_beat;
+    end else if (drain_slot_finish_s0) begin
+      head_beat_next = drain_slot_entry_end_s0 ? next_entry.first_beat + drain_slot_entry_beat :
+          stay_beat;
+    end else if (drain_slot_entry_end_s0) begin
+      head_beat_next = next_entry.first_beat;
+    end else if (drain_slot_read_s0) begin
+      head_beat_next = stay_beat + 1'b1;
+    end else begin
+      head_beat_next = stay_beat;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_s0            <= '0;
+      head_done_s0       <= 1'b0;
+      head_read_error_s0 <= 1'b0;
+      head_beat_s0       <= '0;
+    end else begin
+      head_s0            <= head_entry_next;
+      head_done_s0       <= head_done_next;
+      head_read_error_s0 <= head_read_error_next;
+      head_beat_s0       <= head_beat_next;
+    end
+  end
+
+  assign slot_drain_head_s0 = head_s0;
+  assign slot_drain_head_done_s0 = head_done_s0;
+  assign slot_drain_head_read_error_s0 = head_read_error_s0;
+
+endmodule
