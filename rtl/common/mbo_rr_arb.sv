@@ -1,8 +1,10 @@
 // Round-robin arbiter
 
 module mbo_rr_arb #(
-    parameter  int N           = 4,
-    localparam int INDEX_WIDTH = (N > 1) ? $clog2(N) : 1
+    parameter  int           N           = 4,
+    // Positions that can ever request
+    parameter  logic [N-1:0] LIVE        = '1,
+    localparam int           INDEX_WIDTH = (N > 1) ? $clog2(N) : 1
 ) (
     input  logic                   clk,
     input  logic                   rst_n,
@@ -50,11 +52,12 @@ module mbo_rr_arb #(
   end
 
   // Point just past the granted index
-  assign next_mask = any_below(grant);
+  // Mask bits of positions that never request are held at zero, so their flops can be removed.
+  assign next_mask = any_below(grant) & LIVE;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      priority_mask <= '1;
+      priority_mask <= LIVE;
     end else if (advance && grant_valid) begin
       priority_mask <= next_mask;
     end

@@ -32,10 +32,7 @@ module mbo_intr_scan
   logic                     group_load;
   logic                     group_valid_q;
   logic [GROUP_INDEX_W-1:0] group_q;
-  logic [   SCAN_GROUP-1:0] bits;
-  logic [   SCAN_GROUP-1:0] group_used         [GROUPS];
-  logic [   SCAN_GROUP-1:0] bit_pointer        [GROUPS];
-  logic [   SCAN_GROUP-1:0] bit_grant;
+  logic [  BIT_INDEX_W-1:0] group_bit_index    [GROUPS];
   logic [  BIT_INDEX_W-1:0] bit_index;
   logic                     bit_found;
 
@@ -47,10 +44,8 @@ module mbo_intr_scan
     for (genvar b = 0; b < SCAN_GROUP; b++) begin : g_bit
       if (FIRST + b < QUEUES_PER_FUNC) begin : g_used
         assign group_bits[g][b] = eligible[FN*QUEUES_PER_FUNC+FIRST+b];
-        assign group_used[g][b] = 1'b1;
       end else begin : g_pad
         assign group_bits[g][b] = 1'b0;
-        assign group_used[g][b] = 1'b0;
       end
     end
 
@@ -84,49 +79,35 @@ module mbo_intr_scan
     end
   end
 
-  // Flag every bit with a set bit below it, in log2 levels
-  function automatic logic [SCAN_GROUP-1:0] any_below(input logic [SCAN_GROUP-1:0] request);
-    logic [SCAN_GROUP-1:0] below;
-    below = request << 1;
-    for (int span = 1; span < SCAN_GROUP; span = span * 2) begin
-      below = below | (below << span);
-    end
-    return below;
-  endfunction
-
-  // Pick a vector of the held group
+  // Pick round robin inside the held group
   // Each group keeps its own pointer, because a shared one can skip a vector for ever when
-  // picks alternate between groups.
-  assign bits = group_valid_q ? group_bits[group_q] : '0;
+  // picks alternate between groups. Pointer bits of the padding are held at zero, so their
+  // flops can be removed.
+  for (genvar g = 0; g < GROUPS; g++) begin : g_bit_arb
+    localparam int FIRST = (g % GROUPS_PER_FN) * SCAN_GROUP;
+    localparam int USED = (QUEUES_PER_FUNC - FIRST < SCAN_GROUP) ? QUEUES_PER_FUNC - FIRST :
+        SCAN_GROUP;
+    localparam logic [SCAN_GROUP-1:0] LIVE = {SCAN_GROUP{1'b1}} >> (SCAN_GROUP - USED);
 
-  always_comb begin
-    logic [SCAN_GROUP-1:0] masked;
-    masked = bits & bit_pointer[group_q];
-    bit_grant = (|masked) ? (masked & ~any_below(masked)) : (bits & ~any_below(bits));
-    bit_index = '0;
-    for (int b = 0; b < SCAN_GROUP; b++) begin
-      if (bit_grant[b]) begin
-        bit_index = bit_index | BIT_INDEX_W'(b);
-      end
-    end
+    logic [SCAN_GROUP-1:0] unused_bit_grant;
+    logic                  unused_bit_found;
+
+    mbo_rr_arb #(
+        .N   (SCAN_GROUP),
+        .LIVE(LIVE)
+    ) u_bit_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req        (group_bits[g]),
+        .advance    (take && group_q == GROUP_INDEX_W'(g)),
+        .grant      (unused_bit_grant),
+        .grant_index(group_bit_index[g]),
+        .grant_valid(unused_bit_found)
+    );
   end
 
-  assign bit_found = |bits;
-
-  // Keep pointer bits of padding at zero so that their flops can be removed
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int g = 0; g < GROUPS; g++) begin
-        bit_pointer[g] <= group_used[g];
-      end
-    end else begin
-      for (int g = 0; g < GROUPS; g++) begin
-        if (take && group_q == GROUP_INDEX_W'(g)) begin
-          bit_pointer[g] <= any_below(bit_grant) & group_used[g];
-        end
-      end
-    end
-  end
+  assign bit_found   = group_valid_q && group_any[group_q];
+  assign bit_index   = group_valid_q ? group_bit_index[group_q] : '0;
 
   assign pick_valid  = bit_found;
   assign pick_vector = group_base[group_q] + VEC_W'(bit_index);
