@@ -37,13 +37,11 @@ module mbo_host_port_rd
   localparam int BLOCKED_COUNT_W = $clog2(BLOCKED_DEPTH + 1);
 
   logic                  [       CLIENT_W-1:0] unused_grant_index;
-  logic                                        ar_take;
-  logic                                        ar_send;
+  logic                                        unused_ar_take;
   logic                                        ar_block;
-  mbo_ax_t                                     ar_pick;
-  logic                                        ar_slice_ready;
-  mbo_ax_t                                     ar_slice_out;
-  logic                  [        NUM_IDS-1:0] id_full;
+  logic                  [          HID_W-1:0] ar_pick_id;
+  logic                  [         HLEN_W-1:0] ar_pick_len;
+  logic                  [           FN_W-1:0] ar_pick_fn;
   logic                  [        NUM_IDS-1:0] id_empty;
   logic                                        blocked_in_ready;
   logic                                        blocked_out_valid;
@@ -60,78 +58,51 @@ module mbo_host_port_rd
   logic                  [                1:0] r_resp_s1            [CLIENTS];
   logic                  [        CLIENTS-1:0] r_last_s1;
   logic                  [        HDATA_W-1:0] r_data_s1;
-  logic                                        real_last_s1;
-  logic                  [          HID_W-1:0] real_id_s1;
-  logic                                        internal_last_s1;
-  logic                  [           FN_W-1:0] internal_fn_s1;
-  logic                  [           FN_W-1:0] real_fn_s1;
-  logic                                        rready;
   logic                  [BLOCKED_COUNT_W-1:0] unused_blocked_count;
 
-  // Grant client addresses and answer blocked ones
-  mbo_host_port_grant #(
+  // Issue read addresses and count the reads
+  mbo_host_port_addr #(
       .NUM_FUNCS(NUM_FUNCS)
-  ) u_grant (
+  ) u_addr (
       .clk              (clk),
       .rst_n            (rst_n),
       .client_valid     (client_ar_valid),
       .client_ready     (client_ar_ready),
       .client_ax        (client_ar),
       .cfg_bus_master_en(cfg_bus_master_en),
-      .send_ready       (ar_slice_ready),
+      .send_room        (1'b1),
       .block_ready      (blocked_in_ready),
-      .id_full          (id_full),
-      .unblock_valid    (internal_last),
-      .unblock_id       (blocked_head.id),
-      .take             (ar_take),
-      .send             (ar_send),
+      .take             (unused_ar_take),
       .block            (ar_block),
       .grant_index      (unused_grant_index),
-      .pick             (ar_pick),
+      .pick_id          (ar_pick_id),
+      .pick_len         (ar_pick_len),
+      .pick_fn          (ar_pick_fn),
+      .m_axi_axvalid    (m_axi_arvalid),
+      .m_axi_axready    (m_axi_arready),
+      .m_axi_axid       (m_axi_arid),
+      .m_axi_axaddr     (m_axi_araddr),
+      .m_axi_axlen      (m_axi_arlen),
+      .m_axi_axsize     (m_axi_arsize),
+      .m_axi_axburst    (m_axi_arburst),
+      .m_axi_axuser     (m_axi_aruser),
+      .resp_valid       (m_axi_rvalid),
+      .resp_id          (m_axi_rid),
+      .resp_done        (m_axi_rlast),
+      .resp_ready       (m_axi_rready),
+      .real_hit         (real_hit),
+      .unblock_valid    (internal_last),
+      .unblock_id       (blocked_head.id),
+      .unblock_fn       (blocked_head.fn),
+      .id_empty         (id_empty),
+      .fn_idle          (rd_fn_idle),
       .err_valid        (rd_err_valid),
       .err_ready        (rd_err_ready),
       .err_record       (rd_err_record)
   );
 
-  // Register the AXI read address
-  mbo_skid #(
-      .WIDTH($bits(mbo_ax_t))
-  ) u_ar_slice (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (ar_send),
-      .in_ready (ar_slice_ready),
-      .in_data  (ar_pick),
-      .out_valid(m_axi_arvalid),
-      .out_ready(m_axi_arready),
-      .out_data (ar_slice_out)
-  );
-
-  assign m_axi_arid    = ar_slice_out.id;
-  assign m_axi_araddr  = ar_slice_out.addr;
-  assign m_axi_arlen   = ar_slice_out.len;
-  assign m_axi_arsize  = HSIZE_BEAT;
-  assign m_axi_arburst = BURST_INCR;
-  assign m_axi_aruser  = ar_slice_out.fn;
-
-  // Track real reads per ID
-  mbo_host_port_ids #(
-      .NUM_FUNCS(NUM_FUNCS)
-  ) u_ids (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(ar_send),
-      .push_id   (ar_pick.id),
-      .push_fn   (ar_pick.fn),
-      .pop_valid (real_last_s1),
-      .pop_id    (real_id_s1),
-      .pop_fn    (real_fn_s1),
-      .id_full   (id_full),
-      .id_empty  (id_empty)
-  );
-
   // Queue blocked reads
-  assign blocked_in = '{id: ar_pick.id, len: ar_pick.len, fn: ar_pick.fn};
+  assign blocked_in = '{id: ar_pick_id, len: ar_pick_len, fn: ar_pick_fn};
 
   mbo_fifo #(
       .WIDTH($bits(mbo_hport_blocked_rd_t)),
@@ -149,12 +120,6 @@ module mbo_host_port_rd
   );
 
   // Pick the beat for each client
-  always_comb begin
-    for (int c = 0; c < CLIENTS; c++) begin
-      real_hit[c] = m_axi_rvalid && rready && (client_of(m_axi_rid) == CLIENT_W'(c));
-    end
-  end
-
   assign head_client   = client_of(blocked_head.id);
   assign internal_go   = blocked_out_valid && id_empty[blocked_head.id] && !real_hit[head_client];
   assign internal_last = internal_go && (internal_beat == blocked_head.len);
@@ -170,15 +135,11 @@ module mbo_host_port_rd
   // Register the routed beats
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      r_valid_s1       <= '0;
-      real_last_s1     <= 1'b0;
-      internal_last_s1 <= 1'b0;
+      r_valid_s1 <= '0;
     end else begin
       for (int c = 0; c < CLIENTS; c++) begin
         r_valid_s1[c] <= real_hit[c] || (internal_go && head_client == CLIENT_W'(c));
       end
-      real_last_s1     <= m_axi_rvalid && rready && m_axi_rlast;
-      internal_last_s1 <= internal_last;
     end
   end
 
@@ -197,11 +158,7 @@ module mbo_host_port_rd
       end
     end
     if (m_axi_rvalid) begin
-      r_data_s1  <= m_axi_rdata;
-      real_id_s1 <= m_axi_rid;
-    end
-    if (internal_last) begin
-      internal_fn_s1 <= blocked_head.fn;
+      r_data_s1 <= m_axi_rdata;
     end
   end
 
@@ -214,32 +171,5 @@ module mbo_host_port_rd
             last: r_last_s1[c]
         };
   end
-
-  // Count outstanding reads per function
-  mbo_fn_count #(
-      .NUM_FUNCS(NUM_FUNCS),
-      .COUNT_W  (FN_COUNT_W),
-      .ADDS     (1),
-      .SUBS     (2)
-  ) u_fn_count (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .add_valid(ar_take),
-      .add_fn   ('{ar_pick.fn}),
-      .sub_valid({internal_last_s1, real_last_s1}),
-      .sub_fn   ('{real_fn_s1, internal_fn_s1}),
-      .fn_idle  (rd_fn_idle)
-  );
-
-  // Hold RREADY high once out of reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rready <= 1'b0;
-    end else begin
-      rready <= 1'b1;
-    end
-  end
-
-  assign m_axi_rready = rready;
 
 endmodule

@@ -44,14 +44,12 @@ module mbo_host_port_wr
 
   logic                  [              CLIENT_W-1:0] aw_grant_index;
   logic                                               aw_take;
-  logic                                               aw_send;
   logic                                               aw_block;
-  mbo_ax_t                                            aw_pick;
-  logic                                               aw_slice_ready;
-  mbo_ax_t                                            aw_slice_out;
+  logic                  [                 HID_W-1:0] aw_pick_id;
+  logic                  [                HLEN_W-1:0] unused_aw_pick_len;
+  logic                  [                  FN_W-1:0] aw_pick_fn;
   logic                                               aw_handshake;
   logic                  [           AW_CREDIT_W-1:0] aw_credit;
-  logic                  [               NUM_IDS-1:0] id_full;
   logic                  [               NUM_IDS-1:0] id_empty;
   mbo_hport_wsteer_t                                  wsteer_in;
   logic                                               wsteer_in_ready;
@@ -75,77 +73,51 @@ module mbo_host_port_wr
   logic                  [               CLIENTS-1:0] b_valid_s1;
   logic                  [                 HID_W-1:0] b_id_s1              [CLIENTS];
   logic                  [                       1:0] b_resp_s1            [CLIENTS];
-  logic                                               real_done_s1;
-  logic                  [                 HID_W-1:0] real_id_s1;
-  logic                  [                  FN_W-1:0] real_fn_s1;
-  logic                                               internal_done_s1;
-  logic                  [                  FN_W-1:0] internal_fn_s1;
-  logic                                               bready;
   logic                  [       BLOCKED_COUNT_W-1:0] unused_blocked_count;
   logic                  [$clog2(WSTEER_DEPTH+1)-1:0] unused_wsteer_count;
 
-  // Grant client addresses and answer blocked ones
-  mbo_host_port_grant #(
+  // Issue write addresses and count the writes
+  mbo_host_port_addr #(
       .NUM_FUNCS(NUM_FUNCS)
-  ) u_grant (
+  ) u_addr (
       .clk              (clk),
       .rst_n            (rst_n),
       .client_valid     (client_aw_valid),
       .client_ready     (client_aw_ready),
       .client_ax        (client_aw),
       .cfg_bus_master_en(cfg_bus_master_en),
-      .send_ready       (wsteer_in_ready && aw_slice_ready),
+      .send_room        (wsteer_in_ready),
       .block_ready      (wsteer_in_ready && blocked_in_ready),
-      .id_full          (id_full),
-      .unblock_valid    (internal_go),
-      .unblock_id       (blocked_head.id),
       .take             (aw_take),
-      .send             (aw_send),
       .block            (aw_block),
       .grant_index      (aw_grant_index),
-      .pick             (aw_pick),
+      .pick_id          (aw_pick_id),
+      .pick_len         (unused_aw_pick_len),
+      .pick_fn          (aw_pick_fn),
+      .m_axi_axvalid    (m_axi_awvalid),
+      .m_axi_axready    (m_axi_awready),
+      .m_axi_axid       (m_axi_awid),
+      .m_axi_axaddr     (m_axi_awaddr),
+      .m_axi_axlen      (m_axi_awlen),
+      .m_axi_axsize     (m_axi_awsize),
+      .m_axi_axburst    (m_axi_awburst),
+      .m_axi_axuser     (m_axi_awuser),
+      .resp_valid       (m_axi_bvalid),
+      .resp_id          (m_axi_bid),
+      .resp_done        (1'b1),
+      .resp_ready       (m_axi_bready),
+      .real_hit         (real_hit),
+      .unblock_valid    (internal_go),
+      .unblock_id       (blocked_head.id),
+      .unblock_fn       (blocked_head.fn),
+      .id_empty         (id_empty),
+      .fn_idle          (wr_fn_idle),
       .err_valid        (wr_err_valid),
       .err_ready        (wr_err_ready),
       .err_record       (wr_err_record)
   );
 
-  // Register the AXI write address
-  mbo_skid #(
-      .WIDTH($bits(mbo_ax_t))
-  ) u_aw_slice (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (aw_send),
-      .in_ready (aw_slice_ready),
-      .in_data  (aw_pick),
-      .out_valid(m_axi_awvalid),
-      .out_ready(m_axi_awready),
-      .out_data (aw_slice_out)
-  );
-
-  assign m_axi_awid    = aw_slice_out.id;
-  assign m_axi_awaddr  = aw_slice_out.addr;
-  assign m_axi_awlen   = aw_slice_out.len;
-  assign m_axi_awsize  = HSIZE_BEAT;
-  assign m_axi_awburst = BURST_INCR;
-  assign m_axi_awuser  = aw_slice_out.fn;
-  assign aw_handshake  = m_axi_awvalid && m_axi_awready;
-
-  // Track real writes per ID
-  mbo_host_port_ids #(
-      .NUM_FUNCS(NUM_FUNCS)
-  ) u_ids (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(aw_send),
-      .push_id   (aw_pick.id),
-      .push_fn   (aw_pick.fn),
-      .pop_valid (real_done_s1),
-      .pop_id    (real_id_s1),
-      .pop_fn    (real_fn_s1),
-      .id_full   (id_full),
-      .id_empty  (id_empty)
-  );
+  assign aw_handshake = m_axi_awvalid && m_axi_awready;
 
   // Steer W bursts in grant order
   assign wsteer_in = '{client: aw_grant_index, drop: aw_block};
@@ -216,7 +188,7 @@ module mbo_host_port_wr
   assign m_axi_wlast = w_slice_out.last;
 
   // Queue blocked writes
-  assign blocked_in  = '{id: aw_pick.id, fn: aw_pick.fn};
+  assign blocked_in  = '{id: aw_pick_id, fn: aw_pick_fn};
 
   mbo_fifo #(
       .WIDTH($bits(mbo_hport_blocked_wr_t)),
@@ -236,12 +208,6 @@ module mbo_host_port_wr
   // Pick the response for each client
   // A blocked write answers only after its W beats were dropped. Dropped bursts finish in
   // grant order, so a nonzero count means the head of the blocked queue is done.
-  always_comb begin
-    for (int c = 0; c < CLIENTS; c++) begin
-      real_hit[c] = m_axi_bvalid && bready && (client_of(m_axi_bid) == CLIENT_W'(c));
-    end
-  end
-
   assign head_client = client_of(blocked_head.id);
   assign internal_go = blocked_out_valid && (dropped_bursts != '0) && id_empty[blocked_head.id]
       && !real_hit[head_client];
@@ -249,15 +215,11 @@ module mbo_host_port_wr
   // Register the routed responses
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      b_valid_s1       <= '0;
-      real_done_s1     <= 1'b0;
-      internal_done_s1 <= 1'b0;
+      b_valid_s1 <= '0;
     end else begin
       for (int c = 0; c < CLIENTS; c++) begin
         b_valid_s1[c] <= real_hit[c] || (internal_go && head_client == CLIENT_W'(c));
       end
-      real_done_s1     <= m_axi_bvalid && bready;
-      internal_done_s1 <= internal_go;
     end
   end
 
@@ -271,44 +233,11 @@ module mbo_host_port_wr
         b_resp_s1[c] <= RESP_SLVERR;
       end
     end
-    if (m_axi_bvalid) begin
-      real_id_s1 <= m_axi_bid;
-    end
-    if (internal_go) begin
-      internal_fn_s1 <= blocked_head.fn;
-    end
   end
 
   for (genvar c = 0; c < CLIENTS; c++) begin : g_b
     assign client_b_valid[c] = b_valid_s1[c];
     assign client_b[c]       = '{id: b_id_s1[c], resp: b_resp_s1[c]};
   end
-
-  // Count outstanding writes per function
-  mbo_fn_count #(
-      .NUM_FUNCS(NUM_FUNCS),
-      .COUNT_W  (FN_COUNT_W),
-      .ADDS     (1),
-      .SUBS     (2)
-  ) u_fn_count (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .add_valid(aw_take),
-      .add_fn   ('{aw_pick.fn}),
-      .sub_valid({internal_done_s1, real_done_s1}),
-      .sub_fn   ('{real_fn_s1, internal_fn_s1}),
-      .fn_idle  (wr_fn_idle)
-  );
-
-  // Hold BREADY high once out of reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bready <= 1'b0;
-    end else begin
-      bready <= 1'b1;
-    end
-  end
-
-  assign m_axi_bready = bready;
 
 endmodule

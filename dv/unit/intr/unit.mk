@@ -25,6 +25,7 @@ INTR_HPORT_SRCS := \
 	$(INTR_ROOT)/rtl/host_port/mbo_host_port_ids.sv \
 	$(INTR_ROOT)/rtl/host_port/mbo_host_port_grant.sv \
 	$(INTR_ROOT)/rtl/common/mbo_fn_count.sv \
+	$(INTR_ROOT)/rtl/host_port/mbo_host_port_addr.sv \
 	$(INTR_ROOT)/rtl/host_port/mbo_host_port_rd.sv \
 	$(INTR_ROOT)/rtl/host_port/mbo_host_port_wr.sv \
 	$(INTR_ROOT)/rtl/host_port/mbo_host_port.sv \
