@@ -425,6 +425,23 @@ registration to the command's close, so at most 32 list commands are in flight.
 Host read mover
 ~~~~~~~~~~~~~~~
 
+``mbo_rd_mover`` holds the stop and busy bits per tag and answers closes. The rest of the mover is
+split into four modules that share the types of ``mbo_rd_mover_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``mbo_rd_mover_req``
+     - release FIFO, chunk requests, requests in flight, drain FIFO
+   * - ``mbo_rd_mover_slot``
+     - walker answer register and classification, AR FIFO, slot table, reassembly buffer, head copy
+   * - ``mbo_rd_mover_drain``
+     - drain of the head slot, command state, read error reports
+   * - ``mbo_rd_mover_out``
+     - dword rotator, carry register, output FIFO of 4 beats
+
 The mover keeps a release FIFO of 64 commands, 48 slots of 512 bytes retired in issue order, an AR
 FIFO of 8 and a drain FIFO of 48 commands. The reassembly buffer is built from 1R1W tiles (768 words
 of 256 bits), so R beats and the drain never conflict. The drain starts a slot once all of its beats
@@ -592,8 +609,8 @@ not masked by its table entry, by INTMS (vectors 0 to 31), by ``cfg_msix_fn_mask
 pending bit, so a PBA read can show an unmasked vector's bit for the few cycles before its message
 is picked. ``mbo_intr_scan`` picks in two levels. It chooses a group of 32 vectors of one function
 round robin and holds it while it has work, then picks a vector inside it round robin. Each group
-keeps its own pointer, because with one shared pointer two busy groups that take turns can pass
-over the same vectors every round. Each message reserves an
+keeps its own pointer in its own ``mbo_rr_arb``, because with one shared pointer two busy groups
+that take turns can pass over the same vectors every round. Each message reserves an
 ID (56 to 63), an output slot and an error slot before it starts, reads its table entry and clears
 the pending bit. The start is also gated by the current stop state of the picked function, because
 the registered eligible bits still show the function's pending vectors in the first cycle of its
@@ -608,8 +625,10 @@ Host port
 
 The read side serves the read mover (IDs 0 to 47), the fetcher (48 to 55) and the walker (56 to 63),
 and the write side serves the write mover, the completion engine and the interrupt block on the same
-ranges. Both sides use ``mbo_host_port_grant``, which qualifies each client by its function's bus
-master enable (registered once for both sides) and its ID state and picks one round robin. An access of a function with bus master
+ranges. Both sides use ``mbo_host_port_addr``, which holds the address grant, the AXI address
+register, the per-ID tracker, the per-function count and the response ready. Its grant
+(``mbo_host_port_grant``) qualifies each client by its function's bus master enable (registered
+once for both sides) and its ID state and picks one round robin. An access of a function with bus master
 enable clear is answered inside the block with SLVERR and reported with ``ERR_BME_BLOCKED``. A
 real access waits while its ID has a blocked one pending or already has four real accesses, and a
 blocked answer waits until its ID has no real access left, so responses stay in order per ID.
@@ -629,7 +648,8 @@ pad at most a quarter of the bits. A read of the address written in the same cyc
 data. With ``WRITE_STAGE`` set, ``mbo_ram_1r1w`` registers the write next to each group of eight
 banks and bypasses it to a read in the next cycle, so the ports behave as without it. ``mbo_rr_arb``
 is the round-robin arbiter used throughout, with a pointer that moves past the granted index only
-when ``advance`` is set. ``mbo_fn_count`` counts work per function for the idle outputs.
+when ``advance`` is set. Its ``LIVE`` parameter names the positions that can request, and the
+pointer bits of the others stay at zero so that synthesis removes them. ``mbo_fn_count`` counts work per function for the idle outputs.
 
 ``mbo_err_merge`` gives every source a two-entry holding register for tagless records and drops a
 tagless record only when that register is full. Tagged records wait for room. Sources in
