@@ -53,6 +53,7 @@ module tb_mbo_regs_ctrl_case
   localparam int IDLE_INPUTS = 5;
   localparam int DROP_WRITES = 12;
   localparam int EVENT_ROUNDS = 4;
+  localparam int QINFO_SWEEP = 40;
 
   // CSTS values
   localparam logic [31:0] CSTS_RDY = 32'h1;
@@ -1423,6 +1424,35 @@ module tb_mbo_regs_ctrl_case
       check(!fn_state[target].ready && !fn_state[target].resetting, $sformatf(
             "delay %0d: function state after the reset", delay));
     end
+    // Sweep the doorbell across the queue change so that one lookup meets the qinfo pulse of
+    // another queue. A valid doorbell to a live queue must still give exactly one commit.
+    $display("[%0d] doorbells while another queue is created and deleted", cycle);
+    bar_fn = '0;
+    fwc_fn = '0;
+    enable_function(0);
+    idle(10);
+    commit_log.delete();
+    for (int step = 0; step < QINFO_SWEEP; step++) begin
+      int value;
+      value = 1 + step % ADMIN_ASQS;
+      fork
+        if (step % 2 == 0) begin
+          fwc_call(FWC_CREATE_CQ, 2, 64'h3000_0000, 63, 2, 8'h03, 0, FWS_OK, data);
+        end else begin
+          fwc_call(FWC_DELETE_CQ, 2, 64'h0, 0, 0, 8'h00, 0, FWS_OK, data);
+        end
+        begin
+          idle(step / 2);
+          bar_write(sq_doorbell(0), 32'(value), 4'hF, RESP_OKAY);
+        end
+      join
+      idle(20);
+      expected.delete();
+      expected.push_back(db_commit(0, 0, value));
+      expect_commits(expected);
+    end
+    op_log.delete();
+
     bar_fn = '0;
     idle(10);
     check(regs_rec_log.size() == 0, $sformatf("%0d unexpected doorbell records", regs_rec_log.size()
