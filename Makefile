@@ -52,6 +52,7 @@ TOP_TESTS_SRIOV :=
 -include model/model.mk
 -include syn/syn.mk
 -include dv/formal/formal.mk
+-include dv/mutants/mutants.mk
 
 define unit_rule
 $(BUILD_DIR)/unit/$(1)/V$$($(1)_TOP): $$($(1)_SRCS)

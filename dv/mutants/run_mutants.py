@@ -1,0 +1,275 @@
+#!/usr/bin/env python3
+# Mutant runner
+
+import argparse
+import os
+import shutil
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor, as_completed
+from pathlib import Path
+
+COPIED = ["Makefile", "rtl", "dv", "model", "syn"]
+LATER = [("rtl/top", "each mutant would need a top testbench build of 10 to 20 minutes"),
+         ("rtl/common/asap7", "macro simulation models, not product logic")]
+MAX_WAIVED = 2
+
+
+def collapse(text):
+    return " ".join(text.split())
+
+
+def read_table(path):
+    rows = []
+    for text in path.read_text().splitlines():
+        if not text.strip() or text.startswith("#"):
+            continue
+        fields = text.split("\t")
+        if len(fields) != 8:
+            sys.exit(f"mutants: bad table row, {len(fields)} fields: {text}")
+        keys = ["id", "unit", "file", "old", "new", "kind", "test", "status"]
+        rows.append(dict(zip(keys, fields)))
+    return rows
+
+
+def clean_env():
+    env = dict(os.environ)
+    for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES"):
+        env.pop(name, None)
+    return env
+
+
+def run(command, log, timeout, cwd=None):
+    with open(log, "w") as out:
+        try:
+            done = subprocess.run(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
+                                  timeout=timeout, env=clean_env())
+        except subprocess.TimeoutExpired:
+            return None
+    return done.returncode
+
+
+# Judge a run the way the suite runner does
+def passed(code, log):
+    lines = Path(log).read_text(errors="replace").splitlines()
+    return code == 0 and any(t.startswith("PASS") for t in lines) and not any(t.startswith("FAIL") for t in lines)
+
+
+def kill_reason(code, log):
+    text = Path(log).read_text(errors="replace")
+    if "watchdog" in text.lower():
+        return "cycle watchdog"
+    if "Assertion failed" in text and not any(t.startswith("FAIL") for t in text.splitlines()):
+        return "bound assertion"
+    if any(t.startswith("FAIL") for t in text.splitlines()):
+        return "FAIL line"
+    if code != 0:
+        return f"exit {code}"
+    return "no PASS line"
+
+
+def suite_command(test_list, test):
+    for text in Path(test_list).read_text().splitlines():
+        name, _, command = text.partition(" ")
+        if name == test:
+            return command
+    return None
+
+
+# Find the old line, first in the named file, then anywhere in its unit
+def locate(root, row):
+    named = root / row["file"]
+    target = collapse(row["old"])
+    if named.is_file():
+        hits = [i for i, t in enumerate(named.read_text().splitlines()) if collapse(t) == target]
+        if len(hits) == 1:
+            return named, hits[0], None
+        if len(hits) > 1:
+            return None, None, f"old line occurs {len(hits)} times in {row['file']}"
+    folder = root / "rtl" / row["unit"]
+    found = []
+    for path in sorted(folder.rglob("*.sv*")):
+        if "asap7" in path.relative_to(folder).parts:
+            continue
+        for i, text in enumerate(path.read_text().splitlines()):
+            if collapse(text) == target:
+                found.append((path, i))
+    if len(found) != 1:
+        return None, None, f"old line occurs {len(found)} times in rtl/{row['unit']}"
+    return found[0][0], found[0][1], None
+
+
+# Check that the copy differs from the tree in exactly the planted line
+def check_copy(root, copy, changed, index, new):
+    differing = []
+    for name in COPIED:
+        source = root / name
+        paths = [source] if source.is_file() else sorted(p for p in source.rglob("*") if p.is_file())
+        for path in paths:
+            relative = path.relative_to(root)
+            if (copy / relative).read_bytes() != path.read_bytes():
+                differing.append(relative)
+    if differing != [changed]:
+        return f"copy differs in {[str(p) for p in differing]}"
+    before = (root / changed).read_text().splitlines()
+    after = (copy / changed).read_text().splitlines()
+    lines = [i for i in range(max(len(before), len(after)))
+             if i >= len(before) or i >= len(after) or before[i] != after[i]]
+    if lines != [index] or collapse(after[index]) != collapse(new):
+        return f"copy differs in lines {lines}"
+    return None
+
+
+def prove(root, copy, work, status):
+    template = root / status.split()[1]
+    if not template.is_file():
+        return False, f"proof {template.relative_to(root)} missing"
+    if shutil.which("eqy") is None:
+        return False, "eqy not found"
+    script = work / template.name
+    script.write_text(template.read_text().replace("@GOLD@", str(root)).replace("@GATE@", str(copy)))
+    log = work / "eqy.log"
+    code = run(["eqy", "-f", str(script), "-d", str(work / "eqy"), "-j", "1"], log, 1800)
+    text = log.read_text(errors="replace")
+    if code == 0 and "Successfully proved designs equivalent" in text:
+        return True, "proved by eqy"
+    return False, f"eqy did not prove it (log {log})"
+
+
+def mutate(args, root, row):
+    work = args.build / row["id"]
+    copy = work / "src"
+    build = work / "build"
+    start = time.time()
+
+    def result(kind, detail):
+        return row, kind, f"{detail}, {int(time.time() - start)}s"
+
+    # Copy the tree and plant the fault
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    path, index, problem = locate(root, row)
+    if problem:
+        return result("error", problem)
+    for name in COPIED:
+        source = root / name
+        if source.is_dir():
+            shutil.copytree(source, copy / name, ignore=shutil.ignore_patterns("build"))
+        elif source.is_file():
+            copy.mkdir(exist_ok=True)
+            shutil.copy2(source, copy / name)
+    relative = path.relative_to(root)
+    lines = (copy / relative).read_text().splitlines(keepends=True)
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    (copy / relative).write_text("".join(lines))
+    problem = check_copy(root, copy, relative, index, row["new"])
+    if problem:
+        return result("error", problem)
+    moved = "" if str(relative) == row["file"] else f" (found in {relative})"
+
+    # Build the bench in the copy and take its suite command line
+    test = row["test"].removeprefix("unit_")
+    make = ["make", "-C", str(copy), f"BUILD_DIR={build}", f"JOBS={args.build_jobs}"]
+    if run(make + [f"{build}/test_list.txt"], work / "list.log", 300) != 0:
+        return result("error", "no test list")
+    command = suite_command(build / "test_list.txt", row["test"])
+    if command is None:
+        return result("error", f"{row['test']} is not in the suite")
+    binary = command.split()[0]
+    code = run(make + [binary], work / "build.log", args.build_timeout)
+    if code is None:
+        return result("error", f"build of {test} hit the {args.build_timeout}s limit")
+    if code != 0:
+        return result("error", f"build of {test} failed (log {work / 'build.log'})")
+
+    # Run the bench and judge it
+    log = work / "run.log"
+    code = run(["bash", "-c", command], log, args.run_timeout, cwd=copy)
+    if code is None:
+        return result("error", f"run hit the {args.run_timeout}s limit")
+    if code < 0 or code > 128:
+        return result("error", f"run crashed with code {code} (log {log})")
+    if not passed(code, log):
+        return result("killed", kill_reason(code, log) + moved)
+    status = row["status"]
+    if status.startswith("proved"):
+        proved, detail = prove(root, copy, work, status)
+        return result("proved" if proved else "survived", detail + moved)
+    if status.startswith("waived"):
+        return result("waived", status.partition(" ")[2] + moved)
+    return result("survived", f"{row['test']} passes with the fault" + moved)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--root", type=Path, default=Path("."))
+    parser.add_argument("--table", type=Path, default=Path("dv/mutants/mutants.tsv"))
+    parser.add_argument("--list", type=Path, required=True)
+    parser.add_argument("--build", type=Path, required=True)
+    parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--build-jobs", type=int, default=1)
+    parser.add_argument("--build-timeout", type=int, default=1200)
+    parser.add_argument("--run-timeout", type=int, default=600)
+    parser.add_argument("--only", nargs="*")
+    args = parser.parse_args()
+    root = args.root.resolve()
+    args.build = args.build.resolve()
+    args.build.mkdir(parents=True, exist_ok=True)
+    started = time.time()
+
+    rows = read_table(root / args.table)
+    if args.only:
+        rows = [row for row in rows if row["id"] in args.only]
+    errors = 0
+    if sum(row["status"].startswith("waived") for row in rows) > MAX_WAIVED:
+        print(f"mutants: more than {MAX_WAIVED} mutants are waived")
+        errors += 1
+    units = {}
+    for row in rows:
+        units.setdefault(row["unit"], []).append(row["id"])
+    for unit, ids in units.items():
+        print(f"mutants: {unit:10} {len(ids)} mutants ({' '.join(ids)})")
+    for folder, reason in LATER:
+        print(f"mutants: {folder} still to come, {reason}")
+
+    # Run every named test on the unmodified tree first
+    tests = sorted({row["test"] for row in rows})
+    print(f"mutants: checking {len(tests)} tests without faults")
+    for test in tests:
+        command = suite_command(args.list, test)
+        log = args.build / f"{test}.base.log"
+        if command is None:
+            print(f"mutants: {test} is not in the suite")
+            errors += 1
+            continue
+        code = run(["bash", "-c", command], log, args.run_timeout, cwd=root)
+        if not passed(code, log):
+            print(f"mutants: {test} fails without a fault (log {log})")
+            errors += 1
+        else:
+            print(f"mutants: {test} passes without a fault")
+    if errors:
+        print(f"mutants: {errors} errors before any mutant ran")
+        return 1
+
+    # Run the mutants
+    counts = {"killed": 0, "proved": 0, "waived": 0, "survived": 0, "error": 0}
+    print(f"mutants: running {len(rows)} mutants on {args.jobs} jobs")
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(mutate, args, root, row) for row in rows]
+        for future in as_completed(futures):
+            row, kind, detail = future.result()
+            counts[kind] += 1
+            print(f"mutants: {row['id']} {row['unit']:10} {row['test']:28} {kind} ({detail})", flush=True)
+
+    minutes = (time.time() - started) / 60
+    print(f"mutants: {counts['killed']} killed, {counts['proved']} proved, {counts['waived']} waived, "
+          f"{counts['survived']} survived, {counts['error']} errors in {minutes:.1f} minutes")
+    return 1 if counts["survived"] or counts["error"] else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
