@@ -9,6 +9,7 @@ module tb_mbo_cmd_parse #(
   import mbo_pkg::*;
 
   localparam int CLOCK_PERIOD = 1739;
+  localparam longint WATCHDOG_CYCLES = 1000000;
   localparam int QUEUES_PER_FUNC = IOQ_PER_FUNC + 1;
   localparam int NUM_QUEUES = NUM_FUNCS * QUEUES_PER_FUNC;
   localparam int ADMIN_PER_FUNC = admin_tags_of(NUM_FUNCS) / NUM_FUNCS;
@@ -1067,6 +1068,12 @@ module tb_mbo_cmd_parse #(
       $display("PASS tb_mbo_cmd_parse");
     end
     $finish;
+  end
+
+  // Stop a run that hangs
+  initial begin
+    #(longint'(CLOCK_PERIOD) * WATCHDOG_CYCLES);
+    fail($sformatf("watchdog expired after %0d cycles", WATCHDOG_CYCLES));
   end
 
 endmodule
