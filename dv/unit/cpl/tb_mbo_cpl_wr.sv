@@ -14,6 +14,7 @@ module tb_mbo_cpl_wr;
   localparam int IOQ_TB = PF_IOQ_PER_FUNC;
   localparam int MAX_PACKET_BEATS = 16;
   localparam int TIMEOUT_CYCLES = 200000;
+  localparam int IDLE_MARGIN = 16;
   localparam int SQ_DATA = 1;
   localparam int SQ_OTHER = 2;
   localparam int SQ_SMALL = 3;
@@ -298,6 +299,8 @@ module tb_mbo_cpl_wr;
 
   // Command table
   int                    table_state     [NUM_TAGS_PF];
+  int                    claim_due       [NUM_TAGS_PF];
+  bit                    idle_check;
   mbo_cmd_ent_t          table_entry     [NUM_TAGS_PF];
   claim_pending_t        claim_queue     [       $];
   close_pending_t        close_queue     [       $];
@@ -441,6 +444,7 @@ module tb_mbo_cpl_wr;
       pending.rsp.stale = 1'b0;
       pending.rsp.entry = table_entry[tag];
       if (table_state[tag] == 1) table_state[tag] = 2;
+      claim_due[tag] = pending.due;
       claim_queue.push_back(pending);
     end
     if (claim_queue.size() != 0 && claim_queue[0].due <= cycle) begin
@@ -744,6 +748,22 @@ module tb_mbo_cpl_wr;
     if (wr_err_valid) err_log.push_back(wr_err_record);
   endtask
 
+  // Check that a claimed completion keeps its function busy until its tag is freed
+  // Only CQs with room are used while the check is on, because a parked completion does not count.
+  // The claim reply can wait in the engine's input queue, so the check starts IDLE_MARGIN cycles
+  // after the reply.
+  task automatic check_busy();
+    if (!idle_check) return;
+    foreach (table_state[t]) begin
+      if (table_state[t] == 2 && claim_due[t] + IDLE_MARGIN <= cycle
+          && cpl_ctrl_fn_idle[table_entry[t].fn]) begin
+        fail($sformatf("function %0d idle while tag %0d is in completion", table_entry[t].fn, t));
+        idle_check = 1'b0;
+        break;
+      end
+    end
+  endtask
+
   task automatic reset_outputs();
     d2h_tvalid                <= 1'b0;
     d2h_tdata                 <= '0;
@@ -793,6 +813,7 @@ module tb_mbo_cpl_wr;
       model_d2h();
       model_completions();
       model_sinks();
+      check_busy();
     end
   end
 
@@ -926,6 +947,7 @@ module tb_mbo_cpl_wr;
     b_max             = 460;
     expected_frees    = 0;
     ctrl_all_fn_state = '0;
+    idle_check        = 1'b0;
     foreach (table_state[t]) table_state[t] = 0;
 
 
@@ -943,6 +965,7 @@ module tb_mbo_cpl_wr;
     repeat (5) @(negedge clk);
 
     // Step 1: 8 KiB at three PRP1 offsets, two pages each
+    idle_check = 1'b1;
     $display("step 1: 8 KiB D2H at PRP1 offsets 0, 4 and 508");
     foreach (offsets[i]) begin
       int page;
@@ -974,6 +997,7 @@ module tb_mbo_cpl_wr;
     $display("step 2: %0d CQEs, %0d data writes, %0d errors", cqe_seen, data_writes, errors);
     aw_bp_pct = 10;
     w_bp_pct  = 10;
+    idle_check = 1'b0;
 
     // Step 3: full CQ parks while another CQ keeps completing
     $display("step 3: CQ %0d full, CQ %0d flowing", SQ_SMALL, SQ_OTHER);
