@@ -2,6 +2,8 @@
 
 module tb_mbo_intr;
 
+  localparam int WATCHDOG_CYCLES = 1000000;
+
   logic              clk;
   logic              rst_n;
   logic        [1:0] done;
@@ -44,6 +46,13 @@ module tb_mbo_intr;
     wait (done == '1);
     $display("PASS tb_mbo_intr");
     $finish;
+  end
+
+  // Stop a run that hangs
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("FAIL tb_mbo_intr: watchdog expired after %0d cycles", WATCHDOG_CYCLES);
+    $fatal(1, "tb_mbo_intr watchdog");
   end
 
 endmodule
