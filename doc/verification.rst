@@ -699,6 +699,215 @@ each result as its job finishes and ends with a count line. A failure, an error,
 (``FORMAL_TIMEOUT``, 300 s a job) or an unreached cover fails the target. The whole target took
 5 minutes 41 seconds on 2 cores of a loaded machine, including the simulation builds.
 
+Planted faults
+--------------
+
+``make mutants`` plants one-line faults in copies of the RTL and checks that a unit test catches
+each of them. The faults are listed in ``dv/mutants/mutants.tsv``, one row per fault with its unit,
+file, old line, new line, class, test and status. Every row is a deliberate test bug. It is applied
+only to a copy under the build folder, and the product RTL never contains it.
+
+Drawing the lines
+~~~~~~~~~~~~~~~~~
+
+The lines were drawn once by ``dv/mutants/draw.py`` and are not drawn again. A survivor is not
+redrawn, and the RTL is not changed to remove it. The candidates of a unit are the lines of its
+folder under ``rtl/`` that lie inside an always block or an assign statement and occur once in
+their file. Comments, declarations, blank lines and lines holding only ``begin``, ``end`` or
+``else`` are left out. A line is control when it is an ``if``, ``case`` or ``for`` header, a case
+item or the end of a condition, or when the signal it assigns is named as a valid, ready, enable,
+state, count, pointer, grant or similar flag (the word list is in the script). Every other line is
+data. The 30 faults are shared among the units in proportion to their candidate lines by largest
+remainder. Each unit takes half of its share as control, and the odd halves go to the largest
+units until 15 of the 30 are control. The script calls ``shuf`` once per unit and class with a
+random source seeded by the unit and class names, so the draw can be repeated on the commit it was
+made on. The new line of each row was then written by hand as an inverted condition, a swapped
+operator, an off-by-one, a wrong bit, a dropped term or a stuck value.
+
+.. list-table:: Share per unit
+   :header-rows: 1
+
+   * - unit
+     - candidate lines
+     - faults
+     - control
+   * - regs
+     - 347
+     - 3
+     - 2
+   * - qctx
+     - 356
+     - 3
+     - 2
+   * - sq_arb
+     - 199
+     - 1
+     - 0
+   * - sq_fetch
+     - 135
+     - 1
+     - 0
+   * - cmd_parse
+     - 490
+     - 4
+     - 2
+   * - prp_walk
+     - 510
+     - 4
+     - 2
+   * - rd_mover
+     - 270
+     - 2
+     - 1
+   * - wr_mover
+     - 323
+     - 2
+     - 1
+   * - cpl
+     - 433
+     - 3
+     - 2
+   * - intr
+     - 281
+     - 2
+     - 1
+   * - host_port
+     - 155
+     - 1
+     - 0
+   * - ctrl
+     - 353
+     - 3
+     - 2
+   * - common
+     - 173
+     - 1
+     - 0
+
+The share of ``rtl/top`` and ``rtl/common/asap7`` is still to come. The top is wiring of the whole
+block, so each of its faults would need a top testbench build of 10 to 20 minutes. The asap7
+folder holds simulation models of the memory macros, not product logic.
+
+Running the faults
+~~~~~~~~~~~~~~~~~~
+
+The target first builds the unit bench of every test named in the table in the normal build folder
+and runs it with its suite command line (``+SEED=1``). Each of these tests must pass without a
+fault, otherwise the target fails before any fault is planted. Then, for each row, the runner:
+
+#. finds the old line by its text with white space collapsed, first in the named file and
+   otherwise anywhere in the unit's folder, and fails when it does not occur exactly once,
+#. copies ``Makefile``, ``rtl``, ``dv``, ``model`` and ``syn`` to
+   ``$(BUILD_DIR)/mutants/<id>/src`` and replaces the line, keeping its indentation,
+#. checks that the copy differs from the tree in that line only,
+#. builds the named bench in the copy with its own build folder, and
+#. runs it with the command line of the suite and judges the result.
+
+.. list-table:: Outcomes
+   :header-rows: 1
+
+   * - outcome
+     - condition
+   * - killed
+     - the test fails: a ``FAIL`` line, no ``PASS`` line, a nonzero exit, an assertion or the
+       bench's own cycle watchdog
+   * - proved
+     - the test passes and eqy proves the fault equivalent with the proof named in the row
+   * - waived
+     - the test passes and the row gives the reason (at most two rows)
+   * - survived
+     - the test passes and the row is neither proved nor waived
+   * - error
+     - the line is missing or not unique, the copy differs elsewhere, the build fails, the run
+       crashes, or a wall-clock limit is hit (1,200 s a build, 600 s a run)
+
+The target prints one line per fault as it finishes and a closing count line, and it fails on any
+survivor or error. ``MUTANT_JOBS`` faults run at once (``JOBS`` by default), each building with
+``MUTANT_BUILD_JOBS`` threads (1 by default). You can run some rows alone with
+``make mutants MUTANT_ONLY="m02 m06"``.
+
+Survivors and waivers
+~~~~~~~~~~~~~~~~~~~~~
+
+The first run left five survivors and two errors. They were handled as follows, and the table
+names the test that now catches each of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - first run
+     - now
+   * - m02 (doorbell update kill in the pending-tail table)
+     - survived
+     - killed by a new step of ``tb_mbo_regs_ctrl``, which rings the admin SQ at 20 offsets across
+       the create and delete of another CQ and expects exactly one commit with the written value
+       each time
+   * - m11 (list slots reset as busy)
+     - error, the parser bench hung
+     - killed by a new 1,000,000-cycle watchdog in ``tb_mbo_cmd_parse``
+   * - m22 (completion idle without the CQ list term)
+     - survived
+     - killed by a new check in ``tb_mbo_cpl_wr`` (steps 1 and 2, where no CQ is full) that a
+       claimed completion keeps its function busy from 16 cycles after the claim reply until its
+       tag is freed
+   * - m23 (inverted epoch of a posted completion)
+     - survived
+     - killed by ``tb_mbo_cpl_park``, whose step 5 expects ``ERR_CPL_CQ_ABSENT`` for a deleted CQ
+   * - m24 (inverted MSI-X BAR read select)
+     - error, the interrupt bench hung
+     - killed by a new 1,000,000-cycle watchdog in ``tb_mbo_intr``
+   * - m06 (CQ operation default of all ones)
+     - survived
+     - waived, because the value field of a CQ operation is read only for a head update, which
+       always sets it, and otherwise reaches only the info field of a record that is never valid
+   * - m09 (list slot pick default of all ones)
+     - survived
+     - waived, because the default differs only while every list slot is busy, and then it reaches
+       the offered slot only for a command without a list, whose slot field is forced to zero
+
+No eqy proof was written for m06 or m09. Both faults change registered state (the CQ pipeline's
+operation and the offered list slot), so a proof would need a sequential strategy with invariants
+on the pipeline, and the two waivers rest on the reasoning above.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - faults
+     - killed
+     - proved
+     - waived
+     - survived
+     - errors
+     - wall time
+   * - ``make mutants JOBS=2``, before the new tests
+     - 30
+     - 23
+     - 0
+     - 0
+     - 5
+     - 2
+     - 72 minutes
+   * - ``make mutants JOBS=2 MUTANT_ONLY="m02 m06 m09 m11 m22 m23 m24"``
+     - 7
+     - 5
+     - 0
+     - 2
+     - 0
+     - 0
+     - 17 minutes
+
+All 30 faults are now killed or waived: 28 killed, 2 waived, none proved, none surviving and no
+errors. The other 23 rows were killed in the first run and were not run again. The new checks only
+add ways for their benches to fail, so they stay killed. The second run includes the builds of the
+five changed benches without a fault. Both runs were made on a shared 8-core machine under a
+load of about 24, where one fault took 40 seconds to 10 minutes to build and run. One bench build
+took 41 seconds on 2 threads at a load of about 10 (``tb_mbo_cpl_wr``).
+
 Features against tests
 ----------------------
 
@@ -786,5 +995,5 @@ Features against tests
      - not yet covered
    * - formal proofs
      - ``make formal`` (exactly-once fetch and bounded grant wait)
-   * - mutation runs
-     - not yet covered
+   * - planted faults
+     - ``make mutants`` (30 one-line faults in the unit benches)

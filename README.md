@@ -78,7 +78,7 @@ the PATH. The continuous integration script `.ci/run` installs the Debian packag
 the same command as you do:
 
 ```
-make lint elab test formal
+make lint elab test formal mutants
 ```
 
 | target | what it runs |
@@ -89,6 +89,7 @@ make lint elab test formal
 | `make model` | the Murphi protocol models (needs the Debian package `rumur`, not run in CI) |
 | `make synth` | synthesis and pre-layout timing of the PF build with the OpenROAD flow scripts (`SYN_BUILD=sriov` for the other build, not run in CI) |
 | `make formal` | SymbiYosys proofs of exactly-once fetch and bounded grant wait at reduced sizes, their cover checks, and the same properties as assertions in Verilator harness simulations |
+| `make mutants` | the 30 planted one-line faults of `dv/mutants/mutants.tsv`, each built into a copy of the tree and run against its unit test, failing on a survivor that is neither proved nor waived |
 
 ## Measured results
 
@@ -109,6 +110,7 @@ Each figure names the make target that measured it and, for a test, the test's s
 | D2H stream busy at the write mover, 4 KiB commands on up to 64 tags, packets up to 128 beats, 460-cycle write responses | 91.3% of cycles (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
 | round-robin grant bound over ready I/O SQs in the arbiter alone | 127 grants (PF), 7 (SR-IOV, per function) | `make test` (`unit_sq_arb`) |
 | formal proofs: exactly-once fetch (4 slots, depth 16), grant wait (PF-like and SR-IOV-like arbiters, depth 24), covers and harness simulations | 15 passed, 0 failed in 173 s on a shared 8-core machine | `make formal` |
+| planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors (23 rows killed in a full run of 72 minutes on 2 jobs of a loaded machine, the other 7 rerun after the new checks in 17 minutes) | `make mutants` |
 | wait of a busy admin SQ in the arbiter alone, SR-IOV, function weights 0 to 3, every SQ busy | at most 78 grants to other functions, against the bound of 107 to 110 | `make test` (`unit_sq_arb`) |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s (not rerun for this release) | `make model` |
 | synthesized PF build (commit ec1e957) | 480,321 standard cells (66,490 µm²) and 335 macros (68,570 µm²) | `make synth` |
@@ -157,4 +159,7 @@ serves them.
 | Hold at the fast corner | −1.9 ps at BC before clock tree synthesis (PF, commit ec1e957). Layout has not been run, so hold repair is not measured. |
 | Suite time | The suite runs the targets at full size. It took 24 minutes on 8 cores with the formal proofs, so it takes longer than its ten-minute aim on a 2-core machine. |
 | Reach of the formal proofs | The exactly-once fetch proof is bounded at 16 cycles, and the first entry reaches the parser 10 cycles after reset, so no fetch slot is reused within the bound. Slot reuse is checked only by the harness simulation (`sim_fetch_s<n>` in `make formal`). The grant-wait proof has one group per function, so the group ring of the PF build is not proved. `abc pdr` did not close the PF arbiter proof within 10 minutes or the fetch proof within 3 minutes. |
-| Coverage, mutants and layout are not built | `make coverage`, `make mutants` and `make pnr` do not exist yet. |
+| Two planted faults are waived | The CQ operation default (m06) and the list slot pick default (m09) change only registered state that never reaches a valid output. The reasons are in `dv/mutants/mutants.tsv`. No eqy proof was written for them. |
+| Planted faults leave out the top | `rtl/top` and `rtl/common/asap7` have no share of the 30 faults. A fault in the top would need a top testbench build of 10 to 20 minutes, and the asap7 folder holds macro simulation models. |
+| `make mutants` is slow on a loaded machine | The 30 faults took 72 minutes on 2 jobs of a shared 8-core machine under a load of about 24, against an aim of 20 minutes on 2 cores. It has not been timed on an idle machine. ccache was not tried, because Verilator writes each bench as one flattened model that changes with every fault and names the copy's path, so only the Verilator runtime objects could be reused. |
+| Coverage and layout are not built | `make coverage` and `make pnr` do not exist yet. |
