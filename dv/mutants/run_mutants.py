@@ -60,10 +60,10 @@ def kill_reason(code, log):
     text = Path(log).read_text(errors="replace")
     if "watchdog" in text.lower():
         return "cycle watchdog"
-    if "Assertion failed" in text and not any(t.startswith("FAIL") for t in text.splitlines()):
+    if "FAIL" in text:
+        return "test check"
+    if "Assertion failed" in text:
         return "bound assertion"
-    if any(t.startswith("FAIL") for t in text.splitlines()):
-        return "FAIL line"
     if code != 0:
         return f"exit {code}"
     return "no PASS line"
