@@ -1434,7 +1434,7 @@ module tb_mbo_regs_ctrl_case
     commit_log.delete();
     for (int step = 0; step < QINFO_SWEEP; step++) begin
       int value;
-      value = 1 + step % ADMIN_ASQS;
+      value = 1 + step % int'(ADMIN_ASQS);
       fork
         if (step % 2 == 0) begin
           fwc_call(FWC_CREATE_CQ, 2, 64'h3000_0000, 63, 2, 8'h03, 0, FWS_OK, data);
