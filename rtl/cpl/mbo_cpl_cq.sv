@@ -1,4 +1,4 @@
-// Completion engine CQ lists and CQE writes
+// Completion engine CQE build and writes
 
 module mbo_cpl_cq
   import mbo_pkg::*;
