@@ -20,7 +20,7 @@ bind mbo_wr_mover mbo_wr_mover_sva #(
     .ctx_used               (ctx_used),
     .wr_cpl_drain_done_valid(wr_cpl_drain_done_valid),
     .walk_issue             (walk_issue),
-    .walk_issue_ctx         (CONTEXTS'(1) << sel),
+    .walk_issue_ctx         (CONTEXTS'(1) << walk_issue_ctx),
     .ctx_walking            (ctx_walking),
     .walk_ctx_ready         (walk_ctx_ready),
     .desc_push              (desc_push),

@@ -78,6 +78,10 @@ module mbo_wr_align
   /* verilator lint_on UNUSEDSIGNAL */
   logic                         out_credit;
   mbo_w_t                       out_in;
+  logic                         write_s1;
+  logic       [BANK_ADDR_W-1:0] write_addr_s1;
+  logic                         write_odd_s1;
+  logic       [    HDATA_W-1:0] write_data_s1;
 
   // Read a beat pair once the output queue has room for it
   assign out_credit = (out_count + OUT_COUNT_W'(valid_s1) + OUT_COUNT_W'(valid_s2)) <
@@ -109,6 +113,25 @@ module mbo_wr_align
     end
   end
 
+  // Register the ring write
+  // The write lands a cycle late, which is safe because a beat is read only after its chunk
+  // has been asked of the walker.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_s1 <= 1'b0;
+    end else begin
+      write_s1 <= buf_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (buf_write) begin
+      write_addr_s1 <= {buf_write_ctx, buf_write_beat[RING_W-1:1]};
+      write_odd_s1  <= buf_write_beat[0];
+      write_data_s1 <= buf_write_data;
+    end
+  end
+
   // Banks by beat parity
   mbo_ram_1r1w #(
       .DEPTH(BANK_DEPTH),
@@ -118,9 +141,9 @@ module mbo_wr_align
       .re   (read_issue),
       .raddr(even_read_addr),
       .rdata(even_rdata_s1),
-      .we   (buf_write && !buf_write_beat[0]),
-      .waddr({buf_write_ctx, buf_write_beat[RING_W-1:1]}),
-      .wdata(buf_write_data)
+      .we   (write_s1 && !write_odd_s1),
+      .waddr(write_addr_s1),
+      .wdata(write_data_s1)
   );
 
   mbo_ram_1r1w #(
@@ -131,9 +154,9 @@ module mbo_wr_align
       .re   (read_issue),
       .raddr(odd_read_addr),
       .rdata(odd_rdata_s1),
-      .we   (buf_write && buf_write_beat[0]),
-      .waddr({buf_write_ctx, buf_write_beat[RING_W-1:1]}),
-      .wdata(buf_write_data)
+      .we   (write_s1 && write_odd_s1),
+      .waddr(write_addr_s1),
+      .wdata(write_data_s1)
   );
 
   // Pipeline valids

@@ -9,7 +9,7 @@ module tb_mbo_wr_mover;
 
   localparam int NUM_FUNCS = PF_FUNCS;
   localparam int TAGS = num_tags_of(NUM_FUNCS);
-  localparam int CONTEXTS = 8;
+  localparam int CONTEXTS = mbo_wr_pkg::WR_CONTEXTS;
   localparam int WR_IDS = ID_WR_NUM;
   localparam int CLOSED_TAG_BASE = 1000;
   localparam int CLOSED_TAGS = 24;
@@ -20,6 +20,13 @@ module tb_mbo_wr_mover;
   localparam int SPREAD_COMMANDS = 1500;
   localparam int SPREAD_TAGS = 64;
   localparam int SPREAD_BYTES = 4096;
+  localparam int INTERLEAVE_COMMANDS = 192;
+  localparam int INTERLEAVE_TAGS = 32;
+  localparam int INTERLEAVE_BYTES = 16384;
+  localparam real W_BUSY_MIN = 0.90;
+  // The mover flushes a context after 4,095 beats of other tags, so the stale stretch must be
+  // gone a little after that.
+  localparam int STALE_BEATS = 4200;
   // The random-read target of 609 completions of 4 KiB per 100,000 cycles needs the stream
   // busy for 78% of cycles.
   localparam real SPREAD_BUSY_MIN = 0.78;
@@ -58,8 +65,7 @@ module tb_mbo_wr_mover;
   mbo_err_rec_t                 wr_err_record;
 
   mbo_wr_mover #(
-      .NUM_FUNCS(NUM_FUNCS),
-      .CONTEXTS (CONTEXTS)
+      .NUM_FUNCS(NUM_FUNCS)
   ) u_dut (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -190,6 +196,10 @@ module tb_mbo_wr_mover;
   int              rate_last_cycle;
   int              rate_beats;
   bit              rate_phase;
+  bit              w_phase;
+  int              w_beats;
+  int              w_first_cycle;
+  int              w_last_cycle;
   bit              drain_taken;
   int              last_tid;
   int              forced_tag;
@@ -355,7 +365,7 @@ module tb_mbo_wr_mover;
     if (cmd_excess[tag]) excess_commands++;
     offset_seen[int'(cmd_prp1[tag]%32)/4]++;
     if (cmd_length[tag] % 32 != 0) mid_beat_endings++;
-    if (!rate) predict_writes(tag);
+    predict_writes(tag);
     jobs.push_back(tag);
   endtask
 
@@ -627,6 +637,12 @@ module tb_mbo_wr_mover;
     err_take    = wr_err_valid && err_wr_ready;
     derr_take   = wr_cpl_derr_valid && cpl_wr_derr_ready;
 
+    if (w_phase && w_take) begin
+      if (w_beats == 0) w_first_cycle = cycle;
+      w_last_cycle = cycle;
+      w_beats++;
+    end
+
     if (d2h_take) begin
       int unsigned tag;
       tag = job_current;
@@ -750,6 +766,11 @@ module tb_mbo_wr_mover;
     real predicted_fraction;
     real busy;
     real spread_busy;
+    int  predicted_full_before;
+    int  predicted_before;
+    real interleave_full;
+    real interleave_d2h_busy;
+    real w_busy;
 
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -824,7 +845,7 @@ module tb_mbo_wr_mover;
     closed_in_flight++;
     jobs.push_back(CLOSED_TAG_BASE);
     stale_mark = -1;
-    while (stale_mark < 0 || beats_accepted - stale_mark < 1100) begin
+    while (stale_mark < 0 || beats_accepted - stale_mark < STALE_BEATS) begin
       feed(1, 1'b0);
       if (stale_mark < 0 && cmd_sent_beats[CLOSED_TAG_BASE] == cmd_beats[CLOSED_TAG_BASE]) begin
         stale_mark = beats_accepted;
@@ -903,6 +924,43 @@ module tb_mbo_wr_mover;
         "tb_mbo_wr_mover: D2H busy %0.2f%% (%0d beats in %0d cycles), %0d writes, %0d evictions",
         100.0 * spread_busy, rate_beats, rate_last_cycle - rate_first_cycle + 1,
         writes_seen - writes_before, evictions);
+
+    // Interleave short packets over as many tags as the targets use
+    $display(
+        "tb_mbo_wr_mover: interleave phase, %0d commands of %0d KiB on %0d tags, packets up to 4 beats, B latency %0d",
+        INTERLEAVE_COMMANDS, INTERLEAVE_BYTES / 1024, INTERLEAVE_TAGS, RATE_LATENCY);
+    full_before           = full_writes;
+    writes_before         = writes_seen;
+    predicted_full_before = predicted_full;
+    predicted_before      = predicted_writes;
+    max_active            = INTERLEAVE_TAGS;
+    max_packet            = 4;
+    walk_latency_max      = 10;
+    rate_length           = INTERLEAVE_BYTES;
+    rate_beats            = 0;
+    rate_phase            = 1'b1;
+    w_phase               = 1'b1;
+    feed(INTERLEAVE_COMMANDS, 1'b1);
+    run_until_idle();
+    rate_phase = 1'b0;
+    w_phase = 1'b0;
+    interleave_d2h_busy = real'(rate_beats) / real'(rate_last_cycle - rate_first_cycle + 1);
+    w_busy = real'(w_beats) / real'(w_last_cycle - w_first_cycle + 1);
+    interleave_full = real'(full_writes - full_before) / real'(writes_seen - writes_before);
+    $display(
+        "tb_mbo_wr_mover: %0d writes, %0d full (%0.2f%%), model %0d writes, %0d full, W busy %0.2f%%, D2H busy %0.2f%%",
+        writes_seen - writes_before, full_writes - full_before, 100.0 * interleave_full,
+        predicted_writes - predicted_before, predicted_full - predicted_full_before,
+        100.0 * w_busy, 100.0 * interleave_d2h_busy);
+    if (full_writes - full_before < predicted_full - predicted_full_before ||
+        writes_seen - writes_before != predicted_writes - predicted_before) begin
+      $display("ERROR interleaved writes do not match the model");
+      errors++;
+    end
+    if (w_busy < W_BUSY_MIN) begin
+      $display("ERROR W busy with interleaved packets below %0.0f%%", 100.0 * W_BUSY_MIN);
+      errors++;
+    end
 
     // Require coverage and rate
     $display(

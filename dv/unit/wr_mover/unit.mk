@@ -14,6 +14,10 @@ tb_mbo_wr_mover_SRCS := \
 	$(WR_MOVER_ROOT)/rtl/common/mbo_fifo.sv \
 	$(WR_MOVER_ROOT)/rtl/common/mbo_skid.sv \
 	$(WR_MOVER_ROOT)/rtl/common/mbo_rr_arb.sv \
+	$(WR_MOVER_ROOT)/rtl/wr_mover/mbo_wr_pkg.sv \
+	$(WR_MOVER_ROOT)/rtl/wr_mover/mbo_wr_ctx.sv \
+	$(WR_MOVER_ROOT)/rtl/wr_mover/mbo_wr_req.sv \
+	$(WR_MOVER_ROOT)/rtl/wr_mover/mbo_wr_resp.sv \
 	$(WR_MOVER_ROOT)/rtl/wr_mover/mbo_wr_align.sv \
 	$(WR_MOVER_ROOT)/rtl/wr_mover/mbo_wr_drain.sv \
 	$(WR_MOVER_ROOT)/rtl/wr_mover/mbo_wr_mover.sv \

@@ -1,0 +1,483 @@
+// Write mover context table
+
+module mbo_wr_ctx
+  import mbo_pkg::*;
+  import mbo_wr_pkg::*;
+#(
+    localparam int CONTEXTS = WR_CONTEXTS,
+    localparam int CTX_W    = WR_CTX_W,
+    localparam int RING_W   = WR_RING_W,
+    localparam int DWORD_W  = WR_DWORD_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // D2H stream
+    input  logic               d2h_tvalid,
+    output logic               d2h_tready,
+    input  logic [HDATA_W-1:0] d2h_tdata,
+    input  logic [  TAG_W-1:0] d2h_tid,
+
+    // Ring writes
+    output logic               buf_write,
+    output logic [  CTX_W-1:0] buf_write_ctx,
+    output logic [ RING_W-1:0] buf_write_beat,
+    output logic [HDATA_W-1:0] buf_write_data,
+
+    // Context state for the request engine
+    output wr_ctx_t [CONTEXTS-1:0]              ctx_state,
+    output logic    [CONTEXTS-1:0]              ctx_want_walk,
+    output logic    [CONTEXTS-1:0]              ctx_want_drop,
+    output logic    [CONTEXTS-1:0][CHUNK_W-1:0] ctx_max_bytes,
+
+    // Request engine updates
+    input logic [CONTEXTS-1:0] ctx_walking,
+    input logic                rsp_take,
+    input logic                rsp_ok,
+    input logic                rsp_last,
+    input logic [   CTX_W-1:0] rsp_ctx,
+    input logic [    FN_W-1:0] rsp_fn,
+    input logic [    RING_W:0] rsp_req_next,
+    input logic [ DWORD_W-1:0] rsp_new_dword,
+    input logic [CONTEXTS-1:0] drop_grant,
+    input logic                drop_record,
+
+    // Descriptor queue occupancy
+    input logic             desc_push,
+    input logic [CTX_W-1:0] desc_push_ctx,
+    input logic             desc_pop,
+    input logic [CTX_W-1:0] desc_pop_ctx,
+
+    // Ring release by the W reader
+    input logic             release_valid,
+    input logic [CTX_W-1:0] release_ctx,
+    input logic [ RING_W:0] release_to,
+
+    // Drain
+    input  logic                drain_accept,
+    input  logic [   TAG_W-1:0] drain_tag,
+    output logic                drain_hold,
+    output logic [CONTEXTS-1:0] ctx_drain_match,
+    output logic [CONTEXTS-1:0] ctx_close,
+
+    // Eviction, seen by the unit bench
+    output logic evict
+);
+
+  localparam int RING_BEATS = WR_RING_BEATS;
+  localparam int AVAIL_W = WR_AVAIL_W;
+  localparam int LANE_W = WR_LANE_W;
+  localparam int IDLE_LIMIT = 256;
+  localparam int IDLE_W = $clog2(IDLE_LIMIT);
+  localparam int AGE_W = 12;
+  localparam int OWED_W = WR_DESC_COUNT_W;
+
+  // Beat held at the input
+  typedef struct packed {
+    logic [TAG_W-1:0]   tag;
+    logic [HDATA_W-1:0] data;
+  } in_beat_t;
+
+  wr_ctx_t                               ctx             [CONTEXTS];
+  logic     [CONTEXTS-1:0]               ctx_valid;
+  logic     [CONTEXTS-1:0]               ctx_match_q;
+  logic     [CONTEXTS-1:0]               ctx_room;
+  logic     [CONTEXTS-1:0]               ctx_room_q;
+  logic     [CONTEXTS-1:0]               ctx_kept;
+  logic     [CONTEXTS-1:0]               ctx_leaving;
+  logic     [CONTEXTS-1:0]               ctx_flushing;
+  logic     [CONTEXTS-1:0]               ctx_flush_start;
+  logic     [CONTEXTS-1:0]               ctx_drained;
+  logic     [CONTEXTS-1:0]               ctx_updated;
+  logic     [CONTEXTS-1:0]               ctx_aged;
+  logic     [CONTEXTS-1:0]               want_walk;
+  logic     [CONTEXTS-1:0]               want_drop;
+  logic     [    RING_W:0]               ctx_used        [CONTEXTS];
+  logic     [    RING_W:0]               ctx_flush_left  [CONTEXTS];
+  logic     [    RING_W:0]               ctx_avail_beats [CONTEXTS];
+  logic     [ AVAIL_W-1:0]               ctx_avail_bytes [CONTEXTS];
+  logic     [  OWED_W-1:0]               ctx_owed        [CONTEXTS];
+  logic     [   AGE_W-1:0]               ctx_stamp       [CONTEXTS];
+  logic     [CONTEXTS-1:0]               free_candidate;
+  logic     [CONTEXTS-1:0]               free_onehot;
+  logic                                  free_valid_q;
+  logic     [CONTEXTS-1:0]               free_onehot_q;
+  logic     [   CTX_W-1:0]               free_index;
+  logic     [   CTX_W-1:0]               free_index_q;
+  logic     [CONTEXTS-1:0]               in_onehot;
+  logic     [CONTEXTS-1:0]               match_next;
+  logic     [CONTEXTS-1:0]               alloc_onehot;
+  logic     [   CTX_W-1:0]               in_hit_index;
+  logic     [  RING_W-1:0]               in_slot;
+  logic                                  in_valid;
+  in_beat_t                              in_beat;
+  logic                                  in_hit;
+  logic                                  in_take;
+  logic                                  in_alloc;
+  logic     [CONTEXTS-1:0][CONTEXTS-1:0] recent;
+  logic     [   CTX_W-1:0]               victim;
+  logic     [   CTX_W-1:0]               victim_q;
+  logic     [  IDLE_W-1:0]               idle_count;
+  logic                                  idle_flush;
+  logic     [   AGE_W-1:0]               beat_count;
+
+  // Input register
+  assign d2h_tready = !in_valid || in_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid <= 1'b0;
+    end else if (d2h_tready) begin
+      in_valid <= d2h_tvalid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (d2h_tvalid && d2h_tready) begin
+      in_beat <= '{tag: d2h_tid, data: d2h_tdata};
+    end
+  end
+
+  // Match the next input beat against the next context tags
+  // The match is registered with the beat, so a context that closes or opens in this cycle
+  // is taken into account here.
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      ctx_valid[c]    = ctx[c].valid;
+      alloc_onehot[c] = in_alloc && in_onehot[c];
+      if (d2h_tready) begin
+        match_next[c] = (alloc_onehot[c] && in_beat.tag == d2h_tid) ||
+            (ctx[c].valid && !ctx_close[c] && ctx[c].tag == d2h_tid);
+      end else begin
+        match_next[c] = ctx[c].valid && !ctx_close[c] && ctx[c].tag == in_beat.tag;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_match_q <= '0;
+    end else begin
+      ctx_match_q <= match_next;
+    end
+  end
+
+  // Keep one beat of ring room in hand
+  // Room is judged a cycle early, so a context counts as having room only while two beats
+  // are still free.
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      ctx_used[c] = ctx[c].write - ctx[c].free;
+      ctx_room[c] = ctx_used[c] < (RING_W + 1)'(RING_BEATS - 1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_room_q <= '0;
+    end else begin
+      ctx_room_q <= ctx_room;
+    end
+  end
+
+  // Pick a free context for the next new tag
+  // A context freed in this cycle is offered from the next one on. The room of a closed
+  // context can only grow, so last cycle's room is enough.
+  always_comb begin
+    free_candidate = ~ctx_valid & ctx_room_q & ~alloc_onehot;
+    free_onehot    = free_candidate & ~(free_candidate - 1'b1);
+    free_index     = '0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (free_onehot[c]) begin
+        free_index = free_index | CTX_W'(c);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_valid_q  <= 1'b0;
+      free_onehot_q <= '0;
+      free_index_q  <= '0;
+    end else begin
+      free_valid_q  <= free_candidate != '0;
+      free_onehot_q <= free_onehot;
+      free_index_q  <= free_index;
+    end
+  end
+
+  // Take the beat into its context or a free one
+  always_comb begin
+    in_hit_index = '0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (ctx_match_q[c]) begin
+        in_hit_index = in_hit_index | CTX_W'(c);
+      end
+    end
+  end
+
+  assign in_hit    = ctx_match_q != '0;
+  assign in_take   = in_valid && (in_hit ? (ctx_match_q & ctx_room_q) != '0 : free_valid_q);
+  assign in_alloc  = in_take && !in_hit;
+  assign in_onehot = in_hit ? ctx_match_q : free_onehot_q;
+
+  always_comb begin
+    in_slot = '0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      in_slot = in_slot | (in_onehot[c] ? ctx[c].write[RING_W-1:0] : '0);
+    end
+  end
+
+  assign buf_write      = in_take;
+  assign buf_write_ctx  = in_hit ? in_hit_index : free_index_q;
+  assign buf_write_beat = in_slot;
+  assign buf_write_data = in_beat.data;
+
+  // Pick the least recently written open context
+  always_comb begin
+    victim = '0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      ctx_kept[c] = ctx[c].valid && !ctx_leaving[c];
+    end
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (ctx_kept[c] && (recent[c] & ctx_kept) == '0) begin
+        victim = CTX_W'(c);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      victim_q <= '0;
+    end else begin
+      victim_q <= victim;
+    end
+  end
+
+  // Flush the oldest open context when a new tag finds every context open
+  // The victim is a cycle old, which at worst flushes a context that was just written.
+  assign evict = in_valid && !in_hit && ctx_kept == '1;
+
+  // Flush every partial chunk once the stream has been idle for a while
+  // Data for a closed tag gets no drain, so its bytes and record would otherwise wait for
+  // the next eviction.
+  assign idle_flush = idle_count == IDLE_W'(IDLE_LIMIT - 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_count <= '0;
+    end else if (d2h_tvalid || in_valid) begin
+      idle_count <= '0;
+    end else begin
+      idle_count <= idle_count + 1'b1;
+    end
+  end
+
+  // Flush a context once 4,095 beats of other tags have passed it
+  // A tag closed for data can be completed without a drain and then reused, so its bytes must
+  // not wait in a context for the next command on that tag. The limit is long enough that a
+  // tag among 32 interleaved ones is rarely cut. Each context keeps the beat count of its last
+  // write, and the count comes round to that stamp after 4,096 accepted beats.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_count <= '0;
+    end else if (in_take) begin
+      beat_count <= beat_count + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_aged <= '0;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        ctx_stamp[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (in_take && in_onehot[c]) begin
+          ctx_aged[c]  <= 1'b0;
+          ctx_stamp[c] <= beat_count;
+        end else if (ctx_stamp[c] == beat_count) begin
+          ctx_aged[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Size each ring's unrequested data
+  // A flush covers the beats present when it was asked for, so a tag that keeps sending
+  // goes back to full chunks.
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      ctx_flush_left[c] = ctx[c].flush_to - ctx[c].req;
+      ctx_flushing[c] = ctx[c].valid && ctx[c].flush && ctx_flush_left[c] != '0 &&
+          ctx_flush_left[c] <= (RING_W + 1)'(RING_BEATS);
+      ctx_avail_beats[c] = ctx[c].write - ctx[c].req;
+      ctx_avail_bytes[c] = (AVAIL_W'(ctx_avail_beats[c]) << LANE_W) - (AVAIL_W'(ctx[c].dword) << 2);
+      want_walk[c] = ctx[c].valid && ctx[c].mode == MODE_LIVE &&
+          (ctx_avail_bytes[c] >= AVAIL_W'(CHUNK_BYTES) ||
+           (ctx_flushing[c] && ctx_avail_bytes[c] != '0));
+      want_drop[c] = ctx[c].valid && ctx[c].mode != MODE_LIVE && ctx_avail_beats[c] != '0;
+      ctx_updated[c] = (rsp_take && rsp_ctx == CTX_W'(c)) || drop_grant[c];
+    end
+  end
+
+  // Register the requests of the contexts
+  // A context whose cursor moves in this cycle sits out the next one, because its request
+  // was judged on the old cursor.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_want_walk <= '0;
+      ctx_want_drop <= '0;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        ctx_max_bytes[c] <= '0;
+      end
+    end else begin
+      ctx_want_walk <= want_walk & ~ctx_updated;
+      ctx_want_drop <= want_drop & ~ctx_updated;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        ctx_max_bytes[c] <= (ctx_avail_bytes[c] >= AVAIL_W'(CHUNK_BYTES)) ?
+            CHUNK_W'(CHUNK_BYTES) : CHUNK_W'(ctx_avail_bytes[c]);
+      end
+    end
+  end
+
+  // Count the descriptors of each context still waiting for a write ID
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        ctx_owed[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (desc_push && desc_push_ctx == CTX_W'(c) && !(desc_pop && desc_pop_ctx == CTX_W'(c))) begin
+          ctx_owed[c] <= ctx_owed[c] + 1'b1;
+        end else if (desc_pop && desc_pop_ctx == CTX_W'(c) &&
+                     !(desc_push && desc_push_ctx == CTX_W'(c))) begin
+          ctx_owed[c] <= ctx_owed[c] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Close a context once every beat is in a descriptor that holds a write ID
+  // The W reads of a closed context may still be running. A new tag in that context carries
+  // on at the old write position, and the release cursor keeps it off the beats in flight.
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      ctx_close[c] = ctx[c].valid && ctx[c].write == ctx[c].req && !ctx_walking[c] &&
+          ctx_owed[c] == '0 && !(in_take && in_onehot[c]);
+      ctx_drain_match[c] = ctx[c].valid && ctx[c].tag == drain_tag;
+      ctx_drained[c] = drain_accept && ctx_drain_match[c];
+      ctx_flush_start[c] = ctx_drained[c] || idle_flush || ctx_aged[c] ||
+          (evict && victim_q == CTX_W'(c));
+    end
+  end
+
+  assign drain_hold = in_valid && in_beat.tag == drain_tag;
+
+  // Update the contexts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        ctx[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (alloc_onehot[c]) begin
+          ctx[c].valid       <= 1'b1;
+          ctx[c].tag         <= in_beat.tag;
+          ctx[c].fn          <= '0;
+          ctx[c].mode        <= MODE_LIVE;
+          ctx[c].excess_sent <= 1'b0;
+          ctx[c].flush       <= 1'b0;
+          ctx[c].flush_to    <= ctx[c].write;
+          ctx[c].req         <= ctx[c].write;
+          ctx[c].dword       <= '0;
+          ctx[c].write       <= ctx[c].write + 1'b1;
+        end else begin
+          if (ctx_close[c]) begin
+            ctx[c].valid <= 1'b0;
+            ctx[c].flush <= 1'b0;
+          end else if (ctx_flush_start[c]) begin
+            ctx[c].flush    <= 1'b1;
+            ctx[c].flush_to <= ctx[c].write;
+          end else if (!ctx_flushing[c]) begin
+            ctx[c].flush <= 1'b0;
+          end
+          if (in_take && in_onehot[c]) begin
+            ctx[c].write <= ctx[c].write + 1'b1;
+          end
+          if (rsp_take && rsp_ctx == CTX_W'(c)) begin
+            if (rsp_ok) begin
+              ctx[c].fn    <= rsp_fn;
+              ctx[c].req   <= rsp_req_next;
+              ctx[c].dword <= rsp_new_dword;
+              if (rsp_last) begin
+                ctx[c].mode <= MODE_FINISHED;
+              end
+            end else begin
+              ctx[c].mode        <= MODE_DEAD;
+              ctx[c].excess_sent <= 1'b1;
+            end
+          end
+          if (drop_grant[c]) begin
+            ctx[c].req   <= ctx[c].write;
+            ctx[c].dword <= '0;
+            if (drop_record) begin
+              ctx[c].excess_sent <= 1'b1;
+            end
+          end
+        end
+        if (release_valid && release_ctx == CTX_W'(c)) begin
+          ctx[c].free <= release_to;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      ctx_state[c] = ctx[c];
+    end
+  end
+
+  // Order the contexts by their last beat
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        for (int j = 0; j < CONTEXTS; j++) begin
+          recent[c][j] <= c > j;
+        end
+      end
+    end else if (in_take) begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        for (int j = 0; j < CONTEXTS; j++) begin
+          if (in_onehot[c] && j != c) begin
+            recent[c][j] <= 1'b1;
+          end else if (in_onehot[j]) begin
+            recent[c][j] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Mark contexts that are flushed until their tag sends again
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_leaving <= '0;
+    end else begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (in_take && in_onehot[c]) begin
+          ctx_leaving[c] <= 1'b0;
+        end else if (ctx_close[c]) begin
+          ctx_leaving[c] <= 1'b0;
+        end else if (ctx_flush_start[c]) begin
+          ctx_leaving[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,319 @@
+// Write mover chunk requests
+
+module mbo_wr_req
+  import mbo_pkg::*;
+  import mbo_wr_pkg::*;
+#(
+    parameter  int NUM_FUNCS = PF_FUNCS,
+    localparam int CONTEXTS  = WR_CONTEXTS,
+    localparam int CTX_W     = WR_CTX_W,
+    localparam int RING_W    = WR_RING_W,
+    localparam int DWORD_W   = WR_DWORD_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Context state
+    input wr_ctx_t [CONTEXTS-1:0]              ctx_state,
+    input logic    [CONTEXTS-1:0]              ctx_want_walk,
+    input logic    [CONTEXTS-1:0]              ctx_want_drop,
+    input logic    [CONTEXTS-1:0][CHUNK_W-1:0] ctx_max_bytes,
+
+    // Context updates
+    output logic [CONTEXTS-1:0] ctx_walking,
+    output logic                rsp_take,
+    output logic                rsp_ok,
+    output logic                rsp_last,
+    output logic [   CTX_W-1:0] rsp_ctx,
+    output logic [    FN_W-1:0] rsp_fn,
+    output logic [    RING_W:0] rsp_req_next,
+    output logic [ DWORD_W-1:0] rsp_new_dword,
+    output logic [CONTEXTS-1:0] drop_grant,
+    output logic                drop_record,
+
+    // Chunk service
+    output logic           wr_walk_req_valid,
+    input  logic           walk_wr_req_ready,
+    output mbo_chunk_req_t wr_walk_req,
+    input  logic           walk_wr_rsp_valid,
+    input  mbo_chunk_rsp_t walk_wr_rsp,
+
+    // Descriptor queue
+    output logic     desc_push,
+    output wr_desc_t desc_in,
+    output logic     desc_in_ready,
+    output logic     desc_out_valid,
+    input  logic     desc_out_ready,
+    output wr_desc_t desc_out,
+
+    // Error records
+    output logic         req_err_push,
+    output logic         req_err_in_ready,
+    output logic         req_err_out_valid,
+    input  logic         req_err_out_ready,
+    output mbo_err_rec_t req_err_out,
+
+    // Drain end, which clears the finished mark of its tag
+    input logic     drain_finish_valid,
+    input mbo_tag_t drain_finish,
+
+    // Checker view
+    output logic walk_wait,
+    output logic walk_issue,
+    output logic [CTX_W-1:0] walk_issue_ctx,
+    output logic walk_ctx_ready
+);
+
+  localparam int TAGS = num_tags_of(NUM_FUNCS);
+  localparam int LANE_W = WR_LANE_W;
+  localparam int OUT_BEATS_W = WR_OUT_BEATS_W;
+  localparam int WALK_DEPTH = 4;
+  localparam int WALK_COUNT_W = $clog2(WALK_DEPTH + 1);
+  localparam int DESC_DEPTH = WR_DESC_DEPTH;
+  localparam int DESC_COUNT_W = WR_DESC_COUNT_W;
+  localparam int ERR_DEPTH = 6;
+  localparam int ERR_COUNT_W = $clog2(ERR_DEPTH + 1);
+  localparam int ROOM_W = $clog2(DESC_DEPTH + ERR_DEPTH + WALK_DEPTH + 1);
+  localparam int SPAN_W = CHUNK_W + 1;
+
+  logic                              walk_req_valid_q;
+  mbo_chunk_req_t                    walk_req_q;
+  logic           [WALK_COUNT_W-1:0] walk_owed;
+  wr_walk_slot_t                     walk_slot_in;
+  wr_walk_slot_t                     walk_head;
+  logic           [DESC_COUNT_W-1:0] desc_count;
+  logic           [ ERR_COUNT_W-1:0] req_err_count;
+  logic                              engine_room;
+  logic                              walk_room;
+  logic                              drop_room;
+  logic           [    CONTEXTS-1:0] engine_req;
+  // Any grant is seen in the grant vector itself.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                              sel_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [    CONTEXTS-1:0] sel_grant;
+  logic           [       CTX_W-1:0] sel;
+  logic                              drop_push;
+  // The engine reads only the fields it needs.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wr_ctx_t                           sel_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [     CHUNK_W-1:0] sel_max_bytes;
+  mbo_err_rec_t                      req_err_in;
+  logic           [        TAGS-1:0] tag_finished;
+
+  // Cursor arithmetic of a response
+  logic           [      SPAN_W-1:0] rsp_total;
+  logic           [        RING_W:0] rsp_adv_beats;
+  logic           [        RING_W:0] rsp_end_beats;
+  logic           [      SPAN_W-1:0] rsp_span_m1;
+
+  // Reserve queue room for every answer still owed
+  // The walker answers without a ready, so a request or a drop is started only when the
+  // descriptor and record queues can take it and every answer ahead of it.
+  assign walk_wait = walk_owed != '0;
+  assign engine_room = ROOM_W'(desc_count) + ROOM_W'(walk_owed) < ROOM_W'(DESC_DEPTH) &&
+      ROOM_W'(req_err_count) + ROOM_W'(walk_owed) < ROOM_W'(ERR_DEPTH);
+  assign walk_room = engine_room && !walk_req_valid_q && walk_ctx_ready;
+  assign drop_room = engine_room && !walk_wr_rsp_valid;
+  assign engine_req  = (ctx_want_walk & ~ctx_walking & {CONTEXTS{walk_room}}) |
+      (ctx_want_drop & {CONTEXTS{drop_room}});
+
+  // Serve the contexts in turn
+  mbo_rr_arb #(
+      .N(CONTEXTS)
+  ) u_engine_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (engine_req),
+      .advance    (1'b1),
+      .grant      (sel_grant),
+      .grant_index(sel),
+      .grant_valid(sel_valid)
+  );
+
+  // Select the granted context one-hot, because the encoded index comes too late for a mux
+  always_comb begin
+    sel_ctx       = '0;
+    sel_max_bytes = '0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      sel_ctx       = sel_ctx | (sel_grant[c] ? ctx_state[c] : '0);
+      sel_max_bytes = sel_max_bytes | (sel_grant[c] ? ctx_max_bytes[c] : '0);
+    end
+  end
+
+  assign walk_issue = (sel_grant & ctx_want_walk) != '0;
+  assign drop_grant = sel_grant & ~ctx_want_walk;
+  assign drop_push = drop_grant != '0;
+  assign drop_record = sel_ctx.mode == MODE_FINISHED && !sel_ctx.excess_sent;
+
+  // Take the cursor of the answered context from its request slot
+  // A context's cursor does not move while its request is in flight.
+  assign rsp_take = walk_wait && walk_wr_rsp_valid;
+  assign rsp_ok = walk_wr_rsp.status == CHUNK_OK && walk_wr_rsp.length != '0;
+  assign rsp_last = walk_wr_rsp.last;
+  assign rsp_ctx = walk_head.ctx;
+  assign rsp_fn = walk_wr_rsp.fn;
+
+  assign rsp_total = SPAN_W'({walk_head.dword, 2'b00}) + SPAN_W'(walk_wr_rsp.length);
+  assign rsp_adv_beats = (RING_W + 1)'(rsp_total >> LANE_W);
+  assign rsp_new_dword = walk_wr_rsp.last ? '0 : rsp_total[LANE_W-1:2];
+  assign rsp_end_beats = rsp_adv_beats +
+      (RING_W + 1)'(walk_wr_rsp.last && rsp_total[LANE_W-1:2] != '0);
+  assign rsp_req_next = walk_head.req + rsp_end_beats;
+  assign rsp_span_m1 = SPAN_W'(walk_wr_rsp.addr[LANE_W-1:0]) + SPAN_W'(walk_wr_rsp.length) - 1'b1;
+
+  // Build the descriptor for a translated chunk or a dropped stretch
+  always_comb begin
+    desc_push = 1'b0;
+    desc_in   = '0;
+    if (rsp_take && rsp_ok) begin
+      desc_push           = 1'b1;
+      desc_in.write       = 1'b1;
+      desc_in.tag         = walk_head.tag;
+      desc_in.fn          = walk_wr_rsp.fn;
+      desc_in.addr        = walk_wr_rsp.addr;
+      desc_in.ctx         = walk_head.ctx;
+      desc_in.start_beat  = walk_head.req[RING_W-1:0];
+      desc_in.start_dword = walk_head.dword;
+      desc_in.beats_m1    = OUT_BEATS_W'(rsp_span_m1 >> LANE_W);
+      desc_in.last_lane   = rsp_span_m1[LANE_W-1:0];
+      desc_in.free_to     = rsp_req_next;
+    end else if (drop_push) begin
+      desc_push       = 1'b1;
+      desc_in.tag     = sel_ctx.tag;
+      desc_in.ctx     = sel;
+      desc_in.free_to = sel_ctx.write;
+    end
+  end
+
+  // Report closed tags and bytes past the length
+  always_comb begin
+    req_err_push = 1'b0;
+    req_err_in   = '0;
+    if (rsp_take && !rsp_ok && walk_wr_rsp.status == CHUNK_CLOSED) begin
+      req_err_push = 1'b1;
+      if (tag_finished[walk_head.tag]) begin
+        req_err_in.code      = ERR_D2H_EXCESS;
+        req_err_in.fn        = walk_wr_rsp.fn;
+        req_err_in.tag       = walk_head.tag;
+        req_err_in.tag_valid = 1'b1;
+      end else begin
+        req_err_in.code = ERR_D2H_CLOSED;
+      end
+      req_err_in.info = 32'(walk_head.tag);
+    end else if (drop_push && drop_record) begin
+      req_err_push         = 1'b1;
+      req_err_in.code      = ERR_D2H_EXCESS;
+      req_err_in.fn        = sel_ctx.fn;
+      req_err_in.tag       = sel_ctx.tag;
+      req_err_in.tag_valid = 1'b1;
+      req_err_in.info      = 32'(sel_ctx.tag);
+    end
+  end
+
+  // Walker request register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_req_valid_q <= 1'b0;
+      walk_req_q       <= '0;
+    end else begin
+      if (walk_issue) begin
+        walk_req_valid_q     <= 1'b1;
+        walk_req_q.tag       <= sel_ctx.tag;
+        walk_req_q.max_bytes <= sel_max_bytes;
+      end else if (walk_req_valid_q && walk_wr_req_ready) begin
+        walk_req_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign wr_walk_req_valid = walk_req_valid_q;
+  assign wr_walk_req       = walk_req_q;
+
+  // Queue the contexts of requests in flight
+  // The walker answers in request order, so the head names the context of the next answer.
+  assign walk_slot_in      = '{ctx: sel, tag: sel_ctx.tag, req: sel_ctx.req, dword: sel_ctx.dword};
+
+  mbo_fifo #(
+      .WIDTH($bits(wr_walk_slot_t)),
+      .DEPTH(WALK_DEPTH)
+  ) u_walk_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (walk_issue),
+      .in_ready (walk_ctx_ready),
+      .in_data  (walk_slot_in),
+      /* verilator lint_off PINCONNECTEMPTY */  // a response is taken only while one is owed
+      .out_valid(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .out_ready(rsp_take),
+      .out_data (walk_head),
+      .count    (walk_owed)
+  );
+
+  assign walk_issue_ctx = sel;
+
+  // Mark contexts with a request in flight
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_walking <= '0;
+    end else begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (walk_issue && sel_grant[c]) begin
+          ctx_walking[c] <= 1'b1;
+        end else if (rsp_take && walk_head.ctx == CTX_W'(c)) begin
+          ctx_walking[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Descriptor and record queues
+  mbo_fifo #(
+      .WIDTH($bits(wr_desc_t)),
+      .DEPTH(DESC_DEPTH)
+  ) u_desc_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (desc_push),
+      .in_ready (desc_in_ready),
+      .in_data  (desc_in),
+      .out_valid(desc_out_valid),
+      .out_ready(desc_out_ready),
+      .out_data (desc_out),
+      .count    (desc_count)
+  );
+
+  mbo_fifo #(
+      .WIDTH(ERR_REC_W),
+      .DEPTH(ERR_DEPTH)
+  ) u_err_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (req_err_push),
+      .in_ready (req_err_in_ready),
+      .in_data  (req_err_in),
+      .out_valid(req_err_out_valid),
+      .out_ready(req_err_out_ready),
+      .out_data (req_err_out),
+      .count    (req_err_count)
+  );
+
+  // Remember which tags reached their last byte
+  // The mark stays until the drain has finished, because the drain's flush can still find
+  // bytes past the length.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_finished <= '0;
+    end else begin
+      if (rsp_take && rsp_ok && rsp_last) begin
+        tag_finished[walk_wr_rsp.tag] <= 1'b1;
+      end
+      if (drain_finish_valid) begin
+        tag_finished[drain_finish.tag] <= 1'b0;
+      end
+    end
+  end
+
+endmodule
