@@ -457,46 +457,55 @@ error is reported once per command, with an error record and a data error.
 Host write mover
 ~~~~~~~~~~~~~~~~
 
-D2H beats enter an input register and then one of eight open-chunk contexts. Each context belongs to
-one tag and has its own ring of 64 beats (2 KiB) in the chunk buffer, so packets of different tags
-can interleave without splitting a chunk. A beat of a tag that has a context goes to its ring unless
-the ring is full, and a beat of a new tag takes a free context. The chunk buffer is 512 beats in two
-1R1W banks of 256 × 256 bits by beat parity, so an unaligned chunk reads two adjacent beats in one
-cycle.
+D2H beats enter an input register and then one of 32 open-chunk contexts in ``mbo_wr_ctx``. Each
+context belongs to one tag and has its own ring of 64 beats (2 KiB) in the chunk buffer, so packets
+of up to 32 tags can interleave without splitting a chunk. A beat of a tag that has a context goes
+to its ring unless the ring is full, and a beat of a new tag takes a free context. The chunk buffer
+is 2,048 beats in two 1R1W banks of 1,024 × 256 bits by beat parity, so an unaligned chunk reads two
+adjacent beats in one cycle. The ring write is registered once more before the banks. Context
+state (tag, function, cursors, flush mark and age) is held in flops.
 
-The mover keeps one context free or closing. In the cycle after a new tag takes the last free
-context, the least recently written context that is not already flushed is flushed, so it has
-usually closed by the time the next new tag arrives. A new tag that finds every context taken and
-none closing flushes the least recently written one itself and waits. A context counts as closing
-from its flush until it closes or takes another beat of its tag. Tags that keep their contexts
-start no flush, so up to eight tags can interleave with full chunks while none of their rings runs
-empty.
+The input beat's match against the 32 context tags is computed in the cycle before the beat reaches
+the input register, from the tags as they will be after that cycle's opens and closes. Ring room
+and the free context are also taken from registers, so a ring counts as having room while two of
+its beats are free and a context that closes is offered to a new tag one cycle later. Each context
+stamps its last write with a count of accepted beats, so its age needs one compare instead of a
+counter.
 
-A request engine serves the contexts round robin with up to four walker requests in flight, one per
-context. The walker answers in request order, so a four-entry queue holds the context of each
-request. The walker answers without a ready, so a request or a drop starts only when the eight-entry
-descriptor queue and the six-entry record queue have room for it and for every answer still owed.
-A context asks for a chunk once it holds 512 unrequested bytes, or holds any while it is flushing,
-and exactly the returned length is taken. A flush covers the beats present when it was asked for,
-so a tag that keeps sending goes back to full chunks. A context is flushed in four cases:
+A context closes as soon as every one of its beats is in a descriptor that holds a write ID, with no
+walker request in flight, so a new tag does not wait for the W reads of the old one. A new tag in a
+closed context starts at the ring position where the old tag stopped, and the release cursor keeps
+its beats off the positions still being read. A new tag that finds every context open and none
+flushed flushes the least recently written one and waits for it to close. A context counts as
+flushed from its flush until it closes or takes another beat of its tag.
+
+A request engine in ``mbo_wr_req`` serves the contexts round robin with up to four walker requests
+in flight, one per context. The contexts' requests are registered, and a context whose cursor moved
+in the last cycle sits out one cycle. The walker answers in request order, so a four-entry queue
+holds the context and cursor of each request. A context's cursor does not move while its request is
+in flight. The walker answers without a ready, so a request or a drop starts only when the
+eight-entry descriptor queue and the six-entry record queue have room for it and for every answer
+still owed. A context asks for a chunk once it holds 512 unrequested bytes, or holds any while it is
+flushing, and exactly the returned length is taken. A flush covers the beats present when it was
+asked for, so a tag that keeps sending goes back to full chunks. A context is flushed in four cases:
 
 * a drain for its tag arrives,
-* it is the least recently written open context when a new tag takes the last free context, or
-  when a new tag finds no context and none is closing,
+* it is the least recently written open context when a new tag finds no context and none is
+  flushed,
 * the D2H stream has been idle for 256 cycles,
-* 1,023 beats of other tags have passed since its last beat.
+* 4,095 beats of other tags have passed since its last beat.
 
 The last two exist because data for a closed tag gets no drain, and a tag closed for data can be
 completed and reused while its bytes still wait. A ``CHUNK_CLOSED`` answer makes the context drop
 the rest of its beats, with ``ERR_D2H_EXCESS`` when the tag has already reached its last byte and
 ``ERR_D2H_CLOSED`` otherwise. Beats that arrive after the tag's last chunk are dropped with
-``ERR_D2H_EXCESS``, and a ``CHUNK_ERROR`` answer drops the beats without a record. A context closes
-when its ring is empty.
+``ERR_D2H_EXCESS``, and a ``CHUNK_ERROR`` answer drops the beats without a record.
 
 Each write takes the lowest free of 48 IDs, goes out as an AW and a queued descriptor, and is
-rotated to the host alignment with its strobes set. Ring beats are released once the W reader is
-past them. A write that returns an error is reported with an error record and a data error, and its
-ID is freed once both are taken.
+rotated to the host alignment with its strobes set in ``mbo_wr_align``. Ring beats are released once
+the W reader is past them. Write responses and error records are kept in ``mbo_wr_resp``. A write
+that returns an error is reported with an error record and a data error, and its ID is freed once
+both are taken.
 
 Drain tracking sits in ``mbo_wr_drain``, which has 16 drain slots. A drain waits while a beat of its
 tag sits in the input register. When it is accepted, its slot takes a snapshot of the contexts that
@@ -813,8 +822,8 @@ wrappers.
      - 1R1W tiles
    * - chunk buffer
      - wr_mover
-     - 2 × 256 × 256
-     - 2 × 256 × 256
+     - 2 × 1,024 × 256
+     - 2 × 1,024 × 256
      - two 1R1W banks by beat parity
    * - completion contexts
      - cpl
