@@ -719,8 +719,10 @@ PRP1 can carry any dword offset. Stream byte *s* of a command is host byte ``PRP
 outside those pages is read or written.
 
 Host accesses for data never cross a 512-byte boundary of host memory or a memory page. In steady
-state, every data write is a full 512-byte burst whatever the PRP1 offset. Data reads are issued for
-the 32-byte lines that cover the requested bytes.
+state, every data write is a full 512-byte burst whatever the PRP1 offset. For D2H data this holds
+while packets interleave across at most 32 tags. A packet of a further tag makes the least recently
+written tag's open chunk go out early as a shorter burst. Data reads are issued for the 32-byte
+lines that cover the requested bytes.
 
 PRP lists
 ~~~~~~~~~
