@@ -56,8 +56,8 @@ ASAP7 fakeram and fakeregfile macros. Simulation models of those macros are list
 - Host read mover with 48 reads of 512 bytes in flight, a conflict-free reassembly buffer and a
   cut-short end for closed commands and for early completions, which stop the tag's reads at the
   claim.
-- Host write mover with open chunks per tag across interleaved D2H packets, writes on host 512-byte
-  boundaries and per-command write tracking.
+- Host write mover with open chunks for up to 32 tags across interleaved D2H packets, writes on
+  host 512-byte boundaries and per-command write tracking.
 - Completion engine with drain before close, CQ-full parking per CQ, data-error status, and
   discard of completions of deleted CQs and disabled functions.
 - Interrupt coalescer with aggregation threshold and time per function, coalescing disable per
@@ -99,6 +99,7 @@ Each figure names the make target that measured it and, for a test, the test's s
 | unit testbenches and top-level tests of both builds, and the formal proofs | 106 passed, 0 failed, and 4 listed known issues failing as listed; `make formal` 15 passed, 0 failed in 173 s; 24 minutes in all on 8 cores | `make lint elab test formal` (`.ci/run` on a clean clone with an empty HOME) |
 | 128 KiB sequential reads on 8 queues, 800 ns host latency, back-end service 20 to 200 cycles | host W busy 100.0% of cycles over 262,272 beats | `make test` (`top_list_read_bw_s1`) |
 | the same with PRP1 at offset 1000 | 100.0%, 257 writes of at most 512 bytes per 256-chunk command | `make test` (`top_list_read_bw_offset_s1`) |
+| the same with D2H packets of up to 4 beats interleaved across tags | host W busy 100.0% over 262,267 beats, and all 16,384 data writes are full 512-byte bursts | `make test` (`top_list_read_bw_interleave_s1`) |
 | 2 MiB writes through chained PRP lists at 4 KiB pages, 800 ns host latency, back-end service 20 cycles | H2D busy 99.8%, list-entry stalls 0 in 196,480 data cycles | `make test` (`top_list_write_bw_s1`) |
 | saturated weighted round robin, HPW 7, MPW 3, LPW 1 | shares 0.5714, 0.2857 and 0.1429 over 97,901 fetched entries (100,011 commands) | `make test` (`top_arb_wrr_shares_s1`) |
 | the same weights with three SQs per class at AB 0, 2 and 7 | shares 0.5714, 0.2855 and 0.1431 at each AB, over 6,822, 6,808 and 6,808 fetched entries | `make test` (`top_arb_burst_s1`) |
@@ -106,7 +107,8 @@ Each figure names the make target that measured it and, for a test, the test's s
 | 4 KiB random reads over 128 queues, one doorbell per command, 800 ns host latency | 4.215 million completions a second (733 in 100,000 cycles after 189,581 cycles of warm-up), with one SQ starved (known issue) | `make test` (`top_perf_rand_read_s1`) |
 | the same load with interrupt coalescing | 2.453 million completions and 0.498 million MSI-X messages a second | `make test` (`top_coal_load_s1`) |
 | H2D stream busy with 460-cycle host latency, beat-interleaved reads, 512 B chunks | 99.6% of cycles (seed 1) | `make test` (`unit_tb_mbo_rd_mover`) |
-| D2H stream busy at the write mover, 4 KiB commands on up to 64 tags, packets up to 128 beats, 460-cycle write responses | 91.3% of cycles (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
+| D2H stream busy at the write mover, 4 KiB commands on up to 64 tags, packets up to 128 beats, 460-cycle write responses | 95.9% of cycles (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
+| host W busy at the write mover, 16 KiB commands on 32 tags, packets up to 4 beats, 460-cycle write responses | 99.8% of cycles, and 5,894 of 6,229 writes full, as many as the bench's model predicts (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
 | round-robin grant bound over ready I/O SQs in the arbiter alone | 127 grants (PF), 7 (SR-IOV, per function) | `make test` (`unit_sq_arb`) |
 | formal proofs: exactly-once fetch (4 slots, depth 16), grant wait (PF-like and SR-IOV-like arbiters, depth 24), covers and harness simulations | 15 passed, 0 failed in 173 s on a shared 8-core machine | `make formal` |
 | wait of a busy admin SQ in the arbiter alone, SR-IOV, function weights 0 to 3, every SQ busy | at most 78 grants to other functions, against the bound of 107 to 110 | `make test` (`unit_sq_arb`) |
@@ -143,15 +145,14 @@ serves them.
 
 | issue | reason |
 |---|---|
-| Short D2H packets interleaved across many tags are slow | With packets of up to 4 beats interleaved across 32 tags, host W is 19.3% busy (`top_list_read_bw_interleave_s1`), so the 32 reads that hold list slots finish after about 700,000 cycles and the test's 400,000-cycle limit is missed. The reads keep moving and do not stop. Almost every packet belongs to a tag without a context, and a context frees only after its flush has passed the walker and the W read, so with packets this short the stream waits at the mover input on most cycles. The mover keeps open chunks for 8 tags only, so these writes are a few beats each (7 of 7,376 writes full in `top_d2h_interleave_s1`), and at 800 ns the 48 write IDs would hold W near 25% busy even without that wait. Full bursts here need an open chunk per tag for every interleaved tag. |
 | MSI-X merging is checked only from the ports | Each message must follow an acknowledged CQE of its own vector that no earlier message has claimed, and the last CQE of each vector must be followed by a message. A CQE that arrives while a message is pending shares that message, but the PBA bit clears on the way to the AW port at a cycle the ports do not show, so a design that sends one message per CQE also passes. In the coalescing tests the interrupt model also bounds each message to a window after its CQE. |
 | A disable waits behind another function's held commands | The parser's dispatch queue is shared by every function and leaves in order. When the back end holds `cmd_ready` low with commands of one function in the queue, an entry of another function behind them cannot reach the head, so a disable of that function cannot close it and waits until the stream moves (`sriov_fetched_before_reset_s1`, pass C, 164 cycles after the release). A disable of the function whose command is offered does not wait, and only that offered command is handed over. |
 | An SQ can wait for a long time under the random-read load | In `top_perf_rand_read_s1` one SQ (SQ 7) got no room for 400,000 cycles while the other 127 kept running, and its commands completed only after the feeding stopped. The same wait was seen on builds of single changes of this release (SQ 7, 11 and 18), so it predates them. The cause (a lost doorbell, an arbiter pick or a CQ that is not posted) is not found. The rate itself meets the target. |
 | Urgent window in `top_arb_urgent_s1` | One weighted entry was fetched inside the window of the third urgent burst. The test takes every urgent SQ as ready through the window, but an SQ whose previous claim is still in flight is not eligible, which the specification allows. The test passed on the arbiter changes alone, so the integrated timing matters, and which side is at fault is not settled. |
-| Setup timing is not met before placement | After two attempts the SR-IOV build's best whole-build figure is still the one of commit 8f7cf8c, −476.7 ps at WC. Its failing paths were then fixed at their cause: the parser picks the admin tag in S4, registers its free port per pool and its command-table write per bank group, the completion engine registers the head of its post queue before the drop check, the doorbell table takes the queue sizes from a flop, and the host port registers the bus master enables. No synthesis of the whole SR-IOV build with these changes finished in time, so its slack is not measured. The PF build at commit ec1e957 misses by 64.9 ps on six endpoints of the write mover's context ages. The write mover now selects its input context one-hot, which shortens that path, but it has not been synthesized. |
+| More than 32 interleaved D2H tags | The write mover keeps open chunks for 32 tags. A new tag that finds every context open flushes the least recently written one as a partial write and waits until that context closes, so interleaving across more tags gives partial writes and short waits at the D2H input. |
+| Setup timing is not met before placement | After two attempts the SR-IOV build's best whole-build figure is still the one of commit 8f7cf8c, −476.7 ps at WC. Its failing paths were then fixed at their cause: the parser picks the admin tag in S4, registers its free port per pool and its command-table write per bank group, the completion engine registers the head of its post queue before the drop check, the doorbell table takes the queue sizes from a flop, and the host port registers the bus master enables. No synthesis of the whole SR-IOV build with these changes finished in time, so its slack is not measured. The PF build at commit ec1e957 misses by 64.9 ps on six endpoints of the write mover's context ages. The write mover now takes its input match, ring room and free context from registers and ages its contexts by comparing a beat-count stamp, but it has not been synthesized. |
 | PRP walker stalls after an offset chain pointer | A chain pointer with a qword offset makes the next list page's first group short, so a fast consumer can wait for the following group (about 70 cycles at 4 KiB pages). A chain-only first group waits one host latency after release. With two banks per list slot, the group after a short one is asked for only when the lookups enter the short group, so moving the short group elsewhere in the page does not remove the wait. A third bank per slot would. |
 | A stopped H2D command can still issue queued reads | Reads already in the read mover's 8-entry AR queue when an early completion's stop arrives are still issued, and their data is dropped. The bound on bytes read after an early completion relies on the stop (a few cycles after the completion) reaching the mover well within one host latency. A disable still stops a command's reads only through the walker's close. |
-| Write mover contexts | The write mover keeps 8 open-chunk contexts and one spare, so about seven tags stay open before flushes begin. Interleaving across more tags gives partial writes. |
 | Parser output rate | The command stream and the mailbox each take one entry every two cycles, so the parser's peak rate is one command every two cycles. This is far above the random-read target, but back-to-back tag allocation is now exercised only while the dispatch queue fills (at least four pairs per phase in `unit_tb_mbo_cmd_parse`). |
 | Checks that could be tighter | Nothing checks the parser's stale answer on tag frees directly, because the parser's bench ignores that output and the arbiter's bench models it. In `sriov_fn_shares_s1` claims average 1.13 entries because tags run out, so full-burst claims across functions are not exercised. The scoreboard lets one lost command per disable be handed over, and only `sriov_fetched_before_reset_s1` checks that it is exactly the offered one. Unclaimed acknowledged CQEs never expire in the MSI-X check, so a stray message long after a merge could claim one. |
 | Hold at the fast corner | −1.9 ps at BC before clock tree synthesis (PF, commit ec1e957). Layout has not been run, so hold repair is not measured. |
