@@ -104,7 +104,7 @@ Each figure names the make target that measured it and, for a test, the test's s
 | saturated weighted round robin, HPW 7, MPW 3, LPW 1 | shares 0.5714, 0.2857 and 0.1429 over 97,901 fetched entries (100,011 commands) | `make test` (`top_arb_wrr_shares_s1`) |
 | the same weights with three SQs per class at AB 0, 2 and 7 | shares 0.5714, 0.2855 and 0.1431 at each AB, over 6,822, 6,808 and 6,808 fetched entries | `make test` (`top_arb_burst_s1`) |
 | function round robin in the SR-IOV build, weights 0, 1, 3 and 7 | grant shares 0.0667, 0.1333, 0.2667 and 0.5333 over 19,138 grants, command shares 0.0671, 0.1332, 0.2659 and 0.5338 over 21,680 commands | `make test` (`sriov_fn_shares_s1`) |
-| 4 KiB random reads over 128 queues, one doorbell per command, 800 ns host latency | 4.215 million completions a second (733 in 100,000 cycles after 189,581 cycles of warm-up), with one SQ starved (known issue) | `make test` (`top_perf_rand_read_s1`) |
+| 4 KiB random reads over 128 queues, one doorbell per command, 800 ns host latency | 3.760 million completions a second (654 in 100,000 cycles after 200,000 cycles of warm-up), with one SQ starved (known issue) | `make test` (`top_perf_rand_read_s1`) |
 | the same load with interrupt coalescing | 2.453 million completions and 0.498 million MSI-X messages a second | `make test` (`top_coal_load_s1`) |
 | H2D stream busy with 460-cycle host latency, beat-interleaved reads, 512 B chunks | 99.6% of cycles (seed 1) | `make test` (`unit_tb_mbo_rd_mover`) |
 | D2H stream busy at the write mover, 4 KiB commands on up to 64 tags, packets up to 128 beats, 460-cycle write responses | 95.9% of cycles (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
@@ -147,9 +147,9 @@ serves them.
 |---|---|
 | MSI-X merging is checked only from the ports | Each message must follow an acknowledged CQE of its own vector that no earlier message has claimed, and the last CQE of each vector must be followed by a message. A CQE that arrives while a message is pending shares that message, but the PBA bit clears on the way to the AW port at a cycle the ports do not show, so a design that sends one message per CQE also passes. In the coalescing tests the interrupt model also bounds each message to a window after its CQE. |
 | A disable waits behind another function's held commands | The parser's dispatch queue is shared by every function and leaves in order. When the back end holds `cmd_ready` low with commands of one function in the queue, an entry of another function behind them cannot reach the head, so a disable of that function cannot close it and waits until the stream moves (`sriov_fetched_before_reset_s1`, pass C, 164 cycles after the release). A disable of the function whose command is offered does not wait, and only that offered command is handed over. |
-| An SQ can wait for a long time under the random-read load | In `top_perf_rand_read_s1` one SQ (SQ 7) got no room for 400,000 cycles while the other 127 kept running, and its commands completed only after the feeding stopped. The same wait was seen on builds of single changes of this release (SQ 7, 11 and 18), so it predates them. The cause (a lost doorbell, an arbiter pick or a CQ that is not posted) is not found. The rate itself meets the target. |
+| An SQ can wait for a long time under the random-read load | In `top_perf_rand_read_s1` one SQ (SQ 7) got no room for 400,000 cycles while the other 127 kept running, and its commands completed only after the feeding stopped. The same wait was seen on builds of single changes of this release (SQ 7, 11, 14 and 18), so it predates them. The cause (a lost doorbell, an arbiter pick or a CQ that is not posted) is not found. The rate itself meets the target. |
 | Urgent window in `top_arb_urgent_s1` | One weighted entry was fetched inside the window of the third urgent burst. The test takes every urgent SQ as ready through the window, but an SQ whose previous claim is still in flight is not eligible, which the specification allows. The test passed on the arbiter changes alone, so the integrated timing matters, and which side is at fault is not settled. |
-| More than 32 interleaved D2H tags | The write mover keeps open chunks for 32 tags. A new tag that finds every context open flushes the least recently written one as a partial write and waits until that context closes, so interleaving across more tags gives partial writes and short waits at the D2H input. |
+| More than 32 interleaved D2H tags | The write mover keeps open chunks for 32 tags. A new tag that finds every context open flushes the least recently written one as a partial write and waits until that context closes, so interleaving across more tags gives partial writes and short waits at the D2H input. The random-read load interleaves far more tags in packets of 1 to 128 beats, and its rate fell from 4.215 to 3.760 million completions a second between the last recorded run and this build (`top_perf_rand_read_s1`). Whether these waits cause the drop is not measured. |
 | Setup timing is not met before placement | After two attempts the SR-IOV build's best whole-build figure is still the one of commit 8f7cf8c, −476.7 ps at WC. Its failing paths were then fixed at their cause: the parser picks the admin tag in S4, registers its free port per pool and its command-table write per bank group, the completion engine registers the head of its post queue before the drop check, the doorbell table takes the queue sizes from a flop, and the host port registers the bus master enables. No synthesis of the whole SR-IOV build with these changes finished in time, so its slack is not measured. The PF build at commit ec1e957 misses by 64.9 ps on six endpoints of the write mover's context ages. The write mover now takes its input match, ring room and free context from registers and ages its contexts by comparing a beat-count stamp, but it has not been synthesized. |
 | PRP walker stalls after an offset chain pointer | A chain pointer with a qword offset makes the next list page's first group short, so a fast consumer can wait for the following group (about 70 cycles at 4 KiB pages). A chain-only first group waits one host latency after release. With two banks per list slot, the group after a short one is asked for only when the lookups enter the short group, so moving the short group elsewhere in the page does not remove the wait. A third bank per slot would. |
 | A stopped H2D command can still issue queued reads | Reads already in the read mover's 8-entry AR queue when an early completion's stop arrives are still issued, and their data is dropped. The bound on bytes read after an early completion relies on the stop (a few cycles after the completion) reaching the mover well within one host latency. A disable still stops a command's reads only through the walker's close. |
