@@ -13,6 +13,7 @@ module tb_mbo_prp_walk_list;
   localparam int TAG_POOL = 96;
   localparam int HOST_LATENCY = 460;
   localparam int WAIT_LIMIT = 64;
+  localparam int SHORT_WAIT_LIMIT = 8;
   localparam int IDLE_TIMEOUT = 20000;
 
   localparam int SLOT_FREE = 0;
@@ -196,6 +197,11 @@ module tb_mbo_prp_walk_list;
   int                     wait_cycles;
   int                     timed_requests;
   int                     latency_max;
+  int                     transfer_latency_min;
+  int                     transfer_latency_max;
+  int                     timed_chain_slot;
+  int                     model_first_entries;
+  int                     model_next_entries;
 
   // Coverage counts
   int                     cov_lists;
@@ -305,7 +311,9 @@ module tb_mbo_prp_walk_list;
         end
         remaining -= int'(left - 1);
         next = new_list_page();
-        if (!timing_mode && pick(3) == 0) begin
+        if (timing_mode && timed_chain_slot >= 0) begin
+          next = next + 8 * longint'(timed_chain_slot);
+        end else if (!timing_mode && pick(3) == 0) begin
           next = next + 8 * longint'(pick(int'(slots) - 1));
           cov_chain_offset++;
         end
@@ -345,6 +353,26 @@ module tb_mbo_prp_walk_list;
         first_pending[tag]++;
       end
     end
+    // Count the data entries of the first group and of the group the first chain leads to
+    model_first_entries = 0;
+    model_next_entries  = 0;
+    foreach (slot_qwords[i]) begin
+      if ((slot_qwords[i] >> 6) == first_block && !slot_is_chain[i]) model_first_entries++;
+    end
+    if (chain_qwords.size() != 0) begin
+      longint unsigned next_block;
+      bit              after;
+      after      = 1'b0;
+      next_block = 0;
+      foreach (slot_qwords[i]) begin
+        if (after && next_block == 0) next_block = (slot_qwords[i] >> 6) + 1;
+        if (after && (slot_qwords[i] >> 6) + 1 == next_block && !slot_is_chain[i]) begin
+          model_next_entries++;
+        end
+        if (slot_qwords[i] == chain_qwords[0]) after = 1'b1;
+      end
+    end
+
     if (first_pending[tag] == 1 && slot_qwords.size() > 1 &&
         (slot_qwords[1] >> 6) != first_block) begin
       cov_one_entry_group++;
@@ -504,6 +532,8 @@ module tb_mbo_prp_walk_list;
     if (want.timed) begin
       timed_requests++;
       if (latency > latency_max) latency_max = latency;
+      if (latency < transfer_latency_min) transfer_latency_min = latency;
+      if (latency > transfer_latency_max) transfer_latency_max = latency;
       if (latency > WAIT_LIMIT) begin
         if (wait_requests < 20) begin
           $display("tb_mbo_prp_walk_list: cycle %0d tag %0d chunk of page %0d waited %0d cycles",
@@ -1157,6 +1187,35 @@ module tb_mbo_prp_walk_list;
         4 << mps, first_slot, length, wait_requests);
   endtask
 
+  // Measure the consumer wait around a short list group
+  // The wait is the longest answer time of the transfer less its shortest, so the fixed
+  // pipeline delay cancels. The group sizes come from the bench's own list layout.
+  task automatic short_group_phase(input string name, input int mps, input int first_slot,
+                                   input int chain_slot, input int first_entries,
+                                   input int next_entries);
+    int consumer_wait;
+    $display("tb_mbo_prp_walk_list: short group phase, %s", name);
+    timed_chain_slot     = chain_slot;
+    transfer_latency_min = 1 << 30;
+    transfer_latency_max = 0;
+    timed_transfer(mps, first_slot, 2097152 - 64, 3);
+    timed_chain_slot = -1;
+    consumer_wait = transfer_latency_max - transfer_latency_min;
+    $display(
+        "tb_mbo_prp_walk_list: %s, first group %0d entries, after the chain %0d, consumer waited up to %0d cycles",
+        name, model_first_entries, model_next_entries, consumer_wait);
+    if (model_first_entries != first_entries || model_next_entries != next_entries) begin
+      $display("ERROR %s: list groups of %0d and %0d entries, want %0d and %0d", name,
+               model_first_entries, model_next_entries, first_entries, next_entries);
+      errors++;
+    end
+    if (consumer_wait > SHORT_WAIT_LIMIT) begin
+      $display("ERROR %s: consumer waited %0d cycles on a list read, limit %0d", name,
+               consumer_wait, SHORT_WAIT_LIMIT);
+      errors++;
+    end
+  endtask
+
   initial begin
     int seed;
     int next_disable;
@@ -1184,6 +1243,7 @@ module tb_mbo_prp_walk_list;
     draining             = 1'b0;
     read_order           = 0;
     timed_tag            = -1;
+    timed_chain_slot     = -1;
     ar_waiting           = 1'b0;
     close_request        = -1;
     register_pending     = 1'b0;
@@ -1304,6 +1364,14 @@ module tb_mbo_prp_walk_list;
     timed_transfer(1, 127, 2097152 - 64, 3);
     timed_transfer(2, 5, 1572864, 3);
     timed_transfer(4, 17, 2097152 - 64, 2);
+
+    // Run short groups at 800 ns host latency
+    short_group_phase("chain to slot 63", 0, 300, 63, 20, 1);
+    short_group_phase("chain to slot 447 on every page", 0, 447, 447, 1, 1);
+    short_group_phase("chain to slot 127 at 8 KiB pages", 1, 1000, 127, 23, 1);
+    short_group_phase("chain-only first group", 0, 511, -1, 0, 64);
+    short_group_phase("chain-only first group, chain to slot 63", 0, 511, 63, 0, 1);
+    short_group_phase("one-entry first group before the chain", 0, 510, 63, 1, 1);
     repeat (40) drive_cycle(1'b0);
     $display(
         "tb_mbo_prp_walk_list: %0d timed requests, longest %0d cycles, %0d waited on a list entry (%0d cycles)",
