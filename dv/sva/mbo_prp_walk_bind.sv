@@ -41,21 +41,32 @@ bind mbo_prp_walk mbo_prp_walk_sva #(
 );
 
 bind mbo_prp_list mbo_prp_list_sva u_mbo_prp_list_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .free_any        (free_any),
+    .free_idle       (slots[free_index].reads == '0 && !issue_busy),
+    .release_any     (release_any),
+    .release_resident(slots[release_index].first_done && !slots[release_index].killed),
+    .lookup_read     (lookup_read),
+    .lookup_hit      (lookup_hit != '0),
+    .fill_conflict   (lookup_blocked)
+);
+
+bind mbo_prp_list_issue mbo_prp_list_issue_sva u_mbo_prp_list_issue_sva (
     .clk(clk),
     .rst_n(rst_n),
-    .free_any(free_any),
-    .free_idle(slots[free_index].reads == '0 && !issue_busy),
-    .release_any(release_any),
-    .release_resident(slots[release_index].first_done && !slots[release_index].killed),
     .issue_valid(issue_valid_s3),
-    .issue_chain(issue_chain_s3),
-    .issue_within      (32'(data_slots_s3) <= 32'(issue_state_s3.fetch_left) &&
-                        32'(read_slots_s3) <= 32'(group_slots_s3)),
+    .issue_chain(issue_state_s3.chain_need),
+    .issue_within    (32'(data_slots_s3) <= 32'(issue_state_s3.fetch_left) &&
+                      32'(read_slots_s3) <= 32'(group_slots_s3)),
+    .issue_reads_room(issue_state_s3.reads != '1)
+);
+
+bind mbo_prp_list_read mbo_prp_list_read_sva u_mbo_prp_list_read_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .issue_valid  (issue_valid),
     .issue_id_free(!reads[id_pick].valid),
-    .issue_reads_room(issue_state_s3.reads != '1),
-    .beat_valid(beat_valid_s1),
-    .beat_expected(beat_read_s1.valid),
-    .lookup_read(lookup_read),
-    .lookup_hit(lookup_hit0 || lookup_hit1),
-    .fill_write(fill_write)
+    .beat_valid   (beat_valid_s1),
+    .beat_expected(beat_read_s1.valid)
 );

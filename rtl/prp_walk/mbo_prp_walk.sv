@@ -2,6 +2,7 @@
 
 module mbo_prp_walk
   import mbo_pkg::*;
+  import mbo_prp_walk_pkg::*;
 #(
     parameter int NUM_FUNCS = PF_FUNCS,
     // verilator lint_off UNUSEDPARAM
@@ -48,10 +49,7 @@ module mbo_prp_walk
     output mbo_data_err_t walk_cpl_derr,
 
     // Function state
-    // verilator lint_off UNUSEDSIGNAL
-    // Only the disabling bit of each function matters here.
     input  mbo_fn_state_t [MAX_FUNCS-1:0] ctrl_all_fn_state,
-    // verilator lint_on UNUSEDSIGNAL
     output logic          [MAX_FUNCS-1:0] walk_ctrl_fn_idle,
 
     // Host port list reads
@@ -69,7 +67,7 @@ module mbo_prp_walk
 
   localparam int NUM_TAGS_BUILD = num_tags_of(NUM_FUNCS);
   localparam int POS_W = LEN_W + 1;
-  localparam int SHIFT_W = 3;
+  localparam int SHIFT_W = WALK_SHIFT_W;
   localparam int PAGE_SHIFT_MIN = 12;
   localparam int PAGE_INDEX_W = POS_W - PAGE_SHIFT_MIN;
   localparam int BLOCK_SHIFT = $clog2(CHUNK_BYTES);
@@ -77,8 +75,8 @@ module mbo_prp_walk
   localparam int REACH_W = CHUNK_W + 1;
   localparam int PAGE_OFFSET_W = PAGE_SHIFT_MIN + MPS_MAX;
   localparam logic [CHUNK_W-1:0] BLOCK_BYTES = CHUNK_W'(CHUNK_BYTES);
-  localparam int ENTRY_W = 10;
-  localparam int GEN_W = 4;
+  localparam int ENTRY_W = WALK_ENTRY_W;
+  localparam int GEN_W = WALK_GEN_W;
   localparam int QUEUE_DEPTH = 8;
   localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
@@ -119,16 +117,6 @@ module mbo_prp_walk
     logic [LEN_W-1:0]         length;
   } walk_op_t;
 
-  // Translation waiting for its list entry
-  typedef struct packed {
-    mbo_chunk_rsp_t         rsp;
-    logic                   to_wr;
-    logic                   lookup;
-    logic [LIST_SLOT_W-1:0] slot;
-    logic [GEN_W-1:0]       gen;
-    logic [ENTRY_W-1:0]     entry;
-  } walk_xlat_t;
-
   // List registration on its way to the list slots
   typedef struct packed {
     logic                   valid;
@@ -142,7 +130,6 @@ module mbo_prp_walk
 
   localparam int STATE_W = $bits(walk_state_t);
   localparam int PRP_W = $bits(walk_prp_t);
-  localparam int XLAT_W = $bits(walk_xlat_t);
 
   // Derive the page geometry
   function automatic logic [POS_W-1:0] page_mask(input logic [SHIFT_W-1:0] shift);
@@ -183,8 +170,6 @@ module mbo_prp_walk
 
   logic           [     MAX_FUNCS-1:0]            fn_disabling;
   logic           [     MAX_FUNCS-1:0]            fn_disabling_q;
-  logic           [     MAX_FUNCS-1:0]            fn_disable_start;
-  logic           [     MAX_FUNCS-1:0]            sweep_pending;
   logic           [     MAX_FUNCS-1:0]            sweep_mask;
   logic           [     MAX_FUNCS-1:0]            list_fn_busy;
   logic                                           sweep_active;
@@ -234,104 +219,48 @@ module mbo_prp_walk
   logic           [         GEN_W-1:0]            gen_s3;
   logic           [       HADDR_W-1:0]            addr_s3;
   mbo_chunk_rsp_t                                 rsp_s3;
-  walk_xlat_t                                     xlat_s3;
+  mbo_walk_xlat_t                                 xlat_s3;
   logic                                           push_s3;
 
   walk_state_t                                    state_s4;
   logic           [    LIST_SLOTS-1:0][GEN_W-1:0] slot_gen;
 
-  // verilator lint_off UNUSEDSIGNAL
-  // The queue has room by construction, because requests are taken only against free entries.
-  logic                                           queue_in_ready;
-  // verilator lint_on UNUSEDSIGNAL
-  logic                                           queue_out_valid;
-  logic                                           queue_pop;
-  walk_xlat_t                                     queue_out;
   logic           [ QUEUE_COUNT_W-1:0]            queue_count;
   logic           [               1:0]            in_flight;
-  logic                                           head_valid;
-  walk_xlat_t                                     head;
-  logic                                           head_go;
-  logic                                           head_load;
-  logic           [   LIST_SLOT_W-1:0]            head_next_slot;
+  logic           [   LIST_SLOT_W-1:0]            lookup_next_slot;
+  logic                                           lookup_valid;
+  logic           [   LIST_SLOT_W-1:0]            lookup_slot;
+  logic           [         GEN_W-1:0]            lookup_gen;
+  logic           [       ENTRY_W-1:0]            lookup_entry;
   logic                                           lookup_go;
   logic           [               1:0]            lookup_status;
   logic           [               1:0]            lookup_lane;
   logic           [       HDATA_W-1:0]            lookup_rdata;
-  logic                                           done_valid_s1;
-  // verilator lint_off UNUSEDSIGNAL
-  // The lookup fields are spent once the translation is resolved.
-  walk_xlat_t                                     done_s1;
-  // verilator lint_on UNUSEDSIGNAL
-  logic           [               1:0]            done_status_s1;
-  logic           [       HADDR_W-1:0]            entry_value_s1;
-  mbo_chunk_rsp_t                                 rsp_out;
-  logic                                           rsp_valid_out;
-  logic                                           rsp_to_wr_out;
 
   walk_list_reg_t                                 list_reg_s1;
   walk_list_reg_t                                 list_reg_s2;
   logic           [       ENTRY_W-1:0]            list_entries_s2;
 
-  // Follow the function states
-  always_comb begin
-    for (int f = 0; f < MAX_FUNCS; f++) begin
-      fn_disabling[f] = ctrl_all_fn_state[f].disabling;
-    end
-  end
-
-  assign fn_disable_start = fn_disabling & ~fn_disabling_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fn_disabling_q <= '0;
-    end else begin
-      fn_disabling_q <= fn_disabling;
-    end
-  end
-
   // Sweep the tags of disabled functions
-  // A disabled function's tags must stay closed for data after the function is enabled again,
-  // so every tag is visited once, one every other cycle, and cleared when its function is
-  // being swept. The epoch is not used because it wraps.
   assign sweep_in_flight = (op_s1.valid && op_s1.sweep) || (op_s2.valid && op_s2.sweep);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sweep_pending <= '0;
-      sweep_mask    <= '0;
-      sweep_active  <= 1'b0;
-      sweep_turn    <= 1'b0;
-      sweep_tag     <= '0;
-    end else begin
-      sweep_turn <= !sweep_turn;
-      if (!sweep_active && !sweep_in_flight && sweep_pending != '0) begin
-        sweep_active  <= 1'b1;
-        sweep_mask    <= sweep_pending;
-        sweep_pending <= fn_disable_start;
-        sweep_tag     <= '0;
-      end else begin
-        sweep_pending <= sweep_pending | fn_disable_start;
-        if (!sweep_active && !sweep_in_flight) begin
-          sweep_mask <= '0;
-        end
-      end
-      if (sweep_take_s0) begin
-        sweep_tag <= sweep_tag + 1'b1;
-        if (sweep_tag == TAG_W'(NUM_TAGS_BUILD - 1)) begin
-          sweep_active <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Report idle functions
-  always_comb begin
-    for (int f = 0; f < MAX_FUNCS; f++) begin
-      walk_ctrl_fn_idle[f] = !list_fn_busy[f] && !sweep_pending[f] && !sweep_mask[f] &&
-          !fn_disable_start[f];
-    end
-  end
+  mbo_prp_walk_sweep #(
+      .NUM_TAGS(NUM_TAGS_BUILD)
+  ) u_sweep (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ctrl_all_fn_state(ctrl_all_fn_state),
+      .list_fn_busy     (list_fn_busy),
+      .fn_disabling     (fn_disabling),
+      .fn_disabling_q   (fn_disabling_q),
+      .walk_ctrl_fn_idle(walk_ctrl_fn_idle),
+      .sweep_in_flight  (sweep_in_flight),
+      .sweep_take       (sweep_take_s0),
+      .sweep_active     (sweep_active),
+      .sweep_turn       (sweep_turn),
+      .sweep_tag        (sweep_tag),
+      .sweep_mask       (sweep_mask)
+  );
 
   // Accept one operation a cycle
   // Registration wins the slot, then a sweep step on alternate cycles, and the two movers
@@ -630,94 +559,28 @@ module mbo_prp_walk
   end
 
   // Queue translations in request order
-  mbo_fifo #(
-      .WIDTH(XLAT_W),
+  mbo_prp_walk_queue #(
       .DEPTH(QUEUE_DEPTH)
   ) u_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (push_s3),
-      .in_ready (queue_in_ready),
-      .in_data  (xlat_s3),
-      .out_valid(queue_out_valid),
-      .out_ready(queue_pop),
-      .out_data (queue_out),
-      .count    (queue_count)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .push_valid       (push_s3),
+      .push_xlat        (xlat_s3),
+      .count            (queue_count),
+      .lookup_next_slot (lookup_next_slot),
+      .lookup_valid     (lookup_valid),
+      .lookup_slot      (lookup_slot),
+      .lookup_gen       (lookup_gen),
+      .lookup_entry     (lookup_entry),
+      .lookup_go        (lookup_go),
+      .lookup_status    (lookup_status),
+      .lookup_lane      (lookup_lane),
+      .lookup_rdata     (lookup_rdata),
+      .walk_rd_rsp_valid(walk_rd_rsp_valid),
+      .walk_rd_rsp      (walk_rd_rsp),
+      .walk_wr_rsp_valid(walk_wr_rsp_valid),
+      .walk_wr_rsp      (walk_wr_rsp)
   );
-
-  // Hold the queue head until its list entry is resident
-  assign head_load = !head_valid || head_go;
-  assign queue_pop = queue_out_valid && head_load;
-  assign head_next_slot = head_load ? queue_out.slot : head.slot;
-  assign head_go = head_valid && (!head.lookup || lookup_go);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_valid <= 1'b0;
-    end else if (head_load) begin
-      head_valid <= queue_out_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (queue_pop) begin
-      head <= queue_out;
-    end
-  end
-
-  // Register the resolved translation
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      done_valid_s1 <= 1'b0;
-    end else begin
-      done_valid_s1 <= head_go;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (head_go) begin
-      done_s1        <= head;
-      done_status_s1 <= head.lookup ? lookup_status : head.rsp.status;
-    end
-  end
-
-  // Take the entry from the cache line
-  always_comb begin
-    entry_value_s1 = lookup_rdata[lookup_lane*64+:64];
-  end
-
-  always_comb begin
-    rsp_out = done_s1.rsp;
-    if (done_s1.lookup) begin
-      rsp_out.status = done_status_s1;
-      if (done_status_s1 == CHUNK_OK) begin
-        rsp_out.addr = done_s1.rsp.addr | entry_value_s1;
-      end else begin
-        rsp_out.length = '0;
-        rsp_out.last   = 1'b0;
-      end
-    end
-  end
-
-  // Answer the movers
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rsp_valid_out <= 1'b0;
-    end else begin
-      rsp_valid_out <= done_valid_s1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (done_valid_s1) begin
-      rsp_to_wr_out <= done_s1.to_wr;
-      walk_rd_rsp   <= rsp_out;
-    end
-  end
-
-  assign walk_rd_rsp_valid = rsp_valid_out && !rsp_to_wr_out;
-  assign walk_wr_rsp_valid = rsp_valid_out && rsp_to_wr_out;
-  assign walk_wr_rsp = walk_rd_rsp;
 
   // Count the list entries of a registration
   // The last page index of the transfer is the number of list entries it needs.
@@ -744,11 +607,7 @@ module mbo_prp_walk
   assign list_entries_s2 = ENTRY_W'(page_index(list_reg_s2.last_byte, list_reg_s2.shift));
 
   // Keep the list slots
-  mbo_prp_list #(
-      .ENTRY_W(ENTRY_W),
-      .GEN_W  (GEN_W),
-      .SHIFT_W(SHIFT_W)
-  ) u_list (
+  mbo_prp_list u_list (
       .clk             (clk),
       .rst_n           (rst_n),
       .reg_valid       (list_reg_s2.valid),
@@ -766,11 +625,11 @@ module mbo_prp_walk
       .fn_disabling    (fn_disabling_q),
       .fn_busy         (list_fn_busy),
       .slot_gen        (slot_gen),
-      .lookup_next_slot(head_next_slot),
-      .lookup_valid    (head_valid && head.lookup),
-      .lookup_slot     (head.slot),
-      .lookup_gen      (head.gen),
-      .lookup_entry    (head.entry),
+      .lookup_next_slot(lookup_next_slot),
+      .lookup_valid    (lookup_valid),
+      .lookup_slot     (lookup_slot),
+      .lookup_gen      (lookup_gen),
+      .lookup_entry    (lookup_entry),
       .lookup_go       (lookup_go),
       .lookup_status   (lookup_status),
       .lookup_lane     (lookup_lane),

@@ -15,11 +15,18 @@ tb_mbo_prp_walk_SRCS := \
 	$(PRP_WALK_ROOT)/rtl/common/mbo_ram_1r1w.sv \
 	$(PRP_WALK_ROOT)/rtl/common/mbo_fifo.sv \
 	$(PRP_WALK_ROOT)/rtl/common/mbo_rr_arb.sv \
+	$(PRP_WALK_ROOT)/rtl/prp_walk/mbo_prp_walk_pkg.sv \
+	$(PRP_WALK_ROOT)/rtl/prp_walk/mbo_prp_list_issue.sv \
+	$(PRP_WALK_ROOT)/rtl/prp_walk/mbo_prp_list_read.sv \
 	$(PRP_WALK_ROOT)/rtl/prp_walk/mbo_prp_list.sv \
+	$(PRP_WALK_ROOT)/rtl/prp_walk/mbo_prp_walk_queue.sv \
+	$(PRP_WALK_ROOT)/rtl/prp_walk/mbo_prp_walk_sweep.sv \
 	$(PRP_WALK_ROOT)/rtl/prp_walk/mbo_prp_walk.sv \
 	$(PRP_WALK_ROOT)/dv/sva/mbo_vr_sva.sv \
 	$(PRP_WALK_ROOT)/dv/sva/mbo_prp_walk_sva.sv \
 	$(PRP_WALK_ROOT)/dv/sva/mbo_prp_list_sva.sv \
+	$(PRP_WALK_ROOT)/dv/sva/mbo_prp_list_issue_sva.sv \
+	$(PRP_WALK_ROOT)/dv/sva/mbo_prp_list_read_sva.sv \
 	$(PRP_WALK_ROOT)/dv/sva/mbo_prp_walk_bind.sv \
 	$(PRP_WALK_UNIT_DIR)/tb_mbo_prp_walk.sv
 
