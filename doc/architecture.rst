@@ -355,36 +355,41 @@ base ORed with the page offset, so no 64-bit add is needed. A tag that is not va
 transfer or a disabling function answers ``CHUNK_CLOSED``. A non-list transfer past its second page
 answers ``CHUNK_ERROR``.
 
-Responses pass through an eight-entry translation queue in request order. A response for a page
-after PRP1's page of a list transfer waits at the head until its list entry is in the list cache,
-and a waiting head holds up the responses of both movers behind it. The entry is read from the
-cache, ORed into the address and registered, and the response goes to the mover that asked.
+Responses pass through an eight-entry translation queue (``mbo_prp_walk_queue``) in request order. A
+response for a page after PRP1's page of a list transfer waits at the head until its list entry is
+in the list cache, and a waiting head holds up the responses of both movers behind it. The entry is
+read from the cache, ORed into the address and registered, and the response goes to the mover that
+asked.
 
-A completion close clears the tag's valid bit, and so does the stop that the completion engine
-sends for an H2D tag when it claims the completion. A request in the same cycle is still served,
-because it sampled the bit before the clear. On the first cycle of a disable the walker queues a sweep of
-the function. The sweep visits every tag in turn and clears the valid bit of each tag whose function
-is being swept, so the function's tags stay closed for data after a new enable. The epoch is not
-used for this because it wraps. A registration of a disabling function is stored closed, because
-the sweep may already have passed its tag. ``walk_ctrl_fn_idle`` is high when no list slot of the
-function has a read in flight or is unreleased, no sweep is pending or running for it, and its
-disable did not start in this cycle.
+A completion close clears the tag's valid bit, and so does the stop that the completion engine sends
+for an H2D tag when it claims the completion. A request in the same cycle is still served, because
+it sampled the bit before the clear. On the first cycle of a disable the walker queues a sweep of
+the function in ``mbo_prp_walk_sweep``. The sweep visits every tag in turn and clears the valid bit
+of each tag whose function is being swept, so the function's tags stay closed for data after a new
+enable. The epoch is not used for this because it wraps. A registration of a disabling function is
+stored closed, because the sweep may already have passed its tag. ``walk_ctrl_fn_idle`` is high when
+no list slot of the function has a read in flight or is unreleased, no sweep is pending or running
+for it, and its disable did not start in this cycle.
 
 List slots
 ^^^^^^^^^^
 
-``mbo_prp_list`` holds 32 list slots, one per list command, each with two banks of 64 list entries
-in the list cache. The cache is a single-port RAM of 1,024 lines of 256 bits, addressed by slot,
-bank and beat. Fills take the port first, and a lookup in the same cycle waits one cycle. A
-registration reaches the list slots two cycles after the walker takes it, with the number of list
-entries the transfer needs. Each registration advances the slot's 4-bit generation.
+``mbo_prp_list`` holds 32 list slots, one per list command, each with three banks of 64 list entries
+in the list cache. The cache is three single-port RAMs of 512 lines of 256 bits, one per bank, each
+addressed by slot and beat. A fill takes the port of its bank first, and a lookup of the same bank
+in that cycle waits one cycle, while a lookup of another bank goes ahead. The read issue is
+``mbo_prp_list_issue`` and the beat return is ``mbo_prp_list_read``. Their types are in
+``mbo_prp_walk_pkg``. A registration reaches the list slots two cycles after the walker takes it,
+with the number of list entries the transfer needs. Each registration advances the slot's 4-bit
+generation.
 
 Reads are shaped in groups of up to 64 entries that end at the next 512-byte boundary. A slot asks
 for a read when it has entries left to fetch, the chain is not pending and its next bank is free, so
-a new slot asks for its first two groups at once. A round-robin arbiter picks one slot, and the read
-passes three stages before it reaches the port. No other read starts meanwhile, so the slot state
-seen by the issue stages cannot change under them. Each read takes the lowest free of IDs 56 to 63
-and keeps it until its last beat, so each ID has one read at a time.
+a new slot asks for its first three groups at once and a refetch starts as soon as a bank is freed.
+A round-robin arbiter picks one slot, and the read passes three stages before it reaches the port.
+No other read starts meanwhile, so the slot state seen by the issue stages cannot change under them.
+Each read takes the lowest free of IDs 56 to 63 and keeps it until its last beat, so each ID has one
+read at a time.
 
 A page is chained when more entries remain than slots are left in it. The chain slot is the last
 slot of the page, so only the page's last group can carry the chain pointer. When the walker enters
@@ -402,25 +407,34 @@ from its first entry. The slot keeps the earliest error. Lookups at or past the 
 A bank is valid once its last beat has arrived without an error, and is freed for the next group
 once a lookup has moved past its last entry. The lookup takes the slot state from a register loaded
 a cycle earlier. It can only be late by one cycle, which delays a lookup but never serves a refilled
-bank. After a chain pointer with an offset, the first group of the new page is short, and its
-successor is asked for only when the lookups enter that group, so the translation queue can stall
-for a host read latency when the short group holds few entries.
+bank. While the lookups are in one bank, the other two hold or fetch the next two groups. A short
+group (the first group after a PRP2 offset, the first group of a page reached through a chain
+pointer with an offset, or a group of one entry) is therefore followed by a group that was asked
+for one group earlier, and the consumer does not wait for it in steady state.
+
+The third bank costs 512 lines of 256 bits (131,072 RAM bits, two more 256 × 256 macros) and
+about 1,000 flops, counted from the RTL and not from synthesis. These are 30 per slot (the bank's
+flags, bounds and offset, one more bit of bank pointer and one more bit of read count) or 960 in
+all, 27 in the lookup snapshot, 8 in the read contexts and 2 for the bank of the lookup read.
 
 A slot asks for its release when its first group has arrived, unless it is killed or is being killed
-or closed in that cycle. The release carries an error and its code when the first group found one. A
-released slot that finds a later error sends an error record with the tag (``ERR_LIST_ENTRY`` or
-``ERR_LIST_READ``) and a data error to the completion engine (``DERR_LIST`` or ``DERR_TRANSFER``),
-both at once. A close from the completion engine compares its tag against the 32 slots, which is a
-compare of registers and not a search of a RAM, and kills and closes the matching slot. The close
-is taken only once the slot's list reads have returned, so no list read of a tag is outstanding when
-its CQE is written. The compare is registered, and the ready is given only to a close that was
-already offered in the previous cycle, so a close takes at least two cycles and no compare sits on
-the handshake. A stop kills a released slot of its tag at once, so its lookups answer
-``CHUNK_CLOSED`` and it starts no further list read, while the slot stays allocated until the close.
-A disabling function kills its slots, and a slot registered while its function is disabling is kept
-from the read issue in its first cycle. A slot is freed, with a pulse to the parser, once it has no read in flight
-and is either closed or was killed before its release. A list slot is therefore held from
-registration to the command's close, so at most 32 list commands are in flight.
+or closed in that cycle. When the first group carries the chain pointer, the release waits for the
+next group too, because the first group can then hold as little as the chain pointer. An error in
+that next group does not hold the release and is reported after it. The release carries an error and
+its code when the first group found one. A released slot that finds a later error sends an error
+record with the tag (``ERR_LIST_ENTRY`` or ``ERR_LIST_READ``) and a data error to the completion
+engine (``DERR_LIST`` or ``DERR_TRANSFER``), both at once. A close from the completion engine
+compares its tag against the 32 slots, which is a compare of registers and not a search of a RAM,
+and kills and closes the matching slot. The close is taken only once the slot's list reads have
+returned, so no list read of a tag is outstanding when its CQE is written. The compare is
+registered, and the ready is given only to a close that was already offered in the previous cycle,
+so a close takes at least two cycles and no compare sits on the handshake. A stop kills a released
+slot of its tag at once, so its lookups answer ``CHUNK_CLOSED`` and it starts no further list read,
+while the slot stays allocated until the close. A disabling function kills its slots, and a slot
+registered while its function is disabling is kept from the read issue in its first cycle. A slot is
+freed, with a pulse to the parser, once it has no read in flight and is either closed or was killed
+before its release. A list slot is therefore held from registration to the command's close, so at
+most 32 list commands are in flight.
 
 Host read mover
 ~~~~~~~~~~~~~~~

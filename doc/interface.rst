@@ -731,7 +731,10 @@ page. The list holds the addresses of pages 2 to *n* in order. Each list page ho
 is a chain pointer to the next list page instead of a data page. When the transfer ends exactly at
 the last entry of a list page, that entry holds data and is not followed. Every list entry must be
 page aligned (bits ``log2(page) − 1`` to 0 zero), and a chain pointer must be qword aligned with bits
-2:0 zero.
+2:0 zero. The NVMe base specification (PRP entry layout) allows a page offset only in PRP1 and in
+the list pointer of the command (PRP2), so a host that keeps the rule writes chain pointers page
+aligned. The block also accepts a chain pointer with a qword offset and reads the next list page
+from that entry on.
 
 The walker reads list entries in groups of up to 64 entries (512 bytes) that never cross a
 512-byte boundary of host memory, so the first group can be shorter when PRP2 has an offset. Each
@@ -739,7 +742,8 @@ list read is 16 beats at most, issued with an ID of 56 to 63 on the host port, a
 of one command can return in any order and interleaved. No list read goes past the last entry the
 transfer needs, and the chain pointer of a list page is read as soon as the walker enters that
 page. A list command is released to the command stream or mailbox only once its first group has
-arrived. Commands behind it can be released first.
+arrived. When the first group ends at the list page's chain pointer, the release also waits for the
+first group of the next list page. Commands behind it can be released first.
 
 A list read that returns SLVERR or DECERR, or a list entry that is not page aligned, is a list
 error. An error in the first group stops the release: an I/O command is handed to firmware in an
