@@ -51,7 +51,7 @@ ASAP7 fakeram and fakeregfile macros. Simulation models of those macros are list
 - Command parser with opcode and namespace tables, 1,024 I/O tags, 64 admin tags (PF) or eight per
   function (SR-IOV), the admin mailbox, the error stream and a stale mark per tag.
 - PRP walker with PRP1 at any dword offset, PRP2 as a page or a list pointer at any qword offset,
-  page sizes from 4 KiB to 64 KiB, a 32-command list cache of two 64-entry banks each, early chain
+  page sizes from 4 KiB to 64 KiB, a 32-command list cache of three 64-entry banks each, early chain
   reads, bank refill and generation drop of late list reads.
 - Host read mover with 48 reads of 512 bytes in flight, a conflict-free reassembly buffer and a
   cut-short end for closed commands and for early completions, which stop the tag's reads at the
@@ -99,7 +99,8 @@ Each figure names the make target that measured it and, for a test, the test's s
 | unit testbenches and top-level tests of both builds, and the formal proofs | 106 passed, 0 failed, and 4 listed known issues failing as listed; `make formal` 15 passed, 0 failed in 173 s; 24 minutes in all on 8 cores | `make lint elab test formal` (`.ci/run` on a clean clone with an empty HOME) |
 | 128 KiB sequential reads on 8 queues, 800 ns host latency, back-end service 20 to 200 cycles | host W busy 100.0% of cycles over 262,272 beats | `make test` (`top_list_read_bw_s1`) |
 | the same with PRP1 at offset 1000 | 100.0%, 257 writes of at most 512 bytes per 256-chunk command | `make test` (`top_list_read_bw_offset_s1`) |
-| 2 MiB writes through chained PRP lists at 4 KiB pages, 800 ns host latency, back-end service 20 cycles | H2D busy 99.8%, list-entry stalls 0 in 196,480 data cycles | `make test` (`top_list_write_bw_s1`) |
+| 2 MiB writes through chained PRP lists at 4 KiB pages, 800 ns host latency, back-end service 20 cycles | H2D busy 99.9%, list-entry stalls 0 in 196,480 data cycles | `make test` (`top_list_write_bw_s1`) |
+| longest extra wait of a chunk request on the list cache, 800 ns host latency, one 512-byte request every 3 cycles, in six transfers with short list groups (chain pointers to slots 63, 447 and 127, chain-only first groups, a one-entry first group before the chain) | 0 cycles in each transfer, longest answer 7 cycles over 50,178 timed requests (seed 1) | `make test` (`unit_tb_mbo_prp_walk_list`) |
 | saturated weighted round robin, HPW 7, MPW 3, LPW 1 | shares 0.5714, 0.2857 and 0.1429 over 97,901 fetched entries (100,011 commands) | `make test` (`top_arb_wrr_shares_s1`) |
 | the same weights with three SQs per class at AB 0, 2 and 7 | shares 0.5714, 0.2855 and 0.1431 at each AB, over 6,822, 6,808 and 6,808 fetched entries | `make test` (`top_arb_burst_s1`) |
 | function round robin in the SR-IOV build, weights 0, 1, 3 and 7 | grant shares 0.0667, 0.1333, 0.2667 and 0.5333 over 19,138 grants, command shares 0.0671, 0.1332, 0.2659 and 0.5338 over 21,680 commands | `make test` (`sriov_fn_shares_s1`) |
@@ -149,7 +150,6 @@ serves them.
 | An SQ can wait for a long time under the random-read load | In `top_perf_rand_read_s1` one SQ (SQ 7) got no room for 400,000 cycles while the other 127 kept running, and its commands completed only after the feeding stopped. The same wait was seen on builds of single changes of this release (SQ 7, 11 and 18), so it predates them. The cause (a lost doorbell, an arbiter pick or a CQ that is not posted) is not found. The rate itself meets the target. |
 | Urgent window in `top_arb_urgent_s1` | One weighted entry was fetched inside the window of the third urgent burst. The test takes every urgent SQ as ready through the window, but an SQ whose previous claim is still in flight is not eligible, which the specification allows. The test passed on the arbiter changes alone, so the integrated timing matters, and which side is at fault is not settled. |
 | Setup timing is not met before placement | After two attempts the SR-IOV build's best whole-build figure is still the one of commit 8f7cf8c, −476.7 ps at WC. Its failing paths were then fixed at their cause: the parser picks the admin tag in S4, registers its free port per pool and its command-table write per bank group, the completion engine registers the head of its post queue before the drop check, the doorbell table takes the queue sizes from a flop, and the host port registers the bus master enables. No synthesis of the whole SR-IOV build with these changes finished in time, so its slack is not measured. The PF build at commit ec1e957 misses by 64.9 ps on six endpoints of the write mover's context ages. The write mover now selects its input context one-hot, which shortens that path, but it has not been synthesized. |
-| PRP walker stalls after an offset chain pointer | A chain pointer with a qword offset makes the next list page's first group short, so a fast consumer can wait for the following group (about 70 cycles at 4 KiB pages). A chain-only first group waits one host latency after release. With two banks per list slot, the group after a short one is asked for only when the lookups enter the short group, so moving the short group elsewhere in the page does not remove the wait. A third bank per slot would. |
 | A stopped H2D command can still issue queued reads | Reads already in the read mover's 8-entry AR queue when an early completion's stop arrives are still issued, and their data is dropped. The bound on bytes read after an early completion relies on the stop (a few cycles after the completion) reaching the mover well within one host latency. A disable still stops a command's reads only through the walker's close. |
 | Write mover contexts | The write mover keeps 8 open-chunk contexts and one spare, so about seven tags stay open before flushes begin. Interleaving across more tags gives partial writes. |
 | Parser output rate | The command stream and the mailbox each take one entry every two cycles, so the parser's peak rate is one command every two cycles. This is far above the random-read target, but back-to-back tag allocation is now exercised only while the dispatch queue fills (at least four pairs per phase in `unit_tb_mbo_cmd_parse`). |
