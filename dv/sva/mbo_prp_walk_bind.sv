@@ -49,7 +49,7 @@ bind mbo_prp_list mbo_prp_list_sva u_mbo_prp_list_sva (
     .release_resident(slots[release_index].first_done && !slots[release_index].killed),
     .lookup_read     (lookup_read),
     .lookup_hit      (lookup_hit != '0),
-    .fill_conflict   (lookup_blocked)
+    .fill_conflict   (fill_write && fill_bank == lookup_bank)
 );
 
 bind mbo_prp_list_issue mbo_prp_list_issue_sva u_mbo_prp_list_issue_sva (

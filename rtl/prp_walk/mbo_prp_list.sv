@@ -87,6 +87,7 @@ module mbo_prp_list
   mbo_list_issue_t                                issue;
   mbo_list_read_t                                 issue_read;
   mbo_list_beat_t                                 beat;
+  logic                                           fill_pending;
   logic                                           fill_write;
   logic            [     BANK_W-1:0]              fill_bank;
   logic            [BANK_ADDR_W-1:0]              fill_addr;
@@ -125,6 +126,7 @@ module mbo_prp_list
   logic            [      BANKS-1:0]              lookup_hit;
   logic            [     BANK_W-1:0]              lookup_bank;
   logic            [    GROUP_W-1:0]              lookup_position;
+  logic            [      BANKS-1:0][GROUP_W-1:0] bank_position;
   logic                                           lookup_read;
   logic                                           lookup_ok;
   logic                                           lookup_blocked;
@@ -255,6 +257,7 @@ module mbo_prp_list
       .r_valid     (r_valid),
       .r           (r),
       .beat        (beat),
+      .fill_pending(fill_pending),
       .fill_write  (fill_write),
       .fill_bank   (fill_bank),
       .fill_addr   (fill_addr),
@@ -281,7 +284,15 @@ module mbo_prp_list
   end
 
   assign lookup_bank = lookup_hit[0] ? BANK_W'(0) : (lookup_hit[1] ? BANK_W'(1) : BANK_W'(2));
-  assign lookup_position = GROUP_W'(lookup_entry) + lookup_state.bank_offset[lookup_bank];
+
+  // Add every bank's offset in parallel with the compares, so only a select follows the hit
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      bank_position[b] = GROUP_W'(lookup_entry) + lookup_state.bank_offset[b];
+    end
+  end
+
+  assign lookup_position = bank_position[lookup_bank];
 
   always_comb begin
     lookup_go     = 1'b0;
@@ -313,7 +324,7 @@ module mbo_prp_list
   // Keep the list cache
   // Each bank is its own single-port RAM, so a fill holds up only a lookup of the same bank.
   // The fill takes the port first, and the lookup waits one cycle.
-  assign lookup_blocked = fill_write && fill_bank == lookup_bank;
+  assign lookup_blocked = fill_pending && fill_bank == lookup_bank;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_cache
     logic                   fill_here;

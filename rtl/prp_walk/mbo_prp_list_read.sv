@@ -23,6 +23,7 @@ module mbo_prp_list_read
 
     // Checked beat and cache fill
     output mbo_list_beat_t                        beat,
+    output logic                                  fill_pending,
     output logic                                  fill_write,
     output logic           [     LIST_BANK_W-1:0] fill_bank,
     output logic           [LIST_BANK_ADDR_W-1:0] fill_addr,
@@ -37,16 +38,18 @@ module mbo_prp_list_read
   localparam int BEAT_W = LIST_BEAT_W;
   localparam int ID_W = LIST_ID_W;
 
-  mbo_list_read_t               reads          [ID_WALK_NUM];
-  logic                         beat_valid_s1;
-  mbo_r_t                       beat_s1;
+  mbo_list_read_t                   reads          [ID_WALK_NUM];
+  logic                             beat_valid_s1;
+  logic                             beat_fill_s1;
+  logic           [LIST_BANK_W-1:0] beat_bank_s1;
+  mbo_r_t                           beat_s1;
   // verilator lint_off UNUSEDSIGNAL
   // The valid bit of a read in flight is implied by its beat.
-  mbo_list_read_t               beat_read_s1;
+  mbo_list_read_t                   beat_read_s1;
   // verilator lint_on UNUSEDSIGNAL
-  logic                         beat_live_s1;
-  logic           [GROUP_W-1:0] beat_base_s1;
-  mbo_list_beat_t               beat_result_s1;
+  logic                             beat_live_s1;
+  logic           [    GROUP_W-1:0] beat_base_s1;
+  mbo_list_beat_t                   beat_result_s1;
 
   // Pick the lowest free ID
   always_comb begin
@@ -72,6 +75,23 @@ module mbo_prp_list_read
   always_ff @(posedge clk) begin
     if (r_valid) begin
       beat_s1 <= r;
+    end
+  end
+
+  // Note the bank of a data beat as it arrives
+  // The lookup compares against these flops, which keeps the slot select of the liveness check
+  // off the lookup path. A dropped beat still holds up a lookup of its bank for a cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_fill_s1 <= 1'b0;
+    end else begin
+      beat_fill_s1 <= r_valid && !reads[r.id[ID_W-1:0]].chain;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_valid) begin
+      beat_bank_s1 <= reads[r.id[ID_W-1:0]].bank;
     end
   end
 
@@ -153,8 +173,9 @@ module mbo_prp_list_read
   end
 
   // Write beats into the cache
-  assign fill_write = beat_valid_s1 && beat_live_s1 && !beat_read_s1.chain;
-  assign fill_bank  = beat_read_s1.bank;
+  assign fill_pending = beat_fill_s1;
+  assign fill_write   = beat_fill_s1 && beat_live_s1;
+  assign fill_bank    = beat_bank_s1;
   assign fill_addr  = {beat_read_s1.slot, beat_read_s1.beat};
   assign fill_data  = beat_s1.data;
 
