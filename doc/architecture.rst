@@ -648,8 +648,8 @@ pad at most a quarter of the bits. A read of the address written in the same cyc
 data. With ``WRITE_STAGE`` set, ``mbo_ram_1r1w`` registers the write next to each group of eight
 banks and bypasses it to a read in the next cycle, so the ports behave as without it. ``mbo_rr_arb``
 is the round-robin arbiter used throughout, with a pointer that moves past the granted index only
-when ``advance`` is set. Its ``LIVE`` parameter names the positions that can request, and the
-pointer bits of the others stay at zero so that synthesis removes them. ``mbo_fn_count`` counts work per function for the idle outputs.
+when ``advance`` is set. Its ``LIVE_WIDTH`` parameter gives the number of low positions that can
+request, and the pointer bits above them stay at zero so that synthesis removes them. ``mbo_fn_count`` counts work per function for the idle outputs.
 
 ``mbo_err_merge`` gives every source a two-entry holding register for tagless records and drops a
 tagless record only when that register is full. Tagged records wait for room. Sources in

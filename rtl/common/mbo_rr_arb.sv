@@ -1,10 +1,10 @@
 // Round-robin arbiter
 
 module mbo_rr_arb #(
-    parameter  int           N           = 4,
-    // Positions that can ever request
-    parameter  logic [N-1:0] LIVE        = '1,
-    localparam int           INDEX_WIDTH = (N > 1) ? $clog2(N) : 1
+    parameter  int N           = 4,
+    // Low positions that can ever request
+    parameter  int LIVE_WIDTH  = N,
+    localparam int INDEX_WIDTH = (N > 1) ? $clog2(N) : 1
 ) (
     input  logic                   clk,
     input  logic                   rst_n,
@@ -20,6 +20,18 @@ module mbo_rr_arb #(
   logic [N-1:0] masked_grant;
   logic [N-1:0] unmasked_grant;
   logic [N-1:0] next_mask;
+
+  // Mark the positions that can request
+  function automatic logic [N-1:0] live_mask();
+    logic [N-1:0] mask;
+    mask = '0;
+    for (int i = 0; i < LIVE_WIDTH && i < N; i++) begin
+      mask[i] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  localparam logic [N-1:0] LIVE = live_mask();
 
   // OR all lower bits in log2(N) levels
   function automatic logic [N-1:0] any_below(input logic [N-1:0] bits);

@@ -87,14 +87,13 @@ module mbo_intr_scan
     localparam int FIRST = (g % GROUPS_PER_FN) * SCAN_GROUP;
     localparam int USED = (QUEUES_PER_FUNC - FIRST < SCAN_GROUP) ? QUEUES_PER_FUNC - FIRST :
         SCAN_GROUP;
-    localparam logic [SCAN_GROUP-1:0] LIVE = {SCAN_GROUP{1'b1}} >> (SCAN_GROUP - USED);
 
     logic [SCAN_GROUP-1:0] unused_bit_grant;
     logic                  unused_bit_found;
 
     mbo_rr_arb #(
-        .N   (SCAN_GROUP),
-        .LIVE(LIVE)
+        .N         (SCAN_GROUP),
+        .LIVE_WIDTH(USED)
     ) u_bit_arb (
         .clk        (clk),
         .rst_n      (rst_n),
