@@ -168,7 +168,8 @@ function without a candidate is left out of the request, and a new round starts 
 with work has credit. A function with a claim in flight counts as having work, so a function that
 waits only for its own claims keeps its credit and the round does not end early. The outstanding
 limit masks only the I/O candidates, so a function at its limit is still offered for its admin SQ.
-``FWC_SET_FN_ARB`` settings apply at once.
+``FWC_SET_FN_ARB`` settings apply at once. The function credits, settings and outstanding counts
+are placed in ``mbo_sq_arb_fn``, which only the SR-IOV build instantiates.
 
 The outstanding count of a function rises by the claim limit at an I/O grant, falls by the unused
 part when the claim is done, falls by one for every entry the parser retires without a tag (a

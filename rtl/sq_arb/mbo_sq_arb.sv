@@ -85,14 +85,6 @@ module mbo_sq_arb
       burst: AB_RESET
   };
 
-  // Function arbitration settings
-  typedef struct packed {
-    logic [LIMIT_W-1:0]  limit;
-    logic [WEIGHT_W-1:0] weight;
-  } fn_cfg_t;
-
-  localparam fn_cfg_t FN_CFG_RESET = '{limit: FN_LIMIT_RESET, weight: '0};
-
   // Grant remembered until its claim is done
   typedef struct packed {
     logic            admin;
@@ -453,147 +445,44 @@ module mbo_sq_arb
   // A function without a candidate is left out of the request, so it costs no grant slot.
   // Admin and I/O grants both spend the function credit.
   if (SRIOV) begin : g_fn_arb
-    fn_cfg_t [NUM_FUNCS-1:0] fn_cfg;
-    logic [NUM_FUNCS-1:0][WRR_CREDIT_W-1:0] fn_credit;
-    logic [NUM_FUNCS-1:0][NOTE_COUNT_W-1:0] fn_pending;
-    logic [NUM_FUNCS-1:0] has_credit;
-    logic fn_new_round;
-    logic tag_free_s1;
-    logic tag_free_s2;
-    logic [FN_W-1:0] tag_free_fn_s1;
-    logic [FN_W-1:0] tag_free_fn_s2;
+    logic [NUM_FUNCS-1:0] fn_disabling;
 
-    // Delay each I/O tag free until the parser has read its stale mark
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        tag_free_s1 <= 1'b0;
-        tag_free_s2 <= 1'b0;
-      end else begin
-        tag_free_s1 <= cpl_arb_tag_free_valid && cpl_arb_tag_free.tag < TAG_W'(IO_TAGS);
-        tag_free_s2 <= tag_free_s1;
-      end
+    for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_state
+      assign fn_disabling[f] = ctrl_all_fn_state[f].disabling;
     end
 
-    always_ff @(posedge clk) begin
-      if (cpl_arb_tag_free_valid) begin
-        tag_free_fn_s1 <= cpl_arb_tag_free.fn;
-      end
-      if (tag_free_s1) begin
-        tag_free_fn_s2 <= tag_free_fn_s1;
-      end
-    end
-
-    for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_fn
-      logic                     free_here;
-      logic                     entry_here;
-      logic                     untagged_here;
-      logic                     granted;
-      logic                     finished;
-      logic                     claimed;
-      logic                     applied;
-      logic [      LIMIT_W-1:0] room;
-      logic [      LIMIT_W+1:0] next;
-      logic [ENTRY_COUNT_W-1:0] entries_next;
-
-      // A function whose SQs all wait on their own claims still holds its credit, because
-      // ending the round there would reload every function and flatten the weights.
-      assign has_credit[f] = (fn_work[f] || fn_pending[f] != '0) && fn_credit[f] != '0;
-
-      // Count claims in flight
-      assign granted = grant && win_fn == FN_W'(f);
-      assign finished = qctx_arb_claim_done_valid && done_note.fn == FN_W'(f);
-
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          fn_pending[f] <= '0;
-        end else if (granted != finished) begin
-          fn_pending[f] <= granted ? fn_pending[f] + 1'b1 : fn_pending[f] - 1'b1;
-        end
-      end
-
-      // Load the function settings
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          fn_cfg[f] <= FN_CFG_RESET;
-        end else if (fn_resetting[f]) begin
-          fn_cfg[f] <= FN_CFG_RESET;
-        end else if (ctrl_all_cfg_wr_valid && ctrl_all_cfg_wr.target == CFG_FN_ARB
-                     && ctrl_all_cfg_wr.fn == FN_W'(f)) begin
-          fn_cfg[f] <= '{
-              limit: ctrl_all_cfg_wr.data[16+:LIMIT_W],
-              weight: ctrl_all_cfg_wr.data[WEIGHT_W-1:0]
-          };
-        end
-      end
-
-      // Spend and reload the grant credit
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          fn_credit[f] <= WRR_CREDIT_W'(1);
-        end else if (fn_resetting[f]) begin
-          fn_credit[f] <= WRR_CREDIT_W'(1);
-        end else if (grant) begin
-          if (fn_new_round) begin
-            fn_credit[f] <= WRR_CREDIT_W'(fn_cfg[f].weight) + 1'b1
-                - WRR_CREDIT_W'(win_fn == FN_W'(f));
-          end else if (win_fn == FN_W'(f)) begin
-            fn_credit[f] <= fn_credit[f] - 1'b1;
-          end
-        end
-      end
-
-      // Count I/O entries claimed and not yet parsed
-      assign claimed = granted && !win_admin;
-      assign applied = finished && !done_note.admin;
-      assign entry_here = parse_arb_entry_done_valid && !parse_arb_entry_done.admin
-          && parse_arb_entry_done.fn == FN_W'(f);
-      assign entries_next = fn_entries[f]
-          + (claimed ? ENTRY_COUNT_W'(win_limit) : '0)
-          - (applied ? ENTRY_COUNT_W'(done_unused) : '0)
-          - ENTRY_COUNT_W'(entry_here);
-
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          fn_entries[f] <= '0;
-        end else if (claimed || applied || entry_here) begin
-          fn_entries[f] <= entries_next;
-        end
-      end
-
-      // Count outstanding I/O commands
-      // An entry leaves the count when the parser discards it without a tag, or when its tag is
-      // freed. While the function is disabling the count holds only its entries still to be
-      // parsed, because the parser frees the tags it still owns there itself, and those entries
-      // can reach the parser after the next enable. A tag that was still out carries the stale
-      // mark until it is freed, so its free is not taken off the count of the next enable.
-      assign untagged_here = entry_here && !parse_arb_entry_done.took_tag;
-      assign free_here = tag_free_s2 && !parse_arb_free_stale && tag_free_fn_s2 == FN_W'(f);
-      assign next = (LIMIT_W + 2)'(fn_outstanding[f])
-          + (claimed ? (LIMIT_W + 2)'(win_limit) : '0)
-          - (applied ? (LIMIT_W + 2)'(done_unused) : '0)
-          - (LIMIT_W + 2)'(free_here) - (LIMIT_W + 2)'(untagged_here);
-      assign fn_underflow[f] = next[LIMIT_W+1];
-
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          fn_outstanding[f] <= '0;
-        end else if (ctrl_all_fn_state[f].disabling || fn_resetting[f]) begin
-          fn_outstanding[f] <= LIMIT_W'(entries_next);
-        end else begin
-          fn_outstanding[f] <= next[LIMIT_W-1:0];
-        end
-      end
-
-      assign fn_limit[f] = fn_cfg[f].limit;
-      assign fn_below_limit[f] = fn_outstanding[f] < fn_limit[f];
-      assign room = fn_limit[f] - fn_outstanding[f];
-      assign fn_room[f] = fn_below_limit[f] ? cap(TAG_W'(room)) : '0;
-    end
-
-    // A round ends when no function with work or a claim in flight has credit. A function whose
-    // group is masked for the cycle after its grant still counts as having work.
-    assign fn_new_round = !(|has_credit);
-    assign fn_request   = fn_new_round ? fn_candidate : fn_candidate & has_credit;
+    mbo_sq_arb_fn #(
+        .NUM_FUNCS(NUM_FUNCS)
+    ) u_fn_arb (
+        .clk                       (clk),
+        .rst_n                     (rst_n),
+        .grant                     (grant),
+        .grant_fn                  (win_fn),
+        .grant_admin               (win_admin),
+        .grant_limit               (win_limit),
+        .done_valid                (qctx_arb_claim_done_valid),
+        .done_fn                   (done_note.fn),
+        .done_admin                (done_note.admin),
+        .done_unused               (done_unused),
+        .parse_arb_entry_done_valid(parse_arb_entry_done_valid),
+        .parse_arb_entry_done      (parse_arb_entry_done),
+        .parse_arb_free_stale      (parse_arb_free_stale),
+        .cpl_arb_tag_free_valid    (cpl_arb_tag_free_valid),
+        .cpl_arb_tag_free          (cpl_arb_tag_free),
+        .fn_resetting              (fn_resetting),
+        .fn_disabling              (fn_disabling),
+        .ctrl_all_cfg_wr_valid     (ctrl_all_cfg_wr_valid),
+        .ctrl_all_cfg_wr           (ctrl_all_cfg_wr),
+        .fn_candidate              (fn_candidate),
+        .fn_work                   (fn_work),
+        .fn_request                (fn_request),
+        .fn_below_limit            (fn_below_limit),
+        .fn_room                   (fn_room),
+        .fn_outstanding            (fn_outstanding),
+        .fn_limit                  (fn_limit),
+        .fn_underflow              (fn_underflow),
+        .fn_entries                (fn_entries)
+    );
   end else begin : g_fn_single
     assign fn_below_limit = '1;
     assign fn_room        = CLAIM_MAX;
