@@ -5,6 +5,7 @@ set -u
 list=$1
 known=${2:-/dev/null}
 logdir=${3:-build/logs}
+durations=${4:-$(dirname "$0")/tests/durations.txt}
 limit=${TEST_TIMEOUT:-1800}
 jobs=${JOBS:-$(nproc 2>/dev/null || echo 1)}
 mkdir -p "$logdir"
@@ -35,6 +36,7 @@ report() {
   local name=$1 log="$logdir/$1.log" rc result took
   rc=$(cat "$logdir/$name.rc" 2>/dev/null || echo 127)
   took=$(( $(date +%s) - ${starts[$name]} ))
+  echo "$name $took" >>"$logdir/durations.txt"
   if [ "$rc" -eq 0 ] && grep -q "^PASS" "$log" && ! grep -q "^FAIL" "$log"; then
     result=pass
   else
@@ -68,8 +70,24 @@ reap() {
   unset "names[$pid]"
 }
 
+# Order the list by recorded duration, longest first
+# A test without a record is placed as if it took a minute, so a new long test still starts early.
+order() {
+  awk -v known="$durations" '
+    BEGIN {
+      while ((getline line < known) > 0) {
+        split(line, field, " ")
+        if (field[1] !~ /^#/ && field[2] != "") took[field[1]] = field[2]
+      }
+    }
+    /^[[:space:]]*$/ || /^#/ { next }
+    { printf "%d %d %s\n", ($1 in took) ? took[$1] : 60, NR, $0 }
+  ' "$list" | sort -k1,1nr -k2,2n | cut -d" " -f3-
+}
+
 # Start each listed test once a job is free
-echo "running with $jobs jobs"
+echo "running with $jobs jobs, longest first"
+: >"$logdir/durations.txt"
 while read -r name cmd; do
   [ -z "$name" ] && continue
   case "$name" in \#*) continue ;; esac
@@ -79,7 +97,7 @@ while read -r name cmd; do
   starts[$name]=$(date +%s)
   run_one "$name" "$cmd" &
   names[$!]=$name
-done <"$list"
+done < <(order)
 while [ ${#names[@]} -gt 0 ]; do reap; done
 
 [ $expected -gt 0 ] && echo "$expected known issues failed as listed"
