@@ -28,6 +28,12 @@ class mbo_firmware;
   mbo_mbx_t mbx_log[$];
   mbo_vendor_rec vendor_h2d[$];
   bit [31:0] arb_feature[TB_FUNCS];
+
+  // Coalescing as programmed, for the bound on each MSI-X message
+  int unsigned coal_thr[TB_FUNCS];
+  int unsigned coal_time[TB_FUNCS];
+  bit coal_cd[int];
+  int unsigned tick = 57500;
   mbo_mbx_t aer_held[$];
   int shutdown_fns[$];
 
@@ -56,6 +62,23 @@ class mbo_firmware;
     this.env = env;
     this.vif = vif;
     foreach (arb_feature[i]) arb_feature[i] = 32'h3;
+    foreach (coal_thr[i]) begin
+      coal_thr[i] = 0;
+      coal_time[i] = 0;
+    end
+  endfunction
+
+  // The block raises a short tick to twice its vector count
+  function int unsigned effective_tick();
+    int unsigned floor = 2 * TB_FUNCS * TB_QUEUES_PER_FUNC;
+    return tick < floor ? floor : tick;
+  endfunction
+
+  // Longest wait from an acknowledged CQE to its vector becoming due, in cycles
+  function longint unsigned coal_wait(int fn, int vector);
+    if (vector == 0 || coal_thr[fn] == 0) return 0;
+    if (coal_cd.exists(fn * 1024 + vector) && coal_cd[fn * 1024 + vector]) return 0;
+    return (longint'(coal_time[fn]) + 64'd1) * longint'(effective_tick());
   endfunction
 
   function bit idle();
@@ -325,7 +348,16 @@ class mbo_firmware;
     req.op = FWC_SET_COALESCE;
     req.fn = FN_W'(fn);
     req.data = {16'd0, 8'(time_units), 8'(thr)};
+
+    // Record a longer wait before the block takes it and a shorter one only after, so CQEs
+    // counted under either setting keep the longer bound.
+    if (thr != 0 && (coal_thr[fn] == 0 || time_units > coal_time[fn])) begin
+      coal_thr[fn] = thr;
+      coal_time[fn] = time_units;
+    end
     fwc_expect_ok(req, $sformatf("coalescing of function %0d", fn));
+    coal_thr[fn] = thr;
+    coal_time[fn] = time_units;
   endtask
 
   task set_vector_cd(int fn, int vector, bit cd);
@@ -334,14 +366,18 @@ class mbo_firmware;
     req.fn = FN_W'(fn);
     req.aux = {1'b1, 6'd0, 9'(vector)};
     req.data = {15'd0, cd, 16'd0};
+    if (!cd) coal_cd[fn * 1024 + vector] = 0;
     fwc_expect_ok(req, $sformatf("CD of vector %0d of function %0d", vector, fn));
+    coal_cd[fn * 1024 + vector] = cd;
   endtask
 
   task set_tick(int unsigned cycles);
     mbo_fwc_req_t req = '0;
     req.op = FWC_SET_TICK;
     req.data = {8'd0, 24'(cycles)};
+    if (cycles > tick) tick = cycles;
     fwc_expect_ok(req, $sformatf("tick of %0d cycles", cycles));
+    tick = cycles;
   endtask
 
   task send_admin_data(bit [TAG_W-1:0] tag, int unsigned length, bit [63:0] slba);

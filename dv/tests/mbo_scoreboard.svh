@@ -52,6 +52,10 @@ class mbo_scoreboard extends mbo_mem_observer;
   // Reads of an early-completed command may still leave while the completion reaches the movers
   int unsigned early_read_window = 200;
   bit strict_msix = 1;
+
+  // Cycles from a vector becoming due to its message leaving, the allowance the interrupt
+  // model also gives
+  int unsigned msix_latency = 300;
   bit msix_trace = $test$plusargs("MSIX_TRACE");
   bit check_bme = 1;
   bit [63:0] bme_grace_until;
@@ -76,6 +80,10 @@ class mbo_scoreboard extends mbo_mem_observer;
   mbo_h2d_data h2d_last;
   mbo_sb_write write_fifo[64][$];
   bit [63:0] msix_unclaimed[int][$];
+  bit [63:0] msix_deadline[int][$];
+  bit msix_held[int];
+  longint unsigned msix_expired;
+  longint unsigned msix_longest_wait;
   bit [63:0] msix_last_ack[int];
   bit [63:0] msix_last_issue[int];
   int msix_messages[int];
@@ -101,6 +109,7 @@ class mbo_scoreboard extends mbo_mem_observer;
     be_observer = new(this);
     env.be.add_observer(be_observer);
     env.mem.add_observer(this);
+    void'($value$plusargs("MSIX_LATENCY=%d", msix_latency));
   endfunction
 
   function void fail(string msg);
@@ -440,6 +449,7 @@ class mbo_scoreboard extends mbo_mem_observer;
     longint unsigned addr;
     bit [31:0] data;
     bit claimed;
+    int pick;
     int v;
     foreach (a.strb[i]) if (a.strb[i] && first < 0) first = i;
     if (first < 0) begin
@@ -456,20 +466,38 @@ class mbo_scoreboard extends mbo_mem_observer;
     if (data != model.msix_data[v])
       fail($sformatf("MSI-X vector %0d data %h, expected %h", v, data, model.msix_data[v]));
 
-    // Claim the oldest CQE whose B came before the first AWVALID cycle of the message.
+    // Retire CQEs whose window closed before this message. Each must have had a message of its
+    // own or shared one before its deadline, and none of them can be claimed any more.
+    if (!msix_unclaimed.exists(v)) begin
+      msix_unclaimed[v] = {};
+      msix_deadline[v] = {};
+    end
+    msix_expire(v, a.issue_cycle);
+
+    // Claim the CQE with the earliest deadline whose B came before the first AWVALID cycle.
     // A message may also cover later CQEs, but which ones depends on when its PBA bit cleared,
     // and that cycle is not visible here.
-    if (!msix_unclaimed.exists(v)) msix_unclaimed[v] = {};
-    claimed = msix_unclaimed[v].size() != 0 && msix_unclaimed[v][0] < a.issue_cycle;
+    pick = -1;
+    foreach (msix_unclaimed[v][i])
+      if (msix_unclaimed[v][i] < a.issue_cycle &&
+          (pick < 0 || msix_deadline[v][i] < msix_deadline[v][pick]))
+        pick = i;
+    claimed = pick >= 0;
     if (msix_trace || !claimed)
       env.note($sformatf("scoreboard: MSI-X vector %0d address %h data %h, AWVALID from cycle %0d, AW at %0d, W last at %0d, claims CQE B at %0d, %0d unclaimed, last CQE B at %0d, previous message issued at %0d",
                          v, addr, data, a.issue_cycle, a.aw_cycle, a.cycle,
-                         claimed ? msix_unclaimed[v][0] : 64'd0, msix_unclaimed[v].size(),
+                         claimed ? msix_unclaimed[v][pick] : 64'd0, msix_unclaimed[v].size(),
                          msix_last_ack.exists(v) ? msix_last_ack[v] : 64'd0,
                          msix_last_issue.exists(v) ? msix_last_issue[v] : 64'd0));
-    if (claimed) void'(msix_unclaimed[v].pop_front());
-    else fail($sformatf("MSI-X vector %0d message issued at cycle %0d without an unclaimed acknowledged CQE before it",
-                        v, a.issue_cycle));
+    if (claimed) begin
+      if (a.issue_cycle - msix_unclaimed[v][pick] > msix_longest_wait)
+        msix_longest_wait = a.issue_cycle - msix_unclaimed[v][pick];
+      msix_unclaimed[v].delete(pick);
+      msix_deadline[v].delete(pick);
+    end else begin
+      fail($sformatf("MSI-X vector %0d message issued at cycle %0d has no unclaimed acknowledged CQE inside its window",
+                     v, a.issue_cycle));
+    end
     msix_last_issue[v] = a.issue_cycle;
     msix_messages[v] = msix_messages.exists(v) ? msix_messages[v] + 1 : 1;
   endfunction
@@ -487,6 +515,8 @@ class mbo_scoreboard extends mbo_mem_observer;
       if (w.cq != null && w.cq.ien && env.msix_en[w.cq.fn]) begin
         int v = model.gq(w.cq.fn, w.cq.vector);
         msix_unclaimed[v].push_back(env.cycle);
+        msix_deadline[v].push_back(msix_held.exists(v) && msix_held[v] ? '1 :
+                                   env.cycle + msix_window(w.cq.fn, w.cq.vector));
         msix_last_ack[v] = env.cycle;
         acked_cqes[v] = acked_cqes.exists(v) ? acked_cqes[v] + 1 : 1;
         if (msix_trace)
@@ -817,8 +847,41 @@ class mbo_scoreboard extends mbo_mem_observer;
     handed_late.delete(fn);
     for (int q = 0; q < TB_QUEUES_PER_FUNC; q++) begin
       msix_unclaimed.delete(model.gq(fn, q));
+      msix_deadline.delete(model.gq(fn, q));
       msix_last_ack.delete(model.gq(fn, q));
     end
+  endfunction
+
+  // Cycles an acknowledged CQE may wait for a message, from the coalescing firmware set
+  function bit [63:0] msix_window(int fn, int vector);
+    return 64'(env.fw.coal_wait(fn, vector)) + 64'(msix_latency);
+  endfunction
+
+  // Drop CQEs of a vector whose deadline passed before a cycle, failing any without a message
+  function void msix_expire(int v, bit [63:0] now);
+    for (int i = 0; i < msix_unclaimed[v].size(); i++) begin
+      if (msix_deadline[v][i] >= now) continue;
+      if (!msix_last_issue.exists(v) || msix_last_issue[v] <= msix_unclaimed[v][i])
+        fail($sformatf("MSI-X vector %0d: CQE acknowledged at cycle %0d has no message by cycle %0d",
+                       v, msix_unclaimed[v][i], msix_deadline[v][i]));
+      msix_unclaimed[v].delete(i);
+      msix_deadline[v].delete(i);
+      msix_expired++;
+      i--;
+    end
+  endfunction
+
+  // A test masks a vector, so its CQEs wait for the unmask and then get a fresh window
+  function void msix_hold(int fn, int vector, bit on);
+    int v = model.gq(fn, vector);
+    msix_held[v] = on;
+    if (on || !msix_unclaimed.exists(v)) return;
+    foreach (msix_deadline[v][i])
+      if (msix_deadline[v][i] == '1) msix_deadline[v][i] = env.cycle + msix_window(fn, vector);
+  endfunction
+
+  function void msix_hold_fn(int fn, bit on);
+    for (int q = 0; q < TB_QUEUES_PER_FUNC; q++) msix_hold(fn, q, on);
   endfunction
 
   function bit msix_followed(int v);
@@ -916,6 +979,9 @@ class mbo_scoreboard extends mbo_mem_observer;
   endfunction
 
   function void check_msix();
+    foreach (msix_unclaimed[v]) msix_expire(v, env.cycle);
+    env.note($sformatf("scoreboard: %0d merged CQEs retired unclaimed, longest wait from a claimed CQE to its message %0d cycles",
+                       msix_expired, msix_longest_wait));
     foreach (msix_last_ack[v])
       if (messages(v) != acked(v))
         env.note($sformatf("scoreboard: vector %0d sent %0d MSI-X messages for %0d acknowledged CQEs",

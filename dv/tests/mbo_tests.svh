@@ -697,24 +697,30 @@ class mbo_tests;
     pairs(3, 8, 8, sqs);
 
     // Table entry mask
+    sb.msix_hold(host.fn, 1, 1);
     host.reg_write(14'h201C, 1);
     masked_case(sqs[0], 1, "table mask");
     host.reg_write(14'h201C, 0);
+    sb.msix_hold(host.fn, 1, 0);
     unmasked_after(1, "table mask");
 
     // Function mask
+    sb.msix_hold_fn(host.fn, 1);
     env.msix_fn_mask[host.fn] = 1;
     repeat (10) @(posedge env.vif.clk);
     masked_case(sqs[1], 2, "function mask");
     env.msix_fn_mask[host.fn] = 0;
+    sb.msix_hold_fn(host.fn, 0);
     unmasked_after(2, "function mask");
 
     // INTMS and INTMC
+    sb.msix_hold(host.fn, 3, 1);
     host.reg_write(14'h0C, 32'h8);
     host.reg_read(14'h0C, value);
     expect_true(value[3], $sformatf("msix_mask: INTMS reads %h", value));
     masked_case(sqs[2], 3, "INTMS");
     host.reg_write(14'h10, 32'h8);
+    sb.msix_hold(host.fn, 3, 0);
     host.reg_read(14'h10, value);
     expect_true(!value[3], $sformatf("msix_mask: INTMC reads %h", value));
     unmasked_after(3, "INTMS");
@@ -962,8 +968,8 @@ class mbo_tests;
           "early_cpl_cut", "early_cpl_cut_pages":
       mbo_tests_list::run(name);
       "arb_wrr_shares", "arb_urgent", "arb_burst", "arb_rr_bound", "fetch_batch", "perf_rand_read",
-      "fn_first_release", "fn_regs", "fn_shares", "fn_limit", "fn_aer_tags", "coal_threshold",
-      "coal_time", "coal_cd_admin", "coal_mask", "coal_load":
+      "fn_first_release", "fn_regs", "fn_shares", "fn_shares_burst", "fn_limit", "fn_aer_tags",
+          "coal_threshold", "coal_time", "coal_cd_admin", "coal_mask", "coal_load":
       mbo_tests_ctrl::run(name, env);
       "disable_traffic", "reset_traffic", "disable_fetch_race", "disable_list_leak",
           "shutdown_normal", "shutdown_abrupt", "shutdown_aer", "park_race", "delete_outstanding",
