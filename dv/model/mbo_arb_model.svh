@@ -8,6 +8,7 @@ class mbo_fetch_rec;
   int unsigned entries;
   int unsigned slot;
   bit [63:0] cycle;
+  bit [63:0] done_cycle;
   bit dry;
   bit [MAX_FUNCS-1:0] dry_fns;
   bit at_limit;
@@ -17,6 +18,7 @@ class mbo_arb_model extends mbo_mem_observer;
   mbo_env env;
   mbo_ref_model model;
   mbo_fetch_rec recs[$];
+  mbo_fetch_rec reading[int][$];
 
   // Settings as firmware programmed them
   int cls_of[int];
@@ -127,6 +129,7 @@ class mbo_arb_model extends mbo_mem_observer;
     rec.dry = class_dry(sq.fn);
     rec.dry_fns = fn_dry();
     recs.push_back(rec);
+    reading[int'(a.id)].push_back(rec);
     if (sq.qid == 0) return;
 
     // Burst and class credit bounds
@@ -152,6 +155,32 @@ class mbo_arb_model extends mbo_mem_observer;
       limit_hits[sq.fn]++;
     rec.at_limit = fetched_io[sq.fn] - acked_io[sq.fn] >= longint'(fn_limit[sq.fn]);
     if (sq.fn == rr_fn) rr_grant(sq, rec);
+  endfunction
+
+  // Reads of one ID return in order
+  virtual function void read_done(mbo_mem_access a);
+    if (int'(a.id) < ID_FETCH_BASE || int'(a.id) >= ID_WALK_BASE) return;
+    if (!reading.exists(int'(a.id)) || reading[int'(a.id)].size() == 0) return;
+    reading[int'(a.id)].pop_front().done_cycle = env.cycle;
+  endfunction
+
+  // An SQ whose fetch read is outstanding may be passed over, because its claim may not have been
+  // applied yet. The read must have been issued before the cycle and returned no earlier than
+  // slack cycles before it, the slack covering the delay from a grant to its read.
+  function mbo_fetch_rec in_flight(int gq, bit [63:0] at, int unsigned slack);
+    for (int i = recs.size() - 1; i >= 0; i--) begin
+      if (recs[i].cycle + 64'(100000) < at) break;
+      if (recs[i].gq != gq || recs[i].cycle >= at) continue;
+      if (recs[i].done_cycle == 0 || recs[i].done_cycle + 64'(slack) >= at) return recs[i];
+    end
+    return null;
+  endfunction
+
+  // Latest fetch read of an SQ issued before a cycle
+  function mbo_fetch_rec last_read(int gq, bit [63:0] at);
+    for (int i = recs.size() - 1; i >= 0; i--)
+      if (recs[i].gq == gq && recs[i].cycle < at) return recs[i];
+    return null;
   endfunction
 
   // A weighted class of the function with SQs but no rung entry left to fetch

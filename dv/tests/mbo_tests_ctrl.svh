@@ -260,10 +260,8 @@ class mbo_tests_ctrl extends mbo_tests;
   static task arb_urgent();
     mbo_ref_sq sqs[$];
     mbo_ref_sq urgent[$];
-    bit [63:0] begin_cycle;
-    bit [63:0] windows_lo[$];
     bit [63:0] windows_hi[$];
-    longint unsigned by_class[4];
+    int bursts = 4;
     int fns[$] = '{0};
     start(fns, 1);
     fast_models();
@@ -275,29 +273,32 @@ class mbo_tests_ctrl extends mbo_tests;
       urgent.push_back(sq);
     end
     set_arb(host, 7, 3, 1, 3);
-    begin_cycle = env.cycle;
     feed_all(sqs, 40000, 32);
     repeat (5000) @(posedge env.vif.clk);
 
-    for (int burst = 0; burst < 3; burst++) begin
+    // Run three bursts on every urgent SQ, then one on a single urgent SQ
+    for (int burst = 0; burst < bursts; burst++) begin
+      mbo_ref_sq active[$];
       bit [63:0] mark = env.cycle;
       bit [63:0] lo = 0;
       bit [63:0] hi = '1;
       mbo_ref_cmd c;
       longint unsigned none[$];
-      foreach (urgent[i]) for (int n = 0; n < 120; n++) flush(urgent[i], c);
-      foreach (urgent[i]) host.ring(urgent[i]);
+      if (burst < bursts - 1) active = urgent;
+      else active.push_back(urgent[0]);
+      foreach (active[i]) for (int n = 0; n < 120; n++) flush(active[i], c);
+      foreach (active[i]) host.ring(active[i]);
       for (int n = 0; n < 3; n++)
         host.admin(host.make_sqe(8'h0A, 0, 0, 0, 32'h1, 0, 0), 0, env.fw.arb_feature[0], c, none, 0);
-      foreach (urgent[i]) begin
-        while (urgent[i].fetch_low != urgent[i].host_tail) @(posedge env.vif.clk);
+      foreach (active[i]) begin
+        while (active[i].fetch_low != active[i].host_tail) @(posedge env.vif.clk);
       end
 
       // Window from the last urgent SQ's first claim to the first urgent SQ's last claim
-      foreach (urgent[i]) begin
+      foreach (active[i]) begin
         bit [63:0] first_at = '1;
         bit [63:0] last_at = 0;
-        int g = model.gq(0, urgent[i].qid);
+        int g = model.gq(0, active[i].qid);
         foreach (arb.recs[k]) begin
           if (arb.recs[k].gq != g || arb.recs[k].cycle < mark) continue;
           if (arb.recs[k].cycle < first_at) first_at = arb.recs[k].cycle;
@@ -306,18 +307,11 @@ class mbo_tests_ctrl extends mbo_tests;
         if (first_at > lo) lo = first_at;
         if (last_at < hi) hi = last_at;
       end
-      arb.class_entries(0, lo + 16, hi, by_class);
-      env.note($sformatf("tests: urgent burst %0d held cycles %0d to %0d, %0d urgent and %0d weighted entries",
-                         burst, lo, hi, by_class[CLASS_URGENT],
-                         by_class[CLASS_HIGH] + by_class[CLASS_MEDIUM] + by_class[CLASS_LOW]));
       expect_true(hi > lo + 16, $sformatf("arb_urgent: burst %0d left no window with every urgent SQ ready",
                                          burst));
-      expect_true(by_class[CLASS_HIGH] + by_class[CLASS_MEDIUM] + by_class[CLASS_LOW] == 0,
-                  $sformatf("arb_urgent: weighted entries fetched while urgent SQs were ready (burst %0d)",
-                            burst));
-      windows_lo.push_back(lo);
+      check_urgent_window(burst, active, mark, env.cycle, lo, hi);
       windows_hi.push_back(hi);
-      repeat (burst == 2 ? 6000 : 3000) @(posedge env.vif.clk);
+      repeat (burst == bursts - 1 ? 6000 : 3000) @(posedge env.vif.clk);
     end
     stop_feed = 1;
     stop_cycle = env.cycle;
@@ -326,9 +320,152 @@ class mbo_tests_ctrl extends mbo_tests;
     host.wait_done();
 
     // Weighted shares after the last burst
-    check_shares("arb_urgent", 0, windows_hi[2] + 200, stop_cycle);
+    check_shares("arb_urgent", 0, windows_hi[bursts-1] + 200, stop_cycle);
     host.final_check();
   endtask
+
+  // Write responses of the tail doorbells of an SQ and the entries rung by each, counted from
+  // the creation of the SQ
+  static function void doorbells_of(mbo_ref_sq sq, output bit [63:0] at[$],
+                                    output int unsigned rung[$]);
+    int unsigned total = 0;
+    int unsigned slot = 0;
+    at = {};
+    rung = {};
+    foreach (host.bar_ops[i]) begin
+      mbo_bar_op op = host.bar_ops[i];
+      if (!op.is_write || op.fn != sq.fn || op.addr != 14'(14'h1000 + 8 * sq.qid)) continue;
+      if (!op.done) break;
+      total += (int'(op.data[15:0]) + int'(sq.size) - int'(slot)) % int'(sq.size);
+      slot = int'(op.data[15:0]);
+      at.push_back(op.done_cycle);
+      rung.push_back(total);
+    end
+  endfunction
+
+  // Each weighted claim of a burst must find every urgent SQ that still has rung entries with a
+  // fetch read outstanding, because only such an SQ can wait for its claim to be applied. A
+  // doorbell counts once its write response is older than the arbitration model's drain slack,
+  // or once a read has claimed an entry that only this doorbell or a later one can have rung.
+  static function void check_urgent_window(int burst, mbo_ref_sq active[$], bit [63:0] first_cycle,
+                                           bit [63:0] last_cycle, bit [63:0] lo, bit [63:0] hi);
+    int unsigned slack = 16;
+    int unsigned drain = arb.rr_slack;
+    bit [63:0] db_at[int][$];
+    int unsigned db_rung[int][$];
+    bit [63:0] read_at[int][$];
+    int unsigned read_total[int][$];
+    int unsigned weighted = 0;
+    int unsigned weighted_entries = 0;
+    int unsigned urgent_claims = 0;
+    int unsigned passed_over = 0;
+    int unsigned checked = 0;
+    int unsigned most_between = 0;
+    int unsigned shown = 0;
+    int unsigned longest_idle = 0;
+    int between[int];
+    foreach (active[i]) between[model.gq(0, active[i].qid)] = 0;
+
+    // Collect the doorbells and fetch reads of each urgent SQ of the burst
+    foreach (active[i]) begin
+      int g = model.gq(0, active[i].qid);
+      int unsigned total = 0;
+      string text = "";
+      bit [63:0] at_list[$];
+      int unsigned rung_list[$];
+      doorbells_of(active[i], at_list, rung_list);
+      db_at[i] = at_list;
+      db_rung[i] = rung_list;
+      read_at[i] = {};
+      read_total[i] = {};
+      foreach (arb.recs[k]) begin
+        if (arb.recs[k].gq != g) continue;
+        total += arb.recs[k].entries;
+        read_at[i].push_back(arb.recs[k].cycle);
+        read_total[i].push_back(total);
+      end
+      foreach (db_at[i][d]) if (db_at[i][d] >= first_cycle) text = {text, $sformatf(" %0d", db_at[i][d])};
+      env.note($sformatf("tests: burst %0d, urgent SQ %0d doorbell responses at%s", burst,
+                         active[i].qid, text));
+    end
+
+    foreach (arb.recs[k]) begin
+      mbo_fetch_rec rec = arb.recs[k];
+      if (rec.fn != 0 || rec.qid == 0 || rec.cycle < first_cycle || rec.cycle > last_cycle) continue;
+
+      // Count weighted claims between two claims of each urgent SQ inside the window
+      if (rec.cls == int'(CLASS_URGENT)) begin
+        if (rec.cycle >= lo && rec.cycle <= hi) urgent_claims++;
+        if (between.exists(rec.gq)) between[rec.gq] = 0;
+        continue;
+      end
+      if (rec.cycle >= lo && rec.cycle <= hi) begin
+        weighted++;
+        weighted_entries += rec.entries;
+        foreach (between[g]) begin
+          between[g]++;
+          if (between[g] > most_between) most_between = between[g];
+        end
+      end
+
+      // Check every urgent SQ with rung entries left had a read in flight
+      foreach (active[i]) begin
+        int g = model.gq(0, active[i].qid);
+        int unsigned rung = 0;
+        int unsigned claimed = 0;
+        mbo_fetch_rec last = arb.last_read(g, rec.cycle);
+        foreach (db_at[i][d]) if (db_at[i][d] + 64'(drain) <= rec.cycle) rung = db_rung[i][d];
+        foreach (read_at[i][r]) if (read_at[i][r] < rec.cycle) claimed = read_total[i][r];
+
+        // A read past the tail of one doorbell shows that the next doorbell was applied
+        foreach (db_rung[i][d])
+          if (db_rung[i][d] >= claimed && claimed != 0) begin
+            if (db_rung[i][d] > rung) rung = db_rung[i][d];
+            break;
+          end
+        if (rung <= claimed) continue;
+        if (arb.in_flight(g, rec.cycle, slack) != null) begin
+          checked++;
+          continue;
+        end
+        passed_over++;
+        env.fail($sformatf("arb_urgent: burst %0d, weighted SQ %0d claimed %0d entries at cycle %0d while urgent SQ %0d had %0d rung entries left and no fetch read in flight (its last read issued at %0d, returned at %0d)",
+                           burst, rec.qid, rec.entries, rec.cycle, active[i].qid, rung - claimed,
+                           last == null ? 64'd0 : last.cycle, last == null ? 64'd0 : last.done_cycle));
+      end
+
+      // Show the reads around the first few weighted claims
+      if (shown < 4) begin
+        string text = "";
+        for (int j = (k > 8 ? k - 8 : 0); j <= k + 2 && j < arb.recs.size(); j++)
+          text = {text, $sformatf(" SQ %0d x%0d at %0d to %0d", arb.recs[j].qid,
+                                  arb.recs[j].entries, arb.recs[j].cycle, arb.recs[j].done_cycle)};
+        env.note($sformatf("tests: burst %0d, reads around the weighted claim at %0d:%s", burst,
+                           rec.cycle, text));
+        shown++;
+      end
+    end
+
+    // Find the longest time an urgent SQ of the burst sat without a read in flight
+    foreach (active[i]) begin
+      int g = model.gq(0, active[i].qid);
+      bit [63:0] returned = 0;
+      foreach (arb.recs[k]) begin
+        if (arb.recs[k].gq != g || arb.recs[k].cycle < lo || arb.recs[k].cycle > hi) continue;
+        if (returned != 0 && arb.recs[k].cycle > returned &&
+            arb.recs[k].cycle - returned > 64'(longest_idle))
+          longest_idle = int'(arb.recs[k].cycle - returned);
+        if (arb.recs[k].done_cycle > returned) returned = arb.recs[k].done_cycle;
+      end
+    end
+    env.note($sformatf("tests: urgent burst %0d on %0d SQs held cycles %0d to %0d, %0d urgent claims and %0d weighted claims of %0d entries, at most %0d weighted claims between two claims of one urgent SQ, longest wait of an urgent SQ without a read in flight %0d cycles",
+                       burst, active.size(), lo, hi, urgent_claims, weighted, weighted_entries,
+                       most_between, longest_idle));
+    env.note($sformatf("tests: burst %0d, %0d times a weighted claim found an urgent SQ with rung entries and a read in flight, %0d times without one",
+                       burst, checked, passed_over));
+    expect_true(urgent_claims != 0, $sformatf("arb_urgent: burst %0d has no urgent claim in its window",
+                                              burst));
+  endfunction
 
   // Arbitration bursts of 1, 4 and 8 entries
   static task arb_burst();
@@ -692,14 +829,7 @@ class mbo_tests_ctrl extends mbo_tests;
     mbo_ref_sq sqs[$];
     int fns[$] = '{0, 1, 2, 3};
     int weights[4] = '{0, 1, 3, 7};
-    real grant_target[int];
-    real entry_target[int];
-    longint unsigned grants[4];
-    longint unsigned entries[4];
-    longint unsigned grant_total = 0;
-    longint unsigned entry_total = 0;
     bit [63:0] lo;
-    bit [63:0] hi;
     start(fns);
     fast_models();
     fn_queues(fns, 4, 1024, sqs);
@@ -707,26 +837,81 @@ class mbo_tests_ctrl extends mbo_tests;
       env.fw.set_fn_arb(fns[i], IO_TAGS, weights[i]);
       arb.set_fn_arb(fns[i], IO_TAGS, weights[i]);
     end
-    arb.fn_targets(fns, grant_target, entry_target);
 
     // Keep every SQ rung well ahead of its fetches. Four rings of 1,024 entries hold more than a
     // function can have outstanding, so a function never runs out of room while it waits.
     lo = env.cycle;
     stock_all(sqs, 24000, 128);
     wait_fed();
+    check_fn_shares("fn_shares", fns, weights, all_started(sqs, lo), stop_cycle);
+    final_all();
+  endtask
+
+  // Function round robin with full claims
+  static task fn_shares_burst();
+    mbo_ref_sq sqs[$];
+    int fns[$] = '{0, 1, 2, 3};
+    int weights[4] = '{0, 1, 3, 7};
+    bit [63:0] lo;
+    bit [63:0] hi;
+    int unsigned claims = 0;
+    int unsigned full = 0;
+    start(fns);
+    fast_models();
+    fn_queues(fns, 4, 1024, sqs);
+    foreach (fns[i]) begin
+      env.fw.set_fn_arb(fns[i], IO_TAGS, weights[i]);
+      arb.set_fn_arb(fns[i], IO_TAGS, weights[i]);
+    end
+
+    // Slow the SQ reads alone. The 32 fetch slots then bring about 0.3 entries a cycle, below
+    // what the parser and back end take, so tags stay free and every claim can take 8 entries.
+    foreach (fns[i])
+      env.mem.add_delay(hosts[fns[i]].iosq_region,
+                        hosts[fns[i]].iosq_region + 64'(TB_QUEUES_PER_FUNC) * 64'h40_0000, 760);
+    env.note("tests: I/O SQ reads take 800 cycles");
+
+    lo = env.cycle;
+    stock_all(sqs, 8000, 128);
+    wait_fed();
     lo = all_started(sqs, lo);
     hi = stop_cycle;
-    env.note($sformatf("fn_shares: window from cycle %0d to %0d", lo, hi));
-    expect_true(hi > lo, "fn_shares: no window with every SQ fetched");
+
+    // Check the claim sizes and that tags never ran short
+    foreach (arb.recs[k])
+      if (arb.recs[k].qid != 0 && arb.recs[k].cycle >= lo && arb.recs[k].cycle < hi) begin
+        claims++;
+        if (arb.recs[k].entries == arb.burst_cap(arb.recs[k].fn)) full++;
+      end
+    env.note($sformatf("fn_shares_burst: %0d of %0d claims in the window took %0d entries", full,
+                       claims, arb.burst_cap(0)));
+    expect_true(claims != 0 && full == claims,
+                $sformatf("fn_shares_burst: %0d of %0d claims were short", claims - full, claims));
+    check_fn_shares("fn_shares_burst", fns, weights, lo, hi);
+    final_all();
+  endtask
+
+  // Grant and command shares of saturated functions against the model
+  static function void check_fn_shares(string what, int fns[$], int weights[4], bit [63:0] lo,
+                                       bit [63:0] hi);
+    real grant_target[int];
+    real entry_target[int];
+    longint unsigned grants[4];
+    longint unsigned entries[4];
+    longint unsigned grant_total = 0;
+    longint unsigned entry_total = 0;
+    arb.fn_targets(fns, grant_target, entry_target);
+    env.note($sformatf("%s: window from cycle %0d to %0d", what, lo, hi));
+    expect_true(hi > lo, $sformatf("%s: no window with every SQ fetched", what));
 
     // Check saturation at every fetch of the window
     foreach (fns[i]) begin
       int unsigned dry = arb.fn_dry_fetches(fns[i], lo, hi);
       int unsigned capped = arb.limit_fetches(fns[i], lo, hi);
-      expect_true(dry == 0, $sformatf("fn_shares: %0d fetches found function %0d without rung entries",
-                                      dry, fns[i]));
-      expect_true(capped == 0, $sformatf("fn_shares: function %0d reached its outstanding limit at %0d fetches",
-                                         fns[i], capped));
+      expect_true(dry == 0, $sformatf("%s: %0d fetches found function %0d without rung entries",
+                                      what, dry, fns[i]));
+      expect_true(capped == 0, $sformatf("%s: function %0d reached its outstanding limit at %0d fetches",
+                                         what, fns[i], capped));
     end
 
     // Compare grants and commands with the model
@@ -744,23 +929,22 @@ class mbo_tests_ctrl extends mbo_tests;
       grant_total += grants[i];
       entry_total += entries[i];
     end
-    expect_true(entry_total != 0, "fn_shares: no I/O entries fetched inside the window");
+    expect_true(entry_total != 0, $sformatf("%s: no I/O entries fetched inside the window", what));
     foreach (fns[i]) begin
       int f = fns[i];
       real grant_share = real'(grants[f]) / real'(grant_total == 0 ? 1 : grant_total);
       real entry_share = real'(entries[f]) / real'(entry_total == 0 ? 1 : entry_total);
-      env.note($sformatf("fn_shares: function %0d weight %0d, %0d of %0d grants (share %0.4f, target %0.4f), %0d of %0d commands (share %0.4f, target %0.4f)",
-                         f, weights[i], grants[f], grant_total, grant_share, grant_target[f],
+      env.note($sformatf("%s: function %0d weight %0d, %0d of %0d grants (share %0.4f, target %0.4f), %0d of %0d commands (share %0.4f, target %0.4f)",
+                         what, f, weights[i], grants[f], grant_total, grant_share, grant_target[f],
                          entries[f], entry_total, entry_share, entry_target[f]));
       expect_true(grant_share >= grant_target[f] * 0.95 && grant_share <= grant_target[f] * 1.05,
-                  $sformatf("fn_shares: function %0d grant share %0.4f outside 5%% of %0.4f", f,
+                  $sformatf("%s: function %0d grant share %0.4f outside 5%% of %0.4f", what, f,
                             grant_share, grant_target[f]));
       expect_true(entry_share >= entry_target[f] * 0.95 && entry_share <= entry_target[f] * 1.05,
-                  $sformatf("fn_shares: function %0d command share %0.4f outside 5%% of %0.4f", f,
+                  $sformatf("%s: function %0d command share %0.4f outside 5%% of %0.4f", what, f,
                             entry_share, entry_target[f]));
     end
-    final_all();
-  endtask
+  endfunction
 
   // A function at its outstanding limit waits while the others run
   static task fn_limit();
@@ -1005,6 +1189,7 @@ class mbo_tests_ctrl extends mbo_tests;
     host.db_pct = 100;
 
     for (int kind = 0; kind < 3; kind++) begin
+      sb.msix_hold_fn(0, 1);
       case (kind)
         0: begin
           host.reg_write(14'h201C, 1);
@@ -1040,6 +1225,7 @@ class mbo_tests_ctrl extends mbo_tests;
           intr.intms[0] = 0;
         end
       endcase
+      sb.msix_hold_fn(0, 0);
       intr.unmasked(v);
       repeat (500) @(posedge env.vif.clk);
       host.reg_read(14'h3000, value);
@@ -1136,6 +1322,7 @@ class mbo_tests_ctrl extends mbo_tests;
       "fn_first_release": fn_first_release();
       "fn_regs": fn_regs();
       "fn_shares": fn_shares();
+      "fn_shares_burst": fn_shares_burst();
       "fn_limit": fn_limit();
       "fn_aer_tags": fn_aer_tags();
       "coal_threshold": coal_threshold();

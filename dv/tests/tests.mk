@@ -28,8 +28,8 @@ TOP_TESTS += err_overflow@1 disable_err_tag@1
 
 TOP_TESTS_RANDINIT += first_release_rw@4 reset_traffic@5
 
-TOP_TESTS_SRIOV += fn_first_release@1 fn_first_release@2 fn_regs@1 fn_shares@1 fn_limit@1
-TOP_TESTS_SRIOV += fn_aer_tags@1
+TOP_TESTS_SRIOV += fn_first_release@1 fn_first_release@2 fn_regs@1 fn_shares@1 fn_shares_burst@1
+TOP_TESTS_SRIOV += fn_limit@1 fn_aer_tags@1
 TOP_TESTS_SRIOV += fetched_before_reset@1 flr_traffic@1
 
 endif
