@@ -592,10 +592,10 @@ Arbitration
 
 Inside a function the admin SQ wins first. With CC.AMS = 0 every ready I/O SQ of the function shares
 one round robin. A claim takes at most ``2^AB`` entries, and never more than 8. A queue is not
-granted again until its previous claim has been applied. A grant needs a free fetch slot, a free tag
-in the queue's pool that no other claim has already counted on, and the function ready and not
-shutting down. A claim is capped at the number of such tags, so all 1,024 I/O tags can be in use at
-once.
+granted again until its previous claim has been applied, which is done at the latest when the
+claim's fetch read has returned. A grant needs a free fetch slot, a free tag in the queue's pool
+that no other claim has already counted on, and the function ready and not shutting down. A claim
+is capped at the number of such tags, so all 1,024 I/O tags can be in use at once.
 
 With CC.AMS = 1 (weighted round robin with urgent priority class) the order inside a function is:
 the admin SQ, then urgent SQs in round robin, then the high, medium and low classes. The three
@@ -606,6 +606,10 @@ class's credit is then reloaded. Inside a class the SQs are served in round robi
 stretch in which all three classes stay ready, the share of entries of each class is within 5% of
 ``weight / (HPW + MPW + LPW + 3)``. New HPW, MPW, LPW and AB values from ``FWC_SET_ARB`` are taken
 at the start of the function's next round, never in the middle of one.
+
+An urgent SQ that has entries to fetch is passed over only while a fetch read of its own is
+outstanding, so a weighted SQ can be granted during an urgent backlog only when every urgent SQ
+with entries left has a read in flight.
 
 Under round robin, a ready I/O SQ is granted before any other I/O SQ of its function is granted
 twice. Under weighted round robin that bound holds within each class. Across the classes, every

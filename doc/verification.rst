@@ -70,8 +70,11 @@ Testbench
 
 You run one test with ``make tb-test-<name> TB_SEED=<seed>``, adding ``TB_SRIOV=1`` for the SR-IOV
 build, and the suite with ``make test``. The suite runner starts up to ``JOBS`` tests at once (the
-number of cores by default), keeps one log per test and prints each result as its test finishes. A
-test prints its phases and counts and ends with the harness line ``PASS <test>`` or
+number of cores by default), keeps one log per test and prints each result as its test finishes.
+It starts the tests in order of their durations in ``dv/tests/durations.txt``, longest first, so
+the long tests do not end the run alone, and a test missing from that list is placed as if it
+took a minute. Each run writes the durations it measured to ``durations.txt`` in its log folder,
+and you can copy that file over the list after a full run. A test prints its phases and counts and ends with the harness line ``PASS <test>`` or
 ``FAIL <test>``. Any error, assertion failure or watchdog expiry fails the test.
 
 Reference model
@@ -168,15 +171,23 @@ Checks
      - A tag that the back end completed early is not dispatched again before its cut ``tlast``.
    * - MSI-X after an acknowledged CQE
      - A CQE is acknowledged in the cycle of its B handshake, and a message is issued in the first
-       cycle its AW request is valid. Each message claims the oldest acknowledged CQE of its
-       vector that no earlier message has claimed, and that CQE must be acknowledged in an earlier
-       cycle than the message is issued. At the end of the test the last acknowledged CQE of each
-       vector must be followed by a message issued after it. A vector can send fewer messages
-       than CQEs, because a CQE that arrives while a message is pending shares it. The check never
+       cycle its AW request is valid. Every acknowledged CQE gets a deadline: 300 cycles after its
+       B for a vector that is due at once (vector 0, CD set or THR 0), and
+       ``(TIME + 1) × tick + 300`` cycles for a coalescing vector, from the settings the
+       firmware model has programmed. The 300 cycles are the testbench's allowance from due to
+       AWVALID, the same one the interrupt model gives. Each message claims, among the unclaimed
+       CQEs of its vector acknowledged before it is issued, the one with the earliest deadline,
+       and fails if there is none. A CQE whose deadline passes unclaimed is retired, and it fails
+       unless a message of its vector was issued after its B and before the deadline, so a stray
+       message long after a merge cannot claim it. At the end of the test the last acknowledged
+       CQE of each vector must be followed by a message. A vector can send fewer messages than
+       CQEs, because a CQE that arrives while a message is pending shares it. The check never
        requires a message to cover more than its own CQE, because the PBA bit clears on the way
-       to the AW port at a cycle that the ports do not show. Tests that mask vectors or coalesce let CQEs wait, and
-       there the interrupt model checks that every due is answered. A disable drops the function's
-       unclaimed CQEs when CSTS.RDY clears.
+       to the AW port at a cycle that the ports do not show. A test that masks a vector tells the
+       scoreboard, and the CQEs of a masked vector get their deadline at the unmask. In the
+       coalescing tests the interrupt model also checks that every due is answered. A disable
+       drops the function's unclaimed CQEs when CSTS.RDY clears. ``+MSIX_LATENCY=<n>`` changes
+       the 300-cycle allowance.
    * - CQ not overrun
      - A CQE must not go into a slot that the host has not freed with a head doorbell.
    * - bus master gating
@@ -435,10 +446,19 @@ corner case each.
    * - ``arb_urgent``
      - 2
      - the same weights with two SQs of 512 entries per class kept stocked, then three bursts of
-       120 flushes on each of four urgent SQs
-       with Get Features commands on the admin queue; no weighted entry is fetched while every
-       urgent SQ has entries left, the admin commands complete, and afterwards the weighted shares
-       are within 5%
+       120 flushes on each of four urgent SQs and a fourth burst on one urgent SQ, with Get
+       Features commands on the admin queue. The host rings the urgent SQs in several doorbells
+       while it waits for ring room. Every weighted claim of a burst must find each urgent SQ that
+       still has rung entries with a fetch read in flight, issued before the weighted read and
+       returned no more than 16 cycles before it (the allowance for the delay from a grant to its
+       read), because only such an SQ can still wait for its claim to be applied. An entry counts
+       as rung once the write response of its doorbell is 1,000 cycles old (the drain slack of
+       ``arb_rr_bound``), or once a read has claimed an entry past the tail of the doorbell
+       before it. The test prints, for each burst, the doorbell responses, the window from the
+       last urgent SQ's first read to the first urgent SQ's last one with its weighted claims, the
+       reads around the first few weighted claims, and the longest wait of an urgent SQ without a
+       read in flight. The admin commands complete, and afterwards the weighted shares are within
+       5%
    * - ``arb_burst``
      - 2
      - three SQs of 1,024 entries per class, each kept rung 128 entries ahead of its fetches, 8,000
@@ -463,9 +483,9 @@ corner case each.
      - 2
      - 4 KiB reads on all 128 I/O queue pairs with rings of 64 entries, one doorbell per command,
        460-cycle (800 ns) host latency, and the back end sending each command's 4 KiB as one
-       D2H packet; completions a second over a 100,000-cycle window, which must be at least 3.5 million (the
-       test prints the figure). The window opens once the doorbells of the first fill have
-       drained and 1,000 reads have completed.
+       D2H packet; completions a second over a 100,000-cycle window, which must be at least 3.5
+       million (the test prints the figure). The window opens once the doorbells of the first
+       fill have drained and 1,000 reads have completed.
        The host holds 1,280 data frames, so 1,280 commands are in flight or queued at once,
        which is more than the 1,024 I/O tags but less than 64 per queue, to keep the drain short
    * - ``coal_threshold``
@@ -568,7 +588,13 @@ corner case each.
        entries each kept rung 128 entries ahead of its fetches for 24,000 commands. No fetch in the
        window may find a function without rung entries or at its outstanding limit. Each
        function's share of grants and of commands is within 5% of the reference model's, which is
-       1/15, 2/15, 4/15 and 8/15
+       1/15, 2/15, 4/15 and 8/15. Tags run out here, so claims are mostly of one entry
+   * - ``fn_shares_burst``
+     - 2
+     - the functions, weights and SQs of ``fn_shares`` for 8,000 commands, with I/O SQ reads
+       delayed to 800 cycles, so the 32 fetch slots limit the rate and tags stay free. Every I/O
+       claim in the window must take 8 entries (AB 3). The saturation checks and the grant and
+       command shares against the reference model are those of ``fn_shares``
    * - ``fn_limit``
      - 2
      - function 1 with an outstanding limit of 6 and a back end that holds commands for 1,500
@@ -770,7 +796,8 @@ Features against tests
        across a disable
      - ``delete_outstanding``, ``err_overflow``, ``disable_err_tag``
    * - SR-IOV traffic, function arbitration and admin tags per function
-     - ``fn_first_release``, ``fn_regs``, ``fn_shares``, ``fn_limit``, ``fn_aer_tags``
+     - ``fn_first_release``, ``fn_regs``, ``fn_shares``, ``fn_shares_burst``, ``fn_limit``,
+       ``fn_aer_tags``
    * - function-level reset
      - ``flr_traffic``
    * - ``FWC_SET_ARB`` taken at the next round under traffic

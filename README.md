@@ -103,6 +103,7 @@ Each figure names the make target that measured it and, for a test, the test's s
 | saturated weighted round robin, HPW 7, MPW 3, LPW 1 | shares 0.5714, 0.2857 and 0.1429 over 97,901 fetched entries (100,011 commands) | `make test` (`top_arb_wrr_shares_s1`) |
 | the same weights with three SQs per class at AB 0, 2 and 7 | shares 0.5714, 0.2855 and 0.1431 at each AB, over 6,822, 6,808 and 6,808 fetched entries | `make test` (`top_arb_burst_s1`) |
 | function round robin in the SR-IOV build, weights 0, 1, 3 and 7 | grant shares 0.0667, 0.1333, 0.2667 and 0.5333 over 19,138 grants, command shares 0.0671, 0.1332, 0.2659 and 0.5338 over 21,680 commands | `make test` (`sriov_fn_shares_s1`) |
+| function round robin with full claims, weights 0, 1, 3 and 7, SQ reads delayed to 800 cycles | 711 of 711 claims of 8 entries, grant and command shares 0.0675, 0.1350, 0.2672 and 0.5302 over 711 grants | `make tb-test-fn_shares_burst TB_SRIOV=1` (`sriov_fn_shares_burst_s1` in `make test`) |
 | 4 KiB random reads over 128 queues, one doorbell per command, 800 ns host latency | 4.215 million completions a second (733 in 100,000 cycles after 189,581 cycles of warm-up), with one SQ starved (known issue) | `make test` (`top_perf_rand_read_s1`) |
 | the same load with interrupt coalescing | 2.453 million completions and 0.498 million MSI-X messages a second | `make test` (`top_coal_load_s1`) |
 | H2D stream busy with 460-cycle host latency, beat-interleaved reads, 512 B chunks | 99.6% of cycles (seed 1) | `make test` (`unit_tb_mbo_rd_mover`) |
@@ -144,17 +145,16 @@ serves them.
 | issue | reason |
 |---|---|
 | Short D2H packets interleaved across many tags are slow | With packets of up to 4 beats interleaved across 32 tags, host W is 19.3% busy (`top_list_read_bw_interleave_s1`), so the 32 reads that hold list slots finish after about 700,000 cycles and the test's 400,000-cycle limit is missed. The reads keep moving and do not stop. Almost every packet belongs to a tag without a context, and a context frees only after its flush has passed the walker and the W read, so with packets this short the stream waits at the mover input on most cycles. The mover keeps open chunks for 8 tags only, so these writes are a few beats each (7 of 7,376 writes full in `top_d2h_interleave_s1`), and at 800 ns the 48 write IDs would hold W near 25% busy even without that wait. Full bursts here need an open chunk per tag for every interleaved tag. |
-| MSI-X merging is checked only from the ports | Each message must follow an acknowledged CQE of its own vector that no earlier message has claimed, and the last CQE of each vector must be followed by a message. A CQE that arrives while a message is pending shares that message, but the PBA bit clears on the way to the AW port at a cycle the ports do not show, so a design that sends one message per CQE also passes. In the coalescing tests the interrupt model also bounds each message to a window after its CQE. |
+| MSI-X merging is checked only from the ports | Each message must claim an acknowledged CQE of its own vector that no earlier message has claimed and whose window is still open, and every CQE must have a message of its vector inside its window. The window is 300 cycles for a vector that is due at once and `(TIME + 1) × tick + 300` cycles for a coalescing vector, and a masked vector's CQEs get theirs at the unmask. The 300 cycles are a testbench allowance, because the specification does not bound the time from due to message. A CQE that arrives while a message is pending shares that message, but the PBA bit clears on the way to the AW port at a cycle the ports do not show, so a design that sends one message per CQE also passes. |
 | A disable waits behind another function's held commands | The parser's dispatch queue is shared by every function and leaves in order. When the back end holds `cmd_ready` low with commands of one function in the queue, an entry of another function behind them cannot reach the head, so a disable of that function cannot close it and waits until the stream moves (`sriov_fetched_before_reset_s1`, pass C, 164 cycles after the release). A disable of the function whose command is offered does not wait, and only that offered command is handed over. |
 | An SQ can wait for a long time under the random-read load | In `top_perf_rand_read_s1` one SQ (SQ 7) got no room for 400,000 cycles while the other 127 kept running, and its commands completed only after the feeding stopped. The same wait was seen on builds of single changes of this release (SQ 7, 11 and 18), so it predates them. The cause (a lost doorbell, an arbiter pick or a CQ that is not posted) is not found. The rate itself meets the target. |
-| Urgent window in `top_arb_urgent_s1` | One weighted entry was fetched inside the window of the third urgent burst. The test takes every urgent SQ as ready through the window, but an SQ whose previous claim is still in flight is not eligible, which the specification allows. The test passed on the arbiter changes alone, so the integrated timing matters, and which side is at fault is not settled. |
 | Setup timing is not met before placement | After two attempts the SR-IOV build's best whole-build figure is still the one of commit 8f7cf8c, −476.7 ps at WC. Its failing paths were then fixed at their cause: the parser picks the admin tag in S4, registers its free port per pool and its command-table write per bank group, the completion engine registers the head of its post queue before the drop check, the doorbell table takes the queue sizes from a flop, and the host port registers the bus master enables. No synthesis of the whole SR-IOV build with these changes finished in time, so its slack is not measured. The PF build at commit ec1e957 misses by 64.9 ps on six endpoints of the write mover's context ages. The write mover now selects its input context one-hot, which shortens that path, but it has not been synthesized. |
 | PRP walker stalls after an offset chain pointer | A chain pointer with a qword offset makes the next list page's first group short, so a fast consumer can wait for the following group (about 70 cycles at 4 KiB pages). A chain-only first group waits one host latency after release. With two banks per list slot, the group after a short one is asked for only when the lookups enter the short group, so moving the short group elsewhere in the page does not remove the wait. A third bank per slot would. |
 | A stopped H2D command can still issue queued reads | Reads already in the read mover's 8-entry AR queue when an early completion's stop arrives are still issued, and their data is dropped. The bound on bytes read after an early completion relies on the stop (a few cycles after the completion) reaching the mover well within one host latency. A disable still stops a command's reads only through the walker's close. |
 | Write mover contexts | The write mover keeps 8 open-chunk contexts and one spare, so about seven tags stay open before flushes begin. Interleaving across more tags gives partial writes. |
 | Parser output rate | The command stream and the mailbox each take one entry every two cycles, so the parser's peak rate is one command every two cycles. This is far above the random-read target, but back-to-back tag allocation is now exercised only while the dispatch queue fills (at least four pairs per phase in `unit_tb_mbo_cmd_parse`). |
-| Checks that could be tighter | Nothing checks the parser's stale answer on tag frees directly, because the parser's bench ignores that output and the arbiter's bench models it. In `sriov_fn_shares_s1` claims average 1.13 entries because tags run out, so full-burst claims across functions are not exercised. The scoreboard lets one lost command per disable be handed over, and only `sriov_fetched_before_reset_s1` checks that it is exactly the offered one. Unclaimed acknowledged CQEs never expire in the MSI-X check, so a stray message long after a merge could claim one. |
+| Checks that could be tighter | Nothing checks the parser's stale answer on tag frees directly, because the parser's bench ignores that output and the arbiter's bench models it. The scoreboard lets one lost command per disable be handed over, and only `sriov_fetched_before_reset_s1` checks that it is exactly the offered one. |
 | Hold at the fast corner | −1.9 ps at BC before clock tree synthesis (PF, commit ec1e957). Layout has not been run, so hold repair is not measured. |
-| Suite time | The suite runs the targets at full size. It took 24 minutes on 8 cores with the formal proofs, so it takes longer than its ten-minute aim on a 2-core machine. |
+| Suite time | The suite runs the targets at full size. The runner starts the tests longest first from the durations in `dv/tests/durations.txt`, but `top_perf_rand_read_s1` alone took 715 s on 8 cores, most of it waiting out the host driver's 400,000-cycle room limit while it fails, and `top_list_read_bw_interleave_s1` runs into the same limit. The suite therefore takes longer than its ten-minute aim, on 2 cores by far. |
 | Reach of the formal proofs | The exactly-once fetch proof is bounded at 16 cycles, and the first entry reaches the parser 10 cycles after reset, so no fetch slot is reused within the bound. Slot reuse is checked only by the harness simulation (`sim_fetch_s<n>` in `make formal`). The grant-wait proof has one group per function, so the group ring of the PF build is not proved. `abc pdr` did not close the PF arbiter proof within 10 minutes or the fetch proof within 3 minutes. |
 | Coverage, mutants and layout are not built | `make coverage`, `make mutants` and `make pnr` do not exist yet. |
