@@ -611,10 +611,12 @@ class mbo_tests_ctrl extends mbo_tests;
     end
     env.note($sformatf("tests: %0d I/O queue pairs created", sqs.size()));
 
-    // Send each read's 4 KiB as one packet, because interleaving 1,000 tags in short packets
-    // stalls the D2H stream.
+    // Send each read's 4 KiB as one packet in arrival order
+    // A uniform random pick among 1,000 waiting tags leaves about 1% of the reads in the back end
+    // for more than 400,000 cycles, which trips the host driver's room wait on some seeds.
     env.mem.latency = 460;
     env.be.max_packet_beats = 128;
+    env.d2h_port.interleave = 0;
     host.db_per_cmd = 1;
     stop_feed = 0;
     foreach (sqs[i]) begin
