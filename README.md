@@ -124,6 +124,7 @@ Each figure names the make target that measured it and, for a test, the test's s
 Both runs are of commit 3ae10be, the previous release. The write mover's 32 contexts, the
 walker's third list bank, the parser's two dispatch queues and the splits of this release came
 after it.
+
 `make synth` resizes drivers against slew and load limits before it times the netlist, as the flow
 does after floorplan. Its cell count per unit is taken from instance names, so it counts flops and
 named cells under their unit and leaves the cells that technology mapping names itself
