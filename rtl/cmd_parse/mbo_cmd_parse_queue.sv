@@ -36,7 +36,9 @@ module mbo_cmd_parse_queue
     output logic [COUNT_W-1:0] count
 );
 
-  parse_disp_t              memory          [DEPTH];
+  // Packed so that synthesis keeps the slots in flops, because the flow refuses an inferred
+  // memory of this size
+  parse_disp_t [ DEPTH-1:0] memory;
   logic        [SLOT_W-1:0] write_pointer;
   logic        [SLOT_W-1:0] read_pointer;
   logic        [ DEPTH-1:0] slot_used;
