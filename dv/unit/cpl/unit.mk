@@ -15,6 +15,10 @@ tb_mbo_cpl_wr_SRCS := \
 	$(CPL_ROOT)/rtl/common/mbo_skid.sv \
 	$(CPL_ROOT)/rtl/common/mbo_err_merge.sv \
 	$(CPL_ROOT)/rtl/common/mbo_rr_arb.sv \
+	$(CPL_ROOT)/rtl/wr_mover/mbo_wr_pkg.sv \
+	$(CPL_ROOT)/rtl/wr_mover/mbo_wr_ctx.sv \
+	$(CPL_ROOT)/rtl/wr_mover/mbo_wr_req.sv \
+	$(CPL_ROOT)/rtl/wr_mover/mbo_wr_resp.sv \
 	$(CPL_ROOT)/rtl/wr_mover/mbo_wr_align.sv \
 	$(CPL_ROOT)/rtl/wr_mover/mbo_wr_drain.sv \
 	$(CPL_ROOT)/rtl/wr_mover/mbo_wr_mover.sv \
