@@ -164,4 +164,5 @@ serves them.
 | Release after a chain pointer in the first group | When a list command's first group holds the chain pointer (a chain-only first group included), the walker releases the command only once the next group is resident too, about one host latency later than a first group without it. Short groups after a chain pointer with a qword offset are exercised only in `unit_tb_mbo_prp_walk_list`, because the top-level list tests use aligned chain pointers. |
 | Admin entries go first in the parser | The admin queue's head is served ahead of the I/O queue's head on the shared error stream, walker port and free queue, with no round robin, so a continuous admin stream could hold I/O entries back. The parser's timing with its two dispatch queues has not been measured in the SR-IOV build. |
 | Benches without a cycle watchdog | `unit_tb_mbo_cpl_park`, `unit_tb_mbo_prp_walk` and several common benches have no cycle watchdog, so a planted fault that hangs one of them would end at the wall-clock limit and count as an error, not a kill. |
+| Two files past the house size | `rtl/regs/mbo_regs.sv` (989 lines) and `rtl/sq_arb/mbo_sq_arb.sv` (698 lines) are not yet split. `rtl/top/mbo_nvme.sv` (976 lines) holds only the unit instances and their connections. The controller's `queue_index` function is written in both `mbo_ctrl_engine` and `mbo_ctrl_fwc`, because it depends on a module parameter. |
 | Coverage and layout are not built | `make coverage` and `make pnr` do not exist yet. |
