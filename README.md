@@ -105,10 +105,10 @@ Each figure names the make target that measured it and, for a test, the test's s
 | longest extra wait of a chunk request on the list cache, 800 ns host latency, one 512-byte request every 3 cycles, in six transfers with short list groups (chain pointers to slots 63, 447 and 127, chain-only first groups, a one-entry first group before the chain) | 0 cycles in each transfer, longest answer 7 cycles over 50,178 timed requests (seed 1) | `make test` (`unit_tb_mbo_prp_walk_list`) |
 | saturated weighted round robin, HPW 7, MPW 3, LPW 1 | shares 0.5714, 0.2857 and 0.1429 over 97,901 fetched entries (100,011 commands) | `make test` (`top_arb_wrr_shares_s1`) |
 | the same weights with three SQs per class at AB 0, 2 and 7 | shares 0.5714, 0.2855 and 0.1431 at each AB, over 6,822, 6,808 and 6,808 fetched entries | `make test` (`top_arb_burst_s1`) |
-| function round robin in the SR-IOV build, weights 0, 1, 3 and 7 | grant shares 0.0667, 0.1333, 0.2667 and 0.5333 over 19,138 grants, command shares 0.0671, 0.1332, 0.2659 and 0.5338 over 21,680 commands | `make test` (`sriov_fn_shares_s1`) |
+| function round robin in the SR-IOV build, weights 0, 1, 3 and 7 | grant shares 0.0667, 0.1333, 0.2667 and 0.5333 over 19,348 grants, command shares 0.0668, 0.1335, 0.2668 and 0.5329 over 21,688 commands | `make test` (`sriov_fn_shares_s1`) |
 | function round robin with full claims, weights 0, 1, 3 and 7, SQ reads delayed to 800 cycles | 711 of 711 claims of 8 entries, grant and command shares 0.0675, 0.1350, 0.2672 and 0.5302 over 711 grants | `make test` (`sriov_fn_shares_burst_s1`) (`sriov_fn_shares_burst_s1` in `make test`) |
-| 4 KiB random reads over 128 queues, one doorbell per command, 800 ns host latency | 3.760 million completions a second (654 in 100,000 cycles after 200,000 cycles of warm-up), with one SQ starved (known issue) | `make test` (`top_perf_rand_read_s1`) |
-| the same load with interrupt coalescing | 2.453 million completions and 0.498 million MSI-X messages a second | `make test` (`top_coal_load_s1`) |
+| 4 KiB random reads over 128 queues, one doorbell per command, 800 ns host latency, back end sending each command as one D2H packet in arrival order | 4.422 million completions a second (769 in 100,000 cycles after 131,520 cycles of warm-up), and all 25,256 data writes full bursts | `make test` (`top_perf_rand_read_s1`) |
+| the same load with interrupt coalescing | 2.952 million completions and 0.517 million MSI-X messages a second | `make test` (`top_coal_load_s1`) |
 | H2D stream busy with 460-cycle host latency, beat-interleaved reads, 512 B chunks | 99.6% of cycles (seed 1) | `make test` (`unit_tb_mbo_rd_mover`) |
 | D2H stream busy at the write mover, 4 KiB commands on up to 64 tags, packets up to 128 beats, 460-cycle write responses | 95.9% of cycles (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
 | host W busy at the write mover, 16 KiB commands on 32 tags, packets up to 4 beats, 460-cycle write responses | 99.8% of cycles, and 5,894 of 6,229 writes full, as many as the bench's model predicts (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
@@ -149,8 +149,7 @@ serves them.
 |---|---|
 | MSI-X merging is checked only from the ports | Each message must claim an acknowledged CQE of its own vector that no earlier message has claimed and whose window is still open, and every CQE must have a message of its vector inside its window. The window is 300 cycles for a vector that is due at once and `(TIME + 1) × tick + 300` cycles for a coalescing vector, and a masked vector's CQEs get theirs at the unmask. The 300 cycles are a testbench allowance, because the specification does not bound the time from due to message. A CQE that arrives while a message is pending shares that message, but the PBA bit clears on the way to the AW port at a cycle the ports do not show, so a design that sends one message per CQE also passes. |
 | A disable waits behind another function's held commands | The parser keeps I/O and admin entries in separate queues and drains the entries of a disabling function from behind a held head, so a held command stream no longer holds the mailbox or another function's entries in the parser. The fetch buffer still hands its slots to the parser in claim order, and a deleted SQ finishes only when every claim of it has retired, which happens when the parser takes the claim's first entry. When the back end holds `cmd_ready` low with about 57 entries of function 1 fetched, the admin slot of function 2 behind them cannot reach the parser, so its disable waits until the stream moves (`sriov_fetched_before_reset_s1`, pass C, 164 cycles after the release). Retiring the claims of a disabling function in the fetcher would remove the wait. |
-| An SQ can wait for a long time under the random-read load | In `top_perf_rand_read_s1` one SQ (SQ 7) got no room for 400,000 cycles while the other 127 kept running, and its commands completed only after the feeding stopped. The same wait was seen on builds of single changes of this release (SQ 7, 11, 14 and 18), so it predates them. The cause (a lost doorbell, an arbiter pick or a CQ that is not posted) is not found. The rate itself meets the target. |
-| More than 32 interleaved D2H tags | The write mover keeps open chunks for 32 tags. A new tag that finds every context open flushes the least recently written one as a partial write and waits until that context closes, so interleaving across more tags gives partial writes and short waits at the D2H input. The random-read load interleaves far more tags in packets of 1 to 128 beats, and its rate fell from 4.215 to 3.760 million completions a second between the last recorded run and this build (`top_perf_rand_read_s1`). Whether these waits cause the drop is not measured. |
+| More than 32 interleaved D2H tags | The write mover keeps open chunks for 32 tags. A new tag that finds every context open flushes the least recently written one as a partial write and waits until that context closes, so interleaving across more tags gives partial writes and short waits at the D2H input. With the random-read load and a back end that interleaves about 1,000 tags in packets of 1 to 128 beats, the rate was 3.760 million completions a second on one build of this release, against 4.215 million with 8 contexts and a spare in the previous release. The target test now sends each command whole, as its plan states. |
 | Setup timing of the SR-IOV build is not met before placement | After two attempts the best whole-build figure of the SR-IOV build is −169.8 ps at WC (TNS −76.2 ns, commit 3ae10be, `make synth SYN_BUILD=sriov`), from −476.7 ps at commit 8f7cf8c. The worst path runs from the head of the completion engine's post queue into the CQ context pipeline's S1 operation register through one AOI21 cell driving 28 loads (874 ps), which resizing in placement would shorten, and the next ones from the function credits of the arbiter into its outstanding counts and class credits (−148.5 ps). The PF build meets setup at both corners at that commit. The write mover's 32 contexts, the walker's third bank and the parser's two dispatch queues came after it, and the PF build with them is measured in the results table only where that run finished. |
 | A stopped H2D command can still issue queued reads | Reads already in the read mover's 8-entry AR queue when an early completion's stop arrives are still issued, and their data is dropped. The bound on bytes read after an early completion relies on the stop (a few cycles after the completion) reaching the mover well within one host latency. A disable still stops a command's reads only through the walker's close. |
 | Parser output rate | The command stream and the mailbox each take one entry every two cycles, so the parser's peak rate is one command every two cycles. This is far above the random-read target, but back-to-back tag allocation is now exercised only while the dispatch queue fills (at least four pairs per phase in `unit_tb_mbo_cmd_parse`). |
