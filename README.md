@@ -134,8 +134,8 @@ unattributed (412,947 in the PF build, where the parser has 14,336 named cells, 
 | requirement target | status |
 |---|---|
 | 128 KiB sequential reads, D2H busy at least 90% | met (100.0%), with the depth limited to 8 commands per queue to keep the run short |
-| 4 KiB random reads over 128 queues, 3.5 M completions a second | rate met (4.215 M), but the test fails on an SQ that waits 400,000 cycles for room (see known issues) |
-| 2 MiB chained-list writes, H2D busy at least 88%, list stalls under 1% | met (99.8%, 0%) |
+| 4 KiB random reads over 128 queues, 3.5 M completions a second | met (4.422 M) |
+| 2 MiB chained-list writes, H2D busy at least 88%, list stalls under 1% | met (99.9%, 0%) |
 | weighted round robin 8:4:2 within 5% over 100,000 commands | met (exact to four places) |
 
 The design tolerates about 0.5 µs of spread in host read latency beyond 800 ns, because 48 reads of
