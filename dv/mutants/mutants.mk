@@ -11,6 +11,6 @@ MUTANT_BINS := $(foreach t,$(MUTANT_TESTS),$(BUILD_DIR)/unit/$(t)/V$($(t)_TOP))
 # Build the unmodified benches here, then plant each fault in its own copy
 mutants: $(MUTANT_BINS) $(BUILD_DIR)/test_list.txt
 	@command -v python3 >/dev/null || { echo "mutants: python3 not found"; exit 1; }
-	python3 dv/mutants/run_mutants.py --root $(ROOT) --table $(MUTANT_TABLE) \
+	python3 -u dv/mutants/run_mutants.py --root $(ROOT) --table $(MUTANT_TABLE) \
 		--list $(BUILD_DIR)/test_list.txt --build $(BUILD_DIR)/mutants \
 		--jobs $(MUTANT_JOBS) --build-jobs $(MUTANT_BUILD_JOBS) $(if $(MUTANT_ONLY),--only $(MUTANT_ONLY))
