@@ -25,6 +25,8 @@ module tb_mbo_cpl_park;
   localparam int GROUP_BURST = 12;
   localparam logic [31:0] CID_MASK = 32'h5A00;
 
+  localparam int WATCHDOG_CYCLES = 2_000_000;
+
   logic clk;
   // The bench samples reset on the clock, the design resets asynchronously.
   /* verilator lint_off SYNCASYNCNET */
@@ -915,6 +917,12 @@ module tb_mbo_cpl_park;
     if (errors != 0) $fatal(1, "FAIL tb_mbo_cpl_park: %0d errors", errors);
     $display("PASS tb_mbo_cpl_park (%0d CQEs, %0d frees, %0d cycles)", cqe_seen, frees, cycle);
     $finish;
+  end
+
+  // Stop a run that hangs
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "FAIL tb_mbo_cpl_park: watchdog expired after %0d cycles", WATCHDOG_CYCLES);
   end
 
 endmodule

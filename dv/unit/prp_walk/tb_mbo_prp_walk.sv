@@ -95,6 +95,8 @@ module tb_mbo_prp_walk;
       .walk_err_record           (walk_err_record)
   );
 
+  localparam int WATCHDOG_CYCLES = 20_000_000;
+
   initial clk = 1'b0;
   always #5 clk = !clk;
 
@@ -450,6 +452,12 @@ module tb_mbo_prp_walk;
     end
     $display("PASS tb_mbo_prp_walk");
     $finish;
+  end
+
+  // Stop a run that hangs
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "FAIL tb_mbo_prp_walk: watchdog expired after %0d cycles", WATCHDOG_CYCLES);
   end
 
   /* verilator lint_on UNUSEDSIGNAL */

@@ -113,6 +113,8 @@ module tb_mbo_prp_walk_list;
       .walk_err_record           (walk_err_record)
   );
 
+  localparam int WATCHDOG_CYCLES = 20_000_000;
+
   initial clk = 1'b0;
   always #5 clk = !clk;
 
@@ -1428,6 +1430,12 @@ module tb_mbo_prp_walk_list;
     end
     $display("PASS tb_mbo_prp_walk_list");
     $finish;
+  end
+
+  // Stop a run that hangs
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "FAIL tb_mbo_prp_walk_list: watchdog expired after %0d cycles", WATCHDOG_CYCLES);
   end
 
   /* verilator lint_on UNUSEDSIGNAL */
