@@ -95,7 +95,7 @@ module tb_mbo_prp_walk;
       .walk_err_record           (walk_err_record)
   );
 
-  localparam int WATCHDOG_CYCLES = 20_000_000;
+  localparam int WATCHDOG_CYCLES = 2_000_000;
 
   initial clk = 1'b0;
   always #5 clk = !clk;

@@ -113,7 +113,7 @@ module tb_mbo_prp_walk_list;
       .walk_err_record           (walk_err_record)
   );
 
-  localparam int WATCHDOG_CYCLES = 20_000_000;
+  localparam int WATCHDOG_CYCLES = 5_000_000;
 
   initial clk = 1'b0;
   always #5 clk = !clk;

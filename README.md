@@ -162,6 +162,6 @@ serves them.
 | `make mutants` is slow on a loaded machine | The 30 faults took 72 minutes on 2 jobs of a shared 8-core machine under a load of about 24, against an aim of 20 minutes on 2 cores. It has not been timed on an idle machine. ccache was not tried, because Verilator writes each bench as one flattened model that changes with every fault and names the copy's path, so only the Verilator runtime objects could be reused. |
 | Release after a chain pointer in the first group | When a list command's first group holds the chain pointer (a chain-only first group included), the walker releases the command only once the next group is resident too, about one host latency later than a first group without it. Short groups after a chain pointer with a qword offset are exercised only in `unit_tb_mbo_prp_walk_list`, because the top-level list tests use aligned chain pointers. |
 | Admin entries go first in the parser | The admin queue's head is served ahead of the I/O queue's head on the shared error stream, walker port and free queue, with no round robin, so a continuous admin stream could hold I/O entries back. The parser's timing with its two dispatch queues has not been measured in the SR-IOV build. |
-| Benches without a cycle watchdog | `unit_tb_mbo_cpl_park`, `unit_tb_mbo_prp_walk` and several common benches have no cycle watchdog, so a planted fault that hangs one of them would end at the wall-clock limit and count as an error, not a kill. |
+| Benches without a cycle watchdog | A search of the benches for a cycle watchdog or time-out finds none in `tb_mbo_err_merge`, `tb_mbo_ram`, `tb_mbo_rr_arb`, `tb_mbo_rst_sync`, `tb_mbo_skid`, `tb_mbo_cpl_ram`, `tb_mbo_host_port` and `tb_mbo_regs_ctrl`, so a planted fault that hangs one of them would end at the wall-clock limit and count as an error, not a kill. `tb_mbo_host_port` and `tb_mbo_regs_ctrl` carry planted faults. |
 | Two files past the house size | `rtl/regs/mbo_regs.sv` (989 lines) and `rtl/sq_arb/mbo_sq_arb.sv` (698 lines) are not yet split. `rtl/top/mbo_nvme.sv` (976 lines) holds only the unit instances and their connections. The controller's `queue_index` function is written in both `mbo_ctrl_engine` and `mbo_ctrl_fwc`, because it depends on a module parameter. |
 | Coverage and layout are not built | `make coverage` and `make pnr` do not exist yet. |
