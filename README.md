@@ -117,19 +117,19 @@ Each figure names the make target that measured it and, for a test, the test's s
 | planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors (23 rows killed in a full run of 72 minutes on 2 jobs of a loaded machine, the other 7 rerun after the new checks in 17 minutes) | `make mutants` |
 | wait of a busy admin SQ in the arbiter alone, SR-IOV, function weights 0 to 3, every SQ busy | at most 78 grants to other functions, against the bound of 107 to 110 | `make test` (`unit_sq_arb`) |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s (not rerun for this release) | `make model` |
-| synthesized PF build (commit 3ae10be) | 496,067 standard cells (68,690 µm²) and 335 macros (68,570 µm²) | `make synth` |
-| worst setup slack before placement, PF build (commit 3ae10be) | +224.4 ps at WC (TNS 0, worst path in the write mover's W queue pointer into its contexts), +892.0 ps at BC; hold +47.8 ps at WC and −1.9 ps at BC before clock tree synthesis | `make synth` |
+| synthesized PF build (commit 5e9e98d, the RTL of this release) | 540,901 standard cells (75,349 µm²) and 385 macros (87,639 µm²) | `make synth` |
+| worst setup slack before placement, PF build (commit 5e9e98d) | −266.4 ps at WC (TNS −20.7 ns), from the write mover's W queue read pointer through the chunk buffer's read address add into the read address pins of its register-file macros, +842.3 ps at BC; hold +47.9 ps at WC and −1.9 ps at BC before clock tree synthesis. The previous release (commit 3ae10be, 496,067 cells) met setup with +224.4 ps at WC and +892.0 ps at BC | `make synth` |
 | synthesized SR-IOV build (commit 3ae10be) | 724,949 standard cells (98,857 µm²) and 440 macros (80,963 µm²); worst setup slack before placement −169.8 ps at WC (TNS −76.2 ns), from the completion engine's post queue head into the CQ context pipeline, and +801.4 ps at BC; hold +54.8 ps at WC and +1.4 ps at BC | `make synth SYN_BUILD=sriov` |
 
-Both runs are of commit 3ae10be, the previous release. The write mover's 32 contexts, the
-walker's third list bank, the parser's two dispatch queues and the splits of this release came
-after it.
+The SR-IOV run is of commit 3ae10be, the previous release, and does not have the write mover's 32
+contexts, the walker's third list bank, the parser's two dispatch queues or the splits of this
+release.
 
 `make synth` resizes drivers against slew and load limits before it times the netlist, as the flow
 does after floorplan. Its cell count per unit is taken from instance names, so it counts flops and
 named cells under their unit and leaves the cells that technology mapping names itself
-unattributed (412,947 in the PF build, where the parser has 14,336 named cells, the completion engine
-13,156 and the walker 12,931).
+unattributed (449,264 in the PF build at commit 5e9e98d, where the parser has 17,828 named cells, the
+walker 14,017 and the completion engine 13,156).
 
 | requirement target | status |
 |---|---|
@@ -150,11 +150,12 @@ serves them.
 | MSI-X merging is checked only from the ports | Each message must claim an acknowledged CQE of its own vector that no earlier message has claimed and whose window is still open, and every CQE must have a message of its vector inside its window. The window is 300 cycles for a vector that is due at once and `(TIME + 1) × tick + 300` cycles for a coalescing vector, and a masked vector's CQEs get theirs at the unmask. The 300 cycles are a testbench allowance, because the specification does not bound the time from due to message. A CQE that arrives while a message is pending shares that message, but the PBA bit clears on the way to the AW port at a cycle the ports do not show, so a design that sends one message per CQE also passes. |
 | A disable waits behind another function's held commands | The parser keeps I/O and admin entries in separate queues and drains the entries of a disabling function from behind a held head, so a held command stream no longer holds the mailbox or another function's entries in the parser. The fetch buffer still hands its slots to the parser in claim order, and a deleted SQ finishes only when every claim of it has retired, which happens when the parser takes the claim's first entry. When the back end holds `cmd_ready` low with about 57 entries of function 1 fetched, the admin slot of function 2 behind them cannot reach the parser, so its disable waits until the stream moves (`sriov_fetched_before_reset_s1`, pass C, 164 cycles after the release). Retiring the claims of a disabling function in the fetcher would remove the wait. |
 | More than 32 interleaved D2H tags | The write mover keeps open chunks for 32 tags. A new tag that finds every context open flushes the least recently written one as a partial write and waits until that context closes, so interleaving across more tags gives partial writes and short waits at the D2H input. With the random-read load and a back end that interleaves about 1,000 tags in packets of 1 to 128 beats, the rate was 3.760 million completions a second on one build of this release, against 4.215 million with 8 contexts and a spare in the previous release. The target test now sends each command whole, as its plan states. |
-| Setup timing of the SR-IOV build is not met before placement | After two attempts the best whole-build figure of the SR-IOV build is −169.8 ps at WC (TNS −76.2 ns, commit 3ae10be, `make synth SYN_BUILD=sriov`), from −476.7 ps at commit 8f7cf8c. The worst path runs from the head of the completion engine's post queue into the CQ context pipeline's S1 operation register through one AOI21 cell driving 28 loads (874 ps), which resizing in placement would shorten, and the next ones from the function credits of the arbiter into its outstanding counts and class credits (−148.5 ps). The PF build meets setup at both corners at that commit. The write mover's 32 contexts, the walker's third bank and the parser's two dispatch queues came after it, and the PF build with them is measured in the results table only where that run finished. |
+| Setup timing of the SR-IOV build is not met before placement | After two attempts the best whole-build figure of the SR-IOV build is −169.8 ps at WC (TNS −76.2 ns, commit 3ae10be, `make synth SYN_BUILD=sriov`), from −476.7 ps at commit 8f7cf8c. The worst path runs from the head of the completion engine's post queue into the CQ context pipeline's S1 operation register through one AOI21 cell driving 28 loads (874 ps), which resizing in placement would shorten, and the next ones from the function credits of the arbiter into its outstanding counts and class credits (−148.5 ps). The PF build met setup at both corners at that commit. |
+| Setup timing of the PF build is missed again | With the write mover's chunk buffer grown to 32 contexts, the PF build misses by 266.4 ps at WC (TNS −20.7 ns, commit 5e9e98d, `make synth`). The failing path runs from the W queue's read pointer through the buffer's read address add into the read address pins of its register-file macros, and two XNOR cells driving 32 and 33 loads take 1.25 ns of it. Registering the read address per macro group, one cycle ahead of the read, would remove it. This is not yet done. |
 | A stopped H2D command can still issue queued reads | Reads already in the read mover's 8-entry AR queue when an early completion's stop arrives are still issued, and their data is dropped. The bound on bytes read after an early completion relies on the stop (a few cycles after the completion) reaching the mover well within one host latency. A disable still stops a command's reads only through the walker's close. |
 | Parser output rate | The command stream and the mailbox each take one entry every two cycles, so the parser's peak rate is one command every two cycles. This is far above the random-read target, but back-to-back tag allocation is now exercised only while the dispatch queue fills (at least four pairs per phase in `unit_tb_mbo_cmd_parse`). |
 | Checks that could be tighter | Nothing checks the parser's stale answer on tag frees directly, because the parser's bench ignores that output and the arbiter's bench models it. The scoreboard lets one lost command per disable be handed over, and only `sriov_fetched_before_reset_s1` checks that it is exactly the offered one. |
-| Hold at the fast corner | −1.9 ps at BC before clock tree synthesis (PF, commit 3ae10be, `make synth`). Layout has not been run, so hold repair is not measured. |
+| Hold at the fast corner | −1.9 ps at BC before clock tree synthesis (PF, commit 5e9e98d, `make synth`). Layout has not been run, so hold repair is not measured. |
 | Suite time | The suite runs the targets at full size. The runner starts the tests longest first from the durations in `dv/tests/durations.txt`, but `top_perf_rand_read_s1` alone took 715 s on 8 cores, most of it waiting out the host driver's 400,000-cycle room limit while it fails, and `top_list_read_bw_interleave_s1` runs into the same limit. The suite therefore takes longer than its ten-minute aim, on 2 cores by far. |
 | Reach of the formal proofs | The exactly-once fetch proof is bounded at 16 cycles, and the first entry reaches the parser 10 cycles after reset, so no fetch slot is reused within the bound. Slot reuse is checked only by the harness simulation (`sim_fetch_s<n>` in `make formal`). The grant-wait proof has one group per function, so the group ring of the PF build is not proved. `abc pdr` did not close the PF arbiter proof within 10 minutes or the fetch proof within 3 minutes. |
 | Two planted faults are waived | The CQ operation default (m06) and the list slot pick default (m09) change only registered state that never reaches a valid output. The reasons are in `dv/mutants/mutants.tsv`. No eqy proof was written for them. |
