@@ -883,6 +883,10 @@ names the test that now catches each of them.
    * - m24 (inverted MSI-X BAR read select)
      - error, the interrupt bench hung
      - killed by a new 1,000,000-cycle watchdog in ``tb_mbo_intr``
+   * - m16 (wrong function of a list slot)
+     - killed at first, then an error once the list bench gained its short-group phases, because the
+       bench hung without a watchdog
+     - killed by a new 5,000,000-cycle watchdog in ``tb_mbo_prp_walk_list``
    * - m06 (CQ operation default of all ones)
      - survived
      - waived, because the value field of a CQ operation is read only for a head update, which
