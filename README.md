@@ -97,7 +97,7 @@ Each figure names the make target that measured it and, for a test, the test's s
 
 | result | figure | measured by |
 |---|---|---|
-| unit testbenches and top-level tests of both builds, and the formal proofs | 106 passed, 0 failed, and 4 listed known issues failing as listed; `make formal` 15 passed, 0 failed in 173 s; 24 minutes in all on 8 cores | `make lint elab test formal` (`.ci/run` on a clean clone with an empty HOME) |
+| unit testbenches and top-level tests of both builds, the formal proofs and the planted faults | 110 passed, 0 failed, and 1 listed known issue failing as listed; `make formal` 15 passed, 0 failed; `make mutants` 28 killed, 2 waived, 0 survived, 0 errors in 7.8 minutes on 8 jobs; 30.4 minutes in all on 8 cores (commit 6636905) | `make lint elab test formal mutants` (`.ci/run` on a clean clone with an empty HOME) |
 | 128 KiB sequential reads on 8 queues, 800 ns host latency, back-end service 20 to 200 cycles | host W busy 100.0% of cycles over 262,272 beats | `make test` (`top_list_read_bw_s1`) |
 | the same with PRP1 at offset 1000 | 100.0%, 257 writes of at most 512 bytes per 256-chunk command | `make test` (`top_list_read_bw_offset_s1`) |
 | the same with D2H packets of up to 4 beats interleaved across tags | host W busy 100.0% over 262,267 beats, and all 16,384 data writes are full 512-byte bursts | `make test` (`top_list_read_bw_interleave_s1`) |
@@ -114,7 +114,7 @@ Each figure names the make target that measured it and, for a test, the test's s
 | host W busy at the write mover, 16 KiB commands on 32 tags, packets up to 4 beats, 460-cycle write responses | 99.8% of cycles, and 5,894 of 6,229 writes full, as many as the bench's model predicts (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
 | round-robin grant bound over ready I/O SQs in the arbiter alone | 127 grants (PF), 7 (SR-IOV, per function) | `make test` (`unit_sq_arb`) |
 | formal proofs: exactly-once fetch (4 slots, depth 16), grant wait (PF-like and SR-IOV-like arbiters, depth 24), covers and harness simulations | 15 passed, 0 failed in 173 s on a shared 8-core machine | `make formal` |
-| planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors (23 rows killed in a full run of 72 minutes on 2 jobs of a loaded machine, the other 7 rerun after the new checks in 17 minutes) | `make mutants` |
+| planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors, 7.8 minutes on 8 jobs of an 8-core machine (commit 6636905) | `make mutants` |
 | wait of a busy admin SQ in the arbiter alone, SR-IOV, function weights 0 to 3, every SQ busy | at most 78 grants to other functions, against the bound of 107 to 110 | `make test` (`unit_sq_arb`) |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s (not rerun for this release) | `make model` |
 | synthesized PF build (commit 5e9e98d, the RTL of this release) | 540,901 standard cells (75,349 µm²) and 385 macros (87,639 µm²) | `make synth` |
@@ -156,11 +156,11 @@ serves them.
 | Parser output rate | The command stream and the mailbox each take one entry every two cycles, so the parser's peak rate is one command every two cycles. This is far above the random-read target, but back-to-back tag allocation is now exercised only while the dispatch queue fills (at least four pairs per phase in `unit_tb_mbo_cmd_parse`). |
 | Checks that could be tighter | Nothing checks the parser's stale answer on tag frees directly, because the parser's bench ignores that output and the arbiter's bench models it. The scoreboard lets one lost command per disable be handed over, and only `sriov_fetched_before_reset_s1` checks that it is exactly the offered one. |
 | Hold at the fast corner | −1.9 ps at BC before clock tree synthesis (PF, commit 5e9e98d, `make synth`). Layout has not been run, so hold repair is not measured. |
-| Suite time | The suite runs the targets at full size. The runner starts the tests longest first from the durations in `dv/tests/durations.txt`, but `top_perf_rand_read_s1` alone took 715 s on 8 cores, most of it waiting out the host driver's 400,000-cycle room limit while it fails, and `top_list_read_bw_interleave_s1` runs into the same limit. The suite therefore takes longer than its ten-minute aim, on 2 cores by far. |
+| Suite time | The suite runs the targets at full size, so its test part took 12 minutes on 8 cores (commit 6636905), bounded by `top_perf_rand_read_s1` alone (655 s, started first by the runner's longest-first order from `dv/tests/durations.txt`). The ten-minute aim is missed, and on a 2-core machine the sum of test times (about 26 minutes) sets the floor. |
 | Reach of the formal proofs | The exactly-once fetch proof is bounded at 16 cycles, and the first entry reaches the parser 10 cycles after reset, so no fetch slot is reused within the bound. Slot reuse is checked only by the harness simulation (`sim_fetch_s<n>` in `make formal`). The grant-wait proof has one group per function, so the group ring of the PF build is not proved. `abc pdr` did not close the PF arbiter proof within 10 minutes or the fetch proof within 3 minutes. |
 | Two planted faults are waived | The CQ operation default (m06) and the list slot pick default (m09) change only registered state that never reaches a valid output. The reasons are in `dv/mutants/mutants.tsv`. No eqy proof was written for them. |
 | Planted faults leave out the top | `rtl/top` and `rtl/common/asap7` have no share of the 30 faults. A fault in the top would need a top testbench build of 10 to 20 minutes, and the asap7 folder holds macro simulation models. |
-| `make mutants` is slow on a loaded machine | The 30 faults took 72 minutes on 2 jobs of a shared 8-core machine under a load of about 24, against an aim of 20 minutes on 2 cores. It has not been timed on an idle machine. ccache was not tried, because Verilator writes each bench as one flattened model that changes with every fault and names the copy's path, so only the Verilator runtime objects could be reused. |
+| `make mutants` on a small machine | The 30 faults took 7.8 minutes on 8 jobs of an otherwise idle 8-core machine and 72 minutes on 2 jobs of the same machine under a load of about 24, against an aim of 20 minutes on 2 cores. It has not been timed on a 2-core machine. ccache was not tried, because Verilator writes each bench as one flattened model that changes with every fault and names the copy's path, so only the Verilator runtime objects could be reused. |
 | Release after a chain pointer in the first group | When a list command's first group holds the chain pointer (a chain-only first group included), the walker releases the command only once the next group is resident too, about one host latency later than a first group without it. Short groups after a chain pointer with a qword offset are exercised only in `unit_tb_mbo_prp_walk_list`, because the top-level list tests use aligned chain pointers. |
 | Admin entries go first in the parser | The admin queue's head is served ahead of the I/O queue's head on the shared error stream, walker port and free queue, with no round robin, so a continuous admin stream could hold I/O entries back. The parser's timing with its two dispatch queues has not been measured in the SR-IOV build. |
 | Benches without a cycle watchdog | A search of the benches for a cycle watchdog or time-out finds none in `tb_mbo_err_merge`, `tb_mbo_ram`, `tb_mbo_rr_arb`, `tb_mbo_rst_sync`, `tb_mbo_skid`, `tb_mbo_cpl_ram`, `tb_mbo_host_port` and `tb_mbo_regs_ctrl`, so a planted fault that hangs one of them would end at the wall-clock limit and count as an error, not a kill. `tb_mbo_host_port` and `tb_mbo_regs_ctrl` carry planted faults. |
