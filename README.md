@@ -97,7 +97,7 @@ Each figure names the make target that measured it and, for a test, the test's s
 
 | result | figure | measured by |
 |---|---|---|
-| unit testbenches and top-level tests of both builds, the formal proofs and the planted faults | 110 passed, 0 failed, and 1 listed known issue failing as listed; `make formal` 15 passed, 0 failed; `make mutants` 28 killed, 2 waived, 0 survived, 0 errors in 7.8 minutes on 8 jobs; 30.4 minutes in all on 8 cores (commit 6636905) | `make lint elab test formal mutants` (`.ci/run` on a clean clone with an empty HOME) |
+| unit testbenches and top-level tests of both builds, the formal proofs and the planted faults | 110 passed, 0 failed, and 1 listed known issue failing as listed; `make formal` 15 passed, 0 failed in 190 s; `make mutants` 28 killed, 2 waived, 0 survived, 0 errors in 7.8 minutes on 8 jobs; 30.4 minutes in all on 8 cores (commit 6636905) | `make lint elab test formal mutants` (`.ci/run` on a clean clone with an empty HOME) |
 | 128 KiB sequential reads on 8 queues, 800 ns host latency, back-end service 20 to 200 cycles | host W busy 100.0% of cycles over 262,272 beats | `make test` (`top_list_read_bw_s1`) |
 | the same with PRP1 at offset 1000 | 100.0%, 257 writes of at most 512 bytes per 256-chunk command | `make test` (`top_list_read_bw_offset_s1`) |
 | the same with D2H packets of up to 4 beats interleaved across tags | host W busy 100.0% over 262,267 beats, and all 16,384 data writes are full 512-byte bursts | `make test` (`top_list_read_bw_interleave_s1`) |
@@ -156,7 +156,7 @@ serves them.
 | Parser output rate | The command stream and the mailbox each take one entry every two cycles, so the parser's peak rate is one command every two cycles. This is far above the random-read target, but back-to-back tag allocation is now exercised only while the dispatch queue fills (at least four pairs per phase in `unit_tb_mbo_cmd_parse`). |
 | Checks that could be tighter | Nothing checks the parser's stale answer on tag frees directly, because the parser's bench ignores that output and the arbiter's bench models it. The scoreboard lets one lost command per disable be handed over, and only `sriov_fetched_before_reset_s1` checks that it is exactly the offered one. |
 | Hold at the fast corner | −1.9 ps at BC before clock tree synthesis (PF, commit 5e9e98d, `make synth`). Layout has not been run, so hold repair is not measured. |
-| Suite time | The suite runs the targets at full size, so its test part took 12 minutes on 8 cores (commit 6636905), bounded by `top_perf_rand_read_s1` alone (655 s, started first by the runner's longest-first order from `dv/tests/durations.txt`). The ten-minute aim is missed, and on a 2-core machine the sum of test times (about 26 minutes) sets the floor. |
+| Suite time | The suite runs the targets at full size, so its test part took 12 minutes on 8 cores (commit 6636905), bounded by `top_perf_rand_read_s1` alone (655 s, started first by the runner's longest-first order from `dv/tests/durations.txt`). The ten-minute aim is missed. The test times add up to 2,212 s, so on a 2-core machine the test part takes at least 18 minutes. |
 | Reach of the formal proofs | The exactly-once fetch proof is bounded at 16 cycles, and the first entry reaches the parser 10 cycles after reset, so no fetch slot is reused within the bound. Slot reuse is checked only by the harness simulation (`sim_fetch_s<n>` in `make formal`). The grant-wait proof has one group per function, so the group ring of the PF build is not proved. `abc pdr` did not close the PF arbiter proof within 10 minutes or the fetch proof within 3 minutes. |
 | Two planted faults are waived | The CQ operation default (m06) and the list slot pick default (m09) change only registered state that never reaches a valid output. The reasons are in `dv/mutants/mutants.tsv`. No eqy proof was written for them. |
 | Planted faults leave out the top | `rtl/top` and `rtl/common/asap7` have no share of the 30 faults. A fault in the top would need a top testbench build of 10 to 20 minutes, and the asap7 folder holds macro simulation models. |
