@@ -51,6 +51,7 @@ TOP_TESTS_SRIOV :=
 -include dv/tests/tests.mk
 -include model/model.mk
 -include syn/syn.mk
+-include syn/pnr.mk
 -include dv/formal/formal.mk
 -include dv/mutants/mutants.mk
 

@@ -2,17 +2,26 @@
 
 MBO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-# Select the build
+# Select the build, or one unit of it with its parameters
 MBO_BUILD ?= pf
+MBO_UNIT ?=
+MBO_UNIT_PARAMS ?=
 
-export PLATFORM    = asap7
+include $(MBO_ROOT)/syn/units.mk
+
+export PLATFORM = asap7
+ifeq ($(MBO_UNIT),)
 export DESIGN_NAME = mbo_nvme_$(MBO_BUILD)
+else
+export DESIGN_NAME        = $(mbo_unit_$(MBO_UNIT)_module)
+export VERILOG_TOP_PARAMS = $(MBO_UNIT_PARAMS)
+endif
 
 # Expand a file list, following -F lists relative to their own folder
 mbo_file_list = $(foreach entry,$(shell sed -e 's|//.*||' -e 's|^-F[[:space:]]*|-F:|' $(1)),$(if $(filter -F:%,$(entry)),$(call mbo_file_list,$(abspath $(dir $(1))$(entry:-F:%=%))),$(abspath $(dir $(1))$(entry))))
 
 # Keep the macro simulation models out, because the macros are black boxes
-export VERILOG_FILES := $(filter-out $(MBO_ROOT)/rtl/common/asap7/%,$(call mbo_file_list,$(MBO_ROOT)/rtl/top/$(DESIGN_NAME).f))
+export VERILOG_FILES := $(filter-out $(MBO_ROOT)/rtl/common/asap7/%,$(call mbo_file_list,$(MBO_ROOT)/rtl/top/mbo_nvme_$(MBO_BUILD).f))
 export SDC_FILE      = $(MBO_ROOT)/syn/constraints.sdc
 
 export SYNTH_HDL_FRONTEND = slang
@@ -43,3 +52,10 @@ export MACRO_PLACE_HALO = 2 2
 
 # The fakeram and fakeregfile macros have no layout
 export GDS_ALLOW_EMPTY = fake.*
+
+# Layout of one unit
+ifneq ($(MBO_UNIT),)
+export PLACE_DENSITY     = 0.55
+export TNS_END_PERCENT   = 100
+export HOLD_SLACK_MARGIN = 10
+endif

@@ -11,15 +11,19 @@ create_clock -name $clk_name -period $clk_period [get_ports $clk_port_name]
 # Give the logic outside the block 30% of the period on every port until
 # the SoC integration supplies real budgets.
 set io_delay    [expr {0.3 * $clk_period}]
-set data_inputs [delete_from_list [all_inputs] [get_ports [list $clk_port_name rst_n]]]
+set data_inputs [delete_from_list [all_inputs] [get_ports $clk_port_name]]
 
 set_input_delay  $io_delay -clock $clk_name $data_inputs
 set_output_delay $io_delay -clock $clk_name [all_outputs]
 
 # Asynchronous reset
-# Do not time rst_n from the port, because it is asserted asynchronously and
-# enters the clock domain only through the reset synchronizer.
-set_false_path -from [get_ports rst_n]
+# Do not time rst_n from the port of a whole build, because it is asserted
+# asynchronously and enters the clock domain only through the reset
+# synchronizer. A unit gets its reset from that synchronizer, so there rst_n
+# is timed like any other input.
+if {[string match mbo_nvme_* $::env(DESIGN_NAME)]} {
+  set_false_path -from [get_ports rst_n]
+}
 
 # Output load in fF
 set_load 4 [all_outputs]

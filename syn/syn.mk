@@ -40,7 +40,6 @@ set cell_count 0
 set cell_area 0.0
 set macro_area 0.0
 set macros [dict create]
-set units [dict create]
 foreach inst [[ord::get_db_block] getInsts] {
   set master [$inst getMaster]
   set area [expr {[$master getWidth] * [$master getHeight] / $micron / $micron}]
@@ -50,13 +49,6 @@ foreach inst [[ord::get_db_block] getInsts] {
   } else {
     incr cell_count
     set cell_area [expr {$cell_area + $area}]
-    # Count a cell under its unit when its name keeps the unit path, which holds for flops and
-    # named cells; the cells that technology mapping names itself carry no unit
-    if {[regexp {u_nvme[^A-Za-z0-9_]+(u_[A-Za-z0-9_]+)} [$inst getName] -> unit]} {
-      dict incr units $unit
-    } else {
-      dict incr units unattributed
-    }
   }
 }
 puts "section design"
@@ -65,9 +57,6 @@ puts [format "cell_area %.1f" $cell_area]
 puts [format "macro_area %.1f" $macro_area]
 dict for {name count} $macros {
   puts "macro $name $count"
-}
-dict for {name count} $units {
-  puts "unit $name $count"
 }
 
 # Report setup
@@ -131,14 +120,6 @@ if ! grep -q '^macro ' "$design_log"; then
 fi
 awk '$1 == "macro" { printf "synth:   %-20s %5d\n", $2, $3 }' "$design_log"
 
-# Report the cells of each unit, because layout runs unit by unit past 40,000 cells
-if ! grep -q '^unit ' "$design_log"; then
-  echo "synth: cell count per unit missing from the reports"
-  missing=1
-fi
-echo "synth: cells per unit, by instance name"
-awk '$1 == "unit" { printf "synth:   %-20s %7d\n", $2, $3 }' "$design_log" | sort -k3 -n -r
-
 # Report each corner
 for corner in $corners; do
   log=$dir/timing_$corner.log
@@ -181,9 +162,76 @@ fi
 echo "synth: $design done, reports in $dir"
 endef
 
-.PHONY: synth synth-pf synth-sriov
+include $(ROOT)/syn/units.mk
 
-synth: synth-$(SYN_BUILD)
+SYN_UNITS ?= $(MBO_BUILD_UNITS_$(SYN_BUILD))
+
+# Run the flow's synthesis of one unit alone, at the sizes of its build
+syn_unit_flow = env -u MAKEFLAGS -u MAKEOVERRIDES -u MFLAGS TMPDIR=/tmp TERM=dumb MBO_BUILD=$(1) \
+	MBO_UNIT=$(2) MBO_UNIT_PARAMS='$(call mbo_unit_params,$(2),$(1))' \
+	make --no-print-directory -C $(BUILD_DIR)/syn/$(1)_units/$(2) -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(BUILD_DIR)/syn/$(1)_units/$(2) \
+	NUM_CORES=$(NUM_CORES)
+
+# Synthesize one unit, going on to the next one if it fails
+syn_unit_run = echo "synth: yosys $(2) alone, log in $(BUILD_DIR)/syn/$(1)_units/$(2)/synth.log"; \
+	mkdir -p $(BUILD_DIR)/syn/$(1)_units/$(2); \
+	$(call syn_unit_flow,$(1),$(2)) synth > $(BUILD_DIR)/syn/$(1)_units/$(2)/synth.log 2>&1 || \
+	{ tail -n 20 $(BUILD_DIR)/syn/$(1)_units/$(2)/synth.log; echo "synth: $(2) flow failed"; }
+
+# Summary of the unit runs
+define SYN_UNITS_SH
+dir=$1
+build=$2
+shift 2
+missing=0
+total=0
+echo "synth: cells per unit of the $build build, each unit synthesized alone"
+printf "synth:   %-10s %8s %10s %7s\n" unit cells "area um2" macros
+for unit in "$@"; do
+  stat=$(ls $dir/$unit/reports/asap7/*/base/synth_stat.txt 2>/dev/null | head -n 1)
+  if [ -z "$stat" ]; then
+    echo "synth: $unit report missing"
+    missing=1
+    continue
+  fi
+  # Split the cell list into standard cells and macros
+  line=$(awk '
+    $1 ~ /^[0-9]+$/ && $3 ~ /_ASAP7_/ { cells += $1; area += $2 }
+    $1 ~ /^[0-9]+$/ && $3 ~ /^fake/ { macros += $1 }
+    / cells$/ { listed = $1 }
+    END { printf "%d %.1f %d %d", cells, area, macros, listed }
+  ' "$stat")
+  set -- $line "$@"
+  cells=$1 area=$2 macros=$3 listed=$4
+  shift 4
+  if [ "$listed" -eq 0 ] || [ $((cells + macros)) -ne "$listed" ]; then
+    echo "synth: $unit cell list of $stat not parsed"
+    missing=1
+    continue
+  fi
+  total=$((total + cells))
+  printf "synth:   %-10s %8d %10s %7d\n" "$unit" "$cells" "$area" "$macros"
+done
+printf "synth:   %-10s %8d\n" total "$total"
+if [ "$missing" -ne 0 ]; then
+  echo "synth: unit runs of $build failed, see $dir"
+  exit 1
+fi
+endef
+
+.PHONY: synth synth-pf synth-sriov synth-units synth-pf-units synth-sriov-units
+
+synth: synth-$(SYN_BUILD) synth-$(SYN_BUILD)-units
+
+synth-units: synth-$(SYN_BUILD)-units
+
+# Synthesize each unit alone for its cell count
+# The whole build is flattened, so its netlist keeps no unit boundary to count by.
+synth-pf-units synth-sriov-units: synth-%-units:
+	$(shell mkdir -p $(BUILD_DIR)/syn/$*_units)$(file >$(BUILD_DIR)/syn/$*_units/summary.sh,$(value SYN_UNITS_SH))
+	@$(foreach unit,$(filter $(MBO_BUILD_UNITS_$*),$(SYN_UNITS)),$(call syn_unit_run,$*,$(unit));)
+	@bash $(BUILD_DIR)/syn/$*_units/summary.sh $(BUILD_DIR)/syn/$*_units $* $(filter $(MBO_BUILD_UNITS_$*),$(SYN_UNITS))
 
 synth-pf synth-sriov: synth-%:
 	$(shell mkdir -p $(BUILD_DIR)/syn/$*)$(file >$(BUILD_DIR)/syn/$*/timing.tcl,$(value SYN_TIMING_TCL))$(file >$(BUILD_DIR)/syn/$*/summary.sh,$(value SYN_SUMMARY_SH))

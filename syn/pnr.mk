@@ -1,0 +1,37 @@
+# Layout of each unit
+
+PNR_DIR   ?= $(BUILD_DIR)/pnr
+PNR_UNITS ?= $(MBO_UNITS)
+PNR_CORES ?= 4
+
+include $(ROOT)/syn/units.mk
+
+# Run one target of the flow for a unit
+# Clear the make flags so that variables given to this make do not leak into
+# the flow. Set TMPDIR and TERM, because Yosys's abc can hang with a long
+# TMPDIR or an unset TERM.
+pnr_flow = env -u MAKEFLAGS -u MAKEOVERRIDES -u MFLAGS TMPDIR=/tmp TERM=dumb \
+	MBO_BUILD=$(call mbo_unit_build,$(1)) MBO_UNIT=$(1) MBO_UNIT_PARAMS='$(call mbo_unit_pnr_params,$(1))' \
+	make --no-print-directory -C $(PNR_DIR)/$(1) -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(PNR_DIR)/$(1) NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr pnr-report $(addprefix pnr-,$(MBO_UNITS))
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	@$(MAKE) --no-print-directory pnr-report
+
+pnr-report:
+	@python3 $(ROOT)/syn/pnr_report.py $(PNR_DIR) $(PNR_UNITS)
+
+# Lay out one unit, then check the routed result
+# A failed flow run does not stop the other units, and the report fails on
+# its missing figures.
+$(addprefix pnr-,$(MBO_UNITS)): pnr-%:
+	@mkdir -p $(PNR_DIR)/$*
+	@echo "pnr: $* ($(mbo_unit_$*_module) $(call mbo_unit_pnr_params,$*)) on $(PNR_CORES) cores, log in $(PNR_DIR)/$*/flow.log"
+	@$(call pnr_flow,$*) finish > $(PNR_DIR)/$*/flow.log 2>&1 || \
+		{ tail -n 20 $(PNR_DIR)/$*/flow.log; echo "pnr: $* flow failed"; }
+	@echo "pnr: checking $*"
+	@$(call pnr_flow,$*) run RUN_SCRIPT=$(ROOT)/syn/pnr_check.tcl RUN_LOG_NAME_STEM=pnr_check \
+		> $(PNR_DIR)/$*/check.log 2>&1 || \
+		{ tail -n 20 $(PNR_DIR)/$*/check.log; echo "pnr: $* check failed"; }

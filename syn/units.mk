@@ -1,0 +1,47 @@
+# Units of the builds
+
+# Every unit of the PF build, then the function arbiter of the SR-IOV build
+MBO_UNITS = regs qctx sq_arb sq_fetch cmd_parse prp_walk rd_mover wr_mover cpl intr host_port \
+            ctrl err_merge fn_arb
+
+mbo_unit_regs_module      = mbo_regs
+mbo_unit_qctx_module      = mbo_qctx
+mbo_unit_sq_arb_module    = mbo_sq_arb
+mbo_unit_sq_fetch_module  = mbo_sq_fetch
+mbo_unit_cmd_parse_module = mbo_cmd_parse
+mbo_unit_prp_walk_module  = mbo_prp_walk
+mbo_unit_rd_mover_module  = mbo_rd_mover
+mbo_unit_wr_mover_module  = mbo_wr_mover
+mbo_unit_cpl_module       = mbo_cpl
+mbo_unit_intr_module      = mbo_intr
+mbo_unit_host_port_module = mbo_host_port
+mbo_unit_ctrl_module      = mbo_ctrl
+mbo_unit_err_merge_module = mbo_err_merge
+mbo_unit_fn_arb_module    = mbo_sq_arb_fn
+
+# Build each unit belongs to
+# The function arbiter exists in the SR-IOV build only.
+mbo_unit_build = $(if $(filter fn_arb,$(1)),sriov,pf)
+MBO_BUILD_UNITS_pf    = $(filter-out fn_arb,$(MBO_UNITS))
+MBO_BUILD_UNITS_sriov = $(MBO_UNITS)
+
+# Size parameters of each unit, set from the build as the top sets them
+mbo_unit_sizes = $(if $(filter rd_mover wr_mover host_port fn_arb,$(1)),NUM_FUNCS,$(if \
+	$(filter err_merge,$(1)),,NUM_FUNCS IOQ_PER_FUNC))
+mbo_build_pf_NUM_FUNCS       = 1
+mbo_build_pf_IOQ_PER_FUNC    = 128
+mbo_build_sriov_NUM_FUNCS    = 32
+mbo_build_sriov_IOQ_PER_FUNC = 8
+
+# The merge takes its settings from the top, with a 65-bit record and the
+# controller (source 10) never dropping.
+mbo_unit_err_merge_params = N_SRC 11 REC_W 65 DEPTH 32 TAG_BIT 0 NO_DROP_MASK 1024
+
+# Parameters of a unit in a build: $(call mbo_unit_params,<unit>,<build>)
+mbo_unit_params = $(foreach size,$(call mbo_unit_sizes,$(1)),$(size) $(mbo_build_$(2)_$(size))) \
+	$(mbo_unit_$(1)_params)
+
+# Parameters for layout
+# A unit past about 40,000 cells is laid out at the reduced size given here.
+mbo_unit_pnr_params = $(strip $(or $(mbo_unit_$(1)_pnr_params),$(call \
+	mbo_unit_params,$(1),$(call mbo_unit_build,$(1)))))
