@@ -52,6 +52,7 @@ TOP_TESTS_SRIOV :=
 -include model/model.mk
 -include syn/syn.mk
 -include syn/pnr.mk
+-include dv/gl/gl.mk
 -include dv/formal/formal.mk
 -include dv/mutants/mutants.mk
 

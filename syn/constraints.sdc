@@ -21,7 +21,7 @@ set_output_delay $io_delay -clock $clk_name [all_outputs]
 # asynchronously and enters the clock domain only through the reset
 # synchronizer. A unit gets its reset from that synchronizer, so there rst_n
 # is timed like any other input.
-if {[string match mbo_nvme_* $::env(DESIGN_NAME)]} {
+if {[regexp {^mbo_nvme(_pf|_sriov)?$} $::env(DESIGN_NAME)]} {
   set_false_path -from [get_ports rst_n]
 }
 

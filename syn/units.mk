@@ -45,3 +45,6 @@ mbo_unit_params = $(foreach size,$(call mbo_unit_sizes,$(1)),$(size) $(mbo_build
 # A unit past about 40,000 cells is laid out at the reduced size given here.
 mbo_unit_pnr_params = $(strip $(or $(mbo_unit_$(1)_pnr_params),$(call \
 	mbo_unit_params,$(1),$(call mbo_unit_build,$(1)))))
+
+# Reduced top for the gate-level checks
+mbo_unit_nvme_module = mbo_nvme
