@@ -24,14 +24,17 @@ pnr-report:
 	@python3 $(ROOT)/syn/pnr_report.py $(PNR_DIR) $(PNR_UNITS)
 
 # Lay out one unit, then check the routed result
-# A failed flow run does not stop the other units, and the report fails on
-# its missing figures.
+# A failed flow run does not stop the other units. It leaves no check log, so
+# the report fails on its missing figures.
 $(addprefix pnr-,$(MBO_UNITS)): pnr-%:
 	@mkdir -p $(PNR_DIR)/$*
+	@rm -f $(PNR_DIR)/$*/check.log
 	@echo "pnr: $* ($(mbo_unit_$*_module) $(call mbo_unit_pnr_params,$*)) on $(PNR_CORES) cores, log in $(PNR_DIR)/$*/flow.log"
-	@$(call pnr_flow,$*) finish > $(PNR_DIR)/$*/flow.log 2>&1 || \
-		{ tail -n 20 $(PNR_DIR)/$*/flow.log; echo "pnr: $* flow failed"; }
-	@echo "pnr: checking $*"
-	@$(call pnr_flow,$*) run RUN_SCRIPT=$(ROOT)/syn/pnr_check.tcl RUN_LOG_NAME_STEM=pnr_check \
-		> $(PNR_DIR)/$*/check.log 2>&1 || \
-		{ tail -n 20 $(PNR_DIR)/$*/check.log; echo "pnr: $* check failed"; }
+	@if $(call pnr_flow,$*) finish > $(PNR_DIR)/$*/flow.log 2>&1; then \
+		echo "pnr: checking $*"; \
+		$(call pnr_flow,$*) run RUN_SCRIPT=$(ROOT)/syn/pnr_check.tcl RUN_LOG_NAME_STEM=pnr_check \
+			> $(PNR_DIR)/$*/check.tmp 2>&1 && mv $(PNR_DIR)/$*/check.tmp $(PNR_DIR)/$*/check.log || \
+			{ tail -n 20 $(PNR_DIR)/$*/check.tmp; echo "pnr: $* check failed"; }; \
+	else \
+		tail -n 20 $(PNR_DIR)/$*/flow.log; echo "pnr: $* flow failed"; \
+	fi

@@ -174,10 +174,12 @@ syn_unit_flow = env -u MAKEFLAGS -u MAKEOVERRIDES -u MFLAGS TMPDIR=/tmp TERM=dum
 	NUM_CORES=$(NUM_CORES)
 
 # Synthesize one unit, going on to the next one if it fails
+# A failed run removes its statistics, so the summary cannot report old figures.
 syn_unit_run = echo "synth: yosys $(2) alone, log in $(BUILD_DIR)/syn/$(1)_units/$(2)/synth.log"; \
 	mkdir -p $(BUILD_DIR)/syn/$(1)_units/$(2); \
 	$(call syn_unit_flow,$(1),$(2)) synth > $(BUILD_DIR)/syn/$(1)_units/$(2)/synth.log 2>&1 || \
-	{ tail -n 20 $(BUILD_DIR)/syn/$(1)_units/$(2)/synth.log; echo "synth: $(2) flow failed"; }
+	{ tail -n 20 $(BUILD_DIR)/syn/$(1)_units/$(2)/synth.log; echo "synth: $(2) flow failed"; \
+	rm -f $(BUILD_DIR)/syn/$(1)_units/$(2)/reports/asap7/*/base/synth_stat.txt; }
 
 # Summary of the unit runs
 define SYN_UNITS_SH

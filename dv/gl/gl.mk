@@ -22,6 +22,8 @@ GL_CELL_DIR    := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GL_CELL_MODELS := $(sort $(wildcard $(GL_CELL_DIR)/*RVT*.v)) $(wildcard $(GL_CELL_DIR)/empty.v)
 GL_MACRO_MODELS := $(addprefix $(ROOT)/rtl/common/asap7/,$(shell cat $(ROOT)/rtl/common/asap7/asap7_models.f))
 
+GL_RTL := $(shell find $(ROOT)/rtl -type f \( -name '*.sv' -o -name '*.f' \) -not -path '*/asap7/*')
+
 GL_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(GL_CORES) \
 	--x-assign unique --x-initial unique \
 	--top-module tb_top -o Vtb_top --timescale 1ps/1ps \
@@ -39,7 +41,7 @@ gl-syn: $(GL_NETLIST)
 # Synthesize the reduced build
 # Run the flow on the generic top with the sizes set, then give the netlist the
 # PF top's name so that the testbench takes it unchanged.
-$(GL_NETLIST): $(TB_DEPS) $(ROOT)/syn/config.mk $(ROOT)/syn/units.mk $(ROOT)/syn/constraints.sdc
+$(GL_NETLIST): $(GL_RTL) $(ROOT)/syn/config.mk $(ROOT)/syn/units.mk $(ROOT)/syn/constraints.sdc
 	@test -d $(GL_CELL_DIR) || { echo "gl: cell models missing in $(GL_CELL_DIR)"; exit 1; }
 	@mkdir -p $(GL_SYN_DIR)
 	@echo "gl: yosys mbo_nvme at $(GL_FUNCS) function, $(GL_IOQ) I/O queue pairs, log in $(GL_SYN_DIR)/synth.log"
