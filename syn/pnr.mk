@@ -3,6 +3,7 @@
 PNR_DIR   ?= $(BUILD_DIR)/pnr
 PNR_UNITS ?= $(MBO_UNITS)
 PNR_CORES ?= 4
+PNR_MAX_CELLS ?= 40000
 
 include $(ROOT)/syn/units.mk
 
@@ -23,18 +24,27 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 pnr-report:
 	@python3 $(ROOT)/syn/pnr_report.py $(PNR_DIR) $(PNR_UNITS)
 
+# Cells of a synthesized unit, from the flow's statistics
+pnr_cells = awk '/ cells$$/ { print $$1; exit }' $(PNR_DIR)/$(1)/reports/asap7/$(mbo_unit_$(1)_module)/base/synth_stat.txt
+
 # Lay out one unit, then check the routed result
-# A failed flow run does not stop the other units. It leaves no check log, so
-# the report fails on its missing figures.
+# Stop after synthesis where the unit is too large for one layout run, which
+# then needs a reduced size in the unit list. A failed run does not stop the
+# other units. It leaves no check log, so the report fails on its missing
+# figures.
 $(addprefix pnr-,$(MBO_UNITS)): pnr-%:
 	@mkdir -p $(PNR_DIR)/$*
 	@rm -f $(PNR_DIR)/$*/check.log
 	@echo "pnr: $* ($(mbo_unit_$*_module) $(call mbo_unit_pnr_params,$*)) on $(PNR_CORES) cores, log in $(PNR_DIR)/$*/flow.log"
-	@if $(call pnr_flow,$*) finish > $(PNR_DIR)/$*/flow.log 2>&1; then \
-		echo "pnr: checking $*"; \
+	@if ! $(call pnr_flow,$*) synth > $(PNR_DIR)/$*/flow.log 2>&1; then \
+		tail -n 20 $(PNR_DIR)/$*/flow.log; echo "pnr: $* synthesis failed"; \
+	elif cells=$$($(call pnr_cells,$*)); [ -z "$$cells" ] || [ "$$cells" -gt $(PNR_MAX_CELLS) ]; then \
+		echo "pnr: $* has $${cells:-an unknown number of} cells, over $(PNR_MAX_CELLS), set a reduced size"; \
+	elif ! $(call pnr_flow,$*) finish >> $(PNR_DIR)/$*/flow.log 2>&1; then \
+		tail -n 20 $(PNR_DIR)/$*/flow.log; echo "pnr: $* flow failed"; \
+	else \
+		echo "pnr: checking $* ($$cells cells after synthesis)"; \
 		$(call pnr_flow,$*) run RUN_SCRIPT=$(ROOT)/syn/pnr_check.tcl RUN_LOG_NAME_STEM=pnr_check \
 			> $(PNR_DIR)/$*/check.tmp 2>&1 && mv $(PNR_DIR)/$*/check.tmp $(PNR_DIR)/$*/check.log || \
 			{ tail -n 20 $(PNR_DIR)/$*/check.tmp; echo "pnr: $* check failed"; }; \
-	else \
-		tail -n 20 $(PNR_DIR)/$*/flow.log; echo "pnr: $* flow failed"; \
 	fi
