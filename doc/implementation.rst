@@ -1,0 +1,127 @@
+Implementation
+==============
+
+Maribo-NVMe is implemented on ASAP7 with the stock OpenROAD flow scripts at one clock of 575 MHz
+(1,739 ps). You run the flow through three make targets, none of them in CI. ``make synth``
+synthesizes and times a whole build and then each of its units alone. ``make pnr`` lays out the
+units one by one, because a whole build is far past the 40,000 cells that one layout run can take
+on the project's machines. ``make gl`` checks the synthesized netlist in simulation.
+
+Every run reads the same flow configuration (``syn/config.mk``) and the same constraints
+(``syn/constraints.sdc``). The configuration takes either a whole build (``MBO_BUILD``) or one unit
+of a build (``MBO_UNIT`` with its parameters in ``MBO_UNIT_PARAMS``). The units, their modules and
+their parameters are listed once, in ``syn/units.mk``. The flow must be installed in
+``$FLOW_HOME`` (``/opt/orfs/flow`` by default).
+
+Constraints
+-----------
+
+The clock ``clk`` has a period of 1,739 ps. Every input except the clock gets an input delay and
+every output an output delay of 30% of the period (521.7 ps), which is the budget left to the logic
+outside the block until the SoC integration supplies real budgets. Outputs drive 4 fF.
+
+The reset of a whole build has one timing exception. ``rst_n`` is not timed from the port of
+``mbo_nvme_pf`` or ``mbo_nvme_sriov``, because it is asserted asynchronously and enters the clock
+domain only through the reset synchronizer. A unit receives its reset from that synchronizer, so in
+a unit run ``rst_n`` is timed like every other input, and its recovery and removal checks count.
+
+Synthesis
+---------
+
+``make synth`` runs the flow's synthesis of the PF build (``SYN_BUILD=sriov`` for the other one),
+resizes drivers against slew and load limits, and times the netlist at the WC and BC corners. Data
+pins only are timed before placement, because the resets are not yet buffered. It then synthesizes
+each unit of the build alone, at the sizes that the top gives it, and prints a table of cells, area
+and macros per unit. The whole build is flattened, so its netlist keeps no unit boundary to count
+by. A unit's own count can differ a little from its share of the whole build, because optimization
+across unit ports is lost. ``make synth-units`` runs the unit part alone, and ``SYN_UNITS`` selects
+some units.
+
+Layout
+------
+
+``make pnr`` takes every unit of the PF build and the function arbiter of the SR-IOV build
+(``mbo_sq_arb_fn`` at 32 functions) through the flow to a routed design, then checks each result.
+The runs go one after another in ``PNR_DIR`` (``build/pnr`` by default) on ``PNR_CORES`` cores
+(4 by default). ``PNR_UNITS`` selects some units, and ``make pnr-<unit>`` lays out one.
+``make pnr-report`` prints the table again from the folders that exist.
+
+A unit is laid out at the size it has in its build where it is under about 40,000 cells. A larger
+unit is laid out at reduced parameters, given in ``syn/units.mk``.
+
+.. list-table:: Units and their layout parameters
+   :header-rows: 1
+
+   * - unit
+     - module
+     - parameters in layout
+     - reason
+
+The flow runs with the settings below besides the platform defaults.
+
+.. list-table:: Flow settings
+   :header-rows: 1
+
+   * - setting
+     - value
+     - reason
+   * - ``SYNTH_HDL_FRONTEND``, ``SYNTH_ARGS``
+     - ``slang``, ``-noabc``
+     - SystemVerilog front end, and no ripple-carry adders from the generic abc pass
+   * - ``ADDER_MAP_FILE``
+     - empty
+     - the Kogge-Stone carry logic is mapped instead of chains of full-adder cells
+   * - ``CORNERS``
+     - ``WC BC``
+     - slow and fast corners, each with the macro Liberty files
+   * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
+     - 30, 0.55
+     - room for buffering and hold repair
+   * - ``MACRO_PLACE_HALO``
+     - ``2 2``
+     - keeps standard cells off the macro edges
+   * - ``TNS_END_PERCENT``
+     - 100
+     - repairs every failing endpoint, not only the worst ones
+   * - ``HOLD_SLACK_MARGIN``
+     - 10 ps
+     - leaves hold positive after routing
+   * - ``GDS_ALLOW_EMPTY``
+     - ``fake.*``
+     - the RAM macros have no layout
+
+After the flow's last step a check script (``syn/pnr_check.tcl``) loads the routed design with its
+extracted parasitics and reports the cell count without fill and tap cells, the cell area, the
+worst setup and hold slack at each corner over every path group (the reset's recovery and removal
+included), and the signal nets that have two or more pins and no wire. ``syn/pnr_report.py`` reads
+these figures and the router's DRC report for every unit and prints them in one table. It fails on a
+missing report or an unparsed figure, and on any unit with negative slack, a DRC violation or an
+unrouted net.
+
+Gate-level checks
+-----------------
+
+``make gl`` synthesizes a reduced PF build and runs two checks on its netlist. The netlist is
+``mbo_nvme`` with one function and 16 I/O queue pairs (``GL_FUNCS``, ``GL_IOQ``), renamed to
+``mbo_nvme_pf`` so that the top-level testbench takes it unchanged. The first release read and write
+test needs 16 I/O queue pairs, so that is the smallest build on which it runs. The reduced build
+keeps every unit and all 1,024 I/O tags, and only the state indexed by queue is smaller. The whole
+PF build (about 540,000 cells) was not simulated at gate level. Its netlist comes from the release
+run of ``make synth``, and a Verilator model of that size was not tried on the project's 23 GB
+machines, where a 19,000-cell netlist already took four minutes to convert.
+
+``make gl-test`` builds the top-level testbench in Verilator around the netlist, the ASAP7 cell
+models of the installed platform (``$FLOW_HOME/platforms/asap7/verilog/stdcell``, the ``*RVT*.v``
+files and ``empty.v``) and the macro models in ``rtl/common/asap7``, and runs ``first_release_rw``
+(``GL_TEST``, ``GL_SEED``). The bound assertion checkers are left out, because they name RTL signals
+that the netlist no longer has. The reference model still reports 128 I/O queue pairs to the host
+driver, and the test uses only the first 16.
+
+``make gl-reset`` simulates the netlist in Icarus Verilog from unknown state. It holds reset for 20
+cycles with every request input low and every ready input high, and then checks on every clock for
+200 cycles after the release that each control output is 0 or 1. The control outputs are every
+valid and ready of the AXI4, AXI4-Lite and stream ports and ``cfg_flr_done``. Response codes and
+payloads are qualified by their valid and are not checked.
+
+Results
+-------
