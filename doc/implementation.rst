@@ -108,7 +108,7 @@ test needs 16 I/O queue pairs, so that is the smallest build on which it runs. T
 keeps every unit and all 1,024 I/O tags, and only the state indexed by queue is smaller. The whole
 PF build (about 540,000 cells) was not simulated at gate level. Its netlist comes from the release
 run of ``make synth``, and a Verilator model of that size was not tried on the project's 23 GB
-machines, where a 19,000-cell netlist already took four minutes to convert.
+machines.
 
 ``make gl-test`` builds the top-level testbench in Verilator around the netlist, the ASAP7 cell
 models of the installed platform (``$FLOW_HOME/platforms/asap7/verilog/stdcell``, the ``*RVT*.v``
