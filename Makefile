@@ -13,9 +13,15 @@ RTL_LIST = rtl/top/mbo_nvme_$(1).f
 MODEL_LIST := rtl/common/asap7/asap7_models.f
 LINT_WAIVERS := rtl/lint/waivers.vlt
 
+# Line, branch and cover-point instrumentation of every test binary (COVERAGE=0 leaves it out)
+COVERAGE ?= 1
+COV_DIR := $(BUILD_DIR)/cov
+COV_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+cov-arg = $(if $(filter 1,$(COVERAGE)), +verilator+coverage+file+$(COV_DIR)/$(1).dat)
+
 # Simulation flags shared by every testbench
 SIM_FLAGS := --binary --timing --assert -Wall -Wno-fatal -j $(JOBS) \
-	--x-assign unique --x-initial unique -O2 \
+	--x-assign unique --x-initial unique -O2 $(COV_FLAGS) \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 .PHONY: all lint elab test model clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
@@ -67,12 +73,12 @@ UNIT_BINS := $(foreach t,$(UNIT_TESTS),$(BUILD_DIR)/unit/$(t)/V$($(t)_TOP))
 
 # Assemble the suite: one line per test, name then command
 $(BUILD_DIR)/test_list.txt: FORCE
-	@mkdir -p $(BUILD_DIR)
+	@mkdir -p $(BUILD_DIR) $(if $(filter 1,$(COVERAGE)),$(COV_DIR))
 	@: > $@
-	@$(foreach t,$(UNIT_TESTS),echo "unit_$(t) $(BUILD_DIR)/unit/$(t)/V$($(t)_TOP) +SEED=1" >> $@;)
-	@$(foreach t,$(TOP_TESTS),echo "top_$(subst @,_s,$(t)) $(TB_PF_BIN) +TEST=$(word 1,$(subst @, ,$(t))) +SEED=$(word 2,$(subst @, ,$(t)) 1)" >> $@;)
-	@$(foreach t,$(TOP_TESTS_SRIOV),echo "sriov_$(subst @,_s,$(t)) $(TB_SRIOV_BIN) +TEST=$(word 1,$(subst @, ,$(t))) +SEED=$(word 2,$(subst @, ,$(t)) 1)" >> $@;)
-	@$(foreach t,$(TOP_TESTS_RANDINIT),echo "randinit_$(subst @,_s,$(t)) $(TB_PF_BIN) +TEST=$(word 1,$(subst @, ,$(t))) +SEED=$(word 2,$(subst @, ,$(t)) 1) +verilator+rand+reset+2 +verilator+seed+$(word 2,$(subst @, ,$(t)) 1)" >> $@;)
+	@$(foreach t,$(UNIT_TESTS),echo "unit_$(t) $(BUILD_DIR)/unit/$(t)/V$($(t)_TOP) +SEED=1$(call cov-arg,unit_$(t))" >> $@;)
+	@$(foreach t,$(TOP_TESTS),echo "top_$(subst @,_s,$(t)) $(TB_PF_BIN) +TEST=$(word 1,$(subst @, ,$(t))) +SEED=$(word 2,$(subst @, ,$(t)) 1)$(call cov-arg,top_$(subst @,_s,$(t)))" >> $@;)
+	@$(foreach t,$(TOP_TESTS_SRIOV),echo "sriov_$(subst @,_s,$(t)) $(TB_SRIOV_BIN) +TEST=$(word 1,$(subst @, ,$(t))) +SEED=$(word 2,$(subst @, ,$(t)) 1)$(call cov-arg,sriov_$(subst @,_s,$(t)))" >> $@;)
+	@$(foreach t,$(TOP_TESTS_RANDINIT),echo "randinit_$(subst @,_s,$(t)) $(TB_PF_BIN) +TEST=$(word 1,$(subst @, ,$(t))) +SEED=$(word 2,$(subst @, ,$(t)) 1) +verilator+rand+reset+2 +verilator+seed+$(word 2,$(subst @, ,$(t)) 1)$(call cov-arg,randinit_$(subst @,_s,$(t)))" >> $@;)
 
 FORCE:
 
@@ -80,6 +86,7 @@ test-bins: $(UNIT_BINS) $(TB_PF_BIN) $(TB_SRIOV_BIN)
 
 test: test-bins $(BUILD_DIR)/test_list.txt
 	@echo "test: running $$(wc -l < $(BUILD_DIR)/test_list.txt) tests"
+	@rm -rf $(COV_DIR) && mkdir -p $(COV_DIR)
 	dv/run_tests.sh $(BUILD_DIR)/test_list.txt dv/tests/known_issues.txt $(BUILD_DIR)/logs
 
 clean:

@@ -21,6 +21,12 @@ TB_TEST_SV := $(sort $(wildcard $(TB_ROOT)/dv/tests/*.sv))
 TB_HAVE_TESTS := $(shell grep -ls 'class *mbo_tests\b' $(TB_ROOT)/dv/tests/*.sv* 2>/dev/null)
 TB_JOBS ?= $(or $(JOBS),4)
 
+# Line, branch and cover-point instrumentation (COVERAGE=0 leaves it out)
+COVERAGE ?= 1
+TB_COV_ON := $(filter 1,$(COVERAGE))
+TB_COV_FLAGS := $(if $(TB_COV_ON),--coverage-line --coverage-user $(TB_ROOT)/dv/coverage/cov_waivers.vlt)
+TB_COV_FILES := $(if $(TB_COV_ON),$(sort $(wildcard $(TB_ROOT)/dv/coverage/*.sv)))
+
 -include $(TB_ROOT)/dv/tests/tests.mk
 TB_TESTS := smoke $(TOP_TESTS)
 
@@ -31,14 +37,14 @@ TB_VFLAGS := --binary --timing --assert -Wall -j $(TB_JOBS) \
 	$(if $(TB_HAVE_TESTS),+define+MBO_HAVE_TESTS) \
 	-I$(TB_ROOT)/dv/env -I$(TB_ROOT)/dv/tests -I$(TB_ROOT)/dv/model -I$(TB_ROOT)/dv/tb \
 	-y $(TB_ROOT)/rtl/common -y $(TB_ROOT)/rtl/common/asap7 \
-	$(TB_ROOT)/dv/tb/tb_waivers.vlt
+	$(TB_ROOT)/dv/tb/tb_waivers.vlt $(TB_COV_FLAGS)
 
 TB_ENV_FILES := $(TB_ROOT)/dv/env/mbo_tb_pkg.sv $(TB_TEST_SV) \
 	$(TB_ROOT)/dv/tb/mbo_tb_if.sv $(TB_ROOT)/dv/tb/tb_top.sv $(TB_ROOT)/dv/tb/mbo_tb_dpi.cpp
-TB_COMMON_FILES := $(if $(TB_ASAP7_F),-F $(TB_ASAP7_F)) $(TB_SVA) $(TB_ENV_FILES)
+TB_COMMON_FILES := $(if $(TB_ASAP7_F),-F $(TB_ASAP7_F)) $(TB_SVA) $(TB_COV_FILES) $(TB_ENV_FILES)
 
 TB_DEPS := $(shell find $(TB_ROOT)/rtl $(TB_ROOT)/dv/env $(TB_ROOT)/dv/tb $(TB_ROOT)/dv/sva \
-	$(TB_ROOT)/dv/tests $(TB_ROOT)/dv/model -type f \
+	$(TB_ROOT)/dv/tests $(TB_ROOT)/dv/model $(TB_ROOT)/dv/coverage -type f \
 	\( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.vlt' -o -name '*.cpp' \
 	-o -name '*.mk' \) 2>/dev/null)
 
@@ -74,12 +80,14 @@ TB_RAND_INIT ?= 0
 TB_SRIOV ?= 0
 run-test = $(if $(filter 1,$(TB_SRIOV)),$(TB_SRIOV_BIN),$(TB_PF_BIN)) +TEST=$(1) +SEED=$(or $(2),$(TB_SEED)) \
 	$(if $(filter 1,$(TB_RAND_INIT)),+verilator+rand+reset+2 +verilator+seed+$(or $(2),$(TB_SEED))) \
-	$(3) $(TB_RUN_ARGS)
+	$(3) $(TB_RUN_ARGS) $(if $(TB_COV_ON),+verilator+coverage+file+$(BUILD_DIR)/cov/tb-test-$(1).dat)
 
 tb-test-%: $(if $(filter 1,$(TB_SRIOV)),$(TB_SRIOV_BIN),$(TB_PF_BIN))
+	@mkdir -p $(BUILD_DIR)/cov
 	$(call run-test,$*,$(TB_SEED))
 
 tb-tests: $(TB_PF_BIN)
+	@mkdir -p $(BUILD_DIR)/cov
 	@set -e; for test in $(TB_TESTS); do \
 		echo "== $$test seed $(TB_SEED)"; \
 		$(call run-test,$$test,$(TB_SEED)); \
