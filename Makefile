@@ -89,5 +89,15 @@ test: test-bins $(BUILD_DIR)/test_list.txt
 	@rm -rf $(COV_DIR) && mkdir -p $(COV_DIR)
 	dv/run_tests.sh $(BUILD_DIR)/test_list.txt dv/tests/known_issues.txt $(BUILD_DIR)/logs
 
+# Merge and report the coverage data of the last make test
+.PHONY: coverage
+coverage:
+	@command -v python3 >/dev/null || { echo "coverage: FAIL python3 not found"; exit 1; }
+	@command -v verilator_coverage >/dev/null || { echo "coverage: FAIL verilator_coverage not found"; exit 1; }
+	@test -r $(BUILD_DIR)/test_list.txt || { echo "coverage: FAIL no test list, run make test first"; exit 1; }
+	python3 dv/coverage/cov_report.py --root $(ROOT) --list $(BUILD_DIR)/test_list.txt \
+		--known dv/tests/known_issues.txt --cov-dir $(COV_DIR) --exclusions dv/coverage/exclusions.txt \
+		--covers dv/coverage --merged $(BUILD_DIR)/cov_merged.dat --annotate $(BUILD_DIR)/cov_annotate
+
 clean:
 	rm -rf $(BUILD_DIR)

@@ -938,6 +938,153 @@ five changed benches without a fault. Both runs were made on a shared 8-core mac
 load of about 24, where one fault took 40 seconds to 10 minutes to build and run. One bench build
 took 41 seconds on 2 threads at a load of about 10 (``tb_mbo_cpl_wr``).
 
+Coverage
+--------
+
+Every test binary of ``make test`` is built with Verilator's ``--coverage-line`` and
+``--coverage-user``, and each test writes its own data file, ``build/cov/<test>.dat``, through the
+``+verilator+coverage+file+`` plusarg that the suite list adds to its command. ``make test``
+clears that folder before it starts. ``make coverage`` then merges the files of the last run with
+``verilator_coverage --write`` into ``build/cov_merged.dat``, writes an annotated copy of the
+sources to ``build/cov_annotate``, and prints the figures, so the suite runs only once. Toggle
+coverage is not collected. You build without instrumentation with ``COVERAGE=0``, in which case
+``make coverage`` fails for want of data.
+
+What is counted
+~~~~~~~~~~~~~~~
+
+The figures are of the shipped RTL only: every file under ``rtl/`` except ``rtl/common/asap7``,
+which holds the simulation models of the memory macros. Points in testbench, model, assertion
+and cover code are left out. A point is identified by its file, line, column and kind, and its
+counts are summed over every instance, every test and both builds, so a line of a parameterized
+module counts once.
+
+Verilator writes two kinds of points from ``--coverage-line``. A line point (type ``line``)
+stands for a block of statements, either the statements directly in a process or function
+(comment ``block``) or those of one arm of a decision (comments ``if``, ``elsif``, ``else`` and
+``case``), and it lists the source lines of those statements. A branch point (type ``branch``)
+stands for the ``if`` or ``else`` arm of an if statement, including an ``else`` that is not
+written, or for the ``cond_then`` or ``cond_else`` arm of a ``?:`` operator. Verilator gives some
+arms a line point and others a branch point, so the report does not go by the type:
+
+* A line is a source line that some ``block``, ``if``, ``elsif``, ``else`` or ``case`` point
+  lists. It is hit when at least one of those points was hit. The generate header that Verilator
+  lists ahead of the arms inside a generate loop is not counted.
+* A branch is every point whose comment is ``if``, ``elsif``, ``else``, ``case``, ``cond_then``
+  or ``cond_else``: each arm of every if (an unwritten ``else`` included), each case item, the
+  default included, and both arms of every ``?:``. It is hit when its count is not zero.
+  ``block`` points are not branches.
+
+The bar is 90 % of lines and 90 % of branches over the whole RTL. The report prints both figures
+for each ``rtl/<unit>`` folder and in total, and the six longest uncovered stretches of each unit.
+It fails below the bar, when a test in the suite list has no data file (a test in
+``dv/tests/known_issues.txt`` that failed is named and left out, because a failing test writes no
+data), when a line of the merged file cannot be parsed, when no RTL point is found, and when
+``verilator_coverage`` fails.
+
+Exclusions
+~~~~~~~~~~
+
+Exclusions are kept in ``dv/coverage/exclusions.txt``, one per line with its reason. An entry
+names a file and the text of a line, which must occur exactly once in that file, so an entry
+survives edits elsewhere in the file. A ``line`` entry takes every point that starts on that line
+and a ``block`` entry every point from that line to its matching ``end``. The report fails when an
+entry's text is missing or not unique, when it matches no point, and when a point it takes was
+hit, because a hit shows that the code is reachable. Only code that no input sequence can reach
+is excluded. As reported in "Automatic Test Bench Generation for Validation of RT-level
+Descriptions: an Industrial Experience" (section 3, Experimental results), the branches left
+after directed and random tests are mostly unreachable defaults and reset code, and each entry
+says which of these it is.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are covergroups and cover properties in checker modules under
+``dv/coverage``, bound by ``dv/coverage/mbo_cov_bind.sv`` to the top level and to a few units.
+They are built into the top-level testbench only. Verilator's ``get_coverage()`` returns 0, so the
+report reads each bin and cover property from the coverage data. It prints the count of every
+cover point and lists every one that was not hit, with its reason from the exclusion file (lines
+of the form ``cover | <point> | <reason>``). It fails when a cover point named in the checker files
+is missing from the data, when a point is unhit and has no reason, and when a point listed as
+unhit was hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 18 56
+
+   * - cover point
+     - bound to
+     - bins
+   * - ``cg_queue_size``
+     - ``mbo_nvme``
+     - SQ and CQ creates at sizes 2, 3 to 16, 17 to 64, 65 to 256, 257 to 4,096, 4,097 to 65,535
+       and 65,536 entries, crossed with the queue kind
+   * - ``cg_claim``
+     - ``mbo_nvme``
+     - claims of 1 to 8 entries, admin and I/O, starting at slot 0 or later
+   * - ``cg_sq_claim``
+     - ``mbo_qctx_sq``
+     - what bounds a claim (the arbiter's limit, the ring end, the 4 KiB page end, the tail, or
+       nothing to fetch), its size, and claims that wrap the ring
+   * - ``c_cq_full``, ``c_cq_wrap``
+     - ``mbo_nvme``
+     - a post that finds its CQ full, and a post after the CQ has wrapped (phase 0)
+   * - ``cg_prp``
+     - ``mbo_nvme``
+     - every page size from 4 KiB to 64 KiB crossed with one page, PRP2 a page and PRP2 a list,
+       and PRP1 at offset 0, inside the first 32 bytes and further into the page
+   * - ``cg_list``
+     - ``mbo_nvme``
+     - list PRP2 at offset 0 or further in, and a list that ends before the last slot of its first
+       page, ends with data in that last slot, or chains, crossed with the page size
+   * - ``c_read_*``
+     - ``mbo_prp_list``
+     - list reads issued for a chain slot alone, a lead group, a group that carries the chain
+       slot, a group on a chained page and a last group
+   * - ``cg_list_lookup``, ``cg_list_hit``, ``c_lookup_blocked``
+     - ``mbo_prp_list``
+     - list cache lookups that hit (per bank), find the command closed, find the error, or wait
+       for the fill, and a hit held for a bank fill
+   * - ``cg_list_refill``, ``c_generation_drop*``, ``c_chain_*``, ``c_read_error_*``, ``c_bad_*``
+     - ``mbo_prp_list_read``
+     - bank refills after the first group (per bank), late beats dropped for a killed slot or an
+       older generation, chain slots found in a group or alone, read errors on group and chain
+       reads, and bad entries and chain pointers
+   * - ``c_release_ok``, ``c_release_error``
+     - ``mbo_prp_list``
+     - list commands released with and without a failed list
+   * - ``cg_host_error``
+     - ``mbo_nvme``
+     - SLVERR and DECERR on each host access kind (data read, fetch, list read, data write, CQE
+       write, MSI-X write)
+   * - ``cg_record``
+     - ``mbo_nvme``
+     - every error and event code on the error stream
+   * - ``c_due_*``, ``c_event_counted``, ``c_tick_aged``, ``c_event_stopped``
+     - ``mbo_intr_coalesce``
+     - messages due at once, by threshold and by time, CQEs counted and timers aged without a
+       message, and CQEs of a stopping function
+   * - ``c_pending_*``, ``c_unmask_eligible``, ``c_two_pending``, ``c_message_start``
+     - ``mbo_intr``
+     - pending vectors held by the vector mask, the function mask, INTMS and a cleared MSI-X
+       enable, a held vector that becomes eligible, two vectors pending at once, and a message
+       start
+   * - ``cg_state``, ``c_reset_traffic``
+     - ``mbo_nvme``
+     - every change of a function's controller state (enable, failed enable, disable start and
+       end, shutdown start and end, disable after shutdown, function-level reset start and end),
+       crossed with I/O commands in flight or not, and ``rst_n`` asserted with commands in flight
+   * - ``cg_fn_grant``
+     - ``mbo_nvme``, SR-IOV
+     - grants to each of the 32 functions and grants that switch function
+   * - ``cg_fn_arb_grant``, ``c_fn_*``, ``c_new_round``, ``c_credit_spent``,
+       ``c_two_functions_waiting``
+     - ``mbo_sq_arb_fn``, SR-IOV
+     - grants per function in the function round robin, a function with work held at its
+       outstanding limit, another function granted meanwhile, the hold released, a new round,
+       a function that has spent its credit while another still has some, and two functions
+       waiting at once
+
 Features against tests
 ----------------------
 
@@ -1022,8 +1169,8 @@ Features against tests
        a time across a message start
    * - CQs in different pick groups, one of them parked
      - the completion engine's own testbench (``tb_mbo_cpl_park``, step 8)
-   * - functional coverage
-     - not yet covered
+   * - line, branch and functional coverage
+     - ``make coverage`` over the data of ``make test`` (see Coverage)
    * - formal proofs
      - ``make formal`` (exactly-once fetch and bounded grant wait)
    * - planted faults
