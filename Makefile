@@ -13,7 +13,7 @@ RTL_LIST = rtl/top/mbo_nvme_$(1).f
 MODEL_LIST := rtl/common/asap7/asap7_models.f
 LINT_WAIVERS := rtl/lint/waivers.vlt
 
-# Line, branch and cover-point instrumentation of every test binary (COVERAGE=0 leaves it out)
+# Line, branch and cover-point instrumentation of the suite's binaries (COVERAGE=0 leaves it out)
 COVERAGE ?= 1
 COV_DIR := $(BUILD_DIR)/cov
 COV_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
@@ -21,7 +21,7 @@ cov-arg = $(if $(filter 1,$(COVERAGE)), +verilator+coverage+file+$(COV_DIR)/$(1)
 
 # Simulation flags shared by every testbench
 SIM_FLAGS := --binary --timing --assert -Wall -Wno-fatal -j $(JOBS) \
-	--x-assign unique --x-initial unique -O2 $(COV_FLAGS) \
+	--x-assign unique --x-initial unique -O2 \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 .PHONY: all lint elab test model clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
@@ -63,7 +63,7 @@ TOP_TESTS_SRIOV :=
 define unit_rule
 $(BUILD_DIR)/unit/$(1)/V$$($(1)_TOP): $$($(1)_SRCS)
 	@mkdir -p $(BUILD_DIR)/unit/$(1)
-	$(VERILATOR) $(SIM_FLAGS) --top-module $$($(1)_TOP) -Mdir $(BUILD_DIR)/unit/$(1) \
+	$(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) --top-module $$($(1)_TOP) -Mdir $(BUILD_DIR)/unit/$(1) \
 		-o V$$($(1)_TOP) $$($(1)_SRCS) > $(BUILD_DIR)/unit/$(1)/build.log 2>&1 || \
 		(tail -n 30 $(BUILD_DIR)/unit/$(1)/build.log; exit 1)
 endef
