@@ -4,6 +4,7 @@ typedef class mbo_tests_more;
 typedef class mbo_tests_list;
 typedef class mbo_tests_ctrl;
 typedef class mbo_tests_reset;
+typedef class mbo_tests_knobs;
 
 class mbo_tests;
   static mbo_env env;
@@ -975,6 +976,7 @@ class mbo_tests;
           "shutdown_normal", "shutdown_abrupt", "shutdown_aer", "park_race", "delete_outstanding",
           "disable_err_tag", "err_overflow", "nssr", "fetched_before_reset", "flr_traffic":
       mbo_tests_reset::run(name, env);
+      "knobs": mbo_tests_knobs::run(name, env);
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     env.note($sformatf("tests: %s done", name));

@@ -15,6 +15,7 @@
 `include "mbo_tests_list.svh"
 `include "mbo_tests_ctrl.svh"
 `include "mbo_tests_reset.svh"
+`include "mbo_tests_knobs.svh"
 /* verilator lint_on UNDRIVEN */
 /* verilator lint_on VARHIDDEN */
 /* verilator lint_on DECLFILENAME */
