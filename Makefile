@@ -45,6 +45,8 @@ UNIT_TESTS :=
 TOP_TESTS :=
 TOP_TESTS_RANDINIT :=
 TOP_TESTS_SRIOV :=
+TOP_TESTS_KNOBS :=
+TOP_TESTS_KNOBS_SRIOV :=
 -include dv/unit/common/Makefile.inc
 -include $(wildcard dv/unit/*/unit.mk)
 -include dv/tb/tb.mk
@@ -53,6 +55,7 @@ TOP_TESTS_SRIOV :=
 -include syn/syn.mk
 -include dv/formal/formal.mk
 -include dv/mutants/mutants.mk
+-include dv/cdg/cdg.mk
 
 define unit_rule
 $(BUILD_DIR)/unit/$(1)/V$$($(1)_TOP): $$($(1)_SRCS)
@@ -73,6 +76,8 @@ $(BUILD_DIR)/test_list.txt: FORCE
 	@$(foreach t,$(TOP_TESTS),echo "top_$(subst @,_s,$(t)) $(TB_PF_BIN) +TEST=$(word 1,$(subst @, ,$(t))) +SEED=$(word 2,$(subst @, ,$(t)) 1)" >> $@;)
 	@$(foreach t,$(TOP_TESTS_SRIOV),echo "sriov_$(subst @,_s,$(t)) $(TB_SRIOV_BIN) +TEST=$(word 1,$(subst @, ,$(t))) +SEED=$(word 2,$(subst @, ,$(t)) 1)" >> $@;)
 	@$(foreach t,$(TOP_TESTS_RANDINIT),echo "randinit_$(subst @,_s,$(t)) $(TB_PF_BIN) +TEST=$(word 1,$(subst @, ,$(t))) +SEED=$(word 2,$(subst @, ,$(t)) 1) +verilator+rand+reset+2 +verilator+seed+$(word 2,$(subst @, ,$(t)) 1)" >> $@;)
+	@$(foreach t,$(TOP_TESTS_KNOBS),echo "top_knobs_$(subst @,_s,$(t)) $(TB_PF_BIN) +TEST=knobs +SEED=$(word 2,$(subst @, ,$(t)) 1) +KNOBS=$(ROOT)/dv/tests/cases/$(word 1,$(subst @, ,$(t))).knobs" >> $@;)
+	@$(foreach t,$(TOP_TESTS_KNOBS_SRIOV),echo "sriov_knobs_$(subst @,_s,$(t)) $(TB_SRIOV_BIN) +TEST=knobs +SEED=$(word 2,$(subst @, ,$(t)) 1) +KNOBS=$(ROOT)/dv/tests/cases/$(word 1,$(subst @, ,$(t))).knobs" >> $@;)
 
 FORCE:
 
