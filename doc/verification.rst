@@ -938,6 +938,150 @@ five changed benches without a fault. Both runs were made on a shared 8-core mac
 load of about 24, where one fault took 40 seconds to 10 minutes to build and run. One bench build
 took 41 seconds on 2 threads at a load of about 10 (``tb_mbo_cpl_wr``).
 
+Coverage-directed search
+------------------------
+
+Knob-driven test
+~~~~~~~~~~~~~~~~
+
+The ``knobs`` test runs random traffic whose shape comes from a knob file, named on the command
+line with ``+KNOBS=<file>``. The file holds one ``name value`` pair a line, and lines that begin
+with ``#`` are comments. A name that the test does not know, a line it cannot parse or a missing
+file fails the run. Knobs that are not in the file keep their defaults. You run one case with::
+
+   make tb-test-knobs TB_SEED=1 TB_RUN_ARGS=+KNOBS=dv/tests/cases/cdg_00.knobs
+
+The test uses the host driver, host memory, back end, firmware model, reference model and
+scoreboard of the other tests, and it ends with the final checks of ``final_check`` on every
+function, so each run is checked against the model like any other test. It enables the listed
+functions at the chosen page size, creates the queue pairs, starts one traffic thread per SQ and
+waits for every command to complete. A disable point clears CC.EN of function 0 under traffic,
+checks that every tag returns (one function only), enables again and runs a second round on new
+queues. A reset point asserts ``rst_n`` under traffic and starts again from a new model. With
+coalescing on, the message count of every vector is checked against its acknowledged CQEs (at
+most one message per CQE, and at least one per THR + 1 CQEs, plus one for the rest once TIME
+has run out, less THR per disable). It runs in both builds, and in the SR-IOV build
+``functions`` sets how many functions carry traffic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 56 20
+
+   * - knob
+     - effect
+     - search range
+   * - ``functions``
+     - functions enabled and loaded (1 in the PF build)
+     - 1
+   * - ``mps``
+     - CC.MPS, page size ``4096 << mps``
+     - 0 to 4
+   * - ``queues``, ``commands``
+     - I/O queue pairs per function, commands per SQ
+     - 1 to 16, 2 to 16
+   * - ``sq_depth_min``, ``sq_depth_max``, ``cq_depth_min``, ``cq_depth_max``
+     - SQ and CQ sizes, drawn per queue
+     - 2 to 16, 2 to 64
+   * - ``gap_max``, ``db_pct``, ``db_per_cmd``, ``head_db_pct``
+     - cycles between submissions on one SQ, chance of a tail doorbell after an entry, a
+       doorbell after every entry, chance of a head doorbell after a CQE
+     - 0 to 200, 0 to 100 %, 0 or 1, 0 to 100 %
+   * - ``wrr``, ``hpw``, ``mpw``, ``lpw``, ``burst``
+     - weighted round robin (CC.AMS 1) with SQs in random classes, its weights and AB
+     - 0 or 1, 0 to 15, 0 to 7
+   * - ``write_pct``, ``blocks_max``, ``offset_pct``
+     - share of writes, largest PRP1 and PRP2 transfer in 512-byte blocks (at most two pages),
+       chance of a random PRP1 dword offset
+     - 0 to 100 %, 1 to 32, 0 to 100 %
+   * - ``list_pct``, ``list_pages_max``
+     - share of PRP list transfers, their largest page count (at most 2 MiB)
+     - 0 to 60 %, 3 to 40
+   * - ``list_offset_pct``, ``chain_end_pct``, ``last_slot_pct``
+     - chance of a random list qword offset, of a first chained list page that starts one to four
+       slots before its end, and of a list that ends exactly in the last slot of its page, so the
+       last slot holds data
+     - 0 to 100 %
+   * - ``latency``, ``ar_bp_pct``, ``aw_bp_pct``, ``w_bp_pct``, ``r_gap_pct``
+     - host memory latency in cycles, ready backpressure and R beat gaps
+     - 20 to 1,400, 0 to 60 %, 0 to 50 %
+   * - ``reorder``, ``interleave``, ``reorder_spread``
+     - host read and write responses out of order, R beats interleaved, spread of the reordering
+     - 0 or 1, 1 to 128
+   * - ``service_min``, ``service_max``, ``cmd_bp_pct``, ``h2d_bp_pct``, ``packet_beats``
+     - back-end service time in cycles, command and H2D backpressure, largest D2H packet
+     - 1 to 100, 1 to 2,000, 0 to 60 %, 1 to 128
+   * - ``cpl_gap_pct``, ``d2h_gap_pct``, ``bar_bp_pct``, ``mbx_bp_pct``, ``err_drain_gap``
+     - gaps on the completion and D2H ports, BAR B, mailbox and error stream backpressure
+     - 0 to 50 %, 0 to 20 cycles
+   * - ``status_pct``
+     - chance of a back-end error status
+     - 0 to 30 %
+   * - ``read_err_pct``, ``write_err_pct``, ``list_err_pct``, ``entry_err_pct``
+     - chance per command of a host read error on write data, a host write error on read data,
+       a list read error (SLVERR or DECERR) and a list entry that is not page aligned
+     - 0 to 20 %
+   * - ``coal_thr``, ``coal_time``, ``coal_tick``, ``cd_pct``
+     - aggregation threshold and time of every function, the tick in cycles, chance of CD on a
+       queue's vector
+     - 0 to 15, 0 to 8, 100 to 5,000, 0 to 100 %
+   * - ``disable_at``, ``reset_at``
+     - cycles of traffic before the disable and the reset, 0 for none
+     - 0 to 40,000
+
+Search
+~~~~~~
+
+``make cdg`` builds a coverage-instrumented top-level binary of the PF build once, in
+``build/cdg/tb_pf`` (Verilator ``--coverage-line --coverage-user``), and runs
+``dv/cdg/search.py``, a genetic search over the knobs above. The search is not part of CI. You
+pass it options through ``CDG_ARGS``, for example ``CDG_ARGS="--generations 4 --baseline
+build/coverage/merged.dat"``, and ``python3 dv/cdg/search.py --help`` lists them. It starts from
+the coverage data files given with ``--baseline`` (the merged data of the suite, once it exists),
+or from nothing.
+
+Each candidate is one knob file, run with seed 1 and a cycle limit, in its own folder under
+``build/cdg/runs`` with its log and ``coverage.dat``. Every simulation uses the same seed, so a
+knob file alone reproduces its run. The search reads the coverage data of every finished run and
+scores the candidate with the fitness of "Automatic Test Bench Generation for Validation of
+RT-level Descriptions: an Industrial Experience" (section 2.2, Overall Approach, and section 2.4,
+Genetic Algorithm): a dominant term that counts the branches the candidate newly covers, and a
+secondary term that measures how close it comes to the branches that nobody has covered yet.
+
+A branch is a Verilator line-coverage point of kind ``if``, ``elsif``, ``else`` or ``case`` in a
+file under ``rtl/``, per instance. The macro models in ``rtl/common/asap7`` are left out. The
+paper weights the execution counts of the basic blocks in the input cone of the target, found by
+a static analysis of the design, and Verilator's data has no such cone. The search therefore uses
+the neighbors of an uncovered branch as its measure of closeness: the other arms of the same
+``if`` statement (the points of the same instance and file on the same line) and the nearest
+point above the branch, which is its enclosing or preceding block or arm. The reach of a
+candidate to the branch is the largest hit count among these neighbors. The secondary term is the
+mean, over the uncovered branches that some run has reached, of ``log(1 + reach) / log(1 +
+best reach seen so far)``. It lies between 0 and 1, so it ranks candidates that cover the same
+number of new branches and never outweighs one new branch. Unlike the paper, which runs one
+experiment per target in its second phase, the search pursues every uncovered branch in one
+population.
+
+After each generation the candidates are ranked by fitness, and each one that still adds branches
+to the covered set, best first, is accepted as a winner and its branches join the set. The next
+generation keeps the two best candidates and fills the rest by uniform crossover of tournament
+picks (three entrants each) and a mutation of each knob with a chance of 0.15, half of them a
+small step and half a fresh draw. A run that fails, times out or writes no coverage gets no
+fitness, is listed at the end with its folder, and makes the target exit with an error, because it
+is either a design fault or a testbench fault that needs a look.
+
+The search prints one line per finished candidate and one per generation with the covered
+branches and the elapsed time. It writes ``build/cdg/summary.json`` (the figures of the run),
+``build/cdg/winners/cdg_<n>.knobs`` (the accepted candidates, each with a first line that says it
+was generated) and ``build/cdg/uncovered.txt`` (the branches still uncovered, by file and line).
+
+Winning cases
+~~~~~~~~~~~~~
+
+The winning knob sets that are kept as tests are copied to ``dv/tests/cases/`` and listed in
+``dv/tests/tests.mk`` as ``TOP_TESTS_KNOBS += <case>@<seed>`` (``TOP_TESTS_KNOBS_SRIOV`` for the
+SR-IOV build). The suite runs each one as ``top_knobs_<case>_s<seed>`` with
+``+TEST=knobs +KNOBS=dv/tests/cases/<case>.knobs``.
+
 Features against tests
 ----------------------
 

@@ -148,11 +148,28 @@ def reach(design, counts, key):
 
 # Candidates
 
+def repair(knobs):
+    """Keep a run short: lists up to 256 KiB and about 2 MiB of data in all"""
+    page = 4096 << knobs["mps"]
+    knobs["list_pages_max"] = max(3, min(knobs["list_pages_max"], (256 << 10) // page))
+    share = knobs["list_pct"] / 100.0
+    per_command = (share * (3 + knobs["list_pages_max"]) / 2 * page
+                   + (1 - share) * knobs["blocks_max"] / 2 * 512)
+    while knobs["queues"] * knobs["commands"] * per_command > (2 << 20):
+        if knobs["commands"] > 2:
+            knobs["commands"] -= 1
+        elif knobs["queues"] > 1:
+            knobs["queues"] -= 1
+        else:
+            break
+    return knobs
+
+
 def random_knobs(rng):
     knobs = {}
     for name, low, high, zero in KNOBS:
         knobs[name] = low if rng.random() < zero else rng.randint(low, high)
-    return knobs
+    return repair(knobs)
 
 
 def mutate(rng, knobs, rate):
@@ -167,7 +184,7 @@ def mutate(rng, knobs, rate):
             child[name] = min(high, max(low, child[name] + rng.randint(-span, span)))
         else:
             child[name] = rng.randint(low, high)
-    return child
+    return repair(child)
 
 
 def crossover(rng, first, second):
