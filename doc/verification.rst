@@ -622,6 +622,10 @@ corner case each.
        of function 17 and a shutdown of function 30 while function 0 keeps running. Function 5
        reads reset values in CC, CSTS, AQA, ASQ, ACQ, INTMS, its MSI-X table (masked) and PBA
        after ``cfg_flr_done``, and ``EVT_FLR_DONE`` is sent. All four functions then carry traffic
+   * - ``knobs``
+     - 2
+     - traffic shaped by a knob file (see Coverage-directed search); the committed cases in
+       ``dv/tests/cases`` were found by the search and run with seed 1
 
 Formal proofs
 -------------
@@ -1047,8 +1051,8 @@ RT-level Descriptions: an Industrial Experience" (section 2.2, Overall Approach,
 Genetic Algorithm): a dominant term that counts the branches the candidate newly covers, and a
 secondary term that measures how close it comes to the branches that nobody has covered yet.
 
-A branch is a Verilator line-coverage point of kind ``if``, ``elsif``, ``else`` or ``case`` in a
-file under ``rtl/``, per instance. The macro models in ``rtl/common/asap7`` are left out. The
+A branch is a Verilator line or branch coverage point of kind ``if``, ``elsif``, ``else`` or
+``case`` in a file under ``rtl/``, per instance. The macro models in ``rtl/common/asap7`` are left out. The
 paper weights the execution counts of the basic blocks in the input cone of the target, found by
 a static analysis of the design, and Verilator's data has no such cone. The search therefore uses
 the neighbors of an uncovered branch as its measure of closeness: the other arms of the same

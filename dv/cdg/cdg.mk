@@ -5,10 +5,11 @@ CDG_BIN := $(CDG_DIR)/tb_pf/Vtb_top
 CDG_ARGS ?=
 CDG_COV_FLAGS := --coverage-line --coverage-user
 
-# Compile the run-once code without optimization, because the search binary is built once per
-# search and its build time dominates short searches
-CDG_VFLAGS = $(subst -CFLAGS -O2,,$(TB_VFLAGS)) \
-	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+# Compile without optimization, because the search binary is built once per search and its
+# build time outweighs the short runs. Warnings do not stop this build, because lint is the job
+# of the lint target.
+CDG_VFLAGS = $(subst -CFLAGS -O2,,$(TB_VFLAGS)) -Wno-fatal $(TB_ROOT)/dv/cdg/cdg.vlt \
+	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 .PHONY: cdg cdg-bin
 

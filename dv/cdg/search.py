@@ -72,6 +72,8 @@ KNOBS = [
 ]
 
 BRANCH_KINDS = ("if", "else", "elsif", "case")
+RTL_PATH = re.compile(r"(^|/)rtl/")
+ASAP7_PATH = re.compile(r"(^|/)rtl/common/asap7/")
 
 
 def log(message):
@@ -117,7 +119,8 @@ class Design:
         by_scope = {}
         for key, fields in meta.items():
             path = fields.get("f", "")
-            if fields.get("t") != "line" or "/rtl/" not in path or "/rtl/common/asap7/" in path:
+            if (fields.get("t") not in ("line", "branch") or not RTL_PATH.search(path)
+                    or ASAP7_PATH.search(path)):
                 continue
             scope = (fields.get("h", ""), path)
             line = int(fields.get("l", "0"))
@@ -328,8 +331,8 @@ def main():
             if design is None and result["counts"] is not None:
                 _, meta = read_coverage(os.path.join(result["folder"], "coverage.dat"))
                 design = Design(meta)
-        if design is None:
-            log("no candidate wrote coverage")
+        if design is None or not design.branches:
+            log("no candidate wrote coverage of RTL branches")
             return 1
         if baseline_branches is None:
             baseline_branches = len(design.branch_set & covered)

@@ -1,0 +1,3 @@
+`verilator_config
+// Count the RTL only
+coverage_off -file "*/dv/*"
