@@ -51,6 +51,8 @@ UNIT_TESTS :=
 TOP_TESTS :=
 TOP_TESTS_RANDINIT :=
 TOP_TESTS_SRIOV :=
+TOP_TESTS_KNOBS :=
+TOP_TESTS_KNOBS_SRIOV :=
 -include dv/unit/common/Makefile.inc
 -include $(wildcard dv/unit/*/unit.mk)
 -include dv/tb/tb.mk
@@ -61,6 +63,7 @@ TOP_TESTS_SRIOV :=
 -include dv/gl/gl.mk
 -include dv/formal/formal.mk
 -include dv/mutants/mutants.mk
+-include dv/cdg/cdg.mk
 
 define unit_rule
 $(BUILD_DIR)/unit/$(1)/V$$($(1)_TOP): $$($(1)_SRCS)
@@ -81,6 +84,8 @@ $(BUILD_DIR)/test_list.txt: FORCE
 	@$(foreach t,$(TOP_TESTS),echo "top_$(subst @,_s,$(t)) $(TB_PF_BIN) +TEST=$(word 1,$(subst @, ,$(t))) +SEED=$(word 2,$(subst @, ,$(t)) 1)$(call cov-arg,top_$(subst @,_s,$(t)))" >> $@;)
 	@$(foreach t,$(TOP_TESTS_SRIOV),echo "sriov_$(subst @,_s,$(t)) $(TB_SRIOV_BIN) +TEST=$(word 1,$(subst @, ,$(t))) +SEED=$(word 2,$(subst @, ,$(t)) 1)$(call cov-arg,sriov_$(subst @,_s,$(t)))" >> $@;)
 	@$(foreach t,$(TOP_TESTS_RANDINIT),echo "randinit_$(subst @,_s,$(t)) $(TB_PF_BIN) +TEST=$(word 1,$(subst @, ,$(t))) +SEED=$(word 2,$(subst @, ,$(t)) 1) +verilator+rand+reset+2 +verilator+seed+$(word 2,$(subst @, ,$(t)) 1)$(call cov-arg,randinit_$(subst @,_s,$(t)))" >> $@;)
+	@$(foreach t,$(TOP_TESTS_KNOBS),echo "top_knobs_$(subst @,_s,$(t)) $(TB_PF_BIN) +TEST=knobs +SEED=$(word 2,$(subst @, ,$(t)) 1) +KNOBS=$(ROOT)/dv/tests/cases/$(word 1,$(subst @, ,$(t))).knobs$(call cov-arg,top_knobs_$(subst @,_s,$(t)))" >> $@;)
+	@$(foreach t,$(TOP_TESTS_KNOBS_SRIOV),echo "sriov_knobs_$(subst @,_s,$(t)) $(TB_SRIOV_BIN) +TEST=knobs +SEED=$(word 2,$(subst @, ,$(t)) 1) +KNOBS=$(ROOT)/dv/tests/cases/$(word 1,$(subst @, ,$(t))).knobs$(call cov-arg,sriov_knobs_$(subst @,_s,$(t)))" >> $@;)
 
 FORCE:
 
