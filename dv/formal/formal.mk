@@ -44,6 +44,8 @@ FORMAL_ARB_SIM_SRCS := \
 	$(FORMAL_ROOT)/rtl/common/mbo_fifo.sv \
 	$(FORMAL_ROOT)/rtl/common/mbo_rr_arb.sv \
 	$(FORMAL_ROOT)/rtl/sq_arb/mbo_sq_arb_fn.sv \
+	$(FORMAL_ROOT)/rtl/sq_arb/mbo_sq_arb_class.sv \
+	$(FORMAL_ROOT)/rtl/sq_arb/mbo_sq_arb_claim.sv \
 	$(FORMAL_ROOT)/rtl/sq_arb/mbo_sq_arb.sv \
 	$(FORMAL_SRC_DIR)/mbo_sq_arb_fv.sv \
 	$(FORMAL_SRC_DIR)/mbo_sq_arb_fv_sva.sv \

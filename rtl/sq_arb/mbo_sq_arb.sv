@@ -60,9 +60,7 @@ module mbo_sq_arb
   localparam int ADMIN_FREE_W = 7;
   localparam int WEIGHT_W = 8;
   localparam int WRR_CREDIT_W = WEIGHT_W + 1;
-  localparam int AB_W = 3;
   localparam int LIMIT_W = 11;
-  localparam logic [AB_W-1:0] AB_RESET = AB_W'($clog2(FETCH_MAX_ENTRIES));
   localparam logic [LIMIT_W-1:0] FN_LIMIT_RESET = LIMIT_W'(IO_TAGS);
   localparam logic [2:0] AMS_WRR = 3'd1;
   localparam logic [CLAIM_W-1:0] CLAIM_MAX = CLAIM_W'(FETCH_MAX_ENTRIES);
@@ -70,30 +68,6 @@ module mbo_sq_arb
   localparam int ENTRY_COUNT_W = $clog2(FETCH_SLOTS * FETCH_MAX_ENTRIES + 1);
   localparam bit SRIOV = NUM_FUNCS > 1;
 
-  // Arbitration settings of a function
-  typedef struct packed {
-    logic [WEIGHT_W-1:0] high_weight;
-    logic [WEIGHT_W-1:0] medium_weight;
-    logic [WEIGHT_W-1:0] low_weight;
-    logic [AB_W-1:0]     burst;
-  } arb_cfg_t;
-
-  localparam arb_cfg_t ARB_CFG_RESET = '{
-      high_weight: '0,
-      medium_weight: '0,
-      low_weight: '0,
-      burst: AB_RESET
-  };
-
-  // Grant remembered until its claim is done
-  typedef struct packed {
-    logic            admin;
-    logic            weighted;
-    logic [FN_W-1:0] fn;
-    logic [1:0]      class_id;
-  } grant_note_t;
-
-  typedef logic [NUM_FUNCS-1:0][ADMIN_FREE_W-1:0] admin_count_t;
   typedef logic [NUM_FUNCS-1:0][WEIGHTED-1:0][WRR_CREDIT_W-1:0] class_credit_t;
 
   // Check the build
@@ -104,16 +78,14 @@ module mbo_sq_arb
   // Pools, slots and settings
   logic [NUM_QUEUES-1:0] in_flight;
   logic [CREDIT_W-1:0] fetch_credit;
-  logic [TAG_W-1:0] io_promised;
-  logic [TAG_W-1:0] io_promised_now;
   logic [TAG_W-1:0] io_unpromised;
-  admin_count_t admin_promised;
-  admin_count_t admin_promised_now;
-  admin_count_t admin_unpromised;
-  arb_cfg_t [NUM_FUNCS-1:0] arb_cfg;
-  arb_cfg_t [NUM_FUNCS-1:0] arb_active;
+  logic [NUM_FUNCS-1:0][ADMIN_FREE_W-1:0] admin_unpromised;
+  // verilator lint_off UNUSEDSIGNAL
+  // The pool counts and class credits are read by the bound checker only.
+  logic [TAG_W-1:0] io_promised_now;
+  logic [NUM_FUNCS-1:0][ADMIN_FREE_W-1:0] admin_promised_now;
   class_credit_t class_credit;
-  logic [NUM_FUNCS-1:0][NOTE_COUNT_W-1:0] weighted_pending;
+  // verilator lint_on UNUSEDSIGNAL
   logic [NUM_FUNCS-1:0] fn_ok;
   logic [NUM_FUNCS-1:0] fn_wrr;
   logic [NUM_FUNCS-1:0] fn_resetting;
@@ -136,7 +108,6 @@ module mbo_sq_arb
   logic [NUM_FUNCS-1:0][CLASSES-1:0] class_waiting;
   logic [NUM_FUNCS-1:0] select_valid;
   logic [NUM_FUNCS-1:0][1:0] select_class;
-  logic [NUM_FUNCS-1:0] round_end;
   logic [NUM_FUNCS-1:0][CLAIM_W-1:0] io_limit;
   logic [NUM_FUNCS-1:0][CLAIM_W-1:0] admin_limit;
   logic [NUM_GROUPS-1:0][CLASSES-1:0] pick_valid;
@@ -184,9 +155,14 @@ module mbo_sq_arb
   logic [GROUP_W-1:0] advance_index_s1;
 
   // Claim results
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the function arbiter of the SR-IOV build reads the admin flag of a done claim.
+  logic done_admin;
+  // verilator lint_on UNUSEDSIGNAL
+  logic done_weighted;
+  logic [FN_W-1:0] done_fn;
+  logic [1:0] done_class;
   logic [CLAIM_W-1:0] done_unused;
-  grant_note_t grant_note;
-  grant_note_t done_note;
   // verilator lint_off UNUSEDSIGNAL
   // The note FIFO flags and count are read by the bound checker only.
   logic note_ready;
@@ -196,49 +172,13 @@ module mbo_sq_arb
 
   logic [NUM_FUNCS-1:0] fn_onehot;
 
-  function automatic logic [CLAIM_W-1:0] smaller(input logic [CLAIM_W-1:0] a,
-                                                 input logic [CLAIM_W-1:0] b);
-    return (a < b) ? a : b;
-  endfunction
-
-  function automatic logic [CLAIM_W-1:0] cap(input logic [TAG_W-1:0] value);
-    return (value >= TAG_W'(FETCH_MAX_ENTRIES)) ? CLAIM_MAX : CLAIM_W'(value);
-  endfunction
-
-  function automatic logic [CLAIM_W-1:0] burst_entries(input logic [AB_W-1:0] burst);
-    return (burst >= AB_RESET) ? CLAIM_MAX : CLAIM_W'(1 << burst);
-  endfunction
-
-  function automatic logic [WRR_CREDIT_W-1:0] class_weight(
-      input logic [WEIGHT_W-1:0] high_weight, input logic [WEIGHT_W-1:0] medium_weight,
-      input logic [WEIGHT_W-1:0] low_weight, input int slot);
-    logic [WEIGHT_W-1:0] weight;
-    unique case (slot)
-      0:       weight = high_weight;
-      1:       weight = medium_weight;
-      default: weight = low_weight;
-    endcase
-    return WRR_CREDIT_W'(weight) + 1'b1;
-  endfunction
-
   // Decode function state
   for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_fn
     assign fn_resetting[f] = ctrl_all_fn_state[f].resetting;
     assign fn_ok[f] = ctrl_all_fn_state[f].ready && !ctrl_all_fn_state[f].quiesce
         && !ctrl_all_fn_state[f].disabling && !ctrl_all_fn_state[f].resetting;
     assign fn_wrr[f] = regs_all_cc[f].ams == AMS_WRR;
-    assign admin_promised_now[f] = admin_promised[f] - ADMIN_FREE_W'(parse_arb_entry_done_valid
-        && parse_arb_entry_done.admin && parse_arb_entry_done.fn == FN_W'(f));
-    assign admin_unpromised[f] = (parse_all_admin_free[f] > admin_promised_now[f])
-        ? parse_all_admin_free[f] - admin_promised_now[f] : '0;
   end
-
-  // The free counts already reflect an entry finishing this cycle, so its promise is dropped
-  // here too to keep the pools exact.
-  assign io_promised_now = io_promised
-      - TAG_W'(parse_arb_entry_done_valid && !parse_arb_entry_done.admin);
-  assign io_unpromised   = (parse_all_io_free > io_promised_now)
-      ? parse_all_io_free - io_promised_now : '0;
 
   // Gather admin requests
   for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_admin_req
@@ -270,59 +210,45 @@ module mbo_sq_arb
     end
   end
 
-  // Choose the class of each function
-  // Urgent is strict. The weighted classes take turns by priority while they hold credit. A
-  // round ends once no class with a request has credit and no weighted claim of the function
-  // is in flight, because a short claim gives credit back.
+  // Choose the class and size the claims of each function
   for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_class
-    logic [    WEIGHTED-1:0] has_credit;
-    logic [    WEIGHTED-1:0] holds_credit;
-    logic [WRR_CREDIT_W-1:0] credit;
-    logic [     CLAIM_W-1:0] limit;
+    logic cfg_write;
+    logic granted;
+    logic refunded;
 
     for (genvar c = 0; c < CLASSES; c++) begin : g_any
       assign class_any[f][c] = |class_req[c][f*IOQ_PER_FUNC+:IOQ_PER_FUNC];
       assign class_waiting[f][c] = |class_ready[c][f*IOQ_PER_FUNC+:IOQ_PER_FUNC];
     end
 
-    for (genvar w = 0; w < WEIGHTED; w++) begin : g_credit
-      assign has_credit[w]   = class_any[f][w+1] && class_credit[f][w] != '0;
-      assign holds_credit[w] = class_waiting[f][w+1] && class_credit[f][w] != '0;
-    end
+    assign cfg_write = ctrl_all_cfg_wr_valid && ctrl_all_cfg_wr.target == CFG_ARB
+        && ctrl_all_cfg_wr.fn == FN_W'(f);
+    assign granted = grant && win_weighted && win_fn == FN_W'(f);
+    assign refunded = qctx_arb_claim_done_valid && done_weighted && done_fn == FN_W'(f);
 
-    always_comb begin
-      select_valid[f] = 1'b1;
-      select_class[f] = CLASS_URGENT;
-      credit          = '0;
-      if (class_any[f][CLASS_URGENT]) begin
-        select_class[f] = CLASS_URGENT;
-      end else if (has_credit[0]) begin
-        select_class[f] = CLASS_HIGH;
-        credit          = class_credit[f][0];
-      end else if (has_credit[1]) begin
-        select_class[f] = CLASS_MEDIUM;
-        credit          = class_credit[f][1];
-      end else if (has_credit[2]) begin
-        select_class[f] = CLASS_LOW;
-        credit          = class_credit[f][2];
-      end else begin
-        select_valid[f] = 1'b0;
-      end
-    end
-
-    assign round_end[f] = !(|holds_credit) && weighted_pending[f] == '0;
-
-    // Size the claims of the function
-    always_comb begin
-      limit = smaller(burst_entries(arb_active[f].burst), cap(io_unpromised));
-      limit = smaller(limit, fn_room[f]);
-      if (select_class[f] != CLASS_URGENT) begin
-        limit = smaller(limit, cap(TAG_W'(credit)));
-      end
-      io_limit[f] = limit;
-      admin_limit[f] =
-          smaller(burst_entries(arb_active[f].burst), cap(TAG_W'(admin_unpromised[f])));
-    end
+    mbo_sq_arb_class u_class (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .fn_resetting    (fn_resetting[f]),
+        .cfg_write       (cfg_write),
+        .cfg_data        (ctrl_all_cfg_wr.data),
+        .class_any       (class_any[f]),
+        .weighted_waiting(class_waiting[f][CLASSES-1:1]),
+        .io_unpromised   (io_unpromised),
+        .admin_unpromised(admin_unpromised[f]),
+        .fn_room         (fn_room[f]),
+        .granted         (granted),
+        .grant_class     (win_class),
+        .grant_limit     (win_limit),
+        .refunded        (refunded),
+        .refund_class    (done_class),
+        .refund_entries  (done_unused),
+        .select_valid    (select_valid[f]),
+        .select_class    (select_class[f]),
+        .io_limit        (io_limit[f]),
+        .admin_limit     (admin_limit[f]),
+        .class_credit    (class_credit[f])
+    );
   end
 
   // Pick inside each group, one arbiter per class
@@ -461,8 +387,8 @@ module mbo_sq_arb
         .grant_admin               (win_admin),
         .grant_limit               (win_limit),
         .done_valid                (qctx_arb_claim_done_valid),
-        .done_fn                   (done_note.fn),
-        .done_admin                (done_note.admin),
+        .done_fn                   (done_fn),
+        .done_admin                (done_admin),
         .done_unused               (done_unused),
         .parse_arb_entry_done_valid(parse_arb_entry_done_valid),
         .parse_arb_entry_done      (parse_arb_entry_done),
@@ -556,143 +482,41 @@ module mbo_sq_arb
     end
   end
 
-  // Keep the settings and weighted credit of each function
-  // New settings are taken only when a round ends, never in the middle of one.
-  for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_round
-    logic granted;
-    logic refunded;
-
-    assign granted  = grant && win_weighted && win_fn == FN_W'(f);
-    assign refunded = qctx_arb_claim_done_valid && done_note.weighted && done_note.fn == FN_W'(f);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        arb_cfg[f] <= ARB_CFG_RESET;
-      end else if (fn_resetting[f]) begin
-        arb_cfg[f] <= ARB_CFG_RESET;
-      end else if (ctrl_all_cfg_wr_valid && ctrl_all_cfg_wr.target == CFG_ARB
-                   && ctrl_all_cfg_wr.fn == FN_W'(f)) begin
-        arb_cfg[f] <= '{
-            high_weight: ctrl_all_cfg_wr.data[31:24],
-            medium_weight: ctrl_all_cfg_wr.data[23:16],
-            low_weight: ctrl_all_cfg_wr.data[15:8],
-            burst: ctrl_all_cfg_wr.data[AB_W-1:0]
-        };
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        arb_active[f] <= ARB_CFG_RESET;
-        for (int w = 0; w < WEIGHTED; w++) begin
-          class_credit[f][w] <= WRR_CREDIT_W'(1);
-        end
-      end else if (fn_resetting[f]) begin
-        arb_active[f] <= ARB_CFG_RESET;
-        for (int w = 0; w < WEIGHTED; w++) begin
-          class_credit[f][w] <= WRR_CREDIT_W'(1);
-        end
-      end else if (round_end[f] && !granted) begin
-        arb_active[f] <= arb_cfg[f];
-        for (int w = 0; w < WEIGHTED; w++) begin
-          class_credit[f][w] <= class_weight(arb_cfg[f].high_weight, arb_cfg[f].medium_weight,
-                                             arb_cfg[f].low_weight, w);
-        end
-      end else if (granted || refunded) begin
-        for (int w = 0; w < WEIGHTED; w++) begin
-          class_credit[f][w] <= class_credit[f][w]
-              - ((granted && win_class == 2'(w + 1)) ? WRR_CREDIT_W'(win_limit) : '0)
-              + ((refunded && done_note.class_id == 2'(w + 1))
-                 ? WRR_CREDIT_W'(done_unused) : '0);
-        end
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        weighted_pending[f] <= '0;
-      end else if (granted != refunded) begin
-        weighted_pending[f] <= granted ? weighted_pending[f] + 1'b1 : weighted_pending[f] - 1'b1;
-      end
-    end
-  end
-
-  // Remember each grant until its claim is done
-  assign grant_note = '{
-          admin: win_admin,
-          weighted: win_weighted,
-          fn: win_fn,
-          class_id: win_class
-      };
-
-  mbo_fifo #(
-      .WIDTH($bits(grant_note_t)),
-      .DEPTH(FETCH_SLOTS)
-  ) u_note_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (grant),
-      .in_ready (note_ready),
-      .in_data  (grant_note),
-      .out_valid(note_valid),
-      .out_ready(qctx_arb_claim_done_valid),
-      .out_data (done_note),
-      .count    (note_count)
+  // Account for claims, slots and tag pools
+  mbo_sq_arb_claim #(
+      .NUM_FUNCS   (NUM_FUNCS),
+      .IOQ_PER_FUNC(IOQ_PER_FUNC)
+  ) u_claim (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .grant                     (grant),
+      .grant_gq                  (win_gq),
+      .grant_admin               (win_admin),
+      .grant_weighted            (win_weighted),
+      .grant_fn                  (win_fn),
+      .grant_class               (win_class),
+      .grant_limit               (win_limit),
+      .qctx_arb_claim_done_valid (qctx_arb_claim_done_valid),
+      .qctx_arb_claim_done       (qctx_arb_claim_done),
+      .fetch_arb_slot_free       (fetch_arb_slot_free),
+      .done_admin                (done_admin),
+      .done_weighted             (done_weighted),
+      .done_fn                   (done_fn),
+      .done_class                (done_class),
+      .done_unused               (done_unused),
+      .parse_arb_entry_done_valid(parse_arb_entry_done_valid),
+      .parse_arb_entry_done      (parse_arb_entry_done),
+      .parse_all_io_free         (parse_all_io_free),
+      .parse_all_admin_free      (parse_all_admin_free),
+      .in_flight                 (in_flight),
+      .fetch_credit              (fetch_credit),
+      .io_promised_now           (io_promised_now),
+      .io_unpromised             (io_unpromised),
+      .admin_promised_now        (admin_promised_now),
+      .admin_unpromised          (admin_unpromised),
+      .note_ready                (note_ready),
+      .note_valid                (note_valid),
+      .note_count                (note_count)
   );
-
-  assign done_unused = qctx_arb_claim_done.limit - qctx_arb_claim_done.count;
-
-  // Mark queues in flight
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_flight <= '0;
-    end else if (grant || qctx_arb_claim_done_valid) begin
-      in_flight <= (in_flight & ~(NUM_QUEUES'(qctx_arb_claim_done_valid) << qctx_arb_claim_done.gq))
-          | (NUM_QUEUES'(grant) << win_gq);
-    end
-  end
-
-  // Count free fetch slots
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fetch_credit <= CREDIT_W'(FETCH_SLOTS);
-    end else if (grant != fetch_arb_slot_free) begin
-      fetch_credit <= grant ? fetch_credit - 1'b1 : fetch_credit + 1'b1;
-    end
-  end
-
-  // Count promised tags per pool
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      io_promised <= '0;
-    end else begin
-      io_promised <= io_promised
-          + ((grant && !win_admin) ? TAG_W'(win_limit) : '0)
-          - ((qctx_arb_claim_done_valid && !done_note.admin) ? TAG_W'(done_unused) : '0)
-          - TAG_W'(parse_arb_entry_done_valid && !parse_arb_entry_done.admin);
-    end
-  end
-
-  for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_admin_pool
-    logic granted;
-    logic finished;
-    logic parsed;
-
-    assign granted = grant && win_admin && win_fn == FN_W'(f);
-    assign finished = qctx_arb_claim_done_valid && done_note.admin && done_note.fn == FN_W'(f);
-    assign parsed = parse_arb_entry_done_valid && parse_arb_entry_done.admin
-        && parse_arb_entry_done.fn == FN_W'(f);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        admin_promised[f] <= '0;
-      end else begin
-        admin_promised[f] <= admin_promised[f]
-            + (granted ? ADMIN_FREE_W'(win_limit) : '0)
-            - (finished ? ADMIN_FREE_W'(done_unused) : '0)
-            - ADMIN_FREE_W'(parsed);
-      end
-    end
-  end
 
 endmodule
