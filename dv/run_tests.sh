@@ -9,6 +9,13 @@ durations=${4:-$(dirname "$0")/tests/durations.txt}
 limit=${TEST_TIMEOUT:-1800}
 jobs=${JOBS:-$(nproc 2>/dev/null || echo 1)}
 mkdir -p "$logdir"
+verdict=$(dirname "$0")/verdict.sh
+
+if [ ! -x "$verdict" ]; then
+  echo "cannot run the verdict script $verdict"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
 
 if [ ! -r "$list" ]; then
   echo "cannot read test list $list"
@@ -37,11 +44,7 @@ report() {
   rc=$(cat "$logdir/$name.rc" 2>/dev/null || echo 127)
   took=$(( $(date +%s) - ${starts[$name]} ))
   echo "$name $took" >>"$logdir/durations.txt"
-  if [ "$rc" -eq 0 ] && grep -q "^PASS" "$log" && ! grep -q "^FAIL" "$log"; then
-    result=pass
-  else
-    result=fail
-  fi
+  result=$("$verdict" "$rc" "$log")
   if awk '!/^#/ {print $1}' "$known" | grep -qx "$name"; then
     if [ $result = pass ]; then
       echo "  $name: passes but is listed as a known issue (${took}s)"

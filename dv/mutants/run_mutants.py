@@ -50,10 +50,19 @@ def run(command, log, timeout, cwd=None):
     return done.returncode
 
 
-# Judge a run the way the suite runner does
+VERDICT = Path(__file__).resolve().parent.parent / "verdict.sh"
+
+
+# Judge a run with the suite's verdict script
 def passed(code, log):
-    lines = Path(log).read_text(errors="replace").splitlines()
-    return code == 0 and any(t.startswith("PASS") for t in lines) and not any(t.startswith("FAIL") for t in lines)
+    if code is None:
+        return False
+    done = subprocess.run([str(VERDICT), str(code), str(log)], stdout=subprocess.PIPE,
+                          stderr=subprocess.STDOUT, text=True)
+    verdict = done.stdout.strip()
+    if done.returncode not in (0, 1) or verdict not in ("pass", "fail"):
+        sys.exit(f"mutants: verdict script {VERDICT} failed: {verdict}")
+    return verdict == "pass"
 
 
 def kill_reason(code, log):
