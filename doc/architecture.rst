@@ -97,6 +97,25 @@ that lands on its entry in the drain cycle leaves the entry pending, and the dra
 value. A tagless record that finds the block's record FIFO full is dropped and reported on
 ``regs_err_drop``, which the error merge adds to the overflow count.
 
+``mbo_regs`` holds the AXI4-Lite buffers, the first write stage and the read stage. The rest of the
+block is split by function, with shared offsets, fixed values and decode functions in
+``mbo_regs_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``mbo_regs_file``
+     - CC, AQA, ASQ and ACQ per function, the CC field rule, the CC event and the register read
+       select
+   * - ``mbo_regs_doorbell``
+     - write stages 2 to 4, the doorbell existence and value checks, error records and their FIFO
+   * - ``mbo_regs_db``
+     - pending-tail table and its drain to the queue context store
+   * - ``mbo_regs_window``
+     - forwarding of one interrupt window access at a time, reads and writes taking turns
+
 Queue context store
 ~~~~~~~~~~~~~~~~~~~
 

@@ -28,7 +28,7 @@ bind mbo_regs mbo_regs_sva #(
     .regs_err_valid         (regs_err_valid),
     .err_regs_ready         (err_regs_ready),
     .regs_err_record        (regs_err_record),
-    .bar_state              (bar_state),
+    .bar_state              (u_window.bar_state),
     .wr_valid_s4            (wr_valid_s4),
     .b_fifo_ready           (b_fifo_ready),
     .rd_leave_s1            (rd_leave_s1),
