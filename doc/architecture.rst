@@ -504,7 +504,7 @@ Host read mover
 ~~~~~~~~~~~~~~~
 
 ``mbo_rd_mover`` holds the stop and busy bits per tag and answers closes. The rest of the mover is
-split into four modules that share the types of ``mbo_rd_mover_pkg``.
+split into five modules that share the types of ``mbo_rd_mover_pkg``.
 
 .. list-table::
    :header-rows: 1
@@ -514,14 +514,16 @@ split into four modules that share the types of ``mbo_rd_mover_pkg``.
    * - ``mbo_rd_mover_req``
      - release FIFO, chunk requests, requests in flight, drain FIFO
    * - ``mbo_rd_mover_slot``
-     - walker answer register and classification, AR FIFO, slot table, reassembly buffer, head copy
+     - walker answer register and classification, slot table, reassembly buffer, head copy
+   * - ``mbo_rd_mover_ar``
+     - AR queue of 8 reads with their tags and kill bits
    * - ``mbo_rd_mover_drain``
      - drain of the head slot, command state, read error reports
    * - ``mbo_rd_mover_out``
      - dword rotator, carry register, output FIFO of 4 beats
 
 The mover keeps a release FIFO of 64 commands, 48 slots of 512 bytes retired in issue order, an AR
-FIFO of 8 and a drain FIFO of 48 commands. The reassembly buffer is built from 1R1W tiles (768 words
+queue of 8 and a drain FIFO of 48 commands. The reassembly buffer is built from 1R1W tiles (768 words
 of 256 bits), so R beats and the drain never conflict. The drain starts a slot once all of its beats
 have arrived and passes them through a dword rotator with a carry register, with the rotation taken
 from the first chunk's address. The head slot's entry and the one after it are kept in flops, and
@@ -541,8 +543,16 @@ chunk answer for a stopped tag places a cut entry instead of a read. A stopped c
 further data. The drain retires each of its remaining slots in one step once the slot's read has
 returned, and then sends the cut beat, so only beats that were drained before the stop came are
 sent. The stop of the command at the head of the drain FIFO is looked up a cycle ahead, so a command
-is loaded only after its head has been present for a cycle. Reads already in the AR FIFO are still
-issued.
+is loaded only after its head has been present for a cycle.
+
+Reads that wait in the AR queue when their tag is stopped, or when a cut entry of their tag is
+placed, are dropped there. Each queue entry keeps its tag, and a stop or a cut compares its tag
+against the eight entries and sets their kill bits in the next cycle. A killed entry at the head is
+popped without being offered, and its slot is marked done and dropped a cycle later. An entry that
+is already offered to the host port stays offered until it is taken, because a valid address may
+not be withdrawn. The drain treats a dropped slot like the slots of a stopped command, so a
+command cut by the walker ends after the beats of the reads that were issued. The drop costs no
+cycle of a tag that is not stopped, so the H2D rate is unchanged.
 
 A busy bit per tag is set at release and cleared when the command's ``tlast`` beat is accepted. The
 mover takes one close at a time and answers it only when the tag is not busy and no chunk request of

@@ -186,6 +186,12 @@ at most the beats already read, then one beat with ``tuser`` and ``tlast`` set, 
 freed until that ``tlast`` beat has been accepted. The back end must accept and discard such
 beats.
 
+The host reads of an early-completed command stop when the block claims the completion, a few
+cycles after it is accepted. From then on no read address of the command is offered on AR, and a
+read address already offered is still issued because AXI does not let it be withdrawn, so at most
+one read of up to 512 bytes is issued after the claim. A disable stops the command's reads in the
+same way once the walker refuses its next chunk.
+
 D2H data stream
 ~~~~~~~~~~~~~~~
 

@@ -60,8 +60,25 @@ bind mbo_rd_mover_slot mbo_rd_mover_slot_sva u_mbo_rd_mover_slot_sva (
     .head_ptr        (head_ptr),
     .head_entry_match(head_s0 == slot_entry[head_ptr]),
     .head_state_match(head_done_s0 == slot_done[head_ptr] &&
-                      head_read_error_s0 == slot_read_error[head_ptr]),
+                      head_read_error_s0 == slot_read_error[head_ptr] &&
+                      head_dropped_s0 == slot_dropped[head_ptr]),
     .head_beat_match (head_beat_s0 == head_s0.first_beat + drain_slot_entry_beat)
+);
+
+bind mbo_rd_mover_ar mbo_rd_mover_ar_sva u_mbo_rd_mover_ar_sva (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .push_valid       (push_valid),
+    .push_ready       (push_ready),
+    .count            (count),
+    .rd_hport_ar_valid(rd_hport_ar_valid),
+    .hport_rd_ar_ready(hport_rd_ar_ready),
+    .drop_valid       (drop_valid),
+    .head_kill        (head_kill),
+    .head_offered     (head_offered),
+    .stop_valid       (stop_valid),
+    .stop_tag         (stop_tag),
+    .head_tag         (entry[read_ptr].tag)
 );
 
 bind mbo_rd_mover_drain mbo_rd_mover_drain_sva u_mbo_rd_mover_drain_sva (

@@ -79,6 +79,7 @@ module mbo_rd_mover
   rd_slot_t                            slot_drain_head_s0;
   logic                                slot_drain_head_done_s0;
   logic                                slot_drain_head_read_error_s0;
+  logic                                slot_drain_head_dropped_s0;
   logic                                drain_slot_read_s0;
   logic                                drain_slot_entry_end_s0;
   logic             [      BEAT_W-1:0] drain_slot_entry_beat;
@@ -126,6 +127,8 @@ module mbo_rd_mover
       .walk_rd_rsp                  (walk_rd_rsp),
       .tag_slot_rsp_stop_s0         (tag_slot_rsp_stop_s0),
       .req_slot_first_s1            (req_slot_first_s1),
+      .cpl_rd_stop_valid            (cpl_rd_stop_valid),
+      .cpl_rd_stop                  (cpl_rd_stop),
       .rd_hport_ar_valid            (rd_hport_ar_valid),
       .hport_rd_ar_ready            (hport_rd_ar_ready),
       .rd_hport_ar                  (rd_hport_ar),
@@ -140,6 +143,7 @@ module mbo_rd_mover
       .slot_drain_head_s0           (slot_drain_head_s0),
       .slot_drain_head_done_s0      (slot_drain_head_done_s0),
       .slot_drain_head_read_error_s0(slot_drain_head_read_error_s0),
+      .slot_drain_head_dropped_s0   (slot_drain_head_dropped_s0),
       .drain_slot_read_s0           (drain_slot_read_s0),
       .drain_slot_entry_end_s0      (drain_slot_entry_end_s0),
       .drain_slot_entry_beat        (drain_slot_entry_beat),
@@ -162,6 +166,7 @@ module mbo_rd_mover
       .slot_drain_head_s0           (slot_drain_head_s0),
       .slot_drain_head_done_s0      (slot_drain_head_done_s0),
       .slot_drain_head_read_error_s0(slot_drain_head_read_error_s0),
+      .slot_drain_head_dropped_s0   (slot_drain_head_dropped_s0),
       .drain_slot_read_s0           (drain_slot_read_s0),
       .drain_slot_entry_end_s0      (drain_slot_entry_end_s0),
       .drain_slot_entry_beat        (drain_slot_entry_beat),

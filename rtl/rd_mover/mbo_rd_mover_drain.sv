@@ -22,6 +22,7 @@ module mbo_rd_mover_drain
     input  rd_slot_t              slot_drain_head_s0,
     input  logic                  slot_drain_head_done_s0,
     input  logic                  slot_drain_head_read_error_s0,
+    input  logic                  slot_drain_head_dropped_s0,
     output logic                  drain_slot_read_s0,
     output logic                  drain_slot_entry_end_s0,
     output logic     [BEAT_W-1:0] drain_slot_entry_beat,
@@ -81,10 +82,13 @@ module mbo_rd_mover_drain
   // verilator lint_on UNUSEDSIGNAL
   logic                       head_done_s0;
   logic                       head_read_error_s0;
+  logic                       head_dropped_s0;
+  logic                       step_stopped_s0;
 
   assign head_s0 = slot_drain_head_s0;
   assign head_done_s0 = slot_drain_head_done_s0;
   assign head_read_error_s0 = slot_drain_head_read_error_s0;
+  assign head_dropped_s0 = slot_drain_head_dropped_s0;
 
   // Compare the output count with the total ahead of the step
   assign count_at_total = cmd_out_count == cmd_out_total;
@@ -95,15 +99,17 @@ module mbo_rd_mover_drain
   // a command whose data fit in as many host beats as stream beats takes one fill step at the
   // end to push out the carry. A stopped command sends no further data. Each of its slots is
   // retired in one step once its read has returned, and the cut beat follows the last one, so
-  // the tag still has no read outstanding when its TLAST leaves.
+  // the tag still has no read outstanding when its TLAST leaves. A slot whose read was dropped
+  // holds no data, so the command is taken as stopped from that slot on.
   assign drain_go_s0 = cmd_active && out_drain_room_s0 && !rd_err_valid && !rd_cpl_derr_valid;
   assign cut_now_s0 = cmd_cut || cmd_stopped;
   assign host_step_s0 = drain_go_s0 && !cmd_filling && slot_drain_head_valid && head_done_s0;
-  assign host_item_s0 = host_step_s0 && !head_s0.fill && !cmd_stopped;
+  assign step_stopped_s0 = cmd_stopped || head_dropped_s0;
+  assign host_item_s0 = host_step_s0 && !head_s0.fill && !step_stopped_s0;
   assign fill_item_s0 = drain_go_s0 && cmd_filling && (cut_now_s0 || !count_at_total);
   assign cut_item_s0 = fill_item_s0 && cut_now_s0;
   assign entry_end_s0 = host_step_s0 &&
-      (head_s0.fill || cmd_stopped || BEAT_COUNT_W'(entry_beat) == head_s0.beats - 1'b1);
+      (head_s0.fill || step_stopped_s0 || BEAT_COUNT_W'(entry_beat) == head_s0.beats - 1'b1);
   assign item_rot_s0 = cmd_started ? cmd_rot : (host_item_s0 && head_s0.first) ? head_s0.rot : '0;
   assign item_emits_s0 = host_item_s0 ? (cmd_started || item_rot_s0 == '0) : fill_item_s0;
   assign item_error_s0 = cmd_error || cmd_stopped ||
@@ -136,7 +142,8 @@ module mbo_rd_mover_drain
       if (cmd_load) begin
         cmd_stopped <= head_stopped ||
             (cpl_rd_stop_valid && cpl_rd_stop.tag == req_drain_command.tag);
-      end else if (cpl_rd_stop_valid && cpl_rd_stop.tag == cmd_tag) begin
+      end else if ((cpl_rd_stop_valid && cpl_rd_stop.tag == cmd_tag) ||
+                   (host_step_s0 && head_dropped_s0)) begin
         cmd_stopped <= 1'b1;
       end
     end

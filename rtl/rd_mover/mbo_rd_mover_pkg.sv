@@ -41,6 +41,13 @@ package mbo_rd_mover_pkg;
     logic                    cut;
   } rd_slot_t;
 
+  // Read waiting in the AR queue
+  typedef struct packed {
+    mbo_ax_t           ar;
+    logic [TAG_W-1:0]  tag;
+    logic [SLOT_W-1:0] slot;
+  } rd_ar_entry_t;
+
   // Host beat moving through the drain
   typedef struct packed {
     logic              valid;

@@ -13,6 +13,10 @@ module mbo_rd_mover_slot
     input logic           tag_slot_rsp_stop_s0,
     input logic           req_slot_first_s1,
 
+    // Stops from the completion engine
+    input logic     cpl_rd_stop_valid,
+    input mbo_tag_t cpl_rd_stop,
+
     // Host port reads
     output logic    rd_hport_ar_valid,
     input  logic    hport_rd_ar_ready,
@@ -32,6 +36,7 @@ module mbo_rd_mover_slot
     output rd_slot_t              slot_drain_head_s0,
     output logic                  slot_drain_head_done_s0,
     output logic                  slot_drain_head_read_error_s0,
+    output logic                  slot_drain_head_dropped_s0,
     input  logic                  drain_slot_read_s0,
     input  logic                  drain_slot_entry_end_s0,
     input  logic     [BEAT_W-1:0] drain_slot_entry_beat,
@@ -56,16 +61,22 @@ module mbo_rd_mover_slot
   logic                              read_s1;
   logic           [BEAT_COUNT_W-1:0] beats_s1;
   rd_slot_t                          entry_s1;
-  mbo_ax_t                           ar_s1;
+  rd_ar_entry_t                      ar_entry_s1;
+  logic                              cut_s1;
   // verilator lint_off UNUSEDSIGNAL
-  // The AR FIFO ready is only watched by the bound assertions.
+  // The AR queue ready is only watched by the bound assertions.
   logic                              ar_in_ready;
   // verilator lint_on UNUSEDSIGNAL
+  logic                              ar_drop;
+  logic           [      SLOT_W-1:0] ar_drop_slot;
+  logic                              drop_valid_s1;
+  logic           [      SLOT_W-1:0] drop_slot_s1;
 
   rd_slot_t                          slot_entry           [SLOTS];
   logic           [      BEAT_W-1:0] slot_next_beat       [SLOTS];
   logic           [       SLOTS-1:0] slot_done;
   logic           [       SLOTS-1:0] slot_read_error;
+  logic           [       SLOTS-1:0] slot_dropped;
   logic           [      SLOT_W-1:0] alloc_ptr;
   logic           [      SLOT_W-1:0] head_ptr;
   logic           [      SLOT_W-1:0] head_plus;
@@ -80,11 +91,14 @@ module mbo_rd_mover_slot
   rd_slot_t                          head_s0;
   logic                              head_done_s0;
   logic                              head_read_error_s0;
+  logic                              head_dropped_s0;
   logic           [      BEAT_W-1:0] head_beat_s0;
   logic                              alloc_at_head;
   logic                              alloc_at_next;
   logic                              r_at_head;
   logic                              r_at_next;
+  logic                              drop_at_head;
+  logic                              drop_at_next;
   rd_slot_t                          stay_entry;
   rd_slot_t                          next_entry;
   logic           [      BEAT_W-1:0] stay_beat;
@@ -92,9 +106,12 @@ module mbo_rd_mover_slot
   logic                              next_done;
   logic                              stay_read_error;
   logic                              next_read_error;
+  logic                              stay_dropped;
+  logic                              next_dropped;
   rd_slot_t                          head_entry_next;
   logic                              head_done_next;
   logic                              head_read_error_next;
+  logic                              head_dropped_next;
   logic           [      BEAT_W-1:0] head_beat_next;
 
   // Register walker responses
@@ -166,28 +183,50 @@ module mbo_rd_mover_slot
   end
 
   // Queue the read of the new slot
+  // Queued reads of a stopped tag, or of a tag whose walker answer was a cut, are dropped
+  // before they reach the host port, and their slots are marked done without data.
   always_comb begin
-    ar_s1      = '0;
-    ar_s1.id   = HID_W'(ID_RD_BASE) + HID_W'(alloc_ptr);
-    ar_s1.addr = {rsp_s1.addr[HADDR_W-1:LANE_W], LANE_W'(0)};
-    ar_s1.len  = HLEN_W'(beats_s1 - 1'b1);
-    ar_s1.fn   = rsp_s1.fn;
+    ar_entry_s1         = '0;
+    ar_entry_s1.ar.id   = HID_W'(ID_RD_BASE) + HID_W'(alloc_ptr);
+    ar_entry_s1.ar.addr = {rsp_s1.addr[HADDR_W-1:LANE_W], LANE_W'(0)};
+    ar_entry_s1.ar.len  = HLEN_W'(beats_s1 - 1'b1);
+    ar_entry_s1.ar.fn   = rsp_s1.fn;
+    ar_entry_s1.tag     = rsp_s1.tag;
+    ar_entry_s1.slot    = alloc_ptr;
   end
 
-  mbo_fifo #(
-      .WIDTH($bits(mbo_ax_t)),
-      .DEPTH(AR_DEPTH)
-  ) u_ar_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (read_s1),
-      .in_ready (ar_in_ready),
-      .in_data  (ar_s1),
-      .out_valid(rd_hport_ar_valid),
-      .out_ready(hport_rd_ar_ready),
-      .out_data (rd_hport_ar),
-      .count    (slot_req_ar_count)
+  assign cut_s1 = fill_s1 && entry_s1.cut;
+
+  mbo_rd_mover_ar u_ar (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .push_valid       (read_s1),
+      .push_ready       (ar_in_ready),
+      .push_entry       (ar_entry_s1),
+      .count            (slot_req_ar_count),
+      .stop_valid       (cpl_rd_stop_valid),
+      .stop_tag         (cpl_rd_stop.tag),
+      .cut_valid        (cut_s1),
+      .cut_tag          (rsp_s1.tag),
+      .rd_hport_ar_valid(rd_hport_ar_valid),
+      .hport_rd_ar_ready(hport_rd_ar_ready),
+      .rd_hport_ar      (rd_hport_ar),
+      .drop_valid       (ar_drop),
+      .drop_slot        (ar_drop_slot)
   );
+
+  // Register dropped reads
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_valid_s1 <= 1'b0;
+      drop_slot_s1  <= '0;
+    end else begin
+      drop_valid_s1 <= ar_drop;
+      if (ar_drop) begin
+        drop_slot_s1 <= ar_drop_slot;
+      end
+    end
+  end
 
   // Register read data
   always_ff @(posedge clk or negedge rst_n) begin
@@ -219,6 +258,7 @@ module mbo_rd_mover_slot
     if (!rst_n) begin
       slot_done       <= '0;
       slot_read_error <= '0;
+      slot_dropped    <= '0;
       for (int i = 0; i < SLOTS; i++) begin
         slot_next_beat[i] <= '0;
       end
@@ -227,11 +267,15 @@ module mbo_rd_mover_slot
         if (allocate_s1 && alloc_ptr == SLOT_W'(i)) begin
           slot_done[i]       <= !read_s1;
           slot_read_error[i] <= chunk_ok_s1 && error_s1;
+          slot_dropped[i]    <= 1'b0;
           slot_next_beat[i]  <= entry_s1.first_beat;
         end else if (r_valid_s1 && r_slot_s1 == SLOT_W'(i)) begin
           slot_done[i]       <= slot_done[i] || r_s1.last;
           slot_read_error[i] <= slot_read_error[i] || r_s1.resp != RESP_OKAY;
           slot_next_beat[i]  <= slot_next_beat[i] + 1'b1;
+        end else if (drop_valid_s1 && drop_slot_s1 == SLOT_W'(i)) begin
+          slot_done[i]    <= 1'b1;
+          slot_dropped[i] <= 1'b1;
         end
       end
     end
@@ -285,18 +329,27 @@ module mbo_rd_mover_slot
   assign alloc_at_next = allocate_s1 && alloc_ptr == head_plus;
   assign r_at_head = r_valid_s1 && r_slot_s1 == head_ptr;
   assign r_at_next = r_valid_s1 && r_slot_s1 == head_plus;
+  assign drop_at_head = drop_valid_s1 && drop_slot_s1 == head_ptr;
+  assign drop_at_next = drop_valid_s1 && drop_slot_s1 == head_plus;
 
   assign stay_entry = alloc_at_head ? entry_s1 : head_s0;
   assign next_entry = alloc_at_next ? entry_s1 : slot_entry[head_plus];
   assign stay_beat = alloc_at_head ? entry_s1.first_beat + drain_slot_entry_beat : head_beat_s0;
 
   always_comb begin
+    stay_dropped = head_dropped_s0;
+    next_dropped = slot_dropped[head_plus];
     if (alloc_at_head) begin
       stay_done       = !read_s1;
       stay_read_error = chunk_ok_s1 && error_s1;
+      stay_dropped    = 1'b0;
     end else if (r_at_head) begin
       stay_done       = head_done_s0 || r_s1.last;
       stay_read_error = head_read_error_s0 || r_s1.resp != RESP_OKAY;
+    end else if (drop_at_head) begin
+      stay_done       = 1'b1;
+      stay_read_error = head_read_error_s0;
+      stay_dropped    = 1'b1;
     end else begin
       stay_done       = head_done_s0;
       stay_read_error = head_read_error_s0;
@@ -304,9 +357,14 @@ module mbo_rd_mover_slot
     if (alloc_at_next) begin
       next_done       = !read_s1;
       next_read_error = chunk_ok_s1 && error_s1;
+      next_dropped    = 1'b0;
     end else if (r_at_next) begin
       next_done       = slot_done[head_plus] || r_s1.last;
       next_read_error = slot_read_error[head_plus] || r_s1.resp != RESP_OKAY;
+    end else if (drop_at_next) begin
+      next_done       = 1'b1;
+      next_read_error = slot_read_error[head_plus];
+      next_dropped    = 1'b1;
     end else begin
       next_done       = slot_done[head_plus];
       next_read_error = slot_read_error[head_plus];
@@ -318,6 +376,7 @@ module mbo_rd_mover_slot
     head_entry_next      = drain_slot_entry_end_s0 ? next_entry : stay_entry;
     head_done_next       = drain_slot_entry_end_s0 ? next_done : stay_done;
     head_read_error_next = drain_slot_entry_end_s0 ? next_read_error : stay_read_error;
+    head_dropped_next    = drain_slot_entry_end_s0 ? next_dropped : stay_dropped;
     if (drain_command_load) begin
       head_beat_next = drain_slot_entry_end_s0 ? next_entry.first_beat : stay_entry.first_beat;
     end else if (drain_slot_finish_s0) begin
@@ -337,11 +396,13 @@ module mbo_rd_mover_slot
       head_s0            <= '0;
       head_done_s0       <= 1'b0;
       head_read_error_s0 <= 1'b0;
+      head_dropped_s0    <= 1'b0;
       head_beat_s0       <= '0;
     end else begin
       head_s0            <= head_entry_next;
       head_done_s0       <= head_done_next;
       head_read_error_s0 <= head_read_error_next;
+      head_dropped_s0    <= head_dropped_next;
       head_beat_s0       <= head_beat_next;
     end
   end
@@ -349,5 +410,6 @@ module mbo_rd_mover_slot
   assign slot_drain_head_s0 = head_s0;
   assign slot_drain_head_done_s0 = head_done_s0;
   assign slot_drain_head_read_error_s0 = head_read_error_s0;
+  assign slot_drain_head_dropped_s0 = head_dropped_s0;
 
 endmodule

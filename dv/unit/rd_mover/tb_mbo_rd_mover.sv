@@ -18,7 +18,6 @@ module tb_mbo_rd_mover;
   localparam int SPEED_LATENCY = 460;
   localparam int MAX_IN_FLIGHT = 96;
   localparam int TIMEOUT = 200000;
-  localparam int STOP_AR_LIMIT = 40;
 
   logic                           clk;
   logic                           rst_n;
@@ -129,6 +128,10 @@ module tb_mbo_rd_mover;
   int              cmd_stop_cycle        [ TAGS];
   longint unsigned cmd_ar_bytes          [ TAGS];
   longint unsigned cmd_ar_bytes_at_stop  [ TAGS];
+  int              cmd_cut_rsp_cycle     [ TAGS];
+  longint unsigned cmd_read_bytes        [ TAGS];
+  longint unsigned chunk_addr            [ TAGS]            [$];
+  int unsigned     chunk_length          [ TAGS]            [$];
 
   // Host memory errors by 512-byte block
   bit              error_block           [longint unsigned];
@@ -191,6 +194,10 @@ module tb_mbo_rd_mover;
   int              stop_while_queued;
   int              stop_while_reading;
   int              stop_while_streaming;
+  int              ar_offer_cycle;
+  bit              ar_waiting;
+  int              stopped_offers;
+  int              cut_offers;
 
   function automatic int unsigned pick(input int unsigned limit);
     return $urandom_range(limit - 1, 0);
@@ -265,6 +272,8 @@ module tb_mbo_rd_mover;
     rsp.length = CHUNK_W'(length);
     rsp.last   = walk_cursor[tag] == cmd_length[tag];
     rsp.status = CHUNK_OK;
+    chunk_addr[tag].push_back(addr);
+    chunk_length[tag].push_back(length);
     return rsp;
   endfunction
 
@@ -342,6 +351,10 @@ module tb_mbo_rd_mover;
     cmd_stop_beat[tag]     = -1;
     cmd_stop_cycle[tag]    = -1;
     cmd_ar_bytes[tag]      = 0;
+    cmd_cut_rsp_cycle[tag] = -1;
+    cmd_read_bytes[tag]    = 0;
+    chunk_addr[tag].delete();
+    chunk_length[tag].delete();
     roll                   = pick(100);
     if (!speed && cmd_length[tag] != 0 && roll < 8) begin
       int unsigned s_pick;
@@ -406,6 +419,10 @@ module tb_mbo_rd_mover;
     cmd_stop_beat[tag]     = -1;
     cmd_stop_cycle[tag]    = -1;
     cmd_ar_bytes[tag]      = 0;
+    cmd_cut_rsp_cycle[tag] = -1;
+    cmd_read_bytes[tag]    = 0;
+    chunk_addr[tag].delete();
+    chunk_length[tag].delete();
     if (early_close) early_close_commands++;
     release_queue.push_back(tag);
   endtask
@@ -447,7 +464,24 @@ module tb_mbo_rd_mover;
     end
     tag   = stream_order[0];
     beat  = cmd_beat[tag];
-    total = (cmd_cut_beat[tag] >= 0) ? cmd_cut_beat[tag] + 1 : (cmd_length[tag] + 31) / 32;
+    total = (cmd_length[tag] + 31) / 32;
+
+    // Take a flagged TLAST beat after a walker cut as the cut
+    // Queued reads of the tag are dropped at the cut, so the cut follows the whole beats of the
+    // chunks whose reads were issued.
+    if (cmd_cut_beat[tag] >= 0 && cmd_stop_cycle[tag] < 0) begin
+      total = (h2d_tuser && h2d_tlast) ? beat + 1 : beat + 2;
+      if (h2d_tuser && h2d_tlast && longint'(beat) != cmd_read_bytes[tag] / 32) begin
+        $display("ERROR tag %0d cut after %0d beats, %0d bytes read", tag, beat,
+                 cmd_read_bytes[tag]);
+        errors++;
+      end
+      if (int'(beat) > cmd_cut_beat[tag]) begin
+        $display("ERROR tag %0d beat %0d sent past its cut at beat %0d", tag, beat,
+                 cmd_cut_beat[tag]);
+        errors++;
+      end
+    end
 
     // Take a flagged TLAST beat after a stop as the cut
     // Only bytes whose read was issued by the stop may come before it.
@@ -470,7 +504,7 @@ module tb_mbo_rd_mover;
       keep = HSTRB_W'((33'd1 << (cmd_length[tag] % 32)) - 1);
     end
     flagged = (cmd_error_beat[tag] >= 0 && int'(beat) >= cmd_error_beat[tag]) ||
-        (cmd_cut_beat[tag] >= 0 && int'(beat) == cmd_cut_beat[tag]) ||
+        (cmd_cut_beat[tag] >= 0 && cmd_stop_cycle[tag] < 0 && beat == total - 1) ||
         (cmd_stop_cycle[tag] >= 0 && int'(beat) == int'(total) - 1 && h2d_tuser);
     if (int'(h2d_tid) != int'(tag) || h2d_tlast != (beat == total - 1) || h2d_tkeep != keep ||
         h2d_tuser != flagged) begin
@@ -629,6 +663,10 @@ module tb_mbo_rd_mover;
       walk_rd_rsp_valid = 1'b1;
       walk_rd_rsp       = walk_pipe.pop_front();
       void'(walk_due.pop_front());
+      if (walk_rd_rsp.status == CHUNK_CLOSED && tag_in_use[walk_rd_rsp.tag] &&
+          cmd_cut_beat[walk_rd_rsp.tag] >= 0 && cmd_cut_rsp_cycle[walk_rd_rsp.tag] < 0) begin
+        cmd_cut_rsp_cycle[walk_rd_rsp.tag] = cycle;
+      end
     end
 
     // Drive the host port
@@ -690,6 +728,8 @@ module tb_mbo_rd_mover;
     release_taken = release_take;
     walk_take     = rd_walk_req_valid && walk_rd_req_ready;
     ar_take       = rd_hport_ar_valid && hport_rd_ar_ready;
+    if (rd_hport_ar_valid && !ar_waiting) ar_offer_cycle = cycle;
+    ar_waiting = rd_hport_ar_valid && !hport_rd_ar_ready;
     h2d_take      = h2d_tvalid && h2d_tready;
     close_take    = cpl_rd_close_valid && rd_cpl_close_ready;
     close_taken   = close_take;
@@ -754,12 +794,39 @@ module tb_mbo_rd_mover;
           $display("ERROR read for tag %0d carries fn %0d", owner, rd_hport_ar.fn);
           errors++;
         end
-        if (cmd_stop_cycle[owner] >= 0 && cycle > cmd_stop_cycle[owner] + STOP_AR_LIMIT) begin
-          $display("ERROR read for tag %0d issued %0d cycles after its stop", owner,
-                   cycle - cmd_stop_cycle[owner]);
-          errors++;
+        // Check that no read is offered after its stop reached the mover
+        // A stop is sampled at the edge that ends its cycle, and a walker cut one cycle later.
+        // An address already offered then stays offered until taken.
+        if (cmd_stop_cycle[owner] >= 0 && cycle > cmd_stop_cycle[owner]) begin
+          stopped_offers++;
+          if (ar_offer_cycle > cmd_stop_cycle[owner]) begin
+            $display("ERROR read for tag %0d offered %0d cycles after its stop", owner,
+                     ar_offer_cycle - cmd_stop_cycle[owner]);
+            errors++;
+          end
+        end
+        if (cmd_cut_rsp_cycle[owner] >= 0 && cycle > cmd_cut_rsp_cycle[owner] + 1) begin
+          cut_offers++;
+          if (ar_offer_cycle > cmd_cut_rsp_cycle[owner] + 1) begin
+            $display("ERROR read for tag %0d offered %0d cycles after its walker cut", owner,
+                     ar_offer_cycle - cmd_cut_rsp_cycle[owner]);
+            errors++;
+          end
         end
         cmd_ar_bytes[owner] += 32 * (longint'(rd_hport_ar.len) + 1);
+
+        // Add the stream bytes of the chunk this read covers
+        while (chunk_addr[owner].size() != 0 && (chunk_addr[owner][0] & ~64'd31) != addr) begin
+          void'(chunk_addr[owner].pop_front());
+          void'(chunk_length[owner].pop_front());
+        end
+        if (chunk_addr[owner].size() == 0) begin
+          $display("ERROR read at %h for tag %0d covers no chunk translated for it", addr, owner);
+          errors++;
+        end else begin
+          cmd_read_bytes[owner] += longint'(chunk_length[owner].pop_front());
+          void'(chunk_addr[owner].pop_front());
+        end
         if (cmd_error_cycle[owner] >= 0 && cycle > cmd_error_cycle[owner] + 40) begin
           $display("ERROR read for tag %0d issued %0d cycles after its read error", owner,
                    cycle - cmd_error_cycle[owner]);
@@ -851,6 +918,8 @@ module tb_mbo_rd_mover;
     cpl_rd_derr_ready      = 1'b0;
     err_rd_ready           = 1'b0;
     last_r_id              = -1;
+    ar_offer_cycle         = 0;
+    ar_waiting             = 1'b0;
     repeat (5) @(posedge clk);
     #1 rst_n = 1'b1;
 
@@ -889,8 +958,13 @@ module tb_mbo_rd_mover;
     $display("tb_mbo_rd_mover: queued close phase done, %0d errors", errors);
 
     // Measure the stream rate under long latency
+    // Reseed first, so the commands of this phase do not depend on the timing of the
+    // phases before it. The error blocks of those phases are cleared, because the reseeded
+    // commands can reuse their addresses.
     $display("tb_mbo_rd_mover: rate phase, %0d commands of up to 128 KiB, latency %0d",
              SPEED_COMMANDS, SPEED_LATENCY);
+    void'($urandom(seed));
+    error_block.delete();
     release_percent    = 100;
     walk_ready_percent = 100;
     ar_ready_percent   = 100;
@@ -919,6 +993,8 @@ module tb_mbo_rd_mover;
              stop_commands, stop_cuts, stop_after_tlast);
     $display("tb_mbo_rd_mover: stops while queued %0d, reading %0d, streaming %0d",
              stop_while_queued, stop_while_reading, stop_while_streaming);
+    $display("tb_mbo_rd_mover: %0d reads taken after their stop, %0d after their walker cut",
+             stopped_offers, cut_offers);
     $display(
         "tb_mbo_rd_mover: PRP1 dword offsets %0d %0d %0d %0d %0d %0d %0d %0d, %0d mid-beat ends",
         offset_seen[0], offset_seen[1], offset_seen[2], offset_seen[3], offset_seen[4],

@@ -14,6 +14,7 @@ tb_mbo_rd_mover_SRCS := \
 	$(RD_MOVER_ROOT)/rtl/common/mbo_fifo.sv \
 	$(RD_MOVER_ROOT)/rtl/rd_mover/mbo_rd_mover_pkg.sv \
 	$(RD_MOVER_ROOT)/rtl/rd_mover/mbo_rd_mover_req.sv \
+	$(RD_MOVER_ROOT)/rtl/rd_mover/mbo_rd_mover_ar.sv \
 	$(RD_MOVER_ROOT)/rtl/rd_mover/mbo_rd_mover_slot.sv \
 	$(RD_MOVER_ROOT)/rtl/rd_mover/mbo_rd_mover_drain.sv \
 	$(RD_MOVER_ROOT)/rtl/rd_mover/mbo_rd_mover_out.sv \
@@ -25,6 +26,7 @@ tb_mbo_rd_mover_SRCS := \
 	$(RD_MOVER_ROOT)/dv/sva/mbo_common_bind.sv \
 	$(RD_MOVER_ROOT)/dv/sva/mbo_rd_mover_sva.sv \
 	$(RD_MOVER_ROOT)/dv/sva/mbo_rd_mover_req_sva.sv \
+	$(RD_MOVER_ROOT)/dv/sva/mbo_rd_mover_ar_sva.sv \
 	$(RD_MOVER_ROOT)/dv/sva/mbo_rd_mover_slot_sva.sv \
 	$(RD_MOVER_ROOT)/dv/sva/mbo_rd_mover_drain_sva.sv \
 	$(RD_MOVER_ROOT)/dv/sva/mbo_rd_mover_out_sva.sv \
