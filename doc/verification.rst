@@ -624,8 +624,8 @@ corner case each.
        after ``cfg_flr_done``, and ``EVT_FLR_DONE`` is sent. All four functions then carry traffic
    * - ``knobs``
      - 2
-     - traffic shaped by a knob file (see Coverage-directed search); the committed cases in
-       ``dv/tests/cases`` were found by the search and run with seed 1
+     - traffic shaped by a knob file (see Coverage-directed search), for cases that the search
+       finds and that are committed in ``dv/tests/cases``, each run with seed 1
 
 Formal proofs
 -------------
@@ -964,7 +964,9 @@ checks that every tag returns (one function only), enables again and runs a seco
 queues. A reset point asserts ``rst_n`` under traffic and starts again from a new model. With
 coalescing on, the message count of every vector is checked against its acknowledged CQEs (at
 most one message per CQE, and at least one per THR + 1 CQEs, plus one for the rest once TIME
-has run out, less THR per disable). It runs in both builds, and in the SR-IOV build
+has run out, less THR per disable). With THR 0 and TIME set, a CQE may share a pending message,
+so that lower bound does not hold and the search does not draw that setting. It runs in both
+builds, and in the SR-IOV build
 ``functions`` sets how many functions carry traffic.
 
 .. list-table::
@@ -1085,6 +1087,14 @@ The winning knob sets that are kept as tests are copied to ``dv/tests/cases/`` a
 ``dv/tests/tests.mk`` as ``TOP_TESTS_KNOBS += <case>@<seed>`` (``TOP_TESTS_KNOBS_SRIOV`` for the
 SR-IOV build). The suite runs each one as ``top_knobs_<case>_s<seed>`` with
 ``+TEST=knobs +KNOBS=dv/tests/cases/<case>.knobs``.
+
+Results
+~~~~~~~
+
+No search run on the design is recorded yet, so no winning case is committed and
+``TOP_TESTS_KNOBS`` is empty. The search was run end to end only on a small stand-in design, to
+check its parsing of Verilator's coverage data, its scoring and its outputs. The ``knobs`` test
+passes Verilator lint in both builds but has not yet been run.
 
 Features against tests
 ----------------------

@@ -152,8 +152,15 @@ def reach(design, counts, key):
 # Candidates
 
 def repair(knobs):
-    """Keep a run short: lists up to 256 KiB and about 2 MiB of data in all"""
+    """Keep a run short and inside what the test checks"""
     page = 4096 << knobs["mps"]
+
+    # With THR 0 every CQE is due alone and may share a pending message, so the test's count
+    # check would not hold; coalescing is searched with THR 1 or more
+    if knobs["coal_thr"] == 0:
+        knobs["coal_time"] = 0
+
+    # Lists of up to 256 KiB and about 2 MiB of data in all
     knobs["list_pages_max"] = max(3, min(knobs["list_pages_max"], (256 << 10) // page))
     share = knobs["list_pct"] / 100.0
     per_command = (share * (3 + knobs["list_pages_max"]) / 2 * page
