@@ -1,3 +1,6 @@
+// Search build coverage
+
 `verilator_config
+
 // Count the RTL only
 coverage_off -file "*/dv/*"
