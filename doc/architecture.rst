@@ -538,8 +538,9 @@ context belongs to one tag and has its own ring of 64 beats (2 KiB) in the chunk
 of up to 32 tags can interleave without splitting a chunk. A beat of a tag that has a context goes
 to its ring unless the ring is full, and a beat of a new tag takes a free context. The chunk buffer
 is 2,048 beats in two 1R1W banks of 1,024 × 256 bits by beat parity, so an unaligned chunk reads two
-adjacent beats in one cycle. The ring write is registered once more before the banks. Context
-state (tag, function, cursors, flush mark and age) is held in flops.
+adjacent beats in one cycle. Each bank is made of eight RAMs of 128 words, one row of
+register-file macros each, and the ring write is registered once more, with its enable decoded per
+RAM, before the banks. Context state (tag, function, cursors, flush mark and age) is held in flops.
 
 The input beat's match against the 32 context tags is computed in the cycle before the beat reaches
 the input register, from the tags as they will be after that cycle's opens and closes. Ring room
@@ -578,10 +579,15 @@ the rest of its beats, with ``ERR_D2H_EXCESS`` when the tag has already reached 
 ``ERR_D2H_EXCESS``, and a ``CHUNK_ERROR`` answer drops the beats without a record.
 
 Each write takes the lowest free of 48 IDs, goes out as an AW and a queued descriptor, and is
-rotated to the host alignment with its strobes set in ``mbo_wr_align``. Ring beats are released once
-the W reader is past them. Write responses and error records are kept in ``mbo_wr_resp``. A write
-that returns an error is reported with an error record and a data error, and its ID is freed once
-both are taken.
+rotated to the host alignment with its strobes set in ``mbo_wr_align``. The W reader picks a beat
+pair and registers its row address and read enable next to the RAM that holds it, so the banks are
+read one cycle after the pick and the address add does not drive the macro pins. The pair is
+ordered in the next stage and rotated into an eight-beat output queue, whose credit counts the
+three stages in flight, so the reader sustains one beat a cycle. Ring beats are released at the
+pick of a descriptor's last beat, which is safe because ring room is taken from registers and a
+released beat cannot be written again before it has been read. Write responses and error records
+are kept in ``mbo_wr_resp``. A write that returns an error is reported with an error record and a
+data error, and its ID is freed once both are taken.
 
 Drain tracking sits in ``mbo_wr_drain``, which has 16 drain slots. A drain waits while a beat of its
 tag sits in the input register. When it is accepted, its slot takes a snapshot of the contexts that
@@ -937,7 +943,7 @@ wrappers.
      - wr_mover
      - 2 × 1,024 × 256
      - 2 × 1,024 × 256
-     - two 1R1W banks by beat parity
+     - two 1R1W banks by beat parity, eight RAMs each
    * - completion contexts
      - cpl
      - 1,088 × 122
