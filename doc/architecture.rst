@@ -622,10 +622,12 @@ held group has nothing eligible, so a busy group does not hold up the others. Be
 is busy until its post returns, its list is posted one completion at a time in list order. The pick
 reads the list head, then the context, the SQ head and the data-error flags of the head tag,
 substitutes the status of a success that saw a data error, and posts to the CQ context. Up to five posts wait and four are in flight.
-The head of the wait queue passes through a skid register before the drop check, because that check
-indexes the dropping bit of every CQ and the disabling flag of every function with the head's numbers. A post that finds the CQ full
-blocks the CQ until a head doorbell for it is applied, so a full CQ holds up only itself. CQE writes
-use eight IDs, and each 16-byte entry is placed in its half of the beat.
+The head of the wait queue passes through a skid register before the drop check. Its CQ and
+function numbers are decoded into one-hot selects on the way in, so the check is an AND-OR of the
+registered selects with the dropping bits of the CQs and the disabling flags of the functions, and
+the post valid does not wait for an indexed read. A post that finds the CQ full blocks the CQ until
+a head doorbell for it is applied, so a full CQ holds up only itself. CQE writes use eight IDs, and
+each 16-byte entry is placed in its half of the beat.
 
 While a function is disabling, its CQs are not posted, a blocked CQ is not retried, post results are
 discarded, and every popped completion is freed without a CQE as ``ERR_CPL_STALE``. A CQ delete

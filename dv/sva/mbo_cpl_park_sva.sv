@@ -14,8 +14,10 @@ module mbo_cpl_park_sva
     input logic [NUM_QUEUES-1:0] cq_dropping,
     input logic [NUM_QUEUES-1:0] cq_disabling,
     input logic                  post_credit,
+    input logic                  post_valid,
     input logic                  post_fire,
     input logic                  post_drop,
+    input logic                  post_fn_disabling,
     input logic [      GQ_W-1:0] post_gq,
     input logic                  post_rsp_valid,
     input logic                  post_rsp_full,
@@ -111,6 +113,12 @@ module mbo_cpl_park_sva
   a_pick_eligible :
   assert property (@(posedge clk) disable iff (!rst_n) (pick_select & ~eligible) == '0)
   else $error("CQ pick selects a CQ that is not eligible");
+
+  // The decoded drop check agrees with the CQ and function numbers of the head
+  a_drop_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      post_valid |-> post_drop == (cq_dropping[post_gq] || post_fn_disabling))
+  else $error("post drop of CQ %0d disagrees with its dropping and disabling flags", post_gq);
 
   /* verilator lint_on SYNCASYNCNET */
 

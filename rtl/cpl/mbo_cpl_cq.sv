@@ -102,6 +102,13 @@ module mbo_cpl_cq
     logic                drop;
   } post_ent_t;
 
+  // Head of the wait queue with its CQ and function decoded
+  typedef struct packed {
+    logic [NUM_QUEUES-1:0] cq_select;
+    logic [NUM_FUNCS-1:0]  fn_select;
+    post_ent_t             ent;
+  } post_head_t;
+
   // ------------------------------------------------------------------
   // Per-CQ lists
   // ------------------------------------------------------------------
@@ -252,21 +259,24 @@ module mbo_cpl_cq
   // Post to the CQ
   // ------------------------------------------------------------------
 
-  post_ent_t     post_wait_in;
-  logic          post_queue_out_valid;
-  logic          post_queue_out_ready;
-  post_ent_t     post_queue_out;
-  logic          post_wait_out_valid;
-  post_ent_t     post_wait_out;
-  post_ent_t     post_flight_in;
-  logic          post_drop;
-  logic          post_fire;
-  logic          post_flight_in_ready;
-  logic          post_flight_out_valid;
-  post_ent_t     post_flight_out;
-  logic          post_rsp_out_valid;
-  mbo_post_rsp_t post_rsp_out;
-  logic          result_valid;
+  post_ent_t                     post_wait_in;
+  logic                          post_queue_out_valid;
+  logic                          post_queue_out_ready;
+  post_ent_t                     post_queue_out;
+  post_head_t                    post_head_in;
+  logic                          post_wait_out_valid;
+  post_head_t                    post_head_out;
+  post_ent_t                     post_wait_out;
+  logic          [NUM_FUNCS-1:0] fn_disabling;
+  post_ent_t                     post_flight_in;
+  logic                          post_drop;
+  logic                          post_fire;
+  logic                          post_flight_in_ready;
+  logic                          post_flight_out_valid;
+  post_ent_t                     post_flight_out;
+  logic                          post_rsp_out_valid;
+  mbo_post_rsp_t                 post_rsp_out;
+  logic                          result_valid;
 
   assign post_wait_in = '{
           cq: post_cq_s3,
@@ -299,26 +309,46 @@ module mbo_cpl_cq
       .count    (post_wait_count)
   );
 
+  // Decode the head's CQ and function ahead of its register
+  // The drop check is then an AND-OR of flops, where an index of every CQ's dropping bit by the
+  // registered number would sit in front of the post valid and its fan-out in the CQ context.
+  always_comb begin
+    post_head_in.ent = post_queue_out;
+    for (int c = 0; c < NUM_QUEUES; c++) begin
+      post_head_in.cq_select[c] = post_queue_out.cq == CQ_W'(c);
+    end
+    for (int f = 0; f < NUM_FUNCS; f++) begin
+      post_head_in.fn_select[f] = post_queue_out.fn == FN_W'(f);
+    end
+  end
+
   // Register the head of the wait queue
-  // The drop check indexes every CQ with the head's number, so the number must come from a flop
-  // and not through the queue's read mux.
   mbo_skid #(
-      .WIDTH($bits(post_ent_t))
+      .WIDTH($bits(post_head_t))
   ) u_post_head (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (post_queue_out_valid),
       .in_ready (post_queue_out_ready),
-      .in_data  (post_queue_out),
+      .in_data  (post_head_in),
       .out_valid(post_wait_out_valid),
       .out_ready(post_fire),
-      .out_data (post_wait_out)
+      .out_data (post_head_out)
   );
+
+  assign post_wait_out = post_head_out.ent;
 
   // Skip the post of a deleted CQ or a disabling function
   // A deleted CQ can be created again before its list has drained, so the completions
   // parked on it must never take a slot.
-  assign post_drop = cq_dropping[post_wait_out.cq] || ctrl_all_fn_state[post_wait_out.fn].disabling;
+  always_comb begin
+    for (int f = 0; f < NUM_FUNCS; f++) begin
+      fn_disabling[f] = ctrl_all_fn_state[f].disabling;
+    end
+  end
+
+  assign post_drop = ((post_head_out.cq_select & cq_dropping) != '0) ||
+      ((post_head_out.fn_select & fn_disabling) != '0);
   assign cpl_qctx_post_valid = post_wait_out_valid && post_flight_in_ready && !post_drop;
   assign cpl_qctx_post_gq = GQ_W'(post_wait_out.cq);
   assign post_fire = post_wait_out_valid && post_flight_in_ready &&
