@@ -32,5 +32,12 @@ bind mbo_sq_fetch mbo_sq_fetch_sva u_mbo_sq_fetch_sva (
     .buffer_we              (buffer_we),
     .ctrl_all_fn_state      (ctrl_all_fn_state),
     .slot_dropped           (slot_dropped),
-    .alloc_slot             (alloc_slot)
+    .alloc_slot             (alloc_slot),
+    .slot_returned          (slot_returned),
+    .slot_unretired         (slot_unretired),
+    .first_retire           (first_retire),
+    .early_retire           (early_retire),
+    .early_slot             (early_slot),
+    .out_last_pop           (out_last_pop),
+    .out_slot               (out_head.slot)
 );

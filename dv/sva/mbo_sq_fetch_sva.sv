@@ -36,7 +36,14 @@ module mbo_sq_fetch_sva
     input logic                                    buffer_we,
     input mbo_fn_state_t [          MAX_FUNCS-1:0] ctrl_all_fn_state,
     input logic          [        FETCH_SLOTS-1:0] slot_dropped,
-    input logic          [$clog2(FETCH_SLOTS)-1:0] alloc_slot
+    input logic          [$clog2(FETCH_SLOTS)-1:0] alloc_slot,
+    input logic          [        FETCH_SLOTS-1:0] slot_returned,
+    input logic          [        FETCH_SLOTS-1:0] slot_unretired,
+    input logic                                    first_retire,
+    input logic                                    early_retire,
+    input logic          [$clog2(FETCH_SLOTS)-1:0] early_slot,
+    input logic                                    out_last_pop,
+    input logic          [$clog2(FETCH_SLOTS)-1:0] out_slot
 );
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -209,6 +216,26 @@ module mbo_sq_fetch_sva
       alloc_slot
   )])
   else $error("claim of a function that is not ready is not marked dropped");
+
+  // Each claim retires once, early only when dropped and read
+  a_alloc_retired :
+  assert property (@(posedge clk) disable iff (!rst_n) claim_alloc |-> !slot_unretired[alloc_slot])
+  else $error("slot %0d claimed again before its retire", alloc_slot);
+
+  a_early_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    early_retire |-> slot_unretired[early_slot] && slot_dropped[early_slot]
+        && slot_returned[early_slot])
+  else $error("early retire of slot %0d that is live, unread or retired", early_slot);
+
+  a_one_retire :
+  assert property (@(posedge clk) disable iff (!rst_n) !(first_retire && early_retire))
+  else $error("two retires in one cycle");
+
+  a_freed_retired :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_last_pop |-> !slot_unretired[out_slot] || first_retire)
+  else $error("slot %0d freed before its retire", out_slot);
 
   a_out_room :
   assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_in_ready)

@@ -68,6 +68,7 @@ module mbo_sq_fetch
 
   typedef struct packed {
     mbo_sqe_t           sqe;
+    logic [SLOT_W-1:0]  slot;
     logic               first;
     logic               last;
     logic [CLAIM_W-1:0] count;
@@ -75,12 +76,13 @@ module mbo_sq_fetch
   } out_entry_t;
 
   typedef struct packed {
-    slot_meta_t meta;
-    logic       half;
-    logic       first;
-    logic       last;
-    logic       drop;
-    logic       failed;
+    slot_meta_t        meta;
+    logic [SLOT_W-1:0] slot;
+    logic              half;
+    logic              first;
+    logic              last;
+    logic              drop;
+    logic              failed;
   } drain_read_t;
 
   // Slot bookkeeping
@@ -88,6 +90,8 @@ module mbo_sq_fetch
   logic         [           FETCH_SLOTS-1:0] slot_failed;
   logic         [           FETCH_SLOTS-1:0] slot_dropped;
   logic         [           FETCH_SLOTS-1:0] slot_arrived;
+  logic         [           FETCH_SLOTS-1:0] slot_returned;
+  logic         [           FETCH_SLOTS-1:0] slot_unretired;
   logic         [                SLOT_W-1:0] alloc_slot;
   logic         [                SLOT_W-1:0] head_slot;
 
@@ -142,6 +146,12 @@ module mbo_sq_fetch
   logic         [             OUT_PTR_W-1:0] out_read_ptr;
   logic                                      out_first_pop;
   logic                                      out_last_pop;
+  logic                                      first_retire;
+  logic         [           FETCH_SLOTS-1:0] early_ready;
+  logic                                      early_any;
+  logic         [                SLOT_W-1:0] early_slot;
+  logic                                      early_retire;
+  logic                                      retire_push;
   mbo_retire_t                               retire_in;
   logic                                      retire_in_ready;
   mbo_err_rec_t                              err_in;
@@ -153,9 +163,9 @@ module mbo_sq_fetch
   logic                                      ar_fifo_in_ready;
   logic         [ $clog2(FETCH_SLOTS+1)-1:0] ar_fifo_count;
   logic                                      out_in_ready;
-  logic         [$clog2(RETIRE_DEPTH+1)-1:0] retire_count;
   logic         [   $clog2(ERR_DEPTH+1)-1:0] err_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic         [$clog2(RETIRE_DEPTH+1)-1:0] retire_count;
   logic         [        FREE_PENDING_W-1:0] free_pending;
 
   // Take every claim
@@ -267,9 +277,11 @@ module mbo_sq_fetch
   // Track slot completion, errors and drops
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_failed  <= '0;
-      slot_arrived <= '0;
-      slot_dropped <= '0;
+      slot_failed    <= '0;
+      slot_arrived   <= '0;
+      slot_returned  <= '0;
+      slot_dropped   <= '0;
+      slot_unretired <= '0;
     end else begin
       for (int s = 0; s < FETCH_SLOTS; s++) begin
         if (disable_start[slot_meta[s].fn]) begin
@@ -277,8 +289,16 @@ module mbo_sq_fetch
         end
       end
       if (claim_alloc) begin
-        slot_failed[alloc_slot]  <= 1'b0;
-        slot_dropped[alloc_slot] <= !claim_fn_live;
+        slot_failed[alloc_slot]    <= 1'b0;
+        slot_returned[alloc_slot]  <= 1'b0;
+        slot_dropped[alloc_slot]   <= !claim_fn_live;
+        slot_unretired[alloc_slot] <= 1'b1;
+      end
+      if (first_retire) begin
+        slot_unretired[out_head.slot] <= 1'b0;
+      end
+      if (early_retire) begin
+        slot_unretired[early_slot] <= 1'b0;
       end
       if (drain_slot_done) begin
         slot_arrived[head_slot] <= 1'b0;
@@ -287,7 +307,8 @@ module mbo_sq_fetch
         slot_failed[fill_slot_s1] <= 1'b1;
       end
       if (r_valid_s1 && r_s1.last) begin
-        slot_arrived[fill_slot_s1] <= 1'b1;
+        slot_arrived[fill_slot_s1]  <= 1'b1;
+        slot_returned[fill_slot_s1] <= 1'b1;
       end
     end
   end
@@ -355,6 +376,7 @@ module mbo_sq_fetch
     if (drain_read) begin
       drain_info_s1 <= '{
           meta: head_meta,
+          slot: head_slot,
           half: drain_half,
           first: drain_entry == '0,
           last: drain_last_entry,
@@ -381,6 +403,7 @@ module mbo_sq_fetch
     out_in.sqe.epoch  = drain_info_s1.meta.epoch;
     out_in.sqe.drop   = drain_info_s1.drop || disable_start[drain_info_s1.meta.fn];
     out_in.sqe.failed = drain_info_s1.failed;
+    out_in.slot       = drain_info_s1.slot;
     out_in.first      = drain_info_s1.first;
     out_in.last       = drain_info_s1.last;
     out_in.count      = drain_info_s1.meta.count;
@@ -428,19 +451,50 @@ module mbo_sq_fetch
   // The retire leaves before any entry of the slot reaches the parser, so every later head read
   // of that SQ, which has lower priority in the context pipeline, sees the slot consumed. A CQE
   // then always reports a head past its own entry.
-  assign out_side_room         = retire_in_ready && (err_in_ready || !out_head.sqe.failed);
+  assign out_side_room = retire_in_ready && (err_in_ready || !out_head.sqe.failed);
   assign fetch_parse_sqe_valid = out_valid && (!out_head.first || out_side_room);
-  assign fetch_parse_sqe       = out_head.sqe;
-  assign out_pop               = fetch_parse_sqe_valid && parse_fetch_sqe_ready;
-  assign out_first_pop         = out_pop && out_head.first;
-  assign out_last_pop          = out_pop && out_head.last;
+  assign fetch_parse_sqe = out_head.sqe;
+  assign out_pop = fetch_parse_sqe_valid && parse_fetch_sqe_ready;
+  assign out_first_pop = out_pop && out_head.first;
+  assign out_last_pop = out_pop && out_head.last;
 
   // Retire with the first entry
+  assign first_retire = out_first_pop && slot_unretired[out_head.slot];
+
+  // Retire dropped slots without waiting for the parser
+  // A slot of a disabling function retires as soon as its read has returned, so the deletes of
+  // the disable never wait for entries of other functions held ahead of it in the buffer. Its
+  // entries still pass to the parser in order, marked dropped. The first entry of a slot has
+  // the port in the cycle it leaves, and the last place of the queue is kept for it, so an entry
+  // on offer never loses its room.
+  assign early_ready = slot_unretired & slot_dropped & slot_returned;
+  assign early_any = early_ready != '0;
+  assign early_retire = early_any && !out_first_pop && (retire_count < ($bits(
+      retire_count
+  ))'(RETIRE_DEPTH - 1));
+
   always_comb begin
-    retire_in        = '0;
-    retire_in.gq     = out_head.sqe.gq;
-    retire_in.count  = out_head.count;
-    retire_in.failed = out_head.sqe.failed;
+    early_slot = '0;
+    for (int s = FETCH_SLOTS - 1; s >= 0; s--) begin
+      if (early_ready[s]) begin
+        early_slot = SLOT_W'(s);
+      end
+    end
+  end
+
+  assign retire_push = first_retire || early_retire;
+
+  always_comb begin
+    retire_in = '0;
+    if (out_first_pop) begin
+      retire_in.gq     = out_head.sqe.gq;
+      retire_in.count  = out_head.count;
+      retire_in.failed = out_head.sqe.failed;
+    end else begin
+      retire_in.gq     = slot_meta[early_slot].gq;
+      retire_in.count  = slot_meta[early_slot].count;
+      retire_in.failed = slot_failed[early_slot];
+    end
   end
 
   mbo_fifo #(
@@ -449,7 +503,7 @@ module mbo_sq_fetch
   ) u_retire_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (out_first_pop),
+      .in_valid (retire_push),
       .in_ready (retire_in_ready),
       .in_data  (retire_in),
       .out_valid(fetch_qctx_retire_valid),

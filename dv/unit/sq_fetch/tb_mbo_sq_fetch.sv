@@ -16,6 +16,8 @@ module tb_mbo_sq_fetch;
   localparam int BEATS_PER_ENTRY = SQE_BYTES / HBEAT_BYTES;
   localparam int DISABLE_CLAIMS = 4000;
   localparam int MARK_WINDOW = 5;
+  localparam int HELD_CLAIMS = 24;
+  localparam int EARLY_RETIRE_WINDOW = 16;
 
   typedef struct {
     logic [GQ_W-1:0]  gq;
@@ -38,6 +40,8 @@ module tb_mbo_sq_fetch;
     longint unsigned    claim_cycle;
     bit                 claim_drop;
     logic [EPOCH_W-1:0] epoch;
+    bit                 retired;
+    longint unsigned    retire_cycle;
   } fetch_t;
 
   typedef struct {
@@ -113,6 +117,7 @@ module tb_mbo_sq_fetch;
   int unsigned     entry_count;
   int unsigned     drop_count;
   int unsigned     retire_count;
+  int unsigned     early_count;
   int unsigned     err_count;
   int unsigned     error_count;
   int unsigned     next_slot;
@@ -319,32 +324,50 @@ module tb_mbo_sq_fetch;
     end
 
     // Retire once the read of each fetch is complete
+    // A live claim retires with its first entry, in claim order. A claim of a function that
+    // began a disable after it, or that was not live at the claim, can retire ahead of older
+    // claims once its read is back. Claims with the same queue, count and result are
+    // interchangeable, so the oldest match is taken.
     if (fetch_qctx_retire_valid && qctx_fetch_retire_ready) begin
-      fetch_t fetch;
-      while (retire_fetch < fetches.size() && fetches[retire_fetch].count == 0) begin
+      int unsigned match;
+      bit found;
+      while (retire_fetch < fetches.size()
+             && (fetches[retire_fetch].count == 0 || fetches[retire_fetch].retired)) begin
         retire_fetch++;
       end
       if (retire_fetch >= fetches.size()) begin
         fail("retire without a fetch");
       end
-      fetch = fetches[retire_fetch];
-      if (!fetch.read_done) begin
-        fail($sformatf("retire of fetch %0d before its read completed", retire_fetch));
+      found = 1'b0;
+      for (int f = retire_fetch; f < fetches.size() && !found; f++) begin
+        if (fetches[f].count != 0 && !fetches[f].retired && fetches[f].read_done
+            && fetch_qctx_retire.gq == queues[fetches[f].queue].gq
+            && fetch_qctx_retire.count == CLAIM_W'(fetches[f].count)
+            && fetch_qctx_retire.failed == fetches[f].failed
+            && (f == retire_fetch || may_retire_early(
+                fetches[f]
+            ))) begin
+          match = f;
+          found = 1'b1;
+        end
       end
-      if (fetch_qctx_retire.gq != queues[fetch.queue].gq
-          || fetch_qctx_retire.count != CLAIM_W'(fetch.count)
-          || fetch_qctx_retire.failed != fetch.failed) begin
+      if (!found) begin
         fail($sformatf(
-             "retire gq %0d count %0d failed %0d, expected gq %0d count %0d failed %0d",
+             "retire gq %0d count %0d failed %0d matches no claim, oldest is gq %0d count %0d failed %0d read %0d",
              fetch_qctx_retire.gq,
              fetch_qctx_retire.count,
              fetch_qctx_retire.failed,
-             queues[fetch.queue].gq,
-             fetch.count,
-             fetch.failed
+             queues[fetches[retire_fetch].queue].gq,
+             fetches[retire_fetch].count,
+             fetches[retire_fetch].failed,
+             fetches[retire_fetch].read_done
              ));
       end
-      retire_fetch++;
+      if (match != retire_fetch || fetches[match].received == 0) begin
+        early_count++;
+      end
+      fetches[match].retired = 1'b1;
+      fetches[match].retire_cycle = cycle;
       retire_count++;
     end
 
@@ -420,6 +443,18 @@ module tb_mbo_sq_fetch;
     end
   endtask
 
+  function automatic bit may_retire_early(input fetch_t fetch);
+    if (fetch.claim_drop) begin
+      return 1'b1;
+    end
+    foreach (disable_starts[queues[fetch.queue].fn][i]) begin
+      if (disable_starts[queues[fetch.queue].fn][i] > fetch.claim_cycle) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // Start and finish a disable of one function
   task automatic disable_function(input int unsigned fn, input int unsigned hold_cycles);
     ctrl_all_fn_state[fn].disabling <= 1'b1;
@@ -449,6 +484,8 @@ module tb_mbo_sq_fetch;
     fetch.failed = 1'b0;
     fetch.read_done = 1'b0;
     fetch.received = 0;
+    fetch.retired = 1'b0;
+    fetch.retire_cycle = 0;
     fetch.slot = next_slot;
     fetch.claim_cycle = cycle;
     claims_to_note.push_back(fetches.size());
@@ -610,6 +647,8 @@ module tb_mbo_sq_fetch;
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
 
+    early_count = 0;
+
     // Random traffic with reordering, interleaving, errors and back-pressure
     $display("tb_mbo_sq_fetch: random phase, %0d claims", RANDOM_CLAIMS);
     claim_pct = 70;
@@ -644,6 +683,9 @@ module tb_mbo_sq_fetch;
         entry_count, drop_count, retire_count, err_count, zero_claims);
     if (failed_fetches.size() == 0 || zero_claims == 0 || drop_count == 0) begin
       fail("random phase did not exercise read errors and empty claims");
+    end
+    if (early_count != 0) begin
+      fail($sformatf("%0d claims retired out of order without a disable", early_count));
     end
 
     // Back-to-back reads and drain rate
@@ -702,6 +744,7 @@ module tb_mbo_sq_fetch;
     retire_ready_pct = 80;
     err_ready_pct = 60;
     stale_count = 0;
+    early_count = 0;
     claim_target = claims_issued + DISABLE_CLAIMS;
     claims_on = 1'b1;
     while (claims_issued < claim_target) begin
@@ -710,31 +753,42 @@ module tb_mbo_sq_fetch;
     end
     wait_drained("disable phase");
     $display(
-        "tb_mbo_sq_fetch: disable phase drained, %0d disables, %0d entries dropped, %0d in the mark window",
-        disable_count, stale_count, either_count);
-    if (stale_count == 0) begin
-      fail("disable phase dropped no entry");
+        "tb_mbo_sq_fetch: disable phase drained, %0d disables, %0d entries dropped, %0d in the mark window, %0d claims retired ahead of the parser",
+        disable_count, stale_count, either_count, early_count);
+    if (stale_count == 0 || early_count == 0) begin
+      fail("disable phase dropped no entry or retired no claim ahead of the parser");
     end
 
     // Held entry overtaken by a disable and a new enable of its function
     // Entries of two functions wait behind a stalled parser while the second function is
-    // disabled, enabled again and claims anew.
-    $display("tb_mbo_sq_fetch: stalled disable case");
+    // disabled, enabled again and claims anew. The claim of the disabled function must retire
+    // while the parser is still stalled, and the held claims ahead of it must not.
+    $display("tb_mbo_sq_fetch: stalled disable case, %0d claims held ahead", HELD_CLAIMS);
     claims_on = 1'b0;
     repeat (2) @(posedge clk);
     parse_ready_pct = 0;
+    retire_ready_pct = 100;
     fail_pct = 0;
     latency_min = 4;
     latency_max = 10;
     stale_count = 0;
+    early_count = 0;
     begin
       int unsigned first;
       int unsigned waited;
+      int unsigned held_entries;
+      int unsigned victim;
+      longint unsigned start;
       first = entry_count;
-      issue_claim(1, 1);
+      held_entries = 0;
+      for (int n = 0; n < HELD_CLAIMS; n++) begin
+        issue_claim(1, FETCH_MAX_ENTRIES);
+        held_entries += fetches[fetches.size()-1].count;
+      end
       issue_claim(2, 2);
+      victim = fetches.size() - 1;
       waited = 0;
-      while (!(fetches[fetches.size()-1].read_done && fetches[fetches.size()-2].read_done)) begin
+      while (!(fetches[victim].read_done && fetches[victim-1].read_done)) begin
         @(posedge clk);
         waited++;
         if (waited > DRAIN_TIMEOUT) begin
@@ -742,20 +796,44 @@ module tb_mbo_sq_fetch;
         end
       end
       repeat (20) @(posedge clk);
+      start = cycle;
       disable_function(queues[2].fn, 40);
+      if (!fetches[victim].retired
+          || fetches[victim].retire_cycle > start + longint'(EARLY_RETIRE_WINDOW)) begin
+        fail($sformatf(
+             "claim of the disabled function not retired %0d cycles after the disable",
+             EARLY_RETIRE_WINDOW
+             ));
+      end
+      if (entry_count != first) begin
+        fail($sformatf("parser took %0d entries while stalled", entry_count - first));
+      end
+      for (int n = victim - HELD_CLAIMS; n < victim; n++) begin
+        if (fetches[n].retired) begin
+          fail($sformatf("held claim %0d of a live function retired ahead of its entries", n));
+        end
+      end
+      $display(
+          "tb_mbo_sq_fetch: claim of the disabled function retired %0d cycles after the disable",
+          fetches[victim].retire_cycle - start);
       issue_claim(2, 1);
       repeat (200) @(posedge clk);
       parse_ready_pct = 100;
       claim_target = claims_issued;
       wait_drained("stalled disable case");
-      if (entry_count - first != 4 || stale_count != 2) begin
+      if (entry_count - first != held_entries + fetches[victim].count + 1
+          || stale_count != fetches[victim].count || early_count != 1) begin
         fail($sformatf(
-             "stalled case delivered %0d entries with %0d dropped, expected 4 and 2",
+             "stalled case delivered %0d entries with %0d dropped and %0d early retires, expected %0d, %0d and 1",
              entry_count - first,
-             stale_count
+             stale_count,
+             early_count,
+             held_entries + fetches[victim].count + 1,
+             fetches[victim].count
              ));
       end
-      $display("tb_mbo_sq_fetch: stalled case dropped both old entries and kept the new one");
+      $display(
+          "tb_mbo_sq_fetch: stalled case dropped the old entries and kept the held and new ones");
     end
 
     if (error_count == 0) begin
