@@ -227,9 +227,12 @@ I/O entries and admin entries wait in two separate six-entry queues (``mbo_cmd_p
 an admin entry for firmware never waits behind I/O entries that the back end is holding. Each queue
 has its own head stage (``mbo_cmd_parse_head``), which takes the head through its steps in order:
 the error record, the walker registration and the release. The heads share the error stream, the
-walker port and the tag free queue, and the admin head goes first on each of them. A walker offer
-stays with its head until the walker takes it. A tagged head whose function began a disable after
-its allocation is never released. Its tag is closed at the pools by the front end, after any
+walker port, the read mover release queue and the tag free queue. Each of these has a turn bit
+that passes to the other head whenever a head is served, so a continuous stream of one class never
+holds the other back, and a head that loses once is served next. A held list release still goes
+first on the error stream, the read mover queue and the free queue. A walker offer stays with its
+head until the walker takes it, and the turn moves when it is taken. A tagged head whose function
+began a disable after its allocation is never released. Its tag is closed at the pools by the front end, after any
 registration already offered to the walker has been taken, because the offer cannot be withdrawn.
 A list command whose registration was taken is cancelled through the walker instead.
 

@@ -909,6 +909,13 @@ requests can meet on one address or resource.
      - the command stream and the mailbox are independent, so holding one does not delay the
        other, except that list commands of both share the walker's list slots. Each keeps fetch
        order apart from list commands
+   * - an admin entry and an I/O entry that are ready for the same dispatch step: the error
+       record, the PRP registration, the H2D release to the read mover, or the close of the tag
+       after a disable
+     - the two classes take turns on each step, so a waiting entry is served before the other
+       class is served twice on it. A list command whose first group has arrived goes ahead of
+       both. The command stream and the mailbox each carry one command every two cycles while
+       their class has commands ready
    * - a register write against a doorbell in flight
      - independent; a doorbell already stored is applied even if CC changes after it, unless the
        queue is deleted first

@@ -68,3 +68,16 @@ bind mbo_cmd_parse_queue mbo_cmd_parse_queue_sva #(
     .drain_epoch (memory[drain_slot].epoch),
     .count       (count)
 );
+
+bind mbo_cmd_parse_dispatch mbo_cmd_parse_dispatch_sva u_mbo_cmd_parse_dispatch_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .err_request (err_request),
+    .err_fire    (err_request & err_grant),
+    .reg_request (reg_request),
+    .reg_fire    ({reg_fire && reg_owner, reg_fire && !reg_owner}),
+    .free_request(free_request),
+    .free_fire   (free_request & free_grant),
+    .rd_request  (rd_request),
+    .rd_fire     (rd_request & rel_grant)
+);

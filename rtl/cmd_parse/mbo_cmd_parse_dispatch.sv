@@ -86,6 +86,20 @@ module mbo_cmd_parse_dispatch
   logic             [         DISP_QUEUES-1:0]              free_request;
   logic             [         DISP_QUEUES-1:0]              free_grant;
   mbo_tag_free_t    [         DISP_QUEUES-1:0]              head_free;
+  logic             [         DISP_QUEUES-1:0]              rd_request;
+
+  // Turns of the heads on the shared steps
+  logic                                                     err_admin_turn;
+  logic                                                     err_pick_admin;
+  logic                                                     err_head_fire;
+  logic                                                     reg_admin_turn;
+  logic                                                     reg_pick_admin;
+  logic                                                     free_admin_turn;
+  logic                                                     free_pick_admin;
+  logic                                                     free_head_fire;
+  logic                                                     rd_admin_turn;
+  logic                                                     rd_pick_admin;
+  logic                                                     rd_head_fire;
 
   // Walker port owner
   logic                                                     reg_owner;
@@ -234,15 +248,18 @@ module mbo_cmd_parse_dispatch
   end
 
   // Error records
-  // Held list errors go first, then the admin head.
-  assign held_err_grant        = err_in_ready;
-  assign err_grant[DISP_ADMIN] = err_in_ready && !held_err_request;
-  assign err_grant[DISP_IO]    = err_in_ready && !held_err_request && !err_request[DISP_ADMIN];
-  assign err_in_valid          = held_err_request || (|err_request);
+  // Held list errors go first, then the heads in turn.
+  assign err_pick_admin = err_request[DISP_ADMIN] && (!err_request[DISP_IO] || err_admin_turn);
+  assign held_err_grant = err_in_ready;
+  assign err_grant[DISP_ADMIN] = err_in_ready && !held_err_request && err_pick_admin;
+  assign err_grant[DISP_IO] = err_in_ready && !held_err_request && !err_pick_admin;
+  assign err_in_valid = held_err_request || (|err_request);
+  assign err_head_fire = err_in_ready && !held_err_request && (|err_request);
+
   always_comb begin
     if (held_err_request) begin
       err_in = held_err;
-    end else if (err_request[DISP_ADMIN]) begin
+    end else if (err_pick_admin) begin
       err_in = head_err[DISP_ADMIN];
     end else begin
       err_in = head_err[DISP_IO];
@@ -263,9 +280,10 @@ module mbo_cmd_parse_dispatch
   );
 
   // Walker registration
-  // An offer stays with its head until the walker takes it, otherwise the admin head goes first.
+  // An offer stays with its head until the walker takes it, otherwise the heads take turns.
   assign reg_offered_any = |reg_offered;
-  assign reg_owner = reg_offered_any ? reg_offered[DISP_ADMIN] : reg_request[DISP_ADMIN];
+  assign reg_pick_admin = reg_request[DISP_ADMIN] && (!reg_request[DISP_IO] || reg_admin_turn);
+  assign reg_owner = reg_offered_any ? reg_offered[DISP_ADMIN] : reg_pick_admin;
   assign reg_select[DISP_ADMIN] = reg_owner;
   assign reg_select[DISP_IO] = !reg_owner;
   assign parse_walk_reg_valid = reg_owner ? reg_request[DISP_ADMIN] : reg_request[DISP_IO];
@@ -310,11 +328,20 @@ module mbo_cmd_parse_dispatch
   assign held_rel_grant = (held_rel.admin ? mbx_in_ready : cmd_in_ready)
       && (!held_rel.h2d || rd_in_ready);
   assign held_rd = held_rel_request && held_rel_grant && held_rel.h2d;
+
+  // Heads that could release now but for the read mover queue take it in turn
+  assign rd_request[DISP_ADMIN] = rel_request[DISP_ADMIN] && head_rel[DISP_ADMIN].h2d
+      && !held_mbx && mbx_in_ready;
+  assign rd_request[DISP_IO] = rel_request[DISP_IO] && head_rel[DISP_IO].h2d && !held_cmd
+      && cmd_in_ready;
+  assign rd_pick_admin = rd_request[DISP_ADMIN] && (!rd_request[DISP_IO] || rd_admin_turn);
+  assign rd_head_fire = rd_in_ready && !held_rd && (|rd_request);
+
   assign rel_grant[DISP_ADMIN] = !held_mbx && mbx_in_ready
-      && (!head_rel[DISP_ADMIN].h2d || (rd_in_ready && !held_rd));
+      && (!head_rel[DISP_ADMIN].h2d || (rd_in_ready && !held_rd && rd_pick_admin));
   assign admin_rd = rel_request[DISP_ADMIN] && rel_grant[DISP_ADMIN] && head_rel[DISP_ADMIN].h2d;
   assign rel_grant[DISP_IO] = !held_cmd && cmd_in_ready
-      && (!head_rel[DISP_IO].h2d || (rd_in_ready && !held_rd && !admin_rd));
+      && (!head_rel[DISP_IO].h2d || (rd_in_ready && !held_rd && !rd_pick_admin));
 
   assign rel_fire = rel_request & rel_grant;
   assign cmd_push = (held_cmd && held_rel_grant) || rel_fire[DISP_IO];
@@ -413,15 +440,17 @@ module mbo_cmd_parse_dispatch
   );
 
   // Tags closed at the heads and by the walker
+  assign free_pick_admin = free_request[DISP_ADMIN] && (!free_request[DISP_IO] || free_admin_turn);
   assign held_free_grant = free_in_ready;
-  assign free_grant[DISP_ADMIN] = free_in_ready && !held_free_request;
-  assign free_grant[DISP_IO] = free_in_ready && !held_free_request && !free_request[DISP_ADMIN];
+  assign free_grant[DISP_ADMIN] = free_in_ready && !held_free_request && free_pick_admin;
+  assign free_grant[DISP_IO] = free_in_ready && !held_free_request && !free_pick_admin;
   assign free_in_valid = held_free_request || (|(free_request & free_grant));
+  assign free_head_fire = free_in_ready && !held_free_request && (|free_request);
 
   always_comb begin
     if (held_free_request) begin
       free_in = held_free;
-    end else if (free_request[DISP_ADMIN]) begin
+    end else if (free_pick_admin) begin
       free_in = head_free[DISP_ADMIN];
     end else begin
       free_in = head_free[DISP_IO];
@@ -442,6 +471,31 @@ module mbo_cmd_parse_dispatch
       .out_data (free_fifo_out),
       .count    (free_fifo_count)
   );
+
+  // Pass each turn to the other head
+  // A turn moves only when a head is served, so a head that waits is served before the other
+  // head is served twice on the same step.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_admin_turn  <= 1'b0;
+      reg_admin_turn  <= 1'b0;
+      free_admin_turn <= 1'b0;
+      rd_admin_turn   <= 1'b0;
+    end else begin
+      if (err_head_fire) begin
+        err_admin_turn <= !err_pick_admin;
+      end
+      if (reg_fire) begin
+        reg_admin_turn <= !reg_owner;
+      end
+      if (free_head_fire) begin
+        free_admin_turn <= !free_pick_admin;
+      end
+      if (rd_head_fire) begin
+        rd_admin_turn <= !rd_pick_admin;
+      end
+    end
+  end
 
   // Tags of stale entries behind the heads
   // They have their own queue, so a drain never lengthens the head path.

@@ -28,8 +28,17 @@ module tb_mbo_cmd_parse #(
   localparam logic [7:0] OP_ADMIN_IDENTIFY = 8'h06;
   localparam logic [7:0] OP_ADMIN_AER = 8'h0C;
   localparam logic [7:0] OP_ADMIN_LOG = 8'h02;
+  localparam logic [7:0] OP_ADMIN_SET_FEATURES = 8'h09;
   localparam int IDENTIFY_DWORDS = 1024;
   localparam int LOG_DWORDS = 4096;
+  localparam int FEATURE_DWORDS = 1024;
+
+  // Turns of the two dispatch heads
+  // A head that waits for a shared step is served before the other head is served twice on it,
+  // as the ordering rules of the interface specification state.
+  localparam int TURN_BOUND = 1;
+  localparam int STEPS = 4;
+  localparam int SATURATED_PAIRS = 48;
 
   typedef enum int {
     OUT_CMD,
@@ -264,6 +273,9 @@ module tb_mbo_cmd_parse #(
       e.length = 4 * IDENTIFY_DWORDS;
     end else if (e.admin && opcode == OP_ADMIN_LOG) begin
       e.length = 4 * LOG_DWORDS;
+    end else if (e.admin && opcode == OP_ADMIN_SET_FEATURES) begin
+      e.length = 4 * FEATURE_DWORDS;
+      e.h2d = 1'b1;
     end else if (!e.admin && (opcode == OP_IO_WRITE || opcode == OP_IO_READ)) begin
       e.length = blocks * 512;
       e.h2d = opcode == OP_IO_WRITE;
@@ -379,7 +391,7 @@ module tb_mbo_cmd_parse #(
     if (owned.exists(tag)) begin
       fail($sformatf("tag %0d handed out while still owned", tag));
     end
-    if (e.h2d && kind == OUT_CMD) begin
+    if (e.h2d && (kind == OUT_CMD || kind == OUT_MBX)) begin
       if (rd_seen.exists(tag)) begin
         if (rd_seen[tag] != e.length) begin
           fail($sformatf("read release of tag %0d with length %0d", tag, rd_seen[tag]));
@@ -421,6 +433,87 @@ module tb_mbo_cmd_parse #(
       admin_fn_d1    <= u_dut.u_tags.alloc_fn_s5;
     end
   end
+
+  // Measure the waits of the two dispatch heads on the shared steps
+  // Steps are the error record, the walker registration, the tag close and the read mover
+  // release. A wait runs while a head asks for a step and is not served, and counts the cycles
+  // and the grants of that step to the other head.
+  string step_name[STEPS] = '{"error record", "walker", "tag close", "read release"};
+  logic [1:0] step_request[STEPS];
+  logic [1:0] step_fire[STEPS];
+  int unsigned wait_cycles[STEPS][2];
+  int unsigned wait_passed[STEPS][2];
+  int unsigned longest_cycles[STEPS][2];
+  int unsigned longest_passed[STEPS][2];
+  int unsigned step_contended[STEPS];
+
+  always_comb begin
+    step_request[0] = u_dut.u_dispatch.err_request;
+    step_fire[0] = u_dut.u_dispatch.err_request & u_dut.u_dispatch.err_grant;
+    step_request[1] = u_dut.u_dispatch.reg_request;
+    step_fire[1] = {
+      u_dut.u_dispatch.reg_fire && u_dut.u_dispatch.reg_owner,
+      u_dut.u_dispatch.reg_fire && !u_dut.u_dispatch.reg_owner
+    };
+    step_request[2] = u_dut.u_dispatch.free_request;
+    step_fire[2] = u_dut.u_dispatch.free_request & u_dut.u_dispatch.free_grant;
+    step_request[3] = u_dut.u_dispatch.rd_request;
+    step_fire[3] = u_dut.u_dispatch.rd_request & u_dut.u_dispatch.rel_grant;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int s = 0; s < STEPS; s++) begin
+        if (&step_request[s]) begin
+          step_contended[s]++;
+        end
+        for (int h = 0; h < 2; h++) begin
+          if (step_request[s][h] && !step_fire[s][h]) begin
+            wait_cycles[s][h]++;
+            if (step_fire[s][1-h]) begin
+              wait_passed[s][h]++;
+            end
+            if (wait_cycles[s][h] > longest_cycles[s][h]) begin
+              longest_cycles[s][h] = wait_cycles[s][h];
+            end
+            if (wait_passed[s][h] > longest_passed[s][h]) begin
+              longest_passed[s][h] = wait_passed[s][h];
+            end
+            if (wait_passed[s][h] > TURN_BOUND) begin
+              fail($sformatf(
+                   "%s head passed over %0d times on the %s step",
+                   h == 1 ? "admin" : "I/O",
+                   wait_passed[s][h],
+                   step_name[s]
+                   ));
+            end
+          end else begin
+            wait_cycles[s][h] = 0;
+            wait_passed[s][h] = 0;
+          end
+        end
+      end
+    end
+  end
+
+  task automatic report_turns(input string phase);
+    for (int s = 0; s < STEPS; s++) begin
+      $display(
+          "tb_mbo_cmd_parse: %s, %s step: %0d cycles contended, longest wait admin %0d cycles and %0d grants, I/O %0d cycles and %0d grants (bound %0d grants)",
+          phase, step_name[s], step_contended[s], longest_cycles[s][1], longest_passed[s][1],
+          longest_cycles[s][0], longest_passed[s][0], TURN_BOUND);
+    end
+  endtask
+
+  task automatic clear_turns();
+    for (int s = 0; s < STEPS; s++) begin
+      step_contended[s] = 0;
+      for (int h = 0; h < 2; h++) begin
+        longest_cycles[s][h] = 0;
+        longest_passed[s][h] = 0;
+      end
+    end
+  endtask
 
   // Send admin entries and wait until they are delivered
   task automatic send_admin(input int unsigned fn, input int unsigned count);
@@ -1019,6 +1112,139 @@ module tb_mbo_cmd_parse #(
     order_watch = 1'b0;
   endtask
 
+  // Saturated mix of both classes
+  // Admin and I/O entries alternate at one a cycle with every output ready, so both dispatch
+  // queues stay busy and the heads meet on the walker, the read mover and the error stream. The
+  // command stream and the mailbox must each still carry one command every two cycles. Two heads
+  // of a disabled function then close their tags in the same cycle.
+  bit              rate_watch;
+  int unsigned     rate_count [2];
+  longint unsigned rate_first [2];
+  longint unsigned rate_last  [2];
+
+  always @(posedge clk) begin
+    if (rst_n && rate_watch) begin
+      if (cmd_valid && cmd_ready) begin
+        if (rate_count[0] == 0) rate_first[0] = cycle;
+        rate_last[0] = cycle;
+        rate_count[0]++;
+      end
+      if (mbx_valid && mbx_ready) begin
+        if (rate_count[1] == 0) rate_first[1] = cycle;
+        rate_last[1] = cycle;
+        rate_count[1]++;
+      end
+    end
+  end
+
+  task automatic saturated_phase();
+    logic [7:0] admin_ops[3] = '{OP_ADMIN_IDENTIFY, OP_ADMIN_SET_FEATURES, OP_ADMIN_AER};
+    logic [7:0] io_ops[3] = '{OP_IO_WRITE, OP_IO_READ, OP_IO_WRITE};
+    int unsigned io_blocks[3] = '{8, 16, 1};
+    int unsigned waited;
+    string output_name[2] = '{"command stream", "mailbox"};
+
+    $display("tb_mbo_cmd_parse: saturated mix, %0d admin and %0d I/O commands", SATURATED_PAIRS,
+             SATURATED_PAIRS);
+    complete_on   = 1'b0;
+    cmd_ready_pct = 100;
+    mbx_ready_pct = 100;
+    err_ready_pct = 100;
+    reg_ready_pct = 100;
+    rd_ready_pct  = 100;
+    clear_turns();
+    rate_count = '{0, 0};
+    rate_watch = 1'b1;
+    for (int n = 0; n < SATURATED_PAIRS; n++) begin
+      int unsigned fn;
+      fn = n % NUM_FUNCS;
+      make_entry(fn, 0, admin_ops[n%3], 1, 0, 0, epoch_of[fn], OUT_CMD);
+      make_entry(fn, 1 + n % IOQ_PER_FUNC, io_ops[n%3], io_blocks[n%3], 0, 0, epoch_of[fn],
+                 OUT_CMD);
+    end
+    waited = 0;
+    while (rate_count[0] < SATURATED_PAIRS || rate_count[1] < SATURATED_PAIRS) begin
+      @(posedge clk);
+      waited++;
+      if (waited > QUIET_TIMEOUT) begin
+        fail($sformatf(
+             "saturated mix delivered %0d commands and %0d admin commands",
+             rate_count[0],
+             rate_count[1]
+             ));
+      end
+    end
+    rate_watch = 1'b0;
+    for (int o = 0; o < 2; o++) begin
+      $display("tb_mbo_cmd_parse: %s carried %0d commands in %0d cycles", output_name[o],
+               rate_count[o], rate_last[o] - rate_first[o] + 1);
+      if (rate_last[o] - rate_first[o] > longint'(2 * (rate_count[o] - 1))) begin
+        fail($sformatf("%s slower than one command every two cycles", output_name[o]));
+      end
+    end
+    complete_on = 1'b1;
+    settle("saturated mix");
+
+    // Error records of both classes
+    complete_on = 1'b0;
+    for (int n = 0; n < SATURATED_PAIRS; n++) begin
+      int unsigned fn;
+      fn = n % NUM_FUNCS;
+      if (n % 2 == 0) begin
+        make_entry(fn, 0, OP_ADMIN_AER, 1, 1, 0, epoch_of[fn], OUT_DISCARD);
+        make_entry(fn, 1, OP_IO_BAD, 1, 0, 0, epoch_of[fn], OUT_CMD);
+      end else begin
+        make_entry(fn, 0, OP_ADMIN_IDENTIFY, 1, 1, 0, epoch_of[fn], OUT_DISCARD);
+        make_entry(fn, 1, OP_IO_READ, 8, 1, 0, epoch_of[fn], OUT_DISCARD);
+      end
+    end
+    complete_on = 1'b1;
+    settle("error mix");
+
+    if (NUM_FUNCS > 1) begin
+      close_both_heads(1, 2);
+    end
+    report_turns("saturated mix");
+    for (int s = 0; s < STEPS; s++) begin
+      if (step_contended[s] == 0 && (s != 2 || NUM_FUNCS > 1)) begin
+        fail($sformatf("the heads never met on the %s step", step_name[s]));
+      end
+    end
+  endtask
+
+  // Heads of a disabled function in both queues close their tags together
+  task automatic close_both_heads(input int unsigned other, input int unsigned victim);
+    int unsigned waited;
+    $display("tb_mbo_cmd_parse: disable of function %0d with a head in each queue", victim);
+    complete_on   = 1'b0;
+    cmd_ready_pct = 0;
+    mbx_ready_pct = 0;
+    make_entry(other, 1, OP_IO_READ, 8, 0, 0, epoch_of[other], OUT_CMD);
+    make_entry(other, 0, OP_ADMIN_AER, 1, 0, 0, epoch_of[other], OUT_CMD);
+    make_entry(victim, 1, OP_IO_READ, 8, 0, 0, epoch_of[victim], OUT_CLOSED);
+    make_entry(victim, 0, OP_ADMIN_AER, 1, 0, 0, epoch_of[victim], OUT_CLOSED);
+    repeat (60) @(posedge clk);
+    if (!cmd_valid || !mbx_valid || to_send.size() != 0) begin
+      fail("outputs not held with a head in each queue");
+    end
+    begin_disable(victim);
+    waited = 0;
+    while (!parse_ctrl_fn_idle[victim]) begin
+      @(posedge clk);
+      waited++;
+      if (waited > IDLE_BOUND) begin
+        fail($sformatf("function %0d not idle %0d cycles after its disable", victim, waited));
+      end
+    end
+    finish_disable(victim);
+    io_out = io_out - 1;
+    admin_out[victim] = admin_out[victim] - 1;
+    cmd_ready_pct = 100;
+    mbx_ready_pct = 100;
+    complete_on = 1'b1;
+    settle("head close");
+  endtask
+
   // Load the opcode and namespace tables
   // The valid bit is cleared once after the last write. Clearing and setting it again in one
   // time step loses the second write under the simulator's timing mode.
@@ -1035,6 +1261,13 @@ module tb_mbo_cmd_parse #(
     write_cfg(CFG_OPCODE_ADMIN, 0, OP_ADMIN_LOG, 32'(op));
     op = '{fixed_dwords: '0, len_rule: LEN_NONE, dir: DIR_NONE, supported: 1'b1};
     write_cfg(CFG_OPCODE_ADMIN, 0, OP_ADMIN_AER, 32'(op));
+    op = '{
+        fixed_dwords: 22'(FEATURE_DWORDS),
+        len_rule: LEN_FIXED,
+        dir: DIR_H2D,
+        supported: 1'b1
+    };
+    write_cfg(CFG_OPCODE_ADMIN, 0, OP_ADMIN_SET_FEATURES, 32'(op));
     op = '{fixed_dwords: '0, len_rule: LEN_BLOCKS, dir: DIR_H2D, supported: 1'b1};
     write_cfg(CFG_OPCODE_IO, 0, OP_IO_WRITE, 32'(op));
     op = '{fixed_dwords: '0, len_rule: LEN_BLOCKS, dir: DIR_D2H, supported: 1'b1};
@@ -1098,6 +1331,8 @@ module tb_mbo_cmd_parse #(
     foreach (slot_busy[s]) slot_busy[s] = 1'b0;
     foreach (admin_out[f]) admin_out[f] = 0;
     io_out = 0;
+    rate_watch = 1'b0;
+    clear_turns();
     order_watch = 1'b0;
     order_fn = 0;
     cmd_ready_pct = 70;
@@ -1189,6 +1424,8 @@ module tb_mbo_cmd_parse #(
     if (NUM_FUNCS > 1) begin
       held_stream_phase(other, victim);
     end
+    report_turns("earlier phases");
+    saturated_phase();
 
     if (error_count == 0) begin
       $display("PASS tb_mbo_cmd_parse");

@@ -27,6 +27,7 @@ CMD_PARSE_SRCS := \
 	$(CMD_PARSE_ROOT)/dv/sva/mbo_common_bind.sv \
 	$(CMD_PARSE_ROOT)/dv/sva/mbo_cmd_parse_sva.sv \
 	$(CMD_PARSE_ROOT)/dv/sva/mbo_cmd_parse_queue_sva.sv \
+	$(CMD_PARSE_ROOT)/dv/sva/mbo_cmd_parse_dispatch_sva.sv \
 	$(CMD_PARSE_ROOT)/dv/sva/mbo_cmd_parse_bind.sv \
 	$(CMD_PARSE_UNIT_DIR)/tb_mbo_cmd_parse.sv
 
