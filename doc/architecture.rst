@@ -53,7 +53,8 @@ finishes the disable.
      - no grant, outstanding count reduced to the entries still to be parsed
      - none
    * - sq_fetch
-     - held slots and queued entries marked dropped, entries stamped with the claim's epoch
+     - held slots and queued entries marked dropped and their claims retired once read, entries
+       stamped with the claim's epoch
      - none
    * - cmd_parse
      - entries discarded, unreleased tags closed, stale mark swept onto released tags
@@ -71,8 +72,9 @@ finishes the disable.
      - none
      - ``hport_ctrl_fn_idle``
 
-The fetcher has no idle output. Entries it still holds for a disabled function are marked dropped
-and are discarded by the parser whenever they arrive.
+The fetcher has no idle output. Entries it still holds for a disabled function are marked dropped,
+their claims retire as soon as their reads are back, and the entries are discarded by the parser
+whenever they arrive.
 
 Units
 -----
@@ -211,6 +213,16 @@ every CQE reports a head past its own entry. A failed read is reported once, wit
 The slot credit returns when the parser takes the slot's last entry, and an empty claim returns its
 credit without a slot. Credits go back to the arbiter one a cycle.
 
+A slot that is marked dropped retires as soon as its read has returned, without waiting for its
+turn at the parser, because its entries are discarded anyway. Each slot has a bit that is set at
+the claim and cleared by whichever retire leaves first, and the first entry of a slot retires only
+while the bit is still set, so every claim retires exactly once. The lowest such slot is picked
+each cycle. The first entry at the output has the retire queue in the cycle it leaves, and an
+early retire never takes the last place of the queue, so an offered first entry keeps its room. The
+deletes of a disable can then finish while entries of other functions hold the buffer, and the
+dropped entries still reach the parser in claim order. Claims of live functions retire in claim
+order as before, so ring order and the consumed head are unchanged for them.
+
 Command parser
 ~~~~~~~~~~~~~~
 
@@ -246,10 +258,9 @@ keeps its place. The per-function entry count of the parser falls when a tagged 
 drained and when a discarded entry leaves S5, so a disable waits only for its own tags.
 
 The drain covers the parser only. The disable deletes the function's SQs, and a delete finishes
-only when every claim of the SQ has retired. A claim retires when the parser takes the first entry
-of its slot, and the fetcher offers slots in claim order, so a claim that sits in the fetch buffer
-behind entries of another function still waits until the parser can take those entries. With the
-command stream held, that is until the stream moves again.
+only when every claim of the SQ has retired. The fetcher retires the claims of a disabling function
+itself (see Submission fetcher), so a claim that sits in the fetch buffer behind held entries of
+another function does not hold up the disable.
 
 The command stream and the mailbox each leave through an offer stage (``mbo_cmd_parse_offer``), a
 one-entry register slice that takes a new entry only when it is empty. A second entry therefore

@@ -503,7 +503,10 @@ still handed over and counts as released from that cycle, so the disable never w
 end or firmware to take it. No other command of the function is offered after the disable begins.
 A command of the function that waits in the block behind commands of other functions, which the
 back end or firmware is holding back, is closed as in step 2 without waiting for them. It sends
-no record and reaches no port. Commands of other functions keep their order. An entry that was
+no record and reaches no port. Entries of the function that are still fetched, or being fetched,
+behind entries of other functions do not hold up the deletion of its queues either. Their claims
+are retired as soon as their reads have returned, and the entries are discarded when they reach
+the parser. Commands of other functions keep their order. An entry that was
 discarded without a tag still sends its ``ERR_ENTRY_DISCARDED`` record, which can arrive after
 ``EVT_DISABLED``.
 Released tags return to the pool only when firmware or

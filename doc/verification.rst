@@ -655,10 +655,20 @@ as data, so every delivered entry names its queue and its place in the ring. The
 * No more entries of the watched queue are delivered than were claimed.
 * Once every fetch slot has been returned, every claimed entry of the watched queue has been
   delivered.
+* Every retire of the watched queue covers 1 to 2 entries, no more entries are retired than were
+  claimed, and once every slot has been returned and no retire is waiting, every claimed entry has
+  been retired. A claim of a disabling function can retire ahead of older claims, so the retire
+  order is not checked here. The fetcher's own checker, bound in the harness simulation, asserts
+  that each slot retires once, early only when dropped and read, and before its slot is freed.
 
 Note that the first entry reaches the parser 10 cycles after reset, so the depth reaches the first
-use of every slot but not the reuse of a slot. Slot reuse is checked by the harness simulation
-only.
+use of every slot but not the reuse of a slot. A cover of three uses of every slot (each slot
+reused twice) needs about 55 cycles, because the single-port buffer takes four cycles per entry.
+It was not reached in 16 minutes of ``smtbmc yices`` on a loaded machine, which stalled at step 28,
+and ``abc pdr`` did not close the proof in 15 minutes either, so the proof stays bounded at 16 and
+slot reuse is checked by the harness simulation only, which fails unless every slot has been used
+three times. An unbounded proof needs helper invariants on the slot, ID and ring state, which
+are not written yet.
 
 Bounded grant wait
 ~~~~~~~~~~~~~~~~~~

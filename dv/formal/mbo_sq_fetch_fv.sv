@@ -44,6 +44,10 @@ module mbo_sq_fetch_fv
   localparam int WORD_W = GQ_LSB + QUEUE_ID_W;
   localparam int BEAT_SHIFT = 5;
   localparam logic [NUMBER_W-1:0] HELD_MAX = NUMBER_W'(FETCH_SLOTS * FETCH_MAX_ENTRIES);
+  // Retires of two slots can wait in the fetcher after their slots are free again
+  localparam logic [NUMBER_W-1:0] UNRETIRED_MAX = NUMBER_W'((FETCH_SLOTS + 2) * FETCH_MAX_ENTRIES);
+  localparam int USES_W = $clog2(3 * FETCH_SLOTS + 1);
+  localparam logic [USES_W-1:0] USES_REUSED = USES_W'(3 * FETCH_SLOTS);
 
   typedef struct packed {
     logic [HADDR_W-1:0] addr;
@@ -54,11 +58,8 @@ module mbo_sq_fetch_fv
   logic                                              claim_valid;
   mbo_claim_t                                        claim;
   logic                                              slot_free;
-  // verilator lint_off UNUSEDSIGNAL
-  // The retire and error outputs are stalled but not checked.
   logic                                              retire_valid;
   mbo_retire_t                                       retire;
-  // verilator lint_on UNUSEDSIGNAL
   logic                                              ar_valid;
   logic                                              ar_ready;
   mbo_ax_t                                           ar;
@@ -67,6 +68,7 @@ module mbo_sq_fetch_fv
   logic                                              sqe_valid;
   mbo_sqe_t                                          sqe;
   // verilator lint_off UNUSEDSIGNAL
+  // The error output is stalled but not checked.
   logic                                              err_valid;
   mbo_err_rec_t                                      err_record;
   // verilator lint_on UNUSEDSIGNAL
@@ -96,6 +98,11 @@ module mbo_sq_fetch_fv
   logic         [      WORD_W-1:0]                   high_addr;
   logic         [  QUEUE_ID_W-1:0]                   sqe_data_gq;
   logic         [    NUMBER_W-1:0]                   sqe_number;
+  logic                                              retire_pop;
+  logic                                              watch_retire;
+  logic         [    NUMBER_W-1:0]                   retired;
+  logic         [    NUMBER_W-1:0]                   unretired;
+  logic         [      USES_W-1:0]                   uses;
 
   // Start in reset and stay out of it once released
   always_ff @(posedge clk) begin
@@ -241,6 +248,27 @@ module mbo_sq_fetch_fv
 
   assign held = claimed - delivered;
 
+  // Count retired entries of the watched queue and slot uses
+  // A claim with entries takes the next slot in turn, so three uses of every slot have been made
+  // once 3 x FETCH_SLOTS such claims have been taken.
+  assign retire_pop   = retire_valid && (retire_ready || !STALLS);
+  assign watch_retire = retire_pop && retire.gq == GQ_W'(watch_gq);
+  assign unretired    = claimed - retired;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retired <= '0;
+      uses    <= '0;
+    end else begin
+      if (watch_retire) begin
+        retired <= retired + NUMBER_W'(retire.count);
+      end
+      if (claim_valid && claim_count != '0 && uses != USES_REUSED) begin
+        uses <= uses + 1'b1;
+      end
+    end
+  end
+
   // Check delivery
   always_ff @(posedge clk) begin
     if (rst_n) begin
@@ -249,6 +277,9 @@ module mbo_sq_fetch_fv
       assert (!watch_pop || sqe_number == delivered);
       assert (held <= HELD_MAX);
       assert (slots_used != '0 || held == '0);
+      assert (!retire_pop || (retire.count != '0 && retire.count <= CLAIM_W'(FETCH_MAX_ENTRIES)));
+      assert (unretired <= UNRETIRED_MAX);
+      assert (slots_used != '0 || retire_valid || unretired == '0);
     end
   end
 

@@ -6,16 +6,20 @@ bind mbo_sq_fetch_fv mbo_sq_fetch_fv_sva #(
     .WORD_W      (WORD_W),
     .SLOT_COUNT_W(SLOT_COUNT_W)
 ) u_mbo_sq_fetch_fv_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .sqe_pop    (sqe_pop),
-    .watch_pop  (watch_pop),
-    .sqe_gq     (sqe.gq),
-    .sqe_data_gq(sqe_data_gq),
-    .low_addr   (low_addr),
-    .high_addr  (high_addr),
-    .sqe_number (sqe_number),
-    .delivered  (delivered),
-    .held       (held),
-    .slots_used (slots_used)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .sqe_pop     (sqe_pop),
+    .watch_pop   (watch_pop),
+    .sqe_gq      (sqe.gq),
+    .sqe_data_gq (sqe_data_gq),
+    .low_addr    (low_addr),
+    .high_addr   (high_addr),
+    .sqe_number  (sqe_number),
+    .delivered   (delivered),
+    .held        (held),
+    .slots_used  (slots_used),
+    .retire_pop  (retire_pop),
+    .retire_valid(retire_valid),
+    .retire_count(retire.count),
+    .unretired   (unretired)
 );

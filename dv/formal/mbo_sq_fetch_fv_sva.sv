@@ -19,12 +19,18 @@ module mbo_sq_fetch_fv_sva
     input logic [    NUMBER_W-1:0] sqe_number,
     input logic [    NUMBER_W-1:0] delivered,
     input logic [    NUMBER_W-1:0] held,
-    input logic [SLOT_COUNT_W-1:0] slots_used
+    input logic [SLOT_COUNT_W-1:0] slots_used,
+    input logic                    retire_pop,
+    input logic                    retire_valid,
+    input logic [     CLAIM_W-1:0] retire_count,
+    input logic [    NUMBER_W-1:0] unretired
 );
 
   /* verilator lint_off SYNCASYNCNET */
 
   localparam logic [NUMBER_W-1:0] HELD_MAX = NUMBER_W'(FETCH_SLOTS * FETCH_MAX_ENTRIES);
+  // Retires of two slots can wait in the fetcher after their slots are free again
+  localparam logic [NUMBER_W-1:0] UNRETIRED_MAX = NUMBER_W'((FETCH_SLOTS + 2) * FETCH_MAX_ENTRIES);
 
   // Entry identity
   a_entry_queue :
@@ -48,6 +54,21 @@ module mbo_sq_fetch_fv_sva
   a_none_lost :
   assert property (@(posedge clk) disable iff (!rst_n) slots_used == '0 |-> held == '0)
   else $error("%0d claimed entries missing with every slot free", held);
+
+  // Retires of the watched queue
+  a_retire_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_pop |-> retire_count != '0 && retire_count <= CLAIM_W'(FETCH_MAX_ENTRIES))
+  else $error("retire of %0d entries", retire_count);
+
+  a_none_retired_unclaimed :
+  assert property (@(posedge clk) disable iff (!rst_n) unretired <= UNRETIRED_MAX)
+  else $error("more entries retired than claimed");
+
+  a_all_retired :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slots_used == '0 && !retire_valid |-> unretired == '0)
+  else $error("%0d claimed entries never retired with every slot free", unretired);
 
   /* verilator lint_on SYNCASYNCNET */
 

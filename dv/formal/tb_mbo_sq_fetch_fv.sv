@@ -154,6 +154,9 @@ module tb_mbo_sq_fetch_fv;
     if (u_harness.held != '0) begin
       $fatal(1, "tb_mbo_sq_fetch_fv: FAIL, %0d claimed entries never delivered", u_harness.held);
     end
+    if (u_harness.uses != u_harness.USES_REUSED) begin
+      $fatal(1, "tb_mbo_sq_fetch_fv: FAIL, the slots were not each used three times");
+    end
     if (watch_total == 0) begin
       $fatal(1, "tb_mbo_sq_fetch_fv: FAIL, no entry of the watched queue was delivered");
     end
