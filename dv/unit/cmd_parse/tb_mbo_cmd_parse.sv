@@ -1185,21 +1185,39 @@ module tb_mbo_cmd_parse #(
     complete_on = 1'b1;
     settle("saturated mix");
 
-    // Error records of both classes
-    complete_on = 1'b0;
+    // Every kind of step with back-pressure
+    // Held outputs let both heads wait at once, so they meet on each step.
+    complete_on   = 1'b0;
+    err_ready_pct = 30;
+    reg_ready_pct = 50;
+    rd_ready_pct  = 50;
     for (int n = 0; n < SATURATED_PAIRS; n++) begin
       int unsigned fn;
       fn = n % NUM_FUNCS;
-      if (n % 2 == 0) begin
-        make_entry(fn, 0, OP_ADMIN_AER, 1, 1, 0, epoch_of[fn], OUT_DISCARD);
-        make_entry(fn, 1, OP_IO_BAD, 1, 0, 0, epoch_of[fn], OUT_CMD);
-      end else begin
-        make_entry(fn, 0, OP_ADMIN_IDENTIFY, 1, 1, 0, epoch_of[fn], OUT_DISCARD);
-        make_entry(fn, 1, OP_IO_READ, 8, 1, 0, epoch_of[fn], OUT_DISCARD);
-      end
+      case (n % 4)
+        0: begin
+          make_entry(fn, 0, OP_ADMIN_AER, 1, 1, 0, epoch_of[fn], OUT_DISCARD);
+          make_entry(fn, 1, OP_IO_BAD, 1, 0, 0, epoch_of[fn], OUT_CMD);
+        end
+        1: begin
+          make_entry(fn, 0, OP_ADMIN_IDENTIFY, 1, 1, 0, epoch_of[fn], OUT_DISCARD);
+          make_entry(fn, 1, OP_IO_READ, 8, 1, 0, epoch_of[fn], OUT_DISCARD);
+        end
+        2: begin
+          make_entry(fn, 0, OP_ADMIN_SET_FEATURES, 1, 0, 0, epoch_of[fn], OUT_CMD);
+          make_entry(fn, 1, OP_IO_WRITE, 8, 0, 0, epoch_of[fn], OUT_CMD);
+        end
+        default: begin
+          make_entry(fn, 0, OP_ADMIN_IDENTIFY, 1, 0, 0, epoch_of[fn], OUT_CMD);
+          make_entry(fn, 1, OP_IO_READ, 16, 0, 0, epoch_of[fn], OUT_CMD);
+        end
+      endcase
     end
     complete_on = 1'b1;
-    settle("error mix");
+    settle("back-pressure mix");
+    err_ready_pct = 100;
+    reg_ready_pct = 100;
+    rd_ready_pct  = 100;
 
     if (NUM_FUNCS > 1) begin
       close_both_heads(1, 2);
