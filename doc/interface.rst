@@ -509,7 +509,10 @@ still handed over and counts as released from that cycle, so the disable never w
 end or firmware to take it. No other command of the function is offered after the disable begins.
 A command of the function that waits in the block behind commands of other functions, which the
 back end or firmware is holding back, is closed as in step 2 without waiting for them. It sends
-no record and reaches no port. Commands of other functions keep their order. An entry that was
+no record and reaches no port. Entries of the function that are still fetched, or being fetched,
+behind entries of other functions do not hold up the deletion of its queues either. Their claims
+are retired as soon as their reads have returned, and the entries are discarded when they reach
+the parser. Commands of other functions keep their order. An entry that was
 discarded without a tag still sends its ``ERR_ENTRY_DISCARDED`` record, which can arrive after
 ``EVT_DISABLED``.
 Released tags return to the pool only when firmware or
@@ -915,6 +918,13 @@ requests can meet on one address or resource.
      - the command stream and the mailbox are independent, so holding one does not delay the
        other, except that list commands of both share the walker's list slots. Each keeps fetch
        order apart from list commands
+   * - an admin entry and an I/O entry that are ready for the same dispatch step: the error
+       record, the PRP registration, the H2D release to the read mover, or the close of the tag
+       after a disable
+     - the two classes take turns on each step, so a waiting entry is served before the other
+       class is served twice on it. A list command whose first group has arrived goes ahead of
+       both. The command stream and the mailbox each carry one command every two cycles while
+       their class has commands ready
    * - a register write against a doorbell in flight
      - independent; a doorbell already stored is applied even if CC changes after it, unless the
        queue is deleted first
