@@ -108,10 +108,10 @@ module mbo_qctx_cq
     end
   end
 
+  // Load the operation every cycle, because an enable on its flops puts the
+  // request valid on a fan-out of every operation bit. valid_s1 qualifies it.
   always_ff @(posedge clk) begin
-    if (op_valid_s0) begin
-      op_s1 <= op_s0;
-    end
+    op_s1 <= op_s0;
   end
 
   // Register S1 into S2
