@@ -47,7 +47,11 @@ The runs go one after another in ``PNR_DIR`` (``build/pnr`` by default) on ``PNR
 ``make pnr-report`` prints the table again from the folders that exist.
 
 A unit is laid out at the size it has in its build where it is under about 40,000 cells. A larger
-unit is laid out at reduced parameters, given in ``syn/units.mk``.
+unit is laid out at reduced parameters, given in ``syn/units.mk``. ``make pnr`` synthesizes each
+unit first and stops that unit with a message when it has more than ``PNR_MAX_CELLS`` (40,000)
+cells, so a unit that has grown past the limit never starts a layout that the machine cannot hold.
+The table gives the parameters that ``make pnr`` uses at this release and the unit's cell count
+from ``make synth-units``. Every unit measured so far is under the limit and runs at full size.
 
 .. list-table:: Units and their layout parameters
    :header-rows: 1
@@ -56,6 +60,62 @@ unit is laid out at reduced parameters, given in ``syn/units.mk``.
      - module
      - parameters in layout
      - reason
+   * - regs
+     - ``mbo_regs``
+     - PF size
+     - not yet synthesized alone
+   * - qctx
+     - ``mbo_qctx``
+     - PF size
+     - not yet synthesized alone
+   * - sq_arb
+     - ``mbo_sq_arb``
+     - PF size
+     - not yet synthesized alone
+   * - sq_fetch
+     - ``mbo_sq_fetch``
+     - PF size
+     - not yet synthesized alone
+   * - cmd_parse
+     - ``mbo_cmd_parse``
+     - PF size
+     - not yet synthesized alone
+   * - prp_walk
+     - ``mbo_prp_walk``
+     - PF size
+     - not yet synthesized alone
+   * - rd_mover
+     - ``mbo_rd_mover``
+     - PF size
+     - not yet synthesized alone
+   * - wr_mover
+     - ``mbo_wr_mover``
+     - PF size
+     - not yet synthesized alone
+   * - cpl
+     - ``mbo_cpl``
+     - PF size
+     - not yet synthesized alone
+   * - intr
+     - ``mbo_intr``
+     - PF size
+     - 26,362 cells alone
+   * - host_port
+     - ``mbo_host_port``
+     - PF size
+     - 17,459 cells alone
+   * - ctrl
+     - ``mbo_ctrl``
+     - PF size
+     - not yet synthesized alone
+   * - err_merge
+     - ``mbo_err_merge``
+     - as the top sets it (11 sources, 65-bit records, 32 entries)
+     - 19,120 cells alone
+   * - fn_arb
+     - ``mbo_sq_arb_fn``
+     - SR-IOV size (32 functions)
+     - not yet synthesized alone
 
 The flow runs with the settings below besides the platform defaults.
 
@@ -125,3 +185,22 @@ payloads are qualified by their valid and are not checked.
 
 Results
 -------
+
+.. list-table:: Measured results
+   :header-rows: 1
+
+   * - figure
+     - result
+     - measured by
+   * - cells of the host port, synthesized alone
+     - 17,459
+     - ``make synth-units SYN_UNITS=host_port``
+   * - cells of the interrupt block, synthesized alone
+     - 26,362
+     - ``make synth-units SYN_UNITS=intr``
+   * - cells of the error merge, synthesized alone
+     - 19,120
+     - ``make pnr-err_merge`` (its synthesis step)
+
+No unit layout had finished when these results were recorded, and ``make gl`` had not run, so
+neither has a result here yet.
