@@ -71,11 +71,11 @@ from ``make synth-units``. Every unit measured so far is under the limit and run
    * - sq_arb
      - ``mbo_sq_arb``
      - PF size
-     - not yet synthesized alone
+     - 14,434 cells alone
    * - sq_fetch
      - ``mbo_sq_fetch``
      - PF size
-     - not yet synthesized alone
+     - 39,809 cells and 2 macros alone
    * - cmd_parse
      - ``mbo_cmd_parse``
      - PF size
@@ -99,7 +99,7 @@ from ``make synth-units``. Every unit measured so far is under the limit and run
    * - intr
      - ``mbo_intr``
      - PF size
-     - 26,362 cells alone
+     - 26,350 cells and 12 macros alone
    * - host_port
      - ``mbo_host_port``
      - PF size
@@ -193,14 +193,24 @@ Results
      - result
      - measured by
    * - cells of the host port, synthesized alone
-     - 17,459
+     - 17,459 (2,434.5 um2), no macros
      - ``make synth-units SYN_UNITS=host_port``
    * - cells of the interrupt block, synthesized alone
-     - 26,362
+     - 26,350 (3,680.8 um2) and 12 macros
      - ``make synth-units SYN_UNITS=intr``
+   * - cells of the submission arbiter, synthesized alone
+     - 14,434 (1,650.6 um2), no macros
+     - ``make synth-units SYN_UNITS=sq_arb``
+   * - cells of the submission fetcher, synthesized alone
+     - 39,809 (5,402.8 um2) and 2 macros
+     - ``make synth-units SYN_UNITS=sq_fetch``
    * - cells of the error merge, synthesized alone
-     - 19,120
+     - 19,120 (2,662.0 um2), no macros
      - ``make pnr-err_merge`` (its synthesis step)
+   * - error merge after placement and clock tree synthesis
+     - worst setup slack +85.3 ps, worst hold slack +40.6 ps, over both corners
+     - ``make pnr-err_merge`` (the flow's clock tree metrics)
 
-No unit layout had finished when these results were recorded, and ``make gl`` had not run, so
-neither has a result here yet.
+No unit layout had reached the end of routing when these results were recorded, and ``make gl``
+had not finished, so neither has a final result here yet. The submission fetcher is within 200
+cells of the layout limit.
