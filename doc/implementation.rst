@@ -208,7 +208,7 @@ Results
      - 19,120 (2,662.0 um2), no macros
      - ``make pnr-err_merge`` (its synthesis step)
    * - error merge after placement and clock tree synthesis
-     - worst setup slack +85.3 ps, worst hold slack +40.6 ps, over both corners
+     - worst setup slack +85.3 ps, worst hold slack +40.6 ps (before routing)
      - ``make pnr-err_merge`` (the flow's clock tree metrics)
 
 No unit layout had reached the end of routing when these results were recorded, and ``make gl``
