@@ -65,6 +65,10 @@ class mbo_env;
   int unsigned max_printed = 50;
   bit [63:0] cycle;
 
+  // Wakes waits that have no event of their own, such as time-outs and host halts
+  int unsigned tick_cycles = 16;
+  event tick;
+
   function new(virtual mbo_tb_if vif);
     this.vif = vif;
     mem = new(this, vif);
@@ -106,6 +110,7 @@ class mbo_env;
     forever begin
       @(posedge vif.clk);
       cycle++;
+      if (cycle % 64'(tick_cycles) == 0) ->tick;
       #(TB_DRIVE_PS);
       mem.drive();
       bar.drive();

@@ -388,7 +388,17 @@ class mbo_host_mem;
     access.resp = burst.resp;
     access.cycle = env.cycle;
     if (burst.resp == RESP_OKAY) begin
-      foreach (access.strb[i]) if (access.strb[i]) write_byte(access.base + 64'(i), access.data[i]);
+      mbo_mem_page page = null;
+      longint unsigned page_addr = '1;
+      foreach (access.strb[i]) begin
+        longint unsigned addr = access.base + 64'(i);
+        if (!access.strb[i]) continue;
+        if ((addr & ~64'hFFF) != page_addr) begin
+          page_addr = addr & ~64'hFFF;
+          page = page_for_write(addr);
+        end
+        page.bytes[addr[11:0]] = access.data[i];
+      end
     end
     foreach (observers[i]) observers[i].access(access);
 

@@ -96,6 +96,10 @@ class mbo_ref_sq;
   bit fetched[int unsigned];
   int unsigned fetch_reads;
   int unsigned dispatch_order[$];
+
+  // Host progress, for the driver's waits
+  int unsigned consumed;
+  event moved;
 endclass
 
 class mbo_ref_cq;
@@ -112,6 +116,10 @@ class mbo_ref_cq;
   bit host_phase = 1;
   int unsigned posted;
   mbo_ref_cmd post_order[$];
+
+  // CQE writes seen at the host port, which wake the host's consumer
+  int unsigned writes;
+  event wake;
 endclass
 
 class mbo_ref_error_range;
@@ -143,10 +151,14 @@ class mbo_ref_model;
   // Queues and commands
   mbo_ref_sq sqs[int];
   mbo_ref_cq cqs[int];
-  mbo_ref_cmd cmds[string];
+  mbo_ref_cmd cmds[longint unsigned];
   mbo_ref_cmd history[$];
   mbo_ref_error_range error_ranges[$];
   mbo_ref_expect expects[$];
+
+  // Last queue found in each 4 KiB page
+  mbo_ref_sq sq_page[longint unsigned];
+  mbo_ref_cq cq_page[longint unsigned];
 
   // MSI-X table as programmed
   longint unsigned msix_addr[int];
@@ -195,8 +207,8 @@ class mbo_ref_model;
     return fn * int'(queues_per_func) + qid;
   endfunction
 
-  function string key(int fn, int sqid, bit [15:0] cid);
-    return $sformatf("%0d.%0d.%0h", fn, sqid, cid);
+  function longint unsigned key(int fn, int sqid, bit [15:0] cid);
+    return {32'(fn), 16'(sqid), cid};
   endfunction
 
   function int unsigned page_size(int fn);
@@ -237,15 +249,40 @@ class mbo_ref_model;
   endfunction
 
   // Queue lookup by host address
+  // The last queue found in each 4 KiB page is remembered and used only while it is still
+  // listed and covers the address, so queues deleted or replaced behind the model's back are
+  // found again by the full scan.
+  function bit sq_has(mbo_ref_sq sq, longint unsigned addr);
+    int g = gq(sq.fn, sq.qid);
+    return sqs.exists(g) && sqs[g] == sq && addr >= sq.base && addr < sq.base + 64'(64 * sq.size);
+  endfunction
+
+  function bit cq_has(mbo_ref_cq cq, longint unsigned addr);
+    int g = gq(cq.fn, cq.qid);
+    return cqs.exists(g) && cqs[g] == cq && addr >= cq.base && addr < cq.base + 64'(16 * cq.size);
+  endfunction
+
   function mbo_ref_sq sq_at(longint unsigned addr);
-    foreach (sqs[i])
-      if (addr >= sqs[i].base && addr < sqs[i].base + 64'(64 * sqs[i].size)) return sqs[i];
+    longint unsigned page = addr & ~64'hFFF;
+    if (sq_page.exists(page) && sq_has(sq_page[page], addr)) return sq_page[page];
+    foreach (sqs[i]) begin
+      if (addr >= sqs[i].base && addr < sqs[i].base + 64'(64 * sqs[i].size)) begin
+        sq_page[page] = sqs[i];
+        return sqs[i];
+      end
+    end
     return null;
   endfunction
 
   function mbo_ref_cq cq_at(longint unsigned addr);
-    foreach (cqs[i])
-      if (addr >= cqs[i].base && addr < cqs[i].base + 64'(16 * cqs[i].size)) return cqs[i];
+    longint unsigned page = addr & ~64'hFFF;
+    if (cq_page.exists(page) && cq_has(cq_page[page], addr)) return cq_page[page];
+    foreach (cqs[i]) begin
+      if (addr >= cqs[i].base && addr < cqs[i].base + 64'(16 * cqs[i].size)) begin
+        cq_page[page] = cqs[i];
+        return cqs[i];
+      end
+    end
     return null;
   endfunction
 
@@ -346,7 +383,7 @@ class mbo_ref_model;
   endfunction
 
   function mbo_ref_cmd find(int fn, int sqid, bit [15:0] cid);
-    string k = key(fn, sqid, cid);
+    longint unsigned k = key(fn, sqid, cid);
     if (!cmds.exists(k)) return null;
     return cmds[k];
   endfunction

@@ -34,6 +34,12 @@ class mbo_host_driver;
   int unsigned generation;
   bit halted;
 
+  // Commands before this history index are all consumed
+  int unsigned done_low;
+
+  // Triggered when a consumed CQE returns its frames
+  event freed;
+
   function new(mbo_env env, mbo_ref_model model, mbo_scoreboard sb);
     this.env = env;
     this.model = model;
@@ -80,11 +86,10 @@ class mbo_host_driver;
   endfunction
 
   task alloc_frame(output longint unsigned frame);
-    int unsigned waited = 0;
-    while (frame_pool.size() == 0 && waited < poll_limit && !halted) begin
+    bit [63:0] since = env.cycle;
+    while (frame_pool.size() == 0 && env.cycle - since < 64'(poll_limit) && !halted) begin
       foreach (model.sqs[i]) ring(model.sqs[i]);
-      @(posedge env.vif.clk);
-      waited++;
+      @(freed or env.tick);
     end
     // A halted host gets scratch memory that no command uses, and submits nothing
     if (frame_pool.size() == 0 && halted) begin
@@ -190,12 +195,13 @@ class mbo_host_driver;
     // Wait until the entry one ring behind has completed
     if (index + 1 >= sq.size) begin
       int unsigned behind = index + 1 - sq.size;
+      bit [63:0] since = env.cycle;
       while (!sq.by_index[behind].consumed && !model.abandoned(sq.by_index[behind]) &&
              waited < poll_limit && !halted)
       begin
         if (sq.db_tail != sq.host_tail) ring(sq);
-        @(posedge env.vif.clk);
-        waited++;
+        @(sq.moved or env.tick);
+        waited = int'(env.cycle - since);
       end
       if (waited >= poll_limit) env.fail($sformatf("SQ %0d: no room after %0d cycles", sq.qid,
                                                    waited));
@@ -231,10 +237,17 @@ class mbo_host_driver;
     post_reg(14'h1000 + 14'(8 * sq.qid), sq.db_tail % sq.size);
   endfunction
 
+  // Consumers sleep between CQE writes, so a change of consume_on must wake them
+  function void set_consuming(int g, bit on);
+    consume_on[g] = on;
+    if (model.cqs.exists(g)) ->model.cqs[g].wake;
+  endfunction
+
   // Completion consumer of one CQ
   task start_consumer(mbo_ref_cq cq);
     int g = model.gq(cq.fn, cq.qid);
     consume_on[g] = 1;
+    ->cq.wake;
     if (consumer_started.exists(g)) return;
     consumer_started[g] = 1;
     fork
@@ -247,11 +260,17 @@ class mbo_host_driver;
     int unsigned started = generation;
     forever begin
       longint unsigned addr = cq.base + 64'(16 * cq.host_head);
+      int unsigned seen = cq.writes;
+      bit on = consume_on[g];
       bit [31:0] dw2 = env.mem.read32(addr + 8);
       bit [31:0] dw3 = env.mem.read32(addr + 12);
       if (generation != started) return;
-      if (!consume_on[g] || dw3[16] != cq.host_phase) begin
-        if (cq.db_head != cq.host_head && consume_on[g]) ring_head(cq);
+      if (!on || dw3[16] != cq.host_phase) begin
+        if (cq.db_head != cq.host_head && on) ring_head(cq);
+
+        // Sleep until the next CQE write or consume_on change, then look at the next edge as
+        // a polling host would
+        while (cq.writes == seen && consume_on[g] == on && generation == started) @(cq.wake);
         @(posedge env.vif.clk);
         continue;
       end
@@ -275,6 +294,12 @@ class mbo_host_driver;
     foreach (c.frames[i]) frame_pool.push_back(c.frames[i]);
     model.retire(c);
     consumed++;
+    if (model.sqs.exists(model.gq(c.fn, c.sqid))) begin
+      mbo_ref_sq sq = model.sqs[model.gq(c.fn, c.sqid)];
+      sq.consumed++;
+      ->sq.moved;
+    end
+    ->freed;
   endfunction
 
   // Consumers of queues that a disable deleted stop, so that new queues get their own
@@ -514,8 +539,14 @@ class mbo_host_driver;
     foreach (model.sqs[i]) ring(model.sqs[i]);
     forever begin
       bit busy = 0;
-      foreach (model.history[i])
-        if (!model.history[i].consumed && !model.abandoned(model.history[i])) busy = 1;
+      if (done_low > model.history.size()) done_low = 0;
+      while (done_low < model.history.size() && model.history[done_low].consumed) done_low++;
+      for (int unsigned i = done_low; i < model.history.size(); i++) begin
+        if (!model.history[i].consumed && !model.abandoned(model.history[i])) begin
+          busy = 1;
+          break;
+        end
+      end
       if (!busy || waited >= limit) break;
       repeat (16) @(posedge env.vif.clk);
       waited += 16;

@@ -75,7 +75,7 @@ class mbo_scoreboard extends mbo_mem_observer;
   mbo_ref_cmd frame_owner[longint unsigned];
   mbo_ref_cmd read_fifo[64][$];
   mbo_ref_cmd list_owner[longint unsigned];
-  mbo_ref_cmd early_cmds[string];
+  mbo_ref_cmd early_cmds[longint unsigned];
   mbo_ref_cmd early_tag[int];
   mbo_h2d_data h2d_last;
   mbo_sb_write write_fifo[64][$];
@@ -265,12 +265,9 @@ class mbo_scoreboard extends mbo_mem_observer;
       int unsigned s = slot + k;
       mbo_ref_cmd c = null;
       bit [SQE_W-1:0] fetched;
-      for (int unsigned i = sq.fetch_low; i < sq.db_tail; i++) begin
-        if (i % sq.size == s && !sq.fetched.exists(i)) begin
-          c = sq.by_index[i];
-          break;
-        end
-      end
+      // Rung, unfetched entries span less than one ring, so the slot names at most one of them
+      int unsigned i = sq.fetch_low + (s + sq.size - sq.fetch_low % sq.size) % sq.size;
+      if (i < sq.db_tail && !sq.fetched.exists(i)) c = sq.by_index[i];
       if (c == null) begin
         fail($sformatf("SQ %0d slot %0d fetched but not posted (rung tail %0d)", sq.qid, s,
                        sq.db_tail % sq.size));
@@ -305,15 +302,24 @@ class mbo_scoreboard extends mbo_mem_observer;
     mbo_ref_cmd c = null;
     int unsigned strobed = 0;
     int unsigned wrong = 0;
+    int unsigned page = model.page_size(int'(a.fn));
+    longint unsigned frame = '1;
+    mbo_ref_cmd owner = null;
+    longint unsigned last_addr = '1;
+    longint s = -1;
     data_writes++;
     if (a.len == 512) full_bursts++;
     foreach (a.strb[i]) begin
       longint unsigned addr = a.base + 64'(i);
-      mbo_ref_cmd owner;
-      longint s;
       if (!a.strb[i]) continue;
       strobed++;
-      owner = cmd_at(addr, model.page_size(int'(a.fn)));
+
+      // Look the owner up once per page and step the stream offset along a run of bytes
+      if ((addr & ~(64'(page) - 1)) != frame) begin
+        frame = addr & ~(64'(page) - 1);
+        owner = cmd_at(addr, page);
+        last_addr = '1;
+      end
       if (c == null) c = owner;
       if (owner == null || owner != c || owner.dir != DIR_D2H || !owner.fetched) begin
         fail($sformatf("data write id %0d byte at %h belongs to no D2H command of the burst",
@@ -321,7 +327,12 @@ class mbo_scoreboard extends mbo_mem_observer;
         c = null;
         break;
       end
-      s = model.stream_offset(c, addr);
+      if (last_addr != '1 && addr == last_addr + 1 && s >= 0 && s + 1 < longint'(c.length) &&
+          addr != c.prp1)
+        s++;
+      else
+        s = model.stream_offset(c, addr);
+      last_addr = addr;
       if (s < 0) begin
         fail($sformatf("%s: data write at %h outside its PRP bytes", c.name(), addr));
         continue;
@@ -378,6 +389,8 @@ class mbo_scoreboard extends mbo_mem_observer;
       return;
     end
     w.cq = cq;
+    cq.writes++;
+    ->cq.wake;
     foreach (a.strb[i]) if (a.strb[i]) strobed++;
     if (a.addr % 16 != 0 || a.len != 32 || strobed != 16 || !a.strb[offset] ||
         !a.strb[offset+15])
@@ -628,7 +641,7 @@ class mbo_scoreboard extends mbo_mem_observer;
 
   // Cut H2D data of an early completion: beats already read, then one TUSER and TLAST beat
   function void on_h2d_cut(mbo_cmd_t cmd, mbo_h2d_data done);
-    string k = model.key(int'(cmd.fn), int'(cmd.qid), cmd.sqe[31:16]);
+    longint unsigned k = model.key(int'(cmd.fn), int'(cmd.qid), cmd.sqe[31:16]);
     mbo_ref_cmd c = early_cmds.exists(k) ? early_cmds[k] : null;
     int unsigned kept = 32 * (done.beats - 1);
     int unsigned wrong = 0;

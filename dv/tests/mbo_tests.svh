@@ -650,7 +650,7 @@ class mbo_tests;
     host.create_pair(3, 32, 32, s3);
     g1 = model.gq(host.fn, 1);
     cq1 = model.cqs[g1];
-    host.consume_on[g1] = 0;
+    host.set_consuming(g1, 0);
     host.db_pct = 100;
     for (int n = 0; n < 10; n++) begin
       mbo_ref_cmd c;

@@ -42,7 +42,10 @@ class mbo_bw_meter extends mbo_mem_observer;
       data_reads_out--;
     end else if (int'(a.id) >= ID_WALK_BASE && list_fifo[a.id].size() != 0) begin
       mbo_ref_cmd c = list_fifo[a.id].pop_front();
-      if (c != null) list_out[c]--;
+      if (c != null && list_out.exists(c)) begin
+        list_out[c]--;
+        if (list_out[c] <= 0) list_out.delete(c);
+      end
     end
   endfunction
 

@@ -577,7 +577,7 @@ class mbo_tests_more extends mbo_tests;
     host.create_pair(3, 16, 16, signaled);
     host.db_pct = 100;
     g = model.gq(host.fn, 2);
-    host.consume_on[g] = 0;
+    host.set_consuming(g, 0);
     cq = model.cqs[g];
 
     // Fail the CQE write of CQ 2, which has interrupts off

@@ -139,7 +139,7 @@ class mbo_tests_reset extends mbo_tests_ctrl;
       host.create_pair(q, $urandom_range(4, 32), q == 1 ? 4 : $urandom_range(4, 32), sq);
       sqs.push_back(sq);
     end
-    host.consume_on[model.gq(host.fn, 1)] = 0;
+    host.set_consuming(model.gq(host.fn, 1), 0);
     host.reg_write(14'h202C, 1);
   endtask
 
@@ -406,7 +406,7 @@ class mbo_tests_reset extends mbo_tests_ctrl;
       int unsigned arrived = sb.arrivals[g].size();
       int unsigned head = cq.db_head;
       int unsigned waited = 0;
-      host.consume_on[g] = 0;
+      host.set_consuming(g, 0);
       for (int n = 0; n < 3; n++) flush(sq, c);
       host.ring(sq);
       while (cq.posted < posted + 3 && waited < 20000) begin
@@ -421,7 +421,7 @@ class mbo_tests_reset extends mbo_tests_ctrl;
         waited++;
       end
       repeat (delay) @(posedge env.vif.clk);
-      host.consume_on[g] = 1;
+      host.set_consuming(g, 1);
       waited = 0;
       while (last.cqes == 0 && waited < 3000) begin
         @(posedge env.vif.clk);
@@ -936,7 +936,7 @@ class mbo_tests_reset extends mbo_tests_ctrl;
     host.create_cq(1, 4);
     host.create_sq(1, 32, 1, 0, sq);
     g = model.gq(host.fn, 1);
-    host.consume_on[g] = 0;
+    host.set_consuming(g, 0);
     env.be.min_service = 1500;
     env.be.max_service = 2500;
     host.db_pct = 0;
