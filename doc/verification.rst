@@ -430,12 +430,16 @@ corner case each.
        is outstanding, no data read is, and no H2D beat moves.
    * - ``list_read_bw``, ``list_read_bw_offset``, ``list_read_bw_interleave``
      - 2
-     - 128 KiB reads on 8 SQs of 33 entries (room for 32 outstanding), 8 commands per SQ, 460-cycle
-       host latency, back-end service 20 to 200 cycles, D2H one command at a time in packets of up
-       to 16 beats. Measures host W busy between the beats at 5 % and 95 % of the run (target at
-       least 90 %). ``_offset`` uses PRP1 offset 1000 and reports data writes per command (at most
-       1 % above the 512-byte chunks covered), ``_interleave`` sends packets of up to 4 beats
-       interleaved across tags at TLAST.
+     - 128 KiB reads on 8 SQs of 33 entries, each SQ kept at 32 outstanding reads (the host
+       submits a read as soon as it consumes a CQE of that SQ), 460-cycle host latency, back-end
+       service 20 to 200 cycles, D2H one command at a time in packets of up to 16 beats. The
+       window opens after 8 completions and closes 64 completions later, when the host stops
+       refilling. The depth of every SQ is sampled before each edge in the window, printed as its
+       lowest and highest value, and must never fall below 32. Measures host W busy in the window
+       and between the beats at 5 % and 95 % of the run (target at least 90 % for both). The 256
+       reads left at the end drain in about a million cycles. ``_offset`` uses PRP1 offset 1000
+       and reports data writes per command (at most 1 % above the 512-byte chunks covered),
+       ``_interleave`` sends packets of up to 4 beats interleaved across tags at TLAST.
    * - ``arb_wrr_shares``
      - 2
      - CC.AMS = 1 with HPW 7, MPW 3 and LPW 1 (weights 8:4:2), four SQs of 256 entries per class
@@ -481,13 +485,14 @@ corner case each.
        doorbells of one entry each, four rounds; more than 2 and fewer than 24 fetch reads
    * - ``perf_rand_read``
      - 2
-     - 4 KiB reads on all 128 I/O queue pairs with rings of 64 entries, one doorbell per command,
-       460-cycle (800 ns) host latency, and the back end sending each command's 4 KiB as one
-       D2H packet; completions a second over a 100,000-cycle window, which must be at least 3.5
-       million (the test prints the figure). The window opens once the doorbells of the first
-       fill have drained and 1,000 reads have completed.
-       The host holds 1,280 data frames, so 1,280 commands are in flight or queued at once,
-       which is more than the 1,024 I/O tags but less than 64 per queue, to keep the drain short
+     - 4 KiB reads on all 128 I/O queue pairs with rings of 65 entries, each SQ kept at 64
+       outstanding reads, one doorbell per command, 460-cycle (800 ns) host latency, and the back
+       end sending each command's 4 KiB as one D2H packet; completions a second over a
+       100,000-cycle window, which must be at least 3.5 million (the test prints the figure). The
+       window opens once the doorbells of the first fill have drained and 1,000 reads have
+       completed. The host holds one data frame per outstanding read (8,192 and a spare 64). The
+       depth of every SQ is sampled before each edge in the window and must never fall below 64.
+       The 8,192 reads left at the end drain in about a million cycles
    * - ``coal_threshold``
      - 2
      - THR 3 and TIME 255 on four CQs, two of them sharing vector 1; every message in the window
@@ -508,9 +513,10 @@ corner case each.
        ``cfg_msix_en`` clear are not counted
    * - ``coal_load``
      - 2
-     - 4 KiB reads on 64 queue pairs over 8 vectors with THR 7, TIME 1 and a 5,000-cycle tick;
-       the completion and message rates are printed, and each vector sends between 1/8 of its
-       CQEs and fewer than its CQEs
+     - 4 KiB reads on 64 queue pairs of 65 entries over 8 vectors with THR 7, TIME 1 and a
+       5,000-cycle tick, each SQ kept at 64 outstanding reads as in ``perf_rand_read``, whose
+       depth check it shares; the completion and message rates are printed, and each vector
+       sends between 1/8 of its CQEs and fewer than its CQEs
    * - ``disable_traffic``
      - 1
      - three rounds of 4 KiB and 8 KiB reads and writes over eight queue pairs with CC.EN cleared

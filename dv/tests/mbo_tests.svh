@@ -57,6 +57,59 @@ class mbo_tests;
     env.note($sformatf("tests: %0d I/O queue pairs created", count));
   endtask
 
+  // Outstanding commands of each SQ while sampling is on, lowest and highest seen
+  static int unsigned depth_low[$];
+  static int unsigned depth_high[$];
+  static bit depth_on;
+
+  static function int unsigned depth_of(mbo_ref_sq sq);
+    return sq.host_tail - sq.consumed;
+  endfunction
+
+  // Sample the depth of every SQ just before each edge, after the host has refilled its queues
+  static task sample_depth(mbo_ref_sq sqs[$]);
+    depth_low.delete();
+    depth_high.delete();
+    foreach (sqs[i]) begin
+      depth_low.push_back(depth_of(sqs[i]));
+      depth_high.push_back(depth_of(sqs[i]));
+    end
+    depth_on = 1;
+    fork
+      while (depth_on) begin
+        @(posedge env.vif.clk);
+        #(TB_SAMPLE_PS - 10);
+        foreach (sqs[i]) begin
+          int unsigned depth = depth_of(sqs[i]);
+          if (depth < depth_low[i]) depth_low[i] = depth;
+          if (depth > depth_high[i]) depth_high[i] = depth;
+        end
+      end
+    join_none
+  endtask
+
+  // Print the depth range of every SQ and fail any that fell below the target
+  static function void check_depth(string what, mbo_ref_sq sqs[$], int unsigned target);
+    int unsigned lowest = '1;
+    int unsigned highest = 0;
+    string line = "";
+    depth_on = 0;
+    foreach (sqs[i]) begin
+      if (depth_low[i] < lowest) lowest = depth_low[i];
+      if (depth_high[i] > highest) highest = depth_high[i];
+      line = {line, $sformatf(" %0d:%0d-%0d", sqs[i].qid, depth_low[i], depth_high[i])};
+      if (i % 16 == 15 || i == sqs.size() - 1) begin
+        env.note($sformatf("%s: depth over the window, SQ:lowest-highest%s", what, line));
+        line = "";
+      end
+      if (depth_low[i] < target)
+        env.fail($sformatf("%s: SQ %0d fell to %0d outstanding commands in the window, target %0d",
+                           what, sqs[i].qid, depth_low[i], target));
+    end
+    env.note($sformatf("%s: every SQ held %0d to %0d outstanding commands over the window (target %0d)",
+                       what, lowest, highest, target));
+  endfunction
+
   // PRP1 dword offset that keeps a transfer within two pages
   static function int unsigned two_page_offset(int unsigned length);
     int unsigned page = model.page_size(host.fn);

@@ -593,31 +593,8 @@ class mbo_tests_ctrl extends mbo_tests;
   endtask
 
   // 4 KiB random reads over every I/O queue at depth 64, one doorbell per command
-  static task perf_rand_read();
-    mbo_ref_sq sqs[$];
-    longint unsigned cqes_before;
-    bit [63:0] window_start;
-    int unsigned window = 100000;
-    real rate;
-    int fns[$] = '{0};
-    start(fns, 0, 1280, TB_QUEUES_PER_FUNC);
-    env.mem.latency = 40;
-    env.be.min_service = 20;
-    env.be.max_service = 200;
-    for (int q = 1; q <= TB_IOQ_PER_FUNC; q++) begin
-      mbo_ref_sq sq;
-      host.create_pair(q, 64, 64, sq);
-      sqs.push_back(sq);
-    end
-    env.note($sformatf("tests: %0d I/O queue pairs created", sqs.size()));
-
-    // Send each read's 4 KiB as one packet in arrival order
-    // A uniform random pick among 1,000 waiting tags leaves about 1% of the reads in the back end
-    // for more than 400,000 cycles, which trips the host driver's room wait on some seeds.
-    env.mem.latency = 460;
-    env.be.max_packet_beats = 128;
-    env.d2h_port.interleave = 0;
-    host.db_per_cmd = 1;
+  // Keep every SQ at a fixed number of outstanding 4 KiB reads, one doorbell per command
+  static task keep_depth(mbo_ref_sq sqs[$], int unsigned depth);
     stop_feed = 0;
     foreach (sqs[i]) begin
       automatic mbo_ref_sq sq = sqs[i];
@@ -626,12 +603,50 @@ class mbo_tests_ctrl extends mbo_tests;
         begin
           while (!stop_feed) begin
             mbo_ref_cmd c;
+            if (depth_of(sq) >= depth) begin
+              @(sq.moved or env.tick);
+              continue;
+            end
             host.rw(sq, 0, 4096, 0, c);
+            submitted++;
           end
           feeding--;
         end
       join_none
     end
+  endtask
+
+  static task perf_rand_read();
+    mbo_ref_sq sqs[$];
+    longint unsigned cqes_before;
+    bit [63:0] window_start;
+    int unsigned window = 100000;
+    int unsigned depth = 64;
+    real rate;
+    int fns[$] = '{0};
+    start(fns, 0, TB_IOQ_PER_FUNC * depth + 64, TB_QUEUES_PER_FUNC);
+    env.mem.latency = 40;
+    env.be.min_service = 20;
+    env.be.max_service = 200;
+
+    // One slot more than the depth, because a ring holds one entry less than its size
+    for (int q = 1; q <= TB_IOQ_PER_FUNC; q++) begin
+      mbo_ref_sq sq;
+      host.create_pair(q, depth + 1, depth + 1, sq);
+      sqs.push_back(sq);
+    end
+    env.note($sformatf("tests: %0d I/O queue pairs of %0d entries created", sqs.size(), depth + 1));
+
+    // Send each read's 4 KiB as one packet in arrival order
+    // A uniform random pick among 1,000 waiting tags leaves about 1% of the reads in the back end
+    // for more than 400,000 cycles, which trips the host driver's room wait on some seeds.
+    env.mem.latency = 460;
+    env.be.max_packet_beats = 128;
+    env.d2h_port.interleave = 0;
+    host.db_per_cmd = 1;
+    submitted = 0;
+    keep_depth(sqs, depth);
+
     // Open the window once the first doorbells have drained and 1,000 reads have completed
     begin
       int unsigned waited = 0;
@@ -641,22 +656,27 @@ class mbo_tests_ctrl extends mbo_tests;
         @(posedge env.vif.clk);
         waited++;
       end
-      env.note($sformatf("tests: window opens after %0d cycles of warm-up", waited));
+      env.note($sformatf("tests: window opens after %0d cycles of warm-up, %0d reads submitted",
+                         waited, submitted));
     end
     cqes_before = sb.cqe_writes;
     window_start = env.cycle;
+    sample_depth(sqs);
     for (int part = 0; part < 5; part++) begin
       repeat (window / 5) @(posedge env.vif.clk);
       env.note($sformatf("tests: %0d completions in %0d cycles", sb.cqe_writes - cqes_before,
                          env.cycle - window_start));
     end
     rate = real'(sb.cqe_writes - cqes_before) / real'(env.cycle - window_start) * 575.0e6;
+    check_depth("perf_rand_read", sqs, depth);
     $display("perf_rand_read: %0.3f million completions a second (%0d in %0d cycles), target 3.5",
              rate / 1.0e6, sb.cqe_writes - cqes_before, env.cycle - window_start);
     expect_true(rate >= 3.5e6, $sformatf("perf_rand_read: %0.3f M completions a second, below 3.5 M",
                                          rate / 1.0e6));
     stop_feed = 1;
     wait_fed();
+    env.note($sformatf("tests: %0d reads submitted, draining", submitted));
+    host.wait_done(TB_IOQ_PER_FUNC * depth * 200);
     host.final_check();
   endtask
 
@@ -1257,47 +1277,39 @@ class mbo_tests_ctrl extends mbo_tests;
     longint unsigned msgs_before;
     bit [63:0] window_start;
     real cycles;
+    int unsigned depth = 64;
     int fns[$] = '{0};
-    start(fns, 0, 512, 9);
+    start(fns, 0, 64 * depth + 64, 9);
     sb.strict_msix = 0;
     env.mem.latency = 40;
     env.fw.set_tick(5000);
     env.fw.set_coalesce(0, 7, 1);
     for (int q = 1; q <= 64; q++) begin
       mbo_ref_sq sq;
-      host.create_cq(q, 64, 1 + (q - 1) % 8, 1);
-      host.create_sq(q, 64, q, 0, sq);
+      host.create_cq(q, depth + 1, 1 + (q - 1) % 8, 1);
+      host.create_sq(q, depth + 1, q, 0, sq);
       sqs.push_back(sq);
     end
     env.mem.latency = 460;
     env.be.max_packet_beats = 128;
     host.db_per_cmd = 1;
-    stop_feed = 0;
-    foreach (sqs[i]) begin
-      automatic mbo_ref_sq sq = sqs[i];
-      feeding++;
-      fork
-        begin
-          while (!stop_feed) begin
-            mbo_ref_cmd c;
-            host.rw(sq, 0, 4096, 0, c);
-          end
-          feeding--;
-        end
-      join_none
-    end
+    submitted = 0;
+    keep_depth(sqs, depth);
     repeat (20000) @(posedge env.vif.clk);
     cqes_before = sb.cqe_writes;
     msgs_before = 64'(env.msix.msgs.size());
     window_start = env.cycle;
+    sample_depth(sqs);
     repeat (60000) @(posedge env.vif.clk);
     cycles = real'(env.cycle - window_start);
+    check_depth("coal_load", sqs, depth);
     $display("coal_load: %0.3f million completions and %0.3f million messages a second",
              real'(sb.cqe_writes - cqes_before) / cycles * 575.0,
              real'(64'(env.msix.msgs.size()) - msgs_before) / cycles * 575.0);
     stop_feed = 1;
     wait_fed();
-    host.wait_done();
+    env.note($sformatf("tests: %0d reads submitted, draining", submitted));
+    host.wait_done(64 * depth * 200);
     host.settle();
     repeat (3 * 5000) @(posedge env.vif.clk);
     for (int vector = 1; vector <= 8; vector++) begin

@@ -256,14 +256,23 @@ class mbo_tests_list extends mbo_tests;
     host.final_check();
   endtask
 
-  // 128 KiB reads on 8 queues at depth 32
-  static task list_read_bw(int unsigned offset, bit interleave, int unsigned per_queue);
+  // 128 KiB reads on 8 queues, each kept at 32 outstanding commands through the window
+  static task list_read_bw(int unsigned offset, bit interleave);
     mbo_ref_sq sqs[$];
     real w_busy;
+    real window_busy;
     string packets = "";
     int unsigned chunks = 0;
-    int unsigned commands = 8 * per_queue;
-    list_setup(0, 8 * 32 * 34 + 64, 8, 33, 64, sqs);
+    int unsigned depth = 32;
+    int unsigned warm = 8;
+    int unsigned window_cmds = 64;
+    int unsigned commands = 0;
+    int unsigned consumed_at;
+    bit [63:0] window_start;
+    bit [63:0] window_end;
+    longint unsigned window_beats = 0;
+    bit stop_refill = 0;
+    list_setup(0, 8 * depth * 34 + 64, 8, depth + 1, 64, sqs);
     env.mem.latency = 460;
     env.be.min_service = 20;
     env.be.max_service = 200;
@@ -276,34 +285,62 @@ class mbo_tests_list extends mbo_tests;
       meter.run();
     join_none
     if (interleave) packets = " interleaved across tags";
-    env.note($sformatf("tests: host latency %0d cycles, back end service %0d to %0d cycles, D2H packets up to %0d beats%s, PRP1 offset %0d",
+    env.note($sformatf("tests: host latency %0d cycles, back end service %0d to %0d cycles, D2H packets up to %0d beats%s, PRP1 offset %0d, %0d reads outstanding per SQ",
                        env.mem.latency, env.be.min_service, env.be.max_service,
-                       env.be.max_packet_beats, packets, offset));
+                       env.be.max_packet_beats, packets, offset, depth));
+
+    // Refill each SQ as its reads complete
     foreach (sqs[i]) begin
       automatic mbo_ref_sq sq = sqs[i];
       active++;
       fork
         begin
-          for (int unsigned n = 0; n < per_queue; n++) begin
+          while (!stop_refill) begin
             mbo_ref_cmd c;
+            if (depth_of(sq) >= depth) begin
+              @(sq.moved or env.tick);
+              continue;
+            end
             list_cmd(sq, 0, 128 * 1024, offset, 0, '{}, FAULT_NONE, AT_FIRST, RESP_OKAY, c);
+            commands++;
           end
           active--;
         end
       join_none
     end
+
+    // Open the window once the first reads have completed, close it after 64 more
+    consumed_at = host.consumed;
+    while (host.consumed < consumed_at + warm) @(posedge env.vif.clk);
+    window_start = env.cycle;
+    sample_depth(sqs);
+    env.note($sformatf("tests: window opens after %0d completions", warm));
+    while (host.consumed < consumed_at + warm + window_cmds) @(posedge env.vif.clk);
+    window_end = env.cycle;
+    check_depth("list_read_bw", sqs, depth);
+    stop_refill = 1;
     while (active != 0) @(posedge env.vif.clk);
-    env.note($sformatf("tests: %0d reads submitted", commands));
-    host.wait_done();
+    env.note($sformatf("tests: window closed after %0d completions in %0d cycles, %0d reads submitted",
+                       window_cmds, window_end - window_start, commands));
+    host.wait_done(depth * 8 * 4096 * 2);
+
+    // Busy share inside the window and over the run between the beats at 5 % and 95 %
+    foreach (meter.w_cycles[i])
+      if (meter.w_cycles[i] >= window_start && meter.w_cycles[i] < window_end) window_beats++;
+    window_busy = real'(window_beats) / real'(window_end - window_start);
 
     // 512-byte host chunks the bytes of one command cover
     for (longint unsigned a = 64'(offset) & ~64'h1FF; a < 64'(offset) + 64'(128 * 1024); a += 512)
       chunks++;
     w_busy = meter.busy(meter.w_cycles);
-    env.note($sformatf("tests: host W busy %0.1f %% over %0d beats (target 90 %%), %0.2f data writes per command (%0d chunks), %0d full bursts",
-                       100.0 * w_busy, meter.w_cycles.size(),
+    env.note($sformatf("tests: host W busy %0.1f %% in the window (%0d beats in %0d cycles, target 90 %%), %0.1f %% over %0d beats of the run",
+                       100.0 * window_busy, window_beats, window_end - window_start,
+                       100.0 * w_busy, meter.w_cycles.size()));
+    env.note($sformatf("tests: %0.2f data writes per command (%0d chunks), %0d full bursts",
                        real'(sb.data_writes) / real'(commands), chunks, sb.full_bursts));
     report_list("list_read_bw");
+    expect_true(window_busy >= 0.90, $sformatf("list_read_bw: host W busy %0.1f %% in the window",
+                                                100.0 * window_busy));
     expect_true(w_busy >= 0.90, $sformatf("list_read_bw: host W busy %0.1f %%", 100.0 * w_busy));
     if (!interleave)
       expect_true(sb.data_writes <= longint'(commands) * longint'(chunks) * 101 / 100,
@@ -578,9 +615,9 @@ class mbo_tests_list extends mbo_tests;
     case (name)
       "list_write_bw": list_write_bw(3072, 3);
       "list_write_bw_group1": list_write_bw(504, 3);
-      "list_read_bw": list_read_bw(0, 0, 8);
-      "list_read_bw_offset": list_read_bw(1000, 0, 8);
-      "list_read_bw_interleave": list_read_bw(0, 1, 8);
+      "list_read_bw": list_read_bw(0, 0);
+      "list_read_bw_offset": list_read_bw(1000, 0);
+      "list_read_bw_interleave": list_read_bw(0, 1);
       "list_last_slot": list_last_slot();
       "list_read_errors_h2d": list_read_errors(1);
       "list_read_errors_d2h": list_read_errors(0);
