@@ -447,6 +447,19 @@ corner case each.
        entries than there are I/O tags, so every class keeps rung entries at every fetch in the
        window (the test checks this at each fetch), and each class's share of fetched entries is within 5% of 8/14, 4/14 and
        2/14 (the test prints the three shares)
+   * - ``arb_set_traffic``
+     - 2
+     - the queues and feed of ``arb_wrr_shares`` for 42,000 commands, starting at HPW 7, MPW 3,
+       LPW 1 and AB 3. After 12,000 fetched entries firmware writes ``FWC_SET_ARB`` with HPW 1,
+       MPW 3, LPW 7 and AB 2 under the saturated traffic, and after 12,000 more HPW 3, MPW 3,
+       LPW 3 and AB 1. From the request on, a claim may follow either settings. From the response
+       on, at most 32 claims (the fetch slots, which bound the claims already granted) plus the
+       claims of one round of the old settings may follow them, and every later claim must keep
+       the new AB and class weights. In each phase, from its first claim past that allowance to
+       the next request, no fetch may find a class without rung entries, each class's share of
+       entries is within 5% of the arbitration model's share for the phase's settings (8/14,
+       4/14, 2/14, then 2/14, 4/14, 8/14, then a third each), and the largest claim is exactly
+       the one the settings allow (8, 4, then 2)
    * - ``arb_urgent``
      - 2
      - the same weights with two SQs of 512 entries per class kept stocked, then three bursts of
@@ -493,6 +506,16 @@ corner case each.
        completed. The host holds one data frame per outstanding read (8,192 and a spare 64). The
        depth of every SQ is sampled before each edge in the window and must never fall below 64.
        The 8,192 reads left at the end drain in about a million cycles
+   * - ``parse_admin_fair``
+     - 2
+     - CC.AMS = 0 with an admin SQ of 256 entries kept full of Get Features commands (one doorbell
+       each) beside 16 I/O SQs of 256 entries kept stocked with flushes, fast host and back end.
+       Over a 40,000-cycle window, neither the admin SQ nor the I/O SQs may run out of rung
+       entries, and no class may go more than 1,000 cycles without a CQE, so I/O commands keep
+       completing beside the full admin SQ and admin commands keep completing under the
+       saturated I/O load. The specification states no bound on the parser's order between its
+       admin and I/O heads, so the 1,000 cycles are the test's own window. The test prints the
+       CQEs, command stream and mailbox entries of each class and their longest gaps
    * - ``coal_threshold``
      - 2
      - THR 3 and TIME 255 on four CQs, two of them sharing vector 1; every message in the window
@@ -1020,8 +1043,10 @@ Features against tests
    * - function-level reset
      - ``flr_traffic``
    * - ``FWC_SET_ARB`` taken at the next round under traffic
-     - the arbiter's own testbench; no top-level test (the tests change the settings only while
-       the function is idle)
+     - the arbiter's own testbench, and ``arb_set_traffic`` at the top level, which bounds from
+       the ports when the new settings are in force and checks the shares before and after
+   * - admin and I/O commands sharing the parser
+     - ``parse_admin_fair``
    * - no MSI-X start once a disable has begun, the tick floor, the merge rule at the
        interrupt block with AW held back, and scan fairness with two groups kept pending
      - the interrupt block's own testbench (``tb_mbo_intr``), which moves the disable one cycle at

@@ -12,6 +12,14 @@ class mbo_fetch_rec;
   bit dry;
   bit [MAX_FUNCS-1:0] dry_fns;
   bit at_limit;
+  bit grace;
+endclass
+
+// Arbitration settings of one function from the cycle they were programmed
+class mbo_arb_epoch;
+  bit [63:0] cycle;
+  int weight[4];
+  int ab;
 endclass
 
 class mbo_arb_model extends mbo_mem_observer;
@@ -27,6 +35,14 @@ class mbo_arb_model extends mbo_mem_observer;
   int ab[TB_FUNCS];
   int fn_weight[MAX_FUNCS];
   int fn_limit[MAX_FUNCS];
+  mbo_arb_epoch epochs[TB_FUNCS][$];
+
+  // I/O claims after a change that may still follow the previous settings, and the cycle of the
+  // first claim after them
+  int unsigned grace_left[TB_FUNCS];
+  int prev_weight[TB_FUNCS][4];
+  int prev_ab[TB_FUNCS];
+  bit [63:0] settled_cycle[TB_FUNCS];
 
   // Outstanding I/O commands per function
   int limit[MAX_FUNCS];
@@ -64,12 +80,31 @@ class mbo_arb_model extends mbo_mem_observer;
     end
   endfunction
 
-  function void set_arb(int fn, bit wrr, int hpw, int mpw, int lpw, int burst);
+  function void set_arb(int fn, bit wrr, int hpw, int mpw, int lpw, int burst,
+                        int unsigned grace = 0);
+    mbo_arb_epoch epoch = new;
+    prev_weight[fn] = weight[fn];
+    prev_ab[fn] = ab[fn];
+    grace_left[fn] = grace;
+    settled_cycle[fn] = 0;
     ams[fn] = wrr;
     weight[fn][CLASS_HIGH] = hpw + 1;
     weight[fn][CLASS_MEDIUM] = mpw + 1;
     weight[fn][CLASS_LOW] = lpw + 1;
     ab[fn] = burst;
+    epoch.cycle = env.cycle;
+    epoch.weight = weight[fn];
+    epoch.ab = burst;
+    epochs[fn].push_back(epoch);
+  endfunction
+
+  // Claims of one round of the previous settings plus every claim already granted, which the
+  // 32 fetch slots bound, may follow a change
+  function int unsigned change_grace(int fn);
+    int unsigned entries[4];
+    int unsigned claims[4];
+    round_entries(fn, entries, claims);
+    return FETCH_SLOTS + claims[CLASS_HIGH] + claims[CLASS_MEDIUM] + claims[CLASS_LOW];
   endfunction
 
   function void set_fn_arb(int fn, int outstanding, int weight_value);
@@ -117,6 +152,7 @@ class mbo_arb_model extends mbo_mem_observer;
     mbo_ref_sq sq = model.sq_at(a.addr);
     mbo_fetch_rec rec;
     int unsigned cap;
+    int class_weight;
     if (sq == null) return;
     rec = new;
     rec.fn = sq.fn;
@@ -132,14 +168,25 @@ class mbo_arb_model extends mbo_mem_observer;
     reading[int'(a.id)].push_back(rec);
     if (sq.qid == 0) return;
 
-    // Burst and class credit bounds
+    // Burst and class credit bounds, those of the previous settings too while a change settles
     cap = burst_cap(sq.fn);
+    class_weight = ams[sq.fn] && rec.cls != int'(CLASS_URGENT) ? weight[sq.fn][rec.cls] : 0;
+    if (grace_left[sq.fn] != 0) begin
+      int unsigned prev_cap = prev_ab[sq.fn] >= 3 ? 8 : 1 << prev_ab[sq.fn];
+      if (prev_cap > cap) cap = prev_cap;
+      if (class_weight != 0 && prev_weight[sq.fn][rec.cls] > class_weight)
+        class_weight = prev_weight[sq.fn][rec.cls];
+      rec.grace = 1;
+      grace_left[sq.fn]--;
+    end else if (settled_cycle[sq.fn] == 0) begin
+      settled_cycle[sq.fn] = rec.cycle;
+    end
     if (rec.entries > cap)
       env.fail($sformatf("arb: SQ %0d of function %0d claimed %0d entries with AB %0d", sq.qid,
                          sq.fn, rec.entries, ab[sq.fn]));
-    if (ams[sq.fn] && rec.cls != int'(CLASS_URGENT) && rec.entries > weight[sq.fn][rec.cls])
+    if (class_weight != 0 && rec.entries > class_weight)
       env.fail($sformatf("arb: SQ %0d of class %0d claimed %0d entries, class weight %0d",
-                         sq.qid, rec.cls, rec.entries, weight[sq.fn][rec.cls]));
+                         sq.qid, rec.cls, rec.entries, class_weight));
 
     // A function at its outstanding limit gets no grant
     if (limit[sq.fn] > 0) begin
@@ -305,13 +352,18 @@ class mbo_arb_model extends mbo_mem_observer;
   // Entries and claims of each weighted class in one round with every class saturated. A class
   // takes claims of the burst size until its credit is left below it, then one claim of the rest.
   function void round_entries(int fn, output int unsigned entries[4], output int unsigned claims[4]);
-    int unsigned cap = burst_cap(fn);
+    round_entries_of(weight[fn], ab[fn], entries, claims);
+  endfunction
+
+  function void round_entries_of(int weights[4], int burst, output int unsigned entries[4],
+                                 output int unsigned claims[4]);
+    int unsigned cap = burst >= 3 ? 8 : 1 << burst;
     foreach (entries[c]) begin
       entries[c] = 0;
       claims[c] = 0;
     end
     for (int c = int'(CLASS_HIGH); c <= int'(CLASS_LOW); c++) begin
-      int unsigned credit = int'(weight[fn][c]);
+      int unsigned credit = int'(weights[c]);
       while (credit != 0) begin
         int unsigned take = credit < cap ? credit : cap;
         entries[c] += take;
@@ -321,12 +373,14 @@ class mbo_arb_model extends mbo_mem_observer;
     end
   endfunction
 
-  // Expected share of fetched entries of each weighted class
-  function void class_targets(int fn, output real target[4]);
+  // Expected share of fetched entries of each weighted class, under the latest settings or under
+  // those of one epoch
+  function void class_targets(int fn, output real target[4], input int epoch = -1);
     int unsigned entries[4];
     int unsigned claims[4];
     int unsigned total = 0;
-    round_entries(fn, entries, claims);
+    if (epoch < 0) round_entries(fn, entries, claims);
+    else round_entries_of(epochs[fn][epoch].weight, epochs[fn][epoch].ab, entries, claims);
     for (int c = int'(CLASS_HIGH); c <= int'(CLASS_LOW); c++) total += entries[c];
     foreach (target[c]) target[c] = total == 0 ? 0.0 : real'(entries[c]) / real'(total);
   endfunction

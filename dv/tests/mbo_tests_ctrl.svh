@@ -32,7 +32,7 @@ class mbo_tests_ctrl extends mbo_tests;
 
   // Models, tables and the enable of every listed function
   static task start(int fns[$], int unsigned ams = 0, int unsigned frames = 256,
-                    int unsigned vectors = 33);
+                    int unsigned vectors = 33, int unsigned admin_entries = 32);
     int left = fns.size();
     model = new;
     sb = new(env, model);
@@ -56,7 +56,8 @@ class mbo_tests_ctrl extends mbo_tests;
       fork
         begin
           h.ams = ams;
-          h.enable(0, 32, 32, vectors < TB_QUEUES_PER_FUNC ? vectors : TB_QUEUES_PER_FUNC);
+          h.enable(0, admin_entries, admin_entries,
+                   vectors < TB_QUEUES_PER_FUNC ? vectors : TB_QUEUES_PER_FUNC);
           h.make_frames(frames);
           left--;
         end
@@ -178,12 +179,13 @@ class mbo_tests_ctrl extends mbo_tests;
   endfunction
 
   // Share of each weighted class against weight / (HPW + MPW + LPW + 3)
-  static function void check_shares(string what, int fn, bit [63:0] lo, bit [63:0] hi);
+  static function void check_shares(string what, int fn, bit [63:0] lo, bit [63:0] hi,
+                                    int epoch = -1);
     longint unsigned by_class[4];
     longint unsigned total;
     real targets[4];
     int unsigned dry = arb.dry_fetches(fn, lo, hi);
-    arb.class_targets(fn, targets);
+    arb.class_targets(fn, targets, epoch);
     arb.class_entries(fn, lo, hi, by_class);
     total = by_class[CLASS_HIGH] + by_class[CLASS_MEDIUM] + by_class[CLASS_LOW];
     if (dry != 0)
@@ -253,6 +255,199 @@ class mbo_tests_ctrl extends mbo_tests;
     check_saturated("arb_wrr_shares", sqs);
     host.wait_done();
     check_shares("arb_wrr_shares", 0, all_started(sqs, begin_cycle), stop_cycle);
+    host.final_check();
+  endtask
+
+  // FWC_SET_ARB twice under saturated weighted traffic, shares and claim sizes in each phase
+  static task arb_set_traffic();
+    mbo_ref_sq sqs[$];
+    int settings[3][4] = '{'{7, 3, 1, 3}, '{1, 3, 7, 2}, '{3, 3, 3, 1}};
+    bit [63:0] lo[3];
+    bit [63:0] hi[3];
+    bit [63:0] begin_cycle;
+    int unsigned phase_entries = 12000;
+    int fns[$] = '{0};
+    start(fns, 1);
+    fast_models();
+    class_queues(4, 256, sqs);
+    set_arb(host, settings[0][0], settings[0][1], settings[0][2], settings[0][3]);
+    begin_cycle = env.cycle;
+    feed_all(sqs, 3 * phase_entries + 6000, 32);
+
+    // Change the settings once each phase has fetched its entries
+    for (int p = 1; p < 3; p++) begin
+      longint unsigned mark = arb.fetched_io[0];
+      int unsigned grace;
+      bit [63:0] asked;
+      bit [63:0] answered;
+      while (arb.fetched_io[0] < mark + 64'(phase_entries) && !stop_feed)
+        repeat (16) @(posedge env.vif.clk);
+      expect_true(!stop_feed, $sformatf("arb_set_traffic: budget spent before change %0d", p));
+      // Claims may follow either settings from the request on, and the old ones for at most the
+      // allowance after the response
+      grace = arb.change_grace(0);
+      asked = env.cycle;
+      hi[p-1] = asked;
+      arb.set_arb(0, 1, settings[p][0], settings[p][1], settings[p][2], settings[p][3], '1);
+      env.fw.set_arb(0, settings[p][0], settings[p][1], settings[p][2], settings[p][3]);
+      answered = env.cycle;
+      arb.grace_left[0] = grace;
+      env.note($sformatf("tests: FWC_SET_ARB HPW %0d MPW %0d LPW %0d AB %0d asked at cycle %0d, answered at %0d, %0d claims may follow the old settings",
+                         settings[p][0], settings[p][1], settings[p][2], settings[p][3], asked,
+                         answered, grace));
+
+      // The new settings hold from the first claim after the allowance
+      while (arb.settled_cycle[0] == 0 && !stop_feed) @(posedge env.vif.clk);
+      lo[p] = arb.settled_cycle[0];
+      expect_true(lo[p] != 0, $sformatf("arb_set_traffic: no claim after the allowance of change %0d",
+                                        p));
+      env.note($sformatf("tests: settings of change %0d in force from cycle %0d", p, lo[p]));
+    end
+    wait_fed();
+    hi[2] = stop_cycle;
+    lo[0] = all_started(sqs, begin_cycle);
+    check_saturated("arb_set_traffic", sqs);
+    host.wait_done();
+
+    // Shares against the model's settings of each phase, and the largest claim they allow
+    for (int p = 0; p < 3; p++) begin
+      int unsigned entries[4];
+      int unsigned claims[4];
+      int unsigned expected = 0;
+      int unsigned best = arb.max_claim(0, lo[p], hi[p]);
+      arb.round_entries_of(arb.epochs[0][p].weight, arb.epochs[0][p].ab, entries, claims);
+      for (int c = int'(CLASS_HIGH); c <= int'(CLASS_LOW); c++) begin
+        int unsigned cap = settings[p][3] >= 3 ? 8 : 1 << settings[p][3];
+        int unsigned largest = int'(arb.epochs[0][p].weight[c]) < cap ?
+            int'(arb.epochs[0][p].weight[c]) : cap;
+        if (largest > expected) expected = largest;
+      end
+      env.note($sformatf("tests: phase %0d, cycles %0d to %0d, largest claim %0d, expected %0d", p,
+                         lo[p], hi[p], best, expected));
+      expect_true(best == expected, $sformatf("arb_set_traffic: phase %0d largest claim %0d, expected %0d",
+                                              p, best, expected));
+      check_shares($sformatf("arb_set_traffic phase %0d", p), 0, lo[p], hi[p], p);
+    end
+    host.final_check();
+  endtask
+
+  // Admin SQ kept full beside saturated I/O SQs, with the completions of each class timed
+  static task parse_admin_fair();
+    mbo_ref_sq sqs[$];
+    int unsigned window = 40000;
+    int unsigned allowed_gap = 1000;
+    int unsigned admin_entries = 256;
+    bit admin_stop = 0;
+    bit admin_done = 0;
+    bit [63:0] start_cycle;
+    bit [63:0] last_io;
+    bit [63:0] last_admin;
+    bit [63:0] last_io_dispatch;
+    bit [63:0] last_mbx;
+    bit [63:0] io_gap = 0;
+    bit [63:0] admin_gap = 0;
+    bit [63:0] io_dispatch_gap = 0;
+    bit [63:0] mbx_gap = 0;
+    longint unsigned io_cqes = 0;
+    longint unsigned admin_cqes = 0;
+    longint unsigned io_dispatches = 0;
+    longint unsigned mbx_dispatches = 0;
+    int unsigned admin_low = '1;
+    int unsigned io_low = '1;
+    longint unsigned io_seen;
+    longint unsigned admin_seen;
+    int fns[$] = '{0};
+    start(fns, 0, 256, 1, admin_entries);
+    fast_models();
+    for (int q = 1; q <= 16; q++) begin
+      mbo_ref_sq sq;
+      host.create_cq(q, 256, 0, 0);
+      host.create_sq(q, 256, q, 0, sq);
+      sqs.push_back(sq);
+    end
+    host.db_pct = 0;
+    env.note($sformatf("tests: admin SQ of %0d entries and %0d I/O SQs of 256 entries", admin_entries,
+                       sqs.size()));
+
+    // Keep the admin SQ full of Get Features commands, one doorbell each
+    fork
+      begin
+        while (!admin_stop) begin
+          mbo_ref_cmd c;
+          longint unsigned none[$];
+          host.admin(host.make_sqe(8'h0A, 0, 0, 0, 32'h1, 0, 0), 0, env.fw.arb_feature[0], c, none,
+                     0);
+        end
+        admin_done = 1;
+      end
+    join_none
+    feed_all(sqs, 200000, 32);
+    repeat (5000) @(posedge env.vif.clk);
+
+    // Time the completions and parser outputs of each class over the window
+    start_cycle = env.cycle;
+    last_io = env.cycle;
+    last_admin = env.cycle;
+    last_io_dispatch = env.cycle;
+    last_mbx = env.cycle;
+    io_seen = sb.cqe_writes - 64'(host.acq.posted);
+    admin_seen = 64'(host.acq.posted);
+    while (env.cycle < start_cycle + 64'(window)) begin
+      longint unsigned admin_now;
+      longint unsigned io_now;
+      int unsigned admin_left;
+      int unsigned io_left;
+      @(posedge env.vif.clk);
+      #(TB_SAMPLE_PS - 10);
+      admin_now = 64'(host.acq.posted);
+      io_now = sb.cqe_writes - admin_now;
+      if (io_now != io_seen) begin
+        io_cqes += io_now - io_seen;
+        last_io = env.cycle;
+      end
+      if (admin_now != admin_seen) begin
+        admin_cqes += admin_now - admin_seen;
+        last_admin = env.cycle;
+      end
+      io_seen = io_now;
+      admin_seen = admin_now;
+      if (env.vif.cmd_valid && env.vif.cmd_ready) begin
+        io_dispatches++;
+        last_io_dispatch = env.cycle;
+      end
+      if (env.vif.mbx_valid && env.vif.mbx_ready) begin
+        mbx_dispatches++;
+        last_mbx = env.cycle;
+      end
+      if (env.cycle - last_io > io_gap) io_gap = env.cycle - last_io;
+      if (env.cycle - last_admin > admin_gap) admin_gap = env.cycle - last_admin;
+      if (env.cycle - last_io_dispatch > io_dispatch_gap) io_dispatch_gap = env.cycle - last_io_dispatch;
+      if (env.cycle - last_mbx > mbx_gap) mbx_gap = env.cycle - last_mbx;
+      admin_left = host.asq.db_tail - host.asq.fetch_low;
+      if (admin_left < admin_low) admin_low = admin_left;
+      io_left = 0;
+      foreach (sqs[i]) io_left += sqs[i].db_tail - sqs[i].fetch_low;
+      if (io_left < io_low) io_low = io_left;
+    end
+    env.note($sformatf("parse_admin_fair: %0d I/O and %0d admin CQEs in %0d cycles, longest gaps %0d and %0d cycles (allowed %0d)",
+                       io_cqes, admin_cqes, window, io_gap, admin_gap, allowed_gap));
+    env.note($sformatf("parse_admin_fair: %0d command stream and %0d mailbox entries, longest gaps %0d and %0d cycles, fewest entries waiting in the admin SQ %0d and in the I/O SQs %0d",
+                       io_dispatches, mbx_dispatches, io_dispatch_gap, mbx_gap, admin_low, io_low));
+    expect_true(admin_low != 0, "parse_admin_fair: the admin SQ ran dry inside the window");
+    expect_true(io_low != 0, "parse_admin_fair: the I/O SQs ran dry inside the window");
+    expect_true(io_gap <= 64'(allowed_gap),
+                $sformatf("parse_admin_fair: no I/O completion for %0d cycles beside the full admin SQ",
+                          io_gap));
+    expect_true(admin_gap <= 64'(allowed_gap),
+                $sformatf("parse_admin_fair: no admin completion for %0d cycles under saturated I/O",
+                          admin_gap));
+
+    // Let both streams drain
+    admin_stop = 1;
+    stop_feed = 1;
+    stop_cycle = env.cycle;
+    wait_fed();
+    while (!admin_done) @(posedge env.vif.clk);
     host.final_check();
   endtask
 
@@ -1328,6 +1523,8 @@ class mbo_tests_ctrl extends mbo_tests;
     env = e;
     case (name)
       "arb_wrr_shares": arb_wrr_shares();
+      "arb_set_traffic": arb_set_traffic();
+      "parse_admin_fair": parse_admin_fair();
       "arb_urgent": arb_urgent();
       "arb_burst": arb_burst();
       "arb_rr_bound": arb_rr_bound();

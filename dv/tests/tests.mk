@@ -17,6 +17,7 @@ TOP_TESTS += list_write_bw@1 list_write_bw_group1@1 list_read_bw@1 list_read_bw_
 TOP_TESTS += list_read_bw_interleave@1
 
 TOP_TESTS += arb_wrr_shares@1 arb_urgent@1 arb_burst@1 arb_rr_bound@1 fetch_batch@1
+TOP_TESTS += arb_set_traffic@1 parse_admin_fair@1
 TOP_TESTS += perf_rand_read@1
 TOP_TESTS += coal_threshold@1 coal_time@1 coal_cd_admin@1 coal_mask@1 coal_load@1
 
