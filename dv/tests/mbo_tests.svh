@@ -61,6 +61,7 @@ class mbo_tests;
   static int unsigned depth_low[$];
   static int unsigned depth_high[$];
   static bit depth_on;
+  static mbo_ref_sq depth_sqs[$];
 
   static function int unsigned depth_of(mbo_ref_sq sq);
     return sq.host_tail - sq.consumed;
@@ -74,13 +75,14 @@ class mbo_tests;
       depth_low.push_back(depth_of(sqs[i]));
       depth_high.push_back(depth_of(sqs[i]));
     end
+    depth_sqs = sqs;
     depth_on = 1;
     fork
       while (depth_on) begin
         @(posedge env.vif.clk);
         #(TB_SAMPLE_PS - 10);
-        foreach (sqs[i]) begin
-          int unsigned depth = depth_of(sqs[i]);
+        foreach (depth_sqs[i]) begin
+          int unsigned depth = depth_of(depth_sqs[i]);
           if (depth < depth_low[i]) depth_low[i] = depth;
           if (depth > depth_high[i]) depth_high[i] = depth;
         end
@@ -1021,6 +1023,7 @@ class mbo_tests;
           "early_cpl_cut", "early_cpl_cut_pages":
       mbo_tests_list::run(name);
       "arb_wrr_shares", "arb_urgent", "arb_burst", "arb_rr_bound", "fetch_batch", "perf_rand_read",
+          "arb_set_traffic", "parse_admin_fair",
       "fn_first_release", "fn_regs", "fn_shares", "fn_shares_burst", "fn_limit", "fn_aer_tags",
           "coal_threshold", "coal_time", "coal_cd_admin", "coal_mask", "coal_load":
       mbo_tests_ctrl::run(name, env);

@@ -9,6 +9,10 @@ class mbo_tests_ctrl extends mbo_tests;
   static bit stop_feed;
   static bit [63:0] stop_cycle;
   static int feeding;
+  static bit admin_stop;
+  static bit admin_running;
+  static mbo_ref_sq keep_sqs[$];
+  static int unsigned keep_target;
 
   // Host memory layout of one function
   static function mbo_host_driver host_for(int fn, bit reuse);
@@ -331,14 +335,29 @@ class mbo_tests_ctrl extends mbo_tests;
     host.final_check();
   endtask
 
+  // Keep the admin SQ full of Get Features commands, one doorbell each
+  static task admin_stream();
+    admin_stop = 0;
+    admin_running = 1;
+    fork
+      begin
+        while (!admin_stop) begin
+          mbo_ref_cmd c;
+          longint unsigned none[$];
+          host.admin(host.make_sqe(8'h0A, 0, 0, 0, 32'h1, 0, 0), 0, env.fw.arb_feature[0], c, none,
+                     0);
+        end
+        admin_running = 0;
+      end
+    join_none
+  endtask
+
   // Admin SQ kept full beside saturated I/O SQs, with the completions of each class timed
   static task parse_admin_fair();
     mbo_ref_sq sqs[$];
     int unsigned window = 40000;
     int unsigned allowed_gap = 1000;
     int unsigned admin_entries = 256;
-    bit admin_stop = 0;
-    bit admin_done = 0;
     bit [63:0] start_cycle;
     bit [63:0] last_io;
     bit [63:0] last_admin;
@@ -369,18 +388,7 @@ class mbo_tests_ctrl extends mbo_tests;
     env.note($sformatf("tests: admin SQ of %0d entries and %0d I/O SQs of 256 entries", admin_entries,
                        sqs.size()));
 
-    // Keep the admin SQ full of Get Features commands, one doorbell each
-    fork
-      begin
-        while (!admin_stop) begin
-          mbo_ref_cmd c;
-          longint unsigned none[$];
-          host.admin(host.make_sqe(8'h0A, 0, 0, 0, 32'h1, 0, 0), 0, env.fw.arb_feature[0], c, none,
-                     0);
-        end
-        admin_done = 1;
-      end
-    join_none
+    admin_stream();
     feed_all(sqs, 200000, 32);
     repeat (5000) @(posedge env.vif.clk);
 
@@ -447,7 +455,7 @@ class mbo_tests_ctrl extends mbo_tests;
     stop_feed = 1;
     stop_cycle = env.cycle;
     wait_fed();
-    while (!admin_done) @(posedge env.vif.clk);
+    while (admin_running) @(posedge env.vif.clk);
     host.final_check();
   endtask
 
@@ -789,26 +797,28 @@ class mbo_tests_ctrl extends mbo_tests;
 
   // 4 KiB random reads over every I/O queue at depth 64, one doorbell per command
   // Keep every SQ at a fixed number of outstanding 4 KiB reads, one doorbell per command
+  // One thread refills every SQ, because forked blocks that kept a loop's SQ handle all saw the
+  // last SQ under Verilator.
   static task keep_depth(mbo_ref_sq sqs[$], int unsigned depth);
     stop_feed = 0;
-    foreach (sqs[i]) begin
-      automatic mbo_ref_sq sq = sqs[i];
-      feeding++;
-      fork
-        begin
-          while (!stop_feed) begin
-            mbo_ref_cmd c;
-            if (depth_of(sq) >= depth) begin
-              @(sq.moved or env.tick);
-              continue;
+    keep_sqs = sqs;
+    keep_target = depth;
+    feeding++;
+    fork
+      begin
+        while (!stop_feed) begin
+          foreach (keep_sqs[i]) begin
+            while (!stop_feed && depth_of(keep_sqs[i]) < keep_target) begin
+              mbo_ref_cmd c;
+              host.rw(keep_sqs[i], 0, 4096, 0, c);
+              submitted++;
             end
-            host.rw(sq, 0, 4096, 0, c);
-            submitted++;
           end
-          feeding--;
+          @(host.freed or env.tick);
         end
-      join_none
-    end
+        feeding--;
+      end
+    join_none
   endtask
 
   static task perf_rand_read();

@@ -107,6 +107,11 @@ class mbo_tests_list extends mbo_tests;
   } where_e;
 
   static mbo_bw_meter meter;
+  static bit refill_stop;
+  static int unsigned refilled;
+  static mbo_ref_sq refill_sqs[$];
+  static int unsigned refill_depth;
+  static int unsigned refill_offset;
 
   // Checked start with page registration and the I/O pairs
   static task list_setup(int unsigned mps, int unsigned frames, int count, int unsigned sq_size,
@@ -256,6 +261,32 @@ class mbo_tests_list extends mbo_tests;
     host.final_check();
   endtask
 
+  // Submit a 128 KiB read to every SQ that holds fewer than the depth, from one thread
+  static task refill_reads(mbo_ref_sq sqs[$], int unsigned depth, int unsigned offset);
+    refill_sqs = sqs;
+    refill_depth = depth;
+    refill_offset = offset;
+    refill_stop = 0;
+    refilled = 0;
+    active++;
+    fork
+      begin
+        while (!refill_stop) begin
+          foreach (refill_sqs[i]) begin
+            while (!refill_stop && depth_of(refill_sqs[i]) < refill_depth) begin
+              mbo_ref_cmd c;
+              list_cmd(refill_sqs[i], 0, 128 * 1024, refill_offset, 0, '{}, FAULT_NONE, AT_FIRST,
+                       RESP_OKAY, c);
+              refilled++;
+            end
+          end
+          @(host.freed or env.tick);
+        end
+        active--;
+      end
+    join_none
+  endtask
+
   // 128 KiB reads on 8 queues, each kept at 32 outstanding commands through the window
   static task list_read_bw(int unsigned offset, bit interleave);
     mbo_ref_sq sqs[$];
@@ -271,7 +302,6 @@ class mbo_tests_list extends mbo_tests;
     bit [63:0] window_start;
     bit [63:0] window_end;
     longint unsigned window_beats = 0;
-    bit stop_refill = 0;
     list_setup(0, 8 * depth * 34 + 64, 8, depth + 1, 64, sqs);
     env.mem.latency = 460;
     env.be.min_service = 20;
@@ -289,25 +319,7 @@ class mbo_tests_list extends mbo_tests;
                        env.mem.latency, env.be.min_service, env.be.max_service,
                        env.be.max_packet_beats, packets, offset, depth));
 
-    // Refill each SQ as its reads complete
-    foreach (sqs[i]) begin
-      automatic mbo_ref_sq sq = sqs[i];
-      active++;
-      fork
-        begin
-          while (!stop_refill) begin
-            mbo_ref_cmd c;
-            if (depth_of(sq) >= depth) begin
-              @(sq.moved or env.tick);
-              continue;
-            end
-            list_cmd(sq, 0, 128 * 1024, offset, 0, '{}, FAULT_NONE, AT_FIRST, RESP_OKAY, c);
-            commands++;
-          end
-          active--;
-        end
-      join_none
-    end
+    refill_reads(sqs, depth, offset);
 
     // Open the window once the first reads have completed, close it after 64 more
     consumed_at = host.consumed;
@@ -318,8 +330,9 @@ class mbo_tests_list extends mbo_tests;
     while (host.consumed < consumed_at + warm + window_cmds) @(posedge env.vif.clk);
     window_end = env.cycle;
     check_depth("list_read_bw", sqs, depth);
-    stop_refill = 1;
+    refill_stop = 1;
     while (active != 0) @(posedge env.vif.clk);
+    commands = refilled;
     env.note($sformatf("tests: window closed after %0d completions in %0d cycles, %0d reads submitted",
                        window_cmds, window_end - window_start, commands));
     host.wait_done(depth * 8 * 4096 * 2);
