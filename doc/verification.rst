@@ -430,8 +430,9 @@ corner case each.
        is outstanding, no data read is, and no H2D beat moves.
    * - ``list_read_bw``, ``list_read_bw_offset``, ``list_read_bw_interleave``
      - 2
-     - 128 KiB reads on 8 SQs of 33 entries, each SQ kept at 32 outstanding reads (the host
-       submits a read as soon as it consumes a CQE of that SQ), 460-cycle host latency, back-end
+     - 128 KiB reads on 8 SQs of 64 entries, each SQ kept at 32 outstanding reads (the host
+       submits a read as soon as it consumes a CQE of that SQ, and the ring is twice the depth
+       because the host reuses a slot only once the command one ring behind it has completed), 460-cycle host latency, back-end
        service 20 to 200 cycles, D2H one command at a time in packets of up to 16 beats. The
        window opens after 8 completions and closes 64 completions later, when the host stops
        refilling. The depth of every SQ is sampled before each edge in the window, printed as its
@@ -498,7 +499,7 @@ corner case each.
        doorbells of one entry each, four rounds; more than 2 and fewer than 24 fetch reads
    * - ``perf_rand_read``
      - 2
-     - 4 KiB reads on all 128 I/O queue pairs with rings of 65 entries, each SQ kept at 64
+     - 4 KiB reads on all 128 I/O queue pairs with SQs of 128 entries, each SQ kept at 64
        outstanding reads, one doorbell per command, 460-cycle (800 ns) host latency, and the back
        end sending each command's 4 KiB as one D2H packet; completions a second over a
        100,000-cycle window, which must be at least 3.5 million (the test prints the figure). The
@@ -536,7 +537,7 @@ corner case each.
        ``cfg_msix_en`` clear are not counted
    * - ``coal_load``
      - 2
-     - 4 KiB reads on 64 queue pairs of 65 entries over 8 vectors with THR 7, TIME 1 and a
+     - 4 KiB reads on 64 queue pairs with SQs of 128 entries over 8 vectors with THR 7, TIME 1 and a
        5,000-cycle tick, each SQ kept at 64 outstanding reads as in ``perf_rand_read``, whose
        depth check it shares; the completion and message rates are printed, and each vector
        sends between 1/8 of its CQEs and fewer than its CQEs

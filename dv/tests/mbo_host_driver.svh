@@ -180,6 +180,13 @@ class mbo_host_driver;
     model.load_standard_tables();
   endtask
 
+  // The next entry of an SQ can be written without waiting for the command one ring behind
+  function bit has_room(mbo_ref_sq sq);
+    int unsigned index = sq.host_tail;
+    if (index + 1 < sq.size) return 1;
+    return sq.by_index[index+1-sq.size].consumed || model.abandoned(sq.by_index[index+1-sq.size]);
+  endfunction
+
   // Submission
   task submit(mbo_ref_sq sq, bit [SQE_W-1:0] sqe, output mbo_ref_cmd c,
               input longint unsigned frames[$] = {});

@@ -808,7 +808,8 @@ class mbo_tests_ctrl extends mbo_tests;
       begin
         while (!stop_feed) begin
           foreach (keep_sqs[i]) begin
-            while (!stop_feed && depth_of(keep_sqs[i]) < keep_target) begin
+            while (!stop_feed && depth_of(keep_sqs[i]) < keep_target && host.has_room(keep_sqs[i]))
+            begin
               mbo_ref_cmd c;
               host.rw(keep_sqs[i], 0, 4096, 0, c);
               submitted++;
@@ -834,13 +835,14 @@ class mbo_tests_ctrl extends mbo_tests;
     env.be.min_service = 20;
     env.be.max_service = 200;
 
-    // One slot more than the depth, because a ring holds one entry less than its size
+    // Rings of twice the depth, because the host reuses a slot only once the command one ring
+    // behind it has completed, and reads complete out of order
     for (int q = 1; q <= TB_IOQ_PER_FUNC; q++) begin
       mbo_ref_sq sq;
-      host.create_pair(q, depth + 1, depth + 1, sq);
+      host.create_pair(q, 2 * depth, depth + 1, sq);
       sqs.push_back(sq);
     end
-    env.note($sformatf("tests: %0d I/O queue pairs of %0d entries created", sqs.size(), depth + 1));
+    env.note($sformatf("tests: %0d I/O queue pairs, SQs of %0d entries", sqs.size(), 2 * depth));
 
     // Send each read's 4 KiB as one packet in arrival order
     // A uniform random pick among 1,000 waiting tags leaves about 1% of the reads in the back end
@@ -1492,7 +1494,7 @@ class mbo_tests_ctrl extends mbo_tests;
     for (int q = 1; q <= 64; q++) begin
       mbo_ref_sq sq;
       host.create_cq(q, depth + 1, 1 + (q - 1) % 8, 1);
-      host.create_sq(q, depth + 1, q, 0, sq);
+      host.create_sq(q, 2 * depth, q, 0, sq);
       sqs.push_back(sq);
     end
     env.mem.latency = 460;

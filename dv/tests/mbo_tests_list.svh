@@ -273,7 +273,8 @@ class mbo_tests_list extends mbo_tests;
       begin
         while (!refill_stop) begin
           foreach (refill_sqs[i]) begin
-            while (!refill_stop && depth_of(refill_sqs[i]) < refill_depth) begin
+            while (!refill_stop && depth_of(refill_sqs[i]) < refill_depth &&
+                   host.has_room(refill_sqs[i])) begin
               mbo_ref_cmd c;
               list_cmd(refill_sqs[i], 0, 128 * 1024, refill_offset, 0, '{}, FAULT_NONE, AT_FIRST,
                        RESP_OKAY, c);
@@ -302,7 +303,7 @@ class mbo_tests_list extends mbo_tests;
     bit [63:0] window_start;
     bit [63:0] window_end;
     longint unsigned window_beats = 0;
-    list_setup(0, 8 * depth * 34 + 64, 8, depth + 1, 64, sqs);
+    list_setup(0, 8 * depth * 34 + 64, 8, 2 * depth, 64, sqs);
     env.mem.latency = 460;
     env.be.min_service = 20;
     env.be.max_service = 200;
