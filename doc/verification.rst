@@ -430,12 +430,17 @@ corner case each.
        is outstanding, no data read is, and no H2D beat moves.
    * - ``list_read_bw``, ``list_read_bw_offset``, ``list_read_bw_interleave``
      - 2
-     - 128 KiB reads on 8 SQs of 33 entries (room for 32 outstanding), 8 commands per SQ, 460-cycle
-       host latency, back-end service 20 to 200 cycles, D2H one command at a time in packets of up
-       to 16 beats. Measures host W busy between the beats at 5 % and 95 % of the run (target at
-       least 90 %). ``_offset`` uses PRP1 offset 1000 and reports data writes per command (at most
-       1 % above the 512-byte chunks covered), ``_interleave`` sends packets of up to 4 beats
-       interleaved across tags at TLAST.
+     - 128 KiB reads on 8 SQs of 64 entries, each SQ kept at 32 outstanding reads (the host
+       submits a read as soon as it consumes a CQE of that SQ, and the ring is twice the depth
+       because the host reuses a slot only once the command one ring behind it has completed), 460-cycle host latency, back-end
+       service 20 to 200 cycles, D2H one command at a time in packets of up to 16 beats. The
+       window opens after 8 completions and closes 64 completions later, when the host stops
+       refilling. The depth of every SQ is sampled before each edge in the window, printed as its
+       lowest and highest value, and must never fall below 32. Measures host W busy in the window
+       and between the beats at 5 % and 95 % of the run (target at least 90 % for both). The 256
+       reads left at the end drain in about a million cycles. ``_offset`` uses PRP1 offset 1000
+       and reports data writes per command (at most 1 % above the 512-byte chunks covered),
+       ``_interleave`` sends packets of up to 4 beats interleaved across tags at TLAST.
    * - ``arb_wrr_shares``
      - 2
      - CC.AMS = 1 with HPW 7, MPW 3 and LPW 1 (weights 8:4:2), four SQs of 256 entries per class
@@ -443,6 +448,19 @@ corner case each.
        entries than there are I/O tags, so every class keeps rung entries at every fetch in the
        window (the test checks this at each fetch), and each class's share of fetched entries is within 5% of 8/14, 4/14 and
        2/14 (the test prints the three shares)
+   * - ``arb_set_traffic``
+     - 2
+     - the queues and feed of ``arb_wrr_shares`` for 42,000 commands, starting at HPW 7, MPW 3,
+       LPW 1 and AB 3. After 12,000 fetched entries firmware writes ``FWC_SET_ARB`` with HPW 1,
+       MPW 3, LPW 7 and AB 2 under the saturated traffic, and after 12,000 more HPW 3, MPW 3,
+       LPW 3 and AB 1. From the request on, a claim may follow either settings. From the response
+       on, at most 32 claims (the fetch slots, which bound the claims already granted) plus the
+       claims of one round of the old settings may follow them, and every later claim must keep
+       the new AB and class weights. In each phase, from its first claim past that allowance to
+       the next request, no fetch may find a class without rung entries, each class's share of
+       entries is within 5% of the arbitration model's share for the phase's settings (8/14,
+       4/14, 2/14, then 2/14, 4/14, 8/14, then a third each), and the largest claim is exactly
+       the one the settings allow (8, 4, then 2)
    * - ``arb_urgent``
      - 2
      - the same weights with two SQs of 512 entries per class kept stocked, then three bursts of
@@ -481,13 +499,24 @@ corner case each.
        doorbells of one entry each, four rounds; more than 2 and fewer than 24 fetch reads
    * - ``perf_rand_read``
      - 2
-     - 4 KiB reads on all 128 I/O queue pairs with rings of 64 entries, one doorbell per command,
-       460-cycle (800 ns) host latency, and the back end sending each command's 4 KiB as one
-       D2H packet; completions a second over a 100,000-cycle window, which must be at least 3.5
-       million (the test prints the figure). The window opens once the doorbells of the first
-       fill have drained and 1,000 reads have completed.
-       The host holds 1,280 data frames, so 1,280 commands are in flight or queued at once,
-       which is more than the 1,024 I/O tags but less than 64 per queue, to keep the drain short
+     - 4 KiB reads on all 128 I/O queue pairs with SQs of 128 entries, each SQ kept at 64
+       outstanding reads, one doorbell per command, 460-cycle (800 ns) host latency, and the back
+       end sending each command's 4 KiB as one D2H packet; completions a second over a
+       100,000-cycle window, which must be at least 3.5 million (the test prints the figure). The
+       window opens once the doorbells of the first fill have drained and 1,000 reads have
+       completed. The host holds one data frame per outstanding read (8,192 and a spare 64). The
+       depth of every SQ is sampled before each edge in the window and must never fall below 64.
+       The 8,192 reads left at the end drain in about a million cycles
+   * - ``parse_admin_fair``
+     - 2
+     - CC.AMS = 0 with an admin SQ of 256 entries kept full of Get Features commands (one doorbell
+       each) beside 16 I/O SQs of 256 entries kept stocked with flushes, fast host and back end.
+       Over a 40,000-cycle window, neither the admin SQ nor the I/O SQs may run out of rung
+       entries, and no class may go more than 1,000 cycles without a CQE, so I/O commands keep
+       completing beside the full admin SQ and admin commands keep completing under the
+       saturated I/O load. The specification states no bound on the parser's order between its
+       admin and I/O heads, so the 1,000 cycles are the test's own window. The test prints the
+       CQEs, command stream and mailbox entries of each class and their longest gaps
    * - ``coal_threshold``
      - 2
      - THR 3 and TIME 255 on four CQs, two of them sharing vector 1; every message in the window
@@ -508,9 +537,10 @@ corner case each.
        ``cfg_msix_en`` clear are not counted
    * - ``coal_load``
      - 2
-     - 4 KiB reads on 64 queue pairs over 8 vectors with THR 7, TIME 1 and a 5,000-cycle tick;
-       the completion and message rates are printed, and each vector sends between 1/8 of its
-       CQEs and fewer than its CQEs
+     - 4 KiB reads on 64 queue pairs with SQs of 128 entries over 8 vectors with THR 7, TIME 1 and a
+       5,000-cycle tick, each SQ kept at 64 outstanding reads as in ``perf_rand_read``, whose
+       depth check it shares; the completion and message rates are printed, and each vector
+       sends between 1/8 of its CQEs and fewer than its CQEs
    * - ``disable_traffic``
      - 1
      - three rounds of 4 KiB and 8 KiB reads and writes over eight queue pairs with CC.EN cleared
@@ -1329,8 +1359,10 @@ Features against tests
    * - function-level reset
      - ``flr_traffic``
    * - ``FWC_SET_ARB`` taken at the next round under traffic
-     - the arbiter's own testbench; no top-level test (the tests change the settings only while
-       the function is idle)
+     - the arbiter's own testbench, and ``arb_set_traffic`` at the top level, which bounds from
+       the ports when the new settings are in force and checks the shares before and after
+   * - admin and I/O commands sharing the parser
+     - ``parse_admin_fair``
    * - no MSI-X start once a disable has begun, the tick floor, the merge rule at the
        interrupt block with AW held back, and scan fairness with two groups kept pending
      - the interrupt block's own testbench (``tb_mbo_intr``), which moves the disable one cycle at

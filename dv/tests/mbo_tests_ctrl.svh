@@ -9,6 +9,10 @@ class mbo_tests_ctrl extends mbo_tests;
   static bit stop_feed;
   static bit [63:0] stop_cycle;
   static int feeding;
+  static bit admin_stop;
+  static bit admin_running;
+  static mbo_ref_sq keep_sqs[$];
+  static int unsigned keep_target;
 
   // Host memory layout of one function
   static function mbo_host_driver host_for(int fn, bit reuse);
@@ -32,7 +36,7 @@ class mbo_tests_ctrl extends mbo_tests;
 
   // Models, tables and the enable of every listed function
   static task start(int fns[$], int unsigned ams = 0, int unsigned frames = 256,
-                    int unsigned vectors = 33);
+                    int unsigned vectors = 33, int unsigned admin_entries = 32);
     int left = fns.size();
     model = new;
     sb = new(env, model);
@@ -56,7 +60,8 @@ class mbo_tests_ctrl extends mbo_tests;
       fork
         begin
           h.ams = ams;
-          h.enable(0, 32, 32, vectors < TB_QUEUES_PER_FUNC ? vectors : TB_QUEUES_PER_FUNC);
+          h.enable(0, admin_entries, admin_entries,
+                   vectors < TB_QUEUES_PER_FUNC ? vectors : TB_QUEUES_PER_FUNC);
           h.make_frames(frames);
           left--;
         end
@@ -178,12 +183,13 @@ class mbo_tests_ctrl extends mbo_tests;
   endfunction
 
   // Share of each weighted class against weight / (HPW + MPW + LPW + 3)
-  static function void check_shares(string what, int fn, bit [63:0] lo, bit [63:0] hi);
+  static function void check_shares(string what, int fn, bit [63:0] lo, bit [63:0] hi,
+                                    int epoch = -1);
     longint unsigned by_class[4];
     longint unsigned total;
     real targets[4];
     int unsigned dry = arb.dry_fetches(fn, lo, hi);
-    arb.class_targets(fn, targets);
+    arb.class_targets(fn, targets, epoch);
     arb.class_entries(fn, lo, hi, by_class);
     total = by_class[CLASS_HIGH] + by_class[CLASS_MEDIUM] + by_class[CLASS_LOW];
     if (dry != 0)
@@ -253,6 +259,203 @@ class mbo_tests_ctrl extends mbo_tests;
     check_saturated("arb_wrr_shares", sqs);
     host.wait_done();
     check_shares("arb_wrr_shares", 0, all_started(sqs, begin_cycle), stop_cycle);
+    host.final_check();
+  endtask
+
+  // FWC_SET_ARB twice under saturated weighted traffic, shares and claim sizes in each phase
+  static task arb_set_traffic();
+    mbo_ref_sq sqs[$];
+    int settings[3][4] = '{'{7, 3, 1, 3}, '{1, 3, 7, 2}, '{3, 3, 3, 1}};
+    bit [63:0] lo[3];
+    bit [63:0] hi[3];
+    bit [63:0] begin_cycle;
+    int unsigned phase_entries = 12000;
+    int fns[$] = '{0};
+    start(fns, 1);
+    fast_models();
+    class_queues(4, 256, sqs);
+    set_arb(host, settings[0][0], settings[0][1], settings[0][2], settings[0][3]);
+    begin_cycle = env.cycle;
+    feed_all(sqs, 3 * phase_entries + 6000, 32);
+
+    // Change the settings once each phase has fetched its entries
+    for (int p = 1; p < 3; p++) begin
+      longint unsigned mark = arb.fetched_io[0];
+      int unsigned grace;
+      bit [63:0] asked;
+      bit [63:0] answered;
+      while (arb.fetched_io[0] < mark + 64'(phase_entries) && !stop_feed)
+        repeat (16) @(posedge env.vif.clk);
+      expect_true(!stop_feed, $sformatf("arb_set_traffic: budget spent before change %0d", p));
+      // Claims may follow either settings from the request on, and the old ones for at most the
+      // allowance after the response
+      grace = arb.change_grace(0);
+      asked = env.cycle;
+      hi[p-1] = asked;
+      arb.set_arb(0, 1, settings[p][0], settings[p][1], settings[p][2], settings[p][3], '1);
+      env.fw.set_arb(0, settings[p][0], settings[p][1], settings[p][2], settings[p][3]);
+      answered = env.cycle;
+      arb.grace_left[0] = grace;
+      env.note($sformatf("tests: FWC_SET_ARB HPW %0d MPW %0d LPW %0d AB %0d asked at cycle %0d, answered at %0d, %0d claims may follow the old settings",
+                         settings[p][0], settings[p][1], settings[p][2], settings[p][3], asked,
+                         answered, grace));
+
+      // The new settings hold from the first claim after the allowance
+      while (arb.settled_cycle[0] == 0 && !stop_feed) @(posedge env.vif.clk);
+      lo[p] = arb.settled_cycle[0];
+      expect_true(lo[p] != 0, $sformatf("arb_set_traffic: no claim after the allowance of change %0d",
+                                        p));
+      env.note($sformatf("tests: settings of change %0d in force from cycle %0d", p, lo[p]));
+    end
+    wait_fed();
+    hi[2] = stop_cycle;
+    lo[0] = all_started(sqs, begin_cycle);
+    check_saturated("arb_set_traffic", sqs);
+    host.wait_done();
+
+    // Shares against the model's settings of each phase, and the largest claim they allow
+    for (int p = 0; p < 3; p++) begin
+      int unsigned entries[4];
+      int unsigned claims[4];
+      int unsigned expected = 0;
+      int unsigned best = arb.max_claim(0, lo[p], hi[p]);
+      arb.round_entries_of(arb.epochs[0][p].weight, arb.epochs[0][p].ab, entries, claims);
+      for (int c = int'(CLASS_HIGH); c <= int'(CLASS_LOW); c++) begin
+        int unsigned cap = settings[p][3] >= 3 ? 8 : 1 << settings[p][3];
+        int unsigned largest = int'(arb.epochs[0][p].weight[c]) < cap ?
+            int'(arb.epochs[0][p].weight[c]) : cap;
+        if (largest > expected) expected = largest;
+      end
+      env.note($sformatf("tests: phase %0d, cycles %0d to %0d, largest claim %0d, expected %0d", p,
+                         lo[p], hi[p], best, expected));
+      expect_true(best == expected, $sformatf("arb_set_traffic: phase %0d largest claim %0d, expected %0d",
+                                              p, best, expected));
+      check_shares($sformatf("arb_set_traffic phase %0d", p), 0, lo[p], hi[p], p);
+    end
+    host.final_check();
+  endtask
+
+  // Keep the admin SQ full of Get Features commands, one doorbell each
+  static task admin_stream();
+    admin_stop = 0;
+    admin_running = 1;
+    fork
+      begin
+        while (!admin_stop) begin
+          mbo_ref_cmd c;
+          longint unsigned none[$];
+          host.admin(host.make_sqe(8'h0A, 0, 0, 0, 32'h1, 0, 0), 0, env.fw.arb_feature[0], c, none,
+                     0);
+        end
+        admin_running = 0;
+      end
+    join_none
+  endtask
+
+  // Admin SQ kept full beside saturated I/O SQs, with the completions of each class timed
+  static task parse_admin_fair();
+    mbo_ref_sq sqs[$];
+    int unsigned window = 40000;
+    int unsigned allowed_gap = 1000;
+    int unsigned admin_entries = 256;
+    bit [63:0] start_cycle;
+    bit [63:0] last_io;
+    bit [63:0] last_admin;
+    bit [63:0] last_io_dispatch;
+    bit [63:0] last_mbx;
+    bit [63:0] io_gap = 0;
+    bit [63:0] admin_gap = 0;
+    bit [63:0] io_dispatch_gap = 0;
+    bit [63:0] mbx_gap = 0;
+    longint unsigned io_cqes = 0;
+    longint unsigned admin_cqes = 0;
+    longint unsigned io_dispatches = 0;
+    longint unsigned mbx_dispatches = 0;
+    int unsigned admin_low = '1;
+    int unsigned io_low = '1;
+    longint unsigned io_seen;
+    longint unsigned admin_seen;
+    int fns[$] = '{0};
+    start(fns, 0, 256, 1, admin_entries);
+    fast_models();
+    for (int q = 1; q <= 16; q++) begin
+      mbo_ref_sq sq;
+      host.create_cq(q, 256, 0, 0);
+      host.create_sq(q, 256, q, 0, sq);
+      sqs.push_back(sq);
+    end
+    host.db_pct = 0;
+    env.note($sformatf("tests: admin SQ of %0d entries and %0d I/O SQs of 256 entries", admin_entries,
+                       sqs.size()));
+
+    admin_stream();
+    feed_all(sqs, 200000, 32);
+    repeat (5000) @(posedge env.vif.clk);
+
+    // Time the completions and parser outputs of each class over the window
+    start_cycle = env.cycle;
+    last_io = env.cycle;
+    last_admin = env.cycle;
+    last_io_dispatch = env.cycle;
+    last_mbx = env.cycle;
+    io_seen = sb.cqe_writes - 64'(host.acq.posted);
+    admin_seen = 64'(host.acq.posted);
+    while (env.cycle < start_cycle + 64'(window)) begin
+      longint unsigned admin_now;
+      longint unsigned io_now;
+      int unsigned admin_left;
+      int unsigned io_left;
+      @(posedge env.vif.clk);
+      #(TB_SAMPLE_PS - 10);
+      admin_now = 64'(host.acq.posted);
+      io_now = sb.cqe_writes - admin_now;
+      if (io_now != io_seen) begin
+        io_cqes += io_now - io_seen;
+        last_io = env.cycle;
+      end
+      if (admin_now != admin_seen) begin
+        admin_cqes += admin_now - admin_seen;
+        last_admin = env.cycle;
+      end
+      io_seen = io_now;
+      admin_seen = admin_now;
+      if (env.vif.cmd_valid && env.vif.cmd_ready) begin
+        io_dispatches++;
+        last_io_dispatch = env.cycle;
+      end
+      if (env.vif.mbx_valid && env.vif.mbx_ready) begin
+        mbx_dispatches++;
+        last_mbx = env.cycle;
+      end
+      if (env.cycle - last_io > io_gap) io_gap = env.cycle - last_io;
+      if (env.cycle - last_admin > admin_gap) admin_gap = env.cycle - last_admin;
+      if (env.cycle - last_io_dispatch > io_dispatch_gap) io_dispatch_gap = env.cycle - last_io_dispatch;
+      if (env.cycle - last_mbx > mbx_gap) mbx_gap = env.cycle - last_mbx;
+      admin_left = host.asq.db_tail - host.asq.fetch_low;
+      if (admin_left < admin_low) admin_low = admin_left;
+      io_left = 0;
+      foreach (sqs[i]) io_left += sqs[i].db_tail - sqs[i].fetch_low;
+      if (io_left < io_low) io_low = io_left;
+    end
+    env.note($sformatf("parse_admin_fair: %0d I/O and %0d admin CQEs in %0d cycles, longest gaps %0d and %0d cycles (allowed %0d)",
+                       io_cqes, admin_cqes, window, io_gap, admin_gap, allowed_gap));
+    env.note($sformatf("parse_admin_fair: %0d command stream and %0d mailbox entries, longest gaps %0d and %0d cycles, fewest entries waiting in the admin SQ %0d and in the I/O SQs %0d",
+                       io_dispatches, mbx_dispatches, io_dispatch_gap, mbx_gap, admin_low, io_low));
+    expect_true(admin_low != 0, "parse_admin_fair: the admin SQ ran dry inside the window");
+    expect_true(io_low != 0, "parse_admin_fair: the I/O SQs ran dry inside the window");
+    expect_true(io_gap <= 64'(allowed_gap),
+                $sformatf("parse_admin_fair: no I/O completion for %0d cycles beside the full admin SQ",
+                          io_gap));
+    expect_true(admin_gap <= 64'(allowed_gap),
+                $sformatf("parse_admin_fair: no admin completion for %0d cycles under saturated I/O",
+                          admin_gap));
+
+    // Let both streams drain
+    admin_stop = 1;
+    stop_feed = 1;
+    stop_cycle = env.cycle;
+    wait_fed();
+    while (admin_running) @(posedge env.vif.clk);
     host.final_check();
   endtask
 
@@ -593,23 +796,53 @@ class mbo_tests_ctrl extends mbo_tests;
   endtask
 
   // 4 KiB random reads over every I/O queue at depth 64, one doorbell per command
+  // Keep every SQ at a fixed number of outstanding 4 KiB reads, one doorbell per command
+  // One thread refills every SQ, because forked blocks that kept a loop's SQ handle all saw the
+  // last SQ under Verilator.
+  static task keep_depth(mbo_ref_sq sqs[$], int unsigned depth);
+    stop_feed = 0;
+    keep_sqs = sqs;
+    keep_target = depth;
+    feeding++;
+    fork
+      begin
+        while (!stop_feed) begin
+          foreach (keep_sqs[i]) begin
+            while (!stop_feed && depth_of(keep_sqs[i]) < keep_target && host.has_room(keep_sqs[i]))
+            begin
+              mbo_ref_cmd c;
+              host.rw(keep_sqs[i], 0, 4096, 0, c);
+              submitted++;
+            end
+          end
+          @(host.freed or env.tick);
+        end
+        feeding--;
+      end
+    join_none
+  endtask
+
   static task perf_rand_read();
     mbo_ref_sq sqs[$];
     longint unsigned cqes_before;
     bit [63:0] window_start;
     int unsigned window = 100000;
+    int unsigned depth = 64;
     real rate;
     int fns[$] = '{0};
-    start(fns, 0, 1280, TB_QUEUES_PER_FUNC);
+    start(fns, 0, TB_IOQ_PER_FUNC * depth + 64, TB_QUEUES_PER_FUNC);
     env.mem.latency = 40;
     env.be.min_service = 20;
     env.be.max_service = 200;
+
+    // Rings of twice the depth, because the host reuses a slot only once the command one ring
+    // behind it has completed, and reads complete out of order
     for (int q = 1; q <= TB_IOQ_PER_FUNC; q++) begin
       mbo_ref_sq sq;
-      host.create_pair(q, 64, 64, sq);
+      host.create_pair(q, 2 * depth, depth + 1, sq);
       sqs.push_back(sq);
     end
-    env.note($sformatf("tests: %0d I/O queue pairs created", sqs.size()));
+    env.note($sformatf("tests: %0d I/O queue pairs, SQs of %0d entries", sqs.size(), 2 * depth));
 
     // Send each read's 4 KiB as one packet in arrival order
     // A uniform random pick among 1,000 waiting tags leaves about 1% of the reads in the back end
@@ -618,20 +851,9 @@ class mbo_tests_ctrl extends mbo_tests;
     env.be.max_packet_beats = 128;
     env.d2h_port.interleave = 0;
     host.db_per_cmd = 1;
-    stop_feed = 0;
-    foreach (sqs[i]) begin
-      automatic mbo_ref_sq sq = sqs[i];
-      feeding++;
-      fork
-        begin
-          while (!stop_feed) begin
-            mbo_ref_cmd c;
-            host.rw(sq, 0, 4096, 0, c);
-          end
-          feeding--;
-        end
-      join_none
-    end
+    submitted = 0;
+    keep_depth(sqs, depth);
+
     // Open the window once the first doorbells have drained and 1,000 reads have completed
     begin
       int unsigned waited = 0;
@@ -641,22 +863,27 @@ class mbo_tests_ctrl extends mbo_tests;
         @(posedge env.vif.clk);
         waited++;
       end
-      env.note($sformatf("tests: window opens after %0d cycles of warm-up", waited));
+      env.note($sformatf("tests: window opens after %0d cycles of warm-up, %0d reads submitted",
+                         waited, submitted));
     end
     cqes_before = sb.cqe_writes;
     window_start = env.cycle;
+    sample_depth(sqs);
     for (int part = 0; part < 5; part++) begin
       repeat (window / 5) @(posedge env.vif.clk);
       env.note($sformatf("tests: %0d completions in %0d cycles", sb.cqe_writes - cqes_before,
                          env.cycle - window_start));
     end
     rate = real'(sb.cqe_writes - cqes_before) / real'(env.cycle - window_start) * 575.0e6;
+    check_depth("perf_rand_read", sqs, depth);
     $display("perf_rand_read: %0.3f million completions a second (%0d in %0d cycles), target 3.5",
              rate / 1.0e6, sb.cqe_writes - cqes_before, env.cycle - window_start);
     expect_true(rate >= 3.5e6, $sformatf("perf_rand_read: %0.3f M completions a second, below 3.5 M",
                                          rate / 1.0e6));
     stop_feed = 1;
     wait_fed();
+    env.note($sformatf("tests: %0d reads submitted, draining", submitted));
+    host.wait_done(TB_IOQ_PER_FUNC * depth * 200);
     host.final_check();
   endtask
 
@@ -1257,47 +1484,39 @@ class mbo_tests_ctrl extends mbo_tests;
     longint unsigned msgs_before;
     bit [63:0] window_start;
     real cycles;
+    int unsigned depth = 64;
     int fns[$] = '{0};
-    start(fns, 0, 512, 9);
+    start(fns, 0, 64 * depth + 64, 9);
     sb.strict_msix = 0;
     env.mem.latency = 40;
     env.fw.set_tick(5000);
     env.fw.set_coalesce(0, 7, 1);
     for (int q = 1; q <= 64; q++) begin
       mbo_ref_sq sq;
-      host.create_cq(q, 64, 1 + (q - 1) % 8, 1);
-      host.create_sq(q, 64, q, 0, sq);
+      host.create_cq(q, depth + 1, 1 + (q - 1) % 8, 1);
+      host.create_sq(q, 2 * depth, q, 0, sq);
       sqs.push_back(sq);
     end
     env.mem.latency = 460;
     env.be.max_packet_beats = 128;
     host.db_per_cmd = 1;
-    stop_feed = 0;
-    foreach (sqs[i]) begin
-      automatic mbo_ref_sq sq = sqs[i];
-      feeding++;
-      fork
-        begin
-          while (!stop_feed) begin
-            mbo_ref_cmd c;
-            host.rw(sq, 0, 4096, 0, c);
-          end
-          feeding--;
-        end
-      join_none
-    end
+    submitted = 0;
+    keep_depth(sqs, depth);
     repeat (20000) @(posedge env.vif.clk);
     cqes_before = sb.cqe_writes;
     msgs_before = 64'(env.msix.msgs.size());
     window_start = env.cycle;
+    sample_depth(sqs);
     repeat (60000) @(posedge env.vif.clk);
     cycles = real'(env.cycle - window_start);
+    check_depth("coal_load", sqs, depth);
     $display("coal_load: %0.3f million completions and %0.3f million messages a second",
              real'(sb.cqe_writes - cqes_before) / cycles * 575.0,
              real'(64'(env.msix.msgs.size()) - msgs_before) / cycles * 575.0);
     stop_feed = 1;
     wait_fed();
-    host.wait_done();
+    env.note($sformatf("tests: %0d reads submitted, draining", submitted));
+    host.wait_done(64 * depth * 200);
     host.settle();
     repeat (3 * 5000) @(posedge env.vif.clk);
     for (int vector = 1; vector <= 8; vector++) begin
@@ -1316,6 +1535,8 @@ class mbo_tests_ctrl extends mbo_tests;
     env = e;
     case (name)
       "arb_wrr_shares": arb_wrr_shares();
+      "arb_set_traffic": arb_set_traffic();
+      "parse_admin_fair": parse_admin_fair();
       "arb_urgent": arb_urgent();
       "arb_burst": arb_burst();
       "arb_rr_bound": arb_rr_bound();
