@@ -13,6 +13,8 @@ LINE_COMMENTS = {"block", "if", "elsif", "else", "case"}
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
 LABEL = re.compile(r"^\s*(\w+)\s*:\s*cover\s+property\b")
 GROUP = re.compile(r"^\s*covergroup\s+(\w+)")
+OPENERS = re.compile(r"\b(begin|function|task|case|casez|casex)\b")
+CLOSERS = re.compile(r"\b(end|endfunction|endtask|endcase)\b")
 
 
 class ReportError(Exception):
@@ -109,7 +111,7 @@ def exclusion_lines(root, entry):
     depth = 0
     for number in range(start, len(text) + 1):
         code = text[number - 1].split("//")[0]
-        depth += len(re.findall(r"\bbegin\b", code)) - len(re.findall(r"\bend\b", code))
+        depth += len(OPENERS.findall(code)) - len(CLOSERS.findall(code))
         if depth <= 0:
             return set(range(start, number + 1))
     raise ReportError(f"{entry['where']}: block at line {start} has no end")
