@@ -1085,6 +1085,82 @@ unhit was hit.
        a function that has spent its credit while another still has some, and two functions
        waiting at once
 
+Results
+~~~~~~~
+
+The suite has not yet been run with coverage, so ``make coverage`` has no figure of its own and
+no cover point has data. The top-level testbench with the cover checkers passed Verilator's front
+end in both builds (``--lint-only`` with the flags of the suite build), but neither build was
+compiled to the end. The unit benches below were built with coverage and run with their suite
+command lines, and ``dv/coverage/cov_report.py`` was run over their data files only. The
+figures are those of each unit's own bench, not of the suite.
+
+.. list-table:: Unit benches only (16 of 22 benches, no top-level test)
+   :header-rows: 1
+
+   * - unit
+     - lines
+     - branches
+   * - ``cmd_parse``
+     - 589 of 613 (96.1 %)
+     - 235 of 254 (92.5 %)
+   * - ``common``
+     - 176 of 176 (100.0 %)
+     - 96 of 97 (99.0 %)
+   * - ``cpl``
+     - 338 of 352 (96.0 %)
+     - 131 of 143 (91.6 %)
+   * - ``ctrl``
+     - 445 of 489 (91.0 %)
+     - 192 of 228 (84.2 %)
+   * - ``host_port``
+     - 116 of 116 (100.0 %)
+     - 61 of 61 (100.0 %)
+   * - ``intr``
+     - 289 of 290 (99.7 %)
+     - 149 of 152 (98.0 %)
+   * - ``prp_walk``
+     - 456 of 634 (71.9 %)
+     - 152 of 251 (60.6 %)
+   * - ``qctx``
+     - 426 of 426 (100.0 %)
+     - 164 of 164 (100.0 %)
+   * - ``rd_mover``
+     - 319 of 319 (100.0 %)
+     - 143 of 143 (100.0 %)
+   * - ``regs``
+     - 438 of 449 (97.6 %)
+     - 166 of 187 (88.8 %)
+   * - ``sq_arb``
+     - 220 of 220 (100.0 %)
+     - 99 of 99 (100.0 %)
+   * - ``sq_fetch``
+     - 148 of 148 (100.0 %)
+     - 63 of 63 (100.0 %)
+   * - ``wr_mover``
+     - 451 of 451 (100.0 %)
+     - 169 of 169 (100.0 %)
+   * - total
+     - 4,411 of 4,683 (94.2 %)
+     - 1,820 of 2,011 (90.5 %)
+
+The benches run were ``unit_qctx``, ``unit_sq_arb``, ``unit_tb_mbo_cmd_parse``,
+``unit_tb_mbo_cpl_park``, ``unit_tb_mbo_cpl_wr``, ``unit_tb_mbo_err_merge``, ``unit_tb_mbo_fifo``,
+``unit_tb_mbo_host_port``, ``unit_tb_mbo_intr``, ``unit_tb_mbo_prp_walk``, ``unit_tb_mbo_rd_mover``,
+``unit_tb_mbo_regs_ctrl``, ``unit_tb_mbo_rr_arb``, ``unit_tb_mbo_skid``, ``unit_tb_mbo_sq_fetch``,
+``unit_tb_mbo_wr_mover``.
+
+Not yet measured: ``rtl/top``, the SR-IOV parts of every unit, the cover points (so no unhit cover
+point has a reason yet), and the benches ``tb_mbo_ram``, ``tb_mbo_rst_sync``,
+``tb_mbo_cmd_parse_pf``, ``tb_mbo_cpl_ram``, ``tb_mbo_prp_walk_list`` and
+``tb_mbo_regs_ctrl_sriov``. The low walker figure is that of ``tb_mbo_prp_walk`` alone, without the
+list bench.
+
+Instrumentation cost was measured on ``unit_sq_arb``, with the plain and the instrumented binary
+run at the same time on a loaded machine: 42.3 s of CPU time without coverage and 103.6 s with it,
+2.4 times as much. The top-level tests (``first_release_rw``, ``list_read_bw``) were not timed,
+because neither testbench build finished.
+
 Features against tests
 ----------------------
 
