@@ -369,8 +369,9 @@ module tb_mbo_regs_ctrl_case
       end
       if (cfg_wr_valid) cfg_log.push_back(cfg_wr);
       if (s_axil_bvalid && s_axil_bready) b_log.push_back(s_axil_bresp);
-      if (dut_regs.u_db.update_fire_s4 && dut_regs.u_db.drain_valid_s2
-          && (dut_regs.u_db.update_entry_s4 == dut_regs.u_db.drain_entry_s2)) begin
+      if (dut_regs.u_doorbell.u_db.update_fire_s4 && dut_regs.u_doorbell.u_db.drain_valid_s2
+          && (dut_regs.u_doorbell.u_db.update_entry_s4 ==
+              dut_regs.u_doorbell.u_db.drain_entry_s2)) begin
         race_hits <= race_hits + 1;
       end
     end
