@@ -2,6 +2,8 @@
 
 module tb_mbo_err_merge;
 
+  localparam int WATCHDOG_CYCLES = 1_000_000;
+
   logic              clk;
   logic              rst_n;
   logic        [2:0] done;
@@ -57,6 +59,13 @@ module tb_mbo_err_merge;
     wait (&done);
     $display("PASS tb_mbo_err_merge");
     $finish;
+  end
+
+  // Stop a hung run
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("FAIL tb_mbo_err_merge: watchdog expired after %0d cycles", WATCHDOG_CYCLES);
+    $fatal(1, "tb_mbo_err_merge watchdog");
   end
 
 endmodule

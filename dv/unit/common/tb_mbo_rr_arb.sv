@@ -2,6 +2,8 @@
 
 module tb_mbo_rr_arb;
 
+  localparam int WATCHDOG_CYCLES = 1_000_000;
+
   logic              clk;
   logic              rst_n;
   logic        [3:0] done;
@@ -56,6 +58,13 @@ module tb_mbo_rr_arb;
     wait (&done);
     $display("PASS tb_mbo_rr_arb");
     $finish;
+  end
+
+  // Stop a hung run
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("FAIL tb_mbo_rr_arb: watchdog expired after %0d cycles", WATCHDOG_CYCLES);
+    $fatal(1, "tb_mbo_rr_arb watchdog");
   end
 
 endmodule

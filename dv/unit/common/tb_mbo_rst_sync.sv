@@ -2,6 +2,8 @@
 
 module tb_mbo_rst_sync;
 
+  localparam int WATCHDOG_CYCLES = 100_000;
+
   localparam int TRIALS = 200;
 
   logic        clk;
@@ -72,6 +74,13 @@ module tb_mbo_rst_sync;
 
     $display("PASS tb_mbo_rst_sync");
     $finish;
+  end
+
+  // Stop a hung run
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("FAIL tb_mbo_rst_sync: watchdog expired after %0d cycles", WATCHDOG_CYCLES);
+    $fatal(1, "tb_mbo_rst_sync watchdog");
   end
 
 endmodule

@@ -2,6 +2,8 @@
 
 module tb_mbo_skid;
 
+  localparam int WATCHDOG_CYCLES = 1_000_000;
+
   localparam int WIDTH = 12;
   localparam int CYCLES = 20000;
 
@@ -107,6 +109,13 @@ module tb_mbo_skid;
              streaming_cycles);
     $display("PASS tb_mbo_skid");
     $finish;
+  end
+
+  // Stop a hung run
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("FAIL tb_mbo_skid: watchdog expired after %0d cycles", WATCHDOG_CYCLES);
+    $fatal(1, "tb_mbo_skid watchdog");
   end
 
 endmodule

@@ -2,6 +2,8 @@
 
 module tb_mbo_cpl_ram;
 
+  localparam int WATCHDOG_CYCLES = 1_000_000;
+
   logic              clk;
   logic              rst_n;
   logic        [2:0] done;
@@ -52,6 +54,13 @@ module tb_mbo_cpl_ram;
     wait (&done);
     $display("PASS tb_mbo_cpl_ram");
     $finish;
+  end
+
+  // Stop a hung run
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("FAIL tb_mbo_cpl_ram: watchdog expired after %0d cycles", WATCHDOG_CYCLES);
+    $fatal(1, "tb_mbo_cpl_ram watchdog");
   end
 
 endmodule

@@ -2,6 +2,8 @@
 
 module tb_mbo_host_port;
 
+  localparam int WATCHDOG_CYCLES = 2_000_000;
+
   logic              clk;
   logic              rst_n;
   logic        [1:0] done;
@@ -42,6 +44,13 @@ module tb_mbo_host_port;
     wait (done == '1);
     $display("PASS tb_mbo_host_port");
     $finish;
+  end
+
+  // Stop a hung run
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("FAIL tb_mbo_host_port: watchdog expired after %0d cycles", WATCHDOG_CYCLES);
+    $fatal(1, "tb_mbo_host_port watchdog");
   end
 
 endmodule

@@ -1468,10 +1468,11 @@ module tb_mbo_regs_ctrl_case
     $finish;
   end
 
-  // Stop a run that hangs
+  // Stop a hung run
   initial begin
-    #(1739 * TIMEOUT_CYCLES);
-    $fatal(1, "FAIL %s: timeout", NAME);
+    repeat (TIMEOUT_CYCLES) @(posedge clk);
+    $display("FAIL %s: watchdog expired after %0d cycles", NAME, TIMEOUT_CYCLES);
+    $fatal(1, "%s watchdog", NAME);
   end
 
 endmodule
