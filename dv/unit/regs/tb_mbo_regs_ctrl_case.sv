@@ -369,8 +369,9 @@ module tb_mbo_regs_ctrl_case
       end
       if (cfg_wr_valid) cfg_log.push_back(cfg_wr);
       if (s_axil_bvalid && s_axil_bready) b_log.push_back(s_axil_bresp);
-      if (dut_regs.u_db.update_fire_s4 && dut_regs.u_db.drain_valid_s2
-          && (dut_regs.u_db.update_entry_s4 == dut_regs.u_db.drain_entry_s2)) begin
+      if (dut_regs.u_doorbell.u_db.update_fire_s4 && dut_regs.u_doorbell.u_db.drain_valid_s2
+          && (dut_regs.u_doorbell.u_db.update_entry_s4 ==
+              dut_regs.u_doorbell.u_db.drain_entry_s2)) begin
         race_hits <= race_hits + 1;
       end
     end
@@ -1467,10 +1468,11 @@ module tb_mbo_regs_ctrl_case
     $finish;
   end
 
-  // Stop a run that hangs
+  // Stop a hung run
   initial begin
-    #(1739 * TIMEOUT_CYCLES);
-    $fatal(1, "FAIL %s: timeout", NAME);
+    repeat (TIMEOUT_CYCLES) @(posedge clk);
+    $display("FAIL %s: watchdog expired after %0d cycles", NAME, TIMEOUT_CYCLES);
+    $fatal(1, "%s watchdog", NAME);
   end
 
 endmodule
