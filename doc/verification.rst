@@ -1095,7 +1095,7 @@ compiled to the end. The unit benches below were built with coverage and run wit
 command lines, and ``dv/coverage/cov_report.py`` was run over their data files only. The
 figures are those of each unit's own bench, not of the suite.
 
-.. list-table:: Unit benches only (16 of 22 benches, no top-level test)
+.. list-table:: Unit benches only (17 of 22 benches, no top-level test)
    :header-rows: 1
 
    * - unit
@@ -1120,8 +1120,8 @@ figures are those of each unit's own bench, not of the suite.
      - 289 of 290 (99.7 %)
      - 149 of 152 (98.0 %)
    * - ``prp_walk``
-     - 456 of 634 (71.9 %)
-     - 152 of 251 (60.6 %)
+     - 632 of 634 (99.7 %)
+     - 247 of 251 (98.4 %)
    * - ``qctx``
      - 426 of 426 (100.0 %)
      - 164 of 164 (100.0 %)
@@ -1141,20 +1141,18 @@ figures are those of each unit's own bench, not of the suite.
      - 451 of 451 (100.0 %)
      - 169 of 169 (100.0 %)
    * - total
-     - 4,411 of 4,683 (94.2 %)
-     - 1,820 of 2,011 (90.5 %)
+     - 4,587 of 4,683 (98.0 %)
+     - 1,915 of 2,011 (95.2 %)
 
 The benches run were ``unit_qctx``, ``unit_sq_arb``, ``unit_tb_mbo_cmd_parse``,
 ``unit_tb_mbo_cpl_park``, ``unit_tb_mbo_cpl_wr``, ``unit_tb_mbo_err_merge``, ``unit_tb_mbo_fifo``,
-``unit_tb_mbo_host_port``, ``unit_tb_mbo_intr``, ``unit_tb_mbo_prp_walk``, ``unit_tb_mbo_rd_mover``,
+``unit_tb_mbo_host_port``, ``unit_tb_mbo_intr``, ``unit_tb_mbo_prp_walk``, ``unit_tb_mbo_prp_walk_list``, ``unit_tb_mbo_rd_mover``,
 ``unit_tb_mbo_regs_ctrl``, ``unit_tb_mbo_rr_arb``, ``unit_tb_mbo_skid``, ``unit_tb_mbo_sq_fetch``,
 ``unit_tb_mbo_wr_mover``.
 
 Not yet measured: ``rtl/top``, the SR-IOV parts of every unit, the cover points (so no unhit cover
 point has a reason yet), and the benches ``tb_mbo_ram``, ``tb_mbo_rst_sync``,
-``tb_mbo_cmd_parse_pf``, ``tb_mbo_cpl_ram``, ``tb_mbo_prp_walk_list`` and
-``tb_mbo_regs_ctrl_sriov``. The low walker figure is that of ``tb_mbo_prp_walk`` alone, without the
-list bench.
+``tb_mbo_cmd_parse_pf``, ``tb_mbo_cpl_ram`` and ``tb_mbo_regs_ctrl_sriov``.
 
 Instrumentation cost was measured on ``unit_sq_arb``, with the plain and the instrumented binary
 run at the same time on a loaded machine: 42.3 s of CPU time without coverage and 103.6 s with it,
