@@ -181,7 +181,8 @@ def mutate(args, root, row):
 
     # Build the bench in the copy and take its suite command line
     test = row["test"].removeprefix("unit_")
-    make = ["make", "-C", str(copy), f"BUILD_DIR={build}", f"JOBS={args.build_jobs}"]
+    # Build the copy without coverage, because a planted fault is judged only by its bench's verdict
+    make = ["make", "-C", str(copy), f"BUILD_DIR={build}", f"JOBS={args.build_jobs}", "COVERAGE=0"]
     if run(make + [f"{build}/test_list.txt"], work / "list.log", 300) != 0:
         return result("error", "no test list")
     command = suite_command(build / "test_list.txt", row["test"])
