@@ -65,7 +65,9 @@ covers it. Findings of the protocol models are listed in :doc:`protocol_models`.
      - The bound is stated per class and holds across high, medium and low only while no admin or
        urgent queue is ready.
      - The grant-wait assertion in the arbiter's bound checker (per class), ``arb_urgent`` and
-       ``arb_rr_bound``. The formal proof is not written.
+       ``arb_rr_bound``, and the bounded proofs ``arb_wait_pf`` and ``arb_wait_sriov`` of
+       ``make formal`` with their covers ``arb_reach_pf`` and ``arb_reach_sriov``. Both proofs have
+       one group per function, so the group ring of the PF build is outside them.
    * - A reassembly buffer banked by beat index with a yielding drain caps H2D near 80% under beat
        interleaving.
      - high
