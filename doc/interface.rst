@@ -829,6 +829,45 @@ entry's data to its address, issued only after the CQE writes it covers are ackn
 MSI-X write is reported (``ERR_MSIX_WRITE``). A disable drops the function's counts, timers and
 pending bits.
 
+Message timing
+~~~~~~~~~~~~~~
+
+The table gives the latest cycle at which a message's AWVALID rises on the host port, counted
+from the event that makes its vector due, when no other traffic is in the block. The CQE
+acknowledgement is the B handshake of the CQE write. The message reads its table entry, takes one
+of eight message IDs (56 to 63) and passes the host port's write arbitration, and its AW is
+registered once more before it reaches the port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - AWVALID of the message, at the latest
+   * - CQE acknowledged, vector due at once or threshold reached
+     - 16 cycles after the B handshake (13 when no timer sweep is running)
+   * - timer expiry
+     - (TIME + 1) × tick + 16 cycles after the B handshake of the first uncounted CQE, and never
+       before TIME × tick
+   * - unmask by a table entry write or an INTMC write
+     - 10 cycles after the later of the write's AW and W handshakes on the BAR port
+   * - unmask by ``cfg_msix_fn_mask`` or ``cfg_msix_en``
+     - 6 cycles after the input changes
+
+Under load a message can also wait for the following, and each adds to the bound:
+
+* one cycle for every cycle in which an address is offered on the host port's AW channel before
+  the message's own, whether it waits for AWREADY or wins the write arbitration ahead of the
+  message (data writes, CQE writes and other messages, including other due vectors ahead of it in
+  the scan, which starts one message a cycle);
+* four cycles for every other CQE acknowledged meanwhile, which takes its turn in the interrupt
+  block's event queue and coalescer;
+* every cycle in which all eight message IDs are taken, an ID being freed by the B of its message,
+  or, for a failed message, when its error record has been taken;
+* for a timer expiry, up to one vector count of cycles (258 in the PF build, 288 in the SR-IOV
+  build) by which events can delay the timer sweep;
+* for an unmask by a register write, older BAR writes still in the doorbell pipeline (up to three
+  cycles) and a register window access already in progress.
+
 Errors
 ------
 

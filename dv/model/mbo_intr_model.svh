@@ -3,6 +3,7 @@
 class mbo_intr_due;
   bit [63:0] lo;
   bit [63:0] hi;
+  bit [63:0] load_from;
   string why;
 endclass
 
@@ -15,7 +16,16 @@ class mbo_intr_model extends mbo_mem_observer;
   int time_units[TB_FUNCS];
   bit cd[int];
   int unsigned tick = 57500;
-  int unsigned latency = 300;
+
+  // Message bounds of the specification, in cycles with no other traffic
+  int unsigned cqe_bound = 16;
+  int unsigned unmask_bound = 10;
+
+  // Load allowance per cycle, counted from a due to its message
+  longint unsigned cqe_load = 4;
+  longint unsigned load_sum[$];
+  int msix_open;
+  int msix_failed;
 
   // Masks as the host wrote them
   bit table_mask[int];
@@ -28,6 +38,7 @@ class mbo_intr_model extends mbo_mem_observer;
   mbo_intr_due expected[int][$];
   int cqe_vector[64][$];
   int unsigned ambiguous;
+  bit [63:0] load_used;
   longint unsigned acked;
 
   function new(mbo_env env, mbo_ref_model model);
@@ -54,7 +65,8 @@ class mbo_intr_model extends mbo_mem_observer;
         (thr[fn] == 0 && time_units[fn] == 0);
   endfunction
 
-  function void expect_message(int v, bit [63:0] lo, bit [63:0] hi, string why);
+  function void expect_message(int v, bit [63:0] lo, bit [63:0] hi, bit [63:0] load_from,
+                              string why);
     mbo_intr_due due;
     if (masked(v)) begin
       pending[v] = 1;
@@ -63,8 +75,17 @@ class mbo_intr_model extends mbo_mem_observer;
     due = new;
     due.lo = lo;
     due.hi = hi;
+    due.load_from = load_from;
     due.why = why;
     expected[v].push_back(due);
+  endfunction
+
+  // Load allowance between two cycles
+  function longint unsigned load_between(bit [63:0] from, bit [63:0] to);
+    if (load_sum.size() == 0 || to <= from) return 0;
+    if (to >= 64'(load_sum.size())) to = 64'(load_sum.size() - 1);
+    if (from >= to) return 0;
+    return load_sum[to] - load_sum[from];
   endfunction
 
   // Acknowledged CQE of a vector
@@ -74,7 +95,7 @@ class mbo_intr_model extends mbo_mem_observer;
     if (!env.msix_en[fn]) return;
     acked++;
     if (immediate(v)) begin
-      expect_message(v, now + 1, now + 64'(latency), "immediate");
+      expect_message(v, now + 1, now + 64'(cqe_bound), now, "immediate");
       return;
     end
     if (count.exists(v) && count[v] != 0 && time_units[fn] != 0 &&
@@ -87,7 +108,8 @@ class mbo_intr_model extends mbo_mem_observer;
     count[v]++;
     if (count[v] >= thr[fn] + 1) begin
       count[v] = 0;
-      expect_message(v, now + 1, now + 64'(latency), $sformatf("threshold %0d", thr[fn] + 1));
+      expect_message(v, now + 1, now + 64'(cqe_bound), now,
+                     $sformatf("threshold %0d", thr[fn] + 1));
     end
   endfunction
 
@@ -96,8 +118,9 @@ class mbo_intr_model extends mbo_mem_observer;
     bit [63:0] now = env.cycle;
     if (!masked(v) && pending.exists(v) && pending[v]) begin
       pending[v] = 0;
-      expect_message(v, now > 64'(latency) ? now - 64'(latency) : 64'd0, now + 64'(latency),
-                     "unmask");
+      expect_message(v, now > 64'(unmask_bound) ? now - 64'(unmask_bound) : 64'd0,
+                     now + 64'(unmask_bound), now > 64'(unmask_bound) ? now - 64'(unmask_bound) :
+                     64'd0, "unmask");
     end
   endfunction
 
@@ -116,8 +139,32 @@ class mbo_intr_model extends mbo_mem_observer;
   // CQE write responses and the time check
   task run();
     forever begin
+      longint unsigned load;
       @(posedge env.vif.clk);
       #(TB_SAMPLE_PS);
+
+      // Add this cycle's load allowance
+      // Every cycle with an address offered on AW, every acknowledged CQE and every cycle with
+      // all eight message IDs taken can delay a message, as the specification lists.
+      load = 0;
+      if (env.vif.rst_n === 1'b1) begin
+        if (env.vif.m_axi_awvalid) load++;
+        if (env.vif.m_axi_bvalid && env.vif.m_axi_bready && int'(env.vif.m_axi_bid) >= ID_CPL_BASE
+            && int'(env.vif.m_axi_bid) < ID_INTR_BASE)
+          load += cqe_load;
+        if (msix_open + msix_failed >= ID_INTR_NUM) load++;
+        if (env.vif.m_axi_awvalid && env.vif.m_axi_awready &&
+            int'(env.vif.m_axi_awid) >= ID_INTR_BASE)
+          msix_open++;
+        if (env.vif.m_axi_bvalid && env.vif.m_axi_bready && int'(env.vif.m_axi_bid) >= ID_INTR_BASE)
+        begin
+          msix_open--;
+          if (env.vif.m_axi_bresp != RESP_OKAY) msix_failed++;
+        end
+      end
+      while (64'(load_sum.size()) < env.cycle + 1)
+        load_sum.push_back(load_sum.size() == 0 ? 0 : load_sum[load_sum.size()-1]);
+      load_sum[load_sum.size()-1] += load;
       if (env.vif.rst_n !== 1'b1) continue;
       if (env.vif.m_axi_bvalid && env.vif.m_axi_bready && int'(env.vif.m_axi_bid) >= ID_CPL_BASE &&
           int'(env.vif.m_axi_bid) < ID_INTR_BASE && cqe_vector[env.vif.m_axi_bid].size() != 0) begin
@@ -129,12 +176,14 @@ class mbo_intr_model extends mbo_mem_observer;
         bit [63:0] due_at = first[v] + 64'(time_units[fn]) * 64'(tick);
         if (count[v] == 0 || time_units[fn] == 0 || env.cycle < due_at) continue;
         count[v] = 0;
-        expect_message(v, due_at, due_at + 64'(tick) + 64'(latency), "time");
+        expect_message(v, due_at, due_at + 64'(tick) + 64'(cqe_bound) +
+                       64'(TB_FUNCS * int'(model.queues_per_func)), due_at, "time");
       end
     end
   endtask
 
   // Every due answered in its window, and every message answering a due.
+  // A window closes at its bound plus the load allowance from its due to the message.
   // A due may share the message of the due before it, because a vector due again while its
   // message is pending sends one message. The next message is tried first, so a due takes a
   // message of its own whenever one falls in its window.
@@ -153,9 +202,9 @@ class mbo_intr_model extends mbo_mem_observer;
       int shared = 0;
       foreach (expected[v][d]) begin
         mbo_intr_due due = expected[v][d];
-        if (next < seen && cycles[v][next] >= due.lo && cycles[v][next] <= due.hi) begin
+        if (next < seen && in_window(due, cycles[v][next])) begin
           next++;
-        end else if (next > 0 && cycles[v][next-1] >= due.lo && cycles[v][next-1] <= due.hi) begin
+        end else if (next > 0 && in_window(due, cycles[v][next-1])) begin
           shared++;
         end else begin
           env.fail($sformatf("%s: vector %0d due %0d (%s) has no message from cycle %0d to %0d, next message %s",
@@ -176,6 +225,16 @@ class mbo_intr_model extends mbo_mem_observer;
                            cycles[v].size()));
     foreach (pending[v])
       if (pending[v]) env.note($sformatf("%s: vector %0d still pending", what, v));
+    env.note($sformatf("%s: longest use of the MSI-X load allowance %0d cycles", what, load_used));
+  endfunction
+
+  function bit in_window(mbo_intr_due due, bit [63:0] at);
+    bit [63:0] late;
+    if (at < due.lo) return 0;
+    late = due.hi + 64'(load_between(due.load_from, at - 1));
+    if (at > late) return 0;
+    if (at > due.hi) load_used = at - due.hi > load_used ? at - due.hi : load_used;
+    return 1;
   endfunction
 
   function int messages_of(int v);
