@@ -294,6 +294,9 @@ corner case each.
      - 2
      - SLVERR on the fetch of one entry of SQ 2; ``ERR_FETCH_READ``, the entries of that read never
        dispatched or completed, SQ 2 not fetched again, other SQs unaffected
+   * - ``fetch_error_decerr``
+     - 2
+     - ``fetch_error`` with DECERR in place of SLVERR
    * - ``parser_checks``
      - 2
      - one entry per parser check (opcode, FUSE, PSDT, NSID 0, 3 and 17, length over 2 MiB, PRP1
@@ -323,6 +326,9 @@ corner case each.
      - 2
      - SLVERR on a data read (H2D ``tuser`` from the failing chunk, status 0x0004) and on a data
        write (status 0x0004), and both with a failing back-end status that is kept
+   * - ``data_errors_decerr``
+     - 2
+     - ``data_errors`` with DECERR in place of SLVERR
    * - ``cq_full``
      - 2
      - a CQ of 8 entries shared by two SQs that the host stops consuming, while a third pair
@@ -376,6 +382,9 @@ corner case each.
      - 2
      - SLVERR on the CQE of a CQ without interrupts (``ERR_CQE_WRITE`` with the tag, tag freed)
        and on one MSI-X message (``ERR_MSIX_WRITE``), with traffic before and after on other queues
+   * - ``cqe_msix_write_errors_decerr``
+     - 2
+     - ``cqe_msix_write_errors`` with DECERR in place of SLVERR
    * - ``rr_fairness``
      - 2
      - 96 flushes on each of 16 I/O SQs rung together, more than the 1,024 I/O tags; while every

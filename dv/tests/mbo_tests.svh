@@ -12,6 +12,8 @@ class mbo_tests;
   static mbo_scoreboard sb;
   static mbo_host_driver host;
   static int active;
+  // Response of the host memory's injected errors outside the list tests
+  static bit [1:0] error_resp = RESP_SLVERR;
 
   // Common start: tables, enable, frames
   static task setup(mbo_env e, int unsigned mps = 0, int unsigned frames = 512);
@@ -397,7 +399,7 @@ class mbo_tests;
     setup(env);
     backpressure(10);
     pairs(4, 32, 32, sqs);
-    env.mem.add_error(sqs[1].base + 64 * 5, sqs[1].base + 64 * 6, 0, 1);
+    env.mem.add_error(sqs[1].base + 64 * 5, sqs[1].base + 64 * 6, 0, 1, error_resp);
     foreach (sqs[i]) begin
       automatic mbo_ref_sq sq = sqs[i];
       active++;
@@ -661,7 +663,7 @@ class mbo_tests;
       host.alloc_frame(f1);
       host.alloc_frame(f2);
       model.add_error(f2 + 1024, f2 + 1536, 0);
-      env.mem.add_error(f2 + 1024, f2 + 1536, 0);
+      env.mem.add_error(f2 + 1024, f2 + 1536, 0, -1, error_resp);
       host.fill_random(f1, f2, 0, 8192);
       host.submit(sqs[0], host.make_sqe(8'h01, 1, f1, f2, 5, 0, 15), bad, '{f1, f2});
       expect_true(bad.read_error && bad.read_fail_at == 4096 + 1024,
@@ -670,18 +672,18 @@ class mbo_tests;
       // Write error in the middle of a read, status kept when the back end fails it too
       host.alloc_frame(f1);
       model.add_error(f1 + 512, f1 + 544, 1);
-      env.mem.add_error(f1 + 512, f1 + 544, 1);
+      env.mem.add_error(f1 + 512, f1 + 544, 1, -1, error_resp);
       host.submit(sqs[1], host.make_sqe(8'h02, 1, f1, 0, 6, 0, 7), bad, '{f1});
       expect_true(bad.write_error, "data_errors: write error not predicted");
       host.alloc_frame(f1);
       model.add_error(f1 + 2048, f1 + 2080, 1);
-      env.mem.add_error(f1 + 2048, f1 + 2080, 1);
+      env.mem.add_error(f1 + 2048, f1 + 2080, 1, -1, error_resp);
       host.submit(sqs[1], host.make_sqe(8'h02, 1, f1, 0, 7, 0, 7), bad, '{f1});
       bad.forced_status = 32'h0281;
       host.alloc_frame(f1);
       host.alloc_frame(f2);
       model.add_error(f1 + 4064, f1 + 4096, 0);
-      env.mem.add_error(f1 + 4064, f1 + 4096, 0);
+      env.mem.add_error(f1 + 4064, f1 + 4096, 0, -1, error_resp);
       host.fill_random(f1 + 3072, f2, 3072, 4096);
       host.submit(sqs[0], host.make_sqe(8'h01, 1, f1 + 3072, f2, 8, 0, 7), bad, '{f1, f2});
       bad.forced_status = 32'h0286;
@@ -998,6 +1000,10 @@ class mbo_tests;
       "db_drain_race": db_drain_race();
       "fetch_wrap_4k": fetch_wrap_4k();
       "fetch_error": fetch_error();
+      "fetch_error_decerr": begin
+        error_resp = RESP_DECERR;
+        fetch_error();
+      end
       "parser_checks": parser_checks();
       "err_burst_slow_fw": err_burst_slow_fw();
       "all_tags": all_tags();
@@ -1005,6 +1011,10 @@ class mbo_tests;
       "d2h_interleave": d2h_interleave();
       "cpl_after_last_beat": cpl_after_last_beat();
       "data_errors": data_errors();
+      "data_errors_decerr": begin
+        error_resp = RESP_DECERR;
+        data_errors();
+      end
       "cq_full": cq_full();
       "msix_mask": msix_mask();
       "bme_clear": bme_clear();
@@ -1016,6 +1026,10 @@ class mbo_tests;
       "d2h_bad_data": mbo_tests_more::d2h_bad_data();
       "cpl_bad_tag": mbo_tests_more::cpl_bad_tag();
       "cqe_msix_write_errors": mbo_tests_more::cqe_msix_write_errors();
+      "cqe_msix_write_errors_decerr": begin
+        error_resp = RESP_DECERR;
+        mbo_tests_more::cqe_msix_write_errors();
+      end
       "rr_fairness": mbo_tests_more::rr_fairness();
       "list_write_bw", "list_write_bw_group1", "list_read_bw", "list_read_bw_offset",
           "list_read_bw_interleave", "list_last_slot", "list_read_errors_h2d",

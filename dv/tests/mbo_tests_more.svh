@@ -581,7 +581,7 @@ class mbo_tests_more extends mbo_tests;
     cq = model.cqs[g];
 
     // Fail the CQE write of CQ 2, which has interrupts off
-    env.mem.add_error(cq.base, cq.base + 16, 1, 1);
+    env.mem.add_error(cq.base, cq.base + 16, 1, 1, error_resp);
     void'(model.expect_record(ERR_CQE_WRITE, host.fn));
     prior = count_records(ERR_CQE_WRITE);
     flush(quiet, c);
@@ -605,7 +605,7 @@ class mbo_tests_more extends mbo_tests;
 
     // Fail one MSI-X message of vector 3
     addr = model.msix_addr[model.gq(host.fn, 3)];
-    env.mem.add_error(addr, addr + 4, 1, 1);
+    env.mem.add_error(addr, addr + 4, 1, 1, error_resp);
     void'(model.expect_record(ERR_MSIX_WRITE, host.fn));
     prior = count_records(ERR_MSIX_WRITE);
     flush(signaled, c);
