@@ -8,7 +8,7 @@ CDG_COV_FLAGS := --coverage-line --coverage-user
 # Compile without optimization, because the search binary is built once per search and its
 # build time outweighs the short runs. Warnings do not stop this build, because lint is the job
 # of the lint target.
-CDG_VFLAGS = $(subst -CFLAGS -O2,,$(TB_VFLAGS)) -Wno-fatal $(TB_ROOT)/dv/cdg/cdg.vlt \
+CDG_VFLAGS = $(subst -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2",,$(TB_VFLAGS)) -Wno-fatal $(TB_ROOT)/dv/cdg/cdg.vlt \
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 .PHONY: cdg cdg-bin

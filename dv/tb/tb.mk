@@ -33,7 +33,7 @@ TB_TESTS := smoke $(TOP_TESTS)
 TB_VFLAGS := --binary --timing --assert -Wall -j $(TB_JOBS) \
 	--x-assign unique --x-initial unique \
 	--top-module tb_top -o Vtb_top --timescale 1ps/1ps \
-	-CFLAGS -O2 \
+	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
 	$(if $(TB_HAVE_TESTS),+define+MBO_HAVE_TESTS) \
 	-I$(TB_ROOT)/dv/env -I$(TB_ROOT)/dv/tests -I$(TB_ROOT)/dv/model -I$(TB_ROOT)/dv/tb \
 	-y $(TB_ROOT)/rtl/common -y $(TB_ROOT)/rtl/common/asap7 \

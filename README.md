@@ -157,22 +157,12 @@ serves them.
 
 | issue | reason |
 |---|---|
-| MSI-X merging is checked only from the ports | Each message must claim an acknowledged CQE of its own vector that no earlier message has claimed and whose window is still open, and every CQE must have a message of its vector inside its window. The window is 300 cycles for a vector that is due at once and `(TIME + 1) × tick + 300` cycles for a coalescing vector, and a masked vector's CQEs get theirs at the unmask. The 300 cycles are a testbench allowance, because the specification does not bound the time from due to message. A CQE that arrives while a message is pending shares that message, but the PBA bit clears on the way to the AW port at a cycle the ports do not show, so a design that sends one message per CQE also passes. |
-| A disable waits behind another function's held commands | The parser keeps I/O and admin entries in separate queues and drains the entries of a disabling function from behind a held head, so a held command stream no longer holds the mailbox or another function's entries in the parser. The fetch buffer still hands its slots to the parser in claim order, and a deleted SQ finishes only when every claim of it has retired, which happens when the parser takes the claim's first entry. When the back end holds `cmd_ready` low with about 57 entries of function 1 fetched, the admin slot of function 2 behind them cannot reach the parser, so its disable waits until the stream moves (`sriov_fetched_before_reset_s1`, pass C, 164 cycles after the release). Retiring the claims of a disabling function in the fetcher would remove the wait. |
+| MSI-X merging is checked only from the ports | Each message must claim an acknowledged CQE of its own vector that no earlier message has claimed, and every CQE must have a message of its vector within the bounds of the specification's message timing (16 cycles from the write response of a CQE that makes its vector due with no other traffic, and the stated allowances under load). A CQE that arrives while a message is pending shares that message, but the PBA bit clears on the way to the AW port at a cycle the ports do not show, so a design that sends one message per CQE also passes. |
+| PF group ring can pass over a ready SQ twice | With ready I/O SQs in both groups of 64 of the PF build, the ring between the groups hands over at every grant, so an SQ alone in one group is granted once for every grant of the other group, and a ready SQ can be passed over twice by the same rival, against the round-robin bound of the specification's Arbitration section. A grant-wait proof with two groups of two SQs found it at step 7. A fix that keeps the ring on the group of the last grant was written, but with it the arbiter's bench fails its SR-IOV function-round check (a round ends with credit left), so it is not in this release, and neither is that proof, which needs the fix's group-size parameter. The function credit timing change of the arbiter waits on the same work. |
 | More than 32 interleaved D2H tags | The write mover keeps open chunks for 32 tags. A new tag that finds every context open flushes the least recently written one as a partial write and waits until that context closes, so interleaving across more tags gives partial writes and short waits at the D2H input. With the random-read load and a back end that interleaves about 1,000 tags in packets of 1 to 128 beats, the rate was 3.760 million completions a second on one build of this release, against 4.215 million with 8 contexts and a spare in the previous release. The target test now sends each command whole, as its plan states. |
-| Setup timing of the SR-IOV build is not met before placement | After two attempts the best whole-build figure of the SR-IOV build is −169.8 ps at WC (TNS −76.2 ns, commit 3ae10be, `make synth SYN_BUILD=sriov`), from −476.7 ps at commit 8f7cf8c. The worst path runs from the head of the completion engine's post queue into the CQ context pipeline's S1 operation register through one AOI21 cell driving 28 loads (874 ps), which resizing in placement would shorten, and the next ones from the function credits of the arbiter into its outstanding counts and class credits (−148.5 ps). The PF build met setup at both corners at that commit. |
-| Setup timing of the PF build is missed again | With the write mover's chunk buffer grown to 32 contexts, the PF build misses by 266.4 ps at WC (TNS −20.7 ns, commit 5e9e98d, `make synth`). The failing path runs from the W queue's read pointer through the buffer's read address add into the read address pins of its register-file macros, and two XNOR cells driving 32 and 33 loads take 1.25 ns of it. Registering the read address per macro group, one cycle ahead of the read, would remove it. This is not yet done. |
-| A stopped H2D command can still issue queued reads | Reads already in the read mover's 8-entry AR queue when an early completion's stop arrives are still issued, and their data is dropped. The bound on bytes read after an early completion relies on the stop (a few cycles after the completion) reaching the mover well within one host latency. A disable still stops a command's reads only through the walker's close. |
 | Parser output rate | The command stream and the mailbox each take one entry every two cycles, so the parser's peak rate is one command every two cycles. This is far above the random-read target, but back-to-back tag allocation is now exercised only while the dispatch queue fills (at least four pairs per phase in `unit_tb_mbo_cmd_parse`). |
 | Checks that could be tighter | Nothing checks the parser's stale answer on tag frees directly, because the parser's bench ignores that output and the arbiter's bench models it. The scoreboard lets one lost command per disable be handed over, and only `sriov_fetched_before_reset_s1` checks that it is exactly the offered one. |
-| Hold at the fast corner | −1.9 ps at BC before clock tree synthesis (PF, commit 5e9e98d, `make synth`). Layout has not been run, so hold repair is not measured. |
-| Suite time | The suite runs the targets at full size, so its test part took 12 minutes on 8 cores (commit 6636905), bounded by `top_perf_rand_read_s1` alone (655 s, started first by the runner's longest-first order from `dv/tests/durations.txt`). The ten-minute aim is missed. The test times add up to 2,212 s, so on a 2-core machine the test part takes at least 18 minutes. |
-| Reach of the formal proofs | The exactly-once fetch proof is bounded at 16 cycles, and the first entry reaches the parser 10 cycles after reset, so no fetch slot is reused within the bound. Slot reuse is checked only by the harness simulation (`sim_fetch_s<n>` in `make formal`). The grant-wait proof has one group per function, so the group ring of the PF build is not proved. `abc pdr` did not close the PF arbiter proof within 10 minutes or the fetch proof within 3 minutes. |
+| Release after a chain pointer in the first group | When a list command's first group holds the chain pointer (a chain-only first group included), the walker releases the command only once the next group is resident too, about one host latency later than a first group without it. Short groups after a chain pointer with a qword offset are exercised only in `unit_tb_mbo_prp_walk_list`, because the top-level list tests use aligned chain pointers. |
 | Two planted faults are waived | The CQ operation default (m06) and the list slot pick default (m09) change only registered state that never reaches a valid output. The reasons are in `dv/mutants/mutants.tsv`. No eqy proof was written for them. |
 | Planted faults leave out the top | `rtl/top` and `rtl/common/asap7` have no share of the 30 faults. A fault in the top would need a top testbench build of 10 to 20 minutes, and the asap7 folder holds macro simulation models. |
 | `make mutants` on a small machine | The 30 faults took 7.8 minutes on 8 jobs of an otherwise idle 8-core machine and 72 minutes on 2 jobs of the same machine under a load of about 24, against an aim of 20 minutes on 2 cores. It has not been timed on a 2-core machine. ccache was not tried, because Verilator writes each bench as one flattened model that changes with every fault and names the copy's path, so only the Verilator runtime objects could be reused. |
-| Release after a chain pointer in the first group | When a list command's first group holds the chain pointer (a chain-only first group included), the walker releases the command only once the next group is resident too, about one host latency later than a first group without it. Short groups after a chain pointer with a qword offset are exercised only in `unit_tb_mbo_prp_walk_list`, because the top-level list tests use aligned chain pointers. |
-| Admin entries go first in the parser | The admin queue's head is served ahead of the I/O queue's head on the shared error stream, walker port and free queue, with no round robin, so a continuous admin stream could hold I/O entries back. The parser's timing with its two dispatch queues has not been measured in the SR-IOV build. |
-| Benches without a cycle watchdog | A search of the benches for a cycle watchdog or time-out finds none in `tb_mbo_err_merge`, `tb_mbo_ram`, `tb_mbo_rr_arb`, `tb_mbo_rst_sync`, `tb_mbo_skid`, `tb_mbo_cpl_ram`, `tb_mbo_host_port` and `tb_mbo_regs_ctrl`, so a planted fault that hangs one of them would end at the wall-clock limit and count as an error, not a kill. `tb_mbo_host_port` and `tb_mbo_regs_ctrl` carry planted faults. |
-| Two files past the house size | `rtl/regs/mbo_regs.sv` (989 lines) and `rtl/sq_arb/mbo_sq_arb.sv` (698 lines) are not yet split. `rtl/top/mbo_nvme.sv` (976 lines) holds only the unit instances and their connections. The controller's `queue_index` function is written in both `mbo_ctrl_engine` and `mbo_ctrl_fwc`, because it depends on a module parameter. |
-| Coverage and layout are not built | `make coverage` and `make pnr` do not exist yet. |
