@@ -47,17 +47,15 @@ ASAP7 fakeram and fakeregfile macros. Simulation models of those macros are list
   functions, which also serves each function's admin SQ, with a per-function limit on outstanding
   I/O commands.
 - Submission fetch of up to eight entries a read, with 32 claims in flight, returned in ring order.
-  Each claim carries its function's epoch, so entries fetched before a reset are discarded, and the
-  claims of a disabling function retire as soon as their reads are back.
+  Each claim carries its function's epoch, so entries fetched before a reset are discarded.
 - Command parser with opcode and namespace tables, 1,024 I/O tags, 64 admin tags (PF) or eight per
-  function (SR-IOV), the admin mailbox, the error stream and a stale mark per tag. The admin and I/O
-  dispatch heads take turns on every shared step.
+  function (SR-IOV), the admin mailbox, the error stream and a stale mark per tag.
 - PRP walker with PRP1 at any dword offset, PRP2 as a page or a list pointer at any qword offset,
   page sizes from 4 KiB to 64 KiB, a 32-command list cache of three 64-entry banks each, early chain
   reads, bank refill and generation drop of late list reads.
 - Host read mover with 48 reads of 512 bytes in flight, a conflict-free reassembly buffer and a
   cut-short end for closed commands and for early completions, which stop the tag's reads at the
-  claim and drop its queued reads that have not been offered yet.
+  claim.
 - Host write mover with open chunks for up to 32 tags across interleaved D2H packets, writes on
   host 512-byte boundaries and per-command write tracking.
 - Completion engine with drain before close, CQ-full parking per CQ, data-error status, and
@@ -70,36 +68,28 @@ ASAP7 fakeram and fakeregfile macros. Simulation models of those macros are list
 
 The specification is `doc/interface.rst`. The microarchitecture is described in
 `doc/architecture.rst`, the design review in `doc/design_review.rst`, the protocol models in
-`doc/protocol_models.rst`, the test plan in `doc/verification.rst` and the flow in
-`doc/implementation.rst`. Software sees the block
+`doc/protocol_models.rst` and the test plan in `doc/verification.rst`. Software sees the block
 through `sw/mbo_nvme_regs.h`.
 
 ## Running the checks
 
-You need Verilator 5.052 (with `verilator_coverage`), slang, Yosys with `read_slang`, SymbiYosys
-with yices and bitwuzla, and Python 3 on the PATH. The continuous integration script `.ci/run`
-installs the Debian packages it needs and runs the same command as you do:
+You need Verilator 5.052, slang, Yosys with `read_slang`, and SymbiYosys with yices and bitwuzla on
+the PATH. The continuous integration script `.ci/run` installs the Debian packages it needs and runs
+the same command as you do:
 
 ```
-make lint elab test coverage formal mutants
+make lint elab test formal mutants
 ```
 
 | target | what it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys elaboration of both builds, failing on latches, loops and bad drivers |
-| `make test` | unit testbenches and the top-level tests of both builds, built with line, branch and cover-point coverage (`COVERAGE=0` leaves it out) and run in parallel on every core (set `JOBS` to change that), with a closing `N passed, N failed` line; tests named in `dv/tests/known_issues.txt` run but do not fail the suite |
-| `make coverage` | merges the coverage data of the last `make test` and prints line and branch coverage of the RTL per unit and in total and the hits of every cover point, failing below 90% of lines or branches, on missing data or on an unhit cover point without a reason (`dv/coverage/exclusions.txt`) |
+| `make test` | unit testbenches and the top-level tests of both builds, run in parallel on every core (set `JOBS` to change that), with a closing `N passed, N failed` line; tests named in `dv/tests/known_issues.txt` run but do not fail the suite |
+| `make model` | the Murphi protocol models (needs the Debian package `rumur`, not run in CI) |
+| `make synth` | synthesis and pre-layout timing of the PF build with the OpenROAD flow scripts (`SYN_BUILD=sriov` for the other build, not run in CI) |
 | `make formal` | SymbiYosys proofs of exactly-once fetch and bounded grant wait at reduced sizes, their cover checks, and the same properties as assertions in Verilator harness simulations |
 | `make mutants` | the 30 planted one-line faults of `dv/mutants/mutants.tsv`, each built into a copy of the tree and run against its unit test, failing on a survivor that is neither proved nor waived |
-| `make model` | the Murphi protocol models (needs the Debian package `rumur`, not run in CI) |
-| `make synth` | synthesis and pre-layout timing of the PF build (`SYN_BUILD=sriov` for the other build), then each unit synthesized alone for its cell count (`make synth-units`), with the OpenROAD flow scripts, not run in CI |
-| `make pnr` | layout of every unit of the PF build and of the SR-IOV function arbiter with the OpenROAD flow scripts, one unit after another, and a table of cells, area, slack at both corners, DRC violations and unrouted nets (`make pnr-report`), not run in CI |
-| `make gl` | gate-level checks of a reduced build (1 function, 16 I/O queue pairs): `first_release_rw` on the synthesized netlist in Verilator, and reset from unknown values in Icarus Verilog, not run in CI |
-| `make cdg` | the coverage-directed search over the knobs of the `knobs` test, not run in CI |
-
-The flow, its constraints and the layout parameters of each unit are described in
-`doc/implementation.rst`.
 
 ## Measured results
 
