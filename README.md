@@ -156,3 +156,10 @@ serves them.
 | Two planted faults are waived | The CQ operation default (m06) and the list slot pick default (m09) change only registered state that never reaches a valid output. The reasons are in `dv/mutants/mutants.tsv`. No eqy proof was written for them. |
 | Planted faults leave out the top | `rtl/top` and `rtl/common/asap7` have no share of the 30 faults. A fault in the top would need a top testbench build of 10 to 20 minutes, and the asap7 folder holds macro simulation models. |
 | `make mutants` on a small machine | The 30 faults took 7.8 minutes on 8 jobs of an otherwise idle 8-core machine and 72 minutes on 2 jobs of the same machine under a load of about 24, against an aim of 20 minutes on 2 cores. It has not been timed on a 2-core machine. ccache was not tried, because Verilator writes each bench as one flattened model that changes with every fault and names the copy's path, so only the Verilator runtime objects could be reused. |
+| Setup timing of the SR-IOV build | No whole-build synthesis of this release finished. The run of its starting point was stopped by the machine in technology mapping (signal 9, with other jobs holding the memory), so after two attempts the best whole-build figure stays −169.8 ps at WC (TNS −76.2 ns, commit 3ae10be, `make synth SYN_BUILD=sriov`). The worst path of that run now has its post queue head select split in the completion engine (its part of the path went from 614.3 to 502.0 ps in a unit run of `mbo_cpl` at SR-IOV size), and the CQ context pipeline's S1 operation register loads every cycle, so the enable with 28 loads is gone. Neither is measured in a whole-build run. The next path, from the arbiter's function credits into its outstanding counts and class credits (−148.5 ps), is not changed in this release. |
+| Setup timing of the PF build not measured at this release | The write mover's chunk buffer now registers its read addresses per RAM one cycle ahead of the read. In a unit run of `mbo_wr_mover` with the flow scripts (after driver resizing, WC) its worst setup slack went from −260.9 ps to +245.4 ps, with no macro address pin among the 30 worst paths. No whole-build `make synth` of this release ran, so the last whole-build figure is −266.4 ps at WC (commit 5e9e98d). |
+| Hold at the fast corner | −1.9 ps at BC before clock tree synthesis (PF, commit 5e9e98d, `make synth`). No layout has finished, so hold repair is not measured. |
+| Layout | `make pnr` lays out each unit from one flow configuration and one SDC, but no unit layout has finished. The error merge (19,120 cells) reached detailed routing with +85.3 ps setup and +40.6 ps hold slack at clock tree synthesis before its run was stopped with the work that started it. Units synthesized alone so far are all under the 40,000-cell limit (`make synth-units`: host port 17,459, interrupts 26,350, arbiter 14,434, fetcher 39,809), so no reduced size has been needed yet. |
+| Gate-level checks | `make gl` (the first-release test on the netlist of a reduced build, and reset from unknown values in Icarus Verilog) exists but has not completed, because the synthesis of the reduced build was stopped with the work that started it. |
+| Coverage-directed search | `make cdg` and the `knobs` test exist, but the search has not run on the design, so no winning knob set is committed in `dv/tests/cases/` and the suite has no `knobs` case. The `knobs` test itself has passed lint in both builds and has not been run. Its lower bound on coalesced messages does not hold with THR 0 and TIME set, because a CQE can share a pending message, and the search does not draw that setting. |
+| Reach of the formal proofs | The exactly-once fetch proof is bounded at 16 cycles, and the first entry reaches the parser 10 cycles after reset, so no fetch slot is reused within the bound. A cover of every slot reused twice needs about 55 cycles, which yices had not reached after 16 minutes, and `abc pdr` did not close the proof within 15 minutes, and the helper invariants that k-induction needs are not written. Slot reuse is checked by the harness simulation (`sim_fetch_s<n>` in `make formal`), which now fails unless every slot has been used three times. The grant-wait proofs have one group per function (see the group ring issue above). |
