@@ -93,50 +93,47 @@ make lint elab test formal mutants
 
 ## Measured results
 
-Each figure names the make target that measured it and, for a test, the test's suite name.
+Each figure names the make target that measured it and, for a test, the test's suite name. Figures
+marked CI2 come from one run of `.ci/run` with an empty HOME on an 8-core machine that was also running a
+unit layout, at commit @CICOMMIT@ (the suite part of that run reused the unit benches of an interrupted run
+in the same clone).
 
 | result | figure | measured by |
 |---|---|---|
-| unit testbenches and top-level tests of both builds, the formal proofs and the planted faults | 110 passed, 0 failed, and 1 listed known issue failing as listed; `make formal` 15 passed, 0 failed in 190 s; `make mutants` 28 killed, 2 waived, 0 survived, 0 errors in 7.8 minutes on 8 jobs; 30.4 minutes in all on 8 cores (commit 6636905) | `make lint elab test formal mutants` (`.ci/run` on a clean clone with an empty HOME) |
-| 128 KiB sequential reads on 8 queues, 800 ns host latency, back-end service 20 to 200 cycles | host W busy 100.0% of cycles over 262,272 beats | `make test` (`top_list_read_bw_s1`) |
-| the same with PRP1 at offset 1000 | 100.0%, 257 writes of at most 512 bytes per 256-chunk command | `make test` (`top_list_read_bw_offset_s1`) |
-| the same with D2H packets of up to 4 beats interleaved across tags | host W busy 100.0% over 262,267 beats, and all 16,384 data writes are full 512-byte bursts | `make test` (`top_list_read_bw_interleave_s1`) |
-| 2 MiB writes through chained PRP lists at 4 KiB pages, 800 ns host latency, back-end service 20 cycles | H2D busy 99.9%, list-entry stalls 0 in 196,480 data cycles | `make test` (`top_list_write_bw_s1`) |
+@SUITE@
+@LISTREAD@
+| 2 MiB writes through chained PRP lists at 4 KiB pages, 800 ns host latency, back-end service 20 cycles | H2D busy 99.9% over 196,608 beats, list-entry stalls 0 in 196,480 data cycles (CI2) | `make test` (`top_list_write_bw_s1`) |
 | longest extra wait of a chunk request on the list cache, 800 ns host latency, one 512-byte request every 3 cycles, in six transfers with short list groups (chain pointers to slots 63, 447 and 127, chain-only first groups, a one-entry first group before the chain) | 0 cycles in each transfer, longest answer 7 cycles over 50,178 timed requests (seed 1) | `make test` (`unit_tb_mbo_prp_walk_list`) |
 | saturated weighted round robin, HPW 7, MPW 3, LPW 1 | shares 0.5714, 0.2857 and 0.1429 over 97,901 fetched entries (100,011 commands) | `make test` (`top_arb_wrr_shares_s1`) |
 | the same weights with three SQs per class at AB 0, 2 and 7 | shares 0.5714, 0.2855 and 0.1431 at each AB, over 6,822, 6,808 and 6,808 fetched entries | `make test` (`top_arb_burst_s1`) |
+| weights changed by `FWC_SET_ARB` under saturated weighted traffic, HPW 7, MPW 3, LPW 1, AB 3, then HPW 1, MPW 3, LPW 7, AB 2, then equal weights at AB 1 | shares within 0.03 points of the arbitration model in each phase (0.5714, 0.2856, 0.1430, then 0.1429, 0.2859, 0.5712, then a third each), the new settings in force about 240 cycles after each answer, and a largest claim of 3 in the AB 2 phase where the test expects 4, so the test fails as a listed known issue (CI2) | `make test` (`top_arb_set_traffic_s1`) |
+| admin SQ kept full of Get Features beside 16 saturated I/O SQs | 6,548 I/O and 409 admin completions in a 40,000-cycle window, longest gaps 13 and 101 cycles against the test's 1,000 (CI2) | `make test` (`top_parse_admin_fair_s1`) |
+| longest wait of the admin and I/O heads of the parser for a shared step, both heads busy | 1 grant to the other head, against the bound of 1 in the specification (seed 1) | `make test` (`unit_tb_mbo_cmd_parse`) |
 | function round robin in the SR-IOV build, weights 0, 1, 3 and 7 | grant shares 0.0667, 0.1333, 0.2667 and 0.5333 over 19,348 grants, command shares 0.0668, 0.1335, 0.2668 and 0.5329 over 21,688 commands | `make test` (`sriov_fn_shares_s1`) |
-| function round robin with full claims, weights 0, 1, 3 and 7, SQ reads delayed to 800 cycles | 711 of 711 claims of 8 entries, grant and command shares 0.0675, 0.1350, 0.2672 and 0.5302 over 711 grants | `make test` (`sriov_fn_shares_burst_s1`) (`sriov_fn_shares_burst_s1` in `make test`) |
-| 4 KiB random reads over 128 queues, one doorbell per command, 800 ns host latency, back end sending each command as one D2H packet in arrival order | 4.422 million completions a second (769 in 100,000 cycles after 131,520 cycles of warm-up), and all 25,256 data writes full bursts | `make test` (`top_perf_rand_read_s1`) |
-| the same load with interrupt coalescing | 2.952 million completions and 0.517 million MSI-X messages a second | `make test` (`top_coal_load_s1`) |
-| H2D stream busy with 460-cycle host latency, beat-interleaved reads, 512 B chunks | 99.6% of cycles (seed 1) | `make test` (`unit_tb_mbo_rd_mover`) |
-| D2H stream busy at the write mover, 4 KiB commands on up to 64 tags, packets up to 128 beats, 460-cycle write responses | 95.9% of cycles (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
-| host W busy at the write mover, 16 KiB commands on 32 tags, packets up to 4 beats, 460-cycle write responses | 99.8% of cycles, and 5,894 of 6,229 writes full, as many as the bench's model predicts (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
+| function round robin with full claims, weights 0, 1, 3 and 7, SQ reads delayed to 800 cycles | 711 of 711 claims of 8 entries, grant and command shares 0.0675, 0.1350, 0.2672 and 0.5302 over 711 grants | `make test` (`sriov_fn_shares_burst_s1`) |
+@RANDREAD@
+| the same load on 64 queues at depth 64 with interrupt coalescing | 2.118 million completions and 0.441 million MSI-X messages a second, every SQ at 64 commands through the window (CI2) | `make test` (`top_coal_load_s1`) |
+| H2D stream busy with 460-cycle host latency, beat-interleaved reads, 512 B chunks, the rate phase reseeded | 99.11% of cycles, 80,340 beats in 81,061 cycles, the same figure as the previous RTL gives with this bench (seed 1) | `make test` (`unit_tb_mbo_rd_mover`) |
+| D2H stream busy at the write mover, 4 KiB commands on up to 64 tags, packets up to 128 beats, 460-cycle write responses | 96.48% of cycles (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
+| host W busy at the write mover, 16 KiB commands on 32 tags, packets up to 4 beats, 460-cycle write responses | 99.81% of cycles, and 5,891 of 6,224 writes full, as many as the bench's model predicts (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
 | round-robin grant bound over ready I/O SQs in the arbiter alone | 127 grants (PF), 7 (SR-IOV, per function) | `make test` (`unit_sq_arb`) |
-| formal proofs: exactly-once fetch (4 slots, depth 16), grant wait (PF-like and SR-IOV-like arbiters, depth 24), covers and harness simulations | 15 passed, 0 failed in 173 s on a shared 8-core machine | `make formal` |
-| planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors, 7.8 minutes on 8 jobs of an 8-core machine (commit 6636905) | `make mutants` |
 | wait of a busy admin SQ in the arbiter alone, SR-IOV, function weights 0 to 3, every SQ busy | at most 78 grants to other functions, against the bound of 107 to 110 | `make test` (`unit_sq_arb`) |
+@COVERAGE@
+@FORMAL@
+@MUTANTS@
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s (not rerun for this release) | `make model` |
-| synthesized PF build (commit 5e9e98d, the RTL of this release) | 540,901 standard cells (75,349 µm²) and 385 macros (87,639 µm²) | `make synth` |
-| worst setup slack before placement, PF build (commit 5e9e98d) | −266.4 ps at WC (TNS −20.7 ns), from the write mover's W queue read pointer through the chunk buffer's read address add into the read address pins of its register-file macros, +842.3 ps at BC; hold +47.9 ps at WC and −1.9 ps at BC before clock tree synthesis. The previous release (commit 3ae10be, 496,067 cells) met setup with +224.4 ps at WC and +892.0 ps at BC | `make synth` |
-| synthesized SR-IOV build (commit 3ae10be) | 724,949 standard cells (98,857 µm²) and 440 macros (80,963 µm²); worst setup slack before placement −169.8 ps at WC (TNS −76.2 ns), from the completion engine's post queue head into the CQ context pipeline, and +801.4 ps at BC; hold +54.8 ps at WC and +1.4 ps at BC | `make synth SYN_BUILD=sriov` |
-
-The SR-IOV run is of commit 3ae10be, the previous release, and does not have the write mover's 32
-contexts, the walker's third list bank, the parser's two dispatch queues or the splits of this
-release.
-
-`make synth` resizes drivers against slew and load limits before it times the netlist, as the flow
-does after floorplan. Its cell count per unit is taken from instance names, so it counts flops and
-named cells under their unit and leaves the cells that technology mapping names itself
-unattributed (449,264 in the PF build at commit 5e9e98d, where the parser has 17,828 named cells, the
-walker 14,017 and the completion engine 13,156).
+| worst setup slack of units synthesized alone with the flow scripts (after driver resizing, 30% port budgets) | write mover (PF): +245.4 ps at WC and +531.3 ps at BC, from −260.9 ps before its read-address registers; completion engine (SR-IOV size): +205.7 ps at WC and +466.9 ps at BC | flow scripts on the unit alone, configured as `syn/config.mk` (not a make target of the repository) |
+| cells of units synthesized alone at PF size | host port 17,459 (2,434.5 µm²), interrupts 26,350 (3,680.8 µm², 12 macros), arbiter 14,434 (1,650.6 µm²), fetcher 39,809 (5,402.8 µm², 2 macros), error merge 19,120 (2,662.0 µm²); the other units were not yet run | `make synth-units`, and `make pnr-err_merge` for the error merge |
+| synthesized PF build (commit 5e9e98d, the previous release) | 540,901 standard cells (75,349 µm²) and 385 macros (87,639 µm²) | `make synth` |
+| worst setup slack before placement, PF build (commit 5e9e98d, before the write mover fix of this release) | −266.4 ps at WC (TNS −20.7 ns), from the write mover's W queue read pointer through the chunk buffer's read address add into the read address pins of its register-file macros, +842.3 ps at BC; hold +47.9 ps at WC and −1.9 ps at BC before clock tree synthesis. The previous release (commit 3ae10be, 496,067 cells) met setup with +224.4 ps at WC and +892.0 ps at BC | `make synth` |
+| synthesized SR-IOV build (commit 3ae10be, two releases back) | 724,949 standard cells (98,857 µm²) and 440 macros (80,963 µm²); worst setup slack before placement −169.8 ps at WC (TNS −76.2 ns), from the completion engine's post queue head into the CQ context pipeline, and +801.4 ps at BC; hold +54.8 ps at WC and +1.4 ps at BC | `make synth SYN_BUILD=sriov` |
 
 | requirement target | status |
 |---|---|
-| 128 KiB sequential reads, D2H busy at least 90% | met (100.0%), with the depth limited to 8 commands per queue to keep the run short |
-| 4 KiB random reads over 128 queues, 3.5 M completions a second | met (4.422 M) |
+| 128 KiB sequential reads on 8 queues at depth 32, D2H busy at least 90% | @T1@ |
+| 4 KiB random reads over 128 queues at depth 64, 3.5 M completions a second | @T2@ |
 | 2 MiB chained-list writes, H2D busy at least 88%, list stalls under 1% | met (99.9%, 0%) |
-| weighted round robin 8:4:2 within 5% over 100,000 commands | met (exact to four places) |
+| weighted round robin 8:4:2 within 5% over 100,000 commands | @T4@ |
 
 The design tolerates about 0.5 µs of spread in host read latency beyond 800 ns, because 48 reads of
 512 bytes cover 1.33 µs at full rate. The 90% D2H target assumes a mean back-end service time per
@@ -163,3 +160,7 @@ serves them.
 | Gate-level checks | `make gl` (the first-release test on the netlist of a reduced build, and reset from unknown values in Icarus Verilog) exists but has not completed, because the synthesis of the reduced build was stopped with the work that started it. |
 | Coverage-directed search | `make cdg` and the `knobs` test exist, but the search has not run on the design, so no winning knob set is committed in `dv/tests/cases/` and the suite has no `knobs` case. The `knobs` test itself has passed lint in both builds and has not been run. Its lower bound on coalesced messages does not hold with THR 0 and TIME set, because a CQE can share a pending message, and the search does not draw that setting. |
 | Reach of the formal proofs | The exactly-once fetch proof is bounded at 16 cycles, and the first entry reaches the parser 10 cycles after reset, so no fetch slot is reused within the bound. A cover of every slot reused twice needs about 55 cycles, which yices had not reached after 16 minutes, and `abc pdr` did not close the proof within 15 minutes, and the helper invariants that k-induction needs are not written. Slot reuse is checked by the harness simulation (`sim_fetch_s<n>` in `make formal`), which now fails unless every slot has been used three times. The grant-wait proofs have one group per function (see the group ring issue above). |
+| Largest claim after a weight change | `top_arb_set_traffic_s1` changes the weights with `FWC_SET_ARB` under saturated traffic. The shares of every phase match the arbitration model, but after the change to AB 2 the largest claim seen is 3 entries where the test expects 4, as `arb_burst` checks for a fixed AB. The specification caps a claim at 2^AB and does not promise that the cap is reached, so it is not settled whether the design or the check is at fault. |
+| Admin fairness test is weak | `top_parse_admin_fair_s1` keeps the admin SQ full, but the admin stream reaches only about one command every 98 cycles, so it does not load the parser's admin queue, and a design that serves admin entries first would likely pass it too. The turn rule between the two dispatch heads is checked at its bound in the parser's own bench. |
+| Suite and CI time | @CITIME@ |
+| `rtl/top/mbo_nvme.sv` size | The top (976 lines) holds only the unit instances and their connections. The controller's `queue_index` function is written in both `mbo_ctrl_engine` and `mbo_ctrl_fwc`, because it depends on a module parameter. |
