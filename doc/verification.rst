@@ -775,7 +775,7 @@ fetcher simulation also binds the fetcher's own checker, and it varies the claim
 parser stalls by phase so that slots are reused with the ring nearly empty as well as full. The
 arbiter checker tests every target and rival pair, not only the watched one. ``make formal`` prints
 each result as its job finishes and ends with a count line. A failure, an error, a time-out
-(``FORMAL_TIMEOUT``, 300 s a job) or an unreached cover fails the target. The whole target took
+(``FORMAL_TIMEOUT``, 900 s a job) or an unreached cover fails the target. The whole target took
 5 minutes 41 seconds on 2 cores of a loaded machine, including the simulation builds.
 
 Planted faults

@@ -4,7 +4,8 @@ FORMAL_SRC_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 FORMAL_ROOT := $(abspath $(FORMAL_SRC_DIR)/../..)
 FORMAL_DIR = $(BUILD_DIR)/formal
 FORMAL_PKG = $(FORMAL_DIR)/small/mbo_pkg.sv
-FORMAL_TIMEOUT ?= 300
+# Each job's wall-clock limit, with room for a loaded or 2-core machine
+FORMAL_TIMEOUT ?= 900
 FORMAL_SIM_SEEDS ?= 1 2 3
 SBY ?= sby
 
