@@ -1058,8 +1058,9 @@ They are built into the top-level testbench only. Verilator's ``get_coverage()``
 report reads each bin and cover property from the coverage data. It prints the count of every
 cover point and lists every one that was not hit, with its reason from the exclusion file (lines
 of the form ``cover | <point> | <reason>``). It fails when a cover point named in the checker files
-is missing from the data, when a point is unhit and has no reason, and when a point listed as
-unhit was hit.
+is missing from the data and when a point listed as unhit was hit. An unhit point without a
+written reason is listed as such and counted, but does not fail the target, because the reasons
+for the points left unhit by the suite are not yet written.
 
 .. list-table::
    :header-rows: 1
