@@ -1358,9 +1358,10 @@ The benches run were ``unit_qctx``, ``unit_sq_arb``, ``unit_tb_mbo_cmd_parse``,
 ``unit_tb_mbo_regs_ctrl``, ``unit_tb_mbo_rr_arb``, ``unit_tb_mbo_skid``, ``unit_tb_mbo_sq_fetch``,
 ``unit_tb_mbo_wr_mover``.
 
-Not yet measured: ``rtl/top``, the SR-IOV parts of every unit, the cover points (so no unhit cover
-point has a reason yet), and the benches ``tb_mbo_ram``, ``tb_mbo_rst_sync``,
-``tb_mbo_cmd_parse_pf``, ``tb_mbo_cpl_ram`` and ``tb_mbo_regs_ctrl_sriov``.
+A later run of the whole suite (111 passing tests of both builds and the unit benches, merged by
+``make coverage``) gave 99.2 % of lines (4,754 of 4,793) and 98.4 % of branches (2,026 of 2,058),
+with every unit at 95.7 % of lines and 93.0 % of branches or more. It hit 217 of the 298 cover
+points. The 81 unhit points have no written reason yet.
 
 Instrumentation cost was measured on ``unit_sq_arb``, with the plain and the instrumented binary
 run at the same time on a loaded machine: 42.3 s of CPU time without coverage and 103.6 s with it,

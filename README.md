@@ -166,4 +166,4 @@ serves them.
 | `rtl/top/mbo_nvme.sv` size | The top (976 lines) holds only the unit instances and their connections. The controller's `queue_index` function is written in both `mbo_ctrl_engine` and `mbo_ctrl_fwc`, because it depends on a module parameter. |
 | Depth checks of the target read tests | `top_list_read_bw_s1`, `top_list_read_bw_offset_s1`, `top_list_read_bw_interleave_s1` and `top_perf_rand_read_s1` check that every queue holds its full depth (32 or 64 commands) at every sampled cycle of the measured window. One queue falls one command short at one cycle in each, because the host refills a queue only after it has consumed a CQE, so the four tests fail and are listed in `dv/tests/known_issues.txt`, although each target figure is met in its window. |
 | Random-read test does not finish | After its window `top_perf_rand_read_s1` waits for the 8,192 commands still outstanding, about a million more cycles, and the suite runner stops it at its 30-minute limit per test. |
-| Unhit cover points | 81 of the 298 cover points were not hit by the suite, and none has a written reason yet, so `make coverage` lists them without failing. Most are function grants of functions 4 to 29 in the SR-IOV build (the tests load at most a few functions at once), list and PRP shapes at 8 KiB to 32 KiB pages, queues of more than 4,096 entries, and the controller's failed-enable paths under traffic. |
+| Unhit cover points | 81 of the 298 cover points were not hit by the suite, and none has a written reason yet, so `make coverage` lists them without failing. Most are function grants of functions 4 to 29 in the SR-IOV build (the tests load at most a few functions at once), list and PRP shapes at 8 KiB to 64 KiB pages, queues of more than 4,096 entries, and the controller's failed-enable paths under traffic. |
