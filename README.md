@@ -119,7 +119,7 @@ in the same clone).
 | round-robin grant bound over ready I/O SQs in the arbiter alone | 127 grants (PF), 7 (SR-IOV, per function) | `make test` (`unit_sq_arb`) |
 | wait of a busy admin SQ in the arbiter alone, SR-IOV, function weights 0 to 3, every SQ busy | at most 78 grants to other functions, against the bound of 107 to 110 | `make test` (`unit_sq_arb`) |
 | line and branch coverage of `rtl/` (unit benches and the 111 top-level tests that passed, both builds, merged) | lines 99.2% (4,754 of 4,793), branches 98.4% (2,026 of 2,058), every unit at least 95.7% of lines and 93.0% of branches (control); 217 of 298 cover points hit, and 81 unhit without a written reason (CI2 data, report at commit 117821a) | `make coverage` |
-| formal proofs: exactly-once fetch (4 slots, depth 16), grant wait (PF-like and SR-IOV-like arbiters, depth 24), covers and harness simulations | 14 passed and `fetch_once` stopped at the 300 s limit at step 15 of 16 in 824 s on a machine running the suite; @FETCHONCE@ | `make formal` |
+| formal proofs: exactly-once fetch (4 slots, depth 16), grant wait (PF-like and SR-IOV-like arbiters, depth 24), covers and harness simulations | 14 passed and `fetch_once` stopped at the 300 s limit at step 15 of 16 in 824 s on a machine running the suite; `fetch_once` alone then passed in 370 s, within the limit of 900 s that the target now gives each job | `make formal` |
 | planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | @MUT@ | `make mutants` |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s (not rerun for this release) | `make model` |
 | worst setup slack of units synthesized alone with the flow scripts (after driver resizing, 30% port budgets) | write mover (PF): +245.4 ps at WC and +531.3 ps at BC, from −260.9 ps before its read-address registers; completion engine (SR-IOV size): +205.7 ps at WC and +466.9 ps at BC | flow scripts on the unit alone, configured as `syn/config.mk` (not a make target of the repository) |
