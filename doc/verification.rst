@@ -743,17 +743,17 @@ Results
      - 4 slots, 2 IDs, 2 entries a claim, 2 queues
      - smtbmc yices
      - 16
-     - pass, 32 s
+     - pass, 370 s alone on a loaded machine
    * - ``arb_wait_pf``
      - 1 function, 4 I/O SQs
      - smtbmc bitwuzla
      - 24
-     - pass, 61 s
+     - pass, 159 s
    * - ``arb_wait_sriov``
      - 2 functions, 2 I/O SQs each
      - smtbmc bitwuzla
      - 24
-     - pass, 88 s
+     - pass, 229 s
    * - ``fetch_reach``, ``arb_reach_pf``, ``arb_reach_sriov``
      - as above
      - smtbmc cover
@@ -775,8 +775,11 @@ fetcher simulation also binds the fetcher's own checker, and it varies the claim
 parser stalls by phase so that slots are reused with the ring nearly empty as well as full. The
 arbiter checker tests every target and rival pair, not only the watched one. ``make formal`` prints
 each result as its job finishes and ends with a count line. A failure, an error, a time-out
-(``FORMAL_TIMEOUT``, 900 s a job) or an unreached cover fails the target. The whole target took
-5 minutes 41 seconds on 2 cores of a loaded machine, including the simulation builds.
+(``FORMAL_TIMEOUT``, 900 s a job) or an unreached cover fails the target. The times in the table
+come from one run of the target on a machine that was also running the suite (824 s in all, in
+which ``fetch_once`` stopped at the earlier limit of 300 s) and from a second run of
+``fetch_once`` alone. The retire checks of the fetch harness took ``fetch_once`` from 68 s to
+370 s on the same machine.
 
 Planted faults
 --------------
