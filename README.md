@@ -96,7 +96,8 @@ make lint elab test formal mutants
 Each figure names the make target that measured it and, for a test, the test's suite name. Figures
 marked CI2 come from one run of `.ci/run` with an empty HOME on an 8-core machine that was also running a
 unit layout, at commit fd1077a, the RTL and tests of this release (the suite part of that run reused the unit benches of an interrupted run
-in the same clone).
+in the same clone). Rows without the mark give figures of earlier runs, and their tests passed
+again in that run.
 
 | result | figure | measured by |
 |---|---|---|
@@ -104,7 +105,7 @@ in the same clone).
 | 128 KiB sequential reads on 8 queues at depth 32, 800 ns host latency, back-end service 20 to 200 cycles | host W busy 100.0% in the window (262,272 beats in 262,272 cycles) and over the 1,340,046 beats of the run, every queue at 32 commands through the window but for SQ 1 at 31 at one sampled cycle, which fails the test's own depth check (CI2); with PRP1 at offset 1000, 100.0% (262,336 of 262,336) and 257 writes per 256-chunk command; with D2H packets of up to 4 beats interleaved across tags, 100.0% (260,991 of 260,991) and all 83,712 data writes full 512-byte bursts | `make test` (`top_list_read_bw_s1`, `top_list_read_bw_offset_s1`, `top_list_read_bw_interleave_s1`) |
 | 2 MiB writes through chained PRP lists at 4 KiB pages, 800 ns host latency, back-end service 20 cycles | H2D busy 99.9% over 196,608 beats, list-entry stalls 0 in 196,480 data cycles (CI2) | `make test` (`top_list_write_bw_s1`) |
 | longest extra wait of a chunk request on the list cache, 800 ns host latency, one 512-byte request every 3 cycles, in six transfers with short list groups (chain pointers to slots 63, 447 and 127, chain-only first groups, a one-entry first group before the chain) | 0 cycles in each transfer, longest answer 7 cycles over 50,178 timed requests (seed 1) | `make test` (`unit_tb_mbo_prp_walk_list`) |
-| saturated weighted round robin, HPW 7, MPW 3, LPW 1 | shares 0.5714, 0.2857 and 0.1429 over 97,901 fetched entries (100,011 commands) | `make test` (`top_arb_wrr_shares_s1`) |
+| saturated weighted round robin, HPW 7, MPW 3, LPW 1 | shares 0.5714, 0.2857 and 0.1429 over 97,900 fetched entries (100,011 commands, CI2) | `make test` (`top_arb_wrr_shares_s1`) |
 | the same weights with three SQs per class at AB 0, 2 and 7 | shares 0.5714, 0.2855 and 0.1431 at each AB, over 6,822, 6,808 and 6,808 fetched entries | `make test` (`top_arb_burst_s1`) |
 | weights changed by `FWC_SET_ARB` under saturated weighted traffic, HPW 7, MPW 3, LPW 1, AB 3, then HPW 1, MPW 3, LPW 7, AB 2, then equal weights at AB 1 | shares within 0.03 points of the arbitration model in each phase (0.5714, 0.2856, 0.1430, then 0.1429, 0.2859, 0.5712, then a third each), the new settings in force about 240 cycles after each answer, and a largest claim of 3 in the AB 2 phase where the test expects 4, so the test fails as a listed known issue (CI2) | `make test` (`top_arb_set_traffic_s1`) |
 | admin SQ kept full of Get Features beside 16 saturated I/O SQs | 6,548 I/O and 409 admin completions in a 40,000-cycle window, longest gaps 13 and 101 cycles against the test's 1,000 (CI2) | `make test` (`top_parse_admin_fair_s1`) |
