@@ -121,7 +121,7 @@ again in that run.
 | wait of a busy admin SQ in the arbiter alone, SR-IOV, function weights 0 to 3, every SQ busy | at most 78 grants to other functions, against the bound of 107 to 110 | `make test` (`unit_sq_arb`) |
 | line and branch coverage of `rtl/` (unit benches and the 111 top-level tests that passed, both builds, merged) | lines 99.2% (4,754 of 4,793), branches 98.4% (2,026 of 2,058), every unit at least 95.7% of lines and 93.0% of branches (control); 217 of 298 cover points hit, and 81 unhit without a written reason (CI2 data, report at commit 117821a) | `make coverage` |
 | formal proofs: exactly-once fetch (4 slots, depth 16), grant wait (PF-like and SR-IOV-like arbiters, depth 24), covers and harness simulations | 14 passed and `fetch_once` stopped at the 300 s limit at step 15 of 16 in 824 s on a machine running the suite; `fetch_once` alone then passed in 370 s, within the limit of 900 s that the target now gives each job | `make formal` |
-| planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | @MUT@ | `make mutants` |
+| planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors, 15.2 minutes on 6 jobs of the 8-core machine after 8 minutes of bench builds (commit 16a27a0) | `make mutants` |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s (not rerun for this release) | `make model` |
 | worst setup slack of units synthesized alone with the flow scripts (after driver resizing, 30% port budgets) | write mover (PF): +245.4 ps at WC and +531.3 ps at BC, from −260.9 ps before its read-address registers; completion engine (SR-IOV size): +205.7 ps at WC and +466.9 ps at BC | flow scripts on the unit alone, configured as `syn/config.mk` (not a make target of the repository) |
 | cells of units synthesized alone at PF size | host port 17,459 (2,434.5 µm²), interrupts 26,350 (3,680.8 µm², 12 macros), arbiter 14,434 (1,650.6 µm²), fetcher 39,809 (5,402.8 µm², 2 macros), error merge 19,120 (2,662.0 µm²); the other units were not yet run | `make synth-units`, and `make pnr-err_merge` for the error merge |
@@ -163,7 +163,7 @@ serves them.
 | Reach of the formal proofs | The exactly-once fetch proof is bounded at 16 cycles, and the first entry reaches the parser 10 cycles after reset, so no fetch slot is reused within the bound. A cover of every slot reused twice needs about 55 cycles, which yices had not reached after 16 minutes, and `abc pdr` did not close the proof within 15 minutes, and the helper invariants that k-induction needs are not written. Slot reuse is checked by the harness simulation (`sim_fetch_s<n>` in `make formal`), which now fails unless every slot has been used three times. The grant-wait proofs have one group per function (see the group ring issue above). |
 | Largest claim after a weight change | `top_arb_set_traffic_s1` changes the weights with `FWC_SET_ARB` under saturated traffic. The shares of every phase match the arbitration model, but after the change to AB 2 the largest claim seen is 3 entries where the test expects 4, as `arb_burst` checks for a fixed AB. The specification caps a claim at 2^AB and does not promise that the cap is reached, so it is not settled whether the design or the check is at fault. |
 | Admin fairness test is weak | `top_parse_admin_fair_s1` keeps the admin SQ full, but the admin stream reaches only about one command every 98 cycles, so it does not load the parser's admin queue, and a design that serves admin entries first would likely pass it too. The turn rule between the two dispatch heads is checked at its bound in the parser's own bench. |
-| Suite and CI time | The run measured here (CI2) took 56.7 minutes on 8 cores to the end of `make test`, with the unit benches reused from an interrupted run, and 256 minutes of CPU time. A clean `.ci/run` adds the unit bench builds, `make coverage` (18 s), `make formal` and `make mutants`, about 80 minutes in all on 8 cores by that measure; it was not timed whole. The long parts are the coverage-instrumented top-level builds (23 minutes), the three depth-32 read tests (about 1.35 million cycles and 21 minutes each), the random-read test, which the runner stops at 30 minutes, and `coal_load` (12 minutes). On a 2-core machine the CPU time alone, about 360 minutes with the builds, formal and mutants, gives about three hours, past the 120-minute limit of CI. Coverage instrumentation cost 2.4 times the CPU time on `unit_sq_arb`; the top-level tests were not timed without it. |
+| Suite and CI time | The run measured here (CI2) took 56.7 minutes on 8 cores to the end of `make test`, with the unit benches reused from an interrupted run, and 256 minutes of CPU time. A clean `.ci/run` adds the unit bench builds, `make coverage` (18 s), `make formal` (824 s on a loaded machine) and `make mutants` (23 minutes with its bench builds on 6 jobs), about 95 minutes in all on 8 cores by these measures; it was not timed whole. The long parts are the coverage-instrumented top-level builds (23 minutes), the three depth-32 read tests (about 1.35 million cycles and 21 minutes each), the random-read test, which the runner stops at 30 minutes, and `coal_load` (12 minutes). On a 2-core machine the CPU time alone, about 360 minutes with the builds, formal and mutants, gives about three hours, past the 120-minute limit of CI. Coverage instrumentation cost 2.4 times the CPU time on `unit_sq_arb`; the top-level tests were not timed without it. |
 | `rtl/top/mbo_nvme.sv` size | The top (976 lines) holds only the unit instances and their connections. The controller's `queue_index` function is written in both `mbo_ctrl_engine` and `mbo_ctrl_fwc`, because it depends on a module parameter. |
 | Depth checks of the target read tests | `top_list_read_bw_s1`, `top_list_read_bw_offset_s1`, `top_list_read_bw_interleave_s1` and `top_perf_rand_read_s1` check that every queue holds its full depth (32 or 64 commands) at every sampled cycle of the measured window. One queue falls one command short at one cycle in each, because the host refills a queue only after it has consumed a CQE, so the four tests fail and are listed in `dv/tests/known_issues.txt`, although each target figure is met in its window. |
 | Random-read test does not finish | After its window `top_perf_rand_read_s1` waits for the 8,192 commands still outstanding, about a million more cycles, and the suite runner stops it at its 30-minute limit per test. |
