@@ -95,7 +95,7 @@ make lint elab test formal mutants
 
 Each figure names the make target that measured it and, for a test, the test's suite name. Figures
 marked CI2 come from one run of `.ci/run` with an empty HOME on an 8-core machine that was also running a
-unit layout, at commit fd1077a, the RTL and tests of this release (the suite part of that run reused the unit benches of an interrupted run
+unit layout, at commit 97ca167, the RTL and tests of this release (the suite part of that run reused the unit benches of an interrupted run
 in the same clone). Rows without the mark give figures of earlier runs, and their tests passed
 again in that run.
 
