@@ -16,6 +16,9 @@ module mbo_rd_mover_ar_sva
     input logic                  head_offered,
     input logic                  stop_valid,
     input logic [     TAG_W-1:0] stop_tag,
+    input logic                  cut_valid,
+    input logic [     TAG_W-1:0] cut_tag,
+    input logic [     TAG_W-1:0] push_tag,
     input logic [     TAG_W-1:0] head_tag
 );
 
@@ -37,6 +40,12 @@ module mbo_rd_mover_ar_sva
   assert property (@(posedge clk) disable iff (!rst_n)
       drop_valid |-> count != '0 && head_kill && !head_offered && !rd_hport_ar_valid)
   else $error("AR queue dropped a head that was offered or not killed");
+
+  // Take no new read of a tag in the cycle of its cut
+  a_no_push_at_cut :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(push_valid && cut_valid && push_tag == cut_tag))
+  else $error("read of tag %0d queued in the cycle of its cut", cut_tag);
 
   // Offer no read of a tag once its stop has been seen
   a_no_offer_after_stop :

@@ -78,6 +78,9 @@ bind mbo_rd_mover_ar mbo_rd_mover_ar_sva u_mbo_rd_mover_ar_sva (
     .head_offered     (head_offered),
     .stop_valid       (stop_valid),
     .stop_tag         (stop_tag),
+    .cut_valid        (cut_valid),
+    .cut_tag          (cut_tag),
+    .push_tag         (push_entry.tag),
     .head_tag         (entry[read_ptr].tag)
 );
 

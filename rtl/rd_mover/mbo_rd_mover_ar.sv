@@ -64,6 +64,7 @@ module mbo_rd_mover_ar
   assign pop = issue || drop_valid;
 
   // Kill a new read whose stop arrives while it is queued
+  // A cut needs no such check, because each walker answer is either a new read or a cut.
   assign push_kill = stop_valid && stop_tag == push_entry.tag;
 
   always_ff @(posedge clk or negedge rst_n) begin
