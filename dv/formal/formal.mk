@@ -21,11 +21,13 @@ FORMAL_PROOFS := \
 # Harness simulations: name, top, parameters
 FORMAL_SIMS := \
 	sim_fetch:tb_mbo_sq_fetch_fv: \
+	sim_fetch_small:tb_mbo_sq_fetch_fv: \
 	sim_arb_pf:tb_mbo_sq_arb_fv:-GNUM_FUNCS=1,-GIOQ_PER_FUNC=16 \
 	sim_arb_sriov:tb_mbo_sq_arb_fv:-GNUM_FUNCS=4,-GIOQ_PER_FUNC=8
 
-FORMAL_FETCH_SIM_SRCS := \
-	$(FORMAL_ROOT)/rtl/common/mbo_pkg.sv \
+# The small simulation reads the proof package, so every invariant, the buffer words included,
+# also runs at the proof sizes.
+FORMAL_FETCH_COMMON_SRCS := \
 	$(sort $(wildcard $(FORMAL_ROOT)/rtl/common/asap7/*.sv)) \
 	$(FORMAL_ROOT)/rtl/common/mbo_ram_sp_macro.sv \
 	$(FORMAL_ROOT)/rtl/common/mbo_ram_sp.sv \
@@ -35,10 +37,16 @@ FORMAL_FETCH_SIM_SRCS := \
 	$(FORMAL_ROOT)/dv/sva/mbo_fifo_sva.sv \
 	$(FORMAL_ROOT)/dv/sva/mbo_sq_fetch_sva.sv \
 	$(FORMAL_ROOT)/dv/sva/mbo_sq_fetch_bind.sv \
+	$(FORMAL_SRC_DIR)/mbo_sq_fetch_fv_pkg.sv \
+	$(FORMAL_SRC_DIR)/mbo_sq_fetch_fv_inv.sv \
 	$(FORMAL_SRC_DIR)/mbo_sq_fetch_fv.sv \
 	$(FORMAL_SRC_DIR)/mbo_sq_fetch_fv_sva.sv \
+	$(FORMAL_SRC_DIR)/mbo_sq_fetch_fv_inv_sva.sv \
 	$(FORMAL_SRC_DIR)/mbo_sq_fetch_fv_bind.sv \
 	$(FORMAL_SRC_DIR)/tb_mbo_sq_fetch_fv.sv
+
+FORMAL_FETCH_SIM_SRCS := $(FORMAL_ROOT)/rtl/common/mbo_pkg.sv $(FORMAL_FETCH_COMMON_SRCS)
+FORMAL_FETCH_SMALL_SRCS := $(FORMAL_PKG) $(FORMAL_FETCH_COMMON_SRCS)
 
 FORMAL_ARB_SIM_SRCS := \
 	$(FORMAL_ROOT)/rtl/common/mbo_pkg.sv \
@@ -53,7 +61,8 @@ FORMAL_ARB_SIM_SRCS := \
 	$(FORMAL_SRC_DIR)/mbo_sq_arb_fv_bind.sv \
 	$(FORMAL_SRC_DIR)/tb_mbo_sq_arb_fv.sv
 
-formal_sim_srcs = $(if $(findstring fetch,$(1)),$(FORMAL_FETCH_SIM_SRCS),$(FORMAL_ARB_SIM_SRCS))
+formal_sim_srcs = $(if $(findstring fetch_small,$(1)),$(FORMAL_FETCH_SMALL_SRCS),$(if \
+	$(findstring fetch,$(1)),$(FORMAL_FETCH_SIM_SRCS),$(FORMAL_ARB_SIM_SRCS)))
 formal_field = $(word $(2),$(subst :, ,$(1)))
 
 .PHONY: formal formal-pkg
@@ -77,14 +86,16 @@ FORMAL_SIM_BINS = $(foreach s,$(FORMAL_SIMS),$(FORMAL_DIR)/$(call formal_field,$
 # Shrink the slot, ID and claim sizes for the proofs
 # The edit is checked line by line, so a renamed constant stops the target instead of proving
 # the full size by accident.
-formal-pkg:
+formal-pkg: $(FORMAL_PKG)
+
+$(FORMAL_PKG): $(FORMAL_ROOT)/rtl/common/mbo_pkg.sv
 	@mkdir -p $(FORMAL_DIR)/small
 	@sed -e 's/^\(  localparam int FETCH_SLOTS = \)32;/\14;/' \
 		-e 's/^\(  localparam int ID_FETCH_NUM = \)8;/\12;/' \
 		-e 's/^\(  localparam int FETCH_MAX_ENTRIES = \)8;/\12;/' \
 		$(FORMAL_ROOT)/rtl/common/mbo_pkg.sv > $(FORMAL_PKG)
 	@test "$$(grep -c -E '^  localparam int (FETCH_SLOTS = 4|ID_FETCH_NUM = 2|FETCH_MAX_ENTRIES = 2);' $(FORMAL_PKG))" = 3 || \
-		(echo "formal: cannot shrink the fetch sizes in rtl/common/mbo_pkg.sv"; exit 1)
+		(echo "formal: cannot shrink the fetch sizes in rtl/common/mbo_pkg.sv"; rm -f $(FORMAL_PKG); exit 1)
 	@echo "formal: proof package with 4 fetch slots, 2 fetch IDs and 2 entries a claim"
 
 # List the jobs and run them

@@ -2,9 +2,12 @@
 
 module mbo_sq_fetch_fv
   import mbo_pkg::*;
+  import mbo_sq_fetch_fv_pkg::*;
 #(
     parameter int QUEUE_ID_W = 2,
+    parameter int FUNCS = MAX_FUNCS,
     parameter bit STALLS = 1'b1,
+    parameter bit INVARIANTS = 1'b1,
     localparam int NUMBER_W = $clog2(FETCH_SLOTS * FETCH_MAX_ENTRIES) + 1,
     localparam int ID_SLOT_W = $clog2(ID_FETCH_NUM)
 ) (
@@ -55,54 +58,57 @@ module mbo_sq_fetch_fv
   } read_t;
 
   // Fetcher ports
-  logic                                              claim_valid;
-  mbo_claim_t                                        claim;
-  logic                                              slot_free;
-  logic                                              retire_valid;
-  mbo_retire_t                                       retire;
-  logic                                              ar_valid;
-  logic                                              ar_ready;
-  mbo_ax_t                                           ar;
-  logic                                              r_valid;
-  mbo_r_t                                            r;
-  logic                                              sqe_valid;
-  mbo_sqe_t                                          sqe;
+  logic claim_valid;
+  mbo_claim_t claim;
+  logic slot_free;
+  logic retire_valid;
+  mbo_retire_t retire;
+  logic ar_valid;
+  logic ar_ready;
+  mbo_ax_t ar;
+  logic r_valid;
+  mbo_r_t r;
+  logic sqe_valid;
+  mbo_sqe_t sqe;
   // verilator lint_off UNUSEDSIGNAL
   // The error output is stalled but not checked.
-  logic                                              err_valid;
-  mbo_err_rec_t                                      err_record;
+  logic err_valid;
+  mbo_err_rec_t err_record;
   // verilator lint_on UNUSEDSIGNAL
 
   // Host memory model
-  read_t                                             read_queue        [ID_FETCH_NUM][READS_PER_ID];
-  logic         [ID_FETCH_NUM-1:0][  READ_PTR_W-1:0] read_head;
-  logic         [ID_FETCH_NUM-1:0][  READ_PTR_W-1:0] read_tail;
-  logic         [ID_FETCH_NUM-1:0][READ_COUNT_W-1:0] read_count;
-  logic         [ID_FETCH_NUM-1:0][      HLEN_W-1:0] read_beat;
-  logic         [   ID_SLOT_W-1:0]                   ar_slot;
-  read_t                                             r_read;
-  logic         [     HADDR_W-1:0]                   r_addr;
+  read_t read_queue[ID_FETCH_NUM][READS_PER_ID];
+  logic [ID_FETCH_NUM-1:0][READ_PTR_W-1:0] read_head;
+  logic [ID_FETCH_NUM-1:0][READ_PTR_W-1:0] read_tail;
+  logic [ID_FETCH_NUM-1:0][READ_COUNT_W-1:0] read_count;
+  logic [ID_FETCH_NUM-1:0][HLEN_W-1:0] read_beat;
+  logic [ID_SLOT_W-1:0] ar_slot;
+  read_t r_read;
+  logic [HADDR_W-1:0] r_addr;
 
   // Shadow state
-  logic                                              reset_seen = 1'b0;
-  logic                                              released = 1'b0;
-  logic         [  QUEUE_ID_W-1:0]                   watch_gq;
-  logic         [SLOT_COUNT_W-1:0]                   slots_used;
-  logic         [    NUMBER_W-1:0]                   claimed;
-  logic         [    NUMBER_W-1:0]                   delivered;
-  logic         [    NUMBER_W-1:0]                   held;
-  logic                                              sqe_pop;
-  logic                                              watch_claim;
-  logic                                              watch_pop;
-  logic         [      WORD_W-1:0]                   low_addr;
-  logic         [      WORD_W-1:0]                   high_addr;
-  logic         [  QUEUE_ID_W-1:0]                   sqe_data_gq;
-  logic         [    NUMBER_W-1:0]                   sqe_number;
-  logic                                              retire_pop;
-  logic                                              watch_retire;
-  logic         [    NUMBER_W-1:0]                   retired;
-  logic         [    NUMBER_W-1:0]                   unretired;
-  logic         [      USES_W-1:0]                   uses;
+  logic reset_seen = 1'b0;
+  logic released = 1'b0;
+  logic [QUEUE_ID_W-1:0] watch_gq;
+  logic [SLOT_COUNT_W-1:0] slots_used;
+  logic [NUMBER_W-1:0] claimed;
+  logic [NUMBER_W-1:0] delivered;
+  logic [NUMBER_W-1:0] held;
+  logic sqe_pop;
+  logic watch_claim;
+  logic watch_pop;
+  logic [WORD_W-1:0] low_addr;
+  logic [WORD_W-1:0] high_addr;
+  logic [QUEUE_ID_W-1:0] sqe_data_gq;
+  logic [NUMBER_W-1:0] sqe_number;
+  logic retire_pop;
+  logic watch_retire;
+  logic [NUMBER_W-1:0] retired;
+  logic [NUMBER_W-1:0] unretired;
+  logic [USES_W-1:0] uses;
+  logic [NUMBER_W-1:0] first_use_entries;
+  logic [NUMBER_W-1:0] popped;
+  mbo_fn_state_t [MAX_FUNCS-1:0] dut_fn_state;
 
   // Start in reset and stay out of it once released
   always_ff @(posedge clk) begin
@@ -127,6 +133,23 @@ module mbo_sq_fetch_fv
   // inside a claim.
   always_ff @(posedge clk) begin
     assume (claim_count <= CLAIM_W'(FETCH_MAX_ENTRIES));
+    assume (32'(claim_fn) < FUNCS);
+  end
+
+  // Hold functions past the harness's own ready and idle
+  always_comb begin
+    for (int f = 0; f < MAX_FUNCS; f++) begin
+      dut_fn_state[f] = fn_state[f];
+      if (f >= FUNCS) begin
+        dut_fn_state[f] = '{
+            resetting: 1'b0,
+            ready: 1'b1,
+            disabling: 1'b0,
+            quiesce: 1'b0,
+            epoch: '0
+        };
+      end
+    end
   end
 
   assign claim_valid = claim_try && slots_used != SLOT_COUNT_W'(FETCH_SLOTS);
@@ -203,7 +226,7 @@ module mbo_sq_fetch_fv
   mbo_sq_fetch u_dut (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .ctrl_all_fn_state      (fn_state),
+      .ctrl_all_fn_state      (dut_fn_state),
       .qctx_fetch_claim_valid (claim_valid),
       .qctx_fetch_claim       (claim),
       .fetch_arb_slot_free    (slot_free),
@@ -259,6 +282,8 @@ module mbo_sq_fetch_fv
     if (!rst_n) begin
       retired <= '0;
       uses    <= '0;
+      first_use_entries <= '0;
+      popped  <= '0;
     end else begin
       if (watch_retire) begin
         retired <= retired + NUMBER_W'(retire.count);
@@ -266,7 +291,172 @@ module mbo_sq_fetch_fv
       if (claim_valid && claim_count != '0 && uses != USES_REUSED) begin
         uses <= uses + 1'b1;
       end
+      if (claim_valid && uses < USES_W'(FETCH_SLOTS)) begin
+        first_use_entries <= first_use_entries + NUMBER_W'(claim_count);
+      end
+      if (sqe_pop && popped != '1) begin
+        popped <= popped + 1'b1;
+      end
     end
+  end
+
+  // Observe the fetcher state for the invariants
+  // The cover task leaves the invariants out, because it only needs the ring to reach reuse.
+  if (INVARIANTS) begin : g_invariants
+    localparam int SLOT_W = $clog2(FETCH_SLOTS);
+    localparam int ENTRY_W = $clog2(FETCH_MAX_ENTRIES);
+    localparam int BEAT_W = ENTRY_W + 1;
+    localparam int BUFFER_BITS = INV_BUFFER_DEPTH * HDATA_W;
+    // The buffer words are read only while the buffer is kept in flops, as at the proof sizes.
+    localparam bit BUFFER_SEEN = BUFFER_BITS <= 4096;
+
+    logic        [    ID_FETCH_NUM-1:0][READ_PTR_W-1:0] host_head;
+    logic        [    ID_FETCH_NUM-1:0][READ_PTR_W-1:0] host_tail;
+    logic        [     FETCH_SLOTS-1:0][    WORD_W-1:0] host_word;
+    logic        [     FETCH_SLOTS-1:0][    HLEN_W-1:0] host_len;
+    logic        [     FETCH_SLOTS-1:0][ ID_SLOT_W-1:0] dut_ar_id;
+    logic        [     FETCH_SLOTS-1:0][    WORD_W-1:0] dut_ar_word;
+    logic        [     FETCH_SLOTS-1:0][    HLEN_W-1:0] dut_ar_len;
+    logic        [    ID_FETCH_NUM-1:0][READ_PTR_W-1:0] dut_rx_round;
+    logic        [    ID_FETCH_NUM-1:0][    BEAT_W-1:0] dut_rx_beat;
+    logic        [     FETCH_SLOTS-1:0][      GQ_W-1:0] dut_meta_gq;
+    logic        [     FETCH_SLOTS-1:0][   CLAIM_W-1:0] dut_meta_count;
+    logic        [INV_BUFFER_DEPTH-1:0][    WORD_W-1:0] dut_buffer_word;
+    logic        [   INV_OUT_DEPTH-1:0][    WORD_W-1:0] dut_out_low_word;
+    logic        [   INV_OUT_DEPTH-1:0][    WORD_W-1:0] dut_out_high_word;
+    logic        [   INV_OUT_DEPTH-1:0][      GQ_W-1:0] dut_out_gq;
+    logic        [   INV_OUT_DEPTH-1:0][    SLOT_W-1:0] dut_out_slot;
+    logic        [   INV_OUT_DEPTH-1:0]                 dut_out_first;
+    logic        [   INV_OUT_DEPTH-1:0]                 dut_out_last;
+    logic        [   INV_OUT_DEPTH-1:0][   CLAIM_W-1:0] dut_out_entries;
+    logic        [INV_RETIRE_DEPTH-1:0][      GQ_W-1:0] dut_retire_gq;
+    logic        [INV_RETIRE_DEPTH-1:0][   CLAIM_W-1:0] dut_retire_entries;
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the queue and number bits of each word take part.
+    mbo_ax_t                                            ar_entry;
+    mbo_retire_t                                        retire_entry;
+    // verilator lint_on UNUSEDSIGNAL
+
+    always_comb begin
+      for (int id = 0; id < ID_FETCH_NUM; id++) begin
+        host_head[id]    = read_head[id];
+        host_tail[id]    = read_tail[id];
+        dut_rx_round[id] = u_dut.rx_round[id];
+        dut_rx_beat[id]  = u_dut.rx_beat[id];
+      end
+      for (int s = 0; s < FETCH_SLOTS; s++) begin
+        host_word[s]      = read_queue[s%ID_FETCH_NUM][s/ID_FETCH_NUM].addr[WORD_W-1:0];
+        host_len[s]       = read_queue[s%ID_FETCH_NUM][s/ID_FETCH_NUM].len;
+        ar_entry          = u_dut.u_ar_fifo.g_flop.memory[s];
+        dut_ar_id[s]      = ar_entry.id[ID_SLOT_W-1:0];
+        dut_ar_word[s]    = ar_entry.addr[WORD_W-1:0];
+        dut_ar_len[s]     = ar_entry.len;
+        dut_meta_gq[s]    = u_dut.slot_meta[s].gq;
+        dut_meta_count[s] = u_dut.slot_meta[s].count;
+      end
+      for (int i = 0; i < INV_OUT_DEPTH; i++) begin
+        dut_out_low_word[i]  = u_dut.out_mem[i].sqe.sqe[WORD_W-1:0];
+        dut_out_high_word[i] = u_dut.out_mem[i].sqe.sqe[HDATA_W+:WORD_W];
+        dut_out_gq[i]        = u_dut.out_mem[i].sqe.gq;
+        dut_out_slot[i]      = u_dut.out_mem[i].slot;
+        dut_out_first[i]     = u_dut.out_mem[i].first;
+        dut_out_last[i]      = u_dut.out_mem[i].last;
+        dut_out_entries[i]   = u_dut.out_mem[i].count;
+      end
+      for (int i = 0; i < INV_RETIRE_DEPTH; i++) begin
+        retire_entry          = u_dut.u_retire_fifo.g_flop.memory[i];
+        dut_retire_gq[i]      = retire_entry.gq;
+        dut_retire_entries[i] = retire_entry.count;
+      end
+    end
+
+    if (BUFFER_SEEN) begin : g_buffer_seen
+      always_comb begin
+        for (int a = 0; a < INV_BUFFER_DEPTH; a++) begin
+          dut_buffer_word[a] = u_dut.u_buffer.g_flop.memory[a][WORD_W-1:0];
+        end
+      end
+    end else begin : g_buffer_unseen
+      assign dut_buffer_word = '0;
+    end
+
+    mbo_sq_fetch_fv_inv #(
+        .QUEUE_ID_W (QUEUE_ID_W),
+        .NUMBER_W   (NUMBER_W),
+        .NUMBER_LSB (NUMBER_LSB),
+        .WORD_W     (WORD_W),
+        .BUFFER_SEEN(BUFFER_SEEN)
+    ) u_inv (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .claim_valid         (claim_valid),
+        .claim_count         (claim_count),
+        .claim_word          (claim.addr[WORD_W-1:0]),
+        .ar_handshake        (ar_valid && ar_ready),
+        .r_valid             (r_valid),
+        .r_pick              (r_pick),
+        .r_last              (r.last),
+        .sqe_pop             (sqe_pop),
+        .watch_gq            (watch_gq),
+        .slots_used          (slots_used),
+        .delivered           (delivered),
+        .held                (held),
+        .unretired           (unretired),
+        .host_head           (host_head),
+        .host_tail           (host_tail),
+        .host_count          (read_count),
+        .host_beat           (read_beat),
+        .host_word           (host_word),
+        .host_len            (host_len),
+        .dut_alloc_slot      (u_dut.alloc_slot),
+        .dut_ar_count        (u_dut.u_ar_fifo.count),
+        .dut_ar_read_ptr     (u_dut.u_ar_fifo.g_flop.read_pointer),
+        .dut_ar_write_ptr    (u_dut.u_ar_fifo.g_flop.write_pointer),
+        .dut_ar_id           (dut_ar_id),
+        .dut_ar_word         (dut_ar_word),
+        .dut_ar_len          (dut_ar_len),
+        .dut_fill_valid      (u_dut.r_valid_s1),
+        .dut_fill_id         (u_dut.fill_id_s1),
+        .dut_fill_word       (u_dut.r_s1.data[WORD_W-1:0]),
+        .dut_fill_last       (u_dut.r_s1.last),
+        .dut_rx_round        (dut_rx_round),
+        .dut_rx_beat         (dut_rx_beat),
+        .dut_arrived         (u_dut.slot_arrived),
+        .dut_unretired       (u_dut.slot_unretired),
+        .dut_meta_gq         (dut_meta_gq),
+        .dut_meta_count      (dut_meta_count),
+        .dut_buffer_word     (dut_buffer_word),
+        .dut_head_slot       (u_dut.head_slot),
+        .dut_drain_entry     (u_dut.drain_entry),
+        .dut_drain_half      (u_dut.drain_half),
+        .dut_drain_in_flight (u_dut.drain_in_flight),
+        .dut_drain_slot_done (u_dut.drain_slot_done),
+        .dut_stage_valid     (u_dut.drain_read_s1),
+        .dut_stage_half      (u_dut.drain_info_s1.half),
+        .dut_stage_slot      (u_dut.drain_info_s1.slot),
+        .dut_stage_first     (u_dut.drain_info_s1.first),
+        .dut_stage_last      (u_dut.drain_info_s1.last),
+        .dut_stage_gq        (u_dut.drain_info_s1.meta.gq),
+        .dut_stage_count     (u_dut.drain_info_s1.meta.count),
+        .dut_stage_word      (u_dut.buffer_rdata_s1[WORD_W-1:0]),
+        .dut_low_word        (u_dut.drain_low_s2[WORD_W-1:0]),
+        .dut_out_count       (u_dut.out_count),
+        .dut_out_read_ptr    (u_dut.out_read_ptr),
+        .dut_out_write_ptr   (u_dut.out_write_ptr),
+        .dut_out_low_word    (dut_out_low_word),
+        .dut_out_high_word   (dut_out_high_word),
+        .dut_out_gq          (dut_out_gq),
+        .dut_out_slot        (dut_out_slot),
+        .dut_out_first       (dut_out_first),
+        .dut_out_last        (dut_out_last),
+        .dut_out_entries     (dut_out_entries),
+        .dut_retire_count    (u_dut.retire_count),
+        .dut_retire_read_ptr (u_dut.u_retire_fifo.g_flop.read_pointer),
+        .dut_retire_write_ptr(u_dut.u_retire_fifo.g_flop.write_pointer),
+        .dut_retire_gq       (dut_retire_gq),
+        .dut_retire_entries  (dut_retire_entries),
+        .dut_free_pending    (u_dut.free_pending)
+    );
   end
 
   // Check delivery
@@ -283,11 +473,16 @@ module mbo_sq_fetch_fv
     end
   end
 
-  // Reach a second entry of the watched queue and a full drain after its claims
+  // Reach a second entry of the watched queue, a full drain after its claims, the claim that
+  // reuses the first slot, and the first entry of that claim at the parser
+  // Entries reach the parser in claim order, so the entry that follows every entry of the first
+  // FETCH_SLOTS claims belongs to the fifth claim, which has the first slot again.
   always_ff @(posedge clk) begin
     if (rst_n) begin
       cover (watch_pop && delivered == NUMBER_W'(1));
       cover (slots_used == '0 && claimed != '0);
+      cover (claim_valid && claim_count != '0 && uses == USES_W'(FETCH_SLOTS));
+      cover (sqe_pop && uses > USES_W'(FETCH_SLOTS) && popped == first_use_entries);
     end
   end
 

@@ -23,3 +23,11 @@ bind mbo_sq_fetch_fv mbo_sq_fetch_fv_sva #(
     .retire_count(retire.count),
     .unretired   (unretired)
 );
+
+bind mbo_sq_fetch_fv_inv mbo_sq_fetch_fv_inv_sva u_mbo_sq_fetch_fv_inv_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .check_need(check_need),
+    .check_seen(check_seen),
+    .check_due (check_due)
+);

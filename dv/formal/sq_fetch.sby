@@ -3,16 +3,17 @@ once
 reach
 
 [options]
-once: mode bmc
+once: mode prove
+once: depth 1
 reach: mode cover
-depth 16
+reach: depth 40
 
 [engines]
-once: smtbmc yices
-reach: smtbmc yices
+smtbmc bitwuzla
 
 [script]
-read_slang mbo_pkg.sv mbo_fifo.sv mbo_ram_sp.sv mbo_sq_fetch.sv mbo_sq_fetch_fv.sv --top mbo_sq_fetch_fv -G QUEUE_ID_W=1
+once: read_slang mbo_pkg.sv mbo_fifo.sv mbo_ram_sp.sv mbo_sq_fetch.sv mbo_sq_fetch_fv_pkg.sv mbo_sq_fetch_fv_inv.sv mbo_sq_fetch_fv.sv --top mbo_sq_fetch_fv -G QUEUE_ID_W=1 -G FUNCS=2
+reach: read_slang mbo_pkg.sv mbo_fifo.sv mbo_ram_sp.sv mbo_sq_fetch.sv mbo_sq_fetch_fv_pkg.sv mbo_sq_fetch_fv_inv.sv mbo_sq_fetch_fv.sv --top mbo_sq_fetch_fv -G QUEUE_ID_W=1 -G FUNCS=2 -G INVARIANTS=0 -G STALLS=0
 prep -top mbo_sq_fetch_fv
 memory_map
 opt -fast
@@ -26,4 +27,6 @@ mbo_pkg.sv $MBO_FORMAL_PKG
 $MBO_ROOT/rtl/common/mbo_fifo.sv
 $MBO_ROOT/rtl/common/mbo_ram_sp.sv
 $MBO_ROOT/rtl/sq_fetch/mbo_sq_fetch.sv
+$MBO_ROOT/dv/formal/mbo_sq_fetch_fv_pkg.sv
+$MBO_ROOT/dv/formal/mbo_sq_fetch_fv_inv.sv
 $MBO_ROOT/dv/formal/mbo_sq_fetch_fv.sv

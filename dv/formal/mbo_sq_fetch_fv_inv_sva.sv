@@ -1,0 +1,49 @@
+// Fetcher invariant checker
+
+module mbo_sq_fetch_fv_inv_sva
+  import mbo_pkg::*;
+  import mbo_sq_fetch_fv_pkg::*;
+(
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic [CHECKS-1:0]              check_need,
+    input logic [CHECKS-1:0][CHECK_W-1:0] check_seen,
+    input logic [CHECKS-1:0][CHECK_W-1:0] check_due
+);
+
+  /* verilator lint_off SYNCASYNCNET */
+
+  // Name a check by its group and place
+  function automatic string check_name(input int k);
+    if (k >= C_BUFFER) return $sformatf("buffer word %0d", k - C_BUFFER);
+    if (k >= C_RETIRE_ENTRY) return $sformatf("retire entry %0d", k - C_RETIRE_ENTRY);
+    if (k >= C_OUT_ENTRY) return $sformatf("parser queue entry %0d", k - C_OUT_ENTRY);
+    if (k >= C_NUMBER) return $sformatf("entry number of slot %0d", k - C_NUMBER);
+    if (k >= C_UNRETIRED_LIVE) return $sformatf("unretired slot %0d", k - C_UNRETIRED_LIVE);
+    if (k >= C_DONE) return $sformatf("read done of slot %0d", k - C_DONE);
+    if (k >= C_DRAINED) return $sformatf("drained slot %0d", k - C_DRAINED);
+    if (k >= C_ARRIVED) return $sformatf("arrived slot %0d", k - C_ARRIVED);
+    if (k >= C_WORD) return $sformatf("claim of slot %0d", k - C_WORD);
+    if (k >= C_META) return $sformatf("record of slot %0d", k - C_META);
+    if (k >= C_HOST_WINDOW) return $sformatf("host read window of slot %0d", k - C_HOST_WINDOW);
+    if (k >= C_HOST_READ) return $sformatf("host read of slot %0d", k - C_HOST_READ);
+    if (k >= C_RX) return $sformatf("beat position of ID %0d", k - C_RX);
+    if (k >= C_HOST_BEAT) return $sformatf("host beat of ID %0d", k - C_HOST_BEAT);
+    if (k >= C_HOST_HEAD) return $sformatf("host head of ID %0d", k - C_HOST_HEAD);
+    if (k >= C_HOST_COUNT) return $sformatf("host reads of ID %0d", k - C_HOST_COUNT);
+    if (k >= C_HOST_TAIL) return $sformatf("host tail of ID %0d", k - C_HOST_TAIL);
+    if (k >= C_AR_ENTRY) return $sformatf("read queue entry %0d", k - C_AR_ENTRY);
+    return $sformatf("ring check %0d", k);
+  endfunction
+
+  // Hold every invariant of the table
+  for (genvar k = 0; k < CHECKS; k++) begin : g_check
+    a_invariant :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        check_need[k] |-> check_seen[k] == check_due[k])
+    else $error("invariant %s: %0h where %0h is due", check_name(k), check_seen[k], check_due[k]);
+  end
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
