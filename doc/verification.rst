@@ -678,9 +678,10 @@ when that edit does not apply.
 
 Each harness drives every input of its unit freely from the first cycle after reset, within the
 rules the unit relies on. One queue (or one pair of queues) is chosen freely during reset and held,
-so a pass holds for every choice. A bounded proof passes when no counterexample exists within its
-depth, counted in cycles from reset. ``abc pdr`` did not close the PF arbiter proof within 10
-minutes or the fetch proof within 3 minutes, so both proofs are bounded.
+so a pass holds for every choice. The fetch proof is unbounded. It passes by induction over one
+cycle, so its properties hold in every state reachable from reset. The grant-wait proofs are
+bounded, and a bounded proof passes when no counterexample exists within its depth, counted in
+cycles from reset. ``abc pdr`` did not close the PF arbiter proof within 10 minutes.
 
 Exactly-once fetch
 ~~~~~~~~~~~~~~~~~~
@@ -704,14 +705,44 @@ as data, so every delivered entry names its queue and its place in the ring. The
   order is not checked here. The fetcher's own checker, bound in the harness simulation, asserts
   that each slot retires once, early only when dropped and read, and before its slot is freed.
 
-Note that the first entry reaches the parser 10 cycles after reset, so the depth reaches the first
-use of every slot but not the reuse of a slot. A cover of three uses of every slot (each slot
-reused twice) needs about 55 cycles, because the single-port buffer takes four cycles per entry.
-It was not reached in 16 minutes of ``smtbmc yices`` on a loaded machine, which stalled at step 28,
-and ``abc pdr`` did not close the proof in 15 minutes either, so the proof stays bounded at 16 and
-slot reuse is checked by the harness simulation only, which fails unless every slot has been used
-three times. An unbounded proof needs helper invariants on the slot, ID and ring state, which
-are not written yet.
+The harness runs two functions, and every other function stays ready and idle. A disable of one
+function therefore meets live claims of the other.
+
+Induction needs the slot, ID and ring state pinned down, because the stalls let any state persist.
+``mbo_sq_fetch_fv_inv`` keeps a shadow of the slot ring built from the claim, read, beat and parser
+handshakes and from the drain's slot-done pulse: the allocation pointer, the number of live slots
+(claimed and not yet freed by their last entry), the reads not yet issued, the slots drained, the
+next entry due at the parser, and the claim address, entry count and read state of every slot.
+Its invariants tie the fetcher and the host model to that shadow:
+
+* The allocation pointer, the read queue's count, pointers and entries, and the slot credit
+  (live slots plus pending frees) match the shadow.
+* Each ID's host reads are exactly the issued slots of that ID whose last beat has not left the
+  host, placed by their round, and the host's beat position equals the fetcher's beat counter of
+  the ID plus the registered beat.
+* Every live slot's record holds its queue and count. A slot is marked arrived exactly when all of
+  its beats are in the buffer and it is not yet drained, and every buffer word received so far
+  holds the beat of its address.
+* The drain slot follows the drained slots, the entries between the drain position and the next
+  pop are exactly those in the drain stage and the parser queue, and each of them holds the data,
+  queue, slot, first and last marks and count of its place in the ring.
+* The retire queue holds 1 to 2 entries per retire, an unretired slot is live and has not yet
+  delivered an entry, and the unretired, held and numbered entries of the watched queue add up to
+  the harness counters.
+
+The checks are unclocked, so an induction step assumes them on the state it starts from. Each one
+is also a concurrent assertion in ``mbo_sq_fetch_fv_inv_sva``, bound in the harness simulations.
+The buffer words are read only while the buffer is kept in flops, so the full-size simulation
+skips that group, and ``sim_fetch_small`` runs the harness at the proof sizes to test it.
+
+The cover job ``fetch_reach`` shows that the ring reaches slot reuse from reset, with the
+invariants left out and the stalls turned off. The fifth claim with entries, which takes the first
+slot again, is reached at step 12, and the first entry of that claim reaches the parser at step 26.
+The unbounded proof covers every later reuse. A cover of the first entry of the twelfth claim,
+which makes the third use of the last slot, needs about 55 cycles. It is not part of the target,
+because the proof does not depend on it, and a trial run of that cover at depth 60 was still at
+step 42 when it was stopped after 14 minutes. The cover job writes its traces as Yosys witness
+files only, because writing them as VCD took minutes for each trace.
 
 Bounded grant wait
 ~~~~~~~~~~~~~~~~~~
@@ -740,10 +771,10 @@ Results
      - depth
      - result
    * - ``fetch_once``
-     - 4 slots, 2 IDs, 2 entries a claim, 2 queues
-     - smtbmc yices
-     - 16
-     - pass, 370 s alone on a loaded machine
+     - 4 slots, 2 IDs, 2 entries a claim, 2 queues, 2 functions
+     - smtbmc bitwuzla, sby mode ``prove``
+     - induction over 1 cycle, unbounded
+     - pass, 35 s
    * - ``arb_wait_pf``
      - 1 function, 4 I/O SQs
      - smtbmc bitwuzla
@@ -754,16 +785,26 @@ Results
      - smtbmc bitwuzla
      - 24
      - pass, 229 s
-   * - ``fetch_reach``, ``arb_reach_pf``, ``arb_reach_sriov``
+   * - ``fetch_reach``
+     - as ``fetch_once``, no stalls, no invariants
+     - smtbmc bitwuzla cover
+     - 30
+     - every cover reached, the last at step 26, 78 s
+   * - ``arb_reach_pf``, ``arb_reach_sriov``
      - as above
      - smtbmc cover
-     - 16, 24, 24
+     - 24, 24
      - every cover reached
    * - ``sim_fetch_s<n>``
-     - full package, 4 queues, 40,000 cycles, seeds 1 to 3
+     - full package, 4 queues, 40,000 cycles, seeds 1 to 3, every invariant but the buffer words
      - Verilator
      - none
-     - pass
+     - pass, 34 to 39 s each
+   * - ``sim_fetch_small_s<n>``
+     - proof package, 4 queues, 40,000 cycles, seeds 1 to 3, every invariant
+     - Verilator
+     - none
+     - pass, 2 to 3 s each
    * - ``sim_arb_pf_s<n>``, ``sim_arb_sriov_s<n>``
      - 1 function of 16 I/O SQs, 4 functions of 8, 100,000 cycles, seeds 1 to 3
      - Verilator
@@ -775,11 +816,13 @@ fetcher simulation also binds the fetcher's own checker, and it varies the claim
 parser stalls by phase so that slots are reused with the ring nearly empty as well as full. The
 arbiter checker tests every target and rival pair, not only the watched one. ``make formal`` prints
 each result as its job finishes and ends with a count line. A failure, an error, a time-out
-(``FORMAL_TIMEOUT``, 900 s a job) or an unreached cover fails the target. The times in the table
-come from one run of the target on a machine that was also running the suite (824 s in all, in
-which ``fetch_once`` stopped at the earlier limit of 300 s) and from a second run of
-``fetch_once`` alone. The retire checks of the fetch harness took ``fetch_once`` from 68 s to
-370 s on the same machine.
+(``FORMAL_TIMEOUT``, 900 s a job) or an unreached cover fails the target. The arbiter times in the
+table come from one run of the target on a machine that was also running the suite. The fetch
+times come from a run of the fetch jobs alone (231 s for the two sby jobs and six
+simulations, after the two simulation builds) on a machine that was also running synthesis and layout. A failed induction step does
+not always come with a trace from reset, because the base case covers the reset cycle only. To
+tell a fault from a missing invariant, set the ``once`` task of ``dv/formal/sq_fetch.sby`` to mode
+``bmc`` with a depth of about 30 and run it again.
 
 Planted faults
 --------------

@@ -280,10 +280,10 @@ module mbo_sq_fetch_fv
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      retired <= '0;
-      uses    <= '0;
+      retired           <= '0;
+      uses              <= '0;
       first_use_entries <= '0;
-      popped  <= '0;
+      popped            <= '0;
     end else begin
       if (watch_retire) begin
         retired <= retired + NUMBER_W'(retire.count);
@@ -377,7 +377,11 @@ module mbo_sq_fetch_fv
         end
       end
     end else begin : g_buffer_unseen
-      assign dut_buffer_word = '0;
+      always_comb begin
+        for (int a = 0; a < INV_BUFFER_DEPTH; a++) begin
+          dut_buffer_word[a] = '0;
+        end
+      end
     end
 
     mbo_sq_fetch_fv_inv #(
@@ -476,7 +480,7 @@ module mbo_sq_fetch_fv
   // Reach a second entry of the watched queue, a full drain after its claims, the claim that
   // reuses the first slot, and the first entry of that claim at the parser
   // Entries reach the parser in claim order, so the entry that follows every entry of the first
-  // FETCH_SLOTS claims belongs to the fifth claim, which has the first slot again.
+  // FETCH_SLOTS claims with entries belongs to the next claim, which takes the first slot again.
   always_ff @(posedge clk) begin
     if (rst_n) begin
       cover (watch_pop && delivered == NUMBER_W'(1));

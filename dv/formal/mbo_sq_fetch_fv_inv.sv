@@ -201,15 +201,18 @@ module mbo_sq_fetch_fv_inv
 
   // Walk the entries from the next pop
   always_comb begin
-    pos_slot[0]  = oldest;
-    pos_entry[0] = pop_entry;
-    for (int j = 0; j < INV_OUT_DEPTH; j++) begin
-      if (CLAIM_W'(pos_entry[j]) + 1'b1 < slot_count[pos_slot[j]]) begin
-        pos_slot[j+1]  = pos_slot[j];
-        pos_entry[j+1] = pos_entry[j] + 1'b1;
+    logic [ SLOT_W-1:0] walk_slot;
+    logic [ENTRY_W-1:0] walk_entry;
+    walk_slot  = oldest;
+    walk_entry = pop_entry;
+    for (int j = 0; j <= INV_OUT_DEPTH; j++) begin
+      pos_slot[j]  = walk_slot;
+      pos_entry[j] = walk_entry;
+      if (CLAIM_W'(walk_entry) + 1'b1 < slot_count[walk_slot]) begin
+        walk_entry = walk_entry + 1'b1;
       end else begin
-        pos_slot[j+1]  = pos_slot[j] + 1'b1;
-        pos_entry[j+1] = '0;
+        walk_slot  = walk_slot + 1'b1;
+        walk_entry = '0;
       end
     end
   end
@@ -225,7 +228,10 @@ module mbo_sq_fetch_fv_inv
     logic [   ID_SLOT_W-1:0] id_step;
     logic [   ID_SLOT_W-1:0] slot_id;
     logic [     ROUND_W-1:0] slot_round;
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the round bits of the next slot are compared.
     logic [      SLOT_W-1:0] next_slot;
+    // verilator lint_on UNUSEDSIGNAL
     logic [      SLOT_W-1:0] place_slot;
     logic [   OUT_PTR_W-1:0] out_place;
     logic [RETIRE_PTR_W-1:0] retire_place;
@@ -245,9 +251,11 @@ module mbo_sq_fetch_fv_inv
     logic [     ENTRY_W-1:0] stage_pos_entry;
     logic [      WORD_W-1:0] entry_low;
 
-    check_need = '0;
-    check_seen = '0;
-    check_due = '0;
+    for (int k = 0; k < CHECKS; k++) begin
+      check_need[k] = 1'b0;
+      check_seen[k] = '0;
+      check_due[k]  = '0;
+    end
 
     // Slot and credit counts
     check_need[C_ALLOC] = 1'b1;

@@ -33,7 +33,30 @@ module mbo_sq_fetch_fv_inv_sva
     if (k >= C_HOST_COUNT) return $sformatf("host reads of ID %0d", k - C_HOST_COUNT);
     if (k >= C_HOST_TAIL) return $sformatf("host tail of ID %0d", k - C_HOST_TAIL);
     if (k >= C_AR_ENTRY) return $sformatf("read queue entry %0d", k - C_AR_ENTRY);
-    return $sformatf("ring check %0d", k);
+    case (k)
+      C_ALLOC: return "allocation pointer";
+      C_COUNTS: return "slot counts";
+      C_CREDIT: return "slot credit";
+      C_AR_COUNT: return "read queue count";
+      C_AR_PTRS: return "read queue pointers";
+      C_HEAD: return "drain slot";
+      C_DRAIN_POS: return "drain position";
+      C_IN_FLIGHT: return "entries in the drain stage";
+      C_BETWEEN: return "entries between drain and parser";
+      C_OUT_RANGE: return "parser queue room";
+      C_OUT_PTRS: return "parser queue pointers";
+      C_STAGE_HIGH: return "second half in the drain stage";
+      C_STAGE_LOW: return "first half in the drain stage";
+      C_LOW_HELD: return "held first half";
+      C_POP_ENTRY: return "next entry to the parser";
+      C_RETIRE_RANGE: return "retire queue count";
+      C_RETIRE_PTRS: return "retire queue pointers";
+      C_UNRETIRED_SUM: return "unretired entries of the watched queue";
+      C_HELD_SUM: return "held entries of the watched queue";
+      C_FILL_SLOT: return "slot of the registered beat";
+      C_FILL_DATA: return "registered beat";
+      default: return $sformatf("check %0d", k);
+    endcase
   endfunction
 
   // Hold every invariant of the table

@@ -6,7 +6,8 @@ reach
 once: mode prove
 once: depth 1
 reach: mode cover
-reach: depth 40
+reach: depth 30
+reach: vcd off
 
 [engines]
 smtbmc bitwuzla
