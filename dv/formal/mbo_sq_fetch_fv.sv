@@ -136,7 +136,7 @@ module mbo_sq_fetch_fv
     assume (32'(claim_fn) < FUNCS);
   end
 
-  // Hold functions past the harness's own ready and idle
+  // Keep the functions outside the harness ready and idle
   always_comb begin
     for (int f = 0; f < MAX_FUNCS; f++) begin
       dut_fn_state[f] = fn_state[f];
