@@ -372,16 +372,19 @@ module mbo_nvme_cov
     assign grant_fn = FN_W'(arb_qctx_claim_gq / GQ_W'(QUEUES_PER_FUNC));
     assign switched = grant_fn != last_fn;
 
-    always @(posedge clk) begin
-      if (grant) last_fn <= grant_fn;
-    end
-
-    covergroup cg_fn_grant @(posedge clk iff (rst_n && grant));
-      cp_fn: coverpoint grant_fn {bins fn[] = {[0 : NUM_FUNCS - 1]};}
-      cp_switch: coverpoint switched {bins same = {1'b0}; bins other = {1'b1};}
+    covergroup cg_fn_grant with function sample (logic [FN_W-1:0] sampled_fn, logic sampled_switch);
+      cp_fn: coverpoint sampled_fn {bins fn[] = {[0 : NUM_FUNCS - 1]};}
+      cp_switch: coverpoint sampled_switch {bins same = {1'b0}; bins other = {1'b1};}
     endgroup
 
     cg_fn_grant u_fn_grant = new;
+
+    // Sample before last_fn takes this grant. A clocked covergroup saw last_fn after the update,
+    // so it never found a switch.
+    always @(posedge clk) begin
+      if (rst_n && grant) u_fn_grant.sample(grant_fn, switched);
+      if (grant) last_fn <= grant_fn;
+    end
   end
 
 endmodule
