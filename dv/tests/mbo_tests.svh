@@ -5,6 +5,7 @@ typedef class mbo_tests_list;
 typedef class mbo_tests_ctrl;
 typedef class mbo_tests_reset;
 typedef class mbo_tests_knobs;
+typedef class mbo_tests_cover;
 
 class mbo_tests;
   static mbo_env env;
@@ -1047,6 +1048,10 @@ class mbo_tests;
           "disable_err_tag", "err_overflow", "nssr", "fetched_before_reset", "flr_traffic":
       mbo_tests_reset::run(name, env);
       "knobs": mbo_tests_knobs::run(name, env);
+      "cover_pages_8k", "cover_pages_16k", "cover_pages_32k", "cover_pages_64k",
+          "cover_chain_errors", "cover_big_queues", "cover_msix_off", "cover_event_stopped",
+          "cover_fn_all", "cover_fn_states":
+      mbo_tests_cover::run(name, env);
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     env.note($sformatf("tests: %s done", name));

@@ -16,6 +16,7 @@
 `include "mbo_tests_ctrl.svh"
 `include "mbo_tests_reset.svh"
 `include "mbo_tests_knobs.svh"
+`include "mbo_tests_cover.svh"
 /* verilator lint_on UNDRIVEN */
 /* verilator lint_on VARHIDDEN */
 /* verilator lint_on DECLFILENAME */
