@@ -228,12 +228,32 @@ class mbo_tests_cover extends mbo_tests_reset;
     mbo_ref_sq sqs[$];
     int fns[$];
     int limit = 2;
+    int left;
     for (int f = 0; f < TB_FUNCS; f++) fns.push_back(f);
     start(fns, 0, 64);
     env.mem.latency = 100;
     env.be.min_service = 100;
     env.be.max_service = 300;
-    fn_queues(fns, 1, 32, sqs);
+
+    // Create one pair per function, all functions at once
+    left = fns.size();
+    foreach (fns[i]) begin
+      automatic mbo_host_driver h = hosts[fns[i]];
+      fork
+        begin
+          mbo_ref_sq sq;
+          h.create_cq(1, 32, 1, 0);
+          h.create_sq(1, 32, 1, 0, sq);
+          h.db_pct = 0;
+          h.head_db_pct = 10;
+          sqs.push_back(sq);
+          left--;
+        end
+      join_none
+    end
+    while (left != 0) @(posedge env.vif.clk);
+
+    // Limit odd functions and give weights 0 to 3
     foreach (fns[i]) begin
       int f = fns[i];
       int outstanding = f % 2 != 0 ? limit : IO_TAGS;
