@@ -1062,8 +1062,7 @@ report reads each bin and cover property from the coverage data. It prints the c
 cover point and lists every one that was not hit, with its reason from the exclusion file (lines
 of the form ``cover | <point> | <reason>``). It fails when a cover point named in the checker files
 is missing from the data and when a point listed as unhit was hit. An unhit point without a
-written reason is listed as such and counted, but does not fail the target, because the reasons
-for the points left unhit by the suite are not yet written.
+written reason is listed as such and counted, but does not fail the target.
 
 .. list-table::
    :header-rows: 1
@@ -1141,6 +1140,56 @@ for the points left unhit by the suite are not yet written.
        outstanding limit, another function granted meanwhile, the hold released, a new round,
        a function that has spent its credit while another still has some, and two functions
        waiting at once
+
+``cg_fn_grant`` is sampled from a clocked process ahead of the update of the last granted
+function. A covergroup with its own clocking event saw that register after the update, so its
+``other`` bin never counted a switch.
+
+Directed cover tests
+~~~~~~~~~~~~~~~~~~~~
+
+The tests below were written for points that the other tests left unhit. Each checks every
+command, byte and record against the reference model and the scoreboard as the other tests do.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 66
+
+   * - test
+     - build
+     - stimulus
+   * - ``cover_pages_8k``, ``cover_pages_16k``, ``cover_pages_32k``, ``cover_pages_64k``
+     - PF
+     - at one page size, in both directions: a one-page transfer, a two-page transfer with PRP2
+       a page, a list of two entries at the start of its page, a list of three entries in the
+       last three slots of its page, and three entries over two list pages (two slots in the
+       first)
+   * - ``cover_chain_errors``
+     - PF
+     - 1.5 MiB transfers with the list at offset 2,048, so the chain slot of the first list page
+       is read alone: SLVERR on the 512 bytes that end with that slot, and a chain pointer with
+       bits 2:0 set to 4, which the test predicts as a list entry error at the chain slot
+   * - ``cover_big_queues``
+     - PF
+     - an SQ and a CQ of 4,097 entries with 4,225 commands, so both wrap, then the SQ tail
+       doorbell written four times with the current tail
+   * - ``cover_msix_off``
+     - PF
+     - a vector held pending by its table mask while ``cfg_msix_en`` is cleared, unmasked while
+       MSI-X is off, and sent once when MSI-X is enabled again
+   * - ``cover_event_stopped``
+     - PF
+     - host memory answering after 3,000 cycles and CC.EN cleared once a CQE write has been
+       issued, so its write response arrives while the function is disabling
+   * - ``cover_fn_all``
+     - SR-IOV
+     - all 32 functions enabled with one busy I/O SQ each, weights 0 to 3, and every odd
+       function held at an outstanding limit of 2
+   * - ``cover_fn_states``
+     - SR-IOV
+     - an enable of function 1 with MPS 5 while I/O commands of function 0 are in the back end,
+       EN cleared and a correct enable, then a function-level reset of function 2 with no
+       command in flight
 
 Coverage-directed search
 ------------------------
@@ -1364,7 +1413,9 @@ The benches run were ``unit_qctx``, ``unit_sq_arb``, ``unit_tb_mbo_cmd_parse``,
 A later run of the whole suite (111 passing tests of both builds and the unit benches, merged by
 ``make coverage``) gave 99.2 % of lines (4,754 of 4,793) and 98.4 % of branches (2,026 of 2,058),
 with every unit at 95.7 % of lines and 93.0 % of branches or more. It hit 217 of the 298 cover
-points. The 81 unhit points have no written reason yet.
+points. Of the 81 unhit points, the change from a failed enable straight to off and its two
+crosses are unreachable, and their reasons are written. The directed cover tests above came
+after that run and are not in its figures.
 
 Instrumentation cost was measured on ``unit_sq_arb``, with the plain and the instrumented binary
 run at the same time on a loaded machine: 42.3 s of CPU time without coverage and 103.6 s with it,

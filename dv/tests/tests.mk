@@ -28,10 +28,14 @@ TOP_TESTS += disable_fetch_race@1 disable_list_leak@1 shutdown_normal@1 shutdown
 TOP_TESTS += shutdown_aer@1 park_race@1 nssr@1 reset_traffic@1 delete_outstanding@1
 TOP_TESTS += err_overflow@1 disable_err_tag@1
 
+TOP_TESTS += cover_pages_8k@1 cover_pages_16k@1 cover_pages_32k@1 cover_pages_64k@1
+TOP_TESTS += cover_chain_errors@1 cover_big_queues@1 cover_msix_off@1 cover_event_stopped@1
+
 TOP_TESTS_RANDINIT += first_release_rw@4 reset_traffic@5
 
 TOP_TESTS_SRIOV += fn_first_release@1 fn_first_release@2 fn_regs@1 fn_shares@1 fn_shares_burst@1
 TOP_TESTS_SRIOV += fn_limit@1 fn_aer_tags@1
 TOP_TESTS_SRIOV += fetched_before_reset@1 flr_traffic@1
+TOP_TESTS_SRIOV += cover_fn_all@1 cover_fn_states@1
 
 endif
