@@ -1142,8 +1142,8 @@ written reason is listed as such and counted, but does not fail the target.
        waiting at once
 
 ``cg_fn_grant`` is sampled from a clocked process ahead of the update of the last granted
-function. A covergroup with its own clocking event saw that register after the update, so its
-``other`` bin never counted a switch.
+function. In the last suite run it had its own clocking event, and its ``other`` bin stayed at 0
+although grants went to seven functions, because the sample read that register after the update.
 
 Directed cover tests
 ~~~~~~~~~~~~~~~~~~~~
@@ -1415,7 +1415,8 @@ A later run of the whole suite (111 passing tests of both builds and the unit be
 with every unit at 95.7 % of lines and 93.0 % of branches or more. It hit 217 of the 298 cover
 points. Of the 81 unhit points, the change from a failed enable straight to off and its two
 crosses are unreachable, and their reasons are written. The directed cover tests above came
-after that run and are not in its figures.
+after that run and are not in its figures. They passed Verilator lint in the PF build but have
+not yet been built or run, so no figure of theirs is given.
 
 Instrumentation cost was measured on ``unit_sq_arb``, with the plain and the instrumented binary
 run at the same time on a loaded machine: 42.3 s of CPU time without coverage and 103.6 s with it,
