@@ -76,7 +76,7 @@ class mbo_bar_driver;
   endfunction
 
   task wait_op(mbo_bar_op op);
-    while (!op.done) @(posedge vif.clk);
+    while (!op.done) mbo_wait::cycle();
   endtask
 
   task write(int fn, bit [BAR_ADDR_W-1:0] addr, bit [31:0] data, bit [3:0] strb,
@@ -98,7 +98,7 @@ class mbo_bar_driver;
   endtask
 
   task wait_posted();
-    while (b_pending.size() != 0) @(posedge vif.clk);
+    while (b_pending.size() != 0) mbo_wait::cycle();
   endtask
 
   function bit idle();

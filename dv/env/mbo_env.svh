@@ -71,6 +71,7 @@ class mbo_env;
 
   function new(virtual mbo_tb_if vif);
     this.vif = vif;
+    mbo_clock_vif = vif;
     mem = new(this, vif);
     bar = new(this, vif);
     be = new(this, vif);
@@ -108,7 +109,7 @@ class mbo_env;
   task run_cycles();
     drive_idle();
     forever begin
-      @(posedge vif.clk);
+      mbo_wait::cycle();
       cycle++;
       if (cycle % 64'(tick_cycles) == 0) ->tick;
       #(TB_DRIVE_PS);
@@ -178,7 +179,7 @@ class mbo_env;
   endfunction
 
   task wait_cycles(int unsigned count);
-    repeat (count) @(posedge vif.clk);
+    mbo_wait::cycles(count);
   endtask
 
   // Wait until every model has finished its work, or fail after the limit
@@ -186,7 +187,7 @@ class mbo_env;
     int unsigned waited = 0;
     while (!(be.idle() && fw.idle() && bar.idle() && cpl_port.idle() && d2h_port.idle()) &&
            waited < limit) begin
-      @(posedge vif.clk);
+      mbo_wait::cycle();
       waited++;
     end
     if (waited >= limit) fail($sformatf("models still busy after %0d cycles", limit));
@@ -194,7 +195,7 @@ class mbo_env;
 
   // Device reset; host memory content survives, traffic in flight is dropped
   task reset(int unsigned cycles = 20);
-    @(posedge vif.clk);
+    mbo_wait::cycle();
     #(TB_DRIVE_PS);
     vif.rst_n = 1'b0;
     mem.reset();
@@ -203,7 +204,7 @@ class mbo_env;
     fw.reset();
     cpl_port.reset();
     d2h_port.reset();
-    repeat (cycles) @(posedge vif.clk);
+    mbo_wait::cycles(cycles);
     #(TB_DRIVE_PS);
     vif.rst_n = 1'b1;
   endtask

@@ -91,7 +91,7 @@ class mbo_firmware;
     int unsigned started = generation;
     op.req = req;
     fwc_pending.push_back(op);
-    while (!op.done && generation == started) @(posedge vif.clk);
+    while (!op.done && generation == started) mbo_wait::cycle();
     rsp = op.rsp;
     if (!op.done) rsp.status = FWS_NOT_READY;
   endtask
@@ -156,7 +156,7 @@ class mbo_firmware;
     join_none
     forever begin
       mbo_mbx_t entry;
-      while (mbx_queue.size() == 0) @(posedge vif.clk);
+      while (mbx_queue.size() == 0) mbo_wait::cycle();
       entry = mbx_queue.pop_front();
       serve_admin(entry);
     end
@@ -168,7 +168,7 @@ class mbo_firmware;
       mbo_fwc_req_t req = '0;
       mbo_fwc_rsp_t rsp;
       int unsigned started;
-      while (shutdown_fns.size() == 0) @(posedge vif.clk);
+      while (shutdown_fns.size() == 0) mbo_wait::cycle();
       req.op = FWC_SHUTDOWN_ACK;
       req.fn = FN_W'(shutdown_fns.pop_front());
       started = generation;
@@ -248,7 +248,7 @@ class mbo_firmware;
         8'hC2: send_admin_data(entry.tag, int'(entry.length), {32'd0, mbo_sqe_dword(sqe, 12)});
         8'hC1: begin
           mbo_vendor_rec record = new;
-          while (!admin_h2d.exists(int'(entry.tag)) && generation == started) @(posedge vif.clk);
+          while (!admin_h2d.exists(int'(entry.tag)) && generation == started) mbo_wait::cycle();
           if (generation != started) return;
           record.fn = entry.fn;
           record.cid = sqe[31:16];
@@ -385,7 +385,7 @@ class mbo_firmware;
     int unsigned started = generation;
     if (length == 0) return;
     job = env.d2h_port.start(tag, length, 0, slba, 1);
-    while (!job.done && generation == started) @(posedge vif.clk);
+    while (!job.done && generation == started) mbo_wait::cycle();
   endtask
 
   function void d2h_done(mbo_d2h_job job);

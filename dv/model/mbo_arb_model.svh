@@ -312,7 +312,7 @@ class mbo_arb_model extends mbo_mem_observer;
   // Write responses of CQEs
   task run();
     forever begin
-      @(posedge env.vif.clk);
+      mbo_wait::cycle();
       #(TB_SAMPLE_PS);
       if (env.vif.rst_n !== 1'b1) continue;
       if (env.vif.m_axi_bvalid && env.vif.m_axi_bready && int'(env.vif.m_axi_bid) >= ID_CPL_BASE &&

@@ -140,7 +140,7 @@ class mbo_intr_model extends mbo_mem_observer;
   task run();
     forever begin
       longint unsigned load;
-      @(posedge env.vif.clk);
+      mbo_wait::cycle();
       #(TB_SAMPLE_PS);
 
       // Add this cycle's load allowance

@@ -120,6 +120,11 @@ class mbo_ref_cq;
   // CQE writes seen at the host port, which wake the host's consumer
   int unsigned writes;
   event wake;
+
+  function void notify();
+    ->wake;
+    ->mbo_wait::cq_wake;
+  endfunction
 endclass
 
 class mbo_ref_error_range;

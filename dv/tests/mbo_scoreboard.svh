@@ -390,7 +390,7 @@ class mbo_scoreboard extends mbo_mem_observer;
     end
     w.cq = cq;
     cq.writes++;
-    ->cq.wake;
+    cq.notify();
     foreach (a.strb[i]) if (a.strb[i]) strobed++;
     if (a.addr % 16 != 0 || a.len != 32 || strobed != 16 || !a.strb[offset] ||
         !a.strb[offset+15])
@@ -828,7 +828,7 @@ class mbo_scoreboard extends mbo_mem_observer;
   // Per-cycle monitor of write responses and firmware logs
   task run();
     forever begin
-      @(posedge env.vif.clk);
+      mbo_wait::cycle();
       #(TB_SAMPLE_PS);
       if (stopped) return;
       if (env.vif.rst_n !== 1'b1) continue;
