@@ -1,5 +1,13 @@
 // NVMe host driver
 
+typedef class mbo_host_driver;
+
+// Command that replaces a reaped one on an SQ kept at a fixed depth
+class mbo_refill;
+  virtual task submit_one(mbo_host_driver host, mbo_ref_sq sq);
+  endtask
+endclass
+
 class mbo_host_driver;
   mbo_env env;
   mbo_ref_model model;
@@ -39,6 +47,12 @@ class mbo_host_driver;
 
   // Triggered when a consumed CQE returns its frames
   event freed;
+
+  // SQs kept at a fixed depth, by global index, and the SQ of the last consumed CQE
+  mbo_refill depth_rule[int];
+  int unsigned depth_target[int];
+  int unsigned refills;
+  mbo_ref_sq reaped;
 
   function new(mbo_env env, mbo_ref_model model, mbo_scoreboard sb);
     this.env = env;
@@ -247,14 +261,14 @@ class mbo_host_driver;
   // Consumers sleep between CQE writes, so a change of consume_on must wake them
   function void set_consuming(int g, bit on);
     consume_on[g] = on;
-    if (model.cqs.exists(g)) ->model.cqs[g].wake;
+    if (model.cqs.exists(g)) model.cqs[g].notify();
   endfunction
 
   // Completion consumer of one CQ
   task start_consumer(mbo_ref_cq cq);
     int g = model.gq(cq.fn, cq.qid);
     consume_on[g] = 1;
-    ->cq.wake;
+    cq.notify();
     if (consumer_started.exists(g)) return;
     consumer_started[g] = 1;
     fork
@@ -277,19 +291,24 @@ class mbo_host_driver;
 
         // Sleep until the next CQE write or consume_on change, then look at the next edge as
         // a polling host would
-        while (cq.writes == seen && consume_on[g] == on && generation == started) @(cq.wake);
-        @(posedge env.vif.clk);
+        while (cq.writes == seen && consume_on[g] == on && generation == started)
+          mbo_wait::cq();
+        mbo_wait::cycle();
         continue;
       end
       take_cqe(cq, dw2, dw3);
       cq.host_head = (cq.host_head + 1) % cq.size;
       if (cq.host_head == 0) cq.host_phase = !cq.host_phase;
       if (mbo_chance(head_db_pct)) ring_head(cq);
+
+      // Submit the replacement before anything else runs, so the SQ never shows a gap
+      if (reaped != null) top_up(reaped);
     end
   endtask
 
   function void take_cqe(mbo_ref_cq cq, bit [31:0] dw2, bit [31:0] dw3);
     mbo_ref_cmd c = model.find(cq.fn, int'(dw2[31:16]), dw3[15:0]);
+    reaped = null;
     if (c == null) begin
       env.fail($sformatf("host: CQ %0d slot %0d holds SQ %0d CID %h, no outstanding command",
                          cq.qid, cq.host_head, dw2[31:16], dw3[15:0]));
@@ -304,10 +323,42 @@ class mbo_host_driver;
     if (model.sqs.exists(model.gq(c.fn, c.sqid))) begin
       mbo_ref_sq sq = model.sqs[model.gq(c.fn, c.sqid)];
       sq.consumed++;
+      reaped = sq;
       ->sq.moved;
     end
     ->freed;
   endfunction
+
+  // Commands submitted and not yet reaped, the depth a host sees on one SQ
+  function int unsigned outstanding_of(mbo_ref_sq sq);
+    return sq.host_tail - sq.consumed;
+  endfunction
+
+  // Keep an SQ at a fixed depth. The consumer submits each replacement in the step that reaps
+  // the CQE, as a host at queue depth N does.
+  task keep_at(mbo_ref_sq sq, int unsigned depth, mbo_refill rule);
+    int g = model.gq(sq.fn, sq.qid);
+    depth_rule[g] = rule;
+    depth_target[g] = depth;
+    top_up(sq);
+  endtask
+
+  function void stop_keeping();
+    depth_rule.delete();
+    depth_target.delete();
+  endfunction
+
+  // Submit until the SQ holds its depth, stopping when the ring has no room or nothing was taken
+  task top_up(mbo_ref_sq sq);
+    int g = model.gq(sq.fn, sq.qid);
+    while (!halted && depth_target.exists(g) && outstanding_of(sq) < depth_target[g] &&
+           has_room(sq)) begin
+      int unsigned tail = sq.host_tail;
+      depth_rule[g].submit_one(this, sq);
+      if (sq.host_tail == tail) break;
+      refills++;
+    end
+  endtask
 
   // Consumers of queues that a disable deleted stop, so that new queues get their own
   function void forget_queues();
@@ -334,7 +385,7 @@ class mbo_host_driver;
     end
     ring(asq);
     while (wait_done && !c.consumed && waited < poll_limit) begin
-      @(posedge env.vif.clk);
+      mbo_wait::cycle();
       waited++;
     end
     if (wait_done && !c.consumed)
@@ -504,7 +555,7 @@ class mbo_host_driver;
     bit dumped = 0;
     forever begin
       int unsigned outstanding = 0;
-      repeat (period) @(posedge env.vif.clk);
+      mbo_wait::cycles(period);
       if (halted) begin
         still = 0;
         continue;
@@ -555,7 +606,7 @@ class mbo_host_driver;
         end
       end
       if (!busy || waited >= limit) break;
-      repeat (16) @(posedge env.vif.clk);
+      mbo_wait::cycles(16);
       waited += 16;
     end
     if (waited >= limit) begin
@@ -573,13 +624,13 @@ class mbo_host_driver;
   task settle(int unsigned limit = 20000);
     int unsigned waited = 0;
     while (waited < limit && !(sb.writes_settled() && sb.msix_balanced())) begin
-      @(posedge env.vif.clk);
+      mbo_wait::cycle();
       waited++;
     end
     if (!sb.writes_settled()) env.fail("host: host writes still without a response");
-    repeat (50) @(posedge env.vif.clk);
+    mbo_wait::cycles(50);
     while (waited < limit && !(sb.writes_settled() && sb.msix_balanced())) begin
-      @(posedge env.vif.clk);
+      mbo_wait::cycle();
       waited++;
     end
   endtask

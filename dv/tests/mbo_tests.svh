@@ -66,8 +66,9 @@ class mbo_tests;
   static bit depth_on;
   static mbo_ref_sq depth_sqs[$];
 
+  // Depth is the host's count of commands submitted and not yet reaped
   static function int unsigned depth_of(mbo_ref_sq sq);
-    return sq.host_tail - sq.consumed;
+    return host.outstanding_of(sq);
   endfunction
 
   // Sample the depth of every SQ just before each edge, after the host has refilled its queues

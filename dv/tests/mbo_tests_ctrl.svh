@@ -1,5 +1,15 @@
 // Arbitration, function, rate and coalescing tests
 
+// 4 KiB read that replaces a reaped one until the feed stops
+class mbo_read_refill extends mbo_refill;
+  virtual task submit_one(mbo_host_driver host, mbo_ref_sq sq);
+    mbo_ref_cmd c;
+    if (mbo_tests_ctrl::stop_feed) return;
+    host.rw(sq, 0, 4096, 0, c);
+    mbo_tests_ctrl::submitted++;
+  endtask
+endclass
+
 class mbo_tests_ctrl extends mbo_tests;
   static mbo_arb_model arb;
   static mbo_intr_model intr;
@@ -795,28 +805,19 @@ class mbo_tests_ctrl extends mbo_tests;
     host.final_check();
   endtask
 
-  // 4 KiB random reads over every I/O queue at depth 64, one doorbell per command
-  // Keep every SQ at a fixed number of outstanding 4 KiB reads, one doorbell per command
-  // One thread refills every SQ, because forked blocks that kept a loop's SQ handle all saw the
-  // last SQ under Verilator.
+  // Keep every SQ at a fixed number of outstanding 4 KiB reads, one doorbell per command. The
+  // host's consumer submits each replacement read in the step that reaps a CQE of the SQ.
   static task keep_depth(mbo_ref_sq sqs[$], int unsigned depth);
+    mbo_read_refill rule = new;
     stop_feed = 0;
     keep_sqs = sqs;
     keep_target = depth;
     feeding++;
+    foreach (keep_sqs[i]) host.keep_at(keep_sqs[i], keep_target, rule);
     fork
       begin
-        while (!stop_feed) begin
-          foreach (keep_sqs[i]) begin
-            while (!stop_feed && depth_of(keep_sqs[i]) < keep_target && host.has_room(keep_sqs[i]))
-            begin
-              mbo_ref_cmd c;
-              host.rw(keep_sqs[i], 0, 4096, 0, c);
-              submitted++;
-            end
-          end
-          @(host.freed or env.tick);
-        end
+        while (!stop_feed) @(env.tick);
+        host.stop_keeping();
         feeding--;
       end
     join_none

@@ -59,7 +59,7 @@ class mbo_bw_meter extends mbo_mem_observer;
   task run();
     forever begin
       bit h2d_fire;
-      @(posedge env.vif.clk);
+      mbo_wait::cycle();
       #(TB_SAMPLE_PS - 10);
       if (env.vif.rst_n !== 1'b1) continue;
       h2d_fire = env.vif.h2d_tvalid && env.vif.h2d_tready;
@@ -90,6 +90,17 @@ class mbo_bw_meter extends mbo_mem_observer;
     hi = cycles.size() - 1 - cycles.size() / 20;
     return real'(hi - lo) / real'(cycles[hi] - cycles[lo]);
   endfunction
+endclass
+
+// 128 KiB list read that replaces a reaped one until the refill stops
+class mbo_list_refill extends mbo_refill;
+  virtual task submit_one(mbo_host_driver host, mbo_ref_sq sq);
+    mbo_ref_cmd c;
+    if (mbo_tests_list::refill_stop) return;
+    mbo_tests_list::list_cmd(sq, 0, 128 * 1024, mbo_tests_list::refill_offset, 0, '{},
+                             mbo_tests_list::FAULT_NONE, mbo_tests_list::AT_FIRST, RESP_OKAY, c);
+    mbo_tests_list::refilled++;
+  endtask
 endclass
 
 class mbo_tests_list extends mbo_tests;
@@ -261,28 +272,21 @@ class mbo_tests_list extends mbo_tests;
     host.final_check();
   endtask
 
-  // Submit a 128 KiB read to every SQ that holds fewer than the depth, from one thread
+  // Keep every SQ at a fixed number of outstanding 128 KiB reads. The host's consumer submits
+  // each replacement read in the step that reaps a CQE of the SQ.
   static task refill_reads(mbo_ref_sq sqs[$], int unsigned depth, int unsigned offset);
+    mbo_list_refill rule = new;
     refill_sqs = sqs;
     refill_depth = depth;
     refill_offset = offset;
     refill_stop = 0;
     refilled = 0;
     active++;
+    foreach (refill_sqs[i]) host.keep_at(refill_sqs[i], refill_depth, rule);
     fork
       begin
-        while (!refill_stop) begin
-          foreach (refill_sqs[i]) begin
-            while (!refill_stop && depth_of(refill_sqs[i]) < refill_depth &&
-                   host.has_room(refill_sqs[i])) begin
-              mbo_ref_cmd c;
-              list_cmd(refill_sqs[i], 0, 128 * 1024, refill_offset, 0, '{}, FAULT_NONE, AT_FIRST,
-                       RESP_OKAY, c);
-              refilled++;
-            end
-          end
-          @(host.freed or env.tick);
-        end
+        while (!refill_stop) @(env.tick);
+        host.stop_keeping();
         active--;
       end
     join_none
