@@ -81,7 +81,7 @@ $(BUILD_DIR)/test_list.txt: FORCE
 	@mkdir -p $(BUILD_DIR) $(if $(filter 1,$(COVERAGE)),$(COV_DIR))
 	@: > $@
 	@$(foreach t,$(UNIT_TESTS),echo "unit_$(t) $(BUILD_DIR)/unit/$(t)/V$($(t)_TOP) +SEED=1$(call cov-arg,unit_$(t))" >> $@;)
-	@$(foreach t,$(TOP_TESTS),echo "top_$(subst @,_s,$(t)) $(TB_PF_BIN) +TEST=$(word 1,$(subst @, ,$(t))) +SEED=$(word 2,$(subst @, ,$(t)) 1)$(call cov-arg,top_$(subst @,_s,$(t)))" >> $@;)
+	@$(foreach t,$(TOP_TESTS),echo "top_$(subst @,_s,$(t)) $(if $(call tb-fast,$(t)),$(TB_PF_FAST_BIN),$(TB_PF_BIN)) +TEST=$(word 1,$(subst @, ,$(t))) +SEED=$(word 2,$(subst @, ,$(t)) 1)$(if $(call tb-fast,$(t)),,$(call cov-arg,top_$(subst @,_s,$(t))))" >> $@;)
 	@$(foreach t,$(TOP_TESTS_SRIOV),echo "sriov_$(subst @,_s,$(t)) $(TB_SRIOV_BIN) +TEST=$(word 1,$(subst @, ,$(t))) +SEED=$(word 2,$(subst @, ,$(t)) 1)$(call cov-arg,sriov_$(subst @,_s,$(t)))" >> $@;)
 	@$(foreach t,$(TOP_TESTS_RANDINIT),echo "randinit_$(subst @,_s,$(t)) $(TB_PF_BIN) +TEST=$(word 1,$(subst @, ,$(t))) +SEED=$(word 2,$(subst @, ,$(t)) 1) +verilator+rand+reset+2 +verilator+seed+$(word 2,$(subst @, ,$(t)) 1)$(call cov-arg,randinit_$(subst @,_s,$(t)))" >> $@;)
 	@$(foreach t,$(TOP_TESTS_KNOBS),echo "top_knobs_$(subst @,_s,$(t)) $(TB_PF_BIN) +TEST=knobs +SEED=$(word 2,$(subst @, ,$(t)) 1) +KNOBS=$(ROOT)/dv/tests/cases/$(word 1,$(subst @, ,$(t))).knobs$(call cov-arg,top_knobs_$(subst @,_s,$(t)))" >> $@;)
@@ -89,7 +89,7 @@ $(BUILD_DIR)/test_list.txt: FORCE
 
 FORCE:
 
-test-bins: $(UNIT_BINS) $(TB_PF_BIN) $(TB_SRIOV_BIN)
+test-bins: $(UNIT_BINS) $(TB_PF_BIN) $(TB_PF_FAST_BIN) $(TB_SRIOV_BIN)
 
 test: test-bins $(BUILD_DIR)/test_list.txt
 	@echo "test: running $$(wc -l < $(BUILD_DIR)/test_list.txt) tests"
@@ -102,7 +102,10 @@ coverage:
 	@command -v python3 >/dev/null || { echo "coverage: FAIL python3 not found"; exit 1; }
 	@command -v verilator_coverage >/dev/null || { echo "coverage: FAIL verilator_coverage not found"; exit 1; }
 	@test -r $(BUILD_DIR)/test_list.txt || { echo "coverage: FAIL no test list, run make test first"; exit 1; }
-	python3 dv/coverage/cov_report.py --root $(ROOT) --list $(BUILD_DIR)/test_list.txt \
+	@grep -v 'coverage+file' $(BUILD_DIR)/test_list.txt | awk '{print "coverage: " $$1 " runs without instrumentation and is not in the figure"}'
+	@grep 'coverage+file' $(BUILD_DIR)/test_list.txt > $(BUILD_DIR)/cov_list.txt || \
+		{ echo "coverage: FAIL no instrumented test in the list"; exit 1; }
+	python3 dv/coverage/cov_report.py --root $(ROOT) --list $(BUILD_DIR)/cov_list.txt \
 		--known dv/tests/known_issues.txt --cov-dir $(COV_DIR) --exclusions dv/coverage/exclusions.txt \
 		--covers dv/coverage --merged $(BUILD_DIR)/cov_merged.dat --annotate $(BUILD_DIR)/cov_annotate
 

@@ -30,18 +30,28 @@ TB_COV_FILES := $(if $(TB_COV_ON),$(sort $(wildcard $(TB_ROOT)/dv/coverage/*.sv)
 -include $(TB_ROOT)/dv/tests/tests.mk
 TB_TESTS := smoke $(TOP_TESTS)
 
-TB_VFLAGS := --binary --timing --assert -Wall -j $(TB_JOBS) \
+TB_VFLAGS_BASE := --binary --timing --assert -Wall -j $(TB_JOBS) \
 	--x-assign unique --x-initial unique \
 	--top-module tb_top -o Vtb_top --timescale 1ps/1ps \
 	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
 	$(if $(TB_HAVE_TESTS),+define+MBO_HAVE_TESTS) \
 	-I$(TB_ROOT)/dv/env -I$(TB_ROOT)/dv/tests -I$(TB_ROOT)/dv/model -I$(TB_ROOT)/dv/tb \
 	-y $(TB_ROOT)/rtl/common -y $(TB_ROOT)/rtl/common/asap7 \
-	$(TB_ROOT)/dv/tb/tb_waivers.vlt $(TB_COV_FLAGS)
+	$(TB_ROOT)/dv/tb/tb_waivers.vlt
+TB_VFLAGS := $(TB_VFLAGS_BASE) $(TB_COV_FLAGS)
 
 TB_ENV_FILES := $(TB_ROOT)/dv/env/mbo_tb_pkg.sv $(TB_TEST_SV) \
 	$(TB_ROOT)/dv/tb/mbo_tb_if.sv $(TB_ROOT)/dv/tb/tb_top.sv $(TB_ROOT)/dv/tb/mbo_tb_dpi.cpp
-TB_COMMON_FILES := $(if $(TB_ASAP7_F),-F $(TB_ASAP7_F)) $(TB_SVA) $(TB_COV_FILES) $(TB_ENV_FILES)
+TB_BASE_FILES := $(if $(TB_ASAP7_F),-F $(TB_ASAP7_F)) $(TB_SVA) $(TB_ENV_FILES)
+TB_COMMON_FILES := $(TB_BASE_FILES) $(TB_COV_FILES)
+
+# Long target tests run from a PF build without coverage instrumentation, which halves their
+# run time. The rest of the suite reaches every line, branch and cover point that they reach.
+TB_FAST_TESTS := list_read_bw list_read_bw_offset list_read_bw_interleave perf_rand_read \
+	coal_load arb_wrr_shares arb_rr_bound disable_list_leak
+TB_PF_FAST_DIR := $(if $(TB_COV_ON),$(BUILD_DIR)/tb_pf_fast,$(TB_PF_DIR))
+TB_PF_FAST_BIN := $(TB_PF_FAST_DIR)/Vtb_top
+tb-fast = $(filter $(word 1,$(subst @, ,$(1))),$(TB_FAST_TESTS))
 
 TB_DEPS := $(shell find $(TB_ROOT)/rtl $(TB_ROOT)/dv/env $(TB_ROOT)/dv/tb $(TB_ROOT)/dv/sva \
 	$(TB_ROOT)/dv/tests $(TB_ROOT)/dv/model $(TB_ROOT)/dv/coverage -type f \
@@ -58,15 +68,24 @@ $(TB_SRIOV_BIN): $(TB_DEPS)
 	$(VERILATOR) $(TB_VFLAGS) +define+MBO_SRIOV -Mdir $(TB_SRIOV_DIR) \
 		-F $(TB_ROOT)/rtl/top/mbo_nvme_sriov.f $(TB_COMMON_FILES)
 
+ifneq ($(TB_COV_ON),)
+$(TB_PF_FAST_BIN): $(TB_DEPS)
+	@mkdir -p $(TB_PF_FAST_DIR)
+	$(VERILATOR) $(TB_VFLAGS_BASE) -Mdir $(TB_PF_FAST_DIR) \
+		-F $(TB_ROOT)/rtl/top/mbo_nvme_pf.f $(TB_BASE_FILES)
+endif
+
 # The self-test build has no DUT and checks the models against each other
 $(TB_SELFTEST_BIN): $(TB_DEPS)
 	@mkdir -p $(TB_SELFTEST_DIR)
 	$(VERILATOR) $(TB_VFLAGS) +define+MBO_TB_NO_DUT -Mdir $(TB_SELFTEST_DIR) \
 		$(TB_ROOT)/rtl/common/mbo_pkg.sv $(TB_ENV_FILES)
 
-.PHONY: tb-pf tb-sriov tb-selftest tb-tests tb-test-%
+.PHONY: tb-pf tb-pf-fast tb-sriov tb-selftest tb-tests tb-test-%
 
 tb-pf: $(TB_PF_BIN)
+
+tb-pf-fast: $(TB_PF_FAST_BIN)
 
 tb-sriov: $(TB_SRIOV_BIN)
 
@@ -74,19 +93,22 @@ tb-selftest: $(TB_SELFTEST_BIN)
 	$(TB_SELFTEST_BIN) +TEST=env_selftest +SEED=$(TB_SEED) $(TB_RUN_ARGS)
 
 # Command for one run: $(call run-test,<name>,<seed>,<extra plusargs>)
-# Set TB_RAND_INIT=1 to start the DUT flops from random values drawn from the seed, and
-# TB_SRIOV=1 to run the SR-IOV build.
+# Set TB_RAND_INIT=1 to start the DUT flops from random values drawn from the seed,
+# TB_SRIOV=1 to run the SR-IOV build, and TB_FAST=1 to run the PF build without coverage.
 TB_RAND_INIT ?= 0
 TB_SRIOV ?= 0
-run-test = $(if $(filter 1,$(TB_SRIOV)),$(TB_SRIOV_BIN),$(TB_PF_BIN)) +TEST=$(1) +SEED=$(or $(2),$(TB_SEED)) \
+TB_FAST ?= 0
+TB_RUN_BIN := $(if $(filter 1,$(TB_SRIOV)),$(TB_SRIOV_BIN),$(if $(filter 1,$(TB_FAST)),$(TB_PF_FAST_BIN),$(TB_PF_BIN)))
+TB_RUN_COV := $(if $(filter 1,$(TB_FAST)),,$(TB_COV_ON))
+run-test = $(TB_RUN_BIN) +TEST=$(1) +SEED=$(or $(2),$(TB_SEED)) \
 	$(if $(filter 1,$(TB_RAND_INIT)),+verilator+rand+reset+2 +verilator+seed+$(or $(2),$(TB_SEED))) \
-	$(3) $(TB_RUN_ARGS) $(if $(TB_COV_ON),+verilator+coverage+file+$(BUILD_DIR)/cov/tb-test-$(1).dat)
+	$(3) $(TB_RUN_ARGS) $(if $(TB_RUN_COV),+verilator+coverage+file+$(BUILD_DIR)/cov/tb-test-$(1).dat)
 
-tb-test-%: $(if $(filter 1,$(TB_SRIOV)),$(TB_SRIOV_BIN),$(TB_PF_BIN))
+tb-test-%: $(TB_RUN_BIN)
 	@mkdir -p $(BUILD_DIR)/cov
 	$(call run-test,$*,$(TB_SEED))
 
-tb-tests: $(TB_PF_BIN)
+tb-tests: $(TB_RUN_BIN)
 	@mkdir -p $(BUILD_DIR)/cov
 	@set -e; for test in $(TB_TESTS); do \
 		echo "== $$test seed $(TB_SEED)"; \
