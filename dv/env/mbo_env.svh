@@ -71,7 +71,7 @@ class mbo_env;
 
   function new(virtual mbo_tb_if vif);
     this.vif = vif;
-    mbo_clock_vif = vif;
+    mbo_wait::env = this;
     mem = new(this, vif);
     bar = new(this, vif);
     be = new(this, vif);

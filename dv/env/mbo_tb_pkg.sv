@@ -99,9 +99,6 @@ package mbo_tb_pkg;
     return pct != 0 && $urandom_range(0, 99) < pct;
   endfunction
 
-  // Clock of the models' waits, set by the environment
-  virtual mbo_tb_if mbo_clock_vif;
-
   `include "mbo_wait.svh"
   `include "mbo_mem_access.svh"
   `include "mbo_host_mem.svh"
