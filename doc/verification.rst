@@ -439,9 +439,12 @@ corner case each.
        is outstanding, no data read is, and no H2D beat moves.
    * - ``list_read_bw``, ``list_read_bw_offset``, ``list_read_bw_interleave``
      - 2
-     - 128 KiB reads on 8 SQs of 64 entries, each SQ kept at 32 outstanding reads (the host
-       submits a read as soon as it consumes a CQE of that SQ, and the ring is twice the depth
-       because the host reuses a slot only once the command one ring behind it has completed), 460-cycle host latency, back-end
+     - 128 KiB reads on 8 SQs of 64 entries, each SQ kept at 32 outstanding reads. The depth is
+       the host's count of commands submitted and not yet reaped. The host's consumer writes the
+       replacement entry and rings its doorbell in the same step in which it reaps a CQE of that
+       SQ, as a host at a fixed queue depth does, so the count falls only when the ring has no
+       room. The ring is twice the depth because the host reuses a slot only once the command
+       one ring behind it has completed. 460-cycle host latency, back-end
        service 20 to 200 cycles, D2H one command at a time in packets of up to 16 beats. The
        window opens after 8 completions and closes 64 completions later, when the host stops
        refilling. The depth of every SQ is sampled before each edge in the window, printed as its
@@ -509,7 +512,8 @@ corner case each.
    * - ``perf_rand_read``
      - 2
      - 4 KiB reads on all 128 I/O queue pairs with SQs of 128 entries, each SQ kept at 64
-       outstanding reads, one doorbell per command, 460-cycle (800 ns) host latency, and the back
+       outstanding reads (counted and refilled as in ``list_read_bw``), one doorbell per command,
+       460-cycle (800 ns) host latency, and the back
        end sending each command's 4 KiB as one D2H packet; completions a second over a
        100,000-cycle window, which must be at least 3.5 million (the test prints the figure). The
        window opens once the doorbells of the first fill have drained and 1,000 reads have
@@ -1006,6 +1010,16 @@ sources to ``build/cov_annotate``, and prints the figures, so the suite runs onl
 coverage is not collected. You build without instrumentation with ``COVERAGE=0``, in which case
 ``make coverage`` fails for want of data.
 
+The eight longest PF tests run from a second PF build without instrumentation
+(``build/tb_pf_fast``), because instrumentation about doubles their run time. They are
+``list_read_bw``, ``list_read_bw_offset``, ``list_read_bw_interleave``, ``perf_rand_read``,
+``coal_load``, ``arb_wrr_shares``, ``arb_rr_bound`` and ``disable_list_leak``, and the list is
+``TB_FAST_TESTS`` in ``dv/tb/tb.mk``. Their coverage is not in the figure, and ``make coverage``
+names each of them. Merged without these eight tests, the data files of the last full run give
+the same line, branch and cover-point figures as with them (four of the eight had failed in that
+run and written no data). You run one of them from that build with
+``make tb-test-<name> TB_FAST=1``.
+
 What is counted
 ~~~~~~~~~~~~~~~
 
@@ -1368,8 +1382,10 @@ points. The 81 unhit points have no written reason yet.
 
 Instrumentation cost was measured on ``unit_sq_arb``, with the plain and the instrumented binary
 run at the same time on a loaded machine: 42.3 s of CPU time without coverage and 103.6 s with it,
-2.4 times as much. The top-level tests (``first_release_rw``, ``list_read_bw``) were not timed,
-because neither testbench build finished.
+2.4 times as much. On the PF testbench ``list_read_bw`` ran at 1,075 cycles per CPU second
+instrumented and 2,343 without instrumentation, and the warm-up of ``perf_rand_read`` at 600 and
+1,000, each over a stretch of 60,000 to 280,000 cycles on a loaded machine with the testbench of
+the previous release.
 
 Features against tests
 ----------------------

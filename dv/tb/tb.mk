@@ -45,8 +45,8 @@ TB_ENV_FILES := $(TB_ROOT)/dv/env/mbo_tb_pkg.sv $(TB_TEST_SV) \
 TB_BASE_FILES := $(if $(TB_ASAP7_F),-F $(TB_ASAP7_F)) $(TB_SVA) $(TB_ENV_FILES)
 TB_COMMON_FILES := $(TB_BASE_FILES) $(TB_COV_FILES)
 
-# Long target tests run from a PF build without coverage instrumentation, which halves their
-# run time. The rest of the suite reaches every line, branch and cover point that they reach.
+# Long target tests run from a PF build without coverage instrumentation, which about halves
+# their run time. The rest of the suite reaches every line, branch and cover point they reach.
 TB_FAST_TESTS := list_read_bw list_read_bw_offset list_read_bw_interleave perf_rand_read \
 	coal_load arb_wrr_shares arb_rr_bound disable_list_leak
 TB_PF_FAST_DIR := $(if $(TB_COV_ON),$(BUILD_DIR)/tb_pf_fast,$(TB_PF_DIR))
