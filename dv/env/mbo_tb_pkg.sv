@@ -99,6 +99,7 @@ package mbo_tb_pkg;
     return pct != 0 && $urandom_range(0, 99) < pct;
   endfunction
 
+  `include "mbo_wait.svh"
   `include "mbo_mem_access.svh"
   `include "mbo_host_mem.svh"
   `include "mbo_bar_driver.svh"
