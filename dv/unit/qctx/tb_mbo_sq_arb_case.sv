@@ -23,6 +23,7 @@ module tb_mbo_sq_arb_case
   localparam int CLASSES = 4;
   localparam int WAIT_BOUND = IOQ_PER_FUNC - 1;
   localparam longint SETTLE = 4;
+  localparam int RETURN_LAG = 2;
   localparam bit SRIOV = NUM_FUNCS > 1;
 
   // DUT ports
@@ -121,8 +122,8 @@ module tb_mbo_sq_arb_case
   // Class round model
   arb_set_t                  written          [ NUM_FUNCS];
   arb_set_t                  active           [ NUM_FUNCS];
-  int                        credit           [ NUM_FUNCS] [CLASSES];
-  longint                    credit_since     [ NUM_FUNCS] [CLASSES];
+  int                        credit           [ NUM_FUNCS] [   CLASSES];
+  longint                    credit_since     [ NUM_FUNCS] [   CLASSES];
   int                        rounds           [ NUM_FUNCS];
   bit                        check_rounds;
 
@@ -135,10 +136,10 @@ module tb_mbo_sq_arb_case
   int                        outstanding      [ NUM_FUNCS];
   int                        worst_outstanding[ NUM_FUNCS];
   bit                        hold_tags        [ NUM_FUNCS];
-  int                        held             [ NUM_FUNCS] [      $];
-  int                        stale_held       [ NUM_FUNCS] [      $];
+  int                        held             [ NUM_FUNCS] [         $];
+  int                        stale_held       [ NUM_FUNCS] [         $];
   bit                        release_stale    [ NUM_FUNCS];
-  int                        late_entries     [ NUM_FUNCS] [      $];
+  int                        late_entries     [ NUM_FUNCS] [         $];
   bit                        release_late     [ NUM_FUNCS];
   bit                        stale_pipe       [         2];
   int                        admin_grants     [ NUM_FUNCS];
@@ -147,6 +148,8 @@ module tb_mbo_sq_arb_case
   bit                        check_admin_wait;
   int                        admin_wait_bound [ NUM_FUNCS];
   longint                    io_tags_since;
+  int                        io_returned      [RETURN_LAG];
+  int                        admin_returned   [ NUM_FUNCS] [RETURN_LAG];
   longint                    admin_tags_since [ NUM_FUNCS];
 
   task automatic fail(input string message);
@@ -317,9 +320,12 @@ module tb_mbo_sq_arb_case
   // A stale tag belongs to an enable that has ended, so it is not in the count of the current
   // one. The parser answers with the stale mark two cycles after the free.
   task automatic free_tag(input int gq, input bit stale);
-    if (is_admin(gq)) admin_free[queue_fn(gq)]++;
-    else begin
+    if (is_admin(gq)) begin
+      admin_free[queue_fn(gq)]++;
+      admin_returned[queue_fn(gq)][0]++;
+    end else begin
       io_free++;
+      io_returned[0]++;
       if (!stale) outstanding[queue_fn(gq)]--;
     end
     stale_pipe[0] = stale;
@@ -343,13 +349,25 @@ module tb_mbo_sq_arb_case
     logic [MAX_FUNCS-1:0][6:0] admin_free_bus;
 
     // A new claim must name a queue that was ready when the first level looked
+    // Its tags count as promised from here on, because the grant has counted on them even while
+    // the claim port holds it.
     if (arb_qctx_claim_valid && (!claim_seen || claim_taken)) begin
       int gq;
+      int limit;
+      int unpromised;
       gq = int'(arb_qctx_claim.gq);
+      limit = int'(arb_qctx_claim.limit);
+      fn = queue_fn(gq);
       if (!ready_history[1][gq] && !ready_history[2][gq]) begin
         fail($sformatf("SQ %0d granted while not ready", gq));
       end
-      check_claim(gq, int'(arb_qctx_claim.limit));
+      unpromised = is_admin(gq) ? admin_free[fn] - admin_promised[fn] : io_free - io_promised;
+      if (limit < 1 || limit > min_of(FETCH_MAX_ENTRIES, unpromised)) begin
+        fail($sformatf("limit %0d with %0d unpromised tags", limit, unpromised));
+      end
+      if (is_admin(gq)) admin_promised[fn] += limit;
+      else io_promised += limit;
+      check_claim(gq, limit);
     end
     claim_seen  = arb_qctx_claim_valid;
     claim_taken = arb_qctx_claim_valid && qctx_arb_claim_ready;
@@ -358,22 +376,14 @@ module tb_mbo_sq_arb_case
     if (arb_qctx_claim_valid && qctx_arb_claim_ready) begin
       int gq;
       int limit;
-      int unpromised;
       gq = int'(arb_qctx_claim.gq);
       limit = int'(arb_qctx_claim.limit);
-      fn = queue_fn(gq);
-      unpromised = is_admin(gq) ? admin_free[fn] - admin_promised[fn] : io_free - io_promised;
       if (in_flight[gq]) fail($sformatf("SQ %0d granted twice", gq));
-      if (limit < 1 || limit > min_of(FETCH_MAX_ENTRIES, unpromised)) begin
-        fail($sformatf("limit %0d with %0d unpromised tags", limit, unpromised));
-      end
       if (slots_used >= FETCH_SLOTS) fail("grant without a free fetch slot");
       if (!is_admin(gq)) class_grants[prio_of[gq]]++;
       in_flight[gq] = 1;
       slots_used++;
       grants++;
-      if (is_admin(gq)) admin_promised[fn] += limit;
-      else io_promised += limit;
       claim_pipe.push_back('{gq: gq, limit: limit, due: cycle + claim_latency});
     end
 
@@ -396,9 +406,12 @@ module tb_mbo_sq_arb_case
           limit: CLAIM_W'(p.limit),
           count: CLAIM_W'(done_count)
       };
-      if (is_admin(p.gq)) admin_promised[fn] -= p.limit - done_count;
-      else begin
+      if (is_admin(p.gq)) begin
+        admin_promised[fn] -= p.limit - done_count;
+        admin_returned[fn][0] += p.limit - done_count;
+      end else begin
         io_promised -= p.limit - done_count;
+        io_returned[0] += p.limit - done_count;
         outstanding[fn] -= p.limit - done_count;
         class_id = class_of(p.gq);
         if (class_id != 0 && p.limit > done_count) begin
@@ -492,9 +505,24 @@ module tb_mbo_sq_arb_case
     parse_all_admin_free <= admin_free_bus;
 
     // Note when each pool last ran out of unpromised tags
-    if (io_free <= io_promised) io_tags_since = cycle + 1;
-    for (int f = 0; f < NUM_FUNCS; f++) begin
-      if (admin_free[f] <= admin_promised[f]) admin_tags_since[f] = cycle + 1;
+    // Tags returned in this cycle or the one before are left out, because the arbiter sees a
+    // free a cycle later and a refund two cycles later than the bench.
+    begin
+      int recent;
+      recent = 0;
+      for (int k = 0; k < RETURN_LAG; k++) recent += io_returned[k];
+      if (io_free - recent <= io_promised) io_tags_since = cycle + 1;
+      for (int f = 0; f < NUM_FUNCS; f++) begin
+        recent = 0;
+        for (int k = 0; k < RETURN_LAG; k++) recent += admin_returned[f][k];
+        if (admin_free[f] - recent <= admin_promised[f]) admin_tags_since[f] = cycle + 1;
+      end
+      for (int k = RETURN_LAG - 1; k > 0; k--) begin
+        io_returned[k] = io_returned[k-1];
+        for (int f = 0; f < NUM_FUNCS; f++) admin_returned[f][k] = admin_returned[f][k-1];
+      end
+      io_returned[0] = 0;
+      for (int f = 0; f < NUM_FUNCS; f++) admin_returned[f][0] = 0;
     end
 
     // Queue readiness follows the claim results
@@ -998,6 +1026,10 @@ module tb_mbo_sq_arb_case
       admin_tags_since[f] = 0;
     end
     io_tags_since = 0;
+    for (int k = 0; k < RETURN_LAG; k++) begin
+      io_returned[k] = 0;
+      for (int f = 0; f < NUM_FUNCS; f++) admin_returned[f][k] = 0;
+    end
     stale_pipe[0] = 1'b0;
     stale_pipe[1] = 1'b0;
     worst_admin_wait = 0;
