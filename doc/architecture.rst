@@ -165,13 +165,23 @@ current round, and a credit for each weighted class. Ready SQs are placed in fou
 Under CC.AMS = 0 every I/O SQ of the function is placed in the urgent vector, which is served
 without weights. Under CC.AMS = 1 each SQ goes to the vector of its own class.
 
-The pick has two levels with a register between them. The first level runs one ``mbo_rr_arb`` per
-group and class, with groups of up to 64 SQs of one function (two groups per function in the PF
-build, one group of 8 in the SR-IOV build). The second level picks the function round robin among
-those with a waiting admin SQ or I/O group, then the admin SQ of the winning function if it waits,
-and otherwise the group ring inside that function. The arbiter that granted is advanced a cycle
-after the grant with only the winner requesting, so its pointer moves past the granted SQ. The group
-then sits out the next grant in that class only.
+The pick has two levels with a register between them. The first level runs one
+``mbo_sq_arb_pick`` per group and class, with groups of up to 64 SQs of one function (two groups
+per function in the PF build, one group of 8 in the SR-IOV build). Each pick offers the first
+requesting SQ at or past its pointer, wrapping to the lowest one, and also offers the lowest
+requesting SQ on its own. The second level picks the function round robin among those with a
+waiting admin SQ or I/O group, then the admin SQ of the winning function if it waits, and otherwise
+the group ring inside that function. The pick that granted is advanced a cycle after the grant with
+only the winner requesting, so its pointer moves past the granted SQ. The group then sits out the
+next grant in that class only.
+
+The group ring keeps, for each class, the group of the class's last grant. It stays on that group
+while the group has a requesting SQ at or past its pointer, and otherwise hands over to the next
+group with a request, which is served from its lowest SQ. A class is therefore served in the order
+of one round robin over every SQ of the function. While the group of the last grant sits out, the
+class is not offered at all, because that group's next SQ is not known yet. A function with two
+groups so gets at most one I/O grant in a class every four cycles, as a function with one group
+does.
 
 Inside a function the urgent class is strict. The weighted classes are served in the order high,
 medium and low while they hold credit, and each claim is charged against its class's credit in

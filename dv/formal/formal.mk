@@ -14,15 +14,18 @@ FORMAL_PROOFS := \
 	fetch_once:sq_fetch.sby:once \
 	arb_wait_pf:sq_arb.sby:pf \
 	arb_wait_sriov:sq_arb.sby:sriov \
+	arb_wait_ring:sq_arb.sby:ring \
 	fetch_reach:sq_fetch.sby:reach \
 	arb_reach_pf:sq_arb.sby:pf_reach \
-	arb_reach_sriov:sq_arb.sby:sriov_reach
+	arb_reach_sriov:sq_arb.sby:sriov_reach \
+	arb_reach_ring:sq_arb.sby:ring_reach
 
 # Harness simulations: name, top, parameters
 FORMAL_SIMS := \
 	sim_fetch:tb_mbo_sq_fetch_fv: \
 	sim_arb_pf:tb_mbo_sq_arb_fv:-GNUM_FUNCS=1,-GIOQ_PER_FUNC=16 \
-	sim_arb_sriov:tb_mbo_sq_arb_fv:-GNUM_FUNCS=4,-GIOQ_PER_FUNC=8
+	sim_arb_sriov:tb_mbo_sq_arb_fv:-GNUM_FUNCS=4,-GIOQ_PER_FUNC=8 \
+	sim_arb_ring:tb_mbo_sq_arb_fv:-GNUM_FUNCS=1,-GIOQ_PER_FUNC=16,-GGROUP_SIZE=4
 
 FORMAL_FETCH_SIM_SRCS := \
 	$(FORMAL_ROOT)/rtl/common/mbo_pkg.sv \
@@ -44,6 +47,7 @@ FORMAL_ARB_SIM_SRCS := \
 	$(FORMAL_ROOT)/rtl/common/mbo_pkg.sv \
 	$(FORMAL_ROOT)/rtl/common/mbo_fifo.sv \
 	$(FORMAL_ROOT)/rtl/common/mbo_rr_arb.sv \
+	$(FORMAL_ROOT)/rtl/sq_arb/mbo_sq_arb_pick.sv \
 	$(FORMAL_ROOT)/rtl/sq_arb/mbo_sq_arb_fn.sv \
 	$(FORMAL_ROOT)/rtl/sq_arb/mbo_sq_arb_class.sv \
 	$(FORMAL_ROOT)/rtl/sq_arb/mbo_sq_arb_claim.sv \

@@ -5,6 +5,7 @@ module mbo_sq_arb_fv
 #(
     parameter  int NUM_FUNCS       = 1,
     parameter  int IOQ_PER_FUNC    = 4,
+    parameter  int GROUP_SIZE      = (IOQ_PER_FUNC < 64) ? IOQ_PER_FUNC : 64,
     localparam int QUEUES_PER_FUNC = IOQ_PER_FUNC + 1,
     localparam int NUM_QUEUES      = NUM_FUNCS * QUEUES_PER_FUNC,
     localparam int FN_INDEX_W      = (NUM_FUNCS > 1) ? $clog2(NUM_FUNCS) : 1,
@@ -180,7 +181,8 @@ module mbo_sq_arb_fv
 
   mbo_sq_arb #(
       .NUM_FUNCS   (NUM_FUNCS),
-      .IOQ_PER_FUNC(IOQ_PER_FUNC)
+      .IOQ_PER_FUNC(IOQ_PER_FUNC),
+      .GROUP_SIZE  (GROUP_SIZE)
   ) u_dut (
       .clk                       (clk),
       .rst_n                     (rst_n),
@@ -249,6 +251,43 @@ module mbo_sq_arb_fv
     if (rst_n) begin
       cover (target_waiting && rival_granted);
       cover (target_granted && rival_grants != '0);
+    end
+  end
+
+  // Reach a hand-over of the group ring while the target waits, and the grant after it
+  if (GROUP_SIZE < IOQ_PER_FUNC) begin : g_ring
+    localparam int NUM_GROUPS = NUM_FUNCS * IOQ_PER_FUNC / GROUP_SIZE;
+    localparam int GROUP_INDEX_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
+
+    logic [GROUP_INDEX_W-1:0] last_group;
+    logic                     io_granted;
+    logic                     handover;
+    logic                     handed_over;
+
+    assign io_granted = u_dut.grant && !u_dut.win_admin && u_dut.win_fn == FN_W'(watch_fn);
+    assign handover   = io_granted && u_dut.win_group != last_group;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        last_group  <= '0;
+        handed_over <= 1'b0;
+      end else begin
+        if (io_granted) begin
+          last_group <= u_dut.win_group;
+        end
+        if (!target_eligible || target_granted) begin
+          handed_over <= 1'b0;
+        end else if (target_waiting && handover) begin
+          handed_over <= 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        cover (target_waiting && handover);
+        cover (target_granted && handed_over);
+      end
     end
   end
 

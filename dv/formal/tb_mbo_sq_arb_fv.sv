@@ -7,6 +7,7 @@ module tb_mbo_sq_arb_fv;
 
   parameter int NUM_FUNCS = 1;
   parameter int IOQ_PER_FUNC = 128;
+  parameter int GROUP_SIZE = (IOQ_PER_FUNC < 64) ? IOQ_PER_FUNC : 64;
 
   localparam int QUEUES_PER_FUNC = IOQ_PER_FUNC + 1;
   localparam int NUM_QUEUES = NUM_FUNCS * QUEUES_PER_FUNC;
@@ -47,7 +48,8 @@ module tb_mbo_sq_arb_fv;
 
   mbo_sq_arb_fv #(
       .NUM_FUNCS   (NUM_FUNCS),
-      .IOQ_PER_FUNC(IOQ_PER_FUNC)
+      .IOQ_PER_FUNC(IOQ_PER_FUNC),
+      .GROUP_SIZE  (GROUP_SIZE)
   ) u_harness (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -147,8 +149,9 @@ module tb_mbo_sq_arb_fv;
     end
     rst_n = 1'b0;
     drive();
-    $display("tb_mbo_sq_arb_fv: seed %0d, %0d functions of %0d I/O SQs, function 0 AMS %0d", seed,
-             NUM_FUNCS, IOQ_PER_FUNC, ams_in[0]);
+    $display(
+        "tb_mbo_sq_arb_fv: seed %0d, %0d functions of %0d I/O SQs in groups of %0d, function 0 AMS %0d",
+        seed, NUM_FUNCS, IOQ_PER_FUNC, GROUP_SIZE, ams_in[0]);
 
     // Release reset
     repeat (4) @(posedge clk);

@@ -5,6 +5,8 @@ module mbo_sq_arb
 #(
     parameter int NUM_FUNCS = PF_FUNCS,
     parameter int IOQ_PER_FUNC = PF_IOQ_PER_FUNC,
+    // SQs of one function in a first-level group, a power of two
+    parameter int GROUP_SIZE = (IOQ_PER_FUNC < 64) ? IOQ_PER_FUNC : 64,
     localparam int QUEUES_PER_FUNC = IOQ_PER_FUNC + 1,
     localparam int NUM_QUEUES = NUM_FUNCS * QUEUES_PER_FUNC
 ) (
@@ -47,7 +49,6 @@ module mbo_sq_arb
 
   localparam int NUM_IO = NUM_FUNCS * IOQ_PER_FUNC;
   localparam int QUEUE_W = $clog2(IOQ_PER_FUNC);
-  localparam int GROUP_SIZE = (IOQ_PER_FUNC < 64) ? IOQ_PER_FUNC : 64;
   localparam int GROUP_W = $clog2(GROUP_SIZE);
   localparam int GROUPS_PER_FUNC = IOQ_PER_FUNC / GROUP_SIZE;
   localparam int RING_W = (GROUPS_PER_FUNC > 1) ? $clog2(GROUPS_PER_FUNC) : 1;
@@ -73,6 +74,10 @@ module mbo_sq_arb
   // Check the build
   if ((1 << QUEUE_W) != IOQ_PER_FUNC) begin : g_bad_ioq_per_func
     $error("IOQ_PER_FUNC must be a power of two");
+  end
+
+  if ((1 << GROUP_W) != GROUP_SIZE || GROUP_SIZE > IOQ_PER_FUNC) begin : g_bad_group_size
+    $error("GROUP_SIZE must be a power of two no larger than IOQ_PER_FUNC");
   end
 
   // Pools, slots and settings
@@ -112,6 +117,11 @@ module mbo_sq_arb
   logic [NUM_FUNCS-1:0][CLAIM_W-1:0] admin_limit;
   logic [NUM_GROUPS-1:0][CLASSES-1:0] pick_valid;
   logic [NUM_GROUPS-1:0][CLASSES-1:0][GROUP_W-1:0] pick_index;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the group ring reads these, and a build with one group per function has none.
+  logic [NUM_GROUPS-1:0][CLASSES-1:0] pick_above;
+  logic [NUM_GROUPS-1:0][CLASSES-1:0][GROUP_W-1:0] pick_first;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Register between the levels
   logic [NUM_FUNCS-1:0] admin_req_s1;
@@ -119,6 +129,12 @@ module mbo_sq_arb
   logic [NUM_GROUPS-1:0] group_valid_s1;
   logic [NUM_GROUPS-1:0] group_work_s1;
   logic [NUM_GROUPS-1:0][GROUP_W-1:0] group_index_s1;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the group ring reads these.
+  logic [NUM_GROUPS-1:0] group_above_s1;
+  logic [NUM_GROUPS-1:0] group_resting_s1;
+  logic [NUM_GROUPS-1:0][GROUP_W-1:0] group_first_s1;
+  // verilator lint_on UNUSEDSIGNAL
   logic [NUM_FUNCS-1:0][1:0] class_s1;
   logic [NUM_FUNCS-1:0][CLAIM_W-1:0] io_limit_s1;
 
@@ -133,6 +149,8 @@ module mbo_sq_arb
   logic fn_valid;
   logic [FN_INDEX_W-1:0] fn_index;
   logic [NUM_FUNCS-1:0][RING_W-1:0] ring_index;
+  logic [NUM_FUNCS-1:0][GROUP_W-1:0] ring_queue;
+  logic [NUM_FUNCS-1:0] ring_block;
 
   // Grant
   logic [FN_W-1:0] win_fn;
@@ -262,25 +280,22 @@ module mbo_sq_arb
     for (genvar c = 0; c < CLASSES; c++) begin : g_pick
       logic                  advance;
       logic [GROUP_SIZE-1:0] req;
-      // verilator lint_off UNUSEDSIGNAL
-      // The one-hot form of the grant is not needed.
-      logic [GROUP_SIZE-1:0] onehot;
-      // verilator lint_on UNUSEDSIGNAL
 
       assign advance = advance_s1 && advance_group_s1 == GROUP_INDEX_W'(g)
           && advance_class_s1 == 2'(c);
       assign req = advance ? GROUP_SIZE'(1) << advance_index_s1 : class_req[c][FIRST+:GROUP_SIZE];
 
-      mbo_rr_arb #(
+      mbo_sq_arb_pick #(
           .N(GROUP_SIZE)
       ) u_pick (
           .clk        (clk),
           .rst_n      (rst_n),
           .req        (req),
           .advance    (advance),
-          .grant      (onehot),
           .grant_index(pick_index[g][c]),
-          .grant_valid(pick_valid[g][c])
+          .grant_valid(pick_valid[g][c]),
+          .grant_above(pick_above[g][c]),
+          .first_index(pick_first[g][c])
       );
     end
   end
@@ -304,22 +319,29 @@ module mbo_sq_arb
     localparam int FN = g / GROUPS_PER_FUNC;
 
     logic work;
+    logic resting;
 
     assign work = select_valid[FN] && pick_valid[g][select_class[FN]];
+    assign resting = advance_s1 && advance_group_s1 == GROUP_INDEX_W'(g)
+        && advance_class_s1 == select_class[FN];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        group_valid_s1[g] <= 1'b0;
-        group_work_s1[g]  <= 1'b0;
+        group_valid_s1[g]   <= 1'b0;
+        group_work_s1[g]    <= 1'b0;
+        group_above_s1[g]   <= 1'b0;
+        group_resting_s1[g] <= 1'b0;
       end else begin
-        group_valid_s1[g] <= work && !(advance_s1 && advance_group_s1 == GROUP_INDEX_W'(g)
-            && advance_class_s1 == select_class[FN]);
-        group_work_s1[g] <= work;
+        group_valid_s1[g]   <= work && !resting;
+        group_work_s1[g]    <= work;
+        group_above_s1[g]   <= work && !resting && pick_above[g][select_class[FN]];
+        group_resting_s1[g] <= resting;
       end
     end
 
     always_ff @(posedge clk) begin
       group_index_s1[g] <= pick_index[g][select_class[FN]];
+      group_first_s1[g] <= pick_first[g][select_class[FN]];
     end
   end
 
@@ -330,40 +352,52 @@ module mbo_sq_arb
     localparam int FIRST = f * GROUPS_PER_FUNC;
 
     assign fn_candidate[f] = admin_candidate[f]
-        || (|group_valid_s1[FIRST+:GROUPS_PER_FUNC] && fn_ok[f]);
+        || (|group_valid_s1[FIRST+:GROUPS_PER_FUNC] && !ring_block[f] && fn_ok[f]);
     assign fn_work[f] = admin_candidate[f] || (|group_work_s1[FIRST+:GROUPS_PER_FUNC] && fn_ok[f]);
 
+    // The ring stays in a class on the group of the class's last grant while that group has an
+    // SQ at or past its pointer, and then hands over to the next group with a request, starting
+    // at that group's lowest SQ. A class is so served in the order of one round robin over all
+    // SQs of the function. While the group of the last grant sits out, the class waits rather
+    // than hand over, because the group's next SQ is not known in that cycle.
     if (GROUPS_PER_FUNC > 1) begin : g_multi
-      logic [CLASSES-1:0][RING_W-1:0] class_ring;
+      logic [        CLASSES-1:0][RING_W-1:0] ring_current;
+      logic [         RING_W-1:0]             current;
+      logic [         RING_W-1:0]             next;
+      logic [GROUPS_PER_FUNC-1:0]             valid;
 
-      for (genvar c = 0; c < CLASSES; c++) begin : g_class
-        logic [GROUPS_PER_FUNC-1:0] req;
-        logic                       advance;
-        // verilator lint_off UNUSEDSIGNAL
-        // Only the index of the ring pick is needed.
-        logic [GROUPS_PER_FUNC-1:0] onehot;
-        logic                       any;
-        // verilator lint_on UNUSEDSIGNAL
+      assign current = ring_current[class_s1[f]];
+      assign valid   = group_valid_s1[FIRST+:GROUPS_PER_FUNC];
 
-        assign req = (class_s1[f] == 2'(c)) ? group_valid_s1[FIRST+:GROUPS_PER_FUNC] : '0;
-        assign advance = grant && !win_admin && win_fn == FN_W'(f) && win_class == 2'(c);
-
-        mbo_rr_arb #(
-            .N(GROUPS_PER_FUNC)
-        ) u_ring (
-            .clk        (clk),
-            .rst_n      (rst_n),
-            .req        (req),
-            .advance    (advance),
-            .grant      (onehot),
-            .grant_index(class_ring[c]),
-            .grant_valid(any)
-        );
+      // Find the next group with a request, the current one last
+      always_comb begin
+        next = current;
+        for (int step = GROUPS_PER_FUNC - 1; step > 0; step--) begin
+          if (valid[RING_W'(current+RING_W'(step))]) begin
+            next = RING_W'(current + RING_W'(step));
+          end
+        end
       end
 
-      assign ring_index[f] = class_ring[class_s1[f]];
+      assign ring_block[f] = group_resting_s1[FIRST+current];
+      assign ring_index[f] = group_above_s1[FIRST+current] ? current : next;
+      assign ring_queue[f] = (ring_index[f] == current) ? group_index_s1[FIRST+ring_index[f]]
+          : group_first_s1[FIRST+ring_index[f]];
+
+      // Move the ring to the group of each I/O grant
+      for (genvar c = 0; c < CLASSES; c++) begin : g_class
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            ring_current[c] <= '0;
+          end else if (grant && !win_admin && win_fn == FN_W'(f) && win_class == 2'(c)) begin
+            ring_current[c] <= ring_index[f];
+          end
+        end
+      end
     end else begin : g_single
+      assign ring_block[f] = 1'b0;
       assign ring_index[f] = '0;
+      assign ring_queue[f] = group_index_s1[f];
     end
   end
 
@@ -438,7 +472,7 @@ module mbo_sq_arb
     win_fn = FN_W'(fn_index);
     win_class = class_s1[fn_index];
     win_group = GROUP_INDEX_W'(fn_index * GROUPS_PER_FUNC) + GROUP_INDEX_W'(ring_index[fn_index]);
-    win_queue = QUEUE_W'({ring_index[fn_index], group_index_s1[win_group]});
+    win_queue = QUEUE_W'({ring_index[fn_index], ring_queue[fn_index]});
     win_weighted = !win_admin && win_class != CLASS_URGENT;
     win_ok = fn_valid;
     if (win_admin) begin
@@ -478,7 +512,7 @@ module mbo_sq_arb
       arb_qctx_claim.limit <= win_limit;
       advance_group_s1     <= win_group;
       advance_class_s1     <= win_class;
-      advance_index_s1     <= group_index_s1[win_group];
+      advance_index_s1     <= ring_queue[fn_index];
     end
   end
 

@@ -1,3 +1,4 @@
+mbo_sq_arb_pick.sv
 mbo_sq_arb_fn.sv
 mbo_sq_arb_class.sv
 mbo_sq_arb_claim.sv
