@@ -183,7 +183,9 @@ class is not offered at all, because that group's next SQ is not known yet. A fu
 groups so gets at most one I/O grant in a class every four cycles, as a function with one group
 does.
 
-Inside a function the urgent class is strict. The weighted classes are served in the order high,
+The class choice, claim sizing, settings and credits of each function are held in
+``mbo_sq_arb_class``, and the grant notes, in-flight bits, fetch slot credit and tag promises in
+``mbo_sq_arb_claim``. Inside a function the urgent class is strict. The weighted classes are served in the order high,
 medium and low while they hold credit, and each claim is charged against its class's credit in
 entries. The claim limit is the smallest of ``2^AB``, the unpromised tags of the pool, the
 function's room below its outstanding limit and, for a weighted claim, the class's credit. The
@@ -201,6 +203,14 @@ waits only for its own claims keeps its credit and the round does not end early.
 limit masks only the I/O candidates, so a function at its limit is still offered for its admin SQ.
 ``FWC_SET_FN_ARB`` settings apply at once. The function credits, settings and outstanding counts
 are placed in ``mbo_sq_arb_fn``, which only the SR-IOV build instantiates.
+
+The function pick decides the grant late in the cycle, so ``mbo_sq_arb_fn`` registers the grant
+and updates the function credits, the claims in flight and both counts in the following cycle. The
+next grant comes two cycles after a grant at the earliest, so it still sees every update of the
+one before. The room below the outstanding limit adds the registered claim to the count, so the
+limit is exact in the cycle between. The class credits of ``mbo_sq_arb_class`` are updated in the
+cycle of the grant, from the claim size and class that the first level registered for the
+function, and the grant only selects the result.
 
 The outstanding count of a function rises by the claim limit at an I/O grant, falls by the unused
 part when the claim is done, falls by one for every entry the parser retires without a tag (a

@@ -65,17 +65,19 @@ module mbo_sq_arb_class
       burst: AB_RESET
   };
 
-  arb_cfg_t                    arb_cfg;
+  arb_cfg_t                                      arb_cfg;
   // verilator lint_off UNUSEDSIGNAL
   // The weights in force are held as class credit, so only AB is read from the active copy.
-  arb_cfg_t                    arb_active;
+  arb_cfg_t                                      arb_active;
   // verilator lint_on UNUSEDSIGNAL
-  logic     [NOTE_COUNT_W-1:0] weighted_pending;
-  logic     [    WEIGHTED-1:0] has_credit;
-  logic     [    WEIGHTED-1:0] holds_credit;
-  logic     [WRR_CREDIT_W-1:0] credit;
-  logic     [     CLAIM_W-1:0] limit;
-  logic                        round_end;
+  logic     [NOTE_COUNT_W-1:0]                   weighted_pending;
+  logic     [    WEIGHTED-1:0]                   has_credit;
+  logic     [    WEIGHTED-1:0]                   holds_credit;
+  logic     [WRR_CREDIT_W-1:0]                   credit;
+  logic     [     CLAIM_W-1:0]                   limit;
+  logic                                          round_end;
+  logic     [    WEIGHTED-1:0][WRR_CREDIT_W-1:0] credit_spent;
+  logic     [    WEIGHTED-1:0][WRR_CREDIT_W-1:0] credit_idle;
 
   function automatic logic [CLAIM_W-1:0] smaller(input logic [CLAIM_W-1:0] a,
                                                  input logic [CLAIM_W-1:0] b);
@@ -161,30 +163,41 @@ module mbo_sq_arb_class
   end
 
   // Spend, refund and reload the class credit
-  // New settings are taken only when a round ends, never in the middle of one.
+  // New settings are taken only when a round ends, never in the middle of one. The grant
+  // arrives late in the cycle, so it only selects between the two results. A refund never meets
+  // the end of a round, because a weighted claim in flight holds the round open.
+  always_comb begin
+    for (int w = 0; w < WEIGHTED; w++) begin
+      logic [WRR_CREDIT_W-1:0] refund;
+      refund = (refunded && refund_class == 2'(w + 1)) ? WRR_CREDIT_W'(refund_entries) : '0;
+      credit_spent[w] = class_credit[w] + refund
+          - ((grant_class == 2'(w + 1)) ? WRR_CREDIT_W'(grant_limit) : '0);
+      credit_idle[w] = round_end ? class_weight(arb_cfg.high_weight, arb_cfg.medium_weight,
+                                                arb_cfg.low_weight, w) : class_credit[w] + refund;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arb_active <= ARB_CFG_RESET;
+    end else if (fn_resetting) begin
+      arb_active <= ARB_CFG_RESET;
+    end else if (round_end && !granted) begin
+      arb_active <= arb_cfg;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       for (int w = 0; w < WEIGHTED; w++) begin
         class_credit[w] <= WRR_CREDIT_W'(1);
       end
     end else if (fn_resetting) begin
-      arb_active <= ARB_CFG_RESET;
       for (int w = 0; w < WEIGHTED; w++) begin
         class_credit[w] <= WRR_CREDIT_W'(1);
       end
-    end else if (round_end && !granted) begin
-      arb_active <= arb_cfg;
-      for (int w = 0; w < WEIGHTED; w++) begin
-        class_credit[w] <=
-            class_weight(arb_cfg.high_weight, arb_cfg.medium_weight, arb_cfg.low_weight, w);
-      end
-    end else if (granted || refunded) begin
-      for (int w = 0; w < WEIGHTED; w++) begin
-        class_credit[w] <= class_credit[w]
-            - ((granted && grant_class == 2'(w + 1)) ? WRR_CREDIT_W'(grant_limit) : '0)
-            + ((refunded && refund_class == 2'(w + 1)) ? WRR_CREDIT_W'(refund_entries) : '0);
-      end
+    end else if (granted || refunded || round_end) begin
+      class_credit <= granted ? credit_spent : credit_idle;
     end
   end
 

@@ -71,10 +71,38 @@ module mbo_sq_arb_fn
   logic [NUM_FUNCS-1:0][NOTE_COUNT_W-1:0] fn_pending;
   logic [NUM_FUNCS-1:0] has_credit;
   logic fn_new_round;
+  logic grant_s1;
+  logic grant_admin_s1;
+  logic new_round_s1;
+  logic [FN_W-1:0] grant_fn_s1;
+  logic [CLAIM_W-1:0] grant_limit_s1;
+  logic [NUM_FUNCS-1:0] resetting_s1;
   logic tag_free_s1;
   logic tag_free_s2;
   logic [FN_W-1:0] tag_free_fn_s1;
   logic [FN_W-1:0] tag_free_fn_s2;
+
+  // Register each grant for the credit and count updates
+  // The updates land a cycle after the grant, which the next grant never precedes because a
+  // grant is followed by an idle cycle. The room below the limit adds the registered claim, so
+  // the limit stays exact.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_s1 <= 1'b0;
+    end else begin
+      grant_s1 <= grant;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grant) begin
+      grant_fn_s1    <= grant_fn;
+      grant_admin_s1 <= grant_admin;
+      grant_limit_s1 <= grant_limit;
+      new_round_s1   <= fn_new_round;
+      resetting_s1   <= fn_resetting;
+    end
+  end
 
   // Delay each I/O tag free until the parser has read its stale mark
   always_ff @(posedge clk or negedge rst_n) begin
@@ -100,10 +128,11 @@ module mbo_sq_arb_fn
     logic                     free_here;
     logic                     entry_here;
     logic                     untagged_here;
-    logic                     granted;
     logic                     finished;
-    logic                     claimed;
     logic                     applied;
+    logic                     granted_s1;
+    logic                     claimed_s1;
+    logic [      LIMIT_W-1:0] seen;
     logic [      LIMIT_W-1:0] room;
     logic [      LIMIT_W+1:0] next;
     logic [ENTRY_COUNT_W-1:0] entries_next;
@@ -113,14 +142,14 @@ module mbo_sq_arb_fn
     assign has_credit[f] = (fn_work[f] || fn_pending[f] != '0) && fn_credit[f] != '0;
 
     // Count claims in flight
-    assign granted = grant && grant_fn == FN_W'(f);
+    assign granted_s1 = grant_s1 && grant_fn_s1 == FN_W'(f);
     assign finished = done_valid && done_fn == FN_W'(f);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         fn_pending[f] <= '0;
-      end else if (granted != finished) begin
-        fn_pending[f] <= granted ? fn_pending[f] + 1'b1 : fn_pending[f] - 1'b1;
+      end else if (granted_s1 != finished) begin
+        fn_pending[f] <= granted_s1 ? fn_pending[f] + 1'b1 : fn_pending[f] - 1'b1;
       end
     end
 
@@ -140,35 +169,36 @@ module mbo_sq_arb_fn
     end
 
     // Spend and reload the grant credit
+    // A function that was resetting at the grant keeps its reset credit, as it would have if
+    // the update had landed in the cycle of the grant.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         fn_credit[f] <= WRR_CREDIT_W'(1);
       end else if (fn_resetting[f]) begin
         fn_credit[f] <= WRR_CREDIT_W'(1);
-      end else if (grant) begin
-        if (fn_new_round) begin
-          fn_credit[f] <= WRR_CREDIT_W'(fn_cfg[f].weight) + 1'b1
-              - WRR_CREDIT_W'(grant_fn == FN_W'(f));
-        end else if (grant_fn == FN_W'(f)) begin
+      end else if (grant_s1 && !resetting_s1[f]) begin
+        if (new_round_s1) begin
+          fn_credit[f] <= WRR_CREDIT_W'(fn_cfg[f].weight) + 1'b1 - WRR_CREDIT_W'(granted_s1);
+        end else if (granted_s1) begin
           fn_credit[f] <= fn_credit[f] - 1'b1;
         end
       end
     end
 
     // Count I/O entries claimed and not yet parsed
-    assign claimed = granted && !grant_admin;
+    assign claimed_s1 = granted_s1 && !grant_admin_s1;
     assign applied = finished && !done_admin;
     assign entry_here = parse_arb_entry_done_valid && !parse_arb_entry_done.admin
         && parse_arb_entry_done.fn == FN_W'(f);
     assign entries_next = fn_entries[f]
-        + (claimed ? ENTRY_COUNT_W'(grant_limit) : '0)
+        + (claimed_s1 ? ENTRY_COUNT_W'(grant_limit_s1) : '0)
         - (applied ? ENTRY_COUNT_W'(done_unused) : '0)
         - ENTRY_COUNT_W'(entry_here);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         fn_entries[f] <= '0;
-      end else if (claimed || applied || entry_here) begin
+      end else if (claimed_s1 || applied || entry_here) begin
         fn_entries[f] <= entries_next;
       end
     end
@@ -182,7 +212,7 @@ module mbo_sq_arb_fn
     assign untagged_here = entry_here && !parse_arb_entry_done.took_tag;
     assign free_here = tag_free_s2 && !parse_arb_free_stale && tag_free_fn_s2 == FN_W'(f);
     assign next = (LIMIT_W + 2)'(fn_outstanding[f])
-        + (claimed ? (LIMIT_W + 2)'(grant_limit) : '0)
+        + (claimed_s1 ? (LIMIT_W + 2)'(grant_limit_s1) : '0)
         - (applied ? (LIMIT_W + 2)'(done_unused) : '0)
         - (LIMIT_W + 2)'(free_here) - (LIMIT_W + 2)'(untagged_here);
     assign fn_underflow[f] = next[LIMIT_W+1];
@@ -197,9 +227,11 @@ module mbo_sq_arb_fn
       end
     end
 
+    // Find the room below the limit
+    assign seen = fn_outstanding[f] + (claimed_s1 ? LIMIT_W'(grant_limit_s1) : '0);
     assign fn_limit[f] = fn_cfg[f].limit;
-    assign fn_below_limit[f] = fn_outstanding[f] < fn_limit[f];
-    assign room = fn_limit[f] - fn_outstanding[f];
+    assign fn_below_limit[f] = seen < fn_limit[f];
+    assign room = fn_limit[f] - seen;
     assign fn_room[f] = fn_below_limit[f] ? cap(TAG_W'(room)) : '0;
   end
 
