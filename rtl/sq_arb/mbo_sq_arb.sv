@@ -156,7 +156,6 @@ module mbo_sq_arb
   logic [FN_W-1:0] win_fn;
   logic [GQ_W-1:0] win_gq;
   logic [GROUP_INDEX_W-1:0] win_group;
-  logic [QUEUE_W-1:0] win_queue;
   logic [1:0] win_class;
   logic win_admin;
   logic win_weighted;
@@ -189,6 +188,12 @@ module mbo_sq_arb
   // verilator lint_on UNUSEDSIGNAL
 
   logic [NUM_FUNCS-1:0] fn_onehot;
+  logic [NUM_FUNCS-1:0] grant_admin_fn;
+  logic [NUM_FUNCS-1:0] grant_io_fn;
+  logic [NUM_FUNCS-1:0][GQ_W-1:0] offer_gq;
+  logic [NUM_FUNCS-1:0][CLAIM_W-1:0] offer_limit;
+  logic [NUM_FUNCS-1:0][QUEUES_PER_FUNC-1:0] offer_queues;
+  logic [NUM_QUEUES-1:0] grant_queues;
 
   // Decode function state
   for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_fn
@@ -241,7 +246,7 @@ module mbo_sq_arb
 
     assign cfg_write = ctrl_all_cfg_wr_valid && ctrl_all_cfg_wr.target == CFG_ARB
         && ctrl_all_cfg_wr.fn == FN_W'(f);
-    assign granted = grant && win_weighted && win_fn == FN_W'(f);
+    assign granted = grant_io_fn[f] && class_s1[f] != CLASS_URGENT;
     assign refunded = qctx_arb_claim_done_valid && done_weighted && done_fn == FN_W'(f);
 
     mbo_sq_arb_class u_class (
@@ -465,22 +470,37 @@ module mbo_sq_arb
       .grant_valid(fn_valid)
   );
 
+  // Offer one SQ and claim size per function
+  // The admin SQ of a function goes ahead of its I/O SQs. The offers come from registers, so the
+  // function pick only selects among them.
+  for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_offer
+    logic [QUEUE_W-1:0] queue;
+
+    assign queue = QUEUE_W'({ring_index[f], ring_queue[f]});
+    assign offer_gq[f] = admin_candidate[f] ? GQ_W'(f * QUEUES_PER_FUNC)
+        : GQ_W'(f * QUEUES_PER_FUNC) + GQ_W'(queue) + GQ_W'(1);
+    assign offer_limit[f] = admin_candidate[f] ? admin_limit_s1[f] : io_limit_s1[f];
+    assign offer_queues[f] = admin_candidate[f] ? QUEUES_PER_FUNC'(1)
+        : QUEUES_PER_FUNC'(2) << queue;
+    assign grant_admin_fn[f] = grant && fn_onehot[f] && admin_candidate[f];
+    assign grant_io_fn[f] = grant && fn_onehot[f] && !admin_candidate[f];
+    assign grant_queues[f*QUEUES_PER_FUNC+:QUEUES_PER_FUNC] =
+        (grant && fn_onehot[f]) ? offer_queues[f] : '0;
+  end
+
   // Name the winner and its claim
-  // The admin SQ of the winning function goes ahead of its I/O SQs.
   always_comb begin
     win_admin = |(fn_onehot & admin_candidate);
     win_fn = FN_W'(fn_index);
     win_class = class_s1[fn_index];
     win_group = GROUP_INDEX_W'(fn_index * GROUPS_PER_FUNC) + GROUP_INDEX_W'(ring_index[fn_index]);
-    win_queue = QUEUE_W'({ring_index[fn_index], ring_queue[fn_index]});
     win_weighted = !win_admin && win_class != CLASS_URGENT;
     win_ok = fn_valid;
-    if (win_admin) begin
-      win_gq    = GQ_W'(fn_index * QUEUES_PER_FUNC);
-      win_limit = admin_limit_s1[fn_index];
-    end else begin
-      win_gq    = GQ_W'(fn_index * QUEUES_PER_FUNC) + GQ_W'(win_queue) + GQ_W'(1);
-      win_limit = io_limit_s1[fn_index];
+    win_gq = '0;
+    win_limit = '0;
+    for (int f = 0; f < NUM_FUNCS; f++) begin
+      win_gq    = win_gq | (fn_onehot[f] ? offer_gq[f] : '0);
+      win_limit = win_limit | (fn_onehot[f] ? offer_limit[f] : '0);
     end
   end
 
@@ -524,12 +544,15 @@ module mbo_sq_arb
       .clk                       (clk),
       .rst_n                     (rst_n),
       .grant                     (grant),
-      .grant_gq                  (win_gq),
+      .grant_queues              (grant_queues),
+      .grant_admin_fn            (grant_admin_fn),
+      .grant_io_fn               (grant_io_fn),
+      .admin_limit               (admin_limit_s1),
+      .io_limit                  (io_limit_s1),
       .grant_admin               (win_admin),
       .grant_weighted            (win_weighted),
       .grant_fn                  (win_fn),
       .grant_class               (win_class),
-      .grant_limit               (win_limit),
       .qctx_arb_claim_done_valid (qctx_arb_claim_done_valid),
       .qctx_arb_claim_done       (qctx_arb_claim_done),
       .fetch_arb_slot_free       (fetch_arb_slot_free),

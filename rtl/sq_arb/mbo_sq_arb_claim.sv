@@ -15,13 +15,16 @@ module mbo_sq_arb_claim
     input logic rst_n,
 
     // Grant
-    input logic               grant,
-    input logic [   GQ_W-1:0] grant_gq,
-    input logic               grant_admin,
-    input logic               grant_weighted,
-    input logic [   FN_W-1:0] grant_fn,
-    input logic [        1:0] grant_class,
-    input logic [CLAIM_W-1:0] grant_limit,
+    input logic                               grant,
+    input logic [NUM_QUEUES-1:0]              grant_queues,
+    input logic [ NUM_FUNCS-1:0]              grant_admin_fn,
+    input logic [ NUM_FUNCS-1:0]              grant_io_fn,
+    input logic [ NUM_FUNCS-1:0][CLAIM_W-1:0] admin_limit,
+    input logic [ NUM_FUNCS-1:0][CLAIM_W-1:0] io_limit,
+    input logic                               grant_admin,
+    input logic                               grant_weighted,
+    input logic [      FN_W-1:0]              grant_fn,
+    input logic [           1:0]              grant_class,
 
     // Claim results and fetch slots
     input  logic                          qctx_arb_claim_done_valid,
@@ -71,6 +74,7 @@ module mbo_sq_arb_claim
   logic        [    TAG_W-1:0]                   io_promised;
   logic        [NUM_FUNCS-1:0][ADMIN_FREE_W-1:0] admin_promised;
   grant_note_t                                   grant_note;
+  logic        [  CLAIM_W-1:0]                   io_claim;
   grant_note_t                                   done_note;
 
   // Decode the admin pools
@@ -123,7 +127,7 @@ module mbo_sq_arb_claim
       in_flight <= '0;
     end else if (grant || qctx_arb_claim_done_valid) begin
       in_flight <= (in_flight & ~(NUM_QUEUES'(qctx_arb_claim_done_valid) << qctx_arb_claim_done.gq))
-          | (NUM_QUEUES'(grant) << grant_gq);
+          | grant_queues;
     end
   end
 
@@ -137,12 +141,21 @@ module mbo_sq_arb_claim
   end
 
   // Count promised tags per pool
+  // The claim size is taken from the offer of the granted function, because the grant itself
+  // is settled late in the cycle.
+  always_comb begin
+    io_claim = '0;
+    for (int f = 0; f < NUM_FUNCS; f++) begin
+      io_claim = io_claim | (grant_io_fn[f] ? io_limit[f] : '0);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       io_promised <= '0;
     end else begin
       io_promised <= io_promised
-          + ((grant && !grant_admin) ? TAG_W'(grant_limit) : '0)
+          + TAG_W'(io_claim)
           - ((qctx_arb_claim_done_valid && !done_note.admin) ? TAG_W'(done_unused) : '0)
           - TAG_W'(parse_arb_entry_done_valid && !parse_arb_entry_done.admin);
     end
@@ -153,7 +166,7 @@ module mbo_sq_arb_claim
     logic finished;
     logic parsed;
 
-    assign granted = grant && grant_admin && grant_fn == FN_W'(f);
+    assign granted = grant_admin_fn[f];
     assign finished = qctx_arb_claim_done_valid && done_note.admin && done_note.fn == FN_W'(f);
     assign parsed = parse_arb_entry_done_valid && parse_arb_entry_done.admin
         && parse_arb_entry_done.fn == FN_W'(f);
@@ -163,7 +176,7 @@ module mbo_sq_arb_claim
         admin_promised[f] <= '0;
       end else begin
         admin_promised[f] <= admin_promised[f]
-            + (granted ? ADMIN_FREE_W'(grant_limit) : '0)
+            + (granted ? ADMIN_FREE_W'(admin_limit[f]) : '0)
             - (finished ? ADMIN_FREE_W'(done_unused) : '0)
             - ADMIN_FREE_W'(parsed);
       end
