@@ -91,6 +91,7 @@ module tb_mbo_sq_arb_case
   bit                        in_flight        [NUM_QUEUES];
   longint                    ready_since      [NUM_QUEUES];
   int                        waited           [NUM_QUEUES];
+  bit                        passed_by        [NUM_QUEUES] [NUM_QUEUES];
   pending_t                  claim_pipe       [         $];
   longint                    slot_due         [         $];
   int                        parse_due        [         $];
@@ -209,6 +210,8 @@ module tb_mbo_sq_arb_case
     fn = queue_fn(gq);
 
     // Round-robin wait bound within the function and class
+    // A waiting SQ may be passed over by each other SQ once, so the count of grants alone would
+    // miss a rival that is served twice while others wait less.
     if (!is_admin(gq)) begin
       class_id = class_of(gq);
       for (int q = fn * QUEUES_PER_FUNC + 1; q < (fn + 1) * QUEUES_PER_FUNC; q++) begin
@@ -217,10 +220,15 @@ module tb_mbo_sq_arb_case
           if (check_bound && waited[q] > WAIT_BOUND) begin
             fail($sformatf("SQ %0d passed over for %0d grants", q, waited[q]));
           end
+          if (check_bound && passed_by[q][gq]) begin
+            fail($sformatf("SQ %0d passed over twice by SQ %0d", q, gq));
+          end
+          passed_by[q][gq] = 1;
         end
       end
       if (waited[gq] > worst_wait) worst_wait = waited[gq];
       waited[gq] = 0;
+      for (int q = 0; q < NUM_QUEUES; q++) passed_by[gq][q] = 0;
     end
 
     // Claim size against the burst of the settings in use
@@ -615,6 +623,7 @@ module tb_mbo_sq_arb_case
     for (int q = 0; q < NUM_QUEUES; q++) begin
       waited[q] = 0;
       refill_of[q] = 1;
+      for (int r = 0; r < NUM_QUEUES; r++) passed_by[q][r] = 0;
     end
     for (int f = 0; f < NUM_FUNCS; f++) begin
       for (int c = 1; c < CLASSES; c++) credit[f][c] = 0;
@@ -1000,6 +1009,7 @@ module tb_mbo_sq_arb_case
       entries[q] = 0;
       in_flight[q] = 0;
       waited[q] = 0;
+      for (int r = 0; r < NUM_QUEUES; r++) passed_by[q][r] = 0;
       prio_of[q] = 0;
       refill_of[q] = 1;
       ready_since[q] = 0;
@@ -1074,6 +1084,7 @@ module tb_mbo_sq_arb_case
   end
 
   initial begin
+    int first_grant;
     done = 1'b0;
     check_bound = 1;
     wait (rst_n === 1'b1);
@@ -1088,6 +1099,24 @@ module tb_mbo_sq_arb_case
     $display("tb_mbo_sq_arb: %s %0d grants, worst wait %0d grants (bound %0d)", NAME, grants,
              worst_wait, WAIT_BOUND);
     if (worst_wait == 0) fail("bounded-wait check never saw a wait");
+
+    // Keep the lower half and the last I/O SQ of every function busy
+    // In the PF build that leaves one SQ alone in the upper group of 64, so the group ring must
+    // not hand over at every grant.
+    $display("tb_mbo_sq_arb: %s round robin with the last SQ alone in the upper half", NAME);
+    first_grant = grants;
+    worst_wait = 0;
+    refill = 1;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      int index;
+      index = q % QUEUES_PER_FUNC;
+      refill_of[q] = index != 0 && (index <= IOQ_PER_FUNC / 2 || index == IOQ_PER_FUNC);
+      entries[q] = refill_of[q] ? 1 + $urandom % 20 : 0;
+    end
+    wait (grants >= first_grant + 20 * NUM_FUNCS * (IOQ_PER_FUNC / 2 + 1));
+    drain();
+    $display("tb_mbo_sq_arb: %s %0d grants, worst wait %0d grants (bound %0d)", NAME,
+             grants - first_grant, worst_wait, WAIT_BOUND);
     for (int f = 0; f < NUM_FUNCS; f++) set_arb(f, 0, 0, 0, 3);
 
     // Every I/O tag in use at once
