@@ -66,8 +66,11 @@ covers it. Findings of the protocol models are listed in :doc:`protocol_models`.
        urgent queue is ready.
      - The grant-wait assertion in the arbiter's bound checker (per class), ``arb_urgent`` and
        ``arb_rr_bound``, and the bounded proofs ``arb_wait_pf`` and ``arb_wait_sriov`` of
-       ``make formal`` with their covers ``arb_reach_pf`` and ``arb_reach_sriov``. Both proofs have
-       one group per function, so the group ring of the PF build is outside them.
+       ``make formal`` with their covers ``arb_reach_pf`` and ``arb_reach_sriov``, which have one
+       group per function. The group ring of the PF build is proved by ``arb_wait_ring`` (two
+       groups of two SQs, so the ring hands over inside the depth of 24) with its cover
+       ``arb_reach_ring``, and checked at full size by the arbiter's own testbench with one SQ
+       alone in the upper group.
    * - A reassembly buffer banked by beat index with a yielding drain caps H2D near 80% under beat
        interleaving.
      - high

@@ -725,8 +725,15 @@ at reset and held. While the target is ready, has no claim in flight and its fun
 not quiescing, disabling or resetting, the rival must not be granted twice. This is the bound of the Arbitration section of the interface specification.
 Counting starts in the second cycle of eligibility, because a grant in the first cycle was picked
 in the cycle before. The proof also asserts that the target is never granted again before its
-claim has been applied. The proof sizes have one group per function, so the group ring of the PF build
-(two groups of 64 SQs) is not covered.
+claim has been applied.
+
+The PF and SR-IOV proof sizes have one first-level group per function. The group ring of the PF
+build (two groups of 64 SQs) is proved at the reduced size of one function of 4 I/O SQs in two
+groups of 2, where the arbiter's ``GROUP_SIZE`` parameter is set to 2. There the ring hands over
+between the groups inside the depth, and two covers show it: an I/O grant in the other group while
+the target waits, and the target's own grant after such a hand-over. On the ring that handed over
+at every grant, this job found a rival granted twice while the target waited at step 7. The
+harness simulation ``sim_arb_ring`` runs one function of 16 I/O SQs in four groups of 4.
 
 Results
 ~~~~~~~
@@ -748,24 +755,30 @@ Results
      - 1 function, 4 I/O SQs
      - smtbmc bitwuzla
      - 24
-     - pass, 159 s
+     - pass, 229 s
    * - ``arb_wait_sriov``
      - 2 functions, 2 I/O SQs each
      - smtbmc bitwuzla
      - 24
-     - pass, 229 s
-   * - ``fetch_reach``, ``arb_reach_pf``, ``arb_reach_sriov``
+     - pass, 452 s
+   * - ``arb_wait_ring``
+     - 1 function, 4 I/O SQs in two groups of 2
+     - smtbmc bitwuzla
+     - 24
+     - pass, 149 s
+   * - ``fetch_reach``, ``arb_reach_pf``, ``arb_reach_sriov``, ``arb_reach_ring``
      - as above
      - smtbmc cover
-     - 16, 24, 24
+     - 16, 24, 24, 24
      - every cover reached
    * - ``sim_fetch_s<n>``
      - full package, 4 queues, 40,000 cycles, seeds 1 to 3
      - Verilator
      - none
      - pass
-   * - ``sim_arb_pf_s<n>``, ``sim_arb_sriov_s<n>``
-     - 1 function of 16 I/O SQs, 4 functions of 8, 100,000 cycles, seeds 1 to 3
+   * - ``sim_arb_pf_s<n>``, ``sim_arb_sriov_s<n>``, ``sim_arb_ring_s<n>``
+     - 1 function of 16 I/O SQs, 4 functions of 8, 1 function of 16 in groups of 4, 100,000
+       cycles, seeds 1 to 3
      - Verilator
      - none
      - pass
@@ -779,7 +792,9 @@ each result as its job finishes and ends with a count line. A failure, an error,
 come from one run of the target on a machine that was also running the suite (824 s in all, in
 which ``fetch_once`` stopped at the earlier limit of 300 s) and from a second run of
 ``fetch_once`` alone. The retire checks of the fetch harness took ``fetch_once`` from 68 s to
-370 s on the same machine.
+370 s on the same machine. The arbiter jobs and simulations were then run again on the RTL with
+the group ring fix, each proof beside the others on a machine under a load of about 20, which
+gave the arbiter times in the table (covers 74 s, 329 s and 38 s).
 
 Planted faults
 --------------

@@ -9,8 +9,7 @@ ring_reach ring reach
 [options]
 ~reach: mode bmc
 reach: mode cover
-~ring: depth 24
-ring: depth 16
+depth 24
 
 [engines]
 smtbmc bitwuzla
