@@ -185,9 +185,9 @@ does.
 
 The class choice, claim sizing, settings and credits of each function are held in
 ``mbo_sq_arb_class``, and the grant notes, in-flight bits, fetch slot credit and tag promises in
-``mbo_sq_arb_claim``. Inside a function the urgent class is strict. The weighted classes are served in the order high,
-medium and low while they hold credit, and each claim is charged against its class's credit in
-entries. The claim limit is the smallest of ``2^AB``, the unpromised tags of the pool, the
+``mbo_sq_arb_claim``. Inside a function the urgent class is strict. The weighted classes are
+served in the order high, medium and low while they hold credit, and each claim is charged against
+its class's credit in entries. The claim limit is the smallest of ``2^AB``, the unpromised tags of the pool, the
 function's room below its outstanding limit and, for a weighted claim, the class's credit. The
 unused part of a short claim is given back when the claim is done. A round ends when no class with
 a waiting SQ holds credit and no weighted claim of the function is in flight. The arbiter then
