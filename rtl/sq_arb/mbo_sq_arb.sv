@@ -423,6 +423,7 @@ module mbo_sq_arb
         .rst_n                     (rst_n),
         .grant                     (grant),
         .grant_fn                  (win_fn),
+        .grant_onehot              (fn_onehot),
         .grant_admin               (win_admin),
         .grant_limit               (win_limit),
         .done_valid                (qctx_arb_claim_done_valid),

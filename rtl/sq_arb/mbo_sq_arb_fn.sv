@@ -11,14 +11,18 @@ module mbo_sq_arb_fn
     input logic rst_n,
 
     // Grant and claim results
-    input logic               grant,
-    input logic [   FN_W-1:0] grant_fn,
-    input logic               grant_admin,
-    input logic [CLAIM_W-1:0] grant_limit,
-    input logic               done_valid,
-    input logic [   FN_W-1:0] done_fn,
-    input logic               done_admin,
-    input logic [CLAIM_W-1:0] done_unused,
+    input logic                 grant,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the cover points read the index of the granted function.
+    input logic [     FN_W-1:0] grant_fn,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic [NUM_FUNCS-1:0] grant_onehot,
+    input logic                 grant_admin,
+    input logic [  CLAIM_W-1:0] grant_limit,
+    input logic                 done_valid,
+    input logic [     FN_W-1:0] done_fn,
+    input logic                 done_admin,
+    input logic [  CLAIM_W-1:0] done_unused,
 
     // Entries and tag frees
     input logic            parse_arb_entry_done_valid,
@@ -74,7 +78,7 @@ module mbo_sq_arb_fn
   logic grant_s1;
   logic grant_admin_s1;
   logic new_round_s1;
-  logic [FN_W-1:0] grant_fn_s1;
+  logic [NUM_FUNCS-1:0] granted_fn_s1;
   logic [CLAIM_W-1:0] grant_limit_s1;
   logic [NUM_FUNCS-1:0] resetting_s1;
   logic tag_free_s1;
@@ -85,18 +89,20 @@ module mbo_sq_arb_fn
   // Register each grant for the credit and count updates
   // The updates land a cycle after the grant, which the next grant never precedes because a
   // grant is followed by an idle cycle. The room below the limit adds the registered claim, so
-  // the limit stays exact.
+  // the limit stays exact. The granted function is kept one-hot, because its encoded index is
+  // built from constants and synthesis would take the register for a state machine.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      grant_s1 <= 1'b0;
+      grant_s1      <= 1'b0;
+      granted_fn_s1 <= '0;
     end else begin
-      grant_s1 <= grant;
+      grant_s1      <= grant;
+      granted_fn_s1 <= grant ? grant_onehot : '0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (grant) begin
-      grant_fn_s1    <= grant_fn;
       grant_admin_s1 <= grant_admin;
       grant_limit_s1 <= grant_limit;
       new_round_s1   <= fn_new_round;
@@ -142,7 +148,7 @@ module mbo_sq_arb_fn
     assign has_credit[f] = (fn_work[f] || fn_pending[f] != '0) && fn_credit[f] != '0;
 
     // Count claims in flight
-    assign granted_s1 = grant_s1 && grant_fn_s1 == FN_W'(f);
+    assign granted_s1 = granted_fn_s1[f];
     assign finished = done_valid && done_fn == FN_W'(f);
 
     always_ff @(posedge clk or negedge rst_n) begin
