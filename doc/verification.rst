@@ -760,7 +760,7 @@ Results
      - 2 functions, 2 I/O SQs each
      - smtbmc bitwuzla
      - 24
-     - pass, 452 s
+     - pass, 566 s
    * - ``arb_wait_ring``
      - 1 function, 4 I/O SQs in two groups of 2
      - smtbmc bitwuzla
@@ -794,7 +794,7 @@ which ``fetch_once`` stopped at the earlier limit of 300 s) and from a second ru
 ``fetch_once`` alone. The retire checks of the fetch harness took ``fetch_once`` from 68 s to
 370 s on the same machine. The arbiter jobs and simulations were then run again on the RTL with
 the group ring fix, each proof beside the others on a machine under a load of about 20, which
-gave the arbiter times in the table (covers 74 s, 329 s and 38 s).
+gave the arbiter times in the table (covers 74 s, 177 s and 38 s).
 
 Planted faults
 --------------
