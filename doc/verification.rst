@@ -760,8 +760,15 @@ at reset and held. While the target is ready, has no claim in flight and its fun
 not quiescing, disabling or resetting, the rival must not be granted twice. This is the bound of the Arbitration section of the interface specification.
 Counting starts in the second cycle of eligibility, because a grant in the first cycle was picked
 in the cycle before. The proof also asserts that the target is never granted again before its
-claim has been applied. The proof sizes have one group per function, so the group ring of the PF build
-(two groups of 64 SQs) is not covered.
+claim has been applied.
+
+The PF and SR-IOV proof sizes have one first-level group per function. The group ring of the PF
+build (two groups of 64 SQs) is proved at the reduced size of one function of 4 I/O SQs in two
+groups of 2, where the arbiter's ``GROUP_SIZE`` parameter is set to 2. There the ring hands over
+between the groups inside the depth, and two covers show it: an I/O grant in the other group while
+the target waits, and the target's own grant after such a hand-over. On the ring that handed over
+at every grant, this job found a rival granted twice while the target waited at step 7. The
+harness simulation ``sim_arb_ring`` runs one function of 16 I/O SQs in four groups of 4.
 
 Results
 ~~~~~~~
@@ -783,21 +790,26 @@ Results
      - 1 function, 4 I/O SQs
      - smtbmc bitwuzla
      - 24
-     - pass, 159 s
+     - pass, 229 s
    * - ``arb_wait_sriov``
      - 2 functions, 2 I/O SQs each
      - smtbmc bitwuzla
      - 24
-     - pass, 229 s
+     - pass, 566 s
+   * - ``arb_wait_ring``
+     - 1 function, 4 I/O SQs in two groups of 2
+     - smtbmc bitwuzla
+     - 24
+     - pass, 149 s
    * - ``fetch_reach``
      - as ``fetch_once``, no stalls, no invariants
      - smtbmc bitwuzla cover
      - 30
      - every cover reached, the last at step 26, 78 s
-   * - ``arb_reach_pf``, ``arb_reach_sriov``
+   * - ``arb_reach_pf``, ``arb_reach_sriov``, ``arb_reach_ring``
      - as above
      - smtbmc cover
-     - 24, 24
+     - 24, 24, 24
      - every cover reached
    * - ``sim_fetch_s<n>``
      - full package, 4 queues, 40,000 cycles, seeds 1 to 3, every invariant but the buffer words
@@ -809,8 +821,9 @@ Results
      - Verilator
      - none
      - pass, 2 to 3 s each
-   * - ``sim_arb_pf_s<n>``, ``sim_arb_sriov_s<n>``
-     - 1 function of 16 I/O SQs, 4 functions of 8, 100,000 cycles, seeds 1 to 3
+   * - ``sim_arb_pf_s<n>``, ``sim_arb_sriov_s<n>``, ``sim_arb_ring_s<n>``
+     - 1 function of 16 I/O SQs, 4 functions of 8, 1 function of 16 in groups of 4, 100,000
+       cycles, seeds 1 to 3
      - Verilator
      - none
      - pass
@@ -821,12 +834,13 @@ parser stalls by phase so that slots are reused with the ring nearly empty as we
 arbiter checker tests every target and rival pair, not only the watched one. ``make formal`` prints
 each result as its job finishes and ends with a count line. A failure, an error, a time-out
 (``FORMAL_TIMEOUT``, 900 s a job) or an unreached cover fails the target. The arbiter times in the
-table come from one run of the target on a machine that was also running the suite. The fetch
-times come from a run of the fetch jobs alone (231 s for the two sby jobs and six
-simulations, after the two simulation builds) on a machine that was also running synthesis and layout. A failed induction step does
-not always come with a trace from reset, because the base case covers the reset cycle only. To
-tell a fault from a missing invariant, set the ``once`` task of ``dv/formal/sq_fetch.sby`` to mode
-``bmc`` with a depth of about 30 and run it again.
+table come from a run of the arbiter jobs and simulations on the RTL with the group ring fix, each
+proof beside the others on a machine under a load of about 20 (covers 74 s, 177 s and 38 s). The
+fetch times come from a run of the fetch jobs alone (231 s for the two sby jobs and six
+simulations, after the two simulation builds) on a machine that was also running synthesis and
+layout. A failed induction step does not always come with a trace from reset, because the base
+case covers the reset cycle only. To tell a fault from a missing invariant, set the ``once`` task
+of ``dv/formal/sq_fetch.sby`` to mode ``bmc`` with a depth of about 30 and run it again.
 
 Planted faults
 --------------

@@ -23,6 +23,7 @@ module tb_mbo_sq_arb_case
   localparam int CLASSES = 4;
   localparam int WAIT_BOUND = IOQ_PER_FUNC - 1;
   localparam longint SETTLE = 4;
+  localparam int RETURN_LAG = 2;
   localparam bit SRIOV = NUM_FUNCS > 1;
 
   // DUT ports
@@ -90,6 +91,7 @@ module tb_mbo_sq_arb_case
   bit                        in_flight        [NUM_QUEUES];
   longint                    ready_since      [NUM_QUEUES];
   int                        waited           [NUM_QUEUES];
+  bit                        passed_by        [NUM_QUEUES] [NUM_QUEUES];
   pending_t                  claim_pipe       [         $];
   longint                    slot_due         [         $];
   int                        parse_due        [         $];
@@ -121,8 +123,8 @@ module tb_mbo_sq_arb_case
   // Class round model
   arb_set_t                  written          [ NUM_FUNCS];
   arb_set_t                  active           [ NUM_FUNCS];
-  int                        credit           [ NUM_FUNCS] [CLASSES];
-  longint                    credit_since     [ NUM_FUNCS] [CLASSES];
+  int                        credit           [ NUM_FUNCS] [   CLASSES];
+  longint                    credit_since     [ NUM_FUNCS] [   CLASSES];
   int                        rounds           [ NUM_FUNCS];
   bit                        check_rounds;
 
@@ -135,10 +137,10 @@ module tb_mbo_sq_arb_case
   int                        outstanding      [ NUM_FUNCS];
   int                        worst_outstanding[ NUM_FUNCS];
   bit                        hold_tags        [ NUM_FUNCS];
-  int                        held             [ NUM_FUNCS] [      $];
-  int                        stale_held       [ NUM_FUNCS] [      $];
+  int                        held             [ NUM_FUNCS] [         $];
+  int                        stale_held       [ NUM_FUNCS] [         $];
   bit                        release_stale    [ NUM_FUNCS];
-  int                        late_entries     [ NUM_FUNCS] [      $];
+  int                        late_entries     [ NUM_FUNCS] [         $];
   bit                        release_late     [ NUM_FUNCS];
   bit                        stale_pipe       [         2];
   int                        admin_grants     [ NUM_FUNCS];
@@ -147,6 +149,8 @@ module tb_mbo_sq_arb_case
   bit                        check_admin_wait;
   int                        admin_wait_bound [ NUM_FUNCS];
   longint                    io_tags_since;
+  int                        io_returned      [RETURN_LAG];
+  int                        admin_returned   [ NUM_FUNCS] [RETURN_LAG];
   longint                    admin_tags_since [ NUM_FUNCS];
 
   task automatic fail(input string message);
@@ -206,6 +210,8 @@ module tb_mbo_sq_arb_case
     fn = queue_fn(gq);
 
     // Round-robin wait bound within the function and class
+    // A waiting SQ may be passed over by each other SQ once, so the count of grants alone would
+    // miss a rival that is served twice while others wait less.
     if (!is_admin(gq)) begin
       class_id = class_of(gq);
       for (int q = fn * QUEUES_PER_FUNC + 1; q < (fn + 1) * QUEUES_PER_FUNC; q++) begin
@@ -214,10 +220,15 @@ module tb_mbo_sq_arb_case
           if (check_bound && waited[q] > WAIT_BOUND) begin
             fail($sformatf("SQ %0d passed over for %0d grants", q, waited[q]));
           end
+          if (check_bound && passed_by[q][gq]) begin
+            fail($sformatf("SQ %0d passed over twice by SQ %0d", q, gq));
+          end
+          passed_by[q][gq] = 1;
         end
       end
       if (waited[gq] > worst_wait) worst_wait = waited[gq];
       waited[gq] = 0;
+      for (int q = 0; q < NUM_QUEUES; q++) passed_by[gq][q] = 0;
     end
 
     // Claim size against the burst of the settings in use
@@ -317,9 +328,12 @@ module tb_mbo_sq_arb_case
   // A stale tag belongs to an enable that has ended, so it is not in the count of the current
   // one. The parser answers with the stale mark two cycles after the free.
   task automatic free_tag(input int gq, input bit stale);
-    if (is_admin(gq)) admin_free[queue_fn(gq)]++;
-    else begin
+    if (is_admin(gq)) begin
+      admin_free[queue_fn(gq)]++;
+      admin_returned[queue_fn(gq)][0]++;
+    end else begin
       io_free++;
+      io_returned[0]++;
       if (!stale) outstanding[queue_fn(gq)]--;
     end
     stale_pipe[0] = stale;
@@ -343,13 +357,25 @@ module tb_mbo_sq_arb_case
     logic [MAX_FUNCS-1:0][6:0] admin_free_bus;
 
     // A new claim must name a queue that was ready when the first level looked
+    // Its tags count as promised from here on, because the grant has counted on them even while
+    // the claim port holds it.
     if (arb_qctx_claim_valid && (!claim_seen || claim_taken)) begin
       int gq;
+      int limit;
+      int unpromised;
       gq = int'(arb_qctx_claim.gq);
+      limit = int'(arb_qctx_claim.limit);
+      fn = queue_fn(gq);
       if (!ready_history[1][gq] && !ready_history[2][gq]) begin
         fail($sformatf("SQ %0d granted while not ready", gq));
       end
-      check_claim(gq, int'(arb_qctx_claim.limit));
+      unpromised = is_admin(gq) ? admin_free[fn] - admin_promised[fn] : io_free - io_promised;
+      if (limit < 1 || limit > min_of(FETCH_MAX_ENTRIES, unpromised)) begin
+        fail($sformatf("limit %0d with %0d unpromised tags", limit, unpromised));
+      end
+      if (is_admin(gq)) admin_promised[fn] += limit;
+      else io_promised += limit;
+      check_claim(gq, limit);
     end
     claim_seen  = arb_qctx_claim_valid;
     claim_taken = arb_qctx_claim_valid && qctx_arb_claim_ready;
@@ -358,22 +384,14 @@ module tb_mbo_sq_arb_case
     if (arb_qctx_claim_valid && qctx_arb_claim_ready) begin
       int gq;
       int limit;
-      int unpromised;
       gq = int'(arb_qctx_claim.gq);
       limit = int'(arb_qctx_claim.limit);
-      fn = queue_fn(gq);
-      unpromised = is_admin(gq) ? admin_free[fn] - admin_promised[fn] : io_free - io_promised;
       if (in_flight[gq]) fail($sformatf("SQ %0d granted twice", gq));
-      if (limit < 1 || limit > min_of(FETCH_MAX_ENTRIES, unpromised)) begin
-        fail($sformatf("limit %0d with %0d unpromised tags", limit, unpromised));
-      end
       if (slots_used >= FETCH_SLOTS) fail("grant without a free fetch slot");
       if (!is_admin(gq)) class_grants[prio_of[gq]]++;
       in_flight[gq] = 1;
       slots_used++;
       grants++;
-      if (is_admin(gq)) admin_promised[fn] += limit;
-      else io_promised += limit;
       claim_pipe.push_back('{gq: gq, limit: limit, due: cycle + claim_latency});
     end
 
@@ -396,9 +414,12 @@ module tb_mbo_sq_arb_case
           limit: CLAIM_W'(p.limit),
           count: CLAIM_W'(done_count)
       };
-      if (is_admin(p.gq)) admin_promised[fn] -= p.limit - done_count;
-      else begin
+      if (is_admin(p.gq)) begin
+        admin_promised[fn] -= p.limit - done_count;
+        admin_returned[fn][0] += p.limit - done_count;
+      end else begin
         io_promised -= p.limit - done_count;
+        io_returned[0] += p.limit - done_count;
         outstanding[fn] -= p.limit - done_count;
         class_id = class_of(p.gq);
         if (class_id != 0 && p.limit > done_count) begin
@@ -492,9 +513,24 @@ module tb_mbo_sq_arb_case
     parse_all_admin_free <= admin_free_bus;
 
     // Note when each pool last ran out of unpromised tags
-    if (io_free <= io_promised) io_tags_since = cycle + 1;
-    for (int f = 0; f < NUM_FUNCS; f++) begin
-      if (admin_free[f] <= admin_promised[f]) admin_tags_since[f] = cycle + 1;
+    // Tags returned in this cycle or the one before are left out, because the arbiter sees a
+    // free a cycle later and a refund two cycles later than the bench.
+    begin
+      int recent;
+      recent = 0;
+      for (int k = 0; k < RETURN_LAG; k++) recent += io_returned[k];
+      if (io_free - recent <= io_promised) io_tags_since = cycle + 1;
+      for (int f = 0; f < NUM_FUNCS; f++) begin
+        recent = 0;
+        for (int k = 0; k < RETURN_LAG; k++) recent += admin_returned[f][k];
+        if (admin_free[f] - recent <= admin_promised[f]) admin_tags_since[f] = cycle + 1;
+      end
+      for (int k = RETURN_LAG - 1; k > 0; k--) begin
+        io_returned[k] = io_returned[k-1];
+        for (int f = 0; f < NUM_FUNCS; f++) admin_returned[f][k] = admin_returned[f][k-1];
+      end
+      io_returned[0] = 0;
+      for (int f = 0; f < NUM_FUNCS; f++) admin_returned[f][0] = 0;
     end
 
     // Queue readiness follows the claim results
@@ -587,6 +623,7 @@ module tb_mbo_sq_arb_case
     for (int q = 0; q < NUM_QUEUES; q++) begin
       waited[q] = 0;
       refill_of[q] = 1;
+      for (int r = 0; r < NUM_QUEUES; r++) passed_by[q][r] = 0;
     end
     for (int f = 0; f < NUM_FUNCS; f++) begin
       for (int c = 1; c < CLASSES; c++) credit[f][c] = 0;
@@ -972,6 +1009,7 @@ module tb_mbo_sq_arb_case
       entries[q] = 0;
       in_flight[q] = 0;
       waited[q] = 0;
+      for (int r = 0; r < NUM_QUEUES; r++) passed_by[q][r] = 0;
       prio_of[q] = 0;
       refill_of[q] = 1;
       ready_since[q] = 0;
@@ -998,6 +1036,10 @@ module tb_mbo_sq_arb_case
       admin_tags_since[f] = 0;
     end
     io_tags_since = 0;
+    for (int k = 0; k < RETURN_LAG; k++) begin
+      io_returned[k] = 0;
+      for (int f = 0; f < NUM_FUNCS; f++) admin_returned[f][k] = 0;
+    end
     stale_pipe[0] = 1'b0;
     stale_pipe[1] = 1'b0;
     worst_admin_wait = 0;
@@ -1042,6 +1084,7 @@ module tb_mbo_sq_arb_case
   end
 
   initial begin
+    int first_grant;
     done = 1'b0;
     check_bound = 1;
     wait (rst_n === 1'b1);
@@ -1056,6 +1099,24 @@ module tb_mbo_sq_arb_case
     $display("tb_mbo_sq_arb: %s %0d grants, worst wait %0d grants (bound %0d)", NAME, grants,
              worst_wait, WAIT_BOUND);
     if (worst_wait == 0) fail("bounded-wait check never saw a wait");
+
+    // Keep the lower half and the last I/O SQ of every function busy
+    // In the PF build that leaves one SQ alone in the upper group of 64, so the group ring must
+    // not hand over at every grant.
+    $display("tb_mbo_sq_arb: %s round robin with the last SQ alone in the upper half", NAME);
+    first_grant = grants;
+    worst_wait = 0;
+    refill = 1;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      int index;
+      index = q % QUEUES_PER_FUNC;
+      refill_of[q] = index != 0 && (index <= IOQ_PER_FUNC / 2 || index == IOQ_PER_FUNC);
+      entries[q] = refill_of[q] ? 1 + $urandom % 20 : 0;
+    end
+    wait (grants >= first_grant + 20 * NUM_FUNCS * (IOQ_PER_FUNC / 2 + 1));
+    drain();
+    $display("tb_mbo_sq_arb: %s %0d grants, worst wait %0d grants (bound %0d)", NAME,
+             grants - first_grant, worst_wait, WAIT_BOUND);
     for (int f = 0; f < NUM_FUNCS; f++) set_arb(f, 0, 0, 0, 3);
 
     // Every I/O tag in use at once
