@@ -611,6 +611,11 @@ claim's fetch read has returned. A grant needs a free fetch slot, a free tag in 
 that no other claim has already counted on, and the function ready and not shutting down. A claim
 is capped at the number of such tags, so all 1,024 I/O tags can be in use at once.
 
+A claim takes every entry that its limits allow. These are the tail held in the SQ context at the
+grant, the end of the ring, a 4 KiB boundary, ``2^AB`` and 8, the tags it can count on and, with
+CC.AMS = 1, the credit left to its class in the round. A claim shorter than ``2^AB`` is therefore
+always cut by one of the other limits.
+
 With CC.AMS = 1 (weighted round robin with urgent priority class) the order inside a function is:
 the admin SQ, then urgent SQs in round robin, then the high, medium and low classes. The three
 weighted classes share grants by weights HPW + 1, MPW + 1 and LPW + 1 counted in entries: each
