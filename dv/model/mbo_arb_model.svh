@@ -13,6 +13,10 @@ class mbo_fetch_rec;
   bit [MAX_FUNCS-1:0] dry_fns;
   bit at_limit;
   bit grace;
+  longint unsigned start;
+  int unsigned room;
+  int unsigned rung_low;
+  int unsigned tags_low;
 endclass
 
 // Arbitration settings of one function from the cycle they were programmed
@@ -64,6 +68,24 @@ class mbo_arb_model extends mbo_mem_observer;
   int seen_since[int][int];
   longint unsigned rr_checked;
   int unsigned rr_errors;
+
+  // Lower bounds of the claim limits. A doorbell counts once its write response is claim_slack
+  // cycles old, and a tag once the write response of its CQE is tag_slack cycles old, which also
+  // covers the delay from a grant to its read.
+  mbo_host_driver claim_host;
+  int unsigned claim_slack = 1000;
+  int unsigned tag_slack = 200;
+  int unsigned claim_scanned;
+  longint unsigned rung_tail[int];
+  longint unsigned settled_tail[int];
+  mbo_bar_op rung_ops[$];
+  longint unsigned rung_abs[$];
+  bit [63:0] ack_cycles[$];
+  longint unsigned acked_settled;
+
+  // Entries whose fetch reads have returned, admin and I/O
+  longint unsigned returned_admin;
+  longint unsigned returned_io;
 
   function new(mbo_env env, mbo_ref_model model);
     this.env = env;
@@ -164,6 +186,7 @@ class mbo_arb_model extends mbo_mem_observer;
     rec.cycle = a.cycle;
     rec.dry = class_dry(sq.fn);
     rec.dry_fns = fn_dry();
+    claim_bounds(sq, rec);
     recs.push_back(rec);
     reading[int'(a.id)].push_back(rec);
     if (sq.qid == 0) return;
@@ -208,7 +231,12 @@ class mbo_arb_model extends mbo_mem_observer;
   virtual function void read_done(mbo_mem_access a);
     if (int'(a.id) < ID_FETCH_BASE || int'(a.id) >= ID_WALK_BASE) return;
     if (!reading.exists(int'(a.id)) || reading[int'(a.id)].size() == 0) return;
-    reading[int'(a.id)].pop_front().done_cycle = env.cycle;
+    begin
+      mbo_fetch_rec rec = reading[int'(a.id)].pop_front();
+      rec.done_cycle = env.cycle;
+      if (rec.qid == 0) returned_admin += 64'(rec.entries);
+      else returned_io += 64'(rec.entries);
+    end
   endfunction
 
   // An SQ whose fetch read is outstanding may be passed over, because its claim may not have been
@@ -309,6 +337,100 @@ class mbo_arb_model extends mbo_mem_observer;
     end
   endfunction
 
+  // Doorbells of the claim host by absolute tail, and CQE responses old enough to count
+  function void claim_scan();
+    while (claim_host != null && claim_scanned < claim_host.bar_ops.size() &&
+           claim_host.bar_ops[claim_scanned].done) begin
+      mbo_bar_op op = claim_host.bar_ops[claim_scanned++];
+      int qid;
+      int g;
+      longint unsigned last;
+      int unsigned size;
+      int step;
+      if (op.addr < 14'h1008 || op.addr >= 14'h2000 || op.addr[2]) continue;
+      qid = (int'(op.addr) - 32'h1000) / 8;
+      g = model.gq(claim_host.fn, qid);
+      if (!model.sqs.exists(g)) continue;
+      size = model.sqs[g].size;
+      last = rung_tail.exists(g) ? rung_tail[g] : 0;
+      step = (int'(op.data[15:0]) + int'(size) - int'(last % 64'(size))) % int'(size);
+      rung_tail[g] = last + 64'(step);
+      rung_ops.push_back(op);
+      rung_abs.push_back(rung_tail[g]);
+    end
+    while (rung_ops.size() != 0 && rung_ops[0].done_cycle + 64'(claim_slack) <= env.cycle) begin
+      mbo_bar_op op = rung_ops.pop_front();
+      longint unsigned tail = rung_abs.pop_front();
+      int g = model.gq(claim_host.fn, (int'(op.addr) - 32'h1000) / 8);
+      settled_tail[g] = tail;
+    end
+    while (ack_cycles.size() != 0 && ack_cycles[0] + 64'(tag_slack) <= env.cycle) begin
+      void'(ack_cycles.pop_front());
+      acked_settled += 1;
+    end
+  endfunction
+
+  // Ring end, 4 KiB, rung and free-tag bounds of one I/O claim as its read is issued
+  function void claim_bounds(mbo_ref_sq sq, mbo_fetch_rec rec);
+    longint unsigned fetched = 0;
+    longint unsigned held;
+    int unsigned behind;
+    int unsigned to_page = (4096 - int'((sq.base + 64'(64 * rec.slot)) & 64'hFFF)) / 64;
+    rec.room = sq.size - rec.slot;
+    if (to_page < rec.room) rec.room = to_page;
+    behind = (sq.fetch_low + sq.size - rec.slot) % sq.size;
+    rec.start = 64'(sq.fetch_low) - 64'(behind);
+    rec.rung_low = 0;
+    if (settled_tail.exists(rec.gq) && settled_tail[rec.gq] > rec.start)
+      rec.rung_low = int'(settled_tail[rec.gq] - rec.start);
+    foreach (fetched_io[f]) fetched += fetched_io[f];
+    held = fetched > acked_settled ? fetched - acked_settled : 0;
+    rec.tags_low = held >= 64'(IO_TAGS) ? 0 : IO_TAGS - int'(held);
+  endfunction
+
+  // Least class credit a weighted claim can have found. The round of a claim starts after the
+  // latest earlier claim that would take some class past its weight in one round, so the credit
+  // is at least the weight less the class's entries claimed since then.
+  function int unsigned credit_low(int index, int weights[4]);
+    int sums[4];
+    mbo_fetch_rec rec = recs[index];
+    foreach (sums[c]) sums[c] = 0;
+    for (int k = index - 1; k >= 0 && k >= index - 256; k--) begin
+      mbo_fetch_rec prev = recs[k];
+      if (prev.fn != rec.fn || prev.cls < int'(CLASS_HIGH) || prev.cls > int'(CLASS_LOW)) continue;
+      if (sums[prev.cls] + int'(prev.entries) + (prev.cls == rec.cls ? int'(rec.entries) : 0) >
+          weights[prev.cls])
+        break;
+      sums[prev.cls] += int'(prev.entries);
+    end
+    return weights[rec.cls] > sums[rec.cls] ? weights[rec.cls] - sums[rec.cls] : 0;
+  endfunction
+
+  // Smallest claim the limits allow: burst, class credit, rung entries, ring end, 4 KiB and tags
+  function int unsigned claim_floor(int index, int weights[4], int burst, output string limit);
+    mbo_fetch_rec rec = recs[index];
+    int unsigned floor = burst >= 3 ? 8 : 1 << burst;
+    int unsigned credit = credit_low(index, weights);
+    limit = "burst";
+    if (credit < floor) begin
+      floor = credit;
+      limit = "credit";
+    end
+    if (rec.rung_low < floor) begin
+      floor = rec.rung_low;
+      limit = "rung";
+    end
+    if (rec.room < floor) begin
+      floor = rec.room;
+      limit = "room";
+    end
+    if (rec.tags_low < floor) begin
+      floor = rec.tags_low;
+      limit = "tags";
+    end
+    return floor;
+  endfunction
+
   // Write responses of CQEs
   task run();
     forever begin
@@ -318,9 +440,13 @@ class mbo_arb_model extends mbo_mem_observer;
       if (env.vif.m_axi_bvalid && env.vif.m_axi_bready && int'(env.vif.m_axi_bid) >= ID_CPL_BASE &&
           int'(env.vif.m_axi_bid) < ID_INTR_BASE && cqe_fn[env.vif.m_axi_bid].size() != 0) begin
         int fn = cqe_fn[env.vif.m_axi_bid].pop_front();
-        if (fn >= 0) acked_io[fn]++;
+        if (fn >= 0) begin
+          acked_io[fn]++;
+          ack_cycles.push_back(env.cycle);
+        end
       end
       rr_scan();
+      claim_scan();
     end
   endtask
 
