@@ -459,17 +459,27 @@ corner case each.
        2/14 (the test prints the three shares)
    * - ``arb_set_traffic``
      - 2
-     - the queues and feed of ``arb_wrr_shares`` for 42,000 commands, starting at HPW 7, MPW 3,
-       LPW 1 and AB 3. After 12,000 fetched entries firmware writes ``FWC_SET_ARB`` with HPW 1,
-       MPW 3, LPW 7 and AB 2 under the saturated traffic, and after 12,000 more HPW 3, MPW 3,
-       LPW 3 and AB 1. From the request on, a claim may follow either settings. From the response
-       on, at most 32 claims (the fetch slots, which bound the claims already granted) plus the
-       claims of one round of the old settings may follow them, and every later claim must keep
-       the new AB and class weights. In each phase, from its first claim past that allowance to
-       the next request, no fetch may find a class without rung entries, each class's share of
-       entries is within 5% of the arbitration model's share for the phase's settings (8/14,
-       4/14, 2/14, then 2/14, 4/14, 8/14, then a third each), and the largest claim is exactly
-       the one the settings allow (8, 4, then 2)
+     - the queues and feed of ``arb_wrr_shares`` for 42,000 commands, with the host answering in
+       4 cycles, starting at HPW 7, MPW 3, LPW 1 and AB 3. At the 40 cycles of the other fast tests
+       the CQE writes complete about one command every 5.7 cycles, fewer than the parser releases,
+       so every I/O tag is held and the free tags cut nearly every claim. After 12,000 fetched
+       entries firmware writes ``FWC_SET_ARB`` with HPW 1, MPW 3, LPW 7 and AB 2 under the
+       saturated traffic, and after 12,000 more HPW 3, MPW 3, LPW 3 and AB 1. From the request on,
+       a claim may follow either settings. From the response on, at most 32 claims (the fetch
+       slots, which bound the claims already granted) plus the claims of one round of the old
+       settings may follow them, and every later claim must keep the new AB and class weights. In
+       each phase, from its first claim past that allowance to the next request, no fetch may find
+       a class without rung entries, and each class's share of entries is within 5% of the
+       arbitration model's share for the phase's settings (8/14, 4/14, 2/14, then 2/14, 4/14,
+       8/14, then a third each). The model also gives every weighted claim a floor, the least of
+       ``2^AB``, the credit its class must still have (its weight less the class's entries since
+       the latest earlier claim that would take some class past its weight in one round), the
+       entries rung by doorbells whose write responses are 1,000 cycles old, the ring end and
+       4 KiB boundary, and the I/O tags not counted by earlier claims less the CQEs acknowledged
+       within the last 200 cycles. No claim may be smaller than its floor, some claim of each phase
+       must have a floor of ``2^AB`` (8, 4, then 2), and the largest claim must equal the largest
+       floor. The test prints the claim sizes, the floors and the limit that set each, and the
+       free I/O tags that ``FWC_READ_STATUS`` reports every 500 cycles
    * - ``arb_urgent``
      - 2
      - the same weights with two SQs of 512 entries per class kept stocked, then three bursts of
@@ -518,14 +528,22 @@ corner case each.
        The 8,192 reads left at the end drain in about a million cycles
    * - ``parse_admin_fair``
      - 2
-     - CC.AMS = 0 with an admin SQ of 256 entries kept full of Get Features commands (one doorbell
-       each) beside 16 I/O SQs of 256 entries kept stocked with flushes, fast host and back end.
-       Over a 40,000-cycle window, neither the admin SQ nor the I/O SQs may run out of rung
-       entries, and no class may go more than 1,000 cycles without a CQE, so I/O commands keep
-       completing beside the full admin SQ and admin commands keep completing under the
-       saturated I/O load. The specification states no bound on the parser's order between its
-       admin and I/O heads, so the 1,000 cycles are the test's own window. The test prints the
-       CQEs, command stream and mailbox entries of each class and their longest gaps
+     - CC.AMS = 0 with an admin SQ of 256 entries kept rung 64 Get Features commands ahead of its
+       fetches beside 16 I/O SQs of 256 entries kept rung 64 flushes ahead, a host answering in
+       1 cycle and a back end of 1 to 4 cycles that holds ``cmd_ready`` low in 25% of cycles. At
+       the 40 cycles of the other fast tests the CQE writes complete about one command every 5.7
+       cycles and share out in proportion to the held tags, so the admin stream gets one command
+       in about 98 cycles and the mailbox is mostly idle. A class counts as waiting in a cycle
+       when at least 16 of its entries have returned from fetch reads and not left the block on
+       its output. Over a 40,000-cycle window both classes must be waiting in at least half of
+       the cycles, neither SQ side may run out of rung entries, and no class may go more than
+       1,000 cycles without a CQE. While a class is waiting and its sink is ready, its output may
+       not go more than 4 cycles without a command, which is one command every two cycles plus
+       one turn given to the other head. Flushes and Get Features carry no data and pass no
+       check failure, so the two heads meet on none of the shared steps, and the turn rule
+       itself is checked in the parser's bench. The test prints the CQEs and output entries of
+       each class, the cycles with both outputs valid and with both classes waiting, the longest
+       gaps, and the free I/O tags that ``FWC_READ_STATUS`` reports every 500 cycles
    * - ``coal_threshold``
      - 2
      - THR 3 and TIME 255 on four CQs, two of them sharing vector 1; every message in the window

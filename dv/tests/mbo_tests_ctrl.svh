@@ -262,6 +262,80 @@ class mbo_tests_ctrl extends mbo_tests;
     host.final_check();
   endtask
 
+  // Claim sizes of one phase against the floor the arbitration model gives each claim
+  static function int unsigned check_claims(int p, bit [63:0] lo, bit [63:0] hi);
+    int weights[4] = arb.epochs[0][p].weight;
+    int burst = arb.epochs[0][p].ab;
+    int unsigned cap = burst >= 3 ? 8 : 1 << burst;
+    int unsigned sizes[9];
+    int unsigned floors[9];
+    int unsigned limits[string];
+    int unsigned expected = 0;
+    int unsigned at_cap = 0;
+    int unsigned short_claims = 0;
+    string text = "";
+    string floor_text = "";
+    string limit_text = "";
+    foreach (sizes[k]) begin
+      sizes[k] = 0;
+      floors[k] = 0;
+    end
+    foreach (arb.recs[i]) begin
+      mbo_fetch_rec rec = arb.recs[i];
+      string limit;
+      int unsigned floor;
+      if (rec.fn != 0 || rec.cls < int'(CLASS_HIGH) || rec.cls > int'(CLASS_LOW) ||
+          rec.cycle < lo || rec.cycle >= hi)
+        continue;
+      floor = arb.claim_floor(i, weights, burst, limit);
+      sizes[rec.entries > 8 ? 8 : rec.entries]++;
+      floors[floor > 8 ? 8 : floor]++;
+      limits[limit] = limits.exists(limit) ? limits[limit] + 1 : 1;
+      if (floor > expected) expected = floor;
+      if (floor == cap) at_cap++;
+      if (rec.entries < floor) begin
+        short_claims++;
+        if (short_claims <= 8)
+          env.fail($sformatf("arb_set_traffic: phase %0d, SQ %0d slot %0d claimed %0d entries at cycle %0d where every limit allows %0d (credit %0d, rung %0d, room %0d, free tags %0d)",
+                             p, rec.qid, rec.slot, rec.entries, rec.cycle, floor,
+                             arb.credit_low(i, weights), rec.rung_low, rec.room, rec.tags_low));
+      end
+    end
+    for (int k = 1; k <= 8; k++) begin
+      text = {text, $sformatf(" %0d:%0d", k, sizes[k])};
+      floor_text = {floor_text, $sformatf(" %0d:%0d", k, floors[k])};
+    end
+    floor_text = {$sformatf(" 0:%0d", floors[0]), floor_text};
+    foreach (limits[name]) limit_text = {limit_text, $sformatf(" %s %0d", name, limits[name])};
+    env.note($sformatf("tests: phase %0d claim sizes%s", p, text));
+    env.note($sformatf("tests: phase %0d claim floors%s, set by%s", p, floor_text, limit_text));
+    env.note($sformatf("tests: phase %0d, %0d claims whose limits all allow %0d entries, %0d claims below their floor",
+                       p, at_cap, cap, short_claims));
+    expect_true(expected == cap,
+                $sformatf("arb_set_traffic: phase %0d gives no claim whose limits all allow %0d entries, largest floor %0d",
+                          p, cap, expected));
+    return expected;
+  endfunction
+
+  // Free I/O tags as the block reports them, sampled through the phases
+  static int unsigned tags_low[3];
+  static int unsigned tags_high[3];
+  static bit tags_stop;
+
+  static task sample_tags(int p);
+    tags_low[p] = '1;
+    tags_high[p] = 0;
+    fork
+      while (!tags_stop) begin
+        bit [31:0] value;
+        host.fwc_status(STAT_IO_TAGS_FREE, value);
+        if (value < tags_low[p]) tags_low[p] = value;
+        if (value > tags_high[p]) tags_high[p] = value;
+        repeat (500) @(posedge env.vif.clk);
+      end
+    join_none
+  endtask
+
   // FWC_SET_ARB twice under saturated weighted traffic, shares and claim sizes in each phase
   static task arb_set_traffic();
     mbo_ref_sq sqs[$];
@@ -270,13 +344,25 @@ class mbo_tests_ctrl extends mbo_tests;
     bit [63:0] hi[3];
     bit [63:0] begin_cycle;
     int unsigned phase_entries = 12000;
+    int unsigned latency = 4;
+    int unsigned depth = 256;
+    int unsigned level = 0;
     int fns[$] = '{0};
+    void'($value$plusargs("ARB_LATENCY=%d", latency));
+    void'($value$plusargs("ARB_DEPTH=%d", depth));
+    void'($value$plusargs("ARB_STOCK=%d", level));
     start(fns, 1);
     fast_models();
-    class_queues(4, 256, sqs);
+    env.mem.latency = latency;
+    arb.claim_host = host;
+    arb.claim_scanned = host.bar_ops.size();
+    class_queues(4, depth, sqs);
     set_arb(host, settings[0][0], settings[0][1], settings[0][2], settings[0][3]);
     begin_cycle = env.cycle;
-    feed_all(sqs, 3 * phase_entries + 6000, 32);
+    if (level != 0) stock_all(sqs, 3 * phase_entries + 6000, level);
+    else feed_all(sqs, 3 * phase_entries + 6000, 32);
+    tags_stop = 0;
+    sample_tags(0);
 
     // Change the settings once each phase has fetched its entries
     for (int p = 1; p < 3; p++) begin
@@ -287,6 +373,9 @@ class mbo_tests_ctrl extends mbo_tests;
       while (arb.fetched_io[0] < mark + 64'(phase_entries) && !stop_feed)
         repeat (16) @(posedge env.vif.clk);
       expect_true(!stop_feed, $sformatf("arb_set_traffic: budget spent before change %0d", p));
+      tags_stop = 1;
+      repeat (600) @(posedge env.vif.clk);
+      tags_stop = 0;
       // Claims may follow either settings from the request on, and the old ones for at most the
       // allowance after the response
       grace = arb.change_grace(0);
@@ -306,28 +395,21 @@ class mbo_tests_ctrl extends mbo_tests;
       expect_true(lo[p] != 0, $sformatf("arb_set_traffic: no claim after the allowance of change %0d",
                                         p));
       env.note($sformatf("tests: settings of change %0d in force from cycle %0d", p, lo[p]));
+      sample_tags(p);
     end
     wait_fed();
+    tags_stop = 1;
     hi[2] = stop_cycle;
     lo[0] = all_started(sqs, begin_cycle);
     check_saturated("arb_set_traffic", sqs);
     host.wait_done();
 
-    // Shares against the model's settings of each phase, and the largest claim they allow
+    // Shares against the model's settings of each phase, and claims against the model's floors
     for (int p = 0; p < 3; p++) begin
-      int unsigned entries[4];
-      int unsigned claims[4];
-      int unsigned expected = 0;
       int unsigned best = arb.max_claim(0, lo[p], hi[p]);
-      arb.round_entries_of(arb.epochs[0][p].weight, arb.epochs[0][p].ab, entries, claims);
-      for (int c = int'(CLASS_HIGH); c <= int'(CLASS_LOW); c++) begin
-        int unsigned cap = settings[p][3] >= 3 ? 8 : 1 << settings[p][3];
-        int unsigned largest = int'(arb.epochs[0][p].weight[c]) < cap ?
-            int'(arb.epochs[0][p].weight[c]) : cap;
-        if (largest > expected) expected = largest;
-      end
-      env.note($sformatf("tests: phase %0d, cycles %0d to %0d, largest claim %0d, expected %0d", p,
-                         lo[p], hi[p], best, expected));
+      int unsigned expected = check_claims(p, lo[p], hi[p]);
+      env.note($sformatf("tests: phase %0d, cycles %0d to %0d, largest claim %0d, expected %0d, free I/O tags reported %0d to %0d",
+                         p, lo[p], hi[p], best, expected, tags_low[p], tags_high[p]));
       expect_true(best == expected, $sformatf("arb_set_traffic: phase %0d largest claim %0d, expected %0d",
                                               p, best, expected));
       check_shares($sformatf("arb_set_traffic phase %0d", p), 0, lo[p], hi[p], p);
@@ -335,29 +417,45 @@ class mbo_tests_ctrl extends mbo_tests;
     host.final_check();
   endtask
 
-  // Keep the admin SQ full of Get Features commands, one doorbell each
-  static task admin_stream();
+  // Keep the admin SQ rung a fixed number of Get Features commands ahead of its fetches, one
+  // doorbell a cycle at most
+  static task admin_stream(int unsigned level);
     admin_stop = 0;
     admin_running = 1;
     fork
       begin
         while (!admin_stop) begin
-          mbo_ref_cmd c;
-          longint unsigned none[$];
-          host.admin(host.make_sqe(8'h0A, 0, 0, 0, 32'h1, 0, 0), 0, env.fw.arb_feature[0], c, none,
-                     0);
+          int unsigned ahead = host.asq.host_tail - host.asq.fetch_low;
+          for (int unsigned k = ahead; k < level && !admin_stop; k++) begin
+            mbo_ref_cmd c;
+            host.submit(host.asq, host.make_sqe(8'h0A, 0, 0, 0, 32'h1, 0, 0), c);
+            if (c != null && c.check == ERR_NONE) begin
+              c.status_known = 1;
+              c.status = 0;
+              c.dw0 = env.fw.arb_feature[0];
+              c.dw1 = 0;
+            end
+          end
+          host.ring(host.asq);
+          @(posedge env.vif.clk);
         end
+        host.ring(host.asq);
         admin_running = 0;
       end
     join_none
   endtask
 
-  // Admin SQ kept full beside saturated I/O SQs, with the completions of each class timed
+  // Admin SQ kept full beside saturated I/O SQs, with both parser outputs timed
   static task parse_admin_fair();
     mbo_ref_sq sqs[$];
     int unsigned window = 40000;
     int unsigned allowed_gap = 1000;
     int unsigned admin_entries = 256;
+    int unsigned latency = 1;
+    int unsigned mbx_bp = 0;
+    int unsigned cmd_bp = 25;
+    int unsigned level = 64;
+    int unsigned backlog = 16;
     bit [63:0] start_cycle;
     bit [63:0] last_io;
     bit [63:0] last_admin;
@@ -371,13 +469,31 @@ class mbo_tests_ctrl extends mbo_tests;
     longint unsigned admin_cqes = 0;
     longint unsigned io_dispatches = 0;
     longint unsigned mbx_dispatches = 0;
+    longint unsigned both_valid = 0;
+    longint unsigned cmd_held = 0;
+    longint unsigned mbx_held = 0;
+    longint unsigned both_backlog = 0;
+    int unsigned cmd_idle_run = 0;
+    int unsigned mbx_idle_run = 0;
+    int unsigned cmd_idle_worst = 0;
+    int unsigned mbx_idle_worst = 0;
+    int unsigned turn_gap = 4;
+    bit [63:0] cmd_since;
+    bit [63:0] mbx_since;
+    bit [63:0] cmd_busy_gap = 0;
+    bit [63:0] mbx_busy_gap = 0;
     int unsigned admin_low = '1;
     int unsigned io_low = '1;
     longint unsigned io_seen;
     longint unsigned admin_seen;
     int fns[$] = '{0};
+    void'($value$plusargs("FAIR_LATENCY=%d", latency));
+    void'($value$plusargs("FAIR_MBX_BP=%d", mbx_bp));
+    void'($value$plusargs("FAIR_CMD_BP=%d", cmd_bp));
+    void'($value$plusargs("FAIR_LEVEL=%d", level));
     start(fns, 0, 256, 1, admin_entries);
     fast_models();
+    env.mem.latency = latency;
     for (int q = 1; q <= 16; q++) begin
       mbo_ref_sq sq;
       host.create_cq(q, 256, 0, 0);
@@ -385,12 +501,16 @@ class mbo_tests_ctrl extends mbo_tests;
       sqs.push_back(sq);
     end
     host.db_pct = 0;
-    env.note($sformatf("tests: admin SQ of %0d entries and %0d I/O SQs of 256 entries", admin_entries,
-                       sqs.size()));
+    env.note($sformatf("tests: admin SQ of %0d entries and %0d I/O SQs of 256 entries, host latency %0d, mailbox and command stream held %0d%% and %0d%%",
+                       admin_entries, sqs.size(), latency, mbx_bp, cmd_bp));
 
-    admin_stream();
-    feed_all(sqs, 200000, 32);
+    admin_stream(level);
+    stock_all(sqs, 200000, level);
     repeat (5000) @(posedge env.vif.clk);
+    env.fw.mbx_bp_pct = mbx_bp;
+    env.be.cmd_bp_pct = cmd_bp;
+    tags_stop = 0;
+    sample_tags(0);
 
     // Time the completions and parser outputs of each class over the window
     start_cycle = env.cycle;
@@ -398,6 +518,8 @@ class mbo_tests_ctrl extends mbo_tests;
     last_admin = env.cycle;
     last_io_dispatch = env.cycle;
     last_mbx = env.cycle;
+    cmd_since = env.cycle;
+    mbx_since = env.cycle;
     io_seen = sb.cqe_writes - 64'(host.acq.posted);
     admin_seen = 64'(host.acq.posted);
     while (env.cycle < start_cycle + 64'(window)) begin
@@ -405,6 +527,8 @@ class mbo_tests_ctrl extends mbo_tests;
       longint unsigned io_now;
       int unsigned admin_left;
       int unsigned io_left;
+      bit io_waiting;
+      bit admin_waiting;
       @(posedge env.vif.clk);
       #(TB_SAMPLE_PS - 10);
       admin_now = 64'(host.acq.posted);
@@ -419,13 +543,33 @@ class mbo_tests_ctrl extends mbo_tests;
       end
       io_seen = io_now;
       admin_seen = admin_now;
+
+      // Both heads holding an entry, and idle outputs while fetched entries wait
+      io_waiting = arb.returned_io >= env.be.commands + 64'(backlog);
+      admin_waiting = arb.returned_admin >= 64'(env.fw.mbx_log.size()) + 64'(backlog);
+      if (env.vif.cmd_valid && env.vif.mbx_valid) both_valid++;
+      if (env.vif.cmd_valid) cmd_held++;
+      if (env.vif.mbx_valid) mbx_held++;
+      if (io_waiting && admin_waiting) both_backlog++;
+      cmd_idle_run = io_waiting && !env.vif.cmd_valid ? cmd_idle_run + 1 : 0;
+      mbx_idle_run = admin_waiting && !env.vif.mbx_valid ? mbx_idle_run + 1 : 0;
+      if (cmd_idle_run > cmd_idle_worst) cmd_idle_worst = cmd_idle_run;
+      if (mbx_idle_run > mbx_idle_worst) mbx_idle_worst = mbx_idle_run;
+
+      // Gaps of each output while its class has fetched entries waiting and its sink is ready
+      if (!io_waiting || !env.vif.cmd_ready) cmd_since = env.cycle;
+      else if (env.cycle - cmd_since > cmd_busy_gap) cmd_busy_gap = env.cycle - cmd_since;
+      if (!admin_waiting || !env.vif.mbx_ready) mbx_since = env.cycle;
+      else if (env.cycle - mbx_since > mbx_busy_gap) mbx_busy_gap = env.cycle - mbx_since;
       if (env.vif.cmd_valid && env.vif.cmd_ready) begin
         io_dispatches++;
         last_io_dispatch = env.cycle;
+        cmd_since = env.cycle;
       end
       if (env.vif.mbx_valid && env.vif.mbx_ready) begin
         mbx_dispatches++;
         last_mbx = env.cycle;
+        mbx_since = env.cycle;
       end
       if (env.cycle - last_io > io_gap) io_gap = env.cycle - last_io;
       if (env.cycle - last_admin > admin_gap) admin_gap = env.cycle - last_admin;
@@ -437,10 +581,28 @@ class mbo_tests_ctrl extends mbo_tests;
       foreach (sqs[i]) io_left += sqs[i].db_tail - sqs[i].fetch_low;
       if (io_left < io_low) io_low = io_left;
     end
+    tags_stop = 1;
     env.note($sformatf("parse_admin_fair: %0d I/O and %0d admin CQEs in %0d cycles, longest gaps %0d and %0d cycles (allowed %0d)",
                        io_cqes, admin_cqes, window, io_gap, admin_gap, allowed_gap));
     env.note($sformatf("parse_admin_fair: %0d command stream and %0d mailbox entries, longest gaps %0d and %0d cycles, fewest entries waiting in the admin SQ %0d and in the I/O SQs %0d",
                        io_dispatches, mbx_dispatches, io_dispatch_gap, mbx_gap, admin_low, io_low));
+    env.note($sformatf("parse_admin_fair: both outputs valid in %0d of %0d cycles (%0.1f%%), command stream valid %0.1f%%, mailbox valid %0.1f%%, %0.1f%% of cycles with %0d fetched entries of each class waiting",
+                       both_valid, window, 100.0 * real'(both_valid) / real'(window),
+                       100.0 * real'(cmd_held) / real'(window), 100.0 * real'(mbx_held) / real'(window),
+                       100.0 * real'(both_backlog) / real'(window), backlog));
+    env.note($sformatf("parse_admin_fair: longest idle output with entries waiting, command stream %0d and mailbox %0d cycles, free I/O tags reported %0d to %0d",
+                       cmd_idle_worst, mbx_idle_worst, tags_low[0], tags_high[0]));
+    env.note($sformatf("parse_admin_fair: longest gap between entries of a class with %0d fetched entries waiting, command stream %0d and mailbox %0d cycles (bound %0d)",
+                       backlog, cmd_busy_gap, mbx_busy_gap, turn_gap));
+    expect_true(both_backlog * 2 >= 64'(window),
+                $sformatf("parse_admin_fair: both classes had %0d fetched entries waiting in only %0d of %0d cycles",
+                          backlog, both_backlog, window));
+    expect_true(cmd_busy_gap <= 64'(turn_gap),
+                $sformatf("parse_admin_fair: command stream idle for %0d cycles with I/O entries waiting",
+                          cmd_busy_gap));
+    expect_true(mbx_busy_gap <= 64'(turn_gap),
+                $sformatf("parse_admin_fair: mailbox idle for %0d cycles with admin entries waiting",
+                          mbx_busy_gap));
     expect_true(admin_low != 0, "parse_admin_fair: the admin SQ ran dry inside the window");
     expect_true(io_low != 0, "parse_admin_fair: the I/O SQs ran dry inside the window");
     expect_true(io_gap <= 64'(allowed_gap),
@@ -449,6 +611,8 @@ class mbo_tests_ctrl extends mbo_tests;
     expect_true(admin_gap <= 64'(allowed_gap),
                 $sformatf("parse_admin_fair: no admin completion for %0d cycles under saturated I/O",
                           admin_gap));
+    env.fw.mbx_bp_pct = 0;
+    env.be.cmd_bp_pct = 0;
 
     // Let both streams drain
     admin_stop = 1;
