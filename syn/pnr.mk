@@ -28,6 +28,8 @@ pnr-report:
 pnr_cells = awk '/ cells$$/ { print $$1; exit }' $(PNR_DIR)/$(1)/reports/asap7/$(mbo_unit_$(1)_module)/base/synth_stat.txt
 
 # Lay out one unit, then check the routed result
+# A rerun goes on from the last finished step of the flow and keeps the log of
+# the run before it.
 # Stop after synthesis where the unit is too large for one layout run, which
 # then needs a reduced size in the unit list. A failed run does not stop the
 # other units. It leaves no check log, so the report fails on its missing
@@ -35,6 +37,7 @@ pnr_cells = awk '/ cells$$/ { print $$1; exit }' $(PNR_DIR)/$(1)/reports/asap7/$
 $(addprefix pnr-,$(MBO_UNITS)): pnr-%:
 	@mkdir -p $(PNR_DIR)/$*
 	@rm -f $(PNR_DIR)/$*/check.log
+	@if [ -f $(PNR_DIR)/$*/flow.log ]; then mv -f $(PNR_DIR)/$*/flow.log $(PNR_DIR)/$*/flow.previous.log; fi
 	@echo "pnr: $* ($(mbo_unit_$*_module) $(call mbo_unit_pnr_params,$*)) on $(PNR_CORES) cores, log in $(PNR_DIR)/$*/flow.log"
 	@if ! $(call pnr_flow,$*) synth > $(PNR_DIR)/$*/flow.log 2>&1; then \
 		tail -n 20 $(PNR_DIR)/$*/flow.log; echo "pnr: $* synthesis failed"; \
