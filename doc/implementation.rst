@@ -53,6 +53,12 @@ cells, so a unit that has grown past the limit never starts a layout that the ma
 The table gives the parameters that ``make pnr`` uses at this release and the unit's cell count
 from ``make synth-units``. Every unit measured so far is under the limit and runs at full size.
 
+The detailed router needs far more memory than the earlier steps. The error merge (19,120 cells)
+reached 7.1 GB on 4 threads in its first pass, and the arbiter (15,409 cells) was stopped by the
+machine for lack of memory at 4.9 GB on 3 threads. Run at most two unit layouts at once on a 23 GB
+machine, with no whole-build synthesis beside them. A rerun of ``make pnr-<unit>`` goes on from the
+last step that the flow finished, and the log of the run before it is kept as ``flow.previous.log``.
+
 .. list-table:: Units and their layout parameters
    :header-rows: 1
 
@@ -165,7 +171,9 @@ Gate-level checks
 ``mbo_nvme`` with one function and 16 I/O queue pairs (``GL_FUNCS``, ``GL_IOQ``), renamed to
 ``mbo_nvme_pf`` so that the top-level testbench takes it unchanged. The first release read and write
 test needs 16 I/O queue pairs, so that is the smallest build on which it runs. The reduced build
-keeps every unit and all 1,024 I/O tags, and only the state indexed by queue is smaller. The whole
+keeps every unit and all 1,024 I/O tags, and only the state indexed by queue is smaller, so it still
+has 509,317 standard cells and 325 macros. Its synthesis took 95 minutes on a loaded machine, nearly
+all of it in technology mapping. The whole
 PF build (about 540,000 cells) was not simulated at gate level. Its netlist comes from the release
 run of ``make synth``, and a Verilator model of that size was not tried on the project's 23 GB
 machines.
@@ -210,7 +218,25 @@ Results
    * - error merge after placement and clock tree synthesis
      - worst setup slack +85.3 ps, worst hold slack +40.6 ps (before routing)
      - ``make pnr-err_merge`` (the flow's clock tree metrics)
+   * - error merge after global routing
+     - worst setup slack +61.1 ps at WC, worst hold slack +41.9 ps at BC
+     - ``make pnr-err_merge`` (the flow's global route report)
+   * - error merge, first pass of the detailed router
+     - 5,224 violations (2,979 of them M2 end-of-line keep-out), 45 minutes on 4 threads
+     - ``make pnr-err_merge`` (the flow log)
+   * - cells of the submission arbiter in its layout run
+     - 15,409 (1,768.9 um2), no macros
+     - ``make pnr-sq_arb`` (its synthesis step)
+   * - submission arbiter after clock tree synthesis
+     - worst setup slack +157.6 ps at WC, worst hold slack +38.6 ps at BC
+     - ``make pnr-sq_arb`` (the flow's clock tree report)
+   * - submission arbiter after global routing
+     - worst setup slack +75.9 ps at WC, worst hold slack +39.3 ps at BC
+     - ``make pnr-sq_arb`` (the flow's global route report)
+   * - reduced build for the gate-level checks (1 function, 16 I/O queue pairs)
+     - 509,317 standard cells and 325 macros, 148,415 um2 with the macros
+     - ``make gl-syn``
 
-No unit layout had reached the end of routing when these results were recorded, and ``make gl``
-had not finished, so neither has a final result here yet. The submission fetcher is within 200
-cells of the layout limit.
+No unit layout had reached the end of detailed routing when these results were recorded, so none
+has a final result here yet. The slack figures before detailed routing are estimates from the
+placement or the global routes. The submission fetcher is within 200 cells of the layout limit.
