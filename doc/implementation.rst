@@ -54,8 +54,9 @@ The table gives the parameters that ``make pnr`` uses at this release and the un
 from ``make synth-units``. Every unit measured so far is under the limit and runs at full size.
 
 The detailed router needs far more memory than the earlier steps. The error merge (19,120 cells)
-reached 7.1 GB on 4 threads in its first pass, and the arbiter (15,409 cells) was stopped by the
-machine for lack of memory at 4.9 GB on 3 threads. Run at most two unit layouts at once on a 23 GB
+reached 7.4 GB on 4 threads, and the detailed routing of the arbiter (15,409 cells) was stopped
+twice by the machine for lack of memory, at 4.9 GB and 4.2 GB on 3 threads, while other jobs held
+the rest. Run at most two unit layouts at once on a 23 GB
 machine, with no whole-build synthesis beside them. A rerun of ``make pnr-<unit>`` goes on from the
 last step that the flow finished, and the log of the run before it is kept as ``flow.previous.log``.
 
