@@ -237,7 +237,13 @@ Results
    * - reduced build for the gate-level checks (1 function, 16 I/O queue pairs)
      - 509,317 standard cells and 325 macros, 148,415 um2 with the macros
      - ``make gl-syn``
+   * - reset of the reduced netlist from unknown state in Icarus Verilog
+     - every control output 0 or 1 in all 201 samples, at the end of reset and on each of the 200
+       cycles after it (8 minutes to compile and simulate)
+     - ``make gl-reset``
 
 No unit layout had reached the end of detailed routing when these results were recorded, so none
-has a final result here yet. The slack figures before detailed routing are estimates from the
+has a final result here yet. The first-release test on the netlist (``make gl-test``) has not run,
+because a Verilator model of 509,317 cells could not be built beside the layouts in the memory that
+was left. The slack figures before detailed routing are estimates from the
 placement or the global routes. The submission fetcher is within 200 cells of the layout limit.
