@@ -243,7 +243,7 @@ Results
      - ``make gl-reset``
 
 No unit layout had reached the end of detailed routing when these results were recorded, so none
-has a final result here yet. The first-release test on the netlist (``make gl-test``) has not run,
-because a Verilator model of 509,317 cells could not be built beside the layouts in the memory that
-was left. The slack figures before detailed routing are estimates from the
+has a final result here yet. The first-release test on the netlist (``make gl-test``) has not run.
+Its Verilator build of 509,317 cells was not started, because the machine had only a few GB free
+beside the layouts. The slack figures before detailed routing are estimates from the
 placement or the global routes. The submission fetcher is within 200 cells of the layout limit.
