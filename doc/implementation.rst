@@ -54,7 +54,7 @@ The table gives the parameters that ``make pnr`` uses at this release and the un
 from ``make synth-units``. Every unit measured so far is under the limit and runs at full size.
 
 The detailed router needs far more memory than the earlier steps. The error merge (19,120 cells)
-reached 7.4 GB on 4 threads, and the detailed routing of the arbiter (15,409 cells) was stopped
+reached 7.7 GB on 4 threads, and the detailed routing of the arbiter (15,409 cells) was stopped
 twice by the machine for lack of memory, at 4.9 GB and 4.2 GB on 3 threads, while other jobs held
 the rest. Run at most two unit layouts at once on a 23 GB
 machine, with no whole-build synthesis beside them. A rerun of ``make pnr-<unit>`` goes on from the
@@ -190,7 +190,9 @@ driver, and the test uses only the first 16.
 cycles with every request input low and every ready input high, and then checks on every clock for
 200 cycles after the release that each control output is 0 or 1. The control outputs are every
 valid and ready of the AXI4, AXI4-Lite and stream ports and ``cfg_flr_done``. Response codes and
-payloads are qualified by their valid and are not checked.
+payloads are qualified by their valid and are not checked. The write data and H2D data outputs have
+no reset, so the check fails unless they are still unknown at the end of reset, which shows that the
+run started from unknown state.
 
 Results
 -------
@@ -222,8 +224,9 @@ Results
    * - error merge after global routing
      - worst setup slack +61.1 ps at WC, worst hold slack +41.9 ps at BC
      - ``make pnr-err_merge`` (the flow's global route report)
-   * - error merge, first pass of the detailed router
-     - 5,224 violations (2,979 of them M2 end-of-line keep-out), 45 minutes on 4 threads
+   * - error merge, first two passes of the detailed router
+     - 5,224 violations after the first (2,979 of them M2 end-of-line keep-out, 45 minutes on 4
+       threads), 1,062 after the second (40 minutes)
      - ``make pnr-err_merge`` (the flow log)
    * - cells of the submission arbiter in its layout run
      - 15,409 (1,768.9 um2), no macros

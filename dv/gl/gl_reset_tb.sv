@@ -13,7 +13,10 @@ module gl_reset_tb;
   reg rst_n = 1'b0;
   integer unknown = 0;
   integer checked = 0;
+  reg started_unknown = 1'b0;
 
+  wire [255:0] m_axi_wdata;
+  wire [255:0] h2d_tdata;
   wire m_axi_awvalid;
   wire m_axi_wvalid;
   wire m_axi_bready;
@@ -50,7 +53,7 @@ module gl_reset_tb;
     .m_axi_awuser(),
     .m_axi_wvalid(m_axi_wvalid),
     .m_axi_wready(1'b1),
-    .m_axi_wdata(),
+    .m_axi_wdata(m_axi_wdata),
     .m_axi_wstrb(),
     .m_axi_wlast(),
     .m_axi_bvalid(1'b0),
@@ -95,7 +98,7 @@ module gl_reset_tb;
     .cmd(),
     .h2d_tvalid(h2d_tvalid),
     .h2d_tready(1'b1),
-    .h2d_tdata(),
+    .h2d_tdata(h2d_tdata),
     .h2d_tkeep(),
     .h2d_tlast(),
     .h2d_tid(),
@@ -153,13 +156,19 @@ module gl_reset_tb;
     repeat (RESET_CYCLES) @(posedge clk);
     @(negedge clk);
     check_outputs();
+
+    // Confirm the start from unknown state on the data outputs, which have no reset
+    started_unknown = (^{m_axi_wdata, h2d_tdata} === 1'bx);
+    $display("gl_reset: data outputs in reset %s", started_unknown ? "unknown" : "known");
     rst_n = 1'b1;
     $display("gl_reset: reset released, checking %0d cycles", CHECK_CYCLES);
     repeat (CHECK_CYCLES) begin
       @(negedge clk);
       check_outputs();
     end
-    if (unknown != 0 || checked != CHECK_CYCLES + 1) begin
+    if (!started_unknown) begin
+      $display("gl_reset: FAIL, the netlist did not start from unknown state");
+    end else if (unknown != 0 || checked != CHECK_CYCLES + 1) begin
       $display("gl_reset: FAIL, %0d of %0d samples with an unknown control output", unknown,
                checked);
     end else begin
