@@ -53,6 +53,13 @@ cells, so a unit that has grown past the limit never starts a layout that the ma
 The table gives the parameters that ``make pnr`` uses at this release and the unit's cell count
 from ``make synth-units``. Every unit measured so far is under the limit and runs at full size.
 
+The detailed router needs far more memory than the earlier steps. The error merge (19,120 cells)
+reached 7.7 GB on 4 threads, and the detailed routing of the arbiter (15,409 cells) was stopped
+twice by the machine for lack of memory, at 4.9 GB and 4.2 GB on 3 threads, while other jobs held
+the rest. Run at most two unit layouts at once on a 23 GB
+machine, with no whole-build synthesis beside them. A rerun of ``make pnr-<unit>`` goes on from the
+last step that the flow finished, and the log of the run before it is kept as ``flow.previous.log``.
+
 .. list-table:: Units and their layout parameters
    :header-rows: 1
 
@@ -165,7 +172,9 @@ Gate-level checks
 ``mbo_nvme`` with one function and 16 I/O queue pairs (``GL_FUNCS``, ``GL_IOQ``), renamed to
 ``mbo_nvme_pf`` so that the top-level testbench takes it unchanged. The first release read and write
 test needs 16 I/O queue pairs, so that is the smallest build on which it runs. The reduced build
-keeps every unit and all 1,024 I/O tags, and only the state indexed by queue is smaller. The whole
+keeps every unit and all 1,024 I/O tags, and only the state indexed by queue is smaller, so it still
+has 509,317 standard cells and 325 macros. Its synthesis took 95 minutes on a loaded machine, nearly
+all of it in technology mapping. The whole
 PF build (about 540,000 cells) was not simulated at gate level. Its netlist comes from the release
 run of ``make synth``, and a Verilator model of that size was not tried on the project's 23 GB
 machines.
@@ -181,7 +190,9 @@ driver, and the test uses only the first 16.
 cycles with every request input low and every ready input high, and then checks on every clock for
 200 cycles after the release that each control output is 0 or 1. The control outputs are every
 valid and ready of the AXI4, AXI4-Lite and stream ports and ``cfg_flr_done``. Response codes and
-payloads are qualified by their valid and are not checked.
+payloads are qualified by their valid and are not checked. The write data and H2D data outputs have
+no reset, so the check fails unless they are still unknown at the end of reset, which shows that the
+run started from unknown state.
 
 Results
 -------
@@ -210,7 +221,32 @@ Results
    * - error merge after placement and clock tree synthesis
      - worst setup slack +85.3 ps, worst hold slack +40.6 ps (before routing)
      - ``make pnr-err_merge`` (the flow's clock tree metrics)
+   * - error merge after global routing
+     - worst setup slack +61.1 ps at WC, worst hold slack +41.9 ps at BC
+     - ``make pnr-err_merge`` (the flow's global route report)
+   * - error merge, first two passes of the detailed router
+     - 5,224 violations after the first (2,979 of them M2 end-of-line keep-out, 45 minutes on 4
+       threads), 1,062 after the second (40 minutes)
+     - ``make pnr-err_merge`` (the flow log)
+   * - cells of the submission arbiter in its layout run
+     - 15,409 (1,768.9 um2), no macros
+     - ``make pnr-sq_arb`` (its synthesis step)
+   * - submission arbiter after clock tree synthesis
+     - worst setup slack +157.6 ps at WC, worst hold slack +38.6 ps at BC
+     - ``make pnr-sq_arb`` (the flow's clock tree report)
+   * - submission arbiter after global routing
+     - worst setup slack +75.9 ps at WC, worst hold slack +39.3 ps at BC
+     - ``make pnr-sq_arb`` (the flow's global route report)
+   * - reduced build for the gate-level checks (1 function, 16 I/O queue pairs)
+     - 509,317 standard cells and 325 macros, 148,415 um2 with the macros
+     - ``make gl-syn``
+   * - reset of the reduced netlist from unknown state in Icarus Verilog
+     - every control output 0 or 1 in all 201 samples, at the end of reset and on each of the 200
+       cycles after it (8 minutes to compile and simulate)
+     - ``make gl-reset``
 
-No unit layout had reached the end of routing when these results were recorded, and ``make gl``
-had not finished, so neither has a final result here yet. The submission fetcher is within 200
-cells of the layout limit.
+No unit layout had reached the end of detailed routing when these results were recorded, so none
+has a final result here yet. The first-release test on the netlist (``make gl-test``) has not run.
+Its Verilator build of 509,317 cells was not started, because the machine had only a few GB free
+beside the layouts. The slack figures before detailed routing are estimates from the
+placement or the global routes. The submission fetcher is within 200 cells of the layout limit.
