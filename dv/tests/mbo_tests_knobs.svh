@@ -510,9 +510,12 @@ class mbo_tests_knobs extends mbo_tests_reset;
     all_traffic();
   endtask
 
-  // Message counts of every vector since the last start. A coalescing vector sends at least
-  // one message per THR + 1 CQEs, and one more for the rest once TIME has run out, except for
-  // the CQEs a disable drops.
+  // Message counts and order of every vector since the last start
+  // A vector that becomes due while its message is pending shares that message, so the count
+  // of messages has no floor beyond one. Where every CQE makes its vector due at once or by
+  // time, the last CQE must be followed by a message. With THR 1 or more and no TIME, at least
+  // one message must follow once THR + 1 CQEs are counted beyond the THR that each disable can
+  // drop.
   static function void check_coalescing();
     int sent[int];
     for (int i = msg_base; i < env.msix.msgs.size(); i++)
@@ -525,12 +528,14 @@ class mbo_tests_knobs extends mbo_tests_reset;
                                                   v, sent[v], sb.acked(v)));
     foreach (sb.acked_cqes[v]) begin
       int fn = v / int'(model.queues_per_func);
-      int rest = k("coal_time") != 0 ? k("coal_thr") : 0;
-      int floor = (sb.acked_cqes[v] - disables * k("coal_thr") + rest) / (k("coal_thr") + 1);
       int got = sent.exists(v) ? sent[v] : 0;
-      if (intr.immediate(v)) continue;
-      expect_true(got >= floor, $sformatf("knobs: vector %0d sent %0d messages for %0d CQEs with THR %0d",
-                                          v, got, sb.acked_cqes[v], intr.thr[fn]));
+      int counted = sb.acked_cqes[v] - disables * intr.thr[fn];
+      if (intr.immediate(v) || intr.thr[fn] == 0 || intr.time_units[fn] != 0)
+        expect_true(sb.msix_followed(v), $sformatf("knobs: vector %0d CQE acknowledged at cycle %0d has no later message",
+                                                   v, sb.msix_last_ack[v]));
+      else if (counted >= intr.thr[fn] + 1)
+        expect_true(got >= 1, $sformatf("knobs: vector %0d sent no message for %0d CQEs with THR %0d",
+                                        v, sb.acked_cqes[v], intr.thr[fn]));
     end
     env.note($sformatf("knobs: message counts of %0d vectors checked", sent.size()));
   endfunction
