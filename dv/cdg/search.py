@@ -67,13 +67,14 @@ KNOBS = [
     ("coal_tick", 100, 5000, 0.0),
     ("cd_pct", 0, 100, 0.5),
     ("disable_at", 0, 40000, 0.7),
-    ("shutdown", 0, 2, 0.6),
     ("reset_at", 0, 40000, 0.8),
 ]
 
-BRANCH_KINDS = ("if", "else", "elsif", "case")
-RTL_PATH = re.compile(r"(^|/)rtl/")
-ASAP7_PATH = re.compile(r"(^|/)rtl/common/asap7/")
+# Branch arms as make coverage counts them, summed over instances and builds
+BRANCH_KINDS = ("if", "elsif", "else", "case", "cond_then", "cond_else")
+POINT_TYPES = ("line", "branch")
+RTL_PATH = re.compile(r"(?:^|/)(rtl/.+)$")
+ASAP7_PATH = "rtl/common/asap7/"
 
 
 def log(message):
@@ -91,10 +92,18 @@ def parse_point(key):
     return fields
 
 
+def point_id(fields):
+    """File under rtl/, line, column and kind, or None for any other point"""
+    match = RTL_PATH.search(os.path.normpath(fields.get("f", "")))
+    if (not match or match.group(1).startswith(ASAP7_PATH)
+            or fields.get("t") not in POINT_TYPES):
+        return None
+    return (match.group(1), int(fields.get("l", "0")), fields.get("n", ""), fields.get("o", ""))
+
+
 def read_coverage(path):
-    """Hit count of every point, keyed by the point's key"""
+    """Hit count of every RTL line and branch point, summed over its instances"""
     counts = {}
-    meta = {}
     pattern = re.compile(r"^C '(.*)' (\d+)\s*$")
     with open(path, encoding="latin-1") as handle:
         for number, line in enumerate(handle, 1):
@@ -103,46 +112,37 @@ def read_coverage(path):
             match = pattern.match(line)
             if not match:
                 raise ValueError(f"{path} line {number} unparsed")
-            key, count = match.group(1), int(match.group(2))
-            counts[key] = counts.get(key, 0) + count
-            if key not in meta:
-                meta[key] = parse_point(key)
-    return counts, meta
+            ident = point_id(parse_point(match.group(1)))
+            if ident is not None:
+                counts[ident] = counts.get(ident, 0) + int(match.group(2))
+    if not counts:
+        raise ValueError(f"{path} holds no RTL line or branch points")
+    return counts
 
 
 class Design:
-    """Branch points of the RTL and the neighbors that measure closeness"""
+    """Branch arms of the RTL and the neighbors that measure closeness"""
 
-    def __init__(self, meta):
-        self.branches = []
+    def __init__(self, points):
+        self.branches = sorted(key for key in points if key[3] in BRANCH_KINDS)
+        self.branch_set = set(self.branches)
         self.neighbors = {}
-        by_scope = {}
-        for key, fields in meta.items():
-            path = fields.get("f", "")
-            if (fields.get("t") not in ("line", "branch") or not RTL_PATH.search(path)
-                    or ASAP7_PATH.search(path)):
-                continue
-            scope = (fields.get("h", ""), path)
-            line = int(fields.get("l", "0"))
-            by_scope.setdefault(scope, []).append((line, int(fields.get("n", "0")), key,
-                                                   fields.get("o", "")))
-            if fields.get("o") in BRANCH_KINDS:
-                self.branches.append(key)
+        by_file = {}
+        for key in points:
+            by_file.setdefault(key[0], []).append(key)
 
-        # Siblings share the statement's line; the point just above encloses or precedes it
-        for points in by_scope.values():
-            points.sort()
-            for index, (line, _, key, kind) in enumerate(points):
-                if kind not in BRANCH_KINDS:
+        # Sibling arms share the statement's line, and the point just above encloses or precedes it
+        for keys in by_file.values():
+            keys.sort(key=lambda item: (item[1], item[2], item[3]))
+            for index, key in enumerate(keys):
+                if key[3] not in BRANCH_KINDS:
                     continue
-                near = [other for (other_line, _, other, _) in points
-                        if other_line == line and other != key]
+                near = [other for other in keys if other[1] == key[1] and other != key]
                 for back in range(index - 1, -1, -1):
-                    if points[back][0] < line:
-                        near.append(points[back][2])
+                    if keys[back][1] < key[1]:
+                        near.append(keys[back])
                         break
                 self.neighbors[key] = near
-        self.branch_set = set(self.branches)
 
 
 def reach(design, counts, key):
@@ -154,11 +154,6 @@ def reach(design, counts, key):
 def repair(knobs):
     """Keep a run short and inside what the test checks"""
     page = 4096 << knobs["mps"]
-
-    # With THR 0 every CQE is due alone and may share a pending message, so the test's count
-    # check would not hold; coalescing is searched with THR 1 or more
-    if knobs["coal_thr"] == 0:
-        knobs["coal_time"] = 0
 
     # Lists of up to 256 KiB and about 2 MiB of data in all
     knobs["list_pages_max"] = max(3, min(knobs["list_pages_max"], (256 << 10) // page))
@@ -242,7 +237,7 @@ def run_candidate(args, folder, knobs):
         if not os.path.exists(coverage_path):
             status = "no coverage"
         else:
-            counts, _ = read_coverage(coverage_path)
+            counts = read_coverage(coverage_path)
     return {"knobs": knobs, "status": status, "counts": counts, "seconds": time.time() - started,
             "cycles": cycles, "folder": folder}
 
@@ -280,15 +275,20 @@ def main():
                         help="coverage data to start from (repeatable)")
     parser.add_argument("--population", type=int, default=12)
     parser.add_argument("--generations", type=int, default=6)
-    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--minutes", type=float, default=0,
+                        help="start no generation after this many minutes (0 for no limit)")
+    parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--seed", type=int, default=1, help="seed of the search itself")
     parser.add_argument("--sim-seed", type=int, default=1, help="seed of every simulation")
     parser.add_argument("--max-cycles", type=int, default=400000)
-    parser.add_argument("--timeout", type=int, default=600, help="seconds per candidate")
+    parser.add_argument("--timeout", type=int, default=180, help="seconds per candidate")
     parser.add_argument("--mutation", type=float, default=0.15)
     parser.add_argument("--elite", type=int, default=2)
     args = parser.parse_args()
 
+    # Each run starts in its own folder
+    args.bin = os.path.abspath(args.bin)
+    args.work = os.path.abspath(args.work)
     if not os.access(args.bin, os.X_OK):
         log(f"no binary {args.bin}")
         return 1
@@ -303,12 +303,14 @@ def main():
     covered = set()
     design = None
     for path in args.baseline:
-        counts, meta = read_coverage(path)
-        design = design or Design(meta)
+        counts = read_coverage(path)
         covered |= {key for key, count in counts.items() if count > 0}
-        log(f"baseline {path}: {len(counts)} points")
+        log(f"baseline {path}: {len(counts)} RTL points, {len(covered)} hit so far")
 
+    if not args.baseline:
+        log("no baseline, so the search starts from nothing")
     population = [random_knobs(rng) for _ in range(args.population)]
+    seen = {}
     best_reach = {}
     winners = []
     failures = []
@@ -316,19 +318,30 @@ def main():
     baseline_branches = None
     number = 0
 
+    generations = 0
     for generation in range(args.generations):
+        if args.minutes and time.time() - started > 60 * args.minutes:
+            log(f"time limit of {args.minutes:g} minutes reached before generation {generation}")
+            break
+        generations += 1
         log(f"generation {generation}: {len(population)} candidates on {args.jobs} jobs")
         results = []
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
             futures = {}
             for knobs in population:
+                # Reuse the run of a knob set seen before, because every run has the same seed
+                signature = tuple(knobs[name] for name, _, _, _ in KNOBS)
+                if signature in seen:
+                    results.append(dict(seen[signature], generation=generation, gain=0, cached=True))
+                    continue
                 folder = os.path.join(args.work, "runs", f"g{generation:02d}_c{number:03d}")
-                futures[pool.submit(run_candidate, args, folder, knobs)] = number
+                futures[pool.submit(run_candidate, args, folder, knobs)] = (number, signature)
                 number += 1
             for future in concurrent.futures.as_completed(futures):
                 result = future.result()
-                result["id"] = futures[future]
+                result["id"], signature = futures[future]
                 result["generation"] = generation
+                seen[signature] = result
                 results.append(result)
                 log(f"  candidate {result['id']}: {result['status']}, {result['cycles']} cycles, "
                     f"{result['seconds']:.0f} s")
@@ -336,8 +349,7 @@ def main():
         # The design's points come from the first run that wrote coverage
         for result in results:
             if design is None and result["counts"] is not None:
-                _, meta = read_coverage(os.path.join(result["folder"], "coverage.dat"))
-                design = Design(meta)
+                design = Design(result["counts"])
         if design is None or not design.branches:
             log("no candidate wrote coverage of RTL branches")
             return 1
@@ -358,7 +370,7 @@ def main():
                     best_reach[key] = value
         for result in results:
             score(design, covered, best_reach, result)
-            if result["status"] != "pass":
+            if result["status"] != "pass" and not result.get("cached"):
                 failures.append(result)
         results.sort(key=lambda item: item["fitness"], reverse=True)
 
@@ -380,7 +392,8 @@ def main():
             f"{total} of {len(design.branches)} branches covered "
             f"({100.0 * total / len(design.branches):.2f}%), {len(winners)} winners, "
             f"{time.time() - started:.0f} s")
-        history.append({"generation": generation, "covered": total,
+        history.append({"generation": generation, "candidates": len(results),
+                        "gained": sum(item.get("gain", 0) for item in results), "covered": total,
                         "best": results[0]["fitness"]})
 
         # Next generation: elites, then crossover and mutation of tournament picks
@@ -403,13 +416,11 @@ def main():
     uncovered = sorted(key for key in design.branches if key not in covered)
     with open(os.path.join(args.work, "uncovered.txt"), "w") as handle:
         for key in uncovered:
-            fields = parse_point(key)
-            handle.write(f"{fields.get('f')}:{fields.get('l')} {fields.get('o')} "
-                         f"{fields.get('h')}\n")
+            handle.write(f"{key[0]}:{key[1]} column {key[2]} {key[3]}\n")
     wall = time.time() - started
     summary = {
         "candidates": number,
-        "generations": args.generations,
+        "generations": generations,
         "population": args.population,
         "jobs": args.jobs,
         "seed": args.seed,
@@ -428,7 +439,7 @@ def main():
     }
     with open(os.path.join(args.work, "summary.json"), "w") as handle:
         json.dump(summary, handle, indent=2)
-    log(f"{number} candidates in {args.generations} generations, "
+    log(f"{number} candidates in {generations} generations, "
         f"{summary['gained']} branches gained over the baseline "
         f"({summary['covered_branches']} of {summary['branches']}), "
         f"{len(winners)} winners, {len(failures)} failed runs, {wall / 60:.1f} minutes")
