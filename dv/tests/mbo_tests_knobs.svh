@@ -305,12 +305,27 @@ class mbo_tests_knobs extends mbo_tests_reset;
     count(on_write ? "data write" : "data read");
   endfunction
 
+  // Give the scoreboard the frames that a fault keeps out of the pool
+  // A faulted frame stays out of the pool because its error range stays in the models, but its
+  // bytes still belong to the command. Its owner is left in place after the command retires,
+  // which is harmless because nothing allocates the frame again.
+  static function void own_kept(mbo_ref_cmd c, longint unsigned all[$],
+                                longint unsigned pooled[$]);
+    if (c == null) return;
+    foreach (all[i]) begin
+      bit found = 0;
+      foreach (pooled[j]) if (pooled[j] == all[i]) found = 1;
+      if (!found) sb.frame_owner[all[i]] = c;
+    end
+  endfunction
+
   // Block command through PRP1 and PRP2 as a page
   static task block_cmd(mbo_host_driver h, mbo_ref_sq sq, bit write);
     int unsigned page = model.page_size(h.fn);
     int unsigned length = 512 * $urandom_range(1, k("blocks_max"));
     int unsigned offset = 0;
     longint unsigned frames[$];
+    longint unsigned all[$];
     longint unsigned frame;
     longint unsigned prp1;
     longint unsigned prp2;
@@ -336,12 +351,14 @@ class mbo_tests_knobs extends mbo_tests_reset;
     end
     if (h.halted) return;
     if (write) h.fill_random(prp1, prp2, offset, length);
+    all = frames;
     if (write && mbo_chance(k("read_err_pct")))
       data_error(0, prp1, prp2, page, offset, length, frames);
     if (!write && mbo_chance(k("write_err_pct")))
       data_error(1, prp1, prp2, page, offset, length, frames);
     h.submit(sq, h.make_sqe(write ? 8'h01 : 8'h02, nsid, prp1, prp2, $urandom, 0,
                             32'(blocks - 1)), c, frames);
+    own_kept(c, all, frames);
   endtask
 
   // List command with a PRP1 offset, list offset, chain position and last-slot choice
@@ -353,6 +370,7 @@ class mbo_tests_knobs extends mbo_tests_reset;
     int list_offset = 0;
     int chains[$];
     longint unsigned frames[$];
+    longint unsigned all[$];
     longint unsigned prp1;
     longint unsigned prp2;
     bit [31:0] nsid;
@@ -380,9 +398,11 @@ class mbo_tests_knobs extends mbo_tests_reset;
     blocks = nsid == 2 ? length / 4096 : length / 512;
     h.build_prps(length, offset, list_offset, chains, prp1, prp2, frames);
     if (h.halted) return;
+    all = frames;
     list_fault(prp1, prp2, length, frames);
     h.submit(sq, h.make_sqe(write ? 8'h01 : 8'h02, nsid, prp1, prp2, $urandom, 0,
                             32'(blocks - 1)), c, frames);
+    own_kept(c, all, frames);
   endtask
 
   // List read error or bad entry at a random slot
