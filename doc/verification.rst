@@ -1161,13 +1161,16 @@ function, so each run is checked against the model like any other test. It enabl
 functions at the chosen page size, creates the queue pairs, starts one traffic thread per SQ and
 waits for every command to complete. A disable point clears CC.EN of function 0 under traffic,
 checks that every tag returns (one function only), enables again and runs a second round on new
-queues. A reset point asserts ``rst_n`` under traffic and starts again from a new model. With
-coalescing on, the message count of every vector is checked against its acknowledged CQEs (at
-most one message per CQE, and at least one per THR + 1 CQEs, plus one for the rest once TIME
-has run out, less THR per disable). With THR 0 and TIME set, a CQE may share a pending message,
-so that lower bound does not hold and the search does not draw that setting. It runs in both
-builds, and in the SR-IOV build
-``functions`` sets how many functions carry traffic.
+queues. A reset point asserts ``rst_n`` under traffic and starts again from a new model.
+
+With coalescing on, every vector is checked against its acknowledged CQEs. A vector never sends
+more messages than it has CQEs. Because a vector that becomes due while its message is pending
+shares that message, the message count has no other floor. Where every CQE makes its vector due
+(THR 0, TIME set, CD or vector 0), a message must be issued after the vector's last CQE. With THR
+1 or more and no TIME, at least one message must be sent once THR + 1 CQEs are counted beyond
+the THR that each disable can drop. A frame whose data or list read is made to fail is kept out
+of the frame pool but stays owned by its command. The test runs in both builds, and in the SR-IOV
+build ``functions`` sets how many functions carry traffic.
 
 .. list-table::
    :header-rows: 1

@@ -281,10 +281,12 @@ class mbo_tests_knobs extends mbo_tests_reset;
         env.fw.set_vector_cd(h.fn, vector, 1);
         intr.cd[model.gq(h.fn, vector)] = 1;
       end
-      if (h.ams != 0)
-        create_sq_class(h, q, pick("sq_depth_min", "sq_depth_max"), q,
-                        mbo_class_e'($urandom_range(0, 3)), sq);
-      else h.create_sq(q, pick("sq_depth_min", "sq_depth_max"), q, 0, sq);
+      // Register the ring of a classed SQ, which create_sq_class leaves to its caller
+      if (h.ams != 0) begin
+        int unsigned depth = pick("sq_depth_min", "sq_depth_max");
+        create_sq_class(h, q, depth, q, mbo_class_e'($urandom_range(0, 3)), sq);
+        env.mem.register_frames(sq.base, 64'(64 * depth));
+      end else h.create_sq(q, pick("sq_depth_min", "sq_depth_max"), q, 0, sq);
       sqs.push_back(sq);
     end
     env.note($sformatf("knobs: function %0d, %0d I/O queue pairs created", h.fn, sqs.size()));
