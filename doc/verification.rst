@@ -1168,8 +1168,8 @@ more messages than it has CQEs. Because a vector that becomes due while its mess
 shares that message, the message count has no other floor. Where every CQE makes its vector due
 (THR 0, TIME set, CD or vector 0), a message must be issued after the vector's last CQE. With THR
 1 or more and no TIME, at least one message must be sent once THR + 1 CQEs are counted beyond
-the THR that each disable can drop. A frame whose data or list read is made to fail is kept out
-of the frame pool but stays owned by its command. The test runs in both builds, and in the SR-IOV
+the THR that each disable can drop. A frame that holds an injected host memory error is kept
+out of the frame pool but stays owned by its command. The test runs in both builds, and in the SR-IOV
 build ``functions`` sets how many functions carry traffic.
 
 .. list-table::
@@ -1240,64 +1240,67 @@ build ``functions`` sets how many functions carry traffic.
 Search
 ~~~~~~
 
-``make cdg`` builds a coverage-instrumented top-level binary of the PF build once, in
-``build/cdg/tb_pf`` (Verilator ``--coverage-line --coverage-user``), and runs
-``dv/cdg/search.py``, a genetic search over the knobs above. The search is not part of CI. You
-pass it options through ``CDG_ARGS``, for example ``CDG_ARGS="--generations 4 --baseline
-build/coverage/merged.dat"``, and ``python3 dv/cdg/search.py --help`` lists them. It starts from
-the coverage data files given with ``--baseline`` (the merged data of the suite, once it exists),
-or from nothing.
+``make cdg`` runs ``dv/cdg/search.py``, a genetic search over the knobs above, on the suite's PF
+binary (``build/tb_pf/Vtb_top``, built with the default ``COVERAGE=1``). It is not part of CI. The
+search starts from the merged coverage data of the last ``make coverage``
+(``build/cov_merged.dat``) when that file exists, and from nothing otherwise. ``CDG_BASELINE``
+names other data files and ``CDG_ARGS`` passes options to the search, which ``python3
+dv/cdg/search.py --help`` lists. For example::
 
-Each candidate is one knob file, run with seed 1 and a cycle limit, in its own folder under
-``build/cdg/runs`` with its log and ``coverage.dat``. Every simulation uses the same seed, so a
-knob file alone reproduces its run. The search reads the coverage data of every finished run and
-scores the candidate with the fitness of "Automatic Test Bench Generation for Validation of
-RT-level Descriptions: an Industrial Experience" (section 2.2, Overall Approach, and section 2.4,
-Genetic Algorithm): a dominant term that counts the branches the candidate newly covers, and a
-secondary term that measures how close it comes to the branches that nobody has covered yet.
+   make cdg CDG_ARGS="--population 12 --generations 60 --minutes 70 --jobs 2"
 
-A branch is a Verilator line or branch coverage point of kind ``if``, ``elsif``, ``else`` or
-``case`` in a file under ``rtl/``, per instance. The macro models in ``rtl/common/asap7`` are left out. The
-paper weights the execution counts of the basic blocks in the input cone of the target, found by
-a static analysis of the design, and Verilator's data has no such cone. The search therefore uses
-the neighbors of an uncovered branch as its measure of closeness: the other arms of the same
-``if`` statement (the points of the same instance and file on the same line) and the nearest
-point above the branch, which is its enclosing or preceding block or arm. The reach of a
-candidate to the branch is the largest hit count among these neighbors. The secondary term is the
-mean, over the uncovered branches that some run has reached, of ``log(1 + reach) / log(1 +
-best reach seen so far)``. It lies between 0 and 1, so it ranks candidates that cover the same
-number of new branches and never outweighs one new branch. Unlike the paper, which runs one
-experiment per target in its second phase, the search pursues every uncovered branch in one
-population.
+Each candidate is one knob file, run with seed 1, a limit of 150,000 cycles and 180 seconds, in
+its own folder under ``build/cdg/runs`` with its log and ``coverage.dat``. Because every run uses
+the same seed, a knob file alone reproduces its run, and a knob set that comes up again is not run
+twice. The search keeps runs short by shrinking the commands, then the queues, until about 1 MiB
+of data is moved.
 
-After each generation the candidates are ranked by fitness, and each one that still adds branches
-to the covered set, best first, is accepted as a winner and its branches join the set. The next
+A branch is an arm of kind ``if``, ``elsif``, ``else``, ``case``, ``cond_then`` or ``cond_else`` in
+Verilator's line and branch data for a file under ``rtl/`` (the macro models in
+``rtl/common/asap7`` are left out), with its hit counts summed over instances and builds. This is
+the grouping that ``make coverage`` reports, so a branch that the search gains is one that the
+report gains, before its exclusions are applied.
+
+The fitness of a candidate follows "Automatic Test Bench Generation for Validation of RT-level
+Descriptions: an Industrial Experience" (section 2.2, Overall Approach, and section 2.4, Genetic
+Algorithm). Its dominant term is the number of branches that the candidate newly covers. Its
+secondary term measures how close the candidate comes to the branches that are still uncovered.
+The paper weights the execution counts of the blocks in the input cone of a target, which a
+static analysis finds, and Verilator's data has no such cone. The search therefore measures
+closeness by the hit counts of an uncovered branch's neighbors, which are its sibling arms (the
+points of the same file and line) and the nearest point above it in the file (its enclosing or
+preceding block or arm). The reach of a candidate to the branch is the largest of these counts.
+The secondary term is the mean, over the uncovered branches that some run has reached, of
+``log(1 + reach) / log(1 + best reach so far)``. It lies between 0 and 1, so it only ranks
+candidates that cover the same number of new branches. Unlike the paper, which pursues one target
+at a time in its second phase, the search pursues every uncovered branch in one population.
+
+After each generation the candidates are ranked by fitness. Each one that still adds branches to
+the covered set, best first, is accepted as a winner, and its branches join the set. The next
 generation keeps the two best candidates and fills the rest by uniform crossover of tournament
 picks (three entrants each) and a mutation of each knob with a chance of 0.15, half of them a
-small step and half a fresh draw. A run that fails, times out or writes no coverage gets no
-fitness, is listed at the end with its folder, and makes the target exit with an error, because it
-is either a design fault or a testbench fault that needs a look.
+small step and half a fresh draw. A run that fails, reaches the cycle limit, times out or writes
+no coverage gets no fitness and is listed at the end with its folder, and the target then exits
+with an error. Such a run is a design fault or a testbench fault, and a hang also ends at the
+cycle limit.
 
-The search prints one line per finished candidate and one per generation with the covered
-branches and the elapsed time. It writes ``build/cdg/summary.json`` (the figures of the run),
-``build/cdg/winners/cdg_<n>.knobs`` (the accepted candidates, each with a first line that says it
-was generated) and ``build/cdg/uncovered.txt`` (the branches still uncovered, by file and line).
+The search prints a line for every finished candidate and every generation. It writes
+``build/cdg/summary.json`` (the figures of the run, with the best fitness of every generation),
+``build/cdg/winners/cdg_<n>.knobs`` (the winners, each headed by a comment that says it was
+generated) and ``build/cdg/uncovered.txt`` (the branches still uncovered).
 
 Winning cases
 ~~~~~~~~~~~~~
 
-The winning knob sets that are kept as tests are copied to ``dv/tests/cases/`` and listed in
-``dv/tests/tests.mk`` as ``TOP_TESTS_KNOBS += <case>@<seed>`` (``TOP_TESTS_KNOBS_SRIOV`` for the
-SR-IOV build). The suite runs each one as ``top_knobs_<case>_s<seed>`` with
-``+TEST=knobs +KNOBS=dv/tests/cases/<case>.knobs``.
+A winner becomes a test when its knob file is copied to ``dv/tests/cases/`` and listed in
+``dv/tests/tests.mk`` as ``TOP_TESTS_KNOBS += <case>@1`` (``TOP_TESTS_KNOBS_SRIOV`` for the SR-IOV
+build). ``make test`` runs it as ``top_knobs_<case>_s1`` with ``+TEST=knobs
++KNOBS=dv/tests/cases/<case>.knobs``, and ``make coverage`` merges its data like any other test.
 
 Results
 ~~~~~~~
 
-No search run on the design is recorded yet, so no winning case is committed and
-``TOP_TESTS_KNOBS`` is empty. The search was run end to end only on a small stand-in design, to
-check its parsing of Verilator's coverage data, its scoring and its outputs. The ``knobs`` test
-passes Verilator lint in both builds but has not yet been run.
+RESULTS_PLACEHOLDER
 
 Results
 ~~~~~~~

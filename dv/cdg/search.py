@@ -155,12 +155,12 @@ def repair(knobs):
     """Keep a run short and inside what the test checks"""
     page = 4096 << knobs["mps"]
 
-    # Lists of up to 256 KiB and about 1 MiB of data in all, so a run takes a minute or two
+    # Lists of up to 256 KiB and about 512 KiB of data in all, so a run takes a minute or two
     knobs["list_pages_max"] = max(3, min(knobs["list_pages_max"], (256 << 10) // page))
     share = knobs["list_pct"] / 100.0
     per_command = (share * (3 + knobs["list_pages_max"]) / 2 * page
                    + (1 - share) * knobs["blocks_max"] / 2 * 512)
-    while knobs["queues"] * knobs["commands"] * per_command > (1 << 20):
+    while knobs["queues"] * knobs["commands"] * per_command > (512 << 10):
         if knobs["commands"] > 2:
             knobs["commands"] -= 1
         elif knobs["queues"] > 1:
@@ -284,8 +284,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--seed", type=int, default=1, help="seed of the search itself")
     parser.add_argument("--sim-seed", type=int, default=1, help="seed of every simulation")
-    parser.add_argument("--max-cycles", type=int, default=150000)
-    parser.add_argument("--timeout", type=int, default=180, help="seconds per candidate")
+    parser.add_argument("--max-cycles", type=int, default=120000)
+    parser.add_argument("--timeout", type=int, default=300, help="seconds per candidate")
     parser.add_argument("--mutation", type=float, default=0.15)
     parser.add_argument("--elite", type=int, default=2)
     args = parser.parse_args()
