@@ -1300,7 +1300,53 @@ build). ``make test`` runs it as ``top_knobs_<case>_s1`` with ``+TEST=knobs
 Results
 ~~~~~~~
 
-RESULTS_PLACEHOLDER
+The last search ran with ``make cdg CDG_BASELINE=<merged data> CDG_ARGS="--population 10
+--generations 60 --minutes 55 --jobs 2"``. Its baseline was the merged coverage data of a full
+``make test`` and ``make coverage`` on the same RTL and testbench, apart from the ``knobs`` test.
+It ran 50 candidates in 6 generations in 56.5 minutes, two at a time on a shared machine, where
+a candidate took 35 to 262 seconds. The PF build has 2,015 branches in this grouping, and the
+baseline covers 1,980 of them. No candidate covered a further branch, so the search gained no
+branch and found no winner, and no search case is committed. The best fitness of every
+generation came from the secondary term alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - generation
+     - candidates
+     - branches gained
+     - best fitness
+   * - 0
+     - 10
+     - 0
+     - 0.963
+   * - 1
+     - 10 (8 run)
+     - 0
+     - 0.960
+   * - 2
+     - 10 (8 run)
+     - 0
+     - 0.969
+   * - 3
+     - 10 (8 run)
+     - 0
+     - 0.965
+   * - 4
+     - 10 (8 run)
+     - 0
+     - 0.964
+   * - 5
+     - 10 (8 run)
+     - 0
+     - 0.963
+
+Eight runs failed. Two reached the 300-second limit on the loaded machine, and one of them passed
+alone in 146 seconds without a limit. Four failed with a host read error on a write whose PRP1
+carries a dword offset, where up to 28 H2D bytes of the command differ from the model. The case
+``read_error_offset`` reproduces this on its own and is listed as a known issue. Two failed with a
+list read error on an H2D list command, where the H2D stream ends after 32 bytes while the model
+expects the command's whole length. No case of its own reproduces this yet.
 
 Results
 ~~~~~~~
