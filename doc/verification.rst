@@ -1249,11 +1249,11 @@ dv/cdg/search.py --help`` lists. For example::
 
    make cdg CDG_ARGS="--population 12 --generations 60 --minutes 70 --jobs 2"
 
-Each candidate is one knob file, run with seed 1, a limit of 150,000 cycles and 180 seconds, in
+Each candidate is one knob file, run with seed 1, a limit of 120,000 cycles and 300 seconds, in
 its own folder under ``build/cdg/runs`` with its log and ``coverage.dat``. Because every run uses
 the same seed, a knob file alone reproduces its run, and a knob set that comes up again is not run
-twice. The search keeps runs short by shrinking the commands, then the queues, until about 1 MiB
-of data is moved.
+twice. The search keeps runs short by shrinking the commands, then the queues, until about
+512 KiB of data is moved.
 
 A branch is an arm of kind ``if``, ``elsif``, ``else``, ``case``, ``cond_then`` or ``cond_else`` in
 Verilator's line and branch data for a file under ``rtl/`` (the macro models in
