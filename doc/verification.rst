@@ -1348,6 +1348,9 @@ carries a dword offset, where up to 28 H2D bytes of the command differ from the 
 list read error on an H2D list command, where the H2D stream ends after 32 bytes while the model
 expects the command's whole length. No case of its own reproduces this yet.
 
+The ``knobs`` test has been run in the PF build only. Its SR-IOV build was not compiled to the end,
+so no SR-IOV case is listed.
+
 Results
 ~~~~~~~
 
