@@ -1299,13 +1299,16 @@ function, so each run is checked against the model like any other test. It enabl
 functions at the chosen page size, creates the queue pairs, starts one traffic thread per SQ and
 waits for every command to complete. A disable point clears CC.EN of function 0 under traffic,
 checks that every tag returns (one function only), enables again and runs a second round on new
-queues. A reset point asserts ``rst_n`` under traffic and starts again from a new model. With
-coalescing on, the message count of every vector is checked against its acknowledged CQEs (at
-most one message per CQE, and at least one per THR + 1 CQEs, plus one for the rest once TIME
-has run out, less THR per disable). With THR 0 and TIME set, a CQE may share a pending message,
-so that lower bound does not hold and the search does not draw that setting. It runs in both
-builds, and in the SR-IOV build
-``functions`` sets how many functions carry traffic.
+queues. A reset point asserts ``rst_n`` under traffic and starts again from a new model.
+
+With coalescing on, every vector is checked against its acknowledged CQEs. A vector never sends
+more messages than it has CQEs. Because a vector that becomes due while its message is pending
+shares that message, the message count has no other floor. Where every CQE makes its vector due
+(THR 0, TIME set, CD or vector 0), a message must be issued after the vector's last CQE. With THR
+1 or more and no TIME, at least one message must be sent once THR + 1 CQEs are counted beyond
+the THR that each disable can drop. A frame that holds an injected host memory error is kept
+out of the frame pool but stays owned by its command. The test runs in both builds, and in the SR-IOV
+build ``functions`` sets how many functions carry traffic.
 
 .. list-table::
    :header-rows: 1
@@ -1375,64 +1378,116 @@ builds, and in the SR-IOV build
 Search
 ~~~~~~
 
-``make cdg`` builds a coverage-instrumented top-level binary of the PF build once, in
-``build/cdg/tb_pf`` (Verilator ``--coverage-line --coverage-user``), and runs
-``dv/cdg/search.py``, a genetic search over the knobs above. The search is not part of CI. You
-pass it options through ``CDG_ARGS``, for example ``CDG_ARGS="--generations 4 --baseline
-build/coverage/merged.dat"``, and ``python3 dv/cdg/search.py --help`` lists them. It starts from
-the coverage data files given with ``--baseline`` (the merged data of the suite, once it exists),
-or from nothing.
+``make cdg`` runs ``dv/cdg/search.py``, a genetic search over the knobs above, on the suite's PF
+binary (``build/tb_pf/Vtb_top``, built with the default ``COVERAGE=1``). It is not part of CI. The
+search starts from the merged coverage data of the last ``make coverage``
+(``build/cov_merged.dat``) when that file exists, and from nothing otherwise. ``CDG_BASELINE``
+names other data files and ``CDG_ARGS`` passes options to the search, which ``python3
+dv/cdg/search.py --help`` lists. For example::
 
-Each candidate is one knob file, run with seed 1 and a cycle limit, in its own folder under
-``build/cdg/runs`` with its log and ``coverage.dat``. Every simulation uses the same seed, so a
-knob file alone reproduces its run. The search reads the coverage data of every finished run and
-scores the candidate with the fitness of "Automatic Test Bench Generation for Validation of
-RT-level Descriptions: an Industrial Experience" (section 2.2, Overall Approach, and section 2.4,
-Genetic Algorithm): a dominant term that counts the branches the candidate newly covers, and a
-secondary term that measures how close it comes to the branches that nobody has covered yet.
+   make cdg CDG_ARGS="--population 12 --generations 60 --minutes 70 --jobs 2"
 
-A branch is a Verilator line or branch coverage point of kind ``if``, ``elsif``, ``else`` or
-``case`` in a file under ``rtl/``, per instance. The macro models in ``rtl/common/asap7`` are left out. The
-paper weights the execution counts of the basic blocks in the input cone of the target, found by
-a static analysis of the design, and Verilator's data has no such cone. The search therefore uses
-the neighbors of an uncovered branch as its measure of closeness: the other arms of the same
-``if`` statement (the points of the same instance and file on the same line) and the nearest
-point above the branch, which is its enclosing or preceding block or arm. The reach of a
-candidate to the branch is the largest hit count among these neighbors. The secondary term is the
-mean, over the uncovered branches that some run has reached, of ``log(1 + reach) / log(1 +
-best reach seen so far)``. It lies between 0 and 1, so it ranks candidates that cover the same
-number of new branches and never outweighs one new branch. Unlike the paper, which runs one
-experiment per target in its second phase, the search pursues every uncovered branch in one
-population.
+Each candidate is one knob file, run with seed 1, a limit of 120,000 cycles and 300 seconds, in
+its own folder under ``build/cdg/runs`` with its log and ``coverage.dat``. Because every run uses
+the same seed, a knob file alone reproduces its run, and a knob set that comes up again is not run
+twice. The search keeps runs short by shrinking the commands, then the queues, until about
+512 KiB of data is moved.
 
-After each generation the candidates are ranked by fitness, and each one that still adds branches
-to the covered set, best first, is accepted as a winner and its branches join the set. The next
+A branch is an arm of kind ``if``, ``elsif``, ``else``, ``case``, ``cond_then`` or ``cond_else`` in
+Verilator's line and branch data for a file under ``rtl/`` (the macro models in
+``rtl/common/asap7`` are left out), with its hit counts summed over instances and builds. This is
+the grouping that ``make coverage`` reports, so a branch that the search gains is one that the
+report gains, before its exclusions are applied.
+
+The fitness of a candidate follows "Automatic Test Bench Generation for Validation of RT-level
+Descriptions: an Industrial Experience" (section 2.2, Overall Approach, and section 2.4, Genetic
+Algorithm). Its dominant term is the number of branches that the candidate newly covers. Its
+secondary term measures how close the candidate comes to the branches that are still uncovered.
+The paper weights the execution counts of the blocks in the input cone of a target, which a
+static analysis finds, and Verilator's data has no such cone. The search therefore measures
+closeness by the hit counts of an uncovered branch's neighbors, which are its sibling arms (the
+points of the same file and line) and the nearest point above it in the file (its enclosing or
+preceding block or arm). The reach of a candidate to the branch is the largest of these counts.
+The secondary term is the mean, over the uncovered branches that some run has reached, of
+``log(1 + reach) / log(1 + best reach so far)``. It lies between 0 and 1, so it only ranks
+candidates that cover the same number of new branches. Unlike the paper, which pursues one target
+at a time in its second phase, the search pursues every uncovered branch in one population.
+
+After each generation the candidates are ranked by fitness. Each one that still adds branches to
+the covered set, best first, is accepted as a winner, and its branches join the set. The next
 generation keeps the two best candidates and fills the rest by uniform crossover of tournament
 picks (three entrants each) and a mutation of each knob with a chance of 0.15, half of them a
-small step and half a fresh draw. A run that fails, times out or writes no coverage gets no
-fitness, is listed at the end with its folder, and makes the target exit with an error, because it
-is either a design fault or a testbench fault that needs a look.
+small step and half a fresh draw. A run that fails, reaches the cycle limit, times out or writes
+no coverage gets no fitness and is listed at the end with its folder, and the target then exits
+with an error. Such a run is a design fault or a testbench fault, and a hang also ends at the
+cycle limit.
 
-The search prints one line per finished candidate and one per generation with the covered
-branches and the elapsed time. It writes ``build/cdg/summary.json`` (the figures of the run),
-``build/cdg/winners/cdg_<n>.knobs`` (the accepted candidates, each with a first line that says it
-was generated) and ``build/cdg/uncovered.txt`` (the branches still uncovered, by file and line).
+The search prints a line for every finished candidate and every generation. It writes
+``build/cdg/summary.json`` (the figures of the run, with the best fitness of every generation),
+``build/cdg/winners/cdg_<n>.knobs`` (the winners, each headed by a comment that says it was
+generated) and ``build/cdg/uncovered.txt`` (the branches still uncovered).
 
 Winning cases
 ~~~~~~~~~~~~~
 
-The winning knob sets that are kept as tests are copied to ``dv/tests/cases/`` and listed in
-``dv/tests/tests.mk`` as ``TOP_TESTS_KNOBS += <case>@<seed>`` (``TOP_TESTS_KNOBS_SRIOV`` for the
-SR-IOV build). The suite runs each one as ``top_knobs_<case>_s<seed>`` with
-``+TEST=knobs +KNOBS=dv/tests/cases/<case>.knobs``.
+A winner becomes a test when its knob file is copied to ``dv/tests/cases/`` and listed in
+``dv/tests/tests.mk`` as ``TOP_TESTS_KNOBS += <case>@1`` (``TOP_TESTS_KNOBS_SRIOV`` for the SR-IOV
+build). ``make test`` runs it as ``top_knobs_<case>_s1`` with ``+TEST=knobs
++KNOBS=dv/tests/cases/<case>.knobs``, and ``make coverage`` merges its data like any other test.
 
 Results
 ~~~~~~~
 
-No search run on the design is recorded yet, so no winning case is committed and
-``TOP_TESTS_KNOBS`` is empty. The search was run end to end only on a small stand-in design, to
-check its parsing of Verilator's coverage data, its scoring and its outputs. The ``knobs`` test
-passes Verilator lint in both builds but has not yet been run.
+The last search ran with ``make cdg CDG_BASELINE=<merged data> CDG_ARGS="--population 10
+--generations 60 --minutes 55 --jobs 2"``. Its baseline was the merged coverage data of a full
+``make test`` and ``make coverage`` on the same RTL and testbench, apart from the ``knobs`` test.
+It ran 50 candidates in 6 generations in 56.5 minutes, two at a time on a shared machine, where
+a candidate took 35 to 262 seconds. The PF build has 2,015 branches in this grouping, and the
+baseline covers 1,980 of them. No candidate covered a further branch, so the search gained no
+branch and found no winner, and no search case is committed. The best fitness of every
+generation came from the secondary term alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - generation
+     - candidates
+     - branches gained
+     - best fitness
+   * - 0
+     - 10
+     - 0
+     - 0.963
+   * - 1
+     - 10 (8 run)
+     - 0
+     - 0.960
+   * - 2
+     - 10 (8 run)
+     - 0
+     - 0.969
+   * - 3
+     - 10 (8 run)
+     - 0
+     - 0.965
+   * - 4
+     - 10 (8 run)
+     - 0
+     - 0.964
+   * - 5
+     - 10 (8 run)
+     - 0
+     - 0.963
+
+Eight runs failed. Two reached the 300-second limit on the loaded machine, and one of them passed
+alone in 146 seconds without a limit. Four failed with a host read error on a write whose PRP1
+carries a dword offset, where up to 28 H2D bytes of the command differ from the model. The case
+``read_error_offset`` reproduces this on its own and is listed as a known issue. Two failed with a
+list read error on an H2D list command, where the H2D stream ends after 32 bytes while the model
+expects the command's whole length. No case of its own reproduces this yet.
+
+The ``knobs`` test has been run in the PF build only. Its SR-IOV build was not compiled to the end,
+so no SR-IOV case is listed.
 
 Results
 ~~~~~~~

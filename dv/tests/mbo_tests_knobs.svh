@@ -281,10 +281,12 @@ class mbo_tests_knobs extends mbo_tests_reset;
         env.fw.set_vector_cd(h.fn, vector, 1);
         intr.cd[model.gq(h.fn, vector)] = 1;
       end
-      if (h.ams != 0)
-        create_sq_class(h, q, pick("sq_depth_min", "sq_depth_max"), q,
-                        mbo_class_e'($urandom_range(0, 3)), sq);
-      else h.create_sq(q, pick("sq_depth_min", "sq_depth_max"), q, 0, sq);
+      // Register the ring of a classed SQ, which create_sq_class leaves to its caller
+      if (h.ams != 0) begin
+        int unsigned depth = pick("sq_depth_min", "sq_depth_max");
+        create_sq_class(h, q, depth, q, mbo_class_e'($urandom_range(0, 3)), sq);
+        env.mem.register_frames(sq.base, 64'(64 * depth));
+      end else h.create_sq(q, pick("sq_depth_min", "sq_depth_max"), q, 0, sq);
       sqs.push_back(sq);
     end
     env.note($sformatf("knobs: function %0d, %0d I/O queue pairs created", h.fn, sqs.size()));
@@ -305,12 +307,27 @@ class mbo_tests_knobs extends mbo_tests_reset;
     count(on_write ? "data write" : "data read");
   endfunction
 
+  // Give the scoreboard the frames that a fault keeps out of the pool
+  // A faulted frame stays out of the pool because its error range stays in the models, but its
+  // bytes still belong to the command. Its owner is left in place after the command retires,
+  // which is harmless because nothing allocates the frame again.
+  static function void own_kept(mbo_ref_cmd c, longint unsigned all[$],
+                                longint unsigned pooled[$]);
+    if (c == null) return;
+    foreach (all[i]) begin
+      bit found = 0;
+      foreach (pooled[j]) if (pooled[j] == all[i]) found = 1;
+      if (!found) sb.frame_owner[all[i]] = c;
+    end
+  endfunction
+
   // Block command through PRP1 and PRP2 as a page
   static task block_cmd(mbo_host_driver h, mbo_ref_sq sq, bit write);
     int unsigned page = model.page_size(h.fn);
     int unsigned length = 512 * $urandom_range(1, k("blocks_max"));
     int unsigned offset = 0;
     longint unsigned frames[$];
+    longint unsigned all[$];
     longint unsigned frame;
     longint unsigned prp1;
     longint unsigned prp2;
@@ -336,12 +353,14 @@ class mbo_tests_knobs extends mbo_tests_reset;
     end
     if (h.halted) return;
     if (write) h.fill_random(prp1, prp2, offset, length);
+    all = frames;
     if (write && mbo_chance(k("read_err_pct")))
       data_error(0, prp1, prp2, page, offset, length, frames);
     if (!write && mbo_chance(k("write_err_pct")))
       data_error(1, prp1, prp2, page, offset, length, frames);
     h.submit(sq, h.make_sqe(write ? 8'h01 : 8'h02, nsid, prp1, prp2, $urandom, 0,
                             32'(blocks - 1)), c, frames);
+    own_kept(c, all, frames);
   endtask
 
   // List command with a PRP1 offset, list offset, chain position and last-slot choice
@@ -353,6 +372,7 @@ class mbo_tests_knobs extends mbo_tests_reset;
     int list_offset = 0;
     int chains[$];
     longint unsigned frames[$];
+    longint unsigned all[$];
     longint unsigned prp1;
     longint unsigned prp2;
     bit [31:0] nsid;
@@ -380,9 +400,11 @@ class mbo_tests_knobs extends mbo_tests_reset;
     blocks = nsid == 2 ? length / 4096 : length / 512;
     h.build_prps(length, offset, list_offset, chains, prp1, prp2, frames);
     if (h.halted) return;
+    all = frames;
     list_fault(prp1, prp2, length, frames);
     h.submit(sq, h.make_sqe(write ? 8'h01 : 8'h02, nsid, prp1, prp2, $urandom, 0,
                             32'(blocks - 1)), c, frames);
+    own_kept(c, all, frames);
   endtask
 
   // List read error or bad entry at a random slot
@@ -510,9 +532,12 @@ class mbo_tests_knobs extends mbo_tests_reset;
     all_traffic();
   endtask
 
-  // Message counts of every vector since the last start. A coalescing vector sends at least
-  // one message per THR + 1 CQEs, and one more for the rest once TIME has run out, except for
-  // the CQEs a disable drops.
+  // Message counts and order of every vector since the last start
+  // A vector that becomes due while its message is pending shares that message, so the count
+  // of messages has no floor beyond one. Where every CQE makes its vector due at once or by
+  // time, the last CQE must be followed by a message. With THR 1 or more and no TIME, at least
+  // one message must follow once THR + 1 CQEs are counted beyond the THR that each disable can
+  // drop.
   static function void check_coalescing();
     int sent[int];
     for (int i = msg_base; i < env.msix.msgs.size(); i++)
@@ -525,12 +550,14 @@ class mbo_tests_knobs extends mbo_tests_reset;
                                                   v, sent[v], sb.acked(v)));
     foreach (sb.acked_cqes[v]) begin
       int fn = v / int'(model.queues_per_func);
-      int rest = k("coal_time") != 0 ? k("coal_thr") : 0;
-      int floor = (sb.acked_cqes[v] - disables * k("coal_thr") + rest) / (k("coal_thr") + 1);
       int got = sent.exists(v) ? sent[v] : 0;
-      if (intr.immediate(v)) continue;
-      expect_true(got >= floor, $sformatf("knobs: vector %0d sent %0d messages for %0d CQEs with THR %0d",
-                                          v, got, sb.acked_cqes[v], intr.thr[fn]));
+      int counted = sb.acked_cqes[v] - disables * intr.thr[fn];
+      if (intr.immediate(v) || intr.thr[fn] == 0 || intr.time_units[fn] != 0)
+        expect_true(sb.msix_followed(v), $sformatf("knobs: vector %0d CQE acknowledged at cycle %0d has no later message",
+                                                   v, sb.msix_last_ack[v]));
+      else if (counted >= intr.thr[fn] + 1)
+        expect_true(got >= 1, $sformatf("knobs: vector %0d sent no message for %0d CQEs with THR %0d",
+                                        v, sb.acked_cqes[v], intr.thr[fn]));
     end
     env.note($sformatf("knobs: message counts of %0d vectors checked", sent.size()));
   endfunction
