@@ -224,10 +224,14 @@ Results
    * - error merge after global routing
      - worst setup slack +61.1 ps at WC, worst hold slack +41.9 ps at BC
      - ``make pnr-err_merge`` (the flow's global route report)
-   * - error merge, first two passes of the detailed router
-     - 5,224 violations after the first (2,979 of them M2 end-of-line keep-out, 45 minutes on 4
-       threads), 1,062 after the second (40 minutes)
+   * - error merge, detailed router
+     - 5,224 violations after the first pass (2,979 of them M2 end-of-line keep-out, 45 minutes
+       on 4 threads), 1,062 after the second (40 minutes), 0 at the end
      - ``make pnr-err_merge`` (the flow log)
+   * - error merge, routed and checked (RTL of commit 5ffb63b, unchanged since)
+     - 18,947 cells (2,753.5 um2), every net routed, 0 DRC violations, setup +78.8 ps and hold
+       +91.5 ps at WC, setup +411.5 ps and hold +40.2 ps at BC
+     - ``make pnr-err_merge`` and ``make pnr-report PNR_UNITS=err_merge``
    * - cells of the submission arbiter in its layout run
      - 15,409 (1,768.9 um2), no macros
      - ``make pnr-sq_arb`` (its synthesis step)
@@ -245,8 +249,9 @@ Results
        cycles after it (8 minutes to compile and simulate)
      - ``make gl-reset``
 
-No unit layout had reached the end of detailed routing when these results were recorded, so none
-has a final result here yet. The first-release test on the netlist (``make gl-test``) has not run.
+The error merge is the only unit whose layout has finished. The arbiter's figures are estimates
+from before detailed routing, whose runs the machine stopped for lack of memory, and the other
+units have not started. The first-release test on the netlist (``make gl-test``) has not run.
 Its Verilator build of 509,317 cells was not started, because the machine had only a few GB free
 beside the layouts. The slack figures before detailed routing are estimates from the
 placement or the global routes. The submission fetcher is within 200 cells of the layout limit.

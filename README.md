@@ -78,7 +78,7 @@ the PATH. The continuous integration script `.ci/run` installs the Debian packag
 the same command as you do:
 
 ```
-make lint elab test formal mutants
+make lint elab test coverage formal mutants
 ```
 
 | target | what it runs |
@@ -87,8 +87,12 @@ make lint elab test formal mutants
 | `make elab` | Yosys elaboration of both builds, failing on latches, loops and bad drivers |
 | `make test` | unit testbenches and the top-level tests of both builds, run in parallel on every core (set `JOBS` to change that), with a closing `N passed, N failed` line; tests named in `dv/tests/known_issues.txt` run but do not fail the suite |
 | `make model` | the Murphi protocol models (needs the Debian package `rumur`, not run in CI) |
-| `make synth` | synthesis and pre-layout timing of the PF build with the OpenROAD flow scripts (`SYN_BUILD=sriov` for the other build, not run in CI) |
-| `make formal` | SymbiYosys proofs of exactly-once fetch and bounded grant wait at reduced sizes, their cover checks, and the same properties as assertions in Verilator harness simulations |
+| `make synth` | synthesis and pre-layout timing of the PF build with the OpenROAD flow scripts (`SYN_BUILD=sriov` for the other build), then each unit synthesized alone; `make synth-units` runs the unit part only (not run in CI) |
+| `make pnr` | layout of every unit of the PF build and the SR-IOV function arbiter, one after another, and a table of cells, area, setup and hold slack at WC and BC, DRC count and unrouted nets per unit; `make pnr-<unit>` lays out one (not run in CI, see `doc/implementation.rst`) |
+| `make gl` | the first-release read and write test on the synthesized netlist of a reduced build in Verilator, and reset from unknown values in Icarus Verilog (not run in CI) |
+| `make cdg` | the coverage-directed search over the knobs test, from the coverage of the last `make test` (not run in CI, see the test plan `doc/verification.rst`) |
+| `make coverage` | line and branch coverage of `rtl/` from the data of the last `make test`, per unit and in total, failing below 90%, and the hits of the test plan's cover points; exclusions and reasons for unhit cover points are in `dv/coverage/exclusions.txt` |
+| `make formal` | SymbiYosys proofs at reduced sizes of exactly-once fetch (unbounded, by induction) and bounded grant wait, their cover checks, and the same properties as assertions in Verilator harness simulations |
 | `make mutants` | the 30 planted one-line faults of `dv/mutants/mutants.tsv`, each built into a copy of the tree and run against its unit test, failing on a survivor that is neither proved nor waived |
 
 ## Measured results
@@ -125,6 +129,8 @@ again in that run.
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s (not rerun for this release) | `make model` |
 | worst setup slack of units synthesized alone with the flow scripts (after driver resizing, 30% port budgets) | write mover (PF): +245.4 ps at WC and +531.3 ps at BC, from −260.9 ps before its read-address registers; completion engine (SR-IOV size): +205.7 ps at WC and +466.9 ps at BC | flow scripts on the unit alone, configured as `syn/config.mk` (not a make target of the repository) |
 | cells of units synthesized alone at PF size | host port 17,459 (2,434.5 µm²), interrupts 26,350 (3,680.8 µm², 12 macros), arbiter 14,434 (1,650.6 µm²), fetcher 39,809 (5,402.8 µm², 2 macros), error merge 19,120 (2,662.0 µm²); the other units were not yet run | `make synth-units`, and `make pnr-err_merge` for the error merge |
+| layout of the error merge at full size (RTL of commit 5ffb63b, unchanged in this release) | 18,947 cells (2,753.5 µm²), every net routed, 0 DRC violations, setup +78.8 ps and hold +91.5 ps at WC, setup +411.5 ps and hold +40.2 ps at BC; no other unit's layout has finished | `make pnr-err_merge`, `make pnr-report PNR_UNITS=err_merge` |
+| netlist of the reduced build (one function, 16 I/O queue pairs) from unknown values in Icarus Verilog | 509,317 standard cells and 325 macros; every valid, ready and `cfg_flr_done` output known in all 201 samples from the end of reset, and the unreset data outputs still unknown at the end of reset (RTL of commit 5ffb63b) | `make gl-syn`, `make gl-reset` |
 | synthesized PF build (commit 5e9e98d, the previous release) | 540,901 standard cells (75,349 µm²) and 385 macros (87,639 µm²) | `make synth` |
 | worst setup slack before placement, PF build (commit 5e9e98d, before the write mover fix of this release) | −266.4 ps at WC (TNS −20.7 ns), from the write mover's W queue read pointer through the chunk buffer's read address add into the read address pins of its register-file macros, +842.3 ps at BC; hold +47.9 ps at WC and −1.9 ps at BC before clock tree synthesis. The previous release (commit 3ae10be, 496,067 cells) met setup with +224.4 ps at WC and +892.0 ps at BC | `make synth` |
 | synthesized SR-IOV build (commit 3ae10be, two releases back) | 724,949 standard cells (98,857 µm²) and 440 macros (80,963 µm²); worst setup slack before placement −169.8 ps at WC (TNS −76.2 ns), from the completion engine's post queue head into the CQ context pipeline, and +801.4 ps at BC; hold +54.8 ps at WC and +1.4 ps at BC | `make synth SYN_BUILD=sriov` |
@@ -146,7 +152,6 @@ serves them.
 | issue | reason |
 |---|---|
 | MSI-X merging is checked only from the ports | Each message must claim an acknowledged CQE of its own vector that no earlier message has claimed, and every CQE must have a message of its vector within the bounds of the specification's message timing (16 cycles from the write response of a CQE that makes its vector due with no other traffic, and the stated allowances under load). A CQE that arrives while a message is pending shares that message, but the PBA bit clears on the way to the AW port at a cycle the ports do not show, so a design that sends one message per CQE also passes. |
-| PF group ring can pass over a ready SQ twice | With ready I/O SQs in both groups of 64 of the PF build, the ring between the groups hands over at every grant, so an SQ alone in one group is granted once for every grant of the other group, and a ready SQ can be passed over twice by the same rival, against the round-robin bound of the specification's Arbitration section. A grant-wait proof with two groups of two SQs found it at step 7. A fix that keeps the ring on the group of the last grant was written, but with it the arbiter's bench fails its SR-IOV function-round check (a round ends with credit left), so it is not in this release, and neither is that proof, which needs the fix's group-size parameter. The function credit timing change of the arbiter waits on the same work. |
 | More than 32 interleaved D2H tags | The write mover keeps open chunks for 32 tags. A new tag that finds every context open flushes the least recently written one as a partial write and waits until that context closes, so interleaving across more tags gives partial writes and short waits at the D2H input. With the random-read load and a back end that interleaves about 1,000 tags in packets of 1 to 128 beats, the rate was 3.760 million completions a second on one build of this release, against 4.215 million with 8 contexts and a spare in the previous release. The target test now sends each command whole, as its plan states. |
 | Parser output rate | The command stream and the mailbox each take one entry every two cycles, so the parser's peak rate is one command every two cycles. This is far above the random-read target, but back-to-back tag allocation is now exercised only while the dispatch queue fills (at least four pairs per phase in `unit_tb_mbo_cmd_parse`). |
 | Checks that could be tighter | Nothing checks the parser's stale answer on tag frees directly, because the parser's bench ignores that output and the arbiter's bench models it. The scoreboard lets one lost command per disable be handed over, and only `sriov_fetched_before_reset_s1` checks that it is exactly the offered one. |
@@ -154,15 +159,17 @@ serves them.
 | Two planted faults are waived | The CQ operation default (m06) and the list slot pick default (m09) change only registered state that never reaches a valid output. The reasons are in `dv/mutants/mutants.tsv`. No eqy proof was written for them. |
 | Planted faults leave out the top | `rtl/top` and `rtl/common/asap7` have no share of the 30 faults. A fault in the top would need a top testbench build of 10 to 20 minutes, and the asap7 folder holds macro simulation models. |
 | `make mutants` on a small machine | The 30 faults took 7.8 minutes on 8 jobs of an otherwise idle 8-core machine and 72 minutes on 2 jobs of the same machine under a load of about 24, against an aim of 20 minutes on 2 cores. It has not been timed on a 2-core machine. ccache was not tried, because Verilator writes each bench as one flattened model that changes with every fault and names the copy's path, so only the Verilator runtime objects could be reused. |
-| Setup timing of the SR-IOV build | No whole-build synthesis of this release finished. The run of its starting point was stopped by the machine in technology mapping (signal 9, with other jobs holding the memory), so after two attempts the best whole-build figure stays −169.8 ps at WC (TNS −76.2 ns, commit 3ae10be, `make synth SYN_BUILD=sriov`). The worst path of that run now has its post queue head select split in the completion engine (its part of the path went from 614.3 to 502.0 ps in a unit run of `mbo_cpl` at SR-IOV size), and the CQ context pipeline's S1 operation register loads every cycle, so the enable with 28 loads is gone. Neither is measured in a whole-build run. The next path, from the arbiter's function credits into its outstanding counts and class credits (−148.5 ps), is not changed in this release. |
+| Setup timing of the SR-IOV build | No whole-build synthesis of this release finished, so after two attempts the best whole-build figure stays −169.8 ps at WC (TNS −76.2 ns, commit 3ae10be, `make synth SYN_BUILD=sriov`). The two worst paths of that run are changed in RTL. The completion engine's post queue head select is split (its part of the path went from 614.3 to 502.0 ps in a unit run of `mbo_cpl` at SR-IOV size), and the CQ context pipeline's S1 operation register loads every cycle. The arbiter updates its function credits and outstanding counts a cycle after the grant, and in a unit run of `mbo_sq_arb` at SR-IOV size (flow scripts on the unit alone, not a make target) its worst register-to-register slack went from −124.5 to +342.2 ps at WC. That unit's worst path is now an input path of −59.0 ps (TNS −4.94 ns), from `ctrl_all_fn_state` with its 521.7 ps input budget through the function pick into the tag promises (`io_promised`), which is not fixed. None of this is measured in a whole-build run. |
 | Setup timing of the PF build not measured at this release | The write mover's chunk buffer now registers its read addresses per RAM one cycle ahead of the read. In a unit run of `mbo_wr_mover` with the flow scripts (after driver resizing, WC) its worst setup slack went from −260.9 ps to +245.4 ps, with no macro address pin among the 30 worst paths. No whole-build `make synth` of this release ran, so the last whole-build figure is −266.4 ps at WC (commit 5e9e98d). |
-| Hold at the fast corner | −1.9 ps at BC before clock tree synthesis (PF, commit 5e9e98d, `make synth`). No layout has finished, so hold repair is not measured. |
-| Layout | `make pnr` lays out each unit from one flow configuration and one SDC, but no unit layout has finished. The error merge (19,120 cells) reached detailed routing with +85.3 ps setup and +40.6 ps hold slack at clock tree synthesis before its run was stopped with the work that started it. Units synthesized alone so far are all under the 40,000-cell limit (`make synth-units`: host port 17,459, interrupts 26,350, arbiter 14,434, fetcher 39,809), so no reduced size has been needed yet. |
-| Gate-level checks | `make gl` (the first-release test on the netlist of a reduced build, and reset from unknown values in Icarus Verilog) exists but has not completed, because the synthesis of the reduced build was stopped with the work that started it. |
-| Coverage-directed search | `make cdg` and the `knobs` test exist, but the search has not run on the design, so no winning knob set is committed in `dv/tests/cases/` and the suite has no `knobs` case. The `knobs` test itself has passed lint in both builds and has not been run. Its lower bound on coalesced messages does not hold with THR 0 and TIME set, because a CQE can share a pending message, and the search does not draw that setting. |
-| Reach of the formal proofs | The exactly-once fetch proof is bounded at 16 cycles, and the first entry reaches the parser 10 cycles after reset, so no fetch slot is reused within the bound. A cover of every slot reused twice needs about 55 cycles, which yices had not reached after 16 minutes, and `abc pdr` did not close the proof within 15 minutes, and the helper invariants that k-induction needs are not written. Slot reuse is checked by the harness simulation (`sim_fetch_s<n>` in `make formal`), which now fails unless every slot has been used three times. The grant-wait proofs have one group per function (see the group ring issue above). |
-| Largest claim after a weight change | `top_arb_set_traffic_s1` changes the weights with `FWC_SET_ARB` under saturated traffic. The shares of every phase match the arbitration model, but after the change to AB 2 the largest claim seen is 3 entries where the test expects 4, as `arb_burst` checks for a fixed AB. The specification caps a claim at 2^AB and does not promise that the cap is reached, so it is not settled whether the design or the check is at fault. |
-| Admin fairness test is weak | `top_parse_admin_fair_s1` keeps the admin SQ full, but the admin stream reaches only about one command every 98 cycles, so it does not load the parser's admin queue, and a design that serves admin entries first would likely pass it too. The turn rule between the two dispatch heads is checked at its bound in the parser's own bench. |
+| Hold at the fast corner | −1.9 ps at BC before clock tree synthesis (PF, commit 5e9e98d, `make synth`). No layout has finished. In the two unit layouts that reached global routing the flow's hold repair left +41.9 ps (error merge) and +39.3 ps (arbiter) at BC. |
+| Layout | One unit of fourteen is laid out. The error merge (full size) routed with every net routed, no DRC violation and positive setup and hold slack at both corners (see the results). The arbiter (`mbo_sq_arb` at PF size, 15,409 cells) was stopped twice in detailed routing by the machine for lack of memory, with +75.9 ps setup at WC and +39.3 ps hold at BC after global routing as its best figures. The other twelve units have not started, so `make pnr` as a whole has not run. The detailed router took 7.7 GB and about two hours for the error merge's 19,120 cells on 4 threads of a loaded machine, so at most two layouts can run at once on a 23 GB machine with nothing large beside them. At SR-IOV size the arbiter has 68,972 cells, past the 40,000-cell limit; the unit list lays out its PF size, and the SR-IOV function arbiter (`fn_arb`) alone. |
+| Gate-level checks | `make gl-reset` passes: the netlist of the reduced build (one function, 16 I/O queue pairs, 509,317 cells and 325 macros from `make gl-syn`, 95 minutes of synthesis) leaves reset with every valid, ready and `cfg_flr_done` output known in all 201 samples in Icarus Verilog, and the check also fails unless the unreset data outputs are still unknown at the end of reset, so it cannot pass on a run that never started from X. `make gl-test`, the first-release test on that netlist in Verilator, has not run, because its build of about 510,000 cells did not fit in the memory left beside the layouts. The reduced build is nearly as large as the PF build, because the tag, buffer and list storage does not shrink with the queue count. |
+| Coverage-directed search | `make cdg` ran 50 candidates over 6 generations (56.5 minutes on 2 jobs of a loaded machine) from the suite's coverage at 97ca167, whose RTL matches this release, and gained no branch over the 1,980 of 2,015 PF branches of that baseline. The best fitness came from the closeness term alone (0.969), so no winning knob set is committed. The one committed case, `read_error_offset`, is a failure the search found (see below). The search has run in the PF build only, and the `knobs` test has not run in the SR-IOV build. |
+| Reach of the formal proofs | The grant-wait proofs are bounded at 24 cycles. The PF group ring is proved at two groups of two SQs (`arb_wait_ring`), and the SR-IOV function ring at two functions of two SQs. The exactly-once fetch proof is unbounded, and no cover shows every slot reused twice, because that cover needs about 55 cycles and was still at step 42 after 14 minutes. |
+| Claim floor of the weight-change test | `top_arb_set_traffic_s1` now answers host reads in 4 cycles, so free I/O tags no longer cut the claims (at 40 cycles the block reported only 9 to 14 free tags, which gave the claims of 3 of the earlier run). Claims reach 8, 4 and 2 in the phases at AB 3, 2 and 1, none exceeds 2^AB, and the shares of all three phases match the arbitration model. The test still fails on its new check that no claim falls below the floor the model derives, because the model's free-tag floor stays at 0 while `FWC_READ_STATUS` reports about 1,000 free tags, which is a fault of the model. |
+| Admin fairness under a saturated mix | `top_parse_admin_fair_s1` now answers host reads in 1 cycle and keeps the admin SQ and 16 I/O SQs 64 entries ahead of their fetches, so 3,017 admin and 6,980 I/O commands pass in the 40,000-cycle window (409 and 6,548 before), and both classes hold at least 16 fetched, undelivered entries through the window. The test fails its new gap check: with entries of its class waiting and its sink ready, the command stream went 27 cycles and the mailbox 118 cycles without a command, against the bound of 4 (one command every two cycles plus one turn). It is not settled whether the parser's rate or the test's count of waiting entries, which can include entries still in the fetch buffer, is at fault. Flush and Get Features pass none of the shared dispatch steps, so the turn rule stays checked at its bound only in the parser's own bench. |
+| Read errors with a PRP1 offset | `top_knobs_read_error_offset_s1`, a knob set of the coverage-directed search with a host read error on every write and a dword offset in every PRP1, fails: in 11 of the 16 faulted writes, 8 to 28 H2D bytes (less than one beat) differ from the model, which keeps the data up to the failing 512-byte chunk and expects zero from there, as the specification's error table states. The same faults without PRP1 offsets pass. It is not yet decided whether the RTL or the model is wrong. |
+| List read errors on H2D list commands | In two candidates of the search, a list read error on an H2D list command ended the H2D stream after 32 bytes where the model expects the whole length ("32 H2D bytes, expected 8192"). Both runs take about 190 s, so no case is committed, and the fault is not yet placed in the RTL or the model. |
 | Suite and CI time | The run measured here (CI2) took 56.7 minutes on 8 cores to the end of `make test`, with the unit benches reused from an interrupted run, and 256 minutes of CPU time. A clean `.ci/run` adds the unit bench builds, `make coverage` (18 s), `make formal` (824 s on a loaded machine) and `make mutants` (23 minutes with its bench builds on 6 jobs), about 95 minutes in all on 8 cores by these measures; it was not timed whole. The long parts are the coverage-instrumented top-level builds (23 minutes), the three depth-32 read tests (about 1.35 million cycles and 21 minutes each), the random-read test, which the runner stops at 30 minutes, and `coal_load` (12 minutes). On a 2-core machine the CPU time alone, about 360 minutes with the builds, formal and mutants, gives about three hours, past the 120-minute limit of CI. Coverage instrumentation cost 2.4 times the CPU time on `unit_sq_arb`; the top-level tests were not timed without it. |
 | `rtl/top/mbo_nvme.sv` size | The top (976 lines) holds only the unit instances and their connections. The controller's `queue_index` function is written in both `mbo_ctrl_engine` and `mbo_ctrl_fwc`, because it depends on a module parameter. |
 | Depth checks of the target read tests | `top_list_read_bw_s1`, `top_list_read_bw_offset_s1`, `top_list_read_bw_interleave_s1` and `top_perf_rand_read_s1` check that every queue holds its full depth (32 or 64 commands) at every sampled cycle of the measured window. One queue falls one command short at one cycle in each, because the host refills a queue only after it has consumed a CQE, so the four tests fail and are listed in `dv/tests/known_issues.txt`, although each target figure is met in its window. |
