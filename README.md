@@ -98,34 +98,36 @@ make lint elab test coverage formal mutants
 ## Measured results
 
 Each figure names the make target that measured it and, for a test, the test's suite name. Figures
-marked CI2 come from one run of `.ci/run` with an empty HOME on an 8-core machine that was also running a
-unit layout, at commit 97ca167, the RTL and tests of this release (the suite part of that run reused the unit benches of an interrupted run
-in the same clone). Rows without the mark give figures of earlier runs, and their tests passed
-again in that run.
+marked CI3 come from one run of `.ci/run` with an empty HOME on the 8-core machine at commit 13c47c1,
+the RTL and tests of this release, while a unit layout ran beside it. That run stopped after
+`make test` on `top_cover_chain_errors_s1`, a new test that failed and was then listed, and
+`make coverage formal mutants` ran next in the same clone. Later commits change only the known
+issues, the reasons for unhit cover points, the test durations and documents. Rows without the
+mark give figures of earlier runs, and their tests passed again in that run.
 
 | result | figure | measured by |
 |---|---|---|
-| unit testbenches and top-level tests of both builds | 111 passed, 4 failed and 1 listed known issue failing as listed (`top_arb_set_traffic_s1`); the 4 failures, the three depth-32 read tests and the random-read target test, are now listed known issues, and `sriov_fetched_before_reset_s1` passed and is no longer listed; 56.7 minutes of wall time to the end of the suite, 256 minutes of CPU time (CI2) | `make test` |
-| 128 KiB sequential reads on 8 queues at depth 32, 800 ns host latency, back-end service 20 to 200 cycles | host W busy 100.0% in the window (262,272 beats in 262,272 cycles) and over the 1,340,046 beats of the run, every queue at 32 commands through the window but for SQ 1 at 31 at one sampled cycle, which fails the test's own depth check (CI2); with PRP1 at offset 1000, 100.0% (262,336 of 262,336) and 257 writes per 256-chunk command; with D2H packets of up to 4 beats interleaved across tags, 100.0% (260,991 of 260,991) and all 83,712 data writes full 512-byte bursts | `make test` (`top_list_read_bw_s1`, `top_list_read_bw_offset_s1`, `top_list_read_bw_interleave_s1`) |
-| 2 MiB writes through chained PRP lists at 4 KiB pages, 800 ns host latency, back-end service 20 cycles | H2D busy 99.9% over 196,608 beats, list-entry stalls 0 in 196,480 data cycles (CI2) | `make test` (`top_list_write_bw_s1`) |
+| unit testbenches and top-level tests of both builds | 127 tests: 123 passed, 3 listed known issues failing as listed (`top_arb_set_traffic_s1`, `top_parse_admin_fair_s1`, `top_knobs_read_error_offset_s1`) and 1 failure, `top_cover_chain_errors_s1`, now listed; the four target read tests pass and are no longer listed; 11.6 minutes of wall time for the tests after 26 minutes of lint, elaboration and builds (40.5 minutes from the start of `.ci/run`), 93 minutes of test time in all, 238 minutes of CPU time to the end of the suite (CI3) | `make test` |
+| 128 KiB sequential reads on 8 queues at depth 32, 800 ns host latency, back-end service 20 to 200 cycles | host W busy 100.0% in the window (262,272 beats in 262,272 cycles) and over the 1,344,144 beats of the run, every queue at 32 outstanding commands at every sampled cycle of the window (CI3); with PRP1 at offset 1000, 100.0% (262,336 of 262,336) and 257 writes per 256-chunk command, every queue at 32; with D2H packets of up to 4 beats interleaved across tags, 100.0% (260,991 of 260,991) and all 83,968 data writes full 512-byte bursts, every queue at 32 (CI3) | `make test` (`top_list_read_bw_s1`, `top_list_read_bw_offset_s1`, `top_list_read_bw_interleave_s1`) |
+| 2 MiB writes through chained PRP lists at 4 KiB pages, 800 ns host latency, back-end service 20 cycles | H2D busy 99.9% over 196,608 beats, list-entry stalls 0 in 196,480 data cycles (CI3) | `make test` (`top_list_write_bw_s1`) |
 | longest extra wait of a chunk request on the list cache, 800 ns host latency, one 512-byte request every 3 cycles, in six transfers with short list groups (chain pointers to slots 63, 447 and 127, chain-only first groups, a one-entry first group before the chain) | 0 cycles in each transfer, longest answer 7 cycles over 50,178 timed requests (seed 1) | `make test` (`unit_tb_mbo_prp_walk_list`) |
-| saturated weighted round robin, HPW 7, MPW 3, LPW 1 | shares 0.5714, 0.2857 and 0.1429 over 97,900 fetched entries (100,011 commands, CI2) | `make test` (`top_arb_wrr_shares_s1`) |
+| saturated weighted round robin, HPW 7, MPW 3, LPW 1 | shares 0.5714, 0.2857 and 0.1429 over 97,900 fetched entries (100,011 commands, CI3) | `make test` (`top_arb_wrr_shares_s1`) |
 | the same weights with three SQs per class at AB 0, 2 and 7 | shares 0.5714, 0.2855 and 0.1431 at each AB, over 6,822, 6,808 and 6,808 fetched entries | `make test` (`top_arb_burst_s1`) |
-| weights changed by `FWC_SET_ARB` under saturated weighted traffic, HPW 7, MPW 3, LPW 1, AB 3, then HPW 1, MPW 3, LPW 7, AB 2, then equal weights at AB 1 | shares within 0.03 points of the arbitration model in each phase (0.5714, 0.2856, 0.1430, then 0.1429, 0.2859, 0.5712, then a third each), the new settings in force about 240 cycles after each answer, and a largest claim of 3 in the AB 2 phase where the test expects 4, so the test fails as a listed known issue (CI2) | `make test` (`top_arb_set_traffic_s1`) |
-| admin SQ kept full of Get Features beside 16 saturated I/O SQs | 6,548 I/O and 409 admin completions in a 40,000-cycle window, longest gaps 13 and 101 cycles against the test's 1,000 (CI2) | `make test` (`top_parse_admin_fair_s1`) |
+| weights changed by `FWC_SET_ARB` under saturated weighted traffic, host reads answered in 4 cycles, HPW 7, MPW 3, LPW 1, AB 3, then HPW 1, MPW 3, LPW 7, AB 2, then equal weights at AB 1 | shares within 0.03 points of the arbitration model in each phase (a third each in the last, 0.3332, 0.3334, 0.3334), claims up to 8, 4 and 2 and none over 2^AB; the test fails as a listed known issue on its claim floor check, whose model floor is wrong (see the known issues, CI3) | `make test` (`top_arb_set_traffic_s1`) |
+| admin SQ and 16 I/O SQs kept 64 entries ahead of their fetches, host reads answered in 1 cycle | 3,017 admin and 6,980 I/O commands in a 40,000-cycle window (409 and 6,548 in the earlier, lighter test); the command stream and the mailbox went up to 27 and 118 cycles without a command while entries of their class waited, against the test's bound of 4, so it fails as a listed known issue (`make tb-test-parse_admin_fair TB_SEED=1` at commit 541165e; CI3 failed as listed) | `make test` (`top_parse_admin_fair_s1`) |
 | longest wait of the admin and I/O heads of the parser for a shared step, both heads busy | 1 grant to the other head, against the bound of 1 in the specification (seed 1) | `make test` (`unit_tb_mbo_cmd_parse`) |
 | function round robin in the SR-IOV build, weights 0, 1, 3 and 7 | grant shares 0.0667, 0.1333, 0.2667 and 0.5333 over 19,348 grants, command shares 0.0668, 0.1335, 0.2668 and 0.5329 over 21,688 commands | `make test` (`sriov_fn_shares_s1`) |
 | function round robin with full claims, weights 0, 1, 3 and 7, SQ reads delayed to 800 cycles | 711 of 711 claims of 8 entries, grant and command shares 0.0675, 0.1350, 0.2672 and 0.5302 over 711 grants | `make test` (`sriov_fn_shares_burst_s1`) |
-| 4 KiB random reads over 128 queues at depth 64, one doorbell per command, 800 ns host latency, back end sending each command as one D2H packet in arrival order | 4.422 million completions a second (769 in 100,000 cycles after 131,498 cycles of warm-up) with 64 commands outstanding on every queue through the window but for SQ 49 at 63 at one sampled cycle; the test then drains 8,192 commands and is stopped by the suite's 30-minute limit, so it fails as a listed known issue (CI2) | `make test` (`top_perf_rand_read_s1`) |
-| the same load on 64 queues at depth 64 with interrupt coalescing | 2.118 million completions and 0.441 million MSI-X messages a second, every SQ at 64 commands through the window (CI2) | `make test` (`top_coal_load_s1`) |
+| 4 KiB random reads over 128 queues at depth 64, one doorbell per command, 800 ns host latency, back end sending each command as one D2H packet in arrival order | 4.422 million completions a second (769 in 100,000 cycles after 131,499 cycles of warm-up), every queue at 64 outstanding commands at every sampled cycle of the window, and the drain of the reads left after the window finished with every check, 413 s in all (CI3, uninstrumented build) | `make test` (`top_perf_rand_read_s1`) |
+| the same load on 64 queues at depth 64 with interrupt coalescing | 2.118 million completions and 0.441 million MSI-X messages a second, every SQ at 64 commands through the window (CI3, uninstrumented build) | `make test` (`top_coal_load_s1`) |
 | H2D stream busy with 460-cycle host latency, beat-interleaved reads, 512 B chunks, the rate phase reseeded | 99.11% of cycles, 80,340 beats in 81,061 cycles, the same figure as the previous RTL gives with this bench (seed 1) | `make test` (`unit_tb_mbo_rd_mover`) |
 | D2H stream busy at the write mover, 4 KiB commands on up to 64 tags, packets up to 128 beats, 460-cycle write responses | 96.48% of cycles (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
 | host W busy at the write mover, 16 KiB commands on 32 tags, packets up to 4 beats, 460-cycle write responses | 99.81% of cycles, and 5,891 of 6,224 writes full, as many as the bench's model predicts (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
-| round-robin grant bound over ready I/O SQs in the arbiter alone | 127 grants (PF), 7 (SR-IOV, per function) | `make test` (`unit_sq_arb`) |
+| round-robin grant bound over ready I/O SQs in the arbiter alone | 127 grants (PF), 7 (SR-IOV, per function); with only the lower half and the last I/O SQ busy, which puts ready SQs in both groups of 64, at most 64 (PF) and 4 (SR-IOV), and no SQ passed over twice by the same rival (CI3) | `make test` (`unit_sq_arb`) |
 | wait of a busy admin SQ in the arbiter alone, SR-IOV, function weights 0 to 3, every SQ busy | at most 78 grants to other functions, against the bound of 107 to 110 | `make test` (`unit_sq_arb`) |
-| line and branch coverage of `rtl/` (unit benches and the 111 top-level tests that passed, both builds, merged) | lines 99.2% (4,754 of 4,793), branches 98.4% (2,026 of 2,058), every unit at least 95.7% of lines and 93.0% of branches (control); 217 of 298 cover points hit, and 81 unhit without a written reason (CI2 data, report at commit 117821a) | `make coverage` |
-| formal proofs: exactly-once fetch (4 slots, depth 16), grant wait (PF-like and SR-IOV-like arbiters, depth 24), covers and harness simulations | 14 passed and `fetch_once` stopped at the 300 s limit at step 15 of 16 in 824 s on a machine running the suite; `fetch_once` alone then passed in 370 s, within the limit of 900 s that the target now gives each job | `make formal` |
-| planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors, 15.2 minutes on 6 jobs of the 8-core machine after 8 minutes of bench builds (commit 16a27a0) | `make mutants` |
+| line and branch coverage of `rtl/` (the 115 instrumented unit and top-level tests that passed, both builds, merged) | lines 99.2% (4,807 of 4,846), branches 98.5% (2,061 of 2,093), every unit at least 95.7% of lines and 93.0% of branches (control); 289 of 298 cover points hit, and each of the 9 unhit has a written reason (CI3, report at the commit of this release) | `make coverage` |
+| formal proofs: exactly-once fetch (4 slots, 2 IDs, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 23 passed, 0 failed in 361 s after the harness builds; `fetch_once` 15 s, `arb_wait_pf` 48 s, `arb_wait_sriov` 76 s, `arb_wait_ring` 49 s; `fetch_reach` reaches the claim that reuses slot 0 at step 12 and its first entry at the parser at step 26 (CI3) | `make formal` |
+| planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors in 14.8 minutes on 8 jobs after the bench builds (CI3) | `make mutants` |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s (not rerun for this release) | `make model` |
 | worst setup slack of units synthesized alone with the flow scripts (after driver resizing, 30% port budgets) | write mover (PF): +245.4 ps at WC and +531.3 ps at BC, from −260.9 ps before its read-address registers; completion engine (SR-IOV size): +205.7 ps at WC and +466.9 ps at BC | flow scripts on the unit alone, configured as `syn/config.mk` (not a make target of the repository) |
 | cells of units synthesized alone at PF size | host port 17,459 (2,434.5 µm²), interrupts 26,350 (3,680.8 µm², 12 macros), arbiter 14,434 (1,650.6 µm²), fetcher 39,809 (5,402.8 µm², 2 macros), error merge 19,120 (2,662.0 µm²); the other units were not yet run | `make synth-units`, and `make pnr-err_merge` for the error merge |
@@ -137,10 +139,10 @@ again in that run.
 
 | requirement target | status |
 |---|---|
-| 128 KiB sequential reads on 8 queues at depth 32, D2H busy at least 90% | met in the window (100.0%), with the test failing its own check that every queue holds 32 commands at every cycle (listed) |
-| 4 KiB random reads over 128 queues at depth 64, 3.5 M completions a second | met (4.422 M) with 64 commands outstanding per queue, with the test failing its depth check and its time limit (listed) |
+| 128 KiB sequential reads on 8 queues at depth 32, D2H busy at least 90% | met (100.0% in the window, every queue at 32 at every sampled cycle) |
+| 4 KiB random reads over 128 queues at depth 64, 3.5 M completions a second | met (4.422 M, every queue at 64 at every sampled cycle) |
 | 2 MiB chained-list writes, H2D busy at least 88%, list stalls under 1% | met (99.9%, 0%) |
-| weighted round robin 8:4:2 within 5% over 100,000 commands | met (0.5714, 0.2857 and 0.1429 over 97,900 fetched entries of 100,011 commands, CI2) |
+| weighted round robin 8:4:2 within 5% over 100,000 commands | met (0.5714, 0.2857 and 0.1429 over 97,900 fetched entries of 100,011 commands, CI3) |
 
 The design tolerates about 0.5 µs of spread in host read latency beyond 800 ns, because 48 reads of
 512 bytes cover 1.33 µs at full rate. The 90% D2H target assumes a mean back-end service time per
@@ -168,10 +170,9 @@ serves them.
 | Reach of the formal proofs | The grant-wait proofs are bounded at 24 cycles. The PF group ring is proved at two groups of two SQs (`arb_wait_ring`), and the SR-IOV function ring at two functions of two SQs. The exactly-once fetch proof is unbounded, and no cover shows every slot reused twice, because that cover needs about 55 cycles and was still at step 42 after 14 minutes. |
 | Claim floor of the weight-change test | `top_arb_set_traffic_s1` now answers host reads in 4 cycles, so free I/O tags no longer cut the claims (at 40 cycles the block reported only 9 to 14 free tags, which gave the claims of 3 of the earlier run). Claims reach 8, 4 and 2 in the phases at AB 3, 2 and 1, none exceeds 2^AB, and the shares of all three phases match the arbitration model. The test still fails on its new check that no claim falls below the floor the model derives, because the model's free-tag floor stays at 0 while `FWC_READ_STATUS` reports about 1,000 free tags, which is a fault of the model. |
 | Admin fairness under a saturated mix | `top_parse_admin_fair_s1` now answers host reads in 1 cycle and keeps the admin SQ and 16 I/O SQs 64 entries ahead of their fetches, so 3,017 admin and 6,980 I/O commands pass in the 40,000-cycle window (409 and 6,548 before), and both classes hold at least 16 fetched, undelivered entries through the window. The test fails its new gap check: with entries of its class waiting and its sink ready, the command stream went 27 cycles and the mailbox 118 cycles without a command, against the bound of 4 (one command every two cycles plus one turn). It is not settled whether the parser's rate or the test's count of waiting entries, which can include entries still in the fetch buffer, is at fault. Flush and Get Features pass none of the shared dispatch steps, so the turn rule stays checked at its bound only in the parser's own bench. |
+| Chain errors | `top_cover_chain_errors_s1` puts an SLVERR on the list block that ends at a chain slot and gives a chain pointer bits 2:0 of 4. The block sends an error record of code 30 for tag 0 that names SQ 0 and CID 0, which matches no I/O command, and an unexpected record of code 40 for queue 0 and tag 0, while the command whose list read failed gets no list error report. The specification says that a chain pointer must be qword aligned but not how one that is not is reported, so it is not yet decided whether the RTL or the test's expectation is wrong. The test fails and is listed. |
 | Read errors with a PRP1 offset | `top_knobs_read_error_offset_s1`, a knob set of the coverage-directed search with a host read error on every write and a dword offset in every PRP1, fails: in 11 of the 16 faulted writes, 8 to 28 H2D bytes (less than one beat) differ from the model, which keeps the data up to the failing 512-byte chunk and expects zero from there, as the specification's error table states. The same faults without PRP1 offsets pass. It is not yet decided whether the RTL or the model is wrong. |
 | List read errors on H2D list commands | In two candidates of the search, a list read error on an H2D list command ended the H2D stream after 32 bytes where the model expects the whole length ("32 H2D bytes, expected 8192"). Both runs take about 190 s, so no case is committed, and the fault is not yet placed in the RTL or the model. |
-| Suite and CI time | The run measured here (CI2) took 56.7 minutes on 8 cores to the end of `make test`, with the unit benches reused from an interrupted run, and 256 minutes of CPU time. A clean `.ci/run` adds the unit bench builds, `make coverage` (18 s), `make formal` (824 s on a loaded machine) and `make mutants` (23 minutes with its bench builds on 6 jobs), about 95 minutes in all on 8 cores by these measures; it was not timed whole. The long parts are the coverage-instrumented top-level builds (23 minutes), the three depth-32 read tests (about 1.35 million cycles and 21 minutes each), the random-read test, which the runner stops at 30 minutes, and `coal_load` (12 minutes). On a 2-core machine the CPU time alone, about 360 minutes with the builds, formal and mutants, gives about three hours, past the 120-minute limit of CI. Coverage instrumentation cost 2.4 times the CPU time on `unit_sq_arb`; the top-level tests were not timed without it. |
+| Suite and CI time | `.ci/run` (CI3) took 62.6 minutes on the 8-core machine, against the aim of half an hour: 40.5 minutes to the end of `make test` (26 minutes of lint, elaboration and builds, in which the SR-IOV testbench build is the last to finish, then 11.6 minutes of tests) and 22.1 minutes for `make coverage formal mutants` (formal 6.0 minutes of proofs after its harness builds, mutants 14.8 minutes after their bench builds). An error merge layout ran beside the first 20 minutes. The run used about 318 minutes of CPU time: 238 to the end of the suite (93 of them in tests and the rest in lint, elaboration and the builds of three top-level testbenches and the unit benches) and 76 for coverage, formal and mutants. On a 2-core machine that gives an estimate of about 160 minutes (the CPU time halved, with the formal proofs, which run one at a time, counted whole), past the 120-minute limit of CI. It was not timed on 2 cores. The eight longest target and fairness tests now run on a testbench build without coverage instrumentation, which ran about twice as fast in runs of the test alone (`list_read_bw` at 2,343 against 1,075 cycles a CPU-second), and the testbench models wait on static events instead of re-checking a wait inside an object at every scheduler step. |
 | `rtl/top/mbo_nvme.sv` size | The top (976 lines) holds only the unit instances and their connections. The controller's `queue_index` function is written in both `mbo_ctrl_engine` and `mbo_ctrl_fwc`, because it depends on a module parameter. |
-| Depth checks of the target read tests | `top_list_read_bw_s1`, `top_list_read_bw_offset_s1`, `top_list_read_bw_interleave_s1` and `top_perf_rand_read_s1` check that every queue holds its full depth (32 or 64 commands) at every sampled cycle of the measured window. One queue falls one command short at one cycle in each, because the host refills a queue only after it has consumed a CQE, so the four tests fail and are listed in `dv/tests/known_issues.txt`, although each target figure is met in its window. |
-| Random-read test does not finish | After its window `top_perf_rand_read_s1` waits for the 8,192 commands still outstanding, about a million more cycles, and the suite runner stops it at its 30-minute limit per test. |
-| Unhit cover points | 81 of the 298 cover points were not hit by the suite, and none has a written reason yet, so `make coverage` lists them without failing. Most are function grants of functions 4 to 29 in the SR-IOV build (the tests load at most a few functions at once), list and PRP shapes at 8 KiB to 64 KiB pages, queues of more than 4,096 entries, and the controller's failed-enable paths under traffic. |
+| Unhit cover points | 9 of the 298 cover points were not hit by the suite (CI3), each with its reason in `dv/coverage/exclusions.txt`. Three (a failed function going straight to off, and its two crosses) cannot occur, because the disable passes through disabling. Two belong to `top_cover_chain_errors_s1`, which fails as a listed known issue, so its data is not merged. Four need a change of state in a window of one to a few cycles that no test times (a CQE event as its function starts to stop, another function's grant in the one cycle a function sits at its limit, a list lookup as its command closes, a claim as its SQ's context changes). The eight tests that run on the uninstrumented build (the three depth-32 read tests, `perf_rand_read`, `coal_load`, `arb_wrr_shares`, `arb_rr_bound` and `disable_list_leak`) are not in the coverage figure; leaving them out of the previous run's data gave the same figures. |
