@@ -129,7 +129,7 @@ mark give figures of earlier runs, and their tests passed again in that run.
 | formal proofs: exactly-once fetch (4 slots, 2 IDs, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 23 passed, 0 failed in 361 s after the harness builds; `fetch_once` 15 s, `arb_wait_pf` 48 s, `arb_wait_sriov` 76 s, `arb_wait_ring` 49 s; `fetch_reach` reaches the claim that reuses slot 0 at step 12 and its first entry at the parser at step 26 (CI3) | `make formal` |
 | planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors in 14.8 minutes on 8 jobs after the bench builds (CI3) | `make mutants` |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s (not rerun for this release) | `make model` |
-| worst setup slack of units synthesized alone with the flow scripts (after driver resizing, 30% port budgets) | write mover (PF): +245.4 ps at WC and +531.3 ps at BC, from −260.9 ps before its read-address registers; completion engine (SR-IOV size): +205.7 ps at WC and +466.9 ps at BC | flow scripts on the unit alone, configured as `syn/config.mk` (not a make target of the repository) |
+| worst setup slack of units synthesized alone with the flow scripts (after driver resizing, 30% port budgets) | write mover (PF): +245.4 ps at WC and +531.3 ps at BC, from −260.9 ps before its read-address registers; completion engine (SR-IOV size): +205.7 ps at WC and +466.9 ps at BC; arbiter (SR-IOV size, 68,972 cells against 65,001 before): −59.0 ps at WC (TNS −4.94 ns) on an input path from `ctrl_all_fn_state`, and +342.2 ps register to register, from −537.6 ps and −124.5 ps before the function-credit pipelining, BC not run | flow scripts on the unit alone, configured as `syn/config.mk` (not a make target of the repository); arbiter cells from `make synth-units SYN_BUILD=sriov SYN_UNITS=sq_arb` |
 | cells of units synthesized alone at PF size | host port 17,459 (2,434.5 µm²), interrupts 26,350 (3,680.8 µm², 12 macros), arbiter 14,434 (1,650.6 µm²), fetcher 39,809 (5,402.8 µm², 2 macros), error merge 19,120 (2,662.0 µm²); the other units were not yet run | `make synth-units`, and `make pnr-err_merge` for the error merge |
 | layout of the error merge at full size (RTL of commit 5ffb63b, unchanged in this release) | 18,947 cells (2,753.5 µm²), every net routed, 0 DRC violations, setup +78.8 ps and hold +91.5 ps at WC, setup +411.5 ps and hold +40.2 ps at BC; no other unit's layout has finished | `make pnr-err_merge`, `make pnr-report PNR_UNITS=err_merge` |
 | netlist of the reduced build (one function, 16 I/O queue pairs) from unknown values in Icarus Verilog | 509,317 standard cells and 325 macros; every valid, ready and `cfg_flr_done` output known in all 201 samples from the end of reset, and the unreset data outputs still unknown at the end of reset (RTL of commit 5ffb63b) | `make gl-syn`, `make gl-reset` |
