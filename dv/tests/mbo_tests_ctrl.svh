@@ -21,8 +21,6 @@ class mbo_tests_ctrl extends mbo_tests;
   static int feeding;
   static bit admin_stop;
   static bit admin_running;
-  static mbo_ref_sq keep_sqs[$];
-  static int unsigned keep_target;
 
   // Host memory layout of one function
   static function mbo_host_driver host_for(int fn, bit reuse);
@@ -974,10 +972,8 @@ class mbo_tests_ctrl extends mbo_tests;
   static task keep_depth(mbo_ref_sq sqs[$], int unsigned depth);
     mbo_read_refill rule = new;
     stop_feed = 0;
-    keep_sqs = sqs;
-    keep_target = depth;
     feeding++;
-    foreach (keep_sqs[i]) host.keep_at(keep_sqs[i], keep_target, rule);
+    foreach (sqs[i]) host.keep_at(sqs[i], depth, rule);
     fork
       begin
         while (!stop_feed) @(env.tick);

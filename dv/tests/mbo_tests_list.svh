@@ -120,8 +120,6 @@ class mbo_tests_list extends mbo_tests;
   static mbo_bw_meter meter;
   static bit refill_stop;
   static int unsigned refilled;
-  static mbo_ref_sq refill_sqs[$];
-  static int unsigned refill_depth;
   static int unsigned refill_offset;
 
   // Checked start with page registration and the I/O pairs
@@ -276,13 +274,11 @@ class mbo_tests_list extends mbo_tests;
   // each replacement read in the step that reaps a CQE of the SQ.
   static task refill_reads(mbo_ref_sq sqs[$], int unsigned depth, int unsigned offset);
     mbo_list_refill rule = new;
-    refill_sqs = sqs;
-    refill_depth = depth;
     refill_offset = offset;
     refill_stop = 0;
     refilled = 0;
     active++;
-    foreach (refill_sqs[i]) host.keep_at(refill_sqs[i], refill_depth, rule);
+    foreach (sqs[i]) host.keep_at(sqs[i], depth, rule);
     fork
       begin
         while (!refill_stop) @(env.tick);
