@@ -13,6 +13,8 @@ module tb_mbo_rd_mover;
   localparam int SLOTS = ID_RD_NUM;
   localparam int LONG_TAG = 17;
   localparam int CUT_TAG = 5;
+  localparam int SPLIT_TAG = 40;
+  localparam int SPLIT_COMMANDS = 16;
   localparam int RANDOM_COMMANDS = 700;
   localparam int SPEED_COMMANDS = 24;
   localparam int SPEED_LATENCY = 460;
@@ -106,6 +108,7 @@ module tb_mbo_rd_mover;
   int unsigned     cmd_mps               [ TAGS];
   int unsigned     cmd_length            [ TAGS];
   int              cmd_error_beat        [ TAGS];
+  int              cmd_error_byte        [ TAGS];
   bit              cmd_read_error        [ TAGS];
   bit              cmd_early_close       [ TAGS];
   bit              cmd_late_close        [ TAGS];
@@ -176,6 +179,8 @@ module tb_mbo_rd_mover;
   int              close_while_streaming;
   int              offset_seen           [    8];
   int              mid_beat_endings;
+  int              split_error_beats;
+  int              split_before_phase;
   int              interleaved_beats;
   int              last_r_id;
   int              records_seen;
@@ -251,6 +256,7 @@ module tb_mbo_rd_mover;
       if (!cmd_list_failed[tag]) begin
         cmd_list_failed[tag] = 1'b1;
         cmd_error_beat[tag]  = int'(walk_cursor[tag] / 32);
+        cmd_error_byte[tag]  = int'(walk_cursor[tag]);
       end
       return rsp;
     end
@@ -333,6 +339,7 @@ module tb_mbo_rd_mover;
     if (cmd_length[tag] > limit) cmd_length[tag] = limit;
     if (!speed && pick(100) < 2) cmd_length[tag] = 0;
     cmd_error_beat[tag]    = -1;
+    cmd_error_byte[tag]    = -1;
     cmd_read_error[tag]    = 1'b0;
     cmd_early_close[tag]   = 1'b0;
     cmd_late_close[tag]    = 1'b0;
@@ -366,6 +373,7 @@ module tb_mbo_rd_mover;
       error_block[addr & ~64'd511] = 1'b1;
       cmd_read_error[tag] = 1'b1;
       cmd_error_beat[tag] = int'(s_start / 32);
+      cmd_error_byte[tag] = int'(s_start);
       read_error_commands++;
     end else if (!speed && cmd_length[tag] != 0 && roll < 12) begin
       cmd_early_close[tag] = 1'b1;
@@ -401,6 +409,7 @@ module tb_mbo_rd_mover;
     cmd_prp2[tag]          = {$urandom(), $urandom()} & ~(page - 1);
     cmd_length[tag]        = length;
     cmd_error_beat[tag]    = -1;
+    cmd_error_byte[tag]    = -1;
     cmd_read_error[tag]    = 1'b0;
     cmd_early_close[tag]   = early_close;
     cmd_late_close[tag]    = 1'b0;
@@ -425,6 +434,28 @@ module tb_mbo_rd_mover;
     chunk_length[tag].delete();
     if (early_close) early_close_commands++;
     release_queue.push_back(tag);
+  endtask
+
+  // Create a command whose third chunk fails, by a host read error or a list error
+  // The first chunk ends 64 bytes plus the given dwords short of a 512-byte block, so every
+  // nonzero dword count puts the failed chunk's first byte inside a beat.
+  task automatic error_command(input int unsigned tag, input int unsigned dwords, input bit list);
+    longint unsigned offset;
+    int unsigned s_start;
+    fixed_command(tag, 3000, 0, 1'b0);
+    offset        = 64 + 4 * longint'(dwords);
+    cmd_prp1[tag] = (cmd_prp1[tag] & ~64'hFFF) | offset;
+    s_start       = 1024 - int'(offset);
+    if (list) begin
+      cmd_list_error_at[tag] = int'(s_start);
+      list_error_commands++;
+    end else begin
+      error_block[host_address(tag, s_start)] = 1'b1;
+      cmd_read_error[tag] = 1'b1;
+      cmd_error_beat[tag] = int'(s_start / 32);
+      cmd_error_byte[tag] = int'(s_start);
+      read_error_commands++;
+    end
   endtask
 
   // Finish a command once its close is done
@@ -457,6 +488,7 @@ module tb_mbo_rd_mover;
     int unsigned total;
     logic [HSTRB_W-1:0] keep;
     bit flagged;
+    bit cut_beat;
     if (stream_order.size() == 0) begin
       $display("ERROR H2D beat with no command released");
       errors++;
@@ -503,9 +535,9 @@ module tb_mbo_rd_mover;
     if (beat == total - 1 && cmd_length[tag] % 32 != 0) begin
       keep = HSTRB_W'((33'd1 << (cmd_length[tag] % 32)) - 1);
     end
-    flagged = (cmd_error_beat[tag] >= 0 && int'(beat) >= cmd_error_beat[tag]) ||
-        (cmd_cut_beat[tag] >= 0 && cmd_stop_cycle[tag] < 0 && beat == total - 1) ||
+    cut_beat = (cmd_cut_beat[tag] >= 0 && cmd_stop_cycle[tag] < 0 && beat == total - 1) ||
         (cmd_stop_cycle[tag] >= 0 && int'(beat) == int'(total) - 1 && h2d_tuser);
+    flagged = (cmd_error_beat[tag] >= 0 && int'(beat) >= cmd_error_beat[tag]) || cut_beat;
     if (int'(h2d_tid) != int'(tag) || h2d_tlast != (beat == total - 1) || h2d_tkeep != keep ||
         h2d_tuser != flagged) begin
       $display(
@@ -516,6 +548,9 @@ module tb_mbo_rd_mover;
       if (h2d_tdata != '0) begin
         $display("ERROR flagged beat %0d of tag %0d carries data", beat, tag);
         errors++;
+      end
+      if (!cut_beat && int'(beat) == cmd_error_beat[tag] && cmd_error_byte[tag] % 32 != 0) begin
+        split_error_beats++;
       end
     end else begin
       for (int k = 0; k < HBEAT_BYTES; k++) begin
@@ -957,6 +992,21 @@ module tb_mbo_rd_mover;
     run_until_idle(RANDOM_COMMANDS + 3);
     $display("tb_mbo_rd_mover: queued close phase done, %0d errors", errors);
 
+    // Fail a chunk behind every PRP1 dword offset
+    $display("tb_mbo_rd_mover: split error phase, %0d commands", SPLIT_COMMANDS);
+    split_before_phase = split_error_beats;
+    for (int d = 0; d < 8; d++) begin
+      error_command(SPLIT_TAG + d, d, 1'b0);
+      error_command(SPLIT_TAG + 8 + d, d, 1'b1);
+    end
+    run_until_idle(RANDOM_COMMANDS + 3 + SPLIT_COMMANDS);
+    if (split_error_beats - split_before_phase != 14) begin
+      $display("ERROR %0d failed chunks started inside a flagged beat, want 14",
+               split_error_beats - split_before_phase);
+      errors++;
+    end
+    $display("tb_mbo_rd_mover: split error phase done, %0d errors", errors);
+
     // Measure the stream rate under long latency
     // Reseed first, so the commands of this phase do not depend on the timing of the
     // phases before it. The error blocks of those phases are cleared, because the reseeded
@@ -977,7 +1027,7 @@ module tb_mbo_rd_mover;
     for (int i = 0; i < SPEED_COMMANDS; i++) begin
       new_command(1'b1);
     end
-    run_until_idle(RANDOM_COMMANDS + 3 + SPEED_COMMANDS);
+    run_until_idle(RANDOM_COMMANDS + 3 + SPLIT_COMMANDS + SPEED_COMMANDS);
     speed_phase = 1'b0;
     busy = real'(speed_beats) / real'(speed_last_cycle - speed_first_cycle + 1);
 
@@ -987,6 +1037,8 @@ module tb_mbo_rd_mover;
              read_error_commands, records_seen, derrs_seen, early_close_commands);
     $display("tb_mbo_rd_mover: %0d late closes, %0d cut short, %0d list errors",
              late_close_commands, cut_commands, list_error_commands);
+    $display("tb_mbo_rd_mover: %0d failed chunks started inside a flagged beat",
+             split_error_beats);
     $display("tb_mbo_rd_mover: closes while queued %0d, reading %0d, streaming %0d",
              close_while_queued, close_while_reading, close_while_streaming);
     $display("tb_mbo_rd_mover: %0d stopped commands, %0d cut by a stop, %0d stops after TLAST",
@@ -1012,6 +1064,7 @@ module tb_mbo_rd_mover;
     if (read_error_commands < 20 || records_seen != read_error_commands ||
         derrs_seen != read_error_commands || early_close_commands < 10 ||
         mid_beat_endings < 100 || interleaved_beats < 1000 || cut_commands < 20 ||
+        split_error_beats < 30 ||
         list_error_commands < 5 || close_while_queued < 5 || close_while_reading < 5 ||
         close_while_streaming < 5 || stop_cuts < 20 || stop_after_tlast < 50 ||
         stop_while_queued < 3 || stop_while_reading < 3 || stop_while_streaming < 3) begin
