@@ -38,6 +38,6 @@ TOP_TESTS_SRIOV += fn_limit@1 fn_aer_tags@1
 TOP_TESTS_SRIOV += fetched_before_reset@1 flr_traffic@1
 TOP_TESTS_SRIOV += cover_fn_all@1 cover_fn_states@1
 
-TOP_TESTS_KNOBS += read_error_offset@1
+TOP_TESTS_KNOBS += read_error_offset@1 list_read_error_h2d@1
 
 endif
