@@ -521,18 +521,23 @@ next group too, because the first group can then hold as little as the chain poi
 that next group does not hold the release and is reported after it. The release carries an error and
 its code when the first group found one. A released slot that finds a later error sends an error
 record with the tag (``ERR_LIST_ENTRY`` or ``ERR_LIST_READ``) and a data error to the completion
-engine (``DERR_LIST`` or ``DERR_TRANSFER``), both at once. A close from the completion engine
-compares its tag against the 32 slots, which is a compare of registers and not a search of a RAM,
-and kills and closes the matching slot. The close is taken only once the slot's list reads have
-returned, so no list read of a tag is outstanding when its CQE is written. The compare is
-registered, and the ready is given only to a close that was already offered in the previous cycle,
-so a close takes at least two cycles and no compare sits on the handshake. A stop kills a released
-slot of its tag at once, so its lookups answer ``CHUNK_CLOSED`` and it starts no further list read,
-while the slot stays allocated until the close. A disabling function kills its slots, and a slot
-registered while its function is disabling is kept from the read issue in its first cycle. A slot is
-freed, with a pulse to the parser, once it has no read in flight and is either closed or was killed
-before its release. A list slot is therefore held from registration to the command's close, so at
-most 32 list commands are in flight.
+engine (``DERR_LIST`` or ``DERR_TRANSFER``), both at once, but only after the parser has handed the
+command over. The parser passes the tag of every handshake on the command stream and the mailbox to
+the walker, which registers it and compares it against the 32 slots as it does for a close. A
+release reaches the port only after the parser's held list and the output's offer stage, and the
+back end or firmware can hold that output, so an error found early (a failed or bad chain pointer
+read alone right after the first group) would otherwise reach the error stream ahead of its command.
+A close from the completion engine compares its tag against the 32 slots, which is a compare of
+registers and not a search of a RAM, and kills and closes the matching slot. The close is taken only
+once the slot's list reads have returned, so no list read of a tag is outstanding when its CQE is
+written. The compare is registered, and the ready is given only to a close that was already offered
+in the previous cycle, so a close takes at least two cycles and no compare sits on the handshake. A
+stop kills a released slot of its tag at once, so its lookups answer ``CHUNK_CLOSED`` and it starts
+no further list read, while the slot stays allocated until the close. A disabling function kills its
+slots, and a slot registered while its function is disabling is kept from the read issue in its
+first cycle. A slot is freed, with a pulse to the parser, once it has no read in flight and is
+either closed or was killed before its release. A list slot is therefore held from registration to
+the command's close, so at most 32 list commands are in flight.
 
 Host read mover
 ~~~~~~~~~~~~~~~

@@ -770,16 +770,24 @@ page. A list command is released to the command stream or mailbox only once its 
 arrived. When the first group ends at the list page's chain pointer, the release also waits for the
 first group of the next list page. Commands behind it can be released first.
 
-A list read that returns SLVERR or DECERR, or a list entry that is not page aligned, is a list
-error. An error in the first group stops the release: an I/O command is handed to firmware in an
+A list read that returns SLVERR or DECERR, a list entry that is not page aligned, or a chain
+pointer with bits 2:0 not zero is a list error. When a list read fails, the failed entry is the
+first entry of the 512-byte group of the list that holds the failing beat, whether the walker read
+the group's chain pointer alone or with the group. The pages after a chain pointer that could not
+be read fail with it, because the next list page cannot be found. A chain pointer that is not
+qword aligned is reported as ``ERR_LIST_ENTRY``, as NVMe reports a misaligned PRP list entry with
+PRP Offset Invalid. The walker does not follow it, so every page after the chain slot fails.
+
+An error in the first group stops the release: an I/O command is handed to firmware in an
 ``ERR_LIST_READ`` or ``ERR_LIST_ENTRY`` record with its tag, and an admin command goes to the
 mailbox with that code in ``check``. An error in any later group, even one found before the
-release, is reported after the release: the walker sends the record with the tag (``qid`` and
-``info`` are 0 in it) and marks the tag's data error. Only the first list error of a command is
-reported. No data moves for a page at or after the failed entry. The rest of an
-H2D command's data leaves with ``tuser`` set and the command ends with its ``tlast``. D2H data for
-pages at or after the failed entry is accepted and dropped. The CQE status becomes the one the
-completions section names.
+release, is reported after the release. The walker marks the tag's data error and sends the record
+with the tag (``qid`` and ``info`` are 0 in it) only after the command's handshake on the command
+stream or the mailbox, so the command reaches the back end or firmware ahead of its record. Only
+the first list error of a command is reported. No data moves for a page at or after the failed
+entry. The rest of an H2D command's data leaves with ``tuser`` set and the command ends with its
+``tlast``. D2H data for pages at or after the failed entry is accepted and dropped. The CQE status
+becomes the one the completions section names.
 
 Completions and interrupts
 --------------------------
@@ -897,7 +905,7 @@ Errors
    * - I/O command fails a check
      - not sent to the back end
      - ``ERR_CMD_*`` with tag
-   * - list read error, or list entry not page aligned
+   * - list read error, list entry not page aligned, or chain pointer not qword aligned
      - see PRP lists; status becomes 0x0004 or 0x0013
      - ``ERR_LIST_READ``, ``ERR_LIST_ENTRY`` with tag
    * - data read error

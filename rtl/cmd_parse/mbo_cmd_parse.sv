@@ -53,6 +53,10 @@ module mbo_cmd_parse
     input  logic         [            7:0] walk_parse_release_code,
     input  logic                           walk_parse_slot_free_valid,
     input  logic         [LIST_SLOT_W-1:0] walk_parse_slot_free_slot,
+    output logic                           parse_walk_cmd_hand_valid,
+    output logic         [      TAG_W-1:0] parse_walk_cmd_hand_tag,
+    output logic                           parse_walk_mbx_hand_valid,
+    output logic         [      TAG_W-1:0] parse_walk_mbx_hand_tag,
 
     // Read mover
     output logic             parse_rd_release_valid,
@@ -592,5 +596,11 @@ module mbo_cmd_parse
       .front_free_valid          (front_free_valid),
       .front_free                (front_free)
   );
+
+  // Tell the walker which commands have left on the command stream and the mailbox
+  assign parse_walk_cmd_hand_valid = back_valid[BACK_CMD];
+  assign parse_walk_cmd_hand_tag   = back_tag[BACK_CMD];
+  assign parse_walk_mbx_hand_valid = back_valid[BACK_MBX];
+  assign parse_walk_mbx_hand_tag   = back_tag[BACK_MBX];
 
 endmodule

@@ -28,6 +28,12 @@ module mbo_prp_list
     input logic             stop_valid,
     input logic [TAG_W-1:0] stop_tag,
 
+    // Tags handed to the command stream and the mailbox
+    input logic             cmd_hand_valid,
+    input logic [TAG_W-1:0] cmd_hand_tag,
+    input logic             mbx_hand_valid,
+    input logic [TAG_W-1:0] mbx_hand_tag,
+
     // Function state
     input  logic [MAX_FUNCS-1:0] fn_disabling,
     output logic [MAX_FUNCS-1:0] fn_busy,
@@ -102,6 +108,11 @@ module mbo_prp_list
   logic            [ LIST_SLOTS-1:0]              stop_hit_s1;
   logic                                           stop_valid_s1;
   logic            [      TAG_W-1:0]              stop_tag_s1;
+  logic            [ LIST_SLOTS-1:0]              hand_hit_s1;
+  logic                                           cmd_hand_valid_s1;
+  logic            [      TAG_W-1:0]              cmd_hand_tag_s1;
+  logic                                           mbx_hand_valid_s1;
+  logic            [      TAG_W-1:0]              mbx_hand_tag_s1;
 
   logic            [ LIST_SLOTS-1:0]              release_request;
   logic            [ LIST_SLOTS-1:0]              release_grant;
@@ -158,6 +169,36 @@ module mbo_prp_list
       if (stop_valid) begin
         stop_tag_s1 <= stop_tag;
       end
+    end
+  end
+
+  // Note the handover of a released list command
+  // The walker's own error record must follow the command on its output, and the parser can
+  // hold a released command for as long as the back end or firmware holds the output, so the
+  // record waits for the handover seen here.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_hand_valid_s1 <= 1'b0;
+      cmd_hand_tag_s1   <= '0;
+      mbx_hand_valid_s1 <= 1'b0;
+      mbx_hand_tag_s1   <= '0;
+    end else begin
+      cmd_hand_valid_s1 <= cmd_hand_valid;
+      if (cmd_hand_valid) begin
+        cmd_hand_tag_s1 <= cmd_hand_tag;
+      end
+      mbx_hand_valid_s1 <= mbx_hand_valid;
+      if (mbx_hand_valid) begin
+        mbx_hand_tag_s1 <= mbx_hand_tag;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < LIST_SLOTS; s++) begin
+      hand_hit_s1[s] = slots[s].active && slots[s].released &&
+          ((cmd_hand_valid_s1 && slots[s].tag == cmd_hand_tag_s1) ||
+           (mbx_hand_valid_s1 && slots[s].tag == mbx_hand_tag_s1));
     end
   end
 
@@ -367,7 +408,7 @@ module mbo_prp_list
           !slots[s].released && !kill[s] && !close_hit_s1[s];
       free_request[s] = slots[s].active && slots[s].reads == '0 &&
           !issue_busy && (slots[s].closed || (slots[s].killed && !slots[s].released));
-      report_request[s] = slots[s].active && !slots[s].killed && slots[s].released &&
+      report_request[s] = slots[s].active && !slots[s].killed && slots[s].handed &&
           slots[s].error && !slots[s].reported;
     end
   end
@@ -586,6 +627,9 @@ module mbo_prp_list
           if (slots[s].first_failed) begin
             slots[s].reported <= 1'b1;
           end
+        end
+        if (hand_hit_s1[s]) begin
+          slots[s].handed <= 1'b1;
         end
         if (report_grant[s] && report_start) begin
           slots[s].reported <= 1'b1;

@@ -23,6 +23,10 @@ module mbo_prp_walk
     output logic         [            7:0] walk_parse_release_code,
     output logic                           walk_parse_slot_free_valid,
     output logic         [LIST_SLOT_W-1:0] walk_parse_slot_free_slot,
+    input  logic                           parse_walk_cmd_hand_valid,
+    input  logic         [      TAG_W-1:0] parse_walk_cmd_hand_tag,
+    input  logic                           parse_walk_mbx_hand_valid,
+    input  logic         [      TAG_W-1:0] parse_walk_mbx_hand_tag,
 
     // Chunk service for the read mover
     input  logic           rd_walk_req_valid,
@@ -622,6 +626,10 @@ module mbo_prp_walk
       .close_tag       (cpl_walk_close.tag),
       .stop_valid      (cpl_walk_stop_valid),
       .stop_tag        (cpl_walk_stop.tag),
+      .cmd_hand_valid  (parse_walk_cmd_hand_valid),
+      .cmd_hand_tag    (parse_walk_cmd_hand_tag),
+      .mbx_hand_valid  (parse_walk_mbx_hand_valid),
+      .mbx_hand_tag    (parse_walk_mbx_hand_tag),
       .fn_disabling    (fn_disabling_q),
       .fn_busy         (list_fn_busy),
       .slot_gen        (slot_gen),

@@ -29,6 +29,7 @@ package mbo_prp_walk_pkg;
     logic                                    started;
     logic                                    led;
     logic                                    released;
+    logic                                    handed;
     logic                                    killed;
     logic                                    closed;
     logic                                    first_done;

@@ -207,6 +207,10 @@ module mbo_nvme
   logic [MAX_FUNCS-1:0] walk_ctrl_fn_idle;
   logic walk_parse_slot_free_valid;
   logic [LIST_SLOT_W-1:0] walk_parse_slot_free_slot;
+  logic parse_walk_cmd_hand_valid;
+  logic [TAG_W-1:0] parse_walk_cmd_hand_tag;
+  logic parse_walk_mbx_hand_valid;
+  logic [TAG_W-1:0] parse_walk_mbx_hand_tag;
   logic walk_rd_req_ready;
   logic walk_rd_rsp_valid;
   mbo_chunk_rsp_t walk_rd_rsp;
@@ -533,6 +537,10 @@ module mbo_nvme
     .walk_parse_release_code(walk_parse_release_code),
     .walk_parse_slot_free_valid(walk_parse_slot_free_valid),
     .walk_parse_slot_free_slot(walk_parse_slot_free_slot),
+    .parse_walk_cmd_hand_valid(parse_walk_cmd_hand_valid),
+    .parse_walk_cmd_hand_tag(parse_walk_cmd_hand_tag),
+    .parse_walk_mbx_hand_valid(parse_walk_mbx_hand_valid),
+    .parse_walk_mbx_hand_tag(parse_walk_mbx_hand_tag),
     .parse_rd_release_valid(parse_rd_release_valid),
     .rd_parse_release_ready(rd_parse_release_ready),
     .parse_rd_release(parse_rd_release),
@@ -564,6 +572,10 @@ module mbo_nvme
     .walk_parse_release_code(walk_parse_release_code),
     .walk_parse_slot_free_valid(walk_parse_slot_free_valid),
     .walk_parse_slot_free_slot(walk_parse_slot_free_slot),
+    .parse_walk_cmd_hand_valid(parse_walk_cmd_hand_valid),
+    .parse_walk_cmd_hand_tag(parse_walk_cmd_hand_tag),
+    .parse_walk_mbx_hand_valid(parse_walk_mbx_hand_valid),
+    .parse_walk_mbx_hand_tag(parse_walk_mbx_hand_tag),
     .rd_walk_req_valid(rd_walk_req_valid),
     .walk_rd_req_ready(walk_rd_req_ready),
     .rd_walk_req(rd_walk_req),

@@ -117,6 +117,10 @@ module tb_mbo_cmd_parse #(
   logic               [            7:0]      walk_parse_release_code;
   logic                                      walk_parse_slot_free_valid;
   logic               [LIST_SLOT_W-1:0]      walk_parse_slot_free_slot;
+  logic                                      parse_walk_cmd_hand_valid;
+  logic               [      TAG_W-1:0]      parse_walk_cmd_hand_tag;
+  logic                                      parse_walk_mbx_hand_valid;
+  logic               [      TAG_W-1:0]      parse_walk_mbx_hand_tag;
   logic                                      parse_rd_release_valid;
   logic                                      rd_parse_release_ready;
   mbo_h2d_release_t                          parse_rd_release;
@@ -167,6 +171,10 @@ module tb_mbo_cmd_parse #(
       .walk_parse_release_code   (walk_parse_release_code),
       .walk_parse_slot_free_valid(walk_parse_slot_free_valid),
       .walk_parse_slot_free_slot (walk_parse_slot_free_slot),
+      .parse_walk_cmd_hand_valid (parse_walk_cmd_hand_valid),
+      .parse_walk_cmd_hand_tag   (parse_walk_cmd_hand_tag),
+      .parse_walk_mbx_hand_valid (parse_walk_mbx_hand_valid),
+      .parse_walk_mbx_hand_tag   (parse_walk_mbx_hand_tag),
       .parse_rd_release_valid    (parse_rd_release_valid),
       .rd_parse_release_ready    (rd_parse_release_ready),
       .parse_rd_release          (parse_rd_release),
@@ -651,6 +659,20 @@ module tb_mbo_cmd_parse #(
     end
     if (parse_arb_entry_done_valid) begin
       entry_done_count++;
+    end
+
+    // Check that the walker hears of every handover in its cycle
+    if (parse_walk_cmd_hand_valid != (cmd_valid && cmd_ready) ||
+        (parse_walk_cmd_hand_valid && parse_walk_cmd_hand_tag != cmd.tag)) begin
+      fail($sformatf("walker handover %0d tag %0d against command handshake %0d tag %0d",
+                     parse_walk_cmd_hand_valid, parse_walk_cmd_hand_tag, cmd_valid && cmd_ready,
+                     cmd.tag));
+    end
+    if (parse_walk_mbx_hand_valid != (mbx_valid && mbx_ready) ||
+        (parse_walk_mbx_hand_valid && parse_walk_mbx_hand_tag != mbx.tag)) begin
+      fail($sformatf("walker handover %0d tag %0d against mailbox handshake %0d tag %0d",
+                     parse_walk_mbx_hand_valid, parse_walk_mbx_hand_tag, mbx_valid && mbx_ready,
+                     mbx.tag));
     end
     if (cmd_valid && cmd_ready) begin
       take_output(OUT_CMD, cmd.fn, cmd.sqe[31:16], cmd.sqe[7:0], cmd.tag, ERR_NONE, cmd.length);

@@ -15,6 +15,8 @@ module tb_mbo_prp_walk_list;
   localparam int WAIT_LIMIT = 64;
   localparam int SHORT_WAIT_LIMIT = 8;
   localparam int IDLE_TIMEOUT = 20000;
+  localparam int HAND_HOLD = 300;
+  localparam int LATE_HAND = 20;
 
   localparam int SLOT_FREE = 0;
   localparam int SLOT_BUSY = 1;
@@ -39,6 +41,10 @@ module tb_mbo_prp_walk_list;
   logic           [            7:0] walk_parse_release_code;
   logic                             walk_parse_slot_free_valid;
   logic           [LIST_SLOT_W-1:0] walk_parse_slot_free_slot;
+  logic                             parse_walk_cmd_hand_valid;
+  logic           [      TAG_W-1:0] parse_walk_cmd_hand_tag;
+  logic                             parse_walk_mbx_hand_valid;
+  logic           [      TAG_W-1:0] parse_walk_mbx_hand_tag;
   logic                             rd_walk_req_valid;
   logic                             walk_rd_req_ready;
   mbo_chunk_req_t                   rd_walk_req;
@@ -83,6 +89,10 @@ module tb_mbo_prp_walk_list;
       .walk_parse_release_code   (walk_parse_release_code),
       .walk_parse_slot_free_valid(walk_parse_slot_free_valid),
       .walk_parse_slot_free_slot (walk_parse_slot_free_slot),
+      .parse_walk_cmd_hand_valid (parse_walk_cmd_hand_valid),
+      .parse_walk_cmd_hand_tag   (parse_walk_cmd_hand_tag),
+      .parse_walk_mbx_hand_valid (parse_walk_mbx_hand_valid),
+      .parse_walk_mbx_hand_tag   (parse_walk_mbx_hand_tag),
       .rd_walk_req_valid         (rd_walk_req_valid),
       .walk_rd_req_ready         (walk_rd_req_ready),
       .rd_walk_req               (rd_walk_req),
@@ -129,6 +139,12 @@ module tb_mbo_prp_walk_list;
     bit             timed;
   } expect_t;
 
+  // Handover of a released command on the command stream or the mailbox
+  typedef struct {
+    int tag;
+    int due;
+  } hand_t;
+
   // List read held by the host responder
   typedef struct {
     longint unsigned addr;
@@ -160,6 +176,9 @@ module tb_mbo_prp_walk_list;
   bit                     close_early              [       TAGS];
   bit                     close_sent               [       TAGS];
   bit                     disabled                 [       TAGS];
+  bit                     handed                   [       TAGS];
+  int                     hand_cycle               [       TAGS];
+  int                     release_cycle            [       TAGS];
   int                     slot_of                  [       TAGS];
   int                     fn_of                    [       TAGS];
   int                     mps_of                   [       TAGS];
@@ -181,6 +200,8 @@ module tb_mbo_prp_walk_list;
 
   expect_t                expect_rd                [          $];
   expect_t                expect_wr                [          $];
+  hand_t                  cmd_hands                [          $];
+  hand_t                  mbx_hands                [          $];
   host_read_t             host_reads               [ID_WALK_NUM]      [$];
 
   longint unsigned        list_next;
@@ -204,6 +225,8 @@ module tb_mbo_prp_walk_list;
   int                     timed_chain_slot;
   int                     model_first_entries;
   int                     model_next_entries;
+  int                     hand_delay_fixed;
+  bit                     directed_mode;
 
   // Coverage counts
   int                     cov_lists;
@@ -215,6 +238,7 @@ module tb_mbo_prp_walk_list;
   int                     cov_err                  [          6];
   int                     cov_release_error;
   int                     cov_records;
+  int                     cov_records_late;
   int                     cov_close_in_flight;
   int                     cov_stops;
   int                     cov_stop_refused;
@@ -315,7 +339,7 @@ module tb_mbo_prp_walk_list;
         next = new_list_page();
         if (timing_mode && timed_chain_slot >= 0) begin
           next = next + 8 * longint'(timed_chain_slot);
-        end else if (!timing_mode && pick(3) == 0) begin
+        end else if (!timing_mode && !directed_mode && pick(3) == 0) begin
           next = next + 8 * longint'(pick(int'(slots) - 1));
           cov_chain_offset++;
         end
@@ -636,6 +660,7 @@ module tb_mbo_prp_walk_list;
     record_optional[tag] = 1'b0;
     close_sent[tag]      = 1'b0;
     disabled[tag]        = 1'b0;
+    handed[tag]          = !list;
     close_early[tag]     = list && pick(10) == 0;
     slot_of[tag]         = slot;
     fn_of[tag]           = pick(FUNCS);
@@ -831,8 +856,9 @@ module tb_mbo_prp_walk_list;
           errors++;
         end
         if (walk_parse_release_error) cov_release_error++;
-        released[tag] = 1'b1;
-        if (close_early[tag] && close_request < 0) close_request = tag;
+        released[tag]      = 1'b1;
+        release_cycle[tag] = cycle;
+        queue_hand(tag);
       end
     end
 
@@ -869,10 +895,73 @@ module tb_mbo_prp_walk_list;
       $display("ERROR cycle %0d unexpected error record code %h tag %0d", cycle,
                walk_err_record.code, tag);
       errors++;
+    end else if (!handed[tag] || hand_cycle[tag] >= cycle) begin
+      $display("ERROR cycle %0d error record of tag %0d before its command was handed over", cycle,
+               tag);
+      errors++;
     end else begin
       record_seen[tag] = 1'b1;
       cov_records++;
+      if (hand_cycle[tag] - release_cycle[tag] > LATE_HAND) cov_records_late++;
     end
+  endtask
+
+  // Queue the handover of a released command
+  // An I/O command that failed in its first group goes to firmware in the parser's own record,
+  // which hands it over at once. Every other command waits for its output, which the back end
+  // or firmware can hold for a long time.
+  task automatic queue_hand(input int tag);
+    hand_t hand;
+    int    roll;
+    int    delay;
+    if (first_failed[tag] && tag < IO_TAGS) begin
+      handed[tag]     = 1'b1;
+      hand_cycle[tag] = cycle;
+      return;
+    end
+    roll = pick(100);
+    if (hand_delay_fixed >= 0) delay = hand_delay_fixed;
+    else if (roll < 50) delay = pick(4);
+    else if (roll < 85) delay = 4 + pick(37);
+    else delay = 41 + pick(360);
+    hand.tag = tag;
+    hand.due = cycle + delay;
+    if (tag < IO_TAGS) cmd_hands.push_back(hand);
+    else mbx_hands.push_back(hand);
+  endtask
+
+  // Hand the oldest due command over on each output
+  task automatic drive_hands();
+    parse_walk_cmd_hand_valid = 1'b0;
+    parse_walk_mbx_hand_valid = 1'b0;
+    if (cmd_hands.size() != 0 && cmd_hands[0].due <= cycle) begin
+      hand_t hand;
+      hand                      = cmd_hands.pop_front();
+      parse_walk_cmd_hand_valid = 1'b1;
+      parse_walk_cmd_hand_tag   = TAG_W'(hand.tag);
+      note_hand(hand.tag);
+    end
+    if (mbx_hands.size() != 0 && mbx_hands[0].due <= cycle) begin
+      hand_t hand;
+      hand                      = mbx_hands.pop_front();
+      parse_walk_mbx_hand_valid = 1'b1;
+      parse_walk_mbx_hand_tag   = TAG_W'(hand.tag);
+      note_hand(hand.tag);
+    end
+  endtask
+
+  task automatic note_hand(input int tag);
+    handed[tag]     = 1'b1;
+    hand_cycle[tag] = cycle;
+    if (close_early[tag] && close_request < 0) close_request = tag;
+  endtask
+
+  // Drop the handovers of a disabled function's commands, which the parser closes instead
+  task automatic drop_hands(input int fn);
+    for (int i = cmd_hands.size() - 1; i >= 0; i--)
+      if (fn_of[cmd_hands[i].tag] == fn && disabled[cmd_hands[i].tag]) cmd_hands.delete(i);
+    for (int i = mbx_hands.size() - 1; i >= 0; i--)
+      if (fn_of[mbx_hands[i].tag] == fn && disabled[mbx_hands[i].tag]) mbx_hands.delete(i);
   endtask
 
   // Check a data error report
@@ -942,6 +1031,7 @@ module tb_mbo_prp_walk_list;
         end
       end
     end
+    drop_hands(fn);
   endtask
 
   // Take a list read request
@@ -1046,14 +1136,15 @@ module tb_mbo_prp_walk_list;
       int tag;
       tag = tag_pool[pick(TAG_POOL)];
       if (is_list[tag] && !to_wr[tag] && live[tag] && stop_close_tag < 0 && registered[tag] &&
-          !close_sent[tag] && released[tag] && !record_due[tag] && !disabled[tag] &&
+          !close_sent[tag] && released[tag] && handed[tag] && !record_due[tag] && !disabled[tag] &&
           !first_failed[tag] &&
           !(rd_walk_req_valid && rd_walk_req.tag == TAG_W'(tag)) &&
           !(wr_walk_req_valid && wr_walk_req.tag == TAG_W'(tag)) && pick(
               4
           ) == 0) begin
         stop_tag(tag);
-      end else if (registered[tag] && !close_sent[tag] && released[tag] && pending_rsp[tag] == 0 &&
+      end else if (registered[tag] && !close_sent[tag] && released[tag] &&
+          (handed[tag] || disabled[tag]) && pending_rsp[tag] == 0 &&
           !(rd_walk_req_valid && rd_walk_req.tag == TAG_W'(tag)) &&
           !(wr_walk_req_valid && wr_walk_req.tag == TAG_W'(tag)) &&
           (first_failed[tag] || close_early[tag] || (disabled[tag] &&
@@ -1064,6 +1155,8 @@ module tb_mbo_prp_walk_list;
         close_tag(tag);
       end
     end
+
+    drive_hands();
 
     // Register a new command
     parse_walk_reg_valid = 1'b0;
@@ -1145,6 +1238,8 @@ module tb_mbo_prp_walk_list;
     is_list[tag]         = 1'b1;
     to_wr[tag]           = 1'b0;
     released[tag]        = 1'b0;
+    handed[tag]          = 1'b0;
+    close_early[tag]     = 1'b0;
     close_sent[tag]      = 1'b0;
     disabled[tag]        = 1'b0;
     record_due[tag]      = 1'b0;
@@ -1187,6 +1282,109 @@ module tb_mbo_prp_walk_list;
     $display(
         "tb_mbo_prp_walk_list: timed %0d KiB pages, first slot %0d, %0d bytes, %0d requests waited so far",
         4 << mps, first_slot, length, wait_requests);
+  endtask
+
+  // Fail a list whose error is known long before the command is handed over
+  // The list starts at slot 256 of a 4 KiB list page, so its chain pointer sits in slot 511 and
+  // is read on its own right after the first group. The fault is a read error on the 512 bytes
+  // that end at the chain slot, or a chain pointer with bits 2:0 of 4. The handover is held
+  // back, and the error record must still follow it.
+  task automatic late_hand_case(input string name, input bit bad_pointer);
+    longint unsigned chain_qword;
+    int              tag;
+    int              length;
+    int              waited;
+    $display("tb_mbo_prp_walk_list: late handover, %s", name);
+    tag    = tag_pool[1];
+    length = 384 * 4096;
+    while ((registered[tag] && !(close_sent[tag] && slot_state[slot_of[tag]] == SLOT_FREE)) ||
+           (cpl_walk_close_valid && cpl_walk_close.tag == TAG_W'(tag))) begin
+      drive_cycle(1'b0);
+    end
+    registered[tag]      = 1'b1;
+    live[tag]            = 1'b1;
+    stop_cycle_of[tag]   = -1;
+    is_list[tag]         = 1'b1;
+    to_wr[tag]           = 1'b0;
+    released[tag]        = 1'b0;
+    handed[tag]          = 1'b0;
+    close_early[tag]     = 1'b0;
+    close_sent[tag]      = 1'b0;
+    disabled[tag]        = 1'b0;
+    record_seen[tag]     = 1'b0;
+    derr_seen[tag]       = 1'b0;
+    record_optional[tag] = 1'b0;
+    slot_of[tag]         = 0;
+    fn_of[tag]           = 2;
+    mps_of[tag]          = 0;
+    length_of[tag]       = length;
+    cursor_of[tag]       = 0;
+    pending_rsp[tag]     = 0;
+    reads_open[tag]      = 0;
+    prp1_of[tag]         = random_page(64'd4096);
+    pages_of[tag].delete();
+    owned_qwords[tag].delete();
+    for (int i = 1; i < 384; i++) pages_of[tag].push_back(random_page(64'd4096));
+    directed_mode = 1'b1;
+    build_list(tag, 256, ERR_MODE_NONE);
+    directed_mode = 1'b0;
+
+    // Break the chain slot or the group that ends with it
+    chain_qword = (prp2_of[tag] >> 3) | 64'h1FF;
+    if (bad_pointer) begin
+      memory[chain_qword] = memory[chain_qword] | 64'h4;
+      error_index[tag]    = 255;
+    end else begin
+      for (int b = 0; b < 16; b++) poisoned[((chain_qword >> 6) << 4) + longint'(b)] = 1'b1;
+      error_index[tag] = 192;
+    end
+    entry_kind[tag]   = bad_pointer;
+    first_failed[tag] = 1'b0;
+    record_due[tag]   = 1'b1;
+
+    slot_state[0]            = SLOT_BUSY;
+    slot_tag[0]              = tag;
+    register_entry           = '0;
+    register_entry.tag       = TAG_W'(tag);
+    register_entry.fn        = FN_W'(2);
+    register_entry.prp1      = prp1_of[tag];
+    register_entry.prp2      = prp2_of[tag];
+    register_entry.length    = LEN_W'(length);
+    register_entry.mps       = MPS_W'(0);
+    register_entry.list      = 1'b1;
+    register_entry.list_slot = '0;
+    register_pending         = 1'b1;
+
+    // Hold the handover while the failed read or bad pointer has long returned
+    host_latency_min = 20;
+    host_latency_max = 60;
+    hand_delay_fixed = HAND_HOLD;
+    while (!released[tag]) drive_cycle(1'b0);
+    hand_delay_fixed = -1;
+    while (!handed[tag]) drive_cycle(1'b0);
+
+    // Read the whole transfer, pages from the failed entry on answer with an error
+    request_gap  = 2;
+    next_request = 0;
+    timed_tag    = tag;
+    while (cursor_of[tag] != length_of[tag] || pending_rsp[tag] != 0) drive_cycle(1'b0);
+    timed_tag = -1;
+    waited    = 0;
+    while ((!record_seen[tag] || !derr_seen[tag]) && waited < 1000) begin
+      drive_cycle(1'b0);
+      waited++;
+    end
+    if (!record_seen[tag] || !derr_seen[tag]) begin
+      $display("ERROR %s: tag %0d record %0d data error %0d after the handover", name, tag,
+               record_seen[tag], derr_seen[tag]);
+      errors++;
+    end
+    close_request = tag;
+    while (slot_state[0] != SLOT_FREE) drive_cycle(1'b0);
+    host_latency_min = 20;
+    host_latency_max = 900;
+    $display("tb_mbo_prp_walk_list: %s, released at cycle %0d, handed over at %0d, record seen %0d",
+             name, release_cycle[tag], hand_cycle[tag], record_seen[tag]);
   endtask
 
   // Measure the consumer wait around a short list group
@@ -1249,6 +1447,12 @@ module tb_mbo_prp_walk_list;
     ar_waiting           = 1'b0;
     close_request        = -1;
     register_pending     = 1'b0;
+    hand_delay_fixed     = -1;
+    directed_mode        = 1'b0;
+    parse_walk_cmd_hand_valid = 1'b0;
+    parse_walk_cmd_hand_tag   = '0;
+    parse_walk_mbx_hand_valid = 1'b0;
+    parse_walk_mbx_hand_tag   = '0;
     rst_n                = 1'b0;
     parse_walk_reg_valid = 1'b0;
     parse_walk_reg       = '0;
@@ -1353,6 +1557,10 @@ module tb_mbo_prp_walk_list;
       end
     end
 
+    // Report list errors only after a late handover
+    late_hand_case("read error on the group ending at the chain slot", 1'b0);
+    late_hand_case("chain pointer with bits 2:0 of 4", 1'b1);
+
     // Measure list waits with a steady consumer
     $display("tb_mbo_prp_walk_list: steady consumer at %0d cycles host latency", HOST_LATENCY);
     timing_mode = 1'b1;
@@ -1402,6 +1610,8 @@ module tb_mbo_prp_walk_list;
         cov_err[1], cov_err[2], cov_err[3], cov_err[4], cov_err[5]);
     $display("tb_mbo_prp_walk_list: release errors %0d, records %0d, error chunks %0d",
              cov_release_error, cov_records, cov_error_chunks);
+    $display("tb_mbo_prp_walk_list: records after a handover held over %0d cycles %0d", LATE_HAND,
+             cov_records_late);
     $display("tb_mbo_prp_walk_list: disables %0d, with reads in flight %0d, closes in flight %0d",
              cov_disables, cov_disable_in_flight, cov_close_in_flight);
     $display("tb_mbo_prp_walk_list: cycles a close was held %0d", cov_close_held);
@@ -1416,7 +1626,7 @@ module tb_mbo_prp_walk_list;
     if (checked < 100000 || cov_chained < 20 || cov_three_pages < 1 || cov_chain_offset < 5 ||
         cov_one_entry_group < 10 || cov_last_slot_data < 5 || cov_err[1] < 5 || cov_err[2] < 3 ||
         cov_err[3] < 5 || cov_err[4] < 5 || cov_err[5] < 2 || cov_release_error < 5 ||
-        cov_records < 5 || cov_disables < 10 || cov_disable_in_flight < 3 ||
+        cov_records < 5 || cov_records_late < 3 || cov_disables < 10 || cov_disable_in_flight < 3 ||
         cov_close_in_flight < 5 || cov_closed_after_disable < 10 || cov_interleave < 40 ||
         cov_closed_after_enable < 10 || cov_stops < 20 || cov_stop_refused < 5 ||
         cov_reorder < 100 ||
