@@ -771,12 +771,14 @@ arrived. When the first group ends at the list page's chain pointer, the release
 first group of the next list page. Commands behind it can be released first.
 
 A list read that returns SLVERR or DECERR, a list entry that is not page aligned, or a chain
-pointer with bits 2:0 not zero is a list error. When a list read fails, the failed entry is the
-first entry of the 512-byte group of the list that holds the failing beat, whether the walker read
-the group's chain pointer alone or with the group. The pages after a chain pointer that could not
-be read fail with it, because the next list page cannot be found. A chain pointer that is not
-qword aligned is reported as ``ERR_LIST_ENTRY``, as NVMe reports a misaligned PRP list entry with
-PRP Offset Invalid. The walker does not follow it, so every page after the chain slot fails.
+pointer with bits 2:0 not zero is a list error. A failed read of a group fails from the first entry
+of that group, and a failed read of the chain pointer alone fails every page after the chain slot,
+because the next list page cannot be found. An error on the 512 bytes that end with the chain slot
+therefore fails from the first entry of that group, whether or not the walker also read the chain
+pointer alone. A chain pointer that is not qword aligned is reported as ``ERR_LIST_ENTRY``, as NVMe
+reports a misaligned PRP list entry with PRP Offset Invalid. The walker does not follow it, so
+every page after the chain slot fails. When a command has more than one list error, the earliest
+failed entry decides which pages move no data.
 
 An error in the first group stops the release: an I/O command is handed to firmware in an
 ``ERR_LIST_READ`` or ``ERR_LIST_ENTRY`` record with its tag, and an admin command goes to the
