@@ -117,6 +117,12 @@ module mbo_sq_arb_sva
         && !ctrl_all_fn_state[f].disabling && !ctrl_all_fn_state[f].resetting;
     assign fn_wrr = regs_all_cc[f].ams == 3'd1;
 
+    // The pick sees the function state a cycle late, so check the grant against the state of
+    // its own cycle
+    a_grant_fn_ok :
+    assert property (@(posedge clk) disable iff (!rst_n) grant && win_fn == FN_W'(f) |-> fn_ok)
+    else $error("function %0d granted while stopped", f);
+
     for (genvar q = 1; q <= IOQ_PER_FUNC; q++) begin : g_wait
       localparam int GQ = f * QUEUES_PER_FUNC + q;
       logic              eligible;

@@ -141,10 +141,8 @@ module mbo_sq_arb
   // Second level
   logic [NUM_FUNCS-1:0] admin_candidate;
   logic [NUM_FUNCS-1:0] fn_candidate;
-  // verilator lint_off UNUSEDSIGNAL
-  // The PF build has no function rounds.
   logic [NUM_FUNCS-1:0] fn_work;
-  // verilator lint_on UNUSEDSIGNAL
+  logic [NUM_FUNCS-1:0] fn_stopping;
   logic [NUM_FUNCS-1:0] fn_request;
   logic fn_valid;
   logic [FN_INDEX_W-1:0] fn_index;
@@ -351,14 +349,18 @@ module mbo_sq_arb
   end
 
   // Offer each function with a waiting admin SQ or I/O group, and pick its group ring
-  assign admin_candidate = admin_req_s1 & fn_ok;
+  // The second level sees the function state only through the first level, so a function that
+  // stops is still offered in the first cycle of the stop. That cycle is kept free of grants
+  // below, which keeps the state input out of the function pick.
+  assign admin_candidate = admin_req_s1;
 
   for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_ring
     localparam int FIRST = f * GROUPS_PER_FUNC;
 
     assign fn_candidate[f] = admin_candidate[f]
-        || (|group_valid_s1[FIRST+:GROUPS_PER_FUNC] && !ring_block[f] && fn_ok[f]);
-    assign fn_work[f] = admin_candidate[f] || (|group_work_s1[FIRST+:GROUPS_PER_FUNC] && fn_ok[f]);
+        || (|group_valid_s1[FIRST+:GROUPS_PER_FUNC] && !ring_block[f]);
+    assign fn_work[f] = admin_candidate[f] || |group_work_s1[FIRST+:GROUPS_PER_FUNC];
+    assign fn_stopping[f] = fn_work[f] && !fn_ok[f];
 
     // The ring stays in a class on the group of the class's last grant while that group has an
     // SQ at or past its pointer, and then hands over to the next group with a request, starting
@@ -507,9 +509,10 @@ module mbo_sq_arb
 
   // Issue the grant
   // The first level looks at state from before the previous grant, so a grant is followed by
-  // one idle cycle. That keeps the in-flight bits, pools and credits exact at every grant.
+  // one idle cycle. That keeps the in-flight bits, pools and credits exact at every grant. No
+  // grant is issued while a function with work stops, because the winner may be that function.
   assign claim_free = !arb_qctx_claim_valid || qctx_arb_claim_ready;
-  assign grant      = win_ok && claim_free && !grant_block && fetch_credit != '0;
+  assign grant      = win_ok && claim_free && !grant_block && fetch_credit != '0 && !(|fn_stopping);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -119,6 +119,9 @@ module tb_mbo_sq_arb_case
   bit                        claim_seen;
   bit                        claim_taken;
   logic     [NUM_QUEUES-1:0] ready_history    [         3];
+  logic     [ NUM_FUNCS-1:0] stopped;
+  logic     [ NUM_FUNCS-1:0] stopped_s1;
+  logic                      claim_open_s1;
 
   // Class round model
   arb_set_t                  written          [ NUM_FUNCS];
@@ -343,6 +346,25 @@ module tb_mbo_sq_arb_case
         fn: FN_W'(queue_fn(gq))
     };
   endtask
+
+  // Check that no claim is granted in a cycle in which its function is stopped
+  // A claim loaded at an edge was granted in the cycle before it, so the check compares it with
+  // the state of that cycle.
+  always_comb begin
+    for (int f = 0; f < NUM_FUNCS; f++) begin
+      stopped[f] = !ctrl_all_fn_state[f].ready || ctrl_all_fn_state[f].quiesce
+          || ctrl_all_fn_state[f].disabling || ctrl_all_fn_state[f].resetting;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (arb_qctx_claim_valid && !claim_open_s1
+        && stopped_s1[queue_fn(int'(arb_qctx_claim.gq))]) begin
+      fail($sformatf("SQ %0d granted while its function was stopped", arb_qctx_claim.gq));
+    end
+    stopped_s1    <= stopped;
+    claim_open_s1 <= arb_qctx_claim_valid && !qctx_arb_claim_ready;
+  end
 
   // Claim port, slots and tag pools
   task automatic step();
@@ -966,6 +988,50 @@ module tb_mbo_sq_arb_case
     for (int f = 0; f < NUM_FUNCS; f++) set_fn_arb(f, IO_TAGS, 0);
   endtask
 
+  // Shut down random functions for one to three cycles under traffic
+  // The arbiter sees the state through its first level, so a function that stops is still on
+  // offer in the first cycle of the stop. The claim check above fails on a grant in that cycle.
+  task automatic run_function_stops();
+    localparam int STOPS = 2000;
+    int met;
+    int grants_before[NUM_FUNCS];
+    $display("tb_mbo_sq_arb: %s %0d shutdowns of one to three cycles under traffic", NAME, STOPS);
+    set_mode(0);
+    for (int f = 0; f < NUM_FUNCS; f++) grants_before[f] = fn_grants[f];
+    refill = 1;
+    for (int q = 0; q < NUM_QUEUES; q++) entries[q] = 16;
+    repeat (100) @(negedge clk);
+    met = 0;
+    for (int i = 0; i < STOPS; i++) begin
+      logic [NUM_FUNCS-1:0] mask;
+      bit                   busy;
+
+      // Pick the functions to stop and note whether one of them has work
+      mask = '0;
+      for (int f = 0; f < NUM_FUNCS; f++) mask[f] = !SRIOV || ($urandom % 2 == 0);
+      busy = 0;
+      for (int f = 0; f < NUM_FUNCS; f++) begin
+        if (mask[f] && admin_eligible(f)) busy = 1;
+        for (int q = f * QUEUES_PER_FUNC + 1; q < (f + 1) * QUEUES_PER_FUNC; q++) begin
+          if (mask[f] && io_eligible(q)) busy = 1;
+        end
+      end
+      if (busy) met++;
+
+      // Stop them, then let them run again
+      for (int f = 0; f < NUM_FUNCS; f++) ctrl_all_fn_state[f].quiesce = mask[f];
+      repeat (1 + $urandom % 3) @(negedge clk);
+      for (int f = 0; f < NUM_FUNCS; f++) ctrl_all_fn_state[f].quiesce = 1'b0;
+      repeat (2 + $urandom % 10) @(negedge clk);
+    end
+    drain();
+    for (int f = 0; f < NUM_FUNCS; f++) begin
+      if (fn_grants[f] == grants_before[f]) fail($sformatf("function %0d never granted", f));
+    end
+    if (met < STOPS / 2) fail($sformatf("only %0d shutdowns met a function with work", met));
+    $display("tb_mbo_sq_arb: %s %0d shutdowns met a function with work, none granted", NAME, met);
+  endtask
+
   // A function-level reset returns AB to 3
   task automatic run_function_reset();
     int big;
@@ -1186,6 +1252,7 @@ module tb_mbo_sq_arb_case
     $display("tb_mbo_sq_arb: %s urgent %0d grants with low starved, low %0d grants after", NAME,
              class_grants[0], class_grants[3]);
     set_classes();
+    run_function_stops();
 
     // Function arbitration of the SR-IOV build
     if (SRIOV) begin
