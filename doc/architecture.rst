@@ -166,7 +166,7 @@ Under CC.AMS = 0 every I/O SQ of the function is placed in the urgent vector, wh
 without weights. Under CC.AMS = 1 each SQ goes to the vector of its own class.
 
 The pick has two levels with a register between them. The first level runs one
-``mbo_sq_arb_pick`` per group and class, with groups of up to 64 SQs of one function (two groups
+``mbo_rr_arb_core`` per group and class, with groups of up to 64 SQs of one function (two groups
 per function in the PF build, one group of 8 in the SR-IOV build). Each pick offers the first
 requesting SQ at or past its pointer, wrapping to the lowest one, and also offers the lowest
 requesting SQ on its own. The second level picks the function round robin among those with a
@@ -822,7 +822,10 @@ data. With ``WRITE_STAGE`` set, ``mbo_ram_1r1w`` registers the write next to eac
 banks and bypasses it to a read in the next cycle, so the ports behave as without it. ``mbo_rr_arb``
 is the round-robin arbiter used throughout, with a pointer that moves past the granted index only
 when ``advance`` is set. Its ``LIVE_WIDTH`` parameter gives the number of low positions that can
-request, and the pointer bits above them stay at zero so that synthesis removes them. ``mbo_fn_count`` counts work per function for the idle outputs.
+request, and the pointer bits above them stay at zero so that synthesis removes them. It is a
+wrapper of ``mbo_rr_arb_core``, which also tells whether a request at or past the pointer was
+granted (``grant_above``) and gives the index of the lowest request (``first_index``) for the group
+ring of the submission arbiter. ``mbo_fn_count`` counts work per function for the idle outputs.
 
 ``mbo_err_merge`` gives every source a two-entry holding register for tagless records and drops a
 tagless record only when that register is full. Tagged records wait for room. Sources in

@@ -55,7 +55,6 @@ FORMAL_ARB_SIM_SRCS := \
 	$(FORMAL_ROOT)/rtl/common/mbo_pkg.sv \
 	$(FORMAL_ROOT)/rtl/common/mbo_fifo.sv \
 	$(FORMAL_ROOT)/rtl/common/mbo_rr_arb.sv \
-	$(FORMAL_ROOT)/rtl/sq_arb/mbo_sq_arb_pick.sv \
 	$(FORMAL_ROOT)/rtl/sq_arb/mbo_sq_arb_fn.sv \
 	$(FORMAL_ROOT)/rtl/sq_arb/mbo_sq_arb_class.sv \
 	$(FORMAL_ROOT)/rtl/sq_arb/mbo_sq_arb_claim.sv \

@@ -288,18 +288,23 @@ module mbo_sq_arb
           && advance_class_s1 == 2'(c);
       assign req = advance ? GROUP_SIZE'(1) << advance_index_s1 : class_req[c][FIRST+:GROUP_SIZE];
 
-      mbo_sq_arb_pick #(
+      // The ring starts a group it hands over to from its lowest SQ, so the lowest request is
+      // given apart
+      /* verilator lint_off PINCONNECTEMPTY */
+      mbo_rr_arb_core #(
           .N(GROUP_SIZE)
       ) u_pick (
           .clk        (clk),
           .rst_n      (rst_n),
           .req        (req),
           .advance    (advance),
+          .grant      (),
           .grant_index(pick_index[g][c]),
           .grant_valid(pick_valid[g][c]),
           .grant_above(pick_above[g][c]),
           .first_index(pick_first[g][c])
       );
+      /* verilator lint_on PINCONNECTEMPTY */
     end
   end
 

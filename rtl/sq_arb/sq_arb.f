@@ -1,4 +1,3 @@
-mbo_sq_arb_pick.sv
 mbo_sq_arb_fn.sv
 mbo_sq_arb_class.sv
 mbo_sq_arb_claim.sv

@@ -17,12 +17,21 @@ module tb_mbo_rr_arb_case #(
   logic [          N-1:0] grant;
   logic [INDEX_WIDTH-1:0] grant_index;
   logic                   grant_valid;
+  logic [          N-1:0] core_grant;
+  logic [INDEX_WIDTH-1:0] core_grant_index;
+  logic                   core_grant_valid;
+  logic                   grant_above;
+  logic [INDEX_WIDTH-1:0] first_index;
 
   int                     pointer;
+  int                     mask_start;
   int                     expected_index;
+  int                     expected_first;
   int                     cycle;
   int                     grants;
   int                     wraps;
+  int                     above;
+  int                     lowest;
   int                     density;
   int                     grant_count    [N];
 
@@ -36,6 +45,21 @@ module tb_mbo_rr_arb_case #(
       .grant      (grant),
       .grant_index(grant_index),
       .grant_valid(grant_valid)
+  );
+
+  // The core with the ring outputs, on the same requests
+  mbo_rr_arb_core #(
+      .N(N)
+  ) u_core (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (req),
+      .advance    (advance),
+      .grant      (core_grant),
+      .grant_index(core_grant_index),
+      .grant_valid(core_grant_valid),
+      .grant_above(grant_above),
+      .first_index(first_index)
   );
 
   task automatic fail(input string reason);
@@ -60,12 +84,21 @@ module tb_mbo_rr_arb_case #(
     return -1;
   endfunction
 
+  // Find the lowest request
+  function automatic int model_first(input logic [N-1:0] bits);
+    for (int i = 0; i < N; i++) begin
+      if (bits[i]) return i;
+    end
+    return -1;
+  endfunction
+
   initial begin
-    req     = '0;
-    advance = 1'b0;
-    done    = 1'b0;
-    pointer = 0;
-    density = 50;
+    req        = '0;
+    advance    = 1'b0;
+    done       = 1'b0;
+    pointer    = 0;
+    mask_start = 0;
+    density    = 50;
     wait (rst_n);
 
     while (cycle < CYCLES) begin
@@ -99,10 +132,29 @@ module tb_mbo_rr_arb_case #(
         end
       end
 
+      // Compare the core, whose grant must match and whose ring outputs follow the model
+      expected_first = model_first(req);
+      if (core_grant != grant || core_grant_index != grant_index
+          || core_grant_valid != grant_valid) begin
+        fail($sformatf("core grant %h differs from grant %h at cycle %0d", core_grant, grant,
+                       cycle));
+      end
+      if (grant_above != ((req >> mask_start) != '0)) begin
+        fail($sformatf("grant_above %0b for req %h, pointer %0d at cycle %0d", grant_above, req,
+                       pointer, cycle));
+      end
+      if (expected_first >= 0 && int'(first_index) != expected_first) begin
+        fail($sformatf("first_index %0d, expected %0d at cycle %0d", first_index, expected_first,
+                       cycle));
+      end
+      if (grant_above) above++;
+      else if (expected_index >= 0) lowest++;
+
       // Move the pointer on the coming edge
       if (advance && expected_index >= 0) begin
         if (expected_index < pointer) wraps++;
         pointer = (expected_index + 1) % N;
+        mask_start = expected_index + 1;
         grants++;
         grant_count[expected_index]++;
       end
@@ -116,7 +168,11 @@ module tb_mbo_rr_arb_case #(
       if (grant_count[i] == 0) fail($sformatf("index %0d never granted", i));
     end
     if (N > 1 && wraps < 10) fail($sformatf("pointer wrapped only %0d times", wraps));
-    $display("%s: done, %0d grants, %0d wraps", NAME, grants, wraps);
+    if (above == 0 || (N > 1 && lowest == 0)) begin
+      fail($sformatf("%0d picks at or past the pointer and %0d from the lowest", above, lowest));
+    end
+    $display("%s: done, %0d grants, %0d wraps, %0d picks at or past the pointer, %0d lowest",
+             NAME, grants, wraps, above, lowest);
     done = 1'b1;
   end
 

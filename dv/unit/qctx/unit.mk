@@ -13,7 +13,7 @@ qctx_TOP = tb_mbo_qctx
 # Submission arbiter unit testbench
 UNIT_TESTS += sq_arb
 sq_arb_SRCS = rtl/common/mbo_pkg.sv rtl/common/mbo_fifo.sv rtl/common/mbo_rr_arb.sv \
-	rtl/sq_arb/mbo_sq_arb_pick.sv rtl/sq_arb/mbo_sq_arb_fn.sv rtl/sq_arb/mbo_sq_arb_class.sv \
+	rtl/sq_arb/mbo_sq_arb_fn.sv rtl/sq_arb/mbo_sq_arb_class.sv \
 	rtl/sq_arb/mbo_sq_arb_claim.sv rtl/sq_arb/mbo_sq_arb.sv \
 	dv/sva/mbo_vr_sva.sv dv/sva/mbo_sq_arb_sva.sv dv/sva/mbo_sq_arb_bind.sv \
 	dv/unit/qctx/tb_mbo_sq_arb_case.sv dv/unit/qctx/tb_mbo_sq_arb.sv
