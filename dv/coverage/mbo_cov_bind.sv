@@ -114,7 +114,7 @@ bind mbo_sq_arb_fn mbo_sq_arb_fn_cov #(
     .clk           (clk),
     .rst_n         (rst_n),
     .grant         (grant),
-    .grant_fn      (grant_fn),
+    .grant_onehot  (grant_onehot),
     .fn_work       (fn_work),
     .fn_below_limit(fn_below_limit),
     .has_credit    (has_credit),

@@ -9,7 +9,7 @@ module mbo_sq_arb_fn_cov
     input logic rst_n,
 
     input logic                 grant,
-    input logic [     FN_W-1:0] grant_fn,
+    input logic [NUM_FUNCS-1:0] grant_onehot,
     input logic [NUM_FUNCS-1:0] fn_work,
     input logic [NUM_FUNCS-1:0] fn_below_limit,
     input logic [NUM_FUNCS-1:0] has_credit,
@@ -17,14 +17,23 @@ module mbo_sq_arb_fn_cov
 );
 
   logic [NUM_FUNCS-1:0] at_limit;
+  logic [     FN_W-1:0] grant_fn;
 
   assign at_limit = fn_work & ~fn_below_limit;
+
+  // Encode the granted function
+  always_comb begin
+    grant_fn = '0;
+    for (int f = 0; f < NUM_FUNCS; f++) begin
+      if (grant_onehot[f]) grant_fn = grant_fn | FN_W'(f);
+    end
+  end
 
   // Per-function limit
   c_fn_at_limit: cover property (@(posedge clk) disable iff (!rst_n)
     at_limit != '0);
   c_fn_at_limit_other_granted: cover property (@(posedge clk) disable iff (!rst_n)
-    at_limit != '0 && grant && !at_limit[grant_fn]);
+    at_limit != '0 && grant && (at_limit & grant_onehot) == '0);
   c_fn_limit_released: cover property (@(posedge clk) disable iff (!rst_n)
     at_limit != '0 ##1 (at_limit & $past(at_limit)) != $past(at_limit));
 

@@ -429,7 +429,6 @@ module mbo_sq_arb
         .clk                       (clk),
         .rst_n                     (rst_n),
         .grant                     (grant),
-        .grant_fn                  (win_fn),
         .grant_onehot              (fn_onehot),
         .grant_admin               (win_admin),
         .grant_limit               (win_limit),

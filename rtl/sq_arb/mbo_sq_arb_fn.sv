@@ -12,10 +12,6 @@ module mbo_sq_arb_fn
 
     // Grant and claim results
     input logic                 grant,
-    // verilator lint_off UNUSEDSIGNAL
-    // Only the cover points read the index of the granted function.
-    input logic [     FN_W-1:0] grant_fn,
-    // verilator lint_on UNUSEDSIGNAL
     input logic [NUM_FUNCS-1:0] grant_onehot,
     input logic                 grant_admin,
     input logic [  CLAIM_W-1:0] grant_limit,
