@@ -134,7 +134,7 @@ module mbo_sq_arb_fn
     logic                     applied;
     logic                     granted_s1;
     logic                     claimed_s1;
-    logic [      LIMIT_W-1:0] seen;
+    logic [      LIMIT_W+1:0] seen;
     logic [      LIMIT_W-1:0] room;
     logic [      LIMIT_W+1:0] next;
     logic [ENTRY_COUNT_W-1:0] entries_next;
@@ -213,9 +213,9 @@ module mbo_sq_arb_fn
     // mark until it is freed, so its free is not taken off the count of the next enable.
     assign untagged_here = entry_here && !parse_arb_entry_done.took_tag;
     assign free_here = tag_free_s2 && !parse_arb_free_stale && tag_free_fn_s2 == FN_W'(f);
-    assign next = (LIMIT_W + 2)'(fn_outstanding[f])
-        + (claimed_s1 ? (LIMIT_W + 2)'(grant_limit_s1) : '0)
-        - (applied ? (LIMIT_W + 2)'(done_unused) : '0)
+    assign seen = (LIMIT_W + 2)'(fn_outstanding[f])
+        + (claimed_s1 ? (LIMIT_W + 2)'(grant_limit_s1) : '0);
+    assign next = seen - (applied ? (LIMIT_W + 2)'(done_unused) : '0)
         - (LIMIT_W + 2)'(free_here) - (LIMIT_W + 2)'(untagged_here);
     assign fn_underflow[f] = next[LIMIT_W+1];
 
@@ -230,10 +230,9 @@ module mbo_sq_arb_fn
     end
 
     // Find the room below the limit
-    assign seen = fn_outstanding[f] + (claimed_s1 ? LIMIT_W'(grant_limit_s1) : '0);
     assign fn_limit[f] = fn_cfg[f].limit;
-    assign fn_below_limit[f] = seen < fn_limit[f];
-    assign room = fn_limit[f] - seen;
+    assign fn_below_limit[f] = seen[LIMIT_W-1:0] < fn_limit[f];
+    assign room = fn_limit[f] - seen[LIMIT_W-1:0];
     assign fn_room[f] = fn_below_limit[f] ? cap(TAG_W'(room)) : '0;
   end
 
