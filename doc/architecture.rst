@@ -225,6 +225,12 @@ comes off the count of a later enable. The bound checker asserts that the count 
 zero outside a disable (``a_outstanding_underflow``) and never below the entries still to be parsed
 (``a_outstanding_entries``).
 
+The function state (``ready``, ``quiesce``, ``disabling`` and ``resetting``) enters the pick only at
+the first level, which keeps the state input out of the function pick. The second level still
+offers a function in the first cycle of its stop, so no grant is issued in a cycle in which a
+function with work stops. That cycle moves no pointer or credit. The bound checker asserts that no
+grant goes to a function that is stopped in the grant's cycle (``a_grant_fn_ok``).
+
 A grant needs a free fetch slot and a free claim port, and it is followed by one idle cycle, so the
 first level always sees the in-flight bits, tag promises and credits of the previous grant. The
 bound checker of the arbiter (assertion ``a_grant_wait``) counts the grants to other SQs of the same
