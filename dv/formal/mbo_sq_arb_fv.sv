@@ -246,6 +246,20 @@ module mbo_sq_arb_fv
     end
   end
 
+  // Check that no function is granted in a cycle in which it is stopped
+  for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_stopped
+    logic ok;
+
+    assign ok = fn_state[f].ready && !fn_state[f].quiesce && !fn_state[f].disabling
+        && !fn_state[f].resetting;
+
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        assert (!(u_dut.grant && u_dut.win_fn == FN_W'(f) && !ok));
+      end
+    end
+  end
+
   // Reach an overtake and the grant that ends the wait
   always_ff @(posedge clk) begin
     if (rst_n) begin
