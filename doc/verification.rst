@@ -778,7 +778,8 @@ at reset and held. While the target is ready, has no claim in flight and its fun
 not quiescing, disabling or resetting, the rival must not be granted twice. This is the bound of the Arbitration section of the interface specification.
 Counting starts in the second cycle of eligibility, because a grant in the first cycle was picked
 in the cycle before. The proof also asserts that the target is never granted again before its
-claim has been applied.
+claim has been applied, and that no function is granted in a cycle in which it is not ready or is
+quiescing, disabling or resetting.
 
 The PF and SR-IOV proof sizes have one first-level group per function. The group ring of the PF
 build (two groups of 64 SQs) is proved at the reduced size of one function of 4 I/O SQs in two
@@ -808,17 +809,17 @@ Results
      - 1 function, 4 I/O SQs
      - smtbmc bitwuzla
      - 24
-     - pass, 229 s
+     - pass, 75 s
    * - ``arb_wait_sriov``
      - 2 functions, 2 I/O SQs each
      - smtbmc bitwuzla
      - 24
-     - pass, 566 s
+     - pass, 123 s
    * - ``arb_wait_ring``
      - 1 function, 4 I/O SQs in two groups of 2
      - smtbmc bitwuzla
      - 24
-     - pass, 149 s
+     - pass, 72 s
    * - ``fetch_reach``
      - as ``fetch_once``, no stalls, no invariants
      - smtbmc bitwuzla cover
@@ -852,8 +853,8 @@ parser stalls by phase so that slots are reused with the ring nearly empty as we
 arbiter checker tests every target and rival pair, not only the watched one. ``make formal`` prints
 each result as its job finishes and ends with a count line. A failure, an error, a time-out
 (``FORMAL_TIMEOUT``, 900 s a job) or an unreached cover fails the target. The arbiter times in the
-table come from a run of the arbiter jobs and simulations on the RTL with the group ring fix, each
-proof beside the others on a machine under a load of about 20 (covers 74 s, 177 s and 38 s). The
+table come from a run of the arbiter jobs and simulations alone, one job after another, on a
+machine under a load of about 20 (covers 16 s, 78 s and 48 s). The
 fetch times come from a run of the fetch jobs alone (231 s for the two sby jobs and six
 simulations, after the two simulation builds) on a machine that was also running synthesis and
 layout. A failed induction step does not always come with a trace from reset, because the base
