@@ -163,7 +163,11 @@ Submission arbiter
 The arbiter keeps per function the settings from ``FWC_SET_ARB``, the copy of them in force for the
 current round, and a credit for each weighted class. Ready SQs are placed in four class vectors.
 Under CC.AMS = 0 every I/O SQ of the function is placed in the urgent vector, which is served
-without weights. Under CC.AMS = 1 each SQ goes to the vector of its own class.
+without weights. Under CC.AMS = 1 each SQ goes to the vector of its own class. An SQ is placed
+when it is ready, has no claim in flight and its function is ready and not quiescing, disabling or
+resetting. The free tags of the pool and the function's outstanding limit hold back every I/O SQ
+of the function alike, so they are applied to the function's group picks and not to each SQ,
+which keeps the late pool count out of the class choice and the picks.
 
 The pick has two levels with a register between them. The first level runs one
 ``mbo_rr_arb_core`` per group and class, with groups of up to 64 SQs of one function (two groups

@@ -106,11 +106,9 @@ module mbo_sq_arb
 
   // First level
   logic [NUM_FUNCS-1:0] admin_req;
-  logic [NUM_IO-1:0] io_eligible;
   logic [CLASSES-1:0][NUM_IO-1:0] class_req;
-  logic [CLASSES-1:0][NUM_IO-1:0] class_ready;
   logic [NUM_FUNCS-1:0][CLASSES-1:0] class_any;
-  logic [NUM_FUNCS-1:0][CLASSES-1:0] class_waiting;
+  logic [NUM_FUNCS-1:0] io_room;
   logic [NUM_FUNCS-1:0] select_valid;
   logic [NUM_FUNCS-1:0][1:0] select_class;
   logic [NUM_FUNCS-1:0][CLAIM_W-1:0] io_limit;
@@ -211,25 +209,24 @@ module mbo_sq_arb
   // Place each I/O SQ by its function's mode and its own class
   // Round robin places every I/O SQ of the function in the urgent vector, which is served
   // without weights.
-  // A queue that waits only for tags or for the outstanding limit still holds its class in the
-  // round, so class_ready leaves those two out.
+  // The tag pool and the outstanding limit hold back every I/O SQ of a function alike, so they
+  // are applied to the function's picks and not to each SQ. That keeps the pool count, which
+  // arrives late, out of the class choice and the picks, and a queue that waits only for tags
+  // or for the limit still holds its class in the round.
   always_comb begin
-    class_req   = '0;
-    class_ready = '0;
+    class_req = '0;
     for (int i = 0; i < NUM_IO; i++) begin
       int         fn;
       int         gq;
-      logic       waiting;
       logic [1:0] class_id;
       fn = i >> QUEUE_W;
       gq = fn * QUEUES_PER_FUNC + (i & (IOQ_PER_FUNC - 1)) + 1;
-      waiting = qctx_arb_sq_ready[gq] && !in_flight[gq] && fn_ok[fn];
-      io_eligible[i] = waiting && fn_below_limit[fn] && io_unpromised != '0;
       class_id = fn_wrr[fn] ? qctx_arb_sq_prio[gq] : CLASS_URGENT;
-      class_req[class_id][i] = io_eligible[i];
-      class_ready[class_id][i] = waiting;
+      class_req[class_id][i] = qctx_arb_sq_ready[gq] && !in_flight[gq] && fn_ok[fn];
     end
   end
+
+  assign io_room = fn_below_limit & {NUM_FUNCS{io_unpromised != '0}};
 
   // Choose the class and size the claims of each function
   for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_class
@@ -239,7 +236,6 @@ module mbo_sq_arb
 
     for (genvar c = 0; c < CLASSES; c++) begin : g_any
       assign class_any[f][c] = |class_req[c][f*IOQ_PER_FUNC+:IOQ_PER_FUNC];
-      assign class_waiting[f][c] = |class_ready[c][f*IOQ_PER_FUNC+:IOQ_PER_FUNC];
     end
 
     assign cfg_write = ctrl_all_cfg_wr_valid && ctrl_all_cfg_wr.target == CFG_ARB
@@ -254,7 +250,6 @@ module mbo_sq_arb
         .cfg_write       (cfg_write),
         .cfg_data        (ctrl_all_cfg_wr.data),
         .class_any       (class_any[f]),
-        .weighted_waiting(class_waiting[f][CLASSES-1:1]),
         .io_unpromised   (io_unpromised),
         .admin_unpromised(admin_unpromised[f]),
         .fn_room         (fn_room[f]),
@@ -329,7 +324,7 @@ module mbo_sq_arb
     logic work;
     logic resting;
 
-    assign work = select_valid[FN] && pick_valid[g][select_class[FN]];
+    assign work = select_valid[FN] && pick_valid[g][select_class[FN]] && io_room[FN];
     assign resting = advance_s1 && advance_group_s1 == GROUP_INDEX_W'(g)
         && advance_class_s1 == select_class[FN];
 

@@ -20,9 +20,8 @@ module mbo_sq_arb_class
     input logic [31:0] cfg_data,
     // verilator lint_on UNUSEDSIGNAL
 
-    // Requests of the function
-    input logic [ CLASSES-1:0] class_any,
-    input logic [WEIGHTED-1:0] weighted_waiting,
+    // Waiting SQs of the function
+    input logic [CLASSES-1:0] class_any,
 
     // Pools and the function room
     input logic [       TAG_W-1:0] io_unpromised,
@@ -72,7 +71,6 @@ module mbo_sq_arb_class
   // verilator lint_on UNUSEDSIGNAL
   logic     [NOTE_COUNT_W-1:0]                   weighted_pending;
   logic     [    WEIGHTED-1:0]                   has_credit;
-  logic     [    WEIGHTED-1:0]                   holds_credit;
   logic     [WRR_CREDIT_W-1:0]                   credit;
   logic     [     CLAIM_W-1:0]                   limit;
   logic                                          round_end;
@@ -106,11 +104,10 @@ module mbo_sq_arb_class
 
   // Choose the class
   // Urgent is strict. The weighted classes take turns by priority while they hold credit. A
-  // round ends once no class with a request has credit and no weighted claim of the function
+  // round ends once no class with a waiting SQ has credit and no weighted claim of the function
   // is in flight, because a short claim gives credit back.
   for (genvar w = 0; w < WEIGHTED; w++) begin : g_credit
-    assign has_credit[w]   = class_any[w+1] && class_credit[w] != '0;
-    assign holds_credit[w] = weighted_waiting[w] && class_credit[w] != '0;
+    assign has_credit[w] = class_any[w+1] && class_credit[w] != '0;
   end
 
   always_comb begin
@@ -133,7 +130,7 @@ module mbo_sq_arb_class
     end
   end
 
-  assign round_end = !(|holds_credit) && weighted_pending == '0;
+  assign round_end = !(|has_credit) && weighted_pending == '0;
 
   // Size the claims
   always_comb begin
