@@ -1648,6 +1648,10 @@ Features against tests
    * - ``FWC_SET_ARB`` taken at the next round under traffic
      - the arbiter's own testbench, and ``arb_set_traffic`` at the top level, which bounds from
        the ports when the new settings are in force and checks the shares before and after
+   * - no claim granted in the cycle in which its function stops
+     - the arbiter's own testbench (``unit_sq_arb``), which shuts random functions down for one to
+       three cycles under traffic 2,000 times, the checker's ``a_grant_fn_ok`` in every test, and
+       the arbiter proofs
    * - admin and I/O commands sharing the parser
      - ``parse_admin_fair``
    * - no MSI-X start once a disable has begun, the tick floor, the merge rule at the
