@@ -809,17 +809,17 @@ Results
      - 1 function, 4 I/O SQs
      - smtbmc bitwuzla
      - 24
-     - pass, 75 s
+     - pass, 61 s
    * - ``arb_wait_sriov``
      - 2 functions, 2 I/O SQs each
      - smtbmc bitwuzla
      - 24
-     - pass, 123 s
+     - pass, 98 s
    * - ``arb_wait_ring``
      - 1 function, 4 I/O SQs in two groups of 2
      - smtbmc bitwuzla
      - 24
-     - pass, 72 s
+     - pass, 63 s
    * - ``fetch_reach``
      - as ``fetch_once``, no stalls, no invariants
      - smtbmc bitwuzla cover
@@ -854,7 +854,7 @@ arbiter checker tests every target and rival pair, not only the watched one. ``m
 each result as its job finishes and ends with a count line. A failure, an error, a time-out
 (``FORMAL_TIMEOUT``, 900 s a job) or an unreached cover fails the target. The arbiter times in the
 table come from a run of the arbiter jobs and simulations alone, one job after another, on a
-machine under a load of about 20 (covers 16 s, 78 s and 48 s). The
+machine under a load of about 20 (covers 16 s, 46 s and 26 s). The
 fetch times come from a run of the fetch jobs alone (231 s for the two sby jobs and six
 simulations, after the two simulation builds) on a machine that was also running synthesis and
 layout. A failed induction step does not always come with a trace from reset, because the base
