@@ -163,10 +163,14 @@ Submission arbiter
 The arbiter keeps per function the settings from ``FWC_SET_ARB``, the copy of them in force for the
 current round, and a credit for each weighted class. Ready SQs are placed in four class vectors.
 Under CC.AMS = 0 every I/O SQ of the function is placed in the urgent vector, which is served
-without weights. Under CC.AMS = 1 each SQ goes to the vector of its own class.
+without weights. Under CC.AMS = 1 each SQ goes to the vector of its own class. An SQ is placed
+when it is ready, has no claim in flight and its function is ready and not quiescing, disabling or
+resetting. The free tags of the pool and the function's outstanding limit hold back every I/O SQ
+of the function alike, so they are applied to the function's group picks and not to each SQ,
+which keeps the late pool count out of the class choice and the picks.
 
 The pick has two levels with a register between them. The first level runs one
-``mbo_sq_arb_pick`` per group and class, with groups of up to 64 SQs of one function (two groups
+``mbo_rr_arb_core`` per group and class, with groups of up to 64 SQs of one function (two groups
 per function in the PF build, one group of 8 in the SR-IOV build). Each pick offers the first
 requesting SQ at or past its pointer, wrapping to the lowest one, and also offers the lowest
 requesting SQ on its own. The second level picks the function round robin among those with a
@@ -224,6 +228,12 @@ tag that was still out at the disable carries the stale mark until it is freed, 
 comes off the count of a later enable. The bound checker asserts that the count never goes below
 zero outside a disable (``a_outstanding_underflow``) and never below the entries still to be parsed
 (``a_outstanding_entries``).
+
+The function state (``ready``, ``quiesce``, ``disabling`` and ``resetting``) enters the pick only at
+the first level, which keeps the state input out of the function pick. The second level still
+offers a function in the first cycle of its stop, so no grant is issued in a cycle in which a
+function with work stops. That cycle moves no pointer or credit. The bound checker asserts that no
+grant goes to a function that is stopped in the grant's cycle (``a_grant_fn_ok``).
 
 A grant needs a free fetch slot and a free claim port, and it is followed by one idle cycle, so the
 first level always sees the in-flight bits, tag promises and credits of the previous grant. The
@@ -827,7 +837,10 @@ data. With ``WRITE_STAGE`` set, ``mbo_ram_1r1w`` registers the write next to eac
 banks and bypasses it to a read in the next cycle, so the ports behave as without it. ``mbo_rr_arb``
 is the round-robin arbiter used throughout, with a pointer that moves past the granted index only
 when ``advance`` is set. Its ``LIVE_WIDTH`` parameter gives the number of low positions that can
-request, and the pointer bits above them stay at zero so that synthesis removes them. ``mbo_fn_count`` counts work per function for the idle outputs.
+request, and the pointer bits above them stay at zero so that synthesis removes them. It is a
+wrapper of ``mbo_rr_arb_core``, which also tells whether a request at or past the pointer was
+granted (``grant_above``) and gives the index of the lowest request (``first_index``) for the group
+ring of the submission arbiter. ``mbo_fn_count`` counts work per function for the idle outputs.
 
 ``mbo_err_merge`` gives every source a two-entry holding register for tagless records and drops a
 tagless record only when that register is full. Tagged records wait for room. Sources in

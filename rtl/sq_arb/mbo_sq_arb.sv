@@ -106,11 +106,9 @@ module mbo_sq_arb
 
   // First level
   logic [NUM_FUNCS-1:0] admin_req;
-  logic [NUM_IO-1:0] io_eligible;
   logic [CLASSES-1:0][NUM_IO-1:0] class_req;
-  logic [CLASSES-1:0][NUM_IO-1:0] class_ready;
   logic [NUM_FUNCS-1:0][CLASSES-1:0] class_any;
-  logic [NUM_FUNCS-1:0][CLASSES-1:0] class_waiting;
+  logic [NUM_FUNCS-1:0] io_room;
   logic [NUM_FUNCS-1:0] select_valid;
   logic [NUM_FUNCS-1:0][1:0] select_class;
   logic [NUM_FUNCS-1:0][CLAIM_W-1:0] io_limit;
@@ -141,10 +139,8 @@ module mbo_sq_arb
   // Second level
   logic [NUM_FUNCS-1:0] admin_candidate;
   logic [NUM_FUNCS-1:0] fn_candidate;
-  // verilator lint_off UNUSEDSIGNAL
-  // The PF build has no function rounds.
   logic [NUM_FUNCS-1:0] fn_work;
-  // verilator lint_on UNUSEDSIGNAL
+  logic [NUM_FUNCS-1:0] fn_stopping;
   logic [NUM_FUNCS-1:0] fn_request;
   logic fn_valid;
   logic [FN_INDEX_W-1:0] fn_index;
@@ -213,25 +209,24 @@ module mbo_sq_arb
   // Place each I/O SQ by its function's mode and its own class
   // Round robin places every I/O SQ of the function in the urgent vector, which is served
   // without weights.
-  // A queue that waits only for tags or for the outstanding limit still holds its class in the
-  // round, so class_ready leaves those two out.
+  // The tag pool and the outstanding limit hold back every I/O SQ of a function alike, so they
+  // are applied to the function's picks and not to each SQ. That keeps the pool count, which
+  // arrives late, out of the class choice and the picks, and a queue that waits only for tags
+  // or for the limit still holds its class in the round.
   always_comb begin
-    class_req   = '0;
-    class_ready = '0;
+    class_req = '0;
     for (int i = 0; i < NUM_IO; i++) begin
       int         fn;
       int         gq;
-      logic       waiting;
       logic [1:0] class_id;
       fn = i >> QUEUE_W;
       gq = fn * QUEUES_PER_FUNC + (i & (IOQ_PER_FUNC - 1)) + 1;
-      waiting = qctx_arb_sq_ready[gq] && !in_flight[gq] && fn_ok[fn];
-      io_eligible[i] = waiting && fn_below_limit[fn] && io_unpromised != '0;
       class_id = fn_wrr[fn] ? qctx_arb_sq_prio[gq] : CLASS_URGENT;
-      class_req[class_id][i] = io_eligible[i];
-      class_ready[class_id][i] = waiting;
+      class_req[class_id][i] = qctx_arb_sq_ready[gq] && !in_flight[gq] && fn_ok[fn];
     end
   end
+
+  assign io_room = fn_below_limit & {NUM_FUNCS{io_unpromised != '0}};
 
   // Choose the class and size the claims of each function
   for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_class
@@ -241,7 +236,6 @@ module mbo_sq_arb
 
     for (genvar c = 0; c < CLASSES; c++) begin : g_any
       assign class_any[f][c] = |class_req[c][f*IOQ_PER_FUNC+:IOQ_PER_FUNC];
-      assign class_waiting[f][c] = |class_ready[c][f*IOQ_PER_FUNC+:IOQ_PER_FUNC];
     end
 
     assign cfg_write = ctrl_all_cfg_wr_valid && ctrl_all_cfg_wr.target == CFG_ARB
@@ -256,7 +250,6 @@ module mbo_sq_arb
         .cfg_write       (cfg_write),
         .cfg_data        (ctrl_all_cfg_wr.data),
         .class_any       (class_any[f]),
-        .weighted_waiting(class_waiting[f][CLASSES-1:1]),
         .io_unpromised   (io_unpromised),
         .admin_unpromised(admin_unpromised[f]),
         .fn_room         (fn_room[f]),
@@ -290,18 +283,23 @@ module mbo_sq_arb
           && advance_class_s1 == 2'(c);
       assign req = advance ? GROUP_SIZE'(1) << advance_index_s1 : class_req[c][FIRST+:GROUP_SIZE];
 
-      mbo_sq_arb_pick #(
+      // The ring starts a group it hands over to from its lowest SQ, so the lowest request is
+      // given apart
+      /* verilator lint_off PINCONNECTEMPTY */
+      mbo_rr_arb_core #(
           .N(GROUP_SIZE)
       ) u_pick (
           .clk        (clk),
           .rst_n      (rst_n),
           .req        (req),
           .advance    (advance),
+          .grant      (),
           .grant_index(pick_index[g][c]),
           .grant_valid(pick_valid[g][c]),
           .grant_above(pick_above[g][c]),
           .first_index(pick_first[g][c])
       );
+      /* verilator lint_on PINCONNECTEMPTY */
     end
   end
 
@@ -326,7 +324,7 @@ module mbo_sq_arb
     logic work;
     logic resting;
 
-    assign work = select_valid[FN] && pick_valid[g][select_class[FN]];
+    assign work = select_valid[FN] && pick_valid[g][select_class[FN]] && io_room[FN];
     assign resting = advance_s1 && advance_group_s1 == GROUP_INDEX_W'(g)
         && advance_class_s1 == select_class[FN];
 
@@ -351,14 +349,18 @@ module mbo_sq_arb
   end
 
   // Offer each function with a waiting admin SQ or I/O group, and pick its group ring
-  assign admin_candidate = admin_req_s1 & fn_ok;
+  // The second level sees the function state only through the first level, so a function that
+  // stops is still offered in the first cycle of the stop. That cycle is kept free of grants
+  // below, which keeps the state input out of the function pick.
+  assign admin_candidate = admin_req_s1;
 
   for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_ring
     localparam int FIRST = f * GROUPS_PER_FUNC;
 
     assign fn_candidate[f] = admin_candidate[f]
-        || (|group_valid_s1[FIRST+:GROUPS_PER_FUNC] && !ring_block[f] && fn_ok[f]);
-    assign fn_work[f] = admin_candidate[f] || (|group_work_s1[FIRST+:GROUPS_PER_FUNC] && fn_ok[f]);
+        || (|group_valid_s1[FIRST+:GROUPS_PER_FUNC] && !ring_block[f]);
+    assign fn_work[f] = admin_candidate[f] || |group_work_s1[FIRST+:GROUPS_PER_FUNC];
+    assign fn_stopping[f] = fn_work[f] && !fn_ok[f];
 
     // The ring stays in a class on the group of the class's last grant while that group has an
     // SQ at or past its pointer, and then hands over to the next group with a request, starting
@@ -422,7 +424,6 @@ module mbo_sq_arb
         .clk                       (clk),
         .rst_n                     (rst_n),
         .grant                     (grant),
-        .grant_fn                  (win_fn),
         .grant_onehot              (fn_onehot),
         .grant_admin               (win_admin),
         .grant_limit               (win_limit),
@@ -507,9 +508,10 @@ module mbo_sq_arb
 
   // Issue the grant
   // The first level looks at state from before the previous grant, so a grant is followed by
-  // one idle cycle. That keeps the in-flight bits, pools and credits exact at every grant.
+  // one idle cycle. That keeps the in-flight bits, pools and credits exact at every grant. No
+  // grant is issued while a function with work stops, because the winner may be that function.
   assign claim_free = !arb_qctx_claim_valid || qctx_arb_claim_ready;
-  assign grant      = win_ok && claim_free && !grant_block && fetch_credit != '0;
+  assign grant      = win_ok && claim_free && !grant_block && fetch_credit != '0 && !(|fn_stopping);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
