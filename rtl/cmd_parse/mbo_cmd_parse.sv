@@ -295,7 +295,11 @@ module mbo_cmd_parse
       pipe_idle[f]    = pipe_count[f] == '0;
       fn_disabling[f] = ctrl_all_fn_state[f].disabling;
     end
-    for (int f = 0; f < MAX_FUNCS; f++) begin
+    // Take the epochs of the build's functions only
+    // The control block drives the other functions with zeros, so the epoch checks on the walker
+    // registration path fold to one function in the PF build.
+    fn_epoch = '0;
+    for (int f = 0; f < NUM_FUNCS; f++) begin
       fn_epoch[f] = ctrl_all_fn_state[f].epoch;
     end
   end

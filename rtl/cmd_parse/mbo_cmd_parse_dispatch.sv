@@ -76,6 +76,8 @@ module mbo_cmd_parse_dispatch
   logic             [         DISP_QUEUES-1:0]              err_grant;
   mbo_err_rec_t     [         DISP_QUEUES-1:0]              head_err;
   logic             [         DISP_QUEUES-1:0]              reg_request;
+  logic             [         DISP_QUEUES-1:0]              reg_want;
+  logic             [         DISP_QUEUES-1:0]              reg_stale;
   logic             [         DISP_QUEUES-1:0]              reg_select;
   logic             [         DISP_QUEUES-1:0]              reg_offered;
   mbo_prp_reg_t     [         DISP_QUEUES-1:0]              reg_payload;
@@ -93,7 +95,6 @@ module mbo_cmd_parse_dispatch
   logic                                                     err_pick_admin;
   logic                                                     err_head_fire;
   logic                                                     reg_admin_turn;
-  logic                                                     reg_pick_admin;
   logic                                                     free_admin_turn;
   logic                                                     free_pick_admin;
   logic                                                     free_head_fire;
@@ -103,6 +104,7 @@ module mbo_cmd_parse_dispatch
 
   // Walker port owner
   logic                                                     reg_owner;
+  logic             [                     3:0]              reg_owner_case;
   logic                                                     reg_offered_any;
   logic                                                     reg_fire;
   logic                                                     slot_ready;
@@ -230,6 +232,8 @@ module mbo_cmd_parse_dispatch
         .err_grant   (err_grant[q]),
         .err_record  (head_err[q]),
         .reg_request (reg_request[q]),
+        .reg_want    (reg_want[q]),
+        .reg_stale   (reg_stale[q]),
         .reg_select  (reg_select[q]),
         .walk_ready  (walk_parse_reg_ready),
         .slot_ready  (slot_ready),
@@ -280,10 +284,24 @@ module mbo_cmd_parse_dispatch
   );
 
   // Walker registration
-  // An offer stays with its head until the walker takes it, otherwise the heads take turns.
+  // An offer stays with its head until the walker takes it, otherwise the heads take turns. The
+  // heads' epoch checks read the function state late in the cycle, so the owner is formed for
+  // each outcome of the two checks and the checks only pick one, which keeps them off the select
+  // of the wide payload.
   assign reg_offered_any = |reg_offered;
-  assign reg_pick_admin = reg_request[DISP_ADMIN] && (!reg_request[DISP_IO] || reg_admin_turn);
-  assign reg_owner = reg_offered_any ? reg_offered[DISP_ADMIN] : reg_pick_admin;
+
+  always_comb begin
+    for (int s = 0; s < 4; s++) begin
+      logic admin_request;
+      logic io_request;
+      admin_request = reg_want[DISP_ADMIN] && !s[1];
+      io_request = reg_want[DISP_IO] && !s[0];
+      reg_owner_case[s] = reg_offered_any ? reg_offered[DISP_ADMIN]
+          : admin_request && (!io_request || reg_admin_turn);
+    end
+  end
+
+  assign reg_owner = reg_owner_case[{reg_stale[DISP_ADMIN], reg_stale[DISP_IO]}];
   assign reg_select[DISP_ADMIN] = reg_owner;
   assign reg_select[DISP_IO] = !reg_owner;
   assign parse_walk_reg_valid = reg_owner ? reg_request[DISP_ADMIN] : reg_request[DISP_IO];
