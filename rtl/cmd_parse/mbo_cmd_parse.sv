@@ -557,7 +557,8 @@ module mbo_cmd_parse
 
   mbo_cmd_parse_dispatch #(
       .IO_DEPTH   (IO_DEPTH),
-      .ADMIN_DEPTH(ADMIN_DEPTH)
+      .ADMIN_DEPTH(ADMIN_DEPTH),
+      .NUM_FUNCS  (NUM_FUNCS)
   ) u_dispatch (
       .clk                       (clk),
       .rst_n                     (rst_n),

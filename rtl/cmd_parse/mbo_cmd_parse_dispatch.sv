@@ -6,6 +6,7 @@ module mbo_cmd_parse_dispatch
 #(
     parameter  int IO_DEPTH      = 6,
     parameter  int ADMIN_DEPTH   = 6,
+    parameter  int NUM_FUNCS     = 1,
     localparam int IO_COUNT_W    = $clog2(IO_DEPTH + 1),
     localparam int ADMIN_COUNT_W = $clog2(ADMIN_DEPTH + 1)
 ) (
@@ -68,6 +69,7 @@ module mbo_cmd_parse_dispatch
   logic             [         DISP_QUEUES-1:0]              queue_in_ready;
   logic             [         DISP_QUEUES-1:0]              head_valid;
   parse_disp_t      [         DISP_QUEUES-1:0]              head;
+  logic             [         DISP_QUEUES-1:0]              head_old;
   logic             [         DISP_QUEUES-1:0]              head_pop;
   logic             [         DISP_QUEUES-1:0]              drain_valid;
   mbo_tag_free_t    [         DISP_QUEUES-1:0]              drain_free;
@@ -178,7 +180,8 @@ module mbo_cmd_parse_dispatch
   assign disp_in_ready = disp_s5.admin ? queue_in_ready[DISP_ADMIN] : queue_in_ready[DISP_IO];
 
   mbo_cmd_parse_queue #(
-      .DEPTH(IO_DEPTH)
+      .DEPTH    (IO_DEPTH),
+      .NUM_FUNCS(NUM_FUNCS)
   ) u_io_queue (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -189,6 +192,7 @@ module mbo_cmd_parse_dispatch
       .head_valid (head_valid[DISP_IO]),
       .head_pop   (head_pop[DISP_IO]),
       .head       (head[DISP_IO]),
+      .head_old   (head_old[DISP_IO]),
       .drain_valid(drain_valid[DISP_IO]),
       .drain_free (drain_free[DISP_IO]),
       .drain_ready(drain_ready[DISP_IO]),
@@ -199,7 +203,8 @@ module mbo_cmd_parse_dispatch
   );
 
   mbo_cmd_parse_queue #(
-      .DEPTH(ADMIN_DEPTH)
+      .DEPTH    (ADMIN_DEPTH),
+      .NUM_FUNCS(NUM_FUNCS)
   ) u_admin_queue (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -210,6 +215,7 @@ module mbo_cmd_parse_dispatch
       .head_valid (head_valid[DISP_ADMIN]),
       .head_pop   (head_pop[DISP_ADMIN]),
       .head       (head[DISP_ADMIN]),
+      .head_old   (head_old[DISP_ADMIN]),
       .drain_valid(drain_valid[DISP_ADMIN]),
       .drain_free (drain_free[DISP_ADMIN]),
       .drain_ready(drain_ready[DISP_ADMIN]),
@@ -224,9 +230,9 @@ module mbo_cmd_parse_dispatch
     mbo_cmd_parse_head u_head (
         .clk         (clk),
         .rst_n       (rst_n),
-        .fn_epoch    (fn_epoch),
         .head_valid  (head_valid[q]),
         .head        (head[q]),
+        .head_old    (head_old[q]),
         .head_pop    (head_pop[q]),
         .err_request (err_request[q]),
         .err_grant   (err_grant[q]),

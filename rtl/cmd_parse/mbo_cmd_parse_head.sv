@@ -7,12 +7,13 @@ module mbo_cmd_parse_head
     input logic clk,
     input logic rst_n,
 
-    // Current epoch of every function
-    input logic [MAX_FUNCS-1:0][EPOCH_W-1:0] fn_epoch,
-
-    // Head entry
+    // Head entry and its epoch check
+    // The queue checks the entry's epoch, so that field is not read here.
     input  logic        head_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  parse_disp_t head,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        head_old,
     output logic        head_pop,
 
     // Error record
@@ -41,7 +42,6 @@ module mbo_cmd_parse_head
     output mbo_tag_free_t free
 );
 
-  logic head_old;
   logic head_stale;
   logic head_valid_cmd;
   logic need_free;
@@ -62,7 +62,6 @@ module mbo_cmd_parse_head
   // A tagged head whose function began a disable after its allocation is closed here and never
   // released. A registration already offered to the walker is finished first, because the
   // offer cannot be withdrawn.
-  assign head_old = !head.discard && (fn_epoch[head.fn] != head.epoch);
   assign head_stale = head_old && !reg_offered;
   assign head_valid_cmd = !head.discard && (head.code == ERR_NONE);
   assign need_free = head_stale;

@@ -4,9 +4,10 @@ module mbo_cmd_parse_queue
   import mbo_pkg::*;
   import mbo_cmd_parse_pkg::*;
 #(
-    parameter  int DEPTH   = 6,
-    localparam int COUNT_W = $clog2(DEPTH + 1),
-    localparam int SLOT_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int DEPTH     = 6,
+    parameter  int NUM_FUNCS = 1,
+    localparam int COUNT_W   = $clog2(DEPTH + 1),
+    localparam int SLOT_W    = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,6 +24,7 @@ module mbo_cmd_parse_queue
     output logic        head_valid,
     input  logic        head_pop,
     output parse_disp_t head,
+    output logic        head_old,
 
     // Stale entries behind the head
     output logic                     drain_valid,
@@ -86,6 +88,31 @@ module mbo_cmd_parse_queue
     if (push) begin
       memory[write_pointer] <= in_data;
     end
+  end
+
+  // Check the head against the epoch of its function
+  // The function state arrives late in the cycle. With more than one function each slot keeps
+  // its function one-hot from the push, so the check is an AND-OR of the epoch compares instead
+  // of a compare behind a function select.
+  if (NUM_FUNCS > 1) begin : g_head_hot
+    logic [DEPTH-1:0][MAX_FUNCS-1:0] slot_fn_hot;
+    logic [MAX_FUNCS-1:0]            epoch_moved;
+
+    always_ff @(posedge clk) begin
+      if (push) begin
+        slot_fn_hot[write_pointer] <= MAX_FUNCS'(1) << in_data.fn;
+      end
+    end
+
+    always_comb begin
+      for (int f = 0; f < MAX_FUNCS; f++) begin
+        epoch_moved[f] = fn_epoch[f] != head.epoch;
+      end
+    end
+
+    assign head_old = !head.discard && (|(slot_fn_hot[read_pointer] & epoch_moved));
+  end else begin : g_head_index
+    assign head_old = !head.discard && (fn_epoch[head.fn] != head.epoch);
   end
 
   // Mark stale slots
