@@ -100,8 +100,13 @@ module mbo_ram_1r1w
       logic [        WIDTH-1:0] pending_wdata;
 
       // Register a copy of the write next to every group
+      // The registered address and data reach the macro pins through an AND with the group's
+      // write enable. A flop that drives a macro pin directly misses its 50 ps hold time at the
+      // fast corner before clock tree synthesis, and the macro ignores both while not written.
       for (genvar g = 0; g < GROUPS; g++) begin : g_group
-        logic group_hit;
+        logic                     group_hit;
+        logic [ADDRESS_WIDTH-1:0] stage_waddr;
+        logic [ PADDED_WIDTH-1:0] stage_wdata;
 
         if (BANKS > 1) begin : g_select
           logic [31:0] write_bank;
@@ -129,10 +134,13 @@ module mbo_ram_1r1w
 
         always_ff @(posedge clk) begin
           if (we && group_hit) begin
-            group_waddr[g] <= waddr;
-            group_wdata[g] <= padded_wdata;
+            stage_waddr <= waddr;
+            stage_wdata <= padded_wdata;
           end
         end
+
+        assign group_waddr[g] = stage_waddr & {ADDRESS_WIDTH{group_we[g]}};
+        assign group_wdata[g] = stage_wdata & {PADDED_WIDTH{group_we[g]}};
       end
 
       // Keep the write for a read in the next cycle
