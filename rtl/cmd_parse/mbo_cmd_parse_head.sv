@@ -24,7 +24,6 @@ module mbo_cmd_parse_head
     // Walker registration
     output logic         reg_request,
     output logic         reg_want,
-    output logic         reg_stale,
     input  logic         reg_select,
     input  logic         walk_ready,
     input  logic         slot_ready,
@@ -98,7 +97,6 @@ module mbo_cmd_parse_head
 
   assign reg_want    = head_valid && head_valid_cmd && head.has_data && !reg_done
       && (!need_hold || slot_ready);
-  assign reg_stale   = head_stale;
   assign reg_request = reg_want && !head_stale;
   assign reg_fire    = reg_request && reg_select && walk_ready;
   assign reg_clear   = !need_reg || reg_done || reg_fire;

@@ -25,6 +25,7 @@ module mbo_cmd_parse_queue
     input  logic        head_pop,
     output parse_disp_t head,
     output logic        head_old,
+    output logic [MAX_FUNCS-1:0] head_fn_hot,
 
     // Stale entries behind the head
     output logic                     drain_valid,
@@ -110,8 +111,10 @@ module mbo_cmd_parse_queue
       end
     end
 
-    assign head_old = !head.discard && (|(slot_fn_hot[read_pointer] & epoch_moved));
+    assign head_fn_hot = slot_fn_hot[read_pointer];
+    assign head_old = !head.discard && (|(head_fn_hot & epoch_moved));
   end else begin : g_head_index
+    assign head_fn_hot = MAX_FUNCS'(1) << head.fn;
     assign head_old = !head.discard && (fn_epoch[head.fn] != head.epoch);
   end
 
