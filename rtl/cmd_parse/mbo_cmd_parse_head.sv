@@ -7,12 +7,13 @@ module mbo_cmd_parse_head
     input logic clk,
     input logic rst_n,
 
-    // Current epoch of every function
-    input logic [MAX_FUNCS-1:0][EPOCH_W-1:0] fn_epoch,
-
-    // Head entry
+    // Head entry and its epoch check
+    // The queue checks the entry's epoch, so that field is not read here.
     input  logic        head_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  parse_disp_t head,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        head_old,
     output logic        head_pop,
 
     // Error record
@@ -22,6 +23,7 @@ module mbo_cmd_parse_head
 
     // Walker registration
     output logic         reg_request,
+    output logic         reg_want,
     input  logic         reg_select,
     input  logic         walk_ready,
     input  logic         slot_ready,
@@ -39,7 +41,6 @@ module mbo_cmd_parse_head
     output mbo_tag_free_t free
 );
 
-  logic head_old;
   logic head_stale;
   logic head_valid_cmd;
   logic need_free;
@@ -60,7 +61,6 @@ module mbo_cmd_parse_head
   // A tagged head whose function began a disable after its allocation is closed here and never
   // released. A registration already offered to the walker is finished first, because the
   // offer cannot be withdrawn.
-  assign head_old = !head.discard && (fn_epoch[head.fn] != head.epoch);
   assign head_stale = head_old && !reg_offered;
   assign head_valid_cmd = !head.discard && (head.code == ERR_NONE);
   assign need_free = head_stale;
@@ -95,7 +95,9 @@ module mbo_cmd_parse_head
     reg_payload.list   = need_hold;
   end
 
-  assign reg_request = head_valid && need_reg && !reg_done && (!need_hold || slot_ready);
+  assign reg_want    = head_valid && head_valid_cmd && head.has_data && !reg_done
+      && (!need_hold || slot_ready);
+  assign reg_request = reg_want && !head_stale;
   assign reg_fire    = reg_request && reg_select && walk_ready;
   assign reg_clear   = !need_reg || reg_done || reg_fire;
 
