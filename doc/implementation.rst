@@ -50,15 +50,10 @@ A unit is laid out at the size it has in its build where it is under about 40,00
 unit is laid out at reduced parameters, given in ``syn/units.mk``. ``make pnr`` synthesizes each
 unit first and stops that unit with a message when it has more than ``PNR_MAX_CELLS`` (40,000)
 cells, so a unit that has grown past the limit never starts a layout that the machine cannot hold.
-The table gives the parameters that ``make pnr`` uses at this release and the unit's cell count
-from ``make synth-units``. Every unit measured so far is under the limit and runs at full size.
-
-The detailed router needs far more memory than the earlier steps. The error merge (19,120 cells)
-reached 7.7 GB on 4 threads, and the detailed routing of the arbiter (15,409 cells) was stopped
-twice by the machine for lack of memory, at 4.9 GB and 4.2 GB on 3 threads, while other jobs held
-the rest. Run at most two unit layouts at once on a 23 GB
-machine, with no whole-build synthesis beside them. A rerun of ``make pnr-<unit>`` goes on from the
-last step that the flow finished, and the log of the run before it is kept as ``flow.previous.log``.
+The table gives the parameters that ``make pnr`` uses at this release and the unit's cells
+synthesized alone. The counts of the arbiter and the host port come from the synthesis step of
+their layout runs, those of the fetcher and the interrupt block from ``make synth-units`` at an
+earlier commit, and the others from ``make synth-units`` at the RTL of commit c1d7a59.
 
 .. list-table:: Units and their layout parameters
    :header-rows: 1
@@ -66,63 +61,88 @@ last step that the flow finished, and the log of the run before it is kept as ``
    * - unit
      - module
      - parameters in layout
-     - reason
+     - cells alone
    * - regs
      - ``mbo_regs``
      - PF size
-     - not yet synthesized alone
+     - 14,918 and 18 macros
    * - qctx
      - ``mbo_qctx``
      - PF size
-     - not yet synthesized alone
+     - 17,464 and 30 macros
    * - sq_arb
      - ``mbo_sq_arb``
      - PF size
-     - 14,434 cells alone
+     - 15,925
    * - sq_fetch
      - ``mbo_sq_fetch``
      - PF size
-     - 39,809 cells and 2 macros alone
+     - 39,809 and 2 macros
    * - cmd_parse
      - ``mbo_cmd_parse``
-     - PF size
-     - not yet synthesized alone
+     - none, not laid out
+     - 99,471 and 129 macros
    * - prp_walk
      - ``mbo_prp_walk``
-     - PF size
-     - not yet synthesized alone
+     - none, not laid out
+     - 103,519 and 20 macros
    * - rd_mover
      - ``mbo_rd_mover``
-     - PF size
-     - not yet synthesized alone
+     - none, not laid out
+     - 67,010 and 24 macros
    * - wr_mover
      - ``mbo_wr_mover``
-     - PF size
-     - not yet synthesized alone
+     - none, not laid out
+     - 74,285 and 64 macros
    * - cpl
      - ``mbo_cpl``
-     - PF size
-     - not yet synthesized alone
+     - none, not laid out
+     - 87,124 and 86 macros
    * - intr
      - ``mbo_intr``
      - PF size
-     - 26,350 cells and 12 macros alone
+     - 26,350 and 12 macros
    * - host_port
      - ``mbo_host_port``
      - PF size
-     - 17,459 cells alone
+     - 17,459
    * - ctrl
      - ``mbo_ctrl``
      - PF size
-     - not yet synthesized alone
+     - 9,672
    * - err_merge
      - ``mbo_err_merge``
      - as the top sets it (11 sources, 65-bit records, 32 entries)
-     - 19,120 cells alone
+     - 19,120
    * - fn_arb
      - ``mbo_sq_arb_fn``
      - SR-IOV size (32 functions)
-     - not yet synthesized alone
+     - 21,049
+
+Five units are past the limit at PF size and have no reduced size at this release, so ``make pnr``
+stops each of them after synthesis and the report lists it without figures. In the parser, the PRP
+walker and the two data movers most of the logic is state held for each of the 1,024 I/O tags, and
+the tag count and the other sizes of that state are package constants. No parameter shrinks them
+with their structure unchanged. The function count is already 1 at PF size, the walker and the
+movers do not use the queue count, and in the parser the queue count sets only the width of the SQ
+state inputs. A reduced layout of these four needs a size parameter in the RTL. The completion
+engine also keeps state for each CQ, so a smaller ``IOQ_PER_FUNC`` would shrink it with the same
+structure, but its size at a reduced queue count has not been measured and its per-tag state stays.
+
+The detailed router sets the time of a layout. Its first two passes take most of that time, and the
+later passes, which work on the violations left, take minutes each (see the results). The global
+routes of the units laid out so far have no overflow on any layer and use at most 37% of a layer
+(M2 of the arbiter), so no unit has a congestion setting of its own and every unit runs with the
+settings below. Most of the violations after the first pass are M2 end-of-line keep-out at cell
+pins. The iteration limit of the detailed router is left at the flow's default, so a run never
+ends early with violations left, and the report fails on any that remain.
+
+The detailed router also needs far more memory than the earlier steps. It peaked at 7.7 GB for the
+error merge on 4 threads, at 7.7 GB for the host port on 3 threads, at 7.1 GB for the arbiter on 4
+threads and at 4.6 GB for the controller on 3 threads. Two routers beside a whole-build synthesis
+and testbench builds left less than 1 GB of a 23 GB machine. Run at most two unit layouts at once,
+with no whole-build synthesis beside them. A rerun of ``make pnr-<unit>`` goes on from the last step
+that the flow finished, and the log of the run before it is kept as ``flow.previous.log``.
 
 The flow runs with the settings below besides the platform defaults.
 
@@ -164,6 +184,115 @@ included), and the signal nets that have two or more pins and no wire. ``syn/pnr
 these figures and the router's DRC report for every unit and prints them in one table. It fails on a
 missing report or an unparsed figure, and on any unit with negative slack, a DRC violation or an
 unrouted net.
+
+Layout results
+~~~~~~~~~~~~~~
+
+Each routed unit below was laid out with ``make pnr-<unit>`` and read with ``make pnr-report
+PNR_UNITS=<unit>``. Cells are counted after layout, so they include the buffers that placement,
+clock tree synthesis and timing repair add. Slack is in ps.
+
+.. list-table:: Routed units
+   :header-rows: 1
+
+   * - unit
+     - RTL
+     - cells
+     - area (um2)
+     - setup WC
+     - hold WC
+     - setup BC
+     - hold BC
+     - DRC
+     - unrouted
+   * - err_merge
+     - 5ffb63b
+     - 18,947
+     - 2,753.5
+     - +78.8
+     - +91.5
+     - +411.5
+     - +40.2
+     - 0
+     - 0
+   * - host_port
+     - c1d7a59
+     - 19,842
+     - 2,687.2
+     - +29.7
+     - +83.2
+     - +357.2
+     - +37.5
+     - 0
+     - 0
+   * - sq_arb
+     - c1d7a59
+     - 16,709
+     - 1,924.7
+     - +90.2
+     - +83.1
+     - +678.1
+     - +37.2
+     - 0
+     - 0
+   * - ctrl
+     - c1d7a59
+     - 9,477
+     - 1,398.6
+     - +600.3
+     - +77.7
+     - +924.9
+     - +31.9
+     - 0
+     - 0
+
+The worst setup path of the host port is the combinational path from the read mover's AR request
+(``rd_hport_ar``) to the fetcher's AR ready (``hport_fetch_ar_ready``), which has 695.6 ps between
+the two port budgets. In the arbiter it is the input path from ``ctrl_all_fn_state`` to the
+group pick index registered at S1 (``group_index_s1``).
+
+The detailed router's passes are given below for the runs that reached it. A pass is counted with
+the violations left at its end.
+
+.. list-table:: Detailed router
+   :header-rows: 1
+
+   * - unit
+     - threads
+     - first pass
+     - second pass
+     - third pass
+     - end
+   * - err_merge
+     - 4
+     - 5,224 (2,979 M2 end-of-line keep-out), 45 minutes
+     - 1,062, 40 minutes
+     - not recorded
+     - 0, about 2 hours in all, 7.7 GB
+   * - host_port
+     - 3
+     - 4,667 (1,914 M2 end-of-line keep-out), 26 minutes
+     - 536, 30 minutes
+     - 325, 15 minutes
+     - 0 after 7 passes, 88 minutes in all, 7.7 GB
+   * - sq_arb
+     - 4
+     - 6,162 (2,574 M2 end-of-line keep-out), 46 minutes
+     - 1,083, 35 minutes
+     - 1,007, 19 minutes
+     - 0 after 8 passes, 117 minutes in all, 7.1 GB
+   * - ctrl
+     - 3
+     - 2,327 (861 M2 end-of-line keep-out), 9 minutes
+     - 150, 11 minutes
+     - 81, 3 minutes
+     - 0 after 4 passes, 24 minutes in all, 4.6 GB
+
+Four units are routed and meet every check. The layouts of the register block and the queue
+contexts had not finished when these results were recorded. The fetcher, the interrupt block and
+the function arbiter have not been started, and the five units past the limit are not laid out, so
+``make pnr`` as a whole has not run and ``make pnr-report`` over every unit fails on the units that
+have no check log.
 
 Gate-level checks
 -----------------
@@ -218,29 +347,6 @@ Results
    * - cells of the error merge, synthesized alone
      - 19,120 (2,662.0 um2), no macros
      - ``make pnr-err_merge`` (its synthesis step)
-   * - error merge after placement and clock tree synthesis
-     - worst setup slack +85.3 ps, worst hold slack +40.6 ps (before routing)
-     - ``make pnr-err_merge`` (the flow's clock tree metrics)
-   * - error merge after global routing
-     - worst setup slack +61.1 ps at WC, worst hold slack +41.9 ps at BC
-     - ``make pnr-err_merge`` (the flow's global route report)
-   * - error merge, detailed router
-     - 5,224 violations after the first pass (2,979 of them M2 end-of-line keep-out, 45 minutes
-       on 4 threads), 1,062 after the second (40 minutes), 0 at the end
-     - ``make pnr-err_merge`` (the flow log)
-   * - error merge, routed and checked (RTL of commit 5ffb63b, unchanged since)
-     - 18,947 cells (2,753.5 um2), every net routed, 0 DRC violations, setup +78.8 ps and hold
-       +91.5 ps at WC, setup +411.5 ps and hold +40.2 ps at BC
-     - ``make pnr-err_merge`` and ``make pnr-report PNR_UNITS=err_merge``
-   * - cells of the submission arbiter in its layout run
-     - 15,409 (1,768.9 um2), no macros
-     - ``make pnr-sq_arb`` (its synthesis step)
-   * - submission arbiter after clock tree synthesis
-     - worst setup slack +157.6 ps at WC, worst hold slack +38.6 ps at BC
-     - ``make pnr-sq_arb`` (the flow's clock tree report)
-   * - submission arbiter after global routing
-     - worst setup slack +75.9 ps at WC, worst hold slack +39.3 ps at BC
-     - ``make pnr-sq_arb`` (the flow's global route report)
    * - reduced build for the gate-level checks (1 function, 16 I/O queue pairs)
      - 509,317 standard cells and 325 macros, 148,415 um2 with the macros
      - ``make gl-syn``
@@ -249,9 +355,6 @@ Results
        cycles after it (8 minutes to compile and simulate)
      - ``make gl-reset``
 
-The error merge is the only unit whose layout has finished. The arbiter's figures are estimates
-from before detailed routing, whose runs the machine stopped for lack of memory, and the other
-units have not started. The first-release test on the netlist (``make gl-test``) has not run.
+The layouts are given in the layout section. The first-release test on the netlist (``make gl-test``) has not run.
 Its Verilator build of 509,317 cells was not started, because the machine had only a few GB free
-beside the layouts. The slack figures before detailed routing are estimates from the
-placement or the global routes. The submission fetcher is within 200 cells of the layout limit.
+beside the layouts. The submission fetcher is within 200 cells of the layout limit.
