@@ -289,7 +289,10 @@ the violations left at its end.
      - 0 after 4 passes, 24 minutes in all, 4.6 GB
 
 Four units are routed and meet every check. The layouts of the register block and the queue
-contexts had not finished when these results were recorded. The fetcher, the interrupt block and
+contexts were in detailed routing when these results were recorded, so their only figures are the
+flow's estimates after global routing, with no overflow on any layer. The register block had
++275.4 ps setup slack at WC and +14.8 ps hold slack at BC, and the queue contexts +92.8 ps and
++10.1 ps. The fetcher, the interrupt block and
 the function arbiter have not been started, and the five units past the limit are not laid out, so
 ``make pnr`` as a whole has not run and ``make pnr-report`` over every unit fails on the units that
 have no check log.

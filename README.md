@@ -164,7 +164,7 @@ serves them.
 | Setup timing of the SR-IOV build | No whole-build synthesis of this release finished, so after two attempts the best whole-build figure stays −169.8 ps at WC (TNS −76.2 ns, commit 3ae10be, `make synth SYN_BUILD=sriov`). The two worst paths of that run are changed in RTL. The completion engine's post queue head select is split (its part of the path went from 614.3 to 502.0 ps in a unit run of `mbo_cpl` at SR-IOV size), and the CQ context pipeline's S1 operation register loads every cycle. The arbiter updates its function credits and outstanding counts a cycle after the grant, and in a unit run of `mbo_sq_arb` at SR-IOV size (flow scripts on the unit alone, not a make target) its worst register-to-register slack went from −124.5 to +342.2 ps at WC. That unit's worst path is now an input path of −59.0 ps (TNS −4.94 ns), from `ctrl_all_fn_state` with its 521.7 ps input budget through the function pick into the tag promises (`io_promised`), which is not fixed. None of this is measured in a whole-build run. |
 | Setup timing of the PF build not measured at this release | The write mover's chunk buffer now registers its read addresses per RAM one cycle ahead of the read. In a unit run of `mbo_wr_mover` with the flow scripts (after driver resizing, WC) its worst setup slack went from −260.9 ps to +245.4 ps, with no macro address pin among the 30 worst paths. No whole-build `make synth` of this release ran, so the last whole-build figure is −266.4 ps at WC (commit 5e9e98d). |
 | Hold at the fast corner | −1.9 ps at BC before clock tree synthesis (PF, commit 5e9e98d, `make synth`). After routing, the four finished unit layouts hold between +31.9 ps (controller) and +40.2 ps (error merge) at BC. The whole build has not been laid out. |
-| Layout | Four units of fourteen are laid out and meet every check, each at the size it has in its build: the error merge, the host port, the arbiter (`mbo_sq_arb` at PF size) and the controller (see the results). The layouts of the register block and the queue contexts had not finished when these results were recorded. The fetcher, the interrupt block and the SR-IOV function arbiter (`fn_arb`), all under the limit, have not been started. The parser (99,471 cells), the PRP walker (103,519), the read mover (67,010), the write mover (74,285) and the completion engine (87,124) are past the 40,000-cell limit at PF size and have no reduced size, so they are not laid out. The first four keep state for each of the 1,024 I/O tags, sized by package constants, and no parameter shrinks them with their structure unchanged, so they need a size parameter in the RTL. The completion engine's queue count would shrink its per-CQ state, but that size was not measured. `make pnr` as a whole has not run. The detailed router took 7.1 to 7.7 GB and 1.5 to 2 hours for the units of 16,000 to 20,000 cells on 3 or 4 threads of a loaded machine, so at most two layouts can run at once on a 23 GB machine with nothing large beside them. At SR-IOV size the arbiter has 68,972 cells, past the 40,000-cell limit; the unit list lays out its PF size, and the SR-IOV function arbiter (`fn_arb`) alone. |
+| Layout | Four units of fourteen are laid out and meet every check, each at the size it has in its build: the error merge, the host port, the arbiter (`mbo_sq_arb` at PF size) and the controller (see the results). The layouts of the register block and the queue contexts had not finished, and after global routing they had +275.4 and +92.8 ps setup at WC and +14.8 and +10.1 ps hold at BC. The fetcher, the interrupt block and the SR-IOV function arbiter (`fn_arb`), all under the limit, have not been started. The parser (99,471 cells), the PRP walker (103,519), the read mover (67,010), the write mover (74,285) and the completion engine (87,124) are past the 40,000-cell limit at PF size and have no reduced size, so they are not laid out. The first four keep state for each of the 1,024 I/O tags, sized by package constants, and no parameter shrinks them with their structure unchanged, so they need a size parameter in the RTL. The completion engine's queue count would shrink its per-CQ state, but that size was not measured. `make pnr` as a whole has not run. The detailed router took 7.1 to 7.7 GB and 1.5 to 2 hours for the units of 16,000 to 20,000 cells on 3 or 4 threads of a loaded machine, so at most two layouts can run at once on a 23 GB machine with nothing large beside them. At SR-IOV size the arbiter has 68,972 cells, past the 40,000-cell limit; the unit list lays out its PF size, and the SR-IOV function arbiter (`fn_arb`) alone. |
 | Gate-level checks | `make gl-reset` passes: the netlist of the reduced build (one function, 16 I/O queue pairs, 509,317 cells and 325 macros from `make gl-syn`, 95 minutes of synthesis) leaves reset with every valid, ready and `cfg_flr_done` output known in all 201 samples in Icarus Verilog, and the check also fails unless the unreset data outputs are still unknown at the end of reset, so it cannot pass on a run that never started from X. `make gl-test`, the first-release test on that netlist in Verilator, has not run, because its build of about 510,000 cells did not fit in the memory left beside the layouts. The reduced build is nearly as large as the PF build, because the tag, buffer and list storage does not shrink with the queue count. |
 | Coverage-directed search | `make cdg` ran 50 candidates over 6 generations (56.5 minutes on 2 jobs of a loaded machine) from the suite's coverage at 97ca167, whose RTL matches this release, and gained no branch over the 1,980 of 2,015 PF branches of that baseline. The best fitness came from the closeness term alone (0.969), so no winning knob set is committed. The one committed case, `read_error_offset`, is a failure the search found (see below). The search has run in the PF build only, and the `knobs` test has not run in the SR-IOV build. |
 | Reach of the formal proofs | The grant-wait proofs are bounded at 24 cycles. The PF group ring is proved at two groups of two SQs (`arb_wait_ring`), and the SR-IOV function ring at two functions of two SQs. The exactly-once fetch proof is unbounded, and no cover shows every slot reused twice, because that cover needs about 55 cycles and was still at step 42 after 14 minutes. |
