@@ -133,8 +133,8 @@ mark give figures of earlier runs, and their tests passed again in that run.
 | cells of units synthesized alone at PF size | host port 17,459 (2,434.5 µm²), interrupts 26,350 (3,680.8 µm², 12 macros), arbiter 14,434 (1,650.6 µm²), fetcher 39,809 (5,402.8 µm², 2 macros), error merge 19,120 (2,662.0 µm²); the other units were not yet run | `make synth-units`, and `make pnr-err_merge` for the error merge |
 | unit layouts at the size of the unit in its build | error merge (RTL of commit 5ffb63b, unchanged in this release): 18,947 cells (2,753.5 µm²), setup +78.8 ps and hold +91.5 ps at WC, setup +411.5 ps and hold +40.2 ps at BC; host port: 19,842 cells (2,687.2 µm²), +29.7 and +83.2 ps at WC, +357.2 and +37.5 ps at BC; arbiter (`mbo_sq_arb`): 16,709 cells (1,924.7 µm²), +90.2 and +83.1 ps at WC, +678.1 and +37.2 ps at BC; controller: 9,477 cells (1,398.6 µm²), +600.3 and +77.7 ps at WC, +924.9 and +31.9 ps at BC (setup, then hold; the last three at the RTL of commit c1d7a59); all four with every net routed and 0 DRC violations. The other units did not finish (see the known issues) | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
 | netlist of the reduced build (one function, 16 I/O queue pairs) from unknown values in Icarus Verilog | 509,317 standard cells and 325 macros; every valid, ready and `cfg_flr_done` output known in all 201 samples from the end of reset, and the unreset data outputs still unknown at the end of reset (RTL of commit 5ffb63b) | `make gl-syn`, `make gl-reset` |
-| synthesized PF build (commit 5e9e98d, the previous release) | 540,901 standard cells (75,349 µm²) and 385 macros (87,639 µm²) | `make synth` |
-| worst setup slack before placement, PF build (commit 5e9e98d, before the write mover fix of this release) | −266.4 ps at WC (TNS −20.7 ns), from the write mover's W queue read pointer through the chunk buffer's read address add into the read address pins of its register-file macros, +842.3 ps at BC; hold +47.9 ps at WC and −1.9 ps at BC before clock tree synthesis. The previous release (commit 3ae10be, 496,067 cells) met setup with +224.4 ps at WC and +892.0 ps at BC | `make synth` |
+| synthesized PF build (commit c1d7a59, the RTL at the start of this release's closure work) | 544,941 standard cells (75,998.3 µm²) and 385 macros (87,638.6 µm²) | `make synth-pf` |
+| timing before placement, PF build (commit c1d7a59) | setup +253.7 ps at WC (TNS 0), worst path inside the parser's held-list slots, and +907.8 ps at BC; hold +47.8 ps at WC and −1.9 ps at BC (TNS −233.0 ps), on flops that drive the write-data pins of the completion engine's context register files directly. The previous whole-build run (commit 5e9e98d) missed setup by 266.4 ps at WC on the write mover's chunk buffer read address, which this release registers one cycle ahead of the read | `make synth-pf` |
 | synthesized SR-IOV build (commit 3ae10be, two releases back) | 724,949 standard cells (98,857 µm²) and 440 macros (80,963 µm²); worst setup slack before placement −169.8 ps at WC (TNS −76.2 ns), from the completion engine's post queue head into the CQ context pipeline, and +801.4 ps at BC; hold +54.8 ps at WC and +1.4 ps at BC | `make synth SYN_BUILD=sriov` |
 
 | requirement target | status |
@@ -161,9 +161,9 @@ serves them.
 | Two planted faults are waived | The CQ operation default (m06) and the list slot pick default (m09) change only registered state that never reaches a valid output. The reasons are in `dv/mutants/mutants.tsv`. No eqy proof was written for them. |
 | Planted faults leave out the top | `rtl/top` and `rtl/common/asap7` have no share of the 30 faults. A fault in the top would need a top testbench build of 10 to 20 minutes, and the asap7 folder holds macro simulation models. |
 | `make mutants` on a small machine | The 30 faults took 7.8 minutes on 8 jobs of an otherwise idle 8-core machine and 72 minutes on 2 jobs of the same machine under a load of about 24, against an aim of 20 minutes on 2 cores. It has not been timed on a 2-core machine. ccache was not tried, because Verilator writes each bench as one flattened model that changes with every fault and names the copy's path, so only the Verilator runtime objects could be reused. |
-| Setup timing of the SR-IOV build | No whole-build synthesis of this release finished, so after two attempts the best whole-build figure stays −169.8 ps at WC (TNS −76.2 ns, commit 3ae10be, `make synth SYN_BUILD=sriov`). The two worst paths of that run are changed in RTL. The completion engine's post queue head select is split (its part of the path went from 614.3 to 502.0 ps in a unit run of `mbo_cpl` at SR-IOV size), and the CQ context pipeline's S1 operation register loads every cycle. The arbiter updates its function credits and outstanding counts a cycle after the grant, and in a unit run of `mbo_sq_arb` at SR-IOV size (flow scripts on the unit alone, not a make target) its worst register-to-register slack went from −124.5 to +342.2 ps at WC. That unit's worst path is now an input path of −59.0 ps (TNS −4.94 ns), from `ctrl_all_fn_state` with its 521.7 ps input budget through the function pick into the tag promises (`io_promised`), which is not fixed. None of this is measured in a whole-build run. |
-| Setup timing of the PF build not measured at this release | The write mover's chunk buffer now registers its read addresses per RAM one cycle ahead of the read. In a unit run of `mbo_wr_mover` with the flow scripts (after driver resizing, WC) its worst setup slack went from −260.9 ps to +245.4 ps, with no macro address pin among the 30 worst paths. No whole-build `make synth` of this release ran, so the last whole-build figure is −266.4 ps at WC (commit 5e9e98d). |
-| Hold at the fast corner | −1.9 ps at BC before clock tree synthesis (PF, commit 5e9e98d, `make synth`). After routing, the four finished unit layouts hold between +31.9 ps (controller) and +40.2 ps (error merge) at BC. The whole build has not been laid out. |
+| Setup timing of the SR-IOV build | No whole-build synthesis of this release finished (the third attempt, at commit c1d7a59, was stopped in technology mapping after 1.6 hours to leave the machine to the suite), so after three attempts the best whole-build figure stays −169.8 ps at WC (TNS −76.2 ns, commit 3ae10be, `make synth SYN_BUILD=sriov`). The two worst paths of that run are changed in RTL. The completion engine's post queue head select is split (its part of the path went from 614.3 to 502.0 ps in a unit run of `mbo_cpl` at SR-IOV size), and the CQ context pipeline's S1 operation register loads every cycle. The arbiter updates its function credits and outstanding counts a cycle after the grant, and in a unit run of `mbo_sq_arb` at SR-IOV size (flow scripts on the unit alone, not a make target) its worst register-to-register slack went from −124.5 to +342.2 ps at WC. That unit's worst path is now an input path of −59.0 ps (TNS −4.94 ns), from `ctrl_all_fn_state` with its 521.7 ps input budget through the function pick into the tag promises (`io_promised`), which is not fixed. None of this is measured in a whole-build run. |
+| PF build timing at the final commit | The whole PF build meets setup at both corners at commit c1d7a59 (`make synth-pf`). Its one failure there is hold at BC before clock tree synthesis (−1.9 ps), for which the RAM wrapper now gates its staged write address and data with the group's write enable. That change, the arbiter, walker and parser changes and the host port's address select came after that run, so no whole-build run covers the final commit. |
+| Hold at the fast corner | −1.9 ps at BC before clock tree synthesis (PF, commit c1d7a59, `make synth-pf`), on register-file write-data pins driven straight from flops. After routing, the four finished unit layouts hold between +31.9 ps (controller) and +40.2 ps (error merge) at BC. The whole build has not been laid out. |
 | Layout | Four units of fourteen are laid out and meet every check, each at the size it has in its build: the error merge, the host port, the arbiter (`mbo_sq_arb` at PF size) and the controller (see the results). The layouts of the register block and the queue contexts had not finished, and after global routing they had +275.4 and +92.8 ps setup at WC and +14.8 and +10.1 ps hold at BC. The fetcher, the interrupt block and the SR-IOV function arbiter (`fn_arb`), all under the limit, have not been started. The parser (99,471 cells), the PRP walker (103,519), the read mover (67,010), the write mover (74,285) and the completion engine (87,124) are past the 40,000-cell limit at PF size and have no reduced size, so they are not laid out. The first four keep state for each of the 1,024 I/O tags, sized by package constants, and no parameter shrinks them with their structure unchanged, so they need a size parameter in the RTL. The completion engine's queue count would shrink its per-CQ state, but that size was not measured. `make pnr` as a whole has not run. The detailed router took 7.1 to 7.7 GB and 1.5 to 2 hours for the units of 16,000 to 20,000 cells on 3 or 4 threads of a loaded machine, so at most two layouts can run at once on a 23 GB machine with nothing large beside them. At SR-IOV size the arbiter has 68,972 cells, past the 40,000-cell limit; the unit list lays out its PF size, and the SR-IOV function arbiter (`fn_arb`) alone. |
 | Gate-level checks | `make gl-reset` passes: the netlist of the reduced build (one function, 16 I/O queue pairs, 509,317 cells and 325 macros from `make gl-syn`, 95 minutes of synthesis) leaves reset with every valid, ready and `cfg_flr_done` output known in all 201 samples in Icarus Verilog, and the check also fails unless the unreset data outputs are still unknown at the end of reset, so it cannot pass on a run that never started from X. `make gl-test`, the first-release test on that netlist in Verilator, has not run, because its build of about 510,000 cells did not fit in the memory left beside the layouts. The reduced build is nearly as large as the PF build, because the tag, buffer and list storage does not shrink with the queue count. |
 | Coverage-directed search | `make cdg` ran 50 candidates over 6 generations (56.5 minutes on 2 jobs of a loaded machine) from the suite's coverage at 97ca167, whose RTL matches this release, and gained no branch over the 1,980 of 2,015 PF branches of that baseline. The best fitness came from the closeness term alone (0.969), so no winning knob set is committed. The one committed case, `read_error_offset`, is a failure the search found (see below). The search has run in the PF build only, and the `knobs` test has not run in the SR-IOV build. |
