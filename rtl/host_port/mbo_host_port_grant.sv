@@ -34,8 +34,6 @@ module mbo_host_port_grant
   logic [    BLOCKED_COUNT_W-1:0] id_blocked       [NUM_IDS];
   logic                           err_in_ready;
   logic [$clog2(ERR_DEPTH+1)-1:0] unused_err_count;
-  logic [            CLIENTS-1:0] pick_mask;
-  logic [            CLIENTS-1:0] pick_request;
 
   // Qualify each client by its function and ID state
   always_comb begin
@@ -62,33 +60,7 @@ module mbo_host_port_grant
       .grant_valid(take)
   );
 
-  // Pick the granted address from the requests
-  // The grant drives the ready outputs, which arrive late after the enable lookup of the clients'
-  // functions. The wide address select therefore follows the requests and a copy of the arbiter's
-  // pointer, so it puts no load on the grant. It differs from the grant only while nothing is
-  // granted, when the address is not used.
-  assign pick_request = (|(request & pick_mask)) ? (request & pick_mask) : request;
-
-  always_comb begin
-    pick = client_ax[CLIENTS-1];
-    for (int c = CLIENTS - 2; c >= 0; c--) begin
-      if (pick_request[c]) begin
-        pick = client_ax[c];
-      end
-    end
-  end
-
-  // Move the copy of the pointer just past each grant, as the arbiter does
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pick_mask <= '1;
-    end else if (take) begin
-      for (int c = 0; c < CLIENTS; c++) begin
-        pick_mask[c] <= |(client_ready & ((CLIENTS'(1) << c) - 1'b1));
-      end
-    end
-  end
-
+  assign pick  = client_ax[grant_index];
   assign send  = take && enabled[grant_index];
   assign block = take && !enabled[grant_index];
 
