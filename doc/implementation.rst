@@ -31,11 +31,19 @@ Synthesis
 ``make synth`` runs the flow's synthesis of the PF build (``SYN_BUILD=sriov`` for the other one),
 resizes drivers against slew and load limits, and times the netlist at the WC and BC corners. Data
 pins only are timed before placement, because the resets are not yet buffered. It then synthesizes
-each unit of the build alone, at the sizes that the top gives it, and prints a table of cells, area
-and macros per unit. The whole build is flattened, so its netlist keeps no unit boundary to count
-by. A unit's own count can differ a little from its share of the whole build, because optimization
-across unit ports is lost. ``make synth-units`` runs the unit part alone, and ``SYN_UNITS`` selects
-some units.
+each unit of the build alone, at the sizes that the top gives it, and times each one with the same
+script at both corners. It prints a table of cells, area and macros per unit, and then a table
+with the worst setup slack, the setup TNS and the worst hold slack of each unit at each corner and
+the two ends of its worst setup path. The whole build is flattened, so its netlist keeps no unit
+boundary to count by. A unit's own count can differ a little from its share of the whole build,
+because optimization across unit ports is lost. ``make synth-units`` runs the unit part alone, and
+``SYN_UNITS`` selects some units. Both summaries fail on a missing report or a figure that cannot
+be read.
+
+A unit alone gets the same 30% budget on each of its ports as a whole build. A path that runs
+straight from an input to an output of a unit therefore has 695.6 ps, less than most such paths
+have inside the build, where one end is usually a register of the next unit. Such a path must
+still meet timing, and it is fixed in the RTL rather than by a timing exception.
 
 Layout
 ------
@@ -203,21 +211,13 @@ Results
    * - figure
      - result
      - measured by
-   * - cells of the host port, synthesized alone
-     - 17,459 (2,434.5 um2), no macros
-     - ``make synth-units SYN_UNITS=host_port``
-   * - cells of the interrupt block, synthesized alone
-     - 26,350 (3,680.8 um2) and 12 macros
-     - ``make synth-units SYN_UNITS=intr``
-   * - cells of the submission arbiter, synthesized alone
-     - 14,434 (1,650.6 um2), no macros
-     - ``make synth-units SYN_UNITS=sq_arb``
-   * - cells of the submission fetcher, synthesized alone
-     - 39,809 (5,402.8 um2) and 2 macros
-     - ``make synth-units SYN_UNITS=sq_fetch``
-   * - cells of the error merge, synthesized alone
-     - 19,120 (2,662.0 um2), no macros
-     - ``make pnr-err_merge`` (its synthesis step)
+   * - synthesized PF build (RTL of commit c1d7a59)
+     - 544,941 standard cells (75,998.3 um2) and 385 macros (87,638.6 um2)
+     - ``make synth``
+   * - timing of the synthesized PF build before placement (RTL of commit c1d7a59)
+     - setup +253.7 ps at WC and +907.8 ps at BC, TNS 0, hold +47.8 ps at WC and -1.9 ps at BC
+       (TNS -233.0 ps, the completion engine's staged context RAM writes into the macro data pins)
+     - ``make synth``
    * - error merge after placement and clock tree synthesis
      - worst setup slack +85.3 ps, worst hold slack +40.6 ps (before routing)
      - ``make pnr-err_merge`` (the flow's clock tree metrics)
@@ -254,4 +254,312 @@ from before detailed routing, whose runs the machine stopped for lack of memory,
 units have not started. The first-release test on the netlist (``make gl-test``) has not run.
 Its Verilator build of 509,317 cells was not started, because the machine had only a few GB free
 beside the layouts. The slack figures before detailed routing are estimates from the
-placement or the global routes. The submission fetcher is within 200 cells of the layout limit.
+placement or the global routes.
+
+Each unit below was synthesized alone at the size that its build gives it and timed with the
+whole build's script, so the slacks are in ps after driver resizing with the 30% port budgets.
+Every row is measured by ``make synth-units SYN_UNITS=<unit>``, with ``SYN_BUILD=sriov`` for the
+SR-IOV rows, on the RTL of the commit given. A unit with two rows was changed for timing, and its
+first row gives the figures before the change. A TNS is given where it is negative.
+
+.. list-table:: Units synthesized alone (``make synth-units``)
+   :header-rows: 1
+
+   * - unit
+     - build
+     - RTL
+     - cells
+     - area (um2)
+     - macros
+     - WC setup (TNS)
+     - WC hold
+     - BC setup (TNS)
+     - BC hold
+   * - regs
+     - PF
+     - c1d7a59
+     - 14,900
+     - 2,054.1
+     - 18
+     - +664.1
+     - +78.6
+     - +954.1
+     - +22.2
+   * - qctx
+     - PF
+     - c1d7a59
+     - 17,434
+     - 2,296.4
+     - 30
+     - +335.9
+     - +73.8
+     - +526.7
+     - +10.5
+   * - sq_arb
+     - PF
+     - c1d7a59
+     - 15,925
+     - 1,820.9
+     - 0
+     - +111.7
+     - +78.1
+     - +684.7
+     - +36.5
+   * - sq_fetch
+     - PF
+     - c1d7a59
+     - 40,839
+     - 5,530.6
+     - 2
+     - +626.6
+     - +54.8
+     - +935.2
+     - +1.4
+   * - cmd_parse
+     - PF
+     - c1d7a59
+     - 99,342
+     - 14,126.9
+     - 129
+     - -105.7 (-14,834.3)
+     - +54.9
+     - +318.8
+     - +1.4
+   * - cmd_parse
+     - PF
+     - f13b0b8
+     - 95,112
+     - 13,774.5
+     - 129
+     - +113.0
+     - +77.9
+     - +414.6
+     - +19.3
+   * - prp_walk
+     - PF
+     - c1d7a59
+     - 103,499
+     - 13,893.5
+     - 20
+     - -250.5 (-165,474.6)
+     - +66.5
+     - +562.4
+     - +13.4
+   * - rd_mover
+     - PF
+     - c1d7a59
+     - 66,986
+     - 9,015.1
+     - 24
+     - +460.2
+     - +67.2
+     - +863.7
+     - +13.4
+   * - wr_mover
+     - PF
+     - c1d7a59
+     - 74,221
+     - 10,541.9
+     - 64
+     - +245.4
+     - +67.6
+     - +531.3
+     - +7.5
+   * - cpl
+     - PF
+     - c1d7a59
+     - 87,038
+     - 11,910.4
+     - 86
+     - +135.9
+     - +47.8
+     - +438.8
+     - -1.9
+   * - cpl
+     - PF
+     - 25500d5
+     - 86,714
+     - 11,714.7
+     - 86
+     - +44.1
+     - +78.5
+     - +396.5
+     - +14.1
+   * - intr
+     - PF
+     - c1d7a59
+     - 26,350
+     - 3,680.8
+     - 12
+     - +450.4
+     - +61.3
+     - +847.1
+     - +4.5
+   * - host_port
+     - PF
+     - c1d7a59
+     - 17,459
+     - 2,434.5
+     - 0
+     - +90.8
+     - +79.9
+     - +407.4
+     - +37.0
+   * - ctrl
+     - PF
+     - c1d7a59
+     - 9,672
+     - 1,363.7
+     - 0
+     - +811.7
+     - +78.3
+     - +1,021.5
+     - +36.6
+   * - err_merge
+     - PF
+     - c1d7a59
+     - 19,120
+     - 2,662.0
+     - 0
+     - +175.6
+     - +82.2
+     - +441.0
+     - +37.8
+   * - regs
+     - SR-IOV
+     - c1d7a59
+     - 56,720
+     - 7,818.9
+     - 36
+     - +548.2
+     - +78.6
+     - +899.2
+     - +27.8
+   * - qctx
+     - SR-IOV
+     - c1d7a59
+     - 24,080
+     - 3,229.2
+     - 37
+     - +331.5
+     - +74.6
+     - +524.8
+     - +11.0
+   * - sq_arb
+     - SR-IOV
+     - c1d7a59
+     - 68,972
+     - 8,679.0
+     - 0
+     - -59.0 (-4,939.2)
+     - +78.4
+     - +601.7
+     - +36.1
+   * - cmd_parse
+     - SR-IOV
+     - be266cc
+     - 125,204
+     - 17,693.3
+     - 173
+     - -89.8 (-12,869.0)
+     - +74.7
+     - +323.8
+     - +19.3
+   * - cmd_parse
+     - SR-IOV
+     - f13b0b8
+     - 126,986
+     - 18,004.7
+     - 173
+     - +72.7
+     - +74.7
+     - +398.2
+     - +20.8
+   * - rd_mover
+     - SR-IOV
+     - c1d7a59
+     - 69,603
+     - 9,372.6
+     - 24
+     - +386.4
+     - +67.2
+     - +825.6
+     - +13.4
+   * - cpl
+     - SR-IOV
+     - c1d7a59
+     - 135,426
+     - 18,403.7
+     - 100
+     - +205.7
+     - +54.8
+     - +466.9
+     - +1.4
+   * - cpl
+     - SR-IOV
+     - 25500d5
+     - 135,865
+     - 18,379.0
+     - 100
+     - +200.8
+     - +78.7
+     - +466.4
+     - +16.0
+   * - intr
+     - SR-IOV
+     - c1d7a59
+     - 31,955
+     - 4,263.3
+     - 29
+     - +319.9
+     - +73.8
+     - +701.7
+     - +10.5
+   * - host_port
+     - SR-IOV
+     - c1d7a59
+     - 43,165
+     - 5,810.9
+     - 0
+     - -9.1 (-9.1)
+     - +79.9
+     - +352.6
+     - +37.0
+   * - ctrl
+     - SR-IOV
+     - c1d7a59
+     - 15,587
+     - 2,217.5
+     - 4
+     - +773.3
+     - +76.6
+     - +1,007.4
+     - +35.7
+   * - fn_arb
+     - SR-IOV
+     - c1d7a59
+     - 21,049
+     - 2,657.3
+     - 0
+     - -137.9 (-1,078.1)
+     - +88.4
+     - +295.9
+     - +40.8
+
+The parser failed alone on paths from the function state inputs to the walker registration
+payload, which run through the epoch checks of its two dispatch heads into the select of the
+payload. The parser now reads only its build's function epochs, keeps each dispatch slot's
+function one-hot when it has more than one function, and lets the epoch check of the head whose
+turn it is flip an owner and payload that are formed ahead of the check. The completion engine
+missed hold at BC by 1.9 ps, on the same path as the whole PF build, because the flops of its
+staged context RAM write drove the macro data pins directly. The RAM wrapper now passes its staged
+write address and data through an AND with the group's write enable.
+
+Four units still fail setup alone. The PRP walker's worst path runs from ``rd_walk_req_valid``
+into its S1 operation register. At SR-IOV size the arbiter's runs from ``ctrl_all_fn_state``
+through the function pick into its tag promises, and the function arbiter's from ``done_fn`` to
+``fn_underflow``. The host port at SR-IOV size misses by 9.1 ps on one path, from the fetcher's
+function through the bus master enable lookup and the read arbitration to the walker's ready
+output, whose net also selects the address of the grant. At PF size the parser, the walker, both
+movers, the completion engine and the fetcher are past the 40,000 cells of one layout run. The
+write mover, the fetcher and the walker were not run at SR-IOV size.

@@ -87,7 +87,7 @@ make lint elab test coverage formal mutants
 | `make elab` | Yosys elaboration of both builds, failing on latches, loops and bad drivers |
 | `make test` | unit testbenches and the top-level tests of both builds, run in parallel on every core (set `JOBS` to change that), with a closing `N passed, N failed` line; tests named in `dv/tests/known_issues.txt` run but do not fail the suite |
 | `make model` | the Murphi protocol models (needs the Debian package `rumur`, not run in CI) |
-| `make synth` | synthesis and pre-layout timing of the PF build with the OpenROAD flow scripts (`SYN_BUILD=sriov` for the other build), then each unit synthesized alone; `make synth-units` runs the unit part only (not run in CI) |
+| `make synth` | synthesis and pre-layout timing of the PF build with the OpenROAD flow scripts (`SYN_BUILD=sriov` for the other build), then each unit synthesized alone and timed at both corners, with its cells, slack, TNS and worst path; `make synth-units` runs the unit part only (not run in CI) |
 | `make pnr` | layout of every unit of the PF build and the SR-IOV function arbiter, one after another, and a table of cells, area, setup and hold slack at WC and BC, DRC count and unrouted nets per unit; `make pnr-<unit>` lays out one (not run in CI, see `doc/implementation.rst`) |
 | `make gl` | the first-release read and write test on the synthesized netlist of a reduced build in Verilator, and reset from unknown values in Icarus Verilog (not run in CI) |
 | `make cdg` | the coverage-directed search over the knobs test, from the coverage of the last `make test` (not run in CI, see the test plan `doc/verification.rst`) |
@@ -129,12 +129,12 @@ mark give figures of earlier runs, and their tests passed again in that run.
 | formal proofs: exactly-once fetch (4 slots, 2 IDs, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 23 passed, 0 failed in 361 s after the harness builds; `fetch_once` 15 s, `arb_wait_pf` 48 s, `arb_wait_sriov` 76 s, `arb_wait_ring` 49 s; `fetch_reach` reaches the claim that reuses slot 0 at step 12 and its first entry at the parser at step 26 (CI3) | `make formal` |
 | planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors in 14.8 minutes on 8 jobs after the bench builds (CI3) | `make mutants` |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s (not rerun for this release) | `make model` |
-| worst setup slack of units synthesized alone with the flow scripts (after driver resizing, 30% port budgets) | write mover (PF): +245.4 ps at WC and +531.3 ps at BC, from −260.9 ps before its read-address registers; completion engine (SR-IOV size): +205.7 ps at WC and +466.9 ps at BC; arbiter (SR-IOV size, 68,972 cells against 65,001 before): −59.0 ps at WC (TNS −4.94 ns) on an input path from `ctrl_all_fn_state`, and +342.2 ps register to register, from −537.6 ps and −124.5 ps before the function-credit pipelining, BC not run | flow scripts on the unit alone, configured as `syn/config.mk` (not a make target of the repository); arbiter cells from `make synth-units SYN_BUILD=sriov SYN_UNITS=sq_arb` |
-| cells of units synthesized alone at PF size | host port 17,459 (2,434.5 µm²), interrupts 26,350 (3,680.8 µm², 12 macros), arbiter 14,434 (1,650.6 µm²), fetcher 39,809 (5,402.8 µm², 2 macros), error merge 19,120 (2,662.0 µm²); the other units were not yet run | `make synth-units`, and `make pnr-err_merge` for the error merge |
+| timing of units synthesized alone (after driver resizing, 30% port budgets, WC and BC) | every PF unit but the PRP walker meets setup and hold at both corners alone; the walker misses setup by 250.5 ps at WC (TNS −165.5 ns) from `rd_walk_req_valid` into its S1 operation register. The parser went from −105.7 ps (TNS −14.8 ns) to +113.0 ps at WC, and the completion engine's BC hold from −1.9 ps to +14.1 ps, with the fixes of this release. At SR-IOV size the parser went from −89.8 ps to +72.7 ps at WC. Still failing alone at SR-IOV size: the arbiter of commit c1d7a59 by 59.0 ps (TNS −4.94 ns) from `ctrl_all_fn_state` into its tag promises, the function arbiter by 137.9 ps (TNS −1.08 ns) from `done_fn` to `fn_underflow`, and the host port by 9.1 ps from the fetcher's function to the walker's ready output. The other SR-IOV units that ran meet setup and hold at both corners, and the write mover, fetcher and walker were not run at SR-IOV size. Each unit's figures and commit are in the results of the implementation guide | `make synth-units`, `make synth-units SYN_BUILD=sriov SYN_UNITS=<unit>` |
+| cells of units synthesized alone at PF size | registers 14,900 (18 macros), queue contexts 17,434 (30), arbiter 15,925, fetcher 40,839 (2), parser 95,112 (129), PRP walker 103,499 (20), read mover 66,986 (24), write mover 74,221 (64), completion engine 86,714 (86), interrupts 26,350 (12), host port 17,459, control 9,672, error merge 19,120; the fetcher, parser, walker, both movers and the completion engine are past the 40,000 cells of one layout run | `make synth-units` |
 | layout of the error merge at full size (RTL of commit 5ffb63b, unchanged in this release) | 18,947 cells (2,753.5 µm²), every net routed, 0 DRC violations, setup +78.8 ps and hold +91.5 ps at WC, setup +411.5 ps and hold +40.2 ps at BC; no other unit's layout has finished | `make pnr-err_merge`, `make pnr-report PNR_UNITS=err_merge` |
 | netlist of the reduced build (one function, 16 I/O queue pairs) from unknown values in Icarus Verilog | 509,317 standard cells and 325 macros; every valid, ready and `cfg_flr_done` output known in all 201 samples from the end of reset, and the unreset data outputs still unknown at the end of reset (RTL of commit 5ffb63b) | `make gl-syn`, `make gl-reset` |
-| synthesized PF build (commit 5e9e98d, the previous release) | 540,901 standard cells (75,349 µm²) and 385 macros (87,639 µm²) | `make synth` |
-| worst setup slack before placement, PF build (commit 5e9e98d, before the write mover fix of this release) | −266.4 ps at WC (TNS −20.7 ns), from the write mover's W queue read pointer through the chunk buffer's read address add into the read address pins of its register-file macros, +842.3 ps at BC; hold +47.9 ps at WC and −1.9 ps at BC before clock tree synthesis. The previous release (commit 3ae10be, 496,067 cells) met setup with +224.4 ps at WC and +892.0 ps at BC | `make synth` |
+| synthesized PF build (RTL of commit c1d7a59) | 544,941 standard cells (75,998.3 µm²) and 385 macros (87,638.6 µm²) | `make synth` |
+| timing before placement, PF build (RTL of commit c1d7a59) | setup +253.7 ps at WC and +907.8 ps at BC (TNS 0); hold +47.8 ps at WC and −1.9 ps at BC (TNS −233.0 ps), on the completion engine's staged context RAM writes into the macro data pins, fixed since in RTL and not yet measured in a whole build | `make synth` |
 | synthesized SR-IOV build (commit 3ae10be, two releases back) | 724,949 standard cells (98,857 µm²) and 440 macros (80,963 µm²); worst setup slack before placement −169.8 ps at WC (TNS −76.2 ns), from the completion engine's post queue head into the CQ context pipeline, and +801.4 ps at BC; hold +54.8 ps at WC and +1.4 ps at BC | `make synth SYN_BUILD=sriov` |
 
 | requirement target | status |
@@ -161,9 +161,8 @@ serves them.
 | Two planted faults are waived | The CQ operation default (m06) and the list slot pick default (m09) change only registered state that never reaches a valid output. The reasons are in `dv/mutants/mutants.tsv`. No eqy proof was written for them. |
 | Planted faults leave out the top | `rtl/top` and `rtl/common/asap7` have no share of the 30 faults. A fault in the top would need a top testbench build of 10 to 20 minutes, and the asap7 folder holds macro simulation models. |
 | `make mutants` on a small machine | The 30 faults took 7.8 minutes on 8 jobs of an otherwise idle 8-core machine and 72 minutes on 2 jobs of the same machine under a load of about 24, against an aim of 20 minutes on 2 cores. It has not been timed on a 2-core machine. ccache was not tried, because Verilator writes each bench as one flattened model that changes with every fault and names the copy's path, so only the Verilator runtime objects could be reused. |
-| Setup timing of the SR-IOV build | No whole-build synthesis of this release finished, so after two attempts the best whole-build figure stays −169.8 ps at WC (TNS −76.2 ns, commit 3ae10be, `make synth SYN_BUILD=sriov`). The two worst paths of that run are changed in RTL. The completion engine's post queue head select is split (its part of the path went from 614.3 to 502.0 ps in a unit run of `mbo_cpl` at SR-IOV size), and the CQ context pipeline's S1 operation register loads every cycle. The arbiter updates its function credits and outstanding counts a cycle after the grant, and in a unit run of `mbo_sq_arb` at SR-IOV size (flow scripts on the unit alone, not a make target) its worst register-to-register slack went from −124.5 to +342.2 ps at WC. That unit's worst path is now an input path of −59.0 ps (TNS −4.94 ns), from `ctrl_all_fn_state` with its 521.7 ps input budget through the function pick into the tag promises (`io_promised`), which is not fixed. None of this is measured in a whole-build run. |
-| Setup timing of the PF build not measured at this release | The write mover's chunk buffer now registers its read addresses per RAM one cycle ahead of the read. In a unit run of `mbo_wr_mover` with the flow scripts (after driver resizing, WC) its worst setup slack went from −260.9 ps to +245.4 ps, with no macro address pin among the 30 worst paths. No whole-build `make synth` of this release ran, so the last whole-build figure is −266.4 ps at WC (commit 5e9e98d). |
-| Hold at the fast corner | −1.9 ps at BC before clock tree synthesis (PF, commit 5e9e98d, `make synth`). No layout has finished. In the two unit layouts that reached global routing the flow's hold repair left +41.9 ps (error merge) and +39.3 ps (arbiter) at BC. |
+| Setup timing of the SR-IOV build | No whole-build synthesis of the SR-IOV build has run on this release's RTL, so the last whole-build figure stays −169.8 ps at WC (TNS −76.2 ns, commit 3ae10be, `make synth SYN_BUILD=sriov`). The two worst paths of that run are changed in RTL since. The completion engine's post queue head select is split, and alone at SR-IOV size the completion engine has +200.8 ps at WC. The arbiter of commit c1d7a59 alone (68,972 cells) still misses setup by 59.0 ps at WC (TNS −4.94 ns) on an input path from `ctrl_all_fn_state` through the function pick into the tag promises (`io_promised`), which is not fixed. The function arbiter alone misses setup by 137.9 ps at WC (TNS −1.08 ns) on a path from its `done_fn` input to its `fn_underflow` output, and the host port by 9.1 ps from the fetcher's function through the bus master enable lookup and the read arbitration to the walker's ready output, whose net also selects the granted address. Neither is fixed. All of these are from `make synth-units SYN_BUILD=sriov`. |
+| Hold of the PF build at the fast corner | The PF build of commit c1d7a59 meets setup at both corners but misses hold at BC by 1.9 ps before clock tree synthesis (TNS −233.0 ps, `make synth`). The flops of the completion engine's staged context RAM write drove the macro data pins directly, against the macro's hold time of 50 ps. The RAM wrapper now gates the staged address and data with the group's write enable, and the completion engine alone has +14.1 ps at BC, but no whole build has run since. Other flops that drive macro pins directly keep 1.4 ps (fetcher) to 13.4 ps at BC in the unit runs. No layout has finished. In the two unit layouts that reached global routing the flow's hold repair left +41.9 ps (error merge) and +39.3 ps (arbiter) at BC. |
 | Layout | One unit of fourteen is laid out. The error merge (full size) routed with every net routed, no DRC violation and positive setup and hold slack at both corners (see the results). The arbiter (`mbo_sq_arb` at PF size, 15,409 cells) was stopped twice in detailed routing by the machine for lack of memory, with +75.9 ps setup at WC and +39.3 ps hold at BC after global routing as its best figures. The other twelve units have not started, so `make pnr` as a whole has not run. The detailed router took 7.7 GB and about two hours for the error merge's 19,120 cells on 4 threads of a loaded machine, so at most two layouts can run at once on a 23 GB machine with nothing large beside them. At SR-IOV size the arbiter has 68,972 cells, past the 40,000-cell limit; the unit list lays out its PF size, and the SR-IOV function arbiter (`fn_arb`) alone. |
 | Gate-level checks | `make gl-reset` passes: the netlist of the reduced build (one function, 16 I/O queue pairs, 509,317 cells and 325 macros from `make gl-syn`, 95 minutes of synthesis) leaves reset with every valid, ready and `cfg_flr_done` output known in all 201 samples in Icarus Verilog, and the check also fails unless the unreset data outputs are still unknown at the end of reset, so it cannot pass on a run that never started from X. `make gl-test`, the first-release test on that netlist in Verilator, has not run, because its build of about 510,000 cells did not fit in the memory left beside the layouts. The reduced build is nearly as large as the PF build, because the tag, buffer and list storage does not shrink with the queue count. |
 | Coverage-directed search | `make cdg` ran 50 candidates over 6 generations (56.5 minutes on 2 jobs of a loaded machine) from the suite's coverage at 97ca167, whose RTL matches this release, and gained no branch over the 1,980 of 2,015 PF branches of that baseline. The best fitness came from the closeness term alone (0.969), so no winning knob set is committed. The one committed case, `read_error_offset`, is a failure the search found (see below). The search has run in the PF build only, and the `knobs` test has not run in the SR-IOV build. |
