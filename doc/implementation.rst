@@ -308,31 +308,69 @@ have no check log.
 Gate-level checks
 -----------------
 
-``make gl`` synthesizes a reduced PF build and runs two checks on its netlist. The netlist is
-``mbo_nvme`` with one function and 16 I/O queue pairs (``GL_FUNCS``, ``GL_IOQ``), renamed to
-``mbo_nvme_pf`` so that the top-level testbench takes it unchanged. The first release read and write
-test needs 16 I/O queue pairs, so that is the smallest build on which it runs. The reduced build
-keeps every unit and all 1,024 I/O tags, and only the state indexed by queue is smaller, so it still
-has 509,317 standard cells and 325 macros. Its synthesis took 95 minutes on a loaded machine, nearly
-all of it in technology mapping. The whole
-PF build (about 540,000 cells) was not simulated at gate level. Its netlist comes from the release
-run of ``make synth``, and a Verilator model of that size was not tried on the project's 23 GB
-machines.
+``make gl`` simulates synthesized netlists with the ASAP7 cell models of the installed platform
+(``$FLOW_HOME/platforms/asap7/verilog/stdcell``, the ``*RVT*.v`` files and ``empty.v``) and the
+macro models in ``rtl/common/asap7``. It runs three checks, which are also make targets of their
+own: a unit netlist against its RTL (``make gl-unit``), reset of the PF build from unknown state in
+Icarus Verilog (``make gl-reset``) and a top-level test of the PF build in Verilator
+(``make gl-test``).
 
-``make gl-test`` builds the top-level testbench in Verilator around the netlist, the ASAP7 cell
-models of the installed platform (``$FLOW_HOME/platforms/asap7/verilog/stdcell``, the ``*RVT*.v``
-files and ``empty.v``) and the macro models in ``rtl/common/asap7``, and runs ``first_release_rw``
-(``GL_TEST``, ``GL_SEED``). The bound assertion checkers are left out, because they name RTL signals
-that the netlist no longer has. The reference model still reports 128 I/O queue pairs to the host
-driver, and the test uses only the first 16.
+The PF checks read the netlist that ``make synth`` writes,
+``build/syn/pf/results/asap7/mbo_nvme_pf/base/1_2_yosys.v``. When that file is missing, ``make gl``
+runs ``make synth-pf`` first, whose synthesis step took two hours on 2 cores of a loaded machine
+in this release. You can name another netlist with ``GL_NETLIST``, for example one from a synthesis
+run in another tree, and it is then used as it is and never synthesized. The netlist is not remade
+when the RTL changes, because a touched file would otherwise start a synthesis of two hours. Each
+check prints a note when a file in ``rtl/`` is newer than the netlist, and you then run
+``make synth-pf`` again.
 
-``make gl-reset`` simulates the netlist in Icarus Verilog from unknown state. It holds reset for 20
-cycles with every request input low and every ready input high, and then checks on every clock for
-200 cycles after the release that each control output is 0 or 1. The control outputs are every
-valid and ready of the AXI4, AXI4-Lite and stream ports and ``cfg_flr_done``. Response codes and
-payloads are qualified by their valid and are not checked. The write data and H2D data outputs have
-no reset, so the check fails unless they are still unknown at the end of reset, which shows that the
-run started from unknown state.
+The whole PF build is simulated, not a build with fewer queues. A build with one function and 16
+I/O queue pairs, the smallest on which the first-release test runs, had 509,317 cells and 325
+macros in the previous release, against 544,941 cells and 385 macros for the PF build in this one,
+because the tag, buffer and list storage does not shrink with the queue count.
+
+Cell models
+~~~~~~~~~~~
+
+Icarus Verilog reads the cell models unchanged. Verilator reads a copy in ``build/gl/cells`` with
+the notifier rows of the flop primitives removed (the rows that make a flop unknown on any change of
+its timing-check notifier). Verilator ignores timing checks, so a notifier never changes and these
+rows can never match. With them, Verilator gives every flop a trigger of its own, and the time of
+its scheduling step grows far faster than the flop count. Without them every flop shares the clock
+trigger. The copy is never committed.
+
+Unit netlist against its RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gl-unit`` synthesizes the error merge alone (``make synth-units SYN_UNITS=err_merge``,
+19,120 cells) and runs its netlist beside its RTL in Verilator for 20,000 cycles
+(``GL_UNIT_CYCLES``) of random source records, drops and output back-pressure. Every output is
+compared in every cycle, the record only while it is valid. The Verilator run writes its inputs and
+the RTL's outputs to a trace, and Icarus Verilog replays the trace on the netlist. Either run fails
+on a mismatch, or if no record left the block. The check shows in a few minutes that both
+simulators run the cell models as the RTL runs, before the long builds of the whole netlist.
+
+Top-level test
+~~~~~~~~~~~~~~
+
+``make gl-test`` builds the top-level testbench in Verilator around the netlist and runs
+``first_release_rw`` (``GL_TEST``, ``GL_SEED``). The bound assertion checkers and the coverage
+points are left out, because they name RTL signals that the netlist no longer has. The build is
+split into two steps, so that the Verilator front end has freed its memory before the C++ compiler
+starts, and the compiler runs on 2 jobs (``GL_JOBS``) at ``-O1``. Each step prints its wall time
+and the peak memory of its largest process.
+
+Reset from unknown state
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gl-reset`` simulates the netlist in Icarus Verilog, where every flop and macro starts
+unknown. It holds reset for 20 cycles with every request input low and every ready input high, and
+then checks on every clock for 200 cycles after the release that each control output is 0 or 1.
+The control outputs are every valid and ready of the AXI4, AXI4-Lite and stream ports and the
+status output ``cfg_flr_done``. MSI-X messages are writes on the AXI4 port, so their valids are
+among them. Response codes and payloads are qualified by their valid and are not checked. The write
+data and H2D data outputs have no reset, so the check fails unless they are still unknown at the
+end of reset, which shows that the run started from unknown state.
 
 Results
 -------
@@ -350,17 +388,21 @@ Results
      - setup +253.7 ps at WC and +907.8 ps at BC, TNS 0, hold +47.8 ps at WC and -1.9 ps at BC
        (TNS -233.0 ps, the completion engine's staged context RAM writes into the macro data pins)
      - ``make synth-pf``
-   * - reduced build for the gate-level checks (1 function, 16 I/O queue pairs)
-     - 509,317 standard cells and 325 macros, 148,415 um2 with the macros
-     - ``make gl-syn``
-   * - reset of the reduced netlist from unknown state in Icarus Verilog
+   * - error merge netlist against its RTL (19,120 cells)
+     - all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out
+       (7.0 minutes for both builds and runs, 0.50 GB at most)
+     - ``make gl-unit``
+   * - PF netlist for the gate-level checks (RTL of commit c1d7a59)
+     - 544,941 standard cells and 385 macros
+     - ``make synth-pf``, counted by ``make gl-reset``
+   * - reset of the PF netlist from unknown state in Icarus Verilog
      - every control output 0 or 1 in all 201 samples, at the end of reset and on each of the 200
-       cycles after it (8 minutes to compile and simulate)
+       cycles after it; compile 200 s at 6.31 GB, simulation 205 s at 2.31 GB
      - ``make gl-reset``
 
-The layouts are given in the layout section. The first-release test on the netlist (``make gl-test``) has not run.
-Its Verilator build of 509,317 cells was not started, because the machine had only a few GB free
-beside the layouts.
+The layouts are given in the layout section. The first-release test on the PF netlist
+(``make gl-test``) had not finished its Verilator build when these results were recorded, so it has
+no result.
 
 Each unit below was synthesized alone at the size that its build gives it and timed with the
 whole build's script, so the slacks are in ps after driver resizing with the 30% port budgets.

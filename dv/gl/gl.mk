@@ -30,8 +30,8 @@ GL_MACRO_MODELS := $(addprefix $(ROOT)/rtl/common/asap7/,$(shell cat $(ROOT)/rtl
 
 # Verilator reads a copy of the cell models without the notifier rows of the flop primitives.
 # Verilator ignores timing checks, so a notifier never changes and those rows never match. Kept,
-# they give every flop a trigger of its own, and the build time then grows with about the cube
-# of the flop count.
+# they give every flop a trigger of its own, and the build time then grows far faster than the
+# flop count.
 GL_VL_CELL_DIR := $(GL_DIR)/cells
 GL_VL_CELLS    := $(addprefix $(GL_VL_CELL_DIR)/,$(notdir $(GL_CELL_MODELS)))
 

@@ -89,7 +89,7 @@ make lint elab test coverage formal mutants
 | `make model` | the Murphi protocol models (needs the Debian package `rumur`, not run in CI) |
 | `make synth` | synthesis and pre-layout timing of the PF build with the OpenROAD flow scripts (`SYN_BUILD=sriov` for the other build), then each unit synthesized alone and timed at both corners, with its cells, slack, TNS and worst path; `make synth-units` runs the unit part only (not run in CI) |
 | `make pnr` | layout of every unit of the PF build and the SR-IOV function arbiter, one after another, and a table of cells, area, setup and hold slack at WC and BC, DRC count and unrouted nets per unit; `make pnr-<unit>` lays out one (not run in CI, see `doc/implementation.rst`) |
-| `make gl` | the first-release read and write test on the synthesized netlist of a reduced build in Verilator, and reset from unknown values in Icarus Verilog (not run in CI) |
+| `make gl` | gate-level checks (not run in CI): the error merge netlist against its RTL in Verilator and Icarus Verilog (`make gl-unit`), reset of the PF build's netlist from unknown values in Icarus Verilog (`make gl-reset`) and the first-release read and write test on that netlist in Verilator (`make gl-test`). They read the netlist of the last `make synth` and run `make synth-pf` first only when it is missing, so after an RTL change you run `make synth-pf` yourself. `GL_NETLIST` names another netlist |
 | `make cdg` | the coverage-directed search over the knobs test, from the coverage of the last `make test` (not run in CI, see the test plan `doc/verification.rst`) |
 | `make coverage` | line and branch coverage of `rtl/` from the data of the last `make test`, per unit and in total, failing below 90%, and the hits of the test plan's cover points; exclusions and reasons for unhit cover points are in `dv/coverage/exclusions.txt` |
 | `make formal` | SymbiYosys proofs at reduced sizes of exactly-once fetch (unbounded, by induction) and bounded grant wait, their cover checks, and the same properties as assertions in Verilator harness simulations |
@@ -132,7 +132,8 @@ mark give figures of earlier runs, and their tests passed again in that run.
 | timing of units synthesized alone (after driver resizing, 30% port budgets, WC and BC) | every PF unit but the PRP walker meets setup and hold at both corners alone; the walker misses setup by 250.5 ps at WC (TNS −165.5 ns) from `rd_walk_req_valid` into its S1 operation register. The parser went from −105.7 ps (TNS −14.8 ns) to +113.0 ps at WC, and the completion engine's BC hold from −1.9 ps to +14.1 ps, with the fixes of this release. At SR-IOV size the parser went from −89.8 ps to +72.7 ps at WC. Still failing alone at SR-IOV size: the arbiter of commit c1d7a59 by 59.0 ps (TNS −4.94 ns) from `ctrl_all_fn_state` into its tag promises, the function arbiter by 137.9 ps (TNS −1.08 ns) from `done_fn` to `fn_underflow`, and the host port by 9.1 ps from the fetcher's function to the walker's ready output. The other SR-IOV units that ran meet setup and hold at both corners, and the write mover, fetcher and walker were not run at SR-IOV size. Each unit's figures and commit are in the results of the implementation guide | `make synth-units`, `make synth-units SYN_BUILD=sriov SYN_UNITS=<unit>` |
 | cells of units synthesized alone at PF size | registers 14,900 (18 macros), queue contexts 17,434 (30), arbiter 15,925, fetcher 40,839 (2), parser 95,112 (129), PRP walker 103,499 (20), read mover 66,986 (24), write mover 74,221 (64), completion engine 86,714 (86), interrupts 26,350 (12), host port 17,459, control 9,672, error merge 19,120; the fetcher, parser, walker, both movers and the completion engine are past the 40,000 cells of one layout run | `make synth-units` |
 | unit layouts at the size of the unit in its build | error merge (RTL of commit 5ffb63b, unchanged in this release): 18,947 cells (2,753.5 µm²), setup +78.8 ps and hold +91.5 ps at WC, setup +411.5 ps and hold +40.2 ps at BC; host port: 19,842 cells (2,687.2 µm²), +29.7 and +83.2 ps at WC, +357.2 and +37.5 ps at BC; arbiter (`mbo_sq_arb`): 16,709 cells (1,924.7 µm²), +90.2 and +83.1 ps at WC, +678.1 and +37.2 ps at BC; controller: 9,477 cells (1,398.6 µm²), +600.3 and +77.7 ps at WC, +924.9 and +31.9 ps at BC (setup, then hold; the last three at the RTL of commit c1d7a59); all four with every net routed and 0 DRC violations. The other units did not finish (see the known issues) | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
-| netlist of the reduced build (one function, 16 I/O queue pairs) from unknown values in Icarus Verilog | 509,317 standard cells and 325 macros; every valid, ready and `cfg_flr_done` output known in all 201 samples from the end of reset, and the unreset data outputs still unknown at the end of reset (RTL of commit 5ffb63b) | `make gl-syn`, `make gl-reset` |
+| PF netlist (RTL of commit c1d7a59, 544,941 cells and 385 macros) from unknown values in Icarus Verilog | every valid, ready and `cfg_flr_done` output known in all 201 samples from the end of reset, and the unreset data outputs still unknown at the end of reset; compile 200 s at 6.3 GB, simulation 205 s | `make gl-reset` |
+| error merge netlist against its RTL (19,120 cells) | all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out | `make gl-unit` |
 | synthesized PF build (commit c1d7a59, the RTL at the start of this release's closure work) | 544,941 standard cells (75,998.3 µm²) and 385 macros (87,638.6 µm²) | `make synth-pf` |
 | timing before placement, PF build (commit c1d7a59) | setup +253.7 ps at WC (TNS 0), worst path inside the parser's held-list slots, and +907.8 ps at BC; hold +47.8 ps at WC and −1.9 ps at BC (TNS −233.0 ps), on flops that drive the write-data pins of the completion engine's context register files directly. The previous whole-build run (commit 5e9e98d) missed setup by 266.4 ps at WC on the write mover's chunk buffer read address, which this release registers one cycle ahead of the read | `make synth-pf` |
 | synthesized SR-IOV build (commit 3ae10be, two releases back) | 724,949 standard cells (98,857 µm²) and 440 macros (80,963 µm²); worst setup slack before placement −169.8 ps at WC (TNS −76.2 ns), from the completion engine's post queue head into the CQ context pipeline, and +801.4 ps at BC; hold +54.8 ps at WC and +1.4 ps at BC | `make synth SYN_BUILD=sriov` |
@@ -165,7 +166,7 @@ serves them.
 | PF build timing at the final commit | The whole PF build meets setup at both corners at commit c1d7a59 (`make synth-pf`). The RAM wrapper's write gate and the arbiter, walker and parser changes of this release came after that run, so no whole-build run covers the final commit. |
 | Hold of the PF build at the fast corner | The PF build of commit c1d7a59 meets setup at both corners but misses hold at BC by 1.9 ps before clock tree synthesis (TNS −233.0 ps, `make synth`). The flops of the completion engine's staged context RAM write drove the macro data pins directly, against the macro's hold time of 50 ps. The RAM wrapper now gates the staged address and data with the group's write enable, and the completion engine alone has +14.1 ps at BC, but no whole build has run since. Other flops that drive macro pins directly keep 1.4 ps (fetcher) to 13.4 ps at BC in the unit runs. After routing, the four finished unit layouts hold between +31.9 ps (controller) and +40.2 ps (error merge) at BC. |
 | Layout | Four units of fourteen are laid out and meet every check, each at the size it has in its build: the error merge, the host port, the arbiter (`mbo_sq_arb` at PF size) and the controller (see the results). The layouts of the register block and the queue contexts had not finished, and after global routing they had +275.4 and +92.8 ps setup at WC and +14.8 and +10.1 ps hold at BC. The fetcher, the interrupt block and the SR-IOV function arbiter (`fn_arb`), all under the limit, have not been started. The parser (99,471 cells), the PRP walker (103,519), the read mover (67,010), the write mover (74,285) and the completion engine (87,124) are past the 40,000-cell limit at PF size and have no reduced size, so they are not laid out. The first four keep state for each of the 1,024 I/O tags, sized by package constants, and no parameter shrinks them with their structure unchanged, so they need a size parameter in the RTL. The completion engine's queue count would shrink its per-CQ state, but that size was not measured. `make pnr` as a whole has not run. The detailed router took 7.1 to 7.7 GB and 1.5 to 2 hours for the units of 16,000 to 20,000 cells on 3 or 4 threads of a loaded machine, so at most two layouts can run at once on a 23 GB machine with nothing large beside them. At SR-IOV size the arbiter has 68,972 cells, past the 40,000-cell limit; the unit list lays out its PF size, and the SR-IOV function arbiter (`fn_arb`) alone. |
-| Gate-level checks | `make gl-reset` passes: the netlist of the reduced build (one function, 16 I/O queue pairs, 509,317 cells and 325 macros from `make gl-syn`, 95 minutes of synthesis) leaves reset with every valid, ready and `cfg_flr_done` output known in all 201 samples in Icarus Verilog, and the check also fails unless the unreset data outputs are still unknown at the end of reset, so it cannot pass on a run that never started from X. `make gl-test`, the first-release test on that netlist in Verilator, has not run, because its build of about 510,000 cells did not fit in the memory left beside the layouts. The reduced build is nearly as large as the PF build, because the tag, buffer and list storage does not shrink with the queue count. |
+| Gate-level checks | `make gl-reset` passes on the whole PF netlist of `make synth-pf` (commit c1d7a59), and `make gl-unit` shows on the error merge that Verilator and Icarus Verilog run the ASAP7 cell models as the RTL runs. `make gl-test`, the first-release test on the PF netlist in Verilator, had not finished its build when this release was recorded, so the first-release test has not passed on a netlist. No netlist of the final commit exists, because no whole-build synthesis ran after the RTL changes of this release. |
 | Coverage-directed search | `make cdg` ran 50 candidates over 6 generations (56.5 minutes on 2 jobs of a loaded machine) from the suite's coverage at 97ca167, whose RTL matches this release, and gained no branch over the 1,980 of 2,015 PF branches of that baseline. The best fitness came from the closeness term alone (0.969), so no winning knob set is committed. The one committed case, `read_error_offset`, is a failure the search found (see below). The search has run in the PF build only, and the `knobs` test has not run in the SR-IOV build. |
 | Reach of the formal proofs | The grant-wait proofs are bounded at 24 cycles. The PF group ring is proved at two groups of two SQs (`arb_wait_ring`), and the SR-IOV function ring at two functions of two SQs. The exactly-once fetch proof is unbounded, and no cover shows every slot reused twice, because that cover needs about 55 cycles and was still at step 42 after 14 minutes. |
 | Claim floor of the weight-change test | `top_arb_set_traffic_s1` now answers host reads in 4 cycles, so free I/O tags no longer cut the claims (at 40 cycles the block reported only 9 to 14 free tags, which gave the claims of 3 of the earlier run). Claims reach 8, 4 and 2 in the phases at AB 3, 2 and 1, none exceeds 2^AB, and the shares of all three phases match the arbitration model. The test still fails on its new check that no claim falls below the floor the model derives, because the model's free-tag floor stays at 0 while `FWC_READ_STATUS` reports about 1,000 free tags, which is a fault of the model. |
