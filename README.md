@@ -98,16 +98,17 @@ make lint elab test coverage formal mutants
 ## Measured results
 
 Each figure names the make target that measured it and, for a test, the test's suite name. Figures
-marked CI3 come from one run of `.ci/run` with an empty HOME on the 8-core machine at commit 13c47c1,
-the RTL and tests of this release, while a unit layout ran beside it. That run stopped after
-`make test` on `top_cover_chain_errors_s1`, a new test that failed and was then listed, and
-`make coverage formal mutants` ran next in the same clone. Later commits change only the known
-issues, the reasons for unhit cover points, the test durations and documents. Rows without the
-mark give figures of earlier runs, and their tests passed again in that run.
+marked CI4 come from one run of `.ci/run` with an empty HOME on the 8-core machine at commit
+4e4d7fe, while helper builds and two unit layouts ran beside it. Figures marked CI3 come from the
+run of the previous release (commit 13c47c1). Later commits change documents and return the host
+port's address select to the code of commit c1d7a59. The target tests gave the same figures in CI4 as in
+CI3 where they were compared (`top_list_read_bw_s1`, `top_perf_rand_read_s1`,
+`top_arb_wrr_shares_s1`). Rows without a mark give figures of earlier runs, and their tests passed
+again in the CI4 run.
 
 | result | figure | measured by |
 |---|---|---|
-| unit testbenches and top-level tests of both builds | 127 tests: 123 passed, 3 listed known issues failing as listed (`top_arb_set_traffic_s1`, `top_parse_admin_fair_s1`, `top_knobs_read_error_offset_s1`) and 1 failure, `top_cover_chain_errors_s1`, now listed; the four target read tests pass and are no longer listed; 11.6 minutes of wall time for the tests after 26 minutes of lint, elaboration and builds (40.5 minutes from the start of `.ci/run`), 93 minutes of test time in all, 238 minutes of CPU time to the end of the suite (CI3) | `make test` |
+| unit testbenches and top-level tests of both builds | 128 tests: 125 passed, 3 listed known issues failing as listed (`top_arb_set_traffic_s1`, `top_parse_admin_fair_s1`, `top_knobs_read_error_offset_s1`); `top_cover_chain_errors_s1` and the new `top_knobs_list_read_error_h2d_s1` pass (CI4) | `make test` |
 | 128 KiB sequential reads on 8 queues at depth 32, 800 ns host latency, back-end service 20 to 200 cycles | host W busy 100.0% in the window (262,272 beats in 262,272 cycles) and over the 1,344,144 beats of the run, every queue at 32 outstanding commands at every sampled cycle of the window (CI3); with PRP1 at offset 1000, 100.0% (262,336 of 262,336) and 257 writes per 256-chunk command, every queue at 32; with D2H packets of up to 4 beats interleaved across tags, 100.0% (260,991 of 260,991) and all 83,968 data writes full 512-byte bursts, every queue at 32 (CI3) | `make test` (`top_list_read_bw_s1`, `top_list_read_bw_offset_s1`, `top_list_read_bw_interleave_s1`) |
 | 2 MiB writes through chained PRP lists at 4 KiB pages, 800 ns host latency, back-end service 20 cycles | H2D busy 99.9% over 196,608 beats, list-entry stalls 0 in 196,480 data cycles (CI3) | `make test` (`top_list_write_bw_s1`) |
 | longest extra wait of a chunk request on the list cache, 800 ns host latency, one 512-byte request every 3 cycles, in six transfers with short list groups (chain pointers to slots 63, 447 and 127, chain-only first groups, a one-entry first group before the chain) | 0 cycles in each transfer, longest answer 7 cycles over 50,178 timed requests (seed 1) | `make test` (`unit_tb_mbo_prp_walk_list`) |
@@ -125,7 +126,7 @@ mark give figures of earlier runs, and their tests passed again in that run.
 | host W busy at the write mover, 16 KiB commands on 32 tags, packets up to 4 beats, 460-cycle write responses | 99.81% of cycles, and 5,891 of 6,224 writes full, as many as the bench's model predicts (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
 | round-robin grant bound over ready I/O SQs in the arbiter alone | 127 grants (PF), 7 (SR-IOV, per function); with only the lower half and the last I/O SQ busy, which puts ready SQs in both groups of 64, at most 64 (PF) and 4 (SR-IOV), and no SQ passed over twice by the same rival (CI3) | `make test` (`unit_sq_arb`) |
 | wait of a busy admin SQ in the arbiter alone, SR-IOV, function weights 0 to 3, every SQ busy | at most 78 grants to other functions, against the bound of 107 to 110 | `make test` (`unit_sq_arb`) |
-| line and branch coverage of `rtl/` (the 115 instrumented unit and top-level tests that passed, both builds, merged) | lines 99.2% (4,807 of 4,846), branches 98.5% (2,061 of 2,093), every unit at least 95.7% of lines and 93.0% of branches (control); 289 of 298 cover points hit, and each of the 9 unhit has a written reason (CI3, report at the commit of this release) | `make coverage` |
+| line and branch coverage of `rtl/` (the instrumented unit and top-level tests that passed, both builds, merged from 117 data files) | lines 99.2% (4,834 of 4,873), branches 98.4% (2,084 of 2,117), every unit at least 95.7% of lines and 93.0% of branches (control); 291 of 298 cover points hit, and each of the 7 unhit has a written reason (CI4) | `make coverage` |
 | formal proofs: exactly-once fetch (4 slots, 2 IDs, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 23 passed, 0 failed in 361 s after the harness builds; `fetch_once` 15 s, `arb_wait_pf` 48 s, `arb_wait_sriov` 76 s, `arb_wait_ring` 49 s; `fetch_reach` reaches the claim that reuses slot 0 at step 12 and its first entry at the parser at step 26 (CI3) | `make formal` |
 | planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors in 14.8 minutes on 8 jobs after the bench builds (CI3) | `make mutants` |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s (not rerun for this release) | `make model` |
@@ -174,4 +175,4 @@ serves them.
 | Read errors with a PRP1 offset | `top_knobs_read_error_offset_s1`, a knob set of the coverage-directed search with a host read error on every write and a dword offset in every PRP1, fails on the model. With a PRP1 offset a failed 512-byte chunk starts inside a 32-byte H2D beat. The block sets `tuser` on that beat and sends it all zero, including the bytes of the good chunk ahead of it, while the model expects those bytes as host data. The H2D stream section of the specification declares the data of a `tuser` beat not valid, and the model's list error check already expects zero from that beat, so the model's read error check is at fault. |
 | Suite and CI time | `.ci/run` (CI3) took 62.6 minutes on the 8-core machine, against the aim of half an hour: 40.5 minutes to the end of `make test` (26 minutes of lint, elaboration and builds, in which the SR-IOV testbench build is the last to finish, then 11.6 minutes of tests) and 22.1 minutes for `make coverage formal mutants` (formal 6.0 minutes of proofs after its harness builds, mutants 14.8 minutes after their bench builds). An error merge layout ran beside the first 20 minutes. The run used about 318 minutes of CPU time: 238 to the end of the suite (93 of them in tests and the rest in lint, elaboration and the builds of three top-level testbenches and the unit benches) and 76 for coverage, formal and mutants. On a 2-core machine that gives an estimate of about 160 minutes (the CPU time halved, with the formal proofs, which run one at a time, counted whole), past the 120-minute limit of CI. It was not timed on 2 cores. The eight longest target and fairness tests now run on a testbench build without coverage instrumentation, which ran about twice as fast in runs of the test alone (`list_read_bw` at 2,343 against 1,075 cycles a CPU-second), and the testbench models wait on static events instead of re-checking a wait inside an object at every scheduler step. |
 | `rtl/top/mbo_nvme.sv` size | The top (976 lines) holds only the unit instances and their connections. The controller's `queue_index` function is written in both `mbo_ctrl_engine` and `mbo_ctrl_fwc`, because it depends on a module parameter. |
-| Unhit cover points | 9 of the 298 cover points were not hit by the suite (CI3), each with its reason in `dv/coverage/exclusions.txt`. Three (a failed function going straight to off, and its two crosses) cannot occur, because the disable passes through disabling. Two (`c_bad_chain` and `c_read_error_chain`) belonged to `top_cover_chain_errors_s1`, which failed as a listed known issue then. That test now passes and hits both in a run of the test alone, so their exclusions are removed, and the suite figure has not been measured again. Four need a change of state in a window of one to a few cycles that no test times (a CQE event as its function starts to stop, another function's grant in the one cycle a function sits at its limit, a list lookup as its command closes, a claim as its SQ's context changes). The eight tests that run on the uninstrumented build (the three depth-32 read tests, `perf_rand_read`, `coal_load`, `arb_wrr_shares`, `arb_rr_bound` and `disable_list_leak`) are not in the coverage figure; leaving them out of the previous run's data gave the same figures. |
+| Unhit cover points | 7 of the 298 cover points were not hit by the suite (CI4), each with its reason in `dv/coverage/exclusions.txt`. Three (a failed function going straight to off, and its two crosses) cannot occur, because the disable passes through disabling. `top_cover_chain_errors_s1` now passes, so the two points of its own (`c_bad_chain` and `c_read_error_chain`) are hit and their exclusions are removed. Four need a change of state in a window of one to a few cycles that no test times (a CQE event as its function starts to stop, another function's grant in the one cycle a function sits at its limit, a list lookup as its command closes, a claim as its SQ's context changes). The eight tests that run on the uninstrumented build (the three depth-32 read tests, `perf_rand_read`, `coal_load`, `arb_wrr_shares`, `arb_rr_bound` and `disable_list_leak`) are not in the coverage figure; leaving them out of the previous run's data gave the same figures. |
