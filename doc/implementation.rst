@@ -165,7 +165,7 @@ The flow runs with the settings below besides the platform defaults.
      - SystemVerilog front end, and no ripple-carry adders from the generic abc pass
    * - ``ADDER_MAP_FILE``
      - empty
-     - the Kogge-Stone carry logic is mapped instead of chains of full-adder cells
+     - no full-adder chains are extracted, so the generic techmap builds each carry as a Brent-Kung prefix tree
    * - ``CORNERS``
      - ``WC BC``
      - slow and fast corners, each with the macro Liberty files

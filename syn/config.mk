@@ -42,8 +42,8 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Leave the adder map empty so that abc maps the Kogge-Stone carry logic
-# instead of extracting ripple chains of full-adder cells
+# Leave the adder map empty so that the flow extracts no full-adder chains
+# and the generic techmap builds every carry as a Brent-Kung prefix tree
 export ADDER_MAP_FILE =
 
 # Floorplan

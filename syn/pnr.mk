@@ -16,7 +16,7 @@ pnr_flow = env -u MAKEFLAGS -u MAKEOVERRIDES -u MFLAGS TMPDIR=/tmp TERM=dumb \
 	make --no-print-directory -C $(PNR_DIR)/$(1) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(PNR_DIR)/$(1) NUM_CORES=$(PNR_CORES)
 
-.PHONY: pnr pnr-report $(addprefix pnr-,$(MBO_UNITS))
+.PHONY: pnr pnr-report $(addprefix pnr-,$(MBO_UNITS)) $(addprefix pnr-synth-,$(MBO_UNITS))
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 	@$(MAKE) --no-print-directory pnr-report
@@ -51,3 +51,13 @@ $(addprefix pnr-,$(MBO_UNITS)): pnr-%:
 			> $(PNR_DIR)/$*/check.tmp 2>&1 && mv $(PNR_DIR)/$*/check.tmp $(PNR_DIR)/$*/check.log || \
 			{ tail -n 20 $(PNR_DIR)/$*/check.tmp; echo "pnr: $* check failed"; }; \
 	fi
+
+# Synthesize one unit at its layout parameters and print its cells
+# This is the first step of a layout run, so a later make pnr-<unit> goes on
+# from it.
+$(addprefix pnr-synth-,$(MBO_UNITS)): pnr-synth-%:
+	@mkdir -p $(PNR_DIR)/$*
+	@echo "pnr: synthesis of $* ($(mbo_unit_$*_module) $(call mbo_unit_pnr_params,$*)), log in $(PNR_DIR)/$*/synth.log"
+	@$(call pnr_flow,$*) synth > $(PNR_DIR)/$*/synth.log 2>&1 || { tail -n 20 $(PNR_DIR)/$*/synth.log; echo "pnr: $* synthesis failed"; exit 1; }
+	@cells=$$($(call pnr_cells,$*)); [ -n "$$cells" ] || { echo "pnr: no cell count for $*"; exit 1; }; \
+		echo "pnr: $* has $$cells cells after synthesis (limit $(PNR_MAX_CELLS))"
