@@ -8,6 +8,18 @@ SLANG ?= slang
 YOSYS ?= yosys
 JOBS ?= $(shell nproc)
 
+# Compiler cache for the C++ of every Verilator build (CCACHE=0 leaves it out)
+# Every build compiles the same Verilator runtime, and a planted fault changes one file of its
+# bench, so the cache in the build folder serves most objects after the first build. The planted
+# fault builds inherit the folder through the environment.
+CCACHE ?= $(if $(shell command -v ccache),1,0)
+ifeq ($(CCACHE),1)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(BUILD_DIR)/ccache
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+export CCACHE_MAXSIZE := 5G
+endif
+
 BUILDS := pf sriov
 RTL_LIST = rtl/top/mbo_nvme_$(1).f
 MODEL_LIST := rtl/common/asap7/asap7_models.f
@@ -89,7 +101,9 @@ $(BUILD_DIR)/test_list.txt: FORCE
 
 FORCE:
 
-test-bins: $(UNIT_BINS) $(TB_PF_BIN) $(TB_PF_FAST_BIN) $(TB_SRIOV_BIN)
+# Start the testbench builds, the longest, ahead of the unit benches, which then fill the cores
+# while a testbench build compiles its last file.
+test-bins: $(TB_SRIOV_BIN) $(TB_PF_BIN) $(TB_PF_FAST_BIN) $(UNIT_BINS)
 
 test: test-bins $(BUILD_DIR)/test_list.txt
 	@echo "test: running $$(wc -l < $(BUILD_DIR)/test_list.txt) tests"

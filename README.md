@@ -81,6 +81,9 @@ the same command as you do:
 make lint elab test coverage formal mutants
 ```
 
+When ccache is on the PATH, every Verilator build compiles its C++ through it, with the cache in
+`build/ccache` (set `CCACHE=0` to leave it out). `.ci/run` installs it from Debian.
+
 | target | what it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
