@@ -13,4 +13,5 @@ mutants: $(MUTANT_BINS) $(BUILD_DIR)/test_list.txt
 	@command -v python3 >/dev/null || { echo "mutants: python3 not found"; exit 1; }
 	python3 -u dv/mutants/run_mutants.py --root $(ROOT) --table $(MUTANT_TABLE) \
 		--list $(BUILD_DIR)/test_list.txt --build $(BUILD_DIR)/mutants \
-		--jobs $(MUTANT_JOBS) --build-jobs $(MUTANT_BUILD_JOBS) $(if $(MUTANT_ONLY),--only $(MUTANT_ONLY))
+		--jobs $(MUTANT_JOBS) --build-jobs $(MUTANT_BUILD_JOBS) --durations dv/tests/durations.txt \
+		$(if $(MUTANT_ONLY),--only $(MUTANT_ONLY))

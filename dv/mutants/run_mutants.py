@@ -78,6 +78,16 @@ def kill_reason(code, log):
     return "no PASS line"
 
 
+def read_durations(path):
+    took = {}
+    if path and path.is_file():
+        for text in path.read_text().splitlines():
+            fields = text.split()
+            if len(fields) == 2 and not text.startswith("#") and fields[1].isdigit():
+                took[fields[0]] = int(fields[1])
+    return took
+
+
 def suite_command(test_list, test):
     for text in Path(test_list).read_text().splitlines():
         name, _, command = text.partition(" ")
@@ -213,6 +223,21 @@ def mutate(args, root, row):
     return result("survived", f"{row['test']} passes with the fault" + moved)
 
 
+# Run a named test on the unmodified tree
+# Its coverage data goes next to its log, to leave the suite's data as make coverage reads it.
+def check_base(args, root, test):
+    command = suite_command(args.list, test)
+    if command is None:
+        return test, "is not in the suite"
+    log = args.build / f"{test}.base.log"
+    words = [f"+verilator+coverage+file+{args.build / test}.base.dat"
+             if word.startswith("+verilator+coverage+file+") else word for word in command.split()]
+    code = run(["bash", "-c", " ".join(words)], log, args.run_timeout, cwd=root)
+    if not passed(code, log):
+        return test, f"fails without a fault (log {log})"
+    return test, None
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--root", type=Path, default=Path("."))
@@ -224,6 +249,7 @@ def main():
     parser.add_argument("--build-timeout", type=int, default=1200)
     parser.add_argument("--run-timeout", type=int, default=600)
     parser.add_argument("--only", nargs="*")
+    parser.add_argument("--durations", type=Path)
     args = parser.parse_args()
     root = args.root.resolve()
     args.build = args.build.resolve()
@@ -247,29 +273,27 @@ def main():
 
     # Run every named test on the unmodified tree first
     tests = sorted({row["test"] for row in rows})
-    print(f"mutants: checking {len(tests)} tests without faults")
-    for test in tests:
-        command = suite_command(args.list, test)
-        log = args.build / f"{test}.base.log"
-        if command is None:
-            print(f"mutants: {test} is not in the suite")
-            errors += 1
-            continue
-        code = run(["bash", "-c", command], log, args.run_timeout, cwd=root)
-        if not passed(code, log):
-            print(f"mutants: {test} fails without a fault (log {log})")
-            errors += 1
-        else:
-            print(f"mutants: {test} passes without a fault")
+    print(f"mutants: checking {len(tests)} tests without faults on {args.jobs} jobs")
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(check_base, args, root, test) for test in tests]
+        for future in as_completed(futures):
+            test, problem = future.result()
+            if problem:
+                print(f"mutants: {test} {problem}", flush=True)
+                errors += 1
+            else:
+                print(f"mutants: {test} passes without a fault", flush=True)
     if errors:
         print(f"mutants: {errors} errors before any mutant ran")
         return 1
 
-    # Run the mutants
+    # Run the mutants, those with the longest recorded test first
     counts = {"killed": 0, "proved": 0, "waived": 0, "survived": 0, "error": 0}
     print(f"mutants: running {len(rows)} mutants on {args.jobs} jobs")
+    took = read_durations(args.durations)
+    ordered = sorted(rows, key=lambda row: -took.get(row["test"], 0))
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(mutate, args, root, row) for row in rows]
+        futures = [pool.submit(mutate, args, root, row) for row in ordered]
         for future in as_completed(futures):
             row, kind, detail = future.result()
             counts[kind] += 1
