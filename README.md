@@ -165,7 +165,7 @@ serves them.
 | Release after a chain pointer in the first group | When a list command's first group holds the chain pointer (a chain-only first group included), the walker releases the command only once the next group is resident too, about one host latency later than a first group without it. Short groups after a chain pointer with a qword offset are exercised only in `unit_tb_mbo_prp_walk_list`, because the top-level list tests use aligned chain pointers. |
 | Two planted faults are waived | The CQ operation default (m06) and the list slot pick default (m09) change only registered state that never reaches a valid output. The reasons are in `dv/mutants/mutants.tsv`. No eqy proof was written for them. |
 | Planted faults leave out the top | `rtl/top` and `rtl/common/asap7` have no share of the 30 faults. A fault in the top would need a top testbench build of 10 to 20 minutes, and the asap7 folder holds macro simulation models. |
-| `make mutants` on a small machine | The 30 faults took 7.8 minutes on 8 jobs of an otherwise idle 8-core machine and 72 minutes on 2 jobs of the same machine under a load of about 24, against an aim of 20 minutes on 2 cores. It has not been timed on a 2-core machine. ccache was not tried, because Verilator writes each bench as one flattened model that changes with every fault and names the copy's path, so only the Verilator runtime objects could be reused. |
+| `make mutants` on a small machine | The 30 faults took 7.8 minutes on 8 jobs of an otherwise idle 8-core machine and 72 minutes on 2 jobs of the same machine under a load of about 24, against an aim of 20 minutes on 2 cores. It has not been timed on a 2-core machine. Every fault build now compiles through ccache. Verilator writes each bench as one flattened model that changes with every fault and names the copy's path, so only the Verilator runtime objects are reused, and they were most of the build: `m30` alone (the runner's command line with `--only m30`, cores 0 and 1) took 11.0 CPU-seconds with the cache filled and 35.0 with it disabled. The check of the named tests on the unmodified tree now runs on `MUTANT_JOBS` instead of one test at a time. |
 | Setup timing of the SR-IOV build | No whole-build synthesis of the SR-IOV build finished in this release (the third attempt, at commit c1d7a59, was stopped in technology mapping after 1.6 hours to leave the machine to the suite), so after three attempts the last whole-build figure stays −169.8 ps at WC (TNS −76.2 ns, commit 3ae10be, `make synth SYN_BUILD=sriov`). The two worst paths of that run are changed in RTL since. The completion engine's post queue head select is split, and alone at SR-IOV size the completion engine has +200.8 ps at WC. The arbiter of commit c1d7a59 alone (68,972 cells) still misses setup by 59.0 ps at WC (TNS −4.94 ns) on an input path from `ctrl_all_fn_state` through the function pick into the tag promises (`io_promised`), which is not fixed. The function arbiter alone misses setup by 137.9 ps at WC (TNS −1.08 ns) on a path from its `done_fn` input to its `fn_underflow` output, and the host port by 9.1 ps from the fetcher's function through the bus master enable lookup and the read arbitration to the walker's ready output, whose net also selects the granted address. Neither is fixed. All of these are from `make synth-units SYN_BUILD=sriov`. |
 | PF build timing at the final commit | The whole PF build meets setup at both corners at commit c1d7a59 (`make synth-pf`). The RAM wrapper's write gate and the arbiter, walker and parser changes of this release came after that run, so no whole-build run covers the final commit. |
 | Hold of the PF build at the fast corner | The PF build of commit c1d7a59 meets setup at both corners but misses hold at BC by 1.9 ps before clock tree synthesis (TNS −233.0 ps, `make synth`). The flops of the completion engine's staged context RAM write drove the macro data pins directly, against the macro's hold time of 50 ps. The RAM wrapper now gates the staged address and data with the group's write enable, and the completion engine alone has +14.1 ps at BC, but no whole build has run since. Other flops that drive macro pins directly keep 1.4 ps (fetcher) to 13.4 ps at BC in the unit runs. After routing, the four finished unit layouts hold between +31.9 ps (controller) and +40.2 ps (error merge) at BC. |
