@@ -850,9 +850,11 @@ Results
 The simulations bind ``mbo_sq_fetch_fv_sva`` and ``mbo_sq_arb_fv_sva`` to the harnesses. The
 fetcher simulation also binds the fetcher's own checker, and it varies the claim rate and the
 parser stalls by phase so that slots are reused with the ring nearly empty as well as full. The
-arbiter checker tests every target and rival pair, not only the watched one. ``make formal`` prints
-each result as its job finishes and ends with a count line. A failure, an error, a time-out
-(``FORMAL_TIMEOUT``, 900 s a job) or an unreached cover fails the target. The arbiter times in the
+arbiter checker tests every target and rival pair, not only the watched one. ``make formal`` runs
+up to ``FORMAL_JOBS`` jobs at once (the number of cores by default), in the order of the job list
+with the proofs first, prints each result as its job finishes and ends with a count line. A
+failure, an error, a time-out (``FORMAL_TIMEOUT``, 900 s a job) or an unreached cover fails the
+target. The arbiter times in the
 table come from a run of the arbiter jobs and simulations alone, one job after another, on a
 machine under a load of about 20 (covers 16 s, 46 s and 26 s). The
 fetch times come from a run of the fetch jobs alone (231 s for the two sby jobs and six
@@ -985,8 +987,10 @@ fault, otherwise the target fails before any fault is planted. Then, for each ro
 
 The target prints one line per fault as it finishes and a closing count line, and it fails on any
 survivor or error. ``MUTANT_JOBS`` faults run at once (``JOBS`` by default), each building with
-``MUTANT_BUILD_JOBS`` threads (1 by default). You can run some rows alone with
-``make mutants MUTANT_ONLY="m02 m06"``.
+``MUTANT_BUILD_JOBS`` threads (1 by default). The faults whose test took longest in
+``dv/tests/durations.txt`` start first. The check of the named tests on the unmodified tree runs
+on the same number of jobs and writes its coverage data to the mutant build folder, so it leaves
+the suite's data alone. You can run some rows alone with ``make mutants MUTANT_ONLY="m02 m06"``.
 
 Survivors and waivers
 ~~~~~~~~~~~~~~~~~~~~~
