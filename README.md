@@ -176,6 +176,6 @@ serves them.
 | Claim floor of the weight-change test | `top_arb_set_traffic_s1` now answers host reads in 4 cycles, so free I/O tags no longer cut the claims (at 40 cycles the block reported only 9 to 14 free tags, which gave the claims of 3 of the earlier run). Claims reach 8, 4 and 2 in the phases at AB 3, 2 and 1, none exceeds 2^AB, and the shares of all three phases match the arbitration model. The test still fails on its new check that no claim falls below the floor the model derives, because the model's free-tag floor stays at 0 while `FWC_READ_STATUS` reports about 1,000 free tags, which is a fault of the model. |
 | Admin fairness under a saturated mix | `top_parse_admin_fair_s1` now answers host reads in 1 cycle and keeps the admin SQ and 16 I/O SQs 64 entries ahead of their fetches, so 3,017 admin and 6,980 I/O commands pass in the 40,000-cycle window (409 and 6,548 before), and both classes hold at least 16 fetched, undelivered entries through the window. The test fails its new gap check: with entries of its class waiting and its sink ready, the command stream went 27 cycles and the mailbox 118 cycles without a command, against the bound of 4 (one command every two cycles plus one turn). It is not settled whether the parser's rate or the test's count of waiting entries, which can include entries still in the fetch buffer, is at fault. Flush and Get Features pass none of the shared dispatch steps, so the turn rule stays checked at its bound only in the parser's own bench. |
 | Read errors with a PRP1 offset | `top_knobs_read_error_offset_s1`, a knob set of the coverage-directed search with a host read error on every write and a dword offset in every PRP1, fails on the model. With a PRP1 offset a failed 512-byte chunk starts inside a 32-byte H2D beat. The block sets `tuser` on that beat and sends it all zero, including the bytes of the good chunk ahead of it, while the model expects those bytes as host data. The H2D stream section of the specification declares the data of a `tuser` beat not valid, and the model's list error check already expects zero from that beat, so the model's read error check is at fault. |
-| Suite and CI time | `.ci/run` (CI3) took 62.6 minutes on the 8-core machine, against the aim of half an hour: 40.5 minutes to the end of `make test` (26 minutes of lint, elaboration and builds, in which the SR-IOV testbench build is the last to finish, then 11.6 minutes of tests) and 22.1 minutes for `make coverage formal mutants` (formal 6.0 minutes of proofs after its harness builds, mutants 14.8 minutes after their bench builds). An error merge layout ran beside the first 20 minutes. The run used about 318 minutes of CPU time: 238 to the end of the suite (93 of them in tests and the rest in lint, elaboration and the builds of three top-level testbenches and the unit benches) and 76 for coverage, formal and mutants. On a 2-core machine that gives an estimate of about 160 minutes (the CPU time halved, with the formal proofs, which run one at a time, counted whole), past the 120-minute limit of CI. It was not timed on 2 cores. The eight longest target and fairness tests now run on a testbench build without coverage instrumentation, which ran about twice as fast in runs of the test alone (`list_read_bw` at 2,343 against 1,075 cycles a CPU-second), and the testbench models wait on static events instead of re-checking a wait inside an object at every scheduler step. |
+| Suite and CI time | `.ci/run` (CI3) took 62.6 minutes on the 8-core machine, against the aim of half an hour: 40.5 minutes to the end of `make test` (26 minutes of lint, elaboration and builds, in which the SR-IOV testbench build is the last to finish, then 11.6 minutes of tests) and 22.1 minutes for `make coverage formal mutants` (formal 6.0 minutes of proofs after its harness builds, mutants 14.8 minutes after their bench builds). An error merge layout ran beside the first 20 minutes. The run used about 318 minutes of CPU time: 238 to the end of the suite (93 of them in tests and the rest in lint, elaboration and the builds of three top-level testbenches and the unit benches) and 76 for coverage, formal and mutants. On a 2-core machine that gives an estimate of about 160 minutes (the CPU time halved, with the formal proofs, which run one at a time, counted whole), past the 120-minute limit of CI. It was not timed on 2 cores. The eight longest target and fairness tests now run on a testbench build without coverage instrumentation, which ran about twice as fast in runs of the test alone (`list_read_bw` at 2,343 against 1,075 cycles a CPU-second), and the testbench models wait on static events instead of re-checking a wait inside an object at every scheduler step. Since that run, every Verilator build compiles through ccache, the testbench builds start ahead of the unit benches, `make formal` runs up to one job per core, `.ci/run` runs `make coverage` in the same make as `make formal`, and the mutant runner checks its tests on all its jobs. These were measured in parts on 2 cores of the 8-core machine under a load of about 29 from other work: `make -j2 lint elab` used 4.8 CPU-minutes, and `make -j2 formal` used 14.9 CPU-minutes with its harness builds and passed its 23 jobs in 31 minutes, against 61 minutes for the jobs' own times added up. A unit bench build (`tb_mbo_fifo`) used 40.2 CPU-seconds, 27.3 of them in the Verilator runtime objects that the cache now serves. The PF testbench build with coverage (`make tb-pf`, `JOBS=2`) compiles two fast-path files of 18.7 MB and 16.1 MB of C++ at `-O2`. It was stopped after 8.3 CPU-minutes in them, so its full CPU time and the trade of other compiler levels against test run time were not measured. `.ci/run` has not been timed on 2 cores. |
 | `rtl/top/mbo_nvme.sv` size | The top (976 lines) holds only the unit instances and their connections. The controller's `queue_index` function is written in both `mbo_ctrl_engine` and `mbo_ctrl_fwc`, because it depends on a module parameter. |
 | Unhit cover points | 7 of the 298 cover points were not hit by the suite (CI4), each with its reason in `dv/coverage/exclusions.txt`. Three (a failed function going straight to off, and its two crosses) cannot occur, because the disable passes through disabling. `top_cover_chain_errors_s1` now passes, so the two points of its own (`c_bad_chain` and `c_read_error_chain`) are hit and their exclusions are removed. Four need a change of state in a window of one to a few cycles that no test times (a CQE event as its function starts to stop, another function's grant in the one cycle a function sits at its limit, a list lookup as its command closes, a claim as its SQ's context changes). The eight tests that run on the uninstrumented build (the three depth-32 read tests, `perf_rand_read`, `coal_load`, `arb_wrr_shares`, `arb_rr_bound` and `disable_list_leak`) are not in the coverage figure; leaving them out of the previous run's data gave the same figures. |
