@@ -15,7 +15,7 @@ JOBS ?= $(shell nproc)
 CCACHE ?= $(if $(shell command -v ccache),1,0)
 ifeq ($(CCACHE),1)
 export OBJCACHE := ccache
-export CCACHE_DIR ?= $(BUILD_DIR)/ccache
+export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 export CCACHE_MAXSIZE := 5G
 endif
