@@ -1,7 +1,8 @@
 // Command parser checker binds
 
 bind mbo_cmd_parse mbo_cmd_parse_sva #(
-    .NUM_FUNCS(NUM_FUNCS)
+    .NUM_FUNCS   (NUM_FUNCS),
+    .IO_TAG_COUNT(IO_TAG_COUNT)
 ) u_mbo_cmd_parse_sva (
     .clk                       (clk),
     .rst_n                     (rst_n),

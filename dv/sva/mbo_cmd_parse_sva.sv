@@ -3,8 +3,10 @@
 module mbo_cmd_parse_sva
   import mbo_pkg::*;
 #(
-    parameter  int NUM_FUNCS = PF_FUNCS,
-    localparam int TAGS      = num_tags_of(NUM_FUNCS)
+    parameter  int NUM_FUNCS    = PF_FUNCS,
+    parameter  int IO_TAG_COUNT = IO_TAGS,
+    localparam int TAGS         = num_tags_of(NUM_FUNCS),
+    localparam int STATE_TAGS   = IO_TAG_COUNT + admin_tags_of(NUM_FUNCS)
 ) (
     input logic                                            clk,
     input logic                                            rst_n,
@@ -44,7 +46,7 @@ module mbo_cmd_parse_sva
     input mbo_fn_state_t      [MAX_FUNCS-1:0]              ctrl_all_fn_state,
     input logic               [     FN_W-1:0]              alloc_fn_s5,
     input logic               [  EPOCH_W-1:0]              alloc_epoch_s5,
-    input logic               [     TAGS-1:0]              tag_stale,
+    input logic               [STATE_TAGS-1:0]             tag_stale,
     input logic                                            front_free_valid,
     input logic               [    TAG_W-1:0]              front_free_tag,
     input logic               [          1:0]              main_release,
@@ -71,6 +73,17 @@ module mbo_cmd_parse_sva
   logic                              claim_expect;
   logic                              cpl_free;
   logic [MAX_FUNCS-1:0][EPOCH_W-1:0] epoch_d1;
+
+  // Tags of the build at this I/O tag count
+  function automatic logic tag_known(input logic [TAG_W-1:0] tag);
+    return (tag < TAG_W'(IO_TAG_COUNT))
+        || ((tag >= TAG_W'(ADMIN_TAG_BASE)) && (tag < TAG_W'(TAGS)));
+  endfunction
+
+  // Place of a tag in the parser's state, admin tags right after the I/O tags
+  function automatic int unsigned state_index(input logic [TAG_W-1:0] tag);
+    return (tag >= TAG_W'(ADMIN_TAG_BASE)) ? IO_TAG_COUNT + int'(tag) - ADMIN_TAG_BASE : int'(tag);
+  endfunction
 
   // Handshakes
   mbo_vr_sva #(
@@ -210,7 +223,7 @@ module mbo_cmd_parse_sva
   // Tag ownership
   a_cmd_tag_io :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cmd_valid |-> (cmd.tag < TAG_W'(IO_TAGS)) && (tag_state[cmd.tag] == STATE_FRONT))
+    cmd_valid |-> (cmd.tag < TAG_W'(IO_TAG_COUNT)) && (tag_state[cmd.tag] == STATE_FRONT))
   else $error("command stream tag %0d not an I/O tag owned by the parser", cmd.tag);
 
   a_mbx_tag_admin :
@@ -226,7 +239,7 @@ module mbo_cmd_parse_sva
 
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-    alloc_s5 |-> (alloc_tag_s5 < TAG_W'(TAGS)) && (tag_state[alloc_tag_s5] == STATE_FREE))
+    alloc_s5 |-> tag_known(alloc_tag_s5) && (tag_state[alloc_tag_s5] == STATE_FREE))
   else $error("allocated tag %0d is not free", alloc_tag_s5);
 
   a_alloc_ready :
@@ -245,8 +258,7 @@ module mbo_cmd_parse_sva
 
   a_front_free_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
-    front_free_valid |-> (front_free_tag < TAG_W'(TAGS))
-        && (tag_state[front_free_tag] == STATE_FRONT))
+    front_free_valid |-> tag_known(front_free_tag) && (tag_state[front_free_tag] == STATE_FRONT))
   else $error("front end freed tag %0d that it does not own", front_free_tag);
 
   a_one_free_port :
@@ -265,7 +277,8 @@ module mbo_cmd_parse_sva
   end
 
   a_alloc_not_stale :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_s5 |-> !tag_stale[alloc_tag_s5])
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc_s5 |-> !tag_stale[state_index(alloc_tag_s5)])
   else $error("tag %0d handed out while it carries a stale mark", alloc_tag_s5);
 
   a_stale_only_out :
@@ -310,7 +323,7 @@ module mbo_cmd_parse_sva
 
   // Pool counts
   a_io_free_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) parse_all_io_free <= TAG_W'(IO_TAGS))
+  assert property (@(posedge clk) disable iff (!rst_n) parse_all_io_free <= TAG_W'(IO_TAG_COUNT))
   else $error("I/O free count %0d above the pool size", parse_all_io_free);
 
   for (genvar f = 0; f < MAX_FUNCS; f++) begin : g_admin_bound

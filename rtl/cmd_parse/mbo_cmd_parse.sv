@@ -6,6 +6,7 @@ module mbo_cmd_parse
 #(
     parameter int NUM_FUNCS = PF_FUNCS,
     parameter int IOQ_PER_FUNC = PF_IOQ_PER_FUNC,
+    parameter int IO_TAG_COUNT = IO_TAGS,
     localparam int QUEUES_PER_FUNC = IOQ_PER_FUNC + 1,
     localparam int NUM_QUEUES = NUM_FUNCS * QUEUES_PER_FUNC
 ) (
@@ -502,7 +503,8 @@ module mbo_cmd_parse
   end
 
   mbo_cmd_parse_tags #(
-      .NUM_FUNCS(NUM_FUNCS)
+      .NUM_FUNCS   (NUM_FUNCS),
+      .IO_TAG_COUNT(IO_TAG_COUNT)
   ) u_tags (
       .clk             (clk),
       .rst_n           (rst_n),

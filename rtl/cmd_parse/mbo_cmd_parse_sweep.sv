@@ -4,7 +4,8 @@ module mbo_cmd_parse_sweep
   import mbo_pkg::*;
   import mbo_cmd_parse_pkg::*;
 #(
-    parameter int NUM_FUNCS = PF_FUNCS
+    parameter int NUM_FUNCS = PF_FUNCS,
+    parameter int IO_TAG_COUNT = IO_TAGS
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,7 +20,7 @@ module mbo_cmd_parse_sweep
     // The PF build has no function table.
     /* verilator lint_off UNUSEDSIGNAL */
     input logic                       alloc_io_s5,
-    input logic [$clog2(IO_TAGS)-1:0] alloc_io_tag_s5,
+    input logic [$clog2(IO_TAG_COUNT)-1:0] alloc_io_tag_s5,
     input logic [           FN_W-1:0] alloc_fn_s5,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [      NUM_FUNCS-1:0] alloc_fn_hit_s5,
@@ -36,9 +37,11 @@ module mbo_cmd_parse_sweep
     output logic [MAX_FUNCS-1:0] fn_idle
 );
 
-  localparam int TAGS = num_tags_of(NUM_FUNCS);
+  localparam int TAGS = IO_TAG_COUNT + admin_tags_of(NUM_FUNCS);
+  localparam int LAST_TAG = ADMIN_TAG_BASE + admin_tags_of(NUM_FUNCS) - 1;
   localparam int ADMIN_PER_FUNC = admin_tags_of(NUM_FUNCS) / NUM_FUNCS;
-  localparam int IO_TAG_W = $clog2(IO_TAGS);
+  localparam int IO_TAG_W = $clog2(IO_TAG_COUNT);
+  localparam int ADMIN_STEP = ADMIN_TAG_BASE - IO_TAG_COUNT + 1;
   localparam int ADMIN_LOCAL_W = (ADMIN_PER_FUNC > 1) ? $clog2(ADMIN_PER_FUNC) : 1;
   localparam int FN_COUNT_W = $clog2(TAGS + 1);
   localparam int FN_SEL_W = (NUM_FUNCS > 1) ? $clog2(NUM_FUNCS) : 1;
@@ -60,6 +63,7 @@ module mbo_cmd_parse_sweep
   logic                                    sweep_active;
   logic [    FN_SEL_W-1:0]                 sweep_fn;
   logic [       TAG_W-1:0]                 sweep_tag;
+  logic [       TAG_W-1:0]                 sweep_step;
   logic                                    sweep_valid_b;
   logic [        FN_W-1:0]                 sweep_io_fn_b;
   logic [        FN_W-1:0]                 sweep_tag_fn_b;
@@ -98,6 +102,10 @@ module mbo_cmd_parse_sweep
     end
   end
 
+  // Step from the last I/O tag to the first admin tag
+  // The step is 1 at the package I/O tag count.
+  assign sweep_step = (sweep_tag == TAG_W'(IO_TAG_COUNT - 1)) ? TAG_W'(ADMIN_STEP) : TAG_W'(1);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sweep_wanted <= '0;
@@ -117,8 +125,8 @@ module mbo_cmd_parse_sweep
         sweep_fn     <= sweep_start_fn;
         sweep_tag    <= '0;
       end else if (sweep_active) begin
-        sweep_active <= sweep_tag != TAG_W'(TAGS - 1);
-        sweep_tag    <= sweep_tag + 1'b1;
+        sweep_active <= sweep_tag != TAG_W'(LAST_TAG);
+        sweep_tag    <= sweep_tag + sweep_step;
       end
     end
   end
@@ -126,7 +134,7 @@ module mbo_cmd_parse_sweep
   // Sweep A read the function of the tag
   if (NUM_FUNCS > 1) begin : g_fn_table
     mbo_ram_1r1w #(
-        .DEPTH(IO_TAGS),
+        .DEPTH(IO_TAG_COUNT),
         .WIDTH(FN_W)
     ) u_fn_table (
         .clk  (clk),

@@ -4,7 +4,8 @@ module mbo_cmd_parse_tags
   import mbo_pkg::*;
   import mbo_cmd_parse_pkg::*;
 #(
-    parameter int NUM_FUNCS = PF_FUNCS
+    parameter int NUM_FUNCS = PF_FUNCS,
+    parameter int IO_TAG_COUNT = IO_TAGS
 ) (
     input logic clk,
     input logic rst_n,
@@ -54,9 +55,12 @@ module mbo_cmd_parse_tags
     output logic            [MAX_FUNCS-1:0]      fn_idle
 );
 
-  localparam int TAGS = num_tags_of(NUM_FUNCS);
-  localparam int ADMIN_PER_FUNC = admin_tags_of(NUM_FUNCS) / NUM_FUNCS;
-  localparam int IO_TAG_W = $clog2(IO_TAGS);
+  localparam int ADMIN_TAGS = admin_tags_of(NUM_FUNCS);
+  localparam int TAGS = IO_TAG_COUNT + ADMIN_TAGS;
+  localparam int ADMIN_PER_FUNC = ADMIN_TAGS / NUM_FUNCS;
+  localparam int IO_TAG_W = $clog2(IO_TAG_COUNT);
+  localparam int ADMIN_TAG_W = $clog2(ADMIN_TAGS);
+  localparam int INDEX_W = $clog2(TAGS);
   localparam int ADMIN_LOCAL_W = (ADMIN_PER_FUNC > 1) ? $clog2(ADMIN_PER_FUNC) : 1;
   localparam int ADMIN_FREE_W = 7;
   localparam int POOL_SEL_W = (NUM_FUNCS > 1) ? $clog2(NUM_FUNCS) : 1;
@@ -64,7 +68,7 @@ module mbo_cmd_parse_tags
   localparam int MEMBER_W = 5;
   localparam int GROUP_SIZE = 1 << MEMBER_W;
   localparam int GROUPS = TAGS / GROUP_SIZE;
-  localparam int GROUP_W = TAG_W - MEMBER_W;
+  localparam int GROUP_W = INDEX_W - MEMBER_W;
 
   // Tag decoded into a group and a member within it
   typedef struct packed {
@@ -98,8 +102,8 @@ module mbo_cmd_parse_tags
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                                    io_ready;
   logic         [        NUM_FUNCS-1:0]                    admin_ready;
-  logic         [$clog2(IO_TAGS+1)-1:0]                    io_fresh_count;
-  logic         [$clog2(IO_TAGS+1)-1:0]                    io_fifo_count;
+  logic         [$clog2(IO_TAG_COUNT+1)-1:0]               io_fresh_count;
+  logic         [$clog2(IO_TAG_COUNT+1)-1:0]               io_fifo_count;
   logic                                                    io_free_ready;
   logic         [        NUM_FUNCS-1:0]                    admin_free_ready;
   logic                                                    alloc_ready_s5;
@@ -144,13 +148,28 @@ module mbo_cmd_parse_tags
   logic                                                    sweep_hit_b;
   logic         [            TAG_W-1:0]                    sweep_tag_b;
 
+  // Place the admin tags right after the I/O tags in the state and table
+  // At the package I/O tag count the index is the tag itself.
+  function automatic logic [INDEX_W-1:0] tag_index(input logic [TAG_W-1:0] tag);
+    return tag[TAG_W-1] ? INDEX_W'(IO_TAG_COUNT) + INDEX_W'(tag[ADMIN_TAG_W-1:0])
+        : INDEX_W'(tag[IO_TAG_W-1:0]);
+  endfunction
+
+  // Refuse a tag past either pool, so that it never selects a state bit
+  function automatic logic tag_in_range(input logic [TAG_W-1:0] tag);
+    return tag[TAG_W-1] ? ((tag - TAG_W'(ADMIN_TAG_BASE)) < TAG_W'(ADMIN_TAGS))
+        : (tag < TAG_W'(IO_TAG_COUNT));
+  endfunction
+
   function automatic tag_select_t tag_select(input logic valid, input logic [TAG_W-1:0] tag);
-    tag_select_t select;
+    tag_select_t        select;
+    logic [INDEX_W-1:0] index;
+    index = tag_index(tag);
     for (int g = 0; g < GROUPS; g++) begin
-      select.group[g] = valid && (tag[TAG_W-1:MEMBER_W] == GROUP_W'(g));
+      select.group[g] = valid && tag_in_range(tag) && (index[INDEX_W-1:MEMBER_W] == GROUP_W'(g));
     end
     for (int m = 0; m < GROUP_SIZE; m++) begin
-      select.member[m] = tag[MEMBER_W-1:0] == MEMBER_W'(m);
+      select.member[m] = index[MEMBER_W-1:0] == MEMBER_W'(m);
     end
     return select;
   endfunction
@@ -206,7 +225,7 @@ module mbo_cmd_parse_tags
 
   // I/O pool
   mbo_cmd_parse_free_list #(
-      .DEPTH(IO_TAGS)
+      .DEPTH(IO_TAG_COUNT)
   ) u_io_pool (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -418,10 +437,10 @@ module mbo_cmd_parse_tags
       .clk  (clk),
       .rst_n(rst_n),
       .re   (claim_valid_s1),
-      .raddr(claim_tag_s1),
+      .raddr(tag_index(claim_tag_s1)),
       .rdata(table_rdata_s2),
       .we   (alloc_valid_s5 && alloc_take_s5),
-      .waddr(alloc_tag_s5),
+      .waddr(tag_index(alloc_tag_s5)),
       .wdata(alloc_entry_s5)
   );
 
@@ -444,7 +463,8 @@ module mbo_cmd_parse_tags
 
   // Disable sweep and front-end counts
   mbo_cmd_parse_sweep #(
-      .NUM_FUNCS(NUM_FUNCS)
+      .NUM_FUNCS   (NUM_FUNCS),
+      .IO_TAG_COUNT(IO_TAG_COUNT)
   ) u_sweep (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -478,7 +498,7 @@ module mbo_cmd_parse_tags
     if (!rst_n) begin
       entry_done_valid <= 1'b0;
       entry_done       <= '0;
-      io_free          <= TAG_W'(IO_TAGS);
+      io_free          <= TAG_W'(IO_TAG_COUNT);
       admin_free       <= '0;
       for (int f = 0; f < NUM_FUNCS; f++) begin
         admin_free[f] <= ADMIN_FREE_W'(ADMIN_PER_FUNC);

@@ -4,7 +4,8 @@
 
 module tb_mbo_cmd_parse #(
     parameter int NUM_FUNCS = 32,
-    parameter int IOQ_PER_FUNC = 8
+    parameter int IOQ_PER_FUNC = 8,
+    parameter int IO_TAG_COUNT = mbo_pkg::IO_TAGS
 );
   import mbo_pkg::*;
 
@@ -13,7 +14,7 @@ module tb_mbo_cmd_parse #(
   localparam int QUEUES_PER_FUNC = IOQ_PER_FUNC + 1;
   localparam int NUM_QUEUES = NUM_FUNCS * QUEUES_PER_FUNC;
   localparam int ADMIN_PER_FUNC = admin_tags_of(NUM_FUNCS) / NUM_FUNCS;
-  localparam int TAGS = num_tags_of(NUM_FUNCS);
+  localparam int TAGS = IO_TAG_COUNT + admin_tags_of(NUM_FUNCS);
   localparam int RANDOM_ENTRIES = 3000;
   localparam int QUIET_TIMEOUT = 20000;
   localparam int CLAIM_LATENCY = 3;
@@ -138,7 +139,8 @@ module tb_mbo_cmd_parse #(
 
   mbo_cmd_parse #(
       .NUM_FUNCS   (NUM_FUNCS),
-      .IOQ_PER_FUNC(IOQ_PER_FUNC)
+      .IOQ_PER_FUNC(IOQ_PER_FUNC),
+      .IO_TAG_COUNT(IO_TAG_COUNT)
   ) u_dut (
       .clk                       (clk),
       .rst_n                     (rst_n),
@@ -331,7 +333,7 @@ module tb_mbo_cmd_parse #(
     if (pick < 10 && admin_out[fn] >= ADMIN_PER_FUNC) begin
       pick = 50;
     end
-    while (io_out >= IO_TAGS - 16) begin
+    while (io_out >= IO_TAG_COUNT - 16) begin
       @(posedge clk);
     end
     if (pick < 10) begin
@@ -393,7 +395,7 @@ module tb_mbo_cmd_parse #(
       if (tag < admin_base(fn) || tag >= admin_base(fn) + ADMIN_PER_FUNC) begin
         fail($sformatf("admin tag %0d outside the pool of function %0d", tag, fn));
       end
-    end else if (tag >= IO_TAGS) begin
+    end else if (tag >= IO_TAG_COUNT) begin
       fail($sformatf("I/O command with tag %0d", tag));
     end
     if (owned.exists(tag)) begin
@@ -535,7 +537,7 @@ module tb_mbo_cmd_parse #(
     for (int i = 0; i < to_complete.size(); i++) begin
       int unsigned tag;
       tag = to_complete[i];
-      if (owned[tag].fn == fn && tag >= IO_TAGS) begin
+      if (owned[tag].fn == fn && tag >= ADMIN_TAG_BASE) begin
         to_complete.delete(i);
         complete_tag(tag);
         return;
@@ -893,7 +895,7 @@ module tb_mbo_cmd_parse #(
     end
     cpl_parse_free_valid <= 1'b0;
     owned.delete(tag);
-    if (tag >= IO_TAGS) admin_out[o.fn]--;
+    if (tag >= ADMIN_TAG_BASE) admin_out[o.fn]--;
     else io_out--;
   endtask
 
@@ -953,10 +955,10 @@ module tb_mbo_cmd_parse #(
     io_owned = 0;
     foreach (admin_owned[f]) admin_owned[f] = 0;
     foreach (owned[tag]) begin
-      if (tag < IO_TAGS) io_owned++;
+      if (tag < ADMIN_TAG_BASE) io_owned++;
       else admin_owned[owned[tag].fn]++;
     end
-    if (parse_all_io_free != TAG_W'(IO_TAGS - io_owned)) begin
+    if (parse_all_io_free != TAG_W'(IO_TAG_COUNT - io_owned)) begin
       fail($sformatf("%s: %0d free I/O tags with %0d owned", phase, parse_all_io_free, io_owned));
     end
     for (int f = 0; f < NUM_FUNCS; f++) begin
@@ -1012,14 +1014,14 @@ module tb_mbo_cmd_parse #(
   function automatic int unsigned owned_io();
     int unsigned count;
     count = 0;
-    foreach (owned[tag]) if (tag < IO_TAGS) count++;
+    foreach (owned[tag]) if (tag < ADMIN_TAG_BASE) count++;
     return count;
   endfunction
 
   function automatic int unsigned owned_admin(input int unsigned fn);
     int unsigned count;
     count = 0;
-    foreach (owned[tag]) if (tag >= IO_TAGS && owned[tag].fn == fn) count++;
+    foreach (owned[tag]) if (tag >= ADMIN_TAG_BASE && owned[tag].fn == fn) count++;
     return count;
   endfunction
 
@@ -1096,7 +1098,7 @@ module tb_mbo_cmd_parse #(
     end
 
     // Closed tags are back in the pools, and the held entries keep theirs
-    io_free_expect = IO_TAGS - owned_io() - HELD_OTHER_IO;
+    io_free_expect = IO_TAG_COUNT - owned_io() - HELD_OTHER_IO;
     if (parse_all_io_free != TAG_W'(io_free_expect)) begin
       fail($sformatf(
            "%0d free I/O tags after the disable, expected %0d", parse_all_io_free, io_free_expect));
@@ -1339,7 +1341,8 @@ module tb_mbo_cmd_parse #(
       seed = 1;
     end
     void'($urandom(seed));
-    $display("tb_mbo_cmd_parse: seed %0d, %0d functions, %0d tags", seed, NUM_FUNCS, TAGS);
+    $display("tb_mbo_cmd_parse: seed %0d, %0d functions, %0d tags of which %0d I/O", seed,
+             NUM_FUNCS, TAGS, IO_TAG_COUNT);
 
     rst_n = 1'b0;
     fetch_parse_sqe_valid = 1'b0;
@@ -1435,7 +1438,7 @@ module tb_mbo_cmd_parse #(
     end
     wrap_tag = 0;
     foreach (owned[tag]) begin
-      if (owned[tag].fn == victim && tag >= IO_TAGS && wrap_tag == 0) begin
+      if (owned[tag].fn == victim && tag >= ADMIN_TAG_BASE && wrap_tag == 0) begin
         wrap_tag = tag;
         owned[tag].keep = 1'b1;
       end
