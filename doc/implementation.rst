@@ -88,7 +88,7 @@ earlier commit, and the others from ``make synth-units`` at the RTL of commit c1
      - 39,809 and 2 macros
    * - cmd_parse
      - ``mbo_cmd_parse``
-     - none, not laid out
+     - none, not laid out, because no I/O tag count brings it under the limit
      - 99,471 and 129 macros
    * - prp_walk
      - ``mbo_prp_walk``
@@ -128,12 +128,33 @@ earlier commit, and the others from ``make synth-units`` at the RTL of commit c1
      - 21,049
 
 Five units are past the limit at PF size and have no reduced size at this release, so ``make pnr``
-stops each of them after synthesis and the report lists it without figures. In the parser, the PRP
-walker and the two data movers most of the logic is state held for each of the 1,024 I/O tags, and
-the tag count and the other sizes of that state are package constants. No parameter shrinks them
-with their structure unchanged. The function count is already 1 at PF size, the walker and the
-movers do not use the queue count, and in the parser the queue count sets only the width of the SQ
-state inputs. A reduced layout of these four needs a size parameter in the RTL. The completion
+stops each of them after synthesis and the report lists it without figures. In the PRP walker and
+the two data movers most of the logic is state held for each of the 1,024 I/O tags, and the tag
+count and the other sizes of that state are package constants. No parameter shrinks them with
+their structure unchanged. The function count is already 1 at PF size and the walker and the
+movers do not use the queue count, so a reduced layout of these three needs a size parameter in the
+RTL.
+
+The parser takes its I/O tag count as the parameter ``IO_TAG_COUNT``, which is the package's 1,024
+unless set. It sizes the tag state, the command table, the I/O free list and the disable sweep,
+and the admin tags keep their numbers from 1,024 on. Its cells fall much less than its tag count,
+because most of them hold and move the 64-byte entries: the five pipeline stages, the two
+six-entry dispatch queues and the two offer stages. The table gives the cells of
+``make pnr-synth-cmd_parse`` at PF size with fewer I/O tags. Neither size is near the limit, so the
+parser has no layout parameters in ``syn/units.mk``. A reduced layout of the parser needs fewer
+or narrower entry copies in the RTL.
+
+.. list-table:: Parser cells with fewer I/O tags
+   :header-rows: 1
+
+   * - ``IO_TAG_COUNT``
+     - cells after synthesis
+   * - 256
+     - 89,337
+   * - 32
+     - 73,082
+
+The completion
 engine also keeps state for each CQ, so a smaller ``IOQ_PER_FUNC`` would shrink it with the same
 structure, but its size at a reduced queue count has not been measured and its per-tag state stays.
 

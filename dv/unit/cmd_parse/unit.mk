@@ -31,7 +31,7 @@ CMD_PARSE_SRCS := \
 	$(CMD_PARSE_ROOT)/dv/sva/mbo_cmd_parse_bind.sv \
 	$(CMD_PARSE_UNIT_DIR)/tb_mbo_cmd_parse.sv
 
-UNIT_TESTS += tb_mbo_cmd_parse tb_mbo_cmd_parse_pf tb_mbo_cmd_parse_layout
+UNIT_TESTS += tb_mbo_cmd_parse tb_mbo_cmd_parse_pf tb_mbo_cmd_parse_reduced
 
 tb_mbo_cmd_parse_TOP := tb_mbo_cmd_parse
 tb_mbo_cmd_parse_SRCS := $(CMD_PARSE_SRCS)
@@ -39,5 +39,5 @@ tb_mbo_cmd_parse_SRCS := $(CMD_PARSE_SRCS)
 tb_mbo_cmd_parse_pf_TOP := tb_mbo_cmd_parse_pf
 tb_mbo_cmd_parse_pf_SRCS := $(CMD_PARSE_SRCS) $(CMD_PARSE_UNIT_DIR)/tb_mbo_cmd_parse_pf.sv
 
-tb_mbo_cmd_parse_layout_TOP := tb_mbo_cmd_parse_layout
-tb_mbo_cmd_parse_layout_SRCS := $(CMD_PARSE_SRCS) $(CMD_PARSE_UNIT_DIR)/tb_mbo_cmd_parse_layout.sv
+tb_mbo_cmd_parse_reduced_TOP := tb_mbo_cmd_parse_reduced
+tb_mbo_cmd_parse_reduced_SRCS := $(CMD_PARSE_SRCS) $(CMD_PARSE_UNIT_DIR)/tb_mbo_cmd_parse_reduced.sv
