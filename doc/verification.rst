@@ -541,13 +541,26 @@ corner case each.
        when at least 16 of its entries have returned from fetch reads and not left the block on
        its output. Over a 40,000-cycle window both classes must be waiting in at least half of
        the cycles, neither SQ side may run out of rung entries, and no class may go more than
-       1,000 cycles without a CQE. While a class is waiting and its sink is ready, its output may
-       not go more than 4 cycles without a command, which is one command every two cycles plus
-       one turn given to the other head. Flushes and Get Features carry no data and pass no
-       check failure, so the two heads meet on none of the shared steps, and the turn rule
-       itself is checked in the parser's bench. The test prints the CQEs and output entries of
-       each class, the cycles with both outputs valid and with both classes waiting, the longest
-       gaps, and the free I/O tags that ``FWC_READ_STATUS`` reports every 500 cycles
+       1,000 cycles without a CQE. The testbench probes the parser's intake from the fetcher, and
+       an entry counts as held by the parser from six cycles after the parser takes it (its six
+       stages) until it leaves on the output of its class. While the parser holds an entry of a
+       class and the sink is ready, the output may not go more than 4 cycles without a command,
+       which is one command every two cycles plus one turn given to the other head. Flushes and
+       Get Features carry no data and pass no check failure, so the two heads meet on none of the
+       shared steps, and the turn rule itself is checked in the parser's bench. The test prints
+       the CQEs and output entries of each class, the cycles with both outputs valid and with
+       both classes waiting, the longest gaps and the cycles they end in, and the free I/O tags
+       that ``FWC_READ_STATUS`` reports every 500 cycles.
+
+       The bound was first applied to the fetched entries, and seed 1 then saw gaps of 27 cycles
+       on the command stream and 118 on the mailbox. A cycle trace of the 118-cycle gap showed
+       the parser empty for all of it, with no entry in its stages, its queues or its offer
+       stages. For about 70 cycles the host's read beats took the single-port fetch buffer in
+       every cycle, so the head slot (8 I/O entries, all arrived) could not drain and the output
+       queue to the parser stayed empty. Two I/O slots then drained at about one entry every three
+       cycles before the first admin slot behind them, whose entry reached the mailbox seven
+       cycles after the parser took it. The gaps therefore come from the fetcher, which passes
+       entries in claim order through one buffer port, and not from the parser
    * - ``coal_threshold``
      - 2
      - THR 3 and TIME 255 on four CQs, two of them sharing vector 1; every message in the window

@@ -113,4 +113,8 @@ interface mbo_tb_if
   logic [MAX_FUNCS-1:0]  cfg_flr_req;
   logic [MAX_FUNCS-1:0]  cfg_flr_done;
 
+  // Parser intake, probed inside the DUT
+  logic                  parse_take;
+  logic                  parse_take_admin;
+
 endinterface

@@ -111,6 +111,13 @@ module tb_top;
     .cfg_flr_req(bus.cfg_flr_req),
     .cfg_flr_done(bus.cfg_flr_done)
   );
+
+  // Probe the entries the parser takes from the fetcher
+  assign bus.parse_take = dut.u_nvme.fetch_parse_sqe_valid && dut.u_nvme.parse_fetch_sqe_ready;
+  assign bus.parse_take_admin = dut.u_nvme.fetch_parse_sqe.qid == '0;
+`else
+  assign bus.parse_take = 1'b0;
+  assign bus.parse_take_admin = 1'b0;
 `endif
 
   // Clock, 1739 ps

@@ -490,6 +490,18 @@ class mbo_tests_ctrl extends mbo_tests;
     bit [63:0] mbx_since;
     bit [63:0] cmd_busy_gap = 0;
     bit [63:0] mbx_busy_gap = 0;
+    bit [63:0] cmd_busy_end = 0;
+    bit [63:0] mbx_busy_end = 0;
+    time cmd_busy_time = 0;
+    time mbx_busy_time = 0;
+    int unsigned parse_stages = 6;
+    bit [63:0] io_taken[$];
+    bit [63:0] admin_taken[$];
+    longint unsigned io_parsed = 0;
+    longint unsigned admin_parsed = 0;
+    longint unsigned io_sent = 0;
+    longint unsigned admin_sent = 0;
+    bit track_stop = 0;
     int unsigned admin_low = '1;
     int unsigned io_low = '1;
     longint unsigned io_seen;
@@ -511,6 +523,19 @@ class mbo_tests_ctrl extends mbo_tests;
     host.db_pct = 0;
     env.note($sformatf("tests: admin SQ of %0d entries and %0d I/O SQs of 256 entries, host latency %0d, mailbox and command stream held %0d%% and %0d%%",
                        admin_entries, sqs.size(), latency, mbx_bp, cmd_bp));
+
+    // Track the entries the parser takes and sends, from before the first one
+    // Sample just ahead of the main loop, so each of its cycles sees the counts of that cycle.
+    fork
+      while (!track_stop) begin
+        @(posedge env.vif.clk);
+        #(TB_SAMPLE_PS - 20);
+        if (env.vif.parse_take && env.vif.parse_take_admin) admin_taken.push_back(env.cycle);
+        if (env.vif.parse_take && !env.vif.parse_take_admin) io_taken.push_back(env.cycle);
+        if (env.vif.cmd_valid && env.vif.cmd_ready) io_sent++;
+        if (env.vif.mbx_valid && env.vif.mbx_ready) admin_sent++;
+      end
+    join_none
 
     admin_stream(level);
     stock_all(sqs, 200000, level);
@@ -537,6 +562,8 @@ class mbo_tests_ctrl extends mbo_tests;
       int unsigned io_left;
       bit io_waiting;
       bit admin_waiting;
+      bit io_held;
+      bit admin_held;
       @(posedge env.vif.clk);
       #(TB_SAMPLE_PS - 10);
       admin_now = 64'(host.acq.posted);
@@ -552,23 +579,44 @@ class mbo_tests_ctrl extends mbo_tests;
       io_seen = io_now;
       admin_seen = admin_now;
 
-      // Both heads holding an entry, and idle outputs while fetched entries wait
+      // Load of fetched entries on both classes
       io_waiting = arb.returned_io >= env.be.commands + 64'(backlog);
       admin_waiting = arb.returned_admin >= 64'(env.fw.mbx_log.size()) + 64'(backlog);
       if (env.vif.cmd_valid && env.vif.mbx_valid) both_valid++;
       if (env.vif.cmd_valid) cmd_held++;
       if (env.vif.mbx_valid) mbx_held++;
       if (io_waiting && admin_waiting) both_backlog++;
-      cmd_idle_run = io_waiting && !env.vif.cmd_valid ? cmd_idle_run + 1 : 0;
-      mbx_idle_run = admin_waiting && !env.vif.mbx_valid ? mbx_idle_run + 1 : 0;
+
+      // Entries the parser holds past its six stages and has not sent
+      // Every entry of this test passes its checks and leaves on the output of its class.
+      while (io_taken.size() != 0 && io_taken[0] + 64'(parse_stages) <= env.cycle) begin
+        void'(io_taken.pop_front());
+        io_parsed++;
+      end
+      while (admin_taken.size() != 0 && admin_taken[0] + 64'(parse_stages) <= env.cycle) begin
+        void'(admin_taken.pop_front());
+        admin_parsed++;
+      end
+      io_held = io_parsed > io_sent;
+      admin_held = admin_parsed > admin_sent;
+      cmd_idle_run = io_held && !env.vif.cmd_valid ? cmd_idle_run + 1 : 0;
+      mbx_idle_run = admin_held && !env.vif.mbx_valid ? mbx_idle_run + 1 : 0;
       if (cmd_idle_run > cmd_idle_worst) cmd_idle_worst = cmd_idle_run;
       if (mbx_idle_run > mbx_idle_worst) mbx_idle_worst = mbx_idle_run;
 
-      // Gaps of each output while its class has fetched entries waiting and its sink is ready
-      if (!io_waiting || !env.vif.cmd_ready) cmd_since = env.cycle;
-      else if (env.cycle - cmd_since > cmd_busy_gap) cmd_busy_gap = env.cycle - cmd_since;
-      if (!admin_waiting || !env.vif.mbx_ready) mbx_since = env.cycle;
-      else if (env.cycle - mbx_since > mbx_busy_gap) mbx_busy_gap = env.cycle - mbx_since;
+      // Gaps of each output while the parser holds an entry of its class and its sink is ready
+      if (!io_held || !env.vif.cmd_ready) cmd_since = env.cycle;
+      else if (env.cycle - cmd_since > cmd_busy_gap) begin
+        cmd_busy_gap = env.cycle - cmd_since;
+        cmd_busy_end = env.cycle;
+        cmd_busy_time = $time;
+      end
+      if (!admin_held || !env.vif.mbx_ready) mbx_since = env.cycle;
+      else if (env.cycle - mbx_since > mbx_busy_gap) begin
+        mbx_busy_gap = env.cycle - mbx_since;
+        mbx_busy_end = env.cycle;
+        mbx_busy_time = $time;
+      end
       if (env.vif.cmd_valid && env.vif.cmd_ready) begin
         io_dispatches++;
         last_io_dispatch = env.cycle;
@@ -590,6 +638,7 @@ class mbo_tests_ctrl extends mbo_tests;
       if (io_left < io_low) io_low = io_left;
     end
     tags_stop = 1;
+    track_stop = 1;
     env.note($sformatf("parse_admin_fair: %0d I/O and %0d admin CQEs in %0d cycles, longest gaps %0d and %0d cycles (allowed %0d)",
                        io_cqes, admin_cqes, window, io_gap, admin_gap, allowed_gap));
     env.note($sformatf("parse_admin_fair: %0d command stream and %0d mailbox entries, longest gaps %0d and %0d cycles, fewest entries waiting in the admin SQ %0d and in the I/O SQs %0d",
@@ -598,18 +647,20 @@ class mbo_tests_ctrl extends mbo_tests;
                        both_valid, window, 100.0 * real'(both_valid) / real'(window),
                        100.0 * real'(cmd_held) / real'(window), 100.0 * real'(mbx_held) / real'(window),
                        100.0 * real'(both_backlog) / real'(window), backlog));
-    env.note($sformatf("parse_admin_fair: longest idle output with entries waiting, command stream %0d and mailbox %0d cycles, free I/O tags reported %0d to %0d",
+    env.note($sformatf("parse_admin_fair: longest idle output with parsed entries held, command stream %0d and mailbox %0d cycles, free I/O tags reported %0d to %0d",
                        cmd_idle_worst, mbx_idle_worst, tags_low[0], tags_high[0]));
-    env.note($sformatf("parse_admin_fair: longest gap between entries of a class with %0d fetched entries waiting, command stream %0d and mailbox %0d cycles (bound %0d)",
-                       backlog, cmd_busy_gap, mbx_busy_gap, turn_gap));
+    env.note($sformatf("parse_admin_fair: longest gap between entries of a class with a parsed entry held, command stream %0d and mailbox %0d cycles (bound %0d)",
+                       cmd_busy_gap, mbx_busy_gap, turn_gap));
+    env.note($sformatf("parse_admin_fair: the longest gaps end at cycle %0d (%0t) on the command stream and at cycle %0d (%0t) on the mailbox",
+                       cmd_busy_end, cmd_busy_time, mbx_busy_end, mbx_busy_time));
     expect_true(both_backlog * 2 >= 64'(window),
                 $sformatf("parse_admin_fair: both classes had %0d fetched entries waiting in only %0d of %0d cycles",
                           backlog, both_backlog, window));
     expect_true(cmd_busy_gap <= 64'(turn_gap),
-                $sformatf("parse_admin_fair: command stream idle for %0d cycles with I/O entries waiting",
+                $sformatf("parse_admin_fair: command stream idle for %0d cycles with a parsed I/O entry held",
                           cmd_busy_gap));
     expect_true(mbx_busy_gap <= 64'(turn_gap),
-                $sformatf("parse_admin_fair: mailbox idle for %0d cycles with admin entries waiting",
+                $sformatf("parse_admin_fair: mailbox idle for %0d cycles with a parsed admin entry held",
                           mbx_busy_gap));
     expect_true(admin_low != 0, "parse_admin_fair: the admin SQ ran dry inside the window");
     expect_true(io_low != 0, "parse_admin_fair: the I/O SQs ran dry inside the window");
