@@ -8,50 +8,50 @@ module mbo_cmd_parse_sva
     localparam int TAGS         = num_tags_of(NUM_FUNCS),
     localparam int STATE_TAGS   = IO_TAG_COUNT + admin_tags_of(NUM_FUNCS)
 ) (
-    input logic                                            clk,
-    input logic                                            rst_n,
-    input logic                                            fetch_parse_sqe_valid,
-    input logic                                            parse_fetch_sqe_ready,
-    input logic                                            parse_arb_entry_done_valid,
-    input logic               [    TAG_W-1:0]              parse_all_io_free,
-    input logic               [MAX_FUNCS-1:0][        6:0] parse_all_admin_free,
-    input logic                                            cmd_valid,
-    input logic                                            cmd_ready,
-    input mbo_cmd_t                                        cmd,
-    input logic                                            mbx_valid,
-    input logic                                            mbx_ready,
-    input mbo_mbx_t                                        mbx,
-    input logic                                            parse_walk_reg_valid,
-    input logic                                            walk_parse_reg_ready,
-    input mbo_prp_reg_t                                    parse_walk_reg,
-    input logic                                            parse_rd_release_valid,
-    input logic                                            rd_parse_release_ready,
-    input mbo_h2d_release_t                                parse_rd_release,
-    input logic                                            cpl_parse_claim_valid,
-    input logic               [    TAG_W-1:0]              cpl_parse_claim_tag,
-    input logic                                            parse_cpl_claim_rsp_valid,
-    input mbo_cpl_claim_rsp_t                              parse_cpl_claim_rsp,
-    input logic                                            cpl_parse_free_valid,
-    input logic                                            parse_cpl_free_ready,
-    input logic               [    TAG_W-1:0]              cpl_parse_free_tag,
-    input logic                                            parse_err_valid,
-    input logic                                            err_parse_ready,
-    input mbo_err_rec_t                                    parse_err_record,
-    input logic                                            alloc_s5,
-    input logic               [    TAG_W-1:0]              alloc_tag_s5,
-    input logic                                            alloc_ready_s5,
-    input logic                                            alloc_pick_match_s5,
-    input logic                                            disp_push,
-    input logic                                            disp_in_ready,
-    input mbo_fn_state_t      [MAX_FUNCS-1:0]              ctrl_all_fn_state,
-    input logic               [     FN_W-1:0]              alloc_fn_s5,
-    input logic               [  EPOCH_W-1:0]              alloc_epoch_s5,
-    input logic               [STATE_TAGS-1:0]             tag_stale,
-    input logic                                            front_free_valid,
-    input logic               [    TAG_W-1:0]              front_free_tag,
-    input logic               [          1:0]              main_release,
-    input logic               [          1:0][   FN_W-1:0] main_release_fn,
-    input logic               [          1:0][EPOCH_W-1:0] main_release_epoch
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic                                             fetch_parse_sqe_valid,
+    input logic                                             parse_fetch_sqe_ready,
+    input logic                                             parse_arb_entry_done_valid,
+    input logic               [     TAG_W-1:0]              parse_all_io_free,
+    input logic               [ MAX_FUNCS-1:0][        6:0] parse_all_admin_free,
+    input logic                                             cmd_valid,
+    input logic                                             cmd_ready,
+    input mbo_cmd_t                                         cmd,
+    input logic                                             mbx_valid,
+    input logic                                             mbx_ready,
+    input mbo_mbx_t                                         mbx,
+    input logic                                             parse_walk_reg_valid,
+    input logic                                             walk_parse_reg_ready,
+    input mbo_prp_reg_t                                     parse_walk_reg,
+    input logic                                             parse_rd_release_valid,
+    input logic                                             rd_parse_release_ready,
+    input mbo_h2d_release_t                                 parse_rd_release,
+    input logic                                             cpl_parse_claim_valid,
+    input logic               [     TAG_W-1:0]              cpl_parse_claim_tag,
+    input logic                                             parse_cpl_claim_rsp_valid,
+    input mbo_cpl_claim_rsp_t                               parse_cpl_claim_rsp,
+    input logic                                             cpl_parse_free_valid,
+    input logic                                             parse_cpl_free_ready,
+    input logic               [     TAG_W-1:0]              cpl_parse_free_tag,
+    input logic                                             parse_err_valid,
+    input logic                                             err_parse_ready,
+    input mbo_err_rec_t                                     parse_err_record,
+    input logic                                             alloc_s5,
+    input logic               [     TAG_W-1:0]              alloc_tag_s5,
+    input logic                                             alloc_ready_s5,
+    input logic                                             alloc_pick_match_s5,
+    input logic                                             disp_push,
+    input logic                                             disp_in_ready,
+    input mbo_fn_state_t      [ MAX_FUNCS-1:0]              ctrl_all_fn_state,
+    input logic               [      FN_W-1:0]              alloc_fn_s5,
+    input logic               [   EPOCH_W-1:0]              alloc_epoch_s5,
+    input logic               [STATE_TAGS-1:0]              tag_stale,
+    input logic                                             front_free_valid,
+    input logic               [     TAG_W-1:0]              front_free_tag,
+    input logic               [           1:0]              main_release,
+    input logic               [           1:0][   FN_W-1:0] main_release_fn,
+    input logic               [           1:0][EPOCH_W-1:0] main_release_epoch
 );
 
   // Waive the mixed reset warning in checkers. The disable iff clause samples rst_n,
@@ -238,8 +238,9 @@ module mbo_cmd_parse_sva
   else $error("error record tag %0d not owned by the parser", parse_err_record.tag);
 
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    alloc_s5 |-> tag_known(alloc_tag_s5) && (tag_state[alloc_tag_s5] == STATE_FREE))
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_s5 |-> tag_known(
+      alloc_tag_s5
+  ) && (tag_state[alloc_tag_s5] == STATE_FREE))
   else $error("allocated tag %0d is not free", alloc_tag_s5);
 
   a_alloc_ready :
@@ -257,8 +258,9 @@ module mbo_cmd_parse_sva
   else $error("freed tag %0d is not held by the completion engine", cpl_parse_free_tag);
 
   a_front_free_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    front_free_valid |-> tag_known(front_free_tag) && (tag_state[front_free_tag] == STATE_FRONT))
+  assert property (@(posedge clk) disable iff (!rst_n) front_free_valid |-> tag_known(
+      front_free_tag
+  ) && (tag_state[front_free_tag] == STATE_FRONT))
   else $error("front end freed tag %0d that it does not own", front_free_tag);
 
   a_one_free_port :
@@ -277,8 +279,9 @@ module mbo_cmd_parse_sva
   end
 
   a_alloc_not_stale :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    alloc_s5 |-> !tag_stale[state_index(alloc_tag_s5)])
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_s5 |-> !tag_stale[state_index(
+      alloc_tag_s5
+  )])
   else $error("tag %0d handed out while it carries a stale mark", alloc_tag_s5);
 
   a_stale_only_out :

@@ -15,15 +15,15 @@ module mbo_cmd_parse_sweep
     input logic [NUM_FUNCS-1:0] pipe_idle,
 
     // Allocation
-    input logic                       alloc_valid_s5,
-    input logic                       alloc_take_s5,
+    input logic                            alloc_valid_s5,
+    input logic                            alloc_take_s5,
     // The PF build has no function table.
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                       alloc_io_s5,
+    input logic                            alloc_io_s5,
     input logic [$clog2(IO_TAG_COUNT)-1:0] alloc_io_tag_s5,
-    input logic [           FN_W-1:0] alloc_fn_s5,
+    input logic [                FN_W-1:0] alloc_fn_s5,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [      NUM_FUNCS-1:0] alloc_fn_hit_s5,
+    input logic [           NUM_FUNCS-1:0] alloc_fn_hit_s5,
 
     // Tags leaving the front end
     input logic [BACK_SOURCES-1:0]           back_valid,

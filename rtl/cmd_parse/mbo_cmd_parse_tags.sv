@@ -76,77 +76,77 @@ module mbo_cmd_parse_tags
     logic [GROUP_SIZE-1:0] member;
   } tag_select_t;
 
-  logic                                                    alloc_io_s5;
-  logic                                                    alloc_adm_s5;
-  logic         [       POOL_SEL_W-1:0]                    alloc_pool_s5;
-  logic         [       POOL_SEL_W-1:0]                    alloc_pool_s4;
-  logic                                                    alloc_reload_s4;
-  logic         [        NUM_FUNCS-1:0]                    alloc_pool_take_s5;
-  logic         [         IO_TAG_W-1:0]                    io_tag;
-  logic         [        NUM_FUNCS-1:0][ADMIN_LOCAL_W-1:0] admin_local;
-  logic         [        NUM_FUNCS-1:0][ADMIN_LOCAL_W-1:0] admin_fill_local;
-  logic         [    ADMIN_LOCAL_W-1:0]                    alloc_admin_local_s5;
+  logic                                                         alloc_io_s5;
+  logic                                                         alloc_adm_s5;
+  logic         [            POOL_SEL_W-1:0]                    alloc_pool_s5;
+  logic         [            POOL_SEL_W-1:0]                    alloc_pool_s4;
+  logic                                                         alloc_reload_s4;
+  logic         [             NUM_FUNCS-1:0]                    alloc_pool_take_s5;
+  logic         [              IO_TAG_W-1:0]                    io_tag;
+  logic         [             NUM_FUNCS-1:0][ADMIN_LOCAL_W-1:0] admin_local;
+  logic         [             NUM_FUNCS-1:0][ADMIN_LOCAL_W-1:0] admin_fill_local;
+  logic         [         ADMIN_LOCAL_W-1:0]                    alloc_admin_local_s5;
 
   // Frees from the completion engine and the front end share one port
-  logic                                                    return_valid;
-  logic         [            TAG_W-1:0]                    return_tag;
-  logic                                                    return_io;
-  logic                                                    return_admin;
-  logic         [       POOL_SEL_W-1:0]                    return_pool;
-  logic                                                    return_io_s1;
-  logic         [         IO_TAG_W-1:0]                    return_io_tag_s1;
-  logic         [        NUM_FUNCS-1:0]                    return_admin_s1;
-  logic         [        NUM_FUNCS-1:0][ADMIN_LOCAL_W-1:0] return_local_s1;
+  logic                                                         return_valid;
+  logic         [                 TAG_W-1:0]                    return_tag;
+  logic                                                         return_io;
+  logic                                                         return_admin;
+  logic         [            POOL_SEL_W-1:0]                    return_pool;
+  logic                                                         return_io_s1;
+  logic         [              IO_TAG_W-1:0]                    return_io_tag_s1;
+  logic         [             NUM_FUNCS-1:0]                    return_admin_s1;
+  logic         [             NUM_FUNCS-1:0][ADMIN_LOCAL_W-1:0] return_local_s1;
 
   // Pool levels seen only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                    io_ready;
-  logic         [        NUM_FUNCS-1:0]                    admin_ready;
-  logic         [$clog2(IO_TAG_COUNT+1)-1:0]               io_fresh_count;
-  logic         [$clog2(IO_TAG_COUNT+1)-1:0]               io_fifo_count;
-  logic                                                    io_free_ready;
-  logic         [        NUM_FUNCS-1:0]                    admin_free_ready;
-  logic                                                    alloc_ready_s5;
-  logic                                                    alloc_pick_match_s5;
-  logic         [        NUM_FUNCS-1:0]                    admin_fill_valid;
-  logic                                                    io_fill_valid;
-  logic         [         IO_TAG_W-1:0]                    io_fill_value;
+  logic                                                         io_ready;
+  logic         [             NUM_FUNCS-1:0]                    admin_ready;
+  logic         [$clog2(IO_TAG_COUNT+1)-1:0]                    io_fresh_count;
+  logic         [$clog2(IO_TAG_COUNT+1)-1:0]                    io_fifo_count;
+  logic                                                         io_free_ready;
+  logic         [             NUM_FUNCS-1:0]                    admin_free_ready;
+  logic                                                         alloc_ready_s5;
+  logic                                                         alloc_pick_match_s5;
+  logic         [             NUM_FUNCS-1:0]                    admin_fill_valid;
+  logic                                                         io_fill_valid;
+  logic         [              IO_TAG_W-1:0]                    io_fill_value;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Tag ownership and stale marks
-  logic         [           GROUPS-1:0][   GROUP_SIZE-1:0] tag_open;
-  logic         [           GROUPS-1:0][   GROUP_SIZE-1:0] tag_out;
-  logic         [           GROUPS-1:0][   GROUP_SIZE-1:0] tag_stale;
-  logic                                                    alloc_valid_s6;
-  logic         [            TAG_W-1:0]                    alloc_tag_s6;
-  tag_select_t                                             alloc_select_s7;
-  tag_select_t  [     BACK_SOURCES-1:0]                    back_select_s1;
-  tag_select_t                                             free_select_s1;
-  tag_select_t                                             front_select_s1;
-  tag_select_t                                             claim_select_s3;
-  tag_select_t                                             sweep_select_c;
+  logic         [                GROUPS-1:0][   GROUP_SIZE-1:0] tag_open;
+  logic         [                GROUPS-1:0][   GROUP_SIZE-1:0] tag_out;
+  logic         [                GROUPS-1:0][   GROUP_SIZE-1:0] tag_stale;
+  logic                                                         alloc_valid_s6;
+  logic         [                 TAG_W-1:0]                    alloc_tag_s6;
+  tag_select_t                                                  alloc_select_s7;
+  tag_select_t  [          BACK_SOURCES-1:0]                    back_select_s1;
+  tag_select_t                                                  free_select_s1;
+  tag_select_t                                                  front_select_s1;
+  tag_select_t                                                  claim_select_s3;
+  tag_select_t                                                  sweep_select_c;
 
   // Claim pipeline
-  logic                                                    claim_valid_s1;
-  logic         [            TAG_W-1:0]                    claim_tag_s1;
-  logic         [       GROUP_SIZE-1:0]                    claim_member_s1;
-  logic                                                    claim_valid_s2;
-  logic         [            TAG_W-1:0]                    claim_tag_s2;
-  logic         [           GROUPS-1:0]                    claim_group_s2;
-  logic         [           GROUPS-1:0]                    claim_held_s2;
-  logic         [           GROUPS-1:0]                    claim_stale_s2;
-  logic         [           GROUPS-1:0]                    free_group_stale_s2;
-  logic                                                    claim_hit_s2;
-  logic                                                    claim_owned_s2;
-  mbo_cmd_ent_t                                            table_rdata_s2;
-  logic                                                    claim_owned_s3;
-  logic         [            TAG_W-1:0]                    claim_tag_s3;
-  logic                                                    claim_owned_s4;
-  logic         [            TAG_W-1:0]                    claim_tag_s4;
+  logic                                                         claim_valid_s1;
+  logic         [                 TAG_W-1:0]                    claim_tag_s1;
+  logic         [            GROUP_SIZE-1:0]                    claim_member_s1;
+  logic                                                         claim_valid_s2;
+  logic         [                 TAG_W-1:0]                    claim_tag_s2;
+  logic         [                GROUPS-1:0]                    claim_group_s2;
+  logic         [                GROUPS-1:0]                    claim_held_s2;
+  logic         [                GROUPS-1:0]                    claim_stale_s2;
+  logic         [                GROUPS-1:0]                    free_group_stale_s2;
+  logic                                                         claim_hit_s2;
+  logic                                                         claim_owned_s2;
+  mbo_cmd_ent_t                                                 table_rdata_s2;
+  logic                                                         claim_owned_s3;
+  logic         [                 TAG_W-1:0]                    claim_tag_s3;
+  logic                                                         claim_owned_s4;
+  logic         [                 TAG_W-1:0]                    claim_tag_s4;
 
   // Disable sweep
-  logic                                                    sweep_hit_b;
-  logic         [            TAG_W-1:0]                    sweep_tag_b;
+  logic                                                         sweep_hit_b;
+  logic         [                 TAG_W-1:0]                    sweep_tag_b;
 
   // Place the admin tags right after the I/O tags in the state and table
   // At the package I/O tag count the index is the tag itself.
@@ -162,8 +162,8 @@ module mbo_cmd_parse_tags
   endfunction
 
   function automatic tag_select_t tag_select(input logic valid, input logic [TAG_W-1:0] tag);
-    tag_select_t        select;
-    logic [INDEX_W-1:0] index;
+    tag_select_t               select;
+    logic        [INDEX_W-1:0] index;
     index = tag_index(tag);
     for (int g = 0; g < GROUPS; g++) begin
       select.group[g] = valid && tag_in_range(tag) && (index[INDEX_W-1:MEMBER_W] == GROUP_W'(g));
