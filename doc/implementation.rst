@@ -139,10 +139,12 @@ The parser takes its I/O tag count as the parameter ``IO_TAG_COUNT``, which is t
 unless set. It sizes the tag state, the command table, the I/O free list and the disable sweep,
 and the admin tags keep their numbers from 1,024 on. Its cells fall much less than its tag count,
 because most of them hold and move the 64-byte entries: the five pipeline stages, the two
-six-entry dispatch queues and the two offer stages. The table gives the cells of
-``make pnr-synth-cmd_parse`` at PF size with fewer I/O tags. Neither size is near the limit, so the
-parser has no layout parameters in ``syn/units.mk``. A reduced layout of the parser needs fewer
-or narrower entry copies in the RTL.
+six-entry dispatch queues and the two offer stages. The table gives the cells that
+``make pnr-synth-cmd_parse`` reported with ``mbo_unit_cmd_parse_pnr_params`` set to the PF sizes
+and a smaller ``IO_TAG_COUNT``. Neither size is near the limit, so the parser has no layout
+parameters in ``syn/units.mk``, and a reduced layout of it needs fewer or narrower entry copies in
+the RTL. The parser's bench runs at both the package's tag count and 256 I/O tags
+(``unit_tb_mbo_cmd_parse_reduced``) in ``make test``.
 
 .. list-table:: Parser cells with fewer I/O tags
    :header-rows: 1
@@ -154,9 +156,9 @@ or narrower entry copies in the RTL.
    * - 32
      - 73,082
 
-The completion
-engine also keeps state for each CQ, so a smaller ``IOQ_PER_FUNC`` would shrink it with the same
-structure, but its size at a reduced queue count has not been measured and its per-tag state stays.
+The completion engine also keeps state for each CQ, so a smaller ``IOQ_PER_FUNC`` would shrink it
+with the same structure, but its size at a reduced queue count has not been measured and its
+per-tag state stays.
 
 The detailed router sets the time of a layout. Its first two passes take most of that time, and the
 later passes, which work on the violations left, take minutes each (see the results). The global
