@@ -38,7 +38,7 @@ GL_VL_CELLS    := $(addprefix $(GL_VL_CELL_DIR)/,$(notdir $(GL_CELL_MODELS)))
 GL_VFLAGS := --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique --timescale 1ps/1ps
 GL_CXX_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
-GL_TB_VFLAGS := --cc --exe --main $(GL_VFLAGS) --top-module tb_top -o Vtb_top \
+GL_TB_VFLAGS := --cc --exe --main $(GL_VFLAGS) --top-module tb_top -o Vtb_top +define+MBO_GL_NETLIST \
 	$(if $(TB_HAVE_TESTS),+define+MBO_HAVE_TESTS) \
 	-I$(ROOT)/dv/env -I$(ROOT)/dv/tests -I$(ROOT)/dv/model -I$(ROOT)/dv/tb \
 	$(ROOT)/dv/tb/tb_waivers.vlt

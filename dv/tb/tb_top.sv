@@ -113,8 +113,14 @@ module tb_top;
   );
 
   // Probe the entries the parser takes from the fetcher
+  // A flattened netlist keeps no unit hierarchy to probe, so its build ties the probe off.
+`ifndef MBO_GL_NETLIST
   assign bus.parse_take = dut.u_nvme.fetch_parse_sqe_valid && dut.u_nvme.parse_fetch_sqe_ready;
   assign bus.parse_take_admin = dut.u_nvme.fetch_parse_sqe.qid == '0;
+`else
+  assign bus.parse_take = 1'b0;
+  assign bus.parse_take_admin = 1'b0;
+`endif
 `else
   assign bus.parse_take = 1'b0;
   assign bus.parse_take_admin = 1'b0;
