@@ -1,6 +1,8 @@
 // Host read mover checker binds
 
-bind mbo_rd_mover mbo_rd_mover_sva u_mbo_rd_mover_sva (
+bind mbo_rd_mover mbo_rd_mover_sva #(
+    .SLOTS(NUM_SLOTS)
+) u_mbo_rd_mover_sva (
     .clk                    (clk),
     .rst_n                  (rst_n),
     .parse_rd_release_valid (parse_rd_release_valid),
@@ -36,7 +38,9 @@ bind mbo_rd_mover mbo_rd_mover_sva u_mbo_rd_mover_sva (
     .rd_err_record          (rd_err_record)
 );
 
-bind mbo_rd_mover_req mbo_rd_mover_req_sva u_mbo_rd_mover_req_sva (
+bind mbo_rd_mover_req mbo_rd_mover_req_sva #(
+    .SLOTS(SLOTS)
+) u_mbo_rd_mover_req_sva (
     .clk                  (clk),
     .rst_n                (rst_n),
     .rd_walk_req_valid    (rd_walk_req_valid),
@@ -48,7 +52,9 @@ bind mbo_rd_mover_req mbo_rd_mover_req_sva u_mbo_rd_mover_req_sva (
     .slot_req_rsp_valid_s1(slot_req_rsp_valid_s1)
 );
 
-bind mbo_rd_mover_slot mbo_rd_mover_slot_sva u_mbo_rd_mover_slot_sva (
+bind mbo_rd_mover_slot mbo_rd_mover_slot_sva #(
+    .SLOTS(SLOTS)
+) u_mbo_rd_mover_slot_sva (
     .clk             (clk),
     .rst_n           (rst_n),
     .r_valid_s1      (r_valid_s1),

@@ -2,7 +2,11 @@
 
 module mbo_rd_mover_slot_sva
   import mbo_rd_mover_pkg::*;
-(
+#(
+    parameter  int SLOTS        = RD_SLOTS,
+    localparam int SLOT_W       = $clog2(SLOTS),
+    localparam int SLOT_COUNT_W = $clog2(SLOTS + 1)
+) (
     input logic                    clk,
     input logic                    rst_n,
     input logic                    r_valid_s1,

@@ -5,7 +5,9 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module mbo_rd_mover_sva
   import mbo_pkg::*;
-(
+#(
+    parameter int SLOTS = ID_RD_NUM
+) (
     input logic                           clk,
     input logic                           rst_n,
     input logic                           parse_rd_release_valid,
@@ -46,7 +48,6 @@ module mbo_rd_mover_sva
   // which the linter reports against the asynchronous reset of the design flops.
   /* verilator lint_off SYNCASYNCNET */
 
-  localparam int SLOTS = ID_RD_NUM;
   localparam int SLOT_BEATS = CHUNK_BYTES / HBEAT_BYTES;
 
   logic [HSTRB_W:0] keep_plus_one;

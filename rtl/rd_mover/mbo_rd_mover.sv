@@ -4,7 +4,12 @@ module mbo_rd_mover
   import mbo_pkg::*;
   import mbo_rd_mover_pkg::*;
 #(
-    parameter int NUM_FUNCS = PF_FUNCS
+    // verilator lint_off UNUSEDPARAM
+    // The function count only sets the default tag count.
+    parameter int NUM_FUNCS = PF_FUNCS,
+    // verilator lint_on UNUSEDPARAM
+    parameter int NUM_TAGS  = num_tags_of(NUM_FUNCS),
+    parameter int NUM_SLOTS = RD_SLOTS
 ) (
     input logic clk,
     input logic rst_n,
@@ -55,12 +60,18 @@ module mbo_rd_mover
     output mbo_err_rec_t rd_err_record
 );
 
-  localparam int TAGS = num_tags_of(NUM_FUNCS);
+  localparam int TAGS = NUM_TAGS;
+  localparam int TAG_INDEX_W = $clog2(TAGS);
+  localparam int SLOT_COUNT_W = $clog2(NUM_SLOTS + 1);
+
+  // A layout run can lower NUM_TAGS. A tag at or above it is still moved, but it has no busy
+  // or stop state, so a stop does not cut it and its close does not wait for its beats.
+  // NUM_SLOTS can be lowered too and must not exceed RD_SLOTS, the read IDs of the host port.
 
   // Tell whether a tag is stopped, counting a stop that arrives now
   function automatic logic stop_of(input logic [TAGS-1:0] stopped, input logic stop_valid,
                                    input logic [TAG_W-1:0] stop_tag, input logic [TAG_W-1:0] tag);
-    return (tag < TAG_W'(TAGS) && stopped[tag]) || (stop_valid && stop_tag == tag);
+    return (tag < TAG_W'(TAGS) && stopped[tag[TAG_INDEX_W-1:0]]) || (stop_valid && stop_tag == tag);
   endfunction
 
   logic             [SLOT_COUNT_W-1:0] slot_req_used;
@@ -97,7 +108,9 @@ module mbo_rd_mover
   logic                                close_clear;
 
   // Request chunks
-  mbo_rd_mover_req u_req (
+  mbo_rd_mover_req #(
+      .SLOTS(NUM_SLOTS)
+  ) u_req (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .parse_rd_release_valid (parse_rd_release_valid),
@@ -120,7 +133,9 @@ module mbo_rd_mover
   );
 
   // Hold chunks and their read data
-  mbo_rd_mover_slot u_slot (
+  mbo_rd_mover_slot #(
+      .SLOTS(NUM_SLOTS)
+  ) u_slot (
       .clk                          (clk),
       .rst_n                        (rst_n),
       .walk_rd_rsp_valid            (walk_rd_rsp_valid),
@@ -219,10 +234,10 @@ module mbo_rd_mover
       tag_busy <= '0;
     end else begin
       if (tlast_taken) begin
-        tag_busy[h2d_tid] <= 1'b0;
+        tag_busy[h2d_tid[TAG_INDEX_W-1:0]] <= 1'b0;
       end
       if (release_accept) begin
-        tag_busy[parse_rd_release.tag] <= 1'b1;
+        tag_busy[parse_rd_release.tag[TAG_INDEX_W-1:0]] <= 1'b1;
       end
     end
   end
@@ -235,17 +250,17 @@ module mbo_rd_mover
       tag_stopped <= '0;
     end else begin
       if (close_clear && close_tag < TAG_W'(TAGS)) begin
-        tag_stopped[close_tag] <= 1'b0;
+        tag_stopped[close_tag[TAG_INDEX_W-1:0]] <= 1'b0;
       end
       if (cpl_rd_stop_valid && cpl_rd_stop.tag < TAG_W'(TAGS)) begin
-        tag_stopped[cpl_rd_stop.tag] <= 1'b1;
+        tag_stopped[cpl_rd_stop.tag[TAG_INDEX_W-1:0]] <= 1'b1;
       end
     end
   end
 
   // Answer closes
   assign close_clear = close_pending && req_tag_close_quiet &&
-      (close_tag >= TAG_W'(TAGS) || !tag_busy[close_tag]);
+      (close_tag >= TAG_W'(TAGS) || !tag_busy[close_tag[TAG_INDEX_W-1:0]]);
   assign rd_cpl_close_ready = !close_pending || close_clear;
 
   always_ff @(posedge clk or negedge rst_n) begin

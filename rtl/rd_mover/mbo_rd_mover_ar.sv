@@ -3,7 +3,10 @@
 module mbo_rd_mover_ar
   import mbo_pkg::*;
   import mbo_rd_mover_pkg::*;
-(
+#(
+    parameter  int SLOTS  = RD_SLOTS,
+    localparam int SLOT_W = $clog2(SLOTS)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -57,7 +60,7 @@ module mbo_rd_mover_ar
   assign rd_hport_ar = entry[read_ptr].ar;
   assign issue = rd_hport_ar_valid && hport_rd_ar_ready;
   assign drop_valid = head_valid && !head_offered && head_kill;
-  assign drop_slot = entry[read_ptr].slot;
+  assign drop_slot = entry[read_ptr].slot[SLOT_W-1:0];
 
   assign push_ready = count != AR_COUNT_W'(AR_DEPTH);
   assign push = push_valid && push_ready;

@@ -3,13 +3,12 @@
 package mbo_rd_mover_pkg;
   import mbo_pkg::*;
 
-  localparam int SLOTS = ID_RD_NUM;
-  localparam int SLOT_W = $clog2(SLOTS);
-  localparam int SLOT_COUNT_W = $clog2(SLOTS + 1);
+  // Slots at the build size, one host read ID each
+  localparam int RD_SLOTS = ID_RD_NUM;
+  localparam int RD_SLOT_W = $clog2(RD_SLOTS);
   localparam int SLOT_BEATS = CHUNK_BYTES / HBEAT_BYTES;
   localparam int BEAT_W = $clog2(SLOT_BEATS);
   localparam int BEAT_COUNT_W = BEAT_W + 1;
-  localparam int BUFFER_DEPTH = SLOTS * SLOT_BEATS;
   localparam int LANE_W = $clog2(HBEAT_BYTES);
   localparam int DWORDS = HBEAT_BYTES / 4;
   localparam int ROT_W = $clog2(DWORDS);
@@ -17,14 +16,11 @@ package mbo_rd_mover_pkg;
   localparam int CHUNK_COUNT_W = LEN_W - BLOCK_SHIFT + 2;
   localparam int OUT_COUNT_W = LEN_W - LANE_W + 1;
   localparam int RELEASE_DEPTH = 64;
-  localparam int COMMAND_DEPTH = 48;
   localparam int AR_DEPTH = 8;
   localparam int AR_COUNT_W = $clog2(AR_DEPTH + 1);
   localparam int OUT_DEPTH = 4;
   localparam int OUT_FIFO_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int RELEASE_COUNT_W = $clog2(RELEASE_DEPTH + 1);
-  localparam int COMMAND_COUNT_W = $clog2(COMMAND_DEPTH + 1);
-  localparam int CREDIT_W = SLOT_COUNT_W + 1;
 
   // Chunk held in a slot
   // A fill entry stands for the rest of a command the walker would not translate. It has no
@@ -43,9 +39,9 @@ package mbo_rd_mover_pkg;
 
   // Read waiting in the AR queue
   typedef struct packed {
-    mbo_ax_t           ar;
-    logic [TAG_W-1:0]  tag;
-    logic [SLOT_W-1:0] slot;
+    mbo_ax_t              ar;
+    logic [TAG_W-1:0]     tag;
+    logic [RD_SLOT_W-1:0] slot;
   } rd_ar_entry_t;
 
   // Host beat moving through the drain
@@ -68,10 +64,5 @@ package mbo_rd_mover_pkg;
     logic [TAG_W-1:0]   tid;
     logic               user;
   } rd_beat_t;
-
-  // Step a slot pointer round the ring
-  function automatic logic [SLOT_W-1:0] next_slot(input logic [SLOT_W-1:0] slot);
-    return (slot == SLOT_W'(SLOTS - 1)) ? '0 : slot + 1'b1;
-  endfunction
 
 endpackage

@@ -3,7 +3,10 @@
 module mbo_rd_mover_req
   import mbo_pkg::*;
   import mbo_rd_mover_pkg::*;
-(
+#(
+    parameter  int SLOTS        = RD_SLOTS,
+    localparam int SLOT_COUNT_W = $clog2(SLOTS + 1)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -34,6 +37,11 @@ module mbo_rd_mover_req
     input  logic [TAG_W-1:0] tag_req_close_tag,
     output logic             req_tag_close_quiet
 );
+
+  // Drain FIFO as deep as the slot table
+  localparam int COMMAND_DEPTH = SLOTS;
+  localparam int COMMAND_COUNT_W = $clog2(COMMAND_DEPTH + 1);
+  localparam int CREDIT_W = SLOT_COUNT_W + 1;
 
   logic                                   release_push;
   logic                                   release_in_ready;

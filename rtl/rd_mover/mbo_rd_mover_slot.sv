@@ -3,7 +3,11 @@
 module mbo_rd_mover_slot
   import mbo_pkg::*;
   import mbo_rd_mover_pkg::*;
-(
+#(
+    parameter  int SLOTS        = RD_SLOTS,
+    localparam int SLOT_W       = $clog2(SLOTS),
+    localparam int SLOT_COUNT_W = $clog2(SLOTS + 1)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -46,6 +50,13 @@ module mbo_rd_mover_slot
     // Buffer read data
     output logic [HDATA_W-1:0] slot_out_data_d1
 );
+
+  localparam int BUFFER_DEPTH = SLOTS * SLOT_BEATS;
+
+  // Step a slot pointer round the ring
+  function automatic logic [SLOT_W-1:0] next_slot(input logic [SLOT_W-1:0] slot);
+    return (slot == SLOT_W'(SLOTS - 1)) ? '0 : slot + 1'b1;
+  endfunction
 
   logic                              rsp_valid_s1;
   mbo_chunk_rsp_t                    rsp_s1;
@@ -192,12 +203,14 @@ module mbo_rd_mover_slot
     ar_entry_s1.ar.len  = HLEN_W'(beats_s1 - 1'b1);
     ar_entry_s1.ar.fn   = rsp_s1.fn;
     ar_entry_s1.tag     = rsp_s1.tag;
-    ar_entry_s1.slot    = alloc_ptr;
+    ar_entry_s1.slot    = RD_SLOT_W'(alloc_ptr);
   end
 
   assign cut_s1 = fill_s1 && entry_s1.cut;
 
-  mbo_rd_mover_ar u_ar (
+  mbo_rd_mover_ar #(
+      .SLOTS(SLOTS)
+  ) u_ar (
       .clk              (clk),
       .rst_n            (rst_n),
       .push_valid       (read_s1),
@@ -323,8 +336,8 @@ module mbo_rd_mover_slot
 
   // Keep a copy of the head slot
   // The copy and the buffer read address are flops, so the drain decision starts from registers
-  // instead of a 48-way slot select. Both the current head and the one after it are selected
-  // ahead of the step, and the step only picks between them.
+  // instead of a select across every slot. Both the current head and the one after it are
+  // selected ahead of the step, and the step only picks between them.
   assign alloc_at_head = allocate_s1 && alloc_ptr == head_ptr;
   assign alloc_at_next = allocate_s1 && alloc_ptr == head_plus;
   assign r_at_head = r_valid_s1 && r_slot_s1 == head_ptr;

@@ -1,16 +1,21 @@
 // Host read mover unit testbench
 
-module tb_mbo_rd_mover;
+module tb_mbo_rd_mover
   import mbo_pkg::*;
+#(
+    parameter int NUM_TAGS  = num_tags_of(PF_FUNCS),
+    parameter int NUM_SLOTS = ID_RD_NUM
+);
 
   // Waive unused bits for the whole bench. Model variables are plain ints wider than the
   // fields they feed.
   /* verilator lint_off UNUSEDSIGNAL */
 
   localparam int NUM_FUNCS = PF_FUNCS;
-  localparam int TAGS = num_tags_of(NUM_FUNCS);
-  localparam int ADMIN_POOL = admin_tags_of(NUM_FUNCS);
-  localparam int SLOTS = ID_RD_NUM;
+  localparam int TAGS = NUM_TAGS;
+  localparam int IO_POOL = (TAGS < IO_TAGS) ? TAGS : IO_TAGS;
+  localparam int ADMIN_POOL = TAGS - IO_POOL;
+  localparam int SLOTS = NUM_SLOTS;
   localparam int LONG_TAG = 17;
   localparam int CUT_TAG = 5;
   localparam int SPLIT_TAG = 40;
@@ -58,7 +63,9 @@ module tb_mbo_rd_mover;
   mbo_err_rec_t                   rd_err_record;
 
   mbo_rd_mover #(
-      .NUM_FUNCS(NUM_FUNCS)
+      .NUM_FUNCS(NUM_FUNCS),
+      .NUM_TAGS (NUM_TAGS),
+      .NUM_SLOTS(NUM_SLOTS)
   ) u_dut (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -312,7 +319,7 @@ module tb_mbo_rd_mover;
     longint unsigned offset;
     int unsigned limit;
     do begin
-      tag = (pick(4) == 0) ? ADMIN_TAG_BASE + pick(ADMIN_POOL) : pick(IO_TAGS);
+      tag = (pick(4) == 0 && ADMIN_POOL != 0) ? ADMIN_TAG_BASE + pick(ADMIN_POOL) : pick(IO_POOL);
     end while (tag_in_use[tag]);
     roll = pick(100);
     mps = speed ? 4 : (roll < 70) ? 0 : (roll < 85) ? 4 : 1 + pick(3);
@@ -934,7 +941,7 @@ module tb_mbo_rd_mover;
 
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
-    $display("tb_mbo_rd_mover: seed %0d", seed);
+    $display("tb_mbo_rd_mover: seed %0d, %0d tags, %0d slots", seed, TAGS, SLOTS);
 
     rst_n                  = 1'b0;
     parse_rd_release_valid = 1'b0;
@@ -1071,7 +1078,10 @@ module tb_mbo_rd_mover;
       $display("ERROR coverage target missed");
       errors++;
     end
-    if (busy < 0.95) begin
+
+    // Hold the rate to its target at the build's slot count only
+    // Fewer slots cannot cover the 460-cycle latency, so a layout size reports its rate alone.
+    if (SLOTS == ID_RD_NUM && busy < 0.95) begin
       $display("ERROR H2D busy below 95%%");
       errors++;
     end

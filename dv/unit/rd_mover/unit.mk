@@ -3,7 +3,7 @@
 RD_MOVER_UNIT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 RD_MOVER_ROOT := $(abspath $(RD_MOVER_UNIT_DIR)/../../..)
 
-UNIT_TESTS += tb_mbo_rd_mover
+UNIT_TESTS += tb_mbo_rd_mover tb_mbo_rd_mover_layout
 
 tb_mbo_rd_mover_TOP := tb_mbo_rd_mover
 tb_mbo_rd_mover_SRCS := \
@@ -32,3 +32,7 @@ tb_mbo_rd_mover_SRCS := \
 	$(RD_MOVER_ROOT)/dv/sva/mbo_rd_mover_out_sva.sv \
 	$(RD_MOVER_ROOT)/dv/sva/mbo_rd_mover_bind.sv \
 	$(RD_MOVER_UNIT_DIR)/tb_mbo_rd_mover.sv
+
+# Same bench at the tag count of the layout run in the unit list
+tb_mbo_rd_mover_layout_TOP := tb_mbo_rd_mover_layout
+tb_mbo_rd_mover_layout_SRCS := $(tb_mbo_rd_mover_SRCS) $(RD_MOVER_UNIT_DIR)/tb_mbo_rd_mover_layout.sv
