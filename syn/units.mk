@@ -37,6 +37,9 @@ mbo_build_sriov_IOQ_PER_FUNC = 8
 # controller (source 10) never dropping.
 mbo_unit_err_merge_params = N_SRC 11 REC_W 65 DEPTH 32 TAG_BIT 0 NO_DROP_MASK 1024
 
+# Layout sizes of units past the limit at their build size
+mbo_unit_rd_mover_pnr_params = NUM_FUNCS 1 NUM_TAGS 128 NUM_SLOTS 16
+
 # Parameters of a unit in a build: $(call mbo_unit_params,<unit>,<build>)
 mbo_unit_params = $(foreach size,$(call mbo_unit_sizes,$(1)),$(size) $(mbo_build_$(2)_$(size))) \
 	$(mbo_unit_$(1)_params)
