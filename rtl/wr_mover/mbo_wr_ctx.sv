@@ -4,8 +4,8 @@ module mbo_wr_ctx
   import mbo_pkg::*;
   import mbo_wr_pkg::*;
 #(
-    localparam int CONTEXTS = WR_CONTEXTS,
-    localparam int CTX_W    = WR_CTX_W,
+    parameter  int CONTEXTS = WR_CONTEXTS,
+    localparam int CTX_W    = $clog2(CONTEXTS),
     localparam int RING_W   = WR_RING_W,
     localparam int DWORD_W  = WR_DWORD_W
 ) (

@@ -4,7 +4,8 @@ module mbo_wr_mover
   import mbo_pkg::*;
   import mbo_wr_pkg::*;
 #(
-    parameter int NUM_FUNCS = PF_FUNCS
+    parameter int NUM_FUNCS = PF_FUNCS,
+    parameter int CONTEXTS  = WR_CONTEXTS
 ) (
     input logic clk,
     input logic rst_n,
@@ -52,9 +53,8 @@ module mbo_wr_mover
     output mbo_err_rec_t wr_err_record
 );
 
-  localparam int CONTEXTS = WR_CONTEXTS;
   localparam int RING_BEATS = WR_RING_BEATS;
-  localparam int CTX_W = WR_CTX_W;
+  localparam int CTX_W = $clog2(CONTEXTS);
   localparam int RING_W = WR_RING_W;
   localparam int DWORD_W = WR_DWORD_W;
   localparam int LANE_W = WR_LANE_W;
@@ -127,7 +127,11 @@ module mbo_wr_mover
   logic         [  WR_IDS-1:0]              id_release;
 
   // Open chunk contexts
-  mbo_wr_ctx u_ctx (
+  // A layout run can lower CONTEXTS. It must not exceed WR_CONTEXTS, because the queued
+  // descriptors carry the context in a field of the package width.
+  mbo_wr_ctx #(
+      .CONTEXTS(CONTEXTS)
+  ) u_ctx (
       .clk            (clk),
       .rst_n          (rst_n),
       .d2h_tvalid     (d2h_tvalid),
@@ -153,11 +157,11 @@ module mbo_wr_mover
       .drop_grant     (drop_grant),
       .drop_record    (drop_record),
       .desc_push      (desc_push),
-      .desc_push_ctx  (desc_in.ctx),
+      .desc_push_ctx  (desc_in.ctx[CTX_W-1:0]),
       .desc_pop       (desc_out_ready),
-      .desc_pop_ctx   (desc_out.ctx),
+      .desc_pop_ctx   (desc_out.ctx[CTX_W-1:0]),
       .release_valid  (wq_out_ready),
-      .release_ctx    (wq_out.ctx),
+      .release_ctx    (wq_out.ctx[CTX_W-1:0]),
       .release_to     (wq_out.free_to),
       .drain_accept   (drain_accept),
       .drain_tag      (cpl_wr_drain.tag),
@@ -169,7 +173,8 @@ module mbo_wr_mover
 
   // Chunk requests
   mbo_wr_req #(
-      .NUM_FUNCS(NUM_FUNCS)
+      .NUM_FUNCS(NUM_FUNCS),
+      .CONTEXTS (CONTEXTS)
   ) u_req (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -273,7 +278,7 @@ module mbo_wr_mover
       .desc_valid      (wq_out_valid),
       .desc_ready      (wq_out_ready),
       .desc_write      (wq_out.write),
-      .desc_ctx        (wq_out.ctx),
+      .desc_ctx        (wq_out.ctx[CTX_W-1:0]),
       .desc_addr_lane  (wq_out.addr[LANE_W-1:0]),
       .desc_start_beat (wq_out.start_beat),
       .desc_start_dword(wq_out.start_dword),

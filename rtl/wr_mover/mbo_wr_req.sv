@@ -5,8 +5,8 @@ module mbo_wr_req
   import mbo_wr_pkg::*;
 #(
     parameter  int NUM_FUNCS = PF_FUNCS,
-    localparam int CONTEXTS  = WR_CONTEXTS,
-    localparam int CTX_W     = WR_CTX_W,
+    parameter  int CONTEXTS  = WR_CONTEXTS,
+    localparam int CTX_W     = $clog2(CONTEXTS),
     localparam int RING_W    = WR_RING_W,
     localparam int DWORD_W   = WR_DWORD_W
 ) (
@@ -152,7 +152,7 @@ module mbo_wr_req
   assign rsp_take = walk_wait && walk_wr_rsp_valid;
   assign rsp_ok = walk_wr_rsp.status == CHUNK_OK && walk_wr_rsp.length != '0;
   assign rsp_last = walk_wr_rsp.last;
-  assign rsp_ctx = walk_head.ctx;
+  assign rsp_ctx = walk_head.ctx[CTX_W-1:0];
   assign rsp_fn = walk_wr_rsp.fn;
 
   assign rsp_total = SPAN_W'({walk_head.dword, 2'b00}) + SPAN_W'(walk_wr_rsp.length);
@@ -182,7 +182,7 @@ module mbo_wr_req
     end else if (drop_push) begin
       desc_push       = 1'b1;
       desc_in.tag     = sel_ctx.tag;
-      desc_in.ctx     = sel;
+      desc_in.ctx     = WR_CTX_W'(sel);
       desc_in.free_to = sel_ctx.write;
     end
   end
@@ -229,11 +229,16 @@ module mbo_wr_req
   end
 
   assign wr_walk_req_valid = walk_req_valid_q;
-  assign wr_walk_req       = walk_req_q;
+  assign wr_walk_req = walk_req_q;
 
   // Queue the contexts of requests in flight
   // The walker answers in request order, so the head names the context of the next answer.
-  assign walk_slot_in      = '{ctx: sel, tag: sel_ctx.tag, req: sel_ctx.req, dword: sel_ctx.dword};
+  assign walk_slot_in = '{
+          ctx: WR_CTX_W'(sel),
+          tag: sel_ctx.tag,
+          req: sel_ctx.req,
+          dword: sel_ctx.dword
+      };
 
   mbo_fifo #(
       .WIDTH($bits(wr_walk_slot_t)),
@@ -262,7 +267,7 @@ module mbo_wr_req
       for (int c = 0; c < CONTEXTS; c++) begin
         if (walk_issue && sel_grant[c]) begin
           ctx_walking[c] <= 1'b1;
-        end else if (rsp_take && walk_head.ctx == CTX_W'(c)) begin
+        end else if (rsp_take && walk_head.ctx == WR_CTX_W'(c)) begin
           ctx_walking[c] <= 1'b0;
         end
       end

@@ -1,7 +1,10 @@
 // Host write mover unit testbench
 
-module tb_mbo_wr_mover;
+module tb_mbo_wr_mover
   import mbo_pkg::*;
+#(
+    parameter int CONTEXTS = mbo_wr_pkg::WR_CONTEXTS
+);
 
   // Waive unused bits for the whole bench. Model variables are plain ints wider than the
   // fields they feed.
@@ -9,7 +12,6 @@ module tb_mbo_wr_mover;
 
   localparam int NUM_FUNCS = PF_FUNCS;
   localparam int TAGS = num_tags_of(NUM_FUNCS);
-  localparam int CONTEXTS = mbo_wr_pkg::WR_CONTEXTS;
   localparam int WR_IDS = ID_WR_NUM;
   localparam int CLOSED_TAG_BASE = 1000;
   localparam int CLOSED_TAGS = 24;
@@ -65,7 +67,8 @@ module tb_mbo_wr_mover;
   mbo_err_rec_t                 wr_err_record;
 
   mbo_wr_mover #(
-      .NUM_FUNCS(NUM_FUNCS)
+      .NUM_FUNCS(NUM_FUNCS),
+      .CONTEXTS (CONTEXTS)
   ) u_dut (
       .clk                    (clk),
       .rst_n                  (rst_n),

@@ -3,7 +3,7 @@
 WR_MOVER_UNIT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 WR_MOVER_ROOT := $(abspath $(WR_MOVER_UNIT_DIR)/../../..)
 
-UNIT_TESTS += tb_mbo_wr_mover
+UNIT_TESTS += tb_mbo_wr_mover tb_mbo_wr_mover_layout
 
 tb_mbo_wr_mover_TOP := tb_mbo_wr_mover
 tb_mbo_wr_mover_SRCS := \
@@ -29,3 +29,7 @@ tb_mbo_wr_mover_SRCS := \
 	$(WR_MOVER_ROOT)/dv/sva/mbo_wr_mover_sva.sv \
 	$(WR_MOVER_ROOT)/dv/sva/mbo_wr_mover_bind.sv \
 	$(WR_MOVER_UNIT_DIR)/tb_mbo_wr_mover.sv
+
+# Same bench at the context count of the layout run in the unit list
+tb_mbo_wr_mover_layout_TOP := tb_mbo_wr_mover_layout
+tb_mbo_wr_mover_layout_SRCS := $(tb_mbo_wr_mover_SRCS) $(WR_MOVER_UNIT_DIR)/tb_mbo_wr_mover_layout.sv
