@@ -5,7 +5,8 @@ module mbo_cpl
   import mbo_cpl_pkg::*;
 #(
     parameter int NUM_FUNCS = PF_FUNCS,
-    parameter int IOQ_PER_FUNC = PF_IOQ_PER_FUNC
+    parameter int IOQ_PER_FUNC = PF_IOQ_PER_FUNC,
+    parameter int NUM_TAGS = num_tags_of(NUM_FUNCS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -101,8 +102,12 @@ module mbo_cpl
 
   localparam int CLAIM_DEPTH = 4;
   localparam int RETIRE_DEPTH = 4;
-  localparam int TAGS = num_tags_of(NUM_FUNCS);
+  localparam int TAGS = NUM_TAGS;
+  localparam int TAG_INDEX_W = $clog2(TAGS);
   localparam int TAG_COUNT_W = $clog2(TAGS + 1);
+
+  // A layout run can lower NUM_TAGS and the queue count. The per-tag arrays then hold only the
+  // tags below NUM_TAGS, and a larger tag must never reach the engine.
   localparam int CTX_W = $bits(mbo_cpl_ctx_t);
 
   // ------------------------------------------------------------------
@@ -273,10 +278,10 @@ module mbo_cpl
       .clk  (clk),
       .rst_n(rst_n),
       .re   (ctx_read),
-      .raddr(ctx_read_tag),
+      .raddr(ctx_read_tag[TAG_INDEX_W-1:0]),
       .rdata(ctx_rdata),
       .we   (pend_out_ready && claim_owned),
-      .waddr(pend_out.tag),
+      .waddr(pend_out.tag[TAG_INDEX_W-1:0]),
       .wdata(ctx_wdata)
   );
 
@@ -387,7 +392,7 @@ module mbo_cpl
   logic             derr_query_transfer;
 
   mbo_cpl_derr #(
-      .NUM_FUNCS(NUM_FUNCS)
+      .NUM_TAGS(NUM_TAGS)
   ) u_derr (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -425,7 +430,8 @@ module mbo_cpl
 
   mbo_cpl_cq #(
       .NUM_FUNCS   (NUM_FUNCS),
-      .IOQ_PER_FUNC(IOQ_PER_FUNC)
+      .IOQ_PER_FUNC(IOQ_PER_FUNC),
+      .NUM_TAGS    (NUM_TAGS)
   ) u_cq (
       .clk                      (clk),
       .rst_n                    (rst_n),

@@ -6,6 +6,7 @@ module mbo_cpl_cq
 #(
     parameter  int NUM_FUNCS       = PF_FUNCS,
     parameter  int IOQ_PER_FUNC    = PF_IOQ_PER_FUNC,
+    parameter  int NUM_TAGS        = num_tags_of(NUM_FUNCS),
     localparam int QUEUES_PER_FUNC = IOQ_PER_FUNC + 1,
     localparam int NUM_QUEUES      = NUM_FUNCS * QUEUES_PER_FUNC
 ) (
@@ -135,7 +136,8 @@ module mbo_cpl_cq
 
   mbo_cpl_cq_list #(
       .NUM_FUNCS   (NUM_FUNCS),
-      .IOQ_PER_FUNC(IOQ_PER_FUNC)
+      .IOQ_PER_FUNC(IOQ_PER_FUNC),
+      .NUM_TAGS    (NUM_TAGS)
   ) u_list (
       .clk                      (clk),
       .rst_n                    (rst_n),

@@ -5,6 +5,7 @@ module mbo_cpl_cq_list
 #(
     parameter int NUM_FUNCS = PF_FUNCS,
     parameter int IOQ_PER_FUNC = PF_IOQ_PER_FUNC,
+    parameter int NUM_TAGS = num_tags_of(NUM_FUNCS),
     localparam int QUEUES_PER_FUNC = IOQ_PER_FUNC + 1,
     localparam int NUM_QUEUES = NUM_FUNCS * QUEUES_PER_FUNC,
     localparam int CQ_W = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1
@@ -44,7 +45,8 @@ module mbo_cpl_cq_list
     output logic [NUM_QUEUES-1:0] list_pick_dropping
 );
 
-  localparam int TAGS = num_tags_of(NUM_FUNCS);
+  localparam int TAGS = NUM_TAGS;
+  localparam int TAG_INDEX_W = $clog2(TAGS);
 
   logic [     TAG_W-1:0]            list_head     [NUM_QUEUES];
   logic [     TAG_W-1:0]            list_tail     [NUM_QUEUES];
@@ -78,10 +80,10 @@ module mbo_cpl_cq_list
       .clk  (clk),
       .rst_n(rst_n),
       .re   (post_list_link_read),
-      .raddr(post_list_link_read_tag),
+      .raddr(post_list_link_read_tag[TAG_INDEX_W-1:0]),
       .rdata(next_rdata),
       .we   (append_fire && append_link),
-      .waddr(list_tail[append_index]),
+      .waddr(list_tail[append_index][TAG_INDEX_W-1:0]),
       .wdata(head_list_append_tag)
   );
 
@@ -94,10 +96,10 @@ module mbo_cpl_cq_list
       .clk  (clk),
       .rst_n(rst_n),
       .re   (pick_list_sq_head_read),
-      .raddr(pick_list_sq_head_tag),
+      .raddr(pick_list_sq_head_tag[TAG_INDEX_W-1:0]),
       .rdata(list_post_sq_head),
       .we   (append_fire),
-      .waddr(head_list_append_tag),
+      .waddr(head_list_append_tag[TAG_INDEX_W-1:0]),
       .wdata(head_list_append_sq_head)
   );
 

@@ -3,7 +3,7 @@
 module mbo_cpl_derr
   import mbo_pkg::*;
 #(
-    parameter int NUM_FUNCS = PF_FUNCS
+    parameter int NUM_TAGS = num_tags_of(PF_FUNCS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,7 +29,8 @@ module mbo_cpl_derr
     output logic             derr_cq_query_transfer
 );
 
-  localparam int TAGS = num_tags_of(NUM_FUNCS);
+  localparam int TAGS = NUM_TAGS;
+  localparam int TAG_INDEX_W = $clog2(TAGS);
   localparam int DERR_PORTS = 3;
   localparam int LOW_W = 5;
   localparam int LOW_TAGS = 1 << LOW_W;
@@ -135,8 +136,8 @@ module mbo_cpl_derr
   // Answer a query from the flags and the registered updates
   // The bypass lets a report seen up to the cycle before the query reach the CQE.
   always_comb begin
-    derr_cq_query_list     = derr_list[cq_derr_query_tag];
-    derr_cq_query_transfer = derr_transfer[cq_derr_query_tag];
+    derr_cq_query_list     = derr_list[cq_derr_query_tag[TAG_INDEX_W-1:0]];
+    derr_cq_query_transfer = derr_transfer[cq_derr_query_tag[TAG_INDEX_W-1:0]];
     for (int p = 0; p < DERR_PORTS; p++) begin
       if (derr_valid_s1[p] && derr_s1[p].tag == cq_derr_query_tag) begin
         if (derr_s1[p].kind == DERR_LIST) begin

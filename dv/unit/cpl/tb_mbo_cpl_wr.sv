@@ -1,7 +1,11 @@
 // Write mover and completion engine bench
 
-module tb_mbo_cpl_wr;
+module tb_mbo_cpl_wr
   import mbo_pkg::*;
+#(
+    parameter int IOQ_TB = PF_IOQ_PER_FUNC,
+    parameter int CPL_TAGS = num_tags_of(PF_FUNCS)
+);
   localparam int NUM_TAGS_PF = num_tags_of(PF_FUNCS);
 
   localparam int CLOCK_HALF_PS = 870;
@@ -11,7 +15,6 @@ module tb_mbo_cpl_wr;
   localparam int QCTX_LATENCY = 3;
   localparam int CLOSE_LATENCY = 3;
   localparam int NUM_FUNCS_TB = PF_FUNCS;
-  localparam int IOQ_TB = PF_IOQ_PER_FUNC;
   localparam int MAX_PACKET_BEATS = 16;
   localparam int TIMEOUT_CYCLES = 200000;
   localparam int IDLE_MARGIN = 16;
@@ -147,7 +150,8 @@ module tb_mbo_cpl_wr;
 
   mbo_cpl #(
       .NUM_FUNCS   (NUM_FUNCS_TB),
-      .IOQ_PER_FUNC(IOQ_TB)
+      .IOQ_PER_FUNC(IOQ_TB),
+      .NUM_TAGS    (CPL_TAGS)
   ) u_cpl (
       .clk                      (clk),
       .rst_n                    (rst_n),
@@ -931,7 +935,7 @@ module tb_mbo_cpl_wr;
     offsets = '{0, 4, 508};
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
-    $display("tb_mbo_cpl_wr: seed %0d", seed);
+    $display("tb_mbo_cpl_wr: seed %0d, %0d I/O queues, %0d tags", seed, IOQ_TB, CPL_TAGS);
 
     cycle             = 0;
     errors            = 0;

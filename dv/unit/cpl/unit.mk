@@ -45,6 +45,11 @@ tb_mbo_cpl_wr_SRCS := \
 	$(CPL_UNIT_DIR)/tb_mbo_cpl_wr.sv
 tb_mbo_cpl_wr_TOP := tb_mbo_cpl_wr
 
+# Same bench with the engine at the queue and tag counts of its layout run
+UNIT_TESTS += tb_mbo_cpl_wr_layout
+tb_mbo_cpl_wr_layout_SRCS := $(tb_mbo_cpl_wr_SRCS) $(CPL_UNIT_DIR)/tb_mbo_cpl_wr_layout.sv
+tb_mbo_cpl_wr_layout_TOP := tb_mbo_cpl_wr_layout
+
 # Completion engine against the real queue context store
 UNIT_TESTS += tb_mbo_cpl_park
 tb_mbo_cpl_park_SRCS := \

@@ -1,0 +1,10 @@
+// Write mover and completion engine bench at the layout size of the engine
+
+module tb_mbo_cpl_wr_layout;
+
+  tb_mbo_cpl_wr #(
+      .IOQ_TB  (32),
+      .CPL_TAGS(512)
+  ) u_bench ();
+
+endmodule
