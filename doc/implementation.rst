@@ -61,7 +61,8 @@ cells, so a unit that has grown past the limit never starts a layout that the ma
 The table gives the parameters that ``make pnr`` uses at this release and the unit's cells
 synthesized alone. The counts of the arbiter and the host port come from the synthesis step of
 their layout runs, those of the fetcher and the interrupt block from ``make synth-units`` at an
-earlier commit, and the others from ``make synth-units`` at the RTL of commit c1d7a59.
+earlier commit, that of the read mover from ``make pnr-synth-rd_mover`` at its layout size (67,010
+and 24 macros at PF size), and the others from ``make synth-units`` at the RTL of commit c1d7a59.
 
 .. list-table:: Units and their layout parameters
    :header-rows: 1
@@ -96,15 +97,16 @@ earlier commit, and the others from ``make synth-units`` at the RTL of commit c1
      - 103,519 and 20 macros
    * - rd_mover
      - ``mbo_rd_mover``
-     - none, not laid out
-     - 67,010 and 24 macros
+     - ``NUM_TAGS`` 128, ``NUM_SLOTS`` 16, the largest powers of two under the limit, because the
+       FIFOs and the slot table that the slot count sets hold most of the flops
+     - 39,594 and 8 macros
    * - wr_mover
      - ``mbo_wr_mover``
-     - none, not laid out
+     - none, not laid out, because it is still over the limit at 16 contexts (see below)
      - 74,285 and 64 macros
    * - cpl
      - ``mbo_cpl``
-     - none, not laid out
+     - none, not laid out, because no reduced size has been measured under the limit
      - 87,124 and 86 macros
    * - intr
      - ``mbo_intr``
@@ -127,15 +129,79 @@ earlier commit, and the others from ``make synth-units`` at the RTL of commit c1
      - SR-IOV size (32 functions)
      - 21,049
 
-Five units are past the limit at PF size and have no reduced size at this release, so ``make pnr``
-stops each of them after synthesis and the report lists it without figures. In the parser, the PRP
-walker and the two data movers most of the logic is state held for each of the 1,024 I/O tags, and
-the tag count and the other sizes of that state are package constants. No parameter shrinks them
-with their structure unchanged. The function count is already 1 at PF size, the walker and the
-movers do not use the queue count, and in the parser the queue count sets only the width of the SQ
-state inputs. A reduced layout of these four needs a size parameter in the RTL. The completion
-engine also keeps state for each CQ, so a smaller ``IOQ_PER_FUNC`` would shrink it with the same
-structure, but its size at a reduced queue count has not been measured and its per-tag state stays.
+Four units are past the limit at PF size and have no reduced size at this release, so ``make pnr``
+stops each of them after synthesis and the report lists it without figures. In the parser and the
+PRP walker most of the logic is state held for each of the 1,024 I/O tags, and the tag count and the
+other sizes of that state are package constants. No parameter shrinks them with their structure
+unchanged. The function count is already 1 at PF size, the walker does not use the queue count, and
+in the parser the queue count sets only the width of the SQ state inputs. A reduced layout of these
+two needs a size parameter in the RTL.
+
+The two data movers and the completion engine have size parameters that default to the sizes of
+their build, so both builds elaborate as before. You set them through ``mbo_unit_<unit>_pnr_params``
+in ``syn/units.mk``.
+
+.. list-table:: Size parameters of the movers and the completion engine
+   :header-rows: 1
+
+   * - module
+     - parameter
+     - default
+     - what it sizes
+   * - ``mbo_rd_mover``
+     - ``NUM_TAGS``
+     - tags of the build (1,088 at PF size)
+     - busy and stop bits per tag
+   * - ``mbo_rd_mover``
+     - ``NUM_SLOTS``
+     - 48, the read IDs of the host port
+     - slot table, reassembly buffer and drain FIFO
+   * - ``mbo_wr_mover``
+     - ``CONTEXTS``
+     - 32
+     - open chunk contexts and their rings
+   * - ``mbo_cpl``
+     - ``NUM_TAGS``
+     - tags of the build
+     - data error flags, context RAM and list RAMs per tag
+
+``NUM_SLOTS`` and ``CONTEXTS`` must not exceed their defaults, because the queued reads and writes
+carry the slot and the context in fields of the package width. A tag at or above ``NUM_TAGS`` must
+never reach the completion engine. The read mover moves such a tag, but it cannot stop it and does
+not wait for its beats at a close. The benches ``tb_mbo_rd_mover``, ``tb_mbo_wr_mover`` and
+``tb_mbo_cpl_wr`` also run at a reduced size (the suite names that end in ``_layout``), with their
+tags and queues drawn within range. The read mover's bench checks the
+H2D rate only at 48 slots, because fewer slots cannot cover the 460-cycle host latency.
+
+The read mover is laid out at 128 tags and 16 slots. The write mover is still over the limit at 16
+contexts, and the completion engine has not been measured at a reduced size, so neither has a
+layout size yet. The
+figures below come from ``make pnr-synth-<unit>`` with ``mbo_unit_<unit>_pnr_params`` given on the
+command line.
+
+.. list-table:: Cells synthesized alone at reduced sizes
+   :header-rows: 1
+
+   * - unit
+     - parameters
+     - cells
+   * - rd_mover
+     - ``NUM_TAGS`` 256
+     - 56,190 and 24 macros
+   * - rd_mover
+     - ``NUM_TAGS`` 256, ``NUM_SLOTS`` 16
+     - 41,468 and 8 macros
+   * - rd_mover
+     - ``NUM_TAGS`` 128, ``NUM_SLOTS`` 16
+     - 39,594 and 8 macros
+   * - wr_mover
+     - ``CONTEXTS`` 16
+     - 62,202 and 32 macros
+
+In the read mover the per-tag bits take about 13 cells a tag, and 32 slots fewer save about 14,700
+cells. The release FIFO of 64 commands, the AR queue and the 256-bit data path stay at every size.
+Halving the write mover's contexts saves 12,000 cells, and its finish bit per tag, the 16 drain
+slots, the 48 write IDs and the realigner stay.
 
 The detailed router sets the time of a layout. Its first two passes take most of that time, and the
 later passes, which work on the violations left, take minutes each (see the results). The global
