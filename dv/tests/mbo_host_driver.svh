@@ -4,6 +4,10 @@ typedef class mbo_host_driver;
 
 // Command that replaces a reaped one on an SQ kept at a fixed depth
 class mbo_refill;
+  bit stop;
+  bit running;
+  int unsigned submitted;
+
   virtual task submit_one(mbo_host_driver host, mbo_ref_sq sq);
   endtask
 endclass
@@ -347,6 +351,27 @@ class mbo_host_driver;
     depth_rule.delete();
     depth_target.delete();
   endfunction
+
+  // Keep every listed SQ at a fixed depth until the rule is stopped
+  task keep_depth(mbo_ref_sq sqs[$], int unsigned depth, mbo_refill rule);
+    rule.stop = 0;
+    rule.running = 1;
+    rule.submitted = 0;
+    foreach (sqs[i]) keep_at(sqs[i], depth, rule);
+    fork
+      begin
+        while (!rule.stop) @(env.tick);
+        stop_keeping();
+        rule.running = 0;
+      end
+    join_none
+  endtask
+
+  // Stop the refills of a rule and wait until its SQs are released
+  task stop_depth(mbo_refill rule);
+    rule.stop = 1;
+    while (rule.running) @(posedge env.vif.clk);
+  endtask
 
   // Submit until the SQ holds its depth, stopping when the ring has no room or nothing was taken
   task top_up(mbo_ref_sq sq);

@@ -4,9 +4,9 @@
 class mbo_read_refill extends mbo_refill;
   virtual task submit_one(mbo_host_driver host, mbo_ref_sq sq);
     mbo_ref_cmd c;
-    if (mbo_tests_ctrl::stop_feed) return;
+    if (stop) return;
     host.rw(sq, 0, 4096, 0, c);
-    mbo_tests_ctrl::submitted++;
+    submitted++;
   endtask
 endclass
 
@@ -967,22 +967,6 @@ class mbo_tests_ctrl extends mbo_tests;
     host.final_check();
   endtask
 
-  // Keep every SQ at a fixed number of outstanding 4 KiB reads, one doorbell per command. The
-  // host's consumer submits each replacement read in the step that reaps a CQE of the SQ.
-  static task keep_depth(mbo_ref_sq sqs[$], int unsigned depth);
-    mbo_read_refill rule = new;
-    stop_feed = 0;
-    feeding++;
-    foreach (sqs[i]) host.keep_at(sqs[i], depth, rule);
-    fork
-      begin
-        while (!stop_feed) @(env.tick);
-        host.stop_keeping();
-        feeding--;
-      end
-    join_none
-  endtask
-
   static task perf_rand_read();
     mbo_ref_sq sqs[$];
     longint unsigned cqes_before;
@@ -991,6 +975,7 @@ class mbo_tests_ctrl extends mbo_tests;
     int unsigned depth = 64;
     real rate;
     int fns[$] = '{0};
+    mbo_read_refill refill = new;
     start(fns, 0, TB_IOQ_PER_FUNC * depth + 64, TB_QUEUES_PER_FUNC);
     env.mem.latency = 40;
     env.be.min_service = 20;
@@ -1012,8 +997,9 @@ class mbo_tests_ctrl extends mbo_tests;
     env.be.max_packet_beats = 128;
     env.d2h_port.interleave = 0;
     host.db_per_cmd = 1;
-    submitted = 0;
-    keep_depth(sqs, depth);
+
+    // Keep every SQ at 64 outstanding reads, each replaced in the step that reaps its CQE
+    host.keep_depth(sqs, depth, refill);
 
     // Open the window once the first doorbells have drained and 1,000 reads have completed
     begin
@@ -1025,7 +1011,7 @@ class mbo_tests_ctrl extends mbo_tests;
         waited++;
       end
       env.note($sformatf("tests: window opens after %0d cycles of warm-up, %0d reads submitted",
-                         waited, submitted));
+                         waited, refill.submitted));
     end
     cqes_before = sb.cqe_writes;
     window_start = env.cycle;
@@ -1041,9 +1027,8 @@ class mbo_tests_ctrl extends mbo_tests;
              rate / 1.0e6, sb.cqe_writes - cqes_before, env.cycle - window_start);
     expect_true(rate >= 3.5e6, $sformatf("perf_rand_read: %0.3f M completions a second, below 3.5 M",
                                          rate / 1.0e6));
-    stop_feed = 1;
-    wait_fed();
-    env.note($sformatf("tests: %0d reads submitted, draining", submitted));
+    host.stop_depth(refill);
+    env.note($sformatf("tests: %0d reads submitted, draining", refill.submitted));
     host.wait_done(TB_IOQ_PER_FUNC * depth * 200);
     host.final_check();
   endtask
@@ -1647,6 +1632,7 @@ class mbo_tests_ctrl extends mbo_tests;
     real cycles;
     int unsigned depth = 64;
     int fns[$] = '{0};
+    mbo_read_refill refill = new;
     start(fns, 0, 64 * depth + 64, 9);
     sb.strict_msix = 0;
     env.mem.latency = 40;
@@ -1661,8 +1647,7 @@ class mbo_tests_ctrl extends mbo_tests;
     env.mem.latency = 460;
     env.be.max_packet_beats = 128;
     host.db_per_cmd = 1;
-    submitted = 0;
-    keep_depth(sqs, depth);
+    host.keep_depth(sqs, depth, refill);
     repeat (20000) @(posedge env.vif.clk);
     cqes_before = sb.cqe_writes;
     msgs_before = 64'(env.msix.msgs.size());
@@ -1674,9 +1659,8 @@ class mbo_tests_ctrl extends mbo_tests;
     $display("coal_load: %0.3f million completions and %0.3f million messages a second",
              real'(sb.cqe_writes - cqes_before) / cycles * 575.0,
              real'(64'(env.msix.msgs.size()) - msgs_before) / cycles * 575.0);
-    stop_feed = 1;
-    wait_fed();
-    env.note($sformatf("tests: %0d reads submitted, draining", submitted));
+    host.stop_depth(refill);
+    env.note($sformatf("tests: %0d reads submitted, draining", refill.submitted));
     host.wait_done(64 * depth * 200);
     host.settle();
     repeat (3 * 5000) @(posedge env.vif.clk);

@@ -94,12 +94,18 @@ endclass
 
 // 128 KiB list read that replaces a reaped one until the refill stops
 class mbo_list_refill extends mbo_refill;
+  int unsigned offset;
+
+  function new(int unsigned offset);
+    this.offset = offset;
+  endfunction
+
   virtual task submit_one(mbo_host_driver host, mbo_ref_sq sq);
     mbo_ref_cmd c;
-    if (mbo_tests_list::refill_stop) return;
-    mbo_tests_list::list_cmd(sq, 0, 128 * 1024, mbo_tests_list::refill_offset, 0, '{},
-                             mbo_tests_list::FAULT_NONE, mbo_tests_list::AT_FIRST, RESP_OKAY, c);
-    mbo_tests_list::refilled++;
+    if (stop) return;
+    mbo_tests_list::list_cmd(sq, 0, 128 * 1024, offset, 0, '{}, mbo_tests_list::FAULT_NONE,
+                             mbo_tests_list::AT_FIRST, RESP_OKAY, c);
+    submitted++;
   endtask
 endclass
 
@@ -118,9 +124,6 @@ class mbo_tests_list extends mbo_tests;
   } where_e;
 
   static mbo_bw_meter meter;
-  static bit refill_stop;
-  static int unsigned refilled;
-  static int unsigned refill_offset;
 
   // Checked start with page registration and the I/O pairs
   static task list_setup(int unsigned mps, int unsigned frames, int count, int unsigned sq_size,
@@ -270,24 +273,6 @@ class mbo_tests_list extends mbo_tests;
     host.final_check();
   endtask
 
-  // Keep every SQ at a fixed number of outstanding 128 KiB reads. The host's consumer submits
-  // each replacement read in the step that reaps a CQE of the SQ.
-  static task refill_reads(mbo_ref_sq sqs[$], int unsigned depth, int unsigned offset);
-    mbo_list_refill rule = new;
-    refill_offset = offset;
-    refill_stop = 0;
-    refilled = 0;
-    active++;
-    foreach (sqs[i]) host.keep_at(sqs[i], depth, rule);
-    fork
-      begin
-        while (!refill_stop) @(env.tick);
-        host.stop_keeping();
-        active--;
-      end
-    join_none
-  endtask
-
   // 128 KiB reads on 8 queues, each kept at 32 outstanding commands through the window
   static task list_read_bw(int unsigned offset, bit interleave);
     mbo_ref_sq sqs[$];
@@ -303,6 +288,7 @@ class mbo_tests_list extends mbo_tests;
     bit [63:0] window_start;
     bit [63:0] window_end;
     longint unsigned window_beats = 0;
+    mbo_list_refill refill = new(offset);
     list_setup(0, 8 * depth * 34 + 64, 8, 2 * depth, 64, sqs);
     env.mem.latency = 460;
     env.be.min_service = 20;
@@ -320,7 +306,8 @@ class mbo_tests_list extends mbo_tests;
                        env.mem.latency, env.be.min_service, env.be.max_service,
                        env.be.max_packet_beats, packets, offset, depth));
 
-    refill_reads(sqs, depth, offset);
+    // Keep every SQ at 32 outstanding reads, each replaced in the step that reaps its CQE
+    host.keep_depth(sqs, depth, refill);
 
     // Open the window once the first reads have completed, close it after 64 more
     consumed_at = host.consumed;
@@ -331,9 +318,8 @@ class mbo_tests_list extends mbo_tests;
     while (host.consumed < consumed_at + warm + window_cmds) @(posedge env.vif.clk);
     window_end = env.cycle;
     check_depth("list_read_bw", sqs, depth);
-    refill_stop = 1;
-    while (active != 0) @(posedge env.vif.clk);
-    commands = refilled;
+    host.stop_depth(refill);
+    commands = refill.submitted;
     env.note($sformatf("tests: window closed after %0d completions in %0d cycles, %0d reads submitted",
                        window_cmds, window_end - window_start, commands));
     host.wait_done(depth * 8 * 4096 * 2);
