@@ -245,4 +245,27 @@ class mbo_intr_model extends mbo_mem_observer;
         seen++;
     return seen;
   endfunction
+
+  // Issue cycles of a vector's messages, oldest first
+  function void issues_of(int v, output bit [63:0] at[$]);
+    at.delete();
+    foreach (env.msix.msgs[i])
+      if (model.msix_vector_at.exists(env.msix.msgs[i].addr) &&
+          model.msix_vector_at[env.msix.msgs[i].addr] == v)
+        at.push_back(env.msix.msgs[i].issue_cycle);
+  endfunction
+
+  // Dues predicted for a vector so far, each owed a message of its own unless two share one
+  function int dues_of(int v);
+    return expected.exists(v) ? expected[v].size() : 0;
+  endfunction
+
+  function mbo_intr_due due_of(int v, int index);
+    return expected[v][index];
+  endfunction
+
+  // A due held back by a mask, owed one message at the unmask
+  function bit pending_of(int v);
+    return pending.exists(v) && pending[v];
+  endfunction
 endclass

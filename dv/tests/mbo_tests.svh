@@ -3,6 +3,7 @@
 typedef class mbo_tests_more;
 typedef class mbo_tests_list;
 typedef class mbo_tests_ctrl;
+typedef class mbo_tests_msix;
 typedef class mbo_tests_reset;
 typedef class mbo_tests_knobs;
 typedef class mbo_tests_cover;
@@ -1019,6 +1020,7 @@ class mbo_tests;
       end
       "cq_full": cq_full();
       "msix_mask": msix_mask();
+      "msix_merge_mask", "msix_merge_threshold": mbo_tests_msix::run(name, env);
       "bme_clear": bme_clear();
       "shutdown_idle": shutdown_idle();
       "enable_fail": enable_fail();

@@ -14,6 +14,7 @@
 `include "mbo_tests_more.svh"
 `include "mbo_tests_list.svh"
 `include "mbo_tests_ctrl.svh"
+`include "mbo_tests_msix.svh"
 `include "mbo_tests_reset.svh"
 `include "mbo_tests_knobs.svh"
 `include "mbo_tests_cover.svh"

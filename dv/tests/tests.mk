@@ -21,6 +21,7 @@ TOP_TESTS += arb_wrr_shares@1 arb_urgent@1 arb_burst@1 arb_rr_bound@1 fetch_batc
 TOP_TESTS += arb_set_traffic@1 parse_admin_fair@1
 TOP_TESTS += perf_rand_read@1
 TOP_TESTS += coal_threshold@1 coal_time@1 coal_cd_admin@1 coal_mask@1 coal_load@1
+TOP_TESTS += msix_merge_mask@1 msix_merge_threshold@1
 
 TOP_TESTS += disable_traffic@1 disable_traffic@2 disable_traffic@3 disable_traffic@4
 TOP_TESTS += disable_traffic@5 disable_traffic@6 disable_traffic@7 disable_traffic@8
