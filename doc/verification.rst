@@ -183,11 +183,13 @@ Checks
        CQE of each vector must be followed by a message. A vector can send fewer messages than
        CQEs, because a CQE that arrives while a message is pending shares it. The check never
        requires a message to cover more than its own CQE, because the PBA bit clears on the way
-       to the AW port at a cycle that the ports do not show. A test that masks a vector tells the
-       scoreboard, and the CQEs of a masked vector get their deadline at the unmask. In the
-       coalescing tests the interrupt model also checks that every due is answered. A disable
-       drops the function's unclaimed CQEs when CSTS.RDY clears. ``+MSIX_LATENCY=<n>`` changes
-       the 300-cycle allowance.
+       to the AW port at a cycle that the ports do not show. Where a mask or the threshold fixes
+       the count, ``msix_merge_mask`` and ``msix_merge_threshold`` compare the messages with the
+       interrupt model one for one. A test that masks a vector tells the scoreboard, and the
+       CQEs of a masked vector get their deadline at the unmask. In the coalescing tests the
+       interrupt model also checks that every due is answered. A disable drops the function's
+       unclaimed CQEs when CSTS.RDY clears. ``+MSIX_LATENCY=<n>`` changes the 300-cycle
+       allowance.
    * - CQ not overrun
      - A CQE must not go into a slot that the host has not freed with a head doorbell.
    * - bus master gating
@@ -572,6 +574,19 @@ corner case each.
        5,000-cycle tick, each SQ kept at 64 outstanding reads as in ``perf_rand_read``, whose
        depth check it shares; the completion and message rates are printed, and each vector
        sends between 1/8 of its CQEs and fewer than its CQEs
+   * - ``msix_merge_mask``
+     - 2
+     - THR and TIME 0 on vector 1, masked by its table entry and then by INTMS, with three CQEs
+       posted one at a time and three under one doorbell while it is masked; no message and the
+       PBA bit set while masked, then after the unmask as many messages as the interrupt model
+       predicts (one), inside its unmask window, and the PBA bit clear
+   * - ``msix_merge_threshold``
+     - 2
+     - a tick of 2,000 cycles, THR 3 and TIME 255 on two CQs sharing vector 1, so a message is
+       due at every fourth CQE; three rounds of four CQEs with no message after the first three
+       and exactly one after the write response of the fourth, then TIME 3 with one and with
+       three CQEs, no message before 3 ticks from the first CQE's write response and exactly one
+       inside the interrupt model's time window
    * - ``disable_traffic``
      - 1
      - three rounds of 4 KiB and 8 KiB reads and writes over eight queue pairs with CC.EN cleared
@@ -1617,7 +1632,7 @@ Features against tests
      - every test, ``data_errors``, ``cq_full``
    * - MSI-X
      - every test checks that each message has an acknowledged CQE of its own before it and that
-       the last CQE of each vector is followed by a message; ``msix_mask``
+       the last CQE of each vector is followed by a message; ``msix_mask``, ``msix_merge_mask``
    * - bus master gating
      - ``bme_clear``
    * - shutdown acknowledged by firmware
@@ -1633,7 +1648,8 @@ Features against tests
    * - feature
      - tests
    * - interrupt coalescing
-     - ``coal_threshold``, ``coal_time``, ``coal_cd_admin``, ``coal_mask``, ``coal_load``
+     - ``coal_threshold``, ``coal_time``, ``coal_cd_admin``, ``coal_mask``, ``coal_load``,
+       ``msix_merge_threshold``
    * - disable, reset and shutdown under traffic
      - ``disable_traffic``, ``reset_traffic``, ``disable_fetch_race``, ``disable_list_leak``,
        ``shutdown_normal``, ``shutdown_abrupt``, ``shutdown_aer``, ``fetched_before_reset``

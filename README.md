@@ -155,7 +155,7 @@ serves them.
 
 | issue | reason |
 |---|---|
-| MSI-X merging is checked only from the ports | Each message must claim an acknowledged CQE of its own vector that no earlier message has claimed, and every CQE must have a message of its vector within the bounds of the specification's message timing (16 cycles from the write response of a CQE that makes its vector due with no other traffic, and the stated allowances under load). A CQE that arrives while a message is pending shares that message, but the PBA bit clears on the way to the AW port at a cycle the ports do not show, so a design that sends one message per CQE also passes. |
+| MSI-X merging of an unmasked vector is checked only from the ports | Where a mask or the threshold fixes the number of messages, `msix_merge_mask` and `msix_merge_threshold` compare it with the interrupt model one for one. Six CQEs that make a vector due under its table entry mask or under INTMS give exactly one message after the unmask, and THR + 1 CQEs give exactly one message after the write response of the last, while fewer give one message inside the time window. Both tests run in the PF build only. A CQE that makes an unmasked vector due while its message is on the way to the AW port shares that message, but the PBA bit clears at a cycle the ports do not show, so in that case the top-level checks also pass a design that sends one message per CQE. The test plan places that merge rule in the interrupt block's own testbench (`tb_mbo_intr`), with AW held back. |
 | More than 32 interleaved D2H tags | The write mover keeps open chunks for 32 tags. A new tag that finds every context open flushes the least recently written one as a partial write and waits until that context closes, so interleaving across more tags gives partial writes and short waits at the D2H input. With the random-read load and a back end that interleaves about 1,000 tags in packets of 1 to 128 beats, the rate was 3.760 million completions a second on one build of this release, against 4.215 million with 8 contexts and a spare in the previous release. The target test now sends each command whole, as its plan states. |
 | Parser output rate | The command stream and the mailbox each take one entry every two cycles, so the parser's peak rate is one command every two cycles. This is far above the random-read target, but back-to-back tag allocation is now exercised only while the dispatch queue fills (at least four pairs per phase in `unit_tb_mbo_cmd_parse`). |
 | Checks that could be tighter | Nothing checks the parser's stale answer on tag frees directly, because the parser's bench ignores that output and the arbiter's bench models it. The scoreboard lets one lost command per disable be handed over, and only `sriov_fetched_before_reset_s1` checks that it is exactly the offered one. |
