@@ -37,6 +37,8 @@ class mbo_tests_msix extends mbo_tests_ctrl;
                                         what, g, sent, dues));
     for (int d = 0; d < dues && d < sent; d++) begin
       mbo_intr_due due = intr.due_of(g, dues_before + d);
+      env.note($sformatf("%s: message issued at cycle %0d, %s window %0d to %0d", what,
+                         at[sent_before+d], due.why, due.lo, due.hi));
       expect_true(intr.in_window(due, at[sent_before+d]),
                   $sformatf("%s: message issued at cycle %0d outside its %s window %0d to %0d",
                             what, at[sent_before+d], due.why, due.lo, due.hi));
@@ -63,13 +65,14 @@ class mbo_tests_msix extends mbo_tests_ctrl;
     host.db_pct = 100;
 
     for (int kind = 0; kind < 2; kind++) begin
-      string what = $sformatf("msix_merge_mask %s", kind == 0 ? "table entry" : "INTMS");
+      string what = "msix_merge_mask INTMS";
       bit [63:0] at[$];
       bit [63:0] acked_at;
       int sent_before;
       int dues_before;
       int acked_before = sb.acked(g);
       int unsigned waited = 0;
+      if (kind == 0) what = "msix_merge_mask table entry";
       intr.issues_of(g, at);
       sent_before = at.size();
       dues_before = intr.dues_of(g);
