@@ -1,7 +1,9 @@
 // PRP walker checker bind
 
 bind mbo_prp_walk mbo_prp_walk_sva #(
-    .NUM_FUNCS(NUM_FUNCS)
+    .NUM_FUNCS     (NUM_FUNCS),
+    .NUM_IO_TAGS   (NUM_IO_TAGS),
+    .NUM_LIST_SLOTS(NUM_LIST_SLOTS)
 ) u_mbo_prp_walk_sva (
     .clk                       (clk),
     .rst_n                     (rst_n),

@@ -6,7 +6,9 @@
 module mbo_prp_walk_sva
   import mbo_pkg::*;
 #(
-    parameter int NUM_FUNCS = PF_FUNCS
+    parameter int NUM_FUNCS = PF_FUNCS,
+    parameter int NUM_IO_TAGS = IO_TAGS,
+    parameter int NUM_LIST_SLOTS = LIST_SLOTS
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -136,10 +138,16 @@ module mbo_prp_walk_sva
 
   a_reg_tag_range :
   assume property (@(posedge clk) disable iff (!rst_n) parse_walk_reg_valid |->
-      parse_walk_reg.tag < TAG_W'(num_tags_of(
+      parse_walk_reg.tag < TAG_W'(NUM_IO_TAGS) || (parse_walk_reg.tag >= TAG_W'(ADMIN_TAG_BASE) &&
+      parse_walk_reg.tag < TAG_W'(ADMIN_TAG_BASE + admin_tags_of(
       NUM_FUNCS
-  )))
+  ))))
   else $error("registration for tag %0d out of range", parse_walk_reg.tag);
+
+  a_reg_slot_range :
+  assume property (@(posedge clk) disable iff (!rst_n) parse_walk_reg_valid &&
+      parse_walk_reg.list |-> parse_walk_reg.list_slot < LIST_SLOT_W'(NUM_LIST_SLOTS))
+  else $error("registration for list slot %0d out of range", parse_walk_reg.list_slot);
 
   a_reg_close_apart :
   assume property (@(posedge clk) disable iff (!rst_n) parse_walk_reg_valid &&

@@ -3,7 +3,9 @@
 module mbo_prp_list
   import mbo_pkg::*;
   import mbo_prp_walk_pkg::*;
-(
+#(
+    parameter int NUM_SLOTS = LIST_SLOTS
+) (
     input logic clk,
     input logic rst_n,
 
@@ -39,10 +41,13 @@ module mbo_prp_list
     output logic [MAX_FUNCS-1:0] fn_busy,
 
     // Generation of every slot for the chunk pipeline
-    output logic [LIST_SLOTS-1:0][WALK_GEN_W-1:0] slot_gen,
+    output logic [NUM_SLOTS-1:0][WALK_GEN_W-1:0] slot_gen,
 
     // Entry lookup
+    // verilator lint_off UNUSEDSIGNAL
+    // Below the full slot count the high bits of the slot index are never set.
     input  logic [ LIST_SLOT_W-1:0] lookup_next_slot,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic                    lookup_valid,
     input  logic [ LIST_SLOT_W-1:0] lookup_slot,
     input  logic [  WALK_GEN_W-1:0] lookup_gen,
@@ -81,77 +86,79 @@ module mbo_prp_list
   localparam int LANE_W = LIST_LANE_W;
   localparam int BANKS = LIST_BANKS;
   localparam int BANK_W = LIST_BANK_W;
-  localparam int BANK_ADDR_W = LIST_BANK_ADDR_W;
+  localparam int SLOT_INDEX_W = (NUM_SLOTS > 1) ? $clog2(NUM_SLOTS) : 1;
+  localparam int BANK_DEPTH = NUM_SLOTS * (LIST_GROUP_SLOTS / LIST_BEAT_SLOTS);
+  localparam int BANK_ADDR_W = SLOT_INDEX_W + LIST_BEAT_W;
 
-  mbo_list_slot_t                                 slots           [LIST_SLOTS];
-  logic            [ LIST_SLOTS-1:0]              slot_open;
-  logic            [ LIST_SLOTS-1:0]              fetch_request;
-  logic            [LIST_SLOT_W-1:0]              grant_slot;
-  logic            [  LIST_ID_W-1:0]              id_pick;
-  logic                                           id_available;
-  logic                                           issue_busy;
-  mbo_list_issue_t                                issue;
-  mbo_list_read_t                                 issue_read;
-  mbo_list_beat_t                                 beat;
-  logic                                           fill_pending;
-  logic                                           fill_write;
-  logic            [     BANK_W-1:0]              fill_bank;
-  logic            [BANK_ADDR_W-1:0]              fill_addr;
-  logic            [    HDATA_W-1:0]              fill_data;
+  mbo_list_slot_t                                  slots             [NUM_SLOTS];
+  logic            [   NUM_SLOTS-1:0]              slot_open;
+  logic            [   NUM_SLOTS-1:0]              fetch_request;
+  logic            [SLOT_INDEX_W-1:0]              grant_slot;
+  logic            [   LIST_ID_W-1:0]              id_pick;
+  logic                                            id_available;
+  logic                                            issue_busy;
+  mbo_list_issue_t                                 issue;
+  mbo_list_read_t                                  issue_read;
+  mbo_list_beat_t                                  beat;
+  logic                                            fill_pending;
+  logic                                            fill_write;
+  logic            [      BANK_W-1:0]              fill_bank;
+  logic            [ BANK_ADDR_W-1:0]              fill_addr;
+  logic            [     HDATA_W-1:0]              fill_data;
 
-  logic            [ LIST_SLOTS-1:0]              close_hit_s1;
-  logic                                           close_valid_s1;
-  logic            [      TAG_W-1:0]              close_tag_s1;
-  logic                                           close_busy;
-  logic                                           close_busy_s1;
-  logic                                           close_held_s1;
-  logic            [ LIST_SLOTS-1:0]              stop_hit_s1;
-  logic                                           stop_valid_s1;
-  logic            [      TAG_W-1:0]              stop_tag_s1;
-  logic            [ LIST_SLOTS-1:0]              hand_hit_s1;
-  logic                                           cmd_hand_valid_s1;
-  logic            [      TAG_W-1:0]              cmd_hand_tag_s1;
-  logic                                           mbx_hand_valid_s1;
-  logic            [      TAG_W-1:0]              mbx_hand_tag_s1;
+  logic            [   NUM_SLOTS-1:0]              close_hit_s1;
+  logic                                            close_valid_s1;
+  logic            [       TAG_W-1:0]              close_tag_s1;
+  logic                                            close_busy;
+  logic                                            close_busy_s1;
+  logic                                            close_held_s1;
+  logic            [   NUM_SLOTS-1:0]              stop_hit_s1;
+  logic                                            stop_valid_s1;
+  logic            [       TAG_W-1:0]              stop_tag_s1;
+  logic            [   NUM_SLOTS-1:0]              hand_hit_s1;
+  logic                                            cmd_hand_valid_s1;
+  logic            [       TAG_W-1:0]              cmd_hand_tag_s1;
+  logic                                            mbx_hand_valid_s1;
+  logic            [       TAG_W-1:0]              mbx_hand_tag_s1;
 
-  logic            [ LIST_SLOTS-1:0]              release_request;
-  logic            [ LIST_SLOTS-1:0]              release_grant;
-  logic            [LIST_SLOT_W-1:0]              release_index;
-  logic                                           release_any;
-  logic            [ LIST_SLOTS-1:0]              free_request;
-  logic            [ LIST_SLOTS-1:0]              free_grant;
-  logic            [LIST_SLOT_W-1:0]              free_index;
-  logic                                           free_any;
-  logic            [ LIST_SLOTS-1:0]              report_request;
-  logic            [ LIST_SLOTS-1:0]              report_grant;
-  logic            [LIST_SLOT_W-1:0]              report_index;
-  logic                                           report_any;
-  logic                                           report_start;
-  logic            [ LIST_SLOTS-1:0]              kill;
-  logic            [ LIST_SLOTS-1:0][  BANKS-1:0] bank_done;
+  logic            [   NUM_SLOTS-1:0]              release_request;
+  logic            [   NUM_SLOTS-1:0]              release_grant;
+  logic            [SLOT_INDEX_W-1:0]              release_index;
+  logic                                            release_any;
+  logic            [   NUM_SLOTS-1:0]              free_request;
+  logic            [   NUM_SLOTS-1:0]              free_grant;
+  logic            [SLOT_INDEX_W-1:0]              free_index;
+  logic                                            free_any;
+  logic            [   NUM_SLOTS-1:0]              report_request;
+  logic            [   NUM_SLOTS-1:0]              report_grant;
+  logic            [SLOT_INDEX_W-1:0]              report_index;
+  logic                                            report_any;
+  logic                                            report_start;
+  logic            [   NUM_SLOTS-1:0]              kill;
+  logic            [   NUM_SLOTS-1:0][  BANKS-1:0] bank_done;
 
   // verilator lint_off UNUSEDSIGNAL
   // The lookup reads the bank and error fields of the slot only.
-  mbo_list_slot_t                                 lookup_state;
+  mbo_list_slot_t                                  lookup_state;
   // verilator lint_on UNUSEDSIGNAL
-  logic            [      BANKS-1:0]              lookup_hit;
-  logic            [     BANK_W-1:0]              lookup_bank;
-  logic            [    GROUP_W-1:0]              lookup_position;
-  logic            [      BANKS-1:0][GROUP_W-1:0] bank_position;
-  logic                                           lookup_read;
-  logic                                           lookup_ok;
-  logic                                           lookup_blocked;
-  logic            [     BANK_W-1:0]              lookup_bank_s1;
-  logic            [      BANKS-1:0][HDATA_W-1:0] bank_rdata;
+  logic            [       BANKS-1:0]              lookup_hit;
+  logic            [      BANK_W-1:0]              lookup_bank;
+  logic            [     GROUP_W-1:0]              lookup_position;
+  logic            [       BANKS-1:0][GROUP_W-1:0] bank_position;
+  logic                                            lookup_read;
+  logic                                            lookup_ok;
+  logic                                            lookup_blocked;
+  logic            [      BANK_W-1:0]              lookup_bank_s1;
+  logic            [       BANKS-1:0][HDATA_W-1:0] bank_rdata;
 
   // Export the generations
-  for (genvar s = 0; s < LIST_SLOTS; s++) begin : g_gen
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_gen
     assign slot_gen[s] = slots[s].gen;
   end
 
   // Kill slots of closed tags and disabling functions
-  // The close compares the tag against every live slot, which is a compare of 32 registers
-  // and not a search of a RAM.
+  // The close compares the tag against every live slot, which is a compare of the slot
+  // registers and not a search of a RAM.
   // A stop kills a released slot at the claim, so its lookups are refused and no further list
   // read starts. The slot stays allocated until the close of the tag frees it.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -195,7 +202,7 @@ module mbo_prp_list
   end
 
   always_comb begin
-    for (int s = 0; s < LIST_SLOTS; s++) begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
       hand_hit_s1[s] = slots[s].active && slots[s].released &&
           ((cmd_hand_valid_s1 && slots[s].tag == cmd_hand_tag_s1) ||
            (mbx_hand_valid_s1 && slots[s].tag == mbx_hand_tag_s1));
@@ -203,7 +210,7 @@ module mbo_prp_list
   end
 
   always_comb begin
-    for (int s = 0; s < LIST_SLOTS; s++) begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
       close_hit_s1[s] = close_valid_s1 && slots[s].active && !slots[s].closed &&
           slots[s].tag == close_tag_s1;
       stop_hit_s1[s] = stop_valid_s1 && slots[s].active && slots[s].released &&
@@ -219,7 +226,7 @@ module mbo_prp_list
   // already offered in the previous cycle, which the valid-ready rule keeps unchanged.
   always_comb begin
     close_busy = 1'b0;
-    for (int s = 0; s < LIST_SLOTS; s++) begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
       if (slots[s].active && slots[s].tag == close_tag) begin
         close_busy = 1'b1;
       end
@@ -241,7 +248,7 @@ module mbo_prp_list
   // Report busy functions
   always_comb begin
     fn_busy = '0;
-    for (int s = 0; s < LIST_SLOTS; s++) begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
       if (slots[s].active && (slots[s].reads != '0 || !slots[s].released)) begin
         fn_busy[slots[s].fn] = 1'b1;
       end
@@ -253,7 +260,7 @@ module mbo_prp_list
   // already asked for when the lookups enter the short group. A slot registered for a function
   // that is already disabling is killed in its first cycle, so it is kept from the issue then.
   always_comb begin
-    for (int s = 0; s < LIST_SLOTS; s++) begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
       fetch_request[s] = slots[s].active && !slots[s].killed && !kill[s] &&
           (slots[s].chain_need || (slots[s].fetch_left != '0 && !slots[s].chain_wait &&
           !slots[s].bank_used[slots[s].next_bank] &&
@@ -263,7 +270,9 @@ module mbo_prp_list
 
 
   // Issue list reads
-  mbo_prp_list_issue u_issue (
+  mbo_prp_list_issue #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_issue (
       .clk          (clk),
       .rst_n        (rst_n),
       .fetch_request(fetch_request),
@@ -281,12 +290,14 @@ module mbo_prp_list
 
   // Check returning beats
   always_comb begin
-    for (int s = 0; s < LIST_SLOTS; s++) begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
       slot_open[s] = slots[s].active && !slots[s].killed;
     end
   end
 
-  mbo_prp_list_read u_read (
+  mbo_prp_list_read #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_read (
       .clk         (clk),
       .rst_n       (rst_n),
       .issue_valid (issue.valid),
@@ -313,7 +324,7 @@ module mbo_prp_list
     if (!rst_n) begin
       lookup_state <= '0;
     end else begin
-      lookup_state <= slots[lookup_next_slot];
+      lookup_state <= slots[SLOT_INDEX_W'(lookup_next_slot)];
     end
   end
 
@@ -374,10 +385,11 @@ module mbo_prp_list
 
     assign fill_here = fill_write && fill_bank == BANK_W'(b);
     assign read_here = lookup_read && lookup_bank == BANK_W'(b);
-    assign bank_addr = fill_here ? fill_addr : {lookup_slot, lookup_position[GROUP_W-1:LANE_W]};
+    assign bank_addr = fill_here ? fill_addr :
+        {SLOT_INDEX_W'(lookup_slot), lookup_position[GROUP_W-1:LANE_W]};
 
     mbo_ram_sp #(
-        .DEPTH(LIST_BANK_DEPTH),
+        .DEPTH(BANK_DEPTH),
         .WIDTH(HDATA_W)
     ) u_cache (
         .clk  (clk),
@@ -393,7 +405,7 @@ module mbo_prp_list
 
   // Free a bank once a lookup has moved past it
   always_comb begin
-    for (int s = 0; s < LIST_SLOTS; s++) begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
       for (int b = 0; b < BANKS; b++) begin
         bank_done[s][b] = slots[s].bank_used[b] && slots[s].bank_valid[b] &&
             slots[s].consumed >= slots[s].bank_high[b];
@@ -403,7 +415,7 @@ module mbo_prp_list
 
   // Pick releases, frees and error reports
   always_comb begin
-    for (int s = 0; s < LIST_SLOTS; s++) begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
       release_request[s] = slots[s].active && !slots[s].killed && slots[s].first_done &&
           !slots[s].released && !kill[s] && !close_hit_s1[s];
       free_request[s] = slots[s].active && slots[s].reads == '0 &&
@@ -414,7 +426,7 @@ module mbo_prp_list
   end
 
   mbo_rr_arb #(
-      .N(LIST_SLOTS)
+      .N(NUM_SLOTS)
   ) u_release_arb (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -426,7 +438,7 @@ module mbo_prp_list
   );
 
   mbo_rr_arb #(
-      .N(LIST_SLOTS)
+      .N(NUM_SLOTS)
   ) u_free_arb (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -440,7 +452,7 @@ module mbo_prp_list
   assign report_start = report_any && !err_valid && !derr_valid;
 
   mbo_rr_arb #(
-      .N(LIST_SLOTS)
+      .N(NUM_SLOTS)
   ) u_report_arb (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -464,12 +476,12 @@ module mbo_prp_list
       release_valid <= release_any;
       free_valid    <= free_any;
       if (release_any) begin
-        release_slot  <= release_index;
+        release_slot  <= LIST_SLOT_W'(release_index);
         release_error <= slots[release_index].first_failed;
         release_code  <= slots[release_index].entry_error ? ERR_LIST_ENTRY : ERR_LIST_READ;
       end
       if (free_any) begin
-        free_slot <= free_index;
+        free_slot <= LIST_SLOT_W'(free_index);
       end
     end
   end
@@ -506,11 +518,11 @@ module mbo_prp_list
   // Update the slots
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int s = 0; s < LIST_SLOTS; s++) begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
         slots[s] <= '0;
       end
     end else begin
-      for (int s = 0; s < LIST_SLOTS; s++) begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
         logic up;
         logic down;
         up   = issue.valid && issue.slot == LIST_SLOT_W'(s);

@@ -3,14 +3,17 @@
 module mbo_prp_list_issue
   import mbo_pkg::*;
   import mbo_prp_walk_pkg::*;
-(
+#(
+    parameter  int NUM_SLOTS    = LIST_SLOTS,
+    localparam int SLOT_INDEX_W = (NUM_SLOTS > 1) ? $clog2(NUM_SLOTS) : 1
+) (
     input logic clk,
     input logic rst_n,
 
     // Slots asking for a read
-    input  logic           [ LIST_SLOTS-1:0] fetch_request,
-    output logic           [LIST_SLOT_W-1:0] grant_slot,
-    input  mbo_list_slot_t                   grant_state,
+    input  logic           [   NUM_SLOTS-1:0] fetch_request,
+    output logic           [SLOT_INDEX_W-1:0] grant_slot,
+    input  mbo_list_slot_t                    grant_state,
 
     // Free read ID
     input logic [LIST_ID_W-1:0] id_pick,
@@ -37,53 +40,53 @@ module mbo_prp_list_issue
 
   // verilator lint_off UNUSEDSIGNAL
   // The issue arbiter is read by index.
-  logic           [ LIST_SLOTS-1:0] issue_grant;
+  logic           [   NUM_SLOTS-1:0] issue_grant;
   // verilator lint_on UNUSEDSIGNAL
-  logic           [LIST_SLOT_W-1:0] issue_grant_index;
-  logic                             issue_grant_valid;
-  logic                             issue_start;
-  logic                             issue_valid_s1;
-  logic           [LIST_SLOT_W-1:0] issue_slot_s1;
+  logic           [SLOT_INDEX_W-1:0] issue_grant_index;
+  logic                              issue_grant_valid;
+  logic                              issue_start;
+  logic                              issue_valid_s1;
+  logic           [SLOT_INDEX_W-1:0] issue_slot_s1;
 
-  logic                             issue_valid_s2;
-  logic           [LIST_SLOT_W-1:0] issue_slot_s2;
-  mbo_list_slot_t                   issue_state_s2;
-  logic           [PAGE_SLOT_W-1:0] page_slot_mask_s2;
-  logic           [PAGE_SLOT_W-1:0] page_position_s2;
-  logic           [PAGE_SLOT_W-1:0] slots_after_s2;
-  logic           [    GROUP_W-1:0] group_start_s2;
-  logic           [      GROUP_W:0] group_slots_s2;
-  logic                             last_group_s2;
-  logic                             chained_page_s2;
-  logic                             with_chain_s2;
-  logic           [      GROUP_W:0] data_slots_s2;
-  logic           [    QADDR_W-1:0] next_addr_s2;
-  logic           [    QADDR_W-1:0] chain_read_addr_s2;
+  logic                              issue_valid_s2;
+  logic           [SLOT_INDEX_W-1:0] issue_slot_s2;
+  mbo_list_slot_t                    issue_state_s2;
+  logic           [ PAGE_SLOT_W-1:0] page_slot_mask_s2;
+  logic           [ PAGE_SLOT_W-1:0] page_position_s2;
+  logic           [ PAGE_SLOT_W-1:0] slots_after_s2;
+  logic           [     GROUP_W-1:0] group_start_s2;
+  logic           [       GROUP_W:0] group_slots_s2;
+  logic                              last_group_s2;
+  logic                              chained_page_s2;
+  logic                              with_chain_s2;
+  logic           [       GROUP_W:0] data_slots_s2;
+  logic           [     QADDR_W-1:0] next_addr_s2;
+  logic           [     QADDR_W-1:0] chain_read_addr_s2;
 
   // verilator lint_off UNUSEDSIGNAL
   // Only the fetch fields of the snapshot are used here.
-  mbo_list_slot_t                   issue_state_s3;
+  mbo_list_slot_t                    issue_state_s3;
   // verilator lint_on UNUSEDSIGNAL
-  logic                             issue_valid_s3;
-  logic           [LIST_SLOT_W-1:0] issue_slot_s3;
+  logic                              issue_valid_s3;
+  logic           [SLOT_INDEX_W-1:0] issue_slot_s3;
   // verilator lint_off UNUSEDSIGNAL
   // A chained page has fewer slots left than entries remain, so the high bits are zero.
-  logic           [PAGE_SLOT_W-1:0] slots_after_s3;
+  logic           [ PAGE_SLOT_W-1:0] slots_after_s3;
   // verilator lint_on UNUSEDSIGNAL
-  logic           [    GROUP_W-1:0] group_start_s3;
-  logic           [      GROUP_W:0] group_slots_s3;
-  logic                             last_group_s3;
-  logic                             chained_page_s3;
-  logic                             with_chain_s3;
-  logic           [      GROUP_W:0] data_slots_s3;
-  logic           [      GROUP_W:0] read_slots_s3;
+  logic           [     GROUP_W-1:0] group_start_s3;
+  logic           [       GROUP_W:0] group_slots_s3;
+  logic                              last_group_s3;
+  logic                              chained_page_s3;
+  logic                              with_chain_s3;
+  logic           [       GROUP_W:0] data_slots_s3;
+  logic           [       GROUP_W:0] read_slots_s3;
   // verilator lint_off UNUSEDSIGNAL
   // Only the beat of the last slot sets the length.
-  logic           [    GROUP_W-1:0] last_slot_s3;
+  logic           [     GROUP_W-1:0] last_slot_s3;
   // verilator lint_on UNUSEDSIGNAL
-  logic           [    QADDR_W-1:0] next_addr_s3;
-  logic           [    QADDR_W-1:0] chain_read_addr_s3;
-  mbo_ax_t                          ar_s3;
+  logic           [     QADDR_W-1:0] next_addr_s3;
+  logic           [     QADDR_W-1:0] chain_read_addr_s3;
+  mbo_ax_t                           ar_s3;
 
   // Issue one read at a time
   // A read passes three stages before it reaches the port, and no other read starts meanwhile,
@@ -92,7 +95,7 @@ module mbo_prp_list_issue
   assign issue_start = issue_grant_valid && id_available && !busy && !ar_valid;
 
   mbo_rr_arb #(
-      .N(LIST_SLOTS)
+      .N(NUM_SLOTS)
   ) u_issue_arb (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -203,7 +206,7 @@ module mbo_prp_list_issue
   always_comb begin
     issue = '0;
     issue.valid = issue_valid_s3;
-    issue.slot = issue_slot_s3;
+    issue.slot = LIST_SLOT_W'(issue_slot_s3);
     issue.chain = issue_state_s3.chain_need;
     issue.lead            = !issue_state_s3.chain_need && !issue_state_s3.led &&
         !(with_chain_s3 && !issue_state_s3.started);
@@ -223,7 +226,7 @@ module mbo_prp_list_issue
     ar_s3.fn         = issue_state_s3.fn;
     issue_read       = '0;
     issue_read.valid = 1'b1;
-    issue_read.slot  = issue_slot_s3;
+    issue_read.slot  = LIST_SLOT_W'(issue_slot_s3);
     issue_read.gen   = issue_state_s3.gen;
     issue_read.shift = issue_state_s3.shift;
     if (issue_state_s3.chain_need) begin

@@ -3,7 +3,11 @@
 module mbo_prp_list_read
   import mbo_pkg::*;
   import mbo_prp_walk_pkg::*;
-(
+#(
+    parameter  int NUM_SLOTS    = LIST_SLOTS,
+    localparam int SLOT_INDEX_W = (NUM_SLOTS > 1) ? $clog2(NUM_SLOTS) : 1,
+    localparam int BANK_ADDR_W  = SLOT_INDEX_W + LIST_BEAT_W
+) (
     input logic clk,
     input logic rst_n,
 
@@ -14,20 +18,20 @@ module mbo_prp_list_read
     output logic                           id_available,
 
     // Slot liveness
-    input logic [LIST_SLOTS-1:0]                 slot_open,
-    input logic [LIST_SLOTS-1:0][WALK_GEN_W-1:0] slot_gen,
+    input logic [NUM_SLOTS-1:0]                 slot_open,
+    input logic [NUM_SLOTS-1:0][WALK_GEN_W-1:0] slot_gen,
 
     // Host port read data
     input logic   r_valid,
     input mbo_r_t r,
 
     // Checked beat and cache fill
-    output mbo_list_beat_t                        beat,
-    output logic                                  fill_pending,
-    output logic                                  fill_write,
-    output logic           [     LIST_BANK_W-1:0] fill_bank,
-    output logic           [LIST_BANK_ADDR_W-1:0] fill_addr,
-    output logic           [         HDATA_W-1:0] fill_data
+    output mbo_list_beat_t                   beat,
+    output logic                             fill_pending,
+    output logic                             fill_write,
+    output logic           [LIST_BANK_W-1:0] fill_bank,
+    output logic           [BANK_ADDR_W-1:0] fill_addr,
+    output logic           [    HDATA_W-1:0] fill_data
 );
 
   localparam int ENTRY_W = WALK_ENTRY_W;
@@ -99,8 +103,8 @@ module mbo_prp_list_read
   // A read of a killed slot or an older generation is dropped here, before it can touch the
   // cache or the slot.
   assign beat_read_s1 = reads[beat_s1.id[ID_W-1:0]];
-  assign beat_live_s1 = slot_open[beat_read_s1.slot] &&
-      slot_gen[beat_read_s1.slot] == beat_read_s1.gen;
+  assign beat_live_s1 = slot_open[SLOT_INDEX_W'(beat_read_s1.slot)] &&
+      slot_gen[SLOT_INDEX_W'(beat_read_s1.slot)] == beat_read_s1.gen;
   assign beat_base_s1 = {beat_read_s1.beat, LANE_W'(0)};
 
   always_comb begin
@@ -176,7 +180,7 @@ module mbo_prp_list_read
   assign fill_pending = beat_fill_s1;
   assign fill_write   = beat_fill_s1 && beat_live_s1;
   assign fill_bank    = beat_bank_s1;
-  assign fill_addr  = {beat_read_s1.slot, beat_read_s1.beat};
+  assign fill_addr  = {SLOT_INDEX_W'(beat_read_s1.slot), beat_read_s1.beat};
   assign fill_data  = beat_s1.data;
 
 endmodule

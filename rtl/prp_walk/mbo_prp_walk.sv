@@ -7,8 +7,12 @@ module mbo_prp_walk
     parameter int NUM_FUNCS = PF_FUNCS,
     // verilator lint_off UNUSEDPARAM
     // Tags carry their function, so the walker does not depend on the queue count.
-    parameter int IOQ_PER_FUNC = PF_IOQ_PER_FUNC
+    parameter int IOQ_PER_FUNC = PF_IOQ_PER_FUNC,
     // verilator lint_on UNUSEDPARAM
+    // Sizes of the per-tag state and the list slots
+    // A layout of the unit alone sets them below the build's sizes.
+    parameter int NUM_IO_TAGS = IO_TAGS,
+    parameter int NUM_LIST_SLOTS = LIST_SLOTS
 ) (
     input logic clk,
     input logic rst_n,
@@ -69,7 +73,10 @@ module mbo_prp_walk
     output mbo_err_rec_t walk_err_record
 );
 
-  localparam int NUM_TAGS_BUILD = num_tags_of(NUM_FUNCS);
+  localparam int ADMIN_TAGS_BUILD = admin_tags_of(NUM_FUNCS);
+  localparam int NUM_TAGS_BUILD = NUM_IO_TAGS + ADMIN_TAGS_BUILD;
+  localparam int ROW_W = $clog2(NUM_TAGS_BUILD);
+  localparam int SLOT_INDEX_W = (NUM_LIST_SLOTS > 1) ? $clog2(NUM_LIST_SLOTS) : 1;
   localparam int POS_W = LEN_W + 1;
   localparam int SHIFT_W = WALK_SHIFT_W;
   localparam int PAGE_SHIFT_MIN = 12;
@@ -157,6 +164,22 @@ module mbo_prp_walk
     endcase
   endfunction
 
+  // Map a tag to its row of the per-tag state
+  // The I/O tags take the first rows and the admin tags follow them, so at the build's tag count
+  // the row is the tag itself.
+  function automatic logic tag_in_range(input logic [TAG_W-1:0] tag);
+    tag_in_range = tag < TAG_W'(NUM_IO_TAGS) || (tag >= TAG_W'(ADMIN_TAG_BASE) &&
+        tag < TAG_W'(ADMIN_TAG_BASE + ADMIN_TAGS_BUILD));
+  endfunction
+
+  function automatic logic [ROW_W-1:0] tag_row(input logic [TAG_W-1:0] tag);
+    if (tag >= TAG_W'(ADMIN_TAG_BASE)) begin
+      tag_row = ROW_W'(NUM_IO_TAGS) + ROW_W'(tag - TAG_W'(ADMIN_TAG_BASE));
+    end else begin
+      tag_row = ROW_W'(tag);
+    end
+  endfunction
+
   logic                                           reg_take_s0;
   logic                                           sweep_take_s0;
   logic                                           rd_take_s0;
@@ -165,8 +188,15 @@ module mbo_prp_walk
   logic                                           prefer_wr;
   logic           [         TAG_W-1:0]            tag_s0;
   walk_op_t                                       op_s0;
-  logic                                           tag_in_range_s0;
+  logic                                           reg_in_range_s0;
+  logic                                           rd_in_range_s0;
+  logic                                           wr_in_range_s0;
+  logic                                           rd_tag_valid_s0;
+  logic                                           wr_tag_valid_s0;
   logic                                           reg_disabling_s0;
+  logic                                           mover_read_s0;
+  logic                                           prp_read_s0;
+  logic                                           state_read_s0;
   logic                                           match_s2_s0;
   logic                                           match_s3_s0;
   logic                                           match_s4_s0;
@@ -227,7 +257,7 @@ module mbo_prp_walk
   logic                                           push_s3;
 
   walk_state_t                                    state_s4;
-  logic           [    LIST_SLOTS-1:0][GEN_W-1:0] slot_gen;
+  logic           [NUM_LIST_SLOTS-1:0][GEN_W-1:0] slot_gen;
 
   logic           [ QUEUE_COUNT_W-1:0]            queue_count;
   logic           [               1:0]            in_flight;
@@ -249,7 +279,8 @@ module mbo_prp_walk
   assign sweep_in_flight = (op_s1.valid && op_s1.sweep) || (op_s2.valid && op_s2.sweep);
 
   mbo_prp_walk_sweep #(
-      .NUM_TAGS(NUM_TAGS_BUILD)
+      .NUM_IO_TAGS   (NUM_IO_TAGS),
+      .NUM_ADMIN_TAGS(ADMIN_TAGS_BUILD)
   ) u_sweep (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -306,8 +337,24 @@ module mbo_prp_walk
     end
   end
 
-  assign tag_in_range_s0  = tag_s0 < TAG_W'(NUM_TAGS_BUILD);
+  assign reg_in_range_s0  = tag_in_range(parse_walk_reg.tag);
+  assign rd_in_range_s0   = tag_in_range(rd_walk_req.tag);
+  assign wr_in_range_s0   = tag_in_range(wr_walk_req.tag);
   assign reg_disabling_s0 = fn_disabling[parse_walk_reg.fn] || fn_disabling_q[parse_walk_reg.fn];
+
+  // Look up the valid bit of both movers' tags ahead of the pick
+  // The pick waits for the late request valids, so only a select of the two lookups may follow
+  // it on the way to stage 1.
+  always_comb begin
+    rd_tag_valid_s0 = 1'b0;
+    wr_tag_valid_s0 = 1'b0;
+    if (rd_in_range_s0) begin
+      rd_tag_valid_s0 = tag_valid[tag_row(rd_walk_req.tag)];
+    end
+    if (wr_in_range_s0) begin
+      wr_tag_valid_s0 = tag_valid[tag_row(wr_walk_req.tag)];
+    end
+  end
 
   always_comb begin
     op_s0 = '0;
@@ -324,41 +371,44 @@ module mbo_prp_walk
     op_s0.list_slot = parse_walk_reg.list_slot;
     op_s0.prp1_offset = parse_walk_reg.prp1[PAGE_OFFSET_W-1:0];
     op_s0.length = parse_walk_reg.length;
-    if (tag_in_range_s0) begin
-      op_s0.tag_valid = tag_valid[tag_s0];
-    end
-    op_s0.writes = op_s0.valid && !sweep_take_s0 && tag_in_range_s0 &&
-        (reg_take_s0 || op_s0.tag_valid);
+    op_s0.tag_valid = (rd_take_s0 && rd_tag_valid_s0) || (wr_take_s0 && wr_tag_valid_s0);
+    op_s0.writes = (reg_take_s0 && reg_in_range_s0) || op_s0.tag_valid;
   end
 
   // Track valid tags
   // A close in the same cycle as a request leaves that request served, because the request
   // sampled the valid bit before the clear. A registration of a disabling function stays
   // closed, because the sweep may already have passed its tag. A stop closes an H2D tag at its
-  // claim, ahead of its close.
+  // claim, ahead of its close. Only a registration writes a set bit, so its write takes the
+  // registration's own tag and stays off the path of the mover pick.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_valid <= '0;
     end else begin
       if (sweep_clear_s2) begin
-        tag_valid[op_s2.tag] <= 1'b0;
+        tag_valid[tag_row(op_s2.tag)] <= 1'b0;
       end
-      if (cpl_walk_close_valid && cpl_walk_close.tag < TAG_W'(NUM_TAGS_BUILD)) begin
-        tag_valid[cpl_walk_close.tag] <= 1'b0;
+      if (cpl_walk_close_valid && tag_in_range(cpl_walk_close.tag)) begin
+        tag_valid[tag_row(cpl_walk_close.tag)] <= 1'b0;
       end
-      if (cpl_walk_stop_valid && cpl_walk_stop.tag < TAG_W'(NUM_TAGS_BUILD)) begin
-        tag_valid[cpl_walk_stop.tag] <= 1'b0;
+      if (cpl_walk_stop_valid && tag_in_range(cpl_walk_stop.tag)) begin
+        tag_valid[tag_row(cpl_walk_stop.tag)] <= 1'b0;
       end
-      if (reg_take_s0 && tag_in_range_s0) begin
-        tag_valid[tag_s0] <= !reg_disabling_s0;
+      if (reg_take_s0 && reg_in_range_s0) begin
+        tag_valid[tag_row(parse_walk_reg.tag)] <= !reg_disabling_s0;
       end
     end
   end
 
   // Compare against older operations still ahead of the RAM
-  assign match_s2_s0 = op_s1.writes && op_s1.tag == op_s0.tag;
-  assign match_s3_s0 = op_s2.writes && op_s2.tag == op_s0.tag;
-  assign match_s4_s0 = op_s3.writes && op_s3.tag == op_s0.tag;
+  assign match_s2_s0   = op_s1.writes && op_s1.tag == op_s0.tag;
+  assign match_s3_s0   = op_s2.writes && op_s2.tag == op_s0.tag;
+  assign match_s4_s0   = op_s3.writes && op_s3.tag == op_s0.tag;
+
+  // Enable the RAMs from each source's own range check
+  assign mover_read_s0 = (rd_take_s0 && rd_in_range_s0) || (wr_take_s0 && wr_in_range_s0);
+  assign prp_read_s0   = (reg_take_s0 && reg_in_range_s0) || mover_read_s0;
+  assign state_read_s0 = sweep_take_s0 || mover_read_s0;
 
   // Store the PRP entries
   // The PRP entries change only at registration, so a single-port RAM serves them and the
@@ -368,9 +418,9 @@ module mbo_prp_walk
       .WIDTH(PRP_W)
   ) u_prp_ram (
       .clk  (clk),
-      .en   (op_s0.valid && !op_s0.sweep && tag_in_range_s0),
+      .en   (prp_read_s0),
       .we   (op_s0.registration),
-      .addr (op_s0.tag),
+      .addr (tag_row(op_s0.tag)),
       .wdata({parse_walk_reg.prp1, parse_walk_reg.prp2}),
       .rdata(ram_prp_s1)
   );
@@ -383,11 +433,11 @@ module mbo_prp_walk
       .WIDTH(STATE_W)
   ) u_state_ram (
       .clk  (clk),
-      .re   (op_s0.valid && !op_s0.registration && tag_in_range_s0),
-      .raddr(op_s0.tag),
+      .re   (state_read_s0),
+      .raddr(tag_row(op_s0.tag)),
       .rdata(ram_state_s1),
       .we   (op_s3.writes),
-      .waddr(op_s3.tag),
+      .waddr(tag_row(op_s3.tag)),
       .wdata(state_s3)
   );
 
@@ -485,7 +535,7 @@ module mbo_prp_walk
   // A registration of the same tag behind the sweep step keeps its valid bit.
   assign sweep_clear_s2 = op_s2.valid && op_s2.sweep && sweep_mask[state_s2.fn] &&
       !(op_s1.valid && op_s1.registration && op_s1.tag == op_s2.tag) &&
-      !(reg_take_s0 && tag_s0 == op_s2.tag);
+      !(reg_take_s0 && parse_walk_reg.tag == op_s2.tag);
 
   // Form the host address
   // The page offset never carries into the page base, so the address is an OR and needs no
@@ -521,7 +571,7 @@ module mbo_prp_walk
       beyond_s3  <= beyond_s2;
       lookup_s3  <= lookup_s2;
       entry_s3   <= ENTRY_W'(page_index_s2 - 1'b1);
-      gen_s3     <= slot_gen[state_s2.list_slot];
+      gen_s3     <= slot_gen[SLOT_INDEX_W'(state_s2.list_slot)];
       addr_s3    <= addr_s2;
     end
   end
@@ -593,7 +643,7 @@ module mbo_prp_walk
       list_reg_s1 <= '0;
       list_reg_s2 <= '0;
     end else begin
-      list_reg_s1.valid <= reg_take_s0 && tag_in_range_s0 && parse_walk_reg.list;
+      list_reg_s1.valid <= reg_take_s0 && reg_in_range_s0 && parse_walk_reg.list;
       if (reg_take_s0) begin
         list_reg_s1.slot <= parse_walk_reg.list_slot;
         list_reg_s1.tag <= parse_walk_reg.tag;
@@ -611,7 +661,9 @@ module mbo_prp_walk
   assign list_entries_s2 = ENTRY_W'(page_index(list_reg_s2.last_byte, list_reg_s2.shift));
 
   // Keep the list slots
-  mbo_prp_list u_list (
+  mbo_prp_list #(
+      .NUM_SLOTS(NUM_LIST_SLOTS)
+  ) u_list (
       .clk             (clk),
       .rst_n           (rst_n),
       .reg_valid       (list_reg_s2.valid),

@@ -20,8 +20,6 @@ package mbo_prp_walk_pkg;
   localparam int LIST_BANKS = 3;
   localparam int LIST_BANK_W = 2;
   localparam int LIST_READS_W = 3;
-  localparam int LIST_BANK_DEPTH = LIST_SLOTS * (LIST_GROUP_SLOTS / LIST_BEAT_SLOTS);
-  localparam int LIST_BANK_ADDR_W = $clog2(LIST_BANK_DEPTH);
 
   // State of one list slot
   typedef struct packed {

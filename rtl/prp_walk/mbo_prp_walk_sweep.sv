@@ -3,7 +3,8 @@
 module mbo_prp_walk_sweep
   import mbo_pkg::*;
 #(
-    parameter int NUM_TAGS = 64
+    parameter int NUM_IO_TAGS = IO_TAGS,
+    parameter int NUM_ADMIN_TAGS = ADMIN_TAGS_PF
 ) (
     input logic clk,
     input logic rst_n,
@@ -50,7 +51,7 @@ module mbo_prp_walk_sweep
   // Sweep the tags of disabled functions
   // A disabled function's tags must stay closed for data after the function is enabled again,
   // so every tag is visited once, one every other cycle, and cleared when its function is
-  // being swept. The epoch is not used because it wraps.
+  // being swept. The epoch is not used because it wraps. The admin tags follow the last I/O tag.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sweep_pending <= '0;
@@ -72,8 +73,12 @@ module mbo_prp_walk_sweep
         end
       end
       if (sweep_take) begin
-        sweep_tag <= sweep_tag + 1'b1;
-        if (sweep_tag == TAG_W'(NUM_TAGS - 1)) begin
+        if (sweep_tag == TAG_W'(NUM_IO_TAGS - 1)) begin
+          sweep_tag <= TAG_W'(ADMIN_TAG_BASE);
+        end else begin
+          sweep_tag <= sweep_tag + 1'b1;
+        end
+        if (sweep_tag == TAG_W'(ADMIN_TAG_BASE + NUM_ADMIN_TAGS - 1)) begin
           sweep_active <= 1'b0;
         end
       end
