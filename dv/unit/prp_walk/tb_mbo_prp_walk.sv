@@ -1,7 +1,12 @@
 // PRP walker unit testbench
 
-module tb_mbo_prp_walk;
+module tb_mbo_prp_walk
   import mbo_pkg::*;
+#(
+    // Sizes of the walker, reduced for the layout size
+    parameter int NUM_IO_TAGS = IO_TAGS,
+    parameter int NUM_LIST_SLOTS = LIST_SLOTS
+);
   localparam int NUM_TAGS_PF = num_tags_of(PF_FUNCS);
 
   // Waive unused bits for the whole bench. Model variables are plain ints wider than the
@@ -53,7 +58,10 @@ module tb_mbo_prp_walk;
   logic                             err_walk_ready;
   mbo_err_rec_t                     walk_err_record;
 
-  mbo_prp_walk u_dut (
+  mbo_prp_walk #(
+      .NUM_IO_TAGS   (NUM_IO_TAGS),
+      .NUM_LIST_SLOTS(NUM_LIST_SLOTS)
+  ) u_dut (
       .clk                       (clk),
       .rst_n                     (rst_n),
       .parse_walk_reg_valid      (parse_walk_reg_valid),
@@ -281,10 +289,11 @@ module tb_mbo_prp_walk;
 
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
-    $display("tb_mbo_prp_walk: seed %0d", seed);
+    $display("tb_mbo_prp_walk: seed %0d, %0d I/O tags, %0d list slots", seed, NUM_IO_TAGS,
+             NUM_LIST_SLOTS);
 
     for (int i = 0; i < POOL; i++) begin
-      pool[i] = (i < POOL / 2) ? pick(IO_TAGS) : ADMIN_TAG_BASE + pick(ADMIN_TAGS_PF);
+      pool[i] = (i < POOL / 2) ? pick(NUM_IO_TAGS) : ADMIN_TAG_BASE + pick(ADMIN_TAGS_PF);
     end
     for (int i = 0; i < NEVER_POOL; i++) begin
       never_pool[i] = 1000 + i;

@@ -1,7 +1,12 @@
 // PRP walker list testbench
 
-module tb_mbo_prp_walk_list;
+module tb_mbo_prp_walk_list
   import mbo_pkg::*;
+#(
+    // Sizes of the walker, reduced for the layout size
+    parameter int NUM_IO_TAGS = IO_TAGS,
+    parameter int NUM_LIST_SLOTS = LIST_SLOTS
+);
 
   // Waive unused bits for the whole bench. Model variables are plain ints wider than the
   // fields they feed.
@@ -75,8 +80,10 @@ module tb_mbo_prp_walk_list;
   mbo_err_rec_t                     walk_err_record;
 
   mbo_prp_walk #(
-      .NUM_FUNCS   (SRIOV_FUNCS),
-      .IOQ_PER_FUNC(SRIOV_IOQ_PER_FUNC)
+      .NUM_FUNCS     (SRIOV_FUNCS),
+      .IOQ_PER_FUNC  (SRIOV_IOQ_PER_FUNC),
+      .NUM_IO_TAGS   (NUM_IO_TAGS),
+      .NUM_LIST_SLOTS(NUM_LIST_SLOTS)
   ) u_dut (
       .clk                       (clk),
       .rst_n                     (rst_n),
@@ -194,8 +201,8 @@ module tb_mbo_prp_walk_list;
   longint unsigned        pages_of                 [       TAGS]      [$];
   longint unsigned        owned_qwords             [       TAGS]      [$];
 
-  int                     slot_state               [ LIST_SLOTS];
-  int                     slot_tag                 [ LIST_SLOTS];
+  int                     slot_state               [NUM_LIST_SLOTS];
+  int                     slot_tag                 [NUM_LIST_SLOTS];
   int                     tag_pool                 [   TAG_POOL];
 
   expect_t                expect_rd                [          $];
@@ -1171,7 +1178,7 @@ module tb_mbo_prp_walk_list;
       tag  = tag_pool[pick(TAG_POOL)];
       list = pick(100) < 80;
       slot = -1;
-      for (int s = 0; s < LIST_SLOTS; s++) begin
+      for (int s = 0; s < NUM_LIST_SLOTS; s++) begin
         if (slot < 0 && slot_state[s] == SLOT_FREE) slot = s;
       end
       if ((!registered[tag] || (close_sent[tag] && pending_rsp[tag] == 0 &&
@@ -1423,12 +1430,14 @@ module tb_mbo_prp_walk_list;
 
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
-    $display("tb_mbo_prp_walk_list: seed %0d", seed);
+    $display("tb_mbo_prp_walk_list: seed %0d, %0d I/O tags, %0d list slots", seed, NUM_IO_TAGS,
+             NUM_LIST_SLOTS);
 
     for (int i = 0; i < TAG_POOL; i++) begin
-      tag_pool[i] = (i < TAG_POOL - 8) ? pick(IO_TAGS) : ADMIN_TAG_BASE + pick(TAGS - IO_TAGS);
+      tag_pool[i] = (i < TAG_POOL - 8) ? pick(NUM_IO_TAGS) :
+          ADMIN_TAG_BASE + pick(TAGS - IO_TAGS);
     end
-    for (int s = 0; s < LIST_SLOTS; s++) begin
+    for (int s = 0; s < NUM_LIST_SLOTS; s++) begin
       slot_state[s] = SLOT_FREE;
       slot_tag[s]   = 0;
     end
@@ -1487,7 +1496,7 @@ module tb_mbo_prp_walk_list;
           expect_rd.size() == 0 && expect_wr.size() == 0) begin
         int fn;
         fn = pick(FUNCS);
-        for (int s = 0; s < LIST_SLOTS; s++) begin
+        for (int s = 0; s < NUM_LIST_SLOTS; s++) begin
           if (slot_state[s] == SLOT_BUSY && !released[slot_tag[s]]) fn = fn_of[slot_tag[s]];
         end
         start_disable(fn, busy);
@@ -1500,7 +1509,7 @@ module tb_mbo_prp_walk_list;
         movers_paused = 1'b0;
       end
       if (fn_disabled >= 0 && walk_ctrl_fn_idle[fn_disabled] && cycle > disable_started + 20) begin
-        for (int s = 0; s < LIST_SLOTS; s++) begin
+        for (int s = 0; s < NUM_LIST_SLOTS; s++) begin
           if (slot_state[s] == SLOT_DRAIN && fn_of[slot_tag[s]] == fn_disabled &&
               !released[slot_tag[s]]) begin
             $display("ERROR cycle %0d fn %0d idle while slot %0d waits to be freed", cycle,
@@ -1539,11 +1548,11 @@ module tb_mbo_prp_walk_list;
       bit open;
       drive_cycle(1'b1);
       open = 1'b0;
-      for (int s = 0; s < LIST_SLOTS; s++) if (slot_state[s] != SLOT_FREE) open = 1'b1;
+      for (int s = 0; s < NUM_LIST_SLOTS; s++) if (slot_state[s] != SLOT_FREE) open = 1'b1;
       if (!open && expect_rd.size() == 0 && expect_wr.size() == 0) break;
     end
     draining = 1'b0;
-    for (int s = 0; s < LIST_SLOTS; s++) begin
+    for (int s = 0; s < NUM_LIST_SLOTS; s++) begin
       if (slot_state[s] != SLOT_FREE) begin
         $display("ERROR slot %0d (tag %0d) never freed, state %0d released %0d", s, slot_tag[s],
                  slot_state[s], released[slot_tag[s]]);

@@ -36,3 +36,18 @@ tb_mbo_prp_walk_list_TOP := tb_mbo_prp_walk_list
 tb_mbo_prp_walk_list_SRCS := \
 	$(filter-out %/tb_mbo_prp_walk.sv,$(tb_mbo_prp_walk_SRCS)) \
 	$(PRP_WALK_UNIT_DIR)/tb_mbo_prp_walk_list.sv
+
+# The same benches at the reduced size of the unit's layout
+UNIT_TESTS += tb_mbo_prp_walk_layout
+
+tb_mbo_prp_walk_layout_TOP := tb_mbo_prp_walk_layout
+tb_mbo_prp_walk_layout_SRCS := \
+	$(tb_mbo_prp_walk_SRCS) \
+	$(PRP_WALK_UNIT_DIR)/tb_mbo_prp_walk_layout.sv
+
+UNIT_TESTS += tb_mbo_prp_walk_list_layout
+
+tb_mbo_prp_walk_list_layout_TOP := tb_mbo_prp_walk_list_layout
+tb_mbo_prp_walk_list_layout_SRCS := \
+	$(tb_mbo_prp_walk_list_SRCS) \
+	$(PRP_WALK_UNIT_DIR)/tb_mbo_prp_walk_list_layout.sv
