@@ -146,7 +146,7 @@ module mbo_prp_walk_sva
 
   a_reg_slot_range :
   assume property (@(posedge clk) disable iff (!rst_n) parse_walk_reg_valid &&
-      parse_walk_reg.list |-> parse_walk_reg.list_slot < LIST_SLOT_W'(NUM_LIST_SLOTS))
+      parse_walk_reg.list |-> 32'(parse_walk_reg.list_slot) < NUM_LIST_SLOTS)
   else $error("registration for list slot %0d out of range", parse_walk_reg.list_slot);
 
   a_reg_close_apart :
