@@ -46,5 +46,9 @@ mbo_unit_params = $(foreach size,$(call mbo_unit_sizes,$(1)),$(size) $(mbo_build
 mbo_unit_pnr_params = $(strip $(or $(mbo_unit_$(1)_pnr_params),$(call \
 	mbo_unit_params,$(1),$(call mbo_unit_build,$(1)))))
 
+# The walker's list slots and per-tag state
+# Sixteen slots keep the list cache in the 256 x 256 macros of the build.
+mbo_unit_prp_walk_pnr_params = NUM_FUNCS 1 IOQ_PER_FUNC 128 NUM_IO_TAGS 192 NUM_LIST_SLOTS 16
+
 # Reduced top for the gate-level checks
 mbo_unit_nvme_module = mbo_nvme
