@@ -453,7 +453,15 @@ chunk state (cursor, finish position, function, page shift, list flag and list s
 S0 accepts one operation a cycle. A registration wins, then a step of the disable sweep, which
 takes every other cycle while the movers ask, and the two movers alternate when both ask. A mover
 request is taken only when the translation queue has room for it and for every request still ahead
-of the queue, so the queue never refuses a push.
+of the queue, so the queue never refuses a push. The valid bits of both movers' tags are looked up
+before the pick, and only a select of the two follows the request valids, which arrive late.
+
+The walker has two size parameters, ``NUM_IO_TAGS`` and ``NUM_LIST_SLOTS``. Their defaults are the
+package's 1,024 I/O tags and 32 list slots, and the top leaves them there. The per-tag RAMs and
+valid bits have one row for each I/O tag and then one for each admin tag of the build, so at the
+default count the row is the tag itself. A tag outside those rows answers ``CHUNK_CLOSED``. Every
+width and depth derives from the two parameters, so the walker keeps its structure at a reduced
+size. Only the synthesis of the unit alone for its layout uses one.
 
 S1 takes the state from the registration, from the youngest older write to the same tag in S2, S3
 or S4, or from the RAM. S2 advances the cursor and forms the host address, and S3 writes the state
@@ -484,7 +492,7 @@ List slots
 
 ``mbo_prp_list`` holds 32 list slots, one per list command, each with three banks of 64 list entries
 in the list cache. The cache is three single-port RAMs of 512 lines of 256 bits, one per bank, each
-addressed by slot and beat. A fill takes the port of its bank first, and a lookup of the same bank
+addressed by slot and beat, so each bank has 16 lines per slot. A fill takes the port of its bank first, and a lookup of the same bank
 in that cycle waits one cycle, while a lookup of another bank goes ahead. The read issue is
 ``mbo_prp_list_issue`` and the beat return is ``mbo_prp_list_read``. Their types are in
 ``mbo_prp_walk_pkg``. A registration reaches the list slots two cycles after the walker takes it,

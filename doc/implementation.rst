@@ -92,8 +92,9 @@ earlier commit, and the others from ``make synth-units`` at the RTL of commit c1
      - 99,471 and 129 macros
    * - prp_walk
      - ``mbo_prp_walk``
-     - none, not laid out
-     - 103,519 and 20 macros
+     - 192 I/O tags and 16 list slots (``NUM_IO_TAGS``, ``NUM_LIST_SLOTS``), still past the limit,
+       so not laid out
+     - 57,400 and 6 macros at the reduced size, 106,918 and 20 macros at PF size
    * - rd_mover
      - ``mbo_rd_mover``
      - none, not laid out
@@ -127,15 +128,26 @@ earlier commit, and the others from ``make synth-units`` at the RTL of commit c1
      - SR-IOV size (32 functions)
      - 21,049
 
-Five units are past the limit at PF size and have no reduced size at this release, so ``make pnr``
-stops each of them after synthesis and the report lists it without figures. In the parser, the PRP
-walker and the two data movers most of the logic is state held for each of the 1,024 I/O tags, and
-the tag count and the other sizes of that state are package constants. No parameter shrinks them
-with their structure unchanged. The function count is already 1 at PF size, the walker and the
-movers do not use the queue count, and in the parser the queue count sets only the width of the SQ
-state inputs. A reduced layout of these four needs a size parameter in the RTL. The completion
+Four units are past the limit at PF size and have no reduced size at this release, so ``make pnr``
+stops each of them after synthesis and the report lists it without figures. In the parser and the
+two data movers most of the logic is state held for each of the 1,024 I/O tags, and the tag count
+and the other sizes of that state are package constants. No parameter shrinks them with their
+structure unchanged. The function count is already 1 at PF size, the movers do not use the queue
+count, and in the parser the queue count sets only the width of the SQ state inputs. A reduced
+layout of these three needs a size parameter in the RTL. The completion
 engine also keeps state for each CQ, so a smaller ``IOQ_PER_FUNC`` would shrink it with the same
 structure, but its size at a reduced queue count has not been measured and its per-tag state stays.
+
+The PRP walker has a reduced size in the unit list, set through its ``NUM_IO_TAGS`` and
+``NUM_LIST_SLOTS`` parameters, but at 57,400 cells it is still past the limit, so ``make pnr``
+stops it after synthesis. Most of its cells are in the list slots, so the slot count sets the size.
+Sixteen is the smallest slot count whose list cache still maps onto the 256 × 256 macros that the
+flow loads. Eight slots would give each bank 128 lines and need the 64 × 256 shape, which the
+flow's macro list does not hold, so the walker can be laid out only once that shape is added. The
+192 I/O tags and the 64 admin tags of the PF build fill the 256 rows of one PRP macro and two chunk
+state macros. The walker's figures come from ``make synth-units`` at PF size and from
+``make pnr-synth-prp_walk`` at the reduced size (57,406 instances with the 6 macros), both at the
+RTL of commit be73727.
 
 The detailed router sets the time of a layout. Its first two passes take most of that time, and the
 later passes, which work on the violations left, take minutes each (see the results). The global
@@ -493,6 +505,16 @@ first row gives the figures before the change. A TNS is given where it is negati
      - +66.5
      - +562.4
      - +13.4
+   * - prp_walk
+     - PF
+     - be73727
+     - 106,918
+     - 14,291.1
+     - 20
+     - +293.9
+     - +67.2
+     - +499.8
+     - +13.4
    * - rd_mover
      - PF
      - c1d7a59
@@ -703,8 +725,15 @@ missed hold at BC by 1.9 ps, on the same path as the whole PF build, because the
 staged context RAM write drove the macro data pins directly. The RAM wrapper now passes its staged
 write address and data through an AND with the group's write enable.
 
-Four units still fail setup alone. The PRP walker's worst path runs from ``rd_walk_req_valid``
-into its S1 operation register. At SR-IOV size the arbiter's runs from ``ctrl_all_fn_state``
+The PRP walker alone met setup at WC by 127.2 ps at commit bd39f6b, just before its change, with
+its worst path from ``wr_walk_req_valid`` through the mover pick, the tag select and the lookup of
+the tag's valid bit into its S1 operation register. The pick also drove the tag of the valid bit
+write of a registration. The walker now looks up the valid bits of both movers' tags ahead of the
+pick, so only a select follows it, and a registration writes its valid bit under its own tag. Its
+worst path at WC is now the input to output path from ``rd_walk_req_valid`` through the pick to
+``walk_wr_req_ready``.
+
+Three units still fail setup alone. At SR-IOV size the arbiter's runs from ``ctrl_all_fn_state``
 through the function pick into its tag promises, and the function arbiter's from ``done_fn`` to
 ``fn_underflow``. The host port at SR-IOV size misses by 9.1 ps on one path, from the fetcher's
 function through the bus master enable lookup and the read arbitration to the walker's ready
