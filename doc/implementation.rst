@@ -93,8 +93,9 @@ and 24 macros at PF size), and the others from ``make synth-units`` at the RTL o
      - 99,471 and 129 macros
    * - prp_walk
      - ``mbo_prp_walk``
-     - none, not laid out
-     - 103,519 and 20 macros
+     - 192 I/O tags and 16 list slots (``NUM_IO_TAGS``, ``NUM_LIST_SLOTS``), still past the limit,
+       so not laid out
+     - 57,400 and 6 macros at the reduced size, 106,918 and 20 macros at PF size
    * - rd_mover
      - ``mbo_rd_mover``
      - ``NUM_TAGS`` 128, ``NUM_SLOTS`` 16, the largest powers of two under the limit, because the
@@ -131,8 +132,8 @@ and 24 macros at PF size), and the others from ``make synth-units`` at the RTL o
 
 Four units are past the limit at PF size and have no layout size at this release, so ``make pnr``
 stops each of them after synthesis and the report lists it without figures. These are the parser,
-the PRP walker, the write mover and the completion engine. The parser, the two data movers and the
-completion engine have size parameters that default to the sizes of their build, so both builds
+the PRP walker, the write mover and the completion engine. All five large units have size
+parameters that default to the sizes of their build, so both builds
 elaborate as before. You set them through ``mbo_unit_<unit>_pnr_params`` in ``syn/units.mk``.
 
 .. list-table:: Size parameters of the large units
@@ -146,6 +147,14 @@ elaborate as before. You set them through ``mbo_unit_<unit>_pnr_params`` in ``sy
      - ``IO_TAG_COUNT``
      - 1,024
      - tag state, command table, I/O free list and disable sweep
+   * - ``mbo_prp_walk``
+     - ``NUM_IO_TAGS``
+     - 1,024
+     - per-tag state, whose rows hold the I/O tags and then the admin tags
+   * - ``mbo_prp_walk``
+     - ``NUM_LIST_SLOTS``
+     - 32
+     - list cache slots, their banks and the list read state
    * - ``mbo_rd_mover``
      - ``NUM_TAGS``
      - tags of the build (1,088 at PF size)
@@ -187,6 +196,9 @@ The read mover is laid out at 128 tags and 16 slots. The figures below come from
    * - cmd_parse
      - ``IO_TAG_COUNT`` 32
      - 73,082
+   * - prp_walk
+     - ``NUM_IO_TAGS`` 192, ``NUM_LIST_SLOTS`` 16
+     - 57,406 and 6 macros
    * - rd_mover
      - ``NUM_TAGS`` 256
      - 56,190 and 24 macros
@@ -206,8 +218,21 @@ A reduced layout of the parser therefore needs fewer or narrower entry copies, o
 submodules one by one. In the read mover the per-tag bits take about 13 cells a tag, and 32 slots
 fewer save about 14,700 cells. The release FIFO of 64 commands, the AR queue and the 256-bit data
 path stay at every size. Halving the write mover's contexts saves 12,000 cells, and its finish bit
-per tag, the 16 drain slots, the 48 write IDs and the realigner stay. The completion engine has
-not been synthesized at a reduced size.
+per tag, the 16 drain slots, the 48 write IDs and the realigner stay. In the walker the list
+slots set the size. Sixteen slots is the smallest count whose list cache still maps to the
+256x256 macro that the flow loads, and fewer slots need another macro shape in the flow
+configuration. The completion engine has not been synthesized at a reduced size.
+
+The PRP walker has a reduced size in the unit list, set through its ``NUM_IO_TAGS`` and
+``NUM_LIST_SLOTS`` parameters, but at 57,400 cells it is still past the limit, so ``make pnr``
+stops it after synthesis. Most of its cells are in the list slots, so the slot count sets the size.
+Sixteen is the smallest slot count whose list cache still maps onto the 256 × 256 macros that the
+flow loads. Eight slots would give each bank 128 lines and need the 64 × 256 shape, which the
+flow's macro list does not hold, so the walker can be laid out only once that shape is added. The
+192 I/O tags and the 64 admin tags of the PF build fill the 256 rows of one PRP macro and two chunk
+state macros. The walker's figures come from ``make synth-units`` at PF size and from
+``make pnr-synth-prp_walk`` at the reduced size (57,406 instances with the 6 macros), both at the
+RTL of commit be73727.
 
 The detailed router sets the time of a layout. Its first two passes take most of that time, and the
 later passes, which work on the violations left, take minutes each (see the results). The global
@@ -565,6 +590,16 @@ first row gives the figures before the change. A TNS is given where it is negati
      - +66.5
      - +562.4
      - +13.4
+   * - prp_walk
+     - PF
+     - be73727
+     - 106,918
+     - 14,291.1
+     - 20
+     - +293.9
+     - +67.2
+     - +499.8
+     - +13.4
    * - rd_mover
      - PF
      - c1d7a59
@@ -775,8 +810,15 @@ missed hold at BC by 1.9 ps, on the same path as the whole PF build, because the
 staged context RAM write drove the macro data pins directly. The RAM wrapper now passes its staged
 write address and data through an AND with the group's write enable.
 
-Four units still fail setup alone. The PRP walker's worst path runs from ``rd_walk_req_valid``
-into its S1 operation register. At SR-IOV size the arbiter's runs from ``ctrl_all_fn_state``
+The PRP walker alone met setup at WC by 127.2 ps at commit bd39f6b, just before its change, with
+its worst path from ``wr_walk_req_valid`` through the mover pick, the tag select and the lookup of
+the tag's valid bit into its S1 operation register. The pick also drove the tag of the valid bit
+write of a registration. The walker now looks up the valid bits of both movers' tags ahead of the
+pick, so only a select follows it, and a registration writes its valid bit under its own tag. Its
+worst path at WC is now the input to output path from ``rd_walk_req_valid`` through the pick to
+``walk_wr_req_ready``.
+
+Three units still fail setup alone. At SR-IOV size the arbiter's runs from ``ctrl_all_fn_state``
 through the function pick into its tag promises, and the function arbiter's from ``done_fn`` to
 ``fn_underflow``. The host port at SR-IOV size misses by 9.1 ps on one path, from the fetcher's
 function through the bus master enable lookup and the read arbitration to the walker's ready
