@@ -88,10 +88,11 @@ module mbo_sq_arb_sva
     assert property (@(posedge clk) disable iff (!rst_n) fn_outstanding[f] <= fn_limit[f])
     else $error("function %0d outstanding above its limit", f);
 
-    // The count is cleared while the function is disabling, so only then may it go below zero
+    // The count is cleared while the function is disabling, so only then may it go below zero.
+    // The flag is registered, so it is checked against the state of the cycle before.
     a_outstanding_underflow :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !ctrl_all_fn_state[f].disabling && !ctrl_all_fn_state[f].resetting |-> !fn_underflow[f])
+        fn_underflow[f] |-> $past(ctrl_all_fn_state[f].disabling || ctrl_all_fn_state[f].resetting))
     else $error("function %0d outstanding count below zero", f);
 
     a_outstanding_entries :

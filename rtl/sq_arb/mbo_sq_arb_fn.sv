@@ -217,7 +217,17 @@ module mbo_sq_arb_fn
         + (claimed_s1 ? (LIMIT_W + 2)'(grant_limit_s1) : '0);
     assign next = seen - (applied ? (LIMIT_W + 2)'(done_unused) : '0)
         - (LIMIT_W + 2)'(free_here) - (LIMIT_W + 2)'(untagged_here);
-    assign fn_underflow[f] = next[LIMIT_W+1];
+
+    // Flag a count that went below zero, a cycle late
+    // The flag only feeds the bound checker, so it is taken from a flop to keep the count's
+    // adder off any path to an output.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fn_underflow[f] <= 1'b0;
+      end else begin
+        fn_underflow[f] <= next[LIMIT_W+1];
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
