@@ -73,3 +73,11 @@ bind mbo_host_port mbo_vr_sva #(
     .ready(err_hport_ready),
     .data (hport_err_record)
 );
+
+bind mbo_host_port_grant mbo_host_port_grant_sva u_mbo_host_port_grant_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .client_ready(client_ready),
+    .take        (take),
+    .grant_index (grant_index)
+);

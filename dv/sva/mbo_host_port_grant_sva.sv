@@ -1,0 +1,31 @@
+// Host port address grant checker
+
+module mbo_host_port_grant_sva
+  import mbo_host_port_pkg::*;
+(
+    input logic                clk,
+    input logic                rst_n,
+    input logic [ CLIENTS-1:0] client_ready,
+    input logic                take,
+    input logic [CLIENT_W-1:0] grant_index
+);
+
+  /* verilator lint_off SYNCASYNCNET */
+
+  // The address select follows the arbiter copy, so it must name the client whose ready is high
+  a_grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(client_ready))
+  else $error("more than one client granted");
+
+  a_take_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) take == (client_ready != '0))
+  else $error("take differs from the grant");
+
+  a_index_granted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take |-> grant_index < CLIENT_W'(CLIENTS) && client_ready[grant_index])
+  else $error("address select %0d differs from the grant %b", grant_index, client_ready);
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
