@@ -184,8 +184,9 @@ module mbo_sq_arb
   // verilator lint_on UNUSEDSIGNAL
 
   logic [NUM_FUNCS-1:0] fn_onehot;
-  logic [NUM_FUNCS-1:0] grant_admin_fn;
+  logic [NUM_FUNCS-1:0] offer_admin_fn;
   logic [NUM_FUNCS-1:0] grant_io_fn;
+  logic [NUM_FUNCS-1:0] offer_io_fn;
   logic [NUM_FUNCS-1:0][GQ_W-1:0] offer_gq;
   logic [NUM_FUNCS-1:0][CLAIM_W-1:0] offer_limit;
   logic [NUM_FUNCS-1:0][QUEUES_PER_FUNC-1:0] offer_queues;
@@ -484,8 +485,9 @@ module mbo_sq_arb
     assign offer_limit[f] = admin_candidate[f] ? admin_limit_s1[f] : io_limit_s1[f];
     assign offer_queues[f] = admin_candidate[f] ? QUEUES_PER_FUNC'(1)
         : QUEUES_PER_FUNC'(2) << queue;
-    assign grant_admin_fn[f] = grant && fn_onehot[f] && admin_candidate[f];
-    assign grant_io_fn[f] = grant && fn_onehot[f] && !admin_candidate[f];
+    assign offer_admin_fn[f] = fn_onehot[f] && admin_candidate[f];
+    assign offer_io_fn[f] = fn_onehot[f] && !admin_candidate[f];
+    assign grant_io_fn[f] = grant && offer_io_fn[f];
     assign grant_queues[f*QUEUES_PER_FUNC+:QUEUES_PER_FUNC] =
         (grant && fn_onehot[f]) ? offer_queues[f] : '0;
   end
@@ -548,8 +550,8 @@ module mbo_sq_arb
       .rst_n                     (rst_n),
       .grant                     (grant),
       .grant_queues              (grant_queues),
-      .grant_admin_fn            (grant_admin_fn),
-      .grant_io_fn               (grant_io_fn),
+      .offer_admin_fn            (offer_admin_fn),
+      .offer_io_fn               (offer_io_fn),
       .admin_limit               (admin_limit_s1),
       .io_limit                  (io_limit_s1),
       .grant_admin               (win_admin),

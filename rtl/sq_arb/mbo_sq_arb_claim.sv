@@ -17,8 +17,8 @@ module mbo_sq_arb_claim
     // Grant
     input logic                               grant,
     input logic [NUM_QUEUES-1:0]              grant_queues,
-    input logic [ NUM_FUNCS-1:0]              grant_admin_fn,
-    input logic [ NUM_FUNCS-1:0]              grant_io_fn,
+    input logic [ NUM_FUNCS-1:0]              offer_admin_fn,
+    input logic [ NUM_FUNCS-1:0]              offer_io_fn,
     input logic [ NUM_FUNCS-1:0][CLAIM_W-1:0] admin_limit,
     input logic [ NUM_FUNCS-1:0][CLAIM_W-1:0] io_limit,
     input logic                               grant_admin,
@@ -75,6 +75,8 @@ module mbo_sq_arb_claim
   logic        [NUM_FUNCS-1:0][ADMIN_FREE_W-1:0] admin_promised;
   grant_note_t                                   grant_note;
   logic        [  CLAIM_W-1:0]                   io_claim;
+  logic        [    TAG_W-1:0]                   io_promised_kept;
+  logic        [    TAG_W-1:0]                   io_promised_claimed;
   grant_note_t                                   done_note;
 
   // Decode the admin pools
@@ -141,44 +143,47 @@ module mbo_sq_arb_claim
   end
 
   // Count promised tags per pool
-  // The claim size is taken from the offer of the granted function, because the grant itself
-  // is settled late in the cycle.
+  // The grant is settled late in the cycle, so the claim of the picked function's I/O offer is
+  // added ahead of it and the grant only selects between the two counts.
   always_comb begin
     io_claim = '0;
     for (int f = 0; f < NUM_FUNCS; f++) begin
-      io_claim = io_claim | (grant_io_fn[f] ? io_limit[f] : '0);
+      io_claim = io_claim | (offer_io_fn[f] ? io_limit[f] : '0);
     end
   end
+
+  assign io_promised_kept = io_promised
+      - ((qctx_arb_claim_done_valid && !done_note.admin) ? TAG_W'(done_unused) : '0)
+      - TAG_W'(parse_arb_entry_done_valid && !parse_arb_entry_done.admin);
+  assign io_promised_claimed = io_promised_kept + TAG_W'(io_claim);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       io_promised <= '0;
     end else begin
-      io_promised <= io_promised
-          + TAG_W'(io_claim)
-          - ((qctx_arb_claim_done_valid && !done_note.admin) ? TAG_W'(done_unused) : '0)
-          - TAG_W'(parse_arb_entry_done_valid && !parse_arb_entry_done.admin);
+      io_promised <= grant ? io_promised_claimed : io_promised_kept;
     end
   end
 
+  // Each admin pool adds its own offer ahead of the grant in the same way
   for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_admin_pool
-    logic granted;
-    logic finished;
-    logic parsed;
+    logic                    finished;
+    logic                    parsed;
+    logic [ADMIN_FREE_W-1:0] kept;
+    logic [ADMIN_FREE_W-1:0] claimed;
 
-    assign granted = grant_admin_fn[f];
     assign finished = qctx_arb_claim_done_valid && done_note.admin && done_note.fn == FN_W'(f);
     assign parsed = parse_arb_entry_done_valid && parse_arb_entry_done.admin
         && parse_arb_entry_done.fn == FN_W'(f);
+    assign kept = admin_promised[f] - (finished ? ADMIN_FREE_W'(done_unused) : '0)
+        - ADMIN_FREE_W'(parsed);
+    assign claimed = kept + ADMIN_FREE_W'(admin_limit[f]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         admin_promised[f] <= '0;
       end else begin
-        admin_promised[f] <= admin_promised[f]
-            + (granted ? ADMIN_FREE_W'(admin_limit[f]) : '0)
-            - (finished ? ADMIN_FREE_W'(done_unused) : '0)
-            - ADMIN_FREE_W'(parsed);
+        admin_promised[f] <= (grant && offer_admin_fn[f]) ? claimed : kept;
       end
     end
   end
