@@ -214,7 +214,10 @@ next grant comes two cycles after a grant at the earliest, so it still sees ever
 one before. The room below the outstanding limit adds the registered claim to the count, so the
 limit is exact in the cycle between. The class credits of ``mbo_sq_arb_class`` are updated in the
 cycle of the grant, from the claim size and class that the first level registered for the
-function, and the grant only selects the result.
+function, and the grant only selects the result. The tag promises of ``mbo_sq_arb_claim`` work the
+same way. Each pool adds the claim of the picked function's offer ahead of the grant, and the
+grant selects between the counts with and without it, because the grant waits on the function
+state inputs.
 
 The outstanding count of a function rises by the claim limit at an I/O grant, falls by the unused
 part when the claim is done, falls by one for every entry the parser retires without a tag (a
@@ -816,7 +819,11 @@ and the write side serves the write mover, the completion engine and the interru
 ranges. Both sides use ``mbo_host_port_addr``, which holds the address grant, the AXI address
 register, the per-ID tracker, the per-function count and the response ready. Its grant
 (``mbo_host_port_grant``) qualifies each client by its function's bus master enable (registered
-once for both sides) and its ID state and picks one round robin. An access of a function with bus master
+once for both sides) and its ID state and picks one round robin. The client grant drives only the
+ready outputs. The address select and the send or block decision take their index from a second
+copy of the arbiter, which sees the same requests and so always grants the same client, because
+the wide select would otherwise load the ready nets, which arrive late after the enable lookup. An
+access of a function with bus master
 enable clear is answered inside the block with SLVERR and reported with ``ERR_BME_BLOCKED``. A
 real access waits while its ID has a blocked one pending or already has four real accesses, and a
 blocked answer waits until its ID has no real access left, so responses stay in order per ID.

@@ -693,6 +693,16 @@ first row gives the figures before the change. A TNS is given where it is negati
      - +88.4
      - +295.9
      - +40.8
+   * - fn_arb
+     - SR-IOV
+     - 613e186
+     - 19,305
+     - 2,480.9
+     - 0
+     - +227.8
+     - +88.4
+     - +509.8
+     - +40.8
 
 The parser failed alone on paths from the function state inputs to the walker registration
 payload, which run through the epoch checks of its two dispatch heads into the select of the
@@ -703,10 +713,19 @@ missed hold at BC by 1.9 ps, on the same path as the whole PF build, because the
 staged context RAM write drove the macro data pins directly. The RAM wrapper now passes its staged
 write address and data through an AND with the group's write enable.
 
-Four units still fail setup alone. The PRP walker's worst path runs from ``rd_walk_req_valid``
-into its S1 operation register. At SR-IOV size the arbiter's runs from ``ctrl_all_fn_state``
-through the function pick into its tag promises, and the function arbiter's from ``done_fn`` to
-``fn_underflow``. The host port at SR-IOV size misses by 9.1 ps on one path, from the fetcher's
+The function arbiter failed alone on the path from ``done_fn`` through the outstanding count to
+``fn_underflow``, an output that only the bound checker reads. The flag now comes from a flop, and
+the checker compares it with the function state of the cycle before. Its worst path is now from
+the registered claim size to ``fn_room``.
+
+The arbiter at SR-IOV size failed on paths from ``ctrl_all_fn_state`` through the function pick
+and the grant into its tag promises. Each pool now adds the claim of the picked function's offer
+ahead of the grant, which only selects between the two counts. That change has not been timed at
+SR-IOV size, because its synthesis takes longer than an hour on a loaded machine, so the first row
+of the arbiter is still its last SR-IOV figure.
+
+Three units still fail setup alone, or are not yet known to meet it. The PRP walker's worst path
+runs from ``rd_walk_req_valid`` into its S1 operation register. The host port at SR-IOV size misses by 9.1 ps on one path, from the fetcher's
 function through the bus master enable lookup and the read arbitration to the walker's ready
 output, whose net also selects the address of the grant. At PF size the parser, the walker, both
 movers, the completion engine and the fetcher are past the 40,000 cells of one layout run. The
