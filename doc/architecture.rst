@@ -819,11 +819,7 @@ and the write side serves the write mover, the completion engine and the interru
 ranges. Both sides use ``mbo_host_port_addr``, which holds the address grant, the AXI address
 register, the per-ID tracker, the per-function count and the response ready. Its grant
 (``mbo_host_port_grant``) qualifies each client by its function's bus master enable (registered
-once for both sides) and its ID state and picks one round robin. The client grant drives only the
-ready outputs. The address select and the send or block decision take their index from a second
-copy of the arbiter, which sees the same requests and so always grants the same client, because
-the wide select would otherwise load the ready nets, which arrive late after the enable lookup. An
-access of a function with bus master
+once for both sides) and its ID state and picks one round robin. An access of a function with bus master
 enable clear is answered inside the block with SLVERR and reported with ``ERR_BME_BLOCKED``. A
 real access waits while its ID has a blocked one pending or already has four real accesses, and a
 blocked answer waits until its ID has no real access left, so responses stay in order per ID.

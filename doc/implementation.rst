@@ -725,8 +725,13 @@ SR-IOV size, because its synthesis takes longer than an hour on a loaded machine
 of the arbiter is still its last SR-IOV figure.
 
 Three units still fail setup alone, or are not yet known to meet it. The PRP walker's worst path
-runs from ``rd_walk_req_valid`` into its S1 operation register. The host port at SR-IOV size misses by 9.1 ps on one path, from the fetcher's
-function through the bus master enable lookup and the read arbitration to the walker's ready
-output, whose net also selects the address of the grant. At PF size the parser, the walker, both
-movers, the completion engine and the fetcher are past the 40,000 cells of one layout run. The
-write mover, the fetcher and the walker were not run at SR-IOV size.
+runs from ``rd_walk_req_valid`` into its S1 operation register. The host port at SR-IOV size misses
+by 9.1 ps on one path, from the fetcher's function through the bus master enable lookup and the
+read arbitration to the walker's ready output, whose net also selects the address of the grant.
+Taking the address select from a second copy of the client arbiter cleared the read side, but
+``make synth-units SYN_BUILD=sriov SYN_UNITS=host_port`` then gave -41.2 ps (TNS -75.2 ps) at WC
+from the completion engine's AW function to ``hport_wr_aw_ready``, because mapping folds the copy
+into the request nets and buffers them in a chain. The copy was therefore removed again.
+
+At PF size the parser, the walker, both movers, the completion engine and the fetcher are past the
+40,000 cells of one layout run. The write mover, the fetcher and the walker were not run at SR-IOV size.

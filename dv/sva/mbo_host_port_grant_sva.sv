@@ -12,7 +12,7 @@ module mbo_host_port_grant_sva
 
   /* verilator lint_off SYNCASYNCNET */
 
-  // The address select follows the arbiter copy, so it must name the client whose ready is high
+  // The address select must name the client whose ready is high
   a_grant_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(client_ready))
   else $error("more than one client granted");

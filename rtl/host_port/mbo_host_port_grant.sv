@@ -30,27 +30,24 @@ module mbo_host_port_grant
   localparam int BLOCKED_COUNT_W = $clog2(BLOCKED_DEPTH + 1);
 
   logic [            CLIENTS-1:0] enabled;
-  logic [            CLIENTS-1:0] open_request;
-  logic [            CLIENTS-1:0] blocked_request;
   logic [            CLIENTS-1:0] request;
   logic [    BLOCKED_COUNT_W-1:0] id_blocked       [NUM_IDS];
   logic                           err_in_ready;
   logic [$clog2(ERR_DEPTH+1)-1:0] unused_err_count;
 
   // Qualify each client by its function and ID state
-  // Both requests are formed beside the bus master enable lookup, so the lookup only selects
-  // between them.
   always_comb begin
     for (int c = 0; c < CLIENTS; c++) begin
       enabled[c] = cfg_bus_master_en[(NUM_FUNCS>1)?client_ax[c].fn : '0];
-      open_request[c] = client_valid[c] && send_ready && !id_full[client_ax[c].id]
-          && (id_blocked[client_ax[c].id] == '0);
-      blocked_request[c] = client_valid[c] && block_ready && err_in_ready;
-      request[c] = enabled[c] ? open_request[c] : blocked_request[c];
+      if (enabled[c]) begin
+        request[c] = client_valid[c] && send_ready && !id_full[client_ax[c].id]
+            && (id_blocked[client_ax[c].id] == '0);
+      end else begin
+        request[c] = client_valid[c] && block_ready && err_in_ready;
+      end
     end
   end
 
-  /* verilator lint_off PINCONNECTEMPTY */
   mbo_rr_arb #(
       .N(CLIENTS)
   ) u_arb (
@@ -59,29 +56,9 @@ module mbo_host_port_grant
       .req        (request),
       .advance    (1'b1),
       .grant      (client_ready),
-      .grant_index(),
+      .grant_index(grant_index),
       .grant_valid(take)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // Select the granted address with a copy of the arbiter
-  // The grant drives the ready outputs, which arrive late after the enable lookup, so the wide
-  // address select and the send or block decision take their index from a second arbiter. It
-  // sees the same requests and advances on every cycle as the first, so the two grants are
-  // always equal, and the copy puts only its own inputs on the request nets.
-  /* verilator lint_off PINCONNECTEMPTY */
-  mbo_rr_arb #(
-      .N(CLIENTS)
-  ) u_pick_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (request),
-      .advance    (1'b1),
-      .grant      (),
-      .grant_index(grant_index),
-      .grant_valid()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   assign pick  = client_ax[grant_index];
   assign send  = take && enabled[grant_index];
