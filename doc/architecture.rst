@@ -214,7 +214,10 @@ next grant comes two cycles after a grant at the earliest, so it still sees ever
 one before. The room below the outstanding limit adds the registered claim to the count, so the
 limit is exact in the cycle between. The class credits of ``mbo_sq_arb_class`` are updated in the
 cycle of the grant, from the claim size and class that the first level registered for the
-function, and the grant only selects the result.
+function, and the grant only selects the result. The tag promises of ``mbo_sq_arb_claim`` work the
+same way. Each pool adds the claim of the picked function's offer ahead of the grant, and the
+grant selects between the counts with and without it, because the grant waits on the function
+state inputs.
 
 The outstanding count of a function rises by the claim limit at an I/O grant, falls by the unused
 part when the claim is done, falls by one for every entry the parser retires without a tag (a

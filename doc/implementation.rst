@@ -800,6 +800,16 @@ first row gives the figures before the change. A TNS is given where it is negati
      - +88.4
      - +295.9
      - +40.8
+   * - fn_arb
+     - SR-IOV
+     - 613e186
+     - 19,305
+     - 2,480.9
+     - 0
+     - +227.8
+     - +88.4
+     - +509.8
+     - +40.8
 
 The parser failed alone on paths from the function state inputs to the walker registration
 payload, which run through the epoch checks of its two dispatch heads into the select of the
@@ -818,10 +828,25 @@ pick, so only a select follows it, and a registration writes its valid bit under
 worst path at WC is now the input to output path from ``rd_walk_req_valid`` through the pick to
 ``walk_wr_req_ready``.
 
-Three units still fail setup alone. At SR-IOV size the arbiter's runs from ``ctrl_all_fn_state``
-through the function pick into its tag promises, and the function arbiter's from ``done_fn`` to
-``fn_underflow``. The host port at SR-IOV size misses by 9.1 ps on one path, from the fetcher's
-function through the bus master enable lookup and the read arbitration to the walker's ready
-output, whose net also selects the address of the grant. At PF size the parser, the walker, both
-movers, the completion engine and the fetcher are past the 40,000 cells of one layout run. The
-write mover, the fetcher and the walker were not run at SR-IOV size.
+The function arbiter failed alone on the path from ``done_fn`` through the outstanding count to
+``fn_underflow``, an output that only the bound checker reads. The flag now comes from a flop, and
+the checker compares it with the function state of the cycle before. Its worst path is now from
+the registered claim size to ``fn_room``.
+
+The arbiter at SR-IOV size failed on paths from ``ctrl_all_fn_state`` through the function pick
+and the grant into its tag promises. Each pool now adds the claim of the picked function's offer
+ahead of the grant, which only selects between the two counts. That change has not been timed at
+SR-IOV size, because its synthesis took longer than an hour on a loaded machine, so the first row
+of the arbiter is still its last SR-IOV figure.
+
+The host port at SR-IOV size misses by 9.1 ps on one path, from the fetcher's function through the
+bus master enable lookup and the read arbitration to the walker's ready output, whose net also
+selects the address of the grant. Taking the address select from a second copy of the client
+arbiter cleared the read side, but ``make synth-units SYN_BUILD=sriov SYN_UNITS=host_port`` then
+gave -41.2 ps (TNS -75.2 ps) at WC from the completion engine's AW function to
+``hport_wr_aw_ready``, because mapping folds the copy into the request nets and buffers them in a
+chain. The copy was therefore removed again.
+
+At PF size the parser, the walker, both movers, the completion engine and the fetcher are past the
+40,000 cells of one layout run. The write mover, the fetcher and the walker were not run at SR-IOV
+size.
