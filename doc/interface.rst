@@ -179,12 +179,14 @@ is sent contiguously, in byte order, and commands are sent in the order they wer
 ``tkeep`` is all ones except on the last beat of a command whose length is not a multiple of 32,
 where it marks the low ``length mod 32`` bytes. ``tlast`` marks the last beat of a command.
 ``tuser`` set on a beat means its data is not valid because a host read or list read failed (see
-Errors). The back end must accept a command's ``tlast`` beat before it sends that command's
-completion, except when it completes the command early with an error status. In that case, and
-when a disable closes the tag, the remaining beats of the command are cut short: the block sends
-at most the beats already read, then one beat with ``tuser`` and ``tlast`` set, and the tag is not
-freed until that ``tlast`` beat has been accepted. The back end must accept and discard such
-beats.
+Errors). After a failed data read, ``tuser`` is set and the data is zero on every beat from the one
+that holds the first byte of the failed 512-byte chunk to the command's ``tlast``, including any
+bytes ahead of the chunk in that first beat. The back end must accept a command's ``tlast`` beat
+before it sends that command's completion, except when it completes the command early with an error
+status. In that case, and when a disable closes the tag, the remaining beats of the command are cut
+short: the block sends at most the beats already read, then one beat with ``tuser`` and ``tlast``
+set, and the tag is not freed until that ``tlast`` beat has been accepted. The back end must accept
+and discard such beats.
 
 The host reads of an early-completed command stop when the block claims the completion, a few
 cycles after it is accepted. From then on no read address of the command is offered on AR, and a
@@ -911,7 +913,8 @@ Errors
      - see PRP lists; status becomes 0x0004 or 0x0013
      - ``ERR_LIST_READ``, ``ERR_LIST_ENTRY`` with tag
    * - data read error
-     - ``tuser`` set and data zero from that chunk to the command's ``tlast``, no further reads,
+     - ``tuser`` set and data zero from the beat that holds the chunk's first byte to the
+       command's ``tlast``, no further reads,
        status becomes 0x0004
      - ``ERR_DATA_READ`` with tag
    * - data write error

@@ -41,6 +41,7 @@ class mbo_h2d_data;
   byte unsigned data[];
   bit error_flag;
   int error_beat = -1;
+  int unsigned error_beats;
   int unsigned beats;
   bit [63:0] last_cycle;
 endclass
@@ -75,6 +76,7 @@ class mbo_backend;
   int unsigned h2d_bytes;
   bit h2d_error;
   int h2d_error_beat;
+  int unsigned h2d_error_beats;
 
   // Next outputs
   bit cmd_ready;
@@ -215,6 +217,7 @@ class mbo_backend;
       h2d_bytes = 0;
       h2d_error = 0;
       h2d_error_beat = -1;
+      h2d_error_beats = 0;
       h2d_beats.delete();
     end
 
@@ -224,6 +227,7 @@ class mbo_backend;
       env.fail($sformatf("H2D tag %0d: tkeep %h on a %s beat", tag, keep,
                          vif.h2d_tlast ? "last" : "middle"));
     if (vif.h2d_tuser && !h2d_error) h2d_error_beat = h2d_beats.size();
+    if (vif.h2d_tuser) h2d_error_beats++;
     h2d_beats.push_back(vif.h2d_tdata);
     h2d_bytes += kept;
     h2d_error |= vif.h2d_tuser;
@@ -235,6 +239,7 @@ class mbo_backend;
     done.tag = h2d_tag;
     done.error_flag = h2d_error;
     done.error_beat = h2d_error_beat;
+    done.error_beats = h2d_error_beats;
     done.beats = h2d_beats.size();
     done.last_cycle = env.cycle;
     done.data = new[h2d_bytes];

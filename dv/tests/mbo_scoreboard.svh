@@ -614,11 +614,38 @@ class mbo_scoreboard extends mbo_mem_observer;
       fail($sformatf("%s: H2D error flag %0d, expected %0d", c.name(), error_flag, c.read_error));
     if (detail != null && !c.read_error && detail.error_beat >= 0)
       fail($sformatf("%s: TUSER on H2D beat %0d without an error", c.name(), detail.error_beat));
-    foreach (data[i]) begin
-      byte unsigned expected = i < int'(c.read_fail_at) ? c.h2d_data[i] : 8'h00;
-      if (data[i] != expected) wrong++;
+    if (c.read_error) begin
+      check_h2d_read_error(c, data, detail);
+      return;
     end
+    foreach (data[i]) if (data[i] != c.h2d_data[i]) wrong++;
     if (wrong != 0) fail($sformatf("%s: %0d of %0d H2D bytes differ", c.name(), wrong, c.length));
+  endfunction
+
+  // After a failed data read the beats ahead of the one that holds the failed chunk's first byte
+  // arrive intact. That beat and every later one carry TUSER and zero data, including the bytes
+  // ahead of the chunk.
+  function void check_h2d_read_error(mbo_ref_cmd c, byte unsigned data[], mbo_h2d_data detail);
+    int unsigned first_beat = c.read_fail_at / 32;
+    int unsigned beats = (c.length + 31) / 32;
+    int unsigned wrong_valid = 0;
+    int unsigned wrong_zero = 0;
+    if (detail != null && detail.error_beat != int'(first_beat))
+      fail($sformatf("%s: first TUSER beat %0d, expected %0d (failed chunk at stream byte %0d)",
+                     c.name(), detail.error_beat, first_beat, c.read_fail_at));
+    if (detail != null && detail.error_beats != beats - first_beat)
+      fail($sformatf("%s: TUSER on %0d of the %0d beats from beat %0d to TLAST", c.name(),
+                     detail.error_beats, beats - first_beat, first_beat));
+    foreach (data[i]) begin
+      if (i < 32 * int'(first_beat) && data[i] != c.h2d_data[i]) wrong_valid++;
+      if (i >= 32 * int'(first_beat) && data[i] != 8'h00) wrong_zero++;
+    end
+    if (wrong_valid != 0)
+      fail($sformatf("%s: %0d of the %0d H2D bytes ahead of the failed read's beat differ",
+                     c.name(), wrong_valid, 32 * first_beat));
+    if (wrong_zero != 0)
+      fail($sformatf("%s: %0d of the %0d H2D bytes from the failed read's beat on are not zero",
+                     c.name(), wrong_zero, c.length - 32 * first_beat));
   endfunction
 
   // After a list error the pages ahead of the failed entry arrive intact and TUSER starts at the
@@ -632,6 +659,10 @@ class mbo_scoreboard extends mbo_mem_observer;
     if (detail != null && detail.error_beat != int'(c.list_fail_at / 32))
       fail($sformatf("%s: first TUSER beat %0d, expected %0d (failed page at stream byte %0d)",
                      c.name(), detail.error_beat, c.list_fail_at / 32, c.list_fail_at));
+    if (detail != null && detail.error_beats != (c.length + 31) / 32 - c.list_fail_at / 32)
+      fail($sformatf("%s: TUSER on %0d of the %0d beats from beat %0d to TLAST", c.name(),
+                     detail.error_beats, (c.length + 31) / 32 - c.list_fail_at / 32,
+                     c.list_fail_at / 32));
     for (int unsigned i = 0; i < valid && i < data.size(); i++)
       if (data[i] != c.h2d_data[i]) wrong++;
     if (wrong != 0)
