@@ -89,16 +89,19 @@ PRP2 for a two-page transfer. For a longer one the model walks the list that the
 from PRP2 to the end of its page, following the last slot as a chain pointer whenever more
 entries remain than slots, and stopping at the last needed entry. The walk gives the data page of
 every stream byte, the 32-byte list lines that the walker may read, the first group (the entries
-up to the first 512-byte boundary of the list), and the first failing slot. A slot fails when an
-injected read error covers it or when it is a data entry that is not page aligned. Every page from
-the one that slot names onward moves no data.
+up to the first 512-byte boundary of the list), and the first failing slot. A group is the run of
+entries between two 512-byte boundaries of a list page. When an injected read error covers any
+32-byte line of a group, the group fails from its first entry, because the walker reads it at once.
+Otherwise the first data entry that is not page aligned fails. Every page from the one the failing
+slot names onward moves no data.
 
 A failure inside the first group must stop the release. A failure after it can be seen either
 way, because the walker can read later groups and the chain before the first group returns, so
 the scoreboard takes the outcome from the record. A record for a tag that the back end holds
-means after release, and a record for a command not yet released means before it. Tests inject
-list read errors over whole 512-byte groups, so every list read of the group fails however the
-walker splits it.
+means after release, and a record for a command not yet released means before it. Most tests
+inject list read errors over whole 512-byte groups, so every list read of the group fails however
+the walker splits it. ``list_line_errors`` fails one 32-byte line after the first entry of its
+group, so it catches a walker that fails the group from that line.
 
 .. list-table:: Predicted values
    :header-rows: 1
@@ -324,8 +327,9 @@ corner case each.
        D2H beat; every byte written and acknowledged before its CQE
    * - ``data_errors``
      - 2
-     - SLVERR on a data read (H2D ``tuser`` from the failing chunk, status 0x0004) and on a data
-       write (status 0x0004), and both with a failing back-end status that is kept
+     - SLVERR on a data read (H2D ``tuser`` and zero data from the beat that holds the failing
+       chunk's first byte, status 0x0004) and on a data write (status 0x0004), and both with a
+       failing back-end status that is kept
    * - ``data_errors_decerr``
      - 2
      - ``data_errors`` with DECERR in place of SLVERR
@@ -402,6 +406,12 @@ corner case each.
        also admin vendor commands failing in the first group (mailbox ``check``) and a later
        group. Each gives one ``ERR_LIST_READ`` record and status 0x0004 and moves no data from
        the failed page on, so a D2H list error never completes as success.
+   * - ``list_line_errors``
+     - 2
+     - both directions: SLVERR on one 32-byte list line in the middle of a later group, in the
+       second group behind a first group of 32 entries, and on the line of a chain slot. Each
+       group fails from its first entry, so no page from that entry on moves data, with one
+       ``ERR_LIST_READ`` record and status 0x0004.
    * - ``list_bad_entry``
      - 2
      - both directions: a data entry that is not page aligned in the first group, in a later

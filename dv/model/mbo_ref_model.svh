@@ -472,37 +472,62 @@ class mbo_ref_model;
       end
 
       // First group ends at a 512-byte boundary of the list
-      c.first_group = 0;
-      foreach (c.slot_addr[k]) begin
-        if (k != 0 && (c.slot_addr[k] % 512 == 0 || c.slot_addr[k] != c.slot_addr[k-1] + 8)) break;
-        c.first_group++;
-      end
+      c.first_group = group_end_of(c, 0);
     end
     for (int unsigned p = 1; p < c.pages; p++)
       if (!c.page_of.exists(c.page_addr[p])) c.page_of[c.page_addr[p]] = int'(p);
     predict_list_errors(c);
   endfunction
 
-  // First failing slot: an injected list read error or a data entry that is not page aligned.
-  // Every page from the one that slot names onward moves no data.
+  // First failing slot. A group is read at once, so an injected error on any of its lines fails
+  // the group from its first entry. Otherwise a data entry that is not page aligned fails from
+  // that entry. Every page from the one the failing slot names onward moves no data.
   function void predict_list_errors(mbo_ref_cmd c);
     int unsigned data_slots = 0;
+    int unsigned group_start = 0;
     c.list_fail_slot = -1;
     c.list_code = ERR_NONE;
     c.list_fail_at = c.length;
     if (!c.list || c.check != ERR_NONE) return;
-    foreach (c.slot_addr[k]) begin
-      bit bad_read = range_fails(c.slot_addr[k] & ~64'h1F, (c.slot_addr[k] & ~64'h1F) + 32, 0);
-      bit bad_entry = !c.slot_chain[k] && c.page_addr[data_slots+1] % 64'(c.page) != 0;
-      if (bad_read || bad_entry) begin
-        c.list_fail_slot = k;
-        c.list_code = bad_read ? ERR_LIST_READ : ERR_LIST_ENTRY;
-        c.list_fail_at = c.first_bytes + (data_slots) * c.page;
-        c.list_before_release = k < int'(c.first_group);
-        break;
+    while (group_start < c.slot_addr.size()) begin
+      int unsigned group_end = group_end_of(c, group_start);
+      longint unsigned lo = c.slot_addr[group_start] & ~64'h1F;
+      longint unsigned hi = (c.slot_addr[group_end-1] & ~64'h1F) + 32;
+
+      // Fail a group whose read fails from its first entry
+      if (range_fails(lo, hi, 0)) begin
+        fail_list(c, group_start, ERR_LIST_READ, data_slots);
+        return;
       end
-      if (!c.slot_chain[k]) data_slots++;
+
+      // Fail from the first misaligned data entry of a group read intact
+      for (int unsigned k = group_start; k < group_end; k++) begin
+        if (!c.slot_chain[k] && c.page_addr[data_slots+1] % 64'(c.page) != 0) begin
+          fail_list(c, k, ERR_LIST_ENTRY, data_slots);
+          return;
+        end
+        if (!c.slot_chain[k]) data_slots++;
+      end
+      group_start = group_end;
     end
+  endfunction
+
+  // Slot after the last one of the group that starts at a slot. A group ends at a 512-byte
+  // boundary of the list and at the end of a list page.
+  function int unsigned group_end_of(mbo_ref_cmd c, int unsigned start);
+    int unsigned k = start + 1;
+    while (k < c.slot_addr.size() && c.slot_addr[k] % 512 != 0 &&
+           c.slot_addr[k] == c.slot_addr[k-1] + 8)
+      k++;
+    return k;
+  endfunction
+
+  function void fail_list(mbo_ref_cmd c, int unsigned slot, bit [7:0] code,
+                          int unsigned data_slots);
+    c.list_fail_slot = slot;
+    c.list_code = code;
+    c.list_fail_at = c.first_bytes + data_slots * c.page;
+    c.list_before_release = slot < c.first_group;
   endfunction
 
   // 32-byte lines of list memory that the walker may read

@@ -427,6 +427,64 @@ class mbo_tests_list extends mbo_tests;
     report_list(write ? "list_read_errors_h2d" : "list_read_errors_d2h");
   endtask
 
+  // List command with a read error on the 32-byte line of one slot only
+  static task line_fault_cmd(mbo_ref_sq sq, bit write, int unsigned length, int list_offset,
+                             int chain_offsets[$], int unsigned slot, output mbo_ref_cmd c);
+    longint unsigned frames[$];
+    longint unsigned prp1;
+    longint unsigned prp2;
+    longint unsigned line;
+    longint unsigned frame;
+    mbo_ref_cmd plan;
+    int unsigned line_slot;
+    host.build_prps(length, 0, list_offset, chain_offsets, prp1, prp2, frames);
+    plan = plan_of(length, prp1, prp2);
+    line = plan.slot_addr[slot] & ~64'h1F;
+    frame = line & ~(64'(plan.page) - 1);
+    model.add_error(line, line + 32, 0);
+    env.mem.add_error(line, line + 32, 0, -1, RESP_SLVERR);
+    for (int i = frames.size() - 1; i >= 0; i--) if (frames[i] == frame) frames.delete(i);
+    host.submit(sq, host.make_sqe(write ? 8'h01 : 8'h02, 1, prp1, prp2, $urandom, 0,
+                                  32'(length / 512 - 1)), c, frames);
+
+    // Keep the case only where the group's first entry lies ahead of the faulted line
+    line_slot = slot;
+    while (line_slot > 0 && plan.slot_addr[line_slot-1] == plan.slot_addr[line_slot] - 8 &&
+           (plan.slot_addr[line_slot-1] & ~64'h1F) == line)
+      line_slot--;
+    expect_true(c.list_code == ERR_LIST_READ && c.list_fail_slot >= 0 &&
+                c.list_fail_slot < int'(line_slot),
+                $sformatf("%s: line fault on slot %0d predicted at slot %0d, code %h", c.name(),
+                          slot, c.list_fail_slot, c.list_code));
+    env.note($sformatf("tests: %s, SLVERR on the list line %h of slot %0d, group failed from slot %0d, stream byte %0d",
+                       c.name(), line, slot, c.list_fail_slot, c.list_fail_at));
+  endtask
+
+  // Read errors on one 32-byte line inside a later group: mid group, in a group after a short
+  // first group, and on the line of a chain slot
+  static task list_line_errors();
+    mbo_ref_sq sqs[$];
+    mbo_ref_cmd c;
+    mbo_ref_cmd cmds[$];
+    list_setup(0, 1600, 2, 16, 16, sqs);
+    host.db_per_cmd = 1;
+    for (int write = 0; write < 2; write++) begin
+      line_fault_cmd(sqs[write], write != 0, 384 * 1024, 0, '{}, 72, c);
+      cmds.push_back(c);
+      line_fault_cmd(sqs[write], write != 0, 384 * 1024, 256, '{}, 50, c);
+      cmds.push_back(c);
+      line_fault_cmd(sqs[write], write != 0, 640 * 1024, 3072, '{0}, 127, c);
+      cmds.push_back(c);
+      host.rw(sqs[write], write, 8192, 0, c);
+    end
+    host.wait_done();
+    foreach (cmds[i])
+      env.note($sformatf("tests: %s outcome %0d, status %h", cmds[i].name(),
+                         cmds[i].list_outcome, model.expected_status(cmds[i])));
+    host.final_check();
+    report_list("list_line_errors");
+  endtask
+
   // List entries that are not page aligned, before and after release
   static task list_bad_entry();
     mbo_ref_sq sqs[$];
@@ -636,6 +694,7 @@ class mbo_tests_list extends mbo_tests;
       "list_read_errors_h2d": list_read_errors(1);
       "list_read_errors_d2h": list_read_errors(0);
       "list_bad_entry": list_bad_entry();
+      "list_line_errors": list_line_errors();
       "list_offsets_4k": list_offsets(0, 10);
       "list_offsets_8k": list_offsets(1, 10);
       "list_offsets_16k": list_offsets(2, 10);

@@ -12,6 +12,7 @@ TOP_TESTS += regs_reset@1 bar_access_errors@1 fwc_create_errors@1 d2h_bad_data@1
 TOP_TESTS += cqe_msix_write_errors@1 rr_fairness@1
 TOP_TESTS += fetch_error_decerr@1 data_errors_decerr@1 cqe_msix_write_errors_decerr@1
 TOP_TESTS += list_last_slot@1 list_read_errors_h2d@1 list_read_errors_d2h@1 list_bad_entry@1
+TOP_TESTS += list_line_errors@1
 TOP_TESTS += list_offsets_4k@1 list_offsets_8k@1 list_offsets_16k@1 list_offsets_64k@1
 TOP_TESTS += list_sizes@1 list_stale_prefetch@1 early_cpl_cut@1 early_cpl_cut_pages@1
 TOP_TESTS += list_write_bw@1 list_write_bw_group1@1 list_read_bw@1 list_read_bw_offset@1
