@@ -1493,7 +1493,9 @@ generation came from the secondary term alone.
 Eight runs failed. Two reached the 300-second limit on the loaded machine, and one of them passed
 alone in 146 seconds without a limit. Four failed with a host read error on a write whose PRP1
 carries a dword offset, where up to 28 H2D bytes of the command differ from the model. The case
-``read_error_offset`` reproduces this on its own and is listed as a known issue. Two failed with a
+``read_error_offset`` reproduces this on its own. The design sets ``tuser`` on the beat that holds
+the failed chunk's first byte and sends that whole beat as zero, as the H2D data stream rules
+require. The model expects the same, and the case passes at seeds 1 to 3. Two failed with a
 list read error on an H2D list command, where the H2D stream ends after 32 bytes while the model
 expects the command's whole length. No case of its own reproduces this yet.
 
