@@ -83,6 +83,13 @@ class mbo_arb_model extends mbo_mem_observer;
   bit [63:0] ack_cycles[$];
   longint unsigned acked_settled;
 
+  // CQE writes and write responses seen, for the tag report
+  longint unsigned cqe_writes_io;
+  longint unsigned cqe_writes_admin;
+  longint unsigned cqe_writes_unknown;
+  longint unsigned cqe_responses;
+  longint unsigned cqe_responses_unmatched;
+
   // Entries whose fetch reads have returned, admin and I/O
   longint unsigned returned_admin;
   longint unsigned returned_io;
@@ -164,6 +171,9 @@ class mbo_arb_model extends mbo_mem_observer;
       if (int'(a.id) >= ID_CPL_BASE && int'(a.id) < ID_INTR_BASE) begin
         mbo_ref_cq cq = model.cq_at(a.addr);
         cqe_fn[a.id].push_back(cq == null || cq.qid == 0 ? -1 : cq.fn);
+        if (cq == null) cqe_writes_unknown++;
+        else if (cq.qid == 0) cqe_writes_admin++;
+        else cqe_writes_io++;
       end
       return;
     end
@@ -341,12 +351,16 @@ class mbo_arb_model extends mbo_mem_observer;
   function void claim_scan();
     while (claim_host != null && claim_scanned < claim_host.bar_ops.size() &&
            claim_host.bar_ops[claim_scanned].done) begin
-      mbo_bar_op op = claim_host.bar_ops[claim_scanned++];
+      mbo_bar_op op = claim_host.bar_ops[claim_scanned];
       int qid;
       int g;
       longint unsigned last;
       int unsigned size;
       int step;
+      // Step the index in a statement of its own. Verilator 5.052 compiles an increment inside
+      // this declaration so that the response loop below runs once in the whole test, and the
+      // free-tag bound then never sees a freed tag.
+      claim_scanned++;
       if (op.addr < 14'h1008 || op.addr >= 14'h2000 || op.addr[2]) continue;
       qid = (int'(op.addr) - 32'h1000) / 8;
       g = model.gq(claim_host.fn, qid);
@@ -386,6 +400,17 @@ class mbo_arb_model extends mbo_mem_observer;
     foreach (fetched_io[f]) fetched += fetched_io[f];
     held = fetched > acked_settled ? fetched - acked_settled : 0;
     rec.tags_low = held >= 64'(IO_TAGS) ? 0 : IO_TAGS - int'(held);
+  endfunction
+
+  // Counts behind the free-tag bound
+  function string tag_report();
+    longint unsigned fetched = 0;
+    longint unsigned acked = 0;
+    foreach (fetched_io[f]) fetched += fetched_io[f];
+    foreach (acked_io[f]) acked += acked_io[f];
+    return $sformatf("arb: %0d I/O entries claimed, %0d I/O CQEs acknowledged (%0d settled), CQE writes %0d I/O, %0d admin, %0d to no CQ, %0d CQE responses (%0d without a write)",
+                     fetched, acked, acked_settled, cqe_writes_io, cqe_writes_admin,
+                     cqe_writes_unknown, cqe_responses, cqe_responses_unmatched);
   endfunction
 
   // Least class credit a weighted claim can have found. The round of a claim starts after the
@@ -437,6 +462,11 @@ class mbo_arb_model extends mbo_mem_observer;
       mbo_wait::cycle();
       #(TB_SAMPLE_PS);
       if (env.vif.rst_n !== 1'b1) continue;
+      if (env.vif.m_axi_bvalid && env.vif.m_axi_bready && int'(env.vif.m_axi_bid) >= ID_CPL_BASE &&
+          int'(env.vif.m_axi_bid) < ID_INTR_BASE) begin
+        cqe_responses++;
+        if (cqe_fn[env.vif.m_axi_bid].size() == 0) cqe_responses_unmatched++;
+      end
       if (env.vif.m_axi_bvalid && env.vif.m_axi_bready && int'(env.vif.m_axi_bid) >= ID_CPL_BASE &&
           int'(env.vif.m_axi_bid) < ID_INTR_BASE && cqe_fn[env.vif.m_axi_bid].size() != 0) begin
         int fn = cqe_fn[env.vif.m_axi_bid].pop_front();

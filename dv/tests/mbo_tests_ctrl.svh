@@ -381,6 +381,7 @@ class mbo_tests_ctrl extends mbo_tests;
       while (arb.fetched_io[0] < mark + 64'(phase_entries) && !stop_feed)
         repeat (16) @(posedge env.vif.clk);
       expect_true(!stop_feed, $sformatf("arb_set_traffic: budget spent before change %0d", p));
+      env.note(arb.tag_report());
       tags_stop = 1;
       repeat (600) @(posedge env.vif.clk);
       tags_stop = 0;
@@ -411,6 +412,7 @@ class mbo_tests_ctrl extends mbo_tests;
     lo[0] = all_started(sqs, begin_cycle);
     check_saturated("arb_set_traffic", sqs);
     host.wait_done();
+    env.note(arb.tag_report());
 
     // Shares against the model's settings of each phase, and claims against the model's floors
     for (int p = 0; p < 3; p++) begin
