@@ -23,6 +23,8 @@ module tb_mbo_rd_mover
   localparam int RANDOM_COMMANDS = 700;
   localparam int SPEED_COMMANDS = 24;
   localparam int SPEED_LATENCY = 460;
+  localparam int WINDOW_COMMANDS = 24;
+  localparam int WINDOW_LATENCY = 80;
   localparam int MAX_IN_FLIGHT = 96;
   localparam int TIMEOUT = 200000;
 
@@ -134,6 +136,7 @@ module tb_mbo_rd_mover
   bit              close_expected        [ TAGS];
   int              close_deadline        [ TAGS];
   bit              cmd_stop_early        [ TAGS];
+  bit              cmd_window            [ TAGS];
   int              cmd_stop_beat         [ TAGS];
   int              cmd_stop_cycle        [ TAGS];
   longint unsigned cmd_ar_bytes          [ TAGS];
@@ -206,6 +209,8 @@ module tb_mbo_rd_mover
   int              stop_while_queued;
   int              stop_while_reading;
   int              stop_while_streaming;
+  int              window_close_before;
+  int              window_stop_before;
   int              ar_offer_cycle;
   bit              ar_waiting;
   int              stopped_offers;
@@ -362,6 +367,7 @@ module tb_mbo_rd_mover
     cmd_derrs[tag]         = 0;
     close_expected[tag]    = 1'b0;
     cmd_stop_early[tag]    = 1'b0;
+    cmd_window[tag]        = 1'b0;
     cmd_stop_beat[tag]     = -1;
     cmd_stop_cycle[tag]    = -1;
     cmd_ar_bytes[tag]      = 0;
@@ -432,6 +438,7 @@ module tb_mbo_rd_mover
     cmd_derrs[tag]         = 0;
     close_expected[tag]    = 1'b0;
     cmd_stop_early[tag]    = 1'b0;
+    cmd_window[tag]        = 1'b0;
     cmd_stop_beat[tag]     = -1;
     cmd_stop_cycle[tag]    = -1;
     cmd_ar_bytes[tag]      = 0;
@@ -462,6 +469,21 @@ module tb_mbo_rd_mover
       cmd_error_beat[tag] = int'(s_start / 32);
       cmd_error_byte[tag] = int'(s_start);
       read_error_commands++;
+    end
+  endtask
+
+  // Create a command whose close or stop follows its first host read
+  // The host read latency of the phase keeps the first beat well behind that read.
+  task automatic window_command(input bit stop);
+    int unsigned tag;
+    do begin
+      tag = (pick(4) == 0 && ADMIN_POOL != 0) ? ADMIN_TAG_BASE + pick(ADMIN_POOL) : pick(IO_POOL);
+    end while (tag_in_use[tag]);
+    fixed_command(tag, 1024 + 4 * pick(1500), 0, !stop);
+    cmd_window[tag] = 1'b1;
+    if (stop) begin
+      cmd_stop_early[tag] = 1'b1;
+      stop_commands++;
     end
   endtask
 
@@ -785,7 +807,9 @@ module tb_mbo_rd_mover
       walk_cursor[tag] = 0;
       commands_released++;
       if (cmd_length[tag] != 0) stream_order.push_back(tag);
-      if (cmd_stop_early[tag] && cmd_stop_beat[tag] >= 0) begin
+      if (cmd_window[tag]) begin
+        // The close or stop follows the first host read
+      end else if (cmd_stop_early[tag] && cmd_stop_beat[tag] >= 0) begin
         // The stop follows a chosen beat
       end else if (cmd_stop_early[tag]) begin
         stop_queue.push_back(tag);
@@ -853,6 +877,15 @@ module tb_mbo_rd_mover
             $display("ERROR read for tag %0d offered %0d cycles after its walker cut", owner,
                      ar_offer_cycle - cmd_cut_rsp_cycle[owner]);
             errors++;
+          end
+        end
+        if (cmd_window[owner] && cmd_ar_bytes[owner] == 0) begin
+          if (cmd_stop_early[owner]) begin
+            stop_queue.push_back(owner);
+            stop_due.push_back(cycle + 1 + int'(pick(3)));
+          end else begin
+            close_queue.push_back(owner);
+            close_due.push_back(cycle + 1 + int'(pick(3)));
           end
         end
         cmd_ar_bytes[owner] += 32 * (longint'(rd_hport_ar.len) + 1);
@@ -1037,6 +1070,28 @@ module tb_mbo_rd_mover
     run_until_idle(RANDOM_COMMANDS + 3 + SPLIT_COMMANDS + SPEED_COMMANDS);
     speed_phase = 1'b0;
     busy = real'(speed_beats) / real'(speed_last_cycle - speed_first_cycle + 1);
+
+    // Close or stop commands between their first host read and their first beat
+    // Random timing lands few closes and stops there at small sizes, so this phase places them.
+    $display("tb_mbo_rd_mover: read window phase, %0d commands, latency %0d to %0d",
+             WINDOW_COMMANDS, WINDOW_LATENCY, 3 * WINDOW_LATENCY);
+    window_close_before = close_while_reading;
+    window_stop_before  = stop_while_reading;
+    release_percent     = 60;
+    walk_ready_percent  = 75;
+    ar_ready_percent    = 70;
+    r_percent           = 85;
+    tready_percent      = 70;
+    latency_min         = WINDOW_LATENCY;
+    latency_max         = 3 * WINDOW_LATENCY;
+    walk_latency_max    = 6;
+    for (int i = 0; i < WINDOW_COMMANDS; i++) begin
+      window_command(i % 2 == 1);
+    end
+    run_until_idle(RANDOM_COMMANDS + 3 + SPLIT_COMMANDS + SPEED_COMMANDS + WINDOW_COMMANDS);
+    $display("tb_mbo_rd_mover: read window phase done, %0d closes and %0d stops landed, %0d errors",
+             close_while_reading - window_close_before, stop_while_reading - window_stop_before,
+             errors);
 
     $display("tb_mbo_rd_mover: %0d commands, %0d beats checked, %0d interleaved R beats",
              commands_done, beats_checked, interleaved_beats);
