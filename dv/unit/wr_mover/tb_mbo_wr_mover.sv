@@ -23,7 +23,9 @@ module tb_mbo_wr_mover
   localparam int SPREAD_TAGS = 64;
   localparam int SPREAD_BYTES = 4096;
   localparam int INTERLEAVE_COMMANDS = 192;
-  localparam int INTERLEAVE_TAGS = 32;
+  // Keep one tag per context in the interleave phase, so its model of one context per tag holds
+  // at every build size. The eviction and spread phases run more tags than contexts.
+  localparam int INTERLEAVE_TAGS = (CONTEXTS < 32) ? CONTEXTS : 32;
   localparam int INTERLEAVE_BYTES = 16384;
   localparam real W_BUSY_MIN = 0.90;
   // The mover flushes a context after 4,095 beats of other tags, so the stale stretch must be
@@ -928,7 +930,7 @@ module tb_mbo_wr_mover
         100.0 * spread_busy, rate_beats, rate_last_cycle - rate_first_cycle + 1,
         writes_seen - writes_before, evictions);
 
-    // Interleave short packets over as many tags as the targets use
+    // Interleave short packets over one tag per context
     $display(
         "tb_mbo_wr_mover: interleave phase, %0d commands of %0d KiB on %0d tags, packets up to 4 beats, B latency %0d",
         INTERLEAVE_COMMANDS, INTERLEAVE_BYTES / 1024, INTERLEAVE_TAGS, RATE_LATENCY);
