@@ -211,6 +211,9 @@ The read mover is laid out at 128 tags and 16 slots. The figures below come from
    * - wr_mover
      - ``CONTEXTS`` 16
      - 62,202 and 32 macros
+   * - cpl
+     - ``IOQ_PER_FUNC`` 32, ``NUM_TAGS`` 256
+     - 79,519 and 4 macros
 
 The parser's cells fall far less than its tag count, because most of them hold and move the 64-byte
 entries in the five pipeline stages, the two six-entry dispatch queues and the two offer stages.
@@ -221,7 +224,8 @@ path stay at every size. Halving the write mover's contexts saves 12,000 cells, 
 per tag, the 16 drain slots, the 48 write IDs and the realigner stay. In the walker the list
 slots set the size. Sixteen slots is the smallest count whose list cache still maps to the
 256x256 macro that the flow loads, and fewer slots need another macro shape in the flow
-configuration. The completion engine has not been synthesized at a reduced size.
+configuration. The completion engine keeps 79,519 cells at a quarter of
+its queues and tags, so neither count sets most of its size.
 
 The PRP walker has a reduced size in the unit list, set through its ``NUM_IO_TAGS`` and
 ``NUM_LIST_SLOTS`` parameters, but at 57,400 cells it is still past the limit, so ``make pnr``
