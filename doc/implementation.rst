@@ -354,6 +354,16 @@ clock tree synthesis and timing repair add. Slack is in ps.
      - +31.9
      - 0
      - 0
+   * - regs
+     - 499de8e
+     - 14,761
+     - 2,139.3
+     - +415.1
+     - +80.2
+     - +810.8
+     - +19.9
+     - 0
+     - 0
 
 The worst setup path of the host port is the combinational path from the read mover's AR request
 (``rd_hport_ar``) to the fetcher's AR ready (``hport_fetch_ar_ready``), which has 695.6 ps between
@@ -396,13 +406,18 @@ the violations left at its end.
      - 150, 11 minutes
      - 81, 3 minutes
      - 0 after 4 passes, 24 minutes in all, 4.6 GB
+   * - regs
+     - 3
+     - 4,625, 48 minutes
+     - 462, 28 minutes
+     - 365, 10 minutes
+     - 0 after 7 passes, 114 minutes in all, 7.4 GB
 
-Four units are routed and meet every check. The layouts of the register block and the queue
-contexts were in detailed routing when these results were recorded, so their only figures are the
-flow's estimates after global routing, with no overflow on any layer. The register block had
-+275.4 ps setup slack at WC and +14.8 ps hold slack at BC, and the queue contexts +92.8 ps and
-+10.1 ps. The fetcher, the interrupt block and
-the function arbiter have not been started, and the five units past the limit are not laid out, so
+Five units are routed and meet every check. The register block's layout ran beside a second
+layout, the queue contexts, whose detailed router reached 9.3 GB and was stopped in its second pass
+to leave memory to the suite. After global routing the queue contexts had +92.8 ps setup slack at
+WC and +10.1 ps hold slack at BC in the run before. The fetcher, the interrupt block and the
+function arbiter have not been started, and the units past the limit are not laid out, so
 ``make pnr`` as a whole has not run and ``make pnr-report`` over every unit fails on the units that
 have no check log.
 
@@ -714,6 +729,16 @@ first row gives the figures before the change. A TNS is given where it is negati
      - +78.4
      - +601.7
      - +36.1
+   * - sq_arb
+     - SR-IOV
+     - f1c63ce
+     - 66,530
+     - 8,359.1
+     - 0
+     - +59.4
+     - +79.3
+     - +660.5
+     - +36.8
    * - cmd_parse
      - SR-IOV
      - be266cc
@@ -839,9 +864,9 @@ the registered claim size to ``fn_room``.
 
 The arbiter at SR-IOV size failed on paths from ``ctrl_all_fn_state`` through the function pick
 and the grant into its tag promises. Each pool now adds the claim of the picked function's offer
-ahead of the grant, which only selects between the two counts. That change has not been timed at
-SR-IOV size, because its synthesis took longer than an hour on a loaded machine, so the first row
-of the arbiter is still its last SR-IOV figure.
+ahead of the grant, which only selects between the two counts. The arbiter then meets setup at SR-IOV size
+by 59.4 ps at WC, with its worst path from ``parse_arb_entry_done_valid`` into the outstanding
+limit register (``io_limit_s1``). Its PF size was not run again after the change.
 
 The host port at SR-IOV size misses by 9.1 ps on one path, from the fetcher's function through the
 bus master enable lookup and the read arbitration to the walker's ready output, whose net also
