@@ -133,9 +133,10 @@ again in the CI4 run.
 | formal proofs: exactly-once fetch (4 slots, 2 IDs, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 23 passed, 0 failed in 361 s after the harness builds; `fetch_once` 15 s, `arb_wait_pf` 48 s, `arb_wait_sriov` 76 s, `arb_wait_ring` 49 s; `fetch_reach` reaches the claim that reuses slot 0 at step 12 and its first entry at the parser at step 26 (CI3) | `make formal` |
 | planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors in 14.8 minutes on 8 jobs after the bench builds (CI3) | `make mutants` |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s (not rerun for this release) | `make model` |
-| timing of units synthesized alone (after driver resizing, 30% port budgets, WC and BC) | every PF unit but the PRP walker meets setup and hold at both corners alone; the walker misses setup by 250.5 ps at WC (TNS −165.5 ns) from `rd_walk_req_valid` into its S1 operation register. The parser went from −105.7 ps (TNS −14.8 ns) to +113.0 ps at WC, and the completion engine's BC hold from −1.9 ps to +14.1 ps, with the fixes of this release. At SR-IOV size the parser went from −89.8 ps to +72.7 ps at WC. Still failing alone at SR-IOV size: the arbiter of commit c1d7a59 by 59.0 ps (TNS −4.94 ns) from `ctrl_all_fn_state` into its tag promises, the function arbiter by 137.9 ps (TNS −1.08 ns) from `done_fn` to `fn_underflow`, and the host port by 9.1 ps from the fetcher's function to the walker's ready output. The other SR-IOV units that ran meet setup and hold at both corners, and the write mover, fetcher and walker were not run at SR-IOV size. Each unit's figures and commit are in the results of the implementation guide | `make synth-units`, `make synth-units SYN_BUILD=sriov SYN_UNITS=<unit>` |
+| timing of units synthesized alone (after driver resizing, 30% port budgets, WC and BC) | every PF unit meets setup and hold at both corners alone. The PRP walker had +127.2 ps at WC at commit bd39f6b and +293.9 ps after its valid lookups moved ahead of the mover pick (106,918 cells); its worst path is now the input to output path from `rd_walk_req_valid` to `walk_wr_req_ready`. At SR-IOV size the arbiter went from −59.0 ps to +59.4 ps (66,530 cells), the function arbiter from −137.9 ps to +227.8 ps (19,305 cells) and the parser from −89.8 ps to +72.7 ps at WC. Still failing alone at SR-IOV size: the host port by 9.1 ps from the fetcher's function to the walker's ready output. The write mover, fetcher and walker were not run at SR-IOV size, and the arbiter and host port were not run again at PF size after this release's changes. Each unit's figures and commit are in the results of the implementation guide | `make synth-units`, `make synth-units SYN_BUILD=sriov SYN_UNITS=<unit>` |
 | cells of units synthesized alone at PF size | registers 14,900 (18 macros), queue contexts 17,434 (30), arbiter 15,925, fetcher 40,839 (2), parser 95,112 (129), PRP walker 103,499 (20), read mover 66,986 (24), write mover 74,221 (64), completion engine 86,714 (86), interrupts 26,350 (12), host port 17,459, control 9,672, error merge 19,120; the fetcher, parser, walker, both movers and the completion engine are past the 40,000 cells of one layout run | `make synth-units` |
-| unit layouts at the size of the unit in its build | error merge (RTL of commit 5ffb63b, unchanged in this release): 18,947 cells (2,753.5 µm²), setup +78.8 ps and hold +91.5 ps at WC, setup +411.5 ps and hold +40.2 ps at BC; host port: 19,842 cells (2,687.2 µm²), +29.7 and +83.2 ps at WC, +357.2 and +37.5 ps at BC; arbiter (`mbo_sq_arb`): 16,709 cells (1,924.7 µm²), +90.2 and +83.1 ps at WC, +678.1 and +37.2 ps at BC; controller: 9,477 cells (1,398.6 µm²), +600.3 and +77.7 ps at WC, +924.9 and +31.9 ps at BC (setup, then hold; the last three at the RTL of commit c1d7a59); all four with every net routed and 0 DRC violations. The other units did not finish (see the known issues) | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
+| cells of the large units synthesized alone at reduced sizes | parser 89,337 at 256 I/O tags and 73,082 at 32; PRP walker 57,406 (6 macros) at 192 I/O tags and 16 list slots; read mover 56,190 (24) at 256 tags, 41,468 (8) at 256 tags and 16 slots, and 39,594 (8) at 128 tags and 16 slots, its layout size; write mover 62,202 (32) at 16 contexts; completion engine 79,519 (4) at 32 queues and 256 tags | `make pnr-synth-<unit>` |
+| unit layouts at the size of the unit in its build | error merge (RTL of commit 5ffb63b): 18,947 cells (2,753.5 µm²), setup +78.8 ps and hold +91.5 ps at WC, setup +411.5 ps and hold +40.2 ps at BC; host port: 19,842 cells (2,687.2 µm²), +29.7 and +83.2 ps at WC, +357.2 and +37.5 ps at BC; arbiter (`mbo_sq_arb`): 16,709 cells (1,924.7 µm²), +90.2 and +83.1 ps at WC, +678.1 and +37.2 ps at BC; controller: 9,477 cells (1,398.6 µm²), +600.3 and +77.7 ps at WC, +924.9 and +31.9 ps at BC (the last three at the RTL of commit c1d7a59); register block (RTL of commit 499de8e, unchanged since): 14,761 cells (2,139.3 µm²) and 18 macros, +415.1 and +80.2 ps at WC, +810.8 and +19.9 ps at BC (setup, then hold); all five with every net routed and 0 DRC violations. The other units did not finish (see the known issues) | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
 | PF netlist (RTL of commit c1d7a59, 544,941 cells and 385 macros) from unknown values in Icarus Verilog | every valid, ready and `cfg_flr_done` output known in all 201 samples from the end of reset, and the unreset data outputs still unknown at the end of reset; compile 200 s at 6.3 GB, simulation 205 s | `make gl-reset` |
 | error merge netlist against its RTL (19,120 cells) | all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out | `make gl-unit` |
 | synthesized PF build (commit c1d7a59, the RTL at the start of this release's closure work) | 544,941 standard cells (75,998.3 µm²) and 385 macros (87,638.6 µm²) | `make synth-pf` |
@@ -166,10 +167,10 @@ serves them.
 | Two planted faults are waived | The CQ operation default (m06) and the list slot pick default (m09) change only registered state that never reaches a valid output. The reasons are in `dv/mutants/mutants.tsv`. No eqy proof was written for them. |
 | Planted faults leave out the top | `rtl/top` and `rtl/common/asap7` have no share of the 30 faults. A fault in the top would need a top testbench build of 10 to 20 minutes, and the asap7 folder holds macro simulation models. |
 | `make mutants` on a small machine | The 30 faults took 7.8 minutes on 8 jobs of an otherwise idle 8-core machine and 72 minutes on 2 jobs of the same machine under a load of about 24, against an aim of 20 minutes on 2 cores. It has not been timed on a 2-core machine. Every fault build now compiles through ccache. Verilator writes each bench as one flattened model that changes with every fault and names the copy's path, so only the Verilator runtime objects are reused, and they were most of the build: `m30` alone (the runner's command line with `--only m30`, cores 0 and 1) took 11.0 CPU-seconds with the cache filled and 35.0 with it disabled. The check of the named tests on the unmodified tree now runs on `MUTANT_JOBS` instead of one test at a time. |
-| Setup timing of the SR-IOV build | No whole-build synthesis of the SR-IOV build finished in this release (the third attempt, at commit c1d7a59, was stopped in technology mapping after 1.6 hours to leave the machine to the suite), so after three attempts the last whole-build figure stays −169.8 ps at WC (TNS −76.2 ns, commit 3ae10be, `make synth SYN_BUILD=sriov`). The two worst paths of that run are changed in RTL since. The completion engine's post queue head select is split, and alone at SR-IOV size the completion engine has +200.8 ps at WC. The arbiter of commit c1d7a59 alone (68,972 cells) still misses setup by 59.0 ps at WC (TNS −4.94 ns) on an input path from `ctrl_all_fn_state` through the function pick into the tag promises (`io_promised`), which is not fixed. The function arbiter alone misses setup by 137.9 ps at WC (TNS −1.08 ns) on a path from its `done_fn` input to its `fn_underflow` output, and the host port by 9.1 ps from the fetcher's function through the bus master enable lookup and the read arbitration to the walker's ready output, whose net also selects the granted address. Neither is fixed. All of these are from `make synth-units SYN_BUILD=sriov`. |
+| Setup timing of the SR-IOV build | No whole-build synthesis of the SR-IOV build finished in the last two releases, so the last whole-build figure stays −169.8 ps at WC (TNS −76.2 ns, commit 3ae10be, `make synth SYN_BUILD=sriov`). Both of its worst paths are changed in RTL since, and alone at SR-IOV size the completion engine has +200.8 ps at WC. Alone at SR-IOV size the arbiter now meets setup (+59.4 ps at WC, from −59.0 ps), because each tag pool adds the picked function's claim ahead of the grant, and the function arbiter meets it (+227.8 ps, from −137.9 ps), because its underflow flag comes from a flop. The host port still misses by 9.1 ps at WC (TNS −9.1 ps) from the fetcher's function through the bus master enable lookup and the read arbitration to the walker's ready output, whose net also selects the granted address. Two attempts to take the address select off that net were reverted, the second because mapping folded a copy of the client arbiter back into the request nets and the write side then missed by 41.2 ps, so the miss is listed with its best figure. All of these are from `make synth-units SYN_BUILD=sriov`. |
 | PF build timing at the final commit | The whole PF build meets setup at both corners at commit c1d7a59 (`make synth-pf`). No whole-build run covers the final commit. The attempt of this release, at commit 499de8e, was stopped by the machine's memory 35 minutes into synthesis, beside two unit layouts and testbench builds. The walker, arbiter, function arbiter, parser and RAM wrapper changes since c1d7a59 are timed only in unit runs. |
 | Hold of the PF build at the fast corner | The PF build of commit c1d7a59 meets setup at both corners but misses hold at BC by 1.9 ps before clock tree synthesis (TNS −233.0 ps, `make synth`). The flops of the completion engine's staged context RAM write drove the macro data pins directly, against the macro's hold time of 50 ps. The RAM wrapper now gates the staged address and data with the group's write enable, and the completion engine alone has +14.1 ps at BC, but no whole build has run since. Other flops that drive macro pins directly keep 1.4 ps (fetcher) to 13.4 ps at BC in the unit runs. After routing, the four finished unit layouts hold between +31.9 ps (controller) and +40.2 ps (error merge) at BC. |
-| Layout | Four units of fourteen are laid out and meet every check, each at the size it has in its build: the error merge, the host port, the arbiter (`mbo_sq_arb` at PF size) and the controller (see the results). The layouts of the register block and the queue contexts had not finished, and after global routing they had +275.4 and +92.8 ps setup at WC and +14.8 and +10.1 ps hold at BC. The fetcher, the interrupt block and the SR-IOV function arbiter (`fn_arb`), all under the limit, have not been started. The parser (99,471 cells), the PRP walker (103,519), the read mover (67,010), the write mover (74,285) and the completion engine (87,124) are past the 40,000-cell limit at PF size and have no reduced size, so they are not laid out. The first four keep state for each of the 1,024 I/O tags, sized by package constants, and no parameter shrinks them with their structure unchanged, so they need a size parameter in the RTL. The completion engine's queue count would shrink its per-CQ state, but that size was not measured. `make pnr` as a whole has not run. The detailed router took 7.1 to 7.7 GB and 1.5 to 2 hours for the units of 16,000 to 20,000 cells on 3 or 4 threads of a loaded machine, so at most two layouts can run at once on a 23 GB machine with nothing large beside them. At SR-IOV size the arbiter has 68,972 cells, past the 40,000-cell limit; the unit list lays out its PF size, and the SR-IOV function arbiter (`fn_arb`) alone. |
+| Layout | Five units of fourteen are laid out and meet every check, each at the size it has in its build: the error merge, the host port, the arbiter (`mbo_sq_arb` at PF size), the controller and the register block (see the results). The queue contexts' layout was stopped in its detailed router, at 9.3 GB, to leave memory to the suite, and its last figures are those after global routing in the run before (+92.8 ps setup at WC, +10.1 ps hold at BC). The fetcher (40,839 cells alone in the last `make synth-units`, at the limit), the interrupt block and the SR-IOV function arbiter (`fn_arb`) have not been started. The parser, the PRP walker, the write mover and the completion engine stay past the 40,000-cell limit at the smallest sizes measured (see reduced sizes below), and the read mover has a layout size (128 tags, 16 slots, 39,594 cells) that has not been laid out. `make pnr` as a whole has not run. The detailed router took 1.5 to 2 hours and 4.6 to 9.3 GB for the units of 9,000 to 20,000 cells on 3 or 4 threads of a loaded machine, so at most two layouts can run at once on a 23 GB machine with nothing large beside them. At SR-IOV size the arbiter has 66,530 cells, past the limit; the unit list lays out its PF size, and the SR-IOV function arbiter (`fn_arb`) alone. |
 | Gate-level checks | `make gl-reset` passes on the whole PF netlist of `make synth-pf` (commit c1d7a59), and `make gl-unit` shows on the error merge that Verilator and Icarus Verilog run the ASAP7 cell models as the RTL runs. `make gl-test`, the first-release test on the PF netlist in Verilator, has never finished its build, so the first-release test has not passed on a netlist. No netlist of the final commit exists. The top-level testbench now probes the parser's intake inside the DUT, and the netlist build ties that probe off, because a flattened netlist has no unit hierarchy. |
 | Coverage-directed search | `make cdg` ran 50 candidates over 6 generations (56.5 minutes on 2 jobs of a loaded machine) from the suite's coverage at 97ca167, whose RTL matches this release, and gained no branch over the 1,980 of 2,015 PF branches of that baseline. The best fitness came from the closeness term alone (0.969), so no winning knob set is committed. The one committed case, `read_error_offset`, is a failure the search found (see below). The search has run in the PF build only, and the `knobs` test has not run in the SR-IOV build. |
 | Reach of the formal proofs | The grant-wait proofs are bounded at 24 cycles. The PF group ring is proved at two groups of two SQs (`arb_wait_ring`), and the SR-IOV function ring at two functions of two SQs. The exactly-once fetch proof is unbounded, and no cover shows every slot reused twice, because that cover needs about 55 cycles and was still at step 42 after 14 minutes. |
