@@ -191,7 +191,7 @@ serves them.
 | Coverage-directed search | `make cdg` ran 50 candidates over 6 generations (56.5 minutes on 2 jobs of a loaded machine) from the suite's coverage at 97ca167, whose RTL matches this release, and gained no branch over the 1,980 of 2,015 PF branches of that baseline. The best fitness came from the closeness term alone (0.969), so no winning knob set is committed. The one committed case, `read_error_offset`, is a failure the search found (see below). The search has run in the PF build only, and the `knobs` test has not run in the SR-IOV build. |
 | Reach of the formal proofs | The grant-wait proofs are bounded at 24 cycles. The PF group ring is proved at two groups of two SQs (`arb_wait_ring`), and the SR-IOV function ring at two functions of two SQs. The exactly-once fetch proof is unbounded, and no cover shows every slot reused twice, because that cover needs about 55 cycles and was still at step 42 after 14 minutes. |
 | Fetcher hand-over to the parser | The fetcher passes entries to the parser in claim order through one port of its single-port entry buffer, and host read beats always win that port. Under the load of `top_parse_admin_fair_s1` the port gives about one entry every four cycles, and one burst of read beats left both parser outputs idle for about 70 cycles. A command stream held by its sink can also fill the parser's I/O credit and so hold up admin entries that wait behind it in the fetcher, although the ordering table of the specification says that a held output does not delay the other. The test counts an entry as waiting only while the parser holds it (from six cycles after the parser takes it until it leaves on its output), and it passes its bound of 4 cycles with that count. |
-| Suite and CI time | `.ci/run` (CI5) took 57.3 minutes on the 8-core machine, with `make` given 6 jobs and a whole-build synthesis and, for its first 20 minutes, a unit layout beside it. The earlier run (CI3) took 62.6 minutes and about 318 CPU-minutes: 238 to the end of `make test` (93 of them in tests, the rest in lint, elaboration and the builds of three top-level testbenches and the unit benches) and 76 for coverage, formal and mutants. Since then every Verilator build compiles through ccache, the testbench builds start ahead of the unit benches, `make formal` runs one job per core, `.ci/run` runs `make coverage` in the same make as `make formal`, and the mutant runner checks its tests on all its jobs. A timed run of `.ci/run` on a clean clone of commit 78e5390 with an empty HOME, pinned to cores 0 and 1 (`taskset -c 0,1`, so that `nproc` gave 2) while layouts and other builds ran on the other six cores, passed lint and elaboration in 4.6 minutes. Its three top-level testbench builds then ran 61 minutes (the PF build with coverage finished after 43 minutes and the uninstrumented PF build after 62), and the machine's memory then stopped the compiler of the SR-IOV testbench, so the run ended after 68 minutes before any test ran. The 2-core time is therefore not measured to the end. From the parts measured it is past 100 minutes, because the testbench builds alone take about an hour on 2 cores, and the PF build with coverage compiles two class files of 18.7 MB and 16.1 MB of C++ at `-O2`. The compiler level of those builds is the main lever left, and its cost in test run time has not been measured. |
+| Suite and CI time | `.ci/run` (CI5) took 57.3 minutes on the 8-core machine, with its lint, elaboration and builds on 6 jobs and a whole-build synthesis and, for its first 20 minutes, a unit layout beside it. The earlier run (CI3) took 62.6 minutes and about 318 CPU-minutes: 238 to the end of `make test` (93 of them in tests, the rest in lint, elaboration and the builds of three top-level testbenches and the unit benches) and 76 for coverage, formal and mutants. Since then every Verilator build compiles through ccache, the testbench builds start ahead of the unit benches, `make formal` runs one job per core, `.ci/run` runs `make coverage` in the same make as `make formal`, and the mutant runner checks its tests on all its jobs. A timed run of `.ci/run` on a clean clone of commit 78e5390 with an empty HOME, pinned to cores 0 and 1 (`taskset -c 0,1`, so that `nproc` gave 2) while layouts and other builds ran on the other six cores, passed lint and elaboration in 4.6 minutes. Its three top-level testbench builds then ran 61 minutes (the PF build with coverage finished after 43 minutes and the uninstrumented PF build after 62), and the machine's memory then stopped the compiler of the SR-IOV testbench, so the run ended after 68 minutes before any test ran. The 2-core time is therefore not measured to the end. From the parts measured it is past 100 minutes, because the testbench builds alone take about an hour on 2 cores, and the PF build with coverage compiles two class files of 18.7 MB and 16.1 MB of C++ at `-O2`. The compiler level of those builds is the main lever left, and its cost in test run time has not been measured. |
 | `rtl/top/mbo_nvme.sv` size | The top (976 lines) holds only the unit instances and their connections. The controller's `queue_index` function is written in both `mbo_ctrl_engine` and `mbo_ctrl_fwc`, because it depends on a module parameter. |
 | Reduced sizes of the large units | The parser, PRP walker, read mover, write mover and completion engine take size parameters for layout (see the implementation guide), and their benches run once more at a reduced size in `make test`. Only the read mover gets under 40,000 cells (39,594 at 128 tags and 16 read slots). The smallest sizes measured give 73,082 cells for the parser (32 I/O tags), 57,406 for the walker (192 I/O tags, 16 list slots), 62,202 for the write mover (16 contexts) and 79,519 for the completion engine (32 queues, 256 tags), all from `make pnr-synth-<unit>`, because their entry copies, list cache, write tracking and data paths do not shrink with those counts. The walker's 16 slots are the fewest whose list cache still maps to the 256x256 macro, and fewer need another macro shape in the flow configuration. A tag at or above a reduced tag count is moved by the read mover but cannot be stopped, and must never reach a reduced completion engine. The walker's reduced benches give their sizes by hand, in step with `syn/units.mk`, and no size that is not a power of two was run. The slot fields of the package structs keep their full width at every size. |
 | Outputs kept for checkers | The function arbiter's `fn_underflow` output is read only by its bound checker, so a unit synthesis times it as a real output. It now comes from a flop. The host port's new grant checker (`mbo_host_port_grant_sva`) and the MSI-X merge tests were not run against a planted fault. |
