@@ -74,8 +74,8 @@ through `sw/mbo_nvme_regs.h`.
 ## Release status
 
 This tree is not release 1.0. Every feature of the first three releases is in RTL and runs at the
-top level of both builds, and CI runs `make lint elab test coverage formal mutants`, but these
-release checks are not met:
+top level of both builds, and `make lint elab test coverage formal mutants` passes in CI, but five
+of the release checks below are not met.
 
 | release check | status |
 |---|---|
