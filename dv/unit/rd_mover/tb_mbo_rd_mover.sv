@@ -25,6 +25,7 @@ module tb_mbo_rd_mover
   localparam int SPEED_LATENCY = 460;
   localparam int WINDOW_COMMANDS = 24;
   localparam int WINDOW_LATENCY = 80;
+  localparam int DRAIN_COMMANDS = 32;
   localparam int MAX_IN_FLIGHT = 96;
   localparam int TIMEOUT = 200000;
 
@@ -143,6 +144,9 @@ module tb_mbo_rd_mover
   longint unsigned cmd_ar_bytes_at_stop  [ TAGS];
   int              cmd_cut_rsp_cycle     [ TAGS];
   longint unsigned cmd_read_bytes        [ TAGS];
+  longint unsigned cmd_returned_bytes    [ TAGS];
+  bit              cmd_unread_at_stop    [ TAGS];
+  int              line_return           [ TAGS]            [longint unsigned];
   longint unsigned chunk_addr            [ TAGS]            [$];
   int unsigned     chunk_length          [ TAGS]            [$];
 
@@ -163,6 +167,8 @@ module tb_mbo_rd_mover
   int unsigned     burst_beats           [SLOTS]            [$];
   int              burst_due             [SLOTS]            [$];
   int unsigned     burst_sent            [SLOTS];
+  int unsigned     burst_tag             [SLOTS]            [$];
+  int unsigned     burst_bytes           [SLOTS]            [$];
 
   // Knobs per phase
   int              release_percent;
@@ -211,6 +217,10 @@ module tb_mbo_rd_mover
   int              stop_while_streaming;
   int              window_close_before;
   int              window_stop_before;
+  int              drain_stop_before;
+  int              stop_reads_out;
+  int              stopped_data_beats;
+  int              unread_stop_ends;
   int              ar_offer_cycle;
   bit              ar_waiting;
   int              stopped_offers;
@@ -350,32 +360,35 @@ module tb_mbo_rd_mover
     else cmd_length[tag] = 4 * (1 + pick(6000));
     if (cmd_length[tag] > limit) cmd_length[tag] = limit;
     if (!speed && pick(100) < 2) cmd_length[tag] = 0;
-    cmd_error_beat[tag]    = -1;
-    cmd_error_byte[tag]    = -1;
-    cmd_read_error[tag]    = 1'b0;
-    cmd_early_close[tag]   = 1'b0;
-    cmd_late_close[tag]    = 1'b0;
-    cmd_requested[tag]     = 1'b0;
-    cmd_cut_beat[tag]      = -1;
-    cmd_close_beat[tag]    = -1;
-    cmd_list_error_at[tag] = -1;
-    cmd_list_failed[tag]   = 1'b0;
-    cmd_beat[tag]          = 0;
-    cmd_tlast_seen[tag]    = 1'b0;
-    cmd_error_cycle[tag]   = -1;
-    cmd_records[tag]       = 0;
-    cmd_derrs[tag]         = 0;
-    close_expected[tag]    = 1'b0;
-    cmd_stop_early[tag]    = 1'b0;
-    cmd_window[tag]        = 1'b0;
-    cmd_stop_beat[tag]     = -1;
-    cmd_stop_cycle[tag]    = -1;
-    cmd_ar_bytes[tag]      = 0;
-    cmd_cut_rsp_cycle[tag] = -1;
-    cmd_read_bytes[tag]    = 0;
+    cmd_error_beat[tag]     = -1;
+    cmd_error_byte[tag]     = -1;
+    cmd_read_error[tag]     = 1'b0;
+    cmd_early_close[tag]    = 1'b0;
+    cmd_late_close[tag]     = 1'b0;
+    cmd_requested[tag]      = 1'b0;
+    cmd_cut_beat[tag]       = -1;
+    cmd_close_beat[tag]     = -1;
+    cmd_list_error_at[tag]  = -1;
+    cmd_list_failed[tag]    = 1'b0;
+    cmd_beat[tag]           = 0;
+    cmd_tlast_seen[tag]     = 1'b0;
+    cmd_error_cycle[tag]    = -1;
+    cmd_records[tag]        = 0;
+    cmd_derrs[tag]          = 0;
+    close_expected[tag]     = 1'b0;
+    cmd_stop_early[tag]     = 1'b0;
+    cmd_window[tag]         = 1'b0;
+    cmd_stop_beat[tag]      = -1;
+    cmd_stop_cycle[tag]     = -1;
+    cmd_ar_bytes[tag]       = 0;
+    cmd_cut_rsp_cycle[tag]  = -1;
+    cmd_read_bytes[tag]     = 0;
+    cmd_returned_bytes[tag] = 0;
+    cmd_unread_at_stop[tag] = 1'b0;
+    line_return[tag].delete();
     chunk_addr[tag].delete();
     chunk_length[tag].delete();
-    roll                   = pick(100);
+    roll = pick(100);
     if (!speed && cmd_length[tag] != 0 && roll < 8) begin
       int unsigned s_pick;
       longint unsigned addr;
@@ -414,36 +427,39 @@ module tb_mbo_rd_mover
   task automatic fixed_command(input int unsigned tag, input int unsigned length,
                                input int unsigned mps, input bit early_close);
     longint unsigned page;
-    page                   = 64'd4096 << mps;
-    tag_in_use[tag]        = 1'b1;
-    cmd_fn[tag]            = pick(32);
-    cmd_mps[tag]           = mps;
-    cmd_prp1[tag]          = ({$urandom(), $urandom()} & ~(page - 1)) | 4 * longint'(pick(8));
-    cmd_prp2[tag]          = {$urandom(), $urandom()} & ~(page - 1);
-    cmd_length[tag]        = length;
-    cmd_error_beat[tag]    = -1;
-    cmd_error_byte[tag]    = -1;
-    cmd_read_error[tag]    = 1'b0;
-    cmd_early_close[tag]   = early_close;
-    cmd_late_close[tag]    = 1'b0;
-    cmd_requested[tag]     = 1'b0;
-    cmd_cut_beat[tag]      = -1;
-    cmd_close_beat[tag]    = -1;
-    cmd_list_error_at[tag] = -1;
-    cmd_list_failed[tag]   = 1'b0;
-    cmd_beat[tag]          = 0;
-    cmd_tlast_seen[tag]    = 1'b0;
-    cmd_error_cycle[tag]   = -1;
-    cmd_records[tag]       = 0;
-    cmd_derrs[tag]         = 0;
-    close_expected[tag]    = 1'b0;
-    cmd_stop_early[tag]    = 1'b0;
-    cmd_window[tag]        = 1'b0;
-    cmd_stop_beat[tag]     = -1;
-    cmd_stop_cycle[tag]    = -1;
-    cmd_ar_bytes[tag]      = 0;
-    cmd_cut_rsp_cycle[tag] = -1;
-    cmd_read_bytes[tag]    = 0;
+    page                    = 64'd4096 << mps;
+    tag_in_use[tag]         = 1'b1;
+    cmd_fn[tag]             = pick(32);
+    cmd_mps[tag]            = mps;
+    cmd_prp1[tag]           = ({$urandom(), $urandom()} & ~(page - 1)) | 4 * longint'(pick(8));
+    cmd_prp2[tag]           = {$urandom(), $urandom()} & ~(page - 1);
+    cmd_length[tag]         = length;
+    cmd_error_beat[tag]     = -1;
+    cmd_error_byte[tag]     = -1;
+    cmd_read_error[tag]     = 1'b0;
+    cmd_early_close[tag]    = early_close;
+    cmd_late_close[tag]     = 1'b0;
+    cmd_requested[tag]      = 1'b0;
+    cmd_cut_beat[tag]       = -1;
+    cmd_close_beat[tag]     = -1;
+    cmd_list_error_at[tag]  = -1;
+    cmd_list_failed[tag]    = 1'b0;
+    cmd_beat[tag]           = 0;
+    cmd_tlast_seen[tag]     = 1'b0;
+    cmd_error_cycle[tag]    = -1;
+    cmd_records[tag]        = 0;
+    cmd_derrs[tag]          = 0;
+    close_expected[tag]     = 1'b0;
+    cmd_stop_early[tag]     = 1'b0;
+    cmd_window[tag]         = 1'b0;
+    cmd_stop_beat[tag]      = -1;
+    cmd_stop_cycle[tag]     = -1;
+    cmd_ar_bytes[tag]       = 0;
+    cmd_cut_rsp_cycle[tag]  = -1;
+    cmd_read_bytes[tag]     = 0;
+    cmd_returned_bytes[tag] = 0;
+    cmd_unread_at_stop[tag] = 1'b0;
+    line_return[tag].delete();
     chunk_addr[tag].delete();
     chunk_length[tag].delete();
     if (early_close) early_close_commands++;
@@ -484,6 +500,29 @@ module tb_mbo_rd_mover
     if (stop) begin
       cmd_stop_early[tag] = 1'b1;
       stop_commands++;
+    end
+  endtask
+
+  // Create a command whose stop follows one of its first beats
+  // The host read latency of the phase keeps reads of the command out when the stop lands.
+  task automatic drain_stop_command();
+    int unsigned tag;
+    do begin
+      tag = (pick(4) == 0 && ADMIN_POOL != 0) ? ADMIN_TAG_BASE + pick(ADMIN_POOL) : pick(IO_POOL);
+    end while (tag_in_use[tag]);
+    fixed_command(tag, 2048 + 4 * pick(1500), 0, 1'b0);
+    cmd_stop_early[tag] = 1'b1;
+    cmd_stop_beat[tag]  = int'(pick(8));
+    stop_commands++;
+  endtask
+
+  // Check that no read of a tag is still out
+  task automatic check_reads_back(input int unsigned tag, input string point);
+    for (int id = 0; id < SLOTS; id++) begin
+      if (burst_tag[id].size() != 0 && burst_tag[id][0] == tag) begin
+        $display("ERROR tag %0d has a read on ID %0d still out at its %s", tag, id, point);
+        errors++;
+      end
     end
   endtask
 
@@ -594,7 +633,38 @@ module tb_mbo_rd_mover
           end
         end
       end
+
+      // Check that a data beat after a stop holds only bytes read before it
+      // A beat taken at the edge that samples the stop was sent ahead of it.
+      if (cmd_stop_cycle[tag] >= 0 && cycle > cmd_stop_cycle[tag]) begin
+        stopped_data_beats++;
+        for (int k = 0; k < HBEAT_BYTES; k++) begin
+          longint unsigned line;
+          bit read_before;
+          line = host_address(tag, 32 * beat + k) & ~64'd31;
+          read_before = line_return[tag].exists(line) &&
+              line_return[tag][line] < cmd_stop_cycle[tag];
+          if (keep[k] && !read_before) begin
+            $display("ERROR tag %0d beat %0d carries byte %0d, which was not read by its stop",
+                     tag, beat, k);
+            errors++;
+            break;
+          end
+        end
+      end
     end
+
+    // Check the end of a command stopped before all of its data was read
+    if (h2d_tlast && cmd_stop_cycle[tag] >= 0 && cycle > cmd_stop_cycle[tag] &&
+        cmd_unread_at_stop[tag]) begin
+      unread_stop_ends++;
+      if (!h2d_tuser) begin
+        $display("ERROR tag %0d stopped with data unread ends without tuser at beat %0d", tag,
+                 beat);
+        errors++;
+      end
+    end
+    if (h2d_tlast) check_reads_back(tag, "tlast");
     beats_checked++;
     if (cmd_stop_beat[tag] == int'(beat) && cmd_stop_cycle[tag] < 0) begin
       stop_queue.push_back(tag);
@@ -669,11 +739,13 @@ module tb_mbo_rd_mover
       cpl_rd_stop.tag           = TAG_W'(tag);
       cmd_stop_cycle[tag]       = cycle;
       cmd_ar_bytes_at_stop[tag] = cmd_ar_bytes[tag];
+      cmd_unread_at_stop[tag]   = cmd_returned_bytes[tag] < longint'(cmd_length[tag]);
       walk_valid[tag]           = 1'b0;
       if (!cmd_tlast_seen[tag]) begin
         if (!cmd_requested[tag]) stop_while_queued++;
         else if (cmd_beat[tag] == 0) stop_while_reading++;
         else stop_while_streaming++;
+        if (cmd_beat[tag] != 0 && cmd_read_bytes[tag] > cmd_returned_bytes[tag]) stop_reads_out++;
       end
       close_queue.push_back(tag);
       close_due.push_back(cycle + 1 + int'(pick(6)));
@@ -692,6 +764,7 @@ module tb_mbo_rd_mover
         errors++;
       end
       close_expected[tag] = 1'b0;
+      check_reads_back(tag, "close");
       retire_tag(tag);
     end
     foreach (close_wait[i]) begin
@@ -758,14 +831,18 @@ module tb_mbo_rd_mover
           owner = find_owner(line);
           if (owner >= 0 && cmd_error_cycle[owner] < 0) cmd_error_cycle[owner] = cycle;
         end
+        line_return[burst_tag[id][0]][line] = cycle;
         burst_sent[id]++;
         hport_rd_r.last = burst_sent[id] == burst_beats[id][0];
         if (id != last_r_id && last_r_id >= 0 && burst_sent[id] > 1) interleaved_beats++;
         last_r_id = id;
         if (hport_rd_r.last) begin
+          cmd_returned_bytes[burst_tag[id][0]] += longint'(burst_bytes[id][0]);
           void'(burst_addr[id].pop_front());
           void'(burst_beats[id].pop_front());
           void'(burst_due[id].pop_front());
+          void'(burst_tag[id].pop_front());
+          void'(burst_bytes[id].pop_front());
           burst_sent[id] = 0;
         end
       end
@@ -793,12 +870,12 @@ module tb_mbo_rd_mover
     walk_take     = rd_walk_req_valid && walk_rd_req_ready;
     ar_take       = rd_hport_ar_valid && hport_rd_ar_ready;
     if (rd_hport_ar_valid && !ar_waiting) ar_offer_cycle = cycle;
-    ar_waiting = rd_hport_ar_valid && !hport_rd_ar_ready;
-    h2d_take      = h2d_tvalid && h2d_tready;
-    close_take    = cpl_rd_close_valid && rd_cpl_close_ready;
-    close_taken   = close_take;
-    err_take      = rd_err_valid && err_rd_ready;
-    derr_take     = rd_cpl_derr_valid && cpl_rd_derr_ready;
+    ar_waiting  = rd_hport_ar_valid && !hport_rd_ar_ready;
+    h2d_take    = h2d_tvalid && h2d_tready;
+    close_take  = cpl_rd_close_valid && rd_cpl_close_ready;
+    close_taken = close_take;
+    err_take    = rd_err_valid && err_rd_ready;
+    derr_take   = rd_cpl_derr_valid && cpl_rd_derr_ready;
 
     if (release_take) begin
       int unsigned tag;
@@ -845,6 +922,7 @@ module tb_mbo_rd_mover
       int owner;
       int id;
       int latency;
+      int unsigned chunk_bytes;
       longint unsigned addr;
       id    = int'(rd_hport_ar.id);
       addr  = rd_hport_ar.addr;
@@ -895,11 +973,13 @@ module tb_mbo_rd_mover
           void'(chunk_addr[owner].pop_front());
           void'(chunk_length[owner].pop_front());
         end
+        chunk_bytes = 0;
         if (chunk_addr[owner].size() == 0) begin
           $display("ERROR read at %h for tag %0d covers no chunk translated for it", addr, owner);
           errors++;
         end else begin
-          cmd_read_bytes[owner] += longint'(chunk_length[owner].pop_front());
+          chunk_bytes = chunk_length[owner].pop_front();
+          cmd_read_bytes[owner] += longint'(chunk_bytes);
           void'(chunk_addr[owner].pop_front());
         end
         if (cmd_error_cycle[owner] >= 0 && cycle > cmd_error_cycle[owner] + 40) begin
@@ -915,6 +995,8 @@ module tb_mbo_rd_mover
         burst_addr[id].push_back(addr);
         burst_beats[id].push_back(rd_hport_ar.len + 1);
         burst_due[id].push_back(cycle + latency);
+        burst_tag[id].push_back(owner);
+        burst_bytes[id].push_back(chunk_bytes);
       end
     end
 
@@ -1093,14 +1175,27 @@ module tb_mbo_rd_mover
              close_while_reading - window_close_before, stop_while_reading - window_stop_before,
              errors);
 
+    // Stop commands after their first beat while their later reads are still out
+    // Commands queued behind others have all of their data back before their first beat, so
+    // this phase runs one command at a time.
+    $display("tb_mbo_rd_mover: drain stop phase, %0d commands, latency %0d to %0d", DRAIN_COMMANDS,
+             WINDOW_LATENCY, 3 * WINDOW_LATENCY);
+    drain_stop_before = stop_reads_out;
+    for (int i = 0; i < DRAIN_COMMANDS; i++) begin
+      drain_stop_command();
+      run_until_idle(
+          RANDOM_COMMANDS + 3 + SPLIT_COMMANDS + SPEED_COMMANDS + WINDOW_COMMANDS + i + 1);
+    end
+    $display("tb_mbo_rd_mover: drain stop phase done, %0d stops landed with reads out, %0d errors",
+             stop_reads_out - drain_stop_before, errors);
+
     $display("tb_mbo_rd_mover: %0d commands, %0d beats checked, %0d interleaved R beats",
              commands_done, beats_checked, interleaved_beats);
     $display("tb_mbo_rd_mover: %0d read error commands, %0d records, %0d derrs, %0d early closes",
              read_error_commands, records_seen, derrs_seen, early_close_commands);
     $display("tb_mbo_rd_mover: %0d late closes, %0d cut short, %0d list errors",
              late_close_commands, cut_commands, list_error_commands);
-    $display("tb_mbo_rd_mover: %0d failed chunks started inside a flagged beat",
-             split_error_beats);
+    $display("tb_mbo_rd_mover: %0d failed chunks started inside a flagged beat", split_error_beats);
     $display("tb_mbo_rd_mover: closes while queued %0d, reading %0d, streaming %0d",
              close_while_queued, close_while_reading, close_while_streaming);
     $display("tb_mbo_rd_mover: %0d stopped commands, %0d cut by a stop, %0d stops after TLAST",
@@ -1109,6 +1204,9 @@ module tb_mbo_rd_mover
              stop_while_queued, stop_while_reading, stop_while_streaming);
     $display("tb_mbo_rd_mover: %0d reads taken after their stop, %0d after their walker cut",
              stopped_offers, cut_offers);
+    $display("tb_mbo_rd_mover: %0d stops while streaming with reads out, %0d ends with data unread",
+             stop_reads_out, unread_stop_ends);
+    $display("tb_mbo_rd_mover: %0d data beats after a stop", stopped_data_beats);
     $display(
         "tb_mbo_rd_mover: PRP1 dword offsets %0d %0d %0d %0d %0d %0d %0d %0d, %0d mid-beat ends",
         offset_seen[0], offset_seen[1], offset_seen[2], offset_seen[3], offset_seen[4],
@@ -1129,7 +1227,8 @@ module tb_mbo_rd_mover
         split_error_beats < 30 ||
         list_error_commands < 5 || close_while_queued < 5 || close_while_reading < 5 ||
         close_while_streaming < 5 || stop_cuts < 20 || stop_after_tlast < 50 ||
-        stop_while_queued < 3 || stop_while_reading < 3 || stop_while_streaming < 3) begin
+        stop_while_queued < 3 || stop_while_reading < 3 || stop_while_streaming < 3 ||
+        stop_reads_out < 20) begin
       $display("ERROR coverage target missed");
       errors++;
     end
