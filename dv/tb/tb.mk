@@ -30,10 +30,21 @@ TB_COV_FILES := $(if $(TB_COV_ON),$(sort $(wildcard $(TB_ROOT)/dv/coverage/*.sv)
 -include $(TB_ROOT)/dv/tests/tests.mk
 TB_TESTS := smoke $(TOP_TESTS)
 
+# C++ optimization and grouping of the generated files
+# -O1 compiles the generated code in about half the time of -O2. The group count is fixed
+# because Verilator otherwise makes one group per build job, and on two cores a single group
+# then took 13 minutes and 2.3 GB to compile.
+TB_OPT_FAST ?= -O1
+TB_OPT_SLOW ?= -O0
+TB_OPT_GLOBAL ?= -O1
+TB_OUTPUT_GROUPS ?= 16
+TB_CXX_FLAGS := -MAKEFLAGS "OPT_FAST=$(TB_OPT_FAST) OPT_SLOW=$(TB_OPT_SLOW) OPT_GLOBAL=$(TB_OPT_GLOBAL)" \
+	$(if $(TB_OUTPUT_GROUPS),--output-groups $(TB_OUTPUT_GROUPS))
+
 TB_VFLAGS_BASE := --binary --timing --assert -Wall -j $(TB_JOBS) \
 	--x-assign unique --x-initial unique \
 	--top-module tb_top -o Vtb_top --timescale 1ps/1ps \
-	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
+	$(TB_CXX_FLAGS) \
 	$(if $(TB_HAVE_TESTS),+define+MBO_HAVE_TESTS) \
 	-I$(TB_ROOT)/dv/env -I$(TB_ROOT)/dv/tests -I$(TB_ROOT)/dv/model -I$(TB_ROOT)/dv/tb \
 	-y $(TB_ROOT)/rtl/common -y $(TB_ROOT)/rtl/common/asap7 \
