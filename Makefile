@@ -77,10 +77,17 @@ TOP_TESTS_KNOBS_SRIOV :=
 -include dv/mutants/mutants.mk
 -include dv/cdg/cdg.mk
 
+# Compile the benches that carry planted faults one model file at a time
+# Verilator otherwise joins the model files into one per build job, so a planted fault, which
+# changes one or two of them, would recompile the whole bench. Ungrouped, the compiler cache
+# serves every other file from the suite's build.
+unit-groups = $(if $(filter $(1),$(MUTANT_TESTS)),--output-groups 0)
+
 define unit_rule
 $(BUILD_DIR)/unit/$(1)/V$$($(1)_TOP): $$($(1)_SRCS)
 	@mkdir -p $(BUILD_DIR)/unit/$(1)
-	$(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) --top-module $$($(1)_TOP) -Mdir $(BUILD_DIR)/unit/$(1) \
+	$(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) $(call unit-groups,$(1)) --top-module $$($(1)_TOP) \
+		-Mdir $(BUILD_DIR)/unit/$(1) \
 		-o V$$($(1)_TOP) $$($(1)_SRCS) > $(BUILD_DIR)/unit/$(1)/build.log 2>&1 || \
 		(tail -n 30 $(BUILD_DIR)/unit/$(1)/build.log; exit 1)
 endef

@@ -190,9 +190,10 @@ def mutate(args, root, row):
     moved = "" if str(relative) == row["file"] else f" (found in {relative})"
 
     # Build the bench in the copy and take its suite command line
+    # The copy keeps the suite's build flags, coverage included, so the base check of the suite's
+    # own binary stands for it and the compiler cache serves every file the fault leaves alone.
     test = row["test"].removeprefix("unit_")
-    # Build the copy without coverage, because a planted fault is judged only by its bench's verdict
-    make = ["make", "-C", str(copy), f"BUILD_DIR={build}", f"JOBS={args.build_jobs}", "COVERAGE=0"]
+    make = ["make", "-C", str(copy), f"BUILD_DIR={build}", f"JOBS={args.build_jobs}"]
     if run(make + [f"{build}/test_list.txt"], work / "list.log", 300) != 0:
         return result("error", "no test list")
     command = suite_command(build / "test_list.txt", row["test"])
