@@ -31,10 +31,24 @@ COV_DIR := $(BUILD_DIR)/cov
 COV_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
 cov-arg = $(if $(filter 1,$(COVERAGE)), +verilator+coverage+file+$(COV_DIR)/$(1).dat)
 
-# Simulation flags shared by every testbench
-SIM_FLAGS := --binary --timing --assert -Wall -Wno-fatal -j $(JOBS) \
+# Simulation flags shared by every testbench, with the optimisation of the model's fast code
+sim-flags = --binary --timing --assert -Wall -Wno-fatal -j $(JOBS) \
 	--x-assign unique --x-initial unique -O2 \
-	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+	-MAKEFLAGS "OPT_FAST=$(1) OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+SIM_FLAGS := $(call sim-flags,-O1)
+
+# Compile the short unit benches at -O0
+# A short bench spends most of its CPU time in the compiler, which -O0 cuts by about a third while
+# the run takes three to five times as long. The benches that run long keep -O1, and so do those
+# that carry planted faults, because a planted fault recompiles only a file or two and then runs,
+# often to the watchdog.
+UNIT_LONG_RUNS := \
+	sq_arb \
+	tb_mbo_prp_walk_list \
+	tb_mbo_prp_walk_list_layout \
+	tb_mbo_wr_mover \
+	tb_mbo_wr_mover_layout
+unit-opt = $(if $(filter $(1),$(UNIT_LONG_RUNS) $(MUTANT_TESTS)),-O1,-O0)
 
 .PHONY: all lint elab test model clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
@@ -86,7 +100,8 @@ unit-groups = $(if $(filter $(1),$(MUTANT_TESTS)),--output-groups 0)
 define unit_rule
 $(BUILD_DIR)/unit/$(1)/V$$($(1)_TOP): $$($(1)_SRCS)
 	@mkdir -p $(BUILD_DIR)/unit/$(1)
-	$(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) $(call unit-groups,$(1)) --top-module $$($(1)_TOP) \
+	$(VERILATOR) $(call sim-flags,$(call unit-opt,$(1))) $(COV_FLAGS) $(call unit-groups,$(1)) \
+		--top-module $$($(1)_TOP) \
 		-Mdir $(BUILD_DIR)/unit/$(1) \
 		-o V$$($(1)_TOP) $$($(1)_SRCS) > $(BUILD_DIR)/unit/$(1)/build.log 2>&1 || \
 		(tail -n 30 $(BUILD_DIR)/unit/$(1)/build.log; exit 1)
