@@ -163,7 +163,8 @@ def mutate(args, root, row):
     start = time.time()
 
     def result(kind, detail):
-        return row, kind, f"{detail}, {int(time.time() - start)}s"
+        took = int(time.time() - start)
+        return row, kind, f"{detail}, {took}s", took
 
     # Copy the tree and plant the fault
     if work.exists():
@@ -251,6 +252,7 @@ def main():
     parser.add_argument("--run-timeout", type=int, default=600)
     parser.add_argument("--only", nargs="*")
     parser.add_argument("--durations", type=Path)
+    parser.add_argument("--mutant-durations", type=Path)
     args = parser.parse_args()
     root = args.root.resolve()
     args.build = args.build.resolve()
@@ -288,16 +290,23 @@ def main():
         print(f"mutants: {errors} errors before any mutant ran")
         return 1
 
-    # Run the mutants, those with the longest recorded test first
+    # Run the mutants, the longest first
+    # A mutant's own recorded time goes first, because a fault that hangs its bench runs to the
+    # watchdog, far beyond the test's time in the suite. A mutant without a record takes its test's.
     counts = {"killed": 0, "proved": 0, "waived": 0, "survived": 0, "error": 0}
     print(f"mutants: running {len(rows)} mutants on {args.jobs} jobs")
-    took = read_durations(args.durations)
-    ordered = sorted(rows, key=lambda row: -took.get(row["test"], 0))
+    took_test = read_durations(args.durations)
+    took_mutant = read_durations(args.mutant_durations)
+    ordered = sorted(rows, key=lambda row: -took_mutant.get(row["id"], took_test.get(row["test"], 0)))
+    record = args.build / "durations.txt"
+    record.write_text("")
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(mutate, args, root, row) for row in ordered]
         for future in as_completed(futures):
-            row, kind, detail = future.result()
+            row, kind, detail, took = future.result()
             counts[kind] += 1
+            with record.open("a") as out:
+                out.write(f"{row['id']} {took}\n")
             print(f"mutants: {row['id']} {row['unit']:10} {row['test']:28} {kind} ({detail})", flush=True)
 
     minutes = (time.time() - started) / 60
