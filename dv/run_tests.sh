@@ -31,9 +31,11 @@ failures=()
 declare -A names=()
 declare -A starts=()
 
-# Run one test and leave its exit code next to the log
+# Run one test and leave its command and exit code next to the log
+# The mutant runner reads both to take a unit test's run as its check without a fault.
 run_one() {
   local name=$1 cmd=$2 log="$logdir/$1.log"
+  printf '%s\n' "$cmd" >"$logdir/$name.cmd"
   timeout "$limit" bash -c "$cmd" >"$log" 2>&1
   echo $? >"$logdir/$name.rc"
 }
@@ -96,7 +98,7 @@ while read -r name cmd; do
   case "$name" in \#*) continue ;; esac
   while [ ${#names[@]} -ge "$jobs" ]; do reap; done
   echo "running $name"
-  rm -f "$logdir/$name.rc"
+  rm -f "$logdir/$name.rc" "$logdir/$name.cmd"
   starts[$name]=$(date +%s)
   run_one "$name" "$cmd" &
   names[$!]=$name

@@ -14,5 +14,5 @@ mutants: $(MUTANT_BINS) $(BUILD_DIR)/test_list.txt
 	python3 -u dv/mutants/run_mutants.py --root $(ROOT) --table $(MUTANT_TABLE) \
 		--list $(BUILD_DIR)/test_list.txt --build $(BUILD_DIR)/mutants \
 		--jobs $(MUTANT_JOBS) --build-jobs $(MUTANT_BUILD_JOBS) --durations dv/tests/durations.txt \
-		--mutant-durations dv/mutants/durations.txt \
+		--mutant-durations dv/mutants/durations.txt --suite-logs $(BUILD_DIR)/logs \
 		$(if $(MUTANT_ONLY),--only $(MUTANT_ONLY))

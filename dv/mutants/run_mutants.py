@@ -225,19 +225,42 @@ def mutate(args, root, row):
     return result("survived", f"{row['test']} passes with the fault" + moved)
 
 
-# Run a named test on the unmodified tree
-# Its coverage data goes next to its log, to leave the suite's data as make coverage reads it.
+# Find the suite's own pass of a test on the current binary
+# The suite runner leaves each test's command and exit code next to its log. Its run counts only
+# when the command is the one in the list and the run ended after the binary was last built.
+def suite_pass(args, command, test):
+    if args.suite_logs is None:
+        return None
+    log, code, used = (args.suite_logs / f"{test}.{kind}" for kind in ("log", "rc", "cmd"))
+    binary = Path(command.split()[0])
+    if not all(path.is_file() for path in (log, code, used, binary)):
+        return None
+    if used.read_text().strip() != command.strip():
+        return None
+    if code.stat().st_mtime < binary.stat().st_mtime:
+        return None
+    text = code.read_text().strip()
+    if not text.isdigit() or not passed(int(text), log):
+        return None
+    return log
+
+
+# Check a named test on the unmodified tree
+# A pass of the suite on the same binary stands, and any other case runs the test here. Its
+# coverage data then goes next to its log, to leave the suite's data as make coverage reads it.
 def check_base(args, root, test):
     command = suite_command(args.list, test)
     if command is None:
-        return test, "is not in the suite"
+        return test, "is not in the suite", ""
+    if suite_pass(args, command, test):
+        return test, None, " in the suite run"
     log = args.build / f"{test}.base.log"
     words = [f"+verilator+coverage+file+{args.build / test}.base.dat"
              if word.startswith("+verilator+coverage+file+") else word for word in command.split()]
     code = run(["bash", "-c", " ".join(words)], log, args.run_timeout, cwd=root)
     if not passed(code, log):
-        return test, f"fails without a fault (log {log})"
-    return test, None
+        return test, f"fails without a fault (log {log})", ""
+    return test, None, ""
 
 
 def main():
@@ -253,6 +276,7 @@ def main():
     parser.add_argument("--only", nargs="*")
     parser.add_argument("--durations", type=Path)
     parser.add_argument("--mutant-durations", type=Path)
+    parser.add_argument("--suite-logs", type=Path)
     args = parser.parse_args()
     root = args.root.resolve()
     args.build = args.build.resolve()
@@ -280,12 +304,12 @@ def main():
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(check_base, args, root, test) for test in tests]
         for future in as_completed(futures):
-            test, problem = future.result()
+            test, problem, where = future.result()
             if problem:
                 print(f"mutants: {test} {problem}", flush=True)
                 errors += 1
             else:
-                print(f"mutants: {test} passes without a fault", flush=True)
+                print(f"mutants: {test} passes without a fault{where}", flush=True)
     if errors:
         print(f"mutants: {errors} errors before any mutant ran")
         return 1
