@@ -995,14 +995,16 @@ Running the faults
 
 The target first builds the unit bench of every test named in the table in the normal build folder
 and runs it with its suite command line (``+SEED=1``). Each of these tests must pass without a
-fault, otherwise the target fails before any fault is planted. Then, for each row, the runner:
+fault, otherwise the target fails before any fault is planted. When ``make test`` has already
+passed the test with the same command on the current binary, that run counts and the test is not
+run again. Then, for each row, the runner:
 
 #. finds the old line by its text with white space collapsed, first in the named file and
    otherwise anywhere in the unit's folder, and fails when it does not occur exactly once,
 #. copies ``Makefile``, ``rtl``, ``dv``, ``model`` and ``syn`` to
    ``$(BUILD_DIR)/mutants/<id>/src`` and replaces the line, keeping its indentation,
 #. checks that the copy differs from the tree in that line only,
-#. builds the named bench in the copy with its own build folder, and
+#. builds the named bench in the copy with its own build folder and the suite's build flags, and
 #. runs it with the command line of the suite and judges the result.
 
 .. list-table:: Outcomes
@@ -1025,10 +1027,16 @@ fault, otherwise the target fails before any fault is planted. Then, for each ro
 
 The target prints one line per fault as it finishes and a closing count line, and it fails on any
 survivor or error. ``MUTANT_JOBS`` faults run at once (``JOBS`` by default), each building with
-``MUTANT_BUILD_JOBS`` threads (1 by default). The faults whose test took longest in
-``dv/tests/durations.txt`` start first. The check of the named tests on the unmodified tree runs
+``MUTANT_BUILD_JOBS`` threads (1 by default). The faults that took longest in
+``dv/mutants/durations.txt`` start first, and a fault without a record there takes its test's time
+from ``dv/tests/durations.txt``. Each run writes the times again to
+``$(BUILD_DIR)/mutants/durations.txt``. The check of the named tests on the unmodified tree runs
 on the same number of jobs and writes its coverage data to the mutant build folder, so it leaves
 the suite's data alone. You can run some rows alone with ``make mutants MUTANT_ONLY="m02 m06"``.
+
+The benches that carry faults are compiled one model file at a time (``--output-groups 0``), in
+the suite and in every copy. A fault changes one or a few of those files, so ccache serves the
+others from the suite's build and a fault costs its Verilator run, a small recompile and the test.
 
 Survivors and waivers
 ~~~~~~~~~~~~~~~~~~~~~
