@@ -163,7 +163,8 @@ def mutate(args, root, row):
     start = time.time()
 
     def result(kind, detail):
-        return row, kind, f"{detail}, {int(time.time() - start)}s"
+        took = int(time.time() - start)
+        return row, kind, f"{detail}, {took}s", took
 
     # Copy the tree and plant the fault
     if work.exists():
@@ -190,9 +191,10 @@ def mutate(args, root, row):
     moved = "" if str(relative) == row["file"] else f" (found in {relative})"
 
     # Build the bench in the copy and take its suite command line
+    # The copy keeps the suite's build flags, coverage included, so the base check of the suite's
+    # own binary stands for it and the compiler cache serves every file the fault leaves alone.
     test = row["test"].removeprefix("unit_")
-    # Build the copy without coverage, because a planted fault is judged only by its bench's verdict
-    make = ["make", "-C", str(copy), f"BUILD_DIR={build}", f"JOBS={args.build_jobs}", "COVERAGE=0"]
+    make = ["make", "-C", str(copy), f"BUILD_DIR={build}", f"JOBS={args.build_jobs}"]
     if run(make + [f"{build}/test_list.txt"], work / "list.log", 300) != 0:
         return result("error", "no test list")
     command = suite_command(build / "test_list.txt", row["test"])
@@ -223,19 +225,42 @@ def mutate(args, root, row):
     return result("survived", f"{row['test']} passes with the fault" + moved)
 
 
-# Run a named test on the unmodified tree
-# Its coverage data goes next to its log, to leave the suite's data as make coverage reads it.
+# Find the suite's own pass of a test on the current binary
+# The suite runner leaves each test's command and exit code next to its log. Its run counts only
+# when the command is the one in the list and the run ended after the binary was last built.
+def suite_pass(args, command, test):
+    if args.suite_logs is None:
+        return None
+    log, code, used = (args.suite_logs / f"{test}.{kind}" for kind in ("log", "rc", "cmd"))
+    binary = Path(command.split()[0])
+    if not all(path.is_file() for path in (log, code, used, binary)):
+        return None
+    if used.read_text().strip() != command.strip():
+        return None
+    if code.stat().st_mtime < binary.stat().st_mtime:
+        return None
+    text = code.read_text().strip()
+    if not text.isdigit() or not passed(int(text), log):
+        return None
+    return log
+
+
+# Check a named test on the unmodified tree
+# A pass of the suite on the same binary stands, and any other case runs the test here. Its
+# coverage data then goes next to its log, to leave the suite's data as make coverage reads it.
 def check_base(args, root, test):
     command = suite_command(args.list, test)
     if command is None:
-        return test, "is not in the suite"
+        return test, "is not in the suite", ""
+    if suite_pass(args, command, test):
+        return test, None, " in the suite run"
     log = args.build / f"{test}.base.log"
     words = [f"+verilator+coverage+file+{args.build / test}.base.dat"
              if word.startswith("+verilator+coverage+file+") else word for word in command.split()]
     code = run(["bash", "-c", " ".join(words)], log, args.run_timeout, cwd=root)
     if not passed(code, log):
-        return test, f"fails without a fault (log {log})"
-    return test, None
+        return test, f"fails without a fault (log {log})", ""
+    return test, None, ""
 
 
 def main():
@@ -250,6 +275,8 @@ def main():
     parser.add_argument("--run-timeout", type=int, default=600)
     parser.add_argument("--only", nargs="*")
     parser.add_argument("--durations", type=Path)
+    parser.add_argument("--mutant-durations", type=Path)
+    parser.add_argument("--suite-logs", type=Path)
     args = parser.parse_args()
     root = args.root.resolve()
     args.build = args.build.resolve()
@@ -277,26 +304,33 @@ def main():
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(check_base, args, root, test) for test in tests]
         for future in as_completed(futures):
-            test, problem = future.result()
+            test, problem, where = future.result()
             if problem:
                 print(f"mutants: {test} {problem}", flush=True)
                 errors += 1
             else:
-                print(f"mutants: {test} passes without a fault", flush=True)
+                print(f"mutants: {test} passes without a fault{where}", flush=True)
     if errors:
         print(f"mutants: {errors} errors before any mutant ran")
         return 1
 
-    # Run the mutants, those with the longest recorded test first
+    # Run the mutants, the longest first
+    # A mutant's own recorded time goes first, because a fault that hangs its bench runs to the
+    # watchdog, far beyond the test's time in the suite. A mutant without a record takes its test's.
     counts = {"killed": 0, "proved": 0, "waived": 0, "survived": 0, "error": 0}
     print(f"mutants: running {len(rows)} mutants on {args.jobs} jobs")
-    took = read_durations(args.durations)
-    ordered = sorted(rows, key=lambda row: -took.get(row["test"], 0))
+    took_test = read_durations(args.durations)
+    took_mutant = read_durations(args.mutant_durations)
+    ordered = sorted(rows, key=lambda row: -took_mutant.get(row["id"], took_test.get(row["test"], 0)))
+    record = args.build / "durations.txt"
+    record.write_text("")
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(mutate, args, root, row) for row in ordered]
         for future in as_completed(futures):
-            row, kind, detail = future.result()
+            row, kind, detail, took = future.result()
             counts[kind] += 1
+            with record.open("a") as out:
+                out.write(f"{row['id']} {took}\n")
             print(f"mutants: {row['id']} {row['unit']:10} {row['test']:28} {kind} ({detail})", flush=True)
 
     minutes = (time.time() - started) / 60
