@@ -51,37 +51,119 @@ def read_unit(folder):
     return figures
 
 
+def read_hierarchy(stat):
+    """Return the instances of a hierarchical synthesis as (depth, path, module, own cells)."""
+    own = {}
+    tree = []
+    with open(stat) as report:
+        lines = list(report)
+
+    # Take each module's own cells from its section
+    module = None
+    for line in lines:
+        match = re.match(r"=== (\S+) ===$", line.strip())
+        if match:
+            module = match.group(1)
+            continue
+        match = re.match(r"\s+(\d+)\s+\S+ cells$", line)
+        if match and module is not None and module not in own:
+            own[module] = int(match.group(1))
+
+    # Take the instance tree from the hierarchy section
+    try:
+        start = lines.index("=== design hierarchy ===\n") + 1
+    except ValueError:
+        raise ValueError(f"{stat}: design hierarchy missing") from None
+    for line in lines[start:]:
+        match = re.match(r"\s+\d+\s+\S+ ( *)(\S+)$", line)
+        if match:
+            tree.append((len(match.group(1)) // 2, match.group(2)))
+        elif tree and not line.strip():
+            break
+        elif tree or line.strip() and not line.lstrip().startswith(("+", "|")):
+            raise ValueError(f"{stat}: unparsed line {line.strip()}")
+    if not tree:
+        raise ValueError(f"{stat}: design hierarchy empty")
+
+    # The top sits at the indent of its children
+    instances = []
+    for index, (depth, name) in enumerate(tree):
+        depth = depth + 1 if index else 0
+        if name not in own:
+            raise ValueError(f"{stat}: no cell count for {name}")
+        module, _, path = name.partition("$")
+        path = path.split(".", 1)[1] if "." in path else "(top)"
+        instances.append((depth, path, module, own[name]))
+    return instances
+
+
+def print_hierarchy(stat, limit):
+    """Print the cells of each instance with its submodules, macro tiles folded in."""
+    instances = read_hierarchy(stat)
+    totals = []
+    for index, (depth, path, module, cells) in enumerate(instances):
+        total, macros = cells, 0
+        for inner in instances[index + 1:]:
+            if inner[0] <= depth:
+                break
+            total += inner[3]
+            macros += inner[2].endswith("_macro")
+        totals.append((total, macros))
+
+    print("pnr: " + "%-44s %-26s %7s %7s %6s" % ("instance", "module", "own", "with sub", "macros"))
+    for (depth, path, module, cells), (total, macros) in zip(instances, totals):
+        if module.endswith("_macro"):
+            continue
+        name = "  " * depth + path
+        print("pnr: %-44s %-26s %7d %7d %6d%s" % (name, module, cells, total, macros,
+                                                   "  over the limit" if total > limit else ""))
+    print(f"pnr: {totals[0][0]} cells in all, limit {limit} per layout")
+
+
 def main():
+    if len(sys.argv) == 4 and sys.argv[1] == "--hierarchy":
+        try:
+            print_hierarchy(sys.argv[2], int(sys.argv[3]))
+        except (OSError, ValueError) as error:
+            sys.exit(f"pnr: hierarchy failed, {error}")
+        return
     if len(sys.argv) < 3:
-        sys.exit("usage: pnr_report.py FOLDER UNIT...")
+        sys.exit("usage: pnr_report.py FOLDER UNIT... or pnr_report.py --hierarchy STAT LIMIT")
     folder = sys.argv[1]
     failed = []
     missed = []
     header = ("unit", "cells", "area um2", "macros", "WC setup", "WC hold", "BC setup",
               "BC hold", "DRC", "unrouted")
-    print("pnr: " + "%-10s %7s %9s %6s %9s %8s %9s %8s %5s %8s" % header)
-    for unit in sys.argv[2:]:
-        try:
-            figures = read_unit(os.path.join(folder, unit))
-        except (OSError, ValueError) as error:
-            print(f"pnr: {unit:<10} failed, {error}")
-            failed.append(unit)
-            continue
-        print("pnr: %-10s %7d %9.1f %6d %9.1f %8.1f %9.1f %8.1f %5d %8d" % (
-            unit, figures["cells"], figures["cell_area"], figures["macros"],
-            figures["setup_WC"], figures["hold_WC"], figures["setup_BC"], figures["hold_BC"],
-            figures["drc"], figures["unrouted"]))
-        slacks = [figures[f"{kind}_{corner}"] for corner in CORNERS for kind in ("setup", "hold")]
-        if min(slacks) < 0 or figures["drc"] or figures["unrouted"]:
-            missed.append(unit)
+    print("pnr: " + "%-22s %7s %9s %6s %9s %8s %9s %8s %5s %8s" % header)
+    for argument in sys.argv[2:]:
+        # List the pieces of a unit under it
+        unit, _, pieces = argument.partition("=")
+        runs = [(unit, unit)]
+        if pieces:
+            print(f"pnr: {unit:<22} in pieces")
+            runs = [(piece, "  " + piece) for piece in pieces.split(",")]
+
+        for run, name in runs:
+            try:
+                figures = read_unit(os.path.join(folder, run))
+            except (OSError, ValueError) as error:
+                print(f"pnr: {name:<22} failed, {error}")
+                failed.append(run)
+                continue
+            print("pnr: %-22s %7d %9.1f %6d %9.1f %8.1f %9.1f %8.1f %5d %8d" % (
+                name, figures["cells"], figures["cell_area"], figures["macros"],
+                figures["setup_WC"], figures["hold_WC"], figures["setup_BC"], figures["hold_BC"],
+                figures["drc"], figures["unrouted"]))
+            slacks = [figures[f"{kind}_{corner}"] for corner in CORNERS for kind in ("setup", "hold")]
+            if min(slacks) < 0 or figures["drc"] or figures["unrouted"]:
+                missed.append(run)
     if missed:
         print("pnr: missed on " + " ".join(missed))
     if failed:
         print("pnr: no result for " + " ".join(failed))
     if missed or failed:
         sys.exit(1)
-    print("pnr: every unit routed and met at WC and BC")
-
+    print("pnr: every unit and piece routed and met at WC and BC")
 
 if __name__ == "__main__":
     main()

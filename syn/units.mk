@@ -45,9 +45,10 @@ mbo_unit_params = $(foreach size,$(call mbo_unit_sizes,$(1)),$(size) $(mbo_build
 	$(mbo_unit_$(1)_params)
 
 # Parameters for layout
-# A unit past about 40,000 cells is laid out at the reduced size given here.
-mbo_unit_pnr_params = $(strip $(or $(mbo_unit_$(1)_pnr_params),$(call \
-	mbo_unit_params,$(1),$(call mbo_unit_build,$(1)))))
+# A unit past about 40,000 cells is laid out at the reduced size given here. A
+# piece takes only the parameters given for it.
+mbo_unit_pnr_params = $(strip $(if $(filter $(1),$(MBO_PIECES)),$(mbo_unit_$(1)_pnr_params),$(or \
+	$(mbo_unit_$(1)_pnr_params),$(call mbo_unit_params,$(1),$(call mbo_unit_build,$(1))))))
 
 # The walker's list slots and per-tag state
 # Sixteen slots keep the list cache in the 256 x 256 macros of the build.
@@ -55,3 +56,10 @@ mbo_unit_prp_walk_pnr_params = NUM_FUNCS 1 IOQ_PER_FUNC 128 NUM_IO_TAGS 192 NUM_
 
 # Reduced top for the gate-level checks
 mbo_unit_nvme_module = mbo_nvme
+
+# Units laid out in pieces
+# A piece is one submodule at the parameters its unit gives it, named
+# <unit>_<piece>. The unit counts as laid out once every piece is.
+mbo_unit_piece_runs = $(addprefix $(1)_,$(mbo_unit_$(1)_pieces))
+MBO_SPLIT_UNITS = $(foreach unit,$(MBO_UNITS),$(if $(mbo_unit_$(unit)_pieces),$(unit)))
+MBO_PIECES = $(foreach unit,$(MBO_SPLIT_UNITS),$(call mbo_unit_piece_runs,$(unit)))
