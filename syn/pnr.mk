@@ -31,7 +31,8 @@ pnr_report_units = $(foreach unit,$(PNR_UNITS),$(if $(filter $(unit),$(MBO_SPLIT
 	$() $(),$(pnr_comma),$(call mbo_unit_piece_runs,$(unit))),$(unit)))
 
 .PHONY: pnr pnr-report $(addprefix pnr-,$(MBO_UNITS) $(MBO_PIECES)) \
-	$(addprefix pnr-synth-,$(MBO_UNITS) $(MBO_PIECES)) $(addprefix pnr-hier-,$(MBO_UNITS) $(MBO_PIECES))
+	$(addprefix pnr-synth-,$(MBO_UNITS) $(MBO_PIECES)) $(addprefix pnr-hier-,$(MBO_UNITS) $(MBO_PIECES)) \
+	$(addprefix pnr-time-,$(MBO_UNITS) $(MBO_PIECES))
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 	@$(MAKE) --no-print-directory pnr-report
@@ -82,6 +83,14 @@ $(addprefix pnr-,$(MBO_SPLIT_UNITS)): pnr-%:
 $(addprefix pnr-hier-,$(MBO_UNITS) $(MBO_PIECES)): pnr-hier-%:
 	@mkdir -p $(PNR_DIR)/hier/$*
 	@echo "pnr: synthesis of $* ($(mbo_unit_$*_module) $(call mbo_unit_pnr_params,$*)) with its hierarchy kept, log in $(PNR_DIR)/hier/$*/synth.log"
-	@$(call pnr_flow,$*,$(PNR_DIR)/hier/$*,SYNTH_HIERARCHICAL=1) synth > $(PNR_DIR)/hier/$*/synth.log 2>&1 || \
+	@$(call pnr_flow,$*,$(PNR_DIR)/hier/$*,SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0) synth > $(PNR_DIR)/hier/$*/synth.log 2>&1 || \
 		{ tail -n 20 $(PNR_DIR)/hier/$*/synth.log; echo "pnr: $* synthesis failed"; exit 1; }
 	@python3 $(ROOT)/syn/pnr_report.py --hierarchy $(call pnr_stat,$*,$(PNR_DIR)/hier/$*) $(PNR_MAX_CELLS)
+
+# Time a unit or piece after its layout synthesis, as make synth-units times a unit
+# The port budgets of the constraints apply to a piece as they do to a unit.
+$(addprefix pnr-time-,$(MBO_UNITS) $(MBO_PIECES)): pnr-time-%: pnr-synth-%
+	$(call syn_scripts,$(PNR_DIR)/timing_summary.sh,SYN_UNITS_SH)
+	@rm -f $(PNR_DIR)/$*/timing_*.log
+	@$(call syn_timing,$(call pnr_flow,$*),$(PNR_DIR)/$*,$*)
+	@bash $(PNR_DIR)/timing_summary.sh $(PNR_DIR) $(call mbo_unit_build,$*) "$(SYN_CORNERS)" $*

@@ -52,7 +52,7 @@ def read_unit(folder):
 
 
 def read_hierarchy(stat):
-    """Return the instances of a hierarchical synthesis as (depth, path, module, own cells)."""
+    """Return the instances of a hierarchical synthesis as (path, module, own cells)."""
     own = {}
     tree = []
     with open(stat) as report:
@@ -75,9 +75,9 @@ def read_hierarchy(stat):
     except ValueError:
         raise ValueError(f"{stat}: design hierarchy missing") from None
     for line in lines[start:]:
-        match = re.match(r"\s+\d+\s+\S+ ( *)(\S+)$", line)
+        match = re.match(r"\s+\d+\s+\S+ +(\S+)$", line)
         if match:
-            tree.append((len(match.group(1)) // 2, match.group(2)))
+            tree.append(match.group(1))
         elif tree and not line.strip():
             break
         elif tree or line.strip() and not line.lstrip().startswith(("+", "|")):
@@ -85,39 +85,31 @@ def read_hierarchy(stat):
     if not tree:
         raise ValueError(f"{stat}: design hierarchy empty")
 
-    # The top sits at the indent of its children
     instances = []
-    for index, (depth, name) in enumerate(tree):
-        depth = depth + 1 if index else 0
+    for name in tree:
         if name not in own:
             raise ValueError(f"{stat}: no cell count for {name}")
         module, _, path = name.partition("$")
-        path = path.split(".", 1)[1] if "." in path else "(top)"
-        instances.append((depth, path, module, own[name]))
+        path = path.split(".", 1)[1] if "." in path else ""
+        instances.append((path, module, own[name]))
     return instances
 
 
 def print_hierarchy(stat, limit):
     """Print the cells of each instance with its submodules, macro tiles folded in."""
     instances = read_hierarchy(stat)
-    totals = []
-    for index, (depth, path, module, cells) in enumerate(instances):
-        total, macros = cells, 0
-        for inner in instances[index + 1:]:
-            if inner[0] <= depth:
-                break
-            total += inner[3]
-            macros += inner[2].endswith("_macro")
-        totals.append((total, macros))
-
-    print("pnr: " + "%-44s %-26s %7s %7s %6s" % ("instance", "module", "own", "with sub", "macros"))
-    for (depth, path, module, cells), (total, macros) in zip(instances, totals):
+    print("pnr: " + "%-44s %-26s %7s %8s %6s" % ("instance", "module", "own", "with sub", "macros"))
+    for path, module, cells in instances:
         if module.endswith("_macro"):
             continue
-        name = "  " * depth + path
-        print("pnr: %-44s %-26s %7d %7d %6d%s" % (name, module, cells, total, macros,
+        inner = [other for other in instances
+                 if not path or other[0] == path or other[0].startswith(path + ".")]
+        total = sum(other[2] for other in inner)
+        macros = sum(1 for other in inner if other[1].endswith("_macro"))
+        name = "  " * (path.count(".") + 1) + path if path else "(top)"
+        print("pnr: %-44s %-26s %7d %8d %6d%s" % (name, module, cells, total, macros,
                                                    "  over the limit" if total > limit else ""))
-    print(f"pnr: {totals[0][0]} cells in all, limit {limit} per layout")
+    print(f"pnr: {sum(cells for _, _, cells in instances)} cells in all, limit {limit} per layout")
 
 
 def main():
