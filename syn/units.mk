@@ -63,3 +63,43 @@ mbo_unit_nvme_module = mbo_nvme
 mbo_unit_piece_runs = $(addprefix $(1)_,$(mbo_unit_$(1)_pieces))
 MBO_SPLIT_UNITS = $(foreach unit,$(MBO_UNITS),$(if $(mbo_unit_$(unit)_pieces),$(unit)))
 MBO_PIECES = $(foreach unit,$(MBO_SPLIT_UNITS),$(call mbo_unit_piece_runs,$(unit)))
+
+# Parser in pieces at PF size
+# Both dispatch queues have the same parameters, so one layout serves the two.
+# The five pipeline stages, the opcode table and the rest of the dispatch stay
+# outside the pieces.
+mbo_unit_cmd_parse_pieces          = queue held tags
+mbo_unit_cmd_parse_queue_module    = mbo_cmd_parse_queue
+mbo_unit_cmd_parse_queue_pnr_params = DEPTH 6 NUM_FUNCS 1
+mbo_unit_cmd_parse_held_module     = mbo_cmd_parse_held
+mbo_unit_cmd_parse_tags_module     = mbo_cmd_parse_tags
+mbo_unit_cmd_parse_tags_pnr_params = NUM_FUNCS 1 IO_TAG_COUNT 1024
+
+# Write mover in pieces at PF size
+# Its top holds only the W queue and the AW skid buffer.
+mbo_unit_wr_mover_pieces            = align ctx drain req resp
+mbo_unit_wr_mover_align_module      = mbo_wr_align
+mbo_unit_wr_mover_align_pnr_params  = CONTEXTS 32 RING_BEATS 64
+mbo_unit_wr_mover_ctx_module        = mbo_wr_ctx
+mbo_unit_wr_mover_ctx_pnr_params    = CONTEXTS 32
+mbo_unit_wr_mover_drain_module      = mbo_wr_drain
+mbo_unit_wr_mover_drain_pnr_params  = CONTEXTS 32
+mbo_unit_wr_mover_req_module        = mbo_wr_req
+mbo_unit_wr_mover_req_pnr_params    = NUM_FUNCS 1 CONTEXTS 32
+mbo_unit_wr_mover_resp_module       = mbo_wr_resp
+
+# Completion engine in pieces at PF size
+# At reduced sizes its list RAMs fall under the macro threshold and become
+# flops, so the pieces keep the build size. The CQ engine's queues and skid
+# buffers, its ID table, the context RAM, the retire stage and the top's
+# queues stay outside the pieces.
+mbo_unit_cpl_pieces                 = list derr head pick close
+mbo_unit_cpl_list_module            = mbo_cpl_cq_list
+mbo_unit_cpl_list_pnr_params        = NUM_FUNCS 1 IOQ_PER_FUNC 128 NUM_TAGS 1088
+mbo_unit_cpl_derr_module            = mbo_cpl_derr
+mbo_unit_cpl_derr_pnr_params        = NUM_TAGS 1088
+mbo_unit_cpl_head_module            = mbo_cpl_head
+mbo_unit_cpl_head_pnr_params        = NUM_FUNCS 1 IOQ_PER_FUNC 128
+mbo_unit_cpl_pick_module            = mbo_cpl_cq_pick
+mbo_unit_cpl_pick_pnr_params        = NUM_FUNCS 1 IOQ_PER_FUNC 128
+mbo_unit_cpl_close_module           = mbo_cpl_close
