@@ -55,9 +55,12 @@ The runs go one after another in ``PNR_DIR`` (``build/pnr`` by default) on ``PNR
 ``make pnr-report`` prints the table again from the folders that exist.
 
 A unit is laid out at the size it has in its build where it is under about 40,000 cells. A larger
-unit is laid out at reduced parameters, given in ``syn/units.mk``. ``make pnr`` synthesizes each
-unit first and stops that unit with a message when it has more than ``PNR_MAX_CELLS`` (40,000)
-cells, so a unit that has grown past the limit never starts a layout that the machine cannot hold.
+unit is laid out at reduced parameters, or in pieces, both given in ``syn/units.mk`` (see Units in
+pieces below). ``make pnr`` synthesizes each unit or piece first through ``make pnr-synth-<unit>``,
+which fails when the run has more than ``PNR_MAX_CELLS`` (40,000) cells. The layout then stops
+after synthesis with a message, so a unit that has grown past the limit never starts a layout that
+the machine cannot hold. The synthesis log is ``synth.log`` in the unit's folder and the log of the
+later steps is ``flow.log``.
 The table gives the parameters that ``make pnr`` uses at this release and the unit's cells
 synthesized alone. The counts of the arbiter and the host port come from the synthesis step of
 their layout runs, those of the fetcher and the interrupt block from ``make synth-units`` at an
@@ -89,12 +92,12 @@ and 24 macros at PF size), and the others from ``make synth-units`` at the RTL o
      - 39,809 and 2 macros
    * - cmd_parse
      - ``mbo_cmd_parse``
-     - none, not laid out, because no I/O tag count brings it under the limit
+     - in three pieces at PF size (see Units in pieces)
      - 99,471 and 129 macros
    * - prp_walk
      - ``mbo_prp_walk``
      - 192 I/O tags and 16 list slots (``NUM_IO_TAGS``, ``NUM_LIST_SLOTS``), still past the limit,
-       so not laid out
+       and its list block alone is past it too, so not laid out
      - 57,400 and 6 macros at the reduced size, 106,918 and 20 macros at PF size
    * - rd_mover
      - ``mbo_rd_mover``
@@ -103,11 +106,11 @@ and 24 macros at PF size), and the others from ``make synth-units`` at the RTL o
      - 39,594 and 8 macros
    * - wr_mover
      - ``mbo_wr_mover``
-     - none, not laid out, because it is still over the limit at 16 contexts (see below)
+     - in five pieces at PF size (see Units in pieces)
      - 74,285 and 64 macros
    * - cpl
      - ``mbo_cpl``
-     - none, not laid out, because no reduced size has been measured under the limit
+     - in five pieces at PF size (see Units in pieces)
      - 87,124 and 86 macros
    * - intr
      - ``mbo_intr``
@@ -130,11 +133,13 @@ and 24 macros at PF size), and the others from ``make synth-units`` at the RTL o
      - SR-IOV size (32 functions)
      - 21,049
 
-Four units are past the limit at PF size and have no layout size at this release, so ``make pnr``
-stops each of them after synthesis and the report lists it without figures. These are the parser,
-the PRP walker, the write mover and the completion engine. All five large units have size
-parameters that default to the sizes of their build, so both builds
-elaborate as before. You set them through ``mbo_unit_<unit>_pnr_params`` in ``syn/units.mk``.
+Four units are past the limit at PF size and at every reduced size that their benches run: the
+parser, the PRP walker, the write mover and the completion engine. The parser, the write mover and
+the completion engine are laid out in pieces instead (see Units in pieces). The walker has no
+layout at this release, so ``make pnr`` stops it after synthesis and the report lists it without
+figures. All five large units have size parameters that default to the sizes of their build, so
+both builds elaborate as before. You set them through ``mbo_unit_<unit>_pnr_params`` in
+``syn/units.mk``.
 
 .. list-table:: Size parameters of the large units
    :header-rows: 1
@@ -217,15 +222,15 @@ The read mover is laid out at 128 tags and 16 slots. The figures below come from
 
 The parser's cells fall far less than its tag count, because most of them hold and move the 64-byte
 entries in the five pipeline stages, the two six-entry dispatch queues and the two offer stages.
-A reduced layout of the parser therefore needs fewer or narrower entry copies, or a layout of its
-submodules one by one. In the read mover the per-tag bits take about 13 cells a tag, and 32 slots
+A layout of the parser therefore takes its submodules one by one (see Units in pieces). In the read mover the per-tag bits take about 13 cells a tag, and 32 slots
 fewer save about 14,700 cells. The release FIFO of 64 commands, the AR queue and the 256-bit data
 path stay at every size. Halving the write mover's contexts saves 12,000 cells, and its finish bit
 per tag, the 16 drain slots, the 48 write IDs and the realigner stay. In the walker the list
 slots set the size. Sixteen slots is the smallest count whose list cache still maps to the
 256x256 macro that the flow loads, and fewer slots need another macro shape in the flow
 configuration. The completion engine keeps 79,519 cells at a quarter of
-its queues and tags, so neither count sets most of its size.
+its queues and tags, because its list RAMs then fall under the macro threshold and are built from
+flops (see Units in pieces).
 
 The PRP walker has a reduced size in the unit list, set through its ``NUM_IO_TAGS`` and
 ``NUM_LIST_SLOTS`` parameters, but at 57,400 cells it is still past the limit, so ``make pnr``
@@ -237,6 +242,240 @@ flow's macro list does not hold, so the walker can be laid out only once that sh
 state macros. The walker's figures come from ``make synth-units`` at PF size and from
 ``make pnr-synth-prp_walk`` at the reduced size (57,406 instances with the 6 macros), both at the
 RTL of commit be73727.
+
+Units in pieces
+~~~~~~~~~~~~~~~
+
+A unit that stays past the limit at every size its bench runs is laid out one submodule at a time.
+Each piece is one submodule, synthesized and laid out as its own top with the parameters that the
+unit passes it, and named ``<unit>_<piece>`` in ``syn/units.mk``. The unit counts as laid out only
+when every piece is. ``make pnr-<unit>`` then runs the pieces one after another,
+``make pnr-<unit>_<piece>`` and ``make pnr-synth-<unit>_<piece>`` run one piece, and
+``make pnr-report`` lists the pieces under their unit and fails the unit on any piece without
+figures. ``make pnr-synth-<unit>`` still synthesizes the whole unit. The pieces run at PF size,
+because each piece fits the limit there and the reduced sizes would only be needed if one did not.
+
+The logic of a unit that lies outside its pieces (its own glue, and the small submodules that are
+not pieces) goes through no layout. Its cells are counted against one piece, whose count with them
+must stay under the limit. Ports between two pieces, and between a piece and that glue, are timed
+only against the 30% budgets of the constraints, exactly as the ports of a unit are. A path that
+crosses a piece boundary inside the unit therefore has far less time in the piece run than in the
+unit, and ``make pnr-time-<unit>_<piece>`` times a piece after synthesis, as ``make synth-units``
+times a unit.
+
+``make pnr-hier-<unit>`` synthesizes a unit with the flow's hierarchical synthesis
+(``SYNTH_HIERARCHICAL`` 1, ``SYNTH_MINIMUM_KEEP_SIZE`` 0) and prints the cells of each instance, on
+its own and with its submodules, macros included. The sum is 5% to 12% above the flat count of
+``make pnr-synth-<unit>``, because no optimization crosses an instance port. It takes the same
+``mbo_unit_<unit>_pnr_params`` as the other targets, so you give a reduced size on the command
+line.
+
+The tables below give the cells of each instance at the smallest size measured for each unit, and
+the pieces chosen from them. The parser and the walker were measured with the flow's default keep
+size (1,000 gate equivalents), which folds the smaller submodules into their parent, and the write
+mover and the completion engine with every module kept.
+
+.. list-table:: Parser at 32 I/O tags, hierarchy kept (``make pnr-hier-cmd_parse``)
+   :header-rows: 1
+
+   * - instance
+     - module
+     - own cells
+     - with submodules
+   * - top
+     - ``mbo_cmd_parse``
+     - 13,664
+     - 81,968 and 35 macros
+   * - ``u_dispatch``
+     - ``mbo_cmd_parse_dispatch``
+     - 11,884
+     - 59,731 and 13 macros
+   * - ``u_dispatch.u_io_queue``
+     - ``mbo_cmd_parse_queue``
+     - 20,539
+     - 20,539
+   * - ``u_dispatch.u_admin_queue``
+     - ``mbo_cmd_parse_queue``
+     - 20,539
+     - 20,539
+   * - ``u_dispatch.u_held``
+     - ``mbo_cmd_parse_held``
+     - 6,743
+     - 6,769 and 13 macros
+   * - ``u_tags``
+     - ``mbo_cmd_parse_tags``
+     - 7,868
+     - 7,880 and 6 macros
+   * - ``u_opcode_table``
+     - ``mbo_ram_1r1w``
+     - 661
+     - 693 and 16 macros
+
+Half of the parser is in the two dispatch queues, which keep their six 64-byte entries in flops.
+Neither queue depends on the tag count, and only the tag block grows with it, so the parser is laid
+out in three pieces at PF size. Both queues have the same parameters, so the queue piece serves
+the two instances. The pipeline stages, the opcode table and the dispatch logic around the queues
+(the two heads, the offer stages, the skid buffers and the free FIFOs) stay outside the pieces.
+They take 26,241 cells at 32 tags and are counted with the held-command piece.
+
+.. list-table:: Write mover at 16 contexts, hierarchy kept (``make pnr-hier-wr_mover``)
+   :header-rows: 1
+
+   * - instance
+     - module
+     - own cells
+     - with submodules
+   * - top
+     - ``mbo_wr_mover``
+     - 6
+     - 65,613 and 32 macros
+   * - ``u_align``
+     - ``mbo_wr_align``
+     - 10,070
+     - 21,512 and 32 macros
+   * - ``u_align.u_out_fifo``
+     - ``mbo_fifo``
+     - 11,378
+     - 11,378
+   * - ``u_req``
+     - ``mbo_wr_req``
+     - 7,511
+     - 15,069
+   * - ``u_req.u_desc_fifo``, ``u_err_fifo``, ``u_walk_fifo``
+     - ``mbo_fifo``
+     - 4,650, 2,096 and 595
+     - 7,341
+   * - ``u_ctx``
+     - ``mbo_wr_ctx``
+     - 11,270
+     - 11,270
+   * - ``u_drain``
+     - ``mbo_wr_drain``
+     - 7,684
+     - 7,684
+   * - ``u_resp``
+     - ``mbo_wr_resp``
+     - 6,864
+     - 6,864
+   * - ``u_w_queue``
+     - ``mbo_fifo``
+     - 2,477
+     - 2,477
+   * - ``u_aw_skid``
+     - ``mbo_skid``
+     - 731
+     - 731
+
+The write mover's top is only wiring, a four-entry W queue and the AW skid buffer (3,214 cells
+outside the pieces, counted with the response piece). Every block is far under the limit, so it is
+laid out in five pieces at PF size (32 contexts).
+
+.. list-table:: Completion engine, hierarchy kept (``make pnr-hier-cpl``), cells with submodules
+   :header-rows: 1
+
+   * - instance
+     - module
+     - 32 queues, 256 tags
+     - PF size (128 queues, 1,088 tags)
+   * - top
+     - ``mbo_cpl``
+     - 82,729 and 4 macros
+     - 90,448 and 86 macros
+   * - ``u_cq``
+     - ``mbo_cpl_cq``
+     - 62,718
+     - 54,633 and 68 macros
+   * - ``u_cq.u_list``
+     - ``mbo_cpl_cq_list``
+     - 45,157
+     - 32,242 and 68 macros
+   * - ``u_cq.u_list.u_next_ram``
+     - ``mbo_ram_1r1w``
+     - 15,465 (flops)
+     - 1,221 and 34 macros
+   * - ``u_cq.u_list.u_sq_head_ram``
+     - ``mbo_ram_1r1w``
+     - 22,208 (flops)
+     - 1,550 and 34 macros
+   * - ``u_cq.u_pick``
+     - ``mbo_cpl_cq_pick``
+     - 1,841
+     - 5,535
+   * - ``u_cq.u_ids``
+     - ``mbo_cpl_cq_ids``
+     - 1,947
+     - 1,949
+   * - FIFOs and skid buffers of ``u_cq``
+     - ``mbo_fifo``, ``mbo_skid``
+     - 12,881
+     - 13,801
+   * - ``u_derr``
+     - ``mbo_cpl_derr``
+     - 4,012
+     - 17,895
+   * - ``u_head``
+     - ``mbo_cpl_head``
+     - 5,345
+     - 5,346
+   * - ``u_close``
+     - ``mbo_cpl_close``
+     - 2,465
+     - 2,465
+   * - ``u_ctx_ram``
+     - ``mbo_ram_1r1w``
+     - 1,655 and 4 macros
+     - 3,550 and 18 macros
+   * - ``u_retire``
+     - ``mbo_cpl_retire``
+     - 675
+     - 675
+   * - FIFOs and skid buffer of the top
+     - ``mbo_fifo``, ``mbo_skid``
+     - 5,349
+     - 5,349
+
+The completion engine hardly shrinks at 32 queues and 256 tags, because its two list RAMs then
+hold fewer than the 4,096 bits at which the RAM wrapper moves to macros and are built from
+37,673 cells of flops. At PF size they are macros, and the CQ engine is past the limit only
+together with its list. The engine is therefore laid out in five pieces at PF size: the list, the
+data error flags, the head stage, the CQ pick and the close stage. The CQ engine's FIFOs, skid
+buffers and ID table, the context RAM, the retire stage, the top's FIFOs and the glue of both stay
+outside the pieces (26,965 cells at PF size) and are counted with the close piece.
+
+.. list-table:: PRP walker at 192 I/O tags and 16 list slots, hierarchy kept (``make pnr-hier-prp_walk``)
+   :header-rows: 1
+
+   * - instance
+     - module
+     - own cells
+     - with submodules
+   * - top
+     - ``mbo_prp_walk``
+     - 9,016
+     - 63,055 and 6 macros
+   * - ``u_list``
+     - ``mbo_prp_list``
+     - 42,904
+     - 49,499 and 3 macros
+   * - ``u_list.u_read``
+     - ``mbo_prp_list_read``
+     - 3,969
+     - 3,969
+   * - ``u_list.u_issue``
+     - ``mbo_prp_list_issue``
+     - 2,623
+     - 2,623
+   * - ``u_queue.u_queue``
+     - ``mbo_fifo``
+     - 4,535
+     - 4,535
+
+The walker cannot be laid out in pieces. Its list block holds 42,904 cells of its own at 16 slots,
+most of them the state of the slots, so the block alone is past the limit and has no submodule
+large enough to take out. The reduced sizes that its benches run (192 I/O tags, 16 slots) are the
+smallest ones, and 8 slots need the 64 × 256 macro shape in the flow's macro list. A layout of the
+walker therefore needs either that shape and a bench at 8 slots, or the slot state of the list
+block split into a submodule of its own in the RTL.
 
 The detailed router sets the time of a layout. Its first two passes take most of that time, and the
 later passes, which work on the violations left, take minutes each (see the results). The global
