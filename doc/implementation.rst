@@ -658,7 +658,8 @@ to leave memory to the suite. After global routing the queue contexts had +92.8 
 WC and +10.1 ps hold slack at BC in the run before. The fetcher, the interrupt block and the
 function arbiter have not been started, and the units past the limit are not laid out, so
 ``make pnr`` as a whole has not run and ``make pnr-report`` over every unit fails on the units that
-have no check log.
+have no check log. The pieces of the parser, the write mover and the completion engine have been
+synthesized only (see Units in pieces), and no layout of a piece has run.
 
 Gate-level checks
 -----------------
