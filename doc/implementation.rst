@@ -284,12 +284,12 @@ mover and the completion engine with every module kept.
      - with submodules
    * - top
      - ``mbo_cmd_parse``
-     - 13,664
-     - 81,968 and 35 macros
+     - 13,768
+     - 83,313 and 35 macros
    * - ``u_dispatch``
      - ``mbo_cmd_parse_dispatch``
-     - 11,884
-     - 59,731 and 13 macros
+     - 5,566
+     - 60,668 and 13 macros
    * - ``u_dispatch.u_io_queue``
      - ``mbo_cmd_parse_queue``
      - 20,539
@@ -300,12 +300,24 @@ mover and the completion engine with every module kept.
      - 20,539
    * - ``u_dispatch.u_held``
      - ``mbo_cmd_parse_held``
-     - 6,743
-     - 6,769 and 13 macros
+     - 3,303
+     - 6,676 and 13 macros
+   * - ``u_dispatch.u_cmd_offer``, ``u_mbx_offer``
+     - ``mbo_cmd_parse_offer``
+     - 273 each
+     - 2,167 each
+   * - ``u_dispatch.g_head[0..1].u_head``
+     - ``mbo_cmd_parse_head``
+     - 881 each
+     - 881 each
+   * - FIFOs and skid buffers of ``u_dispatch``
+     - ``mbo_fifo``, ``mbo_skid``
+     - 1,252
+     - 1,252
    * - ``u_tags``
      - ``mbo_cmd_parse_tags``
-     - 7,868
-     - 7,880 and 6 macros
+     - 3,545
+     - 8,184 and 6 macros
    * - ``u_opcode_table``
      - ``mbo_ram_1r1w``
      - 661
@@ -316,7 +328,7 @@ Neither queue depends on the tag count, and only the tag block grows with it, so
 out in three pieces at PF size. Both queues have the same parameters, so the queue piece serves
 the two instances. The pipeline stages, the opcode table and the dispatch logic around the queues
 (the two heads, the offer stages, the skid buffers and the free FIFOs) stay outside the pieces.
-They take 26,241 cells at 32 tags and are counted with the held-command piece.
+They take 27,375 cells at 32 tags and are counted with the held-command piece.
 
 .. list-table:: Write mover at 16 contexts, hierarchy kept (``make pnr-hier-wr_mover``)
    :header-rows: 1
