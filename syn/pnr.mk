@@ -43,9 +43,16 @@ pnr-report:
 # Synthesize one unit or piece at its layout parameters and check its cells
 # This is the first step of a layout run, so a later make pnr-<unit> goes on
 # from it. A run past the limit fails, because the machine cannot hold its
-# layout.
+# layout. The flow does not track the parameters, so a change of them clears
+# the folder of the run before.
 $(addprefix pnr-synth-,$(MBO_UNITS) $(MBO_PIECES)): pnr-synth-%:
 	@mkdir -p $(PNR_DIR)/$*
+	@params='$(call mbo_unit_pnr_params,$*)'; \
+		if [ -f $(PNR_DIR)/$*/params.txt ] && [ "$$(cat $(PNR_DIR)/$*/params.txt)" != "$$params" ]; then \
+			echo "pnr: $* parameters changed, starting again"; \
+			rm -rf $(addprefix $(PNR_DIR)/$*/,logs objects reports results); \
+		fi; \
+		echo "$$params" > $(PNR_DIR)/$*/params.txt
 	@echo "pnr: synthesis of $* ($(mbo_unit_$*_module) $(call mbo_unit_pnr_params,$*)), log in $(PNR_DIR)/$*/synth.log"
 	@$(call pnr_flow,$*) synth > $(PNR_DIR)/$*/synth.log 2>&1 || { tail -n 20 $(PNR_DIR)/$*/synth.log; echo "pnr: $* synthesis failed"; exit 1; }
 	@cells=$$($(call pnr_cells,$*)); [ -n "$$cells" ] || { echo "pnr: no cell count for $*"; exit 1; }; \
@@ -81,6 +88,7 @@ $(addprefix pnr-,$(MBO_SPLIT_UNITS)): pnr-%:
 # Keeping the hierarchy stops optimization across the instance ports, so the
 # sum comes out above the flat count of make pnr-synth-<unit>.
 $(addprefix pnr-hier-,$(MBO_UNITS) $(MBO_PIECES)): pnr-hier-%:
+	@rm -rf $(PNR_DIR)/hier/$*
 	@mkdir -p $(PNR_DIR)/hier/$*
 	@echo "pnr: synthesis of $* ($(mbo_unit_$*_module) $(call mbo_unit_pnr_params,$*)) with its hierarchy kept, log in $(PNR_DIR)/hier/$*/synth.log"
 	@$(call pnr_flow,$*,$(PNR_DIR)/hier/$*,SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0) synth > $(PNR_DIR)/hier/$*/synth.log 2>&1 || \
