@@ -60,7 +60,8 @@ pieces below). ``make pnr`` synthesizes each unit or piece first through ``make 
 which fails when the run has more than ``PNR_MAX_CELLS`` (40,000) cells. The layout then stops
 after synthesis with a message, so a unit that has grown past the limit never starts a layout that
 the machine cannot hold. The synthesis log is ``synth.log`` in the unit's folder and the log of the
-later steps is ``flow.log``.
+later steps is ``flow.log``. The flow does not track the parameters, so ``make pnr-synth-<unit>``
+clears the unit's folder when they differ from those of its last run.
 The table gives the parameters that ``make pnr`` uses at this release and the unit's cells
 synthesized alone. The counts of the arbiter and the host port come from the synthesis step of
 their layout runs, those of the fetcher and the interrupt block from ``make synth-units`` at an
@@ -483,8 +484,10 @@ outside the pieces (26,965 cells at PF size) and are counted with the close piec
      - 4,535
 
 The walker cannot be laid out in pieces. Its list block holds 42,904 cells of its own at 16 slots,
-most of them the state of the slots, so the block alone is past the limit and has no submodule
-large enough to take out. The reduced sizes that its benches run (192 I/O tags, 16 slots) are the
+most of them the state of the slots, and has no submodule large enough to take out. Synthesized
+alone at 16 slots it has 44,317 cells with 3 macros, past the limit (``make
+pnr-synth-prp_walk_list`` with the piece ``mbo_prp_list``, ``NUM_SLOTS`` 16 given on the command
+line). The reduced sizes that its benches run (192 I/O tags, 16 slots) are the
 smallest ones, and 8 slots need the 64 × 256 macro shape in the flow's macro list. A layout of the
 walker therefore needs either that shape and a bench at 8 slots, or the slot state of the list
 block split into a submodule of its own in the RTL.
