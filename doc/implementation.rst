@@ -259,14 +259,34 @@ because each piece fits the limit there and the reduced sizes would only be need
 The logic of a unit that lies outside its pieces (its own glue, and the small submodules that are
 not pieces) goes through no layout. Its cells are counted against one piece, whose count with them
 must stay under the limit. Ports between two pieces, and between a piece and that glue, are timed
-only against the 30% budgets of the constraints, exactly as the ports of a unit are. A path that
-crosses a piece boundary inside the unit therefore has far less time in the piece run than in the
-unit, and ``make pnr-time-<unit>_<piece>`` times a piece after synthesis, as ``make synth-units``
-times a unit.
+only against the 30% budgets of the constraints, as the ports of a unit are. A path that crosses a
+piece boundary is split into two paths with a fixed share of the clock each, so a piece can meet
+timing alone while the whole path fails, or the other way round. A path from an input to an output
+of a piece has 695.6 ps. ``make pnr-time-<unit>_<piece>`` times a piece after synthesis, as
+``make synth-units`` times a unit.
+
+.. list-table:: Second layout plan of the four large units
+   :header-rows: 1
+
+   * - unit
+     - plan
+     - layout runs
+   * - cmd_parse
+     - pieces ``queue`` (serving both dispatch queues), ``held`` and ``tags`` at PF size
+     - 3
+   * - prp_walk
+     - none, because the list block alone is past the limit
+     - 0
+   * - wr_mover
+     - pieces ``align``, ``ctx``, ``req``, ``drain`` and ``resp`` at PF size
+     - 5
+   * - cpl
+     - pieces ``list``, ``derr``, ``head``, ``pick`` and ``close`` at PF size
+     - 5
 
 ``make pnr-hier-<unit>`` synthesizes a unit with the flow's hierarchical synthesis
 (``SYNTH_HIERARCHICAL`` 1, ``SYNTH_MINIMUM_KEEP_SIZE`` 0) and prints the cells of each instance, on
-its own and with its submodules, macros included. The sum is 5% to 12% above the flat count of
+its own and with its submodules, macros included. The sum is 4% to 14% above the flat count of
 ``make pnr-synth-<unit>``, because no optimization crosses an instance port. It takes the same
 ``mbo_unit_<unit>_pnr_params`` as the other targets, so you give a reduced size on the command
 line.
