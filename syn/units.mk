@@ -68,16 +68,16 @@ MBO_PIECES = $(foreach unit,$(MBO_SPLIT_UNITS),$(call mbo_unit_piece_runs,$(unit
 # Both dispatch queues have the same parameters, so one layout serves the two.
 # The five pipeline stages, the opcode table and the rest of the dispatch stay
 # outside the pieces.
-mbo_unit_cmd_parse_pieces          = queue held tags
-mbo_unit_cmd_parse_queue_module    = mbo_cmd_parse_queue
+mbo_unit_cmd_parse_pieces           = queue held tags
+mbo_unit_cmd_parse_queue_module     = mbo_cmd_parse_queue
 mbo_unit_cmd_parse_queue_pnr_params = DEPTH 6 NUM_FUNCS 1
-mbo_unit_cmd_parse_held_module     = mbo_cmd_parse_held
-mbo_unit_cmd_parse_tags_module     = mbo_cmd_parse_tags
-mbo_unit_cmd_parse_tags_pnr_params = NUM_FUNCS 1 IO_TAG_COUNT 1024
+mbo_unit_cmd_parse_held_module      = mbo_cmd_parse_held
+mbo_unit_cmd_parse_tags_module      = mbo_cmd_parse_tags
+mbo_unit_cmd_parse_tags_pnr_params  = NUM_FUNCS 1 IO_TAG_COUNT 1024
 
 # Write mover in pieces at PF size
 # Its top holds only the W queue and the AW skid buffer.
-mbo_unit_wr_mover_pieces            = align ctx drain req resp
+mbo_unit_wr_mover_pieces            = align ctx req drain resp
 mbo_unit_wr_mover_align_module      = mbo_wr_align
 mbo_unit_wr_mover_align_pnr_params  = CONTEXTS 32 RING_BEATS 64
 mbo_unit_wr_mover_ctx_module        = mbo_wr_ctx
