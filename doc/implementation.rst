@@ -292,9 +292,8 @@ its own and with its submodules, macros included. The sum is 4% to 14% above the
 line.
 
 The tables below give the cells of each instance at the smallest size measured for each unit, and
-the pieces chosen from them. The parser and the walker were measured with the flow's default keep
-size (1,000 gate equivalents), which folds the smaller submodules into their parent, and the write
-mover and the completion engine with every module kept.
+the pieces chosen from them. A submodule without cells of its own (a RAM wrapper around its macros,
+for example) is folded into its parent, and small FIFOs and skid buffers are grouped.
 
 .. list-table:: Parser at 32 I/O tags, hierarchy kept (``make pnr-hier-cmd_parse``)
    :header-rows: 1
@@ -484,26 +483,38 @@ outside the pieces (26,965 cells at PF size) and are counted with the close piec
      - with submodules
    * - top
      - ``mbo_prp_walk``
-     - 9,016
-     - 63,055 and 6 macros
+     - 6,585
+     - 64,690 and 6 macros
    * - ``u_list``
      - ``mbo_prp_list``
-     - 42,904
-     - 49,499 and 3 macros
+     - 44,066
+     - 51,302 and 3 macros
    * - ``u_list.u_read``
      - ``mbo_prp_list_read``
      - 3,969
      - 3,969
    * - ``u_list.u_issue``
      - ``mbo_prp_list_issue``
-     - 2,623
-     - 2,623
-   * - ``u_queue.u_queue``
-     - ``mbo_fifo``
-     - 4,535
-     - 4,535
+     - 2,420
+     - 2,631
+   * - arbiters of ``u_list``
+     - ``mbo_rr_arb_core``
+     - 633
+     - 633
+   * - ``u_queue``
+     - ``mbo_prp_walk_queue``
+     - 1,617
+     - 6,152
+   * - ``u_sweep``
+     - ``mbo_prp_walk_sweep``
+     - 504
+     - 504
+   * - ``u_state_ram``
+     - ``mbo_ram_1r1w``
+     - 142
+     - 146 and 2 macros
 
-The walker cannot be laid out in pieces. Its list block holds 42,904 cells of its own at 16 slots,
+The walker cannot be laid out in pieces. Its list block holds 44,066 cells of its own at 16 slots,
 most of them the state of the slots, and has no submodule large enough to take out. Synthesized
 alone at 16 slots it has 44,317 cells with 3 macros, past the limit (``make
 pnr-synth-prp_walk_list`` with the piece ``mbo_prp_list``, ``NUM_SLOTS`` 16 given on the command
