@@ -474,6 +474,114 @@ data error flags, the head stage, the CQ pick and the close stage. The CQ engine
 buffers and ID table, the context RAM, the retire stage, the top's FIFOs and the glue of both stay
 outside the pieces (26,965 cells at PF size) and are counted with the close piece.
 
+Each piece below was synthesized with ``make pnr-synth-<unit>_<piece>`` and timed with
+``make pnr-time-<unit>_<piece>`` (after driver resizing, as in the unit runs). Cells include the
+macros. The cells outside the pieces come from the hierarchy tables above.
+
+.. list-table:: Pieces at PF size
+   :header-rows: 1
+
+   * - piece
+     - module and parameters
+     - cells
+     - setup WC
+     - hold BC
+   * - cmd_parse_queue
+     - ``mbo_cmd_parse_queue``, ``DEPTH`` 6, ``NUM_FUNCS`` 1
+     - 20,525
+     - +296.3
+     - +36.6
+   * - cmd_parse_held
+     - ``mbo_cmd_parse_held``
+     - 6,773 and 13 macros
+     - +258.1
+     - +38.8
+   * - cmd_parse_tags
+     - ``mbo_cmd_parse_tags``, ``NUM_FUNCS`` 1, ``IO_TAG_COUNT`` 1024
+     - 30,994 and 100 macros
+     - +493.9
+     - +19.3
+   * - outside the parser's pieces
+     - pipeline, opcode table, dispatch logic
+     - 27,375 at 32 tags, 34,148 with the held-command piece
+     - not timed alone
+     - not timed alone
+   * - wr_mover_align
+     - ``mbo_wr_align``, ``CONTEXTS`` 32, ``RING_BEATS`` 64
+     - 24,861 and 64 macros
+     - +342.5
+     - +7.5
+   * - wr_mover_ctx
+     - ``mbo_wr_ctx``, ``CONTEXTS`` 32
+     - 22,358
+     - +309.3
+     - +36.4
+   * - wr_mover_req
+     - ``mbo_wr_req``, ``NUM_FUNCS`` 1, ``CONTEXTS`` 32
+     - 14,726
+     - −161.4 (TNS −2673.9)
+     - +37.3
+   * - wr_mover_drain
+     - ``mbo_wr_drain``, ``CONTEXTS`` 32
+     - 8,889
+     - +537.9
+     - +44.4
+   * - wr_mover_resp
+     - ``mbo_wr_resp``
+     - 6,736
+     - +432.1
+     - +37.1
+   * - outside the write mover's pieces
+     - W queue, AW skid buffer
+     - 3,214 at 16 contexts, 9,950 with the response piece
+     - not timed alone
+     - not timed alone
+   * - cpl_list
+     - ``mbo_cpl_cq_list``, ``NUM_FUNCS`` 1, ``IOQ_PER_FUNC`` 128, ``NUM_TAGS`` 1088
+     - 35,132 and 68 macros
+     - +211.0
+     - +13.3
+   * - cpl_derr
+     - ``mbo_cpl_derr``, ``NUM_TAGS`` 1088
+     - 17,397
+     - +194.6
+     - +48.1
+   * - cpl_head
+     - ``mbo_cpl_head``, ``NUM_FUNCS`` 1, ``IOQ_PER_FUNC`` 128
+     - 4,411
+     - +498.6
+     - +49.8
+   * - cpl_pick
+     - ``mbo_cpl_cq_pick``, ``NUM_FUNCS`` 1, ``IOQ_PER_FUNC`` 128
+     - 4,519
+     - +25.3
+     - +37.2
+   * - cpl_close
+     - ``mbo_cpl_close``
+     - 2,417
+     - +611.4
+     - +45.3
+   * - outside the completion engine's pieces
+     - CQ engine queues, ID table, context RAM, retire stage, top queues
+     - 26,965, 29,382 with the close piece
+     - not timed alone
+     - not timed alone
+
+Every piece fits the limit, and every piece but one meets setup at WC and hold at BC alone. The
+write mover's request block misses setup by 161.4 ps at WC, from the walker's response valid
+(``walk_wr_rsp_valid``) through the descriptor build to its ``desc_in`` output. That path takes
+857 ps against the 695.6 ps of an input-to-output path. In the unit it ends at the W queue, a flop,
+and has 1,217 ps, so the miss comes from the cut between the pieces. It needs a register on
+``desc_in`` in the RTL, or the W queue inside the request block, before the piece can be laid out.
+The CQ pick has the least margin of the others (+25.3 ps, from the function state through the
+arbiter to ``pick_post_cq``). The worst paths of the list, the data error flags and the tag block
+also run from an input to an output (a CQ index or tag selecting one row of flops), and the list's
+``list_post_sq_head`` output comes straight from the read of its RAM macro. The list and the pick
+form a loop inside one cycle in the unit (the pick's CQ selects a list head and the head returns
+to the pick), which the piece runs time as two separate halves. The realigner holds only +7.5 ps
+at BC before clock tree synthesis, and the tag block carries 100 of the parser's 129 macros, more
+than any layout of this project has placed so far.
+
 .. list-table:: PRP walker at 192 I/O tags and 16 list slots, hierarchy kept (``make pnr-hier-prp_walk``)
    :header-rows: 1
 
