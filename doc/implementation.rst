@@ -255,6 +255,7 @@ when every piece is. ``make pnr-<unit>`` then runs the pieces one after another,
 ``make pnr-report`` lists the pieces under their unit and fails the unit on any piece without
 figures. ``make pnr-synth-<unit>`` still synthesizes the whole unit. The pieces run at PF size,
 because each piece fits the limit there and the reduced sizes would only be needed if one did not.
+No piece has been laid out yet, so the figures of this section come from synthesis only.
 
 The logic of a unit that lies outside its pieces (its own glue, and the small submodules that are
 not pieces) goes through no layout. Its cells are counted against one piece, whose count with them
