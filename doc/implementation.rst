@@ -55,9 +55,13 @@ The runs go one after another in ``PNR_DIR`` (``build/pnr`` by default) on ``PNR
 ``make pnr-report`` prints the table again from the folders that exist.
 
 A unit is laid out at the size it has in its build where it is under about 40,000 cells. A larger
-unit is laid out at reduced parameters, given in ``syn/units.mk``. ``make pnr`` synthesizes each
-unit first and stops that unit with a message when it has more than ``PNR_MAX_CELLS`` (40,000)
-cells, so a unit that has grown past the limit never starts a layout that the machine cannot hold.
+unit is laid out at reduced parameters, or in pieces, both given in ``syn/units.mk`` (see Units in
+pieces below). ``make pnr`` synthesizes each unit or piece first through ``make pnr-synth-<unit>``,
+which fails when the run has more than ``PNR_MAX_CELLS`` (40,000) cells. The layout then stops
+after synthesis with a message, so a unit that has grown past the limit never starts a layout that
+the machine cannot hold. The synthesis log is ``synth.log`` in the unit's folder and the log of the
+later steps is ``flow.log``. The flow does not track the parameters, so ``make pnr-synth-<unit>``
+clears the unit's folder when they differ from those of its last run.
 The table gives the parameters that ``make pnr`` uses at this release and the unit's cells
 synthesized alone. The counts of the arbiter and the host port come from the synthesis step of
 their layout runs, those of the fetcher and the interrupt block from ``make synth-units`` at an
@@ -89,12 +93,12 @@ and 24 macros at PF size), and the others from ``make synth-units`` at the RTL o
      - 39,809 and 2 macros
    * - cmd_parse
      - ``mbo_cmd_parse``
-     - none, not laid out, because no I/O tag count brings it under the limit
+     - in three pieces at PF size (see Units in pieces)
      - 99,471 and 129 macros
    * - prp_walk
      - ``mbo_prp_walk``
      - 192 I/O tags and 16 list slots (``NUM_IO_TAGS``, ``NUM_LIST_SLOTS``), still past the limit,
-       so not laid out
+       and its list block alone is past it too, so not laid out
      - 57,400 and 6 macros at the reduced size, 106,918 and 20 macros at PF size
    * - rd_mover
      - ``mbo_rd_mover``
@@ -103,11 +107,11 @@ and 24 macros at PF size), and the others from ``make synth-units`` at the RTL o
      - 39,594 and 8 macros
    * - wr_mover
      - ``mbo_wr_mover``
-     - none, not laid out, because it is still over the limit at 16 contexts (see below)
+     - in five pieces at PF size (see Units in pieces)
      - 74,285 and 64 macros
    * - cpl
      - ``mbo_cpl``
-     - none, not laid out, because no reduced size has been measured under the limit
+     - in five pieces at PF size (see Units in pieces)
      - 87,124 and 86 macros
    * - intr
      - ``mbo_intr``
@@ -130,11 +134,13 @@ and 24 macros at PF size), and the others from ``make synth-units`` at the RTL o
      - SR-IOV size (32 functions)
      - 21,049
 
-Four units are past the limit at PF size and have no layout size at this release, so ``make pnr``
-stops each of them after synthesis and the report lists it without figures. These are the parser,
-the PRP walker, the write mover and the completion engine. All five large units have size
-parameters that default to the sizes of their build, so both builds
-elaborate as before. You set them through ``mbo_unit_<unit>_pnr_params`` in ``syn/units.mk``.
+Four units are past the limit at PF size and at every reduced size that their benches run: the
+parser, the PRP walker, the write mover and the completion engine. The parser, the write mover and
+the completion engine are laid out in pieces instead (see Units in pieces). The walker has no
+layout at this release, so ``make pnr`` stops it after synthesis and the report lists it without
+figures. All five large units have size parameters that default to the sizes of their build, so
+both builds elaborate as before. You set them through ``mbo_unit_<unit>_pnr_params`` in
+``syn/units.mk``.
 
 .. list-table:: Size parameters of the large units
    :header-rows: 1
@@ -217,15 +223,15 @@ The read mover is laid out at 128 tags and 16 slots. The figures below come from
 
 The parser's cells fall far less than its tag count, because most of them hold and move the 64-byte
 entries in the five pipeline stages, the two six-entry dispatch queues and the two offer stages.
-A reduced layout of the parser therefore needs fewer or narrower entry copies, or a layout of its
-submodules one by one. In the read mover the per-tag bits take about 13 cells a tag, and 32 slots
+A layout of the parser therefore takes its submodules one by one (see Units in pieces). In the read mover the per-tag bits take about 13 cells a tag, and 32 slots
 fewer save about 14,700 cells. The release FIFO of 64 commands, the AR queue and the 256-bit data
 path stay at every size. Halving the write mover's contexts saves 12,000 cells, and its finish bit
 per tag, the 16 drain slots, the 48 write IDs and the realigner stay. In the walker the list
 slots set the size. Sixteen slots is the smallest count whose list cache still maps to the
 256x256 macro that the flow loads, and fewer slots need another macro shape in the flow
 configuration. The completion engine keeps 79,519 cells at a quarter of
-its queues and tags, so neither count sets most of its size.
+its queues and tags, because its list RAMs then fall under the macro threshold and are built from
+flops (see Units in pieces).
 
 The PRP walker has a reduced size in the unit list, set through its ``NUM_IO_TAGS`` and
 ``NUM_LIST_SLOTS`` parameters, but at 57,400 cells it is still past the limit, so ``make pnr``
@@ -237,6 +243,394 @@ flow's macro list does not hold, so the walker can be laid out only once that sh
 state macros. The walker's figures come from ``make synth-units`` at PF size and from
 ``make pnr-synth-prp_walk`` at the reduced size (57,406 instances with the 6 macros), both at the
 RTL of commit be73727.
+
+Units in pieces
+~~~~~~~~~~~~~~~
+
+A unit that stays past the limit at every size its bench runs is laid out one submodule at a time.
+Each piece is one submodule, synthesized and laid out as its own top with the parameters that the
+unit passes it, and named ``<unit>_<piece>`` in ``syn/units.mk``. The unit counts as laid out only
+when every piece is. ``make pnr-<unit>`` then runs the pieces one after another,
+``make pnr-<unit>_<piece>`` and ``make pnr-synth-<unit>_<piece>`` run one piece, and
+``make pnr-report`` lists the pieces under their unit and fails the unit on any piece without
+figures. ``make pnr-synth-<unit>`` still synthesizes the whole unit. The pieces run at PF size,
+because each piece fits the limit there and the reduced sizes would only be needed if one did not.
+No piece has been laid out yet, so the figures of this section come from synthesis only.
+
+The logic of a unit that lies outside its pieces (its own glue, and the small submodules that are
+not pieces) goes through no layout. Its cells are counted against one piece, whose count with them
+must stay under the limit. Ports between two pieces, and between a piece and that glue, are timed
+only against the 30% budgets of the constraints, as the ports of a unit are. A path that crosses a
+piece boundary is split into two paths with a fixed share of the clock each, so a piece can meet
+timing alone while the whole path fails, or the other way round. A path from an input to an output
+of a piece has 695.6 ps. ``make pnr-time-<unit>_<piece>`` times a piece after synthesis, as
+``make synth-units`` times a unit.
+
+.. list-table:: Second layout plan of the four large units
+   :header-rows: 1
+
+   * - unit
+     - plan
+     - layout runs
+   * - cmd_parse
+     - pieces ``queue`` (serving both dispatch queues), ``held`` and ``tags`` at PF size
+     - 3
+   * - prp_walk
+     - none, because the list block alone is past the limit
+     - 0
+   * - wr_mover
+     - pieces ``align``, ``ctx``, ``req``, ``drain`` and ``resp`` at PF size
+     - 5
+   * - cpl
+     - pieces ``list``, ``derr``, ``head``, ``pick`` and ``close`` at PF size
+     - 5
+
+``make pnr-hier-<unit>`` synthesizes a unit with the flow's hierarchical synthesis
+(``SYNTH_HIERARCHICAL`` 1, ``SYNTH_MINIMUM_KEEP_SIZE`` 0) and prints the cells of each instance, on
+its own and with its submodules, macros included. The sum is 4% to 14% above the flat count of
+``make pnr-synth-<unit>``, because no optimization crosses an instance port. It takes the same
+``mbo_unit_<unit>_pnr_params`` as the other targets, so you give a reduced size on the command
+line.
+
+The tables below give the cells of each instance at the smallest size measured for each unit, and
+the pieces chosen from them. A submodule without cells of its own (a RAM wrapper around its macros,
+for example) is folded into its parent, and small FIFOs and skid buffers are grouped.
+
+.. list-table:: Parser at 32 I/O tags, hierarchy kept (``make pnr-hier-cmd_parse``)
+   :header-rows: 1
+
+   * - instance
+     - module
+     - own cells
+     - with submodules
+   * - top
+     - ``mbo_cmd_parse``
+     - 13,768
+     - 83,313 and 35 macros
+   * - ``u_dispatch``
+     - ``mbo_cmd_parse_dispatch``
+     - 5,566
+     - 60,668 and 13 macros
+   * - ``u_dispatch.u_io_queue``
+     - ``mbo_cmd_parse_queue``
+     - 20,539
+     - 20,539
+   * - ``u_dispatch.u_admin_queue``
+     - ``mbo_cmd_parse_queue``
+     - 20,539
+     - 20,539
+   * - ``u_dispatch.u_held``
+     - ``mbo_cmd_parse_held``
+     - 3,303
+     - 6,676 and 13 macros
+   * - ``u_dispatch.u_cmd_offer``, ``u_mbx_offer``
+     - ``mbo_cmd_parse_offer``
+     - 273 each
+     - 2,167 each
+   * - ``u_dispatch.g_head[0..1].u_head``
+     - ``mbo_cmd_parse_head``
+     - 881 each
+     - 881 each
+   * - FIFOs and skid buffers of ``u_dispatch``
+     - ``mbo_fifo``, ``mbo_skid``
+     - 1,252
+     - 1,252
+   * - ``u_tags``
+     - ``mbo_cmd_parse_tags``
+     - 3,545
+     - 8,184 and 6 macros
+   * - ``u_opcode_table``
+     - ``mbo_ram_1r1w``
+     - 661
+     - 693 and 16 macros
+
+Half of the parser is in the two dispatch queues, which keep their six 64-byte entries in flops.
+Neither queue depends on the tag count, and only the tag block grows with it, so the parser is laid
+out in three pieces at PF size. Both queues have the same parameters, so the queue piece serves
+the two instances. The pipeline stages, the opcode table and the dispatch logic around the queues
+(the two heads, the offer stages, the skid buffers and the free FIFOs) stay outside the pieces.
+They take 27,375 cells at 32 tags and are counted with the held-command piece.
+
+.. list-table:: Write mover at 16 contexts, hierarchy kept (``make pnr-hier-wr_mover``)
+   :header-rows: 1
+
+   * - instance
+     - module
+     - own cells
+     - with submodules
+   * - top
+     - ``mbo_wr_mover``
+     - 6
+     - 65,613 and 32 macros
+   * - ``u_align``
+     - ``mbo_wr_align``
+     - 10,070
+     - 21,512 and 32 macros
+   * - ``u_align.u_out_fifo``
+     - ``mbo_fifo``
+     - 11,378
+     - 11,378
+   * - ``u_req``
+     - ``mbo_wr_req``
+     - 7,511
+     - 15,069
+   * - ``u_req.u_desc_fifo``, ``u_err_fifo``, ``u_walk_fifo``
+     - ``mbo_fifo``
+     - 4,650, 2,096 and 595
+     - 7,341
+   * - ``u_ctx``
+     - ``mbo_wr_ctx``
+     - 11,270
+     - 11,270
+   * - ``u_drain``
+     - ``mbo_wr_drain``
+     - 7,684
+     - 7,684
+   * - ``u_resp``
+     - ``mbo_wr_resp``
+     - 6,864
+     - 6,864
+   * - ``u_w_queue``
+     - ``mbo_fifo``
+     - 2,477
+     - 2,477
+   * - ``u_aw_skid``
+     - ``mbo_skid``
+     - 731
+     - 731
+
+The write mover's top is only wiring, a four-entry W queue and the AW skid buffer (3,214 cells
+outside the pieces, counted with the response piece). Every block is far under the limit, so it is
+laid out in five pieces at PF size (32 contexts).
+
+.. list-table:: Completion engine, hierarchy kept (``make pnr-hier-cpl``), cells with submodules
+   :header-rows: 1
+
+   * - instance
+     - module
+     - 32 queues, 256 tags
+     - PF size (128 queues, 1,088 tags)
+   * - top
+     - ``mbo_cpl``
+     - 82,729 and 4 macros
+     - 90,448 and 86 macros
+   * - ``u_cq``
+     - ``mbo_cpl_cq``
+     - 62,718
+     - 54,633 and 68 macros
+   * - ``u_cq.u_list``
+     - ``mbo_cpl_cq_list``
+     - 45,157
+     - 32,242 and 68 macros
+   * - ``u_cq.u_list.u_next_ram``
+     - ``mbo_ram_1r1w``
+     - 15,465 (flops)
+     - 1,221 and 34 macros
+   * - ``u_cq.u_list.u_sq_head_ram``
+     - ``mbo_ram_1r1w``
+     - 22,208 (flops)
+     - 1,550 and 34 macros
+   * - ``u_cq.u_pick``
+     - ``mbo_cpl_cq_pick``
+     - 1,841
+     - 5,535
+   * - ``u_cq.u_ids``
+     - ``mbo_cpl_cq_ids``
+     - 1,947
+     - 1,949
+   * - FIFOs and skid buffers of ``u_cq``
+     - ``mbo_fifo``, ``mbo_skid``
+     - 12,881
+     - 13,801
+   * - ``u_derr``
+     - ``mbo_cpl_derr``
+     - 4,012
+     - 17,895
+   * - ``u_head``
+     - ``mbo_cpl_head``
+     - 5,345
+     - 5,346
+   * - ``u_close``
+     - ``mbo_cpl_close``
+     - 2,465
+     - 2,465
+   * - ``u_ctx_ram``
+     - ``mbo_ram_1r1w``
+     - 1,655 and 4 macros
+     - 3,550 and 18 macros
+   * - ``u_retire``
+     - ``mbo_cpl_retire``
+     - 675
+     - 675
+   * - FIFOs and skid buffer of the top
+     - ``mbo_fifo``, ``mbo_skid``
+     - 5,349
+     - 5,349
+
+The completion engine hardly shrinks at 32 queues and 256 tags, because its two list RAMs then
+hold fewer than the 4,096 bits at which the RAM wrapper moves to macros and are built from
+37,673 cells of flops. At PF size they are macros, and the CQ engine is past the limit only
+together with its list. The engine is therefore laid out in five pieces at PF size: the list, the
+data error flags, the head stage, the CQ pick and the close stage. The CQ engine's FIFOs, skid
+buffers and ID table, the context RAM, the retire stage, the top's FIFOs and the glue of both stay
+outside the pieces (26,965 cells at PF size) and are counted with the close piece.
+
+Each piece below was synthesized with ``make pnr-synth-<unit>_<piece>`` and timed with
+``make pnr-time-<unit>_<piece>`` (after driver resizing, as in the unit runs). Cells include the
+macros. The cells outside the pieces come from the hierarchy tables above.
+
+.. list-table:: Pieces at PF size
+   :header-rows: 1
+
+   * - piece
+     - module and parameters
+     - cells
+     - setup WC
+     - hold BC
+   * - cmd_parse_queue
+     - ``mbo_cmd_parse_queue``, ``DEPTH`` 6, ``NUM_FUNCS`` 1
+     - 20,525
+     - +296.3
+     - +36.6
+   * - cmd_parse_held
+     - ``mbo_cmd_parse_held``
+     - 6,773 and 13 macros
+     - +258.1
+     - +38.8
+   * - cmd_parse_tags
+     - ``mbo_cmd_parse_tags``, ``NUM_FUNCS`` 1, ``IO_TAG_COUNT`` 1024
+     - 30,994 and 100 macros
+     - +493.9
+     - +19.3
+   * - outside the parser's pieces
+     - pipeline, opcode table, dispatch logic
+     - 27,375 at 32 tags, 34,148 with the held-command piece
+     - not timed alone
+     - not timed alone
+   * - wr_mover_align
+     - ``mbo_wr_align``, ``CONTEXTS`` 32, ``RING_BEATS`` 64
+     - 24,861 and 64 macros
+     - +342.5
+     - +7.5
+   * - wr_mover_ctx
+     - ``mbo_wr_ctx``, ``CONTEXTS`` 32
+     - 22,358
+     - +309.3
+     - +36.4
+   * - wr_mover_req
+     - ``mbo_wr_req``, ``NUM_FUNCS`` 1, ``CONTEXTS`` 32
+     - 14,726
+     - −161.4 (TNS −2673.9)
+     - +37.3
+   * - wr_mover_drain
+     - ``mbo_wr_drain``, ``CONTEXTS`` 32
+     - 8,889
+     - +537.9
+     - +44.4
+   * - wr_mover_resp
+     - ``mbo_wr_resp``
+     - 6,736
+     - +432.1
+     - +37.1
+   * - outside the write mover's pieces
+     - W queue, AW skid buffer
+     - 3,214 at 16 contexts, 9,950 with the response piece
+     - not timed alone
+     - not timed alone
+   * - cpl_list
+     - ``mbo_cpl_cq_list``, ``NUM_FUNCS`` 1, ``IOQ_PER_FUNC`` 128, ``NUM_TAGS`` 1088
+     - 35,132 and 68 macros
+     - +211.0
+     - +13.3
+   * - cpl_derr
+     - ``mbo_cpl_derr``, ``NUM_TAGS`` 1088
+     - 17,397
+     - +194.6
+     - +48.1
+   * - cpl_head
+     - ``mbo_cpl_head``, ``NUM_FUNCS`` 1, ``IOQ_PER_FUNC`` 128
+     - 4,411
+     - +498.6
+     - +49.8
+   * - cpl_pick
+     - ``mbo_cpl_cq_pick``, ``NUM_FUNCS`` 1, ``IOQ_PER_FUNC`` 128
+     - 4,519
+     - +25.3
+     - +37.2
+   * - cpl_close
+     - ``mbo_cpl_close``
+     - 2,417
+     - +611.4
+     - +45.3
+   * - outside the completion engine's pieces
+     - CQ engine queues, ID table, context RAM, retire stage, top queues
+     - 26,965, 29,382 with the close piece
+     - not timed alone
+     - not timed alone
+
+Every piece fits the limit, and every piece but one meets setup at WC and hold at BC alone. The
+write mover's request block misses setup by 161.4 ps at WC, from the walker's response valid
+(``walk_wr_rsp_valid``) through the descriptor build to its ``desc_in`` output. That path takes
+857 ps against the 695.6 ps of an input-to-output path. In the unit it ends at the W queue, a flop,
+and has 1,217 ps, so the miss comes from the cut between the pieces. It needs a register on
+``desc_in`` in the RTL, or the W queue inside the request block, before the piece can be laid out.
+The CQ pick has the least margin of the others (+25.3 ps, from the function state through the
+arbiter to ``pick_post_cq``). The worst paths of the list, the data error flags and the tag block
+also run from an input to an output (a CQ index or tag selecting one row of flops), and the list's
+``list_post_sq_head`` output comes straight from the read of its RAM macro. The list and the pick
+form a loop inside one cycle in the unit (the pick's CQ selects a list head and the head returns
+to the pick), which the piece runs time as two separate halves. The realigner holds only +7.5 ps
+at BC before clock tree synthesis, and the tag block carries 100 of the parser's 129 macros, more
+than any layout of this project has placed so far.
+
+.. list-table:: PRP walker at 192 I/O tags and 16 list slots, hierarchy kept (``make pnr-hier-prp_walk``)
+   :header-rows: 1
+
+   * - instance
+     - module
+     - own cells
+     - with submodules
+   * - top
+     - ``mbo_prp_walk``
+     - 6,585
+     - 64,690 and 6 macros
+   * - ``u_list``
+     - ``mbo_prp_list``
+     - 44,066
+     - 51,302 and 3 macros
+   * - ``u_list.u_read``
+     - ``mbo_prp_list_read``
+     - 3,969
+     - 3,969
+   * - ``u_list.u_issue``
+     - ``mbo_prp_list_issue``
+     - 2,420
+     - 2,631
+   * - arbiters of ``u_list``
+     - ``mbo_rr_arb_core``
+     - 633
+     - 633
+   * - ``u_queue``
+     - ``mbo_prp_walk_queue``
+     - 1,617
+     - 6,152
+   * - ``u_sweep``
+     - ``mbo_prp_walk_sweep``
+     - 504
+     - 504
+   * - ``u_state_ram``
+     - ``mbo_ram_1r1w``
+     - 142
+     - 146 and 2 macros
+
+The walker cannot be laid out in pieces. Its list block holds 44,066 cells of its own at 16 slots,
+most of them the state of the slots, and has no submodule large enough to take out. Synthesized
+alone at 16 slots it has 44,317 cells with 3 macros, past the limit (``make
+pnr-synth-prp_walk_list`` with the piece ``mbo_prp_list``, ``NUM_SLOTS`` 16 given on the command
+line). The reduced sizes that its benches run (192 I/O tags, 16 slots) are the
+smallest ones, and 8 slots need the 64 × 256 macro shape in the flow's macro list. A layout of the
+walker therefore needs either that shape and a bench at 8 slots, or the slot state of the list
+block split into a submodule of its own in the RTL.
 
 The detailed router sets the time of a layout. Its first two passes take most of that time, and the
 later passes, which work on the violations left, take minutes each (see the results). The global
@@ -419,7 +813,8 @@ to leave memory to the suite. After global routing the queue contexts had +92.8 
 WC and +10.1 ps hold slack at BC in the run before. The fetcher, the interrupt block and the
 function arbiter have not been started, and the units past the limit are not laid out, so
 ``make pnr`` as a whole has not run and ``make pnr-report`` over every unit fails on the units that
-have no check log.
+have no check log. The pieces of the parser, the write mover and the completion engine have been
+synthesized only (see Units in pieces), and no layout of a piece has run.
 
 Gate-level checks
 -----------------
