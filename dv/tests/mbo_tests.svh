@@ -7,6 +7,7 @@ typedef class mbo_tests_msix;
 typedef class mbo_tests_reset;
 typedef class mbo_tests_knobs;
 typedef class mbo_tests_cover;
+typedef class mbo_tests_review;
 
 class mbo_tests;
   static mbo_env env;
@@ -1055,6 +1056,9 @@ class mbo_tests;
           "cover_chain_errors", "cover_big_queues", "cover_msix_off", "cover_event_stopped",
           "cover_fn_all", "cover_fn_states":
       mbo_tests_cover::run(name, env);
+      "review_disable_inflight", "review_list_leak", "review_cpl_drain", "review_cq_isolation",
+          "review_err_fifo_full", "review_group1_stall", "review_write_bw_interleave":
+      mbo_tests_review::run(name, env);
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     env.note($sformatf("tests: %s done", name));

@@ -18,6 +18,7 @@
 `include "mbo_tests_reset.svh"
 `include "mbo_tests_knobs.svh"
 `include "mbo_tests_cover.svh"
+`include "mbo_tests_review.svh"
 /* verilator lint_on UNDRIVEN */
 /* verilator lint_on VARHIDDEN */
 /* verilator lint_on DECLFILENAME */

@@ -33,6 +33,10 @@ TOP_TESTS += err_overflow@1 disable_err_tag@1
 TOP_TESTS += cover_pages_8k@1 cover_pages_16k@1 cover_pages_32k@1 cover_pages_64k@1
 TOP_TESTS += cover_chain_errors@1 cover_big_queues@1 cover_msix_off@1 cover_event_stopped@1
 
+TOP_TESTS += review_disable_inflight@1 review_list_leak@1 review_cpl_drain@1
+TOP_TESTS += review_cq_isolation@1 review_err_fifo_full@1 review_group1_stall@1
+TOP_TESTS += review_write_bw_interleave@1
+
 TOP_TESTS_RANDINIT += first_release_rw@4 reset_traffic@5
 
 TOP_TESTS_SRIOV += fn_first_release@1 fn_first_release@2 fn_regs@1 fn_shares@1 fn_shares_burst@1
