@@ -1057,7 +1057,8 @@ class mbo_tests;
           "cover_fn_all", "cover_fn_states":
       mbo_tests_cover::run(name, env);
       "review_disable_inflight", "review_list_leak", "review_cpl_drain", "review_cq_isolation",
-          "review_err_fifo_full", "review_group1_stall", "review_write_bw_interleave":
+          "review_cq_isolation_fn", "review_err_fifo_full", "review_group1_stall",
+          "review_write_bw_interleave":
       mbo_tests_review::run(name, env);
       default: env.fail($sformatf("unknown test %s", name));
     endcase

@@ -323,14 +323,12 @@ class mbo_tests_review extends mbo_tests_reset;
     mbo_ref_sq s2;
     mbo_ref_sq others[$];
     mbo_ref_cq cq1;
-    mbo_ref_cmd parked[$];
     int g1;
     int unsigned waited = 0;
     int unsigned done_before;
     int unsigned done_after;
     int unsigned other_count = 0;
     bit [63:0] started;
-    int unsigned k = 0;
     setup(env, 0, 1024);
     host.create_cq(1, 64);
     host.create_sq(1, 64, 1, 0, s1);
@@ -383,21 +381,110 @@ class mbo_tests_review extends mbo_tests_reset;
     expect_true(cq1.posted == 63, $sformatf("review_cq_isolation: CQ 1 holds %0d CQEs", cq1.posted));
     host.start_consumer(cq1);
     host.wait_done();
+    check_parked_order("review_cq_isolation", cq1, g1, 63);
+    host.final_check();
+  endtask
 
-    // Posts after the ring filled follow the order of arrival
-    foreach (sb.arrivals[g1][i]) begin
+  // Posts after the ring filled follow the order of arrival
+  static function void check_parked_order(string what, mbo_ref_cq cq, int g, int unsigned held);
+    mbo_ref_cmd parked[$];
+    int unsigned k = 0;
+    foreach (sb.arrivals[g][i]) begin
       bit early = 0;
-      for (int j = 0; j < 63; j++) if (cq1.post_order[j] == sb.arrivals[g1][i]) early = 1;
-      if (!early) parked.push_back(sb.arrivals[g1][i]);
+      for (int j = 0; j < int'(held); j++) if (cq.post_order[j] == sb.arrivals[g][i]) early = 1;
+      if (!early) parked.push_back(sb.arrivals[g][i]);
     end
-    env.note($sformatf("tests: %0d completions parked on CQ 1", parked.size()));
-    for (int j = 63; j < cq1.post_order.size(); j++) begin
-      if (k < parked.size() && cq1.post_order[j] != parked[k])
-        env.fail($sformatf("review_cq_isolation: CQE %0d is %s, expected %s", j,
-                           cq1.post_order[j].name(), parked[k].name()));
+    env.note($sformatf("tests: %0d completions parked on CQ %0d of function %0d", parked.size(),
+                       cq.qid, cq.fn));
+    expect_true(parked.size() + held == sb.arrivals[g].size() &&
+                cq.post_order.size() == sb.arrivals[g].size(),
+                $sformatf("%s: %0d CQEs posted for %0d completions", what, cq.post_order.size(),
+                          sb.arrivals[g].size()));
+    for (int j = int'(held); j < cq.post_order.size(); j++) begin
+      if (k < parked.size() && cq.post_order[j] != parked[k])
+        env.fail($sformatf("%s: CQE %0d is %s, expected %s", what, j, cq.post_order[j].name(),
+                           parked[k].name()));
       k++;
     end
-    host.final_check();
+  endfunction
+
+  // In the SR-IOV build, one function's CQ of 64 is held full with 63 completions parked while
+  // two other functions keep completing
+  static task review_cq_isolation_fn();
+    int fns[$] = '{3, 12, 27};
+    mbo_host_driver held;
+    mbo_ref_sq s1;
+    mbo_ref_sq s2;
+    mbo_ref_cq cq1;
+    int g1;
+    int left;
+    int unsigned waited = 0;
+    int unsigned other_count = 0;
+    int unsigned other_done = 0;
+    bit [63:0] started;
+    start(fns);
+    held = hosts[3];
+    held.create_cq(1, 64);
+    held.create_sq(1, 64, 1, 0, s1);
+    held.create_sq(2, 64, 1, 0, s2);
+    g1 = model.gq(3, 1);
+    cq1 = model.cqs[g1];
+    held.set_consuming(g1, 0);
+    held.db_pct = 0;
+    for (int n = 0; n < 63; n++) begin
+      mbo_ref_cmd c;
+      held.submit(s1, held.make_sqe(8'h00, 1, 0, 0, 0, 0, 0), c);
+      held.submit(s2, held.make_sqe(8'h00, 1, 0, 0, 0, 0, 0), c);
+    end
+    held.ring(s1);
+    held.ring(s2);
+    while ((sb.arrivals[g1].size() < 126 || cq1.posted < 63) && waited < 40000) begin
+      @(posedge env.vif.clk);
+      waited++;
+    end
+    repeat (500) @(posedge env.vif.clk);
+    env.note($sformatf("tests: CQ 1 of function 3 holds %0d CQEs with %0d of 126 completions accepted",
+                       cq1.posted, sb.arrivals[g1].size()));
+    expect_true(sb.arrivals[g1].size() == 126 && cq1.posted == 63,
+                $sformatf("review_cq_isolation_fn: %0d of 126 completions accepted, %0d CQEs posted",
+                          sb.arrivals[g1].size(), cq1.posted));
+
+    // The other functions complete while CQ 1 of function 3 stays full
+    started = env.cycle;
+    left = 2;
+    for (int i = 1; i < 3; i++) begin
+      automatic mbo_host_driver h = hosts[fns[i]];
+      fork
+        begin
+          mbo_ref_sq sqs[$];
+          for (int q = 1; q <= 4; q++) begin
+            mbo_ref_sq sq;
+            h.create_pair(q, 16, 16, sq);
+            sqs.push_back(sq);
+          end
+          traffic(h, sqs, 16, 10);
+          left--;
+        end
+      join_none
+    end
+    while (left != 0) @(posedge env.vif.clk);
+    foreach (model.history[i]) begin
+      if (model.history[i].fn == 3 || model.history[i].admin) continue;
+      other_count++;
+      while (!model.history[i].consumed && env.cycle < started + 300000) @(posedge env.vif.clk);
+      if (model.history[i].consumed) other_done++;
+    end
+    env.note($sformatf("tests: %0d of %0d commands of functions 12 and 27 completed in %0d cycles while CQ 1 of function 3 held %0d CQEs",
+                       other_done, other_count, env.cycle - started, cq1.posted));
+    expect_true(other_count == 128 && other_done == other_count,
+                $sformatf("review_cq_isolation_fn: %0d of %0d commands of the other functions completed while CQ 1 was full",
+                          other_done, other_count));
+    expect_true(cq1.posted == 63, $sformatf("review_cq_isolation_fn: CQ 1 holds %0d CQEs",
+                                            cq1.posted));
+    held.start_consumer(cq1);
+    held.wait_done();
+    check_parked_order("review_cq_isolation_fn", cq1, g1, 63);
+    final_all();
   endtask
 
   // Failing commands on eight queues fill the error stream while firmware takes nothing, then
@@ -518,6 +605,7 @@ class mbo_tests_review extends mbo_tests_reset;
       "review_list_leak": review_list_leak();
       "review_cpl_drain": review_cpl_drain();
       "review_cq_isolation": review_cq_isolation();
+      "review_cq_isolation_fn": review_cq_isolation_fn();
       "review_err_fifo_full": review_err_fifo_full();
       "review_group1_stall": review_group1_stall();
       "review_write_bw_interleave": review_write_bw_interleave();

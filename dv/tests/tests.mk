@@ -43,6 +43,7 @@ TOP_TESTS_SRIOV += fn_first_release@1 fn_first_release@2 fn_regs@1 fn_shares@1 f
 TOP_TESTS_SRIOV += fn_limit@1 fn_aer_tags@1
 TOP_TESTS_SRIOV += fetched_before_reset@1 flr_traffic@1
 TOP_TESTS_SRIOV += cover_fn_all@1 cover_fn_states@1
+TOP_TESTS_SRIOV += review_cq_isolation_fn@1
 
 TOP_TESTS_KNOBS += read_error_offset@1 list_read_error_h2d@1
 
