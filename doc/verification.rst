@@ -1711,3 +1711,153 @@ Features against tests
      - ``make formal`` (exactly-once fetch and bounded grant wait)
    * - planted faults
      - ``make mutants`` (30 one-line faults in the unit benches)
+
+Faults of the architecture review
+---------------------------------
+
+The design review of the architecture plan found twelve faults, and the plan was changed for each.
+The table gives, for each fault, the tests that provoke its case at the top level, how they reach
+it, and the check that fails if the design behaves as the plan did before the fix. The section
+number is that of the review ("Design review of the architecture plan"). Where a test reaches its
+case through timing rather than by construction, it counts how often the case occurred and fails
+when it occurred too rarely. The counts below are from seed 1 on the testbenches built without
+coverage.
+
+The ``review_*`` tests use a probe on the top's ports. It counts the host reads and writes
+outstanding by ID range (fetch, list, data, CQE, MSI-X), takes a snapshot of these counts when the
+BAR accepts a CC write with EN clear, records the first and last H2D beat of each tag, counts R
+beats that interleave with an unfinished burst of another ID, and, at every completion request of
+a D2H command, counts the bytes of the command that are not yet written and acknowledged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 38 30
+
+   * - fault
+     - tests
+     - how the case is reached
+     - check that fails on the unfixed behavior
+   * - fetch in flight at disable (1)
+     - ``disable_fetch_race``, ``review_disable_inflight``, and ``disable_traffic`` by chance
+     - ``disable_fetch_race`` delays the reads of SQ 1 by 3,000 cycles and clears CC.EN 0 to 200
+       cycles after the fetch of its claim of eight is issued, in three rounds, so the fetch
+       returns after the disable has begun. ``review_disable_inflight`` clears CC.EN in six rounds
+       of mixed list and two-page traffic only once a fetch, a list read, a data read, a data
+       write and a CQE write are outstanding together, with CQ 1 left unread so that completions
+       park and vector 2 masked so that an interrupt is pending. It fails when a kind of access
+       was outstanding at fewer than four of the six accepted CC writes. Measured: each of the five
+       kinds was outstanding at all six. The test also counts commands, CQE writes and MSI-X writes
+       first presented more than 32 cycles after an accepted CC write, and found none. This count is
+       reported, not checked, because the specification gives no latency from the BAR write to the
+       start of the disable.
+     - ``disable_fetch_race`` fails when one of the eight commands gets a tag, a dispatch or a
+       record. Both fail on any host access of the function after CSTS.RDY clears (data, CQE or
+       MSI-X), on a PBA bit left set, on free tag counts short of full after the disable, and on
+       traffic that does not resume.
+   * - list command waiting for its first group leaks its tag (2)
+     - ``disable_list_leak``, ``review_list_leak``
+     - Forty rounds of three 16 KiB list commands whose list reads are delayed by 1,500 cycles,
+       with CC.EN cleared 600 to 1,400 cycles after the doorbell. ``review_list_leak`` runs the
+       same rounds and fails unless every CC write is accepted with a list read outstanding.
+       Measured: 40 of 40.
+     - The free I/O tag count after each disable is below 1,024 when a tag leaks, and a waiting
+       command that is released or reported fails the round.
+   * - list read error on a D2H command completes as success (3)
+     - ``list_read_errors_d2h``, ``list_read_errors_h2d``, ``list_bad_entry``, ``data_errors``
+     - SLVERR or DECERR on the 512 bytes of the first group, of a later group of a 384 KiB
+       transfer, of a chain slot that is the first entry, and of the chain slot into a third list
+       page, for I/O and admin commands. Measured in ``list_read_errors_d2h``: three errors after
+       release (at stream bytes 263,520, 524,288 and 266,240) and three before.
+     - The CQE status is compared with the reference model, which predicts Data Transfer Error
+       for a list read error after release, so a success status fails. A byte written at or
+       after the failed entry fails as well.
+   * - normal completion while the last D2H data is buffered (4)
+     - ``cpl_after_last_beat``, ``review_cpl_drain``
+     - The back end serves each read in one cycle and sends its completion in the cycle after the
+       last D2H beat is accepted, with AW and W ready 40 % of cycles and responses reordered.
+       ``review_cpl_drain`` runs 8 KiB reads and 128 KiB list reads and fails unless at least a
+       quarter of the completions of each size arrive while bytes of their tag are not yet
+       written. Measured: 24 of 24 completions of each size, with up to 2,048 bytes (8 KiB) and
+       2,416 bytes (128 KiB) not yet written.
+     - A CQE before every byte is written and acknowledged, a byte that differs from the back
+       end's data (as from a reused list slot), or a command that never completes.
+   * - full error FIFO drops records that carry tags (5)
+     - ``review_err_fifo_full``, ``err_burst_slow_fw``
+     - ``review_err_fifo_full`` stalls the error stream, submits 64 entries on each of eight SQs,
+       60 of them with an unsupported opcode, then posts 64 doorbells to queue ID 200, and then
+       lets firmware take one record every 61 cycles. The tagless ``ERR_DB_RANGE`` records are
+       dropped only if the stream is full while the tagged records wait, and the test fails
+       unless at least one is. Measured: 62 of 64 dropped and counted.
+       ``err_burst_slow_fw`` sends bursts of nine failing commands on each of eight SQs to the
+       same slow firmware, and does not show that the stream filled.
+     - A command without its CQE or a CQE status other than firmware's, a free tag count short
+       of full, and delivered plus counted tagless records that differ from those sent.
+   * - admin commands without a data path, and tag counts (6)
+     - ``admin_data``, ``all_tags``
+     - Identify at PRP1 offsets 0, 256, 2,048 and 4,092, and vendor admin H2D and D2H commands
+       of up to 8 KiB through PRP lists. ``all_tags`` fills the back end with 1,088 flushes held
+       for 25,000 cycles each and then sends Identify and Set Features. Measured: 1,024 I/O
+       commands in the back end at once.
+     - A byte of admin data that differs from the model, fewer than 1,024 I/O commands in the back
+       end at once (the unfixed grant rule stops near 985), a free I/O tag count other than 0, or
+       admin commands that do not complete while every I/O tag is out.
+   * - read mover rotation changed at the page crossing (7)
+     - ``dword_offsets``, ``prp2_page``, ``list_offsets_4k`` to ``list_offsets_64k``
+     - ``dword_offsets`` places PRP1 at every dword offset of a 32-byte line 64 bytes before the
+       page end, with lengths of 1 to 80 dwords in both directions. ``prp2_page`` places PRP1 a
+       few dwords before the page end.
+     - Every H2D byte at the back end and every D2H byte in host memory is compared with the
+       model, so beats placed with a new rotation after the crossing fail.
+   * - bounded grant wait across strict-priority classes (8)
+     - ``arb_urgent``, and ``arb_wait_pf``, ``arb_wait_sriov`` and ``arb_wait_ring`` of
+       ``make formal``
+     - Four urgent SQs are kept full in three bursts, then one, while the weighted SQs are
+       saturated.
+     - A weighted claim while an urgent SQ has rung entries and no fetch in flight, and the
+       weighted shares after the bursts. The proofs state the bound per class.
+   * - banked reassembly buffer under read interleaving (9)
+     - ``review_write_bw_interleave``, ``list_write_bw``
+     - ``review_write_bw_interleave`` runs the 2 MiB write target (three writes through chained
+       lists at 460 cycles host latency) with host memory returning the beats of ready IDs one
+       at a time in turn, and fails unless at least half of the R beats interleave.
+       ``list_write_bw`` returns each burst whole. Measured: 177,587 of 197,015 R beats
+       interleaved, and H2D busy 99.9 %.
+     - H2D busy under 88 % (the banked buffer settles near 80 %).
+   * - 32-entry completion pool and one full CQ (10)
+     - ``review_cq_isolation``, ``review_cq_isolation_fn`` (SR-IOV), ``cq_full``
+     - ``review_cq_isolation`` binds two SQs of 64 entries to CQ 1 of 64 entries, which the host
+       leaves unread, so 63 completions post and 63 park, and then runs 128 reads and writes on
+       eight other queue pairs. ``review_cq_isolation_fn`` does the same in function 3 of the
+       SR-IOV build while functions 12 and 27 run 128 reads and writes on four pairs each.
+       ``cq_full`` parks only 13 completions, fewer than the 32 entries of the unfixed pool, so
+       it would pass on the unfixed design. Measured in ``review_cq_isolation``: 126 of 126
+       completions accepted, 63 parked, and the 128 other commands completed in 18,608 cycles
+       while CQ 1 stayed full. In ``review_cq_isolation_fn``: 126 of 126 accepted, 63 parked,
+       and the 128 commands of the other functions completed in 27,741 cycles.
+     - Fewer than 126 completions accepted for CQ 1 (a 32-entry pool stalls the completion port
+       after 95), a command of another SQ not completed while CQ 1 is full, or parked CQEs out of
+       arrival order.
+   * - offset PRP1 doubles the write count (11)
+     - ``list_read_bw_offset``
+     - 128 KiB reads with PRP1 offset 1,000 on eight SQs, each held at 32 outstanding.
+       Measured: 257.00 data writes per command and W busy 100.0 % in the window.
+     - More than 1.01 times as many data writes per command as 512-byte host chunks (257), and
+       W busy under 90 %.
+   * - one-entry first list group stalls the walker (12)
+     - ``review_group1_stall``
+     - One write at a time, 16 KiB and 64 KiB, with the list at offset 504 (a first group of one
+       entry) and at offset 0, six writes each. The H2D span from the first to the last beat is
+       compared between the two. Without the fix the second group is read one host latency
+       later, which leaves a gap of at least 460 cycles less the 256 beats of the first two pages.
+       Measured: spans of 511 and 2,047 cycles, one beat a cycle, in both layouts, so the
+       one-entry first group added 0 cycles.
+     - A one-entry first group that adds 100 cycles or more to the average span.
+
+The list-entry stall figure of ``list_write_bw_group1`` counts only cycles without a data read
+outstanding. The wait for the second group overlaps the data reads of the first two pages, and one
+such wait in a 2 MiB write is below 0.2 % of its H2D time, so that test does not detect the fault
+of section 12, and ``review_group1_stall`` is the one that covers it at the top level. The short
+group phase of the walker's own testbench (``tb_mbo_prp_walk_list``) bounds the consumer wait for
+a one-entry first group ahead of a chain slot, which is a neighboring layout rather than the
+review's case.
+
