@@ -174,3 +174,125 @@ gl-reset: $(GL_RESET)
 	if [ $$rc -ne 0 ] || ! grep -q '^gl_reset: PASS' $(GL_DIR)/gl_reset.log; then \
 		echo "gl: reset check failed"; exit 1; \
 	fi
+
+# Top-level test with chosen units replaced by their own netlists
+# Each unit netlist comes from make synth-units and sits behind a wrapper with the RTL ports and
+# parameters, so the RTL top instantiates it unchanged. The checkers and cover points bound inside
+# a replaced unit are left out, and every other one stays.
+GL_UNITS        ?= err_merge ctrl host_port
+gl_empty        :=
+gl_space        := $(gl_empty) $(gl_empty)
+GL_PYTHON       ?= python3
+GL_UNITS_NAME   := $(or $(subst $(gl_space),-,$(sort $(GL_UNITS))),rtl)
+GL_UNITS_DIR    := $(GL_DIR)/units/$(GL_UNITS_NAME)
+GL_UNITS_TB_DIR := $(GL_UNITS_DIR)/tb
+GL_UNITS_TB_MK  := $(GL_UNITS_TB_DIR)/Vtb_top.mk
+GL_UNITS_TB_BIN := $(GL_UNITS_TB_DIR)/Vtb_top
+
+gl_unit_module  = $(mbo_unit_$(1)_module)
+gl_unit_netlist = $(BUILD_DIR)/syn/pf_units/$(1)/results/asap7/$(call gl_unit_module,$(1))/base/1_2_yosys.v
+gl_unit_rtl     = $(firstword $(shell grep -lE '^module $(call gl_unit_module,$(1))\b' \
+	$(ROOT)/rtl/*/*.sv))
+gl_unit_wrapper = $(GL_UNITS_DIR)/$(call gl_unit_module,$(1))_wrap.sv
+gl_unit_gate    = $(GL_UNITS_DIR)/$(call gl_unit_module,$(1))_gl.v
+
+# Modules whose bound checkers go with a replaced unit, the whole folder of a unit of its own
+gl_unit_bound = $(if $(filter common,$(notdir $(patsubst %/,%,$(dir $(call gl_unit_rtl,$(1)))))),$(call \
+	gl_unit_module,$(1)),$(shell sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' \
+	$(dir $(call gl_unit_rtl,$(1)))*.sv))
+
+# Expand a file list, following -F lists relative to their own folder
+gl_file_list = $(foreach entry,$(shell sed -e 's|//.*||' -e 's|^-F[[:space:]]*|-F:|' $(1)),$(if \
+	$(filter -F:%,$(entry)),$(call gl_file_list,$(abspath $(dir $(1))$(entry:-F:%=%))),$(abspath \
+	$(dir $(1))$(entry))))
+
+GL_UNITS_BAD   := $(filter-out $(MBO_BUILD_UNITS_pf),$(GL_UNITS))
+GL_UNITS_RTL   := $(foreach unit,$(GL_UNITS),$(call gl_unit_rtl,$(unit)))
+GL_UNITS_BOUND := $(sort $(foreach unit,$(GL_UNITS),$(call gl_unit_bound,$(unit))))
+GL_UNITS_WRAP  := $(foreach unit,$(GL_UNITS),$(call gl_unit_wrapper,$(unit)))
+GL_UNITS_GATE  := $(foreach unit,$(GL_UNITS),$(call gl_unit_gate,$(unit)))
+GL_UNITS_FILES := $(filter-out $(GL_UNITS_RTL),$(call gl_file_list,$(ROOT)/rtl/top/mbo_nvme_pf.f))
+
+# Bound checker and cover point files, with the binds into replaced units taken out
+GL_BIND_SOURCES := $(filter %_bind.sv,$(TB_SVA) $(sort $(wildcard $(ROOT)/dv/coverage/*.sv)))
+GL_BIND_FILES   := $(addprefix $(GL_UNITS_DIR)/bind/,$(notdir $(GL_BIND_SOURCES)))
+GL_CHECK_FILES  := $(filter-out %_bind.sv,$(TB_SVA) $(sort $(wildcard $(ROOT)/dv/coverage/*.sv)))
+
+GL_UNITS_VFLAGS := --cc --exe --main $(GL_VFLAGS) --top-module tb_top -o Vtb_top \
+	--coverage-user $(ROOT)/dv/coverage/cov_waivers.vlt \
+	$(if $(TB_HAVE_TESTS),+define+MBO_HAVE_TESTS) \
+	-I$(ROOT)/dv/env -I$(ROOT)/dv/tests -I$(ROOT)/dv/model -I$(ROOT)/dv/tb \
+	$(ROOT)/dv/tb/tb_waivers.vlt
+
+# Wrap one unit netlist, synthesizing the unit first when its netlist is missing
+# The error merge netlist already has its rule from the unit check above.
+define gl_unit_rules
+ifneq ($(call gl_unit_netlist,$(1)),$(GL_UNIT_SYN))
+$(call gl_unit_netlist,$(1)):
+	@echo "gl: no netlist of $(1), running make synth-units SYN_UNITS=$(1) first"
+	@$$(MAKE) --no-print-directory synth-units SYN_BUILD=pf SYN_UNITS=$(1)
+endif
+
+$(call gl_unit_wrapper,$(1)): $(call gl_unit_netlist,$(1)) $(call gl_unit_rtl,$(1)) \
+		$(ROOT)/dv/gl/gl_wrap.py $(ROOT)/syn/units.mk
+	@mkdir -p $$(@D)
+	@$(GL_PYTHON) $(ROOT)/dv/gl/gl_wrap.py --module $(call gl_unit_module,$(1)) \
+		--rtl $(call gl_unit_rtl,$(1)) --netlist $(call gl_unit_netlist,$(1)) \
+		--params "$(call mbo_unit_params,$(1),pf)" \
+		--out-netlist $(call gl_unit_gate,$(1)) --out-wrapper $$@
+	@newer=$$$$(find $(ROOT)/rtl -name '*.sv' -newer $(call gl_unit_netlist,$(1)) | head -n 1); \
+	if [ -n "$$$$newer" ]; then \
+		echo "gl: $$$${newer#$(ROOT)/} is newer than the $(1) netlist, run make synth-units SYN_UNITS=$(1)"; \
+	fi
+endef
+$(foreach unit,$(GL_UNITS),$(eval $(call gl_unit_rules,$(unit))))
+
+$(GL_UNITS_DIR)/bind/%.sv: $(GL_BIND_SOURCES) $(ROOT)/dv/gl/gl.mk
+	@mkdir -p $(@D)
+	@src=$(filter %/$*.sv,$(GL_BIND_SOURCES)); \
+	awk -v drop=" $(GL_UNITS_BOUND) " ' \
+		/^bind / { skip = index(drop, " " $$2 " ") > 0 } \
+		!skip { print } \
+		skip && /\);[[:space:]]*$$/ { skip = 0 } \
+	' $$src > $@.tmp
+	@if grep -qE '^bind ($(subst $(gl_space),|,$(strip $(GL_UNITS_BOUND) none_left)))\b' $@.tmp; then \
+		echo "gl: a bind into a replaced unit is left in $@"; exit 1; \
+	fi
+	@kept=$$(grep -c '^bind ' $@.tmp); all=$$(grep -c '^bind ' $(filter %/$*.sv,$(GL_BIND_SOURCES))); \
+	if [ $$kept -ne $$all ]; then echo "gl: $*.sv keeps $$kept of its $$all binds"; fi
+	@mv $@.tmp $@
+
+$(GL_UNITS_TB_MK): $(GL_UNITS_WRAP) $(GL_BIND_FILES) $(GL_VL_CELLS) $(TB_DEPS) | gl-cells
+	@test -z "$(GL_UNITS_BAD)" || { echo "gl: $(GL_UNITS_BAD) not a unit of the PF build"; exit 1; }
+	@mkdir -p $(GL_UNITS_TB_DIR)
+	@echo "gl: verilator testbench with netlists of $(or $(GL_UNITS),no unit), log in $(GL_UNITS_TB_DIR)/verilate.log"
+	@$(call gl_timed,$(GL_UNITS_TB_DIR)/verilate.time) $(VERILATOR) $(GL_UNITS_VFLAGS) -Mdir $(GL_UNITS_TB_DIR) \
+		$(if $(GL_UNITS),$(GL_VL_CELLS) $(GL_CELL_EMPTY)) $(GL_MACRO_MODELS) $(GL_UNITS_FILES) \
+		$(GL_UNITS_GATE) $(GL_UNITS_WRAP) $(GL_CHECK_FILES) $(GL_BIND_FILES) $(TB_ENV_FILES) \
+		> $(GL_UNITS_TB_DIR)/verilate.log 2>&1 || \
+		{ tail -n 30 $(GL_UNITS_TB_DIR)/verilate.log; echo "gl: verilator failed"; exit 1; }
+	@$(call gl_time_note,$(GL_UNITS_TB_DIR)/verilate.time,verilator)
+
+$(GL_UNITS_TB_BIN): $(GL_UNITS_TB_MK)
+	@echo "gl: compiling the testbench on $(GL_JOBS) jobs, log in $(GL_UNITS_TB_DIR)/compile.log"
+	@$(call gl_timed,$(GL_UNITS_TB_DIR)/compile.time) env -u MAKEFLAGS -u MAKEOVERRIDES -u MFLAGS \
+		make -C $(GL_UNITS_TB_DIR) -f Vtb_top.mk -j $(GL_JOBS) $(GL_CXX_OPT) Vtb_top \
+		> $(GL_UNITS_TB_DIR)/compile.log 2>&1 || \
+		{ tail -n 30 $(GL_UNITS_TB_DIR)/compile.log; echo "gl: testbench compile failed"; exit 1; }
+	@$(call gl_time_note,$(GL_UNITS_TB_DIR)/compile.time,compile)
+
+.PHONY: gl-test-units
+
+gl-test-units: $(GL_UNITS_TB_BIN)
+	@echo "gl: $(GL_TEST) seed $(GL_SEED) with netlists of $(or $(GL_UNITS),no unit), log in $(GL_UNITS_DIR)/$(GL_TEST).log"
+	@$(call gl_timed,$(GL_UNITS_DIR)/$(GL_TEST).time) $(GL_UNITS_TB_BIN) +TEST=$(GL_TEST) +SEED=$(GL_SEED) \
+		+verilator+coverage+file+$(GL_UNITS_DIR)/$(GL_TEST).dat > $(GL_UNITS_DIR)/$(GL_TEST).log 2>&1; rc=$$?; \
+	$(call gl_time_note,$(GL_UNITS_DIR)/$(GL_TEST).time,$(GL_TEST)); \
+	if [ $$rc -eq 0 ] && grep -q '^PASS' $(GL_UNITS_DIR)/$(GL_TEST).log && \
+		! grep -q '^FAIL' $(GL_UNITS_DIR)/$(GL_TEST).log; then \
+		grep -E '^$(GL_TEST): ' $(GL_UNITS_DIR)/$(GL_TEST).log; \
+		echo "gl: $(GL_TEST) passed with netlists of $(or $(GL_UNITS),no unit)"; \
+	else \
+		tail -n 20 $(GL_UNITS_DIR)/$(GL_TEST).log; \
+		echo "gl: $(GL_TEST) failed with netlists of $(or $(GL_UNITS),no unit) (exit $$rc)"; exit 1; \
+	fi
