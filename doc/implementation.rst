@@ -541,17 +541,17 @@ first row gives the figures before the change. A TNS is given where it is negati
      - BC hold
    * - regs
      - PF
-     - c1d7a59
-     - 14,900
-     - 2,054.1
+     - 74d947b
+     - 15,179
+     - 2,089.9
      - 18
-     - +664.1
-     - +78.6
-     - +954.1
+     - +668.0
+     - +79.2
+     - +951.2
      - +22.2
    * - qctx
      - PF
-     - c1d7a59
+     - 74d947b
      - 17,434
      - 2,296.4
      - 30
@@ -561,14 +561,14 @@ first row gives the figures before the change. A TNS is given where it is negati
      - +10.5
    * - sq_arb
      - PF
-     - c1d7a59
-     - 15,925
-     - 1,820.9
+     - 74d947b
+     - 14,077
+     - 1,623.2
      - 0
-     - +111.7
-     - +78.1
-     - +684.7
-     - +36.5
+     - +272.7
+     - +79.3
+     - +760.9
+     - +36.8
    * - sq_fetch
      - PF
      - c1d7a59
@@ -661,27 +661,27 @@ first row gives the figures before the change. A TNS is given where it is negati
      - +14.1
    * - intr
      - PF
-     - c1d7a59
-     - 26,350
-     - 3,680.8
+     - 74d947b
+     - 25,891
+     - 3,597.9
      - 12
-     - +450.4
+     - +506.4
      - +61.3
-     - +847.1
+     - +880.9
      - +4.5
    * - host_port
      - PF
-     - c1d7a59
-     - 17,459
-     - 2,434.5
+     - 74d947b
+     - 17,548
+     - 2,431.1
      - 0
-     - +90.8
-     - +79.9
-     - +407.4
+     - +19.4
+     - +79.4
+     - +372.3
      - +37.0
    * - ctrl
      - PF
-     - c1d7a59
+     - 74d947b
      - 9,672
      - 1,363.7
      - 0
@@ -691,14 +691,14 @@ first row gives the figures before the change. A TNS is given where it is negati
      - +36.6
    * - err_merge
      - PF
-     - c1d7a59
-     - 19,120
-     - 2,662.0
+     - 74d947b
+     - 19,154
+     - 2,669.7
      - 0
-     - +175.6
-     - +82.2
-     - +441.0
-     - +37.8
+     - +87.7
+     - +80.6
+     - +399.4
+     - +37.3
    * - regs
      - SR-IOV
      - c1d7a59
