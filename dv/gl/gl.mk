@@ -183,7 +183,8 @@ GL_UNITS        ?= err_merge ctrl host_port
 gl_empty        :=
 gl_space        := $(gl_empty) $(gl_empty)
 GL_PYTHON       ?= python3
-GL_UNITS_NAME   := $(or $(subst $(gl_space),-,$(sort $(GL_UNITS))),rtl)
+GL_SHADOW       ?= 0
+GL_UNITS_NAME   := $(or $(subst $(gl_space),-,$(sort $(GL_UNITS))),rtl)$(if $(filter 1,$(GL_SHADOW)),-shadow)
 GL_UNITS_DIR    := $(GL_DIR)/units/$(GL_UNITS_NAME)
 GL_UNITS_TB_DIR := $(GL_UNITS_DIR)/tb
 GL_UNITS_TB_MK  := $(GL_UNITS_TB_DIR)/Vtb_top.mk
@@ -195,6 +196,7 @@ gl_unit_rtl     = $(firstword $(shell grep -lE '^module $(call gl_unit_module,$(
 	$(ROOT)/rtl/*/*.sv))
 gl_unit_wrapper = $(GL_UNITS_DIR)/$(call gl_unit_module,$(1))_wrap.sv
 gl_unit_gate    = $(GL_UNITS_DIR)/$(call gl_unit_module,$(1))_gl.v
+gl_unit_shadow  = $(GL_UNITS_DIR)/$(call gl_unit_module,$(1))_rtl.sv
 
 # Modules whose bound checkers go with a replaced unit, the whole folder of a unit of its own
 gl_unit_bound = $(if $(filter common,$(notdir $(patsubst %/,%,$(dir $(call gl_unit_rtl,$(1)))))),$(call \
@@ -211,6 +213,7 @@ GL_UNITS_RTL   := $(foreach unit,$(GL_UNITS),$(call gl_unit_rtl,$(unit)))
 GL_UNITS_BOUND := $(sort $(foreach unit,$(GL_UNITS),$(call gl_unit_bound,$(unit))))
 GL_UNITS_WRAP  := $(foreach unit,$(GL_UNITS),$(call gl_unit_wrapper,$(unit)))
 GL_UNITS_GATE  := $(foreach unit,$(GL_UNITS),$(call gl_unit_gate,$(unit)))
+GL_UNITS_SHADOW := $(if $(filter 1,$(GL_SHADOW)),$(foreach unit,$(GL_UNITS),$(call gl_unit_shadow,$(unit))))
 GL_UNITS_FILES := $(filter-out $(GL_UNITS_RTL),$(call gl_file_list,$(ROOT)/rtl/top/mbo_nvme_pf.f))
 
 # Bound checker and cover point files, with the binds into replaced units taken out
@@ -225,6 +228,9 @@ GL_UNITS_VFLAGS := --cc --exe --main $(GL_VFLAGS) --top-module tb_top -o Vtb_top
 	$(ROOT)/dv/tb/tb_waivers.vlt
 
 # Wrap one unit netlist, synthesizing the unit first when its netlist is missing
+# With GL_SHADOW=1 the wrapper also runs a renamed copy of the unit's RTL on the same inputs and
+# prints the first 40 output differences, to find where a failing run leaves the RTL. The
+# differences are printed only and never change the verdict.
 # The error merge netlist already has its rule from the unit check above.
 define gl_unit_rules
 ifneq ($(call gl_unit_netlist,$(1)),$(GL_UNIT_SYN))
@@ -239,7 +245,8 @@ $(call gl_unit_wrapper,$(1)): $(call gl_unit_netlist,$(1)) $(call gl_unit_rtl,$(
 	@$(GL_PYTHON) $(ROOT)/dv/gl/gl_wrap.py --module $(call gl_unit_module,$(1)) \
 		--rtl $(call gl_unit_rtl,$(1)) --netlist $(call gl_unit_netlist,$(1)) \
 		--params "$(call mbo_unit_params,$(1),pf)" \
-		--out-netlist $(call gl_unit_gate,$(1)) --out-wrapper $$@
+		--out-netlist $(call gl_unit_gate,$(1)) --out-wrapper $$@ \
+		$(if $(filter 1,$(GL_SHADOW)),--shadow $(call gl_unit_shadow,$(1)))
 	@newer=$$$$(find $(ROOT)/rtl -name '*.sv' -newer $(call gl_unit_netlist,$(1)) | head -n 1); \
 	if [ -n "$$$$newer" ]; then \
 		echo "gl: $$$${newer#$(ROOT)/} is newer than the $(1) netlist, run make synth-units SYN_UNITS=$(1)"; \
@@ -268,7 +275,7 @@ $(GL_UNITS_TB_MK): $(GL_UNITS_WRAP) $(GL_BIND_FILES) $(GL_VL_CELLS) $(TB_DEPS) |
 	@echo "gl: verilator testbench with netlists of $(or $(GL_UNITS),no unit), log in $(GL_UNITS_TB_DIR)/verilate.log"
 	@$(call gl_timed,$(GL_UNITS_TB_DIR)/verilate.time) $(VERILATOR) $(GL_UNITS_VFLAGS) -Mdir $(GL_UNITS_TB_DIR) \
 		$(if $(GL_UNITS),$(GL_VL_CELLS) $(GL_CELL_EMPTY)) $(GL_MACRO_MODELS) $(GL_UNITS_FILES) \
-		$(GL_UNITS_GATE) $(GL_UNITS_WRAP) $(GL_CHECK_FILES) $(GL_BIND_FILES) $(TB_ENV_FILES) \
+		$(GL_UNITS_GATE) $(GL_UNITS_WRAP) $(GL_UNITS_SHADOW) $(GL_CHECK_FILES) $(GL_BIND_FILES) $(TB_ENV_FILES) \
 		> $(GL_UNITS_TB_DIR)/verilate.log 2>&1 || \
 		{ tail -n 30 $(GL_UNITS_TB_DIR)/verilate.log; echo "gl: verilator failed"; exit 1; }
 	@$(call gl_time_note,$(GL_UNITS_TB_DIR)/verilate.time,verilator)

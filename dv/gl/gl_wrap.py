@@ -73,6 +73,45 @@ def netlist_ports(text, module):
     return widths
 
 
+def shadow_lines(args, module, ports, params, body):
+    # Run a renamed copy of the RTL beside the netlist and report where the outputs differ
+    names = [name for _, name, _ in ports]
+    if "clk" not in names or "rst_n" not in names:
+        fail("a shadow run needs ports clk and rst_n")
+    text = open(args.rtl).read()
+    text, count = re.subn(rf"^module\s+{module}\b", f"module {module}_rtl", text, flags=re.M)
+    if count != 1:
+        fail(f"module {module} found {count} times in {args.rtl}")
+    with open(args.shadow, "w") as out:
+        out.write(text)
+    outputs = [(name, dims) for direction, name, dims in ports if direction == "output"]
+    if any(dims for _, dims in outputs):
+        fail("a shadow run cannot compare unpacked output ports")
+    body.append("  // Compare the outputs with the RTL on every falling edge out of reset")
+    for name, _ in outputs:
+        body.append(f"  logic [$bits({name})-1:0] shadow_{name};")
+    body.append("  int shadow_reports = 0;")
+    body.append("")
+    overrides = ", ".join(f".{name}({name})" for name, _ in params)
+    body.append(f"  {module}_rtl #({overrides}) u_shadow (")
+    lines = [f"    .{name}({'shadow_' + name if direction == 'output' else name})"
+             for direction, name, _ in ports]
+    body.append(",\n".join(lines))
+    body.append("  );")
+    body.append("")
+    body.append("  always @(negedge clk) begin")
+    body.append("    if (rst_n && shadow_reports < 40) begin")
+    for name, _ in outputs:
+        body.append(f"      if (shadow_{name} !== {name}) begin")
+        body.append(f"        $display(\"gl shadow: %t {module} {name} RTL %h netlist %h\", $time, "
+                    f"shadow_{name}, {name});")
+        body.append("        shadow_reports++;")
+        body.append("      end")
+    body.append("    end")
+    body.append("  end")
+    body.append("")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--module", required=True)
@@ -81,6 +120,7 @@ def main():
     parser.add_argument("--params", default="")
     parser.add_argument("--out-netlist", required=True)
     parser.add_argument("--out-wrapper", required=True)
+    parser.add_argument("--shadow", help="write a renamed RTL copy here and compare it with the netlist")
     args = parser.parse_args()
 
     module = args.module
@@ -145,6 +185,8 @@ def main():
     body.append(",\n".join(lines))
     body.append("  );")
     body.append("")
+    if args.shadow:
+        shadow_lines(args, module, ports, params, body)
     body.append("  // Stop when the top sizes the unit other than it was synthesized")
     body.append("  initial begin")
     for name, default in params:
