@@ -476,6 +476,30 @@ split into two steps, so that the Verilator front end has freed its memory befor
 starts, and the compiler runs on 2 jobs (``GL_JOBS``) at ``-O1``. Each step prints its wall time
 and the peak memory of its largest process.
 
+Top-level test with unit netlists
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gl-test-units`` runs the same test on the RTL top with the units named in ``GL_UNITS``
+replaced by their own netlists from ``make synth-units``
+(``build/syn/pf_units/<unit>/results/asap7/<module>/base/1_2_yosys.v``), for example::
+
+   make gl-test-units GL_UNITS="err_merge ctrl host_port"
+
+The rest of the top stays RTL. A unit whose netlist is missing is synthesized first. A unit
+netlist has flat vector ports and no parameters, so it is renamed to ``<module>_gl`` and placed
+behind a wrapper that has the header of the unit's RTL module. The top then instantiates the unit
+with its parameters and struct ports unchanged. The wrapper packs each unpacked array port with
+element 0 in the top bits, as the flow writes it. It stops the run at time 0 when a parameter or a
+port width differs from the size that the unit was synthesized at, which ``syn/units.mk`` gives.
+
+Every bound checker and cover point stays in, except the binds into a replaced unit. For a unit
+with a folder of its own, these are the binds into every module of that folder, and for the error
+merge the binds into its module only. The build prints how many binds of each file it keeps.
+Cover points are counted without line coverage, into ``<test>.dat``. The two build steps, the
+cell models and the compiler settings are those of ``make gl-test``, and each set of units is built
+in a folder of its own in ``build/gl/units``. A run passes on the same verdict as the RTL test,
+that is, 0 errors from the test's checks, the reference model and the bound checkers.
+
 Reset from unknown state
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -591,13 +615,13 @@ first row gives the figures before the change. A TNS is given where it is negati
      - +1.4
    * - cmd_parse
      - PF
-     - f13b0b8
-     - 95,112
-     - 13,774.5
+     - 74d947b
+     - 96,009
+     - 13,833.9
      - 129
-     - +113.0
+     - +126.6
      - +77.9
-     - +414.6
+     - +425.5
      - +19.3
    * - prp_walk
      - PF
@@ -611,7 +635,7 @@ first row gives the figures before the change. A TNS is given where it is negati
      - +13.4
    * - prp_walk
      - PF
-     - be73727
+     - 74d947b
      - 106,918
      - 14,291.1
      - 20
@@ -621,7 +645,7 @@ first row gives the figures before the change. A TNS is given where it is negati
      - +13.4
    * - rd_mover
      - PF
-     - c1d7a59
+     - 74d947b
      - 66,986
      - 9,015.1
      - 24
@@ -631,13 +655,13 @@ first row gives the figures before the change. A TNS is given where it is negati
      - +13.4
    * - wr_mover
      - PF
-     - c1d7a59
-     - 74,221
-     - 10,541.9
+     - 74d947b
+     - 73,902
+     - 10,530.1
      - 64
-     - +245.4
+     - +338.2
      - +67.6
-     - +531.3
+     - +530.9
      - +7.5
    * - cpl
      - PF
