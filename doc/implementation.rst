@@ -675,13 +675,13 @@ first row gives the figures before the change. A TNS is given where it is negati
      - -1.9
    * - cpl
      - PF
-     - 25500d5
-     - 86,714
-     - 11,714.7
+     - 74d947b
+     - 86,605
+     - 11,669.8
      - 86
-     - +44.1
-     - +78.5
-     - +396.5
+     - +23.4
+     - +79.1
+     - +386.9
      - +14.1
    * - intr
      - PF
