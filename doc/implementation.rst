@@ -595,7 +595,7 @@ first row gives the figures before the change. A TNS is given where it is negati
      - +36.8
    * - sq_fetch
      - PF
-     - c1d7a59
+     - 74d947b
      - 40,839
      - 5,530.6
      - 2
