@@ -459,7 +459,7 @@ Unit netlist against its RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make gl-unit`` synthesizes the error merge alone (``make synth-units SYN_UNITS=err_merge``,
-19,120 cells) and runs its netlist beside its RTL in Verilator for 20,000 cycles
+19,154 cells) and runs its netlist beside its RTL in Verilator for 20,000 cycles
 (``GL_UNIT_CYCLES``) of random source records, drops and output back-pressure. Every output is
 compared in every cycle, the record only while it is valid. The Verilator run writes its inputs and
 the RTL's outputs to a trace, and Icarus Verilog replays the trace on the netlist. Either run fails
@@ -475,6 +475,16 @@ points are left out, because they name RTL signals that the netlist no longer ha
 split into two steps, so that the Verilator front end has freed its memory before the C++ compiler
 starts, and the compiler runs on 2 jobs (``GL_JOBS``) at ``-O1``. Each step prints its wall time
 and the peak memory of its largest process.
+
+The build of the whole PF netlist (544,941 cells) has never finished on the project's machines, and
+it was not started again at the final RTL, because the machine had less than the 10 GB free that
+the build needs to start while the layouts and the whole-build synthesis ran. The two builds of
+``make gl-test-units`` give the scale. Their Verilator step took 100 s at 0.84 GB with 17,548 cells
+in the netlist and 254 s at 1.46 GB with 44,005 cells, so it grows by about 6 s and 23 MB for every
+1,000 cells. At that rate the whole netlist would need about an hour and 13 GB for the Verilator
+step alone, and the C++ compile, which took about half an hour for either build, would grow far
+more. These figures are extrapolated from the two builds and were not measured on the whole
+netlist.
 
 Top-level test with unit netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -528,27 +538,50 @@ Results
      - setup +253.7 ps at WC and +907.8 ps at BC, TNS 0, hold +47.8 ps at WC and -1.9 ps at BC
        (TNS -233.0 ps, the completion engine's staged context RAM writes into the macro data pins)
      - ``make synth-pf``
-   * - error merge netlist against its RTL (19,120 cells)
-     - all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out
-       (7.0 minutes for both builds and runs, 0.50 GB at most)
-     - ``make gl-unit``
    * - PF netlist for the gate-level checks (RTL of commit c1d7a59)
      - 544,941 standard cells and 385 macros
      - ``make synth-pf``, counted by ``make gl-reset``
+   * - error merge netlist against its RTL (RTL of commit 74d947b, 19,154 cells)
+     - all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out
+       (984 s for both builds and runs, 0.49 GB at most)
+     - ``make gl-unit``
+   * - ``first_release_rw`` seed 1 with the host port netlist (17,548 cells, RTL of commit 74d947b)
+     - fails, see below. Verilator 100 s at 0.84 GB, compile at ``-O1`` 1,972 s at 0.67 GB, run to
+       the watchdog 1,113 s
+     - ``make gl-test-units GL_UNITS=host_port``
+   * - ``first_release_rw`` seed 1 with the netlists of the error merge, controller and register
+       block (44,005 cells and 18 macros, RTL of commit 74d947b)
+     - fails, see below. Verilator 254 s at 1.46 GB, compile at ``-O0`` 1,688 s at 0.70 GB
+     - ``make gl-test-units GL_UNITS="err_merge ctrl regs"
+       GL_CXX_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"``
    * - reset of the PF netlist from unknown state in Icarus Verilog
      - every control output 0 or 1 in all 201 samples, at the end of reset and on each of the 200
        cycles after it; compile 200 s at 6.31 GB, simulation 205 s at 2.31 GB
      - ``make gl-reset``
 
-The layouts are given in the layout section. The first-release test on the PF netlist
-(``make gl-test``) had not finished its Verilator build when these results were recorded, so it has
-no result.
+The layouts are given in the layout section. The first-release test on the whole PF netlist
+(``make gl-test``) has no result, for the reasons given under the top-level test. Both runs of
+``make gl-test-units`` failed where the RTL test passes. The RTL run of ``first_release_rw`` seed 1
+(``make test``, with the RTL and testbench of commit 74d947b) ends with 0 errors after 99,889
+cycles, 320 commands and 32 admin commands, and its controller is ready at cycle 1,890.
+
+With the host port netlist, the controller is ready at cycle 1,890 as in the RTL. The first fetch
+of the admin queue then fails the fetcher's bound check ``a_r_last_matches_length`` ("RLAST at beat
+1 of a 1-entry read") at cycle 2,434. The admin command (CID c24f, opcode 05h) is never completed,
+and the run stops at the 2,000,000-cycle watchdog. With the netlists of the error merge, the
+controller and the register block, the controller is ready at cycle 1,619 instead of 1,890. The
+admin queue doorbell is rung, but no fetch read follows, and the run was stopped at cycle 120,021
+after the test reported the command stuck at cycle 60,021. Neither failure has been traced to its
+cause. ``GL_SHADOW=1`` runs the unit's RTL beside its netlist to find the first output that
+differs.
 
 Each unit below was synthesized alone at the size that its build gives it and timed with the
 whole build's script, so the slacks are in ps after driver resizing with the 30% port budgets.
 Every row is measured by ``make synth-units SYN_UNITS=<unit>``, with ``SYN_BUILD=sriov`` for the
 SR-IOV rows, on the RTL of the commit given. A unit with two rows was changed for timing, and its
-first row gives the figures before the change. A TNS is given where it is negative.
+first row gives the figures before the change. A TNS is given where it is negative. Every PF unit
+was run again at the final RTL (commit 74d947b), one unit at a time on 2 cores, and meets setup and
+hold at both corners. The SR-IOV rows were not run again at that commit.
 
 .. list-table:: Units synthesized alone (``make synth-units``)
    :header-rows: 1
@@ -890,7 +923,13 @@ The arbiter at SR-IOV size failed on paths from ``ctrl_all_fn_state`` through th
 and the grant into its tag promises. Each pool now adds the claim of the picked function's offer
 ahead of the grant, which only selects between the two counts. The arbiter then meets setup at SR-IOV size
 by 59.4 ps at WC, with its worst path from ``parse_arb_entry_done_valid`` into the outstanding
-limit register (``io_limit_s1``). Its PF size was not run again after the change.
+limit register (``io_limit_s1``). At PF size it meets setup by 272.7 ps at WC at the final RTL,
+with 14,077 cells.
+
+At the final RTL two PF units have the least setup margin alone at WC. The host port has
++19.4 ps from the interrupt block's AW request to ``hport_cpl_aw_ready``, and the completion engine
++23.4 ps from ``ctrl_all_fn_state`` to ``cpl_ctrl_fn_idle``. Both are paths from an input to an
+output of the unit, which the 30% port budgets make tighter than they are in the build.
 
 The host port at SR-IOV size misses by 9.1 ps on one path, from the fetcher's function through the
 bus master enable lookup and the read arbitration to the walker's ready output, whose net also
