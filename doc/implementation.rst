@@ -476,9 +476,10 @@ split into two steps, so that the Verilator front end has freed its memory befor
 starts, and the compiler runs on 2 jobs (``GL_JOBS``) at ``-O1``. Each step prints its wall time
 and the peak memory of its largest process.
 
-The build of the whole PF netlist (544,941 cells) has never finished on the project's machines, and
-it was not started again at the final RTL, because the machine had less than the 10 GB free that
-the build needs to start while the layouts and the whole-build synthesis ran. The two builds of
+The build of the whole PF netlist (544,941 cells at commit c1d7a59) has never finished on the
+project's machines. It was not started at the final RTL, because no whole-build netlist of that RTL
+existed yet and because less than 10 GB was free for most of the time while the layouts and the
+whole-build synthesis ran. The two builds of
 ``make gl-test-units`` give the scale. Their Verilator step took 100 s at 0.84 GB with 17,548 cells
 in the netlist and 254 s at 1.46 GB with 44,005 cells, so it grows by about 6 s and 23 MB for every
 1,000 cells. At that rate the whole netlist would need about an hour and 13 GB for the Verilator
