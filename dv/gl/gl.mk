@@ -229,7 +229,7 @@ GL_UNITS_VFLAGS := --cc --exe --main $(GL_VFLAGS) --top-module tb_top -o Vtb_top
 
 # Wrap one unit netlist, synthesizing the unit first when its netlist is missing
 # With GL_SHADOW=1 the wrapper also runs a renamed copy of the unit's RTL on the same inputs and
-# prints the first 40 output differences, to find where a failing run leaves the RTL. The
+# prints the first four differences of each output, to find where a failing run leaves the RTL. The
 # differences are printed only and never change the verdict.
 # The error merge netlist already has its rule from the unit check above.
 define gl_unit_rules

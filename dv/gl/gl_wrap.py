@@ -90,7 +90,7 @@ def shadow_lines(args, module, ports, params, body):
     body.append("  // Compare the outputs with the RTL on every falling edge out of reset")
     for name, _ in outputs:
         body.append(f"  logic [$bits({name})-1:0] shadow_{name};")
-    body.append("  int shadow_reports = 0;")
+    body.append(f"  int shadow_reports[{len(outputs)}];")
     body.append("")
     overrides = ", ".join(f".{name}({name})" for name, _ in params)
     body.append(f"  {module}_rtl #({overrides}) u_shadow (")
@@ -100,12 +100,12 @@ def shadow_lines(args, module, ports, params, body):
     body.append("  );")
     body.append("")
     body.append("  always @(negedge clk) begin")
-    body.append("    if (rst_n && shadow_reports < 40) begin")
-    for name, _ in outputs:
-        body.append(f"      if (shadow_{name} !== {name}) begin")
+    body.append("    if (rst_n) begin")
+    for index, (name, _) in enumerate(outputs):
+        body.append(f"      if (shadow_{name} !== {name} && shadow_reports[{index}] < 4) begin")
         body.append(f"        $display(\"gl shadow: %t {module} {name} RTL %h netlist %h\", $time, "
                     f"shadow_{name}, {name});")
-        body.append("        shadow_reports++;")
+        body.append(f"        shadow_reports[{index}]++;")
         body.append("      end")
     body.append("    end")
     body.append("  end")
