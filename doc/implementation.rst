@@ -479,10 +479,9 @@ and the peak memory of its largest process.
 The build of the whole PF netlist (544,941 cells at commit c1d7a59) has never finished on the
 project's machines. It was not started at the final RTL, because no whole-build netlist of that RTL
 existed yet and because less than 10 GB was free for most of the time while the layouts and the
-whole-build synthesis ran. The two builds of
-``make gl-test-units`` give the scale. Their Verilator step took 100 s at 0.84 GB with 17,548 cells
-in the netlist and 254 s at 1.46 GB with 44,005 cells, so it grows by about 6 s and 23 MB for every
-1,000 cells. At that rate the whole netlist would need about an hour and 13 GB for the Verilator
+whole-build synthesis ran. The two builds of ``make gl-test-units`` give the scale. Their Verilator
+step took 100 s at 0.84 GB with 17,548 cells in the netlist and 254 s at 1.46 GB with 44,005
+cells, so it grows by about 6 s and 23 MB for every 1,000 cells. At that rate the whole netlist would need about an hour and 13 GB for the Verilator
 step alone, and the C++ compile, which took about half an hour for either build, would grow far
 more. These figures are extrapolated from the two builds and were not measured on the whole
 netlist.
@@ -509,7 +508,17 @@ merge the binds into its module only. The build prints how many binds of each fi
 Cover points are counted without line coverage, into ``<test>.dat``. The two build steps, the
 cell models and the compiler settings are those of ``make gl-test``, and each set of units is built
 in a folder of its own in ``build/gl/units``. A run passes on the same verdict as the RTL test,
-that is, 0 errors from the test's checks, the reference model and the bound checkers.
+that is, 0 errors from the test's checks, the reference model and the bound checkers. The compile
+of the RTL part takes most of the build time, so you can shorten it by about a third with
+``GL_CXX_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"`` at the cost of a slower run. ``make gl``
+does not run this target.
+
+To find where a failing run leaves the RTL, set ``GL_SHADOW=1``. Each wrapper then also runs a
+renamed copy of its unit's RTL on the same inputs and prints the first four differences of each
+output on the falling clock edge after reset. These lines never change the verdict. A payload that
+is not qualified by its valid can differ from the start, because the netlist's flops without reset
+start from other values than the RTL's. The build goes to a folder of its own with the suffix
+``-shadow``.
 
 Reset from unknown state
 ~~~~~~~~~~~~~~~~~~~~~~~~
