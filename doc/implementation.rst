@@ -591,7 +591,7 @@ Every row is measured by ``make synth-units SYN_UNITS=<unit>``, with ``SYN_BUILD
 SR-IOV rows, on the RTL of the commit given. A unit with two rows was changed for timing, and its
 first row gives the figures before the change. A TNS is given where it is negative. Every PF unit
 was run again at the final RTL (commit 74d947b), one unit at a time on 2 cores, and meets setup and
-hold at both corners. The SR-IOV rows were not run again at that commit.
+hold at both corners. Of the SR-IOV rows, only those marked 74d947b were run again at that commit.
 
 .. list-table:: Units synthesized alone (``make synth-units``)
    :header-rows: 1
@@ -798,7 +798,7 @@ hold at both corners. The SR-IOV rows were not run again at that commit.
      - +36.1
    * - sq_arb
      - SR-IOV
-     - f1c63ce
+     - 74d947b
      - 66,530
      - 8,359.1
      - 0
