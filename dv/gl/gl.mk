@@ -209,6 +209,11 @@ gl_file_list = $(foreach entry,$(shell sed -e 's|//.*||' -e 's|^-F[[:space:]]*|-
 	$(dir $(1))$(entry))))
 
 GL_UNITS_BAD   := $(filter-out $(MBO_BUILD_UNITS_pf),$(GL_UNITS))
+ifneq ($(filter gl-test-units,$(MAKECMDGOALS)),)
+ifneq ($(GL_UNITS_BAD),)
+$(error gl: $(GL_UNITS_BAD) not a unit of the PF build, choose from $(MBO_BUILD_UNITS_pf))
+endif
+endif
 GL_UNITS_RTL   := $(foreach unit,$(GL_UNITS),$(call gl_unit_rtl,$(unit)))
 GL_UNITS_BOUND := $(sort $(foreach unit,$(GL_UNITS),$(call gl_unit_bound,$(unit))))
 GL_UNITS_WRAP  := $(foreach unit,$(GL_UNITS),$(call gl_unit_wrapper,$(unit)))
@@ -270,7 +275,6 @@ $(GL_UNITS_DIR)/bind/%.sv: $(GL_BIND_SOURCES) $(ROOT)/dv/gl/gl.mk
 	@mv $@.tmp $@
 
 $(GL_UNITS_TB_MK): $(GL_UNITS_WRAP) $(GL_BIND_FILES) $(GL_VL_CELLS) $(TB_DEPS) | gl-cells
-	@test -z "$(GL_UNITS_BAD)" || { echo "gl: $(GL_UNITS_BAD) not a unit of the PF build"; exit 1; }
 	@mkdir -p $(GL_UNITS_TB_DIR)
 	@echo "gl: verilator testbench with netlists of $(or $(GL_UNITS),no unit), log in $(GL_UNITS_TB_DIR)/verilate.log"
 	@$(call gl_timed,$(GL_UNITS_TB_DIR)/verilate.time) $(VERILATOR) $(GL_UNITS_VFLAGS) -Mdir $(GL_UNITS_TB_DIR) \
