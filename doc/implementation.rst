@@ -898,7 +898,7 @@ hold at both corners. Of the SR-IOV rows, only those marked 74d947b were run aga
      - +40.8
    * - fn_arb
      - SR-IOV
-     - 613e186
+     - 74d947b
      - 19,305
      - 2,480.9
      - 0
