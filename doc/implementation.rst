@@ -868,13 +868,13 @@ hold at both corners. Of the SR-IOV rows, only those marked 74d947b were run aga
      - +10.5
    * - host_port
      - SR-IOV
-     - c1d7a59
-     - 43,165
-     - 5,810.9
+     - 74d947b
+     - 43,010
+     - 5,795.3
      - 0
-     - -9.1 (-9.1)
-     - +79.9
-     - +352.6
+     - +4.0
+     - +79.8
+     - +364.4
      - +37.0
    * - ctrl
      - SR-IOV
@@ -947,7 +947,9 @@ selects the address of the grant. Taking the address select from a second copy o
 arbiter cleared the read side, but ``make synth-units SYN_BUILD=sriov SYN_UNITS=host_port`` then
 gave -41.2 ps (TNS -75.2 ps) at WC from the completion engine's AW function to
 ``hport_wr_aw_ready``, because mapping folds the copy into the request nets and buffers them in a
-chain. The copy was therefore removed again.
+chain. The copy was therefore removed again. At the final RTL the host port meets setup alone at
+SR-IOV size by 4.0 ps at WC (43,010 cells), with its worst path from the walker's AR request to
+``hport_fetch_ar_ready``. It has the least margin of every unit run at that commit.
 
 At PF size the parser, the walker, both movers, the completion engine and the fetcher are past the
 40,000 cells of one layout run. The write mover, the fetcher and the walker were not run at SR-IOV
