@@ -854,7 +854,7 @@ Unit netlist against its RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make gl-unit`` synthesizes the error merge alone (``make synth-units SYN_UNITS=err_merge``,
-19,120 cells) and runs its netlist beside its RTL in Verilator for 20,000 cycles
+19,154 cells) and runs its netlist beside its RTL in Verilator for 20,000 cycles
 (``GL_UNIT_CYCLES``) of random source records, drops and output back-pressure. Every output is
 compared in every cycle, the record only while it is valid. The Verilator run writes its inputs and
 the RTL's outputs to a trace, and Icarus Verilog replays the trace on the netlist. Either run fails
@@ -870,6 +870,50 @@ points are left out, because they name RTL signals that the netlist no longer ha
 split into two steps, so that the Verilator front end has freed its memory before the C++ compiler
 starts, and the compiler runs on 2 jobs (``GL_JOBS``) at ``-O1``. Each step prints its wall time
 and the peak memory of its largest process.
+
+The build of the whole PF netlist (544,941 cells at commit c1d7a59) has never finished on the
+project's machines. It was not started at the final RTL, because no whole-build netlist of that RTL
+existed yet and because less than 10 GB was free for most of the time while the layouts and the
+whole-build synthesis ran. The two builds of ``make gl-test-units`` give the scale. Their Verilator
+step took 100 s at 0.84 GB with 17,548 cells in the netlist and 254 s at 1.46 GB with 44,005
+cells, so it grows by about 6 s and 23 MB for every 1,000 cells. At that rate the whole netlist would need about an hour and 13 GB for the Verilator
+step alone, and the C++ compile, which took about half an hour for either build, would grow far
+more. These figures are extrapolated from the two builds and were not measured on the whole
+netlist.
+
+Top-level test with unit netlists
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gl-test-units`` runs the same test on the RTL top with the units named in ``GL_UNITS``
+replaced by their own netlists from ``make synth-units``
+(``build/syn/pf_units/<unit>/results/asap7/<module>/base/1_2_yosys.v``), for example::
+
+   make gl-test-units GL_UNITS="err_merge ctrl host_port"
+
+The rest of the top stays RTL. A unit whose netlist is missing is synthesized first. A unit
+netlist has flat vector ports and no parameters, so it is renamed to ``<module>_gl`` and placed
+behind a wrapper that has the header of the unit's RTL module. The top then instantiates the unit
+with its parameters and struct ports unchanged. The wrapper packs each unpacked array port with
+element 0 in the top bits, as the flow writes it. It stops the run at time 0 when a parameter or a
+port width differs from the size that the unit was synthesized at, which ``syn/units.mk`` gives.
+
+Every bound checker and cover point stays in, except the binds into a replaced unit. For a unit
+with a folder of its own, these are the binds into every module of that folder, and for the error
+merge the binds into its module only. The build prints how many binds of each file it keeps.
+Cover points are counted without line coverage, into ``<test>.dat``. The two build steps, the
+cell models and the compiler settings are those of ``make gl-test``, and each set of units is built
+in a folder of its own in ``build/gl/units``. A run passes on the same verdict as the RTL test,
+that is, 0 errors from the test's checks, the reference model and the bound checkers. The compile
+of the RTL part takes most of the build time, so you can shorten it by about a third with
+``GL_CXX_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"`` at the cost of a slower run. ``make gl``
+does not run this target.
+
+To find where a failing run leaves the RTL, set ``GL_SHADOW=1``. Each wrapper then also runs a
+renamed copy of its unit's RTL on the same inputs and prints the first four differences of each
+output on the falling clock edge after reset. These lines never change the verdict. A payload that
+is not qualified by its valid can differ from the start, because the netlist's flops without reset
+start from other values than the RTL's. The build goes to a folder of its own with the suffix
+``-shadow``.
 
 Reset from unknown state
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -899,27 +943,50 @@ Results
      - setup +253.7 ps at WC and +907.8 ps at BC, TNS 0, hold +47.8 ps at WC and -1.9 ps at BC
        (TNS -233.0 ps, the completion engine's staged context RAM writes into the macro data pins)
      - ``make synth-pf``
-   * - error merge netlist against its RTL (19,120 cells)
-     - all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out
-       (7.0 minutes for both builds and runs, 0.50 GB at most)
-     - ``make gl-unit``
    * - PF netlist for the gate-level checks (RTL of commit c1d7a59)
      - 544,941 standard cells and 385 macros
      - ``make synth-pf``, counted by ``make gl-reset``
+   * - error merge netlist against its RTL (RTL of commit 74d947b, 19,154 cells)
+     - all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out
+       (984 s for both builds and runs, 0.49 GB at most)
+     - ``make gl-unit``
+   * - ``first_release_rw`` seed 1 with the host port netlist (17,548 cells, RTL of commit 74d947b)
+     - fails, see below. Verilator 100 s at 0.84 GB, compile at ``-O1`` 1,972 s at 0.67 GB, run to
+       the watchdog 1,113 s
+     - ``make gl-test-units GL_UNITS=host_port``
+   * - ``first_release_rw`` seed 1 with the netlists of the error merge, controller and register
+       block (44,005 cells and 18 macros, RTL of commit 74d947b)
+     - fails, see below. Verilator 254 s at 1.46 GB, compile at ``-O0`` 1,688 s at 0.70 GB
+     - ``make gl-test-units GL_UNITS="err_merge ctrl regs"
+       GL_CXX_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"``
    * - reset of the PF netlist from unknown state in Icarus Verilog
      - every control output 0 or 1 in all 201 samples, at the end of reset and on each of the 200
        cycles after it; compile 200 s at 6.31 GB, simulation 205 s at 2.31 GB
      - ``make gl-reset``
 
-The layouts are given in the layout section. The first-release test on the PF netlist
-(``make gl-test``) had not finished its Verilator build when these results were recorded, so it has
-no result.
+The layouts are given in the layout section. The first-release test on the whole PF netlist
+(``make gl-test``) has no result, for the reasons given under the top-level test. Both runs of
+``make gl-test-units`` failed where the RTL test passes. The RTL run of ``first_release_rw`` seed 1
+(``make test``, with the RTL and testbench of commit 74d947b) ends with 0 errors after 99,889
+cycles, 320 commands and 32 admin commands, and its controller is ready at cycle 1,890.
+
+With the host port netlist, the controller is ready at cycle 1,890 as in the RTL. The first fetch
+of the admin queue then fails the fetcher's bound check ``a_r_last_matches_length`` ("RLAST at beat
+1 of a 1-entry read") at cycle 2,434. The admin command (CID c24f, opcode 05h) is never completed,
+and the run stops at the 2,000,000-cycle watchdog. With the netlists of the error merge, the
+controller and the register block, the controller is ready at cycle 1,619 instead of 1,890. The
+admin queue doorbell is rung, but no fetch read follows, and the run was stopped at cycle 120,021
+after the test reported the command stuck at cycle 60,021. Neither failure has been traced to its
+cause. ``GL_SHADOW=1`` runs the unit's RTL beside its netlist to find the first output that
+differs.
 
 Each unit below was synthesized alone at the size that its build gives it and timed with the
 whole build's script, so the slacks are in ps after driver resizing with the 30% port budgets.
 Every row is measured by ``make synth-units SYN_UNITS=<unit>``, with ``SYN_BUILD=sriov`` for the
 SR-IOV rows, on the RTL of the commit given. A unit with two rows was changed for timing, and its
-first row gives the figures before the change. A TNS is given where it is negative.
+first row gives the figures before the change. A TNS is given where it is negative. Every PF unit
+was run again at the final RTL (commit 74d947b), one unit at a time on 2 cores, and meets setup and
+hold at both corners. Of the SR-IOV rows, only those marked 74d947b were run again at that commit.
 
 .. list-table:: Units synthesized alone (``make synth-units``)
    :header-rows: 1
@@ -936,17 +1003,17 @@ first row gives the figures before the change. A TNS is given where it is negati
      - BC hold
    * - regs
      - PF
-     - c1d7a59
-     - 14,900
-     - 2,054.1
+     - 74d947b
+     - 15,179
+     - 2,089.9
      - 18
-     - +664.1
-     - +78.6
-     - +954.1
+     - +668.0
+     - +79.2
+     - +951.2
      - +22.2
    * - qctx
      - PF
-     - c1d7a59
+     - 74d947b
      - 17,434
      - 2,296.4
      - 30
@@ -956,17 +1023,17 @@ first row gives the figures before the change. A TNS is given where it is negati
      - +10.5
    * - sq_arb
      - PF
-     - c1d7a59
-     - 15,925
-     - 1,820.9
+     - 74d947b
+     - 14,077
+     - 1,623.2
      - 0
-     - +111.7
-     - +78.1
-     - +684.7
-     - +36.5
+     - +272.7
+     - +79.3
+     - +760.9
+     - +36.8
    * - sq_fetch
      - PF
-     - c1d7a59
+     - 74d947b
      - 40,839
      - 5,530.6
      - 2
@@ -986,13 +1053,13 @@ first row gives the figures before the change. A TNS is given where it is negati
      - +1.4
    * - cmd_parse
      - PF
-     - f13b0b8
-     - 95,112
-     - 13,774.5
+     - 74d947b
+     - 96,009
+     - 13,833.9
      - 129
-     - +113.0
+     - +126.6
      - +77.9
-     - +414.6
+     - +425.5
      - +19.3
    * - prp_walk
      - PF
@@ -1006,7 +1073,7 @@ first row gives the figures before the change. A TNS is given where it is negati
      - +13.4
    * - prp_walk
      - PF
-     - be73727
+     - 74d947b
      - 106,918
      - 14,291.1
      - 20
@@ -1016,7 +1083,7 @@ first row gives the figures before the change. A TNS is given where it is negati
      - +13.4
    * - rd_mover
      - PF
-     - c1d7a59
+     - 74d947b
      - 66,986
      - 9,015.1
      - 24
@@ -1026,13 +1093,13 @@ first row gives the figures before the change. A TNS is given where it is negati
      - +13.4
    * - wr_mover
      - PF
-     - c1d7a59
-     - 74,221
-     - 10,541.9
+     - 74d947b
+     - 73,902
+     - 10,530.1
      - 64
-     - +245.4
+     - +338.2
      - +67.6
-     - +531.3
+     - +530.9
      - +7.5
    * - cpl
      - PF
@@ -1046,37 +1113,37 @@ first row gives the figures before the change. A TNS is given where it is negati
      - -1.9
    * - cpl
      - PF
-     - 25500d5
-     - 86,714
-     - 11,714.7
+     - 74d947b
+     - 86,605
+     - 11,669.8
      - 86
-     - +44.1
-     - +78.5
-     - +396.5
+     - +23.4
+     - +79.1
+     - +386.9
      - +14.1
    * - intr
      - PF
-     - c1d7a59
-     - 26,350
-     - 3,680.8
+     - 74d947b
+     - 25,891
+     - 3,597.9
      - 12
-     - +450.4
+     - +506.4
      - +61.3
-     - +847.1
+     - +880.9
      - +4.5
    * - host_port
      - PF
-     - c1d7a59
-     - 17,459
-     - 2,434.5
+     - 74d947b
+     - 17,548
+     - 2,431.1
      - 0
-     - +90.8
-     - +79.9
-     - +407.4
+     - +19.4
+     - +79.4
+     - +372.3
      - +37.0
    * - ctrl
      - PF
-     - c1d7a59
+     - 74d947b
      - 9,672
      - 1,363.7
      - 0
@@ -1086,14 +1153,14 @@ first row gives the figures before the change. A TNS is given where it is negati
      - +36.6
    * - err_merge
      - PF
-     - c1d7a59
-     - 19,120
-     - 2,662.0
+     - 74d947b
+     - 19,154
+     - 2,669.7
      - 0
-     - +175.6
-     - +82.2
-     - +441.0
-     - +37.8
+     - +87.7
+     - +80.6
+     - +399.4
+     - +37.3
    * - regs
      - SR-IOV
      - c1d7a59
@@ -1126,7 +1193,7 @@ first row gives the figures before the change. A TNS is given where it is negati
      - +36.1
    * - sq_arb
      - SR-IOV
-     - f1c63ce
+     - 74d947b
      - 66,530
      - 8,359.1
      - 0
@@ -1196,13 +1263,13 @@ first row gives the figures before the change. A TNS is given where it is negati
      - +10.5
    * - host_port
      - SR-IOV
-     - c1d7a59
-     - 43,165
-     - 5,810.9
+     - 74d947b
+     - 43,010
+     - 5,795.3
      - 0
-     - -9.1 (-9.1)
-     - +79.9
-     - +352.6
+     - +4.0
+     - +79.8
+     - +364.4
      - +37.0
    * - ctrl
      - SR-IOV
@@ -1226,7 +1293,7 @@ first row gives the figures before the change. A TNS is given where it is negati
      - +40.8
    * - fn_arb
      - SR-IOV
-     - 613e186
+     - 74d947b
      - 19,305
      - 2,480.9
      - 0
@@ -1261,7 +1328,13 @@ The arbiter at SR-IOV size failed on paths from ``ctrl_all_fn_state`` through th
 and the grant into its tag promises. Each pool now adds the claim of the picked function's offer
 ahead of the grant, which only selects between the two counts. The arbiter then meets setup at SR-IOV size
 by 59.4 ps at WC, with its worst path from ``parse_arb_entry_done_valid`` into the outstanding
-limit register (``io_limit_s1``). Its PF size was not run again after the change.
+limit register (``io_limit_s1``). At PF size it meets setup by 272.7 ps at WC at the final RTL,
+with 14,077 cells.
+
+At the final RTL two PF units have the least setup margin alone at WC. The host port has
++19.4 ps from the interrupt block's AW request to ``hport_cpl_aw_ready``, and the completion engine
++23.4 ps from ``ctrl_all_fn_state`` to ``cpl_ctrl_fn_idle``. Both are paths from an input to an
+output of the unit, which the 30% port budgets make tighter than they are in the build.
 
 The host port at SR-IOV size misses by 9.1 ps on one path, from the fetcher's function through the
 bus master enable lookup and the read arbitration to the walker's ready output, whose net also
@@ -1269,7 +1342,9 @@ selects the address of the grant. Taking the address select from a second copy o
 arbiter cleared the read side, but ``make synth-units SYN_BUILD=sriov SYN_UNITS=host_port`` then
 gave -41.2 ps (TNS -75.2 ps) at WC from the completion engine's AW function to
 ``hport_wr_aw_ready``, because mapping folds the copy into the request nets and buffers them in a
-chain. The copy was therefore removed again.
+chain. The copy was therefore removed again. At the final RTL the host port meets setup alone at
+SR-IOV size by 4.0 ps at WC (43,010 cells), with its worst path from the walker's AR request to
+``hport_fetch_ar_ready``. It has the least margin of every unit run at that commit.
 
 At PF size the parser, the walker, both movers, the completion engine and the fetcher are past the
 40,000 cells of one layout run. The write mover, the fetcher and the walker were not run at SR-IOV
