@@ -149,14 +149,14 @@ figures of earlier runs, and their tests passed again in the CI5 run.
 | formal proofs: exactly-once fetch (4 slots, 2 IDs, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 23 passed, 0 failed in 100 s on 8 jobs after the harness builds (CI5); in CI3, one job at a time, `fetch_once` 15 s, `arb_wait_pf` 48 s, `arb_wait_sriov` 76 s, `arb_wait_ring` 49 s; `fetch_reach` reaches the claim that reuses slot 0 at step 12 and its first entry at the parser at step 26 (CI3) | `make formal` |
 | planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors in 9.8 minutes on 8 jobs after the bench builds (CI5) | `make mutants` |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s (not rerun for this release) | `make model` |
-| timing of units synthesized alone (after driver resizing, 30% port budgets, WC and BC) | every PF unit meets setup and hold at both corners alone. The PRP walker had +127.2 ps at WC at commit bd39f6b and +293.9 ps after its valid lookups moved ahead of the mover pick (106,918 cells); its worst path is now the input to output path from `rd_walk_req_valid` to `walk_wr_req_ready`. At SR-IOV size the arbiter went from −59.0 ps to +59.4 ps (66,530 cells), the function arbiter from −137.9 ps to +227.8 ps (19,305 cells) and the parser from −89.8 ps to +72.7 ps at WC. Still failing alone at SR-IOV size: the host port by 9.1 ps from the fetcher's function to the walker's ready output. The write mover, fetcher and walker were not run at SR-IOV size, and the arbiter and host port were not run again at PF size after this release's changes. Each unit's figures and commit are in the results of the implementation guide | `make synth-units`, `make synth-units SYN_BUILD=sriov SYN_UNITS=<unit>` |
-| cells of units synthesized alone at PF size | registers 14,900 (18 macros), queue contexts 17,434 (30), arbiter 15,925, fetcher 40,839 (2), parser 95,112 (129), PRP walker 103,499 (20), read mover 66,986 (24), write mover 74,221 (64), completion engine 86,714 (86), interrupts 26,350 (12), host port 17,459, control 9,672, error merge 19,120; the fetcher, parser, walker, both movers and the completion engine are past the 40,000 cells of one layout run | `make synth-units` |
+| timing of units synthesized alone (after driver resizing, 30% port budgets, WC and BC) at the final RTL (commit 74d947b) | every PF unit meets setup and hold at both corners alone. The least setup margins at WC are the host port (+19.4 ps, from `intr_hport_aw` to `hport_cpl_aw_ready`) and the completion engine (+23.4 ps, from `ctrl_all_fn_state` to `cpl_ctrl_fn_idle`), both paths from an input to an output of the unit, and the least hold margin at BC is the fetcher (+1.4 ps). At SR-IOV size the arbiter has +59.4 ps (66,530 cells), the function arbiter +227.8 ps (19,305 cells) and the host port +4.0 ps (43,010 cells) at WC. The read and write movers were not run at SR-IOV size at this RTL. Each unit's figures are in the results of the implementation guide | `make synth-units`, `make synth-units SYN_BUILD=sriov SYN_UNITS=<unit>` |
+| cells of units synthesized alone at PF size (commit 74d947b) | registers 15,179 (18 macros), queue contexts 17,434 (30), arbiter 14,077, fetcher 40,839 (2), parser 96,009 (129), PRP walker 106,918 (20), read mover 66,986 (24), write mover 73,902 (64), completion engine 86,605 (86), interrupts 25,891 (12), host port 17,548, control 9,672, error merge 19,154; the fetcher, parser, walker, both movers and the completion engine are past the 40,000 cells of one layout run | `make synth-units` |
 | cells of the large units synthesized alone at reduced sizes | parser 89,337 at 256 I/O tags and 73,082 at 32; PRP walker 57,406 (6 macros) at 192 I/O tags and 16 list slots; read mover 56,190 (24) at 256 tags, 41,468 (8) at 256 tags and 16 slots, and 39,594 (8) at 128 tags and 16 slots, its layout size; write mover 62,202 (32) at 16 contexts; completion engine 79,519 (4) at 32 queues and 256 tags | `make pnr-synth-<unit>` |
 | unit layouts at the size of the unit in its build | error merge (RTL of commit 5ffb63b): 18,947 cells (2,753.5 µm²), setup +78.8 ps and hold +91.5 ps at WC, setup +411.5 ps and hold +40.2 ps at BC; host port: 19,842 cells (2,687.2 µm²), +29.7 and +83.2 ps at WC, +357.2 and +37.5 ps at BC; arbiter (`mbo_sq_arb`): 16,709 cells (1,924.7 µm²), +90.2 and +83.1 ps at WC, +678.1 and +37.2 ps at BC; controller: 9,477 cells (1,398.6 µm²), +600.3 and +77.7 ps at WC, +924.9 and +31.9 ps at BC (the last three at the RTL of commit c1d7a59); register block (RTL of commit 499de8e, unchanged since): 14,761 cells (2,139.3 µm²) and 18 macros, +415.1 and +80.2 ps at WC, +810.8 and +19.9 ps at BC (setup, then hold); all five with every net routed and 0 DRC violations. The other units did not finish (see the known issues) | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
 | PF netlist (RTL of commit c1d7a59, 544,941 cells and 385 macros) from unknown values in Icarus Verilog | every valid, ready and `cfg_flr_done` output known in all 201 samples from the end of reset, and the unreset data outputs still unknown at the end of reset; compile 200 s at 6.3 GB, simulation 205 s | `make gl-reset` |
 | error merge netlist against its RTL (19,120 cells) | all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out | `make gl-unit` |
-| synthesized PF build (commit c1d7a59, the RTL at the start of this release's closure work) | 544,941 standard cells (75,998.3 µm²) and 385 macros (87,638.6 µm²) | `make synth-pf` |
-| timing before placement, PF build (commit c1d7a59) | setup +253.7 ps at WC (TNS 0), worst path inside the parser's held-list slots, and +907.8 ps at BC; hold +47.8 ps at WC and −1.9 ps at BC (TNS −233.0 ps), on flops that drive the write-data pins of the completion engine's context register files directly. The previous whole-build run (commit 5e9e98d) missed setup by 266.4 ps at WC on the write mover's chunk buffer read address, which this release registers one cycle ahead of the read | `make synth-pf` |
+| synthesized PF build at the final RTL (commit 74d947b) | 548,243 standard cells (76,269.6 µm²) and 385 macros (87,638.6 µm²) | `make synth-pf` |
+| timing before placement, PF build at the final RTL (commit 74d947b) | setup +173.1 ps at WC (TNS 0), worst path from the controller's function state into the CQ operation register of the queue contexts, and +879.2 ps at BC; hold +54.8 ps at WC and +1.4 ps at BC. The earlier run at commit c1d7a59 had +253.7 ps at WC and missed hold at BC by 1.9 ps on the completion engine's staged context RAM writes, which the RAM wrapper now gates | `make synth-pf` |
 | synthesized SR-IOV build (commit 3ae10be, two releases back) | 724,949 standard cells (98,857 µm²) and 440 macros (80,963 µm²); worst setup slack before placement −169.8 ps at WC (TNS −76.2 ns), from the completion engine's post queue head into the CQ context pipeline, and +801.4 ps at BC; hold +54.8 ps at WC and +1.4 ps at BC | `make synth SYN_BUILD=sriov` |
 
 | requirement target | status |
@@ -184,8 +184,7 @@ serves them.
 | Planted faults leave out the top | `rtl/top` and `rtl/common/asap7` have no share of the 30 faults. A fault in the top would need a top testbench build of 10 to 20 minutes, and the asap7 folder holds macro simulation models. |
 | `make mutants` on a small machine | The 30 faults took 7.8 minutes on 8 jobs of an otherwise idle 8-core machine and 72 minutes on 2 jobs of the same machine under a load of about 24, against an aim of 20 minutes on 2 cores. It has not been timed on a 2-core machine. Every fault build now compiles through ccache. Verilator writes each bench as one flattened model that changes with every fault and names the copy's path, so only the Verilator runtime objects are reused, and they were most of the build: `m30` alone (the runner's command line with `--only m30`, cores 0 and 1) took 11.0 CPU-seconds with the cache filled and 35.0 with it disabled. The check of the named tests on the unmodified tree now runs on `MUTANT_JOBS` instead of one test at a time. |
 | Setup timing of the SR-IOV build | No whole-build synthesis of the SR-IOV build finished in the last two releases, so the last whole-build figure stays −169.8 ps at WC (TNS −76.2 ns, commit 3ae10be, `make synth SYN_BUILD=sriov`). Both of its worst paths are changed in RTL since, and alone at SR-IOV size the completion engine has +200.8 ps at WC. Alone at SR-IOV size the arbiter now meets setup (+59.4 ps at WC, from −59.0 ps), because each tag pool adds the picked function's claim ahead of the grant, and the function arbiter meets it (+227.8 ps, from −137.9 ps), because its underflow flag comes from a flop. The host port still misses by 9.1 ps at WC (TNS −9.1 ps) from the fetcher's function through the bus master enable lookup and the read arbitration to the walker's ready output, whose net also selects the granted address. Two attempts to take the address select off that net were reverted, the second because mapping folded a copy of the client arbiter back into the request nets and the write side then missed by 41.2 ps, so the miss is listed with its best figure. All of these are from `make synth-units SYN_BUILD=sriov`. |
-| PF build timing at the final commit | The whole PF build meets setup at both corners at commit c1d7a59 (`make synth-pf`). No whole-build run covers the final commit. The attempt of this release, at commit 499de8e, was stopped by the machine's memory 35 minutes into synthesis, beside two unit layouts and testbench builds. The walker, arbiter, function arbiter, parser and RAM wrapper changes since c1d7a59 are timed only in unit runs. |
-| Hold of the PF build at the fast corner | The PF build of commit c1d7a59 meets setup at both corners but misses hold at BC by 1.9 ps before clock tree synthesis (TNS −233.0 ps, `make synth`). The flops of the completion engine's staged context RAM write drove the macro data pins directly, against the macro's hold time of 50 ps. The RAM wrapper now gates the staged address and data with the group's write enable, and the completion engine alone has +14.1 ps at BC, but no whole build has run since. Other flops that drive macro pins directly keep 1.4 ps (fetcher) to 13.4 ps at BC in the unit runs. After routing, the four finished unit layouts hold between +31.9 ps (controller) and +40.2 ps (error merge) at BC. |
+| PF build timing at the final commit | The whole PF build at the final RTL meets setup and hold at both corners before placement (`make synth-pf`, see the results). Its hold margin at BC is 1.4 ps before clock tree synthesis, so the layout of the whole build must keep the hold repair of the unit layouts, which routed with +19.9 to +40.2 ps at BC. |
 | Layout | Five units of fourteen are laid out and meet every check, each at the size it has in its build: the error merge, the host port, the arbiter (`mbo_sq_arb` at PF size), the controller and the register block (see the results). The queue contexts' layout was stopped in its detailed router, at 9.3 GB, to leave memory to the suite, and its last figures are those after global routing in the run before (+92.8 ps setup at WC, +10.1 ps hold at BC). The fetcher (40,839 cells alone in the last `make synth-units`, at the limit), the interrupt block and the SR-IOV function arbiter (`fn_arb`) have not been started. The parser, the PRP walker, the write mover and the completion engine stay past the 40,000-cell limit at the smallest sizes measured (see reduced sizes below), and the read mover has a layout size (128 tags, 16 slots, 39,594 cells) that has not been laid out. `make pnr` as a whole has not run. The detailed router took 1.5 to 2 hours and 4.6 to 9.3 GB for the units of 9,000 to 20,000 cells on 3 or 4 threads of a loaded machine, so at most two layouts can run at once on a 23 GB machine with nothing large beside them. At SR-IOV size the arbiter has 66,530 cells, past the limit; the unit list lays out its PF size, and the SR-IOV function arbiter (`fn_arb`) alone. |
 | Gate-level checks | `make gl-reset` passes on the whole PF netlist of `make synth-pf` (commit c1d7a59), and `make gl-unit` shows on the error merge that Verilator and Icarus Verilog run the ASAP7 cell models as the RTL runs. `make gl-test`, the first-release test on the PF netlist in Verilator, has never finished its build, so the first-release test has not passed on a netlist. No netlist of the final commit exists. The top-level testbench now probes the parser's intake inside the DUT, and the netlist build ties that probe off, because a flattened netlist has no unit hierarchy. |
 | Coverage-directed search | `make cdg` ran 50 candidates over 6 generations (56.5 minutes on 2 jobs of a loaded machine) from the suite's coverage at 97ca167, whose RTL matches this release, and gained no branch over the 1,980 of 2,015 PF branches of that baseline. The best fitness came from the closeness term alone (0.969), so no winning knob set is committed. The one committed case, `read_error_offset`, is a failure the search found (see below). The search has run in the PF build only, and the `knobs` test has not run in the SR-IOV build. |
@@ -193,8 +192,12 @@ serves them.
 | Fetcher hand-over to the parser | The fetcher passes entries to the parser in claim order through one port of its single-port entry buffer, and host read beats always win that port. Under the load of `top_parse_admin_fair_s1` the port gives about one entry every four cycles, and one burst of read beats left both parser outputs idle for about 70 cycles. A command stream held by its sink can also fill the parser's I/O credit and so hold up admin entries that wait behind it in the fetcher, although the ordering table of the specification says that a held output does not delay the other. The test counts an entry as waiting only while the parser holds it (from six cycles after the parser takes it until it leaves on its output), and it passes its bound of 4 cycles with that count. |
 | Suite and CI time | `.ci/run` (CI5) took 57.3 minutes on the 8-core machine, with its lint, elaboration and builds on 6 jobs and a whole-build synthesis and, for its first 20 minutes, a unit layout beside it. The earlier run (CI3) took 62.6 minutes and about 318 CPU-minutes: 238 to the end of `make test` (93 of them in tests, the rest in lint, elaboration and the builds of three top-level testbenches and the unit benches) and 76 for coverage, formal and mutants. Since then every Verilator build compiles through ccache, the testbench builds start ahead of the unit benches, `make formal` runs one job per core, `.ci/run` runs `make coverage` in the same make as `make formal`, and the mutant runner checks its tests on all its jobs. A timed run of `.ci/run` on a clean clone of commit 78e5390 with an empty HOME, pinned to cores 0 and 1 (`taskset -c 0,1`, so that `nproc` gave 2) while layouts and other builds ran on the other six cores, passed lint and elaboration in 4.6 minutes. Its three top-level testbench builds then ran 61 minutes (the PF build with coverage finished after 43 minutes and the uninstrumented PF build after 62), and the machine's memory then stopped the compiler of the SR-IOV testbench, so the run ended after 68 minutes before any test ran. The 2-core time is therefore not measured to the end. From the parts measured it is past 100 minutes, because the testbench builds alone take about an hour on 2 cores, and the PF build with coverage compiles two class files of 18.7 MB and 16.1 MB of C++ at `-O2`. The compiler level of those builds is the main lever left, and its cost in test run time has not been measured. |
 | `rtl/top/mbo_nvme.sv` size | The top (976 lines) holds only the unit instances and their connections. The controller's `queue_index` function is written in both `mbo_ctrl_engine` and `mbo_ctrl_fwc`, because it depends on a module parameter. |
-| Reduced sizes of the large units | The parser, PRP walker, read mover, write mover and completion engine take size parameters for layout (see the implementation guide), and their benches run once more at a reduced size in `make test`. Only the read mover gets under 40,000 cells (39,594 at 128 tags and 16 read slots). The smallest sizes measured give 73,082 cells for the parser (32 I/O tags), 57,406 for the walker (192 I/O tags, 16 list slots), 62,202 for the write mover (16 contexts) and 79,519 for the completion engine (32 queues, 256 tags), all from `make pnr-synth-<unit>`, because their entry copies, list cache, write tracking and data paths do not shrink with those counts. The walker's 16 slots are the fewest whose list cache still maps to the 256x256 macro, and fewer need another macro shape in the flow configuration. A tag at or above a reduced tag count is moved by the read mover but cannot be stopped, and must never reach a reduced completion engine. The walker's reduced benches give their sizes by hand, in step with `syn/units.mk`, and no size that is not a power of two was run. The slot fields of the package structs keep their full width at every size. |
+| Reduced sizes and pieces of the large units | The parser, PRP walker, read mover, write mover and completion engine take size parameters for layout, and their benches run once more at a reduced size in `make test`. Only the read mover gets under 40,000 cells (39,594 at 128 tags and 16 read slots). As a second attempt the parser, the write mover and the completion engine are split into pieces, each laid out alone and each under 40,000 cells at PF size (`make pnr-synth-<unit>_<piece>`, see the implementation guide). The logic outside the pieces (27,375 cells in the parser at 32 tags, 3,214 in the write mover, 26,965 in the completion engine) is counted with one piece for the limit but is not placed in any piece run, and no timing across the piece boundaries is checked. The write mover's request piece misses setup alone by 161.4 ps at WC (`make pnr-time-wr_mover_req`), on the path from the walker's response valid to its `desc_in` output, which inside the unit ends at the W queue flop with 1,217 ps to spare, so the cut needs a register on `desc_in` or the W queue in the same piece. The walker's list block alone has 44,317 cells at 16 slots and no submodule large enough to take out, so after two attempts the walker has no layout plan, and its best figure is 57,406 cells at 192 I/O tags and 16 list slots (`make pnr-synth-prp_walk`). Fewer slots need the 64x256 macro shape in the flow configuration and a bench at 8 slots. The slot fields of the package structs keep their full width at every size. |
 | Outputs kept for checkers | The function arbiter's `fn_underflow` output is read only by its bound checker, so a unit synthesis times it as a real output. It now comes from a flop. The host port's new grant checker (`mbo_host_port_grant_sva`) and the MSI-X merge tests were not run against a planted fault. |
 | Model scans and Verilator | Verilator 5.052 compiled an increment inside a declaration's initializer in the arbitration model's doorbell scan so that a later loop ran only once in a test, and the model's free-tag floor then never saw a freed tag. Both scans of that model now step their index in a statement of their own. Increments inside other expressions of the testbench (the scoreboard's log scans and the host driver's ring writes) were not checked for the same fault. |
 | Reference model gaps | The model does not predict the error of a chain pointer that is not qword aligned, which `top_cover_chain_errors_s1` sets by hand. It reports the list error code of the earliest failed slot, while the specification reports the first error in time, and the two can differ when one command has both a list read error and a bad entry. The data of `tuser` beats after a list error is not checked, because the specification does not define it. The model's MSI-X time window ends at the due cycle plus one tick, 16 cycles and the vector count, and its unmask window opens 10 cycles before the register write returns, so an early message after an unmask is caught only by the message count. |
+| Read mover stops during a drain | The specification lets a stopped command send the beats already read, then one beat with tuser and TLAST. The read mover bench now checks that no data beat after a stop carries bytes whose host read had not returned at the stop, and that a command stopped with data unread ends with tuser. When every read of a command has returned before its stop but its beats have not all left, a design that ignored the stop would send the whole command with a plain TLAST and no check at the ports would fail it, because the specification sets no limit on the beats that may still leave after a stop (the design sends up to about four). The walker cut check counts beats of issued reads as already read, and the stop check only returned data, so the specification should say which it means. |
+| Disable before CSTS.RDY clears | The scoreboard checks host accesses only after CSTS.RDY clears. Nothing checks that no command, CQE or MSI-X write starts between the CC.EN write and the start of the disable, because the specification gives no latency for it; `top_review_disable_inflight_s1` counts such starts (0) without judging them. |
+| Data frames of commands lost in a disable | The host driver does not return the data frames of commands lost in a disable to its pool, so a test with many disables can run out of frames and stall its traffic without a failure. `top_review_disable_inflight_s1` holds 8,192 frames for its six disables. |
+| Gate-level runs with unit netlists | `make gl-test-units` builds the top-level testbench with chosen units replaced by their own netlists behind a wrapper with the RTL header. `first_release_rw` seed 1 fails with the host port netlist (the fetcher's `a_r_last_matches_length` fires on the first admin fetch at cycle 2,434 and one admin command never completes) and with the error merge, controller and register block netlists (the controller is ready at cycle 1,619 instead of 1,890, and no fetch follows the admin doorbell), where the RTL passes. In a side-by-side bench the host port and controller netlists equal their RTL over 20,000 cycles, and the register block netlist differs from its RTL from cycle 6 under random AXI4-Lite inputs, which may break the protocol. The cause is not found, and a simulation race between RTL flops and the zero-delay cell models is not ruled out. |
 | Unhit cover points | 7 of the 298 cover points were not hit by the suite (CI5), each with its reason in `dv/coverage/exclusions.txt`. Three (a failed function going straight to off, and its two crosses) cannot occur, because the disable passes through disabling. `top_cover_chain_errors_s1` now passes, so the two points of its own (`c_bad_chain` and `c_read_error_chain`) are hit and their exclusions are removed. Four need a change of state in a window of one to a few cycles that no test times (a CQE event as its function starts to stop, another function's grant in the one cycle a function sits at its limit, a list lookup as its command closes, a claim as its SQ's context changes). The eight tests that run on the uninstrumented build (the three depth-32 read tests, `perf_rand_read`, `coal_load`, `arb_wrr_shares`, `arb_rr_bound` and `disable_list_leak`) are not in the coverage figure; leaving them out of the previous run's data gave the same figures. |
