@@ -152,8 +152,8 @@ figures of earlier runs, and their tests passed again in the CI5 run.
 | timing of units synthesized alone (after driver resizing, 30% port budgets, WC and BC) at the final RTL (commit 74d947b) | every PF unit meets setup and hold at both corners alone. The least setup margins at WC are the host port (+19.4 ps, from `intr_hport_aw` to `hport_cpl_aw_ready`) and the completion engine (+23.4 ps, from `ctrl_all_fn_state` to `cpl_ctrl_fn_idle`), both paths from an input to an output of the unit, and the least hold margin at BC is the fetcher (+1.4 ps). At SR-IOV size the arbiter has +59.4 ps (66,530 cells), the function arbiter +227.8 ps (19,305 cells) and the host port +4.0 ps (43,010 cells) at WC. The read and write movers were not run at SR-IOV size at this RTL. Each unit's figures are in the results of the implementation guide | `make synth-units`, `make synth-units SYN_BUILD=sriov SYN_UNITS=<unit>` |
 | cells of units synthesized alone at PF size (commit 74d947b) | registers 15,179 (18 macros), queue contexts 17,434 (30), arbiter 14,077, fetcher 40,839 (2), parser 96,009 (129), PRP walker 106,918 (20), read mover 66,986 (24), write mover 73,902 (64), completion engine 86,605 (86), interrupts 25,891 (12), host port 17,548, control 9,672, error merge 19,154; the fetcher, parser, walker, both movers and the completion engine are past the 40,000 cells of one layout run | `make synth-units` |
 | cells of the large units synthesized alone at reduced sizes | parser 89,337 at 256 I/O tags and 73,082 at 32; PRP walker 57,406 (6 macros) at 192 I/O tags and 16 list slots; read mover 56,190 (24) at 256 tags, 41,468 (8) at 256 tags and 16 slots, and 39,594 (8) at 128 tags and 16 slots, its layout size; write mover 62,202 (32) at 16 contexts; completion engine 79,519 (4) at 32 queues and 256 tags | `make pnr-synth-<unit>` |
-| unit layouts at the size of the unit in its build | error merge (RTL of commit 5ffb63b): 18,947 cells (2,753.5 µm²), setup +78.8 ps and hold +91.5 ps at WC, setup +411.5 ps and hold +40.2 ps at BC; host port: 19,842 cells (2,687.2 µm²), +29.7 and +83.2 ps at WC, +357.2 and +37.5 ps at BC; arbiter (`mbo_sq_arb`): 16,709 cells (1,924.7 µm²), +90.2 and +83.1 ps at WC, +678.1 and +37.2 ps at BC; controller: 9,477 cells (1,398.6 µm²), +600.3 and +77.7 ps at WC, +924.9 and +31.9 ps at BC (the last three at the RTL of commit c1d7a59); register block (RTL of commit 499de8e, unchanged since): 14,761 cells (2,139.3 µm²) and 18 macros, +415.1 and +80.2 ps at WC, +810.8 and +19.9 ps at BC (setup, then hold); all five with every net routed and 0 DRC violations. The other units did not finish (see the known issues) | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
-| PF netlist (RTL of commit c1d7a59, 544,941 cells and 385 macros) from unknown values in Icarus Verilog | every valid, ready and `cfg_flr_done` output known in all 201 samples from the end of reset, and the unreset data outputs still unknown at the end of reset; compile 200 s at 6.3 GB, simulation 205 s | `make gl-reset` |
+| unit layouts at the size of the unit in its build | error merge (RTL of commit 5ffb63b): 18,947 cells (2,753.5 µm²), setup +78.8 ps and hold +91.5 ps at WC, setup +411.5 ps and hold +40.2 ps at BC; host port: 19,842 cells (2,687.2 µm²), +29.7 and +83.2 ps at WC, +357.2 and +37.5 ps at BC; arbiter (`mbo_sq_arb`): 16,709 cells (1,924.7 µm²), +90.2 and +83.1 ps at WC, +678.1 and +37.2 ps at BC; controller: 9,477 cells (1,398.6 µm²), +600.3 and +77.7 ps at WC, +924.9 and +31.9 ps at BC (the last three at the RTL of commit c1d7a59); register block (RTL of commit 499de8e, unchanged since): 14,761 cells (2,139.3 µm²) and 18 macros, +415.1 and +80.2 ps at WC, +810.8 and +19.9 ps at BC (setup, then hold); queue contexts (RTL of commit 499de8e, unchanged since): 18,577 cells (2,484.4 µm²) and 30 macros, +134.6 and +79.7 ps at WC, +464.4 and +11.2 ps at BC; all six with every net routed and 0 DRC violations. The other units are not laid out (see the known issues) | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
+| PF netlist at the final RTL (commit 74d947b, 548,243 cells and 385 macros) from unknown values in Icarus Verilog | every valid, ready and `cfg_flr_done` output known in all 201 samples from the end of reset, and the unreset data outputs still unknown at the end of reset; compile 171 s at 6.35 GB, simulation 188 s at 2.32 GB | `make gl-reset` |
 | error merge netlist against its RTL (19,120 cells) | all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out | `make gl-unit` |
 | synthesized PF build at the final RTL (commit 74d947b) | 548,243 standard cells (76,269.6 µm²) and 385 macros (87,638.6 µm²) | `make synth-pf` |
 | timing before placement, PF build at the final RTL (commit 74d947b) | setup +173.1 ps at WC (TNS 0), worst path from the controller's function state into the CQ operation register of the queue contexts, and +879.2 ps at BC; hold +54.8 ps at WC and +1.4 ps at BC. The earlier run at commit c1d7a59 had +253.7 ps at WC and missed hold at BC by 1.9 ps on the completion engine's staged context RAM writes, which the RAM wrapper now gates | `make synth-pf` |
@@ -185,8 +185,8 @@ serves them.
 | `make mutants` on a small machine | The 30 faults took 7.8 minutes on 8 jobs of an otherwise idle 8-core machine and 72 minutes on 2 jobs of the same machine under a load of about 24, against an aim of 20 minutes on 2 cores. It has not been timed on a 2-core machine. Every fault build now compiles through ccache. Verilator writes each bench as one flattened model that changes with every fault and names the copy's path, so only the Verilator runtime objects are reused, and they were most of the build: `m30` alone (the runner's command line with `--only m30`, cores 0 and 1) took 11.0 CPU-seconds with the cache filled and 35.0 with it disabled. The check of the named tests on the unmodified tree now runs on `MUTANT_JOBS` instead of one test at a time. |
 | Setup timing of the SR-IOV build | No whole-build synthesis of the SR-IOV build finished in the last two releases, so the last whole-build figure stays −169.8 ps at WC (TNS −76.2 ns, commit 3ae10be, `make synth SYN_BUILD=sriov`). Both of its worst paths are changed in RTL since, and alone at SR-IOV size the completion engine has +200.8 ps at WC. Alone at SR-IOV size the arbiter now meets setup (+59.4 ps at WC, from −59.0 ps), because each tag pool adds the picked function's claim ahead of the grant, and the function arbiter meets it (+227.8 ps, from −137.9 ps), because its underflow flag comes from a flop. The host port still misses by 9.1 ps at WC (TNS −9.1 ps) from the fetcher's function through the bus master enable lookup and the read arbitration to the walker's ready output, whose net also selects the granted address. Two attempts to take the address select off that net were reverted, the second because mapping folded a copy of the client arbiter back into the request nets and the write side then missed by 41.2 ps, so the miss is listed with its best figure. All of these are from `make synth-units SYN_BUILD=sriov`. |
 | PF build timing at the final commit | The whole PF build at the final RTL meets setup and hold at both corners before placement (`make synth-pf`, see the results). Its hold margin at BC is 1.4 ps before clock tree synthesis, so the layout of the whole build must keep the hold repair of the unit layouts, which routed with +19.9 to +40.2 ps at BC. |
-| Layout | Five units of fourteen are laid out and meet every check, each at the size it has in its build: the error merge, the host port, the arbiter (`mbo_sq_arb` at PF size), the controller and the register block (see the results). The queue contexts' layout was stopped in its detailed router, at 9.3 GB, to leave memory to the suite, and its last figures are those after global routing in the run before (+92.8 ps setup at WC, +10.1 ps hold at BC). The fetcher (40,839 cells alone in the last `make synth-units`, at the limit), the interrupt block and the SR-IOV function arbiter (`fn_arb`) have not been started. The parser, the PRP walker, the write mover and the completion engine stay past the 40,000-cell limit at the smallest sizes measured (see reduced sizes below), and the read mover has a layout size (128 tags, 16 slots, 39,594 cells) that has not been laid out. `make pnr` as a whole has not run. The detailed router took 1.5 to 2 hours and 4.6 to 9.3 GB for the units of 9,000 to 20,000 cells on 3 or 4 threads of a loaded machine, so at most two layouts can run at once on a 23 GB machine with nothing large beside them. At SR-IOV size the arbiter has 66,530 cells, past the limit; the unit list lays out its PF size, and the SR-IOV function arbiter (`fn_arb`) alone. |
-| Gate-level checks | `make gl-reset` passes on the whole PF netlist of `make synth-pf` (commit c1d7a59), and `make gl-unit` shows on the error merge that Verilator and Icarus Verilog run the ASAP7 cell models as the RTL runs. `make gl-test`, the first-release test on the PF netlist in Verilator, has never finished its build, so the first-release test has not passed on a netlist. No netlist of the final commit exists. The top-level testbench now probes the parser's intake inside the DUT, and the netlist build ties that probe off, because a flattened netlist has no unit hierarchy. |
+| Layout | Six units of fourteen are laid out and meet every check, each at the size it has in its build: the error merge, the host port, the arbiter (`mbo_sq_arb` at PF size), the controller, the register block and the queue contexts (see the results). The fetcher (40,839 cells alone, at the limit), the interrupt block (25,891), the SR-IOV function arbiter (`fn_arb`, 19,305) and the read mover at its layout size (39,594 cells at 128 tags and 16 slots) fit one run but have not been laid out. The parser, the write mover and the completion engine are to be laid out in 3, 5 and 5 pieces (see reduced sizes and pieces below), and no piece has been laid out. The walker has no layout plan after two attempts, and its best figure is given there. `make pnr` as a whole has not run, so the figures come from `make pnr-<unit>` runs and `make pnr-report`, with each unit's commit in the results. The queue contexts took 3.4 hours of flow steps and peaked at 9.8 GB in the detailed router, and the other units of 9,000 to 20,000 cells took 1.5 to 3 hours and 4.6 to 9.3 GB, so at most two layouts can run at once on a 23 GB machine with nothing large beside them. At SR-IOV size the arbiter has 66,530 cells, past the limit, so the unit list lays out its PF size, and the SR-IOV function arbiter (`fn_arb`) alone. |
+| Gate-level checks | `make gl-reset` passes on the whole PF netlist at the final RTL (548,243 cells), and `make gl-unit` shows on the error merge that Verilator and Icarus Verilog run the ASAP7 cell models as the RTL runs. `make gl-test`, the first-release test on the whole PF netlist in Verilator, was not run at the final RTL, and no earlier build of it finished. From the two unit-netlist builds its Verilator step alone would take about an hour and 13 GB (an estimate, not measured). The runs of `make gl-test-units` with unit netlists in the RTL top fail (see the row on them), so the first-release test has not passed on any netlist. The top-level testbench probes the parser's intake inside the DUT, and the netlist builds tie that probe off, because a flattened netlist has no unit hierarchy. |
 | Coverage-directed search | `make cdg` ran 50 candidates over 6 generations (56.5 minutes on 2 jobs of a loaded machine) from the suite's coverage at 97ca167, whose RTL matches this release, and gained no branch over the 1,980 of 2,015 PF branches of that baseline. The best fitness came from the closeness term alone (0.969), so no winning knob set is committed. The one committed case, `read_error_offset`, is a failure the search found (see below). The search has run in the PF build only, and the `knobs` test has not run in the SR-IOV build. |
 | Reach of the formal proofs | The grant-wait proofs are bounded at 24 cycles. The PF group ring is proved at two groups of two SQs (`arb_wait_ring`), and the SR-IOV function ring at two functions of two SQs. The exactly-once fetch proof is unbounded, and no cover shows every slot reused twice, because that cover needs about 55 cycles and was still at step 42 after 14 minutes. |
 | Fetcher hand-over to the parser | The fetcher passes entries to the parser in claim order through one port of its single-port entry buffer, and host read beats always win that port. Under the load of `top_parse_admin_fair_s1` the port gives about one entry every four cycles, and one burst of read beats left both parser outputs idle for about 70 cycles. A command stream held by its sink can also fill the parser's I/O credit and so hold up admin entries that wait behind it in the fetcher, although the ordering table of the specification says that a held output does not delay the other. The test counts an entry as waiting only while the parser holds it (from six cycles after the parser takes it until it leaves on its output), and it passes its bound of 4 cycles with that count. |
