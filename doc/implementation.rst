@@ -758,6 +758,16 @@ clock tree synthesis and timing repair add. Slack is in ps.
      - +19.9
      - 0
      - 0
+   * - qctx
+     - 499de8e
+     - 18,577
+     - 2,484.4
+     - +134.6
+     - +79.7
+     - +464.4
+     - +11.2
+     - 0
+     - 0
 
 The worst setup path of the host port is the combinational path from the read mover's AR request
 (``rd_hport_ar``) to the fetcher's AR ready (``hport_fetch_ar_ready``), which has 695.6 ps between
@@ -872,9 +882,9 @@ starts, and the compiler runs on 2 jobs (``GL_JOBS``) at ``-O1``. Each step prin
 and the peak memory of its largest process.
 
 The build of the whole PF netlist (544,941 cells at commit c1d7a59) has never finished on the
-project's machines. It was not started at the final RTL, because no whole-build netlist of that RTL
-existed yet and because less than 10 GB was free for most of the time while the layouts and the
-whole-build synthesis ran. The two builds of ``make gl-test-units`` give the scale. Their Verilator
+project's machines. It was not started at the final RTL, because the netlist of that RTL (548,243
+cells) came out of ``make synth-pf`` late in the release work, and less than 10 GB was free for
+most of the time while the layouts and the whole-build synthesis ran. The two builds of ``make gl-test-units`` give the scale. Their Verilator
 step took 100 s at 0.84 GB with 17,548 cells in the netlist and 254 s at 1.46 GB with 44,005
 cells, so it grows by about 6 s and 23 MB for every 1,000 cells. At that rate the whole netlist would need about an hour and 13 GB for the Verilator
 step alone, and the C++ compile, which took about half an hour for either build, would grow far
@@ -936,15 +946,20 @@ Results
    * - figure
      - result
      - measured by
-   * - synthesized PF build (RTL of commit c1d7a59)
-     - 544,941 standard cells (75,998.3 um2) and 385 macros (87,638.6 um2)
+   * - synthesized PF build (RTL of commit 74d947b)
+     - 548,243 standard cells (76,269.6 um2) and 385 macros (87,638.6 um2)
+     - ``make synth-pf``
+   * - timing of the synthesized PF build before placement (RTL of commit 74d947b)
+     - setup +173.1 ps at WC and +879.2 ps at BC, TNS 0, hold +54.8 ps at WC and +1.4 ps at BC;
+       the worst WC path runs from the controller's function state into the CQ operation register
+       of the queue contexts
      - ``make synth-pf``
    * - timing of the synthesized PF build before placement (RTL of commit c1d7a59)
      - setup +253.7 ps at WC and +907.8 ps at BC, TNS 0, hold +47.8 ps at WC and -1.9 ps at BC
        (TNS -233.0 ps, the completion engine's staged context RAM writes into the macro data pins)
      - ``make synth-pf``
-   * - PF netlist for the gate-level checks (RTL of commit c1d7a59)
-     - 544,941 standard cells and 385 macros
+   * - PF netlist for the gate-level checks (RTL of commit 74d947b)
+     - 548,243 standard cells and 385 macros
      - ``make synth-pf``, counted by ``make gl-reset``
    * - error merge netlist against its RTL (RTL of commit 74d947b, 19,154 cells)
      - all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out
@@ -959,9 +974,9 @@ Results
      - fails, see below. Verilator 254 s at 1.46 GB, compile at ``-O0`` 1,688 s at 0.70 GB
      - ``make gl-test-units GL_UNITS="err_merge ctrl regs"
        GL_CXX_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"``
-   * - reset of the PF netlist from unknown state in Icarus Verilog
+   * - reset of the PF netlist (RTL of commit 74d947b) from unknown state in Icarus Verilog
      - every control output 0 or 1 in all 201 samples, at the end of reset and on each of the 200
-       cycles after it; compile 200 s at 6.31 GB, simulation 205 s at 2.31 GB
+       cycles after it; compile 171 s at 6.35 GB, simulation 188 s at 2.32 GB
      - ``make gl-reset``
 
 The layouts are given in the layout section. The first-release test on the whole PF netlist
