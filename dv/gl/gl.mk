@@ -32,8 +32,12 @@ GL_MACRO_MODELS := $(addprefix $(ROOT)/rtl/common/asap7/,$(shell cat $(ROOT)/rtl
 # Verilator ignores timing checks, so a notifier never changes and those rows never match. Kept,
 # they give every flop a trigger of its own, and the build time then grows far faster than the
 # flop count.
+# The copy also puts flop modules with nonblocking updates in place of the flop primitives.
+# Verilator schedules a flop primitive apart from the RTL flops and updates its output at once, so
+# depending on the design a flop of either kind can sample a value that another has already
+# updated at the same edge.
 GL_VL_CELL_DIR := $(GL_DIR)/cells
-GL_VL_CELLS    := $(addprefix $(GL_VL_CELL_DIR)/,$(notdir $(GL_CELL_MODELS)))
+GL_VL_CELLS    := $(addprefix $(GL_VL_CELL_DIR)/,$(notdir $(GL_CELL_MODELS))) $(ROOT)/dv/gl/gl_cell_flops.sv
 
 GL_VFLAGS := --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique --timescale 1ps/1ps
@@ -63,10 +67,13 @@ gl-cells:
 	@test -n "$(GL_CELL_MODELS)" -a -f $(GL_CELL_EMPTY) || \
 		{ echo "gl: ASAP7 cell models missing in $(GL_CELL_DIR)"; exit 1; }
 
-$(GL_VL_CELL_DIR)/%.v: $(GL_CELL_DIR)/%.v | gl-cells
+$(GL_VL_CELL_DIR)/%.v: $(GL_CELL_DIR)/%.v $(ROOT)/dv/gl/gl.mk | gl-cells
 	@mkdir -p $(@D)
-	@sed -E '/^\s*\*(\s+\?)+\s*:\s*\?\s*:\s*x;/d' $< > $@.tmp
+	@sed -E -e '/^\s*\*(\s+\?)+\s*:\s*\?\s*:\s*x;/d' \
+		-e 's/^(\s*)altos_dff \(/\1mbo_gl_dff u_dff (/' \
+		-e 's/^(\s*)altos_dff_sr_0 \(/\1mbo_gl_dff_sr u_dff (/' $< > $@.tmp
 	@! grep -qE '^\s*\*' $@.tmp || { echo "gl: notifier row left in $@"; exit 1; }
+	@! grep -qE '^\s*altos_dff(_sr_0)? ' $@.tmp || { echo "gl: flop primitive left in $@"; exit 1; }
 	@mv $@.tmp $@
 
 # Synthesize the PF build when its netlist is missing
