@@ -455,6 +455,15 @@ rows can never match. With them, Verilator gives every flop a trigger of its own
 its scheduling step grows far faster than the flop count. Without them every flop shares the clock
 trigger. The copy is never committed.
 
+The copy also replaces the two flop primitives that every flop cell of the library is built on
+(``altos_dff`` and ``altos_dff_sr_0``) with the modules in ``dv/gl/gl_cell_flops.sv``. These update
+their output with a nonblocking assignment on the rising clock edge, as an RTL flop does, and keep
+the priority of reset over set. Verilator schedules a flop primitive apart from the RTL flops and
+changes its output as soon as it has run. At zero delay a flop can then sample a value that another
+flop has already updated at the same edge, and a unit netlist among RTL units or around RTL macro
+models can run a cycle early on some of its paths. The copy stops the build when a flop
+primitive is left in it. The latch primitive is kept, because no unit netlist has a latch cell.
+
 Unit netlist against its RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -556,12 +565,14 @@ Results
        (984 s for both builds and runs, 0.49 GB at most)
      - ``make gl-unit``
    * - ``first_release_rw`` seed 1 with the host port netlist (17,548 cells, RTL of commit 74d947b)
-     - fails, see below. Verilator 100 s at 0.84 GB, compile at ``-O1`` 1,972 s at 0.67 GB, run to
-       the watchdog 1,113 s
+     - passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands, as in the RTL
+       run. Verilator 65 s at 0.81 GB, compile at ``-O1`` 577 s at 0.64 GB with part of the objects
+       from the compiler cache, run 23 s
      - ``make gl-test-units GL_UNITS=host_port``
    * - ``first_release_rw`` seed 1 with the netlists of the error merge, controller and register
        block (44,005 cells and 18 macros, RTL of commit 74d947b)
-     - fails, see below. Verilator 254 s at 1.46 GB, compile at ``-O0`` 1,688 s at 0.70 GB
+     - fails with the flop primitives, see below. Verilator 254 s at 1.46 GB, compile at ``-O0``
+       1,688 s at 0.70 GB
      - ``make gl-test-units GL_UNITS="err_merge ctrl regs"
        GL_CXX_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"``
    * - reset of the PF netlist from unknown state in Icarus Verilog
@@ -570,20 +581,21 @@ Results
      - ``make gl-reset``
 
 The layouts are given in the layout section. The first-release test on the whole PF netlist
-(``make gl-test``) has no result, for the reasons given under the top-level test. Both runs of
-``make gl-test-units`` failed where the RTL test passes. The RTL run of ``first_release_rw`` seed 1
-(``make test``, with the RTL and testbench of commit 74d947b) ends with 0 errors after 99,889
-cycles, 320 commands and 32 admin commands, and its controller is ready at cycle 1,890.
+(``make gl-test``) has no result, for the reasons given under the top-level test. The RTL run of
+``first_release_rw`` seed 1 (``make test``, with the RTL and testbench of commit 74d947b) ends with
+0 errors after 99,889 cycles, 320 commands and 32 admin commands, and its controller is ready at
+cycle 1,890.
 
-With the host port netlist, the controller is ready at cycle 1,890 as in the RTL. The first fetch
-of the admin queue then fails the fetcher's bound check ``a_r_last_matches_length`` ("RLAST at beat
-1 of a 1-entry read") at cycle 2,434. The admin command (CID c24f, opcode 05h) is never completed,
-and the run stops at the 2,000,000-cycle watchdog. With the netlists of the error merge, the
-controller and the register block, the controller is ready at cycle 1,619 instead of 1,890. The
-admin queue doorbell is rung, but no fetch read follows, and the run was stopped at cycle 120,021
-after the test reported the command stuck at cycle 60,021. Neither failure has been traced to its
-cause. ``GL_SHADOW=1`` runs the unit's RTL beside its netlist to find the first output that
-differs.
+Both runs of ``make gl-test-units`` first failed with the flop primitives still in the cell models.
+With the host port netlist, the first fetch of the admin queue failed the fetcher's bound check
+``a_r_last_matches_length`` ("RLAST at beat 1 of a 1-entry read") at cycle 2,434, and the admin
+command (CID c24f, opcode 05h) was never completed. With the netlists of the error merge, the
+controller and the register block, the controller was ready at cycle 1,619 instead of 1,890, and no
+fetch read followed the admin queue doorbell. The first failure came from the scheduling of the
+flop primitives in Verilator, which is described under the cell models, and not from the host port
+netlist. The host port row above was measured with the flop modules in their place (commit
+012961b). The run with the error merge, controller and register block has not been repeated with
+them, so its row still gives the failure.
 
 Each unit below was synthesized alone at the size that its build gives it and timed with the
 whole build's script, so the slacks are in ps after driver resizing with the 30% port budgets.
