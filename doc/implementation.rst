@@ -457,8 +457,8 @@ trigger. The copy is never committed.
 
 The copy also replaces the two flop primitives that every flop cell of the library is built on
 (``altos_dff`` and ``altos_dff_sr_0``) with the modules in ``dv/gl/gl_cell_flops.sv``. These update
-their output with a nonblocking assignment on the rising clock edge, as an RTL flop does, and keep
-the priority of reset over set. Verilator schedules a flop primitive apart from the RTL flops and
+their output with a nonblocking assignment on the rising clock edge, as an RTL flop does, and give
+the asynchronous set and reset the priority that the primitive gives them. Verilator schedules a flop primitive apart from the RTL flops and
 changes its output as soon as it has run. At zero delay a flop can then sample a value that another
 flop has already updated at the same edge, and a unit netlist among RTL units or around RTL macro
 models can run a cycle early on some of its paths. The copy stops the build when a flop

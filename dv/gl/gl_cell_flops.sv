@@ -15,7 +15,7 @@ module mbo_gl_dff (
 
 endmodule
 
-// Clocked flop with asynchronous set and reset, reset first
+// Clocked flop with asynchronous set and reset, r over s as in the primitive
 module mbo_gl_dff_sr (
     output logic q,
     input  logic v,
