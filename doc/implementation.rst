@@ -562,7 +562,8 @@ Results
      - ``make synth-pf``, counted by ``make gl-reset``
    * - error merge netlist against its RTL (RTL of commit 74d947b, 19,154 cells)
      - all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out
-       (984 s for both builds and runs, 0.49 GB at most)
+       (984 s for both builds and runs, 0.49 GB at most), and the same again with the flop modules
+       in the Verilator cell models (commit 012961b)
      - ``make gl-unit``
    * - ``first_release_rw`` seed 1 with the host port netlist (17,548 cells, RTL of commit 74d947b)
      - passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands, as in the RTL
