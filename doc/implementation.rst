@@ -572,8 +572,9 @@ Results
      - ``make gl-test-units GL_UNITS=host_port``
    * - ``first_release_rw`` seed 1 with the netlists of the error merge, controller and register
        block (44,005 cells and 18 macros, RTL of commit 74d947b)
-     - fails with the flop primitives, see below. Verilator 254 s at 1.46 GB, compile at ``-O0``
-       1,688 s at 0.70 GB
+     - passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands, as in the RTL
+       run, controller ready at cycle 1,890. Verilator 125 s at 1.34 GB, compile at ``-O0`` 540 s
+       at 0.66 GB with part of the objects from the compiler cache, run 240 s
      - ``make gl-test-units GL_UNITS="err_merge ctrl regs"
        GL_CXX_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"``
    * - reset of the PF netlist from unknown state in Icarus Verilog
@@ -592,11 +593,10 @@ With the host port netlist, the first fetch of the admin queue failed the fetche
 ``a_r_last_matches_length`` ("RLAST at beat 1 of a 1-entry read") at cycle 2,434, and the admin
 command (CID c24f, opcode 05h) was never completed. With the netlists of the error merge, the
 controller and the register block, the controller was ready at cycle 1,619 instead of 1,890, and no
-fetch read followed the admin queue doorbell. The first failure came from the scheduling of the
-flop primitives in Verilator, which is described under the cell models, and not from the host port
-netlist. The host port row above was measured with the flop modules in their place (commit
-012961b). The run with the error merge, controller and register block has not been repeated with
-them, so its row still gives the failure.
+fetch read followed the admin queue doorbell. Both failures came from the scheduling of the flop
+primitives in Verilator, which is described under the cell models, and not from the netlists. The
+two rows above were measured with the flop modules in their place (commit 012961b) on the same
+netlists, and both runs now end as the RTL run does.
 
 Each unit below was synthesized alone at the size that its build gives it and timed with the
 whole build's script, so the slacks are in ps after driver resizing with the 30% port budgets.
