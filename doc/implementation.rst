@@ -458,11 +458,12 @@ trigger. The copy is never committed.
 The copy also replaces the two flop primitives that every flop cell of the library is built on
 (``altos_dff`` and ``altos_dff_sr_0``) with the modules in ``dv/gl/gl_cell_flops.sv``. These update
 their output with a nonblocking assignment on the rising clock edge, as an RTL flop does, and give
-the asynchronous set and reset the priority that the primitive gives them. Verilator schedules a flop primitive apart from the RTL flops and
-changes its output as soon as it has run. At zero delay a flop can then sample a value that another
-flop has already updated at the same edge, and a unit netlist among RTL units or around RTL macro
-models can run a cycle early on some of its paths. The copy stops the build when a flop
-primitive is left in it. The latch primitive is kept, because no unit netlist has a latch cell.
+the asynchronous set and reset the priority that the primitive gives them. Verilator schedules a
+flop primitive apart from the RTL flops and changes its output as soon as it has run. At zero delay
+a flop can then sample a value that another flop has already updated at the same edge, and a unit
+netlist among RTL units or around RTL macro models can run a cycle early on some of its paths. The
+copy stops the build when a flop primitive is left in it. The latch primitive is kept, because no
+unit netlist has a latch cell.
 
 Unit netlist against its RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -594,9 +595,9 @@ With the host port netlist, the first fetch of the admin queue failed the fetche
 command (CID c24f, opcode 05h) was never completed. With the netlists of the error merge, the
 controller and the register block, the controller was ready at cycle 1,619 instead of 1,890, and no
 fetch read followed the admin queue doorbell. Both failures came from the scheduling of the flop
-primitives in Verilator, which is described under the cell models, and not from the netlists. The
-two rows above were measured with the flop modules in their place (commit 012961b) on the same
-netlists, and both runs now end as the RTL run does.
+primitives in Verilator, which is described under the cell models. The two rows above were measured
+on the same netlists with the flop modules in place of the primitives (commit 012961b), and both
+runs now end as the RTL run does.
 
 Each unit below was synthesized alone at the size that its build gives it and timed with the
 whole build's script, so the slacks are in ps after driver resizing with the 30% port budgets.
