@@ -578,6 +578,12 @@ Results
        at 0.66 GB with part of the objects from the compiler cache, run 240 s
      - ``make gl-test-units GL_UNITS="err_merge ctrl regs"
        GL_CXX_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"``
+   * - ``first_release_rw`` seed 1 with the netlists of the error merge, controller and host port
+       (46,374 cells, RTL of commit 74d947b, flop modules of commit 012961b)
+     - passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands, as in the RTL
+       run, controller ready at cycle 1,890. Verilator 127 s at 1.47 GB, compile at ``-O1`` 673 s
+       at 0.65 GB with part of the objects from the compiler cache, run 32 s
+     - ``make gl-test-units``
    * - reset of the PF netlist from unknown state in Icarus Verilog
      - every control output 0 or 1 in all 201 samples, at the end of reset and on each of the 200
        cycles after it; compile 200 s at 6.31 GB, simulation 205 s at 2.31 GB
@@ -597,7 +603,7 @@ controller and the register block, the controller was ready at cycle 1,619 inste
 fetch read followed the admin queue doorbell. Both failures came from the scheduling of the flop
 primitives in Verilator, which is described under the cell models. The two rows above were measured
 on the same netlists with the flop modules in place of the primitives (commit 012961b), and both
-runs now end as the RTL run does.
+runs now end as the RTL run does, as does the run with the default units.
 
 Each unit below was synthesized alone at the size that its build gives it and timed with the
 whole build's script, so the slacks are in ps after driver resizing with the 30% port budgets.
