@@ -601,9 +601,10 @@ With the host port netlist, the first fetch of the admin queue failed the fetche
 command (CID c24f, opcode 05h) was never completed. With the netlists of the error merge, the
 controller and the register block, the controller was ready at cycle 1,619 instead of 1,890, and no
 fetch read followed the admin queue doorbell. Both failures came from the scheduling of the flop
-primitives in Verilator, which is described under the cell models. The two rows above were measured
-on the same netlists with the flop modules in place of the primitives (commit 012961b), and both
-runs now end as the RTL run does, as does the run with the default units.
+primitives in Verilator, which is described under the cell models. The rows of
+``make gl-test-units`` above were measured on the same netlists with the flop modules in place of
+the primitives (commit 012961b). Both runs now end as the RTL run does, and so does the run with the
+default units.
 
 Each unit below was synthesized alone at the size that its build gives it and timed with the
 whole build's script, so the slacks are in ps after driver resizing with the 30% port budgets.
