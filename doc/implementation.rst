@@ -860,6 +860,16 @@ rows can never match. With them, Verilator gives every flop a trigger of its own
 its scheduling step grows far faster than the flop count. Without them every flop shares the clock
 trigger. The copy is never committed.
 
+The copy also replaces the two flop primitives that every flop cell of the library is built on
+(``altos_dff`` and ``altos_dff_sr_0``) with the modules in ``dv/gl/gl_cell_flops.sv``. These update
+their output with a nonblocking assignment on the rising clock edge, as an RTL flop does, and give
+the asynchronous set and reset the priority that the primitive gives them. Verilator schedules a
+flop primitive apart from the RTL flops and changes its output as soon as it has run. At zero delay
+a flop can then sample a value that another flop has already updated at the same edge, and a unit
+netlist among RTL units or around RTL macro models can run a cycle early on some of its paths. The
+copy stops the build when a flop primitive is left in it. The latch primitive is kept, because no
+unit netlist has a latch cell.
+
 Unit netlist against its RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -963,37 +973,48 @@ Results
      - ``make synth-pf``, counted by ``make gl-reset``
    * - error merge netlist against its RTL (RTL of commit 74d947b, 19,154 cells)
      - all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out
-       (984 s for both builds and runs, 0.49 GB at most)
+       (984 s for both builds and runs, 0.49 GB at most), and the same again with the flop modules
+       in the Verilator cell models (commit 012961b)
      - ``make gl-unit``
    * - ``first_release_rw`` seed 1 with the host port netlist (17,548 cells, RTL of commit 74d947b)
-     - fails, see below. Verilator 100 s at 0.84 GB, compile at ``-O1`` 1,972 s at 0.67 GB, run to
-       the watchdog 1,113 s
+     - passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands, as in the RTL
+       run. Verilator 65 s at 0.81 GB, compile at ``-O1`` 577 s at 0.64 GB with part of the objects
+       from the compiler cache, run 23 s
      - ``make gl-test-units GL_UNITS=host_port``
    * - ``first_release_rw`` seed 1 with the netlists of the error merge, controller and register
        block (44,005 cells and 18 macros, RTL of commit 74d947b)
-     - fails, see below. Verilator 254 s at 1.46 GB, compile at ``-O0`` 1,688 s at 0.70 GB
+     - passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands, as in the RTL
+       run, controller ready at cycle 1,890. Verilator 125 s at 1.34 GB, compile at ``-O0`` 540 s
+       at 0.66 GB with part of the objects from the compiler cache, run 240 s
      - ``make gl-test-units GL_UNITS="err_merge ctrl regs"
        GL_CXX_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"``
+   * - ``first_release_rw`` seed 1 with the netlists of the error merge, controller and host port
+       (46,374 cells, RTL of commit 74d947b, flop modules of commit 012961b)
+     - passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands, as in the RTL
+       run, controller ready at cycle 1,890. Verilator 127 s at 1.47 GB, compile at ``-O1`` 673 s
+       at 0.65 GB with part of the objects from the compiler cache, run 32 s
+     - ``make gl-test-units``
    * - reset of the PF netlist (RTL of commit 74d947b) from unknown state in Icarus Verilog
      - every control output 0 or 1 in all 201 samples, at the end of reset and on each of the 200
        cycles after it; compile 171 s at 6.35 GB, simulation 188 s at 2.32 GB
      - ``make gl-reset``
 
 The layouts are given in the layout section. The first-release test on the whole PF netlist
-(``make gl-test``) has no result, for the reasons given under the top-level test. Both runs of
-``make gl-test-units`` failed where the RTL test passes. The RTL run of ``first_release_rw`` seed 1
-(``make test``, with the RTL and testbench of commit 74d947b) ends with 0 errors after 99,889
-cycles, 320 commands and 32 admin commands, and its controller is ready at cycle 1,890.
+(``make gl-test``) has no result, for the reasons given under the top-level test. The RTL run of
+``first_release_rw`` seed 1 (``make test``, with the RTL and testbench of commit 74d947b) ends with
+0 errors after 99,889 cycles, 320 commands and 32 admin commands, and its controller is ready at
+cycle 1,890.
 
-With the host port netlist, the controller is ready at cycle 1,890 as in the RTL. The first fetch
-of the admin queue then fails the fetcher's bound check ``a_r_last_matches_length`` ("RLAST at beat
-1 of a 1-entry read") at cycle 2,434. The admin command (CID c24f, opcode 05h) is never completed,
-and the run stops at the 2,000,000-cycle watchdog. With the netlists of the error merge, the
-controller and the register block, the controller is ready at cycle 1,619 instead of 1,890. The
-admin queue doorbell is rung, but no fetch read follows, and the run was stopped at cycle 120,021
-after the test reported the command stuck at cycle 60,021. Neither failure has been traced to its
-cause. ``GL_SHADOW=1`` runs the unit's RTL beside its netlist to find the first output that
-differs.
+Both runs of ``make gl-test-units`` first failed with the flop primitives still in the cell models.
+With the host port netlist, the first fetch of the admin queue failed the fetcher's bound check
+``a_r_last_matches_length`` ("RLAST at beat 1 of a 1-entry read") at cycle 2,434, and the admin
+command (CID c24f, opcode 05h) was never completed. With the netlists of the error merge, the
+controller and the register block, the controller was ready at cycle 1,619 instead of 1,890, and no
+fetch read followed the admin queue doorbell. Both failures came from the scheduling of the flop
+primitives in Verilator, which is described under the cell models. The rows of
+``make gl-test-units`` above were measured on the same netlists with the flop modules in place of
+the primitives (commit 012961b). Both runs now end as the RTL run does, and so does the run with the
+default units.
 
 Each unit below was synthesized alone at the size that its build gives it and timed with the
 whole build's script, so the slacks are in ps after driver resizing with the 30% port budgets.
