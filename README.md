@@ -154,7 +154,8 @@ figures of earlier runs, and their tests passed again in the CI5 run.
 | cells of the large units synthesized alone at reduced sizes | parser 89,337 at 256 I/O tags and 73,082 at 32; PRP walker 57,406 (6 macros) at 192 I/O tags and 16 list slots; read mover 56,190 (24) at 256 tags, 41,468 (8) at 256 tags and 16 slots, and 39,594 (8) at 128 tags and 16 slots, its layout size; write mover 62,202 (32) at 16 contexts; completion engine 79,519 (4) at 32 queues and 256 tags | `make pnr-synth-<unit>` |
 | unit layouts at the size of the unit in its build | error merge (RTL of commit 5ffb63b): 18,947 cells (2,753.5 µm²), setup +78.8 ps and hold +91.5 ps at WC, setup +411.5 ps and hold +40.2 ps at BC; host port: 19,842 cells (2,687.2 µm²), +29.7 and +83.2 ps at WC, +357.2 and +37.5 ps at BC; arbiter (`mbo_sq_arb`): 16,709 cells (1,924.7 µm²), +90.2 and +83.1 ps at WC, +678.1 and +37.2 ps at BC; controller: 9,477 cells (1,398.6 µm²), +600.3 and +77.7 ps at WC, +924.9 and +31.9 ps at BC (the last three at the RTL of commit c1d7a59); register block (RTL of commit 499de8e, unchanged since): 14,761 cells (2,139.3 µm²) and 18 macros, +415.1 and +80.2 ps at WC, +810.8 and +19.9 ps at BC (setup, then hold); queue contexts (RTL of commit 499de8e, unchanged since): 18,577 cells (2,484.4 µm²) and 30 macros, +134.6 and +79.7 ps at WC, +464.4 and +11.2 ps at BC; all six with every net routed and 0 DRC violations. The other units are not laid out (see the known issues) | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
 | PF netlist at the final RTL (commit 74d947b, 548,243 cells and 385 macros) from unknown values in Icarus Verilog | every valid, ready and `cfg_flr_done` output known in all 201 samples from the end of reset, and the unreset data outputs still unknown at the end of reset; compile 171 s at 6.35 GB, simulation 188 s at 2.32 GB | `make gl-reset` |
-| error merge netlist against its RTL (19,120 cells) | all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out | `make gl-unit` |
+| error merge netlist against its RTL (RTL of commit 74d947b, 19,154 cells) | all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out | `make gl-unit` |
+| `first_release_rw` seed 1 with unit netlists in the RTL top (RTL of commit 74d947b) | passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands and the controller ready at cycle 1,890, as in the RTL run, with the host port netlist (17,548 cells), with the error merge, controller and register block netlists (44,005 cells and 18 macros), and with the error merge, controller and host port netlists (46,374 cells) | `make gl-test-units GL_UNITS="<units>"` |
 | synthesized PF build at the final RTL (commit 74d947b) | 548,243 standard cells (76,269.6 µm²) and 385 macros (87,638.6 µm²) | `make synth-pf` |
 | timing before placement, PF build at the final RTL (commit 74d947b) | setup +173.1 ps at WC (TNS 0), worst path from the controller's function state into the CQ operation register of the queue contexts, and +879.2 ps at BC; hold +54.8 ps at WC and +1.4 ps at BC. The earlier run at commit c1d7a59 had +253.7 ps at WC and missed hold at BC by 1.9 ps on the completion engine's staged context RAM writes, which the RAM wrapper now gates | `make synth-pf` |
 | synthesized SR-IOV build (commit 3ae10be, two releases back) | 724,949 standard cells (98,857 µm²) and 440 macros (80,963 µm²); worst setup slack before placement −169.8 ps at WC (TNS −76.2 ns), from the completion engine's post queue head into the CQ context pipeline, and +801.4 ps at BC; hold +54.8 ps at WC and +1.4 ps at BC | `make synth SYN_BUILD=sriov` |
@@ -186,7 +187,7 @@ serves them.
 | Setup timing of the SR-IOV build | No whole-build synthesis of the SR-IOV build finished in the last two releases, so the last whole-build figure stays −169.8 ps at WC (TNS −76.2 ns, commit 3ae10be, `make synth SYN_BUILD=sriov`). Both of its worst paths are changed in RTL since, and alone at SR-IOV size the completion engine has +200.8 ps at WC. Alone at SR-IOV size the arbiter now meets setup (+59.4 ps at WC, from −59.0 ps), because each tag pool adds the picked function's claim ahead of the grant, and the function arbiter meets it (+227.8 ps, from −137.9 ps), because its underflow flag comes from a flop. The host port still misses by 9.1 ps at WC (TNS −9.1 ps) from the fetcher's function through the bus master enable lookup and the read arbitration to the walker's ready output, whose net also selects the granted address. Two attempts to take the address select off that net were reverted, the second because mapping folded a copy of the client arbiter back into the request nets and the write side then missed by 41.2 ps, so the miss is listed with its best figure. All of these are from `make synth-units SYN_BUILD=sriov`. |
 | PF build timing at the final commit | The whole PF build at the final RTL meets setup and hold at both corners before placement (`make synth-pf`, see the results). Its hold margin at BC is 1.4 ps before clock tree synthesis, so the layout of the whole build must keep the hold repair of the unit layouts, which routed with +19.9 to +40.2 ps at BC. |
 | Layout | Six units of fourteen are laid out and meet every check, each at the size it has in its build: the error merge, the host port, the arbiter (`mbo_sq_arb` at PF size), the controller, the register block and the queue contexts (see the results). The fetcher (40,839 cells alone, at the limit), the interrupt block (25,891), the SR-IOV function arbiter (`fn_arb`, 19,305) and the read mover at its layout size (39,594 cells at 128 tags and 16 slots) fit one run but have not been laid out. The parser, the write mover and the completion engine are to be laid out in 3, 5 and 5 pieces (see reduced sizes and pieces below), and no piece has been laid out. The walker has no layout plan after two attempts, and its best figure is given there. `make pnr` as a whole has not run, so the figures come from `make pnr-<unit>` runs and `make pnr-report`, with each unit's commit in the results. The queue contexts took 3.4 hours of flow steps and peaked at 9.8 GB in the detailed router, and the other units of 9,000 to 20,000 cells took 1.5 to 3 hours and 4.6 to 9.3 GB, so at most two layouts can run at once on a 23 GB machine with nothing large beside them. At SR-IOV size the arbiter has 66,530 cells, past the limit, so the unit list lays out its PF size, and the SR-IOV function arbiter (`fn_arb`) alone. |
-| Gate-level checks | `make gl-reset` passes on the whole PF netlist at the final RTL (548,243 cells), and `make gl-unit` shows on the error merge that Verilator and Icarus Verilog run the ASAP7 cell models as the RTL runs. `make gl-test`, the first-release test on the whole PF netlist in Verilator, was not run at the final RTL, and no earlier build of it finished. From the two unit-netlist builds its Verilator step alone would take about an hour and 13 GB (an estimate, not measured). The runs of `make gl-test-units` with unit netlists in the RTL top fail (see the row on them), so the first-release test has not passed on any netlist. The top-level testbench probes the parser's intake inside the DUT, and the netlist builds tie that probe off, because a flattened netlist has no unit hierarchy. |
+| Gate-level checks | `make gl-reset` passes on the whole PF netlist at the final RTL (548,243 cells), `make gl-unit` shows on the error merge that Verilator and Icarus Verilog run the ASAP7 cell models as the RTL runs, and `make gl-test-units` passes the first-release test with four units at gate level (see the row on them). `make gl-test`, the first-release test on the whole PF netlist in Verilator, was not run at the final RTL, and no earlier build of it finished. From the unit-netlist builds its Verilator step alone would take about an hour and 13 GB (an estimate, not measured), beyond what this machine can hold beside the layouts. The top-level testbench probes the parser's intake inside the DUT, and the netlist builds tie that probe off, because a flattened netlist has no unit hierarchy. |
 | Coverage-directed search | `make cdg` ran 50 candidates over 6 generations (56.5 minutes on 2 jobs of a loaded machine) from the suite's coverage at 97ca167, whose RTL matches this release, and gained no branch over the 1,980 of 2,015 PF branches of that baseline. The best fitness came from the closeness term alone (0.969), so no winning knob set is committed. The one committed case, `read_error_offset`, is a failure the search found (see below). The search has run in the PF build only, and the `knobs` test has not run in the SR-IOV build. |
 | Reach of the formal proofs | The grant-wait proofs are bounded at 24 cycles. The PF group ring is proved at two groups of two SQs (`arb_wait_ring`), and the SR-IOV function ring at two functions of two SQs. The exactly-once fetch proof is unbounded, and no cover shows every slot reused twice, because that cover needs about 55 cycles and was still at step 42 after 14 minutes. |
 | Fetcher hand-over to the parser | The fetcher passes entries to the parser in claim order through one port of its single-port entry buffer, and host read beats always win that port. Under the load of `top_parse_admin_fair_s1` the port gives about one entry every four cycles, and one burst of read beats left both parser outputs idle for about 70 cycles. A command stream held by its sink can also fill the parser's I/O credit and so hold up admin entries that wait behind it in the fetcher, although the ordering table of the specification says that a held output does not delay the other. The test counts an entry as waiting only while the parser holds it (from six cycles after the parser takes it until it leaves on its output), and it passes its bound of 4 cycles with that count. |
@@ -199,5 +200,5 @@ serves them.
 | Read mover stops during a drain | The specification lets a stopped command send the beats already read, then one beat with tuser and TLAST. The read mover bench now checks that no data beat after a stop carries bytes whose host read had not returned at the stop, and that a command stopped with data unread ends with tuser. When every read of a command has returned before its stop but its beats have not all left, a design that ignored the stop would send the whole command with a plain TLAST and no check at the ports would fail it, because the specification sets no limit on the beats that may still leave after a stop (the design sends up to about four). The walker cut check counts beats of issued reads as already read, and the stop check only returned data, so the specification should say which it means. |
 | Disable before CSTS.RDY clears | The scoreboard checks host accesses only after CSTS.RDY clears. Nothing checks that no command, CQE or MSI-X write starts between the CC.EN write and the start of the disable, because the specification gives no latency for it; `top_review_disable_inflight_s1` counts such starts (0) without judging them. |
 | Data frames of commands lost in a disable | The host driver does not return the data frames of commands lost in a disable to its pool, so a test with many disables can run out of frames and stall its traffic without a failure. `top_review_disable_inflight_s1` holds 8,192 frames for its six disables. |
-| Gate-level runs with unit netlists | `make gl-test-units` builds the top-level testbench with chosen units replaced by their own netlists behind a wrapper with the RTL header. `first_release_rw` seed 1 fails with the host port netlist (the fetcher's `a_r_last_matches_length` fires on the first admin fetch at cycle 2,434 and one admin command never completes) and with the error merge, controller and register block netlists (the controller is ready at cycle 1,619 instead of 1,890, and no fetch follows the admin doorbell), where the RTL passes. In a side-by-side bench the host port and controller netlists equal their RTL over 20,000 cycles, and the register block netlist differs from its RTL from cycle 6 under random AXI4-Lite inputs, which may break the protocol. The cause is not found, and a simulation race between RTL flops and the zero-delay cell models is not ruled out. |
+| Gate-level runs with unit netlists | `make gl-test-units` builds the top-level testbench with chosen PF units replaced by their own netlists from `make synth-units`, so the whole netlist is not needed. It has run `first_release_rw` seed 1 with four of the thirteen PF units at gate level (the error merge, controller, host port and register block, in three builds), and the other nine units have not been run at gate level. Verilator ran the flop primitives of the ASAP7 cell models apart from the RTL flops and updated their outputs at once, so flops sampled values already updated at the same edge and the first runs failed. The Verilator copy of the cell models now uses flop modules with nonblocking updates. The latch primitive is left as it is, because no unit netlist holds a latch, and the Icarus Verilog runs (`make gl-reset` and the replay of `make gl-unit`) still use the primitives and were not examined for the same race. The flop modules react to edges of the asynchronous set and reset, so a reset already low at time 0 acts at the first clock edge, which the 20-cycle reset of the testbench covers. |
 | Unhit cover points | 7 of the 298 cover points were not hit by the suite (CI5), each with its reason in `dv/coverage/exclusions.txt`. Three (a failed function going straight to off, and its two crosses) cannot occur, because the disable passes through disabling. `top_cover_chain_errors_s1` now passes, so the two points of its own (`c_bad_chain` and `c_read_error_chain`) are hit and their exclusions are removed. Four need a change of state in a window of one to a few cycles that no test times (a CQE event as its function starts to stop, another function's grant in the one cycle a function sits at its limit, a list lookup as its command closes, a claim as its SQ's context changes). The eight tests that run on the uninstrumented build (the three depth-32 read tests, `perf_rand_read`, `coal_load`, `arb_wrr_shares`, `arb_rr_bound` and `disable_list_leak`) are not in the coverage figure; leaving them out of the previous run's data gave the same figures. |
