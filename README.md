@@ -107,7 +107,7 @@ When ccache is on the PATH, every Verilator build compiles its C++ through it, w
 | `make model` | the Murphi protocol models (needs the Debian package `rumur`, not run in CI) |
 | `make synth` | synthesis and pre-layout timing of the PF build with the OpenROAD flow scripts (`SYN_BUILD=sriov` for the other build), then each unit synthesized alone and timed at both corners, with its cells, slack, TNS and worst path; `make synth-units` runs the unit part only (not run in CI) |
 | `make pnr` | layout of every unit of the PF build and the SR-IOV function arbiter, one after another, and a table of cells, area, setup and hold slack at WC and BC, DRC count and unrouted nets per unit; `make pnr-<unit>` lays out one (not run in CI, see `doc/implementation.rst`) |
-| `make gl` | gate-level checks (not run in CI): the error merge netlist against its RTL in Verilator and Icarus Verilog (`make gl-unit`), reset of the PF build's netlist from unknown values in Icarus Verilog (`make gl-reset`) and the first-release read and write test on that netlist in Verilator (`make gl-test`). They read the netlist of the last `make synth` and run `make synth-pf` first only when it is missing, so after an RTL change you run `make synth-pf` yourself. `GL_NETLIST` names another netlist |
+| `make gl` | gate-level checks (not run in CI): the error merge netlist against its RTL in Verilator and Icarus Verilog (`make gl-unit`), reset of the PF build's netlist from unknown values in Icarus Verilog (`make gl-reset`) and the first-release read and write test on that netlist in Verilator (`make gl-test`). `make gl-test-units` runs the same test on the RTL top with the units in `GL_UNITS` replaced by their own netlists from `make synth-units`, and is not part of `make gl`. They read the netlist of the last `make synth` and run `make synth-pf` first only when it is missing, so after an RTL change you run `make synth-pf` yourself. `GL_NETLIST` names another netlist |
 | `make cdg` | the coverage-directed search over the knobs test, from the coverage of the last `make test` (not run in CI, see the test plan `doc/verification.rst`) |
 | `make coverage` | line and branch coverage of `rtl/` from the data of the last `make test`, per unit and in total, failing below 90%, and the hits of the test plan's cover points; exclusions and reasons for unhit cover points are in `dv/coverage/exclusions.txt` |
 | `make formal` | SymbiYosys proofs at reduced sizes of exactly-once fetch (unbounded, by induction) and bounded grant wait, their cover checks, and the same properties as assertions in Verilator harness simulations |
