@@ -201,4 +201,4 @@ serves them.
 | Disable before CSTS.RDY clears | The scoreboard checks host accesses only after CSTS.RDY clears. Nothing checks that no command, CQE or MSI-X write starts between the CC.EN write and the start of the disable, because the specification gives no latency for it; `top_review_disable_inflight_s1` counts such starts (0) without judging them. |
 | Data frames of commands lost in a disable | The host driver does not return the data frames of commands lost in a disable to its pool, so a test with many disables can run out of frames and stall its traffic without a failure. `top_review_disable_inflight_s1` holds 8,192 frames for its six disables. |
 | Gate-level runs with unit netlists | `make gl-test-units` builds the top-level testbench with chosen PF units replaced by their own netlists from `make synth-units`, so the whole netlist is not needed. It has run `first_release_rw` seed 1 with four of the thirteen PF units at gate level (the error merge, controller, host port and register block, in three builds), and the other nine units have not been run at gate level. Verilator ran the flop primitives of the ASAP7 cell models apart from the RTL flops and updated their outputs at once, so flops sampled values already updated at the same edge and the first runs failed. The Verilator copy of the cell models now uses flop modules with nonblocking updates. The latch primitive is left as it is, because no unit netlist holds a latch, and the Icarus Verilog runs (`make gl-reset` and the replay of `make gl-unit`) still use the primitives and were not examined for the same race. The flop modules react to edges of the asynchronous set and reset, so a reset already low at time 0 acts at the first clock edge, which the 20-cycle reset of the testbench covers. |
-| Unhit cover points | 7 of the 298 cover points were not hit by the suite (CI5), each with its reason in `dv/coverage/exclusions.txt`. Three (a failed function going straight to off, and its two crosses) cannot occur, because the disable passes through disabling. `top_cover_chain_errors_s1` now passes, so the two points of its own (`c_bad_chain` and `c_read_error_chain`) are hit and their exclusions are removed. Four need a change of state in a window of one to a few cycles that no test times (a CQE event as its function starts to stop, another function's grant in the one cycle a function sits at its limit, a list lookup as its command closes, a claim as its SQ's context changes). The eight tests that run on the uninstrumented build (the three depth-32 read tests, `perf_rand_read`, `coal_load`, `arb_wrr_shares`, `arb_rr_bound` and `disable_list_leak`) are not in the coverage figure; leaving them out of the previous run's data gave the same figures. |
+| Unhit cover points | 6 of the 298 cover points were not hit by the suite (final suite run), each with its reason in `dv/coverage/exclusions.txt`. Three (a failed function going straight to off, and its two crosses) cannot occur, because the disable passes through disabling. `top_cover_chain_errors_s1` now passes, so the two points of its own (`c_bad_chain` and `c_read_error_chain`) are hit and their exclusions are removed. Three need a change of state in a window of one to a few cycles that no test times (a CQE event as its function starts to stop, another function's grant in the one cycle a function sits at its limit, a claim as its SQ's context changes). The list lookup that answers closed as its command closes is now hit once, by `top_review_disable_inflight_s1`, and its exclusion is removed. The eight tests that run on the uninstrumented build (the three depth-32 read tests, `perf_rand_read`, `coal_load`, `arb_wrr_shares`, `arb_rr_bound` and `disable_list_leak`) are not in the coverage figure; leaving them out of the previous run's data gave the same figures. |
