@@ -74,17 +74,17 @@ through `sw/mbo_nvme_regs.h`.
 ## Release status
 
 This tree is not release 1.0. Every feature of the first three releases is in RTL and runs at the
-top level of both builds, and `make lint elab test coverage formal mutants` passes in CI, but five
-of the release checks below are not met.
+top level of both builds, and `make lint elab test coverage formal mutants` passes with no listed
+failing test, but five of the release checks below are not met or not checked in full.
 
 | release check | status |
 |---|---|
-| every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | 5 of 14 units (see the known issues) |
-| both whole builds synthesized and timed at the final RTL, setup met at WC and BC | no whole-build run at the final RTL; the last PF figures (commit c1d7a59) meet setup and miss hold at BC by 1.9 ps, and the last SR-IOV figures (commit 3ae10be) miss setup by 169.8 ps at WC |
-| every unit meeting timing alone | the host port misses setup by 9.1 ps at WC at SR-IOV size |
-| the first-release test on the synthesized netlist (`make gl-test`) | never finished |
-| no listed failing test | met at the final commit: the list of known failing tests is empty, from the CI5 run and runs of the two reduced-size mover benches alone |
-| CI within 100 minutes on 2 cores | not met (see the known issues) |
+| every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met: 6 of 14 units (see the known issues) |
+| both whole builds synthesized and timed at the final RTL, setup met at WC and BC | not met: the PF build meets setup and hold at both corners at the final RTL (+173.1 ps setup at WC, +1.4 ps hold at BC); the SR-IOV build at the final RTL misses setup by 49.1 ps at WC before placement (see the known issues), and its BC timing had not finished when this was written |
+| every unit meeting timing alone | not checked in full: every PF unit meets at the final RTL, and so do the arbiter, the function arbiter and the host port at SR-IOV size; the other units were last timed at SR-IOV size at earlier commits, and the write mover, fetcher and walker never |
+| the first-release test on the synthesized netlist | not met for the whole netlist (`make gl-test` was not run); passes with four of the thirteen PF units as netlists in the RTL top (`make gl-test-units`) |
+| no listed failing test | met: the list of known failing tests is empty, and the final suite run passed all 145 tests |
+| CI within 100 minutes on 2 cores | not met after two attempts: 116.2 minutes in the second attempt (see the known issues) |
 
 ## Running the checks
 
@@ -158,7 +158,7 @@ figures of earlier runs, and their tests passed again in the CI5 run.
 | `first_release_rw` seed 1 with unit netlists in the RTL top (RTL of commit 74d947b) | passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands and the controller ready at cycle 1,890, as in the RTL run, with the host port netlist (17,548 cells), with the error merge, controller and register block netlists (44,005 cells and 18 macros), and with the error merge, controller and host port netlists (46,374 cells) | `make gl-test-units GL_UNITS="<units>"` |
 | synthesized PF build at the final RTL (commit 74d947b) | 548,243 standard cells (76,269.6 µm²) and 385 macros (87,638.6 µm²) | `make synth-pf` |
 | timing before placement, PF build at the final RTL (commit 74d947b) | setup +173.1 ps at WC (TNS 0), worst path from the controller's function state into the CQ operation register of the queue contexts, and +879.2 ps at BC; hold +54.8 ps at WC and +1.4 ps at BC. The earlier run at commit c1d7a59 had +253.7 ps at WC and missed hold at BC by 1.9 ps on the completion engine's staged context RAM writes, which the RAM wrapper now gates | `make synth-pf` |
-| synthesized SR-IOV build (commit 3ae10be, two releases back) | 724,949 standard cells (98,857 µm²) and 440 macros (80,963 µm²); worst setup slack before placement −169.8 ps at WC (TNS −76.2 ns), from the completion engine's post queue head into the CQ context pipeline, and +801.4 ps at BC; hold +54.8 ps at WC and +1.4 ps at BC | `make synth SYN_BUILD=sriov` |
+| synthesized SR-IOV build at the final RTL (commit 74d947b) | 789,305 standard cells; worst setup slack before placement −49.1 ps at WC (TNS −152.5 ps), from the controller's function state into the CQ operation register of the queue contexts; hold +54.8 ps at WC; BC not finished when this was written. The run before, at commit 3ae10be, had 724,949 cells and −169.8 ps at WC | `make synth SYN_BUILD=sriov` (`make synth-sriov`) |
 
 | requirement target | status |
 |---|---|
@@ -183,15 +183,15 @@ serves them.
 | Release after a chain pointer in the first group | When a list command's first group holds the chain pointer (a chain-only first group included), the walker releases the command only once the next group is resident too, about one host latency later than a first group without it. Short groups after a chain pointer with a qword offset are exercised only in `unit_tb_mbo_prp_walk_list`, because the top-level list tests use aligned chain pointers. |
 | Two planted faults are waived | The CQ operation default (m06) and the list slot pick default (m09) change only registered state that never reaches a valid output. The reasons are in `dv/mutants/mutants.tsv`. No eqy proof was written for them. |
 | Planted faults leave out the top | `rtl/top` and `rtl/common/asap7` have no share of the 30 faults. A fault in the top would need a top testbench build of 10 to 20 minutes, and the asap7 folder holds macro simulation models. |
-| `make mutants` on a small machine | The 30 faults took 7.8 minutes on 8 jobs of an otherwise idle 8-core machine and 72 minutes on 2 jobs of the same machine under a load of about 24, against an aim of 20 minutes on 2 cores. It has not been timed on a 2-core machine. Every fault build now compiles through ccache. Verilator writes each bench as one flattened model that changes with every fault and names the copy's path, so only the Verilator runtime objects are reused, and they were most of the build: `m30` alone (the runner's command line with `--only m30`, cores 0 and 1) took 11.0 CPU-seconds with the cache filled and 35.0 with it disabled. The check of the named tests on the unmodified tree now runs on `MUTANT_JOBS` instead of one test at a time. |
-| Setup timing of the SR-IOV build | No whole-build synthesis of the SR-IOV build finished in the last two releases, so the last whole-build figure stays −169.8 ps at WC (TNS −76.2 ns, commit 3ae10be, `make synth SYN_BUILD=sriov`). Both of its worst paths are changed in RTL since, and alone at SR-IOV size the completion engine has +200.8 ps at WC. Alone at SR-IOV size the arbiter now meets setup (+59.4 ps at WC, from −59.0 ps), because each tag pool adds the picked function's claim ahead of the grant, and the function arbiter meets it (+227.8 ps, from −137.9 ps), because its underflow flag comes from a flop. The host port still misses by 9.1 ps at WC (TNS −9.1 ps) from the fetcher's function through the bus master enable lookup and the read arbitration to the walker's ready output, whose net also selects the granted address. Two attempts to take the address select off that net were reverted, the second because mapping folded a copy of the client arbiter back into the request nets and the write side then missed by 41.2 ps, so the miss is listed with its best figure. All of these are from `make synth-units SYN_BUILD=sriov`. |
+| `make mutants` on a small machine | The planted-fault benches compile one model file per compile, so a fault recompiles only the files it changes and the compiler cache serves the rest from the suite's build (six register-block faults went from 475 to 83 CPU-seconds, measured on 2 cores of a loaded machine). The write mover's two faults change nearly every file and rebuild in full. The runner starts the faults with the longest recorded runs first (`dv/mutants/durations.txt`, rewritten in the build folder by every run) and takes the suite's own pass of each named test as its base check when the command matches and the run is newer than the binary. On 2 cores the 30 faults took 36 minutes (28 killed, 2 waived, 0 survived) (see the suite and CI time). | |
+| Setup timing of the SR-IOV build | The SR-IOV build at the final RTL misses setup by 49.1 ps at WC before placement (TNS −152.5 ps, `make synth-sriov`), where the PF build has +173.1 ps on the same path. The path runs from the controller's function state (`ctrl_all_fn_state`, 32 functions) through the queue contexts' CQ operation select into `op_s1`, and its last gate, an AOI21x1 with a fanout of 28, takes 874 ps because the driver resizing before placement did not buffer it. Placement's timing repair would likely buffer that net, but no run shows it, so the miss is listed with this figure. The whole-build run before, at commit 3ae10be, missed by 169.8 ps. Alone at SR-IOV size the arbiter (+59.4 ps), the function arbiter (+227.8 ps) and the host port (+4.0 ps) meet setup at WC at the final RTL (`make synth-units SYN_BUILD=sriov`). The host port had −9.1 ps in an earlier run, and two attempts to take the address select off its walker ready net were reverted. |
 | PF build timing at the final commit | The whole PF build at the final RTL meets setup and hold at both corners before placement (`make synth-pf`, see the results). Its hold margin at BC is 1.4 ps before clock tree synthesis, so the layout of the whole build must keep the hold repair of the unit layouts, which routed with +19.9 to +40.2 ps at BC. |
 | Layout | Six units of fourteen are laid out and meet every check, each at the size it has in its build: the error merge, the host port, the arbiter (`mbo_sq_arb` at PF size), the controller, the register block and the queue contexts (see the results). The fetcher (40,839 cells alone, at the limit), the interrupt block (25,891), the SR-IOV function arbiter (`fn_arb`, 19,305) and the read mover at its layout size (39,594 cells at 128 tags and 16 slots) fit one run but have not been laid out. The parser, the write mover and the completion engine are to be laid out in 3, 5 and 5 pieces (see reduced sizes and pieces below), and no piece has been laid out. The walker has no layout plan after two attempts, and its best figure is given there. `make pnr` as a whole has not run, so the figures come from `make pnr-<unit>` runs and `make pnr-report`, with each unit's commit in the results. The queue contexts took 3.4 hours of flow steps and peaked at 9.8 GB in the detailed router, and the other units of 9,000 to 20,000 cells took 1.5 to 3 hours and 4.6 to 9.3 GB, so at most two layouts can run at once on a 23 GB machine with nothing large beside them. At SR-IOV size the arbiter has 66,530 cells, past the limit, so the unit list lays out its PF size, and the SR-IOV function arbiter (`fn_arb`) alone. |
 | Gate-level checks | `make gl-reset` passes on the whole PF netlist at the final RTL (548,243 cells), `make gl-unit` shows on the error merge that Verilator and Icarus Verilog run the ASAP7 cell models as the RTL runs, and `make gl-test-units` passes the first-release test with four units at gate level (see the row on them). `make gl-test`, the first-release test on the whole PF netlist in Verilator, was not run at the final RTL, and no earlier build of it finished. From the unit-netlist builds its Verilator step alone would take about an hour and 13 GB (an estimate, not measured), beyond what this machine can hold beside the layouts. The top-level testbench probes the parser's intake inside the DUT, and the netlist builds tie that probe off, because a flattened netlist has no unit hierarchy. |
 | Coverage-directed search | `make cdg` ran 50 candidates over 6 generations (56.5 minutes on 2 jobs of a loaded machine) from the suite's coverage at 97ca167, whose RTL matches this release, and gained no branch over the 1,980 of 2,015 PF branches of that baseline. The best fitness came from the closeness term alone (0.969), so no winning knob set is committed. The one committed case, `read_error_offset`, is a failure the search found (see below). The search has run in the PF build only, and the `knobs` test has not run in the SR-IOV build. |
 | Reach of the formal proofs | The grant-wait proofs are bounded at 24 cycles. The PF group ring is proved at two groups of two SQs (`arb_wait_ring`), and the SR-IOV function ring at two functions of two SQs. The exactly-once fetch proof is unbounded, and no cover shows every slot reused twice, because that cover needs about 55 cycles and was still at step 42 after 14 minutes. |
 | Fetcher hand-over to the parser | The fetcher passes entries to the parser in claim order through one port of its single-port entry buffer, and host read beats always win that port. Under the load of `top_parse_admin_fair_s1` the port gives about one entry every four cycles, and one burst of read beats left both parser outputs idle for about 70 cycles. A command stream held by its sink can also fill the parser's I/O credit and so hold up admin entries that wait behind it in the fetcher, although the ordering table of the specification says that a held output does not delay the other. The test counts an entry as waiting only while the parser holds it (from six cycles after the parser takes it until it leaves on its output), and it passes its bound of 4 cycles with that count. |
-| Suite and CI time | `.ci/run` (CI5) took 57.3 minutes on the 8-core machine, with its lint, elaboration and builds on 6 jobs and a whole-build synthesis and, for its first 20 minutes, a unit layout beside it. The earlier run (CI3) took 62.6 minutes and about 318 CPU-minutes: 238 to the end of `make test` (93 of them in tests, the rest in lint, elaboration and the builds of three top-level testbenches and the unit benches) and 76 for coverage, formal and mutants. Since then every Verilator build compiles through ccache, the testbench builds start ahead of the unit benches, `make formal` runs one job per core, `.ci/run` runs `make coverage` in the same make as `make formal`, and the mutant runner checks its tests on all its jobs. A timed run of `.ci/run` on a clean clone of commit 78e5390 with an empty HOME, pinned to cores 0 and 1 (`taskset -c 0,1`, so that `nproc` gave 2) while layouts and other builds ran on the other six cores, passed lint and elaboration in 4.6 minutes. Its three top-level testbench builds then ran 61 minutes (the PF build with coverage finished after 43 minutes and the uninstrumented PF build after 62), and the machine's memory then stopped the compiler of the SR-IOV testbench, so the run ended after 68 minutes before any test ran. The 2-core time is therefore not measured to the end. From the parts measured it is past 100 minutes, because the testbench builds alone take about an hour on 2 cores, and the PF build with coverage compiles two class files of 18.7 MB and 16.1 MB of C++ at `-O2`. The compiler level of those builds is the main lever left, and its cost in test run time has not been measured. |
+| Suite and CI time | On the 8-core machine `.ci/run` on a clean clone of commit e93c93c, on 6 cores with a whole-build synthesis and a 2-core timed run beside it, passed lint, elaboration and all 145 tests and stopped after 44 minutes in `make coverage`, because a review test hit a cover point that the exclusions still listed as unhit. With that exclusion removed (the final commit, which after e93c93c changes only documents, the gate-level harness and that list), `make coverage` passed on the same build, and `make formal` and `make mutants` then took 19.4 minutes (formal 23 passed in 130 s, mutants 28 killed, 2 waived and 0 survived in 17.2 minutes on 6 jobs) on the same build. A timed run of `.ci/run` on a clean clone of commit f977abe with an empty HOME, pinned to cores 0 and 1 (`taskset -c 0,1`, so that `nproc` gave 2) while other work ran at lower priority on the machine, passed (exit 0) in 116.2 minutes, past the aim of 100 and inside the 120 minutes past which a run does not land, so the miss is listed with this figure after two attempts. Lint and elaboration took 3 minutes, the three top-level testbench builds 19 more, the unit bench builds 21 more, the 137 tests 32 minutes and coverage and formal 5 minutes, and the 30 planted faults 36 minutes (28 killed, 2 waived, 0 survived). The first attempt had not reached the tests after 68 minutes. This second attempt compiled the top-level testbenches at `-O1` in 16 file groups (the PF build with coverage went from 26.6 to 13.9 CPU-minutes, and its tests ran faster than at `-O2` in two huge groups), compiled the planted-fault benches one file per compile so that the cache serves every file a fault leaves unchanged, compiled the short unit benches at `-O0`, and took the suite's own pass of a test as the fault runner's base check. The eight review tests added after f977abe take about 3 more minutes on 2 cores. The faults that run to their cycle watchdog (`m16` 681 s, `m11` 371 s, `m24` 332 s on one core) and the unit bench builds are the next levers. | |
 | `rtl/top/mbo_nvme.sv` size | The top (976 lines) holds only the unit instances and their connections. The controller's `queue_index` function is written in both `mbo_ctrl_engine` and `mbo_ctrl_fwc`, because it depends on a module parameter. |
 | Reduced sizes and pieces of the large units | The parser, PRP walker, read mover, write mover and completion engine take size parameters for layout, and their benches run once more at a reduced size in `make test`. Only the read mover gets under 40,000 cells (39,594 at 128 tags and 16 read slots). As a second attempt the parser, the write mover and the completion engine are split into pieces, each laid out alone and each under 40,000 cells at PF size (`make pnr-synth-<unit>_<piece>`, see the implementation guide). The logic outside the pieces (27,375 cells in the parser at 32 tags, 3,214 in the write mover, 26,965 in the completion engine) is counted with one piece for the limit but is not placed in any piece run, and no timing across the piece boundaries is checked. The write mover's request piece misses setup alone by 161.4 ps at WC (`make pnr-time-wr_mover_req`), on the path from the walker's response valid to its `desc_in` output, which inside the unit ends at the W queue flop with 1,217 ps to spare, so the cut needs a register on `desc_in` or the W queue in the same piece. The walker's list block alone has 44,317 cells at 16 slots and no submodule large enough to take out, so after two attempts the walker has no layout plan, and its best figure is 57,406 cells at 192 I/O tags and 16 list slots (`make pnr-synth-prp_walk`). Fewer slots need the 64x256 macro shape in the flow configuration and a bench at 8 slots. The slot fields of the package structs keep their full width at every size. |
 | Outputs kept for checkers | The function arbiter's `fn_underflow` output is read only by its bound checker, so a unit synthesis times it as a real output. It now comes from a flop. The host port's new grant checker (`mbo_host_port_grant_sva`) and the MSI-X merge tests were not run against a planted fault. |
