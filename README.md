@@ -115,18 +115,19 @@ When ccache is on the PATH, every Verilator build compiles its C++ through it, w
 
 ## Measured results
 
-Each figure names the make target that measured it and, for a test, the test's suite name. Figures
-marked CI5 come from one run of `.ci/run` with an empty HOME on the 8-core machine at commit
-622583a, with a unit layout and a whole-build synthesis beside it. Later commits change the
-reduced-size phases of the read and write mover benches, the known-issues list and documents.
-Figures marked CI3 come from the run of an earlier release (commit 13c47c1), and the target tests
-gave the same figures in CI5 (`top_list_read_bw_s1` and its two variants, `top_perf_rand_read_s1`,
-`top_coal_load_s1`, `top_list_write_bw_s1`, `top_arb_wrr_shares_s1`). Rows without a mark give
-figures of earlier runs, and their tests passed again in the CI5 run.
+Each figure names the make target that measured it and, for a test, the test's suite name. The
+final suite run is `.ci/run` on a clean clone of commit e93c93c with an empty HOME on 6 cores of
+the 8-core machine, with its coverage, formal and planted-fault steps run again at the final commit
+after a stale exclusion was removed (see the suite and CI time in the known issues). The target
+tests gave the same figures in it as in the earlier runs marked CI5 (commit 622583a) and CI3 (an
+earlier release, commit 13c47c1): `top_list_read_bw_s1` 100.0%, `top_perf_rand_read_s1` 4.422
+million completions a second, `top_coal_load_s1` 2.118 million, `top_list_write_bw_s1` 99.9% with
+0 list stalls. Rows without a mark give figures of earlier runs, and their tests passed again in
+the final suite run.
 
 | result | figure | measured by |
 |---|---|---|
-| unit testbenches and top-level tests of both builds | 137 tests: 135 passed, `top_arb_set_traffic_s1` among them while still listed, and the two reduced-size mover benches failed as listed (CI5). With the bench phases of the later commit, `unit_tb_mbo_rd_mover_layout` and `unit_tb_mbo_wr_mover_layout` pass, and the full-size `unit_tb_mbo_rd_mover` and `unit_tb_mbo_wr_mover` give the same figures, in runs of those four benches alone built as `make test` builds them; the known-issues list of tests has been empty since | `make test` |
+| unit testbenches and top-level tests of both builds | 145 tests, 145 passed, none listed as known issues (final suite run, `.ci/run` on a clean clone of commit e93c93c on 6 cores); 137 of 137 passed in the 2-core timed run of commit f977abe, before the eight review tests | `make test` |
 | 128 KiB sequential reads on 8 queues at depth 32, 800 ns host latency, back-end service 20 to 200 cycles | host W busy 100.0% in the window (262,272 beats in 262,272 cycles) and over the 1,344,144 beats of the run, every queue at 32 outstanding commands at every sampled cycle of the window (CI3); with PRP1 at offset 1000, 100.0% (262,336 of 262,336) and 257 writes per 256-chunk command, every queue at 32; with D2H packets of up to 4 beats interleaved across tags, 100.0% (260,991 of 260,991) and all 83,968 data writes full 512-byte bursts, every queue at 32 (CI3) | `make test` (`top_list_read_bw_s1`, `top_list_read_bw_offset_s1`, `top_list_read_bw_interleave_s1`) |
 | 2 MiB writes through chained PRP lists at 4 KiB pages, 800 ns host latency, back-end service 20 cycles | H2D busy 99.9% over 196,608 beats, list-entry stalls 0 in 196,480 data cycles (CI3) | `make test` (`top_list_write_bw_s1`) |
 | longest extra wait of a chunk request on the list cache, 800 ns host latency, one 512-byte request every 3 cycles, in six transfers with short list groups (chain pointers to slots 63, 447 and 127, chain-only first groups, a one-entry first group before the chain) | 0 cycles in each transfer, longest answer 7 cycles over 50,178 timed requests (seed 1) | `make test` (`unit_tb_mbo_prp_walk_list`) |
@@ -145,9 +146,9 @@ figures of earlier runs, and their tests passed again in the CI5 run.
 | host W busy at the write mover, 16 KiB commands on 32 tags, packets up to 4 beats, 460-cycle write responses | 99.81% of cycles, and 5,891 of 6,224 writes full, as many as the bench's model predicts (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
 | round-robin grant bound over ready I/O SQs in the arbiter alone | 127 grants (PF), 7 (SR-IOV, per function); with only the lower half and the last I/O SQ busy, which puts ready SQs in both groups of 64, at most 64 (PF) and 4 (SR-IOV), and no SQ passed over twice by the same rival (CI3) | `make test` (`unit_sq_arb`) |
 | wait of a busy admin SQ in the arbiter alone, SR-IOV, function weights 0 to 3, every SQ busy | at most 78 grants to other functions, against the bound of 107 to 110 | `make test` (`unit_sq_arb`) |
-| line and branch coverage of `rtl/` (the instrumented unit and top-level tests that passed, both builds, merged from 127 data files) | lines 99.2% (4,846 of 4,885), branches 98.5% (2,097 of 2,130), every unit at least 95.7% of lines and 93.0% of branches (control); 291 of 298 cover points hit, and each of the 7 unhit has a written reason (CI5) | `make coverage` |
-| formal proofs: exactly-once fetch (4 slots, 2 IDs, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 23 passed, 0 failed in 100 s on 8 jobs after the harness builds (CI5); in CI3, one job at a time, `fetch_once` 15 s, `arb_wait_pf` 48 s, `arb_wait_sriov` 76 s, `arb_wait_ring` 49 s; `fetch_reach` reaches the claim that reuses slot 0 at step 12 and its first entry at the parser at step 26 (CI3) | `make formal` |
-| planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors in 9.8 minutes on 8 jobs after the bench builds (CI5) | `make mutants` |
+| line and branch coverage of `rtl/` (the instrumented unit and top-level tests that passed, both builds, merged from 137 data files) | lines 99.2% (4,846 of 4,885), branches 98.5% (2,097 of 2,130), every unit at least 95.7% of lines and 93.0% of branches (control); 292 of 298 cover points hit, and each of the 6 unhit has a written reason (final suite run) | `make coverage` |
+| formal proofs: exactly-once fetch (4 slots, 2 IDs, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 23 passed, 0 failed in 130 s on 6 jobs after the harness builds (final suite run), and in 225 s on 2 jobs in the 2-core timed run; in CI3, one job at a time, `fetch_once` 15 s, `arb_wait_pf` 48 s, `arb_wait_sriov` 76 s, `arb_wait_ring` 49 s; `fetch_reach` reaches the claim that reuses slot 0 at step 12 and its first entry at the parser at step 26 (CI3) | `make formal` |
+| planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors in 17.2 minutes on 6 jobs after the bench builds (final suite run) and in 35.9 minutes on 2 jobs (2-core timed run); `m17` is killed again by the read mover bench's check of stops that land while a command drains | `make mutants` |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s (not rerun for this release) | `make model` |
 | timing of units synthesized alone (after driver resizing, 30% port budgets, WC and BC) at the final RTL (commit 74d947b) | every PF unit meets setup and hold at both corners alone. The least setup margins at WC are the host port (+19.4 ps, from `intr_hport_aw` to `hport_cpl_aw_ready`) and the completion engine (+23.4 ps, from `ctrl_all_fn_state` to `cpl_ctrl_fn_idle`), both paths from an input to an output of the unit, and the least hold margin at BC is the fetcher (+1.4 ps). At SR-IOV size the arbiter has +59.4 ps (66,530 cells), the function arbiter +227.8 ps (19,305 cells) and the host port +4.0 ps (43,010 cells) at WC. The read and write movers were not run at SR-IOV size at this RTL. Each unit's figures are in the results of the implementation guide | `make synth-units`, `make synth-units SYN_BUILD=sriov SYN_UNITS=<unit>` |
 | cells of units synthesized alone at PF size (commit 74d947b) | registers 15,179 (18 macros), queue contexts 17,434 (30), arbiter 14,077, fetcher 40,839 (2), parser 96,009 (129), PRP walker 106,918 (20), read mover 66,986 (24), write mover 73,902 (64), completion engine 86,605 (86), interrupts 25,891 (12), host port 17,548, control 9,672, error merge 19,154; the fetcher, parser, walker, both movers and the completion engine are past the 40,000 cells of one layout run | `make synth-units` |
