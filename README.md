@@ -80,7 +80,7 @@ failing test, but five of the release checks below are not met or not checked in
 | release check | status |
 |---|---|
 | every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met: 6 of 14 units (see the known issues) |
-| both whole builds synthesized and timed at the final RTL, setup met at WC and BC | not met: the PF build meets setup and hold at both corners at the final RTL (+173.1 ps setup at WC, +1.4 ps hold at BC); the SR-IOV build at the final RTL misses setup by 49.1 ps at WC before placement (see the known issues), and its BC timing had not finished when this was written |
+| both whole builds synthesized and timed at the final RTL, setup met at WC and BC | not met: the PF build meets setup and hold at both corners at the final RTL (+173.1 ps setup at WC, +1.4 ps hold at BC); the SR-IOV build at the final RTL misses setup by 49.1 ps at WC before placement (see the known issues) and meets setup (+907.1 ps) and hold (+1.4 ps) at BC |
 | every unit meeting timing alone | not checked in full: every PF unit meets at the final RTL, and so do the arbiter, the function arbiter and the host port at SR-IOV size; the other units were last timed at SR-IOV size at earlier commits, and the write mover, fetcher and walker never |
 | the first-release test on the synthesized netlist | not met for the whole netlist (`make gl-test` was not run); passes with four of the thirteen PF units as netlists in the RTL top (`make gl-test-units`) |
 | no listed failing test | met: the list of known failing tests is empty, and the final suite run passed all 145 tests |
@@ -159,7 +159,7 @@ the final suite run.
 | `first_release_rw` seed 1 with unit netlists in the RTL top (RTL of commit 74d947b) | passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands and the controller ready at cycle 1,890, as in the RTL run, with the host port netlist (17,548 cells), with the error merge, controller and register block netlists (44,005 cells and 18 macros), and with the error merge, controller and host port netlists (46,374 cells) | `make gl-test-units GL_UNITS="<units>"` |
 | synthesized PF build at the final RTL (commit 74d947b) | 548,243 standard cells (76,269.6 µm²) and 385 macros (87,638.6 µm²) | `make synth-pf` |
 | timing before placement, PF build at the final RTL (commit 74d947b) | setup +173.1 ps at WC (TNS 0), worst path from the controller's function state into the CQ operation register of the queue contexts, and +879.2 ps at BC; hold +54.8 ps at WC and +1.4 ps at BC. The earlier run at commit c1d7a59 had +253.7 ps at WC and missed hold at BC by 1.9 ps on the completion engine's staged context RAM writes, which the RAM wrapper now gates | `make synth-pf` |
-| synthesized SR-IOV build at the final RTL (commit 74d947b) | 789,305 standard cells; worst setup slack before placement −49.1 ps at WC (TNS −152.5 ps), from the controller's function state into the CQ operation register of the queue contexts; hold +54.8 ps at WC; BC not finished when this was written. The run before, at commit 3ae10be, had 724,949 cells and −169.8 ps at WC | `make synth SYN_BUILD=sriov` (`make synth-sriov`) |
+| synthesized SR-IOV build at the final RTL (commit 74d947b) | 789,305 standard cells (108,283.8 µm²) and 475 macros (91,151.3 µm²); worst setup slack before placement −49.1 ps at WC (TNS −152.5 ps), from the controller's function state into the CQ operation register of the queue contexts, and +907.1 ps at BC; hold +54.8 ps at WC and +1.4 ps at BC. The run before, at commit 3ae10be, had 724,949 cells and −169.8 ps at WC | `make synth SYN_BUILD=sriov` (`make synth-sriov`) |
 
 | requirement target | status |
 |---|---|
