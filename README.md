@@ -159,7 +159,7 @@ the final suite run.
 | `first_release_rw` seed 1 with unit netlists in the RTL top (RTL of commit 74d947b) | passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands and the controller ready at cycle 1,890, as in the RTL run, with the host port netlist (17,548 cells), with the error merge, controller and register block netlists (44,005 cells and 18 macros), and with the error merge, controller and host port netlists (46,374 cells) | `make gl-test-units GL_UNITS="<units>"` |
 | synthesized PF build at the final RTL (commit 74d947b) | 548,243 standard cells (76,269.6 µm²) and 385 macros (87,638.6 µm²) | `make synth-pf` |
 | timing before placement, PF build at the final RTL (commit 74d947b) | setup +173.1 ps at WC (TNS 0), worst path from the controller's function state into the CQ operation register of the queue contexts, and +879.2 ps at BC; hold +54.8 ps at WC and +1.4 ps at BC. The earlier run at commit c1d7a59 had +253.7 ps at WC and missed hold at BC by 1.9 ps on the completion engine's staged context RAM writes, which the RAM wrapper now gates | `make synth-pf` |
-| synthesized SR-IOV build at the final RTL (commit 74d947b) | 789,305 standard cells (108,283.8 µm²) and 475 macros (91,151.3 µm²); worst setup slack before placement −49.1 ps at WC (TNS −152.5 ps), from the controller's function state into the CQ operation register of the queue contexts, and +907.1 ps at BC; hold +54.8 ps at WC and +1.4 ps at BC. The run before, at commit 3ae10be, had 724,949 cells and −169.8 ps at WC | `make synth SYN_BUILD=sriov` (`make synth-sriov`) |
+| synthesized SR-IOV build at the final RTL (commit 74d947b) | 789,305 standard cells (107,834.5 µm²) and 490 macros (100,031.5 µm²); worst setup slack before placement −49.1 ps at WC (TNS −152.5 ps), from the controller's function state into the CQ operation register of the queue contexts, and +907.1 ps at BC; hold +54.8 ps at WC and +1.4 ps at BC. The run before, at commit 3ae10be, had 724,949 cells and −169.8 ps at WC | `make synth SYN_BUILD=sriov` (`make synth-sriov`) |
 
 | requirement target | status |
 |---|---|
