@@ -968,6 +968,14 @@ Results
      - setup +253.7 ps at WC and +907.8 ps at BC, TNS 0, hold +47.8 ps at WC and -1.9 ps at BC
        (TNS -233.0 ps, the completion engine's staged context RAM writes into the macro data pins)
      - ``make synth-pf``
+   * - synthesized SR-IOV build (RTL of commit 74d947b)
+     - 789,305 standard cells (107,834.5 um2) and 490 macros (100,031.5 um2)
+     - ``make synth-sriov``
+   * - timing of the synthesized SR-IOV build before placement (RTL of commit 74d947b)
+     - setup -49.1 ps at WC (TNS -152.5 ps) and +907.1 ps at BC, hold +54.8 ps at WC and +1.4 ps at
+       BC; the worst WC path is the PF build's worst path at 32 functions, whose last gate (an
+       AOI21x1 with a fanout of 28) takes 874 ps before placement
+     - ``make synth-sriov``
    * - PF netlist for the gate-level checks (RTL of commit 74d947b)
      - 548,243 standard cells and 385 macros
      - ``make synth-pf``, counted by ``make gl-reset``
