@@ -325,6 +325,38 @@ module tb_mbo_rd_mover
     return -1;
   endfunction
 
+  // Clear the per-command state of a tag
+  task automatic clear_command(input int unsigned tag);
+    cmd_error_beat[tag]     = -1;
+    cmd_error_byte[tag]     = -1;
+    cmd_read_error[tag]     = 1'b0;
+    cmd_early_close[tag]    = 1'b0;
+    cmd_late_close[tag]     = 1'b0;
+    cmd_requested[tag]      = 1'b0;
+    cmd_cut_beat[tag]       = -1;
+    cmd_close_beat[tag]     = -1;
+    cmd_list_error_at[tag]  = -1;
+    cmd_list_failed[tag]    = 1'b0;
+    cmd_beat[tag]           = 0;
+    cmd_tlast_seen[tag]     = 1'b0;
+    cmd_error_cycle[tag]    = -1;
+    cmd_records[tag]        = 0;
+    cmd_derrs[tag]          = 0;
+    close_expected[tag]     = 1'b0;
+    cmd_stop_early[tag]     = 1'b0;
+    cmd_window[tag]         = 1'b0;
+    cmd_stop_beat[tag]      = -1;
+    cmd_stop_cycle[tag]     = -1;
+    cmd_ar_bytes[tag]       = 0;
+    cmd_cut_rsp_cycle[tag]  = -1;
+    cmd_read_bytes[tag]     = 0;
+    cmd_returned_bytes[tag] = 0;
+    cmd_unread_at_stop[tag] = 1'b0;
+    line_return[tag].delete();
+    chunk_addr[tag].delete();
+    chunk_length[tag].delete();
+  endtask
+
   // Create one command
   task automatic new_command(input bit speed);
     int unsigned tag;
@@ -360,34 +392,7 @@ module tb_mbo_rd_mover
     else cmd_length[tag] = 4 * (1 + pick(6000));
     if (cmd_length[tag] > limit) cmd_length[tag] = limit;
     if (!speed && pick(100) < 2) cmd_length[tag] = 0;
-    cmd_error_beat[tag]     = -1;
-    cmd_error_byte[tag]     = -1;
-    cmd_read_error[tag]     = 1'b0;
-    cmd_early_close[tag]    = 1'b0;
-    cmd_late_close[tag]     = 1'b0;
-    cmd_requested[tag]      = 1'b0;
-    cmd_cut_beat[tag]       = -1;
-    cmd_close_beat[tag]     = -1;
-    cmd_list_error_at[tag]  = -1;
-    cmd_list_failed[tag]    = 1'b0;
-    cmd_beat[tag]           = 0;
-    cmd_tlast_seen[tag]     = 1'b0;
-    cmd_error_cycle[tag]    = -1;
-    cmd_records[tag]        = 0;
-    cmd_derrs[tag]          = 0;
-    close_expected[tag]     = 1'b0;
-    cmd_stop_early[tag]     = 1'b0;
-    cmd_window[tag]         = 1'b0;
-    cmd_stop_beat[tag]      = -1;
-    cmd_stop_cycle[tag]     = -1;
-    cmd_ar_bytes[tag]       = 0;
-    cmd_cut_rsp_cycle[tag]  = -1;
-    cmd_read_bytes[tag]     = 0;
-    cmd_returned_bytes[tag] = 0;
-    cmd_unread_at_stop[tag] = 1'b0;
-    line_return[tag].delete();
-    chunk_addr[tag].delete();
-    chunk_length[tag].delete();
+    clear_command(tag);
     roll = pick(100);
     if (!speed && cmd_length[tag] != 0 && roll < 8) begin
       int unsigned s_pick;
@@ -434,34 +439,8 @@ module tb_mbo_rd_mover
     cmd_prp1[tag]           = ({$urandom(), $urandom()} & ~(page - 1)) | 4 * longint'(pick(8));
     cmd_prp2[tag]           = {$urandom(), $urandom()} & ~(page - 1);
     cmd_length[tag]         = length;
-    cmd_error_beat[tag]     = -1;
-    cmd_error_byte[tag]     = -1;
-    cmd_read_error[tag]     = 1'b0;
-    cmd_early_close[tag]    = early_close;
-    cmd_late_close[tag]     = 1'b0;
-    cmd_requested[tag]      = 1'b0;
-    cmd_cut_beat[tag]       = -1;
-    cmd_close_beat[tag]     = -1;
-    cmd_list_error_at[tag]  = -1;
-    cmd_list_failed[tag]    = 1'b0;
-    cmd_beat[tag]           = 0;
-    cmd_tlast_seen[tag]     = 1'b0;
-    cmd_error_cycle[tag]    = -1;
-    cmd_records[tag]        = 0;
-    cmd_derrs[tag]          = 0;
-    close_expected[tag]     = 1'b0;
-    cmd_stop_early[tag]     = 1'b0;
-    cmd_window[tag]         = 1'b0;
-    cmd_stop_beat[tag]      = -1;
-    cmd_stop_cycle[tag]     = -1;
-    cmd_ar_bytes[tag]       = 0;
-    cmd_cut_rsp_cycle[tag]  = -1;
-    cmd_read_bytes[tag]     = 0;
-    cmd_returned_bytes[tag] = 0;
-    cmd_unread_at_stop[tag] = 1'b0;
-    line_return[tag].delete();
-    chunk_addr[tag].delete();
-    chunk_length[tag].delete();
+    clear_command(tag);
+    cmd_early_close[tag] = early_close;
     if (early_close) early_close_commands++;
     release_queue.push_back(tag);
   endtask
