@@ -132,6 +132,14 @@ gl-unit: $(GL_UNIT_BIN) $(GL_UNIT_VVP)
 		echo "gl: error merge netlist differs from its RTL in Icarus Verilog"; exit 1; \
 	fi
 
+# Compile a verilated testbench: $(call gl_compile,<folder>)
+gl_compile = echo "gl: compiling the testbench on $(GL_JOBS) jobs, log in $(1)/compile.log"; \
+	$(call gl_timed,$(1)/compile.time) env -u MAKEFLAGS -u MAKEOVERRIDES -u MFLAGS \
+		make -C $(1) -f Vtb_top.mk -j $(GL_JOBS) $(GL_CXX_OPT) Vtb_top \
+		> $(1)/compile.log 2>&1 || \
+		{ tail -n 30 $(1)/compile.log; echo "gl: testbench compile failed"; exit 1; }; \
+	$(call gl_time_note,$(1)/compile.time,compile)
+
 # Top-level test on the netlist
 # Verilate and compile in two steps, so that the front end has freed its memory before the
 # compiler starts.
@@ -145,12 +153,7 @@ $(GL_TB_MK): $(GL_DIR)/netlist.txt $(GL_VL_CELLS) $(GL_MACRO_MODELS) $(TB_ENV_FI
 	@$(call gl_time_note,$(GL_TB_DIR)/verilate.time,verilator)
 
 $(GL_TB_BIN): $(GL_TB_MK)
-	@echo "gl: compiling the testbench on $(GL_JOBS) jobs, log in $(GL_TB_DIR)/compile.log"
-	@$(call gl_timed,$(GL_TB_DIR)/compile.time) env -u MAKEFLAGS -u MAKEOVERRIDES -u MFLAGS \
-		make -C $(GL_TB_DIR) -f Vtb_top.mk -j $(GL_JOBS) $(GL_CXX_OPT) Vtb_top \
-		> $(GL_TB_DIR)/compile.log 2>&1 || \
-		{ tail -n 30 $(GL_TB_DIR)/compile.log; echo "gl: testbench compile failed"; exit 1; }
-	@$(call gl_time_note,$(GL_TB_DIR)/compile.time,compile)
+	@$(call gl_compile,$(GL_TB_DIR))
 
 gl-test: $(GL_TB_BIN)
 	@$(gl_stale_note)
@@ -292,12 +295,7 @@ $(GL_UNITS_TB_MK): $(GL_UNITS_WRAP) $(GL_BIND_FILES) $(GL_VL_CELLS) $(TB_DEPS) |
 	@$(call gl_time_note,$(GL_UNITS_TB_DIR)/verilate.time,verilator)
 
 $(GL_UNITS_TB_BIN): $(GL_UNITS_TB_MK)
-	@echo "gl: compiling the testbench on $(GL_JOBS) jobs, log in $(GL_UNITS_TB_DIR)/compile.log"
-	@$(call gl_timed,$(GL_UNITS_TB_DIR)/compile.time) env -u MAKEFLAGS -u MAKEOVERRIDES -u MFLAGS \
-		make -C $(GL_UNITS_TB_DIR) -f Vtb_top.mk -j $(GL_JOBS) $(GL_CXX_OPT) Vtb_top \
-		> $(GL_UNITS_TB_DIR)/compile.log 2>&1 || \
-		{ tail -n 30 $(GL_UNITS_TB_DIR)/compile.log; echo "gl: testbench compile failed"; exit 1; }
-	@$(call gl_time_note,$(GL_UNITS_TB_DIR)/compile.time,compile)
+	@$(call gl_compile,$(GL_UNITS_TB_DIR))
 
 .PHONY: gl-test-units
 
