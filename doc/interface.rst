@@ -184,7 +184,7 @@ that holds the first byte of the failed 512-byte chunk to the command's ``tlast`
 bytes ahead of the chunk in that first beat. The back end must accept a command's ``tlast`` beat
 before it sends that command's completion, except when it completes the command early with an error
 status. In that case, and when a disable closes the tag, the remaining beats of the command are cut
-short: the block sends at most the beats already read, then one beat with ``tuser`` and ``tlast``
+short. The block sends at most the beats already read, then one beat with ``tuser`` and ``tlast``
 set, and the tag is not freed until that ``tlast`` beat has been accepted. The back end must accept
 and discard such beats.
 
@@ -213,27 +213,72 @@ past the length are accepted, dropped and reported with ``ERR_D2H_EXCESS``.
 Admin mailbox
 ~~~~~~~~~~~~~
 
-``mbx_valid``, ``mbx_ready`` and ``mbx`` (``mbo_mbx_t``) carry every admin command to firmware:
-``sqe`` (512), ``tag`` (11, 1,024 to 1,087), ``fn`` (5), ``length`` (22) and ``check`` (8). ``check``
-is ``ERR_NONE`` when the entry passed the parser's checks, or the error code of the first failed
-check. An admin command that failed a check has no data path.
+``mbx_valid``, ``mbx_ready`` and ``mbx`` (``mbo_mbx_t``) carry every admin command to firmware.
+An admin command that failed a check has no data path.
+
+.. list-table:: ``mbo_mbx_t``
+   :header-rows: 1
+
+   * - field
+     - width
+     - meaning
+   * - ``sqe``
+     - 512
+     - the 64-byte submission queue entry as fetched
+   * - ``tag``
+     - 11
+     - admin tag, 1,024 to 1,087 (PF) or 1,024 to 1,279 (SR-IOV)
+   * - ``fn``
+     - 5
+     - function
+   * - ``length``
+     - 22
+     - data length in bytes from the opcode table
+   * - ``check``
+     - 8
+     - ``ERR_NONE`` when the entry passed the parser's checks, else the code of the first failed
+       check
 
 Completion port
 ~~~~~~~~~~~~~~~
 
 ``cpl_req_valid``, ``cpl_req_ready`` and ``cpl_req`` (``mbo_cpl_req_t``) carry one completion per
 command, from the back end for I/O commands and from firmware for admin commands and for I/O
-commands that were reported on the error stream: ``tag`` (11), ``status`` (15), ``dw0`` (32) and
-``dw1`` (32). ``status`` is the NVMe status field without the phase bit (DNR in bit 14, M in 13,
-CRD in 12:11, SCT in 10:8, SC in 7:0).
+commands that were reported on the error stream.
+
+.. list-table:: ``mbo_cpl_req_t``
+   :header-rows: 1
+
+   * - field
+     - width
+     - meaning
+   * - ``tag``
+     - 11
+     - tag of the command
+   * - ``status``
+     - 15
+     - NVMe status field without the phase bit (DNR in bit 14, M in 13, CRD in 12:11, SCT in 10:8,
+       SC in 7:0)
+   * - ``dw0``, ``dw1``
+     - 32 each
+     - CQE dwords 0 and 1
 
 Firmware control port
 ~~~~~~~~~~~~~~~~~~~~~
 
 ``fwc_req_valid``, ``fwc_req_ready`` and ``fwc_req`` (``mbo_fwc_req_t``) carry requests, and
-``fwc_rsp_valid``, ``fwc_rsp_ready`` and ``fwc_rsp`` (``mbo_fwc_rsp_t``: ``status`` 4, ``data`` 32)
-their responses, one per request and in request order. Request fields are ``op`` (4), ``fn`` (5),
-``qid`` (8), ``addr`` (64), ``size`` (16), ``aux`` (16), ``flags`` (8) and ``data`` (32).
+``fwc_rsp_valid``, ``fwc_rsp_ready`` and ``fwc_rsp`` (``mbo_fwc_rsp_t``) their responses, one per
+request and in request order.
+
+.. list-table:: ``mbo_fwc_req_t`` and ``mbo_fwc_rsp_t``
+   :header-rows: 1
+
+   * - payload
+     - fields and widths
+   * - request
+     - ``op`` 4, ``fn`` 5, ``qid`` 8, ``addr`` 64, ``size`` 16, ``aux`` 16, ``flags`` 8, ``data`` 32
+   * - response
+     - ``status`` 4 (``mbo_fwc_status_e``), ``data`` 32
 
 .. list-table:: Operations
    :header-rows: 1
@@ -266,16 +311,16 @@ their responses, one per request and in request order. Request fields are ``op``
      - arbitration settings of the function, as in Set Features Arbitration (reset: AB 3, weights 0)
    * - ``FWC_SET_FN_ARB`` (8)
      - ``fn``, ``data`` outstanding limit 26:16, weight 7:0
-     - function arbitration in the SR-IOV build (reset: limit 1,024, weight 0); ignored in the PF
+     - function arbitration in the SR-IOV build (reset: limit 1,024, weight 0), ignored in the PF
        build
    * - ``FWC_SET_COALESCE`` (9)
-     - ``fn``; with ``aux`` bit 15 clear, ``data`` TIME 15:8 and THR 7:0 of the function; with
-       ``aux`` bit 15 set, ``aux`` 8:0 the vector and ``data`` bit 16 CD of that vector
+     - ``fn``, then with ``aux`` bit 15 clear ``data`` TIME 15:8 and THR 7:0 of the function, or
+       with ``aux`` bit 15 set ``aux`` 8:0 the vector and ``data`` bit 16 CD of that vector
      - interrupt coalescing, as in Set Features Interrupt Coalescing and Interrupt Vector
        Configuration (reset: THR 0, TIME 0, CD 0)
    * - ``FWC_SET_TICK`` (10)
      - ``data`` 23:0 cycles per aggregation time unit
-     - coalescing time base (reset: 57,500, which is 100 µs at 575 MHz); a value below twice the
+     - coalescing time base (reset: 57,500, which is 100 µs at 575 MHz). A value below twice the
        build's vector count (258 in the PF build, 576 in the SR-IOV build) is raised to that count
    * - ``FWC_READ_STATUS`` (11)
      - ``aux`` 3:0 selects, ``fn``
@@ -283,7 +328,7 @@ their responses, one per request and in request order. Request fields are ``op``
        (2), or the function state (3: ready 0, disabling 1, quiesce 2, resetting 3, epoch 7:4)
    * - ``FWC_SHUTDOWN_ACK`` (12)
      - ``fn``
-     - firmware has finished its own shutdown work for the function (see Shutdown); answers
+     - firmware has finished its own shutdown work for the function (see Shutdown). It answers
        ``FWS_NOT_READY`` when no shutdown of the function is in progress
 
 A create checks, in this order, the queue ID (1 to the number of I/O queues, else
@@ -364,12 +409,12 @@ deliver, wherever inside the block it is lost, is counted there.
    * - ``EVT_SHUTDOWN_DONE`` (0x63)
      - CSTS.SHST became 2
    * - ``EVT_SHUTDOWN_REQ`` (0x64)
-     - CC.SHN written non-zero, ``info`` 1:0 = SHN; firmware answers with ``FWC_SHUTDOWN_ACK``
+     - CC.SHN written non-zero, with SHN in ``info`` 1:0, and answered by ``FWC_SHUTDOWN_ACK``
    * - ``EVT_FLR_DONE`` (0x65)
      - a function-level reset has finished
 
-Events are never dropped while firmware drains the stream: the controller holds an event until the
-stream takes it.
+Events are never dropped while firmware drains the stream, because the controller holds an event
+until the stream takes it.
 
 PCIe function configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -500,7 +545,7 @@ for the function, in this order:
    MSI-X write is started.
 2. Every tag of the function that was never released is closed and returned to the pool by the
    block, once any list read for it has returned or been dropped. Every released tag is closed for
-   data: later D2H data for it is dropped, its H2D data is cut short, and its completion frees it
+   data. Later D2H data for it is dropped, its H2D data is cut short, and its completion frees it
    without a CQE (``ERR_CPL_STALE``).
 3. It waits until every host access of the function has returned.
 4. It discards parked and queued completions and pending interrupts of the function, deletes all
@@ -620,7 +665,7 @@ always cut by one of the other limits.
 
 With CC.AMS = 1 (weighted round robin with urgent priority class) the order inside a function is:
 the admin SQ, then urgent SQs in round robin, then the high, medium and low classes. The three
-weighted classes share grants by weights HPW + 1, MPW + 1 and LPW + 1 counted in entries: each
+weighted classes share grants by weights HPW + 1, MPW + 1 and LPW + 1 counted in entries. Each
 class starts a round with credit equal to its weight, a claim never takes more entries than its
 class has credit left, and a round ends when no class that has a ready SQ has credit, when every
 class's credit is then reloaded. Inside a class the SQs are served in round robin. Over any
@@ -782,7 +827,7 @@ reports a misaligned PRP list entry with PRP Offset Invalid. The walker does not
 every page after the chain slot fails. When a command has more than one list error, the earliest
 failed entry decides which pages move no data.
 
-An error in the first group stops the release: an I/O command is handed to firmware in an
+An error in the first group stops the release. An I/O command is then handed to firmware in an
 ``ERR_LIST_READ`` or ``ERR_LIST_ENTRY`` record with its tag, and an admin command goes to the
 mailbox with that code in ``check``. An error in any later group, even one found before the
 release, is reported after the release. The walker marks the tag's data error and sends the record
@@ -883,7 +928,7 @@ Under load a message can also wait for the following, and each adds to the bound
   block's event queue and coalescer;
 * every cycle in which all eight message IDs are taken, an ID being freed by the B of its message,
   or, for a failed message, when its error record has been taken;
-* for a timer expiry, up to one vector count of cycles (258 in the PF build, 288 in the SR-IOV
+* for a timer expiry, up to one vector count of cycles (129 in the PF build, 288 in the SR-IOV
   build) by which events can delay the timer sweep;
 * for an unmask by a register write, older BAR writes still in the doorbell pipeline (up to three
   cycles) and a register window access already in progress.
@@ -910,7 +955,7 @@ Errors
      - not sent to the back end
      - ``ERR_CMD_*`` with tag
    * - list read error, list entry not page aligned, or chain pointer not qword aligned
-     - see PRP lists; status becomes 0x0004 or 0x0013
+     - as in PRP lists, and the status becomes 0x0004 or 0x0013
      - ``ERR_LIST_READ``, ``ERR_LIST_ENTRY`` with tag
    * - data read error
      - ``tuser`` set and data zero from the beat that holds the chunk's first byte to the
@@ -957,18 +1002,18 @@ requests can meet on one address or resource.
    * - a doorbell written in the cycle its entry drains
      - the drain carries the older value, the entry stays pending with the new one and drains later
    * - a doorbell against a queue delete
-     - a doorbell checked before the delete is applied and then discarded with the queue; one
-       checked after it is dropped with ``ERR_DB_DELETED``; the order between the two is free
+     - a doorbell checked before the delete is applied and then discarded with the queue, and one
+       checked after it is dropped with ``ERR_DB_DELETED``. The order between the two is free
    * - a CQ head doorbell against a post to the same CQ
-     - applied in context order; a post that finds the CQ full parks and is retried after the head
+     - applied in context order. A post that finds the CQ full parks and is retried after the head
        update, so no completion is lost either way
    * - back-to-back operations on one queue context
      - each sees the result of the one before it
    * - two chunk requests for one tag
      - translated in request order, the second continues where the first ended
    * - a completion against the last D2H beat of its tag
-     - the sender must let the beat be accepted first; every byte accepted before the completion is
-       written before the CQE
+     - the sender must let the beat be accepted first, and every byte accepted before the completion
+       is written before the CQE
    * - a completion against a disable of its function
      - a completion of an older epoch frees its tag without a CQE
    * - admin and I/O commands while one output is held
@@ -983,7 +1028,7 @@ requests can meet on one address or resource.
        both. The command stream and the mailbox each carry one command every two cycles while
        their class has commands ready
    * - a register write against a doorbell in flight
-     - independent; a doorbell already stored is applied even if CC changes after it, unless the
+     - independent. A doorbell already stored is applied even if CC changes after it, unless the
        queue is deleted first
    * - CC.EN cleared during a list read
      - the read returns into a dropped generation, the list slot frees, and no byte of it reaches
