@@ -1025,9 +1025,9 @@ wrappers.
      - 1R1W
    * - list cache
      - prp_walk
-     - 1,024 × 256
-     - 1,024 × 256
-     - single-port, fills first
+     - 3 × 512 × 256
+     - 3 × 512 × 256
+     - three single-port banks, fills first
    * - reassembly buffer
      - rd_mover
      - 768 × 256
