@@ -1,10 +1,11 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it and read only
-the requirements and the plan. They worked concrete cases through it and reported the faults they
-could show. The plan was fixed for each finding below, and the table names the test or run that
-covers it. Findings of the protocol models are listed in :doc:`protocol_models`.
+Before design work, concrete cases were worked through the architecture against the requirements,
+and each finding below is a fault that one of them showed. The architecture was changed for each
+finding, and the last column names the tests and runs that exercise the case in the design. The
+cases that the protocol models found are listed in the second table and in Protocol models
+(Counterexamples).
 
 .. list-table::
    :header-rows: 1
@@ -13,7 +14,7 @@ covers it. Findings of the protocol models are listed in :doc:`protocol_models`.
    * - failing case
      - severity
      - fix
-     - covered by
+     - exercised by
    * - A fetch in flight when CC.EN clears returns after the function's tags were closed, allocates
        new tags and releases them, so data and CQEs reach freed host memory after CSTS.RDY clears.
      - high
@@ -51,7 +52,7 @@ covers it. Findings of the protocol models are listed in :doc:`protocol_models`.
      - A record with a tag is never dropped, and its sender waits. Only tagless records are dropped
        and counted.
      - ``review_err_fifo_full`` (the error stream held until tagless records are dropped, so the
-       FIFO is shown full); ``err_burst_slow_fw`` does not show that the FIFO filled
+       FIFO is shown full). ``err_burst_slow_fw`` does not show that the FIFO filled.
    * - Admin commands with data had no data path, and 32 admin tags inside a 1,024-entry table
        capped I/O in flight near 985.
      - high
@@ -71,9 +72,9 @@ covers it. Findings of the protocol models are listed in :doc:`protocol_models`.
      - The grant-wait assertion in the arbiter's bound checker (per class), ``arb_urgent`` and
        ``arb_rr_bound``, and the bounded proofs ``arb_wait_pf`` and ``arb_wait_sriov`` of
        ``make formal`` with their covers ``arb_reach_pf`` and ``arb_reach_sriov``, which have one
-       group per function. The group ring of the PF build is proved by ``arb_wait_ring`` (two
-       groups of two SQs, so the ring hands over inside the depth of 24) with its cover
-       ``arb_reach_ring``, and checked at full size by the arbiter's own testbench with one SQ
+       group per function. The group ring of the PF build is proved to a depth of 24 by
+       ``arb_wait_ring`` (two groups of two SQs, so the ring hands over inside that depth) with
+       its cover ``arb_reach_ring``, and checked at full size by the arbiter's own testbench with one SQ
        alone in the upper group.
    * - A reassembly buffer banked by beat index with a yielding drain caps H2D near 80% under beat
        interleaving.
@@ -97,7 +98,8 @@ covers it. Findings of the protocol models are listed in :doc:`protocol_models`.
      - ``list_read_bw_offset`` (PRP1 offset 1000, writes per command reported).
    * - A one-entry first list group stalls the walker for up to about 357 cycles.
      - low
-     - The walker fetches the first two groups at registration.
+     - The walker asks for the first groups of a list at registration (three in the design, one
+       for each bank of the list cache).
      - ``review_group1_stall`` (one write at a time, so the added latency of the one-entry group is
        measured alone) and ``tb_mbo_prp_walk_list``. ``list_write_bw_group1`` cannot show the stall,
        because it leaves out the cycles with data reads outstanding.
@@ -115,7 +117,7 @@ rule in the fix column, and the shipped rules pass both models (``make model``).
    * - failing case
      - severity
      - fix
-     - covered by
+     - exercised by
    * - A tag held by the back end across two disables looks current again when the epoch wraps,
        and its completion heads for a CQE after its queues were deleted.
      - high
@@ -156,11 +158,11 @@ rule in the fix column, and the shipped rules pass both models (``make model``).
      - ``sq_pipeline_without_s5``, the negative check of ``make model``, and the queue context
        store's own testbench.
 
-Second review
--------------
+Second pass
+-----------
 
-A second reading of the plan against the requirements worked six more cases through it. Each held
-for the plan as written. The table gives the outcome in the design.
+A second pass over the architecture against the requirements worked six more cases through it.
+The table gives the outcome of each in the design.
 
 .. list-table::
    :header-rows: 1
@@ -169,7 +171,7 @@ for the plan as written. The table gives the outcome in the design.
    * - failing case
      - severity
      - fix
-     - covered by
+     - exercised by
    * - A write completed early with an error frees its tag while its H2D data is still queued in
        the read mover. The tag goes to a read, and the mover later asks the walker for chunks of
        the reused tag, so the read's buffer leaves as H2D data.
@@ -203,7 +205,7 @@ for the plan as written. The table gives the outcome in the design.
      - The design already links a completion on its CQ's list before the post, and a head commit
        sets a retry flag that only a new pick clears, so the case cannot occur.
      - ``tb_mbo_cpl_park`` (the head commit swept over the cycles around the failing post), the
-       parked-retry assertion, and ``park_race``
+       parked-retry assertion (``a_park_bound``), and ``park_race``
    * - Two admin tags per function let held Asynchronous Event Requests block a virtual function's
        admin queue for good.
      - high
