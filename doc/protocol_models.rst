@@ -265,15 +265,15 @@ SQ context pipeline:
 * The controller keeps at most one create or delete in the pipeline and creates a queue only while
   its valid flop is clear.
 
-The wait of the arbiter until the result of its previous claim has left S3 is not needed for the
-context to stay correct, because a development run without it also passed. It keeps the arbiter
-from issuing claims that take nothing.
+The arbiter waits until the result of its previous claim has left S3, which keeps it from issuing
+claims that take nothing. The model keeps that wait, and no instance of ``make model`` checks the
+context without it.
 
 Counterexamples
 ---------------
 
-Each counterexample below was found by running a model with the rule that prevents it left out. Each
-becomes a directed top-level test with the same sequence.
+Each counterexample below was found by running a model with the rule that prevents it left out. The
+second table of the Design review names the tests that exercise each case in the design.
 
 .. list-table::
    :header-rows: 1
@@ -404,7 +404,8 @@ the check. The target ends with a line ``N passed, N failed`` and fails when any
      - error found, as expected
 
 The whole target took 6 minutes 10 seconds. The times were measured on an 8-core machine
-that was running other builds at the same time, so an idle machine with 2 cores is faster. Of the
+that was running other builds at the same time, so they can be shorter on an idle machine. The
+models do not read the RTL, so these results hold for every commit of it. Of the
 128 seconds of ``nvme_queue``, the search took 51 and the liveness pass, which runs on one thread,
 took the rest. The state count of the failing check varies from run to run, because the threads
 reach the error at different points.
