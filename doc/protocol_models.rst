@@ -405,7 +405,7 @@ the check. The target ends with a line ``N passed, N failed`` and fails when any
 
 The whole target took 6 minutes 10 seconds. The times were measured on an 8-core machine
 that was running other builds at the same time, so they can be shorter on an idle machine. The
-models do not read the RTL, so these results hold for every commit of it. Of the
+models do not read the RTL, so a change of the RTL does not change these results. Of the
 128 seconds of ``nvme_queue``, the search took 51 and the liveness pass, which runs on one thread,
 took the rest. The state count of the failing check varies from run to run, because the threads
 reach the error at different points.
