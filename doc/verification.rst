@@ -245,8 +245,8 @@ Tests
 -----
 
 Every test checks the scoreboard and the end-of-test conditions above in addition to its own
-goal. Priority 1 tests prove the first release. Priority 2 tests are directed at one feature or
-corner case each.
+goal. Priority 1 tests exercise the features of the first release together. Priority 2 tests are
+directed at one feature or corner case each.
 
 .. list-table::
    :header-rows: 1
@@ -277,27 +277,27 @@ corner case each.
        mid beat
    * - ``db_merge``
      - 2
-     - 16 tail doorbells to one SQ back to back, three rounds; fewer fetch reads than doorbells
+     - 16 tail doorbells to one SQ back to back, three rounds. Fewer fetch reads than doorbells
    * - ``db_overrun``
      - 2
-     - a tail doorbell behind the consumed head while a fetch is held in flight;
+     - a tail doorbell behind the consumed head while a fetch is held in flight.
        ``ERR_DB_SQ_OVERRUN``, nothing fetched, the SQ works afterwards
    * - ``db_deleted``
      - 2
      - doorbells to a deleted queue pair, to queue IDs above 128, with a value at or above the
-       size or with bits 31:16 set, and a CQ head past the tail; ``ERR_DB_DELETED``,
+       size or with bits 31:16 set, and a CQ head past the tail. ``ERR_DB_DELETED``,
        ``ERR_DB_RANGE``, ``ERR_DB_VALUE``, ``ERR_DB_CQ_OVERRUN``, nothing fetched
    * - ``db_drain_race``
      - 2
      - posted tail doorbells at one per cycle with growing values while the SQ is busy, three
-       rounds with wrap; every entry fetched once and the last tail reached
+       rounds with wrap. Every entry fetched once and the last tail reached
    * - ``fetch_wrap_4k``
      - 2
-     - SQs of 100, 70 and 130 entries so claims meet the ring end and 4 KiB boundaries; no fetch
+     - SQs of 100, 70 and 130 entries so claims meet the ring end and 4 KiB boundaries. No fetch
        crosses either, and each SQ dispatches in ring order
    * - ``fetch_error``
      - 2
-     - SLVERR on the fetch of one entry of SQ 2; ``ERR_FETCH_READ``, the entries of that read never
+     - SLVERR on the fetch of one entry of SQ 2. ``ERR_FETCH_READ``, the entries of that read never
        dispatched or completed, SQ 2 not fetched again, other SQs unaffected
    * - ``fetch_error_decerr``
      - 2
@@ -306,15 +306,15 @@ corner case each.
      - 2
      - one entry per parser check (opcode, FUSE, PSDT, NSID 0, 3 and 17, length over 2 MiB, PRP1
        not dword aligned, PRP2 not page aligned, list PRP2 not qword aligned), first failing check
-       precedence, and failing admin entries; each reported with its tag and completed with the
+       precedence, and failing admin entries. Each reported with its tag and completed with the
        suggested status. Three list transfers with PRP2 qword aligned are walked and served.
    * - ``err_burst_slow_fw``
      - 2
-     - bursts of unsupported opcodes on 8 SQs with an error stream drained every 60 cycles; one
+     - bursts of unsupported opcodes on 8 SQs with an error stream drained every 60 cycles. One
        CQE per command
    * - ``all_tags``
      - 2
-     - 1,088 flushes with a back end that holds them for 25,000 cycles; exactly 1,024 in the back
+     - 1,088 flushes with a back end that holds them for 25,000 cycles. Exactly 1,024 in the back
        end at once, no free I/O tag, Identify and Get Features still complete
    * - ``admin_data``
      - 2
@@ -326,7 +326,7 @@ corner case each.
    * - ``cpl_after_last_beat``
      - 2
      - 8 KiB reads with 60 % AW and W backpressure and the completion in the cycle after the last
-       D2H beat; every byte written and acknowledged before its CQE
+       D2H beat. Every byte written and acknowledged before its CQE
    * - ``data_errors``
      - 2
      - SLVERR on a data read (H2D ``tuser`` and zero data from the beat that holds the failing
@@ -338,24 +338,24 @@ corner case each.
    * - ``cq_full``
      - 2
      - a CQ of 8 entries shared by two SQs that the host stops consuming, while a third pair
-       keeps completing; exactly 7 CQEs posted, then the parked completions in order of arrival
+       keeps completing. Exactly 7 CQEs posted, then the parked completions in order of arrival
    * - ``msix_mask``
      - 2
-     - a vector masked by its table entry, by ``cfg_msix_fn_mask`` and by INTMS; PBA bit set and
+     - a vector masked by its table entry, by ``cfg_msix_fn_mask`` and by INTMS. PBA bit set and
        no message while masked, one message and a clear PBA bit after unmasking, then two CQEs
        on vector 1 answered by one or two messages
    * - ``bme_clear``
      - 2
-     - bus mastering cleared on an idle controller, then a tail doorbell; no host access,
+     - bus mastering cleared on an idle controller, then a tail doorbell. No host access,
        ``ERR_BME_BLOCKED`` and ``ERR_FETCH_READ``, other SQs work once bus mastering is set again
    * - ``shutdown_idle``
      - 2
-     - CC.SHN = 01 on an idle controller with the firmware acknowledgement held back;
+     - CC.SHN = 01 on an idle controller with the firmware acknowledgement held back.
        ``EVT_SHUTDOWN_REQ`` with SHN in ``info``, SHST 1 and no ``EVT_SHUTDOWN_DONE`` until
        ``FWC_SHUTDOWN_ACK``, then SHST 2 and ``EVT_SHUTDOWN_DONE``
    * - ``enable_fail``
      - 2
-     - CC.EN with MPS = 5; CFS set, RDY clear, ``EVT_ENABLE_FAILED``, then a correct enable works
+     - CC.EN with MPS = 5. CFS set, RDY clear, ``EVT_ENABLE_FAILED``, then a correct enable works
    * - ``regs_reset``
      - 2
      - every register read before the enable against its reset value (CAP, VS, INTMS, INTMC, CC,
@@ -371,7 +371,7 @@ corner case each.
      - 2
      - create and delete requests on the firmware control port before and after the enable, each
        failing one check while the later checks fail too where possible, so the answers prove the
-       check order from ``FWS_BAD_QID`` to ``FWS_CQ_ABSENT``; also ``FWS_QUEUE_ABSENT``,
+       check order from ``FWS_BAD_QID`` to ``FWS_CQ_ABSENT``. Also ``FWS_QUEUE_ABSENT``,
        ``FWS_BAD_OP`` for ops 13 to 15, ``FWC_SHUTDOWN_ACK`` without a shutdown
        (``FWS_NOT_READY``) and queues of 65,536 entries
    * - ``d2h_bad_data``
@@ -382,7 +382,7 @@ corner case each.
    * - ``cpl_bad_tag``
      - 2
      - completions for free tags, duplicate completions of I/O and admin commands one cycle after
-       the first, and a completion for a tag held at the command stream; ``ERR_CPL_TAG`` with the
+       the first, and a completion for a tag held at the command stream. ``ERR_CPL_TAG`` with the
        tag, no CQE, no tag lost, other commands complete
    * - ``cqe_msix_write_errors``
      - 2
@@ -393,7 +393,7 @@ corner case each.
      - ``cqe_msix_write_errors`` with DECERR in place of SLVERR
    * - ``rr_fairness``
      - 2
-     - 96 flushes on each of 16 I/O SQs rung together, more than the 1,024 I/O tags; while every
+     - 96 flushes on each of 16 I/O SQs rung together, more than the 1,024 I/O tags. While every
        SQ has entries left, no SQ waits more than 15 claims of others and no other SQ is claimed
        twice between two claims of one SQ, measured from the fetch reads
    * - ``list_last_slot``
@@ -404,8 +404,8 @@ corner case each.
    * - ``list_read_errors_h2d``, ``list_read_errors_d2h``
      - 2
      - SLVERR and DECERR on list reads of the first group, a later group, the chain slot that is
-       the whole first group, and the chain of the second list page, among good list transfers;
-       also admin vendor commands failing in the first group (mailbox ``check``) and a later
+       the whole first group, and the chain of the second list page, among good list transfers.
+       Also admin vendor commands failing in the first group (mailbox ``check``) and a later
        group. Each gives one ``ERR_LIST_READ`` record and status 0x0004 and moves no data from
        the failed page on, so a D2H list error never completes as success.
    * - ``list_line_errors``
@@ -417,7 +417,7 @@ corner case each.
    * - ``list_bad_entry``
      - 2
      - both directions: a data entry that is not page aligned in the first group, in a later
-       group (one with a failing back-end status that is kept) and in the last slot;
+       group (one with a failing back-end status that is kept) and in the last slot.
        ``ERR_LIST_ENTRY`` and status 0x0013
    * - ``list_offsets_4k``, ``_8k``, ``_16k``, ``_64k``
      - 2
@@ -432,7 +432,7 @@ corner case each.
      - 2
      - 320 KiB list writes whose later groups and chain reads are held 4,000 cycles, completed by
        the back end with an error as soon as they are released, among normal list reads and
-       writes on reused slots and tags; no list read after the CQE, no CQE before the list reads
+       writes on reused slots and tags. No list read after the CQE, no CQE before the list reads
        return, cut H2D data as specified, and every later transfer byte for byte
    * - ``early_cpl_cut``, ``early_cpl_cut_pages``
      - 2
@@ -522,15 +522,15 @@ corner case each.
    * - ``arb_rr_bound``
      - 2
      - CC.AMS = 0 with all 128 I/O SQs of 6 to 30 entries, fed in batches of 1 to 9 flushes for
-       10,000 commands; no SQ is granted twice while another SQ has waited more than 1,000 cycles
+       10,000 commands. No SQ is granted twice while another SQ has waited more than 1,000 cycles
        since its doorbell write response or its last grant, and claims of at least six sizes.
        The 1,000 cycles cover the drain of the doorbell into the queue context, which has no
        bound under load
    * - ``fetch_batch``
      - 2
      - single tail doorbells on an idle SQ of 100 entries that meet the ring end and the 4 KiB
-       boundary, at AB 3, 1 and 0; each claim size equals the model's prediction. Then 24
-       doorbells of one entry each, four rounds; more than 2 and fewer than 24 fetch reads
+       boundary, at AB 3, 1 and 0. Each claim size equals the model's prediction. Then 24
+       doorbells of one entry each, four rounds. More than 2 and fewer than 24 fetch reads
    * - ``perf_rand_read``
      - 2
      - 4 KiB reads on all 128 I/O queue pairs with SQs of 128 entries, each SQ kept at 64
@@ -575,38 +575,38 @@ corner case each.
        entries in claim order through one buffer port, and not from the parser
    * - ``coal_threshold``
      - 2
-     - THR 3 and TIME 255 on four CQs, two of them sharing vector 1; every message in the window
+     - THR 3 and TIME 255 on four CQs, two of them sharing vector 1. Every message in the window
        after the fourth acknowledged CQE of its vector, admin CQEs not coalesced
    * - ``coal_time``
      - 2
      - a tick of 2,000 cycles, TIME 3 and THR 255, bursts of 1 to 5 CQEs on three CQs and two
-       vectors; each message between 3 and 4 ticks after the first CQE of its burst
+       vectors. Each message between 3 and 4 ticks after the first CQE of its burst
    * - ``coal_cd_admin``
      - 2
      - THR 3 with CD set on one vector and Get Features on the admin queue, then THR and TIME
-       both 0; every CQE of the CD vector, of vector 0 and of the second phase is followed by a
+       both 0. Every CQE of the CD vector, of vector 0 and of the second phase is followed by a
        message issued after its write response
    * - ``coal_mask``
      - 2
      - THR 1 with the vector due while masked by its table entry, by ``cfg_msix_fn_mask`` and by
-       INTMS; PBA bit set, one message after unmasking and the bit clear; CQEs with
+       INTMS. PBA bit set, one message after unmasking and the bit clear. CQEs with
        ``cfg_msix_en`` clear are not counted
    * - ``coal_load``
      - 2
      - 4 KiB reads on 64 queue pairs with SQs of 128 entries over 8 vectors with THR 7, TIME 1 and a
        5,000-cycle tick, each SQ kept at 64 outstanding reads as in ``perf_rand_read``, whose
-       depth check it shares; the completion and message rates are printed, and each vector
+       depth check it shares. The completion and message rates are printed, and each vector
        sends between 1/8 of its CQEs and fewer than its CQEs
    * - ``msix_merge_mask``
      - 2
      - THR and TIME 0 on vector 1, masked by its table entry and then by INTMS, with three CQEs
-       posted one at a time and three under one doorbell while it is masked; no message and the
+       posted one at a time and three under one doorbell while it is masked. No message and the
        PBA bit set while masked, then after the unmask as many messages as the interrupt model
        predicts (one), inside its unmask window, and the PBA bit clear
    * - ``msix_merge_threshold``
      - 2
      - a tick of 2,000 cycles, THR 3 and TIME 255 on two CQs sharing vector 1, so a message is
-       due at every fourth CQE; three rounds of four CQEs with no message after the first three
+       due at every fourth CQE. Three rounds of four CQEs with no message after the first three
        and exactly one after the write response of the fourth, then TIME 3 with one and with
        three CQEs, no message before 3 ticks from the first CQE's write response and exactly one
        inside the interrupt model's time window
@@ -631,23 +631,23 @@ corner case each.
        cycles; the free tag counts are full after each one
    * - ``shutdown_normal``, ``shutdown_abrupt``
      - 2
-     - CC.SHN = 01 or 10 with reads and writes in flight; SHST stays 1 for 3,000 cycles until
+     - CC.SHN = 01 or 10 with reads and writes in flight. SHST stays 1 for 3,000 cycles until
        ``FWC_SHUTDOWN_ACK``, then becomes 2, ``EVT_SHUTDOWN_REQ`` carries SHN and comes before
        ``EVT_SHUTDOWN_DONE``, every fetched command completes, and a disable and new enable
        follow. An acknowledgement with no shutdown answers ``FWS_NOT_READY``
    * - ``shutdown_aer``
      - 2
-     - as ``shutdown_normal`` with two Asynchronous Event Requests held by firmware; they do not
+     - as ``shutdown_normal`` with two Asynchronous Event Requests held by firmware. They do not
        hold up SHST 2, and their completions after the acknowledgement are posted
    * - ``park_race``
      - 2
      - a CQ of four entries with three unread CQEs, a fourth completion that parks, and the head
-       doorbell for the three issued 0 to 15 cycles after that completion is accepted; the fourth
+       doorbell for the three issued 0 to 15 cycles after that completion is accepted. The fourth
        CQE is posted with no further doorbell
    * - ``delete_outstanding``
      - 2
      - ``FWC_DELETE_SQ`` with 24 commands claimed, parsed and in the back end, then
-       ``FWC_DELETE_CQ`` with completions parked; entries parsed during the delete are reported
+       ``FWC_DELETE_CQ`` with completions parked. Entries parsed during the delete are reported
        with ``ERR_CMD_SQ_DELETING`` and complete as aborted, and every later completion of the CQ
        frees its tag with ``ERR_CPL_CQ_ABSENT``
    * - ``disable_err_tag``
@@ -658,12 +658,12 @@ corner case each.
        traffic that can take the tag again
    * - ``err_overflow``
      - 2
-     - 200 doorbells to queue 200 and a disable while the error stream is stalled; the delivered
+     - 200 doorbells to queue 200 and a disable while the error stream is stalled. The delivered
        ``ERR_DB_RANGE`` records plus the growth of the overflow count equal 200, and
        ``EVT_DISABLED`` is delivered
    * - ``nssr``
      - 2
-     - 0x4E564D65 written to NSSR under traffic; NSSR reads 0 and CAP, CC and CSTS are unchanged
+     - 0x4E564D65 written to NSSR under traffic. NSSR reads 0 and CAP, CC and CSTS are unchanged
 
 .. list-table:: SR-IOV build tests
    :header-rows: 1
@@ -676,7 +676,7 @@ corner case each.
      - 1
      - functions 0, 5, 17 and 31 at once, each with its admin queue, three I/O queue pairs of
        random size, Identify and Get Features, and 4 KiB and 8 KiB reads and writes with random
-       PRP1 offsets and backpressure; every byte, CQE and AxUSER checked. Seeds 1 and 2
+       PRP1 offsets and backpressure. Every byte, CQE and AxUSER checked. Seeds 1 and 2
    * - ``fn_regs``
      - 2
      - distinct AQA, ASQ, ACQ, INTMS and MSI-X table values written to all 32 functions and read
@@ -697,11 +697,11 @@ corner case each.
    * - ``fn_limit``
      - 2
      - function 1 with an outstanding limit of 6 and a back end that holds commands for 1,500
-       to 2,500 cycles; no grant to function 1 while 6 of its commands are outstanding, function 2
+       to 2,500 cycles. No grant to function 1 while 6 of its commands are outstanding, function 2
        keeps running, and a raised limit lets function 1 past 14
    * - ``fn_aer_tags``
      - 2
-     - four Asynchronous Event Requests held by firmware on function 3; 4 admin tags free, then
+     - four Asynchronous Event Requests held by firmware on function 3. 4 admin tags free, then
        Create I/O CQ and SQ, five Get Features and I/O traffic complete while the AERs are held,
        function 0 is unaffected, and the AERs complete at the end
    * - ``fetched_before_reset``
@@ -717,7 +717,7 @@ corner case each.
        reaches the mailbox and gets no CQE
    * - ``flr_traffic``
      - 2
-     - functions 0, 5, 17 and 30 under traffic; a function-level reset of function 5, a disable
+     - functions 0, 5, 17 and 30 under traffic. A function-level reset of function 5, a disable
        of function 17 and a shutdown of function 30 while function 0 keeps running. Function 5
        reads reset values in CC, CSTS, AQA, ASQ, ACQ, INTMS, its MSI-X table (masked) and PBA
        after ``cfg_flr_done``, and ``EVT_FLR_DONE`` is sent. All four functions then carry traffic
@@ -892,7 +892,9 @@ arbiter checker tests every target and rival pair, not only the watched one. ``m
 up to ``FORMAL_JOBS`` jobs at once (the number of cores by default), in the order of the job list
 with the proofs first, prints each result as its job finishes and ends with a count line. A
 failure, an error, a time-out (``FORMAL_TIMEOUT``, 900 s a job) or an unreached cover fails the
-target. The arbiter times in the
+target. In the final suite run of the release, whose commits are given under Measured results in
+the readme, all 23 jobs passed in 130 s on 6 jobs after the harness builds,
+and in the 2-core timed run of ``.ci/run`` in 225 s. The arbiter times in the
 table come from a run of the arbiter jobs and simulations alone, one job after another, on a
 machine under a load of about 20 (covers 16 s, 46 s and 26 s). The
 fetch times come from a run of the fetch jobs alone (231 s for the two sby jobs and six
@@ -986,8 +988,8 @@ operator, an off-by-one, a wrong bit, a dropped term or a stuck value.
      - 1
      - 0
 
-The share of ``rtl/top`` and ``rtl/common/asap7`` is still to come. The top is wiring of the whole
-block, so each of its faults would need a top testbench build of 10 to 20 minutes. The asap7
+``rtl/top`` and ``rtl/common/asap7`` have no share. The top is wiring of the whole block, so each
+of its faults would need a top testbench build of 10 to 20 minutes. The asap7
 folder holds simulation models of the memory macros, not product logic.
 
 Running the faults
@@ -1116,12 +1118,27 @@ Results
      - 0
      - 0
      - 17 minutes
+   * - ``make mutants`` in the 2-core timed run of ``.ci/run`` (commit f977abe)
+     - 30
+     - 28
+     - 0
+     - 2
+     - 0
+     - 0
+     - 35.9 minutes
+   * - ``make mutants`` in the final suite run, 6 jobs
+     - 30
+     - 28
+     - 0
+     - 2
+     - 0
+     - 0
+     - 17.2 minutes after the bench builds
 
-All 30 faults are now killed or waived: 28 killed, 2 waived, none proved, none surviving and no
-errors. The other 23 rows were killed in the first run and were not run again. The new checks only
-add ways for their benches to fail, so they stay killed. The second run includes the builds of the
-five changed benches without a fault. Both runs were made on a shared 8-core machine under a
-load of about 24, where one fault took 40 seconds to 10 minutes to build and run. One bench build
+The last two runs took all 30 faults, and each killed 28 and waived 2, with none proved, none
+surviving and no errors. The run of the seven rows includes the builds of the five changed benches
+without a fault. The first two runs were made on a shared 8-core machine under a load of about 24, where one
+fault took 40 seconds to 10 minutes to build and run. One bench build
 took 41 seconds on 2 threads at a load of about 10 (``tb_mbo_cpl_wr``).
 
 Coverage
@@ -1282,7 +1299,7 @@ written reason is listed as such and counted, but does not fail the target.
        waiting at once
 
 ``cg_fn_grant`` is sampled from a clocked process ahead of the update of the last granted
-function. In the last suite run it had its own clocking event, and its ``other`` bin stayed at 0
+function. In an earlier suite run it had its own clocking event, and its ``other`` bin stayed at 0
 although grants went to seven functions, because the sample read that register after the update.
 
 Directed cover tests
@@ -1330,6 +1347,53 @@ command, byte and record against the reference model and the scoreboard as the o
      - an enable of function 1 with MPS 5 while I/O commands of function 0 are in the back end,
        EN cleared and a correct enable, then a function-level reset of function 2 with no
        command in flight
+
+Results
+~~~~~~~
+
+In the final suite run of the release, ``make coverage`` merged the data files of the 137
+instrumented unit and top-level tests of both builds. The figures are of ``rtl/`` as counted
+above.
+
+.. list-table:: Coverage of the final suite run (``make coverage``)
+   :header-rows: 1
+
+   * - measure
+     - result
+   * - lines
+     - 99.2 % (4,846 of 4,885)
+   * - branches
+     - 98.5 % (2,097 of 2,130)
+   * - least of any unit
+     - 95.7 % of lines and 93.0 % of branches
+   * - cover points
+     - 292 of 298 hit
+
+Each of the six unhit cover points has its reason in ``dv/coverage/exclusions.txt``.
+
+.. list-table:: Unhit cover points
+   :header-rows: 1
+   :widths: 40 60
+
+   * - cover point
+     - reason
+   * - ``cg_state.cp_change.failed_off`` and its two crosses with traffic
+     - cannot occur, because a disable or a function-level reset of a failed function passes
+       through disabling or resetting
+   * - ``c_event_stopped``
+     - needs the disable to start in the one or two cycles between an event passing the stop check
+       and its S2 stage, which no test times
+   * - ``c_fn_at_limit_other_granted``
+     - needs another function's grant in the one cycle in which a function sits at its limit
+   * - ``cg_sq_claim.cp_bound.empty``
+     - needs the SQ's context to change between the arbiter's grant and the claim's S2 stage
+
+Instrumentation cost was measured on ``unit_sq_arb``, with the plain and the instrumented binary
+run at the same time on a loaded machine. It took 42.3 s of CPU time without coverage and 103.6 s
+with it, 2.4 times as much. On the PF testbench ``list_read_bw`` ran at 1,075 cycles per CPU second
+instrumented and 2,343 without instrumentation, and the warm-up of ``perf_rand_read`` at 600 and
+1,000, each over a stretch of 60,000 to 280,000 cycles on a loaded machine with the testbench of
+the previous release.
 
 Coverage-directed search
 ------------------------
@@ -1542,86 +1606,6 @@ expects the command's whole length. No case of its own reproduces this yet.
 The ``knobs`` test has been run in the PF build only. Its SR-IOV build was not compiled to the end,
 so no SR-IOV case is listed.
 
-Results
-~~~~~~~
-
-The suite has not yet been run with coverage, so ``make coverage`` has no figure of its own and
-no cover point has data. The top-level testbench with the cover checkers passed Verilator's front
-end in both builds (``--lint-only`` with the flags of the suite build), but neither build was
-compiled to the end. The unit benches below were built with coverage and run with their suite
-command lines, and ``dv/coverage/cov_report.py`` was run over their data files only. The
-figures are those of each unit's own bench, not of the suite.
-
-.. list-table:: Unit benches only (17 of 22 benches, no top-level test)
-   :header-rows: 1
-
-   * - unit
-     - lines
-     - branches
-   * - ``cmd_parse``
-     - 589 of 613 (96.1 %)
-     - 235 of 254 (92.5 %)
-   * - ``common``
-     - 176 of 176 (100.0 %)
-     - 96 of 97 (99.0 %)
-   * - ``cpl``
-     - 338 of 352 (96.0 %)
-     - 131 of 143 (91.6 %)
-   * - ``ctrl``
-     - 445 of 489 (91.0 %)
-     - 192 of 228 (84.2 %)
-   * - ``host_port``
-     - 116 of 116 (100.0 %)
-     - 61 of 61 (100.0 %)
-   * - ``intr``
-     - 289 of 290 (99.7 %)
-     - 149 of 152 (98.0 %)
-   * - ``prp_walk``
-     - 632 of 634 (99.7 %)
-     - 247 of 251 (98.4 %)
-   * - ``qctx``
-     - 426 of 426 (100.0 %)
-     - 164 of 164 (100.0 %)
-   * - ``rd_mover``
-     - 319 of 319 (100.0 %)
-     - 143 of 143 (100.0 %)
-   * - ``regs``
-     - 438 of 449 (97.6 %)
-     - 166 of 187 (88.8 %)
-   * - ``sq_arb``
-     - 220 of 220 (100.0 %)
-     - 99 of 99 (100.0 %)
-   * - ``sq_fetch``
-     - 148 of 148 (100.0 %)
-     - 63 of 63 (100.0 %)
-   * - ``wr_mover``
-     - 451 of 451 (100.0 %)
-     - 169 of 169 (100.0 %)
-   * - total
-     - 4,587 of 4,683 (98.0 %)
-     - 1,915 of 2,011 (95.2 %)
-
-The benches run were ``unit_qctx``, ``unit_sq_arb``, ``unit_tb_mbo_cmd_parse``,
-``unit_tb_mbo_cpl_park``, ``unit_tb_mbo_cpl_wr``, ``unit_tb_mbo_err_merge``, ``unit_tb_mbo_fifo``,
-``unit_tb_mbo_host_port``, ``unit_tb_mbo_intr``, ``unit_tb_mbo_prp_walk``, ``unit_tb_mbo_prp_walk_list``, ``unit_tb_mbo_rd_mover``,
-``unit_tb_mbo_regs_ctrl``, ``unit_tb_mbo_rr_arb``, ``unit_tb_mbo_skid``, ``unit_tb_mbo_sq_fetch``,
-``unit_tb_mbo_wr_mover``.
-
-A later run of the whole suite (111 passing tests of both builds and the unit benches, merged by
-``make coverage``) gave 99.2 % of lines (4,754 of 4,793) and 98.4 % of branches (2,026 of 2,058),
-with every unit at 95.7 % of lines and 93.0 % of branches or more. It hit 217 of the 298 cover
-points. Of the 81 unhit points, the change from a failed enable straight to off and its two
-crosses are unreachable, and their reasons are written. The directed cover tests above came
-after that run and are not in its figures. They passed Verilator lint in the PF build but have
-not yet been built or run, so no figure of theirs is given.
-
-Instrumentation cost was measured on ``unit_sq_arb``, with the plain and the instrumented binary
-run at the same time on a loaded machine: 42.3 s of CPU time without coverage and 103.6 s with it,
-2.4 times as much. On the PF testbench ``list_read_bw`` ran at 1,075 cycles per CPU second
-instrumented and 2,343 without instrumentation, and the warm-up of ``perf_rand_read`` at 600 and
-1,000, each over a stretch of 60,000 to 280,000 cycles on a loaded machine with the testbench of
-the previous release.
-
 Features against tests
 ----------------------
 
@@ -1632,13 +1616,13 @@ Features against tests
    * - feature
      - tests
    * - registers, enable and its checks
-     - every test enables the controller; ``enable_fail``, ``msix_mask`` (INTMS, INTMC, PBA),
+     - every test enables the controller. ``enable_fail``, ``msix_mask`` (INTMS, INTMC, PBA),
        ``regs_reset`` (reset values, field masks, CC write rules while ready)
    * - doorbells, merging and their checks
      - ``db_merge``, ``db_drain_race``, ``db_overrun``, ``db_deleted``, ``bar_access_errors``
        (partial WSTRB and unaligned BAR accesses)
    * - queue contexts, create and delete
-     - every test creates queues through admin commands; ``db_deleted`` deletes a pair;
+     - every test creates queues through admin commands. ``db_deleted`` deletes a pair.
        ``fwc_create_errors`` (``FWS_*`` answers in check order)
    * - round-robin arbitration, admin first
      - ``first_release_rw``, ``all_tags`` (admin commands complete while I/O tags are exhausted),
@@ -1652,7 +1636,7 @@ Features against tests
    * - fetch read error
      - ``fetch_error``, ``bme_clear``
    * - parser checks
-     - ``parser_checks``, ``err_burst_slow_fw``; every traffic test predicts the check of each
+     - ``parser_checks``, ``err_burst_slow_fw``. Every traffic test predicts the check of each
        entry
    * - tags, 1,024 I/O and 64 admin (PF) or 8 per function (SR-IOV)
      - ``all_tags``, end-of-test tag counts in every test
@@ -1669,7 +1653,7 @@ Features against tests
      - every test, ``data_errors``, ``cq_full``
    * - MSI-X
      - every test checks that each message has an acknowledged CQE of its own before it and that
-       the last CQE of each vector is followed by a message; ``msix_mask``, ``msix_merge_mask``
+       the last CQE of each vector is followed by a message. ``msix_mask``, ``msix_merge_mask``
    * - bus master gating
      - ``bme_clear``
    * - shutdown acknowledged by firmware
@@ -1720,16 +1704,16 @@ Features against tests
    * - planted faults
      - ``make mutants`` (30 one-line faults in the unit benches)
 
-Faults of the architecture review
----------------------------------
+Faults of the design review
+---------------------------
 
-The design review of the architecture plan found twelve faults, and the plan was changed for each.
-The table gives, for each fault, the tests that provoke its case at the top level, how they reach
-it, and the check that fails if the design behaves as the plan did before the fix. The section
-number is that of the review ("Design review of the architecture plan"). Where a test reaches its
-case through timing rather than by construction, it counts how often the case occurred and fails
-when it occurred too rarely. The counts below are from seed 1 on the testbenches built without
-coverage.
+The first table of the Design review lists twelve faults of the architecture, and the architecture
+was changed for each before design work. The table below gives, for each fault, the tests that
+provoke its case at the top level, how they reach it, and the check that fails if the design
+behaves as the architecture did before the change. The number after a fault is its row in that
+table of the Design review. Where a test reaches its case through timing rather than by
+construction, it counts how often the case occurred and fails when it occurred too rarely. The
+counts below are from seed 1 (``make tb-test-<name>``) on the testbenches built without coverage.
 
 The ``review_*`` tests use a probe on the top's ports. It counts the host reads and writes
 outstanding by ID range (fetch, list, data, CQE, MSI-X), takes a snapshot of these counts when the
@@ -1863,9 +1847,9 @@ a D2H command, counts the bytes of the command that are not yet written and ackn
 
 The list-entry stall figure of ``list_write_bw_group1`` counts only cycles without a data read
 outstanding. The wait for the second group overlaps the data reads of the first two pages, and one
-such wait in a 2 MiB write is below 0.2 % of its H2D time, so that test does not detect the fault
-of section 12, and ``review_group1_stall`` is the one that covers it at the top level. The short
+such wait in a 2 MiB write is below 0.2 % of its H2D time, so that test does not detect fault 12,
+and ``review_group1_stall`` is the top-level test for it. The short
 group phase of the walker's own testbench (``tb_mbo_prp_walk_list``) bounds the consumer wait for
 a one-entry first group ahead of a chain slot, which is a neighboring layout rather than the
-review's case.
+case of fault 12.
 
