@@ -62,8 +62,10 @@ Testbench
    * - interrupt model
      - Predicts, for each vector, when a message is due from the acknowledged CQEs, THR, TIME, the
        tick, the CD bit and the masks, and gives each due a window of cycles. The window of a due
-       caused by a CQE opens in the cycle after its write response and closes 300 cycles later.
-       Every due must be answered by a message issued inside its window, and every message must
+       caused by a CQE opens in the cycle after its write response and closes 16 cycles after it,
+       the bound of Message timing in the interface specification. A due by time opens TIME ticks
+       after the first CQE and closes one tick, 16 cycles and one vector count later. Every window
+       is widened by the load allowance of that section for the cycles since its due. Every due must be answered by a message issued inside its window, and every message must
        answer a due. Two dues can share one message when it lies in both windows.
    * - port assertions
      - Concurrent assertions bound to ``mbo_nvme`` on every port.
@@ -174,12 +176,12 @@ Checks
      - A tag that the back end completed early is not dispatched again before its cut ``tlast``.
    * - MSI-X after an acknowledged CQE
      - A CQE is acknowledged in the cycle of its B handshake, and a message is issued in the first
-       cycle its AW request is valid. Every acknowledged CQE gets a deadline: 300 cycles after its
-       B for a vector that is due at once (vector 0, CD set or THR 0), and
+       cycle its AW request is valid. Every acknowledged CQE gets a deadline, which is 300 cycles
+       after its B for a vector that is due at once (vector 0, CD set or THR 0), and
        ``(TIME + 1) × tick + 300`` cycles for a coalescing vector, from the settings the
        firmware model has programmed. The 300 cycles are the testbench's allowance from due to
-       AWVALID, the same one the interrupt model gives. Each message claims, among the unclaimed
-       CQEs of its vector acknowledged before it is issued, the one with the earliest deadline,
+       AWVALID, looser than the windows of the interrupt model. Each message claims, among the
+       unclaimed CQEs of its vector acknowledged before it is issued, the one with the earliest deadline,
        and fails if there is none. A CQE whose deadline passes unclaimed is retired, and it fails
        unless a message of its vector was issued after its B and before the deadline, so a stray
        message long after a merge cannot claim it. At the end of the test the last acknowledged
