@@ -1160,9 +1160,9 @@ The eight longest PF tests run from a second PF build without instrumentation
 ``list_read_bw``, ``list_read_bw_offset``, ``list_read_bw_interleave``, ``perf_rand_read``,
 ``coal_load``, ``arb_wrr_shares``, ``arb_rr_bound`` and ``disable_list_leak``, and the list is
 ``TB_FAST_TESTS`` in ``dv/tb/tb.mk``. Their coverage is not in the figure, and ``make coverage``
-names each of them. Merged without these eight tests, the data files of the last full run give
-the same line, branch and cover-point figures as with them (four of the eight had failed in that
-run and written no data). You run one of them from that build with
+names each of them. In an earlier full run, in which four of the eight failed and wrote no data,
+the data files merged without the other four gave the same line, branch and cover-point figures as
+with them. You run one of them from that build with
 ``make tb-test-<name> TB_FAST=1``.
 
 What is counted
