@@ -4,8 +4,9 @@ Design review
 Before design work, concrete cases were worked through the architecture against the requirements,
 and each finding below is a fault that one of them showed. The architecture was changed for each
 finding, and the last column names the tests and runs that exercise the case in the design. The
-cases that the protocol models found are listed in the second table and in Protocol models
-(Counterexamples).
+figures of a failing case (985 commands, 357 cycles, 80% and 81%) were worked out from the
+architecture before the change and were not measured. The cases that the protocol models found
+are listed in the second table and in Protocol models (Counterexamples).
 
 .. list-table::
    :header-rows: 1
@@ -213,6 +214,7 @@ The table gives the outcome of each in the design.
        event request limit of at most four.
      - ``fn_aer_tags``
 
-Two limits were noted without a change. Reads of 512 bytes retired in order tolerate about 0.5 µs
-of spread in host latency beyond 800 ns. List commands hold their list slot while the back end serves
-them, so the 90% D2H target needs the back end's mean time per 128 KiB read below about 245 µs.
+Two limits were worked out from the architecture and noted without a change. Reads of 512 bytes
+retired in order tolerate about 0.5 µs of spread in host latency beyond 800 ns. List commands hold
+their list slot while the back end serves them, so the 90% D2H target of the requirements needs the
+back end's mean time per 128 KiB read below about 245 µs.
