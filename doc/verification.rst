@@ -895,7 +895,7 @@ up to ``FORMAL_JOBS`` jobs at once (the number of cores by default), in the orde
 with the proofs first, prints each result as its job finishes and ends with a count line. A
 failure, an error, a time-out (``FORMAL_TIMEOUT``, 900 s a job) or an unreached cover fails the
 target. In the final suite run of the release, whose commits are given under Measured results in
-the readme, all 23 jobs passed in 130 s on 6 jobs after the harness builds,
+the Maribo-NVMe overview, all 23 jobs passed in 130 s on 6 jobs after the harness builds,
 and in the 2-core timed run of ``.ci/run`` in 225 s. The arbiter times in the
 table come from a run of the arbiter jobs and simulations alone, one job after another, on a
 machine under a load of about 20 (covers 16 s, 46 s and 26 s). The
