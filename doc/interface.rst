@@ -314,8 +314,8 @@ request and in request order.
      - function arbitration in the SR-IOV build (reset: limit 1,024, weight 0), ignored in the PF
        build
    * - ``FWC_SET_COALESCE`` (9)
-     - ``fn``, then with ``aux`` bit 15 clear ``data`` TIME 15:8 and THR 7:0 of the function, or
-       with ``aux`` bit 15 set ``aux`` 8:0 the vector and ``data`` bit 16 CD of that vector
+     - ``fn``. With ``aux`` bit 15 clear, ``data`` holds TIME 15:8 and THR 7:0 of the function.
+       With ``aux`` bit 15 set, ``aux`` 8:0 selects the vector and ``data`` bit 16 holds its CD
      - interrupt coalescing, as in Set Features Interrupt Coalescing and Interrupt Vector
        Configuration (reset: THR 0, TIME 0, CD 0)
    * - ``FWC_SET_TICK`` (10)
