@@ -65,8 +65,9 @@ Testbench
        caused by a CQE opens in the cycle after its write response and closes 16 cycles after it,
        the bound of Message timing in the interface specification. A due by time opens TIME ticks
        after the first CQE and closes one tick, 16 cycles and one vector count later. Every window
-       is widened by the load allowance of that section for the cycles since its due. Every due must be answered by a message issued inside its window, and every message must
-       answer a due. Two dues can share one message when it lies in both windows.
+       is widened by the load allowance of that section for the cycles since its due. Every due
+       must be answered by a message issued inside its window, and every message must answer a
+       due. Two dues can share one message when it lies in both windows.
    * - port assertions
      - Concurrent assertions bound to ``mbo_nvme`` on every port.
 
@@ -181,8 +182,8 @@ Checks
        ``(TIME + 1) × tick + 300`` cycles for a coalescing vector, from the settings the
        firmware model has programmed. The 300 cycles are the testbench's allowance from due to
        AWVALID, looser than the windows of the interrupt model. Each message claims, among the
-       unclaimed CQEs of its vector acknowledged before it is issued, the one with the earliest deadline,
-       and fails if there is none. A CQE whose deadline passes unclaimed is retired, and it fails
+       unclaimed CQEs of its vector acknowledged before it is issued, the one with the earliest
+       deadline, and fails if there is none. A CQE whose deadline passes unclaimed is retired, and it fails
        unless a message of its vector was issued after its B and before the deadline, so a stray
        message long after a merge cannot claim it. At the end of the test the last acknowledged
        CQE of each vector must be followed by a message. A vector can send fewer messages than
@@ -1139,8 +1140,8 @@ Results
 
 The last two runs took all 30 faults, and each killed 28 and waived 2, with none proved, none
 surviving and no errors. The run of the seven rows includes the builds of the five changed benches
-without a fault. The first two runs were made on a shared 8-core machine under a load of about 24, where one
-fault took 40 seconds to 10 minutes to build and run. One bench build
+without a fault. The first two runs were made on a shared 8-core machine under a load of about 24,
+where one fault took 40 seconds to 10 minutes to build and run. One bench build
 took 41 seconds on 2 threads at a load of about 10 (``tb_mbo_cpl_wr``).
 
 Coverage
