@@ -63,8 +63,10 @@ Testbench
      - Predicts, for each vector, when a message is due from the acknowledged CQEs, THR, TIME, the
        tick, the CD bit and the masks, and gives each due a window of cycles. The window of a due
        caused by a CQE opens in the cycle after its write response and closes 16 cycles after it,
-       the bound of Message timing in the interface specification. A due by time opens TIME ticks
-       after the first CQE and closes one tick, 16 cycles and one vector count later. Every window
+       the bound of Message timing in the interface specification. The window of a due by time
+       opens TIME ticks after the first CQE and closes one tick, 16 cycles and one vector count
+       later, and that of an unmask spans the 10 cycles on either side of the return of the
+       unmasking write. Every window
        is widened by the load allowance of that section for the cycles since its due. Every due
        must be answered by a message issued inside its window, and every message must answer a
        due. Two dues can share one message when it lies in both windows.
