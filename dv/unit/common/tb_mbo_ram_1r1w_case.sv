@@ -12,13 +12,9 @@ module tb_mbo_ram_1r1w_case #(
 );
 
   localparam int ADDRESS_WIDTH = $clog2(DEPTH);
+  localparam int WINDOW_ROWS = 16;
 
-  logic                     re;
-  logic [ADDRESS_WIDTH-1:0] raddr;
-  logic [        WIDTH-1:0] rdata;
-  logic                     we;
-  logic [ADDRESS_WIDTH-1:0] waddr;
-  logic [        WIDTH-1:0] wdata;
+  `include "dv/unit/common/tb_mbo_ram_case_stim.svh"
 
   logic [        WIDTH-1:0] model              [DEPTH];
   bit                       written            [DEPTH];
@@ -53,20 +49,6 @@ module tb_mbo_ram_1r1w_case #(
     $display("FAIL tb_mbo_ram: %s: %s", NAME, reason);
     $fatal(1, "%s: %s", NAME, reason);
   endtask
-
-  function automatic logic [WIDTH-1:0] random_data();
-    logic [WIDTH-1:0] value;
-    for (int i = 0; i < WIDTH; i += 32) begin
-      value = (value << 32) | WIDTH'($urandom);
-    end
-    return value;
-  endfunction
-
-  // Pick addresses mostly in a small window so reads find written rows
-  function automatic logic [ADDRESS_WIDTH-1:0] random_address();
-    if ($urandom_range(0, 3) == 0) return ADDRESS_WIDTH'($urandom_range(0, DEPTH - 1));
-    return ADDRESS_WIDTH'((window_base + $urandom_range(0, 15)) % DEPTH);
-  endfunction
 
   initial begin
     re    = 1'b0;
@@ -118,8 +100,9 @@ module tb_mbo_ram_1r1w_case #(
       end
 
       // Drive the next operations, sometimes on the same address
-      next_raddr = random_address();
-      next_waddr = ($urandom_range(0, 7) == 0) ? next_raddr : random_address();
+      next_raddr = random_address(window_base, WINDOW_ROWS);
+      next_waddr = ($urandom_range(0, 7) == 0) ? next_raddr :
+          random_address(window_base, WINDOW_ROWS);
       re    <= $urandom_range(0, 2) != 0;
       we    <= $urandom_range(0, 2) != 0;
       raddr <= next_raddr;

@@ -96,3 +96,8 @@ tb_mbo_cpl_ram_SRCS := \
 	$(CPL_UNIT_DIR)/tb_mbo_cpl_ram_case.sv \
 	$(CPL_UNIT_DIR)/tb_mbo_cpl_ram.sv
 tb_mbo_cpl_ram_TOP := tb_mbo_cpl_ram
+
+# Rebuild when a shared bench include changes
+# The benches name these files by their path from the repository root, where Verilator runs.
+$(BUILD_DIR)/unit/tb_mbo_cpl_ram/V$(tb_mbo_cpl_ram_TOP): \
+	$(CPL_ROOT)/dv/unit/common/tb_mbo_ram_case_stim.svh
