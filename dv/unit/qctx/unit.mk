@@ -10,6 +10,12 @@ qctx_SRCS = rtl/common/mbo_pkg.sv rtl/qctx/mbo_qctx_pkg.sv rtl/common/mbo_fifo.s
 	dv/unit/qctx/tb_mbo_qctx_case.sv dv/unit/qctx/tb_mbo_qctx.sv
 qctx_TOP = tb_mbo_qctx
 
+# Rebuild when a shared bench include changes
+# The benches name these files by their path from the repository root, where Verilator runs.
+$(BUILD_DIR)/unit/qctx/V$(qctx_TOP): \
+	dv/unit/common/tb_mbo_qctx_cpl_wires.svh \
+	dv/unit/common/tb_mbo_qctx_dut.svh
+
 # Submission arbiter unit testbench
 UNIT_TESTS += sq_arb
 sq_arb_SRCS = rtl/common/mbo_pkg.sv rtl/common/mbo_fifo.sv rtl/common/mbo_rr_arb.sv \
