@@ -2,6 +2,7 @@
 
 module tb_mbo_wr_mover
   import mbo_pkg::*;
+  import tb_mbo_mover_pkg::*;
 #(
     parameter int CONTEXTS = mbo_wr_pkg::WR_CONTEXTS
 );
@@ -36,74 +37,11 @@ module tb_mbo_wr_mover
   localparam real SPREAD_BUSY_MIN = 0.78;
   localparam int TIMEOUT = 400000;
 
-  logic                         clk;
-  logic                         rst_n;
-  logic                         d2h_tvalid;
-  logic                         d2h_tready;
-  logic           [HDATA_W-1:0] d2h_tdata;
-  logic                         d2h_tlast;
-  logic           [  TAG_W-1:0] d2h_tid;
-  logic                         wr_walk_req_valid;
-  logic                         walk_wr_req_ready;
-  mbo_chunk_req_t               wr_walk_req;
-  logic                         walk_wr_rsp_valid;
-  mbo_chunk_rsp_t               walk_wr_rsp;
-  logic                         wr_hport_aw_valid;
-  logic                         hport_wr_aw_ready;
-  mbo_ax_t                      wr_hport_aw;
-  logic                         wr_hport_w_valid;
-  logic                         hport_wr_w_ready;
-  mbo_w_t                       wr_hport_w;
-  logic                         hport_wr_b_valid;
-  mbo_b_t                       hport_wr_b;
-  logic                         cpl_wr_drain_valid;
-  logic                         wr_cpl_drain_ready;
-  mbo_tag_t                     cpl_wr_drain;
-  logic                         wr_cpl_drain_done_valid;
-  mbo_tag_t                     wr_cpl_drain_done;
-  logic                         wr_cpl_derr_valid;
-  logic                         cpl_wr_derr_ready;
-  mbo_data_err_t                wr_cpl_derr;
-  logic                         wr_err_valid;
-  logic                         err_wr_ready;
-  mbo_err_rec_t                 wr_err_record;
+  logic clk;
+  logic rst_n;
 
-  mbo_wr_mover #(
-      .NUM_FUNCS(NUM_FUNCS),
-      .CONTEXTS (CONTEXTS)
-  ) u_dut (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .d2h_tvalid             (d2h_tvalid),
-      .d2h_tready             (d2h_tready),
-      .d2h_tdata              (d2h_tdata),
-      .d2h_tlast              (d2h_tlast),
-      .d2h_tid                (d2h_tid),
-      .wr_walk_req_valid      (wr_walk_req_valid),
-      .walk_wr_req_ready      (walk_wr_req_ready),
-      .wr_walk_req            (wr_walk_req),
-      .walk_wr_rsp_valid      (walk_wr_rsp_valid),
-      .walk_wr_rsp            (walk_wr_rsp),
-      .wr_hport_aw_valid      (wr_hport_aw_valid),
-      .hport_wr_aw_ready      (hport_wr_aw_ready),
-      .wr_hport_aw            (wr_hport_aw),
-      .wr_hport_w_valid       (wr_hport_w_valid),
-      .hport_wr_w_ready       (hport_wr_w_ready),
-      .wr_hport_w             (wr_hport_w),
-      .hport_wr_b_valid       (hport_wr_b_valid),
-      .hport_wr_b             (hport_wr_b),
-      .cpl_wr_drain_valid     (cpl_wr_drain_valid),
-      .wr_cpl_drain_ready     (wr_cpl_drain_ready),
-      .cpl_wr_drain           (cpl_wr_drain),
-      .wr_cpl_drain_done_valid(wr_cpl_drain_done_valid),
-      .wr_cpl_drain_done      (wr_cpl_drain_done),
-      .wr_cpl_derr_valid      (wr_cpl_derr_valid),
-      .cpl_wr_derr_ready      (cpl_wr_derr_ready),
-      .wr_cpl_derr            (wr_cpl_derr),
-      .wr_err_valid           (wr_err_valid),
-      .err_wr_ready           (err_wr_ready),
-      .wr_err_record          (wr_err_record)
-  );
+  `include "dv/unit/common/tb_mbo_wr_cpl_wires.svh"
+  `include "dv/unit/common/tb_mbo_wr_mover_dut.svh"
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -210,14 +148,6 @@ module tb_mbo_wr_mover
   int              forced_tag;
   int              stale_mark;
 
-  function automatic int unsigned pick(input int unsigned limit);
-    return $urandom_range(limit - 1, 0);
-  endfunction
-
-  function automatic bit chance(input int percent);
-    return int'(pick(100)) < percent;
-  endfunction
-
   // Derive D2H data from the command and stream offset
   function automatic logic [7:0] stream_byte(input int unsigned tag, input int unsigned s);
     longint unsigned x;
@@ -229,12 +159,7 @@ module tb_mbo_wr_mover
 
   // Map a stream byte to its host address
   function automatic longint unsigned host_address(input int unsigned tag, input int unsigned s);
-    longint unsigned page;
-    longint unsigned first_bytes;
-    page        = 64'd4096 << cmd_mps[tag];
-    first_bytes = page - (cmd_prp1[tag] % page);
-    if (longint'(s) < first_bytes) return cmd_prp1[tag] + longint'(s);
-    return cmd_prp2[tag] + (longint'(s) - first_bytes);
+    return prp_address(cmd_prp1[tag], cmd_prp2[tag], cmd_mps[tag], s);
   endfunction
 
   // Map a host address back to a stream byte, or -1
@@ -530,7 +455,7 @@ module tb_mbo_wr_mover
     cycle++;
 
     if (drain_taken) cpl_wr_drain_valid = 1'b0;
-    if (u_dut.evict) evictions++;
+    if (u_wr_mover.evict) evictions++;
 
     // Retire drained tags once their late records have had time to arrive
     if (retire_queue.size() != 0 && retire_due[0] <= cycle) begin

@@ -28,8 +28,17 @@ tb_mbo_wr_mover_SRCS := \
 	$(WR_MOVER_ROOT)/dv/sva/mbo_common_bind.sv \
 	$(WR_MOVER_ROOT)/dv/sva/mbo_wr_mover_sva.sv \
 	$(WR_MOVER_ROOT)/dv/sva/mbo_wr_mover_bind.sv \
+	$(WR_MOVER_ROOT)/dv/unit/common/tb_mbo_mover_pkg.sv \
 	$(WR_MOVER_UNIT_DIR)/tb_mbo_wr_mover.sv
 
 # Same bench at the context count of the layout run in the unit list
 tb_mbo_wr_mover_layout_TOP := tb_mbo_wr_mover_layout
 tb_mbo_wr_mover_layout_SRCS := $(tb_mbo_wr_mover_SRCS) $(WR_MOVER_UNIT_DIR)/tb_mbo_wr_mover_layout.sv
+
+# Rebuild when a shared bench include changes
+# The benches name these files by their path from the repository root, where Verilator runs.
+WR_MOVER_INCLUDES := $(addprefix $(WR_MOVER_ROOT)/dv/unit/common/, \
+	tb_mbo_wr_cpl_wires.svh \
+	tb_mbo_wr_mover_dut.svh)
+$(BUILD_DIR)/unit/tb_mbo_wr_mover/V$(tb_mbo_wr_mover_TOP): $(WR_MOVER_INCLUDES)
+$(BUILD_DIR)/unit/tb_mbo_wr_mover_layout/V$(tb_mbo_wr_mover_layout_TOP): $(WR_MOVER_INCLUDES)
