@@ -2,6 +2,7 @@
 
 module tb_mbo_rd_mover
   import mbo_pkg::*;
+  import tb_mbo_mover_pkg::*;
 #(
     parameter int NUM_TAGS  = num_tags_of(PF_FUNCS),
     parameter int NUM_SLOTS = ID_RD_NUM
@@ -226,14 +227,6 @@ module tb_mbo_rd_mover
   int              stopped_offers;
   int              cut_offers;
 
-  function automatic int unsigned pick(input int unsigned limit);
-    return $urandom_range(limit - 1, 0);
-  endfunction
-
-  function automatic bit chance(input int percent);
-    return int'(pick(100)) < percent;
-  endfunction
-
   // Derive memory contents from the address
   function automatic logic [7:0] memory_byte(input longint unsigned addr);
     longint unsigned x;
@@ -245,12 +238,7 @@ module tb_mbo_rd_mover
 
   // Map a stream byte to its host address
   function automatic longint unsigned host_address(input int unsigned tag, input int unsigned s);
-    longint unsigned page;
-    longint unsigned first_bytes;
-    page        = 64'd4096 << cmd_mps[tag];
-    first_bytes = page - (cmd_prp1[tag] % page);
-    if (longint'(s) < first_bytes) return cmd_prp1[tag] + longint'(s);
-    return cmd_prp2[tag] + (longint'(s) - first_bytes);
+    return prp_address(cmd_prp1[tag], cmd_prp2[tag], cmd_mps[tag], s);
   endfunction
 
   // Translate a chunk from the PRP rules

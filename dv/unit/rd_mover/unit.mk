@@ -31,6 +31,7 @@ tb_mbo_rd_mover_SRCS := \
 	$(RD_MOVER_ROOT)/dv/sva/mbo_rd_mover_drain_sva.sv \
 	$(RD_MOVER_ROOT)/dv/sva/mbo_rd_mover_out_sva.sv \
 	$(RD_MOVER_ROOT)/dv/sva/mbo_rd_mover_bind.sv \
+	$(RD_MOVER_ROOT)/dv/unit/common/tb_mbo_mover_pkg.sv \
 	$(RD_MOVER_UNIT_DIR)/tb_mbo_rd_mover.sv
 
 # Same bench at the tag count of the layout run in the unit list
