@@ -2,11 +2,12 @@
 
 module tb_mbo_cpl_park;
   import mbo_pkg::*;
+  import tb_mbo_delay_pkg::*;
 
   localparam int CLOCK_HALF_PS = 870;
-  localparam int NUM_FUNCS_TB = PF_FUNCS;
-  localparam int IOQ_TB = PF_IOQ_PER_FUNC;
-  localparam int TAGS_TB = num_tags_of(NUM_FUNCS_TB);
+  localparam int NUM_FUNCS = PF_FUNCS;
+  localparam int IOQ_PER_FUNC = PF_IOQ_PER_FUNC;
+  localparam int NUM_TAGS = num_tags_of(NUM_FUNCS);
   localparam int TABLE_LATENCY = 3;
   localparam int DRAIN_LATENCY = 2;
   localparam int CLOSE_LATENCY = 2;
@@ -27,286 +28,74 @@ module tb_mbo_cpl_park;
 
   localparam int WATCHDOG_CYCLES = 2_000_000;
 
-  logic clk;
-  // The bench samples reset on the clock, the design resets asynchronously.
-  /* verilator lint_off SYNCASYNCNET */
-  logic rst_n;
-  /* verilator lint_on SYNCASYNCNET */
-
-  initial begin
-    clk = 1'b0;
-    forever #(CLOCK_HALF_PS) clk = ~clk;
-  end
+  `include "dv/unit/common/tb_mbo_clock.svh"
 
   // ------------------------------------------------------------------
   // Ports
   // ------------------------------------------------------------------
 
-  logic                                                  ctrl_qctx_op_valid;
-  logic                                                  qctx_ctrl_op_ready;
-  mbo_qop_t                                              ctrl_qctx_op;
-  logic                                                  qctx_ctrl_op_done_valid;
-  logic               [                        3:0]      qctx_ctrl_op_status;
-  logic                                                  regs_qctx_commit_valid;
-  logic                                                  qctx_regs_commit_ready;
-  mbo_db_commit_t                                        regs_qctx_commit;
-  logic                                                  qctx_regs_qinfo_valid;
-  mbo_qinfo_t                                            qctx_regs_qinfo;
-  logic                                                  qctx_arb_claim_ready;
-  logic                                                  qctx_arb_claim_done_valid;
-  mbo_claim_done_t                                       qctx_arb_claim_done;
-  logic               [NUM_FUNCS_TB*(IOQ_TB+1)-1:0]      qctx_arb_sq_ready;
-  logic               [NUM_FUNCS_TB*(IOQ_TB+1)-1:0][1:0] qctx_arb_sq_prio;
-  logic                                                  qctx_fetch_claim_valid;
-  mbo_claim_t                                            qctx_fetch_claim;
-  logic                                                  qctx_fetch_retire_ready;
-  logic               [NUM_FUNCS_TB*(IOQ_TB+1)-1:0]      qctx_parse_sq_valid;
-  logic               [NUM_FUNCS_TB*(IOQ_TB+1)-1:0]      qctx_parse_sq_deleting;
-  logic                                                  cpl_qctx_head_valid;
-  logic                                                  qctx_cpl_head_ready;
-  logic               [                   GQ_W-1:0]      cpl_qctx_head_gq;
-  logic                                                  qctx_cpl_head_rsp_valid;
-  mbo_head_rsp_t                                         qctx_cpl_head_rsp;
-  logic                                                  cpl_qctx_post_valid;
-  logic                                                  qctx_cpl_post_ready;
-  logic               [                   GQ_W-1:0]      cpl_qctx_post_gq;
-  logic                                                  qctx_cpl_post_rsp_valid;
-  mbo_post_rsp_t                                         qctx_cpl_post_rsp;
-  logic                                                  qctx_cpl_cq_head_valid;
-  logic               [                   GQ_W-1:0]      qctx_cpl_cq_head_gq;
-  logic                                                  qctx_cpl_cq_deleted_valid;
-  logic               [                   GQ_W-1:0]      qctx_cpl_cq_deleted_gq;
-  logic                                                  qctx_err_valid;
-  mbo_err_rec_t                                          qctx_err_record;
-  logic                                                  qctx_err_drop;
+  `include "dv/unit/common/tb_mbo_qctx_cpl_wires.svh"
+  `include "dv/unit/common/tb_mbo_wr_cpl_wires.svh"
+  `include "dv/unit/common/tb_mbo_qctx_dut.svh"
+  `include "dv/unit/common/tb_mbo_cpl_dut.svh"
 
-  logic                                                  cpl_req_valid;
-  logic                                                  cpl_req_ready;
-  mbo_cpl_req_t                                          cpl_req;
-  logic                                                  cpl_parse_claim_valid;
-  logic                                                  parse_cpl_claim_ready;
-  logic               [                  TAG_W-1:0]      cpl_parse_claim_tag;
-  logic                                                  parse_cpl_claim_rsp_valid;
-  mbo_cpl_claim_rsp_t                                    parse_cpl_claim_rsp;
-  logic                                                  cpl_parse_free_valid;
-  logic                                                  parse_cpl_free_ready;
-  logic               [                  TAG_W-1:0]      cpl_parse_free_tag;
-  logic                                                  cpl_arb_tag_free_valid;
-  mbo_tag_free_t                                         cpl_arb_tag_free;
-  logic                                                  cpl_wr_drain_valid;
-  mbo_tag_t                                              cpl_wr_drain;
-  logic                                                  wr_cpl_drain_done_valid;
-  mbo_tag_t                                              wr_cpl_drain_done;
-  logic                                                  cpl_walk_close_valid;
-  mbo_tag_t                                              cpl_walk_close;
-  logic                                                  cpl_rd_close_valid;
-  mbo_tag_t                                              cpl_rd_close;
-  logic                                                  rd_cpl_close_done_valid;
-  mbo_tag_t                                              rd_cpl_close_done;
-  logic                                                  cpl_walk_derr_ready;
-  logic                                                  cpl_rd_derr_ready;
-  logic                                                  cpl_wr_derr_ready;
-  logic                                                  cpl_hport_aw_valid;
-  mbo_ax_t                                               cpl_hport_aw;
-  logic                                                  cpl_hport_w_valid;
-  mbo_w_t                                                cpl_hport_w;
-  logic                                                  hport_cpl_b_valid;
-  mbo_b_t                                                hport_cpl_b;
-  logic                                                  cpl_intr_cqe_valid;
-  mbo_cqe_done_t                                         cpl_intr_cqe;
-  mbo_fn_state_t      [              MAX_FUNCS-1:0]      ctrl_all_fn_state;
-  logic               [              MAX_FUNCS-1:0]      cpl_ctrl_fn_idle;
-  logic                                                  cpl_err_valid;
-  mbo_err_rec_t                                          cpl_err_record;
-
-  mbo_qctx #(
-      .NUM_FUNCS   (NUM_FUNCS_TB),
-      .IOQ_PER_FUNC(IOQ_TB)
-  ) u_qctx (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .ctrl_qctx_op_valid       (ctrl_qctx_op_valid),
-      .qctx_ctrl_op_ready       (qctx_ctrl_op_ready),
-      .ctrl_qctx_op             (ctrl_qctx_op),
-      .qctx_ctrl_op_done_valid  (qctx_ctrl_op_done_valid),
-      .qctx_ctrl_op_status      (qctx_ctrl_op_status),
-      .regs_qctx_commit_valid   (regs_qctx_commit_valid),
-      .qctx_regs_commit_ready   (qctx_regs_commit_ready),
-      .regs_qctx_commit         (regs_qctx_commit),
-      .qctx_regs_qinfo_valid    (qctx_regs_qinfo_valid),
-      .qctx_regs_qinfo          (qctx_regs_qinfo),
-      .arb_qctx_claim_valid     (1'b0),
-      .qctx_arb_claim_ready     (qctx_arb_claim_ready),
-      .arb_qctx_claim           ('0),
-      .qctx_arb_claim_done_valid(qctx_arb_claim_done_valid),
-      .qctx_arb_claim_done      (qctx_arb_claim_done),
-      .qctx_arb_sq_ready        (qctx_arb_sq_ready),
-      .qctx_arb_sq_prio         (qctx_arb_sq_prio),
-      .qctx_fetch_claim_valid   (qctx_fetch_claim_valid),
-      .qctx_fetch_claim         (qctx_fetch_claim),
-      .fetch_qctx_retire_valid  (1'b0),
-      .qctx_fetch_retire_ready  (qctx_fetch_retire_ready),
-      .fetch_qctx_retire        ('0),
-      .qctx_parse_sq_valid      (qctx_parse_sq_valid),
-      .qctx_parse_sq_deleting   (qctx_parse_sq_deleting),
-      .cpl_qctx_head_valid      (cpl_qctx_head_valid),
-      .qctx_cpl_head_ready      (qctx_cpl_head_ready),
-      .cpl_qctx_head_gq         (cpl_qctx_head_gq),
-      .qctx_cpl_head_rsp_valid  (qctx_cpl_head_rsp_valid),
-      .qctx_cpl_head_rsp        (qctx_cpl_head_rsp),
-      .cpl_qctx_post_valid      (cpl_qctx_post_valid),
-      .qctx_cpl_post_ready      (qctx_cpl_post_ready),
-      .cpl_qctx_post_gq         (cpl_qctx_post_gq),
-      .qctx_cpl_post_rsp_valid  (qctx_cpl_post_rsp_valid),
-      .qctx_cpl_post_rsp        (qctx_cpl_post_rsp),
-      .qctx_cpl_cq_head_valid   (qctx_cpl_cq_head_valid),
-      .qctx_cpl_cq_head_gq      (qctx_cpl_cq_head_gq),
-      .qctx_cpl_cq_deleted_valid(qctx_cpl_cq_deleted_valid),
-      .qctx_cpl_cq_deleted_gq   (qctx_cpl_cq_deleted_gq),
-      .qctx_err_valid           (qctx_err_valid),
-      .err_qctx_ready           (1'b1),
-      .qctx_err_record          (qctx_err_record),
-      .qctx_err_drop            (qctx_err_drop)
-  );
-
-  mbo_cpl #(
-      .NUM_FUNCS   (NUM_FUNCS_TB),
-      .IOQ_PER_FUNC(IOQ_TB)
-  ) u_cpl (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .cpl_req_valid            (cpl_req_valid),
-      .cpl_req_ready            (cpl_req_ready),
-      .cpl_req                  (cpl_req),
-      .cpl_parse_claim_valid    (cpl_parse_claim_valid),
-      .parse_cpl_claim_ready    (parse_cpl_claim_ready),
-      .cpl_parse_claim_tag      (cpl_parse_claim_tag),
-      .parse_cpl_claim_rsp_valid(parse_cpl_claim_rsp_valid),
-      .parse_cpl_claim_rsp      (parse_cpl_claim_rsp),
-      .cpl_parse_free_valid     (cpl_parse_free_valid),
-      .parse_cpl_free_ready     (parse_cpl_free_ready),
-      .cpl_parse_free_tag       (cpl_parse_free_tag),
-      .cpl_arb_tag_free_valid   (cpl_arb_tag_free_valid),
-      .cpl_arb_tag_free         (cpl_arb_tag_free),
-      .cpl_wr_drain_valid       (cpl_wr_drain_valid),
-      .wr_cpl_drain_ready       (1'b1),
-      .cpl_wr_drain             (cpl_wr_drain),
-      .wr_cpl_drain_done_valid  (wr_cpl_drain_done_valid),
-      .wr_cpl_drain_done        (wr_cpl_drain_done),
-      .cpl_walk_close_valid     (cpl_walk_close_valid),
-      .walk_cpl_close_ready     (1'b1),
-      .cpl_walk_close           (cpl_walk_close),
-      .cpl_rd_close_valid       (cpl_rd_close_valid),
-      .rd_cpl_close_ready       (1'b1),
-      .cpl_rd_close             (cpl_rd_close),
-      .rd_cpl_close_done_valid  (rd_cpl_close_done_valid),
-      .rd_cpl_close_done        (rd_cpl_close_done),
-      .walk_cpl_derr_valid      (1'b0),
-      .cpl_walk_derr_ready      (cpl_walk_derr_ready),
-      .walk_cpl_derr            ('0),
-      .rd_cpl_derr_valid        (1'b0),
-      .cpl_rd_derr_ready        (cpl_rd_derr_ready),
-      .rd_cpl_derr              ('0),
-      .wr_cpl_derr_valid        (1'b0),
-      .cpl_wr_derr_ready        (cpl_wr_derr_ready),
-      .wr_cpl_derr              ('0),
-      .cpl_qctx_head_valid      (cpl_qctx_head_valid),
-      .qctx_cpl_head_ready      (qctx_cpl_head_ready),
-      .cpl_qctx_head_gq         (cpl_qctx_head_gq),
-      .qctx_cpl_head_rsp_valid  (qctx_cpl_head_rsp_valid),
-      .qctx_cpl_head_rsp        (qctx_cpl_head_rsp),
-      .cpl_qctx_post_valid      (cpl_qctx_post_valid),
-      .qctx_cpl_post_ready      (qctx_cpl_post_ready),
-      .cpl_qctx_post_gq         (cpl_qctx_post_gq),
-      .qctx_cpl_post_rsp_valid  (qctx_cpl_post_rsp_valid),
-      .qctx_cpl_post_rsp        (qctx_cpl_post_rsp),
-      .qctx_cpl_cq_head_valid   (qctx_cpl_cq_head_valid),
-      .qctx_cpl_cq_head_gq      (qctx_cpl_cq_head_gq),
-      .qctx_cpl_cq_deleted_valid(qctx_cpl_cq_deleted_valid),
-      .qctx_cpl_cq_deleted_gq   (qctx_cpl_cq_deleted_gq),
-      .cpl_hport_aw_valid       (cpl_hport_aw_valid),
-      .hport_cpl_aw_ready       (1'b1),
-      .cpl_hport_aw             (cpl_hport_aw),
-      .cpl_hport_w_valid        (cpl_hport_w_valid),
-      .hport_cpl_w_ready        (1'b1),
-      .cpl_hport_w              (cpl_hport_w),
-      .hport_cpl_b_valid        (hport_cpl_b_valid),
-      .hport_cpl_b              (hport_cpl_b),
-      .cpl_intr_cqe_valid       (cpl_intr_cqe_valid),
-      .intr_cpl_cqe_ready       (1'b1),
-      .cpl_intr_cqe             (cpl_intr_cqe),
-      .ctrl_all_fn_state        (ctrl_all_fn_state),
-      .cpl_ctrl_fn_idle         (cpl_ctrl_fn_idle),
-      .cpl_err_valid            (cpl_err_valid),
-      .err_cpl_ready            (err_ready),
-      .cpl_err_record           (cpl_err_record)
-  );
+  // Tie off the ports that no stand-in drives
+  assign arb_qctx_claim_valid    = 1'b0;
+  assign arb_qctx_claim          = '0;
+  assign fetch_qctx_retire_valid = 1'b0;
+  assign fetch_qctx_retire       = '0;
+  assign err_qctx_ready          = 1'b1;
+  assign wr_cpl_drain_ready      = 1'b1;
+  assign wr_cpl_derr_valid       = 1'b0;
+  assign wr_cpl_derr             = '0;
+  assign hport_cpl_aw_ready      = 1'b1;
+  assign hport_cpl_w_ready       = 1'b1;
 
   // ------------------------------------------------------------------
   // Bench state
   // ------------------------------------------------------------------
 
   typedef struct {
-    int                 due;
-    mbo_cpl_claim_rsp_t rsp;
-  } claim_pending_t;
-
-  typedef struct {
-    int               due;
-    logic [TAG_W-1:0] tag;
-  } tag_pending_t;
-
-  typedef struct {
-    int         due;
-    logic [5:0] id;
-  } b_pending_t;
-
-  typedef struct {
     logic [7:0] code;
     int         tag;
   } record_t;
 
-  int                           cycle;
-  int                           errors;
-  logic                         err_ready;
+  int                         cycle;
+  int                         errors;
 
   // Command table
-  int                           table_state          [TAGS_TB];
-  mbo_cmd_ent_t                 table_entry          [TAGS_TB];
-  bit                           table_stale          [TAGS_TB];
-  bit                           h2d_held             [TAGS_TB];
-  bit                           close_seen           [TAGS_TB];
-  claim_pending_t               claim_queue          [      $];
-  tag_pending_t                 drain_queue          [      $];
-  tag_pending_t                 close_queue          [      $];
-  int                           frees;
+  int                         table_state          [NUM_TAGS];
+  mbo_cmd_ent_t               table_entry          [NUM_TAGS];
+  bit                         table_stale          [NUM_TAGS];
+  bit                         h2d_held             [NUM_TAGS];
+  bit                         close_seen           [NUM_TAGS];
+  int                         frees;
 
   // Host view of each CQ
-  longint                       cq_base              [int];
-  int                           cq_size              [int];
-  int                           cq_posted            [int];
-  int                           cq_consumed          [int];
-  bit                           cq_phase             [int];
-  int                           cqe_order            [int]     [$];
+  longint                     cq_base              [int];
+  int                         cq_size              [int];
+  int                         cq_posted            [int];
+  int                         cq_consumed          [int];
+  bit                         cq_phase             [int];
+  int                         cqe_order            [int]      [$];
 
   // CQE and completion tracking
-  longint                       aw_queue             [      $];
-  b_pending_t                   b_queue              [      $];
-  mbo_cpl_req_t                 req_queue            [      $];
-  bit                           cqe_expected         [TAGS_TB];
-  int                           cqe_cycle            [TAGS_TB];
-  int                           req_cycle            [TAGS_TB];
-  logic           [       31:0] cqe_dw0              [TAGS_TB];
-  logic           [       14:0] cqe_status           [TAGS_TB];
-  int                           cqe_seen;
-  int                           intr_seen;
-  int                           intr_while_disabling;
-  int                           cqe_while_disabling;
-  record_t                      record_log           [      $];
-  int                           post_full_count      [int];
-  int                           post_fire_cycle      [int];
-  int                           commit_cycle;
-  logic           [EPOCH_W-1:0] epoch;
+  longint                     aw_queue             [       $];
+  mbo_cpl_req_t               req_queue            [       $];
+  bit                         cqe_expected         [NUM_TAGS];
+  int                         cqe_cycle            [NUM_TAGS];
+  int                         req_cycle            [NUM_TAGS];
+  logic         [       31:0] cqe_dw0              [NUM_TAGS];
+  logic         [       14:0] cqe_status           [NUM_TAGS];
+  int                         cqe_seen;
+  int                         intr_seen;
+  int                         intr_while_disabling;
+  int                         cqe_while_disabling;
+  record_t                    record_log           [       $];
+  int                         post_full_count      [int];
+  int                         post_fire_cycle      [int];
+  int                         commit_cycle;
+  logic         [EPOCH_W-1:0] epoch;
 
   function automatic void fail(string message);
     errors++;
@@ -317,44 +106,45 @@ module tb_mbo_cpl_park;
   // Stand-ins, evaluated on the clock edge
   // ------------------------------------------------------------------
 
+  delay_line #(mbo_cpl_claim_rsp_t) claim_line = new();
+  delay_line #(mbo_tag_t)           drain_line = new();
+  delay_line #(mbo_tag_t)           close_line = new();
+  delay_line #(mbo_b_t)             b_line = new();
+
   task automatic model_table();
+    mbo_cpl_claim_rsp_t claim_rsp;
+    mbo_tag_t done;
     parse_cpl_claim_rsp_valid <= 1'b0;
     wr_cpl_drain_done_valid   <= 1'b0;
     rd_cpl_close_done_valid   <= 1'b0;
     if (cpl_parse_claim_valid && parse_cpl_claim_ready) begin
-      claim_pending_t pending;
+      mbo_cpl_claim_rsp_t rsp;
       int tag;
-      tag               = int'(cpl_parse_claim_tag);
-      pending.due       = cycle + TABLE_LATENCY;
-      pending.rsp.owned = table_state[tag] == 1;
-      pending.rsp.stale = table_stale[tag];
-      pending.rsp.entry = table_entry[tag];
+      tag       = int'(cpl_parse_claim_tag);
+      rsp.owned = table_state[tag] == 1;
+      rsp.stale = table_stale[tag];
+      rsp.entry = table_entry[tag];
       if (table_state[tag] == 1) table_state[tag] = 2;
-      claim_queue.push_back(pending);
+      claim_line.push(cycle + TABLE_LATENCY, rsp);
     end
-    if (claim_queue.size() != 0 && claim_queue[0].due <= cycle) begin
+    if (claim_line.pop(cycle, claim_rsp)) begin
       parse_cpl_claim_rsp_valid <= 1'b1;
-      parse_cpl_claim_rsp       <= claim_queue[0].rsp;
-      void'(claim_queue.pop_front());
+      parse_cpl_claim_rsp       <= claim_rsp;
     end
-    if (cpl_wr_drain_valid) begin
-      drain_queue.push_back('{due: cycle + DRAIN_LATENCY, tag: cpl_wr_drain.tag});
-    end
-    if (drain_queue.size() != 0 && drain_queue[0].due <= cycle) begin
+    if (cpl_wr_drain_valid) drain_line.push(cycle + DRAIN_LATENCY, cpl_wr_drain);
+    if (drain_line.pop(cycle, done)) begin
       wr_cpl_drain_done_valid <= 1'b1;
-      wr_cpl_drain_done.tag   <= drain_queue[0].tag;
-      void'(drain_queue.pop_front());
+      wr_cpl_drain_done       <= done;
     end
     if (cpl_rd_close_valid) begin
-      close_queue.push_back('{due: cycle + CLOSE_LATENCY, tag: cpl_rd_close.tag});
+      close_line.push(cycle + CLOSE_LATENCY, cpl_rd_close);
       close_seen[cpl_rd_close.tag] = 1'b1;
     end
     // Hold the close answer while the tag still has H2D beats, as the read mover does
-    if (close_queue.size() != 0 && close_queue[0].due <= cycle && !h2d_held[close_queue[0].tag])
-    begin
+    if (close_line.ready(cycle) && !h2d_held[close_line.front().tag]) begin
+      void'(close_line.pop(cycle, done));
       rd_cpl_close_done_valid <= 1'b1;
-      rd_cpl_close_done.tag   <= close_queue[0].tag;
-      void'(close_queue.pop_front());
+      rd_cpl_close_done       <= done;
     end
     if (cpl_parse_free_valid && parse_cpl_free_ready) begin
       int tag;
@@ -388,7 +178,7 @@ module tb_mbo_cpl_park;
       return;
     end
     slot = int'((addr - cq_base[cq]) / 16);
-    if (tag < 0 || tag >= TAGS_TB || !cqe_expected[tag]) begin
+    if (tag < 0 || tag >= NUM_TAGS || !cqe_expected[tag]) begin
       fail($sformatf("unexpected CQE for tag %0d on CQ %0d", tag, cq));
       return;
     end
@@ -413,16 +203,16 @@ module tb_mbo_cpl_park;
   endtask
 
   task automatic model_host();
+    mbo_b_t b;
     hport_cpl_b_valid <= 1'b0;
     if (cpl_hport_aw_valid) aw_queue.push_back(longint'(cpl_hport_aw.addr));
     if (cpl_hport_w_valid) begin
       commit_cqe(aw_queue.pop_front(), cpl_hport_w);
-      b_queue.push_back('{due: cycle + B_LATENCY, id: cpl_hport_aw.id});
+      b_line.push(cycle + B_LATENCY, '{id: cpl_hport_aw.id, resp: RESP_OKAY});
     end
-    if (b_queue.size() != 0 && b_queue[0].due <= cycle) begin
+    if (b_line.pop(cycle, b)) begin
       hport_cpl_b_valid <= 1'b1;
-      hport_cpl_b       <= '{id: b_queue[0].id, resp: RESP_OKAY};
-      void'(b_queue.pop_front());
+      hport_cpl_b       <= b;
     end
   endtask
 
@@ -445,7 +235,7 @@ module tb_mbo_cpl_park;
       intr_seen++;
       if (ctrl_all_fn_state[0].disabling) intr_while_disabling++;
     end
-    if (cpl_err_valid && err_ready) begin
+    if (cpl_err_valid && err_cpl_ready) begin
       record_log.push_back('{code: cpl_err_record.code, tag: int'(cpl_err_record.info)});
     end
     if (cpl_qctx_post_valid && qctx_cpl_post_ready && !post_fire_cycle.exists(
@@ -650,7 +440,7 @@ module tb_mbo_cpl_park;
     ctrl_qctx_op               = '0;
     regs_qctx_commit_valid     = 1'b0;
     regs_qctx_commit           = '0;
-    err_ready                  = 1'b1;
+    err_cpl_ready              = 1'b1;
     ctrl_all_fn_state          = '0;
     ctrl_all_fn_state[0].ready = 1'b1;
     epoch                      = '0;
@@ -839,13 +629,13 @@ module tb_mbo_cpl_park;
     complete(416, PARK_CQ, epoch, 1'b0, 1'b0);
     complete(417, PARK_CQ, epoch, 1'b0, 1'b0);
     wait_quiet();
-    err_ready = 1'b0;
+    err_cpl_ready = 1'b0;
     queue_op(QOP_DELETE_CQ, PARK_CQ, 1, 0, FWS_OK);
     queue_op(QOP_CREATE_CQ, PARK_CQ, RACE_SIZE, 0, FWS_OK);
     complete(415, PARK_CQ, epoch, 1'b0, 1'b1);
     repeat (100) @(negedge clk);
     if (table_state[417] != 2) fail("old parked list drained while its records were held");
-    err_ready = 1'b1;
+    err_cpl_ready = 1'b1;
     wait_cqe(415, "step 7");
     wait_quiet();
     foreach (record_log[i]) begin

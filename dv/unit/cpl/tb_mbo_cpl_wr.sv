@@ -2,9 +2,10 @@
 
 module tb_mbo_cpl_wr
   import mbo_pkg::*;
+  import tb_mbo_delay_pkg::*;
 #(
-    parameter int IOQ_TB = PF_IOQ_PER_FUNC,
-    parameter int CPL_TAGS = num_tags_of(PF_FUNCS)
+    parameter int IOQ_PER_FUNC = PF_IOQ_PER_FUNC,
+    parameter int NUM_TAGS     = num_tags_of(PF_FUNCS)
 );
   localparam int NUM_TAGS_PF = num_tags_of(PF_FUNCS);
 
@@ -14,7 +15,8 @@ module tb_mbo_cpl_wr
   localparam int TABLE_JITTER = 6;
   localparam int QCTX_LATENCY = 3;
   localparam int CLOSE_LATENCY = 3;
-  localparam int NUM_FUNCS_TB = PF_FUNCS;
+  localparam int NUM_FUNCS = PF_FUNCS;
+  localparam int CONTEXTS = mbo_wr_pkg::WR_CONTEXTS;
   localparam int MAX_PACKET_BEATS = 16;
   localparam int TIMEOUT_CYCLES = 200000;
   localparam int IDLE_MARGIN = 16;
@@ -22,239 +24,26 @@ module tb_mbo_cpl_wr
   localparam int SQ_OTHER = 2;
   localparam int SQ_SMALL = 3;
 
-  logic clk;
-  // The bench samples reset on the clock, the design resets asynchronously.
-  /* verilator lint_off SYNCASYNCNET */
-  logic rst_n;
-  /* verilator lint_on SYNCASYNCNET */
-
-  initial begin
-    clk = 1'b0;
-    forever #(CLOCK_HALF_PS) clk = ~clk;
-  end
+  `include "dv/unit/common/tb_mbo_clock.svh"
 
   // ------------------------------------------------------------------
   // Ports
   // ------------------------------------------------------------------
 
-  logic                               d2h_tvalid;
-  logic                               d2h_tready;
-  logic               [  HDATA_W-1:0] d2h_tdata;
-  logic                               d2h_tlast;
-  logic               [    TAG_W-1:0] d2h_tid;
-  logic                               wr_walk_req_valid;
-  logic                               walk_wr_req_ready;
-  mbo_chunk_req_t                     wr_walk_req;
-  logic                               walk_wr_rsp_valid;
-  mbo_chunk_rsp_t                     walk_wr_rsp;
-  logic                               wr_hport_aw_valid;
-  logic                               hport_wr_aw_ready;
-  mbo_ax_t                            wr_hport_aw;
-  logic                               wr_hport_w_valid;
-  logic                               hport_wr_w_ready;
-  mbo_w_t                             wr_hport_w;
-  logic                               hport_wr_b_valid;
-  mbo_b_t                             hport_wr_b;
-  logic                               cpl_wr_drain_valid;
-  logic                               wr_cpl_drain_ready;
-  mbo_tag_t                           cpl_wr_drain;
-  logic                               wr_cpl_drain_done_valid;
-  mbo_tag_t                           wr_cpl_drain_done;
-  logic                               wr_cpl_derr_valid;
-  logic                               cpl_wr_derr_ready;
-  mbo_data_err_t                      wr_cpl_derr;
-  logic                               wr_err_valid;
-  mbo_err_rec_t                       wr_err_record;
+  `include "dv/unit/common/tb_mbo_qctx_cpl_wires.svh"
+  `include "dv/unit/common/tb_mbo_wr_cpl_wires.svh"
+  `include "dv/unit/common/tb_mbo_wr_mover_dut.svh"
+  `include "dv/unit/common/tb_mbo_cpl_dut.svh"
 
-  logic                               cpl_req_valid;
-  logic                               cpl_req_ready;
-  mbo_cpl_req_t                       cpl_req;
-  logic                               cpl_parse_claim_valid;
-  logic                               parse_cpl_claim_ready;
-  logic               [    TAG_W-1:0] cpl_parse_claim_tag;
-  logic                               parse_cpl_claim_rsp_valid;
-  mbo_cpl_claim_rsp_t                 parse_cpl_claim_rsp;
-  logic                               cpl_parse_free_valid;
-  logic                               parse_cpl_free_ready;
-  logic               [    TAG_W-1:0] cpl_parse_free_tag;
-  logic                               cpl_arb_tag_free_valid;
-  mbo_tag_free_t                      cpl_arb_tag_free;
-  logic                               cpl_walk_close_valid;
-  mbo_tag_t                           cpl_walk_close;
-  logic                               cpl_rd_close_valid;
-  mbo_tag_t                           cpl_rd_close;
-  logic                               rd_cpl_close_done_valid;
-  mbo_tag_t                           rd_cpl_close_done;
-  logic                               cpl_walk_derr_ready;
-  logic                               cpl_rd_derr_ready;
-  logic                               cpl_qctx_head_valid;
-  logic                               qctx_cpl_head_ready;
-  logic               [     GQ_W-1:0] cpl_qctx_head_gq;
-  logic                               qctx_cpl_head_rsp_valid;
-  mbo_head_rsp_t                      qctx_cpl_head_rsp;
-  logic                               cpl_qctx_post_valid;
-  logic                               qctx_cpl_post_ready;
-  logic               [     GQ_W-1:0] cpl_qctx_post_gq;
-  logic                               qctx_cpl_post_rsp_valid;
-  mbo_post_rsp_t                      qctx_cpl_post_rsp;
-  logic                               qctx_cpl_cq_head_valid;
-  logic               [     GQ_W-1:0] qctx_cpl_cq_head_gq;
-  logic                               cpl_hport_aw_valid;
-  logic                               hport_cpl_aw_ready;
-  mbo_ax_t                            cpl_hport_aw;
-  logic                               cpl_hport_w_valid;
-  logic                               hport_cpl_w_ready;
-  mbo_w_t                             cpl_hport_w;
-  logic                               hport_cpl_b_valid;
-  mbo_b_t                             hport_cpl_b;
-  logic                               cpl_intr_cqe_valid;
-  mbo_cqe_done_t                      cpl_intr_cqe;
-  mbo_fn_state_t      [MAX_FUNCS-1:0] ctrl_all_fn_state;
-  logic               [MAX_FUNCS-1:0] cpl_ctrl_fn_idle;
-  logic                               cpl_err_valid;
-  mbo_err_rec_t                       cpl_err_record;
-
-  mbo_wr_mover u_wr_mover (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .d2h_tvalid             (d2h_tvalid),
-      .d2h_tready             (d2h_tready),
-      .d2h_tdata              (d2h_tdata),
-      .d2h_tlast              (d2h_tlast),
-      .d2h_tid                (d2h_tid),
-      .wr_walk_req_valid      (wr_walk_req_valid),
-      .walk_wr_req_ready      (walk_wr_req_ready),
-      .wr_walk_req            (wr_walk_req),
-      .walk_wr_rsp_valid      (walk_wr_rsp_valid),
-      .walk_wr_rsp            (walk_wr_rsp),
-      .wr_hport_aw_valid      (wr_hport_aw_valid),
-      .hport_wr_aw_ready      (hport_wr_aw_ready),
-      .wr_hport_aw            (wr_hport_aw),
-      .wr_hport_w_valid       (wr_hport_w_valid),
-      .hport_wr_w_ready       (hport_wr_w_ready),
-      .wr_hport_w             (wr_hport_w),
-      .hport_wr_b_valid       (hport_wr_b_valid),
-      .hport_wr_b             (hport_wr_b),
-      .cpl_wr_drain_valid     (cpl_wr_drain_valid),
-      .wr_cpl_drain_ready     (wr_cpl_drain_ready),
-      .cpl_wr_drain           (cpl_wr_drain),
-      .wr_cpl_drain_done_valid(wr_cpl_drain_done_valid),
-      .wr_cpl_drain_done      (wr_cpl_drain_done),
-      .wr_cpl_derr_valid      (wr_cpl_derr_valid),
-      .cpl_wr_derr_ready      (cpl_wr_derr_ready),
-      .wr_cpl_derr            (wr_cpl_derr),
-      .wr_err_valid           (wr_err_valid),
-      .err_wr_ready           (1'b1),
-      .wr_err_record          (wr_err_record)
-  );
-
-  mbo_cpl #(
-      .NUM_FUNCS   (NUM_FUNCS_TB),
-      .IOQ_PER_FUNC(IOQ_TB),
-      .NUM_TAGS    (CPL_TAGS)
-  ) u_cpl (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .cpl_req_valid            (cpl_req_valid),
-      .cpl_req_ready            (cpl_req_ready),
-      .cpl_req                  (cpl_req),
-      .cpl_parse_claim_valid    (cpl_parse_claim_valid),
-      .parse_cpl_claim_ready    (parse_cpl_claim_ready),
-      .cpl_parse_claim_tag      (cpl_parse_claim_tag),
-      .parse_cpl_claim_rsp_valid(parse_cpl_claim_rsp_valid),
-      .parse_cpl_claim_rsp      (parse_cpl_claim_rsp),
-      .cpl_parse_free_valid     (cpl_parse_free_valid),
-      .parse_cpl_free_ready     (parse_cpl_free_ready),
-      .cpl_parse_free_tag       (cpl_parse_free_tag),
-      .cpl_arb_tag_free_valid   (cpl_arb_tag_free_valid),
-      .cpl_arb_tag_free         (cpl_arb_tag_free),
-      .cpl_wr_drain_valid       (cpl_wr_drain_valid),
-      .wr_cpl_drain_ready       (wr_cpl_drain_ready),
-      .cpl_wr_drain             (cpl_wr_drain),
-      .wr_cpl_drain_done_valid  (wr_cpl_drain_done_valid),
-      .wr_cpl_drain_done        (wr_cpl_drain_done),
-      .cpl_walk_close_valid     (cpl_walk_close_valid),
-      .walk_cpl_close_ready     (1'b1),
-      .cpl_walk_close           (cpl_walk_close),
-      .cpl_rd_close_valid       (cpl_rd_close_valid),
-      .rd_cpl_close_ready       (1'b1),
-      .cpl_rd_close             (cpl_rd_close),
-      .rd_cpl_close_done_valid  (rd_cpl_close_done_valid),
-      .rd_cpl_close_done        (rd_cpl_close_done),
-      .walk_cpl_derr_valid      (1'b0),
-      .cpl_walk_derr_ready      (cpl_walk_derr_ready),
-      .walk_cpl_derr            ('0),
-      .rd_cpl_derr_valid        (1'b0),
-      .cpl_rd_derr_ready        (cpl_rd_derr_ready),
-      .rd_cpl_derr              ('0),
-      .wr_cpl_derr_valid        (wr_cpl_derr_valid),
-      .cpl_wr_derr_ready        (cpl_wr_derr_ready),
-      .wr_cpl_derr              (wr_cpl_derr),
-      .cpl_qctx_head_valid      (cpl_qctx_head_valid),
-      .qctx_cpl_head_ready      (qctx_cpl_head_ready),
-      .cpl_qctx_head_gq         (cpl_qctx_head_gq),
-      .qctx_cpl_head_rsp_valid  (qctx_cpl_head_rsp_valid),
-      .qctx_cpl_head_rsp        (qctx_cpl_head_rsp),
-      .cpl_qctx_post_valid      (cpl_qctx_post_valid),
-      .qctx_cpl_post_ready      (qctx_cpl_post_ready),
-      .cpl_qctx_post_gq         (cpl_qctx_post_gq),
-      .qctx_cpl_post_rsp_valid  (qctx_cpl_post_rsp_valid),
-      .qctx_cpl_post_rsp        (qctx_cpl_post_rsp),
-      .qctx_cpl_cq_head_valid   (qctx_cpl_cq_head_valid),
-      .qctx_cpl_cq_head_gq      (qctx_cpl_cq_head_gq),
-      .qctx_cpl_cq_deleted_valid(1'b0),
-      .qctx_cpl_cq_deleted_gq   ('0),
-      .cpl_hport_aw_valid       (cpl_hport_aw_valid),
-      .hport_cpl_aw_ready       (hport_cpl_aw_ready),
-      .cpl_hport_aw             (cpl_hport_aw),
-      .cpl_hport_w_valid        (cpl_hport_w_valid),
-      .hport_cpl_w_ready        (hport_cpl_w_ready),
-      .cpl_hport_w              (cpl_hport_w),
-      .hport_cpl_b_valid        (hport_cpl_b_valid),
-      .hport_cpl_b              (hport_cpl_b),
-      .cpl_intr_cqe_valid       (cpl_intr_cqe_valid),
-      .intr_cpl_cqe_ready       (1'b1),
-      .cpl_intr_cqe             (cpl_intr_cqe),
-      .ctrl_all_fn_state        (ctrl_all_fn_state),
-      .cpl_ctrl_fn_idle         (cpl_ctrl_fn_idle),
-      .cpl_err_valid            (cpl_err_valid),
-      .err_cpl_ready            (1'b1),
-      .cpl_err_record           (cpl_err_record)
-  );
+  // Tie off the ports that no stand-in drives
+  assign err_wr_ready              = 1'b1;
+  assign qctx_cpl_cq_deleted_valid = 1'b0;
+  assign qctx_cpl_cq_deleted_gq    = '0;
+  assign err_cpl_ready             = 1'b1;
 
   // ------------------------------------------------------------------
   // Bench state
   // ------------------------------------------------------------------
-
-  typedef struct {
-    int             due;
-    mbo_chunk_rsp_t rsp;
-  } walk_pending_t;
-
-  typedef struct {
-    int                 due;
-    mbo_cpl_claim_rsp_t rsp;
-  } claim_pending_t;
-
-  typedef struct {
-    int            due;
-    mbo_head_rsp_t rsp;
-  } head_pending_t;
-
-  typedef struct {
-    int            due;
-    mbo_post_rsp_t rsp;
-  } post_pending_t;
-
-  typedef struct {
-    int              due;
-    logic [GQ_W-1:0] gq;
-  } pulse_pending_t;
-
-  typedef struct {
-    int               due;
-    logic [TAG_W-1:0] tag;
-  } close_pending_t;
 
   typedef struct {
     int         due;
@@ -283,78 +72,72 @@ module tb_mbo_cpl_wr
     int packet_left;
   } d2h_cmd_t;
 
-  int                    cycle;
-  int                    errors;
-  int                    expected_frees;
-  int                    data_writes;
-  int                    aw_bp_pct;
-  int                    w_bp_pct;
-  int                    b_min;
-  int                    b_max;
+  int                  cycle;
+  int                  errors;
+  int                  expected_frees;
+  int                  data_writes;
+  int                  aw_bp_pct;
+  int                  w_bp_pct;
+  int                  b_min;
+  int                  b_max;
 
   // Walker contexts
-  bit                    walk_valid      [NUM_TAGS_PF];
-  longint                walk_prp1       [NUM_TAGS_PF];
-  longint                walk_prp2       [NUM_TAGS_PF];
-  int                    walk_length     [NUM_TAGS_PF];
-  int                    walk_page       [NUM_TAGS_PF];
-  int                    walk_cursor     [NUM_TAGS_PF];
-  walk_pending_t         walk_queue      [       $];
+  bit                  walk_valid      [NUM_TAGS_PF];
+  longint              walk_prp1       [NUM_TAGS_PF];
+  longint              walk_prp2       [NUM_TAGS_PF];
+  int                  walk_length     [NUM_TAGS_PF];
+  int                  walk_page       [NUM_TAGS_PF];
+  int                  walk_cursor     [NUM_TAGS_PF];
 
   // Command table
-  int                    table_state     [NUM_TAGS_PF];
-  int                    claim_due       [NUM_TAGS_PF];
-  bit                    idle_check;
-  mbo_cmd_ent_t          table_entry     [NUM_TAGS_PF];
-  claim_pending_t        claim_queue     [       $];
-  close_pending_t        close_queue     [       $];
-  int                    frees;
+  int                  table_state     [NUM_TAGS_PF];
+  int                  claim_due       [NUM_TAGS_PF];
+  bit                  idle_check;
+  mbo_cmd_ent_t        table_entry     [NUM_TAGS_PF];
+  int                  frees;
 
   // Queue contexts
-  int                    sq_head_value   [int];
-  int                    sq_bound_cq     [int];
-  longint                cq_base         [int];
-  int                    cq_size         [int];
-  int                    cq_tail         [int];
-  int                    cq_head         [int];
-  bit                    cq_phase        [int];
-  head_pending_t         head_queue      [       $];
-  post_pending_t         post_queue      [       $];
-  pulse_pending_t        pulse_queue     [       $];
-  bit                    slot_phase      [longint];
+  int                  sq_head_value   [int];
+  int                  sq_bound_cq     [int];
+  longint              cq_base         [int];
+  int                  cq_size         [int];
+  int                  cq_tail         [int];
+  int                  cq_head         [int];
+  bit                  cq_phase        [int];
+  bit                  slot_phase      [longint];
 
   // Host memory
-  byte unsigned          expect_byte     [longint];
-  int                    byte_owner      [longint];
-  bit                    byte_written    [longint];
-  longint                error_lo        [       $];
-  longint                error_hi        [       $];
-  aw_rec_t               wr_aw_queue     [       $];
-  aw_rec_t               cpl_aw_queue    [       $];
-  int                    wr_beat;
-  b_pending_t            wr_b_queue      [       $];
-  b_pending_t            cpl_b_queue     [       $];
-  int                    data_outstanding[NUM_TAGS_PF];
-  int                    data_written    [NUM_TAGS_PF];
-  int                    data_expected   [NUM_TAGS_PF];
-  bit                    data_error_cmd  [NUM_TAGS_PF];
+  byte unsigned        expect_byte     [longint];
+  int                  byte_owner      [longint];
+  bit                  byte_written    [longint];
+  longint              error_lo        [          $];
+  longint              error_hi        [          $];
+  aw_rec_t             wr_aw_queue     [          $];
+  aw_rec_t             cpl_aw_queue    [          $];
+  int                  wr_beat;
+  b_pending_t          wr_b_queue      [          $];
+  b_pending_t          cpl_b_queue     [          $];
+  int                  data_outstanding[NUM_TAGS_PF];
+  int                  data_written    [NUM_TAGS_PF];
+  int                  data_expected   [NUM_TAGS_PF];
+  bit                  data_error_cmd  [NUM_TAGS_PF];
 
   // D2H and completions
-  d2h_cmd_t              d2h_active      [       $];
-  int                    d2h_current;
-  cpl_pending_t          cpl_queue       [       $];
+  d2h_cmd_t            d2h_active      [          $];
+  int                  d2h_current;
+  cpl_pending_t        cpl_queue       [          $];
 
   // Expected CQEs
-  bit                    cqe_expected    [NUM_TAGS_PF];
-  logic           [14:0] cqe_status      [NUM_TAGS_PF];
-  logic           [14:0] req_status      [NUM_TAGS_PF];
-  logic           [31:0] cqe_dw0         [NUM_TAGS_PF];
-  logic           [31:0] cqe_dw1         [NUM_TAGS_PF];
-  int                    cqe_gq          [NUM_TAGS_PF];
-  int                    cqe_seen;
-  int                    cqe_order       [int]      [$];
-  int                    intr_seen;
-  mbo_err_rec_t          err_log         [       $];
+  bit                  cqe_expected    [NUM_TAGS_PF];
+  logic         [14:0] cqe_status      [NUM_TAGS_PF];
+  logic         [14:0] req_status      [NUM_TAGS_PF];
+  logic         [31:0] cqe_dw0         [NUM_TAGS_PF];
+  logic         [31:0] cqe_dw1         [NUM_TAGS_PF];
+  int                  cqe_gq          [NUM_TAGS_PF];
+  int                  cqe_seen;
+  int                  cqe_order       [int]         [$];
+  int                  intr_seen;
+  mbo_err_rec_t        err_log         [          $];
 
   function automatic void fail(string message);
     errors++;
@@ -391,21 +174,28 @@ module tb_mbo_cpl_wr
   // Stand-ins, all evaluated on the clock edge in a fixed order
   // ------------------------------------------------------------------
 
+  delay_line #(mbo_chunk_rsp_t)     walk_line = new();
+  delay_line #(mbo_cpl_claim_rsp_t) claim_line = new();
+  delay_line #(mbo_tag_t)           close_line = new();
+  delay_line #(mbo_head_rsp_t)      head_line = new();
+  delay_line #(mbo_post_rsp_t)      post_line = new();
+  delay_line #(int)                 pulse_line = new();
+
   task automatic model_walker();
+    mbo_chunk_rsp_t walk_rsp;
     walk_wr_rsp_valid <= 1'b0;
     if (wr_walk_req_valid && walk_wr_req_ready) begin
-      walk_pending_t pending;
+      mbo_chunk_rsp_t rsp;
       int tag;
       int left;
       longint addr;
       int length;
       tag = int'(wr_walk_req.tag);
-      pending.due = cycle + WALK_LATENCY;
-      pending.rsp = '0;
-      pending.rsp.tag = wr_walk_req.tag;
+      rsp = '0;
+      rsp.tag = wr_walk_req.tag;
       left = walk_length[tag] - walk_cursor[tag];
       if (!walk_valid[tag] || left == 0) begin
-        pending.rsp.status = CHUNK_CLOSED;
+        rsp.status = CHUNK_CLOSED;
       end else begin
         addr   = host_addr(tag, walk_cursor[tag]);
         length = int'(wr_walk_req.max_bytes);
@@ -415,17 +205,16 @@ module tb_mbo_cpl_wr
         end
         if (512 - int'(addr % 64'd512) < length) length = 512 - int'(addr % 64'd512);
         walk_cursor[tag] += length;
-        pending.rsp.addr   = addr;
-        pending.rsp.length = CHUNK_W'(length);
-        pending.rsp.last   = walk_cursor[tag] == walk_length[tag];
-        pending.rsp.status = CHUNK_OK;
+        rsp.addr   = addr;
+        rsp.length = CHUNK_W'(length);
+        rsp.last   = walk_cursor[tag] == walk_length[tag];
+        rsp.status = CHUNK_OK;
       end
-      walk_queue.push_back(pending);
+      walk_line.push(cycle + WALK_LATENCY, rsp);
     end
-    if (walk_queue.size() != 0 && walk_queue[0].due <= cycle) begin
+    if (walk_line.pop(cycle, walk_rsp)) begin
       walk_wr_rsp_valid <= 1'b1;
-      walk_wr_rsp       <= walk_queue[0].rsp;
-      void'(walk_queue.pop_front());
+      walk_wr_rsp       <= walk_rsp;
     end
     if (cpl_walk_close_valid) begin
       walk_valid[cpl_walk_close.tag] = 1'b0;
@@ -434,27 +223,27 @@ module tb_mbo_cpl_wr
   endtask
 
   task automatic model_table();
+    mbo_cpl_claim_rsp_t claim_rsp;
+    mbo_tag_t done;
     parse_cpl_claim_rsp_valid <= 1'b0;
     rd_cpl_close_done_valid   <= 1'b0;
     if (cpl_parse_claim_valid && parse_cpl_claim_ready) begin
-      claim_pending_t pending;
+      mbo_cpl_claim_rsp_t rsp;
       // Tags index the bench arrays directly, so their upper bits are never read.
       /* verilator lint_off UNUSEDSIGNAL */
       int tag;
       /* verilator lint_on UNUSEDSIGNAL */
-      tag               = int'(cpl_parse_claim_tag);
-      pending.due       = cycle + TABLE_LATENCY + int'($urandom_range(TABLE_JITTER));
-      pending.rsp.owned = table_state[tag] == 1;
-      pending.rsp.stale = 1'b0;
-      pending.rsp.entry = table_entry[tag];
+      tag            = int'(cpl_parse_claim_tag);
+      claim_due[tag] = cycle + TABLE_LATENCY + int'($urandom_range(TABLE_JITTER));
+      rsp.owned      = table_state[tag] == 1;
+      rsp.stale      = 1'b0;
+      rsp.entry      = table_entry[tag];
       if (table_state[tag] == 1) table_state[tag] = 2;
-      claim_due[tag] = pending.due;
-      claim_queue.push_back(pending);
+      claim_line.push(claim_due[tag], rsp);
     end
-    if (claim_queue.size() != 0 && claim_queue[0].due <= cycle) begin
+    if (claim_line.pop(cycle, claim_rsp)) begin
       parse_cpl_claim_rsp_valid <= 1'b1;
-      parse_cpl_claim_rsp       <= claim_queue[0].rsp;
-      void'(claim_queue.pop_front());
+      parse_cpl_claim_rsp       <= claim_rsp;
     end
     if (cpl_parse_free_valid && parse_cpl_free_ready) begin
       int tag;
@@ -466,69 +255,64 @@ module tb_mbo_cpl_wr
       table_state[tag] = 0;
       frees++;
     end
-    if (cpl_rd_close_valid) begin
-      close_queue.push_back('{due: cycle + CLOSE_LATENCY, tag: cpl_rd_close.tag});
-    end
-    if (close_queue.size() != 0 && close_queue[0].due <= cycle) begin
+    if (cpl_rd_close_valid) close_line.push(cycle + CLOSE_LATENCY, cpl_rd_close);
+    if (close_line.pop(cycle, done)) begin
       rd_cpl_close_done_valid <= 1'b1;
-      rd_cpl_close_done.tag   <= close_queue[0].tag;
-      void'(close_queue.pop_front());
+      rd_cpl_close_done       <= done;
     end
     parse_cpl_claim_ready <= chance(90);
     parse_cpl_free_ready  <= chance(90);
   endtask
 
   task automatic model_qctx();
+    mbo_head_rsp_t head_rsp;
+    mbo_post_rsp_t post_rsp;
+    int pulse_gq;
     qctx_cpl_head_rsp_valid <= 1'b0;
     qctx_cpl_post_rsp_valid <= 1'b0;
     qctx_cpl_cq_head_valid  <= 1'b0;
     if (cpl_qctx_head_valid && qctx_cpl_head_ready) begin
-      head_pending_t pending;
+      mbo_head_rsp_t rsp;
       int gq;
       gq = int'(cpl_qctx_head_gq);
-      pending.due = cycle + QCTX_LATENCY;
-      pending.rsp.valid = sq_bound_cq.exists(gq);
-      pending.rsp.head = sq_head_value.exists(gq) ? QPTR_W'(sq_head_value[gq]) : '0;
-      pending.rsp.cq_gq = sq_bound_cq.exists(gq) ? GQ_W'(sq_bound_cq[gq]) : '0;
-      head_queue.push_back(pending);
+      rsp.valid = sq_bound_cq.exists(gq);
+      rsp.head = sq_head_value.exists(gq) ? QPTR_W'(sq_head_value[gq]) : '0;
+      rsp.cq_gq = sq_bound_cq.exists(gq) ? GQ_W'(sq_bound_cq[gq]) : '0;
+      head_line.push(cycle + QCTX_LATENCY, rsp);
     end
     if (cpl_qctx_post_valid && qctx_cpl_post_ready) begin
-      post_pending_t pending;
+      mbo_post_rsp_t rsp;
       int c;
-      c = int'(cpl_qctx_post_gq);
-      pending.due = cycle + QCTX_LATENCY;
-      pending.rsp = '0;
+      c   = int'(cpl_qctx_post_gq);
+      rsp = '0;
       if (!cq_size.exists(c)) begin
-        pending.rsp.valid = 1'b0;
+        rsp.valid = 1'b0;
       end else if ((cq_tail[c] + 1) % cq_size[c] == cq_head[c]) begin
-        pending.rsp.valid = 1'b1;
-        pending.rsp.full  = 1'b1;
+        rsp.valid = 1'b1;
+        rsp.full  = 1'b1;
       end else begin
-        pending.rsp.valid  = 1'b1;
-        pending.rsp.addr   = cq_base[c] + 16 * cq_tail[c];
-        pending.rsp.phase  = cq_phase[c];
-        pending.rsp.vector = VEC_W'(c);
-        pending.rsp.ien    = 1'b1;
+        rsp.valid  = 1'b1;
+        rsp.addr   = cq_base[c] + 16 * cq_tail[c];
+        rsp.phase  = cq_phase[c];
+        rsp.vector = VEC_W'(c);
+        rsp.ien    = 1'b1;
         slot_phase[cq_base[c] + 16 * cq_tail[c]] = cq_phase[c];
         cq_tail[c] = (cq_tail[c] + 1) % cq_size[c];
         if (cq_tail[c] == 0) cq_phase[c] = !cq_phase[c];
       end
-      post_queue.push_back(pending);
+      post_line.push(cycle + QCTX_LATENCY, rsp);
     end
-    if (head_queue.size() != 0 && head_queue[0].due <= cycle) begin
+    if (head_line.pop(cycle, head_rsp)) begin
       qctx_cpl_head_rsp_valid <= 1'b1;
-      qctx_cpl_head_rsp       <= head_queue[0].rsp;
-      void'(head_queue.pop_front());
+      qctx_cpl_head_rsp       <= head_rsp;
     end
-    if (post_queue.size() != 0 && post_queue[0].due <= cycle) begin
+    if (post_line.pop(cycle, post_rsp)) begin
       qctx_cpl_post_rsp_valid <= 1'b1;
-      qctx_cpl_post_rsp       <= post_queue[0].rsp;
-      void'(post_queue.pop_front());
+      qctx_cpl_post_rsp       <= post_rsp;
     end
-    if (pulse_queue.size() != 0 && pulse_queue[0].due <= cycle) begin
+    if (pulse_line.pop(cycle, pulse_gq)) begin
       qctx_cpl_cq_head_valid <= 1'b1;
-      qctx_cpl_cq_head_gq    <= pulse_queue[0].gq;
-      void'(pulse_queue.pop_front());
+      qctx_cpl_cq_head_gq    <= GQ_W'(pulse_gq);
     end
     qctx_cpl_head_ready <= chance(90);
     qctx_cpl_post_ready <= chance(90);
@@ -917,7 +701,7 @@ module tb_mbo_cpl_wr
 
   task automatic commit_cq_head(int c, int value);
     cq_head[c] = value;
-    pulse_queue.push_back('{due: cycle + QCTX_LATENCY, gq: GQ_W'(c)});
+    pulse_line.push(cycle + QCTX_LATENCY, c);
   endtask
 
   function automatic int count_errors(logic [7:0] code);
@@ -935,7 +719,7 @@ module tb_mbo_cpl_wr
     offsets = '{0, 4, 508};
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
-    $display("tb_mbo_cpl_wr: seed %0d, %0d I/O queues, %0d tags", seed, IOQ_TB, CPL_TAGS);
+    $display("tb_mbo_cpl_wr: seed %0d, %0d I/O queues, %0d tags", seed, IOQ_PER_FUNC, NUM_TAGS);
 
     cycle             = 0;
     errors            = 0;
@@ -999,8 +783,8 @@ module tb_mbo_cpl_wr
     end
     wait_quiet("step 2");
     $display("step 2: %0d CQEs, %0d data writes, %0d errors", cqe_seen, data_writes, errors);
-    aw_bp_pct = 10;
-    w_bp_pct  = 10;
+    aw_bp_pct  = 10;
+    w_bp_pct   = 10;
     idle_check = 1'b0;
 
     // Step 3: full CQ parks while another CQ keeps completing

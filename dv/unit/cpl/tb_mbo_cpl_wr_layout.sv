@@ -3,8 +3,8 @@
 module tb_mbo_cpl_wr_layout;
 
   tb_mbo_cpl_wr #(
-      .IOQ_TB  (32),
-      .CPL_TAGS(512)
+      .IOQ_PER_FUNC(32),
+      .NUM_TAGS    (512)
   ) u_bench ();
 
 endmodule
