@@ -3,7 +3,8 @@
 module tb_mbo_qctx;
   import mbo_pkg::*;
 
-  localparam int CLOCK_HALF = 870;
+  localparam string BENCH = "tb_mbo_qctx";
+  localparam int WATCHDOG_CYCLES = 2_000_000;
 
   logic              clk;
   logic              rst_n;
@@ -44,25 +45,6 @@ module tb_mbo_qctx;
       .done (done[1])
   );
 
-  always #(CLOCK_HALF) clk = !clk;
-
-  initial begin
-    if (!$value$plusargs("SEED=%d", seed) && !$value$plusargs("seed=%d", seed)) seed = 1;
-    $display("tb_mbo_qctx: seed %0d", seed);
-    clk   = 1'b0;
-    rst_n = 1'b0;
-    repeat (20) @(posedge clk);
-    rst_n <= 1'b1;
-    wait (&done);
-    $display("PASS tb_mbo_qctx");
-    $finish;
-  end
-
-  // Stop a hung run
-  initial begin
-    repeat (2_000_000) @(posedge clk);
-    $display("FAIL tb_mbo_qctx: watchdog expired");
-    $fatal(1, "tb_mbo_qctx watchdog");
-  end
+  `include "dv/unit/common/tb_mbo_case_pair_run.svh"
 
 endmodule

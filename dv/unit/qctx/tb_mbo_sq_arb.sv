@@ -3,7 +3,8 @@
 module tb_mbo_sq_arb;
   import mbo_pkg::*;
 
-  localparam int CLOCK_HALF = 870;
+  localparam string BENCH = "tb_mbo_sq_arb";
+  localparam int WATCHDOG_CYCLES = 3_000_000;
 
   logic              clk;
   logic              rst_n;
@@ -32,25 +33,6 @@ module tb_mbo_sq_arb;
       .done (done[1])
   );
 
-  always #(CLOCK_HALF) clk = !clk;
-
-  initial begin
-    if (!$value$plusargs("SEED=%d", seed) && !$value$plusargs("seed=%d", seed)) seed = 1;
-    $display("tb_mbo_sq_arb: seed %0d", seed);
-    clk   = 1'b0;
-    rst_n = 1'b0;
-    repeat (20) @(posedge clk);
-    rst_n <= 1'b1;
-    wait (&done);
-    $display("PASS tb_mbo_sq_arb");
-    $finish;
-  end
-
-  // Stop a hung run
-  initial begin
-    repeat (3_000_000) @(posedge clk);
-    $display("FAIL tb_mbo_sq_arb: watchdog expired");
-    $fatal(1, "tb_mbo_sq_arb watchdog");
-  end
+  `include "dv/unit/common/tb_mbo_case_pair_run.svh"
 
 endmodule

@@ -13,6 +13,7 @@ qctx_TOP = tb_mbo_qctx
 # Rebuild when a shared bench include changes
 # The benches name these files by their path from the repository root, where Verilator runs.
 $(BUILD_DIR)/unit/qctx/V$(qctx_TOP): \
+	dv/unit/common/tb_mbo_case_pair_run.svh \
 	dv/unit/common/tb_mbo_qctx_cpl_wires.svh \
 	dv/unit/common/tb_mbo_qctx_dut.svh
 
@@ -24,3 +25,4 @@ sq_arb_SRCS = rtl/common/mbo_pkg.sv rtl/common/mbo_fifo.sv rtl/common/mbo_rr_arb
 	dv/sva/mbo_vr_sva.sv dv/sva/mbo_sq_arb_sva.sv dv/sva/mbo_sq_arb_bind.sv \
 	dv/unit/qctx/tb_mbo_sq_arb_case.sv dv/unit/qctx/tb_mbo_sq_arb.sv
 sq_arb_TOP = tb_mbo_sq_arb
+$(BUILD_DIR)/unit/sq_arb/V$(sq_arb_TOP): dv/unit/common/tb_mbo_case_pair_run.svh
