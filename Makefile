@@ -101,7 +101,7 @@ define unit_rule
 $(BUILD_DIR)/unit/$(1)/V$$($(1)_TOP): $$($(1)_SRCS)
 	@mkdir -p $(BUILD_DIR)/unit/$(1)
 	$(VERILATOR) $(call sim-flags,$(call unit-opt,$(1))) $(COV_FLAGS) $(call unit-groups,$(1)) \
-		--top-module $$($(1)_TOP) \
+		-I$(ROOT) --top-module $$($(1)_TOP) \
 		-Mdir $(BUILD_DIR)/unit/$(1) \
 		-o V$$($(1)_TOP) $$($(1)_SRCS) > $(BUILD_DIR)/unit/$(1)/build.log 2>&1 || \
 		(tail -n 30 $(BUILD_DIR)/unit/$(1)/build.log; exit 1)
