@@ -31,11 +31,14 @@ failures=()
 declare -A names=()
 declare -A starts=()
 
-# Run one test and leave its command and exit code next to the log
-# The mutant runner reads both to take a unit test's run as its check without a fault.
+# Run one test and leave its command, the hash of its binary and its exit code next to the log
+# The mutant runner reads all three to take a unit test's run as its check without a fault. The
+# hash is taken before the run, so a binary rebuilt meanwhile does not match it.
 run_one() {
-  local name=$1 cmd=$2 log="$logdir/$1.log"
+  local name=$1 cmd=$2 log="$logdir/$1.log" binary
   printf '%s\n' "$cmd" >"$logdir/$name.cmd"
+  binary=${cmd%% *}
+  [ -f "$binary" ] && sha256sum "$binary" | cut -d" " -f1 >"$logdir/$name.bin"
   timeout "$limit" bash -c "$cmd" >"$log" 2>&1
   echo $? >"$logdir/$name.rc"
 }
@@ -98,7 +101,7 @@ while read -r name cmd; do
   case "$name" in \#*) continue ;; esac
   while [ ${#names[@]} -ge "$jobs" ]; do reap; done
   echo "running $name"
-  rm -f "$logdir/$name.rc" "$logdir/$name.cmd"
+  rm -f "$logdir/$name.rc" "$logdir/$name.cmd" "$logdir/$name.bin"
   starts[$name]=$(date +%s)
   run_one "$name" "$cmd" &
   names[$!]=$name

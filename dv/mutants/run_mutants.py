@@ -2,6 +2,7 @@
 # Mutant runner
 
 import argparse
+import hashlib
 import os
 import shutil
 import subprocess
@@ -225,19 +226,31 @@ def mutate(args, root, row):
     return result("survived", f"{row['test']} passes with the fault" + moved)
 
 
+def file_hash(path):
+    digest = hashlib.sha256()
+    with open(path, "rb") as data:
+        for block in iter(lambda: data.read(1 << 20), b""):
+            digest.update(block)
+    return digest.hexdigest()
+
+
 # Find the suite's own pass of a test on the current binary
-# The suite runner leaves each test's command and exit code next to its log. Its run counts only
-# when the command is the one in the list and the run ended after the binary was last built.
+# The suite runner leaves each test's command, binary hash and exit code next to its log. Its run
+# counts only when the command is the one in the list, the run ended after the binary was last
+# built and the binary still has the hash it had when the run started.
 def suite_pass(args, command, test):
     if args.suite_logs is None:
         return None
-    log, code, used = (args.suite_logs / f"{test}.{kind}" for kind in ("log", "rc", "cmd"))
+    log, code, used, built = (args.suite_logs / f"{test}.{kind}"
+                              for kind in ("log", "rc", "cmd", "bin"))
     binary = Path(command.split()[0])
-    if not all(path.is_file() for path in (log, code, used, binary)):
+    if not all(path.is_file() for path in (log, code, used, built, binary)):
         return None
     if used.read_text().strip() != command.strip():
         return None
     if code.stat().st_mtime < binary.stat().st_mtime:
+        return None
+    if built.read_text().strip() != file_hash(binary):
         return None
     text = code.read_text().strip()
     if not text.isdigit() or not passed(int(text), log):
