@@ -1015,12 +1015,12 @@ cycle 1,890.
 
 Both runs of ``make gl-test-units`` first failed with the flop primitives still in the cell models.
 With the host port netlist, the first fetch of the admin queue failed the fetcher's bound check
-``a_r_last_matches_length`` ("RLAST at beat 1 of a 1-entry read") at cycle 2,434, and the admin
-command (CID c24f, opcode 05h) was never completed. With the netlists of the error merge, the
-controller and the register block, the controller was ready at cycle 1,619 instead of 1,890, and no
-fetch read followed the admin queue doorbell. Both failures came from the scheduling of the flop
-primitives in Verilator, which is described under the cell models. The rows of
-``make gl-test-units`` above were measured on the same netlists with the flop modules in place of
+``a_r_last_iff_final_beat`` at cycle 2,434, because RLAST was low on beat 1, the final beat of a
+1-entry read, and the admin command (CID c24f, opcode 05h) was never completed. With the netlists of
+the error merge, the controller and the register block, the controller was ready at cycle 1,619
+instead of 1,890, and no fetch read followed the admin queue doorbell. Both failures came from the
+scheduling of the flop primitives in Verilator, which is described under the cell models. The rows
+of ``make gl-test-units`` above were measured on the same netlists with the flop modules in place of
 the primitives (commit 012961b). Both runs now end as the RTL run does, and so does the run with the
 default units.
 

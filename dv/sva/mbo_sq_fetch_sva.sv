@@ -166,10 +166,17 @@ module mbo_sq_fetch_sva
     hport_fetch_r_valid |-> outstanding[r_id] != '0)
   else $error("R beat for ID %0d with no read outstanding", hport_fetch_r.id);
 
-  a_r_last_matches_length :
+  a_r_last_iff_final_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
     fill_valid_s1 |-> fill_last_s1 == (fill_beat_s1 == 4'({fill_count_s1, 1'b0} - 1'b1)))
-  else $error("RLAST at beat %0d of a %0d-entry read", fill_beat_s1, fill_count_s1);
+  else
+    $error(
+        "RLAST %0b on beat %0d of a %0d-entry read, but it must be set on the final beat %0d only",
+        fill_last_s1,
+        fill_beat_s1,
+        fill_count_s1,
+        2 * fill_count_s1 - 1
+    );
 
   // Buffer port and queues
   a_fill_priority :
