@@ -17,100 +17,12 @@ module tb_mbo_prp_walk
   localparam int POOL = 24;
   localparam int NEVER_POOL = 4;
 
-  logic                             clk;
-  logic                             rst_n;
-
-  logic                             parse_walk_reg_valid;
-  logic                             walk_parse_reg_ready;
-  mbo_prp_reg_t                     parse_walk_reg;
-  logic                             walk_parse_release_valid;
-  logic           [LIST_SLOT_W-1:0] walk_parse_release_slot;
-  logic                             walk_parse_release_error;
-  logic           [            7:0] walk_parse_release_code;
-  mbo_fn_state_t  [  MAX_FUNCS-1:0] ctrl_all_fn_state;
-  logic           [  MAX_FUNCS-1:0] walk_ctrl_fn_idle;
-  logic                             walk_parse_slot_free_valid;
-  logic           [LIST_SLOT_W-1:0] walk_parse_slot_free_slot;
-  logic                             rd_walk_req_valid;
-  logic                             walk_rd_req_ready;
-  mbo_chunk_req_t                   rd_walk_req;
-  logic                             walk_rd_rsp_valid;
-  mbo_chunk_rsp_t                   walk_rd_rsp;
-  logic                             wr_walk_req_valid;
-  logic                             walk_wr_req_ready;
-  mbo_chunk_req_t                   wr_walk_req;
-  logic                             walk_wr_rsp_valid;
-  mbo_chunk_rsp_t                   walk_wr_rsp;
-  logic                             cpl_walk_close_valid;
-  logic                             walk_cpl_close_ready;
-  mbo_tag_t                         cpl_walk_close;
-  logic                             cpl_walk_stop_valid;
-  mbo_tag_t                         cpl_walk_stop;
-  logic                             walk_cpl_derr_valid;
-  logic                             cpl_walk_derr_ready;
-  mbo_data_err_t                    walk_cpl_derr;
-  logic                             walk_hport_ar_valid;
-  logic                             hport_walk_ar_ready;
-  mbo_ax_t                          walk_hport_ar;
-  logic                             hport_walk_r_valid;
-  mbo_r_t                           hport_walk_r;
-  logic                             walk_err_valid;
-  logic                             err_walk_ready;
-  mbo_err_rec_t                     walk_err_record;
-
-  mbo_prp_walk #(
-      .NUM_IO_TAGS   (NUM_IO_TAGS),
-      .NUM_LIST_SLOTS(NUM_LIST_SLOTS)
-  ) u_dut (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .parse_walk_reg_valid      (parse_walk_reg_valid),
-      .walk_parse_reg_ready      (walk_parse_reg_ready),
-      .parse_walk_reg            (parse_walk_reg),
-      .walk_parse_release_valid  (walk_parse_release_valid),
-      .walk_parse_release_slot   (walk_parse_release_slot),
-      .walk_parse_release_error  (walk_parse_release_error),
-      .walk_parse_release_code   (walk_parse_release_code),
-      .walk_parse_slot_free_valid(walk_parse_slot_free_valid),
-      .walk_parse_slot_free_slot (walk_parse_slot_free_slot),
-      .parse_walk_cmd_hand_valid (1'b0),
-      .parse_walk_cmd_hand_tag   ('0),
-      .parse_walk_mbx_hand_valid (1'b0),
-      .parse_walk_mbx_hand_tag   ('0),
-      .rd_walk_req_valid         (rd_walk_req_valid),
-      .walk_rd_req_ready         (walk_rd_req_ready),
-      .rd_walk_req               (rd_walk_req),
-      .walk_rd_rsp_valid         (walk_rd_rsp_valid),
-      .walk_rd_rsp               (walk_rd_rsp),
-      .wr_walk_req_valid         (wr_walk_req_valid),
-      .walk_wr_req_ready         (walk_wr_req_ready),
-      .wr_walk_req               (wr_walk_req),
-      .walk_wr_rsp_valid         (walk_wr_rsp_valid),
-      .walk_wr_rsp               (walk_wr_rsp),
-      .cpl_walk_close_valid      (cpl_walk_close_valid),
-      .walk_cpl_close_ready      (walk_cpl_close_ready),
-      .cpl_walk_close            (cpl_walk_close),
-      .cpl_walk_stop_valid       (cpl_walk_stop_valid),
-      .cpl_walk_stop             (cpl_walk_stop),
-      .walk_cpl_derr_valid       (walk_cpl_derr_valid),
-      .cpl_walk_derr_ready       (cpl_walk_derr_ready),
-      .walk_cpl_derr             (walk_cpl_derr),
-      .ctrl_all_fn_state         (ctrl_all_fn_state),
-      .walk_ctrl_fn_idle         (walk_ctrl_fn_idle),
-      .walk_hport_ar_valid       (walk_hport_ar_valid),
-      .hport_walk_ar_ready       (hport_walk_ar_ready),
-      .walk_hport_ar             (walk_hport_ar),
-      .hport_walk_r_valid        (hport_walk_r_valid),
-      .hport_walk_r              (hport_walk_r),
-      .walk_err_valid            (walk_err_valid),
-      .err_walk_ready            (err_walk_ready),
-      .walk_err_record           (walk_err_record)
-  );
-
+  localparam string BENCH = "tb_mbo_prp_walk";
+  localparam int FUNCS = PF_FUNCS;
+  localparam int IOQ_PER_FUNC = PF_IOQ_PER_FUNC;
   localparam int WATCHDOG_CYCLES = 2_000_000;
 
-  initial clk = 1'b0;
-  always #5 clk = !clk;
+  `include "dv/unit/prp_walk/tb_mbo_prp_walk_dut.svh"
 
   // Reference context per tag
   bit                    model_valid        [  NUM_TAGS_PF];
@@ -127,8 +39,6 @@ module tb_mbo_prp_walk
   mbo_chunk_rsp_t        expect_rd          [         $];
   mbo_chunk_rsp_t        expect_wr          [         $];
 
-  int                    errors;
-  int                    checked;
   int                    closed_never;
   int                    closed_done;
   int                    closed_after_close;
@@ -143,14 +53,6 @@ module tb_mbo_prp_walk
   bit                    last_accept_valid;
   int unsigned           closed_tag_seen    [  NUM_TAGS_PF];
   int                    stops;
-
-  function automatic int unsigned pick(input int unsigned limit);
-    return $urandom_range(limit - 1, 0);
-  endfunction
-
-  function automatic int unsigned min2(input int unsigned a, input int unsigned b);
-    return (a < b) ? a : b;
-  endfunction
 
   // Translate the next chunk from the PRP rules
   function automatic mbo_chunk_rsp_t model_chunk(input int unsigned tag,
@@ -206,18 +108,9 @@ module tb_mbo_prp_walk
   task automatic check_rsp(input string client, input mbo_chunk_rsp_t got,
                            ref mbo_chunk_rsp_t queue[$]);
     mbo_chunk_rsp_t want;
-    bit bad;
-    if (queue.size() == 0) begin
-      $display("ERROR %s response with no request outstanding: tag %0d", client, got.tag);
-      errors++;
-      return;
-    end
+    if (unrequested(client, got, queue.size())) return;
     want = queue.pop_front();
-    bad  = got.tag != want.tag || got.status != want.status || got.length != want.length;
-    if (want.status == CHUNK_OK) begin
-      bad = bad || got.addr != want.addr || got.last != want.last || got.fn != want.fn;
-    end
-    if (bad) begin
+    if (chunk_differs(got, want)) begin
       $display(
           "ERROR %s t=%0t tag %0d: got st %0d addr %h len %0d last %0d fn %0d, want st %0d addr %h len %0d last %0d fn %0d",
           client, $time, got.tag, got.status, got.addr, got.length, got.last, got.fn, want.status,
@@ -277,7 +170,6 @@ module tb_mbo_prp_walk
   endfunction
 
   initial begin
-    int seed;
     int unsigned rd_previous;
     int unsigned wr_previous;
     bit rd_take;
@@ -287,10 +179,7 @@ module tb_mbo_prp_walk
     int unsigned close_tag_value;
     mbo_prp_reg_t reg_entry;
 
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    void'($urandom(seed));
-    $display("tb_mbo_prp_walk: seed %0d, %0d I/O tags, %0d list slots", seed, NUM_IO_TAGS,
-             NUM_LIST_SLOTS);
+    seed_bench();
 
     for (int i = 0; i < POOL; i++) begin
       pool[i] = (i < POOL / 2) ? pick(NUM_IO_TAGS) : ADMIN_TAG_BASE + pick(ADMIN_TAGS_PF);
@@ -304,29 +193,11 @@ module tb_mbo_prp_walk
       end
     end
 
-    rst_n                = 1'b0;
-    parse_walk_reg_valid = 1'b0;
-    parse_walk_reg       = '0;
-    rd_walk_req_valid    = 1'b0;
-    rd_walk_req          = '0;
-    wr_walk_req_valid    = 1'b0;
-    wr_walk_req          = '0;
-    cpl_walk_close_valid = 1'b0;
-    cpl_walk_close       = '0;
-    cpl_walk_stop_valid  = 1'b0;
-    cpl_walk_stop        = '0;
-    cpl_walk_derr_ready  = 1'b1;
-    ctrl_all_fn_state    = '0;
-    hport_walk_ar_ready  = 1'b1;
-    hport_walk_r_valid   = 1'b0;
-    hport_walk_r         = '0;
-    err_walk_ready       = 1'b1;
-    rd_take              = 1'b0;
-    wr_take              = 1'b0;
-    rd_previous          = pool[0];
-    wr_previous          = pool[1];
-    repeat (5) @(posedge clk);
-    #1 rst_n = 1'b1;
+    rd_take     = 1'b0;
+    wr_take     = 1'b0;
+    rd_previous = pool[0];
+    wr_previous = pool[1];
+    reset_walker();
 
     for (int cycle = 0; cycle < CYCLES + 40; cycle++) begin
       bit stimulus;
@@ -436,11 +307,7 @@ module tb_mbo_prp_walk
       end
     end
 
-    // Require an answer to every request
-    if (expect_rd.size() != 0 || expect_wr.size() != 0) begin
-      $display("ERROR %0d rd and %0d wr responses missing", expect_rd.size(), expect_wr.size());
-      errors++;
-    end
+    check_answered(expect_rd.size(), expect_wr.size());
 
     $display("tb_mbo_prp_walk: %0d responses, %0d back-to-back same tag, %0d second page", checked,
              back_to_back, second_page);
@@ -452,25 +319,11 @@ module tb_mbo_prp_walk
              big_pages);
     $display("tb_mbo_prp_walk: %0d stops", stops);
 
-    // Require the interesting cases to have happened
-    if (checked < 20000 || back_to_back < 2000 || second_page < 500 || page_end_cut < 20 ||
-        block_cut < 500 || max_cut < 500 || closed_never < 100 || closed_after_close < 50 ||
-        closed_done < 100 || small_pages < 50 || big_pages < 50 || stops < 100) begin
-      $display("ERROR coverage target missed");
-      errors++;
-    end
-
-    if (errors != 0) begin
-      $fatal(1, "FAIL tb_mbo_prp_walk: %0d errors", errors);
-    end
-    $display("PASS tb_mbo_prp_walk");
-    $finish;
-  end
-
-  // Stop a run that hangs
-  initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $fatal(1, "FAIL tb_mbo_prp_walk: watchdog expired after %0d cycles", WATCHDOG_CYCLES);
+    // Require the interesting cases and end the run
+    finish_bench(checked < 20000 || back_to_back < 2000 || second_page < 500 || page_end_cut < 20 ||
+                 block_cut < 500 || max_cut < 500 || closed_never < 100 ||
+                 closed_after_close < 50 || closed_done < 100 || small_pages < 50 ||
+                 big_pages < 50 || stops < 100);
   end
 
   /* verilator lint_on UNUSEDSIGNAL */

@@ -34,106 +34,11 @@ module tb_mbo_prp_walk_list
   localparam int ERR_MODE_READ_LATER = 4;
   localparam int ERR_MODE_READ_CHAIN = 5;
 
-  logic                             clk;
-  logic                             rst_n;
-
-  logic                             parse_walk_reg_valid;
-  logic                             walk_parse_reg_ready;
-  mbo_prp_reg_t                     parse_walk_reg;
-  logic                             walk_parse_release_valid;
-  logic           [LIST_SLOT_W-1:0] walk_parse_release_slot;
-  logic                             walk_parse_release_error;
-  logic           [            7:0] walk_parse_release_code;
-  logic                             walk_parse_slot_free_valid;
-  logic           [LIST_SLOT_W-1:0] walk_parse_slot_free_slot;
-  logic                             parse_walk_cmd_hand_valid;
-  logic           [      TAG_W-1:0] parse_walk_cmd_hand_tag;
-  logic                             parse_walk_mbx_hand_valid;
-  logic           [      TAG_W-1:0] parse_walk_mbx_hand_tag;
-  logic                             rd_walk_req_valid;
-  logic                             walk_rd_req_ready;
-  mbo_chunk_req_t                   rd_walk_req;
-  logic                             walk_rd_rsp_valid;
-  mbo_chunk_rsp_t                   walk_rd_rsp;
-  logic                             wr_walk_req_valid;
-  logic                             walk_wr_req_ready;
-  mbo_chunk_req_t                   wr_walk_req;
-  logic                             walk_wr_rsp_valid;
-  mbo_chunk_rsp_t                   walk_wr_rsp;
-  logic                             cpl_walk_close_valid;
-  logic                             walk_cpl_close_ready;
-  mbo_tag_t                         cpl_walk_close;
-  logic                             cpl_walk_stop_valid;
-  mbo_tag_t                         cpl_walk_stop;
-  logic                             walk_cpl_derr_valid;
-  logic                             cpl_walk_derr_ready;
-  mbo_data_err_t                    walk_cpl_derr;
-  mbo_fn_state_t  [  MAX_FUNCS-1:0] ctrl_all_fn_state;
-  logic           [  MAX_FUNCS-1:0] walk_ctrl_fn_idle;
-  logic                             walk_hport_ar_valid;
-  logic                             hport_walk_ar_ready;
-  mbo_ax_t                          walk_hport_ar;
-  logic                             hport_walk_r_valid;
-  mbo_r_t                           hport_walk_r;
-  logic                             walk_err_valid;
-  logic                             err_walk_ready;
-  mbo_err_rec_t                     walk_err_record;
-
-  mbo_prp_walk #(
-      .NUM_FUNCS     (SRIOV_FUNCS),
-      .IOQ_PER_FUNC  (SRIOV_IOQ_PER_FUNC),
-      .NUM_IO_TAGS   (NUM_IO_TAGS),
-      .NUM_LIST_SLOTS(NUM_LIST_SLOTS)
-  ) u_dut (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .parse_walk_reg_valid      (parse_walk_reg_valid),
-      .walk_parse_reg_ready      (walk_parse_reg_ready),
-      .parse_walk_reg            (parse_walk_reg),
-      .walk_parse_release_valid  (walk_parse_release_valid),
-      .walk_parse_release_slot   (walk_parse_release_slot),
-      .walk_parse_release_error  (walk_parse_release_error),
-      .walk_parse_release_code   (walk_parse_release_code),
-      .walk_parse_slot_free_valid(walk_parse_slot_free_valid),
-      .walk_parse_slot_free_slot (walk_parse_slot_free_slot),
-      .parse_walk_cmd_hand_valid (parse_walk_cmd_hand_valid),
-      .parse_walk_cmd_hand_tag   (parse_walk_cmd_hand_tag),
-      .parse_walk_mbx_hand_valid (parse_walk_mbx_hand_valid),
-      .parse_walk_mbx_hand_tag   (parse_walk_mbx_hand_tag),
-      .rd_walk_req_valid         (rd_walk_req_valid),
-      .walk_rd_req_ready         (walk_rd_req_ready),
-      .rd_walk_req               (rd_walk_req),
-      .walk_rd_rsp_valid         (walk_rd_rsp_valid),
-      .walk_rd_rsp               (walk_rd_rsp),
-      .wr_walk_req_valid         (wr_walk_req_valid),
-      .walk_wr_req_ready         (walk_wr_req_ready),
-      .wr_walk_req               (wr_walk_req),
-      .walk_wr_rsp_valid         (walk_wr_rsp_valid),
-      .walk_wr_rsp               (walk_wr_rsp),
-      .cpl_walk_close_valid      (cpl_walk_close_valid),
-      .walk_cpl_close_ready      (walk_cpl_close_ready),
-      .cpl_walk_close            (cpl_walk_close),
-      .cpl_walk_stop_valid       (cpl_walk_stop_valid),
-      .cpl_walk_stop             (cpl_walk_stop),
-      .walk_cpl_derr_valid       (walk_cpl_derr_valid),
-      .cpl_walk_derr_ready       (cpl_walk_derr_ready),
-      .walk_cpl_derr             (walk_cpl_derr),
-      .ctrl_all_fn_state         (ctrl_all_fn_state),
-      .walk_ctrl_fn_idle         (walk_ctrl_fn_idle),
-      .walk_hport_ar_valid       (walk_hport_ar_valid),
-      .hport_walk_ar_ready       (hport_walk_ar_ready),
-      .walk_hport_ar             (walk_hport_ar),
-      .hport_walk_r_valid        (hport_walk_r_valid),
-      .hport_walk_r              (hport_walk_r),
-      .walk_err_valid            (walk_err_valid),
-      .err_walk_ready            (err_walk_ready),
-      .walk_err_record           (walk_err_record)
-  );
-
+  localparam string BENCH = "tb_mbo_prp_walk_list";
+  localparam int IOQ_PER_FUNC = SRIOV_IOQ_PER_FUNC;
   localparam int WATCHDOG_CYCLES = 5_000_000;
 
-  initial clk = 1'b0;
-  always #5 clk = !clk;
+  `include "dv/unit/prp_walk/tb_mbo_prp_walk_dut.svh"
 
   // Note a close taken at this edge
   always @(posedge clk) close_taken <= cpl_walk_close_valid && walk_cpl_close_ready;
@@ -213,8 +118,6 @@ module tb_mbo_prp_walk_list
 
   longint unsigned        list_next;
   int                     cycle;
-  int                     errors;
-  int                     checked;
   int                     host_latency_min;
   int                     host_latency_max;
   int                     r_busy_percent;
@@ -277,14 +180,6 @@ module tb_mbo_prp_walk_list
   bit                     close_taken;
   bit                     register_pending;
   mbo_prp_reg_t           register_entry;
-
-  function automatic int unsigned pick(input int unsigned limit);
-    return $urandom_range(limit - 1, 0);
-  endfunction
-
-  function automatic int unsigned min2(input int unsigned a, input int unsigned b);
-    return (a < b) ? a : b;
-  endfunction
 
   function automatic logic [63:0] read_qword(input longint unsigned qword);
     if (memory.exists(qword)) return memory[qword];
@@ -526,13 +421,8 @@ module tb_mbo_prp_walk_list
   // Compare one response
   task automatic check_rsp(input string client, input mbo_chunk_rsp_t got, ref expect_t queue[$]);
     expect_t want;
-    bit      bad;
     int      latency;
-    if (queue.size() == 0) begin
-      $display("ERROR %s response with no request outstanding: tag %0d", client, got.tag);
-      errors++;
-      return;
-    end
+    if (unrequested(client, got, queue.size())) return;
     want = queue.pop_front();
     pending_rsp[want.rsp.tag]--;
 
@@ -550,11 +440,7 @@ module tb_mbo_prp_walk_list
         errors++;
       end
     end
-    bad = got.tag != want.rsp.tag || got.status != want.rsp.status || got.length != want.rsp.length;
-    if (want.rsp.status == CHUNK_OK) begin
-      bad = bad || got.addr != want.rsp.addr || got.last != want.rsp.last || got.fn != want.rsp.fn;
-    end
-    if (bad) begin
+    if (chunk_differs(got, want.rsp)) begin
       $display(
           "ERROR %s cycle %0d tag %0d: got st %0d addr %h len %0d last %0d, want st %0d addr %h len %0d last %0d",
           client, cycle, got.tag, got.status, got.addr, got.length, got.last, want.rsp.status,
@@ -1227,13 +1113,12 @@ module tb_mbo_prp_walk_list
     end
   endtask
 
-  // Run one long transfer with a steady consumer
-  task automatic timed_transfer(input int mps, input int first_slot, input int length,
-                                input int gap);
+  // Open a directed list command on slot 0
+  // The command waits until its tag is free, and its first page starts at the given offset.
+  task automatic open_directed(input int tag, input int fn, input int mps, input int length,
+                               input longint unsigned offset);
     longint unsigned page;
-    int              tag;
     int              pages;
-    tag  = tag_pool[0];
     page = 64'd4096 << mps;
     while ((registered[tag] && !(close_sent[tag] && slot_state[slot_of[tag]] == SLOT_FREE)) ||
            (cpl_walk_close_valid && cpl_walk_close.tag == TAG_W'(tag))) begin
@@ -1249,41 +1134,59 @@ module tb_mbo_prp_walk_list
     close_early[tag]     = 1'b0;
     close_sent[tag]      = 1'b0;
     disabled[tag]        = 1'b0;
-    record_due[tag]      = 1'b0;
     record_optional[tag] = 1'b0;
     slot_of[tag]         = 0;
-    fn_of[tag]           = 1;
+    fn_of[tag]           = fn;
     mps_of[tag]          = mps;
     length_of[tag]       = length;
     cursor_of[tag]       = 0;
     pending_rsp[tag]     = 0;
     reads_open[tag]      = 0;
-    prp1_of[tag]         = random_page(page) | 64'h40;
-    pages                = int'((longint'(length) + 64'h40 + page - 1) / page);
+    prp1_of[tag]         = random_page(page) | offset;
+    pages                = int'((longint'(length) + offset + page - 1) / page);
     pages_of[tag].delete();
     owned_qwords[tag].delete();
     for (int i = 1; i < pages; i++) pages_of[tag].push_back(random_page(page));
-    build_list(tag, first_slot, ERR_MODE_NONE);
+  endtask
+
+  // Offer the registration of a directed command at the next cycle
+  task automatic register_directed(input int tag);
     slot_state[0]            = SLOT_BUSY;
     slot_tag[0]              = tag;
     register_entry           = '0;
     register_entry.tag       = TAG_W'(tag);
-    register_entry.fn        = FN_W'(1);
+    register_entry.fn        = FN_W'(fn_of[tag]);
     register_entry.prp1      = prp1_of[tag];
     register_entry.prp2      = prp2_of[tag];
-    register_entry.length    = LEN_W'(length);
-    register_entry.mps       = MPS_W'(mps);
+    register_entry.length    = LEN_W'(length_of[tag]);
+    register_entry.mps       = MPS_W'(mps_of[tag]);
     register_entry.list      = 1'b1;
     register_entry.list_slot = '0;
     register_pending         = 1'b1;
+  endtask
 
-    // Consume one chunk every few cycles once released
-    while (!released[tag]) drive_cycle(1'b0);
+  // Request chunks of a tag every few cycles until its data is answered
+  task automatic consume_transfer(input int tag, input int gap);
     request_gap  = gap;
     next_request = 0;
     timed_tag    = tag;
     while (cursor_of[tag] != length_of[tag] || pending_rsp[tag] != 0) drive_cycle(1'b0);
-    timed_tag     = -1;
+    timed_tag = -1;
+  endtask
+
+  // Run one long transfer with a steady consumer
+  task automatic timed_transfer(input int mps, input int first_slot, input int length,
+                                input int gap);
+    int tag;
+    tag = tag_pool[0];
+    open_directed(tag, 1, mps, length, 64'h40);
+    record_due[tag] = 1'b0;
+    build_list(tag, first_slot, ERR_MODE_NONE);
+    register_directed(tag);
+
+    // Consume one chunk every few cycles once released
+    while (!released[tag]) drive_cycle(1'b0);
+    consume_transfer(tag, gap);
     close_request = tag;
     drive_cycle(1'b0);
     $display(
@@ -1304,35 +1207,10 @@ module tb_mbo_prp_walk_list
     $display("tb_mbo_prp_walk_list: late handover, %s", name);
     tag    = tag_pool[1];
     length = 384 * 4096;
-    while ((registered[tag] && !(close_sent[tag] && slot_state[slot_of[tag]] == SLOT_FREE)) ||
-           (cpl_walk_close_valid && cpl_walk_close.tag == TAG_W'(tag))) begin
-      drive_cycle(1'b0);
-    end
-    registered[tag]      = 1'b1;
-    live[tag]            = 1'b1;
-    stop_cycle_of[tag]   = -1;
-    is_list[tag]         = 1'b1;
-    to_wr[tag]           = 1'b0;
-    released[tag]        = 1'b0;
-    handed[tag]          = 1'b0;
-    close_early[tag]     = 1'b0;
-    close_sent[tag]      = 1'b0;
-    disabled[tag]        = 1'b0;
-    record_seen[tag]     = 1'b0;
-    derr_seen[tag]       = 1'b0;
-    record_optional[tag] = 1'b0;
-    slot_of[tag]         = 0;
-    fn_of[tag]           = 2;
-    mps_of[tag]          = 0;
-    length_of[tag]       = length;
-    cursor_of[tag]       = 0;
-    pending_rsp[tag]     = 0;
-    reads_open[tag]      = 0;
-    prp1_of[tag]         = random_page(64'd4096);
-    pages_of[tag].delete();
-    owned_qwords[tag].delete();
-    for (int i = 1; i < 384; i++) pages_of[tag].push_back(random_page(64'd4096));
-    directed_mode = 1'b1;
+    open_directed(tag, 2, 0, length, 0);
+    record_seen[tag] = 1'b0;
+    derr_seen[tag]   = 1'b0;
+    directed_mode    = 1'b1;
     build_list(tag, 256, ERR_MODE_NONE);
     directed_mode = 1'b0;
 
@@ -1348,19 +1226,7 @@ module tb_mbo_prp_walk_list
     entry_kind[tag]   = bad_pointer;
     first_failed[tag] = 1'b0;
     record_due[tag]   = 1'b1;
-
-    slot_state[0]            = SLOT_BUSY;
-    slot_tag[0]              = tag;
-    register_entry           = '0;
-    register_entry.tag       = TAG_W'(tag);
-    register_entry.fn        = FN_W'(2);
-    register_entry.prp1      = prp1_of[tag];
-    register_entry.prp2      = prp2_of[tag];
-    register_entry.length    = LEN_W'(length);
-    register_entry.mps       = MPS_W'(0);
-    register_entry.list      = 1'b1;
-    register_entry.list_slot = '0;
-    register_pending         = 1'b1;
+    register_directed(tag);
 
     // Hold the handover while the failed read or bad pointer has long returned
     host_latency_min = 20;
@@ -1371,12 +1237,8 @@ module tb_mbo_prp_walk_list
     while (!handed[tag]) drive_cycle(1'b0);
 
     // Read the whole transfer, pages from the failed entry on answer with an error
-    request_gap  = 2;
-    next_request = 0;
-    timed_tag    = tag;
-    while (cursor_of[tag] != length_of[tag] || pending_rsp[tag] != 0) drive_cycle(1'b0);
-    timed_tag = -1;
-    waited    = 0;
+    consume_transfer(tag, 2);
+    waited = 0;
     while ((!record_seen[tag] || !derr_seen[tag]) && waited < 1000) begin
       drive_cycle(1'b0);
       waited++;
@@ -1424,14 +1286,10 @@ module tb_mbo_prp_walk_list
   endtask
 
   initial begin
-    int seed;
     int next_disable;
     bit busy;
 
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    void'($urandom(seed));
-    $display("tb_mbo_prp_walk_list: seed %0d, %0d I/O tags, %0d list slots", seed, NUM_IO_TAGS,
-             NUM_LIST_SLOTS);
+    seed_bench();
 
     for (int i = 0; i < TAG_POOL; i++) begin
       tag_pool[i] = (i < TAG_POOL - 8) ? pick(NUM_IO_TAGS) :
@@ -1458,30 +1316,8 @@ module tb_mbo_prp_walk_list
     register_pending     = 1'b0;
     hand_delay_fixed     = -1;
     directed_mode        = 1'b0;
-    parse_walk_cmd_hand_valid = 1'b0;
-    parse_walk_cmd_hand_tag   = '0;
-    parse_walk_mbx_hand_valid = 1'b0;
-    parse_walk_mbx_hand_tag   = '0;
-    rst_n                = 1'b0;
-    parse_walk_reg_valid = 1'b0;
-    parse_walk_reg       = '0;
-    rd_walk_req_valid    = 1'b0;
-    rd_walk_req          = '0;
-    wr_walk_req_valid    = 1'b0;
-    wr_walk_req          = '0;
-    cpl_walk_close_valid = 1'b0;
-    cpl_walk_close       = '0;
-    cpl_walk_stop_valid  = 1'b0;
-    cpl_walk_stop        = '0;
     stop_close_tag       = -1;
-    cpl_walk_derr_ready  = 1'b1;
-    ctrl_all_fn_state    = '0;
-    hport_walk_ar_ready  = 1'b1;
-    hport_walk_r_valid   = 1'b0;
-    hport_walk_r         = '0;
-    err_walk_ready       = 1'b1;
-    repeat (5) @(posedge clk);
-    #1 rst_n = 1'b1;
+    reset_walker();
     repeat (3) @(posedge clk);
 
     // Run random traffic with disables
@@ -1600,11 +1436,7 @@ module tb_mbo_prp_walk_list
       errors++;
     end
 
-    // Require an answer to every request
-    if (expect_rd.size() != 0 || expect_wr.size() != 0) begin
-      $display("ERROR %0d rd and %0d wr responses missing", expect_rd.size(), expect_wr.size());
-      errors++;
-    end
+    check_answered(expect_rd.size(), expect_wr.size());
 
     $display(
         "tb_mbo_prp_walk_list: %0d responses, %0d list commands, %0d chained, %0d of three list pages",
@@ -1631,30 +1463,15 @@ module tb_mbo_prp_walk_list
     $display("tb_mbo_prp_walk_list: beats passing older reads %0d, interleaved beats %0d",
              cov_reorder, cov_interleave);
 
-    // Require the interesting cases to have happened
-    if (checked < 100000 || cov_chained < 20 || cov_three_pages < 1 || cov_chain_offset < 5 ||
-        cov_one_entry_group < 10 || cov_last_slot_data < 5 || cov_err[1] < 5 || cov_err[2] < 3 ||
-        cov_err[3] < 5 || cov_err[4] < 5 || cov_err[5] < 2 || cov_release_error < 5 ||
-        cov_records < 5 || cov_records_late < 3 || cov_disables < 10 || cov_disable_in_flight < 3 ||
-        cov_close_in_flight < 5 || cov_closed_after_disable < 10 || cov_interleave < 40 ||
-        cov_closed_after_enable < 10 || cov_stops < 20 || cov_stop_refused < 5 ||
-        cov_reorder < 100 ||
-        cov_page_size[4] < 10) begin
-      $display("ERROR coverage target missed");
-      errors++;
-    end
-
-    if (errors != 0) begin
-      $fatal(1, "FAIL tb_mbo_prp_walk_list: %0d errors", errors);
-    end
-    $display("PASS tb_mbo_prp_walk_list");
-    $finish;
-  end
-
-  // Stop a run that hangs
-  initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $fatal(1, "FAIL tb_mbo_prp_walk_list: watchdog expired after %0d cycles", WATCHDOG_CYCLES);
+    // Require the interesting cases and end the run
+    finish_bench(checked < 100000 || cov_chained < 20 || cov_three_pages < 1 ||
+                 cov_chain_offset < 5 || cov_one_entry_group < 10 || cov_last_slot_data < 5 ||
+                 cov_err[1] < 5 || cov_err[2] < 3 || cov_err[3] < 5 || cov_err[4] < 5 ||
+                 cov_err[5] < 2 || cov_release_error < 5 || cov_records < 5 ||
+                 cov_records_late < 3 || cov_disables < 10 || cov_disable_in_flight < 3 ||
+                 cov_close_in_flight < 5 || cov_closed_after_disable < 10 || cov_interleave < 40 ||
+                 cov_closed_after_enable < 10 || cov_stops < 20 || cov_stop_refused < 5 ||
+                 cov_reorder < 100 || cov_page_size[4] < 10);
   end
 
   /* verilator lint_on UNUSEDSIGNAL */

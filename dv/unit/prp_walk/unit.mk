@@ -51,3 +51,10 @@ tb_mbo_prp_walk_list_layout_TOP := tb_mbo_prp_walk_list_layout
 tb_mbo_prp_walk_list_layout_SRCS := \
 	$(tb_mbo_prp_walk_list_SRCS) \
 	$(PRP_WALK_UNIT_DIR)/tb_mbo_prp_walk_list_layout.sv
+
+# Rebuild every walker bench when the include they share changes
+# Verilator finds the include by its path from the repository root, where make runs.
+PRP_WALK_BENCHES := tb_mbo_prp_walk tb_mbo_prp_walk_list tb_mbo_prp_walk_layout \
+	tb_mbo_prp_walk_list_layout
+$(foreach bench,$(PRP_WALK_BENCHES),$(BUILD_DIR)/unit/$(bench)/V$(bench)): \
+	$(PRP_WALK_UNIT_DIR)/tb_mbo_prp_walk_dut.svh
