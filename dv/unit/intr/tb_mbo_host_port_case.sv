@@ -293,6 +293,25 @@ module tb_mbo_host_port_case
     $fatal(1, "FAIL tb_mbo_host_port: %s: %s (cycle %0d)", NAME, message, cycle);
   endtask
 
+  // Note an accepted request and the error record owed for a blocked function
+  function automatic void accept(input bit write, input mbo_ax_t request);
+    access_t access;
+    access.addr    = request.addr;
+    access.len     = int'(request.len);
+    access.fn      = int'(request.fn);
+    access.blocked = !bus_master_en_seen[(NUM_FUNCS>1)?request.fn : '0];
+    if (write) wr_expect[request.id].push_back(access);
+    else rd_expect[request.id].push_back(access);
+    if (access.blocked) begin
+      records.push_back('{fn: access.fn, info: access.addr[31:0]});
+    end else if (write) begin
+      wr_host_expect[request.id].push_back(access);
+    end else begin
+      rd_host_expect[request.id].push_back(access);
+    end
+    outstanding[access.fn]++;
+  endfunction
+
   // Take one error record
   task automatic take_record(input mbo_err_rec_t record);
     int hit;
@@ -352,20 +371,7 @@ module tb_mbo_host_port_case
 
       // Clients: accepted reads
       for (int c = 0; c < CLIENTS; c++) begin
-        if (ar_valid_q[c] && ar_ready[c]) begin
-          access_t access;
-          access.addr    = ar_q[c].addr;
-          access.len     = int'(ar_q[c].len);
-          access.fn      = int'(ar_q[c].fn);
-          access.blocked = !bus_master_en_seen[(NUM_FUNCS>1)?ar_q[c].fn : '0];
-          rd_expect[ar_q[c].id].push_back(access);
-          if (access.blocked) begin
-            records.push_back('{fn: access.fn, info: access.addr[31:0]});
-          end else begin
-            rd_host_expect[ar_q[c].id].push_back(access);
-          end
-          outstanding[access.fn]++;
-        end
+        if (ar_valid_q[c] && ar_ready[c]) accept(1'b0, ar_q[c]);
         if (!ar_valid_q[c] || ar_ready[c]) begin
           if (reads_left[c] > 0 && $urandom_range(3) != 0) begin
             ar_valid_q[c] <= 1'b1;
@@ -423,20 +429,7 @@ module tb_mbo_host_port_case
 
       // Clients: accepted writes and their W bursts
       for (int c = 0; c < CLIENTS; c++) begin
-        if (aw_valid_q[c] && aw_ready[c]) begin
-          access_t access;
-          access.addr    = aw_q[c].addr;
-          access.len     = int'(aw_q[c].len);
-          access.fn      = int'(aw_q[c].fn);
-          access.blocked = !bus_master_en_seen[(NUM_FUNCS>1)?aw_q[c].fn : '0];
-          wr_expect[aw_q[c].id].push_back(access);
-          if (access.blocked) begin
-            records.push_back('{fn: access.fn, info: access.addr[31:0]});
-          end else begin
-            wr_host_expect[aw_q[c].id].push_back(access);
-          end
-          outstanding[access.fn]++;
-        end
+        if (aw_valid_q[c] && aw_ready[c]) accept(1'b1, aw_q[c]);
         if (!aw_valid_q[c] || aw_ready[c]) begin
           if (writes_left[c] > 0 && w_todo[c].size() < 4 && $urandom_range(3) != 0) begin
             access_t access;

@@ -40,6 +40,8 @@ tb_mbo_host_port_SRCS := \
 	$(INTR_COMMON_SRCS) \
 	$(INTR_HPORT_SRCS) \
 	$(INTR_UNIT_DIR)/tb_mbo_host_port_case.sv \
+	$(INTR_ROOT)/dv/unit/common/tb_mbo_watchdog.sv \
+	$(INTR_UNIT_DIR)/tb_mbo_case_pair.sv \
 	$(INTR_UNIT_DIR)/tb_mbo_host_port.sv
 tb_mbo_host_port_TOP := tb_mbo_host_port
 
@@ -58,5 +60,7 @@ tb_mbo_intr_SRCS := \
 	$(INTR_HPORT_SRCS) \
 	$(INTR_SRCS) \
 	$(INTR_UNIT_DIR)/tb_mbo_intr_case.sv \
+	$(INTR_ROOT)/dv/unit/common/tb_mbo_watchdog.sv \
+	$(INTR_UNIT_DIR)/tb_mbo_case_pair.sv \
 	$(INTR_UNIT_DIR)/tb_mbo_intr.sv
 tb_mbo_intr_TOP := tb_mbo_intr
