@@ -773,13 +773,9 @@ module tb_mbo_regs_ctrl_case
     logic           [31:0] data;
     logic           [31:0] value_a;
     logic           [31:0] value_b;
-    int                    sq_deletes;
-    int                    cq_deletes;
-    bit                    cq_seen;
     int                    spread_qid   [$];
     int                    hits_before;
     mbo_db_commit_t        expected     [$];
-    mbo_qop_t              deleted;
     int                    first_cycle;
     int                    last_cycle;
     int                    read_count;
@@ -1038,23 +1034,7 @@ module tb_mbo_regs_ctrl_case
     bar_write(CC, CC_ENTRY_SIZES, 4'hF, RESP_OKAY);
     wait_csts(32'h0);
     expect_ctrl_record(EVT_DISABLED);
-    sq_deletes = 0;
-    cq_deletes = 0;
-    cq_seen    = 1'b0;
-    while (op_log.size() > 0) begin
-      deleted = op_log.pop_front();
-      if (deleted.op == QOP_DELETE_SQ) begin
-        sq_deletes++;
-        check(!cq_seen, "SQ deleted after a CQ");
-      end else if (deleted.op == QOP_DELETE_CQ) begin
-        cq_deletes++;
-        cq_seen = 1'b1;
-      end else begin
-        check(1'b0, "queue create during disable");
-      end
-    end
-    check((sq_deletes == 2) && (cq_deletes == 2), $sformatf(
-          "%0d SQ and %0d CQ deletes, expected 2 and 2", sq_deletes, cq_deletes));
+    expect_deletes(0, 2, 2);
     for (int q = 0; q < NUM_QUEUES; q++) begin
       check(!model_sq_valid[q] && !model_cq_valid[q], $sformatf("queue %0d left after disable", q));
     end
@@ -1468,11 +1448,11 @@ module tb_mbo_regs_ctrl_case
     $finish;
   end
 
-  // Stop a hung run
-  initial begin
-    repeat (TIMEOUT_CYCLES) @(posedge clk);
-    $display("FAIL %s: watchdog expired after %0d cycles", NAME, TIMEOUT_CYCLES);
-    $fatal(1, "%s watchdog", NAME);
-  end
+  tb_mbo_watchdog #(
+      .BENCH (NAME),
+      .CYCLES(TIMEOUT_CYCLES)
+  ) u_watchdog (
+      .clk(clk)
+  );
 
 endmodule

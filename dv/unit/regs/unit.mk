@@ -10,7 +10,7 @@ REGS_CTRL_SRCS := rtl/common/mbo_pkg.sv rtl/common/mbo_fifo.sv rtl/common/mbo_rr
 	dv/sva/mbo_vr_sva.sv dv/sva/mbo_fifo_sva.sv dv/sva/mbo_common_bind.sv \
 	dv/sva/mbo_regs_sva.sv dv/sva/mbo_regs_db_sva.sv dv/sva/mbo_regs_bind.sv \
 	dv/sva/mbo_ctrl_sva.sv dv/sva/mbo_ctrl_bind.sv \
-	dv/unit/regs/tb_mbo_regs_ctrl_case.sv
+	dv/unit/regs/tb_mbo_regs_ctrl_case.sv dv/unit/common/tb_mbo_watchdog.sv
 
 UNIT_TESTS += tb_mbo_regs_ctrl
 tb_mbo_regs_ctrl_TOP := tb_mbo_regs_ctrl
