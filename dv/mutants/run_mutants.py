@@ -5,6 +5,7 @@ import argparse
 import hashlib
 import os
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -41,14 +42,55 @@ def clean_env():
     return env
 
 
+def descendants(pid):
+    children = {}
+    for stat in Path("/proc").glob("[0-9]*/stat"):
+        try:
+            parent = int(stat.read_text().rpartition(")")[2].split()[1])
+        except (OSError, IndexError, ValueError):
+            continue
+        children.setdefault(parent, []).append(int(stat.parent.name))
+    found = []
+    waiting = [pid]
+    while waiting:
+        for child in children.get(waiting.pop(), []):
+            found.append(child)
+            waiting.append(child)
+    return found
+
+
+# Stop a command and everything it started
+# Killing make alone leaves Verilator and the compiler running as orphans, so the tree is frozen
+# first, collected again until no new process appears, and then killed.
+def kill_tree(process):
+    stopped = set()
+    while True:
+        fresh = [pid for pid in [process.pid] + descendants(process.pid) if pid not in stopped]
+        if not fresh:
+            break
+        for pid in fresh:
+            try:
+                os.kill(pid, signal.SIGSTOP)
+            except ProcessLookupError:
+                pass
+            stopped.add(pid)
+    for pid in stopped:
+        try:
+            os.kill(pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    process.wait()
+
+
 def run(command, log, timeout, cwd=None):
     with open(log, "w") as out:
+        process = subprocess.Popen(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
+                                   env=clean_env())
         try:
-            done = subprocess.run(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
-                                  timeout=timeout, env=clean_env())
+            return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
+            kill_tree(process)
             return None
-    return done.returncode
 
 
 VERDICT = Path(__file__).resolve().parent.parent / "verdict.sh"
