@@ -17,6 +17,7 @@ module tb_mbo_prp_walk
   localparam int POOL = 24;
   localparam int NEVER_POOL = 4;
 
+  // Settings read by the walker include
   localparam string BENCH = "tb_mbo_prp_walk";
   localparam int FUNCS = PF_FUNCS;
   localparam int IOQ_PER_FUNC = PF_IOQ_PER_FUNC;

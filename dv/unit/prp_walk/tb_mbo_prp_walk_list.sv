@@ -34,6 +34,7 @@ module tb_mbo_prp_walk_list
   localparam int ERR_MODE_READ_LATER = 4;
   localparam int ERR_MODE_READ_CHAIN = 5;
 
+  // Settings read by the walker include
   localparam string BENCH = "tb_mbo_prp_walk_list";
   localparam int IOQ_PER_FUNC = SRIOV_IOQ_PER_FUNC;
   localparam int WATCHDOG_CYCLES = 5_000_000;
