@@ -997,8 +997,8 @@ The target first builds the unit bench of every test named in the table in the n
 and runs it with its suite command line (``+SEED=1``). Each of these tests must pass without a
 fault, otherwise the target fails before any fault is planted. When ``make test`` has already
 passed the test with the same command on the current binary, that run counts and the test is not
-run again. The suite records the SHA-256 hash of each binary as a test starts, and a binary whose
-hash no longer matches is run again. Then, for each row, the runner:
+run again. The suite records the SHA-256 hash of the binary as each test starts, and a test whose
+binary no longer has that hash is run again. Then, for each row, the runner:
 
 #. finds the old line by its text with white space collapsed, first in the named file and
    otherwise anywhere in the unit's folder, and fails when it does not occur exactly once,
