@@ -2,8 +2,10 @@
 # Mutant runner
 
 import argparse
+import hashlib
 import os
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -40,14 +42,55 @@ def clean_env():
     return env
 
 
+def descendants(pid):
+    children = {}
+    for stat in Path("/proc").glob("[0-9]*/stat"):
+        try:
+            parent = int(stat.read_text().rpartition(")")[2].split()[1])
+        except (OSError, IndexError, ValueError):
+            continue
+        children.setdefault(parent, []).append(int(stat.parent.name))
+    found = []
+    waiting = [pid]
+    while waiting:
+        for child in children.get(waiting.pop(), []):
+            found.append(child)
+            waiting.append(child)
+    return found
+
+
+# Stop a command and everything it started
+# Killing make alone leaves Verilator and the compiler running as orphans, so the tree is frozen
+# first, collected again until no new process appears, and then killed.
+def kill_tree(process):
+    stopped = set()
+    while True:
+        fresh = [pid for pid in [process.pid] + descendants(process.pid) if pid not in stopped]
+        if not fresh:
+            break
+        for pid in fresh:
+            try:
+                os.kill(pid, signal.SIGSTOP)
+            except ProcessLookupError:
+                pass
+            stopped.add(pid)
+    for pid in stopped:
+        try:
+            os.kill(pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    process.wait()
+
+
 def run(command, log, timeout, cwd=None):
     with open(log, "w") as out:
+        process = subprocess.Popen(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
+                                   env=clean_env())
         try:
-            done = subprocess.run(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
-                                  timeout=timeout, env=clean_env())
+            return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
+            kill_tree(process)
             return None
-    return done.returncode
 
 
 VERDICT = Path(__file__).resolve().parent.parent / "verdict.sh"
@@ -225,19 +268,31 @@ def mutate(args, root, row):
     return result("survived", f"{row['test']} passes with the fault" + moved)
 
 
+def file_hash(path):
+    digest = hashlib.sha256()
+    with open(path, "rb") as data:
+        for block in iter(lambda: data.read(1 << 20), b""):
+            digest.update(block)
+    return digest.hexdigest()
+
+
 # Find the suite's own pass of a test on the current binary
-# The suite runner leaves each test's command and exit code next to its log. Its run counts only
-# when the command is the one in the list and the run ended after the binary was last built.
+# The suite runner leaves each test's command, binary hash and exit code next to its log. Its run
+# counts only when the command is the one in the list, the run ended after the binary was last
+# built and the binary still has the hash it had when the run started.
 def suite_pass(args, command, test):
     if args.suite_logs is None:
         return None
-    log, code, used = (args.suite_logs / f"{test}.{kind}" for kind in ("log", "rc", "cmd"))
+    log, code, used, built = (args.suite_logs / f"{test}.{kind}"
+                              for kind in ("log", "rc", "cmd", "bin"))
     binary = Path(command.split()[0])
-    if not all(path.is_file() for path in (log, code, used, binary)):
+    if not all(path.is_file() for path in (log, code, used, built, binary)):
         return None
     if used.read_text().strip() != command.strip():
         return None
     if code.stat().st_mtime < binary.stat().st_mtime:
+        return None
+    if built.read_text().strip() != file_hash(binary):
         return None
     text = code.read_text().strip()
     if not text.isdigit() or not passed(int(text), log):
