@@ -326,7 +326,7 @@ def main():
     parser.add_argument("--build", type=Path, required=True)
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--build-jobs", type=int, default=1)
-    parser.add_argument("--build-timeout", type=int, default=1200)
+    parser.add_argument("--build-timeout", type=int, default=2400)
     parser.add_argument("--run-timeout", type=int, default=600)
     parser.add_argument("--only", nargs="*")
     parser.add_argument("--durations", type=Path)
