@@ -1031,7 +1031,7 @@ binary no longer has that hash is run again. Then, for each row, the runner:
      - the test passes and the row is neither proved nor waived
    * - error
      - the line is missing or not unique, the copy differs elsewhere, the build fails, the run
-       crashes, or a wall-clock limit is hit (1,200 s a build, 600 s a run)
+       crashes, or a wall-clock limit is hit (2,400 s a build, 600 s a run)
 
 The target prints one line per fault as it finishes and a closing count line, and it fails on any
 survivor or error. ``MUTANT_JOBS`` faults run at once (``JOBS`` by default), each building with
