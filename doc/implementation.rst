@@ -768,6 +768,16 @@ clock tree synthesis and timing repair add. Slack is in ps.
      - +11.2
      - 0
      - 0
+   * - fn_arb
+     - 74d947b
+     - 20,407
+     - 2,647.5
+     - +26.9
+     - +90.9
+     - +431.9
+     - +41.1
+     - 0
+     - 0
 
 The worst setup path of the host port is the combinational path from the read mover's AR request
 (``rd_hport_ar``) to the fetcher's AR ready (``hport_fetch_ar_ready``), which has 695.6 ps between
@@ -816,6 +826,18 @@ the violations left at its end.
      - 462, 28 minutes
      - 365, 10 minutes
      - 0 after 7 passes, 114 minutes in all, 7.4 GB
+   * - qctx
+     - 3
+     - 6,402, 90 minutes
+     - 687, 29 minutes
+     - 356, 10 minutes
+     - 0 after 8 passes, 133 minutes in all, 9.8 GB
+   * - fn_arb
+     - 3
+     - 4,866, 32 minutes
+     - 425, 26 minutes
+     - 129, 8 minutes
+     - 0 after 5 passes, 78 minutes in all, 7.7 GB
 
 Five units are routed and meet every check. The register block's layout ran beside a second
 layout, the queue contexts, whose detailed router reached 9.3 GB and was stopped in its second pass
