@@ -935,6 +935,30 @@ is not qualified by its valid can differ from the start, because the netlist's f
 start from other values than the RTL's. The build goes to a folder of its own with the suffix
 ``-shadow``.
 
+The table gives the builds of the units that had not run at gate level before. Each was run on the
+RTL of commit 74d947b with the flop modules in the cell models, compiled at ``-O0`` on 2 jobs, one
+build at a time on a machine shared with two layouts and other builds. A build passes only when
+every figure of its final lines equals that of the RTL run given under the results, and the step
+times are wall times on that loaded machine. Every command below also sets
+``GL_CXX_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"``.
+
+.. list-table:: First-release test with unit netlists (RTL of commit 74d947b)
+   :header-rows: 1
+
+   * - command
+     - netlist
+     - Verilator step
+     - compile
+     - run
+     - result
+   * - ``make gl-test-units GL_UNITS="qctx sq_arb intr"``
+     - 57,402 cells and 42 macros
+     - 182 s at 1.73 GB
+     - 2,594 s at 0.67 GB
+     - 662 s
+     - passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands, controller
+       ready at cycle 1,890
+
 Reset from unknown state
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
