@@ -959,6 +959,12 @@ times are wall times on that loaded machine. Every command below also sets
      - passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands, controller
        ready at cycle 1,890
 
+The read mover, write mover, completion engine, command parser and PRP walker have not been run at
+gate level in this test. Each has 67,000 to 107,000 cells and needs a build of its own, which at the
+compile rate above takes well over an hour on the shared machine, so none of them could be built
+and run for this release. A build of the fetcher and the read mover together (107,825 cells) was
+stopped in its Verilator step after 19 minutes at 1.66 GB, when less than 3 GB was free.
+
 Reset from unknown state
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
