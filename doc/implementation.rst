@@ -958,6 +958,17 @@ times are wall times on that loaded machine. Every command below also sets
      - 662 s
      - passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands, controller
        ready at cycle 1,890
+   * - ``make gl-test-units GL_UNITS=sq_fetch``
+     - 40,839 cells and 2 macros
+     - 330 s at 1.21 GB
+     - 1,768 s at 0.65 GB
+     - 199 s
+     - passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands, controller
+       ready at cycle 1,890
+
+The netlists of all nine units were made again with ``make synth-units SYN_UNITS=<unit>`` for
+these builds, and their cells, area, macros and slacks equal the rows of commit 74d947b in the
+table of units synthesized alone.
 
 The read mover, write mover, completion engine, command parser and PRP walker have not been run at
 gate level in this test. Each has 67,000 to 107,000 cells and needs a build of its own, which at the
