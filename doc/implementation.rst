@@ -971,8 +971,8 @@ these builds, and their cells, area, macros and slacks equal the rows of commit 
 table of units synthesized alone.
 
 The read mover, write mover, completion engine, command parser and PRP walker have not been run at
-gate level in this test. Each has 67,000 to 107,000 cells and needs a build of its own, which at the
-compile rate above takes well over an hour on the shared machine, so none of them could be built
+gate level in this test. Each has 67,000 to 107,000 cells, and at the rates above a build with any
+of them is expected to take well over an hour on the shared machine, so none of them could be built
 and run for this release. A build of the fetcher and the read mover together (107,825 cells) was
 stopped in its Verilator step after 19 minutes at 1.66 GB, when less than 3 GB was free.
 
