@@ -1245,6 +1245,16 @@ hold at both corners. Of the SR-IOV rows, only those marked 74d947b were run aga
      - +79.3
      - +660.5
      - +36.8
+   * - sq_fetch
+     - SR-IOV
+     - 74d947b
+     - 40,839
+     - 5,530.6
+     - 2
+     - +626.6
+     - +54.8
+     - +935.2
+     - +1.4
    * - cmd_parse
      - SR-IOV
      - be266cc
@@ -1391,5 +1401,7 @@ SR-IOV size by 4.0 ps at WC (43,010 cells), with its worst path from the walker'
 ``hport_fetch_ar_ready``. It has the least margin of every unit run at that commit.
 
 At PF size the parser, the walker, both movers, the completion engine and the fetcher are past the
-40,000 cells of one layout run. The write mover, the fetcher and the walker were not run at SR-IOV
-size.
+40,000 cells of one layout run. The fetcher has the two size parameters but
+uses neither, because its queue IDs have the package width ``QID_W`` in both builds. At SR-IOV
+size it gives the same netlist and figures as at PF size, with its worst path from
+``qctx_fetch_claim`` into the AR request queue.
