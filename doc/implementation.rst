@@ -1285,6 +1285,16 @@ hold at both corners. Of the SR-IOV rows, only those marked 74d947b were run aga
      - +67.2
      - +825.6
      - +13.4
+   * - rd_mover
+     - SR-IOV
+     - 74d947b
+     - 69,603
+     - 9,372.6
+     - 24
+     - +386.4
+     - +67.2
+     - +825.6
+     - +13.4
    * - cpl
      - SR-IOV
      - c1d7a59
