@@ -1295,6 +1295,16 @@ hold at both corners. Of the SR-IOV rows, only those marked 74d947b were run aga
      - +67.2
      - +825.6
      - +13.4
+   * - wr_mover
+     - SR-IOV
+     - 74d947b
+     - 75,528
+     - 10,694.5
+     - 64
+     - +318.8
+     - +67.6
+     - +530.9
+     - +7.5
    * - cpl
      - SR-IOV
      - c1d7a59
