@@ -1275,6 +1275,16 @@ hold at both corners. Of the SR-IOV rows, only those marked 74d947b were run aga
      - +74.7
      - +398.2
      - +20.8
+   * - prp_walk
+     - SR-IOV
+     - 74d947b
+     - 107,380
+     - 14,454.4
+     - 21
+     - +316.4
+     - +67.2
+     - +512.2
+     - +13.4
    * - rd_mover
      - SR-IOV
      - c1d7a59
