@@ -1275,6 +1275,16 @@ hold at both corners. Of the SR-IOV rows, only those marked 74d947b were run aga
      - +74.7
      - +398.2
      - +20.8
+   * - cmd_parse
+     - SR-IOV
+     - 74d947b
+     - 127,835
+     - 18,065.7
+     - 173
+     - +5.3
+     - +74.7
+     - +372.2
+     - +22.0
    * - prp_walk
      - SR-IOV
      - 74d947b
