@@ -1440,8 +1440,21 @@ chain. The copy was therefore removed again. At the final RTL the host port meet
 SR-IOV size by 4.0 ps at WC (43,010 cells), with its worst path from the walker's AR request to
 ``hport_fetch_ar_ready``. It has the least margin of every unit run at that commit.
 
+The fetcher, the parser, the walker and both movers were run again at SR-IOV size at the final
+RTL, one unit at a time on 2 cores, and each meets setup and hold at both corners. The parser has
+the least margin of them, +5.3 ps at WC, on the input to output path from the function state
+(``ctrl_all_fn_state``) to the walker registration payload (``parse_walk_reg``). The path runs
+through the epoch compare of all 32 functions in the check of the head whose turn it is, and the
+result of that check flips the payload select, which is buffered out to every payload bit. The
+path would leave the port if the payload were registered in a buffer ahead of the walker, at the
+cost of one cycle for each registration. At the same commit the read mover gives the figures it
+gave at commit c1d7a59, and the write mover and the walker have their worst paths from
+``walk_wr_rsp_valid`` into the write context and from ``parse_walk_reg_valid`` to
+``walk_wr_req_ready``.
+
+The fetcher has the two size parameters but uses neither, because its queue IDs have the package
+width ``QID_W`` in both builds. At SR-IOV size it gives the same netlist and figures as at PF size,
+with its worst path from ``qctx_fetch_claim`` into the AR request queue.
+
 At PF size the parser, the walker, both movers, the completion engine and the fetcher are past the
-40,000 cells of one layout run. The fetcher has the two size parameters but
-uses neither, because its queue IDs have the package width ``QID_W`` in both builds. At SR-IOV
-size it gives the same netlist and figures as at PF size, with its worst path from
-``qctx_fetch_claim`` into the AR request queue.
+40,000 cells of one layout run.
