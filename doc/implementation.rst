@@ -1345,6 +1345,16 @@ hold at both corners. Of the SR-IOV rows, only those marked 74d947b were run aga
      - +78.7
      - +466.4
      - +16.0
+   * - cpl
+     - SR-IOV
+     - 74d947b
+     - 135,463
+     - 18,393.1
+     - 100
+     - +202.9
+     - +78.8
+     - +466.5
+     - +16.0
    * - intr
      - SR-IOV
      - c1d7a59
@@ -1440,7 +1450,7 @@ chain. The copy was therefore removed again. At the final RTL the host port meet
 SR-IOV size by 4.0 ps at WC (43,010 cells), with its worst path from the walker's AR request to
 ``hport_fetch_ar_ready``. It has the least margin of every unit run at that commit.
 
-The fetcher, the parser, the walker and both movers were run again at SR-IOV size at the final
+The fetcher, the parser, the walker, both movers and the completion engine were run again at SR-IOV size at the final
 RTL, one unit at a time on 2 cores, and each meets setup and hold at both corners. The parser has
 the least margin of them, +5.3 ps at WC, on the input to output path from the function state
 (``ctrl_all_fn_state``) to the walker registration payload (``parse_walk_reg``). The path runs
@@ -1450,7 +1460,8 @@ path would leave the port if the payload were registered in a buffer ahead of th
 cost of one cycle for each registration. At the same commit the read mover gives the figures it
 gave at commit c1d7a59, and the write mover and the walker have their worst paths from
 ``walk_wr_rsp_valid`` into the write context and from ``parse_walk_reg_valid`` to
-``walk_wr_req_ready``.
+``walk_wr_req_ready``. The completion engine meets setup by 202.9 ps at WC, with its worst path
+from ``ctrl_all_fn_state`` to ``cpl_qctx_post_valid``.
 
 The fetcher has the two size parameters but uses neither, because its queue IDs have the package
 width ``QID_W`` in both builds. At SR-IOV size it gives the same netlist and figures as at PF size,
