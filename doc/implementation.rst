@@ -1385,6 +1385,16 @@ hold at both corners. Of the SR-IOV rows, only those marked 74d947b were run aga
      - +76.6
      - +1,007.4
      - +35.7
+   * - ctrl
+     - SR-IOV
+     - 74d947b
+     - 15,587
+     - 2,217.5
+     - 4
+     - +773.3
+     - +76.6
+     - +1,007.4
+     - +35.7
    * - fn_arb
      - SR-IOV
      - c1d7a59
