@@ -1225,6 +1225,16 @@ hold at both corners. Of the SR-IOV rows, only those marked 74d947b were run aga
      - +74.6
      - +524.8
      - +11.0
+   * - qctx
+     - SR-IOV
+     - 74d947b
+     - 24,080
+     - 3,229.2
+     - 37
+     - +331.5
+     - +74.6
+     - +524.8
+     - +11.0
    * - sq_arb
      - SR-IOV
      - c1d7a59
