@@ -1375,6 +1375,16 @@ hold at both corners. Of the SR-IOV rows, only those marked 74d947b were run aga
      - +73.8
      - +701.7
      - +10.5
+   * - intr
+     - SR-IOV
+     - 74d947b
+     - 32,331
+     - 4,292.5
+     - 29
+     - +265.5
+     - +73.8
+     - +701.3
+     - +10.5
    * - host_port
      - SR-IOV
      - 74d947b
