@@ -1215,6 +1215,16 @@ hold at both corners. Of the SR-IOV rows, only those marked 74d947b were run aga
      - +78.6
      - +899.2
      - +27.8
+   * - regs
+     - SR-IOV
+     - 74d947b
+     - 55,609
+     - 7,723.4
+     - 36
+     - +493.3
+     - +78.4
+     - +872.3
+     - +27.8
    * - qctx
      - SR-IOV
      - c1d7a59
