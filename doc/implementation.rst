@@ -1030,7 +1030,8 @@ Every row is measured by ``make synth-units SYN_UNITS=<unit>``, with ``SYN_BUILD
 SR-IOV rows, on the RTL of the commit given. A unit with two rows was changed for timing, and its
 first row gives the figures before the change. A TNS is given where it is negative. Every PF unit
 was run again at the final RTL (commit 74d947b), one unit at a time on 2 cores, and meets setup and
-hold at both corners. Of the SR-IOV rows, only those marked 74d947b were run again at that commit.
+hold at both corners, and so does every unit of the SR-IOV build at that commit. The error merge has
+no size parameter, so its PF row also stands for the SR-IOV build.
 
 .. list-table:: Units synthesized alone (``make synth-units``)
    :header-rows: 1
@@ -1490,22 +1491,59 @@ chain. The copy was therefore removed again. At the final RTL the host port meet
 SR-IOV size by 4.0 ps at WC (43,010 cells), with its worst path from the walker's AR request to
 ``hport_fetch_ar_ready``. It has the least margin of every unit run at that commit.
 
-The fetcher, the parser, the walker, both movers and the completion engine were run again at SR-IOV size at the final
-RTL, one unit at a time on 2 cores, and each meets setup and hold at both corners. The parser has
-the least margin of them, +5.3 ps at WC, on the input to output path from the function state
-(``ctrl_all_fn_state``) to the walker registration payload (``parse_walk_reg``). The path runs
-through the epoch compare of all 32 functions in the check of the head whose turn it is, and the
-result of that check flips the payload select, which is buffered out to every payload bit. The
-path would leave the port if the payload were registered in a buffer ahead of the walker, at the
-cost of one cycle for each registration. At the same commit the read mover gives the figures it
-gave at commit c1d7a59, and the write mover and the walker have their worst paths from
-``walk_wr_rsp_valid`` into the write context and from ``parse_walk_reg_valid`` to
-``walk_wr_req_ready``. The completion engine meets setup by 202.9 ps at WC, with its worst path
-from ``ctrl_all_fn_state`` to ``cpl_qctx_post_valid``.
+At the final RTL the register block, the queue contexts, the fetcher, the parser, the walker, both
+movers, the completion engine, the interrupt block and the controller were run again at SR-IOV size,
+one unit at a time on 2 cores. The parser has the least margin of them, +5.3 ps at WC, on the input
+to output path from the function state (``ctrl_all_fn_state``) to the walker registration payload
+(``parse_walk_reg``). The path runs through the epoch compare of all 32 functions in the check of
+the head whose turn it is, and the result of that check flips the payload select, which is buffered
+out to every payload bit. The path would leave the port if the payload were registered in a buffer
+ahead of the walker, at the cost of one cycle for each registration.
+
+The read mover, the queue contexts and the controller give the same figures as at commit c1d7a59.
+The interrupt block has 54.4 ps less setup margin at WC than at that commit, and its worst path now
+runs from ``ctrl_all_fn_state`` into the coalescing stage. The worst setup path of each unit at WC
+is given below.
+
+.. list-table:: Worst setup paths at WC at SR-IOV size (``make synth-units SYN_BUILD=sriov``)
+   :header-rows: 1
+
+   * - unit
+     - start
+     - end
+   * - regs
+     - ``ctrl_all_fn_state``
+     - admin SQ registers of the register file (``asq_q``)
+   * - qctx
+     - ``ctrl_qctx_op_valid``
+     - ``qctx_arb_claim_ready``
+   * - sq_fetch
+     - ``qctx_fetch_claim``
+     - AR request queue
+   * - cmd_parse
+     - ``ctrl_all_fn_state``
+     - ``parse_walk_reg``
+   * - prp_walk
+     - ``parse_walk_reg_valid``
+     - ``walk_wr_req_ready``
+   * - rd_mover
+     - close tag register
+     - ``rd_cpl_close_ready``
+   * - wr_mover
+     - ``walk_wr_rsp_valid``
+     - owed count of the write context (``ctx_owed``)
+   * - cpl
+     - ``ctrl_all_fn_state``
+     - ``cpl_qctx_post_valid``
+   * - intr
+     - ``ctrl_all_fn_state``
+     - ``live_s1`` of the coalescing stage
+   * - ctrl
+     - ``qctx_ctrl_op_status``
+     - CQ created flags (``cq_created``)
 
 The fetcher has the two size parameters but uses neither, because its queue IDs have the package
-width ``QID_W`` in both builds. At SR-IOV size it gives the same netlist and figures as at PF size,
-with its worst path from ``qctx_fetch_claim`` into the AR request queue.
+width ``QID_W`` in both builds. At SR-IOV size it gives the same netlist and figures as at PF size.
 
 At PF size the parser, the walker, both movers, the completion engine and the fetcher are past the
 40,000 cells of one layout run.
