@@ -1093,7 +1093,8 @@ Every row is measured by ``make synth-units SYN_UNITS=<unit>``, with ``SYN_BUILD
 SR-IOV rows, on the RTL of the commit given. A unit with two rows was changed for timing, and its
 first row gives the figures before the change. A TNS is given where it is negative. Every PF unit
 was run again at the final RTL (commit 74d947b), one unit at a time on 2 cores, and meets setup and
-hold at both corners. Of the SR-IOV rows, only those marked 74d947b were run again at that commit.
+hold at both corners, and so does every unit of the SR-IOV build at that commit. The error merge has
+no size parameter, so its PF row also stands for the SR-IOV build.
 
 .. list-table:: Units synthesized alone (``make synth-units``)
    :header-rows: 1
@@ -1278,9 +1279,29 @@ hold at both corners. Of the SR-IOV rows, only those marked 74d947b were run aga
      - +78.6
      - +899.2
      - +27.8
+   * - regs
+     - SR-IOV
+     - 74d947b
+     - 55,609
+     - 7,723.4
+     - 36
+     - +493.3
+     - +78.4
+     - +872.3
+     - +27.8
    * - qctx
      - SR-IOV
      - c1d7a59
+     - 24,080
+     - 3,229.2
+     - 37
+     - +331.5
+     - +74.6
+     - +524.8
+     - +11.0
+   * - qctx
+     - SR-IOV
+     - 74d947b
      - 24,080
      - 3,229.2
      - 37
@@ -1308,6 +1329,16 @@ hold at both corners. Of the SR-IOV rows, only those marked 74d947b were run aga
      - +79.3
      - +660.5
      - +36.8
+   * - sq_fetch
+     - SR-IOV
+     - 74d947b
+     - 40,839
+     - 5,530.6
+     - 2
+     - +626.6
+     - +54.8
+     - +935.2
+     - +1.4
    * - cmd_parse
      - SR-IOV
      - be266cc
@@ -1328,6 +1359,26 @@ hold at both corners. Of the SR-IOV rows, only those marked 74d947b were run aga
      - +74.7
      - +398.2
      - +20.8
+   * - cmd_parse
+     - SR-IOV
+     - 74d947b
+     - 127,835
+     - 18,065.7
+     - 173
+     - +5.3
+     - +74.7
+     - +372.2
+     - +22.0
+   * - prp_walk
+     - SR-IOV
+     - 74d947b
+     - 107,380
+     - 14,454.4
+     - 21
+     - +316.4
+     - +67.2
+     - +512.2
+     - +13.4
    * - rd_mover
      - SR-IOV
      - c1d7a59
@@ -1338,6 +1389,26 @@ hold at both corners. Of the SR-IOV rows, only those marked 74d947b were run aga
      - +67.2
      - +825.6
      - +13.4
+   * - rd_mover
+     - SR-IOV
+     - 74d947b
+     - 69,603
+     - 9,372.6
+     - 24
+     - +386.4
+     - +67.2
+     - +825.6
+     - +13.4
+   * - wr_mover
+     - SR-IOV
+     - 74d947b
+     - 75,528
+     - 10,694.5
+     - 64
+     - +318.8
+     - +67.6
+     - +530.9
+     - +7.5
    * - cpl
      - SR-IOV
      - c1d7a59
@@ -1358,6 +1429,16 @@ hold at both corners. Of the SR-IOV rows, only those marked 74d947b were run aga
      - +78.7
      - +466.4
      - +16.0
+   * - cpl
+     - SR-IOV
+     - 74d947b
+     - 135,463
+     - 18,393.1
+     - 100
+     - +202.9
+     - +78.8
+     - +466.5
+     - +16.0
    * - intr
      - SR-IOV
      - c1d7a59
@@ -1367,6 +1448,16 @@ hold at both corners. Of the SR-IOV rows, only those marked 74d947b were run aga
      - +319.9
      - +73.8
      - +701.7
+     - +10.5
+   * - intr
+     - SR-IOV
+     - 74d947b
+     - 32,331
+     - 4,292.5
+     - 29
+     - +265.5
+     - +73.8
+     - +701.3
      - +10.5
    * - host_port
      - SR-IOV
@@ -1381,6 +1472,16 @@ hold at both corners. Of the SR-IOV rows, only those marked 74d947b were run aga
    * - ctrl
      - SR-IOV
      - c1d7a59
+     - 15,587
+     - 2,217.5
+     - 4
+     - +773.3
+     - +76.6
+     - +1,007.4
+     - +35.7
+   * - ctrl
+     - SR-IOV
+     - 74d947b
      - 15,587
      - 2,217.5
      - 4
@@ -1453,6 +1554,59 @@ chain. The copy was therefore removed again. At the final RTL the host port meet
 SR-IOV size by 4.0 ps at WC (43,010 cells), with its worst path from the walker's AR request to
 ``hport_fetch_ar_ready``. It has the least margin of every unit run at that commit.
 
+At the final RTL the register block, the queue contexts, the fetcher, the parser, the walker, both
+movers, the completion engine, the interrupt block and the controller were run again at SR-IOV size,
+one unit at a time on 2 cores. The parser has the least margin of them, +5.3 ps at WC, on the input
+to output path from the function state (``ctrl_all_fn_state``) to the walker registration payload
+(``parse_walk_reg``). The path runs through the epoch compare of all 32 functions in the check of
+the head whose turn it is, and the result of that check flips the payload select, which is buffered
+out to every payload bit. The path would leave the port if the payload were registered in a buffer
+ahead of the walker, at the cost of one cycle for each registration.
+
+The read mover, the queue contexts and the controller give the same figures as at commit c1d7a59.
+The interrupt block has 54.4 ps less setup margin at WC than at that commit, and its worst path now
+runs from ``ctrl_all_fn_state`` into the coalescing stage. The worst setup path of each unit at WC
+is given below.
+
+.. list-table:: Worst setup paths at WC at SR-IOV size (``make synth-units SYN_BUILD=sriov``)
+   :header-rows: 1
+
+   * - unit
+     - start
+     - end
+   * - regs
+     - ``ctrl_all_fn_state``
+     - admin SQ registers of the register file (``asq_q``)
+   * - qctx
+     - ``ctrl_qctx_op_valid``
+     - ``qctx_arb_claim_ready``
+   * - sq_fetch
+     - ``qctx_fetch_claim``
+     - AR request queue
+   * - cmd_parse
+     - ``ctrl_all_fn_state``
+     - ``parse_walk_reg``
+   * - prp_walk
+     - ``parse_walk_reg_valid``
+     - ``walk_wr_req_ready``
+   * - rd_mover
+     - close tag register
+     - ``rd_cpl_close_ready``
+   * - wr_mover
+     - ``walk_wr_rsp_valid``
+     - owed count of the write context (``ctx_owed``)
+   * - cpl
+     - ``ctrl_all_fn_state``
+     - ``cpl_qctx_post_valid``
+   * - intr
+     - ``ctrl_all_fn_state``
+     - ``live_s1`` of the coalescing stage
+   * - ctrl
+     - ``qctx_ctrl_op_status``
+     - CQ created flags (``cq_created``)
+
+The fetcher has the two size parameters but uses neither, because its queue IDs have the package
+width ``QID_W`` in both builds. At SR-IOV size it gives the same netlist and figures as at PF size.
+
 At PF size the parser, the walker, both movers, the completion engine and the fetcher are past the
-40,000 cells of one layout run. The write mover, the fetcher and the walker were not run at SR-IOV
-size.
+40,000 cells of one layout run.
