@@ -87,13 +87,24 @@ direction and the host address of every stream byte. Stream byte *s* maps to ``P
 first page and to the next pages after it, for a page size of ``4096 << CC.MPS``. The next page is
 PRP2 for a two-page transfer. For a longer one the model walks the list that the host wrote,
 from PRP2 to the end of its page, following the last slot as a chain pointer whenever more
-entries remain than slots, and stopping at the last needed entry. The walk gives the data page of
-every stream byte, the 32-byte list lines that the walker may read, the first group (the entries
-up to the first 512-byte boundary of the list), and the first failing slot. A group is the run of
-entries between two 512-byte boundaries of a list page. When an injected read error covers any
-32-byte line of a group, the group fails from its first entry, because the walker reads it at once.
-Otherwise the first data entry that is not page aligned fails. Every page from the one the failing
-slot names onward moves no data.
+entries remain than slots. It stops at the last needed entry, or at a chain pointer with bits 2:0
+set, which the walker does not follow. The walk gives the data page of every stream byte, the
+32-byte list lines that the walker may read, the first group (the entries up to the first 512-byte
+boundary of the list), and every list error of the command. A group is the run of entries between
+two 512-byte boundaries of a list page. When an injected read error covers any 32-byte line of a
+group, the group fails from its first entry, because a failed read of the group fails all of it. A
+data entry that is not page aligned, and a chain pointer that is not qword aligned, fail from their
+own slot when their line is read intact. The list pages behind a chain pointer that cannot be read
+are never reached. The earliest failed slot decides the outcome of the data, and every page from
+the one it names onward moves no data.
+
+The record carries the list error that the walker found first, and that need not be the earliest
+in the list, because list reads return in any order. For each list error the scoreboard notes the
+cycles of the first and last R beat of the list read that revealed it. A read that fails reveals
+the read errors of its group, and a read that returns intact reveals the bad entries on its lines.
+A record code, or a mailbox ``check`` code, is accepted when a revealed error of that code was read
+no more than 16 cycles (``list_slack``) after the first revealing read had ended. The slack
+is there because the specification gives no time from a list read's return to the walker's check.
 
 A failure inside the first group must stop the release. A failure after it can be seen either
 way, because the walker can read later groups and the chain before the first group returns, so
@@ -125,7 +136,9 @@ group, so it catches a walker that fails the group from that line.
    * - H2D stream bytes
      - the host buffer at submission, and zero with ``tuser`` set from the first chunk whose read
        meets an injected error range. After a list error the bytes ahead of the beat that holds
-       the first byte of the failed page are the host's, and ``tuser`` starts on that beat.
+       the first byte of the failed page are the host's, and ``tuser`` starts on that beat. The
+       specification does not define the bytes of the beats from there on, so only their number,
+       ``tuser`` on each, ``tkeep`` and ``tlast`` are checked, for admin data to firmware as well.
    * - cut H2D stream of an early completion
      - only bytes already read, each the host's, then exactly one beat with ``tuser`` and
        ``tlast``. No data read of the command may be issued more than 200 cycles after its
@@ -133,9 +146,12 @@ group, so it catches a walker that fails the group from that line.
    * - D2H bytes after a list error
      - none before release, exactly the pages ahead of the failed entry after it
    * - CQE status after a list error
-     - the suggested status (0x0004 for ``ERR_LIST_READ``, 0x0013 for ``ERR_LIST_ENTRY``) when
-       firmware completes the command before release, else the back-end status with 0x0004 or
-       0x0013 in place of success
+     - the suggested status of the recorded code (0x0004 for ``ERR_LIST_READ``, 0x0013 for
+       ``ERR_LIST_ENTRY``) when firmware completes the command before release, else the back-end
+       status with 0x0013 in place of success when the recorded error or the earliest failed
+       entry is a bad entry, and 0x0004 otherwise. When both of those are read errors and the
+       walker also read a bad entry intact, 0x0013 is accepted in place of 0x0004, because the
+       specification does not say whether that entry still marks the tag.
    * - error records
      - every ``ERR_CMD_*`` record with its tag, one ``ERR_LIST_*`` record per failed list, every
        data error record, and the doorbell, fetch, bus master and event records the test provokes
@@ -419,6 +435,15 @@ corner case each.
      - both directions: a data entry that is not page aligned in the first group, in a later
        group (one with a failing back-end status that is kept) and in the last slot;
        ``ERR_LIST_ENTRY`` and status 0x0013
+   * - ``list_error_order``
+     - 2
+     - both directions: two 2 MiB transfers with the list 1,024 bytes into its page, so that the
+       chain pointer in slot 383 is read as the walker enters the page, and with the reads of
+       group 4 (slots 256 to 319) held 3,000 cycles. In the first the chain pointer has bits 2:0
+       set and group 4 fails to read, and in the second the chain line fails to read and slot
+       280 is not page aligned. The record carries the error found first (``ERR_LIST_ENTRY``,
+       then ``ERR_LIST_READ``), no page from slot 256 or 280 on moves data, and the status is
+       0x0013. The test fails when the two errors were not found more than the slack apart.
    * - ``list_offsets_4k``, ``_8k``, ``_16k``, ``_64k``
      - 2
      - random PRP1 dword offsets, PRP2 list offsets and chain offsets at CC.MPS 0, 1, 2 and 4,
@@ -1308,7 +1333,7 @@ command, byte and record against the reference model and the scoreboard as the o
      - PF
      - 1.5 MiB transfers with the list at offset 2,048, so the chain slot of the first list page
        is read alone: SLVERR on the 512 bytes that end with that slot, and a chain pointer with
-       bits 2:0 set to 4, which the test predicts as a list entry error at the chain slot
+       bits 2:0 set to 4, which the model predicts as a list entry error at the chain slot
    * - ``cover_big_queues``
      - PF
      - an SQ and a CQ of 4,097 entries with 4,225 commands, so both wrap, then the SQ tail

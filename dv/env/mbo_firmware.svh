@@ -11,6 +11,7 @@ class mbo_vendor_rec;
   bit [15:0] cid;
   byte unsigned data[];
   bit error_flag;
+  mbo_h2d_data detail;
 endclass
 
 class mbo_firmware;
@@ -254,6 +255,7 @@ class mbo_firmware;
           record.cid = sqe[31:16];
           record.data = admin_h2d[int'(entry.tag)].data;
           record.error_flag = admin_h2d[int'(entry.tag)].error_flag;
+          record.detail = admin_h2d[int'(entry.tag)];
           admin_h2d.delete(int'(entry.tag));
           if (record.data.size() != int'(entry.length))
             env.fail($sformatf("vendor H2D tag %0d: %0d bytes, expected %0d", entry.tag,

@@ -414,6 +414,7 @@ class mbo_host_mem;
     burst.beat++;
     r_beats++;
     read_current = null;
+    if (burst.beat == 1) foreach (observers[i]) observers[i].read_started(burst.access);
     if (burst.beat == burst.beats) begin
       void'(read_queue[burst.id].pop_front());
       reads_outstanding--;

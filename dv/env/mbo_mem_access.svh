@@ -19,6 +19,10 @@ class mbo_mem_observer;
   virtual function void access(mbo_mem_access a);
   endfunction
 
+  // Called when the first R beat of a read is accepted
+  virtual function void read_started(mbo_mem_access a);
+  endfunction
+
   // Called when the last R beat of a read is accepted
   virtual function void read_done(mbo_mem_access a);
   endfunction

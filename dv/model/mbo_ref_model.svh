@@ -1,5 +1,18 @@
 // Queue and PRP reference model
 
+// One list error of a command and the list read that revealed it
+class mbo_ref_list_fault;
+  int unsigned slot;
+  bit [7:0] code;
+  int unsigned fail_at;
+  longint unsigned lo;
+  longint unsigned hi;
+  bit seen;
+  bit done;
+  bit [63:0] first_cycle;
+  bit [63:0] last_cycle;
+endclass
+
 class mbo_ref_cmd;
   int fn;
   int sqid;
@@ -37,9 +50,12 @@ class mbo_ref_cmd;
   int page_of[longint unsigned];
   bit list;
   longint unsigned slot_addr[$];
+  longint unsigned slot_value[$];
   bit slot_chain[$];
   int unsigned first_group;
+  mbo_ref_list_fault list_faults[$];
   int list_fail_slot = -1;
+  bit [7:0] list_fail_code = ERR_NONE;
   bit [7:0] list_code = ERR_NONE;
   int unsigned list_fail_at;
   bit list_before_release;
@@ -439,6 +455,7 @@ class mbo_ref_model;
     c.page_addr.delete();
     c.page_of.delete();
     c.slot_addr.delete();
+    c.slot_value.delete();
     c.slot_chain.delete();
     c.list = c.pages > 2;
     c.list_fail_at = c.length;
@@ -452,21 +469,15 @@ class mbo_ref_model;
         longint unsigned page_end = (addr | (page - 1)) + 1;
         int unsigned room = int'((page_end - addr) / 8);
         if (remaining > room) begin
-          for (int unsigned k = 0; k + 1 < room; k++) begin
-            c.slot_addr.push_back(addr + 64'(8 * k));
-            c.slot_chain.push_back(0);
-            c.page_addr.push_back(mem.read64(addr + 64'(8 * k)));
-          end
-          c.slot_addr.push_back(page_end - 8);
-          c.slot_chain.push_back(1);
+          for (int unsigned k = 0; k + 1 < room; k++) add_slot(c, addr + 64'(8 * k), 0, mem);
+          add_slot(c, page_end - 8, 1, mem);
           remaining -= room - 1;
           addr = mem.read64(page_end - 8);
+
+          // Stop at a chain pointer with bits 2:0 set, which the walker does not follow
+          if (addr % 8 != 0) break;
         end else begin
-          for (int unsigned k = 0; k < remaining; k++) begin
-            c.slot_addr.push_back(addr + 64'(8 * k));
-            c.slot_chain.push_back(0);
-            c.page_addr.push_back(mem.read64(addr + 64'(8 * k)));
-          end
+          for (int unsigned k = 0; k < remaining; k++) add_slot(c, addr + 64'(8 * k), 0, mem);
           remaining = 0;
         end
       end
@@ -479,37 +490,122 @@ class mbo_ref_model;
     predict_list_errors(c);
   endfunction
 
-  // First failing slot. A group is read at once, so an injected error on any of its lines fails
-  // the group from its first entry. Otherwise a data entry that is not page aligned fails from
-  // that entry. Every page from the one the failing slot names onward moves no data.
+  function void add_slot(mbo_ref_cmd c, longint unsigned addr, bit chain, mbo_host_mem mem);
+    longint unsigned value = mem.read64(addr);
+    c.slot_addr.push_back(addr);
+    c.slot_value.push_back(value);
+    c.slot_chain.push_back(chain);
+    if (!chain) c.page_addr.push_back(value);
+  endfunction
+
+  // Every list error of a command, in slot order. The earliest decides which pages move no
+  // data, while the record carries the one the walker finds first, which the scoreboard works
+  // out from the list reads it sees return.
   function void predict_list_errors(mbo_ref_cmd c);
     int unsigned data_slots = 0;
     int unsigned group_start = 0;
+    c.list_faults.delete();
     c.list_fail_slot = -1;
+    c.list_fail_code = ERR_NONE;
     c.list_code = ERR_NONE;
     c.list_fail_at = c.length;
+    c.list_before_release = 0;
     if (!c.list || c.check != ERR_NONE) return;
     while (group_start < c.slot_addr.size()) begin
       int unsigned group_end = group_end_of(c, group_start);
       longint unsigned lo = c.slot_addr[group_start] & ~64'h1F;
       longint unsigned hi = (c.slot_addr[group_end-1] & ~64'h1F) + 32;
+      longint unsigned last_line = c.slot_addr[group_end-1] & ~64'h1F;
 
       // Fail a group whose read fails from its first entry
-      if (range_fails(lo, hi, 0)) begin
-        fail_list(c, group_start, ERR_LIST_READ, data_slots);
-        return;
-      end
+      if (range_fails(lo, hi, 0)) add_fault(c, group_start, ERR_LIST_READ, lo, hi, data_slots);
 
-      // Fail from the first misaligned data entry of a group read intact
+      // Fail from each misaligned entry on a line read intact
       for (int unsigned k = group_start; k < group_end; k++) begin
-        if (!c.slot_chain[k] && c.page_addr[data_slots+1] % 64'(c.page) != 0) begin
-          fail_list(c, k, ERR_LIST_ENTRY, data_slots);
-          return;
-        end
+        longint unsigned line = c.slot_addr[k] & ~64'h1F;
+        bit bad = c.slot_chain[k] ? c.slot_value[k] % 8 != 0 :
+            c.slot_value[k] % 64'(c.page) != 0;
+        if (bad && !range_fails(line, line + 32, 0))
+          add_fault(c, k, ERR_LIST_ENTRY, line, line + 32, data_slots);
         if (!c.slot_chain[k]) data_slots++;
       end
+
+      // The list pages behind a chain pointer that cannot be read are never reached
+      if (c.slot_chain[group_end-1] && range_fails(last_line, last_line + 32, 0)) break;
       group_start = group_end;
     end
+    if (c.list_faults.size() == 0) return;
+    c.list_fail_slot = c.list_faults[0].slot;
+    c.list_fail_code = c.list_faults[0].code;
+    c.list_code = c.list_fail_code;
+    c.list_fail_at = c.list_faults[0].fail_at;
+    c.list_before_release = c.list_faults[0].slot < c.first_group;
+  endfunction
+
+  function void add_fault(mbo_ref_cmd c, int unsigned slot, bit [7:0] code, longint unsigned lo,
+                          longint unsigned hi, int unsigned data_slots);
+    mbo_ref_list_fault fault = new;
+    fault.slot = slot;
+    fault.code = code;
+    fault.fail_at = c.first_bytes + data_slots * c.page;
+    fault.lo = lo;
+    fault.hi = hi;
+    c.list_faults.push_back(fault);
+  endfunction
+
+  // A list read that returns with an error reveals the read errors of its lines, and one that
+  // returns intact reveals the bad entries on its lines
+  function void list_read_seen(mbo_ref_cmd c, longint unsigned lo, longint unsigned hi,
+                               bit [1:0] resp, bit [63:0] cycle, bit done);
+    foreach (c.list_faults[i]) begin
+      mbo_ref_list_fault fault = c.list_faults[i];
+      if (lo >= fault.hi || hi <= fault.lo) continue;
+      if ((fault.code == ERR_LIST_READ) != (resp != RESP_OKAY)) continue;
+      if (!fault.seen) begin
+        fault.seen = 1;
+        fault.first_cycle = cycle;
+      end
+      if (done && !fault.done) begin
+        fault.done = 1;
+        fault.last_cycle = cycle;
+      end
+    end
+  endfunction
+
+  // The record carries the first list error the walker found. The specification gives no time
+  // from a list read's return to the walker's check, so every error whose read began within
+  // the slack after the first revealing read had ended can be the first.
+  function bit list_code_allowed(mbo_ref_cmd c, bit [7:0] code, bit [63:0] now,
+                                 int unsigned slack);
+    bit [63:0] settled = now;
+    foreach (c.list_faults[i])
+      if (c.list_faults[i].seen && c.list_faults[i].done && c.list_faults[i].last_cycle < settled)
+        settled = c.list_faults[i].last_cycle;
+    foreach (c.list_faults[i])
+      if (c.list_faults[i].seen && c.list_faults[i].code == code &&
+          c.list_faults[i].first_cycle <= settled + 64'(slack))
+        return 1;
+    return 0;
+  endfunction
+
+  function string list_faults_text(mbo_ref_cmd c);
+    string text = "";
+    foreach (c.list_faults[i]) begin
+      mbo_ref_list_fault fault = c.list_faults[i];
+      text = {text, $sformatf(" slot %0d code %h", fault.slot, fault.code)};
+      if (fault.seen) text = {text, $sformatf(" read from cycle %0d", fault.first_cycle)};
+      if (fault.done) text = {text, $sformatf(" to %0d", fault.last_cycle)};
+    end
+    return text == "" ? " none" : text;
+  endfunction
+
+  // A bad entry the walker read intact behind the deciding errors may or may not have been
+  // marked on the tag, so its PRP Offset Invalid status is allowed too
+  function bit entry_aside(mbo_ref_cmd c);
+    if (c.list_code == ERR_LIST_ENTRY || c.list_fail_code == ERR_LIST_ENTRY) return 0;
+    foreach (c.list_faults[i])
+      if (c.list_faults[i].seen && c.list_faults[i].code == ERR_LIST_ENTRY) return 1;
+    return 0;
   endfunction
 
   // Slot after the last one of the group that starts at a slot. A group ends at a 512-byte
@@ -520,14 +616,6 @@ class mbo_ref_model;
            c.slot_addr[k] == c.slot_addr[k-1] + 8)
       k++;
     return k;
-  endfunction
-
-  function void fail_list(mbo_ref_cmd c, int unsigned slot, bit [7:0] code,
-                          int unsigned data_slots);
-    c.list_fail_slot = slot;
-    c.list_code = code;
-    c.list_fail_at = c.first_bytes + data_slots * c.page;
-    c.list_before_release = slot < c.first_group;
   endfunction
 
   // 32-byte lines of list memory that the walker may read
@@ -629,7 +717,8 @@ class mbo_ref_model;
     if (c.check != ERR_NONE) return reported_status(c.check);
     if (c.list_outcome == 1) return reported_status(c.list_code);
     if (c.status != 0) return c.status;
-    if (c.list_code == ERR_LIST_ENTRY) return STATUS_PRP_OFFSET_INVALID;
+    if (c.list_code == ERR_LIST_ENTRY || c.list_fail_code == ERR_LIST_ENTRY)
+      return STATUS_PRP_OFFSET_INVALID;
     if (c.list_code == ERR_LIST_READ || c.read_error || c.write_error)
       return STATUS_DATA_XFER_ERROR;
     return 0;

@@ -51,6 +51,9 @@ class mbo_scoreboard extends mbo_mem_observer;
 
   // Reads of an early-completed command may still leave while the completion reaches the movers
   int unsigned early_read_window = 200;
+
+  // Cycles within which two list errors of one command can be found in either order
+  int unsigned list_slack = 16;
   bit strict_msix = 1;
 
   // Cycles from a vector becoming due to its message leaving, the allowance the interrupt
@@ -227,12 +230,21 @@ class mbo_scoreboard extends mbo_mem_observer;
     read_fifo[a.id].push_back(c);
   endfunction
 
+  // Reads of one ID return in order, so the oldest entry of its queue is the read that returns
+  virtual function void read_started(mbo_mem_access a);
+    if (int'(a.id) >= ID_WALK_BASE && read_fifo[a.id].size() != 0 && read_fifo[a.id][0] != null)
+      model.list_read_seen(read_fifo[a.id][0], a.addr, a.addr + 64'(a.len), a.resp, env.cycle, 0);
+  endfunction
+
   virtual function void read_done(mbo_mem_access a);
     if (int'(a.id) < ID_FETCH_BASE || int'(a.id) >= ID_WALK_BASE) begin
       if (read_fifo[a.id].size() != 0) begin
         mbo_ref_cmd c = read_fifo[a.id].pop_front();
         if (c != null && int'(a.id) < ID_FETCH_BASE) c.pending_reads--;
-        if (c != null && int'(a.id) >= ID_WALK_BASE) c.pending_list_reads--;
+        if (c != null && int'(a.id) >= ID_WALK_BASE) begin
+          c.pending_list_reads--;
+          model.list_read_seen(c, a.addr, a.addr + 64'(a.len), a.resp, env.cycle, 1);
+        end
       end
     end
   endfunction
@@ -430,7 +442,9 @@ class mbo_scoreboard extends mbo_mem_observer;
     end
     if (!c.status_known) fail($sformatf("%s: CQE before any completion request", c.name()));
     status = model.expected_status(c);
-    if (dw[3][31:17] != status)
+    if (dw[3][31:17] != status &&
+        !(status == STATUS_DATA_XFER_ERROR && dw[3][31:17] == STATUS_PRP_OFFSET_INVALID &&
+          c.list_outcome == 2 && model.entry_aside(c)))
       fail($sformatf("%s: CQE status %h, expected %h", c.name(), dw[3][31:17], status));
     if (dw[0] != c.dw0 || dw[1] != c.dw1)
       fail($sformatf("%s: CQE DW0 %h DW1 %h, expected %h %h", c.name(), dw[0], dw[1], c.dw0,
@@ -806,8 +820,7 @@ class mbo_scoreboard extends mbo_mem_observer;
     end
     c.reports++;
     if (c.reports > 1) fail($sformatf("%s: %0d list error records", c.name(), c.reports));
-    if (r.code != c.list_code)
-      fail($sformatf("%s: record %h, expected list error %h", c.name(), r.code, c.list_code));
+    check_list_code(c, r.code, "record");
     if (released) begin
       if (!c.admin && c.dispatches == 0)
         fail($sformatf("%s: list record on tag %0d before release", c.name(), r.tag));
@@ -823,6 +836,17 @@ class mbo_scoreboard extends mbo_mem_observer;
                        released ? "after" : "before"));
   endfunction
 
+  // The code of a list error must be that of an error the walker could have found first
+  function void check_list_code(mbo_ref_cmd c, bit [7:0] code, string what);
+    if (c.list_code == ERR_NONE)
+      fail($sformatf("%s: %s %h without a list error", c.name(), what, code));
+    else if (!model.list_code_allowed(c, code, env.cycle, list_slack))
+      fail($sformatf("%s: %s %h is not the first list error found, list errors%s", c.name(),
+                     what, code, model.list_faults_text(c)));
+    else
+      c.list_code = code;
+  endfunction
+
   // Mailbox entries and admin H2D data
   function void on_mailbox(mbo_mbx_t m);
     mbo_ref_cmd c = model.find(int'(m.fn), 0, m.sqe[31:16]);
@@ -833,7 +857,9 @@ class mbo_scoreboard extends mbo_mem_observer;
     c.dispatches++;
     if (c.dispatches > 1) fail($sformatf("%s: in the mailbox %0d times", c.name(), c.dispatches));
     if (m.sqe != c.sqe) fail($sformatf("%s: mailbox entry differs from the host's", c.name()));
-    if (c.check == ERR_NONE && c.list_code != ERR_NONE && m.check == c.list_code) begin
+    if (c.check == ERR_NONE && c.list_code != ERR_NONE &&
+        (m.check == ERR_LIST_READ || m.check == ERR_LIST_ENTRY)) begin
+      check_list_code(c, m.check, "mailbox check");
       c.list_outcome = 1;
       c.reports++;
     end else if (m.check != c.check) begin
@@ -853,6 +879,7 @@ class mbo_scoreboard extends mbo_mem_observer;
       fail($sformatf("vendor H2D data for CID %h matches no admin command", v.cid));
       return;
     end
+    h2d_last = v.detail;
     check_h2d(c, v.data, v.error_flag);
   endfunction
 

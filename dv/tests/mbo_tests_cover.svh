@@ -84,23 +84,21 @@ class mbo_tests_cover extends mbo_tests_reset;
     expect_true(c.slot_chain[255], "cover_chain_errors: chain slot not at slot 255");
     host.rw(sqs[0], 0, 8192, 0, c);
 
-    // Break the chain pointer after the entry has been planned and before the doorbell. The
-    // specification requires a chain pointer to be qword aligned, so the chain slot is the first
-    // failing entry and no page after it moves data.
+    // Break the chain pointer of the first list page before the entry is written
     host.db_per_cmd = 0;
     host.db_pct = 0;
     host.build_prps(length, 0, 2048, '{0}, prp1, prp2, frames);
+    slot = 255;
+    chain = prp2 + 64'(8 * slot);
+    env.mem.write64(chain, env.mem.read64(chain) | 64'h4);
+    env.note($sformatf("tests: chain pointer at %h given bits 2:0 of 4", chain));
     host.submit(sqs[1], host.make_sqe(8'h02, 1, prp1, prp2, $urandom, 0, 32'(length / 512 - 1)),
                 c, frames);
-    slot = 255;
-    expect_true(c.slot_chain[slot], "cover_chain_errors: chain slot not at slot 255");
-    chain = c.slot_addr[slot];
-    env.mem.write64(chain, env.mem.read64(chain) | 64'h4);
-    c.list_fail_slot = slot;
-    c.list_code = ERR_LIST_ENTRY;
-    c.list_fail_at = c.first_bytes + 255 * c.page;
-    c.list_before_release = 0;
-    env.note($sformatf("tests: chain pointer at %h given bits 2:0 of 4", chain));
+    expect_true(c.slot_chain[slot] && c.slot_addr.size() == slot + 1,
+                "cover_chain_errors: list not planned up to the broken chain slot 255");
+    expect_true(c.list_fail_slot == slot && c.list_code == ERR_LIST_ENTRY && !c.list_before_release,
+                $sformatf("cover_chain_errors: broken chain predicted at slot %0d with code %h",
+                          c.list_fail_slot, c.list_code));
     host.ring(sqs[1]);
     for (int n = 0; n < 4; n++) begin
       host.rw(sqs[n % 2], n % 2, 4096, 0, c);

@@ -493,6 +493,88 @@ class mbo_tests_list extends mbo_tests;
     report_list("list_bad_entry");
   endtask
 
+  // Break a list with a read error on a 32-byte line range, its frame kept out of the pool
+  static function void fail_lines(longint unsigned lo, longint unsigned hi, int unsigned page,
+                                  ref longint unsigned frames[$]);
+    longint unsigned frame = lo & ~(64'(page) - 1);
+    model.add_error(lo, hi, 0);
+    env.mem.add_error(lo, hi, 0, -1, RESP_SLVERR);
+    for (int i = frames.size() - 1; i >= 0; i--) if (frames[i] == frame) frames.delete(i);
+  endfunction
+
+  // The fault found first in time, and the one at the earliest slot
+  static function bit faults_apart(mbo_ref_cmd c, bit [7:0] first_code);
+    mbo_ref_list_fault first = null;
+    mbo_ref_list_fault later = null;
+    foreach (c.list_faults[i]) begin
+      if (c.list_faults[i].code == first_code && first == null) first = c.list_faults[i];
+      if (c.list_faults[i].code != first_code && later == null) later = c.list_faults[i];
+    end
+    return first != null && later != null && first.done && later.seen &&
+        first.last_cycle + 64'(sb.list_slack) < later.first_cycle;
+  endfunction
+
+  // Two list errors in one 2 MiB transfer, found in the opposite order to their slots. The list
+  // starts 1,024 bytes into its page, so its chain pointer sits in slot 383, which the walker
+  // reads as it enters the page, and group 4 (slots 256 to 319) is held 3,000 cycles.
+  static task list_error_order();
+    mbo_ref_sq sqs[$];
+    mbo_ref_cmd cmds[$];
+    int unsigned page = 4096;
+    int unsigned length = 2 * 1024 * 1024;
+    list_setup(0, 2300, 2, 16, 16, sqs);
+    host.db_per_cmd = 1;
+    for (int write = 0; write < 2; write++) begin
+      for (int order = 0; order < 2; order++) begin
+        mbo_ref_cmd c;
+        longint unsigned frames[$];
+        longint unsigned prp1;
+        longint unsigned prp2;
+        longint unsigned chain;
+        longint unsigned group4;
+        host.build_prps(length, 0, 1024, '{0}, prp1, prp2, frames);
+        chain = prp2 + 64'(8 * 383);
+        group4 = prp2 + 64'(8 * 256);
+        env.mem.add_delay(group4, group4 + 512, 3000);
+        if (order == 0) begin
+          // Chain pointer not qword aligned, then a read error on group 4
+          env.mem.write64(chain, env.mem.read64(chain) | 64'h4);
+          fail_lines(group4, group4 + 512, page, frames);
+        end else begin
+          // Read error on the chain line, then a data entry of group 4 not page aligned
+          fail_lines(chain & ~64'h1F, (chain & ~64'h1F) + 32, page, frames);
+          env.mem.write64(group4 + 64'(8 * 24), env.mem.read64(group4 + 64'(8 * 24)) + 64'h200);
+        end
+        host.submit(sqs[write], host.make_sqe(write != 0 ? 8'h01 : 8'h02, 1, prp1, prp2,
+                                              $urandom, 0, 32'(length / 512 - 1)), c, frames);
+        expect_true(c.list_faults.size() == 2 && c.list_fail_slot == (order == 0 ? 256 : 280) &&
+                    c.list_fail_code == (order == 0 ? ERR_LIST_READ : ERR_LIST_ENTRY),
+                    $sformatf("list_error_order: %s planned with faults%s", c.name(),
+                              model.list_faults_text(c)));
+        env.note($sformatf("tests: %s %s, faults%s", c.name(), order == 0 ?
+                           "broken chain and read error on group 4" :
+                           "read error on the chain line and bad entry in group 4",
+                           model.list_faults_text(c)));
+        cmds.push_back(c);
+        host.rw(sqs[write], write, 8192, 0, c);
+      end
+    end
+    host.wait_done(2000000);
+
+    // The stimulus must have separated the two finds beyond the slack
+    foreach (cmds[i]) begin
+      bit [7:0] first_code = i % 2 == 0 ? ERR_LIST_ENTRY : ERR_LIST_READ;
+      env.note($sformatf("tests: %s record %h, outcome %0d, status %h, faults%s", cmds[i].name(),
+                         cmds[i].list_code, cmds[i].list_outcome, model.expected_status(cmds[i]),
+                         model.list_faults_text(cmds[i])));
+      expect_true(faults_apart(cmds[i], first_code),
+                  $sformatf("list_error_order: %s did not find error %h first", cmds[i].name(),
+                            first_code));
+    end
+    host.final_check();
+    report_list("list_error_order");
+  endtask
+
   // PRP1 and list offsets at one page size, 3 pages to 2 MiB, both directions
   static task list_offsets(int unsigned mps, int unsigned count);
     mbo_ref_sq sqs[$];
@@ -681,6 +763,7 @@ class mbo_tests_list extends mbo_tests;
       "list_read_errors_d2h": list_read_errors(0);
       "list_bad_entry": list_bad_entry();
       "list_line_errors": list_line_errors();
+      "list_error_order": list_error_order();
       "list_offsets_4k": list_offsets(0, 10);
       "list_offsets_8k": list_offsets(1, 10);
       "list_offsets_16k": list_offsets(2, 10);
