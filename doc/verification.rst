@@ -218,10 +218,17 @@ Checks
    * - disable rule
      - When CSTS.RDY is seen clear, every command of the function with a CQE written counts as
        completed and every other one as lost with its queue. No host access of the function may
-       follow until the host sets CC.EN again, a lost command never reaches the command stream or
-       mailbox again and gets no CQE, and its tag is free only once the back end or firmware has
-       completed it. Released H2D data of the function is expected to be cut short from the
-       moment the CC.EN write is answered.
+       follow until the host sets CC.EN again, a lost command gets no CQE, and its tag is free
+       only once the back end or firmware has completed it. Released H2D data of the function is
+       expected to be cut short from the moment the CC.EN write is answered.
+   * - hand-over after a disable
+     - The disable of a function has begun by its mark, the write response of the CC.EN clear,
+       or for a function-level reset the response of the first CC read after the
+       ``cfg_flr_req`` pulse that returns the reset value. A command submitted before the mark
+       and taken from the command stream or the mailbox after it must have been offered there
+       without a break since a cycle no later than the mark. At most one such command is taken
+       on each output per disable, and every other command of the function submitted before the
+       mark never reaches either output after it.
    * - claim bounds
      - A fetch read takes at most ``2^AB`` entries, never more than 8, and under weighted round
        robin never more than the weight of its class.

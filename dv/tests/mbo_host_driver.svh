@@ -49,6 +49,9 @@ class mbo_host_driver;
   // Commands before this history index are all consumed
   int unsigned done_low;
 
+  // Cycle of the response to the last blocking register access
+  bit [63:0] last_response;
+
   // Triggered when a consumed CQE returns its frames
   event freed;
 
@@ -66,15 +69,18 @@ class mbo_host_driver;
 
   // Registers
   task reg_write(bit [13:0] addr, bit [31:0] data);
-    bit [1:0] resp;
-    env.bar.write32(fn, addr, data, resp);
-    if (resp != RESP_OKAY) env.fail($sformatf("BAR write %h answered %0d", addr, resp));
+    mbo_bar_op op = env.bar.post_write(fn, addr, data);
+    env.bar.wait_op(op);
+    last_response = op.done_cycle;
+    if (op.resp != RESP_OKAY) env.fail($sformatf("BAR write %h answered %0d", addr, op.resp));
   endtask
 
   task reg_read(bit [13:0] addr, output bit [31:0] data);
-    bit [1:0] resp;
-    env.bar.read32(fn, addr, data, resp);
-    if (resp != RESP_OKAY) env.fail($sformatf("BAR read %h answered %0d", addr, resp));
+    mbo_bar_op op = env.bar.post_read(fn, addr);
+    env.bar.wait_op(op);
+    last_response = op.done_cycle;
+    data = op.data;
+    if (op.resp != RESP_OKAY) env.fail($sformatf("BAR read %h answered %0d", addr, op.resp));
   endtask
 
   function void post_reg(bit [13:0] addr, bit [31:0] data);

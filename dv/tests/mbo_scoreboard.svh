@@ -65,7 +65,11 @@ class mbo_scoreboard extends mbo_mem_observer;
 
   // Functions between CSTS.RDY clearing and the next enable
   bit quiet[int];
-  bit handed_late[int];
+
+  // Cycle by which the last disable of each function had begun, and the commands of the
+  // function handed over after it, by output
+  bit [63:0] disable_mark[int];
+  mbo_ref_cmd handed_late[int][2];
 
   // Set when a device reset retires this scoreboard
   bit stopped;
@@ -567,10 +571,12 @@ class mbo_scoreboard extends mbo_mem_observer;
     if (c.dispatches > 1) fail($sformatf("%s: dispatched %0d times", c.name(), c.dispatches));
     if (c.check != ERR_NONE)
       fail($sformatf("%s: dispatched although it fails check %h", c.name(), c.check));
-    // The beat offered when a disable began is still handed over, once per disable
-    if (c.disable_lost && !handed_late.exists(c.fn)) handed_late[c.fn] = 1;
-    else if (c.lost) fail($sformatf("%s: dispatched although its fetch failed or its function was disabled",
-                                    c.name()));
+    if (c.lost && !c.disable_lost)
+      fail($sformatf("%s: dispatched although its fetch failed", c.name()));
+    else if (after_disable(c, env.cycle))
+      handed_over_late(c, 0, env.be.cmd_offer_cycle, env.cycle);
+    else if (c.disable_lost)
+      fail($sformatf("%s: dispatched although its function was disabled", c.name()));
     if (cmd.sqe != c.sqe) fail($sformatf("%s: dispatched entry differs from the host's", c.name()));
     if (c.list_code != ERR_NONE && c.list_before_release)
       fail($sformatf("%s: released although its first list group fails", c.name()));
@@ -585,6 +591,29 @@ class mbo_scoreboard extends mbo_mem_observer;
     // A beat handed over after its disable began is outside the ring order, and its SQ may
     // already be deleted
     if (!c.disable_lost) model.sqs[model.gq(c.fn, c.sqid)].dispatch_order.push_back(c.index);
+  endfunction
+
+  // A command submitted before a disable and taken after the disable had begun
+  function bit after_disable(mbo_ref_cmd c, bit [63:0] taken);
+    return disable_mark.exists(c.fn) && c.submit_cycle < disable_mark[c.fn] &&
+        taken > disable_mark[c.fn];
+  endfunction
+
+  // Only the beat already offered when the disable began may still be handed over, one on the
+  // command stream and one on the mailbox
+  function void handed_over_late(mbo_ref_cmd c, int output_index, bit [63:0] offered,
+                                 bit [63:0] taken);
+    string port = output_index == 0 ? "command stream" : "mailbox";
+    mbo_ref_cmd earlier = handed_late[c.fn][output_index];
+    if (offered > disable_mark[c.fn])
+      fail($sformatf("%s: offered on the %s at cycle %0d and taken at %0d, after the disable of function %0d had begun by cycle %0d",
+                     c.name(), port, offered, taken, c.fn, disable_mark[c.fn]));
+    if (earlier != null)
+      fail($sformatf("%s: handed over on the %s after %s, both after the disable of function %0d had begun",
+                     c.name(), port, earlier.name(), c.fn));
+    handed_late[c.fn][output_index] = c;
+    env.note($sformatf("scoreboard: %s handed over on the %s at cycle %0d, offered since cycle %0d, disable begun by cycle %0d",
+                       c.name(), port, taken, offered, disable_mark[c.fn]));
   endfunction
 
   function void claim_tag(mbo_ref_cmd c, int tag, bit admin);
@@ -848,7 +877,7 @@ class mbo_scoreboard extends mbo_mem_observer;
   endfunction
 
   // Mailbox entries and admin H2D data
-  function void on_mailbox(mbo_mbx_t m);
+  function void on_mailbox(mbo_mbx_t m, bit [63:0] offered, bit [63:0] taken);
     mbo_ref_cmd c = model.find(int'(m.fn), 0, m.sqe[31:16]);
     if (c == null) begin
       fail($sformatf("mailbox: fn %0d CID %h matches no admin command", m.fn, m.sqe[31:16]));
@@ -869,7 +898,12 @@ class mbo_scoreboard extends mbo_mem_observer;
     end
     if (c.check == ERR_NONE && c.list_outcome != 1 && int'(m.length) != c.length)
       fail($sformatf("%s: mailbox length %0d, expected %0d", c.name(), m.length, c.length));
-    if (c.lost) fail($sformatf("%s: in the mailbox although its fetch failed", c.name()));
+    if (c.lost && !c.disable_lost)
+      fail($sformatf("%s: in the mailbox although its fetch failed", c.name()));
+    else if (after_disable(c, taken))
+      handed_over_late(c, 1, offered, taken);
+    else if (c.disable_lost)
+      fail($sformatf("%s: in the mailbox although its function was disabled", c.name()));
     claim_tag(c, int'(m.tag), 1);
   endfunction
 
@@ -892,14 +926,21 @@ class mbo_scoreboard extends mbo_mem_observer;
       if (env.vif.rst_n !== 1'b1) continue;
       if (env.vif.m_axi_bvalid && env.vif.m_axi_bready) on_b(env.vif.m_axi_bid,
                                                              env.vif.m_axi_bresp);
-      while (mbx_seen < env.fw.mbx_log.size()) on_mailbox(env.fw.mbx_log[mbx_seen++]);
+      while (mbx_seen < env.fw.mbx_log.size()) begin
+        on_mailbox(env.fw.mbx_log[mbx_seen], env.fw.mbx_offered[mbx_seen],
+                   env.fw.mbx_taken[mbx_seen]);
+        mbx_seen++;
+      end
       while (err_seen < env.fw.err_log.size()) on_record(env.fw.err_log[err_seen++]);
       while (vendor_seen < env.fw.vendor_h2d.size()) on_vendor(env.fw.vendor_h2d[vendor_seen++]);
     end
   endtask
 
-  // Disable of a function, first when the CC.EN write has taken effect: released H2D data is cut
-  function void close_function(int fn);
+  // Disable of a function, first when it has begun by the mark cycle: released H2D data is cut
+  function void close_function(int fn, bit [63:0] mark);
+    disable_mark[fn] = mark;
+    handed_late[fn][0] = null;
+    handed_late[fn][1] = null;
     foreach (tag_owner[t]) begin
       mbo_ref_cmd c = tag_owner[t];
       if (c.fn != fn || c.cqes != 0) continue;
@@ -915,7 +956,6 @@ class mbo_scoreboard extends mbo_mem_observer;
     int freed[$];
     foreach (tag_owner[t]) if (tag_owner[t].disable_lost && tag_owner[t].cpl_sent) freed.push_back(t);
     foreach (freed[i]) tag_owner.delete(freed[i]);
-    handed_late.delete(fn);
     for (int q = 0; q < TB_QUEUES_PER_FUNC; q++) begin
       msix_unclaimed.delete(model.gq(fn, q));
       msix_deadline.delete(model.gq(fn, q));

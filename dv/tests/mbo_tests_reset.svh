@@ -20,11 +20,29 @@ class mbo_tests_reset extends mbo_tests_ctrl;
     void'(model.expect_record(ERR_DB_DELETED, fn, -1, -1, 0, 4096));
   endfunction
 
-  // Close the function's data paths as soon as the disable has taken effect
-  static function void disable_started(mbo_host_driver h);
+  // Close the function's data paths once the disable has begun by the mark cycle
+  static function void disable_started(mbo_host_driver h, bit [63:0] mark);
     env.be.close_function(h.fn);
-    sb.close_function(h.fn);
+    sb.close_function(h.fn, mark);
   endfunction
+
+  // Pulse cfg_flr_req and read CC until it shows its reset value. The reset has begun by the
+  // response of that read, which gives the mark for the hand-over check.
+  static task flr_pulse(mbo_host_driver h, output bit [63:0] mark);
+    bit [31:0] value;
+    int unsigned polls = 0;
+    @(posedge env.vif.clk);
+    env.flr_req[h.fn] = 1;
+    @(posedge env.vif.clk);
+    env.flr_req[h.fn] = 0;
+    do begin
+      h.reg_read(14'h14, value);
+      polls++;
+    end while (value != 0 && polls < 1000);
+    mark = h.last_response;
+    if (value != 0)
+      env.fail($sformatf("flr: CC of function %0d still %h after %0d reads", h.fn, value, polls));
+  endtask
 
   // Apply the disable rule once CSTS.RDY has cleared
   static function void disable_finished(mbo_host_driver h, string what);
@@ -46,7 +64,7 @@ class mbo_tests_reset extends mbo_tests_ctrl;
     void'(model.expect_record(EVT_DISABLED, h.fn));
     expect_disable_records(h.fn);
     h.reg_write(14'h14, cc_value(h, 0, shn));
-    disable_started(h);
+    disable_started(h, h.last_response);
     do begin
       h.reg_read(14'h1C, value);
       polls++;
@@ -539,16 +557,14 @@ class mbo_tests_reset extends mbo_tests_ctrl;
     if (flr) begin
       void'(model.expect_record(EVT_FLR_DONE, 1));
       env.flr_done_seen[1] = 0;
-      @(posedge env.vif.clk);
-      env.flr_req[1] = 1;
-      @(posedge env.vif.clk);
-      env.flr_req[1] = 0;
+      flr_pulse(h1, mark);
     end else begin
       void'(model.expect_record(EVT_DISABLED, 1));
       h1.reg_write(14'h14, cc_value(h1, 0, 0));
+      mark = h1.last_response;
     end
+    disable_started(h1, mark);
     expect_disable_records(1);
-    disable_started(h1);
     watch_handover(1);
 
     // The reset must finish without the back end taking the offered command
@@ -671,7 +687,7 @@ class mbo_tests_reset extends mbo_tests_ctrl;
     void'(model.expect_record(EVT_DISABLED, 2));
     expect_disable_records(2);
     h2.reg_write(14'h14, cc_value(h2, 0, 0));
-    disable_started(h2);
+    disable_started(h2, h2.last_response);
     waited = 0;
     mark = env.cycle;
     while (!done && waited < 20000) begin
@@ -771,6 +787,7 @@ class mbo_tests_reset extends mbo_tests_ctrl;
   // One function reset, one disabled and one shut down while the others keep running
   static task flr_traffic();
     int fns[$] = '{0, 5, 17, 30};
+    bit [63:0] mark;
     mbo_ref_sq sqs[int][$];
     mbo_host_driver h;
     bit [3:0] status;
@@ -797,11 +814,8 @@ class mbo_tests_reset extends mbo_tests_ctrl;
     void'(model.expect_record(EVT_DISABLED, 5, -1, -1, 0, 1));
     expect_disable_records(5);
     env.flr_done_seen[5] = 0;
-    @(posedge env.vif.clk);
-    env.flr_req[5] = 1;
-    @(posedge env.vif.clk);
-    env.flr_req[5] = 0;
-    disable_started(h);
+    flr_pulse(h, mark);
+    disable_started(h, mark);
     while (!env.flr_done_seen[5] && waited < 200000) begin
       @(posedge env.vif.clk);
       waited++;
