@@ -220,7 +220,8 @@ Checks
        completed and every other one as lost with its queue. No host access of the function may
        follow until the host sets CC.EN again, a lost command gets no CQE, and its tag is free
        only once the back end or firmware has completed it. Released H2D data of the function is
-       expected to be cut short from the moment the CC.EN write is answered.
+       expected to be cut short from the moment the CC.EN write is answered. The host driver
+       returns the data frames of the lost commands to its pool when CSTS.RDY clears.
    * - hand-over after a disable
      - The disable of a function has begun by its mark, the write response of the CC.EN clear,
        or for a function-level reset the response of the first CC read after the

@@ -90,6 +90,7 @@ class mbo_ref_cmd;
   // Disable of the function: data closed at the CC.EN write, lost with its queue at CSTS.RDY clear
   bit closed;
   bit disable_lost;
+  bit frames_back;
   bit cpl_sent;
 
   function string name();

@@ -391,6 +391,22 @@ class mbo_host_driver;
     end
   endtask
 
+  // Frames of commands lost with their queues return once CSTS.RDY has cleared, because no
+  // host access of the function follows until the next enable
+  function void reclaim_lost();
+    int unsigned count = 0;
+    foreach (model.history[i]) begin
+      mbo_ref_cmd c = model.history[i];
+      if (c.fn != fn || !c.disable_lost || c.frames_back) continue;
+      c.frames_back = 1;
+      sb.release_frames(c);
+      foreach (c.frames[k]) frame_pool.push_back(c.frames[k]);
+      count += c.frames.size();
+    end
+    if (count != 0) env.note($sformatf("host: %0d frames of lost commands back in the pool", count));
+    ->freed;
+  endfunction
+
   // Consumers of queues that a disable deleted stop, so that new queues get their own
   function void forget_queues();
     generation++;

@@ -222,7 +222,7 @@ class mbo_tests_knobs extends mbo_tests_reset;
         begin
           apply_host(h);
           h.enable(k("mps"), 32, 32, vectors());
-          h.make_frames(frames_needed() / (k("disable_at") != 0 ? 2 : 1));
+          h.make_frames(frames_needed());
           left--;
         end
       join_none
@@ -246,27 +246,18 @@ class mbo_tests_knobs extends mbo_tests_reset;
   endfunction
 
   // Frames for two of the longest commands per thread, so that partial allocations cannot
-  // deadlock, and for the frames that errors keep out of the pool
+  // deadlock, and for the frames that errors keep out of the pool, in the traffic before and
+  // after a disable
   static function int unsigned frames_needed();
     int unsigned per_cmd = k("list_pct") != 0 ? 2 * k("list_pages_max") + 4 : 2;
     int unsigned want = 2 * k("queues") * per_cmd + 64;
     int unsigned errors = 2 * k("commands") * k("queues");
-    return k("disable_at") != 0 ? 2 * (want + errors) : want + errors;
+    return k("disable_at") != 0 ? want + 2 * errors : want + errors;
   endfunction
 
   // Frames are spaced two pages apart inside the function's 256 MiB frame region
   static function int unsigned frame_limit();
     return 32'h1000_0000 / (2 * (4096 << k("mps")));
-  endfunction
-
-  // Frames for the traffic after a disable, above the ones already made, because the frames
-  // of commands lost in the disable never return to the pool
-  static function void add_frames(mbo_host_driver h, int unsigned from, int unsigned count);
-    longint unsigned page = 64'(model.page_size(h.fn));
-    for (int unsigned i = from; i < from + count; i++) begin
-      h.frame_pool.push_back(h.frame_region + 2 * page * 64'(i));
-      env.mem.register_frames(h.frame_region + 2 * page * 64'(i), page);
-    end
   endfunction
 
   // I/O pairs with random depths, in a random class when WRR is on
@@ -487,7 +478,6 @@ class mbo_tests_knobs extends mbo_tests_reset;
     disables++;
     reenable(host, k("mps"));
     apply_host(host);
-    add_frames(host, frames_needed() / 2, frames_needed() / 2);
     if (coalescing()) env.fw.set_coalesce(host.fn, k("coal_thr"), k("coal_time"));
     begin
       mbo_ref_sq sqs[$];

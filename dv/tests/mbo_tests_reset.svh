@@ -52,6 +52,7 @@ class mbo_tests_reset extends mbo_tests_ctrl;
     h.forget_queues();
     model.disable_function(h.fn, completed, lost);
     sb.disabled_function(h.fn);
+    h.reclaim_lost();
     env.note($sformatf("tests: %s of function %0d done, %0d commands completed before it, %0d lost",
                        what, h.fn, completed, lost));
   endfunction
