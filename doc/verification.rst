@@ -1572,8 +1572,10 @@ require. The model expects the same, and the case passes at seeds 1 to 3. Two fa
 list read error on an H2D list command, where the H2D stream ends after 32 bytes while the model
 expects the command's whole length. No case of its own reproduces this yet.
 
-The ``knobs`` test has been run in the PF build only. Its SR-IOV build was not compiled to the end,
-so no SR-IOV case is listed.
+The committed cases also pass in the SR-IOV build at seed 1, ``read_error_offset`` in 6 seconds
+and ``list_read_error_h2d`` in 46 seconds (one job on a loaded machine), so both are listed in
+``TOP_TESTS_KNOBS_SRIOV`` and run as ``sriov_knobs_<case>_s1``. The search itself has run in the PF
+build only.
 
 Results
 ~~~~~~~

@@ -46,5 +46,6 @@ TOP_TESTS_SRIOV += cover_fn_all@1 cover_fn_states@1
 TOP_TESTS_SRIOV += review_cq_isolation_fn@1
 
 TOP_TESTS_KNOBS += read_error_offset@1 list_read_error_h2d@1
+TOP_TESTS_KNOBS_SRIOV += read_error_offset@1 list_read_error_h2d@1
 
 endif
