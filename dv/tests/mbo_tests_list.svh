@@ -502,7 +502,7 @@ class mbo_tests_list extends mbo_tests;
     for (int i = frames.size() - 1; i >= 0; i--) if (frames[i] == frame) frames.delete(i);
   endfunction
 
-  // The fault found first in time, and the one at the earliest slot
+  // Check that the error of one code was found more than the slack before the other
   static function bit faults_apart(mbo_ref_cmd c, bit [7:0] first_code);
     mbo_ref_list_fault first = null;
     mbo_ref_list_fault later = null;
@@ -561,7 +561,7 @@ class mbo_tests_list extends mbo_tests;
     end
     host.wait_done(2000000);
 
-    // The stimulus must have separated the two finds beyond the slack
+    // Check that the stimulus kept the two finds apart
     foreach (cmds[i]) begin
       bit [7:0] first_code = i % 2 == 0 ? ERR_LIST_ENTRY : ERR_LIST_READ;
       env.note($sformatf("tests: %s record %h, outcome %0d, status %h, faults%s", cmds[i].name(),
