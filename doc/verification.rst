@@ -1573,9 +1573,9 @@ list read error on an H2D list command, where the H2D stream ends after 32 bytes
 expects the command's whole length. No case of its own reproduces this yet.
 
 The committed cases also pass in the SR-IOV build at seed 1, ``read_error_offset`` in 6 seconds
-and ``list_read_error_h2d`` in 46 seconds (one job on a loaded machine), so both are listed in
-``TOP_TESTS_KNOBS_SRIOV`` and run as ``sriov_knobs_<case>_s1``. The search itself has run in the PF
-build only.
+and ``list_read_error_h2d`` in 46 seconds, run by the suite runner of ``make test`` on one job of a
+loaded machine. Both are therefore listed in ``TOP_TESTS_KNOBS_SRIOV`` and run as
+``sriov_knobs_<case>_s1``. The search itself has run in the PF build only.
 
 Results
 ~~~~~~~
