@@ -658,6 +658,12 @@ corner case each.
      - 2
      - a claim of eight entries whose fetch read is held for 3,000 cycles when CC.EN clears,
        three times; none of the eight gets a tag, a record or a CQE
+   * - ``disable_held_stream``
+     - 2
+     - 16 flushes on one SQ with the command stream held not ready, so that one of them is
+       offered, then CC.EN cleared; the disable finishes with the stream held, the offered flush
+       alone is handed over once the stream is released and gets no CQE, the other flushes never
+       reach the stream, and new queues carry traffic afterwards
    * - ``disable_list_leak``
      - 2
      - forty disables, each while three 16 KiB list commands wait for list reads held for 1,500

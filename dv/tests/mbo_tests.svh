@@ -1050,7 +1050,7 @@ class mbo_tests;
       mbo_tests_ctrl::run(name, env);
       "disable_traffic", "reset_traffic", "disable_fetch_race", "disable_list_leak",
           "shutdown_normal", "shutdown_abrupt", "shutdown_aer", "park_race", "delete_outstanding",
-          "disable_err_tag", "err_overflow", "nssr", "fetched_before_reset", "flr_traffic":
+          "disable_err_tag", "err_overflow", "nssr", "fetched_before_reset", "flr_traffic", "disable_held_stream":
       mbo_tests_reset::run(name, env);
       "knobs": mbo_tests_knobs::run(name, env);
       "cover_pages_8k", "cover_pages_16k", "cover_pages_32k", "cover_pages_64k",

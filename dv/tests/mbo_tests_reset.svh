@@ -454,6 +454,55 @@ class mbo_tests_reset extends mbo_tests_ctrl;
     host.final_check();
   endtask
 
+  // A disable with the command stream held, so that its offered command is handed over late
+  static task disable_held_stream();
+    mbo_ref_sq sqs[$];
+    mbo_ref_cmd held[$];
+    mbo_ref_cmd offered = null;
+    int unsigned waited = 0;
+    setup(env);
+    pairs(1, 64, 64, sqs);
+
+    // Hold the stream with flushes fetched behind its offered beat
+    env.be.cmd_bp_pct = 100;
+    for (int n = 0; n < 16; n++) begin
+      mbo_ref_cmd c;
+      flush(sqs[0], c);
+      held.push_back(c);
+    end
+    host.ring(sqs[0]);
+    while (env.vif.cmd_valid !== 1'b1 && waited < 5000) begin
+      @(posedge env.vif.clk);
+      waited++;
+    end
+    repeat (200) @(posedge env.vif.clk);
+    foreach (held[i]) if (env.vif.cmd_valid === 1'b1 && held[i].cid == env.vif.cmd.sqe[31:16]) offered = held[i];
+    if (offered == null) begin
+      env.fail("disable_held_stream: no flush offered on the held command stream");
+      env.be.cmd_bp_pct = 0;
+      return;
+    end
+    env.note($sformatf("tests: %s offered on the held command stream", offered.name()));
+
+    // Disable with the stream held, then let the back end take it
+    disable_fn(host);
+    env.be.cmd_bp_pct = 0;
+    tags_return(host, "disable_held_stream");
+    expect_true(offered.dispatches == 1 && sb.handed_late[host.fn][0] == offered,
+                $sformatf("disable_held_stream: %s handed over %0d times after the disable",
+                          offered.name(), offered.dispatches));
+    foreach (held[i])
+      expect_true(held[i] == offered || held[i].dispatches == 0,
+                  $sformatf("disable_held_stream: %s reached the command stream", held[i].name()));
+
+    // New queues carry traffic afterwards
+    reenable(host);
+    sqs.delete();
+    pairs(2, 16, 16, sqs);
+    rw_traffic(sqs, 4, 20);
+    host.final_check();
+  endtask
+
   // NSSR ignores the reset value
   static task nssr();
     mbo_ref_sq sqs[$];
@@ -1160,6 +1209,7 @@ class mbo_tests_reset extends mbo_tests_ctrl;
       "err_overflow": err_overflow();
       "disable_err_tag": disable_err_tag();
       "nssr": nssr();
+      "disable_held_stream": disable_held_stream();
       "fetched_before_reset": fetched_before_reset();
       "flr_traffic": flr_traffic();
       default: env.fail($sformatf("unknown test %s", name));

@@ -28,7 +28,7 @@ TOP_TESTS += disable_traffic@1 disable_traffic@2 disable_traffic@3 disable_traff
 TOP_TESTS += disable_traffic@5 disable_traffic@6 disable_traffic@7 disable_traffic@8
 TOP_TESTS += disable_fetch_race@1 disable_list_leak@1 shutdown_normal@1 shutdown_abrupt@1
 TOP_TESTS += shutdown_aer@1 park_race@1 nssr@1 reset_traffic@1 delete_outstanding@1
-TOP_TESTS += err_overflow@1 disable_err_tag@1
+TOP_TESTS += err_overflow@1 disable_err_tag@1 disable_held_stream@1
 
 TOP_TESTS += cover_pages_8k@1 cover_pages_16k@1 cover_pages_32k@1 cover_pages_64k@1
 TOP_TESTS += cover_chain_errors@1 cover_big_queues@1 cover_msix_off@1 cover_event_stopped@1
