@@ -51,6 +51,9 @@ class mbo_scoreboard extends mbo_mem_observer;
 
   // Reads of an early-completed command may still leave while the completion reaches the movers
   int unsigned early_read_window = 200;
+
+  // Cycles within which two list errors of one command can be found in either order
+  int unsigned list_slack = 16;
   bit strict_msix = 1;
 
   // Cycles from a vector becoming due to its message leaving, the allowance the interrupt
@@ -62,7 +65,11 @@ class mbo_scoreboard extends mbo_mem_observer;
 
   // Functions between CSTS.RDY clearing and the next enable
   bit quiet[int];
-  bit handed_late[int];
+
+  // Cycle by which the last disable of each function had begun, and the commands of the
+  // function handed over after it, by output
+  bit [63:0] disable_mark[int];
+  mbo_ref_cmd handed_late[int][2];
 
   // Set when a device reset retires this scoreboard
   bit stopped;
@@ -227,12 +234,21 @@ class mbo_scoreboard extends mbo_mem_observer;
     read_fifo[a.id].push_back(c);
   endfunction
 
+  // Reads of one ID return in order, so the oldest entry of its queue is the read that returns
+  virtual function void read_started(mbo_mem_access a);
+    if (int'(a.id) >= ID_WALK_BASE && read_fifo[a.id].size() != 0 && read_fifo[a.id][0] != null)
+      model.list_read_seen(read_fifo[a.id][0], a.addr, a.addr + 64'(a.len), a.resp, env.cycle, 0);
+  endfunction
+
   virtual function void read_done(mbo_mem_access a);
     if (int'(a.id) < ID_FETCH_BASE || int'(a.id) >= ID_WALK_BASE) begin
       if (read_fifo[a.id].size() != 0) begin
         mbo_ref_cmd c = read_fifo[a.id].pop_front();
         if (c != null && int'(a.id) < ID_FETCH_BASE) c.pending_reads--;
-        if (c != null && int'(a.id) >= ID_WALK_BASE) c.pending_list_reads--;
+        if (c != null && int'(a.id) >= ID_WALK_BASE) begin
+          c.pending_list_reads--;
+          model.list_read_seen(c, a.addr, a.addr + 64'(a.len), a.resp, env.cycle, 1);
+        end
       end
     end
   endfunction
@@ -430,7 +446,9 @@ class mbo_scoreboard extends mbo_mem_observer;
     end
     if (!c.status_known) fail($sformatf("%s: CQE before any completion request", c.name()));
     status = model.expected_status(c);
-    if (dw[3][31:17] != status)
+    if (dw[3][31:17] != status &&
+        !(status == STATUS_DATA_XFER_ERROR && dw[3][31:17] == STATUS_PRP_OFFSET_INVALID &&
+          c.list_outcome == 2 && model.entry_aside(c)))
       fail($sformatf("%s: CQE status %h, expected %h", c.name(), dw[3][31:17], status));
     if (dw[0] != c.dw0 || dw[1] != c.dw1)
       fail($sformatf("%s: CQE DW0 %h DW1 %h, expected %h %h", c.name(), dw[0], dw[1], c.dw0,
@@ -553,10 +571,12 @@ class mbo_scoreboard extends mbo_mem_observer;
     if (c.dispatches > 1) fail($sformatf("%s: dispatched %0d times", c.name(), c.dispatches));
     if (c.check != ERR_NONE)
       fail($sformatf("%s: dispatched although it fails check %h", c.name(), c.check));
-    // The beat offered when a disable began is still handed over, once per disable
-    if (c.disable_lost && !handed_late.exists(c.fn)) handed_late[c.fn] = 1;
-    else if (c.lost) fail($sformatf("%s: dispatched although its fetch failed or its function was disabled",
-                                    c.name()));
+    if (c.lost && !c.disable_lost)
+      fail($sformatf("%s: dispatched although its fetch failed", c.name()));
+    else if (after_disable(c, env.cycle))
+      handed_over_late(c, 0, env.be.cmd_offer_cycle, env.cycle);
+    else if (c.disable_lost)
+      fail($sformatf("%s: dispatched although its function was disabled", c.name()));
     if (cmd.sqe != c.sqe) fail($sformatf("%s: dispatched entry differs from the host's", c.name()));
     if (c.list_code != ERR_NONE && c.list_before_release)
       fail($sformatf("%s: released although its first list group fails", c.name()));
@@ -571,6 +591,29 @@ class mbo_scoreboard extends mbo_mem_observer;
     // A beat handed over after its disable began is outside the ring order, and its SQ may
     // already be deleted
     if (!c.disable_lost) model.sqs[model.gq(c.fn, c.sqid)].dispatch_order.push_back(c.index);
+  endfunction
+
+  // A command submitted before a disable and taken after the disable had begun
+  function bit after_disable(mbo_ref_cmd c, bit [63:0] taken);
+    return disable_mark.exists(c.fn) && c.submit_cycle < disable_mark[c.fn] &&
+        taken > disable_mark[c.fn];
+  endfunction
+
+  // Only the beat already offered when the disable began may still be handed over, one on the
+  // command stream and one on the mailbox
+  function void handed_over_late(mbo_ref_cmd c, int output_index, bit [63:0] offered,
+                                 bit [63:0] taken);
+    string port = output_index == 0 ? "command stream" : "mailbox";
+    mbo_ref_cmd earlier = handed_late[c.fn][output_index];
+    if (offered > disable_mark[c.fn])
+      fail($sformatf("%s: offered on the %s at cycle %0d and taken at %0d, after the disable of function %0d had begun by cycle %0d",
+                     c.name(), port, offered, taken, c.fn, disable_mark[c.fn]));
+    if (earlier != null)
+      fail($sformatf("%s: handed over on the %s after %s, both after the disable of function %0d had begun",
+                     c.name(), port, earlier.name(), c.fn));
+    handed_late[c.fn][output_index] = c;
+    env.note($sformatf("scoreboard: %s handed over on the %s at cycle %0d, offered since cycle %0d, disable begun by cycle %0d",
+                       c.name(), port, taken, offered, disable_mark[c.fn]));
   endfunction
 
   function void claim_tag(mbo_ref_cmd c, int tag, bit admin);
@@ -806,8 +849,7 @@ class mbo_scoreboard extends mbo_mem_observer;
     end
     c.reports++;
     if (c.reports > 1) fail($sformatf("%s: %0d list error records", c.name(), c.reports));
-    if (r.code != c.list_code)
-      fail($sformatf("%s: record %h, expected list error %h", c.name(), r.code, c.list_code));
+    check_list_code(c, r.code, "record");
     if (released) begin
       if (!c.admin && c.dispatches == 0)
         fail($sformatf("%s: list record on tag %0d before release", c.name(), r.tag));
@@ -823,8 +865,19 @@ class mbo_scoreboard extends mbo_mem_observer;
                        released ? "after" : "before"));
   endfunction
 
+  // The code of a list error must be that of an error the walker could have found first
+  function void check_list_code(mbo_ref_cmd c, bit [7:0] code, string what);
+    if (c.list_code == ERR_NONE)
+      fail($sformatf("%s: %s %h without a list error", c.name(), what, code));
+    else if (!model.list_code_allowed(c, code, env.cycle, list_slack))
+      fail($sformatf("%s: %s %h is not the first list error found, list errors%s", c.name(),
+                     what, code, model.list_faults_text(c)));
+    else
+      c.list_code = code;
+  endfunction
+
   // Mailbox entries and admin H2D data
-  function void on_mailbox(mbo_mbx_t m);
+  function void on_mailbox(mbo_mbx_t m, bit [63:0] offered, bit [63:0] taken);
     mbo_ref_cmd c = model.find(int'(m.fn), 0, m.sqe[31:16]);
     if (c == null) begin
       fail($sformatf("mailbox: fn %0d CID %h matches no admin command", m.fn, m.sqe[31:16]));
@@ -833,7 +886,9 @@ class mbo_scoreboard extends mbo_mem_observer;
     c.dispatches++;
     if (c.dispatches > 1) fail($sformatf("%s: in the mailbox %0d times", c.name(), c.dispatches));
     if (m.sqe != c.sqe) fail($sformatf("%s: mailbox entry differs from the host's", c.name()));
-    if (c.check == ERR_NONE && c.list_code != ERR_NONE && m.check == c.list_code) begin
+    if (c.check == ERR_NONE && c.list_code != ERR_NONE &&
+        (m.check == ERR_LIST_READ || m.check == ERR_LIST_ENTRY)) begin
+      check_list_code(c, m.check, "mailbox check");
       c.list_outcome = 1;
       c.reports++;
     end else if (m.check != c.check) begin
@@ -843,7 +898,12 @@ class mbo_scoreboard extends mbo_mem_observer;
     end
     if (c.check == ERR_NONE && c.list_outcome != 1 && int'(m.length) != c.length)
       fail($sformatf("%s: mailbox length %0d, expected %0d", c.name(), m.length, c.length));
-    if (c.lost) fail($sformatf("%s: in the mailbox although its fetch failed", c.name()));
+    if (c.lost && !c.disable_lost)
+      fail($sformatf("%s: in the mailbox although its fetch failed", c.name()));
+    else if (after_disable(c, taken))
+      handed_over_late(c, 1, offered, taken);
+    else if (c.disable_lost)
+      fail($sformatf("%s: in the mailbox although its function was disabled", c.name()));
     claim_tag(c, int'(m.tag), 1);
   endfunction
 
@@ -853,6 +913,7 @@ class mbo_scoreboard extends mbo_mem_observer;
       fail($sformatf("vendor H2D data for CID %h matches no admin command", v.cid));
       return;
     end
+    h2d_last = v.detail;
     check_h2d(c, v.data, v.error_flag);
   endfunction
 
@@ -865,14 +926,21 @@ class mbo_scoreboard extends mbo_mem_observer;
       if (env.vif.rst_n !== 1'b1) continue;
       if (env.vif.m_axi_bvalid && env.vif.m_axi_bready) on_b(env.vif.m_axi_bid,
                                                              env.vif.m_axi_bresp);
-      while (mbx_seen < env.fw.mbx_log.size()) on_mailbox(env.fw.mbx_log[mbx_seen++]);
+      while (mbx_seen < env.fw.mbx_log.size()) begin
+        on_mailbox(env.fw.mbx_log[mbx_seen], env.fw.mbx_offered[mbx_seen],
+                   env.fw.mbx_taken[mbx_seen]);
+        mbx_seen++;
+      end
       while (err_seen < env.fw.err_log.size()) on_record(env.fw.err_log[err_seen++]);
       while (vendor_seen < env.fw.vendor_h2d.size()) on_vendor(env.fw.vendor_h2d[vendor_seen++]);
     end
   endtask
 
-  // Disable of a function, first when the CC.EN write has taken effect: released H2D data is cut
-  function void close_function(int fn);
+  // Disable of a function, first when it has begun by the mark cycle: released H2D data is cut
+  function void close_function(int fn, bit [63:0] mark);
+    disable_mark[fn] = mark;
+    handed_late[fn][0] = null;
+    handed_late[fn][1] = null;
     foreach (tag_owner[t]) begin
       mbo_ref_cmd c = tag_owner[t];
       if (c.fn != fn || c.cqes != 0) continue;
@@ -888,7 +956,6 @@ class mbo_scoreboard extends mbo_mem_observer;
     int freed[$];
     foreach (tag_owner[t]) if (tag_owner[t].disable_lost && tag_owner[t].cpl_sent) freed.push_back(t);
     foreach (freed[i]) tag_owner.delete(freed[i]);
-    handed_late.delete(fn);
     for (int q = 0; q < TB_QUEUES_PER_FUNC; q++) begin
       msix_unclaimed.delete(model.gq(fn, q));
       msix_deadline.delete(model.gq(fn, q));

@@ -20,11 +20,29 @@ class mbo_tests_reset extends mbo_tests_ctrl;
     void'(model.expect_record(ERR_DB_DELETED, fn, -1, -1, 0, 4096));
   endfunction
 
-  // Close the function's data paths as soon as the disable has taken effect
-  static function void disable_started(mbo_host_driver h);
+  // Close the function's data paths once the disable has begun by the mark cycle
+  static function void disable_started(mbo_host_driver h, bit [63:0] mark);
     env.be.close_function(h.fn);
-    sb.close_function(h.fn);
+    sb.close_function(h.fn, mark);
   endfunction
+
+  // Pulse cfg_flr_req and read CC until it shows its reset value. The reset has begun by the
+  // response of that read, which gives the mark for the hand-over check.
+  static task flr_pulse(mbo_host_driver h, output bit [63:0] mark);
+    bit [31:0] value;
+    int unsigned polls = 0;
+    @(posedge env.vif.clk);
+    env.flr_req[h.fn] = 1;
+    @(posedge env.vif.clk);
+    env.flr_req[h.fn] = 0;
+    do begin
+      h.reg_read(14'h14, value);
+      polls++;
+    end while (value != 0 && polls < 1000);
+    mark = h.last_response;
+    if (value != 0)
+      env.fail($sformatf("flr: CC of function %0d still %h after %0d reads", h.fn, value, polls));
+  endtask
 
   // Apply the disable rule once CSTS.RDY has cleared
   static function void disable_finished(mbo_host_driver h, string what);
@@ -34,6 +52,7 @@ class mbo_tests_reset extends mbo_tests_ctrl;
     h.forget_queues();
     model.disable_function(h.fn, completed, lost);
     sb.disabled_function(h.fn);
+    h.reclaim_lost();
     env.note($sformatf("tests: %s of function %0d done, %0d commands completed before it, %0d lost",
                        what, h.fn, completed, lost));
   endfunction
@@ -46,7 +65,7 @@ class mbo_tests_reset extends mbo_tests_ctrl;
     void'(model.expect_record(EVT_DISABLED, h.fn));
     expect_disable_records(h.fn);
     h.reg_write(14'h14, cc_value(h, 0, shn));
-    disable_started(h);
+    disable_started(h, h.last_response);
     do begin
       h.reg_read(14'h1C, value);
       polls++;
@@ -435,6 +454,55 @@ class mbo_tests_reset extends mbo_tests_ctrl;
     host.final_check();
   endtask
 
+  // A disable with the command stream held, so that its offered command is handed over late
+  static task disable_held_stream();
+    mbo_ref_sq sqs[$];
+    mbo_ref_cmd held[$];
+    mbo_ref_cmd offered = null;
+    int unsigned waited = 0;
+    setup(env);
+    pairs(1, 64, 64, sqs);
+
+    // Hold the stream with flushes fetched behind its offered beat
+    env.be.cmd_bp_pct = 100;
+    for (int n = 0; n < 16; n++) begin
+      mbo_ref_cmd c;
+      flush(sqs[0], c);
+      held.push_back(c);
+    end
+    host.ring(sqs[0]);
+    while (env.vif.cmd_valid !== 1'b1 && waited < 5000) begin
+      @(posedge env.vif.clk);
+      waited++;
+    end
+    repeat (200) @(posedge env.vif.clk);
+    foreach (held[i]) if (env.vif.cmd_valid === 1'b1 && held[i].cid == env.vif.cmd.sqe[31:16]) offered = held[i];
+    if (offered == null) begin
+      env.fail("disable_held_stream: no flush offered on the held command stream");
+      env.be.cmd_bp_pct = 0;
+      return;
+    end
+    env.note($sformatf("tests: %s offered on the held command stream", offered.name()));
+
+    // Disable with the stream held, then let the back end take it
+    disable_fn(host);
+    env.be.cmd_bp_pct = 0;
+    tags_return(host, "disable_held_stream");
+    expect_true(offered.dispatches == 1 && sb.handed_late[host.fn][0] == offered,
+                $sformatf("disable_held_stream: %s handed over %0d times after the disable",
+                          offered.name(), offered.dispatches));
+    foreach (held[i])
+      expect_true(held[i] == offered || held[i].dispatches == 0,
+                  $sformatf("disable_held_stream: %s reached the command stream", held[i].name()));
+
+    // New queues carry traffic afterwards
+    reenable(host);
+    sqs.delete();
+    pairs(2, 16, 16, sqs);
+    rw_traffic(sqs, 4, 20);
+    host.final_check();
+  endtask
+
   // NSSR ignores the reset value
   static task nssr();
     mbo_ref_sq sqs[$];
@@ -539,16 +607,14 @@ class mbo_tests_reset extends mbo_tests_ctrl;
     if (flr) begin
       void'(model.expect_record(EVT_FLR_DONE, 1));
       env.flr_done_seen[1] = 0;
-      @(posedge env.vif.clk);
-      env.flr_req[1] = 1;
-      @(posedge env.vif.clk);
-      env.flr_req[1] = 0;
+      flr_pulse(h1, mark);
     end else begin
       void'(model.expect_record(EVT_DISABLED, 1));
       h1.reg_write(14'h14, cc_value(h1, 0, 0));
+      mark = h1.last_response;
     end
+    disable_started(h1, mark);
     expect_disable_records(1);
-    disable_started(h1);
     watch_handover(1);
 
     // The reset must finish without the back end taking the offered command
@@ -671,7 +737,7 @@ class mbo_tests_reset extends mbo_tests_ctrl;
     void'(model.expect_record(EVT_DISABLED, 2));
     expect_disable_records(2);
     h2.reg_write(14'h14, cc_value(h2, 0, 0));
-    disable_started(h2);
+    disable_started(h2, h2.last_response);
     waited = 0;
     mark = env.cycle;
     while (!done && waited < 20000) begin
@@ -771,6 +837,7 @@ class mbo_tests_reset extends mbo_tests_ctrl;
   // One function reset, one disabled and one shut down while the others keep running
   static task flr_traffic();
     int fns[$] = '{0, 5, 17, 30};
+    bit [63:0] mark;
     mbo_ref_sq sqs[int][$];
     mbo_host_driver h;
     bit [3:0] status;
@@ -797,11 +864,8 @@ class mbo_tests_reset extends mbo_tests_ctrl;
     void'(model.expect_record(EVT_DISABLED, 5, -1, -1, 0, 1));
     expect_disable_records(5);
     env.flr_done_seen[5] = 0;
-    @(posedge env.vif.clk);
-    env.flr_req[5] = 1;
-    @(posedge env.vif.clk);
-    env.flr_req[5] = 0;
-    disable_started(h);
+    flr_pulse(h, mark);
+    disable_started(h, mark);
     while (!env.flr_done_seen[5] && waited < 200000) begin
       @(posedge env.vif.clk);
       waited++;
@@ -1145,6 +1209,7 @@ class mbo_tests_reset extends mbo_tests_ctrl;
       "err_overflow": err_overflow();
       "disable_err_tag": disable_err_tag();
       "nssr": nssr();
+      "disable_held_stream": disable_held_stream();
       "fetched_before_reset": fetched_before_reset();
       "flr_traffic": flr_traffic();
       default: env.fail($sformatf("unknown test %s", name));

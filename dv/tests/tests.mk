@@ -12,7 +12,7 @@ TOP_TESTS += regs_reset@1 bar_access_errors@1 fwc_create_errors@1 d2h_bad_data@1
 TOP_TESTS += cqe_msix_write_errors@1 rr_fairness@1
 TOP_TESTS += fetch_error_decerr@1 data_errors_decerr@1 cqe_msix_write_errors_decerr@1
 TOP_TESTS += list_last_slot@1 list_read_errors_h2d@1 list_read_errors_d2h@1 list_bad_entry@1
-TOP_TESTS += list_line_errors@1
+TOP_TESTS += list_line_errors@1 list_error_order@1
 TOP_TESTS += list_offsets_4k@1 list_offsets_8k@1 list_offsets_16k@1 list_offsets_64k@1
 TOP_TESTS += list_sizes@1 list_stale_prefetch@1 early_cpl_cut@1 early_cpl_cut_pages@1
 TOP_TESTS += list_write_bw@1 list_write_bw_group1@1 list_read_bw@1 list_read_bw_offset@1
@@ -28,7 +28,7 @@ TOP_TESTS += disable_traffic@1 disable_traffic@2 disable_traffic@3 disable_traff
 TOP_TESTS += disable_traffic@5 disable_traffic@6 disable_traffic@7 disable_traffic@8
 TOP_TESTS += disable_fetch_race@1 disable_list_leak@1 shutdown_normal@1 shutdown_abrupt@1
 TOP_TESTS += shutdown_aer@1 park_race@1 nssr@1 reset_traffic@1 delete_outstanding@1
-TOP_TESTS += err_overflow@1 disable_err_tag@1
+TOP_TESTS += err_overflow@1 disable_err_tag@1 disable_held_stream@1
 
 TOP_TESTS += cover_pages_8k@1 cover_pages_16k@1 cover_pages_32k@1 cover_pages_64k@1
 TOP_TESTS += cover_chain_errors@1 cover_big_queues@1 cover_msix_off@1 cover_event_stopped@1
@@ -46,5 +46,6 @@ TOP_TESTS_SRIOV += cover_fn_all@1 cover_fn_states@1
 TOP_TESTS_SRIOV += review_cq_isolation_fn@1
 
 TOP_TESTS_KNOBS += read_error_offset@1 list_read_error_h2d@1
+TOP_TESTS_KNOBS_SRIOV += read_error_offset@1 list_read_error_h2d@1
 
 endif
