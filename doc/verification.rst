@@ -1646,7 +1646,8 @@ carries a dword offset, where up to 28 H2D bytes of the command differ from the 
 the failed chunk's first byte and sends that whole beat as zero, as the H2D data stream rules
 require. The model expects the same, and the case passes at seeds 1 to 3. Two failed with a
 list read error on an H2D list command, where the H2D stream ends after 32 bytes while the model
-expects the command's whole length. No case of its own reproduces this yet.
+expects the command's whole length. The case ``list_read_error_h2d`` reproduces this on its own,
+and it passes at this release.
 
 The committed cases also pass in the SR-IOV build at seed 1, ``read_error_offset`` in 6 seconds
 and ``list_read_error_h2d`` in 46 seconds, run by the suite runner of ``make test`` on one job of a
