@@ -891,15 +891,45 @@ split into two steps, so that the Verilator front end has freed its memory befor
 starts, and the compiler runs on 2 jobs (``GL_JOBS``) at ``-O1``. Each step prints its wall time
 and the peak memory of its largest process.
 
-The build of the whole PF netlist (544,941 cells at commit c1d7a59) has never finished on the
-project's machines. It was not started at the final RTL, because the netlist of that RTL (548,243
-cells) came out of ``make synth-pf`` late in the release work, and less than 10 GB was free for
-most of the time while the layouts and the whole-build synthesis ran. The two builds of ``make gl-test-units`` give the scale. Their Verilator
-step took 100 s at 0.84 GB with 17,548 cells in the netlist and 254 s at 1.46 GB with 44,005
-cells, so it grows by about 6 s and 23 MB for every 1,000 cells. At that rate the whole netlist would need about an hour and 13 GB for the Verilator
-step alone, and the C++ compile, which took about half an hour for either build, would grow far
-more. These figures are extrapolated from the two builds and were not measured on the whole
-netlist.
+``make gl-test`` has no result on the whole PF netlist. It was run once at the final RTL, with
+``GL_NETLIST`` naming the netlist of ``make synth-pf`` at commit 74d947b (548,243 cells and 385
+macros), while two layouts ran on the same machine. The kernel's out-of-memory handler killed the
+Verilator step when the layouts had taken most of the memory, and the C++ compile and the test
+never started. The step had 2,139 s of wall time in all and got less than half of a core. That run
+used an earlier version of the shorter cell copy, which also dropped some gates of the cell
+functions, so its memory figures are slightly low.
+
+.. list-table:: Verilator step of ``make gl-test`` on the whole PF netlist
+   :header-rows: 1
+
+   * - phase
+     - wall time
+     - memory
+   * - reading and linking the design
+     - 2 min
+     - 5.4 GB
+   * - deciding which modules to inline, killed before the end
+     - 33 min
+     - 5.44 GB peak
+
+Verilator 5.052 decides which modules to inline by counting the instances of each module once for
+every instance, so the decision grows with the square of the instance count of one cell. AO21x1
+alone has 84,120 instances in the PF netlist. On test netlists of a single cell type the decision
+took 8 s for 10,000 instances and 166 s for 20,000. ``make gl-test`` therefore spreads the
+instances over numbered copies of their cell modules, at most 1,000 instances to a copy
+(``GL_SPREAD_SIZE``), which gives 588 copies of 55 cell types for the PF netlist. The copies and the
+renamed netlist are written to ``build/gl/spread``. With 100 copies the decision on the
+20,000-instance netlist took 3 s, and a 20,000-cell sample of the PF netlist gave the same model
+with and without the spread, apart from the order of its statements and the names of Verilator's
+temporaries. Keeping the cells as modules instead (``no_inline``) skips the decision, but the
+linking after scoping then grew as fast (7 s for 10,000 and 158 s for 20,000 instances) and the
+step used about 45% more memory, so that option is not used.
+
+Memory is the other limit. On the 20,000-cell sample the Verilator step ended at 1.7 times the
+memory that it had after linking, which puts the whole netlist at about 9 GB for this step. That
+is an estimate. The build with the spread netlist has not run, so the time and peak of its
+Verilator step, of the C++ compile and of the test are not known. Start it only when at least
+10 GB are free.
 
 Top-level test with unit netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

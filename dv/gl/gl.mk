@@ -140,16 +140,33 @@ gl_compile = echo "gl: compiling the testbench on $(GL_JOBS) jobs, log in $(1)/c
 		{ tail -n 30 $(1)/compile.log; echo "gl: testbench compile failed"; exit 1; }; \
 	$(call gl_time_note,$(1)/compile.time,compile)
 
+# Spread the netlist cells over copies of their modules
+# Verilator 5.052 counts the instances of a module once for every instance when it decides what to
+# inline, so that step grows with the square of the instance count of one cell. The copies are the
+# same model under other names.
+GL_SPREAD_DIR     := $(GL_DIR)/spread
+GL_SPREAD_NETLIST := $(GL_SPREAD_DIR)/netlist.v
+GL_SPREAD_CELLS   := $(GL_SPREAD_DIR)/cells.v
+GL_SPREAD_SIZE    ?= 1000
+
+$(GL_SPREAD_NETLIST): $(GL_DIR)/netlist.txt $(GL_VL_CELLS) $(ROOT)/dv/gl/gl_spread.py
+	@mkdir -p $(@D)
+	@$(GL_PYTHON) $(ROOT)/dv/gl/gl_spread.py --netlist $(GL_NETLIST) --cells $(filter %.v,$(GL_VL_CELLS)) \
+		--per-copy $(GL_SPREAD_SIZE) --out-netlist $@.tmp --out-cells $(GL_SPREAD_CELLS) || \
+		{ rm -f $@.tmp; echo "gl: spreading the netlist cells failed"; exit 1; }
+	@mv $@.tmp $@
+
 # Top-level test on the netlist
 # Verilate and compile in two steps, so that the front end has freed its memory before the
 # compiler starts.
-$(GL_TB_MK): $(GL_DIR)/netlist.txt $(GL_VL_CELLS) $(GL_MACRO_MODELS) $(TB_ENV_FILES) | gl-cells
+$(GL_TB_MK): $(GL_SPREAD_NETLIST) $(GL_VL_CELLS) $(GL_MACRO_MODELS) $(TB_ENV_FILES) | gl-cells
 	@mkdir -p $(GL_TB_DIR)
 	@echo "gl: verilator netlist testbench, log in $(GL_TB_DIR)/verilate.log"
 	@$(call gl_timed,$(GL_TB_DIR)/verilate.time) $(VERILATOR) $(GL_TB_VFLAGS) -Mdir $(GL_TB_DIR) \
-		$(GL_VL_CELLS) $(GL_CELL_EMPTY) $(GL_MACRO_MODELS) $(GL_NETLIST) \
+		$(GL_VL_CELLS) $(GL_CELL_EMPTY) $(GL_SPREAD_CELLS) $(GL_MACRO_MODELS) $(GL_SPREAD_NETLIST) \
 		$(ROOT)/rtl/common/mbo_pkg.sv $(TB_ENV_FILES) > $(GL_TB_DIR)/verilate.log 2>&1 || \
-		{ tail -n 30 $(GL_TB_DIR)/verilate.log; echo "gl: verilator failed"; exit 1; }
+		{ tail -n 30 $(GL_TB_DIR)/verilate.log; $(call gl_time_note,$(GL_TB_DIR)/verilate.time,verilator); \
+		echo "gl: verilator failed"; exit 1; }
 	@$(call gl_time_note,$(GL_TB_DIR)/verilate.time,verilator)
 
 $(GL_TB_BIN): $(GL_TB_MK)
