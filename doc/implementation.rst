@@ -919,9 +919,10 @@ took 8 s for 10,000 instances and 166 s for 20,000. ``make gl-test`` therefore s
 instances over numbered copies of their cell modules, at most 1,000 instances to a copy
 (``GL_SPREAD_SIZE``), which gives 588 copies of 55 cell types for the PF netlist. The copies and the
 renamed netlist are written to ``build/gl/spread``. With 100 copies the decision on the
-20,000-instance netlist took 3 s, and a 20,000-cell sample of the PF netlist gave the same model
-with and without the spread, apart from the order of its statements and the names of Verilator's
-temporaries. Keeping the cells as modules instead (``no_inline``) skips the decision, but the
+20,000-instance netlist took 3 s. For a 20,000-cell sample of the PF netlist, Verilator wrote
+210,637 lines of C++ without the spread and 210,636 with it, and the differences seen were in the
+order of statements and the names of temporaries. No simulation has run on a spread netlist.
+Keeping the cells as modules instead (``no_inline``) skips the decision, but the
 linking after scoping then grew as fast (7 s for 10,000 and 158 s for 20,000 instances) and the
 step used about 45% more memory, so that option is not used.
 
