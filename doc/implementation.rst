@@ -870,6 +870,16 @@ netlist among RTL units or around RTL macro models can run a cycle early on some
 copy stops the build when a flop primitive is left in it. The latch primitive is kept, because no
 unit netlist has a latch cell.
 
+The copy also leaves out everything that only the timing checks read: the specify blocks, the gates
+that form the timing conditions of the flop cells, the check primitives on the flop inputs
+(``altos_dff_err`` and its kin) and the delayed copies of the pins, whose users then read the pins
+themselves. None of it reaches a cell output in Verilator, but it is about 29% of the primitive
+instances in the PF netlist (524,000 of 1,827,000), and Verilator carries it through its early
+passes. The copy stops the build when any of it is left. With the shorter copy the Verilator step of
+``make gl-test-units GL_UNITS=host_port`` took 124 s at 0.71 GB, against 140 s at 0.81 GB with the
+full copy on the same loaded machine, and the test still ended as the RTL run does. The compile then
+took 1,447 s at 0.64 GB with part of the objects from the compiler cache, and the run 23 s.
+
 Unit netlist against its RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -36,6 +36,11 @@ GL_MACRO_MODELS := $(addprefix $(ROOT)/rtl/common/asap7/,$(shell cat $(ROOT)/rtl
 # Verilator schedules a flop primitive apart from the RTL flops and updates its output at once, so
 # depending on the design a flop of either kind can sample a value that another has already
 # updated at the same edge.
+# The copy also drops what only the timing checks read (specify blocks, the gates of the timing
+# conditions, the check primitives on the flop inputs and the delayed copies of the pins). Verilator
+# ignores timing checks, so none of it reaches an output, but it is 29% of the primitives in the PF
+# netlist and Verilator carries it through its early passes. Only the section after "Additional
+# timing wires" is dropped, because the cell functions use names of the same form (A__bar).
 GL_VL_CELL_DIR := $(GL_DIR)/cells
 GL_VL_CELLS    := $(addprefix $(GL_VL_CELL_DIR)/,$(notdir $(GL_CELL_MODELS))) $(ROOT)/dv/gl/gl_cell_flops.sv
 
@@ -71,9 +76,17 @@ $(GL_VL_CELL_DIR)/%.v: $(GL_CELL_DIR)/%.v $(ROOT)/dv/gl/gl.mk | gl-cells
 	@mkdir -p $(@D)
 	@sed -E -e '/^\s*\*(\s+\?)+\s*:\s*\?\s*:\s*x;/d' \
 		-e 's/^(\s*)altos_dff \(/\1mbo_gl_dff u_dff (/' \
-		-e 's/^(\s*)altos_dff_sr_0 \(/\1mbo_gl_dff_sr u_dff (/' $< > $@.tmp
+		-e 's/^(\s*)altos_dff_sr_0 \(/\1mbo_gl_dff_sr u_dff (/' \
+		-e '/^\s*\/\/ Additional timing wires/,/^\s*endspecify\b/d' \
+		-e '/^\s*specify\b/,/^\s*endspecify\b/d' \
+		-e '/^\s*altos_dff\w*_err \(/d' \
+		-e '/^\s*wire\s+delayed_[A-Za-z]+(,\s*delayed_[A-Za-z]+)*;/d' \
+		-e 's/\bdelayed_//g' $< > $@.tmp
 	@! grep -qE '^\s*\*' $@.tmp || { echo "gl: notifier row left in $@"; exit 1; }
 	@! grep -qE '^\s*altos_dff(_sr_0)? ' $@.tmp || { echo "gl: flop primitive left in $@"; exit 1; }
+	@! grep -qE 'specify|adacond|int_twire_|delayed_|^\s*altos_dff\w*_err ' $@.tmp || \
+		{ echo "gl: timing check logic left in $@"; exit 1; }
+	@test $$(grep -c '^module' $@.tmp) -eq $$(grep -c '^module' $<) || { echo "gl: module lost in $@"; exit 1; }
 	@mv $@.tmp $@
 
 # Synthesize the PF build when its netlist is missing
