@@ -901,26 +901,33 @@ split into two steps, so that the Verilator front end has freed its memory befor
 starts, and the compiler runs on 2 jobs (``GL_JOBS``) at ``-O1``. Each step prints its wall time
 and the peak memory of its largest process.
 
-``make gl-test`` has no result on the whole PF netlist. It was run once at the final RTL, with
+``make gl-test`` has no result on the whole PF netlist. It was run twice at the final RTL, with
 ``GL_NETLIST`` naming the netlist of ``make synth-pf`` at commit 74d947b (548,243 cells and 385
-macros), while two layouts ran on the same machine. The kernel's out-of-memory handler killed the
-Verilator step when the layouts had taken most of the memory, and the C++ compile and the test
-never started. The step had 2,139 s of wall time in all and got less than half of a core. That run
-used an earlier version of the shorter cell copy, which also dropped some gates of the cell
-functions, so its memory figures are slightly low.
+macros), while two layouts ran on the same machine. Both times the kernel's out-of-memory handler
+killed the Verilator step, and the C++ compile and the test never started. The first run came
+before the cells were spread over module copies (see below) and got less than half of a core. It
+also used an earlier version of the shorter cell copy, which dropped some gates of the cell
+functions as well.
 
 .. list-table:: Verilator step of ``make gl-test`` on the whole PF netlist
    :header-rows: 1
 
-   * - phase
+   * - run
+     - how far it got
      - wall time
-     - memory
-   * - reading and linking the design
-     - 2 min
-     - 5.4 GB
-   * - deciding which modules to inline, killed before the end
-     - 33 min
-     - 5.44 GB peak
+     - peak
+   * - without the spread
+     - deciding which modules to inline
+     - 2,139 s
+     - 5.44 GB
+   * - with the spread
+     - past the inlining, memory still growing
+     - 332 s
+     - 10.96 GB
+
+Both runs reached 5.4 to 5.8 GB within two minutes, while reading and linking the design. The first
+then spent most of its remaining 33 minutes in the inline decision. The second got through it and grew from
+5.8 GB to 11 GB in the next two minutes, until it was killed.
 
 Verilator 5.052 decides which modules to inline by counting the instances of each module once for
 every instance, so the decision grows with the square of the instance count of one cell. AO21x1
@@ -936,11 +943,9 @@ Keeping the cells as modules instead (``no_inline``) skips the decision, but the
 linking after scoping then grew as fast (7 s for 10,000 and 158 s for 20,000 instances) and the
 step used about 45% more memory, so that option is not used.
 
-Memory is the other limit. On the 20,000-cell sample the Verilator step ended at 1.7 times the
-memory that it had after linking, which puts the whole netlist at about 9 GB for this step. That
-is an estimate. The build with the spread netlist has not run, so the time and peak of its
-Verilator step, of the C++ compile and of the test are not known. Start it only when at least
-10 GB are free.
+Memory is now the limit. The Verilator step needs more than 11 GB for the whole netlist, and its
+final peak is not known, nor are the time and peak of the C++ compile and the length of the run.
+Start ``make gl-test`` only on a machine that has well over 11 GB free for the whole build.
 
 Top-level test with unit netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
