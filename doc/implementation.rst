@@ -938,7 +938,9 @@ instances over numbered copies of their cell modules, at most 1,000 instances to
 renamed netlist are written to ``build/gl/spread``. With 100 copies the decision on the
 20,000-instance netlist took 3 s. For a 20,000-cell sample of the PF netlist, Verilator wrote
 210,637 lines of C++ without the spread and 210,636 with it, and the differences seen were in the
-order of statements and the names of temporaries. No simulation has run on a spread netlist.
+order of statements and the names of temporaries. The host port netlist, spread by hand over 217
+copies of at most 100 instances and built as ``make gl-test-units GL_UNITS=host_port`` builds it,
+ran ``first_release_rw`` seed 1 to the same end as the RTL run.
 Keeping the cells as modules instead (``no_inline``) skips the decision, but the
 linking after scoping then grew as fast (7 s for 10,000 and 158 s for 20,000 instances) and the
 step used about 45% more memory, so that option is not used.
