@@ -892,6 +892,16 @@ netlist among RTL units or around RTL macro models can run a cycle early on some
 copy stops the build when a flop primitive is left in it. The latch primitive is kept, because no
 unit netlist has a latch cell.
 
+The copy also leaves out everything that only the timing checks read: the specify blocks, the gates
+that form the timing conditions of the flop cells, the check primitives on the flop inputs
+(``altos_dff_err`` and its kin) and the delayed copies of the pins, whose users then read the pins
+themselves. None of it reaches a cell output in Verilator, but it is about 29% of the primitive
+instances in the PF netlist (524,000 of 1,827,000), and Verilator carries it through its early
+passes. The copy stops the build when any of it is left. With the shorter copy the Verilator step of
+``make gl-test-units GL_UNITS=host_port`` took 124 s at 0.71 GB, against 140 s at 0.81 GB with the
+full copy on the same loaded machine, and the test still ended as the RTL run does. The compile then
+took 1,447 s at 0.64 GB with part of the objects from the compiler cache, and the run 23 s.
+
 Unit netlist against its RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -913,15 +923,53 @@ split into two steps, so that the Verilator front end has freed its memory befor
 starts, and the compiler runs on 2 jobs (``GL_JOBS``) at ``-O1``. Each step prints its wall time
 and the peak memory of its largest process.
 
-The build of the whole PF netlist (544,941 cells at commit c1d7a59) has never finished on the
-project's machines. It was not started at the final RTL, because the netlist of that RTL (548,243
-cells) came out of ``make synth-pf`` late in the release work, and less than 10 GB was free for
-most of the time while the layouts and the whole-build synthesis ran. The two builds of ``make gl-test-units`` give the scale. Their Verilator
-step took 100 s at 0.84 GB with 17,548 cells in the netlist and 254 s at 1.46 GB with 44,005
-cells, so it grows by about 6 s and 23 MB for every 1,000 cells. At that rate the whole netlist would need about an hour and 13 GB for the Verilator
-step alone, and the C++ compile, which took about half an hour for either build, would grow far
-more. These figures are extrapolated from the two builds and were not measured on the whole
-netlist.
+``make gl-test`` has no result on the whole PF netlist. It was run twice at the final RTL, with
+``GL_NETLIST`` naming the netlist of ``make synth-pf`` at commit 74d947b (548,243 cells and 385
+macros), while two layouts ran on the same machine. Both times the kernel's out-of-memory handler
+killed the Verilator step, and the C++ compile and the test never started. The first run came
+before the cells were spread over module copies (see below) and got less than half of a core. It
+also used an earlier version of the shorter cell copy, which dropped some gates of the cell
+functions as well.
+
+.. list-table:: Verilator step of ``make gl-test`` on the whole PF netlist
+   :header-rows: 1
+
+   * - run
+     - how far it got
+     - wall time
+     - peak
+   * - without the spread
+     - deciding which modules to inline
+     - 2,139 s
+     - 5.44 GB
+   * - with the spread
+     - past the inlining, memory still growing
+     - 332 s
+     - 10.96 GB
+
+Both runs reached 5.4 to 5.8 GB within two minutes, while reading and linking the design. The first
+then spent most of its remaining 33 minutes in the inline decision. The second got through it and grew from
+5.8 GB to 11 GB in the next two minutes, until it was killed.
+
+Verilator 5.052 decides which modules to inline by counting the instances of each module once for
+every instance, so the decision grows with the square of the instance count of one cell. AO21x1
+alone has 84,120 instances in the PF netlist. On test netlists of a single cell type the decision
+took 8 s for 10,000 instances and 166 s for 20,000. ``make gl-test`` therefore spreads the
+instances over numbered copies of their cell modules, at most 1,000 instances to a copy
+(``GL_SPREAD_SIZE``), which gives 588 copies of 55 cell types for the PF netlist. The copies and the
+renamed netlist are written to ``build/gl/spread``. With 100 copies the decision on the
+20,000-instance netlist took 3 s. For a 20,000-cell sample of the PF netlist, Verilator wrote
+210,637 lines of C++ without the spread and 210,636 with it, and the differences seen were in the
+order of statements and the names of temporaries. The host port netlist, spread by hand over 217
+copies of at most 100 instances and built as ``make gl-test-units GL_UNITS=host_port`` builds it,
+ran ``first_release_rw`` seed 1 to the same end as the RTL run.
+Keeping the cells as modules instead (``no_inline``) skips the decision, but the
+linking after scoping then grew as fast (7 s for 10,000 and 158 s for 20,000 instances) and the
+step used about 45% more memory, so that option is not used.
+
+Memory is now the limit. The Verilator step needs more than 11 GB for the whole netlist, and its
+final peak is not known, nor are the time and peak of the C++ compile and the length of the run.
+Start ``make gl-test`` only on a machine that has well over 11 GB free for the whole build.
 
 Top-level test with unit netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
