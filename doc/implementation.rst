@@ -778,6 +778,36 @@ clock tree synthesis and timing repair add. Slack is in ps.
      - +41.1
      - 0
      - 0
+   * - intr
+     - 74d947b
+     - 24,741
+     - 3,659.4
+     - +116.0
+     - +80.5
+     - +661.4
+     - +6.8
+     - 0
+     - 0
+   * - cpl_close (piece)
+     - 74d947b
+     - 2,374
+     - 341.9
+     - +436.1
+     - +103.6
+     - +631.6
+     - +46.7
+     - 0
+     - 0
+   * - cpl_head (piece)
+     - 74d947b
+     - 4,544
+     - 614.5
+     - +377.3
+     - +102.1
+     - +555.4
+     - +50.4
+     - 0
+     - 0
 
 The worst setup path of the host port is the combinational path from the read mover's AR request
 (``rd_hport_ar``) to the fetcher's AR ready (``hport_fetch_ar_ready``), which has 695.6 ps between
@@ -838,15 +868,22 @@ the violations left at its end.
      - 425, 26 minutes
      - 129, 8 minutes
      - 0 after 5 passes, 78 minutes in all, 7.7 GB
+   * - intr
+     - 3
+     - 8,094, 50 minutes
+     - 1,189, 32 minutes
+     - 911, 18 minutes
+     - 0 after 7 passes, 114 minutes in all, 10.6 GB
 
-Five units are routed and meet every check. The register block's layout ran beside a second
-layout, the queue contexts, whose detailed router reached 9.3 GB and was stopped in its second pass
-to leave memory to the suite. After global routing the queue contexts had +92.8 ps setup slack at
-WC and +10.1 ps hold slack at BC in the run before. The fetcher, the interrupt block and the
-function arbiter have not been started, and the units past the limit are not laid out, so
-``make pnr`` as a whole has not run and ``make pnr-report`` over every unit fails on the units that
-have no check log. The pieces of the parser, the write mover and the completion engine have been
-synthesized only (see Units in pieces), and no layout of a piece has run.
+Eight units and two pieces are routed and meet every check. The interrupt block and the function
+arbiter ran side by side on 3 threads each, beside builds and tests on the other cores. The
+interrupt block took 3 hours from synthesis to the check and peaked at 10.6 GB in the detailed
+router, and the function arbiter took 2 hours and 7.7 GB. The two completion-engine pieces of
+2,400 and 4,500 cells took 12 and 17 minutes each. The fetcher (40,839 cells) is just past the
+limit and has not been started, the read mover at its layout size has not been started, and 11
+of the 13 pieces of the parser, the write mover and the completion engine are not laid out, so
+``make pnr`` as a whole has not run and ``make pnr-report`` over every unit fails on the units
+that have no check log.
 
 Gate-level checks
 -----------------
