@@ -1035,15 +1035,26 @@ times are wall times on that loaded machine. Every command below also sets
      - 199 s
      - passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands, controller
        ready at cycle 1,890
+   * - ``make gl-test-units GL_UNITS=rd_mover``
+     - 66,986 cells and 24 macros
+     - 237 s at 1.65 GB
+     - 1,442 s at 0.67 GB
+     - 277 s
+     - passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands, controller
+       ready at cycle 1,890
 
 The netlists of all nine units were made again with ``make synth-units SYN_UNITS=<unit>`` for
 these builds, and their cells, area, macros and slacks equal the rows of commit 74d947b in the
 table of units synthesized alone.
 
-The read mover, write mover, completion engine, command parser and PRP walker have not been run at
-gate level in this test. Each has 67,000 to 107,000 cells, and at the rates above a build with any
-of them is expected to take well over an hour on the shared machine, so none of them could be built
-and run for this release. A build of the fetcher and the read mover together (107,825 cells) was
+The read mover build used the shorter cell copy described under the cell models. It found no
+netlist in its build folder and synthesized the unit first, which took about 6 minutes, and the
+netlist again equals the row of commit 74d947b in that table. Its compile started from an empty
+compiler cache and built all 404 objects. The whole command ran for 38 minutes.
+
+The write mover, completion engine, command parser and PRP walker have not been run at gate level
+in this test. Each has 74,000 to 107,000 cells and needs a build of its own, and none of them was
+built for this release. A build of the fetcher and the read mover together (107,825 cells) was
 stopped in its Verilator step after 19 minutes at 1.66 GB, when less than 3 GB was free.
 
 Reset from unknown state
