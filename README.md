@@ -75,16 +75,16 @@ through `sw/mbo_nvme_regs.h`.
 ## Release status
 
 This tree is not release 1.0. Every feature of the first three releases is in RTL and runs at the
-top level of both builds, and `make lint elab test coverage formal mutants` passes with no listed
-failing test, but five of the release checks below are not met or not checked in full.
+top level of both builds, and `make lint elab test coverage formal mutants` passes, with one new
+test listed as failing. Five of the release checks below are not met.
 
 | release check | status |
 |---|---|
-| every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met: 6 of 14 units (see the known issues) |
-| both whole builds synthesized and timed at the final RTL, setup met at WC and BC | not met: the PF build meets setup and hold at both corners at the final RTL (+173.1 ps setup at WC, +1.4 ps hold at BC); the SR-IOV build at the final RTL misses setup by 49.1 ps at WC before placement (see the known issues) and meets setup (+907.1 ps) and hold (+1.4 ps) at BC |
-| every unit meeting timing alone | not checked in full: every PF unit meets at the final RTL, and so do the arbiter, the function arbiter and the host port at SR-IOV size; the other units were last timed at SR-IOV size at earlier commits, and the write mover, fetcher and walker never |
-| the first-release test on the synthesized netlist | not met for the whole netlist (`make gl-test` was not run); passes with four of the thirteen PF units as netlists in the RTL top (`make gl-test-units`) |
-| no listed failing test | met: the list of known failing tests is empty, and the final suite run passed all 145 tests |
+| every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met: 8 of 14 units, and 2 of the 13 pieces of the three units laid out in pieces (see the known issues) |
+| both whole builds synthesized and timed at the final RTL, setup met at WC and BC | not met: the PF build meets setup and hold at both corners at the final RTL (+173.1 ps setup at WC, +1.4 ps hold at BC). The SR-IOV build at the final RTL misses setup by 49.1 ps at WC before placement (see the known issues) and meets setup (+907.1 ps) and hold (+1.4 ps) at BC |
+| every unit meeting timing alone | met: every unit meets setup and hold at both corners at the final RTL, at PF size and at SR-IOV size |
+| the first-release test on the synthesized netlist | not met for the whole netlist (`make gl-test` was killed for lack of memory in its Verilator step). It passes with nine of the thirteen PF units as netlists in the RTL top (`make gl-test-units`) |
+| no listed failing test | not met: `top_list_error_order_s1` fails on the CQE status of a list command with two list errors (see the known issues) |
 | CI within 100 minutes on 2 cores | not met after two attempts: 116.2 minutes in the second attempt (see the known issues) |
 
 ## Running the checks
