@@ -63,10 +63,10 @@ the machine cannot hold. The synthesis log is ``synth.log`` in the unit's folder
 later steps is ``flow.log``. The flow does not track the parameters, so ``make pnr-synth-<unit>``
 clears the unit's folder when they differ from those of its last run.
 The table gives the parameters that ``make pnr`` uses at this release and the unit's cells
-synthesized alone. The counts of the arbiter and the host port come from the synthesis step of
-their layout runs, those of the fetcher and the interrupt block from ``make synth-units`` at an
-earlier commit, that of the read mover from ``make pnr-synth-rd_mover`` at its layout size (67,010
-and 24 macros at PF size), and the others from ``make synth-units`` at the RTL of commit c1d7a59.
+synthesized alone. The counts come from ``make synth-units`` at the final RTL (commit 74d947b),
+at SR-IOV size for the function arbiter, except that of the read mover, which comes from
+``make pnr-synth-rd_mover`` at its layout size (66,986 and 24 macros at PF size), and that of the
+walker at its reduced size from ``make pnr-synth-prp_walk``.
 
 .. list-table:: Units and their layout parameters
    :header-rows: 1
@@ -78,28 +78,28 @@ and 24 macros at PF size), and the others from ``make synth-units`` at the RTL o
    * - regs
      - ``mbo_regs``
      - PF size
-     - 14,918 and 18 macros
+     - 15,179 and 18 macros
    * - qctx
      - ``mbo_qctx``
      - PF size
-     - 17,464 and 30 macros
+     - 17,434 and 30 macros
    * - sq_arb
      - ``mbo_sq_arb``
      - PF size
-     - 15,925
+     - 14,077
    * - sq_fetch
      - ``mbo_sq_fetch``
      - PF size
-     - 39,809 and 2 macros
+     - 40,839 and 2 macros
    * - cmd_parse
      - ``mbo_cmd_parse``
      - in three pieces at PF size (see Units in pieces)
-     - 99,471 and 129 macros
+     - 96,009 and 129 macros
    * - prp_walk
      - ``mbo_prp_walk``
      - 192 I/O tags and 16 list slots (``NUM_IO_TAGS``, ``NUM_LIST_SLOTS``), still past the limit,
        and its list block alone is past it too, so not laid out
-     - 57,400 and 6 macros at the reduced size, 106,918 and 20 macros at PF size
+     - 57,406 and 6 macros at the reduced size, 106,918 and 20 macros at PF size
    * - rd_mover
      - ``mbo_rd_mover``
      - ``NUM_TAGS`` 128, ``NUM_SLOTS`` 16, the largest powers of two under the limit, because the
@@ -108,19 +108,19 @@ and 24 macros at PF size), and the others from ``make synth-units`` at the RTL o
    * - wr_mover
      - ``mbo_wr_mover``
      - in five pieces at PF size (see Units in pieces)
-     - 74,285 and 64 macros
+     - 73,902 and 64 macros
    * - cpl
      - ``mbo_cpl``
      - in five pieces at PF size (see Units in pieces)
-     - 87,124 and 86 macros
+     - 86,605 and 86 macros
    * - intr
      - ``mbo_intr``
      - PF size
-     - 26,350 and 12 macros
+     - 25,891 and 12 macros
    * - host_port
      - ``mbo_host_port``
      - PF size
-     - 17,459
+     - 17,548
    * - ctrl
      - ``mbo_ctrl``
      - PF size
@@ -128,11 +128,11 @@ and 24 macros at PF size), and the others from ``make synth-units`` at the RTL o
    * - err_merge
      - ``mbo_err_merge``
      - as the top sets it (11 sources, 65-bit records, 32 entries)
-     - 19,120
+     - 19,154
    * - fn_arb
      - ``mbo_sq_arb_fn``
      - SR-IOV size (32 functions)
-     - 21,049
+     - 19,305
 
 Four units are past the limit at PF size and at every reduced size that their benches run: the
 parser, the PRP walker, the write mover and the completion engine. The parser, the write mover and
@@ -234,7 +234,7 @@ its queues and tags, because its list RAMs then fall under the macro threshold a
 flops (see Units in pieces).
 
 The PRP walker has a reduced size in the unit list, set through its ``NUM_IO_TAGS`` and
-``NUM_LIST_SLOTS`` parameters, but at 57,400 cells it is still past the limit, so ``make pnr``
+``NUM_LIST_SLOTS`` parameters, but at 57,406 cells it is still past the limit, so ``make pnr``
 stops it after synthesis. Most of its cells are in the list slots, so the slot count sets the size.
 Sixteen is the smallest slot count whose list cache still maps onto the 256 × 256 macros that the
 flow loads. Eight slots would give each bank 128 lines and need the 64 × 256 shape, which the
@@ -906,7 +906,8 @@ check prints a note when a file in ``rtl/`` is newer than the netlist, and you t
 
 The whole PF build is simulated, not a build with fewer queues. A build with one function and 16
 I/O queue pairs, the smallest on which the first-release test runs, had 509,317 cells and 325
-macros in the previous release, against 544,941 cells and 385 macros for the PF build in this one,
+macros in ``make synth`` of the previous release, against 548,243 cells and 385 macros for the PF
+build at the final RTL of this one (``make synth-pf``),
 because the tag, buffer and list storage does not shrink with the queue count.
 
 Cell models
@@ -1640,7 +1641,7 @@ At the final RTL two PF units have the least setup margin alone at WC. The host 
 +23.4 ps from ``ctrl_all_fn_state`` to ``cpl_ctrl_fn_idle``. Both are paths from an input to an
 output of the unit, which the 30% port budgets make tighter than they are in the build.
 
-The host port at SR-IOV size misses by 9.1 ps on one path, from the fetcher's function through the
+In an earlier run the host port at SR-IOV size missed by 9.1 ps on one path, from the fetcher's function through the
 bus master enable lookup and the read arbitration to the walker's ready output, whose net also
 selects the address of the grant. Taking the address select from a second copy of the client
 arbiter cleared the read side, but ``make synth-units SYN_BUILD=sriov SYN_UNITS=host_port`` then
