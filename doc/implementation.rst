@@ -879,7 +879,11 @@ Eight units and two pieces are routed and meet every check. The interrupt block 
 arbiter ran side by side on 3 threads each, beside builds and tests on the other cores. The
 interrupt block took 3 hours from synthesis to the check and peaked at 10.6 GB in the detailed
 router, and the function arbiter took 2 hours and 7.7 GB. The two completion-engine pieces of
-2,400 and 4,500 cells took 12 and 17 minutes each. The fetcher (40,839 cells) is just past the
+2,400 and 4,500 cells took 12 and 17 minutes each. The pick piece (``cpl_pick``) routed with 5,392
+cells and 0 DRC violations in 35 minutes, but misses setup by 9.9 ps at WC (hold +83.3 ps, and
++365.5 and +37.5 ps at BC). Its worst path runs from ``ctrl_all_fn_state`` straight through the
+piece to its ``pick_post_cq`` output, which the two port budgets leave 695.6 ps, so the cut
+needs a register on that output or the register behind it in the same piece. The fetcher (40,839 cells) is just past the
 limit and has not been started, the read mover at its layout size has not been started, and 11
 of the 13 pieces of the parser, the write mover and the completion engine are not laid out, so
 ``make pnr`` as a whole has not run and ``make pnr-report`` over every unit fails on the units
