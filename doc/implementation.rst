@@ -808,6 +808,16 @@ clock tree synthesis and timing repair add. Slack is in ps.
      - +50.4
      - 0
      - 0
+   * - wr_mover_resp (piece)
+     - 74d947b
+     - 7,288
+     - 953.6
+     - +332.9
+     - +82.0
+     - +540.1
+     - +37.2
+     - 0
+     - 0
 
 The worst setup path of the host port is the combinational path from the read mover's AR request
 (``rd_hport_ar``) to the fetcher's AR ready (``hport_fetch_ar_ready``), which has 695.6 ps between
@@ -875,16 +885,17 @@ the violations left at its end.
      - 911, 18 minutes
      - 0 after 7 passes, 114 minutes in all, 10.6 GB
 
-Eight units and two pieces are routed and meet every check. The interrupt block and the function
+Eight units and three pieces are routed and meet every check. The interrupt block and the function
 arbiter ran side by side on 3 threads each, beside builds and tests on the other cores. The
 interrupt block took 3 hours from synthesis to the check and peaked at 10.6 GB in the detailed
-router, and the function arbiter took 2 hours and 7.7 GB. The two completion-engine pieces of
-2,400 and 4,500 cells took 12 and 17 minutes each. The pick piece (``cpl_pick``) routed with 5,392
+router, and the function arbiter took 2 hours and 7.7 GB. The completion-engine pieces of 2,400
+and 4,500 cells took 12 and 17 minutes, and the write mover's response piece of 6,700 cells
+37 minutes beside another piece. The pick piece (``cpl_pick``) routed with 5,392
 cells and 0 DRC violations in 35 minutes, but misses setup by 9.9 ps at WC (hold +83.3 ps, and
 +365.5 and +37.5 ps at BC). Its worst path runs from ``ctrl_all_fn_state`` straight through the
 piece to its ``pick_post_cq`` output, which the two port budgets leave 695.6 ps, so the cut
 needs a register on that output or the register behind it in the same piece. The fetcher (40,839 cells) is just past the
-limit and has not been started, the read mover at its layout size has not been started, and 11
+limit and has not been started, the read mover at its layout size has not been started, and 10
 of the 13 pieces of the parser, the write mover and the completion engine are not laid out, so
 ``make pnr`` as a whole has not run and ``make pnr-report`` over every unit fails on the units
 that have no check log.
