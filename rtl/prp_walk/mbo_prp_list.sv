@@ -130,6 +130,7 @@ module mbo_prp_list
   logic            [SLOT_INDEX_W-1:0]              free_index;
   logic                                            free_any;
   logic            [   NUM_SLOTS-1:0]              report_request;
+  logic            [   NUM_SLOTS-1:0]              mark_request;
   logic            [   NUM_SLOTS-1:0]              report_grant;
   logic            [SLOT_INDEX_W-1:0]              report_index;
   logic                                            report_any;
@@ -414,14 +415,17 @@ module mbo_prp_list
   end
 
   // Pick releases, frees and error reports
+  // A bad entry found after the report still marks the tag, because PRP Offset Invalid takes
+  // precedence in the CQE status. The mark is sent even after a close, which holds the free.
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
+      mark_request[s] = slots[s].entry_mark_due && slots[s].reported && !slots[s].first_failed;
       release_request[s] = slots[s].active && !slots[s].killed && slots[s].first_done &&
           !slots[s].released && !kill[s] && !close_hit_s1[s];
-      free_request[s] = slots[s].active && slots[s].reads == '0 &&
+      free_request[s] = slots[s].active && slots[s].reads == '0 && !mark_request[s] &&
           !issue_busy && (slots[s].closed || (slots[s].killed && !slots[s].released));
-      report_request[s] = slots[s].active && !slots[s].killed && slots[s].handed &&
-          slots[s].error && !slots[s].reported;
+      report_request[s] = slots[s].active && (mark_request[s] || (!slots[s].killed &&
+          slots[s].handed && slots[s].error && !slots[s].reported));
     end
   end
 
@@ -487,6 +491,8 @@ module mbo_prp_list
   end
 
   // Drive the error record and the data error
+  // The record carries the earliest error found so far, and the data error is of the list kind
+  // once any bad entry was seen. A mark after the report sends the data error alone.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_valid  <= 1'b0;
@@ -495,15 +501,17 @@ module mbo_prp_list
       derr       <= '0;
     end else begin
       if (report_start) begin
-        err_valid            <= 1'b1;
-        err_record           <= '0;
-        err_record.code      <= slots[report_index].entry_error ? ERR_LIST_ENTRY : ERR_LIST_READ;
-        err_record.fn        <= slots[report_index].fn;
-        err_record.tag       <= slots[report_index].tag;
-        err_record.tag_valid <= 1'b1;
-        derr_valid           <= 1'b1;
-        derr.tag             <= slots[report_index].tag;
-        derr.kind            <= slots[report_index].entry_error ? DERR_LIST : DERR_TRANSFER;
+        if (!slots[report_index].reported) begin
+          err_valid            <= 1'b1;
+          err_record           <= '0;
+          err_record.code      <= slots[report_index].entry_error ? ERR_LIST_ENTRY : ERR_LIST_READ;
+          err_record.fn        <= slots[report_index].fn;
+          err_record.tag       <= slots[report_index].tag;
+          err_record.tag_valid <= 1'b1;
+        end
+        derr_valid <= 1'b1;
+        derr.tag   <= slots[report_index].tag;
+        derr.kind  <= slots[report_index].entry_seen ? DERR_LIST : DERR_TRANSFER;
       end else begin
         if (err_ready) begin
           err_valid <= 1'b0;
@@ -525,8 +533,10 @@ module mbo_prp_list
       for (int s = 0; s < NUM_SLOTS; s++) begin
         logic up;
         logic down;
-        up   = issue.valid && issue.slot == LIST_SLOT_W'(s);
-        down = beat.valid && beat.last && beat.slot == LIST_SLOT_W'(s);
+        logic entry_new;
+        up        = issue.valid && issue.slot == LIST_SLOT_W'(s);
+        entry_new = 1'b0;
+        down      = beat.valid && beat.last && beat.slot == LIST_SLOT_W'(s);
         if (up && !down) begin
           slots[s].reads <= slots[s].reads + 1'b1;
         end else if (down && !up) begin
@@ -560,6 +570,13 @@ module mbo_prp_list
             slots[s].error       <= 1'b1;
             slots[s].entry_error <= record_entry;
             slots[s].error_entry <= record_index;
+          end
+
+          // Note the first bad entry, which the tag's data error must carry
+          entry_new = record_entry && !slots[s].entry_seen;
+          if (entry_new) begin
+            slots[s].entry_seen     <= 1'b1;
+            slots[s].entry_mark_due <= 1'b1;
           end
           if (beat.chain_found && !beat.chain_bad) begin
             slots[s].chain_valid <= 1'b1;
@@ -643,8 +660,12 @@ module mbo_prp_list
         if (hand_hit_s1[s]) begin
           slots[s].handed <= 1'b1;
         end
+        // Keep the mark due when a bad entry arrives as the report starts with the older kind
         if (report_grant[s] && report_start) begin
           slots[s].reported <= 1'b1;
+          if (!entry_new) begin
+            slots[s].entry_mark_due <= 1'b0;
+          end
         end
         if (free_grant[s] && free_any) begin
           slots[s].active <= 1'b0;

@@ -34,6 +34,8 @@ package mbo_prp_walk_pkg;
     logic                                    first_failed;
     logic                                    error;
     logic                                    entry_error;
+    logic                                    entry_seen;
+    logic                                    entry_mark_due;
     logic                                    reported;
     logic                                    page_new;
     logic                                    chain_wait;
