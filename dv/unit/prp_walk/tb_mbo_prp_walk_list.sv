@@ -85,6 +85,7 @@ module tb_mbo_prp_walk_list
   bit                     record_due               [       TAGS];
   bit                     record_seen              [       TAGS];
   bit                     derr_seen                [       TAGS];
+  bit                     mark_due                 [       TAGS];
   bit                     record_optional          [       TAGS];
   bit                     close_early              [       TAGS];
   bit                     close_sent               [       TAGS];
@@ -138,6 +139,9 @@ module tb_mbo_prp_walk_list
   int                     model_next_entries;
   int                     hand_delay_fixed;
   bit                     directed_mode;
+  bit                     hold_on;
+  longint unsigned        hold_block;
+  int                     hold_cycles;
 
   // Coverage counts
   int                     cov_lists;
@@ -181,6 +185,7 @@ module tb_mbo_prp_walk_list
   bit                     close_taken;
   bit                     register_pending;
   mbo_prp_reg_t           register_entry;
+  int                     cov_marks;
 
   function automatic logic [63:0] read_qword(input longint unsigned qword);
     if (memory.exists(qword)) return memory[qword];
@@ -862,7 +867,11 @@ module tb_mbo_prp_walk_list
   task automatic check_derr();
     int tag;
     tag = int'(walk_cpl_derr.tag);
-    if (tag >= TAGS || !(record_due[tag] || record_optional[tag]) || derr_seen[tag] ||
+    if (tag < TAGS && mark_due[tag] && derr_seen[tag] && record_seen[tag] &&
+        walk_cpl_derr.kind == DERR_LIST) begin
+      mark_due[tag] = 1'b0;
+      cov_marks++;
+    end else if (tag >= TAGS || !(record_due[tag] || record_optional[tag]) || derr_seen[tag] ||
         walk_cpl_derr.kind != (entry_kind[tag] ? DERR_LIST : DERR_TRANSFER)) begin
       $display("ERROR cycle %0d unexpected data error kind %0d tag %0d", cycle, walk_cpl_derr.kind,
                tag);
@@ -948,6 +957,7 @@ module tb_mbo_prp_walk_list
     read.order = read_order++;
     read.ready = cycle + (timing_mode ? HOST_LATENCY :
                           host_latency_min + pick(host_latency_max - host_latency_min + 1));
+    if (hold_on && (walk_hport_ar.addr >> 9) == hold_block) read.ready += hold_cycles;
     if (id >= 0 && id < ID_WALK_NUM) begin
       host_reads[id].push_back(read);
     end
@@ -1136,6 +1146,7 @@ module tb_mbo_prp_walk_list
     close_sent[tag]      = 1'b0;
     disabled[tag]        = 1'b0;
     record_optional[tag] = 1'b0;
+    mark_due[tag]        = 1'b0;
     slot_of[tag]         = 0;
     fn_of[tag]           = fn;
     mps_of[tag]          = mps;
@@ -1257,6 +1268,62 @@ module tb_mbo_prp_walk_list
              name, release_cycle[tag], hand_cycle[tag], record_seen[tag]);
   endtask
 
+  // Mark a tag again for a bad entry found after its read error was reported
+  // The list starts at slot 256 of a 4 KiB list page. The chain line fails and returns first,
+  // and entry 150 is not page aligned in a group held for 5,000 cycles. The record stays a
+  // read error, the data stops at entry 150, and a second data error of the list kind follows.
+  task automatic error_order_case();
+    longint unsigned chain_qword;
+    longint unsigned entry_qword;
+    int              tag;
+    int              length;
+    int              waited;
+    $display("tb_mbo_prp_walk_list: read error reported before an earlier bad entry");
+    tag    = tag_pool[1];
+    length = 384 * 4096;
+    open_directed(tag, 2, 0, length, 0);
+    record_seen[tag] = 1'b0;
+    derr_seen[tag]   = 1'b0;
+    directed_mode    = 1'b1;
+    build_list(tag, 256, ERR_MODE_NONE);
+    directed_mode = 1'b0;
+
+    // Fail the chain line and misalign entry 150
+    chain_qword = (prp2_of[tag] >> 3) | 64'h1FF;
+    entry_qword = (prp2_of[tag] >> 3) + 150;
+    poisoned[chain_qword>>2] = 1'b1;
+    memory[entry_qword] = memory[entry_qword] | 64'h200;
+    hold_block = entry_qword >> 6;
+    hold_cycles = 5000;
+    hold_on = 1'b1;
+    error_index[tag] = 150;
+    entry_kind[tag] = 1'b0;
+    first_failed[tag] = 1'b0;
+    record_due[tag] = 1'b1;
+    mark_due[tag] = 1'b1;
+    register_directed(tag);
+
+    // Read the whole transfer and wait for the mark
+    while (!released[tag]) drive_cycle(1'b0);
+    while (!handed[tag]) drive_cycle(1'b0);
+    consume_transfer(tag, 2);
+    hold_on = 1'b0;
+    waited  = 0;
+    while ((!record_seen[tag] || !derr_seen[tag] || mark_due[tag]) && waited < 1000) begin
+      drive_cycle(1'b0);
+      waited++;
+    end
+    if (!record_seen[tag] || !derr_seen[tag] || mark_due[tag]) begin
+      $display("ERROR error order: tag %0d record %0d data error %0d list mark due %0d", tag,
+               record_seen[tag], derr_seen[tag], mark_due[tag]);
+      errors++;
+    end
+    close_request = tag;
+    while (slot_state[0] != SLOT_FREE) drive_cycle(1'b0);
+    $display("tb_mbo_prp_walk_list: error order, record seen %0d, list marks %0d",
+             record_seen[tag], cov_marks);
+  endtask
+
   // Measure the consumer wait around a short list group
   // The wait is the longest answer time of the transfer less its shortest, so the fixed
   // pipeline delay cancels. The group sizes come from the bench's own list layout.
@@ -1317,6 +1384,7 @@ module tb_mbo_prp_walk_list
     register_pending     = 1'b0;
     hand_delay_fixed     = -1;
     directed_mode        = 1'b0;
+    hold_on              = 1'b0;
     stop_close_tag       = -1;
     reset_walker();
     repeat (3) @(posedge clk);
@@ -1407,6 +1475,9 @@ module tb_mbo_prp_walk_list
     late_hand_case("read error on the group ending at the chain slot", 1'b0);
     late_hand_case("chain pointer with bits 2:0 of 4", 1'b1);
 
+    // Mark a bad entry that returns after the report
+    error_order_case();
+
     // Measure list waits with a steady consumer
     $display("tb_mbo_prp_walk_list: steady consumer at %0d cycles host latency", HOST_LATENCY);
     timing_mode = 1'b1;
@@ -1472,7 +1543,7 @@ module tb_mbo_prp_walk_list
                  cov_records_late < 3 || cov_disables < 10 || cov_disable_in_flight < 3 ||
                  cov_close_in_flight < 5 || cov_closed_after_disable < 10 || cov_interleave < 40 ||
                  cov_closed_after_enable < 10 || cov_stops < 20 || cov_stop_refused < 5 ||
-                 cov_reorder < 100 || cov_page_size[4] < 10);
+                 cov_reorder < 100 || cov_page_size[4] < 10 || cov_marks != 1);
   end
 
   /* verilator lint_on UNUSEDSIGNAL */
