@@ -199,7 +199,22 @@ def prove(root, copy, work, status):
     return False, f"eqy did not prove it (log {log})"
 
 
+# Run one mutant and drop its copy
+# Only the logs stay, because 30 copies with their bench builds fill several gigabytes. A copy
+# that cannot be written counts as an error of that mutant.
 def mutate(args, root, row):
+    work = args.build / row["id"]
+    try:
+        return mutate_copy(args, root, row)
+    except OSError as problem:
+        return row, "error", f"copy or log failed ({problem})", 0
+    finally:
+        if not args.keep_copies:
+            for folder in (work / "src", work / "build"):
+                shutil.rmtree(folder, ignore_errors=True)
+
+
+def mutate_copy(args, root, row):
     work = args.build / row["id"]
     copy = work / "src"
     build = work / "build"
@@ -332,6 +347,7 @@ def main():
     parser.add_argument("--durations", type=Path)
     parser.add_argument("--mutant-durations", type=Path)
     parser.add_argument("--suite-logs", type=Path)
+    parser.add_argument("--keep-copies", action="store_true")
     args = parser.parse_args()
     root = args.root.resolve()
     args.build = args.build.resolve()
