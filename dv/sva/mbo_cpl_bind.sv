@@ -167,7 +167,7 @@ bind mbo_cpl_cq mbo_cpl_park_sva #(
     .cq_head_gq       (qctx_cpl_cq_head_gq),
     .cq_deleted_valid (qctx_cpl_cq_deleted_valid),
     .cq_deleted_gq    (qctx_cpl_cq_deleted_gq),
-    .pick             (pick),
+    .pick             (u_pick.pick),
     .pick_select      (u_pick.pick_select),
     .eligible         (u_pick.eligible)
 );

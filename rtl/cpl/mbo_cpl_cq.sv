@@ -168,8 +168,6 @@ module mbo_cpl_cq
   // Pick a CQ to post its list head
   // ------------------------------------------------------------------
 
-  logic                    pick;
-  logic [        CQ_W-1:0] pick_cq;
   logic                    post_valid_s3;
   logic [        CQ_W-1:0] post_cq_s3;
   logic [       TAG_W-1:0] post_tag_s3;
@@ -203,8 +201,8 @@ module mbo_cpl_cq
       .qctx_cpl_cq_head_gq      (qctx_cpl_cq_head_gq),
       .qctx_cpl_cq_deleted_valid(qctx_cpl_cq_deleted_valid),
       .qctx_cpl_cq_deleted_gq   (qctx_cpl_cq_deleted_gq),
-      .pick_post_valid          (pick),
-      .pick_post_cq             (pick_cq),
+      .pick_post_valid_s1       (pick_valid_s1),
+      .pick_post_cq_s1          (pick_cq_s1),
       .pick_all_fn_list_active  (fn_list_active)
   );
 
@@ -215,8 +213,6 @@ module mbo_cpl_cq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pick_valid_s1    <= 1'b0;
-      pick_cq_s1       <= '0;
       read_valid_s2    <= 1'b0;
       read_cq_s2       <= '0;
       read_tag_s2      <= '0;
@@ -226,12 +222,8 @@ module mbo_cpl_cq
       derr_list_s3     <= 1'b0;
       derr_transfer_s3 <= 1'b0;
     end else begin
-      pick_valid_s1 <= pick;
       read_valid_s2 <= pick_valid_s1;
       post_valid_s3 <= read_valid_s2;
-      if (pick) begin
-        pick_cq_s1 <= pick_cq;
-      end
       if (pick_valid_s1) begin
         read_cq_s2  <= pick_cq_s1;
         read_tag_s2 <= pick_head_tag_s1;

@@ -30,9 +30,9 @@ module mbo_cpl_cq_pick
     input logic            qctx_cpl_cq_deleted_valid,
     input logic [GQ_W-1:0] qctx_cpl_cq_deleted_gq,
 
-    // Pick
-    output logic                 pick_post_valid,
-    output logic [     CQ_W-1:0] pick_post_cq,
+    // Registered pick
+    output logic                 pick_post_valid_s1,
+    output logic [     CQ_W-1:0] pick_post_cq_s1,
     output logic [MAX_FUNCS-1:0] pick_all_fn_list_active
 );
 
@@ -67,6 +67,8 @@ module mbo_cpl_cq_pick
   logic [      CQ_W-1:0] pick_cq;
   logic                  pick;
   logic                  post_credit;
+  logic [ NUM_FUNCS-1:0] fn_moving;
+  logic [ NUM_FUNCS-1:0] fn_kicked;
 
   assign list_nonempty = list_pick_nonempty;
   assign cq_dropping   = list_pick_dropping;
@@ -183,17 +185,39 @@ module mbo_cpl_cq_pick
   end
 
   // Report CQs that still move completions of each function
+  // The disabling bit gates the kicked lists after the OR over the function's CQs, because the
+  // bit is shared by all of them and arrives late through its fan-out.
   always_comb begin
-    pick_all_fn_list_active = '0;
+    fn_moving = '0;
+    fn_kicked = '0;
     for (int c = 0; c < NUM_QUEUES; c++) begin
-      if (cq_busy[c] || (list_nonempty[c] &&
-          (!cq_blocked[c] || cq_dropping[c] || (cq_kick[c] && !cq_disabling[c])))) begin
-        pick_all_fn_list_active[c/QUEUES_PER_FUNC] = 1'b1;
+      if (cq_busy[c] || (list_nonempty[c] && (!cq_blocked[c] || cq_dropping[c]))) begin
+        fn_moving[c/QUEUES_PER_FUNC] = 1'b1;
       end
+      if (list_nonempty[c] && cq_kick[c]) begin
+        fn_kicked[c/QUEUES_PER_FUNC] = 1'b1;
+      end
+    end
+
+    pick_all_fn_list_active = '0;
+    for (int f = 0; f < NUM_FUNCS; f++) begin
+      pick_all_fn_list_active[f] = fn_moving[f] || (fn_kicked[f] && !ctrl_all_fn_state[f].disabling);
     end
   end
 
-  assign pick_post_valid = pick;
-  assign pick_post_cq    = pick_cq;
+  // Register the pick for the list head read
+  // The flops sit here rather than in the CQ engine so that no path runs from a pick input
+  // straight to a pick output.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_post_valid_s1 <= 1'b0;
+      pick_post_cq_s1    <= '0;
+    end else begin
+      pick_post_valid_s1 <= pick;
+      if (pick) begin
+        pick_post_cq_s1 <= pick_cq;
+      end
+    end
+  end
 
 endmodule
