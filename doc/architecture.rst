@@ -767,7 +767,7 @@ instantiates the other parts of the engine. The types they exchange are in ``mbo
      - per-CQ lists, link RAM, SQ head RAM and the drop tracking of deleted CQs
    * - ``mbo_cpl_cq_pick``
      - ``u_cq.u_pick``
-     - eligible bits, busy, blocked and kick flags, two-level pick
+     - eligible bits, busy, blocked and kick flags, two-level pick, pick register
    * - ``mbo_cpl_cq_ids``
      - ``u_cq.u_ids``
      - CQE write IDs, B responses and the CQ side retire register

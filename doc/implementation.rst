@@ -554,8 +554,8 @@ macros. The cells outside the pieces come from the hierarchy tables above.
      - +49.8
    * - cpl_pick
      - ``mbo_cpl_cq_pick``, ``NUM_FUNCS`` 1, ``IOQ_PER_FUNC`` 128
-     - 4,519
-     - +25.3
+     - 4,742
+     - +155.8
      - +37.2
    * - cpl_close
      - ``mbo_cpl_close``
@@ -574,12 +574,15 @@ write mover's request block misses setup by 161.4 ps at WC, from the walker's re
 857 ps against the 695.6 ps of an input-to-output path. In the unit it ends at the W queue, a flop,
 and has 1,217 ps, so the miss comes from the cut between the pieces. It needs a register on
 ``desc_in`` in the RTL, or the W queue inside the request block, before the piece can be laid out.
-The CQ pick has the least margin of the others (+25.3 ps, from the function state through the
-arbiter to ``pick_post_cq``). The worst paths of the list, the data error flags and the tag block
+The CQ pick registers the CQ it picks (``pick_post_valid_s1`` and ``pick_post_cq_s1``) inside the
+piece, so no path runs from the function state through its arbiters to an output. It had +25.3 ps
+when that register sat in the CQ engine. Its worst path now runs from ``list_pick_dropping``
+through the OR of the per-function activity to ``pick_all_fn_list_active``, where the disabling
+bit is applied once per function after the OR. The worst paths of the list, the data error flags and the tag block
 also run from an input to an output (a CQ index or tag selecting one row of flops), and the list's
-``list_post_sq_head`` output comes straight from the read of its RAM macro. The list and the pick
-form a loop inside one cycle in the unit (the pick's CQ selects a list head and the head returns
-to the pick), which the piece runs time as two separate halves. The realigner holds only +7.5 ps
+``list_post_sq_head`` output comes straight from the read of its RAM macro. The registered CQ of
+the pick selects a list head in the list piece, and the head tag is registered in the CQ engine.
+The realigner holds only +7.5 ps
 at BC before clock tree synthesis, and the tag block carries 100 of the parser's 129 macros, more
 than any layout of this project has placed so far.
 
@@ -894,7 +897,8 @@ and 4,500 cells took 12 and 17 minutes, and the write mover's response piece of 
 cells and 0 DRC violations in 35 minutes, but misses setup by 9.9 ps at WC (hold +83.3 ps, and
 +365.5 and +37.5 ps at BC). Its worst path runs from ``ctrl_all_fn_state`` straight through the
 piece to its ``pick_post_cq`` output, which the two port budgets leave 695.6 ps, so the cut
-needs a register on that output or the register behind it in the same piece. The fetcher (40,839 cells) is just past the
+needs a register on that output or the register behind it in the same piece. The register behind
+it has since moved into the piece, and the piece has not been laid out again at that RTL. The fetcher (40,839 cells) is just past the
 limit and has not been started, the read mover at its layout size has not been started, and 10
 of the 13 pieces of the parser, the write mover and the completion engine are not laid out, so
 ``make pnr`` as a whole has not run and ``make pnr-report`` over every unit fails on the units
