@@ -1345,6 +1345,16 @@ no size parameter, so its PF row also stands for the SR-IOV build.
      - +79.1
      - +386.9
      - +14.1
+   * - cpl
+     - PF
+     - fb6f51a
+     - 86,611
+     - 11,669.7
+     - 86
+     - +219.0
+     - +78.6
+     - +472.6
+     - +14.2
    * - intr
      - PF
      - 74d947b
@@ -1655,10 +1665,13 @@ by 59.4 ps at WC, with its worst path from ``parse_arb_entry_done_valid`` into t
 limit register (``io_limit_s1``). At PF size it meets setup by 272.7 ps at WC at the final RTL,
 with 14,077 cells.
 
-At the final RTL two PF units have the least setup margin alone at WC. The host port has
+At commit 74d947b two PF units had the least setup margin alone at WC. The host port has
 +19.4 ps from the interrupt block's AW request to ``hport_cpl_aw_ready``, and the completion engine
-+23.4 ps from ``ctrl_all_fn_state`` to ``cpl_ctrl_fn_idle``. Both are paths from an input to an
-output of the unit, which the 30% port budgets make tighter than they are in the build.
+had +23.4 ps from ``ctrl_all_fn_state`` to ``cpl_ctrl_fn_idle``. Both are paths from an input to an
+output of the unit, which the 30% port budgets make tighter than they are in the build. The CQ
+pick now applies the disabling bit to its per-function activity after the OR over the function's
+CQs, and the completion engine then has +219.0 ps at WC (commit fb6f51a), with its worst path
+from ``ctrl_all_fn_state`` to ``cpl_qctx_post_valid``.
 
 In an earlier run the host port at SR-IOV size missed by 9.1 ps on one path, from the fetcher's function through the
 bus master enable lookup and the read arbitration to the walker's ready output, whose net also
