@@ -19,14 +19,21 @@ bind mbo_wr_mover mbo_wr_mover_sva #(
     .ctx_tag_bits           (ctx_tag_bits),
     .ctx_used               (ctx_used),
     .wr_cpl_drain_done_valid(wr_cpl_drain_done_valid),
-    .walk_issue             (walk_issue),
-    .walk_issue_ctx         (CONTEXTS'(1) << walk_issue_ctx),
-    .ctx_walking            (ctx_walking),
-    .walk_ctx_ready         (walk_ctx_ready),
     .desc_push              (desc_push),
-    .desc_in_ready          (desc_in_ready),
-    .req_err_push           (req_err_push),
-    .req_err_in_ready       (req_err_in_ready)
+    .desc_in_ready          (desc_in_ready)
+);
+
+bind mbo_wr_req mbo_wr_req_sva #(
+    .CONTEXTS(CONTEXTS)
+) u_mbo_wr_req_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .walk_issue      (walk_issue),
+    .walk_issue_ctx  (CONTEXTS'(1) << sel),
+    .ctx_walking     (ctx_walking),
+    .walk_ctx_ready  (walk_ctx_ready),
+    .req_err_push    (req_err_push),
+    .req_err_in_ready(req_err_in_ready)
 );
 
 bind mbo_wr_mover mbo_vr_sva #(

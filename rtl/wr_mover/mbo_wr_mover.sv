@@ -80,10 +80,7 @@ module mbo_wr_mover
   logic         [CONTEXTS-1:0]              drop_grant;
   logic                                     drop_record;
   logic                                     desc_push;
-  // The queue input is seen here only by the context counts and the checker.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wr_desc_t                                 desc_in;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [   CTX_W-1:0]              desc_push_ctx;
   logic                                     desc_out_valid;
   logic                                     desc_out_ready;
   wr_desc_t                                 desc_out;
@@ -99,13 +96,8 @@ module mbo_wr_mover
   // These are read only by the checker and the unit bench.
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                     desc_in_ready;
-  logic                                     req_err_push;
-  logic                                     req_err_in_ready;
   logic                                     evict;
   logic                                     walk_wait;
-  logic                                     walk_issue;
-  logic         [   CTX_W-1:0]              walk_issue_ctx;
-  logic                                     walk_ctx_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                     wq_in_valid;
   logic                                     wq_in_ready;
@@ -157,7 +149,7 @@ module mbo_wr_mover
       .drop_grant     (drop_grant),
       .drop_record    (drop_record),
       .desc_push      (desc_push),
-      .desc_push_ctx  (desc_in.ctx[CTX_W-1:0]),
+      .desc_push_ctx  (desc_push_ctx),
       .desc_pop       (desc_out_ready),
       .desc_pop_ctx   (desc_out.ctx[CTX_W-1:0]),
       .release_valid  (wq_out_ready),
@@ -198,22 +190,17 @@ module mbo_wr_mover
       .walk_wr_rsp_valid (walk_wr_rsp_valid),
       .walk_wr_rsp       (walk_wr_rsp),
       .desc_push         (desc_push),
-      .desc_in           (desc_in),
+      .desc_push_ctx     (desc_push_ctx),
       .desc_in_ready     (desc_in_ready),
       .desc_out_valid    (desc_out_valid),
       .desc_out_ready    (desc_out_ready),
       .desc_out          (desc_out),
-      .req_err_push      (req_err_push),
-      .req_err_in_ready  (req_err_in_ready),
       .req_err_out_valid (req_err_out_valid),
       .req_err_out_ready (req_err_out_ready),
       .req_err_out       (req_err_out),
       .drain_finish_valid(drain_finish_valid),
       .drain_finish      (drain_finish),
-      .walk_wait         (walk_wait),
-      .walk_issue        (walk_issue),
-      .walk_issue_ctx    (walk_issue_ctx),
-      .walk_ctx_ready    (walk_ctx_ready)
+      .walk_wait         (walk_wait)
   );
 
   // Issue a write with the lowest free ID

@@ -39,16 +39,14 @@ module mbo_wr_req
     input  mbo_chunk_rsp_t walk_wr_rsp,
 
     // Descriptor queue
-    output logic     desc_push,
-    output wr_desc_t desc_in,
-    output logic     desc_in_ready,
-    output logic     desc_out_valid,
-    input  logic     desc_out_ready,
-    output wr_desc_t desc_out,
+    output logic                 desc_push,
+    output logic     [CTX_W-1:0] desc_push_ctx,
+    output logic                 desc_in_ready,
+    output logic                 desc_out_valid,
+    input  logic                 desc_out_ready,
+    output wr_desc_t             desc_out,
 
     // Error records
-    output logic         req_err_push,
-    output logic         req_err_in_ready,
     output logic         req_err_out_valid,
     input  logic         req_err_out_ready,
     output mbo_err_rec_t req_err_out,
@@ -58,10 +56,7 @@ module mbo_wr_req
     input mbo_tag_t drain_finish,
 
     // Checker view
-    output logic walk_wait,
-    output logic walk_issue,
-    output logic [CTX_W-1:0] walk_issue_ctx,
-    output logic walk_ctx_ready
+    output logic walk_wait
 );
 
   localparam int TAGS = num_tags_of(NUM_FUNCS);
@@ -75,6 +70,70 @@ module mbo_wr_req
   localparam int ERR_COUNT_W = $clog2(ERR_DEPTH + 1);
   localparam int ROOM_W = $clog2(DESC_DEPTH + ERR_DEPTH + WALK_DEPTH + 1);
   localparam int SPAN_W = CHUNK_W + 1;
+  localparam int PICK_W = 1 << CTX_W;
+  localparam int REQ_SUM_W = RING_W + 1 + LANE_W;
+  localparam int ROUND_UP_BYTES = HBEAT_BYTES - 4;
+
+  // OR all lower bits in log2(CONTEXTS) levels
+  function automatic logic [CONTEXTS-1:0] any_below(input logic [CONTEXTS-1:0] bits);
+    logic [CONTEXTS-1:0] below;
+    below = bits << 1;
+    for (int span = 1; span < CONTEXTS; span = span * 2) begin
+      below = below | (below << span);
+    end
+    return below;
+  endfunction
+
+  // Keep the lowest request
+  function automatic logic [CONTEXTS-1:0] lowest(input logic [CONTEXTS-1:0] requests);
+    return requests & ~any_below(requests);
+  endfunction
+
+  // Encode a one-hot vector
+  function automatic logic [CTX_W-1:0] encode(input logic [CONTEXTS-1:0] onehot);
+    logic [CTX_W-1:0] index;
+    index = '0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (onehot[c]) begin
+        index = index | CTX_W'(c);
+      end
+    end
+    return index;
+  endfunction
+
+  // Find the index of the lowest request in a tree of pairs
+  // Without a request the index is of no use, so it is left as the tree gives it.
+  function automatic logic [CTX_W-1:0] lowest_index(input logic [CONTEXTS-1:0] requests);
+    logic [PICK_W-1:0]            valid;
+    logic [PICK_W-1:0][CTX_W-1:0] index;
+    valid = PICK_W'(requests);
+    for (int c = 0; c < PICK_W; c++) begin
+      index[c] = CTX_W'(c);
+    end
+    for (int width = PICK_W / 2; width >= 1; width = width / 2) begin
+      for (int i = 0; i < width; i++) begin
+        index[i] = valid[2*i] ? index[2*i] : index[2*i+1];
+        valid[i] = valid[2*i] | valid[2*i+1];
+      end
+    end
+    return index[0];
+  endfunction
+
+  // Tell whether the lowest request is one of the marked contexts, in a tree of pairs
+  function automatic logic lowest_marked(input logic [CONTEXTS-1:0] requests,
+                                         input logic [CONTEXTS-1:0] marks);
+    logic [PICK_W-1:0] valid;
+    logic [PICK_W-1:0] hit;
+    valid = PICK_W'(requests);
+    hit   = PICK_W'(requests & marks);
+    for (int width = PICK_W / 2; width >= 1; width = width / 2) begin
+      for (int i = 0; i < width; i++) begin
+        hit[i]   = valid[2*i] ? hit[2*i] : hit[2*i+1];
+        valid[i] = valid[2*i] | valid[2*i+1];
+      end
+    end
+    return hit[0];
+  endfunction
 
   logic                              walk_req_valid_q;
   mbo_chunk_req_t                    walk_req_q;
@@ -85,12 +144,23 @@ module mbo_wr_req
   logic           [ ERR_COUNT_W-1:0] req_err_count;
   logic                              engine_room;
   logic                              walk_room;
-  logic                              drop_room;
-  logic           [    CONTEXTS-1:0] engine_req;
-  // Any grant is seen in the grant vector itself.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                              sel_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [    CONTEXTS-1:0] walk_candidates;
+  logic           [    CONTEXTS-1:0] drop_candidates;
+  logic           [    CONTEXTS-1:0] priority_mask;
+  logic           [    CONTEXTS-1:0] requests_all;
+  logic           [    CONTEXTS-1:0] masked_all;
+  logic           [    CONTEXTS-1:0] masked_walk;
+  logic           [    CONTEXTS-1:0] upper_all;
+  logic           [    CONTEXTS-1:0] first_all;
+  logic                              wrap_all;
+  logic           [    CONTEXTS-1:0] grant_all;
+  logic           [    CONTEXTS-1:0] grant_walk;
+  logic           [    CONTEXTS-1:0] drop_grant_all;
+  logic                              drop_push_all;
+  logic                              record_all;
+  logic                              record_walk;
+  logic           [       CTX_W-1:0] sel_all;
+  logic           [    CONTEXTS-1:0] ctx_record;
   logic           [    CONTEXTS-1:0] sel_grant;
   logic           [       CTX_W-1:0] sel;
   logic                              drop_push;
@@ -101,11 +171,16 @@ module mbo_wr_req
   logic           [     CHUNK_W-1:0] sel_max_bytes;
   mbo_err_rec_t                      req_err_in;
   logic           [        TAGS-1:0] tag_finished;
+  wr_desc_t                          desc_in;
+  logic                              walk_issue;
+  logic                              walk_ctx_ready;
+  logic                              req_err_push;
+  // Pushes are guarded by the room count, so the ready is seen only by the checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                              req_err_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Cursor arithmetic of a response
-  logic           [      SPAN_W-1:0] rsp_total;
-  logic           [        RING_W:0] rsp_adv_beats;
-  logic           [        RING_W:0] rsp_end_beats;
   logic           [      SPAN_W-1:0] rsp_span_m1;
 
   // Reserve queue room for every answer still owed
@@ -115,22 +190,31 @@ module mbo_wr_req
   assign engine_room = ROOM_W'(desc_count) + ROOM_W'(walk_owed) < ROOM_W'(DESC_DEPTH) &&
       ROOM_W'(req_err_count) + ROOM_W'(walk_owed) < ROOM_W'(ERR_DEPTH);
   assign walk_room = engine_room && !walk_req_valid_q && walk_ctx_ready;
-  assign drop_room = engine_room && !walk_wr_rsp_valid;
-  assign engine_req  = (ctx_want_walk & ~ctx_walking & {CONTEXTS{walk_room}}) |
-      (ctx_want_drop & {CONTEXTS{drop_room}});
+  assign walk_candidates = ctx_want_walk & ~ctx_walking & {CONTEXTS{walk_room}};
+  assign drop_candidates = ctx_want_drop & {CONTEXTS{engine_room}};
 
   // Serve the contexts in turn
-  mbo_rr_arb #(
-      .N(CONTEXTS)
-  ) u_engine_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (engine_req),
-      .advance    (1'b1),
-      .grant      (sel_grant),
-      .grant_index(sel),
-      .grant_valid(sel_valid)
-  );
+  // A walker answer holds back the drops of its cycle, and it arrives late. Arbitrate with and
+  // without the drops from the same pointer and let the answer valid pick one at the end.
+  assign requests_all = walk_candidates | drop_candidates;
+  assign masked_all = requests_all & priority_mask;
+  assign masked_walk = walk_candidates & priority_mask;
+  assign upper_all = lowest(masked_all);
+  assign first_all = lowest(requests_all);
+  assign wrap_all = masked_all == '0;
+  assign grant_all = wrap_all ? first_all : upper_all;
+  assign grant_walk = masked_walk != '0 ? lowest(masked_walk) : lowest(walk_candidates);
+  assign sel_grant = walk_wr_rsp_valid ? grant_walk : grant_all;
+  assign sel = walk_wr_rsp_valid ? encode(grant_walk) : sel_all;
+
+  // Point just past the granted context
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      priority_mask <= '1;
+    end else if (sel_grant != '0) begin
+      priority_mask <= any_below(sel_grant);
+    end
+  end
 
   // Select the granted context one-hot, because the encoded index comes too late for a mux
   always_comb begin
@@ -142,10 +226,39 @@ module mbo_wr_req
     end
   end
 
-  assign walk_issue = (sel_grant & ctx_want_walk) != '0;
-  assign drop_grant = sel_grant & ~ctx_want_walk;
-  assign drop_push = drop_grant != '0;
-  assign drop_record = sel_ctx.mode == MODE_FINISHED && !sel_ctx.excess_sent;
+  // Mark the contexts whose drop reports bytes past the length
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      ctx_record[c] = ctx_state[c].mode == MODE_FINISHED && !ctx_state[c].excess_sent;
+    end
+  end
+
+  // Decode the grant for the context block
+  // These outputs go straight to the context block, so each is decoded from both halves of
+  // the arbitration before the wrap and the answer valid select it. Only walk requests remain
+  // while an answer is taken.
+  always_comb begin
+    if (wrap_all) begin
+      sel_all       = lowest_index(requests_all);
+      drop_push_all = lowest_marked(requests_all, ~ctx_want_walk);
+      record_all    = lowest_marked(requests_all, ctx_record);
+    end else begin
+      sel_all       = lowest_index(masked_all);
+      drop_push_all = lowest_marked(masked_all, ~ctx_want_walk);
+      record_all    = lowest_marked(masked_all, ctx_record);
+    end
+    if (masked_walk == '0) begin
+      record_walk = lowest_marked(walk_candidates, ctx_record);
+    end else begin
+      record_walk = lowest_marked(masked_walk, ctx_record);
+    end
+  end
+
+  assign drop_grant_all = grant_all & ~ctx_want_walk;
+  assign walk_issue = walk_wr_rsp_valid ? walk_candidates != '0 : (grant_all & ctx_want_walk) != '0;
+  assign drop_grant = walk_wr_rsp_valid ? '0 : drop_grant_all;
+  assign drop_push = !walk_wr_rsp_valid && drop_push_all;
+  assign drop_record = walk_wr_rsp_valid ? record_walk : record_all;
 
   // Take the cursor of the answered context from its request slot
   // A context's cursor does not move while its request is in flight.
@@ -155,20 +268,23 @@ module mbo_wr_req
   assign rsp_ctx = walk_head.ctx[CTX_W-1:0];
   assign rsp_fn = walk_wr_rsp.fn;
 
-  assign rsp_total = SPAN_W'({walk_head.dword, 2'b00}) + SPAN_W'(walk_wr_rsp.length);
-  assign rsp_adv_beats = (RING_W + 1)'(rsp_total >> LANE_W);
-  assign rsp_new_dword = walk_wr_rsp.last ? '0 : rsp_total[LANE_W-1:2];
-  assign rsp_end_beats = rsp_adv_beats +
-      (RING_W + 1)'(walk_wr_rsp.last && rsp_total[LANE_W-1:2] != '0);
-  assign rsp_req_next = walk_head.req + rsp_end_beats;
+  assign rsp_new_dword = walk_wr_rsp.last ? '0 : walk_head.dword + walk_wr_rsp.length[LANE_W-1:2];
+
+  // Add the cursor, the chunk and the round-up of a last chunk in one sum
+  // The 28 bytes added to a last chunk carry into the next beat once the chunk ends past the
+  // first dword of a beat.
+  assign rsp_req_next = (RING_W + 1)'((REQ_SUM_W'({walk_head.req, {LANE_W{1'b0}}}) +
+      REQ_SUM_W'({walk_head.dword, 2'b00}) + REQ_SUM_W'(walk_wr_rsp.length) +
+      REQ_SUM_W'(walk_wr_rsp.last ? ROUND_UP_BYTES : 0)) >> LANE_W);
   assign rsp_span_m1 = SPAN_W'(walk_wr_rsp.addr[LANE_W-1:0]) + SPAN_W'(walk_wr_rsp.length) - 1'b1;
 
   // Build the descriptor for a translated chunk or a dropped stretch
+  assign desc_push = walk_wr_rsp_valid ? walk_wait && rsp_ok : drop_push_all;
+
+  // The queue takes the descriptor only with desc_push, so a drop needs no select of its own.
   always_comb begin
-    desc_push = 1'b0;
-    desc_in   = '0;
+    desc_in = '0;
     if (rsp_take && rsp_ok) begin
-      desc_push           = 1'b1;
       desc_in.write       = 1'b1;
       desc_in.tag         = walk_head.tag;
       desc_in.fn          = walk_wr_rsp.fn;
@@ -179,8 +295,7 @@ module mbo_wr_req
       desc_in.beats_m1    = OUT_BEATS_W'(rsp_span_m1 >> LANE_W);
       desc_in.last_lane   = rsp_span_m1[LANE_W-1:0];
       desc_in.free_to     = rsp_req_next;
-    end else if (drop_push) begin
-      desc_push       = 1'b1;
+    end else begin
       desc_in.tag     = sel_ctx.tag;
       desc_in.ctx     = WR_CTX_W'(sel);
       desc_in.free_to = sel_ctx.write;
@@ -257,8 +372,6 @@ module mbo_wr_req
       .count    (walk_owed)
   );
 
-  assign walk_issue_ctx = sel;
-
   // Mark contexts with a request in flight
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -273,6 +386,11 @@ module mbo_wr_req
       end
     end
   end
+
+  // Give the context of a pushed descriptor
+  // The context block reads this index only with desc_push, so it carries the answered or the
+  // granted context without waiting for the push decode.
+  assign desc_push_ctx = walk_wr_rsp_valid ? walk_head.ctx[CTX_W-1:0] : sel_all;
 
   // Descriptor and record queues
   mbo_fifo #(

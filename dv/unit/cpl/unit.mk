@@ -47,6 +47,7 @@ tb_mbo_cpl_wr_SRCS := \
 	$(CPL_ROOT)/dv/sva/mbo_err_merge_sva.sv \
 	$(CPL_ROOT)/dv/sva/mbo_common_bind.sv \
 	$(CPL_ROOT)/dv/sva/mbo_wr_mover_sva.sv \
+	$(CPL_ROOT)/dv/sva/mbo_wr_req_sva.sv \
 	$(CPL_ROOT)/dv/sva/mbo_wr_mover_bind.sv \
 	$(CPL_SVA_SRCS) \
 	$(CPL_UNIT_DIR)/tb_mbo_cpl_wr.sv

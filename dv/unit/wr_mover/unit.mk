@@ -27,6 +27,7 @@ tb_mbo_wr_mover_SRCS := \
 	$(WR_MOVER_ROOT)/dv/sva/mbo_err_merge_sva.sv \
 	$(WR_MOVER_ROOT)/dv/sva/mbo_common_bind.sv \
 	$(WR_MOVER_ROOT)/dv/sva/mbo_wr_mover_sva.sv \
+	$(WR_MOVER_ROOT)/dv/sva/mbo_wr_req_sva.sv \
 	$(WR_MOVER_ROOT)/dv/sva/mbo_wr_mover_bind.sv \
 	$(WR_MOVER_ROOT)/dv/unit/common/tb_mbo_mover_pkg.sv \
 	$(WR_MOVER_UNIT_DIR)/tb_mbo_wr_mover.sv
