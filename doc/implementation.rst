@@ -403,6 +403,16 @@ The write mover's top is only wiring, a four-entry W queue and the AW skid buffe
 outside the pieces, counted with the response piece). Every block is far under the limit, so it is
 laid out in five pieces at PF size (32 contexts).
 
+The request piece keeps the descriptors it builds and passes the context piece only the context of
+each push (``desc_push_ctx``), because no other descriptor field leaves the piece. Its round-robin
+arbiter over the contexts is built into the piece and arbitrates twice from one pointer, once with
+the drops and once without them. The walker's response valid holds back the drops of its cycle and
+arrives late, so it only selects between the two results at the end. The grant, the drop record,
+the push and its context are decoded from both halves of each arbitration before that select, and
+the grants are those of one arbiter over the requests of the cycle. The checks on the walk requests
+and the record queue are bound to the request block itself, because those signals no longer leave
+it. The hierarchy figures above were taken before this change.
+
 .. list-table:: Completion engine, hierarchy kept (``make pnr-hier-cpl``), cells with submodules
    :header-rows: 1
 
@@ -519,9 +529,9 @@ macros. The cells outside the pieces come from the hierarchy tables above.
      - +36.4
    * - wr_mover_req
      - ``mbo_wr_req``, ``NUM_FUNCS`` 1, ``CONTEXTS`` 32
-     - 14,726
-     - −161.4 (TNS −2673.9)
-     - +37.3
+     - 15,946
+     - +107.9
+     - +38.1
    * - wr_mover_drain
      - ``mbo_wr_drain``, ``CONTEXTS`` 32
      - 8,889
@@ -568,13 +578,10 @@ macros. The cells outside the pieces come from the hierarchy tables above.
      - not timed alone
      - not timed alone
 
-Every piece fits the limit, and every piece but one meets setup at WC and hold at BC alone. The
-write mover's request block misses setup by 161.4 ps at WC, from the walker's response valid
-(``walk_wr_rsp_valid``) through the descriptor build to its ``desc_in`` output. That path takes
-857 ps against the 695.6 ps of an input-to-output path. In the unit it ends at the W queue, a flop,
-and has 1,217 ps, so the miss comes from the cut between the pieces. It needs a register on
-``desc_in`` in the RTL, or the W queue inside the request block, before the piece can be laid out.
-The CQ pick has the least margin of the others (+25.3 ps, from the function state through the
+Every piece fits the limit and meets setup at WC and hold at BC alone. The write mover's request
+piece keeps +107.9 ps at WC on its worst path, which runs from a context's walk request
+(``ctx_want_walk``) through the arbitration to the ``drop_record`` output, an input-to-output path
+of the piece. The CQ pick has the least margin (+25.3 ps, from the function state through the
 arbiter to ``pick_post_cq``). The worst paths of the list, the data error flags and the tag block
 also run from an input to an output (a CQ index or tag selecting one row of flops), and the list's
 ``list_post_sq_head`` output comes straight from the read of its RAM macro. The list and the pick

@@ -76,7 +76,9 @@ mbo_unit_cmd_parse_tags_module      = mbo_cmd_parse_tags
 mbo_unit_cmd_parse_tags_pnr_params  = NUM_FUNCS 1 IO_TAG_COUNT 1024
 
 # Write mover in pieces at PF size
-# Its top holds only the W queue and the AW skid buffer.
+# Its top holds only the W queue and the AW skid buffer. The request piece keeps
+# the descriptors it builds and passes the context piece only the context of
+# each push.
 mbo_unit_wr_mover_pieces            = align ctx req drain resp
 mbo_unit_wr_mover_align_module      = mbo_wr_align
 mbo_unit_wr_mover_align_pnr_params  = CONTEXTS 32 RING_BEATS 64

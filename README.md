@@ -194,7 +194,7 @@ serves them.
 | Fetcher hand-over to the parser | The fetcher passes entries to the parser in claim order through one port of its single-port entry buffer, and host read beats always win that port. Under the load of `top_parse_admin_fair_s1` the port gives about one entry every four cycles, and one burst of read beats left both parser outputs idle for about 70 cycles. A command stream held by its sink can also fill the parser's I/O credit and so hold up admin entries that wait behind it in the fetcher, although the ordering table of the specification says that a held output does not delay the other. The test counts an entry as waiting only while the parser holds it (from six cycles after the parser takes it until it leaves on its output), and it passes its bound of 4 cycles with that count. |
 | Suite and CI time | The final suite run (`.ci/run` on a clean clone of commit 4e4e5ab, empty HOME, 4 cores beside two to four layout and gate-level jobs) passed lint, elaboration, the 149 tests (148 passed, the listed known issue failed as listed), `make coverage` and `make formal` (23 passed in 120 s) in about 90 minutes. Its testbench builds took about 40 minutes of that on the shared cores. `make mutants` was still running when these figures were written. By then 12 of the 30 faults had ended, 11 killed and 1 waived as before, and none had survived. The 23 faults of the units whose benches changed since the run before were each rerun alone (`run_mutants.py --only`) and killed exactly as before. On the 8-core machine `.ci/run` on a clean clone of commit e93c93c, on 6 cores with a whole-build synthesis and a 2-core timed run beside it, passed lint, elaboration and all 145 tests and stopped after 44 minutes in `make coverage`, because a review test hit a cover point that the exclusions still listed as unhit. With that exclusion removed (the final commit, which after e93c93c changes only documents, the gate-level harness and that list), `make coverage` passed on the same build, and `make formal` and `make mutants` then took 19.4 minutes (formal 23 passed in 130 s, mutants 28 killed, 2 waived and 0 survived in 17.2 minutes on 6 jobs) on the same build. A timed run of `.ci/run` on a clean clone of commit f977abe with an empty HOME, pinned to cores 0 and 1 (`taskset -c 0,1`, so that `nproc` gave 2) while other work ran at lower priority on the machine, passed (exit 0) in 116.2 minutes, past the aim of 100 and inside the 120 minutes past which a run does not land, so the miss is listed with this figure after two attempts. Lint and elaboration took 3 minutes, the three top-level testbench builds 19 more, the unit bench builds 21 more, the 137 tests 32 minutes and coverage and formal 5 minutes, and the 30 planted faults 36 minutes (28 killed, 2 waived, 0 survived). The first attempt had not reached the tests after 68 minutes. This second attempt compiled the top-level testbenches at `-O1` in 16 file groups (the PF build with coverage went from 26.6 to 13.9 CPU-minutes, and its tests ran faster than at `-O2` in two huge groups), compiled the planted-fault benches one file per compile so that the cache serves every file a fault leaves unchanged, compiled the short unit benches at `-O0`, and took the suite's own pass of a test as the fault runner's base check. The eight review tests added after f977abe take about 3 more minutes on 2 cores. The faults that run to their cycle watchdog (`m16` 681 s, `m11` 371 s, `m24` 332 s on one core) and the unit bench builds are the next levers. |
 | `rtl/top/mbo_nvme.sv` size | The top (988 lines) holds only the unit instances and their connections. The controller's `queue_index` function is written in both `mbo_ctrl_engine` and `mbo_ctrl_fwc`, because it depends on a module parameter. |
-| Reduced sizes and pieces of the large units | The parser, PRP walker, read mover, write mover and completion engine take size parameters for layout, and their benches run once more at a reduced size in `make test`. Only the read mover gets under 40,000 cells (39,594 at 128 tags and 16 read slots). As a second attempt the parser, the write mover and the completion engine are split into pieces, each laid out alone and each under 40,000 cells at PF size (`make pnr-synth-<unit>_<piece>`, see the implementation guide). The logic outside the pieces (27,375 cells in the parser at 32 tags, 3,214 in the write mover, 26,965 in the completion engine) is counted with one piece for the limit but is not placed in any piece run, and no timing across the piece boundaries is checked. The write mover's request piece misses setup alone by 161.4 ps at WC (`make pnr-time-wr_mover_req`), on the path from the walker's response valid to its `desc_in` output, which inside the unit ends at the W queue flop with 1,217 ps to spare, so the cut needs a register on `desc_in` or the W queue in the same piece. The walker's list block alone has 44,317 cells at 16 slots and no submodule large enough to take out, so after two attempts the walker has no layout plan, and its best figure is 57,406 cells at 192 I/O tags and 16 list slots (`make pnr-synth-prp_walk`). Fewer slots need the 64x256 macro shape in the flow configuration and a bench at 8 slots. The slot fields of the package structs keep their full width at every size. |
+| Reduced sizes and pieces of the large units | The parser, PRP walker, read mover, write mover and completion engine take size parameters for layout, and their benches run once more at a reduced size in `make test`. Only the read mover gets under 40,000 cells (39,594 at 128 tags and 16 read slots). As a second attempt the parser, the write mover and the completion engine are split into pieces, each laid out alone and each under 40,000 cells at PF size (`make pnr-synth-<unit>_<piece>`, see the implementation guide). The logic outside the pieces (27,375 cells in the parser at 32 tags, 3,214 in the write mover, 26,965 in the completion engine) is counted with one piece for the limit but is not placed in any piece run, and no timing across the piece boundaries is checked. The write mover's request piece meets setup alone with +107.9 ps at WC (`make pnr-time-wr_mover_req`), on an input-to-output path from a context's walk request through its arbitration to the context piece. The walker's list block alone has 44,317 cells at 16 slots and no submodule large enough to take out, so after two attempts the walker has no layout plan, and its best figure is 57,406 cells at 192 I/O tags and 16 list slots (`make pnr-synth-prp_walk`). Fewer slots need the 64x256 macro shape in the flow configuration and a bench at 8 slots. The slot fields of the package structs keep their full width at every size. |
 | Outputs kept for checkers | The function arbiter's `fn_underflow` output is read only by its bound checker, so a unit synthesis times it as a real output. It now comes from a flop. The host port's new grant checker (`mbo_host_port_grant_sva`) and the MSI-X merge tests were not run against a planted fault. |
 | Model scans and Verilator | Verilator 5.052 compiled an increment inside a declaration's initializer in the arbitration model's doorbell scan so that a later loop ran only once in a test, and the model's free-tag floor then never saw a freed tag. Both scans of that model now step their index in a statement of their own. Increments inside other expressions of the testbench (the scoreboard's log scans and the host driver's ring writes) were not checked for the same fault. |
 | Status after two list errors | `top_list_error_order_s1` fails and is listed in `dv/tests/known_issues.txt`. A 2 MiB list read and a 2 MiB list write, each with its list 1,024 bytes into its page, get a read error on the line of chain slot 383, which returns first, and a data entry in slot 280 that is not page aligned, whose group returns 36,000 to 85,000 cycles later. The error record (`ERR_LIST_READ`) and the end of the data at slot 280's page match the model, but the CQE status is 0x0004 where the specification gives PRP Offset Invalid (0x0013) precedence. The other half of the test, with the bad chain pointer found first and a read error at an earlier slot, passes with 0x0013. The cause is in the walker's list report (`mbo_prp_list`). It sends one data error per list slot, of the kind of the earliest error known when the report starts, so the read error reported first sets only the completion engine's transfer flag, and the bad entry found later sends none. The completion engine's precedence of list over transfer errors is right, but it never sees the list flag. A fix that sends a second, list-kind data error without a second record (64 flops, one more AND-OR level ahead of the report and free arbiters, not synthesized) passed this test, the other list error tests of both builds and the walker benches at both sizes, but it is not in this release's RTL, which is frozen for its timing figures. The specification's precedence sentence does not say whether a bad entry behind an earlier failed entry counts, and the model accepts either status there. |
