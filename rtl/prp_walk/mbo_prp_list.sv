@@ -131,6 +131,7 @@ module mbo_prp_list
   logic                                            free_any;
   logic            [   NUM_SLOTS-1:0]              report_request;
   logic            [   NUM_SLOTS-1:0]              mark_request;
+  logic            [   NUM_SLOTS-1:0]              report_due;
   logic            [   NUM_SLOTS-1:0]              report_grant;
   logic            [SLOT_INDEX_W-1:0]              report_index;
   logic                                            report_any;
@@ -416,16 +417,19 @@ module mbo_prp_list
 
   // Pick releases, frees and error reports
   // A bad entry found after the report still marks the tag, because PRP Offset Invalid takes
-  // precedence in the CQE status. The mark is sent even after a close, which holds the free.
+  // precedence in the CQE status. The report and the mark are both sent after a stop or a close,
+  // which hold the free, so a report held behind the error stream still reaches the CQE. Only a
+  // disable drops the report, as the tag then ends without a CQE.
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
       mark_request[s] = slots[s].entry_mark_due && slots[s].reported && !slots[s].first_failed;
+      report_due[s] = slots[s].handed && slots[s].error && !slots[s].reported && !slots[s].disabled;
       release_request[s] = slots[s].active && !slots[s].killed && slots[s].first_done &&
           !slots[s].released && !kill[s] && !close_hit_s1[s];
-      free_request[s] = slots[s].active && slots[s].reads == '0 && !mark_request[s] &&
-          !issue_busy && (slots[s].closed || (slots[s].killed && !slots[s].released));
-      report_request[s] = slots[s].active && (mark_request[s] || (!slots[s].killed &&
-          slots[s].handed && slots[s].error && !slots[s].reported));
+      free_request[s] = slots[s].active && slots[s].reads == '0 &&
+          !(mark_request[s] || report_due[s]) && !issue_busy &&
+          (slots[s].closed || (slots[s].killed && !slots[s].released));
+      report_request[s] = slots[s].active && (mark_request[s] || report_due[s]);
     end
   end
 
@@ -650,6 +654,9 @@ module mbo_prp_list
         end
         if (kill[s] || stop_hit_s1[s]) begin
           slots[s].killed <= 1'b1;
+        end
+        if (slots[s].active && fn_disabling[slots[s].fn]) begin
+          slots[s].disabled <= 1'b1;
         end
         if (release_grant[s] && release_any) begin
           slots[s].released <= 1'b1;

@@ -29,6 +29,7 @@ package mbo_prp_walk_pkg;
     logic                                    released;
     logic                                    handed;
     logic                                    killed;
+    logic                                    disabled;
     logic                                    closed;
     logic                                    first_done;
     logic                                    first_failed;

@@ -140,6 +140,7 @@ module tb_mbo_prp_walk_list
   int                     hand_delay_fixed;
   bit                     directed_mode;
   bit                     hold_on;
+  bit                     err_hold;
   longint unsigned        hold_block;
   int                     hold_cycles;
 
@@ -977,7 +978,7 @@ module tb_mbo_prp_walk_list
 
     // Drive the host side
     hport_walk_ar_ready = timing_mode || pick(100) >= ar_busy_percent;
-    err_walk_ready      = timing_mode || pick(4) != 0;
+    err_walk_ready      = (timing_mode || pick(4) != 0) && !err_hold;
     cpl_walk_derr_ready = 1'b1;
     drive_r();
 
@@ -1022,6 +1023,12 @@ module tb_mbo_prp_walk_list
     if (close_taken && is_list[cpl_walk_close.tag] && reads_open[cpl_walk_close.tag] != 0) begin
       $display("ERROR cycle %0d close of tag %0d taken with %0d list reads open", cycle,
                cpl_walk_close.tag, reads_open[cpl_walk_close.tag]);
+      errors++;
+    end
+    if (close_taken && is_list[cpl_walk_close.tag] && ((record_due[cpl_walk_close.tag] &&
+        !derr_seen[cpl_walk_close.tag]) || mark_due[cpl_walk_close.tag])) begin
+      $display("ERROR cycle %0d close of tag %0d taken ahead of its data error", cycle,
+               cpl_walk_close.tag);
       errors++;
     end
     if (!cpl_walk_close_valid || close_taken) begin
@@ -1162,9 +1169,10 @@ module tb_mbo_prp_walk_list
   endtask
 
   // Offer the registration of a directed command at the next cycle
-  task automatic register_directed(input int tag);
-    slot_state[0]            = SLOT_BUSY;
-    slot_tag[0]              = tag;
+  task automatic register_directed(input int tag, input int slot = 0);
+    slot_of[tag]             = slot;
+    slot_state[slot]         = SLOT_BUSY;
+    slot_tag[slot]           = tag;
     register_entry           = '0;
     register_entry.tag       = TAG_W'(tag);
     register_entry.fn        = FN_W'(fn_of[tag]);
@@ -1173,7 +1181,7 @@ module tb_mbo_prp_walk_list
     register_entry.length    = LEN_W'(length_of[tag]);
     register_entry.mps       = MPS_W'(mps_of[tag]);
     register_entry.list      = 1'b1;
-    register_entry.list_slot = '0;
+    register_entry.list_slot = LIST_SLOT_W'(slot);
     register_pending         = 1'b1;
   endtask
 
@@ -1324,6 +1332,107 @@ module tb_mbo_prp_walk_list
              record_seen[tag], cov_marks);
   endtask
 
+  // Find an I/O tag that the random traffic never used
+  function automatic int spare_tag();
+    for (int t = 0; t < NUM_IO_TAGS; t++) begin
+      bit used;
+      used = registered[t];
+      foreach (tag_pool[i]) if (tag_pool[i] == t) used = 1'b1;
+      if (!used) return t;
+    end
+    return -1;
+  endfunction
+
+  // Register a list whose read fails on the line that ends at the chain slot
+  task automatic open_failed_list(input int tag, input int slot);
+    longint unsigned chain_qword;
+    open_directed(tag, 2, 0, 384 * 4096, 0);
+    record_seen[tag] = 1'b0;
+    derr_seen[tag]   = 1'b0;
+    directed_mode    = 1'b1;
+    build_list(tag, 256, ERR_MODE_NONE);
+    directed_mode = 1'b0;
+    chain_qword   = (prp2_of[tag] >> 3) | 64'h1FF;
+    for (int b = 0; b < 16; b++) poisoned[((chain_qword >> 6) << 4) + longint'(b)] = 1'b1;
+    error_index[tag]  = 192;
+    entry_kind[tag]   = 1'b0;
+    first_failed[tag] = 1'b0;
+    record_due[tag]   = 1'b1;
+    register_directed(tag, slot);
+  endtask
+
+  // End a failed list command while its report waits behind a held error stream
+  // The first command's record holds the walker's error output, so the second command's report
+  // is still due when its stop or close arrives. The close must wait for the data error, and
+  // both records must follow once the stream moves again.
+  task automatic held_report_case(input string name, input bit use_stop);
+    int held_tag;
+    int tag;
+    int waited;
+    $display("tb_mbo_prp_walk_list: report held behind the error stream, %s", name);
+    held_tag         = tag_pool[1];
+    tag              = spare_tag();
+    host_latency_min = 20;
+    host_latency_max = 60;
+    err_hold         = 1'b1;
+
+    // Fail the first list and leave its record on the held stream
+    open_failed_list(held_tag, 0);
+    while (!handed[held_tag]) drive_cycle(1'b0);
+    consume_transfer(held_tag, 2);
+    waited = 0;
+    while (!derr_seen[held_tag] && waited < 1000) begin
+      drive_cycle(1'b0);
+      waited++;
+    end
+    if (!derr_seen[held_tag] || !walk_err_valid) begin
+      $display("ERROR %s: tag %0d data error %0d, record waiting %0d", name, held_tag,
+               derr_seen[held_tag], walk_err_valid);
+      errors++;
+    end
+
+    // Fail the second list, whose report waits behind the first record
+    open_failed_list(tag, 1);
+    while (!handed[tag]) drive_cycle(1'b0);
+    consume_transfer(tag, 2);
+    repeat (20) drive_cycle(1'b0);
+    if (record_seen[tag] || derr_seen[tag]) begin
+      $display("ERROR %s: tag %0d reported while the error stream was held", name, tag);
+      errors++;
+    end
+
+    // End the second command and keep the stream held
+    if (use_stop) stop_tag(tag);
+    else close_request = tag;
+    repeat (300) drive_cycle(1'b0);
+
+    // Release the stream and wait for both reports and the free
+    err_hold = 1'b0;
+    waited   = 0;
+    while ((!record_seen[held_tag] || !record_seen[tag] || !derr_seen[tag] ||
+            slot_state[1] != SLOT_FREE) && waited < 2000) begin
+      drive_cycle(1'b0);
+      waited++;
+    end
+    if (!record_seen[held_tag] || !record_seen[tag] || !derr_seen[tag] ||
+        slot_state[1] != SLOT_FREE) begin
+      $display("ERROR %s: tag %0d record %0d, tag %0d record %0d data error %0d slot state %0d",
+               name, held_tag, record_seen[held_tag], tag, record_seen[tag], derr_seen[tag],
+               slot_state[1]);
+      errors++;
+    end
+    close_request = held_tag;
+    waited = 0;
+    while (slot_state[0] != SLOT_FREE && waited < 2000) begin
+      drive_cycle(1'b0);
+      waited++;
+    end
+    host_latency_min = 20;
+    host_latency_max = 900;
+    $display("tb_mbo_prp_walk_list: %s, records of tags %0d and %0d seen %0d and %0d", name,
+             held_tag, tag, record_seen[held_tag], record_seen[tag]);
+  endtask
+
   // Measure the consumer wait around a short list group
   // The wait is the longest answer time of the transfer less its shortest, so the fixed
   // pipeline delay cancels. The group sizes come from the bench's own list layout.
@@ -1385,6 +1494,7 @@ module tb_mbo_prp_walk_list
     hand_delay_fixed     = -1;
     directed_mode        = 1'b0;
     hold_on              = 1'b0;
+    err_hold             = 1'b0;
     stop_close_tag       = -1;
     reset_walker();
     repeat (3) @(posedge clk);
@@ -1477,6 +1587,10 @@ module tb_mbo_prp_walk_list
 
     // Mark a bad entry that returns after the report
     error_order_case();
+
+    // Keep a list report that waits on the error stream past the end of its command
+    held_report_case("closed", 1'b0);
+    held_report_case("stopped at the claim", 1'b1);
 
     // Measure list waits with a steady consumer
     $display("tb_mbo_prp_walk_list: steady consumer at %0d cycles host latency", HOST_LATENCY);
