@@ -600,8 +600,7 @@ class mbo_ref_model;
     return text == "" ? " none" : text;
   endfunction
 
-  // A bad entry the walker read intact behind the deciding errors may or may not have been
-  // marked on the tag, so its PRP Offset Invalid status is allowed too
+  // Find a bad entry the walker read intact behind the deciding errors
   function bit entry_aside(mbo_ref_cmd c);
     if (c.list_code == ERR_LIST_ENTRY || c.list_fail_code == ERR_LIST_ENTRY) return 0;
     foreach (c.list_faults[i])
@@ -723,6 +722,16 @@ class mbo_ref_model;
     if (c.list_code == ERR_LIST_READ || c.read_error || c.write_error)
       return STATUS_DATA_XFER_ERROR;
     return 0;
+  endfunction
+
+  // CQE status a command may carry. A bad entry read intact behind the deciding errors of a
+  // released command may or may not have been marked on the tag, so PRP Offset Invalid is
+  // allowed there as well as the expected Data Transfer Error.
+  function bit status_allowed(mbo_ref_cmd c, bit [14:0] status);
+    bit [14:0] expected = expected_status(c);
+    if (status == expected) return 1;
+    return expected == STATUS_DATA_XFER_ERROR && status == STATUS_PRP_OFFSET_INVALID &&
+        c.list_outcome == 2 && entry_aside(c);
   endfunction
 
   // SQ head in a CQE lies past the command's entry and not past the rung tail

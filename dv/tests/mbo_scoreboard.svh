@@ -446,9 +446,7 @@ class mbo_scoreboard extends mbo_mem_observer;
     end
     if (!c.status_known) fail($sformatf("%s: CQE before any completion request", c.name()));
     status = model.expected_status(c);
-    if (dw[3][31:17] != status &&
-        !(status == STATUS_DATA_XFER_ERROR && dw[3][31:17] == STATUS_PRP_OFFSET_INVALID &&
-          c.list_outcome == 2 && model.entry_aside(c)))
+    if (!model.status_allowed(c, dw[3][31:17]))
       fail($sformatf("%s: CQE status %h, expected %h", c.name(), dw[3][31:17], status));
     if (dw[0] != c.dw0 || dw[1] != c.dw1)
       fail($sformatf("%s: CQE DW0 %h DW1 %h, expected %h %h", c.name(), dw[0], dw[1], c.dw0,
