@@ -114,9 +114,11 @@ is there because the specification gives no time from a list read's return to th
 A failure inside the first group must stop the release. A failure after it can be seen either
 way, because the walker can read later groups and the chain before the first group returns, so
 the scoreboard takes the outcome from the record. A record for a tag that the back end holds
-means after release, and a record for a command not yet released means before it. Most tests
-inject list read errors over whole 512-byte groups, so every list read of the group fails however
-the walker splits it. ``list_line_errors`` fails one 32-byte line after the first entry of its
+means after release, and a record for a command not yet released means before it. The firmware
+model completes a command from a list record only when the record names an SQ, because a record
+sent after release carries SQ 0 and can arrive after the command's completion. Most tests inject
+list read errors over whole 512-byte groups, so every list read of the group fails however the
+walker splits it. ``list_line_errors`` fails one 32-byte line after the first entry of its
 group, so it catches a walker that fails the group from that line.
 
 .. list-table:: Predicted values
@@ -156,7 +158,8 @@ group, so it catches a walker that fails the group from that line.
        status with 0x0013 in place of success when the recorded error or the earliest failed
        entry is a bad entry, and 0x0004 otherwise. When both of those are read errors and the
        walker also read a bad entry intact, 0x0013 is accepted in place of 0x0004, because the
-       specification does not say whether that entry still marks the tag.
+       specification does not say whether that entry still marks the tag. The reference model
+       answers whether a status is allowed, and the scoreboard asks it for every CQE.
    * - error records
      - every ``ERR_CMD_*`` record with its tag, one ``ERR_LIST_*`` record per failed list, every
        data error record, and the doorbell, fetch, bus master and event records the test provokes
@@ -457,6 +460,17 @@ directed at one feature or corner case each.
        280 is not page aligned. The record carries the error found first (``ERR_LIST_ENTRY``,
        then ``ERR_LIST_READ``), no page from slot 256 or 280 on moves data, and the status is
        0x0013. The test fails when the two errors were not found more than the slack apart.
+   * - ``list_report_held``
+     - 2
+     - both directions, in both builds: eight 384 KiB transfers whose second list group has SLVERR,
+       DECERR or a bad entry at slot 74, with that group's read held 4,000 cycles and the back end
+       serving each command in one cycle. The error port is held from before the submissions, and
+       once the list commands are released, 96 commands with an unsupported opcode and 16
+       doorbells to queue ID 200 are sent into the stream. The port is released when every list
+       command has its completion request taken, or after 40,000 cycles. Each command must get one
+       list record and status 0x0004 or 0x0013. The test fails unless a tagless record was
+       dropped, which shows that the stream filled, and unless at least one completion request was
+       taken on the completion port before the command's list record was taken on the error port.
    * - ``list_offsets_4k``, ``_8k``, ``_16k``, ``_64k``
      - 2
      - random PRP1 dword offsets, PRP2 list offsets and chain offsets at CC.MPS 0, 1, 2 and 4,

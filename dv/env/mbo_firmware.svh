@@ -425,9 +425,11 @@ class mbo_firmware;
     err_log.push_back(record);
     if (record.code == EVT_SHUTDOWN_REQ && shutdown_ack) shutdown_fns.push_back(int'(record.fn));
 
-    // A list error after release only marks the data of a tag that the back end holds
+    // A list error after release only marks the data of a tag that the back end holds. Its
+    // record carries no SQ, so it is also known when it arrives after the completion.
     if ((record.code == ERR_LIST_READ || record.code == ERR_LIST_ENTRY) &&
-        (env.be.in_flight.exists(int'(record.tag)) || env.be.h2d_discard.exists(int'(record.tag))))
+        (record.qid == 0 || env.be.in_flight.exists(int'(record.tag)) ||
+         env.be.h2d_discard.exists(int'(record.tag))))
       return;
     if (hold_err_tags && record.tag_valid && int'(record.tag) < IO_TAGS &&
         mbo_err_status(record.code, status)) begin

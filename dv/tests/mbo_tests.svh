@@ -1039,7 +1039,7 @@ class mbo_tests;
       "list_write_bw", "list_write_bw_group1", "list_read_bw", "list_read_bw_offset",
           "list_read_bw_interleave", "list_last_slot", "list_read_errors_h2d",
           "list_read_errors_d2h", "list_bad_entry", "list_line_errors", "list_error_order",
-          "list_offsets_4k",
+          "list_report_held", "list_offsets_4k",
           "list_offsets_8k", "list_offsets_16k", "list_offsets_64k", "list_sizes",
           "list_stale_prefetch", "early_cpl_cut", "early_cpl_cut_pages":
       mbo_tests_list::run(name);

@@ -109,6 +109,70 @@ class mbo_list_refill extends mbo_refill;
   endtask
 endclass
 
+// Completion requests, list records and CQEs of watched list commands, by cycle
+class mbo_report_probe;
+  mbo_env env;
+  mbo_ref_cmd watched[$];
+  bit [63:0] cpl_cycle[mbo_ref_cmd];
+  bit [63:0] record_cycle[mbo_ref_cmd];
+  bit [63:0] cqe_cycle[mbo_ref_cmd];
+  bit stopped;
+
+  function new(mbo_env env);
+    this.env = env;
+  endfunction
+
+  // Find the oldest dispatched command on a tag that has not yet shown the event
+  function mbo_ref_cmd on_tag(int tag, ref bit [63:0] seen[mbo_ref_cmd]);
+    foreach (watched[i])
+      if (watched[i].dispatches != 0 && watched[i].tag == tag && !seen.exists(watched[i]))
+        return watched[i];
+    return null;
+  endfunction
+
+  // Count the commands whose completion request was taken before their list record
+  function int unsigned early_completions();
+    int unsigned count = 0;
+    foreach (watched[i]) begin
+      mbo_ref_cmd c = watched[i];
+      if (cpl_cycle.exists(c) && (!record_cycle.exists(c) || record_cycle[c] > cpl_cycle[c]))
+        count++;
+    end
+    return count;
+  endfunction
+
+  function bit all_completed();
+    foreach (watched[i]) if (!cpl_cycle.exists(watched[i])) return 0;
+    return 1;
+  endfunction
+
+  task run();
+    forever begin
+      mbo_ref_cmd c;
+      mbo_wait::cycle();
+      #(TB_SAMPLE_PS);
+      if (stopped) return;
+      if (env.vif.rst_n !== 1'b1) continue;
+
+      // Record completion requests and list records of watched tags
+      if (env.vif.cpl_req_valid && env.vif.cpl_req_ready) begin
+        c = on_tag(int'(env.vif.cpl_req.tag), cpl_cycle);
+        if (c != null) cpl_cycle[c] = env.cycle;
+      end
+      if (env.vif.err_valid && env.vif.err_ready && env.vif.err_record.tag_valid &&
+          (env.vif.err_record.code == ERR_LIST_READ || env.vif.err_record.code == ERR_LIST_ENTRY))
+      begin
+        c = on_tag(int'(env.vif.err_record.tag), record_cycle);
+        if (c != null) record_cycle[c] = env.cycle;
+      end
+
+      // Record the first CQE of each watched command
+      foreach (watched[i])
+        if (watched[i].cqes != 0 && !cqe_cycle.exists(watched[i])) cqe_cycle[watched[i]] = env.cycle;
+    end
+  endtask
+endclass
+
 class mbo_tests_list extends mbo_tests;
   typedef enum int {
     FAULT_NONE,
@@ -575,6 +639,131 @@ class mbo_tests_list extends mbo_tests;
     report_list("list_error_order");
   endtask
 
+  // List command of 96 pages whose fault lies in its second group, which host memory holds
+  static task held_list_cmd(mbo_ref_sq sq, bit write, fault_e fault, bit [1:0] resp,
+                            int unsigned hold, output mbo_ref_cmd c);
+    longint unsigned frames[$];
+    longint unsigned prp1;
+    longint unsigned prp2;
+    longint unsigned block;
+    mbo_ref_cmd plan;
+    int unsigned length = 384 * 1024;
+    list_prps(length, 0, 0, '{}, fault, AT_LATER, resp, prp1, prp2, frames);
+    plan = plan_of(length, prp1, prp2);
+    if (plan.list_fail_slot >= 0) begin
+      block = plan.slot_addr[plan.list_fail_slot] & ~64'h1FF;
+      env.mem.add_delay(block, block + 512, hold);
+    end
+    host.submit(sq, host.make_sqe(write ? 8'h01 : 8'h02, 1, prp1, prp2, $urandom, 0,
+                                  32'(length / 512 - 1)), c, frames);
+    expect_true(c.list_code == (fault == FAULT_READ ? ERR_LIST_READ : ERR_LIST_ENTRY) &&
+                !c.list_before_release,
+                $sformatf("list_report_held: %s planned with faults%s", c.name(),
+                          model.list_faults_text(c)));
+  endtask
+
+  // List errors found after release while the error stream is full. The error port is held,
+  // the list commands are released, and then failing commands fill the stream before the held
+  // group with the fault returns. The back end completes at once, so each completion request
+  // can reach the block while the walker still waits to send its record.
+  static task list_report_held();
+    mbo_ref_sq sqs[$];
+    mbo_ref_cmd cmds[$];
+    mbo_report_probe probe;
+    fault_e faults[2] = '{FAULT_READ, FAULT_ENTRY};
+    int unsigned hold = 4000;
+    int unsigned fillers = 96;
+    int unsigned bad = 16;
+    int unsigned waited = 0;
+    int unsigned early;
+    bit [31:0] first_count;
+    bit [31:0] count;
+    bit [63:0] released_at;
+    list_setup(0, 1600, 3, 128, 128, sqs);
+    host.db_per_cmd = 1;
+    env.be.min_service = 1;
+    env.be.max_service = 1;
+    probe = new(env);
+    fork
+      probe.run();
+    join_none
+
+    // Hold the error port
+    host.fwc_status(STAT_ERR_OVERFLOW, first_count);
+    env.fw.err_gap_left = 1_000_000;
+    env.note("tests: error port held");
+
+    // Submit reads and writes with a read error or a bad entry in the held group
+    for (int round = 0; round < 2; round++) begin
+      for (int write = 0; write < 2; write++) begin
+        foreach (faults[f]) begin
+          mbo_ref_cmd c;
+          held_list_cmd(sqs[write], write != 0, faults[f], round == 0 ? RESP_SLVERR : RESP_DECERR,
+                        hold, c);
+          cmds.push_back(c);
+          probe.watched.push_back(c);
+        end
+      end
+    end
+    env.note($sformatf("tests: %0d list commands submitted, fault groups held %0d cycles",
+                       cmds.size(), hold));
+
+    // Wait for every list command to be released
+    foreach (cmds[i]) begin
+      while (cmds[i].dispatches == 0 && waited < 20000) begin
+        @(posedge env.vif.clk);
+        waited++;
+      end
+    end
+    expect_true(waited < 20000, "list_report_held: list commands not released");
+    env.note($sformatf("tests: list commands released after %0d cycles", waited));
+
+    // Fill the error stream with failing commands, then offer tagless doorbell errors to it
+    for (int unsigned n = 0; n < fillers; n++) begin
+      mbo_ref_cmd c;
+      host.submit(sqs[2], host.make_sqe(8'h05, 1, 0, 0, 0, 0, 0), c);
+    end
+    repeat (2000) @(posedge env.vif.clk);
+    void'(model.expect_record(ERR_DB_RANGE, host.fn, -1, -1, 0, int'(bad)));
+    for (int unsigned n = 0; n < bad; n++) host.post_reg(14'h1000 + 14'(8 * 200), 32'(n % 4));
+    env.bar.wait_posted();
+    env.note($sformatf("tests: %0d failing commands and %0d bad doorbells sent to the held stream",
+                       fillers, bad));
+
+    // Hold the port until every list command has its completion request taken
+    waited = 0;
+    while (!probe.all_completed() && waited < 40000) begin
+      @(posedge env.vif.clk);
+      waited++;
+    end
+    released_at = env.cycle;
+    env.fw.err_gap_left = 0;
+    env.note($sformatf("tests: error port released after %0d more cycles", waited));
+    host.wait_done();
+
+    // Report each command and check that the stream filled and the window was reached
+    foreach (cmds[i]) begin
+      mbo_ref_cmd c = cmds[i];
+      env.note($sformatf("tests: %s record %h, tag %0d, completion request %0d, record taken %0d, CQE %0d, status %h",
+                         c.name(), c.list_code, c.tag,
+                         probe.cpl_cycle.exists(c) ? longint'(probe.cpl_cycle[c]) : -1,
+                         probe.record_cycle.exists(c) ? longint'(probe.record_cycle[c]) : -1,
+                         probe.cqe_cycle.exists(c) ? longint'(probe.cqe_cycle[c]) : -1,
+                         model.expected_status(c)));
+    end
+    host.fwc_status(STAT_ERR_OVERFLOW, count);
+    early = probe.early_completions();
+    env.note($sformatf("tests: overflow count %0d to %0d, %0d of %0d list commands had their completion request taken before their list record (port released at cycle %0d)",
+                       first_count, count, early, cmds.size(), released_at));
+    expect_true(count > first_count,
+                "list_report_held: no tagless record dropped, so the error stream never filled");
+    expect_true(early >= 1,
+                "list_report_held: no completion request arrived ahead of its list record");
+    probe.stopped = 1;
+    host.final_check();
+    report_list("list_report_held");
+  endtask
+
   // PRP1 and list offsets at one page size, 3 pages to 2 MiB, both directions
   static task list_offsets(int unsigned mps, int unsigned count);
     mbo_ref_sq sqs[$];
@@ -764,6 +953,7 @@ class mbo_tests_list extends mbo_tests;
       "list_bad_entry": list_bad_entry();
       "list_line_errors": list_line_errors();
       "list_error_order": list_error_order();
+      "list_report_held": list_report_held();
       "list_offsets_4k": list_offsets(0, 10);
       "list_offsets_8k": list_offsets(1, 10);
       "list_offsets_16k": list_offsets(2, 10);

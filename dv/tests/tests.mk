@@ -12,7 +12,7 @@ TOP_TESTS += regs_reset@1 bar_access_errors@1 fwc_create_errors@1 d2h_bad_data@1
 TOP_TESTS += cqe_msix_write_errors@1 rr_fairness@1
 TOP_TESTS += fetch_error_decerr@1 data_errors_decerr@1 cqe_msix_write_errors_decerr@1
 TOP_TESTS += list_last_slot@1 list_read_errors_h2d@1 list_read_errors_d2h@1 list_bad_entry@1
-TOP_TESTS += list_line_errors@1 list_error_order@1
+TOP_TESTS += list_line_errors@1 list_error_order@1 list_report_held@1
 TOP_TESTS += list_offsets_4k@1 list_offsets_8k@1 list_offsets_16k@1 list_offsets_64k@1
 TOP_TESTS += list_sizes@1 list_stale_prefetch@1 early_cpl_cut@1 early_cpl_cut_pages@1
 TOP_TESTS += list_write_bw@1 list_write_bw_group1@1 list_read_bw@1 list_read_bw_offset@1
@@ -43,7 +43,7 @@ TOP_TESTS_SRIOV += fn_first_release@1 fn_first_release@2 fn_regs@1 fn_shares@1 f
 TOP_TESTS_SRIOV += fn_limit@1 fn_aer_tags@1
 TOP_TESTS_SRIOV += fetched_before_reset@1 flr_traffic@1
 TOP_TESTS_SRIOV += cover_fn_all@1 cover_fn_states@1
-TOP_TESTS_SRIOV += review_cq_isolation_fn@1
+TOP_TESTS_SRIOV += review_cq_isolation_fn@1 list_report_held@1
 
 TOP_TESTS_KNOBS += read_error_offset@1 list_read_error_h2d@1
 TOP_TESTS_KNOBS_SRIOV += read_error_offset@1 list_read_error_h2d@1
