@@ -198,7 +198,7 @@ serves them.
 | Outputs kept for checkers | The function arbiter's `fn_underflow` output is read only by its bound checker, so a unit synthesis times it as a real output. It now comes from a flop. The host port's new grant checker (`mbo_host_port_grant_sva`) and the MSI-X merge tests were not run against a planted fault. |
 | Model scans and Verilator | Verilator 5.052 compiled an increment inside a declaration's initializer in the arbitration model's doorbell scan so that a later loop ran only once in a test, and the model's free-tag floor then never saw a freed tag. Both scans of that model now step their index in a statement of their own. Increments inside other expressions of the testbench (the scoreboard's log scans and the host driver's ring writes) were not checked for the same fault. |
 | Status after two list errors | `top_list_error_order_s1` fails and is listed in `dv/tests/known_issues.txt`. A 2 MiB list read and a 2 MiB list write, each with its list 1,024 bytes into its page, get a read error on the line of chain slot 383, which returns first, and a data entry in slot 280 that is not page aligned, whose group returns 36,000 to 85,000 cycles later. The error record (`ERR_LIST_READ`) and the end of the data at slot 280's page match the model, but the CQE status is 0x0004 where the specification gives PRP Offset Invalid (0x0013) precedence. The other half of the test, with the bad chain pointer found first and a read error at an earlier slot, passes with 0x0013. The cause is in the walker's list report (`mbo_prp_list`). It sends one data error per list slot, of the kind of the earliest error known when the report starts, so the read error reported first sets only the completion engine's transfer flag, and the bad entry found later sends none. The completion engine's precedence of list over transfer errors is right, but it never sees the list flag. A fix that sends a second, list-kind data error without a second record (64 flops, one more AND-OR level ahead of the report and free arbiters, not synthesized) passed this test, the other list error tests of both builds and the walker benches at both sizes, but it is not in this release's RTL, which is frozen for its timing figures. The specification's precedence sentence does not say whether a bad entry behind an earlier failed entry counts, and the model accepts either status there. |
-| List report and an early close | `top_list_report_held_s1` fails and is listed in `dv/tests/known_issues.txt`. The error port is held, eight 384 KiB list reads and writes are released with a read error or a bad entry in their second list group, and 96 failing commands then fill the error stream (14 of 16 later tagless records dropped). The back end serves each command in one cycle. Three of the writes have their completion requests taken during the hold, and their CQEs are written with status 0x0000 where 0x0004 or 0x0013 is expected. Their `ERR_LIST_READ` and `ERR_LIST_ENTRY` records never reach the error port after it is released. The four reads and the fourth write complete only after the release, with the right record and status. This matches the suspected cause, in which the walker's report waits for the error stream and the close that follows the early completion ends the slot, so the record and the data error are lost. In an earlier run of the test with 24 failing commands, which did not fill the stream, the status of the same three writes was right, but their records reached the port after their CQEs, when their tags were already free, so firmware cannot tell which command such a record belongs to once the tag is reused. A bad entry whose group returns after the close is offered is never checked, so the status can depend on timing there. |
+| List report and an early close | `top_list_report_held_s1` and `sriov_list_report_held_s1` fail in the same way and are listed in `dv/tests/known_issues.txt`. The error port is held, eight 384 KiB list reads and writes are released with a read error or a bad entry in their second list group, and 96 failing commands then fill the error stream (14 of 16 later tagless records dropped). The back end serves each command in one cycle. Three of the writes have their completion requests taken during the hold, and their CQEs are written with status 0x0000 where 0x0004 or 0x0013 is expected. Their `ERR_LIST_READ` and `ERR_LIST_ENTRY` records never reach the error port after it is released. The four reads and the fourth write complete only after the release, with the right record and status. This matches the suspected cause, in which the walker's report waits for the error stream and the close that follows the early completion ends the slot, so the record and the data error are lost. In an earlier run of the test with 24 failing commands, which did not fill the stream, the status of the same three writes was right, but their records reached the port after their CQEs, when their tags were already free, so firmware cannot tell which command such a record belongs to once the tag is reused. A bad entry whose group returns after the close is offered is never checked, so the status can depend on timing there. |
 | Reference model gaps | The model predicts the error of a chain pointer that is not qword aligned and the list error that the walker finds first in time. The specification gives no time from the return of a list read to the walker's check of it, so the scoreboard accepts the code of any list error whose read began within 16 cycles after the first read that revealed an error had ended. A bad entry counts as found at the first intact read of its line. When both deciding errors are read errors and the walker also read a bad entry, either 0x0004 or 0x0013 is accepted, because the specification does not settle which. The count, `tuser`, `tkeep` and `tlast` of the beats after a list error are checked for I/O and admin data, but not their bytes, because the specification does not define them. The model's MSI-X time window ends at the due cycle plus one tick, 16 cycles and the vector count, and its unmask window opens 10 cycles before the register write returns, so an early message after an unmask is caught only by the message count. |
 | Read mover stops during a drain | The specification lets a stopped command send the beats already read, then one beat with tuser and TLAST. The read mover bench now checks that no data beat after a stop carries bytes whose host read had not returned at the stop, and that a command stopped with data unread ends with tuser. When every read of a command has returned before its stop but its beats have not all left, a design that ignored the stop would send the whole command with a plain TLAST and no check at the ports would fail it, because the specification sets no limit on the beats that may still leave after a stop (the design sends up to about four). The walker cut check counts beats of issued reads as already read, and the stop check only returned data, so the specification should say which it means. |
 | Disable before CSTS.RDY clears | The scoreboard checks host accesses only after CSTS.RDY clears. Nothing checks that no command, CQE or MSI-X write starts between the CC.EN write and the start of the disable, because the specification gives no latency for it; `top_review_disable_inflight_s1` counts such starts (0) without judging them. |
