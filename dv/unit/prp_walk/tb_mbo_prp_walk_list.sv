@@ -86,6 +86,7 @@ module tb_mbo_prp_walk_list
   bit                     record_seen              [       TAGS];
   bit                     derr_seen                [       TAGS];
   bit                     mark_due                 [       TAGS];
+  bit                     kind_open                [       TAGS];
   bit                     record_optional          [       TAGS];
   bit                     close_early              [       TAGS];
   bit                     close_sent               [       TAGS];
@@ -141,6 +142,9 @@ module tb_mbo_prp_walk_list
   bit                     directed_mode;
   bit                     hold_on;
   bit                     err_hold;
+  bit                     err_steady;
+  int                     order_marks;
+  int                     race_marks;
   longint unsigned        hold_block;
   int                     hold_cycles;
 
@@ -788,6 +792,9 @@ module tb_mbo_prp_walk_list
   task automatic check_record();
     int tag;
     tag = int'(walk_err_record.tag);
+    if (tag < TAGS && kind_open[tag] && !record_seen[tag] && !derr_seen[tag]) begin
+      entry_kind[tag] = walk_err_record.code == ERR_LIST_ENTRY;
+    end
     if (!walk_err_record.tag_valid || tag >= TAGS || !(record_due[tag] || record_optional[tag]) ||
         record_seen[tag] || !released[tag] ||
         walk_err_record.code != (entry_kind[tag] ? ERR_LIST_ENTRY : ERR_LIST_READ) ||
@@ -868,6 +875,9 @@ module tb_mbo_prp_walk_list
   task automatic check_derr();
     int tag;
     tag = int'(walk_cpl_derr.tag);
+    if (tag < TAGS && kind_open[tag] && !record_seen[tag] && !derr_seen[tag]) begin
+      entry_kind[tag] = walk_cpl_derr.kind == DERR_LIST;
+    end
     if (tag < TAGS && mark_due[tag] && derr_seen[tag] && record_seen[tag] &&
         walk_cpl_derr.kind == DERR_LIST) begin
       mark_due[tag] = 1'b0;
@@ -879,6 +889,7 @@ module tb_mbo_prp_walk_list
       errors++;
     end else begin
       derr_seen[tag] = 1'b1;
+      if (kind_open[tag] && entry_kind[tag]) mark_due[tag] = 1'b0;
     end
   endtask
 
@@ -978,7 +989,7 @@ module tb_mbo_prp_walk_list
 
     // Drive the host side
     hport_walk_ar_ready = timing_mode || pick(100) >= ar_busy_percent;
-    err_walk_ready      = (timing_mode || pick(4) != 0) && !err_hold;
+    err_walk_ready      = (timing_mode || err_steady || pick(4) != 0) && !err_hold;
     cpl_walk_derr_ready = 1'b1;
     drive_r();
 
@@ -1154,6 +1165,7 @@ module tb_mbo_prp_walk_list
     disabled[tag]        = 1'b0;
     record_optional[tag] = 1'b0;
     mark_due[tag]        = 1'b0;
+    kind_open[tag]       = 1'b0;
     slot_of[tag]         = 0;
     fn_of[tag]           = fn;
     mps_of[tag]          = mps;
@@ -1433,6 +1445,110 @@ module tb_mbo_prp_walk_list
              held_tag, tag, record_seen[held_tag], record_seen[tag]);
   endtask
 
+  // Let the host return the reads of the held block
+  task automatic release_held_reads();
+    for (int id = 0; id < ID_WALK_NUM; id++) begin
+      foreach (host_reads[id][i]) begin
+        if ((host_reads[id][i].addr >> 9) == hold_block) host_reads[id][i].ready = cycle;
+      end
+    end
+    hold_on = 1'b0;
+  endtask
+
+  // Start a read error report near the return of an earlier bad entry
+  // The second command's chain line fails, and its report waits behind the first command's
+  // record. Entry 150 is not page aligned in a group the host holds. The group is let go and the
+  // stream freed the given number of cycles later, so across the offsets the bad entry reaches
+  // the slot before, during and after the report's start. Either kind can come first, the record
+  // and the first data error must agree, and a read error report must be followed by a list mark.
+  task automatic mark_race_case(input int offset);
+    longint unsigned chain_qword;
+    longint unsigned entry_qword;
+    int              held_tag;
+    int              tag;
+    int              waited;
+    held_tag         = tag_pool[1];
+    tag              = spare_tag();
+    host_latency_min = 20;
+    host_latency_max = 60;
+    r_busy_percent   = 0;
+    err_steady       = 1'b1;
+    err_hold         = 1'b1;
+
+    // Leave the first command's record on the held stream
+    open_failed_list(held_tag, 0);
+    waited = 0;
+    while (!derr_seen[held_tag] && waited < 2000) begin
+      drive_cycle(1'b0);
+      waited++;
+    end
+
+    // Fail the second list at its chain line and hold the group of entry 150
+    open_directed(tag, 2, 0, 384 * 4096, 0);
+    record_seen[tag] = 1'b0;
+    derr_seen[tag]   = 1'b0;
+    directed_mode    = 1'b1;
+    build_list(tag, 256, ERR_MODE_NONE);
+    directed_mode = 1'b0;
+    chain_qword = (prp2_of[tag] >> 3) | 64'h1FF;
+    entry_qword = (prp2_of[tag] >> 3) + 150;
+    poisoned[chain_qword>>2] = 1'b1;
+    memory[entry_qword] = memory[entry_qword] | 64'h200;
+    hold_block = entry_qword >> 6;
+    hold_cycles = 1000000;
+    hold_on = 1'b1;
+    error_index[tag] = 150;
+    entry_kind[tag] = 1'b0;
+    first_failed[tag] = 1'b0;
+    record_due[tag] = 1'b1;
+    mark_due[tag] = 1'b1;
+    kind_open[tag] = 1'b1;
+    register_directed(tag, 1);
+    while (!handed[tag]) drive_cycle(1'b0);
+    repeat (300) drive_cycle(1'b0);
+
+    // Let the group return, then free the stream
+    release_held_reads();
+    repeat (offset) drive_cycle(1'b0);
+    err_hold = 1'b0;
+
+    // Read the transfer and wait for the records and the list mark
+    consume_transfer(tag, 2);
+    waited = 0;
+    while ((!record_seen[held_tag] || !record_seen[tag] || !derr_seen[tag] || mark_due[tag]) &&
+           waited < 2000) begin
+      drive_cycle(1'b0);
+      waited++;
+    end
+    if (!record_seen[held_tag] || !record_seen[tag] || !derr_seen[tag] || mark_due[tag]) begin
+      $display("ERROR mark race at %0d: tag %0d record %0d, tag %0d record %0d data error %0d mark due %0d",
+               offset, held_tag, record_seen[held_tag], tag, record_seen[tag], derr_seen[tag],
+               mark_due[tag]);
+      errors++;
+    end
+    $display("tb_mbo_prp_walk_list: mark race at %0d cycles, first report of the %s kind", offset,
+             entry_kind[tag] ? "list" : "transfer");
+
+    // Close both commands
+    close_request = tag;
+    waited = 0;
+    while (slot_state[1] != SLOT_FREE && waited < 2000) begin
+      drive_cycle(1'b0);
+      waited++;
+    end
+    close_request = held_tag;
+    waited = 0;
+    while (slot_state[0] != SLOT_FREE && waited < 2000) begin
+      drive_cycle(1'b0);
+      waited++;
+    end
+    kind_open[tag]   = 1'b0;
+    err_steady       = 1'b0;
+    r_busy_percent   = 20;
+    host_latency_min = 20;
+    host_latency_max = 900;
+  endtask
+
   // Measure the consumer wait around a short list group
   // The wait is the longest answer time of the transfer less its shortest, so the fixed
   // pipeline delay cancels. The group sizes come from the bench's own list layout.
@@ -1495,6 +1611,7 @@ module tb_mbo_prp_walk_list
     directed_mode        = 1'b0;
     hold_on              = 1'b0;
     err_hold             = 1'b0;
+    err_steady           = 1'b0;
     stop_close_tag       = -1;
     reset_walker();
     repeat (3) @(posedge clk);
@@ -1587,10 +1704,17 @@ module tb_mbo_prp_walk_list
 
     // Mark a bad entry that returns after the report
     error_order_case();
+    order_marks = cov_marks;
 
     // Keep a list report that waits on the error stream past the end of its command
     held_report_case("closed", 1'b0);
     held_report_case("stopped at the claim", 1'b1);
+
+    // Land a bad entry on the start of a read error report
+    $display("tb_mbo_prp_walk_list: bad entry returning around a held read error report");
+    for (int offset = 0; offset < 16; offset++) mark_race_case(offset);
+    race_marks = cov_marks - order_marks;
+    $display("tb_mbo_prp_walk_list: list marks after a read error report %0d", race_marks);
 
     // Measure list waits with a steady consumer
     $display("tb_mbo_prp_walk_list: steady consumer at %0d cycles host latency", HOST_LATENCY);
@@ -1657,7 +1781,8 @@ module tb_mbo_prp_walk_list
                  cov_records_late < 3 || cov_disables < 10 || cov_disable_in_flight < 3 ||
                  cov_close_in_flight < 5 || cov_closed_after_disable < 10 || cov_interleave < 40 ||
                  cov_closed_after_enable < 10 || cov_stops < 20 || cov_stop_refused < 5 ||
-                 cov_reorder < 100 || cov_page_size[4] < 10 || cov_marks != 1);
+                 cov_reorder < 100 || cov_page_size[4] < 10 || order_marks != 1 ||
+                 race_marks < 1);
   end
 
   /* verilator lint_on UNUSEDSIGNAL */
