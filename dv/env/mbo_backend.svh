@@ -79,8 +79,7 @@ class mbo_backend;
   int unsigned h2d_error_beats;
 
   // First cycle of the beat offered on the command stream
-  bit cmd_waiting;
-  bit [63:0] cmd_offer_cycle;
+  mbo_offer_tracker cmd_offer = new;
 
   // Next outputs
   bit cmd_ready;
@@ -280,16 +279,8 @@ class mbo_backend;
 
   // Per-cycle update before the edge
   function void sample();
-    if (!vif.cmd_valid) begin
-      cmd_waiting = 0;
-    end else if (!cmd_waiting) begin
-      cmd_waiting = 1;
-      cmd_offer_cycle = env.cycle;
-    end
-    if (vif.cmd_valid && cmd_ready) begin
-      accept_cmd();
-      cmd_waiting = 0;
-    end
+    cmd_offer.update(vif.cmd_valid, cmd_ready, env.cycle);
+    if (vif.cmd_valid && cmd_ready) accept_cmd();
     if (vif.h2d_tvalid && h2d_ready) accept_h2d();
     if (service_wheel.exists(env.cycle)) begin
       foreach (service_wheel[env.cycle][i]) service_done(service_wheel[env.cycle][i]);
@@ -313,7 +304,7 @@ class mbo_backend;
     early_key.delete();
     h2d_beats.delete();
     h2d_busy = 0;
-    cmd_waiting = 0;
+    cmd_offer.reset();
     cmd_ready = 0;
     h2d_ready = 0;
   endfunction

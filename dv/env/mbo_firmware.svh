@@ -52,8 +52,7 @@ class mbo_firmware;
 
   // Mailbox and error stream
   mbo_mbx_t mbx_queue[$];
-  bit mbx_waiting;
-  bit [63:0] mbx_offer_cycle;
+  mbo_offer_tracker mbx_offer = new;
   bit mbx_ready;
   bit err_ready;
   int unsigned err_gap_left;
@@ -413,7 +412,7 @@ class mbo_firmware;
     if (int'(entry.fn) >= TB_FUNCS)
       env.fail($sformatf("mailbox carries function %0d", entry.fn));
     mbx_log.push_back(entry);
-    mbx_offered.push_back(mbx_offer_cycle);
+    mbx_offered.push_back(mbx_offer.offer_cycle);
     mbx_taken.push_back(env.cycle);
     mbx_queue.push_back(entry);
   endfunction
@@ -458,16 +457,8 @@ class mbo_firmware;
         op.done = 1;
       end
     end
-    if (!vif.mbx_valid) begin
-      mbx_waiting = 0;
-    end else if (!mbx_waiting) begin
-      mbx_waiting = 1;
-      mbx_offer_cycle = env.cycle;
-    end
-    if (vif.mbx_valid && mbx_ready) begin
-      accept_mbx();
-      mbx_waiting = 0;
-    end
+    mbx_offer.update(vif.mbx_valid, mbx_ready, env.cycle);
+    if (vif.mbx_valid && mbx_ready) accept_mbx();
     if (vif.err_valid && err_ready) begin
       accept_err();
       err_gap_left = err_drain_gap;
@@ -495,7 +486,7 @@ class mbo_firmware;
     fwc_wait.delete();
     fwc_current = null;
     mbx_queue.delete();
-    mbx_waiting = 0;
+    mbx_offer.reset();
     admin_h2d.delete();
     aer_held.delete();
     err_held.delete();

@@ -105,6 +105,7 @@ package mbo_tb_pkg;
   `include "mbo_bar_driver.svh"
   `include "mbo_cpl_port.svh"
   `include "mbo_d2h_port.svh"
+  `include "mbo_offer_tracker.svh"
   `include "mbo_backend.svh"
   `include "mbo_firmware.svh"
   `include "mbo_msix_rx.svh"

@@ -574,7 +574,7 @@ class mbo_scoreboard extends mbo_mem_observer;
     if (c.lost && !c.disable_lost)
       fail($sformatf("%s: dispatched although its fetch failed", c.name()));
     else if (after_disable(c, env.cycle))
-      handed_over_late(c, 0, env.be.cmd_offer_cycle, env.cycle);
+      handed_over_late(c, 0, env.be.cmd_offer.offer_cycle, env.cycle);
     else if (c.disable_lost)
       fail($sformatf("%s: dispatched although its function was disabled", c.name()));
     if (cmd.sqe != c.sqe) fail($sformatf("%s: dispatched entry differs from the host's", c.name()));
