@@ -9,8 +9,6 @@ endclass
 class mbo_vendor_rec;
   bit [FN_W-1:0] fn;
   bit [15:0] cid;
-  byte unsigned data[];
-  bit error_flag;
   mbo_h2d_data detail;
 endclass
 
@@ -256,13 +254,11 @@ class mbo_firmware;
           if (generation != started) return;
           record.fn = entry.fn;
           record.cid = sqe[31:16];
-          record.data = admin_h2d[int'(entry.tag)].data;
-          record.error_flag = admin_h2d[int'(entry.tag)].error_flag;
           record.detail = admin_h2d[int'(entry.tag)];
           admin_h2d.delete(int'(entry.tag));
-          if (record.data.size() != int'(entry.length))
+          if (record.detail.data.size() != int'(entry.length))
             env.fail($sformatf("vendor H2D tag %0d: %0d bytes, expected %0d", entry.tag,
-                               record.data.size(), entry.length));
+                               record.detail.data.size(), entry.length));
           vendor_h2d.push_back(record);
         end
         8'h09, 8'h0A: begin

@@ -914,7 +914,7 @@ class mbo_scoreboard extends mbo_mem_observer;
       return;
     end
     h2d_last = v.detail;
-    check_h2d(c, v.data, v.error_flag);
+    check_h2d(c, v.detail.data, v.detail.error_flag);
   endfunction
 
   // Per-cycle monitor of write responses and firmware logs
