@@ -553,7 +553,10 @@ class mbo_host_driver;
         int chain_offset = chain_offsets.size() == 0 ? -1 :
             chain_offsets[chained < chain_offsets.size() ? chained : chain_offsets.size() - 1];
         chained++;
-        for (int unsigned j = 0; j + 1 < room; j++) env.mem.write64(addr + 64'(8 * j), data[k++]);
+        for (int unsigned j = 0; j + 1 < room; j++) begin
+          env.mem.write64(addr + 64'(8 * j), data[k]);
+          k++;
+        end
         alloc_frame(frame);
         frames.push_back(frame);
         next = frame + 64'(chain_offset >= 0 ? chain_offset :
@@ -562,7 +565,10 @@ class mbo_host_driver;
         remaining -= room - 1;
         addr = next;
       end else begin
-        for (int unsigned j = 0; j < remaining; j++) env.mem.write64(addr + 64'(8 * j), data[k++]);
+        for (int unsigned j = 0; j < remaining; j++) begin
+          env.mem.write64(addr + 64'(8 * j), data[k]);
+          k++;
+        end
         remaining = 0;
       end
     end

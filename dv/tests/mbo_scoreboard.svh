@@ -931,8 +931,14 @@ class mbo_scoreboard extends mbo_mem_observer;
                    env.fw.mbx_taken[mbx_seen]);
         mbx_seen++;
       end
-      while (err_seen < env.fw.err_log.size()) on_record(env.fw.err_log[err_seen++]);
-      while (vendor_seen < env.fw.vendor_h2d.size()) on_vendor(env.fw.vendor_h2d[vendor_seen++]);
+      while (err_seen < env.fw.err_log.size()) begin
+        on_record(env.fw.err_log[err_seen]);
+        err_seen++;
+      end
+      while (vendor_seen < env.fw.vendor_h2d.size()) begin
+        on_vendor(env.fw.vendor_h2d[vendor_seen]);
+        vendor_seen++;
+      end
     end
   endtask
 

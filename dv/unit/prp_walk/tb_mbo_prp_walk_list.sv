@@ -954,7 +954,8 @@ module tb_mbo_prp_walk_list
     read.beats = int'(walk_hport_ar.len) + 1;
     read.sent = 0;
     read.owner = owner;
-    read.order = read_order++;
+    read.order = read_order;
+    read_order++;
     read.ready = cycle + (timing_mode ? HOST_LATENCY :
                           host_latency_min + pick(host_latency_max - host_latency_min + 1));
     if (hold_on && (walk_hport_ar.addr >> 9) == hold_block) read.ready += hold_cycles;

@@ -753,7 +753,8 @@ module tb_mbo_qctx_case
     r.failed     = 0;
     r.from_front = 0;
     r.not_before = 0;
-    r.id         = next_id++;
+    r.id         = next_id;
+    next_id++;
     return r;
   endfunction
 
