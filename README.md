@@ -196,7 +196,7 @@ serves them.
 | `rtl/top/mbo_nvme.sv` size | The top (988 lines) holds only the unit instances and their connections. The controller's `queue_index` function is written in both `mbo_ctrl_engine` and `mbo_ctrl_fwc`, because it depends on a module parameter. |
 | Reduced sizes and pieces of the large units | The parser, PRP walker, read mover, write mover and completion engine take size parameters for layout, and their benches run once more at a reduced size in `make test`. Only the read mover gets under 40,000 cells (39,594 at 128 tags and 16 read slots). As a second attempt the parser, the write mover and the completion engine are split into pieces, each laid out alone and each under 40,000 cells at PF size (`make pnr-synth-<unit>_<piece>`, see the implementation guide). The logic outside the pieces (27,375 cells in the parser at 32 tags, 3,214 in the write mover, 26,965 in the completion engine) is counted with one piece for the limit but is not placed in any piece run, and no timing across the piece boundaries is checked. The write mover's request piece misses setup alone by 161.4 ps at WC (`make pnr-time-wr_mover_req`), on the path from the walker's response valid to its `desc_in` output, which inside the unit ends at the W queue flop with 1,217 ps to spare, so the cut needs a register on `desc_in` or the W queue in the same piece. The walker's list block alone has 44,317 cells at 16 slots and no submodule large enough to take out, so after two attempts the walker has no layout plan, and its best figure is 57,406 cells at 192 I/O tags and 16 list slots (`make pnr-synth-prp_walk`). Fewer slots need the 64x256 macro shape in the flow configuration and a bench at 8 slots. The slot fields of the package structs keep their full width at every size. |
 | Outputs kept for checkers | The function arbiter's `fn_underflow` output is read only by its bound checker, so a unit synthesis times it as a real output. It now comes from a flop. The host port's new grant checker (`mbo_host_port_grant_sva`) and the MSI-X merge tests were not run against a planted fault. |
-| Model scans and Verilator | Verilator 5.052 compiled an increment inside a declaration's initializer in the arbitration model's doorbell scan so that a later loop ran only once in a test, and the model's free-tag floor then never saw a freed tag. Both scans of that model now step their index in a statement of their own. Increments inside other expressions of the testbench (the scoreboard's log scans and the host driver's ring writes) were not checked for the same fault. |
+| Model scans and Verilator | Verilator 5.052 compiled an increment inside a declaration's initializer in the arbitration model's doorbell scan so that a later loop ran only once in a test, and the model's free-tag floor then never saw a freed tag. Both scans of that model now step their index in a statement of their own. Every other increment that stood inside an expression in `dv/` was rewritten the same way: the scoreboard's error and vendor log scans, the host driver's PRP list writes, and one counter each in the walker list and queue context unit benches. The PF and SR-IOV tests that run through them gave the same logs before and after the rewrite. |
 | Status after two list errors | `top_list_error_order_s1` fails and is listed in `dv/tests/known_issues.txt`. A 2 MiB list read and a 2 MiB list write, each with its list 1,024 bytes into its page, get a read error on the line of chain slot 383, which returns first, and a data entry in slot 280 that is not page aligned, whose group returns 36,000 to 85,000 cycles later. The error record (`ERR_LIST_READ`) and the end of the data at slot 280's page match the model, but the CQE status is 0x0004 where the specification gives PRP Offset Invalid (0x0013) precedence. The other half of the test, with the bad chain pointer found first and a read error at an earlier slot, passes with 0x0013. The cause is in the walker's list report (`mbo_prp_list`). It sends one data error per list slot, of the kind of the earliest error known when the report starts, so the read error reported first sets only the completion engine's transfer flag, and the bad entry found later sends none. The completion engine's precedence of list over transfer errors is right, but it never sees the list flag. A fix that sends a second, list-kind data error without a second record (64 flops, one more AND-OR level ahead of the report and free arbiters, not synthesized) passed this test, the other list error tests of both builds and the walker benches at both sizes, but it is not in this release's RTL, which is frozen for its timing figures. The specification's precedence sentence does not say whether a bad entry behind an earlier failed entry counts, and the model accepts either status there. |
 | List report and an early close (suspected, not reproduced) | The walker's first report of a list error waits until the error stream is free. If the stream is held long enough for the command's close to arrive first, the close ends the slot, and the record and the data error could be lost, so the CQE could report success for a command whose list failed. A stimulus would be a list error in a later group while the firmware error FIFO is full and the back end completes quickly. No test reaches it. A bad entry whose group returns after the close is offered is never checked, so the status can depend on timing there. |
 | Reference model gaps | The model predicts the error of a chain pointer that is not qword aligned and the list error that the walker finds first in time. The specification gives no time from the return of a list read to the walker's check of it, so the scoreboard accepts the code of any list error whose read began within 16 cycles after the first read that revealed an error had ended. A bad entry counts as found at the first intact read of its line. When both deciding errors are read errors and the walker also read a bad entry, either 0x0004 or 0x0013 is accepted, because the specification does not settle which. The count, `tuser`, `tkeep` and `tlast` of the beats after a list error are checked for I/O and admin data, but not their bytes, because the specification does not define them. The model's MSI-X time window ends at the due cycle plus one tick, 16 cycles and the vector count, and its unmask window opens 10 cycles before the register write returns, so an early message after an unmask is caught only by the message count. |
