@@ -9,8 +9,6 @@ endclass
 class mbo_vendor_rec;
   bit [FN_W-1:0] fn;
   bit [15:0] cid;
-  byte unsigned data[];
-  bit error_flag;
   mbo_h2d_data detail;
 endclass
 
@@ -52,8 +50,7 @@ class mbo_firmware;
 
   // Mailbox and error stream
   mbo_mbx_t mbx_queue[$];
-  bit mbx_waiting;
-  bit [63:0] mbx_offer_cycle;
+  mbo_offer_tracker mbx_offer = new;
   bit mbx_ready;
   bit err_ready;
   int unsigned err_gap_left;
@@ -257,13 +254,11 @@ class mbo_firmware;
           if (generation != started) return;
           record.fn = entry.fn;
           record.cid = sqe[31:16];
-          record.data = admin_h2d[int'(entry.tag)].data;
-          record.error_flag = admin_h2d[int'(entry.tag)].error_flag;
           record.detail = admin_h2d[int'(entry.tag)];
           admin_h2d.delete(int'(entry.tag));
-          if (record.data.size() != int'(entry.length))
+          if (record.detail.data.size() != int'(entry.length))
             env.fail($sformatf("vendor H2D tag %0d: %0d bytes, expected %0d", entry.tag,
-                               record.data.size(), entry.length));
+                               record.detail.data.size(), entry.length));
           vendor_h2d.push_back(record);
         end
         8'h09, 8'h0A: begin
@@ -413,7 +408,7 @@ class mbo_firmware;
     if (int'(entry.fn) >= TB_FUNCS)
       env.fail($sformatf("mailbox carries function %0d", entry.fn));
     mbx_log.push_back(entry);
-    mbx_offered.push_back(mbx_offer_cycle);
+    mbx_offered.push_back(mbx_offer.offer_cycle);
     mbx_taken.push_back(env.cycle);
     mbx_queue.push_back(entry);
   endfunction
@@ -460,16 +455,8 @@ class mbo_firmware;
         op.done = 1;
       end
     end
-    if (!vif.mbx_valid) begin
-      mbx_waiting = 0;
-    end else if (!mbx_waiting) begin
-      mbx_waiting = 1;
-      mbx_offer_cycle = env.cycle;
-    end
-    if (vif.mbx_valid && mbx_ready) begin
-      accept_mbx();
-      mbx_waiting = 0;
-    end
+    mbx_offer.update(vif.mbx_valid, mbx_ready, env.cycle);
+    if (vif.mbx_valid && mbx_ready) accept_mbx();
     if (vif.err_valid && err_ready) begin
       accept_err();
       err_gap_left = err_drain_gap;
@@ -497,7 +484,7 @@ class mbo_firmware;
     fwc_wait.delete();
     fwc_current = null;
     mbx_queue.delete();
-    mbx_waiting = 0;
+    mbx_offer.reset();
     admin_h2d.delete();
     aer_held.delete();
     err_held.delete();

@@ -572,7 +572,7 @@ class mbo_scoreboard extends mbo_mem_observer;
     if (c.lost && !c.disable_lost)
       fail($sformatf("%s: dispatched although its fetch failed", c.name()));
     else if (after_disable(c, env.cycle))
-      handed_over_late(c, 0, env.be.cmd_offer_cycle, env.cycle);
+      handed_over_late(c, 0, env.be.cmd_offer.offer_cycle, env.cycle);
     else if (c.disable_lost)
       fail($sformatf("%s: dispatched although its function was disabled", c.name()));
     if (cmd.sqe != c.sqe) fail($sformatf("%s: dispatched entry differs from the host's", c.name()));
@@ -912,7 +912,7 @@ class mbo_scoreboard extends mbo_mem_observer;
       return;
     end
     h2d_last = v.detail;
-    check_h2d(c, v.data, v.error_flag);
+    check_h2d(c, v.detail.data, v.detail.error_flag);
   endfunction
 
   // Per-cycle monitor of write responses and firmware logs
@@ -929,8 +929,14 @@ class mbo_scoreboard extends mbo_mem_observer;
                    env.fw.mbx_taken[mbx_seen]);
         mbx_seen++;
       end
-      while (err_seen < env.fw.err_log.size()) on_record(env.fw.err_log[err_seen++]);
-      while (vendor_seen < env.fw.vendor_h2d.size()) on_vendor(env.fw.vendor_h2d[vendor_seen++]);
+      while (err_seen < env.fw.err_log.size()) begin
+        on_record(env.fw.err_log[err_seen]);
+        err_seen++;
+      end
+      while (vendor_seen < env.fw.vendor_h2d.size()) begin
+        on_vendor(env.fw.vendor_h2d[vendor_seen]);
+        vendor_seen++;
+      end
     end
   endtask
 
