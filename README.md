@@ -197,8 +197,8 @@ serves them.
 | Reduced sizes and pieces of the large units | The parser, PRP walker, read mover, write mover and completion engine take size parameters for layout, and their benches run once more at a reduced size in `make test`. Only the read mover gets under 40,000 cells (39,594 at 128 tags and 16 read slots). As a second attempt the parser, the write mover and the completion engine are split into pieces, each laid out alone and each under 40,000 cells at PF size (`make pnr-synth-<unit>_<piece>`, see the implementation guide). The logic outside the pieces (27,375 cells in the parser at 32 tags, 3,214 in the write mover, 26,965 in the completion engine) is counted with one piece for the limit but is not placed in any piece run, and no timing across the piece boundaries is checked. The write mover's request piece meets setup alone with +107.9 ps at WC (`make pnr-time-wr_mover_req`), on an input-to-output path from a context's walk request through its arbitration to the context piece. The walker's list block alone has 44,317 cells at 16 slots and no submodule large enough to take out, so after two attempts the walker has no layout plan, and its best figure is 57,406 cells at 192 I/O tags and 16 list slots (`make pnr-synth-prp_walk`). Fewer slots need the 64x256 macro shape in the flow configuration and a bench at 8 slots. The slot fields of the package structs keep their full width at every size. |
 | Outputs kept for checkers | The function arbiter's `fn_underflow` output is read only by its bound checker, so a unit synthesis times it as a real output. It now comes from a flop. The host port's new grant checker (`mbo_host_port_grant_sva`) and the MSI-X merge tests were not run against a planted fault. |
 | Model scans and Verilator | Verilator 5.052 compiled an increment inside a declaration's initializer in the arbitration model's doorbell scan so that a later loop ran only once in a test, and the model's free-tag floor then never saw a freed tag. Both scans of that model now step their index in a statement of their own. Every other increment that stood inside an expression in `dv/` was rewritten the same way: the scoreboard's error and vendor log scans, the host driver's PRP list writes, and one counter each in the walker list and queue context unit benches. The PF and SR-IOV tests that run through them gave the same logs before and after the rewrite. |
-| Status after two list errors | `top_list_error_order_s1` fails and is listed in `dv/tests/known_issues.txt`. A 2 MiB list read and a 2 MiB list write, each with its list 1,024 bytes into its page, get a read error on the line of chain slot 383, which returns first, and a data entry in slot 280 that is not page aligned, whose group returns 36,000 to 85,000 cycles later. The error record (`ERR_LIST_READ`) and the end of the data at slot 280's page match the model, but the CQE status is 0x0004 where the specification gives PRP Offset Invalid (0x0013) precedence. The other half of the test, with the bad chain pointer found first and a read error at an earlier slot, passes with 0x0013. The cause is in the walker's list report (`mbo_prp_list`). It sends one data error per list slot, of the kind of the earliest error known when the report starts, so the read error reported first sets only the completion engine's transfer flag, and the bad entry found later sends none. The completion engine's precedence of list over transfer errors is right, but it never sees the list flag. A fix that sends a second, list-kind data error without a second record (64 flops, one more AND-OR level ahead of the report and free arbiters, not synthesized) passed this test, the other list error tests of both builds and the walker benches at both sizes, but it is not in this release's RTL, which is frozen for its timing figures. The specification's precedence sentence does not say whether a bad entry behind an earlier failed entry counts, and the model accepts either status there. |
-| List report and an early close | `top_list_report_held_s1` and `sriov_list_report_held_s1` fail in the same way and are listed in `dv/tests/known_issues.txt`. The error port is held, eight 384 KiB list reads and writes are released with a read error or a bad entry in their second list group, and 96 failing commands then fill the error stream (14 of 16 later tagless records dropped). The back end serves each command in one cycle. Three of the writes have their completion requests taken during the hold, and their CQEs are written with status 0x0000 where 0x0004 or 0x0013 is expected. Their `ERR_LIST_READ` and `ERR_LIST_ENTRY` records never reach the error port after it is released. The four reads and the fourth write complete only after the release, with the right record and status. This matches the suspected cause, in which the walker's report waits for the error stream and the close that follows the early completion ends the slot, so the record and the data error are lost. In an earlier run of the test with 24 failing commands, which did not fill the stream, the status of the same three writes was right, but their records reached the port after their CQEs, when their tags were already free, so firmware cannot tell which command such a record belongs to once the tag is reused. A bad entry whose group returns after the close is offered is never checked, so the status can depend on timing there. |
+| Status after two list errors | A list command whose list read error is reported first and whose bad entry is found later now completes with PRP Offset Invalid (0x0013), as the status precedence of the specification gives. The walker's list report (`mbo_prp_list`) sends a second data error of the list kind for the bad entry, without a second record, and holds the slot's free until it has gone. `top_list_error_order_s1` passes with it in both builds. The specification's precedence sentence does not say whether a bad entry behind an earlier failed entry counts, and the reference model accepts either 0x0004 or 0x0013 there (`status_allowed` of the model). |
+| List report and an early close | The walker's first report of a list error waits until its error output is free. It was dropped when the command's stop or close came first, so a CQE could report success for a command whose list failed (found by `top_list_report_held_s1` and the walker's list bench). The report now stays requested after a stop or a close, the slot is not freed while it is due, and the close is taken only after the free, so the CQE follows the data error. Three effects remain and are listed. `top_list_report_held_s1` and `sriov_list_report_held_s1` still fail: with the error port held and the error stream full, every CQE status is right, but the `ERR_LIST_READ` record of one list write reaches the port after the release and after its command's CQE, so the scoreboard finds no live command for its tag. The specification sets no order between a tagged record and the CQE of its command, and once the tag is reused firmware cannot tell which command such a record names. While a report waits on a held error stream, the walker holds the close, and the completion engine closes tags in order, so every later CQE waits too. A disable still drops the first report of a released command of the disabling function, because that tag ends without a CQE, although the specification says that a record with `tag_valid` is never dropped. |
 | Reference model gaps | The model predicts the error of a chain pointer that is not qword aligned and the list error that the walker finds first in time. The specification gives no time from the return of a list read to the walker's check of it, so the scoreboard accepts the code of any list error whose read began within 16 cycles after the first read that revealed an error had ended. A bad entry counts as found at the first intact read of its line. When both deciding errors are read errors and the walker also read a bad entry, either 0x0004 or 0x0013 is accepted, because the specification does not settle which. The count, `tuser`, `tkeep` and `tlast` of the beats after a list error are checked for I/O and admin data, but not their bytes, because the specification does not define them. The model's MSI-X time window ends at the due cycle plus one tick, 16 cycles and the vector count, and its unmask window opens 10 cycles before the register write returns, so an early message after an unmask is caught only by the message count. |
 | Read mover stops during a drain | The specification lets a stopped command send the beats already read, then one beat with tuser and TLAST. The read mover bench now checks that no data beat after a stop carries bytes whose host read had not returned at the stop, and that a command stopped with data unread ends with tuser. When every read of a command has returned before its stop but its beats have not all left, a design that ignored the stop would send the whole command with a plain TLAST and no check at the ports would fail it, because the specification sets no limit on the beats that may still leave after a stop (the design sends up to about four). The walker cut check counts beats of issued reads as already read, and the stop check only returned data, so the specification should say which it means. |
 | Disable before CSTS.RDY clears | The scoreboard checks host accesses only after CSTS.RDY clears. Nothing checks that no command, CQE or MSI-X write starts between the CC.EN write and the start of the disable, because the specification gives no latency for it; `top_review_disable_inflight_s1` counts such starts (0) without judging them. |
