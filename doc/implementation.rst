@@ -1095,6 +1095,13 @@ times are wall times on that loaded machine. Every command below also sets
      - 277 s
      - passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands, controller
        ready at cycle 1,890
+   * - ``make gl-test-units GL_UNITS=cmd_parse``
+     - 96,009 cells and 129 macros
+     - 1,071 s at 2.31 GB
+     - 2,257 s at 0.71 GB
+     - 430 s
+     - passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands, controller
+       ready at cycle 1,890, on the RTL of commit c53bdf7
 
 The netlists of all nine units were made again with ``make synth-units SYN_UNITS=<unit>`` for
 these builds, and their cells, area, macros and slacks equal the rows of commit 74d947b in the
@@ -1105,8 +1112,16 @@ netlist in its build folder and synthesized the unit first, which took about 6 m
 netlist again equals the row of commit 74d947b in that table. Its compile started from an empty
 compiler cache and built all 404 objects. The whole command ran for 38 minutes.
 
-The write mover, completion engine, command parser and PRP walker have not been run at gate level
-in this test. Each has 74,000 to 107,000 cells and needs a build of its own, and none of them was
+The parser build was run on the RTL of commit c53bdf7, in which the parser is final. At that
+commit the RTL run of the same test (``make tb-test-first_release_rw TB_FAST=1``) ends with the
+figures given in the table. The parser netlist was made beforehand with
+``make synth-units SYN_UNITS=cmd_parse`` on 2 cores in about 13 minutes, and it equals the row of
+commit 74d947b in the table of units synthesized alone. The compile started from an empty compiler
+cache and built all 410 objects, and the command ran for 66 minutes. Its Verilator step took 4.5
+times that of the read mover for 43% more cells. Note that this target does not spread the cells
+over copies of their modules as ``make gl-test`` does, and a spread unit netlist has not been tried.
+
+The write mover, completion engine and PRP walker have not been run at gate level in this test. Each has 74,000 to 107,000 cells and needs a build of its own, and none of them was
 built for this release. A build of the fetcher and the read mover together (107,825 cells) was
 stopped in its Verilator step after 19 minutes at 1.66 GB, when less than 3 GB was free.
 
