@@ -1069,14 +1069,15 @@ is not qualified by its valid can differ from the start, because the netlist's f
 start from other values than the RTL's. The build goes to a folder of its own with the suffix
 ``-shadow``.
 
-The table gives the builds of the units that had not run at gate level before. Each was run on the
-RTL of commit 74d947b with the flop modules in the cell models, compiled at ``-O0`` on 2 jobs, one
-build at a time on a machine shared with two layouts and other builds. A build passes only when
+The table gives the builds of the units that had not run at gate level before. The first three were
+run on the RTL of commit 74d947b and the later ones name their own commit. Each was run with the
+flop modules in the cell models, compiled at ``-O0`` on 2 jobs, one build at a time on a machine
+shared with two layouts and other builds. A build passes only when
 every figure of its final lines equals that of the RTL run given under the results, and the step
 times are wall times on that loaded machine. Every command below also sets
 ``GL_CXX_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"``.
 
-.. list-table:: First-release test with unit netlists (RTL of commit 74d947b)
+.. list-table:: First-release test with unit netlists
    :header-rows: 1
 
    * - command
@@ -1113,6 +1114,13 @@ times are wall times on that loaded machine. Every command below also sets
      - 430 s
      - passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands, controller
        ready at cycle 1,890, on the RTL of commit c53bdf7
+   * - ``make gl-test-units GL_UNITS=cpl``
+     - 86,611 cells and 86 macros
+     - 257 s at 2.10 GB
+     - 1,103 s at 0.69 GB
+     - 257 s
+     - passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands, controller
+       ready at cycle 1,890, on the final RTL (tag ``rtl-final``, commit 4a79945)
 
 The netlists of all nine units were made again with ``make synth-units SYN_UNITS=<unit>`` for
 these builds, and their cells, area, macros and slacks equal the rows of commit 74d947b in the
@@ -1128,12 +1136,18 @@ commit the RTL run of the same test (``make tb-test-first_release_rw TB_FAST=1``
 figures given in the table. The parser netlist was made beforehand with
 ``make synth-units SYN_UNITS=cmd_parse`` on 2 cores in about 13 minutes, and it equals the row of
 commit 74d947b in the table of units synthesized alone. The compile started from an empty compiler
-cache and built all 410 objects, and the command ran for 66 minutes. Its Verilator step took 4.5
-times that of the read mover for 43% more cells. Note that this target does not spread the cells
-over copies of their modules as ``make gl-test`` does, and a spread unit netlist has not been tried.
+cache and built all 410 objects, and the command ran for 66 minutes.
 
-The write mover, completion engine and PRP walker have not been run at gate level in this test. Each has 74,000 to 107,000 cells and needs a build of its own, and none of them was
-built for this release. A build of the fetcher and the read mover together (107,825 cells) was
+The completion engine build was run on the final RTL, whose RTL run of the same test ends with the
+same figures. Its netlist was made beforehand in the same way, in about 13 minutes, and it equals
+the row of commit fb6f51a in the table of units synthesized alone. The compiler cache served
+13 of its 407 objects, and the command ran for 29 minutes. Its Verilator step took a quarter of the
+parser's for 10% fewer cells, so the step time does not follow the cell count alone. Note that this
+target does not spread the cells over copies of their modules as ``make gl-test`` does, and a
+spread unit netlist has not been tried.
+
+The write mover and PRP walker have not been run at gate level in this test. Each has 74,000 to
+107,000 cells and needs a build of its own, and neither was built for this release. A build of the fetcher and the read mover together (107,825 cells) was
 stopped in its Verilator step after 19 minutes at 1.66 GB, when less than 3 GB was free.
 
 Reset from unknown state
