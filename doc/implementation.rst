@@ -1114,6 +1114,13 @@ times are wall times on that loaded machine. Every command below also sets
      - 430 s
      - passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands, controller
        ready at cycle 1,890, on the RTL of commit c53bdf7
+   * - ``make gl-test-units GL_UNITS=cmd_parse``
+     - 96,009 cells and 129 macros
+     - 359 s at 2.31 GB
+     - 820 s at 0.72 GB
+     - 307 s
+     - passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands, controller
+       ready at cycle 1,890, on the final RTL (tag ``rtl-final``, commit 4a79945)
    * - ``make gl-test-units GL_UNITS=cpl``
      - 86,611 cells and 86 macros
      - 257 s at 2.10 GB
@@ -1131,24 +1138,31 @@ netlist in its build folder and synthesized the unit first, which took about 6 m
 netlist again equals the row of commit 74d947b in that table. Its compile started from an empty
 compiler cache and built all 404 objects. The whole command ran for 38 minutes.
 
-The parser build was run on the RTL of commit c53bdf7, in which the parser is final. At that
+The first parser build was run on the RTL of commit c53bdf7, in which the parser is final. At that
 commit the RTL run of the same test (``make tb-test-first_release_rw TB_FAST=1``) ends with the
 figures given in the table. The parser netlist was made beforehand with
 ``make synth-units SYN_UNITS=cmd_parse`` on 2 cores in about 13 minutes, and it equals the row of
 commit 74d947b in the table of units synthesized alone. The compile started from an empty compiler
 cache and built all 410 objects, and the command ran for 66 minutes.
 
-The completion engine build was run on the final RTL, whose RTL run of the same test ends with the
-same figures. Its netlist was made beforehand in the same way, in about 13 minutes, and it equals
-the row of commit fb6f51a in the table of units synthesized alone. The compiler cache served
-13 of its 407 objects, and the command ran for 29 minutes. Its Verilator step took a quarter of the
-parser's for 10% fewer cells, so the step time does not follow the cell count alone. Note that this
-target does not spread the cells over copies of their modules as ``make gl-test`` does, and a
-spread unit netlist has not been tried.
+The completion engine build and the second parser build were run on the final RTL, whose RTL run of
+the same test also ends with the figures given in the table. The parser's RTL is the same as at
+commit c53bdf7, so the second build took the same netlist, and the testbench and the reference
+model are those of the final commit. The completion engine netlist was made beforehand in the same
+way, in about 13 minutes, and it equals the row of commit fb6f51a in the table of units
+synthesized alone. The compiler cache served 13 of the 407 objects of the completion engine build
+and 7 of the 412 of the second parser build. These commands ran for 29 and 25 minutes.
+
+On the same netlist the Verilator step of the two parser builds took 1,071 s and then 359 s, and
+the compile 2,257 s and then 820 s, so the step times on the shared machine can vary by a factor
+of three.
+Note that this target does not spread the cells over copies of their modules as ``make gl-test``
+does, and a spread unit netlist has not been tried.
 
 The write mover and PRP walker have not been run at gate level in this test. Each has 74,000 to
-107,000 cells and needs a build of its own, and neither was built for this release. A build of the fetcher and the read mover together (107,825 cells) was
-stopped in its Verilator step after 19 minutes at 1.66 GB, when less than 3 GB was free.
+107,000 cells and needs a build of its own, and neither was built for this release. A build of the
+fetcher and the read mover together (107,825 cells) was stopped in its Verilator step after 19
+minutes at 1.66 GB, when less than 3 GB was free.
 
 Reset from unknown state
 ~~~~~~~~~~~~~~~~~~~~~~~~
