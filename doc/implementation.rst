@@ -905,10 +905,11 @@ Gate-level checks
 
 ``make gl`` simulates synthesized netlists with the ASAP7 cell models of the installed platform
 (``$FLOW_HOME/platforms/asap7/verilog/stdcell``, the ``*RVT*.v`` files and ``empty.v``) and the
-macro models in ``rtl/common/asap7``. It runs three checks, which are also make targets of their
-own: a unit netlist against its RTL (``make gl-unit``), reset of the PF build from unknown state in
-Icarus Verilog (``make gl-reset``) and a top-level test of the PF build in Verilator
-(``make gl-test``).
+macro models in ``rtl/common/asap7``. It runs four checks, which are also make targets of their
+own: flop pairs of the cell models that show whether a flop can see another flop's new value at
+the same clock edge (``make gl-race``), a unit netlist against its RTL (``make gl-unit``), reset of
+the PF build from unknown state in Icarus Verilog (``make gl-reset``) and a top-level test of the PF
+build in Verilator (``make gl-test``).
 
 The PF checks read the netlist that ``make synth`` writes,
 ``build/syn/pf/results/asap7/mbo_nvme_pf/base/1_2_yosys.v``. When that file is missing, ``make gl``
@@ -928,7 +929,7 @@ because the tag, buffer and list storage does not shrink with the queue count.
 Cell models
 ~~~~~~~~~~~
 
-Icarus Verilog reads the cell models unchanged. Verilator reads a copy in ``build/gl/cells`` with
+Verilator reads a copy of the cell models in ``build/gl/cells`` with
 the notifier rows of the flop primitives removed (the rows that make a flop unknown on any change of
 its timing-check notifier). Verilator ignores timing checks, so a notifier never changes and these
 rows can never match. With them, Verilator gives every flop a trigger of its own, and the time of
@@ -954,6 +955,39 @@ passes. The copy stops the build when any of it is left. With the shorter copy t
 ``make gl-test-units GL_UNITS=host_port`` took 124 s at 0.71 GB, against 140 s at 0.81 GB with the
 full copy on the same loaded machine, and the test still ended as the RTL run does. The compile then
 took 1,447 s at 0.64 GB with part of the objects from the compiler cache, and the run 23 s.
+
+Icarus Verilog reads a copy of its own in ``build/gl/cells_icarus``, in which each of the two flop
+primitives is placed in a module of ``dv/gl/gl_cell_flops_icarus.sv``. The primitive keeps its
+table there, and the module passes its output on with a nonblocking assignment. Icarus evaluates a
+flop primitive as soon as its clock pin changes, and the buffer on the cell output then runs from
+the event queue. Flops whose clock pins are on one net therefore all sample before any of them
+changes its output. A flop whose clock passes more buffer or gate cells than the clock of the flop
+that feeds it can sample the new value instead, depending on the event order. The modules of the
+Verilator copy are not used here, because in a four-state simulator they turn an unknown set or
+reset into a known flop value, and unknown values are what ``make gl-reset`` looks for.
+
+``make gl-race`` runs twelve flop pairs of the cell models for 200 cycles of random data. On every
+falling edge it checks that the launch flop holds the data of the last rising edge and the capture
+flop the data of the edge before. Six pairs are skewed, in that the capture clock passes one to four
+buffers or a clock gate that the launch clock does not. The others have equal clock paths or an RTL
+flop at one end, and one skewed pair uses the flop with set and reset. With the
+unchanged primitives in Icarus Verilog, the pair with four buffers sampled a cycle early on all 87
+cycles in which the data changed, and the other skewed pairs happened to agree. The target fails
+unless at least one skewed pair does so, to show that the pairs can see the race at all. With the
+Icarus copy and with the Verilator copy every pair agrees.
+
+Before the Icarus copy, ``make gl-unit`` could not meet the race, because every flop clock pin of
+the error merge netlist is on the clock port (3,465 flops on ``clk``, and no buffer, gate or latch
+cell on the clock). The PF netlist of ``make gl-reset`` was not examined for this. A netlist named
+with ``GL_NETLIST`` after clock tree synthesis would meet the race with the unchanged primitives.
+With the Icarus copy, ``make gl-unit`` again found all 20,000 cycles equal in both simulators, with
+14,986 records out.
+
+The output copy of each flop module is made once at time 0 and then on every change of the
+primitive. A primitive held in set or reset from the start can settle at time 0 before a plain
+``always`` block waits on it, and the cell output then stays unknown. With such a block the Icarus
+replay of ``make gl-unit`` failed from its second cycle on. ``make gl-race`` holds one flop in reset
+and one in set from time 0 to catch this.
 
 Unit netlist against its RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1157,8 +1191,14 @@ Results
    * - error merge netlist against its RTL (RTL of commit 74d947b, 19,154 cells)
      - all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out
        (984 s for both builds and runs, 0.49 GB at most), and the same again with the flop modules
-       in the Verilator cell models (commit 012961b)
+       in the Verilator cell models (commit 012961b) and with the Icarus copy of the cell models
+       (RTL of commit c53bdf7)
      - ``make gl-unit``
+   * - same-edge race of the cell model flops in Icarus Verilog 13.0 and Verilator 5.052
+     - with the unchanged primitives in Icarus Verilog, 1 of 6 skewed flop pairs sampled a cycle
+       early in 87 of 200 cycles, and with the Icarus and Verilator copies all 12 pairs agree and
+       the flops held in set or reset are known
+     - ``make gl-race``
    * - ``first_release_rw`` seed 1 with the host port netlist (17,548 cells, RTL of commit 74d947b)
      - passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands, as in the RTL
        run. Verilator 65 s at 0.81 GB, compile at ``-O1`` 577 s at 0.64 GB with part of the objects

@@ -44,6 +44,15 @@ GL_MACRO_MODELS := $(addprefix $(ROOT)/rtl/common/asap7/,$(shell cat $(ROOT)/rtl
 GL_VL_CELL_DIR := $(GL_DIR)/cells
 GL_VL_CELLS    := $(addprefix $(GL_VL_CELL_DIR)/,$(notdir $(GL_CELL_MODELS))) $(ROOT)/dv/gl/gl_cell_flops.sv
 
+# Icarus Verilog reads a copy of the cell models in which each flop primitive sits in a module that
+# passes its output on with a nonblocking assignment. Icarus evaluates a primitive as soon as its
+# clock changes, so a flop whose clock passes more buffer or gate cells than that of the flop
+# feeding it can sample the new value, which make gl-race shows. The primitive itself is kept,
+# because the flop modules of the Verilator copy turn an unknown set or reset into a known value.
+GL_IV_CELL_DIR := $(GL_DIR)/cells_icarus
+GL_IV_CELLS    := $(addprefix $(GL_IV_CELL_DIR)/,$(notdir $(GL_CELL_MODELS))) \
+	$(ROOT)/dv/gl/gl_cell_flops_icarus.sv
+
 GL_VFLAGS := --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique --timescale 1ps/1ps
 GL_CXX_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
@@ -63,9 +72,9 @@ gl_stale_note = newer=$$(find $(ROOT)/rtl -name '*.sv' -newer $(GL_NETLIST) | he
 		echo "gl: $${newer\#$(ROOT)/} is newer than the netlist, run make synth-pf to refresh it"; \
 	fi
 
-.PHONY: gl gl-unit gl-test gl-reset gl-cells
+.PHONY: gl gl-race gl-unit gl-test gl-reset gl-cells
 
-gl: gl-unit gl-reset gl-test
+gl: gl-race gl-unit gl-reset gl-test
 
 # Check the installed cell models
 gl-cells:
@@ -88,6 +97,49 @@ $(GL_VL_CELL_DIR)/%.v: $(GL_CELL_DIR)/%.v $(ROOT)/dv/gl/gl.mk | gl-cells
 		{ echo "gl: timing check logic left in $@"; exit 1; }
 	@test $$(grep -c '^module' $@.tmp) -eq $$(grep -c '^module' $<) || { echo "gl: module lost in $@"; exit 1; }
 	@mv $@.tmp $@
+
+$(GL_IV_CELL_DIR)/%.v: $(GL_CELL_DIR)/%.v $(ROOT)/dv/gl/gl.mk | gl-cells
+	@mkdir -p $(@D)
+	@sed -E -e 's/^(\s*)altos_dff \(/\1mbo_gl_primitive_dff u_dff (/' \
+		-e 's/^(\s*)altos_dff_sr_0 \(/\1mbo_gl_primitive_dff_sr u_dff (/' $< > $@.tmp
+	@! grep -qE '^\s*altos_dff(_sr_0)? ' $@.tmp || { echo "gl: flop primitive left in $@"; exit 1; }
+	@test $$(grep -c '^module' $@.tmp) -eq $$(grep -c '^module' $<) || { echo "gl: module lost in $@"; exit 1; }
+	@mv $@.tmp $@
+
+# Same-edge race of the flops in each simulator
+# The unchanged primitives in Icarus must show the race on at least one skewed pair, so that the
+# runs on the copies show something.
+GL_RACE_DIR := $(GL_DIR)/race
+GL_RACE_TB  := $(ROOT)/dv/gl/gl_race_tb.sv
+
+$(GL_RACE_DIR)/primitives.vvp: $(GL_RACE_TB) | gl-cells
+	@mkdir -p $(@D)
+	@$(GL_IVERILOG) -g2012 -o $@ -s gl_race_tb $(GL_CELL_MODELS) $(GL_CELL_EMPTY) $(GL_RACE_TB) \
+		> $(@D)/primitives.log 2>&1 || { tail -n 30 $(@D)/primitives.log; echo "gl: race build failed"; exit 1; }
+
+$(GL_RACE_DIR)/icarus.vvp: $(GL_IV_CELLS) $(GL_RACE_TB) | gl-cells
+	@mkdir -p $(@D)
+	@$(GL_IVERILOG) -g2012 -o $@ -s gl_race_tb $(GL_IV_CELLS) $(GL_CELL_EMPTY) $(GL_RACE_TB) \
+		> $(@D)/icarus.log 2>&1 || { tail -n 30 $(@D)/icarus.log; echo "gl: race build failed"; exit 1; }
+
+$(GL_RACE_DIR)/vl/Vgl_race_tb: $(GL_VL_CELLS) $(GL_RACE_TB) | gl-cells
+	@mkdir -p $(@D)
+	@echo "gl: verilator race pairs, log in $(@D)/build.log"
+	@$(VERILATOR) --binary $(GL_VFLAGS) -j $(GL_JOBS) -MAKEFLAGS "$(GL_CXX_OPT)" \
+		--top-module gl_race_tb -o Vgl_race_tb -Mdir $(@D) $(GL_VL_CELLS) $(GL_CELL_EMPTY) $(GL_RACE_TB) \
+		> $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; echo "gl: race build failed"; exit 1; }
+
+# Run one set of race pairs: $(call gl_race_run,<name>,<command>)
+gl_race_run = echo "gl: race pairs with $(1)"; \
+	$(2) > $(GL_RACE_DIR)/$(1).txt 2>&1; rc=$$?; grep '^gl_race' $(GL_RACE_DIR)/$(1).txt; \
+	if [ $$rc -ne 0 ] || ! grep -q '^gl_race: PASS' $(GL_RACE_DIR)/$(1).txt; then \
+		echo "gl: race pairs with $(1) failed"; exit 1; \
+	fi
+
+gl-race: $(GL_RACE_DIR)/primitives.vvp $(GL_RACE_DIR)/icarus.vvp $(GL_RACE_DIR)/vl/Vgl_race_tb
+	@$(call gl_race_run,primitives,$(GL_VVP) -n $(GL_RACE_DIR)/primitives.vvp +PRIMITIVES)
+	@$(call gl_race_run,icarus,$(GL_VVP) -n $(GL_RACE_DIR)/icarus.vvp)
+	@$(call gl_race_run,verilator,$(GL_RACE_DIR)/vl/Vgl_race_tb)
 
 # Synthesize the PF build when its netlist is missing
 # A netlist given in GL_NETLIST is taken as it is.
@@ -127,9 +179,9 @@ $(GL_UNIT_BIN): $(GL_UNIT_GL) $(GL_VL_CELLS) $(GL_UNIT_RTL) $(ROOT)/dv/gl/gl_uni
 		$(GL_VL_CELLS) $(GL_CELL_EMPTY) $(GL_UNIT_GL) $(GL_UNIT_RTL) $(ROOT)/dv/gl/gl_unit_tb.sv \
 		> $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; echo "gl: unit build failed"; exit 1; }
 
-$(GL_UNIT_VVP): $(GL_UNIT_GL) $(ROOT)/dv/gl/gl_unit_tb.sv | gl-cells
+$(GL_UNIT_VVP): $(GL_UNIT_GL) $(GL_IV_CELLS) $(ROOT)/dv/gl/gl_unit_tb.sv | gl-cells
 	@echo "gl: iverilog error merge netlist, log in $(GL_UNIT_DIR)/iverilog.log"
-	@$(GL_IVERILOG) -g2012 -o $@ -s gl_unit_tb $(GL_CELL_MODELS) $(GL_CELL_EMPTY) $(GL_UNIT_GL) \
+	@$(GL_IVERILOG) -g2012 -o $@ -s gl_unit_tb $(GL_IV_CELLS) $(GL_CELL_EMPTY) $(GL_UNIT_GL) \
 		$(ROOT)/dv/gl/gl_unit_tb.sv > $(GL_UNIT_DIR)/iverilog.log 2>&1 || \
 		{ tail -n 30 $(GL_UNIT_DIR)/iverilog.log; echo "gl: unit iverilog build failed"; exit 1; }
 
@@ -199,10 +251,10 @@ gl-test: $(GL_TB_BIN)
 	fi
 
 # Reset from unknown state in Icarus
-$(GL_RESET): $(GL_DIR)/netlist.txt $(ROOT)/dv/gl/gl_reset_tb.sv | gl-cells
+$(GL_RESET): $(GL_DIR)/netlist.txt $(GL_IV_CELLS) $(ROOT)/dv/gl/gl_reset_tb.sv | gl-cells
 	@echo "gl: iverilog reset check, log in $(GL_DIR)/gl_reset_build.log"
 	@$(call gl_timed,$(GL_DIR)/gl_reset_build.time) $(GL_IVERILOG) -g2012 -o $@ -s gl_reset_tb \
-		$(GL_CELL_MODELS) $(GL_CELL_EMPTY) $(GL_MACRO_MODELS) $(GL_NETLIST) \
+		$(GL_IV_CELLS) $(GL_CELL_EMPTY) $(GL_MACRO_MODELS) $(GL_NETLIST) \
 		$(ROOT)/dv/gl/gl_reset_tb.sv > $(GL_DIR)/gl_reset_build.log 2>&1 || \
 		{ tail -n 30 $(GL_DIR)/gl_reset_build.log; echo "gl: iverilog build failed"; exit 1; }
 	@$(call gl_time_note,$(GL_DIR)/gl_reset_build.time,iverilog)
