@@ -958,36 +958,37 @@ took 1,447 s at 0.64 GB with part of the objects from the compiler cache, and th
 
 Icarus Verilog reads a copy of its own in ``build/gl/cells_icarus``, in which each of the two flop
 primitives is placed in a module of ``dv/gl/gl_cell_flops_icarus.sv``. The primitive keeps its
-table there, and the module passes its output on with a nonblocking assignment. Icarus evaluates a
-flop primitive as soon as its clock pin changes, and the buffer on the cell output then runs from
-the event queue. Flops whose clock pins are on one net therefore all sample before any of them
-changes its output. A flop whose clock passes more buffer or gate cells than the clock of the flop
-that feeds it can sample the new value instead, depending on the event order. The modules of the
-Verilator copy are not used here, because in a four-state simulator they turn an unknown set or
-reset into a known flop value, and unknown values are what ``make gl-reset`` looks for.
+table there, and the module passes its output on with a nonblocking assignment. A flop primitive
+changes its output in the active region of the clock edge, as a gate does. A flop whose clock
+passes more buffer or gate cells than the clock of the flop that feeds it can therefore sample the
+new value, depending on the event order. In the pairs below, flops whose clock pins are on one net
+never did so, in either placement order. The modules of the Verilator copy are not used here,
+because in a four-state simulator they turn an unknown set or reset into a known flop value, and
+unknown values are what ``make gl-reset`` looks for.
 
 ``make gl-race`` runs twelve flop pairs of the cell models for 200 cycles of random data. On every
 falling edge it checks that the launch flop holds the data of the last rising edge and the capture
 flop the data of the edge before. Six pairs are skewed, in that the capture clock passes one to four
 buffers or a clock gate that the launch clock does not. The others have equal clock paths or an RTL
-flop at one end, and one skewed pair uses the flop with set and reset. With the
-unchanged primitives in Icarus Verilog, the pair with four buffers sampled a cycle early on all 87
-cycles in which the data changed, and the other skewed pairs happened to agree. The target fails
-unless at least one skewed pair does so, to show that the pairs can see the race at all. With the
-Icarus copy and with the Verilator copy every pair agrees.
-
-Before the Icarus copy, ``make gl-unit`` could not meet the race, because every flop clock pin of
-the error merge netlist is on the clock port (3,465 flops on ``clk``, and no buffer, gate or latch
-cell on the clock). The PF netlist of ``make gl-reset`` was not examined for this. A netlist named
-with ``GL_NETLIST`` after clock tree synthesis would meet the race with the unchanged primitives.
-With the Icarus copy, ``make gl-unit`` again found all 20,000 cycles equal in both simulators, with
-14,986 records out.
+flop at one end, and one skewed pair uses the flop with set and reset. With the unchanged
+primitives in Icarus Verilog, the pair with four buffers sampled a cycle early on all 87 cycles in
+which the data changed, and the other skewed pairs happened to agree. The target fails unless at
+least one skewed pair does so, to show that the pairs can see the race at all. With the Icarus copy
+and with the Verilator copy every pair agrees.
 
 The output copy of each flop module is made once at time 0 and then on every change of the
 primitive. A primitive held in set or reset from the start can settle at time 0 before a plain
 ``always`` block waits on it, and the cell output then stays unknown. With such a block the Icarus
-replay of ``make gl-unit`` failed from its second cycle on. ``make gl-race`` holds one flop in reset
-and one in set from time 0 to catch this.
+replay of ``make gl-unit`` failed from its second cycle on. ``make gl-race`` therefore also holds
+one flop in reset and one in set from time 0.
+
+The unit netlists of ``make synth-units`` that were examined have no cell on the clock. Every flop
+and macro clock pin is on the clock port, as in the unskewed pairs, in the error merge (3,465
+flops), the PRP walker (14,403 flops and 20 macros) and the write mover (12,323 flops and 64
+macros). The earlier Icarus runs of ``make gl-unit`` were therefore not exposed to the race. The PF netlist of ``make gl-reset``
+was not examined for this. A netlist named with ``GL_NETLIST`` after clock tree synthesis would be
+exposed with the unchanged primitives. With the Icarus copy, ``make gl-unit`` again found all 20,000
+cycles equal in both simulators, with 14,986 records out.
 
 Unit netlist against its RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

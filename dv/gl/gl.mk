@@ -45,9 +45,9 @@ GL_VL_CELL_DIR := $(GL_DIR)/cells
 GL_VL_CELLS    := $(addprefix $(GL_VL_CELL_DIR)/,$(notdir $(GL_CELL_MODELS))) $(ROOT)/dv/gl/gl_cell_flops.sv
 
 # Icarus Verilog reads a copy of the cell models in which each flop primitive sits in a module that
-# passes its output on with a nonblocking assignment. Icarus evaluates a primitive as soon as its
-# clock changes, so a flop whose clock passes more buffer or gate cells than that of the flop
-# feeding it can sample the new value, which make gl-race shows. The primitive itself is kept,
+# passes its output on with a nonblocking assignment. A primitive changes its output in the active
+# region of the clock edge, so a flop whose clock passes more buffer or gate cells than that of the
+# flop feeding it can sample the new value, which make gl-race shows. The primitive itself is kept,
 # because the flop modules of the Verilator copy turn an unknown set or reset into a known value.
 GL_IV_CELL_DIR := $(GL_DIR)/cells_icarus
 GL_IV_CELLS    := $(addprefix $(GL_IV_CELL_DIR)/,$(notdir $(GL_CELL_MODELS))) \
