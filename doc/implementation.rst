@@ -403,6 +403,16 @@ The write mover's top is only wiring, a four-entry W queue and the AW skid buffe
 outside the pieces, counted with the response piece). Every block is far under the limit, so it is
 laid out in five pieces at PF size (32 contexts).
 
+The request piece keeps the descriptors it builds and passes the context piece only the context of
+each push (``desc_push_ctx``), because no other descriptor field leaves the piece. Its round-robin
+arbiter over the contexts is built into the piece and arbitrates twice from one pointer, once with
+the drops and once without them. The walker's response valid holds back the drops of its cycle and
+arrives late, so it only selects between the two results at the end. The grant, the drop record,
+the push and its context are decoded from both halves of each arbitration before that select, and
+the grants are those of one arbiter over the requests of the cycle. The checks on the walk requests
+and the record queue are bound to the request block itself, because those signals no longer leave
+it. The hierarchy figures above were taken before this change.
+
 .. list-table:: Completion engine, hierarchy kept (``make pnr-hier-cpl``), cells with submodules
    :header-rows: 1
 
@@ -519,9 +529,9 @@ macros. The cells outside the pieces come from the hierarchy tables above.
      - +36.4
    * - wr_mover_req
      - ``mbo_wr_req``, ``NUM_FUNCS`` 1, ``CONTEXTS`` 32
-     - 14,726
-     - −161.4 (TNS −2673.9)
-     - +37.3
+     - 15,946
+     - +107.9
+     - +38.1
    * - wr_mover_drain
      - ``mbo_wr_drain``, ``CONTEXTS`` 32
      - 8,889
@@ -554,8 +564,8 @@ macros. The cells outside the pieces come from the hierarchy tables above.
      - +49.8
    * - cpl_pick
      - ``mbo_cpl_cq_pick``, ``NUM_FUNCS`` 1, ``IOQ_PER_FUNC`` 128
-     - 4,519
-     - +25.3
+     - 4,742
+     - +155.8
      - +37.2
    * - cpl_close
      - ``mbo_cpl_close``
@@ -568,18 +578,18 @@ macros. The cells outside the pieces come from the hierarchy tables above.
      - not timed alone
      - not timed alone
 
-Every piece fits the limit, and every piece but one meets setup at WC and hold at BC alone. The
-write mover's request block misses setup by 161.4 ps at WC, from the walker's response valid
-(``walk_wr_rsp_valid``) through the descriptor build to its ``desc_in`` output. That path takes
-857 ps against the 695.6 ps of an input-to-output path. In the unit it ends at the W queue, a flop,
-and has 1,217 ps, so the miss comes from the cut between the pieces. It needs a register on
-``desc_in`` in the RTL, or the W queue inside the request block, before the piece can be laid out.
-The CQ pick has the least margin of the others (+25.3 ps, from the function state through the
-arbiter to ``pick_post_cq``). The worst paths of the list, the data error flags and the tag block
+Every piece fits the limit and meets setup at WC and hold at BC alone. The write mover's request
+piece keeps +107.9 ps at WC on its worst path, which runs from a context's walk request
+(``ctx_want_walk``) through the arbitration to the ``drop_record`` output, an input-to-output path
+of the piece. The CQ pick registers the CQ it picks (``pick_post_valid_s1`` and ``pick_post_cq_s1``)
+inside the piece, so no path runs from the function state through its arbiters to an output. It had
++25.3 ps when that register sat in the CQ engine. Its worst path now runs from ``list_pick_dropping``
+through the OR of the per-function activity to ``pick_all_fn_list_active``, where the disabling
+bit is applied once per function after the OR. The worst paths of the list, the data error flags and the tag block
 also run from an input to an output (a CQ index or tag selecting one row of flops), and the list's
-``list_post_sq_head`` output comes straight from the read of its RAM macro. The list and the pick
-form a loop inside one cycle in the unit (the pick's CQ selects a list head and the head returns
-to the pick), which the piece runs time as two separate halves. The realigner holds only +7.5 ps
+``list_post_sq_head`` output comes straight from the read of its RAM macro. The registered CQ of
+the pick selects a list head in the list piece, and the head tag is registered in the CQ engine.
+The realigner holds only +7.5 ps
 at BC before clock tree synthesis, and the tag block carries 100 of the parser's 129 macros, more
 than any layout of this project has placed so far.
 
@@ -894,7 +904,8 @@ and 4,500 cells took 12 and 17 minutes, and the write mover's response piece of 
 cells and 0 DRC violations in 35 minutes, but misses setup by 9.9 ps at WC (hold +83.3 ps, and
 +365.5 and +37.5 ps at BC). Its worst path runs from ``ctrl_all_fn_state`` straight through the
 piece to its ``pick_post_cq`` output, which the two port budgets leave 695.6 ps, so the cut
-needs a register on that output or the register behind it in the same piece. The fetcher (40,839 cells) is just past the
+needs a register on that output or the register behind it in the same piece. The register behind
+it has since moved into the piece, and the piece has not been laid out again at that RTL. The fetcher (40,839 cells) is just past the
 limit and has not been started, the read mover at its layout size has not been started, and 10
 of the 13 pieces of the parser, the write mover and the completion engine are not laid out, so
 ``make pnr`` as a whole has not run and ``make pnr-report`` over every unit fails on the units
@@ -1382,6 +1393,16 @@ no size parameter, so its PF row also stands for the SR-IOV build.
      - +79.1
      - +386.9
      - +14.1
+   * - cpl
+     - PF
+     - fb6f51a
+     - 86,611
+     - 11,669.7
+     - 86
+     - +219.0
+     - +78.6
+     - +472.6
+     - +14.2
    * - intr
      - PF
      - 74d947b
@@ -1692,10 +1713,13 @@ by 59.4 ps at WC, with its worst path from ``parse_arb_entry_done_valid`` into t
 limit register (``io_limit_s1``). At PF size it meets setup by 272.7 ps at WC at the final RTL,
 with 14,077 cells.
 
-At the final RTL two PF units have the least setup margin alone at WC. The host port has
+At commit 74d947b two PF units had the least setup margin alone at WC. The host port has
 +19.4 ps from the interrupt block's AW request to ``hport_cpl_aw_ready``, and the completion engine
-+23.4 ps from ``ctrl_all_fn_state`` to ``cpl_ctrl_fn_idle``. Both are paths from an input to an
-output of the unit, which the 30% port budgets make tighter than they are in the build.
+had +23.4 ps from ``ctrl_all_fn_state`` to ``cpl_ctrl_fn_idle``. Both are paths from an input to an
+output of the unit, which the 30% port budgets make tighter than they are in the build. The CQ
+pick now applies the disabling bit to its per-function activity after the OR over the function's
+CQs, and the completion engine then has +219.0 ps at WC (commit fb6f51a), with its worst path
+from ``ctrl_all_fn_state`` to ``cpl_qctx_post_valid``.
 
 In an earlier run the host port at SR-IOV size missed by 9.1 ps on one path, from the fetcher's function through the
 bus master enable lookup and the read arbitration to the walker's ready output, whose net also
