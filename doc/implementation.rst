@@ -1141,6 +1141,27 @@ times are wall times on that loaded machine. Every command below also sets
      - 277 s
      - passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands, controller
        ready at cycle 1,890
+   * - ``make gl-test-units GL_UNITS=prp_walk``
+     - 108,108 cells and 20 macros (RTL of commit c53bdf7)
+     - 1,106 s at 2.77 GB
+     - 2,107 s at 0.72 GB
+     - 419 s
+     - passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands, controller
+       ready at cycle 1,890
+   * - ``make gl-test-units GL_UNITS=``
+     - none, the RTL run (RTL of commit 4a79945)
+     - 79 s at 0.37 GB
+     - 1,279 s at 0.64 GB
+     - 211 s
+     - passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands, controller
+       ready at cycle 1,890
+   * - ``make gl-test-units GL_UNITS=wr_mover``
+     - 75,376 cells and 64 macros (RTL of commit 4a79945)
+     - 216 s at 2.01 GB
+     - 727 s at 0.72 GB
+     - 243 s
+     - passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands, controller
+       ready at cycle 1,890
 
 The netlists of all nine units were made again with ``make synth-units SYN_UNITS=<unit>`` for
 these builds, and their cells, area, macros and slacks equal the rows of commit 74d947b in the
@@ -1150,6 +1171,13 @@ The read mover build used the shorter cell copy described under the cell models.
 netlist in its build folder and synthesized the unit first, which took about 6 minutes, and the
 netlist again equals the row of commit 74d947b in that table. Its compile started from an empty
 compiler cache and built all 404 objects. The whole command ran for 38 minutes.
+
+The walker row at commit c53bdf7 was run before the final RTL, which changed the error reports of
+the walker's list unit and the request piece of the write mover. Both units were then synthesized
+again with ``make synth-units``. The run without unit netlists (``GL_UNITS=`` empty) at the final
+RTL ends with the same figures as the earlier RTL runs. The walker and write mover compiles started
+from an empty compiler cache. A first walker build at the final RTL was killed (signal 9) after 7
+minutes of its Verilator step, when less than 3 GB was free.
 
 The write mover, completion engine, command parser and PRP walker have not been run at gate level
 in this test. Each has 74,000 to 107,000 cells and needs a build of its own, and none of them was
