@@ -1162,6 +1162,13 @@ times are wall times on that loaded machine. Every command below also sets
      - 243 s
      - passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands, controller
        ready at cycle 1,890
+   * - ``make gl-test-units GL_UNITS=prp_walk``
+     - 107,074 cells and 20 macros (RTL of commit 4a79945)
+     - 339 s at 2.74 GB
+     - 842 s at 0.72 GB
+     - 397 s
+     - passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands, controller
+       ready at cycle 1,890
 
 The netlists of all nine units were made again with ``make synth-units SYN_UNITS=<unit>`` for
 these builds, and their cells, area, macros and slacks equal the rows of commit 74d947b in the
@@ -1175,9 +1182,11 @@ compiler cache and built all 404 objects. The whole command ran for 38 minutes.
 The walker row at commit c53bdf7 was run before the final RTL, which changed the error reports of
 the walker's list unit and the request piece of the write mover. Both units were then synthesized
 again with ``make synth-units``. The run without unit netlists (``GL_UNITS=`` empty) at the final
-RTL ends with the same figures as the earlier RTL runs. The walker and write mover compiles started
-from an empty compiler cache. A first walker build at the final RTL was killed (signal 9) after 7
-minutes of its Verilator step, when less than 3 GB was free.
+RTL ends with the same figures as the earlier RTL runs. These four compiles took 35 of their 1,657
+objects from the compiler cache, and the step times vary with the load of the machine more than
+with the cell count. A first walker build at the final RTL was killed (signal 9) after 7 minutes of
+its Verilator step, when less than 3 GB was free. The walker command at the final RTL ran for 26
+minutes and the write mover command for 20 minutes, each after its own synthesis.
 
 The write mover, completion engine, command parser and PRP walker have not been run at gate level
 in this test. Each has 74,000 to 107,000 cells and needs a build of its own, and none of them was
