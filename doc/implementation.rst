@@ -1182,9 +1182,9 @@ compiler cache and built all 404 objects. The whole command ran for 38 minutes.
 The walker row at commit c53bdf7 was run before the final RTL, which changed the error reports of
 the walker's list unit and the request piece of the write mover. Both units were then synthesized
 again with ``make synth-units``. The run without unit netlists (``GL_UNITS=`` empty) at the final
-RTL ends with the same figures as the earlier RTL runs. These four compiles took 35 of their 1,657
-objects from the compiler cache, and the step times vary with the load of the machine more than
-with the cell count. A first walker build at the final RTL was killed (signal 9) after 7 minutes of
+RTL ends with the same figures as the earlier RTL runs. The compiler cache served almost none of
+the objects of these four builds (35 hits in 1,657 compiler calls), and their step times follow the
+load of the machine more than the cell count. A first walker build at the final RTL was killed (signal 9) after 7 minutes of
 its Verilator step, when less than 3 GB was free. The walker command at the final RTL ran for 26
 minutes and the write mover command for 20 minutes, each after its own synthesis.
 
