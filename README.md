@@ -108,7 +108,7 @@ When ccache is on the PATH, every Verilator build compiles its C++ through it, w
 | `make model` | the Murphi protocol models (needs the Debian package `rumur`, not run in CI) |
 | `make synth` | synthesis and pre-layout timing of the PF build with the OpenROAD flow scripts (`SYN_BUILD=sriov` for the other build), then each unit synthesized alone and timed at both corners, with its cells, slack, TNS and worst path; `make synth-units` runs the unit part only (not run in CI) |
 | `make pnr` | layout of every unit of the PF build and the SR-IOV function arbiter, one after another, and a table of cells, area, setup and hold slack at WC and BC, DRC count and unrouted nets per unit; `make pnr-<unit>` lays out one (not run in CI, see the implementation guide) |
-| `make gl` | gate-level checks (not run in CI): the error merge netlist against its RTL in Verilator and Icarus Verilog (`make gl-unit`), reset of the PF build's netlist from unknown values in Icarus Verilog (`make gl-reset`) and the first-release read and write test on that netlist in Verilator (`make gl-test`). `make gl-test-units` runs the same test on the RTL top with the units in `GL_UNITS` replaced by their own netlists from `make synth-units`, and is not part of `make gl`. They read the netlist of the last `make synth` and run `make synth-pf` first only when it is missing, so after an RTL change you run `make synth-pf` yourself. `GL_NETLIST` names another netlist |
+| `make gl` | gate-level checks (not run in CI): the error merge netlist against its RTL in Verilator and Icarus Verilog (`make gl-unit`), reset of the PF build's netlist from unknown values in Icarus Verilog (`make gl-reset`), the first-release read and write test on that netlist in Verilator (`make gl-test`), and pairs of cell-model flops with skewed clocks that show whether a simulator lets a flop sample a value updated at the same edge (`make gl-race`). `make gl-test-units` runs the same test on the RTL top with the units in `GL_UNITS` replaced by their own netlists from `make synth-units`, and is not part of `make gl`. They read the netlist of the last `make synth` and run `make synth-pf` first only when it is missing, so after an RTL change you run `make synth-pf` yourself. `GL_NETLIST` names another netlist |
 | `make cdg` | the coverage-directed search over the knobs test, from the coverage of the last `make test` (not run in CI, see the verification plan) |
 | `make coverage` | line and branch coverage of `rtl/` from the data of the last `make test`, per unit and in total, failing below 90%, and the hits of the test plan's cover points; exclusions and reasons for unhit cover points are in `dv/coverage/exclusions.txt` |
 | `make formal` | SymbiYosys proofs at reduced sizes of exactly-once fetch (unbounded, by induction) and bounded grant wait, their cover checks, and the same properties as assertions in Verilator harness simulations |
@@ -156,7 +156,7 @@ without a mark give figures of earlier runs, and their tests passed again in the
 | unit layouts at the size of the unit in its build | error merge (RTL of commit 5ffb63b): 18,947 cells (2,753.5 µm²), setup +78.8 ps and hold +91.5 ps at WC, setup +411.5 ps and hold +40.2 ps at BC; host port: 19,842 cells (2,687.2 µm²), +29.7 and +83.2 ps at WC, +357.2 and +37.5 ps at BC; arbiter (`mbo_sq_arb`): 16,709 cells (1,924.7 µm²), +90.2 and +83.1 ps at WC, +678.1 and +37.2 ps at BC; controller: 9,477 cells (1,398.6 µm²), +600.3 and +77.7 ps at WC, +924.9 and +31.9 ps at BC (the last three at the RTL of commit c1d7a59); register block (RTL of commit 499de8e, unchanged since): 14,761 cells (2,139.3 µm²) and 18 macros, +415.1 and +80.2 ps at WC, +810.8 and +19.9 ps at BC (setup, then hold); queue contexts (RTL of commit 499de8e, unchanged since): 18,577 cells (2,484.4 µm²) and 30 macros, +134.6 and +79.7 ps at WC, +464.4 and +11.2 ps at BC; interrupt block (RTL of commit 74d947b): 24,741 cells (3,659.4 µm²) and 12 macros, +116.0 and +80.5 ps at WC, +661.4 and +6.8 ps at BC; SR-IOV function arbiter (`fn_arb`, RTL of commit 74d947b): 20,407 cells (2,647.5 µm²), +26.9 and +90.9 ps at WC, +431.9 and +41.1 ps at BC; completion engine pieces `cpl_close` (2,374 cells, +436.1 and +103.6 ps at WC, +631.6 and +46.7 ps at BC) and `cpl_head` (4,544 cells, +377.3 and +102.1 ps at WC, +555.4 and +50.4 ps at BC), and write mover piece `wr_mover_resp` (7,288 cells, +332.9 and +82.0 ps at WC, +540.1 and +37.2 ps at BC); all with every net routed and 0 DRC violations. The other units and pieces are not laid out (see the known issues) | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
 | PF netlist at the final RTL (commit 74d947b, 548,243 cells and 385 macros) from unknown values in Icarus Verilog | every valid, ready and `cfg_flr_done` output known in all 201 samples from the end of reset, and the unreset data outputs still unknown at the end of reset; compile 171 s at 6.35 GB, simulation 188 s at 2.32 GB | `make gl-reset` |
 | error merge netlist against its RTL (RTL of commit 74d947b, 19,154 cells) | all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out | `make gl-unit` |
-| `first_release_rw` seed 1 with unit netlists in the RTL top (RTL of commit 74d947b) | passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands and the controller ready at cycle 1,890, as in the RTL run, with the host port netlist (17,548 cells), with the error merge, controller and register block netlists (44,005 cells and 18 macros), with the error merge, controller and host port netlists (46,374 cells), with the queue context, arbiter and interrupt netlists (57,402 cells and 42 macros), with the fetcher netlist (40,839 cells and 2 macros) and with the read mover netlist (66,986 cells and 24 macros) | `make gl-test-units GL_UNITS="<units>"` |
+| `first_release_rw` seed 1 with unit netlists in the RTL top | passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands and the controller ready at cycle 1,890, as in the RTL run, in every build. At the RTL of commit 74d947b: with the host port netlist (17,548 cells), with the error merge, controller and register block netlists (44,005 cells and 18 macros), with the error merge, controller and host port netlists (46,374 cells), with the queue context, arbiter and interrupt netlists (57,402 cells and 42 macros), with the fetcher netlist (40,839 cells and 2 macros) and with the read mover netlist (66,986 cells and 24 macros). At the final RTL (tag `rtl-final`): with the parser netlist (96,009 cells and 129 macros), the completion engine netlist (86,611 cells and 86 macros), the PRP walker netlist (107,074 cells and 20 macros) and the write mover netlist (75,376 cells and 64 macros), each alone | `make gl-test-units GL_UNITS="<units>"` |
 | synthesized PF build at the final RTL (commit 74d947b) | 548,243 standard cells (76,269.6 µm²) and 385 macros (87,638.6 µm²) | `make synth-pf` |
 | timing before placement, PF build at the final RTL (commit 74d947b) | setup +173.1 ps at WC (TNS 0), worst path from the controller's function state into the CQ operation register of the queue contexts, and +879.2 ps at BC; hold +54.8 ps at WC and +1.4 ps at BC. The earlier run at commit c1d7a59 had +253.7 ps at WC and missed hold at BC by 1.9 ps on the completion engine's staged context RAM writes, which the RAM wrapper now gates | `make synth-pf` |
 | synthesized SR-IOV build at the final RTL (commit 74d947b) | 789,305 standard cells (107,834.5 µm²) and 490 macros (100,031.5 µm²); worst setup slack before placement −49.1 ps at WC (TNS −152.5 ps), from the controller's function state into the CQ operation register of the queue contexts, and +907.1 ps at BC; hold +54.8 ps at WC and +1.4 ps at BC. The run before, at commit 3ae10be, had 724,949 cells and −169.8 ps at WC | `make synth SYN_BUILD=sriov` (`make synth-sriov`) |
@@ -202,5 +202,5 @@ serves them.
 | Reference model gaps | The model predicts the error of a chain pointer that is not qword aligned and the list error that the walker finds first in time. The specification gives no time from the return of a list read to the walker's check of it, so the scoreboard accepts the code of any list error whose read began within 16 cycles after the first read that revealed an error had ended. A bad entry counts as found at the first intact read of its line. When both deciding errors are read errors and the walker also read a bad entry, either 0x0004 or 0x0013 is accepted, because the specification does not settle which. The count, `tuser`, `tkeep` and `tlast` of the beats after a list error are checked for I/O and admin data, but not their bytes, because the specification does not define them. The model's MSI-X time window ends at the due cycle plus one tick, 16 cycles and the vector count, and its unmask window opens 10 cycles before the register write returns, so an early message after an unmask is caught only by the message count. |
 | Read mover stops during a drain | The specification lets a stopped command send the beats already read, then one beat with tuser and TLAST. The read mover bench now checks that no data beat after a stop carries bytes whose host read had not returned at the stop, and that a command stopped with data unread ends with tuser. When every read of a command has returned before its stop but its beats have not all left, a design that ignored the stop would send the whole command with a plain TLAST and no check at the ports would fail it, because the specification sets no limit on the beats that may still leave after a stop (the design sends up to about four). The walker cut check counts beats of issued reads as already read, and the stop check only returned data, so the specification should say which it means. |
 | Disable before CSTS.RDY clears | The scoreboard checks host accesses only after CSTS.RDY clears. Nothing checks that no command, CQE or MSI-X write starts between the CC.EN write and the start of the disable, because the specification gives no latency for it; `top_review_disable_inflight_s1` counts such starts (0) without judging them. |
-| Gate-level runs with unit netlists | `make gl-test-units` builds the top-level testbench with chosen PF units replaced by their own netlists from `make synth-units`, so the whole netlist is not needed. It has run `first_release_rw` seed 1 with nine of the thirteen PF units at gate level (the error merge, controller, host port and register block, then the queue contexts, arbiter and interrupt block in one build, the fetcher alone and the read mover alone), and every run ended exactly as the RTL run. The parser, walker, write mover and completion engine have not been run at gate level. The read mover's build took 38 minutes with its synthesis, and each of the other four has 74,000 to 107,000 cells. A replaced unit loses its own bound checkers and the cover points bound inside it, so it is checked at gate level only through its neighbours' checkers and the reference model. Verilator ran the flop primitives of the ASAP7 cell models apart from the RTL flops and updated their outputs at once, so flops sampled values already updated at the same edge and the first runs failed. The Verilator copy of the cell models now uses flop modules with nonblocking updates. The latch primitive is left as it is, because no unit netlist holds a latch, and the Icarus Verilog runs (`make gl-reset` and the replay of `make gl-unit`) still use the primitives and were not examined for the same race. The flop modules react to edges of the asynchronous set and reset, so a reset already low at time 0 acts at the first clock edge, which the 20-cycle reset of the testbench covers. The runs of the queue contexts, arbiter, interrupt block and fetcher used the cell copy before its timing-check logic was left out, and only the host port and the read mover have run with the shorter copy. |
+| Gate-level runs with unit netlists | `make gl-test-units` builds the top-level testbench with chosen PF units replaced by their own netlists from `make synth-units`, so the whole netlist is not needed. It has run `first_release_rw` seed 1 with every one of the thirteen PF units at gate level in at least one build (the error merge, controller, host port and register block, then the queue contexts, arbiter and interrupt block in one build, and the fetcher, read mover, parser, completion engine, PRP walker and write mover each alone), and every run ended exactly as the RTL run. The nine units of the first builds ran at the RTL of commit 74d947b, and only the walker, the write mover and the completion engine changed after it, all three of which ran again at the final RTL. No build holds every unit at gate level at once. The large units' builds took 20 to 66 minutes each on the shared machine, at up to 2.8 GB. A replaced unit loses its own bound checkers and the cover points bound inside it, so it is checked at gate level only through its neighbours' checkers and the reference model. Verilator ran the flop primitives of the ASAP7 cell models apart from the RTL flops and updated their outputs at once, so flops sampled values already updated at the same edge and the first runs failed. The Verilator copy of the cell models now uses flop modules with nonblocking updates. The latch primitive is left as it is, because no unit netlist holds a latch. In Icarus Verilog a flop primitive whose clock passes more cells than the clock of the flop feeding it can also sample the new value (`make gl-race` shows it with four buffers), so the Icarus copy of the cell models (`make gl-reset`, the replay of `make gl-unit`) wraps each flop primitive in a module that passes its output on with a nonblocking update. The unit netlists examined (error merge, walker, write mover) have every flop clock on the clock port, so the earlier Icarus runs were not exposed. `make gl-reset` has not run with the new copy, and `make gl-race` relies on the event order of Icarus Verilog 13.0 for its check that one skewed pair races. The flop modules react to edges of the asynchronous set and reset, so a reset already low at time 0 acts at the first clock edge, which the 20-cycle reset of the testbench covers. The runs of the queue contexts, arbiter, interrupt block and fetcher used the cell copy before its timing-check logic was left out, and only the host port and the read mover have run with the shorter copy. |
 | Unhit cover points | 6 of the 298 cover points were not hit by the suite (final suite run), each with its reason in `dv/coverage/exclusions.txt`. Three (a failed function going straight to off, and its two crosses) cannot occur, because the disable passes through disabling. `top_cover_chain_errors_s1` now passes, so the two points of its own (`c_bad_chain` and `c_read_error_chain`) are hit and their exclusions are removed. Three need a change of state in a window of one to a few cycles that no test times (a CQE event as its function starts to stop, another function's grant in the one cycle a function sits at its limit, a claim as its SQ's context changes). The list lookup that answers closed as its command closes is now hit once, by `top_review_disable_inflight_s1`, and its exclusion is removed. The eight tests that run on the uninstrumented build (the three depth-32 read tests, `perf_rand_read`, `coal_load`, `arb_wrr_shares`, `arb_rr_bound` and `disable_list_leak`) are not in the coverage figure; leaving them out of an earlier run's data, in which only four of the eight wrote data, gave the same figures. |
