@@ -83,7 +83,7 @@ test listed as failing. Five of the release checks below are not met.
 | every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met: 8 of 14 units, and 3 of the 13 pieces of the three units laid out in pieces (see the known issues) |
 | both whole builds synthesized and timed at the final RTL, setup met at WC and BC | not met: the PF build meets setup and hold at both corners at the final RTL (+173.1 ps setup at WC, +1.4 ps hold at BC). The SR-IOV build at the final RTL misses setup by 49.1 ps at WC before placement (see the known issues) and meets setup (+907.1 ps) and hold (+1.4 ps) at BC |
 | every unit meeting timing alone | met: every unit meets setup and hold at both corners at the final RTL, at PF size and at SR-IOV size |
-| the first-release test on the synthesized netlist | not met for the whole netlist (`make gl-test` was killed for lack of memory in its Verilator step). It passes with nine of the thirteen PF units as netlists in the RTL top (`make gl-test-units`) |
+| the first-release test on the synthesized netlist | not met for the whole netlist (`make gl-test` was killed for lack of memory in its Verilator step). With unit netlists in the RTL top it passes with every one of the thirteen PF units at gate level, each in at least one build and the large units alone (`make gl-test-units`) |
 | no listed failing test | not met: `top_list_error_order_s1` fails on the CQE status of a list command with two list errors (see the known issues) |
 | CI within 100 minutes on 2 cores | not met after two attempts: 116.2 minutes in the second attempt (see the known issues) |
 
@@ -188,7 +188,7 @@ serves them.
 | Setup timing of the SR-IOV build | The SR-IOV build at the final RTL misses setup by 49.1 ps at WC before placement (TNS −152.5 ps, `make synth-sriov`), where the PF build has +173.1 ps on the same path. The path runs from the controller's function state (`ctrl_all_fn_state`, 32 functions) through the queue contexts' CQ operation select into `op_s1`, and its last gate, an AOI21x1 with a fanout of 28, takes 874 ps because the driver resizing before placement did not buffer it. Placement's timing repair would likely buffer that net, but no run shows it, so the miss is listed with this figure. The whole-build run before, at commit 3ae10be, missed by 169.8 ps. Every unit alone at SR-IOV size meets setup and hold at both corners at the final RTL (`make synth-units SYN_BUILD=sriov`). The least setup margins at WC are the host port (+4.0 ps) and the parser (+5.3 ps, down from +72.7 ps at commit f13b0b8). The parser's path runs from `ctrl_all_fn_state` through the 32-function epoch compare of the head whose turn it is into `reg_flip`, the payload select that is buffered out to every bit of `parse_walk_reg`, and a register stage on that payload would take it off the output at the cost of one cycle. The host port had −9.1 ps in an earlier run, and two attempts to take the address select off its walker ready net were reverted. |
 | PF build timing at the final commit | The whole PF build at the final RTL meets setup and hold at both corners before placement (`make synth-pf`, see the results). Its hold margin at BC is 1.4 ps before clock tree synthesis, so the layout of the whole build must keep the hold repair of the unit layouts, which routed with +19.9 to +40.2 ps at BC. |
 | Layout | Eight units of fourteen are laid out and meet every check, each at the size it has in its build: the error merge, the host port, the arbiter (`mbo_sq_arb` at PF size), the controller, the register block, the queue contexts, the interrupt block and the SR-IOV function arbiter (`fn_arb`), see the results. The fetcher (40,839 cells alone) is just past the limit of one run, and the read mover at its layout size (39,594 cells at 128 tags and 16 slots) fits one run but has not been laid out. The parser, the write mover and the completion engine are to be laid out in 3, 5 and 5 pieces (see reduced sizes and pieces below), and three pieces are laid out (`cpl_close`, `cpl_head` and `wr_mover_resp`). A third, `cpl_pick` (5,392 cells after layout), routed with 0 DRC violations but misses setup by 9.9 ps at WC (hold +83.3 ps, BC +365.5 and +37.5 ps) on the path from `ctrl_all_fn_state` to its `pick_post_cq` output, a path straight through the piece that the 30% port budgets leave 695.6 ps, so its first layout does not count. The walker has no layout plan after two attempts, and its best figure is given there. `make pnr` as a whole has not run, so the figures come from `make pnr-<unit>` runs and `make pnr-report`, with each unit's commit in the results. The interrupt block took 3 hours of flow steps and peaked at 10.6 GB in the detailed router, the queue contexts 3.4 hours and 9.8 GB, and the other units of 9,000 to 20,000 cells 1.5 to 3 hours and 4.6 to 9.3 GB, so at most two layouts can run at once on a 23 GB machine with nothing large beside them. Pieces of 2,000 to 5,000 cells take 12 to 25 minutes. At SR-IOV size the arbiter has 66,530 cells, past the limit, so the unit list lays out its PF size, and the SR-IOV function arbiter (`fn_arb`) alone. |
-| Gate-level checks | `make gl-reset` passes on the whole PF netlist at the final RTL (548,243 cells), `make gl-unit` shows on the error merge that Verilator and Icarus Verilog run the ASAP7 cell models as the RTL runs, and `make gl-test-units` passes the first-release test with nine of the thirteen PF units at gate level (see the row on them). `make gl-test`, the first-release test on the whole PF netlist in Verilator, has no result. Verilator 5.052 decides which modules to inline with a cost that grows with the square of the instance count of one cell (84,120 AO21x1 cells in the PF netlist), so `make gl-test` now spreads the cells over copies of their modules of at most 1,000 instances each, and the Verilator copy of the cell models leaves out the logic that only the timing checks read. With both, the Verilator step passed the inline decision and was killed by the out-of-memory handler at 10.96 GB, beside a layout of 10 GB. The earlier attempt, without the spread, was killed at 5.44 GB after 33 minutes in the inline decision. The whole-netlist build needs well over 11 GB for itself, and the time and peak of its C++ compile and test are not known. The spread has run on a 20,000-cell sample and by hand on the host port netlist, whose first-release run matched the RTL run. The top-level testbench probes the parser's intake inside the DUT, and the netlist builds tie that probe off, because a flattened netlist has no unit hierarchy. |
+| Gate-level checks | `make gl-reset` passed on the whole PF netlist at the RTL of commit 74d947b (548,243 cells) and has not run at the final RTL, `make gl-unit` shows on the error merge that Verilator and Icarus Verilog run the ASAP7 cell models as the RTL runs, and `make gl-test-units` passes the first-release test with each of the thirteen PF units at gate level in at least one build (see the row on them). `make gl-test`, the first-release test on the whole PF netlist in Verilator, has no result. Verilator 5.052 decides which modules to inline with a cost that grows with the square of the instance count of one cell (84,120 AO21x1 cells in the PF netlist), so `make gl-test` now spreads the cells over copies of their modules of at most 1,000 instances each, and the Verilator copy of the cell models leaves out the logic that only the timing checks read. With both, the Verilator step passed the inline decision and was killed by the out-of-memory handler at 10.96 GB, beside a layout of 10 GB. The earlier attempt, without the spread, was killed at 5.44 GB after 33 minutes in the inline decision. The whole-netlist build needs well over 11 GB for itself, and the time and peak of its C++ compile and test are not known. The spread has run on a 20,000-cell sample and by hand on the host port netlist, whose first-release run matched the RTL run. The top-level testbench probes the parser's intake inside the DUT, and the netlist builds tie that probe off, because a flattened netlist has no unit hierarchy. |
 | Coverage-directed search | `make cdg` ran 50 candidates over 6 generations (56.5 minutes on 2 jobs of a loaded machine) from the suite's coverage at 97ca167, whose RTL matches this release, and gained no branch over the 1,980 of 2,015 PF branches of that baseline. The best fitness came from the closeness term alone (0.969), so no winning knob set is committed. The two committed cases, `read_error_offset` and `list_read_error_h2d`, are failures the search found (see below). The search has run in the PF build only. The two committed cases also run in the SR-IOV build (`sriov_knobs_<case>_s1`). |
 | Reach of the formal proofs | The grant-wait proofs are bounded at 24 cycles. The PF group ring is proved at two groups of two SQs (`arb_wait_ring`), and the SR-IOV function ring at two functions of two SQs. The exactly-once fetch proof is unbounded, and no cover shows every slot reused twice, because that cover needs about 55 cycles and was still at step 42 after 14 minutes. |
 | Fetcher hand-over to the parser | The fetcher passes entries to the parser in claim order through one port of its single-port entry buffer, and host read beats always win that port. Under the load of `top_parse_admin_fair_s1` the port gives about one entry every four cycles, and one burst of read beats left both parser outputs idle for about 70 cycles. A command stream held by its sink can also fill the parser's I/O credit and so hold up admin entries that wait behind it in the fetcher, although the ordering table of the specification says that a held output does not delay the other. The test counts an entry as waiting only while the parser holds it (from six cycles after the parser takes it until it leaves on its output), and it passes its bound of 4 cycles with that count. |
