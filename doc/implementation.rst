@@ -828,6 +828,16 @@ clock tree synthesis and timing repair add. Slack is in ps.
      - +37.2
      - 0
      - 0
+   * - wr_mover_drain (piece)
+     - 74d947b
+     - 8,834
+     - 1,341.2
+     - +69.0
+     - +106.1
+     - +614.8
+     - +46.3
+     - 0
+     - 0
 
 The worst setup path of the host port is the combinational path from the read mover's AR request
 (``rd_hport_ar``) to the fetcher's AR ready (``hport_fetch_ar_ready``), which has 695.6 ps between
@@ -900,7 +910,8 @@ arbiter ran side by side on 3 threads each, beside builds and tests on the other
 interrupt block took 3 hours from synthesis to the check and peaked at 10.6 GB in the detailed
 router, and the function arbiter took 2 hours and 7.7 GB. The completion-engine pieces of 2,400
 and 4,500 cells took 12 and 17 minutes, and the write mover's response piece of 6,700 cells
-37 minutes beside another piece. The pick piece (``cpl_pick``) routed with 5,392
+37 minutes beside another piece. Its drain piece of 8,900 cells took 52 minutes, 40 of them in the
+detailed router, and peaked at 4.7 GB. The pick piece (``cpl_pick``) routed with 5,392
 cells and 0 DRC violations in 35 minutes, but misses setup by 9.9 ps at WC (hold +83.3 ps, and
 +365.5 and +37.5 ps at BC). Its worst path runs from ``ctrl_all_fn_state`` straight through the
 piece to its ``pick_post_cq`` output, which the two port budgets leave 695.6 ps, so the cut
