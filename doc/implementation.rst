@@ -1267,6 +1267,14 @@ Results
    * - figure
      - result
      - measured by
+   * - synthesized PF build (final RTL, tag ``rtl-final``, commit 4a79945)
+     - 550,016 standard cells (76,429.8 um2) and 385 macros (87,638.6 um2)
+     - ``make synth-pf``
+   * - timing of the synthesized PF build before placement (final RTL)
+     - setup +197.8 ps at WC and +913.1 ps at BC, TNS 0, hold +54.8 ps at WC and +1.4 ps at BC;
+       the worst WC path runs from the controller's function state into the CQ operation register
+       of the queue contexts, as at commit 74d947b
+     - ``make synth-pf``
    * - synthesized PF build (RTL of commit 74d947b)
      - 548,243 standard cells (76,269.6 um2) and 385 macros (87,638.6 um2)
      - ``make synth-pf``

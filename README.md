@@ -157,8 +157,8 @@ without a mark give figures of earlier runs, and their tests passed again in the
 | PF netlist at the final RTL (commit 74d947b, 548,243 cells and 385 macros) from unknown values in Icarus Verilog | every valid, ready and `cfg_flr_done` output known in all 201 samples from the end of reset, and the unreset data outputs still unknown at the end of reset; compile 171 s at 6.35 GB, simulation 188 s at 2.32 GB | `make gl-reset` |
 | error merge netlist against its RTL (RTL of commit 74d947b, 19,154 cells) | all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out | `make gl-unit` |
 | `first_release_rw` seed 1 with unit netlists in the RTL top | passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands and the controller ready at cycle 1,890, as in the RTL run, in every build. At the RTL of commit 74d947b: with the host port netlist (17,548 cells), with the error merge, controller and register block netlists (44,005 cells and 18 macros), with the error merge, controller and host port netlists (46,374 cells), with the queue context, arbiter and interrupt netlists (57,402 cells and 42 macros), with the fetcher netlist (40,839 cells and 2 macros) and with the read mover netlist (66,986 cells and 24 macros). At the final RTL (tag `rtl-final`): with the parser netlist (96,009 cells and 129 macros), the completion engine netlist (86,611 cells and 86 macros), the PRP walker netlist (107,074 cells and 20 macros) and the write mover netlist (75,376 cells and 64 macros), each alone | `make gl-test-units GL_UNITS="<units>"` |
-| synthesized PF build at the final RTL (commit 74d947b) | 548,243 standard cells (76,269.6 µm²) and 385 macros (87,638.6 µm²) | `make synth-pf` |
-| timing before placement, PF build at the final RTL (commit 74d947b) | setup +173.1 ps at WC (TNS 0), worst path from the controller's function state into the CQ operation register of the queue contexts, and +879.2 ps at BC; hold +54.8 ps at WC and +1.4 ps at BC. The earlier run at commit c1d7a59 had +253.7 ps at WC and missed hold at BC by 1.9 ps on the completion engine's staged context RAM writes, which the RAM wrapper now gates | `make synth-pf` |
+| synthesized PF build at the final RTL (tag `rtl-final`, commit 4a79945) | 550,016 standard cells (76,429.8 µm²) and 385 macros (87,638.6 µm²); at commit 74d947b 548,243 cells | `make synth-pf` |
+| timing before placement, PF build at the final RTL (tag `rtl-final`) | setup +197.8 ps at WC (TNS 0), worst path from the controller's function state into the CQ operation register of the queue contexts, and +913.1 ps at BC; hold +54.8 ps at WC and +1.4 ps at BC. At commit 74d947b the same path had +173.1 ps. The earlier run at commit c1d7a59 had +253.7 ps at WC and missed hold at BC by 1.9 ps on the completion engine's staged context RAM writes, which the RAM wrapper now gates | `make synth-pf` |
 | synthesized SR-IOV build at the final RTL (commit 74d947b) | 789,305 standard cells (107,834.5 µm²) and 490 macros (100,031.5 µm²); worst setup slack before placement −49.1 ps at WC (TNS −152.5 ps), from the controller's function state into the CQ operation register of the queue contexts, and +907.1 ps at BC; hold +54.8 ps at WC and +1.4 ps at BC. The run before, at commit 3ae10be, had 724,949 cells and −169.8 ps at WC | `make synth SYN_BUILD=sriov` (`make synth-sriov`) |
 
 | requirement target | status |
