@@ -1327,6 +1327,11 @@ Results
        run, controller ready at cycle 1,890. Verilator 127 s at 1.47 GB, compile at ``-O1`` 673 s
        at 0.65 GB with part of the objects from the compiler cache, run 32 s
      - ``make gl-test-units``
+   * - reset of the PF netlist (final RTL, tag ``rtl-final``, 550,016 cells) from unknown state in
+       Icarus Verilog, with the Icarus copy of the cell models
+     - every control output 0 or 1 in all 201 samples, at the end of reset and on each of the 200
+       cycles after it; compile 181 s at 6.37 GB, simulation 216 s at 2.33 GB
+     - ``make gl-reset``
    * - reset of the PF netlist (RTL of commit 74d947b) from unknown state in Icarus Verilog
      - every control output 0 or 1 in all 201 samples, at the end of reset and on each of the 200
        cycles after it; compile 171 s at 6.35 GB, simulation 188 s at 2.32 GB

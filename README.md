@@ -154,7 +154,7 @@ without a mark give figures of earlier runs, and their tests passed again in the
 | cells of units synthesized alone at PF size (commit 74d947b) | registers 15,179 (18 macros), queue contexts 17,434 (30), arbiter 14,077, fetcher 40,839 (2), parser 96,009 (129), PRP walker 106,918 (20), read mover 66,986 (24), write mover 73,902 (64), completion engine 86,605 (86), interrupts 25,891 (12), host port 17,548, control 9,672, error merge 19,154; the fetcher, parser, walker, both movers and the completion engine are past the 40,000 cells of one layout run | `make synth-units` |
 | cells of the large units synthesized alone at reduced sizes | parser 89,337 at 256 I/O tags and 73,082 at 32; PRP walker 57,406 (6 macros) at 192 I/O tags and 16 list slots; read mover 56,190 (24) at 256 tags, 41,468 (8) at 256 tags and 16 slots, and 39,594 (8) at 128 tags and 16 slots, its layout size; write mover 62,202 (32) at 16 contexts; completion engine 79,519 (4) at 32 queues and 256 tags | `make pnr-synth-<unit>` |
 | unit layouts at the size of the unit in its build | error merge (RTL of commit 5ffb63b): 18,947 cells (2,753.5 µm²), setup +78.8 ps and hold +91.5 ps at WC, setup +411.5 ps and hold +40.2 ps at BC; host port: 19,842 cells (2,687.2 µm²), +29.7 and +83.2 ps at WC, +357.2 and +37.5 ps at BC; arbiter (`mbo_sq_arb`): 16,709 cells (1,924.7 µm²), +90.2 and +83.1 ps at WC, +678.1 and +37.2 ps at BC; controller: 9,477 cells (1,398.6 µm²), +600.3 and +77.7 ps at WC, +924.9 and +31.9 ps at BC (the last three at the RTL of commit c1d7a59); register block (RTL of commit 499de8e, unchanged since): 14,761 cells (2,139.3 µm²) and 18 macros, +415.1 and +80.2 ps at WC, +810.8 and +19.9 ps at BC (setup, then hold); queue contexts (RTL of commit 499de8e, unchanged since): 18,577 cells (2,484.4 µm²) and 30 macros, +134.6 and +79.7 ps at WC, +464.4 and +11.2 ps at BC; interrupt block (RTL of commit 74d947b): 24,741 cells (3,659.4 µm²) and 12 macros, +116.0 and +80.5 ps at WC, +661.4 and +6.8 ps at BC; SR-IOV function arbiter (`fn_arb`, RTL of commit 74d947b): 20,407 cells (2,647.5 µm²), +26.9 and +90.9 ps at WC, +431.9 and +41.1 ps at BC; completion engine pieces `cpl_close` (2,374 cells, +436.1 and +103.6 ps at WC, +631.6 and +46.7 ps at BC) and `cpl_head` (4,544 cells, +377.3 and +102.1 ps at WC, +555.4 and +50.4 ps at BC), and write mover piece `wr_mover_resp` (7,288 cells, +332.9 and +82.0 ps at WC, +540.1 and +37.2 ps at BC); all with every net routed and 0 DRC violations. The other units and pieces are not laid out (see the known issues) | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
-| PF netlist at the final RTL (commit 74d947b, 548,243 cells and 385 macros) from unknown values in Icarus Verilog | every valid, ready and `cfg_flr_done` output known in all 201 samples from the end of reset, and the unreset data outputs still unknown at the end of reset; compile 171 s at 6.35 GB, simulation 188 s at 2.32 GB | `make gl-reset` |
+| PF netlist at the final RTL (tag `rtl-final`, 550,016 cells and 385 macros) from unknown values in Icarus Verilog, with the nonblocking flop copy of the cell models | every valid, ready and `cfg_flr_done` output known in all 201 samples from the end of reset, and the unreset data outputs still unknown at the end of reset; compile 181 s at 6.37 GB, simulation 216 s at 2.33 GB. At commit 74d947b with the primitives, the same result | `make gl-reset` |
 | error merge netlist against its RTL (RTL of commit 74d947b, 19,154 cells) | all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out | `make gl-unit` |
 | `first_release_rw` seed 1 with unit netlists in the RTL top | passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands and the controller ready at cycle 1,890, as in the RTL run, in every build. At the RTL of commit 74d947b: with the host port netlist (17,548 cells), with the error merge, controller and register block netlists (44,005 cells and 18 macros), with the error merge, controller and host port netlists (46,374 cells), with the queue context, arbiter and interrupt netlists (57,402 cells and 42 macros), with the fetcher netlist (40,839 cells and 2 macros) and with the read mover netlist (66,986 cells and 24 macros). At the final RTL (tag `rtl-final`): with the parser netlist (96,009 cells and 129 macros), the completion engine netlist (86,611 cells and 86 macros), the PRP walker netlist (107,074 cells and 20 macros) and the write mover netlist (75,376 cells and 64 macros), each alone | `make gl-test-units GL_UNITS="<units>"` |
 | synthesized PF build at the final RTL (tag `rtl-final`, commit 4a79945) | 550,016 standard cells (76,429.8 µm²) and 385 macros (87,638.6 µm²); at commit 74d947b 548,243 cells | `make synth-pf` |
@@ -188,7 +188,7 @@ serves them.
 | Setup timing of the SR-IOV build | The SR-IOV build at the final RTL misses setup by 49.1 ps at WC before placement (TNS −152.5 ps, `make synth-sriov`), where the PF build has +173.1 ps on the same path. The path runs from the controller's function state (`ctrl_all_fn_state`, 32 functions) through the queue contexts' CQ operation select into `op_s1`, and its last gate, an AOI21x1 with a fanout of 28, takes 874 ps because the driver resizing before placement did not buffer it. Placement's timing repair would likely buffer that net, but no run shows it, so the miss is listed with this figure. The whole-build run before, at commit 3ae10be, missed by 169.8 ps. Every unit alone at SR-IOV size meets setup and hold at both corners at the final RTL (`make synth-units SYN_BUILD=sriov`). The least setup margins at WC are the host port (+4.0 ps) and the parser (+5.3 ps, down from +72.7 ps at commit f13b0b8). The parser's path runs from `ctrl_all_fn_state` through the 32-function epoch compare of the head whose turn it is into `reg_flip`, the payload select that is buffered out to every bit of `parse_walk_reg`, and a register stage on that payload would take it off the output at the cost of one cycle. The host port had −9.1 ps in an earlier run, and two attempts to take the address select off its walker ready net were reverted. |
 | PF build timing at the final commit | The whole PF build at the final RTL meets setup and hold at both corners before placement (`make synth-pf`, see the results). Its hold margin at BC is 1.4 ps before clock tree synthesis, so the layout of the whole build must keep the hold repair of the unit layouts, which routed with +19.9 to +40.2 ps at BC. |
 | Layout | Eight units of fourteen are laid out and meet every check, each at the size it has in its build: the error merge, the host port, the arbiter (`mbo_sq_arb` at PF size), the controller, the register block, the queue contexts, the interrupt block and the SR-IOV function arbiter (`fn_arb`), see the results. The fetcher (40,839 cells alone) is just past the limit of one run, and the read mover at its layout size (39,594 cells at 128 tags and 16 slots) fits one run but has not been laid out. The parser, the write mover and the completion engine are to be laid out in 3, 5 and 5 pieces (see reduced sizes and pieces below), and three pieces are laid out (`cpl_close`, `cpl_head` and `wr_mover_resp`). A third, `cpl_pick` (5,392 cells after layout), routed with 0 DRC violations but misses setup by 9.9 ps at WC (hold +83.3 ps, BC +365.5 and +37.5 ps) on the path from `ctrl_all_fn_state` to its `pick_post_cq` output, a path straight through the piece that the 30% port budgets leave 695.6 ps, so its first layout does not count. The walker has no layout plan after two attempts, and its best figure is given there. `make pnr` as a whole has not run, so the figures come from `make pnr-<unit>` runs and `make pnr-report`, with each unit's commit in the results. The interrupt block took 3 hours of flow steps and peaked at 10.6 GB in the detailed router, the queue contexts 3.4 hours and 9.8 GB, and the other units of 9,000 to 20,000 cells 1.5 to 3 hours and 4.6 to 9.3 GB, so at most two layouts can run at once on a 23 GB machine with nothing large beside them. Pieces of 2,000 to 5,000 cells take 12 to 25 minutes. At SR-IOV size the arbiter has 66,530 cells, past the limit, so the unit list lays out its PF size, and the SR-IOV function arbiter (`fn_arb`) alone. |
-| Gate-level checks | `make gl-reset` passed on the whole PF netlist at the RTL of commit 74d947b (548,243 cells) and has not run at the final RTL, `make gl-unit` shows on the error merge that Verilator and Icarus Verilog run the ASAP7 cell models as the RTL runs, and `make gl-test-units` passes the first-release test with each of the thirteen PF units at gate level in at least one build (see the row on them). `make gl-test`, the first-release test on the whole PF netlist in Verilator, has no result. Verilator 5.052 decides which modules to inline with a cost that grows with the square of the instance count of one cell (84,120 AO21x1 cells in the PF netlist), so `make gl-test` now spreads the cells over copies of their modules of at most 1,000 instances each, and the Verilator copy of the cell models leaves out the logic that only the timing checks read. With both, the Verilator step passed the inline decision and was killed by the out-of-memory handler at 10.96 GB, beside a layout of 10 GB. The earlier attempt, without the spread, was killed at 5.44 GB after 33 minutes in the inline decision. The whole-netlist build needs well over 11 GB for itself, and the time and peak of its C++ compile and test are not known. The spread has run on a 20,000-cell sample and by hand on the host port netlist, whose first-release run matched the RTL run. The top-level testbench probes the parser's intake inside the DUT, and the netlist builds tie that probe off, because a flattened netlist has no unit hierarchy. |
+| Gate-level checks | `make gl-reset` passes on the whole PF netlist at the final RTL (550,016 cells), `make gl-unit` shows on the error merge that Verilator and Icarus Verilog run the ASAP7 cell models as the RTL runs, and `make gl-test-units` passes the first-release test with each of the thirteen PF units at gate level in at least one build (see the row on them). `make gl-test`, the first-release test on the whole PF netlist in Verilator, has no result. Verilator 5.052 decides which modules to inline with a cost that grows with the square of the instance count of one cell (84,120 AO21x1 cells in the PF netlist), so `make gl-test` now spreads the cells over copies of their modules of at most 1,000 instances each, and the Verilator copy of the cell models leaves out the logic that only the timing checks read. With both, the Verilator step passed the inline decision and was killed by the out-of-memory handler at 10.96 GB, beside a layout of 10 GB. The earlier attempt, without the spread, was killed at 5.44 GB after 33 minutes in the inline decision. The whole-netlist build needs well over 11 GB for itself, and the time and peak of its C++ compile and test are not known. The spread has run on a 20,000-cell sample and by hand on the host port netlist, whose first-release run matched the RTL run. The top-level testbench probes the parser's intake inside the DUT, and the netlist builds tie that probe off, because a flattened netlist has no unit hierarchy. |
 | Coverage-directed search | `make cdg` ran 50 candidates over 6 generations (56.5 minutes on 2 jobs of a loaded machine) from the suite's coverage at 97ca167, whose RTL matches this release, and gained no branch over the 1,980 of 2,015 PF branches of that baseline. The best fitness came from the closeness term alone (0.969), so no winning knob set is committed. The two committed cases, `read_error_offset` and `list_read_error_h2d`, are failures the search found (see below). The search has run in the PF build only. The two committed cases also run in the SR-IOV build (`sriov_knobs_<case>_s1`). |
 | Reach of the formal proofs | The grant-wait proofs are bounded at 24 cycles. The PF group ring is proved at two groups of two SQs (`arb_wait_ring`), and the SR-IOV function ring at two functions of two SQs. The exactly-once fetch proof is unbounded, and no cover shows every slot reused twice, because that cover needs about 55 cycles and was still at step 42 after 14 minutes. |
 | Fetcher hand-over to the parser | The fetcher passes entries to the parser in claim order through one port of its single-port entry buffer, and host read beats always win that port. Under the load of `top_parse_admin_fair_s1` the port gives about one entry every four cycles, and one burst of read beats left both parser outputs idle for about 70 cycles. A command stream held by its sink can also fill the parser's I/O credit and so hold up admin entries that wait behind it in the fetcher, although the ordering table of the specification says that a held output does not delay the other. The test counts an entry as waiting only while the parser holds it (from six cycles after the parser takes it until it leaves on its output), and it passes its bound of 4 cycles with that count. |
@@ -202,5 +202,5 @@ serves them.
 | Reference model gaps | The model predicts the error of a chain pointer that is not qword aligned and the list error that the walker finds first in time. The specification gives no time from the return of a list read to the walker's check of it, so the scoreboard accepts the code of any list error whose read began within 16 cycles after the first read that revealed an error had ended. A bad entry counts as found at the first intact read of its line. When both deciding errors are read errors and the walker also read a bad entry, either 0x0004 or 0x0013 is accepted, because the specification does not settle which. The count, `tuser`, `tkeep` and `tlast` of the beats after a list error are checked for I/O and admin data, but not their bytes, because the specification does not define them. The model's MSI-X time window ends at the due cycle plus one tick, 16 cycles and the vector count, and its unmask window opens 10 cycles before the register write returns, so an early message after an unmask is caught only by the message count. |
 | Read mover stops during a drain | The specification lets a stopped command send the beats already read, then one beat with tuser and TLAST. The read mover bench now checks that no data beat after a stop carries bytes whose host read had not returned at the stop, and that a command stopped with data unread ends with tuser. When every read of a command has returned before its stop but its beats have not all left, a design that ignored the stop would send the whole command with a plain TLAST and no check at the ports would fail it, because the specification sets no limit on the beats that may still leave after a stop (the design sends up to about four). The walker cut check counts beats of issued reads as already read, and the stop check only returned data, so the specification should say which it means. |
 | Disable before CSTS.RDY clears | The scoreboard checks host accesses only after CSTS.RDY clears. Nothing checks that no command, CQE or MSI-X write starts between the CC.EN write and the start of the disable, because the specification gives no latency for it; `top_review_disable_inflight_s1` counts such starts (0) without judging them. |
-| Gate-level runs with unit netlists | `make gl-test-units` builds the top-level testbench with chosen PF units replaced by their own netlists from `make synth-units`, so the whole netlist is not needed. It has run `first_release_rw` seed 1 with every one of the thirteen PF units at gate level in at least one build (the error merge, controller, host port and register block, then the queue contexts, arbiter and interrupt block in one build, and the fetcher, read mover, parser, completion engine, PRP walker and write mover each alone), and every run ended exactly as the RTL run. The nine units of the first builds ran at the RTL of commit 74d947b, and only the walker, the write mover and the completion engine changed after it, all three of which ran again at the final RTL. No build holds every unit at gate level at once. The large units' builds took 20 to 66 minutes each on the shared machine, at up to 2.8 GB. A replaced unit loses its own bound checkers and the cover points bound inside it, so it is checked at gate level only through its neighbours' checkers and the reference model. Verilator ran the flop primitives of the ASAP7 cell models apart from the RTL flops and updated their outputs at once, so flops sampled values already updated at the same edge and the first runs failed. The Verilator copy of the cell models now uses flop modules with nonblocking updates. The latch primitive is left as it is, because no unit netlist holds a latch. In Icarus Verilog a flop primitive whose clock passes more cells than the clock of the flop feeding it can also sample the new value (`make gl-race` shows it with four buffers), so the Icarus copy of the cell models (`make gl-reset`, the replay of `make gl-unit`) wraps each flop primitive in a module that passes its output on with a nonblocking update. The unit netlists examined (error merge, walker, write mover) have every flop clock on the clock port, so the earlier Icarus runs were not exposed. `make gl-reset` has not run with the new copy, and `make gl-race` relies on the event order of Icarus Verilog 13.0 for its check that one skewed pair races. The flop modules react to edges of the asynchronous set and reset, so a reset already low at time 0 acts at the first clock edge, which the 20-cycle reset of the testbench covers. The runs of the queue contexts, arbiter, interrupt block and fetcher used the cell copy before its timing-check logic was left out, and only the host port and the read mover have run with the shorter copy. |
+| Gate-level runs with unit netlists | `make gl-test-units` builds the top-level testbench with chosen PF units replaced by their own netlists from `make synth-units`, so the whole netlist is not needed. It has run `first_release_rw` seed 1 with every one of the thirteen PF units at gate level in at least one build (the error merge, controller, host port and register block, then the queue contexts, arbiter and interrupt block in one build, and the fetcher, read mover, parser, completion engine, PRP walker and write mover each alone), and every run ended exactly as the RTL run. The nine units of the first builds ran at the RTL of commit 74d947b, and only the walker, the write mover and the completion engine changed after it, all three of which ran again at the final RTL. No build holds every unit at gate level at once. The large units' builds took 20 to 66 minutes each on the shared machine, at up to 2.8 GB. A replaced unit loses its own bound checkers and the cover points bound inside it, so it is checked at gate level only through its neighbours' checkers and the reference model. Verilator ran the flop primitives of the ASAP7 cell models apart from the RTL flops and updated their outputs at once, so flops sampled values already updated at the same edge and the first runs failed. The Verilator copy of the cell models now uses flop modules with nonblocking updates. The latch primitive is left as it is, because no unit netlist holds a latch. In Icarus Verilog a flop primitive whose clock passes more cells than the clock of the flop feeding it can also sample the new value (`make gl-race` shows it with four buffers), so the Icarus copy of the cell models (`make gl-reset`, the replay of `make gl-unit`) wraps each flop primitive in a module that passes its output on with a nonblocking update. The unit netlists examined (error merge, walker, write mover) have every flop clock on the clock port, so the earlier Icarus runs were not exposed. `make gl-reset` passed with the new copy on the final PF netlist, and `make gl-race` relies on the event order of Icarus Verilog 13.0 for its check that one skewed pair races. The flop modules react to edges of the asynchronous set and reset, so a reset already low at time 0 acts at the first clock edge, which the 20-cycle reset of the testbench covers. The runs of the queue contexts, arbiter, interrupt block and fetcher used the cell copy before its timing-check logic was left out, and only the host port and the read mover have run with the shorter copy. |
 | Unhit cover points | 6 of the 298 cover points were not hit by the suite (final suite run), each with its reason in `dv/coverage/exclusions.txt`. Three (a failed function going straight to off, and its two crosses) cannot occur, because the disable passes through disabling. `top_cover_chain_errors_s1` now passes, so the two points of its own (`c_bad_chain` and `c_read_error_chain`) are hit and their exclusions are removed. Three need a change of state in a window of one to a few cycles that no test times (a CQE event as its function starts to stop, another function's grant in the one cycle a function sits at its limit, a claim as its SQ's context changes). The list lookup that answers closed as its command closes is now hit once, by `top_review_disable_inflight_s1`, and its exclusion is removed. The eight tests that run on the uninstrumented build (the three depth-32 read tests, `perf_rand_read`, `coal_load`, `arb_wrr_shares`, `arb_rr_bound` and `disable_list_leak`) are not in the coverage figure; leaving them out of an earlier run's data, in which only four of the eight wrote data, gave the same figures. |
