@@ -76,15 +76,15 @@ through `sw/mbo_nvme_regs.h`.
 
 This tree is not release 1.0. Every feature of the first three releases is in RTL and runs at the
 top level of both builds, and `make lint elab test coverage formal mutants` passes, with one new
-test listed as failing. Five of the release checks below are not met.
+test listed as failing in each build. Five of the release checks below are not met.
 
 | release check | status |
 |---|---|
-| every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met: 8 of 14 units, and 3 of the 13 pieces of the three units laid out in pieces (see the known issues) |
-| both whole builds synthesized and timed at the final RTL, setup met at WC and BC | not met: the PF build meets setup and hold at both corners at the final RTL (+173.1 ps setup at WC, +1.4 ps hold at BC). The SR-IOV build at the final RTL misses setup by 49.1 ps at WC before placement (see the known issues) and meets setup (+907.1 ps) and hold (+1.4 ps) at BC |
+| every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met: 8 of 14 units, and 4 of the 13 pieces of the three units laid out in pieces. The completion engine's data error piece routed but misses setup by 39.7 ps at WC on its first attempt (see the known issues) |
+| both whole builds synthesized and timed at the final RTL, setup met at WC and BC | not met: the PF build meets setup and hold at both corners at the final RTL (+197.8 ps setup at WC, +1.4 ps hold at BC). The SR-IOV build at the final RTL misses setup by 49.1 ps at WC before placement (see the known issues) and meets setup (+907.1 ps) and hold (+1.4 ps) at BC |
 | every unit meeting timing alone | met: every unit meets setup and hold at both corners at the final RTL, at PF size and at SR-IOV size |
 | the first-release test on the synthesized netlist | not met for the whole netlist (`make gl-test` was killed for lack of memory in its Verilator step). With unit netlists in the RTL top it passes with every one of the thirteen PF units at gate level, each in at least one build and the large units alone (`make gl-test-units`) |
-| no listed failing test | not met: `top_list_error_order_s1` fails on the CQE status of a list command with two list errors (see the known issues) |
+| no listed failing test | not met: `top_list_report_held_s1` and `sriov_list_report_held_s1` fail, because a list record reaches the error port after its command's CQE while the port is held (see the known issues). `top_list_error_order_s1`, the failing test of the release before, passes |
 | CI within 100 minutes on 2 cores | not met after two attempts: 116.2 minutes in the second attempt (see the known issues) |
 
 ## Running the checks
@@ -117,11 +117,11 @@ When ccache is on the PATH, every Verilator build compiles its C++ through it, w
 ## Measured results
 
 Each figure names the make target that measured it and, for a test, the test's suite name. The
-final suite run is `.ci/run` on a clean clone of commit 4e4e5ab with an empty HOME, on 4 cores of
-the 8-core machine while layouts and gate-level builds ran on the others. Later commits change
-only documents and the gate-level harness (`dv/gl`, not run in CI). The target tests gave the same
-figures in it as in the earlier runs marked CI5 (commit 622583a) and CI3 (an earlier release,
-commit 13c47c1): `top_list_read_bw_s1` 100.0%, `top_perf_rand_read_s1` 4.422 million completions a
+final suite run is `.ci/run` on a clean clone of commit 8392e76 (the final RTL) with an empty HOME,
+on 6 and then 8 cores of the 8-core machine while a layout and two syntheses ran beside it. Later
+commits change only documents and the gate-level harness (`dv/gl`, not run in CI). The target tests
+gave the same figures in it as in the earlier runs marked CI5 (commit 622583a) and CI3 (an earlier
+release, commit 13c47c1): `top_list_read_bw_s1` 100.0%, `top_perf_rand_read_s1` 4.422 million completions a
 second, `top_coal_load_s1` 2.118 million, `top_list_write_bw_s1` 99.9% with 0 list stalls. Rows
 without a mark give figures of earlier runs, and their tests passed again in the final suite run.
 
