@@ -905,22 +905,32 @@ the violations left at its end.
      - 911, 18 minutes
      - 0 after 7 passes, 114 minutes in all, 10.6 GB
 
-Eight units and three pieces are routed and meet every check. The interrupt block and the function
+Eight units and four pieces are routed and meet every check. The interrupt block and the function
 arbiter ran side by side on 3 threads each, beside builds and tests on the other cores. The
 interrupt block took 3 hours from synthesis to the check and peaked at 10.6 GB in the detailed
 router, and the function arbiter took 2 hours and 7.7 GB. The completion-engine pieces of 2,400
 and 4,500 cells took 12 and 17 minutes, and the write mover's response piece of 6,700 cells
 37 minutes beside another piece. Its drain piece of 8,900 cells took 52 minutes, 40 of them in the
-detailed router, and peaked at 4.7 GB. The pick piece (``cpl_pick``) routed with 5,392
-cells and 0 DRC violations in 35 minutes, but misses setup by 9.9 ps at WC (hold +83.3 ps, and
-+365.5 and +37.5 ps at BC). Its worst path runs from ``ctrl_all_fn_state`` straight through the
-piece to its ``pick_post_cq`` output, which the two port budgets leave 695.6 ps, so the cut
-needs a register on that output or the register behind it in the same piece. The register behind
-it has since moved into the piece, and the piece has not been laid out again at that RTL. The fetcher (40,839 cells) is just past the
-limit and has not been started, the read mover at its layout size has not been started, and 10
-of the 13 pieces of the parser, the write mover and the completion engine are not laid out, so
-``make pnr`` as a whole has not run and ``make pnr-report`` over every unit fails on the units
-that have no check log.
+detailed router, and peaked at 4.7 GB.
+
+Two pieces routed with every net and 0 DRC violations but miss setup at WC, each on a path from a
+piece input straight to a piece output, which the two port budgets leave 695.6 ps. The completion
+engine's data error piece (``cpl_derr``, 16,714 cells, 2,353.2 um2) misses by 39.7 ps (hold
++105.7 ps, and +322.4 and +49.0 ps at BC). Its worst path runs from the tag of the CQ engine's
+query (``cq_derr_query_tag``) through the select of one of 1,088 flag rows to
+``derr_cq_query_transfer``, and the list flag output (``derr_cq_query_list``) arrives 26 ps
+earlier on a path of the same kind.
+After synthesis alone the same piece had +194.6 ps, and the router's buffering of the tag's
+fan-out took the rest. The query answer needs a register inside the piece, as the pick got. It took
+3.4 hours on 3 threads of a loaded machine, 2.4 of them in the detailed router, and peaked at
+7.0 GB. This is its first attempt. PICK_TEXT
+
+The parser's queue piece (``cmd_parse_queue``, 20,525 cells) was stopped in its first pass of the
+detailed router after 2.2 hours, at 7.3 GB, to leave memory for the suite run, and has no result.
+The fetcher (40,839 cells) is just past the limit and has not been started, the read mover at its
+layout size has not been started, and 8 of the 13 pieces of the parser, the write mover and the
+completion engine have no layout that meets every check, so ``make pnr`` as a whole has not run
+and ``make pnr-report`` over every unit fails on the units that have no check log.
 
 Gate-level checks
 -----------------

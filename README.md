@@ -127,7 +127,7 @@ without a mark give figures of earlier runs, and their tests passed again in the
 
 | result | figure | measured by |
 |---|---|---|
-| unit testbenches and top-level tests of both builds | 149 tests, 148 passed and 1 listed known issue failed as listed (`top_list_error_order_s1`, final suite run); 137 of 137 passed in the 2-core timed run of commit f977abe, before the eight review tests and the four tests added since | `make test` |
+| unit testbenches and top-level tests of both builds | 151 tests, 149 passed and 2 listed known issues failed as listed (`top_list_report_held_s1` and `sriov_list_report_held_s1`, final suite run); 137 of 137 passed in the 2-core timed run of commit f977abe, before the eight review tests and the six tests added since | `make test` |
 | 128 KiB sequential reads on 8 queues at depth 32, 800 ns host latency, back-end service 20 to 200 cycles | host W busy 100.0% in the window (262,272 beats in 262,272 cycles) and over the 1,344,144 beats of the run, every queue at 32 outstanding commands at every sampled cycle of the window (CI3); with PRP1 at offset 1000, 100.0% (262,336 of 262,336) and 257 writes per 256-chunk command, every queue at 32; with D2H packets of up to 4 beats interleaved across tags, 100.0% (260,991 of 260,991) and all 83,968 data writes full 512-byte bursts, every queue at 32 (CI3) | `make test` (`top_list_read_bw_s1`, `top_list_read_bw_offset_s1`, `top_list_read_bw_interleave_s1`) |
 | 2 MiB writes through chained PRP lists at 4 KiB pages, 800 ns host latency, back-end service 20 cycles | H2D busy 99.9% over 196,608 beats, list-entry stalls 0 in 196,480 data cycles (CI3) | `make test` (`top_list_write_bw_s1`) |
 | longest extra wait of a chunk request on the list cache, 800 ns host latency, one 512-byte request every 3 cycles, in six transfers with short list groups (chain pointers to slots 63, 447 and 127, chain-only first groups, a one-entry first group before the chain) | 0 cycles in each transfer, longest answer 7 cycles over 50,178 timed requests (seed 1) | `make test` (`unit_tb_mbo_prp_walk_list`) |
@@ -146,8 +146,8 @@ without a mark give figures of earlier runs, and their tests passed again in the
 | host W busy at the write mover, 16 KiB commands on 32 tags, packets up to 4 beats, 460-cycle write responses | 99.81% of cycles, and 5,891 of 6,224 writes full, as many as the bench's model predicts (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
 | round-robin grant bound over ready I/O SQs in the arbiter alone | 127 grants (PF), 7 (SR-IOV, per function); with only the lower half and the last I/O SQ busy, which puts ready SQs in both groups of 64, at most 64 (PF) and 4 (SR-IOV), and no SQ passed over twice by the same rival (CI3) | `make test` (`unit_sq_arb`) |
 | wait of a busy admin SQ in the arbiter alone, SR-IOV, function weights 0 to 3, every SQ busy | at most 78 grants to other functions, against the bound of 107 to 110 | `make test` (`unit_sq_arb`) |
-| line and branch coverage of `rtl/` (the instrumented unit and top-level tests that passed, both builds, merged from 140 data files, the failing known issue giving none) | lines 99.2% (4,846 of 4,885), branches 98.4% (2,095 of 2,130), every unit at least 95.7% of lines and 93.0% of branches (control); 292 of 298 cover points hit, and each of the 6 unhit has a written reason (final suite run) | `make coverage` |
-| formal proofs: exactly-once fetch (4 slots, 2 IDs, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 23 passed, 0 failed in 130 s on 6 jobs after the harness builds (final suite run), and in 225 s on 2 jobs in the 2-core timed run; in CI3, one job at a time, `fetch_once` 15 s, `arb_wait_pf` 48 s, `arb_wait_sriov` 76 s, `arb_wait_ring` 49 s; `fetch_reach` reaches the claim that reuses slot 0 at step 12 and its first entry at the parser at step 26 (CI3) | `make formal` |
+| line and branch coverage of `rtl/` (the instrumented unit and top-level tests that passed, both builds, merged from 141 data files, the two failing known issues giving none) | lines 99.2% (4,920 of 4,959), branches 98.4% (2,137 of 2,172), every unit at least 95.7% of lines and 93.0% of branches (control); 292 of 298 cover points hit, and each of the 6 unhit has a written reason (final suite run) | `make coverage` |
+| formal proofs: exactly-once fetch (4 slots, 2 IDs, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 23 passed, 0 failed in 125 s on 8 jobs after the harness builds (final suite run), and in 225 s on 2 jobs in the 2-core timed run; in CI3, one job at a time, `fetch_once` 15 s, `arb_wait_pf` 48 s, `arb_wait_sriov` 76 s, `arb_wait_ring` 49 s; `fetch_reach` reaches the claim that reuses slot 0 at step 12 and its first entry at the parser at step 26 (CI3) | `make formal` |
 | planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors in 17.2 minutes on 6 jobs after the bench builds (final suite run) and in 35.9 minutes on 2 jobs (2-core timed run); `m17` is killed again by the read mover bench's check of stops that land while a command drains | `make mutants` |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s (not rerun for this release) | `make model` |
 | timing of units synthesized alone (after driver resizing, 30% port budgets, WC and BC) at the final RTL (commit 74d947b) | every PF unit meets setup and hold at both corners alone. The least setup margins at WC are the host port (+19.4 ps, from `intr_hport_aw` to `hport_cpl_aw_ready`) and the completion engine (+23.4 ps, from `ctrl_all_fn_state` to `cpl_ctrl_fn_idle`), both paths from an input to an output of the unit, and the least hold margin at BC is the fetcher (+1.4 ps). At SR-IOV size every unit meets setup and hold at both corners alone. The least setup margins at WC there are the host port (+4.0 ps, 43,010 cells) and the parser (+5.3 ps, 127,835 cells, from `ctrl_all_fn_state` to `parse_walk_reg`), and the least hold margin at BC is again the fetcher (+1.4 ps). Each unit's figures are in the results of the implementation guide | `make synth-units`, `make synth-units SYN_BUILD=sriov SYN_UNITS=<unit>` |
@@ -194,7 +194,7 @@ serves them.
 | Fetcher hand-over to the parser | The fetcher passes entries to the parser in claim order through one port of its single-port entry buffer, and host read beats always win that port. Under the load of `top_parse_admin_fair_s1` the port gives about one entry every four cycles, and one burst of read beats left both parser outputs idle for about 70 cycles. A command stream held by its sink can also fill the parser's I/O credit and so hold up admin entries that wait behind it in the fetcher, although the ordering table of the specification says that a held output does not delay the other. The test counts an entry as waiting only while the parser holds it (from six cycles after the parser takes it until it leaves on its output), and it passes its bound of 4 cycles with that count. |
 | Suite and CI time | The final suite run (`.ci/run` on a clean clone of commit 4e4e5ab, empty HOME, 4 cores beside two to four layout and gate-level jobs) passed lint, elaboration, the 149 tests (148 passed, the listed known issue failed as listed), `make coverage` and `make formal` (23 passed in 120 s) in about 90 minutes. Its testbench builds took about 40 minutes of that on the shared cores. `make mutants` was still running when these figures were written. By then 12 of the 30 faults had ended, 11 killed and 1 waived as before, and none had survived. The 23 faults of the units whose benches changed since the run before were each rerun alone (`run_mutants.py --only`) and killed exactly as before. On the 8-core machine `.ci/run` on a clean clone of commit e93c93c, on 6 cores with a whole-build synthesis and a 2-core timed run beside it, passed lint, elaboration and all 145 tests and stopped after 44 minutes in `make coverage`, because a review test hit a cover point that the exclusions still listed as unhit. With that exclusion removed (the final commit, which after e93c93c changes only documents, the gate-level harness and that list), `make coverage` passed on the same build, and `make formal` and `make mutants` then took 19.4 minutes (formal 23 passed in 130 s, mutants 28 killed, 2 waived and 0 survived in 17.2 minutes on 6 jobs) on the same build. A timed run of `.ci/run` on a clean clone of commit f977abe with an empty HOME, pinned to cores 0 and 1 (`taskset -c 0,1`, so that `nproc` gave 2) while other work ran at lower priority on the machine, passed (exit 0) in 116.2 minutes, past the aim of 100 and inside the 120 minutes past which a run does not land, so the miss is listed with this figure after two attempts. Lint and elaboration took 3 minutes, the three top-level testbench builds 19 more, the unit bench builds 21 more, the 137 tests 32 minutes and coverage and formal 5 minutes, and the 30 planted faults 36 minutes (28 killed, 2 waived, 0 survived). The first attempt had not reached the tests after 68 minutes. This second attempt compiled the top-level testbenches at `-O1` in 16 file groups (the PF build with coverage went from 26.6 to 13.9 CPU-minutes, and its tests ran faster than at `-O2` in two huge groups), compiled the planted-fault benches one file per compile so that the cache serves every file a fault leaves unchanged, compiled the short unit benches at `-O0`, and took the suite's own pass of a test as the fault runner's base check. The eight review tests added after f977abe take about 3 more minutes on 2 cores. The faults that run to their cycle watchdog (`m16` 681 s, `m11` 371 s, `m24` 332 s on one core) and the unit bench builds are the next levers. |
 | `rtl/top/mbo_nvme.sv` size | The top (988 lines) holds only the unit instances and their connections. The controller's `queue_index` function is written in both `mbo_ctrl_engine` and `mbo_ctrl_fwc`, because it depends on a module parameter. |
-| Reduced sizes and pieces of the large units | The parser, PRP walker, read mover, write mover and completion engine take size parameters for layout, and their benches run once more at a reduced size in `make test`. Only the read mover gets under 40,000 cells (39,594 at 128 tags and 16 read slots). As a second attempt the parser, the write mover and the completion engine are split into pieces, each laid out alone and each under 40,000 cells at PF size (`make pnr-synth-<unit>_<piece>`, see the implementation guide). The logic outside the pieces (27,375 cells in the parser at 32 tags, 3,214 in the write mover, 26,965 in the completion engine) is counted with one piece for the limit but is not placed in any piece run, and no timing across the piece boundaries is checked. The write mover's request piece meets setup alone with +107.9 ps at WC (`make pnr-time-wr_mover_req`), on an input-to-output path from a context's walk request through its arbitration to the context piece. The walker's list block alone has 44,317 cells at 16 slots and no submodule large enough to take out, so after two attempts the walker has no layout plan, and its best figure is 57,406 cells at 192 I/O tags and 16 list slots (`make pnr-synth-prp_walk`). Fewer slots need the 64x256 macro shape in the flow configuration and a bench at 8 slots. The slot fields of the package structs keep their full width at every size. |
+| Reduced sizes and pieces of the large units | The parser, PRP walker, read mover, write mover and completion engine take size parameters for layout, and their benches run once more at a reduced size in `make test`. Only the read mover gets under 40,000 cells (39,594 at 128 tags and 16 read slots). As a second attempt the parser, the write mover and the completion engine are split into pieces, each laid out alone and each under 40,000 cells at PF size (`make pnr-synth-<unit>_<piece>`, see the implementation guide). The logic outside the pieces (27,375 cells in the parser at 32 tags, 3,214 in the write mover, 26,965 in the completion engine) is counted with one piece for the limit but is not placed in any piece run, and no timing across the piece boundaries is checked. The write mover's request piece meets setup alone with +107.9 ps at WC after synthesis (`make pnr-time-wr_mover_req`), on an input-to-output path from a context's walk request through its arbitration to the context piece, and the CQ pick with +155.8 ps (`make pnr-time-cpl_pick`), since the flops behind both cuts moved into the pieces. Neither has been laid out at the final RTL. Such paths lose 35 to 235 ps in layout (the pick lost 35 ps, the data error piece 234 ps), so the other pieces whose worst paths run from an input to an output (the list, the data error flags, the tag block) need the same treatment before their layouts can be expected to meet. The walker's list block alone has 44,317 cells at 16 slots and no submodule large enough to take out, so after two attempts the walker has no layout plan, and its best figure is 57,406 cells at 192 I/O tags and 16 list slots (`make pnr-synth-prp_walk`). Fewer slots need the 64x256 macro shape in the flow configuration and a bench at 8 slots. The slot fields of the package structs keep their full width at every size. |
 | Outputs kept for checkers | The function arbiter's `fn_underflow` output is read only by its bound checker, so a unit synthesis times it as a real output. It now comes from a flop. The host port's new grant checker (`mbo_host_port_grant_sva`) and the MSI-X merge tests were not run against a planted fault. |
 | Model scans and Verilator | Verilator 5.052 compiled an increment inside a declaration's initializer in the arbitration model's doorbell scan so that a later loop ran only once in a test, and the model's free-tag floor then never saw a freed tag. Both scans of that model now step their index in a statement of their own. Every other increment that stood inside an expression in `dv/` was rewritten the same way: the scoreboard's error and vendor log scans, the host driver's PRP list writes, and one counter each in the walker list and queue context unit benches. The PF and SR-IOV tests that run through them gave the same logs before and after the rewrite. |
 | Status after two list errors | A list command whose list read error is reported first and whose bad entry is found later now completes with PRP Offset Invalid (0x0013), as the status precedence of the specification gives. The walker's list report (`mbo_prp_list`) sends a second data error of the list kind for the bad entry, without a second record, and holds the slot's free until it has gone. `top_list_error_order_s1` passes with it in both builds. The specification's precedence sentence does not say whether a bad entry behind an earlier failed entry counts, and the reference model accepts either 0x0004 or 0x0013 there (`status_allowed` of the model). |
