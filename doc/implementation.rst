@@ -1213,7 +1213,8 @@ SR-IOV rows, on the RTL of the commit given. A unit with two rows was changed fo
 first row gives the figures before the change. A TNS is given where it is negative. Every PF unit
 was run again at the final RTL (commit 74d947b), one unit at a time on 2 cores, and meets setup and
 hold at both corners, and so does every unit of the SR-IOV build at that commit. The error merge has
-no size parameter, so its PF row also stands for the SR-IOV build.
+no size parameter, so its PF row also stands for the SR-IOV build. The write mover was run once more
+after its request block changed for the timing of its piece (commit ee1c835).
 
 .. list-table:: Units synthesized alone (``make synth-units``)
    :header-rows: 1
@@ -1327,6 +1328,16 @@ no size parameter, so its PF row also stands for the SR-IOV build.
      - +338.2
      - +67.6
      - +530.9
+     - +7.5
+   * - wr_mover
+     - PF
+     - ee1c835
+     - 75,376
+     - 10,685.1
+     - 64
+     - +340.0
+     - +67.6
+     - +532.0
      - +7.5
    * - cpl
      - PF
