@@ -1372,7 +1372,9 @@ first row gives the figures before the change. A TNS is given where it is negati
 was run again at the final RTL (commit 74d947b), one unit at a time on 2 cores, and meets setup and
 hold at both corners, and so does every unit of the SR-IOV build at that commit. The error merge has
 no size parameter, so its PF row also stands for the SR-IOV build. The write mover was run once more
-after its request block changed for the timing of its piece (commit ee1c835).
+after its request block changed for the timing of its piece (commit ee1c835). The walker, the write
+mover and the completion engine, the three units whose RTL changed after commit 74d947b, were run
+again at the final RTL (tag ``rtl-final``, commit 4a79945) at both sizes, and meet both corners.
 
 .. list-table:: Units synthesized alone (``make synth-units``)
    :header-rows: 1
@@ -1466,6 +1468,16 @@ after its request block changed for the timing of its piece (commit ee1c835).
      - +293.9
      - +67.2
      - +499.8
+     - +13.4
+   * - prp_walk
+     - PF
+     - 4a79945
+     - 107,074
+     - 14,355.8
+     - 20
+     - +313.2
+     - +67.2
+     - +509.1
      - +13.4
    * - rd_mover
      - PF
@@ -1677,6 +1689,16 @@ after its request block changed for the timing of its piece (commit ee1c835).
      - +67.2
      - +512.2
      - +13.4
+   * - prp_walk
+     - SR-IOV
+     - 4a79945
+     - 108,875
+     - 14,595.7
+     - 21
+     - +349.9
+     - +67.2
+     - +529.1
+     - +13.4
    * - rd_mover
      - SR-IOV
      - c1d7a59
@@ -1706,6 +1728,16 @@ after its request block changed for the timing of its piece (commit ee1c835).
      - +318.8
      - +67.6
      - +530.9
+     - +7.5
+   * - wr_mover
+     - SR-IOV
+     - 4a79945
+     - 76,707
+     - 10,837.8
+     - 64
+     - +374.2
+     - +67.6
+     - +548.2
      - +7.5
    * - cpl
      - SR-IOV
@@ -1737,6 +1769,16 @@ after its request block changed for the timing of its piece (commit ee1c835).
      - +78.8
      - +466.5
      - +16.0
+   * - cpl
+     - SR-IOV
+     - 4a79945
+     - 137,505
+     - 18,548.8
+     - 100
+     - +205.3
+     - +78.8
+     - +467.3
+     - +14.3
    * - intr
      - SR-IOV
      - c1d7a59
