@@ -838,6 +838,16 @@ clock tree synthesis and timing repair add. Slack is in ps.
      - +46.3
      - 0
      - 0
+   * - cpl_pick (piece)
+     - 4a79945
+     - 4,918
+     - 653.7
+     - +46.0
+     - +82.4
+     - +408.1
+     - +37.5
+     - 0
+     - 0
 
 The worst setup path of the host port is the combinational path from the read mover's AR request
 (``rd_hport_ar``) to the fetcher's AR ready (``hport_fetch_ar_ready``), which has 695.6 ps between
@@ -905,7 +915,7 @@ the violations left at its end.
      - 911, 18 minutes
      - 0 after 7 passes, 114 minutes in all, 10.6 GB
 
-Eight units and four pieces are routed and meet every check. The interrupt block and the function
+Eight units and five pieces are routed and meet every check. The interrupt block and the function
 arbiter ran side by side on 3 threads each, beside builds and tests on the other cores. The
 interrupt block took 3 hours from synthesis to the check and peaked at 10.6 GB in the detailed
 router, and the function arbiter took 2 hours and 7.7 GB. The completion-engine pieces of 2,400
@@ -923,7 +933,15 @@ earlier on a path of the same kind.
 After synthesis alone the same piece had +194.6 ps, and the router's buffering of the tag's
 fan-out took the rest. The query answer needs a register inside the piece, as the pick got. It took
 3.4 hours on 3 threads of a loaded machine, 2.4 of them in the detailed router, and peaked at
-7.0 GB. This is its first attempt. PICK_TEXT
+7.0 GB. This is its first attempt.
+
+The pick piece (``cpl_pick``) missed setup by 9.9 ps at WC in its first layout (5,392 cells, 0 DRC
+violations), on the path from ``ctrl_all_fn_state`` through its arbiters to its ``pick_post_cq``
+output. At the final RTL the register behind that output sits inside the piece, and its second
+layout meets every check with +46.0 ps at WC, in 31 minutes and 3.0 GB. Its worst path now runs
+from the list's dropping flags through the OR of the per-function activity to
+``pick_all_fn_list_active``, again from an input to an output, and it lost 110 ps of its
++155.8 ps after synthesis alone.
 
 The parser's queue piece (``cmd_parse_queue``, 20,525 cells) was stopped in its first pass of the
 detailed router after 2.2 hours, at 7.3 GB, to leave memory for the suite run, and has no result.
