@@ -80,7 +80,7 @@ test listed as failing in each build. Five of the release checks below are not m
 
 | release check | status |
 |---|---|
-| every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met: 8 of 14 units, and 4 of the 13 pieces of the three units laid out in pieces. The completion engine's data error piece routed but misses setup by 39.7 ps at WC on its first attempt (see the known issues) |
+| every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met: 8 of 14 units, and 5 of the 13 pieces of the three units laid out in pieces. The completion engine's data error piece routed but misses setup by 39.7 ps at WC on its first attempt (see the known issues) |
 | both whole builds synthesized and timed at the final RTL, setup met at WC and BC | not met: the PF build meets setup and hold at both corners at the final RTL (+197.8 ps setup at WC, +1.4 ps hold at BC). The SR-IOV build at the final RTL misses setup by 49.1 ps at WC before placement (see the known issues) and meets setup (+907.1 ps) and hold (+1.4 ps) at BC |
 | every unit meeting timing alone | met: every unit meets setup and hold at both corners at the final RTL, at PF size and at SR-IOV size |
 | the first-release test on the synthesized netlist | not met for the whole netlist (`make gl-test` was killed for lack of memory in its Verilator step). With unit netlists in the RTL top it passes with every one of the thirteen PF units at gate level, each in at least one build and the large units alone (`make gl-test-units`) |
@@ -153,7 +153,7 @@ without a mark give figures of earlier runs, and their tests passed again in the
 | timing of units synthesized alone (after driver resizing, 30% port budgets, WC and BC) at the final RTL (tag `rtl-final`) | every PF unit meets setup and hold at both corners alone. The ten units whose RTL is that of commit 74d947b were run at that commit, and the walker, the write mover and the completion engine again at the final RTL. The least setup margin at WC is the host port (+19.4 ps, from `intr_hport_aw` to `hport_cpl_aw_ready`, a path from an input to an output of the unit), then the error merge (+87.7 ps). The completion engine went from +23.4 to +219.0 ps with the pick register inside its pick piece, the walker has +313.2 ps and the write mover +340.0 ps. The least hold margin at BC is the fetcher (+1.4 ps). At SR-IOV size every unit meets setup and hold at both corners alone. The least setup margins at WC there are the host port (+4.0 ps, 43,010 cells) and the parser (+5.3 ps, 127,835 cells, from `ctrl_all_fn_state` to `parse_walk_reg`), both at commit 74d947b, and the walker (+349.9 ps), write mover (+374.2 ps) and completion engine (+205.3 ps) at the final RTL. The least hold margin at BC is again the fetcher (+1.4 ps). Each unit's figures are in the results of the implementation guide | `make synth-units`, `make synth-units SYN_BUILD=sriov SYN_UNITS=<unit>` |
 | cells of units synthesized alone at PF size (commit 74d947b, and the final RTL where given) | registers 15,179 (18 macros), queue contexts 17,434 (30), arbiter 14,077, fetcher 40,839 (2), parser 96,009 (129), PRP walker 106,918 (20), 107,074 at the final RTL, read mover 66,986 (24), write mover 73,902 (64), 75,376 at the final RTL, completion engine 86,605 (86), 86,611 at the final RTL, interrupts 25,891 (12), host port 17,548, control 9,672, error merge 19,154; the fetcher, parser, walker, both movers and the completion engine are past the 40,000 cells of one layout run | `make synth-units` |
 | cells of the large units synthesized alone at reduced sizes | parser 89,337 at 256 I/O tags and 73,082 at 32; PRP walker 57,406 (6 macros) at 192 I/O tags and 16 list slots; read mover 56,190 (24) at 256 tags, 41,468 (8) at 256 tags and 16 slots, and 39,594 (8) at 128 tags and 16 slots, its layout size; write mover 62,202 (32) at 16 contexts; completion engine 79,519 (4) at 32 queues and 256 tags | `make pnr-synth-<unit>` |
-| unit layouts at the size of the unit in its build | error merge (RTL of commit 5ffb63b): 18,947 cells (2,753.5 µm²), setup +78.8 ps and hold +91.5 ps at WC, setup +411.5 ps and hold +40.2 ps at BC; host port: 19,842 cells (2,687.2 µm²), +29.7 and +83.2 ps at WC, +357.2 and +37.5 ps at BC; arbiter (`mbo_sq_arb`): 16,709 cells (1,924.7 µm²), +90.2 and +83.1 ps at WC, +678.1 and +37.2 ps at BC; controller: 9,477 cells (1,398.6 µm²), +600.3 and +77.7 ps at WC, +924.9 and +31.9 ps at BC (the last three at the RTL of commit c1d7a59); register block (RTL of commit 499de8e, unchanged since): 14,761 cells (2,139.3 µm²) and 18 macros, +415.1 and +80.2 ps at WC, +810.8 and +19.9 ps at BC (setup, then hold); queue contexts (RTL of commit 499de8e, unchanged since): 18,577 cells (2,484.4 µm²) and 30 macros, +134.6 and +79.7 ps at WC, +464.4 and +11.2 ps at BC; interrupt block (RTL of commit 74d947b): 24,741 cells (3,659.4 µm²) and 12 macros, +116.0 and +80.5 ps at WC, +661.4 and +6.8 ps at BC; SR-IOV function arbiter (`fn_arb`, RTL of commit 74d947b): 20,407 cells (2,647.5 µm²), +26.9 and +90.9 ps at WC, +431.9 and +41.1 ps at BC; completion engine pieces `cpl_close` (2,374 cells, +436.1 and +103.6 ps at WC, +631.6 and +46.7 ps at BC) and `cpl_head` (4,544 cells, +377.3 and +102.1 ps at WC, +555.4 and +50.4 ps at BC), and write mover piece `wr_mover_resp` (7,288 cells, +332.9 and +82.0 ps at WC, +540.1 and +37.2 ps at BC); all with every net routed and 0 DRC violations. The other units and pieces are not laid out (see the known issues) | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
+| unit layouts at the size of the unit in its build | error merge (RTL of commit 5ffb63b): 18,947 cells (2,753.5 µm²), setup +78.8 ps and hold +91.5 ps at WC, setup +411.5 ps and hold +40.2 ps at BC; host port: 19,842 cells (2,687.2 µm²), +29.7 and +83.2 ps at WC, +357.2 and +37.5 ps at BC; arbiter (`mbo_sq_arb`): 16,709 cells (1,924.7 µm²), +90.2 and +83.1 ps at WC, +678.1 and +37.2 ps at BC; controller: 9,477 cells (1,398.6 µm²), +600.3 and +77.7 ps at WC, +924.9 and +31.9 ps at BC (the last three at the RTL of commit c1d7a59); register block (RTL of commit 499de8e, unchanged since): 14,761 cells (2,139.3 µm²) and 18 macros, +415.1 and +80.2 ps at WC, +810.8 and +19.9 ps at BC (setup, then hold); queue contexts (RTL of commit 499de8e, unchanged since): 18,577 cells (2,484.4 µm²) and 30 macros, +134.6 and +79.7 ps at WC, +464.4 and +11.2 ps at BC; interrupt block (RTL of commit 74d947b): 24,741 cells (3,659.4 µm²) and 12 macros, +116.0 and +80.5 ps at WC, +661.4 and +6.8 ps at BC; SR-IOV function arbiter (`fn_arb`, RTL of commit 74d947b): 20,407 cells (2,647.5 µm²), +26.9 and +90.9 ps at WC, +431.9 and +41.1 ps at BC; completion engine pieces `cpl_close` (2,374 cells, +436.1 and +103.6 ps at WC, +631.6 and +46.7 ps at BC) and `cpl_head` (4,544 cells, +377.3 and +102.1 ps at WC, +555.4 and +50.4 ps at BC), write mover pieces `wr_mover_resp` (7,288 cells, +332.9 and +82.0 ps at WC, +540.1 and +37.2 ps at BC) and `wr_mover_drain` (8,834 cells, +69.0 and +106.1 ps at WC, +614.8 and +46.3 ps at BC), and at the final RTL (tag `rtl-final`) the completion engine piece `cpl_pick` (4,918 cells, +46.0 and +82.4 ps at WC, +408.1 and +37.5 ps at BC); all with every net routed and 0 DRC violations. The other units and pieces are not laid out (see the known issues) | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
 | PF netlist at the final RTL (tag `rtl-final`, 550,016 cells and 385 macros) from unknown values in Icarus Verilog, with the nonblocking flop copy of the cell models | every valid, ready and `cfg_flr_done` output known in all 201 samples from the end of reset, and the unreset data outputs still unknown at the end of reset; compile 181 s at 6.37 GB, simulation 216 s at 2.33 GB. At commit 74d947b with the primitives, the same result | `make gl-reset` |
 | error merge netlist against its RTL (RTL of commit 74d947b, 19,154 cells) | all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out | `make gl-unit` |
 | `first_release_rw` seed 1 with unit netlists in the RTL top | passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands and the controller ready at cycle 1,890, as in the RTL run, in every build. At the RTL of commit 74d947b: with the host port netlist (17,548 cells), with the error merge, controller and register block netlists (44,005 cells and 18 macros), with the error merge, controller and host port netlists (46,374 cells), with the queue context, arbiter and interrupt netlists (57,402 cells and 42 macros), with the fetcher netlist (40,839 cells and 2 macros) and with the read mover netlist (66,986 cells and 24 macros). At the final RTL (tag `rtl-final`): with the parser netlist (96,009 cells and 129 macros), the completion engine netlist (86,611 cells and 86 macros), the PRP walker netlist (107,074 cells and 20 macros) and the write mover netlist (75,376 cells and 64 macros), each alone | `make gl-test-units GL_UNITS="<units>"` |
@@ -187,7 +187,7 @@ serves them.
 | `make mutants` on a small machine | The planted-fault benches compile one model file per compile, so a fault recompiles only the files it changes and the compiler cache serves the rest from the suite's build (six register-block faults went from 475 to 83 CPU-seconds, measured on 2 cores of a loaded machine). The write mover's two faults change nearly every file and rebuild in full. The runner starts the faults with the longest recorded runs first (`dv/mutants/durations.txt`, rewritten in the build folder by every run) and takes the suite's own pass of each named test as its base check when the command and the SHA-256 of the binary match those of that pass. A build that runs past 2,400 s counts as an error, never as a kill; `m16` had passed the earlier limit of 1,200 s on a loaded machine. On 2 cores the 30 faults took 36 minutes (28 killed, 2 waived, 0 survived) (see the suite and CI time). |
 | Setup timing of the SR-IOV build | The SR-IOV build at the final RTL misses setup by 49.1 ps at WC before placement (TNS −152.5 ps, `make synth-sriov`), where the PF build has +173.1 ps on the same path. The path runs from the controller's function state (`ctrl_all_fn_state`, 32 functions) through the queue contexts' CQ operation select into `op_s1`, and its last gate, an AOI21x1 with a fanout of 28, takes 874 ps because the driver resizing before placement did not buffer it. Placement's timing repair would likely buffer that net, but no run shows it, so the miss is listed with this figure. The whole-build run before, at commit 3ae10be, missed by 169.8 ps. Every unit alone at SR-IOV size meets setup and hold at both corners at the final RTL (`make synth-units SYN_BUILD=sriov`). The least setup margins at WC are the host port (+4.0 ps) and the parser (+5.3 ps, down from +72.7 ps at commit f13b0b8). The parser's path runs from `ctrl_all_fn_state` through the 32-function epoch compare of the head whose turn it is into `reg_flip`, the payload select that is buffered out to every bit of `parse_walk_reg`, and a register stage on that payload would take it off the output at the cost of one cycle. The host port had −9.1 ps in an earlier run, and two attempts to take the address select off its walker ready net were reverted. |
 | PF build timing at the final commit | The whole PF build at the final RTL meets setup and hold at both corners before placement (`make synth-pf`, see the results). Its hold margin at BC is 1.4 ps before clock tree synthesis, so the layout of the whole build must keep the hold repair of the unit layouts, which routed with +19.9 to +40.2 ps at BC. |
-| Layout | Eight units of fourteen are laid out and meet every check, each at the size it has in its build: the error merge, the host port, the arbiter (`mbo_sq_arb` at PF size), the controller, the register block, the queue contexts, the interrupt block and the SR-IOV function arbiter (`fn_arb`), see the results. The fetcher (40,839 cells alone) is just past the limit of one run, and the read mover at its layout size (39,594 cells at 128 tags and 16 slots) fits one run but has not been laid out. The parser, the write mover and the completion engine are to be laid out in 3, 5 and 5 pieces (see reduced sizes and pieces below), and three pieces are laid out (`cpl_close`, `cpl_head` and `wr_mover_resp`). A third, `cpl_pick` (5,392 cells after layout), routed with 0 DRC violations but misses setup by 9.9 ps at WC (hold +83.3 ps, BC +365.5 and +37.5 ps) on the path from `ctrl_all_fn_state` to its `pick_post_cq` output, a path straight through the piece that the 30% port budgets leave 695.6 ps, so its first layout does not count. The walker has no layout plan after two attempts, and its best figure is given there. `make pnr` as a whole has not run, so the figures come from `make pnr-<unit>` runs and `make pnr-report`, with each unit's commit in the results. The interrupt block took 3 hours of flow steps and peaked at 10.6 GB in the detailed router, the queue contexts 3.4 hours and 9.8 GB, and the other units of 9,000 to 20,000 cells 1.5 to 3 hours and 4.6 to 9.3 GB, so at most two layouts can run at once on a 23 GB machine with nothing large beside them. Pieces of 2,000 to 5,000 cells take 12 to 25 minutes. At SR-IOV size the arbiter has 66,530 cells, past the limit, so the unit list lays out its PF size, and the SR-IOV function arbiter (`fn_arb`) alone. |
+| Layout | Eight units of fourteen are laid out and meet every check, each at the size it has in its build: the error merge, the host port, the arbiter (`mbo_sq_arb` at PF size), the controller, the register block, the queue contexts, the interrupt block and the SR-IOV function arbiter (`fn_arb`), see the results. The fetcher (40,839 cells alone) is just past the limit of one run, and the read mover at its layout size (39,594 cells at 128 tags and 16 slots) fits one run but has not been laid out. The parser, the write mover and the completion engine are to be laid out in 3, 5 and 5 pieces (see reduced sizes and pieces below), and five pieces are laid out and meet every check (`cpl_close`, `cpl_head`, `wr_mover_resp`, `wr_mover_drain` and `cpl_pick`). The pick piece missed setup by 9.9 ps at WC in its first layout, on a path from `ctrl_all_fn_state` straight through the piece to its `pick_post_cq` output, which the 30% port budgets leave 695.6 ps. At the final RTL the flops behind that output sit inside the piece, and its second layout meets every check, with +46.0 ps at WC on another input-to-output path (`list_pick_dropping` to `pick_all_fn_list_active`). The data error piece `cpl_derr` (16,714 cells after layout) routed with 0 DRC violations but misses setup by 39.7 ps at WC (hold +105.7 ps, BC +322.4 and +49.0 ps) in its first layout, on the path from the query tag `cq_derr_query_tag` through the select of one of 1,088 flag rows to its `derr_cq_query_transfer` output, another path straight through the piece. After synthesis alone it had +194.6 ps, so the query answer needs a register inside the piece, as the pick got. The parser's queue piece (20,525 cells) was stopped in its detailed router after 2.2 hours, at 7.3 GB, to leave memory for the final suite run, and has no result. The walker has no layout plan after two attempts, and its best figure is given there. `make pnr` as a whole has not run, so the figures come from `make pnr-<unit>` runs and `make pnr-report`, with each unit's commit in the results. The interrupt block took 3 hours of flow steps and peaked at 10.6 GB in the detailed router, the queue contexts 3.4 hours and 9.8 GB, and the other units of 9,000 to 20,000 cells 1.5 to 3 hours and 4.6 to 9.3 GB, so at most two layouts can run at once on a 23 GB machine with nothing large beside them. Pieces of 2,000 to 5,000 cells take 12 to 25 minutes. At SR-IOV size the arbiter has 66,530 cells, past the limit, so the unit list lays out its PF size, and the SR-IOV function arbiter (`fn_arb`) alone. |
 | Gate-level checks | `make gl-reset` passes on the whole PF netlist at the final RTL (550,016 cells), `make gl-unit` shows on the error merge that Verilator and Icarus Verilog run the ASAP7 cell models as the RTL runs, and `make gl-test-units` passes the first-release test with each of the thirteen PF units at gate level in at least one build (see the row on them). `make gl-test`, the first-release test on the whole PF netlist in Verilator, has no result. Verilator 5.052 decides which modules to inline with a cost that grows with the square of the instance count of one cell (84,120 AO21x1 cells in the PF netlist), so `make gl-test` now spreads the cells over copies of their modules of at most 1,000 instances each, and the Verilator copy of the cell models leaves out the logic that only the timing checks read. With both, the Verilator step passed the inline decision and was killed by the out-of-memory handler at 10.96 GB, beside a layout of 10 GB. The earlier attempt, without the spread, was killed at 5.44 GB after 33 minutes in the inline decision. The whole-netlist build needs well over 11 GB for itself, and the time and peak of its C++ compile and test are not known. The spread has run on a 20,000-cell sample and by hand on the host port netlist, whose first-release run matched the RTL run. The top-level testbench probes the parser's intake inside the DUT, and the netlist builds tie that probe off, because a flattened netlist has no unit hierarchy. |
 | Coverage-directed search | `make cdg` ran 50 candidates over 6 generations (56.5 minutes on 2 jobs of a loaded machine) from the suite's coverage at 97ca167, whose RTL matches this release, and gained no branch over the 1,980 of 2,015 PF branches of that baseline. The best fitness came from the closeness term alone (0.969), so no winning knob set is committed. The two committed cases, `read_error_offset` and `list_read_error_h2d`, are failures the search found (see below). The search has run in the PF build only. The two committed cases also run in the SR-IOV build (`sriov_knobs_<case>_s1`). |
 | Reach of the formal proofs | The grant-wait proofs are bounded at 24 cycles. The PF group ring is proved at two groups of two SQs (`arb_wait_ring`), and the SR-IOV function ring at two functions of two SQs. The exactly-once fetch proof is unbounded, and no cover shows every slot reused twice, because that cover needs about 55 cycles and was still at step 42 after 14 minutes. |
