@@ -148,7 +148,7 @@ without a mark give figures of earlier runs, and their tests passed again in the
 | wait of a busy admin SQ in the arbiter alone, SR-IOV, function weights 0 to 3, every SQ busy | at most 78 grants to other functions, against the bound of 107 to 110 | `make test` (`unit_sq_arb`) |
 | line and branch coverage of `rtl/` (the instrumented unit and top-level tests that passed, both builds, merged from 141 data files, the two failing known issues giving none) | lines 99.2% (4,920 of 4,959), branches 98.4% (2,137 of 2,172), every unit at least 95.7% of lines and 93.0% of branches (control); 292 of 298 cover points hit, and each of the 6 unhit has a written reason (final suite run) | `make coverage` |
 | formal proofs: exactly-once fetch (4 slots, 2 IDs, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 23 passed, 0 failed in 125 s on 8 jobs after the harness builds (final suite run), and in 225 s on 2 jobs in the 2-core timed run; in CI3, one job at a time, `fetch_once` 15 s, `arb_wait_pf` 48 s, `arb_wait_sriov` 76 s, `arb_wait_ring` 49 s; `fetch_reach` reaches the claim that reuses slot 0 at step 12 and its first entry at the parser at step 26 (CI3) | `make formal` |
-| planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors in 17.2 minutes on 6 jobs after the bench builds (final suite run) and in 35.9 minutes on 2 jobs (2-core timed run); `m17` is killed again by the read mover bench's check of stops that land while a command drains | `make mutants` |
+| planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors in 33.1 minutes on 8 jobs of a loaded machine after the bench builds (final suite run) and in 35.9 minutes on 2 jobs (2-core timed run); `m17` is killed again by the read mover bench's check of stops that land while a command drains | `make mutants` |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s (not rerun for this release) | `make model` |
 | timing of units synthesized alone (after driver resizing, 30% port budgets, WC and BC) at the final RTL (tag `rtl-final`) | every PF unit meets setup and hold at both corners alone. The ten units whose RTL is that of commit 74d947b were run at that commit, and the walker, the write mover and the completion engine again at the final RTL. The least setup margin at WC is the host port (+19.4 ps, from `intr_hport_aw` to `hport_cpl_aw_ready`, a path from an input to an output of the unit), then the error merge (+87.7 ps). The completion engine went from +23.4 to +219.0 ps with the pick register inside its pick piece, the walker has +313.2 ps and the write mover +340.0 ps. The least hold margin at BC is the fetcher (+1.4 ps). At SR-IOV size every unit meets setup and hold at both corners alone. The least setup margins at WC there are the host port (+4.0 ps, 43,010 cells) and the parser (+5.3 ps, 127,835 cells, from `ctrl_all_fn_state` to `parse_walk_reg`), both at commit 74d947b, and the walker (+349.9 ps), write mover (+374.2 ps) and completion engine (+205.3 ps) at the final RTL. The least hold margin at BC is again the fetcher (+1.4 ps). Each unit's figures are in the results of the implementation guide | `make synth-units`, `make synth-units SYN_BUILD=sriov SYN_UNITS=<unit>` |
 | cells of units synthesized alone at PF size (commit 74d947b, and the final RTL where given) | registers 15,179 (18 macros), queue contexts 17,434 (30), arbiter 14,077, fetcher 40,839 (2), parser 96,009 (129), PRP walker 106,918 (20), 107,074 at the final RTL, read mover 66,986 (24), write mover 73,902 (64), 75,376 at the final RTL, completion engine 86,605 (86), 86,611 at the final RTL, interrupts 25,891 (12), host port 17,548, control 9,672, error merge 19,154; the fetcher, parser, walker, both movers and the completion engine are past the 40,000 cells of one layout run | `make synth-units` |
