@@ -1315,6 +1315,14 @@ Results
      - setup +253.7 ps at WC and +907.8 ps at BC, TNS 0, hold +47.8 ps at WC and -1.9 ps at BC
        (TNS -233.0 ps, the completion engine's staged context RAM writes into the macro data pins)
      - ``make synth-pf``
+   * - synthesized SR-IOV build (final RTL, tag ``rtl-final``, commit 4a79945)
+     - 787,834 standard cells (107,763.6 um2) and 490 macros (100,031.5 um2)
+     - ``make synth-sriov``
+   * - timing of the synthesized SR-IOV build before placement (final RTL)
+     - setup -52.3 ps at WC (TNS -64.2 ps) and +904.6 ps at BC, hold +54.8 ps at WC and +1.4 ps at
+       BC; the worst WC path is again the PF build's worst path at 32 functions, through the same
+       AOI21x1 with a fanout of 28, which takes 874 ps before placement
+     - ``make synth-sriov``
    * - synthesized SR-IOV build (RTL of commit 74d947b)
      - 789,305 standard cells (107,834.5 um2) and 490 macros (100,031.5 um2)
      - ``make synth-sriov``
