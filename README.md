@@ -185,7 +185,7 @@ serves them.
 | Two planted faults are waived | The CQ operation default (m06) and the list slot pick default (m09) change only registered state that never reaches a valid output. The reasons are in `dv/mutants/mutants.tsv`. No eqy proof was written for them. |
 | Planted faults leave out the top | `rtl/top` and `rtl/common/asap7` have no share of the 30 faults. A fault in the top would need a top testbench build of 10 to 20 minutes, and the asap7 folder holds macro simulation models. |
 | `make mutants` on a small machine | The planted-fault benches compile one model file per compile, so a fault recompiles only the files it changes and the compiler cache serves the rest from the suite's build (six register-block faults went from 475 to 83 CPU-seconds, measured on 2 cores of a loaded machine). The write mover's two faults change nearly every file and rebuild in full. The runner starts the faults with the longest recorded runs first (`dv/mutants/durations.txt`, rewritten in the build folder by every run) and takes the suite's own pass of each named test as its base check when the command and the SHA-256 of the binary match those of that pass. A build that runs past 2,400 s counts as an error, never as a kill; `m16` had passed the earlier limit of 1,200 s on a loaded machine. On 2 cores the 30 faults took 36 minutes (28 killed, 2 waived, 0 survived) (see the suite and CI time). |
-| Setup timing of the SR-IOV build | The SR-IOV build at the final RTL misses setup by 52.3 ps at WC before placement (TNS −64.2 ps, `make synth-sriov`), where the PF build has +197.8 ps on the same path. At commit 74d947b it missed by 49.1 ps. The path runs from the controller's function state (`ctrl_all_fn_state`, 32 functions) through the queue contexts' CQ operation select into `op_s1`, and its last gate, an AOI21x1 with a fanout of 28, takes 874 ps because the driver resizing before placement did not buffer it. Placement's timing repair would likely buffer that net, but no run shows it, so the miss is listed with this figure. The whole-build run before, at commit 3ae10be, missed by 169.8 ps. Every unit alone at SR-IOV size meets setup and hold at both corners at the final RTL (`make synth-units SYN_BUILD=sriov`). The least setup margins at WC are the host port (+4.0 ps) and the parser (+5.3 ps, down from +72.7 ps at commit f13b0b8). The parser's path runs from `ctrl_all_fn_state` through the 32-function epoch compare of the head whose turn it is into `reg_flip`, the payload select that is buffered out to every bit of `parse_walk_reg`, and a register stage on that payload would take it off the output at the cost of one cycle. The host port had −9.1 ps in an earlier run, and two attempts to take the address select off its walker ready net were reverted. |
+| Setup timing of the SR-IOV build | The SR-IOV build at the final RTL misses setup by 52.3 ps at WC before placement (TNS −64.2 ps, `make synth-sriov`), where the PF build has +197.8 ps on the same path. At commit 74d947b it missed by 49.1 ps. The path runs from the controller's function state (`ctrl_all_fn_state`, 32 functions) through the queue contexts' CQ operation select into `op_s1`, and its last gate, an AOI21x1 with a fanout of 28, takes 874 ps because the driver resizing before placement did not buffer it. Placement's timing repair would likely buffer that net, but no run shows it, so the miss is listed with this figure. At commit 3ae10be it missed by 169.8 ps. Every unit alone at SR-IOV size meets setup and hold at both corners at the final RTL (`make synth-units SYN_BUILD=sriov`). The least setup margins at WC are the host port (+4.0 ps) and the parser (+5.3 ps, down from +72.7 ps at commit f13b0b8). The parser's path runs from `ctrl_all_fn_state` through the 32-function epoch compare of the head whose turn it is into `reg_flip`, the payload select that is buffered out to every bit of `parse_walk_reg`, and a register stage on that payload would take it off the output at the cost of one cycle. The host port had −9.1 ps in an earlier run, and two attempts to take the address select off its walker ready net were reverted. |
 | PF build timing at the final commit | The whole PF build at the final RTL meets setup and hold at both corners before placement (`make synth-pf`, see the results). Its hold margin at BC is 1.4 ps before clock tree synthesis, so the layout of the whole build must keep the hold repair of the unit layouts, which routed with +19.9 to +40.2 ps at BC. |
 | Layout | Eight units of fourteen are laid out and meet every check, each at the size it has in its build: the error merge, the host port, the arbiter (`mbo_sq_arb` at PF size), the controller, the register block, the queue contexts, the interrupt block and the SR-IOV function arbiter (`fn_arb`), see the results. The fetcher (40,839 cells alone) is just past the limit of one run, and the read mover at its layout size (39,594 cells at 128 tags and 16 slots) fits one run but has not been laid out. The parser, the write mover and the completion engine are to be laid out in 3, 5 and 5 pieces (see reduced sizes and pieces below), and five pieces are laid out and meet every check (`cpl_close`, `cpl_head`, `wr_mover_resp`, `wr_mover_drain` and `cpl_pick`). The pick piece missed setup by 9.9 ps at WC in its first layout, on a path from `ctrl_all_fn_state` straight through the piece to its `pick_post_cq` output, which the 30% port budgets leave 695.6 ps. At the final RTL the flops behind that output sit inside the piece, and its second layout meets every check, with +46.0 ps at WC on another input-to-output path (`list_pick_dropping` to `pick_all_fn_list_active`). The data error piece `cpl_derr` (16,714 cells after layout) routed with 0 DRC violations but misses setup by 39.7 ps at WC (hold +105.7 ps, BC +322.4 and +49.0 ps) in its first layout, on the path from the query tag `cq_derr_query_tag` through the select of one of 1,088 flag rows to its `derr_cq_query_transfer` output, another path straight through the piece. After synthesis alone it had +194.6 ps, so the query answer needs a register inside the piece, as the pick got. The parser's queue piece (20,525 cells) was stopped in its detailed router after 2.2 hours, at 7.3 GB, to leave memory for the final suite run, and has no result. The walker has no layout plan after two attempts, and its best figure is given there. `make pnr` as a whole has not run, so the figures come from `make pnr-<unit>` runs and `make pnr-report`, with each unit's commit in the results. The interrupt block took 3 hours of flow steps and peaked at 10.6 GB in the detailed router, the queue contexts 3.4 hours and 9.8 GB, and the other units of 9,000 to 20,000 cells 1.5 to 3 hours and 4.6 to 9.3 GB, so at most two layouts can run at once on a 23 GB machine with nothing large beside them. Pieces of 2,000 to 5,000 cells take 12 to 25 minutes. At SR-IOV size the arbiter has 66,530 cells, past the limit, so the unit list lays out its PF size, and the SR-IOV function arbiter (`fn_arb`) alone. |
 | Gate-level checks | `make gl-reset` passes on the whole PF netlist at the final RTL (550,016 cells), `make gl-unit` shows on the error merge that Verilator and Icarus Verilog run the ASAP7 cell models as the RTL runs, and `make gl-test-units` passes the first-release test with each of the thirteen PF units at gate level in at least one build (see the row on them). `make gl-test`, the first-release test on the whole PF netlist in Verilator, has no result. Verilator 5.052 decides which modules to inline with a cost that grows with the square of the instance count of one cell (84,120 AO21x1 cells in the PF netlist), so `make gl-test` now spreads the cells over copies of their modules of at most 1,000 instances each, and the Verilator copy of the cell models leaves out the logic that only the timing checks read. With both, the Verilator step passed the inline decision and was killed by the out-of-memory handler at 10.96 GB, beside a layout of 10 GB. The earlier attempt, without the spread, was killed at 5.44 GB after 33 minutes in the inline decision. The whole-netlist build needs well over 11 GB for itself, and the time and peak of its C++ compile and test are not known. The spread has run on a 20,000-cell sample and by hand on the host port netlist, whose first-release run matched the RTL run. The top-level testbench probes the parser's intake inside the DUT, and the netlist builds tie that probe off, because a flattened netlist has no unit hierarchy. |
