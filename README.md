@@ -199,7 +199,7 @@ serves them.
 | Model scans and Verilator | Verilator 5.052 compiled an increment inside a declaration's initializer in the arbitration model's doorbell scan so that a later loop ran only once in a test, and the model's free-tag floor then never saw a freed tag. Both scans of that model now step their index in a statement of their own. Every other increment that stood inside an expression in `dv/` was rewritten the same way: the scoreboard's error and vendor log scans, the host driver's PRP list writes, and one counter each in the walker list and queue context unit benches. The PF and SR-IOV tests that run through them gave the same logs before and after the rewrite. |
 | Status after two list errors | A list command whose list read error is reported first and whose bad entry is found later now completes with PRP Offset Invalid (0x0013), as the status precedence of the specification gives. The walker's list report (`mbo_prp_list`) sends a second data error of the list kind for the bad entry, without a second record, and holds the slot's free until it has gone. `top_list_error_order_s1` passes with it in both builds. The specification's precedence sentence does not say whether a bad entry behind an earlier failed entry counts, and the reference model accepts either 0x0004 or 0x0013 there (`status_allowed` of the model). |
 | List report and an early close | The walker's first report of a list error waits until its error output is free. It was dropped when the command's stop or close came first, so a CQE could report success for a command whose list failed (found by `top_list_report_held_s1` and the walker's list bench). The report now stays requested after a stop or a close, the slot is not freed while it is due, and the close is taken only after the free, so the CQE follows the data error. Three effects remain and are listed. `top_list_report_held_s1` and `sriov_list_report_held_s1` still fail: with the error port held and the error stream full, every CQE status is right, but the `ERR_LIST_READ` record of one list write reaches the port after the release and after its command's CQE, so the scoreboard finds no live command for its tag. The specification sets no order between a tagged record and the CQE of its command, and once the tag is reused firmware cannot tell which command such a record names. While a report waits on a held error stream, the walker holds the close, and the completion engine closes tags in order, so every later CQE waits too. A disable still drops the first report of a released command of the disabling function, because that tag ends without a CQE, although the specification says that a record with `tag_valid` is never dropped. |
-| Checks of this release's RTL changes | The CQ pick's register move and the write request block's new arbitration were each proved equal to the RTL before them with a Yosys or SymbiYosys induction run in a build folder, and those proof scripts are not in the tree. The three write request assertions that moved into their own checker (`mbo_wr_req_sva`) have not been run against a planted fault. The request piece's worst path still runs from an input through its arbitration to an output, and equivalent RTL moved it by 30 to 60 ps between synthesis runs, so its +107.9 ps after synthesis may not hold in layout, as the pick's +155.8 ps became +46.0 ps. In `top_list_report_held_s1` only list writes reach the window, because a list read's data, and so its completion, waits for the list record. The new offer-cycle tracker of the testbench is checked only by the suite's logs matching those before it, and the host memory model keeps an AW tracker of its own, which clears when the AW is accepted. The repeated-code tool reads `.sv` files but not `.svh`, so its pair counts leave out the testbench classes. `make gl-test-units` warns that a netlist is stale when any RTL file is newer, not only the unit's own, and it does not spread the cells over module copies as `make gl-test` does. |
+| Checks of this release's RTL changes | The CQ pick's register move was checked against the RTL before it by a Yosys equivalence induction at PF and SR-IOV size, and the write request block's new arbitration by a SymbiYosys k-induction over every output and all state at 32 and 16 contexts. Both passed in build folders, and their scripts are not in the tree. The three write request assertions that moved into their own checker (`mbo_wr_req_sva`) have not been run against a planted fault. The request piece's worst path still runs from an input through its arbitration to an output, and equivalent RTL moved it by 30 to 60 ps between synthesis runs, so its +107.9 ps after synthesis may not hold in layout, as the pick's +155.8 ps became +46.0 ps. In `top_list_report_held_s1` only list writes reach the window, because a list read's data, and so its completion, waits for the list record. The new offer-cycle tracker of the testbench is checked only by the suite's logs matching those before it, and the host memory model keeps an AW tracker of its own, which clears when the AW is accepted. The repeated-code tool reads `.sv` files but not `.svh`, so its pair counts leave out the testbench classes. `make gl-test-units` warns that a netlist is stale when any RTL file is newer, not only the unit's own, and it does not spread the cells over module copies as `make gl-test` does. |
 | Reference model gaps | The model predicts the error of a chain pointer that is not qword aligned and the list error that the walker finds first in time. The specification gives no time from the return of a list read to the walker's check of it, so the scoreboard accepts the code of any list error whose read began within 16 cycles after the first read that revealed an error had ended. A bad entry counts as found at the first intact read of its line. When both deciding errors are read errors and the walker also read a bad entry, either 0x0004 or 0x0013 is accepted, because the specification does not settle which. The count, `tuser`, `tkeep` and `tlast` of the beats after a list error are checked for I/O and admin data, but not their bytes, because the specification does not define them. The model's MSI-X time window ends at the due cycle plus one tick, 16 cycles and the vector count, and its unmask window opens 10 cycles before the register write returns, so an early message after an unmask is caught only by the message count. |
 | Read mover stops during a drain | The specification lets a stopped command send the beats already read, then one beat with tuser and TLAST. The read mover bench now checks that no data beat after a stop carries bytes whose host read had not returned at the stop, and that a command stopped with data unread ends with tuser. When every read of a command has returned before its stop but its beats have not all left, a design that ignored the stop would send the whole command with a plain TLAST and no check at the ports would fail it, because the specification sets no limit on the beats that may still leave after a stop (the design sends up to about four). The walker cut check counts beats of issued reads as already read, and the stop check only returned data, so the specification should say which it means. |
 | Disable before CSTS.RDY clears | The scoreboard checks host accesses only after CSTS.RDY clears. Nothing checks that no command, CQE or MSI-X write starts between the CC.EN write and the start of the disable, because the specification gives no latency for it; `top_review_disable_inflight_s1` counts such starts (0) without judging them. |
