@@ -1289,20 +1289,13 @@ module tb_mbo_prp_walk_list
              name, release_cycle[tag], hand_cycle[tag], record_seen[tag]);
   endtask
 
-  // Mark a tag again for a bad entry found after its read error was reported
-  // The list starts at slot 256 of a 4 KiB list page. The chain line fails and returns first,
-  // and entry 150 is not page aligned in a group held for 5,000 cycles. The record stays a
-  // read error, the data stops at entry 150, and a second data error of the list kind follows.
-  task automatic error_order_case();
+  // Register a list whose chain line fails and whose entry 150 is not page aligned
+  // The group of entry 150 is held the given number of cycles, so the read error is reported
+  // before the bad entry is seen.
+  task automatic open_order_list(input int tag, input int slot, input int hold);
     longint unsigned chain_qword;
     longint unsigned entry_qword;
-    int              tag;
-    int              length;
-    int              waited;
-    $display("tb_mbo_prp_walk_list: read error reported before an earlier bad entry");
-    tag    = tag_pool[1];
-    length = 384 * 4096;
-    open_directed(tag, 2, 0, length, 0);
+    open_directed(tag, 2, 0, 384 * 4096, 0);
     record_seen[tag] = 1'b0;
     derr_seen[tag]   = 1'b0;
     directed_mode    = 1'b1;
@@ -1315,14 +1308,26 @@ module tb_mbo_prp_walk_list
     poisoned[chain_qword>>2] = 1'b1;
     memory[entry_qword] = memory[entry_qword] | 64'h200;
     hold_block = entry_qword >> 6;
-    hold_cycles = 5000;
+    hold_cycles = hold;
     hold_on = 1'b1;
     error_index[tag] = 150;
     entry_kind[tag] = 1'b0;
     first_failed[tag] = 1'b0;
     record_due[tag] = 1'b1;
     mark_due[tag] = 1'b1;
-    register_directed(tag);
+    register_directed(tag, slot);
+  endtask
+
+  // Mark a tag again for a bad entry found after its read error was reported
+  // The list starts at slot 256 of a 4 KiB list page. The chain line fails and returns first,
+  // and entry 150 is not page aligned in a group held for 5,000 cycles. The record stays a
+  // read error, the data stops at entry 150, and a second data error of the list kind follows.
+  task automatic error_order_case();
+    int tag;
+    int waited;
+    $display("tb_mbo_prp_walk_list: read error reported before an earlier bad entry");
+    tag = tag_pool[1];
+    open_order_list(tag, 0, 5000);
 
     // Read the whole transfer and wait for the mark
     while (!released[tag]) drive_cycle(1'b0);
@@ -1463,8 +1468,6 @@ module tb_mbo_prp_walk_list
   // the slot before, during and after the report's start. Either kind can come first, the record
   // and the first data error must agree, and a read error report must be followed by a list mark.
   task automatic mark_race_case(input int offset);
-    longint unsigned chain_qword;
-    longint unsigned entry_qword;
     int              held_tag;
     int              tag;
     int              waited;
@@ -1485,26 +1488,8 @@ module tb_mbo_prp_walk_list
     end
 
     // Fail the second list at its chain line and hold the group of entry 150
-    open_directed(tag, 2, 0, 384 * 4096, 0);
-    record_seen[tag] = 1'b0;
-    derr_seen[tag]   = 1'b0;
-    directed_mode    = 1'b1;
-    build_list(tag, 256, ERR_MODE_NONE);
-    directed_mode = 1'b0;
-    chain_qword = (prp2_of[tag] >> 3) | 64'h1FF;
-    entry_qword = (prp2_of[tag] >> 3) + 150;
-    poisoned[chain_qword>>2] = 1'b1;
-    memory[entry_qword] = memory[entry_qword] | 64'h200;
-    hold_block = entry_qword >> 6;
-    hold_cycles = 1000000;
-    hold_on = 1'b1;
-    error_index[tag] = 150;
-    entry_kind[tag] = 1'b0;
-    first_failed[tag] = 1'b0;
-    record_due[tag] = 1'b1;
-    mark_due[tag] = 1'b1;
+    open_order_list(tag, 1, 1000000);
     kind_open[tag] = 1'b1;
-    register_directed(tag, 1);
     while (!handed[tag]) drive_cycle(1'b0);
     repeat (300) drive_cycle(1'b0);
 
