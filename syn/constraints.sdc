@@ -8,13 +8,19 @@ set clk_period    1739
 create_clock -name $clk_name -period $clk_period [get_ports $clk_port_name]
 
 # I/O budget
-# Give the logic outside the block 30% of the period on every port until
-# the SoC integration supplies real budgets.
+# Give the logic outside the block 30% of the period on every port for setup
+# until the SoC integration supplies real budgets. The hold side takes no
+# delay, so a port flop must hold against a neighbour flop on the same clock.
 set io_delay    [expr {0.3 * $clk_period}]
 set data_inputs [delete_from_list [all_inputs] [get_ports $clk_port_name]]
 
-set_input_delay  $io_delay -clock $clk_name $data_inputs
-set_output_delay $io_delay -clock $clk_name [all_outputs]
+set_input_delay  -max $io_delay -clock $clk_name $data_inputs
+set_input_delay  -min 0 -clock $clk_name $data_inputs
+set_output_delay -max $io_delay -clock $clk_name [all_outputs]
+set_output_delay -min 0 -clock $clk_name [all_outputs]
+
+# Drive every input from a small buffer
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 
 # Asynchronous reset
 # Do not time rst_n from the port of a whole build, because it is asserted
