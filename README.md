@@ -85,7 +85,7 @@ test listed as failing in each build. Five of the release checks below are not m
 | every unit meeting timing alone | met: every unit meets setup and hold at both corners at the final RTL, at PF size and at SR-IOV size |
 | the first-release test on the synthesized netlist | not met for the whole netlist (`make gl-test` was killed for lack of memory in its Verilator step). With unit netlists in the RTL top it passes with every one of the thirteen PF units at gate level, each in at least one build and the large units alone (`make gl-test-units`) |
 | no listed failing test | not met: `top_list_report_held_s1` and `sriov_list_report_held_s1` fail, because a list record reaches the error port after its command's CQE while the port is held (see the known issues). `top_list_error_order_s1`, the failing test of the release before, passes |
-| CI within 100 minutes on 2 cores | not met after two attempts: 116.2 minutes in the second attempt (see the known issues) |
+| CI within half an hour, the aim of the requirements once every unit runs at the top level | not met: the final suite run took 113.2 minutes on 6 to 8 cores of a loaded machine, and the 2-core timed run 116.2 minutes (see the known issues) |
 
 ## Running the checks
 
@@ -192,7 +192,7 @@ serves them.
 | Coverage-directed search | `make cdg` ran 50 candidates over 6 generations (56.5 minutes on 2 jobs of a loaded machine) from the suite's coverage at 97ca167, whose RTL matches this release, and gained no branch over the 1,980 of 2,015 PF branches of that baseline. The best fitness came from the closeness term alone (0.969), so no winning knob set is committed. The two committed cases, `read_error_offset` and `list_read_error_h2d`, are failures the search found (see below). The search has run in the PF build only. The two committed cases also run in the SR-IOV build (`sriov_knobs_<case>_s1`). |
 | Reach of the formal proofs | The grant-wait proofs are bounded at 24 cycles. The PF group ring is proved at two groups of two SQs (`arb_wait_ring`), and the SR-IOV function ring at two functions of two SQs. The exactly-once fetch proof is unbounded, and no cover shows every slot reused twice, because that cover needs about 55 cycles and was still at step 42 after 14 minutes. |
 | Fetcher hand-over to the parser | The fetcher passes entries to the parser in claim order through one port of its single-port entry buffer, and host read beats always win that port. Under the load of `top_parse_admin_fair_s1` the port gives about one entry every four cycles, and one burst of read beats left both parser outputs idle for about 70 cycles. A command stream held by its sink can also fill the parser's I/O credit and so hold up admin entries that wait behind it in the fetcher, although the ordering table of the specification says that a held output does not delay the other. The test counts an entry as waiting only while the parser holds it (from six cycles after the parser takes it until it leaves on its output), and it passes its bound of 4 cycles with that count. |
-| Suite and CI time | The final suite run (`.ci/run` on a clean clone of commit 8392e76, the final RTL, with an empty HOME, on 6 and then 8 cores beside a layout, the SR-IOV whole-build synthesis and unit syntheses) passed (exit 0) in 113.2 minutes. It passed lint, elaboration, the 151 tests (149 passed, the two listed known issues failed as listed), `make coverage`, `make formal` (23 passed in 125 s) and `make mutants` (28 killed, 2 waived, 0 survived, 0 errors in 33.1 minutes on 8 jobs). On the loaded machine `m16` took 1,982 s, of which most was its bench build on one core, against 490 s in the run before on a free machine. The CI run of the release before failed after 34 minutes in `make mutants`, because the disk filled: every planted fault kept its copy of the tree and its bench build, about 300 MB each, beside 50 GB of layout and suite copies on the machine. The fault runner now deletes each fault's copy and build when the fault has ended and keeps only its logs (`--keep-copies` keeps them), so the final suite run's fault folder held only logs, and `.ci/run` prints the free space before the checks and before the faults. A timed run of `.ci/run` on a clean clone of commit f977abe with an empty HOME, pinned to cores 0 and 1 (`taskset -c 0,1`, so that `nproc` gave 2) while other work ran at lower priority on the machine, passed (exit 0) in 116.2 minutes, past the aim of 100 and inside the 120 minutes past which a run does not land, so the miss is listed with this figure after two attempts. Lint and elaboration took 3 minutes, the three top-level testbench builds 19 more, the unit bench builds 21 more, the 137 tests 32 minutes and coverage and formal 5 minutes, and the 30 planted faults 36 minutes (28 killed, 2 waived, 0 survived). The first attempt had not reached the tests after 68 minutes. This second attempt compiled the top-level testbenches at `-O1` in 16 file groups (the PF build with coverage went from 26.6 to 13.9 CPU-minutes, and its tests ran faster than at `-O2` in two huge groups), compiled the planted-fault benches one file per compile so that the cache serves every file a fault leaves unchanged, compiled the short unit benches at `-O0`, and took the suite's own pass of a test as the fault runner's base check. The eight review tests added after f977abe take about 3 more minutes on 2 cores. The faults that run to their cycle watchdog (`m16` 681 s, `m11` 371 s, `m24` 332 s on one core) and the unit bench builds are the next levers. |
+| Suite and CI time | The final suite run (`.ci/run` on a clean clone of commit 8392e76, the final RTL, with an empty HOME, on 6 and then 8 cores beside a layout, the SR-IOV whole-build synthesis and unit syntheses) passed (exit 0) in 113.2 minutes. It passed lint, elaboration, the 151 tests (149 passed, the two listed known issues failed as listed), `make coverage`, `make formal` (23 passed in 125 s) and `make mutants` (28 killed, 2 waived, 0 survived, 0 errors in 33.1 minutes on 8 jobs). On the loaded machine `m16` took 1,982 s, of which most was its bench build on one core, against 490 s in the run before on a free machine. The CI run of the release before failed after 34 minutes in `make mutants`, because the disk filled: every planted fault kept its copy of the tree and its bench build, about 300 MB each, beside 50 GB of layout and suite copies on the machine. The fault runner now deletes each fault's copy and build when the fault has ended and keeps only its logs (`--keep-copies` keeps them), so the final suite run's fault folder held only logs, and `.ci/run` prints the free space before the checks and before the faults. A timed run of `.ci/run` on a clean clone of commit f977abe with an empty HOME, pinned to cores 0 and 1 (`taskset -c 0,1`, so that `nproc` gave 2) while other work ran at lower priority on the machine, passed (exit 0) in 116.2 minutes, nearly four times the aim of half an hour, so the miss is listed with this figure. Lint and elaboration took 3 minutes, the three top-level testbench builds 19 more, the unit bench builds 21 more, the 137 tests 32 minutes and coverage and formal 5 minutes, and the 30 planted faults 36 minutes (28 killed, 2 waived, 0 survived). The first attempt had not reached the tests after 68 minutes. This second attempt compiled the top-level testbenches at `-O1` in 16 file groups (the PF build with coverage went from 26.6 to 13.9 CPU-minutes, and its tests ran faster than at `-O2` in two huge groups), compiled the planted-fault benches one file per compile so that the cache serves every file a fault leaves unchanged, compiled the short unit benches at `-O0`, and took the suite's own pass of a test as the fault runner's base check. The eight review tests added after f977abe take about 3 more minutes on 2 cores. The faults that run to their cycle watchdog (`m16` 681 s, `m11` 371 s, `m24` 332 s on one core) and the unit bench builds are the next levers. |
 | `rtl/top/mbo_nvme.sv` size | The top (988 lines) holds only the unit instances and their connections. The controller's `queue_index` function is written in both `mbo_ctrl_engine` and `mbo_ctrl_fwc`, because it depends on a module parameter. |
 | Reduced sizes and pieces of the large units | The parser, PRP walker, read mover, write mover and completion engine take size parameters for layout, and their benches run once more at a reduced size in `make test`. Only the read mover gets under 40,000 cells (39,594 at 128 tags and 16 read slots). As a second attempt the parser, the write mover and the completion engine are split into pieces, each laid out alone and each under 40,000 cells at PF size (`make pnr-synth-<unit>_<piece>`, see the implementation guide). The logic outside the pieces (27,375 cells in the parser at 32 tags, 3,214 in the write mover, 26,965 in the completion engine) is counted with one piece for the limit but is not placed in any piece run, and no timing across the piece boundaries is checked. The write mover's request piece meets setup alone with +107.9 ps at WC after synthesis (`make pnr-time-wr_mover_req`), on an input-to-output path from a context's walk request through its arbitration to the context piece, and the CQ pick with +155.8 ps (`make pnr-time-cpl_pick`), since the flops behind both cuts moved into the pieces. The pick then met in layout with +46.0 ps, and the request piece has not been laid out. Paths from an input to an output lost 35 to 235 ps in layout (the first pick layout 35 ps, the second 110 ps, the data error piece 234 ps), so the other pieces whose worst paths run from an input to an output (the list, the data error flags, the tag block) need the same treatment before their layouts can be expected to meet. The walker's list block alone has 44,317 cells at 16 slots and no submodule large enough to take out, so after two attempts the walker has no layout plan, and its best figure is 57,406 cells at 192 I/O tags and 16 list slots (`make pnr-synth-prp_walk`). Fewer slots need the 64x256 macro shape in the flow configuration and a bench at 8 slots. The slot fields of the package structs keep their full width at every size. |
 | Outputs kept for checkers | The function arbiter's `fn_underflow` output is read only by its bound checker, so a unit synthesis times it as a real output. It now comes from a flop. The host port's new grant checker (`mbo_host_port_grant_sva`) and the MSI-X merge tests were not run against a planted fault. |
