@@ -7,17 +7,24 @@ set clk_period    1739
 # Clock
 create_clock -name $clk_name -period $clk_period [get_ports $clk_port_name]
 
-# I/O budget
-# Give the logic outside the block 30% of the period on every port for setup
-# until the SoC integration supplies real budgets. The hold side takes no
-# delay, so a port flop must hold against a neighbour flop on the same clock.
+# Setup budget
+# Give the logic outside the block 30% of the period on every port until
+# the SoC integration supplies real budgets.
 set io_delay    [expr {0.3 * $clk_period}]
 set data_inputs [delete_from_list [all_inputs] [get_ports $clk_port_name]]
 
 set_input_delay  -max $io_delay -clock $clk_name $data_inputs
-set_input_delay  -min 0 -clock $clk_name $data_inputs
 set_output_delay -max $io_delay -clock $clk_name [all_outputs]
-set_output_delay -min 0 -clock $clk_name [all_outputs]
+
+# Hold budget
+# A neighbour flop sits behind the same balanced clock tree, so it launches
+# and captures one insertion delay after the ideal edge that the port delays
+# refer to. 100 ps is just under the least insertion delay at BC of the
+# controller's clock tree (108 ps), the smallest tree of the units.
+set clk_insertion 100
+
+set_input_delay  -min $clk_insertion -clock $clk_name $data_inputs
+set_output_delay -min [expr {-$clk_insertion}] -clock $clk_name [all_outputs]
 
 # Drive every input from a small buffer
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
