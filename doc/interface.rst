@@ -41,8 +41,9 @@ One RTL serves two builds with the same port list.
 
 Every function has its own register set, its own admin queue pair and its own I/O queue pairs with
 queue IDs 1 to 128 (PF) or 1 to 8 (SR-IOV). Per-function port vectors are 32 bits wide in both
-builds, and the PF build uses index 0 only. In the PF build the AxUSER function number on BAR0 is
-ignored and every access goes to function 0.
+builds, and the PF build uses index 0 only. In the PF build the AxUSER function number on BAR0 and
+the ``fn`` field of firmware control requests are ignored, and every access and request goes to
+function 0.
 
 Inside the block a queue is named by its global index ``gq = function × (1 + I/O queues per
 function) + queue ID``, and a vector by ``function × (1 + I/O queues per function) + vector``.
@@ -53,9 +54,11 @@ Clock and reset
 
 There is one clock, ``clk``, at 575 MHz (1.739 ns). ``rst_n`` is active low and asynchronous. It is
 released inside the block through a two-stage synchronizer, so the first cycle in which any port
-can act is the third rising edge after ``rst_n`` rises. Every control output is low while reset is
-asserted. Ready outputs that are held high (``m_axi_rready``, ``m_axi_bready``) are high from the
-first cycle after reset.
+can act is the third rising edge after ``rst_n`` rises. Every valid output is low while ``rst_n`` is
+low. Ready outputs can be high then (``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``,
+``d2h_tready``, ``cpl_req_ready`` and ``fwc_req_ready`` are), so every input valid must stay low
+until the third rising edge after ``rst_n`` rises. Ready outputs that are held high
+(``m_axi_rready``, ``m_axi_bready``) are high from the first cycle after reset.
 
 Ports
 -----
@@ -131,7 +134,7 @@ in the pending-tail table.
      - effect
    * - defined register, dword aligned
      - OKAY
-     - as the register map says
+     - as the register map says, in the bytes whose ``WSTRB`` bit is set
    * - reserved dword address inside the BAR
      - OKAY
      - reads return 0, writes are ignored
@@ -175,7 +178,10 @@ H2D data stream
 
 ``h2d_t*`` is an AXI4-Stream output of 256-bit beats with the host data of H2D commands (writes to
 the device, and admin commands that carry data to firmware). ``tid`` is the tag. Each command's data
-is sent contiguously, in byte order, and commands are sent in the order they were released.
+is sent contiguously and in byte order. A command's host reads and its H2D data can start once it
+is offered on the command stream or the mailbox, before its handshake, and H2D data follows the
+order in which commands were offered. The back end must accept beats of a command that it has not
+yet taken.
 ``tkeep`` is all ones except on the last beat of a command whose length is not a multiple of 32,
 where it marks the low ``length mod 32`` bytes. ``tlast`` marks the last beat of a command.
 ``tuser`` set on a beat means its data is not valid because a host read or list read failed (see
@@ -286,6 +292,9 @@ request and in request order.
    * - op
      - fields used
      - action
+   * - ``FWC_NOP`` (0)
+     -
+     - does nothing and answers ``FWS_OK``
    * - ``FWC_CREATE_CQ`` (1)
      - ``fn``, ``qid``, ``addr`` base, ``size`` entries minus one, ``aux`` vector, ``flags`` PC (bit 0)
        and IEN (bit 1)
@@ -334,11 +343,15 @@ request and in request order.
 A create checks, in this order, the queue ID (1 to the number of I/O queues, else
 ``FWS_BAD_QID``), the function is ready (``FWS_NOT_READY``), the size (1 to 65,535, else
 ``FWS_BAD_SIZE``), the vector of a CQ (below the function's vector count, else
-``FWS_BAD_VECTOR``), PC set and the base 4 KiB aligned (``FWS_BAD_PARAM``), the queue not already
-there (``FWS_QUEUE_EXISTS``) and, for an SQ, its CQ present (``FWS_CQ_ABSENT``). A delete of an
-absent queue answers ``FWS_QUEUE_ABSENT``. An unknown op answers ``FWS_BAD_OP``. Firmware is
-expected to keep NVMe's rules that the block does not check: an SQ is deleted before its CQ, and
-every command of a deleted SQ is completed before the Delete I/O SQ command.
+``FWS_BAD_VECTOR``) or the CQ ID of an SQ (1 to the number of I/O queues, else ``FWS_CQ_ABSENT``),
+PC set and the base 4 KiB aligned (``FWS_BAD_PARAM``), the queue not already there
+(``FWS_QUEUE_EXISTS``) and, for an SQ, its CQ present (``FWS_CQ_ABSENT``). A delete of queue ID 0 or
+above the last I/O queue answers ``FWS_BAD_QID``, and a delete of an absent queue
+``FWS_QUEUE_ABSENT``. ``FWC_READ_STATUS`` with a select above 3 answers ``FWS_BAD_PARAM``, and
+``FWC_SET_COALESCE`` of a vector at or above the function's vector count ``FWS_BAD_VECTOR``. An
+unknown op answers ``FWS_BAD_OP``. Firmware is expected to keep NVMe's rules that the block does
+not check: an SQ is deleted before its CQ, and every command of a deleted SQ is completed before the
+Delete I/O SQ command.
 
 .. list-table:: Opcode table entry (``mbo_opcode_ent_t``, 27 bits)
    :header-rows: 1
@@ -360,8 +373,10 @@ every command of a deleted SQ is completed before the Delete I/O SQ command.
      -
 
 The length of a command is 0 for NONE, ``(CDW12[15:0] + 1) << (9 + lbads)`` for BLOCKS,
-``4 · fixed_dwords`` for FIXED, and ``4 · (CDW10 + 1)`` for DWORDS. Every opcode table entry resets
-to unsupported, so firmware loads the tables before the host enables the controller.
+``4 · fixed_dwords`` for FIXED, and ``4 · (CDW10 + 1)`` for DWORDS. A command whose direction is
+NONE has length 0 whatever its rule, so the length check and the PRP checks do not apply to it. The
+namespace check of the BLOCKS rule still applies. Every opcode table entry resets to unsupported,
+so firmware loads the tables before the host enables the controller.
 
 The namespace table holds 16 entries per function (NSID 1 to 16), each ``lbads`` in bits 2:1 (LBA
 size ``512 << lbads``) and ``valid`` in bit 0. Every entry resets to invalid.
@@ -461,12 +476,14 @@ read 0 and ignore writes.
      - INTMS
      - RW1S
      - 0
-     - mask bits of vectors 0 to 31, read returns the mask
+     - mask bits of vectors 0 to 31, read returns the mask. Bits of vectors that the function
+       lacks read 0 and ignore writes
    * - 0x10
      - INTMC
      - RW1C
      - 0
-     - clears mask bits, read returns the mask
+     - clears mask bits, read returns the mask. Bits of vectors that the function lacks read 0
+       and ignore writes
    * - 0x14
      - CC
      - RW
@@ -537,8 +554,13 @@ SQ (base ASQ, ASQS + 1 entries), sets CSTS.RDY and sends ``EVT_ENABLED``.
 Disable
 ~~~~~~~
 
-CC.EN can be cleared at any time, with commands at any stage. The block then does the following
-for the function, in this order:
+CC.EN can be cleared at any time, with commands at any stage. When the controller has no earlier
+work, the disable has begun by the cycle in which the CC write that clears EN is answered. Work
+that the controller took up before the write delays it by as long as that work takes: the CC events
+of earlier writes (of any function in the SR-IOV build), an enable or the end of a disable that it
+is running, a firmware queue operation that holds the queue context, and an event record that waits
+until firmware takes earlier records. The block does the following for the function, in this
+order:
 
 1. It marks the function disabling and advances its epoch. From then on no claim is granted, every
    entry fetched or being fetched for the function is discarded without a tag, and no new CQE or
@@ -560,8 +582,10 @@ no record and reaches no port. Entries of the function that are still fetched, o
 behind entries of other functions do not hold up the deletion of its queues either. Their claims
 are retired as soon as their reads have returned, and the entries are discarded when they reach
 the parser. Commands of other functions keep their order. An entry that was
-discarded without a tag still sends its ``ERR_ENTRY_DISCARDED`` record, which can arrive after
-``EVT_DISABLED``.
+discarded without a tag still sends its ``ERR_ENTRY_DISCARDED`` record. That record and the
+``ERR_FETCH_READ`` and ``ERR_BME_BLOCKED`` records of entries fetched before the disable can arrive
+after ``EVT_DISABLED``, even after the function has been enabled again. They then describe the
+queues from before the disable, and an SQ ID in them may by then name a new SQ.
 Released tags return to the pool only when firmware or
 the back end completes them, which may be
 after CSTS.RDY has cleared and after a new enable. Such a completion is recognized by a stale mark
@@ -582,7 +606,8 @@ up the shutdown. After the acknowledgement, once no completion, CQE write or MSI
 function is in progress, SHST becomes 2 (complete) and an ``EVT_SHUTDOWN_DONE`` record is sent. An
 abrupt shutdown (SHN = 2) follows the same steps, and firmware is expected to acknowledge it
 without saving. Completions that firmware sends after the acknowledgement are still posted.
-Clearing CC.EN during or after a shutdown disables the function as above.
+A change of SHN while a shutdown is in progress or complete sends no further
+``EVT_SHUTDOWN_REQ``. Clearing CC.EN during or after a shutdown disables the function as above.
 
 NVM Subsystem Reset
 ~~~~~~~~~~~~~~~~~~~
@@ -594,8 +619,11 @@ Function-level reset
 ~~~~~~~~~~~~~~~~~~~~
 
 A pulse on ``cfg_flr_req[f]`` disables function *f* as a CC.EN clear does, marking it resetting
-while it runs. It also returns the function's registers (CC, AQA, ASQ, ACQ, INTMS), its MSI-X table
-entries (masked), its PBA bits, its coalescing and arbitration settings to their reset values.
+while it runs. The disable begins at most 3 cycles after the pulse. When the controller has by
+then taken up work for function *f* (a CC event, an enable, an event record or the end of a
+disable), the disable begins at most 2 cycles after that work has finished instead. The reset
+also returns the function's registers (CC, AQA, ASQ, ACQ, INTMS), its MSI-X table entries
+(masked), its PBA bits, its coalescing and arbitration settings to their reset values.
 When all of this is done, ``cfg_flr_done[f]`` pulses and an ``EVT_FLR_DONE`` record is sent in
 place of ``EVT_DISABLED``. The
 other functions keep running. BAR0 accesses to a resetting function complete normally, writes are
@@ -604,9 +632,10 @@ ignored and reads return reset values. The opcode and namespace tables are not a
 Queue deletion with commands outstanding
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``FWC_DELETE_SQ`` answers once every entry already claimed has been retired. Entries of the SQ that
-reach the parser after the delete has begun are reported with ``ERR_CMD_SQ_DELETING`` and their tag,
-so firmware completes them as aborted. Commands of the SQ already released keep running, and their
+``FWC_DELETE_SQ`` answers once every entry already claimed has been retired. No entry of the SQ is
+claimed once its delete has begun, so entries not yet claimed stay in the ring. Entries of the SQ
+that reach the parser after the delete has begun are reported with ``ERR_CMD_SQ_DELETING`` and
+their tag, so firmware completes them as aborted. Commands of the SQ already released keep running, and their
 completions post to the bound CQ as usual. ``FWC_DELETE_CQ`` discards every parked completion of the
 CQ. Each of them, and every later completion bound to the CQ, frees its tag without a CQE and is
 reported with ``ERR_CPL_CQ_ABSENT``.
@@ -620,8 +649,9 @@ Doorbells
 A doorbell write is checked as soon as it arrives. It is dropped and reported when the queue ID is
 above the function's last I/O queue (``ERR_DB_RANGE``), when the queue does not exist
 (``ERR_DB_DELETED``), or when the value is not below the queue size or has bits 31:16 set
-(``ERR_DB_VALUE``). The record carries ``fn``, ``qid`` and ``info`` = the written value, with
-``info[31]`` set for a CQ head doorbell.
+(``ERR_DB_VALUE``). The record carries ``fn``, ``qid`` and ``info`` = bits 30:0 of the written
+value, with ``info[31]`` set for a CQ head doorbell. For ``ERR_DB_RANGE``, ``qid`` holds the low 8
+bits of the doorbell's queue index.
 
 A valid write is kept in a pending-tail table with one entry per SQ tail and per CQ head. The entry
 holds the newest value, so several doorbells to one queue before the entry drains are merged into
@@ -754,7 +784,8 @@ The PRP checks apply only to commands whose length is not zero. Entries of a cla
 before the function's last disable began are discarded like those of a deleted SQ, whatever
 happens to the function or the SQ later, so no entry fetched before a controller reset is executed
 after it. A reported I/O command carries
-``tag``, ``fn``, ``qid`` and ``info`` (CID in 15:0, opcode in 23:16).
+``tag``, ``fn``, ``qid`` and ``info`` (CID in 15:0, opcode in 23:16). An ``ERR_ENTRY_DISCARDED``
+record carries ``fn``, ``qid`` and ``info`` in the same way, without a tag.
 Firmware completes it through the completion port, normally with the status of the table below.
 An admin entry always goes to the mailbox, with the code of its first failed check in ``check``.
 
@@ -791,8 +822,12 @@ outside those pages is read or written.
 Host accesses for data never cross a 512-byte boundary of host memory or a memory page. In steady
 state, every data write is a full 512-byte burst whatever the PRP1 offset. For D2H data this holds
 while packets interleave across at most 32 tags. A packet of a further tag makes the least recently
-written tag's open chunk go out early as a shorter burst. Data reads are issued for the 32-byte
-lines that cover the requested bytes.
+written tag's open chunk go out early as a shorter burst, and waits until that tag's chunks hold
+write IDs. With packets shorter than a chunk across more than 32 tags, every write can carry as
+little as one packet, and the 48 write IDs, each held until its write response, then limit the D2H
+input to 48 packets per round trip of a host write. With one-beat packets and host writes answered
+after 800 ns that is about 0.1 beats a cycle, against about one beat a cycle within 32 tags. Data
+reads are issued for the 32-byte lines that cover the requested bytes.
 
 PRP lists
 ~~~~~~~~~
@@ -886,9 +921,9 @@ firmware control table, because the timers are visited one vector a cycle.
 A vector that becomes due while masked by its table entry, by ``cfg_msix_fn_mask`` or by INTMS sets
 its PBA bit instead of sending, and clearing the mask later sends one message and clears the bit.
 An unmasked vector also passes through its PBA bit for a few cycles on its way to the message, so
-a PBA read can see it set. A vector that becomes due again while its message is still pending sends
-one message for both, so a vector can send fewer messages than it has CQEs, but every acknowledged
-CQE is followed by a message of its vector that is issued after it.
+a PBA read can see it set. Whether a CQE that makes an unmasked vector due while that vector's
+message waits shares that message is free, so a vector can send fewer messages than it has CQEs.
+Every acknowledged CQE is still followed by a message of its vector that is issued after it.
 With ``cfg_msix_en`` clear nothing is counted or sent. The message is a 4-byte write of the table
 entry's data to its address, issued only after the CQE writes it covers are acknowledged. A failed
 MSI-X write is reported (``ERR_MSIX_WRITE``). A disable drops the function's counts, timers and
@@ -961,19 +996,22 @@ Errors
      - ``tuser`` set and data zero from the beat that holds the chunk's first byte to the
        command's ``tlast``, no further reads,
        status becomes 0x0004
-     - ``ERR_DATA_READ`` with tag
+     - ``ERR_DATA_READ`` with tag. No record is sent for a read that fails after its command's
+       completion has been claimed
    * - data write error
      - status becomes 0x0004
      - ``ERR_DATA_WRITE`` with tag
    * - D2H data for a tag without an open data transfer
      - accepted and dropped
-     - ``ERR_D2H_CLOSED`` (no tag, ``info`` = TID)
+     - ``ERR_D2H_CLOSED`` (no tag, ``fn`` and ``qid`` 0, ``info`` = TID), one for each chunk
+       request that the walker answers as closed. The data of a closed tag makes at least one,
+       and at most one per beat
    * - D2H bytes past the command's length
      - accepted and dropped
      - ``ERR_D2H_EXCESS`` with tag
    * - completion for a free, duplicate or front-end tag
      - dropped
-     - ``ERR_CPL_TAG`` (no tag, ``info`` = tag)
+     - ``ERR_CPL_TAG`` (no tag, ``fn`` and ``qid`` 0, ``info`` = tag)
    * - completion from before the function's last disable, or bound to a deleted CQ
      - tag freed, no CQE
      - ``ERR_CPL_STALE``, ``ERR_CPL_CQ_ABSENT`` (the tag in ``tag`` and ``info``, ``tag_valid``

@@ -112,7 +112,7 @@ enum mbo_err_code {
   MBO_EVT_FLR_DONE        = 0x65
 };
 
-/* Error record fields, from the least significant bit of the 66-bit record */
+/* Error record fields, from the least significant bit of the 65-bit record */
 #define MBO_REC_TAG_VALID_LSB    0
 #define MBO_REC_INFO_LSB         1
 #define MBO_REC_TAG_LSB          33

@@ -177,8 +177,8 @@ serves them.
 
 | issue | reason |
 |---|---|
-| MSI-X merging of an unmasked vector is checked only from the ports | Where a mask or the threshold fixes the number of messages, `msix_merge_mask` and `msix_merge_threshold` compare it with the interrupt model one for one. Six CQEs that make a vector due under its table entry mask or under INTMS give exactly one message after the unmask, and THR + 1 CQEs give exactly one message after the write response of the last, while fewer give one message inside the time window. Both tests run in the PF build only. A CQE that makes an unmasked vector due while its message is on the way to the AW port shares that message, but the PBA bit clears at a cycle the ports do not show, so in that case the top-level checks also pass a design that sends one message per CQE. The test plan places that merge rule in the interrupt block's own testbench (`tb_mbo_intr`), with AW held back. |
-| More than 32 interleaved D2H tags | The write mover keeps open chunks for 32 tags. A new tag that finds every context open flushes the least recently written one as a partial write and waits until that context closes, so interleaving across more tags gives partial writes and short waits at the D2H input. With the random-read load and a back end that interleaves about 1,000 tags in packets of 1 to 128 beats, the rate was 3.760 million completions a second on one build of this release, against 4.215 million with 8 contexts and a spare in the previous release. The target test now sends each command whole, as its plan states. |
+| MSI-X merging of an unmasked vector is checked only from the ports | Where a mask or the threshold fixes the number of messages, `msix_merge_mask` and `msix_merge_threshold` compare it with the interrupt model one for one. Six CQEs that make a vector due under its table entry mask or under INTMS give exactly one message after the unmask, and THR + 1 CQEs give exactly one message after the write response of the last, while fewer give one message inside the time window. Both tests run in the PF build only. The design merges a CQE that makes an unmasked vector due while its message is on the way to the AW port into that message. The specification leaves that merge free, so the top-level checks pass one message per CQE as well. The test plan places that merge rule in the interrupt block's own testbench (`tb_mbo_intr`), with AW held back. |
+| More than 32 interleaved D2H tags | The write mover keeps open chunks for 32 tags. A new tag that finds every context open flushes the least recently written one as a partial write and waits until that context closes, so interleaving across more tags gives partial writes and slows the D2H input. With packets shorter than a chunk across more than 32 tags every write can carry as little as one packet, and the 48 write IDs, each held until its write response, limit the input to 48 packets per host write round trip, about 0.1 beats a cycle for one-beat packets at 800 ns against about one within 32 tags. With the random-read load and a back end that interleaves about 1,000 tags in packets of 1 to 128 beats, the rate was 3.760 million completions a second on one build of this release, against 4.215 million with 8 contexts and a spare in the previous release. The target test now sends each command whole, as its plan states. |
 | Parser output rate | The command stream and the mailbox each take one entry every two cycles, so the parser's peak rate is one command every two cycles. This is far above the random-read target, but back-to-back tag allocation is now exercised only while the dispatch queue fills (at least four pairs per phase in `unit_tb_mbo_cmd_parse`). |
 | Checks that could be tighter | Nothing checks the parser's stale answer on tag frees directly, because the parser's bench ignores that output and the arbiter's bench models it. The scoreboard checks in every test that a command handed over after a disable is exactly the one offered before it (same SQ, entry and CID) on the command stream and the mailbox. Its mark for a disable is the BAR write response of the CC.EN clear, so it is loose by any backpressure on that response, and for a function-level reset it is the first CC read after the pulse that returns the reset value, which assumes that the disable has reached the parser by then. |
 | Release after a chain pointer in the first group | When a list command's first group holds the chain pointer (a chain-only first group included), the walker releases the command only once the next group is resident too, about one host latency later than a first group without it. Short groups after a chain pointer with a qword offset are exercised only in `unit_tb_mbo_prp_walk_list`, because the top-level list tests use aligned chain pointers. |
