@@ -1277,8 +1277,8 @@ They are built into the top-level testbench only. Verilator's ``get_coverage()``
 report reads each bin and cover property from the coverage data. It prints the count of every
 cover point and lists every one that was not hit, with its reason from the exclusion file (lines
 of the form ``cover | <point> | <reason>``). It fails when a cover point named in the checker files
-is missing from the data and when a point listed as unhit was hit. An unhit point without a
-written reason is listed as such and counted, but does not fail the target.
+is missing from the data, when an unhit point has no written reason and when a point listed as
+unhit was hit.
 
 .. list-table::
    :header-rows: 1

@@ -275,9 +275,9 @@ def main():
         failures.append(f"branch coverage {branch_pct:.1f}% is below {args.bar:.0f}%")
     if absent:
         failures.append(f"cover points missing from the data: {' '.join(absent)}")
-    # Report unhit cover points that have no written reason yet, without failing on them
     if unexplained:
-        print(f"coverage: {len(unexplained)} unhit cover points have no written reason yet")
+        failures.append(f"{len(unexplained)} unhit cover points have no written reason: "
+                        f"{' '.join(unexplained)}")
     if stale:
         failures.append(f"{len(stale)} cover points listed as unhit were hit")
     for failure in failures:

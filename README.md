@@ -110,7 +110,7 @@ When ccache is on the PATH, every Verilator build compiles its C++ through it, w
 | `make pnr` | layout of every unit of the PF build and the SR-IOV function arbiter, one after another, and a table of cells, area, setup and hold slack at WC and BC, DRC count and unrouted nets per unit; `make pnr-<unit>` lays out one (not run in CI, see the implementation guide) |
 | `make gl` | gate-level checks (not run in CI): the error merge netlist against its RTL in Verilator and Icarus Verilog (`make gl-unit`), reset of the PF build's netlist from unknown values in Icarus Verilog (`make gl-reset`), the first-release read and write test on that netlist in Verilator (`make gl-test`), and pairs of cell-model flops with skewed clocks that show whether a simulator lets a flop sample a value updated at the same edge (`make gl-race`). `make gl-test-units` runs the same test on the RTL top with the units in `GL_UNITS` replaced by their own netlists from `make synth-units`, and is not part of `make gl`. They read the netlist of the last `make synth` and run `make synth-pf` first only when it is missing, so after an RTL change you run `make synth-pf` yourself. `GL_NETLIST` names another netlist |
 | `make cdg` | the coverage-directed search over the knobs test, from the coverage of the last `make test` (not run in CI, see the verification plan) |
-| `make coverage` | line and branch coverage of `rtl/` from the data of the last `make test`, per unit and in total, failing below 90%, and the hits of the test plan's cover points; exclusions and reasons for unhit cover points are in `dv/coverage/exclusions.txt` |
+| `make coverage` | line and branch coverage of `rtl/` from the data of the last `make test`, per unit and in total, failing below 90%, and the hits of the test plan's cover points, failing on an unhit cover point without a written reason; exclusions and reasons for unhit cover points are in `dv/coverage/exclusions.txt` |
 | `make formal` | SymbiYosys proofs at reduced sizes of exactly-once fetch (unbounded, by induction) and bounded grant wait, their cover checks, and the same properties as assertions in Verilator harness simulations |
 | `make mutants` | the 30 planted one-line faults of `dv/mutants/mutants.tsv`, each built into a copy of the tree and run against its unit test, failing on a survivor that is neither proved nor waived |
 
