@@ -17,8 +17,17 @@ Constraints
 -----------
 
 The clock ``clk`` has a period of 1,739 ps. Every input except the clock gets an input delay and
-every output an output delay of 30% of the period (521.7 ps), which is the budget left to the logic
-outside the block until the SoC integration supplies real budgets. Outputs drive 4 fF.
+every output an output delay of at most 30% of the period (521.7 ps, ``-max``), which is the budget
+left to the logic outside the block until the SoC integration supplies real budgets, and of at
+least 0 (``-min``). The zero minimum makes hold at every port count against a flop on the same
+clock just outside the port. Every input is driven by a ``BUFx2_ASAP7_75t_R`` cell, and outputs
+drive 4 fF.
+
+The unit runs use the same constraints, so the 30% budgets leave 70% of the period on each side of
+a unit boundary. A register-to-register path from one unit to another can therefore take up to
+140% of the period while both unit runs meet timing, and units that meet timing alone do not bound
+the assembled build. The unit runs do not cover paths between units. Only the whole-build synthesis
+times them, and it does so before placement.
 
 The reset of a whole build has one timing exception. ``rst_n`` is not timed from the port of
 ``mbo_nvme_pf`` or ``mbo_nvme_sriov``, because it is asserted asynchronously and enters the clock
@@ -40,7 +49,7 @@ because optimization across unit ports is lost. ``make synth-units`` runs the un
 ``SYN_UNITS`` selects some units. Both summaries fail on a missing report or a figure that cannot
 be read.
 
-A unit alone gets the same 30% budget on each of its ports as a whole build. A path that runs
+A unit alone gets the same budgets on each of its ports as a whole build. A path that runs
 straight from an input to an output of a unit therefore has 695.6 ps, less than most such paths
 have inside the build, where one end is usually a register of the next unit. Such a path must
 still meet timing, and it is fixed in the RTL rather than by a timing exception.
@@ -260,7 +269,7 @@ No piece has been laid out yet, so the figures of this section come from synthes
 The logic of a unit that lies outside its pieces (its own glue, and the small submodules that are
 not pieces) goes through no layout. Its cells are counted against one piece, whose count with them
 must stay under the limit. Ports between two pieces, and between a piece and that glue, are timed
-only against the 30% budgets of the constraints, as the ports of a unit are. A path that crosses a
+only against the port budgets of the constraints, as the ports of a unit are. A path that crosses a
 piece boundary is split into two paths with a fixed share of the clock each, so a piece can meet
 timing alone while the whole path fails, or the other way round. A path from an input to an output
 of a piece has 695.6 ps. ``make pnr-time-<unit>_<piece>`` times a piece after synthesis, as

@@ -150,7 +150,7 @@ without a mark give figures of earlier runs, and their tests passed again in the
 | formal proofs: exactly-once fetch (4 slots, 2 IDs, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 23 passed, 0 failed in 125 s on 8 jobs after the harness builds (final suite run), and in 225 s on 2 jobs in the 2-core timed run; in CI3, one job at a time, `fetch_once` 15 s, `arb_wait_pf` 48 s, `arb_wait_sriov` 76 s, `arb_wait_ring` 49 s; `fetch_reach` reaches the claim that reuses slot 0 at step 12 and its first entry at the parser at step 26 (CI3) | `make formal` |
 | planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors in 33.1 minutes on 8 jobs of a loaded machine after the bench builds (final suite run) and in 35.9 minutes on 2 jobs (2-core timed run); `m17` is killed again by the read mover bench's check of stops that land while a command drains | `make mutants` |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s (not rerun for this release) | `make model` |
-| timing of units synthesized alone (after driver resizing, 30% port budgets, WC and BC) at the final RTL (tag `rtl-final`) | every PF unit meets setup and hold at both corners alone. The ten units whose RTL is that of commit 74d947b were run at that commit, and the walker, the write mover and the completion engine again at the final RTL. The least setup margin at WC is the host port (+19.4 ps, from `intr_hport_aw` to `hport_cpl_aw_ready`, a path from an input to an output of the unit), then the error merge (+87.7 ps). The completion engine went from +23.4 to +219.0 ps with the pick register inside its pick piece, the walker has +313.2 ps and the write mover +340.0 ps. The least hold margin at BC is the fetcher (+1.4 ps). At SR-IOV size every unit meets setup and hold at both corners alone. The least setup margins at WC there are the host port (+4.0 ps, 43,010 cells) and the parser (+5.3 ps, 127,835 cells, from `ctrl_all_fn_state` to `parse_walk_reg`), both at commit 74d947b, and the walker (+349.9 ps), write mover (+374.2 ps) and completion engine (+205.3 ps) at the final RTL. The least hold margin at BC is again the fetcher (+1.4 ps). Each unit's figures are in the results of the implementation guide | `make synth-units`, `make synth-units SYN_BUILD=sriov SYN_UNITS=<unit>` |
+| timing of units synthesized alone (after driver resizing, 30% port budgets, WC and BC) at the final RTL (tag `rtl-final`) | every PF unit meets setup and hold at both corners alone. The ten units whose RTL is that of commit 74d947b were run at that commit, and the walker, the write mover and the completion engine again at the final RTL. The least setup margin at WC is the host port (+19.4 ps, from `intr_hport_aw` to `hport_cpl_aw_ready`, a path from an input to an output of the unit), then the error merge (+87.7 ps). The completion engine went from +23.4 to +219.0 ps with the pick register inside its pick piece, the walker has +313.2 ps and the write mover +340.0 ps. The least hold margin at BC is the fetcher (+1.4 ps). At SR-IOV size every unit meets setup and hold at both corners alone. The least setup margins at WC there are the host port (+4.0 ps, 43,010 cells) and the parser (+5.3 ps, 127,835 cells, from `ctrl_all_fn_state` to `parse_walk_reg`), both at commit 74d947b, and the walker (+349.9 ps), write mover (+374.2 ps) and completion engine (+205.3 ps) at the final RTL. The least hold margin at BC is again the fetcher (+1.4 ps). Each unit's figures are in the results of the implementation guide. The unit runs do not cover paths between units, whose two halves get 70% of the period each, so only the whole-build synthesis times those paths, before placement | `make synth-units`, `make synth-units SYN_BUILD=sriov SYN_UNITS=<unit>` |
 | cells of units synthesized alone at PF size (commit 74d947b, and the final RTL where given) | registers 15,179 (18 macros), queue contexts 17,434 (30), arbiter 14,077, fetcher 40,839 (2), parser 96,009 (129), PRP walker 106,918 (20), 107,074 at the final RTL, read mover 66,986 (24), write mover 73,902 (64), 75,376 at the final RTL, completion engine 86,605 (86), 86,611 at the final RTL, interrupts 25,891 (12), host port 17,548, control 9,672, error merge 19,154; the fetcher, parser, walker, both movers and the completion engine are past the 40,000 cells of one layout run | `make synth-units` |
 | cells of the large units synthesized alone at reduced sizes | parser 89,337 at 256 I/O tags and 73,082 at 32; PRP walker 57,406 (6 macros) at 192 I/O tags and 16 list slots; read mover 56,190 (24) at 256 tags, 41,468 (8) at 256 tags and 16 slots, and 39,594 (8) at 128 tags and 16 slots, its layout size; write mover 62,202 (32) at 16 contexts; completion engine 79,519 (4) at 32 queues and 256 tags | `make pnr-synth-<unit>` |
 | unit layouts at the size of the unit in its build | error merge (RTL of commit 5ffb63b): 18,947 cells (2,753.5 µm²), setup +78.8 ps and hold +91.5 ps at WC, setup +411.5 ps and hold +40.2 ps at BC; host port: 19,842 cells (2,687.2 µm²), +29.7 and +83.2 ps at WC, +357.2 and +37.5 ps at BC; arbiter (`mbo_sq_arb`): 16,709 cells (1,924.7 µm²), +90.2 and +83.1 ps at WC, +678.1 and +37.2 ps at BC; controller: 9,477 cells (1,398.6 µm²), +600.3 and +77.7 ps at WC, +924.9 and +31.9 ps at BC (the last three at the RTL of commit c1d7a59); register block (RTL of commit 499de8e, unchanged since): 14,761 cells (2,139.3 µm²) and 18 macros, +415.1 and +80.2 ps at WC, +810.8 and +19.9 ps at BC (setup, then hold); queue contexts (RTL of commit 499de8e, unchanged since): 18,577 cells (2,484.4 µm²) and 30 macros, +134.6 and +79.7 ps at WC, +464.4 and +11.2 ps at BC; interrupt block (RTL of commit 74d947b): 24,741 cells (3,659.4 µm²) and 12 macros, +116.0 and +80.5 ps at WC, +661.4 and +6.8 ps at BC; SR-IOV function arbiter (`fn_arb`, RTL of commit 74d947b): 20,407 cells (2,647.5 µm²), +26.9 and +90.9 ps at WC, +431.9 and +41.1 ps at BC; completion engine pieces `cpl_close` (2,374 cells, +436.1 and +103.6 ps at WC, +631.6 and +46.7 ps at BC) and `cpl_head` (4,544 cells, +377.3 and +102.1 ps at WC, +555.4 and +50.4 ps at BC), write mover pieces `wr_mover_resp` (7,288 cells, +332.9 and +82.0 ps at WC, +540.1 and +37.2 ps at BC) and `wr_mover_drain` (8,834 cells, +69.0 and +106.1 ps at WC, +614.8 and +46.3 ps at BC), and at the final RTL (tag `rtl-final`) the completion engine piece `cpl_pick` (4,918 cells, +46.0 and +82.4 ps at WC, +408.1 and +37.5 ps at BC); all with every net routed and 0 DRC violations. The other units and pieces are not laid out (see the known issues) | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
