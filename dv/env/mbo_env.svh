@@ -65,6 +65,9 @@ class mbo_env;
   int unsigned max_printed = 50;
   bit [63:0] cycle;
 
+  // A test that needs more cycles than the watchdog's default raises it here
+  longint unsigned cycle_limit;
+
   // Wakes waits that have no event of their own, such as time-outs and host halts
   int unsigned tick_cycles = 16;
   event tick;

@@ -134,8 +134,8 @@ module tb_top;
 
   // Cycle watchdog
   always @(posedge clk) begin
-    if (env != null && env.cycle + 1 >= max_cycles) begin
-      $display("FAIL %s (watchdog after %0d cycles)", test_name, max_cycles);
+    if (env != null && env.cycle + 1 >= max_cycles && env.cycle + 1 >= env.cycle_limit) begin
+      $display("FAIL %s (watchdog after %0d cycles)", test_name, env.cycle + 1);
       $fatal(1, "cycle limit reached");
     end
   end

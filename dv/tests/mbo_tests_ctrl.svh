@@ -252,13 +252,18 @@ class mbo_tests_ctrl extends mbo_tests;
     host.head_db_pct = 10;
   endfunction
 
-  // Weighted round robin 8:4:2 over 100,000 commands
+  // Weighted round robin 8:4:2 over 100,000 commands, host answering after 800 ns
   static task arb_wrr_shares();
     mbo_ref_sq sqs[$];
     bit [63:0] begin_cycle;
     int fns[$] = '{0};
     start(fns, 1);
     fast_models();
+    env.mem.latency = 460;
+
+    // Raise the watchdog, because 100,000 commands take about 5.3 million cycles at 800 ns
+    env.cycle_limit = 8_000_000;
+
     class_queues(4, 256, sqs);
     set_arb(host, 7, 3, 1, 3);
     begin_cycle = env.cycle;

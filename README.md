@@ -131,7 +131,7 @@ without a mark give figures of earlier runs, and their tests passed again in the
 | 128 KiB sequential reads on 8 queues at depth 32, 800 ns host latency, back-end service 20 to 200 cycles | host W busy 100.0% in the window (262,272 beats in 262,272 cycles) and over the 1,344,144 beats of the run, every queue at 32 outstanding commands at every sampled cycle of the window (CI3); with PRP1 at offset 1000, 100.0% (262,336 of 262,336) and 257 writes per 256-chunk command, every queue at 32; with D2H packets of up to 4 beats interleaved across tags, 100.0% (260,991 of 260,991) and all 83,968 data writes full 512-byte bursts, every queue at 32 (CI3) | `make test` (`top_list_read_bw_s1`, `top_list_read_bw_offset_s1`, `top_list_read_bw_interleave_s1`) |
 | 2 MiB writes through chained PRP lists at 4 KiB pages, 800 ns host latency, back-end service 20 cycles | H2D busy 99.9% over 196,608 beats, list-entry stalls 0 in 196,480 data cycles (CI3) | `make test` (`top_list_write_bw_s1`) |
 | longest extra wait of a chunk request on the list cache, 800 ns host latency, one 512-byte request every 3 cycles, in six transfers with short list groups (chain pointers to slots 63, 447 and 127, chain-only first groups, a one-entry first group before the chain) | 0 cycles in each transfer, longest answer 7 cycles over 50,178 timed requests (seed 1) | `make test` (`unit_tb_mbo_prp_walk_list`) |
-| saturated weighted round robin, HPW 7, MPW 3, LPW 1 | shares 0.5714, 0.2857 and 0.1429 over 97,900 fetched entries (100,011 commands, CI3) | `make test` (`top_arb_wrr_shares_s1`) |
+| saturated weighted round robin, HPW 7, MPW 3, LPW 1, 800 ns host latency | shares 0.5714, 0.2857 and 0.1429 over 97,901 fetched entries (100,011 commands in 5,842,667 cycles, 1,050 s on the uninstrumented build, seed 1) | `make test` (`top_arb_wrr_shares_s1`) |
 | the same weights with three SQs per class at AB 0, 2 and 7 | shares 0.5714, 0.2855 and 0.1431 at each AB, over 6,822, 6,808 and 6,808 fetched entries | `make test` (`top_arb_burst_s1`) |
 | weights changed by `FWC_SET_ARB` under saturated weighted traffic, host reads answered in 4 cycles, HPW 7, MPW 3, LPW 1, AB 3, then HPW 1, MPW 3, LPW 7, AB 2, then equal weights at AB 1 | shares within 0.03 points of the arbitration model in each phase (0.5714, 0.2857, 0.1429, then 0.1428, 0.2855, 0.5717, then 0.3332, 0.3334, 0.3334), largest claims 8, 4 and 2 as expected, and none of the 848, 2,579 and 7,253 claims whose limits allow 2^AB entries below the model's floor, with 996 to 1,024 free I/O tags reported (CI5) | `make test` (`top_arb_set_traffic_s1`) |
 | admin SQ and 16 I/O SQs kept 64 entries ahead of their fetches, host reads answered in 1 cycle | 3,017 admin and 6,980 I/O commands in a 40,000-cycle window; while the parser held a parsed entry of its class, the command stream went at most 2 cycles and the mailbox at most 1 cycle without a command, against the bound of 4 (CI5) | `make test` (`top_parse_admin_fair_s1`) |
