@@ -110,7 +110,7 @@ When ccache is on the PATH, every Verilator build compiles its C++ through it, w
 | `make pnr` | layout of every unit of the PF build and the SR-IOV function arbiter, one after another, and a table of cells, area, setup and hold slack at WC and BC, DRC count and unrouted nets per unit; `make pnr-<unit>` lays out one (not run in CI, see the implementation guide) |
 | `make gl` | gate-level checks (not run in CI): the error merge netlist against its RTL in Verilator and Icarus Verilog (`make gl-unit`), reset of the PF build's netlist from unknown values in Icarus Verilog (`make gl-reset`), the first-release read and write test on that netlist in Verilator (`make gl-test`), and pairs of cell-model flops with skewed clocks that show whether a simulator lets a flop sample a value updated at the same edge (`make gl-race`). `make gl-test-units` runs the same test on the RTL top with the units in `GL_UNITS` replaced by their own netlists from `make synth-units`, and is not part of `make gl`. They read the netlist of the last `make synth` and run `make synth-pf` first only when it is missing, so after an RTL change you run `make synth-pf` yourself. `GL_NETLIST` names another netlist |
 | `make cdg` | the coverage-directed search over the knobs test, from the coverage of the last `make test` (not run in CI, see the verification plan) |
-| `make coverage` | line and branch coverage of `rtl/` from the data of the last `make test`, per unit and in total, failing below 90%, and the hits of the test plan's cover points; exclusions and reasons for unhit cover points are in `dv/coverage/exclusions.txt` |
+| `make coverage` | line and branch coverage of `rtl/` from the data of the last `make test`, per unit and in total, failing below 90%, and the hits of the test plan's cover points, failing on an unhit cover point without a written reason; exclusions and reasons for unhit cover points are in `dv/coverage/exclusions.txt` |
 | `make formal` | SymbiYosys proofs at reduced sizes of exactly-once fetch (unbounded, by induction) and bounded grant wait, their cover checks, and the same properties as assertions in Verilator harness simulations |
 | `make mutants` | the 30 planted one-line faults of `dv/mutants/mutants.tsv`, each built into a copy of the tree and run against its unit test, failing on a survivor that is neither proved nor waived |
 
@@ -131,7 +131,7 @@ without a mark give figures of earlier runs, and their tests passed again in the
 | 128 KiB sequential reads on 8 queues at depth 32, 800 ns host latency, back-end service 20 to 200 cycles | host W busy 100.0% in the window (262,272 beats in 262,272 cycles) and over the 1,344,144 beats of the run, every queue at 32 outstanding commands at every sampled cycle of the window (CI3); with PRP1 at offset 1000, 100.0% (262,336 of 262,336) and 257 writes per 256-chunk command, every queue at 32; with D2H packets of up to 4 beats interleaved across tags, 100.0% (260,991 of 260,991) and all 83,968 data writes full 512-byte bursts, every queue at 32 (CI3) | `make test` (`top_list_read_bw_s1`, `top_list_read_bw_offset_s1`, `top_list_read_bw_interleave_s1`) |
 | 2 MiB writes through chained PRP lists at 4 KiB pages, 800 ns host latency, back-end service 20 cycles | H2D busy 99.9% over 196,608 beats, list-entry stalls 0 in 196,480 data cycles (CI3) | `make test` (`top_list_write_bw_s1`) |
 | longest extra wait of a chunk request on the list cache, 800 ns host latency, one 512-byte request every 3 cycles, in six transfers with short list groups (chain pointers to slots 63, 447 and 127, chain-only first groups, a one-entry first group before the chain) | 0 cycles in each transfer, longest answer 7 cycles over 50,178 timed requests (seed 1) | `make test` (`unit_tb_mbo_prp_walk_list`) |
-| saturated weighted round robin, HPW 7, MPW 3, LPW 1 | shares 0.5714, 0.2857 and 0.1429 over 97,900 fetched entries (100,011 commands, CI3) | `make test` (`top_arb_wrr_shares_s1`) |
+| saturated weighted round robin, HPW 7, MPW 3, LPW 1, 800 ns host latency | shares 0.5714, 0.2857 and 0.1429 over 97,901 fetched entries (100,011 commands in 5,842,667 cycles, 1,050 s on the uninstrumented build, seed 1) | `make test` (`top_arb_wrr_shares_s1`) |
 | the same weights with three SQs per class at AB 0, 2 and 7 | shares 0.5714, 0.2855 and 0.1431 at each AB, over 6,822, 6,808 and 6,808 fetched entries | `make test` (`top_arb_burst_s1`) |
 | weights changed by `FWC_SET_ARB` under saturated weighted traffic, host reads answered in 4 cycles, HPW 7, MPW 3, LPW 1, AB 3, then HPW 1, MPW 3, LPW 7, AB 2, then equal weights at AB 1 | shares within 0.03 points of the arbitration model in each phase (0.5714, 0.2857, 0.1429, then 0.1428, 0.2855, 0.5717, then 0.3332, 0.3334, 0.3334), largest claims 8, 4 and 2 as expected, and none of the 848, 2,579 and 7,253 claims whose limits allow 2^AB entries below the model's floor, with 996 to 1,024 free I/O tags reported (CI5) | `make test` (`top_arb_set_traffic_s1`) |
 | admin SQ and 16 I/O SQs kept 64 entries ahead of their fetches, host reads answered in 1 cycle | 3,017 admin and 6,980 I/O commands in a 40,000-cycle window; while the parser held a parsed entry of its class, the command stream went at most 2 cycles and the mailbox at most 1 cycle without a command, against the bound of 4 (CI5) | `make test` (`top_parse_admin_fair_s1`) |
@@ -150,7 +150,7 @@ without a mark give figures of earlier runs, and their tests passed again in the
 | formal proofs: exactly-once fetch (4 slots, 2 IDs, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 23 passed, 0 failed in 125 s on 8 jobs after the harness builds (final suite run), and in 225 s on 2 jobs in the 2-core timed run; in CI3, one job at a time, `fetch_once` 15 s, `arb_wait_pf` 48 s, `arb_wait_sriov` 76 s, `arb_wait_ring` 49 s; `fetch_reach` reaches the claim that reuses slot 0 at step 12 and its first entry at the parser at step 26 (CI3) | `make formal` |
 | planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors in 33.1 minutes on 8 jobs of a loaded machine after the bench builds (final suite run) and in 35.9 minutes on 2 jobs (2-core timed run); `m17` is killed again by the read mover bench's check of stops that land while a command drains | `make mutants` |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s (not rerun for this release) | `make model` |
-| timing of units synthesized alone (after driver resizing, 30% port budgets, WC and BC) at the final RTL (tag `rtl-final`) | every PF unit meets setup and hold at both corners alone. The ten units whose RTL is that of commit 74d947b were run at that commit, and the walker, the write mover and the completion engine again at the final RTL. The least setup margin at WC is the host port (+19.4 ps, from `intr_hport_aw` to `hport_cpl_aw_ready`, a path from an input to an output of the unit), then the error merge (+87.7 ps). The completion engine went from +23.4 to +219.0 ps with the pick register inside its pick piece, the walker has +313.2 ps and the write mover +340.0 ps. The least hold margin at BC is the fetcher (+1.4 ps). At SR-IOV size every unit meets setup and hold at both corners alone. The least setup margins at WC there are the host port (+4.0 ps, 43,010 cells) and the parser (+5.3 ps, 127,835 cells, from `ctrl_all_fn_state` to `parse_walk_reg`), both at commit 74d947b, and the walker (+349.9 ps), write mover (+374.2 ps) and completion engine (+205.3 ps) at the final RTL. The least hold margin at BC is again the fetcher (+1.4 ps). Each unit's figures are in the results of the implementation guide | `make synth-units`, `make synth-units SYN_BUILD=sriov SYN_UNITS=<unit>` |
+| timing of units synthesized alone (after driver resizing, 30% port budgets, WC and BC) at the final RTL (tag `rtl-final`) | every PF unit meets setup and hold at both corners alone. The ten units whose RTL is that of commit 74d947b were run at that commit, and the walker, the write mover and the completion engine again at the final RTL. The least setup margin at WC is the host port (+19.4 ps, from `intr_hport_aw` to `hport_cpl_aw_ready`, a path from an input to an output of the unit), then the error merge (+87.7 ps). The completion engine went from +23.4 to +219.0 ps with the pick register inside its pick piece, the walker has +313.2 ps and the write mover +340.0 ps. The least hold margin at BC is the fetcher (+1.4 ps). At SR-IOV size every unit meets setup and hold at both corners alone. The least setup margins at WC there are the host port (+4.0 ps, 43,010 cells) and the parser (+5.3 ps, 127,835 cells, from `ctrl_all_fn_state` to `parse_walk_reg`), both at commit 74d947b, and the walker (+349.9 ps), write mover (+374.2 ps) and completion engine (+205.3 ps) at the final RTL. The least hold margin at BC is again the fetcher (+1.4 ps). Each unit's figures are in the results of the implementation guide. The unit runs do not cover paths between units, whose two halves get 70% of the period each, so only the whole-build synthesis times those paths, before placement | `make synth-units`, `make synth-units SYN_BUILD=sriov SYN_UNITS=<unit>` |
 | cells of units synthesized alone at PF size (commit 74d947b, and the final RTL where given) | registers 15,179 (18 macros), queue contexts 17,434 (30), arbiter 14,077, fetcher 40,839 (2), parser 96,009 (129), PRP walker 106,918 (20), 107,074 at the final RTL, read mover 66,986 (24), write mover 73,902 (64), 75,376 at the final RTL, completion engine 86,605 (86), 86,611 at the final RTL, interrupts 25,891 (12), host port 17,548, control 9,672, error merge 19,154; the fetcher, parser, walker, both movers and the completion engine are past the 40,000 cells of one layout run | `make synth-units` |
 | cells of the large units synthesized alone at reduced sizes | parser 89,337 at 256 I/O tags and 73,082 at 32; PRP walker 57,406 (6 macros) at 192 I/O tags and 16 list slots; read mover 56,190 (24) at 256 tags, 41,468 (8) at 256 tags and 16 slots, and 39,594 (8) at 128 tags and 16 slots, its layout size; write mover 62,202 (32) at 16 contexts; completion engine 79,519 (4) at 32 queues and 256 tags | `make pnr-synth-<unit>` |
 | unit layouts at the size of the unit in its build | error merge (RTL of commit 5ffb63b): 18,947 cells (2,753.5 µm²), setup +78.8 ps and hold +91.5 ps at WC, setup +411.5 ps and hold +40.2 ps at BC; host port: 19,842 cells (2,687.2 µm²), +29.7 and +83.2 ps at WC, +357.2 and +37.5 ps at BC; arbiter (`mbo_sq_arb`): 16,709 cells (1,924.7 µm²), +90.2 and +83.1 ps at WC, +678.1 and +37.2 ps at BC; controller: 9,477 cells (1,398.6 µm²), +600.3 and +77.7 ps at WC, +924.9 and +31.9 ps at BC (the last three at the RTL of commit c1d7a59); register block (RTL of commit 499de8e, unchanged since): 14,761 cells (2,139.3 µm²) and 18 macros, +415.1 and +80.2 ps at WC, +810.8 and +19.9 ps at BC (setup, then hold); queue contexts (RTL of commit 499de8e, unchanged since): 18,577 cells (2,484.4 µm²) and 30 macros, +134.6 and +79.7 ps at WC, +464.4 and +11.2 ps at BC; interrupt block (RTL of commit 74d947b): 24,741 cells (3,659.4 µm²) and 12 macros, +116.0 and +80.5 ps at WC, +661.4 and +6.8 ps at BC; SR-IOV function arbiter (`fn_arb`, RTL of commit 74d947b): 20,407 cells (2,647.5 µm²), +26.9 and +90.9 ps at WC, +431.9 and +41.1 ps at BC; completion engine pieces `cpl_close` (2,374 cells, +436.1 and +103.6 ps at WC, +631.6 and +46.7 ps at BC) and `cpl_head` (4,544 cells, +377.3 and +102.1 ps at WC, +555.4 and +50.4 ps at BC), write mover pieces `wr_mover_resp` (7,288 cells, +332.9 and +82.0 ps at WC, +540.1 and +37.2 ps at BC) and `wr_mover_drain` (8,834 cells, +69.0 and +106.1 ps at WC, +614.8 and +46.3 ps at BC), and at the final RTL (tag `rtl-final`) the completion engine piece `cpl_pick` (4,918 cells, +46.0 and +82.4 ps at WC, +408.1 and +37.5 ps at BC); all with every net routed and 0 DRC violations. The other units and pieces are not laid out (see the known issues) | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
@@ -177,8 +177,8 @@ serves them.
 
 | issue | reason |
 |---|---|
-| MSI-X merging of an unmasked vector is checked only from the ports | Where a mask or the threshold fixes the number of messages, `msix_merge_mask` and `msix_merge_threshold` compare it with the interrupt model one for one. Six CQEs that make a vector due under its table entry mask or under INTMS give exactly one message after the unmask, and THR + 1 CQEs give exactly one message after the write response of the last, while fewer give one message inside the time window. Both tests run in the PF build only. A CQE that makes an unmasked vector due while its message is on the way to the AW port shares that message, but the PBA bit clears at a cycle the ports do not show, so in that case the top-level checks also pass a design that sends one message per CQE. The test plan places that merge rule in the interrupt block's own testbench (`tb_mbo_intr`), with AW held back. |
-| More than 32 interleaved D2H tags | The write mover keeps open chunks for 32 tags. A new tag that finds every context open flushes the least recently written one as a partial write and waits until that context closes, so interleaving across more tags gives partial writes and short waits at the D2H input. With the random-read load and a back end that interleaves about 1,000 tags in packets of 1 to 128 beats, the rate was 3.760 million completions a second on one build of this release, against 4.215 million with 8 contexts and a spare in the previous release. The target test now sends each command whole, as its plan states. |
+| MSI-X merging of an unmasked vector is checked only from the ports | Where a mask or the threshold fixes the number of messages, `msix_merge_mask` and `msix_merge_threshold` compare it with the interrupt model one for one. Six CQEs that make a vector due under its table entry mask or under INTMS give exactly one message after the unmask, and THR + 1 CQEs give exactly one message after the write response of the last, while fewer give one message inside the time window. Both tests run in the PF build only. The design merges a CQE that makes an unmasked vector due while its message is on the way to the AW port into that message. The specification leaves that merge free, so the top-level checks pass one message per CQE as well. The test plan places that merge rule in the interrupt block's own testbench (`tb_mbo_intr`), with AW held back. |
+| More than 32 interleaved D2H tags | The write mover keeps open chunks for 32 tags. A new tag that finds every context open flushes the least recently written one as a partial write and waits until that context closes, so interleaving across more tags gives partial writes and slows the D2H input. With packets shorter than a chunk across more than 32 tags every write can carry as little as one packet, and the 48 write IDs, each held until its write response, limit the input to 48 packets per host write round trip, about 0.1 beats a cycle for one-beat packets at 800 ns against about one within 32 tags. With the random-read load and a back end that interleaves about 1,000 tags in packets of 1 to 128 beats, the rate was 3.760 million completions a second on one build of this release, against 4.215 million with 8 contexts and a spare in the previous release. The target test now sends each command whole, as its plan states. |
 | Parser output rate | The command stream and the mailbox each take one entry every two cycles, so the parser's peak rate is one command every two cycles. This is far above the random-read target, but back-to-back tag allocation is now exercised only while the dispatch queue fills (at least four pairs per phase in `unit_tb_mbo_cmd_parse`). |
 | Checks that could be tighter | Nothing checks the parser's stale answer on tag frees directly, because the parser's bench ignores that output and the arbiter's bench models it. The scoreboard checks in every test that a command handed over after a disable is exactly the one offered before it (same SQ, entry and CID) on the command stream and the mailbox. Its mark for a disable is the BAR write response of the CC.EN clear, so it is loose by any backpressure on that response, and for a function-level reset it is the first CC read after the pulse that returns the reset value, which assumes that the disable has reached the parser by then. |
 | Release after a chain pointer in the first group | When a list command's first group holds the chain pointer (a chain-only first group included), the walker releases the command only once the next group is resident too, about one host latency later than a first group without it. Short groups after a chain pointer with a qword offset are exercised only in `unit_tb_mbo_prp_walk_list`, because the top-level list tests use aligned chain pointers. |
