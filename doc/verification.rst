@@ -30,7 +30,9 @@ Testbench
        data in packets of random length that interleave across tags at TLAST (or one command
        at a time), and sends the completion after the last D2H beat or H2D TLAST. A chosen
        command can be completed with an error in the cycle after it is accepted, and its H2D
-       beats are then accepted and discarded.
+       beats are then accepted and discarded. A test can hold every completion back and release
+       them later in the order they were due, and can limit the tags whose D2H data is under way
+       at once (from the start of a tag's first packet to its last beat).
    * - firmware
      - Serves the admin mailbox (queue create and delete through the control port, Identify,
        Get Features, vendor data commands), loads the opcode and namespace tables, drains the
@@ -220,7 +222,14 @@ Checks
    * - CQ not overrun
      - A CQE must not go into a slot that the host has not freed with a head doorbell.
    * - bus master gating
-     - No host access of a function while its ``cfg_bus_master_en`` bit is clear.
+     - No host access of a function while its ``cfg_bus_master_en`` bit is clear, except one whose
+       address was first offered no later than the cycle after the input cleared. A transfer
+       still under way at the clear may fail from the first 512-byte chunk that no issued read
+       covers (H2D), or may leave bytes unwritten (D2H). It then needs the 0x0004 status and its
+       ``ERR_DATA_READ`` record, or one ``ERR_DATA_WRITE`` record or more, up to one per block.
+   * - whole write bursts
+     - When a test turns the check on, a D2H command without an error must be written in exactly
+       as many bursts as the 512-byte host blocks it touches.
    * - function number
      - The AxUSER of every host access equals the function that owns the address.
    * - disable rule
@@ -323,6 +332,11 @@ directed at one feature or corner case each.
      - 2
      - posted tail doorbells at one per cycle with growing values while the SQ is busy, three
        rounds with wrap. Every entry fetched once and the last tail reached
+   * - ``delete_sq_doorbell_race``
+     - 2
+     - ``FWC_DELETE_SQ`` of an empty SQ and a tail doorbell to it that leaves the tail as it is,
+       taken from 4 cycles before to 12 cycles after the delete request. Each case ends with no
+       record or with one ``ERR_DB_DELETED``, the SQ is never fetched, and no assertion fires
    * - ``fetch_wrap_4k``
      - 2
      - SQs of 100, 70 and 130 entries so claims meet the ring end and 4 KiB boundaries. No fetch
@@ -355,6 +369,12 @@ directed at one feature or corner case each.
      - 2
      - 112 reads of up to 8 KiB on 8 SQs with D2H packets of 1 to 3 beats interleaved across
        tags
+   * - ``d2h_interleave_32_tags``
+     - 2
+     - eight rounds of 36 reads of 1 to 12 KiB at random PRP1 dword offsets on 8 to 12 SQs, host
+       reads answered in 5 to 40 cycles, and D2H packets of 1 to 4 beats from a back end that
+       keeps at most 32 tags with data under way (and reaches 32). Every command is written in
+       exactly as many bursts as the 512-byte host blocks it touches
    * - ``cpl_after_last_beat``
      - 2
      - 8 KiB reads with 60 % AW and W backpressure and the completion in the cycle after the last
@@ -380,6 +400,14 @@ directed at one feature or corner case each.
      - 2
      - bus mastering cleared on an idle controller, then a tail doorbell. No host access,
        ``ERR_BME_BLOCKED`` and ``ERR_FETCH_READ``, other SQs work once bus mastering is set again
+   * - ``bme_clear_queued``
+     - 2
+     - CC.MPS = 2 and four 16 KiB writes with data reads under way. ARREADY is held low for 100
+       cycles, bus mastering is cleared with a read address on offer, and ARREADY rises 20 cycles
+       later. Only that address may be issued, the other reads fail inside the block
+       (``ERR_BME_BLOCKED``, ``tuser`` from the first chunk not read, status 0x0004). A second
+       phase does the same to AWREADY with four 16 KiB reads. The back end holds the completions
+       until bus mastering is set again
    * - ``shutdown_idle``
      - 2
      - CC.SHN = 01 on an idle controller with the firmware acknowledgement held back.
@@ -625,6 +653,21 @@ directed at one feature or corner case each.
        cycles before the first admin slot behind them, whose entry reached the mailbox seven
        cycles after the parser took it. The gaps therefore come from the fetcher, which passes
        entries in claim order through one buffer port, and not from the parser
+   * - ``class_cmd_held``
+     - 2
+     - ``cmd_ready`` held low with 60 flushes rung on two SQs and fetched, then 10 Get Features
+       rung. All 10 must reach the mailbox within 8,000 cycles while the stream stays held
+   * - ``class_mbx_held``
+     - 2
+     - ``mbx_ready`` held low with 10 Get Features fetched, then 60 flushes rung on two SQs. All
+       60 must reach the command stream within 8,000 cycles while the mailbox stays held
+   * - ``class_list_slots``
+     - 2
+     - 40 reads of 12 KiB through PRP lists with their completions held, so that 32 hold every
+       list slot and 8 wait, then 10 flushes on another SQ and one Get Features. The Get Features
+       must reach the mailbox within 8,000 cycles. The specification lets the flushes wait behind
+       the list commands of their class, so they are only counted, and complete once the
+       completions are released
    * - ``coal_threshold``
      - 2
      - THR 3 and TIME 255 on four CQs, two of them sharing vector 1. Every message in the window
@@ -757,6 +800,12 @@ directed at one feature or corner case each.
      - function 1 with an outstanding limit of 6 and a back end that holds commands for 1,500
        to 2,500 cycles. No grant to function 1 while 6 of its commands are outstanding, function 2
        keeps running, and a raised limit lets function 1 past 14
+   * - ``fn_limit_lowered``
+     - 2
+     - SR-IOV only. 40 flushes of function 1 outstanding with their completions held, then
+       ``FWC_SET_FN_ARB`` lowers the limit to 2 to 10 and 20 more flushes are rung. No fetch of
+       function 1 while its claimed entries less its acknowledged CQEs are at the limit, nothing
+       fetched in 3,000 cycles, and after the completions are released the function fetches again
    * - ``fn_aer_tags``
      - 2
      - four Asynchronous Event Requests held by firmware on function 3. 4 admin tags free, then

@@ -58,6 +58,10 @@ class mbo_backend;
   int unsigned max_packet_beats = 16;
   mbo_dir_e io_dir[256];
 
+  // Completions kept back until the test lets them go
+  bit hold_completions;
+  mbo_be_cmd held[$];
+
   // Commands completed at once, by {fn, qid, CID}, and the tags whose H2D beats are discarded
   bit early_key[bit [28:0]];
   mbo_be_cmd h2d_discard[int unsigned];
@@ -192,6 +196,10 @@ class mbo_backend;
     bit [31:0] dw0 = 0;
     bit [31:0] dw1 = 0;
     mbo_cpl_req_t request;
+    if (hold_completions) begin
+      held.push_back(entry);
+      return;
+    end
     foreach (observers[i]) observers[i].status_for(entry.cmd, status, dw0, dw1);
     request.tag = entry.cmd.tag;
     request.status = status;
@@ -200,6 +208,14 @@ class mbo_backend;
     in_flight.delete(int'(entry.cmd.tag));
     completions++;
     env.cpl_port.send(request);
+  endfunction
+
+  // Send the kept completions in the order they were due, and no longer keep any
+  function void release_completions();
+    mbo_be_cmd due[$] = held;
+    hold_completions = 0;
+    held.delete();
+    foreach (due[i]) complete(due[i]);
   endfunction
 
   function void completion_sent(mbo_cpl_req_t request);
@@ -298,6 +314,7 @@ class mbo_backend;
 
   function void reset();
     in_flight.delete();
+    held.delete();
     service_wheel.delete();
     h2d_early.delete();
     h2d_discard.delete();

@@ -20,6 +20,11 @@ class mbo_d2h_port;
   int unsigned gap_pct = 0;
   bit interleave = 1;
 
+  // Tags with data under way at once, from the start of their first packet to their last beat
+  // (0 for no limit), and the most seen
+  int unsigned max_open_tags = 0;
+  int unsigned peak_open_tags;
+
   mbo_d2h_job active[$];
   mbo_d2h_job current;
   int unsigned packet_left;
@@ -84,6 +89,7 @@ class mbo_d2h_port;
     if (current == null && active.size() != 0) begin
       int unsigned index = interleave ? $urandom_range(0, active.size() - 1) : 0;
       int unsigned limit = env.be.max_packet_beats == 0 ? 1 : env.be.max_packet_beats;
+      if (max_open_tags != 0) index = pick_open(index);
       current = active[index];
       active.delete(index);
       packet_left = $urandom_range(1, limit);
@@ -93,6 +99,24 @@ class mbo_d2h_port;
       build_beat();
       presenting = 1;
     end
+  endfunction
+
+  // Keep to started tags while the open limit is reached, else count the new one
+  function int unsigned pick_open(int unsigned index);
+    int unsigned open = 0;
+    int unsigned started[$];
+    foreach (active[i]) begin
+      if (active[i].beat != 0) begin
+        open++;
+        started.push_back(i);
+      end
+    end
+    if (active[index].beat != 0 || open < max_open_tags) begin
+      if (active[index].beat == 0) open++;
+      if (open > peak_open_tags) peak_open_tags = open;
+      return index;
+    end
+    return started[$urandom_range(0, started.size() - 1)];
   endfunction
 
   // Outputs after the edge

@@ -70,6 +70,8 @@ class mbo_host_mem;
   longint unsigned stray_accesses;
 
   // Read state
+  bit ar_waiting;
+  bit [63:0] ar_valid_since;
   mbo_mem_read read_queue[64][$];
   mbo_mem_read read_wheel[longint unsigned][$];
   int unsigned read_ready_ids[$];
@@ -263,6 +265,8 @@ class mbo_host_mem;
     access.base = addr;
     access.len = 32 * burst.beats;
     access.cycle = env.cycle;
+    access.issue_cycle = ar_valid_since;
+    ar_waiting = 0;
     check_frame("read", burst.id, addr, addr + 64'(access.len));
     burst.resp = error_response(addr, addr + 64'(access.len), 0);
     access.resp = burst.resp;
@@ -456,7 +460,11 @@ class mbo_host_mem;
 
   // Per-cycle update before the edge
   function void sample();
-    // Note the first cycle of each AW request, its issue cycle
+    // Note the first cycle of each AR and AW request, its issue cycle
+    if (vif.m_axi_arvalid && !ar_waiting) begin
+      ar_waiting = 1;
+      ar_valid_since = env.cycle;
+    end
     if (vif.m_axi_awvalid && !aw_waiting) begin
       aw_waiting = 1;
       aw_valid_since = env.cycle;
@@ -530,6 +538,7 @@ class mbo_host_mem;
     w_early_last.delete();
     read_current = null;
     b_current = null;
+    ar_waiting = 0;
     aw_waiting = 0;
     reads_outstanding = 0;
     writes_outstanding = 0;

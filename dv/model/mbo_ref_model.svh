@@ -64,6 +64,10 @@ class mbo_ref_cmd;
   int unsigned list_reads;
   int unsigned read_bytes;
   int unsigned read_bytes_at_cpl;
+  longint unsigned read_lo[$];
+  longint unsigned read_hi[$];
+  int unsigned write_bursts;
+  string write_trace;
   bit [63:0] cpl_cycle;
 
   // Early completion and a cut H2D stream
@@ -90,6 +94,9 @@ class mbo_ref_cmd;
   // Disable of the function: data closed at the CC.EN write, lost with its queue at CSTS.RDY clear
   bit closed;
   bit disable_lost;
+
+  // Transfer still under way when bus mastering of the function was cleared
+  bit bme_exposed;
   bit frames_back;
   bit cpl_sent;
 
@@ -710,6 +717,44 @@ class mbo_ref_model;
       if (c.dir == DIR_D2H && range_fails(addr, addr + 64'(span), 1)) c.write_error = 1;
       s += span;
     end
+  endfunction
+
+  // Bytes from stream byte s to the end of its 512-byte host block, its page or the transfer
+  function int unsigned block_span(mbo_ref_cmd c, int unsigned s);
+    longint unsigned addr = host_addr(c, s);
+    int unsigned seg_left = s < c.first_bytes ? c.first_bytes - s :
+        c.page - (s - c.first_bytes) % c.page;
+    int unsigned span = 512 - int'(addr % 512);
+    if (span > seg_left) span = seg_left;
+    if (span > c.length - s) span = c.length - s;
+    return span;
+  endfunction
+
+  // 512-byte host blocks that the bytes of a transfer touch
+  function int unsigned blocks_touched(mbo_ref_cmd c);
+    int unsigned blocks = 0;
+    for (int unsigned s = 0; s < c.length; s += block_span(c, s)) blocks++;
+    return blocks;
+  endfunction
+
+  // Stream byte of the first chunk with a line that no host read of the command covered, the
+  // length when every chunk was read
+  function int unsigned first_unread(mbo_ref_cmd c);
+    for (int unsigned s = 0; s < c.length; s += block_span(c, s)) begin
+      longint unsigned lo = host_addr(c, s) & ~64'h1F;
+      longint unsigned hi = (host_addr(c, s) + 64'(block_span(c, s)) + 31) & ~64'h1F;
+      for (longint unsigned line = lo; line < hi; line += 32) begin
+        bit found = 0;
+        foreach (c.read_lo[i]) begin
+          if (line >= c.read_lo[i] && line < c.read_hi[i]) begin
+            found = 1;
+            break;
+          end
+        end
+        if (!found) return s;
+      end
+    end
+    return c.length;
   endfunction
 
   // CQE status after the data-error substitution

@@ -61,7 +61,13 @@ class mbo_scoreboard extends mbo_mem_observer;
   int unsigned msix_latency = 300;
   bit msix_trace = $test$plusargs("MSIX_TRACE");
   bit check_bme = 1;
-  bit [63:0] bme_grace_until;
+
+  // Accesses of a function with bus mastering off whose address was already on offer
+  longint unsigned bme_on_offer;
+
+  // Count every D2H command's data writes against the 512-byte blocks it touches
+  bit check_write_bursts;
+  longint unsigned bursts_checked;
 
   // Functions between CSTS.RDY clearing and the next enable
   bit quiet[int];
@@ -158,15 +164,39 @@ class mbo_scoreboard extends mbo_mem_observer;
     return frame_owner[frame];
   endfunction
 
-  function bit bme_blocked(bit [FN_W-1:0] fn);
-    return check_bme && !env.bus_master_en[fn] && env.cycle > bme_grace_until;
+  // The bus master enable is registered, so an address first offered in the cycle after the
+  // input cleared may still be issued, and one already on offer cannot be withdrawn
+  function bit bme_blocked(mbo_mem_access a);
+    int f = int'(a.fn);
+    if (!check_bme || env.bus_master_en[f]) return 0;
+    if (a.issue_cycle > env.bme_clear_cycle[f] + 1) return 1;
+    bme_on_offer++;
+    env.note($sformatf("scoreboard: host %s id %0d at %h offered from cycle %0d, bus mastering cleared in cycle %0d, issued",
+                       a.is_write ? "write" : "read", a.id, a.addr, a.issue_cycle,
+                       env.bme_clear_cycle[f]));
+    return 0;
+  endfunction
+
+  // Transfers not finished when a function's bus mastering clears may lose any access after it
+  function void bus_master_cleared(int fn);
+    int unsigned count = 0;
+    foreach (model.history[i]) begin
+      mbo_ref_cmd c = model.history[i];
+      if (c.fn != fn || c.cqes != 0 || c.dir == DIR_NONE || (c.dir == DIR_H2D && c.h2d_checked))
+        continue;
+      c.bme_exposed = 1;
+      count++;
+    end
+    env.note($sformatf("scoreboard: bus mastering of function %0d cleared with %0d transfers under way",
+                       fn, count));
   endfunction
 
   // Host reads
   virtual function void access(mbo_mem_access a);
-    if (bme_blocked(a.fn))
-      fail($sformatf("host %s id %0d at %h while bus mastering is off", a.is_write ? "write" :
-                     "read", a.id, a.addr));
+    if (bme_blocked(a))
+      fail($sformatf("host %s id %0d at %h first offered in cycle %0d, bus mastering of function %0d cleared in cycle %0d",
+                     a.is_write ? "write" : "read", a.id, a.addr, a.issue_cycle, a.fn,
+                     env.bme_clear_cycle[int'(a.fn)]));
     if (quiet.exists(int'(a.fn)) && quiet[int'(a.fn)])
       fail($sformatf("host %s id %0d at %h of function %0d after CSTS.RDY cleared",
                      a.is_write ? "write" : "read", a.id, a.addr, a.fn));
@@ -192,6 +222,8 @@ class mbo_scoreboard extends mbo_mem_observer;
       if (c != null) begin
         c.pending_reads++;
         c.read_bytes += a.len;
+        c.read_lo.push_back(lo);
+        c.read_hi.push_back(hi);
         if (c.early && c.cpl_cycle != 0 && env.cycle > c.cpl_cycle + 64'(early_read_window))
           fail($sformatf("%s: data read at %h %0d cycles after its early completion", c.name(),
                          lo, env.cycle - c.cpl_cycle));
@@ -373,6 +405,9 @@ class mbo_scoreboard extends mbo_mem_observer;
       if (c.cqes != 0) fail($sformatf("%s: data written after its CQE", c.name()));
       if (c.disable_lost) fail($sformatf("%s: data written after its queue was lost", c.name()));
       c.pending_writes++;
+      c.write_bursts++;
+      if (check_write_bursts)
+        c.write_trace = {c.write_trace, $sformatf(" %h+%0d@%0d", a.addr, strobed, env.cycle)};
     end
     w.cmd = c;
   endfunction
@@ -445,6 +480,8 @@ class mbo_scoreboard extends mbo_mem_observer;
       c.dw1 = 0;
     end
     if (!c.status_known) fail($sformatf("%s: CQE before any completion request", c.name()));
+    if (c.bme_exposed && c.dir == DIR_D2H && c.list_code == ERR_NONE)
+      c.write_error = c.written_count < c.length;
     status = model.expected_status(c);
     if (!model.status_allowed(c, dw[3][31:17]))
       fail($sformatf("%s: CQE status %h, expected %h", c.name(), dw[3][31:17], status));
@@ -464,9 +501,17 @@ class mbo_scoreboard extends mbo_mem_observer;
     if (c.pending_list_reads != 0)
       fail($sformatf("%s: CQE written with %0d list reads outstanding", c.name(),
                      c.pending_list_reads));
-    if (c.dir == DIR_D2H && c.written_count != expected_written(c))
+    if (c.dir == DIR_D2H && !c.bme_exposed && c.written_count != expected_written(c))
       fail($sformatf("%s: CQE after %0d of %0d data bytes", c.name(), c.written_count,
                      expected_written(c)));
+    if (check_write_bursts && c.dir == DIR_D2H && !c.write_error && !c.bme_exposed &&
+        c.list_code == ERR_NONE && !c.closed) begin
+      bursts_checked++;
+      if (c.write_bursts != model.blocks_touched(c))
+        fail($sformatf("%s: %0d bytes at %h written in %0d bursts, %0d 512-byte blocks touched, writes (address+bytes@cycle)%s",
+                       c.name(), c.length, c.prp1, c.write_bursts, model.blocks_touched(c),
+                       c.write_trace));
+    end
     if (c.dir == DIR_H2D && !c.h2d_checked && !c.early && c.list_outcome != 1)
       fail($sformatf("%s: CQE before its H2D data reached the back end", c.name()));
     if (c.tag >= 0) tag_owner.delete(c.tag);
@@ -643,6 +688,12 @@ class mbo_scoreboard extends mbo_mem_observer;
     end
     if (c.h2d_checked) fail($sformatf("%s: H2D data twice", c.name()));
     c.h2d_checked = 1;
+
+    // Data reads that bus mastering blocked fail from the first chunk not read at the port
+    if (c.bme_exposed && c.list_code == ERR_NONE) begin
+      c.read_fail_at = model.first_unread(c);
+      c.read_error = c.read_fail_at < c.length;
+    end
     if (data.size() != int'(c.length)) begin
       fail($sformatf("%s: %0d H2D bytes, expected %0d", c.name(), data.size(), c.length));
       return;
@@ -818,7 +869,8 @@ class mbo_scoreboard extends mbo_mem_observer;
         if (!r.tag_valid) fail($sformatf("record %h without a tag", code));
         if (c == null) return;
         c.data_reports++;
-        if (code == ERR_DATA_READ && !c.read_error || code == ERR_DATA_WRITE && !c.write_error)
+        if (c.bme_exposed ? (code == ERR_DATA_READ) != (c.dir == DIR_H2D) :
+            (code == ERR_DATA_READ && !c.read_error || code == ERR_DATA_WRITE && !c.write_error))
           fail($sformatf("%s: unexpected record %h", c.name(), code));
       end
       default: other_records.push_back(r);
@@ -1078,8 +1130,17 @@ class mbo_scoreboard extends mbo_mem_observer;
         fail($sformatf("%s: in the mailbox %0d times", c.name(), c.dispatches));
       if (!c.admin && c.check != ERR_NONE && c.reports != 1)
         fail($sformatf("%s: reported %0d times", c.name(), c.reports));
-      if ((c.read_error || c.write_error) && c.data_reports != 1)
+      // Every write that bus mastering blocked may send its own record
+      if (c.bme_exposed && c.write_error) begin
+        if (c.data_reports == 0 || c.data_reports > int'(model.blocks_touched(c)))
+          fail($sformatf("%s: %0d data error records for blocked writes", c.name(),
+                         c.data_reports));
+      end else if ((c.read_error || c.write_error) && c.data_reports != 1) begin
         fail($sformatf("%s: %0d data error records", c.name(), c.data_reports));
+      end
+      if (c.bme_exposed && !c.read_error && !c.write_error && c.data_reports != 0)
+        fail($sformatf("%s: %0d data error records without a blocked access", c.name(),
+                       c.data_reports));
       if (c.dir == DIR_H2D && !c.h2d_checked && c.list_outcome != 1)
         fail($sformatf("%s: H2D data never arrived", c.name()));
     end

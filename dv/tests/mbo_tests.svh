@@ -8,6 +8,7 @@ typedef class mbo_tests_reset;
 typedef class mbo_tests_knobs;
 typedef class mbo_tests_cover;
 typedef class mbo_tests_review;
+typedef class mbo_tests_repair_b;
 
 class mbo_tests;
   static mbo_env env;
@@ -856,7 +857,6 @@ class mbo_tests;
     // Blocked fetch completes inside the block with an error
     host.settle();
     env.bus_master_en[host.fn] = 0;
-    sb.bme_grace_until = env.cycle + 4;
     repeat (10) @(posedge env.vif.clk);
     void'(model.expect_record(ERR_BME_BLOCKED, host.fn, -1, -1, 1, 64));
     void'(model.expect_record(ERR_FETCH_READ, host.fn, 1));
@@ -1061,6 +1061,9 @@ class mbo_tests;
           "review_cq_isolation_fn", "review_err_fifo_full", "review_group1_stall",
           "review_write_bw_interleave":
       mbo_tests_review::run(name, env);
+      "bme_clear_queued", "class_cmd_held", "class_mbx_held", "class_list_slots",
+          "d2h_interleave_32_tags", "fn_limit_lowered", "delete_sq_doorbell_race":
+      mbo_tests_repair_b::run(name, env);
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     env.note($sformatf("tests: %s done", name));

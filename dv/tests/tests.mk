@@ -37,6 +37,11 @@ TOP_TESTS += review_disable_inflight@1 review_list_leak@1 review_cpl_drain@1
 TOP_TESTS += review_cq_isolation@1 review_err_fifo_full@1 review_group1_stall@1
 TOP_TESTS += review_write_bw_interleave@1
 
+TOP_TESTS += bme_clear_queued@1 class_cmd_held@1 class_mbx_held@1 class_list_slots@1
+TOP_TESTS += d2h_interleave_32_tags@1 delete_sq_doorbell_race@1
+TOP_TESTS_SRIOV += bme_clear_queued@1 class_cmd_held@1 class_mbx_held@1 class_list_slots@1
+TOP_TESTS_SRIOV += d2h_interleave_32_tags@1 delete_sq_doorbell_race@1 fn_limit_lowered@1
+
 TOP_TESTS_RANDINIT += first_release_rw@4 reset_traffic@5
 
 TOP_TESTS_SRIOV += fn_first_release@1 fn_first_release@2 fn_regs@1 fn_shares@1 fn_shares_burst@1
