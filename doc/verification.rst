@@ -371,7 +371,7 @@ directed at one feature or corner case each.
        tags
    * - ``d2h_interleave_32_tags``
      - 2
-     - eight rounds of 36 reads of 1 to 12 KiB at random PRP1 dword offsets on 8 to 12 SQs, host
+     - 12 rounds of 36 reads of 1 to 12 KiB at random PRP1 dword offsets on 8 to 12 SQs, host
        reads answered in 5 to 40 cycles, and D2H packets of 1 to 4 beats from a back end that
        keeps at most 32 tags with data under way (and reaches 32). Every command is written in
        exactly as many bursts as the 512-byte host blocks it touches

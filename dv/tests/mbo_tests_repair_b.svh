@@ -293,7 +293,7 @@ class mbo_tests_repair_b extends mbo_tests_ctrl;
   // D2H packets interleaved across exactly 32 tags, every data write counted in bursts
   static task d2h_interleave_32_tags();
     mbo_ref_sq sqs[$];
-    int unsigned rounds = 8;
+    int unsigned rounds = 12;
     int unsigned open_tags = 32;
     int queues = TB_IOQ_PER_FUNC < 12 ? TB_IOQ_PER_FUNC : 12;
     void'($value$plusargs("ROUNDS=%d", rounds));
@@ -341,6 +341,7 @@ class mbo_tests_repair_b extends mbo_tests_ctrl;
     bit [63:0] released;
     bit [63:0] resumed = 0;
     int unsigned waited = 0;
+    void'($value$plusargs("LIMIT=%d", limit));
     start(fns);
     env.mem.latency = 100;
     fn_queues(fns, 4, 32, sqs);
