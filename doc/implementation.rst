@@ -19,13 +19,15 @@ Constraints
 The clock ``clk`` has a period of 1,739 ps. Every input except the clock gets an input delay and
 every output an output delay of at most 30% of the period (521.7 ps, ``-max``), which is the budget
 left to the logic outside the block until the SoC integration supplies real budgets. For hold,
-every input has a minimum delay of 100 ps and every output one of -100 ps (``-min``). A neighbour
-flop sits behind the same balanced clock tree, so it launches and captures one clock insertion
-delay after the ideal edge that the port delays refer to, and 100 ps is just under the least
-insertion delay of the controller's clock tree at BC (108 ps), the smallest tree of the units. The
-two halves of a hold path across a unit boundary then add up, and a port flop whose clock arrives
-later than that must be held by hold buffers. Every input is driven by a ``BUFx2_ASAP7_75t_R``
-cell, and outputs drive 4 fF.
+every input has a minimum delay of 100 ps and every output one of 0 (``-min``). A neighbour flop
+sits behind the same balanced clock tree, so its data leaves one clock insertion delay after the
+ideal edge that the port delays refer to, and 100 ps is just under the least insertion delay of
+the controller's clock tree at BC (108 ps), the smallest tree of the units. A flop behind an input
+whose clock arrives later than that, less its own path, gets hold buffers. The output side needs
+no budget of its own, because the flop that drives it sits behind a tree at least as deep, so the
+input check of the neighbour covers the whole path. Before the clock tree is built the clock is
+ideal, so the hold figures of a synthesis alone say little about the ports. Every input is driven
+by a ``BUFx2_ASAP7_75t_R`` cell, and outputs drive 4 fF.
 
 The unit runs use the same constraints, so the 30% budgets leave 70% of the period on each side of
 a unit boundary. A register-to-register path from one unit to another can therefore take up to

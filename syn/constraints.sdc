@@ -17,14 +17,16 @@ set_input_delay  -max $io_delay -clock $clk_name $data_inputs
 set_output_delay -max $io_delay -clock $clk_name [all_outputs]
 
 # Hold budget
-# A neighbour flop sits behind the same balanced clock tree, so it launches
-# and captures one insertion delay after the ideal edge that the port delays
-# refer to. 100 ps is just under the least insertion delay at BC of the
-# controller's clock tree (108 ps), the smallest tree of the units.
+# A neighbour flop sits behind the same balanced clock tree, so its data
+# leaves one insertion delay after the ideal edge that the port delays refer
+# to. 100 ps is just under the least insertion delay at BC of the controller's
+# clock tree (108 ps), the smallest tree of the units. An output takes no
+# delay, because its own flop is behind a tree at least that deep, so the
+# neighbour's input check covers the path.
 set clk_insertion 100
 
 set_input_delay  -min $clk_insertion -clock $clk_name $data_inputs
-set_output_delay -min [expr {-$clk_insertion}] -clock $clk_name [all_outputs]
+set_output_delay -min 0 -clock $clk_name [all_outputs]
 
 # Drive every input from a small buffer
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
