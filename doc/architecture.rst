@@ -322,7 +322,10 @@ an offered entry whose function begins a disable is counted as handed over at on
 does not wait for the back end or firmware to take it. Both heads and a held list entry can release
 in one cycle as long as they go to different outputs. A command and its read mover release are
 pushed together, and one read mover release enters its queue a cycle, so the H2D data order is the
-release order.
+release order. The release waits for the read mover in a one-entry register slice of its own. A
+command can be handed over and completed while its release still waits there, and because nothing
+waits behind the offered release, the read mover can see that release and hold the close of its
+tag.
 
 A list command takes the lowest free of 32 list slots, registers with the walker under that slot and
 writes its release into the held-entry RAM at the slot (``mbo_cmd_parse_held``), and its queue
@@ -615,8 +618,12 @@ command cut by the walker ends after the beats of the reads that were issued. Th
 cycle of a tag that is not stopped, so the H2D rate is unchanged.
 
 A busy bit per tag is set at release and cleared when the command's ``tlast`` beat is accepted. The
-mover takes one close at a time and answers it only when the tag is not busy and no chunk request of
-the tag is active or in flight, so the completion engine frees the tag after its ``tlast``. A read
+mover takes one close at a time and answers it only when the tag is not busy, no release of the tag
+is offered at its input and no chunk request of the tag is active or in flight, so the completion
+engine frees the tag after its ``tlast``. An early completion can overtake its command's release in
+the parser. Its close then waits for the release and for the flagged ``tlast`` that ends the
+command short, because the stop of the tag is kept until the close is answered and the walker
+has already closed the tag. A read
 error is reported once per command, with an error record and a data error.
 
 Host write mover

@@ -176,6 +176,26 @@ module mbo_rd_mover_sva
       !tag_closed[rd_walk_req.tag])
   else $error("chunk request for tag %0d after its close was answered", rd_walk_req.tag);
 
+  // Answer no close while a release of its tag is still offered
+  // The answer frees the tag, so that release would later move data under a free tag.
+  logic             release_offered_q;
+  logic [TAG_W-1:0] release_offered_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_offered_q     <= 1'b0;
+      release_offered_tag_q <= '0;
+    end else begin
+      release_offered_q     <= parse_rd_release_valid;
+      release_offered_tag_q <= parse_rd_release.tag;
+    end
+  end
+
+  a_close_after_release :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_cpl_close_done_valid |->
+      !(release_offered_q && release_offered_tag_q == rd_cpl_close_done.tag))
+  else $error("close of tag %0d answered while its release was offered", rd_cpl_close_done.tag);
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

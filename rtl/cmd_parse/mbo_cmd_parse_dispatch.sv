@@ -467,9 +467,12 @@ module mbo_cmd_parse_dispatch
       .hand     (mbx_hand)
   );
 
-  mbo_skid #(
+  // Hold one release at a time for the read mover
+  // The read mover sees every release that has left here, so a close that overtakes its
+  // command's release waits for it. A skid would hide a second release behind the offered one.
+  mbo_reg_slice #(
       .WIDTH($bits(mbo_h2d_release_t))
-  ) u_rd_skid (
+  ) u_rd_slice (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (rd_push),

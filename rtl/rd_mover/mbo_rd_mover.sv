@@ -105,6 +105,7 @@ module mbo_rd_mover
   logic                                tlast_taken;
   logic                                close_pending;
   logic             [       TAG_W-1:0] close_tag;
+  logic                                close_release_offered;
   logic                                close_clear;
 
   // Request chunks
@@ -259,7 +260,11 @@ module mbo_rd_mover
   end
 
   // Answer closes
-  assign close_clear = close_pending && req_tag_close_quiet &&
+  // A close can overtake the release of its own command, which the parser offers from a single
+  // register until it is taken. The close then waits for that release and for the cut TLAST
+  // that the stop of the tag makes of it.
+  assign close_release_offered = parse_rd_release_valid && parse_rd_release.tag == close_tag;
+  assign close_clear = close_pending && req_tag_close_quiet && !close_release_offered &&
       (close_tag >= TAG_W'(TAGS) || !tag_busy[close_tag[TAG_INDEX_W-1:0]]);
   assign rd_cpl_close_ready = !close_pending || close_clear;
 

@@ -28,6 +28,8 @@ module tb_mbo_rd_mover
   localparam int WINDOW_LATENCY = 80;
   localparam int DRAIN_COMMANDS = 32;
   localparam int MAX_IN_FLIGHT = 96;
+  localparam int HELD_STALL_CYCLES = 20;
+  localparam int HELD_WAIT_CYCLES = 300;
   localparam int TIMEOUT = 200000;
 
   logic                           clk;
@@ -180,6 +182,7 @@ module tb_mbo_rd_mover
   int              latency_min;
   int              latency_max;
   int              walk_latency_max;
+  int              in_flight_limit;
 
   int              cycle;
   int              errors;
@@ -226,6 +229,10 @@ module tb_mbo_rd_mover
   bit              ar_waiting;
   int              stopped_offers;
   int              cut_offers;
+  int              held_commands;
+  int              held_stall;
+  int              held_tag;
+  int              close_before_release;
 
   // Derive memory contents from the address
   function automatic logic [7:0] memory_byte(input longint unsigned addr);
@@ -751,7 +758,7 @@ module tb_mbo_rd_mover
     // Drive the release
     if (!parse_rd_release_valid && release_queue.size() != 0 && chance(
             release_percent
-        ) && stream_order.size() < MAX_IN_FLIGHT) begin
+        ) && stream_order.size() < in_flight_limit) begin
       int unsigned tag;
       tag                     = release_queue[0];
       parse_rd_release_valid  = 1'b1;
@@ -847,7 +854,7 @@ module tb_mbo_rd_mover
     if (release_take) begin
       int unsigned tag;
       tag = release_queue.pop_front();
-      walk_valid[tag] = 1'b1;
+      walk_valid[tag] = cmd_stop_cycle[tag] < 0 && !close_expected[tag];
       walk_cursor[tag] = 0;
       commands_released++;
       if (cmd_length[tag] != 0) stream_order.push_back(tag);
@@ -985,6 +992,7 @@ module tb_mbo_rd_mover
       close_deadline[tag] = cycle + 200;
       close_wait.push_back(tag);
       walk_valid[tag] = 1'b0;
+      foreach (release_queue[i]) if (release_queue[i] == tag) close_before_release++;
       if (cmd_length[tag] != 0 && !cmd_tlast_seen[tag]) begin
         if (!cmd_requested[tag]) close_while_queued++;
         else if (cmd_beat[tag] == 0) close_while_reading++;
@@ -1042,6 +1050,7 @@ module tb_mbo_rd_mover
     cpl_rd_derr_ready      = 1'b0;
     err_rd_ready           = 1'b0;
     last_r_id              = -1;
+    in_flight_limit        = MAX_IN_FLIGHT;
     ar_offer_cycle         = 0;
     ar_waiting             = 1'b0;
     repeat (5) @(posedge clk);
@@ -1155,6 +1164,55 @@ module tb_mbo_rd_mover
     end
     $display("tb_mbo_rd_mover: drain stop phase done, %0d stops landed with reads out, %0d errors",
              stop_reads_out - drain_stop_before, errors);
+
+    // Stop and close a command whose release is still offered to a full mover
+    // The stream is held until the release queue backs up, so the close reaches the mover ahead
+    // of the release it must wait for.
+    $display("tb_mbo_rd_mover: held release phase, stream held until the release queue is full");
+    release_percent    = 100;
+    walk_ready_percent = 100;
+    ar_ready_percent   = 100;
+    r_percent          = 100;
+    tready_percent     = 0;
+    latency_min        = 10;
+    latency_max        = 40;
+    walk_latency_max   = 2;
+    in_flight_limit    = TAGS;
+    held_commands      = 0;
+    held_stall         = 0;
+    while (held_stall < HELD_STALL_CYCLES) begin
+      if (release_queue.size() == 0) begin
+        int unsigned tag;
+        if (held_commands == IO_POOL - 8) begin
+          $display("ERROR release queue still open after %0d held commands", held_commands);
+          errors++;
+          $fatal(1, "FAIL tb_mbo_rd_mover: release queue never filled");
+        end
+        do tag = pick(IO_POOL); while (tag_in_use[tag]);
+        fixed_command(tag, 32 * (1 + pick(4)), 0, 1'b0);
+        held_commands++;
+      end
+      step();
+      held_stall = (parse_rd_release_valid && !rd_parse_release_ready) ? held_stall + 1 : 0;
+    end
+    held_tag = int'(release_queue[0]);
+    cmd_stop_early[held_tag] = 1'b1;
+    stop_commands++;
+    stop_queue.push_back(held_tag);
+    stop_due.push_back(cycle + 1);
+    $display("tb_mbo_rd_mover: release of tag %0d held after %0d commands, stop and close sent",
+             held_tag, held_commands);
+    repeat (HELD_WAIT_CYCLES) step();
+    tready_percent = 100;
+    run_until_idle(RANDOM_COMMANDS + 3 + SPLIT_COMMANDS + SPEED_COMMANDS + WINDOW_COMMANDS +
+                   DRAIN_COMMANDS + held_commands);
+    in_flight_limit = MAX_IN_FLIGHT;
+    if (close_before_release != 1 || cmd_beat[held_tag] != 1) begin
+      $display("ERROR held release of tag %0d: %0d closes ahead of a release, %0d beats", held_tag,
+               close_before_release, cmd_beat[held_tag]);
+      errors++;
+    end
+    $display("tb_mbo_rd_mover: held release phase done, %0d errors", errors);
 
     $display("tb_mbo_rd_mover: %0d commands, %0d beats checked, %0d interleaved R beats",
              commands_done, beats_checked, interleaved_beats);
