@@ -84,9 +84,26 @@ module mbo_sq_arb_sva
         admin_promised_now[f] <= parse_all_admin_free[f])
     else $error("more admin tags promised than free");
 
+    // A lowered limit can leave the count above it, so the limit is checked at the I/O grants.
+    // The grant is picked from the first level of the cycle before, so in the first cycle of a
+    // new limit it may still be made against the old one.
+    logic [10:0] fn_limit_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fn_limit_q <= '0;
+      end else begin
+        fn_limit_q <= fn_limit[f];
+      end
+    end
+
     a_outstanding :
-    assert property (@(posedge clk) disable iff (!rst_n) fn_outstanding[f] <= fn_limit[f])
-    else $error("function %0d outstanding above its limit", f);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        grant && win_fn == FN_W'(f) && win_gq != GQ_W'(f * QUEUES_PER_FUNC) |->
+        fn_outstanding[f] < fn_limit[f]
+        || (fn_limit[f] != fn_limit_q && fn_outstanding[f] < fn_limit_q))
+    else $error("function %0d granted an I/O SQ at %0d outstanding, limit %0d", f,
+                fn_outstanding[f], fn_limit[f]);
 
     // The count is cleared while the function is disabling, so only then may it go below zero.
     // The flag is registered, so it is checked against the state of the cycle before.

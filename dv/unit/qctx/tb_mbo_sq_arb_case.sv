@@ -838,6 +838,50 @@ module tb_mbo_sq_arb_case
              LIMIT);
   endtask
 
+  // Lower the limit of a function far below the commands it has outstanding
+  task automatic run_function_limit_lowered();
+    localparam int LIMITED = 5;
+    localparam int HELD = 40;
+    int lowered;
+    int grants_before;
+    lowered = 2 + int'($urandom_range(8));
+    $display("tb_mbo_sq_arb: %s limit of function %0d lowered from %0d outstanding to %0d", NAME,
+             LIMITED, HELD, lowered);
+    set_fn_arb(LIMITED, HELD, 0);
+    hold_tags[LIMITED] = 1;
+    refill = 1;
+    for (int q = 0; q < NUM_QUEUES; q++) if (!is_admin(q)) entries[q] = 16;
+    repeat (3000) @(negedge clk);
+    if (outstanding[LIMITED] != HELD) begin
+      fail($sformatf("function %0d stopped at %0d outstanding", LIMITED, outstanding[LIMITED]));
+    end
+
+    // Expect no I/O grant while the count is above the new limit
+    set_fn_arb(LIMITED, lowered, 0);
+    grants_before = fn_grants[LIMITED];
+    repeat (1000) @(negedge clk);
+    if (fn_grants[LIMITED] != grants_before) fail("function above its lowered limit was granted");
+
+    // Free the held tags and expect the function to fill to the new limit only
+    while (held[LIMITED].size() > 0) begin
+      tag_free_due.push_back(held[LIMITED].pop_front());
+      tag_free_time.push_back(cycle);
+    end
+    repeat (2000) @(negedge clk);
+    if (outstanding[LIMITED] != lowered) begin
+      fail($sformatf("function %0d at %0d outstanding after its frees, limit %0d", LIMITED,
+                     outstanding[LIMITED], lowered));
+    end
+    hold_tags[LIMITED] = 0;
+    while (held[LIMITED].size() > 0) begin
+      tag_free_due.push_back(held[LIMITED].pop_front());
+      tag_free_time.push_back(cycle);
+    end
+    drain();
+    set_fn_arb(LIMITED, IO_TAGS, 0);
+    $display("tb_mbo_sq_arb: %s function %0d kept below its lowered limit", NAME, LIMITED);
+  endtask
+
   // Free tags of an ended enable while the next enable of the function sits at its limit
   task automatic run_function_reenable();
     localparam int LIMITED = 5;
@@ -1260,6 +1304,7 @@ module tb_mbo_sq_arb_case
       run_function_shares(1);
       run_function_admin();
       run_function_limit();
+      run_function_limit_lowered();
       run_function_reenable();
     end
     run_function_reset();
