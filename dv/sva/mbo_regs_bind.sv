@@ -48,6 +48,8 @@ bind mbo_regs_db mbo_regs_db_sva #(
     .update_entry_s4  (update_entry_s4),
     .pending          (pending),
     .exists           (exists),
+    .qinfo_valid      (qinfo_valid),
+    .qinfo_entry      (qinfo_entry),
     .drain_valid_s2   (drain_valid_s2),
     .drain_entry_s2   (drain_entry_s2),
     .commit_push_s3   (commit_push_s3),

@@ -15,6 +15,8 @@ module mbo_regs_db_sva
     input logic [ENTRY_W-1:0] update_entry_s4,
     input logic [ENTRIES-1:0] pending,
     input logic [ENTRIES-1:0] exists,
+    input logic               qinfo_valid,
+    input logic [ENTRY_W-1:0] qinfo_entry,
     input logic               drain_valid_s2,
     input logic [ENTRY_W-1:0] drain_entry_s2,
     input logic               commit_push_s3,
@@ -42,8 +44,27 @@ module mbo_regs_db_sva
   else $error("pending entry of a queue that does not exist");
 
   // The drain reads only pending entries
+  // A delete in the cycle the drain picks its entry clears the pending bit under the drain, so
+  // that entry counts if it was pending and wiped in the cycle before.
+  logic [ENTRIES-1:0] pending_q;
+  logic               wipe_valid_q;
+  logic [ENTRY_W-1:0] wipe_entry_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q    <= '0;
+      wipe_valid_q <= 1'b0;
+      wipe_entry_q <= '0;
+    end else begin
+      pending_q    <= pending;
+      wipe_valid_q <= qinfo_valid;
+      wipe_entry_q <= qinfo_entry;
+    end
+  end
+
   a_drain_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) drain_valid_s2 |-> pending[drain_entry_s2])
+  assert property (@(posedge clk) disable iff (!rst_n) drain_valid_s2 |-> pending[drain_entry_s2]
+      || (pending_q[drain_entry_s2] && wipe_valid_q && wipe_entry_q == drain_entry_s2))
   else $error("drain of entry %0d that is not pending", drain_entry_s2);
 
   a_drain_distinct :

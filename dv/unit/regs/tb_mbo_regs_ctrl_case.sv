@@ -54,6 +54,9 @@ module tb_mbo_regs_ctrl_case
   localparam int DROP_WRITES = 12;
   localparam int EVENT_ROUNDS = 4;
   localparam int QINFO_SWEEP = 40;
+  localparam int DELETE_SWEEP_FIRST = -4;
+  localparam int DELETE_SWEEP_LAST = 16;
+  localparam int DELETE_SWEEP_PASSES = 8;
 
   // CSTS values
   localparam logic [31:0] CSTS_RDY = 32'h1;
@@ -153,6 +156,7 @@ module tb_mbo_regs_ctrl_case
   mbo_bar_req_t                         bar_write_log   [$];
   logic           [           1:0]      b_log           [$];
   int                                   race_hits;
+  int                                   wiped_drains;
   int                                   flr_done_log    [$];
   int                                   regs_drops;
   logic           [      FN_W-1:0]      bar_fn;
@@ -373,6 +377,10 @@ module tb_mbo_regs_ctrl_case
           && (dut_regs.u_doorbell.u_db.update_entry_s4 ==
               dut_regs.u_doorbell.u_db.drain_entry_s2)) begin
         race_hits <= race_hits + 1;
+      end
+      if (dut_regs.u_doorbell.u_db.drain_valid_s2 && !dut_regs.u_doorbell.u_db.pending[
+          dut_regs.u_doorbell.u_db.drain_entry_s2]) begin
+        wiped_drains <= wiped_drains + 1;
       end
     end
   end
@@ -794,6 +802,7 @@ module tb_mbo_regs_ctrl_case
     errors         = 0;
     cycle          = 0;
     race_hits      = 0;
+    wiped_drains   = 0;
     commit_hold    = 1'b0;
     rst_n          = 1'b0;
     s_axil_awvalid = 1'b0;
@@ -1433,6 +1442,55 @@ module tb_mbo_regs_ctrl_case
       expect_commits(expected);
     end
     op_log.delete();
+
+    // Sweep an unchanged tail doorbell across the delete of an empty SQ
+    // At one spacing the delete clears the entry in the cycle its drain is picked. Either the
+    // doorbell is dropped with ERR_DB_DELETED, or it was taken before the delete and at most
+    // commits the unchanged tail. The bus timing is random, so the sweep is repeated until that
+    // spacing is met.
+    $display("[%0d] unchanged tail doorbells across the delete of an empty SQ", cycle);
+    for (int pass = 0; pass < DELETE_SWEEP_PASSES && wiped_drains == 0; pass++) begin
+      for (int spacing = DELETE_SWEEP_FIRST; spacing <= DELETE_SWEEP_LAST; spacing++) begin
+        int deleted_records;
+        create_io_pair(0);
+        idle(10);
+        commit_log.delete();
+        regs_rec_log.delete();
+        fork
+          begin
+            if (spacing < 0) idle(-spacing);
+            fwc_call(FWC_DELETE_SQ, 1, 64'h0, 0, 0, 8'h00, 0, FWS_OK, data);
+          end
+          begin
+            if (spacing > 0) idle(spacing);
+            bar_write(sq_doorbell(1), 32'd0, 4'hF, RESP_OKAY);
+          end
+        join
+        idle(20);
+        deleted_records = 0;
+        foreach (regs_rec_log[i]) begin
+          check(regs_rec_log[i].code == ERR_DB_DELETED && regs_rec_log[i].qid == QID_W'(1),
+                $sformatf("spacing %0d: record code 0x%02h qid %0d", spacing, regs_rec_log[i].code,
+                          regs_rec_log[i].qid));
+          deleted_records++;
+        end
+        foreach (commit_log[i]) begin
+          check(commit_log[i] == db_commit(0, 1, 0), $sformatf(
+                "spacing %0d: commit cq %0d gq %0d value %0d", spacing, commit_log[i].is_cq,
+                commit_log[i].gq, commit_log[i].value));
+        end
+        check(deleted_records + commit_log.size() <= 1, $sformatf(
+              "spacing %0d: %0d records and %0d commits for one doorbell", spacing, deleted_records,
+              commit_log.size()));
+        commit_log.delete();
+        regs_rec_log.delete();
+        fwc_call(FWC_DELETE_CQ, 1, 64'h0, 0, 0, 8'h00, 0, FWS_OK, data);
+        idle(10);
+        op_log.delete();
+      end
+    end
+    $display("[%0d] %0d drains met a delete of their entry", cycle, wiped_drains);
+    check(wiped_drains > 0, "no delete cleared an entry whose drain was picked");
 
     bar_fn = '0;
     idle(10);
