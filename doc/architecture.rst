@@ -230,7 +230,10 @@ itself, and entries fetched before the disable can still reach the parser after 
 tag that was still out at the disable carries the stale mark until it is freed, so its free never
 comes off the count of a later enable. The bound checker asserts that the count never goes below
 zero outside a disable (``a_outstanding_underflow``) and never below the entries still to be parsed
-(``a_outstanding_entries``).
+(``a_outstanding_entries``). A limit lowered below the count is legal, so the count may stay above
+the limit until commands end, and the checker instead asserts that no I/O grant of the function is
+made while its count is at or above the limit (``a_outstanding``). A grant in the first cycle of a
+new limit was picked in the cycle before, so it is checked against the old limit.
 
 The function state (``ready``, ``quiesce``, ``disabling`` and ``resetting``) enters the pick only at
 the first level, which keeps the state input out of the function pick. The second level still
