@@ -1452,10 +1452,12 @@ module tb_mbo_regs_ctrl_case
     for (int pass = 0; pass < DELETE_SWEEP_PASSES && wiped_drains == 0; pass++) begin
       for (int spacing = DELETE_SWEEP_FIRST; spacing <= DELETE_SWEEP_LAST; spacing++) begin
         int deleted_records;
+        int wiped_before;
         create_io_pair(0);
         idle(10);
         commit_log.delete();
         regs_rec_log.delete();
+        wiped_before = wiped_drains;
         fork
           begin
             if (spacing < 0) idle(-spacing);
@@ -1478,6 +1480,10 @@ module tb_mbo_regs_ctrl_case
           check(commit_log[i] == db_commit(0, 1, 0), $sformatf(
                 "spacing %0d: commit cq %0d gq %0d value %0d", spacing, commit_log[i].is_cq,
                 commit_log[i].gq, commit_log[i].value));
+        end
+        if (wiped_drains != wiped_before) begin
+          $display("[%0d] spacing %0d: drain met the delete, %0d records and %0d commits", cycle,
+                   spacing, deleted_records, commit_log.size());
         end
         check(deleted_records + commit_log.size() <= 1, $sformatf(
               "spacing %0d: %0d records and %0d commits for one doorbell", spacing, deleted_records,
