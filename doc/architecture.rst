@@ -325,10 +325,11 @@ an offered entry whose function begins a disable is counted as handed over at on
 does not wait for the back end or firmware to take it. Both heads and a held list entry can release
 in one cycle as long as they go to different outputs. A command and its read mover release are
 pushed together, and one read mover release enters its queue a cycle, so the H2D data order is the
-release order. The release waits for the read mover in a one-entry register slice of its own. A
-command can be handed over and completed while its release still waits there, and because nothing
-waits behind the offered release, the read mover can see that release and hold the close of its
-tag.
+release order. The release waits for the read mover in a single register that takes a new release
+when it is empty or when the read mover takes the one it holds, so releases still enter at one a
+cycle. A command can be handed over and completed while its release still waits there, and because
+nothing waits behind the offered release, the read mover can see that release and hold the close of
+its tag.
 
 A list command takes the lowest free of 32 list slots, registers with the walker under that slot and
 writes its release into the held-entry RAM at the slot (``mbo_cmd_parse_held``), and its queue

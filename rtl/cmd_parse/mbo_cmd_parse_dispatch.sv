@@ -469,19 +469,23 @@ module mbo_cmd_parse_dispatch
 
   // Hold one release at a time for the read mover
   // The read mover sees every release that has left here, so a close that overtakes its
-  // command's release waits for it. A skid would hide a second release behind the offered one.
-  mbo_reg_slice #(
-      .WIDTH($bits(mbo_h2d_release_t))
-  ) u_rd_slice (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (rd_push),
-      .in_ready (rd_in_ready),
-      .in_data  (rd_in),
-      .out_valid(parse_rd_release_valid),
-      .out_ready(rd_parse_release_ready),
-      .out_data (parse_rd_release)
-  );
+  // command's release waits for it. A skid would hide a second release behind the offered one,
+  // so the register takes the read mover's ready instead, which comes from its queue count.
+  assign rd_in_ready = !parse_rd_release_valid || rd_parse_release_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parse_rd_release_valid <= 1'b0;
+    end else if (rd_in_ready) begin
+      parse_rd_release_valid <= rd_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_push) begin
+      parse_rd_release <= rd_in;
+    end
+  end
 
   // Tags closed at the heads and by the walker
   assign free_pick_admin = free_request[DISP_ADMIN] && (!free_request[DISP_IO] || free_admin_turn);
