@@ -16,6 +16,8 @@ bind mbo_sq_fetch mbo_sq_fetch_sva u_mbo_sq_fetch_sva (
     .hport_fetch_r          (hport_fetch_r),
     .fetch_parse_sqe_valid  (fetch_parse_sqe_valid),
     .parse_fetch_sqe_ready  (parse_fetch_sqe_ready),
+    .parse_fetch_io_ready   (parse_fetch_io_ready),
+    .parse_fetch_admin_ready(parse_fetch_admin_ready),
     .fetch_parse_sqe        (fetch_parse_sqe),
     .fetch_err_valid        (fetch_err_valid),
     .err_fetch_ready        (err_fetch_ready),
@@ -39,5 +41,5 @@ bind mbo_sq_fetch mbo_sq_fetch_sva u_mbo_sq_fetch_sva (
     .early_retire           (early_retire),
     .early_slot             (early_slot),
     .out_last_pop           (out_last_pop),
-    .out_slot               (out_head.slot)
+    .out_slot               (offer_head.slot)
 );

@@ -20,14 +20,16 @@ module mbo_sq_fetch_sva
     input mbo_r_t                                  hport_fetch_r,
     input logic                                    fetch_parse_sqe_valid,
     input logic                                    parse_fetch_sqe_ready,
+    input logic                                    parse_fetch_io_ready,
+    input logic                                    parse_fetch_admin_ready,
     input mbo_sqe_t                                fetch_parse_sqe,
     input logic                                    fetch_err_valid,
     input logic                                    err_fetch_ready,
     input mbo_err_rec_t                            fetch_err_record,
     input logic                                    claim_alloc,
     input logic                                    ar_fifo_in_ready,
-    input logic                                    out_push,
-    input logic                                    out_in_ready,
+    input logic          [                    1:0] out_push,
+    input logic          [                    1:0] out_in_ready,
     input logic                                    fill_valid_s1,
     input logic                                    fill_last_s1,
     input logic          [                    3:0] fill_beat_s1,
@@ -245,8 +247,20 @@ module mbo_sq_fetch_sva
   else $error("slot %0d freed before its retire", out_slot);
 
   a_out_room :
-  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_in_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) (out_push & ~out_in_ready) == '0)
   else $error("entry queue overflow");
+
+  // Offers only to a class with room, and always taken
+  a_offer_class_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_parse_sqe_valid |-> ((fetch_parse_sqe.qid == '0) ? parse_fetch_admin_ready
+        : parse_fetch_io_ready))
+  else $error("entry of qid %0d offered while its class is full", fetch_parse_sqe.qid);
+
+  a_offer_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_parse_sqe_valid |-> parse_fetch_sqe_ready)
+  else $error("entry offered to the parser but not taken");
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -16,6 +16,8 @@ module mbo_cmd_parse
     // Fetched entries
     input  logic     fetch_parse_sqe_valid,
     output logic     parse_fetch_sqe_ready,
+    output logic     parse_fetch_io_ready,
+    output logic     parse_fetch_admin_ready,
     input  mbo_sqe_t fetch_parse_sqe,
 
     // Queue, function and register state
@@ -242,10 +244,12 @@ module mbo_cmd_parse
   );
 
   // Accept an entry with room reserved in the queue of its class
+  // The room of each class is also given to the fetcher, which offers an entry only to a class
+  // with room, so a full class never holds entries of the other behind it.
   assign accept_admin = fetch_parse_sqe.qid == '0;
-  assign parse_fetch_sqe_ready = accept_admin
-      ? (admin_credit_used < ADMIN_CREDIT_W'(ADMIN_DEPTH))
-      : (io_credit_used < IO_CREDIT_W'(IO_DEPTH));
+  assign parse_fetch_io_ready = io_credit_used < IO_CREDIT_W'(IO_DEPTH);
+  assign parse_fetch_admin_ready = admin_credit_used < ADMIN_CREDIT_W'(ADMIN_DEPTH);
+  assign parse_fetch_sqe_ready = accept_admin ? parse_fetch_admin_ready : parse_fetch_io_ready;
   assign accept = fetch_parse_sqe_valid && parse_fetch_sqe_ready;
   assign failed_s5 = valid_s5 && stage_s5.entry.failed;
 

@@ -33,6 +33,8 @@ module mbo_sq_fetch
     // Entries to the parser
     output logic     fetch_parse_sqe_valid,
     input  logic     parse_fetch_sqe_ready,
+    input  logic     parse_fetch_io_ready,
+    input  logic     parse_fetch_admin_ready,
     output mbo_sqe_t fetch_parse_sqe,
 
     // Error records
@@ -56,6 +58,9 @@ module mbo_sq_fetch
   localparam int RETIRE_DEPTH = 2;
   localparam int ERR_DEPTH = 2;
   localparam int FREE_PENDING_W = $clog2(FETCH_SLOTS + 1) + 1;
+  localparam int CLASS_IO = 0;
+  localparam int CLASS_ADMIN = 1;
+  localparam int CLASSES = 2;
 
   typedef struct packed {
     logic [GQ_W-1:0]    gq;
@@ -64,6 +69,7 @@ module mbo_sq_fetch
     logic [QPTR_W-1:0]  index;
     logic [CLAIM_W-1:0] count;
     logic [EPOCH_W-1:0] epoch;
+    logic               admin;
   } slot_meta_t;
 
   typedef struct packed {
@@ -83,6 +89,7 @@ module mbo_sq_fetch
     logic              last;
     logic              drop;
     logic              failed;
+    logic              admin;
   } drain_read_t;
 
   // Slot bookkeeping
@@ -92,8 +99,10 @@ module mbo_sq_fetch
   logic         [           FETCH_SLOTS-1:0] slot_arrived;
   logic         [           FETCH_SLOTS-1:0] slot_returned;
   logic         [           FETCH_SLOTS-1:0] slot_unretired;
+  logic         [           FETCH_SLOTS-1:0] slot_done;
   logic         [                SLOT_W-1:0] alloc_slot;
-  logic         [                SLOT_W-1:0] head_slot;
+  logic         [                SLOT_W-1:0] free_slot;
+  logic                                      free_advance;
 
   // Claim intake
   logic                                      claim_alloc;
@@ -101,6 +110,7 @@ module mbo_sq_fetch
   mbo_ax_t                                   claim_ar;
   logic                                      claim_fn_live;
   logic         [               EPOCH_W-1:0] claim_epoch;
+  logic                                      claim_admin;
 
   // Disable starts
   logic         [             MAX_FUNCS-1:0] disabling_prev;
@@ -116,13 +126,21 @@ module mbo_sq_fetch
   logic         [                BEAT_W-1:0] rx_beat          [ID_FETCH_NUM];
 
   // Drain path
+  logic         [     CLASSES-1:0][ SLOT_W-1:0] class_head_slot;
+  logic         [     CLASSES-1:0]              class_pending;
+  logic         [     CLASSES-1:0][ENTRY_W-1:0] class_entry;
+  logic         [     CLASSES-1:0]              class_credit;
+  logic         [     CLASSES-1:0]              class_drain_ready;
+  logic         [     CLASSES-1:0][OUT_COUNT_W-1:0] class_in_flight;
+  logic                                      drain_class;
+  logic                                      drain_turn;
+  logic                                      drain_pick;
+  logic         [                SLOT_W-1:0] head_slot;
   logic         [               ENTRY_W-1:0] drain_entry;
   logic                                      drain_half;
-  logic                                      drain_credit;
   logic                                      drain_read;
   logic                                      drain_last_entry;
   logic                                      drain_slot_done;
-  logic         [           OUT_COUNT_W-1:0] drain_in_flight;
   logic                                      drain_read_s1;
   drain_read_t                               drain_info_s1;
   logic         [               HDATA_W-1:0] drain_low_s2;
@@ -135,15 +153,19 @@ module mbo_sq_fetch
   logic         [               HDATA_W-1:0] buffer_rdata_s1;
 
   // Output queues
-  logic                                      out_push;
+  logic         [     CLASSES-1:0]              out_push;
   out_entry_t                                out_in;
-  logic                                      out_valid;
+  logic         [     CLASSES-1:0]              out_valid;
+  logic         [     CLASSES-1:0]              out_pop_class;
+  out_entry_t   [     CLASSES-1:0]              out_head;
+  logic         [     CLASSES-1:0][OUT_COUNT_W-1:0] out_count;
+  logic         [     CLASSES-1:0]              class_ready;
+  logic         [     CLASSES-1:0]              class_side_room;
+  logic         [     CLASSES-1:0]              class_offer;
+  logic                                      offer_turn;
+  logic                                      offer_pick;
+  out_entry_t                                offer_head;
   logic                                      out_pop;
-  out_entry_t                                out_head;
-  logic         [           OUT_COUNT_W-1:0] out_count;
-  out_entry_t                                out_mem          [   OUT_DEPTH];
-  logic         [             OUT_PTR_W-1:0] out_write_ptr;
-  logic         [             OUT_PTR_W-1:0] out_read_ptr;
   logic                                      out_first_pop;
   logic                                      out_last_pop;
   logic                                      first_retire;
@@ -156,13 +178,14 @@ module mbo_sq_fetch
   logic                                      retire_in_ready;
   mbo_err_rec_t                              err_in;
   logic                                      err_in_ready;
-  logic                                      out_side_room;
 
   // Queue levels seen only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                      ar_fifo_in_ready;
   logic         [ $clog2(FETCH_SLOTS+1)-1:0] ar_fifo_count;
-  logic                                      out_in_ready;
+  logic         [     CLASSES-1:0][$clog2(FETCH_SLOTS+1)-1:0] class_list_count;
+  logic         [     CLASSES-1:0]              class_list_in_ready;
+  logic         [     CLASSES-1:0]              out_in_ready;
   logic         [   $clog2(ERR_DEPTH+1)-1:0] err_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic         [$clog2(RETIRE_DEPTH+1)-1:0] retire_count;
@@ -174,6 +197,7 @@ module mbo_sq_fetch
   assign claim_fn_live  = ctrl_all_fn_state[qctx_fetch_claim.fn].ready
       && !ctrl_all_fn_state[qctx_fetch_claim.fn].disabling;
   assign claim_epoch = ctrl_all_fn_state[qctx_fetch_claim.fn].epoch;
+  assign claim_admin = qctx_fetch_claim.qid == '0;
 
   // Register the disable starts
   // Held slots and queued entries are marked from this registered pulse. An entry that slips
@@ -206,7 +230,8 @@ module mbo_sq_fetch
           qid: qctx_fetch_claim.qid,
           index: qctx_fetch_claim.index,
           count: qctx_fetch_claim.count,
-          epoch: claim_epoch
+          epoch: claim_epoch,
+          admin: claim_admin
       };
     end
   end
@@ -295,7 +320,7 @@ module mbo_sq_fetch
         slot_unretired[alloc_slot] <= 1'b1;
       end
       if (first_retire) begin
-        slot_unretired[out_head.slot] <= 1'b0;
+        slot_unretired[offer_head.slot] <= 1'b0;
       end
       if (early_retire) begin
         slot_unretired[early_slot] <= 1'b0;
@@ -313,25 +338,66 @@ module mbo_sq_fetch
     end
   end
 
-  // Read the head slot when no fill needs the port
+  // Keep the claim order of each class
+  // Each class drains its own slots in claim order, so a class whose parser queue is full
+  // leaves the buffer port to the other.
+  for (genvar c = 0; c < CLASSES; c++) begin : g_class_list
+    mbo_fifo #(
+        .WIDTH(SLOT_W),
+        .DEPTH(FETCH_SLOTS)
+    ) u_list (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (claim_alloc && (claim_admin == (c == CLASS_ADMIN))),
+        .in_ready (class_list_in_ready[c]),
+        .in_data  (alloc_slot),
+        .out_valid(class_pending[c]),
+        .out_ready(drain_slot_done && (drain_pick == (c == CLASS_ADMIN))),
+        .out_data (class_head_slot[c]),
+        .count    (class_list_count[c])
+    );
+
+    assign class_credit[c] = (out_count[c] + class_in_flight[c]) < OUT_COUNT_W'(OUT_DEPTH);
+    assign class_drain_ready[c] = class_pending[c] && slot_arrived[class_head_slot[c]]
+        && class_credit[c];
+  end
+
+  // Read the head slot of a class when no fill needs the port
+  // The second half of an entry always follows its first, and the classes take turns at the
+  // first halves.
+  always_comb begin
+    if (drain_half) begin
+      drain_pick = drain_class;
+    end else if (class_drain_ready[drain_turn]) begin
+      drain_pick = drain_turn;
+    end else begin
+      drain_pick = !drain_turn;
+    end
+  end
+
+  assign head_slot        = class_head_slot[drain_pick];
+  assign drain_entry      = class_entry[drain_pick];
   assign head_meta        = slot_meta[head_slot];
-  assign drain_credit     = (out_count + drain_in_flight) < OUT_COUNT_W'(OUT_DEPTH);
-  assign drain_read       = slot_arrived[head_slot] && !r_valid_s1 && (drain_half || drain_credit);
+  assign drain_read       = !r_valid_s1 && (drain_half || (|class_drain_ready));
   assign drain_last_entry = drain_entry == ENTRY_W'(head_meta.count - 1'b1);
   assign drain_slot_done  = drain_read && drain_half && drain_last_entry;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_slot   <= '0;
-      drain_entry <= '0;
       drain_half  <= 1'b0;
+      drain_class <= 1'b0;
+      drain_turn  <= 1'b0;
+      class_entry <= '0;
     end else if (drain_read) begin
       drain_half <= !drain_half;
+      if (!drain_half) begin
+        drain_class <= drain_pick;
+        drain_turn  <= !drain_pick;
+      end
       if (drain_slot_done) begin
-        head_slot   <= head_slot + 1'b1;
-        drain_entry <= '0;
+        class_entry[drain_pick] <= '0;
       end else if (drain_half) begin
-        drain_entry <= drain_entry + 1'b1;
+        class_entry[drain_pick] <= drain_entry + 1'b1;
       end
     end
   end
@@ -339,9 +405,16 @@ module mbo_sq_fetch
   // Count entries between their first read and the push
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drain_in_flight <= '0;
-    end else if ((drain_read && !drain_half) != out_push) begin
-      drain_in_flight <= out_push ? drain_in_flight - 1'b1 : drain_in_flight + 1'b1;
+      class_in_flight <= '0;
+    end else begin
+      for (int c = 0; c < CLASSES; c++) begin
+        logic start;
+        start = drain_read && !drain_half && (drain_pick == (c == CLASS_ADMIN));
+        if (start != out_push[c]) begin
+          class_in_flight[c] <= out_push[c] ? class_in_flight[c] - 1'b1
+                                            : class_in_flight[c] + 1'b1;
+        end
+      end
     end
   end
 
@@ -381,7 +454,8 @@ module mbo_sq_fetch
           first: drain_entry == '0,
           last: drain_last_entry,
           drop: slot_dropped[head_slot] || disable_start[head_meta.fn],
-          failed: slot_failed[head_slot]
+          failed: slot_failed[head_slot],
+          admin: head_meta.admin
       };
     end
   end
@@ -392,7 +466,8 @@ module mbo_sq_fetch
     end
   end
 
-  assign out_push = drain_read_s1 && drain_info_s1.half;
+  assign out_push[CLASS_IO] = drain_read_s1 && drain_info_s1.half && !drain_info_s1.admin;
+  assign out_push[CLASS_ADMIN] = drain_read_s1 && drain_info_s1.half && drain_info_s1.admin;
 
   always_comb begin
     out_in            = '0;
@@ -410,56 +485,80 @@ module mbo_sq_fetch
     out_in.index      = drain_info_s1.meta.index;
   end
 
-  // Queue entries for the parser
-  // The queue is kept in flops rather than a FIFO so that a disable start can mark the
-  // entries already in it. The entry on offer keeps its payload until the parser takes it,
-  // and the parser finds that one stale by its epoch.
-  assign out_in_ready = out_count != OUT_COUNT_W'(OUT_DEPTH);
-  assign out_valid    = out_count != '0;
-  assign out_head     = out_mem[out_read_ptr];
+  // Queue entries of each class for the parser
+  // The queues are kept in flops rather than FIFOs so that a disable start can mark the
+  // entries already in them.
+  for (genvar c = 0; c < CLASSES; c++) begin : g_out
+    out_entry_t                 memory       [OUT_DEPTH];
+    logic       [OUT_PTR_W-1:0] write_pointer;
+    logic       [OUT_PTR_W-1:0] read_pointer;
+
+    assign out_in_ready[c] = out_count[c] != OUT_COUNT_W'(OUT_DEPTH);
+    assign out_valid[c]    = out_count[c] != '0;
+    assign out_head[c]     = memory[read_pointer];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        out_count[c]  <= '0;
+        write_pointer <= '0;
+        read_pointer  <= '0;
+      end else begin
+        if (out_push[c] != out_pop_class[c]) begin
+          out_count[c] <= out_pop_class[c] ? out_count[c] - 1'b1 : out_count[c] + 1'b1;
+        end
+        if (out_push[c]) begin
+          write_pointer <= write_pointer + 1'b1;
+        end
+        if (out_pop_class[c]) begin
+          read_pointer <= read_pointer + 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int i = 0; i < OUT_DEPTH; i++) begin
+        if (out_push[c] && (write_pointer == OUT_PTR_W'(i))) begin
+          memory[i] <= out_in;
+        end else if (disable_start[memory[i].sqe.fn]) begin
+          memory[i].sqe.drop <= 1'b1;
+        end
+      end
+    end
+
+    // Offer the head while the parser queue of the class has room
+    // The first entry of a slot also waits until its retire and record have room. The retire
+    // leaves before any entry of the slot reaches the parser, so every later head read of that
+    // SQ, which has lower priority in the context pipeline, sees the slot consumed. A CQE then
+    // always reports a head past its own entry.
+    assign class_side_room[c] = retire_in_ready && (err_in_ready || !out_head[c].sqe.failed);
+    assign class_offer[c] = out_valid[c] && class_ready[c]
+        && (!out_head[c].first || class_side_room[c]);
+    assign out_pop_class[c] = out_pop && (offer_pick == (c == CLASS_ADMIN));
+  end
+
+  // Hand one class over a cycle, in turns
+  // An entry is offered only while the parser can take it, so an offer never waits and a full
+  // class never holds the other.
+  assign class_ready[CLASS_IO]    = parse_fetch_io_ready;
+  assign class_ready[CLASS_ADMIN] = parse_fetch_admin_ready;
+  assign offer_pick = class_offer[offer_turn] ? offer_turn : !offer_turn;
+  assign offer_head = out_head[offer_pick];
+  assign fetch_parse_sqe_valid = |class_offer;
+  assign fetch_parse_sqe = offer_head.sqe;
+  assign out_pop = fetch_parse_sqe_valid && parse_fetch_sqe_ready;
+  assign out_first_pop = out_pop && offer_head.first;
+  assign out_last_pop = out_pop && offer_head.last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_count     <= '0;
-      out_write_ptr <= '0;
-      out_read_ptr  <= '0;
-    end else begin
-      if (out_push != out_pop) begin
-        out_count <= out_pop ? out_count - 1'b1 : out_count + 1'b1;
-      end
-      if (out_push) begin
-        out_write_ptr <= out_write_ptr + 1'b1;
-      end
-      if (out_pop) begin
-        out_read_ptr <= out_read_ptr + 1'b1;
-      end
+      offer_turn <= 1'b0;
+    end else if (out_pop) begin
+      offer_turn <= !offer_pick;
     end
   end
-
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < OUT_DEPTH; i++) begin
-      if (out_push && (out_write_ptr == OUT_PTR_W'(i))) begin
-        out_mem[i] <= out_in;
-      end else if (disable_start[out_mem[i].sqe.fn]
-                   && !(fetch_parse_sqe_valid && (out_read_ptr == OUT_PTR_W'(i)))) begin
-        out_mem[i].sqe.drop <= 1'b1;
-      end
-    end
-  end
-
-  // Hold the first entry of a slot until its retire and record have room
-  // The retire leaves before any entry of the slot reaches the parser, so every later head read
-  // of that SQ, which has lower priority in the context pipeline, sees the slot consumed. A CQE
-  // then always reports a head past its own entry.
-  assign out_side_room = retire_in_ready && (err_in_ready || !out_head.sqe.failed);
-  assign fetch_parse_sqe_valid = out_valid && (!out_head.first || out_side_room);
-  assign fetch_parse_sqe = out_head.sqe;
-  assign out_pop = fetch_parse_sqe_valid && parse_fetch_sqe_ready;
-  assign out_first_pop = out_pop && out_head.first;
-  assign out_last_pop = out_pop && out_head.last;
 
   // Retire with the first entry
-  assign first_retire = out_first_pop && slot_unretired[out_head.slot];
+  assign first_retire = out_first_pop && slot_unretired[offer_head.slot];
 
   // Retire dropped slots without waiting for the parser
   // A slot of a disabling function retires as soon as its read has returned, so the deletes of
@@ -487,9 +586,9 @@ module mbo_sq_fetch
   always_comb begin
     retire_in = '0;
     if (out_first_pop) begin
-      retire_in.gq     = out_head.sqe.gq;
-      retire_in.count  = out_head.count;
-      retire_in.failed = out_head.sqe.failed;
+      retire_in.gq     = offer_head.sqe.gq;
+      retire_in.count  = offer_head.count;
+      retire_in.failed = offer_head.sqe.failed;
     end else begin
       retire_in.gq     = slot_meta[early_slot].gq;
       retire_in.count  = slot_meta[early_slot].count;
@@ -516,9 +615,9 @@ module mbo_sq_fetch
   always_comb begin
     err_in      = '0;
     err_in.code = ERR_FETCH_READ;
-    err_in.fn   = out_head.sqe.fn;
-    err_in.qid  = out_head.sqe.qid;
-    err_in.info = 32'(out_head.index);
+    err_in.fn   = offer_head.sqe.fn;
+    err_in.qid  = offer_head.sqe.qid;
+    err_in.info = 32'(offer_head.index);
   end
 
   mbo_fifo #(
@@ -527,7 +626,7 @@ module mbo_sq_fetch
   ) u_err_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (out_first_pop && out_head.sqe.failed),
+      .in_valid (out_first_pop && offer_head.sqe.failed),
       .in_ready (err_in_ready),
       .in_data  (err_in),
       .out_valid(fetch_err_valid),
@@ -536,14 +635,34 @@ module mbo_sq_fetch
       .count    (err_count)
   );
 
+  // Free slots in ring order
+  // Slots of the two classes finish out of order, but the next claim always takes the slot
+  // after the last one, so a finished slot is freed only once every older slot is.
+  assign free_advance = slot_done[free_slot];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_done <= '0;
+      free_slot <= '0;
+    end else begin
+      if (free_advance) begin
+        slot_done[free_slot] <= 1'b0;
+        free_slot <= free_slot + 1'b1;
+      end
+      if (out_last_pop) begin
+        slot_done[offer_head.slot] <= 1'b1;
+      end
+    end
+  end
+
   // Return slot credits one a cycle
-  // An empty claim and the last entry of a slot can free credits in the same cycle,
-  // so the pulses are counted and paced out.
+  // An empty claim and a freed slot can return credits in the same cycle, so the pulses are
+  // counted and paced out.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_pending <= '0;
-    end else if (claim_zero || out_last_pop || fetch_arb_slot_free) begin
-      free_pending <= free_pending + FREE_PENDING_W'(claim_zero) + FREE_PENDING_W'(out_last_pop)
+    end else if (claim_zero || free_advance || fetch_arb_slot_free) begin
+      free_pending <= free_pending + FREE_PENDING_W'(claim_zero) + FREE_PENDING_W'(free_advance)
           - FREE_PENDING_W'(fetch_arb_slot_free);
     end
   end

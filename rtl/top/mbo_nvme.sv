@@ -183,6 +183,8 @@ module mbo_nvme
   logic fetch_err_valid;
   mbo_err_rec_t fetch_err_record;
   logic parse_fetch_sqe_ready;
+  logic parse_fetch_io_ready;
+  logic parse_fetch_admin_ready;
   logic parse_arb_entry_done_valid;
   mbo_entry_done_t parse_arb_entry_done;
   logic parse_arb_free_stale;
@@ -495,6 +497,8 @@ module mbo_nvme
     .hport_fetch_r(hport_fetch_r),
     .fetch_parse_sqe_valid(fetch_parse_sqe_valid),
     .parse_fetch_sqe_ready(parse_fetch_sqe_ready),
+    .parse_fetch_io_ready(parse_fetch_io_ready),
+    .parse_fetch_admin_ready(parse_fetch_admin_ready),
     .fetch_parse_sqe(fetch_parse_sqe),
     .fetch_err_valid(fetch_err_valid),
     .err_fetch_ready(err_fetch_ready),
@@ -509,6 +513,8 @@ module mbo_nvme
     .rst_n(rst_n_sync),
     .fetch_parse_sqe_valid(fetch_parse_sqe_valid),
     .parse_fetch_sqe_ready(parse_fetch_sqe_ready),
+    .parse_fetch_io_ready(parse_fetch_io_ready),
+    .parse_fetch_admin_ready(parse_fetch_admin_ready),
     .fetch_parse_sqe(fetch_parse_sqe),
     .qctx_parse_sq_valid(qctx_parse_sq_valid),
     .qctx_parse_sq_deleting(qctx_parse_sq_deleting),

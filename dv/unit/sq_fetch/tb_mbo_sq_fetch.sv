@@ -18,6 +18,10 @@ module tb_mbo_sq_fetch;
   localparam int MARK_WINDOW = 5;
   localparam int HELD_CLAIMS = 24;
   localparam int EARLY_RETIRE_WINDOW = 16;
+  localparam int CLASS_IO = 0;
+  localparam int CLASS_ADMIN = 1;
+  localparam int CLASSES = 2;
+  localparam int PASS_WINDOW = 2000;
 
   typedef struct {
     logic [GQ_W-1:0]  gq;
@@ -71,6 +75,7 @@ module tb_mbo_sq_fetch;
   mbo_r_t                        hport_fetch_r;
   logic                          fetch_parse_sqe_valid;
   logic                          parse_fetch_sqe_ready;
+  logic          [  CLASSES-1:0] parse_class_ready;
   mbo_sqe_t                      fetch_parse_sqe;
   logic                          fetch_err_valid;
   logic                          err_fetch_ready;
@@ -95,6 +100,8 @@ module tb_mbo_sq_fetch;
       .hport_fetch_r          (hport_fetch_r),
       .fetch_parse_sqe_valid  (fetch_parse_sqe_valid),
       .parse_fetch_sqe_ready  (parse_fetch_sqe_ready),
+      .parse_fetch_io_ready   (parse_class_ready[CLASS_IO]),
+      .parse_fetch_admin_ready(parse_class_ready[CLASS_ADMIN]),
       .fetch_parse_sqe        (fetch_parse_sqe),
       .fetch_err_valid        (fetch_err_valid),
       .err_fetch_ready        (err_fetch_ready),
@@ -105,9 +112,11 @@ module tb_mbo_sq_fetch;
   queue_t          queues               [      QUEUES];
   fetch_t          fetches              [           $];
   read_t           reads                [ID_FETCH_NUM] [$];
-  int unsigned     expect_fetch         [           $];
-  int unsigned     expect_entry         [           $];
+  int unsigned     expect_fetch         [      CLASSES] [$];
+  int unsigned     expect_entry         [      CLASSES] [$];
+  int unsigned     class_entries        [      CLASSES];
   int unsigned     failed_fetches       [           $];
+  int unsigned     failed_by_class      [      CLASSES] [$];
   longint unsigned cycle;
   int unsigned     claims_issued;
   int unsigned     zero_claims;
@@ -122,7 +131,7 @@ module tb_mbo_sq_fetch;
   int unsigned     error_count;
   int unsigned     next_slot;
   int unsigned     retire_fetch;
-  int unsigned     err_fetch;
+  int unsigned     err_fetch            [      CLASSES];
   longint unsigned disable_starts       [   MAX_FUNCS] [$];
   int unsigned     stale_count;
   int unsigned     either_count;
@@ -144,6 +153,7 @@ module tb_mbo_sq_fetch;
   int unsigned     latency_max;
   int unsigned     fail_pct;
   int unsigned     parse_ready_pct;
+  bit              class_held           [      CLASSES];
   int unsigned     retire_ready_pct;
   int unsigned     err_ready_pct;
 
@@ -180,6 +190,13 @@ module tb_mbo_sq_fetch;
     end
     return entry;
   endfunction
+
+  function automatic int unsigned queue_class(input int unsigned q);
+    return (queues[q].qid == '0) ? CLASS_ADMIN : CLASS_IO;
+  endfunction
+
+  // Take an entry when the parser queue of its class has room
+  assign parse_fetch_sqe_ready = parse_class_ready[(fetch_parse_sqe.qid == '0)?CLASS_ADMIN:CLASS_IO];
 
   function automatic bit chance(input int unsigned percent);
     return ($urandom % 100) < percent;
@@ -260,12 +277,13 @@ module tb_mbo_sq_fetch;
       fetches[ar_count].failed = read.failed;
       if (read.failed) begin
         failed_fetches.push_back(ar_count);
+        failed_by_class[queue_class(fetch.queue)].push_back(ar_count);
       end
       reads[id].push_back(read);
       ar_count++;
     end
 
-    // Entries in claim order
+    // Entries in claim order within each class
     if (fetch_parse_sqe_valid && !offer_open) begin
       offer_open  = 1'b1;
       offer_cycle = cycle;
@@ -273,14 +291,17 @@ module tb_mbo_sq_fetch;
     if (fetch_parse_sqe_valid && parse_fetch_sqe_ready) begin
       int unsigned f;
       int unsigned e;
+      int unsigned c;
       fetch_t fetch;
       queue_t queue;
-      if (expect_fetch.size() == 0) begin
-        fail("entry delivered that was never claimed");
+      c = (fetch_parse_sqe.qid == '0) ? CLASS_ADMIN : CLASS_IO;
+      if (expect_fetch[c].size() == 0) begin
+        fail($sformatf("entry of class %0d delivered that was never claimed", c));
       end
       offer_open = 1'b0;
-      f = expect_fetch.pop_front();
-      e = expect_entry.pop_front();
+      f = expect_fetch[c].pop_front();
+      e = expect_entry[c].pop_front();
+      class_entries[c]++;
       fetch = fetches[f];
       queue = queues[fetch.queue];
       if (fetch_parse_sqe.gq != queue.gq || fetch_parse_sqe.fn != queue.fn
@@ -331,6 +352,8 @@ module tb_mbo_sq_fetch;
     if (fetch_qctx_retire_valid && qctx_fetch_retire_ready) begin
       int unsigned match;
       bit found;
+      bit older[CLASSES];
+      bit match_oldest;
       while (retire_fetch < fetches.size()
              && (fetches[retire_fetch].count == 0 || fetches[retire_fetch].retired)) begin
         retire_fetch++;
@@ -339,16 +362,24 @@ module tb_mbo_sq_fetch;
         fail("retire without a fetch");
       end
       found = 1'b0;
+      match_oldest = 1'b0;
+      older = '{default: 1'b0};
       for (int f = retire_fetch; f < fetches.size() && !found; f++) begin
+        int unsigned c;
+        c = queue_class(fetches[f].queue);
         if (fetches[f].count != 0 && !fetches[f].retired && fetches[f].read_done
             && fetch_qctx_retire.gq == queues[fetches[f].queue].gq
             && fetch_qctx_retire.count == CLAIM_W'(fetches[f].count)
             && fetch_qctx_retire.failed == fetches[f].failed
-            && (f == retire_fetch || may_retire_early(
+            && (!older[c] || may_retire_early(
                 fetches[f]
             ))) begin
           match = f;
           found = 1'b1;
+          match_oldest = !older[c];
+        end
+        if (fetches[f].count != 0 && !fetches[f].retired) begin
+          older[c] = 1'b1;
         end
       end
       if (!found) begin
@@ -363,7 +394,7 @@ module tb_mbo_sq_fetch;
              fetches[retire_fetch].read_done
              ));
       end
-      if (match != retire_fetch || fetches[match].received == 0) begin
+      if (!match_oldest || fetches[match].received == 0) begin
         early_count++;
       end
       fetches[match].retired = 1'b1;
@@ -371,13 +402,15 @@ module tb_mbo_sq_fetch;
       retire_count++;
     end
 
-    // One record per failed read
+    // One record per failed read, in claim order within each class
     if (fetch_err_valid && err_fetch_ready) begin
       fetch_t fetch;
-      if (err_fetch >= failed_fetches.size()) begin
-        fail("error record without a failed read");
+      int unsigned c;
+      c = (fetch_err_record.qid == '0) ? CLASS_ADMIN : CLASS_IO;
+      if (err_fetch[c] >= failed_by_class[c].size()) begin
+        fail($sformatf("error record of class %0d without a failed read", c));
       end
-      fetch = fetches[failed_fetches[err_fetch]];
+      fetch = fetches[failed_by_class[c][err_fetch[c]]];
       if (!fetch.read_done) begin
         fail("error record ahead of the failed read");
       end
@@ -393,7 +426,7 @@ module tb_mbo_sq_fetch;
              fetch_err_record.info
              ));
       end
-      err_fetch++;
+      err_fetch[c]++;
       err_count++;
     end
 
@@ -494,8 +527,8 @@ module tb_mbo_sq_fetch;
     end else begin
       next_slot = (next_slot + 1) % FETCH_SLOTS;
       for (int e = 0; e < fetch.count; e++) begin
-        expect_fetch.push_back(fetches.size());
-        expect_entry.push_back(e);
+        expect_fetch[queue_class(q)].push_back(fetches.size());
+        expect_entry[queue_class(q)].push_back(e);
       end
     end
     queues[q].pointer = (queues[q].pointer + fetch.count) % RING_ENTRIES;
@@ -566,7 +599,9 @@ module tb_mbo_sq_fetch;
     end
 
     hport_fetch_ar_ready <= chance(ar_ready_pct);
-    parse_fetch_sqe_ready <= chance(parse_ready_pct);
+    for (int c = 0; c < CLASSES; c++) begin
+      parse_class_ready[c] <= !class_held[c] && chance(parse_ready_pct);
+    end
     qctx_fetch_retire_ready <= chance(retire_ready_pct);
     err_fetch_ready <= chance(err_ready_pct);
   endtask
@@ -579,7 +614,8 @@ module tb_mbo_sq_fetch;
         nonzero++;
       end
     end
-    return claims_issued == claim_target && expect_fetch.size() == 0 && retire_count == nonzero
+    return claims_issued == claim_target && expect_fetch[CLASS_IO].size() == 0
+        && expect_fetch[CLASS_ADMIN].size() == 0 && retire_count == nonzero
         && err_count == failed_fetches.size() && free_pulses == claims_issued;
   endfunction
 
@@ -593,12 +629,86 @@ module tb_mbo_sq_fetch;
         fail($sformatf(
              "%s did not drain: %0d entries due, %0d retires, %0d of %0d frees",
              phase,
-             expect_fetch.size(),
+             expect_fetch[CLASS_IO].size() + expect_fetch[CLASS_ADMIN].size(),
              retire_count,
              free_pulses,
              claims_issued
              ));
       end
+    end
+  endtask
+
+  // Hold one class at the parser and claim the other
+  task automatic held_class_case(input int unsigned held, input int unsigned held_queue,
+                                 input int unsigned held_entries, input int unsigned pass_queue,
+                                 input int unsigned pass_entries, input int unsigned pass_size);
+    int unsigned other;
+    int unsigned left;
+    int unsigned held_first;
+    int unsigned waited;
+    other = (held == CLASS_IO) ? CLASS_ADMIN : CLASS_IO;
+    $display("tb_mbo_sq_fetch: held class case, %0d entries of class %0d held, %0d of class %0d claimed",
+             held_entries, held, pass_entries, other);
+    claims_on = 1'b0;
+    repeat (2) @(posedge clk);
+    parse_ready_pct = 100;
+    retire_ready_pct = 100;
+    err_ready_pct = 100;
+    fail_pct = 0;
+    latency_min = 4;
+    latency_max = 40;
+    class_held[held] = 1'b1;
+    held_first = class_entries[held];
+
+    // Fill the fetcher with the held class
+    left = held_entries;
+    while (left != 0) begin
+      int unsigned count;
+      count = (left > FETCH_MAX_ENTRIES) ? FETCH_MAX_ENTRIES : left;
+      issue_claim(held_queue, count);
+      left -= fetches[fetches.size()-1].count;
+    end
+    waited = 0;
+    while (!fetches[fetches.size()-1].read_done) begin
+      @(posedge clk);
+      waited++;
+      if (waited > DRAIN_TIMEOUT) begin
+        fail("held class reads did not return");
+      end
+    end
+    repeat (50) @(posedge clk);
+
+    // Claim the other class and wait for all of its entries
+    left = pass_entries;
+    while (left != 0) begin
+      int unsigned count;
+      count = (left > pass_size) ? pass_size : left;
+      issue_claim(pass_queue, count);
+      left -= fetches[fetches.size()-1].count;
+    end
+    waited = 0;
+    while (expect_fetch[other].size() != 0 && waited < PASS_WINDOW) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (expect_fetch[other].size() != 0) begin
+      fail($sformatf("%0d of %0d entries of class %0d wait behind held class %0d after %0d cycles",
+                     expect_fetch[other].size(), pass_entries, other, held, PASS_WINDOW));
+    end
+    if (class_entries[held] != held_first) begin
+      fail($sformatf("%0d entries of held class %0d delivered", class_entries[held] - held_first,
+                     held));
+    end
+    $display("tb_mbo_sq_fetch: class %0d delivered in %0d cycles while class %0d was held",
+             other, waited, held);
+
+    // Release the held class
+    class_held[held] = 1'b0;
+    claim_target = claims_issued;
+    wait_drained("held class case");
+    if (class_entries[held] - held_first != held_entries) begin
+      fail($sformatf("held class %0d delivered %0d entries, expected %0d",
+                     held, class_entries[held] - held_first, held_entries));
     end
   endtask
 
@@ -617,7 +727,8 @@ module tb_mbo_sq_fetch;
     for (int q = 0; q < QUEUES; q++) begin
       queues[q].gq = GQ_W'(q * 23 + 1);
       queues[q].fn = FN_W'(q * 5);
-      queues[q].qid = QID_W'(q + 1);
+      // Queue 0 is an admin queue
+      queues[q].qid = QID_W'(q);
       queues[q].base = 64'h0000_0012_3400_0000 + longint'(q) * 64'h10_0000 + 64'h3000;
       queues[q].pointer = $urandom % RING_ENTRIES;
       queues[q].next_index = queues[q].pointer;
@@ -629,7 +740,8 @@ module tb_mbo_sq_fetch;
     hport_fetch_ar_ready = 1'b0;
     hport_fetch_r_valid = 1'b0;
     hport_fetch_r = '0;
-    parse_fetch_sqe_ready = 1'b0;
+    parse_class_ready = '0;
+    class_held = '{default: 1'b0};
     qctx_fetch_retire_ready = 1'b0;
     err_fetch_ready = 1'b0;
     claims_on = 1'b0;
@@ -835,6 +947,12 @@ module tb_mbo_sq_fetch;
       $display(
           "tb_mbo_sq_fetch: stalled case dropped the old entries and kept the held and new ones");
     end
+
+    // One class held while the other is claimed
+    // The entries of the held class wait in the fetcher, and every entry of the other class
+    // must still reach the parser.
+    held_class_case(CLASS_IO, 1, 60, 0, 10, 1);
+    held_class_case(CLASS_ADMIN, 0, 10, 1, 60, FETCH_MAX_ENTRIES);
 
     if (error_count == 0) begin
       $display("PASS tb_mbo_sq_fetch");
