@@ -16,7 +16,7 @@ size and stores it in the pending-tail table. The table drains into ``mbo_qctx``
 applies the tail and raises the SQ's ready bit. ``mbo_sq_arb`` picks a ready SQ and sends a claim
 to ``mbo_qctx``, which caps it at the tail, the ring end and the next 4 KiB boundary and hands the
 result to ``mbo_sq_fetch``. The fetcher reads the entries, returns them in ring order to
-``mbo_cmd_parse`` and retires the claim, which advances the consumed head. The parser checks each
+``mbo_cmd_parse``, admin and I/O entries independently, and retires the claim, which advances the consumed head. The parser checks each
 entry, allocates a tag, writes the command table, registers the PRPs with ``mbo_prp_walk`` and
 releases the command to the command stream or the admin mailbox. A list command is held in the
 parser until the walker has read its first group of list entries.
@@ -251,29 +251,41 @@ A claim with a non-zero count takes the next of 32 slots and queues one read, so
 refused. The slot records the function's epoch at the claim, and a slot claimed for a function that
 is not ready or is disabling is marked dropped at once. The slots that share an ID are issued in
 order, so a two-bit counter per ID finds the slot of an arriving beat. Beats are written into the
-16 KiB single-port fetch buffer, where fills always win. The head slot drains once all its beats
-have arrived, two reads per entry, into a four-entry output queue to the parser.
+16 KiB single-port fetch buffer, where fills always win.
+
+A claim for an admin SQ (QID 0) is admin class, every other claim is I/O class. Each class keeps
+the slots of its claims in claim order in a 32-place slot list, and its head slot drains once all
+its beats have arrived, two reads per entry, into the four-entry output queue of the class. The two
+classes take turns at the buffer port entry by entry. The parser reports whether each class has
+room (``parse_fetch_io_ready``, ``parse_fetch_admin_ready``), and the fetcher offers the head of a
+class only while that class has room, taking turns when both can go. An offer is therefore always
+taken, and a class whose parser queue is full never holds entries of the other class. Entries of
+one SQ belong to one class, so they still reach the parser in ring order.
+
+Slots finish out of order between the classes, but the next claim always takes the slot after the
+previous one, so a finished slot is freed only once every older slot has been freed. While one
+class is held, the other class can therefore use only the slots up to the oldest held one, and
+when the ring has come round to it, claims of either class wait for its release.
 
 The fetcher registers the rising edge of each function's ``disabling`` bit. That pulse marks every
-slot of the function and every entry in the output queue as dropped, except the entry on offer to
-the parser, which keeps its payload and is found stale by its epoch. An entry that slips past the
+slot of the function and every entry in the output queues as dropped. An entry that slips past the
 mark in the cycle of the start still meets the disabling bit in the parser.
 
 The retire leaves with the slot's first entry, before any entry of the slot reaches the parser. A
 head read for one of its commands comes later and has lower priority in the context pipeline, so
 every CQE reports a head past its own entry. A failed read is reported once, with the first entry.
-The slot credit returns when the parser takes the slot's last entry, and an empty claim returns its
-credit without a slot. Credits go back to the arbiter one a cycle.
+The slot credit returns when the slot is freed, and an empty claim returns its credit without a
+slot. Credits go back to the arbiter one a cycle.
 
 A slot that is marked dropped retires as soon as its read has returned, without waiting for its
 turn at the parser, because its entries are discarded anyway. Each slot has a bit that is set at
 the claim and cleared by whichever retire leaves first, and the first entry of a slot retires only
 while the bit is still set, so every claim retires exactly once. The lowest such slot is picked
-each cycle. The first entry at the output has the retire queue in the cycle it leaves, and an
-early retire never takes the last place of the queue, so an offered first entry keeps its room. The
-deletes of a disable can then finish while entries of other functions hold the buffer, and the
-dropped entries still reach the parser in claim order. Claims of live functions retire in claim
-order as before, so ring order and the consumed head are unchanged for them.
+each cycle. A first entry is offered only while the retire queue has room, one entry leaves a
+cycle, and an early retire never takes the last place of the queue. The deletes of a disable can
+then finish while entries of other functions hold the buffer, and the dropped entries still reach
+the parser in claim order within their class. Claims of live functions retire in claim order within
+each class, so ring order and the consumed head are unchanged for every SQ.
 
 Command parser
 ~~~~~~~~~~~~~~
@@ -889,6 +901,10 @@ Unit handshakes
      - sq_fetch
      - cmd_parse
      - entry with its epoch and drop mark
+   * - ``parse_fetch_io_ready``, ``parse_fetch_admin_ready``
+     - cmd_parse
+     - sq_fetch
+     - room in the parser for an entry of the class
    * - ``parse_arb_entry_done``
      - cmd_parse
      - sq_arb

@@ -32,7 +32,8 @@ module mbo_sq_fetch_fv
     input logic [          1:0] r_resp,
 
     // Consumer choices
-    input logic                          parse_ready,
+    input logic                          parse_io_ready,
+    input logic                          parse_admin_ready,
     input logic                          retire_ready,
     input logic                          err_ready,
     input mbo_fn_state_t [MAX_FUNCS-1:0] fn_state
@@ -69,6 +70,8 @@ module mbo_sq_fetch_fv
   logic r_valid;
   mbo_r_t r;
   logic sqe_valid;
+  logic sqe_ready;
+  logic sqe_admin;
   mbo_sqe_t sqe;
   // verilator lint_off UNUSEDSIGNAL
   // The error output is stalled but not checked.
@@ -134,6 +137,8 @@ module mbo_sq_fetch_fv
   always_ff @(posedge clk) begin
     assume (claim_count <= CLAIM_W'(FETCH_MAX_ENTRIES));
     assume (32'(claim_fn) < FUNCS);
+    // Queue 0 is the admin queue, so each queue has one class
+    assume ((claim_qid == '0) == (claim_gq == '0));
   end
 
   // Keep the functions outside the harness ready and idle
@@ -239,15 +244,21 @@ module mbo_sq_fetch_fv
       .hport_fetch_r_valid    (r_valid),
       .hport_fetch_r          (r),
       .fetch_parse_sqe_valid  (sqe_valid),
-      .parse_fetch_sqe_ready  (parse_ready || !STALLS),
+      .parse_fetch_sqe_ready  (sqe_ready),
+      .parse_fetch_io_ready   (parse_io_ready || !STALLS),
+      .parse_fetch_admin_ready(parse_admin_ready || !STALLS),
       .fetch_parse_sqe        (sqe),
       .fetch_err_valid        (err_valid),
       .err_fetch_ready        (err_ready || !STALLS),
       .fetch_err_record       (err_record)
   );
 
+  // Take an entry while its class has room, as the parser does
+  assign sqe_admin   = sqe.qid == '0;
+  assign sqe_ready   = (sqe_admin ? parse_admin_ready : parse_io_ready) || !STALLS;
+
   // Decode the delivered entry
-  assign sqe_pop     = sqe_valid && (parse_ready || !STALLS);
+  assign sqe_pop     = sqe_valid && sqe_ready;
   assign low_addr    = sqe.sqe[WORD_W-1:0];
   assign high_addr   = sqe.sqe[HDATA_W+:WORD_W];
   assign sqe_data_gq = low_addr[GQ_LSB+:QUEUE_ID_W];
@@ -306,6 +317,7 @@ module mbo_sq_fetch_fv
     localparam int SLOT_W = $clog2(FETCH_SLOTS);
     localparam int ENTRY_W = $clog2(FETCH_MAX_ENTRIES);
     localparam int BEAT_W = ENTRY_W + 1;
+    localparam int OUT_PTR_W = $clog2(INV_OUT_DEPTH);
     localparam int BUFFER_BITS = INV_BUFFER_DEPTH * HDATA_W;
     // The buffer words are read only while the buffer is kept in flops, as at the proof sizes.
     localparam bit BUFFER_SEEN = BUFFER_BITS <= 4096;
@@ -321,14 +333,23 @@ module mbo_sq_fetch_fv
     logic        [    ID_FETCH_NUM-1:0][    BEAT_W-1:0] dut_rx_beat;
     logic        [     FETCH_SLOTS-1:0][      GQ_W-1:0] dut_meta_gq;
     logic        [     FETCH_SLOTS-1:0][   CLAIM_W-1:0] dut_meta_count;
+    logic        [     FETCH_SLOTS-1:0]                 dut_meta_admin;
+    logic        [     FETCH_SLOTS-1:0]                 dut_meta_qid_zero;
     logic        [INV_BUFFER_DEPTH-1:0][    WORD_W-1:0] dut_buffer_word;
-    logic        [   INV_OUT_DEPTH-1:0][    WORD_W-1:0] dut_out_low_word;
-    logic        [   INV_OUT_DEPTH-1:0][    WORD_W-1:0] dut_out_high_word;
-    logic        [   INV_OUT_DEPTH-1:0][      GQ_W-1:0] dut_out_gq;
-    logic        [   INV_OUT_DEPTH-1:0][    SLOT_W-1:0] dut_out_slot;
-    logic        [   INV_OUT_DEPTH-1:0]                 dut_out_first;
-    logic        [   INV_OUT_DEPTH-1:0]                 dut_out_last;
-    logic        [   INV_OUT_DEPTH-1:0][   CLAIM_W-1:0] dut_out_entries;
+    logic        [     INV_CLASSES-1:0][SLOT_COUNT_W-1:0] dut_list_count;
+    logic        [     INV_CLASSES-1:0][    SLOT_W-1:0] dut_list_read_ptr;
+    logic        [     INV_CLASSES-1:0][    SLOT_W-1:0] dut_list_write_ptr;
+    logic        [     INV_CLASSES-1:0][FETCH_SLOTS-1:0][SLOT_W-1:0] dut_list_slot;
+    logic        [     INV_CLASSES-1:0][ OUT_PTR_W-1:0] dut_out_read_ptr;
+    logic        [     INV_CLASSES-1:0][ OUT_PTR_W-1:0] dut_out_write_ptr;
+    logic        [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0][WORD_W-1:0] dut_out_low_word;
+    logic        [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0][WORD_W-1:0] dut_out_high_word;
+    logic        [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0][GQ_W-1:0] dut_out_gq;
+    logic        [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0][SLOT_W-1:0] dut_out_slot;
+    logic        [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0] dut_out_first;
+    logic        [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0] dut_out_qid_zero;
+    logic        [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0] dut_out_last;
+    logic        [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0][CLAIM_W-1:0] dut_out_entries;
     logic        [INV_RETIRE_DEPTH-1:0][      GQ_W-1:0] dut_retire_gq;
     logic        [INV_RETIRE_DEPTH-1:0][   CLAIM_W-1:0] dut_retire_entries;
     // verilator lint_off UNUSEDSIGNAL
@@ -353,20 +374,37 @@ module mbo_sq_fetch_fv
         dut_ar_len[s]     = ar_entry.len;
         dut_meta_gq[s]    = u_dut.slot_meta[s].gq;
         dut_meta_count[s] = u_dut.slot_meta[s].count;
-      end
-      for (int i = 0; i < INV_OUT_DEPTH; i++) begin
-        dut_out_low_word[i]  = u_dut.out_mem[i].sqe.sqe[WORD_W-1:0];
-        dut_out_high_word[i] = u_dut.out_mem[i].sqe.sqe[HDATA_W+:WORD_W];
-        dut_out_gq[i]        = u_dut.out_mem[i].sqe.gq;
-        dut_out_slot[i]      = u_dut.out_mem[i].slot;
-        dut_out_first[i]     = u_dut.out_mem[i].first;
-        dut_out_last[i]      = u_dut.out_mem[i].last;
-        dut_out_entries[i]   = u_dut.out_mem[i].count;
+        dut_meta_admin[s] = u_dut.slot_meta[s].admin;
+        dut_meta_qid_zero[s] = u_dut.slot_meta[s].qid == '0;
       end
       for (int i = 0; i < INV_RETIRE_DEPTH; i++) begin
         retire_entry          = u_dut.u_retire_fifo.g_flop.memory[i];
         dut_retire_gq[i]      = retire_entry.gq;
         dut_retire_entries[i] = retire_entry.count;
+      end
+    end
+
+    // Slot lists and parser queues of each class
+    for (genvar c = 0; c < INV_CLASSES; c++) begin : g_class
+      always_comb begin
+        dut_list_count[c]     = u_dut.class_list_count[c];
+        dut_list_read_ptr[c]  = u_dut.g_class_list[c].u_list.g_flop.read_pointer;
+        dut_list_write_ptr[c] = u_dut.g_class_list[c].u_list.g_flop.write_pointer;
+        dut_out_read_ptr[c]   = u_dut.g_out[c].read_pointer;
+        dut_out_write_ptr[c]  = u_dut.g_out[c].write_pointer;
+        for (int s = 0; s < FETCH_SLOTS; s++) begin
+          dut_list_slot[c][s] = u_dut.g_class_list[c].u_list.g_flop.memory[s];
+        end
+        for (int i = 0; i < INV_OUT_DEPTH; i++) begin
+          dut_out_low_word[c][i]  = u_dut.g_out[c].memory[i].sqe.sqe[WORD_W-1:0];
+          dut_out_high_word[c][i] = u_dut.g_out[c].memory[i].sqe.sqe[HDATA_W+:WORD_W];
+          dut_out_gq[c][i]        = u_dut.g_out[c].memory[i].sqe.gq;
+          dut_out_slot[c][i]      = u_dut.g_out[c].memory[i].slot;
+          dut_out_first[c][i]     = u_dut.g_out[c].memory[i].first;
+          dut_out_qid_zero[c][i]  = u_dut.g_out[c].memory[i].sqe.qid == '0;
+          dut_out_last[c][i]      = u_dut.g_out[c].memory[i].last;
+          dut_out_entries[c][i]   = u_dut.g_out[c].memory[i].count;
+        end
       end
     end
 
@@ -401,6 +439,7 @@ module mbo_sq_fetch_fv
         .r_pick              (r_pick),
         .r_last              (r.last),
         .sqe_pop             (sqe_pop),
+        .sqe_admin           (sqe_admin),
         .watch_gq            (watch_gq),
         .slots_used          (slots_used),
         .delivered           (delivered),
@@ -430,13 +469,25 @@ module mbo_sq_fetch_fv
         .dut_meta_gq         (dut_meta_gq),
         .dut_meta_count      (dut_meta_count),
         .dut_buffer_word     (dut_buffer_word),
-        .dut_head_slot       (u_dut.head_slot),
-        .dut_drain_entry     (u_dut.drain_entry),
+        .dut_meta_admin      (dut_meta_admin),
+        .dut_meta_qid_zero   (dut_meta_qid_zero),
+        .dut_slot_done       (u_dut.slot_done),
+        .dut_free_slot       (u_dut.free_slot),
+        .dut_free_advance    (u_dut.free_advance),
+        .dut_list_count      (dut_list_count),
+        .dut_list_read_ptr   (dut_list_read_ptr),
+        .dut_list_write_ptr  (dut_list_write_ptr),
+        .dut_list_slot       (dut_list_slot),
+        .dut_class_entry     (u_dut.class_entry),
+        .dut_in_flight       (u_dut.class_in_flight),
         .dut_drain_half      (u_dut.drain_half),
-        .dut_drain_in_flight (u_dut.drain_in_flight),
+        .dut_drain_class     (u_dut.drain_class),
+        .dut_drain_pick      (u_dut.drain_pick),
         .dut_drain_slot_done (u_dut.drain_slot_done),
         .dut_stage_valid     (u_dut.drain_read_s1),
         .dut_stage_half      (u_dut.drain_info_s1.half),
+        .dut_stage_admin     (u_dut.drain_info_s1.admin),
+        .dut_stage_qid_zero  (u_dut.drain_info_s1.meta.qid == '0),
         .dut_stage_slot      (u_dut.drain_info_s1.slot),
         .dut_stage_first     (u_dut.drain_info_s1.first),
         .dut_stage_last      (u_dut.drain_info_s1.last),
@@ -445,13 +496,14 @@ module mbo_sq_fetch_fv
         .dut_stage_word      (u_dut.buffer_rdata_s1[WORD_W-1:0]),
         .dut_low_word        (u_dut.drain_low_s2[WORD_W-1:0]),
         .dut_out_count       (u_dut.out_count),
-        .dut_out_read_ptr    (u_dut.out_read_ptr),
-        .dut_out_write_ptr   (u_dut.out_write_ptr),
+        .dut_out_read_ptr    (dut_out_read_ptr),
+        .dut_out_write_ptr   (dut_out_write_ptr),
         .dut_out_low_word    (dut_out_low_word),
         .dut_out_high_word   (dut_out_high_word),
         .dut_out_gq          (dut_out_gq),
         .dut_out_slot        (dut_out_slot),
         .dut_out_first       (dut_out_first),
+        .dut_out_qid_zero    (dut_out_qid_zero),
         .dut_out_last        (dut_out_last),
         .dut_out_entries     (dut_out_entries),
         .dut_retire_count    (u_dut.retire_count),
@@ -478,9 +530,8 @@ module mbo_sq_fetch_fv
   end
 
   // Reach a second entry of the watched queue, a full drain after its claims, the claim that
-  // reuses the first slot, and the first entry of that claim at the parser
-  // Entries reach the parser in claim order, so the entry that follows every entry of the first
-  // FETCH_SLOTS claims with entries belongs to the next claim, which takes the first slot again.
+  // reuses the first slot, and an entry at the parser once as many entries have passed as the
+  // first FETCH_SLOTS claims with entries held
   always_ff @(posedge clk) begin
     if (rst_n) begin
       cover (watch_pop && delivered == NUMBER_W'(1));

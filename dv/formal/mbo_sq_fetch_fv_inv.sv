@@ -20,7 +20,8 @@ module mbo_sq_fetch_fv_inv
     localparam int OUT_COUNT_W = $clog2(INV_OUT_DEPTH + 1),
     localparam int RETIRE_PTR_W = $clog2(INV_RETIRE_DEPTH),
     localparam int RETIRE_COUNT_W = $clog2(INV_RETIRE_DEPTH + 1),
-    localparam int FREE_PENDING_W = $clog2(FETCH_SLOTS + 1) + 1
+    localparam int FREE_PENDING_W = $clog2(FETCH_SLOTS + 1) + 1,
+    localparam int RANK_W = SLOT_W + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,6 +35,7 @@ module mbo_sq_fetch_fv_inv
     input logic [   ID_SLOT_W-1:0] r_pick,
     input logic                    r_last,
     input logic                    sqe_pop,
+    input logic                    sqe_admin,
     input logic [  QUEUE_ID_W-1:0] watch_gq,
     input logic [SLOT_COUNT_W-1:0] slots_used,
     input logic [    NUMBER_W-1:0] delivered,
@@ -67,13 +69,25 @@ module mbo_sq_fetch_fv_inv
     input logic [     FETCH_SLOTS-1:0][     GQ_W-1:0] dut_meta_gq,
     input logic [     FETCH_SLOTS-1:0][  CLAIM_W-1:0] dut_meta_count,
     input logic [INV_BUFFER_DEPTH-1:0][   WORD_W-1:0] dut_buffer_word,
-    input logic [          SLOT_W-1:0]                dut_head_slot,
-    input logic [         ENTRY_W-1:0]                dut_drain_entry,
+    input logic [     FETCH_SLOTS-1:0]                dut_meta_admin,
+    input logic [     FETCH_SLOTS-1:0]                dut_meta_qid_zero,
+    input logic [     FETCH_SLOTS-1:0]                dut_slot_done,
+    input logic [          SLOT_W-1:0]                dut_free_slot,
+    input logic                                       dut_free_advance,
+    input logic [     INV_CLASSES-1:0][SLOT_COUNT_W-1:0] dut_list_count,
+    input logic [     INV_CLASSES-1:0][   SLOT_W-1:0] dut_list_read_ptr,
+    input logic [     INV_CLASSES-1:0][   SLOT_W-1:0] dut_list_write_ptr,
+    input logic [     INV_CLASSES-1:0][FETCH_SLOTS-1:0][SLOT_W-1:0] dut_list_slot,
+    input logic [     INV_CLASSES-1:0][  ENTRY_W-1:0] dut_class_entry,
+    input logic [     INV_CLASSES-1:0][OUT_COUNT_W-1:0] dut_in_flight,
     input logic                                       dut_drain_half,
-    input logic [     OUT_COUNT_W-1:0]                dut_drain_in_flight,
+    input logic                                       dut_drain_class,
+    input logic                                       dut_drain_pick,
     input logic                                       dut_drain_slot_done,
     input logic                                       dut_stage_valid,
     input logic                                       dut_stage_half,
+    input logic                                       dut_stage_admin,
+    input logic                                       dut_stage_qid_zero,
     input logic [          SLOT_W-1:0]                dut_stage_slot,
     input logic                                       dut_stage_first,
     input logic                                       dut_stage_last,
@@ -81,16 +95,17 @@ module mbo_sq_fetch_fv_inv
     input logic [         CLAIM_W-1:0]                dut_stage_count,
     input logic [          WORD_W-1:0]                dut_stage_word,
     input logic [          WORD_W-1:0]                dut_low_word,
-    input logic [     OUT_COUNT_W-1:0]                dut_out_count,
-    input logic [       OUT_PTR_W-1:0]                dut_out_read_ptr,
-    input logic [       OUT_PTR_W-1:0]                dut_out_write_ptr,
-    input logic [   INV_OUT_DEPTH-1:0][   WORD_W-1:0] dut_out_low_word,
-    input logic [   INV_OUT_DEPTH-1:0][   WORD_W-1:0] dut_out_high_word,
-    input logic [   INV_OUT_DEPTH-1:0][     GQ_W-1:0] dut_out_gq,
-    input logic [   INV_OUT_DEPTH-1:0][   SLOT_W-1:0] dut_out_slot,
-    input logic [   INV_OUT_DEPTH-1:0]                dut_out_first,
-    input logic [   INV_OUT_DEPTH-1:0]                dut_out_last,
-    input logic [   INV_OUT_DEPTH-1:0][  CLAIM_W-1:0] dut_out_entries,
+    input logic [     INV_CLASSES-1:0][OUT_COUNT_W-1:0] dut_out_count,
+    input logic [     INV_CLASSES-1:0][  OUT_PTR_W-1:0] dut_out_read_ptr,
+    input logic [     INV_CLASSES-1:0][  OUT_PTR_W-1:0] dut_out_write_ptr,
+    input logic [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0][WORD_W-1:0] dut_out_low_word,
+    input logic [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0][WORD_W-1:0] dut_out_high_word,
+    input logic [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0][GQ_W-1:0] dut_out_gq,
+    input logic [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0][SLOT_W-1:0] dut_out_slot,
+    input logic [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0] dut_out_first,
+    input logic [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0] dut_out_qid_zero,
+    input logic [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0] dut_out_last,
+    input logic [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0][CLAIM_W-1:0] dut_out_entries,
     input logic [  RETIRE_COUNT_W-1:0]                dut_retire_count,
     input logic [    RETIRE_PTR_W-1:0]                dut_retire_read_ptr,
     input logic [    RETIRE_PTR_W-1:0]                dut_retire_write_ptr,
@@ -99,73 +114,153 @@ module mbo_sq_fetch_fv_inv
     input logic [  FREE_PENDING_W-1:0]                dut_free_pending
 );
 
+
   localparam int GQ_LSB = NUMBER_LSB + NUMBER_W + 1;
   localparam int SUM_W = CLAIM_W + SLOT_W + 2;
 
   // Checks, each a condition and two values that must then agree
-  logic [      CHECKS-1:0]              check_need;
-  logic [      CHECKS-1:0][CHECK_W-1:0] check_seen;
-  logic [      CHECKS-1:0][CHECK_W-1:0] check_due;
+  logic [     CHECKS-1:0]                            check_need;
+  logic [     CHECKS-1:0][      CHECK_W-1:0]         check_seen;
+  logic [     CHECKS-1:0][      CHECK_W-1:0]         check_due;
 
   // Shadow of the slot ring
-  logic [      SLOT_W-1:0]              alloc;
-  logic [SLOT_COUNT_W-1:0]              live_count;
-  logic [SLOT_COUNT_W-1:0]              ar_pending;
-  logic [SLOT_COUNT_W-1:0]              drained_count;
-  logic [     ENTRY_W-1:0]              pop_entry;
-  logic [ FETCH_SLOTS-1:0][ WORD_W-1:0] slot_word;
-  logic [ FETCH_SLOTS-1:0][CLAIM_W-1:0] slot_count;
-  logic [ FETCH_SLOTS-1:0]              slot_done;
+  logic [     SLOT_W-1:0]                            alloc;
+  logic [SLOT_COUNT_W-1:0]                           live_count;
+  logic [SLOT_COUNT_W-1:0]                           ar_pending;
+  logic [FETCH_SLOTS-1:0][       WORD_W-1:0]         slot_word;
+  logic [FETCH_SLOTS-1:0][      CLAIM_W-1:0]         slot_count;
+  logic [FETCH_SLOTS-1:0]                            slot_back;
+
+  // Shadow of each class, counted in claim order among the live slots of the class
+  logic [INV_CLASSES-1:0][SLOT_COUNT_W-1:0]          drained_count;
+  logic [INV_CLASSES-1:0][SLOT_COUNT_W-1:0]          finished_count;
+  logic [INV_CLASSES-1:0][      ENTRY_W-1:0]         pop_entry;
 
   // Ring positions
-  logic                                 claim_alloc;
-  logic                                 host_last;
-  logic [      SLOT_W-1:0]              host_slot;
-  logic                                 last_pop;
-  logic [      SLOT_W-1:0]              oldest;
-  logic [SLOT_COUNT_W-1:0]              issued_count;
-  logic [      SLOT_W-1:0]              ar_next;
-  logic [      SLOT_W-1:0]              fill_slot;
-  logic [ FETCH_SLOTS-1:0][ SLOT_W-1:0] offset;
-  logic [ FETCH_SLOTS-1:0]              live;
-  logic [ FETCH_SLOTS-1:0]              issued;
-  logic [ FETCH_SLOTS-1:0]              drained;
-  logic [ FETCH_SLOTS-1:0]              watched;
-  logic [ FETCH_SLOTS-1:0]              at_host;
-  logic [ FETCH_SLOTS-1:0]              filled;
-  logic [ FETCH_SLOTS-1:0][ HLEN_W-1:0] slot_len;
-  logic [ INV_OUT_DEPTH:0][ SLOT_W-1:0] pos_slot;
-  logic [ INV_OUT_DEPTH:0][ENTRY_W-1:0] pos_entry;
+  logic                                              claim_alloc;
+  logic                                              host_last;
+  logic [     SLOT_W-1:0]                            host_slot;
+  logic [     SLOT_W-1:0]                            oldest;
+  logic                                              oldest_admin;
+  logic [SLOT_COUNT_W-1:0]                           issued_count;
+  logic [     SLOT_W-1:0]                            ar_next;
+  logic [     SLOT_W-1:0]                            fill_slot;
+  logic [FETCH_SLOTS-1:0][       SLOT_W-1:0]         offset;
+  logic [FETCH_SLOTS-1:0]                            slot_admin;
+  logic [FETCH_SLOTS-1:0]                            live;
+  logic [FETCH_SLOTS-1:0]                            issued;
+  logic [FETCH_SLOTS-1:0]                            watched;
+  logic [FETCH_SLOTS-1:0]                            at_host;
+  logic [FETCH_SLOTS-1:0]                            filled;
+  logic [FETCH_SLOTS-1:0][       HLEN_W-1:0]         slot_len;
+  logic [FETCH_SLOTS-1:0][       RANK_W-1:0]         rank;
+  logic [FETCH_SLOTS-1:0]                            drained;
+  logic [FETCH_SLOTS-1:0]                            finished;
+
+  // Class positions
+  logic [INV_CLASSES-1:0][SLOT_COUNT_W-1:0]          class_live;
+  logic [INV_CLASSES-1:0][  FETCH_SLOTS-1:0][SLOT_W-1:0] rank_slot;
+  logic [INV_CLASSES-1:0]                            pop_valid;
+  logic [INV_CLASSES-1:0][       SLOT_W-1:0]         pop_slot;
+  logic [INV_CLASSES-1:0]                            head_valid;
+  logic [INV_CLASSES-1:0][       SLOT_W-1:0]         head_slot;
+  logic [INV_CLASSES-1:0]                            last_pop;
+  logic [INV_CLASSES-1:0]                            class_pop;
+  logic [INV_CLASSES-1:0]                            drain_done;
+  logic [INV_CLASSES-1:0][INV_OUT_DEPTH:0][SLOT_W-1:0] pos_slot;
+  logic [INV_CLASSES-1:0][INV_OUT_DEPTH:0][ENTRY_W-1:0] pos_entry;
 
   assign claim_alloc = claim_valid && claim_count != '0;
   assign host_last   = r_valid && r_last;
   assign host_slot   = {host_head[r_pick], r_pick};
-  assign last_pop    = sqe_pop && (CLAIM_W'(pop_entry) + 1'b1 == slot_count[oldest]);
 
-  // Follow claims, reads and pops
+  // Place every slot in the ring
+  // Live slots run from the oldest one, which is freed next, up to the allocation pointer. Reads
+  // leave in ring order, so the issued slots are the oldest live ones.
+  assign oldest       = alloc - SLOT_W'(live_count);
+  assign oldest_admin = slot_admin[oldest];
+  assign issued_count = live_count - ar_pending;
+  assign ar_next      = oldest + SLOT_W'(issued_count);
+  assign fill_slot    = {dut_rx_round[dut_fill_id], dut_fill_id};
+
+  always_comb begin
+    for (int s = 0; s < FETCH_SLOTS; s++) begin
+      offset[s] = SLOT_W'(s) - oldest;
+      slot_admin[s] = slot_word[s][GQ_LSB+:QUEUE_ID_W] == '0;
+      live[s] = SLOT_COUNT_W'(offset[s]) < live_count;
+      issued[s] = SLOT_COUNT_W'(offset[s]) < issued_count;
+      watched[s] = slot_word[s][GQ_LSB+:QUEUE_ID_W] == watch_gq;
+      at_host[s] = live[s] && issued[s] && !slot_back[s];
+      filled[s] = live[s] && slot_back[s]
+          && !(dut_fill_valid && dut_fill_last && fill_slot == SLOT_W'(s));
+      slot_len[s] = HLEN_W'({slot_count[s], 1'b0}) - 1'b1;
+    end
+  end
+
+  // Rank the live slots of each class in claim order
+  always_comb begin
+    for (int c = 0; c < INV_CLASSES; c++) begin
+      class_live[c] = '0;
+      for (int r = 0; r < FETCH_SLOTS; r++) begin
+        rank_slot[c][r] = '0;
+      end
+    end
+    for (int s = 0; s < FETCH_SLOTS; s++) begin
+      rank[s] = '0;
+      for (int k = 0; k < FETCH_SLOTS; k++) begin
+        if (live[k] && slot_admin[k] == slot_admin[s] && offset[k] < offset[s]) begin
+          rank[s] = rank[s] + 1'b1;
+        end
+      end
+      if (live[s]) begin
+        class_live[slot_admin[s]] = class_live[slot_admin[s]] + 1'b1;
+        rank_slot[slot_admin[s]][rank[s][SLOT_W-1:0]] = SLOT_W'(s);
+      end
+      drained[s] = live[s] && SLOT_COUNT_W'(rank[s]) < drained_count[slot_admin[s]];
+      finished[s] = live[s] && SLOT_COUNT_W'(rank[s]) < finished_count[slot_admin[s]];
+    end
+    for (int c = 0; c < INV_CLASSES; c++) begin
+      pop_valid[c] = finished_count[c] < class_live[c];
+      pop_slot[c] = rank_slot[c][finished_count[c][SLOT_W-1:0]];
+      head_valid[c] = drained_count[c] < class_live[c];
+      head_slot[c] = rank_slot[c][drained_count[c][SLOT_W-1:0]];
+      class_pop[c] = sqe_pop && (sqe_admin == (c == 1));
+      last_pop[c] = class_pop[c] && (CLAIM_W'(pop_entry[c]) + 1'b1 == slot_count[pop_slot[c]]);
+      drain_done[c] = dut_drain_slot_done && (dut_drain_pick == (c == 1));
+    end
+  end
+
+  // Follow claims, reads, drains, pops and frees
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alloc         <= '0;
-      live_count    <= '0;
-      ar_pending    <= '0;
-      drained_count <= '0;
-      pop_entry     <= '0;
-      slot_done     <= '0;
+      alloc          <= '0;
+      live_count     <= '0;
+      ar_pending     <= '0;
+      drained_count  <= '0;
+      finished_count <= '0;
+      pop_entry      <= '0;
+      slot_back      <= '0;
     end else begin
       alloc <= alloc + SLOT_W'(claim_alloc);
-      live_count <= live_count + SLOT_COUNT_W'(claim_alloc) - SLOT_COUNT_W'(last_pop);
+      live_count <= live_count + SLOT_COUNT_W'(claim_alloc) - SLOT_COUNT_W'(dut_free_advance);
       ar_pending <= ar_pending + SLOT_COUNT_W'(claim_alloc) - SLOT_COUNT_W'(ar_handshake);
-      drained_count <= drained_count + SLOT_COUNT_W'(dut_drain_slot_done) - SLOT_COUNT_W'(last_pop);
-      if (last_pop) begin
-        pop_entry <= '0;
-      end else if (sqe_pop) begin
-        pop_entry <= pop_entry + 1'b1;
+      for (int c = 0; c < INV_CLASSES; c++) begin
+        logic freed;
+        freed = dut_free_advance && (oldest_admin == (c == 1));
+        drained_count[c] <= drained_count[c] + SLOT_COUNT_W'(drain_done[c]) - SLOT_COUNT_W'(freed);
+        finished_count[c] <= finished_count[c] + SLOT_COUNT_W'(last_pop[c])
+            - SLOT_COUNT_W'(freed);
+        if (last_pop[c]) begin
+          pop_entry[c] <= '0;
+        end else if (class_pop[c]) begin
+          pop_entry[c] <= pop_entry[c] + 1'b1;
+        end
       end
       if (claim_alloc) begin
-        slot_done[alloc] <= 1'b0;
+        slot_back[alloc] <= 1'b0;
       end
       if (host_last) begin
-        slot_done[host_slot] <= 1'b1;
+        slot_back[host_slot] <= 1'b1;
       end
     end
   end
@@ -177,42 +272,22 @@ module mbo_sq_fetch_fv_inv
     end
   end
 
-  // Place every slot in the ring
-  // Live slots run from the oldest one, whose entries are popped next, up to the allocation
-  // pointer. Reads leave in ring order, so the issued slots are the oldest live ones.
-  assign oldest       = alloc - SLOT_W'(live_count);
-  assign issued_count = live_count - ar_pending;
-  assign ar_next      = oldest + SLOT_W'(issued_count);
-  assign fill_slot    = {dut_rx_round[dut_fill_id], dut_fill_id};
-
+  // Walk the entries of each class from its next pop
   always_comb begin
-    for (int s = 0; s < FETCH_SLOTS; s++) begin
-      offset[s] = SLOT_W'(s) - oldest;
-      live[s] = SLOT_COUNT_W'(offset[s]) < live_count;
-      issued[s] = SLOT_COUNT_W'(offset[s]) < issued_count;
-      drained[s] = SLOT_COUNT_W'(offset[s]) < drained_count;
-      watched[s] = slot_word[s][GQ_LSB+:QUEUE_ID_W] == watch_gq;
-      at_host[s] = live[s] && issued[s] && !slot_done[s];
-      filled[s] = live[s] && slot_done[s]
-          && !(dut_fill_valid && dut_fill_last && fill_slot == SLOT_W'(s));
-      slot_len[s] = HLEN_W'({slot_count[s], 1'b0}) - 1'b1;
-    end
-  end
-
-  // Walk the entries from the next pop
-  always_comb begin
-    logic [ SLOT_W-1:0] walk_slot;
-    logic [ENTRY_W-1:0] walk_entry;
-    walk_slot  = oldest;
-    walk_entry = pop_entry;
-    for (int j = 0; j <= INV_OUT_DEPTH; j++) begin
-      pos_slot[j]  = walk_slot;
-      pos_entry[j] = walk_entry;
-      if (CLAIM_W'(walk_entry) + 1'b1 < slot_count[walk_slot]) begin
-        walk_entry = walk_entry + 1'b1;
-      end else begin
-        walk_slot  = walk_slot + 1'b1;
-        walk_entry = '0;
+    for (int c = 0; c < INV_CLASSES; c++) begin
+      logic [SLOT_COUNT_W-1:0] walk_rank;
+      logic [     ENTRY_W-1:0] walk_entry;
+      walk_rank  = finished_count[c];
+      walk_entry = pop_entry[c];
+      for (int j = 0; j <= INV_OUT_DEPTH; j++) begin
+        pos_slot[c][j]  = rank_slot[c][walk_rank[SLOT_W-1:0]];
+        pos_entry[c][j] = walk_entry;
+        if (CLAIM_W'(walk_entry) + 1'b1 < slot_count[pos_slot[c][j]]) begin
+          walk_entry = walk_entry + 1'b1;
+        end else begin
+          walk_rank  = walk_rank + 1'b1;
+          walk_entry = '0;
+        end
       end
     end
   end
@@ -220,6 +295,11 @@ module mbo_sq_fetch_fv_inv
   function automatic logic [WORD_W-1:0] beat_word(input logic [WORD_W-1:0] base,
                                                   input logic [BEAT_W-1:0] beat);
     return base + WORD_W'(beat) * WORD_W'(HBEAT_BYTES);
+  endfunction
+
+  function automatic logic [WORD_W-1:0] entry_word(input logic [WORD_W-1:0] base,
+                                                   input logic [ENTRY_W-1:0] entry);
+    return base + WORD_W'(entry) * WORD_W'(SQE_BYTES);
   endfunction
 
   // Compare the fetcher and the host model with the shadow
@@ -236,6 +316,8 @@ module mbo_sq_fetch_fv_inv
     logic [   OUT_PTR_W-1:0] out_place;
     logic [RETIRE_PTR_W-1:0] retire_place;
     logic [      SLOT_W-1:0] ar_place;
+    logic [      SLOT_W-1:0] list_place;
+    logic [      SLOT_W-1:0] list_rank;
     logic                    fill_here;
     logic [      SLOT_W-1:0] beat_slot;
     logic [      BEAT_W-1:0] beat_index;
@@ -246,10 +328,13 @@ module mbo_sq_fetch_fv_inv
     logic [    NUMBER_W-1:0] held_due;
     logic [    NUMBER_W-1:0] unretired_due;
     logic [    NUMBER_W-1:0] number_due;
-    logic                    head_live;
+    logic                    stage_class;
+    logic                    class_drain_half;
+    logic                    class_stage_half;
     logic [      SLOT_W-1:0] stage_pos_slot;
     logic [     ENTRY_W-1:0] stage_pos_entry;
     logic [      WORD_W-1:0] entry_low;
+    logic                    counts_ok;
 
     for (int k = 0; k < CHECKS; k++) begin
       check_need[k] = 1'b0;
@@ -262,15 +347,23 @@ module mbo_sq_fetch_fv_inv
     check_seen[C_ALLOC] = CHECK_W'(dut_alloc_slot);
     check_due[C_ALLOC] = CHECK_W'(alloc);
 
+    counts_ok = live_count <= SLOT_COUNT_W'(FETCH_SLOTS) && ar_pending <= live_count
+        && slots_used <= SLOT_COUNT_W'(FETCH_SLOTS);
+    for (int c = 0; c < INV_CLASSES; c++) begin
+      counts_ok = counts_ok && finished_count[c] <= drained_count[c]
+          && drained_count[c] <= class_live[c];
+    end
     check_need[C_COUNTS] = 1'b1;
-    check_seen[C_COUNTS] = CHECK_W'(live_count <= SLOT_COUNT_W'(FETCH_SLOTS)
-        && ar_pending <= live_count && drained_count <= issued_count
-        && slots_used <= SLOT_COUNT_W'(FETCH_SLOTS));
+    check_seen[C_COUNTS] = CHECK_W'(counts_ok);
     check_due[C_COUNTS] = CHECK_W'(1);
 
     check_need[C_CREDIT] = 1'b1;
     check_seen[C_CREDIT] = CHECK_W'(slots_used);
     check_due[C_CREDIT] = CHECK_W'(live_count) + CHECK_W'(dut_free_pending);
+
+    check_need[C_FREE_SLOT] = 1'b1;
+    check_seen[C_FREE_SLOT] = CHECK_W'(dut_free_slot);
+    check_due[C_FREE_SLOT] = CHECK_W'(oldest);
 
     // Read queue
     check_need[C_AR_COUNT] = 1'b1;
@@ -335,7 +428,7 @@ module mbo_sq_fetch_fv_inv
 
     check_need[C_FILL_SLOT] = dut_fill_valid;
     check_seen[C_FILL_SLOT] = CHECK_W'(live[fill_slot] && issued[fill_slot]
-        && (dut_fill_last == slot_done[fill_slot]));
+        && (dut_fill_last == slot_back[fill_slot]));
     check_due[C_FILL_SLOT] = CHECK_W'(1);
 
     check_need[C_FILL_DATA] = dut_fill_valid;
@@ -359,8 +452,12 @@ module mbo_sq_fetch_fv_inv
           - slot_round)) < host_count[slot_id]);
 
       check_need[C_META+s] = live[s];
-      check_seen[C_META+s] = CHECK_W'({dut_meta_gq[s], dut_meta_count[s]});
-      check_due[C_META+s] = CHECK_W'({GQ_W'(slot_word[s][GQ_LSB+:QUEUE_ID_W]), slot_count[s]});
+      check_seen[C_META+s] = CHECK_W'({
+        dut_meta_gq[s], dut_meta_count[s], dut_meta_admin[s], dut_meta_qid_zero[s]
+      });
+      check_due[C_META+s] = CHECK_W'({
+        GQ_W'(slot_word[s][GQ_LSB+:QUEUE_ID_W]), slot_count[s], slot_admin[s], slot_admin[s]
+      });
 
       check_need[C_WORD+s] = live[s];
       check_seen[C_WORD+s] = CHECK_W'(slot_count[s] != '0
@@ -377,82 +474,110 @@ module mbo_sq_fetch_fv_inv
       check_due[C_DRAINED+s] = CHECK_W'(1);
 
       check_need[C_DONE+s] = live[s] && !issued[s];
-      check_seen[C_DONE+s] = CHECK_W'(slot_done[s]);
+      check_seen[C_DONE+s] = CHECK_W'(slot_back[s]);
       check_due[C_DONE+s] = CHECK_W'(0);
 
+      check_need[C_FINISHED+s] = 1'b1;
+      check_seen[C_FINISHED+s] = CHECK_W'(dut_slot_done[s]);
+      check_due[C_FINISHED+s] = CHECK_W'(finished[s]);
+
       check_need[C_UNRETIRED_LIVE+s] = dut_unretired[s];
-      check_seen[C_UNRETIRED_LIVE+s] = CHECK_W'(live[s]
-          && !(SLOT_W'(s) == oldest && pop_entry != '0));
+      check_seen[C_UNRETIRED_LIVE+s] = CHECK_W'(live[s] && !finished[s]
+          && !(pop_slot[slot_admin[s]] == SLOT_W'(s) && pop_entry[slot_admin[s]] != '0));
       check_due[C_UNRETIRED_LIVE+s] = CHECK_W'(1);
     end
 
-    // Drain position and the entries between it and the next pop
-    head_live = drained_count < live_count;
-    between   = SUM_W'(dut_drain_entry) - SUM_W'(pop_entry);
-    for (int s = 0; s < FETCH_SLOTS; s++) begin
-      if (drained[s]) begin
-        between = between + SUM_W'(slot_count[s]);
+    // Slot lists, drain positions and the entries between them and the next pops
+    for (int c = 0; c < INV_CLASSES; c++) begin
+      class_drain_half = dut_drain_half && (dut_drain_class == (c == 1));
+      class_stage_half = dut_stage_valid && dut_stage_half && (dut_stage_admin == (c == 1));
+
+      check_need[C_LIST_COUNT+c] = 1'b1;
+      check_seen[C_LIST_COUNT+c] = CHECK_W'(dut_list_count[c]);
+      check_due[C_LIST_COUNT+c] = CHECK_W'(class_live[c] - drained_count[c]);
+
+      check_need[C_LIST_PTRS+c] = 1'b1;
+      check_seen[C_LIST_PTRS+c] = CHECK_W'(SLOT_W'(dut_list_write_ptr[c] - dut_list_read_ptr[c]));
+      check_due[C_LIST_PTRS+c] = CHECK_W'(SLOT_W'(dut_list_count[c]));
+
+      for (int j = 0; j < FETCH_SLOTS; j++) begin
+        list_place = dut_list_read_ptr[c] + SLOT_W'(j);
+        list_rank = SLOT_W'(drained_count[c]) + SLOT_W'(j);
+        check_need[C_LIST_ENTRY+c*FETCH_SLOTS+j] = SLOT_COUNT_W'(j) < dut_list_count[c];
+        check_seen[C_LIST_ENTRY+c*FETCH_SLOTS+j] = CHECK_W'(dut_list_slot[c][list_place]);
+        check_due[C_LIST_ENTRY+c*FETCH_SLOTS+j] = CHECK_W'(rank_slot[c][list_rank]);
+      end
+
+      check_need[C_DRAIN_POS+c] = 1'b1;
+      check_seen[C_DRAIN_POS+c] = CHECK_W'(head_valid[c] ? (CLAIM_W'(dut_class_entry[c]) <
+          slot_count[head_slot[c]] && ((dut_class_entry[c] == '0 && !class_drain_half)
+          || dut_arrived[head_slot[c]])) : (dut_class_entry[c] == '0 && !class_drain_half));
+      check_due[C_DRAIN_POS+c] = CHECK_W'(1);
+
+      check_need[C_IN_FLIGHT+c] = 1'b1;
+      check_seen[C_IN_FLIGHT+c] = CHECK_W'(dut_in_flight[c]);
+      check_due[C_IN_FLIGHT+c] = CHECK_W'(class_drain_half) + CHECK_W'(class_stage_half);
+
+      between = SUM_W'(dut_class_entry[c]) - SUM_W'(pop_entry[c]);
+      for (int s = 0; s < FETCH_SLOTS; s++) begin
+        if (drained[s] && !finished[s] && slot_admin[s] == (c == 1)) begin
+          between = between + SUM_W'(slot_count[s]);
+        end
+      end
+      check_need[C_BETWEEN+c] = 1'b1;
+      check_seen[C_BETWEEN+c] = CHECK_W'(between);
+      check_due[C_BETWEEN+c] = CHECK_W'(dut_out_count[c]) + CHECK_W'(class_stage_half);
+
+      check_need[C_OUT_RANGE+c] = 1'b1;
+      check_seen[C_OUT_RANGE+c] = CHECK_W'(CHECK_W'(dut_out_count[c])
+          + CHECK_W'(dut_in_flight[c]) <= CHECK_W'(INV_OUT_DEPTH));
+      check_due[C_OUT_RANGE+c] = CHECK_W'(1);
+
+      check_need[C_OUT_PTRS+c] = 1'b1;
+      check_seen[C_OUT_PTRS+c] = CHECK_W'(OUT_PTR_W'(dut_out_write_ptr[c] - dut_out_read_ptr[c]));
+      check_due[C_OUT_PTRS+c] = CHECK_W'(OUT_PTR_W'(dut_out_count[c]));
+
+      check_need[C_POP_ENTRY+c] = 1'b1;
+      check_seen[C_POP_ENTRY+c] = CHECK_W'(pop_valid[c] ?
+          CLAIM_W'(pop_entry[c]) < slot_count[pop_slot[c]] : pop_entry[c] == '0);
+      check_due[C_POP_ENTRY+c] = CHECK_W'(1);
+
+      // Entries queued for the parser
+      for (int j = 0; j < INV_OUT_DEPTH; j++) begin
+        out_place = dut_out_read_ptr[c] + OUT_PTR_W'(j);
+        entry_low = entry_word(slot_word[pos_slot[c][j]], pos_entry[c][j]);
+        check_need[C_OUT_ENTRY+c*INV_OUT_DEPTH+j] = OUT_COUNT_W'(j) < dut_out_count[c];
+        check_seen[C_OUT_ENTRY+c*INV_OUT_DEPTH+j] = CHECK_W'({
+          dut_out_low_word[c][out_place],
+          dut_out_high_word[c][out_place],
+          dut_out_gq[c][out_place],
+          dut_out_slot[c][out_place],
+          dut_out_first[c][out_place],
+          dut_out_qid_zero[c][out_place],
+          dut_out_last[c][out_place],
+          dut_out_entries[c][out_place]
+        });
+        check_due[C_OUT_ENTRY+c*INV_OUT_DEPTH+j] = CHECK_W'({
+          entry_low,
+          entry_low + WORD_W'(HBEAT_BYTES),
+          GQ_W'(slot_word[pos_slot[c][j]][GQ_LSB+:QUEUE_ID_W]),
+          pos_slot[c][j],
+          pos_entry[c][j] == '0,
+          c == 1,
+          CLAIM_W'(pos_entry[c][j]) + 1'b1 == slot_count[pos_slot[c][j]],
+          slot_count[pos_slot[c][j]]
+        });
       end
     end
 
-    check_need[C_HEAD] = 1'b1;
-    check_seen[C_HEAD] = CHECK_W'(dut_head_slot);
-    check_due[C_HEAD] = CHECK_W'(SLOT_W'(oldest + SLOT_W'(drained_count)));
-
-    check_need[C_DRAIN_POS] = 1'b1;
-    check_seen[C_DRAIN_POS] = CHECK_W'(head_live ? (CLAIM_W'(dut_drain_entry) <
-        slot_count[dut_head_slot] && ((dut_drain_entry == '0 && !dut_drain_half)
-        || dut_arrived[dut_head_slot])) : (dut_drain_entry == '0 && !dut_drain_half));
-    check_due[C_DRAIN_POS] = CHECK_W'(1);
-
-    check_need[C_IN_FLIGHT] = 1'b1;
-    check_seen[C_IN_FLIGHT] = CHECK_W'(dut_drain_in_flight);
-    check_due[C_IN_FLIGHT] = CHECK_W'(dut_drain_half) + CHECK_W'(dut_stage_valid && dut_stage_half);
-
-    check_need[C_BETWEEN] = 1'b1;
-    check_seen[C_BETWEEN] = CHECK_W'(between);
-    check_due[C_BETWEEN] = CHECK_W'(dut_out_count) + CHECK_W'(dut_stage_valid && dut_stage_half);
-
-    check_need[C_OUT_RANGE] = 1'b1;
-    check_seen[C_OUT_RANGE] = CHECK_W'(CHECK_W'(dut_out_count) + CHECK_W'(dut_drain_in_flight)
-        <= CHECK_W'(INV_OUT_DEPTH));
-    check_due[C_OUT_RANGE] = CHECK_W'(1);
-
-    check_need[C_OUT_PTRS] = 1'b1;
-    check_seen[C_OUT_PTRS] = CHECK_W'(OUT_PTR_W'(dut_out_write_ptr - dut_out_read_ptr));
-    check_due[C_OUT_PTRS] = CHECK_W'(OUT_PTR_W'(dut_out_count));
-
-    // Entries queued for the parser
-    for (int j = 0; j < INV_OUT_DEPTH; j++) begin
-      out_place = dut_out_read_ptr + OUT_PTR_W'(j);
-      entry_low = slot_word[pos_slot[j]] + WORD_W'(pos_entry[j]) * WORD_W'(SQE_BYTES);
-      check_need[C_OUT_ENTRY+j] = OUT_COUNT_W'(j) < dut_out_count;
-      check_seen[C_OUT_ENTRY+j] = CHECK_W'({
-        dut_out_low_word[out_place],
-        dut_out_high_word[out_place],
-        dut_out_gq[out_place],
-        dut_out_slot[out_place],
-        dut_out_first[out_place],
-        dut_out_last[out_place],
-        dut_out_entries[out_place]
-      });
-      check_due[C_OUT_ENTRY+j] = CHECK_W'({
-        entry_low,
-        entry_low + WORD_W'(HBEAT_BYTES),
-        GQ_W'(slot_word[pos_slot[j]][GQ_LSB+:QUEUE_ID_W]),
-        pos_slot[j],
-        pos_entry[j] == '0,
-        CLAIM_W'(pos_entry[j]) + 1'b1 == slot_count[pos_slot[j]],
-        slot_count[pos_slot[j]]
-      });
-    end
-
     // Entry between its second read and the push
-    stage_pos_slot = pos_slot[dut_out_count];
-    stage_pos_entry = pos_entry[dut_out_count];
-    entry_low = slot_word[stage_pos_slot] + WORD_W'(stage_pos_entry) * WORD_W'(SQE_BYTES);
+    stage_class = dut_stage_admin;
+    stage_pos_slot = pos_slot[stage_class][dut_out_count[stage_class]];
+    stage_pos_entry = pos_entry[stage_class][dut_out_count[stage_class]];
+    entry_low = entry_word(slot_word[stage_pos_slot], stage_pos_entry);
     check_need[C_STAGE_HIGH] = dut_stage_valid && dut_stage_half;
     check_seen[C_STAGE_HIGH] = CHECK_W'({
+      dut_stage_qid_zero,
       dut_drain_half,
       dut_stage_slot,
       dut_stage_gq,
@@ -463,6 +588,7 @@ module mbo_sq_fetch_fv_inv
       dut_low_word
     });
     check_due[C_STAGE_HIGH] = CHECK_W'({
+      stage_class,
       1'b0,
       stage_pos_slot,
       GQ_W'(slot_word[stage_pos_slot][GQ_LSB+:QUEUE_ID_W]),
@@ -473,11 +599,14 @@ module mbo_sq_fetch_fv_inv
       entry_low
     });
 
-    // First half of the entry at the drain position
-    entry_low = slot_word[dut_head_slot] + WORD_W'(dut_drain_entry) * WORD_W'(SQE_BYTES);
+    // First half of the entry at the drain position of its class
+    entry_low = entry_word(slot_word[head_slot[stage_class]], dut_class_entry[stage_class]);
     check_need[C_STAGE_LOW] = dut_stage_valid && !dut_stage_half;
     check_seen[C_STAGE_LOW] = CHECK_W'({
+      dut_stage_qid_zero,
       dut_drain_half,
+      dut_drain_class,
+      head_valid[stage_class],
       dut_stage_slot,
       dut_stage_gq,
       dut_stage_count,
@@ -486,23 +615,22 @@ module mbo_sq_fetch_fv_inv
       dut_stage_word
     });
     check_due[C_STAGE_LOW] = CHECK_W'({
+      stage_class,
       1'b1,
-      dut_head_slot,
-      GQ_W'(slot_word[dut_head_slot][GQ_LSB+:QUEUE_ID_W]),
-      slot_count[dut_head_slot],
-      dut_drain_entry == '0,
-      CLAIM_W'(dut_drain_entry) + 1'b1 == slot_count[dut_head_slot],
+      stage_class,
+      1'b1,
+      head_slot[stage_class],
+      GQ_W'(slot_word[head_slot[stage_class]][GQ_LSB+:QUEUE_ID_W]),
+      slot_count[head_slot[stage_class]],
+      dut_class_entry[stage_class] == '0,
+      CLAIM_W'(dut_class_entry[stage_class]) + 1'b1 == slot_count[head_slot[stage_class]],
       entry_low
     });
 
+    entry_low = entry_word(slot_word[head_slot[dut_drain_class]], dut_class_entry[dut_drain_class]);
     check_need[C_LOW_HELD] = dut_drain_half && !(dut_stage_valid && !dut_stage_half);
     check_seen[C_LOW_HELD] = CHECK_W'(dut_low_word);
     check_due[C_LOW_HELD] = CHECK_W'(entry_low);
-
-    check_need[C_POP_ENTRY] = 1'b1;
-    check_seen[C_POP_ENTRY] = CHECK_W'((live_count == '0) ? pop_entry == '0
-        : CLAIM_W'(pop_entry) < slot_count[oldest]);
-    check_due[C_POP_ENTRY] = CHECK_W'(1);
 
     // Retire queue and the retire count of the watched queue
     check_need[C_RETIRE_RANGE] = 1'b1;
@@ -526,10 +654,15 @@ module mbo_sq_fetch_fv_inv
       end
     end
 
-    popped_watched = (live_count != '0 && watched[oldest]) ? NUMBER_W'(pop_entry) : '0;
+    popped_watched = '0;
+    for (int c = 0; c < INV_CLASSES; c++) begin
+      if (pop_valid[c] && watched[pop_slot[c]]) begin
+        popped_watched = popped_watched + NUMBER_W'(pop_entry[c]);
+      end
+    end
     held_due = '0;
     for (int s = 0; s < FETCH_SLOTS; s++) begin
-      if (live[s] && watched[s]) begin
+      if (live[s] && !finished[s] && watched[s]) begin
         held_due = held_due + NUMBER_W'(slot_count[s]);
       end
       if (dut_unretired[s] && watched[s]) begin
@@ -549,11 +682,11 @@ module mbo_sq_fetch_fv_inv
     for (int s = 0; s < FETCH_SLOTS; s++) begin
       number_due = delivered - popped_watched;
       for (int k = 0; k < FETCH_SLOTS; k++) begin
-        if (live[k] && watched[k] && offset[k] < offset[s]) begin
+        if (live[k] && !finished[k] && watched[k] && offset[k] < offset[s]) begin
           number_due = number_due + NUMBER_W'(slot_count[k]);
         end
       end
-      check_need[C_NUMBER+s] = live[s] && watched[s];
+      check_need[C_NUMBER+s] = live[s] && !finished[s] && watched[s];
       check_seen[C_NUMBER+s] = CHECK_W'(slot_word[s][NUMBER_LSB+:NUMBER_W]);
       check_due[C_NUMBER+s]  = CHECK_W'(number_due);
     end

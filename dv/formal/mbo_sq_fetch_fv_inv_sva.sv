@@ -17,7 +17,10 @@ module mbo_sq_fetch_fv_inv_sva
   function automatic string check_name(input int k);
     if (k >= C_BUFFER) return $sformatf("buffer word %0d", k - C_BUFFER);
     if (k >= C_RETIRE_ENTRY) return $sformatf("retire entry %0d", k - C_RETIRE_ENTRY);
-    if (k >= C_OUT_ENTRY) return $sformatf("parser queue entry %0d", k - C_OUT_ENTRY);
+    if (k >= C_OUT_ENTRY)
+      return $sformatf("parser queue %0d entry %0d", (k - C_OUT_ENTRY) / INV_OUT_DEPTH,
+                       (k - C_OUT_ENTRY) % INV_OUT_DEPTH);
+    if (k >= C_FINISHED) return $sformatf("finished slot %0d", k - C_FINISHED);
     if (k >= C_NUMBER) return $sformatf("entry number of slot %0d", k - C_NUMBER);
     if (k >= C_UNRETIRED_LIVE) return $sformatf("unretired slot %0d", k - C_UNRETIRED_LIVE);
     if (k >= C_DONE) return $sformatf("read done of slot %0d", k - C_DONE);
@@ -33,28 +36,35 @@ module mbo_sq_fetch_fv_inv_sva
     if (k >= C_HOST_COUNT) return $sformatf("host reads of ID %0d", k - C_HOST_COUNT);
     if (k >= C_HOST_TAIL) return $sformatf("host tail of ID %0d", k - C_HOST_TAIL);
     if (k >= C_AR_ENTRY) return $sformatf("read queue entry %0d", k - C_AR_ENTRY);
+    if (k >= C_LIST_ENTRY)
+      return $sformatf("slot list %0d place %0d", (k - C_LIST_ENTRY) / FETCH_SLOTS,
+                       (k - C_LIST_ENTRY) % FETCH_SLOTS);
+    if (k >= C_POP_ENTRY) return $sformatf("next entry to the parser, class %0d", k - C_POP_ENTRY);
+    if (k >= C_OUT_PTRS) return $sformatf("parser queue pointers, class %0d", k - C_OUT_PTRS);
+    if (k >= C_OUT_RANGE) return $sformatf("parser queue room, class %0d", k - C_OUT_RANGE);
+    if (k >= C_BETWEEN)
+      return $sformatf("entries between drain and parser, class %0d", k - C_BETWEEN);
+    if (k >= C_IN_FLIGHT)
+      return $sformatf("entries in the drain stage, class %0d", k - C_IN_FLIGHT);
+    if (k >= C_DRAIN_POS) return $sformatf("drain position, class %0d", k - C_DRAIN_POS);
+    if (k >= C_LIST_PTRS) return $sformatf("slot list pointers, class %0d", k - C_LIST_PTRS);
+    if (k >= C_LIST_COUNT) return $sformatf("slot list count, class %0d", k - C_LIST_COUNT);
     case (k)
       C_ALLOC: return "allocation pointer";
       C_COUNTS: return "slot counts";
       C_CREDIT: return "slot credit";
       C_AR_COUNT: return "read queue count";
       C_AR_PTRS: return "read queue pointers";
-      C_HEAD: return "drain slot";
-      C_DRAIN_POS: return "drain position";
-      C_IN_FLIGHT: return "entries in the drain stage";
-      C_BETWEEN: return "entries between drain and parser";
-      C_OUT_RANGE: return "parser queue room";
-      C_OUT_PTRS: return "parser queue pointers";
       C_STAGE_HIGH: return "second half in the drain stage";
       C_STAGE_LOW: return "first half in the drain stage";
       C_LOW_HELD: return "held first half";
-      C_POP_ENTRY: return "next entry to the parser";
       C_RETIRE_RANGE: return "retire queue count";
       C_RETIRE_PTRS: return "retire queue pointers";
       C_UNRETIRED_SUM: return "unretired entries of the watched queue";
       C_HELD_SUM: return "held entries of the watched queue";
       C_FILL_SLOT: return "slot of the registered beat";
       C_FILL_DATA: return "registered beat";
+      C_FREE_SLOT: return "free pointer";
       default: return $sformatf("check %0d", k);
     endcase
   endfunction

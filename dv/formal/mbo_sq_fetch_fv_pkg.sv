@@ -4,6 +4,7 @@ package mbo_sq_fetch_fv_pkg;
   import mbo_pkg::*;
 
   localparam int CHECK_W = 64;
+  localparam int INV_CLASSES = 2;
   localparam int INV_OUT_DEPTH = 4;
   localparam int INV_RETIRE_DEPTH = 2;
   localparam int INV_BUFFER_DEPTH = FETCH_SLOTS * FETCH_MAX_ENTRIES * (SQE_BYTES / HBEAT_BYTES);
@@ -14,25 +15,30 @@ package mbo_sq_fetch_fv_pkg;
   localparam int C_CREDIT = 2;
   localparam int C_AR_COUNT = 3;
   localparam int C_AR_PTRS = 4;
-  localparam int C_HEAD = 5;
-  localparam int C_DRAIN_POS = 6;
-  localparam int C_IN_FLIGHT = 7;
-  localparam int C_BETWEEN = 8;
-  localparam int C_OUT_RANGE = 9;
-  localparam int C_OUT_PTRS = 10;
-  localparam int C_STAGE_HIGH = 11;
-  localparam int C_STAGE_LOW = 12;
-  localparam int C_LOW_HELD = 13;
-  localparam int C_POP_ENTRY = 14;
-  localparam int C_RETIRE_RANGE = 15;
-  localparam int C_RETIRE_PTRS = 16;
-  localparam int C_UNRETIRED_SUM = 17;
-  localparam int C_HELD_SUM = 18;
-  localparam int C_FILL_SLOT = 19;
-  localparam int C_FILL_DATA = 20;
+  localparam int C_STAGE_HIGH = 5;
+  localparam int C_STAGE_LOW = 6;
+  localparam int C_LOW_HELD = 7;
+  localparam int C_RETIRE_RANGE = 8;
+  localparam int C_RETIRE_PTRS = 9;
+  localparam int C_UNRETIRED_SUM = 10;
+  localparam int C_HELD_SUM = 11;
+  localparam int C_FILL_SLOT = 12;
+  localparam int C_FILL_DATA = 13;
+  localparam int C_FREE_SLOT = 14;
 
-  // Checks per read queue place, ID, slot, output place and buffer word
-  localparam int C_AR_ENTRY = 21;
+  // Checks per class
+  localparam int C_LIST_COUNT = 15;
+  localparam int C_LIST_PTRS = C_LIST_COUNT + INV_CLASSES;
+  localparam int C_DRAIN_POS = C_LIST_PTRS + INV_CLASSES;
+  localparam int C_IN_FLIGHT = C_DRAIN_POS + INV_CLASSES;
+  localparam int C_BETWEEN = C_IN_FLIGHT + INV_CLASSES;
+  localparam int C_OUT_RANGE = C_BETWEEN + INV_CLASSES;
+  localparam int C_OUT_PTRS = C_OUT_RANGE + INV_CLASSES;
+  localparam int C_POP_ENTRY = C_OUT_PTRS + INV_CLASSES;
+
+  // Checks per slot list place, read queue place, ID, slot, output place and buffer word
+  localparam int C_LIST_ENTRY = C_POP_ENTRY + INV_CLASSES;
+  localparam int C_AR_ENTRY = C_LIST_ENTRY + INV_CLASSES * FETCH_SLOTS;
   localparam int C_HOST_TAIL = C_AR_ENTRY + FETCH_SLOTS;
   localparam int C_HOST_COUNT = C_HOST_TAIL + ID_FETCH_NUM;
   localparam int C_HOST_HEAD = C_HOST_COUNT + ID_FETCH_NUM;
@@ -47,8 +53,9 @@ package mbo_sq_fetch_fv_pkg;
   localparam int C_DONE = C_DRAINED + FETCH_SLOTS;
   localparam int C_UNRETIRED_LIVE = C_DONE + FETCH_SLOTS;
   localparam int C_NUMBER = C_UNRETIRED_LIVE + FETCH_SLOTS;
-  localparam int C_OUT_ENTRY = C_NUMBER + FETCH_SLOTS;
-  localparam int C_RETIRE_ENTRY = C_OUT_ENTRY + INV_OUT_DEPTH;
+  localparam int C_FINISHED = C_NUMBER + FETCH_SLOTS;
+  localparam int C_OUT_ENTRY = C_FINISHED + FETCH_SLOTS;
+  localparam int C_RETIRE_ENTRY = C_OUT_ENTRY + INV_CLASSES * INV_OUT_DEPTH;
   localparam int C_BUFFER = C_RETIRE_ENTRY + INV_RETIRE_DEPTH;
   localparam int CHECKS = C_BUFFER + INV_BUFFER_DEPTH;
 

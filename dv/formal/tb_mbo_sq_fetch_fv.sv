@@ -26,7 +26,8 @@ module tb_mbo_sq_fetch_fv;
   logic                           r_try;
   logic          [ ID_SLOT_W-1:0] r_pick;
   logic          [           1:0] r_resp;
-  logic                           parse_ready;
+  logic                           parse_io_ready;
+  logic                           parse_admin_ready;
   logic                           retire_ready;
   logic                           err_ready;
   mbo_fn_state_t [ MAX_FUNCS-1:0] fn_state;
@@ -54,7 +55,8 @@ module tb_mbo_sq_fetch_fv;
       .r_try       (r_try),
       .r_pick      (r_pick),
       .r_resp      (r_resp),
-      .parse_ready (parse_ready),
+      .parse_io_ready   (parse_io_ready),
+      .parse_admin_ready(parse_admin_ready),
       .retire_ready(retire_ready),
       .err_ready   (err_ready),
       .fn_state    (fn_state)
@@ -71,14 +73,15 @@ module tb_mbo_sq_fetch_fv;
     claim_try    = !draining && ($urandom_range(99) < claim_percent);
     claim_gq     = QUEUE_ID_W'($urandom);
     claim_fn     = FN_W'($urandom_range(3));
-    claim_qid    = QID_W'($urandom);
+    claim_qid    = (claim_gq == '0) ? '0 : QID_W'($urandom_range(255, 1));
     claim_index  = QPTR_W'($urandom);
     claim_count  = CLAIM_W'($urandom_range(FETCH_MAX_ENTRIES));
     ar_accept    = draining || ($urandom_range(3) != 0);
     r_try        = draining || ($urandom_range(3) != 0);
     r_pick       = ID_SLOT_W'($urandom);
     r_resp       = ($urandom_range(31) == 0) ? RESP_SLVERR : RESP_OKAY;
-    parse_ready  = draining || ($urandom_range(99) < parse_percent);
+    parse_io_ready    = draining || ($urandom_range(99) < parse_percent);
+    parse_admin_ready = draining || ($urandom_range(99) < parse_percent);
     retire_ready = draining || ($urandom_range(7) != 0);
     err_ready    = draining || ($urandom_range(7) != 0);
     for (int f = 0; f < MAX_FUNCS; f++) begin

@@ -564,8 +564,8 @@ module mbo_sq_fetch
   // A slot of a disabling function retires as soon as its read has returned, so the deletes of
   // the disable never wait for entries of other functions held ahead of it in the buffer. Its
   // entries still pass to the parser in order, marked dropped. The first entry of a slot has
-  // the port in the cycle it leaves, and the last place of the queue is kept for it, so an entry
-  // on offer never loses its room.
+  // the port in the cycle it leaves, and the last place of the queue is kept for first entries,
+  // so early retires never hold them off.
   assign early_ready = slot_unretired & slot_dropped & slot_returned;
   assign early_any = early_ready != '0;
   assign early_retire = early_any && !out_first_pop && (retire_count < ($bits(
