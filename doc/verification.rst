@@ -806,8 +806,10 @@ Exactly-once fetch
 
 ``mbo_sq_fetch_fv`` offers claims of 0 to 2 entries for two queues, never more than the free slot
 credit. Host memory accepts reads at random, returns reads of different IDs in any order with beats
-interleaved, keeps the order within one ID and answers any beat with an error. The parser, retire
-and error ports stall at random, and function disables arrive at any time. The claim address holds
+interleaved, keeps the order within one ID and answers any beat with an error. Queue 0 is the admin
+queue. The parser room of each class, the retire port and the error port stall at random, the
+parser takes an entry whenever the room of its class is set, and function disables arrive at any
+time. The claim address holds
 the queue and, for the watched queue, a running entry number, and each beat returns its own address
 as data, so every delivered entry names its queue and its place in the ring. The proof asserts that:
 
@@ -828,9 +830,11 @@ function therefore meets live claims of the other.
 
 Induction needs the slot, ID and ring state pinned down, because the stalls let any state persist.
 ``mbo_sq_fetch_fv_inv`` keeps a shadow of the slot ring built from the claim, read, beat and parser
-handshakes and from the drain's slot-done pulse: the allocation pointer, the number of live slots
-(claimed and not yet freed by their last entry), the reads not yet issued, the slots drained, the
-next entry due at the parser, and the claim address, entry count and read state of every slot.
+handshakes and from the drain's slot-done and the free pulses: the allocation pointer, the number
+of live slots (claimed and not yet freed), the reads not yet issued, and the claim address, entry
+count and read state of every slot. For each class it keeps the number of its live slots drained
+and finished, counted in claim order among the live slots of the class, and the next entry due at
+the parser.
 Its invariants tie the fetcher and the host model to that shadow:
 
 * The allocation pointer, the read queue's count, pointers and entries, and the slot credit
@@ -841,9 +845,12 @@ Its invariants tie the fetcher and the host model to that shadow:
 * Every live slot's record holds its queue and count. A slot is marked arrived exactly when all of
   its beats are in the buffer and it is not yet drained, and every buffer word received so far
   holds the beat of its address.
-* The drain slot follows the drained slots, the entries between the drain position and the next
-  pop are exactly those in the drain stage and the parser queue, and each of them holds the data,
-  queue, slot, first and last marks and count of its place in the ring.
+* Each class's slot list holds its undrained live slots in claim order, its drain position lies
+  in the first of them, the entries between the drain position and the next pop of the class are
+  exactly those in the drain stage and the parser queue of the class, and each of them holds the
+  data, queue, class, slot, first and last marks and count of its place. The free pointer is the
+  oldest live slot, and a slot is marked finished exactly when all its entries have been
+  delivered.
 * The retire queue holds 1 to 2 entries per retire, an unretired slot is live and has not yet
   delivered an entry, and the unretired, held and numbered entries of the watched queue add up to
   the harness counters.
@@ -900,7 +907,7 @@ Results
      - 4 slots, 2 IDs, 2 entries a claim, 2 queues, 2 functions
      - smtbmc bitwuzla, sby mode ``prove``
      - induction over 1 cycle, unbounded
-     - pass, 35 s
+     - pass, 38 s
    * - ``arb_wait_pf``
      - 1 function, 4 I/O SQs
      - smtbmc bitwuzla
@@ -920,7 +927,7 @@ Results
      - as ``fetch_once``, no stalls, no invariants
      - smtbmc bitwuzla cover
      - 30
-     - every cover reached, the last at step 26, 78 s
+     - every cover reached, the last at step 26, 552 s on a loaded machine (load 18 on 8 cores)
    * - ``arb_reach_pf``, ``arb_reach_sriov``, ``arb_reach_ring``
      - as above
      - smtbmc cover
