@@ -322,40 +322,40 @@ module mbo_sq_fetch_fv
     // The buffer words are read only while the buffer is kept in flops, as at the proof sizes.
     localparam bit BUFFER_SEEN = BUFFER_BITS <= 4096;
 
-    logic        [    ID_FETCH_NUM-1:0][READ_PTR_W-1:0] host_head;
-    logic        [    ID_FETCH_NUM-1:0][READ_PTR_W-1:0] host_tail;
-    logic        [     FETCH_SLOTS-1:0][    WORD_W-1:0] host_word;
-    logic        [     FETCH_SLOTS-1:0][    HLEN_W-1:0] host_len;
-    logic        [     FETCH_SLOTS-1:0][ ID_SLOT_W-1:0] dut_ar_id;
-    logic        [     FETCH_SLOTS-1:0][    WORD_W-1:0] dut_ar_word;
-    logic        [     FETCH_SLOTS-1:0][    HLEN_W-1:0] dut_ar_len;
-    logic        [    ID_FETCH_NUM-1:0][READ_PTR_W-1:0] dut_rx_round;
-    logic        [    ID_FETCH_NUM-1:0][    BEAT_W-1:0] dut_rx_beat;
-    logic        [     FETCH_SLOTS-1:0][      GQ_W-1:0] dut_meta_gq;
-    logic        [     FETCH_SLOTS-1:0][   CLAIM_W-1:0] dut_meta_count;
-    logic        [     FETCH_SLOTS-1:0]                 dut_meta_admin;
-    logic        [     FETCH_SLOTS-1:0]                 dut_meta_qid_zero;
-    logic        [INV_BUFFER_DEPTH-1:0][    WORD_W-1:0] dut_buffer_word;
-    logic        [     INV_CLASSES-1:0][SLOT_COUNT_W-1:0] dut_list_count;
-    logic        [     INV_CLASSES-1:0][    SLOT_W-1:0] dut_list_read_ptr;
-    logic        [     INV_CLASSES-1:0][    SLOT_W-1:0] dut_list_write_ptr;
-    logic        [     INV_CLASSES-1:0][FETCH_SLOTS-1:0][SLOT_W-1:0] dut_list_slot;
-    logic        [     INV_CLASSES-1:0][ OUT_PTR_W-1:0] dut_out_read_ptr;
-    logic        [     INV_CLASSES-1:0][ OUT_PTR_W-1:0] dut_out_write_ptr;
-    logic        [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0][WORD_W-1:0] dut_out_low_word;
-    logic        [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0][WORD_W-1:0] dut_out_high_word;
-    logic        [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0][GQ_W-1:0] dut_out_gq;
-    logic        [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0][SLOT_W-1:0] dut_out_slot;
-    logic        [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0] dut_out_first;
-    logic        [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0] dut_out_qid_zero;
-    logic        [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0] dut_out_last;
+    logic        [    ID_FETCH_NUM-1:0][   READ_PTR_W-1:0]              host_head;
+    logic        [    ID_FETCH_NUM-1:0][   READ_PTR_W-1:0]              host_tail;
+    logic        [     FETCH_SLOTS-1:0][       WORD_W-1:0]              host_word;
+    logic        [     FETCH_SLOTS-1:0][       HLEN_W-1:0]              host_len;
+    logic        [     FETCH_SLOTS-1:0][    ID_SLOT_W-1:0]              dut_ar_id;
+    logic        [     FETCH_SLOTS-1:0][       WORD_W-1:0]              dut_ar_word;
+    logic        [     FETCH_SLOTS-1:0][       HLEN_W-1:0]              dut_ar_len;
+    logic        [    ID_FETCH_NUM-1:0][   READ_PTR_W-1:0]              dut_rx_round;
+    logic        [    ID_FETCH_NUM-1:0][       BEAT_W-1:0]              dut_rx_beat;
+    logic        [     FETCH_SLOTS-1:0][         GQ_W-1:0]              dut_meta_gq;
+    logic        [     FETCH_SLOTS-1:0][      CLAIM_W-1:0]              dut_meta_count;
+    logic        [     FETCH_SLOTS-1:0]                                 dut_meta_admin;
+    logic        [     FETCH_SLOTS-1:0]                                 dut_meta_qid_zero;
+    logic        [INV_BUFFER_DEPTH-1:0][       WORD_W-1:0]              dut_buffer_word;
+    logic        [     INV_CLASSES-1:0][ SLOT_COUNT_W-1:0]              dut_list_count;
+    logic        [     INV_CLASSES-1:0][       SLOT_W-1:0]              dut_list_read_ptr;
+    logic        [     INV_CLASSES-1:0][       SLOT_W-1:0]              dut_list_write_ptr;
+    logic        [     INV_CLASSES-1:0][  FETCH_SLOTS-1:0][ SLOT_W-1:0] dut_list_slot;
+    logic        [     INV_CLASSES-1:0][    OUT_PTR_W-1:0]              dut_out_read_ptr;
+    logic        [     INV_CLASSES-1:0][    OUT_PTR_W-1:0]              dut_out_write_ptr;
+    logic        [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0][ WORD_W-1:0] dut_out_low_word;
+    logic        [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0][ WORD_W-1:0] dut_out_high_word;
+    logic        [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0][   GQ_W-1:0] dut_out_gq;
+    logic        [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0][ SLOT_W-1:0] dut_out_slot;
+    logic        [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0]              dut_out_first;
+    logic        [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0]              dut_out_qid_zero;
+    logic        [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0]              dut_out_last;
     logic        [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0][CLAIM_W-1:0] dut_out_entries;
-    logic        [INV_RETIRE_DEPTH-1:0][      GQ_W-1:0] dut_retire_gq;
-    logic        [INV_RETIRE_DEPTH-1:0][   CLAIM_W-1:0] dut_retire_entries;
+    logic        [INV_RETIRE_DEPTH-1:0][         GQ_W-1:0]              dut_retire_gq;
+    logic        [INV_RETIRE_DEPTH-1:0][      CLAIM_W-1:0]              dut_retire_entries;
     // verilator lint_off UNUSEDSIGNAL
     // Only the queue and number bits of each word take part.
-    mbo_ax_t                                            ar_entry;
-    mbo_retire_t                                        retire_entry;
+    mbo_ax_t                                                            ar_entry;
+    mbo_retire_t                                                        retire_entry;
     // verilator lint_on UNUSEDSIGNAL
 
     always_comb begin
@@ -366,15 +366,15 @@ module mbo_sq_fetch_fv
         dut_rx_beat[id]  = u_dut.rx_beat[id];
       end
       for (int s = 0; s < FETCH_SLOTS; s++) begin
-        host_word[s]      = read_queue[s%ID_FETCH_NUM][s/ID_FETCH_NUM].addr[WORD_W-1:0];
-        host_len[s]       = read_queue[s%ID_FETCH_NUM][s/ID_FETCH_NUM].len;
-        ar_entry          = u_dut.u_ar_fifo.g_flop.memory[s];
-        dut_ar_id[s]      = ar_entry.id[ID_SLOT_W-1:0];
-        dut_ar_word[s]    = ar_entry.addr[WORD_W-1:0];
-        dut_ar_len[s]     = ar_entry.len;
-        dut_meta_gq[s]    = u_dut.slot_meta[s].gq;
-        dut_meta_count[s] = u_dut.slot_meta[s].count;
-        dut_meta_admin[s] = u_dut.slot_meta[s].admin;
+        host_word[s]         = read_queue[s%ID_FETCH_NUM][s/ID_FETCH_NUM].addr[WORD_W-1:0];
+        host_len[s]          = read_queue[s%ID_FETCH_NUM][s/ID_FETCH_NUM].len;
+        ar_entry             = u_dut.u_ar_fifo.g_flop.memory[s];
+        dut_ar_id[s]         = ar_entry.id[ID_SLOT_W-1:0];
+        dut_ar_word[s]       = ar_entry.addr[WORD_W-1:0];
+        dut_ar_len[s]        = ar_entry.len;
+        dut_meta_gq[s]       = u_dut.slot_meta[s].gq;
+        dut_meta_count[s]    = u_dut.slot_meta[s].count;
+        dut_meta_admin[s]    = u_dut.slot_meta[s].admin;
         dut_meta_qid_zero[s] = u_dut.slot_meta[s].qid == '0;
       end
       for (int i = 0; i < INV_RETIRE_DEPTH; i++) begin

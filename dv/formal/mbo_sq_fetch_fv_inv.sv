@@ -51,67 +51,67 @@ module mbo_sq_fetch_fv_inv
     input logic [ FETCH_SLOTS-1:0][      HLEN_W-1:0] host_len,
 
     // Fetcher state
-    input logic [          SLOT_W-1:0]                dut_alloc_slot,
-    input logic [    SLOT_COUNT_W-1:0]                dut_ar_count,
-    input logic [          SLOT_W-1:0]                dut_ar_read_ptr,
-    input logic [          SLOT_W-1:0]                dut_ar_write_ptr,
-    input logic [     FETCH_SLOTS-1:0][ID_SLOT_W-1:0] dut_ar_id,
-    input logic [     FETCH_SLOTS-1:0][   WORD_W-1:0] dut_ar_word,
-    input logic [     FETCH_SLOTS-1:0][   HLEN_W-1:0] dut_ar_len,
-    input logic                                       dut_fill_valid,
-    input logic [       ID_SLOT_W-1:0]                dut_fill_id,
-    input logic [          WORD_W-1:0]                dut_fill_word,
-    input logic                                       dut_fill_last,
-    input logic [    ID_FETCH_NUM-1:0][  ROUND_W-1:0] dut_rx_round,
-    input logic [    ID_FETCH_NUM-1:0][   BEAT_W-1:0] dut_rx_beat,
-    input logic [     FETCH_SLOTS-1:0]                dut_arrived,
-    input logic [     FETCH_SLOTS-1:0]                dut_unretired,
-    input logic [     FETCH_SLOTS-1:0][     GQ_W-1:0] dut_meta_gq,
-    input logic [     FETCH_SLOTS-1:0][  CLAIM_W-1:0] dut_meta_count,
-    input logic [INV_BUFFER_DEPTH-1:0][   WORD_W-1:0] dut_buffer_word,
-    input logic [     FETCH_SLOTS-1:0]                dut_meta_admin,
-    input logic [     FETCH_SLOTS-1:0]                dut_meta_qid_zero,
-    input logic [     FETCH_SLOTS-1:0]                dut_slot_done,
-    input logic [          SLOT_W-1:0]                dut_free_slot,
-    input logic                                       dut_free_advance,
-    input logic [     INV_CLASSES-1:0][SLOT_COUNT_W-1:0] dut_list_count,
-    input logic [     INV_CLASSES-1:0][   SLOT_W-1:0] dut_list_read_ptr,
-    input logic [     INV_CLASSES-1:0][   SLOT_W-1:0] dut_list_write_ptr,
-    input logic [     INV_CLASSES-1:0][FETCH_SLOTS-1:0][SLOT_W-1:0] dut_list_slot,
-    input logic [     INV_CLASSES-1:0][  ENTRY_W-1:0] dut_class_entry,
-    input logic [     INV_CLASSES-1:0][OUT_COUNT_W-1:0] dut_in_flight,
-    input logic                                       dut_drain_half,
-    input logic                                       dut_drain_class,
-    input logic                                       dut_drain_pick,
-    input logic                                       dut_drain_slot_done,
-    input logic                                       dut_stage_valid,
-    input logic                                       dut_stage_half,
-    input logic                                       dut_stage_admin,
-    input logic                                       dut_stage_qid_zero,
-    input logic [          SLOT_W-1:0]                dut_stage_slot,
-    input logic                                       dut_stage_first,
-    input logic                                       dut_stage_last,
-    input logic [            GQ_W-1:0]                dut_stage_gq,
-    input logic [         CLAIM_W-1:0]                dut_stage_count,
-    input logic [          WORD_W-1:0]                dut_stage_word,
-    input logic [          WORD_W-1:0]                dut_low_word,
-    input logic [     INV_CLASSES-1:0][OUT_COUNT_W-1:0] dut_out_count,
-    input logic [     INV_CLASSES-1:0][  OUT_PTR_W-1:0] dut_out_read_ptr,
-    input logic [     INV_CLASSES-1:0][  OUT_PTR_W-1:0] dut_out_write_ptr,
-    input logic [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0][WORD_W-1:0] dut_out_low_word,
-    input logic [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0][WORD_W-1:0] dut_out_high_word,
-    input logic [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0][GQ_W-1:0] dut_out_gq,
-    input logic [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0][SLOT_W-1:0] dut_out_slot,
-    input logic [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0] dut_out_first,
-    input logic [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0] dut_out_qid_zero,
-    input logic [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0] dut_out_last,
+    input logic [          SLOT_W-1:0]                                 dut_alloc_slot,
+    input logic [    SLOT_COUNT_W-1:0]                                 dut_ar_count,
+    input logic [          SLOT_W-1:0]                                 dut_ar_read_ptr,
+    input logic [          SLOT_W-1:0]                                 dut_ar_write_ptr,
+    input logic [     FETCH_SLOTS-1:0][    ID_SLOT_W-1:0]              dut_ar_id,
+    input logic [     FETCH_SLOTS-1:0][       WORD_W-1:0]              dut_ar_word,
+    input logic [     FETCH_SLOTS-1:0][       HLEN_W-1:0]              dut_ar_len,
+    input logic                                                        dut_fill_valid,
+    input logic [       ID_SLOT_W-1:0]                                 dut_fill_id,
+    input logic [          WORD_W-1:0]                                 dut_fill_word,
+    input logic                                                        dut_fill_last,
+    input logic [    ID_FETCH_NUM-1:0][      ROUND_W-1:0]              dut_rx_round,
+    input logic [    ID_FETCH_NUM-1:0][       BEAT_W-1:0]              dut_rx_beat,
+    input logic [     FETCH_SLOTS-1:0]                                 dut_arrived,
+    input logic [     FETCH_SLOTS-1:0]                                 dut_unretired,
+    input logic [     FETCH_SLOTS-1:0][         GQ_W-1:0]              dut_meta_gq,
+    input logic [     FETCH_SLOTS-1:0][      CLAIM_W-1:0]              dut_meta_count,
+    input logic [INV_BUFFER_DEPTH-1:0][       WORD_W-1:0]              dut_buffer_word,
+    input logic [     FETCH_SLOTS-1:0]                                 dut_meta_admin,
+    input logic [     FETCH_SLOTS-1:0]                                 dut_meta_qid_zero,
+    input logic [     FETCH_SLOTS-1:0]                                 dut_slot_done,
+    input logic [          SLOT_W-1:0]                                 dut_free_slot,
+    input logic                                                        dut_free_advance,
+    input logic [     INV_CLASSES-1:0][ SLOT_COUNT_W-1:0]              dut_list_count,
+    input logic [     INV_CLASSES-1:0][       SLOT_W-1:0]              dut_list_read_ptr,
+    input logic [     INV_CLASSES-1:0][       SLOT_W-1:0]              dut_list_write_ptr,
+    input logic [     INV_CLASSES-1:0][  FETCH_SLOTS-1:0][ SLOT_W-1:0] dut_list_slot,
+    input logic [     INV_CLASSES-1:0][      ENTRY_W-1:0]              dut_class_entry,
+    input logic [     INV_CLASSES-1:0][  OUT_COUNT_W-1:0]              dut_in_flight,
+    input logic                                                        dut_drain_half,
+    input logic                                                        dut_drain_class,
+    input logic                                                        dut_drain_pick,
+    input logic                                                        dut_drain_slot_done,
+    input logic                                                        dut_stage_valid,
+    input logic                                                        dut_stage_half,
+    input logic                                                        dut_stage_admin,
+    input logic                                                        dut_stage_qid_zero,
+    input logic [          SLOT_W-1:0]                                 dut_stage_slot,
+    input logic                                                        dut_stage_first,
+    input logic                                                        dut_stage_last,
+    input logic [            GQ_W-1:0]                                 dut_stage_gq,
+    input logic [         CLAIM_W-1:0]                                 dut_stage_count,
+    input logic [          WORD_W-1:0]                                 dut_stage_word,
+    input logic [          WORD_W-1:0]                                 dut_low_word,
+    input logic [     INV_CLASSES-1:0][  OUT_COUNT_W-1:0]              dut_out_count,
+    input logic [     INV_CLASSES-1:0][    OUT_PTR_W-1:0]              dut_out_read_ptr,
+    input logic [     INV_CLASSES-1:0][    OUT_PTR_W-1:0]              dut_out_write_ptr,
+    input logic [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0][ WORD_W-1:0] dut_out_low_word,
+    input logic [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0][ WORD_W-1:0] dut_out_high_word,
+    input logic [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0][   GQ_W-1:0] dut_out_gq,
+    input logic [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0][ SLOT_W-1:0] dut_out_slot,
+    input logic [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0]              dut_out_first,
+    input logic [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0]              dut_out_qid_zero,
+    input logic [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0]              dut_out_last,
     input logic [     INV_CLASSES-1:0][INV_OUT_DEPTH-1:0][CLAIM_W-1:0] dut_out_entries,
-    input logic [  RETIRE_COUNT_W-1:0]                dut_retire_count,
-    input logic [    RETIRE_PTR_W-1:0]                dut_retire_read_ptr,
-    input logic [    RETIRE_PTR_W-1:0]                dut_retire_write_ptr,
-    input logic [INV_RETIRE_DEPTH-1:0][     GQ_W-1:0] dut_retire_gq,
-    input logic [INV_RETIRE_DEPTH-1:0][  CLAIM_W-1:0] dut_retire_entries,
-    input logic [  FREE_PENDING_W-1:0]                dut_free_pending
+    input logic [  RETIRE_COUNT_W-1:0]                                 dut_retire_count,
+    input logic [    RETIRE_PTR_W-1:0]                                 dut_retire_read_ptr,
+    input logic [    RETIRE_PTR_W-1:0]                                 dut_retire_write_ptr,
+    input logic [INV_RETIRE_DEPTH-1:0][         GQ_W-1:0]              dut_retire_gq,
+    input logic [INV_RETIRE_DEPTH-1:0][      CLAIM_W-1:0]              dut_retire_entries,
+    input logic [  FREE_PENDING_W-1:0]                                 dut_free_pending
 );
 
 
@@ -119,60 +119,60 @@ module mbo_sq_fetch_fv_inv
   localparam int SUM_W = CLAIM_W + SLOT_W + 2;
 
   // Checks, each a condition and two values that must then agree
-  logic [     CHECKS-1:0]                            check_need;
-  logic [     CHECKS-1:0][      CHECK_W-1:0]         check_seen;
-  logic [     CHECKS-1:0][      CHECK_W-1:0]         check_due;
+  logic [      CHECKS-1:0]                                check_need;
+  logic [      CHECKS-1:0][     CHECK_W-1:0]              check_seen;
+  logic [      CHECKS-1:0][     CHECK_W-1:0]              check_due;
 
   // Shadow of the slot ring
-  logic [     SLOT_W-1:0]                            alloc;
-  logic [SLOT_COUNT_W-1:0]                           live_count;
-  logic [SLOT_COUNT_W-1:0]                           ar_pending;
-  logic [FETCH_SLOTS-1:0][       WORD_W-1:0]         slot_word;
-  logic [FETCH_SLOTS-1:0][      CLAIM_W-1:0]         slot_count;
-  logic [FETCH_SLOTS-1:0]                            slot_back;
+  logic [      SLOT_W-1:0]                                alloc;
+  logic [SLOT_COUNT_W-1:0]                                live_count;
+  logic [SLOT_COUNT_W-1:0]                                ar_pending;
+  logic [ FETCH_SLOTS-1:0][      WORD_W-1:0]              slot_word;
+  logic [ FETCH_SLOTS-1:0][     CLAIM_W-1:0]              slot_count;
+  logic [ FETCH_SLOTS-1:0]                                slot_back;
 
   // Shadow of each class, counted in claim order among the live slots of the class
-  logic [INV_CLASSES-1:0][SLOT_COUNT_W-1:0]          drained_count;
-  logic [INV_CLASSES-1:0][SLOT_COUNT_W-1:0]          finished_count;
-  logic [INV_CLASSES-1:0][      ENTRY_W-1:0]         pop_entry;
+  logic [ INV_CLASSES-1:0][SLOT_COUNT_W-1:0]              drained_count;
+  logic [ INV_CLASSES-1:0][SLOT_COUNT_W-1:0]              finished_count;
+  logic [ INV_CLASSES-1:0][     ENTRY_W-1:0]              pop_entry;
 
   // Ring positions
-  logic                                              claim_alloc;
-  logic                                              host_last;
-  logic [     SLOT_W-1:0]                            host_slot;
-  logic [     SLOT_W-1:0]                            oldest;
-  logic                                              oldest_admin;
-  logic [SLOT_COUNT_W-1:0]                           issued_count;
-  logic [     SLOT_W-1:0]                            ar_next;
-  logic [     SLOT_W-1:0]                            fill_slot;
-  logic [FETCH_SLOTS-1:0][       SLOT_W-1:0]         offset;
-  logic [FETCH_SLOTS-1:0]                            slot_admin;
-  logic [FETCH_SLOTS-1:0]                            live;
-  logic [FETCH_SLOTS-1:0]                            issued;
-  logic [FETCH_SLOTS-1:0]                            watched;
-  logic [FETCH_SLOTS-1:0]                            at_host;
-  logic [FETCH_SLOTS-1:0]                            filled;
-  logic [FETCH_SLOTS-1:0][       HLEN_W-1:0]         slot_len;
-  logic [FETCH_SLOTS-1:0][       RANK_W-1:0]         rank;
-  logic [FETCH_SLOTS-1:0]                            drained;
-  logic [FETCH_SLOTS-1:0]                            finished;
+  logic                                                   claim_alloc;
+  logic                                                   host_last;
+  logic [      SLOT_W-1:0]                                host_slot;
+  logic [      SLOT_W-1:0]                                oldest;
+  logic                                                   oldest_admin;
+  logic [SLOT_COUNT_W-1:0]                                issued_count;
+  logic [      SLOT_W-1:0]                                ar_next;
+  logic [      SLOT_W-1:0]                                fill_slot;
+  logic [ FETCH_SLOTS-1:0][      SLOT_W-1:0]              offset;
+  logic [ FETCH_SLOTS-1:0]                                slot_admin;
+  logic [ FETCH_SLOTS-1:0]                                live;
+  logic [ FETCH_SLOTS-1:0]                                issued;
+  logic [ FETCH_SLOTS-1:0]                                watched;
+  logic [ FETCH_SLOTS-1:0]                                at_host;
+  logic [ FETCH_SLOTS-1:0]                                filled;
+  logic [ FETCH_SLOTS-1:0][      HLEN_W-1:0]              slot_len;
+  logic [ FETCH_SLOTS-1:0][      RANK_W-1:0]              rank;
+  logic [ FETCH_SLOTS-1:0]                                drained;
+  logic [ FETCH_SLOTS-1:0]                                finished;
 
   // Class positions
-  logic [INV_CLASSES-1:0][SLOT_COUNT_W-1:0]          class_live;
-  logic [INV_CLASSES-1:0][  FETCH_SLOTS-1:0][SLOT_W-1:0] rank_slot;
-  logic [INV_CLASSES-1:0]                            pop_valid;
-  logic [INV_CLASSES-1:0][       SLOT_W-1:0]         pop_slot;
-  logic [INV_CLASSES-1:0]                            head_valid;
-  logic [INV_CLASSES-1:0][       SLOT_W-1:0]         head_slot;
-  logic [INV_CLASSES-1:0]                            last_pop;
-  logic [INV_CLASSES-1:0]                            class_pop;
-  logic [INV_CLASSES-1:0]                            drain_done;
-  logic [INV_CLASSES-1:0][INV_OUT_DEPTH:0][SLOT_W-1:0] pos_slot;
-  logic [INV_CLASSES-1:0][INV_OUT_DEPTH:0][ENTRY_W-1:0] pos_entry;
+  logic [ INV_CLASSES-1:0][SLOT_COUNT_W-1:0]              class_live;
+  logic [ INV_CLASSES-1:0][ FETCH_SLOTS-1:0][ SLOT_W-1:0] rank_slot;
+  logic [ INV_CLASSES-1:0]                                pop_valid;
+  logic [ INV_CLASSES-1:0][      SLOT_W-1:0]              pop_slot;
+  logic [ INV_CLASSES-1:0]                                head_valid;
+  logic [ INV_CLASSES-1:0][      SLOT_W-1:0]              head_slot;
+  logic [ INV_CLASSES-1:0]                                last_pop;
+  logic [ INV_CLASSES-1:0]                                class_pop;
+  logic [ INV_CLASSES-1:0]                                drain_done;
+  logic [ INV_CLASSES-1:0][ INV_OUT_DEPTH:0][ SLOT_W-1:0] pos_slot;
+  logic [ INV_CLASSES-1:0][ INV_OUT_DEPTH:0][ENTRY_W-1:0] pos_entry;
 
-  assign claim_alloc = claim_valid && claim_count != '0;
-  assign host_last   = r_valid && r_last;
-  assign host_slot   = {host_head[r_pick], r_pick};
+  assign claim_alloc  = claim_valid && claim_count != '0;
+  assign host_last    = r_valid && r_last;
+  assign host_slot    = {host_head[r_pick], r_pick};
 
   // Place every slot in the ring
   // Live slots run from the oldest one, which is freed next, up to the allocation pointer. Reads
@@ -216,16 +216,16 @@ module mbo_sq_fetch_fv_inv
         class_live[slot_admin[s]] = class_live[slot_admin[s]] + 1'b1;
         rank_slot[slot_admin[s]][rank[s][SLOT_W-1:0]] = SLOT_W'(s);
       end
-      drained[s] = live[s] && SLOT_COUNT_W'(rank[s]) < drained_count[slot_admin[s]];
+      drained[s]  = live[s] && SLOT_COUNT_W'(rank[s]) < drained_count[slot_admin[s]];
       finished[s] = live[s] && SLOT_COUNT_W'(rank[s]) < finished_count[slot_admin[s]];
     end
     for (int c = 0; c < INV_CLASSES; c++) begin
-      pop_valid[c] = finished_count[c] < class_live[c];
-      pop_slot[c] = rank_slot[c][finished_count[c][SLOT_W-1:0]];
+      pop_valid[c]  = finished_count[c] < class_live[c];
+      pop_slot[c]   = rank_slot[c][finished_count[c][SLOT_W-1:0]];
       head_valid[c] = drained_count[c] < class_live[c];
-      head_slot[c] = rank_slot[c][drained_count[c][SLOT_W-1:0]];
-      class_pop[c] = sqe_pop && (sqe_admin == (c == 1));
-      last_pop[c] = class_pop[c] && (CLAIM_W'(pop_entry[c]) + 1'b1 == slot_count[pop_slot[c]]);
+      head_slot[c]  = rank_slot[c][drained_count[c][SLOT_W-1:0]];
+      class_pop[c]  = sqe_pop && (sqe_admin == (c == 1));
+      last_pop[c]   = class_pop[c] && (CLAIM_W'(pop_entry[c]) + 1'b1 == slot_count[pop_slot[c]]);
       drain_done[c] = dut_drain_slot_done && (dut_drain_pick == (c == 1));
     end
   end
@@ -247,9 +247,8 @@ module mbo_sq_fetch_fv_inv
       for (int c = 0; c < INV_CLASSES; c++) begin
         logic freed;
         freed = dut_free_advance && (oldest_admin == (c == 1));
-        drained_count[c] <= drained_count[c] + SLOT_COUNT_W'(drain_done[c]) - SLOT_COUNT_W'(freed);
-        finished_count[c] <= finished_count[c] + SLOT_COUNT_W'(last_pop[c])
-            - SLOT_COUNT_W'(freed);
+        drained_count[c]  <= drained_count[c] + SLOT_COUNT_W'(drain_done[c]) - SLOT_COUNT_W'(freed);
+        finished_count[c] <= finished_count[c] + SLOT_COUNT_W'(last_pop[c]) - SLOT_COUNT_W'(freed);
         if (last_pop[c]) begin
           pop_entry[c] <= '0;
         end else if (class_pop[c]) begin

@@ -18,8 +18,11 @@ module mbo_sq_fetch_fv_inv_sva
     if (k >= C_BUFFER) return $sformatf("buffer word %0d", k - C_BUFFER);
     if (k >= C_RETIRE_ENTRY) return $sformatf("retire entry %0d", k - C_RETIRE_ENTRY);
     if (k >= C_OUT_ENTRY)
-      return $sformatf("parser queue %0d entry %0d", (k - C_OUT_ENTRY) / INV_OUT_DEPTH,
-                       (k - C_OUT_ENTRY) % INV_OUT_DEPTH);
+      return $sformatf(
+          "parser queue %0d entry %0d",
+          (k - C_OUT_ENTRY) / INV_OUT_DEPTH,
+          (k - C_OUT_ENTRY) % INV_OUT_DEPTH
+      );
     if (k >= C_FINISHED) return $sformatf("finished slot %0d", k - C_FINISHED);
     if (k >= C_NUMBER) return $sformatf("entry number of slot %0d", k - C_NUMBER);
     if (k >= C_UNRETIRED_LIVE) return $sformatf("unretired slot %0d", k - C_UNRETIRED_LIVE);
@@ -37,8 +40,11 @@ module mbo_sq_fetch_fv_inv_sva
     if (k >= C_HOST_TAIL) return $sformatf("host tail of ID %0d", k - C_HOST_TAIL);
     if (k >= C_AR_ENTRY) return $sformatf("read queue entry %0d", k - C_AR_ENTRY);
     if (k >= C_LIST_ENTRY)
-      return $sformatf("slot list %0d place %0d", (k - C_LIST_ENTRY) / FETCH_SLOTS,
-                       (k - C_LIST_ENTRY) % FETCH_SLOTS);
+      return $sformatf(
+          "slot list %0d place %0d",
+          (k - C_LIST_ENTRY) / FETCH_SLOTS,
+          (k - C_LIST_ENTRY) % FETCH_SLOTS
+      );
     if (k >= C_POP_ENTRY) return $sformatf("next entry to the parser, class %0d", k - C_POP_ENTRY);
     if (k >= C_OUT_PTRS) return $sformatf("parser queue pointers, class %0d", k - C_OUT_PTRS);
     if (k >= C_OUT_RANGE) return $sformatf("parser queue room, class %0d", k - C_OUT_RANGE);

@@ -42,24 +42,24 @@ module tb_mbo_sq_fetch_fv;
   mbo_sq_fetch_fv #(
       .QUEUE_ID_W(QUEUE_ID_W)
   ) u_harness (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .watch_gq_in (watch_gq_in),
-      .claim_try   (claim_try),
-      .claim_gq    (claim_gq),
-      .claim_fn    (claim_fn),
-      .claim_qid   (claim_qid),
-      .claim_index (claim_index),
-      .claim_count (claim_count),
-      .ar_accept   (ar_accept),
-      .r_try       (r_try),
-      .r_pick      (r_pick),
-      .r_resp      (r_resp),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .watch_gq_in      (watch_gq_in),
+      .claim_try        (claim_try),
+      .claim_gq         (claim_gq),
+      .claim_fn         (claim_fn),
+      .claim_qid        (claim_qid),
+      .claim_index      (claim_index),
+      .claim_count      (claim_count),
+      .ar_accept        (ar_accept),
+      .r_try            (r_try),
+      .r_pick           (r_pick),
+      .r_resp           (r_resp),
       .parse_io_ready   (parse_io_ready),
       .parse_admin_ready(parse_admin_ready),
-      .retire_ready(retire_ready),
-      .err_ready   (err_ready),
-      .fn_state    (fn_state)
+      .retire_ready     (retire_ready),
+      .err_ready        (err_ready),
+      .fn_state         (fn_state)
   );
 
   // Clock
@@ -70,20 +70,20 @@ module tb_mbo_sq_fetch_fv;
 
   // Draw every choice after the rising edge
   task automatic drive();
-    claim_try    = !draining && ($urandom_range(99) < claim_percent);
-    claim_gq     = QUEUE_ID_W'($urandom);
-    claim_fn     = FN_W'($urandom_range(3));
-    claim_qid    = (claim_gq == '0) ? '0 : QID_W'($urandom_range(255, 1));
-    claim_index  = QPTR_W'($urandom);
-    claim_count  = CLAIM_W'($urandom_range(FETCH_MAX_ENTRIES));
-    ar_accept    = draining || ($urandom_range(3) != 0);
-    r_try        = draining || ($urandom_range(3) != 0);
-    r_pick       = ID_SLOT_W'($urandom);
-    r_resp       = ($urandom_range(31) == 0) ? RESP_SLVERR : RESP_OKAY;
+    claim_try         = !draining && ($urandom_range(99) < claim_percent);
+    claim_gq          = QUEUE_ID_W'($urandom);
+    claim_fn          = FN_W'($urandom_range(3));
+    claim_qid         = (claim_gq == '0) ? '0 : QID_W'($urandom_range(255, 1));
+    claim_index       = QPTR_W'($urandom);
+    claim_count       = CLAIM_W'($urandom_range(FETCH_MAX_ENTRIES));
+    ar_accept         = draining || ($urandom_range(3) != 0);
+    r_try             = draining || ($urandom_range(3) != 0);
+    r_pick            = ID_SLOT_W'($urandom);
+    r_resp            = ($urandom_range(31) == 0) ? RESP_SLVERR : RESP_OKAY;
     parse_io_ready    = draining || ($urandom_range(99) < parse_percent);
     parse_admin_ready = draining || ($urandom_range(99) < parse_percent);
-    retire_ready = draining || ($urandom_range(7) != 0);
-    err_ready    = draining || ($urandom_range(7) != 0);
+    retire_ready      = draining || ($urandom_range(7) != 0);
+    err_ready         = draining || ($urandom_range(7) != 0);
     for (int f = 0; f < MAX_FUNCS; f++) begin
       fn_state[f].ready     = 1'b1;
       fn_state[f].resetting = 1'b0;

@@ -112,11 +112,11 @@ module tb_mbo_sq_fetch;
   queue_t          queues               [      QUEUES];
   fetch_t          fetches              [           $];
   read_t           reads                [ID_FETCH_NUM] [$];
-  int unsigned     expect_fetch         [      CLASSES] [$];
-  int unsigned     expect_entry         [      CLASSES] [$];
-  int unsigned     class_entries        [      CLASSES];
+  int unsigned     expect_fetch         [     CLASSES] [$];
+  int unsigned     expect_entry         [     CLASSES] [$];
+  int unsigned     class_entries        [     CLASSES];
   int unsigned     failed_fetches       [           $];
-  int unsigned     failed_by_class      [      CLASSES] [$];
+  int unsigned     failed_by_class      [     CLASSES] [$];
   longint unsigned cycle;
   int unsigned     claims_issued;
   int unsigned     zero_claims;
@@ -131,7 +131,7 @@ module tb_mbo_sq_fetch;
   int unsigned     error_count;
   int unsigned     next_slot;
   int unsigned     retire_fetch;
-  int unsigned     err_fetch            [      CLASSES];
+  int unsigned     err_fetch            [     CLASSES];
   longint unsigned disable_starts       [   MAX_FUNCS] [$];
   int unsigned     stale_count;
   int unsigned     either_count;
@@ -153,7 +153,7 @@ module tb_mbo_sq_fetch;
   int unsigned     latency_max;
   int unsigned     fail_pct;
   int unsigned     parse_ready_pct;
-  bit              class_held           [      CLASSES];
+  bit              class_held           [     CLASSES];
   int unsigned     retire_ready_pct;
   int unsigned     err_ready_pct;
 
@@ -647,8 +647,9 @@ module tb_mbo_sq_fetch;
     int unsigned held_first;
     int unsigned waited;
     other = (held == CLASS_IO) ? CLASS_ADMIN : CLASS_IO;
-    $display("tb_mbo_sq_fetch: held class case, %0d entries of class %0d held, %0d of class %0d claimed",
-             held_entries, held, pass_entries, other);
+    $display(
+        "tb_mbo_sq_fetch: held class case, %0d entries of class %0d held, %0d of class %0d claimed",
+        held_entries, held, pass_entries, other);
     claims_on = 1'b0;
     repeat (2) @(posedge clk);
     parse_ready_pct = 100;
@@ -692,23 +693,33 @@ module tb_mbo_sq_fetch;
       waited++;
     end
     if (expect_fetch[other].size() != 0) begin
-      fail($sformatf("%0d of %0d entries of class %0d wait behind held class %0d after %0d cycles",
-                     expect_fetch[other].size(), pass_entries, other, held, PASS_WINDOW));
+      fail($sformatf(
+           "%0d of %0d entries of class %0d wait behind held class %0d after %0d cycles",
+           expect_fetch[other].size(),
+           pass_entries,
+           other,
+           held,
+           PASS_WINDOW
+           ));
     end
     if (class_entries[held] != held_first) begin
-      fail($sformatf("%0d entries of held class %0d delivered", class_entries[held] - held_first,
-                     held));
+      fail($sformatf(
+           "%0d entries of held class %0d delivered", class_entries[held] - held_first, held));
     end
-    $display("tb_mbo_sq_fetch: class %0d delivered in %0d cycles while class %0d was held",
-             other, waited, held);
+    $display("tb_mbo_sq_fetch: class %0d delivered in %0d cycles while class %0d was held", other,
+             waited, held);
 
     // Release the held class
     class_held[held] = 1'b0;
     claim_target = claims_issued;
     wait_drained("held class case");
     if (class_entries[held] - held_first != held_entries) begin
-      fail($sformatf("held class %0d delivered %0d entries, expected %0d",
-                     held, class_entries[held] - held_first, held_entries));
+      fail($sformatf(
+           "held class %0d delivered %0d entries, expected %0d",
+           held,
+           class_entries[held] - held_first,
+           held_entries
+           ));
     end
   endtask
 
