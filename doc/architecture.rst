@@ -255,7 +255,7 @@ order, so a two-bit counter per ID finds the slot of an arriving beat. Beats are
 
 A claim for an admin SQ (QID 0) is admin class, every other claim is I/O class. Each class keeps
 the slots of its claims in claim order in a 32-place slot list, and its head slot drains once all
-its beats have arrived, two reads per entry, into the four-entry output queue of the class. The two
+its beats have arrived, two reads per entry, into the two-entry output queue of the class. The two
 classes take turns at the buffer port entry by entry. The parser reports whether each class has
 room (``parse_fetch_io_ready``, ``parse_fetch_admin_ready``), and the fetcher offers the head of a
 class only while that class has room, taking turns when both can go. An offer is therefore always

@@ -907,7 +907,7 @@ Results
      - 4 slots, 2 IDs, 2 entries a claim, 2 queues, 2 functions
      - smtbmc bitwuzla, sby mode ``prove``
      - induction over 1 cycle, unbounded
-     - pass, 38 s
+     - pass, 35 s
    * - ``arb_wait_pf``
      - 1 function, 4 I/O SQs
      - smtbmc bitwuzla
@@ -927,7 +927,7 @@ Results
      - as ``fetch_once``, no stalls, no invariants
      - smtbmc bitwuzla cover
      - 30
-     - every cover reached, the last at step 26, 552 s on a loaded machine (load 18 on 8 cores)
+     - every cover reached, the last at step 26, 175 s on a loaded machine
    * - ``arb_reach_pf``, ``arb_reach_sriov``, ``arb_reach_ring``
      - as above
      - smtbmc cover

@@ -5,7 +5,7 @@ package mbo_sq_fetch_fv_pkg;
 
   localparam int CHECK_W = 64;
   localparam int INV_CLASSES = 2;
-  localparam int INV_OUT_DEPTH = 4;
+  localparam int INV_OUT_DEPTH = 2;
   localparam int INV_RETIRE_DEPTH = 2;
   localparam int INV_BUFFER_DEPTH = FETCH_SLOTS * FETCH_MAX_ENTRIES * (SQE_BYTES / HBEAT_BYTES);
 

@@ -52,12 +52,13 @@ module mbo_sq_fetch
   localparam int BEAT_W = ENTRY_W + HALF_W;
   localparam int BUFFER_DEPTH = FETCH_SLOTS * FETCH_MAX_ENTRIES * BEATS_PER_ENTRY;
   localparam int BUFFER_ADDR_W = $clog2(BUFFER_DEPTH);
-  localparam int OUT_DEPTH = 4;
+  localparam int OUT_DEPTH = 2;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int OUT_PTR_W = $clog2(OUT_DEPTH);
   localparam int RETIRE_DEPTH = 2;
   localparam int ERR_DEPTH = 2;
   localparam int FREE_PENDING_W = $clog2(FETCH_SLOTS + 1) + 1;
+  localparam int LIST_COUNT_W = $clog2(FETCH_SLOTS + 1);
   localparam int CLASS_IO = 0;
   localparam int CLASS_ADMIN = 1;
   localparam int CLASSES = 2;
@@ -93,103 +94,103 @@ module mbo_sq_fetch
   } drain_read_t;
 
   // Slot bookkeeping
-  slot_meta_t slot_meta[FETCH_SLOTS];
-  logic [FETCH_SLOTS-1:0] slot_failed;
-  logic [FETCH_SLOTS-1:0] slot_dropped;
-  logic [FETCH_SLOTS-1:0] slot_arrived;
-  logic [FETCH_SLOTS-1:0] slot_returned;
-  logic [FETCH_SLOTS-1:0] slot_unretired;
-  logic [FETCH_SLOTS-1:0] slot_done;
-  logic [SLOT_W-1:0] alloc_slot;
-  logic [SLOT_W-1:0] free_slot;
-  logic free_advance;
+  slot_meta_t                                                  slot_meta           [ FETCH_SLOTS];
+  logic         [           FETCH_SLOTS-1:0]                   slot_failed;
+  logic         [           FETCH_SLOTS-1:0]                   slot_dropped;
+  logic         [           FETCH_SLOTS-1:0]                   slot_arrived;
+  logic         [           FETCH_SLOTS-1:0]                   slot_returned;
+  logic         [           FETCH_SLOTS-1:0]                   slot_unretired;
+  logic         [           FETCH_SLOTS-1:0]                   slot_done;
+  logic         [                SLOT_W-1:0]                   alloc_slot;
+  logic         [                SLOT_W-1:0]                   free_slot;
+  logic                                                        free_advance;
 
   // Claim intake
-  logic claim_alloc;
-  logic claim_zero;
-  mbo_ax_t claim_ar;
-  logic claim_fn_live;
-  logic [EPOCH_W-1:0] claim_epoch;
-  logic claim_admin;
+  logic                                                        claim_alloc;
+  logic                                                        claim_zero;
+  mbo_ax_t                                                     claim_ar;
+  logic                                                        claim_fn_live;
+  logic         [               EPOCH_W-1:0]                   claim_epoch;
+  logic                                                        claim_admin;
 
   // Disable starts
-  logic [MAX_FUNCS-1:0] disabling_prev;
-  logic [MAX_FUNCS-1:0] disable_start;
+  logic         [             MAX_FUNCS-1:0]                   disabling_prev;
+  logic         [             MAX_FUNCS-1:0]                   disable_start;
 
   // Fill path
-  logic r_valid_s1;
-  mbo_r_t r_s1;
-  logic [ID_SLOT_W-1:0] fill_id_s1;
-  logic [SLOT_W-1:0] fill_slot_s1;
-  logic [BEAT_W-1:0] fill_beat_s1;
-  logic [ROUND_W-1:0] rx_round[ID_FETCH_NUM];
-  logic [BEAT_W-1:0] rx_beat[ID_FETCH_NUM];
+  logic                                                        r_valid_s1;
+  mbo_r_t                                                      r_s1;
+  logic         [             ID_SLOT_W-1:0]                   fill_id_s1;
+  logic         [                SLOT_W-1:0]                   fill_slot_s1;
+  logic         [                BEAT_W-1:0]                   fill_beat_s1;
+  logic         [               ROUND_W-1:0]                   rx_round            [ID_FETCH_NUM];
+  logic         [                BEAT_W-1:0]                   rx_beat             [ID_FETCH_NUM];
 
   // Drain path
-  logic [CLASSES-1:0][SLOT_W-1:0] class_head_slot;
-  logic [CLASSES-1:0] class_pending;
-  logic [CLASSES-1:0][ENTRY_W-1:0] class_entry;
-  logic [CLASSES-1:0] class_credit;
-  logic [CLASSES-1:0] class_drain_ready;
-  logic [CLASSES-1:0][OUT_COUNT_W-1:0] class_in_flight;
-  logic drain_class;
-  logic drain_turn;
-  logic drain_pick;
-  logic [SLOT_W-1:0] head_slot;
-  logic [ENTRY_W-1:0] drain_entry;
-  logic drain_half;
-  logic drain_read;
-  logic drain_last_entry;
-  logic drain_slot_done;
-  logic drain_read_s1;
-  drain_read_t drain_info_s1;
-  logic [HDATA_W-1:0] drain_low_s2;
-  slot_meta_t head_meta;
+  logic         [               CLASSES-1:0][      SLOT_W-1:0] class_head_slot;
+  logic         [               CLASSES-1:0]                   class_pending;
+  logic         [               CLASSES-1:0][     ENTRY_W-1:0] class_entry;
+  logic         [               CLASSES-1:0]                   class_credit;
+  logic         [               CLASSES-1:0]                   class_drain_ready;
+  logic         [               CLASSES-1:0][ OUT_COUNT_W-1:0] class_in_flight;
+  logic                                                        drain_class;
+  logic                                                        drain_turn;
+  logic                                                        drain_pick;
+  logic         [                SLOT_W-1:0]                   head_slot;
+  logic         [               ENTRY_W-1:0]                   drain_entry;
+  logic                                                        drain_half;
+  logic                                                        drain_read;
+  logic                                                        drain_last_entry;
+  logic                                                        drain_slot_done;
+  logic                                                        drain_read_s1;
+  drain_read_t                                                 drain_info_s1;
+  logic         [               HDATA_W-1:0]                   drain_low_s2;
+  slot_meta_t                                                  head_meta;
 
   // Buffer port
-  logic buffer_en;
-  logic buffer_we;
-  logic [BUFFER_ADDR_W-1:0] buffer_addr;
-  logic [HDATA_W-1:0] buffer_rdata_s1;
+  logic                                                        buffer_en;
+  logic                                                        buffer_we;
+  logic         [         BUFFER_ADDR_W-1:0]                   buffer_addr;
+  logic         [               HDATA_W-1:0]                   buffer_rdata_s1;
 
   // Output queues
-  logic [CLASSES-1:0] out_push;
-  out_entry_t out_in;
-  logic [CLASSES-1:0] out_valid;
-  logic [CLASSES-1:0] out_pop_class;
-  out_entry_t [CLASSES-1:0] out_head;
-  logic [CLASSES-1:0][OUT_COUNT_W-1:0] out_count;
-  logic [CLASSES-1:0] class_ready;
-  logic [CLASSES-1:0] class_side_room;
-  logic [CLASSES-1:0] class_offer;
-  logic offer_turn;
-  logic offer_pick;
-  out_entry_t offer_head;
-  logic out_pop;
-  logic out_first_pop;
-  logic out_last_pop;
-  logic first_retire;
-  logic [FETCH_SLOTS-1:0] early_ready;
-  logic early_any;
-  logic [SLOT_W-1:0] early_slot;
-  logic early_retire;
-  logic retire_push;
-  mbo_retire_t retire_in;
-  logic retire_in_ready;
-  mbo_err_rec_t err_in;
-  logic err_in_ready;
+  logic         [               CLASSES-1:0]                   out_push;
+  out_entry_t                                                  out_in;
+  logic         [               CLASSES-1:0]                   out_valid;
+  logic         [               CLASSES-1:0]                   out_pop_class;
+  out_entry_t   [               CLASSES-1:0]                   out_head;
+  logic         [               CLASSES-1:0][ OUT_COUNT_W-1:0] out_count;
+  logic         [               CLASSES-1:0]                   class_ready;
+  logic         [               CLASSES-1:0]                   class_side_room;
+  logic         [               CLASSES-1:0]                   class_offer;
+  logic                                                        offer_turn;
+  logic                                                        offer_pick;
+  out_entry_t                                                  offer_head;
+  logic                                                        out_pop;
+  logic                                                        out_first_pop;
+  logic                                                        out_last_pop;
+  logic                                                        first_retire;
+  logic         [           FETCH_SLOTS-1:0]                   early_ready;
+  logic                                                        early_any;
+  logic         [                SLOT_W-1:0]                   early_slot;
+  logic                                                        early_retire;
+  logic                                                        retire_push;
+  mbo_retire_t                                                 retire_in;
+  logic                                                        retire_in_ready;
+  mbo_err_rec_t                                                err_in;
+  logic                                                        err_in_ready;
 
   // Queue levels seen only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic ar_fifo_in_ready;
-  logic [$clog2(FETCH_SLOTS+1)-1:0] ar_fifo_count;
-  logic [CLASSES-1:0][$clog2(FETCH_SLOTS+1)-1:0] class_list_count;
-  logic [CLASSES-1:0] class_list_in_ready;
-  logic [CLASSES-1:0] out_in_ready;
-  logic [$clog2(ERR_DEPTH+1)-1:0] err_count;
+  logic                                                        ar_fifo_in_ready;
+  logic         [ $clog2(FETCH_SLOTS+1)-1:0]                   ar_fifo_count;
+  logic         [               CLASSES-1:0][LIST_COUNT_W-1:0] class_list_count;
+  logic         [               CLASSES-1:0]                   class_list_in_ready;
+  logic         [               CLASSES-1:0]                   out_in_ready;
+  logic         [   $clog2(ERR_DEPTH+1)-1:0]                   err_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [$clog2(RETIRE_DEPTH+1)-1:0] retire_count;
-  logic [FREE_PENDING_W-1:0] free_pending;
+  logic         [$clog2(RETIRE_DEPTH+1)-1:0]                   retire_count;
+  logic         [        FREE_PENDING_W-1:0]                   free_pending;
 
   // Take every claim
   assign claim_alloc = qctx_fetch_claim_valid && (qctx_fetch_claim.count != '0);
