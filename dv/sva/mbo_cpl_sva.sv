@@ -16,6 +16,7 @@ module mbo_cpl_sva
     input mbo_b_t              hport_cpl_b,
     input logic                claim_rsp_push,
     input logic                claim_rsp_room,
+    input logic                claim_rsp_flight,
     input logic                done_push,
     input logic                done_room,
     input logic                closed_push,
@@ -45,6 +46,10 @@ module mbo_cpl_sva
   a_claim_rsp_room :
   assert property (@(posedge clk) disable iff (!rst_n) claim_rsp_push |-> claim_rsp_room)
   else $error("claim reply queue overflow");
+
+  a_claim_rsp_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) claim_rsp_push |-> claim_rsp_flight)
+  else $error("claim reply without a claim in flight");
 
   a_done_room :
   assert property (@(posedge clk) disable iff (!rst_n) done_push |-> done_room)

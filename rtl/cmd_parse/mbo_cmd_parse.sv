@@ -19,12 +19,14 @@ module mbo_cmd_parse
     input  mbo_sqe_t fetch_parse_sqe,
 
     // Queue, function and register state
-    input logic          [NUM_QUEUES-1:0] qctx_parse_sq_valid,
-    input logic          [NUM_QUEUES-1:0] qctx_parse_sq_deleting,
-    input mbo_fn_state_t [ MAX_FUNCS-1:0] ctrl_all_fn_state,
-    input logic                           ctrl_all_cfg_wr_valid,
-    input mbo_cfg_wr_t                    ctrl_all_cfg_wr,
-    input mbo_cc_t       [ MAX_FUNCS-1:0] regs_all_cc,
+    input logic          [NUM_QUEUES-1:0]               qctx_parse_sq_valid,
+    input logic          [NUM_QUEUES-1:0]               qctx_parse_sq_deleting,
+    input logic          [NUM_QUEUES-1:0][    GQ_W-1:0] qctx_parse_sq_cq,
+    input logic          [NUM_QUEUES-1:0][CQ_GEN_W-1:0] qctx_parse_cq_gen,
+    input mbo_fn_state_t [ MAX_FUNCS-1:0]               ctrl_all_fn_state,
+    input logic                                         ctrl_all_cfg_wr_valid,
+    input mbo_cfg_wr_t                                  ctrl_all_cfg_wr,
+    input mbo_cc_t       [ MAX_FUNCS-1:0]               regs_all_cc,
 
     // Tag pool state
     output logic                                 parse_arb_entry_done_valid,
@@ -473,6 +475,22 @@ module mbo_cmd_parse
     end
   end
 
+  // Bind the command to its SQ's CQ and that CQ's generation
+  // The two lookups take a stage each, S3 for the CQ of the SQ and S4 for its generation.
+  logic [    GQ_W-1:0] bind_cq_s4;
+  logic [    GQ_W-1:0] bind_cq_s5;
+  logic [CQ_GEN_W-1:0] bind_gen_s5;
+
+  always_ff @(posedge clk) begin
+    if (valid_s3) begin
+      bind_cq_s4 <= qctx_parse_sq_cq[GQ_SEL_W'(stage_s3.entry.gq)];
+    end
+    if (valid_s4) begin
+      bind_cq_s5  <= bind_cq_s4;
+      bind_gen_s5 <= qctx_parse_cq_gen[GQ_SEL_W'(bind_cq_s4)];
+    end
+  end
+
   // Decode the S5 function
   // The per-function counters take a registered one-hot, which keeps the function number of S5
   // off a fanout of 64 compares.
@@ -497,6 +515,8 @@ module mbo_cmd_parse
     table_entry_s5.gq     = stage_s5.entry.gq;
     table_entry_s5.qid    = stage_s5.entry.qid;
     table_entry_s5.cid    = stage_s5.entry.sqe[SQE_CID_LSB+:SQE_CID_W];
+    table_entry_s5.cq_gq  = bind_cq_s5;
+    table_entry_s5.cq_gen = bind_gen_s5;
     table_entry_s5.opcode = stage_s5.entry.sqe[SQE_OPCODE_LSB+:OPCODE_W];
     table_entry_s5.dir    = stage_s5.op.dir;
     table_entry_s5.length = stage_s5.length;

@@ -11,6 +11,7 @@ package mbo_pkg;
   localparam int QPTR_W = 16;
   localparam int VEC_W = 9;
   localparam int EPOCH_W = 4;
+  localparam int CQ_GEN_W = 4;
 
   // PF build
   localparam int PF_FUNCS = 1;
@@ -524,6 +525,8 @@ package mbo_pkg;
     logic [GQ_W-1:0]     gq;
     logic [QID_W-1:0]    qid;
     logic [15:0]         cid;
+    logic [GQ_W-1:0]     cq_gq;
+    logic [CQ_GEN_W-1:0] cq_gen;
     logic [OPCODE_W-1:0] opcode;
     logic [1:0]          dir;
     logic [LEN_W-1:0]    length;

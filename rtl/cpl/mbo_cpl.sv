@@ -59,20 +59,21 @@ module mbo_cpl
     input  mbo_data_err_t wr_cpl_derr,
 
     // Queue context store
-    output logic                     cpl_qctx_head_valid,
-    input  logic                     qctx_cpl_head_ready,
-    output logic          [GQ_W-1:0] cpl_qctx_head_gq,
-    input  logic                     qctx_cpl_head_rsp_valid,
-    input  mbo_head_rsp_t            qctx_cpl_head_rsp,
-    output logic                     cpl_qctx_post_valid,
-    input  logic                     qctx_cpl_post_ready,
-    output logic          [GQ_W-1:0] cpl_qctx_post_gq,
-    input  logic                     qctx_cpl_post_rsp_valid,
-    input  mbo_post_rsp_t            qctx_cpl_post_rsp,
-    input  logic                     qctx_cpl_cq_head_valid,
-    input  logic          [GQ_W-1:0] qctx_cpl_cq_head_gq,
-    input  logic                     qctx_cpl_cq_deleted_valid,
-    input  logic          [GQ_W-1:0] qctx_cpl_cq_deleted_gq,
+    output logic                         cpl_qctx_head_valid,
+    input  logic                         qctx_cpl_head_ready,
+    output logic          [    GQ_W-1:0] cpl_qctx_head_gq,
+    input  logic                         qctx_cpl_head_rsp_valid,
+    input  mbo_head_rsp_t                qctx_cpl_head_rsp,
+    output logic                         cpl_qctx_post_valid,
+    input  logic                         qctx_cpl_post_ready,
+    output logic          [    GQ_W-1:0] cpl_qctx_post_gq,
+    output logic          [CQ_GEN_W-1:0] cpl_qctx_post_gen,
+    input  logic                         qctx_cpl_post_rsp_valid,
+    input  mbo_post_rsp_t                qctx_cpl_post_rsp,
+    input  logic                         qctx_cpl_cq_head_valid,
+    input  logic          [    GQ_W-1:0] qctx_cpl_cq_head_gq,
+    input  logic                         qctx_cpl_cq_deleted_valid,
+    input  logic          [    GQ_W-1:0] qctx_cpl_cq_deleted_gq,
 
     // Host port CQE writes
     output logic    cpl_hport_aw_valid,
@@ -101,6 +102,8 @@ module mbo_cpl
 
 
   localparam int CLAIM_DEPTH = 4;
+  localparam int PEND_DEPTH = 16;
+  localparam int PEND_COUNT_W = $clog2(PEND_DEPTH + 1);
   localparam int RETIRE_DEPTH = 4;
   localparam int TAGS = NUM_TAGS;
   localparam int TAG_INDEX_W = $clog2(TAGS);
@@ -110,87 +113,102 @@ module mbo_cpl
   // tags below NUM_TAGS, and a larger tag must never reach the engine.
   localparam int CTX_W = $bits(mbo_cpl_ctx_t);
 
+  // Claimed completion waiting for the drain queue
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic             owned;
+    logic [FN_W-1:0]  fn;
+    logic [QID_W-1:0] qid;
+  } pend_ent_t;
+
   // ------------------------------------------------------------------
   // Claim at the command table
   // ------------------------------------------------------------------
 
-  logic               req_out_valid;
-  logic               req_out_ready;
-  mbo_cpl_req_t       req_out;
-  logic               pend_in_ready;
-  logic               pend_out_valid;
-  logic               pend_out_ready;
-  mbo_cpl_req_t       pend_out;
-  logic               claim_rsp_out_valid;
-  mbo_cpl_claim_rsp_t claim_rsp_out;
-  logic               claim_fire;
+  logic                            req_in_fire;
+  logic                            req_skid_ready;
+  logic                            req_out_valid;
+  logic                            req_out_ready;
+  mbo_cpl_req_t                    req_out;
+  logic                            flight_in_ready;
+  // The table answers only the claims in flight.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                            flight_out_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  mbo_cpl_req_t                    flight_out;
+  logic                            claim_fire;
+  logic         [PEND_COUNT_W-1:0] claims_open;
+  logic         [PEND_COUNT_W-1:0] claims_next;
+  logic                            claim_room;
+  logic                            pend_out_valid;
+  logic                            pend_out_ready;
+  pend_ent_t                       pend_in;
+  pend_ent_t                       pend_out;
+
+  // Accept a completion only while the pending queue has room for it
+  // Every accepted completion is then claimed in the next cycle, so its stop never waits for
+  // the drain and close queues. The room is registered to keep the port's ready at two flops.
+  assign cpl_req_ready = req_skid_ready && claim_room;
+  assign req_in_fire   = cpl_req_valid && cpl_req_ready;
+  assign claims_next   = claims_open + PEND_COUNT_W'(req_in_fire) - PEND_COUNT_W'(pend_out_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claims_open <= '0;
+      claim_room  <= 1'b1;
+    end else begin
+      claims_open <= claims_next;
+      claim_room  <= claims_next < PEND_COUNT_W'(PEND_DEPTH);
+    end
+  end
 
   mbo_skid #(
       .WIDTH($bits(mbo_cpl_req_t))
   ) u_req_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (cpl_req_valid),
-      .in_ready (cpl_req_ready),
+      .in_valid (req_in_fire),
+      .in_ready (req_skid_ready),
       .in_data  (cpl_req),
       .out_valid(req_out_valid),
       .out_ready(req_out_ready),
       .out_data (req_out)
   );
 
-  assign cpl_parse_claim_valid = req_out_valid && pend_in_ready;
+  assign cpl_parse_claim_valid = req_out_valid && flight_in_ready;
   assign cpl_parse_claim_tag   = req_out.tag;
   assign claim_fire            = cpl_parse_claim_valid && parse_cpl_claim_ready;
   assign req_out_ready         = claim_fire;
 
+  // Hold the requests of claims in flight; the table answers in claim order
   mbo_fifo #(
       .WIDTH($bits(mbo_cpl_req_t)),
       .DEPTH(CLAIM_DEPTH)
-  ) u_claim_pend (
+  ) u_claim_flight (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (claim_fire),
-      .in_ready (pend_in_ready),
+      .in_ready (flight_in_ready),
       .in_data  (req_out),
-      .out_valid(pend_out_valid),
-      .out_ready(pend_out_ready),
-      .out_data (pend_out),
+      .out_valid(flight_out_valid),
+      .out_ready(parse_cpl_claim_rsp_valid),
+      .out_data (flight_out),
       /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed, in_ready gates the claims
       .count    ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // Hold claim replies; there are never more than claims pending
-  mbo_fifo #(
-      .WIDTH($bits(mbo_cpl_claim_rsp_t)),
-      .DEPTH(CLAIM_DEPTH)
-  ) u_claim_rsp (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (parse_cpl_claim_rsp_valid),
-      /* verilator lint_off PINCONNECTEMPTY */  // bounded by the pending claims
-      .in_ready (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .in_data  (parse_cpl_claim_rsp),
-      .out_valid(claim_rsp_out_valid),
-      .out_ready(pend_out_ready),
-      .out_data (claim_rsp_out),
-      /* verilator lint_off PINCONNECTEMPTY */  // bounded by the pending claims
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
   // ------------------------------------------------------------------
-  // Dispatch claimed tags
+  // Take the claim reply
   // ------------------------------------------------------------------
 
   // Opcode and length of the entry are not needed for the completion.
   /* verilator lint_off UNUSEDSIGNAL */
   mbo_cmd_ent_t               claim_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                       claim_pair;
-  logic                       claim_stale;
   logic                       claim_owned;
+  logic                       claim_stale;
+  logic                       claim_write;
   logic                       drain_in_ready;
   logic                       early_in_valid;
   logic                       early_in_ready;
@@ -199,28 +217,17 @@ module mbo_cpl
   logic            [FN_W-1:0] count_up_fn;
   mbo_cpl_ctx_t               ctx_wdata;
 
-  assign claim_entry = claim_rsp_out.entry;
-  assign claim_pair = pend_out_valid && claim_rsp_out_valid;
-  assign claim_stale = claim_rsp_out.owned && (claim_rsp_out.stale ||
+  assign claim_entry = parse_cpl_claim_rsp.entry;
+  assign claim_owned = parse_cpl_claim_rsp.owned;
+  assign claim_write = parse_cpl_claim_rsp_valid && claim_owned;
+  assign claim_stale = parse_cpl_claim_rsp.stale ||
       ctrl_all_fn_state[claim_entry.fn].disabling ||
-      ctrl_all_fn_state[claim_entry.fn].epoch != claim_entry.epoch);
-  assign claim_owned = claim_rsp_out.owned;
-
-  // Drain and close a stale completion too
-  // Its tag can still have H2D beats queued at the read mover, and the tag is freed only
-  // after the close answer has seen their last beat.
-  assign pend_out_ready = claim_pair && (claim_owned ? drain_in_ready : early_in_ready);
-  assign early_in_valid = claim_pair && !claim_owned;
-  assign early_in = '{
-          kind: RETIRE_TAG,
-          tag: pend_out.tag,
-          qid: claim_entry.qid,
-          cqe: '{fn: claim_entry.fn, cq_gq: '0, vector: '0, ien: 1'b0}
-      };
+      ctrl_all_fn_state[claim_entry.fn].epoch != claim_entry.epoch;
 
   // Stop the H2D data of a claimed tag
-  // The stop is sent at the claim, ahead of the drain and close, so an early completion ends
-  // the tag's host reads at once while the close still waits for the reads in flight.
+  // The stop leaves with the claim reply, ahead of the drain and close, so an early
+  // completion ends the tag's host reads at once while the close still waits for the reads in
+  // flight and for the commands ahead of it.
   logic     data_stop_valid;
   mbo_tag_t data_stop;
 
@@ -229,9 +236,9 @@ module mbo_cpl
       data_stop_valid <= 1'b0;
       data_stop       <= '0;
     end else begin
-      data_stop_valid <= pend_out_ready && claim_owned && claim_entry.dir == DIR_H2D;
-      if (pend_out_ready) begin
-        data_stop.tag <= pend_out.tag;
+      data_stop_valid <= claim_write && claim_entry.dir == DIR_H2D;
+      if (parse_cpl_claim_rsp_valid) begin
+        data_stop.tag <= flight_out.tag;
       end
     end
   end
@@ -241,19 +248,60 @@ module mbo_cpl
   assign cpl_rd_stop_valid = data_stop_valid;
   assign cpl_rd_stop = data_stop;
 
-  assign count_up = pend_out_ready && claim_rsp_out.owned;
+  assign count_up = claim_write;
   assign count_up_fn = claim_entry.fn;
 
   assign ctx_wdata = '{
-          status: pend_out.status,
-          dw0: pend_out.dw0,
-          dw1: pend_out.dw1,
+          status: flight_out.status,
+          dw0: flight_out.dw0,
+          dw1: flight_out.dw1,
           fn: claim_entry.fn,
           epoch: claim_entry.epoch,
           gq: claim_entry.gq,
           qid: claim_entry.qid,
           cid: claim_entry.cid,
+          cq: claim_entry.cq_gq,
+          cq_gen: claim_entry.cq_gen,
           stale: claim_stale
+      };
+
+  // Queue the claimed tags for the drain
+  assign pend_in = '{
+          tag: flight_out.tag,
+          owned: claim_owned,
+          fn: claim_entry.fn,
+          qid: claim_entry.qid
+      };
+
+  mbo_fifo #(
+      .WIDTH($bits(pend_ent_t)),
+      .DEPTH(PEND_DEPTH)
+  ) u_claim_pend (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (parse_cpl_claim_rsp_valid),
+      /* verilator lint_off PINCONNECTEMPTY */  // the acceptance credit keeps room
+      .in_ready (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .in_data  (pend_in),
+      .out_valid(pend_out_valid),
+      .out_ready(pend_out_ready),
+      .out_data (pend_out),
+      /* verilator lint_off PINCONNECTEMPTY */  // claims_open counts the entries
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Drain and close a stale completion too
+  // Its tag can still have H2D beats queued at the read mover, and the tag is freed only
+  // after the close answer has seen their last beat.
+  assign pend_out_ready = pend_out_valid && (pend_out.owned ? drain_in_ready : early_in_ready);
+  assign early_in_valid = pend_out_valid && !pend_out.owned;
+  assign early_in = '{
+          kind: RETIRE_TAG,
+          tag: pend_out.tag,
+          qid: pend_out.qid,
+          cqe: '{fn: pend_out.fn, cq_gq: '0, vector: '0, ien: 1'b0}
       };
 
   // Per-tag completion context
@@ -280,8 +328,8 @@ module mbo_cpl
       .re   (ctx_read),
       .raddr(ctx_read_tag[TAG_INDEX_W-1:0]),
       .rdata(ctx_rdata),
-      .we   (pend_out_ready && claim_owned),
-      .waddr(pend_out.tag[TAG_INDEX_W-1:0]),
+      .we   (claim_write),
+      .waddr(flight_out.tag[TAG_INDEX_W-1:0]),
       .wdata(ctx_wdata)
   );
 
@@ -318,7 +366,7 @@ module mbo_cpl
   mbo_cpl_close u_close (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .claim_close_valid      (pend_out_ready && claim_owned),
+      .claim_close_valid      (pend_out_ready && pend_out.owned),
       .close_claim_ready      (drain_in_ready),
       .claim_close_tag        (pend_out.tag),
       .cpl_wr_drain_valid     (cpl_wr_drain_valid),
@@ -450,12 +498,14 @@ module mbo_cpl
       .ctx_qid                  (ctx_rdata.qid),
       .ctx_cid                  (ctx_rdata.cid),
       .ctx_epoch                (ctx_rdata.epoch),
+      .ctx_cq_gen               (ctx_rdata.cq_gen),
       .derr_query_tag           (derr_query_tag),
       .derr_query_list          (derr_query_list),
       .derr_query_transfer      (derr_query_transfer),
       .cpl_qctx_post_valid      (cpl_qctx_post_valid),
       .qctx_cpl_post_ready      (qctx_cpl_post_ready),
       .cpl_qctx_post_gq         (cpl_qctx_post_gq),
+      .cpl_qctx_post_gen        (cpl_qctx_post_gen),
       .qctx_cpl_post_rsp_valid  (qctx_cpl_post_rsp_valid),
       .qctx_cpl_post_rsp        (qctx_cpl_post_rsp),
       .qctx_cpl_cq_head_valid   (qctx_cpl_cq_head_valid),

@@ -36,6 +36,7 @@ module mbo_cpl_cq
     input  logic [   QID_W-1:0] ctx_qid,
     input  logic [        15:0] ctx_cid,
     input  logic [ EPOCH_W-1:0] ctx_epoch,
+    input  logic [CQ_GEN_W-1:0] ctx_cq_gen,
 
     // Data error flags of a tag, answered in the same cycle
     output logic [TAG_W-1:0] derr_query_tag,
@@ -43,15 +44,16 @@ module mbo_cpl_cq
     input  logic             derr_query_transfer,
 
     // CQ post
-    output logic                     cpl_qctx_post_valid,
-    input  logic                     qctx_cpl_post_ready,
-    output logic          [GQ_W-1:0] cpl_qctx_post_gq,
-    input  logic                     qctx_cpl_post_rsp_valid,
-    input  mbo_post_rsp_t            qctx_cpl_post_rsp,
-    input  logic                     qctx_cpl_cq_head_valid,
-    input  logic          [GQ_W-1:0] qctx_cpl_cq_head_gq,
-    input  logic                     qctx_cpl_cq_deleted_valid,
-    input  logic          [GQ_W-1:0] qctx_cpl_cq_deleted_gq,
+    output logic                         cpl_qctx_post_valid,
+    input  logic                         qctx_cpl_post_ready,
+    output logic          [    GQ_W-1:0] cpl_qctx_post_gq,
+    output logic          [CQ_GEN_W-1:0] cpl_qctx_post_gen,
+    input  logic                         qctx_cpl_post_rsp_valid,
+    input  mbo_post_rsp_t                qctx_cpl_post_rsp,
+    input  logic                         qctx_cpl_cq_head_valid,
+    input  logic          [    GQ_W-1:0] qctx_cpl_cq_head_gq,
+    input  logic                         qctx_cpl_cq_deleted_valid,
+    input  logic          [    GQ_W-1:0] qctx_cpl_cq_deleted_gq,
 
     // Host port CQE writes
     output logic    cpl_hport_aw_valid,
@@ -100,6 +102,7 @@ module mbo_cpl_cq
     logic [QID_W-1:0]    qid;
     logic [15:0]         cid;
     logic [QPTR_W-1:0]   sq_head;
+    logic [CQ_GEN_W-1:0] cq_gen;
     logic                drop;
   } post_ent_t;
 
@@ -267,7 +270,10 @@ module mbo_cpl_cq
   logic                          post_fire;
   logic                          post_flight_in_ready;
   logic                          post_flight_out_valid;
+  // The generation is spent once the post is issued.
+  /* verilator lint_off UNUSEDSIGNAL */
   post_ent_t                     post_flight_out;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                          post_rsp_out_valid;
   mbo_post_rsp_t                 post_rsp_out;
   logic                          result_valid;
@@ -283,6 +289,7 @@ module mbo_cpl_cq
           qid: ctx_qid,
           cid: ctx_cid,
           sq_head: sq_head_rdata,
+          cq_gen: ctx_cq_gen,
           drop: 1'b0
       };
 
@@ -345,6 +352,7 @@ module mbo_cpl_cq
       ((post_head_out.fn_select & fn_disabling) != '0);
   assign cpl_qctx_post_valid = post_wait_out_valid && post_flight_in_ready && !post_drop;
   assign cpl_qctx_post_gq = GQ_W'(post_wait_out.cq);
+  assign cpl_qctx_post_gen = post_wait_out.cq_gen;
   assign post_fire = post_wait_out_valid && post_flight_in_ready &&
       (post_drop || qctx_cpl_post_ready);
 

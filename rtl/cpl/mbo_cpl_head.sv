@@ -71,7 +71,10 @@ module mbo_cpl_head
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                   head_stale;
   logic                                   head_rsp_out_valid;
+  // Only the SQ head of the reply is used.
+  /* verilator lint_off UNUSEDSIGNAL */
   mbo_head_rsp_t                          head_rsp_out;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                   head_pair;
   logic                                   head_cq_in_range;
   logic                                   append_in_valid;
@@ -109,7 +112,8 @@ module mbo_cpl_head
           fn: ctx_head_rdata.fn,
           epoch: ctx_head_rdata.epoch,
           gq: ctx_head_rdata.gq,
-          qid: ctx_head_rdata.qid
+          qid: ctx_head_rdata.qid,
+          cq: ctx_head_rdata.cq
       };
 
   // Retire a stale completion after its close, without a head read
@@ -197,16 +201,19 @@ module mbo_cpl_head
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // Queue the completion on its CQ, or retire it when the SQ is gone
+  // Queue the completion on the CQ bound at parse
+  // The SQ may be gone or made again by now, so its context gives only the SQ head, which a
+  // deleted SQ keeps until it is created again. A CQ deleted since the parse is found by its
+  // generation at the post.
   assign head_pair = head_flight_out_valid && head_rsp_out_valid;
-  assign head_cq_in_range = head_rsp_out.valid && head_rsp_out.cq_gq < GQ_W'(NUM_QUEUES);
+  assign head_cq_in_range = head_flight_out.cq < GQ_W'(NUM_QUEUES);
   assign append_in_valid = head_pair && head_cq_in_range;
   assign head_pair_ready = head_pair && (head_cq_in_range ? append_in_ready : head_absent_ready);
 
   assign append_in = '{
           tag: head_flight_out.tag,
           fn: head_flight_out.fn,
-          cq: head_rsp_out.cq_gq,
+          cq: head_flight_out.cq,
           sq_head: head_rsp_out.head
       };
 
@@ -233,7 +240,7 @@ module mbo_cpl_head
           kind: head_stale ? RETIRE_STALE : RETIRE_ABSENT,
           tag: head_flight_out.tag,
           qid: head_flight_out.qid,
-          cqe: '{fn: head_flight_out.fn, cq_gq: head_rsp_out.cq_gq, vector: '0, ien: 1'b0}
+          cqe: '{fn: head_flight_out.fn, cq_gq: head_flight_out.cq, vector: '0, ien: 1'b0}
       };
 
   mbo_fifo #(

@@ -23,6 +23,8 @@ package mbo_cpl_pkg;
     logic [GQ_W-1:0]     gq;
     logic [QID_W-1:0]    qid;
     logic [15:0]         cid;
+    logic [GQ_W-1:0]     cq;
+    logic [CQ_GEN_W-1:0] cq_gen;
     logic                stale;
   } mbo_cpl_ctx_t;
 
@@ -41,6 +43,7 @@ package mbo_cpl_pkg;
     logic [EPOCH_W-1:0] epoch;
     logic [GQ_W-1:0]    gq;
     logic [QID_W-1:0]   qid;
+    logic [GQ_W-1:0]    cq;
   } mbo_cpl_head_req_t;
 
   // Completion ready for its CQ list

@@ -45,22 +45,25 @@ module mbo_qctx
     // Command parser
     output logic [NUM_QUEUES-1:0] qctx_parse_sq_valid,
     output logic [NUM_QUEUES-1:0] qctx_parse_sq_deleting,
+    output logic [NUM_QUEUES-1:0][GQ_W-1:0] qctx_parse_sq_cq,
+    output logic [NUM_QUEUES-1:0][CQ_GEN_W-1:0] qctx_parse_cq_gen,
 
     // Completion engine
-    input  logic                     cpl_qctx_head_valid,
-    output logic                     qctx_cpl_head_ready,
-    input  logic          [GQ_W-1:0] cpl_qctx_head_gq,
-    output logic                     qctx_cpl_head_rsp_valid,
-    output mbo_head_rsp_t            qctx_cpl_head_rsp,
-    input  logic                     cpl_qctx_post_valid,
-    output logic                     qctx_cpl_post_ready,
-    input  logic          [GQ_W-1:0] cpl_qctx_post_gq,
-    output logic                     qctx_cpl_post_rsp_valid,
-    output mbo_post_rsp_t            qctx_cpl_post_rsp,
-    output logic                     qctx_cpl_cq_head_valid,
-    output logic          [GQ_W-1:0] qctx_cpl_cq_head_gq,
-    output logic                     qctx_cpl_cq_deleted_valid,
-    output logic          [GQ_W-1:0] qctx_cpl_cq_deleted_gq,
+    input  logic                         cpl_qctx_head_valid,
+    output logic                         qctx_cpl_head_ready,
+    input  logic          [    GQ_W-1:0] cpl_qctx_head_gq,
+    output logic                         qctx_cpl_head_rsp_valid,
+    output mbo_head_rsp_t                qctx_cpl_head_rsp,
+    input  logic                         cpl_qctx_post_valid,
+    output logic                         qctx_cpl_post_ready,
+    input  logic          [    GQ_W-1:0] cpl_qctx_post_gq,
+    input  logic          [CQ_GEN_W-1:0] cpl_qctx_post_gen,
+    output logic                         qctx_cpl_post_rsp_valid,
+    output mbo_post_rsp_t                qctx_cpl_post_rsp,
+    output logic                         qctx_cpl_cq_head_valid,
+    output logic          [    GQ_W-1:0] qctx_cpl_cq_head_gq,
+    output logic                         qctx_cpl_cq_deleted_valid,
+    output logic          [    GQ_W-1:0] qctx_cpl_cq_deleted_gq,
 
     // Error records
     output logic         qctx_err_valid,
@@ -189,6 +192,7 @@ module mbo_qctx
     end else if (cpl_qctx_post_valid) begin
       cq_op_s0.kind = CQOP_POST;
       cq_op_s0.gq   = cpl_qctx_post_gq;
+      cq_op_s0.gen  = cpl_qctx_post_gen;
     end else begin
       cq_op_valid_s0 = 1'b0;
     end
@@ -223,7 +227,8 @@ module mbo_qctx
       .qctx_arb_sq_ready        (qctx_arb_sq_ready),
       .qctx_arb_sq_prio         (qctx_arb_sq_prio),
       .qctx_parse_sq_valid      (qctx_parse_sq_valid),
-      .qctx_parse_sq_deleting   (qctx_parse_sq_deleting)
+      .qctx_parse_sq_deleting   (qctx_parse_sq_deleting),
+      .qctx_parse_sq_cq         (qctx_parse_sq_cq)
   );
 
   mbo_qctx_cq #(
@@ -250,7 +255,8 @@ module mbo_qctx
       .cq_qinfo                 (cq_qinfo),
       .cq_err_valid             (cq_err_valid),
       .cq_err_record            (cq_err_record),
-      .cq_valid                 (cq_valid)
+      .cq_valid                 (cq_valid),
+      .qctx_parse_cq_gen        (qctx_parse_cq_gen)
   );
 
   // Merge controller replies and queue info

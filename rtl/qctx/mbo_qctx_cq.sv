@@ -35,7 +35,8 @@ module mbo_qctx_cq
     output mbo_err_rec_t                       cq_err_record,
 
     // Queue state flops
-    output logic [NUM_QUEUES-1:0] cq_valid
+    output logic [NUM_QUEUES-1:0]               cq_valid,
+    output logic [NUM_QUEUES-1:0][CQ_GEN_W-1:0] qctx_parse_cq_gen
 );
 
   localparam int INDEX_W = $clog2(NUM_QUEUES);
@@ -45,6 +46,7 @@ module mbo_qctx_cq
   // Carry the result to S3
   typedef struct packed {
     logic                      post;
+    logic                      live;
     logic                      full;
     logic                      head;
     logic                      deleted;
@@ -70,6 +72,7 @@ module mbo_qctx_cq
   mbo_qctx_cq_ram_t                            ram_rdata_s1;
   mbo_qctx_cq_ram_t                            ram_s2;
   logic                                        valid_flag_s2;
+  logic             [            CQ_GEN_W-1:0] gen_flag_s2;
   mbo_qctx_cq_ctx_t                            ctx_s2;
   mbo_qctx_cq_ctx_t                            ctx_next_s2;
   result_t                                     result_s2;
@@ -132,6 +135,7 @@ module mbo_qctx_cq
       qid_s2        <= queue_id(op_s1.gq, fn_s1, QUEUES_PER_FUNC);
       ram_s2        <= ram_rdata_s1;
       valid_flag_s2 <= cq_valid[INDEX_W'(op_s1.gq)];
+      gen_flag_s2   <= qctx_parse_cq_gen[INDEX_W'(op_s1.gq)];
     end
   end
 
@@ -148,7 +152,7 @@ module mbo_qctx_cq
       .gq_s3      (gq_s3),
       .valid_s4   (valid_s4),
       .gq_s4      (gq_s4),
-      .read_ctx_s2({valid_flag_s2, ram_s2}),
+      .read_ctx_s2({valid_flag_s2, gen_flag_s2, ram_s2}),
       .ctx_s3     (ctx_s3),
       .ctx_s4     (ctx_s4),
       .ctx_s5     (ctx_s5),
@@ -201,6 +205,7 @@ module mbo_qctx_cq
           result_s2.qinfo = 1'b1;
           result_s2.qinfo_exists = 1'b1;
           ctx_next_s2.valid = 1'b1;
+          ctx_next_s2.gen = ctx_s2.gen + 1'b1;
           ctx_next_s2.ram = '{
               base: create_base,
               size_m1: create_size_m1,
@@ -236,10 +241,12 @@ module mbo_qctx_cq
         end
       end
 
+      // Post only to the CQ the completion was bound to
       CQOP_POST: begin
         result_s2.post = 1'b1;
+        result_s2.live = ctx_s2.valid && ctx_s2.gen == op_s2.gen;
         result_s2.full = full;
-        if (ctx_s2.valid && !full) begin
+        if (result_s2.live && !full) begin
           ctx_next_s2.ram.tail = tail_next;
           if (wrap) begin
             ctx_next_s2.ram.phase = !ctx_s2.ram.phase;
@@ -291,13 +298,15 @@ module mbo_qctx_cq
     end
   end
 
-  // Update the valid flops at S3
+  // Update the valid and generation flops at S3
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        cq_valid[q] <= 1'b0;
+        cq_valid[q]          <= 1'b0;
+        qctx_parse_cq_gen[q] <= '0;
       end else if (valid_s3 && gq_s3 == GQ_W'(q)) begin
-        cq_valid[q] <= ctx_s3.valid;
+        cq_valid[q]          <= ctx_s3.valid;
+        qctx_parse_cq_gen[q] <= ctx_s3.gen;
       end
     end
   end
@@ -327,10 +336,10 @@ module mbo_qctx_cq
   always_ff @(posedge clk) begin
     if (valid_s3 && result_s3.post) begin
       qctx_cpl_post_rsp <= '0;
-      qctx_cpl_post_rsp.valid <= ctx_s3.valid;
-      if (ctx_s3.valid && result_s3.full) begin
+      qctx_cpl_post_rsp.valid <= result_s3.live;
+      if (result_s3.live && result_s3.full) begin
         qctx_cpl_post_rsp.full <= 1'b1;
-      end else if (ctx_s3.valid) begin
+      end else if (result_s3.live) begin
         qctx_cpl_post_rsp.addr <= {
           addr_high_s3, result_s3.addr_low, result_s3.index[CQE_PER_PAGE_W-1:0], CQE_SHIFT'(0)
         };

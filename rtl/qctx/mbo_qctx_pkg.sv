@@ -48,9 +48,11 @@ package mbo_qctx_pkg;
     logic              ien;
   } mbo_qctx_cq_ram_t;
 
+  // The generation counts the creates of the CQ and stays in flops across a delete
   typedef struct packed {
-    logic             valid;
-    mbo_qctx_cq_ram_t ram;
+    logic                valid;
+    logic [CQ_GEN_W-1:0] gen;
+    mbo_qctx_cq_ram_t    ram;
   } mbo_qctx_cq_ctx_t;
 
   // SQ pipeline operation
@@ -64,9 +66,10 @@ package mbo_qctx_pkg;
 
   // CQ pipeline operation
   typedef struct packed {
-    logic [1:0]        kind;
-    logic [GQ_W-1:0]   gq;
-    logic [QPTR_W-1:0] value;
+    logic [1:0]          kind;
+    logic [GQ_W-1:0]     gq;
+    logic [QPTR_W-1:0]   value;
+    logic [CQ_GEN_W-1:0] gen;
   } mbo_qctx_cq_op_t;
 
   // Function of a global queue index, found by comparing against constant boundaries

@@ -36,10 +36,11 @@ module mbo_qctx_sq
     output mbo_err_rec_t                         sq_err_record,
 
     // Queue state flops
-    output logic [NUM_QUEUES-1:0]      qctx_arb_sq_ready,
-    output logic [NUM_QUEUES-1:0][1:0] qctx_arb_sq_prio,
-    output logic [NUM_QUEUES-1:0]      qctx_parse_sq_valid,
-    output logic [NUM_QUEUES-1:0]      qctx_parse_sq_deleting
+    output logic [NUM_QUEUES-1:0]           qctx_arb_sq_ready,
+    output logic [NUM_QUEUES-1:0][     1:0] qctx_arb_sq_prio,
+    output logic [NUM_QUEUES-1:0]           qctx_parse_sq_valid,
+    output logic [NUM_QUEUES-1:0]           qctx_parse_sq_deleting,
+    output logic [NUM_QUEUES-1:0][GQ_W-1:0] qctx_parse_sq_cq
 );
 
   localparam int INDEX_W = $clog2(NUM_QUEUES);
@@ -371,6 +372,7 @@ module mbo_qctx_sq
         sq_failed[q]              <= 1'b0;
         qctx_arb_sq_ready[q]      <= 1'b0;
         qctx_arb_sq_prio[q]       <= '0;
+        qctx_parse_sq_cq[q]       <= '0;
       end else if (write) begin
         qctx_parse_sq_valid[q] <= ctx_s3.flags.valid;
         qctx_parse_sq_deleting[q] <= ctx_s3.flags.deleting;
@@ -379,6 +381,7 @@ module mbo_qctx_sq
             && !ctx_s3.flags.deleting && ctx_s3.ram.fetch != ctx_s3.ram.tail;
         if (result_s3.prio_write) begin
           qctx_arb_sq_prio[q] <= create_prio;
+          qctx_parse_sq_cq[q] <= ctx_s3.ram.cq_gq;
         end
       end
     end

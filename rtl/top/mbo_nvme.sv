@@ -159,6 +159,8 @@ module mbo_nvme
   logic qctx_fetch_retire_ready;
   logic [NUM_QUEUES-1:0] qctx_parse_sq_valid;
   logic [NUM_QUEUES-1:0] qctx_parse_sq_deleting;
+  logic [NUM_QUEUES-1:0][GQ_W-1:0] qctx_parse_sq_cq;
+  logic [NUM_QUEUES-1:0][CQ_GEN_W-1:0] qctx_parse_cq_gen;
   logic qctx_cpl_head_ready;
   logic qctx_cpl_head_rsp_valid;
   mbo_head_rsp_t qctx_cpl_head_rsp;
@@ -272,6 +274,7 @@ module mbo_nvme
   logic [GQ_W-1:0] cpl_qctx_head_gq;
   logic cpl_qctx_post_valid;
   logic [GQ_W-1:0] cpl_qctx_post_gq;
+  logic [CQ_GEN_W-1:0] cpl_qctx_post_gen;
   logic cpl_hport_aw_valid;
   mbo_ax_t cpl_hport_aw;
   logic cpl_hport_w_valid;
@@ -428,6 +431,8 @@ module mbo_nvme
     .fetch_qctx_retire(fetch_qctx_retire),
     .qctx_parse_sq_valid(qctx_parse_sq_valid),
     .qctx_parse_sq_deleting(qctx_parse_sq_deleting),
+    .qctx_parse_sq_cq(qctx_parse_sq_cq),
+    .qctx_parse_cq_gen(qctx_parse_cq_gen),
     .cpl_qctx_head_valid(cpl_qctx_head_valid),
     .qctx_cpl_head_ready(qctx_cpl_head_ready),
     .cpl_qctx_head_gq(cpl_qctx_head_gq),
@@ -436,6 +441,7 @@ module mbo_nvme
     .cpl_qctx_post_valid(cpl_qctx_post_valid),
     .qctx_cpl_post_ready(qctx_cpl_post_ready),
     .cpl_qctx_post_gq(cpl_qctx_post_gq),
+    .cpl_qctx_post_gen(cpl_qctx_post_gen),
     .qctx_cpl_post_rsp_valid(qctx_cpl_post_rsp_valid),
     .qctx_cpl_post_rsp(qctx_cpl_post_rsp),
     .qctx_cpl_cq_head_valid(qctx_cpl_cq_head_valid),
@@ -512,6 +518,8 @@ module mbo_nvme
     .fetch_parse_sqe(fetch_parse_sqe),
     .qctx_parse_sq_valid(qctx_parse_sq_valid),
     .qctx_parse_sq_deleting(qctx_parse_sq_deleting),
+    .qctx_parse_sq_cq(qctx_parse_sq_cq),
+    .qctx_parse_cq_gen(qctx_parse_cq_gen),
     .ctrl_all_fn_state(ctrl_all_fn_state),
     .ctrl_all_cfg_wr_valid(ctrl_all_cfg_wr_valid),
     .ctrl_all_cfg_wr(ctrl_all_cfg_wr),
@@ -735,6 +743,7 @@ module mbo_nvme
     .cpl_qctx_post_valid(cpl_qctx_post_valid),
     .qctx_cpl_post_ready(qctx_cpl_post_ready),
     .cpl_qctx_post_gq(cpl_qctx_post_gq),
+    .cpl_qctx_post_gen(cpl_qctx_post_gen),
     .qctx_cpl_post_rsp_valid(qctx_cpl_post_rsp_valid),
     .qctx_cpl_post_rsp(qctx_cpl_post_rsp),
     .qctx_cpl_cq_head_valid(qctx_cpl_cq_head_valid),

@@ -70,6 +70,7 @@ module tb_mbo_cmd_parse #(
   // Tag held by the back end or firmware
   typedef struct {
     int unsigned fn;
+    int unsigned gq;
     logic [15:0] cid;
     logic [7:0]  opcode;
     bit          stale;
@@ -94,6 +95,8 @@ module tb_mbo_cmd_parse #(
   mbo_sqe_t                                  fetch_parse_sqe;
   logic               [ NUM_QUEUES-1:0]      qctx_parse_sq_valid;
   logic               [ NUM_QUEUES-1:0]      qctx_parse_sq_deleting;
+  logic [NUM_QUEUES-1:0][GQ_W-1:0] qctx_parse_sq_cq;
+  logic [NUM_QUEUES-1:0][CQ_GEN_W-1:0] qctx_parse_cq_gen;
   mbo_fn_state_t      [  MAX_FUNCS-1:0]      ctrl_all_fn_state;
   logic                                      ctrl_all_cfg_wr_valid;
   mbo_cfg_wr_t                               ctrl_all_cfg_wr;
@@ -149,6 +152,8 @@ module tb_mbo_cmd_parse #(
       .fetch_parse_sqe           (fetch_parse_sqe),
       .qctx_parse_sq_valid       (qctx_parse_sq_valid),
       .qctx_parse_sq_deleting    (qctx_parse_sq_deleting),
+      .qctx_parse_sq_cq          (qctx_parse_sq_cq),
+      .qctx_parse_cq_gen         (qctx_parse_cq_gen),
       .ctrl_all_fn_state         (ctrl_all_fn_state),
       .ctrl_all_cfg_wr_valid     (ctrl_all_cfg_wr_valid),
       .ctrl_all_cfg_wr           (ctrl_all_cfg_wr),
@@ -414,6 +419,7 @@ module tb_mbo_cmd_parse #(
     e.seen = 1'b1;
     expects[key] = e;
     o.fn = fn;
+    o.gq = fn * QUEUES_PER_FUNC + e.qid;
     o.cid = cid;
     o.opcode = opcode;
     o.stale = 1'b0;
@@ -861,6 +867,15 @@ module tb_mbo_cmd_parse #(
     end
   end
 
+  // SQ to CQ binding and CQ generations the bench presents
+  function automatic int bound_cq(input int unsigned gq);
+    return int'((gq * 5 + 1) % NUM_QUEUES);
+  endfunction
+
+  function automatic int cq_generation(input int cq);
+    return (cq * 3 + 2) % (1 << CQ_GEN_W);
+  endfunction
+
   task automatic complete_tag(input int unsigned tag);
     owned_t o;
     o = owned[tag];
@@ -883,6 +898,12 @@ module tb_mbo_cmd_parse #(
     if (parse_cpl_claim_rsp.entry.fn != FN_W'(o.fn) || parse_cpl_claim_rsp.entry.cid != o.cid
         || parse_cpl_claim_rsp.entry.opcode != o.opcode) begin
       fail($sformatf("claim of tag %0d returned another command", tag));
+    end
+    if (int'(parse_cpl_claim_rsp.entry.cq_gq) != bound_cq(o.gq) ||
+        int'(parse_cpl_claim_rsp.entry.cq_gen) != cq_generation(bound_cq(o.gq))) begin
+      fail($sformatf("claim of tag %0d bound to CQ %0d generation %0d, expected %0d and %0d", tag,
+                     parse_cpl_claim_rsp.entry.cq_gq, parse_cpl_claim_rsp.entry.cq_gen,
+                     bound_cq(o.gq), cq_generation(bound_cq(o.gq))));
     end
     if (o.stale) begin
       stale_answers++;
@@ -1349,6 +1370,10 @@ module tb_mbo_cmd_parse #(
     fetch_parse_sqe = '0;
     qctx_parse_sq_valid = '1;
     qctx_parse_sq_deleting = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      qctx_parse_sq_cq[q]  = GQ_W'(bound_cq(q));
+      qctx_parse_cq_gen[q] = CQ_GEN_W'(cq_generation(q));
+    end
     ctrl_all_cfg_wr_valid = 1'b0;
     ctrl_all_cfg_wr = '0;
     regs_all_cc = '0;

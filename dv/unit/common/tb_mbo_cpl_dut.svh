@@ -3,6 +3,7 @@
   // The including module must declare NUM_FUNCS, IOQ_PER_FUNC, NUM_TAGS and the wires of
   // tb_mbo_qctx_cpl_wires.svh and tb_mbo_wr_cpl_wires.svh ahead of this file. The walker, read
   // mover and interrupt sides are tied off, because no unit bench of the engine models them.
+  // The stops are left for the bench to watch.
   logic                               cpl_req_valid;
   logic                               cpl_req_ready;
   mbo_cpl_req_t                       cpl_req;
@@ -22,6 +23,10 @@
   mbo_tag_t                           cpl_rd_close;
   logic                               rd_cpl_close_done_valid;
   mbo_tag_t                           rd_cpl_close_done;
+  logic                               cpl_walk_stop_valid;
+  mbo_tag_t                           cpl_walk_stop;
+  logic                               cpl_rd_stop_valid;
+  mbo_tag_t                           cpl_rd_stop;
   logic                               cpl_walk_derr_ready;
   logic                               cpl_rd_derr_ready;
   logic                               cpl_hport_aw_valid;
@@ -73,6 +78,10 @@
       .cpl_rd_close             (cpl_rd_close),
       .rd_cpl_close_done_valid  (rd_cpl_close_done_valid),
       .rd_cpl_close_done        (rd_cpl_close_done),
+      .cpl_walk_stop_valid      (cpl_walk_stop_valid),
+      .cpl_walk_stop            (cpl_walk_stop),
+      .cpl_rd_stop_valid        (cpl_rd_stop_valid),
+      .cpl_rd_stop              (cpl_rd_stop),
       .walk_cpl_derr_valid      (1'b0),
       .cpl_walk_derr_ready      (cpl_walk_derr_ready),
       .walk_cpl_derr            ('0),
@@ -90,6 +99,7 @@
       .cpl_qctx_post_valid      (cpl_qctx_post_valid),
       .qctx_cpl_post_ready      (qctx_cpl_post_ready),
       .cpl_qctx_post_gq         (cpl_qctx_post_gq),
+      .cpl_qctx_post_gen        (cpl_qctx_post_gen),
       .qctx_cpl_post_rsp_valid  (qctx_cpl_post_rsp_valid),
       .qctx_cpl_post_rsp        (qctx_cpl_post_rsp),
       .qctx_cpl_cq_head_valid   (qctx_cpl_cq_head_valid),

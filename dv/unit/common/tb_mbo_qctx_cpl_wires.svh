@@ -8,6 +8,7 @@
   logic                     cpl_qctx_post_valid;
   logic                     qctx_cpl_post_ready;
   logic          [GQ_W-1:0] cpl_qctx_post_gq;
+  logic      [CQ_GEN_W-1:0] cpl_qctx_post_gen;
   logic                     qctx_cpl_post_rsp_valid;
   mbo_post_rsp_t            qctx_cpl_post_rsp;
   logic                     qctx_cpl_cq_head_valid;

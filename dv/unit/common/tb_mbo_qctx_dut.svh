@@ -26,6 +26,8 @@
   mbo_retire_t                                           fetch_qctx_retire;
   logic            [NUM_FUNCS*(IOQ_PER_FUNC+1)-1:0]      qctx_parse_sq_valid;
   logic            [NUM_FUNCS*(IOQ_PER_FUNC+1)-1:0]      qctx_parse_sq_deleting;
+  logic [NUM_FUNCS*(IOQ_PER_FUNC+1)-1:0][GQ_W-1:0] qctx_parse_sq_cq;
+  logic [NUM_FUNCS*(IOQ_PER_FUNC+1)-1:0][CQ_GEN_W-1:0] qctx_parse_cq_gen;
   logic                                                  qctx_err_valid;
   logic                                                  err_qctx_ready;
   mbo_err_rec_t                                          qctx_err_record;
@@ -61,6 +63,8 @@
       .fetch_qctx_retire        (fetch_qctx_retire),
       .qctx_parse_sq_valid      (qctx_parse_sq_valid),
       .qctx_parse_sq_deleting   (qctx_parse_sq_deleting),
+      .qctx_parse_sq_cq         (qctx_parse_sq_cq),
+      .qctx_parse_cq_gen        (qctx_parse_cq_gen),
       .cpl_qctx_head_valid      (cpl_qctx_head_valid),
       .qctx_cpl_head_ready      (qctx_cpl_head_ready),
       .cpl_qctx_head_gq         (cpl_qctx_head_gq),
@@ -69,6 +73,7 @@
       .cpl_qctx_post_valid      (cpl_qctx_post_valid),
       .qctx_cpl_post_ready      (qctx_cpl_post_ready),
       .cpl_qctx_post_gq         (cpl_qctx_post_gq),
+      .cpl_qctx_post_gen        (cpl_qctx_post_gen),
       .qctx_cpl_post_rsp_valid  (qctx_cpl_post_rsp_valid),
       .qctx_cpl_post_rsp        (qctx_cpl_post_rsp),
       .qctx_cpl_cq_head_valid   (qctx_cpl_cq_head_valid),

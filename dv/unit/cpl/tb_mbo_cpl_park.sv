@@ -25,6 +25,16 @@ module tb_mbo_cpl_park;
   localparam int LONE_CQ = 128;
   localparam int GROUP_BURST = 12;
   localparam logic [31:0] CID_MASK = 32'h5A00;
+  localparam int SHARED_CQ = 40;
+  localparam int GONE_SQ = 40;
+  localparam int KEPT_SQ = 41;
+  localparam int AGAIN_CQ = 42;
+  localparam int HELD_COMMANDS = 6;
+  localparam int STOP_CQ = 43;
+  localparam int STOP_FILL = 40;
+  localparam int STOP_WAIT = 200;
+  // Handshake to stop: skid, claim reply of the table stand-in, stop register
+  localparam int STOP_BOUND = 1 + TABLE_LATENCY + 1 + 1;
 
   localparam int WATCHDOG_CYCLES = 2_000_000;
 
@@ -96,6 +106,14 @@ module tb_mbo_cpl_park;
   int                         post_fire_cycle      [int];
   int                         commit_cycle;
   logic         [EPOCH_W-1:0] epoch;
+
+  // Bench view of the queue bindings
+  int                         sq_bound             [int];
+  int                         cq_creates           [int];
+  int                         cqe_sqid             [NUM_TAGS];
+  int                         accept_cycle         [int];
+  int                         rd_stop_cycle        [int];
+  int                         walk_stop_cycle      [int];
 
   function automatic void fail(string message);
     errors++;
@@ -193,6 +211,10 @@ module tb_mbo_cpl_park;
     end
     if (entry[112] != cq_phase[cq]) fail($sformatf("CQE of tag %0d has the wrong phase", tag));
     if (entry[31:0] != cqe_dw0[tag]) fail($sformatf("CQE of tag %0d has the wrong DW0", tag));
+    if (int'(entry[95:80]) != cqe_sqid[tag]) begin
+      fail($sformatf("CQE of tag %0d names SQ %0d, expected %0d", tag, entry[95:80], cqe_sqid[tag]
+           ));
+    end
     if (entry[127:113] != cqe_status[tag]) begin
       fail($sformatf(
            "CQE of tag %0d has status %h, expected %h", tag, entry[127:113], cqe_status[tag]));
@@ -218,6 +240,7 @@ module tb_mbo_cpl_park;
 
   task automatic model_requests();
     if (cpl_req_valid && cpl_req_ready) begin
+      accept_cycle[int'(req_queue[0].tag)] = cycle;
       void'(req_queue.pop_front());
     end else if (cpl_req_valid) begin
       return;
@@ -231,6 +254,8 @@ module tb_mbo_cpl_park;
   endtask
 
   task automatic model_sinks();
+    if (cpl_rd_stop_valid) rd_stop_cycle[int'(cpl_rd_stop.tag)] = cycle;
+    if (cpl_walk_stop_valid) walk_stop_cycle[int'(cpl_walk_stop.tag)] = cycle;
     if (cpl_intr_cqe_valid) begin
       intr_seen++;
       if (ctrl_all_fn_state[0].disabling) intr_while_disabling++;
@@ -321,6 +346,10 @@ module tb_mbo_cpl_park;
     if (qctx_ctrl_op_status != status) begin
       fail($sformatf("queue op %0d on %0d answered %0d", op, gq, qctx_ctrl_op_status));
     end
+    if (op == QOP_CREATE_SQ && status == FWS_OK) sq_bound[gq] = cq_gq;
+    if (op == QOP_CREATE_CQ && status == FWS_OK) begin
+      cq_creates[gq] = cq_creates.exists(gq) ? cq_creates[gq] + 1 : 1;
+    end
     if (op == QOP_CREATE_CQ) begin
       cq_base[gq]     = 64'h0000_0001_0000_0000 + 64'h1_0000 * longint'(gq);
       cq_size[gq]     = size;
@@ -341,10 +370,12 @@ module tb_mbo_cpl_park;
     queue_op(QOP_CREATE_SQ, gq, 64, gq, FWS_OK);
   endtask
 
-  // Hand a command to the back end and queue its completion
-  task automatic complete(int tag, int sq, logic [EPOCH_W-1:0] command_epoch, bit stale,
-                          bit expect_cqe, logic [14:0] status = '0);
+  // Fetch a command for the back end, binding it to its SQ's CQ as it stands now
+  task automatic fetch(int tag, int sq, logic [EPOCH_W-1:0] command_epoch, bit stale,
+                       logic [1:0] dir = DIR_NONE);
+    int cq;
     if (table_state[tag] != 0) fail($sformatf("bench reuses busy tag %0d", tag));
+    cq = sq_bound.exists(sq) ? sq_bound[sq] : sq;
     table_state[tag] = 1;
     table_stale[tag] = stale;
     table_entry[tag] = '{
@@ -353,15 +384,29 @@ module tb_mbo_cpl_park;
         gq: GQ_W'(sq),
         qid: QID_W'(sq),
         cid: 16'(32'(tag) ^ CID_MASK),
+        cq_gq: GQ_W'(cq),
+        cq_gen: CQ_GEN_W'(cq_creates.exists(cq) ? cq_creates[cq] : 0),
         opcode: 8'h01,
-        dir: DIR_NONE,
+        dir: dir,
         length: '0
     };
+    cqe_sqid[tag] = sq;
+    close_seen[tag] = 1'b0;
+  endtask
+
+  // Queue the completion of a fetched command
+  task automatic send(int tag, bit expect_cqe, logic [14:0] status = '0);
     cqe_dw0[tag] = $urandom;
     cqe_status[tag] = status;
     cqe_expected[tag] = expect_cqe;
-    close_seen[tag] = 1'b0;
     req_queue.push_back('{tag: TAG_W'(tag), status: status, dw0: cqe_dw0[tag], dw1: 32'(tag)});
+  endtask
+
+  // Hand a command to the back end and queue its completion
+  task automatic complete(int tag, int sq, logic [EPOCH_W-1:0] command_epoch, bit stale,
+                          bit expect_cqe, logic [14:0] status = '0);
+    fetch(tag, sq, command_epoch, stale);
+    send(tag, expect_cqe, status);
   endtask
 
   // Commit a CQ head doorbell exactly at the given cycle
@@ -696,11 +741,95 @@ module tb_mbo_cpl_park;
     commit_head(LONE_CQ, 5, cycle);
     $display("step 8: %0d errors", errors);
 
+    // Step 9: completions of a deleted SQ still post to the CQ it was bound to
+    $display("step 9: SQ %0d deleted with %0d completions held, SQ %0d kept on CQ %0d", GONE_SQ,
+             HELD_COMMANDS, KEPT_SQ, SHARED_CQ);
+    make_pair(SHARED_CQ, OTHER_SIZE);
+    queue_op(QOP_CREATE_SQ, KEPT_SQ, 64, SHARED_CQ, FWS_OK);
+    for (int i = 0; i < HELD_COMMANDS; i++) fetch(700 + i, GONE_SQ, epoch, 1'b0);
+    queue_op(QOP_DELETE_SQ, GONE_SQ, 1, 0, FWS_OK);
+    for (int i = 0; i < HELD_COMMANDS; i++) send(700 + i, 1'b1);
+    complete(706, KEPT_SQ, epoch, 1'b0, 1'b1);
+    for (int i = 0; i <= HELD_COMMANDS; i++) wait_cqe(700 + i, "step 9");
+    for (int i = 0; i <= HELD_COMMANDS; i++) begin
+      if (cqe_order[SHARED_CQ].size() <= i || cqe_order[SHARED_CQ][i] != 700 + i) begin
+        fail($sformatf("CQ %0d entry %0d is not tag %0d", SHARED_CQ, i, 700 + i));
+      end
+    end
+    $display("step 9: %0d CQEs on CQ %0d, %0d errors", cqe_order[SHARED_CQ].size(), SHARED_CQ,
+             errors);
+
+    // Step 10: the SQ and CQ are deleted and made again while the completions are in flight
+    $display("step 10: SQ and CQ %0d deleted and created again under %0d held completions",
+             AGAIN_CQ, HELD_COMMANDS);
+    make_pair(AGAIN_CQ, OTHER_SIZE);
+    for (int i = 0; i < HELD_COMMANDS; i++) fetch(720 + i, AGAIN_CQ, epoch, 1'b0);
+    queue_op(QOP_DELETE_SQ, AGAIN_CQ, 1, 0, FWS_OK);
+    queue_op(QOP_DELETE_CQ, AGAIN_CQ, 1, 0, FWS_OK);
+    for (int i = 0; i < HELD_COMMANDS; i++) begin
+      if (i >= 2) h2d_held[720+i] = 1'b1;
+      send(720 + i, 1'b0);
+    end
+    repeat (30) @(negedge clk);
+    make_pair(AGAIN_CQ, OTHER_SIZE);
+    for (int i = 0; i < HELD_COMMANDS; i++) h2d_held[720+i] = 1'b0;
+    complete(726, AGAIN_CQ, epoch, 1'b0, 1'b1);
+    wait_cqe(726, "step 10");
+    wait_quiet();
+    for (int i = 0; i < HELD_COMMANDS; i++) begin
+      if (count_records(ERR_CPL_CQ_ABSENT, 720 + i) != 1) begin
+        fail($sformatf("completion of tag %0d bound to the old CQ not reported absent", 720 + i));
+      end
+      if (table_state[720+i] != 0) fail($sformatf("tag %0d not freed", 720 + i));
+    end
+    if (cqe_order[AGAIN_CQ].size() != 1 || cqe_order[AGAIN_CQ][0] != 726) begin
+      fail("new CQ does not hold exactly the completion fetched after its create");
+    end
+    $display("step 10: %0d errors", errors);
+
+    // Step 11: an early completion stops its H2D data while the closes ahead of it wait
+    $display("step 11: H2D stop behind %0d completions whose closes wait", STOP_FILL);
+    make_pair(STOP_CQ, 256);
+    h2d_held[800] = 1'b1;
+    fetch(800, STOP_CQ, epoch, 1'b0, DIR_H2D);
+    send(800, 1'b1);
+    for (int i = 1; i <= STOP_FILL; i++) complete(800 + i, STOP_CQ, epoch, 1'b0, 1'b1);
+    while (req_queue.size() != 0) @(negedge clk);
+    repeat (20) @(negedge clk);
+    fetch(850, STOP_CQ, epoch, 1'b0, DIR_H2D);
+    send(850, 1'b1, 15'h0002);
+    repeat (STOP_WAIT) @(negedge clk);
+    if (!accept_cycle.exists(850)) begin
+      fail("early completion never accepted");
+    end else if (!rd_stop_cycle.exists(850) || !walk_stop_cycle.exists(850)) begin
+      fail($sformatf(
+           "no stop of tag 850 %0d cycles after its completion was accepted",
+           cycle - accept_cycle[850]
+           ));
+    end else begin
+      $display("step 11: stop %0d cycles after the handshake",
+               rd_stop_cycle[850] - accept_cycle[850]);
+      if (rd_stop_cycle[850] - accept_cycle[850] > STOP_BOUND ||
+          walk_stop_cycle[850] != rd_stop_cycle[850]) begin
+        fail($sformatf(
+             "stop of tag 850 %0d cycles after the handshake, bound %0d",
+             rd_stop_cycle[850] - accept_cycle[850],
+             STOP_BOUND
+             ));
+      end
+    end
+    h2d_held[800] = 1'b0;
+    for (int i = 0; i <= STOP_FILL; i++) wait_cqe(800 + i, "step 11");
+    wait_cqe(850, "step 11");
+    $display("step 11: %0d errors", errors);
+
     // Final accounting
     repeat (50) @(negedge clk);
     foreach (table_state[t]) if (table_state[t] != 0) fail($sformatf("tag %0d not freed", t));
     foreach (cqe_expected[t]) if (cqe_expected[t]) fail($sformatf("tag %0d has no CQE", t));
-    if (record_log.size() != 13) fail($sformatf("%0d records, expected 13", record_log.size()));
+    if (record_log.size() != 13 + HELD_COMMANDS) begin
+      fail($sformatf("%0d records, expected %0d", record_log.size(), 13 + HELD_COMMANDS));
+    end
     if (intr_seen != cqe_seen)
       fail($sformatf("%0d CQEs, %0d interrupt events", cqe_seen, intr_seen));
     if (!cpl_ctrl_fn_idle[0]) fail("function not idle at the end");

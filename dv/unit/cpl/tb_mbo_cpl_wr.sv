@@ -625,6 +625,8 @@ module tb_mbo_cpl_wr
         gq: GQ_W'(gq),
         qid: QID_W'(gq),
         cid: 16'(cid_of(tag)),
+        cq_gq: GQ_W'(sq_bound_cq[gq]),
+        cq_gen: '0,
         opcode: 8'h02,
         dir: DIR_D2H,
         length: LEN_W'(length)
@@ -658,6 +660,8 @@ module tb_mbo_cpl_wr
         gq: GQ_W'(gq),
         qid: QID_W'(gq),
         cid: 16'(cid_of(tag)),
+        cq_gq: GQ_W'(sq_bound_cq[gq]),
+        cq_gen: '0,
         opcode: 8'h00,
         dir: DIR_NONE,
         length: '0

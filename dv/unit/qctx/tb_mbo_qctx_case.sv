@@ -139,6 +139,7 @@ module tb_mbo_qctx_case
   // Reference state
   sq_model_t       sq               [  NUM_QUEUES];
   cq_model_t       cq               [  NUM_QUEUES];
+  int              cq_gen           [  NUM_QUEUES];
   bit              published        [  NUM_QUEUES] [MAX_ENTRIES];
   bit              vis_valid        [  NUM_QUEUES];
   bit              vis_deleting     [  NUM_QUEUES];
@@ -385,6 +386,7 @@ module tb_mbo_qctx_case
             events[V_EXISTS]++;
           end else begin
             e.status = int'(FWS_OK);
+            cq_gen[gq] = (cq_gen[gq] + 1) % (1 << CQ_GEN_W);
             cq[gq] = '{
                 valid: 1,
                 base: request.qop.base,
@@ -444,8 +446,9 @@ module tb_mbo_qctx_case
         e.post = 1;
         e.post_fields = 0;
         e.post_rsp = '0;
-        e.post_rsp.valid = cq[gq].valid;
-        if (cq[gq].valid) begin
+        // A post carries the generation of the CQ it was bound to
+        e.post_rsp.valid = cq[gq].valid && cq_gen[gq] == int'(cpl_qctx_post_gen);
+        if (e.post_rsp.valid) begin
           if (modulo(cq[gq].tail + 1, size) == cq[gq].head) begin
             e.post_rsp.full = 1'b1;
             events[V_FULL]++;
@@ -890,6 +893,7 @@ module tb_mbo_qctx_case
     cpl_qctx_head_gq <= GQ_W'(current[C_HEAD].gq);
     cpl_qctx_post_valid <= busy[C_POST];
     cpl_qctx_post_gq <= GQ_W'(current[C_POST].gq);
+    cpl_qctx_post_gen <= CQ_GEN_W'(cq_gen[current[C_POST].gq]);
 
     // Vary the record drain to reach the drop path
     if (cycle % 256 == 0) err_mode = random_on ? random_below(3) : 0;
@@ -1159,6 +1163,7 @@ module tb_mbo_qctx_case
           cq_gq: 0,
           prio: 0
       };
+      cq_gen[q] = 0;
       cq[q] = '{
           valid: 0,
           base: 0,
@@ -1188,6 +1193,7 @@ module tb_mbo_qctx_case
     cpl_qctx_head_gq        = '0;
     cpl_qctx_post_valid     = 1'b0;
     cpl_qctx_post_gq        = '0;
+    cpl_qctx_post_gen       = '0;
     err_qctx_ready          = 1'b1;
     wait (rst_n === 1'b1);
     void'($urandom(seed));
