@@ -152,6 +152,12 @@ ready bit. The address of the first claimed entry is added in two parts, the low
 and the upper carry in S3. The wrapped consumed head is formed beside the plain sum, and the sign of
 the wrapped sum picks between them, so no compare waits for the add.
 
+Each CQ has a four-bit generation in flops beside its valid bit, which a create increments and a
+delete leaves unchanged. The generations and the bound CQ of every SQ (flops written at the SQ's
+create) go to the command parser, which binds each command to its SQ's CQ and that CQ's generation.
+A post compares its generation in S2 like any other context field, so the answer follows the
+creates and deletes accepted ahead of it.
+
 An SQ delete sets the deleting bit and finishes once the consumed head reaches the fetch pointer. A
 CQ delete clears the valid bit at once and pulses ``qctx_cpl_cq_deleted_valid`` with the queue, so
 the completion engine can discard what it holds for that CQ. Doorbell records from S3 enter a
@@ -282,7 +288,9 @@ An entry passes six stages without a stall, and is accepted only when room in th
 of its class is already reserved for it. S0 reads the opcode table, S1 the namespace table and
 checks FUSE and PSDT, S2 computes the length and the PRP offsets, S3 adds the PRP1 offset to the length, S4
 counts pages, picks the first failing check and applies the discard rule, and S5 allocates the tag
-and writes the command table. An entry is discarded when it is marked dropped, when its SQ is not
+and writes the command table. The table entry also holds the CQ that the entry's SQ is bound to,
+looked up in S3, and that CQ's generation, looked up in S4, which the completion engine uses to
+post the command's CQE. An entry is discarded when it is marked dropped, when its SQ is not
 valid, or when its function is not ready, is disabling or has an epoch other than the entry's.
 A discarded entry takes no tag and sends ``ERR_ENTRY_DISCARDED`` without a tag. An entry of a failed
 fetch read leaves at S5 without a record, because the fetcher has reported the read.
@@ -603,7 +611,9 @@ chunk answer for a stopped tag places a cut entry instead of a read. A stopped c
 further data. The drain retires each of its remaining slots in one step once the slot's read has
 returned, and then sends the cut beat, so only beats that were drained before the stop came are
 sent. The stop of the command at the head of the drain FIFO is looked up a cycle ahead, so a command
-is loaded only after its head has been present for a cycle.
+is loaded only after its head has been present for a cycle. A stop in cycle S kills every queued
+read of its tag from cycle S + 1, so the last read address of the tag that can be offered for the
+first time is offered in cycle S.
 
 Reads that wait in the AR queue when their tag is stopped, or when a cut entry of their tag is
 placed, are dropped there. Each queue entry keeps its tag, and a stop or a cut compares its tag
@@ -686,19 +696,28 @@ sets are empty.
 Completion engine
 ~~~~~~~~~~~~~~~~~
 
-A completion request is claimed at the command table through a four-entry claim queue. A claim that
-is not owned retires as ``ERR_CPL_TAG``. An owned claim writes the per-tag context RAM (status, DW0,
-DW1, function, epoch, SQ, CID and a stale flag), drains at the write mover with up to 16 drains
-outstanding, and then closes at the walker and, once the walker has taken the close, at the read
-mover, with up to 16 closes outstanding. An owned claim of an H2D command also sends a stop of its tag
-to the walker and the read mover in the next cycle, so an early completion ends the tag's chunk
-translations and data reads before the close arrives. A claim is stale when it carries the stale mark, when its function is disabling, or
-when its epoch is not the function's. A stale completion is still drained and closed, because its
-tag can have H2D beats queued at the read mover, and the tag is freed only after the close answer
-has seen their last beat. After the close the context is read again. A stale completion then retires
-as ``ERR_CPL_STALE`` without a head read, and any other reads its SQ head from the queue context
-store. A completion whose SQ is gone retires as ``ERR_CPL_CQ_ABSENT``, or as ``ERR_CPL_STALE`` when
-its function began a disable meanwhile, and the rest are appended to their CQ's list.
+A completion request is accepted only while fewer than 16 accepted completions wait to enter the
+drain queue, so every accepted request is claimed at the command table in the next cycle. The
+requests of the claims in flight wait in a four-entry queue, and the table answers in claim order
+three cycles after the claim. A claim that is not owned retires as ``ERR_CPL_TAG``. At the claim
+reply an owned claim writes the per-tag context RAM (status, DW0, DW1, function, epoch, SQ, CID,
+bound CQ and its generation, and a stale flag), and an owned claim of an H2D command sends a stop of
+its tag to the walker and the read mover in the next cycle. The stop therefore reaches them five
+cycles after the request's handshake on ``cpl_req``, whatever waits in the drain and close queues,
+and an early completion ends the tag's chunk translations and data reads before its close arrives.
+Every claim reply then enters a 16-entry pending queue, from which owned claims drain at the write
+mover with up to 16 drains outstanding and then close at the walker and, once the walker has taken
+the close, at the read mover, with up to 16 closes outstanding.
+
+A claim is stale when it carries the stale mark, when its function is disabling, or when its epoch
+is not the function's. A stale completion is still drained and closed, because its tag can have H2D
+beats queued at the read mover, and the tag is freed only after the close answer has seen their
+last beat. After the close the context is read again. A stale completion then retires as
+``ERR_CPL_STALE`` without a head read, and any other reads its SQ head from the queue context store
+and is appended to the list of the CQ it was bound to at parse. The SQ context is used for the SQ
+head only, because the SQ may have been deleted or created again since the command was fetched. A
+deleted SQ keeps its last consumed head until it is created again, so the CQE of a command whose SQ
+was deleted reports the head at which the delete finished.
 
 Every CQ has a linked list with head and tail flops and next links in a RAM with one entry per tag.
 The SQ head read for each queued completion is stored in a second per-tag RAM. A pop reads the link
@@ -721,11 +740,15 @@ each 16-byte entry is placed in its half of the beat.
 While a function is disabling, its CQs are not posted, a blocked CQ is not retried, post results are
 discarded, and every popped completion is freed without a CQE as ``ERR_CPL_STALE``. A CQ delete
 records the CQ's list tail at the time of the delete. The completions listed up to that tail skip
-their post and retire as ``ERR_CPL_CQ_ABSENT``. Completions listed after the delete post to the CQ
-context, which may hold a new CQ by then. ``mbo_ram_1r1w`` with ``WRITE_STAGE`` set is used for the
-context RAM, the link RAM and the SQ head RAM. Their write ports are registered next to the banks
-because the tail select and the claim decision would otherwise fan out to every macro, and a read in
-the next cycle is bypassed from the registered write.
+their post and retire as ``ERR_CPL_CQ_ABSENT``. Every other post carries the generation of the CQ
+that its command was bound to, and the CQ context answers a post whose generation is not the CQ's
+own as absent. A completion bound to a deleted CQ therefore never writes a CQE into a CQ created
+later with the same ID, and it retires as ``ERR_CPL_CQ_ABSENT`` too. The generation has four bits,
+so a completion that stays outstanding across 16 creates of its CQ's ID can be posted to the last of
+them. ``mbo_ram_1r1w`` with ``WRITE_STAGE`` set is used for the context RAM, the link RAM and the SQ
+head RAM. Their write ports are registered next to the banks because the tail select and the claim
+decision would otherwise fan out to every macro, and a read in the next cycle is bypassed from the
+registered write.
 
 The retire stage takes CQE retires first, because they hold host write IDs. It frees the tag at the
 parser and the arbiter together, hands the CQE to the interrupt block unless the function is
@@ -741,8 +764,9 @@ drain or the close reaches the CQE status. ``cpl_ctrl_fn_idle`` is high when no 
 function is outside its CQ lists and none of its CQs is still moving completions, so completions
 parked on a full CQ do not hold the function busy.
 
-``mbo_cpl`` holds the claim, the dispatch, the stop pulse, the context RAM and the idle count, and
-instantiates the other parts of the engine. The types they exchange are in ``mbo_cpl_pkg``.
+``mbo_cpl`` holds the acceptance credit, the claim, the pending queue, the stop pulse, the context
+RAM and the idle count, and instantiates the other parts of the engine. The types they exchange are
+in ``mbo_cpl_pkg``.
 
 .. list-table::
    :header-rows: 1
