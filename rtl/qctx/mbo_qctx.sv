@@ -192,7 +192,6 @@ module mbo_qctx
     end else if (cpl_qctx_post_valid) begin
       cq_op_s0.kind = CQOP_POST;
       cq_op_s0.gq   = cpl_qctx_post_gq;
-      cq_op_s0.gen  = cpl_qctx_post_gen;
     end else begin
       cq_op_valid_s0 = 1'b0;
     end
@@ -239,6 +238,7 @@ module mbo_qctx
       .rst_n                    (rst_n),
       .op_valid_s0              (cq_op_valid_s0),
       .op_s0                    (cq_op_s0),
+      .post_gen_s0              (cpl_qctx_post_gen),
       .create_base              (ctrl_op.base[HADDR_W-1:PAGE_SHIFT]),
       .create_size_m1           (ctrl_op.size_m1),
       .create_vector            (ctrl_op.vector),

@@ -13,12 +13,13 @@ module mbo_qctx_cq
     input logic rst_n,
 
     // Selected operation and the held controller request
-    input logic                         op_valid_s0,
-    input mbo_qctx_cq_op_t              op_s0,
-    input logic            [BASE_W-1:0] create_base,
-    input logic            [QPTR_W-1:0] create_size_m1,
-    input logic            [ VEC_W-1:0] create_vector,
-    input logic                         create_ien,
+    input logic                           op_valid_s0,
+    input mbo_qctx_cq_op_t                op_s0,
+    input logic            [CQ_GEN_W-1:0] post_gen_s0,
+    input logic            [  BASE_W-1:0] create_base,
+    input logic            [  QPTR_W-1:0] create_size_m1,
+    input logic            [   VEC_W-1:0] create_vector,
+    input logic                           create_ien,
 
     // Results
     output logic                               qctx_cpl_post_rsp_valid,
@@ -73,6 +74,8 @@ module mbo_qctx_cq
   mbo_qctx_cq_ram_t                            ram_s2;
   logic                                        valid_flag_s2;
   logic             [            CQ_GEN_W-1:0] gen_flag_s2;
+  logic             [            CQ_GEN_W-1:0] post_gen_s1;
+  logic             [            CQ_GEN_W-1:0] post_gen_s2;
   mbo_qctx_cq_ctx_t                            ctx_s2;
   mbo_qctx_cq_ctx_t                            ctx_next_s2;
   result_t                                     result_s2;
@@ -113,8 +116,10 @@ module mbo_qctx_cq
 
   // Load the operation every cycle, because an enable on its flops puts the
   // request valid on a fan-out of every operation bit. valid_s1 qualifies it.
+  // Only a post reads its generation, so it skips the operation select.
   always_ff @(posedge clk) begin
-    op_s1 <= op_s0;
+    op_s1       <= op_s0;
+    post_gen_s1 <= post_gen_s0;
   end
 
   // Register S1 into S2
@@ -135,6 +140,7 @@ module mbo_qctx_cq
       qid_s2        <= queue_id(op_s1.gq, fn_s1, QUEUES_PER_FUNC);
       ram_s2        <= ram_rdata_s1;
       valid_flag_s2 <= cq_valid[INDEX_W'(op_s1.gq)];
+      post_gen_s2   <= post_gen_s1;
       gen_flag_s2   <= qctx_parse_cq_gen[INDEX_W'(op_s1.gq)];
     end
   end
@@ -244,7 +250,7 @@ module mbo_qctx_cq
       // Post only to the CQ the completion was bound to
       CQOP_POST: begin
         result_s2.post = 1'b1;
-        result_s2.live = ctx_s2.valid && ctx_s2.gen == op_s2.gen;
+        result_s2.live = ctx_s2.valid && ctx_s2.gen == post_gen_s2;
         result_s2.full = full;
         if (result_s2.live && !full) begin
           ctx_next_s2.ram.tail = tail_next;

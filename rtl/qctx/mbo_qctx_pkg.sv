@@ -66,10 +66,9 @@ package mbo_qctx_pkg;
 
   // CQ pipeline operation
   typedef struct packed {
-    logic [1:0]          kind;
-    logic [GQ_W-1:0]     gq;
-    logic [QPTR_W-1:0]   value;
-    logic [CQ_GEN_W-1:0] gen;
+    logic [1:0]        kind;
+    logic [GQ_W-1:0]   gq;
+    logic [QPTR_W-1:0] value;
   } mbo_qctx_cq_op_t;
 
   // Function of a global queue index, found by comparing against constant boundaries
