@@ -257,7 +257,6 @@ module mbo_cpl
           dw1: flight_out.dw1,
           fn: claim_entry.fn,
           epoch: claim_entry.epoch,
-          gq: claim_entry.gq,
           qid: claim_entry.qid,
           cid: claim_entry.cid,
           cq: claim_entry.cq_gq,

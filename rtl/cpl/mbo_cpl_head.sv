@@ -111,7 +111,7 @@ module mbo_cpl_head
           tag: head_tag_s1,
           fn: ctx_head_rdata.fn,
           epoch: ctx_head_rdata.epoch,
-          gq: ctx_head_rdata.gq,
+          gq: global_queue(ctx_head_rdata.fn, ctx_head_rdata.qid, QUEUES_PER_FUNC),
           qid: ctx_head_rdata.qid,
           cq: ctx_head_rdata.cq
       };

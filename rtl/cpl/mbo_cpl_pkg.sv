@@ -14,13 +14,14 @@ package mbo_cpl_pkg;
   } mbo_cpl_retire_kind_e;
 
   // Completion context kept per tag
+  // The SQ index is left out, because the head read forms it from the function and queue ID,
+  // and the context must fit two 64-bit macro columns.
   typedef struct packed {
     logic [STATUS_W-1:0] status;
     logic [31:0]         dw0;
     logic [31:0]         dw1;
     logic [FN_W-1:0]     fn;
     logic [EPOCH_W-1:0]  epoch;
-    logic [GQ_W-1:0]     gq;
     logic [QID_W-1:0]    qid;
     logic [15:0]         cid;
     logic [GQ_W-1:0]     cq;
