@@ -460,6 +460,33 @@ class mbo_tests_ctrl extends mbo_tests;
     join_none
   endtask
 
+  // Sink held in runs, with its own hold chance in the ready runs between them
+  static bit runs_stop;
+  static int runs_active;
+
+  static task sink_runs(bit mailbox, int unsigned chance, int unsigned ready_run,
+                        int unsigned hold_run);
+    runs_active++;
+    fork
+      begin
+        while (!runs_stop) begin
+          int unsigned length = $urandom_range(ready_run / 2, ready_run * 3 / 2);
+          if (mailbox) env.fw.mbx_bp_pct = chance;
+          else env.be.cmd_bp_pct = chance;
+          for (int unsigned k = 0; k < length && !runs_stop; k++) @(posedge env.vif.clk);
+          if (runs_stop) break;
+          length = $urandom_range(hold_run / 2, hold_run * 3 / 2);
+          if (mailbox) env.fw.mbx_bp_pct = 100;
+          else env.be.cmd_bp_pct = 100;
+          for (int unsigned k = 0; k < length && !runs_stop; k++) @(posedge env.vif.clk);
+        end
+        if (mailbox) env.fw.mbx_bp_pct = 0;
+        else env.be.cmd_bp_pct = 0;
+        runs_active--;
+      end
+    join_none
+  endtask
+
   // Admin SQ kept full beside saturated I/O SQs, with both parser outputs timed
   static task parse_admin_fair();
     mbo_ref_sq sqs[$];
@@ -471,6 +498,13 @@ class mbo_tests_ctrl extends mbo_tests;
     int unsigned cmd_bp = 25;
     int unsigned level = 64;
     int unsigned backlog = 16;
+    int unsigned ready_run = 12;
+    int unsigned cmd_hold_run = 24;
+    int unsigned mbx_hold_run = 72;
+    longint unsigned both_busy = 0;
+    longint unsigned cmd_rule = 0;
+    longint unsigned mbx_rule = 0;
+    longint unsigned both_rule = 0;
     bit [63:0] start_cycle;
     bit [63:0] last_io;
     bit [63:0] last_admin;
@@ -518,6 +552,9 @@ class mbo_tests_ctrl extends mbo_tests;
     void'($value$plusargs("FAIR_MBX_BP=%d", mbx_bp));
     void'($value$plusargs("FAIR_CMD_BP=%d", cmd_bp));
     void'($value$plusargs("FAIR_LEVEL=%d", level));
+    void'($value$plusargs("FAIR_READY_RUN=%d", ready_run));
+    void'($value$plusargs("FAIR_CMD_HOLD_RUN=%d", cmd_hold_run));
+    void'($value$plusargs("FAIR_MBX_HOLD_RUN=%d", mbx_hold_run));
     start(fns, 0, 256, 1, admin_entries);
     fast_models();
     env.mem.latency = latency;
@@ -547,8 +584,13 @@ class mbo_tests_ctrl extends mbo_tests;
     admin_stream(level);
     stock_all(sqs, 200000, level);
     repeat (5000) @(posedge env.vif.clk);
-    env.fw.mbx_bp_pct = mbx_bp;
-    env.be.cmd_bp_pct = cmd_bp;
+    // Hold both sinks in runs to keep both parser heads loaded
+    // The fetcher passes about one entry every four cycles and each output takes one every two,
+    // so with sinks that are mostly ready the parser runs dry. The mailbox is held longest
+    // because the admin SQ gets the smaller share of claims.
+    runs_stop = 0;
+    sink_runs(0, cmd_bp, ready_run, cmd_hold_run);
+    sink_runs(1, mbx_bp, ready_run, mbx_hold_run);
     tags_stop = 0;
     sample_tags(0);
 
@@ -610,6 +652,10 @@ class mbo_tests_ctrl extends mbo_tests;
       mbx_idle_run = admin_held && !env.vif.mbx_valid ? mbx_idle_run + 1 : 0;
       if (cmd_idle_run > cmd_idle_worst) cmd_idle_worst = cmd_idle_run;
       if (mbx_idle_run > mbx_idle_worst) mbx_idle_worst = mbx_idle_run;
+      if (io_held && admin_held) both_busy++;
+      if (io_held && env.vif.cmd_ready) cmd_rule++;
+      if (admin_held && env.vif.mbx_ready) mbx_rule++;
+      if (io_held && admin_held && env.vif.cmd_ready && env.vif.mbx_ready) both_rule++;
 
       // Gaps of each output while the parser holds an entry of its class and its sink is ready
       if (!io_held || !env.vif.cmd_ready) cmd_since = env.cycle;
@@ -646,6 +692,9 @@ class mbo_tests_ctrl extends mbo_tests;
     end
     tags_stop = 1;
     track_stop = 1;
+    runs_stop = 1;
+    env.note($sformatf("parse_admin_fair: both parser heads held parsed entries in %0d cycles (%0.1f%%), the bound was in force on the command stream in %0d, on the mailbox in %0d and on both in %0d cycles",
+                       both_busy, 100.0 * real'(both_busy) / real'(window), cmd_rule, mbx_rule, both_rule));
     env.note($sformatf("parse_admin_fair: %0d I/O and %0d admin CQEs in %0d cycles, longest gaps %0d and %0d cycles (allowed %0d)",
                        io_cqes, admin_cqes, window, io_gap, admin_gap, allowed_gap));
     env.note($sformatf("parse_admin_fair: %0d command stream and %0d mailbox entries, longest gaps %0d and %0d cycles, fewest entries waiting in the admin SQ %0d and in the I/O SQs %0d",
@@ -663,6 +712,9 @@ class mbo_tests_ctrl extends mbo_tests;
     expect_true(both_backlog * 2 >= 64'(window),
                 $sformatf("parse_admin_fair: both classes had %0d fetched entries waiting in only %0d of %0d cycles",
                           backlog, both_backlog, window));
+    expect_true(both_busy * 2 >= 64'(window),
+                $sformatf("parse_admin_fair: both parser heads held parsed entries in only %0d of %0d cycles",
+                          both_busy, window));
     expect_true(cmd_busy_gap <= 64'(turn_gap),
                 $sformatf("parse_admin_fair: command stream idle for %0d cycles with a parsed I/O entry held",
                           cmd_busy_gap));
@@ -677,8 +729,7 @@ class mbo_tests_ctrl extends mbo_tests;
     expect_true(admin_gap <= 64'(allowed_gap),
                 $sformatf("parse_admin_fair: no admin completion for %0d cycles under saturated I/O",
                           admin_gap));
-    env.fw.mbx_bp_pct = 0;
-    env.be.cmd_bp_pct = 0;
+    while (runs_active != 0) @(posedge env.vif.clk);
 
     // Let both streams drain
     admin_stop = 1;

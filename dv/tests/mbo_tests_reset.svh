@@ -689,11 +689,13 @@ class mbo_tests_reset extends mbo_tests_ctrl;
     finished = 1;
   endtask
 
-  // Disable function 2 while its admin entry waits in the parser behind held entries of function 1
+  // Disable function 2 while its admin entry waits in the parser behind a held admin entry of
+  // function 1, with I/O entries of function 1 held on the command stream as well
   static task held_other_disable(mbo_host_driver h1, mbo_host_driver h2, int unsigned count,
                                  output bit finished);
     mbo_ref_sq sq1;
     mbo_ref_cmd last;
+    mbo_ref_cmd front;
     mbo_ref_cmd old;
     longint unsigned none[$];
     int unsigned waited = 0;
@@ -714,8 +716,29 @@ class mbo_tests_reset extends mbo_tests_ctrl;
     end
     repeat (1000) @(posedge env.vif.clk);
 
-    // Fetch an admin entry of function 2 behind them
+    // Hold the mailbox with an admin entry of function 1 on offer
+    // Admin entries leave the fetcher beside held I/O entries, so only a held mailbox keeps
+    // the admin entry of function 2 waiting in the parser.
+    env.fw.mbx_bp_pct = 100;
     mailbox_before = env.fw.mbx_log.size();
+    h1.admin(h1.make_sqe(8'h0A, 0, 0, 0, 32'h7, 0, 0), 0,
+             {16'(TB_IOQ_PER_FUNC - 1), 16'(TB_IOQ_PER_FUNC - 1)}, front, none, 0);
+    waited = 0;
+    while (!(env.vif.mbx_valid === 1'b1 && int'(env.vif.mbx.fn) == 1 &&
+             env.vif.mbx.sqe[31:16] == front.cid) && waited < 20000) begin
+      @(posedge env.vif.clk);
+      waited++;
+    end
+    if (env.vif.mbx_valid !== 1'b1 || int'(env.vif.mbx.fn) != 1 || env.vif.mbx.sqe[31:16] != front.cid) begin
+      env.fail($sformatf("fetched_before_reset: %s of function 1 not offered on the held mailbox after %0d cycles",
+                         front.name(), waited));
+      env.fw.mbx_bp_pct = 0;
+      env.be.cmd_bp_pct = 0;
+      return;
+    end
+    env.note($sformatf("tests: mailbox held with %s of function 1 on offer", front.name()));
+
+    // Fetch an admin entry of function 2 behind it
     h2.admin(h2.make_sqe(8'h0A, 0, 0, 0, 32'h7, 0, 0), 0,
              {16'(TB_IOQ_PER_FUNC - 1), 16'(TB_IOQ_PER_FUNC - 1)}, old, none, 0);
     waited = 0;
@@ -724,15 +747,16 @@ class mbo_tests_reset extends mbo_tests_ctrl;
       waited++;
     end
     repeat (1000) @(posedge env.vif.clk);
-    if (!last.fetched || !old.fetched || old.dispatches != 0) begin
-      env.fail($sformatf("fetched_before_reset: the admin entry of function 2 is not held behind function 1 (fetched %0d and %0d, in the mailbox %0d times)",
-                         last.fetched, old.fetched, old.dispatches));
+    if (!last.fetched || !old.fetched || old.dispatches != 0 || front.dispatches != 0) begin
+      env.fail($sformatf("fetched_before_reset: the admin entry of function 2 is not held behind function 1 (fetched %0d and %0d, in the mailbox %0d times, the held entry of function 1 %0d times)",
+                         last.fetched, old.fetched, old.dispatches, front.dispatches));
+      env.fw.mbx_bp_pct = 0;
       env.be.cmd_bp_pct = 0;
       return;
     end
 
-    // Disable function 2 with the stream still held
-    env.note("tests: function 2 disabled with its admin entry behind held entries of function 1");
+    // Disable function 2 with the stream and the mailbox still held
+    env.note("tests: function 2 disabled with its admin entry behind a held admin entry and held I/O entries of function 1");
     h2.halted = 1;
     void'(model.expect_record(EVT_DISABLED, 2));
     expect_disable_records(2);
@@ -746,10 +770,15 @@ class mbo_tests_reset extends mbo_tests_ctrl;
       h2.reg_read(14'h1C, value);
       done = !value[0];
     end
-    env.note($sformatf("tests: disable of function 2 %s after %0d cycles with the command stream held",
+    env.note($sformatf("tests: disable of function 2 %s after %0d cycles with the command stream and the mailbox held",
                        done ? "finished" : "not finished", waited));
-    expect_true(done, $sformatf("fetched_before_reset: disable of function 2 not finished %0d cycles after it began, with its admin entry behind held entries of function 1",
+    expect_true(done, $sformatf("fetched_before_reset: disable of function 2 not finished %0d cycles after it began, with its admin entry behind a held admin entry of function 1",
                                 waited));
+    expect_true(env.vif.mbx_valid === 1'b1 && int'(env.vif.mbx.fn) == 1 &&
+                env.vif.mbx.sqe[31:16] == front.cid && front.dispatches == 0,
+                $sformatf("fetched_before_reset: %s of function 1 was withdrawn from the held mailbox",
+                          front.name()));
+    env.fw.mbx_bp_pct = 0;
     env.be.cmd_bp_pct = 0;
     waited = 0;
     mark = env.cycle;
@@ -760,11 +789,11 @@ class mbo_tests_reset extends mbo_tests_ctrl;
       done = !value[0];
     end
     if (!done) begin
-      env.fail($sformatf("fetched_before_reset: disable of function 2 never finished, also %0d cycles after the stream was released",
+      env.fail($sformatf("fetched_before_reset: disable of function 2 never finished, also %0d cycles after the stream and the mailbox were released",
                          waited));
       return;
     end
-    if (waited != 0) env.note($sformatf("tests: disable of function 2 finished %0d cycles after the stream was released",
+    if (waited != 0) env.note($sformatf("tests: disable of function 2 finished %0d cycles after the stream and the mailbox were released",
                                         waited));
     disable_finished(h2, "disable");
     reenable(h2);
@@ -775,6 +804,9 @@ class mbo_tests_reset extends mbo_tests_ctrl;
                     env.fw.mbx_log[i].sqe[7:0] == 8'h0A),
                   $sformatf("fetched_before_reset: old %s reached the mailbox", old.name()));
     expect_true(old.cqes == 0, $sformatf("fetched_before_reset: old %s got a CQE", old.name()));
+    expect_true(front.dispatches == 1 && front.cqes == 1,
+                $sformatf("fetched_before_reset: held %s of function 1 reached the mailbox %0d times and got %0d CQEs",
+                          front.name(), front.dispatches, front.cqes));
     finished = 1;
   endtask
 
