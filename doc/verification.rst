@@ -628,33 +628,33 @@ directed at one feature or corner case each.
      - 2
      - CC.AMS = 0 with an admin SQ of 256 entries kept rung 64 Get Features commands ahead of its
        fetches beside 16 I/O SQs of 256 entries kept rung 64 flushes ahead, a host answering in
-       1 cycle and a back end of 1 to 4 cycles that holds ``cmd_ready`` low in 25% of cycles. At
-       the 40 cycles of the other fast tests the CQE writes complete about one command every 5.7
-       cycles and share out in proportion to the held tags, so the admin stream gets one command
-       in about 98 cycles and the mailbox is mostly idle. A class counts as waiting in a cycle
-       when at least 16 of its entries have returned from fetch reads and not left the block on
-       its output. Over a 40,000-cycle window both classes must be waiting in at least half of
-       the cycles, neither SQ side may run out of rung entries, and no class may go more than
-       1,000 cycles without a CQE. The testbench probes the parser's intake from the fetcher, and
-       an entry counts as held by the parser from six cycles after the parser takes it (its six
-       stages) until it leaves on the output of its class. While the parser holds an entry of a
-       class and the sink is ready, the output may not go more than 4 cycles without a command,
-       which is one command every two cycles plus one turn given to the other head. Flushes and
-       Get Features carry no data and pass no check failure, so the two heads meet on none of the
-       shared steps, and the turn rule itself is checked in the parser's bench. The test prints
-       the CQEs and output entries of each class, the cycles with both outputs valid and with
-       both classes waiting, the longest gaps and the cycles they end in, and the free I/O tags
-       that ``FWC_READ_STATUS`` reports every 500 cycles.
+       1 cycle and a back end of 1 to 4 cycles. The fetcher passes about one entry every four
+       cycles and each output can take one every two, so with sinks that are mostly ready the
+       parser runs dry. Both sinks are therefore held in runs. A ready run lasts 6 to 18 cycles,
+       in which ``cmd_ready`` is still low in 25% of cycles, and a held run lasts 12 to 36 cycles on
+       the command stream and 36 to 108 cycles on the mailbox, which is held longer because the
+       admin SQ gets the smaller share of claims. The run lengths are drawn independently for the
+       two sinks. A class counts as waiting in a cycle when at least 16 of its entries have
+       returned from fetch reads and not left the block on its output. The testbench probes the
+       parser's intake from the fetcher, and an entry counts as held by the parser from six cycles
+       after the parser takes it (its six stages) until it leaves on the output of its class. Over
+       a 40,000-cycle window both classes must be waiting in at least half of the cycles, and both
+       parser heads must hold a parsed entry in at least half of the cycles, because the bound below
+       applies only while a head holds one. Neither SQ side may run out of rung entries, and no
+       class may go more than 1,000 cycles without a CQE. While the parser holds an entry of a class
+       and the sink is ready, the output may not go more than 4 cycles without a command, which is
+       one command every two cycles plus one turn given to the other head. Flushes and Get Features
+       carry no data and pass no check failure, so the two heads meet on none of the shared steps,
+       and the turn rule itself is checked in the parser's bench. The test prints the CQEs and
+       output entries of each class, the cycles with both outputs valid, with both classes waiting,
+       with both heads holding a parsed entry and with the bound in force on each output, the
+       longest gaps and the cycles they end in, and the free I/O tags that ``FWC_READ_STATUS``
+       reports every 500 cycles.
 
-       The bound was first applied to the fetched entries, and seed 1 then saw gaps of 27 cycles
-       on the command stream and 118 on the mailbox. A cycle trace of the 118-cycle gap showed
-       the parser empty for all of it, with no entry in its stages, its queues or its offer
-       stages. For about 70 cycles the host's read beats took the single-port fetch buffer in
-       every cycle, so the head slot (8 I/O entries, all arrived) could not drain and the output
-       queue to the parser stayed empty. Two I/O slots then drained at about one entry every three
-       cycles before the first admin slot behind them, whose entry reached the mailbox seven
-       cycles after the parser took it. The gaps therefore come from the fetcher, which passes
-       entries in claim order through one buffer port, and not from the parser
+       The bound is applied to parsed entries and not to fetched ones. Host read beats always win
+       the single-port fetch buffer and can hold it for tens of cycles, in which no entry reaches
+       the parser, so a gap counted from the fetched entries would measure the fetcher and not the
+       parser
    * - ``class_cmd_held``
      - 2
      - ``cmd_ready`` held low with 60 flushes rung on two SQs and fetched, then 10 Get Features
@@ -821,9 +821,12 @@ directed at one feature or corner case each.
        within 20,000 cycles with the stream still held, the offered command must stay offered, be
        handed over once and be freed with exactly one ``ERR_CPL_STALE``, no other held entry may
        reach the command stream or get a CQE, and function 2's commands complete. A third pass
-       holds an admin entry of function 2 behind 64 held entries of function 1 and disables
-       function 2, which must also finish within 20,000 cycles, and the old admin entry never
-       reaches the mailbox and gets no CQE
+       holds 64 flushes of function 1 on the command stream and a Get Features of function 1
+       offered on the held mailbox, fetches a Get Features of function 2 behind it, so that it
+       waits in the parser, and disables function 2. The disable must also finish within
+       20,000 cycles with both outputs held, the entry of function 1 must stay offered and then
+       complete once, and the old admin entry of function 2 never reaches the mailbox and gets no
+       CQE
    * - ``flr_traffic``
      - 2
      - functions 0, 5, 17 and 30 under traffic. A function-level reset of function 5, a disable

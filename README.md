@@ -134,7 +134,7 @@ without a mark give figures of earlier runs, and their tests passed again in the
 | saturated weighted round robin, HPW 7, MPW 3, LPW 1, 800 ns host latency | shares 0.5714, 0.2857 and 0.1429 over 97,901 fetched entries (100,011 commands in 5,842,667 cycles, 1,050 s on the uninstrumented build, seed 1) | `make test` (`top_arb_wrr_shares_s1`) |
 | the same weights with three SQs per class at AB 0, 2 and 7 | shares 0.5714, 0.2855 and 0.1431 at each AB, over 6,822, 6,808 and 6,808 fetched entries | `make test` (`top_arb_burst_s1`) |
 | weights changed by `FWC_SET_ARB` under saturated weighted traffic, host reads answered in 4 cycles, HPW 7, MPW 3, LPW 1, AB 3, then HPW 1, MPW 3, LPW 7, AB 2, then equal weights at AB 1 | shares within 0.03 points of the arbitration model in each phase (0.5714, 0.2857, 0.1429, then 0.1428, 0.2855, 0.5717, then 0.3332, 0.3334, 0.3334), largest claims 8, 4 and 2 as expected, and none of the 848, 2,579 and 7,253 claims whose limits allow 2^AB entries below the model's floor, with 996 to 1,024 free I/O tags reported (CI5) | `make test` (`top_arb_set_traffic_s1`) |
-| admin SQ and 16 I/O SQs kept 64 entries ahead of their fetches, host reads answered in 1 cycle | 3,017 admin and 6,980 I/O commands in a 40,000-cycle window; while the parser held a parsed entry of its class, the command stream went at most 2 cycles and the mailbox at most 1 cycle without a command, against the bound of 4 (CI5) | `make test` (`top_parse_admin_fair_s1`) |
+| admin SQ and 16 I/O SQs kept 64 entries ahead of their fetches, host reads answered in 1 cycle, the command stream and the mailbox held in runs (ready about 12 cycles, held about 24 and 72 cycles) | 2,916 admin and 5,605 I/O commands in a 40,000-cycle window, with both parser heads holding a parsed entry in 93.8% of the cycles and 16 fetched entries of each class waiting in 92.7%; while the parser held a parsed entry of its class and the sink was ready (9,168 cycles on the command stream, 5,457 on the mailbox), each output went at most 2 cycles without a command, against the bound of 4 (seed 1) | `make test` (`top_parse_admin_fair_s1`) |
 | longest wait of the admin and I/O heads of the parser for a shared step, both heads busy | 1 grant to the other head, against the bound of 1 in the specification (seed 1) | `make test` (`unit_tb_mbo_cmd_parse`) |
 | function round robin in the SR-IOV build, weights 0, 1, 3 and 7 | grant shares 0.0667, 0.1333, 0.2667 and 0.5333 over 19,348 grants, command shares 0.0668, 0.1335, 0.2668 and 0.5329 over 21,688 commands | `make test` (`sriov_fn_shares_s1`) |
 | function round robin with full claims, weights 0, 1, 3 and 7, SQ reads delayed to 800 cycles | 711 of 711 claims of 8 entries, grant and command shares 0.0675, 0.1350, 0.2672 and 0.5302 over 711 grants | `make test` (`sriov_fn_shares_burst_s1`) |
@@ -191,7 +191,7 @@ serves them.
 | Gate-level checks | `make gl-reset` passes on the whole PF netlist at the final RTL (550,016 cells), `make gl-unit` shows on the error merge that Verilator and Icarus Verilog run the ASAP7 cell models as the RTL runs, and `make gl-test-units` passes the first-release test with each of the thirteen PF units at gate level in at least one build (see the row on them). `make gl-test`, the first-release test on the whole PF netlist in Verilator, has no result. Verilator 5.052 decides which modules to inline with a cost that grows with the square of the instance count of one cell (84,120 AO21x1 cells in the PF netlist), so `make gl-test` now spreads the cells over copies of their modules of at most 1,000 instances each, and the Verilator copy of the cell models leaves out the logic that only the timing checks read. With both, the Verilator step passed the inline decision and was killed by the out-of-memory handler at 10.96 GB, beside a layout of 10 GB. The earlier attempt, without the spread, was killed at 5.44 GB after 33 minutes in the inline decision. The whole-netlist build needs well over 11 GB for itself, and the time and peak of its C++ compile and test are not known. The spread has run on a 20,000-cell sample and by hand on the host port netlist, whose first-release run matched the RTL run. The top-level testbench probes the parser's intake inside the DUT, and the netlist builds tie that probe off, because a flattened netlist has no unit hierarchy. |
 | Coverage-directed search | `make cdg` ran 50 candidates over 6 generations (56.5 minutes on 2 jobs of a loaded machine) from the suite's coverage at 97ca167, whose RTL matches this release, and gained no branch over the 1,980 of 2,015 PF branches of that baseline. The best fitness came from the closeness term alone (0.969), so no winning knob set is committed. The two committed cases, `read_error_offset` and `list_read_error_h2d`, are failures the search found (see below). The search has run in the PF build only. The two committed cases also run in the SR-IOV build (`sriov_knobs_<case>_s1`). |
 | Reach of the formal proofs | The grant-wait proofs are bounded at 24 cycles. The PF group ring is proved at two groups of two SQs (`arb_wait_ring`), and the SR-IOV function ring at two functions of two SQs. The exactly-once fetch proof is unbounded, and no cover shows every slot reused twice, because that cover needs about 55 cycles and was still at step 42 after 14 minutes. |
-| Fetcher hand-over to the parser | The fetcher drains admin and I/O entries separately, each class in its own claim order, and offers an entry only while the parser has room for its class, so a held command stream or mailbox does not hold entries of the other class (`tb_mbo_sq_fetch` holds 60 I/O entries and delivers 10 admin entries, and the reverse). Both classes still share one port of the single-port entry buffer, and host read beats always win that port, so under the load of `top_parse_admin_fair_s1` the fetcher gives about one entry every four cycles and the longest gaps on the command stream and the mailbox are 83 and 103 cycles. Slots are freed in ring order, so while one class is held the other can use only the slots up to the oldest held one, and once the ring has come round to it, claims of both classes wait for it. The arbiter has no slot limit per class, so a held class whose SQs stay rung takes every free slot in turn, and the other class then stops as well. `top_parse_admin_fair_s1` fails its load check, because admin entries do not queue behind I/O entries in the fetcher. It requires both classes to have 16 fetched entries waiting in half the window and finds it in none of the 40,000 cycles, while its gap bound of 4 cycles still passes. `sriov_fetched_before_reset_s1` fails in the step that disables function 2 while its admin entry waits behind held I/O entries of function 1, because that entry reaches the mailbox. |
+| Fetcher hand-over to the parser | The fetcher drains admin and I/O entries separately, each class in its own claim order, and offers an entry only while the parser has room for its class, so a held command stream or mailbox does not hold entries of the other class (`tb_mbo_sq_fetch` holds 60 I/O entries and delivers 10 admin entries, and the reverse). Both classes still share one port of the single-port entry buffer, and host read beats always win that port, so with an admin SQ and 16 I/O SQs kept full, host reads answered in 1 cycle and sinks that are mostly ready, the fetcher gives about one entry every four cycles and the longest gaps on the command stream and the mailbox are 83 and 103 cycles. Each output can take one command every two cycles, so `top_parse_admin_fair_s1` holds both sinks in runs to keep both parser heads busy. Slots are freed in ring order, so while one class is held the other can use only the slots up to the oldest held one, and once the ring has come round to it, claims of both classes wait for it. The arbiter has no slot limit per class, so a held class whose SQs stay rung takes every free slot in turn, and the other class then stops as well. |
 | Suite and CI time | The final suite run (`.ci/run` on a clean clone of commit 8392e76, the final RTL, with an empty HOME, on 6 and then 8 cores beside a layout, the SR-IOV whole-build synthesis and unit syntheses) passed (exit 0) in 113.2 minutes. It passed lint, elaboration, the 151 tests (149 passed, the two listed known issues failed as listed), `make coverage`, `make formal` (23 passed in 125 s) and `make mutants` (28 killed, 2 waived, 0 survived, 0 errors in 33.1 minutes on 8 jobs). On the loaded machine `m16` took 1,982 s, of which most was its bench build on one core, against 490 s in the run before on a free machine. The CI run of the release before failed after 34 minutes in `make mutants`, because the disk filled: every planted fault kept its copy of the tree and its bench build, about 300 MB each, beside 50 GB of layout and suite copies on the machine. The fault runner now deletes each fault's copy and build when the fault has ended and keeps only its logs (`--keep-copies` keeps them), so the final suite run's fault folder held only logs, and `.ci/run` prints the free space before the checks and before the faults. A timed run of `.ci/run` on a clean clone of commit f977abe with an empty HOME, pinned to cores 0 and 1 (`taskset -c 0,1`, so that `nproc` gave 2) while other work ran at lower priority on the machine, passed (exit 0) in 116.2 minutes, nearly four times the aim of half an hour, so the miss is listed with this figure. Lint and elaboration took 3 minutes, the three top-level testbench builds 19 more, the unit bench builds 21 more, the 137 tests 32 minutes and coverage and formal 5 minutes, and the 30 planted faults 36 minutes (28 killed, 2 waived, 0 survived). The first attempt had not reached the tests after 68 minutes. This second attempt compiled the top-level testbenches at `-O1` in 16 file groups (the PF build with coverage went from 26.6 to 13.9 CPU-minutes, and its tests ran faster than at `-O2` in two huge groups), compiled the planted-fault benches one file per compile so that the cache serves every file a fault leaves unchanged, compiled the short unit benches at `-O0`, and took the suite's own pass of a test as the fault runner's base check. The eight review tests added after f977abe take about 3 more minutes on 2 cores. The faults that run to their cycle watchdog (`m16` 681 s, `m11` 371 s, `m24` 332 s on one core) and the unit bench builds are the next levers. |
 | `rtl/top/mbo_nvme.sv` size | The top (988 lines) holds only the unit instances and their connections. The controller's `queue_index` function is written in both `mbo_ctrl_engine` and `mbo_ctrl_fwc`, because it depends on a module parameter. |
 | Reduced sizes and pieces of the large units | The parser, PRP walker, read mover, write mover and completion engine take size parameters for layout, and their benches run once more at a reduced size in `make test`. Only the read mover gets under 40,000 cells (39,594 at 128 tags and 16 read slots). As a second attempt the parser, the write mover and the completion engine are split into pieces, each laid out alone and each under 40,000 cells at PF size (`make pnr-synth-<unit>_<piece>`, see the implementation guide). The logic outside the pieces (27,375 cells in the parser at 32 tags, 3,214 in the write mover, 26,965 in the completion engine) is counted with one piece for the limit but is not placed in any piece run, and no timing across the piece boundaries is checked. The write mover's request piece meets setup alone with +107.9 ps at WC after synthesis (`make pnr-time-wr_mover_req`), on an input-to-output path from a context's walk request through its arbitration to the context piece, and the CQ pick with +155.8 ps (`make pnr-time-cpl_pick`), since the flops behind both cuts moved into the pieces. The pick then met in layout with +46.0 ps, and the request piece has not been laid out. Paths from an input to an output lost 35 to 235 ps in layout (the first pick layout 35 ps, the second 110 ps, the data error piece 234 ps), so the other pieces whose worst paths run from an input to an output (the list, the data error flags, the tag block) need the same treatment before their layouts can be expected to meet. The walker's list block alone has 44,317 cells at 16 slots and no submodule large enough to take out, so after two attempts the walker has no layout plan, and its best figure is 57,406 cells at 192 I/O tags and 16 list slots (`make pnr-synth-prp_walk`). Fewer slots need the 64x256 macro shape in the flow configuration and a bench at 8 slots. The slot fields of the package structs keep their full width at every size. |
