@@ -194,8 +194,9 @@ short. The block sends at most the beats already read, then one beat with ``tuse
 set, and the tag is not freed until that ``tlast`` beat has been accepted. The back end must accept
 and discard such beats.
 
-The host reads of an early-completed command stop when the block claims the completion, a few
-cycles after it is accepted. From then on no read address of the command is offered on AR, and a
+The host reads of an early-completed command stop when the block claims the completion, at most 5
+cycles after it is accepted on ``cpl_req``. From then on no read address of the command is first
+offered on AR, and a
 read address already offered is still issued because AXI does not let it be withdrawn, so at most
 one read of up to 512 bytes is issued after the claim. A disable stops the command's reads in the
 same way once the walker refuses its next chunk.
@@ -635,10 +636,12 @@ Queue deletion with commands outstanding
 ``FWC_DELETE_SQ`` answers once every entry already claimed has been retired. No entry of the SQ is
 claimed once its delete has begun, so entries not yet claimed stay in the ring. Entries of the SQ
 that reach the parser after the delete has begun are reported with ``ERR_CMD_SQ_DELETING`` and
-their tag, so firmware completes them as aborted. Commands of the SQ already released keep running, and their
-completions post to the bound CQ as usual. ``FWC_DELETE_CQ`` discards every parked completion of the
-CQ. Each of them, and every later completion bound to the CQ, frees its tag without a CQE and is
-reported with ``ERR_CPL_CQ_ABSENT``.
+their tag, so firmware completes them as aborted. Commands of the SQ already released keep running,
+and their completions post to the CQ that the SQ was bound to when the command was parsed, also
+after the SQ has been deleted. ``FWC_DELETE_CQ`` discards every parked completion of the CQ. Each of
+them, and every later completion bound to the CQ, frees its tag without a CQE and is reported with
+``ERR_CPL_CQ_ABSENT``. This holds also when a CQ with the same ID has been created since, because a
+completion belongs to the CQ it was bound to, not to its ID.
 
 Submission queues
 -----------------
@@ -674,7 +677,9 @@ tail, the end of the ring or a 4 KiB boundary of host memory, so one claim is on
 per entry. Up to 32 claims are in flight. Entries reach the parser in ring order, and the SQ's
 consumed head advances when a claim's read has returned. The SQ head reported in a CQE is the
 consumed head read while the completion is processed. It always lies past the command's own entry
-and never past the tail the host has written, but its exact value depends on fetch timing. A read error on a fetch discards every entry of
+and never past the tail the host has written, but its exact value depends on fetch timing. For an
+SQ deleted while its command ran, it is the consumed head at which the delete finished, or the
+consumed head of a new SQ created with the same ID since. A read error on a fetch discards every entry of
 that read, marks the SQ failed, and sends ``ERR_FETCH_READ``. A failed SQ is not fetched again until
 it is deleted and created anew.
 
