@@ -832,8 +832,17 @@ enable clear is answered inside the block with SLVERR and reported with ``ERR_BM
 real access waits while its ID has a blocked one pending or already has four real accesses, and a
 blocked answer waits until its ID has no real access left, so responses stay in order per ID.
 
+The AXI address register has a second entry behind it that takes a grant while the offered address
+waits for its ready, and nothing is granted while that entry is full. The entry is checked against
+the enables again before it goes on offer. If its function has lost bus master enable, the access is
+cancelled into the blocked path: it leaves the per-ID tracker, counts as a blocked access of its ID
+and is answered inside with SLVERR and an ``ERR_BME_BLOCKED`` record. The offered address itself is
+always issued, because AXI does not let it be withdrawn.
+
 A 16-entry FIFO of granted bursts steers W, and a burst's W beats reach the bus only after its AW
-has been accepted. R and B are routed by ID range through one register stage. RREADY and BREADY are
+has been accepted. A second queue settles every sent AW as issued or cancelled in grant order, and
+the head burst of a sent AW waits for its entry there. The W beats of a cancelled AW are taken from
+the client and dropped like those of a blocked one, and its B is answered inside after them. R and B are routed by ID range through one register stage. RREADY and BREADY are
 held high once out of reset. A counter per function of outstanding reads and writes drives
 ``hport_ctrl_fn_idle``.
 

@@ -81,3 +81,27 @@ bind mbo_host_port_grant mbo_host_port_grant_sva u_mbo_host_port_grant_sva (
     .take        (take),
     .grant_index (grant_index)
 );
+
+bind mbo_host_port_addr mbo_host_port_addr_sva u_mbo_host_port_addr_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .take         (take),
+    .send         (send),
+    .block        (block),
+    .held_valid   (held_valid),
+    .held_enabled (held_enabled),
+    .cancel       (cancel),
+    .settle_valid (settle_valid),
+    .settle_cancel(settle_cancel)
+);
+
+bind mbo_host_port_wr mbo_host_port_wr_sva u_mbo_host_port_wr_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .settle_valid (aw_settle_valid),
+    .fate_in_ready(unused_fate_ready),
+    .fate_valid   (fate_valid),
+    .wsteer_valid (wsteer_out_valid),
+    .wsteer_drop  (wsteer_head.drop),
+    .w_move       (w_move)
+);

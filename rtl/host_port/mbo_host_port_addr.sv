@@ -16,12 +16,16 @@ module mbo_host_port_addr
     input  logic    [MAX_FUNCS-1:0] cfg_bus_master_en,
     input  logic                    send_room,
     input  logic                    block_ready,
+    input  logic                    cancel_room,
     output logic                    take,
     output logic                    block,
     output logic    [ CLIENT_W-1:0] grant_index,
-    output logic    [    HID_W-1:0] pick_id,
-    output logic    [   HLEN_W-1:0] pick_len,
-    output logic    [     FN_W-1:0] pick_fn,
+    output logic                    queue_block,
+    output logic    [    HID_W-1:0] queue_id,
+    output logic    [   HLEN_W-1:0] queue_len,
+    output logic    [     FN_W-1:0] queue_fn,
+    output logic                    settle_valid,
+    output logic                    settle_cancel,
 
     // AXI address
     output logic               m_axi_axvalid,
@@ -54,7 +58,16 @@ module mbo_host_port_addr
   logic                  send;
   mbo_ax_t               pick;
   logic                  slice_ready;
-  mbo_ax_t               slice_out;
+  logic                  main_valid;
+  mbo_ax_t               main_ax;
+  logic                  held_valid;
+  mbo_ax_t               held_ax;
+  logic                  held_enabled;
+  logic                  main_load;
+  logic                  held_load;
+  logic                  held_move;
+  logic                  cancel;
+  logic                  err_cancel_room;
   logic    [NUM_IDS-1:0] id_full;
   logic                  real_done_s1;
   logic    [  HID_W-1:0] real_id_s1;
@@ -73,7 +86,12 @@ module mbo_host_port_addr
       .client_ax        (client_ax),
       .cfg_bus_master_en(cfg_bus_master_en),
       .send_ready       (send_room && slice_ready),
-      .block_ready      (block_ready),
+      .block_ready      (block_ready && slice_ready),
+      .cancel_valid     (cancel),
+      .cancel_id        (held_ax.id),
+      .cancel_fn        (held_ax.fn),
+      .cancel_addr_low  (held_ax.addr[31:0]),
+      .err_room         (err_cancel_room),
       .id_full          (id_full),
       .unblock_valid    (unblock_valid),
       .unblock_id       (unblock_id),
@@ -87,30 +105,60 @@ module mbo_host_port_addr
       .err_record       (err_record)
   );
 
-  // Register the AXI address
-  mbo_skid #(
-      .WIDTH($bits(mbo_ax_t))
-  ) u_slice (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (send),
-      .in_ready (slice_ready),
-      .in_data  (pick),
-      .out_valid(m_axi_axvalid),
-      .out_ready(m_axi_axready),
-      .out_data (slice_out)
-  );
+  // Register the AXI address behind a held entry
+  // The held entry is the youngest grant, because nothing is granted while it is full. It
+  // is checked against the enables again before it goes on offer, and one whose function
+  // has lost bus master enable is cancelled into the blocked path. The offered address
+  // stays, since AXI does not let it be withdrawn.
+  assign slice_ready  = !held_valid;
+  assign held_enabled = cfg_bus_master_en[(NUM_FUNCS>1)?held_ax.fn : '0];
+  assign main_load    = !main_valid || m_axi_axready;
+  assign held_load    = send && !main_load;
+  assign held_move    = held_valid && held_enabled && main_load;
+  assign cancel       = held_valid && !held_enabled && cancel_room && err_cancel_room;
 
-  assign pick_id  = pick.id;
-  assign pick_len = pick.len;
-  assign pick_fn  = pick.fn;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      main_valid <= 1'b0;
+      held_valid <= 1'b0;
+    end else begin
+      if (main_load) begin
+        main_valid <= held_move || send;
+      end
+      if (held_load) begin
+        held_valid <= 1'b1;
+      end else if (held_move || cancel) begin
+        held_valid <= 1'b0;
+      end
+    end
+  end
 
-  assign m_axi_axid    = slice_out.id;
-  assign m_axi_axaddr  = slice_out.addr;
-  assign m_axi_axlen   = slice_out.len;
+  always_ff @(posedge clk) begin
+    if (main_load && (held_move || send)) begin
+      main_ax <= held_valid ? held_ax : pick;
+    end
+    if (held_load) begin
+      held_ax <= pick;
+    end
+  end
+
+  assign m_axi_axvalid = main_valid;
+  assign m_axi_axid    = main_ax.id;
+  assign m_axi_axaddr  = main_ax.addr;
+  assign m_axi_axlen   = main_ax.len;
   assign m_axi_axsize  = HSIZE_BEAT;
   assign m_axi_axburst = BURST_INCR;
-  assign m_axi_axuser  = slice_out.fn;
+  assign m_axi_axuser  = main_ax.fn;
+
+  // Queue grant blocks and cancels alike
+  assign queue_block   = block || cancel;
+  assign queue_id      = cancel ? held_ax.id : pick.id;
+  assign queue_len     = cancel ? held_ax.len : pick.len;
+  assign queue_fn      = cancel ? held_ax.fn : pick.fn;
+
+  // Settle each sent address as issued or cancelled, in grant order
+  assign settle_valid  = (send && main_load) || held_move || cancel;
+  assign settle_cancel = cancel;
 
   // Track real accesses per ID
   mbo_host_port_ids #(
@@ -118,14 +166,16 @@ module mbo_host_port_addr
   ) u_ids (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(send),
-      .push_id   (pick.id),
-      .push_fn   (pick.fn),
-      .pop_valid (real_done_s1),
-      .pop_id    (real_id_s1),
-      .pop_fn    (real_fn_s1),
-      .id_full   (id_full),
-      .id_empty  (id_empty)
+      .push_valid  (send),
+      .push_id     (pick.id),
+      .push_fn     (pick.fn),
+      .cancel_valid(cancel),
+      .cancel_id   (held_ax.id),
+      .pop_valid   (real_done_s1),
+      .pop_id      (real_id_s1),
+      .pop_fn      (real_fn_s1),
+      .id_full     (id_full),
+      .id_empty    (id_empty)
   );
 
   // Route bus responses by client

@@ -14,6 +14,11 @@ module mbo_host_port_grant
     input  logic         [MAX_FUNCS-1:0] cfg_bus_master_en,
     input  logic                         send_ready,
     input  logic                         block_ready,
+    input  logic                         cancel_valid,
+    input  logic         [    HID_W-1:0] cancel_id,
+    input  logic         [     FN_W-1:0] cancel_fn,
+    input  logic         [         31:0] cancel_addr_low,
+    output logic                         err_room,
     input  logic         [  NUM_IDS-1:0] id_full,
     input  logic                         unblock_valid,
     input  logic         [    HID_W-1:0] unblock_id,
@@ -34,6 +39,10 @@ module mbo_host_port_grant
   logic [    BLOCKED_COUNT_W-1:0] id_blocked       [NUM_IDS];
   logic                           err_in_ready;
   logic [$clog2(ERR_DEPTH+1)-1:0] unused_err_count;
+  logic                           blocked_new;
+  logic [              HID_W-1:0] blocked_id;
+  logic [               FN_W-1:0] blocked_fn;
+  logic [                   31:0] blocked_addr_low;
 
   // Qualify each client by its function and ID state
   always_comb begin
@@ -64,6 +73,14 @@ module mbo_host_port_grant
   assign send  = take && enabled[grant_index];
   assign block = take && !enabled[grant_index];
 
+  // Take blocks from the grant or from a cancelled held address
+  // The caller grants nothing while it holds an address, so the two never meet.
+  assign blocked_new = block || cancel_valid;
+  assign blocked_id       = cancel_valid ? cancel_id : pick.id;
+  assign blocked_fn       = cancel_valid ? cancel_fn : pick.fn;
+  assign blocked_addr_low = cancel_valid ? cancel_addr_low : pick.addr[31:0];
+  assign err_room         = err_in_ready;
+
   // Queue the records of blocked accesses
   mbo_fifo #(
       .WIDTH(ERR_REC_W),
@@ -71,9 +88,9 @@ module mbo_host_port_grant
   ) u_err (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (block),
+      .in_valid (blocked_new),
       .in_ready (err_in_ready),
-      .in_data  (bme_record(pick.fn, pick.addr[31:0])),
+      .in_data  (bme_record(blocked_fn, blocked_addr_low)),
       .out_valid(err_valid),
       .out_ready(err_ready),
       .out_data (err_record),
@@ -90,8 +107,9 @@ module mbo_host_port_grant
       end
     end else begin
       for (int id = 0; id < NUM_IDS; id++) begin
-        if ((block && pick.id == HID_W'(id)) != (unblock_valid && unblock_id == HID_W'(id))) begin
-          id_blocked[id] <= (block && pick.id == HID_W'(id)) ? id_blocked[id] + 1'b1
+        if ((blocked_new && blocked_id == HID_W'(id)) !=
+            (unblock_valid && unblock_id == HID_W'(id))) begin
+          id_blocked[id] <= (blocked_new && blocked_id == HID_W'(id)) ? id_blocked[id] + 1'b1
               : id_blocked[id] - 1'b1;
         end
       end

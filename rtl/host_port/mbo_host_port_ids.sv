@@ -11,6 +11,8 @@ module mbo_host_port_ids
     input  logic               push_valid,
     input  logic [  HID_W-1:0] push_id,
     input  logic [   FN_W-1:0] push_fn,
+    input  logic               cancel_valid,
+    input  logic [  HID_W-1:0] cancel_id,
     input  logic               pop_valid,
     input  logic [  HID_W-1:0] pop_id,
     output logic [   FN_W-1:0] pop_fn,
@@ -24,6 +26,7 @@ module mbo_host_port_ids
   logic [COUNT_W-1:0] id_count[NUM_IDS];
 
   // Count accesses per ID
+  // A cancel takes back the youngest push of its ID and never comes with a push.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int id = 0; id < NUM_IDS; id++) begin
@@ -31,9 +34,11 @@ module mbo_host_port_ids
       end
     end else begin
       for (int id = 0; id < NUM_IDS; id++) begin
-        if ((push_valid && push_id == HID_W'(id)) != (pop_valid && pop_id == HID_W'(id))) begin
-          id_count[id] <= (push_valid && push_id == HID_W'(id)) ? id_count[id] + 1'b1
-              : id_count[id] - 1'b1;
+        if ((push_valid && push_id == HID_W'(id)) || (pop_valid && pop_id == HID_W'(id))
+            || (cancel_valid && cancel_id == HID_W'(id))) begin
+          id_count[id] <= id_count[id] + COUNT_W'(push_valid && push_id == HID_W'(id))
+              - COUNT_W'(pop_valid && pop_id == HID_W'(id))
+              - COUNT_W'(cancel_valid && cancel_id == HID_W'(id));
         end
       end
     end
@@ -59,6 +64,8 @@ module mbo_host_port_ids
       end else begin
         if (push_valid) begin
           write_slot[push_id] <= write_slot[push_id] + 1'b1;
+        end else if (cancel_valid) begin
+          write_slot[cancel_id] <= write_slot[cancel_id] - 1'b1;
         end
         if (pop_valid) begin
           read_slot[pop_id] <= read_slot[pop_id] + 1'b1;

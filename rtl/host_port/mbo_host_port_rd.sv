@@ -38,10 +38,13 @@ module mbo_host_port_rd
 
   logic                  [       CLIENT_W-1:0] unused_grant_index;
   logic                                        unused_ar_take;
-  logic                                        ar_block;
-  logic                  [          HID_W-1:0] ar_pick_id;
-  logic                  [         HLEN_W-1:0] ar_pick_len;
-  logic                  [           FN_W-1:0] ar_pick_fn;
+  logic                                        unused_ar_block;
+  logic                                        unused_ar_settle_valid;
+  logic                                        unused_ar_settle_cancel;
+  logic                                        ar_queue_block;
+  logic                  [          HID_W-1:0] ar_queue_id;
+  logic                  [         HLEN_W-1:0] ar_queue_len;
+  logic                  [           FN_W-1:0] ar_queue_fn;
   logic                  [        NUM_IDS-1:0] id_empty;
   logic                                        blocked_in_ready;
   logic                                        blocked_out_valid;
@@ -72,12 +75,16 @@ module mbo_host_port_rd
       .cfg_bus_master_en(cfg_bus_master_en),
       .send_room        (1'b1),
       .block_ready      (blocked_in_ready),
+      .cancel_room      (blocked_in_ready),
       .take             (unused_ar_take),
-      .block            (ar_block),
+      .block            (unused_ar_block),
       .grant_index      (unused_grant_index),
-      .pick_id          (ar_pick_id),
-      .pick_len         (ar_pick_len),
-      .pick_fn          (ar_pick_fn),
+      .queue_block      (ar_queue_block),
+      .queue_id         (ar_queue_id),
+      .queue_len        (ar_queue_len),
+      .queue_fn         (ar_queue_fn),
+      .settle_valid     (unused_ar_settle_valid),
+      .settle_cancel    (unused_ar_settle_cancel),
       .m_axi_axvalid    (m_axi_arvalid),
       .m_axi_axready    (m_axi_arready),
       .m_axi_axid       (m_axi_arid),
@@ -102,7 +109,7 @@ module mbo_host_port_rd
   );
 
   // Queue blocked reads
-  assign blocked_in = '{id: ar_pick_id, len: ar_pick_len, fn: ar_pick_fn};
+  assign blocked_in = '{id: ar_queue_id, len: ar_queue_len, fn: ar_queue_fn};
 
   mbo_fifo #(
       .WIDTH($bits(mbo_hport_blocked_rd_t)),
@@ -110,7 +117,7 @@ module mbo_host_port_rd
   ) u_blocked (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (ar_block),
+      .in_valid (ar_queue_block),
       .in_ready (blocked_in_ready),
       .in_data  (blocked_in),
       .out_valid(blocked_out_valid),

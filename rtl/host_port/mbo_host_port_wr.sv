@@ -45,9 +45,17 @@ module mbo_host_port_wr
   logic                  [              CLIENT_W-1:0] aw_grant_index;
   logic                                               aw_take;
   logic                                               aw_block;
-  logic                  [                 HID_W-1:0] aw_pick_id;
-  logic                  [                HLEN_W-1:0] unused_aw_pick_len;
-  logic                  [                  FN_W-1:0] aw_pick_fn;
+  logic                                               aw_queue_block;
+  logic                  [                 HID_W-1:0] aw_queue_id;
+  logic                  [                HLEN_W-1:0] unused_aw_queue_len;
+  logic                  [                  FN_W-1:0] aw_queue_fn;
+  logic                                               aw_settle_valid;
+  logic                                               aw_settle_cancel;
+  logic                                               fate_valid;
+  logic                                               fate_cancel;
+  logic                                               head_drop;
+  logic                  [  $clog2(WSTEER_DEPTH+1)-1:0] unused_fate_count;
+  logic                                               unused_fate_ready;
   logic                                               aw_handshake;
   logic                  [           AW_CREDIT_W-1:0] aw_credit;
   logic                  [               NUM_IDS-1:0] id_empty;
@@ -88,12 +96,16 @@ module mbo_host_port_wr
       .cfg_bus_master_en(cfg_bus_master_en),
       .send_room        (wsteer_in_ready),
       .block_ready      (wsteer_in_ready && blocked_in_ready),
+      .cancel_room      (blocked_in_ready),
       .take             (aw_take),
       .block            (aw_block),
       .grant_index      (aw_grant_index),
-      .pick_id          (aw_pick_id),
-      .pick_len         (unused_aw_pick_len),
-      .pick_fn          (aw_pick_fn),
+      .queue_block      (aw_queue_block),
+      .queue_id         (aw_queue_id),
+      .queue_len        (unused_aw_queue_len),
+      .queue_fn         (aw_queue_fn),
+      .settle_valid     (aw_settle_valid),
+      .settle_cancel    (aw_settle_cancel),
       .m_axi_axvalid    (m_axi_awvalid),
       .m_axi_axready    (m_axi_awready),
       .m_axi_axid       (m_axi_awid),
@@ -137,11 +149,33 @@ module mbo_host_port_wr
       .count    (unused_wsteer_count)
   );
 
+  // Settle each sent burst as issued or cancelled
+  // Sent AWs settle in grant order and their bursts leave in the same order, so the head of
+  // this queue belongs to the first burst that was not blocked at its grant. The queue holds
+  // no more entries than the steering FIFO.
+  mbo_fifo #(
+      .WIDTH(1),
+      .DEPTH(WSTEER_DEPTH)
+  ) u_fate (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (aw_settle_valid),
+      .in_ready (unused_fate_ready),
+      .in_data  (aw_settle_cancel),
+      .out_valid(fate_valid),
+      .out_ready(w_move && w_pick.last && !wsteer_head.drop),
+      .out_data (fate_cancel),
+      .count    (unused_fate_count)
+  );
+
   // Open a real burst only after its AW left on the bus
   // Every granted real AW is counted at its AXI handshake and consumed by the first beat of
-  // its burst, so the credit says whether the head burst's address is already out.
+  // its burst, so the credit says whether the head burst's address is already out. A sent
+  // burst waits until its AW has settled, and a cancelled one is dropped like a blocked one.
+  assign head_drop   = wsteer_head.drop || fate_cancel;
   assign w_real_open = w_slice_ready && (w_started || (aw_credit != '0));
-  assign w_open      = wsteer_out_valid && (wsteer_head.drop || w_real_open);
+  assign w_open      = wsteer_out_valid && (wsteer_head.drop ||
+      (fate_valid && (fate_cancel || w_real_open)));
   assign w_pick      = client_w[wsteer_head.client];
   assign w_move      = w_open && client_w_valid[wsteer_head.client];
 
@@ -157,13 +191,13 @@ module mbo_host_port_wr
       aw_credit      <= '0;
       dropped_bursts <= '0;
     end else begin
-      if (w_move && !wsteer_head.drop) begin
+      if (w_move && !head_drop) begin
         w_started <= !w_pick.last;
       end
-      if (aw_handshake != (w_move && !wsteer_head.drop && !w_started)) begin
+      if (aw_handshake != (w_move && !head_drop && !w_started)) begin
         aw_credit <= aw_handshake ? aw_credit + 1'b1 : aw_credit - 1'b1;
       end
-      if ((w_move && wsteer_head.drop && w_pick.last) != internal_go) begin
+      if ((w_move && head_drop && w_pick.last) != internal_go) begin
         dropped_bursts <= internal_go ? dropped_bursts - 1'b1 : dropped_bursts + 1'b1;
       end
     end
@@ -175,7 +209,7 @@ module mbo_host_port_wr
   ) u_w_slice (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (w_move && !wsteer_head.drop),
+      .in_valid (w_move && !head_drop),
       .in_ready (w_slice_ready),
       .in_data  (w_pick),
       .out_valid(m_axi_wvalid),
@@ -188,7 +222,7 @@ module mbo_host_port_wr
   assign m_axi_wlast = w_slice_out.last;
 
   // Queue blocked writes
-  assign blocked_in  = '{id: aw_pick_id, fn: aw_pick_fn};
+  assign blocked_in  = '{id: aw_queue_id, fn: aw_queue_fn};
 
   mbo_fifo #(
       .WIDTH($bits(mbo_hport_blocked_wr_t)),
@@ -196,7 +230,7 @@ module mbo_host_port_wr
   ) u_blocked (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (aw_block),
+      .in_valid (aw_queue_block),
       .in_ready (blocked_in_ready),
       .in_data  (blocked_in),
       .out_valid(blocked_out_valid),

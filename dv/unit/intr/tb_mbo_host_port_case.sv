@@ -16,12 +16,17 @@ module tb_mbo_host_port_case
   localparam int READS_PER_CLIENT = 300;
   localparam int WRITES_PER_CLIENT = 300;
   localparam int TIMEOUT_CYCLES = 200000;
+  localparam int HOLD_CYCLES = 100;
+  localparam int CLEAR_CYCLES = 20;
+  localparam int HELD_ACCESSES = 4;
 
   typedef struct {
     logic [HADDR_W-1:0] addr;
     int                 len;
     int                 fn;
     bit                 blocked;
+    bit                 issued;
+    int                 accept_cycle;
   } access_t;
 
   typedef struct {
@@ -148,6 +153,18 @@ module tb_mbo_host_port_case
   access_t                      w_todo          [  CLIENTS] [$];
   int                           w_beat          [  CLIENTS];
   record_t                      records         [        $];
+  record_t                      maybe_records   [        $];
+  record_t                      early_records   [        $];
+  int                           disabled_cycle  [MAX_FUNCS];
+  logic         [MAX_FUNCS-1:0] en_seen_last;
+  bit                           ar_offer_open;
+  bit                           aw_offer_open;
+  bit                           directed;
+  bit                           hold_ready;
+  logic         [MAX_FUNCS-1:0] directed_en;
+  int                           ar_issued;
+  int                           aw_issued;
+  int                           cancels;
   int                           outstanding     [MAX_FUNCS];
   int                           reads_left      [  CLIENTS];
   int                           writes_left     [  CLIENTS];
@@ -294,41 +311,119 @@ module tb_mbo_host_port_case
   endtask
 
   // Note an accepted request and the error record owed for a blocked function
+  // An access taken while its function is enabled is expected on the bus, unless the enable
+  // clears before the access goes on offer.
   function automatic void accept(input bit write, input mbo_ax_t request);
     access_t access;
-    access.addr    = request.addr;
-    access.len     = int'(request.len);
-    access.fn      = int'(request.fn);
-    access.blocked = !bus_master_en_seen[(NUM_FUNCS>1)?request.fn : '0];
+    access.addr         = request.addr;
+    access.len          = int'(request.len);
+    access.fn           = int'(request.fn);
+    access.blocked      = !bus_master_en_seen[(NUM_FUNCS>1)?request.fn : '0];
+    access.issued       = 1'b0;
+    access.accept_cycle = cycle;
     if (write) wr_expect[request.id].push_back(access);
     else rd_expect[request.id].push_back(access);
     if (access.blocked) begin
       records.push_back('{fn: access.fn, info: access.addr[31:0]});
-    end else if (write) begin
-      wr_host_expect[request.id].push_back(access);
     end else begin
-      rd_host_expect[request.id].push_back(access);
+      maybe_records.push_back('{fn: access.fn, info: access.addr[31:0]});
+      if (write) wr_host_expect[request.id].push_back(access);
+      else rd_host_expect[request.id].push_back(access);
     end
     outstanding[access.fn]++;
   endfunction
 
+  // Find a record in a list
+  function automatic int find_record(ref record_t list[$], input int fn, input logic [31:0] info);
+    foreach (list[i]) begin
+      if (list[i].fn == fn && list[i].info == info) return i;
+    end
+    return -1;
+  endfunction
+
   // Take one error record
+  // A record for an access accepted while its function was enabled can come ahead of the
+  // access's own answer, so it is kept until that answer shows the access was held back.
   task automatic take_record(input mbo_err_rec_t record);
     int hit;
-    hit = -1;
     if (record.code != ERR_BME_BLOCKED || record.tag_valid) begin
       fail($sformatf("unexpected record code %0h", record.code));
     end
-    foreach (records[i]) begin
-      if (hit < 0 && records[i].fn == int'(record.fn) && records[i].info == record.info) begin
-        hit = i;
+    hit = find_record(records, int'(record.fn), record.info);
+    if (hit >= 0) begin
+      records.delete(hit);
+    end else begin
+      hit = find_record(maybe_records, int'(record.fn), record.info);
+      if (hit < 0) begin
+        fail($sformatf("record fn %0d info %08h matches no blocked access", record.fn,
+                       record.info));
       end
+      early_records.push_back(maybe_records[hit]);
+      maybe_records.delete(hit);
     end
-    if (hit < 0) begin
-      fail($sformatf("record fn %0d info %08h matches no blocked access", record.fn, record.info));
-    end
-    records.delete(hit);
     records_seen++;
+  endtask
+
+  // Mark the oldest unissued access of an ID as issued on the bus
+  task automatic mark_issued(input bit write, input int id, input logic [HADDR_W-1:0] addr);
+    access_t access;
+    int hit;
+    int size;
+    int record;
+    hit  = -1;
+    size = write ? wr_expect[id].size() : rd_expect[id].size();
+    for (int i = 0; i < size && hit < 0; i++) begin
+      access = write ? wr_expect[id][i] : rd_expect[id][i];
+      if (!access.blocked && !access.issued) hit = i;
+    end
+    if (hit < 0 || access.addr != addr) begin
+      fail("address on the bus is not the oldest unissued access of its ID");
+    end
+    if (write) wr_expect[id][hit].issued = 1'b1;
+    else rd_expect[id][hit].issued = 1'b1;
+    record = find_record(maybe_records, access.fn, access.addr[31:0]);
+    if (record < 0) begin
+      fail($sformatf("access at %h was issued and also reported blocked", addr));
+    end
+    maybe_records.delete(record);
+  endtask
+
+  // Settle an unissued access of an ID that was answered inside the block
+  // It is legal only when its function lost bus master enable after the access was taken.
+  task automatic settle_cancel(input bit write, input int id);
+    access_t access;
+    access_t host;
+    int record;
+    access = write ? wr_expect[id][0] : rd_expect[id][0];
+    if (disabled_cycle[access.fn] < access.accept_cycle) begin
+      fail($sformatf("access at %h answered inside with bus master enable set", access.addr));
+    end
+    if ((write ? wr_host_expect[id].size() : rd_host_expect[id].size()) == 0) begin
+      fail($sformatf("cancelled access at %h was not expected on the bus", access.addr));
+    end
+    host = write ? wr_host_expect[id].pop_front() : rd_host_expect[id].pop_front();
+    if (host.addr != access.addr) begin
+      fail($sformatf("cancelled access at %h is not the next one of its ID", access.addr));
+    end
+    if (write) wr_expect[id][0].blocked = 1'b1;
+    else rd_expect[id][0].blocked = 1'b1;
+    record = find_record(early_records, access.fn, access.addr[31:0]);
+    if (record >= 0) begin
+      early_records.delete(record);
+    end else begin
+      record = find_record(maybe_records, access.fn, access.addr[31:0]);
+      if (record < 0) fail($sformatf("cancelled access at %h has no record", access.addr));
+      records.push_back(maybe_records[record]);
+      maybe_records.delete(record);
+    end
+    cancels++;
+  endtask
+
+  // Check that a new address goes on offer only for an enabled function
+  task automatic check_offer(input string channel, input logic [FN_W-1:0] fn);
+    if (!en_seen_last[(NUM_FUNCS>1)?fn : '0]) begin
+      fail($sformatf("%s offered for fn %0d after its bus master enable cleared", channel, fn));
+    end
   endtask
 
   // Run the clients and the host
@@ -352,15 +447,29 @@ module tb_mbo_host_port_case
         w_beat[c]      = 0;
       end
       for (int f = 0; f < MAX_FUNCS; f++) begin
-        outstanding[f] = 0;
+        outstanding[f]    = 0;
+        disabled_cycle[f] = -1;
       end
       for (int id = 0; id < NUM_IDS; id++) begin
         rd_beat[id] = 0;
       end
+      en_seen_last  = '0;
+      ar_offer_open = 1'b0;
+      aw_offer_open = 1'b0;
       cycle = 0;
     end else begin
       int candidates[$];
       cycle++;
+
+      // Check new offers against last cycle's enables
+      if (m_axi_arvalid && !ar_offer_open) check_offer("AR", m_axi_aruser);
+      if (m_axi_awvalid && !aw_offer_open) check_offer("AW", m_axi_awuser);
+      ar_offer_open = m_axi_arvalid && !m_axi_arready;
+      aw_offer_open = m_axi_awvalid && !m_axi_awready;
+      for (int f = 0; f < MAX_FUNCS; f++) begin
+        if (!bus_master_en_seen[f]) disabled_cycle[f] = cycle;
+      end
+      en_seen_last = bus_master_en_seen;
 
       // Check idle against the accesses accepted so far
       for (int f = 0; f < MAX_FUNCS; f++) begin
@@ -399,6 +508,9 @@ module tb_mbo_host_port_case
           end
           if (rd_expect[id].size() == 0) begin
             fail($sformatf("R beat for ID %0d with nothing outstanding", id));
+          end
+          if (!rd_expect[id][0].blocked && !rd_expect[id][0].issued) begin
+            settle_cancel(1'b0, id);
           end
           access = rd_expect[id][0];
           if (access.blocked) begin
@@ -486,6 +598,9 @@ module tb_mbo_host_port_case
           if (wr_expect[id].size() == 0) begin
             fail($sformatf("B for ID %0d with nothing outstanding", id));
           end
+          if (!wr_expect[id][0].blocked && !wr_expect[id][0].issued) begin
+            settle_cancel(1'b1, id);
+          end
           access = wr_expect[id].pop_front();
           if (b[c].resp != (access.blocked ? RESP_SLVERR : RESP_OKAY)) begin
             fail($sformatf("write ID %0d resp %0d blocked %0b", id, b[c].resp, access.blocked));
@@ -507,7 +622,9 @@ module tb_mbo_host_port_case
         if (rd_host_expect[id].size() == 0) begin
           fail($sformatf("AR ID %0d not expected on the bus", id));
         end
+        mark_issued(1'b0, id, m_axi_araddr);
         access = rd_host_expect[id].pop_front();
+        ar_issued++;
         if (m_axi_araddr != access.addr || int'(m_axi_arlen) != access.len
             || int'(m_axi_aruser) != access.fn || m_axi_arsize != 3'd5 || m_axi_arburst != 2'b01) begin
           fail($sformatf("AR ID %0d fields differ from the client request", id));
@@ -522,7 +639,9 @@ module tb_mbo_host_port_case
         if (wr_host_expect[id].size() == 0) begin
           fail($sformatf("AW ID %0d not expected on the bus", id));
         end
+        mark_issued(1'b1, id, m_axi_awaddr);
         access = wr_host_expect[id].pop_front();
+        aw_issued++;
         if (m_axi_awaddr != access.addr || int'(m_axi_awlen) != access.len
             || int'(m_axi_awuser) != access.fn || m_axi_awsize != 3'd5 || m_axi_awburst != 2'b01) begin
           fail($sformatf("AW ID %0d fields differ from the client request", id));
@@ -598,8 +717,8 @@ module tb_mbo_host_port_case
       if (err_valid && err_ready) begin
         take_record(err_record);
       end
-      m_axi_arready <= $urandom_range(3) != 0;
-      m_axi_awready <= $urandom_range(3) != 0;
+      m_axi_arready <= !hold_ready && $urandom_range(3) != 0;
+      m_axi_awready <= !hold_ready && $urandom_range(3) != 0;
       m_axi_wready  <= $urandom_range(3) != 0;
       err_ready     <= $urandom_range(1) != 0;
     end
@@ -618,17 +737,17 @@ module tb_mbo_host_port_case
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bus_master_en <= '1;
+    end else if (directed) begin
+      bus_master_en <= directed_en;
     end else if (cycle % 400 == 0) begin
       bus_master_en <= (NUM_FUNCS > 1) ? ($urandom() | $urandom()) :
           MAX_FUNCS'($urandom_range(3) != 0);
     end
   end
 
-  // Wait for every access to finish
-  initial begin
+  // Wait for every access and record to finish
+  task automatic wait_idle();
     int busy;
-    done = 1'b0;
-    @(posedge rst_n);
     forever begin
       @(posedge clk);
       busy = 0;
@@ -638,13 +757,54 @@ module tb_mbo_host_port_case
       for (int f = 0; f < MAX_FUNCS; f++) begin
         busy += outstanding[f];
       end
-      if (busy == 0 && records.size() == 0) begin
+      if (busy == 0 && records.size() == 0 && early_records.size() == 0) begin
         break;
       end
       if (cycle > TIMEOUT_CYCLES) begin
         fail($sformatf("timeout with %0d accesses and %0d records open", busy, records.size()));
       end
     end
+    if (maybe_records.size() != 0) begin
+      fail($sformatf("%0d accesses neither issued nor answered inside", maybe_records.size()));
+    end
+  endtask
+
+  // Run random traffic, then clear the enables behind a held address
+  initial begin
+    int ar_before;
+    int aw_before;
+    int cancels_before;
+    done       = 1'b0;
+    directed   = 1'b0;
+    hold_ready = 1'b0;
+    @(posedge rst_n);
+    wait_idle();
+    $display("tb_mbo_host_port: %s: random traffic done, %0d cancels", NAME, cancels);
+
+    // Stall both address channels with addresses queued, then clear bus master enable
+    $display("tb_mbo_host_port: %s: held address phase", NAME);
+    directed_en = '1;
+    directed    = 1'b1;
+    repeat (4) @(posedge clk);
+    hold_ready     = 1'b1;
+    ar_before      = ar_issued;
+    aw_before      = aw_issued;
+    cancels_before = cancels;
+    reads_left[0]  = HELD_ACCESSES;
+    writes_left[0] = HELD_ACCESSES;
+    repeat (HOLD_CYCLES) @(posedge clk);
+    directed_en = '0;
+    repeat (CLEAR_CYCLES) @(posedge clk);
+    hold_ready = 1'b0;
+    wait_idle();
+    if (ar_issued - ar_before != 1 || aw_issued - aw_before != 1) begin
+      fail($sformatf("%0d reads and %0d writes issued behind the held address, expected 1 each",
+                     ar_issued - ar_before, aw_issued - aw_before));
+    end
+    if (cancels - cancels_before != 2) begin
+      fail($sformatf("%0d held addresses cancelled, expected 2", cancels - cancels_before));
+    end
+    directed_en = '1;
     repeat (4) @(posedge clk);
     if (fn_idle != '1) begin
       fail("functions not idle at the end");

@@ -31,6 +31,8 @@ INTR_HPORT_SRCS := \
 	$(INTR_ROOT)/rtl/host_port/mbo_host_port.sv \
 	$(INTR_ROOT)/dv/sva/mbo_host_port_sva.sv \
 	$(INTR_ROOT)/dv/sva/mbo_host_port_grant_sva.sv \
+	$(INTR_ROOT)/dv/sva/mbo_host_port_addr_sva.sv \
+	$(INTR_ROOT)/dv/sva/mbo_host_port_wr_sva.sv \
 	$(INTR_ROOT)/dv/sva/mbo_fn_count_sva.sv \
 	$(INTR_ROOT)/dv/sva/mbo_fn_count_bind.sv \
 	$(INTR_ROOT)/dv/sva/mbo_host_port_bind.sv
