@@ -642,8 +642,13 @@ A context closes as soon as every one of its beats is in a descriptor that holds
 walker request in flight, so a new tag does not wait for the W reads of the old one. A new tag in a
 closed context starts at the ring position where the old tag stopped, and the release cursor keeps
 its beats off the positions still being read. A new tag that finds every context open and none
-flushed flushes the least recently written one and waits for it to close. A context counts as
-flushed from its flush until it closes or takes another beat of its tag.
+flushed flushes the least recently written one and waits for it to close. Unless a context was
+evicted in the last 1,024 cycles, the new tag first waits 32 cycles for a context to close or be
+flushed. A tag that has sent its last beat still holds an open context until its drain arrives, and
+that drain normally comes within the wait, so with at most 32 tags sending no chunk of a tag that is
+still sending is cut. While more tags than contexts are sending, evictions follow each other closely
+and go ahead without the wait. A context counts as flushed from its flush until it closes or takes
+another beat of its tag.
 
 A request engine in ``mbo_wr_req`` serves the contexts round robin with up to four walker requests
 in flight, one per context. The contexts' requests are registered, and a context whose cursor moved
@@ -657,7 +662,7 @@ asked for, so a tag that keeps sending goes back to full chunks. A context is fl
 
 * a drain for its tag arrives,
 * it is the least recently written open context when a new tag finds no context and none is
-  flushed,
+  flushed, after the wait described above,
 * the D2H stream has been idle for 256 cycles,
 * 4,095 beats of other tags have passed since its last beat.
 

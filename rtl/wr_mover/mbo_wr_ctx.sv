@@ -71,6 +71,10 @@ module mbo_wr_ctx
   localparam int IDLE_W = $clog2(IDLE_LIMIT);
   localparam int AGE_W = 12;
   localparam int OWED_W = WR_DESC_COUNT_W;
+  localparam int EVICT_WAIT = 32;
+  localparam int EVICT_WAIT_W = $clog2(EVICT_WAIT + 1);
+  localparam int CROWD_HOLD = 1024;
+  localparam int CROWD_W = $clog2(CROWD_HOLD + 1);
 
   // Beat held at the input
   typedef struct packed {
@@ -117,6 +121,10 @@ module mbo_wr_ctx
   logic     [CONTEXTS-1:0][CONTEXTS-1:0] recent;
   logic     [   CTX_W-1:0]               victim;
   logic     [   CTX_W-1:0]               victim_q;
+  logic                                  evict_due;
+  logic     [EVICT_WAIT_W-1:0]             evict_wait;
+  logic     [     CROWD_W-1:0]             crowd_age;
+  logic                                  crowded;
   logic     [  IDLE_W-1:0]               idle_count;
   logic                                  idle_flush;
   logic     [   AGE_W-1:0]               beat_count;
@@ -255,8 +263,35 @@ module mbo_wr_ctx
   end
 
   // Flush the oldest open context when a new tag finds every context open
-  // The victim is a cycle old, which at worst flushes a context that was just written.
-  assign evict = in_valid && !in_hit && ctx_kept == '1;
+  // A tag that has sent its last beat still looks open until its drain arrives and flushes
+  // it, so evicting at once can cut the chunk of a tag that is still sending while at most
+  // 32 tags are open. The new tag therefore waits EVICT_WAIT cycles for a context to close or
+  // flush, unless a context was evicted in the last CROWD_HOLD cycles, which means more tags
+  // than contexts are sending and the wait would only stall the stream. The victim is a cycle
+  // old, which at worst flushes a context that was just written.
+  assign evict_due = in_valid && !in_hit && ctx_kept == '1;
+  assign crowded   = crowd_age != CROWD_W'(CROWD_HOLD);
+  assign evict     = evict_due && (crowded || evict_wait == EVICT_WAIT_W'(EVICT_WAIT));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evict_wait <= '0;
+    end else if (!evict_due) begin
+      evict_wait <= '0;
+    end else if (evict_wait != EVICT_WAIT_W'(EVICT_WAIT)) begin
+      evict_wait <= evict_wait + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crowd_age <= CROWD_W'(CROWD_HOLD);
+    end else if (evict) begin
+      crowd_age <= '0;
+    end else if (crowded) begin
+      crowd_age <= crowd_age + 1'b1;
+    end
+  end
 
   // Flush every partial chunk once the stream has been idle for a while
   // Data for a closed tag gets no drain, so its bytes and record would otherwise wait for

@@ -29,6 +29,10 @@ module tb_mbo_wr_mover
   localparam int INTERLEAVE_TAGS = (CONTEXTS < 32) ? CONTEXTS : 32;
   localparam int INTERLEAVE_BYTES = 16384;
   localparam real W_BUSY_MIN = 0.90;
+  localparam int OPEN_ROUNDS = 12;
+  localparam int OPEN_COMMANDS = 36;
+  localparam int OPEN_BYTES_MIN = 1024;
+  localparam int OPEN_BYTES_MAX = 12288;
   // The mover flushes a context after 4,095 beats of other tags, so the stale stretch must be
   // gone a little after that.
   localparam int STALE_BEATS = 4200;
@@ -115,6 +119,9 @@ module tb_mbo_wr_mover
   int              drain_delay_max;
   int              err_ready_percent;
   int unsigned     rate_length;
+  bit              limit_open;
+  int unsigned     length_min;
+  int unsigned     length_max;
 
   // Counters
   int              cycle;
@@ -122,6 +129,7 @@ module tb_mbo_wr_mover
   int              commands_made;
   int              commands_done;
   int              commands_drained;
+  int              commands_sent;
   int              closed_in_flight;
   int              evictions;
   int              writes_seen;
@@ -266,6 +274,9 @@ module tb_mbo_wr_mover
       cmd_prp2[tag] = {$urandom(), $urandom()} & ~(page - 1) & 64'h0000_ffff_ffff_ffff;
       roll          = pick(100);
       if (rate) cmd_length[tag] = rate_length - 4 * pick(8);
+      else if (length_max != 0) begin
+        cmd_length[tag] = length_min + 4 * pick((length_max - length_min) / 4 + 1);
+      end
       else if (roll < 20) cmd_length[tag] = 4 * (1 + pick(40));
       else if (roll < 50) cmd_length[tag] = 4 * (1 + pick(1200));
       else if (roll < 60) cmd_length[tag] = limit;
@@ -433,7 +444,8 @@ module tb_mbo_wr_mover
     int start;
     start = commands_made;
     while (commands_made - start < commands) begin
-      if (commands_made - commands_drained < max_active) begin
+      if ((limit_open ? commands_made - commands_sent : commands_made - commands_drained)
+          < max_active) begin
         new_command(rate);
         if (!rate && closed_in_flight == 0 && chance(closed_percent)) new_closed_job();
       end
@@ -587,6 +599,7 @@ module tb_mbo_wr_mover
       end
       if (cmd_sent_beats[tag] == cmd_beats[tag]) begin
         job_current = -1;
+        if (cmd_length[tag] != 0) commands_sent++;
         if (cmd_length[tag] != 0) begin
           drain_queue.push_back(tag);
           drain_due.push_back(cycle + (chance(50) ? 0 : int'(pick(drain_delay_max + 1))));
@@ -891,6 +904,51 @@ module tb_mbo_wr_mover
       $display("ERROR W busy with interleaved packets below %0.0f%%", 100.0 * W_BUSY_MIN);
       errors++;
     end
+
+    // Start a new tag as soon as another has sent its last beat
+    // At most one tag per context has data still to send, so a tag whose last beat is in can
+    // leave its context to a new tag and every write must still be a full burst.
+    $display(
+        "tb_mbo_wr_mover: open phase, %0d rounds of %0d commands of 1 to 12 KiB, up to %0d tags sending",
+        OPEN_ROUNDS, OPEN_COMMANDS, INTERLEAVE_TAGS);
+    max_active         = INTERLEAVE_TAGS;
+    max_packet         = 4;
+    gap_percent        = 10;
+    walk_ready_percent = 100;
+    walk_latency_max   = 40;
+    aw_ready_percent   = 90;
+    w_ready_percent    = 95;
+    b_latency_min      = 20;
+    b_latency_max      = 200;
+    excess_percent     = 0;
+    closed_percent     = 0;
+    drain_delay_max    = 6;
+    length_min         = OPEN_BYTES_MIN;
+    length_max         = OPEN_BYTES_MAX;
+    limit_open         = 1'b1;
+    for (int round = 0; round < OPEN_ROUNDS; round++) begin
+      int evictions_before;
+      full_before           = full_writes;
+      writes_before         = writes_seen;
+      predicted_full_before = predicted_full;
+      predicted_before      = predicted_writes;
+      evictions_before      = evictions;
+      feed(OPEN_COMMANDS, 1'b0);
+      run_until_idle();
+      $display(
+          "tb_mbo_wr_mover: open round %0d, %0d writes, %0d full, model %0d writes, %0d full, %0d evictions",
+          round, writes_seen - writes_before, full_writes - full_before,
+          predicted_writes - predicted_before, predicted_full - predicted_full_before,
+          evictions - evictions_before);
+      if (full_writes - full_before < predicted_full - predicted_full_before ||
+          writes_seen - writes_before != predicted_writes - predicted_before) begin
+        $display("ERROR writes with at most %0d tags sending do not match the model",
+                 INTERLEAVE_TAGS);
+        errors++;
+      end
+    end
+    limit_open = 1'b0;
+    length_max = 0;
 
     // Require coverage and rate
     $display(
