@@ -37,6 +37,7 @@ module mbo_host_port_grant
   logic [            CLIENTS-1:0] enabled;
   logic [            CLIENTS-1:0] request;
   logic [    BLOCKED_COUNT_W-1:0] id_blocked       [NUM_IDS];
+  logic [            NUM_IDS-1:0] id_open;
   logic                           err_in_ready;
   logic [$clog2(ERR_DEPTH+1)-1:0] unused_err_count;
   logic                           blocked_new;
@@ -45,12 +46,19 @@ module mbo_host_port_grant
   logic [                   31:0] blocked_addr_low;
 
   // Qualify each client by its function and ID state
+  // The ID state is reduced to one bit per ID ahead of the select, because the client ID to
+  // ready path is the longest of the unit.
+  always_comb begin
+    for (int id = 0; id < NUM_IDS; id++) begin
+      id_open[id] = !id_full[id] && (id_blocked[id] == '0);
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < CLIENTS; c++) begin
       enabled[c] = cfg_bus_master_en[(NUM_FUNCS>1)?client_ax[c].fn : '0];
       if (enabled[c]) begin
-        request[c] = client_valid[c] && send_ready && !id_full[client_ax[c].id]
-            && (id_blocked[client_ax[c].id] == '0);
+        request[c] = client_valid[c] && send_ready && id_open[client_ax[c].id];
       end else begin
         request[c] = client_valid[c] && block_ready && err_in_ready;
       end
