@@ -164,8 +164,8 @@ module mbo_host_port_addr
   mbo_host_port_ids #(
       .NUM_FUNCS(NUM_FUNCS)
   ) u_ids (
-      .clk       (clk),
-      .rst_n     (rst_n),
+      .clk         (clk),
+      .rst_n       (rst_n),
       .push_valid  (send),
       .push_id     (pick.id),
       .push_fn     (pick.fn),

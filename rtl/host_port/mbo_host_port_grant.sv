@@ -77,13 +77,13 @@ module mbo_host_port_grant
       .grant_valid(take)
   );
 
-  assign pick  = client_ax[grant_index];
-  assign send  = take && enabled[grant_index];
-  assign block = take && !enabled[grant_index];
+  assign pick             = client_ax[grant_index];
+  assign send             = take && enabled[grant_index];
+  assign block            = take && !enabled[grant_index];
 
   // Take blocks from the grant or from a cancelled held address
   // The caller grants nothing while it holds an address, so the two never meet.
-  assign blocked_new = block || cancel_valid;
+  assign blocked_new      = block || cancel_valid;
   assign blocked_id       = cancel_valid ? cancel_id : pick.id;
   assign blocked_fn       = cancel_valid ? cancel_fn : pick.fn;
   assign blocked_addr_low = cancel_valid ? cancel_addr_low : pick.addr[31:0];

@@ -57,8 +57,8 @@ module mbo_host_port_rd
   logic                  [         HLEN_W-1:0] internal_beat;
   logic                  [        CLIENTS-1:0] r_valid_s1;
   logic                  [        CLIENTS-1:0] r_internal_s1;
-  logic                  [          HID_W-1:0] r_id_s1              [CLIENTS];
-  logic                  [                1:0] r_resp_s1            [CLIENTS];
+  logic                  [          HID_W-1:0] r_id_s1                 [CLIENTS];
+  logic                  [                1:0] r_resp_s1               [CLIENTS];
   logic                  [        CLIENTS-1:0] r_last_s1;
   logic                  [        HDATA_W-1:0] r_data_s1;
   logic                  [BLOCKED_COUNT_W-1:0] unused_blocked_count;

@@ -54,7 +54,7 @@ module mbo_host_port_wr
   logic                                               fate_valid;
   logic                                               fate_cancel;
   logic                                               head_drop;
-  logic                  [  $clog2(WSTEER_DEPTH+1)-1:0] unused_fate_count;
+  logic                  [$clog2(WSTEER_DEPTH+1)-1:0] unused_fate_count;
   logic                                               unused_fate_ready;
   logic                                               aw_handshake;
   logic                  [           AW_CREDIT_W-1:0] aw_credit;
@@ -65,6 +65,7 @@ module mbo_host_port_wr
   mbo_hport_wsteer_t                                  wsteer_head;
   logic                                               w_started;
   logic                                               w_real_open;
+  logic                                               w_sent_open;
   logic                                               w_open;
   mbo_w_t                                             w_pick;
   logic                                               w_move;
@@ -174,8 +175,8 @@ module mbo_host_port_wr
   // burst waits until its AW has settled, and a cancelled one is dropped like a blocked one.
   assign head_drop   = wsteer_head.drop || fate_cancel;
   assign w_real_open = w_slice_ready && (w_started || (aw_credit != '0));
-  assign w_open      = wsteer_out_valid && (wsteer_head.drop ||
-      (fate_valid && (fate_cancel || w_real_open)));
+  assign w_sent_open = fate_valid && (fate_cancel || w_real_open);
+  assign w_open      = wsteer_out_valid && (wsteer_head.drop || w_sent_open);
   assign w_pick      = client_w[wsteer_head.client];
   assign w_move      = w_open && client_w_valid[wsteer_head.client];
 
