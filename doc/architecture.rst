@@ -675,8 +675,13 @@ A context closes as soon as every one of its beats is in a descriptor that holds
 walker request in flight, so a new tag does not wait for the W reads of the old one. A new tag in a
 closed context starts at the ring position where the old tag stopped, and the release cursor keeps
 its beats off the positions still being read. A new tag that finds every context open and none
-flushed flushes the least recently written one and waits for it to close. A context counts as
-flushed from its flush until it closes or takes another beat of its tag.
+flushed flushes the least recently written one and waits for it to close. Unless a context was
+evicted in the last 1,024 cycles, the new tag first waits 32 cycles for a context to close or be
+flushed. A tag that has sent its last beat still holds an open context until its drain arrives, and
+that drain normally comes within the wait, so with at most 32 tags sending no chunk of a tag that is
+still sending is cut. While more tags than contexts are sending, evictions follow each other closely
+and go ahead without the wait. A context counts as flushed from its flush until it closes or takes
+another beat of its tag.
 
 A request engine in ``mbo_wr_req`` serves the contexts round robin with up to four walker requests
 in flight, one per context. The contexts' requests are registered, and a context whose cursor moved
@@ -690,7 +695,7 @@ asked for, so a tag that keeps sending goes back to full chunks. A context is fl
 
 * a drain for its tag arrives,
 * it is the least recently written open context when a new tag finds no context and none is
-  flushed,
+  flushed, after the wait described above,
 * the D2H stream has been idle for 256 cycles,
 * 4,095 beats of other tags have passed since its last beat.
 
@@ -879,8 +884,17 @@ enable clear is answered inside the block with SLVERR and reported with ``ERR_BM
 real access waits while its ID has a blocked one pending or already has four real accesses, and a
 blocked answer waits until its ID has no real access left, so responses stay in order per ID.
 
+The AXI address register has a second entry behind it that takes a grant while the offered address
+waits for its ready, and nothing is granted while that entry is full. The entry is checked against
+the enables again before it goes on offer. If its function has lost bus master enable, the access is
+cancelled into the blocked path: it leaves the per-ID tracker, counts as a blocked access of its ID
+and is answered inside with SLVERR and an ``ERR_BME_BLOCKED`` record. The offered address itself is
+always issued, because AXI does not let it be withdrawn.
+
 A 16-entry FIFO of granted bursts steers W, and a burst's W beats reach the bus only after its AW
-has been accepted. R and B are routed by ID range through one register stage. RREADY and BREADY are
+has been accepted. A second queue settles every sent AW as issued or cancelled in grant order, and
+the head burst of a sent AW waits for its entry there. The W beats of a cancelled AW are taken from
+the client and dropped like those of a blocked one, and its B is answered inside after them. R and B are routed by ID range through one register stage. RREADY and BREADY are
 held high once out of reset. A counter per function of outstanding reads and writes drives
 ``hport_ctrl_fn_idle``.
 

@@ -71,6 +71,10 @@ module mbo_wr_ctx
   localparam int IDLE_W = $clog2(IDLE_LIMIT);
   localparam int AGE_W = 12;
   localparam int OWED_W = WR_DESC_COUNT_W;
+  localparam int EVICT_WAIT = 32;
+  localparam int EVICT_WAIT_W = $clog2(EVICT_WAIT + 1);
+  localparam int CROWD_HOLD = 1024;
+  localparam int CROWD_W = $clog2(CROWD_HOLD + 1);
 
   // Beat held at the input
   typedef struct packed {
@@ -78,48 +82,52 @@ module mbo_wr_ctx
     logic [HDATA_W-1:0] data;
   } in_beat_t;
 
-  wr_ctx_t                               ctx             [CONTEXTS];
-  logic     [CONTEXTS-1:0]               ctx_valid;
-  logic     [CONTEXTS-1:0]               ctx_match_q;
-  logic     [CONTEXTS-1:0]               ctx_room;
-  logic     [CONTEXTS-1:0]               ctx_room_q;
-  logic     [CONTEXTS-1:0]               ctx_kept;
-  logic     [CONTEXTS-1:0]               ctx_leaving;
-  logic     [CONTEXTS-1:0]               ctx_flushing;
-  logic     [CONTEXTS-1:0]               ctx_flush_start;
-  logic     [CONTEXTS-1:0]               ctx_drained;
-  logic     [CONTEXTS-1:0]               ctx_updated;
-  logic     [CONTEXTS-1:0]               ctx_aged;
-  logic     [CONTEXTS-1:0]               want_walk;
-  logic     [CONTEXTS-1:0]               want_drop;
-  logic     [    RING_W:0]               ctx_used        [CONTEXTS];
-  logic     [    RING_W:0]               ctx_flush_left  [CONTEXTS];
-  logic     [    RING_W:0]               ctx_avail_beats [CONTEXTS];
-  logic     [ AVAIL_W-1:0]               ctx_avail_bytes [CONTEXTS];
-  logic     [  OWED_W-1:0]               ctx_owed        [CONTEXTS];
-  logic     [   AGE_W-1:0]               ctx_stamp       [CONTEXTS];
-  logic     [CONTEXTS-1:0]               free_candidate;
-  logic     [CONTEXTS-1:0]               free_onehot;
-  logic                                  free_valid_q;
-  logic     [CONTEXTS-1:0]               free_onehot_q;
-  logic     [   CTX_W-1:0]               free_index;
-  logic     [   CTX_W-1:0]               free_index_q;
-  logic     [CONTEXTS-1:0]               in_onehot;
-  logic     [CONTEXTS-1:0]               match_next;
-  logic     [CONTEXTS-1:0]               alloc_onehot;
-  logic     [   CTX_W-1:0]               in_hit_index;
-  logic     [  RING_W-1:0]               in_slot;
-  logic                                  in_valid;
-  in_beat_t                              in_beat;
-  logic                                  in_hit;
-  logic                                  in_take;
-  logic                                  in_alloc;
-  logic     [CONTEXTS-1:0][CONTEXTS-1:0] recent;
-  logic     [   CTX_W-1:0]               victim;
-  logic     [   CTX_W-1:0]               victim_q;
-  logic     [  IDLE_W-1:0]               idle_count;
-  logic                                  idle_flush;
-  logic     [   AGE_W-1:0]               beat_count;
+  wr_ctx_t                                   ctx             [CONTEXTS];
+  logic     [    CONTEXTS-1:0]               ctx_valid;
+  logic     [    CONTEXTS-1:0]               ctx_match_q;
+  logic     [    CONTEXTS-1:0]               ctx_room;
+  logic     [    CONTEXTS-1:0]               ctx_room_q;
+  logic     [    CONTEXTS-1:0]               ctx_kept;
+  logic     [    CONTEXTS-1:0]               ctx_leaving;
+  logic     [    CONTEXTS-1:0]               ctx_flushing;
+  logic     [    CONTEXTS-1:0]               ctx_flush_start;
+  logic     [    CONTEXTS-1:0]               ctx_drained;
+  logic     [    CONTEXTS-1:0]               ctx_updated;
+  logic     [    CONTEXTS-1:0]               ctx_aged;
+  logic     [    CONTEXTS-1:0]               want_walk;
+  logic     [    CONTEXTS-1:0]               want_drop;
+  logic     [        RING_W:0]               ctx_used        [CONTEXTS];
+  logic     [        RING_W:0]               ctx_flush_left  [CONTEXTS];
+  logic     [        RING_W:0]               ctx_avail_beats [CONTEXTS];
+  logic     [     AVAIL_W-1:0]               ctx_avail_bytes [CONTEXTS];
+  logic     [      OWED_W-1:0]               ctx_owed        [CONTEXTS];
+  logic     [       AGE_W-1:0]               ctx_stamp       [CONTEXTS];
+  logic     [    CONTEXTS-1:0]               free_candidate;
+  logic     [    CONTEXTS-1:0]               free_onehot;
+  logic                                      free_valid_q;
+  logic     [    CONTEXTS-1:0]               free_onehot_q;
+  logic     [       CTX_W-1:0]               free_index;
+  logic     [       CTX_W-1:0]               free_index_q;
+  logic     [    CONTEXTS-1:0]               in_onehot;
+  logic     [    CONTEXTS-1:0]               match_next;
+  logic     [    CONTEXTS-1:0]               alloc_onehot;
+  logic     [       CTX_W-1:0]               in_hit_index;
+  logic     [      RING_W-1:0]               in_slot;
+  logic                                      in_valid;
+  in_beat_t                                  in_beat;
+  logic                                      in_hit;
+  logic                                      in_take;
+  logic                                      in_alloc;
+  logic     [    CONTEXTS-1:0][CONTEXTS-1:0] recent;
+  logic     [       CTX_W-1:0]               victim;
+  logic     [       CTX_W-1:0]               victim_q;
+  logic                                      evict_due;
+  logic     [EVICT_WAIT_W-1:0]               evict_wait;
+  logic     [     CROWD_W-1:0]               crowd_age;
+  logic                                      crowded;
+  logic     [      IDLE_W-1:0]               idle_count;
+  logic                                      idle_flush;
+  logic     [       AGE_W-1:0]               beat_count;
 
   // Input register
   assign d2h_tready = !in_valid || in_take;
@@ -255,8 +263,35 @@ module mbo_wr_ctx
   end
 
   // Flush the oldest open context when a new tag finds every context open
-  // The victim is a cycle old, which at worst flushes a context that was just written.
-  assign evict = in_valid && !in_hit && ctx_kept == '1;
+  // A tag that has sent its last beat still looks open until its drain arrives and flushes
+  // it, so evicting at once can cut the chunk of a tag that is still sending while at most
+  // 32 tags are open. The new tag therefore waits EVICT_WAIT cycles for a context to close or
+  // flush, unless a context was evicted in the last CROWD_HOLD cycles, which means more tags
+  // than contexts are sending and the wait would only stall the stream. The victim is a cycle
+  // old, which at worst flushes a context that was just written.
+  assign evict_due = in_valid && !in_hit && ctx_kept == '1;
+  assign crowded   = crowd_age != CROWD_W'(CROWD_HOLD);
+  assign evict     = evict_due && (crowded || evict_wait == EVICT_WAIT_W'(EVICT_WAIT));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evict_wait <= '0;
+    end else if (!evict_due) begin
+      evict_wait <= '0;
+    end else if (evict_wait != EVICT_WAIT_W'(EVICT_WAIT)) begin
+      evict_wait <= evict_wait + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crowd_age <= CROWD_W'(CROWD_HOLD);
+    end else if (evict) begin
+      crowd_age <= '0;
+    end else if (crowded) begin
+      crowd_age <= crowd_age + 1'b1;
+    end
+  end
 
   // Flush every partial chunk once the stream has been idle for a while
   // Data for a closed tag gets no drain, so its bytes and record would otherwise wait for
