@@ -148,8 +148,11 @@ group, so it catches a walker that fails the group from that line.
        ``tuser`` on each, ``tkeep`` and ``tlast`` are checked, for admin data to firmware as well.
    * - cut H2D stream of an early completion
      - only bytes already read, each the host's, then exactly one beat with ``tuser`` and
-       ``tlast``. No data read of the command may be issued more than 200 cycles after its
-       completion request, the time allowed for the request to reach the movers.
+       ``tlast``. The whole data without ``tuser`` is accepted only when every byte had been
+       read. No data read of the command may be issued more than 200 cycles after its
+       completion request, the time allowed for the request to reach the movers, and a test can
+       set a shorter window. The CQE of the command must come after its cut ``tlast``, so no
+       beat leaves under a tag that its CQE has freed.
    * - D2H bytes after a list error
      - none before release, exactly the pages ahead of the failed entry after it
    * - CQE status after a list error
@@ -493,6 +496,19 @@ directed at one feature or corner case each.
        and 1,022 flushes held for 90,000 cycles leave W's tag the only one for a read R. R must
        get W's tag only after W's cut ``tlast``, W's data is cut as specified, and R moves no H2D
        data and writes only its own pages.
+   * - ``early_cpl_held_release``
+     - 2
+     - in both builds, 120 writes of 32 to 128 bytes through PRP1 with ``h2d_tready`` held low
+       until the command stream stops. A first round counts the writes handed over, and four more
+       rounds of the same writes have the back end fail the last one or two of them with status
+       0x4012 within 8 cycles of their handshake. No CQE of those may be written while the stream
+       is held, and each must follow its cut ``tlast``.
+   * - ``early_cpl_stop_bound``
+     - 2
+     - in both builds, 120 writes of 4 bytes to 96 KiB on two SQs with host reads answered after
+       50 to 400 cycles, half of them failed by the back end at once, after their first beat,
+       half of their beats or all but the last. No data read of a failed write may be issued
+       more than 16 cycles after its completion is taken, and its data must end as a cut stream.
    * - ``list_write_bw``, ``list_write_bw_group1``
      - 2
      - three 2 MiB writes on two SQs through lists at offset 3072 (``_group1``: offset 504, a first
@@ -687,6 +703,13 @@ directed at one feature or corner case each.
      - 2
      - forty disables, each while three 16 KiB list commands wait for list reads held for 1,500
        cycles; the free tag counts are full after each one
+   * - ``disable_held_list_release``
+     - 2
+     - in both builds (two functions in the SR-IOV build), four disables of a function whose 12 to
+       24 KiB list writes wait on a command stream held 90 % of the time, list reads answered
+       after 100 to 600 cycles. CC.EN is cleared once a list command has its first group back
+       and the stream is held fully, and the stream opens after the write response. No command of
+       the function may be offered after that response, the mark of the hand-over check.
    * - ``shutdown_normal``, ``shutdown_abrupt``
      - 2
      - CC.SHN = 01 or 10 with reads and writes in flight. SHST stays 1 for 3,000 cycles until
@@ -708,6 +731,23 @@ directed at one feature or corner case each.
        ``FWC_DELETE_CQ`` with completions parked. Entries parsed during the delete are reported
        with ``ERR_CMD_SQ_DELETING`` and complete as aborted, and every later completion of the CQ
        frees its tag with ``ERR_CPL_CQ_ABSENT``
+   * - ``delete_sq_claims_in_flight``
+     - 2
+     - in both builds, 40 flushes rung on one SQ with host reads answered after 300 to 900
+       cycles and ``FWC_DELETE_SQ`` sent while the claims' reads are out. Every entry whose fetch
+       read was issued must be handed over or reported with ``ERR_CMD_SQ_DELETING`` and a tag no
+       later than 64 cycles after the delete answers, and none may be discarded
+   * - ``cpl_sq_deleted``
+     - 2
+     - in both builds, six reads of SQ 1 whose completions the back end holds until
+       ``FWC_DELETE_SQ`` of SQ 1 has answered, with SQ 2 bound to the same CQ 1. All six CQEs
+       must post to CQ 1
+   * - ``cpl_cq_recreated``
+     - 2
+     - in both builds, three rounds of six held reads of SQ 1, ``FWC_DELETE_SQ`` and
+       ``FWC_DELETE_CQ``, the completions sent, and CQ 1 and SQ 1 created again 0, 3 or 8 cycles
+       after the last completion is taken. All six must be reported with ``ERR_CPL_CQ_ABSENT``
+       and none may reach the new CQ
    * - ``disable_err_tag``
      - 2
      - an I/O read with a PRP1 offset reported to firmware, which holds the tag across a disable

@@ -33,6 +33,7 @@ class mbo_be_cmd;
   bit data_done;
   bit early;
   bit closed;
+  int unsigned early_beats;
   bit [63:0] accept_cycle;
 endclass
 
@@ -58,9 +59,16 @@ class mbo_backend;
   int unsigned max_packet_beats = 16;
   mbo_dir_e io_dir[256];
 
-  // Commands completed at once, by {fn, qid, CID}, and the tags whose H2D beats are discarded
+  // Commands completed at once, by {fn, qid, CID}, and the tags whose H2D beats are discarded.
+  // An early completion can wait a few cycles after the handshake, or for some H2D beats.
   bit early_key[bit [28:0]];
+  int unsigned early_delay[bit [28:0]];
+  int unsigned early_beats[bit [28:0]];
   mbo_be_cmd h2d_discard[int unsigned];
+
+  // Completion requests kept back while set, until release_completions
+  bit hold_completions = 0;
+  mbo_cpl_req_t held_completions[$];
 
   mbo_be_observer observers[$];
 
@@ -128,10 +136,22 @@ class mbo_backend;
 
     // Complete a chosen command at once and let its H2D data go
     if (early_key.exists({entry.cmd.fn, entry.cmd.qid, entry.cmd.sqe[31:16]})) begin
-      early_key.delete({entry.cmd.fn, entry.cmd.qid, entry.cmd.sqe[31:16]});
+      bit [28:0] key = {entry.cmd.fn, entry.cmd.qid, entry.cmd.sqe[31:16]};
+      int unsigned delay = early_delay.exists(key) ? early_delay[key] : 0;
+      int unsigned beats = early_beats.exists(key) ? early_beats[key] : 0;
+      early_key.delete(key);
+      early_delay.delete(key);
+      early_beats.delete(key);
       entry.early = 1;
       if (entry.dir == DIR_H2D && !entry.data_done) h2d_discard[tag] = entry;
-      service_wheel[env.cycle + 1].push_back(entry);
+
+      // Wait for the chosen beat unless it has already been accepted
+      if (beats != 0 && entry.dir == DIR_H2D && !entry.data_done &&
+          !(h2d_busy && int'(h2d_tag) == tag && h2d_beats.size() >= beats)) begin
+        entry.early_beats = beats;
+        return;
+      end
+      service_wheel[env.cycle + 1 + 64'(delay)].push_back(entry);
       return;
     end
     service_wheel[env.cycle + 64'($urandom_range(min_service, max_service))].push_back(entry);
@@ -152,8 +172,11 @@ class mbo_backend;
         complete(h2d_discard[t]);
   endfunction
 
-  function void complete_early(int fn, int qid, bit [15:0] cid);
+  function void complete_early(int fn, int qid, bit [15:0] cid, int unsigned delay = 0,
+                              int unsigned after_beats = 0);
     early_key[{FN_W'(fn), QID_W'(qid), cid}] = 1;
+    early_delay[{FN_W'(fn), QID_W'(qid), cid}] = delay;
+    early_beats[{FN_W'(fn), QID_W'(qid), cid}] = after_beats;
   endfunction
 
   // Service time elapsed
@@ -199,7 +222,13 @@ class mbo_backend;
     request.dw1 = dw1;
     in_flight.delete(int'(entry.cmd.tag));
     completions++;
-    env.cpl_port.send(request);
+    if (hold_completions) held_completions.push_back(request);
+    else env.cpl_port.send(request);
+  endfunction
+
+  function void release_completions();
+    foreach (held_completions[i]) env.cpl_port.send(held_completions[i]);
+    held_completions.delete();
   endfunction
 
   function void completion_sent(mbo_cpl_req_t request);
@@ -234,6 +263,11 @@ class mbo_backend;
     h2d_beats.push_back(vif.h2d_tdata);
     h2d_bytes += kept;
     h2d_error |= vif.h2d_tuser;
+
+    // Send an early completion that waits for this beat
+    if (in_flight.exists(int'(tag)) && in_flight[int'(tag)].early_beats != 0 &&
+        h2d_beats.size() == in_flight[int'(tag)].early_beats)
+      complete(in_flight[int'(tag)]);
     if (vif.h2d_tlast) h2d_finish();
   endfunction
 
@@ -254,6 +288,11 @@ class mbo_backend;
       mbo_be_cmd entry = h2d_discard[int'(h2d_tag)];
       h2d_discard.delete(int'(h2d_tag));
       foreach (observers[i]) observers[i].h2d_cut(entry.cmd, done);
+
+      // The data ended before the beat an early completion waited for
+      if (entry.early_beats != 0 && in_flight.exists(int'(h2d_tag)) &&
+          in_flight[int'(h2d_tag)] == entry)
+        complete(entry);
     end else if (int'(h2d_tag) >= IO_TAGS) begin
       env.fw.h2d_done(done);
     end else if (in_flight.exists(int'(h2d_tag))) begin
@@ -302,6 +341,9 @@ class mbo_backend;
     h2d_early.delete();
     h2d_discard.delete();
     early_key.delete();
+    early_delay.delete();
+    early_beats.delete();
+    held_completions.delete();
     h2d_beats.delete();
     h2d_busy = 0;
     cmd_offer.reset();

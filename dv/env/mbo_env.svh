@@ -82,6 +82,7 @@ class mbo_env;
     mem.add_observer(msix);
     fn_map = new(this);
     mem.add_observer(fn_map);
+    void'($value$plusargs("MAX_PRINTED=%d", max_printed));
     if ($test$plusargs("MEM_TRACE")) begin
       mbo_mem_tracer tracer = new;
       mem.add_observer(tracer);

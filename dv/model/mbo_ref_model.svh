@@ -87,6 +87,9 @@ class mbo_ref_cmd;
   bit lost;
   bit [63:0] submit_cycle;
 
+  // Cycle of the hand-over or the parser's record, whichever came
+  bit [63:0] outcome_cycle;
+
   // Disable of the function: data closed at the CC.EN write, lost with its queue at CSTS.RDY clear
   bit closed;
   bit disable_lost;

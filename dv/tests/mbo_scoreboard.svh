@@ -469,6 +469,9 @@ class mbo_scoreboard extends mbo_mem_observer;
                      expected_written(c)));
     if (c.dir == DIR_H2D && !c.h2d_checked && !c.early && c.list_outcome != 1)
       fail($sformatf("%s: CQE before its H2D data reached the back end", c.name()));
+    if (c.dir == DIR_H2D && c.early && !c.closed && !c.h2d_checked)
+      fail($sformatf("%s: CQE written while tag %0d still owes its cut H2D tlast", c.name(),
+                     c.tag));
     if (c.tag >= 0) tag_owner.delete(c.tag);
   endfunction
 
@@ -566,6 +569,7 @@ class mbo_scoreboard extends mbo_mem_observer;
       return;
     end
     c.dispatches++;
+    c.outcome_cycle = env.cycle;
     if (c.dispatches > 1) fail($sformatf("%s: dispatched %0d times", c.name(), c.dispatches));
     if (c.check != ERR_NONE)
       fail($sformatf("%s: dispatched although it fails check %h", c.name(), c.check));
@@ -579,7 +583,7 @@ class mbo_scoreboard extends mbo_mem_observer;
     if (c.list_code != ERR_NONE && c.list_before_release)
       fail($sformatf("%s: released although its first list group fails", c.name()));
     if (c.list_outcome == 1) fail($sformatf("%s: released after its list error record", c.name()));
-    if (early_tag.exists(int'(cmd.tag)) && !early_tag[int'(cmd.tag)].cut_seen)
+    if (early_tag.exists(int'(cmd.tag)) && !early_tag[int'(cmd.tag)].h2d_checked)
       fail($sformatf("%s: tag %0d reused before the cut H2D data of %s ended", c.name(), cmd.tag,
                      early_tag[int'(cmd.tag)].name()));
     if (c.early) early_tag[int'(cmd.tag)] = c;
@@ -722,13 +726,18 @@ class mbo_scoreboard extends mbo_mem_observer;
       return;
     end
 
-    // A tag closed by a disable may still deliver its whole data when it had been read in full
-    if (c.closed && done.error_beat < 0 && done.data.size() == int'(c.length)) begin
+    // A tag closed by a disable may still deliver its whole data when it had been read in full,
+    // and so may an early completion whose reads had all been issued before its stop
+    if ((c.closed || c.read_bytes >= c.length) && done.error_beat < 0 &&
+        done.data.size() == int'(c.length)) begin
       h2d_last = done;
       check_h2d(c, done.data, 0);
       return;
     end
     if (c.cut_seen || c.h2d_checked) fail($sformatf("%s: H2D data twice", c.name()));
+    if (c.cqes != 0 && !c.closed)
+      fail($sformatf("%s: cut H2D data ended on tag %0d at cycle %0d, after its CQE had freed the tag",
+                     c.name(), cmd.tag, env.cycle));
     c.cut_seen = 1;
     c.h2d_checked = 1;
     if (done.error_beat != int'(done.beats) - 1)
@@ -737,10 +746,11 @@ class mbo_scoreboard extends mbo_mem_observer;
     if (done.beats > (c.length + 31) / 32)
       fail($sformatf("%s: cut H2D data of %0d beats, longer than the command", c.name(),
                      done.beats));
-    if (kept > (c.closed ? c.read_bytes : c.read_bytes_at_cpl))
-      fail($sformatf("%s: %0d H2D bytes before the cut, only %0d read by the %s", c.name(), kept,
-                     c.closed ? c.read_bytes : c.read_bytes_at_cpl,
-                     c.closed ? "disable" : "completion"));
+    // Reads issued after an early completion's handshake fail on their own once they pass the
+    // stop window, so every byte read may precede the cut
+    if (kept > c.read_bytes)
+      fail($sformatf("%s: %0d H2D bytes before the cut, only %0d read", c.name(), kept,
+                     c.read_bytes));
     for (int unsigned i = 0; i < kept && i < c.length && i < done.data.size(); i++)
       if (done.data[i] != c.h2d_data[i]) wrong++;
     if (wrong != 0) fail($sformatf("%s: %0d H2D bytes before the cut differ", c.name(), wrong));
@@ -804,6 +814,7 @@ class mbo_scoreboard extends mbo_mem_observer;
           c.status = model.reported_status(code);
         end
         c.reports++;
+        c.outcome_cycle = env.cycle;
         if (!r.tag_valid) fail($sformatf("%s: record %h without a tag", c.name(), code));
         if (code != c.check) fail($sformatf("%s: reported %h, expected %h", c.name(), code,
                                             c.check));

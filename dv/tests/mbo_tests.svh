@@ -8,6 +8,7 @@ typedef class mbo_tests_reset;
 typedef class mbo_tests_knobs;
 typedef class mbo_tests_cover;
 typedef class mbo_tests_review;
+typedef class mbo_tests_repair_a;
 
 class mbo_tests;
   static mbo_env env;
@@ -1061,6 +1062,9 @@ class mbo_tests;
           "review_cq_isolation_fn", "review_err_fifo_full", "review_group1_stall",
           "review_write_bw_interleave":
       mbo_tests_review::run(name, env);
+      "early_cpl_held_release", "disable_held_list_release", "cpl_sq_deleted", "cpl_cq_recreated",
+          "delete_sq_claims_in_flight", "early_cpl_stop_bound":
+      mbo_tests_repair_a::run(name, env);
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     env.note($sformatf("tests: %s done", name));

@@ -19,6 +19,7 @@
 `include "mbo_tests_knobs.svh"
 `include "mbo_tests_cover.svh"
 `include "mbo_tests_review.svh"
+`include "mbo_tests_repair_a.svh"
 /* verilator lint_on UNDRIVEN */
 /* verilator lint_on VARHIDDEN */
 /* verilator lint_on DECLFILENAME */

@@ -37,6 +37,11 @@ TOP_TESTS += review_disable_inflight@1 review_list_leak@1 review_cpl_drain@1
 TOP_TESTS += review_cq_isolation@1 review_err_fifo_full@1 review_group1_stall@1
 TOP_TESTS += review_write_bw_interleave@1
 
+TOP_TESTS += early_cpl_held_release@1 disable_held_list_release@1 cpl_sq_deleted@1
+TOP_TESTS += cpl_cq_recreated@1 delete_sq_claims_in_flight@1 early_cpl_stop_bound@1
+TOP_TESTS_SRIOV += early_cpl_held_release@1 disable_held_list_release@1 cpl_sq_deleted@1
+TOP_TESTS_SRIOV += cpl_cq_recreated@1 delete_sq_claims_in_flight@1 early_cpl_stop_bound@1
+
 TOP_TESTS_RANDINIT += first_release_rw@4 reset_traffic@5
 
 TOP_TESTS_SRIOV += fn_first_release@1 fn_first_release@2 fn_regs@1 fn_shares@1 fn_shares_burst@1
