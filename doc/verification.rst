@@ -240,7 +240,8 @@ Checks
        and taken from the command stream or the mailbox after it must have been offered there
        without a break since a cycle no later than the mark. At most one such command is taken
        on each output per disable, and every other command of the function submitted before the
-       mark never reaches either output after it.
+       mark never reaches either output after it. The tag of a command taken after the mark is
+       closed for data from the hand-over, so its H2D data is expected cut short.
    * - claim bounds
      - A fetch read takes at most ``2^AB`` entries, never more than 8, and under weighted round
        robin never more than the weight of its class.

@@ -131,7 +131,13 @@ class mbo_backend;
     if (h2d_early.exists(tag)) begin
       mbo_h2d_data early = h2d_early[tag];
       h2d_early.delete(tag);
-      h2d_matched(entry, early);
+      if (h2d_discard.exists(tag)) begin
+        h2d_discard.delete(tag);
+        entry.data_done = 1;
+        foreach (observers[i]) observers[i].h2d_cut(entry.cmd, early);
+      end else begin
+        h2d_matched(entry, early);
+      end
     end
 
     // Complete a chosen command at once and let its H2D data go
@@ -170,6 +176,15 @@ class mbo_backend;
     foreach (h2d_discard[t])
       if (h2d_discard[t].closed && h2d_discard[t].service_done && in_flight.exists(t))
         complete(h2d_discard[t]);
+  endfunction
+
+  // A command handed over after its function's disable began is closed like those in service
+  function void close_late(int unsigned tag);
+    mbo_be_cmd entry;
+    if (!in_flight.exists(tag)) return;
+    entry = in_flight[tag];
+    entry.closed = 1;
+    if (entry.dir == DIR_H2D && !entry.data_done && entry.cmd.length != 0) h2d_discard[tag] = entry;
   endfunction
 
   function void complete_early(int fn, int qid, bit [15:0] cid, int unsigned delay = 0,

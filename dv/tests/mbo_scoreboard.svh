@@ -575,9 +575,14 @@ class mbo_scoreboard extends mbo_mem_observer;
       fail($sformatf("%s: dispatched although it fails check %h", c.name(), c.check));
     if (c.lost && !c.disable_lost)
       fail($sformatf("%s: dispatched although its fetch failed", c.name()));
-    else if (after_disable(c, env.cycle))
+    else if (after_disable(c, env.cycle)) begin
       handed_over_late(c, 0, env.be.cmd_offer.offer_cycle, env.cycle);
-    else if (c.disable_lost)
+
+      // Its tag is closed for data from the hand-over, so its H2D data is cut
+      c.closed = 1;
+      if (c.dir == DIR_H2D && !c.h2d_checked) mark_early(c);
+      env.be.close_late(int'(cmd.tag));
+    end else if (c.disable_lost)
       fail($sformatf("%s: dispatched although its function was disabled", c.name()));
     if (cmd.sqe != c.sqe) fail($sformatf("%s: dispatched entry differs from the host's", c.name()));
     if (c.list_code != ERR_NONE && c.list_before_release)

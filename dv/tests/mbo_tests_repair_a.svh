@@ -261,7 +261,11 @@ class mbo_tests_repair_a extends mbo_tests_review;
         if (cmds[i].dispatches != 0 && cmds[i].outcome_cycle > mark)
           env.note($sformatf("tests: %s taken at cycle %0d, %0d cycles after the B", cmds[i].name(),
                              cmds[i].outcome_cycle, cmds[i].outcome_cycle - mark));
-      if (fn_hosts.size() > 1) fn_hosts[1].wait_done();
+      // CQE writes of the other function answer after up to 600 cycles, and free their tags then
+      if (fn_hosts.size() > 1) begin
+        fn_hosts[1].wait_done();
+        fn_hosts[1].settle();
+      end
       tags_return(h, $sformatf("disable_held_list_release round %0d", round));
       reenable(h);
     end
