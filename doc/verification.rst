@@ -506,10 +506,13 @@ directed at one feature or corner case each.
        is held, and each must follow its cut ``tlast``.
    * - ``early_cpl_stop_bound``
      - 2
-     - in both builds, 120 writes of 4 bytes to 96 KiB on two SQs with host reads answered after
+     - in both builds, 80 writes of 4 bytes to 96 KiB on two SQs with host reads answered after
        50 to 400 cycles, half of them failed by the back end at once, after their first beat,
-       half of their beats or all but the last. No data read of a failed write may be issued
-       more than 16 cycles after its completion is taken, and its data must end as a cut stream.
+       half of their beats or all but the last. SQ 1 also carries eight pairs of 64 to 96 KiB
+       writes in which the second is failed at once and the first halfway, so that the first
+       one's stop comes while the second waits to close. No data read of a failed write may be
+       issued more than 16 cycles after its completion is taken, and its data must end as a cut
+       stream unless every byte had been read.
    * - ``list_write_bw``, ``list_write_bw_group1``
      - 2
      - three 2 MiB writes on two SQs through lists at offset 3072 (``_group1``: offset 504, a first
