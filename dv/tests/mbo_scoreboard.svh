@@ -224,9 +224,9 @@ class mbo_scoreboard extends mbo_mem_observer;
         c.read_bytes += a.len;
         c.read_lo.push_back(lo);
         c.read_hi.push_back(hi);
-        if (c.early && c.cpl_cycle != 0 && env.cycle > c.cpl_cycle + 64'(early_read_window))
-          fail($sformatf("%s: data read at %h %0d cycles after its early completion", c.name(),
-                         lo, env.cycle - c.cpl_cycle));
+        if (c.early && c.cpl_cycle != 0 && a.issue_cycle > c.cpl_cycle + 64'(early_read_window))
+          fail($sformatf("%s: data read at %h first offered %0d cycles after its early completion",
+                         c.name(), lo, a.issue_cycle - c.cpl_cycle));
       end
       read_fifo[a.id].push_back(c);
     end else if (int'(a.id) < ID_WALK_BASE) begin
@@ -514,6 +514,9 @@ class mbo_scoreboard extends mbo_mem_observer;
     end
     if (c.dir == DIR_H2D && !c.h2d_checked && !c.early && c.list_outcome != 1)
       fail($sformatf("%s: CQE before its H2D data reached the back end", c.name()));
+    if (c.dir == DIR_H2D && c.early && !c.closed && !c.h2d_checked)
+      fail($sformatf("%s: CQE written while tag %0d still owes its cut H2D tlast", c.name(),
+                     c.tag));
     if (c.tag >= 0) tag_owner.delete(c.tag);
   endfunction
 
@@ -611,20 +614,26 @@ class mbo_scoreboard extends mbo_mem_observer;
       return;
     end
     c.dispatches++;
+    c.outcome_cycle = env.cycle;
     if (c.dispatches > 1) fail($sformatf("%s: dispatched %0d times", c.name(), c.dispatches));
     if (c.check != ERR_NONE)
       fail($sformatf("%s: dispatched although it fails check %h", c.name(), c.check));
     if (c.lost && !c.disable_lost)
       fail($sformatf("%s: dispatched although its fetch failed", c.name()));
-    else if (after_disable(c, env.cycle))
+    else if (after_disable(c, env.cycle)) begin
       handed_over_late(c, 0, env.be.cmd_offer.offer_cycle, env.cycle);
-    else if (c.disable_lost)
+
+      // Its tag is closed for data from the hand-over, so its H2D data is cut
+      c.closed = 1;
+      if (c.dir == DIR_H2D && !c.h2d_checked) mark_early(c);
+      env.be.close_late(int'(cmd.tag));
+    end else if (c.disable_lost)
       fail($sformatf("%s: dispatched although its function was disabled", c.name()));
     if (cmd.sqe != c.sqe) fail($sformatf("%s: dispatched entry differs from the host's", c.name()));
     if (c.list_code != ERR_NONE && c.list_before_release)
       fail($sformatf("%s: released although its first list group fails", c.name()));
     if (c.list_outcome == 1) fail($sformatf("%s: released after its list error record", c.name()));
-    if (early_tag.exists(int'(cmd.tag)) && !early_tag[int'(cmd.tag)].cut_seen)
+    if (early_tag.exists(int'(cmd.tag)) && !early_tag[int'(cmd.tag)].h2d_checked)
       fail($sformatf("%s: tag %0d reused before the cut H2D data of %s ended", c.name(), cmd.tag,
                      early_tag[int'(cmd.tag)].name()));
     if (c.early) early_tag[int'(cmd.tag)] = c;
@@ -773,13 +782,18 @@ class mbo_scoreboard extends mbo_mem_observer;
       return;
     end
 
-    // A tag closed by a disable may still deliver its whole data when it had been read in full
-    if (c.closed && done.error_beat < 0 && done.data.size() == int'(c.length)) begin
+    // A tag closed by a disable may still deliver its whole data when it had been read in full,
+    // and so may an early completion whose reads had all been issued before its stop
+    if ((c.closed || c.read_bytes >= c.length) && done.error_beat < 0 &&
+        done.data.size() == int'(c.length)) begin
       h2d_last = done;
       check_h2d(c, done.data, 0);
       return;
     end
     if (c.cut_seen || c.h2d_checked) fail($sformatf("%s: H2D data twice", c.name()));
+    if (c.cqes != 0 && !c.closed)
+      fail($sformatf("%s: cut H2D data ended on tag %0d at cycle %0d, after its CQE had freed the tag",
+                     c.name(), cmd.tag, env.cycle));
     c.cut_seen = 1;
     c.h2d_checked = 1;
     if (done.error_beat != int'(done.beats) - 1)
@@ -788,10 +802,11 @@ class mbo_scoreboard extends mbo_mem_observer;
     if (done.beats > (c.length + 31) / 32)
       fail($sformatf("%s: cut H2D data of %0d beats, longer than the command", c.name(),
                      done.beats));
-    if (kept > (c.closed ? c.read_bytes : c.read_bytes_at_cpl))
-      fail($sformatf("%s: %0d H2D bytes before the cut, only %0d read by the %s", c.name(), kept,
-                     c.closed ? c.read_bytes : c.read_bytes_at_cpl,
-                     c.closed ? "disable" : "completion"));
+    // Reads issued after an early completion's handshake fail on their own once they pass the
+    // stop window, so every byte read may precede the cut
+    if (kept > c.read_bytes)
+      fail($sformatf("%s: %0d H2D bytes before the cut, only %0d read", c.name(), kept,
+                     c.read_bytes));
     for (int unsigned i = 0; i < kept && i < c.length && i < done.data.size(); i++)
       if (done.data[i] != c.h2d_data[i]) wrong++;
     if (wrong != 0) fail($sformatf("%s: %0d H2D bytes before the cut differ", c.name(), wrong));
@@ -855,6 +870,7 @@ class mbo_scoreboard extends mbo_mem_observer;
           c.status = model.reported_status(code);
         end
         c.reports++;
+        c.outcome_cycle = env.cycle;
         if (!r.tag_valid) fail($sformatf("%s: record %h without a tag", c.name(), code));
         if (code != c.check) fail($sformatf("%s: reported %h, expected %h", c.name(), code,
                                             c.check));

@@ -20,6 +20,7 @@
 `include "mbo_tests_cover.svh"
 `include "mbo_tests_review.svh"
 `include "mbo_tests_repair_b.svh"
+`include "mbo_tests_repair_a.svh"
 /* verilator lint_on UNDRIVEN */
 /* verilator lint_on VARHIDDEN */
 /* verilator lint_on DECLFILENAME */
