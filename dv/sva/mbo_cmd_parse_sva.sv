@@ -51,7 +51,10 @@ module mbo_cmd_parse_sva
     input logic               [     TAG_W-1:0]              front_free_tag,
     input logic               [           1:0]              main_release,
     input logic               [           1:0][   FN_W-1:0] main_release_fn,
-    input logic               [           1:0][EPOCH_W-1:0] main_release_epoch
+    input logic               [           1:0][EPOCH_W-1:0] main_release_epoch,
+    input logic                                             held_release,
+    input logic               [      FN_W-1:0]              held_release_fn,
+    input logic               [   EPOCH_W-1:0]              held_release_epoch
 );
 
   // Waive the mixed reset warning in checkers. The disable iff clause samples rst_n,
@@ -300,6 +303,12 @@ module mbo_cmd_parse_sva
       main_release[q] |-> main_release_epoch[q] == ctrl_all_fn_state[main_release_fn[q]].epoch)
     else $error("command of function %0d released after its disable began", main_release_fn[q]);
   end
+
+  a_held_release_epoch_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    held_release |-> held_release_epoch == ctrl_all_fn_state[held_release_fn].epoch)
+  else $error("held list command of function %0d released after its disable began",
+              held_release_fn);
 
   a_claim_response :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -335,9 +335,12 @@ module mbo_cmd_parse_dispatch
     parse_walk_reg = reg_flip ? reg_flip_payload : reg_base_payload;
   end
 
-  mbo_cmd_parse_held u_held (
+  mbo_cmd_parse_held #(
+      .NUM_FUNCS(NUM_FUNCS)
+  ) u_held (
       .clk                       (clk),
       .rst_n                     (rst_n),
+      .fn_epoch                  (fn_epoch),
       .reg_valid                 (parse_walk_reg_valid),
       .reg_offered               (reg_offered_any),
       .slot_ready                (slot_ready),
@@ -390,12 +393,12 @@ module mbo_cmd_parse_dispatch
   assign rd_push = held_rd || admin_rd || (rel_fire[DISP_IO] && head_rel[DISP_IO].h2d);
 
   // Pick each release and its epoch
-  // A head releases only in its own epoch, so its entry carries the epoch and no function
-  // lookup follows the pick.
+  // Every release carries the epoch of its fetch, so a held list release of an older epoch is
+  // never offered as a live command and no function lookup follows the pick.
   assign cmd_rel = held_cmd ? held_rel : head_rel[DISP_IO];
   assign mbx_rel = held_mbx ? held_rel : head_rel[DISP_ADMIN];
-  assign cmd_epoch = held_cmd ? fn_epoch[held_rel.fn] : head[DISP_IO].epoch;
-  assign mbx_epoch = held_mbx ? fn_epoch[held_rel.fn] : head[DISP_ADMIN].epoch;
+  assign cmd_epoch = cmd_rel.epoch;
+  assign mbx_epoch = mbx_rel.epoch;
 
   always_comb begin
     if (held_rd) begin

@@ -8,7 +8,7 @@ module mbo_cmd_parse_head
     input logic rst_n,
 
     // Head entry and its epoch check
-    // The queue checks the entry's epoch, so that field is not read here.
+    // The queue checks the entry's epoch, and the release only carries it.
     input  logic        head_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     input  parse_disp_t head,
@@ -116,6 +116,7 @@ module mbo_cmd_parse_head
     rel.tag    = head.tag;
     rel.fn     = head.fn;
     rel.qid    = head.qid;
+    rel.epoch  = head.epoch;
     rel.length = head.length;
     rel.check  = head.code;
     rel.admin  = head.admin;

@@ -3,9 +3,14 @@
 module mbo_cmd_parse_held
   import mbo_pkg::*;
   import mbo_cmd_parse_pkg::*;
-(
+#(
+    parameter int NUM_FUNCS = 1
+) (
     input logic clk,
     input logic rst_n,
+
+    // Current epoch of every function
+    input logic [MAX_FUNCS-1:0][EPOCH_W-1:0] fn_epoch,
 
     // Slot for the registration on offer
     input  logic                   reg_valid,
@@ -78,6 +83,7 @@ module mbo_cmd_parse_held
   logic         [ LIST_SLOT_W-1:0] slot_s2;
   logic                            done;
   logic                            held_valid;
+  logic                            held_old;
 
   // Queue levels seen only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -228,13 +234,39 @@ module mbo_cmd_parse_held
     end
   end
 
+  // Check the held entry against the epoch of its function
+  // The entry can wait here while its output is held, and its function can begin a disable
+  // meanwhile, so the compare is made in every cycle it waits. With more than one function the
+  // function is kept one-hot from the read, as at the queue heads.
+  if (NUM_FUNCS > 1) begin : g_old_hot
+    logic [MAX_FUNCS-1:0] fn_hot_s2;
+    logic [MAX_FUNCS-1:0] epoch_moved;
+
+    always_ff @(posedge clk) begin
+      if (read_s1) begin
+        fn_hot_s2 <= MAX_FUNCS'(1) << rdata_s1.fn;
+      end
+    end
+
+    always_comb begin
+      for (int f = 0; f < MAX_FUNCS; f++) begin
+        epoch_moved[f] = fn_epoch[f] != entry_s2.epoch;
+      end
+    end
+
+    assign held_old = |(fn_hot_s2 & epoch_moved);
+  end else begin : g_old_index
+    assign held_old = fn_epoch[entry_s2.fn] != entry_s2.epoch;
+  end
+
   // Route the held entry
   // A list error before release sends an I/O command to firmware with its tag and an admin
-  // command to the mailbox with the code in check and no data path.
-  assign rel_request = held_valid && ((kind_s2 == HELD_RELEASE)
+  // command to the mailbox with the code in check and no data path. An entry of an older epoch
+  // is closed here without a record, whatever the walker sent for it.
+  assign rel_request = held_valid && !held_old && ((kind_s2 == HELD_RELEASE)
       || ((kind_s2 == HELD_ERROR) && entry_s2.admin));
-  assign err_request = held_valid && (kind_s2 == HELD_ERROR) && !entry_s2.admin;
-  assign free_request = held_valid && (kind_s2 == HELD_CANCEL);
+  assign err_request = held_valid && !held_old && (kind_s2 == HELD_ERROR) && !entry_s2.admin;
+  assign free_request = held_valid && (held_old || (kind_s2 == HELD_CANCEL));
 
   always_comb begin
     rel = entry_s2;

@@ -57,14 +57,15 @@ package mbo_cmd_parse_pkg;
 
   // Command ready for release on the command stream or the mailbox
   typedef struct packed {
-    logic [SQE_W-1:0] sqe;
-    logic [TAG_W-1:0] tag;
-    logic [FN_W-1:0]  fn;
-    logic [QID_W-1:0] qid;
-    logic [LEN_W-1:0] length;
-    logic [7:0]       check;
-    logic             admin;
-    logic             h2d;
+    logic [SQE_W-1:0]   sqe;
+    logic [TAG_W-1:0]   tag;
+    logic [FN_W-1:0]    fn;
+    logic [QID_W-1:0]   qid;
+    logic [EPOCH_W-1:0] epoch;
+    logic [LEN_W-1:0]   length;
+    logic [7:0]         check;
+    logic               admin;
+    logic               h2d;
   } parse_rel_t;
 
 endpackage

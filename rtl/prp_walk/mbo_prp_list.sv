@@ -419,7 +419,9 @@ module mbo_prp_list
   // A bad entry found after the report still marks the tag, because PRP Offset Invalid takes
   // precedence in the CQE status. The report and the mark are both sent after a stop or a close,
   // which hold the free, so a report held behind the error stream still reaches the CQE. Only a
-  // disable drops the report, as the tag then ends without a CQE.
+  // disable drops the report, as the tag then ends without a CQE. A slot of a disabling function
+  // is freed once its reads have returned, also after its release, because the parser closes a
+  // release that still waits there and no close then follows.
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
       mark_request[s] = slots[s].entry_mark_due && slots[s].reported && !slots[s].first_failed;
@@ -428,7 +430,7 @@ module mbo_prp_list
           !slots[s].released && !kill[s] && !close_hit_s1[s];
       free_request[s] = slots[s].active && slots[s].reads == '0 &&
           !(mark_request[s] || report_due[s]) && !issue_busy &&
-          (slots[s].closed || (slots[s].killed && !slots[s].released));
+          (slots[s].closed || (slots[s].killed && (!slots[s].released || slots[s].disabled)));
       report_request[s] = slots[s].active && (mark_request[s] || report_due[s]);
     end
   end

@@ -63,6 +63,7 @@ module tb_mbo_cmd_parse #(
     bit          list_error;
     logic [7:0]  list_code;
     logic [7:0]  check;
+    logic [EPOCH_W-1:0] epoch;
     outcome_e    outcome;
     bit          seen;
   } expect_t;
@@ -214,6 +215,9 @@ module tb_mbo_cmd_parse #(
   logic            [EPOCH_W-1:0] epoch_of         [ MAX_FUNCS];
   int unsigned                   admin_out        [ MAX_FUNCS];
   int unsigned                   io_out;
+  int unsigned                   list_releases;
+  bit                            cmd_hand_heard;
+  bit                            mbx_hand_heard;
 
   // Command stream order of one function
   bit                            order_watch;
@@ -275,6 +279,7 @@ module tb_mbo_cmd_parse #(
     e.cid = 16'(next_cid);
     next_cid++;
     e.opcode = opcode;
+    e.epoch = epoch;
     e.admin = qid == 0;
     e.check = ERR_NONE;
     e.h2d = 1'b0;
@@ -416,7 +421,8 @@ module tb_mbo_cmd_parse #(
     o.fn = fn;
     o.cid = cid;
     o.opcode = opcode;
-    o.stale = 1'b0;
+    // A command handed over after its function's disable began completes as stale
+    o.stale = e.epoch != epoch_of[fn];
     o.keep = 1'b0;
     owned[tag] = o;
     to_complete.push_back(tag);
@@ -654,6 +660,13 @@ module tb_mbo_cmd_parse #(
     end
   end
 
+  // Offered command of a function whose epoch moved since its fetch
+  function automatic bit offer_disabled(input logic [FN_W-1:0] fn, input logic [15:0] cid);
+    logic [31:0] key;
+    key = key_of(int'(fn), cid);
+    return expects.exists(key) && ctrl_all_fn_state[fn].epoch != expects[key].epoch;
+  endfunction
+
   task automatic monitor();
     if (fetch_parse_sqe_valid && parse_fetch_sqe_ready) begin
       void'(to_send.pop_front());
@@ -664,17 +677,29 @@ module tb_mbo_cmd_parse #(
     end
 
     // Check that the walker hears of every handover in its cycle
-    if (parse_walk_cmd_hand_valid != (cmd_valid && cmd_ready) ||
-        (parse_walk_cmd_hand_valid && parse_walk_cmd_hand_tag != cmd.tag)) begin
-      fail($sformatf("walker handover %0d tag %0d against command handshake %0d tag %0d",
-                     parse_walk_cmd_hand_valid, parse_walk_cmd_hand_tag, cmd_valid && cmd_ready,
-                     cmd.tag));
-    end
-    if (parse_walk_mbx_hand_valid != (mbx_valid && mbx_ready) ||
-        (parse_walk_mbx_hand_valid && parse_walk_mbx_hand_tag != mbx.tag)) begin
-      fail($sformatf("walker handover %0d tag %0d against mailbox handshake %0d tag %0d",
-                     parse_walk_mbx_hand_valid, parse_walk_mbx_hand_tag, mbx_valid && mbx_ready,
-                     mbx.tag));
+    // An offered command whose function begins a disable counts as handed over at once, and its
+    // later handshake is not a second handover.
+    begin
+      bit cmd_hand_due;
+      bit mbx_hand_due;
+      cmd_hand_due = cmd_valid && !cmd_hand_heard
+          && (cmd_ready || offer_disabled(cmd.fn, cmd.sqe[31:16]));
+      mbx_hand_due = mbx_valid && !mbx_hand_heard
+          && (mbx_ready || offer_disabled(mbx.fn, mbx.sqe[31:16]));
+      if (parse_walk_cmd_hand_valid != cmd_hand_due ||
+          (parse_walk_cmd_hand_valid && parse_walk_cmd_hand_tag != cmd.tag)) begin
+        fail($sformatf("walker handover %0d tag %0d against command handover %0d tag %0d",
+                       parse_walk_cmd_hand_valid, parse_walk_cmd_hand_tag, cmd_hand_due,
+                       cmd.tag));
+      end
+      if (parse_walk_mbx_hand_valid != mbx_hand_due ||
+          (parse_walk_mbx_hand_valid && parse_walk_mbx_hand_tag != mbx.tag)) begin
+        fail($sformatf("walker handover %0d tag %0d against mailbox handover %0d tag %0d",
+                       parse_walk_mbx_hand_valid, parse_walk_mbx_hand_tag, mbx_hand_due,
+                       mbx.tag));
+      end
+      cmd_hand_heard = cmd_valid && !cmd_ready && (cmd_hand_heard || cmd_hand_due);
+      mbx_hand_heard = mbx_valid && !mbx_ready && (mbx_hand_heard || mbx_hand_due);
     end
     if (cmd_valid && cmd_ready) begin
       take_output(OUT_CMD, cmd.fn, cmd.sqe[31:16], cmd.sqe[7:0], cmd.tag, ERR_NONE, cmd.length);
@@ -817,6 +842,7 @@ module tb_mbo_cmd_parse #(
           walk_parse_release_error <= error;
           walk_parse_release_code  <= code;
           held[i].released = 1'b1;
+          list_releases++;
           held[i].free_cycle = cycle + longint'($urandom_range(20, 200));
           released = 1'b1;
           if (error) begin
@@ -1136,6 +1162,96 @@ module tb_mbo_cmd_parse #(
     order_watch = 1'b0;
   endtask
 
+  // Disable with list releases waiting behind held outputs
+  // The walker releases a list command of each class while the command stream and the mailbox
+  // are held by commands of the same function. Both releases wait in the parser when the
+  // disable begins, so they must be closed there. The function becomes idle with the outputs
+  // still held, the list tags return to the pools and neither command ever leaves.
+  task automatic held_release_phase(input int unsigned victim);
+    int unsigned waited;
+    int unsigned releases_before;
+    int unsigned io_free_expect;
+    int unsigned admin_free_expect;
+
+    $display("tb_mbo_cmd_parse: disable of function %0d with list releases behind held outputs",
+             victim);
+    complete_on    = 1'b0;
+    cmd_ready_pct  = 0;
+    mbx_ready_pct  = 0;
+    err_ready_pct  = 100;
+    reg_ready_pct  = 100;
+    rd_ready_pct   = 100;
+    list_error_pct = 0;
+
+    // Hold both outputs with commands of the function
+    make_entry(victim, 1, OP_IO_READ, 8, 0, 0, epoch_of[victim], OUT_CMD);
+    make_entry(victim, 0, OP_ADMIN_AER, 1, 0, 0, epoch_of[victim], OUT_CMD);
+    repeat (60) @(posedge clk);
+    if (!cmd_valid || !mbx_valid || to_send.size() != 0) begin
+      fail("outputs not held by the function's commands");
+    end
+
+    // Queue a list write and a list log read and wait for their releases
+    releases_before = list_releases;
+    make_entry(victim, 2, OP_IO_WRITE, 32, 0, 0, epoch_of[victim], OUT_CLOSED);
+    make_entry(victim, 0, OP_ADMIN_LOG, 1, 0, 0, epoch_of[victim], OUT_CLOSED);
+    waited = 0;
+    while (list_releases - releases_before < 2) begin
+      @(posedge clk);
+      waited++;
+      if (waited > QUIET_TIMEOUT) begin
+        fail($sformatf("%0d of 2 list commands released", list_releases - releases_before));
+      end
+    end
+    repeat (20) @(posedge clk);
+
+    // Disable with both releases waiting
+    begin_disable(victim);
+    waited = 0;
+    while (!parse_ctrl_fn_idle[victim]) begin
+      @(posedge clk);
+      waited++;
+      if (waited > IDLE_BOUND) begin
+        fail($sformatf(
+             "function %0d not idle %0d cycles after its disable, with list releases held",
+             victim,
+             waited
+             ));
+      end
+    end
+    $display("tb_mbo_cmd_parse: function %0d idle %0d cycles after its disable", victim, waited);
+    repeat (10) @(posedge clk);
+    if (!cmd_valid || !mbx_valid) begin
+      fail("held outputs changed during the disable");
+    end
+
+    // Only the two offered commands keep their tags
+    io_free_expect = IO_TAG_COUNT - owned_io() - 1;
+    if (parse_all_io_free != TAG_W'(io_free_expect)) begin
+      fail($sformatf(
+           "%0d free I/O tags after the disable, expected %0d", parse_all_io_free, io_free_expect));
+    end
+    admin_free_expect = ADMIN_PER_FUNC - owned_admin(victim) - 1;
+    if (parse_all_admin_free[victim] != 7'(admin_free_expect)) begin
+      fail($sformatf(
+           "%0d free admin tags of function %0d after the disable, expected %0d",
+           parse_all_admin_free[victim],
+           victim,
+           admin_free_expect
+           ));
+    end
+    finish_disable(victim);
+    io_out = io_out - 1;
+    admin_out[victim] = admin_out[victim] - 1;
+
+    // Release the outputs
+    cmd_ready_pct  = 100;
+    mbx_ready_pct  = 100;
+    list_error_pct = 15;
+    complete_on    = 1'b1;
+    settle("held release phase");
+  endtask
+
   // Saturated mix of both classes
   // Admin and I/O entries alternate at one a cycle with every output ready, so both dispatch
   // queues stay busy and the heads meet on the walker, the read mover and the error stream. The
@@ -1376,6 +1492,9 @@ module tb_mbo_cmd_parse #(
     foreach (slot_busy[s]) slot_busy[s] = 1'b0;
     foreach (admin_out[f]) admin_out[f] = 0;
     io_out = 0;
+    list_releases = 0;
+    cmd_hand_heard = 1'b0;
+    mbx_hand_heard = 1'b0;
     rate_watch = 1'b0;
     clear_turns();
     order_watch = 1'b0;
@@ -1466,6 +1585,7 @@ module tb_mbo_cmd_parse #(
       fail("no stale claim answers");
     end
 
+    held_release_phase(victim);
     if (NUM_FUNCS > 1) begin
       held_stream_phase(other, victim);
     end

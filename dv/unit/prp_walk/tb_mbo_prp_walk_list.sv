@@ -935,8 +935,10 @@ module tb_mbo_prp_walk_list
         if (is_list[tag]) begin
           record_optional[tag] = record_due[tag];
           record_due[tag]      = 1'b0;
+          // A released slot is freed as well, because the parser closes a release that
+          // still waits there
+          slot_state[slot_of[tag]] = SLOT_DRAIN;
           if (!released[tag]) begin
-            slot_state[slot_of[tag]] = SLOT_DRAIN;
             busy = 1'b1;
           end
           if (reads_open[tag] != 0) begin
