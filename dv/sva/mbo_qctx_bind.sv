@@ -25,7 +25,13 @@ bind mbo_qctx mbo_qctx_sva #(
     .sq_err_valid             (sq_err_valid),
     .cq_err_valid             (cq_err_valid),
     .err_push                 (err_push),
-    .err_fifo_count           (err_fifo_count)
+    .err_fifo_count           (err_fifo_count),
+    .sq_finish_valid          (sq_finish_valid),
+    .flight_checked           (u_sq.u_flight.checked_valid_q),
+    .flight_checked_idle      (u_sq.u_flight.idle[u_sq.u_flight.checked_index_q]),
+    .flight_claimed           (u_sq.u_flight.claim_valid),
+    .flight_claimed_full      (u_sq.u_flight.count[u_sq.u_flight.claim_index]
+        > ~($bits(u_sq.u_flight.count[0]))'(mbo_pkg::FETCH_MAX_ENTRIES))
 );
 
 bind mbo_qctx mbo_vr_sva #(

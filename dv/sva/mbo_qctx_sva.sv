@@ -27,7 +27,12 @@ module mbo_qctx_sva
     input logic                                           sq_err_valid,
     input logic                                           cq_err_valid,
     input logic                                           err_push,
-    input logic            [$clog2(ERR_FIFO_DEPTH+1)-1:0] err_fifo_count
+    input logic            [$clog2(ERR_FIFO_DEPTH+1)-1:0] err_fifo_count,
+    input logic                                           sq_finish_valid,
+    input logic                                           flight_checked,
+    input logic                                           flight_checked_idle,
+    input logic                                           flight_claimed,
+    input logic                                           flight_claimed_full
 );
 
   /* verilator lint_off SYNCASYNCNET */
@@ -35,6 +40,19 @@ module mbo_qctx_sva
   localparam int PAGE_BYTES = 4096;
   localparam int PAGE_W = $clog2(PAGE_BYTES);
   localparam int COUNT_W = $clog2(ERR_FIFO_DEPTH + 1);
+
+  // Deletes waiting for their entries
+  a_finish_needs_delete :
+  assert property (@(posedge clk) disable iff (!rst_n) sq_finish_valid |-> ctrl_busy)
+  else $error("SQ finish sent without an outstanding delete");
+
+  a_flight_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) flight_checked |-> !flight_checked_idle)
+  else $error("entry checked for an SQ with no claimed entry in flight");
+
+  a_flight_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) flight_claimed |-> !flight_claimed_full)
+  else $error("claim on an SQ whose count of entries in flight is full");
 
   // Controller replies
   a_done_needs_op :

@@ -26,6 +26,10 @@ module mbo_cmd_parse
     input mbo_cfg_wr_t                    ctrl_all_cfg_wr,
     input mbo_cc_t       [ MAX_FUNCS-1:0] regs_all_cc,
 
+    // Entries past the queue check
+    output logic            parse_qctx_checked_valid,
+    output logic [GQ_W-1:0] parse_qctx_checked_gq,
+
     // Tag pool state
     output logic                                 parse_arb_entry_done_valid,
     output mbo_entry_done_t                      parse_arb_entry_done,
@@ -485,6 +489,11 @@ module mbo_cmd_parse
       end
     end
   end
+
+  // Tell the queue contexts which SQ each checked entry came from
+  // Every entry reaches S5 in the cycle after its check, so a waiting delete counts it there.
+  assign parse_qctx_checked_valid = valid_s5;
+  assign parse_qctx_checked_gq    = stage_s5.entry.gq;
 
   // S5 allocate a tag
   // A failed entry leaves here without a record, because the fetcher reported its read.

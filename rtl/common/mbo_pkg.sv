@@ -226,7 +226,8 @@ package mbo_pkg;
     SQOP_TAIL   = 3'd2,
     SQOP_CLAIM  = 3'd3,
     SQOP_RETIRE = 3'd4,
-    SQOP_HEAD   = 3'd5
+    SQOP_HEAD   = 3'd5,
+    SQOP_FINISH = 3'd6
   } mbo_sqop_e;
 
   // CQ context operations

@@ -45,6 +45,11 @@ module mbo_qctx
     // Command parser
     output logic [NUM_QUEUES-1:0] qctx_parse_sq_valid,
     output logic [NUM_QUEUES-1:0] qctx_parse_sq_deleting,
+    input  logic                  parse_qctx_checked_valid,
+    input  logic [      GQ_W-1:0] parse_qctx_checked_gq,
+
+    // Function state
+    input mbo_fn_state_t [MAX_FUNCS-1:0] ctrl_all_fn_state,
 
     // Completion engine
     input  logic                     cpl_qctx_head_valid,
@@ -80,6 +85,9 @@ module mbo_qctx
   logic                                           ctrl_accept;
   logic                                           ctrl_sq;
   logic                                           ctrl_cq;
+  logic                                           sq_finish_valid;
+  logic            [                    GQ_W-1:0] sq_finish_gq;
+  logic                                           sq_hold;
   logic                                           commit_sq;
   logic                                           commit_cq;
   logic                                           sq_op_valid_s0;
@@ -111,8 +119,9 @@ module mbo_qctx
   // verilator lint_on UNUSEDSIGNAL
 
   // Accept one controller operation at a time
-  assign qctx_ctrl_op_ready = !ctrl_busy;
-  assign ctrl_accept        = ctrl_qctx_op_valid && !ctrl_busy;
+  // A finish belongs to the outstanding delete, so the controller is busy whenever one is sent.
+  assign qctx_ctrl_op_ready = !ctrl_busy && !sq_finish_valid;
+  assign ctrl_accept        = ctrl_qctx_op_valid && qctx_ctrl_op_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -139,11 +148,12 @@ module mbo_qctx
   assign commit_sq = regs_qctx_commit_valid && !regs_qctx_commit.is_cq;
   assign commit_cq = regs_qctx_commit_valid && regs_qctx_commit.is_cq;
 
-  assign qctx_fetch_retire_ready = !ctrl_sq;
+  assign sq_hold = ctrl_sq || sq_finish_valid;
+  assign qctx_fetch_retire_ready = !sq_hold;
   assign qctx_regs_commit_ready  = regs_qctx_commit.is_cq ? !ctrl_cq
-      : !(ctrl_sq || fetch_qctx_retire_valid);
-  assign qctx_cpl_head_ready = !(ctrl_sq || fetch_qctx_retire_valid || commit_sq);
-  assign qctx_arb_claim_ready    = !(ctrl_sq || fetch_qctx_retire_valid || commit_sq
+      : !(sq_hold || fetch_qctx_retire_valid);
+  assign qctx_cpl_head_ready = !(sq_hold || fetch_qctx_retire_valid || commit_sq);
+  assign qctx_arb_claim_ready    = !(sq_hold || fetch_qctx_retire_valid || commit_sq
       || cpl_qctx_head_valid);
   assign qctx_cpl_post_ready = !(ctrl_cq || commit_cq);
 
@@ -151,7 +161,10 @@ module mbo_qctx
   always_comb begin
     sq_op_valid_s0 = 1'b1;
     sq_op_s0       = '0;
-    if (ctrl_sq) begin
+    if (sq_finish_valid) begin
+      sq_op_s0.kind = SQOP_FINISH;
+      sq_op_s0.gq   = sq_finish_gq;
+    end else if (ctrl_sq) begin
       sq_op_s0.kind = (ctrl_qctx_op.op == QOP_CREATE_SQ) ? SQOP_CREATE : SQOP_DELETE;
       sq_op_s0.gq   = ctrl_qctx_op.gq;
     end else if (fetch_qctx_retire_valid) begin
@@ -208,6 +221,11 @@ module mbo_qctx
       .create_cq_gq             (ctrl_op.cq_gq),
       .create_prio              (ctrl_op.prio),
       .cq_valid                 (cq_valid),
+      .ctrl_all_fn_state        (ctrl_all_fn_state),
+      .parse_qctx_checked_valid (parse_qctx_checked_valid),
+      .parse_qctx_checked_gq    (parse_qctx_checked_gq),
+      .sq_finish_valid          (sq_finish_valid),
+      .sq_finish_gq             (sq_finish_gq),
       .qctx_arb_claim_done_valid(qctx_arb_claim_done_valid),
       .qctx_arb_claim_done      (qctx_arb_claim_done),
       .qctx_fetch_claim_valid   (qctx_fetch_claim_valid),

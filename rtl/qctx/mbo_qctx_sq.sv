@@ -21,6 +21,18 @@ module mbo_qctx_sq
     input logic            [           1:0] create_prio,
     input logic            [NUM_QUEUES-1:0] cq_valid,
 
+    // Function state and entries past the parser check
+    // Only the disabling bits are read, and the SQ number is cut to the build's queues.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input mbo_fn_state_t [MAX_FUNCS-1:0] ctrl_all_fn_state,
+    input logic                          parse_qctx_checked_valid,
+    input logic          [     GQ_W-1:0] parse_qctx_checked_gq,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Finish of a delete that waited for its entries
+    output logic            sq_finish_valid,
+    output logic [GQ_W-1:0] sq_finish_gq,
+
     // Results
     output logic                                 qctx_arb_claim_done_valid,
     output mbo_claim_done_t                      qctx_arb_claim_done,
@@ -58,6 +70,7 @@ module mbo_qctx_sq
     logic                      qinfo;
     logic                      qinfo_exists;
     logic                      prio_write;
+    logic                      wait_entries;
     logic [7:0]                err_code;
     logic [CLAIM_W-1:0]        limit;
     logic [CLAIM_W-1:0]        count;
@@ -93,6 +106,18 @@ module mbo_qctx_sq
   logic               [BASE_W-SQ_ADDR_LOW_W-1:0] addr_high_s3;
 
   logic               [          NUM_QUEUES-1:0] sq_failed;
+
+  // Delete waiting for its entries
+  logic               [          NUM_QUEUES-1:0] flight_idle;
+  logic                                          entries_idle_s2;
+  logic                                          fn_disabling_s2;
+  logic                                          entries_done_s2;
+  logic                                          pend_valid;
+  logic               [             INDEX_W-1:0] pend_index;
+  logic               [                FN_W-1:0] pend_fn;
+  logic                                          pend_clear;
+  logic                                          finish_sent;
+  logic                                          done_s3;
 
   function automatic logic [CLAIM_W-1:0] saturate(input logic [SIZE_W-1:0] entries);
     return (entries >= SIZE_W'(FETCH_MAX_ENTRIES)) ? CLAIM_MAX : CLAIM_W'(entries);
@@ -154,8 +179,30 @@ module mbo_qctx_sq
       flags_s2.valid    <= qctx_parse_sq_valid[INDEX_W'(op_s1.gq)];
       flags_s2.failed   <= sq_failed[INDEX_W'(op_s1.gq)];
       flags_s2.deleting <= qctx_parse_sq_deleting[INDEX_W'(op_s1.gq)];
+      entries_idle_s2   <= flight_idle[INDEX_W'(op_s1.gq)];
+      fn_disabling_s2   <= ctrl_all_fn_state[fn_s1].disabling;
     end
   end
+
+  // Count the entries of each SQ up to the parser check
+  mbo_qctx_sq_flight #(
+      .NUM_QUEUES(NUM_QUEUES)
+  ) u_flight (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .claim_valid  (valid_s3 && result_s3.claim),
+      .claim_index  (INDEX_W'(gq_s3)),
+      .claim_count  (result_s3.count),
+      .checked_valid(parse_qctx_checked_valid),
+      .checked_index(INDEX_W'(parse_qctx_checked_gq)),
+      .idle         (flight_idle)
+  );
+
+  // Let a delete finish once no entry of the SQ is left before the parser check
+  // An entry checked while the SQ is deleting is reported with its tag, and one checked after
+  // the delete would be discarded. Entries of a disabling function are discarded at the parser
+  // anyway, so the deletes of a disable do not wait for them.
+  assign entries_done_s2 = entries_idle_s2 || fn_disabling_s2;
 
   // Take the youngest matching write
   mbo_qctx_bypass #(
@@ -270,10 +317,12 @@ module mbo_qctx_sq
         end else begin
           result_s2.qinfo = 1'b1;
           ctx_next_s2.flags.deleting = 1'b1;
-          if (ctx_s2.ram.fetch == ctx_s2.ram.head) begin
+          if (ctx_s2.ram.fetch == ctx_s2.ram.head && entries_done_s2) begin
             result_s2.done    = 1'b1;
             result_s2.status  = FWS_OK;
             ctx_next_s2.flags = '0;
+          end else begin
+            result_s2.wait_entries = 1'b1;
           end
         end
       end
@@ -296,17 +345,27 @@ module mbo_qctx_sq
       end
 
       SQOP_RETIRE: begin
-        // Finish a waiting delete once every claimed entry is back
+        // Finish a waiting delete once every claim is back and its entries are checked
         if (ctx_s2.flags.valid) begin
           ctx_next_s2.ram.head = head_next;
           if (op_s2.failed) begin
             ctx_next_s2.flags.failed = 1'b1;
           end
-          if (ctx_s2.flags.deleting && head_next == ctx_s2.ram.fetch) begin
+          if (ctx_s2.flags.deleting && head_next == ctx_s2.ram.fetch && entries_done_s2) begin
             result_s2.done    = 1'b1;
             result_s2.status  = FWS_OK;
             ctx_next_s2.flags = '0;
           end
+        end
+      end
+
+      SQOP_FINISH: begin
+        // Finish a waiting delete whose last entry was checked after the last retire
+        if (ctx_s2.flags.valid && ctx_s2.flags.deleting && ctx_s2.ram.head == ctx_s2.ram.fetch
+            && entries_done_s2) begin
+          result_s2.done    = 1'b1;
+          result_s2.status  = FWS_OK;
+          ctx_next_s2.flags = '0;
         end
       end
 
@@ -337,6 +396,39 @@ module mbo_qctx_sq
       result_s3 <= result_s2;
     end
   end
+
+  // Track the delete that waits for its entries
+  // Only one controller operation is outstanding, so one delete waits at a time. Once its
+  // entries are checked or its function disables, a finish operation is sent down the pipeline
+  // once. A retire that comes later finishes the delete itself.
+  assign done_s3 = valid_s3 && result_s3.done;
+  assign pend_clear = flight_idle[pend_index] || ctrl_all_fn_state[pend_fn].disabling;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_valid      <= 1'b0;
+      pend_index      <= '0;
+      pend_fn         <= '0;
+      finish_sent     <= 1'b0;
+      sq_finish_valid <= 1'b0;
+    end else begin
+      if (valid_s3 && result_s3.wait_entries) begin
+        pend_valid <= 1'b1;
+        pend_index <= INDEX_W'(gq_s3);
+        pend_fn    <= fn_s3;
+      end else if (done_s3) begin
+        pend_valid <= 1'b0;
+      end
+      if (done_s3) begin
+        finish_sent <= 1'b0;
+      end else if (sq_finish_valid) begin
+        finish_sent <= 1'b1;
+      end
+      sq_finish_valid <= pend_valid && !finish_sent && !sq_finish_valid && !done_s3 && pend_clear;
+    end
+  end
+
+  assign sq_finish_gq = GQ_W'(pend_index);
 
   // Keep the last two writes
   // S5 needs no queue index of its own, because its match is taken from S4 a cycle earlier.

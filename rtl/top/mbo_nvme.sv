@@ -159,6 +159,8 @@ module mbo_nvme
   logic qctx_fetch_retire_ready;
   logic [NUM_QUEUES-1:0] qctx_parse_sq_valid;
   logic [NUM_QUEUES-1:0] qctx_parse_sq_deleting;
+  logic parse_qctx_checked_valid;
+  logic [GQ_W-1:0] parse_qctx_checked_gq;
   logic qctx_cpl_head_ready;
   logic qctx_cpl_head_rsp_valid;
   mbo_head_rsp_t qctx_cpl_head_rsp;
@@ -428,6 +430,9 @@ module mbo_nvme
     .fetch_qctx_retire(fetch_qctx_retire),
     .qctx_parse_sq_valid(qctx_parse_sq_valid),
     .qctx_parse_sq_deleting(qctx_parse_sq_deleting),
+    .parse_qctx_checked_valid(parse_qctx_checked_valid),
+    .parse_qctx_checked_gq(parse_qctx_checked_gq),
+    .ctrl_all_fn_state(ctrl_all_fn_state),
     .cpl_qctx_head_valid(cpl_qctx_head_valid),
     .qctx_cpl_head_ready(qctx_cpl_head_ready),
     .cpl_qctx_head_gq(cpl_qctx_head_gq),
@@ -512,6 +517,8 @@ module mbo_nvme
     .fetch_parse_sqe(fetch_parse_sqe),
     .qctx_parse_sq_valid(qctx_parse_sq_valid),
     .qctx_parse_sq_deleting(qctx_parse_sq_deleting),
+    .parse_qctx_checked_valid(parse_qctx_checked_valid),
+    .parse_qctx_checked_gq(parse_qctx_checked_gq),
     .ctrl_all_fn_state(ctrl_all_fn_state),
     .ctrl_all_cfg_wr_valid(ctrl_all_cfg_wr_valid),
     .ctrl_all_cfg_wr(ctrl_all_cfg_wr),

@@ -95,6 +95,8 @@ module tb_mbo_cmd_parse #(
   mbo_sqe_t                                  fetch_parse_sqe;
   logic               [ NUM_QUEUES-1:0]      qctx_parse_sq_valid;
   logic               [ NUM_QUEUES-1:0]      qctx_parse_sq_deleting;
+  logic                                      parse_qctx_checked_valid;
+  logic               [       GQ_W-1:0]      parse_qctx_checked_gq;
   mbo_fn_state_t      [  MAX_FUNCS-1:0]      ctrl_all_fn_state;
   logic                                      ctrl_all_cfg_wr_valid;
   mbo_cfg_wr_t                               ctrl_all_cfg_wr;
@@ -150,6 +152,8 @@ module tb_mbo_cmd_parse #(
       .fetch_parse_sqe           (fetch_parse_sqe),
       .qctx_parse_sq_valid       (qctx_parse_sq_valid),
       .qctx_parse_sq_deleting    (qctx_parse_sq_deleting),
+      .parse_qctx_checked_valid  (parse_qctx_checked_valid),
+      .parse_qctx_checked_gq     (parse_qctx_checked_gq),
       .ctrl_all_fn_state         (ctrl_all_fn_state),
       .ctrl_all_cfg_wr_valid     (ctrl_all_cfg_wr_valid),
       .ctrl_all_cfg_wr           (ctrl_all_cfg_wr),
@@ -216,6 +220,7 @@ module tb_mbo_cmd_parse #(
   int unsigned                   admin_out        [ MAX_FUNCS];
   int unsigned                   io_out;
   int unsigned                   list_releases;
+  logic            [GQ_W-1:0]    check_due        [         $];
   bit                            cmd_hand_heard;
   bit                            mbx_hand_heard;
 
@@ -668,7 +673,16 @@ module tb_mbo_cmd_parse #(
   endfunction
 
   task automatic monitor();
+    // Every accepted entry is reported to the queue contexts once, in order
+    if (parse_qctx_checked_valid) begin
+      if (check_due.size() == 0 || check_due[0] != parse_qctx_checked_gq) begin
+        fail($sformatf("checked pulse for SQ %0d, expected %0d", parse_qctx_checked_gq,
+                       check_due.size() != 0 ? int'(check_due[0]) : -1));
+      end
+      void'(check_due.pop_front());
+    end
     if (fetch_parse_sqe_valid && parse_fetch_sqe_ready) begin
+      check_due.push_back(fetch_parse_sqe.gq);
       void'(to_send.pop_front());
       entries_sent++;
     end
@@ -997,6 +1011,9 @@ module tb_mbo_cmd_parse #(
              admin_owned[f]
              ));
       end
+    end
+    if (check_due.size() != 0) begin
+      fail($sformatf("%s: %0d entries never reported as checked", phase, check_due.size()));
     end
     if (entry_done_count != entries_sent) begin
       fail($sformatf(

@@ -1,7 +1,8 @@
 // Queue context store under test
 
   // The including module must declare NUM_FUNCS, IOQ_PER_FUNC and the wires of
-  // tb_mbo_qctx_cpl_wires.svh ahead of this file.
+  // tb_mbo_qctx_cpl_wires.svh ahead of this file, and drive the function state and the
+  // checked entries.
   logic                                                  ctrl_qctx_op_valid;
   logic                                                  qctx_ctrl_op_ready;
   mbo_qop_t                                              ctrl_qctx_op;
@@ -26,6 +27,9 @@
   mbo_retire_t                                           fetch_qctx_retire;
   logic            [NUM_FUNCS*(IOQ_PER_FUNC+1)-1:0]      qctx_parse_sq_valid;
   logic            [NUM_FUNCS*(IOQ_PER_FUNC+1)-1:0]      qctx_parse_sq_deleting;
+  logic                                                  parse_qctx_checked_valid;
+  mbo_fn_state_t   [                 MAX_FUNCS-1:0]      qctx_fn_state;
+  logic            [                      GQ_W-1:0]      parse_qctx_checked_gq;
   logic                                                  qctx_err_valid;
   logic                                                  err_qctx_ready;
   mbo_err_rec_t                                          qctx_err_record;
@@ -61,6 +65,9 @@
       .fetch_qctx_retire        (fetch_qctx_retire),
       .qctx_parse_sq_valid      (qctx_parse_sq_valid),
       .qctx_parse_sq_deleting   (qctx_parse_sq_deleting),
+      .parse_qctx_checked_valid (parse_qctx_checked_valid),
+      .parse_qctx_checked_gq    (parse_qctx_checked_gq),
+      .ctrl_all_fn_state        (qctx_fn_state),
       .cpl_qctx_head_valid      (cpl_qctx_head_valid),
       .qctx_cpl_head_ready      (qctx_cpl_head_ready),
       .cpl_qctx_head_gq         (cpl_qctx_head_gq),

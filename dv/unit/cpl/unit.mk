@@ -70,6 +70,7 @@ tb_mbo_cpl_park_SRCS := \
 	$(CPL_ROOT)/rtl/common/mbo_skid.sv \
 	$(CPL_ROOT)/rtl/common/mbo_rr_arb.sv \
 	$(CPL_ROOT)/rtl/qctx/mbo_qctx_bypass.sv \
+	$(CPL_ROOT)/rtl/qctx/mbo_qctx_sq_flight.sv \
 	$(CPL_ROOT)/rtl/qctx/mbo_qctx_sq.sv \
 	$(CPL_ROOT)/rtl/qctx/mbo_qctx_cq.sv \
 	$(CPL_ROOT)/rtl/qctx/mbo_qctx.sv \

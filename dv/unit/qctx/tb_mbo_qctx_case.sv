@@ -38,6 +38,9 @@ module tb_mbo_qctx_case
   localparam int C_POST = 5;
   localparam int CLIENTS = 6;
 
+  // Finish of a waiting delete, sent by the store itself
+  localparam int C_FINISH = CLIENTS;
+
   // Coverage events
   localparam int V_SQ_OVERRUN = 0;
   localparam int V_SQ_DELETED = 1;
@@ -56,7 +59,8 @@ module tb_mbo_qctx_case
   localparam int V_BYPASS_4 = 14;
   localparam int V_BYPASS_5 = 15;
   localparam int V_FAILED = 16;
-  localparam int EVENTS = 17;
+  localparam int V_FINISH = 17;
+  localparam int EVENTS = 18;
 
   typedef struct {
     bit              valid;
@@ -153,6 +157,19 @@ module tb_mbo_qctx_case
   int              cq_delete_pulses;
   claim_note_t     claims           [           $];
 
+  // Entries on their way to the parser check and the delete that waits for them
+  int              flight           [  NUM_QUEUES];
+  int              flight_prev      [  NUM_QUEUES];
+  int              check_queue      [           $];
+  bit              checks_hold;
+  longint          last_check_cycle;
+  bit              pend_on;
+  int              pend_gq;
+  longint          pend_from;
+  longint          pend_until;
+  bit              finish_sent;
+  bit              finish_now;
+
   // Stimulus state
   request_t        script           [     CLIENTS] [          $];
   bit              busy             [     CLIENTS];
@@ -188,6 +205,11 @@ module tb_mbo_qctx_case
 
   function automatic int queue_fn(input int gq);
     return gq / QUEUES_PER_FUNC;
+  endfunction
+
+  // A delete may finish once its entries are checked or its function disables
+  function automatic bit entries_done(input int gq);
+    return flight[gq] == 0 || qctx_fn_state[queue_fn(gq)].disabling;
   endfunction
 
   function automatic int random_below(input int limit);
@@ -259,11 +281,16 @@ module tb_mbo_qctx_case
             sq[gq].deleting = 1;
             e.qinfo = 1;
             e.qinfo_data = '{is_cq: 1'b0, gq: GQ_W'(gq), exists: 1'b0, size_m1: '0};
-            if (sq[gq].fetch == sq[gq].head) begin
+            if (sq[gq].fetch == sq[gq].head && entries_done(gq)) begin
               sq[gq].valid    = 0;
               sq[gq].deleting = 0;
               e.op_done = 1;
               e.status  = int'(FWS_OK);
+            end else begin
+              pend_on    = 1;
+              pend_gq    = gq;
+              pend_from  = cycle + 4;
+              pend_until = 64'sh7FFF_FFFF_FFFF_FFFF;
             end
           end
         end
@@ -321,6 +348,7 @@ module tb_mbo_qctx_case
         e.fetch_claim.index = QPTR_W'(sq[gq].fetch);
         e.fetch_claim.count = CLAIM_W'(count);
         if (count > 0) begin
+          flight[gq] += count;
           claims.push_back('{gq: gq, count: count, index: sq[gq].fetch, visible: 0});
           sq[gq].fetch = modulo(sq[gq].fetch + count, size);
         end
@@ -338,13 +366,26 @@ module tb_mbo_qctx_case
             sq[gq].failed = 1;
             events[V_FAILED]++;
           end
-          if (sq[gq].deleting && sq[gq].head == sq[gq].fetch) begin
+          if (sq[gq].deleting && sq[gq].head == sq[gq].fetch && entries_done(gq)) begin
             sq[gq].valid    = 0;
             sq[gq].deleting = 0;
             e.op_done = 1;
             e.status  = int'(FWS_OK);
             events[V_LATE_DELETE]++;
+            pend_until = cycle + 4;
           end
+        end
+      end
+
+      C_FINISH: begin
+        if (sq[gq].valid && sq[gq].deleting && sq[gq].head == sq[gq].fetch && entries_done(gq))
+        begin
+          sq[gq].valid    = 0;
+          sq[gq].deleting = 0;
+          e.op_done = 1;
+          e.status  = int'(FWS_OK);
+          events[V_FINISH]++;
+          pend_until = cycle + 4;
         end
       end
 
@@ -579,6 +620,7 @@ module tb_mbo_qctx_case
           fail("claim results out of accept order");
         end
         claims[i].visible = 1;
+        for (int k = 0; k < claims[i].count; k++) check_queue.push_back(gq);
         for (int k = 0; k < claims[i].count; k++) begin
           int entry;
           entry = modulo(claims[i].index + k, size);
@@ -650,24 +692,31 @@ module tb_mbo_qctx_case
     bit commit_sq;
     bit commit_cq;
     bit go;
+    bit sq_hold;
     go = ctrl_qctx_op_valid && qctx_ctrl_op_ready;
-    if (qctx_ctrl_op_ready !== !ctrl_waiting) fail("controller ready while an op is outstanding");
+    if (u_qctx.sq_finish_valid !== finish_now) begin
+      fail($sformatf("SQ finish %0b, expected %0b", u_qctx.sq_finish_valid, finish_now));
+    end
+    if (qctx_ctrl_op_ready !== !(ctrl_waiting || finish_now)) begin
+      fail("controller ready while an op is outstanding");
+    end
     ctrl_sq   = go && (ctrl_qctx_op.op == QOP_CREATE_SQ || ctrl_qctx_op.op == QOP_DELETE_SQ);
+    sq_hold   = ctrl_sq || finish_now;
     ctrl_cq   = go && !ctrl_sq;
     commit_sq = regs_qctx_commit_valid && !regs_qctx_commit.is_cq;
     commit_cq = regs_qctx_commit_valid && regs_qctx_commit.is_cq;
-    if (fetch_qctx_retire_valid && qctx_fetch_retire_ready !== !ctrl_sq) begin
+    if (fetch_qctx_retire_valid && qctx_fetch_retire_ready !== !sq_hold) begin
       fail("retire priority");
     end
     if (regs_qctx_commit_valid && qctx_regs_commit_ready !== (regs_qctx_commit.is_cq ? !ctrl_cq
-        : !(ctrl_sq || fetch_qctx_retire_valid))) begin
+        : !(sq_hold || fetch_qctx_retire_valid))) begin
       fail("commit priority");
     end
-    if (cpl_qctx_head_valid && qctx_cpl_head_ready !== !(ctrl_sq || fetch_qctx_retire_valid
+    if (cpl_qctx_head_valid && qctx_cpl_head_ready !== !(sq_hold || fetch_qctx_retire_valid
         || commit_sq)) begin
       fail("head read priority");
     end
-    if (arb_qctx_claim_valid && qctx_arb_claim_ready !== !(ctrl_sq || fetch_qctx_retire_valid
+    if (arb_qctx_claim_valid && qctx_arb_claim_ready !== !(sq_hold || fetch_qctx_retire_valid
         || commit_sq || cpl_qctx_head_valid)) begin
       fail("claim priority");
     end
@@ -701,6 +750,10 @@ module tb_mbo_qctx_case
     int      err_slot;
     int      sq_ops;
     int      cq_ops;
+    bit      pend_now;
+    bit      done_now;
+    bit      clear_now;
+    bit      finish_next;
     slot            = int'((cycle + longint'(LATENCY)) % longint'(RING));
     err_slot        = int'((cycle + longint'(LATENCY) - 1) % longint'(RING));
     e               = expect_ring[slot];
@@ -713,6 +766,24 @@ module tb_mbo_qctx_case
     taken[C_RETIRE] = fetch_qctx_retire_valid && qctx_fetch_retire_ready;
     taken[C_HEAD]   = cpl_qctx_head_valid && qctx_cpl_head_ready;
     taken[C_POST]   = cpl_qctx_post_valid && qctx_cpl_post_ready;
+
+    // The waiting delete's state as the store sees it in this cycle
+    // Its entry counts trail the checked pulses by two cycles.
+    pend_now  = pend_on && cycle >= pend_from && cycle < pend_until;
+    done_now  = pend_on && cycle == pend_until - 1;
+    clear_now = flight_prev[pend_gq] == 0 || qctx_fn_state[queue_fn(pend_gq)].disabling;
+    flight_prev = flight;
+
+    // A finish takes the SQ pipeline ahead of every client
+    if (finish_now) begin
+      request_t r;
+      r = blank();
+      r.gq = pend_gq;
+      accepted++;
+      quiet_after = cycle + longint'(LATENCY) + 1;
+      sq_ops++;
+      apply_sq(C_FINISH, r, e, err);
+    end
 
     for (int c = 0; c < CLIENTS; c++) begin
       bit is_cq;
@@ -740,6 +811,18 @@ module tb_mbo_qctx_case
     if (sq_ops > 1 || cq_ops > 1) fail("more than one operation accepted by one pipeline");
     expect_ring[slot]  = e;
     err_ring[err_slot] = err;
+
+    // Count the checked entries after this cycle's operations, which sampled the counts before
+    if (parse_qctx_checked_valid) begin
+      if (flight[int'(parse_qctx_checked_gq)] == 0) fail("checked entry of an SQ with none claimed");
+      flight[int'(parse_qctx_checked_gq)]--;
+      last_check_cycle = cycle;
+    end
+
+    // Send a finish once the waiting delete's entries are checked
+    finish_next = pend_now && !finish_sent && !finish_now && !done_now && clear_now;
+    finish_sent = done_now ? 0 : (finish_sent || finish_now);
+    finish_now  = finish_next;
   endtask
 
   // Random requests
@@ -890,6 +973,13 @@ module tb_mbo_qctx_case
     cpl_qctx_head_gq <= GQ_W'(current[C_HEAD].gq);
     cpl_qctx_post_valid <= busy[C_POST];
     cpl_qctx_post_gq <= GQ_W'(current[C_POST].gq);
+
+    // Entries reach the parser check in claim order
+    parse_qctx_checked_valid <= 1'b0;
+    if (!checks_hold && check_queue.size() > 0 && random_below(2) == 0) begin
+      parse_qctx_checked_valid <= 1'b1;
+      parse_qctx_checked_gq    <= GQ_W'(check_queue.pop_front());
+    end
 
     // Vary the record drain to reach the drop path
     if (cycle % 256 == 0) err_mode = random_on ? random_below(3) : 0;
@@ -1067,6 +1157,7 @@ module tb_mbo_qctx_case
     if (!ctrl_waiting || !vis_valid[q]) fail("delete finished with claims outstanding");
     if (!vis_deleting[q] || qctx_arb_sq_ready[q]) fail("deleting SQ not marked");
     if (last_claim.count != 0) fail("claim on a deleting SQ returned entries");
+    wait_checked();
     void'(push_retire(cycle + 1));
     retire_id = push_retire(cycle + 1);
     wait_idle();
@@ -1090,6 +1181,60 @@ module tb_mbo_qctx_case
     wait_idle();
     if (vis_valid[q]) fail("SQ still valid after its delete finished");
     $display("tb_mbo_qctx: %s directed delete during claims passed", NAME);
+  endtask
+
+  // Wait until every claimed entry has passed the parser check
+  task automatic wait_checked();
+    while (check_queue.size() != 0 || parse_qctx_checked_valid) @(negedge clk);
+    repeat (3) @(negedge clk);
+  endtask
+
+  // Delete whose entries are still ahead of the parser check at the last retire
+  // The delete must keep the SQ deleting, so those entries are reported with their tags, and
+  // finish after the last of them. The deletes of a disabling function do not wait for them.
+  task automatic directed_delete_checks(input int q, input int cq_gq);
+    int delete_id;
+    int retire_id;
+    void'(push_ctrl(QOP_CREATE_SQ, q, 16, 64'h0000_0000_0020_0000, cq_gq));
+    wait_idle();
+    wait_checked();
+    checks_hold = 1'b1;
+    void'(push_commit(0, q, 6, cycle + 1));
+    void'(push_claim(q, 8, cycle + 3));
+    wait_quiet(0);
+    delete_id = push_ctrl(QOP_DELETE_SQ, q, 16, 0, q);
+    retire_id = push_retire(cycle + 4);
+    wait_quiet(0);
+    repeat (20) @(negedge clk);
+    if (check_queue.size() != 6) fail($sformatf("%0d entries waiting, expected 6", check_queue.size()));
+    if (!ctrl_waiting || !vis_valid[q] || !vis_deleting[q]) begin
+      fail("delete finished with entries ahead of the parser check");
+    end
+    checks_hold = 1'b0;
+    wait_idle();
+    if (vis_valid[q]) fail("SQ still valid after its delete finished");
+    if (op_done_cycle <= last_check_cycle) fail("delete finished before its last entry was checked");
+    $display("tb_mbo_qctx: %s directed delete after the last checked entry passed", NAME);
+
+    // A disabling function does not wait for its entries
+    void'(push_ctrl(QOP_CREATE_SQ, q, 16, 64'h0000_0000_0020_0000, cq_gq));
+    wait_idle();
+    checks_hold = 1'b1;
+    void'(push_commit(0, q, 3, cycle + 1));
+    void'(push_claim(q, 8, cycle + 3));
+    wait_quiet(0);
+    qctx_fn_state[queue_fn(q)].disabling = 1'b1;
+    repeat (4) @(negedge clk);
+    delete_id = push_ctrl(QOP_DELETE_SQ, q, 16, 0, q);
+    retire_id = push_retire(cycle + 4);
+    wait_idle();
+    if (vis_valid[q]) fail("SQ of a disabling function still valid after its delete");
+    if (check_queue.size() != 3) fail("delete of a disabling function waited for its entries");
+    repeat (4) @(negedge clk);
+    qctx_fn_state[queue_fn(q)].disabling = 1'b0;
+    checks_hold = 1'b0;
+    wait_checked();
+    $display("tb_mbo_qctx: %s directed delete during a disable passed", NAME);
   endtask
 
   // Head commit against post on one CQ
@@ -1189,6 +1334,19 @@ module tb_mbo_qctx_case
     cpl_qctx_post_valid     = 1'b0;
     cpl_qctx_post_gq        = '0;
     err_qctx_ready          = 1'b1;
+    parse_qctx_checked_valid = 1'b0;
+    parse_qctx_checked_gq   = '0;
+    qctx_fn_state           = '0;
+    checks_hold             = 1'b0;
+    last_check_cycle        = 0;
+    pend_on                 = 0;
+    pend_gq                 = 0;
+    pend_from               = 0;
+    pend_until              = 0;
+    finish_sent             = 0;
+    finish_now              = 0;
+    foreach (flight[q]) flight[q] = 0;
+    flight_prev = flight;
     wait (rst_n === 1'b1);
     void'($urandom(seed));
     forever begin
@@ -1216,6 +1374,7 @@ module tb_mbo_qctx_case
     wait_idle();
     do @(negedge clk); while (claims.size() > 0 || busy[C_RETIRE]);
     wait_idle();
+    wait_checked();
     auto_retire = 0;
     clear_queues();
     $display("tb_mbo_qctx: %s random phase done after %0d cycles", NAME, cycle);
@@ -1223,6 +1382,7 @@ module tb_mbo_qctx_case
     directed_tail_claim(test_queue[0]);
     directed_claim_retire_claim(test_queue[0]);
     directed_delete(test_queue[0]);
+    directed_delete_checks(test_queue[2], test_queue[0]);
     directed_head_post(test_queue[1]);
     clear_queues();
 
@@ -1242,9 +1402,9 @@ module tb_mbo_qctx_case
              NAME, kind_count[C_CTRL], kind_count[C_COMMIT], kind_count[C_CLAIM],
              kind_count[C_RETIRE], kind_count[C_HEAD], kind_count[C_POST]);
     $display(
-        "tb_mbo_qctx: %s overrun SQ %0d CQ %0d, deleted SQ %0d CQ %0d, full %0d, drops %0d, late deletes %0d",
+        "tb_mbo_qctx: %s overrun SQ %0d CQ %0d, deleted SQ %0d CQ %0d, full %0d, drops %0d, late deletes %0d, finished after the checks %0d",
         NAME, events[V_SQ_OVERRUN], events[V_CQ_OVERRUN], events[V_SQ_DELETED],
-        events[V_CQ_DELETED], events[V_FULL], drops, events[V_LATE_DELETE]);
+        events[V_CQ_DELETED], events[V_FULL], drops, events[V_LATE_DELETE], events[V_FINISH]);
     $display(
         "tb_mbo_qctx: %s same-queue distance 1/2/3: %0d/%0d/%0d, page splits %0d, ring splits %0d",
         NAME, events[V_BYPASS_3], events[V_BYPASS_4], events[V_BYPASS_5], events[V_PAGE_SPLIT],

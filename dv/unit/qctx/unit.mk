@@ -4,7 +4,8 @@ UNIT_TESTS += qctx
 qctx_SRCS = rtl/common/mbo_pkg.sv rtl/qctx/mbo_qctx_pkg.sv rtl/common/mbo_fifo.sv \
 	rtl/common/mbo_ram_1r1w.sv rtl/common/mbo_ram_1r1w_macro.sv \
 	$(wildcard rtl/common/asap7/fakeregfile_*.sv) \
-	rtl/qctx/mbo_qctx_bypass.sv rtl/qctx/mbo_qctx_sq.sv rtl/qctx/mbo_qctx_cq.sv \
+	rtl/qctx/mbo_qctx_bypass.sv rtl/qctx/mbo_qctx_sq_flight.sv rtl/qctx/mbo_qctx_sq.sv \
+	rtl/qctx/mbo_qctx_cq.sv \
 	rtl/qctx/mbo_qctx.sv \
 	dv/sva/mbo_vr_sva.sv dv/sva/mbo_qctx_sva.sv dv/sva/mbo_qctx_bind.sv \
 	dv/unit/qctx/tb_mbo_qctx_case.sv dv/unit/qctx/tb_mbo_qctx.sv
