@@ -135,7 +135,8 @@ Each side accepts one operation a cycle by fixed priority.
    * - side
      - priority, highest first
    * - SQ
-     - controller create or delete, fetch retire, tail commit, completion head read, arbiter claim
+     - finish of a waiting delete, controller create or delete, fetch retire, tail commit,
+       completion head read, arbiter claim
    * - CQ
      - controller create or delete, head commit, completion post
 
@@ -152,8 +153,17 @@ ready bit. The address of the first claimed entry is added in two parts, the low
 and the upper carry in S3. The wrapped consumed head is formed beside the plain sum, and the sign of
 the wrapped sum picks between them, so no compare waits for the add.
 
-An SQ delete sets the deleting bit and finishes once the consumed head reaches the fetch pointer. A
-CQ delete clears the valid bit at once and pulses ``qctx_cpl_cq_deleted_valid`` with the queue, so
+An SQ delete sets the deleting bit and finishes once the consumed head reaches the fetch pointer
+and no entry of the SQ is left ahead of the parser's queue check, so every fetched entry meets the
+deleting bit there and is reported with ``ERR_CMD_SQ_DELETING``. A counter per SQ
+(``mbo_qctx_sq_flight``) rises by the count of each claim and falls by one for every entry that the
+parser reports on ``parse_qctx_checked_valid``, which it does for each entry in the cycle after its
+check. The delete that waits is held in one register, because the controller has one operation
+outstanding. A retire that brings the head to the fetch pointer finishes it when the counter is
+zero, and otherwise the counter reaching zero sends one finish operation down the pipeline ahead of
+every client. A delete of a disabling function does not wait for the counter, because the parser
+discards those entries anyway, so the deletes of a disable never wait for entries held behind other
+functions. A CQ delete clears the valid bit at once and pulses ``qctx_cpl_cq_deleted_valid`` with the queue, so
 the completion engine can discard what it holds for that CQ. Doorbell records from S3 enter a
 four-entry FIFO, and a tagless record that finds it full is reported on ``qctx_err_drop``.
 
@@ -310,7 +320,7 @@ keeps its place. The per-function entry count of the parser falls when a tagged 
 drained and when a discarded entry leaves S5, so a disable waits only for its own tags.
 
 The drain covers the parser only. The disable deletes the function's SQs, and a delete finishes
-only when every claim of the SQ has retired. The fetcher retires the claims of a disabling function
+only when every claim of the SQ has retired (see Queue context store). The fetcher retires the claims of a disabling function
 itself (see Submission fetcher), so a claim that sits in the fetch buffer behind held entries of
 another function does not hold up the disable.
 
@@ -326,9 +336,12 @@ release order.
 
 A list command takes the lowest free of 32 list slots, registers with the walker under that slot and
 writes its release into the held-entry RAM at the slot (``mbo_cmd_parse_held``), and its queue
-moves on. The walker later sends a release, a release with error or a free for the slot, and the
-parser queues them and reads one held entry at a time, releases first. A release goes out ahead of
-the head of its own class. A release with error sends an I/O command to firmware as an error record with its tag (``ERR_LIST_READ`` or
+moves on. The held entry keeps the epoch of the command's fetch. The walker later sends a release,
+a release with error or a free for the slot, and the parser queues them and reads one held entry at
+a time, releases first. A release goes out ahead of the head of its own class. A held entry whose
+function began a disable after its fetch is closed at the pools instead, whatever the walker sent,
+and the compare is made in every cycle the entry waits for its output, so a release that waits
+behind a held command stream or mailbox is never offered after the disable. A release with error sends an I/O command to firmware as an error record with its tag (``ERR_LIST_READ`` or
 ``ERR_LIST_ENTRY``), which counts as its release, and sends an admin command to the mailbox with the
 code in ``check`` and no data path. A free of a slot that was never released is a cancel, and the
 tag is closed at the pools. A slot is reused only when the walker has freed it and its held entry
@@ -544,7 +557,8 @@ its code when the first group found one. A released slot that finds a later erro
 record with the tag (``ERR_LIST_ENTRY`` or ``ERR_LIST_READ``) and a data error to the completion
 engine (``DERR_LIST`` or ``DERR_TRANSFER``), both at once, but only after the parser has handed the
 command over. The parser passes the tag of every handshake on the command stream and the mailbox to
-the walker, which registers it and compares it against the 32 slots as it does for a close. A
+the walker, and also the tag of an offered command that it counts as handed over at a disable. The
+walker registers the tag and compares it against the 32 slots as it does for a close. A
 release reaches the port only after the parser's held list and the output's offer stage, and the
 back end or firmware can hold that output, so an error found early (a failed or bad chain pointer
 read alone right after the first group) would otherwise reach the error stream ahead of its command.
@@ -557,8 +571,10 @@ stop kills a released slot of its tag at once, so its lookups answer ``CHUNK_CLO
 no further list read, while the slot stays allocated until the close. A disabling function kills its
 slots, and a slot registered while its function is disabling is kept from the read issue in its
 first cycle. A slot is freed, with a pulse to the parser, once it has no read in flight and is
-either closed or was killed before its release. A list slot is therefore held from registration to
-the command's close, so at most 32 list commands are in flight.
+closed, was killed before its release, or belongs to a disabling function. The last case covers a
+release that the parser closes because it still waited there at the disable, which gets no close.
+Outside a disable a list slot is held from registration to the command's close, so at most 32 list
+commands are in flight.
 
 Host read mover
 ~~~~~~~~~~~~~~~
@@ -893,6 +909,10 @@ Unit handshakes
      - cmd_parse
      - sq_arb
      - an entry left S5, so its tag promise is dropped
+   * - ``parse_qctx_checked_valid``, ``parse_qctx_checked_gq``
+     - cmd_parse
+     - qctx
+     - an entry of the SQ passed the queue check
    * - ``parse_arb_free_stale``
      - cmd_parse
      - sq_arb
@@ -1005,8 +1025,8 @@ wrappers.
      - 1R1W
    * - held list commands
      - cmd_parse
-     - 32 × 568
-     - 32 × 568
+     - 32 × 572
+     - 32 × 572
      - 1R1W
    * - I/O tag functions
      - cmd_parse
