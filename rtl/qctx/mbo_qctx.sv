@@ -119,9 +119,9 @@ module mbo_qctx
   // verilator lint_on UNUSEDSIGNAL
 
   // Accept one controller operation at a time
-  // A finish belongs to the outstanding delete, so the controller is busy whenever one is sent.
-  assign qctx_ctrl_op_ready = !ctrl_busy && !sq_finish_valid;
-  assign ctrl_accept        = ctrl_qctx_op_valid && qctx_ctrl_op_ready;
+  // A finish belongs to the outstanding delete, so it never meets a controller operation.
+  assign qctx_ctrl_op_ready = !ctrl_busy;
+  assign ctrl_accept        = ctrl_qctx_op_valid && !ctrl_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
