@@ -161,6 +161,8 @@ module mbo_nvme
   logic [NUM_QUEUES-1:0] qctx_parse_sq_deleting;
   logic [NUM_QUEUES-1:0][GQ_W-1:0] qctx_parse_sq_cq;
   logic [NUM_QUEUES-1:0][CQ_GEN_W-1:0] qctx_parse_cq_gen;
+  logic parse_qctx_checked_valid;
+  logic [GQ_W-1:0] parse_qctx_checked_gq;
   logic qctx_cpl_head_ready;
   logic qctx_cpl_head_rsp_valid;
   mbo_head_rsp_t qctx_cpl_head_rsp;
@@ -435,6 +437,9 @@ module mbo_nvme
     .qctx_parse_sq_deleting(qctx_parse_sq_deleting),
     .qctx_parse_sq_cq(qctx_parse_sq_cq),
     .qctx_parse_cq_gen(qctx_parse_cq_gen),
+    .parse_qctx_checked_valid(parse_qctx_checked_valid),
+    .parse_qctx_checked_gq(parse_qctx_checked_gq),
+    .ctrl_all_fn_state(ctrl_all_fn_state),
     .cpl_qctx_head_valid(cpl_qctx_head_valid),
     .qctx_cpl_head_ready(qctx_cpl_head_ready),
     .cpl_qctx_head_gq(cpl_qctx_head_gq),
@@ -526,6 +531,8 @@ module mbo_nvme
     .qctx_parse_sq_deleting(qctx_parse_sq_deleting),
     .qctx_parse_sq_cq(qctx_parse_sq_cq),
     .qctx_parse_cq_gen(qctx_parse_cq_gen),
+    .parse_qctx_checked_valid(parse_qctx_checked_valid),
+    .parse_qctx_checked_gq(parse_qctx_checked_gq),
     .ctrl_all_fn_state(ctrl_all_fn_state),
     .ctrl_all_cfg_wr_valid(ctrl_all_cfg_wr_valid),
     .ctrl_all_cfg_wr(ctrl_all_cfg_wr),
