@@ -115,7 +115,10 @@ the order of responses within one ID. A response other than OKAY is an error.
      - interrupt block (MSI-X)
 
 A function whose ``cfg_bus_master_en`` bit is clear issues no host access. An access that it would
-have made is completed inside the block with SLVERR, and an ``ERR_BME_BLOCKED`` record is sent.
+have made is completed inside the block with SLVERR, and an ``ERR_BME_BLOCKED`` record is sent. An
+address already on offer on AR or AW when the bit clears is still issued, because AXI does not let
+it be withdrawn, and every later address of the function is completed inside. A write completed
+inside sends no W beat, and its SLVERR answer keeps the order of its ID.
 
 BAR0 AXI4-Lite subordinate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -576,7 +579,8 @@ order:
 
 A command that is already offered on the command stream or the mailbox when the disable begins is
 still handed over and counts as released from that cycle, so the disable never waits for the back
-end or firmware to take it. No other command of the function is offered after the disable begins.
+end or firmware to take it. No other command of the function is offered after the disable begins, and a list command whose
+release waits in the block at that time is closed as in step 2.
 A command of the function that waits in the block behind commands of other functions, which the
 back end or firmware is holding back, is closed as in step 2 without waiting for them. It sends
 no record and reaches no port. Entries of the function that are still fetched, or being fetched,
@@ -633,7 +637,9 @@ ignored and reads return reset values. The opcode and namespace tables are not a
 Queue deletion with commands outstanding
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``FWC_DELETE_SQ`` answers once every entry already claimed has been retired. No entry of the SQ is
+``FWC_DELETE_SQ`` answers once every entry already claimed has been retired and has passed the
+parser's checks. During a disable of its function the delete does not wait for those entries,
+because they are discarded. No entry of the SQ is
 claimed once its delete has begun, so entries not yet claimed stay in the ring. Entries of the SQ
 that reach the parser after the delete has begun are reported with ``ERR_CMD_SQ_DELETING`` and
 their tag, so firmware completes them as aborted. Commands of the SQ already released keep running,
