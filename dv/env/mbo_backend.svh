@@ -33,6 +33,7 @@ class mbo_be_cmd;
   bit data_done;
   bit early;
   bit closed;
+  int unsigned early_beats;
   bit [63:0] accept_cycle;
 endclass
 
@@ -58,13 +59,16 @@ class mbo_backend;
   int unsigned max_packet_beats = 16;
   mbo_dir_e io_dir[256];
 
-  // Completions kept back until the test lets them go
-  bit hold_completions;
-  mbo_be_cmd held[$];
-
-  // Commands completed at once, by {fn, qid, CID}, and the tags whose H2D beats are discarded
+  // Commands completed at once, by {fn, qid, CID}, and the tags whose H2D beats are discarded.
+  // An early completion can wait a few cycles after the handshake, or for some H2D beats.
   bit early_key[bit [28:0]];
+  int unsigned early_delay[bit [28:0]];
+  int unsigned early_beats[bit [28:0]];
   mbo_be_cmd h2d_discard[int unsigned];
+
+  // Completion requests kept back while set, until release_completions
+  bit hold_completions = 0;
+  mbo_cpl_req_t held[$];
 
   mbo_be_observer observers[$];
 
@@ -127,15 +131,33 @@ class mbo_backend;
     if (h2d_early.exists(tag)) begin
       mbo_h2d_data early = h2d_early[tag];
       h2d_early.delete(tag);
-      h2d_matched(entry, early);
+      if (h2d_discard.exists(tag)) begin
+        h2d_discard.delete(tag);
+        entry.data_done = 1;
+        foreach (observers[i]) observers[i].h2d_cut(entry.cmd, early);
+      end else begin
+        h2d_matched(entry, early);
+      end
     end
 
     // Complete a chosen command at once and let its H2D data go
     if (early_key.exists({entry.cmd.fn, entry.cmd.qid, entry.cmd.sqe[31:16]})) begin
-      early_key.delete({entry.cmd.fn, entry.cmd.qid, entry.cmd.sqe[31:16]});
+      bit [28:0] key = {entry.cmd.fn, entry.cmd.qid, entry.cmd.sqe[31:16]};
+      int unsigned delay = early_delay.exists(key) ? early_delay[key] : 0;
+      int unsigned beats = early_beats.exists(key) ? early_beats[key] : 0;
+      early_key.delete(key);
+      early_delay.delete(key);
+      early_beats.delete(key);
       entry.early = 1;
       if (entry.dir == DIR_H2D && !entry.data_done) h2d_discard[tag] = entry;
-      service_wheel[env.cycle + 1].push_back(entry);
+
+      // Wait for the chosen beat unless it has already been accepted
+      if (beats != 0 && entry.dir == DIR_H2D && !entry.data_done &&
+          !(h2d_busy && int'(h2d_tag) == tag && h2d_beats.size() >= beats)) begin
+        entry.early_beats = beats;
+        return;
+      end
+      service_wheel[env.cycle + 1 + 64'(delay)].push_back(entry);
       return;
     end
     service_wheel[env.cycle + 64'($urandom_range(min_service, max_service))].push_back(entry);
@@ -156,8 +178,20 @@ class mbo_backend;
         complete(h2d_discard[t]);
   endfunction
 
-  function void complete_early(int fn, int qid, bit [15:0] cid);
+  // A command handed over after its function's disable began is closed like those in service
+  function void close_late(int unsigned tag);
+    mbo_be_cmd entry;
+    if (!in_flight.exists(tag)) return;
+    entry = in_flight[tag];
+    entry.closed = 1;
+    if (entry.dir == DIR_H2D && !entry.data_done && entry.cmd.length != 0) h2d_discard[tag] = entry;
+  endfunction
+
+  function void complete_early(int fn, int qid, bit [15:0] cid, int unsigned delay = 0,
+                              int unsigned after_beats = 0);
     early_key[{FN_W'(fn), QID_W'(qid), cid}] = 1;
+    early_delay[{FN_W'(fn), QID_W'(qid), cid}] = delay;
+    early_beats[{FN_W'(fn), QID_W'(qid), cid}] = after_beats;
   endfunction
 
   // Service time elapsed
@@ -196,10 +230,6 @@ class mbo_backend;
     bit [31:0] dw0 = 0;
     bit [31:0] dw1 = 0;
     mbo_cpl_req_t request;
-    if (hold_completions) begin
-      held.push_back(entry);
-      return;
-    end
     foreach (observers[i]) observers[i].status_for(entry.cmd, status, dw0, dw1);
     request.tag = entry.cmd.tag;
     request.status = status;
@@ -207,15 +237,15 @@ class mbo_backend;
     request.dw1 = dw1;
     in_flight.delete(int'(entry.cmd.tag));
     completions++;
-    env.cpl_port.send(request);
+    if (hold_completions) held.push_back(request);
+    else env.cpl_port.send(request);
   endfunction
 
   // Send the kept completions in the order they were due, and no longer keep any
   function void release_completions();
-    mbo_be_cmd due[$] = held;
     hold_completions = 0;
+    foreach (held[i]) env.cpl_port.send(held[i]);
     held.delete();
-    foreach (due[i]) complete(due[i]);
   endfunction
 
   function void completion_sent(mbo_cpl_req_t request);
@@ -250,6 +280,11 @@ class mbo_backend;
     h2d_beats.push_back(vif.h2d_tdata);
     h2d_bytes += kept;
     h2d_error |= vif.h2d_tuser;
+
+    // Send an early completion that waits for this beat
+    if (in_flight.exists(int'(tag)) && in_flight[int'(tag)].early_beats != 0 &&
+        h2d_beats.size() == in_flight[int'(tag)].early_beats)
+      complete(in_flight[int'(tag)]);
     if (vif.h2d_tlast) h2d_finish();
   endfunction
 
@@ -270,6 +305,11 @@ class mbo_backend;
       mbo_be_cmd entry = h2d_discard[int'(h2d_tag)];
       h2d_discard.delete(int'(h2d_tag));
       foreach (observers[i]) observers[i].h2d_cut(entry.cmd, done);
+
+      // The data ended before the beat an early completion waited for
+      if (entry.early_beats != 0 && in_flight.exists(int'(h2d_tag)) &&
+          in_flight[int'(h2d_tag)] == entry)
+        complete(entry);
     end else if (int'(h2d_tag) >= IO_TAGS) begin
       env.fw.h2d_done(done);
     end else if (in_flight.exists(int'(h2d_tag))) begin
@@ -319,6 +359,8 @@ class mbo_backend;
     h2d_early.delete();
     h2d_discard.delete();
     early_key.delete();
+    early_delay.delete();
+    early_beats.delete();
     h2d_beats.delete();
     h2d_busy = 0;
     cmd_offer.reset();

@@ -9,6 +9,7 @@ typedef class mbo_tests_knobs;
 typedef class mbo_tests_cover;
 typedef class mbo_tests_review;
 typedef class mbo_tests_repair_b;
+typedef class mbo_tests_repair_a;
 
 class mbo_tests;
   static mbo_env env;
@@ -1064,6 +1065,9 @@ class mbo_tests;
       "bme_clear_queued", "class_cmd_held", "class_mbx_held", "class_list_slots",
           "d2h_interleave_32_tags", "fn_limit_lowered", "delete_sq_doorbell_race":
       mbo_tests_repair_b::run(name, env);
+      "early_cpl_held_release", "disable_held_list_release", "cpl_sq_deleted", "cpl_cq_recreated",
+          "delete_sq_claims_in_flight", "early_cpl_stop_bound":
+      mbo_tests_repair_a::run(name, env);
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     env.note($sformatf("tests: %s done", name));

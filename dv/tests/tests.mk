@@ -41,6 +41,10 @@ TOP_TESTS += bme_clear_queued@1 class_cmd_held@1 class_mbx_held@1 class_list_slo
 TOP_TESTS += d2h_interleave_32_tags@1 delete_sq_doorbell_race@1
 TOP_TESTS_SRIOV += bme_clear_queued@1 class_cmd_held@1 class_mbx_held@1 class_list_slots@1
 TOP_TESTS_SRIOV += d2h_interleave_32_tags@1 delete_sq_doorbell_race@1 fn_limit_lowered@1
+TOP_TESTS += early_cpl_held_release@1 disable_held_list_release@1 cpl_sq_deleted@1
+TOP_TESTS += cpl_cq_recreated@1 delete_sq_claims_in_flight@1 early_cpl_stop_bound@1
+TOP_TESTS_SRIOV += early_cpl_held_release@1 disable_held_list_release@1 cpl_sq_deleted@1
+TOP_TESTS_SRIOV += cpl_cq_recreated@1 delete_sq_claims_in_flight@1 early_cpl_stop_bound@1
 
 TOP_TESTS_RANDINIT += first_release_rw@4 reset_traffic@5
 

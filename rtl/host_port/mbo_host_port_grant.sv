@@ -14,6 +14,11 @@ module mbo_host_port_grant
     input  logic         [MAX_FUNCS-1:0] cfg_bus_master_en,
     input  logic                         send_ready,
     input  logic                         block_ready,
+    input  logic                         cancel_valid,
+    input  logic         [    HID_W-1:0] cancel_id,
+    input  logic         [     FN_W-1:0] cancel_fn,
+    input  logic         [         31:0] cancel_addr_low,
+    output logic                         err_room,
     input  logic         [  NUM_IDS-1:0] id_full,
     input  logic                         unblock_valid,
     input  logic         [    HID_W-1:0] unblock_id,
@@ -32,16 +37,28 @@ module mbo_host_port_grant
   logic [            CLIENTS-1:0] enabled;
   logic [            CLIENTS-1:0] request;
   logic [    BLOCKED_COUNT_W-1:0] id_blocked       [NUM_IDS];
+  logic [            NUM_IDS-1:0] id_open;
   logic                           err_in_ready;
   logic [$clog2(ERR_DEPTH+1)-1:0] unused_err_count;
+  logic                           blocked_new;
+  logic [              HID_W-1:0] blocked_id;
+  logic [               FN_W-1:0] blocked_fn;
+  logic [                   31:0] blocked_addr_low;
 
   // Qualify each client by its function and ID state
+  // The ID state is reduced to one bit per ID ahead of the select, because the client ID to
+  // ready path is the longest of the unit.
+  always_comb begin
+    for (int id = 0; id < NUM_IDS; id++) begin
+      id_open[id] = !id_full[id] && (id_blocked[id] == '0);
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < CLIENTS; c++) begin
       enabled[c] = cfg_bus_master_en[(NUM_FUNCS>1)?client_ax[c].fn : '0];
       if (enabled[c]) begin
-        request[c] = client_valid[c] && send_ready && !id_full[client_ax[c].id]
-            && (id_blocked[client_ax[c].id] == '0);
+        request[c] = client_valid[c] && send_ready && id_open[client_ax[c].id];
       end else begin
         request[c] = client_valid[c] && block_ready && err_in_ready;
       end
@@ -60,9 +77,17 @@ module mbo_host_port_grant
       .grant_valid(take)
   );
 
-  assign pick  = client_ax[grant_index];
-  assign send  = take && enabled[grant_index];
-  assign block = take && !enabled[grant_index];
+  assign pick             = client_ax[grant_index];
+  assign send             = take && enabled[grant_index];
+  assign block            = take && !enabled[grant_index];
+
+  // Take blocks from the grant or from a cancelled held address
+  // The caller grants nothing while it holds an address, so the two never meet.
+  assign blocked_new      = block || cancel_valid;
+  assign blocked_id       = cancel_valid ? cancel_id : pick.id;
+  assign blocked_fn       = cancel_valid ? cancel_fn : pick.fn;
+  assign blocked_addr_low = cancel_valid ? cancel_addr_low : pick.addr[31:0];
+  assign err_room         = err_in_ready;
 
   // Queue the records of blocked accesses
   mbo_fifo #(
@@ -71,9 +96,9 @@ module mbo_host_port_grant
   ) u_err (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (block),
+      .in_valid (blocked_new),
       .in_ready (err_in_ready),
-      .in_data  (bme_record(pick.fn, pick.addr[31:0])),
+      .in_data  (bme_record(blocked_fn, blocked_addr_low)),
       .out_valid(err_valid),
       .out_ready(err_ready),
       .out_data (err_record),
@@ -90,8 +115,9 @@ module mbo_host_port_grant
       end
     end else begin
       for (int id = 0; id < NUM_IDS; id++) begin
-        if ((block && pick.id == HID_W'(id)) != (unblock_valid && unblock_id == HID_W'(id))) begin
-          id_blocked[id] <= (block && pick.id == HID_W'(id)) ? id_blocked[id] + 1'b1
+        if ((blocked_new && blocked_id == HID_W'(id)) !=
+            (unblock_valid && unblock_id == HID_W'(id))) begin
+          id_blocked[id] <= (blocked_new && blocked_id == HID_W'(id)) ? id_blocked[id] + 1'b1
               : id_blocked[id] - 1'b1;
         end
       end
