@@ -197,7 +197,7 @@ short. The block sends at most the beats already read, then one beat with ``tuse
 set, and the tag is not freed until that ``tlast`` beat has been accepted. The back end must accept
 and discard such beats.
 
-The host reads of an early-completed command stop when the block claims the completion, at most 5
+The host reads of an early-completed command stop when the block claims the completion, at most 6
 cycles after it is accepted on ``cpl_req``. From then on no read address of the command is first
 offered on AR, and a
 read address already offered is still issued because AXI does not let it be withdrawn, so at most

@@ -217,11 +217,15 @@ module mbo_cmd_parse_sva
     mbx_valid && (mbx.length != '0) && (mbx.check == ERR_NONE) |-> registered[mbx.tag])
   else $error("admin tag %0d released before its PRP registration", mbx.tag);
 
+  // A completion can claim the tag while its release still waits here, because the command was
+  // handed over with it. The read mover then holds the tag's close until it has the release.
   a_rd_registered :
   assert property (@(posedge clk) disable iff (!rst_n)
     parse_rd_release_valid |-> (parse_rd_release.length != '0)
-        && (registered[parse_rd_release.tag] || (tag_state[parse_rd_release.tag] == STATE_BACK)))
-  else $error("read release for tag %0d without data or registration", parse_rd_release.tag);
+        && (registered[parse_rd_release.tag] || (tag_state[parse_rd_release.tag] == STATE_BACK)
+        || (tag_state[parse_rd_release.tag] == STATE_CPL)))
+  else $error("read release for tag %0d without data or registration, tag state %0d",
+              parse_rd_release.tag, tag_state[parse_rd_release.tag]);
 
   // Tag ownership
   a_cmd_tag_io :

@@ -3,7 +3,7 @@
 class mbo_tests_repair_a extends mbo_tests_review;
   // Cycles from an early completion's handshake to the last data read address of its command
   // that may still be first offered on AR
-  static int unsigned early_stop_bound = 5;
+  static int unsigned early_stop_bound = 6;
 
   // Records of the entries parsed before a delete's response may still queue on the error
   // stream, one a cycle
