@@ -67,7 +67,9 @@ Layout
 (``mbo_sq_arb_fn`` at 32 functions) through the flow to a routed design, then checks each result.
 The runs go one after another in ``PNR_DIR`` (``build/pnr`` by default) on ``PNR_CORES`` cores
 (4 by default). ``PNR_UNITS`` selects some units, and ``make pnr-<unit>`` lays out one.
-``make pnr-report`` prints the table again from the folders that exist.
+``make pnr-report`` prints the table again from the folders that exist. At SR-IOV size the
+arbiter has 66,530 cells, so the unit list lays it out at PF size and the SR-IOV function arbiter
+on its own.
 
 A unit is laid out at the size it has in its build where it is under about 40,000 cells. A larger
 unit is laid out at reduced parameters, or in pieces, both given in ``syn/units.mk`` (see Units in
@@ -608,6 +610,13 @@ The realigner holds only +7.5 ps
 at BC before clock tree synthesis, and the tag block carries 100 of the parser's 129 macros, more
 than any layout of this project has placed so far.
 
+A path from an input to an output of a piece loses 35 to 235 ps in layout, because the router
+buffers the fan-out of the input. The pick lost 110 ps of its +155.8 ps after synthesis, and the
+data error piece 234 ps of its +194.6 ps. The list, the data error flags and the tag block have
+worst paths of this kind, and each needs a register inside the piece, as the pick has, before its
+layout can be expected to meet setup. The request piece's +107.9 ps after synthesis is also on
+such a path.
+
 .. list-table:: PRP walker at 192 I/O tags and 16 list slots, hierarchy kept (``make pnr-hier-prp_walk``)
    :header-rows: 1
 
@@ -718,7 +727,9 @@ Layout results
 
 Each routed unit below was laid out with ``make pnr-<unit>`` and read with ``make pnr-report
 PNR_UNITS=<unit>``. Cells are counted after layout, so they include the buffers that placement,
-clock tree synthesis and timing repair add. Slack is in ps.
+clock tree synthesis and timing repair add. Slack is in ps. These layouts were run with one 30%
+delay for both setup and hold on every port, before the hold delays given under Constraints, so
+their hold figures at the ports are not those of the present constraints.
 
 .. list-table:: Routed units
    :header-rows: 1
@@ -1009,7 +1020,9 @@ flop primitive apart from the RTL flops and changes its output as soon as it has
 a flop can then sample a value that another flop has already updated at the same edge, and a unit
 netlist among RTL units or around RTL macro models can run a cycle early on some of its paths. The
 copy stops the build when a flop primitive is left in it. The latch primitive is kept, because no
-unit netlist has a latch cell.
+unit netlist has a latch cell. The flop modules react to edges of the asynchronous set and reset,
+so a reset that is already low at time 0 acts only at the first clock edge. The 20-cycle reset of
+the testbench covers this.
 
 The copy also leaves out everything that only the timing checks read: the specify blocks, the gates
 that form the timing conditions of the flop cells, the check primitives on the flop inputs
@@ -1074,7 +1087,8 @@ Top-level test
 points are left out, because they name RTL signals that the netlist no longer has. The build is
 split into two steps, so that the Verilator front end has freed its memory before the C++ compiler
 starts, and the compiler runs on 2 jobs (``GL_JOBS``) at ``-O1``. Each step prints its wall time
-and the peak memory of its largest process.
+and the peak memory of its largest process. The top-level testbench probes the parser's intake
+inside the DUT, and a flattened netlist has no unit hierarchy, so this build ties that probe off.
 
 ``make gl-test`` has no result on the whole PF netlist. It was run twice at the final RTL, with
 ``GL_NETLIST`` naming the netlist of ``make synth-pf`` at commit 74d947b (548,243 cells and 385

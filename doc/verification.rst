@@ -84,6 +84,10 @@ took a minute. Each run writes the durations it measured to ``durations.txt`` in
 and you can copy that file over the list after a full run. A test prints its phases and counts and ends with the harness line ``PASS <test>`` or
 ``FAIL <test>``. Any error, assertion failure or watchdog expiry fails the test.
 
+Write every increment in ``dv/`` as a statement of its own, never inside an expression or a
+declaration's initializer. Verilator 5.052 can compile an increment in an initializer so that a
+later loop runs only once, which silently weakens a model scan or a check.
+
 Reference model
 ---------------
 
@@ -1197,6 +1201,10 @@ from ``dv/tests/durations.txt``. Each run writes the times again to
 on the same number of jobs and writes its coverage data to the mutant build folder, so it leaves
 the suite's data alone. You can run some rows alone with ``make mutants MUTANT_ONLY="m02 m06"``.
 
+When a fault has ended, the runner deletes its copy of the tree and its build, about 300 MB each,
+and keeps only the logs. ``--keep-copies`` of ``dv/mutants/run_mutants.py`` keeps them. ``.ci/run``
+prints the free disk space before the checks and before the faults.
+
 The benches that carry faults are compiled one model file at a time (``--output-groups 0``), in
 the suite and in every copy. A fault changes one or a few of those files, so ccache serves the
 others from the suite's build and a fault costs its Verilator run, a small recompile and the test.
@@ -1716,7 +1724,8 @@ Results
 
 The last search ran with ``make cdg CDG_BASELINE=<merged data> CDG_ARGS="--population 10
 --generations 60 --minutes 55 --jobs 2"``. Its baseline was the merged coverage data of a full
-``make test`` and ``make coverage`` on the same RTL and testbench, apart from the ``knobs`` test.
+``make test`` and ``make coverage`` at commit 97ca167, on the same RTL and testbench, apart from the
+``knobs`` test.
 It ran 50 candidates in 6 generations in 56.5 minutes, two at a time on a shared machine, where
 a candidate took 35 to 262 seconds. The PF build has 2,015 branches in this grouping, and the
 baseline covers 1,980 of them. No candidate covered a further branch, so the search gained no
