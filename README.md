@@ -177,10 +177,7 @@ serves them.
 
 ## Known issues
 
-The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fail it. Most of them
-were listed against RTL older than the present tree, which carries repairs aimed at them, and the
-suite has not been run on the present RTL, so a row that names such a test gives the failure for
-which it was listed.
+The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fail it.
 
 | issue | reason |
 |---|---|
@@ -189,8 +186,6 @@ which it was listed.
 | List report dropped at a disable | A disable drops the first list report of a released command of the disabling function, because that tag ends without a CQE. The specification says that a record with `tag_valid` is never dropped. |
 | Status after two list errors | The specification's precedence does not say whether a bad entry behind an earlier failed entry counts. The design then completes with PRP Offset Invalid (0x0013), and the reference model accepts 0x0004 or 0x0013. |
 | Fetcher slots shared by both classes | Slots are freed in ring order, and the arbiter has no per-class slot limit, so while one class is held the other can use only the slots up to the oldest held one. A class held long enough with its SQs kept rung takes every free slot and stops the other class, against the ordering table of the specification. `class_cmd_held`, `class_mbx_held` and `class_list_slots` (both builds, listed for a held class that stopped the other) use 8 to 18 slots and pass, and a full fix needs free-list slot allocation in the fetcher and a per-class slot limit in the arbiter. |
-| Admin and I/O load check | `top_parse_admin_fair_s1` fails its load check because admin entries leave the fetcher beside I/O entries instead of queueing behind them, so both classes never have 16 fetched entries waiting at once (0 of 40,000 cycles). Its gap bound of 4 cycles passes. Both classes share one port of the single-port entry buffer, and host read beats win it, so under this load the fetcher gives about one entry every four cycles. |
-| Admin entry behind held I/O entries | `sriov_fetched_before_reset_s1` fails in the step that disables function 2 while its admin entry waits behind held I/O entries of function 1, because the per-class hand-over has already put that entry in the mailbox. |
 | Full bursts with 32 interleaved D2H tags | A new tag that finds all 32 contexts open waits up to 32 cycles for one to close before it evicts, and evicts at once after an eviction in the last 1,024 cycles. Full bursts are kept only when a finished tag's drain arrives within that wait, because a context cannot tell a finished tag from one between packets until then. `top_d2h_interleave_32_tags_s1` and `sriov_d2h_interleave_32_tags_s1` are listed for commands written in one burst more than the 512-byte blocks they touch. |
 | More than 32 interleaved D2H tags | Interleaving across more tags than the 32 contexts gives partial writes and slows the D2H input. With packets shorter than a chunk every write can carry as little as one packet, and the 48 write IDs limit the input to about 0.1 beats a cycle for one-beat packets at 800 ns. With the random-read load and a back end that interleaves about 1,000 tags in packets of 1 to 128 beats, the rate was 3.760 million completions a second (not rerun for this release). |
 | Completion CQ binding | A completion is bound at parse, not at fetch, to its SQ's CQ and a 4-bit CQ generation. One outstanding across 16 creates of its CQ's ID can post to the last one, an SQ deleted and created again between fetch and parse binds to the new CQ, and the CQE of an SQ deleted and created again carries the new SQ's consumed head. `cpl_sq_deleted` and `cpl_cq_recreated` (both builds) are listed for completions that took their CQ from the SQ context. |
@@ -200,11 +195,9 @@ which it was listed.
 | Outstanding limit lowered | In the first cycle after `FWC_SET_FN_ARB` lowers a function's outstanding limit, a grant picked a cycle earlier against the old limit can still be made. `sriov_fn_limit_lowered_s1` is listed for `a_outstanding` firing on a limit lowered below the outstanding commands. |
 | Held list releases at a disable | In the SR-IOV build the parser's held stage reads one held entry at a time, so an old-epoch entry of one function that waits behind a live release of another held function is closed only once that release leaves. `disable_held_list_release` (both builds) is listed for a list command offered after the B of its CC.EN clear. |
 | Walker slots at a disable | At a disable the walker frees the list slots of commands already handed over once their reads return, so their later closes find no slot. No test shows harm. |
-| Early completion and its cut TLAST | `early_cpl_held_release` (both builds) is listed for a tag freed by its CQE before its cut `tlast` left. Its first round counts how many writes are handed over before the read side takes no more and fails the last ones in later rounds, so it tunes its input to the design's stop point, and the check that a CQE follows the cut `tlast` skips commands closed by a disable. |
-| Early completion stop bound | `early_cpl_stop_bound` (both builds) is listed for data reads of an early-completed write that went on more than 16 cycles after its completion was taken, because the stop waited behind the close order. |
-| Queued access at a bus master clear | `bme_clear_queued` (both builds) is listed for a read or write queued behind a held address and issued about 20 cycles after bus mastering cleared. The host port bench's random traffic cancels a held address only 0 to 1 times a seed, so the directed phase does most of that covering, and a grant for a disabled function waits while the held entry is full, so the SLVERR path slows under address backpressure. |
 | Scoreboard at a bus master clear | The scoreboard treats the data of a read that was on offer when bus mastering cleared as valid, so a design that also failed that read would be reported wrong. `ERR_BME_BLOCKED` is expected 1 to 512 times over a test, not per phase. |
 | Data write records of one command | The specification does not say how many `ERR_DATA_WRITE` records one command with several failed writes sends, and the design sends 30 to 32 for one 16 KiB command. |
+| Early completion tests | `early_cpl_held_release` counts in its first round how many writes are handed over before the read side takes no more, and fails the last ones in later rounds, so its input follows the design's stop point, though its expected values do not. The check that a CQE follows its command's cut `tlast` skips commands closed by a disable. |
 | Record window of the SQ delete test | `delete_sq_claims_in_flight` lets records arrive up to 64 cycles after the delete's answer. |
 | Disable start under load | The specification gives the start of a disable only for an idle controller. The controller takes one job at a time in order, so under load earlier CC events, an enable or disable in progress, a firmware queue operation (an SQ delete waits for host latency) and an event record waiting for firmware all delay it, with no bound in cycles. |
 | Disable before CSTS.RDY clears | The scoreboard checks host accesses only after CSTS.RDY clears. Nothing checks that no command, CQE or MSI-X write starts between the CC.EN write and the start of the disable, and `top_review_disable_inflight_s1` counts such starts (0) without judging them. |
