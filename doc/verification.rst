@@ -543,8 +543,8 @@ directed at one feature or corner case each.
        half of their beats or all but the last. SQ 1 also carries eight pairs of 64 to 96 KiB
        writes in which the second is failed at once and the first halfway, so that the first
        one's stop comes while the second waits to close. No data read of a failed write may be
-       issued more than 16 cycles after its completion is taken, and its data must end as a cut
-       stream unless every byte had been read.
+       first offered more than 6 cycles after its completion is taken, the bound of the
+       specification, and its data must end as a cut stream unless every byte had been read.
    * - ``list_write_bw``, ``list_write_bw_group1``
      - 2
      - three 2 MiB writes on two SQs through lists at offset 3072 (``_group1``: offset 504, a first
