@@ -217,6 +217,14 @@ module tb_mbo_qctx_case
     return int'($urandom % limit);
   endfunction
 
+  // Claimed entries not yet checked, which the fetcher's slots bound in the block
+  function automatic int entries_in_flight();
+    int total;
+    total = 0;
+    foreach (flight[q]) total += flight[q];
+    return total;
+  endfunction
+
   function automatic int random_queue();
     if (random_below(10) == 0) return SPARE_QUEUE;
     return test_queue[random_below(TEST_QUEUES)];
@@ -906,6 +914,7 @@ module tb_mbo_qctx_case
       end
       C_CLAIM: begin
         if (random_below(100) >= 40) return 0;
+        if (entries_in_flight() + FETCH_MAX_ENTRIES > FETCH_SLOTS * FETCH_MAX_ENTRIES) return 0;
         r.gq = random_queue();
         r.claim.gq = GQ_W'(r.gq);
         r.claim.limit = CLAIM_W'(1 + random_below(FETCH_MAX_ENTRIES));
