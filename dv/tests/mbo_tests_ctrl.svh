@@ -750,10 +750,12 @@ class mbo_tests_ctrl extends mbo_tests;
     start(fns, 1);
     fast_models();
     class_queues(2, 512, sqs);
+    // Give each urgent SQ room for two bursts, so the host writes a burst at once and rings it
+    // with one doorbell while CQEs of the burst before may still report an older head
     for (int k = 0; k < 4; k++) begin
       mbo_ref_sq sq;
-      host.create_cq(20 + k, 128, 20 + k, 0);
-      create_sq_class(host, 20 + k, 128, 20 + k, CLASS_URGENT, sq);
+      host.create_cq(20 + k, 256, 20 + k, 0);
+      create_sq_class(host, 20 + k, 256, 20 + k, CLASS_URGENT, sq);
       urgent.push_back(sq);
     end
     set_arb(host, 7, 3, 1, 3);
