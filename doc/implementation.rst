@@ -80,7 +80,7 @@ the machine cannot hold. The synthesis log is ``synth.log`` in the unit's folder
 later steps is ``flow.log``. The flow does not track the parameters, so ``make pnr-synth-<unit>``
 clears the unit's folder when they differ from those of its last run.
 The table gives the parameters that ``make pnr`` uses at this release and the unit's cells
-synthesized alone. The counts come from ``make synth-units`` at the final RTL (commit 74d947b),
+synthesized alone. The counts come from ``make synth-units`` at the RTL of commit 74d947b,
 at SR-IOV size for the function arbiter, except that of the read mover, which comes from
 ``make pnr-synth-rd_mover`` at its layout size (66,986 and 24 macros at PF size), and that of the
 walker at its reduced size from ``make pnr-synth-prp_walk``.
@@ -963,7 +963,7 @@ fan-out took the rest. The query answer needs a register inside the piece, as th
 
 The pick piece (``cpl_pick``) missed setup by 9.9 ps at WC in its first layout (5,392 cells, 0 DRC
 violations), on the path from ``ctrl_all_fn_state`` through its arbiters to its ``pick_post_cq``
-output. At the final RTL the register behind that output sits inside the piece, and its second
+output. At the RTL of commit 4a79945 the register behind that output sits inside the piece, and its second
 layout meets every check with +46.0 ps at WC, in 31 minutes and 3.0 GB. Its worst path now runs
 from the list's dropping flags through the OR of the per-function activity to
 ``pick_all_fn_list_active``, again from an input to an output, and it lost 110 ps of its
@@ -999,7 +999,7 @@ check prints a note when a file in ``rtl/`` is newer than the netlist, and you t
 The whole PF build is simulated, not a build with fewer queues. A build with one function and 16
 I/O queue pairs, the smallest on which the first-release test runs, had 509,317 cells and 325
 macros in ``make synth`` of the previous release, against 548,243 cells and 385 macros for the PF
-build at the final RTL of this one (``make synth-pf``),
+build at the RTL of commit 4a79945 (``make synth-pf``),
 because the tag, buffer and list storage does not shrink with the queue count.
 
 Cell models
@@ -1090,7 +1090,7 @@ starts, and the compiler runs on 2 jobs (``GL_JOBS``) at ``-O1``. Each step prin
 and the peak memory of its largest process. The top-level testbench probes the parser's intake
 inside the DUT, and a flattened netlist has no unit hierarchy, so this build ties that probe off.
 
-``make gl-test`` has no result on the whole PF netlist. It was run twice at the final RTL, with
+``make gl-test`` has no result on the whole PF netlist. It was run twice at the RTL of commit 4a79945, with
 ``GL_NETLIST`` naming the netlist of ``make synth-pf`` at commit 74d947b (548,243 cells and 385
 macros), while two layouts ran on the same machine. Both times the kernel's out-of-memory handler
 killed the Verilator step, and the C++ compile and the test never started. The first run came
@@ -1223,14 +1223,14 @@ times are wall times on that loaded machine. Every command below also sets
      - 820 s at 0.72 GB
      - 307 s
      - passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands, controller
-       ready at cycle 1,890, on the final RTL (tag ``rtl-final``, commit 4a79945)
+       ready at cycle 1,890, on the RTL of commit 4a79945
    * - ``make gl-test-units GL_UNITS=cpl``
      - 86,611 cells and 86 macros
      - 257 s at 2.10 GB
      - 1,103 s at 0.69 GB
      - 257 s
      - passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands, controller
-       ready at cycle 1,890, on the final RTL (tag ``rtl-final``, commit 4a79945)
+       ready at cycle 1,890, on the RTL of commit 4a79945
    * - ``make gl-test-units GL_UNITS=prp_walk``
      - 108,108 cells and 20 macros (RTL of commit c53bdf7)
      - 1,106 s at 2.77 GB
@@ -1276,7 +1276,7 @@ figures given in the table. The parser netlist was made beforehand with
 commit 74d947b in the table of units synthesized alone. The compile started from an empty compiler
 cache and built all 410 objects, and the command ran for 66 minutes.
 
-The completion engine build and the second parser build were run on the final RTL, whose RTL run of
+The completion engine build and the second parser build were run on the RTL of commit 4a79945, whose RTL run of
 the same test also ends with the figures given in the table. The parser's RTL is the same as at
 commit c53bdf7, so the second build took the same netlist, and the testbench and the reference
 model are those of the final commit. The completion engine netlist was made beforehand in the same
@@ -1290,13 +1290,13 @@ of three.
 Note that this target does not spread the cells over copies of their modules as ``make gl-test``
 does, and a spread unit netlist has not been tried.
 
-The walker row at commit c53bdf7 was run before the final RTL, which changed the error reports of
+The walker row at commit c53bdf7 was run before the RTL of commit 4a79945, which changed the error reports of
 the walker's list unit and the request piece of the write mover. Both units were then synthesized
 again with ``make synth-units``. The run without unit netlists (``GL_UNITS=`` empty) at the final
 RTL ends with the same figures as the earlier RTL runs. The compiler cache served almost none of
 the objects of these four builds (35 hits in 1,657 compiler calls), and their step times follow the
-load of the machine more than the cell count. A first walker build at the final RTL was killed (signal 9) after 7 minutes of
-its Verilator step, when less than 3 GB was free. The walker command at the final RTL ran for 26
+load of the machine more than the cell count. A first walker build at the RTL of commit 4a79945 was killed (signal 9) after 7 minutes of
+its Verilator step, when less than 3 GB was free. The walker command at the RTL of commit 4a79945 ran for 26
 minutes and the write mover command for 20 minutes, each after its own synthesis.
 
 Every one of the thirteen PF units has now passed this test at gate level in at least one build,
@@ -1324,10 +1324,32 @@ Results
    * - figure
      - result
      - measured by
-   * - synthesized PF build (final RTL, tag ``rtl-final``, commit 4a79945)
+   * - synthesized PF build (repaired RTL, commit b54f89d, present port budgets)
+     - 578,493 standard cells (80,070.0 um2) and 385 macros (87,638.6 um2)
+     - ``make synth-pf``
+   * - timing of the synthesized PF build before placement (repaired RTL)
+     - setup +205.4 ps at WC and +912.1 ps at BC, TNS 0, hold +54.8 ps at WC and +1.4 ps at BC;
+       the worst WC path runs from the controller's function state into the CQ operation register
+       of the queue contexts
+     - ``make synth-pf``
+   * - reset of the PF netlist (repaired RTL, 578,493 cells) from unknown state in Icarus Verilog
+     - every control output known in all 201 samples from the end of reset, compile 168 s at
+       7.58 GB, simulation 136 s at 3.04 GB
+     - ``make gl-reset``
+   * - units alone at PF size (repaired RTL, present port budgets)
+     - every unit meets setup and hold at both corners; least setup margin at WC the host port
+       (+32.3 ps, ``cpl_hport_aw`` to ``hport_intr_aw_ready``), least hold margin at BC the
+       fetcher (+1.4 ps); the figures of each unit are in the README
+     - ``make synth-units``
+   * - layouts at the repaired RTL and present port budgets
+     - controller, register block, host port and the completion engine pieces ``cpl_head``,
+       ``cpl_close`` and ``cpl_pick``, each with every net routed, 0 DRC violations and positive
+       setup and hold slack at WC and BC; the figures are in the README
+     - ``make pnr-<unit>``
+   * - synthesized PF build (RTL of commit 4a79945)
      - 550,016 standard cells (76,429.8 um2) and 385 macros (87,638.6 um2)
      - ``make synth-pf``
-   * - timing of the synthesized PF build before placement (final RTL)
+   * - timing of the synthesized PF build before placement (RTL of commit 4a79945)
      - setup +197.8 ps at WC and +913.1 ps at BC, TNS 0, hold +54.8 ps at WC and +1.4 ps at BC;
        the worst WC path runs from the controller's function state into the CQ operation register
        of the queue contexts, as at commit 74d947b
@@ -1344,10 +1366,10 @@ Results
      - setup +253.7 ps at WC and +907.8 ps at BC, TNS 0, hold +47.8 ps at WC and -1.9 ps at BC
        (TNS -233.0 ps, the completion engine's staged context RAM writes into the macro data pins)
      - ``make synth-pf``
-   * - synthesized SR-IOV build (final RTL, tag ``rtl-final``, commit 4a79945)
+   * - synthesized SR-IOV build (RTL of commit 4a79945)
      - 787,834 standard cells (107,763.6 um2) and 490 macros (100,031.5 um2)
      - ``make synth-sriov``
-   * - timing of the synthesized SR-IOV build before placement (final RTL)
+   * - timing of the synthesized SR-IOV build before placement (RTL of commit 4a79945)
      - setup -52.3 ps at WC (TNS -64.2 ps) and +904.6 ps at BC, hold +54.8 ps at WC and +1.4 ps at
        BC; the worst WC path is again the PF build's worst path at 32 functions, through the same
        AOI21x1 with a fanout of 28, which takes 874 ps before placement
@@ -1392,7 +1414,7 @@ Results
        run, controller ready at cycle 1,890. Verilator 127 s at 1.47 GB, compile at ``-O1`` 673 s
        at 0.65 GB with part of the objects from the compiler cache, run 32 s
      - ``make gl-test-units``
-   * - reset of the PF netlist (final RTL, tag ``rtl-final``, 550,016 cells) from unknown state in
+   * - reset of the PF netlist (RTL of commit 4a79945, 550,016 cells) from unknown state in
        Icarus Verilog, with the Icarus copy of the cell models
      - every control output 0 or 1 in all 201 samples, at the end of reset and on each of the 200
        cycles after it; compile 181 s at 6.37 GB, simulation 216 s at 2.33 GB
@@ -1424,12 +1446,12 @@ whole build's script, so the slacks are in ps after driver resizing with the 30%
 Every row is measured by ``make synth-units SYN_UNITS=<unit>``, with ``SYN_BUILD=sriov`` for the
 SR-IOV rows, on the RTL of the commit given. A unit with two rows was changed for timing, and its
 first row gives the figures before the change. A TNS is given where it is negative. Every PF unit
-was run again at the final RTL (commit 74d947b), one unit at a time on 2 cores, and meets setup and
+was run again at the RTL of commit 74d947b, one unit at a time on 2 cores, and meets setup and
 hold at both corners, and so does every unit of the SR-IOV build at that commit. The error merge has
 no size parameter, so its PF row also stands for the SR-IOV build. The write mover was run once more
 after its request block changed for the timing of its piece (commit ee1c835). The walker, the write
 mover and the completion engine, the three units whose RTL changed after commit 74d947b, were run
-again at the final RTL (tag ``rtl-final``, commit 4a79945) at both sizes, and meet both corners.
+again at the RTL of commit 4a79945 at both sizes, and meet both corners.
 
 .. list-table:: Units synthesized alone (``make synth-units``)
    :header-rows: 1
@@ -1931,7 +1953,7 @@ The arbiter at SR-IOV size failed on paths from ``ctrl_all_fn_state`` through th
 and the grant into its tag promises. Each pool now adds the claim of the picked function's offer
 ahead of the grant, which only selects between the two counts. The arbiter then meets setup at SR-IOV size
 by 59.4 ps at WC, with its worst path from ``parse_arb_entry_done_valid`` into the outstanding
-limit register (``io_limit_s1``). At PF size it meets setup by 272.7 ps at WC at the final RTL,
+limit register (``io_limit_s1``). At PF size it meets setup by 272.7 ps at WC at the RTL of commit 4a79945,
 with 14,077 cells.
 
 At commit 74d947b two PF units had the least setup margin alone at WC. The host port has
@@ -1948,11 +1970,11 @@ selects the address of the grant. Taking the address select from a second copy o
 arbiter cleared the read side, but ``make synth-units SYN_BUILD=sriov SYN_UNITS=host_port`` then
 gave -41.2 ps (TNS -75.2 ps) at WC from the completion engine's AW function to
 ``hport_wr_aw_ready``, because mapping folds the copy into the request nets and buffers them in a
-chain. The copy was therefore removed again. At the final RTL the host port meets setup alone at
+chain. The copy was therefore removed again. At the RTL of commit 4a79945 the host port meets setup alone at
 SR-IOV size by 4.0 ps at WC (43,010 cells), with its worst path from the walker's AR request to
 ``hport_fetch_ar_ready``. It has the least margin of every unit run at that commit.
 
-At the final RTL the register block, the queue contexts, the fetcher, the parser, the walker, both
+At the RTL of commit 4a79945 the register block, the queue contexts, the fetcher, the parser, the walker, both
 movers, the completion engine, the interrupt block and the controller were run again at SR-IOV size,
 one unit at a time on 2 cores. The parser has the least margin of them, +5.3 ps at WC, on the input
 to output path from the function state (``ctrl_all_fn_state``) to the walker registration payload

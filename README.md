@@ -133,7 +133,7 @@ commit, and a row says so where the RTL of its unit is unchanged since.
 | 128 KiB sequential reads on 8 queues at depth 32, 800 ns host latency, back-end service 20 to 200 cycles | host W busy 100.0% in the window (262,272 beats in 262,272 cycles) and over the 1,344,144 beats of the run; with PRP1 at offset 1000, 100.0% (262,336 of 262,336) and 257 writes per 256-chunk command; with D2H packets of up to 4 beats interleaved across tags, 100.0% (260,991 of 260,991) and all 83,968 data writes full 512-byte bursts; every queue at 32 outstanding commands at every sampled cycle in all three | `make test` (`top_list_read_bw_s1`, `top_list_read_bw_offset_s1`, `top_list_read_bw_interleave_s1`) |
 | 2 MiB writes through chained PRP lists at 4 KiB pages, 800 ns host latency, back-end service 20 cycles | H2D busy 99.9% over 196,608 beats, 0 list-entry stalls in 196,480 data cycles | `make test` (`top_list_write_bw_s1`) |
 | 4 KiB random reads over 128 queues at depth 64, one doorbell per command, 800 ns host latency, each command one D2H packet in arrival order | 4.422 million completions a second (769 in 100,000 cycles after 131,499 cycles of warm-up), every queue at 64 outstanding commands at every sampled cycle, every check passed on the drain after the window, 413 s on the uninstrumented build | `make test` (`top_perf_rand_read_s1`) |
-| the same load on 64 queues at depth 64 with interrupt coalescing | 2.118 million completions and 0.441 million MSI-X messages a second, every SQ at 64 commands through the window (uninstrumented build) | `make test` (`top_coal_load_s1`) |
+| the same load on 64 queues at depth 64 with interrupt coalescing | 2.060 million completions and 0.441 million MSI-X messages a second, every SQ at 64 commands through the window (uninstrumented build) | `make test` (`top_coal_load_s1`) |
 | longest extra wait of a chunk request on the list cache, 800 ns host latency, one 512-byte request every 3 cycles, six transfers with short list groups (chain pointers to slots 63, 447 and 127, chain-only first groups, a one-entry first group before the chain) | 0 cycles in each transfer, longest answer 7 cycles over 50,178 timed requests (seed 1) | `make test` (`unit_tb_mbo_prp_walk_list`) |
 | saturated weighted round robin, HPW 7, MPW 3, LPW 1, 800 ns host latency | shares 0.5714, 0.2857 and 0.1429 over 97,901 fetched entries (100,011 commands in 5,842,667 cycles, 1,050 s on the uninstrumented build, seed 1), one run at commit b8916e0 | `make test` (`top_arb_wrr_shares_s1`) |
 | the same weights with three SQs per class at AB 0, 2 and 7 | shares 0.5714, 0.2855 and 0.1431 at each AB, over 6,822, 6,808 and 6,808 fetched entries | `make test` (`top_arb_burst_s1`) |
@@ -146,22 +146,22 @@ commit, and a row says so where the RTL of its unit is unchanged since.
 | the same with full claims, SQ reads delayed to 800 cycles | 711 of 711 claims of 8 entries, grant and command shares 0.0675, 0.1350, 0.2672 and 0.5302 | `make test` (`sriov_fn_shares_burst_s1`) |
 | MSI-X messages counted against the interrupt model, one vector masked and then at its aggregation threshold and time | six CQEs under a table entry mask and under INTMS give no message and a set PBA bit, then exactly one message inside the unmask window and a clear PBA bit; at THR 3 each round of four CQEs gives exactly one message, after the write response of the fourth; at TIME 3 one and three CQEs give exactly one message inside the time window | `make test` (`top_msix_merge_mask_s1`, `top_msix_merge_threshold_s1`) |
 | H2D stream busy at the read mover, 460-cycle host latency, beat-interleaved reads, 512-byte chunks | 99.17% of cycles, 80,340 beats in 81,016 cycles (seed 1) | `make test` (`unit_tb_mbo_rd_mover`) |
-| D2H stream busy at the write mover, 4 KiB commands on up to 64 tags, packets up to 128 beats, 460-cycle write responses | 96.48% of cycles (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
-| host W busy at the write mover, 16 KiB commands on 32 tags, packets up to 4 beats, 460-cycle write responses | 99.81% of cycles, 5,891 of 6,224 writes full, as many as the bench's model predicts (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
+| D2H stream busy at the write mover, 4 KiB commands on up to 64 tags, packets up to 128 beats, 460-cycle write responses | 96.07% of cycles, 192,000 beats in 199,855 cycles (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
+| host W busy at the write mover, 16 KiB commands on 32 tags, packets up to 4 beats, 460-cycle write responses | 99.93% of cycles, 5,884 of 6,234 writes full, as many as the bench's model predicts (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
 | line and branch coverage of `rtl/`, instrumented tests that passed in both builds (141 data files) | lines 99.2% (4,920 of 4,959), branches 98.4% (2,137 of 2,172), every unit at least 95.7% of lines and 93.0% of branches (control); 292 of 298 cover points hit, each of the 6 unhit with a written reason | `make coverage` |
 | formal proofs: exactly-once fetch (4 slots, 2 IDs, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 23 passed, 0 failed, 125 s on 8 jobs after the harness builds; the time of each job is in the verification plan | `make formal` |
 | planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors, 33.1 minutes on 8 jobs after the bench builds | `make mutants` |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s (not rerun for this release) | `make model` |
-| timing of units synthesized alone (after driver resizing, 30% port budgets, WC and BC) | every unit meets setup and hold at both corners alone, at PF and at SR-IOV size, measured at commit 74d947b and, for the walker, write mover and completion engine, at commit 4a79945. Least setup margin at WC at PF size: host port +19.4 ps (from `intr_hport_aw` to `hport_cpl_aw_ready`, input to output), then error merge +87.7 ps; completion engine +219.0 ps, walker +313.2 ps, write mover +340.0 ps. At SR-IOV size: host port +4.0 ps (43,010 cells) and parser +5.3 ps (127,835 cells, from `ctrl_all_fn_state` to `parse_walk_reg`); walker +349.9 ps, write mover +374.2 ps, completion engine +205.3 ps. Least hold margin at BC: fetcher +1.4 ps at both sizes. Each unit's figures are in the implementation guide | `make synth-units`, `make synth-units SYN_BUILD=sriov SYN_UNITS=<unit>` |
-| cells of units synthesized alone at PF size (macros in parentheses), commit 74d947b | registers 15,179 (18), queue contexts 17,434 (30), arbiter 14,077, fetcher 40,839 (2), parser 96,009 (129), PRP walker 106,918 (20), read mover 66,986 (24), write mover 73,902 (64), completion engine 86,605 (86), interrupts 25,891 (12), host port 17,548, control 9,672, error merge 19,154; at commit 4a79945 the walker has 107,074, the write mover 75,376 and the completion engine 86,611 | `make synth-units` |
+| timing of units synthesized alone at PF size (after driver resizing, WC and BC, the present port budgets) | every unit meets setup and hold at both corners alone. Setup at WC: host port +32.3 ps (from `cpl_hport_aw` to `hport_intr_aw_ready`, input to output), error merge +82.2 ps, parser +86.0 ps, PRP walker +183.0 ps, completion engine +206.7 ps, fetcher +235.4 ps, arbiter +266.6 ps, read mover +270.8 ps, write mover +366.2 ps, queue contexts +425.7 ps, interrupts +498.5 ps, register block +655.5 ps, controller +805.8 ps. Least hold margin at BC: fetcher +1.4 ps. Each unit's figures are in the implementation guide | `make synth-units` |
+| cells of units synthesized alone at PF size (macros in parentheses) | registers 15,179 (18), queue contexts 36,882 (30), arbiter 14,077, fetcher 43,908 (2), parser 99,809 (129), PRP walker 107,030 (20), read mover 66,539 (24), write mover 75,686 (64), completion engine 89,967 (86), interrupts 25,891 (12), host port 17,894, control 9,672, error merge 19,154; the fetcher, parser, walker, both movers and the completion engine are past the 40,000 cells of one layout run | `make synth-units` |
 | cells of the large units synthesized alone at reduced sizes | parser 89,337 at 256 I/O tags and 73,082 at 32; PRP walker 57,406 (6 macros) at 192 I/O tags and 16 list slots; read mover 56,190 (24) at 256 tags, 41,468 (8) at 256 tags and 16 slots, and 39,594 (8) at 128 tags and 16 slots, its layout size; write mover 62,202 (32) at 16 contexts; completion engine 79,519 (4) at 32 queues and 256 tags | `make pnr-synth-<unit>` |
-| unit layouts at the size of the unit in its build, setup and hold slack at WC, then at BC, every net routed and 0 DRC violations | error merge (RTL of commit 5ffb63b, unchanged since) 18,947 cells, 2,753.5 µm², +78.8 and +91.5 ps, +411.5 and +40.2 ps; host port (commit c1d7a59) 19,842 cells, 2,687.2 µm², +29.7 and +83.2 ps, +357.2 and +37.5 ps; arbiter `mbo_sq_arb` (commit c1d7a59) 16,709 cells, 1,924.7 µm², +90.2 and +83.1 ps, +678.1 and +37.2 ps; controller (commit c1d7a59, unchanged since) 9,477 cells, 1,398.6 µm², +600.3 and +77.7 ps, +924.9 and +31.9 ps; register block (commit 499de8e, unchanged since) 14,761 cells, 2,139.3 µm², 18 macros, +415.1 and +80.2 ps, +810.8 and +19.9 ps; queue contexts (commit 499de8e) 18,577 cells, 2,484.4 µm², 30 macros, +134.6 and +79.7 ps, +464.4 and +11.2 ps; interrupt block (commit 74d947b, unchanged since) 24,741 cells, 3,659.4 µm², 12 macros, +116.0 and +80.5 ps, +661.4 and +6.8 ps; SR-IOV function arbiter `fn_arb` (commit 74d947b, unchanged since) 20,407 cells, 2,647.5 µm², +26.9 and +90.9 ps, +431.9 and +41.1 ps; pieces at commit 74d947b: `cpl_close` 2,374 cells, +436.1 and +103.6 ps, +631.6 and +46.7 ps; `cpl_head` 4,544 cells, +377.3 and +102.1 ps, +555.4 and +50.4 ps; `wr_mover_resp` 7,288 cells, +332.9 and +82.0 ps, +540.1 and +37.2 ps; `wr_mover_drain` 8,834 cells, +69.0 and +106.1 ps, +614.8 and +46.3 ps; piece `cpl_pick` at commit 4a79945, 4,918 cells, +46.0 and +82.4 ps, +408.1 and +37.5 ps | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
-| synthesized PF build, commit 4a79945 | 550,016 standard cells (76,429.8 µm²) and 385 macros (87,638.6 µm²) | `make synth-pf` |
-| timing before placement, PF build, commit 4a79945 | setup +197.8 ps at WC (TNS 0) and +913.1 ps at BC, hold +54.8 ps at WC and +1.4 ps at BC; worst path from the controller's function state into the CQ operation register of the queue contexts | `make synth-pf` |
+| unit layouts at the size of the unit in its build, setup and hold slack at WC, then at BC, every net routed and 0 DRC violations | at the repaired RTL and the present port budgets: controller 10,478 cells, 1,473.1 µm², +599.1 and +32.3 ps, +926.9 and +36.5 ps; register block 15,937 cells, 2,225.0 µm², 18 macros, +413.6 and +83.2 ps, +829.4 and +21.6 ps; host port 23,306 cells, 2,957.2 µm², +7.2 and +49.2 ps, +379.6 and +37.2 ps; completion engine pieces `cpl_head` 4,780 cells, +366.7 and +19.6 ps, +553.7 and +44.8 ps, `cpl_close` 2,390 cells, +437.7 and +19.9 ps, +617.8 and +46.8 ps, and `cpl_pick` 4,922 cells, +27.1 and +27.3 ps, +399.1 and +37.5 ps. Under the earlier budgets, one 30% delay for setup and hold: error merge (RTL of commit 5ffb63b, unchanged since) 18,947 cells, +78.8 and +91.5 ps, +411.5 and +40.2 ps; arbiter `mbo_sq_arb` (commit c1d7a59) 16,709 cells, +90.2 and +83.1 ps, +678.1 and +37.2 ps; interrupt block (commit 74d947b, unchanged since) 24,741 cells, 12 macros, +116.0 and +80.5 ps, +661.4 and +6.8 ps; SR-IOV function arbiter `fn_arb` (commit 74d947b, unchanged since) 20,407 cells, +26.9 and +90.9 ps, +431.9 and +41.1 ps; queue contexts at commit 499de8e, and pieces `wr_mover_resp` and `wr_mover_drain` at commit 74d947b, whose RTL has changed since | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
+| synthesized PF build | 578,493 standard cells (80,070.0 µm²) and 385 macros (87,638.6 µm²) | `make synth-pf` |
+| timing before placement, PF build | setup +205.4 ps at WC (TNS 0) and +912.1 ps at BC, hold +54.8 ps at WC and +1.4 ps at BC; worst path from the controller's function state into the CQ operation register of the queue contexts | `make synth-pf` |
 | synthesized SR-IOV build, commit 4a79945 | 787,834 standard cells (107,763.6 µm²) and 490 macros (100,031.5 µm²); setup −52.3 ps at WC (TNS −64.2 ps) on the path of the PF build's worst path, and +904.6 ps at BC, hold +54.8 ps at WC and +1.4 ps at BC | `make synth-sriov` |
-| PF netlist of commit 4a79945 from unknown values in Icarus Verilog, nonblocking flop copy of the cell models | every valid, ready and `cfg_flr_done` output known in all 201 samples from the end of reset, the unreset data outputs still unknown at the end of reset; compile 181 s at 6.37 GB, simulation 216 s at 2.33 GB | `make gl-reset` |
+| PF netlist from unknown values in Icarus Verilog, nonblocking flop copy of the cell models | every control output known in all 201 samples from the end of reset; compile 168 s at 7.58 GB, simulation 136 s at 3.04 GB | `make gl-reset` |
 | error merge netlist against its RTL (commit 74d947b, unchanged since, 19,154 cells) | all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out | `make gl-unit` |
-| `first_release_rw` seed 1 with unit netlists in the RTL top | 0 errors after 99,889 cycles, 320 commands and 32 admin commands, controller ready at cycle 1,890, as in the RTL run, in every build. At commit 74d947b: host port (17,548 cells); error merge, controller and register block (44,005 cells, 18 macros); error merge, controller and host port (46,374 cells); queue contexts, arbiter and interrupts (57,402 cells, 42 macros); fetcher (40,839 cells, 2 macros); read mover (66,986 cells, 24 macros). At commit 4a79945, each alone: parser (96,009 cells, 129 macros), completion engine (86,611 cells, 86 macros), PRP walker (107,074 cells, 20 macros), write mover (75,376 cells, 64 macros) | `make gl-test-units GL_UNITS="<units>"` |
+| `first_release_rw` seed 1 with unit netlists in the RTL top, not rerun at the repaired RTL | 0 errors after 99,889 cycles, 320 commands and 32 admin commands, controller ready at cycle 1,890, as in the RTL run, in every build. At commit 74d947b: host port (17,548 cells); error merge, controller and register block (44,005 cells, 18 macros); error merge, controller and host port (46,374 cells); queue contexts, arbiter and interrupts (57,402 cells, 42 macros); fetcher (40,839 cells, 2 macros); read mover (66,986 cells, 24 macros). At commit 4a79945, each alone: parser (96,009 cells, 129 macros), completion engine (86,611 cells, 86 macros), PRP walker (107,074 cells, 20 macros), write mover (75,376 cells, 64 macros) | `make gl-test-units GL_UNITS="<units>"` |
 
 | requirement target | status |
 |---|---|
