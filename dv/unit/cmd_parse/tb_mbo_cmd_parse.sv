@@ -973,6 +973,21 @@ module tb_mbo_cmd_parse #(
     @(posedge clk);
   endtask
 
+  // Disable a function and wait for its idle output within the bound
+  task automatic disable_until_idle(input int unsigned fn, input string held);
+    int unsigned waited;
+    begin_disable(fn);
+    waited = 0;
+    while (!parse_ctrl_fn_idle[fn]) begin
+      @(posedge clk);
+      waited++;
+      if (waited > IDLE_BOUND) begin
+        fail($sformatf("function %0d not idle %0d cycles after its disable, %s", fn, waited, held));
+      end
+    end
+    $display("tb_mbo_cmd_parse: function %0d idle %0d cycles after its disable", fn, waited);
+  endtask
+
   // Wait for the idle output, then enable the function again
   task automatic finish_disable(input int unsigned fn);
     int unsigned waited;
@@ -1142,20 +1157,7 @@ module tb_mbo_cmd_parse #(
     end
 
     // The victim must become idle while both outputs stay held
-    begin_disable(victim);
-    waited = 0;
-    while (!parse_ctrl_fn_idle[victim]) begin
-      @(posedge clk);
-      waited++;
-      if (waited > IDLE_BOUND) begin
-        fail($sformatf(
-             "function %0d not idle %0d cycles after its disable, behind held commands",
-             victim,
-             waited
-             ));
-      end
-    end
-    $display("tb_mbo_cmd_parse: function %0d idle %0d cycles after its disable", victim, waited);
+    disable_until_idle(victim, "behind held commands");
     repeat (10) @(posedge clk);
     if (!cmd_valid || cmd.fn != FN_W'(other) || !mbx_valid || mbx.fn != FN_W'(other)) begin
       fail("held outputs changed during the disable");
@@ -1244,20 +1246,7 @@ module tb_mbo_cmd_parse #(
     repeat (20) @(posedge clk);
 
     // Disable with both releases waiting
-    begin_disable(victim);
-    waited = 0;
-    while (!parse_ctrl_fn_idle[victim]) begin
-      @(posedge clk);
-      waited++;
-      if (waited > IDLE_BOUND) begin
-        fail($sformatf(
-             "function %0d not idle %0d cycles after its disable, with list releases held",
-             victim,
-             waited
-             ));
-      end
-    end
-    $display("tb_mbo_cmd_parse: function %0d idle %0d cycles after its disable", victim, waited);
+    disable_until_idle(victim, "with list releases held");
     repeat (10) @(posedge clk);
     if (!cmd_valid || !mbx_valid) begin
       fail("held outputs changed during the disable");

@@ -76,8 +76,8 @@ through `sw/mbo_nvme_regs.h`.
 ## Release status
 
 This tree is not release 1.0. Every feature of the first three releases is in RTL and runs at the
-top level of both builds, and `make lint elab test coverage formal mutants` passes, with one new
-test listed as failing in each build. Five of the release checks below are not met.
+top level of both builds, and `make lint elab test coverage formal mutants` passes, with one test
+listed as failing in each build. Five of the release checks below are not met.
 
 | release check | status |
 |---|---|
@@ -119,12 +119,11 @@ When ccache is on the PATH, every Verilator build compiles its C++ through it, w
 ## Measured results
 
 Each figure names the make target that measured it and, for a test, its suite name. The suite
-figures come from `.ci/run` on a clean clone of commit 8392e76 with an empty HOME, on 6 to 8 cores
-of an 8-core machine shared with a layout and two syntheses, unless the row names another run.
-The repairs merged after that commit changed the fetcher, parser, queue contexts, host port, both
-movers, completion engine, walker list, top and common package, and the suite, the syntheses and
-the layouts have not been run on them. Every figure below was therefore measured at an earlier
-commit, and a row says so where the RTL of its unit is unchanged since.
+figures come from `.ci/run` on a clean clone of commit 328317b with an empty HOME, on the 8 cores
+of a machine shared with two layouts and three syntheses. The syntheses, the reset check and the
+layouts marked as at the repaired RTL ran on the RTL of commit b54f89d, which later commits leave
+unchanged. A row that gives an earlier commit was not rerun on the repaired RTL, and it says so
+where the RTL of its unit is unchanged since.
 
 | result | figure | measured by |
 |---|---|---|
