@@ -1105,7 +1105,6 @@ module tb_mbo_cmd_parse #(
   endfunction
 
   task automatic held_stream_phase(input int unsigned other, input int unsigned victim);
-    int unsigned waited;
     int unsigned closed_io;
     int unsigned closed_admin;
     int unsigned io_free_expect;
