@@ -86,7 +86,7 @@ listed as failing in each build. Five of the release checks below are not met.
 | every unit meeting timing alone | met: every unit meets setup and hold at both corners at the final RTL, at PF size and at SR-IOV size |
 | the first-release test on the synthesized netlist | not met for the whole netlist (`make gl-test` was killed for lack of memory in its Verilator step). With unit netlists in the RTL top it passes with every one of the thirteen PF units at gate level, each in at least one build and the large units alone (`make gl-test-units`) |
 | no listed failing test | not met: `top_list_report_held_s1` and `sriov_list_report_held_s1` fail, because a list record reaches the error port after its command's CQE while the port is held |
-| CI within half an hour, the aim of the requirements once every unit runs at the top level | not met: the final suite run took 113.2 minutes on 6 to 8 cores of a loaded machine, and the 2-core timed run 116.2 minutes |
+| CI within half an hour, the aim of the requirements once every unit runs at the top level | not met: the final suite run took 46.2 minutes on 8 cores of a shared machine, and the last 2-core run (137 tests) 116.2 minutes |
 
 ## Running the checks
 
@@ -127,8 +127,8 @@ where the RTL of its unit is unchanged since.
 
 | result | figure | measured by |
 |---|---|---|
-| unit testbenches and top-level tests of both builds | 151 tests, 149 passed, and the 2 listed tests `top_list_report_held_s1` and `sriov_list_report_held_s1` failed as listed | `make test` |
-| suite wall time | 113.2 minutes for `.ci/run` on 6 to 8 cores of the loaded machine, and 116.2 minutes on 2 cores (`taskset -c 0,1`) at commit f977abe, with 137 tests | `.ci/run` |
+| unit testbenches and top-level tests of both builds | 176 tests, 174 passed, and the 2 listed tests `top_list_report_held_s1` and `sriov_list_report_held_s1` failed as listed | `make test` |
+| suite wall time | 46.2 minutes for `.ci/run` on the 8 cores of the shared machine, of which the planted faults took 13.0 minutes; the last run on 2 cores (`taskset -c 0,1`, commit f977abe, 137 tests) took 116.2 minutes | `.ci/run` |
 | 128 KiB sequential reads on 8 queues at depth 32, 800 ns host latency, back-end service 20 to 200 cycles | host W busy 100.0% in the window (262,272 beats in 262,272 cycles) and over the 1,344,144 beats of the run; with PRP1 at offset 1000, 100.0% (262,336 of 262,336) and 257 writes per 256-chunk command; with D2H packets of up to 4 beats interleaved across tags, 100.0% (260,991 of 260,991) and all 83,968 data writes full 512-byte bursts; every queue at 32 outstanding commands at every sampled cycle in all three | `make test` (`top_list_read_bw_s1`, `top_list_read_bw_offset_s1`, `top_list_read_bw_interleave_s1`) |
 | 2 MiB writes through chained PRP lists at 4 KiB pages, 800 ns host latency, back-end service 20 cycles | H2D busy 99.9% over 196,608 beats, 0 list-entry stalls in 196,480 data cycles | `make test` (`top_list_write_bw_s1`) |
 | 4 KiB random reads over 128 queues at depth 64, one doorbell per command, 800 ns host latency, each command one D2H packet in arrival order | 4.422 million completions a second (769 in 100,000 cycles after 131,499 cycles of warm-up), every queue at 64 outstanding commands at every sampled cycle, every check passed on the drain after the window, 413 s on the uninstrumented build | `make test` (`top_perf_rand_read_s1`) |
@@ -147,9 +147,9 @@ where the RTL of its unit is unchanged since.
 | H2D stream busy at the read mover, 460-cycle host latency, beat-interleaved reads, 512-byte chunks | 99.17% of cycles, 80,340 beats in 81,016 cycles (seed 1) | `make test` (`unit_tb_mbo_rd_mover`) |
 | D2H stream busy at the write mover, 4 KiB commands on up to 64 tags, packets up to 128 beats, 460-cycle write responses | 96.07% of cycles, 192,000 beats in 199,855 cycles (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
 | host W busy at the write mover, 16 KiB commands on 32 tags, packets up to 4 beats, 460-cycle write responses | 99.93% of cycles, 5,884 of 6,234 writes full, as many as the bench's model predicts (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
-| line and branch coverage of `rtl/`, instrumented tests that passed in both builds (141 data files) | lines 99.2% (4,920 of 4,959), branches 98.4% (2,137 of 2,172), every unit at least 95.7% of lines and 93.0% of branches (control); 292 of 298 cover points hit, each of the 6 unhit with a written reason | `make coverage` |
-| formal proofs: exactly-once fetch (4 slots, 2 IDs, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 23 passed, 0 failed, 125 s on 8 jobs after the harness builds; the time of each job is in the verification plan | `make formal` |
-| planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors, 33.1 minutes on 8 jobs after the bench builds | `make mutants` |
+| line and branch coverage of `rtl/`, instrumented tests that passed in both builds (166 data files) | lines 99.3% (5,082 of 5,120), branches 98.6% (2,218 of 2,250), every unit at least 95.7% of lines and 93.0% of branches (control); 292 of 298 cover points hit, each of the 6 unhit with a written reason | `make coverage` |
+| formal proofs: exactly-once fetch (4 slots, 2 IDs, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 23 passed, 0 failed, 167 s on 8 jobs after the harness builds; the time of each job is in the verification plan | `make formal` |
+| planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors, 13.0 minutes on 8 jobs after the bench builds | `make mutants` |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s (not rerun for this release) | `make model` |
 | timing of units synthesized alone at PF size (after driver resizing, WC and BC, the present port budgets) | every unit meets setup and hold at both corners alone. Setup at WC: host port +32.3 ps (from `cpl_hport_aw` to `hport_intr_aw_ready`, input to output), error merge +82.2 ps, parser +86.0 ps, PRP walker +183.0 ps, completion engine +206.7 ps, fetcher +235.4 ps, arbiter +266.6 ps, read mover +270.8 ps, write mover +366.2 ps, queue contexts +425.7 ps, interrupts +498.5 ps, register block +655.5 ps, controller +805.8 ps. Least hold margin at BC: fetcher +1.4 ps. Each unit's figures are in the implementation guide | `make synth-units` |
 | cells of units synthesized alone at PF size (macros in parentheses) | registers 15,179 (18), queue contexts 36,882 (30), arbiter 14,077, fetcher 43,908 (2), parser 99,809 (129), PRP walker 107,030 (20), read mover 66,539 (24), write mover 75,686 (64), completion engine 89,967 (86), interrupts 25,891 (12), host port 17,894, control 9,672, error merge 19,154; the fetcher, parser, walker, both movers and the completion engine are past the 40,000 cells of one layout run | `make synth-units` |
@@ -212,15 +212,15 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Two planted faults are waived | The CQ operation default (`m06`) and the list slot pick default (`m09`) change only registered state that never reaches a valid output. The reasons are in `dv/mutants/mutants.tsv`, and no eqy proof was written for them. |
 | Planted faults leave out the top | `rtl/top` and `rtl/common/asap7` have no share of the 30 faults. A fault in the top would need a top testbench build of 10 to 20 minutes, and the asap7 folder holds macro simulation models. |
 | `make mutants` on a small machine | The write mover's two faults change nearly every file and rebuild in full. On 2 cores (commit f977abe) the 30 faults took 36 minutes. |
-| Suite time | The CI aim of half an hour is missed: `.ci/run` took 116.2 minutes on 2 cores and 113.2 minutes on 6 to 8 cores of a loaded machine. The unit bench builds and the faults that run to their cycle watchdog (`m16` 681 s, `m11` 371 s and `m24` 332 s on one core) take the most time. |
+| Suite time | The CI aim of half an hour is missed: `.ci/run` took 46.2 minutes on 8 cores of a shared machine, and 116.2 minutes on 2 cores in its last 2-core run, with 39 tests fewer than now. The suite's longest test, `top_arb_wrr_shares_s1` at the 800 ns host latency of the targets, ran 1,280 s on one core, and the unit bench builds and the faults that run to their cycle watchdog (`m16` 782 s) come next. |
 | Unhit cover points | 6 of the 298 cover points are not hit, each with its reason in `dv/coverage/exclusions.txt`. Three cannot occur, and three need a change of state in a window of one to a few cycles that no test times. The eight tests that run on the uninstrumented build are not in the coverage figure. |
 | Coverage-directed search | `make cdg` gained no branch over the 1,980 of 2,015 PF branches of its baseline, so no winning knob set is committed. The search has run in the PF build only. |
 | Reach of the formal proofs | The grant-wait proofs are bounded at 24 cycles, with the PF group ring at two groups of two SQs and the SR-IOV function ring at two functions of two SQs. No cover shows every slot of the exactly-once fetch proof reused twice, because that cover needs about 55 cycles. |
 | Setup timing of the SR-IOV build | The SR-IOV build misses setup by 52.3 ps at WC before placement (TNS −64.2 ps), on the path from the controller's function state (`ctrl_all_fn_state`) through the queue contexts' CQ operation select into `op_s1`. Its last gate, an AOI21x1 with a fanout of 28, takes 874 ps because driver resizing did not buffer it, and no placement run shows whether timing repair would. |
 | Margins of units alone | At SR-IOV size the host port (+4.0 ps) and the parser (+5.3 ps) have the least setup margin at WC. A register stage on the parser's walker payload would take its path off the output at the cost of one cycle. |
 | Hold margin of the PF build | The PF build has +1.4 ps hold at BC before clock tree synthesis, so a layout of the whole build must keep the hold repair of the unit layouts. |
-| Port budgets | Every input has a hold delay of 100 ps and every output 0, and a synthesis alone times hold with an ideal clock, so its hold figures say little about the ports. The setup budgets of 30% on each side leave paths between units to the whole-build synthesis before placement. The layouts in the results ran with one 30% delay for both setup and hold, so their hold figures at the ports are not those of the present constraints. |
-| Layout | 8 of 14 units and 5 of the 13 pieces of the parser, write mover and completion engine are laid out and meet every check. The data error piece `cpl_derr` routes but misses setup by 39.7 ps at WC on an input-to-output path, the fetcher (43,908 cells at the present RTL, `make synth-units`) is past the 40,000 cells of one run, the read mover at its layout size fits but has not been laid out, and the parser's queue piece has no result. `make pnr` as a whole has not run. |
+| Port budgets | Every input has a hold delay of 100 ps and every output 0, and a synthesis alone times hold with an ideal clock, so its hold figures say little about the ports. The setup budgets of 30% on each side leave paths between units to the whole-build synthesis before placement, so the unit runs do not cover paths between units. The layouts that the results give under the earlier budgets ran with one 30% delay for both setup and hold, so their hold figures at the ports are not those of the present constraints. |
+| Layout | At the repaired RTL and the present port budgets the controller, the register block, the host port and the completion engine pieces `cpl_head`, `cpl_close` and `cpl_pick` are laid out and meet every check. The error merge, the arbiter, the interrupt block and `fn_arb` were laid out under the earlier budgets, and the queue contexts (36,882 cells now) and the pieces `wr_mover_resp` and `wr_mover_drain` at RTL that has changed since. The data error piece `cpl_derr` misses setup by 39.7 ps at WC in its only layout, the fetcher (43,908 cells) is past the 40,000 cells of one run, the read mover at its layout size and the parser's pieces have no layout, and `make pnr` as a whole has not run. |
 | Pieces and reduced sizes | The logic outside the pieces (27,375 cells in the parser at 32 tags, 3,214 in the write mover, 26,965 in the completion engine) is not placed in any piece run, and no timing across piece boundaries is checked. The walker has no layout plan, because its list block alone has 44,317 cells at 16 slots. The write mover's request piece has not been laid out, and its +107.9 ps after synthesis runs from an input to an output, where other pieces lost 35 to 235 ps in layout. |
 | Whole-netlist gate-level test | `make gl-test` has no result. Its Verilator step on the PF netlist was killed by the out-of-memory handler at 10.96 GB, and it needs well over 11 GB, so the time and peak of its compile and test are not known. |
 | Gate-level runs with unit netlists | No build holds every unit at gate level at once, and a replaced unit loses its own bound checkers and cover points. `make gl-test-units` warns that a netlist is stale when any RTL file is newer, and it does not spread the cells over module copies. `make gl-race` relies on the event order of Icarus Verilog 13.0, and the latch primitive of the cell models is left as it is because no unit netlist holds a latch. |
