@@ -1342,9 +1342,10 @@ Results
        fetcher (+1.4 ps); the figures of each unit are in the README
      - ``make synth-units``
    * - layouts at the repaired RTL and present port budgets
-     - controller, register block, host port and the completion engine pieces ``cpl_head``,
-       ``cpl_close`` and ``cpl_pick``, each with every net routed, 0 DRC violations and positive
-       setup and hold slack at WC and BC; the figures are in the README
+     - controller, register block, host port, the completion engine pieces ``cpl_head``,
+       ``cpl_close`` and ``cpl_pick`` and the write mover piece ``wr_mover_resp``, each with every
+       net routed, 0 DRC violations and positive setup and hold slack at WC and BC; the figures
+       are in the README
      - ``make pnr-<unit>``
    * - synthesized PF build (RTL of commit 4a79945)
      - 550,016 standard cells (76,429.8 um2) and 385 macros (87,638.6 um2)
