@@ -1343,7 +1343,7 @@ Results
      - ``make synth-units``
    * - layouts at the repaired RTL and present port budgets
      - controller, register block, host port, the completion engine pieces ``cpl_head``,
-       ``cpl_close`` and ``cpl_pick`` and the write mover piece ``wr_mover_resp``, each with every
+       ``cpl_close`` and ``cpl_pick`` and the write mover pieces ``wr_mover_resp`` and ``wr_mover_drain``, each with every
        net routed, 0 DRC violations and positive setup and hold slack at WC and BC; the figures
        are in the README
      - ``make pnr-<unit>``

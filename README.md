@@ -81,10 +81,10 @@ listed as failing in each build. Five of the release checks below are not met.
 
 | release check | status |
 |---|---|
-| every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met: 8 of 14 units, and 5 of the 13 pieces of the three units laid out in pieces. The completion engine's data error piece routed but misses setup by 39.7 ps at WC |
+| every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met: at the repaired RTL and the present port budgets, 3 of 14 units (controller, register block, host port) and 5 pieces (`cpl_head`, `cpl_close`, `cpl_pick`, `wr_mover_resp`, `wr_mover_drain`) are laid out and meet every check. The other layouts are of earlier RTL or budgets, or missing |
 | both whole builds synthesized and timed at the final RTL, setup met at WC and BC | not met: the PF build meets setup and hold at both corners at the final RTL (+197.8 ps setup at WC, +1.4 ps hold at BC). The SR-IOV build at the final RTL misses setup by 52.3 ps at WC before placement and meets setup (+904.6 ps) and hold (+1.4 ps) at BC |
-| every unit meeting timing alone | met: every unit meets setup and hold at both corners at the final RTL, at PF size and at SR-IOV size |
-| the first-release test on the synthesized netlist | not met for the whole netlist (`make gl-test` was killed for lack of memory in its Verilator step). With unit netlists in the RTL top it passes with every one of the thirteen PF units at gate level, each in at least one build and the large units alone (`make gl-test-units`) |
+| every unit meeting timing alone | met at PF size: every unit meets setup and hold at both corners alone at the repaired RTL with the present port budgets. At SR-IOV size only the register block, the queue contexts and the arbiter were run at the repaired RTL, and they meet both corners |
+| the first-release test on the synthesized netlist | not met: `make gl-test` has no result for the whole netlist (killed for lack of memory in its Verilator step at an earlier commit), and the runs with unit netlists in the RTL top (`make gl-test-units`) were made at earlier RTL and not rerun. `make gl-reset` passes on the repaired PF netlist |
 | no listed failing test | not met: `top_list_report_held_s1` and `sriov_list_report_held_s1` fail, because a list record reaches the error port after its command's CQE while the port is held |
 | CI within half an hour, the aim of the requirements once every unit runs at the top level | not met: the final suite run took 46.2 minutes on 8 cores of a shared machine, and the last 2-core run (137 tests) 116.2 minutes |
 
@@ -154,7 +154,7 @@ where the RTL of its unit is unchanged since.
 | timing of units synthesized alone at PF size (after driver resizing, WC and BC, the present port budgets) | every unit meets setup and hold at both corners alone. Setup at WC: host port +32.3 ps (from `cpl_hport_aw` to `hport_intr_aw_ready`, input to output), error merge +82.2 ps, parser +86.0 ps, PRP walker +183.0 ps, completion engine +206.7 ps, fetcher +235.4 ps, arbiter +266.6 ps, read mover +270.8 ps, write mover +366.2 ps, queue contexts +425.7 ps, interrupts +498.5 ps, register block +655.5 ps, controller +805.8 ps. Least hold margin at BC: fetcher +1.4 ps. Each unit's figures are in the implementation guide | `make synth-units` |
 | cells of units synthesized alone at PF size (macros in parentheses) | registers 15,179 (18), queue contexts 36,882 (30), arbiter 14,077, fetcher 43,908 (2), parser 99,809 (129), PRP walker 107,030 (20), read mover 66,539 (24), write mover 75,686 (64), completion engine 89,967 (86), interrupts 25,891 (12), host port 17,894, control 9,672, error merge 19,154; the fetcher, parser, walker, both movers and the completion engine are past the 40,000 cells of one layout run | `make synth-units` |
 | cells of the large units synthesized alone at reduced sizes | parser 89,337 at 256 I/O tags and 73,082 at 32; PRP walker 57,406 (6 macros) at 192 I/O tags and 16 list slots; read mover 56,190 (24) at 256 tags, 41,468 (8) at 256 tags and 16 slots, and 39,594 (8) at 128 tags and 16 slots, its layout size; write mover 62,202 (32) at 16 contexts; completion engine 79,519 (4) at 32 queues and 256 tags | `make pnr-synth-<unit>` |
-| unit layouts at the size of the unit in its build, setup and hold slack at WC, then at BC, every net routed and 0 DRC violations | at the repaired RTL and the present port budgets: controller 10,478 cells, 1,473.1 µm², +599.1 and +32.3 ps, +926.9 and +36.5 ps; register block 15,937 cells, 2,225.0 µm², 18 macros, +413.6 and +83.2 ps, +829.4 and +21.6 ps; host port 23,306 cells, 2,957.2 µm², +7.2 and +49.2 ps, +379.6 and +37.2 ps; completion engine pieces `cpl_head` 4,780 cells, +366.7 and +19.6 ps, +553.7 and +44.8 ps, `cpl_close` 2,390 cells, +437.7 and +19.9 ps, +617.8 and +46.8 ps, and `cpl_pick` 4,922 cells, +27.1 and +27.3 ps, +399.1 and +37.5 ps, and write mover piece `wr_mover_resp` 7,321 cells, +336.6 and +34.1 ps, +536.1 and +37.2 ps. Under the earlier budgets, one 30% delay for setup and hold: error merge (RTL of commit 5ffb63b, unchanged since) 18,947 cells, +78.8 and +91.5 ps, +411.5 and +40.2 ps; arbiter `mbo_sq_arb` (commit c1d7a59) 16,709 cells, +90.2 and +83.1 ps, +678.1 and +37.2 ps; interrupt block (commit 74d947b, unchanged since) 24,741 cells, 12 macros, +116.0 and +80.5 ps, +661.4 and +6.8 ps; SR-IOV function arbiter `fn_arb` (commit 74d947b, unchanged since) 20,407 cells, +26.9 and +90.9 ps, +431.9 and +41.1 ps; queue contexts at commit 499de8e and piece `wr_mover_drain` at commit 74d947b, whose RTL has changed since | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
+| unit layouts at the size of the unit in its build, setup and hold slack at WC, then at BC, every net routed and 0 DRC violations | at the repaired RTL and the present port budgets: controller 10,478 cells, 1,473.1 µm², +599.1 and +32.3 ps, +926.9 and +36.5 ps; register block 15,937 cells, 2,225.0 µm², 18 macros, +413.6 and +83.2 ps, +829.4 and +21.6 ps; host port 23,306 cells, 2,957.2 µm², +7.2 and +49.2 ps, +379.6 and +37.2 ps; completion engine pieces `cpl_head` 4,780 cells, +366.7 and +19.6 ps, +553.7 and +44.8 ps, `cpl_close` 2,390 cells, +437.7 and +19.9 ps, +617.8 and +46.8 ps, and `cpl_pick` 4,922 cells, +27.1 and +27.3 ps, +399.1 and +37.5 ps, and write mover pieces `wr_mover_resp` 7,321 cells, +336.6 and +34.1 ps, +536.1 and +37.2 ps, and `wr_mover_drain` 8,927 cells, +72.9 and +29.8 ps, +603.7 and +45.9 ps. Under the earlier budgets, one 30% delay for setup and hold: error merge (RTL of commit 5ffb63b, unchanged since) 18,947 cells, +78.8 and +91.5 ps, +411.5 and +40.2 ps; arbiter `mbo_sq_arb` (commit c1d7a59) 16,709 cells, +90.2 and +83.1 ps, +678.1 and +37.2 ps; interrupt block (commit 74d947b, unchanged since) 24,741 cells, 12 macros, +116.0 and +80.5 ps, +661.4 and +6.8 ps; SR-IOV function arbiter `fn_arb` (commit 74d947b, unchanged since) 20,407 cells, +26.9 and +90.9 ps, +431.9 and +41.1 ps; queue contexts at commit 499de8e, whose RTL has changed since | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
 | synthesized PF build | 578,493 standard cells (80,070.0 µm²) and 385 macros (87,638.6 µm²) | `make synth-pf` |
 | timing before placement, PF build | setup +205.4 ps at WC (TNS 0) and +912.1 ps at BC, hold +54.8 ps at WC and +1.4 ps at BC; worst path from the controller's function state into the CQ operation register of the queue contexts | `make synth-pf` |
 | synthesized SR-IOV build, commit 4a79945 | 787,834 standard cells (107,763.6 µm²) and 490 macros (100,031.5 µm²); setup −52.3 ps at WC (TNS −64.2 ps) on the path of the PF build's worst path, and +904.6 ps at BC, hold +54.8 ps at WC and +1.4 ps at BC | `make synth-sriov` |
@@ -220,7 +220,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Margins of units alone | At SR-IOV size the host port (+4.0 ps) and the parser (+5.3 ps) have the least setup margin at WC. A register stage on the parser's walker payload would take its path off the output at the cost of one cycle. |
 | Hold margin of the PF build | The PF build has +1.4 ps hold at BC before clock tree synthesis, so a layout of the whole build must keep the hold repair of the unit layouts. |
 | Port budgets | Every input has a hold delay of 100 ps and every output 0, and a synthesis alone times hold with an ideal clock, so its hold figures say little about the ports. The setup budgets of 30% on each side leave paths between units to the whole-build synthesis before placement, so the unit runs do not cover paths between units. The layouts that the results give under the earlier budgets ran with one 30% delay for both setup and hold, so their hold figures at the ports are not those of the present constraints. |
-| Layout | At the repaired RTL and the present port budgets the controller, the register block, the host port, the completion engine pieces `cpl_head`, `cpl_close` and `cpl_pick` and the write mover piece `wr_mover_resp` are laid out and meet every check. The error merge, the arbiter, the interrupt block and `fn_arb` were laid out under the earlier budgets, and the queue contexts (36,882 cells now) and the piece `wr_mover_drain` at RTL that has changed since. The data error piece `cpl_derr` misses setup by 39.7 ps at WC in its only layout, the fetcher (43,908 cells) is past the 40,000 cells of one run, the read mover at its layout size and the parser's pieces have no layout, and `make pnr` as a whole has not run. |
+| Layout | At the repaired RTL and the present port budgets the controller, the register block, the host port, the completion engine pieces `cpl_head`, `cpl_close` and `cpl_pick` and the write mover pieces `wr_mover_resp` and `wr_mover_drain` are laid out and meet every check. The error merge, the arbiter, the interrupt block and `fn_arb` were laid out under the earlier budgets, and the queue contexts (36,882 cells now) at RTL that has changed since. The data error piece `cpl_derr` misses setup by 39.7 ps at WC in its only layout, the fetcher (43,908 cells) is past the 40,000 cells of one run, the read mover at its layout size and the parser's pieces have no layout, and `make pnr` as a whole has not run. |
 | Pieces and reduced sizes | The logic outside the pieces (27,375 cells in the parser at 32 tags, 3,214 in the write mover, 26,965 in the completion engine) is not placed in any piece run, and no timing across piece boundaries is checked. The walker has no layout plan, because its list block alone has 44,317 cells at 16 slots. The write mover's request piece has not been laid out, and its +107.9 ps after synthesis runs from an input to an output, where other pieces lost 35 to 235 ps in layout. |
 | Whole-netlist gate-level test | `make gl-test` has no result. Its Verilator step on the PF netlist was killed by the out-of-memory handler at 10.96 GB, and it needs well over 11 GB, so the time and peak of its compile and test are not known. |
 | Gate-level runs with unit netlists | No build holds every unit at gate level at once, and a replaced unit loses its own bound checkers and cover points. `make gl-test-units` warns that a netlist is stale when any RTL file is newer, and it does not spread the cells over module copies. `make gl-race` relies on the event order of Icarus Verilog 13.0, and the latch primitive of the cell models is left as it is because no unit netlist holds a latch. |
