@@ -1347,6 +1347,20 @@ Results
        net routed, 0 DRC violations and positive setup and hold slack at WC and BC; the figures
        are in the README
      - ``make pnr-<unit>``
+   * - synthesized SR-IOV build (repaired RTL, commit b54f89d, present port budgets)
+     - 842,993 standard cells (115,028.3 um2) and 490 macros (100,031.5 um2)
+     - ``make synth-sriov``
+   * - timing of the synthesized SR-IOV build before placement (repaired RTL)
+     - setup -56.6 ps at WC (TNS -283.2 ps) and +913.2 ps at BC, hold +54.8 ps at WC and +1.4 ps
+       at BC; the worst WC path is the PF build's worst path at 32 functions
+     - ``make synth-sriov``
+   * - units alone at SR-IOV size (repaired RTL, present port budgets)
+     - register block 55,609 cells, +488.2 and +78.4 ps at WC, +869.8 and +27.8 ps at BC; queue
+       contexts 66,630 cells, +362.9 and +73.8 ps, +543.3 and +10.5 ps; arbiter 66,530 cells,
+       +42.2 and +79.3 ps, +650.0 and +36.8 ps; fetcher 43,908 cells, +235.4 and +54.8 ps,
+       +473.6 and +1.4 ps; parser 137,447 cells, +4.9 and +74.7 ps, +371.7 and +25.5 ps (setup,
+       then hold); the other units were not run at SR-IOV size on the repaired RTL
+     - ``make synth-units SYN_BUILD=sriov``
    * - synthesized PF build (RTL of commit 4a79945)
      - 550,016 standard cells (76,429.8 um2) and 385 macros (87,638.6 um2)
      - ``make synth-pf``

@@ -82,8 +82,8 @@ listed as failing in each build. Five of the release checks below are not met.
 | release check | status |
 |---|---|
 | every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met: at the repaired RTL and the present port budgets, 3 of 14 units (controller, register block, host port) and 5 pieces (`cpl_head`, `cpl_close`, `cpl_pick`, `wr_mover_resp`, `wr_mover_drain`) are laid out and meet every check. The other layouts are of earlier RTL or budgets, or missing |
-| both whole builds synthesized and timed at the final RTL, setup met at WC and BC | not met: the PF build meets setup and hold at both corners at the final RTL (+197.8 ps setup at WC, +1.4 ps hold at BC). The SR-IOV build at the final RTL misses setup by 52.3 ps at WC before placement and meets setup (+904.6 ps) and hold (+1.4 ps) at BC |
-| every unit meeting timing alone | met at PF size: every unit meets setup and hold at both corners alone at the repaired RTL with the present port budgets. At SR-IOV size only the register block, the queue contexts and the arbiter were run at the repaired RTL, and they meet both corners |
+| both whole builds synthesized and timed at the final RTL, setup met at WC and BC | not met: at the repaired RTL the PF build meets setup and hold at both corners before placement (+205.4 ps setup at WC, +1.4 ps hold at BC). The SR-IOV build misses setup by 56.6 ps at WC before placement (TNS −283.2 ps) on the controller's function state into the queue contexts' CQ operation register, and meets setup (+913.2 ps) and hold (+1.4 ps) at BC |
+| every unit meeting timing alone | met at PF size: every unit meets setup and hold at both corners alone at the repaired RTL with the present port budgets. At SR-IOV size only the register block, the queue contexts, the arbiter, the fetcher and the parser were run at the repaired RTL, and they meet both corners (the parser by +4.9 ps at WC) |
 | the first-release test on the synthesized netlist | not met: `make gl-test` has no result for the whole netlist (killed for lack of memory in its Verilator step at an earlier commit), and the runs with unit netlists in the RTL top (`make gl-test-units`) were made at earlier RTL and not rerun. `make gl-reset` passes on the repaired PF netlist |
 | no listed failing test | not met: `top_list_report_held_s1` and `sriov_list_report_held_s1` fail, because a list record reaches the error port after its command's CQE while the port is held |
 | CI within half an hour, the aim of the requirements once every unit runs at the top level | not met: the final suite run took 46.2 minutes on 8 cores of a shared machine, and the last 2-core run (137 tests) 116.2 minutes |
@@ -157,7 +157,7 @@ where the RTL of its unit is unchanged since.
 | unit layouts at the size of the unit in its build, setup and hold slack at WC, then at BC, every net routed and 0 DRC violations | at the repaired RTL and the present port budgets: controller 10,478 cells, 1,473.1 µm², +599.1 and +32.3 ps, +926.9 and +36.5 ps; register block 15,937 cells, 2,225.0 µm², 18 macros, +413.6 and +83.2 ps, +829.4 and +21.6 ps; host port 23,306 cells, 2,957.2 µm², +7.2 and +49.2 ps, +379.6 and +37.2 ps; completion engine pieces `cpl_head` 4,780 cells, +366.7 and +19.6 ps, +553.7 and +44.8 ps, `cpl_close` 2,390 cells, +437.7 and +19.9 ps, +617.8 and +46.8 ps, and `cpl_pick` 4,922 cells, +27.1 and +27.3 ps, +399.1 and +37.5 ps, and write mover pieces `wr_mover_resp` 7,321 cells, +336.6 and +34.1 ps, +536.1 and +37.2 ps, and `wr_mover_drain` 8,927 cells, +72.9 and +29.8 ps, +603.7 and +45.9 ps. Under the earlier budgets, one 30% delay for setup and hold: error merge (RTL of commit 5ffb63b, unchanged since) 18,947 cells, +78.8 and +91.5 ps, +411.5 and +40.2 ps; arbiter `mbo_sq_arb` (commit c1d7a59) 16,709 cells, +90.2 and +83.1 ps, +678.1 and +37.2 ps; interrupt block (commit 74d947b, unchanged since) 24,741 cells, 12 macros, +116.0 and +80.5 ps, +661.4 and +6.8 ps; SR-IOV function arbiter `fn_arb` (commit 74d947b, unchanged since) 20,407 cells, +26.9 and +90.9 ps, +431.9 and +41.1 ps; queue contexts at commit 499de8e, whose RTL has changed since | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
 | synthesized PF build | 578,493 standard cells (80,070.0 µm²) and 385 macros (87,638.6 µm²) | `make synth-pf` |
 | timing before placement, PF build | setup +205.4 ps at WC (TNS 0) and +912.1 ps at BC, hold +54.8 ps at WC and +1.4 ps at BC; worst path from the controller's function state into the CQ operation register of the queue contexts | `make synth-pf` |
-| synthesized SR-IOV build, commit 4a79945 | 787,834 standard cells (107,763.6 µm²) and 490 macros (100,031.5 µm²); setup −52.3 ps at WC (TNS −64.2 ps) on the path of the PF build's worst path, and +904.6 ps at BC, hold +54.8 ps at WC and +1.4 ps at BC | `make synth-sriov` |
+| synthesized SR-IOV build | 842,993 standard cells (115,028.3 µm²) and 490 macros (100,031.5 µm²); setup −56.6 ps at WC (TNS −283.2 ps) on the path of the PF build's worst path, and +913.2 ps at BC, hold +54.8 ps at WC and +1.4 ps at BC | `make synth-sriov` |
 | PF netlist from unknown values in Icarus Verilog, nonblocking flop copy of the cell models | every control output known in all 201 samples from the end of reset; compile 168 s at 7.58 GB, simulation 136 s at 3.04 GB | `make gl-reset` |
 | error merge netlist against its RTL (commit 74d947b, unchanged since, 19,154 cells) | all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out | `make gl-unit` |
 | `first_release_rw` seed 1 with unit netlists in the RTL top, not rerun at the repaired RTL | 0 errors after 99,889 cycles, 320 commands and 32 admin commands, controller ready at cycle 1,890, as in the RTL run, in every build. At commit 74d947b: host port (17,548 cells); error merge, controller and register block (44,005 cells, 18 macros); error merge, controller and host port (46,374 cells); queue contexts, arbiter and interrupts (57,402 cells, 42 macros); fetcher (40,839 cells, 2 macros); read mover (66,986 cells, 24 macros). At commit 4a79945, each alone: parser (96,009 cells, 129 macros), completion engine (86,611 cells, 86 macros), PRP walker (107,074 cells, 20 macros), write mover (75,376 cells, 64 macros) | `make gl-test-units GL_UNITS="<units>"` |
@@ -216,8 +216,8 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Unhit cover points | 6 of the 298 cover points are not hit, each with its reason in `dv/coverage/exclusions.txt`. Three cannot occur, and three need a change of state in a window of one to a few cycles that no test times. The eight tests that run on the uninstrumented build are not in the coverage figure. |
 | Coverage-directed search | `make cdg` gained no branch over the 1,980 of 2,015 PF branches of its baseline, so no winning knob set is committed. The search has run in the PF build only. |
 | Reach of the formal proofs | The grant-wait proofs are bounded at 24 cycles, with the PF group ring at two groups of two SQs and the SR-IOV function ring at two functions of two SQs. No cover shows every slot of the exactly-once fetch proof reused twice, because that cover needs about 55 cycles. |
-| Setup timing of the SR-IOV build | The SR-IOV build misses setup by 52.3 ps at WC before placement (TNS −64.2 ps), on the path from the controller's function state (`ctrl_all_fn_state`) through the queue contexts' CQ operation select into `op_s1`. Its last gate, an AOI21x1 with a fanout of 28, takes 874 ps because driver resizing did not buffer it, and no placement run shows whether timing repair would. |
-| Margins of units alone | At SR-IOV size the host port (+4.0 ps) and the parser (+5.3 ps) have the least setup margin at WC. A register stage on the parser's walker payload would take its path off the output at the cost of one cycle. |
+| Setup timing of the SR-IOV build | The SR-IOV build misses setup by 56.6 ps at WC before placement (TNS −283.2 ps, `make synth-sriov`), on the path from the controller's function state (`ctrl_all_fn_state`) through the queue contexts' CQ operation select into `op_s1`. Its last gate, an AOI21x1 with a large fanout, is not buffered by driver resizing, and no placement run shows whether timing repair would. The miss stands after two attempts in earlier releases. |
+| Margins of units alone | At SR-IOV size the parser meets setup alone by only +4.9 ps at WC (137,447 cells, `make synth-units SYN_BUILD=sriov`), and the host port by +4.0 ps at an earlier commit. The walker, both movers, the completion engine, the interrupt block, the host port, the controller, the error merge and `fn_arb` were not run at SR-IOV size at the repaired RTL. A register stage on the parser's walker payload would take its path off the output at the cost of one cycle. |
 | Hold margin of the PF build | The PF build has +1.4 ps hold at BC before clock tree synthesis, so a layout of the whole build must keep the hold repair of the unit layouts. |
 | Port budgets | Every input has a hold delay of 100 ps and every output 0, and a synthesis alone times hold with an ideal clock, so its hold figures say little about the ports. The setup budgets of 30% on each side leave paths between units to the whole-build synthesis before placement, so the unit runs do not cover paths between units. The layouts that the results give under the earlier budgets ran with one 30% delay for both setup and hold, so their hold figures at the ports are not those of the present constraints. |
 | Layout | At the repaired RTL and the present port budgets the controller, the register block, the host port, the completion engine pieces `cpl_head`, `cpl_close` and `cpl_pick` and the write mover pieces `wr_mover_resp` and `wr_mover_drain` are laid out and meet every check. The error merge, the arbiter, the interrupt block and `fn_arb` were laid out under the earlier budgets, and the queue contexts (36,882 cells now) at RTL that has changed since. The data error piece `cpl_derr` misses setup by 39.7 ps at WC in its only layout, the fetcher (43,908 cells) is past the 40,000 cells of one run, the read mover at its layout size and the parser's pieces have no layout, and `make pnr` as a whole has not run. |
