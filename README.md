@@ -77,7 +77,8 @@ through `sw/mbo_nvme_regs.h`.
 
 This tree is not release 1.0. Every feature of the first three releases is in RTL and runs at the
 top level of both builds, and `make lint elab test coverage formal mutants` passes, with one test
-listed as failing in each build. Five of the release checks below are not met.
+listed as failing in each build. Five of the release checks below are not met, and the sixth has
+been run in full at PF size only.
 
 | release check | status |
 |---|---|
