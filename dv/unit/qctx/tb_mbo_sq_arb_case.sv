@@ -793,6 +793,26 @@ module tb_mbo_sq_arb_case
     for (int f = 0; f < NUM_FUNCS; f++) set_fn_arb(f, IO_TAGS, 0);
   endtask
 
+  // Hold a function's tags and fill its I/O SQs until it sits at its limit
+  task automatic fill_to_limit(input int fn, input int limit);
+    set_fn_arb(fn, limit, 0);
+    hold_tags[fn] = 1;
+    refill = 1;
+    for (int q = 0; q < NUM_QUEUES; q++) if (!is_admin(q)) entries[q] = 16;
+    repeat (3000) @(negedge clk);
+    if (outstanding[fn] != limit) begin
+      fail($sformatf("function %0d stopped at %0d outstanding", fn, outstanding[fn]));
+    end
+  endtask
+
+  // Send every held tag of a function to be freed
+  task automatic free_held(input int fn);
+    while (held[fn].size() > 0) begin
+      tag_free_due.push_back(held[fn].pop_front());
+      tag_free_time.push_back(cycle);
+    end
+  endtask
+
   // Hold the tags of one function and watch its outstanding limit
   task automatic run_function_limit();
     localparam int LIMITED = 3;
@@ -801,14 +821,7 @@ module tb_mbo_sq_arb_case
     int admin_before;
     int others;
     $display("tb_mbo_sq_arb: %s outstanding limit %0d on function %0d", NAME, LIMIT, LIMITED);
-    set_fn_arb(LIMITED, LIMIT, 0);
-    hold_tags[LIMITED] = 1;
-    refill = 1;
-    for (int q = 0; q < NUM_QUEUES; q++) if (!is_admin(q)) entries[q] = 16;
-    repeat (3000) @(negedge clk);
-    if (outstanding[LIMITED] != LIMIT) begin
-      fail($sformatf("function %0d stopped at %0d outstanding", LIMITED, outstanding[LIMITED]));
-    end
+    fill_to_limit(LIMITED, LIMIT);
     grants_before = fn_grants[LIMITED];
     others = fn_grants[0];
     repeat (1000) @(negedge clk);
@@ -826,10 +839,7 @@ module tb_mbo_sq_arb_case
 
     // Free the held tags and expect grants again
     hold_tags[LIMITED] = 0;
-    while (held[LIMITED].size() > 0) begin
-      tag_free_due.push_back(held[LIMITED].pop_front());
-      tag_free_time.push_back(cycle);
-    end
+    free_held(LIMITED);
     repeat (1000) @(negedge clk);
     if (fn_grants[LIMITED] == grants_before) fail("function not granted after its tags were freed");
     drain();
@@ -847,14 +857,7 @@ module tb_mbo_sq_arb_case
     lowered = 2 + int'($urandom_range(8));
     $display("tb_mbo_sq_arb: %s limit of function %0d lowered from %0d outstanding to %0d", NAME,
              LIMITED, HELD, lowered);
-    set_fn_arb(LIMITED, HELD, 0);
-    hold_tags[LIMITED] = 1;
-    refill = 1;
-    for (int q = 0; q < NUM_QUEUES; q++) if (!is_admin(q)) entries[q] = 16;
-    repeat (3000) @(negedge clk);
-    if (outstanding[LIMITED] != HELD) begin
-      fail($sformatf("function %0d stopped at %0d outstanding", LIMITED, outstanding[LIMITED]));
-    end
+    fill_to_limit(LIMITED, HELD);
 
     // Expect no I/O grant while the count is above the new limit
     set_fn_arb(LIMITED, lowered, 0);
@@ -863,20 +866,14 @@ module tb_mbo_sq_arb_case
     if (fn_grants[LIMITED] != grants_before) fail("function above its lowered limit was granted");
 
     // Free the held tags and expect the function to fill to the new limit only
-    while (held[LIMITED].size() > 0) begin
-      tag_free_due.push_back(held[LIMITED].pop_front());
-      tag_free_time.push_back(cycle);
-    end
+    free_held(LIMITED);
     repeat (2000) @(negedge clk);
     if (outstanding[LIMITED] != lowered) begin
       fail($sformatf("function %0d at %0d outstanding after its frees, limit %0d", LIMITED,
                      outstanding[LIMITED], lowered));
     end
     hold_tags[LIMITED] = 0;
-    while (held[LIMITED].size() > 0) begin
-      tag_free_due.push_back(held[LIMITED].pop_front());
-      tag_free_time.push_back(cycle);
-    end
+    free_held(LIMITED);
     drain();
     set_fn_arb(LIMITED, IO_TAGS, 0);
     $display("tb_mbo_sq_arb: %s function %0d kept below its lowered limit", NAME, LIMITED);
@@ -891,14 +888,7 @@ module tb_mbo_sq_arb_case
     int stale_count;
     $display("tb_mbo_sq_arb: %s outstanding limit %0d across a re-enable of function %0d", NAME,
              LIMIT, LIMITED);
-    set_fn_arb(LIMITED, LIMIT, 0);
-    hold_tags[LIMITED] = 1;
-    refill = 1;
-    for (int q = 0; q < NUM_QUEUES; q++) if (!is_admin(q)) entries[q] = 16;
-    repeat (3000) @(negedge clk);
-    if (outstanding[LIMITED] != LIMIT) begin
-      fail($sformatf("function %0d stopped at %0d outstanding", LIMITED, outstanding[LIMITED]));
-    end
+    fill_to_limit(LIMITED, LIMIT);
 
     // Raise the limit, then stop the function's SQs once a few claims have been applied
     set_fn_arb(LIMITED, 2 * LIMIT, 0);
@@ -967,10 +957,7 @@ module tb_mbo_sq_arb_case
     // Free the tags of the new enable and expect grants again
     release_stale[LIMITED] = 0;
     hold_tags[LIMITED] = 0;
-    while (held[LIMITED].size() > 0) begin
-      tag_free_due.push_back(held[LIMITED].pop_front());
-      tag_free_time.push_back(cycle);
-    end
+    free_held(LIMITED);
     repeat (1000) @(negedge clk);
     if (fn_grants[LIMITED] == grants_before) fail("function not granted after its tags were freed");
     release_late[LIMITED] = 0;
@@ -1240,10 +1227,7 @@ module tb_mbo_sq_arb_case
     for (int q = 0; q < NUM_QUEUES; q++) entries[q] = 0;
     for (int f = 0; f < NUM_FUNCS; f++) begin
       hold_tags[f] = 0;
-      while (held[f].size() > 0) begin
-        tag_free_due.push_back(held[f].pop_front());
-        tag_free_time.push_back(cycle);
-      end
+      free_held(f);
     end
     drain();
     if (io_free != IO_TAGS) fail("I/O tags not all returned");
