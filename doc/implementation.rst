@@ -79,11 +79,12 @@ after synthesis with a message, so a unit that has grown past the limit never st
 the machine cannot hold. The synthesis log is ``synth.log`` in the unit's folder and the log of the
 later steps is ``flow.log``. The flow does not track the parameters, so ``make pnr-synth-<unit>``
 clears the unit's folder when they differ from those of its last run.
-The table gives the parameters that ``make pnr`` uses at this release and the unit's cells
-synthesized alone. The counts come from ``make synth-units`` at the RTL of commit 74d947b,
-at SR-IOV size for the function arbiter, except that of the read mover, which comes from
-``make pnr-synth-rd_mover`` at its layout size (66,986 and 24 macros at PF size), and that of the
-walker at its reduced size from ``make pnr-synth-prp_walk``.
+The table gives the parameters that ``make pnr`` uses and the unit's cells synthesized alone. The
+counts come from ``make synth-units`` at the RTL of commit 74d947b, at SR-IOV size for the
+function arbiter, except that of the read mover, which comes from ``make pnr-synth-rd_mover`` at its
+layout size (66,986 and 24 macros at PF size), and that of the walker at its reduced size from
+``make pnr-synth-prp_walk``. The counts at the repaired RTL are in the README under Measured
+results.
 
 .. list-table:: Units and their layout parameters
    :header-rows: 1
@@ -154,10 +155,9 @@ walker at its reduced size from ``make pnr-synth-prp_walk``.
 Four units are past the limit at PF size and at every reduced size that their benches run: the
 parser, the PRP walker, the write mover and the completion engine. The parser, the write mover and
 the completion engine are laid out in pieces instead (see Units in pieces). The walker has no
-layout at this release, so ``make pnr`` stops it after synthesis and the report lists it without
-figures. All five large units have size parameters that default to the sizes of their build, so
-both builds elaborate as before. You set them through ``mbo_unit_<unit>_pnr_params`` in
-``syn/units.mk``.
+layout, so ``make pnr`` stops it after synthesis and the report lists it without figures. All five
+large units have size parameters that default to the sizes of their build, so the tops set none of
+them. You set them for layout through ``mbo_unit_<unit>_pnr_params`` in ``syn/units.mk``.
 
 .. list-table:: Size parameters of the large units
    :header-rows: 1
@@ -238,28 +238,26 @@ The read mover is laid out at 128 tags and 16 slots. The figures below come from
      - ``IOQ_PER_FUNC`` 32, ``NUM_TAGS`` 256
      - 79,519 and 4 macros
 
-The parser's cells fall far less than its tag count, because most of them hold and move the 64-byte
-entries in the five pipeline stages, the two six-entry dispatch queues and the two offer stages.
-A layout of the parser therefore takes its submodules one by one (see Units in pieces). In the read mover the per-tag bits take about 13 cells a tag, and 32 slots
-fewer save about 14,700 cells. The release FIFO of 64 commands, the AR queue and the 256-bit data
-path stay at every size. Halving the write mover's contexts saves 12,000 cells, and its finish bit
-per tag, the 16 drain slots, the 48 write IDs and the realigner stay. In the walker the list
-slots set the size. Sixteen slots is the smallest count whose list cache still maps to the
-256x256 macro that the flow loads, and fewer slots need another macro shape in the flow
-configuration. The completion engine keeps 79,519 cells at a quarter of
-its queues and tags, because its list RAMs then fall under the macro threshold and are built from
-flops (see Units in pieces).
+The parser's cells fall far less than its tag count, because most of them hold and move the
+64-byte entries in the five pipeline stages, the two six-entry dispatch queues and the two offer
+stages. A layout of the parser therefore takes its submodules one by one (see Units in pieces). In
+the read mover the per-tag bits take about 13 cells a tag, and 32 slots fewer save about 14,700
+cells. The release FIFO of 64 commands, the AR queue and the 256-bit data path stay at every size.
+Halving the write mover's contexts saves 12,000 cells, and its finish bit per tag, the 16 drain
+slots, the 48 write IDs and the realigner stay. The completion engine keeps 79,519 cells at a
+quarter of its queues and tags, because its list RAMs then fall under the macro threshold and are
+built from flops (see Units in pieces).
 
 The PRP walker has a reduced size in the unit list, set through its ``NUM_IO_TAGS`` and
 ``NUM_LIST_SLOTS`` parameters, but at 57,406 cells it is still past the limit, so ``make pnr``
 stops it after synthesis. Most of its cells are in the list slots, so the slot count sets the size.
 Sixteen is the smallest slot count whose list cache still maps onto the 256 × 256 macros that the
 flow loads. Eight slots would give each bank 128 lines and need the 64 × 256 shape, which the
-flow's macro list does not hold, so the walker can be laid out only once that shape is added. The
-192 I/O tags and the 64 admin tags of the PF build fill the 256 rows of one PRP macro and two chunk
-state macros. The walker's figures come from ``make synth-units`` at PF size and from
-``make pnr-synth-prp_walk`` at the reduced size (57,406 instances with the 6 macros), both at the
-RTL of commit be73727.
+flow's macro list does not hold. The 192 I/O tags and the 64 admin tags of the PF build fill the
+256 rows of one PRP macro and two chunk state macros. The walker's figures come from
+``make synth-units`` at PF size and from ``make pnr-synth-prp_walk`` at the reduced size (57,406
+instances with the 6 macros), both at the RTL of commit be73727, whose walker commit 74d947b leaves
+unchanged.
 
 Units in pieces
 ~~~~~~~~~~~~~~~
@@ -272,7 +270,8 @@ when every piece is. ``make pnr-<unit>`` then runs the pieces one after another,
 ``make pnr-report`` lists the pieces under their unit and fails the unit on any piece without
 figures. ``make pnr-synth-<unit>`` still synthesizes the whole unit. The pieces run at PF size,
 because each piece fits the limit there and the reduced sizes would only be needed if one did not.
-No piece has been laid out yet, so the figures of this section come from synthesis only.
+The figures of this section come from synthesis. The pieces that are laid out are given under
+Layout results.
 
 The logic of a unit that lies outside its pieces (its own glue, and the small submodules that are
 not pieces) goes through no layout. Its cells are counted against one piece, whose count with them
@@ -283,7 +282,7 @@ timing alone while the whole path fails, or the other way round. A path from an 
 of a piece has 695.6 ps. ``make pnr-time-<unit>_<piece>`` times a piece after synthesis, as
 ``make synth-units`` times a unit.
 
-.. list-table:: Second layout plan of the four large units
+.. list-table:: Layout plan of the four large units
    :header-rows: 1
 
    * - unit
@@ -427,8 +426,9 @@ the drops and once without them. The walker's response valid holds back the drop
 arrives late, so it only selects between the two results at the end. The grant, the drop record,
 the push and its context are decoded from both halves of each arbitration before that select, and
 the grants are those of one arbiter over the requests of the cycle. The checks on the walk requests
-and the record queue are bound to the request block itself, because those signals no longer leave
-it. The hierarchy figures above were taken before this change.
+and the record queue are bound to the request block itself, because those signals do not leave it.
+The hierarchy figures above are of the request block before it kept its descriptors (RTL before
+commit ee1c835).
 
 .. list-table:: Completion engine, hierarchy kept (``make pnr-hier-cpl``), cells with submodules
    :header-rows: 1
@@ -599,23 +599,21 @@ Every piece fits the limit and meets setup at WC and hold at BC alone. The write
 piece keeps +107.9 ps at WC on its worst path, which runs from a context's walk request
 (``ctx_want_walk``) through the arbitration to the ``drop_record`` output, an input-to-output path
 of the piece. The CQ pick registers the CQ it picks (``pick_post_valid_s1`` and ``pick_post_cq_s1``)
-inside the piece, so no path runs from the function state through its arbiters to an output. It had
-+25.3 ps when that register sat in the CQ engine. Its worst path now runs from ``list_pick_dropping``
-through the OR of the per-function activity to ``pick_all_fn_list_active``, where the disabling
-bit is applied once per function after the OR. The worst paths of the list, the data error flags and the tag block
-also run from an input to an output (a CQ index or tag selecting one row of flops), and the list's
-``list_post_sq_head`` output comes straight from the read of its RAM macro. The registered CQ of
-the pick selects a list head in the list piece, and the head tag is registered in the CQ engine.
-The realigner holds only +7.5 ps
+inside the piece, so no path runs from the function state through its arbiters to an output. Its
+worst path runs from ``list_pick_dropping`` through the OR of the per-function activity to
+``pick_all_fn_list_active``, where the disabling bit is applied once per function after the OR.
+The worst paths of the list, the data error flags and the tag block also run from an input to an
+output (a CQ index or tag selecting one row of flops), and the list's ``list_post_sq_head`` output
+comes straight from the read of its RAM macro. The registered CQ of the pick selects a list head in
+the list piece, and the head tag is registered in the CQ engine. The realigner holds only +7.5 ps
 at BC before clock tree synthesis, and the tag block carries 100 of the parser's 129 macros, more
-than any layout of this project has placed so far.
+than any unit or piece laid out so far.
 
 A path from an input to an output of a piece loses 35 to 235 ps in layout, because the router
-buffers the fan-out of the input. The pick lost 110 ps of its +155.8 ps after synthesis, and the
-data error piece 234 ps of its +194.6 ps. The list, the data error flags and the tag block have
-worst paths of this kind, and each needs a register inside the piece, as the pick has, before its
-layout can be expected to meet setup. The request piece's +107.9 ps after synthesis is also on
-such a path.
+buffers the fan-out of the input (see Layout results). The list, the data error flags and the tag
+block have worst paths of this kind, and each needs a register inside the piece, as the pick has,
+before its layout can be expected to meet setup. The request piece's +107.9 ps after synthesis is
+also on such a path.
 
 .. list-table:: PRP walker at 192 I/O tags and 16 list slots, hierarchy kept (``make pnr-hier-prp_walk``)
    :header-rows: 1
@@ -667,18 +665,17 @@ walker therefore needs either that shape and a bench at 8 slots, or the slot sta
 block split into a submodule of its own in the RTL.
 
 The detailed router sets the time of a layout. Its first two passes take most of that time, and the
-later passes, which work on the violations left, take minutes each (see the results). The global
+later passes, which work on the violations left, take minutes each (see Layout results). The global
 routes of the units laid out so far have no overflow on any layer and use at most 37% of a layer
 (M2 of the arbiter), so no unit has a congestion setting of its own and every unit runs with the
 settings below. Most of the violations after the first pass are M2 end-of-line keep-out at cell
 pins. The iteration limit of the detailed router is left at the flow's default, so a run never
 ends early with violations left, and the report fails on any that remain.
 
-The detailed router also needs far more memory than the earlier steps. It peaked at 7.7 GB for the
-error merge on 4 threads, at 7.7 GB for the host port on 3 threads, at 7.1 GB for the arbiter on 4
-threads and at 4.6 GB for the controller on 3 threads. Two routers beside a whole-build synthesis
-and testbench builds left less than 1 GB of a 23 GB machine. Run at most two unit layouts at once,
-with no whole-build synthesis beside them. A rerun of ``make pnr-<unit>`` goes on from the last step
+The detailed router also needs far more memory than the earlier steps, up to 10.6 GB for one unit
+(the peak of each run is in the detailed router table under Layout results). Two routers beside a
+whole-build synthesis and testbench builds can leave less than 1 GB of a 23 GB machine, so run at
+most two unit layouts at once, with no whole-build synthesis beside them. A rerun of ``make pnr-<unit>`` goes on from the last step
 that the flow finished, and the log of the run before it is kept as ``flow.previous.log``.
 
 The flow runs with the settings below besides the platform defaults.
@@ -989,8 +986,8 @@ build in Verilator (``make gl-test``).
 
 The PF checks read the netlist that ``make synth`` writes,
 ``build/syn/pf/results/asap7/mbo_nvme_pf/base/1_2_yosys.v``. When that file is missing, ``make gl``
-runs ``make synth-pf`` first, whose synthesis step took two hours on 2 cores of a loaded machine
-in this release. You can name another netlist with ``GL_NETLIST``, for example one from a synthesis
+runs ``make synth-pf`` first, whose synthesis step takes about two hours on 2 cores of a loaded
+machine. You can name another netlist with ``GL_NETLIST``, for example one from a synthesis
 run in another tree, and it is then used as it is and never synthesized. The netlist is not remade
 when the RTL changes, because a touched file would otherwise start a synthesis of two hours. Each
 check prints a note when a file in ``rtl/`` is newer than the netlist, and you then run
@@ -1057,16 +1054,15 @@ and with the Verilator copy every pair agrees.
 The output copy of each flop module is made once at time 0 and then on every change of the
 primitive. A primitive held in set or reset from the start can settle at time 0 before a plain
 ``always`` block waits on it, and the cell output then stays unknown. With such a block the Icarus
-replay of ``make gl-unit`` failed from its second cycle on. ``make gl-race`` therefore also holds
-one flop in reset and one in set from time 0.
+replay of ``make gl-unit`` fails from its second cycle on, so ``make gl-race`` also holds one flop
+in reset and one in set from time 0.
 
 The unit netlists of ``make synth-units`` that were examined have no cell on the clock. Every flop
 and macro clock pin is on the clock port, as in the unskewed pairs, in the error merge (3,465
 flops), the PRP walker (14,403 flops and 20 macros) and the write mover (12,323 flops and 64
-macros). The earlier Icarus runs of ``make gl-unit`` were therefore not exposed to the race. The PF netlist of ``make gl-reset``
-was not examined for this. A netlist named with ``GL_NETLIST`` after clock tree synthesis would be
-exposed with the unchanged primitives. With the Icarus copy, ``make gl-unit`` again found all 20,000
-cycles equal in both simulators, with 14,986 records out.
+macros), so ``make gl-unit`` on these netlists does not depend on the race. The PF netlist of
+``make gl-reset`` has not been examined for this. A netlist named with ``GL_NETLIST`` after clock
+tree synthesis would be exposed to the race with the unchanged primitives.
 
 Unit netlist against its RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1134,7 +1130,7 @@ Keeping the cells as modules instead (``no_inline``) skips the decision, but the
 linking after scoping then grew as fast (7 s for 10,000 and 158 s for 20,000 instances) and the
 step used about 45% more memory, so that option is not used.
 
-Memory is now the limit. The Verilator step needs more than 11 GB for the whole netlist, and its
+Memory is the limit. The Verilator step needs more than 11 GB for the whole netlist, and its
 final peak is not known, nor are the time and peak of the C++ compile and the length of the run.
 Start ``make gl-test`` only on a machine that has well over 11 GB free for the whole build.
 
@@ -1264,44 +1260,45 @@ The netlists of all nine units were made again with ``make synth-units SYN_UNITS
 these builds, and their cells, area, macros and slacks equal the rows of commit 74d947b in the
 table of units synthesized alone.
 
-The read mover build used the shorter cell copy described under the cell models. It found no
-netlist in its build folder and synthesized the unit first, which took about 6 minutes, and the
-netlist again equals the row of commit 74d947b in that table. Its compile started from an empty
-compiler cache and built all 404 objects. The whole command ran for 38 minutes.
+The read mover build used the shorter cell copy described under Cell models. It found no netlist
+in its build folder and synthesized the unit first, which took about 6 minutes, and the netlist
+equals the row of commit 74d947b in that table. Its compile started from an empty compiler cache
+and built all 404 objects. The whole command ran for 38 minutes.
 
-The first parser build was run on the RTL of commit c53bdf7, in which the parser is final. At that
-commit the RTL run of the same test (``make tb-test-first_release_rw TB_FAST=1``) ends with the
-figures given in the table. The parser netlist was made beforehand with
-``make synth-units SYN_UNITS=cmd_parse`` on 2 cores in about 13 minutes, and it equals the row of
-commit 74d947b in the table of units synthesized alone. The compile started from an empty compiler
-cache and built all 410 objects, and the command ran for 66 minutes.
+The first parser build was run on the RTL of commit c53bdf7, whose parser RTL equals that of commit
+4a79945. At commit c53bdf7 the RTL run of the same test
+(``make tb-test-first_release_rw TB_FAST=1``) ends with the figures given in the table. The parser
+netlist was made beforehand with ``make synth-units SYN_UNITS=cmd_parse`` on 2 cores in about 13
+minutes, and it equals the row of commit 74d947b in the table of units synthesized alone. The
+compile started from an empty compiler cache and built all 410 objects, and the command ran for 66
+minutes.
 
-The completion engine build and the second parser build were run on the RTL of commit 4a79945, whose RTL run of
-the same test also ends with the figures given in the table. The parser's RTL is the same as at
-commit c53bdf7, so the second build took the same netlist, and the testbench and the reference
-model are those of the final commit. The completion engine netlist was made beforehand in the same
-way, in about 13 minutes, and it equals the row of commit fb6f51a in the table of units
-synthesized alone. The compiler cache served 13 of the 407 objects of the completion engine build
-and 7 of the 412 of the second parser build. These commands ran for 29 and 25 minutes.
+The completion engine build and the second parser build were run on the RTL, testbench and
+reference model of commit 4a79945, whose RTL run of the same test also ends with the figures given
+in the table. The second parser build took the netlist of the first. The completion engine netlist
+was made beforehand in the same way, in about 13 minutes, and it equals the row of commit fb6f51a
+in the table of units synthesized alone. The compiler cache served 13 of the 407 objects of the
+completion engine build and 7 of the 412 of the second parser build. These commands ran for 29 and
+25 minutes.
 
 On the same netlist the Verilator step of the two parser builds took 1,071 s and then 359 s, and
 the compile 2,257 s and then 820 s, so the step times on the shared machine can vary by a factor
-of three.
-Note that this target does not spread the cells over copies of their modules as ``make gl-test``
-does, and a spread unit netlist has not been tried.
+of three. Note that this target does not spread the cells over copies of their modules as
+``make gl-test`` does, and a spread unit netlist has not been tried.
 
-The walker row at commit c53bdf7 was run before the RTL of commit 4a79945, which changed the error reports of
-the walker's list unit and the request piece of the write mover. Both units were then synthesized
-again with ``make synth-units``. The run without unit netlists (``GL_UNITS=`` empty) at the final
-RTL ends with the same figures as the earlier RTL runs. The compiler cache served almost none of
-the objects of these four builds (35 hits in 1,657 compiler calls), and their step times follow the
-load of the machine more than the cell count. A first walker build at the RTL of commit 4a79945 was killed (signal 9) after 7 minutes of
-its Verilator step, when less than 3 GB was free. The walker command at the RTL of commit 4a79945 ran for 26
-minutes and the write mover command for 20 minutes, each after its own synthesis.
+The walker row at commit c53bdf7 precedes the RTL of commit 4a79945, which changed the error
+reports of the walker's list unit and the request piece of the write mover, so both units have a
+row at commit 4a79945 after their own synthesis with ``make synth-units``. The run without unit
+netlists (``GL_UNITS=`` empty) at commit 4a79945 ends with the same figures as the runs at earlier
+RTL. The compiler cache served almost none of the objects of these four builds (35 hits in 1,657
+compiler calls), and their step times follow the load of the machine more than the cell count.
+The walker command at commit 4a79945 ran for 26 minutes and the write mover command for 20 minutes,
+each after its own synthesis, and a walker build needs more than 3 GB free.
 
-Every one of the thirteen PF units has now passed this test at gate level in at least one build,
-each large unit in a build of its own. A build of the fetcher and the read mover together (107,825
-cells) was stopped in its Verilator step after 19 minutes at 1.66 GB, when less than 3 GB was free.
+Every one of the thirteen PF units has passed this test at gate level in at least one build, at the
+RTL of commit 74d947b or 4a79945, each large unit in a build of its own. A build of the fetcher and
+the read mover together (107,825 cells) has no result, because its Verilator step was stopped after
+19 minutes at 1.66 GB, when less than 3 GB was free.
 
 Reset from unknown state
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1439,34 +1436,23 @@ Results
        cycles after it; compile 171 s at 6.35 GB, simulation 188 s at 2.32 GB
      - ``make gl-reset``
 
-The layouts are given in the layout section. The first-release test on the whole PF netlist
-(``make gl-test``) has no result, for the reasons given under the top-level test. The RTL run of
+The layouts are given under Layout results. The first-release test on the whole PF netlist
+(``make gl-test``) has no result, for the reasons given under Top-level test. The RTL run of
 ``first_release_rw`` seed 1 (``make test``, with the RTL and testbench of commit 74d947b) ends with
 0 errors after 99,889 cycles, 320 commands and 32 admin commands, and its controller is ready at
-cycle 1,890.
-
-Both runs of ``make gl-test-units`` first failed with the flop primitives still in the cell models.
-With the host port netlist, the first fetch of the admin queue failed the fetcher's bound check
-``a_r_last_iff_final_beat`` at cycle 2,434, because RLAST was low on beat 1, the final beat of a
-1-entry read, and the admin command (CID c24f, opcode 05h) was never completed. With the netlists of
-the error merge, the controller and the register block, the controller was ready at cycle 1,619
-instead of 1,890, and no fetch read followed the admin queue doorbell. Both failures came from the
-scheduling of the flop primitives in Verilator, which is described under the cell models. The rows
-of ``make gl-test-units`` above were measured on the same netlists with the flop modules in place of
-the primitives (commit 012961b). Both runs now end as the RTL run does, and so does the run with the
-default units.
+cycle 1,890. The rows of ``make gl-test-units`` above were measured with the flop modules of commit
+012961b in the Verilator cell models (see Cell models), and each ends as the RTL run does.
 
 Each unit below was synthesized alone at the size that its build gives it and timed with the
 whole build's script, so the slacks are in ps after driver resizing with the 30% port budgets.
 Every row is measured by ``make synth-units SYN_UNITS=<unit>``, with ``SYN_BUILD=sriov`` for the
-SR-IOV rows, on the RTL of the commit given. A unit with two rows was changed for timing, and its
-first row gives the figures before the change. A TNS is given where it is negative. Every PF unit
-was run again at the RTL of commit 74d947b, one unit at a time on 2 cores, and meets setup and
-hold at both corners, and so does every unit of the SR-IOV build at that commit. The error merge has
-no size parameter, so its PF row also stands for the SR-IOV build. The write mover was run once more
-after its request block changed for the timing of its piece (commit ee1c835). The walker, the write
-mover and the completion engine, the three units whose RTL changed after commit 74d947b, were run
-again at the RTL of commit 4a79945 at both sizes, and meet both corners.
+SR-IOV rows, on the RTL of the commit given. A unit with more than one row was run at each of the
+commits given. A TNS is given where it is negative. At the RTL of commit
+74d947b every unit of both builds meets setup and hold at both corners alone, and so do the walker,
+the write mover and the completion engine, the three units whose RTL changed after that commit, at
+the RTL of commit 4a79945 at both sizes. The error merge has no size parameter, so its PF row also
+stands for the SR-IOV build. The figures at the repaired RTL are in the README under Measured
+results.
 
 .. list-table:: Units synthesized alone (``make synth-units``)
    :header-rows: 1
@@ -1942,66 +1928,58 @@ again at the RTL of commit 4a79945 at both sizes, and meet both corners.
      - +509.8
      - +40.8
 
-The parser failed alone on paths from the function state inputs to the walker registration
-payload, which run through the epoch checks of its two dispatch heads into the select of the
-payload. The parser now reads only its build's function epochs, keeps each dispatch slot's
-function one-hot when it has more than one function, and lets the epoch check of the head whose
-turn it is flip an owner and payload that are formed ahead of the check. The completion engine
-missed hold at BC by 1.9 ps, on the same path as the whole PF build, because the flops of its
-staged context RAM write drove the macro data pins directly. The RAM wrapper now passes its staged
-write address and data through an AND with the group's write enable.
+The parser's paths from the function state inputs to the walker registration payload run through
+the epoch checks of its two dispatch heads into the select of the payload. To keep them short, the
+parser reads only its build's function epochs, keeps each dispatch slot's function one-hot when it
+has more than one function, and lets the epoch check of the head whose turn it is flip an owner
+and payload that are formed ahead of the check. The RAM wrapper passes its staged write address
+and data through an AND with the group's write enable, because flops that drive the macro data
+pins directly miss hold at BC (the completion engine at commit c1d7a59).
 
-The PRP walker alone met setup at WC by 127.2 ps at commit bd39f6b, just before its change, with
-its worst path from ``wr_walk_req_valid`` through the mover pick, the tag select and the lookup of
-the tag's valid bit into its S1 operation register. The pick also drove the tag of the valid bit
-write of a registration. The walker now looks up the valid bits of both movers' tags ahead of the
-pick, so only a select follows it, and a registration writes its valid bit under its own tag. Its
-worst path at WC is now the input to output path from ``rd_walk_req_valid`` through the pick to
-``walk_wr_req_ready``.
+The walker looks up the valid bits of both movers' tags ahead of the mover pick, so only a select
+follows the pick, and a registration writes its valid bit under its own tag. Its worst path at WC
+is the input to output path from ``rd_walk_req_valid`` through the pick to ``walk_wr_req_ready``.
 
-The function arbiter failed alone on the path from ``done_fn`` through the outstanding count to
-``fn_underflow``, an output that only the bound checker reads. The flag now comes from a flop, and
-the checker compares it with the function state of the cycle before. Its worst path is now from
-the registered claim size to ``fn_room``.
+The function arbiter's ``fn_underflow`` output, which only the bound checker reads, comes from a
+flop, and the checker compares it with the function state of the cycle before. Its worst path runs
+from the registered claim size to ``fn_room``.
 
-The arbiter at SR-IOV size failed on paths from ``ctrl_all_fn_state`` through the function pick
-and the grant into its tag promises. Each pool now adds the claim of the picked function's offer
-ahead of the grant, which only selects between the two counts. The arbiter then meets setup at SR-IOV size
-by 59.4 ps at WC, with its worst path from ``parse_arb_entry_done_valid`` into the outstanding
-limit register (``io_limit_s1``). At PF size it meets setup by 272.7 ps at WC at the RTL of commit 4a79945,
-with 14,077 cells.
+Each pool of the arbiter adds the claim of the picked function's offer ahead of the grant, which
+only selects between the two counts, so no path runs from ``ctrl_all_fn_state`` through the
+function pick and the grant into the tag promises. At SR-IOV size it meets setup by 59.4 ps at WC,
+with its worst path from ``parse_arb_entry_done_valid`` into the outstanding limit register
+(``io_limit_s1``). At PF size it meets setup by 272.7 ps at WC with 14,077 cells (RTL of commit
+74d947b, unchanged at commit 4a79945).
 
-At commit 74d947b two PF units had the least setup margin alone at WC. The host port has
-+19.4 ps from the interrupt block's AW request to ``hport_cpl_aw_ready``, and the completion engine
-had +23.4 ps from ``ctrl_all_fn_state`` to ``cpl_ctrl_fn_idle``. Both are paths from an input to an
-output of the unit, which the 30% port budgets make tighter than they are in the build. The CQ
-pick now applies the disabling bit to its per-function activity after the OR over the function's
-CQs, and the completion engine then has +219.0 ps at WC (commit fb6f51a), with its worst path
-from ``ctrl_all_fn_state`` to ``cpl_qctx_post_valid``.
+At commit 74d947b the host port and the completion engine have the least setup margin at PF size
+alone at WC. The host port has +19.4 ps from the interrupt block's AW request to
+``hport_cpl_aw_ready``, and the completion engine +23.4 ps from ``ctrl_all_fn_state`` to
+``cpl_ctrl_fn_idle``. Both are paths from an input to an output of the unit, which the 30% port
+budgets make tighter than they are in the build. The CQ pick applies the disabling bit to its
+per-function activity after the OR over the function's CQs, and with that the completion engine
+has +219.0 ps at WC (commit fb6f51a), with its worst path from ``ctrl_all_fn_state`` to
+``cpl_qctx_post_valid``.
 
-In an earlier run the host port at SR-IOV size missed by 9.1 ps on one path, from the fetcher's function through the
-bus master enable lookup and the read arbitration to the walker's ready output, whose net also
-selects the address of the grant. Taking the address select from a second copy of the client
-arbiter cleared the read side, but ``make synth-units SYN_BUILD=sriov SYN_UNITS=host_port`` then
-gave -41.2 ps (TNS -75.2 ps) at WC from the completion engine's AW function to
-``hport_wr_aw_ready``, because mapping folds the copy into the request nets and buffers them in a
-chain. The copy was therefore removed again. At the RTL of commit 4a79945 the host port meets setup alone at
-SR-IOV size by 4.0 ps at WC (43,010 cells), with its worst path from the walker's AR request to
-``hport_fetch_ar_ready``. It has the least margin of every unit run at that commit.
+At SR-IOV size the host port meets setup alone by 4.0 ps at WC (43,010 cells, RTL of commit
+74d947b, unchanged at commit 4a79945), with its worst path from the walker's AR request to
+``hport_fetch_ar_ready``, the least margin of every unit run at that commit. A second copy of the
+client arbiter for the address select does not help (−41.2 ps at WC, TNS −75.2 ps, from the
+completion engine's AW function to ``hport_wr_aw_ready``), because mapping folds the copy into the
+request nets and buffers them in a chain.
 
-At the RTL of commit 4a79945 the register block, the queue contexts, the fetcher, the parser, the walker, both
-movers, the completion engine, the interrupt block and the controller were run again at SR-IOV size,
-one unit at a time on 2 cores. The parser has the least margin of them, +5.3 ps at WC, on the input
-to output path from the function state (``ctrl_all_fn_state``) to the walker registration payload
-(``parse_walk_reg``). The path runs through the epoch compare of all 32 functions in the check of
-the head whose turn it is, and the result of that check flips the payload select, which is buffered
-out to every payload bit. The path would leave the port if the payload were registered in a buffer
-ahead of the walker, at the cost of one cycle for each registration.
+At the RTL of commit 4a79945 the register block, the queue contexts, the fetcher, the parser, the
+walker, both movers, the completion engine, the interrupt block and the controller were run at
+SR-IOV size, one unit at a time on 2 cores. The parser has the least margin of them, +5.3 ps at WC,
+on the input to output path from the function state (``ctrl_all_fn_state``) to the walker
+registration payload (``parse_walk_reg``). The path runs through the epoch compare of all 32
+functions in the check of the head whose turn it is, and the result of that check flips the payload
+select, which is buffered out to every payload bit. The path would leave the port if the payload
+were registered in a buffer ahead of the walker, at the cost of one cycle for each registration.
 
 The read mover, the queue contexts and the controller give the same figures as at commit c1d7a59.
-The interrupt block has 54.4 ps less setup margin at WC than at that commit, and its worst path now
+The interrupt block has 54.4 ps less setup margin at WC than at that commit, and its worst path
 runs from ``ctrl_all_fn_state`` into the coalescing stage. The worst setup path of each unit at WC
-is given below.
+at the RTL of commit 4a79945 is given below.
 
 .. list-table:: Worst setup paths at WC at SR-IOV size (``make synth-units SYN_BUILD=sriov``)
    :header-rows: 1
