@@ -66,11 +66,9 @@ ASAP7 fakeram and fakeregfile macros. Simulation models of those macros are list
 - Controller state with enable, disable under traffic, shutdown acknowledged by firmware, and
   function-level reset through `cfg_flr_req` and `cfg_flr_done`.
 
-The documents are in `doc/`: the interface specification (`interface.rst`), the microarchitecture
-(`architecture.rst`), the design review (`design_review.rst`), the protocol models
-(`protocol_models.rst`), the verification plan (`verification.rst`) and the implementation guide
-(`implementation.rst`). Software sees the block
-through `sw/mbo_nvme_regs.h`.
+The documents in `doc/` are the Maribo-NVMe interface specification, the Maribo-NVMe
+microarchitecture, Design review, Protocol models, Verification plan and Implementation
+(the implementation guide). Software sees the block through `sw/mbo_nvme_regs.h`.
 
 
 ## Release status
@@ -87,7 +85,7 @@ been run in full at PF size only.
 | every unit meeting timing alone | met at PF size: every unit meets setup and hold at both corners alone at the repaired RTL with the present port budgets. At SR-IOV size only the register block, the queue contexts, the arbiter, the fetcher and the parser were run at the repaired RTL, and they meet both corners (the parser by +4.9 ps at WC) |
 | the first-release test on the synthesized netlist | not met: `make gl-test` has no result for the whole netlist (killed for lack of memory in its Verilator step at an earlier commit), and the runs with unit netlists in the RTL top (`make gl-test-units`) were made at earlier RTL and not rerun. `make gl-reset` passes on the repaired PF netlist |
 | no listed failing test | not met: `top_list_report_held_s1` and `sriov_list_report_held_s1` fail, because a list record reaches the error port after its command's CQE while the port is held |
-| CI within half an hour, the aim of the requirements once every unit runs at the top level | not met: the final suite run took 46.2 minutes on 8 cores of a shared machine, and the last 2-core run (137 tests) 116.2 minutes |
+| CI within half an hour, the aim of the requirements once every unit runs at the top level | not met (see the suite wall time under Measured results) |
 
 ## Running the checks
 
@@ -109,10 +107,10 @@ When ccache is on the PATH, every Verilator build compiles its C++ through it, w
 | `make test` | unit testbenches and the top-level tests of both builds, run in parallel on every core (set `JOBS` to change that), with a closing `N passed, N failed` line; tests named in `dv/tests/known_issues.txt` run but do not fail the suite |
 | `make model` | the Murphi protocol models (needs the Debian package `rumur`, not run in CI) |
 | `make synth` | synthesis and pre-layout timing of the PF build with the OpenROAD flow scripts (`SYN_BUILD=sriov` for the other build), then each unit synthesized alone and timed at both corners, with its cells, slack, TNS and worst path; `make synth-units` runs the unit part only (not run in CI) |
-| `make pnr` | layout of every unit of the PF build and the SR-IOV function arbiter, one after another, and a table of cells, area, setup and hold slack at WC and BC, DRC count and unrouted nets per unit; `make pnr-<unit>` lays out one (not run in CI, see the implementation guide) |
+| `make pnr` | layout of every unit of the PF build and the SR-IOV function arbiter, one after another, and a table of cells, area, setup and hold slack at WC and BC, DRC count and unrouted nets per unit; `make pnr-<unit>` lays out one (not run in CI, see the implementation guide, Layout) |
 | `make gl` | gate-level checks (not run in CI): the error merge netlist against its RTL in Verilator and Icarus Verilog (`make gl-unit`), reset of the PF netlist from unknown values in Icarus Verilog (`make gl-reset`), the first-release read and write test on that netlist in Verilator (`make gl-test`), and skewed pairs of cell-model flops that show whether a simulator lets a flop sample a value updated at the same edge (`make gl-race`). They read the netlist of the last `make synth` and run `make synth-pf` only when it is missing, so after an RTL change you run `make synth-pf` yourself. `GL_NETLIST` names another netlist |
 | `make gl-test-units` | the first-release test on the RTL top with the units in `GL_UNITS` replaced by their netlists from `make synth-units` (not part of `make gl`, not run in CI) |
-| `make cdg` | the coverage-directed search over the knobs test, from the coverage of the last `make test` (not run in CI, see the verification plan) |
+| `make cdg` | the coverage-directed search over the knobs test, from the coverage of the last `make test` (not run in CI, see the verification plan, Coverage-directed search) |
 | `make coverage` | line and branch coverage of `rtl/` from the data of the last `make test`, per unit and in total, failing below 90%, and the hits of the test plan's cover points, failing on an unhit cover point without a written reason in `dv/coverage/exclusions.txt` |
 | `make formal` | SymbiYosys proofs at reduced sizes of exactly-once fetch (unbounded, by induction) and bounded grant wait, their cover checks, and the same properties as assertions in Verilator harness simulations |
 | `make mutants` | the 30 planted one-line faults of `dv/mutants/mutants.tsv`, each built into a copy of the tree and run against its unit test, failing on a survivor that is neither proved nor waived |
@@ -185,15 +183,15 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Held list report holds later CQEs | While a list report waits on a held error stream, the walker holds the close of its tag. The completion engine closes tags in order, so every later CQE waits too. |
 | List report dropped at a disable | A disable drops the first list report of a released command of the disabling function, because that tag ends without a CQE. The specification says that a record with `tag_valid` is never dropped. |
 | Status after two list errors | The specification's precedence does not say whether a bad entry behind an earlier failed entry counts. The design then completes with PRP Offset Invalid (0x0013), and the reference model accepts 0x0004 or 0x0013. |
-| Fetcher slots shared by both classes | Slots are freed in ring order, and the arbiter has no per-class slot limit, so while one class is held the other can use only the slots up to the oldest held one. A class held long enough with its SQs kept rung takes every free slot and stops the other class, against the ordering table of the specification. `class_cmd_held`, `class_mbx_held` and `class_list_slots` (both builds, listed for a held class that stopped the other) use 8 to 18 slots and pass, and a full fix needs free-list slot allocation in the fetcher and a per-class slot limit in the arbiter. |
-| Full bursts with 32 interleaved D2H tags | A new tag that finds all 32 contexts open waits up to 32 cycles for one to close before it evicts, and evicts at once after an eviction in the last 1,024 cycles. Full bursts are kept only when a finished tag's drain arrives within that wait, because a context cannot tell a finished tag from one between packets until then. `top_d2h_interleave_32_tags_s1` and `sriov_d2h_interleave_32_tags_s1` are listed for commands written in one burst more than the 512-byte blocks they touch. |
+| Fetcher slots shared by both classes | Slots are freed in ring order, and the arbiter has no per-class slot limit, so while one class is held the other can use only the slots up to the oldest held one. A class held long enough with its SQs kept rung takes every free slot and stops the other class, against the ordering table of the specification. `class_cmd_held`, `class_mbx_held` and `class_list_slots` (both builds) hold one class while the other runs, use 8 to 18 slots and pass, and a full fix needs free-list slot allocation in the fetcher and a per-class slot limit in the arbiter. |
+| Full bursts with 32 interleaved D2H tags | A new tag that finds all 32 contexts open waits up to 32 cycles for one to close before it evicts, and evicts at once after an eviction in the last 1,024 cycles. Full bursts are kept only when a finished tag's drain arrives within that wait, because a context cannot tell a finished tag from one between packets until then. `top_d2h_interleave_32_tags_s1` and `sriov_d2h_interleave_32_tags_s1` interleave 32 tags and pass. |
 | More than 32 interleaved D2H tags | Interleaving across more tags than the 32 contexts gives partial writes and slows the D2H input. With packets shorter than a chunk every write can carry as little as one packet, and the 48 write IDs limit the input to about 0.1 beats a cycle for one-beat packets at 800 ns. With the random-read load and a back end that interleaves about 1,000 tags in packets of 1 to 128 beats, the rate was 3.760 million completions a second (not rerun for this release). |
-| Completion CQ binding | A completion is bound at parse, not at fetch, to its SQ's CQ and a 4-bit CQ generation. One outstanding across 16 creates of its CQ's ID can post to the last one, an SQ deleted and created again between fetch and parse binds to the new CQ, and the CQE of an SQ deleted and created again carries the new SQ's consumed head. `cpl_sq_deleted` and `cpl_cq_recreated` (both builds) are listed for completions that took their CQ from the SQ context. |
+| Completion CQ binding | A completion is bound at parse, not at fetch, to its SQ's CQ and a 4-bit CQ generation. One outstanding across 16 creates of its CQ's ID can post to the last one, an SQ deleted and created again between fetch and parse binds to the new CQ, and the CQE of an SQ deleted and created again carries the new SQ's consumed head. `cpl_sq_deleted` and `cpl_cq_recreated` (both builds) check the binding for an SQ deleted and a CQ created again, and pass. |
 | Completion bound to a deleted CQ | Such a completion is dropped only at its post, so behind a full CQ created again with the same ID it waits for that CQ's head doorbell before its tag is freed. |
-| SQ delete and its claims | The SQ delete waits on a per-SQ count of claimed entries not yet checked by the parser (`mbo_qctx_sq_flight`), which takes the queue contexts from 17,434 to 28,669 cells at PF size and from 24,080 to 48,473 at SR-IOV size (`make synth-units`). A tracker per fetch slot would be far smaller but needs the entries to carry their slot. An `FWC_DELETE_SQ` of a live function also waits for the back end when its entries sit behind held commands in the parser, and `delete_sq_claims_in_flight` (both builds) is listed for a delete that answered before its claims were parsed. |
-| Tail commit after an SQ delete | When `FWC_DELETE_SQ` lands in the cycle a pending tail entry's drain is picked, the register block still sends a commit of the unchanged tail for the deleted SQ, where the specification discards the doorbell with the queue. The commit changes nothing and no test fails on it. `delete_sq_doorbell_race` (both builds) is listed for the drain assertion `a_drain_pending` firing in that case. |
-| Outstanding limit lowered | In the first cycle after `FWC_SET_FN_ARB` lowers a function's outstanding limit, a grant picked a cycle earlier against the old limit can still be made. `sriov_fn_limit_lowered_s1` is listed for `a_outstanding` firing on a limit lowered below the outstanding commands. |
-| Held list releases at a disable | In the SR-IOV build the parser's held stage reads one held entry at a time, so an old-epoch entry of one function that waits behind a live release of another held function is closed only once that release leaves. `disable_held_list_release` (both builds) is listed for a list command offered after the B of its CC.EN clear. |
+| SQ delete and its claims | The SQ delete waits on a per-SQ count of claimed entries not yet checked by the parser (`mbo_qctx_sq_flight`), which takes the queue contexts from 17,434 to 28,669 cells at PF size and from 24,080 to 48,473 at SR-IOV size (`make synth-units`). A tracker per fetch slot would be far smaller but needs the entries to carry their slot. An `FWC_DELETE_SQ` of a live function also waits for the back end when its entries sit behind held commands in the parser, and `delete_sq_claims_in_flight` (both builds) checks that a delete answers only after its claims are parsed, and passes. |
+| Tail commit after an SQ delete | When `FWC_DELETE_SQ` lands in the cycle a pending tail entry's drain is picked, the register block still sends a commit of the unchanged tail for the deleted SQ, where the specification discards the doorbell with the queue. The commit changes nothing and no test fails on it. The drain check `a_drain_pending` accepts an entry that a delete wiped under its drain, and `delete_sq_doorbell_race` (both builds) runs that case and passes. |
+| Outstanding limit lowered | In the first cycle after `FWC_SET_FN_ARB` lowers a function's outstanding limit, a grant picked a cycle earlier against the old limit can still be made. `sriov_fn_limit_lowered_s1` lowers a limit below the outstanding commands and passes. |
+| Held list releases at a disable | In the SR-IOV build the parser's held stage reads one held entry at a time, so an old-epoch entry of one function that waits behind a live release of another held function is closed only once that release leaves. `disable_held_list_release` (both builds) checks that no list command is offered after the B of its CC.EN clear, and passes. |
 | Walker slots at a disable | At a disable the walker frees the list slots of commands already handed over once their reads return, so their later closes find no slot. No test shows harm. |
 | Scoreboard at a bus master clear | The scoreboard treats the data of a read that was on offer when bus mastering cleared as valid, so a design that also failed that read would be reported wrong. `ERR_BME_BLOCKED` is expected 1 to 512 times over a test, not per phase. |
 | Data write records of one command | The specification does not say how many `ERR_DATA_WRITE` records one command with several failed writes sends, and the design sends 30 to 32 for one 16 KiB command. |
@@ -213,7 +211,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Two planted faults are waived | The CQ operation default (`m06`) and the list slot pick default (`m09`) change only registered state that never reaches a valid output. The reasons are in `dv/mutants/mutants.tsv`, and no eqy proof was written for them. |
 | Planted faults leave out the top | `rtl/top` and `rtl/common/asap7` have no share of the 30 faults. A fault in the top would need a top testbench build of 10 to 20 minutes, and the asap7 folder holds macro simulation models. |
 | `make mutants` on a small machine | The write mover's two faults change nearly every file and rebuild in full. On 2 cores (commit f977abe) the 30 faults took 36 minutes. |
-| Suite time | The CI aim of half an hour is missed: `.ci/run` took 46.2 minutes on 8 cores of a shared machine, and 116.2 minutes on 2 cores in its last 2-core run, with 39 tests fewer than now. The suite's longest test, `top_arb_wrr_shares_s1` at the 800 ns host latency of the targets, ran 1,280 s on one core, and the unit bench builds and the faults that run to their cycle watchdog (`m16` 782 s) come next. |
+| Suite time | The CI aim of half an hour is missed (see the suite wall time under Measured results). The suite's longest test, `top_arb_wrr_shares_s1` at the 800 ns host latency of the targets, ran 1,280 s on one core, and the unit bench builds and the faults that run to their cycle watchdog (`m16` 782 s) come next. |
 | Unhit cover points | 6 of the 298 cover points are not hit, each with its reason in `dv/coverage/exclusions.txt`. Three cannot occur, and three need a change of state in a window of one to a few cycles that no test times. The eight tests that run on the uninstrumented build are not in the coverage figure. |
 | Coverage-directed search | `make cdg` gained no branch over the 1,980 of 2,015 PF branches of its baseline, so no winning knob set is committed. The search has run in the PF build only. |
 | Reach of the formal proofs | The grant-wait proofs are bounded at 24 cycles, with the PF group ring at two groups of two SQs and the SR-IOV function ring at two functions of two SQs. No cover shows every slot of the exactly-once fetch proof reused twice, because that cover needs about 55 cycles. |
