@@ -967,9 +967,9 @@ invariants left out and the stalls turned off. The fifth claim with entries, whi
 slot again, is reached at step 12, and the first entry of that claim reaches the parser at step 26.
 The unbounded proof covers every later reuse. A cover of the first entry of the twelfth claim,
 which makes the third use of the last slot, needs about 55 cycles. It is not part of the target,
-because the proof does not depend on it, and a trial run of that cover at depth 60 was still at
-step 42 when it was stopped after 14 minutes. The cover job writes its traces as Yosys witness
-files only, because writing them as VCD took minutes for each trace.
+because the proof does not depend on it, and a run of that cover at depth 60 reached only step 42
+in 14 minutes. The cover job writes its traces as Yosys witness files only, because writing them
+as VCD takes minutes for each trace.
 
 Bounded grant wait
 ~~~~~~~~~~~~~~~~~~
@@ -990,8 +990,8 @@ The PF and SR-IOV proof sizes have one first-level group per function. The group
 build (two groups of 64 SQs) is proved at the reduced size of one function of 4 I/O SQs in two
 groups of 2, where the arbiter's ``GROUP_SIZE`` parameter is set to 2. There the ring hands over
 between the groups inside the depth, and two covers show it: an I/O grant in the other group while
-the target waits, and the target's own grant after such a hand-over. On the ring that handed over
-at every grant, this job found a rival granted twice while the target waited at step 7. The
+the target waits, and the target's own grant after such a hand-over. With a ring that hands over
+at every grant, this job finds a rival granted twice while the target waits, at step 7. The
 harness simulation ``sim_arb_ring`` runs one function of 16 I/O SQs in four groups of 4.
 
 Results
@@ -1059,12 +1059,10 @@ arbiter checker tests every target and rival pair, not only the watched one. ``m
 up to ``FORMAL_JOBS`` jobs at once (the number of cores by default), in the order of the job list
 with the proofs first, prints each result as its job finishes and ends with a count line. A
 failure, an error, a time-out (``FORMAL_TIMEOUT``, 900 s a job) or an unreached cover fails the
-target. In the final suite run of the release, whose commits are given under Measured results in
-the Maribo-NVMe overview, all 23 jobs passed in 130 s on 6 jobs after the harness builds,
-and in the 2-core timed run of ``.ci/run`` in 225 s. The arbiter times in the
-table come from a run of the arbiter jobs and simulations alone, one job after another, on a
-machine under a load of about 20 (covers 16 s, 46 s and 26 s). The
-fetch times come from a run of the fetch jobs alone (231 s for the two sby jobs and six
+target. The count and time of the whole target in the suite run are given in the README under
+Measured results. The arbiter times in the table come from a run of the arbiter jobs and
+simulations alone, one job after another, on a machine under a load of about 20 (covers 16 s, 46 s
+and 26 s). The fetch times come from a run of the fetch jobs alone (231 s for the two sby jobs and six
 simulations, after the two simulation builds) on a machine that was also running synthesis and
 layout. A failed induction step does not always come with a trace from reset, because the base
 case covers the reset cycle only. To tell a fault from a missing invariant, set the ``once`` task
@@ -1215,26 +1213,27 @@ others from the suite's build and a fault costs its Verilator run, a small recom
 Survivors and waivers
 ~~~~~~~~~~~~~~~~~~~~~
 
-The first run left five survivors and two errors. They were handled as follows, and the table
-names the test that now catches each of them.
+Five faults survive and two end in errors without the tests and watchdogs named below, and two
+of the survivors are waived. The table gives, for each, its outcome without that test and the test
+or reason that settles it.
 
 .. list-table::
    :header-rows: 1
 
    * - row
-     - first run
-     - now
+     - without the named test
+     - settled by
    * - m02 (doorbell update kill in the pending-tail table)
      - survived
-     - killed by a new step of ``tb_mbo_regs_ctrl``, which rings the admin SQ at 20 offsets across
+     - killed by the step of ``tb_mbo_regs_ctrl`` that rings the admin SQ at 20 offsets across
        the create and delete of another CQ and expects exactly one commit with the written value
        each time
    * - m11 (list slots reset as busy)
      - error, the parser bench hung
-     - killed by a new 1,000,000-cycle watchdog in ``tb_mbo_cmd_parse``
+     - killed by the 1,000,000-cycle watchdog of ``tb_mbo_cmd_parse``
    * - m22 (completion idle without the CQ list term)
      - survived
-     - killed by a new check in ``tb_mbo_cpl_wr`` (steps 1 and 2, where no CQ is full) that a
+     - killed by the check in ``tb_mbo_cpl_wr`` (steps 1 and 2, where no CQ is full) that a
        claimed completion keeps its function busy from 16 cycles after the claim reply until its
        tag is freed
    * - m23 (inverted epoch of a posted completion)
@@ -1242,11 +1241,10 @@ names the test that now catches each of them.
      - killed by ``tb_mbo_cpl_park``, whose step 5 expects ``ERR_CPL_CQ_ABSENT`` for a deleted CQ
    * - m24 (inverted MSI-X BAR read select)
      - error, the interrupt bench hung
-     - killed by a new 1,000,000-cycle watchdog in ``tb_mbo_intr``
+     - killed by the 1,000,000-cycle watchdog of ``tb_mbo_intr``
    * - m16 (wrong function of a list slot)
-     - killed at first, then an error once the list bench gained its short-group phases, because the
-       bench hung without a watchdog
-     - killed by a new 5,000,000-cycle watchdog in ``tb_mbo_prp_walk_list``
+     - error, because the list bench with its short-group phases hangs without a watchdog
+     - killed by the 5,000,000-cycle watchdog of ``tb_mbo_prp_walk_list``
    * - m06 (CQ operation default of all ones)
      - survived
      - waived, because the value field of a CQ operation is read only for a head update, which
@@ -1274,7 +1272,7 @@ Results
      - survived
      - errors
      - wall time
-   * - ``make mutants JOBS=2``, before the new tests
+   * - ``make mutants JOBS=2``, without the tests and watchdogs above
      - 30
      - 23
      - 0
@@ -1298,17 +1296,9 @@ Results
      - 0
      - 0
      - 35.9 minutes
-   * - ``make mutants`` in the final suite run, 6 jobs
-     - 30
-     - 28
-     - 0
-     - 2
-     - 0
-     - 0
-     - 17.2 minutes after the bench builds
 
-The last two runs took all 30 faults, and each killed 28 and waived 2, with none proved, none
-surviving and no errors. The run of the seven rows includes the builds of the five changed benches
+The planted faults of the suite run are given in the README under Measured results. The run of
+the seven rows includes the builds of the five changed benches
 without a fault. The first two runs were made on a shared 8-core machine under a load of about 24,
 where one fault took 40 seconds to 10 minutes to build and run. One bench build
 took 41 seconds on 2 threads at a load of about 10 (``tb_mbo_cpl_wr``).
@@ -1330,9 +1320,7 @@ The eight longest PF tests run from a second PF build without instrumentation
 ``list_read_bw``, ``list_read_bw_offset``, ``list_read_bw_interleave``, ``perf_rand_read``,
 ``coal_load``, ``arb_wrr_shares``, ``arb_rr_bound`` and ``disable_list_leak``, and the list is
 ``TB_FAST_TESTS`` in ``dv/tb/tb.mk``. Their coverage is not in the figure, and ``make coverage``
-names each of them. In an earlier full run, in which four of the eight failed and wrote no data,
-the data files merged without the other four gave the same line, branch and cover-point figures as
-with them. You run one of them from that build with
+names each of them. You run one of them from that build with
 ``make tb-test-<name> TB_FAST=1``.
 
 What is counted
@@ -1471,8 +1459,8 @@ unhit was hit.
        waiting at once
 
 ``cg_fn_grant`` is sampled from a clocked process ahead of the update of the last granted
-function. In an earlier suite run it had its own clocking event, and its ``other`` bin stayed at 0
-although grants went to seven functions, because the sample read that register after the update.
+function. With a clocking event of its own, the sample would read that register after the update,
+and its ``other`` bin would stay at 0 while grants go to seven functions.
 
 Directed cover tests
 ~~~~~~~~~~~~~~~~~~~~
@@ -1523,25 +1511,8 @@ command, byte and record against the reference model and the scoreboard as the o
 Results
 ~~~~~~~
 
-In the final suite run of the release, ``make coverage`` merged the data files of the 137
-instrumented unit and top-level tests of both builds. The figures are of ``rtl/`` as counted
-above.
-
-.. list-table:: Coverage of the final suite run (``make coverage``)
-   :header-rows: 1
-
-   * - measure
-     - result
-   * - lines
-     - 99.2 % (4,846 of 4,885)
-   * - branches
-     - 98.5 % (2,097 of 2,130)
-   * - least of any unit
-     - 95.7 % of lines and 93.0 % of branches
-   * - cover points
-     - 292 of 298 hit
-
-Each of the six unhit cover points has its reason in ``dv/coverage/exclusions.txt``.
+The line, branch and cover-point figures of ``make coverage`` over the suite run, counted as
+above, are given in the README under Measured results. Each of the six unhit cover points has its reason in ``dv/coverage/exclusions.txt``.
 
 .. list-table:: Unhit cover points
    :header-rows: 1
@@ -1775,7 +1746,7 @@ the failed chunk's first byte and sends that whole beat as zero, as the H2D data
 require. The model expects the same, and the case passes at seeds 1 to 3. Two failed with a
 list read error on an H2D list command, where the H2D stream ends after 32 bytes while the model
 expects the command's whole length. The case ``list_read_error_h2d`` reproduces this on its own,
-and it passes at this release.
+and it passes.
 
 The committed cases also pass in the SR-IOV build at seed 1, ``read_error_offset`` in 6 seconds
 and ``list_read_error_h2d`` in 46 seconds, run by the suite runner of ``make test`` on one job of a
