@@ -504,7 +504,8 @@ package's 1,024 I/O tags and 32 list slots, and the top leaves them there. The p
 valid bits have one row for each I/O tag and then one for each admin tag of the build, so at the
 default count the row is the tag itself. A tag outside those rows answers ``CHUNK_CLOSED``. Every
 width and depth derives from the two parameters, so the walker keeps its structure at a reduced
-size. Only the synthesis of the unit alone for its layout uses one.
+size. Only the unit benches at the layout size and the synthesis of the unit alone for its layout
+use one.
 
 S1 takes the state from the registration, from the youngest older write to the same tag in S2, S3
 or S4, or from the RAM. S2 advances the cursor and forms the host address, and S3 writes the state
@@ -903,7 +904,7 @@ blocked answer waits until its ID has no real access left, so responses stay in 
 The AXI address register has a second entry behind it that takes a grant while the offered address
 waits for its ready, and nothing is granted while that entry is full. The entry is checked against
 the enables again before it goes on offer. If its function has lost bus master enable, the access is
-cancelled into the blocked path: it leaves the per-ID tracker, counts as a blocked access of its ID
+cancelled into the blocked path. It leaves the per-ID tracker, counts as a blocked access of its ID
 and is answered inside with SLVERR and an ``ERR_BME_BLOCKED`` record. The offered address itself is
 always issued, because AXI does not let it be withdrawn.
 
