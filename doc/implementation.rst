@@ -657,12 +657,13 @@ also on such a path.
 
 The walker cannot be laid out in pieces. Its list block holds 44,066 cells of its own at 16 slots,
 most of them the state of the slots, and has no submodule large enough to take out. Synthesized
-alone at 16 slots it has 44,317 cells with 3 macros, past the limit (``make
-pnr-synth-prp_walk_list`` with the piece ``mbo_prp_list``, ``NUM_SLOTS`` 16 given on the command
-line). The reduced sizes that its benches run (192 I/O tags, 16 slots) are the
-smallest ones, and 8 slots need the 64 × 256 macro shape in the flow's macro list. A layout of the
-walker therefore needs either that shape and a bench at 8 slots, or the slot state of the list
-block split into a submodule of its own in the RTL.
+alone at 16 slots it has 44,317 cells with 3 macros, past the limit
+(``make pnr-synth-prp_walk_list``, with the piece ``list`` of module ``mbo_prp_list`` at
+``NUM_SLOTS`` 16 defined on the command line, because ``syn/units.mk`` gives the walker no
+pieces). The reduced sizes that its benches run (192 I/O tags, 16 slots) are the smallest ones
+whose list cache maps onto the flow's macros (see Layout). A layout of the walker therefore needs
+either the 64 × 256 macro shape in the flow's macro list and a bench at 8 slots, or the slot state
+of the list block split into a submodule of its own in the RTL.
 
 The detailed router sets the time of a layout. Its first two passes take most of that time, and the
 later passes, which work on the violations left, take minutes each (see Layout results). The global
@@ -675,8 +676,9 @@ ends early with violations left, and the report fails on any that remain.
 The detailed router also needs far more memory than the earlier steps, up to 10.6 GB for one unit
 (the peak of each run is in the detailed router table under Layout results). Two routers beside a
 whole-build synthesis and testbench builds can leave less than 1 GB of a 23 GB machine, so run at
-most two unit layouts at once, with no whole-build synthesis beside them. A rerun of ``make pnr-<unit>`` goes on from the last step
-that the flow finished, and the log of the run before it is kept as ``flow.previous.log``.
+most two unit layouts at once, with no whole-build synthesis beside them. A rerun of
+``make pnr-<unit>`` goes on from the last step that the flow finished, and the log of the run before
+it is kept as ``flow.previous.log``.
 
 The flow runs with the settings below besides the platform defaults.
 
@@ -996,8 +998,8 @@ check prints a note when a file in ``rtl/`` is newer than the netlist, and you t
 The whole PF build is simulated, not a build with fewer queues. A build with one function and 16
 I/O queue pairs, the smallest on which the first-release test runs, had 509,317 cells and 325
 macros in ``make synth`` of the previous release, against 548,243 cells and 385 macros for the PF
-build at the RTL of commit 4a79945 (``make synth-pf``),
-because the tag, buffer and list storage does not shrink with the queue count.
+build at the RTL of commit 74d947b (``make synth-pf``), because the tag, buffer and list storage
+does not shrink with the queue count.
 
 Cell models
 ~~~~~~~~~~~
@@ -1086,10 +1088,10 @@ starts, and the compiler runs on 2 jobs (``GL_JOBS``) at ``-O1``. Each step prin
 and the peak memory of its largest process. The top-level testbench probes the parser's intake
 inside the DUT, and a flattened netlist has no unit hierarchy, so this build ties that probe off.
 
-``make gl-test`` has no result on the whole PF netlist. It was run twice at the RTL of commit 4a79945, with
-``GL_NETLIST`` naming the netlist of ``make synth-pf`` at commit 74d947b (548,243 cells and 385
-macros), while two layouts ran on the same machine. Both times the kernel's out-of-memory handler
-killed the Verilator step, and the C++ compile and the test never started. The first run came
+``make gl-test`` has no result on the whole PF netlist. It was run twice at the RTL of commit
+4a79945, with ``GL_NETLIST`` naming the netlist of ``make synth-pf`` at commit 74d947b (548,243
+cells and 385 macros), while two layouts ran on the same machine. Both times the kernel's
+out-of-memory handler killed the Verilator step, and the C++ compile and the test never started. The first run came
 before the cells were spread over module copies (see below) and got less than half of a core. It
 also used an earlier version of the shorter cell copy, which dropped some gates of the cell
 functions as well.
@@ -1111,8 +1113,8 @@ functions as well.
      - 10.96 GB
 
 Both runs reached 5.4 to 5.8 GB within two minutes, while reading and linking the design. The first
-then spent most of its remaining 33 minutes in the inline decision. The second got through it and grew from
-5.8 GB to 11 GB in the next two minutes, until it was killed.
+then spent most of its remaining 33 minutes in the inline decision. The second got through it and
+grew from 5.8 GB to 11 GB in the next two minutes, until it was killed.
 
 Verilator 5.052 decides which modules to inline by counting the instances of each module once for
 every instance, so the decision grows with the square of the instance count of one cell. AO21x1
