@@ -1170,12 +1170,12 @@ is not qualified by its valid can differ from the start, because the netlist's f
 start from other values than the RTL's. The build goes to a folder of its own with the suffix
 ``-shadow``.
 
-The table gives the builds of the units that had not run at gate level before. The first three were
+The table gives the builds of the units that the rows under Results leave out. The first three were
 run on the RTL of commit 74d947b and the later ones name their own commit. Each was run with the
 flop modules in the cell models, compiled at ``-O0`` on 2 jobs, one build at a time on a machine
-shared with two layouts and other builds. A build passes only when
-every figure of its final lines equals that of the RTL run given under the results, and the step
-times are wall times on that loaded machine. Every command below also sets
+shared with two layouts and other builds. A build passes only when every figure of its final lines
+equals that of the RTL run given under Results, and the step times are wall times on that loaded
+machine. Every command below also sets
 ``GL_CXX_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"``.
 
 .. list-table:: First-release test with unit netlists
