@@ -214,7 +214,7 @@ The table gives the outcome of each in the design.
        event request limit of at most four.
      - ``fn_aer_tags``
 
-Two limits were worked out from the architecture and noted without a change. Reads of 512 bytes
-retired in order tolerate about 0.5 µs of spread in host latency beyond 800 ns. List commands hold
-their list slot while the back end serves them, so the 90% D2H target of the requirements needs the
-back end's mean time per 128 KiB read below about 245 µs.
+Two limits were worked out from the architecture and noted without a change. They are the spread in
+host read latency that reads of 512 bytes retired in order tolerate, and the back end's mean service
+time that the 90% D2H target needs while list commands hold their list slot. Both are given in the
+README under Measured results.
