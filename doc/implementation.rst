@@ -17,13 +17,13 @@ Constraints
 -----------
 
 The clock ``clk`` has a period of 1,739 ps. Every input except the clock gets an input delay and
-every output an output delay of at most 30% of the period (521.7 ps, ``-max``), which is the budget
-left to the logic outside the block until the SoC integration supplies real budgets. For hold,
-every input has a minimum delay of 100 ps and every output one of 0 (``-min``). A neighbour flop
-sits behind the same balanced clock tree, so its data leaves one clock insertion delay after the
-ideal edge that the port delays refer to, and 100 ps is just under the least insertion delay of
-the controller's clock tree at BC (108 ps), the smallest tree of the units. A flop behind an input
-whose clock arrives later than that, less its own path, gets hold buffers. The output side needs
+every output an output delay of 30% of the period (521.7 ps, ``-max``), which is the budget left to
+the logic outside the block until the SoC integration supplies real budgets. For hold, every input
+has a minimum delay of 100 ps and every output one of 0 (``-min``). A neighbour flop sits behind
+the same balanced clock tree, so its data leaves one clock insertion delay after the ideal edge
+that the port delays refer to, and 100 ps is just under the least insertion delay of the
+controller's clock tree at BC (108 ps in ``make pnr-ctrl``), the smallest tree of the units. A flop
+behind an input whose clock arrives later than that, less its own path, gets hold buffers. The output side needs
 no budget of its own, because the flop that drives it sits behind a tree at least as deep, so the
 input check of the neighbour covers the whole path. Before the clock tree is built the clock is
 ideal, so the hold figures of a synthesis alone say little about the ports. Every input is driven
@@ -1091,10 +1091,10 @@ inside the DUT, and a flattened netlist has no unit hierarchy, so this build tie
 ``make gl-test`` has no result on the whole PF netlist. It was run twice at the RTL of commit
 4a79945, with ``GL_NETLIST`` naming the netlist of ``make synth-pf`` at commit 74d947b (548,243
 cells and 385 macros), while two layouts ran on the same machine. Both times the kernel's
-out-of-memory handler killed the Verilator step, and the C++ compile and the test never started. The first run came
-before the cells were spread over module copies (see below) and got less than half of a core. It
-also used an earlier version of the shorter cell copy, which dropped some gates of the cell
-functions as well.
+out-of-memory handler killed the Verilator step, and the C++ compile and the test never started.
+The first run came before the cells were spread over module copies (see below) and got less than
+half of a core. It also used an earlier version of the shorter cell copy, which dropped some gates
+of the cell functions as well.
 
 .. list-table:: Verilator step of ``make gl-test`` on the whole PF netlist
    :header-rows: 1
