@@ -204,8 +204,8 @@ names that end in ``_reduced`` or ``_layout``), with their tags and queues drawn
 read mover's bench checks the H2D rate only at 48 slots, because fewer slots cannot cover the
 460-cycle host latency.
 
-The read mover is laid out at 128 tags and 16 slots. The figures below come from
-``make pnr-synth-<unit>`` with ``mbo_unit_<unit>_pnr_params`` given on the command line.
+The figures below come from ``make pnr-synth-<unit>`` with ``mbo_unit_<unit>_pnr_params`` given on
+the command line.
 
 .. list-table:: Cells synthesized alone at reduced sizes
    :header-rows: 1
