@@ -1213,9 +1213,10 @@ others from the suite's build and a fault costs its Verilator run, a small recom
 Survivors and waivers
 ~~~~~~~~~~~~~~~~~~~~~
 
-Five faults survive and two end in errors without the tests and watchdogs named below, and two
+Without the tests and watchdogs named below, five faults survive and three end in errors, and two
 of the survivors are waived. The table gives, for each, its outcome without that test and the test
-or reason that settles it.
+or reason that settles it. The fault m16 ends in an error only with the short-group phases of the
+list bench, and is killed without them.
 
 .. list-table::
    :header-rows: 1
@@ -1229,7 +1230,7 @@ or reason that settles it.
        the create and delete of another CQ and expects exactly one commit with the written value
        each time
    * - m11 (list slots reset as busy)
-     - error, the parser bench hung
+     - error, the parser bench hangs
      - killed by the 1,000,000-cycle watchdog of ``tb_mbo_cmd_parse``
    * - m22 (completion idle without the CQ list term)
      - survived
@@ -1240,7 +1241,7 @@ or reason that settles it.
      - survived
      - killed by ``tb_mbo_cpl_park``, whose step 5 expects ``ERR_CPL_CQ_ABSENT`` for a deleted CQ
    * - m24 (inverted MSI-X BAR read select)
-     - error, the interrupt bench hung
+     - error, the interrupt bench hangs
      - killed by the 1,000,000-cycle watchdog of ``tb_mbo_intr``
    * - m16 (wrong function of a list slot)
      - error, because the list bench with its short-group phases hangs without a watchdog
@@ -1272,7 +1273,8 @@ Results
      - survived
      - errors
      - wall time
-   * - ``make mutants JOBS=2``, without the tests and watchdogs above
+   * - ``make mutants JOBS=2``, without the tests and watchdogs above and without the short-group
+       phases of the list bench
      - 30
      - 23
      - 0
