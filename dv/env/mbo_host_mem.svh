@@ -57,6 +57,8 @@ class mbo_host_mem;
   int unsigned reorder_spread = 64;
   int unsigned max_reads = 256;
   int unsigned max_writes = 256;
+  // AWREADY only once a W beat is valid or held ahead of its address, as AXI allows
+  bit aw_after_w = 0;
 
   // Storage
   mbo_mem_page pages[longint unsigned];
@@ -496,7 +498,8 @@ class mbo_host_mem;
     read_pick();
     b_pick();
     ar_ready = !mbo_chance(ar_bp_pct) && reads_outstanding < max_reads;
-    aw_ready = !mbo_chance(aw_bp_pct) && writes_outstanding < max_writes;
+    aw_ready = !mbo_chance(aw_bp_pct) && writes_outstanding < max_writes &&
+        (!aw_after_w || vif.m_axi_wvalid || w_early_data.size() != 0);
     w_ready = !mbo_chance(w_bp_pct);
   endfunction
 

@@ -10,6 +10,7 @@ typedef class mbo_tests_cover;
 typedef class mbo_tests_review;
 typedef class mbo_tests_repair_b;
 typedef class mbo_tests_repair_a;
+typedef class mbo_tests_hold;
 
 class mbo_tests;
   static mbo_env env;
@@ -1068,6 +1069,7 @@ class mbo_tests;
       "early_cpl_held_release", "disable_held_list_release", "cpl_sq_deleted", "cpl_cq_recreated",
           "delete_sq_claims_in_flight", "early_cpl_stop_bound":
       mbo_tests_repair_a::run(name, env);
+      "early_cpl_stop_ar_held", "aw_after_w": mbo_tests_hold::run(name, env);
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     env.note($sformatf("tests: %s done", name));
