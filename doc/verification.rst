@@ -547,13 +547,13 @@ directed at one feature or corner case each.
        specification, and its data must end as a cut stream unless every byte had been read.
    * - ``early_cpl_stop_ar_held``
      - 2
-     - in the PF build, the 80 writes of ``early_cpl_stop_bound`` without the pairs, with
+     - in both builds, the 80 writes of ``early_cpl_stop_bound`` without the pairs, with
        ARREADY low in 90 % of cycles, so that reads of a failed write wait in the host port's
        held address and at the head of the read mover's AR queue. The same 6-cycle bound from
        the completion handshake to the first ARVALID of every data read applies.
    * - ``aw_after_w``
      - 2
-     - in the PF build, four 4 KiB reads on one SQ while the host raises AWREADY only once a W
+     - in both builds, four 4 KiB reads on one SQ while the host raises AWREADY only once a W
        beat is valid or held ahead of its address. A host write must be accepted within 20,000
        cycles. AWREADY then stops waiting for W, and the usual final checks apply.
    * - ``list_write_bw``, ``list_write_bw_group1``

@@ -46,6 +46,7 @@ TOP_TESTS += cpl_cq_recreated@1 delete_sq_claims_in_flight@1 early_cpl_stop_boun
 TOP_TESTS_SRIOV += early_cpl_held_release@1 disable_held_list_release@1 cpl_sq_deleted@1
 TOP_TESTS_SRIOV += cpl_cq_recreated@1 delete_sq_claims_in_flight@1 early_cpl_stop_bound@1
 TOP_TESTS += early_cpl_stop_ar_held@1 aw_after_w@1
+TOP_TESTS_SRIOV += early_cpl_stop_ar_held@1 aw_after_w@1
 
 TOP_TESTS_RANDINIT += first_release_rw@4 reset_traffic@5
 

@@ -198,8 +198,8 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Scoreboard at a bus master clear | The scoreboard treats the data of a read that was on offer when bus mastering cleared as valid, so a design that also failed that read would be reported wrong. `ERR_BME_BLOCKED` is expected 1 to 512 times over a test, not per phase. |
 | Data write records of one command | The specification does not say how many `ERR_DATA_WRITE` records one command with several failed writes sends, and the design sends 30 to 32 for one 16 KiB command. |
 | Early completion tests | `early_cpl_held_release` counts in its first round how many writes are handed over before the read side takes no more, and fails the last ones in later rounds, so its input follows the design's stop point, though its expected values do not. The check that a CQE follows its command's cut `tlast` skips commands closed by a disable. |
-| Early stop behind a held AR | The stop of an early completion kills only the reads still queued in the read mover. A read in the host port's held address entry, or at the head of the read mover's AR queue once it is offered to the host port, still goes out when ARREADY returns. With ARREADY low in 90% of cycles, reads of a failed write were first offered on AR 8 to 51 cycles after the completion handshake, two of them for some commands, so `top_early_cpl_stop_ar_held_s1` is listed. |
-| W after AW | The host port sends no W beat of a burst until its AW handshake, while AXI lets a subordinate wait for WVALID before it raises AWREADY. Such a subordinate gets no write, and `top_aw_after_w_s1` is listed for 20,000 cycles without a host write. |
+| Early stop behind a held AR | The stop of an early completion kills only the reads still queued in the read mover. A read in the host port's held address entry, or at the head of the read mover's AR queue once it is offered to the host port, still goes out when ARREADY returns. With ARREADY low in 90% of cycles, reads of a failed write were first offered on AR 8 to 51 cycles (PF) and 9 to 43 cycles (SR-IOV) after the completion handshake, two of them for some commands, so `top_early_cpl_stop_ar_held_s1` and `sriov_early_cpl_stop_ar_held_s1` are listed. |
+| W after AW | The host port sends no W beat of a burst until its AW handshake, while AXI lets a subordinate wait for WVALID before it raises AWREADY. Such a subordinate gets no write, and `top_aw_after_w_s1` and `sriov_aw_after_w_s1` are listed for 20,000 cycles without a host write. |
 | Record window of the SQ delete test | `delete_sq_claims_in_flight` lets records arrive up to 64 cycles after the delete's answer. |
 | Disable start under load | The specification gives the start of a disable only for an idle controller. The controller takes one job at a time in order, so under load earlier CC events, an enable or disable in progress, a firmware queue operation (an SQ delete waits for host latency) and an event record waiting for firmware all delay it, with no bound in cycles. |
 | Disable before CSTS.RDY clears | The scoreboard checks host accesses only after CSTS.RDY clears. Nothing checks that no command, CQE or MSI-X write starts between the CC.EN write and the start of the disable, and `top_review_disable_inflight_s1` counts such starts (0) without judging them. |
