@@ -715,6 +715,10 @@ class mbo_tests_ctrl extends mbo_tests;
     expect_true(both_busy * 2 >= 64'(window),
                 $sformatf("parse_admin_fair: both parser heads held parsed entries in only %0d of %0d cycles",
                           both_busy, window));
+    // Apply the bound in enough cycles of each output for a gap to show
+    expect_true(cmd_rule * 20 >= 64'(window) && mbx_rule * 20 >= 64'(window),
+                $sformatf("parse_admin_fair: the bound was in force in only %0d command stream and %0d mailbox cycles of %0d",
+                          cmd_rule, mbx_rule, window));
     expect_true(cmd_busy_gap <= 64'(turn_gap),
                 $sformatf("parse_admin_fair: command stream idle for %0d cycles with a parsed I/O entry held",
                           cmd_busy_gap));

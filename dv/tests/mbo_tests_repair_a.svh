@@ -65,7 +65,8 @@ class mbo_tests_repair_a extends mbo_tests_review;
   // Hold the H2D stream, ring the writes and fail the chosen ones within 8 cycles of their
   // handshake. Returns once the command stream has stopped, with the count handed over.
   static task held_writes(mbo_ref_sq sq, int unsigned lengths[$], int unsigned offsets[$],
-                          int early[$], output int unsigned handed, output int unsigned written);
+                          int early[$], output int unsigned handed, output int unsigned taken,
+                          output int unsigned written);
     mbo_ref_cmd cmds[$];
     longint unsigned first_count = env.be.commands;
     longint unsigned last_count = env.be.commands;
@@ -96,12 +97,16 @@ class mbo_tests_repair_a extends mbo_tests_review;
         still++;
       end
     end
+    expect_true(still >= 1000, $sformatf("early_cpl_held_release: command stream still moving after %0d cycles with h2d_tready low",
+                                         waited));
     repeat (2000) @(posedge env.vif.clk);
     handed = int'(env.be.commands - first_count);
+    taken = 0;
     written = 0;
     foreach (early[k]) begin
       mbo_ref_cmd c = cmds[early[k]];
       if (c.dispatches == 0) continue;
+      taken++;
       env.note($sformatf("tests: write %0d, %s, handed over on tag %0d and failed early, %0d CQEs with the stream held",
                          early[k], c.name(), c.tag, c.cqes));
       if (c.cqes != 0) written++;
@@ -121,6 +126,7 @@ class mbo_tests_repair_a extends mbo_tests_review;
     int unsigned offsets[$];
     int none[$];
     int unsigned handed;
+    int unsigned taken;
     int unsigned written;
     int unsigned stop;
     int unsigned early_handed = 0;
@@ -136,7 +142,7 @@ class mbo_tests_repair_a extends mbo_tests_review;
     end
 
     // Find where the command stream stops
-    held_writes(sq, lengths, offsets, none, stop, written);
+    held_writes(sq, lengths, offsets, none, stop, taken, written);
     env.note($sformatf("tests: %0d of 120 writes of 32 to 128 bytes handed over with h2d_tready low",
                        stop));
 
@@ -146,10 +152,10 @@ class mbo_tests_repair_a extends mbo_tests_review;
       int last = int'(stop) - 1 + (round == 3 ? 1 : 0);
       early.push_back(last);
       if (round % 2 != 0) early.push_back(last - 1);
-      held_writes(sq, lengths, offsets, early, handed, written);
-      env.note($sformatf("tests: round %0d, %0d writes handed over with h2d_tready low, %0d of the %0d failed early have a CQE",
-                         round, handed, written, early.size()));
-      foreach (early[k]) if (early[k] < int'(handed)) early_handed++;
+      held_writes(sq, lengths, offsets, early, handed, taken, written);
+      env.note($sformatf("tests: round %0d, %0d writes handed over with h2d_tready low, %0d of the %0d failed early handed over and %0d of them have a CQE",
+                         round, handed, taken, early.size(), written));
+      early_handed += taken;
       early_written += written;
     end
     expect_true(early_handed != 0,
@@ -230,12 +236,15 @@ class mbo_tests_repair_a extends mbo_tests_review;
       end
       env.be.cmd_bp_pct = 100;
       repeat ($urandom_range(20, 300)) @(posedge env.vif.clk);
+
+      // Skip the command on offer, which is handed over after the disable as the rules allow
       picked = null;
       foreach (cmds[i])
         if (cmds[i].list_reads != 0 && cmds[i].pending_list_reads == 0 &&
-            cmds[i].dispatches == 0 && cmds[i].reports == 0 && picked == null)
+            cmds[i].dispatches == 0 && cmds[i].reports == 0 && picked == null &&
+            !(env.vif.cmd_valid === 1'b1 && int'(env.vif.cmd.fn) == cmds[i].fn &&
+              int'(env.vif.cmd.qid) == cmds[i].sqid && env.vif.cmd.sqe[31:16] == cmds[i].cid))
           picked = cmds[i];
-      if (picked != null) caught++;
 
       // Clear CC.EN and open the stream after its B
       h.halted = 1;
@@ -254,9 +263,12 @@ class mbo_tests_repair_a extends mbo_tests_review;
       expect_true(!value[0], $sformatf("disable_held_list_release: CSTS.RDY of function %0d still set",
                                        h.fn));
       disable_finished(h, "disable");
-      if (picked != null)
+      // Count the disable as caught when the waiting command was closed in the block
+      if (picked != null) begin
         env.note($sformatf("tests: %s handed over %0d times, CSTS.RDY clear by cycle %0d",
                            picked.name(), picked.dispatches, h.last_response));
+        if (picked.dispatches == 0) caught++;
+      end
       foreach (cmds[i])
         if (cmds[i].dispatches != 0 && cmds[i].outcome_cycle > mark)
           env.note($sformatf("tests: %s taken at cycle %0d, %0d cycles after the B", cmds[i].name(),
@@ -269,10 +281,10 @@ class mbo_tests_repair_a extends mbo_tests_review;
       tags_return(h, $sformatf("disable_held_list_release round %0d", round));
       reenable(h);
     end
-    env.note($sformatf("tests: %0d of %0d disables caught a list command waiting with its first group back",
+    env.note($sformatf("tests: %0d of %0d disables closed a list command that waited in the block with its first group back",
                        caught, rounds));
     expect_true(caught != 0,
-                "disable_held_list_release: no disable caught a list command waiting with its first group");
+                "disable_held_list_release: no disable closed a list command that waited in the block with its first group");
 
     // Traffic resumes on new queues
     begin
@@ -408,6 +420,9 @@ class mbo_tests_repair_a extends mbo_tests_review;
       end
       env.note($sformatf("tests: six completions sent from cycle %0d and taken in %0d cycles",
                          released, env.cycle - released));
+      expect_true(env.cpl_port.idle(),
+                  $sformatf("cpl_cq_recreated: round %0d, completions not all taken in %0d cycles",
+                            round, waited));
       repeat (gaps[round]) @(posedge env.vif.clk);
       env.mem.write(cq_base, zero);
       req.op = FWC_CREATE_CQ;
@@ -529,6 +544,11 @@ class mbo_tests_repair_a extends mbo_tests_review;
     env.note($sformatf("tests: delete answered at cycle %0d, of %0d fetched entries %0d handed over, %0d reported ERR_CMD_SQ_DELETING, %0d discarded, %0d retired after the answer, last at cycle %0d",
                        answered, fetched, released, reported, discarded, late, last_outcome));
     expect_true(fetched != 0, "delete_sq_claims_in_flight: no entry fetched before the delete");
+
+    // Fetch reads answer after at least 300 cycles and the delete goes out within about 200
+    // cycles of the first, so entries reach the parser while the delete runs
+    expect_true(reported != 0,
+                "delete_sq_claims_in_flight: no entry reported with ERR_CMD_SQ_DELETING, so no claim was in flight at the delete");
     model.delete_sq(host.fn, 1);
 
     // Reported entries complete within a few thousand cycles, so a lost one ends the test early
@@ -555,6 +575,8 @@ class mbo_tests_repair_a extends mbo_tests_review;
   static task early_cpl_stop_bound();
     mbo_ref_sq sqs[$];
     int unsigned early_count = 0;
+    int unsigned unread = 0;
+    int unsigned read_after = 0;
     setup(env, 0, 1024);
     load_dword_write();
     env.mem.latency = 50;
@@ -606,6 +628,18 @@ class mbo_tests_repair_a extends mbo_tests_review;
     env.note($sformatf("tests: %0d writes of 4 bytes to 96 KiB submitted, %0d failed early, read stop bound %0d cycles",
                        model.history.size(), early_count, early_stop_bound));
     host.final_check();
+
+    // Count the failed writes whose reads were still under way at their completion
+    foreach (model.history[i]) begin
+      mbo_ref_cmd c = model.history[i];
+      if (!c.early || !c.cpl_sent) continue;
+      if (c.read_bytes_at_cpl < c.length) unread++;
+      if (c.read_bytes > c.read_bytes_at_cpl) read_after++;
+    end
+    env.note($sformatf("tests: %0d failed writes had unread data at their completion, %0d read more after it",
+                       unread, read_after));
+    expect_true(unread != 0,
+                "early_cpl_stop_bound: every failed write was read in full before its completion, so no stop was checked");
   endtask
 
   // Test dispatch

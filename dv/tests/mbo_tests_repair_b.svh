@@ -108,6 +108,11 @@ class mbo_tests_repair_b extends mbo_tests_ctrl;
                        h2d ? sb.data_reads - reads_at_clear : sb.data_writes - writes_at_clear,
                        kind, sb.bme_on_offer - offered_before));
 
+    // The held address cannot be withdrawn, so exactly it is issued
+    expect_true(sb.bme_on_offer - offered_before == 1,
+                $sformatf("bme_clear_queued: %0d %s addresses issued from before the clear, the one on offer expected",
+                          sb.bme_on_offer - offered_before, kind));
+
     // Restore bus mastering before any CQE is written
     env.bus_master_en[host.fn] = 1;
     repeat (10) @(posedge env.vif.clk);
@@ -153,6 +158,9 @@ class mbo_tests_repair_b extends mbo_tests_ctrl;
     wait_fetch_settled(io, 1000, 20000);
     env.note($sformatf("tests: command stream held, %0d of %0d I/O entries fetched",
                        count_fetched(io), io.size()));
+    expect_true(count_fetched(io) == io.size(),
+                $sformatf("class_cmd_held: %0d of %0d I/O entries fetched behind the held command stream",
+                          count_fetched(io), io.size()));
 
     for (int n = 0; n < 10; n++) begin
       mbo_ref_cmd c;
@@ -196,6 +204,9 @@ class mbo_tests_repair_b extends mbo_tests_ctrl;
     wait_fetch_settled(admin, 1000, 20000);
     env.note($sformatf("tests: mailbox held, %0d of %0d admin entries fetched",
                        count_fetched(admin), admin.size()));
+    expect_true(count_fetched(admin) == admin.size(),
+                $sformatf("class_mbx_held: %0d of %0d admin entries fetched behind the held mailbox",
+                          count_fetched(admin), admin.size()));
 
     for (int n = 0; n < 60; n++) begin
       mbo_ref_cmd c;
@@ -259,6 +270,8 @@ class mbo_tests_repair_b extends mbo_tests_ctrl;
     expect_true(count_dispatched(lists) >= 32,
                 $sformatf("class_list_slots: only %0d list commands released, 32 slots expected taken",
                           count_dispatched(lists)));
+    expect_true(count_dispatched(lists) < lists.size(),
+                "class_list_slots: every list command released, so the list slots never filled");
 
     for (int n = 0; n < 10; n++) begin
       flush(sqs[1], c);
@@ -325,6 +338,9 @@ class mbo_tests_repair_b extends mbo_tests_ctrl;
       env.note($sformatf("tests: round %0d on %0d SQs, %0d commands checked for whole bursts, %0d errors, at most %0d tags open",
                          round, count, sb.bursts_checked - checked, env.errors - errors,
                          env.d2h_port.peak_open_tags));
+      expect_true(sb.bursts_checked - checked == 36,
+                  $sformatf("d2h_interleave_32_tags: round %0d, %0d of 36 commands checked for whole bursts",
+                            round, sb.bursts_checked - checked));
     end
     expect_true(env.d2h_port.peak_open_tags == open_tags,
                 $sformatf("d2h_interleave_32_tags: at most %0d tags were open at once, %0d expected",
