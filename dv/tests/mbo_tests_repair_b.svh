@@ -191,6 +191,7 @@ class mbo_tests_repair_b extends mbo_tests_ctrl;
     bit [63:0] rung;
     int unsigned waited = 0;
     int unsigned mailbox_before;
+    int unsigned admin_tags;
     setup(env);
     pairs(2, 64, 64, sqs);
     host.db_pct = 0;
@@ -204,9 +205,12 @@ class mbo_tests_repair_b extends mbo_tests_ctrl;
     wait_fetch_settled(admin, 1000, 20000);
     env.note($sformatf("tests: mailbox held, %0d of %0d admin entries fetched",
                        count_fetched(admin), admin.size()));
-    expect_true(count_fetched(admin) == admin.size(),
-                $sformatf("class_mbx_held: %0d of %0d admin entries fetched behind the held mailbox",
-                          count_fetched(admin), admin.size()));
+
+    // Each admin fetch needs a free admin tag, and a function of the SR-IOV build has 8
+    admin_tags = TB_FUNCS == 1 ? admin_tags_of(TB_FUNCS) : ADMIN_TAGS_PER_VF;
+    expect_true(count_fetched(admin) == (admin.size() < admin_tags ? admin.size() : admin_tags),
+                $sformatf("class_mbx_held: %0d of %0d admin entries fetched behind the held mailbox, %0d admin tags",
+                          count_fetched(admin), admin.size(), admin_tags));
 
     for (int n = 0; n < 60; n++) begin
       mbo_ref_cmd c;
