@@ -381,8 +381,8 @@ directed at one feature or corner case each.
      - 2
      - 12 rounds of 36 reads of 1 to 12 KiB at random PRP1 dword offsets on 8 to 12 SQs, host
        reads answered in 5 to 40 cycles, and D2H packets of 1 to 4 beats from a back end that
-       keeps at most 32 tags with data under way (and reaches 32). Every command is written in
-       exactly as many bursts as the 512-byte host blocks it touches
+       keeps at most 32 tags with data under way (and reaches 32). Every command of every round is
+       written in exactly as many bursts as the 512-byte host blocks it touches
    * - ``cpl_after_last_beat``
      - 2
      - 8 KiB reads with 60 % AW and W backpressure and the completion in the cycle after the last
@@ -539,12 +539,14 @@ directed at one feature or corner case each.
    * - ``early_cpl_stop_bound``
      - 2
      - in both builds, 80 writes of 4 bytes to 96 KiB on two SQs with host reads answered after
-       50 to 400 cycles, half of them failed by the back end at once, after their first beat,
-       half of their beats or all but the last. SQ 1 also carries eight pairs of 64 to 96 KiB
-       writes in which the second is failed at once and the first halfway, so that the first
-       one's stop comes while the second waits to close. No data read of a failed write may be
-       first offered more than 6 cycles after its completion is taken, the bound of the
-       specification, and its data must end as a cut stream unless every byte had been read.
+       50 to 400 cycles, half of them failed by the back end, at once when they have at most two
+       beats and otherwise after their first beat, half of their beats or all but the last. SQ 1
+       also carries eight pairs of 64 to 96 KiB writes in which the second is failed at once and
+       the first halfway, so that the first one's stop comes while the second waits to close. No
+       data read of a failed write may be first offered more than 6 cycles after its completion
+       is taken, the bound of the specification, and its data must end as a cut stream unless
+       every byte had been read. At least one failed write must still have unread data when its
+       completion is taken.
    * - ``list_write_bw``, ``list_write_bw_group1``
      - 2
      - three 2 MiB writes on two SQs through lists at offset 3072 (``_group1``: offset 504, a first
@@ -667,7 +669,8 @@ directed at one feature or corner case each.
        applies only while a head holds one. Neither SQ side may run out of rung entries, and no
        class may go more than 1,000 cycles without a CQE. While the parser holds an entry of a class
        and the sink is ready, the output may not go more than 4 cycles without a command, which is
-       one command every two cycles plus one turn given to the other head. Flushes and Get Features
+       one command every two cycles plus one turn given to the other head, and that bound must be
+       in force in at least 5% of the window on each output. Flushes and Get Features
        carry no data and pass no check failure, so the two heads meet on none of the shared steps,
        and the turn rule itself is checked in the parser's bench. The test prints the CQEs and
        output entries of each class, the cycles with both outputs valid, with both classes waiting,
@@ -685,8 +688,9 @@ directed at one feature or corner case each.
        rung. All 10 must reach the mailbox within 8,000 cycles while the stream stays held
    * - ``class_mbx_held``
      - 2
-     - ``mbx_ready`` held low with 10 Get Features fetched, then 60 flushes rung on two SQs. All
-       60 must reach the command stream within 8,000 cycles while the mailbox stays held
+     - ``mbx_ready`` held low with 10 Get Features rung and fetched as far as the admin tags
+       allow (8 in a function of the SR-IOV build), then 60 flushes rung on two SQs. All 60 must
+       reach the command stream within 8,000 cycles while the mailbox stays held
    * - ``class_list_slots``
      - 2
      - 40 reads of 12 KiB through PRP lists with their completions held, so that 32 hold every
@@ -762,7 +766,9 @@ directed at one feature or corner case each.
        24 KiB list writes wait on a command stream held 90 % of the time, list reads answered
        after 100 to 600 cycles. CC.EN is cleared once a list command has its first group back
        and the stream is held fully, and the stream opens after the write response. No command of
-       the function may be offered after that response, the mark of the hand-over check.
+       the function may be offered after that response, the mark of the hand-over check, and at
+       least one disable must close a list command that waited in the block rather than on the
+       stream.
    * - ``shutdown_normal``, ``shutdown_abrupt``
      - 2
      - CC.SHN = 01 or 10 with reads and writes in flight. SHST stays 1 for 3,000 cycles until
@@ -789,7 +795,8 @@ directed at one feature or corner case each.
      - in both builds, 40 flushes rung on one SQ with host reads answered after 300 to 900
        cycles and ``FWC_DELETE_SQ`` sent while the claims' reads are out. Every entry whose fetch
        read was issued must be handed over or reported with ``ERR_CMD_SQ_DELETING`` and a tag no
-       later than 64 cycles after the delete answers, and none may be discarded
+       later than 64 cycles after the delete answers, none may be discarded, and at least one
+       must be reported
    * - ``cpl_sq_deleted``
      - 2
      - in both builds, six reads of SQ 1 whose completions the back end holds until

@@ -185,23 +185,23 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Held list report holds later CQEs | While a list report waits on a held error stream, the walker holds the close of its tag. The completion engine closes tags in order, so every later CQE waits too. |
 | List report dropped at a disable | A disable drops the first list report of a released command of the disabling function, because that tag ends without a CQE. The specification says that a record with `tag_valid` is never dropped. |
 | Status after two list errors | The specification's precedence does not say whether a bad entry behind an earlier failed entry counts. The design then completes with PRP Offset Invalid (0x0013), and the reference model accepts 0x0004 or 0x0013. |
-| Fetcher slots shared by both classes | Slots are freed in ring order, and the arbiter has no per-class slot limit, so while one class is held the other can use only the slots up to the oldest held one. A class held long enough with its SQs kept rung takes every free slot and stops the other class, against the ordering table of the specification. `class_cmd_held`, `class_mbx_held` and `class_list_slots` (both builds, listed for a held class that stopped the other) use 8 to 18 slots and pass, and a full fix needs free-list slot allocation in the fetcher and a per-class slot limit in the arbiter. |
-| Full bursts with 32 interleaved D2H tags | A new tag that finds all 32 contexts open waits up to 32 cycles for one to close before it evicts, and evicts at once after an eviction in the last 1,024 cycles. Full bursts are kept only when a finished tag's drain arrives within that wait, because a context cannot tell a finished tag from one between packets until then. `top_d2h_interleave_32_tags_s1` and `sriov_d2h_interleave_32_tags_s1` are listed for commands written in one burst more than the 512-byte blocks they touch. |
+| Fetcher slots shared by both classes | Slots are freed in ring order, and the arbiter has no per-class slot limit, so while one class is held the other can use only the slots up to the oldest held one. A class held long enough with its SQs kept rung takes every free slot and stops the other class, against the ordering table of the specification. `class_cmd_held`, `class_mbx_held` and `class_list_slots` (both builds) use 8 to 18 slots and pass, and a full fix needs free-list slot allocation in the fetcher and a per-class slot limit in the arbiter. |
+| Full bursts with 32 interleaved D2H tags | A new tag that finds all 32 contexts open waits up to 32 cycles for one to close before it evicts, and evicts at once after an eviction in the last 1,024 cycles. Full bursts are kept only when a finished tag's drain arrives within that wait, because a context cannot tell a finished tag from one between packets until then. `d2h_interleave_32_tags` (both builds) checks every command for exactly as many bursts as the 512-byte blocks it touches, with the back end keeping 32 tags open. |
 | More than 32 interleaved D2H tags | Interleaving across more tags than the 32 contexts gives partial writes and slows the D2H input. With packets shorter than a chunk every write can carry as little as one packet, and the 48 write IDs limit the input to about 0.1 beats a cycle for one-beat packets at 800 ns. With the random-read load and a back end that interleaves about 1,000 tags in packets of 1 to 128 beats, the rate was 3.760 million completions a second (not rerun for this release). |
-| Completion CQ binding | A completion is bound at parse, not at fetch, to its SQ's CQ and a 4-bit CQ generation. One outstanding across 16 creates of its CQ's ID can post to the last one, an SQ deleted and created again between fetch and parse binds to the new CQ, and the CQE of an SQ deleted and created again carries the new SQ's consumed head. `cpl_sq_deleted` and `cpl_cq_recreated` (both builds) are listed for completions that took their CQ from the SQ context. |
+| Completion CQ binding | A completion is bound at parse, not at fetch, to its SQ's CQ and a 4-bit CQ generation. One outstanding across 16 creates of its CQ's ID can post to the last one, an SQ deleted and created again between fetch and parse binds to the new CQ, and the CQE of an SQ deleted and created again carries the new SQ's consumed head. `cpl_sq_deleted` and `cpl_cq_recreated` (both builds) check the binding across an SQ delete and across a CQ deleted and created again 0 to 8 cycles after the completions. |
 | Completion bound to a deleted CQ | Such a completion is dropped only at its post, so behind a full CQ created again with the same ID it waits for that CQ's head doorbell before its tag is freed. |
-| SQ delete and its claims | The SQ delete waits on a per-SQ count of claimed entries not yet checked by the parser (`mbo_qctx_sq_flight`), which takes the queue contexts from 17,434 to 28,669 cells at PF size and from 24,080 to 48,473 at SR-IOV size (`make synth-units`). A tracker per fetch slot would be far smaller but needs the entries to carry their slot. An `FWC_DELETE_SQ` of a live function also waits for the back end when its entries sit behind held commands in the parser, and `delete_sq_claims_in_flight` (both builds) is listed for a delete that answered before its claims were parsed. |
-| Tail commit after an SQ delete | When `FWC_DELETE_SQ` lands in the cycle a pending tail entry's drain is picked, the register block still sends a commit of the unchanged tail for the deleted SQ, where the specification discards the doorbell with the queue. The commit changes nothing and no test fails on it. `delete_sq_doorbell_race` (both builds) is listed for the drain assertion `a_drain_pending` firing in that case. |
-| Outstanding limit lowered | In the first cycle after `FWC_SET_FN_ARB` lowers a function's outstanding limit, a grant picked a cycle earlier against the old limit can still be made. `sriov_fn_limit_lowered_s1` is listed for `a_outstanding` firing on a limit lowered below the outstanding commands. |
-| Held list releases at a disable | In the SR-IOV build the parser's held stage reads one held entry at a time, so an old-epoch entry of one function that waits behind a live release of another held function is closed only once that release leaves. `disable_held_list_release` (both builds) is listed for a list command offered after the B of its CC.EN clear. |
+| SQ delete and its claims | The SQ delete waits on a per-SQ count of claimed entries not yet checked by the parser (`mbo_qctx_sq_flight`), which takes the queue contexts from 17,434 to 28,669 cells at PF size and from 24,080 to 48,473 at SR-IOV size (`make synth-units`). A tracker per fetch slot would be far smaller but needs the entries to carry their slot. An `FWC_DELETE_SQ` of a live function also waits for the back end when its entries sit behind held commands in the parser, and `delete_sq_claims_in_flight` (both builds) checks that every claimed entry is handed over or reported by 64 cycles after the delete answers. |
+| Tail commit after an SQ delete | When `FWC_DELETE_SQ` lands in the cycle a pending tail entry's drain is picked, the register block still sends a commit of the unchanged tail for the deleted SQ, where the specification discards the doorbell with the queue. The commit changes nothing and no test fails on it. The drain assertion `a_drain_pending` accepts an entry that a delete wiped in the cycle before its drain, so `delete_sq_doorbell_race` (both builds) passes on that case. |
+| Outstanding limit lowered | In the first cycle after `FWC_SET_FN_ARB` lowers a function's outstanding limit, a grant picked a cycle earlier against the old limit can still be made. The assertion `a_outstanding` accepts such a grant, and `sriov_fn_limit_lowered_s1` lowers the limit with no entries rung, so no top-level test meets that cycle. |
+| Held list releases at a disable | In the SR-IOV build the parser's held stage reads one held entry at a time, so an old-epoch entry of one function that waits behind a live release of another held function is closed only once that release leaves. `disable_held_list_release` (both builds) checks that no list command is offered after the B of its CC.EN clear, beside a second function's list commands in the SR-IOV build. |
 | Walker slots at a disable | At a disable the walker frees the list slots of commands already handed over once their reads return, so their later closes find no slot. No test shows harm. |
-| Scoreboard at a bus master clear | The scoreboard treats the data of a read that was on offer when bus mastering cleared as valid, so a design that also failed that read would be reported wrong. `ERR_BME_BLOCKED` is expected 1 to 512 times over a test, not per phase. |
+| Scoreboard at a bus master clear | The scoreboard treats the data of a read that was on offer when bus mastering cleared as valid, so a design that also failed that read would be reported wrong. For a D2H command under way at the clear, the expected status follows from the bytes the design wrote, and which of its writes were blocked is not checked. `ERR_BME_BLOCKED` is expected 1 to 512 times over a test, not per phase. |
 | Data write records of one command | The specification does not say how many `ERR_DATA_WRITE` records one command with several failed writes sends, and the design sends 30 to 32 for one 16 KiB command. |
-| Early completion tests | `early_cpl_held_release` counts in its first round how many writes are handed over before the read side takes no more, and fails the last ones in later rounds, so its input follows the design's stop point, though its expected values do not. The check that a CQE follows its command's cut `tlast` skips commands closed by a disable. |
-| Record window of the SQ delete test | `delete_sq_claims_in_flight` lets records arrive up to 64 cycles after the delete's answer. |
+| Early completion tests | `early_cpl_held_release` counts in its first round how many writes are handed over before the read side takes no more, and fails the last ones in later rounds, so its input follows the design's stop point, though its expected values do not. The check that a CQE follows its command's cut `tlast` skips commands closed by a disable, and it is made at the CQE write rather than at its write response, which frees the tag. A cut stream may carry every byte read for its command, also bytes read after the completion was taken, and an early-completed write whose reads were all issued may deliver its whole data without a cut. |
+| Record window of the SQ delete test | `delete_sq_claims_in_flight` lets the records and hand-overs of the claimed entries arrive up to 64 cycles after the delete's answer. It accepts a hand-over in place of an `ERR_CMD_SQ_DELETING` record for any entry, although with fetch reads answered after at least 300 cycles every entry reaches the parser while the delete runs, and it only requires that some entry is reported. |
 | Disable start under load | The specification gives the start of a disable only for an idle controller. The controller takes one job at a time in order, so under load earlier CC events, an enable or disable in progress, a firmware queue operation (an SQ delete waits for host latency) and an event record waiting for firmware all delay it, with no bound in cycles. |
 | Disable before CSTS.RDY clears | The scoreboard checks host accesses only after CSTS.RDY clears. Nothing checks that no command, CQE or MSI-X write starts between the CC.EN write and the start of the disable, and `top_review_disable_inflight_s1` counts such starts (0) without judging them. |
-| Disable and reset marks of the scoreboard | A command handed over after a disable must be exactly one offered before it, judged against the BAR write response of the CC.EN clear, which is loose by any backpressure on that response. For a function-level reset the mark is the first CC read that returns the reset value, which assumes that the disable has reached the parser by then. |
+| Disable and reset marks of the scoreboard | After a disable has begun, at most one command on each output may still be handed over, and it must have been offered by the mark. The mark of a CC.EN clear is the BAR write response, which is loose by any backpressure on that response. For a function-level reset the mark is the first CC read that returns the reset value, which assumes that the disable has reached the parser by then and is looser than the 3 cycles after the pulse that the specification gives. |
 | Parser stale answer | Nothing checks the parser's stale answer on tag frees directly, because the parser's bench ignores that output and the arbiter's bench models it. |
 | Parser output rate | The command stream and the mailbox each take one entry every two cycles, so the parser's peak rate is one command every two cycles. Back-to-back tag allocation is exercised only while the dispatch queue fills (at least four pairs per phase in `unit_tb_mbo_cmd_parse`). |
 | Release after a chain pointer in the first group | When a list command's first group holds the chain pointer, the walker releases the command only once the next group is resident too, about one host latency later. Short groups after a chain pointer with a qword offset are exercised only in `unit_tb_mbo_prp_walk_list`, because the top-level list tests use aligned chain pointers. |
