@@ -801,7 +801,7 @@ directed at one feature or corner case each.
      - 2
      - in both builds, six reads of SQ 1 whose completions the back end holds until
        ``FWC_DELETE_SQ`` of SQ 1 has answered, with SQ 2 bound to the same CQ 1. All six CQEs
-       must post to CQ 1
+       must post to CQ 1 and carry SQ head 6, the consumed head at which the delete finished
    * - ``cpl_cq_recreated``
      - 2
      - in both builds, three rounds of six held reads of SQ 1, ``FWC_DELETE_SQ`` and

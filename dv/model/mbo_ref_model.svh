@@ -70,6 +70,9 @@ class mbo_ref_cmd;
   string write_trace;
   bit [63:0] cpl_cycle;
 
+  // SQ head reported in the CQE
+  int unsigned cqe_sq_head;
+
   // Early completion and a cut H2D stream
   bit early;
   bit cut_seen;

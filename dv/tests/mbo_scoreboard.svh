@@ -488,6 +488,7 @@ class mbo_scoreboard extends mbo_mem_observer;
     if (dw[0] != c.dw0 || dw[1] != c.dw1)
       fail($sformatf("%s: CQE DW0 %h DW1 %h, expected %h %h", c.name(), dw[0], dw[1], c.dw0,
                      c.dw1));
+    c.cqe_sq_head = int'(dw[2][15:0]);
     sq = model.sqs.exists(model.gq(c.fn, c.sqid)) ? model.sqs[model.gq(c.fn, c.sqid)] : null;
     if (sq != null && !model.head_ok(sq, c, int'(dw[2][15:0])))
       fail($sformatf("%s: SQ head %0d not past slot %0d or past tail %0d", c.name(), dw[2][15:0],

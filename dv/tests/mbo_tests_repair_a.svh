@@ -347,6 +347,13 @@ class mbo_tests_repair_a extends mbo_tests_review;
                 $sformatf("cpl_sq_deleted: %0d of 6 completions of the deleted SQ 1 posted to CQ 1",
                           posted));
 
+    // Every entry was consumed before the delete, so each CQE carries the head the delete ended at
+    foreach (cmds[i])
+      if (cmds[i].cqes != 0)
+        expect_true(cmds[i].cqe_sq_head == sq1.db_tail % sq1.size,
+                    $sformatf("cpl_sq_deleted: %s CQE carries SQ head %0d, the delete finished at %0d",
+                              cmds[i].name(), cmds[i].cqe_sq_head, sq1.db_tail % sq1.size));
+
     // Forget the commands that got no CQE, so the checks below end
     foreach (cmds[i]) begin
       if (cmds[i].cqes != 0) continue;
