@@ -694,6 +694,23 @@ directed at one feature or corner case each.
        must reach the mailbox within 8,000 cycles. The specification lets the flushes wait behind
        the list commands of their class, so they are only counted, and complete once the
        completions are released
+   * - ``class_list_mbx_held``
+     - 2
+     - in both builds, ``mbx_ready`` held low with a Get Features offered on the mailbox and a
+       12 KiB vendor admin read (opcode C2h) behind it with its first list group back, then eight
+       12 KiB I/O reads through PRP lists. All eight must reach the command stream within 8,000
+       cycles while the mailbox stays held
+   * - ``class_list_cmd_held``
+     - 2
+     - in both builds, ``cmd_ready`` held low with a flush offered on the command stream and a
+       12 KiB I/O list read behind it with its first list group back, then two 12 KiB vendor admin
+       reads. Both must reach the mailbox within 8,000 cycles while the stream stays held
+   * - ``disable_list_behind_fn``
+     - 2
+     - SR-IOV build, ``cmd_ready`` held low with a flush and a 12 KiB list read of function 1
+       waiting, the list read with its first group back, then a 12 KiB list read of function 0
+       with its first group back. CC.EN of function 0 is cleared, and CSTS.RDY must clear within
+       20,000 cycles of the write response while the stream stays held
    * - ``coal_threshold``
      - 2
      - THR 3 and TIME 255 on four CQs, two of them sharing vector 1. Every message in the window

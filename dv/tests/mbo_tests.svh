@@ -10,6 +10,7 @@ typedef class mbo_tests_cover;
 typedef class mbo_tests_review;
 typedef class mbo_tests_repair_b;
 typedef class mbo_tests_repair_a;
+typedef class mbo_tests_held_list;
 
 class mbo_tests;
   static mbo_env env;
@@ -1068,6 +1069,8 @@ class mbo_tests;
       "early_cpl_held_release", "disable_held_list_release", "cpl_sq_deleted", "cpl_cq_recreated",
           "delete_sq_claims_in_flight", "early_cpl_stop_bound":
       mbo_tests_repair_a::run(name, env);
+      "class_list_mbx_held", "class_list_cmd_held", "disable_list_behind_fn":
+      mbo_tests_held_list::run(name, env);
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     env.note($sformatf("tests: %s done", name));

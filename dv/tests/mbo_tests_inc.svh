@@ -21,6 +21,7 @@
 `include "mbo_tests_review.svh"
 `include "mbo_tests_repair_b.svh"
 `include "mbo_tests_repair_a.svh"
+`include "mbo_tests_held_list.svh"
 /* verilator lint_on UNDRIVEN */
 /* verilator lint_on VARHIDDEN */
 /* verilator lint_on DECLFILENAME */

@@ -76,8 +76,8 @@ through `sw/mbo_nvme_regs.h`.
 ## Release status
 
 This tree is not release 1.0. Every feature of the first three releases is in RTL and runs at the
-top level of both builds, and `make lint elab test coverage formal mutants` passes, with one test
-listed as failing in each build. Five of the release checks below are not met, and the sixth has
+top level of both builds, and `make lint elab test coverage formal mutants` passes, with three
+tests listed as failing in the PF build and four in the SR-IOV build. Five of the release checks below are not met, and the sixth has
 been run in full at PF size only.
 
 | release check | status |
@@ -86,7 +86,7 @@ been run in full at PF size only.
 | both whole builds synthesized and timed at the final RTL, setup met at WC and BC | not met: at the repaired RTL the PF build meets setup and hold at both corners before placement (+205.4 ps setup at WC, +1.4 ps hold at BC). The SR-IOV build misses setup by 56.6 ps at WC before placement (TNS −283.2 ps) on the controller's function state into the queue contexts' CQ operation register, and meets setup (+913.2 ps) and hold (+1.4 ps) at BC |
 | every unit meeting timing alone | met at PF size: every unit meets setup and hold at both corners alone at the repaired RTL with the present port budgets. At SR-IOV size only the register block, the queue contexts, the arbiter, the fetcher and the parser were run at the repaired RTL, and they meet both corners (the parser by +4.9 ps at WC) |
 | the first-release test on the synthesized netlist | not met: `make gl-test` has no result for the whole netlist (killed for lack of memory in its Verilator step at an earlier commit), and the runs with unit netlists in the RTL top (`make gl-test-units`) were made at earlier RTL and not rerun. `make gl-reset` passes on the repaired PF netlist |
-| no listed failing test | not met: `top_list_report_held_s1` and `sriov_list_report_held_s1` fail, because a list record reaches the error port after its command's CQE while the port is held |
+| no listed failing test | not met: `top_list_report_held_s1` and `sriov_list_report_held_s1` fail, because a list record reaches the error port after its command's CQE while the port is held, and `class_list_mbx_held`, `class_list_cmd_held` (both builds) and `sriov_disable_list_behind_fn_s1` fail on the parser's held stage (see Known issues) |
 | CI within half an hour, the aim of the requirements once every unit runs at the top level | not met: the final suite run took 46.2 minutes on 8 cores of a shared machine, and the last 2-core run (137 tests) 116.2 minutes |
 
 ## Running the checks
@@ -193,7 +193,8 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | SQ delete and its claims | The SQ delete waits on a per-SQ count of claimed entries not yet checked by the parser (`mbo_qctx_sq_flight`), which takes the queue contexts from 17,434 to 28,669 cells at PF size and from 24,080 to 48,473 at SR-IOV size (`make synth-units`). A tracker per fetch slot would be far smaller but needs the entries to carry their slot. An `FWC_DELETE_SQ` of a live function also waits for the back end when its entries sit behind held commands in the parser, and `delete_sq_claims_in_flight` (both builds) is listed for a delete that answered before its claims were parsed. |
 | Tail commit after an SQ delete | When `FWC_DELETE_SQ` lands in the cycle a pending tail entry's drain is picked, the register block still sends a commit of the unchanged tail for the deleted SQ, where the specification discards the doorbell with the queue. The commit changes nothing and no test fails on it. `delete_sq_doorbell_race` (both builds) is listed for the drain assertion `a_drain_pending` firing in that case. |
 | Outstanding limit lowered | In the first cycle after `FWC_SET_FN_ARB` lowers a function's outstanding limit, a grant picked a cycle earlier against the old limit can still be made. `sriov_fn_limit_lowered_s1` is listed for `a_outstanding` firing on a limit lowered below the outstanding commands. |
-| Held list releases at a disable | In the SR-IOV build the parser's held stage reads one held entry at a time, so an old-epoch entry of one function that waits behind a live release of another held function is closed only once that release leaves. `disable_held_list_release` (both builds) is listed for a list command offered after the B of its CC.EN clear. |
+| Held list release blocks the other class | The parser's held stage reads one list release at a time and keeps it until its output takes it. An admin list command waiting for a held mailbox therefore keeps every later list release of either class in the stage's queue, and an I/O list command waiting for a held command stream does the same to admin list commands, against the ordering table of the specification. `class_list_mbx_held` and `class_list_cmd_held` (both builds) are listed for no list command of the other class released in 8,000 cycles. |
+| Held list releases at a disable | In the SR-IOV build an old-epoch entry of one function that waits in the held stage's queue behind a live release of another held function is closed only once that release leaves, so the disable waits for the back end or firmware of the other function, against the Disable section of the specification. `sriov_disable_list_behind_fn_s1` is listed for CSTS.RDY still set 20,000 cycles after the CC.EN clear. |
 | Walker slots at a disable | At a disable the walker frees the list slots of commands already handed over once their reads return, so their later closes find no slot. No test shows harm. |
 | Scoreboard at a bus master clear | The scoreboard treats the data of a read that was on offer when bus mastering cleared as valid, so a design that also failed that read would be reported wrong. `ERR_BME_BLOCKED` is expected 1 to 512 times over a test, not per phase. |
 | Data write records of one command | The specification does not say how many `ERR_DATA_WRITE` records one command with several failed writes sends, and the design sends 30 to 32 for one 16 KiB command. |
