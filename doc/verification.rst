@@ -711,6 +711,12 @@ directed at one feature or corner case each.
        waiting, the list read with its first group back, then a 12 KiB list read of function 0
        with its first group back. CC.EN of function 0 is cleared, and CSTS.RDY must clear within
        20,000 cycles of the write response while the stream stays held
+   * - ``delete_sq_after_disable``
+     - 2
+     - SR-IOV build, ``cmd_ready`` held low with 40 flushes of function 1 fetched, then 16 flushes
+       of function 0 fetched behind them. Function 0 is disabled and enabled again and creates
+       SQ 1 anew, and ``FWC_DELETE_SQ`` of that SQ, which has claimed nothing, must be answered
+       within 20,000 cycles while the stream stays held
    * - ``coal_threshold``
      - 2
      - THR 3 and TIME 255 on four CQs, two of them sharing vector 1. Every message in the window

@@ -1069,7 +1069,8 @@ class mbo_tests;
       "early_cpl_held_release", "disable_held_list_release", "cpl_sq_deleted", "cpl_cq_recreated",
           "delete_sq_claims_in_flight", "early_cpl_stop_bound":
       mbo_tests_repair_a::run(name, env);
-      "class_list_mbx_held", "class_list_cmd_held", "disable_list_behind_fn":
+      "class_list_mbx_held", "class_list_cmd_held", "disable_list_behind_fn",
+          "delete_sq_after_disable":
       mbo_tests_held_list::run(name, env);
       default: env.fail($sformatf("unknown test %s", name));
     endcase

@@ -171,12 +171,108 @@ class mbo_tests_held_list extends mbo_tests_repair_a;
     final_all();
   endtask
 
+  // Entries of function 0 fetched behind held entries of function 1 outlive a disable, then
+  // function 0 deletes a new SQ of the same ID that has claimed nothing
+  static task delete_sq_after_disable();
+    int fns[$] = '{0, 1};
+    mbo_host_driver h;
+    mbo_host_driver other;
+    mbo_ref_sq sq;
+    mbo_ref_sq other_sq;
+    mbo_ref_cmd held[$];
+    mbo_ref_cmd dropped[$];
+    mbo_fwc_req_t req = '0;
+    bit [31:0] value;
+    bit [63:0] sent;
+    int unsigned polls = 0;
+    int unsigned waited = 0;
+    string state = "answered";
+    start(fns, 0, 512);
+    h = hosts[0];
+    other = hosts[1];
+    h.create_pair(1, 64, 64, sq);
+    other.create_pair(1, 64, 64, other_sq);
+    h.db_pct = 0;
+    other.db_pct = 0;
+    env.be.cmd_bp_pct = 100;
+
+    // Fill the I/O side of the parser with flushes of function 1
+    for (int n = 0; n < 40; n++) begin
+      mbo_ref_cmd c;
+      other.submit(other_sq, other.make_sqe(8'h00, 1, 0, 0, 0, 0, 0), c);
+      held.push_back(c);
+    end
+    other.ring(other_sq);
+    mbo_tests_repair_b::wait_fetch_settled(held, 1000, 20000);
+
+    // Fetch flushes of function 0 behind them
+    for (int n = 0; n < 16; n++) begin
+      mbo_ref_cmd c;
+      h.submit(sq, h.make_sqe(8'h00, 1, 0, 0, 0, 0, 0), c);
+      dropped.push_back(c);
+    end
+    h.ring(sq);
+    mbo_tests_repair_b::wait_fetch_settled(dropped, 1000, 20000);
+    env.note($sformatf("tests: command stream held, %0d of %0d flushes of function 1 and %0d of %0d of function 0 fetched",
+                       mbo_tests_repair_b::count_fetched(held), held.size(),
+                       mbo_tests_repair_b::count_fetched(dropped), dropped.size()));
+
+    // Disable and enable function 0 again, and create SQ 1 anew
+    h.halted = 1;
+    void'(model.expect_record(EVT_DISABLED, h.fn));
+    expect_disable_records(h.fn);
+    h.reg_write(14'h14, cc_value(h, 0, 0));
+    disable_started(h, h.last_response);
+    do begin
+      h.reg_read(14'h1C, value);
+      polls++;
+    end while (value[0] && polls < 20000);
+    expect_true(!value[0], "delete_sq_after_disable: CSTS.RDY of function 0 still set");
+    disable_finished(h, "disable");
+    reenable(h);
+    h.create_pair(1, 64, 64, sq);
+    h.db_pct = 0;
+
+    // Delete the new SQ while the stream stays held
+    mbo_tests_repair_b::race_done = 0;
+    req.op = FWC_DELETE_SQ;
+    req.fn = FN_W'(h.fn);
+    req.qid = QID_W'(1);
+    sb.sq_deleting[model.gq(h.fn, 1)] = 1;
+    sent = env.cycle;
+    fork
+      begin
+        env.fw.fwc(req, mbo_tests_repair_b::race_rsp);
+        mbo_tests_repair_b::race_done = 1;
+      end
+    join_none
+    while (!mbo_tests_repair_b::race_done && waited < 20000) begin
+      @(posedge env.vif.clk);
+      waited++;
+    end
+    if (!mbo_tests_repair_b::race_done) state = "not answered";
+    env.note($sformatf("tests: FWC_DELETE_SQ of the new SQ 1 sent at cycle %0d, %s after %0d cycles, %0d commands taken",
+                       sent, state, waited, env.be.commands));
+    expect_true(mbo_tests_repair_b::race_done,
+                "delete_sq_after_disable: the delete of an SQ with nothing claimed waited for entries of the SQ it replaced");
+
+    // Open the stream and finish
+    env.be.cmd_bp_pct = 0;
+    while (!mbo_tests_repair_b::race_done) @(posedge env.vif.clk);
+    expect_true(mbo_tests_repair_b::race_rsp.status == FWS_OK,
+                $sformatf("delete_sq_after_disable: FWC_DELETE_SQ answered %0d",
+                          mbo_tests_repair_b::race_rsp.status));
+    model.delete_sq(h.fn, 1);
+    final_all();
+  endtask
+
   static task run(string name, mbo_env e);
     env = e;
     case (name)
       "class_list_mbx_held": class_list_mbx_held();
       "class_list_cmd_held": class_list_cmd_held();
       "disable_list_behind_fn": disable_list_behind_fn();
+      "delete_sq_after_disable": delete_sq_after_disable();
       default: env.fail($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -47,6 +47,7 @@ TOP_TESTS_SRIOV += early_cpl_held_release@1 disable_held_list_release@1 cpl_sq_d
 TOP_TESTS_SRIOV += cpl_cq_recreated@1 delete_sq_claims_in_flight@1 early_cpl_stop_bound@1
 TOP_TESTS += class_list_mbx_held@1 class_list_cmd_held@1
 TOP_TESTS_SRIOV += class_list_mbx_held@1 class_list_cmd_held@1 disable_list_behind_fn@1
+TOP_TESTS_SRIOV += delete_sq_after_disable@1
 
 TOP_TESTS_RANDINIT += first_release_rw@4 reset_traffic@5
 
