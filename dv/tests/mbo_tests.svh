@@ -11,6 +11,7 @@ typedef class mbo_tests_review;
 typedef class mbo_tests_repair_b;
 typedef class mbo_tests_repair_a;
 typedef class mbo_tests_hold;
+typedef class mbo_tests_held_list;
 
 class mbo_tests;
   static mbo_env env;
@@ -1070,6 +1071,9 @@ class mbo_tests;
           "delete_sq_claims_in_flight", "early_cpl_stop_bound":
       mbo_tests_repair_a::run(name, env);
       "early_cpl_stop_ar_held", "aw_after_w": mbo_tests_hold::run(name, env);
+      "class_list_mbx_held", "class_list_cmd_held", "disable_list_behind_fn",
+          "delete_sq_after_disable":
+      mbo_tests_held_list::run(name, env);
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     env.note($sformatf("tests: %s done", name));
