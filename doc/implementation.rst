@@ -1172,15 +1172,93 @@ is not qualified by its valid can differ from the start, because the netlist's f
 start from other values than the RTL's. The build goes to a folder of its own with the suffix
 ``-shadow``.
 
-The table gives the builds of the units that had not run at gate level before. The first three were
-run on the RTL of commit 74d947b and the later ones name their own commit. Each was run with the
-flop modules in the cell models, compiled at ``-O0`` on 2 jobs, one build at a time on a machine
-shared with two layouts and other builds. A build passes only when
-every figure of its final lines equals that of the RTL run given under the results, and the step
-times are wall times on that loaded machine. Every command below also sets
-``GL_CXX_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"``.
+The table below gives the builds at the repaired RTL (commit b54f89d), which together replace
+every unit of the PF build at least once. Their netlists come from ``make synth-units`` at commit
+328317b, whose ``rtl/`` and ``syn/`` are the same as those of commit b54f89d, and were copied into
+the build folder with their file times. Each build printed the note that ``rtl/top/mbo_nvme_pf.sv``
+is newer than the netlist. The note compares file times only, and here it came from the tree being
+checked out after the synthesis.
 
-.. list-table:: First-release test with unit netlists
+When you bring netlists from another tree, also name the error merge netlist with ``-o`` and its
+full path, for example::
+
+   make -o $PWD/build/syn/pf_units/err_merge/results/asap7/mbo_err_merge/base/1_2_yosys.v \
+       gl-test-units GL_UNITS="err_merge ctrl"
+
+Its rule is that of ``make gl-unit``, which synthesizes the unit again whenever one of its RTL
+files is newer, whereas the other units are synthesized only when their netlist is missing.
+
+Each build ran with the flop modules in the cell models and was compiled at ``-O0`` on 2 jobs, one
+build at a time on a machine shared with two layouts and other builds, so the step times are wall
+times on that loaded machine. The test of one build ran while the next build was made. A build
+passes only when every figure of its final lines equals that of the RTL run of the same test at
+the same RTL (``make test``, ``top_first_release_rw_s1``), which ends with 0 errors after 103,809
+cycles, 320 commands and 32 admin commands, with the controller ready at cycle 1,890. In every build
+below, each of the 12 progress lines of the log also equals that of the RTL run. Every command also
+sets ``GL_CXX_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"``.
+
+.. list-table:: First-release test with unit netlists at the repaired RTL
+   :header-rows: 1
+
+   * - command
+     - netlist
+     - Verilator step
+     - compile
+     - run
+     - result
+   * - ``make gl-test-units GL_UNITS="qctx sq_arb intr regs host_port ctrl err_merge"``
+     - 138,749 cells and 60 macros
+     - 267 s at 3.21 GB
+     - 432 s at 0.75 GB
+     - 110 s
+     - passes with 0 errors after 103,809 cycles, 320 commands and 32 admin commands, controller
+       ready at cycle 1,890
+   * - ``make gl-test-units GL_UNITS="sq_fetch rd_mover"``
+     - 110,447 cells and 26 macros
+     - 300 s at 2.44 GB
+     - 425 s at 0.70 GB
+     - 117 s
+     - passes with 0 errors after 103,809 cycles, 320 commands and 32 admin commands, controller
+       ready at cycle 1,890
+   * - ``make gl-test-units GL_UNITS="cpl wr_mover"``
+     - 165,653 cells and 150 macros
+     - 387 s at 3.87 GB
+     - 433 s at 0.82 GB
+     - 96 s
+     - passes with 0 errors after 103,809 cycles, 320 commands and 32 admin commands, controller
+       ready at cycle 1,890
+   * - ``make gl-test-units GL_UNITS=cmd_parse``
+     - 99,809 cells and 129 macros
+     - 202 s at 2.38 GB
+     - 449 s at 0.72 GB
+     - 91 s
+     - passes with 0 errors after 103,809 cycles, 320 commands and 32 admin commands, controller
+       ready at cycle 1,890
+   * - ``make gl-test-units GL_UNITS=prp_walk``
+     - 107,030 cells and 20 macros
+     - 201 s at 2.77 GB
+     - 610 s at 0.72 GB
+     - 115 s
+     - passes with 0 errors after 103,809 cycles, 320 commands and 32 admin commands, controller
+       ready at cycle 1,890
+   * - ``make gl-test-units GL_UNITS=``
+     - none, the RTL run
+     - 28 s at 0.38 GB
+     - 416 s at 0.64 GB
+     - 87 s
+     - passes with 0 errors after 103,809 cycles, 320 commands and 32 admin commands, controller
+       ready at cycle 1,890
+
+Each build with netlists took 11 to 14 minutes from the wrappers to the compiled testbench. The
+peak of its Verilator step grows roughly with the cells it holds, from 2.38 GB for the parser to
+3.87 GB for the completion engine and the write mover together, so make sure that well over 4 GB
+is free before you start a build of that size.
+
+The builds below ran on earlier RTL under the same conditions. The first three were run on the RTL
+of commit 74d947b and the later ones name their own commit. At that RTL the RTL run of the test
+ends after 99,889 cycles, with the other figures as above.
+
+.. list-table:: First-release test with unit netlists at earlier RTL
    :header-rows: 1
 
    * - command
@@ -1299,9 +1377,8 @@ load of the machine more than the cell count. A first walker build at the RTL of
 its Verilator step, when less than 3 GB was free. The walker command at the RTL of commit 4a79945 ran for 26
 minutes and the write mover command for 20 minutes, each after its own synthesis.
 
-Every one of the thirteen PF units has now passed this test at gate level in at least one build,
-each large unit in a build of its own. A build of the fetcher and the read mover together (107,825
-cells) was stopped in its Verilator step after 19 minutes at 1.66 GB, when less than 3 GB was free.
+At that RTL every one of the thirteen PF units passed this test at gate level in at least one build,
+each large unit in a build of its own.
 
 Reset from unknown state
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1361,6 +1438,13 @@ Results
        +473.6 and +1.4 ps; parser 137,447 cells, +4.9 and +74.7 ps, +371.7 and +25.5 ps (setup,
        then hold); the other units were not run at SR-IOV size on the repaired RTL
      - ``make synth-units SYN_BUILD=sriov``
+   * - ``first_release_rw`` seed 1 with unit netlists in the RTL top (repaired RTL, netlists of
+       ``make synth-units`` at commit 328317b)
+     - passes with 0 errors after 103,809 cycles, 320 commands and 32 admin commands, controller
+       ready at cycle 1,890, as in the RTL run, in each of five builds that together replace
+       every unit of the PF build. Verilator 201 to 387 s at 2.38 to 3.87 GB, compile at ``-O0``
+       425 to 610 s at 0.70 to 0.82 GB, run 91 to 117 s
+     - ``make gl-test-units GL_UNITS="<units>"``
    * - synthesized PF build (RTL of commit 4a79945)
      - 550,016 standard cells (76,429.8 um2) and 385 macros (87,638.6 um2)
      - ``make synth-pf``
@@ -1443,7 +1527,8 @@ The layouts are given in the layout section. The first-release test on the whole
 (``make gl-test``) has no result, for the reasons given under the top-level test. The RTL run of
 ``first_release_rw`` seed 1 (``make test``, with the RTL and testbench of commit 74d947b) ends with
 0 errors after 99,889 cycles, 320 commands and 32 admin commands, and its controller is ready at
-cycle 1,890.
+cycle 1,890. At the repaired RTL the same run (``top_first_release_rw_s1`` in the suite run of
+commit 328317b) ends after 103,809 cycles with the other figures unchanged.
 
 Both runs of ``make gl-test-units`` first failed with the flop primitives still in the cell models.
 With the host port netlist, the first fetch of the admin queue failed the fetcher's bound check
