@@ -1526,8 +1526,9 @@ The layouts are given under Layout results. The first-release test on the whole 
 ``first_release_rw`` seed 1 (``make test``, with the RTL and testbench of commit 74d947b) ends with
 0 errors after 99,889 cycles, 320 commands and 32 admin commands, and its controller is ready at
 cycle 1,890. The rows of ``make gl-test-units`` above were measured with the flop modules of commit
-012961b in the Verilator cell models (see Cell models), and each ends as the RTL run does. At the repaired RTL the same run (``top_first_release_rw_s1`` in the suite run of
-commit 328317b) ends after 103,809 cycles with the other figures unchanged.
+012961b in the Verilator cell models (see Cell models), and each ends as the RTL run does. At the repaired RTL the same run
+(``top_first_release_rw_s1`` in the suite run of commit 328317b) ends after 103,809 cycles with
+the other figures unchanged.
 
 Each unit below was synthesized alone at the size that its build gives it and timed with the
 whole build's script, so the slacks are in ps after driver resizing with the 30% port budgets.
