@@ -83,7 +83,7 @@ been run in full at PF size only.
 | every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met: at the repaired RTL and the present port budgets, 3 of 14 units (controller, register block, host port) and 5 pieces (`cpl_head`, `cpl_close`, `cpl_pick`, `wr_mover_resp`, `wr_mover_drain`) are laid out and meet every check. The other layouts are of earlier RTL or budgets, or missing |
 | both whole builds synthesized and timed at the final RTL, setup met at WC and BC | not met: at the repaired RTL the PF build meets setup and hold at both corners before placement (+205.4 ps setup at WC, +1.4 ps hold at BC). The SR-IOV build misses setup by 56.6 ps at WC before placement (TNS −283.2 ps) on the controller's function state into the queue contexts' CQ operation register, and meets setup (+913.2 ps) and hold (+1.4 ps) at BC |
 | every unit meeting timing alone | met at PF size: every unit meets setup and hold at both corners alone at the repaired RTL with the present port budgets. At SR-IOV size only the register block, the queue contexts, the arbiter, the fetcher and the parser were run at the repaired RTL, and they meet both corners (the parser by +4.9 ps at WC) |
-| the first-release test on the synthesized netlist | not met: `make gl-test` has no result for the whole netlist (killed for lack of memory in its Verilator step at an earlier commit), and the runs with unit netlists in the RTL top (`make gl-test-units`) were made at earlier RTL and not rerun. `make gl-reset` passes on the repaired PF netlist |
+| the first-release test on the synthesized netlist | not met: `make gl-test` has no result for the whole netlist (killed for lack of memory in its Verilator step at an earlier commit). With unit netlists in the RTL top (`make gl-test-units`), five builds at the repaired RTL replace every PF unit at least once and each ends as the RTL run does. `make gl-reset` passes on the repaired PF netlist |
 | no listed failing test | not met: twelve listed tests fail (see Known issues): `list_report_held` (both builds), because a list record reaches the error port after its command's CQE while the port is held; `early_cpl_stop_ar_held` and `aw_after_w` (both builds) on the host reads of an early-completed write behind a held AR and on W beats held for the AW handshake; `class_list_mbx_held`, `class_list_cmd_held` (both builds) and `sriov_disable_list_behind_fn_s1` on the parser's held stage; and `sriov_delete_sq_after_disable_s1` on the SQ delete count |
 | CI within half an hour, the aim of the requirements once every unit runs at the top level | not met (see the suite wall time under Measured results) |
 
@@ -159,7 +159,7 @@ where the RTL of its unit is unchanged since.
 | synthesized SR-IOV build | 842,993 standard cells (115,028.3 µm²) and 490 macros (100,031.5 µm²); setup −56.6 ps at WC (TNS −283.2 ps) on the path of the PF build's worst path, and +913.2 ps at BC, hold +54.8 ps at WC and +1.4 ps at BC | `make synth-sriov` |
 | PF netlist from unknown values in Icarus Verilog, nonblocking flop copy of the cell models | every control output known in all 201 samples from the end of reset; compile 168 s at 7.58 GB, simulation 136 s at 3.04 GB | `make gl-reset` |
 | error merge netlist against its RTL (commit 74d947b, unchanged since, 19,154 cells) | all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out | `make gl-unit` |
-| `first_release_rw` seed 1 with unit netlists in the RTL top, not rerun at the repaired RTL | 0 errors after 99,889 cycles, 320 commands and 32 admin commands, controller ready at cycle 1,890, as in the RTL run, in every build. At commit 74d947b: host port (17,548 cells); error merge, controller and register block (44,005 cells, 18 macros); error merge, controller and host port (46,374 cells); queue contexts, arbiter and interrupts (57,402 cells, 42 macros); fetcher (40,839 cells, 2 macros); read mover (66,986 cells, 24 macros). At commit 4a79945, each alone: parser (96,009 cells, 129 macros), completion engine (86,611 cells, 86 macros), PRP walker (107,074 cells, 20 macros), write mover (75,376 cells, 64 macros) | `make gl-test-units GL_UNITS="<units>"` |
+| `first_release_rw` seed 1 with unit netlists in the RTL top, at the repaired RTL with the netlists of `make synth-units` at commit 328317b | 0 errors after 103,809 cycles, 320 commands and 32 admin commands, controller ready at cycle 1,890, as in the RTL run, in each of five builds: queue contexts, arbiter, interrupts, register block, host port, controller and error merge (138,749 cells, 60 macros); fetcher and read mover (110,447 cells, 26 macros); completion engine and write mover (165,653 cells, 150 macros); parser (99,809 cells, 129 macros); PRP walker (107,030 cells, 20 macros). The step times and peaks are in the implementation guide | `make gl-test-units GL_UNITS=...` |
 
 | requirement target | status |
 |---|---|
@@ -226,6 +226,6 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Layout | At the repaired RTL and the present port budgets the controller, the register block, the host port, the completion engine pieces `cpl_head`, `cpl_close` and `cpl_pick` and the write mover pieces `wr_mover_resp` and `wr_mover_drain` are laid out and meet every check. The error merge, the arbiter, the interrupt block and `fn_arb` were laid out under the earlier budgets, and the queue contexts (36,882 cells now) at RTL that has changed since. The data error piece `cpl_derr` misses setup by 39.7 ps at WC in its only layout, the fetcher (43,908 cells) is past the 40,000 cells of one run, the read mover at its layout size and the parser's pieces have no layout, and `make pnr` as a whole has not run. |
 | Pieces and reduced sizes | The logic outside the pieces (27,375 cells in the parser at 32 tags, 3,214 in the write mover, 26,965 in the completion engine) is not placed in any piece run, and no timing across piece boundaries is checked. The walker has no layout plan, because its list block alone has 44,317 cells at 16 slots. The write mover's request piece has not been laid out, and its +107.9 ps after synthesis runs from an input to an output, where other pieces lost 35 to 235 ps in layout. |
 | Whole-netlist gate-level test | `make gl-test` has no result. Its Verilator step on the PF netlist was killed by the out-of-memory handler at 10.96 GB, and it needs well over 11 GB, so the time and peak of its compile and test are not known. |
-| Gate-level runs with unit netlists | No build holds every unit at gate level at once, and a replaced unit loses its own bound checkers and cover points. `make gl-test-units` warns that a netlist is stale when any RTL file is newer, and it does not spread the cells over module copies. `make gl-race` relies on the event order of Icarus Verilog 13.0, and the latch primitive of the cell models is left as it is because no unit netlist holds a latch. |
+| Gate-level runs with unit netlists | No build holds every unit at gate level at once, and a replaced unit loses its own bound checkers and cover points. `make gl-test-units` warns that a netlist is stale when any RTL file is newer, and it does not spread the cells over module copies. The error merge netlist is made by the rule of `make gl-unit`, which depends on its RTL files, so a netlist copied in from another tree is synthesized again unless make is given `-o` with its path. `make gl-race` relies on the event order of Icarus Verilog 13.0, and the latch primitive of the cell models is left as it is because no unit netlist holds a latch. |
 | Repeated-code count | The repeated-code tool reads `.sv` files but not `.svh`, so its pair counts leave out the testbench classes. |
 | Duplicated controller function | The controller's `queue_index` function is written in both `mbo_ctrl_engine` and `mbo_ctrl_fwc`, because it depends on a module parameter. |
