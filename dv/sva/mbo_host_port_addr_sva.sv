@@ -1,42 +1,177 @@
 // Host port address channel checker
 
-module mbo_host_port_addr_sva (
-    input logic clk,
-    input logic rst_n,
-    input logic take,
-    input logic send,
-    input logic block,
-    input logic held_valid,
-    input logic held_enabled,
-    input logic cancel,
-    input logic settle_valid,
-    input logic settle_cancel
+module mbo_host_port_addr_sva
+  import mbo_pkg::*;
+  import mbo_host_port_pkg::*;
+#(
+    parameter int NUM_FUNCS = PF_FUNCS
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic    [  CLIENTS-1:0] client_valid,
+    input logic    [  CLIENTS-1:0] client_ready,
+    input mbo_ax_t [  CLIENTS-1:0] client_ax,
+    input logic    [MAX_FUNCS-1:0] cfg_bus_master_en,
+    input logic                    take,
+    input logic                    block,
+    input logic    [ CLIENT_W-1:0] grant_index,
+    input logic                    queue_block,
+    input logic    [    HID_W-1:0] queue_id,
+    input logic    [   HLEN_W-1:0] queue_len,
+    input logic    [     FN_W-1:0] queue_fn,
+    input logic                    settle_valid,
+    input logic                    settle_cancel,
+    input logic                    m_axi_axvalid,
+    input logic                    m_axi_axready,
+    input logic    [    HID_W-1:0] m_axi_axid,
+    input logic    [  HADDR_W-1:0] m_axi_axaddr,
+    input logic    [   HLEN_W-1:0] m_axi_axlen,
+    input logic    [     FN_W-1:0] m_axi_axuser
 );
 
   /* verilator lint_off SYNCASYNCNET */
 
-  // Nothing is granted while an address is held
+  localparam int WAIT_DEPTH = 4;
+  localparam int WAIT_W = $clog2(WAIT_DEPTH);
+  localparam int WAIT_COUNT_W = $clog2(WAIT_DEPTH + 1);
+
+  function automatic logic enabled_of(input logic [MAX_FUNCS-1:0] enables,
+                                      input logic [FN_W-1:0] fn);
+    return enables[(NUM_FUNCS>1)?fn : '0];
+  endfunction
+
+  logic    [     CLIENTS-1:0] taken;
+  logic    [    CLIENT_W-1:0] taken_index;
+  mbo_ax_t                    taken_ax;
+  logic                       taken_enabled;
+  logic                       take_send;
+  logic                       take_block;
+  logic                       offer_new;
+  logic                       cancel_seen;
+  mbo_ax_t                    offered_ax;
+  /* verilator lint_off UNUSEDSIGNAL */
+  mbo_ax_t                    cancelled_ax;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic    [WAIT_COUNT_W-1:0] held_count;
+  logic    [WAIT_COUNT_W-1:0] pop_count;
+
+  logic    [   MAX_FUNCS-1:0] enables_q;
+  logic                       axvalid_q;
+  logic                       axready_q;
+  logic                       settle_issue_q;
+  mbo_ax_t                    wait_ax         [WAIT_DEPTH];
+  logic    [      WAIT_W-1:0] wait_head;
+  logic    [WAIT_COUNT_W-1:0] wait_count;
+
+  // Decode the client handshake
+  always_comb begin
+    taken       = client_valid & client_ready;
+    taken_index = '0;
+    for (int c = 0; c < CLIENTS; c++) begin
+      if (taken[c]) begin
+        taken_index = CLIENT_W'(c);
+      end
+    end
+  end
+
+  assign taken_ax      = client_ax[taken_index];
+  assign taken_enabled = enabled_of(cfg_bus_master_en, taken_ax.fn);
+  assign take_send     = (taken != '0) && taken_enabled;
+  assign take_block    = (taken != '0) && !taken_enabled;
+
+  // Spot the first cycle of each address on offer
+  assign offer_new     = m_axi_axvalid && (!axvalid_q || axready_q);
+  assign offered_ax    = '{id: m_axi_axid, addr: m_axi_axaddr, len: m_axi_axlen, fn: m_axi_axuser};
+
+  // Count a blocked-path entry that no disabled grant explains as a cancel
+  assign cancel_seen   = queue_block && !take_block;
+  assign cancelled_ax  = wait_ax[wait_head+WAIT_W'(offer_new)];
+  assign held_count    = wait_count - WAIT_COUNT_W'(offer_new);
+  assign pop_count     = WAIT_COUNT_W'(offer_new) + WAIT_COUNT_W'(cancel_seen);
+
+  // Keep the sent grants that have neither gone on offer nor been cancelled
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enables_q      <= '0;
+      axvalid_q      <= 1'b0;
+      axready_q      <= 1'b0;
+      settle_issue_q <= 1'b0;
+      wait_head      <= '0;
+      wait_count     <= '0;
+    end else begin
+      enables_q      <= cfg_bus_master_en;
+      axvalid_q      <= m_axi_axvalid;
+      axready_q      <= m_axi_axready;
+      settle_issue_q <= settle_valid && !settle_cancel;
+      wait_head      <= wait_head + WAIT_W'(pop_count);
+      wait_count     <= wait_count + WAIT_COUNT_W'(take_send) - pop_count;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_send) begin
+      wait_ax[wait_head+WAIT_W'(wait_count)] <= taken_ax;
+    end
+  end
+
+  // Grant outputs follow the client handshake
+  a_take_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0(taken) && take == (taken != '0) && block == take_block &&
+      (!take || grant_index == taken_index))
+  else $error("grant outputs do not match the client handshake");
+
+  // Nothing is granted while a sent address waits behind the offered one
   a_no_grant_while_held :
-  assert property (@(posedge clk) disable iff (!rst_n) held_valid |-> !take)
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> held_count == '0)
   else $error("address granted while another is held");
 
-  a_take_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) take == (send || block) && !(send && block))
-  else $error("grant is neither or both of send and block");
+  a_wait_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_send |-> wait_count < WAIT_COUNT_W'(WAIT_DEPTH))
+  else $error("more sent addresses waiting than the address register holds");
 
-  // Only a held address of a disabled function is cancelled
+  // Sent addresses go on offer in grant order, and only while their function is enabled
+  a_offer_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      offer_new |-> wait_count != '0 && offered_ax == wait_ax[wait_head])
+  else $error("address %h of ID %0d offered out of grant order", m_axi_axaddr, m_axi_axid);
+
+  a_offer_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      offer_new |-> enabled_of(enables_q, m_axi_axuser))
+  else $error("address of function %0d offered after its bus master enable cleared", m_axi_axuser);
+
+  // A disabled grant enters the blocked path at once
+  a_block_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_block |-> queue_block && queue_id == taken_ax.id && queue_len == taken_ax.len &&
+      queue_fn == taken_ax.fn)
+  else $error("blocked grant of ID %0d not queued for an internal answer", taken_ax.id);
+
+  // Only a waiting address of a disabled function is cancelled
   a_cancel_held :
-  assert property (@(posedge clk) disable iff (!rst_n) cancel |-> held_valid && !held_enabled)
-  else $error("cancel without a held address of a disabled function");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cancel_seen |-> held_count != '0 && !enabled_of(cfg_bus_master_en, cancelled_ax.fn) &&
+      queue_id == cancelled_ax.id && queue_len == cancelled_ax.len &&
+      queue_fn == cancelled_ax.fn)
+  else $error("cancel of ID %0d that is not a held address of a disabled function", queue_id);
 
+  // Every sent address settles once, as issued or cancelled
   a_settle_cancel :
-  assert property (@(posedge clk) disable iff (!rst_n) settle_cancel |-> settle_valid)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settle_cancel == cancel_seen && (!settle_cancel || settle_valid))
   else $error("cancel not settled");
 
-  // A held address of a disabled function never goes on offer
+  a_settle_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) offer_new == settle_issue_q)
+  else $error("settled issue and offered address disagree");
+
+  // A held address of a disabled function stays until it is cancelled
   a_held_disabled_stays :
   assert property (@(posedge clk) disable iff (!rst_n)
-      held_valid && !held_enabled && !cancel |=> held_valid)
+      held_count != '0 && !enabled_of(cfg_bus_master_en, wait_ax[wait_head+WAIT_W'(offer_new)].fn)
+      && !cancel_seen |=> !offer_new)
   else $error("held address of a disabled function left without a cancel");
 
   /* verilator lint_on SYNCASYNCNET */

@@ -82,26 +82,55 @@ bind mbo_host_port_grant mbo_host_port_grant_sva u_mbo_host_port_grant_sva (
     .grant_index (grant_index)
 );
 
-bind mbo_host_port_addr mbo_host_port_addr_sva u_mbo_host_port_addr_sva (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .take         (take),
-    .send         (send),
-    .block        (block),
-    .held_valid   (held_valid),
-    .held_enabled (held_enabled),
-    .cancel       (cancel),
-    .settle_valid (settle_valid),
-    .settle_cancel(settle_cancel)
+bind mbo_host_port_addr mbo_host_port_addr_sva #(
+    .NUM_FUNCS(NUM_FUNCS)
+) u_mbo_host_port_addr_sva (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .client_valid     (client_valid),
+    .client_ready     (client_ready),
+    .client_ax        (client_ax),
+    .cfg_bus_master_en(cfg_bus_master_en),
+    .take             (take),
+    .block            (block),
+    .grant_index      (grant_index),
+    .queue_block      (queue_block),
+    .queue_id         (queue_id),
+    .queue_len        (queue_len),
+    .queue_fn         (queue_fn),
+    .settle_valid     (settle_valid),
+    .settle_cancel    (settle_cancel),
+    .m_axi_axvalid    (m_axi_axvalid),
+    .m_axi_axready    (m_axi_axready),
+    .m_axi_axid       (m_axi_axid),
+    .m_axi_axaddr     (m_axi_axaddr),
+    .m_axi_axlen      (m_axi_axlen),
+    .m_axi_axuser     (m_axi_axuser)
 );
 
-bind mbo_host_port_wr mbo_host_port_wr_sva u_mbo_host_port_wr_sva (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .settle_valid (aw_settle_valid),
-    .fate_in_ready(unused_fate_ready),
-    .fate_valid   (fate_valid),
-    .wsteer_valid (wsteer_out_valid),
-    .wsteer_drop  (wsteer_head.drop),
-    .w_move       (w_move)
+bind mbo_host_port_wr mbo_host_port_wr_sva #(
+    .NUM_FUNCS(NUM_FUNCS)
+) u_mbo_host_port_wr_sva (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .settle_valid     (aw_settle_valid),
+    .fate_in_ready    (unused_fate_ready),
+    .cfg_bus_master_en(cfg_bus_master_en),
+    .client_aw_valid  (client_aw_valid),
+    .client_aw_ready  (client_aw_ready),
+    .client_aw        (client_aw),
+    .client_w_valid   (client_w_valid),
+    .client_w_ready   (client_w_ready),
+    .client_w         (client_w),
+    .m_axi_awvalid    (m_axi_awvalid),
+    .m_axi_awready    (m_axi_awready),
+    .m_axi_awid       (m_axi_awid),
+    .m_axi_awaddr     (m_axi_awaddr),
+    .m_axi_awlen      (m_axi_awlen),
+    .m_axi_awuser     (m_axi_awuser),
+    .m_axi_wvalid     (m_axi_wvalid),
+    .m_axi_wready     (m_axi_wready),
+    .m_axi_wdata      (m_axi_wdata),
+    .m_axi_wstrb      (m_axi_wstrb),
+    .m_axi_wlast      (m_axi_wlast)
 );
