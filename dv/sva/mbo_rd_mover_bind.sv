@@ -1,7 +1,8 @@
 // Host read mover checker binds
 
 bind mbo_rd_mover mbo_rd_mover_sva #(
-    .SLOTS(NUM_SLOTS)
+    .SLOTS(NUM_SLOTS),
+    .TAGS (NUM_TAGS)
 ) u_mbo_rd_mover_sva (
     .clk                    (clk),
     .rst_n                  (rst_n),

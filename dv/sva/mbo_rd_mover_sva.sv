@@ -6,7 +6,8 @@
 module mbo_rd_mover_sva
   import mbo_pkg::*;
 #(
-    parameter int SLOTS = ID_RD_NUM
+    parameter int SLOTS = ID_RD_NUM,
+    parameter int TAGS  = NUM_TAGS_MAX
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -176,25 +177,94 @@ module mbo_rd_mover_sva
       !tag_closed[rd_walk_req.tag])
   else $error("chunk request for tag %0d after its close was answered", rd_walk_req.tag);
 
-  // Answer no close while a release of its tag is still offered
-  // The answer frees the tag, so that release would later move data under a free tag.
-  logic             release_offered_q;
-  logic [TAG_W-1:0] release_offered_tag_q;
+  // Answer a close only after its tag's release and last beat were accepted
+  // The answer frees the tag, so a release or a beat still owed would later move data under a
+  // free tag. A tag at or above TAGS has no busy state, and its close does not wait for beats.
+  localparam int TAG_SPACE = 1 << TAG_W;
+  localparam int CLOSE_DEPTH = 4;
+  localparam int CLOSE_PTR_W = $clog2(CLOSE_DEPTH);
+  localparam int CLOSE_COUNT_W = $clog2(CLOSE_DEPTH + 1);
+
+  logic [    TAG_SPACE-1:0] release_offered;
+  logic [    TAG_SPACE-1:0] release_taken;
+  logic [    TAG_SPACE-1:0] beats_owed;
+  logic [        TAG_W-1:0] close_accepted     [CLOSE_DEPTH];
+  logic [  CLOSE_PTR_W-1:0] close_head;
+  logic [CLOSE_COUNT_W-1:0] close_count;
+  logic                     release_take;
+  logic                     close_take;
+  logic                     tlast_take;
+  logic [        TAG_W-1:0] answer_tag;
+
+  assign release_take = parse_rd_release_valid && rd_parse_release_ready;
+  assign close_take   = cpl_rd_close_valid && rd_cpl_close_ready;
+  assign tlast_take   = h2d_tvalid && h2d_tready && h2d_tlast;
+  assign answer_tag   = rd_cpl_close_done.tag;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      release_offered_q     <= 1'b0;
-      release_offered_tag_q <= '0;
+      release_offered <= '0;
+      release_taken   <= '0;
+      beats_owed      <= '0;
+      close_head      <= '0;
+      close_count     <= '0;
     end else begin
-      release_offered_q     <= parse_rd_release_valid;
-      release_offered_tag_q <= parse_rd_release.tag;
+      // Clear the closed tag's record, then apply this cycle's releases and beats
+      if (rd_cpl_close_done_valid) begin
+        release_offered[answer_tag] <= 1'b0;
+        release_taken[answer_tag]   <= 1'b0;
+      end
+      if (tlast_take) begin
+        beats_owed[h2d_tid] <= 1'b0;
+      end
+      if (parse_rd_release_valid) begin
+        release_offered[parse_rd_release.tag] <= 1'b1;
+      end
+      if (release_take) begin
+        release_taken[parse_rd_release.tag] <= 1'b1;
+        if (parse_rd_release.length != '0) begin
+          beats_owed[parse_rd_release.tag] <= 1'b1;
+        end
+      end
+
+      // Queue the accepted closes in order
+      close_head  <= close_head + CLOSE_PTR_W'(rd_cpl_close_done_valid);
+      close_count <= close_count + CLOSE_COUNT_W'(close_take) -
+          CLOSE_COUNT_W'(rd_cpl_close_done_valid);
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (close_take) begin
+      close_accepted[close_head+CLOSE_PTR_W'(close_count)] <= cpl_rd_close.tag;
+    end
+  end
+
+  a_close_answer_known :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_cpl_close_done_valid |->
+      close_count != '0 && close_accepted[close_head] == answer_tag)
+  else $error("close answer for tag %0d that was not the oldest close taken", answer_tag);
+
+  a_close_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      close_take |-> close_count < CLOSE_COUNT_W'(CLOSE_DEPTH))
+  else $error("more closes taken than answered");
+
   a_close_after_release :
   assert property (@(posedge clk) disable iff (!rst_n) rd_cpl_close_done_valid |->
-      !(release_offered_q && release_offered_tag_q == rd_cpl_close_done.tag))
-  else $error("close of tag %0d answered while its release was offered", rd_cpl_close_done.tag);
+      !(release_offered[answer_tag] && !release_taken[answer_tag]) &&
+      !(parse_rd_release_valid && parse_rd_release.tag == answer_tag))
+  else $error("close of tag %0d answered before its release was taken", answer_tag);
+
+  a_close_after_tlast :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_cpl_close_done_valid &&
+      answer_tag < TAG_W'(TAGS) |-> !beats_owed[answer_tag])
+  else $error("close of tag %0d answered before its tlast beat was taken", answer_tag);
+
+  // Send beats only for a released tag that still owes them
+  a_beat_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) h2d_tvalid |-> beats_owed[h2d_tid])
+  else $error("H2D beat for tag %0d, which has no release owing beats", h2d_tid);
 
   /* verilator lint_on SYNCASYNCNET */
 
