@@ -5,6 +5,7 @@ bind mbo_cpl mbo_cpl_sva u_mbo_cpl_sva (
     .rst_n                 (rst_n),
     .cpl_parse_free_valid  (cpl_parse_free_valid),
     .parse_cpl_free_ready  (parse_cpl_free_ready),
+    .cpl_parse_free_tag    (cpl_parse_free_tag),
     .cpl_arb_tag_free_valid(cpl_arb_tag_free_valid),
     .cpl_hport_aw_valid    (cpl_hport_aw_valid),
     .cpl_hport_aw          (cpl_hport_aw),

@@ -7,6 +7,7 @@ module mbo_cpl_sva
     input logic                rst_n,
     input logic                cpl_parse_free_valid,
     input logic                parse_cpl_free_ready,
+    input logic    [TAG_W-1:0] cpl_parse_free_tag,
     input logic                cpl_arb_tag_free_valid,
     input logic                cpl_hport_aw_valid,
     input mbo_ax_t             cpl_hport_aw,
@@ -73,20 +74,47 @@ module mbo_cpl_sva
   else $error("popped tag is not the list head");
 
   // Data errors of a tag arrive before its flags are read for the CQE
+  // A tag counts as read from its first query to its free, so a report in the query cycle or
+  // after it, up to and including the free, is late. A query repeats for a CQE that found its CQ
+  // full, and the mark stays from the first one.
+  localparam int TAG_SPACE = 1 << TAG_W;
+
+  logic [TAG_SPACE-1:0] tag_queried;
+  logic                 free_take;
+
+  assign free_take = cpl_parse_free_valid && parse_cpl_free_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_queried <= '0;
+    end else begin
+      if (free_take) begin
+        tag_queried[cpl_parse_free_tag] <= 1'b0;
+      end
+      if (derr_query_valid) begin
+        tag_queried[derr_query_tag] <= 1'b1;
+      end
+    end
+  end
+
+  function automatic logic report_late(input logic [TAG_W-1:0] tag);
+    return tag_queried[tag] || (derr_query_valid && derr_query_tag == tag);
+  endfunction
+
   a_derr_walk_in_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-      derr_query_valid && walk_cpl_derr_valid |-> walk_cpl_derr_tag != derr_query_tag)
-  else $error("walker data error after the CQE status was read");
+      walk_cpl_derr_valid |-> !report_late(walk_cpl_derr_tag))
+  else $error("walker data error for tag %0d after its CQE status was read", walk_cpl_derr_tag);
 
   a_derr_rd_in_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-      derr_query_valid && rd_cpl_derr_valid |-> rd_cpl_derr_tag != derr_query_tag)
-  else $error("read mover data error after the CQE status was read");
+      rd_cpl_derr_valid |-> !report_late(rd_cpl_derr_tag))
+  else $error("read mover data error for tag %0d after its CQE status was read", rd_cpl_derr_tag);
 
   a_derr_wr_in_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-      derr_query_valid && wr_cpl_derr_valid |-> wr_cpl_derr_tag != derr_query_tag)
-  else $error("write mover data error after the CQE status was read");
+      wr_cpl_derr_valid |-> !report_late(wr_cpl_derr_tag))
+  else $error("write mover data error for tag %0d after its CQE status was read", wr_cpl_derr_tag);
 
   // Pool free goes with the table free
   a_free_pair :
