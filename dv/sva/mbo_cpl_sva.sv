@@ -97,23 +97,30 @@ module mbo_cpl_sva
     end
   end
 
-  function automatic logic report_late(input logic [TAG_W-1:0] tag);
-    return tag_queried[tag] || (derr_query_valid && derr_query_tag == tag);
+  function automatic logic report_late(input logic [TAG_SPACE-1:0] queried, input logic query_valid,
+                                       input logic [TAG_W-1:0] query_tag,
+                                       input logic [TAG_W-1:0] tag);
+    return queried[tag] || (query_valid && query_tag == tag);
   endfunction
 
+  logic walk_late;
+  logic rd_late;
+  logic wr_late;
+
+  assign walk_late = report_late(tag_queried, derr_query_valid, derr_query_tag, walk_cpl_derr_tag);
+  assign rd_late   = report_late(tag_queried, derr_query_valid, derr_query_tag, rd_cpl_derr_tag);
+  assign wr_late   = report_late(tag_queried, derr_query_valid, derr_query_tag, wr_cpl_derr_tag);
+
   a_derr_walk_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      walk_cpl_derr_valid |-> !report_late(walk_cpl_derr_tag))
+  assert property (@(posedge clk) disable iff (!rst_n) walk_cpl_derr_valid |-> !walk_late)
   else $error("walker data error for tag %0d after its CQE status was read", walk_cpl_derr_tag);
 
   a_derr_rd_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rd_cpl_derr_valid |-> !report_late(rd_cpl_derr_tag))
+  assert property (@(posedge clk) disable iff (!rst_n) rd_cpl_derr_valid |-> !rd_late)
   else $error("read mover data error for tag %0d after its CQE status was read", rd_cpl_derr_tag);
 
   a_derr_wr_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wr_cpl_derr_valid |-> !report_late(wr_cpl_derr_tag))
+  assert property (@(posedge clk) disable iff (!rst_n) wr_cpl_derr_valid |-> !wr_late)
   else $error("write mover data error for tag %0d after its CQE status was read", wr_cpl_derr_tag);
 
   // Pool free goes with the table free

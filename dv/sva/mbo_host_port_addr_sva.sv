@@ -50,16 +50,20 @@ module mbo_host_port_addr_sva
   logic                       cancel_seen;
   mbo_ax_t                    offered_ax;
   /* verilator lint_off UNUSEDSIGNAL */
-  mbo_ax_t                    cancelled_ax;
+  mbo_ax_t                    held_ax;
   /* verilator lint_on UNUSEDSIGNAL */
   logic    [WAIT_COUNT_W-1:0] held_count;
+  logic                       held_enabled;
+  logic                       offer_enabled;
+  logic                       taken_single;
+  logic                       grant_match;
   logic    [WAIT_COUNT_W-1:0] pop_count;
 
   logic    [   MAX_FUNCS-1:0] enables_q;
   logic                       axvalid_q;
   logic                       axready_q;
   logic                       settle_issue_q;
-  mbo_ax_t                    wait_ax         [WAIT_DEPTH];
+  mbo_ax_t                    wait_ax        [WAIT_DEPTH];
   logic    [      WAIT_W-1:0] wait_head;
   logic    [WAIT_COUNT_W-1:0] wait_count;
 
@@ -74,20 +78,25 @@ module mbo_host_port_addr_sva
     end
   end
 
-  assign taken_ax      = client_ax[taken_index];
+  assign taken_ax = client_ax[taken_index];
   assign taken_enabled = enabled_of(cfg_bus_master_en, taken_ax.fn);
-  assign take_send     = (taken != '0) && taken_enabled;
-  assign take_block    = (taken != '0) && !taken_enabled;
+  assign take_send = (taken != '0) && taken_enabled;
+  assign take_block = (taken != '0) && !taken_enabled;
 
   // Spot the first cycle of each address on offer
-  assign offer_new     = m_axi_axvalid && (!axvalid_q || axready_q);
-  assign offered_ax    = '{id: m_axi_axid, addr: m_axi_axaddr, len: m_axi_axlen, fn: m_axi_axuser};
+  assign offer_new = m_axi_axvalid && (!axvalid_q || axready_q);
+  assign offered_ax = '{id: m_axi_axid, addr: m_axi_axaddr, len: m_axi_axlen, fn: m_axi_axuser};
 
   // Count a blocked-path entry that no disabled grant explains as a cancel
-  assign cancel_seen   = queue_block && !take_block;
-  assign cancelled_ax  = wait_ax[wait_head+WAIT_W'(offer_new)];
-  assign held_count    = wait_count - WAIT_COUNT_W'(offer_new);
-  assign pop_count     = WAIT_COUNT_W'(offer_new) + WAIT_COUNT_W'(cancel_seen);
+  assign cancel_seen = queue_block && !take_block;
+  assign held_ax = wait_ax[wait_head+WAIT_W'(offer_new)];
+  assign held_count = wait_count - WAIT_COUNT_W'(offer_new);
+  assign held_enabled = enabled_of(cfg_bus_master_en, held_ax.fn);
+  assign offer_enabled = enabled_of(enables_q, m_axi_axuser);
+  assign taken_single = $onehot0(taken);
+  assign grant_match = taken_single && take == (taken != '0) && block == take_block &&
+      (!take || grant_index == taken_index);
+  assign pop_count = WAIT_COUNT_W'(offer_new) + WAIT_COUNT_W'(cancel_seen);
 
   // Keep the sent grants that have neither gone on offer nor been cancelled
   always_ff @(posedge clk or negedge rst_n) begin
@@ -116,9 +125,7 @@ module mbo_host_port_addr_sva
 
   // Grant outputs follow the client handshake
   a_take_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0(taken) && take == (taken != '0) && block == take_block &&
-      (!take || grant_index == taken_index))
+  assert property (@(posedge clk) disable iff (!rst_n) grant_match)
   else $error("grant outputs do not match the client handshake");
 
   // Nothing is granted while a sent address waits behind the offered one
@@ -138,8 +145,7 @@ module mbo_host_port_addr_sva
   else $error("address %h of ID %0d offered out of grant order", m_axi_axaddr, m_axi_axid);
 
   a_offer_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      offer_new |-> enabled_of(enables_q, m_axi_axuser))
+  assert property (@(posedge clk) disable iff (!rst_n) offer_new |-> offer_enabled)
   else $error("address of function %0d offered after its bus master enable cleared", m_axi_axuser);
 
   // A disabled grant enters the blocked path at once
@@ -152,9 +158,8 @@ module mbo_host_port_addr_sva
   // Only a waiting address of a disabled function is cancelled
   a_cancel_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cancel_seen |-> held_count != '0 && !enabled_of(cfg_bus_master_en, cancelled_ax.fn) &&
-      queue_id == cancelled_ax.id && queue_len == cancelled_ax.len &&
-      queue_fn == cancelled_ax.fn)
+      cancel_seen |-> held_count != '0 && !held_enabled && queue_id == held_ax.id &&
+      queue_len == held_ax.len && queue_fn == held_ax.fn)
   else $error("cancel of ID %0d that is not a held address of a disabled function", queue_id);
 
   // Every sent address settles once, as issued or cancelled
@@ -170,8 +175,7 @@ module mbo_host_port_addr_sva
   // A held address of a disabled function stays until it is cancelled
   a_held_disabled_stays :
   assert property (@(posedge clk) disable iff (!rst_n)
-      held_count != '0 && !enabled_of(cfg_bus_master_en, wait_ax[wait_head+WAIT_W'(offer_new)].fn)
-      && !cancel_seen |=> !offer_new)
+      held_count != '0 && !held_enabled && !cancel_seen |=> !offer_new)
   else $error("held address of a disabled function left without a cancel");
 
   /* verilator lint_on SYNCASYNCNET */

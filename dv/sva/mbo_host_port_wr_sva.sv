@@ -66,27 +66,27 @@ module mbo_host_port_wr_sva
   logic                   bus_end;
   logic                   lead_cancel;
   logic                   bus_target_issued;
-  logic    [SIG_W-1:0]    bus_sig_end;
+  logic    [   SIG_W-1:0] bus_sig_end;
   logic    [ COUNT_W-1:0] fate_pop;
 
   // Grants in grant order, with whether each was sent or blocked at its grant
-  logic    [CLIENT_W-1:0] grant_client    [DEPTH];
-  logic                   grant_sent      [DEPTH];
+  logic    [CLIENT_W-1:0] grant_client      [DEPTH];
+  logic                   grant_sent        [DEPTH];
   logic    [   PTR_W-1:0] grant_head;
   logic    [ COUNT_W-1:0] grant_count;
-  logic    [SIG_W-1:0]    client_sig;
+  logic    [   SIG_W-1:0] client_sig;
 
   // Sent grants whose AW has not yet gone on offer
-  mbo_ax_t                wait_ax         [DEPTH];
-  logic                   wait_disabled   [DEPTH];
+  mbo_ax_t                wait_ax           [DEPTH];
+  logic                   wait_disabled     [DEPTH];
   logic    [   PTR_W-1:0] wait_head;
   logic    [ COUNT_W-1:0] wait_count;
 
   // Fates of settled sent grants and signatures of their client bursts, both in grant order
-  logic                   fate_issued     [DEPTH];
+  logic                   fate_issued       [DEPTH];
   logic    [   PTR_W-1:0] fate_head;
   logic    [ COUNT_W-1:0] fate_count;
-  logic    [SIG_W-1:0]    burst_sig       [DEPTH];
+  logic    [   SIG_W-1:0] burst_sig         [DEPTH];
   logic    [ COUNT_W-1:0] burst_count;
 
   // Bus side
@@ -94,7 +94,7 @@ module mbo_host_port_wr_sva
   logic                   axready_q;
   logic    [ COUNT_W-1:0] aw_open;
   logic                   bus_mid;
-  logic    [SIG_W-1:0]    bus_sig;
+  logic    [   SIG_W-1:0] bus_sig;
 
   // Decode the client handshakes
   always_comb begin
@@ -164,8 +164,8 @@ module mbo_host_port_wr_sva
       bus_mid     <= 1'b0;
       bus_sig     <= '0;
     end else begin
-      axvalid_q <= m_axi_awvalid;
-      axready_q <= m_axi_awready;
+      axvalid_q   <= m_axi_awvalid;
+      axready_q   <= m_axi_awready;
 
       // Record grants and follow their client bursts
       grant_count <= grant_count + COUNT_W'(aw_push) - COUNT_W'(w_burst_end);
@@ -185,7 +185,7 @@ module mbo_host_port_wr_sva
         wait_count <= wait_count + COUNT_W'(aw_push_sent);
         fate_count <= fate_count - fate_pop;
       end
-      fate_head   <= fate_head + PTR_W'(fate_pop);
+      fate_head <= fate_head + PTR_W'(fate_pop);
       burst_count <= burst_count + COUNT_W'(w_burst_end && grant_sent[grant_head]) - fate_pop;
 
       // Count AWs accepted on the bus against bursts started there

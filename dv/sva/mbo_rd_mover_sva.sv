@@ -188,7 +188,7 @@ module mbo_rd_mover_sva
   logic [    TAG_SPACE-1:0] release_offered;
   logic [    TAG_SPACE-1:0] release_taken;
   logic [    TAG_SPACE-1:0] beats_owed;
-  logic [        TAG_W-1:0] close_accepted     [CLOSE_DEPTH];
+  logic [        TAG_W-1:0] close_accepted  [CLOSE_DEPTH];
   logic [  CLOSE_PTR_W-1:0] close_head;
   logic [CLOSE_COUNT_W-1:0] close_count;
   logic                     release_take;
@@ -228,7 +228,7 @@ module mbo_rd_mover_sva
       end
 
       // Queue the accepted closes in order
-      close_head  <= close_head + CLOSE_PTR_W'(rd_cpl_close_done_valid);
+      close_head <= close_head + CLOSE_PTR_W'(rd_cpl_close_done_valid);
       close_count <= close_count + CLOSE_COUNT_W'(close_take) -
           CLOSE_COUNT_W'(rd_cpl_close_done_valid);
     end
