@@ -32,9 +32,10 @@ COV_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
 cov-arg = $(if $(filter 1,$(COVERAGE)), +verilator+coverage+file+$(COV_DIR)/$(1).dat)
 
 # Simulation flags shared by every testbench, with the optimisation of the model's fast code
-sim-flags = --binary --timing --assert -Wall -Wno-fatal -j $(JOBS) \
-	--x-assign unique --x-initial unique -O2 \
-	-MAKEFLAGS "OPT_FAST=$(1) OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+sim-verilate-flags = --timing --assert -Wall -Wno-fatal -j $(JOBS) \
+	--x-assign unique --x-initial unique -O2
+sim-make-flags = OPT_FAST=$(1) OPT_SLOW=-O0 OPT_GLOBAL=-O1
+sim-flags = --binary $(sim-verilate-flags) -MAKEFLAGS "$(call sim-make-flags,$(1))"
 SIM_FLAGS := $(call sim-flags,-O1)
 
 # Compile the short unit benches at -O0
@@ -97,13 +98,25 @@ TOP_TESTS_KNOBS_SRIOV :=
 # serves every other file from the suite's build.
 unit-groups = $(if $(filter $(1),$(MUTANT_TESTS)),--output-groups 0)
 
+# Write the paths of SOURCE_ROOT into the generated C++ of a unit bench
+# A planted fault is built in a copy of the tree, and Verilator puts the absolute path of every
+# source into the messages and cover points of the code it writes. With the original paths put
+# back, each file the fault leaves alone is the suite's file byte for byte, so ccache serves it.
+SOURCE_ROOT ?= $(ROOT)
+unit-paths = $(if $(filter-out $(ROOT),$(SOURCE_ROOT)),sed -i 's|$(ROOT)/|$(SOURCE_ROOT)/|g' \
+	$(1)/*.cpp $(1)/*.h &&)
+
+# Verilate a unit bench, then compile it as --binary would
 define unit_rule
 $(BUILD_DIR)/unit/$(1)/V$$($(1)_TOP): $$($(1)_SRCS)
 	@mkdir -p $(BUILD_DIR)/unit/$(1)
-	$(VERILATOR) $(call sim-flags,$(call unit-opt,$(1))) $(COV_FLAGS) $(call unit-groups,$(1)) \
+	( $(VERILATOR) --main --exe $(sim-verilate-flags) $(COV_FLAGS) $(call unit-groups,$(1)) \
 		-I$(ROOT) --top-module $$($(1)_TOP) \
 		-Mdir $(BUILD_DIR)/unit/$(1) \
-		-o V$$($(1)_TOP) $$($(1)_SRCS) > $(BUILD_DIR)/unit/$(1)/build.log 2>&1 || \
+		-o V$$($(1)_TOP) $$($(1)_SRCS) && \
+		$(call unit-paths,$(BUILD_DIR)/unit/$(1)) \
+		make -C $(BUILD_DIR)/unit/$(1) -f V$$($(1)_TOP).mk -j $(JOBS) \
+		$(call sim-make-flags,$(call unit-opt,$(1))) ) > $(BUILD_DIR)/unit/$(1)/build.log 2>&1 || \
 		(tail -n 30 $(BUILD_DIR)/unit/$(1)/build.log; exit 1)
 endef
 $(foreach t,$(UNIT_TESTS),$(eval $(call unit_rule,$(t))))

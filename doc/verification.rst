@@ -1209,8 +1209,12 @@ and keeps only the logs. ``--keep-copies`` of ``dv/mutants/run_mutants.py`` keep
 prints the free disk space before the checks and before the faults.
 
 The benches that carry faults are compiled one model file at a time (``--output-groups 0``), in
-the suite and in every copy. A fault changes one or a few of those files, so ccache serves the
-others from the suite's build and a fault costs its Verilator run, a small recompile and the test.
+the suite and in every copy. Verilator writes the absolute path of every source into the messages
+and cover points of its C++, so the runner passes ``SOURCE_ROOT`` with the path of the tree, and
+the build of a copy writes that path back into the generated files before it compiles them. A
+fault then changes one or a few files, ccache serves the others from the suite's build, and a
+fault costs its Verilator run, a small recompile and the test. Note that the messages of a fault's
+run name the files of the tree, whose planted line differs from the copy.
 
 Survivors and waivers
 ~~~~~~~~~~~~~~~~~~~~~

@@ -250,9 +250,11 @@ def mutate_copy(args, root, row):
 
     # Build the bench in the copy and take its suite command line
     # The copy keeps the suite's build flags, coverage included, so the base check of the suite's
-    # own binary stands for it and the compiler cache serves every file the fault leaves alone.
+    # own binary stands for it. Its generated C++ names the tree's own sources, so the compiler
+    # cache serves every file the fault leaves alone.
     test = row["test"].removeprefix("unit_")
-    make = ["make", "-C", str(copy), f"BUILD_DIR={build}", f"JOBS={args.build_jobs}"]
+    make = ["make", "-C", str(copy), f"BUILD_DIR={build}", f"JOBS={args.build_jobs}",
+            f"SOURCE_ROOT={root}"]
     if run(make + [f"{build}/test_list.txt"], work / "list.log", 300) != 0:
         return result("error", "no test list")
     command = suite_command(build / "test_list.txt", row["test"])
