@@ -51,6 +51,14 @@ UNIT_LONG_RUNS := \
 	tb_mbo_wr_mover_layout
 unit-opt = $(if $(filter $(1),$(UNIT_LONG_RUNS) $(MUTANT_TESTS)),-O1,-O0)
 
+# Verilate the list benches without gate optimization
+# Verilator's gate pass takes over 200 of the 225 seconds these benches spend in Verilator, and
+# the model it leaves runs no faster than the one without it.
+UNIT_NO_GATE := \
+	tb_mbo_prp_walk_list \
+	tb_mbo_prp_walk_list_layout
+unit-gate = $(if $(filter $(1),$(UNIT_NO_GATE)),-fno-gate)
+
 .PHONY: all lint elab test model clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -111,6 +119,7 @@ define unit_rule
 $(BUILD_DIR)/unit/$(1)/V$$($(1)_TOP): $$($(1)_SRCS)
 	@mkdir -p $(BUILD_DIR)/unit/$(1)
 	( $(VERILATOR) --main --exe $(sim-verilate-flags) $(COV_FLAGS) $(call unit-groups,$(1)) \
+		$(call unit-gate,$(1)) \
 		-I$(ROOT) --top-module $$($(1)_TOP) \
 		-Mdir $(BUILD_DIR)/unit/$(1) \
 		-o V$$($(1)_TOP) $$($(1)_SRCS) && \
