@@ -42,11 +42,12 @@ SIM_FLAGS := $(call sim-flags,-O1)
 # A short bench spends most of its CPU time in the compiler, which -O0 cuts by about a third while
 # the run takes three to five times as long. The benches that run long keep -O1, and so do those
 # that carry planted faults, because a planted fault recompiles only a file or two and then runs,
-# often to the watchdog.
+# often to the watchdog. The layout-size list bench is compiled at -O0 even so, because its test
+# sequence becomes coroutines of several megabytes that -O1 compiles in three times the CPU time,
+# about 230 s more for a run that is only 50 s shorter.
 UNIT_LONG_RUNS := \
 	sq_arb \
 	tb_mbo_prp_walk_list \
-	tb_mbo_prp_walk_list_layout \
 	tb_mbo_wr_mover \
 	tb_mbo_wr_mover_layout
 unit-opt = $(if $(filter $(1),$(UNIT_LONG_RUNS) $(MUTANT_TESTS)),-O1,-O0)
