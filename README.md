@@ -212,7 +212,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Equivalence checks outside the tree | The CQ pick's register move and the write request block's arbitration were checked by a Yosys equivalence induction and a SymbiYosys k-induction in build folders, and their scripts are not in the tree. |
 | Two planted faults are waived | The CQ operation default (`m06`) and the list slot pick default (`m09`) change only registered state that never reaches a valid output. The reasons are in `dv/mutants/mutants.tsv`, and no eqy proof was written for them. |
 | Planted faults leave out the top | `rtl/top` and `rtl/common/asap7` have no share of the 30 faults. A fault in the top would need a top testbench build of 10 to 20 minutes, and the asap7 folder holds macro simulation models. |
-| Suite time | The CI aim of half an hour is missed: `.ci/run` took 46.2 minutes on 8 cores of a shared machine, and 116.2 minutes on 2 cores in its last 2-core run, with 39 tests fewer than now. The suite's longest test, `top_arb_wrr_shares_s1` at the 800 ns host latency of the targets, ran 1,280 s on one core, and the unit bench builds and the faults that run to their cycle watchdog (`m16` 782 s) come next. |
+| Suite time | The CI aim of half an hour is missed: `.ci/run` took 46.2 minutes on 8 cores of a shared machine, and 116.2 minutes on 2 cores in its last 2-core run, with 39 tests fewer than now. The suite's longest test, `top_arb_wrr_shares_s1` at the 800 ns host latency of the targets, ran 1,280 s on one core. On 2 cores the time goes mostly to the tests (about 73 CPU minutes) and the unit bench builds (about 34 CPU minutes with a cold compiler cache), and the two PRP list benches make up a third of the unit benches' C++. No 2-core run has been made since the planted-fault builds began to reuse the suite's compiled files. |
 | Unhit cover points | 6 of the 298 cover points are not hit, each with its reason in `dv/coverage/exclusions.txt`. Three cannot occur, and three need a change of state in a window of one to a few cycles that no test times. The eight tests that run on the uninstrumented build are not in the coverage figure. |
 | Coverage-directed search | `make cdg` gained no branch over the 1,980 of 2,015 PF branches of its baseline, so no winning knob set is committed. The search has run in the PF build only. |
 | Reach of the formal proofs | The grant-wait proofs are bounded at 24 cycles, with the PF group ring at two groups of two SQs and the SR-IOV function ring at two functions of two SQs. No cover shows every slot of the exactly-once fetch proof reused twice, because that cover needs about 55 cycles. |
