@@ -28,10 +28,12 @@ bind mbo_qctx mbo_qctx_sva #(
     .err_fifo_count           (err_fifo_count),
     .sq_finish_valid          (sq_finish_valid),
     .flight_checked           (u_sq.u_flight.checked_valid_q),
-    .flight_checked_idle      (u_sq.u_flight.idle[u_sq.u_flight.checked_index_q]),
+    .flight_checked_empty     (u_sq.u_flight.count[u_sq.u_flight.checked_index_q] == '0),
     .flight_claimed           (u_sq.u_flight.claim_valid),
     .flight_claimed_full      (u_sq.u_flight.count[u_sq.u_flight.claim_index]
-        > ~($bits(u_sq.u_flight.count[0]))'(mbo_pkg::FETCH_MAX_ENTRIES))
+        > ~($bits(u_sq.u_flight.count[0]))'(mbo_pkg::FETCH_MAX_ENTRIES)),
+    .flight_count             (u_sq.u_flight.count),
+    .flight_stale             (u_sq.u_flight.stale)
 );
 
 bind mbo_qctx mbo_vr_sva #(

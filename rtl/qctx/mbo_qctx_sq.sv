@@ -71,6 +71,7 @@ module mbo_qctx_sq
     logic                      qinfo;
     logic                      qinfo_exists;
     logic                      prio_write;
+    logic                      created;
     logic                      wait_entries;
     logic [7:0]                err_code;
     logic [CLAIM_W-1:0]        limit;
@@ -194,6 +195,8 @@ module mbo_qctx_sq
       .claim_valid  (valid_s3 && result_s3.claim),
       .claim_index  (INDEX_W'(gq_s3)),
       .claim_count  (result_s3.count),
+      .create_valid (valid_s3 && result_s3.created),
+      .create_index (INDEX_W'(gq_s3)),
       .checked_valid(parse_qctx_checked_valid),
       .checked_index(INDEX_W'(parse_qctx_checked_gq)),
       .idle         (flight_idle)
@@ -299,6 +302,7 @@ module mbo_qctx_sq
           result_s2.qinfo = 1'b1;
           result_s2.qinfo_exists = 1'b1;
           result_s2.prio_write = 1'b1;
+          result_s2.created = 1'b1;
           ctx_next_s2.flags = '{valid: 1'b1, failed: 1'b0, deleting: 1'b0};
           ctx_next_s2.ram = '{
               base: create_base,

@@ -60,7 +60,8 @@ module tb_mbo_qctx_case
   localparam int V_BYPASS_5 = 15;
   localparam int V_FAILED = 16;
   localparam int V_FINISH = 17;
-  localparam int EVENTS = 18;
+  localparam int V_CREATE_CHECK = 18;
+  localparam int EVENTS = 19;
 
   typedef struct {
     bit              valid;
@@ -133,6 +134,7 @@ module tb_mbo_qctx_case
     int gq;
     int count;
     int index;
+    int life;
     bit visible;
   } claim_note_t;
 
@@ -159,10 +161,17 @@ module tb_mbo_qctx_case
   claim_note_t     claims           [           $];
 
   // Entries on their way to the parser check and the delete that waits for them
+  // Only entries of an SQ's present life count for its delete. Those of earlier lives, left by
+  // the deletes of a disable, are kept apart.
   int              flight           [  NUM_QUEUES];
   int              flight_prev      [  NUM_QUEUES];
+  int              flight_stale     [  NUM_QUEUES];
+  int              life             [  NUM_QUEUES];
   int              check_queue      [           $];
+  int              check_life       [           $];
+  int              checked_life;
   bit              checks_hold;
+  bit              checks_steady;
   longint          last_check_cycle;
   bit              pend_on;
   int              pend_gq;
@@ -221,7 +230,7 @@ module tb_mbo_qctx_case
   function automatic int entries_in_flight();
     int total;
     total = 0;
-    foreach (flight[q]) total += flight[q];
+    foreach (flight[q]) total += flight[q] + flight_stale[q];
     return total;
   endfunction
 
@@ -273,6 +282,9 @@ module tb_mbo_qctx_case
                 prio: int'(request.qop.prio)
             };
             for (int i = 0; i < MAX_ENTRIES; i++) published[gq][i] = 0;
+            flight_stale[gq] += flight[gq];
+            flight[gq] = 0;
+            life[gq]++;
             e.qinfo = 1;
             e.qinfo_data = '{
                 is_cq: 1'b0,
@@ -358,7 +370,8 @@ module tb_mbo_qctx_case
         e.fetch_claim.count = CLAIM_W'(count);
         if (count > 0) begin
           flight[gq] += count;
-          claims.push_back('{gq: gq, count: count, index: sq[gq].fetch, visible: 0});
+          claims.push_back('{gq: gq, count: count, index: sq[gq].fetch, life: life[gq],
+                           visible: 0});
           sq[gq].fetch = modulo(sq[gq].fetch + count, size);
         end
       end
@@ -631,7 +644,10 @@ module tb_mbo_qctx_case
           fail("claim results out of accept order");
         end
         claims[i].visible = 1;
-        for (int k = 0; k < claims[i].count; k++) check_queue.push_back(gq);
+        for (int k = 0; k < claims[i].count; k++) begin
+          check_queue.push_back(gq);
+          check_life.push_back(claims[i].life);
+        end
         for (int k = 0; k < claims[i].count; k++) begin
           int entry;
           entry = modulo(claims[i].index + k, size);
@@ -825,9 +841,22 @@ module tb_mbo_qctx_case
 
     // Count the checked entries after this cycle's operations, which sampled the counts before
     if (parse_qctx_checked_valid) begin
-      if (flight[int'(parse_qctx_checked_gq)] == 0) fail("checked entry of an SQ with none claimed");
-      flight[int'(parse_qctx_checked_gq)]--;
+      int gq;
+      gq = int'(parse_qctx_checked_gq);
+      if (checked_life == life[gq]) begin
+        if (flight[gq] == 0) fail("checked entry of an SQ with none claimed");
+        flight[gq]--;
+      end else begin
+        if (flight_stale[gq] == 0) fail("checked entry of an earlier life of an SQ with none left");
+        flight_stale[gq]--;
+      end
       last_check_cycle = cycle;
+    end
+
+    // Note a create that meets a check of its own SQ in the count
+    if (u_qctx.u_sq.u_flight.create_valid && u_qctx.u_sq.u_flight.checked_valid_q
+        && u_qctx.u_sq.u_flight.create_index == u_qctx.u_sq.u_flight.checked_index_q) begin
+      events[V_CREATE_CHECK]++;
     end
 
     // Send a finish once the waiting delete's entries are checked
@@ -989,9 +1018,10 @@ module tb_mbo_qctx_case
 
     // Entries reach the parser check in claim order
     parse_qctx_checked_valid <= 1'b0;
-    if (!checks_hold && check_queue.size() > 0 && random_below(2) == 0) begin
+    if (!checks_hold && check_queue.size() > 0 && (checks_steady || random_below(2) == 0)) begin
       parse_qctx_checked_valid <= 1'b1;
       parse_qctx_checked_gq    <= GQ_W'(check_queue.pop_front());
+      checked_life = check_life.pop_front();
     end
 
     // Vary the record drain to reach the drop path
@@ -1250,6 +1280,118 @@ module tb_mbo_qctx_case
     $display("tb_mbo_qctx: %s directed delete during a disable passed", NAME);
   endtask
 
+  // Delete of an SQ created again while entries of its last life wait for the parser check
+  // The deletes of a disable leave those entries counted. A new SQ of the same index must not
+  // wait for them, but must still wait for its own.
+  task automatic directed_delete_recreate(input int q, input int cq_gq);
+    int fn;
+    int waiting;
+    fn = queue_fn(q);
+    void'(push_ctrl(QOP_CREATE_SQ, q, 16, 64'h0000_0000_0030_0000, cq_gq));
+    wait_idle();
+    wait_checked();
+
+    // Hold five entries of the first life at the parser
+    checks_hold = 1'b1;
+    void'(push_commit(0, q, 5, cycle + 1));
+    void'(push_claim(q, 8, cycle + 3));
+    wait_quiet(0);
+    qctx_fn_state[fn].disabling = 1'b1;
+    repeat (4) @(negedge clk);
+    void'(push_ctrl(QOP_DELETE_SQ, q, 16, 0, q));
+    void'(push_retire(cycle + 4));
+    wait_idle();
+    repeat (4) @(negedge clk);
+    qctx_fn_state[fn].disabling = 1'b0;
+    repeat (4) @(negedge clk);
+    if (vis_valid[q]) fail("SQ of a disabling function still valid after its delete");
+
+    // Create it again and delete it with nothing claimed
+    void'(push_ctrl(QOP_CREATE_SQ, q, 16, 64'h0000_0000_0030_0000, cq_gq));
+    wait_idle();
+    void'(push_ctrl(QOP_DELETE_SQ, q, 16, 0, q));
+    wait_idle();
+    if (vis_valid[q]) fail("delete of a new SQ waited for entries of its last life");
+    if (check_queue.size() != 5)
+      fail($sformatf("%0d entries waiting, expected 5", check_queue.size()));
+    $display("tb_mbo_qctx: %s directed delete of a new SQ with nothing claimed passed", NAME);
+
+    // Leave three entries of a second life behind another disable
+    void'(push_ctrl(QOP_CREATE_SQ, q, 16, 64'h0000_0000_0030_0000, cq_gq));
+    wait_idle();
+    void'(push_commit(0, q, 3, cycle + 1));
+    void'(push_claim(q, 8, cycle + 3));
+    wait_quiet(0);
+    qctx_fn_state[fn].disabling = 1'b1;
+    repeat (4) @(negedge clk);
+    void'(push_ctrl(QOP_DELETE_SQ, q, 16, 0, q));
+    void'(push_retire(cycle + 4));
+    wait_idle();
+    repeat (4) @(negedge clk);
+    qctx_fn_state[fn].disabling = 1'b0;
+    repeat (4) @(negedge clk);
+
+    // Claim four entries in a third life, so its delete waits for exactly those
+    void'(push_ctrl(QOP_CREATE_SQ, q, 16, 64'h0000_0000_0030_0000, cq_gq));
+    wait_idle();
+    void'(push_commit(0, q, 4, cycle + 1));
+    void'(push_claim(q, 8, cycle + 3));
+    wait_quiet(0);
+    void'(push_ctrl(QOP_DELETE_SQ, q, 16, 0, q));
+    void'(push_retire(cycle + 4));
+    wait_quiet(0);
+    repeat (20) @(negedge clk);
+    if (check_queue.size() != 12)
+      fail($sformatf("%0d entries waiting, expected 12", check_queue.size()));
+    if (!ctrl_waiting || !vis_valid[q] || !vis_deleting[q]) begin
+      fail("delete of a new SQ finished with its own entries ahead of the parser check");
+    end
+
+    // Release the checks one a cycle, the eight stale entries first
+    checks_steady = 1'b1;
+    checks_hold   = 1'b0;
+    wait_idle();
+    if (vis_valid[q]) fail("SQ still valid after its delete finished");
+    if (op_done_cycle <= last_check_cycle)
+      fail("delete finished before its last entry was checked");
+    $display("tb_mbo_qctx: %s directed delete behind entries of two earlier lives passed", NAME);
+
+    // Create while stale entries are checked, every cycle of the drain
+    checks_steady = 1'b0;
+    wait_checked();
+    for (int round = 0; round < 4; round++) begin
+      void'(push_ctrl(QOP_CREATE_SQ, q, 16, 64'h0000_0000_0030_0000, cq_gq));
+      wait_idle();
+      checks_hold = 1'b1;
+      void'(push_commit(0, q, 8, cycle + 1));
+      void'(push_claim(q, 8, cycle + 3));
+      wait_quiet(0);
+      qctx_fn_state[fn].disabling = 1'b1;
+      repeat (4) @(negedge clk);
+      void'(push_ctrl(QOP_DELETE_SQ, q, 16, 0, q));
+      void'(push_retire(cycle + 4));
+      wait_idle();
+      repeat (4) @(negedge clk);
+      qctx_fn_state[fn].disabling = 1'b0;
+      repeat (4) @(negedge clk);
+      checks_steady = 1'b1;
+      checks_hold   = 1'b0;
+      repeat (round) @(negedge clk);
+      void'(push_ctrl(QOP_CREATE_SQ, q, 16, 64'h0000_0000_0030_0000, cq_gq));
+      wait_idle();
+      waiting = check_queue.size();
+      void'(push_ctrl(QOP_DELETE_SQ, q, 16, 0, q));
+      wait_idle();
+      if (vis_valid[q])
+        fail("delete of a new SQ created during the checks of its last life waited");
+      checks_steady = 1'b0;
+      wait_checked();
+    end
+    $display(
+        "tb_mbo_qctx: %s directed create during the checks of its last life passed, %0d left at the last delete",
+        NAME, waiting);
+  endtask
+
   // Head commit against post on one CQ
   task automatic directed_head_post(input int q);
     int commit_id;
@@ -1353,6 +1495,8 @@ module tb_mbo_qctx_case
     parse_qctx_checked_gq   = '0;
     qctx_fn_state           = '0;
     checks_hold             = 1'b0;
+    checks_steady           = 1'b0;
+    checked_life            = 0;
     last_check_cycle        = 0;
     pend_on                 = 0;
     pend_gq                 = 0;
@@ -1360,7 +1504,11 @@ module tb_mbo_qctx_case
     pend_until              = 0;
     finish_sent             = 0;
     finish_now              = 0;
-    foreach (flight[q]) flight[q] = 0;
+    foreach (flight[q]) begin
+      flight[q]       = 0;
+      flight_stale[q] = 0;
+      life[q]         = 0;
+    end
     flight_prev = flight;
     wait (rst_n === 1'b1);
     void'($urandom(seed));
@@ -1398,6 +1546,7 @@ module tb_mbo_qctx_case
     directed_claim_retire_claim(test_queue[0]);
     directed_delete(test_queue[0]);
     directed_delete_checks(test_queue[2], test_queue[0]);
+    directed_delete_recreate(test_queue[3], test_queue[0]);
     directed_head_post(test_queue[1]);
     clear_queues();
 
