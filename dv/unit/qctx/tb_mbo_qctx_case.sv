@@ -61,7 +61,8 @@ module tb_mbo_qctx_case
   localparam int V_FAILED = 16;
   localparam int V_FINISH = 17;
   localparam int V_CREATE_CHECK = 18;
-  localparam int EVENTS = 19;
+  localparam int V_STALE_CREATE = 19;
+  localparam int EVENTS = 20;
 
   typedef struct {
     bit              valid;
@@ -170,6 +171,7 @@ module tb_mbo_qctx_case
   int              check_queue      [           $];
   int              check_life       [           $];
   int              checked_life;
+  int              disable_toggles;
   bit              checks_hold;
   bit              checks_steady;
   longint          last_check_cycle;
@@ -282,6 +284,7 @@ module tb_mbo_qctx_case
                 prio: int'(request.qop.prio)
             };
             for (int i = 0; i < MAX_ENTRIES; i++) published[gq][i] = 0;
+            if (flight[gq] + flight_stale[gq] != 0) events[V_STALE_CREATE]++;
             flight_stale[gq] += flight[gq];
             flight[gq] = 0;
             life[gq]++;
@@ -1497,6 +1500,7 @@ module tb_mbo_qctx_case
     checks_hold             = 1'b0;
     checks_steady           = 1'b0;
     checked_life            = 0;
+    disable_toggles         = 0;
     last_check_cycle        = 0;
     pend_on                 = 0;
     pend_gq                 = 0;
@@ -1532,15 +1536,33 @@ module tb_mbo_qctx_case
         $display("tb_mbo_qctx: %s %0d operations, %0d records dropped", NAME, accepted, drops);
         next_report += OPS / 4;
       end
+
+      // Disable or enable a test queue's function now and then
+      // Toggle only with no controller operation chosen or outstanding, so no delete is waiting
+      // and every later delete meets the new state in the model and in the store alike.
+      if (!ctrl_waiting && !busy[C_CTRL] && random_below(400) == 0) begin
+        int fn;
+        fn = queue_fn(test_queue[random_below(TEST_QUEUES)]);
+        qctx_fn_state[fn].disabling = !qctx_fn_state[fn].disabling;
+        disable_toggles++;
+      end
+
+      // Hold the parser checks now and then, so deletes of a disable leave entries behind
+      if (random_below(300) == 0) checks_hold = !checks_hold;
     end
-    random_on = 0;
+    while (ctrl_waiting || busy[C_CTRL]) @(negedge clk);
+    qctx_fn_state = '0;
+    checks_hold   = 1'b0;
+    random_on     = 0;
     wait_idle();
     do @(negedge clk); while (claims.size() > 0 || busy[C_RETIRE]);
     wait_idle();
     wait_checked();
     auto_retire = 0;
     clear_queues();
-    $display("tb_mbo_qctx: %s random phase done after %0d cycles", NAME, cycle);
+    $display(
+        "tb_mbo_qctx: %s random phase done after %0d cycles, %0d disable toggles, %0d creates with stale entries",
+        NAME, cycle, disable_toggles, events[V_STALE_CREATE]);
 
     directed_tail_claim(test_queue[0]);
     directed_claim_retire_claim(test_queue[0]);
