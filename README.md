@@ -84,7 +84,7 @@ been run in full at PF size only.
 | both whole builds synthesized and timed at the final RTL, setup met at WC and BC | not met: at the repaired RTL the PF build meets setup and hold at both corners before placement (+205.4 ps setup at WC, +1.4 ps hold at BC). The SR-IOV build misses setup by 56.6 ps at WC before placement (TNS −283.2 ps) on the controller's function state into the queue contexts' CQ operation register, and meets setup (+913.2 ps) and hold (+1.4 ps) at BC |
 | every unit meeting timing alone | met at PF size: every unit meets setup and hold at both corners alone at the repaired RTL with the present port budgets. At SR-IOV size only the register block, the queue contexts, the arbiter, the fetcher and the parser were run at the repaired RTL, and they meet both corners (the parser by +4.9 ps at WC) |
 | the first-release test on the synthesized netlist | not met: `make gl-test` has no result for the whole netlist (killed for lack of memory in its Verilator step at an earlier commit), and the runs with unit netlists in the RTL top (`make gl-test-units`) were made at earlier RTL and not rerun. `make gl-reset` passes on the repaired PF netlist |
-| no listed failing test | not met: twelve listed tests fail (see Known issues): `list_report_held` (both builds), because a list record reaches the error port after its command's CQE while the port is held; `early_cpl_stop_ar_held` and `aw_after_w` (both builds) on the host reads of an early-completed write behind a held AR and on W beats held for the AW handshake; `class_list_mbx_held`, `class_list_cmd_held` (both builds) and `sriov_disable_list_behind_fn_s1` on the parser's held stage; and `sriov_delete_sq_after_disable_s1` on the SQ delete count |
+| no listed failing test | not met: eleven listed tests fail (see Known issues): `list_report_held` (both builds), because a list record reaches the error port after its command's CQE while the port is held; `early_cpl_stop_ar_held` and `aw_after_w` (both builds) on the host reads of an early-completed write behind a held AR and on W beats held for the AW handshake; and `class_list_mbx_held`, `class_list_cmd_held` (both builds) and `sriov_disable_list_behind_fn_s1` on the parser's held stage |
 | CI within half an hour, the aim of the requirements once every unit runs at the top level | not met (see the suite wall time under Measured results) |
 
 ## Running the checks
@@ -189,7 +189,6 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Completion CQ binding | A completion is bound at parse, not at fetch, to its SQ's CQ and a 4-bit CQ generation. One outstanding across 16 creates of its CQ's ID can post to the last one, an SQ deleted and created again between fetch and parse binds to the new CQ, and the CQE of an SQ deleted and created again carries the new SQ's consumed head. `cpl_sq_deleted` and `cpl_cq_recreated` (both builds) check the binding across an SQ delete and across a CQ deleted and created again 0 to 8 cycles after the completions. |
 | Completion bound to a deleted CQ | Such a completion is dropped only at its post, so behind a full CQ created again with the same ID it waits for that CQ's head doorbell before its tag is freed. |
 | SQ delete and its claims | The SQ delete waits on a per-SQ count of claimed entries not yet checked by the parser (`mbo_qctx_sq_flight`), which takes the queue contexts from 17,434 to 28,669 cells at PF size and from 24,080 to 48,473 at SR-IOV size (`make synth-units`). A tracker per fetch slot would be far smaller but needs the entries to carry their slot. An `FWC_DELETE_SQ` of a live function also waits for the back end when its entries sit behind held commands in the parser, and `delete_sq_claims_in_flight` (both builds) checks that every claimed entry is handed over or reported by 64 cycles after the delete answers. |
-| SQ delete after a disable | The per-SQ count is not cleared by a disable, whose deletes do not wait for it. Entries of the function fetched behind held entries of other functions stay in the count, so an `FWC_DELETE_SQ` of a new SQ with the same ID waits for them, and holds the queue context port of every function meanwhile. `sriov_delete_sq_after_disable_s1` is listed for a delete of an SQ with nothing claimed not answered while the other function's commands are held. |
 | Tail commit after an SQ delete | When `FWC_DELETE_SQ` lands in the cycle a pending tail entry's drain is picked, the register block still sends a commit of the unchanged tail for the deleted SQ, where the specification discards the doorbell with the queue. The commit changes nothing and no test fails on it. The drain assertion `a_drain_pending` accepts an entry that a delete wiped in the cycle before its drain, so `delete_sq_doorbell_race` (both builds) passes on that case. |
 | Outstanding limit lowered | In the first cycle after `FWC_SET_FN_ARB` lowers a function's outstanding limit, a grant picked a cycle earlier against the old limit can still be made. The assertion `a_outstanding` accepts such a grant, and `sriov_fn_limit_lowered_s1` lowers the limit with no entries rung, so no top-level test meets that cycle. |
 | Held list release blocks the other class | The parser's held stage reads one list release at a time and keeps it until its output takes it. An admin list command waiting for a held mailbox therefore keeps every later list release of either class in the stage's queue, and an I/O list command waiting for a held command stream does the same to admin list commands, against the ordering table of the specification. `class_list_mbx_held` and `class_list_cmd_held` (both builds) are listed for no list command of the other class released in 8,000 cycles. |
