@@ -169,11 +169,11 @@ outstanding. A retire that brings the head to the fetch pointer finishes it when
 zero, and otherwise the counter reaching zero sends one finish operation down the pipeline ahead of
 every client. A delete of a disabling function does not wait for the counter, because the parser
 discards those entries anyway, so the deletes of a disable never wait for entries held behind other
-functions. Such entries are still counted when the function is enabled again and the SQ created
-anew, so a second counter per SQ holds the part of the count claimed before the SQ's last create.
-A create copies the count into it, and every checked entry of the SQ is taken from it first while
-it is not zero, which is right because the entries of one SQ reach the parser in claim order. The
-delete then waits only until the two counters are equal. A CQ delete clears the valid bit at once and pulses ``qctx_cpl_cq_deleted_valid`` with the queue, so
+functions. Such entries are still counted when the function is enabled again and the SQ is
+created anew, so a flop per SQ notes whether the SQ has claimed any entry since its create. An SQ
+that has not is idle whatever its counter holds. Once it has, its own entries reach the parser
+after the older ones, because the entries of one SQ are checked in claim order, and it is idle
+when the counter is zero. A CQ delete clears the valid bit at once and pulses ``qctx_cpl_cq_deleted_valid`` with the queue, so
 the completion engine can discard what it holds for that CQ. Doorbell records from S3 enter a
 four-entry FIFO, and a tagless record that finds it full is reported on ``qctx_err_drop``.
 

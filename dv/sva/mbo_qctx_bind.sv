@@ -32,8 +32,10 @@ bind mbo_qctx mbo_qctx_sva #(
     .flight_claimed           (u_sq.u_flight.claim_valid),
     .flight_claimed_full      (u_sq.u_flight.count[u_sq.u_flight.claim_index]
         > ~($bits(u_sq.u_flight.count[0]))'(mbo_pkg::FETCH_MAX_ENTRIES)),
-    .flight_count             (u_sq.u_flight.count),
-    .flight_stale             (u_sq.u_flight.stale)
+    .flight_created           (u_sq.u_flight.create_valid),
+    .flight_create_index      (u_sq.u_flight.create_index),
+    .flight_create_counted    (u_sq.u_flight.count[u_sq.u_flight.create_index] != '0),
+    .flight_idle              (u_sq.u_flight.idle)
 );
 
 bind mbo_qctx mbo_vr_sva #(

@@ -5,37 +5,39 @@ module mbo_qctx_sva
 #(
     parameter  int NUM_QUEUES     = 129,
     parameter  int ERR_FIFO_DEPTH = 4,
-    localparam int FLIGHT_W       = $clog2(2 * FETCH_SLOTS * FETCH_MAX_ENTRIES)
+    localparam int INDEX_W        = $clog2(NUM_QUEUES)
 ) (
-    input logic                                                         clk,
-    input logic                                                         rst_n,
-    input logic                                                         ctrl_qctx_op_valid,
-    input logic                                                         qctx_ctrl_op_ready,
-    input logic                                                         qctx_ctrl_op_done_valid,
-    input logic                                                         qctx_regs_qinfo_valid,
-    input logic                                                         qctx_arb_claim_done_valid,
-    input mbo_claim_done_t                                              qctx_arb_claim_done,
-    input logic                                                         qctx_fetch_claim_valid,
-    input mbo_claim_t                                                   qctx_fetch_claim,
-    input logic            [              NUM_QUEUES-1:0]               qctx_arb_sq_ready,
-    input logic            [              NUM_QUEUES-1:0]               qctx_parse_sq_valid,
-    input logic            [              NUM_QUEUES-1:0]               qctx_parse_sq_deleting,
-    input logic                                                         qctx_cpl_post_rsp_valid,
-    input mbo_post_rsp_t                                                qctx_cpl_post_rsp,
-    input logic                                                         qctx_err_valid,
-    input mbo_err_rec_t                                                 qctx_err_record,
-    input logic                                                         ctrl_busy,
-    input logic                                                         sq_err_valid,
-    input logic                                                         cq_err_valid,
-    input logic                                                         err_push,
-    input logic            [$clog2(ERR_FIFO_DEPTH+1)-1:0]               err_fifo_count,
-    input logic                                                         sq_finish_valid,
-    input logic                                                         flight_checked,
-    input logic                                                         flight_checked_empty,
-    input logic                                                         flight_claimed,
-    input logic                                                         flight_claimed_full,
-    input logic            [              NUM_QUEUES-1:0][FLIGHT_W-1:0] flight_count,
-    input logic            [              NUM_QUEUES-1:0][FLIGHT_W-1:0] flight_stale
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           ctrl_qctx_op_valid,
+    input logic                                           qctx_ctrl_op_ready,
+    input logic                                           qctx_ctrl_op_done_valid,
+    input logic                                           qctx_regs_qinfo_valid,
+    input logic                                           qctx_arb_claim_done_valid,
+    input mbo_claim_done_t                                qctx_arb_claim_done,
+    input logic                                           qctx_fetch_claim_valid,
+    input mbo_claim_t                                     qctx_fetch_claim,
+    input logic            [              NUM_QUEUES-1:0] qctx_arb_sq_ready,
+    input logic            [              NUM_QUEUES-1:0] qctx_parse_sq_valid,
+    input logic            [              NUM_QUEUES-1:0] qctx_parse_sq_deleting,
+    input logic                                           qctx_cpl_post_rsp_valid,
+    input mbo_post_rsp_t                                  qctx_cpl_post_rsp,
+    input logic                                           qctx_err_valid,
+    input mbo_err_rec_t                                   qctx_err_record,
+    input logic                                           ctrl_busy,
+    input logic                                           sq_err_valid,
+    input logic                                           cq_err_valid,
+    input logic                                           err_push,
+    input logic            [$clog2(ERR_FIFO_DEPTH+1)-1:0] err_fifo_count,
+    input logic                                           sq_finish_valid,
+    input logic                                           flight_checked,
+    input logic                                           flight_checked_empty,
+    input logic                                           flight_claimed,
+    input logic                                           flight_claimed_full,
+    input logic                                           flight_created,
+    input logic            [                 INDEX_W-1:0] flight_create_index,
+    input logic                                           flight_create_counted,
+    input logic            [              NUM_QUEUES-1:0] flight_idle
 );
 
   /* verilator lint_off SYNCASYNCNET */
@@ -44,13 +46,17 @@ module mbo_qctx_sva
   localparam int PAGE_W = $clog2(PAGE_BYTES);
   localparam int COUNT_W = $clog2(ERR_FIFO_DEPTH + 1);
 
-  logic flight_stale_over;
+  logic               flight_created_q;
+  logic [INDEX_W-1:0] flight_create_index_q;
 
-  // Find a queue with more stale entries than entries in flight
-  always_comb begin
-    flight_stale_over = 1'b0;
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (flight_stale[q] > flight_count[q]) flight_stale_over = 1'b1;
+  // Keep the last create for the idle check
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_created_q      <= 1'b0;
+      flight_create_index_q <= '0;
+    end else begin
+      flight_created_q      <= flight_created;
+      flight_create_index_q <= flight_create_index;
     end
   end
 
@@ -67,9 +73,14 @@ module mbo_qctx_sva
   assert property (@(posedge clk) disable iff (!rst_n) flight_claimed |-> !flight_claimed_full)
   else $error("claim on an SQ whose count of entries in flight is full");
 
-  a_flight_stale_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) !flight_stale_over)
-  else $error("stale entries of an SQ exceed its entries in flight");
+  a_flight_create_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flight_created_q |-> flight_idle[flight_create_index_q])
+  else $error("SQ not idle in the cycle after its create");
+
+  // Cover a create that finds entries of the queue's last life still counted
+  c_flight_create_counted :
+  cover property (@(posedge clk) disable iff (!rst_n) flight_created && flight_create_counted);
 
   // Controller replies
   a_done_needs_op :

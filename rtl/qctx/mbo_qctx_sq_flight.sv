@@ -32,7 +32,7 @@ module mbo_qctx_sq_flight
   logic                               checked_valid_q;
   logic [   INDEX_W-1:0]              checked_index_q;
   logic [NUM_QUEUES-1:0][COUNT_W-1:0] count;
-  logic [NUM_QUEUES-1:0][COUNT_W-1:0] stale;
+  logic [NUM_QUEUES-1:0]              claimed_since_create;
 
   // Register the parser pulse
   // It comes from another unit, so the count decode starts from a flop.
@@ -51,31 +51,38 @@ module mbo_qctx_sq_flight
   end
 
   // Count per queue
-  // A disable deletes its queues without waiting for their entries, so a queue created again can
-  // still have entries of its last life ahead of the parser. A create marks every entry counted
-  // as stale, and because one queue's entries are checked in claim order, each check retires a
-  // stale entry first.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count <= '0;
-      stale <= '0;
     end else begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
         logic claimed;
         logic checked;
-        logic created;
         claimed = claim_valid && (claim_index == INDEX_W'(q));
         checked = checked_valid_q && (checked_index_q == INDEX_W'(q));
-        created = create_valid && (create_index == INDEX_W'(q));
         if (claimed || checked) begin
           count[q] <= count[q] + (claimed ? COUNT_W'(claim_count) : '0) - COUNT_W'(checked);
         end
+      end
+    end
+  end
 
-        // Mark every entry still counted as stale at a create
-        if (created) begin
-          stale[q] <= count[q] - COUNT_W'(checked);
-        end else if (checked && stale[q] != '0) begin
-          stale[q] <= stale[q] - 1'b1;
+  // Note the queues that have claimed entries since their create
+  // A disable deletes its queues without waiting for their entries, so a queue created again can
+  // still count entries of its last life. A queue that has claimed nothing since is idle at once.
+  // Once it has claimed, its entries are checked after the older ones because one queue's entries
+  // reach the parser in claim order, so it is idle when the whole count is zero.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claimed_since_create <= '0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        logic claimed;
+        logic created;
+        claimed = claim_valid && (claim_index == INDEX_W'(q)) && (claim_count != '0);
+        created = create_valid && (create_index == INDEX_W'(q));
+        if (claimed || created) begin
+          claimed_since_create[q] <= claimed;
         end
       end
     end
@@ -83,7 +90,7 @@ module mbo_qctx_sq_flight
 
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      idle[q] = count[q] == stale[q];
+      idle[q] = (count[q] == '0) || !claimed_since_create[q];
     end
   end
 
