@@ -150,8 +150,8 @@ where the RTL of its unit is unchanged since.
 | formal proofs: exactly-once fetch (4 slots, 2 IDs, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 23 passed, 0 failed, 167 s on 8 jobs after the harness builds; the time of each job is in the verification plan | `make formal` |
 | planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors, 13.0 minutes on 8 jobs after the bench builds | `make mutants` |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s with Rumur 2025.02.02. The models read no RTL and were not rerun at the repaired RTL | `make model` |
-| timing of units synthesized alone at PF size (after driver resizing, WC and BC, the present port budgets) | every unit meets setup and hold at both corners alone. Setup at WC: host port +32.3 ps (from `cpl_hport_aw` to `hport_intr_aw_ready`, input to output), error merge +82.2 ps, parser +86.0 ps, PRP walker +183.0 ps, completion engine +206.7 ps, fetcher +235.4 ps, arbiter +266.6 ps, read mover +270.8 ps, write mover +366.2 ps, queue contexts +425.7 ps, interrupts +498.5 ps, register block +655.5 ps, controller +805.8 ps. Least hold margin at BC: fetcher +1.4 ps. Each unit's figures are in the implementation guide | `make synth-units` |
-| cells of units synthesized alone at PF size (macros in parentheses) | registers 15,179 (18), queue contexts 36,882 (30), arbiter 14,077, fetcher 43,908 (2), parser 99,809 (129), PRP walker 107,030 (20), read mover 66,539 (24), write mover 75,686 (64), completion engine 89,967 (86), interrupts 25,891 (12), host port 17,894, control 9,672, error merge 19,154; the fetcher, parser, walker, both movers and the completion engine are past the 40,000 cells of one layout run | `make synth-units` |
+| timing of units synthesized alone at PF size (after driver resizing, WC and BC, the present port budgets) | every unit meets setup and hold at both corners alone. Setup at WC: host port +32.3 ps (from `cpl_hport_aw` to `hport_intr_aw_ready`, input to output), error merge +82.2 ps, parser +86.0 ps, PRP walker +183.0 ps, completion engine +206.7 ps, fetcher +235.4 ps, arbiter +266.6 ps, read mover +270.8 ps, write mover +366.2 ps, queue contexts +427.8 ps, interrupts +498.5 ps, register block +655.5 ps, controller +805.8 ps. Least hold margin at BC: fetcher +1.4 ps. Each unit's figures are in the implementation guide | `make synth-units` |
+| cells of units synthesized alone at PF size (macros in parentheses) | registers 15,179 (18), queue contexts 37,113 (30), arbiter 14,077, fetcher 43,908 (2), parser 99,809 (129), PRP walker 107,030 (20), read mover 66,539 (24), write mover 75,686 (64), completion engine 89,967 (86), interrupts 25,891 (12), host port 17,894, control 9,672, error merge 19,154; the fetcher, parser, walker, both movers and the completion engine are past the 40,000 cells of one layout run | `make synth-units` |
 | cells of the large units synthesized alone at reduced sizes | parser 89,337 at 256 I/O tags and 73,082 at 32; PRP walker 57,406 (6 macros) at 192 I/O tags and 16 list slots; read mover 56,190 (24) at 256 tags, 41,468 (8) at 256 tags and 16 slots, and 39,594 (8) at 128 tags and 16 slots, its layout size; write mover 62,202 (32) at 16 contexts; completion engine 79,519 (4) at 32 queues and 256 tags | `make pnr-synth-<unit>` |
 | unit layouts at the size of the unit in its build, setup and hold slack at WC, then at BC, every net routed and 0 DRC violations | at the repaired RTL and the present port budgets: controller 10,478 cells, 1,473.1 µm², +599.1 and +32.3 ps, +926.9 and +36.5 ps; register block 15,937 cells, 2,225.0 µm², 18 macros, +413.6 and +83.2 ps, +829.4 and +21.6 ps; host port 23,306 cells, 2,957.2 µm², +7.2 and +49.2 ps, +379.6 and +37.2 ps; completion engine pieces `cpl_head` 4,780 cells, +366.7 and +19.6 ps, +553.7 and +44.8 ps, `cpl_close` 2,390 cells, +437.7 and +19.9 ps, +617.8 and +46.8 ps, and `cpl_pick` 4,922 cells, +27.1 and +27.3 ps, +399.1 and +37.5 ps, and write mover pieces `wr_mover_resp` 7,321 cells, +336.6 and +34.1 ps, +536.1 and +37.2 ps, and `wr_mover_drain` 8,927 cells, +72.9 and +29.8 ps, +603.7 and +45.9 ps. Under the earlier budgets, one 30% delay for setup and hold: error merge (RTL of commit 5ffb63b, unchanged since) 18,947 cells, +78.8 and +91.5 ps, +411.5 and +40.2 ps; arbiter `mbo_sq_arb` (commit c1d7a59) 16,709 cells, +90.2 and +83.1 ps, +678.1 and +37.2 ps; interrupt block (commit 74d947b, unchanged since) 24,741 cells, 12 macros, +116.0 and +80.5 ps, +661.4 and +6.8 ps; SR-IOV function arbiter `fn_arb` (commit 74d947b, unchanged since) 20,407 cells, +26.9 and +90.9 ps, +431.9 and +41.1 ps; queue contexts at commit 499de8e, whose RTL has changed since | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
 | synthesized PF build | 578,493 standard cells (80,070.0 µm²) and 385 macros (87,638.6 µm²) | `make synth-pf` |
@@ -188,7 +188,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | More than 32 interleaved D2H tags | Interleaving across more tags than the 32 contexts gives partial writes and slows the D2H input. With packets shorter than a chunk every write can carry as little as one packet, and the 48 write IDs limit the input to about 0.1 beats a cycle for one-beat packets at 800 ns. With the random-read load and a back end that interleaves about 1,000 tags in packets of 1 to 128 beats, the rate was 3.760 million completions a second (not rerun for this release). |
 | Completion CQ binding | A completion is bound at parse, not at fetch, to its SQ's CQ and a 4-bit CQ generation. One outstanding across 16 creates of its CQ's ID can post to the last one, an SQ deleted and created again between fetch and parse binds to the new CQ, and the CQE of an SQ deleted and created again carries the new SQ's consumed head. `cpl_sq_deleted` and `cpl_cq_recreated` (both builds) check the binding across an SQ delete and across a CQ deleted and created again 0 to 8 cycles after the completions. |
 | Completion bound to a deleted CQ | Such a completion is dropped only at its post, so behind a full CQ created again with the same ID it waits for that CQ's head doorbell before its tag is freed. |
-| SQ delete and its claims | The SQ delete waits on a per-SQ count of claimed entries not yet checked by the parser (`mbo_qctx_sq_flight`), which takes the queue contexts from 17,434 to 28,669 cells at PF size and from 24,080 to 48,473 at SR-IOV size (`make synth-units`). A tracker per fetch slot would be far smaller but needs the entries to carry their slot. An `FWC_DELETE_SQ` of a live function also waits for the back end when its entries sit behind held commands in the parser, and `delete_sq_claims_in_flight` (both builds) checks that every claimed entry is handed over or reported by 64 cycles after the delete answers. |
+| SQ delete and its claims | The SQ delete waits on a per-SQ count of claimed entries not yet checked by the parser (`mbo_qctx_sq_flight`), which takes the queue contexts from 17,434 to 28,669 cells at PF size and from 24,080 to 48,473 at SR-IOV size (`make synth-units`). A tracker per fetch slot would be far smaller but needs the entries to carry their slot. An `FWC_DELETE_SQ` of a live function also waits for the back end when its entries sit behind held commands in the parser, and `delete_sq_claims_in_flight` (both builds) checks that every claimed entry is handed over or reported by 64 cycles after the delete answers. A flop per SQ notes whether it has claimed since its create, so the delete of an SQ created again after a disable does not wait for entries of its last life, and it adds 231 cells at PF size. |
 | Tail commit after an SQ delete | When `FWC_DELETE_SQ` lands in the cycle a pending tail entry's drain is picked, the register block still sends a commit of the unchanged tail for the deleted SQ, where the specification discards the doorbell with the queue. The commit changes nothing and no test fails on it. The drain assertion `a_drain_pending` accepts an entry that a delete wiped in the cycle before its drain, so `delete_sq_doorbell_race` (both builds) passes on that case. |
 | Outstanding limit lowered | In the first cycle after `FWC_SET_FN_ARB` lowers a function's outstanding limit, a grant picked a cycle earlier against the old limit can still be made. The assertion `a_outstanding` accepts such a grant, and `sriov_fn_limit_lowered_s1` lowers the limit with no entries rung, so no top-level test meets that cycle. |
 | Held list release blocks the other class | The parser's held stage reads one list release at a time and keeps it until its output takes it. An admin list command waiting for a held mailbox therefore keeps every later list release of either class in the stage's queue, and an I/O list command waiting for a held command stream does the same to admin list commands, against the ordering table of the specification. `class_list_mbx_held` and `class_list_cmd_held` (both builds) are listed for no list command of the other class released in 8,000 cycles. |
@@ -222,7 +222,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Margins of units alone | At SR-IOV size the parser meets setup alone by only +4.9 ps at WC (137,447 cells, `make synth-units SYN_BUILD=sriov`), and the host port by +4.0 ps at an earlier commit. The walker, both movers, the completion engine, the interrupt block, the host port, the controller, the error merge and `fn_arb` were not run at SR-IOV size at the repaired RTL. A register stage on the parser's walker payload would take its path off the output at the cost of one cycle. |
 | Hold margin of the PF build | The PF build has +1.4 ps hold at BC before clock tree synthesis, so a layout of the whole build must keep the hold repair of the unit layouts. |
 | Port budgets | Every input has a hold delay of 100 ps and every output 0, and a synthesis alone times hold with an ideal clock, so its hold figures say little about the ports. The setup budgets of 30% on each side leave paths between units to the whole-build synthesis before placement, so the unit runs do not cover paths between units. The layouts that the results give under the earlier budgets ran with one 30% delay for both setup and hold, so their hold figures at the ports are not those of the present constraints. |
-| Layout | At the repaired RTL and the present port budgets the controller, the register block, the host port, the completion engine pieces `cpl_head`, `cpl_close` and `cpl_pick` and the write mover pieces `wr_mover_resp` and `wr_mover_drain` are laid out and meet every check. The error merge, the arbiter, the interrupt block and `fn_arb` were laid out under the earlier budgets, and the queue contexts (36,882 cells now) at RTL that has changed since. The data error piece `cpl_derr` misses setup by 39.7 ps at WC in its only layout, the fetcher (43,908 cells) is past the 40,000 cells of one run, the read mover at its layout size and the parser's pieces have no layout, and `make pnr` as a whole has not run. |
+| Layout | At the repaired RTL and the present port budgets the controller, the register block, the host port, the completion engine pieces `cpl_head`, `cpl_close` and `cpl_pick` and the write mover pieces `wr_mover_resp` and `wr_mover_drain` are laid out and meet every check. The error merge, the arbiter, the interrupt block and `fn_arb` were laid out under the earlier budgets, and the queue contexts (37,113 cells now) at RTL that has changed since. The data error piece `cpl_derr` misses setup by 39.7 ps at WC in its only layout, the fetcher (43,908 cells) is past the 40,000 cells of one run, the read mover at its layout size and the parser's pieces have no layout, and `make pnr` as a whole has not run. |
 | Pieces and reduced sizes | The logic outside the pieces (27,375 cells in the parser at 32 tags, 3,214 in the write mover, 26,965 in the completion engine) is not placed in any piece run, and no timing across piece boundaries is checked. The walker has no layout plan, because its list block alone has 44,317 cells at 16 slots. The write mover's request piece has not been laid out, and its +107.9 ps after synthesis runs from an input to an output, where other pieces lost 35 to 235 ps in layout. |
 | Whole-netlist gate-level test | `make gl-test` has no result. Its Verilator step on the PF netlist was killed by the out-of-memory handler at 10.96 GB, and it needs well over 11 GB, so the time and peak of its compile and test are not known. |
 | Gate-level runs with unit netlists | No build holds every unit at gate level at once, and a replaced unit loses its own bound checkers and cover points. `make gl-test-units` warns that a netlist is stale when any RTL file is newer, and it does not spread the cells over module copies. `make gl-race` relies on the event order of Icarus Verilog 13.0, and the latch primitive of the cell models is left as it is because no unit netlist holds a latch. |
