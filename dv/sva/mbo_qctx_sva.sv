@@ -3,8 +3,9 @@
 module mbo_qctx_sva
   import mbo_pkg::*;
 #(
-    parameter int NUM_QUEUES     = 129,
-    parameter int ERR_FIFO_DEPTH = 4
+    parameter  int NUM_QUEUES     = 129,
+    parameter  int ERR_FIFO_DEPTH = 4,
+    localparam int INDEX_W        = $clog2(NUM_QUEUES)
 ) (
     input logic                                           clk,
     input logic                                           rst_n,
@@ -30,9 +31,13 @@ module mbo_qctx_sva
     input logic            [$clog2(ERR_FIFO_DEPTH+1)-1:0] err_fifo_count,
     input logic                                           sq_finish_valid,
     input logic                                           flight_checked,
-    input logic                                           flight_checked_idle,
+    input logic                                           flight_checked_empty,
     input logic                                           flight_claimed,
-    input logic                                           flight_claimed_full
+    input logic                                           flight_claimed_full,
+    input logic                                           flight_created,
+    input logic            [                 INDEX_W-1:0] flight_create_index,
+    input logic                                           flight_create_counted,
+    input logic            [              NUM_QUEUES-1:0] flight_idle
 );
 
   /* verilator lint_off SYNCASYNCNET */
@@ -41,18 +46,41 @@ module mbo_qctx_sva
   localparam int PAGE_W = $clog2(PAGE_BYTES);
   localparam int COUNT_W = $clog2(ERR_FIFO_DEPTH + 1);
 
+  logic               flight_created_q;
+  logic [INDEX_W-1:0] flight_create_index_q;
+
+  // Keep the last create for the idle check
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_created_q      <= 1'b0;
+      flight_create_index_q <= '0;
+    end else begin
+      flight_created_q      <= flight_created;
+      flight_create_index_q <= flight_create_index;
+    end
+  end
+
   // Deletes waiting for their entries
   a_finish_needs_delete :
   assert property (@(posedge clk) disable iff (!rst_n) sq_finish_valid |-> ctrl_busy)
   else $error("SQ finish sent without an outstanding delete");
 
   a_flight_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) flight_checked |-> !flight_checked_idle)
+  assert property (@(posedge clk) disable iff (!rst_n) flight_checked |-> !flight_checked_empty)
   else $error("entry checked for an SQ with no claimed entry in flight");
 
   a_flight_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) flight_claimed |-> !flight_claimed_full)
   else $error("claim on an SQ whose count of entries in flight is full");
+
+  a_flight_create_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flight_created_q |-> flight_idle[flight_create_index_q])
+  else $error("SQ not idle in the cycle after its create");
+
+  // Cover a create that finds entries of the queue's last life still counted
+  c_flight_create_counted :
+  cover property (@(posedge clk) disable iff (!rst_n) flight_created && flight_create_counted);
 
   // Controller replies
   a_done_needs_op :

@@ -14,11 +14,15 @@ module mbo_qctx_sq_flight
     input logic [INDEX_W-1:0] claim_index,
     input logic [CLAIM_W-1:0] claim_count,
 
+    // Queues created
+    input logic               create_valid,
+    input logic [INDEX_W-1:0] create_index,
+
     // Entries past the parser check
     input logic               checked_valid,
     input logic [INDEX_W-1:0] checked_index,
 
-    // Queues with no claimed entry left before the check
+    // Queues with no entry of their present life left before the check
     output logic [NUM_QUEUES-1:0] idle
 );
 
@@ -28,6 +32,7 @@ module mbo_qctx_sq_flight
   logic                               checked_valid_q;
   logic [   INDEX_W-1:0]              checked_index_q;
   logic [NUM_QUEUES-1:0][COUNT_W-1:0] count;
+  logic [NUM_QUEUES-1:0]              claimed_since_create;
 
   // Register the parser pulse
   // It comes from another unit, so the count decode starts from a flop.
@@ -62,9 +67,30 @@ module mbo_qctx_sq_flight
     end
   end
 
+  // Note the queues that have claimed entries since their create
+  // A disable deletes its queues without waiting for their entries, so a queue created again can
+  // still count entries of its last life. A queue that has claimed nothing since is idle at once.
+  // Once it has claimed, its entries are checked after the older ones because one queue's entries
+  // reach the parser in claim order, so it is idle when the whole count is zero.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claimed_since_create <= '0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        logic claimed;
+        logic created;
+        claimed = claim_valid && (claim_index == INDEX_W'(q)) && (claim_count != '0);
+        created = create_valid && (create_index == INDEX_W'(q));
+        if (claimed || created) begin
+          claimed_since_create[q] <= claimed;
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      idle[q] = count[q] == '0;
+      idle[q] = (count[q] == '0) || !claimed_since_create[q];
     end
   end
 
