@@ -188,7 +188,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | More than 32 interleaved D2H tags | Interleaving across more tags than the 32 contexts gives partial writes and slows the D2H input. With packets shorter than a chunk every write can carry as little as one packet, and the 48 write IDs limit the input to about 0.1 beats a cycle for one-beat packets at 800 ns. With the random-read load and a back end that interleaves about 1,000 tags in packets of 1 to 128 beats, the rate was 3.760 million completions a second (not rerun for this release). |
 | Completion CQ binding | A completion is bound at parse, not at fetch, to its SQ's CQ and a 4-bit CQ generation. One outstanding across 16 creates of its CQ's ID can post to the last one, an SQ deleted and created again between fetch and parse binds to the new CQ, and the CQE of an SQ deleted and created again carries the new SQ's consumed head. `cpl_sq_deleted` and `cpl_cq_recreated` (both builds) check the binding across an SQ delete and across a CQ deleted and created again 0 to 8 cycles after the completions. |
 | Completion bound to a deleted CQ | Such a completion is dropped only at its post, so behind a full CQ created again with the same ID it waits for that CQ's head doorbell before its tag is freed. |
-| SQ delete and its claims | The SQ delete waits on a per-SQ count of claimed entries not yet checked by the parser (`mbo_qctx_sq_flight`), which takes the queue contexts from 17,434 to 28,669 cells at PF size and from 24,080 to 48,473 at SR-IOV size (`make synth-units`). A tracker per fetch slot would be far smaller but needs the entries to carry their slot. An `FWC_DELETE_SQ` of a live function also waits for the back end when its entries sit behind held commands in the parser, and `delete_sq_claims_in_flight` (both builds) checks that every claimed entry is handed over or reported by 64 cycles after the delete answers. A flop per SQ notes whether it has claimed since its create, so the delete of an SQ created again after a disable does not wait for entries of its last life, and it adds 231 cells at PF size and 225 at SR-IOV size. |
+| SQ delete and its claims | The SQ delete waits on a per-SQ count of claimed entries not yet checked by the parser (`mbo_qctx_sq_flight`), which takes the queue contexts from 17,434 cells before it (commit 74d947b) to 37,113 at PF size, and to 66,855 at SR-IOV size (`make synth-units`). A tracker per fetch slot would be far smaller but needs the entries to carry their slot. An `FWC_DELETE_SQ` of a live function also waits for the back end when its entries sit behind held commands in the parser, and `delete_sq_claims_in_flight` (both builds) checks that every claimed entry is handed over or reported by 64 cycles after the delete answers. A flop per SQ notes whether it has claimed since its create, so the delete of an SQ created again after a disable does not wait for entries of its last life, and it adds 231 cells at PF size and 225 at SR-IOV size. That rests on the entries of one SQ reaching the parser in claim order, which the exactly-once fetch proof asserts. Were that order broken, a delete would wait longer but never answer early. |
 | Tail commit after an SQ delete | When `FWC_DELETE_SQ` lands in the cycle a pending tail entry's drain is picked, the register block still sends a commit of the unchanged tail for the deleted SQ, where the specification discards the doorbell with the queue. The commit changes nothing and no test fails on it. The drain assertion `a_drain_pending` accepts an entry that a delete wiped in the cycle before its drain, so `delete_sq_doorbell_race` (both builds) passes on that case. |
 | Outstanding limit lowered | In the first cycle after `FWC_SET_FN_ARB` lowers a function's outstanding limit, a grant picked a cycle earlier against the old limit can still be made. The assertion `a_outstanding` accepts such a grant, and `sriov_fn_limit_lowered_s1` lowers the limit with no entries rung, so no top-level test meets that cycle. |
 | Held list release blocks the other class | The parser's held stage reads one list release at a time and keeps it until its output takes it. An admin list command waiting for a held mailbox therefore keeps every later list release of either class in the stage's queue, and an I/O list command waiting for a held command stream does the same to admin list commands, against the ordering table of the specification. `class_list_mbx_held` and `class_list_cmd_held` (both builds) are listed for no list command of the other class released in 8,000 cycles. |
@@ -198,18 +198,22 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Data write records of one command | The specification does not say how many `ERR_DATA_WRITE` records one command with several failed writes sends, and the design sends 30 to 32 for one 16 KiB command. |
 | Early completion tests | `early_cpl_held_release` counts in its first round how many writes are handed over before the read side takes no more, and fails the last ones in later rounds, so its input follows the design's stop point, though its expected values do not. The check that a CQE follows its command's cut `tlast` skips commands closed by a disable, and it is made at the CQE write rather than at its write response, which frees the tag. A cut stream may carry every byte read for its command, also bytes read after the completion was taken, and an early-completed write whose reads were all issued may deliver its whole data without a cut. |
 | Early stop behind a held AR | The stop of an early completion kills only the reads still queued in the read mover. A read in the host port's held address entry, or at the head of the read mover's AR queue once it is offered to the host port, still goes out when ARREADY returns. With ARREADY low in 90% of cycles, reads of a failed write were first offered on AR 8 to 51 cycles (PF) and 9 to 43 cycles (SR-IOV) after the completion handshake, two of them for some commands, so `top_early_cpl_stop_ar_held_s1` and `sriov_early_cpl_stop_ar_held_s1` are listed. |
-| W after AW | The host port sends no W beat of a burst until its AW handshake, while AXI lets a subordinate wait for WVALID before it raises AWREADY. Such a subordinate gets no write, and `top_aw_after_w_s1` and `sriov_aw_after_w_s1` are listed for 20,000 cycles without a host write. |
+| W after AW | The host port sends no W beat of a burst until its AW handshake, while AXI lets a subordinate wait for WVALID before it raises AWREADY. Such a subordinate gets no write, and `top_aw_after_w_s1` and `sriov_aw_after_w_s1` are listed for 20,000 cycles without a host write. The test stops holding AWREADY after the first host write, so it checks one write under such a subordinate. The write-side checker's `a_fate_known` checks the present order, a bus burst only after its AW handshake. |
 | Record window of the SQ delete test | `delete_sq_claims_in_flight` lets the records and hand-overs of the claimed entries arrive up to 64 cycles after the delete's answer. It accepts a hand-over in place of an `ERR_CMD_SQ_DELETING` record for any entry, although with fetch reads answered after at least 300 cycles every entry reaches the parser while the delete runs, and it only requires that some entry is reported. |
 | Disable start under load | The specification gives the start of a disable only for an idle controller. The controller takes one job at a time in order, so under load earlier CC events, an enable or disable in progress, a firmware queue operation (an SQ delete waits for host latency) and an event record waiting for firmware all delay it, with no bound in cycles. |
 | Disable before CSTS.RDY clears | The scoreboard checks host accesses only after CSTS.RDY clears. Nothing checks that no command, CQE or MSI-X write starts between the CC.EN write and the start of the disable, and `top_review_disable_inflight_s1` counts such starts (0) without judging them. |
 | Disable and reset marks of the scoreboard | After a disable has begun, at most one command on each output may still be handed over, and it must have been offered by the mark. The mark of a CC.EN clear is the BAR write response, which is loose by any backpressure on that response. For a function-level reset the mark is the first CC read that returns the reset value, which assumes that the disable has reached the parser by then and is looser than the 3 cycles after the pulse that the specification gives. |
+| Reset of the CQ list's drop flag | `drop_last` in the CQ list has no reset. It is read only while its CQ is dropping, so no output depends on it, but a gate-level run can carry an unknown value in it. |
+| Parser registration offers | The walker ties `walk_parse_reg_ready` to 1, so the parser's offered-registration paths (`reg_offered`, `slot_offered`) never act in the top, though they count in the parser's cells and timing. |
+| Entries checked while a delete starts | An entry of an SQ that passes the parser check in the cycles between the queue contexts' accept of `FWC_DELETE_SQ` and their write of the deleting flag is handed over as a normal command. The delete waits for it, so nothing is lost, but the specification can be read as asking for `ERR_CMD_SQ_DELETING` from the firmware request on. |
+| Checkers of the held epoch and the drain | In the PF build `a_held_release_epoch_current` is the same compare as the parser's own `held_old`, so it cannot catch a fault in it. `a_drain_pending` accepts an entry wiped by any queue-info pulse, a create as well as a delete. |
 | Parser stale answer | Nothing checks the parser's stale answer on tag frees directly, because the parser's bench ignores that output and the arbiter's bench models it. |
 | Parser output rate | The command stream and the mailbox each take one entry every two cycles, so the parser's peak rate is one command every two cycles. Back-to-back tag allocation is exercised only while the dispatch queue fills (at least four pairs per phase in `unit_tb_mbo_cmd_parse`). |
 | Release after a chain pointer in the first group | When a list command's first group holds the chain pointer, the walker releases the command only once the next group is resident too, about one host latency later. Short groups after a chain pointer with a qword offset are exercised only in `unit_tb_mbo_prp_walk_list`, because the top-level list tests use aligned chain pointers. |
 | Read mover stops during a drain | The specification sets no limit on the beats that may still leave after a stop, and the design sends up to about four. When every read of a command has returned before its stop, a design that ignored the stop would pass every check at the ports, and the walker cut check and the stop check count already-read data differently, so the specification should say which it means. |
 | MSI-X merging of an unmasked vector | A CQE that makes an unmasked vector due while its message is on the way to the AW port is merged into that message. The specification leaves that merge free, so the top-level checks also pass one message per CQE, and `msix_merge_mask` and `msix_merge_threshold` run in the PF build only. The test plan places that merge rule in the interrupt block's own testbench (`tb_mbo_intr`), with AW held back. |
 | Reference model windows | The model accepts the code of any list error whose read began within 16 cycles after the first revealing read ended. The bytes of beats after a list error are not checked, because the specification does not define them. The MSI-X time window ends at the due cycle plus one tick, 16 cycles and the vector count, and the unmask window opens 10 cycles before the register write returns, so an early message after an unmask is caught only by the message count. |
-| Checkers and tests not run against a planted fault | The host port grant checker (`mbo_host_port_grant_sva`), the write request checker (`mbo_wr_req_sva`), the MSI-X merge tests and the testbench's offer-cycle tracker have not been run against a planted fault. The host memory model keeps an AW tracker of its own. |
+| Checkers and tests not run against a planted fault | The host port grant checker (`mbo_host_port_grant_sva`), the write request checker (`mbo_wr_req_sva`), the MSI-X merge tests and the testbench's offer-cycle tracker have not been run against a planted fault, nor have `a_w_issued`, `a_aw_match` and `a_block_queued` of the host port checkers and `a_beat_owed` and `a_close_answer_known` of the read mover checker. The write-side checker tells the fate of a burst by its AW fields, so two equal AWs with a cancel between them, or more than two cancels in a row, can mislead it, and `a_fate_room` still reads the settle queue's own signals. The completion engine's data-error checks take the moment of the CQE status read from inside the CQ stage, and a report that comes after the free cannot be told at the engine's ports from one for the tag's next command. The host memory model keeps an AW tracker of its own. |
 | Equivalence checks outside the tree | The CQ pick's register move and the write request block's arbitration were checked by a Yosys equivalence induction and a SymbiYosys k-induction in build folders, and their scripts are not in the tree. |
 | Two planted faults are waived | The CQ operation default (`m06`) and the list slot pick default (`m09`) change only registered state that never reaches a valid output. The reasons are in `dv/mutants/mutants.tsv`, and no eqy proof was written for them. |
 | Planted faults leave out the top | `rtl/top` and `rtl/common/asap7` have no share of the 30 faults. A fault in the top would need a top testbench build of 10 to 20 minutes, and the asap7 folder holds macro simulation models. |
@@ -218,7 +222,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Coverage-directed search | `make cdg` gained no branch over the 1,980 of 2,015 PF branches of its baseline, so no winning knob set is committed. The search has run in the PF build only. |
 | Reach of the formal proofs | The grant-wait proofs are bounded at 24 cycles, with the PF group ring at two groups of two SQs and the SR-IOV function ring at two functions of two SQs. No cover shows every slot of the exactly-once fetch proof reused twice, because that cover needs about 55 cycles. |
 | Setup timing of the SR-IOV build | The SR-IOV build misses setup by 56.6 ps at WC before placement (TNS −283.2 ps, `make synth-sriov`), on the path from the controller's function state (`ctrl_all_fn_state`) through the queue contexts' CQ operation select into `op_s1`. Its last gate, an AOI21x1 with a large fanout, is not buffered by driver resizing, and no placement run shows whether timing repair would. The miss stands after two attempts in earlier releases. |
-| Margins of units alone | At SR-IOV size the parser meets setup alone by only +4.9 ps at WC (137,447 cells, `make synth-units SYN_BUILD=sriov`), and the host port by +4.0 ps at an earlier commit. The walker, both movers, the completion engine, the interrupt block, the host port, the controller, the error merge and `fn_arb` were not run at SR-IOV size at the repaired RTL. A register stage on the parser's walker payload would take its path off the output at the cost of one cycle. |
+| Margins of units alone | At SR-IOV size the parser meets setup alone by only +4.9 ps at WC (137,447 cells, `make synth-units SYN_BUILD=sriov`), The host port misses setup alone at SR-IOV size by 28.0 ps at WC (44,068 cells, `make synth-units SYN_BUILD=sriov SYN_UNITS=host_port` at the repaired RTL), on the path from `wr_hport_aw` through the 32-way bus master enable select to `hport_cpl_aw_ready`, a path from an input to an output of the unit. The walker, both movers, the completion engine, the interrupt block, the controller, the error merge and `fn_arb` were not run at SR-IOV size at the repaired RTL. A register stage on the parser's walker payload would take its path off the output at the cost of one cycle. |
 | Hold margin of the PF build | The PF build has +1.4 ps hold at BC before clock tree synthesis, so a layout of the whole build must keep the hold repair of the unit layouts. |
 | Port budgets | Every input has a hold delay of 100 ps and every output 0, and a synthesis alone times hold with an ideal clock, so its hold figures say little about the ports. The setup budgets of 30% on each side leave paths between units to the whole-build synthesis before placement, so the unit runs do not cover paths between units. The layouts that the results give under the earlier budgets ran with one 30% delay for both setup and hold, so their hold figures at the ports are not those of the present constraints. |
 | Layout | At the repaired RTL and the present port budgets the controller, the register block, the host port, the completion engine pieces `cpl_head`, `cpl_close` and `cpl_pick` and the write mover pieces `wr_mover_resp` and `wr_mover_drain` are laid out and meet every check. The error merge, the arbiter, the interrupt block and `fn_arb` were laid out under the earlier budgets, and the queue contexts (37,113 cells now) at RTL that has changed since. The data error piece `cpl_derr` misses setup by 39.7 ps at WC in its only layout, the fetcher (43,908 cells) is past the 40,000 cells of one run, the read mover at its layout size and the parser's pieces have no layout, and `make pnr` as a whole has not run. |
