@@ -221,7 +221,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Unhit cover points | 6 of the 298 cover points are not hit, each with its reason in `dv/coverage/exclusions.txt`. Three cannot occur, and three need a change of state in a window of one to a few cycles that no test times. The eight tests that run on the uninstrumented build are not in the coverage figure. |
 | Coverage-directed search | `make cdg` gained no branch over the 1,980 of 2,015 PF branches of its baseline, so no winning knob set is committed. The search has run in the PF build only. |
 | Reach of the formal proofs | The grant-wait proofs are bounded at 24 cycles, with the PF group ring at two groups of two SQs and the SR-IOV function ring at two functions of two SQs. No cover shows every slot of the exactly-once fetch proof reused twice, because that cover needs about 55 cycles. |
-| Setup timing of the SR-IOV build | The SR-IOV build misses setup by 56.6 ps at WC before placement (TNS −283.2 ps, `make synth-sriov`), on the path from the controller's function state (`ctrl_all_fn_state`) through the queue contexts' CQ operation select into `op_s1`. Its last gate, an AOI21x1 with a large fanout, is not buffered by driver resizing, and no placement run shows whether timing repair would. The miss stands after two attempts in earlier releases. |
+| Setup timing of the SR-IOV build | The SR-IOV build misses setup by 56.6 ps at WC before placement (TNS −283.2 ps, `make synth-sriov`), on the path from the controller's function state (`ctrl_all_fn_state`) through the queue contexts' CQ operation select into `op_s1`. Its last gate, an AOI21x1 with a large fanout, is not buffered by driver resizing, and no placement run shows whether timing repair would. Two attempts to close it did not, so it is listed. Its best figure was −49.1 ps at WC, at commit 74d947b (`make synth-sriov`). |
 | Margins of units alone | At SR-IOV size the parser meets setup alone by only +4.9 ps at WC (137,447 cells, `make synth-units SYN_BUILD=sriov`), The host port misses setup alone at SR-IOV size by 28.0 ps at WC (44,068 cells, `make synth-units SYN_BUILD=sriov SYN_UNITS=host_port` at the repaired RTL), on the path from `wr_hport_aw` through the 32-way bus master enable select to `hport_cpl_aw_ready`, a path from an input to an output of the unit. The walker, both movers, the completion engine, the interrupt block, the controller, the error merge and `fn_arb` were not run at SR-IOV size at the repaired RTL. A register stage on the parser's walker payload would take its path off the output at the cost of one cycle. |
 | Hold margin of the PF build | The PF build has +1.4 ps hold at BC before clock tree synthesis, so a layout of the whole build must keep the hold repair of the unit layouts. |
 | Port budgets | Every input has a hold delay of 100 ps and every output 0, and a synthesis alone times hold with an ideal clock, so its hold figures say little about the ports. The setup budgets of 30% on each side leave paths between units to the whole-build synthesis before placement, so the unit runs do not cover paths between units. The layouts that the results give under the earlier budgets ran with one 30% delay for both setup and hold, so their hold figures at the ports are not those of the present constraints. |
