@@ -153,13 +153,28 @@ where the RTL of its unit is unchanged since.
 | timing of units synthesized alone at PF size (after driver resizing, WC and BC, the present port budgets) | every unit meets setup and hold at both corners alone. Setup at WC: host port +32.3 ps (from `cpl_hport_aw` to `hport_intr_aw_ready`, input to output), error merge +82.2 ps, parser +86.0 ps, PRP walker +183.0 ps, completion engine +206.7 ps, fetcher +235.4 ps, arbiter +266.6 ps, read mover +270.8 ps, write mover +366.2 ps, queue contexts +427.8 ps, interrupts +498.5 ps, register block +655.5 ps, controller +805.8 ps. Least hold margin at BC: fetcher +1.4 ps. Each unit's figures are in the implementation guide | `make synth-units` |
 | cells of units synthesized alone at PF size (macros in parentheses) | registers 15,179 (18), queue contexts 37,113 (30), arbiter 14,077, fetcher 43,908 (2), parser 99,809 (129), PRP walker 107,030 (20), read mover 66,539 (24), write mover 75,686 (64), completion engine 89,967 (86), interrupts 25,891 (12), host port 17,894, control 9,672, error merge 19,154; the fetcher, parser, walker, both movers and the completion engine are past the 40,000 cells of one layout run | `make synth-units` |
 | cells of the large units synthesized alone at reduced sizes | parser 89,337 at 256 I/O tags and 73,082 at 32; PRP walker 57,406 (6 macros) at 192 I/O tags and 16 list slots; read mover 56,190 (24) at 256 tags, 41,468 (8) at 256 tags and 16 slots, and 39,594 (8) at 128 tags and 16 slots, its layout size; write mover 62,202 (32) at 16 contexts; completion engine 79,519 (4) at 32 queues and 256 tags | `make pnr-synth-<unit>` |
-| unit layouts at the size of the unit in its build, setup and hold slack at WC, then at BC, every net routed and 0 DRC violations | at the repaired RTL and the present port budgets: controller 10,478 cells, 1,473.1 µm², +599.1 and +32.3 ps, +926.9 and +36.5 ps; register block 15,937 cells, 2,225.0 µm², 18 macros, +413.6 and +83.2 ps, +829.4 and +21.6 ps; host port 23,306 cells, 2,957.2 µm², +7.2 and +49.2 ps, +379.6 and +37.2 ps; completion engine pieces `cpl_head` 4,780 cells, +366.7 and +19.6 ps, +553.7 and +44.8 ps, `cpl_close` 2,390 cells, +437.7 and +19.9 ps, +617.8 and +46.8 ps, and `cpl_pick` 4,922 cells, +27.1 and +27.3 ps, +399.1 and +37.5 ps, and write mover pieces `wr_mover_resp` 7,321 cells, +336.6 and +34.1 ps, +536.1 and +37.2 ps, and `wr_mover_drain` 8,927 cells, +72.9 and +29.8 ps, +603.7 and +45.9 ps. Under the earlier budgets, one 30% delay for setup and hold: error merge (RTL of commit 5ffb63b, unchanged since) 18,947 cells, +78.8 and +91.5 ps, +411.5 and +40.2 ps; arbiter `mbo_sq_arb` (commit c1d7a59) 16,709 cells, +90.2 and +83.1 ps, +678.1 and +37.2 ps; interrupt block (commit 74d947b, unchanged since) 24,741 cells, 12 macros, +116.0 and +80.5 ps, +661.4 and +6.8 ps; SR-IOV function arbiter `fn_arb` (commit 74d947b, unchanged since) 20,407 cells, +26.9 and +90.9 ps, +431.9 and +41.1 ps; queue contexts at commit 499de8e, whose RTL has changed since | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
+| unit layouts at the size of the unit in its build, every net routed, 0 DRC violations, setup and hold slack at WC and BC | at the repaired RTL and the present port budgets, 5 units and 5 pieces meet every check; each is in the layout table below | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
 | synthesized PF build | 578,493 standard cells (80,070.0 µm²) and 385 macros (87,638.6 µm²) | `make synth-pf` |
 | timing before placement, PF build | setup +205.4 ps at WC (TNS 0) and +912.1 ps at BC, hold +54.8 ps at WC and +1.4 ps at BC; worst path from the controller's function state into the CQ operation register of the queue contexts | `make synth-pf` |
 | synthesized SR-IOV build | 842,993 standard cells (115,028.3 µm²) and 490 macros (100,031.5 µm²); setup −56.6 ps at WC (TNS −283.2 ps) on the path of the PF build's worst path, and +913.2 ps at BC, hold +54.8 ps at WC and +1.4 ps at BC | `make synth-sriov` |
 | PF netlist from unknown values in Icarus Verilog, nonblocking flop copy of the cell models | every control output known in all 201 samples from the end of reset; compile 168 s at 7.58 GB, simulation 136 s at 3.04 GB | `make gl-reset` |
 | error merge netlist against its RTL (commit 74d947b, unchanged since, 19,154 cells) | all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out | `make gl-unit` |
 | `first_release_rw` seed 1 with unit netlists in the RTL top, at the repaired RTL with the netlists of `make synth-units` at commit 328317b | 0 errors after 103,809 cycles, 320 commands and 32 admin commands, controller ready at cycle 1,890, as in the RTL run, in each of five builds: queue contexts, arbiter, interrupts, register block, host port, controller and error merge (138,749 cells, 60 macros); fetcher and read mover (110,447 cells, 26 macros); completion engine and write mover (165,653 cells, 150 macros); parser (99,809 cells, 129 macros); PRP walker (107,030 cells, 20 macros). The step times and peaks are in the implementation guide | `make gl-test-units GL_UNITS=...` |
+
+Layouts at the repaired RTL and the present port budgets (`make pnr-<unit>`, read by `make pnr-report`), with cells after layout and slack in ps:
+
+| unit or piece | cells | area µm² | macros | setup WC | hold WC | setup BC | hold BC | DRC | unrouted |
+|---|---|---|---|---|---|---|---|---|---|
+| controller (`ctrl`) | 10,478 | 1,473.1 | 0 | +599.1 | +32.3 | +926.9 | +36.5 | 0 | 0 |
+| register block (`regs`) | 15,937 | 2,225.0 | 18 | +413.6 | +83.2 | +829.4 | +21.6 | 0 | 0 |
+| arbiter (`sq_arb`) | 14,350 | 1,677.3 | 0 | +99.9 | +48.9 | +716.5 | +37.3 | 0 | 0 |
+| host port (`host_port`) | 23,306 | 2,957.2 | 0 | +7.2 | +49.2 | +379.6 | +37.2 | 0 | 0 |
+| SR-IOV function arbiter (`fn_arb`) | 20,970 | 2,693.4 | 0 | +13.2 | +43.1 | +422.2 | +41.1 | 0 | 0 |
+| `cpl_head` | 4,780 | 647.1 | 0 | +366.7 | +19.6 | +553.7 | +44.8 | 0 | 0 |
+| `cpl_close` | 2,390 | 343.7 | 0 | +437.7 | +19.9 | +617.8 | +46.8 | 0 | 0 |
+| `cpl_pick` | 4,922 | 655.1 | 0 | +27.1 | +27.3 | +399.1 | +37.5 | 0 | 0 |
+| `wr_mover_resp` | 7,321 | 956.8 | 0 | +336.6 | +34.1 | +536.1 | +37.2 | 0 | 0 |
+| `wr_mover_drain` | 8,927 | 1,347.7 | 0 | +72.9 | +29.8 | +603.7 | +45.9 | 0 | 0 |
 
 | requirement target | status |
 |---|---|
