@@ -74,17 +74,17 @@ microarchitecture, Design review, Protocol models, Verification plan and Impleme
 ## Release status
 
 This tree is not release 1.0. Every feature of the first three releases is in RTL and runs at the
-top level of both builds, and `make lint elab test coverage formal mutants` passes, with three
-tests listed as failing in the PF build and five in the SR-IOV build. Five of the release checks below are not met, and the sixth has
-been run in full at PF size only.
+top level of both builds, and `make lint elab test coverage formal mutants` passes, with five
+tests listed as failing in the PF build and six in the SR-IOV build. None of the release checks
+below is met in full.
 
 | release check | status |
 |---|---|
-| every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met: at the repaired RTL and the present port budgets, 3 of 14 units (controller, register block, host port) and 5 pieces (`cpl_head`, `cpl_close`, `cpl_pick`, `wr_mover_resp`, `wr_mover_drain`) are laid out and meet every check. The other layouts are of earlier RTL or budgets, or missing |
-| both whole builds synthesized and timed at the final RTL, setup met at WC and BC | not met: at the repaired RTL the PF build meets setup and hold at both corners before placement (+205.4 ps setup at WC, +1.4 ps hold at BC). The SR-IOV build misses setup by 56.6 ps at WC before placement (TNS −283.2 ps) on the controller's function state into the queue contexts' CQ operation register, and meets setup (+913.2 ps) and hold (+1.4 ps) at BC |
-| every unit meeting timing alone | met at PF size: every unit meets setup and hold at both corners alone at the repaired RTL with the present port budgets. At SR-IOV size only the register block, the queue contexts, the arbiter, the fetcher and the parser were run at the repaired RTL, and they meet both corners (the parser by +4.9 ps at WC) |
+| every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met: at the repaired RTL and the present port budgets, 5 of 14 units (controller, register block, arbiter, host port, SR-IOV function arbiter) and 5 pieces (`cpl_head`, `cpl_close`, `cpl_pick`, `wr_mover_resp`, `wr_mover_drain`) are laid out and meet every check. The other units have layouts of earlier RTL or budgets, or none (see Known issues, Layout) |
+| both whole builds synthesized and timed at the final RTL, setup met at WC and BC | not met: at the repaired RTL (commit b54f89d) the PF build meets setup and hold at both corners before placement (+205.4 ps setup at WC, +1.4 ps hold at BC), and the SR-IOV build misses setup by 56.6 ps at WC (TNS −283.2 ps) on the controller's function state into the queue contexts' CQ operation register and meets setup (+913.2 ps) and hold (+1.4 ps) at BC. The queue contexts have changed since, and neither build has been synthesized again |
+| every unit meeting timing alone | met at PF size: every unit meets setup and hold at both corners alone with the present port budgets, the queue contexts at their present RTL and the others at the repaired RTL. Not met at SR-IOV size: the host port misses setup by 28.0 ps at WC, the register block, the queue contexts, the arbiter, the fetcher and the parser meet both corners (the parser by +4.9 ps at WC), and the other units were not run at that size |
 | the first-release test on the synthesized netlist | not met: `make gl-test` has no result for the whole netlist (killed for lack of memory in its Verilator step at an earlier commit). With unit netlists in the RTL top (`make gl-test-units`), five builds at the repaired RTL replace every PF unit at least once and each ends as the RTL run does. `make gl-reset` passes on the repaired PF netlist |
-| no listed failing test | not met: eleven listed tests fail (see Known issues): `list_report_held` (both builds), because a list record reaches the error port after its command's CQE while the port is held; `early_cpl_stop_ar_held` and `aw_after_w` (both builds) on the host reads of an early-completed write behind a held AR and on W beats held for the AW handshake; and `class_list_mbx_held`, `class_list_cmd_held` (both builds) and `sriov_disable_list_behind_fn_s1` on the parser's held stage |
+| no listed failing test | not met: eleven listed tests fail (see Known issues). `list_report_held` (both builds) fails because a list record reaches the error port after its command's CQE while the port is held. `early_cpl_stop_ar_held` (both builds) fails on reads of an early-completed write that go out behind a held AR, and `aw_after_w` (both builds) on W beats held for the AW handshake. `class_list_mbx_held`, `class_list_cmd_held` (both builds) and `sriov_disable_list_behind_fn_s1` fail on the parser's held stage |
 | CI within half an hour, the aim of the requirements once every unit runs at the top level | not met (see the suite wall time under Measured results) |
 
 ## Running the checks
@@ -118,16 +118,17 @@ When ccache is on the PATH, every Verilator build compiles its C++ through it, w
 ## Measured results
 
 Each figure names the make target that measured it and, for a test, its suite name. The suite
-figures come from `.ci/run` on a clean clone of commit 328317b with an empty HOME, on the 8 cores
-of a machine shared with two layouts and three syntheses. The syntheses, the reset check and the
-layouts marked as at the repaired RTL ran on the RTL of commit b54f89d, which later commits leave
-unchanged. A row that gives an earlier commit was not rerun on the repaired RTL, and it says so
-where the RTL of its unit is unchanged since.
+figures come from `.ci/run` on a clean clone of commit ab45eb1 with an empty HOME, on the 8 cores
+of a machine shared with two layouts. The syntheses, the reset check, the runs with unit netlists
+and the layouts at the repaired RTL ran on the RTL of commit b54f89d. Since then only the queue
+contexts have changed, by a flop per SQ in the SQ delete count, and the figures of the queue
+contexts alone come from that later RTL. A row that gives an earlier commit was not rerun on the
+repaired RTL, and it says so where the RTL of its unit is unchanged since.
 
 | result | figure | measured by |
 |---|---|---|
-| unit testbenches and top-level tests of both builds | 176 tests, 174 passed, and the 2 listed tests `top_list_report_held_s1` and `sriov_list_report_held_s1` failed as listed | `make test` |
-| suite wall time | 46.2 minutes for `.ci/run` on the 8 cores of the shared machine, of which the planted faults took 13.0 minutes; the last run on 2 cores (`taskset -c 0,1`, commit f977abe, 137 tests) took 116.2 minutes | `.ci/run` |
+| unit testbenches and top-level tests of both builds | 186 tests, 175 passed, and the 11 listed tests failed as listed: `list_report_held`, `early_cpl_stop_ar_held`, `aw_after_w`, `class_list_mbx_held` and `class_list_cmd_held` in both builds, and `sriov_disable_list_behind_fn_s1` | `make test` |
+| suite wall time | 55.8 minutes for `.ci/run` on the 8 cores of a machine shared with two layouts and other builds (200.7 CPU minutes), of which the planted faults took 11.7 minutes; the last run on 2 cores (`taskset -c 0,1`, commit f977abe, 137 tests) took 116.2 minutes | `.ci/run` |
 | 128 KiB sequential reads on 8 queues at depth 32, 800 ns host latency, back-end service 20 to 200 cycles | host W busy 100.0% in the window (262,272 beats in 262,272 cycles) and over the 1,344,144 beats of the run; with PRP1 at offset 1000, 100.0% (262,336 of 262,336) and 257 writes per 256-chunk command; with D2H packets of up to 4 beats interleaved across tags, 100.0% (260,991 of 260,991) and all 83,968 data writes full 512-byte bursts; every queue at 32 outstanding commands at every sampled cycle in all three | `make test` (`top_list_read_bw_s1`, `top_list_read_bw_offset_s1`, `top_list_read_bw_interleave_s1`) |
 | 2 MiB writes through chained PRP lists at 4 KiB pages, 800 ns host latency, back-end service 20 cycles | H2D busy 99.9% over 196,608 beats, 0 list-entry stalls in 196,480 data cycles | `make test` (`top_list_write_bw_s1`) |
 | 4 KiB random reads over 128 queues at depth 64, one doorbell per command, 800 ns host latency, each command one D2H packet in arrival order | 4.422 million completions a second (769 in 100,000 cycles after 131,499 cycles of warm-up), every queue at 64 outstanding commands at every sampled cycle, every check passed on the drain after the window, 413 s on the uninstrumented build | `make test` (`top_perf_rand_read_s1`) |
@@ -146,9 +147,9 @@ where the RTL of its unit is unchanged since.
 | H2D stream busy at the read mover, 460-cycle host latency, beat-interleaved reads, 512-byte chunks | 99.17% of cycles, 80,340 beats in 81,016 cycles (seed 1) | `make test` (`unit_tb_mbo_rd_mover`) |
 | D2H stream busy at the write mover, 4 KiB commands on up to 64 tags, packets up to 128 beats, 460-cycle write responses | 96.07% of cycles, 192,000 beats in 199,855 cycles (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
 | host W busy at the write mover, 16 KiB commands on 32 tags, packets up to 4 beats, 460-cycle write responses | 99.93% of cycles, 5,884 of 6,234 writes full, as many as the bench's model predicts (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
-| line and branch coverage of `rtl/`, instrumented tests that passed in both builds (166 data files) | lines 99.3% (5,082 of 5,120), branches 98.6% (2,218 of 2,250), every unit at least 95.7% of lines and 93.0% of branches (control); 292 of 298 cover points hit, each of the 6 unhit with a written reason | `make coverage` |
-| formal proofs: exactly-once fetch (4 slots, 2 IDs, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 23 passed, 0 failed, 167 s on 8 jobs after the harness builds; the time of each job is in the verification plan | `make formal` |
-| planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors, 13.0 minutes on 8 jobs after the bench builds | `make mutants` |
+| line and branch coverage of `rtl/`, instrumented tests that passed in both builds (167 data files) | lines 99.3% (5,094 of 5,132), branches 98.6% (2,222 of 2,254), every unit at least 95.7% of lines and 93.0% of branches (control); 292 of 298 cover points hit, each of the 6 unhit with a written reason | `make coverage` |
+| formal proofs: exactly-once fetch (4 slots, 2 IDs, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 23 passed, 0 failed, 211 s on 8 jobs after the harness builds; the time of each job is in the verification plan | `make formal` |
+| planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors, 11.7 minutes on 8 jobs after the bench builds | `make mutants` |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s with Rumur 2025.02.02. The models read no RTL and were not rerun at the repaired RTL | `make model` |
 | timing of units synthesized alone at PF size (after driver resizing, WC and BC, the present port budgets) | every unit meets setup and hold at both corners alone. Setup at WC: host port +32.3 ps (from `cpl_hport_aw` to `hport_intr_aw_ready`, input to output), error merge +82.2 ps, parser +86.0 ps, PRP walker +183.0 ps, completion engine +206.7 ps, fetcher +235.4 ps, arbiter +266.6 ps, read mover +270.8 ps, write mover +366.2 ps, queue contexts +427.8 ps, interrupts +498.5 ps, register block +655.5 ps, controller +805.8 ps. Least hold margin at BC: fetcher +1.4 ps. Each unit's figures are in the implementation guide | `make synth-units` |
 | cells of units synthesized alone at PF size (macros in parentheses) | registers 15,179 (18), queue contexts 37,113 (30), arbiter 14,077, fetcher 43,908 (2), parser 99,809 (129), PRP walker 107,030 (20), read mover 66,539 (24), write mover 75,686 (64), completion engine 89,967 (86), interrupts 25,891 (12), host port 17,894, control 9,672, error merge 19,154; the fetcher, parser, walker, both movers and the completion engine are past the 40,000 cells of one layout run | `make synth-units` |
