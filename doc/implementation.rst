@@ -1417,11 +1417,15 @@ Results
        fetcher (+1.4 ps); the figures of each unit are in the README
      - ``make synth-units``
    * - layouts at the repaired RTL and present port budgets
-     - controller, register block, host port, the completion engine pieces ``cpl_head``,
-       ``cpl_close`` and ``cpl_pick`` and the write mover pieces ``wr_mover_resp`` and ``wr_mover_drain``, each with every
-       net routed, 0 DRC violations and positive setup and hold slack at WC and BC; the figures
-       are in the README
+     - the units and pieces of the table under Layout results, each with every net routed, 0 DRC
+       violations and positive setup and hold slack at WC and BC
      - ``make pnr-<unit>``
+   * - queue contexts alone at their present RTL (commit ab45eb1, a flop per SQ in the SQ delete
+       count)
+     - 37,113 cells at PF size, +427.8 ps setup at WC, +567.1 ps at BC, hold +73.8 and +10.5 ps;
+       66,855 cells at SR-IOV size, +350.7 ps setup at WC, +550.9 ps at BC, hold +73.8 and
+       +10.5 ps
+     - ``make synth-units SYN_UNITS=qctx``, with ``SYN_BUILD=sriov`` for the second size
    * - synthesized SR-IOV build (repaired RTL, commit b54f89d, present port budgets)
      - 842,993 standard cells (115,028.3 um2) and 490 macros (100,031.5 um2)
      - ``make synth-sriov``
@@ -1434,7 +1438,9 @@ Results
        contexts 66,630 cells, +362.9 and +73.8 ps, +543.3 and +10.5 ps; arbiter 66,530 cells,
        +42.2 and +79.3 ps, +650.0 and +36.8 ps; fetcher 43,908 cells, +235.4 and +54.8 ps,
        +473.6 and +1.4 ps; parser 137,447 cells, +4.9 and +74.7 ps, +371.7 and +25.5 ps (setup,
-       then hold); the other units were not run at SR-IOV size on the repaired RTL
+       then hold); host port 44,068 cells, -28.0 ps setup at WC on ``wr_hport_aw`` through the
+       32-way bus master enable select to ``hport_cpl_aw_ready``, +348.8 ps at BC, hold +79.9 and
+       +37.0 ps; the other units were not run at SR-IOV size on the repaired RTL
      - ``make synth-units SYN_BUILD=sriov``
    * - ``first_release_rw`` seed 1 with unit netlists in the RTL top (repaired RTL, netlists of
        ``make synth-units`` at commit 328317b)
