@@ -609,8 +609,9 @@ the list piece, and the head tag is registered in the CQ engine. The realigner h
 at BC before clock tree synthesis, and the tag block carries 100 of the parser's 129 macros, more
 than any unit or piece laid out so far.
 
-A path from an input to an output of a piece loses 35 to 235 ps in layout, because the router
-buffers the fan-out of the input (see Layout results). The list, the data error flags and the tag
+A path from an input to an output of a piece loses up to about 240 ps in layout, because the
+router buffers the fan-out of the input. The data error piece went from +194.6 ps after synthesis
+to -42.7 ps (see Layout results). The list, the data error flags and the tag
 block have worst paths of this kind, and each needs a register inside the piece, as the pick has,
 before its layout can be expected to meet setup. The request piece's +107.9 ps after synthesis is
 also on such a path.
@@ -674,7 +675,7 @@ pins. The iteration limit of the detailed router is left at the flow's default, 
 ends early with violations left, and the report fails on any that remain.
 
 The detailed router also needs far more memory than the earlier steps, up to 10.6 GB for one unit
-(the peak of each run is in the detailed router table under Layout results). Two routers beside a
+(the interrupt block, under Layout results, where the table gives the peak of every other run). Two routers beside a
 whole-build synthesis and testbench builds can leave less than 1 GB of a 23 GB machine, so run at
 most two unit layouts at once, with no whole-build synthesis beside them. A rerun of
 ``make pnr-<unit>`` goes on from the last step that the flow finished, and the log of the run before
@@ -724,165 +725,155 @@ unrouted net.
 Layout results
 ~~~~~~~~~~~~~~
 
-Each routed unit below was laid out with ``make pnr-<unit>`` and read with ``make pnr-report
-PNR_UNITS=<unit>``. Cells are counted after layout, so they include the buffers that placement,
-clock tree synthesis and timing repair add. Slack is in ps. These layouts were run with one 30%
-delay for both setup and hold on every port, before the hold delays given under Constraints, so
-their hold figures at the ports are not those of the present constraints.
+Each routed unit and piece below was laid out with ``make pnr-<unit>`` and read with ``make pnr-report
+PNR_UNITS=<unit>``, at the RTL of commit b54f89d and the present port budgets (see Constraints).
+The RTL of every unit in the table is the same in the tree as laid out. Cells are counted after
+layout, so they include the buffers that placement, clock tree synthesis and timing repair add.
+Slack is in ps.
 
-.. list-table:: Routed units
+.. list-table:: Routed units and pieces at the repaired RTL
    :header-rows: 1
 
    * - unit
-     - RTL
      - cells
      - area (um2)
+     - macros
      - setup WC
      - hold WC
      - setup BC
      - hold BC
      - DRC
      - unrouted
-   * - err_merge
-     - 5ffb63b
-     - 18,947
-     - 2,753.5
-     - +78.8
-     - +91.5
-     - +411.5
-     - +40.2
-     - 0
-     - 0
-   * - host_port
-     - c1d7a59
-     - 19,842
-     - 2,687.2
-     - +29.7
-     - +83.2
-     - +357.2
-     - +37.5
-     - 0
-     - 0
-   * - sq_arb
-     - c1d7a59
-     - 16,709
-     - 1,924.7
-     - +90.2
-     - +83.1
-     - +678.1
-     - +37.2
-     - 0
-     - 0
    * - ctrl
-     - c1d7a59
-     - 9,477
-     - 1,398.6
-     - +600.3
-     - +77.7
-     - +924.9
-     - +31.9
+     - 10,478
+     - 1,473.1
+     - 0
+     - +599.1
+     - +32.3
+     - +926.9
+     - +36.5
      - 0
      - 0
    * - regs
-     - 499de8e
-     - 14,761
-     - 2,139.3
-     - +415.1
-     - +80.2
-     - +810.8
-     - +19.9
+     - 15,937
+     - 2,225.0
+     - 18
+     - +413.6
+     - +83.2
+     - +829.4
+     - +21.6
      - 0
      - 0
-   * - qctx
-     - 499de8e
-     - 18,577
-     - 2,484.4
-     - +134.6
-     - +79.7
-     - +464.4
-     - +11.2
+   * - sq_arb
+     - 14,350
+     - 1,677.3
+     - 0
+     - +99.9
+     - +48.9
+     - +716.5
+     - +37.3
+     - 0
+     - 0
+   * - host_port
+     - 23,306
+     - 2,957.2
+     - 0
+     - +7.2
+     - +49.2
+     - +379.6
+     - +37.2
      - 0
      - 0
    * - fn_arb
-     - 74d947b
-     - 20,407
-     - 2,647.5
-     - +26.9
-     - +90.9
-     - +431.9
+     - 20,970
+     - 2,693.4
+     - 0
+     - +13.2
+     - +43.1
+     - +422.2
      - +41.1
      - 0
      - 0
-   * - intr
-     - 74d947b
-     - 24,741
-     - 3,659.4
-     - +116.0
-     - +80.5
-     - +661.4
-     - +6.8
+   * - err_merge
+     - 22,426
+     - 3,008.4
      - 0
-     - 0
-   * - cpl_close (piece)
-     - 74d947b
-     - 2,374
-     - 341.9
-     - +436.1
-     - +103.6
-     - +631.6
-     - +46.7
+     - +28.8
+     - +42.9
+     - +391.9
+     - +37.6
      - 0
      - 0
    * - cpl_head (piece)
-     - 74d947b
-     - 4,544
-     - 614.5
-     - +377.3
-     - +102.1
-     - +555.4
-     - +50.4
+     - 4,780
+     - 647.1
+     - 0
+     - +366.7
+     - +19.6
+     - +553.7
+     - +44.8
+     - 0
+     - 0
+   * - cpl_close (piece)
+     - 2,390
+     - 343.7
+     - 0
+     - +437.7
+     - +19.9
+     - +617.8
+     - +46.8
+     - 0
+     - 0
+   * - cpl_pick (piece)
+     - 4,922
+     - 655.1
+     - 0
+     - +27.1
+     - +27.3
+     - +399.1
+     - +37.5
+     - 0
+     - 0
+   * - cpl_derr (piece)
+     - 16,963
+     - 2,378.1
+     - 0
+     - -42.7
+     - +42.8
+     - +304.3
+     - +48.3
      - 0
      - 0
    * - wr_mover_resp (piece)
-     - 74d947b
-     - 7,288
-     - 953.6
-     - +332.9
-     - +82.0
-     - +540.1
+     - 7,321
+     - 956.8
+     - 0
+     - +336.6
+     - +34.1
+     - +536.1
      - +37.2
      - 0
      - 0
    * - wr_mover_drain (piece)
-     - 74d947b
-     - 8,834
-     - 1,341.2
-     - +69.0
-     - +106.1
-     - +614.8
-     - +46.3
+     - 8,927
+     - 1,347.7
      - 0
-     - 0
-   * - cpl_pick (piece)
-     - 4a79945
-     - 4,918
-     - 653.7
-     - +46.0
-     - +82.4
-     - +408.1
-     - +37.5
+     - +72.9
+     - +29.8
+     - +603.7
+     - +45.9
      - 0
      - 0
 
-The worst setup path of the host port is the combinational path from the read mover's AR request
-(``rd_hport_ar``) to the fetcher's AR ready (``hport_fetch_ar_ready``), which has 695.6 ps between
-the two port budgets. In the arbiter it is the input path from ``ctrl_all_fn_state`` to the
-group pick index registered at S1 (``group_index_s1``).
+Every run in the table routed every net with 0 DRC violations, and every run but ``cpl_derr`` meets
+setup and hold at both corners. The host port's worst WC path runs from the read mover's AR request
+(``rd_hport_ar``) to the fetcher's AR ready (``hport_fetch_ar_ready``), and the error merge's from a
+source valid (``src_valid``) to a source ready (``src_ready``), both paths from an input to an
+output, which have 695.6 ps between the two port budgets. The arbiter's worst path runs from the CC
+register state (``regs_all_cc``) into the priority mask of a group pick, and the function arbiter's
+from its registered admin grant (``grant_admin_s1``) to its ``fn_room`` output.
 
-The detailed router's passes are given below for the runs that reached it. A pass is counted with
-the violations left at its end.
-
-.. list-table:: Detailed router
+.. list-table:: Detailed router at the repaired RTL
    :header-rows: 1
 
    * - unit
@@ -891,89 +882,103 @@ the violations left at its end.
      - second pass
      - third pass
      - end
-   * - err_merge
-     - 4
-     - 5,224 (2,979 M2 end-of-line keep-out), 45 minutes
-     - 1,062, 40 minutes
-     - not recorded
-     - 0, about 2 hours in all, 7.7 GB
-   * - host_port
-     - 3
-     - 4,667 (1,914 M2 end-of-line keep-out), 26 minutes
-     - 536, 30 minutes
-     - 325, 15 minutes
-     - 0 after 7 passes, 88 minutes in all, 7.7 GB
-   * - sq_arb
-     - 4
-     - 6,162 (2,574 M2 end-of-line keep-out), 46 minutes
-     - 1,083, 35 minutes
-     - 1,007, 19 minutes
-     - 0 after 8 passes, 117 minutes in all, 7.1 GB
    * - ctrl
      - 3
-     - 2,327 (861 M2 end-of-line keep-out), 9 minutes
-     - 150, 11 minutes
-     - 81, 3 minutes
-     - 0 after 4 passes, 24 minutes in all, 4.6 GB
+     - 2,365, 4 minutes
+     - 133, 4 minutes
+     - 45, 1 minute
+     - 0 after 4 passes, 11 minutes, 4.7 GB, 21 minutes from synthesis to the last step
    * - regs
      - 3
-     - 4,625, 48 minutes
-     - 462, 28 minutes
-     - 365, 10 minutes
-     - 0 after 7 passes, 114 minutes in all, 7.4 GB
-   * - qctx
+     - 4,438, 7 minutes
+     - 460, 9 minutes
+     - 285, 3 minutes
+     - 0 after 7 passes, 27 minutes, 7.8 GB, 46 minutes in all
+   * - sq_arb
      - 3
-     - 6,402, 90 minutes
-     - 687, 29 minutes
-     - 356, 10 minutes
-     - 0 after 8 passes, 133 minutes in all, 9.8 GB
+     - 6,204, 18 minutes
+     - 1,290, 19 minutes
+     - 1,040, 11 minutes
+     - 0 after 5 passes, 57 minutes, 5.7 GB, 70 minutes in all
+   * - host_port
+     - 3
+     - 5,143, 19 minutes
+     - 653, 14 minutes
+     - 412, 14 minutes
+     - 0 after 5 passes, 56 minutes, 8.4 GB, 69 minutes in all
    * - fn_arb
+     - 4
+     - 4,662, 10 minutes
+     - 421, 10 minutes
+     - 193, 8 minutes
+     - 0 after 4 passes, 35 minutes, 8.1 GB, 81 minutes in all
+   * - err_merge
      - 3
-     - 4,866, 32 minutes
-     - 425, 26 minutes
-     - 129, 8 minutes
-     - 0 after 5 passes, 78 minutes in all, 7.7 GB
-   * - intr
+     - 5,373, 10 minutes
+     - 860, 13 minutes
+     - 671, 5 minutes
+     - 0 after 5 passes, 34 minutes, 8.1 GB, 51 minutes in all
+   * - cpl_head
      - 3
-     - 8,094, 50 minutes
-     - 1,189, 32 minutes
-     - 911, 18 minutes
-     - 0 after 7 passes, 114 minutes in all, 10.6 GB
+     - 1,004, 3 minutes
+     - 55, 2 minutes
+     - 28, under 1 minute
+     - 0 after 4 passes, 8 minutes, 2.8 GB, 18 minutes in all
+   * - cpl_close
+     - 3
+     - 466, 2 minutes
+     - 43, 1 minute
+     - 4, under 1 minute
+     - 0 after 4 passes, 3 minutes, 2.2 GB, 6 minutes in all
+   * - cpl_pick
+     - 3
+     - 1,783, 9 minutes
+     - 234, 2 minutes
+     - 139, 2 minutes
+     - 0 after 4 passes, 15 minutes, 3.1 GB, 26 minutes in all
+   * - cpl_derr
+     - 4
+     - 6,581, 8 minutes
+     - 1,264, 12 minutes
+     - 840, 7 minutes
+     - 0 after 7 passes, 32 minutes, 7.5 GB, 47 minutes in all
+   * - wr_mover_resp
+     - 3
+     - 1,848, 8 minutes
+     - 195, 3 minutes
+     - 87, 2 minutes
+     - 0 after 6 passes, 16 minutes, 5.8 GB, 20 minutes in all
+   * - wr_mover_drain
+     - 3
+     - 2,872, 10 minutes
+     - 312, 4 minutes
+     - 218, 3 minutes
+     - 0 after 5 passes, 19 minutes, 4.8 GB, 25 minutes in all
 
-Eight units and five pieces are routed and meet every check. The interrupt block and the function
-arbiter ran side by side on 3 threads each, beside builds and tests on the other cores. The
-interrupt block took 3 hours from synthesis to the check and peaked at 10.6 GB in the detailed
-router, and the function arbiter took 2 hours and 7.7 GB. The completion-engine pieces of 2,400
-and 4,500 cells took 12 and 17 minutes, and the write mover's response piece of 6,700 cells
-37 minutes beside another piece. Its drain piece of 8,900 cells took 52 minutes, 40 of them in the
-detailed router, and peaked at 4.7 GB.
+The runs went two at a time on 3 or 4 threads each, beside builds, tests and the suite on the other
+cores of an 8-core machine. The time given as in all runs from the start of synthesis to the end of
+the flow's last step.
 
-Two pieces routed with every net and 0 DRC violations but miss setup at WC, each on a path from a
-piece input straight to a piece output, which the two port budgets leave 695.6 ps. The completion
-engine's data error piece (``cpl_derr``, 16,714 cells, 2,353.2 um2) misses by 39.7 ps (hold
-+105.7 ps, and +322.4 and +49.0 ps at BC). Its worst path runs from the tag of the CQ engine's
-query (``cq_derr_query_tag``) through the select of one of 1,088 flag rows to
-``derr_cq_query_transfer``, and the list flag output (``derr_cq_query_list``) arrives 26 ps
-earlier on a path of the same kind.
-After synthesis alone the same piece had +194.6 ps, and the router's buffering of the tag's
-fan-out took the rest. The query answer needs a register inside the piece, as the pick got. It took
-3.4 hours on 3 threads of a loaded machine, 2.4 of them in the detailed router, and peaked at
-7.0 GB. This is its first attempt.
+The data error piece (``cpl_derr``) misses setup by 42.7 ps at WC, on the path from the tag of the
+CQ engine's query (``cq_derr_query_tag``) through the select of one of 1,088 flag rows to
+``derr_cq_query_list``. After synthesis alone the piece had +194.6 ps, and the router's buffering of
+the tag's fan-out took the rest. Its first layout, under the earlier budgets, missed by 39.7 ps on
+the same kind of path. The query answer needs a register inside the piece, as the pick has, which
+adds a cycle to the CQ engine's data error check.
 
-The pick piece (``cpl_pick``) missed setup by 9.9 ps at WC in its first layout (5,392 cells, 0 DRC
-violations), on the path from ``ctrl_all_fn_state`` through its arbiters to its ``pick_post_cq``
-output. At the RTL of commit 4a79945 the register behind that output sits inside the piece, and its second
-layout meets every check with +46.0 ps at WC, in 31 minutes and 3.0 GB. Its worst path now runs
-from the list's dropping flags through the OR of the per-function activity to
-``pick_all_fn_list_active``, again from an input to an output, and it lost 110 ps of its
-+155.8 ps after synthesis alone.
+The queue contexts (37,113 cells alone at PF size, ``make synth-units``) have no layout at their
+present RTL. A run at the repaired RTL was stopped in its first pass of the detailed router, at 13
+GB, to leave memory to the suite. The interrupt block was laid out only under the earlier budgets,
+with one 30% delay for setup and hold on every port, at RTL unchanged since (commit 74d947b, 24,741
+cells and 12 macros, 3,659.4 um2, +116.0 and +80.5 ps at WC, +661.4 and +6.8 ps at BC, 0 DRC
+violations and 0 unrouted nets). Its detailed router took 114 minutes on 3 threads and peaked at
+10.6 GB.
 
-The parser's queue piece (``cmd_parse_queue``, 20,525 cells) was stopped in its first pass of the
-detailed router after 2.2 hours, at 7.3 GB, to leave memory for the suite run, and has no result.
-The fetcher (40,839 cells) is just past the limit and has not been started, the read mover at its
-layout size has not been started, and 8 of the 13 pieces of the parser, the write mover and the
-completion engine have no layout that meets every check, so ``make pnr`` as a whole has not run
-and ``make pnr-report`` over every unit fails on the units that have no check log.
+The fetcher (43,908 cells) is past the limit. The read mover at its layout size, the parser's three
+pieces, the completion engine's list piece (``cpl_list``) and the write mover's pieces
+``wr_mover_align``, ``wr_mover_ctx`` and ``wr_mover_req`` have no layout, and the walker has no
+layout plan. ``make pnr`` as a whole has therefore not run, and ``make pnr-report`` over every unit
+fails on the units that have no check log.
 
 Gate-level checks
 -----------------
