@@ -675,7 +675,7 @@ pins. The iteration limit of the detailed router is left at the flow's default, 
 ends early with violations left, and the report fails on any that remain.
 
 The detailed router also needs far more memory than the earlier steps, up to 10.6 GB for one unit
-(the interrupt block, under Layout results, where the table gives the peak of every other run). Two routers beside a
+(the interrupt block, under Layout results, where the table gives the peak of every other run, up to 11.4 GB for the write mover's context piece). Two routers beside a
 whole-build synthesis and testbench builds can leave less than 1 GB of a 23 GB machine, so run at
 most two unit layouts at once, with no whole-build synthesis beside them. A rerun of
 ``make pnr-<unit>`` goes on from the last step that the flow finished, and the log of the run before
@@ -864,14 +864,35 @@ Slack is in ps.
      - +45.9
      - 0
      - 0
+   * - wr_mover_req (piece)
+     - 17,565
+     - 2,394.9
+     - 0
+     - -8.7
+     - +51.7
+     - +373.3
+     - +38.3
+     - 0
+     - 0
+   * - wr_mover_ctx (piece)
+     - 25,489
+     - 3,707.4
+     - 0
+     - +45.0
+     - +22.3
+     - +444.2
+     - +36.5
+     - 0
+     - 0
 
-Every run in the table routed every net with 0 DRC violations, and every run but ``cpl_derr`` meets
-setup and hold at both corners. The host port's worst WC path runs from the read mover's AR request
-(``rd_hport_ar``) to the fetcher's AR ready (``hport_fetch_ar_ready``), and the error merge's from a
-source valid (``src_valid``) to a source ready (``src_ready``), both paths from an input to an
-output, which have 695.6 ps between the two port budgets. The arbiter's worst path runs from the CC
-register state (``regs_all_cc``) into the priority mask of a group pick, and the function arbiter's
-from its registered admin grant (``grant_admin_s1``) to its ``fn_room`` output.
+Every run in the table routed every net with 0 DRC violations, and every run but ``cpl_derr`` and
+``wr_mover_req`` meets setup and hold at both corners. The host port's worst WC path runs from the
+read mover's AR request (``rd_hport_ar``) to the fetcher's AR ready (``hport_fetch_ar_ready``), and
+the error merge's from a source valid (``src_valid``) to a source ready (``src_ready``), both paths
+from an input to an output, which have 695.6 ps between the two port budgets. The arbiter's worst
+path runs from the CC register state (``regs_all_cc``) into the priority mask of a group pick, and
+the function arbiter's from its registered admin grant (``grant_admin_s1``) to its ``fn_room``
+output.
 
 .. list-table:: Detailed router at the repaired RTL
    :header-rows: 1
@@ -954,6 +975,18 @@ from its registered admin grant (``grant_admin_s1``) to its ``fn_room`` output.
      - 312, 4 minutes
      - 218, 3 minutes
      - 0 after 5 passes, 19 minutes, 4.8 GB, 25 minutes in all
+   * - wr_mover_req
+     - 4
+     - 5,793, 6 minutes
+     - 975, 7 minutes
+     - 796, 4 minutes
+     - 0 after 6 passes, 21 minutes, 8.0 GB, 32 minutes in all
+   * - wr_mover_ctx
+     - 4
+     - 7,212, 9 minutes
+     - 767, 9 minutes
+     - 521, 4 minutes
+     - 0 after 7 passes, 27 minutes, 11.4 GB, 39 minutes in all
 
 The runs went two at a time on 3 or 4 threads each, beside builds, tests and the suite on the other
 cores of an 8-core machine. The time given as in all runs from the start of synthesis to the end of
@@ -966,6 +999,11 @@ the tag's fan-out took the rest. Its first layout, under the earlier budgets, mi
 the same kind of path. The query answer needs a register inside the piece, as the pick has, which
 adds a cycle to the CQ engine's data error check.
 
+The write mover's request piece (``wr_mover_req``) misses setup by 8.7 ps at WC in its first layout,
+on the path from a context's walk request (``ctx_want_walk``) through the arbitration to its
+``drop_grant`` output, again from an input to an output. After synthesis alone its worst path, of
+the same kind, had +107.9 ps.
+
 The queue contexts (37,113 cells alone at PF size, ``make synth-units``) have no layout at their
 present RTL. A run at the repaired RTL was stopped in its first pass of the detailed router, at 13
 GB, to leave memory to the suite. The interrupt block was laid out only under the earlier budgets,
@@ -975,10 +1013,10 @@ violations and 0 unrouted nets). Its detailed router took 114 minutes on 3 threa
 10.6 GB.
 
 The fetcher (43,908 cells) is past the limit. The read mover at its layout size, the parser's three
-pieces, the completion engine's list piece (``cpl_list``) and the write mover's pieces
-``wr_mover_align``, ``wr_mover_ctx`` and ``wr_mover_req`` have no layout, and the walker has no
-layout plan. ``make pnr`` as a whole has therefore not run, and ``make pnr-report`` over every unit
-fails on the units that have no check log.
+pieces, the completion engine's list piece (``cpl_list``) and the write mover's realigner piece
+(``wr_mover_align``) have no layout, and the walker has no layout plan. ``make pnr`` as a whole has
+therefore not run, and ``make pnr-report`` over every unit fails on the units that have no check
+log.
 
 Gate-level checks
 -----------------
