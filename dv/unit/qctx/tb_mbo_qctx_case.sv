@@ -1235,6 +1235,25 @@ module tb_mbo_qctx_case
     repeat (3) @(negedge clk);
   endtask
 
+  // Claim entries of an SQ, hold them at the parser and delete the SQ under a disable
+  // The deletes of a disable do not wait, so the entries stay counted after the SQ is gone.
+  task automatic leave_entries_behind_disable(input int q, input int entries);
+    int fn;
+    fn = queue_fn(q);
+    checks_hold = 1'b1;
+    void'(push_commit(0, q, entries, cycle + 1));
+    void'(push_claim(q, 8, cycle + 3));
+    wait_quiet(0);
+    qctx_fn_state[fn].disabling = 1'b1;
+    repeat (4) @(negedge clk);
+    void'(push_ctrl(QOP_DELETE_SQ, q, 16, 0, q));
+    void'(push_retire(cycle + 4));
+    wait_idle();
+    repeat (4) @(negedge clk);
+    qctx_fn_state[fn].disabling = 1'b0;
+    repeat (4) @(negedge clk);
+  endtask
+
   // Delete whose entries are still ahead of the parser check at the last retire
   // The delete must keep the SQ deleting, so those entries are reported with their tags, and
   // finish after the last of them. The deletes of a disabling function do not wait for them.
@@ -1287,26 +1306,13 @@ module tb_mbo_qctx_case
   // The deletes of a disable leave those entries counted. A new SQ of the same index must not
   // wait for them, but must still wait for its own.
   task automatic directed_delete_recreate(input int q, input int cq_gq);
-    int fn;
     int waiting;
-    fn = queue_fn(q);
     void'(push_ctrl(QOP_CREATE_SQ, q, 16, 64'h0000_0000_0030_0000, cq_gq));
     wait_idle();
     wait_checked();
 
     // Hold five entries of the first life at the parser
-    checks_hold = 1'b1;
-    void'(push_commit(0, q, 5, cycle + 1));
-    void'(push_claim(q, 8, cycle + 3));
-    wait_quiet(0);
-    qctx_fn_state[fn].disabling = 1'b1;
-    repeat (4) @(negedge clk);
-    void'(push_ctrl(QOP_DELETE_SQ, q, 16, 0, q));
-    void'(push_retire(cycle + 4));
-    wait_idle();
-    repeat (4) @(negedge clk);
-    qctx_fn_state[fn].disabling = 1'b0;
-    repeat (4) @(negedge clk);
+    leave_entries_behind_disable(q, 5);
     if (vis_valid[q]) fail("SQ of a disabling function still valid after its delete");
 
     // Create it again and delete it with nothing claimed
@@ -1322,17 +1328,7 @@ module tb_mbo_qctx_case
     // Leave three entries of a second life behind another disable
     void'(push_ctrl(QOP_CREATE_SQ, q, 16, 64'h0000_0000_0030_0000, cq_gq));
     wait_idle();
-    void'(push_commit(0, q, 3, cycle + 1));
-    void'(push_claim(q, 8, cycle + 3));
-    wait_quiet(0);
-    qctx_fn_state[fn].disabling = 1'b1;
-    repeat (4) @(negedge clk);
-    void'(push_ctrl(QOP_DELETE_SQ, q, 16, 0, q));
-    void'(push_retire(cycle + 4));
-    wait_idle();
-    repeat (4) @(negedge clk);
-    qctx_fn_state[fn].disabling = 1'b0;
-    repeat (4) @(negedge clk);
+    leave_entries_behind_disable(q, 3);
 
     // Claim four entries in a third life, so its delete waits for exactly those
     void'(push_ctrl(QOP_CREATE_SQ, q, 16, 64'h0000_0000_0030_0000, cq_gq));
@@ -1365,18 +1361,7 @@ module tb_mbo_qctx_case
     for (int round = 0; round < 4; round++) begin
       void'(push_ctrl(QOP_CREATE_SQ, q, 16, 64'h0000_0000_0030_0000, cq_gq));
       wait_idle();
-      checks_hold = 1'b1;
-      void'(push_commit(0, q, 8, cycle + 1));
-      void'(push_claim(q, 8, cycle + 3));
-      wait_quiet(0);
-      qctx_fn_state[fn].disabling = 1'b1;
-      repeat (4) @(negedge clk);
-      void'(push_ctrl(QOP_DELETE_SQ, q, 16, 0, q));
-      void'(push_retire(cycle + 4));
-      wait_idle();
-      repeat (4) @(negedge clk);
-      qctx_fn_state[fn].disabling = 1'b0;
-      repeat (4) @(negedge clk);
+      leave_entries_behind_disable(q, 8);
       checks_steady = 1'b1;
       checks_hold   = 1'b0;
       repeat (round) @(negedge clk);
