@@ -646,8 +646,10 @@ their tag, so firmware completes them as aborted. Commands of the SQ already rel
 and their completions post to the CQ that the SQ was bound to when the command was parsed, also
 after the SQ has been deleted. ``FWC_DELETE_CQ`` discards every parked completion of the CQ. Each of
 them, and every later completion bound to the CQ, frees its tag without a CQE and is reported with
-``ERR_CPL_CQ_ABSENT``. This holds also when a CQ with the same ID has been created since, because a
-completion belongs to the CQ it was bound to, not to its ID.
+``ERR_CPL_CQ_ABSENT``. This holds also when a CQ with the same ID has been created since, as long as
+that ID has been created fewer than 16 times since the command was parsed, because a completion
+belongs to the CQ it was bound to and not to its ID, so firmware must not hold a completion across
+16 creates of its CQ's ID.
 
 Submission queues
 -----------------
