@@ -50,8 +50,8 @@ bind mbo_cmd_parse mbo_cmd_parse_sva #(
     .main_release_epoch        (u_dispatch.rel_main_epoch),
     .held_release              ((u_dispatch.held_rel_request && u_dispatch.held_rel_grant)
         || (u_dispatch.held_err_request && u_dispatch.held_err_grant)),
-    .held_release_fn           (u_dispatch.u_held.entry_s2.fn),
-    .held_release_epoch        (u_dispatch.u_held.entry_s2.epoch)
+    .held_release_fn           (u_dispatch.u_held.entry_s1.fn),
+    .held_release_epoch        (u_dispatch.u_held.entry_s1.epoch)
 );
 
 bind mbo_cmd_parse_queue mbo_cmd_parse_queue_sva #(

@@ -118,6 +118,10 @@ module mbo_cmd_parse_dispatch
   logic             [         LIST_SLOT_W-1:0]              slot_next;
 
   // Held list commands
+  logic                                                     held_cmd_claim;
+  logic                                                     held_mbx_claim;
+  logic                                                     held_err_claim;
+  logic                                                     held_rd_claim;
   logic                                                     held_rel_request;
   logic                                                     held_rel_grant;
   parse_rel_t                                               held_rel;
@@ -267,10 +271,12 @@ module mbo_cmd_parse_dispatch
   // Held list errors go first, then the heads in turn.
   assign err_pick_admin = err_request[DISP_ADMIN] && (!err_request[DISP_IO] || err_admin_turn);
   assign held_err_grant = err_in_ready;
-  assign err_grant[DISP_ADMIN] = err_in_ready && !held_err_request && err_pick_admin;
-  assign err_grant[DISP_IO] = err_in_ready && !held_err_request && !err_pick_admin;
-  assign err_in_valid = held_err_request || (|err_request);
-  assign err_head_fire = err_in_ready && !held_err_request && (|err_request);
+  assign err_grant[DISP_ADMIN] = err_in_ready && !held_err_request && !held_err_claim
+      && err_pick_admin;
+  assign err_grant[DISP_IO] = err_in_ready && !held_err_request && !held_err_claim
+      && !err_pick_admin;
+  assign err_in_valid = held_err_request || ((|err_request) && !held_err_claim);
+  assign err_head_fire = err_in_ready && !held_err_request && !held_err_claim && (|err_request);
 
   always_comb begin
     if (held_err_request) begin
@@ -353,6 +359,14 @@ module mbo_cmd_parse_dispatch
       .walk_parse_release_code   (walk_parse_release_code),
       .walk_parse_slot_free_valid(walk_parse_slot_free_valid),
       .walk_parse_slot_free_slot (walk_parse_slot_free_slot),
+      .cmd_room                  (cmd_in_ready),
+      .mbx_room                  (mbx_in_ready),
+      .err_room                  (err_in_ready),
+      .free_room                 (free_in_ready),
+      .cmd_claim                 (held_cmd_claim),
+      .mbx_claim                 (held_mbx_claim),
+      .err_claim                 (held_err_claim),
+      .rd_claim                  (held_rd_claim),
       .rel_request               (held_rel_request),
       .rel_grant                 (held_rel_grant),
       .rel                       (held_rel),
@@ -365,8 +379,9 @@ module mbo_cmd_parse_dispatch
   );
 
   // Release to the offer stages
-  // A held entry goes ahead of the head of its own class only, and one H2D release enters the
-  // read mover queue a cycle, so a held output never stops the other class.
+  // A held entry goes ahead of the head of its own class only, from the cycle it is read, and
+  // one H2D release enters the read mover queue a cycle, so a held output never stops the other
+  // class.
   assign held_cmd = held_rel_request && !held_rel.admin;
   assign held_mbx = held_rel_request && held_rel.admin;
   assign held_rel_grant = (held_rel.admin ? mbx_in_ready : cmd_in_ready)
@@ -375,17 +390,18 @@ module mbo_cmd_parse_dispatch
 
   // Heads that could release now but for the read mover queue take it in turn
   assign rd_request[DISP_ADMIN] = rel_request[DISP_ADMIN] && head_rel[DISP_ADMIN].h2d
-      && !held_mbx && mbx_in_ready;
+      && !held_mbx && !held_mbx_claim && mbx_in_ready;
   assign rd_request[DISP_IO] = rel_request[DISP_IO] && head_rel[DISP_IO].h2d && !held_cmd
-      && cmd_in_ready;
+      && !held_cmd_claim && cmd_in_ready;
   assign rd_pick_admin = rd_request[DISP_ADMIN] && (!rd_request[DISP_IO] || rd_admin_turn);
-  assign rd_head_fire = rd_in_ready && !held_rd && (|rd_request);
+  assign rd_head_fire = rd_in_ready && !held_rd && !held_rd_claim && (|rd_request);
 
-  assign rel_grant[DISP_ADMIN] = !held_mbx && mbx_in_ready
-      && (!head_rel[DISP_ADMIN].h2d || (rd_in_ready && !held_rd && rd_pick_admin));
+  assign rel_grant[DISP_ADMIN] = !held_mbx && !held_mbx_claim && mbx_in_ready
+      && (!head_rel[DISP_ADMIN].h2d
+      || (rd_in_ready && !held_rd && !held_rd_claim && rd_pick_admin));
   assign admin_rd = rel_request[DISP_ADMIN] && rel_grant[DISP_ADMIN] && head_rel[DISP_ADMIN].h2d;
-  assign rel_grant[DISP_IO] = !held_cmd && cmd_in_ready
-      && (!head_rel[DISP_IO].h2d || (rd_in_ready && !held_rd && !rd_pick_admin));
+  assign rel_grant[DISP_IO] = !held_cmd && !held_cmd_claim && cmd_in_ready
+      && (!head_rel[DISP_IO].h2d || (rd_in_ready && !held_rd && !held_rd_claim && !rd_pick_admin));
 
   assign rel_fire = rel_request & rel_grant;
   assign cmd_push = (held_cmd && held_rel_grant) || rel_fire[DISP_IO];

@@ -10,7 +10,10 @@ module mbo_cmd_parse_held
     input logic rst_n,
 
     // Current epoch of every function
+    // The PF build reads function 0 only.
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic [MAX_FUNCS-1:0][EPOCH_W-1:0] fn_epoch,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Slot for the registration on offer
     input  logic                   reg_valid,
@@ -30,6 +33,18 @@ module mbo_cmd_parse_held
     input logic                   walk_parse_slot_free_valid,
     input logic [LIST_SLOT_W-1:0] walk_parse_slot_free_slot,
 
+    // Room on each output
+    input logic cmd_room,
+    input logic mbx_room,
+    input logic err_room,
+    input logic free_room,
+
+    // Outputs taken for the entry read in this cycle
+    output logic cmd_claim,
+    output logic mbx_claim,
+    output logic err_claim,
+    output logic rd_claim,
+
     // Held entry read back
     output logic          rel_request,
     input  logic          rel_grant,
@@ -43,61 +58,55 @@ module mbo_cmd_parse_held
 );
 
   localparam int REL_W = $bits(parse_rel_t);
-  localparam int SLOT_COUNT_W = $clog2(LIST_SLOTS + 1);
 
-  // Walker events for a held command
-  typedef enum logic [1:0] {
-    HELD_RELEASE = 2'd0,
-    HELD_ERROR   = 2'd1,
-    HELD_CANCEL  = 2'd2
-  } held_kind_e;
+  logic [ LIST_SLOTS-1:0]      slot_walker;
+  logic [ LIST_SLOTS-1:0]      slot_waiting;
+  logic [ LIST_SLOTS-1:0]      slot_released;
+  logic [ LIST_SLOTS-1:0]      slot_pending;
+  logic [ LIST_SLOTS-1:0]      slot_error;
+  logic [ LIST_SLOTS-1:0]      slot_cancel;
+  logic [ LIST_SLOTS-1:0]      slot_stale;
+  logic [ LIST_SLOTS-1:0]      slot_admin;
+  logic [ LIST_SLOTS-1:0]      slot_h2d;
+  logic [ LIST_SLOTS-1:0][7:0] slot_code;
+  logic [ LIST_SLOTS-1:0]      slot_moved;
+  logic [LIST_SLOT_W-1:0]      slot_pick;
+  logic [LIST_SLOT_W-1:0]      slot_offered;
+  logic                        cancel_in;
+  logic                        alloc_old;
 
-  typedef struct packed {
-    logic [LIST_SLOT_W-1:0] slot;
-    logic                   error;
-    logic [7:0]             code;
-  } release_evt_t;
+  // Entry picks
+  logic [ LIST_SLOTS-1:0]      live;
+  logic [ LIST_SLOTS-1:0]      want_mbx;
+  logic [ LIST_SLOTS-1:0]      want_cmd;
+  logic [ LIST_SLOTS-1:0]      want_err;
+  logic [ LIST_SLOTS-1:0]      want_close;
+  logic [ LIST_SLOTS-1:0]      eligible;
+  logic [ LIST_SLOTS-1:0]      pick;
+  logic [LIST_SLOT_W-1:0]      pick_slot;
+  logic                        read;
+  logic                        pick_stale;
 
-  logic         [  LIST_SLOTS-1:0] slot_walker;
-  logic         [  LIST_SLOTS-1:0] slot_waiting;
-  logic         [  LIST_SLOTS-1:0] slot_released;
-  logic         [ LIST_SLOT_W-1:0] slot_pick;
-  logic         [ LIST_SLOT_W-1:0] slot_offered;
-  logic                            slot_cancel;
-  release_evt_t                    release_in;
-  logic                            release_fifo_valid;
-  release_evt_t                    release_fifo_out;
-  logic                            cancel_fifo_valid;
-  logic         [ LIST_SLOT_W-1:0] cancel_fifo_slot;
-  logic                            read;
-  logic                            read_release;
-  logic         [ LIST_SLOT_W-1:0] read_slot;
-  logic                            read_s1;
-  parse_rel_t                      rdata_s1;
-  held_kind_e                      kind_s1;
-  logic         [             7:0] code_s1;
-  logic         [ LIST_SLOT_W-1:0] slot_s1;
-  parse_rel_t                      entry_s2;
-  held_kind_e                      kind_s2;
-  logic         [             7:0] code_s2;
-  logic         [ LIST_SLOT_W-1:0] slot_s2;
-  logic                            done;
-  logic                            held_valid;
-  logic                            held_old;
-
-  // Queue levels seen only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                            release_fifo_in_ready;
-  logic                            cancel_fifo_in_ready;
-  logic         [SLOT_COUNT_W-1:0] release_fifo_count;
-  logic         [SLOT_COUNT_W-1:0] cancel_fifo_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Entry read back
+  logic [ LIST_SLOTS-1:0]      slot_s1;
+  logic [LIST_SLOT_W-1:0]      index_s1;
+  logic                        mbx_s1;
+  logic                        cmd_s1;
+  logic                        err_s1;
+  logic                        close_s1;
+  logic                        error_s1;
+  logic                        h2d_s1;
+  logic                        stale_s1;
+  logic [            7:0]      code_s1;
+  parse_rel_t                  entry_s1;
+  logic                        old_s1;
+  logic                        done;
 
   // Track list slots
   // A slot is reused only when the walker has freed it and its held entry has been read, so
   // a late release never reads an entry that a newer command overwrote. A walker free of a
   // slot that was never released is a cancel, and the tag is closed here.
-  assign slot_cancel = walk_parse_slot_free_valid && !slot_released[walk_parse_slot_free_slot]
+  assign cancel_in = walk_parse_slot_free_valid && !slot_released[walk_parse_slot_free_slot]
       && !(walk_parse_release_valid && (walk_parse_release_slot == walk_parse_slot_free_slot));
   assign slot_ready = reg_offered || !(&(slot_walker | slot_waiting));
 
@@ -125,21 +134,46 @@ module mbo_cmd_parse_held
       slot_walker   <= '0;
       slot_waiting  <= '0;
       slot_released <= '0;
+      slot_pending  <= '0;
+      slot_cancel   <= '0;
+      slot_stale    <= '0;
     end else begin
       if (walk_parse_slot_free_valid) begin
         slot_walker[walk_parse_slot_free_slot] <= 1'b0;
       end
       if (walk_parse_release_valid) begin
         slot_released[walk_parse_release_slot] <= 1'b1;
+        slot_pending[walk_parse_release_slot]  <= 1'b1;
+      end
+      if (cancel_in) begin
+        slot_pending[walk_parse_slot_free_slot] <= 1'b1;
+        slot_cancel[walk_parse_slot_free_slot]  <= 1'b1;
       end
       if (done) begin
-        slot_waiting[slot_s2] <= 1'b0;
+        slot_waiting[index_s1] <= 1'b0;
+        slot_pending[index_s1] <= 1'b0;
       end
+      slot_stale <= slot_stale | slot_moved;
       if (slot_alloc) begin
         slot_walker[slot_next]   <= 1'b1;
         slot_waiting[slot_next]  <= 1'b1;
         slot_released[slot_next] <= 1'b0;
+        slot_pending[slot_next]  <= 1'b0;
+        slot_cancel[slot_next]   <= 1'b0;
+        slot_stale[slot_next]    <= alloc_old;
       end
+    end
+  end
+
+  // Keep the routing of each held command in flops
+  always_ff @(posedge clk) begin
+    if (walk_parse_release_valid) begin
+      slot_error[walk_parse_release_slot] <= walk_parse_release_error;
+      slot_code[walk_parse_release_slot]  <= walk_parse_release_code;
+    end
+    if (slot_alloc) begin
+      slot_admin[slot_next] <= alloc_rel.admin;
+      slot_h2d[slot_next]   <= alloc_rel.h2d;
     end
   end
 
@@ -150,145 +184,184 @@ module mbo_cmd_parse_held
   ) u_held (
       .clk  (clk),
       .re   (read),
-      .raddr(read_slot),
-      .rdata(rdata_s1),
+      .raddr(pick_slot),
+      .rdata(entry_s1),
       .we   (slot_alloc),
       .waddr(slot_next),
       .wdata(alloc_rel)
   );
 
-  // Queue releases and cancels from the walker
-  // A slot has at most one event outstanding, so neither queue can overflow.
-  assign release_in = '{
-          slot: walk_parse_release_slot,
-          error: walk_parse_release_error,
-          code: walk_parse_release_code
-      };
+  // Mark held entries of a function that began a disable
+  // Every epoch change is registered once and sets the stale flag of each slot of that function,
+  // so the flag lags the change by two cycles. The entry read back is compared again against the
+  // changes since its flag was read, which keeps a release of an older epoch off the outputs.
+  if (NUM_FUNCS > 1) begin : g_stale_fn
+    logic [NUM_FUNCS-1:0][  EPOCH_W-1:0] epoch_last;
+    logic [NUM_FUNCS-1:0]                moved_now;
+    logic [NUM_FUNCS-1:0]                moved_last;
+    logic [LIST_SLOTS-1:0][     FN_W-1:0] slot_fn;
+    logic [NUM_FUNCS-1:0]                pick_fn_hot;
+    logic [NUM_FUNCS-1:0]                fn_hot_s1;
 
-  mbo_fifo #(
-      .WIDTH($bits(release_evt_t)),
-      .DEPTH(LIST_SLOTS)
-  ) u_release_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (walk_parse_release_valid),
-      .in_ready (release_fifo_in_ready),
-      .in_data  (release_in),
-      .out_valid(release_fifo_valid),
-      .out_ready(read && read_release),
-      .out_data (release_fifo_out),
-      .count    (release_fifo_count)
+    always_comb begin
+      for (int f = 0; f < NUM_FUNCS; f++) begin
+        moved_now[f] = fn_epoch[f] != epoch_last[f];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        epoch_last <= '0;
+        moved_last <= '0;
+      end else begin
+        for (int f = 0; f < NUM_FUNCS; f++) begin
+          epoch_last[f] <= fn_epoch[f];
+        end
+        moved_last <= moved_now;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (slot_alloc) begin
+        slot_fn[slot_next] <= alloc_rel.fn;
+      end
+    end
+
+    always_comb begin
+      for (int s = 0; s < LIST_SLOTS; s++) begin
+        slot_moved[s] = moved_last[slot_fn[s]];
+      end
+      pick_fn_hot = NUM_FUNCS'(1) << slot_fn[pick_slot];
+    end
+
+    assign alloc_old  = epoch_last[alloc_rel.fn] != alloc_rel.epoch;
+    assign pick_stale = |(pick_fn_hot & (moved_last | moved_now));
+
+    always_ff @(posedge clk) begin
+      if (read) begin
+        fn_hot_s1 <= pick_fn_hot;
+      end
+    end
+
+    assign old_s1 = stale_s1 || (|(fn_hot_s1 & moved_now));
+  end else begin : g_stale_one
+    logic [EPOCH_W-1:0] epoch_last;
+    logic               moved_now;
+    logic               moved_last;
+
+    assign moved_now = fn_epoch[0] != epoch_last;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        epoch_last <= '0;
+        moved_last <= 1'b0;
+      end else begin
+        epoch_last <= fn_epoch[0];
+        moved_last <= moved_now;
+      end
+    end
+
+    assign slot_moved = {LIST_SLOTS{moved_last}};
+    assign alloc_old  = epoch_last != alloc_rel.epoch;
+    assign pick_stale = moved_last || moved_now;
+    assign old_s1     = stale_s1 || moved_now;
+  end
+
+  // Sort waiting entries by the output they need
+  // The entry read back is left out, because its slot is cleared only after that cycle.
+  assign live = slot_pending & ~slot_cancel & ~slot_stale & ~slot_s1;
+  assign want_mbx = live & slot_admin;
+  assign want_cmd = live & ~slot_admin & ~slot_error;
+  assign want_err = live & ~slot_admin & slot_error;
+  assign want_close = slot_pending & (slot_cancel | slot_stale) & ~slot_s1;
+
+  // Pick one entry whose output has room
+  // An output is offered only while it is empty and the entry before it is not going there, so
+  // the entry read now finds its output free in the next cycle and a held output never stops
+  // the entries of another.
+  assign eligible = (want_mbx & {LIST_SLOTS{mbx_room && !mbx_s1}})
+      | (want_cmd & {LIST_SLOTS{cmd_room && !cmd_s1}})
+      | (want_err & {LIST_SLOTS{err_room && !err_s1}})
+      | (want_close & {LIST_SLOTS{free_room}});
+
+  mbo_rr_arb #(
+      .N(LIST_SLOTS)
+  ) u_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (eligible),
+      .advance    (1'b1),
+      .grant      (pick),
+      .grant_index(pick_slot),
+      .grant_valid(read)
   );
 
-  mbo_fifo #(
-      .WIDTH(LIST_SLOT_W),
-      .DEPTH(LIST_SLOTS)
-  ) u_cancel_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (slot_cancel),
-      .in_ready (cancel_fifo_in_ready),
-      .in_data  (walk_parse_slot_free_slot),
-      .out_valid(cancel_fifo_valid),
-      .out_ready(read && !read_release),
-      .out_data (cancel_fifo_slot),
-      .count    (cancel_fifo_count)
-  );
+  // Keep the heads off the outputs of the picked entry
+  assign mbx_claim = |(pick & want_mbx);
+  assign cmd_claim = |(pick & want_cmd);
+  assign err_claim = |(pick & want_err);
+  assign rd_claim  = |(pick & (want_mbx | want_cmd) & slot_h2d & ~slot_error);
 
-  // Read one held entry at a time, releases first
-  assign read_release = release_fifo_valid;
-  assign read_slot = read_release ? release_fifo_out.slot : cancel_fifo_slot;
-  assign read = (release_fifo_valid || cancel_fifo_valid) && !read_s1 && !held_valid;
-
+  // Register the picked entry
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_s1    <= 1'b0;
-      held_valid <= 1'b0;
+      slot_s1  <= '0;
+      mbx_s1   <= 1'b0;
+      cmd_s1   <= 1'b0;
+      err_s1   <= 1'b0;
+      close_s1 <= 1'b0;
     end else begin
-      read_s1 <= read;
-      if (read_s1) begin
-        held_valid <= 1'b1;
-      end else if (done) begin
-        held_valid <= 1'b0;
-      end
+      slot_s1  <= pick;
+      mbx_s1   <= mbx_claim;
+      cmd_s1   <= cmd_claim;
+      err_s1   <= err_claim;
+      close_s1 <= |(pick & want_close);
     end
   end
 
   always_ff @(posedge clk) begin
     if (read) begin
-      slot_s1 <= read_slot;
-      code_s1 <= release_fifo_out.code;
-      if (!read_release) begin
-        kind_s1 <= HELD_CANCEL;
-      end else if (release_fifo_out.error) begin
-        kind_s1 <= HELD_ERROR;
-      end else begin
-        kind_s1 <= HELD_RELEASE;
-      end
-    end
-    if (read_s1) begin
-      entry_s2 <= rdata_s1;
-      kind_s2  <= kind_s1;
-      code_s2  <= code_s1;
-      slot_s2  <= slot_s1;
+      index_s1 <= pick_slot;
+      error_s1 <= slot_error[pick_slot];
+      h2d_s1   <= rd_claim;
+      code_s1  <= slot_code[pick_slot];
+      stale_s1 <= slot_stale[pick_slot] || pick_stale;
     end
   end
 
-  // Check the held entry against the epoch of its function
-  // The entry can wait here while its output is held, and its function can begin a disable
-  // meanwhile, so the compare is made in every cycle it waits. With more than one function the
-  // function is kept one-hot from the read, as at the queue heads.
-  if (NUM_FUNCS > 1) begin : g_old_hot
-    logic [MAX_FUNCS-1:0] fn_hot_s2;
-    logic [MAX_FUNCS-1:0] epoch_moved;
-
-    always_ff @(posedge clk) begin
-      if (read_s1) begin
-        fn_hot_s2 <= MAX_FUNCS'(1) << rdata_s1.fn;
-      end
-    end
-
-    always_comb begin
-      for (int f = 0; f < MAX_FUNCS; f++) begin
-        epoch_moved[f] = fn_epoch[f] != entry_s2.epoch;
-      end
-    end
-
-    assign held_old = |(fn_hot_s2 & epoch_moved);
-  end else begin : g_old_index
-    assign held_old = fn_epoch[entry_s2.fn] != entry_s2.epoch;
-  end
-
-  // Route the held entry
+  // Route the entry read back
   // A list error before release sends an I/O command to firmware with its tag and an admin
   // command to the mailbox with the code in check and no data path. An entry of an older epoch
   // is closed here without a record, whatever the walker sent for it.
-  assign rel_request = held_valid && !held_old && ((kind_s2 == HELD_RELEASE)
-      || ((kind_s2 == HELD_ERROR) && entry_s2.admin));
-  assign err_request = held_valid && !held_old && (kind_s2 == HELD_ERROR) && !entry_s2.admin;
-  assign free_request = held_valid && (held_old || (kind_s2 == HELD_CANCEL));
+  assign rel_request  = (mbx_s1 || cmd_s1) && !old_s1;
+  assign err_request  = err_s1 && !old_s1;
+  assign free_request = close_s1 || ((mbx_s1 || cmd_s1 || err_s1) && old_s1);
 
   always_comb begin
-    rel = entry_s2;
-    if (kind_s2 == HELD_ERROR) begin
-      rel.check = code_s2;
-      rel.h2d   = 1'b0;
+    rel       = entry_s1;
+    rel.admin = mbx_s1;
+    rel.h2d   = h2d_s1;
+    if (error_s1) begin
+      rel.check = code_s1;
     end
   end
 
   always_comb begin
     err_record = '0;
-    err_record.code = code_s2;
-    err_record.fn = entry_s2.fn;
-    err_record.qid = entry_s2.qid;
-    err_record.tag = entry_s2.tag;
+    err_record.code = code_s1;
+    err_record.fn = entry_s1.fn;
+    err_record.qid = entry_s1.qid;
+    err_record.tag = entry_s1.tag;
     err_record.tag_valid = 1'b1;
     err_record.info = {
-      8'h00, entry_s2.sqe[SQE_OPCODE_LSB+:OPCODE_W], entry_s2.sqe[SQE_CID_LSB+:SQE_CID_W]
+      8'h00, entry_s1.sqe[SQE_OPCODE_LSB+:OPCODE_W], entry_s1.sqe[SQE_CID_LSB+:SQE_CID_W]
     };
   end
 
-  assign free = '{tag: entry_s2.tag, fn: entry_s2.fn};
+  assign free = '{tag: entry_s1.tag, fn: entry_s1.fn};
+
+  // Free the slot once its entry has left
+  // An entry whose output was lost in the cycle it was read stays waiting and is picked again.
   assign done = (rel_request && rel_grant) || (err_request && err_grant)
       || (free_request && free_grant);
 

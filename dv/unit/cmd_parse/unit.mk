@@ -11,6 +11,7 @@ CMD_PARSE_SRCS := \
 	$(CMD_PARSE_ROOT)/rtl/common/mbo_fifo.sv \
 	$(CMD_PARSE_ROOT)/rtl/common/mbo_skid.sv \
 	$(CMD_PARSE_ROOT)/rtl/common/mbo_reg_slice.sv \
+	$(CMD_PARSE_ROOT)/rtl/common/mbo_rr_arb.sv \
 	$(CMD_PARSE_ROOT)/rtl/cmd_parse/mbo_cmd_parse_pkg.sv \
 	$(CMD_PARSE_ROOT)/rtl/cmd_parse/mbo_cmd_parse_free_list.sv \
 	$(CMD_PARSE_ROOT)/rtl/cmd_parse/mbo_cmd_parse_sweep.sv \
