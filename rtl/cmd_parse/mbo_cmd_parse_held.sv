@@ -59,6 +59,13 @@ module mbo_cmd_parse_held
 
   localparam int REL_W = $bits(parse_rel_t);
 
+  // Outputs of a held entry
+  localparam int OUT_MBX = 0;
+  localparam int OUT_CMD = 1;
+  localparam int OUT_ERR = 2;
+  localparam int OUT_CLOSE = 3;
+  localparam int OUTPUTS = 4;
+
   logic [ LIST_SLOTS-1:0]      slot_walker;
   logic [ LIST_SLOTS-1:0]      slot_waiting;
   logic [ LIST_SLOTS-1:0]      slot_released;
@@ -81,7 +88,12 @@ module mbo_cmd_parse_held
   logic [ LIST_SLOTS-1:0]      want_cmd;
   logic [ LIST_SLOTS-1:0]      want_err;
   logic [ LIST_SLOTS-1:0]      want_close;
-  logic [ LIST_SLOTS-1:0]      eligible;
+  logic [    OUTPUTS-1:0]      want_any;
+  logic [    OUTPUTS-1:0]      room;
+  logic [    OUTPUTS-1:0]      output_pick;
+  logic [    OUTPUTS-1:0][ LIST_SLOTS-1:0] want;
+  logic [    OUTPUTS-1:0][ LIST_SLOTS-1:0] entry_pick;
+  logic [    OUTPUTS-1:0][LIST_SLOT_W-1:0] entry_index;
   logic [ LIST_SLOTS-1:0]      pick;
   logic [LIST_SLOT_W-1:0]      pick_slot;
   logic                        read;
@@ -275,32 +287,61 @@ module mbo_cmd_parse_held
   assign want_err = live & ~slot_admin & slot_error;
   assign want_close = slot_pending & (slot_cancel | slot_stale) & ~slot_s1;
 
-  // Pick one entry whose output has room
+  // Pick an output with room, then the next entry for it
   // An output is offered only while it is empty and the entry before it is not going there, so
   // the entry read now finds its output free in the next cycle and a held output never stops
-  // the entries of another.
-  assign eligible = (want_mbx & {LIST_SLOTS{mbx_room && !mbx_s1}})
-      | (want_cmd & {LIST_SLOTS{cmd_room && !cmd_s1}})
-      | (want_err & {LIST_SLOTS{err_room && !err_s1}})
-      | (want_close & {LIST_SLOTS{free_room}});
+  // the entries of another. The output is picked before the entry to keep the claims short.
+  assign want_any = {|want_close, |want_err, |want_cmd, |want_mbx};
+  assign room = {free_room, err_room && !err_s1, cmd_room && !cmd_s1, mbx_room && !mbx_s1};
 
+  // Leave the unused arbiter outputs open
+  /* verilator lint_off PINCONNECTEMPTY */
   mbo_rr_arb #(
-      .N(LIST_SLOTS)
-  ) u_pick (
+      .N(OUTPUTS)
+  ) u_output_pick (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (eligible),
+      .req        (want_any & room),
       .advance    (1'b1),
-      .grant      (pick),
-      .grant_index(pick_slot),
+      .grant      (output_pick),
+      .grant_index(),
       .grant_valid(read)
   );
 
+  assign want = {want_close, want_err, want_cmd, want_mbx};
+
+  for (genvar o = 0; o < OUTPUTS; o++) begin : g_entry_pick
+    mbo_rr_arb #(
+        .N(LIST_SLOTS)
+    ) u_entry_pick (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req        (want[o]),
+        .advance    (output_pick[o]),
+        .grant      (entry_pick[o]),
+        .grant_index(entry_index[o]),
+        .grant_valid()
+    );
+  end
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always_comb begin
+    pick      = '0;
+    pick_slot = '0;
+    for (int o = 0; o < OUTPUTS; o++) begin
+      if (output_pick[o]) begin
+        pick      = pick | entry_pick[o];
+        pick_slot = pick_slot | entry_index[o];
+      end
+    end
+  end
+
   // Keep the heads off the outputs of the picked entry
-  assign mbx_claim = |(pick & want_mbx);
-  assign cmd_claim = |(pick & want_cmd);
-  assign err_claim = |(pick & want_err);
-  assign rd_claim  = |(pick & (want_mbx | want_cmd) & slot_h2d & ~slot_error);
+  assign mbx_claim = output_pick[OUT_MBX];
+  assign cmd_claim = output_pick[OUT_CMD];
+  assign err_claim = output_pick[OUT_ERR];
+  assign rd_claim  = (mbx_claim && (|(entry_pick[OUT_MBX] & slot_h2d & ~slot_error)))
+      || (cmd_claim && (|(entry_pick[OUT_CMD] & slot_h2d)));
 
   // Register the picked entry
   always_ff @(posedge clk or negedge rst_n) begin
@@ -315,7 +356,7 @@ module mbo_cmd_parse_held
       mbx_s1   <= mbx_claim;
       cmd_s1   <= cmd_claim;
       err_s1   <= err_claim;
-      close_s1 <= |(pick & want_close);
+      close_s1 <= output_pick[OUT_CLOSE];
     end
   end
 
