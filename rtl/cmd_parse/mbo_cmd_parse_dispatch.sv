@@ -70,7 +70,6 @@ module mbo_cmd_parse_dispatch
   logic             [         DISP_QUEUES-1:0]              head_valid;
   parse_disp_t      [         DISP_QUEUES-1:0]              head;
   logic             [         DISP_QUEUES-1:0]              head_old;
-  logic             [         DISP_QUEUES-1:0][MAX_FUNCS-1:0] head_fn_hot;
   logic             [         DISP_QUEUES-1:0]              head_pop;
   logic             [         DISP_QUEUES-1:0]              drain_valid;
   mbo_tag_free_t    [         DISP_QUEUES-1:0]              drain_free;
@@ -107,11 +106,6 @@ module mbo_cmd_parse_dispatch
   // Walker port owner
   logic                                                     reg_owner;
   logic                                                     reg_contest;
-  logic                                                     reg_base_owner;
-  logic                                                     reg_flip;
-  logic                                                     turn_head_old;
-  mbo_prp_reg_t                                             reg_base_payload;
-  mbo_prp_reg_t                                             reg_flip_payload;
   logic                                                     reg_offered_any;
   logic                                                     reg_fire;
   logic                                                     slot_ready;
@@ -202,7 +196,6 @@ module mbo_cmd_parse_dispatch
       .head_pop   (head_pop[DISP_IO]),
       .head       (head[DISP_IO]),
       .head_old   (head_old[DISP_IO]),
-      .head_fn_hot(head_fn_hot[DISP_IO]),
       .drain_valid(drain_valid[DISP_IO]),
       .drain_free (drain_free[DISP_IO]),
       .drain_ready(drain_ready[DISP_IO]),
@@ -226,7 +219,6 @@ module mbo_cmd_parse_dispatch
       .head_pop   (head_pop[DISP_ADMIN]),
       .head       (head[DISP_ADMIN]),
       .head_old   (head_old[DISP_ADMIN]),
-      .head_fn_hot(head_fn_hot[DISP_ADMIN]),
       .drain_valid(drain_valid[DISP_ADMIN]),
       .drain_free (drain_free[DISP_ADMIN]),
       .drain_ready(drain_ready[DISP_ADMIN]),
@@ -303,42 +295,22 @@ module mbo_cmd_parse_dispatch
 
   // Walker registration
   // An offer stays with its head until the walker takes it, otherwise the heads take turns. The
-  // epoch checks read the function state late in the cycle. A check changes the owner only when
-  // both heads want the port, and then only the check of the head whose turn it is, so that check
-  // is made again on the turn's head alone and flips an owner and payload formed ahead of it.
-  // While no head requests, the payload can show the other head.
+  // owner follows the wants alone, so the payload never waits for the epoch checks, which read
+  // the function state late in the cycle. A head whose function began a disable sends nothing
+  // and keeps its turn for the cycle or two until it is closed, and the other head then waits.
+  // While no head requests, the payload can show either head.
   assign reg_offered_any = |reg_offered;
   assign reg_contest = !reg_offered_any && reg_want[DISP_ADMIN] && reg_want[DISP_IO];
-  assign reg_base_owner = reg_offered_any ? reg_offered[DISP_ADMIN]
+  assign reg_owner = reg_offered_any ? reg_offered[DISP_ADMIN]
       : (reg_contest ? reg_admin_turn : reg_want[DISP_ADMIN]);
-
-  always_comb begin
-    logic [  EPOCH_W-1:0] turn_epoch;
-    logic                 turn_discard;
-    logic [MAX_FUNCS-1:0] turn_fn_hot;
-    logic [MAX_FUNCS-1:0] turn_moved;
-    turn_epoch   = reg_admin_turn ? head[DISP_ADMIN].epoch : head[DISP_IO].epoch;
-    turn_discard = reg_admin_turn ? head[DISP_ADMIN].discard : head[DISP_IO].discard;
-    turn_fn_hot  = reg_admin_turn ? head_fn_hot[DISP_ADMIN] : head_fn_hot[DISP_IO];
-    for (int f = 0; f < MAX_FUNCS; f++) begin
-      turn_moved[f] = fn_epoch[f] != turn_epoch;
-    end
-    turn_head_old = !turn_discard && (|(turn_fn_hot & turn_moved));
-  end
-
-  assign reg_flip = reg_contest && turn_head_old;
-  assign reg_owner = reg_base_owner ^ reg_flip;
   assign reg_select[DISP_ADMIN] = reg_owner;
   assign reg_select[DISP_IO] = !reg_owner;
   assign parse_walk_reg_valid = reg_owner ? reg_request[DISP_ADMIN] : reg_request[DISP_IO];
   assign reg_fire = parse_walk_reg_valid && walk_parse_reg_ready;
 
   always_comb begin
-    reg_base_payload = reg_base_owner ? reg_payload[DISP_ADMIN] : reg_payload[DISP_IO];
-    reg_flip_payload = reg_base_owner ? reg_payload[DISP_IO] : reg_payload[DISP_ADMIN];
-    reg_base_payload.list_slot = reg_base_payload.list ? slot_next : '0;
-    reg_flip_payload.list_slot = reg_flip_payload.list ? slot_next : '0;
-    parse_walk_reg = reg_flip ? reg_flip_payload : reg_base_payload;
+    parse_walk_reg = reg_owner ? reg_payload[DISP_ADMIN] : reg_payload[DISP_IO];
+    parse_walk_reg.list_slot = parse_walk_reg.list ? slot_next : '0;
   end
 
   mbo_cmd_parse_held #(

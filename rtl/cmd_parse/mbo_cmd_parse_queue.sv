@@ -25,7 +25,6 @@ module mbo_cmd_parse_queue
     input  logic        head_pop,
     output parse_disp_t head,
     output logic        head_old,
-    output logic [MAX_FUNCS-1:0] head_fn_hot,
 
     // Stale entries behind the head
     output logic                     drain_valid,
@@ -97,6 +96,7 @@ module mbo_cmd_parse_queue
   // of a compare behind a function select.
   if (NUM_FUNCS > 1) begin : g_head_hot
     logic [DEPTH-1:0][MAX_FUNCS-1:0] slot_fn_hot;
+    logic [MAX_FUNCS-1:0]            head_fn_hot;
     logic [MAX_FUNCS-1:0]            epoch_moved;
 
     always_ff @(posedge clk) begin
@@ -114,7 +114,6 @@ module mbo_cmd_parse_queue
     assign head_fn_hot = slot_fn_hot[read_pointer];
     assign head_old = !head.discard && (|(head_fn_hot & epoch_moved));
   end else begin : g_head_index
-    assign head_fn_hot = MAX_FUNCS'(1) << head.fn;
     assign head_old = !head.discard && (fn_epoch[head.fn] != head.epoch);
   end
 
