@@ -332,7 +332,9 @@ walker port, the read mover release queue and the tag free queue. Each of these 
 that passes to the other head whenever a head is served, so a continuous stream of one class never
 holds the other back, and a head that loses once is served next. A held list release still goes
 first on the error stream, the read mover queue and the free queue. A walker offer stays with its
-head until the walker takes it, and the turn moves when it is taken. A tagged head whose function
+head until the walker takes it, and the turn moves when it is taken. The walker port goes to the
+head whose turn it is whenever both want it, and a turn's head whose function began a disable
+registers nothing and keeps the port until it is closed. A tagged head whose function
 began a disable after its allocation is never released. Its tag is closed at the pools by the front end, after any
 registration already offered to the walker has been taken, because the offer cannot be withdrawn.
 A list command whose registration was taken is cancelled through the walker instead.
@@ -368,16 +370,35 @@ its tag.
 A list command takes the lowest free of 32 list slots, registers with the walker under that slot and
 writes its release into the held-entry RAM at the slot (``mbo_cmd_parse_held``), and its queue
 moves on. The held entry keeps the epoch of the command's fetch. The walker later sends a release,
-a release with error or a free for the slot, and the parser queues them and reads one held entry at
-a time, releases first. A release goes out ahead of the head of its own class. A held entry whose
-function began a disable after its fetch is closed at the pools instead, whatever the walker sent,
-and the compare is made in every cycle the entry waits for its output, so a release that waits
-behind a held command stream or mailbox is never offered after the disable. A release with error sends an I/O command to firmware as an error record with its tag (``ERR_LIST_READ`` or
-``ERR_LIST_ENTRY``), which counts as its release, and sends an admin command to the mailbox with the
-code in ``check`` and no data path. A free of a slot that was never released is a cancel, and the
-tag is closed at the pools. A slot is reused only when the walker has freed it and its held entry
-has been read. A head that needs a list slot waits when all 32 slots are in use, which holds up
-every command of its class behind it.
+a release with error or a free for the slot, and a free of a slot that was never released is a
+cancel. The parser notes the event in flops of the slot, beside the slot's class, direction and
+function, so every waiting entry is sorted by the output it needs:
+
+* the mailbox for an admin release or an admin release with error,
+* the command stream for an I/O release,
+* the error stream for an I/O release with error,
+* the free queue for a cancel or a stale entry.
+
+A release with error sends an I/O command to firmware as an error record with its tag
+(``ERR_LIST_READ`` or ``ERR_LIST_ENTRY``), which counts as its release, and sends an admin command
+to the mailbox with the code in ``check`` and no data path. A cancel closes the tag at the pools.
+
+In each cycle a round robin picks one of these outputs that is empty and has an entry waiting for
+it, and a round robin of that output picks the entry. The entry is read from the RAM and goes to
+its output in the next cycle. The heads leave the picked output alone in the cycle of the read, so
+a held entry still goes out ahead of the head of its own class. An output is picked only while its
+stage is empty, so no entry waits on a held output, and a held command stream or mailbox stops only
+the list releases of its own class. The command stream and the mailbox each take a held entry at
+most every third cycle, because the entry is read only while the offer stage is empty.
+
+Every change of a function's epoch is registered once and sets the stale flag of each slot of that
+function, and a slot whose command is already of an older epoch when the walker takes it starts
+with the flag set. A stale entry goes to the free queue as soon as the walker has sent its event,
+whatever waits before it, and its tag is closed at the pools without a record. The flag lags the
+epoch by two cycles, so the entry read back is checked again against the changes since its flag
+was read, and a release of an older epoch is never offered. A slot is reused only when the walker
+has freed it and its held entry has been read. A head that needs a list slot waits when all 32
+slots are in use, which holds up every command of its class behind it.
 
 Tag pools are free-list FIFOs that hand out never-used tags from a counter first, so no
 initialization sweep is needed, and the next free tag of each pool waits in a register so allocation

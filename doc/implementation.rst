@@ -521,9 +521,9 @@ macros. The cells outside the pieces come from the hierarchy tables above.
      - +36.6
    * - cmd_parse_held
      - ``mbo_cmd_parse_held``
-     - 6,773 and 13 macros
-     - +258.1
-     - +38.8
+     - 5,143 and 13 macros
+     - +280.1
+     - +37.3
    * - cmd_parse_tags
      - ``mbo_cmd_parse_tags``, ``NUM_FUNCS`` 1, ``IO_TAG_COUNT`` 1024
      - 30,994 and 100 macros
@@ -1480,8 +1480,8 @@ Results
      - register block 55,609 cells, +488.2 and +78.4 ps at WC, +869.8 and +27.8 ps at BC; queue
        contexts 66,630 cells, +362.9 and +73.8 ps, +543.3 and +10.5 ps; arbiter 66,530 cells,
        +42.2 and +79.3 ps, +650.0 and +36.8 ps; fetcher 43,908 cells, +235.4 and +54.8 ps,
-       +473.6 and +1.4 ps; parser 137,447 cells, +4.9 and +74.7 ps, +371.7 and +25.5 ps (setup,
-       then hold); host port 44,068 cells, -28.0 ps setup at WC on ``wr_hport_aw`` through the
+       +473.6 and +1.4 ps; parser at its present RTL 138,808 cells, +148.4 and +74.7 ps, +442.4
+       and +22.7 ps (setup, then hold); host port 44,068 cells, -28.0 ps setup at WC on ``wr_hport_aw`` through the
        32-way bus master enable select to ``hport_cpl_aw_ready``, +348.8 ps at BC, hold +79.9 and
        +37.0 ps; the other units were not run at SR-IOV size on the repaired RTL
      - ``make synth-units SYN_BUILD=sriov``
@@ -2064,11 +2064,10 @@ results.
      - +509.8
      - +40.8
 
-The parser's paths from the function state inputs to the walker registration payload run through
-the epoch checks of its two dispatch heads into the select of the payload. To keep them short, the
-parser reads only its build's function epochs, keeps each dispatch slot's function one-hot when it
-has more than one function, and lets the epoch check of the head whose turn it is flip an owner
-and payload that are formed ahead of the check. The RAM wrapper passes its staged write address
+The parser picks the owner of the walker port from the wants of its two dispatch heads alone, so
+the registration payload does not wait for the epoch checks and only the registration valid reads
+the function state. To keep the epoch checks short, the parser reads only its build's function
+epochs and keeps each dispatch slot's function one-hot when it has more than one function. The RAM wrapper passes its staged write address
 and data through an AND with the group's write enable, because flops that drive the macro data
 pins directly miss hold at BC (the completion engine at commit c1d7a59).
 
@@ -2108,9 +2107,9 @@ walker, both movers, the completion engine, the interrupt block and the controll
 SR-IOV size, one unit at a time on 2 cores. The parser has the least margin of them, +5.3 ps at WC,
 on the input to output path from the function state (``ctrl_all_fn_state``) to the walker
 registration payload (``parse_walk_reg``). The path runs through the epoch compare of all 32
-functions in the check of the head whose turn it is, and the result of that check flips the payload
-select, which is buffered out to every payload bit. The path would leave the port if the payload
-were registered in a buffer ahead of the walker, at the cost of one cycle for each registration.
+functions in the check of the head whose turn it is, and at that RTL the result of that check
+flipped the payload select, which was buffered out to every payload bit. The owner no longer
+depends on that check.
 
 The read mover, the queue contexts and the controller give the same figures as at commit c1d7a59.
 The interrupt block has 54.4 ps less setup margin at WC than at that commit, and its worst path

@@ -82,9 +82,9 @@ below is met in full.
 |---|---|
 | every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met: at the repaired RTL and the present port budgets, 6 of 14 units (controller, register block, arbiter, host port, SR-IOV function arbiter, error merge) and 6 pieces (`cpl_head`, `cpl_close`, `cpl_pick`, `wr_mover_resp`, `wr_mover_drain`, `wr_mover_ctx`) are laid out and meet every check, and the pieces `cpl_derr` and `wr_mover_req` miss setup at WC by 42.7 and 8.7 ps. The other units have layouts of earlier RTL or budgets, or none (see Known issues, Layout) |
 | both whole builds synthesized and timed at the final RTL, setup met at WC and BC | not met: at the repaired RTL (commit b54f89d) the PF build meets setup and hold at both corners before placement (+205.4 ps setup at WC, +1.4 ps hold at BC), and the SR-IOV build misses setup by 56.6 ps at WC (TNS −283.2 ps) on the controller's function state into the queue contexts' CQ operation register and meets setup (+913.2 ps) and hold (+1.4 ps) at BC. The queue contexts have changed since, and neither build has been synthesized again |
-| every unit meeting timing alone | met at PF size: every unit meets setup and hold at both corners alone with the present port budgets, the queue contexts at their present RTL and the others at the repaired RTL. Not met at SR-IOV size: the host port misses setup by 28.0 ps at WC, the register block, the queue contexts, the arbiter, the fetcher and the parser meet both corners (the parser by +4.9 ps at WC), and the other units were not run at that size |
+| every unit meeting timing alone | met at PF size: every unit meets setup and hold at both corners alone with the present port budgets, the queue contexts and the parser at their present RTL and the others at the repaired RTL. Not met at SR-IOV size: the host port misses setup by 28.0 ps at WC, the register block, the queue contexts, the arbiter, the fetcher and the parser meet both corners (the parser by +148.4 ps at WC), and the other units were not run at that size |
 | the first-release test on the synthesized netlist | not met: `make gl-test` has no result for the whole netlist (killed for lack of memory in its Verilator step at an earlier commit). With unit netlists in the RTL top (`make gl-test-units`), five builds at the repaired RTL replace every PF unit at least once and each ends as the RTL run does. `make gl-reset` passes on the repaired PF netlist |
-| no listed failing test | not met: eleven listed tests fail (see Known issues). `list_report_held` (both builds) fails because a list record reaches the error port after its command's CQE while the port is held. `early_cpl_stop_ar_held` (both builds) fails on reads of an early-completed write that go out behind a held AR, and `aw_after_w` (both builds) on W beats held for the AW handshake. `class_list_mbx_held`, `class_list_cmd_held` (both builds) and `sriov_disable_list_behind_fn_s1` fail on the parser's held stage |
+| no listed failing test | not met: six listed tests fail (see Known issues). `list_report_held` (both builds) fails because a list record reaches the error port after its command's CQE while the port is held. `early_cpl_stop_ar_held` (both builds) fails on reads of an early-completed write that go out behind a held AR, and `aw_after_w` (both builds) on W beats held for the AW handshake |
 | CI within half an hour, the aim of the requirements once every unit runs at the top level | not met (see the suite wall time under Measured results) |
 
 ## Running the checks
@@ -120,9 +120,10 @@ When ccache is on the PATH, every Verilator build compiles its C++ through it, w
 Each figure names the make target that measured it and, for a test, its suite name. The suite
 figures come from `.ci/run` on a clean clone of commit ab45eb1 with an empty HOME, on the 8 cores
 of a machine shared with two layouts. The syntheses, the reset check, the runs with unit netlists
-and the layouts at the repaired RTL ran on the RTL of commit b54f89d. Since then only the queue
-contexts have changed, by a flop per SQ in the SQ delete count, and the figures of the queue
-contexts alone come from that later RTL. A row that gives an earlier commit was not rerun on the
+and the layouts at the repaired RTL ran on the RTL of commit b54f89d. Since then the queue
+contexts have changed, by a flop per SQ in the SQ delete count, and so has the parser, in its held
+list stage and its walker port owner. The figures of the queue contexts and of the parser alone
+come from that later RTL. A row that gives an earlier commit was not rerun on the
 repaired RTL, and it says so where the RTL of its unit is unchanged since.
 
 | result | figure | measured by |
@@ -151,8 +152,8 @@ repaired RTL, and it says so where the RTL of its unit is unchanged since.
 | formal proofs: exactly-once fetch (4 slots, 2 IDs, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 23 passed, 0 failed, 211 s on 8 jobs after the harness builds; the time of each job is in the verification plan | `make formal` |
 | planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors, 11.7 minutes on 8 jobs after the bench builds | `make mutants` |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s with Rumur 2025.02.02. The models read no RTL and were not rerun at the repaired RTL | `make model` |
-| timing of units synthesized alone at PF size (after driver resizing, WC and BC, the present port budgets) | every unit meets setup and hold at both corners alone. Setup at WC: host port +32.3 ps (from `cpl_hport_aw` to `hport_intr_aw_ready`, input to output), error merge +82.2 ps, parser +86.0 ps, PRP walker +183.0 ps, completion engine +206.7 ps, fetcher +235.4 ps, arbiter +266.6 ps, read mover +270.8 ps, write mover +366.2 ps, queue contexts +427.8 ps, interrupts +498.5 ps, register block +655.5 ps, controller +805.8 ps. Least hold margin at BC: fetcher +1.4 ps. Each unit's figures are in the implementation guide | `make synth-units` |
-| cells of units synthesized alone at PF size (macros in parentheses) | registers 15,179 (18), queue contexts 37,113 (30), arbiter 14,077, fetcher 43,908 (2), parser 99,809 (129), PRP walker 107,030 (20), read mover 66,539 (24), write mover 75,686 (64), completion engine 89,967 (86), interrupts 25,891 (12), host port 17,894, control 9,672, error merge 19,154; the fetcher, parser, walker, both movers and the completion engine are past the 40,000 cells of one layout run | `make synth-units` |
+| timing of units synthesized alone at PF size (after driver resizing, WC and BC, the present port budgets) | every unit meets setup and hold at both corners alone. Setup at WC: host port +32.3 ps (from `cpl_hport_aw` to `hport_intr_aw_ready`, input to output), error merge +82.2 ps, PRP walker +183.0 ps, completion engine +206.7 ps, fetcher +235.4 ps, arbiter +266.6 ps, read mover +270.8 ps, parser +271.1 ps, write mover +366.2 ps, queue contexts +427.8 ps, interrupts +498.5 ps, register block +655.5 ps, controller +805.8 ps. Least hold margin at BC: fetcher +1.4 ps. Each unit's figures are in the implementation guide | `make synth-units` |
+| cells of units synthesized alone at PF size (macros in parentheses) | registers 15,179 (18), queue contexts 37,113 (30), arbiter 14,077, fetcher 43,908 (2), parser 99,115 (129), PRP walker 107,030 (20), read mover 66,539 (24), write mover 75,686 (64), completion engine 89,967 (86), interrupts 25,891 (12), host port 17,894, control 9,672, error merge 19,154; the fetcher, parser, walker, both movers and the completion engine are past the 40,000 cells of one layout run | `make synth-units` |
 | cells of the large units synthesized alone at reduced sizes | parser 89,337 at 256 I/O tags and 73,082 at 32; PRP walker 57,406 (6 macros) at 192 I/O tags and 16 list slots; read mover 56,190 (24) at 256 tags, 41,468 (8) at 256 tags and 16 slots, and 39,594 (8) at 128 tags and 16 slots, its layout size; write mover 62,202 (32) at 16 contexts; completion engine 79,519 (4) at 32 queues and 256 tags | `make pnr-synth-<unit>` |
 | unit layouts at the size of the unit in its build, every net routed, 0 DRC violations, setup and hold slack at WC and BC | at the repaired RTL and the present port budgets, 6 units and 6 pieces meet every check, and the pieces `cpl_derr` and `wr_mover_req` miss setup at WC by 42.7 and 8.7 ps; each is in the layout table below | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
 | synthesized PF build | 578,493 standard cells (80,070.0 µm²) and 385 macros (87,638.6 µm²) | `make synth-pf` |
@@ -211,8 +212,6 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | SQ delete and its claims | The SQ delete waits on a per-SQ count of claimed entries not yet checked by the parser (`mbo_qctx_sq_flight`), which takes the queue contexts from 17,434 cells before it (commit 74d947b) to 37,113 at PF size, and to 66,855 at SR-IOV size (`make synth-units`). A tracker per fetch slot would be far smaller but needs the entries to carry their slot. An `FWC_DELETE_SQ` of a live function also waits for the back end when its entries sit behind held commands in the parser, and `delete_sq_claims_in_flight` (both builds) checks that every claimed entry is handed over or reported by 64 cycles after the delete answers. A flop per SQ notes whether it has claimed since its create, so the delete of an SQ created again after a disable does not wait for entries of its last life, and it adds 231 cells at PF size and 225 at SR-IOV size. That rests on the entries of one SQ reaching the parser in claim order, which the exactly-once fetch proof asserts. Were that order broken, a delete would wait longer but never answer early. |
 | Tail commit after an SQ delete | When `FWC_DELETE_SQ` lands in the cycle a pending tail entry's drain is picked, the register block still sends a commit of the unchanged tail for the deleted SQ, where the specification discards the doorbell with the queue. The commit changes nothing and no test fails on it. The drain assertion `a_drain_pending` accepts an entry that a delete wiped in the cycle before its drain, so `delete_sq_doorbell_race` (both builds) passes on that case. |
 | Outstanding limit lowered | In the first cycle after `FWC_SET_FN_ARB` lowers a function's outstanding limit, a grant picked a cycle earlier against the old limit can still be made. The assertion `a_outstanding` accepts such a grant, and `sriov_fn_limit_lowered_s1` lowers the limit with no entries rung, so no top-level test meets that cycle. |
-| Held list release blocks the other class | The parser's held stage reads one list release at a time and keeps it until its output takes it. An admin list command waiting for a held mailbox therefore keeps every later list release of either class in the stage's queue, and an I/O list command waiting for a held command stream does the same to admin list commands, against the ordering table of the specification. `class_list_mbx_held` and `class_list_cmd_held` (both builds) are listed for no list command of the other class released in 8,000 cycles. |
-| Held list releases at a disable | In the SR-IOV build an old-epoch entry of one function that waits in the held stage's queue behind a live release of another held function is closed only once that release leaves, so the disable waits for the back end or firmware of the other function, against the Disable section of the specification. `sriov_disable_list_behind_fn_s1` is listed for CSTS.RDY still set 20,000 cycles after the CC.EN clear. |
 | Walker slots at a disable | At a disable the walker frees the list slots of commands already handed over once their reads return, so their later closes find no slot. No test shows harm. |
 | Scoreboard at a bus master clear | The scoreboard treats the data of a read that was on offer when bus mastering cleared as valid, so a design that also failed that read would be reported wrong. For a D2H command under way at the clear, the expected status follows from the bytes the design wrote, and which of its writes were blocked is not checked. `ERR_BME_BLOCKED` is expected 1 to 512 times over a test, not per phase. |
 | Data write records of one command | The specification does not say how many `ERR_DATA_WRITE` records one command with several failed writes sends, and the design sends 30 to 32 for one 16 KiB command. |
@@ -226,7 +225,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Reset of the CQ list's drop flag | `drop_last` in the CQ list has no reset. It is read only while its CQ is dropping, so no output depends on it, but a gate-level run can carry an unknown value in it. |
 | Parser registration offers | The walker ties `walk_parse_reg_ready` to 1, so the parser's offered-registration paths (`reg_offered`, `slot_offered`) never act in the top, though they count in the parser's cells and timing. |
 | Entries checked while a delete starts | An entry of an SQ that passes the parser check in the cycles between the queue contexts' accept of `FWC_DELETE_SQ` and their write of the deleting flag is handed over as a normal command. The delete waits for it, so nothing is lost, but the specification can be read as asking for `ERR_CMD_SQ_DELETING` from the firmware request on. |
-| Checkers of the held epoch and the drain | In the PF build `a_held_release_epoch_current` is the same compare as the parser's own `held_old`, so it cannot catch a fault in it. `a_drain_pending` accepts an entry wiped by any queue-info pulse, a create as well as a delete. |
+| Checker of the drain | `a_drain_pending` accepts an entry wiped by any queue-info pulse, a create as well as a delete. |
 | Parser stale answer | Nothing checks the parser's stale answer on tag frees directly, because the parser's bench ignores that output and the arbiter's bench models it. |
 | Parser output rate | The command stream and the mailbox each take one entry every two cycles, so the parser's peak rate is one command every two cycles. Back-to-back tag allocation is exercised only while the dispatch queue fills (at least four pairs per phase in `unit_tb_mbo_cmd_parse`). |
 | Release after a chain pointer in the first group | When a list command's first group holds the chain pointer, the walker releases the command only once the next group is resident too, about one host latency later. Short groups after a chain pointer with a qword offset are exercised only in `unit_tb_mbo_prp_walk_list`, because the top-level list tests use aligned chain pointers. |
@@ -242,7 +241,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Coverage-directed search | `make cdg` gained no branch over the 1,980 of 2,015 PF branches of its baseline, so no winning knob set is committed. The search has run in the PF build only. |
 | Reach of the formal proofs | The grant-wait proofs are bounded at 24 cycles, with the PF group ring at two groups of two SQs and the SR-IOV function ring at two functions of two SQs. No cover shows every slot of the exactly-once fetch proof reused twice, because that cover needs about 55 cycles. |
 | Setup timing of the SR-IOV build | The SR-IOV build misses setup by 56.6 ps at WC before placement (TNS −283.2 ps, `make synth-sriov`), on the path from the controller's function state (`ctrl_all_fn_state`) through the queue contexts' CQ operation select into `op_s1`. Its last gate, an AOI21x1 with a large fanout, is not buffered by driver resizing, and no placement run shows whether timing repair would. Two attempts to close it did not, so it is listed. Its best figure was −49.1 ps at WC, at commit 74d947b (`make synth-sriov`). |
-| Margins of units alone | At SR-IOV size the parser meets setup alone by only +4.9 ps at WC (137,447 cells, `make synth-units SYN_BUILD=sriov`), The host port misses setup alone at SR-IOV size by 28.0 ps at WC (44,068 cells, `make synth-units SYN_BUILD=sriov SYN_UNITS=host_port` at the repaired RTL), on the path from `wr_hport_aw` through the 32-way bus master enable select to `hport_cpl_aw_ready`, a path from an input to an output of the unit. The walker, both movers, the completion engine, the interrupt block, the controller, the error merge and `fn_arb` were not run at SR-IOV size at the repaired RTL. A register stage on the parser's walker payload would take its path off the output at the cost of one cycle. |
+| Margins of units alone | The host port misses setup alone at SR-IOV size by 28.0 ps at WC (44,068 cells, `make synth-units SYN_BUILD=sriov SYN_UNITS=host_port` at the repaired RTL), on the path from `wr_hport_aw` through the 32-way bus master enable select to `hport_cpl_aw_ready`, a path from an input to an output of the unit. The walker, both movers, the completion engine, the interrupt block, the controller, the error merge and `fn_arb` were not run at SR-IOV size at the repaired RTL. |
 | Hold margin of the PF build | The PF build has +1.4 ps hold at BC before clock tree synthesis, so a layout of the whole build must keep the hold repair of the unit layouts. |
 | Port budgets | Every input has a hold delay of 100 ps and every output 0, and a synthesis alone times hold with an ideal clock, so its hold figures say little about the ports. The setup budgets of 30% on each side leave paths between units to the whole-build synthesis before placement, so the unit runs do not cover paths between units. The interrupt block's layout ran under the earlier budgets, with one 30% delay for both setup and hold, so its hold figures at the ports are not those of the present constraints. |
 | Layout | The layout table under Measured results gives the units and pieces laid out at the repaired RTL and the present port budgets. The data error piece `cpl_derr` misses setup by 42.7 ps at WC there (16,963 cells, `make pnr-cpl_derr`), on the path from the CQ engine's query tag (`cq_derr_query_tag`) through the select of one of 1,088 flag rows to `derr_cq_query_list`, a path from an input to an output of the piece, which the two port budgets leave 695.6 ps. Its first layout, under the earlier budgets, missed by 39.7 ps, its best figure, so after two attempts it is listed. A register for the query answer inside the piece would take the path off the output at the cost of one cycle in the CQ engine. The write mover's request piece `wr_mover_req` misses setup by 8.7 ps at WC in its first layout (17,565 cells, `make pnr-wr_mover_req`), on the path from a context's walk request (`ctx_want_walk`) through the arbitration to its `drop_grant` output, again from an input to an output. The queue contexts (37,113 cells alone at PF size) have no layout at their present RTL, because a run at the repaired RTL was stopped in its detailed router at 13 GB to leave memory to the suite. The interrupt block has a layout only under the earlier budgets, at RTL unchanged since (24,741 cells and 12 macros, +116.0 ps setup at WC, +6.8 ps hold at BC). The fetcher (43,908 cells) is past the 40,000 cells of one run, and the read mover at its layout size, the parser's pieces `cmd_parse_queue`, `cmd_parse_held` and `cmd_parse_tags`, the list piece `cpl_list` and the write mover's realigner piece `wr_mover_align` have no layout. `make pnr` as a whole has not run, and `make pnr-report` over every unit fails on the units that have no check log. |
