@@ -22,6 +22,10 @@ class mbo_firmware;
   int unsigned fwc_rsp_bp_pct = 0;
   bit shutdown_ack = 1;
 
+  // Size of the one log that Get Log Page returns. The opcode is not in the standard tables, so
+  // a test that uses it loads it with the FIXED rule at this size.
+  int unsigned log_page_bytes = 16384;
+
   // Logs
   mbo_err_rec_t err_log[$];
   mbo_mbx_t mbx_log[$];
@@ -186,6 +190,7 @@ class mbo_firmware;
   function int unsigned expected_length(bit [SQE_W-1:0] sqe);
     case (sqe[7:0])
       8'h06: return 4096;
+      8'h02: return log_page_bytes;
       8'hC1, 8'hC2: return (mbo_sqe_dword(sqe, 10) + 1) * 4;
       default: return 0;
     endcase
@@ -247,6 +252,7 @@ class mbo_firmware;
           return;
         end
         8'h06: send_admin_data(entry.tag, 4096, {56'd0, cdw10[7:0]});
+        8'h02: send_admin_data(entry.tag, log_page_bytes, {32'd0, mbo_sqe_dword(sqe, 12)});
         8'hC2: send_admin_data(entry.tag, int'(entry.length), {32'd0, mbo_sqe_dword(sqe, 12)});
         8'hC1: begin
           mbo_vendor_rec record = new;
