@@ -166,9 +166,8 @@ class mbo_tests_class extends mbo_tests_held_list;
     rung = env.cycle;
     wait_dispatched(admin, 8000, waited);
     handed = mbo_tests_repair_b::count_dispatched(admin);
-    env.note($sformatf("tests: Get Features %s the mailbox %0d cycles after cycle %0d, %0d list reads released, %0d fetched",
-                       handed != 0 ? "reached" : "did not reach", waited, rung,
-                       mbo_tests_repair_b::count_dispatched(lists),
+    env.note($sformatf("tests: %0d of 1 Get Features handed to the mailbox in %0d cycles from cycle %0d, %0d list reads released, %0d fetched",
+                       handed, waited, rung, mbo_tests_repair_b::count_dispatched(lists),
                        mbo_tests_repair_b::count_fetched(lists)));
     expect_true(handed != 0,
                 $sformatf("class_fetch_list_wait: the Get Features did not reach the mailbox within 8000 cycles while %0d list reads waited for a list slot",
@@ -233,9 +232,8 @@ class mbo_tests_class extends mbo_tests_held_list;
     admin.push_back(c);
     rung = env.cycle;
     wait_dispatched(admin, 8000, waited);
-    env.note($sformatf("tests: Get Log Page %s the mailbox %0d cycles after cycle %0d, PRP2 %h, %0d list reads, %0d I/O taken on the command stream",
-                       c.dispatches != 0 ? "reached" : "did not reach", waited, rung, prp2,
-                       c.list_reads, cmd_handshakes));
+    env.note($sformatf("tests: Get Log Page handed to the mailbox %0d times in %0d cycles from cycle %0d, PRP2 %h, %0d list reads, %0d I/O taken on the command stream",
+                       c.dispatches, waited, rung, prp2, c.list_reads, cmd_handshakes));
     expect_true(c.dispatches != 0,
                 "class_list_admin_list: the Get Log Page did not reach the mailbox within 8000 cycles while two I/O list reads waited for the held command stream");
 
@@ -245,9 +243,8 @@ class mbo_tests_class extends mbo_tests_held_list;
       @(posedge env.vif.clk);
       waited++;
     end
-    env.note($sformatf("tests: Get Log Page %s, %0d of %0d bytes written, %0d I/O taken on the command stream",
-                       c.consumed ? "completed" : "not completed", c.written_count, c.length,
-                       cmd_handshakes));
+    env.note($sformatf("tests: %0d of 1 Get Log Page completed, %0d of %0d bytes written, %0d I/O taken on the command stream",
+                       c.consumed, c.written_count, c.length, cmd_handshakes));
     expect_true(cmd_ready_cycles == 0 && cmd_handshakes == 0,
                 "class_list_admin_list: the held command stream took a command");
     expect_true(c.consumed,
