@@ -12,6 +12,7 @@ typedef class mbo_tests_repair_b;
 typedef class mbo_tests_repair_a;
 typedef class mbo_tests_hold;
 typedef class mbo_tests_held_list;
+typedef class mbo_tests_stop;
 
 class mbo_tests;
   static mbo_env env;
@@ -1074,6 +1075,8 @@ class mbo_tests;
       "class_list_mbx_held", "class_list_cmd_held", "disable_list_behind_fn",
           "delete_sq_after_disable":
       mbo_tests_held_list::run(name, env);
+      "early_cpl_stop_ar_long", "aw_only_with_w", "d2h_interleave_32_tags_slow_b":
+      mbo_tests_stop::run(name, env);
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     env.note($sformatf("tests: %s done", name));

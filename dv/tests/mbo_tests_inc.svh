@@ -23,6 +23,7 @@
 `include "mbo_tests_repair_a.svh"
 `include "mbo_tests_hold.svh"
 `include "mbo_tests_held_list.svh"
+`include "mbo_tests_stop.svh"
 /* verilator lint_on UNDRIVEN */
 /* verilator lint_on VARHIDDEN */
 /* verilator lint_on DECLFILENAME */

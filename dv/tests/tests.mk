@@ -50,6 +50,8 @@ TOP_TESTS_SRIOV += early_cpl_stop_ar_held@1 aw_after_w@1
 TOP_TESTS += class_list_mbx_held@1 class_list_cmd_held@1
 TOP_TESTS_SRIOV += class_list_mbx_held@1 class_list_cmd_held@1 disable_list_behind_fn@1
 TOP_TESTS_SRIOV += delete_sq_after_disable@1
+TOP_TESTS += early_cpl_stop_ar_long@1 aw_only_with_w@1 d2h_interleave_32_tags_slow_b@1
+TOP_TESTS_SRIOV += early_cpl_stop_ar_long@1 aw_only_with_w@1 d2h_interleave_32_tags_slow_b@1
 
 TOP_TESTS_RANDINIT += first_release_rw@4 reset_traffic@5
 
