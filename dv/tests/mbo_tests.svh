@@ -13,6 +13,7 @@ typedef class mbo_tests_repair_a;
 typedef class mbo_tests_hold;
 typedef class mbo_tests_held_list;
 typedef class mbo_tests_class;
+typedef class mbo_tests_stop;
 
 class mbo_tests;
   static mbo_env env;
@@ -1077,6 +1078,8 @@ class mbo_tests;
       mbo_tests_held_list::run(name, env);
       "class_fetch_io_held", "class_fetch_list_wait", "class_list_admin_list":
       mbo_tests_class::run(name, env);
+      "early_cpl_stop_ar_long", "aw_only_with_w", "d2h_interleave_32_tags_slow_b":
+      mbo_tests_stop::run(name, env);
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     env.note($sformatf("tests: %s done", name));

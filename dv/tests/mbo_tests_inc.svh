@@ -24,6 +24,7 @@
 `include "mbo_tests_hold.svh"
 `include "mbo_tests_held_list.svh"
 `include "mbo_tests_class.svh"
+`include "mbo_tests_stop.svh"
 /* verilator lint_on UNDRIVEN */
 /* verilator lint_on VARHIDDEN */
 /* verilator lint_on DECLFILENAME */
