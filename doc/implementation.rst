@@ -321,51 +321,51 @@ for example) is folded into its parent, and small FIFOs and skid buffers are gro
      - with submodules
    * - top
      - ``mbo_cmd_parse``
-     - 13,768
-     - 83,313 and 35 macros
+     - 17,283
+     - 84,294 and 35 macros
    * - ``u_dispatch``
      - ``mbo_cmd_parse_dispatch``
-     - 5,566
-     - 60,668 and 13 macros
+     - 5,031
+     - 57,979 and 13 macros
    * - ``u_dispatch.u_io_queue``
      - ``mbo_cmd_parse_queue``
-     - 20,539
-     - 20,539
+     - 20,215
+     - 20,215
    * - ``u_dispatch.u_admin_queue``
      - ``mbo_cmd_parse_queue``
-     - 20,539
-     - 20,539
+     - 20,215
+     - 20,215
    * - ``u_dispatch.u_held``
      - ``mbo_cmd_parse_held``
-     - 3,303
-     - 6,676 and 13 macros
+     - 3,519
+     - 5,503 and 13 macros (five round-robin pickers of 1,957 cells among them)
    * - ``u_dispatch.u_cmd_offer``, ``u_mbx_offer``
      - ``mbo_cmd_parse_offer``
      - 273 each
      - 2,167 each
    * - ``u_dispatch.g_head[0..1].u_head``
      - ``mbo_cmd_parse_head``
-     - 881 each
-     - 881 each
+     - 885 each
+     - 885 each
    * - FIFOs and skid buffers of ``u_dispatch``
      - ``mbo_fifo``, ``mbo_skid``
-     - 1,252
-     - 1,252
+     - 911
+     - 911
    * - ``u_tags``
      - ``mbo_cmd_parse_tags``
-     - 3,545
-     - 8,184 and 6 macros
+     - 3,583
+     - 8,359 and 6 macros
    * - ``u_opcode_table``
      - ``mbo_ram_1r1w``
-     - 661
-     - 693 and 16 macros
+     - 641
+     - 673 and 16 macros
 
 Half of the parser is in the two dispatch queues, which keep their six 64-byte entries in flops.
 Neither queue depends on the tag count, and only the tag block grows with it, so the parser is laid
 out in three pieces at PF size. Both queues have the same parameters, so the queue piece serves
 the two instances. The pipeline stages, the opcode table and the dispatch logic around the queues
 (the two heads, the offer stages, the skid buffers and the free FIFOs) stay outside the pieces.
-They take 27,375 cells at 32 tags and are counted with the held-command piece.
+They take 30,002 cells at 32 tags and are counted with the held-command piece.
 
 .. list-table:: Write mover at 16 contexts, hierarchy kept (``make pnr-hier-wr_mover``)
    :header-rows: 1
@@ -531,7 +531,7 @@ macros. The cells outside the pieces come from the hierarchy tables above.
      - +19.3
    * - outside the parser's pieces
      - pipeline, opcode table, dispatch logic
-     - 27,375 at 32 tags, 34,148 with the held-command piece
+     - 30,002 at 32 tags, 35,505 with the held-command piece
      - not timed alone
      - not timed alone
    * - wr_mover_align
