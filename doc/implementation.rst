@@ -215,10 +215,10 @@ the command line.
      - cells
    * - cmd_parse
      - ``IO_TAG_COUNT`` 256
-     - 89,337
+     - 92,072
    * - cmd_parse
      - ``IO_TAG_COUNT`` 32
-     - 73,082
+     - 75,641
    * - prp_walk
      - ``NUM_IO_TAGS`` 192, ``NUM_LIST_SLOTS`` 16
      - 57,406 and 6 macros
