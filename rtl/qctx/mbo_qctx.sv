@@ -192,9 +192,14 @@ module mbo_qctx
   end
 
   // Select the CQ operation
+  // A post is the default and its valid only sets cq_op_valid_s0, so the post valid, which
+  // the completion engine forms from the function state, never steers the op_s1 flops.
+  assign cq_op_valid_s0 = ctrl_cq || commit_cq || cpl_qctx_post_valid;
+
   always_comb begin
-    cq_op_valid_s0 = 1'b1;
     cq_op_s0       = '0;
+    cq_op_s0.kind  = CQOP_POST;
+    cq_op_s0.gq    = cpl_qctx_post_gq;
     if (ctrl_cq) begin
       cq_op_s0.kind = (ctrl_qctx_op.op == QOP_CREATE_CQ) ? CQOP_CREATE : CQOP_DELETE;
       cq_op_s0.gq   = ctrl_qctx_op.gq;
@@ -202,11 +207,6 @@ module mbo_qctx
       cq_op_s0.kind  = CQOP_HEAD;
       cq_op_s0.gq    = regs_qctx_commit.gq;
       cq_op_s0.value = regs_qctx_commit.value;
-    end else if (cpl_qctx_post_valid) begin
-      cq_op_s0.kind = CQOP_POST;
-      cq_op_s0.gq   = cpl_qctx_post_gq;
-    end else begin
-      cq_op_valid_s0 = 1'b0;
     end
   end
 
