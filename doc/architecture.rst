@@ -141,6 +141,9 @@ Each side accepts one operation a cycle by fixed priority.
      - controller create or delete, head commit, completion post
 
 The controller has one operation outstanding at a time, so the two sides never answer it together.
+The CQ side takes a post whenever neither higher client is present and qualifies it with the post
+valid, which the completion engine forms late from the disabling flags. That valid therefore drives
+only the stage valid and the RAM read enable, and never the select of the operation fields.
 
 Both sides run the same six-stage pipeline without stalls. S0 issues the RAM read, S1 receives the
 data, S2 computes, and S3 writes the RAM and the flags. The RAM returns old data when a read meets a

@@ -1004,7 +1004,7 @@ on the path from a context's walk request (``ctx_want_walk``) through the arbitr
 ``drop_grant`` output, again from an input to an output. After synthesis alone its worst path, of
 the same kind, had +107.9 ps.
 
-The queue contexts (37,113 cells alone at PF size, ``make synth-units``) have no layout at their
+The queue contexts (37,071 cells alone at PF size, ``make synth-units``) have no layout at their
 present RTL. A run at the repaired RTL was stopped in its first pass of the detailed router, at 13
 GB, to leave memory to the suite. The interrupt block was laid out only under the earlier budgets,
 with one 30% delay for setup and hold on every port, at RTL unchanged since (commit 74d947b, 24,741
@@ -1463,10 +1463,10 @@ Results
      - the units and pieces of the table under Layout results, each with every net routed, 0 DRC
        violations and positive setup and hold slack at WC and BC
      - ``make pnr-<unit>``
-   * - queue contexts alone at their present RTL (commit ab45eb1, a flop per SQ in the SQ delete
-       count)
-     - 37,113 cells at PF size, +427.8 ps setup at WC, +567.1 ps at BC, hold +73.8 and +10.5 ps;
-       66,855 cells at SR-IOV size, +350.7 ps setup at WC, +550.9 ps at BC, hold +73.8 and
+   * - queue contexts alone at their present RTL (commit ccade84, the CQ operation select with a
+       post as its default)
+     - 37,071 cells at PF size, +438.3 ps setup at WC, +574.0 ps at BC, hold +73.8 and +10.5 ps;
+       67,115 cells at SR-IOV size, +400.2 ps setup at WC, +553.4 ps at BC, hold +73.8 and
        +10.5 ps
      - ``make synth-units SYN_UNITS=qctx``, with ``SYN_BUILD=sriov`` for the second size
    * - synthesized SR-IOV build (repaired RTL, commit b54f89d, present port budgets)
@@ -2086,6 +2086,13 @@ function pick and the grant into the tag promises. At SR-IOV size it meets setup
 with its worst path from ``parse_arb_entry_done_valid`` into the outstanding limit register
 (``io_limit_s1``). At PF size it meets setup by 272.7 ps at WC with 14,077 cells (RTL of commit
 74d947b, unchanged at commit 4a79945).
+
+While the completion engine's post valid steered the CQ operation select of the queue contexts,
+the worst path of both whole builds at commit b54f89d ran from ``ctrl_all_fn_state`` through the
+engine's drop check and that select into ``op_s1``. The select now takes a post as its default
+(see the microarchitecture, Queue context store), and in the queue contexts alone at SR-IOV size
+the worst path from ``cpl_qctx_post_valid`` ends at a read enable of the CQ context RAM with
++896.9 ps at WC (``make synth-units SYN_UNITS=qctx SYN_BUILD=sriov``).
 
 At commit 74d947b the host port and the completion engine have the least setup margin at PF size
 alone at WC. The host port has +19.4 ps from the interrupt block's AW request to

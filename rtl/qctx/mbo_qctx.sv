@@ -192,8 +192,8 @@ module mbo_qctx
   end
 
   // Select the CQ operation
-  // A post is the default and its valid only sets cq_op_valid_s0, so the post valid, which
-  // the completion engine forms from the function state, never steers the op_s1 flops.
+  // Take a post by default and let its valid set only cq_op_valid_s0. The completion engine
+  // forms that valid late from the function state, and the op_s1 flops must not wait for it.
   assign cq_op_valid_s0 = ctrl_cq || commit_cq || cpl_qctx_post_valid;
 
   always_comb begin
