@@ -133,11 +133,24 @@ class mbo_stop_cpls extends mbo_be_observer;
   endfunction
 endclass
 
+typedef class mbo_tests_stop;
+
+// Reads that keep an SQ at its depth
+class mbo_stop_refill extends mbo_refill;
+  virtual task submit_one(mbo_host_driver host, mbo_ref_sq sq);
+    mbo_ref_cmd c;
+    if (stop) return;
+    mbo_tests_stop::random_read(sq, c);
+    submitted++;
+  endtask
+endclass
+
 class mbo_tests_stop extends mbo_tests_repair_a;
   // Cycles the host takes to answer a write, from its AW handshake
   static int unsigned b_low = 455;
   static int unsigned b_high = 465;
   static longint unsigned b_moved;
+  static bit b_after_w;
 
   // Eight writes of 16 to 64 KiB, each failed right after its first H2D beat, with ARREADY
   // held low from the first read data of each write until 260 cycles after its completion
@@ -319,8 +332,9 @@ class mbo_tests_stop extends mbo_tests_repair_a;
     expect_true(messages != 0, "aw_only_with_w: no MSI-X message");
   endtask
 
-  // Answer every host write after b_low to b_high cycles from its AW handshake. The host
-  // model has one latency for reads and writes, so the B wheel entries it makes are moved.
+  // Answer every host write after b_low to b_high cycles from its AW handshake, or from its
+  // last W beat with +B_AFTER_W. The host model has one latency for reads and writes, so the
+  // B wheel entries it makes are moved.
   static task slow_b();
     forever begin
       longint unsigned keys[$];
@@ -336,11 +350,12 @@ class mbo_tests_stop extends mbo_tests_repair_a;
         foreach (entries[j]) begin
           mbo_mem_write moved[$];
           longint unsigned due;
-          if (keys[i] >= entries[j].aw_cycle + 64'(b_low)) begin
+          longint unsigned start = b_after_w ? entries[j].access.cycle : entries[j].aw_cycle;
+          if (keys[i] >= start + 64'(b_low)) begin
             kept.push_back(entries[j]);
             continue;
           end
-          due = entries[j].aw_cycle + 64'($urandom_range(b_low, b_high));
+          due = start + 64'($urandom_range(b_low, b_high));
           if (due <= env.cycle) due = env.cycle + 1;
           if (env.mem.b_wheel.exists(due)) moved = env.mem.b_wheel[due];
           moved.push_back(entries[j]);
@@ -357,6 +372,8 @@ class mbo_tests_stop extends mbo_tests_repair_a;
   // command still had bytes to write
   static int unsigned open_peak;
   static longint unsigned crowded_cycles;
+  static int unsigned ids_peak;
+  static longint unsigned ids_full_cycles;
   static bit [63:0] crowded_first;
   static string crowded_text;
 
@@ -373,6 +390,14 @@ class mbo_tests_stop extends mbo_tests_repair_a;
       #(TB_SAMPLE_PS - 10);
       open = open_tags();
       if (open > open_peak) open_peak = open;
+
+      // Count the write IDs waiting for a response
+      begin
+        int unsigned ids = 0;
+        for (int id = 0; id < ID_WR_NUM; id++) if (env.mem.b_queue[id].size() != 0) ids++;
+        if (ids > ids_peak) ids_peak = ids;
+        if (ids == ID_WR_NUM) ids_full_cycles++;
+      end
       if (open < limit) continue;
 
       // Look for a command whose data has all been sent and is not yet written
@@ -407,14 +432,39 @@ class mbo_tests_stop extends mbo_tests_repair_a;
                 frames);
   endtask
 
-  // Rounds of 36 reads of 1 to 12 KiB on eight SQs, D2H packets of 1 to 4 beats across at most
-  // 32 tags, and host writes answered after 455 to 465 cycles
+  // Read of low_kib to high_kib KiB, a third with a dword remainder and every other one at a
+  // PRP1 offset
+  static int unsigned low_kib = 1;
+  static int unsigned high_kib = 12;
+  static int unsigned remainders;
+  static int unsigned offsets;
+  static bit offset_next;
+
+  static task random_read(mbo_ref_sq sq, output mbo_ref_cmd c);
+    int unsigned length = $urandom_range(0, 2) == 0 ?
+        4 * $urandom_range(256 * low_kib, 256 * high_kib - 1) :
+        512 * $urandom_range(2 * low_kib, 2 * high_kib);
+    int unsigned offset = offset_next ? 4 * $urandom_range(1, 1023) : 0;
+    offset_next = !offset_next;
+    if (length % 512 != 0) remainders++;
+    if (offset != 0) offsets++;
+    d2h_read(sq, length, offset, c);
+  endtask
+
+  // Rounds of 36 reads of 1 to 12 KiB on eight SQs, then 36 kept outstanding, with D2H packets
+  // of 1 to 4 beats across at most 32 tags and host writes answered after 455 to 465 cycles
   static task d2h_interleave_32_tags_slow_b();
     mbo_ref_sq sqs[$];
     int unsigned rounds = 6;
     int unsigned open_limit = 32;
+    int unsigned steady = 300;
     int queues = TB_IOQ_PER_FUNC < 8 ? TB_IOQ_PER_FUNC : 8;
     void'($value$plusargs("ROUNDS=%d", rounds));
+    void'($value$plusargs("OPEN_TAGS=%d", open_limit));
+    void'($value$plusargs("LOW_KIB=%d", low_kib));
+    void'($value$plusargs("HIGH_KIB=%d", high_kib));
+    b_after_w = $test$plusargs("B_AFTER_W");
+    void'($value$plusargs("STEADY=%d", steady));
     setup(env, 0, 1024);
     env.fw.set_opcode(0, 8'h82, DIR_D2H, LEN_DWORDS);
     model.set_opcode(0, 8'h82, DIR_D2H, LEN_DWORDS);
@@ -443,18 +493,13 @@ class mbo_tests_stop extends mbo_tests_repair_a;
       longint unsigned checked = sb.bursts_checked;
       int unsigned errors = env.errors;
       longint unsigned crowded = crowded_cycles;
-      int unsigned remainders = 0;
-      int unsigned offsets = 0;
+      remainders = 0;
+      offsets = 0;
 
-      // Submit 36 reads, a third with a dword remainder and half at a PRP1 offset
+      // Submit 36 reads
       for (int n = 0; n < 36; n++) begin
         mbo_ref_cmd c;
-        int unsigned length = $urandom_range(0, 2) == 0 ? 4 * $urandom_range(256, 3071) :
-            512 * $urandom_range(2, 24);
-        int unsigned offset = n % 2 != 0 ? 4 * $urandom_range(1, 1023) : 0;
-        if (length % 512 != 0) remainders++;
-        if (offset != 0) offsets++;
-        d2h_read(sqs[n % queues], length, offset, c);
+        random_read(sqs[n % queues], c);
       end
       foreach (sqs[i]) host.ring(sqs[i]);
       host.wait_done();
@@ -465,6 +510,25 @@ class mbo_tests_stop extends mbo_tests_repair_a;
                   $sformatf("d2h_interleave_32_tags_slow_b: round %0d, %0d of 36 commands checked for whole bursts",
                             round, sb.bursts_checked - checked));
     end
+
+    // Keep 36 reads outstanding
+    if (steady != 0) begin
+      mbo_stop_refill refill = new;
+      int unsigned consumed_at = host.consumed;
+      longint unsigned checked = sb.bursts_checked;
+      host.db_per_cmd = 1;
+      host.keep_depth(sqs, 4, refill);
+      for (int i = 0; i < 4; i++) host.keep_at(sqs[i], 5, refill);
+      while (host.consumed < consumed_at + steady) @(posedge env.vif.clk);
+      host.stop_depth(refill);
+      host.wait_done();
+      env.note($sformatf("tests: %0d more reads with 36 kept outstanding, %0d checked for whole bursts, %0d cycles with %0d tags open behind a finished command so far",
+                         refill.submitted, sb.bursts_checked - checked, crowded_cycles,
+                         open_limit));
+      expect_true(sb.bursts_checked - checked == longint'(refill.submitted),
+                  $sformatf("d2h_interleave_32_tags_slow_b: %0d of %0d reads kept outstanding checked for whole bursts",
+                            sb.bursts_checked - checked, refill.submitted));
+    end
     host.final_check();
 
     // Floor of the case
@@ -474,6 +538,8 @@ class mbo_tests_stop extends mbo_tests_repair_a;
     env.note($sformatf("tests: at most %0d tags open, %0d full bursts of %0d data writes, %0d of %0d write responses moved to %0d to %0d cycles",
                        open_peak, sb.full_bursts, sb.data_writes, b_moved, env.mem.write_count,
                        b_low, b_high));
+    env.note($sformatf("tests: at most %0d of %0d write IDs waiting for a response, all of them in %0d cycles",
+                       ids_peak, ID_WR_NUM, ids_full_cycles));
     expect_true(open_peak == open_limit,
                 $sformatf("d2h_interleave_32_tags_slow_b: at most %0d tags open at once, %0d expected",
                           open_peak, open_limit));
