@@ -31,7 +31,7 @@ module mbo_sq_arb_fv
     input logic               claim_ready,
     input logic               done_try,
     input logic [CLAIM_W-1:0] done_count,
-    input logic               slot_free_try,
+    input logic [        1:0] slot_free_try,
 
     // Tag pool choices
     input logic                                 entry_done_valid,
@@ -52,7 +52,7 @@ module mbo_sq_arb_fv
   mbo_claim_req_t                          claim;
   logic                                    done_valid;
   mbo_claim_done_t                         done;
-  logic                                    slot_free;
+  logic            [           1:0]      slot_free;
   logic            [  NUM_QUEUES-1:0][1:0] prio;
   mbo_cc_t         [   MAX_FUNCS-1:0]      cc;
   mbo_fn_state_t   [   MAX_FUNCS-1:0]      fn_state_all;
@@ -62,8 +62,9 @@ module mbo_sq_arb_fv
   logic            [ CLAIM_PTR_W-1:0]      claim_head;
   logic            [ CLAIM_PTR_W-1:0]      claim_tail;
   logic            [SLOT_COUNT_W-1:0]      claim_count;
-  logic            [SLOT_COUNT_W-1:0]      slots_used;
+  logic            [           1:0][SLOT_COUNT_W-1:0] slots_used;
   logic                                    claim_push;
+  logic                                    claim_admin;
 
   // Watch state
   logic                                    reset_seen = 1'b0;
@@ -168,14 +169,23 @@ module mbo_sq_arb_fv
     end
   end
 
-  // Free fetch slots only after their claims
-  assign slot_free = slot_free_try && slots_used != '0;
+  // Free fetch slots of each class only after its claims
+  assign claim_admin = 32'(claim.gq) % QUEUES_PER_FUNC == 0;
+
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      slot_free[c] = slot_free_try[c] && slots_used[c] != '0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slots_used <= '0;
     end else begin
-      slots_used <= slots_used + SLOT_COUNT_W'(claim_push) - SLOT_COUNT_W'(slot_free);
+      for (int c = 0; c < 2; c++) begin
+        slots_used[c] <= slots_used[c] + SLOT_COUNT_W'(claim_push && (claim_admin == (c == 1)))
+            - SLOT_COUNT_W'(slot_free[c]);
+      end
     end
   end
 

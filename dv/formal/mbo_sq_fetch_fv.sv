@@ -51,7 +51,9 @@ module mbo_sq_fetch_fv
   // Retires of two slots can wait in the fetcher after their slots are free again
   localparam logic [NUMBER_W-1:0] UNRETIRED_MAX = NUMBER_W'((FETCH_SLOTS + 2) * FETCH_MAX_ENTRIES);
   localparam int USES_W = $clog2(3 * FETCH_SLOTS + 1);
-  localparam logic [USES_W-1:0] USES_REUSED = USES_W'(3 * FETCH_SLOTS);
+  localparam int ADMIN_SLOTS = FETCH_SLOTS / ID_FETCH_NUM;
+  localparam int IO_SLOTS = FETCH_SLOTS - ADMIN_SLOTS;
+  localparam logic [USES_W-1:0] USES_REUSED = USES_W'(3 * IO_SLOTS);
 
   typedef struct packed {
     logic [HADDR_W-1:0] addr;
@@ -61,7 +63,8 @@ module mbo_sq_fetch_fv
   // Fetcher ports
   logic claim_valid;
   mbo_claim_t claim;
-  logic slot_free;
+  logic [1:0] slot_free;
+  logic claim_admin;
   logic retire_valid;
   mbo_retire_t retire;
   logic ar_valid;
@@ -93,7 +96,8 @@ module mbo_sq_fetch_fv
   logic reset_seen = 1'b0;
   logic released = 1'b0;
   logic [QUEUE_ID_W-1:0] watch_gq;
-  logic [SLOT_COUNT_W-1:0] slots_used;
+  logic [1:0][SLOT_COUNT_W-1:0] slots_used;
+  logic [SLOT_COUNT_W-1:0] slots_total;
   logic [NUMBER_W-1:0] claimed;
   logic [NUMBER_W-1:0] delivered;
   logic [NUMBER_W-1:0] held;
@@ -109,6 +113,7 @@ module mbo_sq_fetch_fv
   logic [NUMBER_W-1:0] retired;
   logic [NUMBER_W-1:0] unretired;
   logic [USES_W-1:0] uses;
+  logic [USES_W-1:0] admin_uses;
   logic [NUMBER_W-1:0] first_use_entries;
   logic [NUMBER_W-1:0] popped;
   mbo_fn_state_t [MAX_FUNCS-1:0] dut_fn_state;
@@ -157,7 +162,10 @@ module mbo_sq_fetch_fv
     end
   end
 
-  assign claim_valid = claim_try && slots_used != SLOT_COUNT_W'(FETCH_SLOTS);
+  // Each class has its own share of the slots, as the arbiter grants them
+  assign claim_admin = claim_gq == '0;
+  assign claim_valid = claim_try && (claim_admin ? slots_used[1] != SLOT_COUNT_W'(ADMIN_SLOTS)
+      : slots_used[0] != SLOT_COUNT_W'(IO_SLOTS));
   assign watch_claim = claim_valid && claim_gq == watch_gq;
 
   always_comb begin
@@ -175,9 +183,14 @@ module mbo_sq_fetch_fv
     if (!rst_n) begin
       slots_used <= '0;
     end else begin
-      slots_used <= slots_used + SLOT_COUNT_W'(claim_valid) - SLOT_COUNT_W'(slot_free);
+      for (int c = 0; c < 2; c++) begin
+        slots_used[c] <= slots_used[c] + SLOT_COUNT_W'(claim_valid && (claim_admin == (c == 1)))
+            - SLOT_COUNT_W'(slot_free[c]);
+      end
     end
   end
+
+  assign slots_total = slots_used[0] + slots_used[1];
 
   // Accept reads while the ID has room
   assign ar_slot  = ar.id[ID_SLOT_W-1:0];
@@ -282,9 +295,9 @@ module mbo_sq_fetch_fv
 
   assign held = claimed - delivered;
 
-  // Count retired entries of the watched queue and slot uses
-  // A claim with entries takes the next slot in turn, so three uses of every slot have been made
-  // once 3 x FETCH_SLOTS such claims have been taken.
+  // Count retired entries of the watched queue and I/O slot uses
+  // An I/O claim with entries takes the next I/O slot in turn, so three uses of every I/O slot
+  // have been made once three times as many such claims as I/O slots have been taken.
   assign retire_pop   = retire_valid && (retire_ready || !STALLS);
   assign watch_retire = retire_pop && retire.gq == GQ_W'(watch_gq);
   assign unretired    = claimed - retired;
@@ -293,19 +306,23 @@ module mbo_sq_fetch_fv
     if (!rst_n) begin
       retired           <= '0;
       uses              <= '0;
+      admin_uses        <= '0;
       first_use_entries <= '0;
       popped            <= '0;
     end else begin
       if (watch_retire) begin
         retired <= retired + NUMBER_W'(retire.count);
       end
-      if (claim_valid && claim_count != '0 && uses != USES_REUSED) begin
+      if (claim_valid && !claim_admin && claim_count != '0 && uses != USES_REUSED) begin
         uses <= uses + 1'b1;
       end
-      if (claim_valid && uses < USES_W'(FETCH_SLOTS)) begin
+      if (claim_valid && claim_admin && claim_count != '0 && admin_uses != USES_REUSED) begin
+        admin_uses <= admin_uses + 1'b1;
+      end
+      if (claim_valid && !claim_admin && uses < USES_W'(IO_SLOTS)) begin
         first_use_entries <= first_use_entries + NUMBER_W'(claim_count);
       end
-      if (sqe_pop && popped != '1) begin
+      if (sqe_pop && !sqe_admin && popped != '1) begin
         popped <= popped + 1'b1;
       end
     end
@@ -451,7 +468,8 @@ module mbo_sq_fetch_fv
         .host_beat           (read_beat),
         .host_word           (host_word),
         .host_len            (host_len),
-        .dut_alloc_slot      (u_dut.alloc_slot),
+        .dut_io_alloc_slot   ({u_dut.io_alloc_round, u_dut.io_alloc_id}),
+        .dut_admin_alloc_round(u_dut.admin_alloc_round),
         .dut_ar_count        (u_dut.u_ar_fifo.count),
         .dut_ar_read_ptr     (u_dut.u_ar_fifo.g_flop.read_pointer),
         .dut_ar_write_ptr    (u_dut.u_ar_fifo.g_flop.write_pointer),
@@ -471,9 +489,6 @@ module mbo_sq_fetch_fv
         .dut_buffer_word     (dut_buffer_word),
         .dut_meta_admin      (dut_meta_admin),
         .dut_meta_qid_zero   (dut_meta_qid_zero),
-        .dut_slot_done       (u_dut.slot_done),
-        .dut_free_slot       (u_dut.free_slot),
-        .dut_free_advance    (u_dut.free_advance),
         .dut_list_count      (dut_list_count),
         .dut_list_read_ptr   (dut_list_read_ptr),
         .dut_list_write_ptr  (dut_list_write_ptr),
@@ -522,22 +537,23 @@ module mbo_sq_fetch_fv
       assert (!sqe_pop || high_addr == low_addr + WORD_W'(HBEAT_BYTES));
       assert (!watch_pop || sqe_number == delivered);
       assert (held <= HELD_MAX);
-      assert (slots_used != '0 || held == '0);
+      assert (slots_total != '0 || held == '0);
       assert (!retire_pop || (retire.count != '0 && retire.count <= CLAIM_W'(FETCH_MAX_ENTRIES)));
       assert (unretired <= UNRETIRED_MAX);
-      assert (slots_used != '0 || retire_valid || unretired == '0);
+      assert (slots_total != '0 || retire_valid || unretired == '0);
     end
   end
 
   // Reach a second entry of the watched queue, a full drain after its claims, the claim that
-  // reuses the first slot, and an entry at the parser once as many entries have passed as the
-  // first FETCH_SLOTS claims with entries held
+  // reuses the first I/O slot, an I/O entry at the parser once as many I/O entries have passed
+  // as the first I/O claims held, and an admin claim that reuses an admin slot
   always_ff @(posedge clk) begin
     if (rst_n) begin
       cover (watch_pop && delivered == NUMBER_W'(1));
-      cover (slots_used == '0 && claimed != '0);
-      cover (claim_valid && claim_count != '0 && uses == USES_W'(FETCH_SLOTS));
-      cover (sqe_pop && uses > USES_W'(FETCH_SLOTS) && popped == first_use_entries);
+      cover (slots_total == '0 && claimed != '0);
+      cover (claim_valid && !claim_admin && claim_count != '0 && uses == USES_W'(IO_SLOTS));
+      cover (sqe_pop && !sqe_admin && uses > USES_W'(IO_SLOTS) && popped == first_use_entries);
+      cover (claim_valid && claim_admin && claim_count != '0 && admin_uses == USES_W'(ADMIN_SLOTS));
     end
   end
 

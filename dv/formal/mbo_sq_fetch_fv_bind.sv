@@ -17,7 +17,7 @@ bind mbo_sq_fetch_fv mbo_sq_fetch_fv_sva #(
     .sqe_number  (sqe_number),
     .delivered   (delivered),
     .held        (held),
-    .slots_used  (slots_used),
+    .slots_used  (slots_total),
     .retire_pop  (retire_pop),
     .retire_valid(retire_valid),
     .retire_count(retire.count),

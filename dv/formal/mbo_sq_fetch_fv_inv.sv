@@ -20,8 +20,7 @@ module mbo_sq_fetch_fv_inv
     localparam int OUT_COUNT_W = $clog2(INV_OUT_DEPTH + 1),
     localparam int RETIRE_PTR_W = $clog2(INV_RETIRE_DEPTH),
     localparam int RETIRE_COUNT_W = $clog2(INV_RETIRE_DEPTH + 1),
-    localparam int FREE_PENDING_W = $clog2(FETCH_SLOTS + 1) + 1,
-    localparam int RANK_W = SLOT_W + 1
+    localparam int FREE_PENDING_W = $clog2(FETCH_SLOTS + 1) + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -37,7 +36,7 @@ module mbo_sq_fetch_fv_inv
     input logic                    sqe_pop,
     input logic                    sqe_admin,
     input logic [  QUEUE_ID_W-1:0] watch_gq,
-    input logic [SLOT_COUNT_W-1:0] slots_used,
+    input logic [ INV_CLASSES-1:0][SLOT_COUNT_W-1:0] slots_used,
     input logic [    NUMBER_W-1:0] delivered,
     input logic [    NUMBER_W-1:0] held,
     input logic [    NUMBER_W-1:0] unretired,
@@ -51,7 +50,8 @@ module mbo_sq_fetch_fv_inv
     input logic [ FETCH_SLOTS-1:0][      HLEN_W-1:0] host_len,
 
     // Fetcher state
-    input logic [          SLOT_W-1:0]                                 dut_alloc_slot,
+    input logic [          SLOT_W-1:0]                                 dut_io_alloc_slot,
+    input logic [         ROUND_W-1:0]                                 dut_admin_alloc_round,
     input logic [    SLOT_COUNT_W-1:0]                                 dut_ar_count,
     input logic [          SLOT_W-1:0]                                 dut_ar_read_ptr,
     input logic [          SLOT_W-1:0]                                 dut_ar_write_ptr,
@@ -71,9 +71,6 @@ module mbo_sq_fetch_fv_inv
     input logic [INV_BUFFER_DEPTH-1:0][       WORD_W-1:0]              dut_buffer_word,
     input logic [     FETCH_SLOTS-1:0]                                 dut_meta_admin,
     input logic [     FETCH_SLOTS-1:0]                                 dut_meta_qid_zero,
-    input logic [     FETCH_SLOTS-1:0]                                 dut_slot_done,
-    input logic [          SLOT_W-1:0]                                 dut_free_slot,
-    input logic                                                        dut_free_advance,
     input logic [     INV_CLASSES-1:0][ SLOT_COUNT_W-1:0]              dut_list_count,
     input logic [     INV_CLASSES-1:0][       SLOT_W-1:0]              dut_list_read_ptr,
     input logic [     INV_CLASSES-1:0][       SLOT_W-1:0]              dut_list_write_ptr,
@@ -111,54 +108,58 @@ module mbo_sq_fetch_fv_inv
     input logic [    RETIRE_PTR_W-1:0]                                 dut_retire_write_ptr,
     input logic [INV_RETIRE_DEPTH-1:0][         GQ_W-1:0]              dut_retire_gq,
     input logic [INV_RETIRE_DEPTH-1:0][      CLAIM_W-1:0]              dut_retire_entries,
-    input logic [  FREE_PENDING_W-1:0]                                 dut_free_pending
+    input logic [     INV_CLASSES-1:0][FREE_PENDING_W-1:0]              dut_free_pending
 );
 
 
   localparam int GQ_LSB = NUMBER_LSB + NUMBER_W + 1;
   localparam int SUM_W = CLAIM_W + SLOT_W + 2;
+  localparam int ADMIN_ID = ID_FETCH_NUM - 1;
+  localparam int IO_IDS = ID_FETCH_NUM - 1;
+  localparam int ADMIN_SLOTS = FETCH_SLOTS / ID_FETCH_NUM;
+  localparam int IO_SLOTS = FETCH_SLOTS - ADMIN_SLOTS;
 
   // Checks, each a condition and two values that must then agree
   logic [      CHECKS-1:0]                                check_need;
   logic [      CHECKS-1:0][     CHECK_W-1:0]              check_seen;
   logic [      CHECKS-1:0][     CHECK_W-1:0]              check_due;
 
-  // Shadow of the slot ring
-  logic [      SLOT_W-1:0]                                alloc;
-  logic [SLOT_COUNT_W-1:0]                                live_count;
-  logic [SLOT_COUNT_W-1:0]                                ar_pending;
+  // Shadow of the slot rings, one per class
+  logic [ INV_CLASSES-1:0][      SLOT_W-1:0]              alloc;
+  logic [ INV_CLASSES-1:0][SLOT_COUNT_W-1:0]              live_count;
+  logic [ INV_CLASSES-1:0][SLOT_COUNT_W-1:0]              ar_pending;
+  logic [ FETCH_SLOTS-1:0]                                ar_class;
   logic [ FETCH_SLOTS-1:0][      WORD_W-1:0]              slot_word;
   logic [ FETCH_SLOTS-1:0][     CLAIM_W-1:0]              slot_count;
   logic [ FETCH_SLOTS-1:0]                                slot_back;
 
   // Shadow of each class, counted in claim order among the live slots of the class
   logic [ INV_CLASSES-1:0][SLOT_COUNT_W-1:0]              drained_count;
-  logic [ INV_CLASSES-1:0][SLOT_COUNT_W-1:0]              finished_count;
   logic [ INV_CLASSES-1:0][     ENTRY_W-1:0]              pop_entry;
 
   // Ring positions
   logic                                                   claim_alloc;
+  logic                                                   claim_admin;
+  logic                                                   ar_admin;
+  logic [SLOT_COUNT_W-1:0]                                ar_total;
   logic                                                   host_last;
   logic [      SLOT_W-1:0]                                host_slot;
-  logic [      SLOT_W-1:0]                                oldest;
-  logic                                                   oldest_admin;
-  logic [SLOT_COUNT_W-1:0]                                issued_count;
-  logic [      SLOT_W-1:0]                                ar_next;
+  logic [ INV_CLASSES-1:0][      SLOT_W-1:0]              oldest;
+  logic [ INV_CLASSES-1:0][SLOT_COUNT_W-1:0]              issued_count;
+  logic [ INV_CLASSES-1:0][      SLOT_W-1:0]              ar_next;
   logic [      SLOT_W-1:0]                                fill_slot;
   logic [ FETCH_SLOTS-1:0][      SLOT_W-1:0]              offset;
   logic [ FETCH_SLOTS-1:0]                                slot_admin;
+  logic [ FETCH_SLOTS-1:0]                                slot_class;
   logic [ FETCH_SLOTS-1:0]                                live;
   logic [ FETCH_SLOTS-1:0]                                issued;
   logic [ FETCH_SLOTS-1:0]                                watched;
   logic [ FETCH_SLOTS-1:0]                                at_host;
   logic [ FETCH_SLOTS-1:0]                                filled;
   logic [ FETCH_SLOTS-1:0][      HLEN_W-1:0]              slot_len;
-  logic [ FETCH_SLOTS-1:0][      RANK_W-1:0]              rank;
   logic [ FETCH_SLOTS-1:0]                                drained;
-  logic [ FETCH_SLOTS-1:0]                                finished;
 
   // Class positions
-  logic [ INV_CLASSES-1:0][SLOT_COUNT_W-1:0]              class_live;
   logic [ INV_CLASSES-1:0][ FETCH_SLOTS-1:0][ SLOT_W-1:0] rank_slot;
   logic [ INV_CLASSES-1:0]                                pop_valid;
   logic [ INV_CLASSES-1:0][      SLOT_W-1:0]              pop_slot;
@@ -167,62 +168,80 @@ module mbo_sq_fetch_fv_inv
   logic [ INV_CLASSES-1:0]                                last_pop;
   logic [ INV_CLASSES-1:0]                                class_pop;
   logic [ INV_CLASSES-1:0]                                drain_done;
+  logic [ INV_CLASSES-1:0]                                class_alloc;
+  logic [ INV_CLASSES-1:0]                                class_ar;
   logic [ INV_CLASSES-1:0][ INV_OUT_DEPTH:0][ SLOT_W-1:0] pos_slot;
   logic [ INV_CLASSES-1:0][ INV_OUT_DEPTH:0][ENTRY_W-1:0] pos_entry;
 
-  assign claim_alloc  = claim_valid && claim_count != '0;
-  assign host_last    = r_valid && r_last;
-  assign host_slot    = {host_head[r_pick], r_pick};
+  // Map between ring places and slots
+  // Admin claims take the slots of the last ID, I/O claims those of the other IDs, and each
+  // class ring runs through its IDs before it moves to the next round.
+  function automatic int class_slots(input int c);
+    return (c == 1) ? ADMIN_SLOTS : IO_SLOTS;
+  endfunction
 
-  // Place every slot in the ring
-  // Live slots run from the oldest one, which is freed next, up to the allocation pointer. Reads
-  // leave in ring order, so the issued slots are the oldest live ones.
-  assign oldest       = alloc - SLOT_W'(live_count);
-  assign oldest_admin = slot_admin[oldest];
-  assign issued_count = live_count - ar_pending;
-  assign ar_next      = oldest + SLOT_W'(issued_count);
-  assign fill_slot    = {dut_rx_round[dut_fill_id], dut_fill_id};
+  function automatic logic [SLOT_W-1:0] ring_add(input int c, input int place, input int step);
+    return SLOT_W'((place + step) % class_slots(c));
+  endfunction
 
+  function automatic logic [SLOT_W-1:0] ring_sub(input int c, input int place, input int step);
+    return SLOT_W'((place + class_slots(c) - step % class_slots(c)) % class_slots(c));
+  endfunction
+
+  function automatic logic [SLOT_W-1:0] place_slot(input int c, input int place);
+    if (c == 1) begin
+      return SLOT_W'(place * ID_FETCH_NUM + ADMIN_ID);
+    end
+    return SLOT_W'((place / IO_IDS) * ID_FETCH_NUM + place % IO_IDS);
+  endfunction
+
+  function automatic int slot_place(input int s);
+    if (s % ID_FETCH_NUM == ADMIN_ID) begin
+      return s / ID_FETCH_NUM;
+    end
+    return (s / ID_FETCH_NUM) * IO_IDS + s % ID_FETCH_NUM;
+  endfunction
+
+  assign claim_alloc = claim_valid && claim_count != '0;
+  assign claim_admin = claim_word[GQ_LSB+:QUEUE_ID_W] == '0;
+  assign ar_admin    = ar_class[0];
+  assign ar_total    = ar_pending[0] + ar_pending[1];
+  assign host_last   = r_valid && r_last;
+  assign host_slot   = {host_head[r_pick], r_pick};
+  assign fill_slot   = {dut_rx_round[dut_fill_id], dut_fill_id};
+
+  // Place every slot in the ring of its class
+  // Live slots of a class run from its oldest one, which is freed next, up to its allocation
+  // pointer. Reads of a class leave in its ring order, so its issued slots are its oldest live
+  // ones.
   always_comb begin
+    for (int c = 0; c < INV_CLASSES; c++) begin
+      oldest[c] = ring_sub(c, int'(alloc[c]), int'(live_count[c]));
+      issued_count[c] = live_count[c] - ar_pending[c];
+      ar_next[c] = ring_add(c, int'(oldest[c]), int'(issued_count[c]));
+      class_alloc[c] = claim_alloc && (claim_admin == (c == 1));
+      class_ar[c] = ar_handshake && (ar_admin == (c == 1));
+      for (int r = 0; r < FETCH_SLOTS; r++) begin
+        rank_slot[c][r] = place_slot(c, int'(ring_add(c, int'(oldest[c]), r)));
+      end
+    end
     for (int s = 0; s < FETCH_SLOTS; s++) begin
-      offset[s] = SLOT_W'(s) - oldest;
+      slot_class[s] = s % ID_FETCH_NUM == ADMIN_ID;
+      offset[s] = ring_sub(int'(slot_class[s]), slot_place(s), int'(oldest[slot_class[s]]));
       slot_admin[s] = slot_word[s][GQ_LSB+:QUEUE_ID_W] == '0;
-      live[s] = SLOT_COUNT_W'(offset[s]) < live_count;
-      issued[s] = SLOT_COUNT_W'(offset[s]) < issued_count;
+      live[s] = SLOT_COUNT_W'(offset[s]) < live_count[slot_class[s]];
+      issued[s] = SLOT_COUNT_W'(offset[s]) < issued_count[slot_class[s]];
       watched[s] = slot_word[s][GQ_LSB+:QUEUE_ID_W] == watch_gq;
       at_host[s] = live[s] && issued[s] && !slot_back[s];
       filled[s] = live[s] && slot_back[s]
           && !(dut_fill_valid && dut_fill_last && fill_slot == SLOT_W'(s));
       slot_len[s] = HLEN_W'({slot_count[s], 1'b0}) - 1'b1;
-    end
-  end
-
-  // Rank the live slots of each class in claim order
-  always_comb begin
-    for (int c = 0; c < INV_CLASSES; c++) begin
-      class_live[c] = '0;
-      for (int r = 0; r < FETCH_SLOTS; r++) begin
-        rank_slot[c][r] = '0;
-      end
-    end
-    for (int s = 0; s < FETCH_SLOTS; s++) begin
-      rank[s] = '0;
-      for (int k = 0; k < FETCH_SLOTS; k++) begin
-        if (live[k] && slot_admin[k] == slot_admin[s] && offset[k] < offset[s]) begin
-          rank[s] = rank[s] + 1'b1;
-        end
-      end
-      if (live[s]) begin
-        class_live[slot_admin[s]] = class_live[slot_admin[s]] + 1'b1;
-        rank_slot[slot_admin[s]][rank[s][SLOT_W-1:0]] = SLOT_W'(s);
-      end
-      drained[s]  = live[s] && SLOT_COUNT_W'(rank[s]) < drained_count[slot_admin[s]];
-      finished[s] = live[s] && SLOT_COUNT_W'(rank[s]) < finished_count[slot_admin[s]];
+      drained[s] = live[s] && SLOT_COUNT_W'(offset[s]) < drained_count[slot_class[s]];
     end
     for (int c = 0; c < INV_CLASSES; c++) begin
-      pop_valid[c]  = finished_count[c] < class_live[c];
-      pop_slot[c]   = rank_slot[c][finished_count[c][SLOT_W-1:0]];
-      head_valid[c] = drained_count[c] < class_live[c];
+      pop_valid[c]  = live_count[c] != '0;
+      pop_slot[c]   = rank_slot[c][0];
+      head_valid[c] = drained_count[c] < live_count[c];
       head_slot[c]  = rank_slot[c][drained_count[c][SLOT_W-1:0]];
       class_pop[c]  = sqe_pop && (sqe_admin == (c == 1));
       last_pop[c]   = class_pop[c] && (CLAIM_W'(pop_entry[c]) + 1'b1 == slot_count[pop_slot[c]]);
@@ -230,33 +249,44 @@ module mbo_sq_fetch_fv_inv
     end
   end
 
-  // Follow claims, reads, drains, pops and frees
+  // Follow claims, reads, drains and pops
+  // A slot is freed with its last entry to the parser.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alloc          <= '0;
-      live_count     <= '0;
-      ar_pending     <= '0;
-      drained_count  <= '0;
-      finished_count <= '0;
-      pop_entry      <= '0;
-      slot_back      <= '0;
+      alloc         <= '0;
+      live_count    <= '0;
+      ar_pending    <= '0;
+      ar_class      <= '0;
+      drained_count <= '0;
+      pop_entry     <= '0;
+      slot_back     <= '0;
     end else begin
-      alloc <= alloc + SLOT_W'(claim_alloc);
-      live_count <= live_count + SLOT_COUNT_W'(claim_alloc) - SLOT_COUNT_W'(dut_free_advance);
-      ar_pending <= ar_pending + SLOT_COUNT_W'(claim_alloc) - SLOT_COUNT_W'(ar_handshake);
       for (int c = 0; c < INV_CLASSES; c++) begin
-        logic freed;
-        freed = dut_free_advance && (oldest_admin == (c == 1));
-        drained_count[c]  <= drained_count[c] + SLOT_COUNT_W'(drain_done[c]) - SLOT_COUNT_W'(freed);
-        finished_count[c] <= finished_count[c] + SLOT_COUNT_W'(last_pop[c]) - SLOT_COUNT_W'(freed);
+        if (class_alloc[c]) begin
+          alloc[c] <= ring_add(c, int'(alloc[c]), 1);
+        end
+        live_count[c] <= live_count[c] + SLOT_COUNT_W'(class_alloc[c])
+            - SLOT_COUNT_W'(last_pop[c]);
+        ar_pending[c] <= ar_pending[c] + SLOT_COUNT_W'(class_alloc[c]) - SLOT_COUNT_W'(class_ar[c]);
+        drained_count[c] <= drained_count[c] + SLOT_COUNT_W'(drain_done[c])
+            - SLOT_COUNT_W'(last_pop[c]);
         if (last_pop[c]) begin
           pop_entry[c] <= '0;
         end else if (class_pop[c]) begin
           pop_entry[c] <= pop_entry[c] + 1'b1;
         end
       end
+      for (int k = 0; k < FETCH_SLOTS; k++) begin
+        logic [SLOT_COUNT_W-1:0] place;
+        place = ar_handshake ? SLOT_COUNT_W'(k + 1) : SLOT_COUNT_W'(k);
+        if (claim_alloc && place == ar_total) begin
+          ar_class[k] <= claim_admin;
+        end else if (ar_handshake) begin
+          ar_class[k] <= (k + 1 < FETCH_SLOTS) ? ar_class[k+1] : 1'b0;
+        end
+      end
       if (claim_alloc) begin
-        slot_back[alloc] <= 1'b0;
+        slot_back[place_slot(int'(claim_admin), int'(alloc[claim_admin]))] <= 1'b0;
       end
       if (host_last) begin
         slot_back[host_slot] <= 1'b1;
@@ -266,8 +296,8 @@ module mbo_sq_fetch_fv_inv
 
   always_ff @(posedge clk) begin
     if (claim_alloc) begin
-      slot_word[alloc]  <= claim_word;
-      slot_count[alloc] <= claim_count;
+      slot_word[place_slot(int'(claim_admin), int'(alloc[claim_admin]))]  <= claim_word;
+      slot_count[place_slot(int'(claim_admin), int'(alloc[claim_admin]))] <= claim_count;
     end
   end
 
@@ -276,7 +306,7 @@ module mbo_sq_fetch_fv_inv
     for (int c = 0; c < INV_CLASSES; c++) begin
       logic [SLOT_COUNT_W-1:0] walk_rank;
       logic [     ENTRY_W-1:0] walk_entry;
-      walk_rank  = finished_count[c];
+      walk_rank  = '0;
       walk_entry = pop_entry[c];
       for (int j = 0; j <= INV_OUT_DEPTH; j++) begin
         pos_slot[c][j]  = rank_slot[c][walk_rank[SLOT_W-1:0]];
@@ -304,14 +334,13 @@ module mbo_sq_fetch_fv_inv
   // Compare the fetcher and the host model with the shadow
   always_comb begin
     logic [SLOT_COUNT_W-1:0] host_due;
-    logic [   ID_SLOT_W-1:0] id_step;
     logic [   ID_SLOT_W-1:0] slot_id;
     logic [     ROUND_W-1:0] slot_round;
-    // verilator lint_off UNUSEDSIGNAL
-    // Only the round bits of the next slot are compared.
-    logic [      SLOT_W-1:0] next_slot;
-    // verilator lint_on UNUSEDSIGNAL
-    logic [      SLOT_W-1:0] place_slot;
+    logic [     ROUND_W-1:0] next_round;
+    logic                    id_class;
+    logic                    entry_class;
+    logic [SLOT_COUNT_W-1:0] entry_rank;
+    logic [      SLOT_W-1:0] due_slot;
     logic [   OUT_PTR_W-1:0] out_place;
     logic [RETIRE_PTR_W-1:0] retire_place;
     logic [      SLOT_W-1:0] ar_place;
@@ -343,53 +372,67 @@ module mbo_sq_fetch_fv_inv
 
     // Slot and credit counts
     check_need[C_ALLOC] = 1'b1;
-    check_seen[C_ALLOC] = CHECK_W'(dut_alloc_slot);
-    check_due[C_ALLOC] = CHECK_W'(alloc);
+    check_seen[C_ALLOC] = CHECK_W'(dut_io_alloc_slot);
+    check_due[C_ALLOC] = CHECK_W'(place_slot(0, int'(alloc[0])));
 
-    counts_ok = live_count <= SLOT_COUNT_W'(FETCH_SLOTS) && ar_pending <= live_count
-        && slots_used <= SLOT_COUNT_W'(FETCH_SLOTS);
+    check_need[C_ADMIN_ALLOC] = 1'b1;
+    check_seen[C_ADMIN_ALLOC] = CHECK_W'({dut_admin_alloc_round, ID_SLOT_W'(ADMIN_ID)});
+    check_due[C_ADMIN_ALLOC] = CHECK_W'(place_slot(1, int'(alloc[1])));
+
+    counts_ok = 1'b1;
     for (int c = 0; c < INV_CLASSES; c++) begin
-      counts_ok = counts_ok && finished_count[c] <= drained_count[c]
-          && drained_count[c] <= class_live[c];
+      counts_ok = counts_ok && live_count[c] <= SLOT_COUNT_W'(class_slots(c))
+          && ar_pending[c] <= live_count[c] && slots_used[c] <= SLOT_COUNT_W'(class_slots(c))
+          && drained_count[c] <= live_count[c] && 32'(alloc[c]) < class_slots(c);
     end
     check_need[C_COUNTS] = 1'b1;
     check_seen[C_COUNTS] = CHECK_W'(counts_ok);
     check_due[C_COUNTS] = CHECK_W'(1);
 
     check_need[C_CREDIT] = 1'b1;
-    check_seen[C_CREDIT] = CHECK_W'(slots_used);
-    check_due[C_CREDIT] = CHECK_W'(live_count) + CHECK_W'(dut_free_pending);
+    check_seen[C_CREDIT] = CHECK_W'({slots_used[1], slots_used[0]});
+    check_due[C_CREDIT] = CHECK_W'({
+      SLOT_COUNT_W'(live_count[1] + SLOT_COUNT_W'(dut_free_pending[1])),
+      SLOT_COUNT_W'(live_count[0] + SLOT_COUNT_W'(dut_free_pending[0]))
+    });
 
-    check_need[C_FREE_SLOT] = 1'b1;
-    check_seen[C_FREE_SLOT] = CHECK_W'(dut_free_slot);
-    check_due[C_FREE_SLOT] = CHECK_W'(oldest);
-
-    // Read queue
+    // Read queue, with the class of each place in claim order
     check_need[C_AR_COUNT] = 1'b1;
     check_seen[C_AR_COUNT] = CHECK_W'(dut_ar_count);
-    check_due[C_AR_COUNT] = CHECK_W'(ar_pending);
+    check_due[C_AR_COUNT] = CHECK_W'(ar_total);
 
     check_need[C_AR_PTRS] = 1'b1;
     check_seen[C_AR_PTRS] = CHECK_W'(SLOT_W'(dut_ar_write_ptr - dut_ar_read_ptr));
-    check_due[C_AR_PTRS] = CHECK_W'(SLOT_W'(ar_pending));
+    check_due[C_AR_PTRS] = CHECK_W'(SLOT_W'(ar_total));
 
     for (int j = 0; j < FETCH_SLOTS; j++) begin
       ar_place = dut_ar_read_ptr + SLOT_W'(j);
-      place_slot = ar_next + SLOT_W'(j);
-      check_need[C_AR_ENTRY+j] = SLOT_COUNT_W'(j) < ar_pending;
+      entry_class = ar_class[j];
+      entry_rank = '0;
+      for (int k = 0; k < j; k++) begin
+        entry_rank = entry_rank + SLOT_COUNT_W'(ar_class[k] == entry_class);
+      end
+      due_slot = rank_slot[entry_class][issued_count[entry_class]+entry_rank];
+      check_need[C_AR_ENTRY+j] = SLOT_COUNT_W'(j) < ar_total;
       check_seen[C_AR_ENTRY+j] = CHECK_W'({
         dut_ar_id[ar_place], dut_ar_word[ar_place], dut_ar_len[ar_place]
       });
       check_due[C_AR_ENTRY+j] = CHECK_W'({
-        place_slot[ID_SLOT_W-1:0], slot_word[place_slot], slot_len[place_slot]
+        due_slot[ID_SLOT_W-1:0], slot_word[due_slot], slot_len[due_slot]
       });
     end
 
     // Host reads by ID and the registered beat
+    // The next read of an ID is the first slot of that ID at or past the next read of its class.
     for (int id = 0; id < ID_FETCH_NUM; id++) begin
-      id_step   = ID_SLOT_W'(id) - ar_next[ID_SLOT_W-1:0];
-      next_slot = ar_next + SLOT_W'(id_step);
-      host_due  = '0;
+      id_class = id == ADMIN_ID;
+      if (id_class) begin
+        next_round = ROUND_W'(ar_next[1]);
+      end else begin
+        next_round = ROUND_W'(int'(ar_next[0]) / IO_IDS
+            + ((id < int'(ar_next[0]) % IO_IDS) ? 1 : 0));
+      end
+      host_due = '0;
       for (int s = 0; s < FETCH_SLOTS; s++) begin
         if (s % ID_FETCH_NUM == id) begin
           host_due = host_due + SLOT_COUNT_W'(at_host[s]);
@@ -399,7 +442,7 @@ module mbo_sq_fetch_fv_inv
 
       check_need[C_HOST_TAIL+id] = 1'b1;
       check_seen[C_HOST_TAIL+id] = CHECK_W'(host_tail[id]);
-      check_due[C_HOST_TAIL+id] = CHECK_W'(next_slot[SLOT_W-1:ID_SLOT_W]);
+      check_due[C_HOST_TAIL+id] = CHECK_W'(next_round);
 
       check_need[C_HOST_COUNT+id] = 1'b1;
       check_seen[C_HOST_COUNT+id] = CHECK_W'(host_count[id]);
@@ -476,12 +519,12 @@ module mbo_sq_fetch_fv_inv
       check_seen[C_DONE+s] = CHECK_W'(slot_back[s]);
       check_due[C_DONE+s] = CHECK_W'(0);
 
-      check_need[C_FINISHED+s] = 1'b1;
-      check_seen[C_FINISHED+s] = CHECK_W'(dut_slot_done[s]);
-      check_due[C_FINISHED+s] = CHECK_W'(finished[s]);
+      check_need[C_CLASS+s] = live[s];
+      check_seen[C_CLASS+s] = CHECK_W'(slot_admin[s]);
+      check_due[C_CLASS+s] = CHECK_W'(slot_class[s]);
 
       check_need[C_UNRETIRED_LIVE+s] = dut_unretired[s];
-      check_seen[C_UNRETIRED_LIVE+s] = CHECK_W'(live[s] && !finished[s]
+      check_seen[C_UNRETIRED_LIVE+s] = CHECK_W'(live[s]
           && !(pop_slot[slot_admin[s]] == SLOT_W'(s) && pop_entry[slot_admin[s]] != '0));
       check_due[C_UNRETIRED_LIVE+s] = CHECK_W'(1);
     end
@@ -493,7 +536,7 @@ module mbo_sq_fetch_fv_inv
 
       check_need[C_LIST_COUNT+c] = 1'b1;
       check_seen[C_LIST_COUNT+c] = CHECK_W'(dut_list_count[c]);
-      check_due[C_LIST_COUNT+c] = CHECK_W'(class_live[c] - drained_count[c]);
+      check_due[C_LIST_COUNT+c] = CHECK_W'(live_count[c] - drained_count[c]);
 
       check_need[C_LIST_PTRS+c] = 1'b1;
       check_seen[C_LIST_PTRS+c] = CHECK_W'(SLOT_W'(dut_list_write_ptr[c] - dut_list_read_ptr[c]));
@@ -519,7 +562,7 @@ module mbo_sq_fetch_fv_inv
 
       between = SUM_W'(dut_class_entry[c]) - SUM_W'(pop_entry[c]);
       for (int s = 0; s < FETCH_SLOTS; s++) begin
-        if (drained[s] && !finished[s] && slot_admin[s] == (c == 1)) begin
+        if (drained[s] && slot_class[s] == (c == 1)) begin
           between = between + SUM_W'(slot_count[s]);
         end
       end
@@ -661,7 +704,7 @@ module mbo_sq_fetch_fv_inv
     end
     held_due = '0;
     for (int s = 0; s < FETCH_SLOTS; s++) begin
-      if (live[s] && !finished[s] && watched[s]) begin
+      if (live[s] && watched[s]) begin
         held_due = held_due + NUMBER_W'(slot_count[s]);
       end
       if (dut_unretired[s] && watched[s]) begin
@@ -681,11 +724,11 @@ module mbo_sq_fetch_fv_inv
     for (int s = 0; s < FETCH_SLOTS; s++) begin
       number_due = delivered - popped_watched;
       for (int k = 0; k < FETCH_SLOTS; k++) begin
-        if (live[k] && !finished[k] && watched[k] && offset[k] < offset[s]) begin
+        if (live[k] && watched[k] && slot_class[k] == slot_class[s] && offset[k] < offset[s]) begin
           number_due = number_due + NUMBER_W'(slot_count[k]);
         end
       end
-      check_need[C_NUMBER+s] = live[s] && !finished[s] && watched[s];
+      check_need[C_NUMBER+s] = live[s] && watched[s];
       check_seen[C_NUMBER+s] = CHECK_W'(slot_word[s][NUMBER_LSB+:NUMBER_W]);
       check_due[C_NUMBER+s]  = CHECK_W'(number_due);
     end

@@ -23,7 +23,7 @@ module mbo_sq_fetch_fv_inv_sva
           (k - C_OUT_ENTRY) / INV_OUT_DEPTH,
           (k - C_OUT_ENTRY) % INV_OUT_DEPTH
       );
-    if (k >= C_FINISHED) return $sformatf("finished slot %0d", k - C_FINISHED);
+    if (k >= C_CLASS) return $sformatf("class of slot %0d", k - C_CLASS);
     if (k >= C_NUMBER) return $sformatf("entry number of slot %0d", k - C_NUMBER);
     if (k >= C_UNRETIRED_LIVE) return $sformatf("unretired slot %0d", k - C_UNRETIRED_LIVE);
     if (k >= C_DONE) return $sformatf("read done of slot %0d", k - C_DONE);
@@ -56,7 +56,8 @@ module mbo_sq_fetch_fv_inv_sva
     if (k >= C_LIST_PTRS) return $sformatf("slot list pointers, class %0d", k - C_LIST_PTRS);
     if (k >= C_LIST_COUNT) return $sformatf("slot list count, class %0d", k - C_LIST_COUNT);
     case (k)
-      C_ALLOC: return "allocation pointer";
+      C_ALLOC: return "I/O allocation pointer";
+      C_ADMIN_ALLOC: return "admin allocation pointer";
       C_COUNTS: return "slot counts";
       C_CREDIT: return "slot credit";
       C_AR_COUNT: return "read queue count";
@@ -70,7 +71,6 @@ module mbo_sq_fetch_fv_inv_sva
       C_HELD_SUM: return "held entries of the watched queue";
       C_FILL_SLOT: return "slot of the registered beat";
       C_FILL_DATA: return "registered beat";
-      C_FREE_SLOT: return "free pointer";
       default: return $sformatf("check %0d", k);
     endcase
   endfunction

@@ -24,7 +24,7 @@ package mbo_sq_fetch_fv_pkg;
   localparam int C_HELD_SUM = 11;
   localparam int C_FILL_SLOT = 12;
   localparam int C_FILL_DATA = 13;
-  localparam int C_FREE_SLOT = 14;
+  localparam int C_ADMIN_ALLOC = 14;
 
   // Checks per class
   localparam int C_LIST_COUNT = 15;
@@ -53,8 +53,8 @@ package mbo_sq_fetch_fv_pkg;
   localparam int C_DONE = C_DRAINED + FETCH_SLOTS;
   localparam int C_UNRETIRED_LIVE = C_DONE + FETCH_SLOTS;
   localparam int C_NUMBER = C_UNRETIRED_LIVE + FETCH_SLOTS;
-  localparam int C_FINISHED = C_NUMBER + FETCH_SLOTS;
-  localparam int C_OUT_ENTRY = C_FINISHED + FETCH_SLOTS;
+  localparam int C_CLASS = C_NUMBER + FETCH_SLOTS;
+  localparam int C_OUT_ENTRY = C_CLASS + FETCH_SLOTS;
   localparam int C_RETIRE_ENTRY = C_OUT_ENTRY + INV_CLASSES * INV_OUT_DEPTH;
   localparam int C_BUFFER = C_RETIRE_ENTRY + INV_RETIRE_DEPTH;
   localparam int CHECKS = C_BUFFER + INV_BUFFER_DEPTH;

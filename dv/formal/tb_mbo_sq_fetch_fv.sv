@@ -144,20 +144,22 @@ module tb_mbo_sq_fetch_fv;
 
     // Drain every slot
     draining = 1'b1;
-    for (int cycle = 0; cycle < DRAIN_TIMEOUT && u_harness.slots_used != '0; cycle++) begin
+    for (int cycle = 0; cycle < DRAIN_TIMEOUT && u_harness.slots_total != '0; cycle++) begin
       @(posedge clk);
       #1 drive();
     end
     repeat (4) @(posedge clk);
 
-    if (u_harness.slots_used != '0) begin
+    if (u_harness.slots_total != '0) begin
       $fatal(1, "tb_mbo_sq_fetch_fv: FAIL, %0d slots still in use after the drain",
-             u_harness.slots_used);
+             u_harness.slots_total);
     end
     if (u_harness.held != '0) begin
       $fatal(1, "tb_mbo_sq_fetch_fv: FAIL, %0d claimed entries never delivered", u_harness.held);
     end
-    if (u_harness.uses != u_harness.USES_REUSED) begin
+    if (u_harness.uses != u_harness.USES_REUSED || u_harness.admin_uses < u_harness.USES_W'(
+            3 * u_harness.ADMIN_SLOTS
+        )) begin
       $fatal(1, "tb_mbo_sq_fetch_fv: FAIL, the slots were not each used three times");
     end
     if (watch_total == 0) begin

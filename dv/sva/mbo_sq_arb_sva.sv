@@ -26,7 +26,9 @@ module mbo_sq_arb_sva
     input logic           [                 FN_W-1:0]            win_fn,
     input logic           [              CLAIM_W-1:0]            win_limit,
     input logic           [           NUM_QUEUES-1:0]            in_flight,
-    input logic           [$clog2(FETCH_SLOTS+1)-1:0]            fetch_credit,
+    input logic                                                  win_admin,
+    input logic           [$clog2(FETCH_SLOTS+1)-1:0]            io_slot_credit,
+    input logic           [$clog2(FETCH_SLOTS+1)-1:0]            admin_slot_credit,
     input logic           [                TAG_W-1:0]            io_promised_now,
     input logic           [            NUM_FUNCS-1:0][ 6:0]      admin_promised_now,
     input logic                                                  note_ready,
@@ -42,6 +44,8 @@ module mbo_sq_arb_sva
 
   localparam int INDEX_W = $clog2(NUM_QUEUES);
   localparam int CREDIT_W = $clog2(FETCH_SLOTS + 1);
+  localparam int ADMIN_SLOTS = FETCH_SLOTS / ID_FETCH_NUM;
+  localparam int IO_SLOTS = FETCH_SLOTS - ADMIN_SLOTS;
   localparam int WAIT_BOUND = IOQ_PER_FUNC - 1;
   localparam int FN_INDEX_W = (NUM_FUNCS > 1) ? $clog2(NUM_FUNCS) : 1;
   localparam int WAIT_W = $clog2(IOQ_PER_FUNC) + 1;
@@ -57,12 +61,14 @@ module mbo_sq_arb_sva
   else $error("granted a queue whose claim is still in flight");
 
   a_grant_has_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) grant |-> fetch_credit != '0)
-  else $error("granted without a free fetch slot");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grant |-> (win_admin ? admin_slot_credit : io_slot_credit) != '0)
+  else $error("granted without a free fetch slot of the class");
 
   a_credit_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_credit <= CREDIT_W'(FETCH_SLOTS))
-  else $error("fetch credit above the slot count");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    io_slot_credit <= CREDIT_W'(IO_SLOTS) && admin_slot_credit <= CREDIT_W'(ADMIN_SLOTS))
+  else $error("fetch credit above the slot count of its class");
 
   // Grant notes follow claims in order
   a_note_room :

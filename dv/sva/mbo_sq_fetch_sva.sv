@@ -9,7 +9,7 @@ module mbo_sq_fetch_sva
     input logic                                    rst_n,
     input logic                                    qctx_fetch_claim_valid,
     input mbo_claim_t                              qctx_fetch_claim,
-    input logic                                    fetch_arb_slot_free,
+    input logic          [                    1:0] fetch_arb_slot_free,
     input logic                                    fetch_qctx_retire_valid,
     input logic                                    qctx_fetch_retire_ready,
     input mbo_retire_t                             fetch_qctx_retire,
@@ -55,8 +55,12 @@ module mbo_sq_fetch_sva
 
   localparam int CREDIT_W = $clog2(FETCH_SLOTS + 1) + 1;
   localparam int OUTSTANDING_W = $clog2(FETCH_SLOTS + 1);
+  localparam int ADMIN_SLOTS = FETCH_SLOTS / ID_FETCH_NUM;
+  localparam int IO_SLOTS = FETCH_SLOTS - ADMIN_SLOTS;
+  localparam int ADMIN_ID = ID_FETCH_NUM - 1;
 
-  logic [            CREDIT_W-1:0]              credit_used;
+  logic [                     1:0][CREDIT_W-1:0] credit_used;
+  logic                                         claim_admin;
   logic [       OUTSTANDING_W-1:0]              outstanding   [ID_FETCH_NUM];
   logic [$clog2(ID_FETCH_NUM)-1:0]              ar_id;
   logic [$clog2(ID_FETCH_NUM)-1:0]              r_id;
@@ -110,6 +114,8 @@ module mbo_sq_fetch_sva
   assign ar_id = fetch_hport_ar.id[$clog2(ID_FETCH_NUM)-1:0];
   assign r_id  = hport_fetch_r.id[$clog2(ID_FETCH_NUM)-1:0];
 
+  assign claim_admin = qctx_fetch_claim.qid == '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_used <= '0;
@@ -117,8 +123,11 @@ module mbo_sq_fetch_sva
         outstanding[id] <= '0;
       end
     end else begin
-      credit_used <= credit_used + CREDIT_W'(qctx_fetch_claim_valid)
-          - CREDIT_W'(fetch_arb_slot_free);
+      for (int c = 0; c < 2; c++) begin
+        credit_used[c] <= credit_used[c]
+            + CREDIT_W'(qctx_fetch_claim_valid && (claim_admin == (c == 1)))
+            - CREDIT_W'(fetch_arb_slot_free[c]);
+      end
       for (int id = 0; id < ID_FETCH_NUM; id++) begin
         outstanding[id] <= outstanding[id]
             + OUTSTANDING_W'(fetch_hport_ar_valid && hport_fetch_ar_ready && (32'(ar_id) == id))
@@ -127,11 +136,12 @@ module mbo_sq_fetch_sva
     end
   end
 
-  // Claims stay inside the slot credit
+  // Claims stay inside the slot credit of their class
   a_claim_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    qctx_fetch_claim_valid |-> credit_used < CREDIT_W'(FETCH_SLOTS))
-  else $error("claim with every fetch slot in use");
+    qctx_fetch_claim_valid |-> (claim_admin ? credit_used[1] < CREDIT_W'(ADMIN_SLOTS)
+        : credit_used[0] < CREDIT_W'(IO_SLOTS)))
+  else $error("claim with every fetch slot of its class in use");
 
   a_claim_count :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -139,8 +149,16 @@ module mbo_sq_fetch_sva
   else $error("claim count %0d above %0d", qctx_fetch_claim.count, FETCH_MAX_ENTRIES);
 
   a_free_has_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_arb_slot_free |-> credit_used != '0)
-  else $error("slot free pulse with no slot in use");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!fetch_arb_slot_free[0] || credit_used[0] != '0)
+        && (!fetch_arb_slot_free[1] || credit_used[1] != '0))
+  else $error("slot free pulse with no slot of the class in use");
+
+  a_alloc_class :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    claim_alloc |-> (alloc_slot[$clog2(ID_FETCH_NUM)-1:0] == $clog2(ID_FETCH_NUM)'(ADMIN_ID))
+        == claim_admin)
+  else $error("slot %0d taken by a claim of the other class", alloc_slot);
 
   // Reads and their beats
   a_ar_id_range :

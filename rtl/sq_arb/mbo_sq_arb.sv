@@ -22,8 +22,8 @@ module mbo_sq_arb
     input  logic                                  qctx_arb_claim_done_valid,
     input  mbo_claim_done_t                       qctx_arb_claim_done,
 
-    // Fetch slots
-    input logic fetch_arb_slot_free,
+    // Fetch slot credits, I/O in bit 0 and admin in bit 1
+    input logic [1:0] fetch_arb_slot_free,
 
     // Tag pools
     input logic                                 parse_arb_entry_done_valid,
@@ -82,7 +82,10 @@ module mbo_sq_arb
 
   // Pools, slots and settings
   logic [NUM_QUEUES-1:0] in_flight;
-  logic [CREDIT_W-1:0] fetch_credit;
+  logic [CREDIT_W-1:0] io_slot_credit;
+  logic [CREDIT_W-1:0] admin_slot_credit;
+  logic io_slot_ok;
+  logic admin_slot_ok;
   logic [TAG_W-1:0] io_unpromised;
   logic [NUM_FUNCS-1:0][ADMIN_FREE_W-1:0] admin_unpromised;
   // verilator lint_off UNUSEDSIGNAL
@@ -201,10 +204,15 @@ module mbo_sq_arb
   end
 
   // Gather admin requests
+  // An admin SQ without a slot credit is left out at the first level, so that its function
+  // offers its I/O SQs instead of waiting on a held admin class.
+  assign io_slot_ok    = io_slot_credit != '0;
+  assign admin_slot_ok = admin_slot_credit != '0;
+
   for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_admin_req
     localparam int GQ = f * QUEUES_PER_FUNC;
     assign admin_req[f] = qctx_arb_sq_ready[GQ] && !in_flight[GQ] && fn_ok[f]
-        && admin_unpromised[f] != '0;
+        && admin_unpromised[f] != '0 && admin_slot_ok;
   end
 
   // Place each I/O SQ by its function's mode and its own class
@@ -353,13 +361,15 @@ module mbo_sq_arb
   // The second level sees the function state only through the first level, so a function that
   // stops is still offered in the first cycle of the stop. That cycle is kept free of grants
   // below, which keeps the state input out of the function pick.
+  // The I/O slot credit masks the I/O offers here and not in the function work, so a round
+  // does not end while the I/O slots are taken.
   assign admin_candidate = admin_req_s1;
 
   for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_ring
     localparam int FIRST = f * GROUPS_PER_FUNC;
 
     assign fn_candidate[f] = admin_candidate[f]
-        || (|group_valid_s1[FIRST+:GROUPS_PER_FUNC] && !ring_block[f]);
+        || (|group_valid_s1[FIRST+:GROUPS_PER_FUNC] && !ring_block[f] && io_slot_ok);
     assign fn_work[f] = admin_candidate[f] || |group_work_s1[FIRST+:GROUPS_PER_FUNC];
     assign fn_stopping[f] = fn_work[f] && !fn_ok[f];
 
@@ -513,7 +523,7 @@ module mbo_sq_arb
   // one idle cycle. That keeps the in-flight bits, pools and credits exact at every grant. No
   // grant is issued while a function with work stops, because the winner may be that function.
   assign claim_free = !arb_qctx_claim_valid || qctx_arb_claim_ready;
-  assign grant      = win_ok && claim_free && !grant_block && fetch_credit != '0 && !(|fn_stopping);
+  assign grant      = win_ok && claim_free && !grant_block && !(|fn_stopping);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -571,7 +581,8 @@ module mbo_sq_arb
       .parse_all_io_free         (parse_all_io_free),
       .parse_all_admin_free      (parse_all_admin_free),
       .in_flight                 (in_flight),
-      .fetch_credit              (fetch_credit),
+      .io_slot_credit            (io_slot_credit),
+      .admin_slot_credit         (admin_slot_credit),
       .io_promised_now           (io_promised_now),
       .io_unpromised             (io_unpromised),
       .admin_promised_now        (admin_promised_now),

@@ -9,7 +9,9 @@ module mbo_sq_arb_claim
     localparam int NUM_QUEUES      = NUM_FUNCS * QUEUES_PER_FUNC,
     localparam int CREDIT_W        = $clog2(FETCH_SLOTS + 1),
     localparam int NOTE_COUNT_W    = $clog2(FETCH_SLOTS + 1),
-    localparam int ADMIN_FREE_W    = 7
+    localparam int ADMIN_FREE_W    = 7,
+    localparam int ADMIN_SLOTS     = FETCH_SLOTS / ID_FETCH_NUM,
+    localparam int IO_SLOTS        = FETCH_SLOTS - ADMIN_SLOTS
 ) (
     input logic clk,
     input logic rst_n,
@@ -32,7 +34,7 @@ module mbo_sq_arb_claim
     // The queue, limit and count fields are read here, the rest of the payload is not.
     input  mbo_claim_done_t               qctx_arb_claim_done,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                          fetch_arb_slot_free,
+    input  logic            [        1:0] fetch_arb_slot_free,
     output logic                          done_admin,
     output logic                          done_weighted,
     output logic            [   FN_W-1:0] done_fn,
@@ -53,7 +55,8 @@ module mbo_sq_arb_claim
 
     // Queues, slots and pools
     output logic [  NUM_QUEUES-1:0]                   in_flight,
-    output logic [    CREDIT_W-1:0]                   fetch_credit,
+    output logic [    CREDIT_W-1:0]                   io_slot_credit,
+    output logic [    CREDIT_W-1:0]                   admin_slot_credit,
     output logic [       TAG_W-1:0]                   io_promised_now,
     output logic [       TAG_W-1:0]                   io_unpromised,
     output logic [   NUM_FUNCS-1:0][ADMIN_FREE_W-1:0] admin_promised_now,
@@ -133,12 +136,20 @@ module mbo_sq_arb_claim
     end
   end
 
-  // Count free fetch slots
+  // Count free fetch slots per class
+  // The fetcher gives admin claims the slots of one read ID and I/O claims the rest.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fetch_credit <= CREDIT_W'(FETCH_SLOTS);
-    end else if (grant != fetch_arb_slot_free) begin
-      fetch_credit <= grant ? fetch_credit - 1'b1 : fetch_credit + 1'b1;
+      io_slot_credit    <= CREDIT_W'(IO_SLOTS);
+      admin_slot_credit <= CREDIT_W'(ADMIN_SLOTS);
+    end else begin
+      if ((grant && !grant_admin) != fetch_arb_slot_free[0]) begin
+        io_slot_credit <= fetch_arb_slot_free[0] ? io_slot_credit + 1'b1 : io_slot_credit - 1'b1;
+      end
+      if ((grant && grant_admin) != fetch_arb_slot_free[1]) begin
+        admin_slot_credit <= fetch_arb_slot_free[1] ? admin_slot_credit + 1'b1
+            : admin_slot_credit - 1'b1;
+      end
     end
   end
 

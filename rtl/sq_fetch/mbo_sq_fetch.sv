@@ -18,7 +18,7 @@ module mbo_sq_fetch
     // Claims from the queue context store
     input  logic        qctx_fetch_claim_valid,
     input  mbo_claim_t  qctx_fetch_claim,
-    output logic        fetch_arb_slot_free,
+    output logic [1:0]  fetch_arb_slot_free,
     output logic        fetch_qctx_retire_valid,
     input  logic        qctx_fetch_retire_ready,
     output mbo_retire_t fetch_qctx_retire,
@@ -62,6 +62,8 @@ module mbo_sq_fetch
   localparam int CLASS_IO = 0;
   localparam int CLASS_ADMIN = 1;
   localparam int CLASSES = 2;
+  localparam int ADMIN_ID = ID_FETCH_NUM - 1;
+  localparam int IO_IDS = ID_FETCH_NUM - 1;
 
   typedef struct packed {
     logic [GQ_W-1:0]    gq;
@@ -100,10 +102,10 @@ module mbo_sq_fetch
   logic         [           FETCH_SLOTS-1:0]                   slot_arrived;
   logic         [           FETCH_SLOTS-1:0]                   slot_returned;
   logic         [           FETCH_SLOTS-1:0]                   slot_unretired;
-  logic         [           FETCH_SLOTS-1:0]                   slot_done;
   logic         [                SLOT_W-1:0]                   alloc_slot;
-  logic         [                SLOT_W-1:0]                   free_slot;
-  logic                                                        free_advance;
+  logic         [             ID_SLOT_W-1:0]                   io_alloc_id;
+  logic         [               ROUND_W-1:0]                   io_alloc_round;
+  logic         [               ROUND_W-1:0]                   admin_alloc_round;
 
   // Claim intake
   logic                                                        claim_alloc;
@@ -169,6 +171,8 @@ module mbo_sq_fetch
   logic                                                        out_pop;
   logic                                                        out_first_pop;
   logic                                                        out_last_pop;
+  logic         [               CLASSES-1:0]                   class_zero;
+  logic         [               CLASSES-1:0]                   class_freed;
   logic                                                        first_retire;
   logic         [           FETCH_SLOTS-1:0]                   early_ready;
   logic                                                        early_any;
@@ -190,7 +194,7 @@ module mbo_sq_fetch
   logic         [   $clog2(ERR_DEPTH+1)-1:0]                   err_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic         [$clog2(RETIRE_DEPTH+1)-1:0]                   retire_count;
-  logic         [        FREE_PENDING_W-1:0]                   free_pending;
+  logic         [               CLASSES-1:0][FREE_PENDING_W-1:0] free_pending;
 
   // Take every claim
   assign claim_alloc = qctx_fetch_claim_valid && (qctx_fetch_claim.count != '0);
@@ -215,11 +219,27 @@ module mbo_sq_fetch
     end
   end
 
+  // Split the slots between the classes by ID
+  // Admin claims take the slots of the last ID and I/O claims the rest, each class in its own
+  // ring order. A held class then never holds a slot of the other, and the reads of every ID
+  // still leave in ring order, which the fill path relies on.
+  assign alloc_slot = claim_admin ? {admin_alloc_round, ID_SLOT_W'(ADMIN_ID)}
+                                  : {io_alloc_round, io_alloc_id};
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alloc_slot <= '0;
+      io_alloc_id       <= '0;
+      io_alloc_round    <= '0;
+      admin_alloc_round <= '0;
+    end else if (claim_alloc && claim_admin) begin
+      admin_alloc_round <= admin_alloc_round + 1'b1;
     end else if (claim_alloc) begin
-      alloc_slot <= alloc_slot + 1'b1;
+      if (io_alloc_id == ID_SLOT_W'(IO_IDS - 1)) begin
+        io_alloc_id    <= '0;
+        io_alloc_round <= io_alloc_round + 1'b1;
+      end else begin
+        io_alloc_id <= io_alloc_id + 1'b1;
+      end
     end
   end
 
@@ -246,7 +266,7 @@ module mbo_sq_fetch
     claim_ar.fn   = qctx_fetch_claim.fn;
   end
 
-  // The arbiter never grants past the slot credit, so this queue cannot overflow.
+  // The arbiter never grants past the slot credits, so this queue cannot overflow.
   mbo_fifo #(
       .WIDTH($bits(mbo_ax_t)),
       .DEPTH(FETCH_SLOTS)
@@ -278,8 +298,8 @@ module mbo_sq_fetch
   end
 
   // Locate the beat in its slot
-  // Slots sharing an ID are issued in ring order and answered in order, so a two-bit
-  // round counter per ID names the slot that receives the next beat.
+  // Slots sharing an ID belong to one class and are issued in its ring order and answered in
+  // order, so a two-bit round counter per ID names the slot that receives the next beat.
   assign fill_id_s1   = r_s1.id[ID_SLOT_W-1:0];
   assign fill_slot_s1 = {rx_round[fill_id_s1], fill_id_s1};
   assign fill_beat_s1 = rx_beat[fill_id_s1];
@@ -635,38 +655,24 @@ module mbo_sq_fetch
       .count    (err_count)
   );
 
-  // Free slots in ring order
-  // Slots of the two classes finish out of order, but the next claim always takes the slot
-  // after the last one, so a finished slot is freed only once every older slot is.
-  assign free_advance = slot_done[free_slot];
+  // Return slot credits one a cycle per class
+  // A slot is freed with its last entry, because the slots of a class reach the parser in the
+  // ring order of the class. An empty claim and a freed slot can return credits in the same
+  // cycle, so the pulses are counted and paced out.
+  for (genvar c = 0; c < CLASSES; c++) begin : g_free
+    assign class_zero[c]  = claim_zero && (claim_admin == (c == CLASS_ADMIN));
+    assign class_freed[c] = out_last_pop && (offer_pick == (c == CLASS_ADMIN));
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_done <= '0;
-      free_slot <= '0;
-    end else begin
-      if (free_advance) begin
-        slot_done[free_slot] <= 1'b0;
-        free_slot <= free_slot + 1'b1;
-      end
-      if (out_last_pop) begin
-        slot_done[offer_head.slot] <= 1'b1;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        free_pending[c] <= '0;
+      end else if (class_zero[c] || class_freed[c] || fetch_arb_slot_free[c]) begin
+        free_pending[c] <= free_pending[c] + FREE_PENDING_W'(class_zero[c])
+            + FREE_PENDING_W'(class_freed[c]) - FREE_PENDING_W'(fetch_arb_slot_free[c]);
       end
     end
-  end
 
-  // Return slot credits one a cycle
-  // An empty claim and a freed slot can return credits in the same cycle, so the pulses are
-  // counted and paced out.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      free_pending <= '0;
-    end else if (claim_zero || free_advance || fetch_arb_slot_free) begin
-      free_pending <= free_pending + FREE_PENDING_W'(claim_zero) + FREE_PENDING_W'(free_advance)
-          - FREE_PENDING_W'(fetch_arb_slot_free);
-    end
+    assign fetch_arb_slot_free[c] = free_pending[c] != '0;
   end
-
-  assign fetch_arb_slot_free = free_pending != '0;
 
 endmodule

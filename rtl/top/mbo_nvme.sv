@@ -177,7 +177,7 @@ module mbo_nvme
   mbo_err_rec_t qctx_err_record;
   logic arb_qctx_claim_valid;
   mbo_claim_req_t arb_qctx_claim;
-  logic fetch_arb_slot_free;
+  logic [1:0] fetch_arb_slot_free;
   logic fetch_qctx_retire_valid;
   mbo_retire_t fetch_qctx_retire;
   logic fetch_hport_ar_valid;

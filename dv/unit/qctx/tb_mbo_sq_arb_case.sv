@@ -25,6 +25,10 @@ module tb_mbo_sq_arb_case
   localparam longint SETTLE = 4;
   localparam int RETURN_LAG = 2;
   localparam bit SRIOV = NUM_FUNCS > 1;
+  localparam int SLOT_CLASSES = 2;
+  localparam int IO_SLOTS = 28;
+  localparam int ADMIN_SLOTS = 4;
+  localparam int SLOT_HOLD_GRANTS = 200;
 
   // DUT ports
   logic            [NUM_QUEUES-1:0]      qctx_arb_sq_ready;
@@ -34,7 +38,7 @@ module tb_mbo_sq_arb_case
   mbo_claim_req_t                        arb_qctx_claim;
   logic                                  qctx_arb_claim_done_valid;
   mbo_claim_done_t                       qctx_arb_claim_done;
-  logic                                  fetch_arb_slot_free;
+  logic                  [          1:0] fetch_arb_slot_free;
   logic                                  parse_arb_entry_done_valid;
   mbo_entry_done_t                       parse_arb_entry_done;
   logic            [     TAG_W-1:0]      parse_all_io_free;
@@ -93,7 +97,9 @@ module tb_mbo_sq_arb_case
   int                        waited           [NUM_QUEUES];
   bit                        passed_by        [NUM_QUEUES] [NUM_QUEUES];
   pending_t                  claim_pipe       [         $];
-  longint                    slot_due         [         $];
+  longint                    slot_due         [SLOT_CLASSES] [$];
+  bit                        slot_held        [SLOT_CLASSES];
+  longint                    admin_slot_since;
   int                        parse_due        [         $];
   longint                    parse_time       [         $];
   int                        tag_free_due     [         $];
@@ -102,7 +108,7 @@ module tb_mbo_sq_arb_case
   int                        admin_free       [ NUM_FUNCS];
   int                        io_promised;
   int                        admin_promised   [ NUM_FUNCS];
-  int                        slots_used;
+  int                        slots_used       [SLOT_CLASSES];
   int                        slot_hold;
   int                        class_grants     [   CLASSES];
   int                        class_entries    [   CLASSES];
@@ -188,8 +194,11 @@ module tb_mbo_sq_arb_case
 
   // A function has work when an SQ is eligible and its pool has had a tag that no claim has
   // counted on for a few cycles
+  // An admin SQ also needs one of the admin fetch slots, which the admin SQs of every function
+  // share.
   function automatic bit admin_eligible(input int fn);
-    return eligible(fn * QUEUES_PER_FUNC) && cycle - admin_tags_since[fn] >= SETTLE;
+    return eligible(fn * QUEUES_PER_FUNC) && cycle - admin_tags_since[fn] >= SETTLE
+        && slots_used[1] < ADMIN_SLOTS && cycle - admin_slot_since >= SETTLE;
   endfunction
 
   function automatic bit io_eligible(input int gq);
@@ -309,10 +318,14 @@ module tb_mbo_sq_arb_case
     end
 
     // Wait of every eligible admin SQ in grants to other functions
+    // The admin SQs of all functions share the admin fetch slots, so the wait restarts whenever
+    // those slots are all taken.
     for (int f = 0; f < NUM_FUNCS; f++) begin
       int aq;
       aq = f * QUEUES_PER_FUNC;
-      if (aq == gq) begin
+      if (slots_used[1] >= ADMIN_SLOTS) begin
+        admin_waited[f] = 0;
+      end else if (aq == gq) begin
         if (admin_waited[f] > worst_admin_wait) worst_admin_wait = admin_waited[f];
         admin_waited[f] = 0;
       end else if (f != fn && admin_eligible(f)) begin
@@ -409,10 +422,12 @@ module tb_mbo_sq_arb_case
       gq = int'(arb_qctx_claim.gq);
       limit = int'(arb_qctx_claim.limit);
       if (in_flight[gq]) fail($sformatf("SQ %0d granted twice", gq));
-      if (slots_used >= FETCH_SLOTS) fail("grant without a free fetch slot");
+      if (slots_used[is_admin(gq)] >= slot_limit(is_admin(gq))) begin
+        fail($sformatf("grant to SQ %0d without a free fetch slot of its class", gq));
+      end
       if (!is_admin(gq)) class_grants[prio_of[gq]]++;
       in_flight[gq] = 1;
-      slots_used++;
+      slots_used[is_admin(gq)]++;
       grants++;
       claim_pipe.push_back('{gq: gq, limit: limit, due: cycle + claim_latency});
     end
@@ -449,25 +464,33 @@ module tb_mbo_sq_arb_case
           credit[fn][class_id] += p.limit - done_count;
         end
       end
-      if (done_count == 0) slot_due.push_back(cycle + 1);
-      else slot_due.push_back(cycle + longint'(slot_hold) + longint'($urandom % (10 * slot_hold)));
+      if (done_count == 0) slot_due[is_admin(p.gq)].push_back(cycle + 1);
+      else
+        slot_due[is_admin(
+            p.gq
+        )].push_back(
+            cycle + longint'(slot_hold) + longint'($urandom % (10 * slot_hold))
+        );
       for (int k = 0; k < done_count; k++) begin
         parse_due.push_back(p.gq);
         parse_time.push_back(cycle + 10 + $urandom % 100);
       end
     end
 
-    // Slot frees, one a cycle
-    slot_free = 0;
-    foreach (slot_due[i]) begin
-      if (slot_due[i] <= cycle) begin
-        slot_due.delete(i);
-        slot_free = 1;
-        slots_used--;
-        break;
+    // Slot frees, one a cycle per class, none while the class is held
+    for (int c = 0; c < SLOT_CLASSES; c++) begin
+      slot_free = 0;
+      foreach (slot_due[c][i]) begin
+        if (!slot_held[c] && slot_due[c][i] <= cycle) begin
+          slot_due[c].delete(i);
+          slot_free = 1;
+          slots_used[c]--;
+          break;
+        end
       end
+      fetch_arb_slot_free[c] <= slot_free;
     end
-    fetch_arb_slot_free <= slot_free;
+    if (slots_used[1] >= ADMIN_SLOTS) admin_slot_since = cycle;
 
     // Parsed entries take their tags, one a cycle
     // Entries of an ended enable go first and are discarded without a tag.
@@ -639,7 +662,7 @@ module tb_mbo_sq_arb_case
     refill = 0;
     do
       @(negedge clk);
-    while (claim_pipe.size() > 0 || slots_used > 0 || parse_time.size() > 0 ||
+    while (claim_pipe.size() > 0 || slots_used[0] > 0 || slots_used[1] > 0 || parse_time.size() > 0 ||
            tag_free_time.size() > 0);
     repeat (10) @(negedge clk);
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -1022,6 +1045,52 @@ module tb_mbo_sq_arb_case
   // Shut down random functions for one to three cycles under traffic
   // The arbiter sees the state through its first level, so a function that stops is still on
   // offer in the first cycle of the stop. The claim check above fails on a grant in that cycle.
+  function automatic int slot_limit(input bit admin);
+    return admin ? ADMIN_SLOTS : IO_SLOTS;
+  endfunction
+
+  // Hold the fetch slots of one class and keep granting the other
+  // The held class has every SQ kept stocked, so it takes all of its slots, and the other class
+  // must still be granted.
+  task automatic run_slot_hold(input bit held_admin);
+    int other_grants;
+    longint start;
+    string held_name;
+    held_name = held_admin ? "admin" : "I/O";
+    $display("tb_mbo_sq_arb: %s %s slots held", NAME, held_name);
+    slot_held[held_admin] = 1;
+    refill = 1;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      refill_of[q] = 1;
+      entries[q] = 16;
+    end
+    start = cycle;
+    do @(negedge clk);
+    while (slots_used[held_admin] < slot_limit(held_admin) && cycle < start + 100000);
+    if (slots_used[held_admin] != slot_limit(held_admin)) begin
+      fail($sformatf("held class took %0d of its %0d slots", slots_used[held_admin],
+                     slot_limit(held_admin)));
+    end
+    other_grants = 0;
+    start = cycle;
+    while (other_grants < SLOT_HOLD_GRANTS && cycle < start + 100000) begin
+      @(negedge clk);
+      if (arb_qctx_claim_valid && qctx_arb_claim_ready
+          && is_admin(int'(arb_qctx_claim.gq)) != held_admin) begin
+        other_grants++;
+      end
+      if (slots_used[held_admin] > slot_limit(held_admin)) fail("held class past its slots");
+    end
+    if (other_grants < SLOT_HOLD_GRANTS) begin
+      fail($sformatf("%0d grants of the other class while the %s slots were held", other_grants,
+                     held_name));
+    end
+    $display("tb_mbo_sq_arb: %s %0d grants of the other class with %0d %s slots held", NAME,
+             other_grants, slots_used[held_admin], held_name);
+    slot_held[held_admin] = 0;
+    drain();
+  endtask
+
   task automatic run_function_stops();
     localparam int STOPS = 2000;
     int met;
@@ -1151,7 +1220,7 @@ module tb_mbo_sq_arb_case
     qctx_arb_claim_ready = 1'b1;
     qctx_arb_claim_done_valid = 1'b0;
     qctx_arb_claim_done = '0;
-    fetch_arb_slot_free = 1'b0;
+    fetch_arb_slot_free = '0;
     parse_arb_entry_done_valid = 1'b0;
     parse_arb_entry_done = '0;
     io_free = IO_TAGS;
@@ -1280,6 +1349,8 @@ module tb_mbo_sq_arb_case
     $display("tb_mbo_sq_arb: %s urgent %0d grants with low starved, low %0d grants after", NAME,
              class_grants[0], class_grants[3]);
     set_classes();
+    run_slot_hold(1'b1);
+    run_slot_hold(1'b0);
     run_function_stops();
 
     // Function arbitration of the SR-IOV build

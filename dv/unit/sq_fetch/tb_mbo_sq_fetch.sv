@@ -22,6 +22,10 @@ module tb_mbo_sq_fetch;
   localparam int CLASS_ADMIN = 1;
   localparam int CLASSES = 2;
   localparam int PASS_WINDOW = 2000;
+  localparam int CREDIT_WAIT = 4000;
+  localparam int IO_SLOTS = 28;
+  localparam int ADMIN_SLOTS = 4;
+  localparam int ADMIN_READ_ID = 7;
 
   typedef struct {
     logic [GQ_W-1:0]  gq;
@@ -64,7 +68,7 @@ module tb_mbo_sq_fetch;
 
   logic                          qctx_fetch_claim_valid;
   mbo_claim_t                    qctx_fetch_claim;
-  logic                          fetch_arb_slot_free;
+  logic          [  CLASSES-1:0] fetch_arb_slot_free;
   logic                          fetch_qctx_retire_valid;
   logic                          qctx_fetch_retire_ready;
   mbo_retire_t                   fetch_qctx_retire;
@@ -129,7 +133,11 @@ module tb_mbo_sq_fetch;
   int unsigned     early_count;
   int unsigned     err_count;
   int unsigned     error_count;
-  int unsigned     next_slot;
+  int unsigned     next_place           [     CLASSES];
+  int unsigned     class_claims         [     CLASSES];
+  int unsigned     class_zero_claims    [     CLASSES];
+  int unsigned     class_slots_done     [     CLASSES];
+  int unsigned     class_frees          [     CLASSES];
   int unsigned     retire_fetch;
   int unsigned     err_fetch            [     CLASSES];
   longint unsigned disable_starts       [   MAX_FUNCS] [$];
@@ -340,6 +348,7 @@ module tb_mbo_sq_fetch;
       fetches[f].received++;
       if (fetches[f].received == fetch.count) begin
         slots_done++;
+        class_slots_done[c]++;
       end
       last_entry_cycle = cycle;
     end
@@ -430,15 +439,32 @@ module tb_mbo_sq_fetch;
       err_count++;
     end
 
-    // Slot credits never run ahead of freed slots
-    if (fetch_arb_slot_free) begin
-      free_pulses++;
-      if (free_pulses > zero_claims + slots_done) begin
-        fail($sformatf("%0d slot frees for %0d freed slots", free_pulses, zero_claims + slots_done
-             ));
+    // Slot credits never run ahead of freed slots of their class
+    for (int c = 0; c < CLASSES; c++) begin
+      if (fetch_arb_slot_free[c]) begin
+        free_pulses++;
+        class_frees[c]++;
+        if (class_frees[c] > class_zero_claims[c] + class_slots_done[c]) begin
+          fail($sformatf(
+               "%0d slot frees of class %0d for %0d freed slots",
+               class_frees[c],
+               c,
+               class_zero_claims[c] + class_slots_done[c]
+               ));
+        end
       end
     end
   endtask
+
+  // Slot of the next claim of a class
+  // Admin claims take the slots of read ID 7 and I/O claims those of IDs 0 to 6, each class in
+  // ring order.
+  function automatic int unsigned class_slot(input int unsigned c, input int unsigned place);
+    if (c == CLASS_ADMIN) begin
+      return place * ID_FETCH_NUM + ADMIN_READ_ID;
+    end
+    return (place / ADMIN_READ_ID) * ID_FETCH_NUM + place % ADMIN_READ_ID;
+  endfunction
 
   // A claim is dropped if its function was not live at the claim or began a disable after it.
   // A disable start shortly before the entry was first offered may not have reached it, and
@@ -519,13 +545,16 @@ module tb_mbo_sq_fetch;
     fetch.received = 0;
     fetch.retired = 1'b0;
     fetch.retire_cycle = 0;
-    fetch.slot = next_slot;
+    fetch.slot = class_slot(queue_class(q), next_place[queue_class(q)]);
     fetch.claim_cycle = cycle;
     claims_to_note.push_back(fetches.size());
+    class_claims[queue_class(q)]++;
     if (fetch.count == 0) begin
       zero_claims++;
+      class_zero_claims[queue_class(q)]++;
     end else begin
-      next_slot = (next_slot + 1) % FETCH_SLOTS;
+      next_place[queue_class(q)] = (next_place[queue_class(q)] + 1)
+          % ((queue_class(q) == CLASS_ADMIN) ? ADMIN_SLOTS : IO_SLOTS);
       for (int e = 0; e < fetch.count; e++) begin
         expect_fetch[queue_class(q)].push_back(fetches.size());
         expect_entry[queue_class(q)].push_back(e);
@@ -554,17 +583,19 @@ module tb_mbo_sq_fetch;
 
   task automatic drive_inputs();
     int unsigned ready_ids[$];
+    int unsigned q;
 
-    // Claims within the slot credit
+    // Claims within the slot credit of their class
     if (!directed_claim) begin
       qctx_fetch_claim_valid <= 1'b0;
     end
     directed_claim = 1'b0;
-    if (claims_on && claims_issued < claim_target && (claims_issued - free_pulses) < FETCH_SLOTS
+    q = $urandom % QUEUES;
+    if (claims_on && claims_issued < claim_target && class_has_credit(queue_class(q))
         && chance(
             claim_pct
         )) begin
-      make_claim($urandom % QUEUES, claim_min + $urandom % (claim_max - claim_min + 1));
+      make_claim(q, claim_min + $urandom % (claim_max - claim_min + 1));
     end
 
 
@@ -638,6 +669,25 @@ module tb_mbo_sq_fetch;
     end
   endtask
 
+  // Slot credit of a class as the arbiter counts it
+  function automatic bit class_has_credit(input int unsigned c);
+    return (class_claims[c] - class_frees[c]) < ((c == CLASS_ADMIN) ? ADMIN_SLOTS : IO_SLOTS);
+  endfunction
+
+  // Claim one queue once its class has a slot credit
+  task automatic claim_with_credit(input int unsigned q, input int unsigned count);
+    int unsigned waited;
+    waited = 0;
+    while (!class_has_credit(queue_class(q))) begin
+      @(posedge clk);
+      waited++;
+      if (waited > CREDIT_WAIT) begin
+        fail($sformatf("class %0d found no slot credit in %0d cycles", queue_class(q), CREDIT_WAIT));
+      end
+    end
+    issue_claim(q, count);
+  endtask
+
   // Hold one class at the parser and claim the other
   task automatic held_class_case(input int unsigned held, input int unsigned held_queue,
                                  input int unsigned held_entries, input int unsigned pass_queue,
@@ -666,7 +716,7 @@ module tb_mbo_sq_fetch;
     while (left != 0) begin
       int unsigned count;
       count = (left > FETCH_MAX_ENTRIES) ? FETCH_MAX_ENTRIES : left;
-      issue_claim(held_queue, count);
+      claim_with_credit(held_queue, count);
       left -= fetches[fetches.size()-1].count;
     end
     waited = 0;
@@ -684,7 +734,7 @@ module tb_mbo_sq_fetch;
     while (left != 0) begin
       int unsigned count;
       count = (left > pass_size) ? pass_size : left;
-      issue_claim(pass_queue, count);
+      claim_with_credit(pass_queue, count);
       left -= fetches[fetches.size()-1].count;
     end
     waited = 0;
@@ -721,6 +771,91 @@ module tb_mbo_sq_fetch;
            held_entries
            ));
     end
+  endtask
+
+  // Hold one class with its queues kept claimed, then pass the other
+  // The held class claims until the arbiter would grant it no more slots, and the other class
+  // then makes more claims than it has slots, so they pass only if its slots are freed.
+  task automatic class_slots_case(input int unsigned held, input int unsigned pass_claims,
+                                  input int unsigned pass_size);
+    int unsigned other;
+    int unsigned held_first;
+    int unsigned held_slots;
+    int unsigned held_queues[$];
+    int unsigned pass_queues[$];
+    int unsigned pass_entries;
+    int unsigned waited;
+    other = (held == CLASS_IO) ? CLASS_ADMIN : CLASS_IO;
+    for (int q = 0; q < QUEUES; q++) begin
+      if (queue_class(q) == held) begin
+        held_queues.push_back(q);
+      end else begin
+        pass_queues.push_back(q);
+      end
+    end
+    $display("tb_mbo_sq_fetch: class slots case, class %0d held with its queues kept claimed",
+             held);
+    claims_on = 1'b0;
+    repeat (2) @(posedge clk);
+    parse_ready_pct = 100;
+    retire_ready_pct = 100;
+    err_ready_pct = 100;
+    fail_pct = 0;
+    latency_min = 4;
+    latency_max = 40;
+    class_held[held] = 1'b1;
+    held_first = class_entries[held];
+
+    // Claim the held class while it has credit
+    held_slots = 0;
+    waited = 0;
+    while (waited < 200) begin
+      if (class_has_credit(held)) begin
+        issue_claim(held_queues[held_slots%held_queues.size()], 1 + $urandom % FETCH_MAX_ENTRIES);
+        held_slots++;
+        waited = 0;
+      end else begin
+        @(posedge clk);
+        waited++;
+      end
+    end
+    if (class_has_credit(held) || held_slots == 0) begin
+      fail($sformatf("held class %0d still has slot credit after %0d claims", held, held_slots));
+    end
+    $display("tb_mbo_sq_fetch: held class %0d took %0d slots", held, held_slots);
+
+    // Claim the other class past its slots
+    pass_entries = 0;
+    for (int n = 0; n < pass_claims; n++) begin
+      claim_with_credit(pass_queues[n%pass_queues.size()], pass_size);
+      pass_entries += fetches[fetches.size()-1].count;
+    end
+    waited = 0;
+    while (expect_fetch[other].size() != 0 && waited < PASS_WINDOW) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (expect_fetch[other].size() != 0) begin
+      fail($sformatf(
+           "%0d of %0d entries of class %0d wait while class %0d holds %0d slots",
+           expect_fetch[other].size(),
+           pass_entries,
+           other,
+           held,
+           held_slots
+           ));
+    end
+    if (class_entries[held] != held_first) begin
+      fail($sformatf(
+           "%0d entries of held class %0d delivered", class_entries[held] - held_first, held));
+    end
+    $display("tb_mbo_sq_fetch: %0d claims of class %0d passed while class %0d held %0d slots",
+             pass_claims, other, held, held_slots);
+
+    // Release the held class
+    class_held[held] = 1'b0;
+    claim_target = claims_issued;
+    wait_drained("class slots case");
   endtask
 
   initial begin
@@ -964,6 +1099,10 @@ module tb_mbo_sq_fetch;
     // must still reach the parser.
     held_class_case(CLASS_IO, 1, 60, 0, 10, 1);
     held_class_case(CLASS_ADMIN, 0, 10, 1, 60, FETCH_MAX_ENTRIES);
+
+    // One class held with every slot it may take
+    class_slots_case(CLASS_IO, 3 * FETCH_SLOTS, 1);
+    class_slots_case(CLASS_ADMIN, 3 * FETCH_SLOTS, FETCH_MAX_ENTRIES);
 
     if (error_count == 0) begin
       $display("PASS tb_mbo_sq_fetch");
