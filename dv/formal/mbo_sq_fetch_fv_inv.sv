@@ -381,19 +381,24 @@ module mbo_sq_fetch_fv_inv
 
     counts_ok = 1'b1;
     for (int c = 0; c < INV_CLASSES; c++) begin
+      logic [SLOT_COUNT_W-1:0] queued;
+      queued = '0;
+      for (int k = 0; k < FETCH_SLOTS; k++) begin
+        queued = queued + SLOT_COUNT_W'(SLOT_COUNT_W'(k) < ar_total && ar_class[k] == (c == 1));
+      end
       counts_ok = counts_ok && live_count[c] <= SLOT_COUNT_W'(class_slots(c))
           && ar_pending[c] <= live_count[c] && slots_used[c] <= SLOT_COUNT_W'(class_slots(c))
-          && drained_count[c] <= live_count[c] && 32'(alloc[c]) < class_slots(c);
+          && drained_count[c] <= live_count[c] && 32'(alloc[c]) < class_slots(c)
+          && queued == ar_pending[c];
     end
     check_need[C_COUNTS] = 1'b1;
     check_seen[C_COUNTS] = CHECK_W'(counts_ok);
     check_due[C_COUNTS] = CHECK_W'(1);
 
     check_need[C_CREDIT] = 1'b1;
-    check_seen[C_CREDIT] = CHECK_W'({slots_used[1], slots_used[0]});
+    check_seen[C_CREDIT] = CHECK_W'({32'(slots_used[1]), 32'(slots_used[0])});
     check_due[C_CREDIT] = CHECK_W'({
-      SLOT_COUNT_W'(live_count[1] + SLOT_COUNT_W'(dut_free_pending[1])),
-      SLOT_COUNT_W'(live_count[0] + SLOT_COUNT_W'(dut_free_pending[0]))
+      32'(live_count[1]) + 32'(dut_free_pending[1]), 32'(live_count[0]) + 32'(dut_free_pending[0])
     });
 
     // Read queue, with the class of each place in claim order
