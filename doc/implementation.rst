@@ -68,7 +68,7 @@ Layout
 The runs go one after another in ``PNR_DIR`` (``build/pnr`` by default) on ``PNR_CORES`` cores
 (4 by default). ``PNR_UNITS`` selects some units, and ``make pnr-<unit>`` lays out one.
 ``make pnr-report`` prints the table again from the folders that exist. At SR-IOV size the
-arbiter has 66,530 cells, so the unit list lays it out at PF size and the SR-IOV function arbiter
+arbiter has 66,454 cells, so the unit list lays it out at PF size and the SR-IOV function arbiter
 on its own.
 
 A unit is laid out at the size it has in its build where it is under about 40,000 cells. A larger
@@ -82,8 +82,9 @@ clears the unit's folder when they differ from those of its last run.
 The table gives the parameters that ``make pnr`` uses and the unit's cells synthesized alone. The
 counts come from ``make synth-units`` at the RTL of commit 74d947b, at SR-IOV size for the
 function arbiter, except that of the read mover, which comes from ``make pnr-synth-rd_mover`` at its
-layout size (66,986 and 24 macros at PF size), and that of the walker at its reduced size from
-``make pnr-synth-prp_walk``. The counts at the repaired RTL are in the README under Measured
+layout size (66,986 and 24 macros at PF size), that of the walker at its reduced size from
+``make pnr-synth-prp_walk``, and that of the fetcher, which comes from ``make pnr-synth-sq_fetch``
+at its layout size. The counts at the repaired RTL are in the README under Measured
 results.
 
 .. list-table:: Units and their layout parameters
@@ -107,8 +108,10 @@ results.
      - 14,077
    * - sq_fetch
      - ``mbo_sq_fetch``
-     - PF size
-     - 40,839 and 2 macros
+     - 16 slots (``SLOTS``), which keep the 8 read IDs, both class rings, the parser queues and the
+       drain and offer paths and leave out half of the slot records, read queue and slot lists and
+       one of the two buffer macros
+     - 28,820 and 1 macro at the layout size, 43,070 and 2 macros at PF size
    * - cmd_parse
      - ``mbo_cmd_parse``
      - in three pieces at PF size (see Units in pieces)
@@ -1012,9 +1015,14 @@ cells and 12 macros, 3,659.4 um2, +116.0 and +80.5 ps at WC, +661.4 and +6.8 ps 
 violations and 0 unrouted nets). Its detailed router took 114 minutes on 3 threads and peaked at
 10.6 GB.
 
-The fetcher (43,908 cells) is past the limit. The read mover at its layout size, the parser's three
-pieces, the completion engine's list piece (``cpl_list``) and the write mover's realigner piece
-(``wr_mover_align``) have no layout, and the walker has no layout plan. ``make pnr`` as a whole has
+The fetcher is past the limit at PF size (43,070 cells) and is laid out at 16 slots. At that size
+``make pnr-synth-sq_fetch`` gives 28,820 cells and 1 macro, and ``make pnr-time-sq_fetch`` gives
++219.2 ps setup at WC, on the same path as at PF size from ``parse_fetch_admin_ready`` to
+``fetch_parse_sqe``, and −2.0 ps hold at BC from the R beat register (``r_s1``) into the write data
+of the buffer macro, which at PF size drives two macros and has +1.4 ps. The fetcher has not been
+laid out. The read mover at its layout size, the parser's three pieces, the completion engine's
+list piece (``cpl_list``) and the write mover's realigner piece (``wr_mover_align``) have no
+layout, and the walker has no layout plan. ``make pnr`` as a whole has
 therefore not run, and ``make pnr-report`` over every unit fails on the units that have no check
 log.
 
@@ -1478,10 +1486,10 @@ Results
      - ``make synth-sriov``
    * - units alone at SR-IOV size (repaired RTL, present port budgets)
      - register block 55,609 cells, +488.2 and +78.4 ps at WC, +869.8 and +27.8 ps at BC; queue
-       contexts 66,630 cells, +362.9 and +73.8 ps, +543.3 and +10.5 ps; arbiter 66,530 cells,
-       +42.2 and +79.3 ps, +650.0 and +36.8 ps; fetcher 43,908 cells, +235.4 and +54.8 ps,
-       +473.6 and +1.4 ps; parser 137,447 cells, +4.9 and +74.7 ps, +371.7 and +25.5 ps (setup,
-       then hold); host port 44,068 cells, -28.0 ps setup at WC on ``wr_hport_aw`` through the
+       contexts 66,630 cells, +362.9 and +73.8 ps, +543.3 and +10.5 ps; arbiter 66,454 cells,
+       +12.5 and +78.8 ps, +643.1 and +36.8 ps (per-class fetch slot credits); fetcher 43,070
+       cells, +227.5 and +54.8 ps, +470.9 and +1.4 ps (per-class fetch slots); parser 137,447
+       cells, +4.9 and +74.7 ps, +371.7 and +25.5 ps (setup, then hold); host port 44,068 cells, -28.0 ps setup at WC on ``wr_hport_aw`` through the
        32-way bus master enable select to ``hport_cpl_aw_ready``, +348.8 ps at BC, hold +79.9 and
        +37.0 ps; the other units were not run at SR-IOV size on the repaired RTL
      - ``make synth-units SYN_BUILD=sriov``
@@ -2156,6 +2164,7 @@ at the RTL of commit 4a79945 is given below.
 
 The fetcher has the two size parameters but uses neither, because its queue IDs have the package
 width ``QID_W`` in both builds. At SR-IOV size it gives the same netlist and figures as at PF size.
+Its slot count (``SLOTS``) is set only for layout.
 
 At PF size the parser, the walker, both movers, the completion engine and the fetcher are past the
 40,000 cells of one layout run.

@@ -6,8 +6,10 @@ module mbo_sq_fetch
     /* verilator lint_off UNUSEDPARAM */
     // Kept for a uniform instance in the top, the fetcher does not depend on the build.
     parameter int NUM_FUNCS = PF_FUNCS,
-    parameter int IOQ_PER_FUNC = PF_IOQ_PER_FUNC
+    parameter int IOQ_PER_FUNC = PF_IOQ_PER_FUNC,
     /* verilator lint_on UNUSEDPARAM */
+    // Fetch slots, a multiple of ID_FETCH_NUM, reduced only for layout
+    parameter int SLOTS = FETCH_SLOTS
 ) (
     input logic clk,
     input logic rst_n,
@@ -43,22 +45,22 @@ module mbo_sq_fetch
     output mbo_err_rec_t fetch_err_record
 );
 
-  localparam int SLOT_W = $clog2(FETCH_SLOTS);
+  localparam int SLOT_W = $clog2(SLOTS);
   localparam int ID_SLOT_W = $clog2(ID_FETCH_NUM);
   localparam int ROUND_W = SLOT_W - ID_SLOT_W;
   localparam int ENTRY_W = $clog2(FETCH_MAX_ENTRIES);
   localparam int BEATS_PER_ENTRY = SQE_BYTES / HBEAT_BYTES;
   localparam int HALF_W = $clog2(BEATS_PER_ENTRY);
   localparam int BEAT_W = ENTRY_W + HALF_W;
-  localparam int BUFFER_DEPTH = FETCH_SLOTS * FETCH_MAX_ENTRIES * BEATS_PER_ENTRY;
+  localparam int BUFFER_DEPTH = SLOTS * FETCH_MAX_ENTRIES * BEATS_PER_ENTRY;
   localparam int BUFFER_ADDR_W = $clog2(BUFFER_DEPTH);
   localparam int OUT_DEPTH = 2;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int OUT_PTR_W = $clog2(OUT_DEPTH);
   localparam int RETIRE_DEPTH = 2;
   localparam int ERR_DEPTH = 2;
-  localparam int FREE_PENDING_W = $clog2(FETCH_SLOTS + 1) + 1;
-  localparam int LIST_COUNT_W = $clog2(FETCH_SLOTS + 1);
+  localparam int FREE_PENDING_W = $clog2(SLOTS + 1) + 1;
+  localparam int LIST_COUNT_W = $clog2(SLOTS + 1);
   localparam int CLASS_IO = 0;
   localparam int CLASS_ADMIN = 1;
   localparam int CLASSES = 2;
@@ -96,12 +98,12 @@ module mbo_sq_fetch
   } drain_read_t;
 
   // Slot bookkeeping
-  slot_meta_t                                                  slot_meta           [ FETCH_SLOTS];
-  logic         [           FETCH_SLOTS-1:0]                   slot_failed;
-  logic         [           FETCH_SLOTS-1:0]                   slot_dropped;
-  logic         [           FETCH_SLOTS-1:0]                   slot_arrived;
-  logic         [           FETCH_SLOTS-1:0]                   slot_returned;
-  logic         [           FETCH_SLOTS-1:0]                   slot_unretired;
+  slot_meta_t                                                  slot_meta           [       SLOTS];
+  logic         [                 SLOTS-1:0]                   slot_failed;
+  logic         [                 SLOTS-1:0]                   slot_dropped;
+  logic         [                 SLOTS-1:0]                   slot_arrived;
+  logic         [                 SLOTS-1:0]                   slot_returned;
+  logic         [                 SLOTS-1:0]                   slot_unretired;
   logic         [                SLOT_W-1:0]                   alloc_slot;
   logic         [             ID_SLOT_W-1:0]                   io_alloc_id;
   logic         [               ROUND_W-1:0]                   io_alloc_round;
@@ -174,7 +176,7 @@ module mbo_sq_fetch
   logic         [               CLASSES-1:0]                   class_zero;
   logic         [               CLASSES-1:0]                   class_freed;
   logic                                                        first_retire;
-  logic         [           FETCH_SLOTS-1:0]                   early_ready;
+  logic         [                 SLOTS-1:0]                   early_ready;
   logic                                                        early_any;
   logic         [                SLOT_W-1:0]                   early_slot;
   logic                                                        early_retire;
@@ -187,7 +189,7 @@ module mbo_sq_fetch
   // Queue levels seen only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                                        ar_fifo_in_ready;
-  logic         [ $clog2(FETCH_SLOTS+1)-1:0]                   ar_fifo_count;
+  logic         [       $clog2(SLOTS+1)-1:0]                   ar_fifo_count;
   logic         [               CLASSES-1:0][LIST_COUNT_W-1:0] class_list_count;
   logic         [               CLASSES-1:0]                   class_list_in_ready;
   logic         [               CLASSES-1:0]                   out_in_ready;
@@ -269,7 +271,7 @@ module mbo_sq_fetch
   // The arbiter never grants past the slot credits, so this queue cannot overflow.
   mbo_fifo #(
       .WIDTH($bits(mbo_ax_t)),
-      .DEPTH(FETCH_SLOTS)
+      .DEPTH(SLOTS)
   ) u_ar_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -329,7 +331,7 @@ module mbo_sq_fetch
       slot_dropped   <= '0;
       slot_unretired <= '0;
     end else begin
-      for (int s = 0; s < FETCH_SLOTS; s++) begin
+      for (int s = 0; s < SLOTS; s++) begin
         if (disable_start[slot_meta[s].fn]) begin
           slot_dropped[s] <= 1'b1;
         end
@@ -365,7 +367,7 @@ module mbo_sq_fetch
   for (genvar c = 0; c < CLASSES; c++) begin : g_class_list
     mbo_fifo #(
         .WIDTH(SLOT_W),
-        .DEPTH(FETCH_SLOTS)
+        .DEPTH(SLOTS)
     ) u_list (
         .clk      (clk),
         .rst_n    (rst_n),
@@ -594,7 +596,7 @@ module mbo_sq_fetch
 
   always_comb begin
     early_slot = '0;
-    for (int s = FETCH_SLOTS - 1; s >= 0; s--) begin
+    for (int s = SLOTS - 1; s >= 0; s--) begin
       if (early_ready[s]) begin
         early_slot = SLOT_W'(s);
       end
