@@ -208,7 +208,7 @@ groups so gets at most one I/O grant in a class every four cycles, as a function
 does.
 
 The class choice, claim sizing, settings and credits of each function are held in
-``mbo_sq_arb_class``, and the grant notes, in-flight bits, fetch slot credit and tag promises in
+``mbo_sq_arb_class``, and the grant notes, in-flight bits, fetch slot credits and tag promises in
 ``mbo_sq_arb_claim``. Inside a function the urgent class is strict. The weighted classes are
 served in the order high, medium and low while they hold credit, and each claim is charged against
 its class's credit in entries. The claim limit is the smallest of ``2^AB``, the unpromised tags of the pool, the
@@ -261,20 +261,27 @@ offers a function in the first cycle of its stop, so no grant is issued in a cyc
 function with work stops. That cycle moves no pointer or credit. The bound checker asserts that no
 grant goes to a function that is stopped in the grant's cycle (``a_grant_fn_ok``).
 
-A grant needs a free fetch slot and a free claim port, and it is followed by one idle cycle, so the
-first level always sees the in-flight bits, tag promises and credits of the previous grant. The
-bound checker of the arbiter (assertion ``a_grant_wait``) counts the grants to other SQs of the same
-function and class while an SQ is eligible and fails above ``IOQ_PER_FUNC − 1`` (127 in the PF
-build, 7 in the SR-IOV build).
+The arbiter keeps one fetch slot credit for I/O claims (28 slots) and one for admin claims (4
+slots). An admin SQ without an admin credit is left out at the first level, so its function offers
+its I/O SQs instead. The I/O credit masks the I/O offers at the second level but not the function's
+work, so a function round does not end while the I/O slots are taken.
+
+A grant needs a free fetch slot of its class and a free claim port, and it is followed by one idle
+cycle, so the first level always sees the in-flight bits, tag promises and credits of the previous
+grant. The bound checker of the arbiter (assertion ``a_grant_wait``) counts the grants to other SQs
+of the same function and class while an SQ is eligible and fails above ``IOQ_PER_FUNC − 1`` (127
+in the PF build, 7 in the SR-IOV build).
 
 Submission fetcher
 ~~~~~~~~~~~~~~~~~~
 
-A claim with a non-zero count takes the next of 32 slots and queues one read, so a claim is never
-refused. The slot records the function's epoch at the claim, and a slot claimed for a function that
-is not ready or is disabling is marked dropped at once. The slots that share an ID are issued in
-order, so a two-bit counter per ID finds the slot of an arriving beat. Beats are written into the
-16 KiB single-port fetch buffer, where fills always win.
+A claim with a non-zero count takes the next slot of its class and queues one read, so a claim is
+never refused. Admin claims use the 4 slots of fetch ID 7 (ARID 55) and I/O claims the 28 slots of
+IDs 0 to 6, and each class takes its slots in its own ring order, ID by ID and then round by round.
+The slot records the function's epoch at the claim, and a slot claimed for a function that is not
+ready or is disabling is marked dropped at once. The slots that share an ID belong to one class and
+are issued in its order, so a two-bit counter per ID finds the slot of an arriving beat. Beats are
+written into the 16 KiB single-port fetch buffer, where fills always win.
 
 A claim for an admin SQ (QID 0) is admin class, every other claim is I/O class. Each class keeps
 the slots of its claims in claim order in a 32-place slot list, and its head slot drains once all
@@ -285,10 +292,9 @@ class only while that class has room, taking turns when both can go. An offer is
 taken, and a class whose parser queue is full never holds entries of the other class. Entries of
 one SQ belong to one class, so they still reach the parser in ring order.
 
-Slots finish out of order between the classes, but the next claim always takes the slot after the
-previous one, so a finished slot is freed only once every older slot has been freed. While one
-class is held, the other class can therefore use only the slots up to the oldest held one, and
-when the ring has come round to it, claims of either class wait for its release.
+A slot is freed when its last entry leaves for the parser. The slots of a class reach the parser in
+the ring order of the class, so the freed slot is always the oldest of its class. A class whose
+parser queue stays full holds at most its own slots, and the other class keeps its slots turning.
 
 The fetcher registers the rising edge of each function's ``disabling`` bit. That pulse marks every
 slot of the function and every entry in the output queues as dropped. An entry that slips past the
@@ -298,7 +304,8 @@ The retire leaves with the slot's first entry, before any entry of the slot reac
 head read for one of its commands comes later and has lower priority in the context pipeline, so
 every CQE reports a head past its own entry. A failed read is reported once, with the first entry.
 The slot credit returns when the slot is freed, and an empty claim returns its credit without a
-slot. Credits go back to the arbiter one a cycle.
+slot. Credits go back to the arbiter one a cycle for each class, I/O on bit 0 of
+``fetch_arb_slot_free`` and admin on bit 1.
 
 A slot that is marked dropped retires as soon as its read has returned, without waiting for its
 turn at the parser, because its entries are discarded anyway. Each slot has a bit that is set at
@@ -966,7 +973,7 @@ Unit handshakes
    * - ``fetch_arb_slot_free``
      - sq_fetch
      - sq_arb
-     - one fetch slot credit a pulse
+     - one fetch slot credit a pulse, I/O on bit 0 and admin on bit 1
    * - ``fetch_parse_sqe``
      - sq_fetch
      - cmd_parse

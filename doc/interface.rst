@@ -108,7 +108,7 @@ the order of responses within one ID. A response other than OKAY is an error.
      - read mover (one ID per reassembly slot)
      - write mover
    * - 48 to 55
-     - submission fetcher (fetch slot modulo 8)
+     - submission fetcher (fetch slot modulo 8, with ID 55 for admin SQs)
      - completion engine (CQE)
    * - 56 to 63
      - PRP walker (list reads)
@@ -682,10 +682,12 @@ Fetch and the consumed head
 
 A grant claims up to eight entries of one SQ from its fetch pointer. The claim never passes the
 tail, the end of the ring or a 4 KiB boundary of host memory, so one claim is one read of 64 bytes
-per entry. Up to 32 claims are in flight. Entries reach the parser in ring order, and the SQ's
-consumed head advances when a claim's read has returned. The SQ head reported in a CQE is the
-consumed head read while the completion is processed. It always lies past the command's own entry
-and never past the tail the host has written, but its exact value depends on fetch timing. For an
+per entry. Up to 32 claims are in flight, at most 28 of them for I/O SQs and 4 for admin SQs, so
+commands of one class that are held never take a fetch slot of the other. Entries reach the parser
+in ring order, and the SQ's consumed head advances when a claim's read has returned. The SQ head
+reported in a CQE is the consumed head read while the completion is processed. It always lies past
+the command's own entry and never past the tail the host has written, but its exact value depends
+on fetch timing. For an
 SQ deleted while its command ran, it is the consumed head at which the delete finished, or the
 consumed head of a new SQ created with the same ID since. A read error on a fetch discards every entry of
 that read, marks the SQ failed, and sends ``ERR_FETCH_READ``. A failed SQ is not fetched again until
@@ -697,8 +699,9 @@ Arbitration
 Inside a function the admin SQ wins first. With CC.AMS = 0 every ready I/O SQ of the function shares
 one round robin. A claim takes at most ``2^AB`` entries, and never more than 8. A queue is not
 granted again until its previous claim has been applied, which is done at the latest when the
-claim's fetch read has returned. A grant needs a free fetch slot, a free tag in the queue's pool
-that no other claim has already counted on, and the function ready and not shutting down. A claim
+claim's fetch read has returned. A grant needs a free fetch slot of its class, a free tag in the
+queue's pool that no other claim has already counted on, and the function ready and not shutting
+down. A claim
 is capped at the number of such tags, so all 1,024 I/O tags can be in use at once.
 
 A claim takes every entry that its limits allow. These are the tail held in the SQ context at the
@@ -734,7 +737,8 @@ allocated since the function was last enabled and not yet freed, plus entries cl
 parsed) reach its limit gets no I/O grant until one of them ends. Admin commands are not counted
 against the limit and are still granted at it. While an admin SQ with a free admin tag waits, the
 other functions receive at most ``S − (weight_f + 1) + 31`` grants, where *S* is the sum of
-``weight + 1`` over all functions.
+``weight + 1`` over all functions. The admin SQs of all functions share the 4 admin fetch slots, so
+the count starts again whenever those slots are all taken.
 
 Commands
 --------
@@ -1110,7 +1114,7 @@ Limits
    * - commands in flight
      - 1,024 I/O, and 64 admin (PF) or 8 admin per function (SR-IOV)
    * - fetches in flight
-     - 32 claims of up to 8 entries
+     - 32 claims of up to 8 entries, 28 for I/O SQs and 4 for admin SQs
    * - transfer length
      - 2 MiB
    * - memory page size

@@ -948,8 +948,9 @@ Exactly-once fetch
 ~~~~~~~~~~~~~~~~~~
 
 ``mbo_sq_fetch_fv`` offers claims of 0 to 2 entries for two queues, never more than the free slot
-credit. Host memory accepts reads at random, returns reads of different IDs in any order with beats
-interleaved, keeps the order within one ID and answers any beat with an error. Queue 0 is the admin
+credit of the claim's class (2 I/O and 2 admin slots at the proof sizes). Host memory accepts
+reads at random, returns reads of different IDs in any order with beats interleaved, keeps the
+order within one ID and answers any beat with an error. Queue 0 is the admin
 queue. The parser room of each class, the retire port and the error port stall at random, the
 parser takes an entry whenever the room of its class is set, and function disables arrive at any
 time. The claim address holds
@@ -972,16 +973,17 @@ The harness runs two functions, and every other function stays ready and idle. A
 function therefore meets live claims of the other.
 
 Induction needs the slot, ID and ring state pinned down, because the stalls let any state persist.
-``mbo_sq_fetch_fv_inv`` keeps a shadow of the slot ring built from the claim, read, beat and parser
-handshakes and from the drain's slot-done and the free pulses: the allocation pointer, the number
-of live slots (claimed and not yet freed), the reads not yet issued, and the claim address, entry
-count and read state of every slot. For each class it keeps the number of its live slots drained
-and finished, counted in claim order among the live slots of the class, and the next entry due at
-the parser.
+``mbo_sq_fetch_fv_inv`` keeps a shadow of the two slot rings built from the claim, read, beat and
+parser handshakes and from the drain's slot-done pulse. For each class it keeps the allocation
+pointer, the number of live slots (claimed and not yet freed), the reads not yet issued, the number
+of its live slots drained, counted in claim order, and the next entry due at the parser. It also
+keeps the class of every read still queued, in claim order, and the claim address, entry count and
+read state of every slot. A slot leaves the shadow with its last entry to the parser.
 Its invariants tie the fetcher and the host model to that shadow:
 
-* The allocation pointer, the read queue's count, pointers and entries, and the slot credit
-  (live slots plus pending frees) match the shadow.
+* The allocation pointers of both classes, the read queue's count, pointers and entries, and the
+  slot credit of each class (live slots plus pending frees) match the shadow, and every live slot
+  belongs to the class of its read ID.
 * Each ID's host reads are exactly the issued slots of that ID whose last beat has not left the
   host, placed by their round, and the host's beat position equals the fetcher's beat counter of
   the ID plus the registered beat.
@@ -991,9 +993,7 @@ Its invariants tie the fetcher and the host model to that shadow:
 * Each class's slot list holds its undrained live slots in claim order, its drain position lies
   in the first of them, the entries between the drain position and the next pop of the class are
   exactly those in the drain stage and the parser queue of the class, and each of them holds the
-  data, queue, class, slot, first and last marks and count of its place. The free pointer is the
-  oldest live slot, and a slot is marked finished exactly when all its entries have been
-  delivered.
+  data, queue, class, slot, first and last marks and count of its place.
 * The retire queue holds 1 to 2 entries per retire, an unretired slot is live and has not yet
   delivered an entry, and the unretired, held and numbered entries of the watched queue add up to
   the harness counters.
@@ -1003,13 +1003,11 @@ is also a concurrent assertion in ``mbo_sq_fetch_fv_inv_sva``, bound in the harn
 The buffer words are read only while the buffer is kept in flops, so the full-size simulation
 skips that group, and ``sim_fetch_small`` runs the harness at the proof sizes to test it.
 
-The cover job ``fetch_reach`` shows that the ring reaches slot reuse from reset, with the
-invariants left out and the stalls turned off. The fifth claim with entries, which takes the first
-slot again, is reached at step 12, and the first entry of that claim reaches the parser at step 26.
-The unbounded proof covers every later reuse. A cover of the first entry of the twelfth claim,
-which makes the third use of the last slot, needs about 55 cycles. It is not part of the target,
-because the proof does not depend on it, and a run of that cover at depth 60 reached only step 42
-in 14 minutes. The cover job writes its traces as Yosys witness files only, because writing them
+The cover job ``fetch_reach`` shows that both rings reach slot reuse from reset, with the
+invariants left out and the stalls turned off. The third I/O claim with entries, which takes the
+first I/O slot again, and the third admin claim with entries are both reached at step 12, and an
+entry of a reused I/O slot reaches the parser at step 20. The unbounded proof covers every later
+reuse, so no cover of a third use of every slot is part of the target. The cover job writes its traces as Yosys witness files only, because writing them
 as VCD takes minutes for each trace.
 
 Bounded grant wait
@@ -1885,6 +1883,11 @@ Features against tests
        the arbiter proofs
    * - admin and I/O commands sharing the parser
      - ``parse_admin_fair``
+   * - one class held with its SQs kept rung while the other class is fetched
+     - the fetcher's own testbench (``unit_tb_mbo_sq_fetch``), which holds each class with every
+       slot it may take and then passes 96 claims of the other, the arbiter's own testbench
+       (``unit_sq_arb``), which holds the slots of one class and counts 200 grants of the other,
+       and ``class_fetch_io_held`` and ``class_fetch_list_wait`` at the top level
    * - no MSI-X start once a disable has begun, the tick floor, the merge rule at the
        interrupt block with AW held back, and scan fairness with two groups kept pending
      - the interrupt block's own testbench (``tb_mbo_intr``), which moves the disable one cycle at

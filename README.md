@@ -46,7 +46,7 @@ ASAP7 fakeram and fakeregfile macros. Simulation models of those macros are list
   settings taken at the next round, and in the SR-IOV build a firmware-weighted round robin across
   functions, which also serves each function's admin SQ, with a per-function limit on outstanding
   I/O commands.
-- Submission fetch of up to eight entries a read, with 32 claims in flight, returned in ring order.
+- Submission fetch of up to eight entries a read, with 32 claims in flight (28 I/O and 4 admin), returned in ring order.
   Each claim carries its function's epoch, so entries fetched before a reset are discarded.
 - Command parser with opcode and namespace tables, 1,024 I/O tags, 64 admin tags (PF) or eight per
   function (SR-IOV), the admin mailbox, the error stream and a stale mark per tag.
@@ -151,8 +151,8 @@ repaired RTL, and it says so where the RTL of its unit is unchanged since.
 | formal proofs: exactly-once fetch (4 slots, 2 IDs, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 23 passed, 0 failed, 211 s on 8 jobs after the harness builds; the time of each job is in the verification plan | `make formal` |
 | planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors, 11.7 minutes on 8 jobs after the bench builds | `make mutants` |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s with Rumur 2025.02.02. The models read no RTL and were not rerun at the repaired RTL | `make model` |
-| timing of units synthesized alone at PF size (after driver resizing, WC and BC, the present port budgets) | every unit meets setup and hold at both corners alone. Setup at WC: host port +32.3 ps (from `cpl_hport_aw` to `hport_intr_aw_ready`, input to output), error merge +82.2 ps, parser +86.0 ps, PRP walker +183.0 ps, completion engine +206.7 ps, fetcher +235.4 ps, arbiter +266.6 ps, read mover +270.8 ps, write mover +366.2 ps, queue contexts +427.8 ps, interrupts +498.5 ps, register block +655.5 ps, controller +805.8 ps. Least hold margin at BC: fetcher +1.4 ps. Each unit's figures are in the implementation guide | `make synth-units` |
-| cells of units synthesized alone at PF size (macros in parentheses) | registers 15,179 (18), queue contexts 37,113 (30), arbiter 14,077, fetcher 43,908 (2), parser 99,809 (129), PRP walker 107,030 (20), read mover 66,539 (24), write mover 75,686 (64), completion engine 89,967 (86), interrupts 25,891 (12), host port 17,894, control 9,672, error merge 19,154; the fetcher, parser, walker, both movers and the completion engine are past the 40,000 cells of one layout run | `make synth-units` |
+| timing of units synthesized alone at PF size (after driver resizing, WC and BC, the present port budgets) | every unit meets setup and hold at both corners alone. Setup at WC: host port +32.3 ps (from `cpl_hport_aw` to `hport_intr_aw_ready`, input to output), error merge +82.2 ps, parser +86.0 ps, PRP walker +183.0 ps, completion engine +206.7 ps, fetcher +227.5 ps, arbiter +239.9 ps, read mover +270.8 ps, write mover +366.2 ps, queue contexts +427.8 ps, interrupts +498.5 ps, register block +655.5 ps, controller +805.8 ps. Least hold margin at BC: fetcher +1.4 ps. Each unit's figures are in the implementation guide | `make synth-units` |
+| cells of units synthesized alone at PF size (macros in parentheses) | registers 15,179 (18), queue contexts 37,113 (30), arbiter 13,624, fetcher 43,070 (2), parser 99,809 (129), PRP walker 107,030 (20), read mover 66,539 (24), write mover 75,686 (64), completion engine 89,967 (86), interrupts 25,891 (12), host port 17,894, control 9,672, error merge 19,154; the fetcher, parser, walker, both movers and the completion engine are past the 40,000 cells of one layout run, and the fetcher has 28,820 (1) at its layout size of 16 slots (`make pnr-synth-sq_fetch`) | `make synth-units` |
 | cells of the large units synthesized alone at reduced sizes | parser 89,337 at 256 I/O tags and 73,082 at 32; PRP walker 57,406 (6 macros) at 192 I/O tags and 16 list slots; read mover 56,190 (24) at 256 tags, 41,468 (8) at 256 tags and 16 slots, and 39,594 (8) at 128 tags and 16 slots, its layout size; write mover 62,202 (32) at 16 contexts; completion engine 79,519 (4) at 32 queues and 256 tags | `make pnr-synth-<unit>` |
 | unit layouts at the size of the unit in its build, every net routed, 0 DRC violations, setup and hold slack at WC and BC | at the repaired RTL and the present port budgets, 6 units and 6 pieces meet every check, and the pieces `cpl_derr` and `wr_mover_req` miss setup at WC by 42.7 and 8.7 ps; each is in the layout table below | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
 | synthesized PF build | 578,493 standard cells (80,070.0 µm²) and 385 macros (87,638.6 µm²) | `make synth-pf` |
@@ -203,11 +203,11 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Held list report holds later CQEs | While a list report waits on a held error stream, the walker holds the close of its tag. The completion engine closes tags in order, so every later CQE waits too. |
 | List report dropped at a disable | A disable drops the first list report of a released command of the disabling function, because that tag ends without a CQE. The specification says that a record with `tag_valid` is never dropped. |
 | Status after two list errors | The specification's precedence does not say whether a bad entry behind an earlier failed entry counts. The design then completes with PRP Offset Invalid (0x0013), and the reference model accepts 0x0004 or 0x0013. |
-| Fetcher slots shared by both classes | Slots are freed in ring order, and the arbiter has no per-class slot limit, so while one class is held the other can use only the slots up to the oldest held one. A class held long enough with its SQs kept rung takes every free slot and stops the other class, against the ordering table of the specification. `class_cmd_held`, `class_mbx_held` and `class_list_slots` (both builds) use 8 to 18 slots and pass, and a full fix needs free-list slot allocation in the fetcher and a per-class slot limit in the arbiter. |
 | Full bursts with 32 interleaved D2H tags | A new tag that finds all 32 contexts open waits up to 32 cycles for one to close before it evicts, and evicts at once after an eviction in the last 1,024 cycles. Full bursts are kept only when a finished tag's drain arrives within that wait, because a context cannot tell a finished tag from one between packets until then. `d2h_interleave_32_tags` (both builds) checks every command for exactly as many bursts as the 512-byte blocks it touches, with the back end keeping 32 tags open. |
 | More than 32 interleaved D2H tags | Interleaving across more tags than the 32 contexts gives partial writes and slows the D2H input. With packets shorter than a chunk every write can carry as little as one packet, and the 48 write IDs limit the input to about 0.1 beats a cycle for one-beat packets at 800 ns. With the random-read load and a back end that interleaves about 1,000 tags in packets of 1 to 128 beats, the rate was 3.760 million completions a second (not rerun for this release). |
 | Completion CQ binding | A completion is bound at parse, not at fetch, to its SQ's CQ and a 4-bit CQ generation. A completion held across 16 creates of its CQ's ID, which the interface specification does not allow firmware, can post to the last one, an SQ deleted and created again between fetch and parse binds to the new CQ, and the CQE of an SQ deleted and created again carries the new SQ's consumed head. `cpl_sq_deleted` and `cpl_cq_recreated` (both builds) check the binding across an SQ delete and across a CQ deleted and created again 0 to 8 cycles after the completions. |
 | Completion bound to a deleted CQ | Such a completion is dropped only at its post, so behind a full CQ created again with the same ID it waits for that CQ's head doorbell before its tag is freed. |
+| Fetch slots per class | I/O claims hold at most 28 of the 32 fetch slots and admin claims at most 4, so a load of I/O commands alone has at most 28 fetches outstanding. The admin SQs of the 32 functions of the SR-IOV build share the 4 admin slots, so the wait bound of an admin SQ in the function rounds holds only while an admin slot is free, and the arbiter testbench restarts its count whenever the admin slots are all taken. |
 | SQ delete and its claims | The SQ delete waits on a per-SQ count of claimed entries not yet checked by the parser (`mbo_qctx_sq_flight`), which takes the queue contexts from 17,434 cells before it (commit 74d947b) to 37,113 at PF size, and to 66,855 at SR-IOV size (`make synth-units`). A tracker per fetch slot would be far smaller but needs the entries to carry their slot. An `FWC_DELETE_SQ` of a live function also waits for the back end when its entries sit behind held commands in the parser, and `delete_sq_claims_in_flight` (both builds) checks that every claimed entry is handed over or reported by 64 cycles after the delete answers. A flop per SQ notes whether it has claimed since its create, so the delete of an SQ created again after a disable does not wait for entries of its last life, and it adds 231 cells at PF size and 225 at SR-IOV size. That rests on the entries of one SQ reaching the parser in claim order, which the exactly-once fetch proof asserts. Were that order broken, a delete would wait longer but never answer early. |
 | Tail commit after an SQ delete | When `FWC_DELETE_SQ` lands in the cycle a pending tail entry's drain is picked, the register block still sends a commit of the unchanged tail for the deleted SQ, where the specification discards the doorbell with the queue. The commit changes nothing and no test fails on it. The drain assertion `a_drain_pending` accepts an entry that a delete wiped in the cycle before its drain, so `delete_sq_doorbell_race` (both builds) passes on that case. |
 | Outstanding limit lowered | In the first cycle after `FWC_SET_FN_ARB` lowers a function's outstanding limit, a grant picked a cycle earlier against the old limit can still be made. The assertion `a_outstanding` accepts such a grant, and `sriov_fn_limit_lowered_s1` lowers the limit with no entries rung, so no top-level test meets that cycle. |
@@ -240,12 +240,12 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Suite time | The CI aim of half an hour is missed (see the suite wall time under Measured results). The suite's longest test, `top_arb_wrr_shares_s1` at the 800 ns host latency of the targets, ran 1,280 s on one core. On 2 cores the time goes mostly to the tests (about 73 CPU minutes) and the unit bench builds (about 34 CPU minutes with a cold compiler cache), and the two PRP list benches make up a third of the unit benches' C++. No 2-core run has been made since the planted-fault builds began to reuse the suite's compiled files. |
 | Unhit cover points | 6 of the 298 cover points are not hit, each with its reason in `dv/coverage/exclusions.txt`. Three cannot occur, and three need a change of state in a window of one to a few cycles that no test times. The eight tests that run on the uninstrumented build are not in the coverage figure. |
 | Coverage-directed search | `make cdg` gained no branch over the 1,980 of 2,015 PF branches of its baseline, so no winning knob set is committed. The search has run in the PF build only. |
-| Reach of the formal proofs | The grant-wait proofs are bounded at 24 cycles, with the PF group ring at two groups of two SQs and the SR-IOV function ring at two functions of two SQs. No cover shows every slot of the exactly-once fetch proof reused twice, because that cover needs about 55 cycles. |
+| Reach of the formal proofs | The grant-wait proofs are bounded at 24 cycles, with the PF group ring at two groups of two SQs and the SR-IOV function ring at two functions of two SQs. No cover shows every slot of the exactly-once fetch proof reused twice. |
 | Setup timing of the SR-IOV build | The SR-IOV build misses setup by 56.6 ps at WC before placement (TNS −283.2 ps, `make synth-sriov`), on the path from the controller's function state (`ctrl_all_fn_state`) through the queue contexts' CQ operation select into `op_s1`. Its last gate, an AOI21x1 with a large fanout, is not buffered by driver resizing, and no placement run shows whether timing repair would. Two attempts to close it did not, so it is listed. Its best figure was −49.1 ps at WC, at commit 74d947b (`make synth-sriov`). |
 | Margins of units alone | At SR-IOV size the parser meets setup alone by only +4.9 ps at WC (137,447 cells, `make synth-units SYN_BUILD=sriov`), The host port misses setup alone at SR-IOV size by 28.0 ps at WC (44,068 cells, `make synth-units SYN_BUILD=sriov SYN_UNITS=host_port` at the repaired RTL), on the path from `wr_hport_aw` through the 32-way bus master enable select to `hport_cpl_aw_ready`, a path from an input to an output of the unit. The walker, both movers, the completion engine, the interrupt block, the controller, the error merge and `fn_arb` were not run at SR-IOV size at the repaired RTL. A register stage on the parser's walker payload would take its path off the output at the cost of one cycle. |
 | Hold margin of the PF build | The PF build has +1.4 ps hold at BC before clock tree synthesis, so a layout of the whole build must keep the hold repair of the unit layouts. |
 | Port budgets | Every input has a hold delay of 100 ps and every output 0, and a synthesis alone times hold with an ideal clock, so its hold figures say little about the ports. The setup budgets of 30% on each side leave paths between units to the whole-build synthesis before placement, so the unit runs do not cover paths between units. The interrupt block's layout ran under the earlier budgets, with one 30% delay for both setup and hold, so its hold figures at the ports are not those of the present constraints. |
-| Layout | The layout table under Measured results gives the units and pieces laid out at the repaired RTL and the present port budgets. The data error piece `cpl_derr` misses setup by 42.7 ps at WC there (16,963 cells, `make pnr-cpl_derr`), on the path from the CQ engine's query tag (`cq_derr_query_tag`) through the select of one of 1,088 flag rows to `derr_cq_query_list`, a path from an input to an output of the piece, which the two port budgets leave 695.6 ps. Its first layout, under the earlier budgets, missed by 39.7 ps, its best figure, so after two attempts it is listed. A register for the query answer inside the piece would take the path off the output at the cost of one cycle in the CQ engine. The write mover's request piece `wr_mover_req` misses setup by 8.7 ps at WC in its first layout (17,565 cells, `make pnr-wr_mover_req`), on the path from a context's walk request (`ctx_want_walk`) through the arbitration to its `drop_grant` output, again from an input to an output. The queue contexts (37,113 cells alone at PF size) have no layout at their present RTL, because a run at the repaired RTL was stopped in its detailed router at 13 GB to leave memory to the suite. The interrupt block has a layout only under the earlier budgets, at RTL unchanged since (24,741 cells and 12 macros, +116.0 ps setup at WC, +6.8 ps hold at BC). The fetcher (43,908 cells) is past the 40,000 cells of one run, and the read mover at its layout size, the parser's pieces `cmd_parse_queue`, `cmd_parse_held` and `cmd_parse_tags`, the list piece `cpl_list` and the write mover's realigner piece `wr_mover_align` have no layout. `make pnr` as a whole has not run, and `make pnr-report` over every unit fails on the units that have no check log. |
+| Layout | The layout table under Measured results gives the units and pieces laid out at the repaired RTL and the present port budgets. The data error piece `cpl_derr` misses setup by 42.7 ps at WC there (16,963 cells, `make pnr-cpl_derr`), on the path from the CQ engine's query tag (`cq_derr_query_tag`) through the select of one of 1,088 flag rows to `derr_cq_query_list`, a path from an input to an output of the piece, which the two port budgets leave 695.6 ps. Its first layout, under the earlier budgets, missed by 39.7 ps, its best figure, so after two attempts it is listed. A register for the query answer inside the piece would take the path off the output at the cost of one cycle in the CQ engine. The write mover's request piece `wr_mover_req` misses setup by 8.7 ps at WC in its first layout (17,565 cells, `make pnr-wr_mover_req`), on the path from a context's walk request (`ctx_want_walk`) through the arbitration to its `drop_grant` output, again from an input to an output. The queue contexts (37,113 cells alone at PF size) have no layout at their present RTL, because a run at the repaired RTL was stopped in its detailed router at 13 GB to leave memory to the suite. The interrupt block has a layout only under the earlier budgets, at RTL unchanged since (24,741 cells and 12 macros, +116.0 ps setup at WC, +6.8 ps hold at BC). The fetcher at its layout size of 16 slots (28,820 cells, +219.2 ps setup at WC and −2.0 ps hold at BC after synthesis, from the R beat register into the buffer macro, `make pnr-time-sq_fetch`), the read mover at its layout size, the parser's pieces `cmd_parse_queue`, `cmd_parse_held` and `cmd_parse_tags`, the list piece `cpl_list` and the write mover's realigner piece `wr_mover_align` have no layout. `make pnr` as a whole has not run, and `make pnr-report` over every unit fails on the units that have no check log. |
 | Pieces and reduced sizes | The logic outside the pieces (27,375 cells in the parser at 32 tags, 3,214 in the write mover, 26,965 in the completion engine) is not placed in any piece run, and no timing across piece boundaries is checked. The walker has no layout plan, because its list block alone has 44,317 cells at 16 slots. The write mover's request piece had +107.9 ps after synthesis on a path from an input to an output and −8.7 ps after layout, and the data error piece went from +194.6 to −42.7 ps in the same way. |
 | Whole-netlist gate-level test | `make gl-test` has no result. Its Verilator step on the PF netlist was killed by the out-of-memory handler at 10.96 GB, and it needs well over 11 GB, so the time and peak of its compile and test are not known. |
 | Gate-level runs with unit netlists | No build holds every unit at gate level at once, and a replaced unit loses its own bound checkers and cover points. `make gl-test-units` warns that a netlist is stale when any RTL file is newer, and it does not spread the cells over module copies. The error merge netlist is made by the rule of `make gl-unit`, which depends on its RTL files, so a netlist copied in from another tree is synthesized again unless make is given `-o` with its path. `make gl-race` relies on the event order of Icarus Verilog 13.0, and the latch primitive of the cell models is left as it is because no unit netlist holds a latch. |
