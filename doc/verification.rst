@@ -1036,6 +1036,9 @@ harness simulation ``sim_arb_ring`` runs one function of 16 I/O SQs in four grou
 Results
 ~~~~~~~
 
+The times are those of one ``make formal`` on 2 jobs (``FORMAL_JOBS=2``) while the machine ran
+other work, about four times its core count in load.
+
 .. list-table::
    :header-rows: 1
 
@@ -1048,27 +1051,27 @@ Results
      - 4 slots, 2 IDs, 2 entries a claim, 2 queues, 2 functions
      - smtbmc bitwuzla, sby mode ``prove``
      - induction over 1 cycle, unbounded
-     - pass, 35 s
+     - pass, 45 s
    * - ``arb_wait_pf``
      - 1 function, 4 I/O SQs
      - smtbmc bitwuzla
      - 24
-     - pass, 61 s
+     - pass, 150 s
    * - ``arb_wait_sriov``
      - 2 functions, 2 I/O SQs each
      - smtbmc bitwuzla
      - 24
-     - pass, 98 s
+     - pass, 269 s
    * - ``arb_wait_ring``
      - 1 function, 4 I/O SQs in two groups of 2
      - smtbmc bitwuzla
      - 24
-     - pass, 63 s
+     - pass, 173 s
    * - ``fetch_reach``
      - as ``fetch_once``, no stalls, no invariants
      - smtbmc bitwuzla cover
      - 30
-     - every cover reached, the last at step 26, 175 s on a loaded machine
+     - every cover reached, the last at step 20, 131 s
    * - ``arb_reach_pf``, ``arb_reach_sriov``, ``arb_reach_ring``
      - as above
      - smtbmc cover
@@ -1078,12 +1081,12 @@ Results
      - full package, 4 queues, 40,000 cycles, seeds 1 to 3, every invariant but the buffer words
      - Verilator
      - none
-     - pass, 34 to 39 s each
+     - pass, 55 to 436 s each
    * - ``sim_fetch_small_s<n>``
      - proof package, 4 queues, 40,000 cycles, seeds 1 to 3, every invariant
      - Verilator
      - none
-     - pass, 2 to 3 s each
+     - pass, 11 to 254 s each
    * - ``sim_arb_pf_s<n>``, ``sim_arb_sriov_s<n>``, ``sim_arb_ring_s<n>``
      - 1 function of 16 I/O SQs, 4 functions of 8, 1 function of 16 in groups of 4, 100,000
        cycles, seeds 1 to 3

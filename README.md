@@ -148,7 +148,7 @@ repaired RTL, and it says so where the RTL of its unit is unchanged since.
 | D2H stream busy at the write mover, 4 KiB commands on up to 64 tags, packets up to 128 beats, 460-cycle write responses | 96.07% of cycles, 192,000 beats in 199,855 cycles (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
 | host W busy at the write mover, 16 KiB commands on 32 tags, packets up to 4 beats, 460-cycle write responses | 99.93% of cycles, 5,884 of 6,234 writes full, as many as the bench's model predicts (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
 | line and branch coverage of `rtl/`, instrumented tests that passed in both builds (167 data files) | lines 99.3% (5,094 of 5,132), branches 98.6% (2,222 of 2,254), every unit at least 95.7% of lines and 93.0% of branches (control); 292 of 298 cover points hit, each of the 6 unhit with a written reason | `make coverage` |
-| formal proofs: exactly-once fetch (4 slots, 2 IDs, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 23 passed, 0 failed, 211 s on 8 jobs after the harness builds; the time of each job is in the verification plan | `make formal` |
+| formal proofs: exactly-once fetch (4 slots, 2 IDs, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 23 passed, 0 failed, 1,023 s on 2 jobs of a loaded machine after the harness builds; the time of each job is in the verification plan | `make formal` |
 | planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors, 11.7 minutes on 8 jobs after the bench builds | `make mutants` |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s with Rumur 2025.02.02. The models read no RTL and were not rerun at the repaired RTL | `make model` |
 | timing of units synthesized alone at PF size (after driver resizing, WC and BC, the present port budgets) | every unit meets setup and hold at both corners alone. Setup at WC: host port +32.3 ps (from `cpl_hport_aw` to `hport_intr_aw_ready`, input to output), error merge +82.2 ps, parser +86.0 ps, PRP walker +183.0 ps, completion engine +206.7 ps, fetcher +227.5 ps, arbiter +239.9 ps, read mover +270.8 ps, write mover +366.2 ps, queue contexts +427.8 ps, interrupts +498.5 ps, register block +655.5 ps, controller +805.8 ps. Least hold margin at BC: fetcher +1.4 ps. Each unit's figures are in the implementation guide | `make synth-units` |
