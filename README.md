@@ -242,7 +242,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Coverage-directed search | `make cdg` gained no branch over the 1,980 of 2,015 PF branches of its baseline, so no winning knob set is committed. The search has run in the PF build only. |
 | Reach of the formal proofs | The grant-wait proofs are bounded at 24 cycles, with the PF group ring at two groups of two SQs and the SR-IOV function ring at two functions of two SQs. No cover shows every slot of the exactly-once fetch proof reused twice. |
 | Setup timing of the SR-IOV build | The SR-IOV build misses setup by 56.6 ps at WC before placement (TNS −283.2 ps, `make synth-sriov`), on the path from the controller's function state (`ctrl_all_fn_state`) through the queue contexts' CQ operation select into `op_s1`. Its last gate, an AOI21x1 with a large fanout, is not buffered by driver resizing, and no placement run shows whether timing repair would. Two attempts to close it did not, so it is listed. Its best figure was −49.1 ps at WC, at commit 74d947b (`make synth-sriov`). |
-| Margins of units alone | At SR-IOV size the parser meets setup alone by only +4.9 ps at WC (137,447 cells, `make synth-units SYN_BUILD=sriov`), The host port misses setup alone at SR-IOV size by 28.0 ps at WC (44,068 cells, `make synth-units SYN_BUILD=sriov SYN_UNITS=host_port` at the repaired RTL), on the path from `wr_hport_aw` through the 32-way bus master enable select to `hport_cpl_aw_ready`, a path from an input to an output of the unit. The walker, both movers, the completion engine, the interrupt block, the controller, the error merge and `fn_arb` were not run at SR-IOV size at the repaired RTL. A register stage on the parser's walker payload would take its path off the output at the cost of one cycle. |
+| Margins of units alone | At SR-IOV size the parser meets setup alone by only +4.9 ps at WC (137,447 cells, `make synth-units SYN_BUILD=sriov`), and the arbiter by +12.5 ps (66,454 cells, from `parse_all_io_free` into the claim size register `io_limit_s1`). The host port misses setup alone at SR-IOV size by 28.0 ps at WC (44,068 cells, `make synth-units SYN_BUILD=sriov SYN_UNITS=host_port` at the repaired RTL), on the path from `wr_hport_aw` through the 32-way bus master enable select to `hport_cpl_aw_ready`, a path from an input to an output of the unit. The walker, both movers, the completion engine, the interrupt block, the controller, the error merge and `fn_arb` were not run at SR-IOV size at the repaired RTL. A register stage on the parser's walker payload would take its path off the output at the cost of one cycle. |
 | Hold margin of the PF build | The PF build has +1.4 ps hold at BC before clock tree synthesis, so a layout of the whole build must keep the hold repair of the unit layouts. |
 | Port budgets | Every input has a hold delay of 100 ps and every output 0, and a synthesis alone times hold with an ideal clock, so its hold figures say little about the ports. The setup budgets of 30% on each side leave paths between units to the whole-build synthesis before placement, so the unit runs do not cover paths between units. The interrupt block's layout ran under the earlier budgets, with one 30% delay for both setup and hold, so its hold figures at the ports are not those of the present constraints. |
 | Layout | The layout table under Measured results gives the units and pieces laid out at the repaired RTL and the present port budgets. The data error piece `cpl_derr` misses setup by 42.7 ps at WC there (16,963 cells, `make pnr-cpl_derr`), on the path from the CQ engine's query tag (`cq_derr_query_tag`) through the select of one of 1,088 flag rows to `derr_cq_query_list`, a path from an input to an output of the piece, which the two port budgets leave 695.6 ps. Its first layout, under the earlier budgets, missed by 39.7 ps, its best figure, so after two attempts it is listed. A register for the query answer inside the piece would take the path off the output at the cost of one cycle in the CQ engine. The write mover's request piece `wr_mover_req` misses setup by 8.7 ps at WC in its first layout (17,565 cells, `make pnr-wr_mover_req`), on the path from a context's walk request (`ctx_want_walk`) through the arbitration to its `drop_grant` output, again from an input to an output. The queue contexts (37,113 cells alone at PF size) have no layout at their present RTL, because a run at the repaired RTL was stopped in its detailed router at 13 GB to leave memory to the suite. The interrupt block has a layout only under the earlier budgets, at RTL unchanged since (24,741 cells and 12 macros, +116.0 ps setup at WC, +6.8 ps hold at BC). The fetcher at its layout size of 16 slots (28,820 cells, +219.2 ps setup at WC and −2.0 ps hold at BC after synthesis, from the R beat register into the buffer macro, `make pnr-time-sq_fetch`), the read mover at its layout size, the parser's pieces `cmd_parse_queue`, `cmd_parse_held` and `cmd_parse_tags`, the list piece `cpl_list` and the write mover's realigner piece `wr_mover_align` have no layout. `make pnr` as a whole has not run, and `make pnr-report` over every unit fails on the units that have no check log. |
