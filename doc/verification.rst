@@ -948,8 +948,9 @@ Exactly-once fetch
 ~~~~~~~~~~~~~~~~~~
 
 ``mbo_sq_fetch_fv`` offers claims of 0 to 2 entries for two queues, never more than the free slot
-credit. Host memory accepts reads at random, returns reads of different IDs in any order with beats
-interleaved, keeps the order within one ID and answers any beat with an error. Queue 0 is the admin
+credit of the claim's class (2 I/O and 2 admin slots at the proof sizes). Host memory accepts
+reads at random, returns reads of different IDs in any order with beats interleaved, keeps the
+order within one ID and answers any beat with an error. Queue 0 is the admin
 queue. The parser room of each class, the retire port and the error port stall at random, the
 parser takes an entry whenever the room of its class is set, and function disables arrive at any
 time. The claim address holds
@@ -972,16 +973,17 @@ The harness runs two functions, and every other function stays ready and idle. A
 function therefore meets live claims of the other.
 
 Induction needs the slot, ID and ring state pinned down, because the stalls let any state persist.
-``mbo_sq_fetch_fv_inv`` keeps a shadow of the slot ring built from the claim, read, beat and parser
-handshakes and from the drain's slot-done and the free pulses: the allocation pointer, the number
-of live slots (claimed and not yet freed), the reads not yet issued, and the claim address, entry
-count and read state of every slot. For each class it keeps the number of its live slots drained
-and finished, counted in claim order among the live slots of the class, and the next entry due at
-the parser.
+``mbo_sq_fetch_fv_inv`` keeps a shadow of the two slot rings built from the claim, read, beat and
+parser handshakes and from the drain's slot-done pulse. For each class it keeps the allocation
+pointer, the number of live slots (claimed and not yet freed), the reads not yet issued, the number
+of its live slots drained, counted in claim order, and the next entry due at the parser. It also
+keeps the class of every read still queued, in claim order, and the claim address, entry count and
+read state of every slot. A slot leaves the shadow with its last entry to the parser.
 Its invariants tie the fetcher and the host model to that shadow:
 
-* The allocation pointer, the read queue's count, pointers and entries, and the slot credit
-  (live slots plus pending frees) match the shadow.
+* The allocation pointers of both classes, the read queue's count, pointers and entries, and the
+  slot credit of each class (live slots plus pending frees) match the shadow, and every live slot
+  belongs to the class of its read ID.
 * Each ID's host reads are exactly the issued slots of that ID whose last beat has not left the
   host, placed by their round, and the host's beat position equals the fetcher's beat counter of
   the ID plus the registered beat.
@@ -991,9 +993,7 @@ Its invariants tie the fetcher and the host model to that shadow:
 * Each class's slot list holds its undrained live slots in claim order, its drain position lies
   in the first of them, the entries between the drain position and the next pop of the class are
   exactly those in the drain stage and the parser queue of the class, and each of them holds the
-  data, queue, class, slot, first and last marks and count of its place. The free pointer is the
-  oldest live slot, and a slot is marked finished exactly when all its entries have been
-  delivered.
+  data, queue, class, slot, first and last marks and count of its place.
 * The retire queue holds 1 to 2 entries per retire, an unretired slot is live and has not yet
   delivered an entry, and the unretired, held and numbered entries of the watched queue add up to
   the harness counters.
@@ -1003,13 +1003,11 @@ is also a concurrent assertion in ``mbo_sq_fetch_fv_inv_sva``, bound in the harn
 The buffer words are read only while the buffer is kept in flops, so the full-size simulation
 skips that group, and ``sim_fetch_small`` runs the harness at the proof sizes to test it.
 
-The cover job ``fetch_reach`` shows that the ring reaches slot reuse from reset, with the
-invariants left out and the stalls turned off. The fifth claim with entries, which takes the first
-slot again, is reached at step 12, and the first entry of that claim reaches the parser at step 26.
-The unbounded proof covers every later reuse. A cover of the first entry of the twelfth claim,
-which makes the third use of the last slot, needs about 55 cycles. It is not part of the target,
-because the proof does not depend on it, and a run of that cover at depth 60 reached only step 42
-in 14 minutes. The cover job writes its traces as Yosys witness files only, because writing them
+The cover job ``fetch_reach`` shows that both rings reach slot reuse from reset, with the
+invariants left out and the stalls turned off. The third I/O claim with entries, which takes the
+first I/O slot again, and the third admin claim with entries are both reached at step 12, and an
+entry of a reused I/O slot reaches the parser at step 20. The unbounded proof covers every later
+reuse, so no cover of a third use of every slot is part of the target. The cover job writes its traces as Yosys witness files only, because writing them
 as VCD takes minutes for each trace.
 
 Bounded grant wait
@@ -1038,6 +1036,9 @@ harness simulation ``sim_arb_ring`` runs one function of 16 I/O SQs in four grou
 Results
 ~~~~~~~
 
+The times are those of one ``make formal`` on 2 jobs (``FORMAL_JOBS=2``) while the machine ran
+other work, about four times its core count in load.
+
 .. list-table::
    :header-rows: 1
 
@@ -1050,27 +1051,27 @@ Results
      - 4 slots, 2 IDs, 2 entries a claim, 2 queues, 2 functions
      - smtbmc bitwuzla, sby mode ``prove``
      - induction over 1 cycle, unbounded
-     - pass, 35 s
+     - pass, 45 s
    * - ``arb_wait_pf``
      - 1 function, 4 I/O SQs
      - smtbmc bitwuzla
      - 24
-     - pass, 61 s
+     - pass, 150 s
    * - ``arb_wait_sriov``
      - 2 functions, 2 I/O SQs each
      - smtbmc bitwuzla
      - 24
-     - pass, 98 s
+     - pass, 269 s
    * - ``arb_wait_ring``
      - 1 function, 4 I/O SQs in two groups of 2
      - smtbmc bitwuzla
      - 24
-     - pass, 63 s
+     - pass, 173 s
    * - ``fetch_reach``
      - as ``fetch_once``, no stalls, no invariants
      - smtbmc bitwuzla cover
      - 30
-     - every cover reached, the last at step 26, 175 s on a loaded machine
+     - every cover reached, the last at step 20, 131 s
    * - ``arb_reach_pf``, ``arb_reach_sriov``, ``arb_reach_ring``
      - as above
      - smtbmc cover
@@ -1080,12 +1081,12 @@ Results
      - full package, 4 queues, 40,000 cycles, seeds 1 to 3, every invariant but the buffer words
      - Verilator
      - none
-     - pass, 34 to 39 s each
+     - pass, 55 to 436 s each
    * - ``sim_fetch_small_s<n>``
      - proof package, 4 queues, 40,000 cycles, seeds 1 to 3, every invariant
      - Verilator
      - none
-     - pass, 2 to 3 s each
+     - pass, 11 to 254 s each
    * - ``sim_arb_pf_s<n>``, ``sim_arb_sriov_s<n>``, ``sim_arb_ring_s<n>``
      - 1 function of 16 I/O SQs, 4 functions of 8, 1 function of 16 in groups of 4, 100,000
        cycles, seeds 1 to 3
@@ -1885,6 +1886,11 @@ Features against tests
        the arbiter proofs
    * - admin and I/O commands sharing the parser
      - ``parse_admin_fair``
+   * - one class held with its SQs kept rung while the other class is fetched
+     - the fetcher's own testbench (``unit_tb_mbo_sq_fetch``), which holds each class with every
+       slot it may take and then passes 96 claims of the other, the arbiter's own testbench
+       (``unit_sq_arb``), which holds the slots of one class and counts 200 grants of the other,
+       and ``class_fetch_io_held`` and ``class_fetch_list_wait`` at the top level
    * - no MSI-X start once a disable has begun, the tick floor, the merge rule at the
        interrupt block with AW held back, and scan fairness with two groups kept pending
      - the interrupt block's own testbench (``tb_mbo_intr``), which moves the disable one cycle at

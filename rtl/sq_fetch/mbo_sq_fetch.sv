@@ -6,8 +6,10 @@ module mbo_sq_fetch
     /* verilator lint_off UNUSEDPARAM */
     // Kept for a uniform instance in the top, the fetcher does not depend on the build.
     parameter int NUM_FUNCS = PF_FUNCS,
-    parameter int IOQ_PER_FUNC = PF_IOQ_PER_FUNC
+    parameter int IOQ_PER_FUNC = PF_IOQ_PER_FUNC,
     /* verilator lint_on UNUSEDPARAM */
+    // Fetch slots, a multiple of ID_FETCH_NUM, reduced only for layout
+    parameter int SLOTS = FETCH_SLOTS
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,7 +20,7 @@ module mbo_sq_fetch
     // Claims from the queue context store
     input  logic        qctx_fetch_claim_valid,
     input  mbo_claim_t  qctx_fetch_claim,
-    output logic        fetch_arb_slot_free,
+    output logic [1:0]  fetch_arb_slot_free,
     output logic        fetch_qctx_retire_valid,
     input  logic        qctx_fetch_retire_ready,
     output mbo_retire_t fetch_qctx_retire,
@@ -43,25 +45,27 @@ module mbo_sq_fetch
     output mbo_err_rec_t fetch_err_record
 );
 
-  localparam int SLOT_W = $clog2(FETCH_SLOTS);
+  localparam int SLOT_W = $clog2(SLOTS);
   localparam int ID_SLOT_W = $clog2(ID_FETCH_NUM);
   localparam int ROUND_W = SLOT_W - ID_SLOT_W;
   localparam int ENTRY_W = $clog2(FETCH_MAX_ENTRIES);
   localparam int BEATS_PER_ENTRY = SQE_BYTES / HBEAT_BYTES;
   localparam int HALF_W = $clog2(BEATS_PER_ENTRY);
   localparam int BEAT_W = ENTRY_W + HALF_W;
-  localparam int BUFFER_DEPTH = FETCH_SLOTS * FETCH_MAX_ENTRIES * BEATS_PER_ENTRY;
+  localparam int BUFFER_DEPTH = SLOTS * FETCH_MAX_ENTRIES * BEATS_PER_ENTRY;
   localparam int BUFFER_ADDR_W = $clog2(BUFFER_DEPTH);
   localparam int OUT_DEPTH = 2;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int OUT_PTR_W = $clog2(OUT_DEPTH);
   localparam int RETIRE_DEPTH = 2;
   localparam int ERR_DEPTH = 2;
-  localparam int FREE_PENDING_W = $clog2(FETCH_SLOTS + 1) + 1;
-  localparam int LIST_COUNT_W = $clog2(FETCH_SLOTS + 1);
+  localparam int FREE_PENDING_W = $clog2(SLOTS + 1) + 1;
+  localparam int LIST_COUNT_W = $clog2(SLOTS + 1);
   localparam int CLASS_IO = 0;
   localparam int CLASS_ADMIN = 1;
   localparam int CLASSES = 2;
+  localparam int ADMIN_ID = ID_FETCH_NUM - 1;
+  localparam int IO_IDS = ID_FETCH_NUM - 1;
 
   typedef struct packed {
     logic [GQ_W-1:0]    gq;
@@ -94,16 +98,16 @@ module mbo_sq_fetch
   } drain_read_t;
 
   // Slot bookkeeping
-  slot_meta_t                                                  slot_meta           [ FETCH_SLOTS];
-  logic         [           FETCH_SLOTS-1:0]                   slot_failed;
-  logic         [           FETCH_SLOTS-1:0]                   slot_dropped;
-  logic         [           FETCH_SLOTS-1:0]                   slot_arrived;
-  logic         [           FETCH_SLOTS-1:0]                   slot_returned;
-  logic         [           FETCH_SLOTS-1:0]                   slot_unretired;
-  logic         [           FETCH_SLOTS-1:0]                   slot_done;
+  slot_meta_t                                                  slot_meta           [       SLOTS];
+  logic         [                 SLOTS-1:0]                   slot_failed;
+  logic         [                 SLOTS-1:0]                   slot_dropped;
+  logic         [                 SLOTS-1:0]                   slot_arrived;
+  logic         [                 SLOTS-1:0]                   slot_returned;
+  logic         [                 SLOTS-1:0]                   slot_unretired;
   logic         [                SLOT_W-1:0]                   alloc_slot;
-  logic         [                SLOT_W-1:0]                   free_slot;
-  logic                                                        free_advance;
+  logic         [             ID_SLOT_W-1:0]                   io_alloc_id;
+  logic         [               ROUND_W-1:0]                   io_alloc_round;
+  logic         [               ROUND_W-1:0]                   admin_alloc_round;
 
   // Claim intake
   logic                                                        claim_alloc;
@@ -169,8 +173,10 @@ module mbo_sq_fetch
   logic                                                        out_pop;
   logic                                                        out_first_pop;
   logic                                                        out_last_pop;
+  logic         [               CLASSES-1:0]                   class_zero;
+  logic         [               CLASSES-1:0]                   class_freed;
   logic                                                        first_retire;
-  logic         [           FETCH_SLOTS-1:0]                   early_ready;
+  logic         [                 SLOTS-1:0]                   early_ready;
   logic                                                        early_any;
   logic         [                SLOT_W-1:0]                   early_slot;
   logic                                                        early_retire;
@@ -183,14 +189,14 @@ module mbo_sq_fetch
   // Queue levels seen only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                                        ar_fifo_in_ready;
-  logic         [ $clog2(FETCH_SLOTS+1)-1:0]                   ar_fifo_count;
+  logic         [       $clog2(SLOTS+1)-1:0]                   ar_fifo_count;
   logic         [               CLASSES-1:0][LIST_COUNT_W-1:0] class_list_count;
   logic         [               CLASSES-1:0]                   class_list_in_ready;
   logic         [               CLASSES-1:0]                   out_in_ready;
   logic         [   $clog2(ERR_DEPTH+1)-1:0]                   err_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic         [$clog2(RETIRE_DEPTH+1)-1:0]                   retire_count;
-  logic         [        FREE_PENDING_W-1:0]                   free_pending;
+  logic         [               CLASSES-1:0][FREE_PENDING_W-1:0] free_pending;
 
   // Take every claim
   assign claim_alloc = qctx_fetch_claim_valid && (qctx_fetch_claim.count != '0);
@@ -215,11 +221,27 @@ module mbo_sq_fetch
     end
   end
 
+  // Split the slots between the classes by ID
+  // Admin claims take the slots of the last ID and I/O claims the rest, each class in its own
+  // ring order. A held class then never holds a slot of the other, and the reads of every ID
+  // still leave in ring order, which the fill path relies on.
+  assign alloc_slot = claim_admin ? {admin_alloc_round, ID_SLOT_W'(ADMIN_ID)}
+                                  : {io_alloc_round, io_alloc_id};
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alloc_slot <= '0;
+      io_alloc_id       <= '0;
+      io_alloc_round    <= '0;
+      admin_alloc_round <= '0;
+    end else if (claim_alloc && claim_admin) begin
+      admin_alloc_round <= admin_alloc_round + 1'b1;
     end else if (claim_alloc) begin
-      alloc_slot <= alloc_slot + 1'b1;
+      if (io_alloc_id == ID_SLOT_W'(IO_IDS - 1)) begin
+        io_alloc_id    <= '0;
+        io_alloc_round <= io_alloc_round + 1'b1;
+      end else begin
+        io_alloc_id <= io_alloc_id + 1'b1;
+      end
     end
   end
 
@@ -246,10 +268,10 @@ module mbo_sq_fetch
     claim_ar.fn   = qctx_fetch_claim.fn;
   end
 
-  // The arbiter never grants past the slot credit, so this queue cannot overflow.
+  // The arbiter never grants past the slot credits, so this queue cannot overflow.
   mbo_fifo #(
       .WIDTH($bits(mbo_ax_t)),
-      .DEPTH(FETCH_SLOTS)
+      .DEPTH(SLOTS)
   ) u_ar_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -278,8 +300,8 @@ module mbo_sq_fetch
   end
 
   // Locate the beat in its slot
-  // Slots sharing an ID are issued in ring order and answered in order, so a two-bit
-  // round counter per ID names the slot that receives the next beat.
+  // Slots sharing an ID belong to one class and are issued in its ring order and answered in
+  // order, so a two-bit round counter per ID names the slot that receives the next beat.
   assign fill_id_s1   = r_s1.id[ID_SLOT_W-1:0];
   assign fill_slot_s1 = {rx_round[fill_id_s1], fill_id_s1};
   assign fill_beat_s1 = rx_beat[fill_id_s1];
@@ -309,7 +331,7 @@ module mbo_sq_fetch
       slot_dropped   <= '0;
       slot_unretired <= '0;
     end else begin
-      for (int s = 0; s < FETCH_SLOTS; s++) begin
+      for (int s = 0; s < SLOTS; s++) begin
         if (disable_start[slot_meta[s].fn]) begin
           slot_dropped[s] <= 1'b1;
         end
@@ -345,7 +367,7 @@ module mbo_sq_fetch
   for (genvar c = 0; c < CLASSES; c++) begin : g_class_list
     mbo_fifo #(
         .WIDTH(SLOT_W),
-        .DEPTH(FETCH_SLOTS)
+        .DEPTH(SLOTS)
     ) u_list (
         .clk      (clk),
         .rst_n    (rst_n),
@@ -574,7 +596,7 @@ module mbo_sq_fetch
 
   always_comb begin
     early_slot = '0;
-    for (int s = FETCH_SLOTS - 1; s >= 0; s--) begin
+    for (int s = SLOTS - 1; s >= 0; s--) begin
       if (early_ready[s]) begin
         early_slot = SLOT_W'(s);
       end
@@ -635,38 +657,24 @@ module mbo_sq_fetch
       .count    (err_count)
   );
 
-  // Free slots in ring order
-  // Slots of the two classes finish out of order, but the next claim always takes the slot
-  // after the last one, so a finished slot is freed only once every older slot is.
-  assign free_advance = slot_done[free_slot];
+  // Return slot credits one a cycle per class
+  // A slot is freed with its last entry, because the slots of a class reach the parser in the
+  // ring order of the class. An empty claim and a freed slot can return credits in the same
+  // cycle, so the pulses are counted and paced out.
+  for (genvar c = 0; c < CLASSES; c++) begin : g_free
+    assign class_zero[c]  = claim_zero && (claim_admin == (c == CLASS_ADMIN));
+    assign class_freed[c] = out_last_pop && (offer_pick == (c == CLASS_ADMIN));
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_done <= '0;
-      free_slot <= '0;
-    end else begin
-      if (free_advance) begin
-        slot_done[free_slot] <= 1'b0;
-        free_slot <= free_slot + 1'b1;
-      end
-      if (out_last_pop) begin
-        slot_done[offer_head.slot] <= 1'b1;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        free_pending[c] <= '0;
+      end else if (class_zero[c] || class_freed[c] || fetch_arb_slot_free[c]) begin
+        free_pending[c] <= free_pending[c] + FREE_PENDING_W'(class_zero[c])
+            + FREE_PENDING_W'(class_freed[c]) - FREE_PENDING_W'(fetch_arb_slot_free[c]);
       end
     end
-  end
 
-  // Return slot credits one a cycle
-  // An empty claim and a freed slot can return credits in the same cycle, so the pulses are
-  // counted and paced out.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      free_pending <= '0;
-    end else if (claim_zero || free_advance || fetch_arb_slot_free) begin
-      free_pending <= free_pending + FREE_PENDING_W'(claim_zero) + FREE_PENDING_W'(free_advance)
-          - FREE_PENDING_W'(fetch_arb_slot_free);
-    end
+    assign fetch_arb_slot_free[c] = free_pending[c] != '0;
   end
-
-  assign fetch_arb_slot_free = free_pending != '0;
 
 endmodule
