@@ -558,6 +558,27 @@ directed at one feature or corner case each.
      - in both builds, four 4 KiB reads on one SQ while the host raises AWREADY only once a W
        beat is valid or held ahead of its address. A host write must be accepted within 20,000
        cycles. AWREADY then stops waiting for W, and the usual final checks apply.
+   * - ``early_cpl_stop_ar_long``
+     - 2
+     - in both builds, eight writes of 16 to 64 KiB on one SQ with host reads answered after 20
+       to 100 cycles, each failed by the back end after its first H2D beat, while ARREADY is held
+       low from the write's first read data until 260 cycles after its completion. No data read
+       of a failed write may be first offered more than 6 cycles after its completion is taken,
+       and at most one may be issued after the claim. ARREADY must be low at each completion with
+       at least two reads of the write still to issue.
+   * - ``aw_only_with_w``
+     - 2
+     - in both builds, eight 4 KiB reads on one SQ while the host raises AWREADY only once a W
+       beat is valid or held ahead of its address, for the whole test. Every read must end with
+       its data and CQE checked, with at least 64 data writes and one MSI-X message.
+   * - ``d2h_interleave_32_tags_slow_b``
+     - 2
+     - in both builds, rounds of 36 D2H reads of 1 to 12 KiB on eight SQs, some with a dword
+       remainder and half with a PRP1 offset, host reads answered after 5 to 40 cycles and write
+       responses after 455 to 465 cycles, D2H packets of 1 to 4 beats for random tags and never
+       more than 32 tags with data in progress. Every command must be written in exactly as many
+       bursts as the 512-byte blocks it touches. The run must spend cycles with 32 tags in
+       progress while a finished command still has bytes unwritten.
    * - ``list_write_bw``, ``list_write_bw_group1``
      - 2
      - three 2 MiB writes on two SQs through lists at offset 3072 (``_group1``: offset 504, a first
@@ -720,6 +741,21 @@ directed at one feature or corner case each.
      - in both builds, ``cmd_ready`` held low with a flush offered on the command stream and a
        12 KiB I/O list read behind it with its first list group back, then two 12 KiB vendor admin
        reads. Both must reach the mailbox within 8,000 cycles while the stream stays held
+   * - ``class_fetch_io_held``
+     - 2
+     - in both builds, ``cmd_ready`` held low with 120 reads of 512 bytes rung on each of eight I/O
+       SQs of 128 entries, then ten Get Features. All ten must reach the mailbox and complete
+       within 5,000 cycles while the stream stays held, with at least 200 reads fetched first
+   * - ``class_fetch_list_wait``
+     - 2
+     - in both builds, 280 reads of 12 to 24 KiB through PRP lists on five SQs with their
+       completions held, so that 32 hold every list slot and the rest wait, then one Get
+       Features, which must reach the mailbox within 8,000 cycles
+   * - ``class_list_admin_list``
+     - 2
+     - in both builds, ``cmd_ready`` held low with two 12 KiB I/O list reads fetched, then a
+       16 KiB Get Log Page whose PRP2 is a list pointer. It must reach the mailbox within 8,000
+       cycles and move its data while the stream stays held
    * - ``disable_list_behind_fn``
      - 2
      - SR-IOV build, ``cmd_ready`` held low with a flush and a 12 KiB list read of function 1
