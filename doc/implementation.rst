@@ -571,9 +571,9 @@ macros. The cells outside the pieces come from the hierarchy tables above.
      - +13.3
    * - cpl_derr
      - ``mbo_cpl_derr``, ``NUM_TAGS`` 1088
-     - 17,397
-     - +194.6
-     - +48.1
+     - 18,004
+     - +622.1
+     - +48.8
    * - cpl_head
      - ``mbo_cpl_head``, ``NUM_FUNCS`` 1, ``IOQ_PER_FUNC`` 128
      - 4,411
@@ -601,20 +601,24 @@ piece keeps +107.9 ps at WC on its worst path, which runs from a context's walk 
 of the piece. The CQ pick registers the CQ it picks (``pick_post_valid_s1`` and ``pick_post_cq_s1``)
 inside the piece, so no path runs from the function state through its arbiters to an output. Its
 worst path runs from ``list_pick_dropping`` through the OR of the per-function activity to
-``pick_all_fn_list_active``, where the disabling bit is applied once per function after the OR.
-The worst paths of the list, the data error flags and the tag block also run from an input to an
-output (a CQ index or tag selecting one row of flops), and the list's ``list_post_sq_head`` output
-comes straight from the read of its RAM macro. The registered CQ of the pick selects a list head in
-the list piece, and the head tag is registered in the CQ engine. The realigner holds only +7.5 ps
-at BC before clock tree synthesis, and the tag block carries 100 of the parser's 129 macros, more
-than any unit or piece laid out so far.
+``pick_all_fn_list_active``, where the disabling bit is applied once per function after the OR. The
+worst paths of the list and the tag block also run from an input to an output (a CQ index or tag
+selecting one row of flops), and the list's ``list_post_sq_head`` output comes straight from the
+read of its RAM macro. The data error piece registers its answer (``derr_cq_query_list`` and
+``derr_cq_query_transfer``) inside the piece, so its worst path runs from the query tag
+(``cq_derr_query_tag``) through the select of one of 1,088 flag rows into that register. The CQ
+engine queries in the cycle of its context RAM read and uses the registered answer beside the RAM
+data in the next cycle, so the register adds no cycle to the CQE build and takes no pick slot. The
+registered CQ of the pick selects a list head in the list piece, and the head tag is registered in
+the CQ engine. The realigner holds only +7.5 ps at BC before clock tree synthesis, and the tag block
+carries 100 of the parser's 129 macros, more than any unit or piece laid out so far.
 
 A path from an input to an output of a piece loses up to about 240 ps in layout, because the
-router buffers the fan-out of the input. The data error piece went from +194.6 ps after synthesis
-to -42.7 ps (see Layout results). The list, the data error flags and the tag
-block have worst paths of this kind, and each needs a register inside the piece, as the pick has,
-before its layout can be expected to meet setup. The request piece's +107.9 ps after synthesis is
-also on such a path.
+router buffers the fan-out of the input. The data error piece, laid out while its answer was still
+an output of the row select, went from +194.6 ps after synthesis to -42.7 ps (see Layout results).
+The list and the tag block have worst paths of this kind, and each needs a register inside the
+piece, as the pick and the data error piece have, before its layout can be expected to meet setup.
+The request piece's +107.9 ps after synthesis is also on such a path.
 
 .. list-table:: PRP walker at 192 I/O tags and 16 list slots, hierarchy kept (``make pnr-hier-prp_walk``)
    :header-rows: 1
@@ -834,7 +838,7 @@ Slack is in ps.
      - +37.5
      - 0
      - 0
-   * - cpl_derr (piece)
+   * - cpl_derr (piece, answer not registered)
      - 16,963
      - 2,378.1
      - 0
@@ -992,12 +996,12 @@ The runs went two at a time on 3 or 4 threads each, beside builds, tests and the
 cores of an 8-core machine. The time given as in all runs from the start of synthesis to the end of
 the flow's last step.
 
-The data error piece (``cpl_derr``) misses setup by 42.7 ps at WC, on the path from the tag of the
-CQ engine's query (``cq_derr_query_tag``) through the select of one of 1,088 flag rows to
-``derr_cq_query_list``. After synthesis alone the piece had +194.6 ps, and the router's buffering of
-the tag's fan-out took the rest. Its first layout, under the earlier budgets, missed by 39.7 ps on
-the same kind of path. The query answer needs a register inside the piece, as the pick has, which
-adds a cycle to the CQ engine's data error check.
+The layout of the data error piece (``cpl_derr``) in the table is of the RTL before its answer was
+registered. It misses setup by 42.7 ps at WC, on the path from the tag of the CQ engine's query
+(``cq_derr_query_tag``) through the select of one of 1,088 flag rows to the ``derr_cq_query_list``
+output. After synthesis alone that RTL had +194.6 ps, and the router's buffering of the tag's
+fan-out took the rest. The present RTL ends the path at a register inside the piece and has +622.1
+ps at WC after synthesis (18,004 cells, ``make pnr-time-cpl_derr``), and it has no layout yet.
 
 The write mover's request piece (``wr_mover_req``) misses setup by 8.7 ps at WC in its first layout,
 on the path from a context's walk request (``ctx_want_walk``) through the arbitration to its

@@ -38,7 +38,7 @@ module mbo_cpl_cq
     input  logic [ EPOCH_W-1:0] ctx_epoch,
     input  logic [CQ_GEN_W-1:0] ctx_cq_gen,
 
-    // Data error flags of a tag, answered in the same cycle
+    // Data error flags of a tag, answered in the next cycle
     output logic [TAG_W-1:0] derr_query_tag,
     input  logic             derr_query_list,
     input  logic             derr_query_transfer,
@@ -210,9 +210,12 @@ module mbo_cpl_cq
   );
 
   // Read the context, SQ head and data error flags of the registered list head
-  assign ctx_read       = read_valid_s2;
-  assign ctx_read_tag   = read_tag_s2;
-  assign derr_query_tag = read_tag_s2;
+  // The flags come back from the data error register in the cycle of the context RAM data.
+  assign ctx_read         = read_valid_s2;
+  assign ctx_read_tag     = read_tag_s2;
+  assign derr_query_tag   = read_tag_s2;
+  assign derr_list_s3     = derr_query_list;
+  assign derr_transfer_s3 = derr_query_transfer;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -222,8 +225,6 @@ module mbo_cpl_cq
       post_valid_s3    <= 1'b0;
       post_cq_s3       <= '0;
       post_tag_s3      <= '0;
-      derr_list_s3     <= 1'b0;
-      derr_transfer_s3 <= 1'b0;
     end else begin
       read_valid_s2 <= pick_valid_s1;
       post_valid_s3 <= read_valid_s2;
@@ -232,10 +233,8 @@ module mbo_cpl_cq
         read_tag_s2 <= pick_head_tag_s1;
       end
       if (read_valid_s2) begin
-        post_cq_s3       <= read_cq_s2;
-        post_tag_s3      <= read_tag_s2;
-        derr_list_s3     <= derr_query_list;
-        derr_transfer_s3 <= derr_query_transfer;
+        post_cq_s3  <= read_cq_s2;
+        post_tag_s3 <= read_tag_s2;
       end
     end
   end

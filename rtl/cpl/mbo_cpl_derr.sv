@@ -23,7 +23,7 @@ module mbo_cpl_derr
     input logic             retire_derr_free_valid,
     input logic [TAG_W-1:0] retire_derr_free_tag,
 
-    // Flags of a tag, answered in the same cycle
+    // Flags of a tag, answered from a register in the next cycle
     input  logic [TAG_W-1:0] cq_derr_query_tag,
     output logic             derr_cq_query_list,
     output logic             derr_cq_query_transfer
@@ -50,6 +50,8 @@ module mbo_cpl_derr
   logic          [  LOW_TAGS-1:0] free_low_s1;
   logic          [      TAGS-1:0] derr_list;
   logic          [      TAGS-1:0] derr_transfer;
+  logic                           query_list;
+  logic                           query_transfer;
 
   assign cpl_walk_derr_ready = 1'b1;
   assign cpl_rd_derr_ready   = 1'b1;
@@ -136,21 +138,34 @@ module mbo_cpl_derr
   // Answer a query from the flags and the registered updates
   // The bypass lets a report seen up to the cycle before the query reach the CQE.
   always_comb begin
-    derr_cq_query_list     = derr_list[cq_derr_query_tag[TAG_INDEX_W-1:0]];
-    derr_cq_query_transfer = derr_transfer[cq_derr_query_tag[TAG_INDEX_W-1:0]];
+    query_list     = derr_list[cq_derr_query_tag[TAG_INDEX_W-1:0]];
+    query_transfer = derr_transfer[cq_derr_query_tag[TAG_INDEX_W-1:0]];
     for (int p = 0; p < DERR_PORTS; p++) begin
       if (derr_valid_s1[p] && derr_s1[p].tag == cq_derr_query_tag) begin
         if (derr_s1[p].kind == DERR_LIST) begin
-          derr_cq_query_list = 1'b1;
+          query_list = 1'b1;
         end
         if (derr_s1[p].kind == DERR_TRANSFER) begin
-          derr_cq_query_transfer = 1'b1;
+          query_transfer = 1'b1;
         end
       end
     end
     if (free_valid_s1 && free_tag_s1 == cq_derr_query_tag) begin
-      derr_cq_query_list     = 1'b0;
-      derr_cq_query_transfer = 1'b0;
+      query_list     = 1'b0;
+      query_transfer = 1'b0;
+    end
+  end
+
+  // Register the answer
+  // The row select over every tag is too deep to share its cycle with an output budget, so the
+  // answer leaves the piece from a flop.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      derr_cq_query_list     <= 1'b0;
+      derr_cq_query_transfer <= 1'b0;
+    end else begin
+      derr_cq_query_list     <= query_list;
+      derr_cq_query_transfer <= query_transfer;
     end
   end
 
