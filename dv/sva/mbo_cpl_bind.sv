@@ -29,12 +29,17 @@ bind mbo_cpl mbo_cpl_sva u_mbo_cpl_sva (
     .pop_head_tag          (u_cq.u_list.list_head[u_cq.pop_start_cq]),
     .derr_query_valid      (u_cq.read_valid_s2),
     .derr_query_tag        (derr_query_tag),
+    .derr_answer_list      (derr_query_list),
+    .derr_answer_transfer  (derr_query_transfer),
     .walk_cpl_derr_valid   (walk_cpl_derr_valid),
     .walk_cpl_derr_tag     (walk_cpl_derr.tag),
+    .walk_cpl_derr_kind    (walk_cpl_derr.kind),
     .rd_cpl_derr_valid     (rd_cpl_derr_valid),
     .rd_cpl_derr_tag       (rd_cpl_derr.tag),
+    .rd_cpl_derr_kind      (rd_cpl_derr.kind),
     .wr_cpl_derr_valid     (wr_cpl_derr_valid),
-    .wr_cpl_derr_tag       (wr_cpl_derr.tag)
+    .wr_cpl_derr_tag       (wr_cpl_derr.tag),
+    .wr_cpl_derr_kind      (wr_cpl_derr.kind)
 );
 
 bind mbo_cpl mbo_vr_sva #(

@@ -31,12 +31,17 @@ module mbo_cpl_sva
     input logic    [TAG_W-1:0] pop_head_tag,
     input logic                derr_query_valid,
     input logic    [TAG_W-1:0] derr_query_tag,
+    input logic                derr_answer_list,
+    input logic                derr_answer_transfer,
     input logic                walk_cpl_derr_valid,
     input logic    [TAG_W-1:0] walk_cpl_derr_tag,
+    input logic    [      1:0] walk_cpl_derr_kind,
     input logic                rd_cpl_derr_valid,
     input logic    [TAG_W-1:0] rd_cpl_derr_tag,
+    input logic    [      1:0] rd_cpl_derr_kind,
     input logic                wr_cpl_derr_valid,
-    input logic    [TAG_W-1:0] wr_cpl_derr_tag
+    input logic    [TAG_W-1:0] wr_cpl_derr_tag,
+    input logic    [      1:0] wr_cpl_derr_kind
 );
 
   // Waive the mixed reset warning in checkers. The disable iff clause samples rst_n,
@@ -122,6 +127,60 @@ module mbo_cpl_sva
   a_derr_wr_in_time :
   assert property (@(posedge clk) disable iff (!rst_n) wr_cpl_derr_valid |-> !wr_late)
   else $error("write mover data error for tag %0d after its CQE status was read", wr_cpl_derr_tag);
+
+  // Data error answer against a model of the reports and frees
+  // The answer of a query, registered a cycle later, must hold every report and free seen up to
+  // the cycle before the query, and a free beats a report of the same cycle.
+  logic [TAG_SPACE-1:0] model_list;
+  logic [TAG_SPACE-1:0] model_transfer;
+  logic [          2:0] report_valid;
+  logic [    TAG_W-1:0] report_tag     [3];
+  logic [          1:0] report_kind    [3];
+  logic                 expect_valid;
+  logic                 expect_list;
+  logic                 expect_transfer;
+
+  assign report_valid = {wr_cpl_derr_valid, rd_cpl_derr_valid, walk_cpl_derr_valid};
+  assign report_tag   = '{walk_cpl_derr_tag, rd_cpl_derr_tag, wr_cpl_derr_tag};
+  assign report_kind  = '{walk_cpl_derr_kind, rd_cpl_derr_kind, wr_cpl_derr_kind};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_list     <= '0;
+      model_transfer <= '0;
+    end else begin
+      for (int p = 0; p < 3; p++) begin
+        if (report_valid[p] && report_kind[p] == DERR_LIST) begin
+          model_list[report_tag[p]] <= 1'b1;
+        end
+        if (report_valid[p] && report_kind[p] == DERR_TRANSFER) begin
+          model_transfer[report_tag[p]] <= 1'b1;
+        end
+      end
+      if (cpl_arb_tag_free_valid) begin
+        model_list[cpl_parse_free_tag]     <= 1'b0;
+        model_transfer[cpl_parse_free_tag] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_valid    <= 1'b0;
+      expect_list     <= 1'b0;
+      expect_transfer <= 1'b0;
+    end else begin
+      expect_valid    <= derr_query_valid;
+      expect_list     <= model_list[derr_query_tag];
+      expect_transfer <= model_transfer[derr_query_tag];
+    end
+  end
+
+  a_derr_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      expect_valid |-> derr_answer_list == expect_list && derr_answer_transfer == expect_transfer)
+  else $error("data error answer list %0b transfer %0b, model %0b %0b", derr_answer_list,
+              derr_answer_transfer, expect_list, expect_transfer);
 
   // Pool free goes with the table free
   a_free_pair :
