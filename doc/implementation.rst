@@ -115,9 +115,8 @@ results.
      - 96,009 and 129 macros
    * - prp_walk
      - ``mbo_prp_walk``
-     - 192 I/O tags and 16 list slots (``NUM_IO_TAGS``, ``NUM_LIST_SLOTS``), still past the limit,
-       and its list block alone is past it too, so not laid out
-     - 57,406 and 6 macros at the reduced size, 106,918 and 20 macros at PF size
+     - in two pieces, the list block at 13 list slots (see Units in pieces)
+     - 57,406 and 6 macros at 192 I/O tags and 16 list slots, 106,918 and 20 macros at PF size
    * - rd_mover
      - ``mbo_rd_mover``
      - ``NUM_TAGS`` 128, ``NUM_SLOTS`` 16, the largest powers of two under the limit, because the
@@ -153,11 +152,10 @@ results.
      - 19,305
 
 Four units are past the limit at PF size and at every reduced size that their benches run: the
-parser, the PRP walker, the write mover and the completion engine. The parser, the write mover and
-the completion engine are laid out in pieces instead (see Units in pieces). The walker has no
-layout, so ``make pnr`` stops it after synthesis and the report lists it without figures. All five
-large units have size parameters that default to the sizes of their build, so the tops set none of
-them. You set them for layout through ``mbo_unit_<unit>_pnr_params`` in ``syn/units.mk``.
+parser, the PRP walker, the write mover and the completion engine. All four are laid out in pieces
+instead (see Units in pieces). All five large units have size parameters that default to the sizes
+of their build, so the tops set none of them. You set them for layout through
+``mbo_unit_<unit>_pnr_params`` in ``syn/units.mk``.
 
 .. list-table:: Size parameters of the large units
    :header-rows: 1
@@ -248,12 +246,13 @@ slots, the 48 write IDs and the realigner stay. The completion engine keeps 79,5
 quarter of its queues and tags, because its list RAMs then fall under the macro threshold and are
 built from flops (see Units in pieces).
 
-The PRP walker has a reduced size in the unit list, set through its ``NUM_IO_TAGS`` and
-``NUM_LIST_SLOTS`` parameters, but at 57,406 cells it is still past the limit, so ``make pnr``
-stops it after synthesis. Most of its cells are in the list slots, so the slot count sets the size.
-Sixteen is the smallest slot count whose list cache still maps onto the 256 × 256 macros that the
-flow loads. Eight slots would give each bank 128 lines and need the 64 × 256 shape, which the
-flow's macro list does not hold. The 192 I/O tags and the 64 admin tags of the PF build fill the
+The PRP walker has a reduced size in the unit list (192 I/O tags and 16 list slots, set through
+``NUM_IO_TAGS`` and ``NUM_LIST_SLOTS``), at which its layout benches run, but at 57,406 cells it is
+still past the limit, so it is laid out in pieces. Most of its cells are in the list slots, so the
+slot count sets the size. The RAM wrapper takes a macro shape only when its macros hold at most a
+quarter more bits than the RAM, so the list cache stays in the 256 × 256 macros that the flow loads
+down to 13 slots (208 lines a bank). At 12 slots or fewer each bank needs the 64 × 256 shape, which
+the flow's macro list does not hold. The 192 I/O tags and the 64 admin tags of the PF build fill the
 256 rows of one PRP macro and two chunk state macros. The walker's figures come from
 ``make synth-units`` at PF size and from ``make pnr-synth-prp_walk`` at the reduced size (57,406
 instances with the 6 macros), both at the RTL of commit be73727, whose walker commit 74d947b leaves
@@ -264,14 +263,14 @@ Units in pieces
 
 A unit that stays past the limit at every size its bench runs is laid out one submodule at a time.
 Each piece is one submodule, synthesized and laid out as its own top with the parameters that the
-unit passes it, and named ``<unit>_<piece>`` in ``syn/units.mk``. The unit counts as laid out only
-when every piece is. ``make pnr-<unit>`` then runs the pieces one after another,
-``make pnr-<unit>_<piece>`` and ``make pnr-synth-<unit>_<piece>`` run one piece, and
+unit passes it or at a reduced size of its own, and named ``<unit>_<piece>`` in ``syn/units.mk``.
+The unit counts as laid out only when every piece is. ``make pnr-<unit>`` then runs the pieces one
+after another, ``make pnr-<unit>_<piece>`` and ``make pnr-synth-<unit>_<piece>`` run one piece, and
 ``make pnr-report`` lists the pieces under their unit and fails the unit on any piece without
-figures. ``make pnr-synth-<unit>`` still synthesizes the whole unit. The pieces run at PF size,
-because each piece fits the limit there and the reduced sizes would only be needed if one did not.
-The figures of this section come from synthesis. The pieces that are laid out are given under
-Layout results.
+figures. ``make pnr-synth-<unit>`` still synthesizes the whole unit. Every piece runs at PF size
+except the walker's list block, which is past the limit at every slot count its benches run. The
+figures of this section come from synthesis. The pieces that are laid out are given under Layout
+results.
 
 The logic of a unit that lies outside its pieces (its own glue, and the small submodules that are
 not pieces) goes through no layout. Its cells are counted against one piece, whose count with them
@@ -292,8 +291,8 @@ of a piece has 695.6 ps. ``make pnr-time-<unit>_<piece>`` times a piece after sy
      - pieces ``queue`` (serving both dispatch queues), ``held`` and ``tags`` at PF size
      - 3
    * - prp_walk
-     - none, because the list block alone is past the limit
-     - 0
+     - pieces ``list`` at 13 list slots and ``queue``
+     - 2
    * - wr_mover
      - pieces ``align``, ``ctx``, ``req``, ``drain`` and ``resp`` at PF size
      - 5
@@ -620,7 +619,7 @@ The list and the tag block have worst paths of this kind, and each needs a regis
 piece, as the pick and the data error piece have, before its layout can be expected to meet setup.
 The request piece's +107.9 ps after synthesis is also on such a path.
 
-.. list-table:: PRP walker at 192 I/O tags and 16 list slots, hierarchy kept (``make pnr-hier-prp_walk``)
+.. list-table:: PRP walker at 192 I/O tags and 13 list slots, hierarchy kept (``make pnr-hier-prp_walk``)
    :header-rows: 1
 
    * - instance
@@ -629,24 +628,24 @@ The request piece's +107.9 ps after synthesis is also on such a path.
      - with submodules
    * - top
      - ``mbo_prp_walk``
-     - 6,585
-     - 64,690 and 6 macros
+     - 6,713
+     - 56,098 and 6 macros
    * - ``u_list``
      - ``mbo_prp_list``
-     - 44,066
-     - 51,302 and 3 macros
+     - 35,493
+     - 42,582 and 3 macros
    * - ``u_list.u_read``
      - ``mbo_prp_list_read``
-     - 3,969
-     - 3,969
+     - 3,939
+     - 3,939
    * - ``u_list.u_issue``
      - ``mbo_prp_list_issue``
-     - 2,420
-     - 2,631
-   * - arbiters of ``u_list``
+     - 2,447
+     - 2,622
+   * - release, free and report arbiters of ``u_list``
      - ``mbo_rr_arb_core``
-     - 633
-     - 633
+     - 525
+     - 525
    * - ``u_queue``
      - ``mbo_prp_walk_queue``
      - 1,617
@@ -660,15 +659,48 @@ The request piece's +107.9 ps after synthesis is also on such a path.
      - 142
      - 146 and 2 macros
 
-The walker cannot be laid out in pieces. Its list block holds 44,066 cells of its own at 16 slots,
-most of them the state of the slots, and has no submodule large enough to take out. Synthesized
-alone at 16 slots it has 44,317 cells with 3 macros, past the limit
-(``make pnr-synth-prp_walk_list``, with the piece ``list`` of module ``mbo_prp_list`` at
-``NUM_SLOTS`` 16 defined on the command line, because ``syn/units.mk`` gives the walker no
-pieces). The reduced sizes that its benches run (192 I/O tags, 16 slots) are the smallest ones
-whose list cache maps onto the flow's macros (see Layout). A layout of the walker therefore needs
-either the 64 × 256 macro shape in the flow's macro list and a bench at 8 slots, or the slot state
-of the list block split into a submodule of its own in the RTL.
+The walker is laid out in two pieces, its list block (``u_list``) and its translation queue
+(``u_queue``). The list block holds most of its cells in the state of the slots and has no
+submodule large enough to take out, so its piece runs at 13 slots instead of the 32 of the build.
+At 16 slots it has 44,317 cells alone, past the limit. At 13 it keeps the structure that sets its
+timing: every per-slot compare and update, selects over the slots four levels deep as at 16 slots,
+the issue and read blocks, the arbiters, and cache banks of 256-bit lines in one 256 × 256 macro
+each. It leaves out the other 19 slots, the fifth level of every select over the slots, and the
+second macro of each cache bank with its read select. The top with its PRP and chunk state RAMs and
+the sweep stay outside the pieces (7,363 cells and 3 macros at 192 I/O tags, counted with the queue
+piece). The hierarchy of ``make pnr-hier-prp_walk`` above was run with ``NUM_LIST_SLOTS`` 13 given
+on the command line.
+
+.. list-table:: Pieces of the PRP walker
+   :header-rows: 1
+
+   * - piece
+     - module and parameters
+     - cells
+     - setup WC
+     - hold BC
+   * - prp_walk_list
+     - ``mbo_prp_list``, ``NUM_SLOTS`` 13
+     - 37,355 and 3 macros
+     - +143.7
+     - +4.5
+   * - prp_walk_queue
+     - ``mbo_prp_walk_queue``
+     - 6,572
+     - +487.6
+     - +47.5
+   * - outside the walker's pieces
+     - top, PRP and chunk state RAMs, sweep
+     - 7,363 and 3 macros at 192 I/O tags, 13,935 with the queue piece
+     - not timed alone
+     - not timed alone
+
+Each piece was synthesized and timed with ``make pnr-time-prp_walk_<piece>``. The list piece's
+worst path runs from the entry of a lookup (``lookup_entry``) through the bank compares to
+``lookup_go``, a path from an input to an output of the piece, and the queue's from ``lookup_go`` to
+``lookup_next_slot``. The list piece has only +4.5 ps of hold at BC before clock tree synthesis.
+The walker's layout benches run at 16 slots, so no bench runs the list block at the size of its
+piece.
 
 The detailed router sets the time of a layout. Its first two passes take most of that time, and the
 later passes, which work on the violations left, take minutes each (see Layout results). The global
@@ -1017,10 +1049,10 @@ violations and 0 unrouted nets). Its detailed router took 114 minutes on 3 threa
 10.6 GB.
 
 The fetcher (43,908 cells) is past the limit. The read mover at its layout size, the parser's three
-pieces, the completion engine's list piece (``cpl_list``) and the write mover's realigner piece
-(``wr_mover_align``) have no layout, and the walker has no layout plan. ``make pnr`` as a whole has
-therefore not run, and ``make pnr-report`` over every unit fails on the units that have no check
-log.
+pieces, the completion engine's list piece (``cpl_list``), the write mover's realigner piece
+(``wr_mover_align``) and the walker's pieces (``prp_walk_list`` and ``prp_walk_queue``) have no
+layout. ``make pnr`` as a whole has therefore not run, and ``make pnr-report`` over every unit fails
+on the units that have no check log.
 
 Gate-level checks
 -----------------

@@ -105,3 +105,14 @@ mbo_unit_cpl_head_pnr_params        = NUM_FUNCS 1 IOQ_PER_FUNC 128
 mbo_unit_cpl_pick_module            = mbo_cpl_cq_pick
 mbo_unit_cpl_pick_pnr_params        = NUM_FUNCS 1 IOQ_PER_FUNC 128
 mbo_unit_cpl_close_module           = mbo_cpl_close
+
+# Walker in pieces
+# The list block runs at 13 of the build's 32 slots, the fewest whose cache
+# banks (208 lines) still take one 256 x 256 macro each. It leaves out the
+# other 19 slots with their state and compares, one level of every select
+# over the slots, and the second macro of each bank with its read select.
+# The top with its per-tag RAMs and the sweep stay outside the pieces.
+mbo_unit_prp_walk_pieces            = list queue
+mbo_unit_prp_walk_list_module       = mbo_prp_list
+mbo_unit_prp_walk_list_pnr_params   = NUM_SLOTS 13
+mbo_unit_prp_walk_queue_module      = mbo_prp_walk_queue
