@@ -227,6 +227,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Parser registration offers | The walker ties `walk_parse_reg_ready` to 1, so the parser's offered-registration paths (`reg_offered`, `slot_offered`) never act in the top, though they count in the parser's cells and timing. |
 | Entries checked while a delete starts | An entry of an SQ that passes the parser check in the cycles between the queue contexts' accept of `FWC_DELETE_SQ` and their write of the deleting flag is handed over as a normal command. The delete waits for it, so nothing is lost, but the specification can be read as asking for `ERR_CMD_SQ_DELETING` from the firmware request on. |
 | Checkers of the held epoch and the drain | In the PF build `a_held_release_epoch_current` is the same compare as the parser's own `held_old`, so it cannot catch a fault in it. `a_drain_pending` accepts an entry wiped by any queue-info pulse, a create as well as a delete. |
+| Data error bypass | No test reports a data error for a tag in the cycle before its flags are queried, so the data error piece's bypass of its registered reports is never exercised. With the bypass removed, `data_errors` and `list_read_errors_h2d` still pass in the PF build (seed 1). The checker `a_derr_answer` compares every answer with its own model of the reports and frees, so it would catch a fault there once a test reaches that timing. |
 | Parser stale answer | Nothing checks the parser's stale answer on tag frees directly, because the parser's bench ignores that output and the arbiter's bench models it. |
 | Parser output rate | The command stream and the mailbox each take one entry every two cycles, so the parser's peak rate is one command every two cycles. Back-to-back tag allocation is exercised only while the dispatch queue fills (at least four pairs per phase in `unit_tb_mbo_cmd_parse`). |
 | Release after a chain pointer in the first group | When a list command's first group holds the chain pointer, the walker releases the command only once the next group is resident too, about one host latency later. Short groups after a chain pointer with a qword offset are exercised only in `unit_tb_mbo_prp_walk_list`, because the top-level list tests use aligned chain pointers. |
