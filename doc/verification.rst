@@ -732,6 +732,29 @@ directed at one feature or corner case each.
        of function 0 fetched behind them. Function 0 is disabled and enabled again and creates
        SQ 1 anew, and ``FWC_DELETE_SQ`` of that SQ, which has claimed nothing, must be answered
        within 20,000 cycles while the stream stays held
+   * - ``review_parse_mbx_disable``
+     - 2
+     - in both builds, ``mbx_ready`` held low with a Get Features offered and a 12 KiB vendor
+       admin read (opcode C2h) behind it with its first list group back, then four 12 KiB I/O
+       list commands, which must complete while the mailbox stays held. CC.EN of function 0 is
+       cleared, and CSTS.RDY must clear with the mailbox still held. In the SR-IOV build four more
+       list commands of function 1 must complete during the disable. Once the mailbox opens, the
+       Get Features must be handed over once and the vendor read never
+   * - ``review_parse_flr_held``
+     - 2
+     - SR-IOV build, a flush and a Get Features of function 0 offered on the held command stream
+       and mailbox, and a 12 KiB I/O list read and a 12 KiB vendor admin read of function 1
+       behind them with their first groups back. A function-level reset of function 1 must
+       finish within 20,000 cycles with both outputs held. Neither list command of function 1
+       may be handed over or reported once the outputs open, and four list commands of
+       function 0 must then complete
+   * - ``review_parse_mixed_disable``
+     - 2
+     - in both builds, four rounds of eight I/O list commands of 12 to 24 KiB and four vendor
+       admin reads, the outputs 90 % held for up to 300 cycles and then held, CC.EN cleared 20
+       to 300 cycles after a command of each class waits with its first group back, and the
+       outputs opened after the write response. In the SR-IOV build function 1 sends four list
+       commands in each round. At least one round must close a waiting command of each class
    * - ``coal_threshold``
      - 2
      - THR 3 and TIME 255 on four CQs, two of them sharing vector 1. Every message in the window

@@ -14,6 +14,7 @@ typedef class mbo_tests_hold;
 typedef class mbo_tests_held_list;
 typedef class mbo_tests_class;
 typedef class mbo_tests_stop;
+typedef class mbo_tests_review_parse;
 
 class mbo_tests;
   static mbo_env env;
@@ -1080,6 +1081,8 @@ class mbo_tests;
       mbo_tests_class::run(name, env);
       "early_cpl_stop_ar_long", "aw_only_with_w", "d2h_interleave_32_tags_slow_b":
       mbo_tests_stop::run(name, env);
+      "review_parse_mbx_disable", "review_parse_flr_held", "review_parse_mixed_disable":
+      mbo_tests_review_parse::run(name, env);
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     env.note($sformatf("tests: %s done", name));
