@@ -227,6 +227,9 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Entries checked while a delete starts | An entry of an SQ that passes the parser check in the cycles between the queue contexts' accept of `FWC_DELETE_SQ` and their write of the deleting flag is handed over as a normal command. The delete waits for it, so nothing is lost, but the specification can be read as asking for `ERR_CMD_SQ_DELETING` from the firmware request on. |
 | Checker of the drain | `a_drain_pending` accepts an entry wiped by any queue-info pulse, a create as well as a delete. |
 | Data error bypass | No test reports a data error for a tag in the cycle before its flags are queried, so the data error piece's bypass of its registered reports is never exercised. With the bypass removed, `data_errors` and `list_read_errors_h2d` still pass in the PF build (seed 1). The checker `a_derr_answer` compares every answer with its own model of the reports and frees, so it would catch a fault there once a test reaches that timing. |
+| Held list release against the head's error record | The held stage reads one entry a cycle and keeps the heads off only the output it picked, so a head's error record can pass a waiting held list-error release by up to about three cycles, where the ordering table puts a list command whose first group has arrived ahead of both. The tag close step is never held off for it. No test times such a cycle. |
+| Held H2D release and a full read mover | The held stage's room check leaves out the read mover, so a held I/O H2D list release that the read mover cannot take is retried every other cycle, and each retry keeps the I/O heads off the command stream. The specification sets no rule for it. |
+| Tagged records queued at a disable | An error record with its tag that already waits in the parser's error skid or in the error merge is delivered after a disable, while the held stage closes one a step earlier. The Disable and Errors sections of the specification do not say which rule wins. |
 | Parser stale answer | Nothing checks the parser's stale answer on tag frees directly, because the parser's bench ignores that output and the arbiter's bench models it. |
 | Parser output rate | The command stream and the mailbox each take one entry every two cycles, so the parser's peak rate is one command every two cycles. Back-to-back tag allocation is exercised only while the dispatch queue fills (at least four pairs per phase in `unit_tb_mbo_cmd_parse`). |
 | Release after a chain pointer in the first group | When a list command's first group holds the chain pointer, the walker releases the command only once the next group is resident too, about one host latency later. Short groups after a chain pointer with a qword offset are exercised only in `unit_tb_mbo_prp_walk_list`, because the top-level list tests use aligned chain pointers. |
