@@ -4,7 +4,8 @@ module mbo_host_port_addr_sva
   import mbo_pkg::*;
   import mbo_host_port_pkg::*;
 #(
-    parameter int NUM_FUNCS = PF_FUNCS
+    parameter int NUM_FUNCS = PF_FUNCS,
+    parameter bit STOPS     = 1'b0
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -12,6 +13,7 @@ module mbo_host_port_addr_sva
     input logic    [  CLIENTS-1:0] client_ready,
     input mbo_ax_t [  CLIENTS-1:0] client_ax,
     input logic    [MAX_FUNCS-1:0] cfg_bus_master_en,
+    input logic    [ID_RD_NUM-1:0] id_stopped,
     input logic                    take,
     input logic                    block,
     input logic    [ CLIENT_W-1:0] grant_index,
@@ -19,6 +21,7 @@ module mbo_host_port_addr_sva
     input logic    [    HID_W-1:0] queue_id,
     input logic    [   HLEN_W-1:0] queue_len,
     input logic    [     FN_W-1:0] queue_fn,
+    input logic                    queue_stopped,
     input logic                    settle_valid,
     input logic                    settle_cancel,
     input logic                    m_axi_axvalid,
@@ -44,6 +47,10 @@ module mbo_host_port_addr_sva
   logic    [    CLIENT_W-1:0] taken_index;
   mbo_ax_t                    taken_ax;
   logic                       taken_enabled;
+  logic                       taken_stopped;
+  logic    [     NUM_IDS-1:0] stops;
+  logic    [     NUM_IDS-1:0] stops_q;
+  logic                       held_stopped;
   logic                       take_send;
   logic                       take_block;
   logic                       offer_new;
@@ -79,9 +86,11 @@ module mbo_host_port_addr_sva
   end
 
   assign taken_ax = client_ax[taken_index];
+  assign stops = STOPS ? NUM_IDS'(id_stopped) : '0;
   assign taken_enabled = enabled_of(cfg_bus_master_en, taken_ax.fn);
-  assign take_send = (taken != '0) && taken_enabled;
-  assign take_block = (taken != '0) && !taken_enabled;
+  assign taken_stopped = taken_index == CLIENT_LOW && stops[taken_ax.id];
+  assign take_send = (taken != '0) && taken_enabled && !taken_stopped;
+  assign take_block = (taken != '0) && !(taken_enabled && !taken_stopped);
 
   // Spot the first cycle of each address on offer
   assign offer_new = m_axi_axvalid && (!axvalid_q || axready_q);
@@ -92,6 +101,7 @@ module mbo_host_port_addr_sva
   assign held_ax = wait_ax[wait_head+WAIT_W'(offer_new)];
   assign held_count = wait_count - WAIT_COUNT_W'(offer_new);
   assign held_enabled = enabled_of(cfg_bus_master_en, held_ax.fn);
+  assign held_stopped = stops[held_ax.id];
   assign offer_enabled = enabled_of(enables_q, m_axi_axuser);
   assign taken_single = $onehot0(taken);
   assign grant_match = taken_single && take == (taken != '0) && block == take_block &&
@@ -102,6 +112,7 @@ module mbo_host_port_addr_sva
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       enables_q      <= '0;
+      stops_q        <= '0;
       axvalid_q      <= 1'b0;
       axready_q      <= 1'b0;
       settle_issue_q <= 1'b0;
@@ -109,6 +120,7 @@ module mbo_host_port_addr_sva
       wait_count     <= '0;
     end else begin
       enables_q      <= cfg_bus_master_en;
+      stops_q        <= stops;
       axvalid_q      <= m_axi_axvalid;
       axready_q      <= m_axi_axready;
       settle_issue_q <= settle_valid && !settle_cancel;
@@ -148,18 +160,24 @@ module mbo_host_port_addr_sva
   assert property (@(posedge clk) disable iff (!rst_n) offer_new |-> offer_enabled)
   else $error("address of function %0d offered after its bus master enable cleared", m_axi_axuser);
 
-  // A disabled grant enters the blocked path at once
+  a_offer_not_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) offer_new |-> !stops_q[m_axi_axid])
+  else $error("read of ID %0d offered after its tag was stopped", m_axi_axid);
+
+  // A disabled grant or a stopped read enters the blocked path at once, and only a stopped
+  // read of an enabled function goes without a record
   a_block_queued :
   assert property (@(posedge clk) disable iff (!rst_n)
       take_block |-> queue_block && queue_id == taken_ax.id && queue_len == taken_ax.len &&
-      queue_fn == taken_ax.fn)
+      queue_fn == taken_ax.fn && queue_stopped == taken_enabled)
   else $error("blocked grant of ID %0d not queued for an internal answer", taken_ax.id);
 
-  // Only a waiting address of a disabled function is cancelled
+  // Only a waiting address of a disabled function or a stopped read is cancelled
   a_cancel_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cancel_seen |-> held_count != '0 && !held_enabled && queue_id == held_ax.id &&
-      queue_len == held_ax.len && queue_fn == held_ax.fn)
+      cancel_seen |-> held_count != '0 && (!held_enabled || held_stopped) &&
+      queue_id == held_ax.id && queue_len == held_ax.len && queue_fn == held_ax.fn &&
+      queue_stopped == held_enabled)
   else $error("cancel of ID %0d that is not a held address of a disabled function", queue_id);
 
   // Every sent address settles once, as issued or cancelled
@@ -172,11 +190,11 @@ module mbo_host_port_addr_sva
   assert property (@(posedge clk) disable iff (!rst_n) offer_new == settle_issue_q)
   else $error("settled issue and offered address disagree");
 
-  // A held address of a disabled function stays until it is cancelled
+  // A held address of a disabled function or a stopped read stays until it is cancelled
   a_held_disabled_stays :
   assert property (@(posedge clk) disable iff (!rst_n)
-      held_count != '0 && !held_enabled && !cancel_seen |=> !offer_new)
-  else $error("held address of a disabled function left without a cancel");
+      held_count != '0 && (!held_enabled || held_stopped) && !cancel_seen |=> !offer_new)
+  else $error("held address of a disabled function or a stopped read left without a cancel");
 
   /* verilator lint_on SYNCASYNCNET */
 

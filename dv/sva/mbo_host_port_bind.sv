@@ -77,13 +77,17 @@ bind mbo_host_port mbo_vr_sva #(
 bind mbo_host_port_grant mbo_host_port_grant_sva u_mbo_host_port_grant_sva (
     .clk         (clk),
     .rst_n       (rst_n),
+    .client_valid(client_valid),
+    .client_ax   (client_ax),
     .client_ready(client_ready),
+    .grant       (grant),
     .take        (take),
     .grant_index (grant_index)
 );
 
 bind mbo_host_port_addr mbo_host_port_addr_sva #(
-    .NUM_FUNCS(NUM_FUNCS)
+    .NUM_FUNCS(NUM_FUNCS),
+    .STOPS    (STOPS)
 ) u_mbo_host_port_addr_sva (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -91,6 +95,7 @@ bind mbo_host_port_addr mbo_host_port_addr_sva #(
     .client_ready     (client_ready),
     .client_ax        (client_ax),
     .cfg_bus_master_en(cfg_bus_master_en),
+    .id_stopped       (id_stopped),
     .take             (take),
     .block            (block),
     .grant_index      (grant_index),
@@ -98,6 +103,7 @@ bind mbo_host_port_addr mbo_host_port_addr_sva #(
     .queue_id         (queue_id),
     .queue_len        (queue_len),
     .queue_fn         (queue_fn),
+    .queue_stopped    (queue_stopped),
     .settle_valid     (settle_valid),
     .settle_cancel    (settle_cancel),
     .m_axi_axvalid    (m_axi_axvalid),

@@ -50,32 +50,39 @@ module mbo_host_port_sva
   logic [MODEL_COUNT_W-1:0] rd_outstanding[    NUM_IDS];
   logic [MODEL_COUNT_W-1:0] wr_outstanding[    NUM_IDS];
   logic                     aw_fire;
+  logic                     aw_offer;
+  logic                     aw_open_q;
+  logic [       HLEN_W-1:0] w_head_len;
   logic                     w_fire;
   logic                     ar_fire;
   logic                     r_fire;
   logic                     b_fire;
 
   assign aw_fire = m_axi_awvalid && m_axi_awready;
-  assign w_fire  = m_axi_wvalid && m_axi_wready;
+  assign aw_offer = m_axi_awvalid && !aw_open_q;
+  assign w_head_len = (aw_len_count == '0) ? m_axi_awlen : aw_len_queue[aw_len_read];
+  assign w_fire = m_axi_wvalid && m_axi_wready;
   assign ar_fire = m_axi_arvalid && m_axi_arready;
-  assign r_fire  = m_axi_rvalid && m_axi_rready;
-  assign b_fire  = m_axi_bvalid && m_axi_bready;
+  assign r_fire = m_axi_rvalid && m_axi_rready;
+  assign b_fire = m_axi_bvalid && m_axi_bready;
 
-  // Model the AW lengths in bus order
+  // Model the AW lengths in bus order, from the first cycle of each offer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      aw_open_q    <= 1'b0;
       aw_len_write <= '0;
       aw_len_read  <= '0;
       aw_len_count <= '0;
       w_beat       <= '0;
     end else begin
-      if (aw_fire) begin
+      aw_open_q <= m_axi_awvalid && !m_axi_awready;
+      if (aw_offer) begin
         aw_len_write <= aw_len_write + 1'b1;
       end
       if (w_fire && m_axi_wlast) begin
         aw_len_read <= aw_len_read + 1'b1;
       end
-      aw_len_count <= aw_len_count + (MODEL_PTR_W + 1)'(aw_fire)
+      aw_len_count <= aw_len_count + (MODEL_PTR_W + 1)'(aw_offer)
           - (MODEL_PTR_W + 1)'(w_fire && m_axi_wlast);
       if (w_fire) begin
         w_beat <= m_axi_wlast ? '0 : w_beat + 1'b1;
@@ -84,7 +91,7 @@ module mbo_host_port_sva
   end
 
   always_ff @(posedge clk) begin
-    if (aw_fire) begin
+    if (aw_offer) begin
       aw_len_queue[aw_len_write] <= m_axi_awlen;
     end
   end
@@ -140,14 +147,15 @@ module mbo_host_port_sva
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_bready |=> m_axi_bready)
   else $error("BREADY dropped");
 
-  // W beats follow their AW on the bus
+  // W beats follow the offer of their AW on the bus, which can be in the same cycle
   a_w_after_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> aw_len_count != '0)
-  else $error("W beat without a sent AW");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid |-> aw_len_count != '0 || aw_offer)
+  else $error("W beat without an offered AW");
 
   a_wlast_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_wvalid |-> m_axi_wlast == (w_beat == aw_len_queue[aw_len_read]))
+      m_axi_wvalid |-> m_axi_wlast == (w_beat == w_head_len))
   else $error("WLAST does not match AWLEN");
 
   a_aw_model_room :

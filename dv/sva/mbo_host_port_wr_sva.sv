@@ -63,7 +63,10 @@ module mbo_host_port_wr_sva
   logic                   skipped_disabled;
   mbo_w_t                 bus_beat;
   logic                   bus_take;
-  logic                   bus_end;
+  mbo_w_t                 late_beat;
+  logic                   late_take;
+  logic                   late_end;
+  logic                   late_mid;
   logic                   lead_cancel;
   logic                   bus_target_issued;
   logic    [   SIG_W-1:0] bus_sig_end;
@@ -90,6 +93,8 @@ module mbo_host_port_wr_sva
   logic    [ COUNT_W-1:0] burst_count;
 
   // Bus side
+  // Bursts are compared a cycle late, so the fate that an offer settles in the cycle of a
+  // burst's end is recorded by then.
   logic                   axvalid_q;
   logic                   axready_q;
   logic    [ COUNT_W-1:0] aw_open;
@@ -140,13 +145,13 @@ module mbo_host_port_wr_sva
   // Follow the bus W channel
   assign bus_beat          = '{data: m_axi_wdata, strb: m_axi_wstrb, last: m_axi_wlast};
   assign bus_take          = m_axi_wvalid && m_axi_wready;
-  assign bus_end           = bus_take && m_axi_wlast;
-  assign bus_sig_end       = sig_step(bus_mid ? bus_sig : '0, bus_beat);
+  assign late_end          = late_take && late_beat.last;
+  assign bus_sig_end       = sig_step(late_mid ? bus_sig : '0, late_beat);
 
   // Retire one cancelled head a cycle, and a second behind it when a bus burst ends
   assign lead_cancel       = fate_count != '0 && burst_count != '0 && !fate_issued[fate_head];
   assign bus_target_issued = fate_issued[fate_head+PTR_W'(lead_cancel)];
-  assign fate_pop          = COUNT_W'(lead_cancel) + COUNT_W'(bus_end);
+  assign fate_pop          = COUNT_W'(lead_cancel) + COUNT_W'(late_end);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -163,6 +168,9 @@ module mbo_host_port_wr_sva
       aw_open     <= '0;
       bus_mid     <= 1'b0;
       bus_sig     <= '0;
+      late_take   <= 1'b0;
+      late_beat   <= '0;
+      late_mid    <= 1'b0;
     end else begin
       axvalid_q   <= m_axi_awvalid;
       axready_q   <= m_axi_awready;
@@ -185,15 +193,21 @@ module mbo_host_port_wr_sva
         wait_count <= wait_count + COUNT_W'(aw_push_sent);
         fate_count <= fate_count - fate_pop;
       end
-      fate_head <= fate_head + PTR_W'(fate_pop);
+      fate_head   <= fate_head + PTR_W'(fate_pop);
       burst_count <= burst_count + COUNT_W'(w_burst_end && grant_sent[grant_head]) - fate_pop;
 
-      // Count AWs accepted on the bus against bursts started there
-      aw_open     <= aw_open + COUNT_W'(m_axi_awvalid && m_axi_awready) -
-          COUNT_W'(bus_take && !bus_mid);
+      // Count AWs offered on the bus against bursts started there
+      aw_open     <= aw_open + COUNT_W'(offer_new) - COUNT_W'(bus_take && !bus_mid);
       if (bus_take) begin
         bus_mid <= !m_axi_wlast;
-        bus_sig <= bus_sig_end;
+      end
+
+      // Follow the bus bursts a cycle late
+      late_take <= bus_take;
+      late_beat <= bus_beat;
+      if (late_take) begin
+        late_mid <= !late_beat.last;
+        bus_sig  <= bus_sig_end;
       end
     end
   end
@@ -247,15 +261,16 @@ module mbo_host_port_wr_sva
       offer_new |-> offer_found && skipped_disabled)
   else $error("AW of ID %0d at %h matches no waiting grant", m_axi_awid, m_axi_awaddr);
 
-  // A burst reaches the bus only after its AW was accepted
+  // A burst reaches the bus only once its AW is on offer and can no longer be cancelled
   a_fate_known :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && !bus_mid |-> aw_open != '0)
-  else $error("W beat on the bus ahead of its AW");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && !bus_mid |-> aw_open != '0 || offer_new)
+  else $error("W beat on the bus ahead of its AW offer");
 
   // Bus bursts carry the client bursts of issued AWs, in grant order
   a_w_issued :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bus_end |-> fate_count > COUNT_W'(lead_cancel) && burst_count > COUNT_W'(lead_cancel) &&
+      late_end |-> fate_count > COUNT_W'(lead_cancel) && burst_count > COUNT_W'(lead_cancel) &&
       bus_target_issued && bus_sig_end == burst_sig[fate_head+PTR_W'(lead_cancel)])
   else $error("W burst on the bus is not the next issued client burst");
 

@@ -25,6 +25,7 @@ module mbo_host_port
     input  mbo_ax_t rd_hport_ar,
     output logic    hport_rd_r_valid,
     output mbo_r_t  hport_rd_r,
+    input  logic    [ID_RD_NUM-1:0] rd_hport_id_stopped,
 
     // Write clients
     input  logic    wr_hport_aw_valid,
@@ -96,6 +97,12 @@ module mbo_host_port
 );
 
   logic         [  MAX_FUNCS-1:0] bus_master_en_s1;
+  logic                           rd_slice_valid;
+  logic                           rd_slice_ready;
+  mbo_ax_t                        rd_slice_ar;
+  logic                           wr_slice_valid;
+  logic                           wr_slice_ready;
+  mbo_ax_t                        wr_slice_aw;
   logic         [    CLIENTS-1:0] rd_ar_valid;
   logic         [    CLIENTS-1:0] rd_ar_ready;
   mbo_ax_t      [    CLIENTS-1:0] rd_ar;
@@ -118,10 +125,26 @@ module mbo_host_port
   logic                           err_any;
   logic                           err_slice_ready;
 
+  // Register the read mover addresses
+  // The slice gives the read mover a registered ready, so its address, which decodes across
+  // 48 IDs, never reaches the ready outputs in the cycle it arrives.
+  mbo_skid #(
+      .WIDTH($bits(mbo_ax_t))
+  ) u_rd_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rd_hport_ar_valid),
+      .in_ready (hport_rd_ar_ready),
+      .in_data  (rd_hport_ar),
+      .out_valid(rd_slice_valid),
+      .out_ready(rd_slice_ready),
+      .out_data (rd_slice_ar)
+  );
+
   // Map read clients to their ID ranges
-  assign rd_ar_valid          = {walk_hport_ar_valid, fetch_hport_ar_valid, rd_hport_ar_valid};
-  assign rd_ar                = {walk_hport_ar, fetch_hport_ar, rd_hport_ar};
-  assign hport_rd_ar_ready    = rd_ar_ready[CLIENT_LOW];
+  assign rd_ar_valid          = {walk_hport_ar_valid, fetch_hport_ar_valid, rd_slice_valid};
+  assign rd_ar                = {walk_hport_ar, fetch_hport_ar, rd_slice_ar};
+  assign rd_slice_ready       = rd_ar_ready[CLIENT_LOW];
   assign hport_fetch_ar_ready = rd_ar_ready[CLIENT_MID];
   assign hport_walk_ar_ready  = rd_ar_ready[CLIENT_HIGH];
   assign hport_rd_r_valid     = rd_r_valid[CLIENT_LOW];
@@ -145,40 +168,56 @@ module mbo_host_port
   mbo_host_port_rd #(
       .NUM_FUNCS(NUM_FUNCS)
   ) u_rd (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .client_ar_valid  (rd_ar_valid),
-      .client_ar_ready  (rd_ar_ready),
-      .client_ar        (rd_ar),
-      .client_r_valid   (rd_r_valid),
-      .client_r         (rd_r),
-      .m_axi_arvalid    (m_axi_arvalid),
-      .m_axi_arready    (m_axi_arready),
-      .m_axi_arid       (m_axi_arid),
-      .m_axi_araddr     (m_axi_araddr),
-      .m_axi_arlen      (m_axi_arlen),
-      .m_axi_arsize     (m_axi_arsize),
-      .m_axi_arburst    (m_axi_arburst),
-      .m_axi_aruser     (m_axi_aruser),
-      .m_axi_rvalid     (m_axi_rvalid),
-      .m_axi_rready     (m_axi_rready),
-      .m_axi_rid        (m_axi_rid),
-      .m_axi_rdata      (m_axi_rdata),
-      .m_axi_rresp      (m_axi_rresp),
-      .m_axi_rlast      (m_axi_rlast),
-      .cfg_bus_master_en(bus_master_en_s1),
-      .rd_fn_idle       (rd_fn_idle),
-      .rd_err_valid     (err_valid[ERR_SOURCE_RD]),
-      .rd_err_ready     (err_grant[ERR_SOURCE_RD]),
-      .rd_err_record    (err_record[ERR_SOURCE_RD])
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .client_ar_valid   (rd_ar_valid),
+      .client_ar_ready   (rd_ar_ready),
+      .client_ar         (rd_ar),
+      .client_r_valid    (rd_r_valid),
+      .client_r          (rd_r),
+      .m_axi_arvalid     (m_axi_arvalid),
+      .m_axi_arready     (m_axi_arready),
+      .m_axi_arid        (m_axi_arid),
+      .m_axi_araddr      (m_axi_araddr),
+      .m_axi_arlen       (m_axi_arlen),
+      .m_axi_arsize      (m_axi_arsize),
+      .m_axi_arburst     (m_axi_arburst),
+      .m_axi_aruser      (m_axi_aruser),
+      .m_axi_rvalid      (m_axi_rvalid),
+      .m_axi_rready      (m_axi_rready),
+      .m_axi_rid         (m_axi_rid),
+      .m_axi_rdata       (m_axi_rdata),
+      .m_axi_rresp       (m_axi_rresp),
+      .m_axi_rlast       (m_axi_rlast),
+      .cfg_bus_master_en (bus_master_en_s1),
+      .bus_master_en_next(cfg_bus_master_en),
+      .id_stopped        (rd_hport_id_stopped),
+      .rd_fn_idle        (rd_fn_idle),
+      .rd_err_valid      (err_valid[ERR_SOURCE_RD]),
+      .rd_err_ready      (err_grant[ERR_SOURCE_RD]),
+      .rd_err_record     (err_record[ERR_SOURCE_RD])
+  );
+
+  // Register the write mover addresses
+  mbo_skid #(
+      .WIDTH($bits(mbo_ax_t))
+  ) u_wr_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (wr_hport_aw_valid),
+      .in_ready (hport_wr_aw_ready),
+      .in_data  (wr_hport_aw),
+      .out_valid(wr_slice_valid),
+      .out_ready(wr_slice_ready),
+      .out_data (wr_slice_aw)
   );
 
   // Map write clients to their ID ranges
-  assign wr_aw_valid         = {intr_hport_aw_valid, cpl_hport_aw_valid, wr_hport_aw_valid};
-  assign wr_aw               = {intr_hport_aw, cpl_hport_aw, wr_hport_aw};
+  assign wr_aw_valid         = {intr_hport_aw_valid, cpl_hport_aw_valid, wr_slice_valid};
+  assign wr_aw               = {intr_hport_aw, cpl_hport_aw, wr_slice_aw};
   assign wr_w_valid          = {intr_hport_w_valid, cpl_hport_w_valid, wr_hport_w_valid};
   assign wr_w                = {intr_hport_w, cpl_hport_w, wr_hport_w};
-  assign hport_wr_aw_ready   = wr_aw_ready[CLIENT_LOW];
+  assign wr_slice_ready      = wr_aw_ready[CLIENT_LOW];
   assign hport_cpl_aw_ready  = wr_aw_ready[CLIENT_MID];
   assign hport_intr_aw_ready = wr_aw_ready[CLIENT_HIGH];
   assign hport_wr_w_ready    = wr_w_ready[CLIENT_LOW];
@@ -194,38 +233,39 @@ module mbo_host_port
   mbo_host_port_wr #(
       .NUM_FUNCS(NUM_FUNCS)
   ) u_wr (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .client_aw_valid  (wr_aw_valid),
-      .client_aw_ready  (wr_aw_ready),
-      .client_aw        (wr_aw),
-      .client_w_valid   (wr_w_valid),
-      .client_w_ready   (wr_w_ready),
-      .client_w         (wr_w),
-      .client_b_valid   (wr_b_valid),
-      .client_b         (wr_b),
-      .m_axi_awvalid    (m_axi_awvalid),
-      .m_axi_awready    (m_axi_awready),
-      .m_axi_awid       (m_axi_awid),
-      .m_axi_awaddr     (m_axi_awaddr),
-      .m_axi_awlen      (m_axi_awlen),
-      .m_axi_awsize     (m_axi_awsize),
-      .m_axi_awburst    (m_axi_awburst),
-      .m_axi_awuser     (m_axi_awuser),
-      .m_axi_wvalid     (m_axi_wvalid),
-      .m_axi_wready     (m_axi_wready),
-      .m_axi_wdata      (m_axi_wdata),
-      .m_axi_wstrb      (m_axi_wstrb),
-      .m_axi_wlast      (m_axi_wlast),
-      .m_axi_bvalid     (m_axi_bvalid),
-      .m_axi_bready     (m_axi_bready),
-      .m_axi_bid        (m_axi_bid),
-      .m_axi_bresp      (m_axi_bresp),
-      .cfg_bus_master_en(bus_master_en_s1),
-      .wr_fn_idle       (wr_fn_idle),
-      .wr_err_valid     (err_valid[ERR_SOURCE_WR]),
-      .wr_err_ready     (err_grant[ERR_SOURCE_WR]),
-      .wr_err_record    (err_record[ERR_SOURCE_WR])
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .client_aw_valid   (wr_aw_valid),
+      .client_aw_ready   (wr_aw_ready),
+      .client_aw         (wr_aw),
+      .client_w_valid    (wr_w_valid),
+      .client_w_ready    (wr_w_ready),
+      .client_w          (wr_w),
+      .client_b_valid    (wr_b_valid),
+      .client_b          (wr_b),
+      .m_axi_awvalid     (m_axi_awvalid),
+      .m_axi_awready     (m_axi_awready),
+      .m_axi_awid        (m_axi_awid),
+      .m_axi_awaddr      (m_axi_awaddr),
+      .m_axi_awlen       (m_axi_awlen),
+      .m_axi_awsize      (m_axi_awsize),
+      .m_axi_awburst     (m_axi_awburst),
+      .m_axi_awuser      (m_axi_awuser),
+      .m_axi_wvalid      (m_axi_wvalid),
+      .m_axi_wready      (m_axi_wready),
+      .m_axi_wdata       (m_axi_wdata),
+      .m_axi_wstrb       (m_axi_wstrb),
+      .m_axi_wlast       (m_axi_wlast),
+      .m_axi_bvalid      (m_axi_bvalid),
+      .m_axi_bready      (m_axi_bready),
+      .m_axi_bid         (m_axi_bid),
+      .m_axi_bresp       (m_axi_bresp),
+      .cfg_bus_master_en (bus_master_en_s1),
+      .bus_master_en_next(cfg_bus_master_en),
+      .wr_fn_idle        (wr_fn_idle),
+      .wr_err_valid      (err_valid[ERR_SOURCE_WR]),
+      .wr_err_ready      (err_grant[ERR_SOURCE_WR]),
+      .wr_err_record     (err_record[ERR_SOURCE_WR])
   );
 
   assign hport_ctrl_fn_idle = rd_fn_idle & wr_fn_idle;

@@ -4,7 +4,8 @@ module mbo_host_port_addr
   import mbo_pkg::*;
   import mbo_host_port_pkg::*;
 #(
-    parameter int NUM_FUNCS = PF_FUNCS
+    parameter int NUM_FUNCS = PF_FUNCS,
+    parameter bit STOPS     = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,6 +15,8 @@ module mbo_host_port_addr
     output logic    [  CLIENTS-1:0] client_ready,
     input  mbo_ax_t [  CLIENTS-1:0] client_ax,
     input  logic    [MAX_FUNCS-1:0] cfg_bus_master_en,
+    input  logic    [MAX_FUNCS-1:0] bus_master_en_next,
+    input  logic    [ID_RD_NUM-1:0] id_stopped,
     input  logic                    send_room,
     input  logic                    block_ready,
     input  logic                    cancel_room,
@@ -24,6 +27,7 @@ module mbo_host_port_addr
     output logic    [    HID_W-1:0] queue_id,
     output logic    [   HLEN_W-1:0] queue_len,
     output logic    [     FN_W-1:0] queue_fn,
+    output logic                    queue_stopped,
     output logic                    settle_valid,
     output logic                    settle_cancel,
 
@@ -63,10 +67,15 @@ module mbo_host_port_addr
   logic                  held_valid;
   mbo_ax_t               held_ax;
   logic                  held_enabled;
+  logic                  held_stopped;
+  logic                  block_quiet;
+  logic    [NUM_IDS-1:0] stop_of_id;
   logic                  main_load;
   logic                  held_load;
   logic                  held_move;
   logic                  cancel;
+  logic                  cancel_record;
+  logic                  cancel_ready;
   logic                  err_cancel_room;
   logic    [NUM_IDS-1:0] id_full;
   logic                  real_done_s1;
@@ -76,46 +85,56 @@ module mbo_host_port_addr
   logic    [   FN_W-1:0] internal_fn_s1;
 
   // Grant client addresses and answer blocked ones
+  assign stop_of_id = NUM_IDS'(id_stopped);
+
   mbo_host_port_grant #(
-      .NUM_FUNCS(NUM_FUNCS)
+      .NUM_FUNCS(NUM_FUNCS),
+      .STOPS    (STOPS)
   ) u_grant (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .client_valid     (client_valid),
-      .client_ready     (client_ready),
-      .client_ax        (client_ax),
-      .cfg_bus_master_en(cfg_bus_master_en),
-      .send_ready       (send_room && slice_ready),
-      .block_ready      (block_ready && slice_ready),
-      .cancel_valid     (cancel),
-      .cancel_id        (held_ax.id),
-      .cancel_fn        (held_ax.fn),
-      .cancel_addr_low  (held_ax.addr[31:0]),
-      .err_room         (err_cancel_room),
-      .id_full          (id_full),
-      .unblock_valid    (unblock_valid),
-      .unblock_id       (unblock_id),
-      .take             (take),
-      .send             (send),
-      .block            (block),
-      .grant_index      (grant_index),
-      .pick             (pick),
-      .err_valid        (err_valid),
-      .err_ready        (err_ready),
-      .err_record       (err_record)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .client_valid      (client_valid),
+      .client_ready      (client_ready),
+      .client_ax         (client_ax),
+      .low_stopped       (STOPS && stop_of_id[client_ax[CLIENT_LOW].id]),
+      .cfg_bus_master_en (cfg_bus_master_en),
+      .bus_master_en_next(bus_master_en_next),
+      .send_ready        (send_room && slice_ready),
+      .block_ready       (block_ready && slice_ready),
+      .cancel_valid      (cancel),
+      .cancel_record     (cancel_record),
+      .cancel_id         (held_ax.id),
+      .cancel_fn         (held_ax.fn),
+      .cancel_addr_low   (held_ax.addr[31:0]),
+      .err_room          (err_cancel_room),
+      .id_full           (id_full),
+      .unblock_valid     (unblock_valid),
+      .unblock_id        (unblock_id),
+      .take              (take),
+      .send              (send),
+      .block             (block),
+      .block_quiet       (block_quiet),
+      .grant_index       (grant_index),
+      .pick              (pick),
+      .err_valid         (err_valid),
+      .err_ready         (err_ready),
+      .err_record        (err_record)
   );
 
   // Register the AXI address behind a held entry
   // The held entry is the youngest grant, because nothing is granted while it is full. It
-  // is checked against the enables again before it goes on offer, and one whose function
-  // has lost bus master enable is cancelled into the blocked path. The offered address
-  // stays, since AXI does not let it be withdrawn.
-  assign slice_ready  = !held_valid;
-  assign held_enabled = cfg_bus_master_en[(NUM_FUNCS>1)?held_ax.fn : '0];
-  assign main_load    = !main_valid || m_axi_axready;
-  assign held_load    = send && !main_load;
-  assign held_move    = held_valid && held_enabled && main_load;
-  assign cancel       = held_valid && !held_enabled && cancel_room && err_cancel_room;
+  // is checked against the enables and the read stops again before it goes on offer. One
+  // whose function has lost bus master enable, or a read of a stopped tag, is cancelled
+  // into the blocked path. The offered address stays, since AXI does not let it be withdrawn.
+  assign slice_ready   = !held_valid;
+  assign held_enabled  = cfg_bus_master_en[(NUM_FUNCS>1)?held_ax.fn : '0];
+  assign held_stopped  = STOPS && stop_of_id[held_ax.id];
+  assign main_load     = !main_valid || m_axi_axready;
+  assign held_load     = send && !main_load;
+  assign held_move     = held_valid && held_enabled && !held_stopped && main_load;
+  assign cancel_record = !held_enabled;
+  assign cancel_ready  = held_enabled ? held_stopped : err_cancel_room;
+  assign cancel        = held_valid && cancel_room && cancel_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -155,6 +174,7 @@ module mbo_host_port_addr
   assign queue_id      = cancel ? held_ax.id : pick.id;
   assign queue_len     = cancel ? held_ax.len : pick.len;
   assign queue_fn      = cancel ? held_ax.fn : pick.fn;
+  assign queue_stopped = cancel ? !cancel_record : block_quiet;
 
   // Settle each sent address as issued or cancelled, in grant order
   assign settle_valid  = (send && main_load) || held_move || cancel;

@@ -11,6 +11,7 @@ package mbo_host_port_pkg;
   localparam logic [CLIENT_W-1:0] CLIENT_HIGH = 2'd2;
   localparam int CLIENT_MID_BASE = ID_FETCH_BASE;
   localparam int CLIENT_HIGH_BASE = ID_WALK_BASE;
+  localparam int CLIENT_SPAN_W = 3;
 
   // Outstanding tracking
   localparam int NUM_IDS = 1 << HID_W;
@@ -19,7 +20,6 @@ package mbo_host_port_pkg;
   localparam int FN_COUNT_W = 10;
   localparam int ERR_DEPTH = 2;
   localparam int WSTEER_DEPTH = 16;
-  localparam int AW_CREDIT_W = 5;
 
   // Record sources
   localparam int ERR_SOURCES = 2;
@@ -40,11 +40,17 @@ package mbo_host_port_pkg;
     return CLIENT_LOW;
   endfunction
 
+  // Give the first ID of a client
+  function automatic int client_base_of(input logic [CLIENT_W-1:0] client);
+    return (client == CLIENT_HIGH) ? CLIENT_HIGH_BASE : (client == CLIENT_MID) ? CLIENT_MID_BASE : 0;
+  endfunction
+
   // Blocked read waiting for its internal response
   typedef struct packed {
     logic [HID_W-1:0]  id;
     logic [HLEN_W-1:0] len;
     logic [FN_W-1:0]   fn;
+    logic              stopped;
   } mbo_hport_blocked_rd_t;
 
   // Blocked write waiting for its internal response

@@ -28,6 +28,8 @@ module mbo_host_port_rd
     input  logic         [          1:0] m_axi_rresp,
     input  logic                         m_axi_rlast,
     input  logic         [MAX_FUNCS-1:0] cfg_bus_master_en,
+    input  logic         [MAX_FUNCS-1:0] bus_master_en_next,
+    input  logic         [ID_RD_NUM-1:0] id_stopped,
     output logic         [MAX_FUNCS-1:0] rd_fn_idle,
     output logic                         rd_err_valid,
     input  logic                         rd_err_ready,
@@ -45,6 +47,7 @@ module mbo_host_port_rd
   logic                  [          HID_W-1:0] ar_queue_id;
   logic                  [         HLEN_W-1:0] ar_queue_len;
   logic                  [           FN_W-1:0] ar_queue_fn;
+  logic                                        ar_queue_stopped;
   logic                  [        NUM_IDS-1:0] id_empty;
   logic                                        blocked_in_ready;
   logic                                        blocked_out_valid;
@@ -65,51 +68,62 @@ module mbo_host_port_rd
 
   // Issue read addresses and count the reads
   mbo_host_port_addr #(
-      .NUM_FUNCS(NUM_FUNCS)
+      .NUM_FUNCS(NUM_FUNCS),
+      .STOPS    (1'b1)
   ) u_addr (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .client_valid     (client_ar_valid),
-      .client_ready     (client_ar_ready),
-      .client_ax        (client_ar),
-      .cfg_bus_master_en(cfg_bus_master_en),
-      .send_room        (1'b1),
-      .block_ready      (blocked_in_ready),
-      .cancel_room      (blocked_in_ready),
-      .take             (unused_ar_take),
-      .block            (unused_ar_block),
-      .grant_index      (unused_grant_index),
-      .queue_block      (ar_queue_block),
-      .queue_id         (ar_queue_id),
-      .queue_len        (ar_queue_len),
-      .queue_fn         (ar_queue_fn),
-      .settle_valid     (unused_ar_settle_valid),
-      .settle_cancel    (unused_ar_settle_cancel),
-      .m_axi_axvalid    (m_axi_arvalid),
-      .m_axi_axready    (m_axi_arready),
-      .m_axi_axid       (m_axi_arid),
-      .m_axi_axaddr     (m_axi_araddr),
-      .m_axi_axlen      (m_axi_arlen),
-      .m_axi_axsize     (m_axi_arsize),
-      .m_axi_axburst    (m_axi_arburst),
-      .m_axi_axuser     (m_axi_aruser),
-      .resp_valid       (m_axi_rvalid),
-      .resp_id          (m_axi_rid),
-      .resp_done        (m_axi_rlast),
-      .resp_ready       (m_axi_rready),
-      .real_hit         (real_hit),
-      .unblock_valid    (internal_last),
-      .unblock_id       (blocked_head.id),
-      .unblock_fn       (blocked_head.fn),
-      .id_empty         (id_empty),
-      .fn_idle          (rd_fn_idle),
-      .err_valid        (rd_err_valid),
-      .err_ready        (rd_err_ready),
-      .err_record       (rd_err_record)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .client_valid      (client_ar_valid),
+      .client_ready      (client_ar_ready),
+      .client_ax         (client_ar),
+      .cfg_bus_master_en (cfg_bus_master_en),
+      .bus_master_en_next(bus_master_en_next),
+      .id_stopped        (id_stopped),
+      .send_room         (1'b1),
+      .block_ready       (blocked_in_ready),
+      .cancel_room       (blocked_in_ready),
+      .take              (unused_ar_take),
+      .block             (unused_ar_block),
+      .grant_index       (unused_grant_index),
+      .queue_block       (ar_queue_block),
+      .queue_id          (ar_queue_id),
+      .queue_len         (ar_queue_len),
+      .queue_fn          (ar_queue_fn),
+      .queue_stopped     (ar_queue_stopped),
+      .settle_valid      (unused_ar_settle_valid),
+      .settle_cancel     (unused_ar_settle_cancel),
+      .m_axi_axvalid     (m_axi_arvalid),
+      .m_axi_axready     (m_axi_arready),
+      .m_axi_axid        (m_axi_arid),
+      .m_axi_axaddr      (m_axi_araddr),
+      .m_axi_axlen       (m_axi_arlen),
+      .m_axi_axsize      (m_axi_arsize),
+      .m_axi_axburst     (m_axi_arburst),
+      .m_axi_axuser      (m_axi_aruser),
+      .resp_valid        (m_axi_rvalid),
+      .resp_id           (m_axi_rid),
+      .resp_done         (m_axi_rlast),
+      .resp_ready        (m_axi_rready),
+      .real_hit          (real_hit),
+      .unblock_valid     (internal_last),
+      .unblock_id        (blocked_head.id),
+      .unblock_fn        (blocked_head.fn),
+      .id_empty          (id_empty),
+      .fn_idle           (rd_fn_idle),
+      .err_valid         (rd_err_valid),
+      .err_ready         (rd_err_ready),
+      .err_record        (rd_err_record)
   );
 
   // Queue blocked reads
-  assign blocked_in = '{id: ar_queue_id, len: ar_queue_len, fn: ar_queue_fn};
+  // A cancelled read of a stopped tag is answered with OKAY and zero data. Its slot holds
+  // no data that the read mover still sends, so the answer only frees the slot.
+  assign blocked_in = '{
+          id: ar_queue_id,
+          len: ar_queue_len,
+          fn: ar_queue_fn,
+          stopped: ar_queue_stopped
+      };
 
   mbo_fifo #(
       .WIDTH($bits(mbo_hport_blocked_rd_t)),
@@ -160,7 +174,7 @@ module mbo_host_port_rd
       end else if (internal_go && head_client == CLIENT_W'(c)) begin
         r_internal_s1[c] <= 1'b1;
         r_id_s1[c]       <= blocked_head.id;
-        r_resp_s1[c]     <= RESP_SLVERR;
+        r_resp_s1[c]     <= blocked_head.stopped ? RESP_OKAY : RESP_SLVERR;
         r_last_s1[c]     <= internal_last;
       end
     end

@@ -34,6 +34,7 @@ module mbo_host_port_wr
     input  logic         [    HID_W-1:0] m_axi_bid,
     input  logic         [          1:0] m_axi_bresp,
     input  logic         [MAX_FUNCS-1:0] cfg_bus_master_en,
+    input  logic         [MAX_FUNCS-1:0] bus_master_en_next,
     output logic         [MAX_FUNCS-1:0] wr_fn_idle,
     output logic                         wr_err_valid,
     input  logic                         wr_err_ready,
@@ -49,6 +50,7 @@ module mbo_host_port_wr
   logic                  [                 HID_W-1:0] aw_queue_id;
   logic                  [                HLEN_W-1:0] unused_aw_queue_len;
   logic                  [                  FN_W-1:0] aw_queue_fn;
+  logic                                               unused_aw_queue_stopped;
   logic                                               aw_settle_valid;
   logic                                               aw_settle_cancel;
   logic                                               fate_valid;
@@ -56,15 +58,11 @@ module mbo_host_port_wr
   logic                                               head_drop;
   logic                  [$clog2(WSTEER_DEPTH+1)-1:0] unused_fate_count;
   logic                                               unused_fate_ready;
-  logic                                               aw_handshake;
-  logic                  [           AW_CREDIT_W-1:0] aw_credit;
   logic                  [               NUM_IDS-1:0] id_empty;
   mbo_hport_wsteer_t                                  wsteer_in;
   logic                                               wsteer_in_ready;
   logic                                               wsteer_out_valid;
   mbo_hport_wsteer_t                                  wsteer_head;
-  logic                                               w_started;
-  logic                                               w_real_open;
   logic                                               w_sent_open;
   logic                                               w_open;
   mbo_w_t                                             w_pick;
@@ -80,8 +78,8 @@ module mbo_host_port_wr
   logic                  [              CLIENT_W-1:0] head_client;
   logic                                               internal_go;
   logic                  [               CLIENTS-1:0] b_valid_s1;
-  logic                  [                 HID_W-1:0] b_id_s1              [CLIENTS];
-  logic                  [                       1:0] b_resp_s1            [CLIENTS];
+  logic                  [                 HID_W-1:0] b_id_s1                 [CLIENTS];
+  logic                  [                       1:0] b_resp_s1               [CLIENTS];
   logic                  [       BLOCKED_COUNT_W-1:0] unused_blocked_count;
   logic                  [$clog2(WSTEER_DEPTH+1)-1:0] unused_wsteer_count;
 
@@ -89,48 +87,49 @@ module mbo_host_port_wr
   mbo_host_port_addr #(
       .NUM_FUNCS(NUM_FUNCS)
   ) u_addr (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .client_valid     (client_aw_valid),
-      .client_ready     (client_aw_ready),
-      .client_ax        (client_aw),
-      .cfg_bus_master_en(cfg_bus_master_en),
-      .send_room        (wsteer_in_ready),
-      .block_ready      (wsteer_in_ready && blocked_in_ready),
-      .cancel_room      (blocked_in_ready),
-      .take             (aw_take),
-      .block            (aw_block),
-      .grant_index      (aw_grant_index),
-      .queue_block      (aw_queue_block),
-      .queue_id         (aw_queue_id),
-      .queue_len        (unused_aw_queue_len),
-      .queue_fn         (aw_queue_fn),
-      .settle_valid     (aw_settle_valid),
-      .settle_cancel    (aw_settle_cancel),
-      .m_axi_axvalid    (m_axi_awvalid),
-      .m_axi_axready    (m_axi_awready),
-      .m_axi_axid       (m_axi_awid),
-      .m_axi_axaddr     (m_axi_awaddr),
-      .m_axi_axlen      (m_axi_awlen),
-      .m_axi_axsize     (m_axi_awsize),
-      .m_axi_axburst    (m_axi_awburst),
-      .m_axi_axuser     (m_axi_awuser),
-      .resp_valid       (m_axi_bvalid),
-      .resp_id          (m_axi_bid),
-      .resp_done        (1'b1),
-      .resp_ready       (m_axi_bready),
-      .real_hit         (real_hit),
-      .unblock_valid    (internal_go),
-      .unblock_id       (blocked_head.id),
-      .unblock_fn       (blocked_head.fn),
-      .id_empty         (id_empty),
-      .fn_idle          (wr_fn_idle),
-      .err_valid        (wr_err_valid),
-      .err_ready        (wr_err_ready),
-      .err_record       (wr_err_record)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .client_valid      (client_aw_valid),
+      .client_ready      (client_aw_ready),
+      .client_ax         (client_aw),
+      .cfg_bus_master_en (cfg_bus_master_en),
+      .bus_master_en_next(bus_master_en_next),
+      .id_stopped        ('0),
+      .send_room         (wsteer_in_ready),
+      .block_ready       (wsteer_in_ready && blocked_in_ready),
+      .cancel_room       (blocked_in_ready),
+      .take              (aw_take),
+      .block             (aw_block),
+      .grant_index       (aw_grant_index),
+      .queue_block       (aw_queue_block),
+      .queue_id          (aw_queue_id),
+      .queue_len         (unused_aw_queue_len),
+      .queue_fn          (aw_queue_fn),
+      .queue_stopped     (unused_aw_queue_stopped),
+      .settle_valid      (aw_settle_valid),
+      .settle_cancel     (aw_settle_cancel),
+      .m_axi_axvalid     (m_axi_awvalid),
+      .m_axi_axready     (m_axi_awready),
+      .m_axi_axid        (m_axi_awid),
+      .m_axi_axaddr      (m_axi_awaddr),
+      .m_axi_axlen       (m_axi_awlen),
+      .m_axi_axsize      (m_axi_awsize),
+      .m_axi_axburst     (m_axi_awburst),
+      .m_axi_axuser      (m_axi_awuser),
+      .resp_valid        (m_axi_bvalid),
+      .resp_id           (m_axi_bid),
+      .resp_done         (1'b1),
+      .resp_ready        (m_axi_bready),
+      .real_hit          (real_hit),
+      .unblock_valid     (internal_go),
+      .unblock_id        (blocked_head.id),
+      .unblock_fn        (blocked_head.fn),
+      .id_empty          (id_empty),
+      .fn_idle           (wr_fn_idle),
+      .err_valid         (wr_err_valid),
+      .err_ready         (wr_err_ready),
+      .err_record        (wr_err_record)
   );
-
-  assign aw_handshake = m_axi_awvalid && m_axi_awready;
 
   // Steer W bursts in grant order
   assign wsteer_in = '{client: aw_grant_index, drop: aw_block};
@@ -169,13 +168,11 @@ module mbo_host_port_wr
       .count    (unused_fate_count)
   );
 
-  // Open a real burst only after its AW left on the bus
-  // Every granted real AW is counted at its AXI handshake and consumed by the first beat of
-  // its burst, so the credit says whether the head burst's address is already out. A sent
-  // burst waits until its AW has settled, and a cancelled one is dropped like a blocked one.
+  // Open a sent burst once its AW has settled
+  // An AW settles as issued when it goes on offer, where it can no longer be cancelled, so
+  // its beats need not wait for AWREADY. A cancelled one is dropped like a blocked one.
   assign head_drop   = wsteer_head.drop || fate_cancel;
-  assign w_real_open = w_slice_ready && (w_started || (aw_credit != '0));
-  assign w_sent_open = fate_valid && (fate_cancel || w_real_open);
+  assign w_sent_open = fate_valid && (fate_cancel || w_slice_ready);
   assign w_open      = wsteer_out_valid && (wsteer_head.drop || w_sent_open);
   assign w_pick      = client_w[wsteer_head.client];
   assign w_move      = w_open && client_w_valid[wsteer_head.client];
@@ -186,21 +183,12 @@ module mbo_host_port_wr
     end
   end
 
+  // Count dropped bursts
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      w_started      <= 1'b0;
-      aw_credit      <= '0;
       dropped_bursts <= '0;
-    end else begin
-      if (w_move && !head_drop) begin
-        w_started <= !w_pick.last;
-      end
-      if (aw_handshake != (w_move && !head_drop && !w_started)) begin
-        aw_credit <= aw_handshake ? aw_credit + 1'b1 : aw_credit - 1'b1;
-      end
-      if ((w_move && head_drop && w_pick.last) != internal_go) begin
-        dropped_bursts <= internal_go ? dropped_bursts - 1'b1 : dropped_bursts + 1'b1;
-      end
+    end else if ((w_move && head_drop && w_pick.last) != internal_go) begin
+      dropped_bursts <= internal_go ? dropped_bursts - 1'b1 : dropped_bursts + 1'b1;
     end
   end
 

@@ -32,6 +32,7 @@ module mbo_rd_mover
     output mbo_ax_t rd_hport_ar,
     input  logic    hport_rd_r_valid,
     input  mbo_r_t  hport_rd_r,
+    output logic    [ID_RD_NUM-1:0] rd_hport_id_stopped,
 
     // H2D stream
     output logic               h2d_tvalid,
@@ -96,6 +97,7 @@ module mbo_rd_mover
   logic             [      BEAT_W-1:0] drain_slot_entry_beat;
   logic                                drain_slot_finish_s0;
   logic             [     HDATA_W-1:0] slot_out_data_d1;
+  logic             [   NUM_SLOTS-1:0] slot_stopped;
   logic                                out_drain_room_s0;
   rd_item_t                            drain_out_item_s0;
 
@@ -150,6 +152,7 @@ module mbo_rd_mover
       .rd_hport_ar                  (rd_hport_ar),
       .hport_rd_r_valid             (hport_rd_r_valid),
       .hport_rd_r                   (hport_rd_r),
+      .slot_stopped                 (slot_stopped),
       .slot_req_used                (slot_req_used),
       .slot_req_ar_count            (slot_req_ar_count),
       .slot_req_rsp_valid_s1        (slot_req_rsp_valid_s1),
@@ -167,6 +170,8 @@ module mbo_rd_mover
       .drain_slot_finish_s0         (drain_slot_finish_s0),
       .slot_out_data_d1             (slot_out_data_d1)
   );
+
+  assign rd_hport_id_stopped = ID_RD_NUM'(slot_stopped);
 
   // Drain the head slot
   mbo_rd_mover_drain u_drain (

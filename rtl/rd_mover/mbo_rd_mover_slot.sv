@@ -27,6 +27,7 @@ module mbo_rd_mover_slot
     output mbo_ax_t rd_hport_ar,
     input  logic    hport_rd_r_valid,
     input  mbo_r_t  hport_rd_r,
+    output logic    [SLOTS-1:0] slot_stopped,
 
     // Request credits and stops
     output logic [SLOT_COUNT_W-1:0] slot_req_used,
@@ -81,6 +82,7 @@ module mbo_rd_mover_slot
   logic                              ar_drop;
   logic           [      SLOT_W-1:0] ar_drop_slot;
   logic                              drop_valid_s1;
+  logic                              alloc_stopped_s1;
   logic           [      SLOT_W-1:0] drop_slot_s1;
 
   rd_slot_t                          slot_entry           [SLOTS];
@@ -237,6 +239,25 @@ module mbo_rd_mover_slot
       drop_valid_s1 <= ar_drop;
       if (ar_drop) begin
         drop_slot_s1 <= ar_drop_slot;
+      end
+    end
+  end
+
+  // Mark the slots of stopped tags
+  // The host port cancels a read of a marked slot that is not yet on offer. A stop in cycle S
+  // marks every slot of its tag from cycle S + 1, the cycle in which the AR queue kills it.
+  assign alloc_stopped_s1 = rsp_stopped_s1 || (cpl_rd_stop_valid && cpl_rd_stop.tag == rsp_s1.tag);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_stopped <= '0;
+    end else begin
+      for (int i = 0; i < SLOTS; i++) begin
+        if (allocate_s1 && alloc_ptr == SLOT_W'(i)) begin
+          slot_stopped[i] <= alloc_stopped_s1;
+        end else if (cpl_rd_stop_valid && cpl_rd_stop.tag == slot_entry[i].tag) begin
+          slot_stopped[i] <= 1'b1;
+        end
       end
     end
   end

@@ -235,6 +235,7 @@ module mbo_nvme
   mbo_chunk_req_t rd_walk_req;
   logic rd_hport_ar_valid;
   mbo_ax_t rd_hport_ar;
+  logic [ID_RD_NUM-1:0] rd_hport_id_stopped;
   logic rd_cpl_close_ready;
   logic rd_cpl_close_done_valid;
   mbo_tag_t rd_cpl_close_done;
@@ -643,6 +644,7 @@ module mbo_nvme
     .rd_hport_ar_valid(rd_hport_ar_valid),
     .hport_rd_ar_ready(hport_rd_ar_ready),
     .rd_hport_ar(rd_hport_ar),
+    .rd_hport_id_stopped(rd_hport_id_stopped),
     .hport_rd_r_valid(hport_rd_r_valid),
     .hport_rd_r(hport_rd_r),
     .h2d_tvalid(h2d_tvalid),
@@ -832,6 +834,7 @@ module mbo_nvme
     .rd_hport_ar_valid(rd_hport_ar_valid),
     .hport_rd_ar_ready(hport_rd_ar_ready),
     .rd_hport_ar(rd_hport_ar),
+    .rd_hport_id_stopped(rd_hport_id_stopped),
     .hport_rd_r_valid(hport_rd_r_valid),
     .hport_rd_r(hport_rd_r),
     .wr_hport_aw_valid(wr_hport_aw_valid),

@@ -26,6 +26,7 @@ module tb_mbo_host_port_case
     int                 fn;
     bit                 blocked;
     bit                 issued;
+    bit                 quiet;
     int                 accept_cycle;
   } access_t;
 
@@ -41,6 +42,8 @@ module tb_mbo_host_port_case
     int                 len;
     int                 id;
     int                 beat;
+    bit                 aw_done;
+    bit                 w_done;
   } burst_t;
 
   typedef struct {
@@ -64,6 +67,7 @@ module tb_mbo_host_port_case
   mbo_ax_t                      rd_ar;
   logic                         rd_r_valid;
   mbo_r_t                       rd_r;
+  logic         [ID_RD_NUM-1:0] rd_id_stopped;
   logic                         wr_aw_valid;
   logic                         wr_aw_ready;
   mbo_ax_t                      wr_aw;
@@ -149,6 +153,7 @@ module tb_mbo_host_port_case
   access_t                      wr_expect       [  NUM_IDS] [$];
   access_t                      wr_host_expect  [  NUM_IDS] [$];
   burst_t                       aw_order        [        $];
+  burst_t                       b_wait          [        $];
   host_access_t                 wr_host         [  NUM_IDS] [$];
   access_t                      w_todo          [  CLIENTS] [$];
   int                           w_beat          [  CLIENTS];
@@ -157,6 +162,8 @@ module tb_mbo_host_port_case
   record_t                      early_records   [        $];
   int                           disabled_cycle  [MAX_FUNCS];
   logic         [MAX_FUNCS-1:0] en_seen_last;
+  logic         [ID_RD_NUM-1:0] stop_seen_last;
+  logic         [ID_RD_NUM-1:0] stop_request;
   bit                           ar_offer_open;
   bit                           aw_offer_open;
   bit                           directed;
@@ -165,6 +172,7 @@ module tb_mbo_host_port_case
   int                           ar_issued;
   int                           aw_issued;
   int                           cancels;
+  int                           quiet_answers;
   int                           outstanding     [MAX_FUNCS];
   int                           reads_left      [  CLIENTS];
   int                           writes_left     [  CLIENTS];
@@ -219,6 +227,7 @@ module tb_mbo_host_port_case
       .rd_hport_ar         (rd_ar),
       .hport_rd_r_valid    (rd_r_valid),
       .hport_rd_r          (rd_r),
+      .rd_hport_id_stopped (rd_id_stopped),
       .wr_hport_aw_valid   (wr_aw_valid),
       .hport_wr_aw_ready   (wr_aw_ready),
       .wr_hport_aw         (wr_aw),
@@ -320,10 +329,15 @@ module tb_mbo_host_port_case
     access.fn           = int'(request.fn);
     access.blocked      = !bus_master_en_seen[(NUM_FUNCS>1)?request.fn : '0];
     access.issued       = 1'b0;
+    access.quiet        = !write && !access.blocked && int'(request.id) < ID_RD_NUM &&
+        rd_id_stopped[request.id];
     access.accept_cycle = cycle;
+    if (access.quiet) access.blocked = 1'b1;
     if (write) wr_expect[request.id].push_back(access);
     else rd_expect[request.id].push_back(access);
-    if (access.blocked) begin
+    if (access.quiet) begin
+      quiet_answers++;
+    end else if (access.blocked) begin
       records.push_back('{fn: access.fn, info: access.addr[31:0]});
     end else begin
       maybe_records.push_back('{fn: access.fn, info: access.addr[31:0]});
@@ -389,12 +403,29 @@ module tb_mbo_host_port_case
   endtask
 
   // Settle an unissued access of an ID that was answered inside the block
-  // It is legal only when its function lost bus master enable after the access was taken.
-  task automatic settle_cancel(input bit write, input int id);
+  // It is legal only when its function lost bus master enable after the access was taken, or
+  // for a read answered with OKAY, when its read mover ID is stopped.
+  task automatic settle_cancel(input bit write, input int id, input bit quiet);
     access_t access;
     access_t host;
     int record;
     access = write ? wr_expect[id][0] : rd_expect[id][0];
+    if (quiet) begin
+      if (write || id >= ID_RD_NUM || !rd_id_stopped[id]) begin
+        fail($sformatf("access at %h answered inside with OKAY and its ID not stopped",
+                       access.addr));
+      end
+      if (rd_host_expect[id].size() == 0 || rd_host_expect[id][0].addr != access.addr) begin
+        fail($sformatf("cancelled read at %h is not the next one of its ID", access.addr));
+      end
+      void'(rd_host_expect[id].pop_front());
+      rd_expect[id][0].blocked = 1'b1;
+      rd_expect[id][0].quiet   = 1'b1;
+      record = find_record(maybe_records, access.fn, access.addr[31:0]);
+      if (record >= 0) maybe_records.delete(record);
+      quiet_answers++;
+      return;
+    end
     if (disabled_cycle[access.fn] < access.accept_cycle) begin
       fail($sformatf("access at %h answered inside with bus master enable set", access.addr));
     end
@@ -419,10 +450,14 @@ module tb_mbo_host_port_case
     cancels++;
   endtask
 
-  // Check that a new address goes on offer only for an enabled function
-  task automatic check_offer(input string channel, input logic [FN_W-1:0] fn);
+  // Check that a new address goes on offer only for an enabled function and a live read
+  task automatic check_offer(input string channel, input logic [FN_W-1:0] fn,
+                             input logic [HID_W-1:0] id);
     if (!en_seen_last[(NUM_FUNCS>1)?fn : '0]) begin
       fail($sformatf("%s offered for fn %0d after its bus master enable cleared", channel, fn));
+    end
+    if (channel == "AR" && int'(id) < ID_RD_NUM && stop_seen_last[id]) begin
+      fail($sformatf("AR offered for ID %0d after it was stopped", id));
     end
   endtask
 
@@ -454,6 +489,7 @@ module tb_mbo_host_port_case
         rd_beat[id] = 0;
       end
       en_seen_last  = '0;
+      stop_seen_last = '0;
       ar_offer_open = 1'b0;
       aw_offer_open = 1'b0;
       cycle = 0;
@@ -462,14 +498,20 @@ module tb_mbo_host_port_case
       cycle++;
 
       // Check new offers against last cycle's enables
-      if (m_axi_arvalid && !ar_offer_open) check_offer("AR", m_axi_aruser);
-      if (m_axi_awvalid && !aw_offer_open) check_offer("AW", m_axi_awuser);
+      if (m_axi_arvalid && !ar_offer_open) check_offer("AR", m_axi_aruser, m_axi_arid);
+      if (m_axi_awvalid && !aw_offer_open) begin
+        check_offer("AW", m_axi_awuser, m_axi_awid);
+        aw_order.push_back('{addr: m_axi_awaddr, len: int'(m_axi_awlen), id: int'(m_axi_awid),
+                             beat: 0, aw_done: 1'b0, w_done: 1'b0});
+        b_wait.push_back(aw_order[$]);
+      end
       ar_offer_open = m_axi_arvalid && !m_axi_arready;
       aw_offer_open = m_axi_awvalid && !m_axi_awready;
       for (int f = 0; f < MAX_FUNCS; f++) begin
         if (!bus_master_en_seen[f]) disabled_cycle[f] = cycle;
       end
       en_seen_last = bus_master_en_seen;
+      stop_seen_last = rd_id_stopped;
 
       // Check idle against the accesses accepted so far
       for (int f = 0; f < MAX_FUNCS; f++) begin
@@ -480,7 +522,7 @@ module tb_mbo_host_port_case
 
       // Clients: accepted reads
       for (int c = 0; c < CLIENTS; c++) begin
-        if (ar_valid_q[c] && ar_ready[c]) accept(1'b0, ar_q[c]);
+        if (u_dut.rd_ar_valid[c] && u_dut.rd_ar_ready[c]) accept(1'b0, u_dut.rd_ar[c]);
         if (!ar_valid_q[c] || ar_ready[c]) begin
           if (reads_left[c] > 0 && $urandom_range(3) != 0) begin
             ar_valid_q[c] <= 1'b1;
@@ -510,11 +552,11 @@ module tb_mbo_host_port_case
             fail($sformatf("R beat for ID %0d with nothing outstanding", id));
           end
           if (!rd_expect[id][0].blocked && !rd_expect[id][0].issued) begin
-            settle_cancel(1'b0, id);
+            settle_cancel(1'b0, id, r[c].resp == RESP_OKAY);
           end
           access = rd_expect[id][0];
           if (access.blocked) begin
-            if (r[c].resp != RESP_SLVERR || r[c].data != '0) begin
+            if (r[c].resp != (access.quiet ? RESP_OKAY : RESP_SLVERR) || r[c].data != '0) begin
               fail($sformatf("blocked read ID %0d beat resp %0d data not zero", id, r[c].resp));
             end
             r_blocked_beats++;
@@ -541,7 +583,7 @@ module tb_mbo_host_port_case
 
       // Clients: accepted writes and their W bursts
       for (int c = 0; c < CLIENTS; c++) begin
-        if (aw_valid_q[c] && aw_ready[c]) accept(1'b1, aw_q[c]);
+        if (u_dut.wr_aw_valid[c] && u_dut.wr_aw_ready[c]) accept(1'b1, u_dut.wr_aw[c]);
         if (!aw_valid_q[c] || aw_ready[c]) begin
           if (writes_left[c] > 0 && w_todo[c].size() < 4 && $urandom_range(3) != 0) begin
             access_t access;
@@ -599,7 +641,7 @@ module tb_mbo_host_port_case
             fail($sformatf("B for ID %0d with nothing outstanding", id));
           end
           if (!wr_expect[id][0].blocked && !wr_expect[id][0].issued) begin
-            settle_cancel(1'b1, id);
+            settle_cancel(1'b1, id, 1'b0);
           end
           access = wr_expect[id].pop_front();
           if (b[c].resp != (access.blocked ? RESP_SLVERR : RESP_OKAY)) begin
@@ -646,14 +688,20 @@ module tb_mbo_host_port_case
             || int'(m_axi_awuser) != access.fn || m_axi_awsize != 3'd5 || m_axi_awburst != 2'b01) begin
           fail($sformatf("AW ID %0d fields differ from the client request", id));
         end
-        aw_order.push_back('{addr: access.addr, len: access.len, id: id, beat: 0});
+        foreach (b_wait[i]) begin
+          if (!b_wait[i].aw_done) begin
+            b_wait[i].aw_done = 1'b1;
+            break;
+          end
+        end
       end
 
-      // Host: write data in AW order
+      // Host: write data in AW offer order
+      // W beats can arrive before their AW is accepted, so the B waits for both.
       if (m_axi_wvalid && m_axi_wready) begin
         burst_t burst;
         if (aw_order.size() == 0) begin
-          fail("W beat before its AW");
+          fail("W beat before its AW is offered");
         end
         burst = aw_order[0];
         if (m_axi_wdata != line_data(
@@ -666,11 +714,21 @@ module tb_mbo_host_port_case
         end
         if (m_axi_wlast) begin
           void'(aw_order.pop_front());
-          wr_host[burst.id].push_back('{addr: burst.addr, len: 0, beat: 0,
-                                      ready_cycle: cycle + int'($urandom_range(20))});
+          foreach (b_wait[i]) begin
+            if (!b_wait[i].w_done) begin
+              b_wait[i].w_done = 1'b1;
+              break;
+            end
+          end
         end else begin
           aw_order[0].beat++;
         end
+      end
+
+      while (b_wait.size() > 0 && b_wait[0].aw_done && b_wait[0].w_done) begin
+        wr_host[b_wait[0].id].push_back('{addr: b_wait[0].addr, len: 0, beat: 0,
+                                        ready_cycle: cycle + int'($urandom_range(20))});
+        void'(b_wait.pop_front());
       end
 
       // Host: read beats interleaved across IDs
@@ -733,6 +791,15 @@ module tb_mbo_host_port_case
     end
   end
 
+  // Drive the read stops from the bench's request
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_id_stopped <= '0;
+    end else begin
+      rd_id_stopped <= stop_request;
+    end
+  end
+
   // Change bus mastering now and then
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -753,7 +820,9 @@ module tb_mbo_host_port_case
       busy = 0;
       for (int c = 0; c < CLIENTS; c++) begin
         busy += reads_left[c] + writes_left[c] + w_todo[c].size();
+        busy += int'(ar_valid_q[c]) + int'(aw_valid_q[c]);
       end
+      busy += int'(u_dut.rd_slice_valid) + int'(u_dut.wr_slice_valid);
       for (int f = 0; f < MAX_FUNCS; f++) begin
         busy += outstanding[f];
       end
@@ -774,8 +843,10 @@ module tb_mbo_host_port_case
     int ar_before;
     int aw_before;
     int cancels_before;
+    int quiet_before;
     done       = 1'b0;
     directed   = 1'b0;
+    stop_request = '0;
     hold_ready = 1'b0;
     @(posedge rst_n);
     wait_idle();
@@ -804,7 +875,24 @@ module tb_mbo_host_port_case
     if (cancels - cancels_before != 2) begin
       fail($sformatf("%0d held addresses cancelled, expected 2", cancels - cancels_before));
     end
+    // Stall the read channel with read mover reads queued, then stop every read mover ID
+    $display("tb_mbo_host_port: %s: stopped read phase", NAME);
     directed_en = '1;
+    repeat (4) @(posedge clk);
+    hold_ready    = 1'b1;
+    ar_before     = ar_issued;
+    quiet_before  = quiet_answers;
+    reads_left[0] = HELD_ACCESSES;
+    repeat (HOLD_CYCLES) @(posedge clk);
+    stop_request = '1;
+    repeat (CLEAR_CYCLES) @(posedge clk);
+    hold_ready = 1'b0;
+    wait_idle();
+    stop_request = '0;
+    if (ar_issued - ar_before != 1 || quiet_answers - quiet_before != HELD_ACCESSES - 1) begin
+      fail($sformatf("%0d reads issued and %0d answered inside after the stop, expected 1 and %0d",
+                     ar_issued - ar_before, quiet_answers - quiet_before, HELD_ACCESSES - 1));
+    end
     repeat (4) @(posedge clk);
     if (fn_idle != '1) begin
       fail("functions not idle at the end");
@@ -813,8 +901,8 @@ module tb_mbo_host_port_case
       fail("a response kind was never exercised");
     end
     $display(
-        "tb_mbo_host_port: %s: %0d real and %0d blocked read beats, %0d real and %0d blocked writes, %0d records",
-        NAME, r_real_beats, r_blocked_beats, b_real, b_blocked, records_seen);
+        "tb_mbo_host_port: %s: %0d real and %0d blocked read beats, %0d real and %0d blocked writes, %0d records, %0d stopped reads",
+        NAME, r_real_beats, r_blocked_beats, b_real, b_blocked, records_seen, quiet_answers);
     done = 1'b1;
   end
 

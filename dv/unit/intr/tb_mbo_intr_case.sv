@@ -122,6 +122,7 @@ module tb_mbo_intr_case
   logic         [      1:0] next_bresp;
   logic         [HID_W-1:0] aw_ids        [$];
   message_t                 aw_pending    [$];
+  mbo_w_t                   w_early       [$];
   logic                     host_aw_ready;
   bit                       aw_stall;
   int                       aw_stall_rate;
@@ -179,6 +180,7 @@ module tb_mbo_intr_case
       .rd_hport_ar         (rd_ar),
       .hport_rd_r_valid    (rd_r_valid),
       .hport_rd_r          (rd_r),
+      .rd_hport_id_stopped ('0),
       .wr_hport_aw_valid   (1'b0),
       .hport_wr_aw_ready   (unused_readies[2]),
       .wr_hport_aw         ('0),
@@ -264,6 +266,25 @@ module tb_mbo_intr_case
     if (rst_n) begin
       m_axi_bvalid <= 1'b0;
       m_axi_rvalid <= 1'b0;
+      // Pair W beats with their AWs from earlier cycles
+      // A beat can be taken before its AW is accepted, and the B follows both.
+      if (aw_pending.size() > 0 && w_early.size() > 0) begin
+        message_t message;
+        mbo_w_t beat;
+        int lane;
+        message = aw_pending.pop_front();
+        beat = w_early.pop_front();
+        lane = int'(message.addr[4:2]);
+        if (!beat.last || beat.strb != (HSTRB_W'(4'hF) << (4 * lane))) begin
+          fail($sformatf("message strobes %08h for address %0h", beat.strb, message.addr));
+        end
+        message.data = beat.data[32*lane+:32];
+        messages.push_back(message);
+        arrivals.push_back('{data: message.data, cycle: cycle});
+        m_axi_bvalid <= 1'b1;
+        m_axi_bid <= aw_ids.pop_front();
+        m_axi_bresp <= next_bresp;
+      end
       if (m_axi_awvalid && host_aw_ready) begin
         if (m_axi_awlen != 0 || m_axi_awsize != 3'd5 || m_axi_awburst != 2'b01) begin
           fail("message AW is not a single 32-byte INCR beat");
@@ -272,22 +293,10 @@ module tb_mbo_intr_case
         aw_pending.push_back('{addr: m_axi_awaddr, data: '0, fn: m_axi_awuser});
       end
       if (m_axi_wvalid) begin
-        message_t message;
-        int lane;
-        if (aw_pending.size() == 0) begin
-          fail("W beat before its AW");
+        if (w_early.size() >= aw_pending.size() + int'(m_axi_awvalid && !host_aw_ready)) begin
+          fail("W beat before its AW is offered");
         end
-        message = aw_pending.pop_front();
-        lane = int'(message.addr[4:2]);
-        if (!m_axi_wlast || m_axi_wstrb != (HSTRB_W'(4'hF) << (4 * lane))) begin
-          fail($sformatf("message strobes %08h for address %0h", m_axi_wstrb, message.addr));
-        end
-        message.data = m_axi_wdata[32*lane+:32];
-        messages.push_back(message);
-        arrivals.push_back('{data: message.data, cycle: cycle});
-        m_axi_bvalid <= 1'b1;
-        m_axi_bid <= aw_ids.pop_front();
-        m_axi_bresp <= next_bresp;
+        w_early.push_back('{data: m_axi_wdata, strb: m_axi_wstrb, last: m_axi_wlast});
       end
       if (m_axi_arvalid) begin
         host_reads.push_back('{id: m_axi_arid, addr: m_axi_araddr, len: m_axi_arlen});

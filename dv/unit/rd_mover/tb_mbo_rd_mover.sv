@@ -47,6 +47,7 @@ module tb_mbo_rd_mover
   mbo_ax_t                        rd_hport_ar;
   logic                           hport_rd_r_valid;
   mbo_r_t                         hport_rd_r;
+  logic           [ ID_RD_NUM-1:0] rd_hport_id_stopped;
   logic                           h2d_tvalid;
   logic                           h2d_tready;
   logic             [HDATA_W-1:0] h2d_tdata;
@@ -88,6 +89,7 @@ module tb_mbo_rd_mover
       .rd_hport_ar            (rd_hport_ar),
       .hport_rd_r_valid       (hport_rd_r_valid),
       .hport_rd_r             (hport_rd_r),
+      .rd_hport_id_stopped    (rd_hport_id_stopped),
       .h2d_tvalid             (h2d_tvalid),
       .h2d_tready             (h2d_tready),
       .h2d_tdata              (h2d_tdata),
