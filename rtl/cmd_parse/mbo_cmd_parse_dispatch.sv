@@ -70,7 +70,6 @@ module mbo_cmd_parse_dispatch
   logic             [         DISP_QUEUES-1:0]              head_valid;
   parse_disp_t      [         DISP_QUEUES-1:0]              head;
   logic             [         DISP_QUEUES-1:0]              head_old;
-  logic             [         DISP_QUEUES-1:0][MAX_FUNCS-1:0] head_fn_hot;
   logic             [         DISP_QUEUES-1:0]              head_pop;
   logic             [         DISP_QUEUES-1:0]              drain_valid;
   mbo_tag_free_t    [         DISP_QUEUES-1:0]              drain_free;
@@ -107,17 +106,16 @@ module mbo_cmd_parse_dispatch
   // Walker port owner
   logic                                                     reg_owner;
   logic                                                     reg_contest;
-  logic                                                     reg_base_owner;
-  logic                                                     reg_flip;
-  logic                                                     turn_head_old;
-  mbo_prp_reg_t                                             reg_base_payload;
-  mbo_prp_reg_t                                             reg_flip_payload;
   logic                                                     reg_offered_any;
   logic                                                     reg_fire;
   logic                                                     slot_ready;
   logic             [         LIST_SLOT_W-1:0]              slot_next;
 
   // Held list commands
+  logic                                                     held_cmd_claim;
+  logic                                                     held_mbx_claim;
+  logic                                                     held_err_claim;
+  logic                                                     held_rd_claim;
   logic                                                     held_rel_request;
   logic                                                     held_rel_grant;
   parse_rel_t                                               held_rel;
@@ -198,7 +196,6 @@ module mbo_cmd_parse_dispatch
       .head_pop   (head_pop[DISP_IO]),
       .head       (head[DISP_IO]),
       .head_old   (head_old[DISP_IO]),
-      .head_fn_hot(head_fn_hot[DISP_IO]),
       .drain_valid(drain_valid[DISP_IO]),
       .drain_free (drain_free[DISP_IO]),
       .drain_ready(drain_ready[DISP_IO]),
@@ -222,7 +219,6 @@ module mbo_cmd_parse_dispatch
       .head_pop   (head_pop[DISP_ADMIN]),
       .head       (head[DISP_ADMIN]),
       .head_old   (head_old[DISP_ADMIN]),
-      .head_fn_hot(head_fn_hot[DISP_ADMIN]),
       .drain_valid(drain_valid[DISP_ADMIN]),
       .drain_free (drain_free[DISP_ADMIN]),
       .drain_ready(drain_ready[DISP_ADMIN]),
@@ -267,10 +263,12 @@ module mbo_cmd_parse_dispatch
   // Held list errors go first, then the heads in turn.
   assign err_pick_admin = err_request[DISP_ADMIN] && (!err_request[DISP_IO] || err_admin_turn);
   assign held_err_grant = err_in_ready;
-  assign err_grant[DISP_ADMIN] = err_in_ready && !held_err_request && err_pick_admin;
-  assign err_grant[DISP_IO] = err_in_ready && !held_err_request && !err_pick_admin;
-  assign err_in_valid = held_err_request || (|err_request);
-  assign err_head_fire = err_in_ready && !held_err_request && (|err_request);
+  assign err_grant[DISP_ADMIN] = err_in_ready && !held_err_request && !held_err_claim
+      && err_pick_admin;
+  assign err_grant[DISP_IO] = err_in_ready && !held_err_request && !held_err_claim
+      && !err_pick_admin;
+  assign err_in_valid = held_err_request || ((|err_request) && !held_err_claim);
+  assign err_head_fire = err_in_ready && !held_err_request && !held_err_claim && (|err_request);
 
   always_comb begin
     if (held_err_request) begin
@@ -297,42 +295,22 @@ module mbo_cmd_parse_dispatch
 
   // Walker registration
   // An offer stays with its head until the walker takes it, otherwise the heads take turns. The
-  // epoch checks read the function state late in the cycle. A check changes the owner only when
-  // both heads want the port, and then only the check of the head whose turn it is, so that check
-  // is made again on the turn's head alone and flips an owner and payload formed ahead of it.
-  // While no head requests, the payload can show the other head.
+  // owner follows the wants alone, so the payload never waits for the epoch checks, which read
+  // the function state late in the cycle. A head whose function began a disable sends nothing
+  // and keeps its turn for the cycle or two until it is closed, and the other head then waits.
+  // While no head requests, the payload can show either head.
   assign reg_offered_any = |reg_offered;
   assign reg_contest = !reg_offered_any && reg_want[DISP_ADMIN] && reg_want[DISP_IO];
-  assign reg_base_owner = reg_offered_any ? reg_offered[DISP_ADMIN]
+  assign reg_owner = reg_offered_any ? reg_offered[DISP_ADMIN]
       : (reg_contest ? reg_admin_turn : reg_want[DISP_ADMIN]);
-
-  always_comb begin
-    logic [  EPOCH_W-1:0] turn_epoch;
-    logic                 turn_discard;
-    logic [MAX_FUNCS-1:0] turn_fn_hot;
-    logic [MAX_FUNCS-1:0] turn_moved;
-    turn_epoch   = reg_admin_turn ? head[DISP_ADMIN].epoch : head[DISP_IO].epoch;
-    turn_discard = reg_admin_turn ? head[DISP_ADMIN].discard : head[DISP_IO].discard;
-    turn_fn_hot  = reg_admin_turn ? head_fn_hot[DISP_ADMIN] : head_fn_hot[DISP_IO];
-    for (int f = 0; f < MAX_FUNCS; f++) begin
-      turn_moved[f] = fn_epoch[f] != turn_epoch;
-    end
-    turn_head_old = !turn_discard && (|(turn_fn_hot & turn_moved));
-  end
-
-  assign reg_flip = reg_contest && turn_head_old;
-  assign reg_owner = reg_base_owner ^ reg_flip;
   assign reg_select[DISP_ADMIN] = reg_owner;
   assign reg_select[DISP_IO] = !reg_owner;
   assign parse_walk_reg_valid = reg_owner ? reg_request[DISP_ADMIN] : reg_request[DISP_IO];
   assign reg_fire = parse_walk_reg_valid && walk_parse_reg_ready;
 
   always_comb begin
-    reg_base_payload = reg_base_owner ? reg_payload[DISP_ADMIN] : reg_payload[DISP_IO];
-    reg_flip_payload = reg_base_owner ? reg_payload[DISP_IO] : reg_payload[DISP_ADMIN];
-    reg_base_payload.list_slot = reg_base_payload.list ? slot_next : '0;
-    reg_flip_payload.list_slot = reg_flip_payload.list ? slot_next : '0;
-    parse_walk_reg = reg_flip ? reg_flip_payload : reg_base_payload;
+    parse_walk_reg = reg_owner ? reg_payload[DISP_ADMIN] : reg_payload[DISP_IO];
+    parse_walk_reg.list_slot = parse_walk_reg.list ? slot_next : '0;
   end
 
   mbo_cmd_parse_held #(
@@ -353,6 +331,14 @@ module mbo_cmd_parse_dispatch
       .walk_parse_release_code   (walk_parse_release_code),
       .walk_parse_slot_free_valid(walk_parse_slot_free_valid),
       .walk_parse_slot_free_slot (walk_parse_slot_free_slot),
+      .cmd_room                  (cmd_in_ready),
+      .mbx_room                  (mbx_in_ready),
+      .err_room                  (err_in_ready),
+      .free_room                 (free_in_ready),
+      .cmd_claim                 (held_cmd_claim),
+      .mbx_claim                 (held_mbx_claim),
+      .err_claim                 (held_err_claim),
+      .rd_claim                  (held_rd_claim),
       .rel_request               (held_rel_request),
       .rel_grant                 (held_rel_grant),
       .rel                       (held_rel),
@@ -365,8 +351,9 @@ module mbo_cmd_parse_dispatch
   );
 
   // Release to the offer stages
-  // A held entry goes ahead of the head of its own class only, and one H2D release enters the
-  // read mover queue a cycle, so a held output never stops the other class.
+  // A held entry goes ahead of the head of its own class only, from the cycle it is read, and
+  // one H2D release enters the read mover queue a cycle, so a held output never stops the other
+  // class.
   assign held_cmd = held_rel_request && !held_rel.admin;
   assign held_mbx = held_rel_request && held_rel.admin;
   assign held_rel_grant = (held_rel.admin ? mbx_in_ready : cmd_in_ready)
@@ -375,17 +362,18 @@ module mbo_cmd_parse_dispatch
 
   // Heads that could release now but for the read mover queue take it in turn
   assign rd_request[DISP_ADMIN] = rel_request[DISP_ADMIN] && head_rel[DISP_ADMIN].h2d
-      && !held_mbx && mbx_in_ready;
+      && !held_mbx && !held_mbx_claim && mbx_in_ready;
   assign rd_request[DISP_IO] = rel_request[DISP_IO] && head_rel[DISP_IO].h2d && !held_cmd
-      && cmd_in_ready;
+      && !held_cmd_claim && cmd_in_ready;
   assign rd_pick_admin = rd_request[DISP_ADMIN] && (!rd_request[DISP_IO] || rd_admin_turn);
-  assign rd_head_fire = rd_in_ready && !held_rd && (|rd_request);
+  assign rd_head_fire = rd_in_ready && !held_rd && !held_rd_claim && (|rd_request);
 
-  assign rel_grant[DISP_ADMIN] = !held_mbx && mbx_in_ready
-      && (!head_rel[DISP_ADMIN].h2d || (rd_in_ready && !held_rd && rd_pick_admin));
+  assign rel_grant[DISP_ADMIN] = !held_mbx && !held_mbx_claim && mbx_in_ready
+      && (!head_rel[DISP_ADMIN].h2d
+      || (rd_in_ready && !held_rd && !held_rd_claim && rd_pick_admin));
   assign admin_rd = rel_request[DISP_ADMIN] && rel_grant[DISP_ADMIN] && head_rel[DISP_ADMIN].h2d;
-  assign rel_grant[DISP_IO] = !held_cmd && cmd_in_ready
-      && (!head_rel[DISP_IO].h2d || (rd_in_ready && !held_rd && !rd_pick_admin));
+  assign rel_grant[DISP_IO] = !held_cmd && !held_cmd_claim && cmd_in_ready
+      && (!head_rel[DISP_IO].h2d || (rd_in_ready && !held_rd && !held_rd_claim && !rd_pick_admin));
 
   assign rel_fire = rel_request & rel_grant;
   assign cmd_push = (held_cmd && held_rel_grant) || rel_fire[DISP_IO];
