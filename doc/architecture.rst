@@ -679,6 +679,11 @@ is loaded only after its head has been present for a cycle. A stop in cycle S ki
 read of its tag from cycle S + 1, so the last read address of the tag that can be offered for the
 first time is offered in cycle S.
 
+The same stop marks every slot of the tag from cycle S + 1, and the mark is set again at the
+allocation of a slot whose tag is already stopped. The host port reads the marks by ID and cancels
+a read of a marked slot that is not yet on offer, so a read waiting behind a held AR is not
+issued either. Its inside answer only frees the slot.
+
 Reads that wait in the AR queue when their tag is stopped, or when a cut entry of their tag is
 placed, are dropped there. Each queue entry keeps its tag, and a stop or a cut compares its tag
 against the eight entries and sets their kill bits in the next cycle. A killed entry at the head is
@@ -929,6 +934,18 @@ enable clear is answered inside the block with SLVERR and reported with ``ERR_BM
 real access waits while its ID has a blocked one pending or already has four real accesses, and a
 blocked answer waits until its ID has no real access left, so responses stay in order per ID.
 
+No client input reaches a ready output through the 48-way ID decode or the enable select. The read
+mover and the write mover offer their addresses through a skid register (``mbo_skid``), so their
+ready is a flop and their addresses reach the grant a cycle later. The other four clients are
+granted in the cycle they offer, and only the low three bits of their IDs are decoded. For each
+client the grant also registers the enable of the offered address, taken from ``cfg_bus_master_en``
+a cycle ahead, so the flop holds the value that the registered enables will have. An address that
+has waited a cycle is qualified by that flop, which is exact because every client holds its address
+until it is taken. A new address is granted only when both the sent and the blocked path have room,
+and the grant is sorted into sent and blocked after the select. The ready outputs come from a copy
+of the arbiter that keeps its pointer inverted, so synthesis does not merge the two and the load of
+the address select stays off the outputs. The rate stays one address a cycle on each channel.
+
 The AXI address register has a second entry behind it that takes a grant while the offered address
 waits for its ready, and nothing is granted while that entry is full. The entry is checked against
 the enables again before it goes on offer. If its function has lost bus master enable, the access is
@@ -936,12 +953,22 @@ cancelled into the blocked path. It leaves the per-ID tracker, counts as a block
 and is answered inside with SLVERR and an ``ERR_BME_BLOCKED`` record. The offered address itself is
 always issued, because AXI does not let it be withdrawn.
 
-A 16-entry FIFO of granted bursts steers W, and a burst's W beats reach the bus only after its AW
-has been accepted. A second queue settles every sent AW as issued or cancelled in grant order, and
-the head burst of a sent AW waits for its entry there. The W beats of a cancelled AW are taken from
-the client and dropped like those of a blocked one, and its B is answered inside after them. R and B are routed by ID range through one register stage. RREADY and BREADY are
-held high once out of reset. A counter per function of outstanding reads and writes drives
-``hport_ctrl_fn_idle``.
+The read mover marks the IDs of its slots whose tag is stopped (``rd_hport_id_stopped``). A read of
+a marked ID is answered inside when it is granted and when it waits in the held entry. It takes no
+record, and its beats carry OKAY and zero data, because the mover drops the data of a stopped tag.
+The stop is known only after the grant, so a read mover read is granted only when the blocked queue
+has room. A function without bus master enable takes precedence, and its read is answered with
+SLVERR and a record.
+
+A 16-entry FIFO of granted bursts steers W. A second queue settles every sent AW in grant order, as
+issued when it goes on offer and as cancelled when it leaves the held entry into the blocked path.
+The head burst of a sent AW waits for its entry there, and then its beats go out without waiting
+for AWREADY, because an offered AW can no longer be cancelled. The W beats of a cancelled AW are
+taken from the client and dropped like those of a blocked one, and its B is answered inside after
+them. Note that the AW behind an offered one waits in the held entry, where it can still be
+cancelled, so its burst waits until the AW ahead of it is accepted. R and B are routed by ID range
+through one register stage. RREADY and BREADY are held high once out of reset. A counter per
+function of outstanding reads and writes drives ``hport_ctrl_fn_idle``.
 
 Shared blocks
 ~~~~~~~~~~~~~

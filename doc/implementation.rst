@@ -886,9 +886,10 @@ Slack is in ps.
      - 0
 
 Every run in the table routed every net with 0 DRC violations, and every run but ``cpl_derr`` and
-``wr_mover_req`` meets setup and hold at both corners. The host port's worst WC path runs from the
-read mover's AR request (``rd_hport_ar``) to the fetcher's AR ready (``hport_fetch_ar_ready``), and
-the error merge's from a source valid (``src_valid``) to a source ready (``src_ready``), both paths
+``wr_mover_req`` meets setup and hold at both corners. The host port run is of the RTL of commit
+fc50a30, before its read stops and address slices, and its worst WC path runs from the read mover's
+AR request (``rd_hport_ar``) to the fetcher's AR ready (``hport_fetch_ar_ready``). The error merge's
+worst path runs from a source valid (``src_valid``) to a source ready (``src_ready``). Both are paths
 from an input to an output, which have 695.6 ps between the two port budgets. The arbiter's worst
 path runs from the CC register state (``regs_all_cc``) into the priority mask of a group pick, and
 the function arbiter's from its registered admin grant (``grant_admin_s1``) to its ``fn_room``
@@ -1454,10 +1455,13 @@ Results
      - every control output known in all 201 samples from the end of reset, compile 168 s at
        7.58 GB, simulation 136 s at 3.04 GB
      - ``make gl-reset``
-   * - units alone at PF size (repaired RTL, present port budgets)
-     - every unit meets setup and hold at both corners; least setup margin at WC the host port
-       (+32.3 ps, ``cpl_hport_aw`` to ``hport_intr_aw_ready``), least hold margin at BC the
-       fetcher (+1.4 ps); the figures of each unit are in the README
+   * - units alone at PF size (repaired RTL, the queue contexts, the parser, the host port and the
+       read mover at their present RTL, present port budgets)
+     - every unit meets setup and hold at both corners; least setup margin at WC the error merge
+       (+82.2 ps), least hold margin at BC the fetcher (+1.4 ps); the host port has +294.5 ps
+       (19,527 cells, ``fetch_hport_ar`` to ``hport_walk_ar_ready``) and the read mover +253.8 ps
+       (70,899 cells, ``parse_rd_release`` to ``rd_cpl_close_ready``); the figures of each unit are
+       in the README
      - ``make synth-units``
    * - layouts at the repaired RTL and present port budgets
      - the units and pieces of the table under Layout results, each with every net routed, 0 DRC
@@ -1481,9 +1485,9 @@ Results
        contexts 66,630 cells, +362.9 and +73.8 ps, +543.3 and +10.5 ps; arbiter 66,530 cells,
        +42.2 and +79.3 ps, +650.0 and +36.8 ps; fetcher 43,908 cells, +235.4 and +54.8 ps,
        +473.6 and +1.4 ps; parser at its present RTL 138,808 cells, +148.4 and +74.7 ps, +442.4
-       and +22.7 ps (setup, then hold); host port 44,068 cells, -28.0 ps setup at WC on ``wr_hport_aw`` through the
-       32-way bus master enable select to ``hport_cpl_aw_ready``, +348.8 ps at BC, hold +79.9 and
-       +37.0 ps; the other units were not run at SR-IOV size on the repaired RTL
+       and +22.7 ps (setup, then hold); host port at its present RTL 45,892 cells, +188.3 and
+       +79.8 ps, +513.3 and +37.0 ps, worst WC path from ``fetch_hport_ar`` into the per-function
+       count; the other units were not run at SR-IOV size on the repaired RTL
      - ``make synth-units SYN_BUILD=sriov``
    * - ``first_release_rw`` seed 1 with unit netlists in the RTL top (repaired RTL, netlists of
        ``make synth-units`` at commit 328317b)
@@ -2108,6 +2112,14 @@ At SR-IOV size the host port meets setup alone by 4.0 ps at WC (43,010 cells, RT
 client arbiter for the address select does not help (−41.2 ps at WC, TNS −75.2 ps, from the
 completion engine's AW function to ``hport_wr_aw_ready``), because mapping folds the copy into the
 request nets and buffers them in a chain.
+
+At its present RTL the host port meets setup alone by +188.3 ps at WC at SR-IOV size (45,892
+cells) and by +294.5 ps at PF size (19,527 cells, ``make synth-units SYN_UNITS=host_port``, with
+``SYN_BUILD=sriov`` for the first). Its worst SR-IOV path runs from ``fetch_hport_ar`` into the
+per-function count of outstanding reads, from an input to a register. The read and write movers reach the grant
+through a skid register, the other clients' IDs are decoded on three bits, and the enable select
+works from a registered enable per client. The ready outputs come from a copy of the arbiter whose
+pointer is stored inverted, so mapping keeps it apart and its grant drives only the outputs.
 
 At the RTL of commit 4a79945 the register block, the queue contexts, the fetcher, the parser, the
 walker, both movers, the completion engine, the interrupt block and the controller were run at

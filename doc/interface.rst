@@ -94,7 +94,8 @@ reads and writes, completion queue entries and MSI-X messages.
 ``ARADDR`` is always 32-byte aligned. ``AWADDR`` is the byte address of the first byte written and
 can be unaligned. Beat *i* of a write covers the 32-byte line at ``(AWADDR & ~31) + 32·i``, and
 ``WSTRB`` marks the bytes written. No data burst crosses a 512-byte boundary of host memory, and no
-burst of any kind crosses 4 KiB. Several accesses can be outstanding on one ID. The subordinate can return responses
+burst of any kind crosses 4 KiB. The W beats of a burst can start once its AW is on offer, before
+the AW handshake. Several accesses can be outstanding on one ID. The subordinate can return responses
 of different IDs in any order and interleave read beats of different IDs beat by beat, but keeps
 the order of responses within one ID. A response other than OKAY is an error.
 

@@ -74,17 +74,17 @@ microarchitecture, Design review, Protocol models, Verification plan and Impleme
 ## Release status
 
 This tree is not release 1.0. Every feature of the first three releases is in RTL and runs at the
-top level of both builds, and `make lint elab test coverage formal mutants` passes, with five
-tests listed as failing in the PF build and six in the SR-IOV build. None of the release checks
+top level of both builds, and `make lint elab test coverage formal mutants` passes, with three
+tests listed as failing in the PF build and four in the SR-IOV build. None of the release checks
 below is met in full.
 
 | release check | status |
 |---|---|
-| every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met: at the repaired RTL and the present port budgets, 6 of 14 units (controller, register block, arbiter, host port, SR-IOV function arbiter, error merge) and 6 pieces (`cpl_head`, `cpl_close`, `cpl_pick`, `wr_mover_resp`, `wr_mover_drain`, `wr_mover_ctx`) are laid out and meet every check, and the pieces `cpl_derr` and `wr_mover_req` miss setup at WC by 42.7 and 8.7 ps. The other units have layouts of earlier RTL or budgets, or none (see Known issues, Layout) |
+| every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met: at the repaired RTL and the present port budgets, 5 of 14 units (controller, register block, arbiter, SR-IOV function arbiter, error merge) and 6 pieces (`cpl_head`, `cpl_close`, `cpl_pick`, `wr_mover_resp`, `wr_mover_drain`, `wr_mover_ctx`) are laid out and meet every check, and the pieces `cpl_derr` and `wr_mover_req` miss setup at WC by 42.7 and 8.7 ps. The other units have layouts of earlier RTL or budgets, or none (see Known issues, Layout) |
 | both whole builds synthesized and timed at the final RTL, setup met at WC and BC | not met: at the repaired RTL (commit b54f89d) the PF build meets setup and hold at both corners before placement (+205.4 ps setup at WC, +1.4 ps hold at BC), and the SR-IOV build misses setup by 56.6 ps at WC (TNS −283.2 ps) on the controller's function state into the queue contexts' CQ operation register and meets setup (+913.2 ps) and hold (+1.4 ps) at BC. The queue contexts have changed since, and neither build has been synthesized again |
-| every unit meeting timing alone | met at PF size: every unit meets setup and hold at both corners alone with the present port budgets, the queue contexts and the parser at their present RTL and the others at the repaired RTL. Not met at SR-IOV size: the host port misses setup by 28.0 ps at WC, the register block, the queue contexts, the arbiter, the fetcher and the parser meet both corners (the parser by +148.4 ps at WC), and the other units were not run at that size |
+| every unit meeting timing alone | met at PF size: every unit meets setup and hold at both corners alone with the present port budgets, the queue contexts, the parser and the host port at their present RTL and the others at the repaired RTL. Not known at SR-IOV size, where the host port (+188.3 ps at WC), the register block, the queue contexts, the arbiter, the fetcher and the parser meet both corners (the parser by +148.4 ps at WC), and the other units were not run |
 | the first-release test on the synthesized netlist | not met: `make gl-test` has no result for the whole netlist (killed for lack of memory in its Verilator step at an earlier commit). With unit netlists in the RTL top (`make gl-test-units`), five builds at the repaired RTL replace every PF unit at least once and each ends as the RTL run does. `make gl-reset` passes on the repaired PF netlist |
-| no listed failing test | not met: twelve listed tests fail (see Known issues). `list_report_held` (both builds) fails because a list record reaches the error port after its command's CQE while the port is held. `early_cpl_stop_ar_held` (both builds) and `top_early_cpl_stop_ar_long_s1` fail on reads of an early-completed write that go out behind a held AR, and `aw_after_w` (both builds) and `top_aw_only_with_w_s1` on W beats held for the AW handshake. `class_fetch_io_held` and `class_fetch_list_wait` (both builds) fail on the fetcher slots that both classes share |
+| no listed failing test | not met: six listed tests fail (see Known issues). `list_report_held` (both builds) fails because a list record reaches the error port after its command's CQE while the port is held. `class_fetch_io_held` and `class_fetch_list_wait` (both builds) fail on the fetcher slots that both classes share |
 | CI within half an hour, the aim of the requirements once every unit runs at the top level | not met (see the suite wall time under Measured results) |
 
 ## Running the checks
@@ -122,9 +122,11 @@ figures come from `.ci/run` on a clean clone of commit ab45eb1 with an empty HOM
 of a machine shared with two layouts. The syntheses, the reset check, the runs with unit netlists
 and the layouts at the repaired RTL ran on the RTL of commit b54f89d. Since then the queue
 contexts have changed, by a flop per SQ in the SQ delete count and by their CQ operation select,
-and so has the parser, in its held list stage and its walker port owner. The figures of the queue
-contexts and of the parser alone come from the present RTL. A row that gives an earlier commit was
-not rerun on the repaired RTL, and it says so where the RTL of its unit is unchanged since.
+and so has the parser, in its held list stage and its walker port owner, and the host port and the
+read mover, by the read stops, the W order and the address slices. The figures of the queue
+contexts, the parser, the host port and the read mover alone come from the present RTL. A row that
+gives an earlier commit was not rerun on the repaired RTL, and it says so where the RTL of its unit
+is unchanged since.
 
 | result | figure | measured by |
 |---|---|---|
@@ -152,9 +154,9 @@ not rerun on the repaired RTL, and it says so where the RTL of its unit is uncha
 | formal proofs: exactly-once fetch (4 slots, 2 IDs, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 23 passed, 0 failed, 211 s on 8 jobs after the harness builds; the time of each job is in the verification plan | `make formal` |
 | planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors, 11.7 minutes on 8 jobs after the bench builds | `make mutants` |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s with Rumur 2025.02.02. The models read no RTL and were not rerun at the repaired RTL | `make model` |
-| timing of units synthesized alone at PF size (after driver resizing, WC and BC, the present port budgets) | every unit meets setup and hold at both corners alone. Setup at WC: host port +32.3 ps (from `cpl_hport_aw` to `hport_intr_aw_ready`, input to output), error merge +82.2 ps, PRP walker +183.0 ps, completion engine +206.7 ps, fetcher +235.4 ps, arbiter +266.6 ps, read mover +270.8 ps, parser +271.1 ps, write mover +366.2 ps, queue contexts +438.3 ps, interrupts +498.5 ps, register block +655.5 ps, controller +805.8 ps. Least hold margin at BC: fetcher +1.4 ps. Each unit's figures are in the implementation guide | `make synth-units` |
-| cells of units synthesized alone at PF size (macros in parentheses) | registers 15,179 (18), queue contexts 37,071 (30), arbiter 14,077, fetcher 43,908 (2), parser 99,115 (129), PRP walker 107,030 (20), read mover 66,539 (24), write mover 75,686 (64), completion engine 89,967 (86), interrupts 25,891 (12), host port 17,894, control 9,672, error merge 19,154; the fetcher, parser, walker, both movers and the completion engine are past the 40,000 cells of one layout run | `make synth-units` |
-| cells of the large units synthesized alone at reduced sizes | parser 92,072 at 256 I/O tags and 75,641 at 32 at its present RTL; PRP walker 57,406 (6 macros) at 192 I/O tags and 16 list slots; read mover 56,190 (24) at 256 tags, 41,468 (8) at 256 tags and 16 slots, and 39,594 (8) at 128 tags and 16 slots, its layout size; write mover 62,202 (32) at 16 contexts; completion engine 79,519 (4) at 32 queues and 256 tags | `make pnr-synth-<unit>` |
+| timing of units synthesized alone at PF size (after driver resizing, WC and BC, the present port budgets) | every unit meets setup and hold at both corners alone. Setup at WC: error merge +82.2 ps, PRP walker +183.0 ps, completion engine +206.7 ps, fetcher +235.4 ps, read mover +253.8 ps, arbiter +266.6 ps, parser +271.1 ps, host port +294.5 ps (from `fetch_hport_ar` to `hport_walk_ar_ready`, input to output), write mover +366.2 ps, queue contexts +438.3 ps, interrupts +498.5 ps, register block +655.5 ps, controller +805.8 ps. Least hold margin at BC: fetcher +1.4 ps. Each unit's figures are in the implementation guide | `make synth-units` |
+| cells of units synthesized alone at PF size (macros in parentheses) | registers 15,179 (18), queue contexts 37,071 (30), arbiter 14,077, fetcher 43,908 (2), parser 99,115 (129), PRP walker 107,030 (20), read mover 70,899 (24), write mover 75,686 (64), completion engine 89,967 (86), interrupts 25,891 (12), host port 19,527, control 9,672, error merge 19,154; the fetcher, parser, walker, both movers and the completion engine are past the 40,000 cells of one layout run | `make synth-units` |
+| cells of the large units synthesized alone at reduced sizes | parser 92,072 at 256 I/O tags and 75,641 at 32 at its present RTL; PRP walker 57,406 (6 macros) at 192 I/O tags and 16 list slots; read mover 56,190 (24) at 256 tags, 41,468 (8) at 256 tags and 16 slots, and 39,594 (8) at 128 tags and 16 slots, its layout size, at the RTL before its read stops; write mover 62,202 (32) at 16 contexts; completion engine 79,519 (4) at 32 queues and 256 tags | `make pnr-synth-<unit>` |
 | unit layouts at the size of the unit in its build, every net routed, 0 DRC violations, setup and hold slack at WC and BC | at the repaired RTL and the present port budgets, 6 units and 6 pieces meet every check, and the pieces `cpl_derr` and `wr_mover_req` miss setup at WC by 42.7 and 8.7 ps; each is in the layout table below | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
 | synthesized PF build | 578,493 standard cells (80,070.0 µm²) and 385 macros (87,638.6 µm²) | `make synth-pf` |
 | timing before placement, PF build | setup +205.4 ps at WC (TNS 0) and +912.1 ps at BC, hold +54.8 ps at WC and +1.4 ps at BC; worst path from the controller's function state into the CQ operation register of the queue contexts | `make synth-pf` |
@@ -170,7 +172,7 @@ Layouts at the repaired RTL and the present port budgets (`make pnr-<unit>`, rea
 | controller (`ctrl`) | 10,478 | 1,473.1 | 0 | +599.1 | +32.3 | +926.9 | +36.5 | 0 | 0 |
 | register block (`regs`) | 15,937 | 2,225.0 | 18 | +413.6 | +83.2 | +829.4 | +21.6 | 0 | 0 |
 | arbiter (`sq_arb`) | 14,350 | 1,677.3 | 0 | +99.9 | +48.9 | +716.5 | +37.3 | 0 | 0 |
-| host port (`host_port`) | 23,306 | 2,957.2 | 0 | +7.2 | +49.2 | +379.6 | +37.2 | 0 | 0 |
+| host port (`host_port`), RTL of commit fc50a30 | 23,306 | 2,957.2 | 0 | +7.2 | +49.2 | +379.6 | +37.2 | 0 | 0 |
 | SR-IOV function arbiter (`fn_arb`) | 20,970 | 2,693.4 | 0 | +13.2 | +43.1 | +422.2 | +41.1 | 0 | 0 |
 | error merge (`err_merge`) | 22,426 | 3,008.4 | 0 | +28.8 | +42.9 | +391.9 | +37.6 | 0 | 0 |
 | `cpl_head` | 4,780 | 647.1 | 0 | +366.7 | +19.6 | +553.7 | +44.8 | 0 | 0 |
@@ -216,8 +218,8 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Scoreboard at a bus master clear | The scoreboard treats the data of a read that was on offer when bus mastering cleared as valid, so a design that also failed that read would be reported wrong. For a D2H command under way at the clear, the expected status follows from the bytes the design wrote, and which of its writes were blocked is not checked. `ERR_BME_BLOCKED` is expected 1 to 512 times over a test, not per phase. |
 | Data write records of one command | The specification does not say how many `ERR_DATA_WRITE` records one command with several failed writes sends, and the design sends 30 to 32 for one 16 KiB command. |
 | Early completion tests | `early_cpl_held_release` counts in its first round how many writes are handed over before the read side takes no more, and fails the last ones in later rounds, so its input follows the design's stop point, though its expected values do not. The check that a CQE follows its command's cut `tlast` skips commands closed by a disable, and it is made at the CQE write rather than at its write response, which frees the tag. A cut stream may carry every byte read for its command, also bytes read after the completion was taken, and an early-completed write whose reads were all issued may deliver its whole data without a cut. |
-| Early stop behind a held AR | The stop of an early completion kills only the reads still queued in the read mover. A read in the host port's held address entry, or at the head of the read mover's AR queue once it is offered to the host port, still goes out when ARREADY returns. With ARREADY low in 90% of cycles, reads of a failed write were first offered on AR 8 to 51 cycles (PF) and 9 to 43 cycles (SR-IOV) after the completion handshake, two of them for some commands, so `top_early_cpl_stop_ar_held_s1` and `sriov_early_cpl_stop_ar_held_s1` are listed. |
-| W after AW | The host port sends no W beat of a burst until its AW handshake, while AXI lets a subordinate wait for WVALID before it raises AWREADY. Such a subordinate gets no write, and `top_aw_after_w_s1` and `sriov_aw_after_w_s1` are listed for 20,000 cycles without a host write. The test stops holding AWREADY after the first host write, so it checks one write under such a subordinate. The write-side checker's `a_fate_known` checks the present order, a bus burst only after its AW handshake. |
+| W behind a held AW | A burst's W beats go out once its AW is on offer, without waiting for AWREADY. The AW behind an offered one waits in the host port's held entry, where a bus master clear can still cancel it, so its beats wait until the AW ahead of it is accepted. A subordinate that accepts an AW only while WVALID is high, after it has already taken every beat of that AW's burst, therefore stalls. `aw_after_w` (both builds) raises AWREADY also while W beats taken ahead of their AW wait, and passes. |
+| Reads of a cut command | The stop of an early completion cancels the command's reads in the host port's held entry and its read mover slice, but a cut placed by the walker at a disable kills only the reads still queued in the read mover. Up to four reads of the command that wait in the host port or at the head of the read mover's AR queue can still be first offered on AR after the walker's refusal, where the specification applies the bound of the early stop. No test checks that bound at a disable. |
 | Record window of the SQ delete test | `delete_sq_claims_in_flight` lets the records and hand-overs of the claimed entries arrive up to 64 cycles after the delete's answer. It accepts a hand-over in place of an `ERR_CMD_SQ_DELETING` record for any entry, although with fetch reads answered after at least 300 cycles every entry reaches the parser while the delete runs, and it only requires that some entry is reported. |
 | Disable start under load | The specification gives the start of a disable only for an idle controller. The controller takes one job at a time in order, so under load earlier CC events, an enable or disable in progress, a firmware queue operation (an SQ delete waits for host latency) and an event record waiting for firmware all delay it, with no bound in cycles. |
 | Disable before CSTS.RDY clears | The scoreboard checks host accesses only after CSTS.RDY clears. Nothing checks that no command, CQE or MSI-X write starts between the CC.EN write and the start of the disable, and `top_review_disable_inflight_s1` counts such starts (0) without judging them. |
@@ -232,7 +234,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Read mover stops during a drain | The specification sets no limit on the beats that may still leave after a stop, and the design sends up to about four. When every read of a command has returned before its stop, a design that ignored the stop would pass every check at the ports, and the walker cut check and the stop check count already-read data differently, so the specification should say which it means. |
 | MSI-X merging of an unmasked vector | A CQE that makes an unmasked vector due while its message is on the way to the AW port is merged into that message. The specification leaves that merge free, so the top-level checks also pass one message per CQE, and `msix_merge_mask` and `msix_merge_threshold` run in the PF build only. The test plan places that merge rule in the interrupt block's own testbench (`tb_mbo_intr`), with AW held back. |
 | Reference model windows | The model accepts the code of any list error whose read began within 16 cycles after the first revealing read ended. The bytes of beats after a list error are not checked, because the specification does not define them. The MSI-X time window ends at the due cycle plus one tick, 16 cycles and the vector count, and the unmask window opens 10 cycles before the register write returns, so an early message after an unmask is caught only by the message count. |
-| Checkers and tests not run against a planted fault | The host port grant checker (`mbo_host_port_grant_sva`), the write request checker (`mbo_wr_req_sva`), the MSI-X merge tests and the testbench's offer-cycle tracker have not been run against a planted fault, nor have `a_w_issued`, `a_aw_match` and `a_block_queued` of the host port checkers and `a_beat_owed` and `a_close_answer_known` of the read mover checker. The write-side checker tells the fate of a burst by its AW fields, so two equal AWs with a cancel between them, or more than two cancels in a row, can mislead it, and `a_fate_room` still reads the settle queue's own signals. The completion engine's data-error checks take the moment of the CQE status read from inside the CQ stage, and a report that comes after the free cannot be told at the engine's ports from one for the tag's next command. The host memory model keeps an AW tracker of its own. |
+| Checkers and tests not run against a planted fault | The host port grant checker (`mbo_host_port_grant_sva`), the write request checker (`mbo_wr_req_sva`), the MSI-X merge tests and the testbench's offer-cycle tracker have not been run against a planted fault, nor have `a_w_issued`, `a_aw_match`, `a_block_queued`, `a_offer_not_stopped`, `a_ready_copy` and `a_address_held` of the host port checkers and `a_beat_owed` and `a_close_answer_known` of the read mover checker. The write-side checker tells the fate of a burst by its AW fields, so two equal AWs with a cancel between them, or more than two cancels in a row, can mislead it, and `a_fate_room` still reads the settle queue's own signals. The completion engine's data-error checks take the moment of the CQE status read from inside the CQ stage, and a report that comes after the free cannot be told at the engine's ports from one for the tag's next command. The host memory model keeps an AW tracker of its own. |
 | Equivalence checks outside the tree | The CQ pick's register move and the write request block's arbitration were checked by a Yosys equivalence induction and a SymbiYosys k-induction in build folders, and their scripts are not in the tree. |
 | Two planted faults are waived | The CQ operation default (`m06`) and the list slot pick default (`m09`) change only registered state that never reaches a valid output. The reasons are in `dv/mutants/mutants.tsv`, and no eqy proof was written for them. |
 | Planted faults leave out the top | `rtl/top` and `rtl/common/asap7` have no share of the 30 faults. A fault in the top would need a top testbench build of 10 to 20 minutes, and the asap7 folder holds macro simulation models. |
@@ -241,7 +243,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Coverage-directed search | `make cdg` gained no branch over the 1,980 of 2,015 PF branches of its baseline, so no winning knob set is committed. The search has run in the PF build only. |
 | Reach of the formal proofs | The grant-wait proofs are bounded at 24 cycles, with the PF group ring at two groups of two SQs and the SR-IOV function ring at two functions of two SQs. No cover shows every slot of the exactly-once fetch proof reused twice, because that cover needs about 55 cycles. |
 | Setup timing of the SR-IOV build | At the repaired RTL (commit b54f89d) the SR-IOV build missed setup by 56.6 ps at WC before placement (TNS −283.2 ps, `make synth-sriov`). The path ran from the controller's function state (`ctrl_all_fn_state`) through the completion engine's drop check to `cpl_qctx_post_valid`, and from there through the queue contexts' CQ operation select into `op_s1`, where an AOI21x1 drove all 27 operation bits. The select now takes a post as its default, so the post valid reaches only `valid_s1` and the read enables of the CQ context RAM. No path from `cpl_qctx_post_valid` reaches `op_s1` in the queue contexts alone at SR-IOV size (see the implementation guide, Results). Neither whole build has been synthesized since, so the present figure of the SR-IOV build is not known. |
-| Margins of units alone | The host port misses setup alone at SR-IOV size by 28.0 ps at WC (44,068 cells, `make synth-units SYN_BUILD=sriov SYN_UNITS=host_port` at the repaired RTL), on the path from `wr_hport_aw` through the 32-way bus master enable select to `hport_cpl_aw_ready`, a path from an input to an output of the unit. The walker, both movers, the completion engine, the interrupt block, the controller, the error merge and `fn_arb` were not run at SR-IOV size at the repaired RTL. |
+| Margins of units alone | The walker, both movers, the completion engine, the interrupt block, the controller, the error merge and `fn_arb` were not run at SR-IOV size at the repaired RTL. |
 | Hold margin of the PF build | The PF build has +1.4 ps hold at BC before clock tree synthesis, so a layout of the whole build must keep the hold repair of the unit layouts. |
 | Port budgets | Every input has a hold delay of 100 ps and every output 0, and a synthesis alone times hold with an ideal clock, so its hold figures say little about the ports. The setup budgets of 30% on each side leave paths between units to the whole-build synthesis before placement, so the unit runs do not cover paths between units. The interrupt block's layout ran under the earlier budgets, with one 30% delay for both setup and hold, so its hold figures at the ports are not those of the present constraints. |
 | Layout | The layout table under Measured results gives the units and pieces laid out at the repaired RTL and the present port budgets. The data error piece `cpl_derr` misses setup by 42.7 ps at WC there (16,963 cells, `make pnr-cpl_derr`), on the path from the CQ engine's query tag (`cq_derr_query_tag`) through the select of one of 1,088 flag rows to `derr_cq_query_list`, a path from an input to an output of the piece, which the two port budgets leave 695.6 ps. Its first layout, under the earlier budgets, missed by 39.7 ps, its best figure, so after two attempts it is listed. A register for the query answer inside the piece would take the path off the output at the cost of one cycle in the CQ engine. The write mover's request piece `wr_mover_req` misses setup by 8.7 ps at WC in its first layout (17,565 cells, `make pnr-wr_mover_req`), on the path from a context's walk request (`ctx_want_walk`) through the arbitration to its `drop_grant` output, again from an input to an output. The queue contexts (37,071 cells alone at PF size) have no layout at their present RTL, because a run at the repaired RTL was stopped in its detailed router at 13 GB to leave memory to the suite. The interrupt block has a layout only under the earlier budgets, at RTL unchanged since (24,741 cells and 12 macros, +116.0 ps setup at WC, +6.8 ps hold at BC). The fetcher (43,908 cells) is past the 40,000 cells of one run, and the read mover at its layout size, the parser's pieces `cmd_parse_queue`, `cmd_parse_held` and `cmd_parse_tags`, the list piece `cpl_list` and the write mover's realigner piece `wr_mover_align` have no layout. `make pnr` as a whole has not run, and `make pnr-report` over every unit fails on the units that have no check log. |
