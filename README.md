@@ -74,8 +74,8 @@ microarchitecture, Design review, Protocol models, Verification plan and Impleme
 ## Release status
 
 This tree is not release 1.0. Every feature of the first three releases is in RTL and runs at the
-top level of both builds, and `make lint elab test coverage formal mutants` passes, with three
-tests listed as failing in the PF build and four in the SR-IOV build. None of the release checks
+top level of both builds, and `make lint elab test coverage formal mutants` passes, with four
+tests listed as failing in the PF build and three in the SR-IOV build. None of the release checks
 below is met in full.
 
 | release check | status |
@@ -84,7 +84,7 @@ below is met in full.
 | both whole builds synthesized and timed at the final RTL, setup met at WC and BC | not met: at the repaired RTL (commit b54f89d) the PF build meets setup and hold at both corners before placement (+205.4 ps setup at WC, +1.4 ps hold at BC), and the SR-IOV build misses setup by 56.6 ps at WC (TNS −283.2 ps) on the controller's function state into the queue contexts' CQ operation register and meets setup (+913.2 ps) and hold (+1.4 ps) at BC. The queue contexts have changed since, and neither build has been synthesized again |
 | every unit meeting timing alone | met at PF size: every unit meets setup and hold at both corners alone with the present port budgets, the queue contexts, the parser and the host port at their present RTL and the others at the repaired RTL. Not known at SR-IOV size, where the host port (+188.3 ps at WC), the register block, the queue contexts, the arbiter, the fetcher and the parser meet both corners (the parser by +148.4 ps at WC), and the other units were not run |
 | the first-release test on the synthesized netlist | not met: `make gl-test` has no result for the whole netlist (killed for lack of memory in its Verilator step at an earlier commit). With unit netlists in the RTL top (`make gl-test-units`), five builds at the repaired RTL replace every PF unit at least once and each ends as the RTL run does. `make gl-reset` passes on the repaired PF netlist |
-| no listed failing test | not met: six listed tests fail (see Known issues). `list_report_held` (both builds) fails because a list record reaches the error port after its command's CQE while the port is held. `class_fetch_io_held` and `class_fetch_list_wait` (both builds) fail on the fetcher slots that both classes share |
+| no listed failing test | not met: seven listed tests fail (see Known issues). `list_report_held` (both builds) fails because a list record reaches the error port after its command's CQE while the port is held. `class_fetch_io_held` and `class_fetch_list_wait` (both builds) fail on the fetcher slots that both classes share. `top_early_cpl_stop_ar_long_s1` fails its own floor, because one completion comes after the test has released its ARREADY hold |
 | CI within half an hour, the aim of the requirements once every unit runs at the top level | not met (see the suite wall time under Measured results) |
 
 ## Running the checks
@@ -157,7 +157,7 @@ is unchanged since.
 | timing of units synthesized alone at PF size (after driver resizing, WC and BC, the present port budgets) | every unit meets setup and hold at both corners alone. Setup at WC: error merge +82.2 ps, PRP walker +183.0 ps, completion engine +206.7 ps, fetcher +235.4 ps, read mover +253.8 ps, arbiter +266.6 ps, parser +271.1 ps, host port +294.5 ps (from `fetch_hport_ar` to `hport_walk_ar_ready`, input to output), write mover +366.2 ps, queue contexts +438.3 ps, interrupts +498.5 ps, register block +655.5 ps, controller +805.8 ps. Least hold margin at BC: fetcher +1.4 ps. Each unit's figures are in the implementation guide | `make synth-units` |
 | cells of units synthesized alone at PF size (macros in parentheses) | registers 15,179 (18), queue contexts 37,071 (30), arbiter 14,077, fetcher 43,908 (2), parser 99,115 (129), PRP walker 107,030 (20), read mover 70,899 (24), write mover 75,686 (64), completion engine 89,967 (86), interrupts 25,891 (12), host port 19,527, control 9,672, error merge 19,154; the fetcher, parser, walker, both movers and the completion engine are past the 40,000 cells of one layout run | `make synth-units` |
 | cells of the large units synthesized alone at reduced sizes | parser 92,072 at 256 I/O tags and 75,641 at 32 at its present RTL; PRP walker 57,406 (6 macros) at 192 I/O tags and 16 list slots; read mover 56,190 (24) at 256 tags, 41,468 (8) at 256 tags and 16 slots, and 39,594 (8) at 128 tags and 16 slots, its layout size, at the RTL before its read stops; write mover 62,202 (32) at 16 contexts; completion engine 79,519 (4) at 32 queues and 256 tags | `make pnr-synth-<unit>` |
-| unit layouts at the size of the unit in its build, every net routed, 0 DRC violations, setup and hold slack at WC and BC | at the repaired RTL and the present port budgets, 6 units and 6 pieces meet every check, and the pieces `cpl_derr` and `wr_mover_req` miss setup at WC by 42.7 and 8.7 ps; each is in the layout table below | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
+| unit layouts at the size of the unit in its build, every net routed, 0 DRC violations, setup and hold slack at WC and BC | at the repaired RTL and the present port budgets, 6 units and 6 pieces meet every check, the host port among them at the RTL before its read stops, and the pieces `cpl_derr` and `wr_mover_req` miss setup at WC by 42.7 and 8.7 ps; each is in the layout table below | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
 | synthesized PF build | 578,493 standard cells (80,070.0 µm²) and 385 macros (87,638.6 µm²) | `make synth-pf` |
 | timing before placement, PF build | setup +205.4 ps at WC (TNS 0) and +912.1 ps at BC, hold +54.8 ps at WC and +1.4 ps at BC; worst path from the controller's function state into the CQ operation register of the queue contexts | `make synth-pf` |
 | synthesized SR-IOV build | 842,993 standard cells (115,028.3 µm²) and 490 macros (100,031.5 µm²); setup −56.6 ps at WC (TNS −283.2 ps) on the path of the PF build's worst path, and +913.2 ps at BC, hold +54.8 ps at WC and +1.4 ps at BC | `make synth-sriov` |
