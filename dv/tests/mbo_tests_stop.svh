@@ -160,6 +160,7 @@ class mbo_tests_stop extends mbo_tests_repair_a;
     mbo_stop_cpls cpls = new(reads);
     mbo_stop_record records[$];
     int unsigned shown = 0;
+    int unsigned held = 0;
     int unsigned stopped = 0;
     setup(env, 0, 1024);
     load_dword_write();
@@ -240,13 +241,21 @@ class mbo_tests_stop extends mbo_tests_repair_a;
                             c.name(), after_claim, longest));
 
       // Floor of the case
-      expect_true(r.ar_low_at_cpl,
-                  $sformatf("early_cpl_stop_ar_long: ARREADY high at the completion of %s", c.name()));
-      expect_true(blocks >= r.blocks_read_at_cpl + 2,
-                  $sformatf("early_cpl_stop_ar_long: %s had %0d of %0d blocks read at its completion, fewer than two reads left",
-                            c.name(), r.blocks_read_at_cpl, blocks));
+      // A write whose hold was released after the arming limit keeps the stop checks above but
+      // is not held at its completion, so it is left out of the floor.
+      if (!r.released) begin
+        expect_true(r.ar_low_at_cpl,
+                    $sformatf("early_cpl_stop_ar_long: ARREADY high at the completion of %s", c.name()));
+        expect_true(blocks >= r.blocks_read_at_cpl + 2,
+                    $sformatf("early_cpl_stop_ar_long: %s had %0d of %0d blocks read at its completion, fewer than two reads left",
+                              c.name(), r.blocks_read_at_cpl, blocks));
+        held++;
+      end
       shown++;
     end
+    expect_true(held >= 6,
+                $sformatf("early_cpl_stop_ar_long: only %0d of %0d writes completed with ARREADY held, at least 6 needed",
+                          held, records.size()));
     env.note($sformatf("tests: %0d of %0d writes checked, %0d with a read issued after the claim, %0d holds released without a completion",
                        shown, records.size(), stopped, reads.arm_timeouts));
   endtask
