@@ -20,11 +20,15 @@ module gl_unit_tb;
   wire [SOURCES-1:0] gate_ready;
   wire gate_valid;
   wire [RECORD_W-1:0] gate_record;
+  wire [SOURCES-1:0] gate_taken;
+  wire [RECORD_W-1:0] gate_taken_record;
   wire [15:0] gate_overflow;
 
   reg [SOURCES-1:0] expect_ready;
   reg expect_valid;
   reg [RECORD_W-1:0] expect_record;
+  reg [SOURCES-1:0] expect_taken;
+  reg [RECORD_W-1:0] expect_taken_record;
   reg [15:0] expect_overflow;
 
   integer cycles = 0;
@@ -47,6 +51,8 @@ module gl_unit_tb;
     .out_valid(gate_valid),
     .out_ready(out_ready),
     .out_record(gate_record),
+    .taken_valid(gate_taken),
+    .taken_record(gate_taken_record),
     .overflow_count(gate_overflow)
   );
 
@@ -56,6 +62,8 @@ module gl_unit_tb;
   wire [SOURCES-1:0] rtl_ready;
   wire rtl_valid;
   wire [RECORD_W-1:0] rtl_record;
+  wire [SOURCES-1:0] rtl_taken;
+  wire [RECORD_W-1:0] rtl_taken_record;
   wire [15:0] rtl_overflow;
 
   always_comb begin
@@ -80,6 +88,8 @@ module gl_unit_tb;
     .out_valid(rtl_valid),
     .out_ready(out_ready),
     .out_record(rtl_record),
+    .taken_valid(rtl_taken),
+    .taken_record(rtl_taken_record),
     .overflow_count(rtl_overflow)
   );
 
@@ -101,12 +111,14 @@ module gl_unit_tb;
   task automatic compare;
     begin
       if (gate_ready !== expect_ready || gate_valid !== expect_valid ||
-          gate_overflow !== expect_overflow || (expect_valid && gate_record !== expect_record)) begin
+          gate_overflow !== expect_overflow || (expect_valid && gate_record !== expect_record) ||
+          gate_taken !== expect_taken || gate_taken_record !== expect_taken_record) begin
         mismatches = mismatches + 1;
         if (mismatches <= 5) begin
-          $display("gl_unit: cycle %0d, valid %b ready %h overflow %0d record %h, expected %b %h %0d %h",
-                   cycle, gate_valid, gate_ready, gate_overflow, gate_record, expect_valid,
-                   expect_ready, expect_overflow, expect_record);
+          $display("gl_unit: cycle %0d, valid %b ready %h overflow %0d record %h taken %h %h, expected %b %h %0d %h %h %h",
+                   cycle, gate_valid, gate_ready, gate_overflow, gate_record, gate_taken,
+                   gate_taken_record, expect_valid, expect_ready, expect_overflow, expect_record,
+                   expect_taken, expect_taken_record);
         end
       end
       if (expect_valid && out_ready) records_out = records_out + 1;
@@ -140,7 +152,10 @@ module gl_unit_tb;
       expect_valid = rtl_valid;
       expect_record = rtl_record;
       expect_overflow = rtl_overflow;
-      $fdisplay(trace, "%h %b %h %h", expect_ready, expect_valid, expect_record, expect_overflow);
+      expect_taken = rtl_taken;
+      expect_taken_record = rtl_taken_record;
+      $fdisplay(trace, "%h %b %h %h %h %h", expect_ready, expect_valid, expect_record,
+                expect_overflow, expect_taken, expect_taken_record);
       compare();
       next_inputs();
     end
@@ -151,9 +166,9 @@ module gl_unit_tb;
     repeat (cycles) begin
       @(negedge clk);
       cycle = cycle + 1;
-      fields = $fscanf(trace, "%h %b %h %h\n", expect_ready, expect_valid, expect_record,
-                       expect_overflow);
-      if (fields != 4) begin
+      fields = $fscanf(trace, "%h %b %h %h %h %h\n", expect_ready, expect_valid, expect_record,
+                       expect_overflow, expect_taken, expect_taken_record);
+      if (fields != 6) begin
         $display("gl_unit: FAIL, trace ends early");
         $finish;
       end

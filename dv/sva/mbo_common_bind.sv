@@ -42,6 +42,8 @@ bind mbo_err_merge mbo_err_merge_sva #(
     .out_valid        (out_valid),
     .out_ready        (out_ready),
     .out_record       (out_record),
+    .taken_valid      (taken_valid),
+    .taken_record     (taken_record),
     .overflow_count   (overflow_count),
     .merge_fifo_push  (merge_fifo_push),
     .merge_fifo_record(merge_fifo_record),

@@ -16,6 +16,8 @@ module mbo_err_merge_sva #(
     input logic                       out_valid,
     input logic                       out_ready,
     input logic [          REC_W-1:0] out_record,
+    input logic [          N_SRC-1:0] taken_valid,
+    input logic [          REC_W-1:0] taken_record,
     input logic [               15:0] overflow_count,
     input logic                       merge_fifo_push,
     input logic [          REC_W-1:0] merge_fifo_record,
@@ -109,6 +111,17 @@ module mbo_err_merge_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       overflow_count == SATURATED |=> overflow_count == SATURATED)
   else $error("overflow_count left saturation");
+
+  // Report each record taken at the output a cycle later
+  a_taken_after_output :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && out_ready |=> $onehot(taken_valid) && taken_record == $past(out_record))
+  else $error("record taken at the output without its taken pulse");
+
+  a_taken_needs_output :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(out_valid && out_ready) |=> taken_valid == '0)
+  else $error("taken pulse without a record taken at the output");
 
   // Check the output handshake
   mbo_vr_sva #(

@@ -36,6 +36,8 @@ bind mbo_prp_walk mbo_prp_walk_sva #(
     .walk_err_valid            (walk_err_valid),
     .err_walk_ready            (err_walk_ready),
     .walk_err_record           (walk_err_record),
+    .err_walk_taken_valid      (err_walk_taken_valid),
+    .err_walk_taken            (err_walk_taken),
     .advance_s2                (advance_s2),
     .cursor_s2                 (state_s2.cursor),
     .finish_s2                 (state_s2.finish),

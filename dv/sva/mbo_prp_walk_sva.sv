@@ -41,6 +41,8 @@ module mbo_prp_walk_sva
     input logic                     walk_err_valid,
     input logic                     err_walk_ready,
     input mbo_err_rec_t             walk_err_record,
+    input logic                     err_walk_taken_valid,
+    input mbo_tag_t                 err_walk_taken,
     input logic                     advance_s2,
     input logic           [LEN_W:0] cursor_s2,
     input logic           [LEN_W:0] finish_s2,
@@ -53,6 +55,10 @@ module mbo_prp_walk_sva
   /* verilator lint_off SYNCASYNCNET */
 
   localparam int BLOCK_MASK = CHUNK_BYTES - 1;
+
+  logic [(1 << TAG_W)-1:0] record_out;
+  logic                    close_taken;
+  logic                    record_sent;
 
   // Check the handshakes
   mbo_vr_sva #(
@@ -124,6 +130,36 @@ module mbo_prp_walk_sva
       .ready(err_walk_ready),
       .data (walk_err_record)
   );
+
+  // Follow walker records until the error port takes them
+  assign close_taken = cpl_walk_close_valid && walk_cpl_close_ready;
+  assign record_sent = walk_err_valid && err_walk_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      record_out <= '0;
+    end else begin
+      if (err_walk_taken_valid) begin
+        record_out[err_walk_taken.tag] <= 1'b0;
+      end
+      if (record_sent) begin
+        record_out[walk_err_record.tag] <= 1'b1;
+      end
+    end
+  end
+
+  a_taken_record_out :
+  assume property (@(posedge clk) disable iff (!rst_n)
+      err_walk_taken_valid |-> record_out[err_walk_taken.tag])
+  else $error("error port took a walker record of tag %0d that was not sent", err_walk_taken.tag);
+
+  // Close a tag only after the error port has its record
+  a_close_after_record :
+  assert property (@(posedge clk) disable iff (!rst_n) close_taken |->
+      !record_out[cpl_walk_close.tag] &&
+      !(walk_err_valid && walk_err_record.tag == cpl_walk_close.tag))
+  else $error("close of tag %0d taken before the error port took its list record",
+              cpl_walk_close.tag);
 
   // Constrain the requests
   a_rd_max_bytes :

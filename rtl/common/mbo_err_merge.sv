@@ -16,13 +16,16 @@ module mbo_err_merge #(
     output logic             out_valid,
     input  logic             out_ready,
     output logic [REC_W-1:0] out_record,
+    output logic [N_SRC-1:0] taken_valid,
+    output logic [REC_W-1:0] taken_record,
     output logic [     15:0] overflow_count
 );
 
   // A tagless record is dropped and counted when its source's two-entry holding register is
   // already full in the cycle it arrives, while a tagged record waits for room instead. Sources
   // in NO_DROP_MASK have every record treated as tagged, and src_drop counts records that a
-  // source lost before they reached this block.
+  // source lost before they reached this block. Each record carries its source index through
+  // the output FIFO, so taken_valid can tell its source a cycle after the output handshake.
 
   localparam int HOLD_DEPTH = 2;
   localparam int HOLD_COUNT_WIDTH = $clog2(HOLD_DEPTH + 1);
@@ -45,14 +48,13 @@ module mbo_err_merge #(
   logic [           N_SRC-1:0] drop;
   logic [           N_SRC-1:0] arbiter_req;
   logic [           N_SRC-1:0] arbiter_grant;
-  // verilator lint_off UNUSEDSIGNAL
-  // The record mux uses the one-hot grant, so the encoded index is left unused.
   logic [     INDEX_WIDTH-1:0] arbiter_index;
-  // verilator lint_on UNUSEDSIGNAL
   logic                        arbiter_valid;
   logic                        merge_fifo_push;
   logic                        merge_fifo_ready;
   logic [           REC_W-1:0] merge_fifo_record;
+  logic [     INDEX_WIDTH-1:0] merge_fifo_source;
+  logic [     INDEX_WIDTH-1:0] out_source;
   logic [  DROP_SUM_WIDTH-1:0] drop_sum;
   logic [                16:0] overflow_sum;
 
@@ -108,23 +110,38 @@ module mbo_err_merge #(
     end
   end
 
-  // Queue the merged stream
-  assign merge_fifo_push = arbiter_valid && merge_fifo_ready;
+  // Queue the merged stream with the source of each record
+  assign merge_fifo_push   = arbiter_valid && merge_fifo_ready;
+  assign merge_fifo_source = arbiter_index;
 
   mbo_fifo #(
-      .WIDTH(REC_W),
+      .WIDTH(INDEX_WIDTH + REC_W),
       .DEPTH(DEPTH)
   ) u_merge_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (arbiter_valid),
       .in_ready (merge_fifo_ready),
-      .in_data  (merge_fifo_record),
+      .in_data  ({merge_fifo_source, merge_fifo_record}),
       .out_valid(out_valid),
       .out_ready(out_ready),
-      .out_data (out_record),
+      .out_data ({out_source, out_record}),
       .count    (merge_fifo_count)
   );
+
+  // Tell each source when the port took its record
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_valid  <= '0;
+      taken_record <= '0;
+    end else begin
+      taken_valid <= '0;
+      if (out_valid && out_ready) begin
+        taken_valid[out_source] <= 1'b1;
+        taken_record            <= out_record;
+      end
+    end
+  end
 
   // Count drops, saturating
   always_comb begin

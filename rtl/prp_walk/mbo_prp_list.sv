@@ -73,6 +73,10 @@ module mbo_prp_list
     input  logic          err_ready,
     output mbo_err_rec_t  err_record,
 
+    // Walker records taken at the error port
+    input logic             taken_valid,
+    input logic [TAG_W-1:0] taken_tag,
+
     // Host port list reads
     output logic    ar_valid,
     input  logic    ar_ready,
@@ -120,6 +124,9 @@ module mbo_prp_list
   logic            [       TAG_W-1:0]              cmd_hand_tag_s1;
   logic                                            mbx_hand_valid_s1;
   logic            [       TAG_W-1:0]              mbx_hand_tag_s1;
+  logic            [   NUM_SLOTS-1:0]              taken_hit_s1;
+  logic                                            taken_valid_s1;
+  logic            [       TAG_W-1:0]              taken_tag_s1;
 
   logic            [   NUM_SLOTS-1:0]              release_request;
   logic            [   NUM_SLOTS-1:0]              release_grant;
@@ -200,6 +207,26 @@ module mbo_prp_list
       if (mbx_hand_valid) begin
         mbx_hand_tag_s1 <= mbx_hand_tag;
       end
+    end
+  end
+
+  // Note records taken at the error port
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_valid_s1 <= 1'b0;
+      taken_tag_s1   <= '0;
+    end else begin
+      taken_valid_s1 <= taken_valid;
+      if (taken_valid) begin
+        taken_tag_s1 <= taken_tag;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      taken_hit_s1[s] = taken_valid_s1 && slots[s].active && slots[s].record_out &&
+          slots[s].tag == taken_tag_s1;
     end
   end
 
@@ -422,13 +449,16 @@ module mbo_prp_list
   // disable drops the report, as the tag then ends without a CQE. A slot of a disabling function
   // is freed once its reads have returned, also after its release, because the parser closes a
   // release that still waits there and no close then follows.
+  // A sent record keeps its slot, and with it the close of the tag, until the error port has
+  // taken it. The merge FIFO can hold the record long after the walker handed it on, and the tag
+  // must not be freed and reused while firmware has yet to see it.
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
       mark_request[s] = slots[s].entry_mark_due && slots[s].reported && !slots[s].first_failed;
       report_due[s] = slots[s].handed && slots[s].error && !slots[s].reported && !slots[s].disabled;
       release_request[s] = slots[s].active && !slots[s].killed && slots[s].first_done &&
           !slots[s].released && !kill[s] && !close_hit_s1[s];
-      free_request[s] = slots[s].active && slots[s].reads == '0 &&
+      free_request[s] = slots[s].active && slots[s].reads == '0 && !slots[s].record_out &&
           !(mark_request[s] || report_due[s]) && !issue_busy &&
           (slots[s].closed || (slots[s].killed && (!slots[s].released || slots[s].disabled)));
       report_request[s] = slots[s].active && (mark_request[s] || report_due[s]);
@@ -672,9 +702,15 @@ module mbo_prp_list
         // Keep the mark due when a bad entry arrives as the report starts with the older kind
         if (report_grant[s] && report_start) begin
           slots[s].reported <= 1'b1;
+          if (!slots[s].reported) begin
+            slots[s].record_out <= 1'b1;
+          end
           if (!entry_new) begin
             slots[s].entry_mark_due <= 1'b0;
           end
+        end
+        if (taken_hit_s1[s]) begin
+          slots[s].record_out <= 1'b0;
         end
         if (free_grant[s] && free_any) begin
           slots[s].active <= 1'b0;

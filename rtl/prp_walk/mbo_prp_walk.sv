@@ -70,7 +70,9 @@ module mbo_prp_walk
     // Error records
     output logic         walk_err_valid,
     input  logic         err_walk_ready,
-    output mbo_err_rec_t walk_err_record
+    output mbo_err_rec_t walk_err_record,
+    input  logic         err_walk_taken_valid,
+    input  mbo_tag_t     err_walk_taken
 );
 
   localparam int ADMIN_TAGS_BUILD = admin_tags_of(NUM_FUNCS);
@@ -706,6 +708,8 @@ module mbo_prp_walk
       .err_valid       (walk_err_valid),
       .err_ready       (err_walk_ready),
       .err_record      (walk_err_record),
+      .taken_valid     (err_walk_taken_valid),
+      .taken_tag       (err_walk_taken.tag),
       .ar_valid        (walk_hport_ar_valid),
       .ar_ready        (hport_walk_ar_ready),
       .ar              (walk_hport_ar),

@@ -38,6 +38,7 @@ package mbo_prp_walk_pkg;
     logic                                    entry_seen;
     logic                                    entry_mark_due;
     logic                                    reported;
+    logic                                    record_out;
     logic                                    page_new;
     logic                                    chain_wait;
     logic                                    chain_need;

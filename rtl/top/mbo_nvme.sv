@@ -337,6 +337,8 @@ module mbo_nvme
   logic err_fetch_ready;
   logic err_parse_ready;
   logic err_walk_ready;
+  logic err_walk_taken_valid;
+  mbo_tag_t err_walk_taken;
   logic err_rd_ready;
   logic err_wr_ready;
   logic err_cpl_ready;
@@ -348,6 +350,11 @@ module mbo_nvme
   logic [ERR_SOURCES-1:0] err_src_ready;
   logic [ERR_REC_W-1:0] err_src_record[ERR_SOURCES];
   logic [ERR_SOURCES-1:0] err_src_drop;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the walker waits for its records to leave the merge, and it needs their tags alone.
+  logic [ERR_SOURCES-1:0] err_src_taken;
+  mbo_err_rec_t err_taken_record;
+  // verilator lint_on UNUSEDSIGNAL
   logic regs_err_drop;
   logic qctx_err_drop;
 
@@ -624,7 +631,9 @@ module mbo_nvme
     .hport_walk_r(hport_walk_r),
     .walk_err_valid(walk_err_valid),
     .err_walk_ready(err_walk_ready),
-    .walk_err_record(walk_err_record)
+    .walk_err_record(walk_err_record),
+    .err_walk_taken_valid(err_walk_taken_valid),
+    .err_walk_taken(err_walk_taken)
   );
 
   mbo_rd_mover #(
@@ -963,6 +972,8 @@ module mbo_nvme
   assign err_src_valid[ERR_SRC_WALK] = walk_err_valid;
   assign err_src_record[ERR_SRC_WALK] = walk_err_record;
   assign err_walk_ready = err_src_ready[ERR_SRC_WALK];
+  assign err_walk_taken_valid = err_src_taken[ERR_SRC_WALK];
+  assign err_walk_taken.tag = err_taken_record.tag;
 
   assign err_src_valid[ERR_SRC_RD] = rd_err_valid;
   assign err_src_record[ERR_SRC_RD] = rd_err_record;
@@ -1004,6 +1015,8 @@ module mbo_nvme
     .out_valid(err_valid),
     .out_ready(err_ready),
     .out_record(err_record),
+    .taken_valid(err_src_taken),
+    .taken_record(err_taken_record),
     .overflow_count(err_ctrl_overflow)
   );
 

@@ -36,6 +36,8 @@ module tb_mbo_err_merge_case #(
   logic               out_valid;
   logic               out_ready;
   logic   [REC_W-1:0] out_record;
+  logic   [N_SRC-1:0] taken_valid;
+  logic   [REC_W-1:0] taken_record;
   logic   [     15:0] overflow_count;
 
   entry_t             log               [int];
@@ -56,6 +58,9 @@ module tb_mbo_err_merge_case #(
   int                 tagless_delivered;
   int                 drops;
   int                 overflow_mark;
+  int                 taken_source;
+  logic   [REC_W-1:0] taken_expected;
+  int                 taken_checks;
 
   mbo_err_merge #(
       .N_SRC       (N_SRC),
@@ -73,6 +78,8 @@ module tb_mbo_err_merge_case #(
       .out_valid     (out_valid),
       .out_ready     (out_ready),
       .out_record    (out_record),
+      .taken_valid   (taken_valid),
+      .taken_record  (taken_record),
       .overflow_count(overflow_count)
   );
 
@@ -117,6 +124,19 @@ module tb_mbo_err_merge_case #(
 
     @(posedge clk);
     overflow_log.push_back(overflow_count);
+
+    // Check the taken pulse of the last output record
+    if (taken_source < 0 && taken_valid != '0) begin
+      fail($sformatf("taken pulse %b without an output record at cycle %0d", taken_valid, cycle));
+    end
+    if (taken_source >= 0) begin
+      if (taken_valid != N_SRC'(1) << taken_source || taken_record != taken_expected) begin
+        fail($sformatf("taken pulse %b record %h at cycle %0d, expected source %0d record %h",
+                       taken_valid, taken_record, cycle, taken_source, taken_expected));
+      end
+      taken_checks++;
+    end
+    taken_source = -1;
 
     // Count losses reported by the sources
     for (int s = 0; s < N_SRC; s++) begin
@@ -170,6 +190,8 @@ module tb_mbo_err_merge_case #(
         end
         log[key(source, skipped)].dropped = 1'b1;
       end
+      taken_source                                = source;
+      taken_expected                              = out_record;
       log[key(source, sequence_number)].delivered = 1'b1;
       log[key(source, sequence_number)].delivery  = cycle;
       resolved[source]                            = sequence_number + 1;
@@ -310,6 +332,7 @@ module tb_mbo_err_merge_case #(
     out_ready    = 1'b0;
     done         = 1'b0;
     last_source  = -1;
+    taken_source = -1;
     for (int s = 0; s < N_SRC; s++) src_record[s] = '0;
     set_sources(0);
     wait (rst_n);
@@ -330,8 +353,12 @@ module tb_mbo_err_merge_case #(
       fail($sformatf("only %0d rotation checks", rotation_checks));
     if (tagged_delivered < 1000) fail($sformatf("only %0d tagged records", tagged_delivered));
     if (source_drops == 0) fail("no source-reported drops were exercised");
-    $display("%s: done, %0d tagged and %0d tagless delivered, %0d dropped, %0d reported by sources",
-             NAME, tagged_delivered, tagless_delivered, drops, source_drops);
+    if (taken_checks != tagged_delivered + tagless_delivered) begin
+      fail($sformatf("%0d taken pulses checked for %0d records out", taken_checks,
+                     tagged_delivered + tagless_delivered));
+    end
+    $display("%s: done, %0d tagged and %0d tagless delivered, %0d dropped, %0d reported by sources, %0d taken pulses checked",
+             NAME, tagged_delivered, tagless_delivered, drops, source_drops, taken_checks);
     done = 1'b1;
   end
 

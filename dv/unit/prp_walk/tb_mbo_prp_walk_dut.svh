@@ -44,6 +44,8 @@
   logic                             walk_err_valid;
   logic                             err_walk_ready;
   mbo_err_rec_t                     walk_err_record;
+  logic                             err_walk_taken_valid;
+  mbo_tag_t                         err_walk_taken;
 
   int                               errors;
   int                               checked;
@@ -96,7 +98,9 @@
       .hport_walk_r              (hport_walk_r),
       .walk_err_valid            (walk_err_valid),
       .err_walk_ready            (err_walk_ready),
-      .walk_err_record           (walk_err_record)
+      .walk_err_record           (walk_err_record),
+      .err_walk_taken_valid      (err_walk_taken_valid),
+      .err_walk_taken            (err_walk_taken)
   );
 
   initial clk = 1'b0;
@@ -167,6 +171,8 @@
     hport_walk_r_valid        = 1'b0;
     hport_walk_r              = '0;
     err_walk_ready            = 1'b1;
+    err_walk_taken_valid      = 1'b0;
+    err_walk_taken            = '0;
     repeat (5) @(posedge clk);
     #1 rst_n = 1'b1;
   endtask

@@ -58,6 +58,12 @@ module tb_mbo_prp_walk_list
     int due;
   } hand_t;
 
+  // Walker record on its way to the error port
+  typedef struct {
+    int tag;
+    int due;
+  } port_record_t;
+
   // List read held by the host responder
   typedef struct {
     longint unsigned addr;
@@ -117,6 +123,7 @@ module tb_mbo_prp_walk_list
   expect_t                expect_wr                [          $];
   hand_t                  cmd_hands                [          $];
   hand_t                  mbx_hands                [          $];
+  port_record_t           port_records             [          $];
   host_read_t             host_reads               [ID_WALK_NUM]      [$];
 
   longint unsigned        list_next;
@@ -143,6 +150,7 @@ module tb_mbo_prp_walk_list
   bit                     hold_on;
   bit                     err_hold;
   bit                     err_steady;
+  bit                     port_hold;
   int                     order_marks;
   int                     race_marks;
   longint unsigned        hold_block;
@@ -187,6 +195,7 @@ module tb_mbo_prp_walk_list
   int                     next_request;
   int                     close_request;
   int                     cov_close_held;
+  int                     cov_close_behind_port;
   bit                     close_taken;
   bit                     register_pending;
   mbo_prp_reg_t           register_entry;
@@ -813,6 +822,27 @@ module tb_mbo_prp_walk_list
     end
   endtask
 
+  // Queue a record that the walker handed on for the error port
+  // Most records leave within a few cycles, and some wait behind a busy stream.
+  task automatic queue_record(input int tag);
+    port_record_t record;
+    int           roll;
+    roll       = pick(100);
+    record.tag = tag;
+    record.due = cycle + (roll < 60 ? pick(3) : roll < 90 ? 3 + pick(38) : 41 + pick(360));
+    if (port_records.size() != 0 && port_records[$].due > record.due) begin
+      record.due = port_records[$].due;
+    end
+    port_records.push_back(record);
+  endtask
+
+  // Tell whether a record of the tag has yet to reach the error port
+  function automatic bit record_queued(input int tag);
+    if (walk_err_valid && int'(walk_err_record.tag) == tag) return 1'b1;
+    foreach (port_records[i]) if (port_records[i].tag == tag) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Queue the handover of a released command
   // An I/O command that failed in its first group goes to firmware in the parser's own record,
   // which hands it over at once. Every other command waits for its output, which the back end
@@ -996,6 +1026,15 @@ module tb_mbo_prp_walk_list
     cpl_walk_derr_ready = 1'b1;
     drive_r();
 
+    // Let the error port take the oldest queued record
+    err_walk_taken_valid = 1'b0;
+    if (port_records.size() != 0 && port_records[0].due <= cycle && !port_hold) begin
+      port_record_t record;
+      record               = port_records.pop_front();
+      err_walk_taken_valid = 1'b1;
+      err_walk_taken.tag   = TAG_W'(record.tag);
+    end
+
     // Drive the mover requests
     if (!rd_walk_req_valid || rd_taken) begin
       rd_walk_req_valid = 1'b0;
@@ -1045,12 +1084,18 @@ module tb_mbo_prp_walk_list
                cpl_walk_close.tag);
       errors++;
     end
+    if (close_taken && record_queued(int'(cpl_walk_close.tag))) begin
+      $display("ERROR cycle %0d close of tag %0d taken before the error port took its record",
+               cycle, cpl_walk_close.tag);
+      errors++;
+    end
     if (!cpl_walk_close_valid || close_taken) begin
       cpl_walk_close_valid = 1'b0;
     end
     cpl_walk_stop_valid = 1'b0;
     if (cpl_walk_close_valid) begin
       cov_close_held++;
+      if (record_queued(int'(cpl_walk_close.tag))) cov_close_behind_port++;
     end else if (close_request >= 0) begin
       close_tag(close_request);
       close_request = -1;
@@ -1123,7 +1168,10 @@ module tb_mbo_prp_walk_list
       errors++;
     end
     ar_waiting = walk_hport_ar_valid && !hport_walk_ar_ready;
-    if (walk_err_valid && err_walk_ready) check_record();
+    if (walk_err_valid && err_walk_ready) begin
+      check_record();
+      queue_record(int'(walk_err_record.tag));
+    end
     if (walk_cpl_derr_valid && cpl_walk_derr_ready) check_derr();
     if (rd_taken) begin
       expect_t item;
@@ -1453,6 +1501,67 @@ module tb_mbo_prp_walk_list
              held_tag, tag, record_seen[held_tag], record_seen[tag]);
   endtask
 
+  // End a failed list command while the error port still holds its record
+  // The walker has handed the record on, so only the port can tell that firmware has it. A stop
+  // ahead of the close is the path of an H2D command, and a plain close that of a D2H command.
+  task automatic port_held_case(input string name, input bit use_stop);
+    int tag;
+    int waited;
+    int held;
+    $display("tb_mbo_prp_walk_list: record held at the error port, %s", name);
+    tag              = tag_pool[1];
+    host_latency_min = 20;
+    host_latency_max = 60;
+    port_hold        = 1'b1;
+
+    // Fail the list and let its record leave the walker
+    open_failed_list(tag, 0);
+    while (!handed[tag]) drive_cycle(1'b0);
+    consume_transfer(tag, 2);
+    waited = 0;
+    while ((!record_seen[tag] || !derr_seen[tag]) && waited < 1000) begin
+      drive_cycle(1'b0);
+      waited++;
+    end
+    if (!record_seen[tag] || !derr_seen[tag] || walk_err_valid) begin
+      $display("ERROR %s: tag %0d record %0d data error %0d, walker output busy %0d", name, tag,
+               record_seen[tag], derr_seen[tag], walk_err_valid);
+      errors++;
+    end
+
+    // End the command and check that its close waits for the port
+    if (use_stop) stop_tag(tag);
+    else close_request = tag;
+    repeat (300) drive_cycle(1'b0);
+    if (!cpl_walk_close_valid || cpl_walk_close.tag != TAG_W'(tag) ||
+        slot_state[0] != SLOT_DRAIN) begin
+      $display("ERROR %s: close of tag %0d not held while the error port held its record", name,
+               tag);
+      errors++;
+    end
+
+    // Let the port take the record and wait for the free
+    port_hold = 1'b0;
+    held      = 0;
+    while (cpl_walk_close_valid && held < 2000) begin
+      drive_cycle(1'b0);
+      held++;
+    end
+    waited = 0;
+    while (slot_state[0] != SLOT_FREE && waited < 2000) begin
+      drive_cycle(1'b0);
+      waited++;
+    end
+    if (slot_state[0] != SLOT_FREE || port_records.size() != 0) begin
+      $display("ERROR %s: slot state %0d, %0d records queued at the port", name, slot_state[0],
+               port_records.size());
+      errors++;
+    end
+    host_latency_min = 20;
+    host_latency_max = 900;
+    $display("tb_mbo_prp_walk_list: %s, close taken %0d cycles after the port let go", name, held);
+  endtask
+
   // Let the host return the reads of the held block
   task automatic release_held_reads();
     for (int id = 0; id < ID_WALK_NUM; id++) begin
@@ -1600,6 +1709,7 @@ module tb_mbo_prp_walk_list
     hold_on              = 1'b0;
     err_hold             = 1'b0;
     err_steady           = 1'b0;
+    port_hold            = 1'b0;
     stop_close_tag       = -1;
     reset_walker();
     repeat (3) @(posedge clk);
@@ -1698,6 +1808,10 @@ module tb_mbo_prp_walk_list
     held_report_case("closed", 1'b0);
     held_report_case("stopped at the claim", 1'b1);
 
+    // Keep the close of a tag whose record waits at the error port
+    port_held_case("closed", 1'b0);
+    port_held_case("stopped at the claim", 1'b1);
+
     // Land a bad entry on the start of a read error report
     $display("tb_mbo_prp_walk_list: bad entry returning around a held read error report");
     for (int offset = 0; offset < 16; offset++) mark_race_case(offset);
@@ -1753,7 +1867,8 @@ module tb_mbo_prp_walk_list
              cov_records_late);
     $display("tb_mbo_prp_walk_list: disables %0d, with reads in flight %0d, closes in flight %0d",
              cov_disables, cov_disable_in_flight, cov_close_in_flight);
-    $display("tb_mbo_prp_walk_list: cycles a close was held %0d", cov_close_held);
+    $display("tb_mbo_prp_walk_list: cycles a close was held %0d, behind a record at the port %0d",
+             cov_close_held, cov_close_behind_port);
     $display("tb_mbo_prp_walk_list: stops %0d, with list reads in flight %0d, chunks refused %0d",
              cov_stops, cov_stop_in_flight, cov_stop_refused);
     $display("tb_mbo_prp_walk_list: closed answers after a disable %0d, after the enable %0d",
@@ -1770,7 +1885,7 @@ module tb_mbo_prp_walk_list
                  cov_close_in_flight < 5 || cov_closed_after_disable < 10 || cov_interleave < 40 ||
                  cov_closed_after_enable < 10 || cov_stops < 20 || cov_stop_refused < 5 ||
                  cov_reorder < 100 || cov_page_size[4] < 10 || order_marks != 1 ||
-                 race_marks < 1);
+                 race_marks < 1 || cov_close_behind_port < 500);
   end
 
   /* verilator lint_on UNUSEDSIGNAL */
