@@ -618,6 +618,10 @@ walker registers the tag and compares it against the 32 slots as it does for a c
 release reaches the port only after the parser's held list and the output's offer stage, and the
 back end or firmware can hold that output, so an error found early (a failed or bad chain pointer
 read alone right after the first group) would otherwise reach the error stream ahead of its command.
+Once the record has left the walker, the slot waits for the error merge to report that the error
+port has taken it (``err_walk_taken_valid`` with the tag, compared against the 32 slots like a
+close). The merge FIFO can hold the record long after the walker handed it on, and the slot keeps
+the close of its tag until then, for a stopped H2D command as for a D2H command.
 A close from the completion engine compares its tag against the 32 slots, which is a compare of
 registers and not a search of a RAM, and kills and closes the matching slot. The close is taken only
 once the slot's list reads have returned, so no list read of a tag is outstanding when its CQE is
@@ -626,8 +630,9 @@ in the previous cycle, so a close takes at least two cycles and no compare sits 
 stop kills a released slot of its tag at once, so its lookups answer ``CHUNK_CLOSED`` and it starts
 no further list read, while the slot stays allocated until the close. A disabling function kills its
 slots, and a slot registered while its function is disabling is kept from the read issue in its
-first cycle. A slot is freed, with a pulse to the parser, once it has no read in flight and is
-closed, was killed before its release, or belongs to a disabling function. The last case covers a
+first cycle. A slot is freed, with a pulse to the parser, once it has no read in flight and no
+record waiting for the error port, and is closed, was killed before its release, or belongs to a
+disabling function. The last case covers a
 release that the parser closes because it still waited there at the disable, which gets no close.
 Outside a disable a list slot is held from registration to the command's close, so at most 32 list
 commands are in flight.
@@ -963,7 +968,9 @@ ring of the submission arbiter. ``mbo_fn_count`` counts work per function for th
 tagless record only when that register is full. Tagged records wait for room. Sources in
 ``NO_DROP_MASK`` (the controller) have all their records treated as tagged. The ``src_drop`` inputs
 (``regs_err_drop`` and ``qctx_err_drop``) add records lost inside those units to the sticky 16-bit
-overflow count.
+overflow count. Each record carries its source index through the output FIFO, and a cycle after the
+port takes a record, ``taken_valid`` pulses for its source with the record in ``taken_record``.
+Only the walker uses the pulse.
 
 Unit handshakes
 ---------------
@@ -1047,6 +1054,10 @@ Unit handshakes
      - prp_walk, rd_mover, wr_mover
      - cpl
      - data error of a tag
+   * - ``err_walk_taken_valid``, ``err_walk_taken``
+     - err_merge
+     - prp_walk
+     - tag of a walker record taken at the error port, a pulse without ready
    * - ``cpl_qctx_head``, ``cpl_qctx_post``
      - cpl
      - qctx

@@ -1113,7 +1113,7 @@ Unit netlist against its RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make gl-unit`` synthesizes the error merge alone (``make synth-units SYN_UNITS=err_merge``,
-19,154 cells) and runs its netlist beside its RTL in Verilator for 20,000 cycles
+20,149 cells) and runs its netlist beside its RTL in Verilator for 20,000 cycles
 (``GL_UNIT_CYCLES``) of random source records, drops and output back-pressure. Every output is
 compared in every cycle, the record only while it is valid. The Verilator run writes its inputs and
 the RTL's outputs to a trace, and Icarus Verilog replays the trace on the netlist. Either run fails
@@ -1535,7 +1535,8 @@ Results
      - all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out
        (984 s for both builds and runs, 0.49 GB at most), and the same again with the flop modules
        in the Verilator cell models (commit 012961b) and with the Icarus copy of the cell models
-       (RTL of commit c53bdf7)
+       (RTL of commit c53bdf7). At the RTL of commit 4cc8acc (20,149 cells, with the taken pulse
+       and record compared as well) the result is the same, in 351 s for both builds and runs
      - ``make gl-unit``
    * - same-edge race of the cell model flops in Icarus Verilog 13.0 and Verilator 5.052
      - with the unchanged primitives in Icarus Verilog, 1 of 6 skewed flop pairs sampled a cycle
@@ -1586,9 +1587,10 @@ SR-IOV rows, on the RTL of the commit given. A unit with more than one row was r
 commits given. A TNS is given where it is negative. At the RTL of commit
 74d947b every unit of both builds meets setup and hold at both corners alone, and so do the walker,
 the write mover and the completion engine, the three units whose RTL changed after that commit, at
-the RTL of commit 4a79945 at both sizes. The error merge has no size parameter, so its PF row also
-stands for the SR-IOV build. The figures at the repaired RTL are in the README under Measured
-results.
+the RTL of commit 4a79945 at both sizes. At the RTL of commit 4cc8acc the walker and the error
+merge meet setup and hold at both corners at PF size, and the walker was not run at SR-IOV size
+there. The error merge has no size parameter, so its PF row also stands for the SR-IOV build. The
+figures at the repaired RTL are in the README under Measured results.
 
 .. list-table:: Units synthesized alone (``make synth-units``)
    :header-rows: 1
@@ -1693,6 +1695,16 @@ results.
      - +67.2
      - +509.1
      - +13.4
+   * - prp_walk
+     - PF
+     - 4cc8acc
+     - 107,841
+     - 14,468.6
+     - 20
+     - +136.8
+     - +67.2
+     - +434.5
+     - +13.4
    * - rd_mover
      - PF
      - 74d947b
@@ -1793,6 +1805,16 @@ results.
      - +80.6
      - +399.4
      - +37.3
+   * - err_merge
+     - PF
+     - 4cc8acc
+     - 20,149
+     - 2,803.5
+     - 0
+     - +146.4
+     - +82.5
+     - +430.3
+     - +38.4
    * - regs
      - SR-IOV
      - c1d7a59

@@ -1096,6 +1096,11 @@ requests can meet on one address or resource.
      - the message is issued only after the CQE write is acknowledged
    * - data writes and the CQE of one command
      - the CQE write is issued only after every data write of the command is acknowledged
+   * - a record with ``tag_valid`` and the CQE of its command
+     - the CQE write is issued only after the record has been taken on the error port, so the
+       tag in the record has not been freed and cannot name a later command. The CQE waits while
+       firmware holds ``err_ready`` low. ``ERR_CQE_WRITE`` reports the CQE write itself and
+       follows it
 
 Limits
 ------

@@ -203,6 +203,9 @@ Checks
      - When a CQE write arrives, every data write of its command must have its write response and
        every data and list read must have returned. A D2H command must have every byte written
        that the model expects.
+   * - tagged records before the CQE
+     - A list or data error record must carry a tag that a command still holds, so a record taken
+       on the error port after the CQE write of its command fails.
    * - tag reuse after a cut
      - A tag that the back end completed early is not dispatched again before its cut ``tlast``.
    * - MSI-X after an acknowledged CQE

@@ -84,7 +84,7 @@ below is met in full.
 | both whole builds synthesized and timed at the final RTL, setup met at WC and BC | not met: at the repaired RTL (commit b54f89d) the PF build meets setup and hold at both corners before placement (+205.4 ps setup at WC, +1.4 ps hold at BC), and the SR-IOV build misses setup by 56.6 ps at WC (TNS −283.2 ps) on the controller's function state into the queue contexts' CQ operation register and meets setup (+913.2 ps) and hold (+1.4 ps) at BC. The queue contexts have changed since, and neither build has been synthesized again |
 | every unit meeting timing alone | met at PF size: every unit meets setup and hold at both corners alone with the present port budgets, the queue contexts and the parser at their present RTL and the others at the repaired RTL. Not met at SR-IOV size: the host port misses setup by 28.0 ps at WC, the register block, the queue contexts, the arbiter, the fetcher and the parser meet both corners (the parser by +148.4 ps at WC), and the other units were not run at that size |
 | the first-release test on the synthesized netlist | not met: `make gl-test` has no result for the whole netlist (killed for lack of memory in its Verilator step at an earlier commit). With unit netlists in the RTL top (`make gl-test-units`), five builds at the repaired RTL replace every PF unit at least once and each ends as the RTL run does. `make gl-reset` passes on the repaired PF netlist |
-| no listed failing test | not met: twelve listed tests fail (see Known issues). `list_report_held` (both builds) fails because a list record reaches the error port after its command's CQE while the port is held. `early_cpl_stop_ar_held` (both builds) and `top_early_cpl_stop_ar_long_s1` fail on reads of an early-completed write that go out behind a held AR, and `aw_after_w` (both builds) and `top_aw_only_with_w_s1` on W beats held for the AW handshake. `class_fetch_io_held` and `class_fetch_list_wait` (both builds) fail on the fetcher slots that both classes share |
+| no listed failing test | not met: twelve listed tests fail (see Known issues). `early_cpl_stop_ar_held` and `early_cpl_stop_ar_long` (both builds) fail on reads of an early-completed write that go out behind a held AR, and `aw_after_w` and `aw_only_with_w` (both builds) on W beats held for the AW handshake. `class_fetch_io_held` and `class_fetch_list_wait` (both builds) fail on the fetcher slots that both classes share |
 | CI within half an hour, the aim of the requirements once every unit runs at the top level | not met (see the suite wall time under Measured results) |
 
 ## Running the checks
@@ -152,15 +152,15 @@ not rerun on the repaired RTL, and it says so where the RTL of its unit is uncha
 | formal proofs: exactly-once fetch (4 slots, 2 IDs, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 23 passed, 0 failed, 211 s on 8 jobs after the harness builds; the time of each job is in the verification plan | `make formal` |
 | planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors, 11.7 minutes on 8 jobs after the bench builds | `make mutants` |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s with Rumur 2025.02.02. The models read no RTL and were not rerun at the repaired RTL | `make model` |
-| timing of units synthesized alone at PF size (after driver resizing, WC and BC, the present port budgets) | every unit meets setup and hold at both corners alone. Setup at WC: host port +32.3 ps (from `cpl_hport_aw` to `hport_intr_aw_ready`, input to output), error merge +82.2 ps, PRP walker +183.0 ps, completion engine +206.7 ps, fetcher +235.4 ps, arbiter +266.6 ps, read mover +270.8 ps, parser +271.1 ps, write mover +366.2 ps, queue contexts +438.3 ps, interrupts +498.5 ps, register block +655.5 ps, controller +805.8 ps. Least hold margin at BC: fetcher +1.4 ps. Each unit's figures are in the implementation guide | `make synth-units` |
-| cells of units synthesized alone at PF size (macros in parentheses) | registers 15,179 (18), queue contexts 37,071 (30), arbiter 14,077, fetcher 43,908 (2), parser 99,115 (129), PRP walker 107,030 (20), read mover 66,539 (24), write mover 75,686 (64), completion engine 89,967 (86), interrupts 25,891 (12), host port 17,894, control 9,672, error merge 19,154; the fetcher, parser, walker, both movers and the completion engine are past the 40,000 cells of one layout run | `make synth-units` |
+| timing of units synthesized alone at PF size (after driver resizing, WC and BC, the present port budgets) | every unit meets setup and hold at both corners alone. Setup at WC: host port +32.3 ps (from `cpl_hport_aw` to `hport_intr_aw_ready`, input to output), PRP walker +136.8 ps (from `parse_walk_reg_valid` to `walk_wr_req_ready`, input to output), error merge +146.4 ps, completion engine +206.7 ps, fetcher +235.4 ps, arbiter +266.6 ps, read mover +270.8 ps, parser +271.1 ps, write mover +366.2 ps, queue contexts +438.3 ps, interrupts +498.5 ps, register block +655.5 ps, controller +805.8 ps. Least hold margin at BC: fetcher +1.4 ps. Each unit's figures are in the implementation guide | `make synth-units` |
+| cells of units synthesized alone at PF size (macros in parentheses) | registers 15,179 (18), queue contexts 37,071 (30), arbiter 14,077, fetcher 43,908 (2), parser 99,115 (129), PRP walker 107,841 (20), read mover 66,539 (24), write mover 75,686 (64), completion engine 89,967 (86), interrupts 25,891 (12), host port 17,894, control 9,672, error merge 20,149; the fetcher, parser, walker, both movers and the completion engine are past the 40,000 cells of one layout run | `make synth-units` |
 | cells of the large units synthesized alone at reduced sizes | parser 92,072 at 256 I/O tags and 75,641 at 32 at its present RTL; PRP walker 57,406 (6 macros) at 192 I/O tags and 16 list slots; read mover 56,190 (24) at 256 tags, 41,468 (8) at 256 tags and 16 slots, and 39,594 (8) at 128 tags and 16 slots, its layout size; write mover 62,202 (32) at 16 contexts; completion engine 79,519 (4) at 32 queues and 256 tags | `make pnr-synth-<unit>` |
 | unit layouts at the size of the unit in its build, every net routed, 0 DRC violations, setup and hold slack at WC and BC | at the repaired RTL and the present port budgets, 6 units and 6 pieces meet every check, and the pieces `cpl_derr` and `wr_mover_req` miss setup at WC by 42.7 and 8.7 ps; each is in the layout table below | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
 | synthesized PF build | 578,493 standard cells (80,070.0 µm²) and 385 macros (87,638.6 µm²) | `make synth-pf` |
 | timing before placement, PF build | setup +205.4 ps at WC (TNS 0) and +912.1 ps at BC, hold +54.8 ps at WC and +1.4 ps at BC; worst path from the controller's function state into the CQ operation register of the queue contexts | `make synth-pf` |
 | synthesized SR-IOV build | 842,993 standard cells (115,028.3 µm²) and 490 macros (100,031.5 µm²); setup −56.6 ps at WC (TNS −283.2 ps) on the path of the PF build's worst path, and +913.2 ps at BC, hold +54.8 ps at WC and +1.4 ps at BC | `make synth-sriov` |
 | PF netlist from unknown values in Icarus Verilog, nonblocking flop copy of the cell models | every control output known in all 201 samples from the end of reset; compile 168 s at 7.58 GB, simulation 136 s at 3.04 GB | `make gl-reset` |
-| error merge netlist against its RTL (commit 74d947b, unchanged since, 19,154 cells) | all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out | `make gl-unit` |
+| error merge netlist against its RTL (commit 4cc8acc, 20,149 cells) | all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out | `make gl-unit` |
 | `first_release_rw` seed 1 with unit netlists in the RTL top, at the repaired RTL with the netlists of `make synth-units` at commit 328317b | 0 errors after 103,809 cycles, 320 commands and 32 admin commands, controller ready at cycle 1,890, as in the RTL run, in each of five builds: queue contexts, arbiter, interrupts, register block, host port, controller and error merge (138,749 cells, 60 macros); fetcher and read mover (110,447 cells, 26 macros); completion engine and write mover (165,653 cells, 150 macros); parser (99,809 cells, 129 macros); PRP walker (107,030 cells, 20 macros). The step times and peaks are in the implementation guide | `make gl-test-units GL_UNITS=...` |
 
 Layouts at the repaired RTL and the present port budgets (`make pnr-<unit>`, read by `make pnr-report`), with cells after layout and slack in ps:
@@ -200,8 +200,8 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 
 | issue | reason |
 |---|---|
-| List record after its CQE | With the error port held and the error stream full, every CQE status is right, but the `ERR_LIST_READ` record of one list write reaches the port after its command's CQE, so `top_list_report_held_s1` and `sriov_list_report_held_s1` fail. The specification sets no order between a tagged record and the CQE of its command, and once the tag is reused firmware cannot tell which command such a record names. Only list writes reach that window, because a list read's completion waits for its record. |
-| Held list report holds later CQEs | While a list report waits on a held error stream, the walker holds the close of its tag. The completion engine closes tags in order, so every later CQE waits too. |
+| Held list report holds later CQEs | Until the error port has taken a list report, the walker holds the close of its tag. The completion engine closes tags in order, so while firmware holds the error port every later CQE waits too. |
+| Data record after its CQE | The read and write movers let a tag's completion go on without waiting for the error port to take their record (`ERR_DATA_READ`, `ERR_DATA_WRITE`, `ERR_D2H_EXCESS`), and the error merge's FIFO holds such a record for as long as firmware holds the port. The record can then reach the port after its command's CQE, against the ordering table of the specification. This was found by reading the RTL, and no test holds the port across a data error. The merge's `taken_valid` pulse would let the movers wait for the port as the walker does. |
 | List report dropped at a disable | A disable drops the first list report of a released command of the disabling function, because that tag ends without a CQE. The specification says that a record with `tag_valid` is never dropped. |
 | Status after two list errors | The specification's precedence does not say whether a bad entry behind an earlier failed entry counts. The design then completes with PRP Offset Invalid (0x0013), and the reference model accepts 0x0004 or 0x0013. |
 | Fetcher slots shared by both classes | Slots are freed in ring order, and the arbiter has no per-class slot limit, so while one class is held the other can use only the slots up to the oldest held one. A class held long enough with its SQs kept rung takes every free slot and stops the other class, against the ordering table of the specification. `class_cmd_held`, `class_mbx_held` and `class_list_slots` (both builds) use 8 to 18 slots and pass, and a full fix needs free-list slot allocation in the fetcher and a per-class slot limit in the arbiter. |
