@@ -1949,7 +1949,9 @@ Features against tests
      - the fetcher's own testbench (``unit_tb_mbo_sq_fetch``), which holds each class with every
        slot it may take and then passes 96 claims of the other, the arbiter's own testbench
        (``unit_sq_arb``), which holds the slots of one class and counts 200 grants of the other,
-       and ``class_fetch_io_held`` and ``class_fetch_list_wait`` at the top level
+       and ``class_fetch_io_held`` and ``class_fetch_list_wait`` at the top level.
+       ``review_fetch_admin_io_held`` rings admin commands one at a time while the I/O slots are
+       held, with the I/O SQs in another function in the SR-IOV build
    * - no MSI-X start once a disable has begun, the tick floor, the merge rule at the
        interrupt block with AW held back, and scan fairness with two groups kept pending
      - the interrupt block's own testbench (``tb_mbo_intr``), which moves the disable one cycle at
