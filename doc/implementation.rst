@@ -714,6 +714,35 @@ The flow runs with the settings below besides the platform defaults.
      - ``fake.*``
      - the RAM macros have no layout
 
+The held-command piece (``cmd_parse_held``) has three settings of its own in ``syn/config.mk``,
+which no other run takes. Its inputs reach the write data of its 13 ``fakeregfile_32x46`` macros
+through little more than an input buffer, and every macro input has a hold time of 50 ps. Against
+the 100 ps hold budget of the ports (see Constraints), the clock tree to the macros leaves about 80
+ps to repair at WC on each of about 570 data pins, which takes about four buffers a pin. The flow's
+repair after clock tree synthesis inserts at most 20% of the instance count in buffers, which is not
+enough. The piece therefore skips that repair (``SKIP_CTS_REPAIR_TIMING``) and runs the same repair
+from a hook (``syn/cts_repair.tcl``, set as ``POST_CTS_TCL``) with a limit of 50%. The repair keeps
+the setup and hold margins of every run, and the constraints are those of every run. The piece also
+takes a smaller core, because a shorter clock tree leaves less hold to repair. In the layout under
+Layout results the repair inserts 2,529 hold buffers, and the piece grows from 5,156 cells after
+synthesis to 8,828.
+
+.. list-table:: Settings of the held-command piece
+   :header-rows: 1
+
+   * - setting
+     - value
+     - reason
+   * - ``CORE_UTILIZATION``
+     - 40
+     - a smaller die (73 um instead of 84 um a side) and a shorter clock tree to the macros
+   * - ``SKIP_CTS_REPAIR_TIMING``, ``POST_CTS_TCL``
+     - 1, ``syn/cts_repair.tcl``
+     - the repair after clock tree synthesis runs from the hook, followed by detailed placement
+   * - ``MBO_HOLD_BUFFER_PERCENT``
+     - 50
+     - buffer limit of that repair, in percent of the instance count
+
 After the flow's last step a check script (``syn/pnr_check.tcl``) loads the routed design with its
 extracted parasitics and reports the cell count without fill and tap cells, the cell area, the
 worst setup and hold slack at each corner over every path group (the reset's recovery and removal
@@ -726,10 +755,10 @@ Layout results
 ~~~~~~~~~~~~~~
 
 Each routed unit and piece below was laid out with ``make pnr-<unit>`` and read with ``make pnr-report
-PNR_UNITS=<unit>``, at the RTL of commit b54f89d and the present port budgets (see Constraints).
-The RTL of every unit in the table is the same in the tree as laid out. Cells are counted after
-layout, so they include the buffers that placement, clock tree synthesis and timing repair add.
-Slack is in ps.
+PNR_UNITS=<unit>``, at the RTL of commit b54f89d and the present port budgets (see Constraints). The
+held-command piece was laid out later, at the RTL of commit 3db3f6e. The RTL of every unit in the
+table is the same in the tree as laid out. Cells are counted after layout, so they include the
+buffers that placement, clock tree synthesis and timing repair add. Slack is in ps.
 
 .. list-table:: Routed units and pieces at the repaired RTL
    :header-rows: 1
@@ -884,6 +913,16 @@ Slack is in ps.
      - +36.5
      - 0
      - 0
+   * - cmd_parse_held (piece)
+     - 8,828
+     - 981.5
+     - 13
+     - +20.9
+     - +31.6
+     - +454.3
+     - +26.5
+     - 0
+     - 0
 
 Every run in the table routed every net with 0 DRC violations, and every run but ``cpl_derr`` and
 ``wr_mover_req`` meets setup and hold at both corners. The host port's worst WC path runs from the
@@ -892,7 +931,8 @@ the error merge's from a source valid (``src_valid``) to a source ready (``src_r
 from an input to an output, which have 695.6 ps between the two port budgets. The arbiter's worst
 path runs from the CC register state (``regs_all_cc``) into the priority mask of a group pick, and
 the function arbiter's from its registered admin grant (``grant_admin_s1``) to its ``fn_room``
-output.
+output. The held-command piece's worst WC path runs from a slot flag (``slot_stale``) through the
+entry picks to ``rd_claim``, and its worst hold at BC is at the write data of a macro.
 
 .. list-table:: Detailed router at the repaired RTL
    :header-rows: 1
@@ -987,10 +1027,16 @@ output.
      - 767, 9 minutes
      - 521, 4 minutes
      - 0 after 7 passes, 27 minutes, 11.4 GB, 39 minutes in all
+   * - cmd_parse_held
+     - 2
+     - 3,728, 7 minutes
+     - 924, 9 minutes
+     - 507, 5 minutes
+     - 0 after 7 passes, 25 minutes, 3.9 GB, 32 minutes in all
 
 The runs went two at a time on 3 or 4 threads each, beside builds, tests and the suite on the other
-cores of an 8-core machine. The time given as in all runs from the start of synthesis to the end of
-the flow's last step.
+cores of an 8-core machine. The held-command piece ran on 2 threads beside one other layout. The
+time given as in all runs from the start of synthesis to the end of the flow's last step.
 
 The data error piece (``cpl_derr``) misses setup by 42.7 ps at WC, on the path from the tag of the
 CQ engine's query (``cq_derr_query_tag``) through the select of one of 1,088 flag rows to
@@ -1012,11 +1058,11 @@ cells and 12 macros, 3,659.4 um2, +116.0 and +80.5 ps at WC, +661.4 and +6.8 ps 
 violations and 0 unrouted nets). Its detailed router took 114 minutes on 3 threads and peaked at
 10.6 GB.
 
-The fetcher (43,908 cells) is past the limit. The read mover at its layout size, the parser's three
-pieces, the completion engine's list piece (``cpl_list``) and the write mover's realigner piece
-(``wr_mover_align``) have no layout, and the walker has no layout plan. ``make pnr`` as a whole has
-therefore not run, and ``make pnr-report`` over every unit fails on the units that have no check
-log.
+The fetcher (43,908 cells) is past the limit. The read mover at its layout size, the parser's queue
+and tag pieces, the completion engine's list piece (``cpl_list``) and the write mover's realigner
+piece (``wr_mover_align``) have no layout, and the walker has no layout plan. ``make pnr`` as a
+whole has therefore not run, and ``make pnr-report`` over every unit fails on the units that have no
+check log.
 
 Gate-level checks
 -----------------

@@ -80,7 +80,7 @@ below is met in full.
 
 | release check | status |
 |---|---|
-| every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met: at the repaired RTL and the present port budgets, 6 of 14 units (controller, register block, arbiter, host port, SR-IOV function arbiter, error merge) and 6 pieces (`cpl_head`, `cpl_close`, `cpl_pick`, `wr_mover_resp`, `wr_mover_drain`, `wr_mover_ctx`) are laid out and meet every check, and the pieces `cpl_derr` and `wr_mover_req` miss setup at WC by 42.7 and 8.7 ps. The other units have layouts of earlier RTL or budgets, or none (see Known issues, Layout) |
+| every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met: at the repaired RTL and the present port budgets, 6 of 14 units (controller, register block, arbiter, host port, SR-IOV function arbiter, error merge) and 7 pieces (`cpl_head`, `cpl_close`, `cpl_pick`, `wr_mover_resp`, `wr_mover_drain`, `wr_mover_ctx`, `cmd_parse_held`) are laid out and meet every check, and the pieces `cpl_derr` and `wr_mover_req` miss setup at WC by 42.7 and 8.7 ps. The other units have layouts of earlier RTL or budgets, or none (see Known issues, Layout) |
 | both whole builds synthesized and timed at the final RTL, setup met at WC and BC | not met: at the repaired RTL (commit b54f89d) the PF build meets setup and hold at both corners before placement (+205.4 ps setup at WC, +1.4 ps hold at BC), and the SR-IOV build misses setup by 56.6 ps at WC (TNS −283.2 ps) on the controller's function state into the queue contexts' CQ operation register and meets setup (+913.2 ps) and hold (+1.4 ps) at BC. The queue contexts have changed since, and neither build has been synthesized again |
 | every unit meeting timing alone | met at PF size: every unit meets setup and hold at both corners alone with the present port budgets, the queue contexts and the parser at their present RTL and the others at the repaired RTL. Not met at SR-IOV size: the host port misses setup by 28.0 ps at WC, the register block, the queue contexts, the arbiter, the fetcher and the parser meet both corners (the parser by +148.4 ps at WC), and the other units were not run at that size |
 | the first-release test on the synthesized netlist | not met: `make gl-test` has no result for the whole netlist (killed for lack of memory in its Verilator step at an earlier commit). With unit netlists in the RTL top (`make gl-test-units`), five builds at the repaired RTL replace every PF unit at least once and each ends as the RTL run does. `make gl-reset` passes on the repaired PF netlist |
@@ -155,7 +155,7 @@ not rerun on the repaired RTL, and it says so where the RTL of its unit is uncha
 | timing of units synthesized alone at PF size (after driver resizing, WC and BC, the present port budgets) | every unit meets setup and hold at both corners alone. Setup at WC: host port +32.3 ps (from `cpl_hport_aw` to `hport_intr_aw_ready`, input to output), error merge +82.2 ps, PRP walker +183.0 ps, completion engine +206.7 ps, fetcher +235.4 ps, arbiter +266.6 ps, read mover +270.8 ps, parser +271.1 ps, write mover +366.2 ps, queue contexts +438.3 ps, interrupts +498.5 ps, register block +655.5 ps, controller +805.8 ps. Least hold margin at BC: fetcher +1.4 ps. Each unit's figures are in the implementation guide | `make synth-units` |
 | cells of units synthesized alone at PF size (macros in parentheses) | registers 15,179 (18), queue contexts 37,071 (30), arbiter 14,077, fetcher 43,908 (2), parser 99,115 (129), PRP walker 107,030 (20), read mover 66,539 (24), write mover 75,686 (64), completion engine 89,967 (86), interrupts 25,891 (12), host port 17,894, control 9,672, error merge 19,154; the fetcher, parser, walker, both movers and the completion engine are past the 40,000 cells of one layout run | `make synth-units` |
 | cells of the large units synthesized alone at reduced sizes | parser 92,072 at 256 I/O tags and 75,641 at 32 at its present RTL; PRP walker 57,406 (6 macros) at 192 I/O tags and 16 list slots; read mover 56,190 (24) at 256 tags, 41,468 (8) at 256 tags and 16 slots, and 39,594 (8) at 128 tags and 16 slots, its layout size; write mover 62,202 (32) at 16 contexts; completion engine 79,519 (4) at 32 queues and 256 tags | `make pnr-synth-<unit>` |
-| unit layouts at the size of the unit in its build, every net routed, 0 DRC violations, setup and hold slack at WC and BC | at the repaired RTL and the present port budgets, 6 units and 6 pieces meet every check, and the pieces `cpl_derr` and `wr_mover_req` miss setup at WC by 42.7 and 8.7 ps; each is in the layout table below | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
+| unit layouts at the size of the unit in its build, every net routed, 0 DRC violations, setup and hold slack at WC and BC | at the repaired RTL and the present port budgets, 6 units and 7 pieces meet every check, and the pieces `cpl_derr` and `wr_mover_req` miss setup at WC by 42.7 and 8.7 ps; each is in the layout table below | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
 | synthesized PF build | 578,493 standard cells (80,070.0 µm²) and 385 macros (87,638.6 µm²) | `make synth-pf` |
 | timing before placement, PF build | setup +205.4 ps at WC (TNS 0) and +912.1 ps at BC, hold +54.8 ps at WC and +1.4 ps at BC; worst path from the controller's function state into the CQ operation register of the queue contexts | `make synth-pf` |
 | synthesized SR-IOV build | 842,993 standard cells (115,028.3 µm²) and 490 macros (100,031.5 µm²); setup −56.6 ps at WC (TNS −283.2 ps) on the path of the PF build's worst path, and +913.2 ps at BC, hold +54.8 ps at WC and +1.4 ps at BC | `make synth-sriov` |
@@ -181,6 +181,7 @@ Layouts at the repaired RTL and the present port budgets (`make pnr-<unit>`, rea
 | `wr_mover_drain` | 8,927 | 1,347.7 | 0 | +72.9 | +29.8 | +603.7 | +45.9 | 0 | 0 |
 | `wr_mover_ctx` | 25,489 | 3,707.4 | 0 | +45.0 | +22.3 | +444.2 | +36.5 | 0 | 0 |
 | `wr_mover_req`, misses setup | 17,565 | 2,394.9 | 0 | −8.7 | +51.7 | +373.3 | +38.3 | 0 | 0 |
+| `cmd_parse_held`, at commit 3db3f6e | 8,828 | 981.5 | 13 | +20.9 | +31.6 | +454.3 | +26.5 | 0 | 0 |
 
 | requirement target | status |
 |---|---|
@@ -244,7 +245,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Margins of units alone | The host port misses setup alone at SR-IOV size by 28.0 ps at WC (44,068 cells, `make synth-units SYN_BUILD=sriov SYN_UNITS=host_port` at the repaired RTL), on the path from `wr_hport_aw` through the 32-way bus master enable select to `hport_cpl_aw_ready`, a path from an input to an output of the unit. The walker, both movers, the completion engine, the interrupt block, the controller, the error merge and `fn_arb` were not run at SR-IOV size at the repaired RTL. |
 | Hold margin of the PF build | The PF build has +1.4 ps hold at BC before clock tree synthesis, so a layout of the whole build must keep the hold repair of the unit layouts. |
 | Port budgets | Every input has a hold delay of 100 ps and every output 0, and a synthesis alone times hold with an ideal clock, so its hold figures say little about the ports. The setup budgets of 30% on each side leave paths between units to the whole-build synthesis before placement, so the unit runs do not cover paths between units. The interrupt block's layout ran under the earlier budgets, with one 30% delay for both setup and hold, so its hold figures at the ports are not those of the present constraints. |
-| Layout | The layout table under Measured results gives the units and pieces laid out at the repaired RTL and the present port budgets. The data error piece `cpl_derr` misses setup by 42.7 ps at WC there (16,963 cells, `make pnr-cpl_derr`), on the path from the CQ engine's query tag (`cq_derr_query_tag`) through the select of one of 1,088 flag rows to `derr_cq_query_list`, a path from an input to an output of the piece, which the two port budgets leave 695.6 ps. Its first layout, under the earlier budgets, missed by 39.7 ps, its best figure, so after two attempts it is listed. A register for the query answer inside the piece would take the path off the output at the cost of one cycle in the CQ engine. The write mover's request piece `wr_mover_req` misses setup by 8.7 ps at WC in its first layout (17,565 cells, `make pnr-wr_mover_req`), on the path from a context's walk request (`ctx_want_walk`) through the arbitration to its `drop_grant` output, again from an input to an output. The queue contexts (37,071 cells alone at PF size) have no layout at their present RTL, because a run at the repaired RTL was stopped in its detailed router at 13 GB to leave memory to the suite. The interrupt block has a layout only under the earlier budgets, at RTL unchanged since (24,741 cells and 12 macros, +116.0 ps setup at WC, +6.8 ps hold at BC). The fetcher (43,908 cells) is past the 40,000 cells of one run, and the read mover at its layout size, the parser's pieces `cmd_parse_queue`, `cmd_parse_held` and `cmd_parse_tags`, the list piece `cpl_list` and the write mover's realigner piece `wr_mover_align` have no layout. `make pnr` as a whole has not run, and `make pnr-report` over every unit fails on the units that have no check log. |
+| Layout | The layout table under Measured results gives the units and pieces laid out at the repaired RTL and the present port budgets. The data error piece `cpl_derr` misses setup by 42.7 ps at WC there (16,963 cells, `make pnr-cpl_derr`), on the path from the CQ engine's query tag (`cq_derr_query_tag`) through the select of one of 1,088 flag rows to `derr_cq_query_list`, a path from an input to an output of the piece, which the two port budgets leave 695.6 ps. Its first layout, under the earlier budgets, missed by 39.7 ps, its best figure, so after two attempts it is listed. A register for the query answer inside the piece would take the path off the output at the cost of one cycle in the CQ engine. The write mover's request piece `wr_mover_req` misses setup by 8.7 ps at WC in its first layout (17,565 cells, `make pnr-wr_mover_req`), on the path from a context's walk request (`ctx_want_walk`) through the arbitration to its `drop_grant` output, again from an input to an output. The queue contexts (37,071 cells alone at PF size) have no layout at their present RTL, because a run at the repaired RTL was stopped in its detailed router at 13 GB to leave memory to the suite. The interrupt block has a layout only under the earlier budgets, at RTL unchanged since (24,741 cells and 12 macros, +116.0 ps setup at WC, +6.8 ps hold at BC). The held-command piece `cmd_parse_held` meets hold only with settings of its own and 2,529 hold buffers at the write data of its macros, which the 100 ps hold budget of its inputs asks for. In the parser those inputs come from the dispatch queues' flops on the same clock tree, so the buffer count of the piece does not carry over to a layout of the whole parser. The fetcher (43,908 cells) is past the 40,000 cells of one run, and the read mover at its layout size, the parser's pieces `cmd_parse_queue` and `cmd_parse_tags`, the list piece `cpl_list` and the write mover's realigner piece `wr_mover_align` have no layout. `make pnr` as a whole has not run, and `make pnr-report` over every unit fails on the units that have no check log. |
 | Pieces and reduced sizes | The logic outside the pieces (30,002 cells in the parser at 32 tags, 3,214 in the write mover, 26,965 in the completion engine) is not placed in any piece run, and no timing across piece boundaries is checked. The walker has no layout plan, because its list block alone has 44,317 cells at 16 slots. The write mover's request piece had +107.9 ps after synthesis on a path from an input to an output and −8.7 ps after layout, and the data error piece went from +194.6 to −42.7 ps in the same way. |
 | Whole-netlist gate-level test | `make gl-test` has no result. Its Verilator step on the PF netlist was killed by the out-of-memory handler at 10.96 GB, and it needs well over 11 GB, so the time and peak of its compile and test are not known. |
 | Gate-level runs with unit netlists | No build holds every unit at gate level at once, and a replaced unit loses its own bound checkers and cover points. `make gl-test-units` warns that a netlist is stale when any RTL file is newer, and it does not spread the cells over module copies. The error merge netlist is made by the rule of `make gl-unit`, which depends on its RTL files, so a netlist copied in from another tree is synthesized again unless make is given `-o` with its path. `make gl-race` relies on the event order of Icarus Verilog 13.0, and the latch primitive of the cell models is left as it is because no unit netlist holds a latch. |
