@@ -15,6 +15,7 @@ typedef class mbo_tests_held_list;
 typedef class mbo_tests_class;
 typedef class mbo_tests_stop;
 typedef class mbo_tests_review_parse;
+typedef class mbo_tests_datarec;
 
 class mbo_tests;
   static mbo_env env;
@@ -1083,6 +1084,7 @@ class mbo_tests;
       mbo_tests_stop::run(name, env);
       "review_parse_mbx_disable", "review_parse_flr_held", "review_parse_mixed_disable":
       mbo_tests_review_parse::run(name, env);
+      "data_record_held": mbo_tests_datarec::run(name, env);
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     env.note($sformatf("tests: %s done", name));

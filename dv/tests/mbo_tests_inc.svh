@@ -26,6 +26,7 @@
 `include "mbo_tests_class.svh"
 `include "mbo_tests_stop.svh"
 `include "mbo_tests_review_parse.svh"
+`include "mbo_tests_datarec.svh"
 /* verilator lint_on UNDRIVEN */
 /* verilator lint_on VARHIDDEN */
 /* verilator lint_on DECLFILENAME */

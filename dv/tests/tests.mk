@@ -56,6 +56,8 @@ TOP_TESTS += early_cpl_stop_ar_long@1 aw_only_with_w@1 d2h_interleave_32_tags_sl
 TOP_TESTS_SRIOV += early_cpl_stop_ar_long@1 aw_only_with_w@1 d2h_interleave_32_tags_slow_b@1
 TOP_TESTS += review_parse_mbx_disable@1 review_parse_mixed_disable@1
 TOP_TESTS_SRIOV += review_parse_mbx_disable@1 review_parse_flr_held@1 review_parse_mixed_disable@1
+TOP_TESTS += data_record_held@1
+TOP_TESTS_SRIOV += data_record_held@1
 
 TOP_TESTS_RANDINIT += first_release_rw@4 reset_traffic@5
 
