@@ -36,7 +36,9 @@ bind mbo_rd_mover mbo_rd_mover_sva #(
     .rd_cpl_derr            (rd_cpl_derr),
     .rd_err_valid           (rd_err_valid),
     .err_rd_ready           (err_rd_ready),
-    .rd_err_record          (rd_err_record)
+    .rd_err_record          (rd_err_record),
+    .err_rd_taken_valid     (err_rd_taken_valid),
+    .err_rd_taken           (err_rd_taken)
 );
 
 bind mbo_rd_mover_req mbo_rd_mover_req_sva #(

@@ -41,7 +41,9 @@ module mbo_rd_mover_sva
     input mbo_data_err_t                  rd_cpl_derr,
     input logic                           rd_err_valid,
     input logic                           err_rd_ready,
-    input mbo_err_rec_t                   rd_err_record
+    input mbo_err_rec_t                   rd_err_record,
+    input logic                           err_rd_taken_valid,
+    input mbo_tag_t                       err_rd_taken
 );
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -260,6 +262,34 @@ module mbo_rd_mover_sva
   assert property (@(posedge clk) disable iff (!rst_n) rd_cpl_close_done_valid &&
       answer_tag < TAG_W'(TAGS) |-> !beats_owed[answer_tag])
   else $error("close of tag %0d answered before its tlast beat was taken", answer_tag);
+
+  // Answer a close only after the port has taken its tag's record
+  // The CQE follows the answer, and a record taken after it could name a later command.
+  logic [TAG_SPACE-1:0] record_out;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_out <= '0;
+    end else begin
+      if (err_rd_taken_valid) begin
+        record_out[err_rd_taken.tag] <= 1'b0;
+      end
+      if (rd_err_valid && err_rd_ready) begin
+        record_out[rd_err_record.tag] <= 1'b1;
+      end
+    end
+  end
+
+  a_taken_known :
+  assert property (@(posedge clk) disable iff (!rst_n) err_rd_taken_valid |->
+      record_out[err_rd_taken.tag])
+  else $error("error port took a read mover record of tag %0d that was not sent", err_rd_taken.tag);
+
+  a_close_after_record :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_cpl_close_done_valid &&
+      answer_tag < TAG_W'(TAGS) |-> !record_out[answer_tag] &&
+      !(rd_err_valid && rd_err_record.tag == answer_tag))
+  else $error("close of tag %0d answered before the port took its record", answer_tag);
 
   // Send beats only for a released tag that still owes them
   a_beat_owed :

@@ -58,15 +58,18 @@ module mbo_rd_mover
     // Error records
     output logic         rd_err_valid,
     input  logic         err_rd_ready,
-    output mbo_err_rec_t rd_err_record
+    output mbo_err_rec_t rd_err_record,
+    input  logic         err_rd_taken_valid,
+    input  mbo_tag_t     err_rd_taken
 );
 
   localparam int TAGS = NUM_TAGS;
   localparam int TAG_INDEX_W = $clog2(TAGS);
   localparam int SLOT_COUNT_W = $clog2(NUM_SLOTS + 1);
 
-  // A layout run can lower NUM_TAGS. A tag at or above it is still moved, but it has no busy
-  // or stop state, so a stop does not cut it and its close does not wait for its beats.
+  // A layout run can lower NUM_TAGS. A tag at or above it is still moved, but it has no busy,
+  // stop or record state, so a stop does not cut it and its close waits neither for its beats
+  // nor for its record.
   // NUM_SLOTS can be lowered too and must not exceed RD_SLOTS, the read IDs of the host port.
 
   // Tell whether a tag is stopped, counting a stop that arrives now
@@ -103,6 +106,9 @@ module mbo_rd_mover
 
   logic             [        TAGS-1:0] tag_busy;
   logic             [        TAGS-1:0] tag_stopped;
+  logic             [        TAGS-1:0] tag_record_out;
+  logic                                taken_valid_q;
+  logic             [       TAG_W-1:0] taken_tag_q;
   logic                                release_accept;
   logic                                tlast_taken;
   logic                                close_pending;
@@ -264,13 +270,43 @@ module mbo_rd_mover
     end
   end
 
+  // Mark tags whose read error record the port has not yet taken
+  // The taken pulse is registered before its decode because it comes straight from the output
+  // handshake of the error merge.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_valid_q <= 1'b0;
+      taken_tag_q   <= '0;
+    end else begin
+      taken_valid_q <= err_rd_taken_valid;
+      if (err_rd_taken_valid) begin
+        taken_tag_q <= err_rd_taken.tag;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_record_out <= '0;
+    end else begin
+      if (taken_valid_q && taken_tag_q < TAG_W'(TAGS)) begin
+        tag_record_out[taken_tag_q[TAG_INDEX_W-1:0]] <= 1'b0;
+      end
+      if (rd_err_valid && rd_err_record.tag < TAG_W'(TAGS)) begin
+        tag_record_out[rd_err_record.tag[TAG_INDEX_W-1:0]] <= 1'b1;
+      end
+    end
+  end
+
   // Answer closes
   // A close can overtake the release of its own command, which the parser offers from a single
   // register until it is taken. The close then waits for that release and for the cut TLAST
-  // that the stop of the tag makes of it.
+  // that the stop of the tag makes of it. A tag with a read error also keeps its close until
+  // the error port has taken the record, so the record cannot reach firmware after the CQE.
   assign close_release_offered = parse_rd_release_valid && parse_rd_release.tag == close_tag;
   assign close_clear = close_pending && req_tag_close_quiet && !close_release_offered &&
-      (close_tag >= TAG_W'(TAGS) || !tag_busy[close_tag[TAG_INDEX_W-1:0]]);
+      (close_tag >= TAG_W'(TAGS) || !(tag_busy[close_tag[TAG_INDEX_W-1:0]] ||
+                                      tag_record_out[close_tag[TAG_INDEX_W-1:0]]));
   assign rd_cpl_close_ready = !close_pending || close_clear;
 
   always_ff @(posedge clk or negedge rst_n) begin

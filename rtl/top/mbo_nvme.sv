@@ -341,6 +341,7 @@ module mbo_nvme
   logic err_walk_taken_valid;
   mbo_tag_t err_walk_taken;
   logic err_rd_ready;
+  mbo_tag_t err_rd_taken;
   logic err_wr_ready;
   logic err_cpl_ready;
   logic err_intr_ready;
@@ -352,7 +353,8 @@ module mbo_nvme
   logic [ERR_REC_W-1:0] err_src_record[ERR_SOURCES];
   logic [ERR_SOURCES-1:0] err_src_drop;
   // verilator lint_off UNUSEDSIGNAL
-  // Only the walker waits for its records to leave the merge, and it needs their tags alone.
+  // Only the walker and the read mover wait for their records to leave the merge, and they need
+  // their tags alone.
   logic [ERR_SOURCES-1:0] err_src_taken;
   mbo_err_rec_t err_taken_record;
   // verilator lint_on UNUSEDSIGNAL
@@ -675,7 +677,9 @@ module mbo_nvme
     .rd_cpl_derr(rd_cpl_derr),
     .rd_err_valid(rd_err_valid),
     .err_rd_ready(err_rd_ready),
-    .rd_err_record(rd_err_record)
+    .rd_err_record(rd_err_record),
+    .err_rd_taken_valid(err_src_taken[ERR_SRC_RD]),
+    .err_rd_taken(err_rd_taken)
   );
 
   mbo_wr_mover #(
@@ -981,6 +985,7 @@ module mbo_nvme
   assign err_src_valid[ERR_SRC_RD] = rd_err_valid;
   assign err_src_record[ERR_SRC_RD] = rd_err_record;
   assign err_rd_ready = err_src_ready[ERR_SRC_RD];
+  assign err_rd_taken.tag = err_taken_record.tag;
 
   assign err_src_valid[ERR_SRC_WR] = wr_err_valid;
   assign err_src_record[ERR_SRC_WR] = wr_err_record;

@@ -30,6 +30,8 @@ module tb_mbo_rd_mover
   localparam int MAX_IN_FLIGHT = 96;
   localparam int HELD_STALL_CYCLES = 20;
   localparam int HELD_WAIT_CYCLES = 300;
+  localparam int PORT_COMMANDS = 8;
+  localparam int PORT_HOLD_CYCLES = 3000;
   localparam int TIMEOUT = 200000;
 
   logic                           clk;
@@ -68,6 +70,8 @@ module tb_mbo_rd_mover
   logic                           rd_err_valid;
   logic                           err_rd_ready;
   mbo_err_rec_t                   rd_err_record;
+  logic                           err_rd_taken_valid;
+  mbo_tag_t                       err_rd_taken;
 
   mbo_rd_mover #(
       .NUM_FUNCS(NUM_FUNCS),
@@ -109,7 +113,9 @@ module tb_mbo_rd_mover
       .rd_cpl_derr            (rd_cpl_derr),
       .rd_err_valid           (rd_err_valid),
       .err_rd_ready           (err_rd_ready),
-      .rd_err_record          (rd_err_record)
+      .rd_err_record          (rd_err_record),
+      .err_rd_taken_valid     (err_rd_taken_valid),
+      .err_rd_taken           (err_rd_taken)
   );
 
   initial clk = 1'b0;
@@ -136,6 +142,7 @@ module tb_mbo_rd_mover
   bit              cmd_tlast_seen        [ TAGS];
   int              cmd_error_cycle       [ TAGS];
   int unsigned     cmd_records           [ TAGS];
+  bit              cmd_record_out        [ TAGS];
   int unsigned     cmd_derrs             [ TAGS];
   bit              walk_valid            [ TAGS];
   int unsigned     walk_cursor           [ TAGS];
@@ -206,6 +213,13 @@ module tb_mbo_rd_mover
   int              interleaved_beats;
   int              last_r_id;
   int              records_seen;
+  int              port_tags             [$];
+  int              port_due              [$];
+  int              port_last_due;
+  bit              port_held;
+  int              port_tag;
+  int              port_waits;
+  int              closes_behind_port;
   int              derrs_seen;
   int              speed_first_cycle;
   int              speed_last_cycle;
@@ -338,6 +352,7 @@ module tb_mbo_rd_mover
     cmd_tlast_seen[tag]     = 1'b0;
     cmd_error_cycle[tag]    = -1;
     cmd_records[tag]        = 0;
+    cmd_record_out[tag]     = 1'b0;
     cmd_derrs[tag]          = 0;
     close_expected[tag]     = 1'b0;
     cmd_stop_early[tag]     = 1'b0;
@@ -522,6 +537,11 @@ module tb_mbo_rd_mover
 
   function automatic bit stop_queued(input int unsigned tag);
     foreach (stop_queue[i]) if (stop_queue[i] == tag) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit close_queued(input int unsigned tag);
+    foreach (close_queue[i]) if (close_queue[i] == tag) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -738,6 +758,9 @@ module tb_mbo_rd_mover
       end else if (!cmd_tlast_seen[tag] && cmd_length[tag] != 0) begin
         $display("ERROR close done for tag %0d before its TLAST", tag);
         errors++;
+      end else if (cmd_record_out[tag]) begin
+        $display("ERROR close done for tag %0d before the port took its record", tag);
+        errors++;
       end
       close_expected[tag] = 1'b0;
       check_reads_back(tag, "close");
@@ -747,7 +770,7 @@ module tb_mbo_rd_mover
       int unsigned tag;
       tag = close_wait[i];
       if (close_expected[tag] && (cmd_tlast_seen[tag] || cmd_length[tag] == 0) &&
-          cycle > close_deadline[tag]) begin
+          !cmd_record_out[tag] && cycle > close_deadline[tag]) begin
         $display("ERROR close of tag %0d not done in time", tag);
         errors++;
         close_expected[tag] = 1'b0;
@@ -822,6 +845,19 @@ module tb_mbo_rd_mover
           burst_sent[id] = 0;
         end
       end
+    end
+
+    // Pulse the port's take of the oldest record
+    err_rd_taken_valid = 1'b0;
+    if (!port_held && port_tags.size() != 0 && port_due[0] <= cycle) begin
+      int unsigned tag;
+      tag = port_tags.pop_front();
+      void'(port_due.pop_front());
+      err_rd_taken_valid = 1'b1;
+      err_rd_taken.tag   = TAG_W'(tag);
+      cmd_record_out[tag] = 1'b0;
+      if (cmd_tlast_seen[tag] && (close_expected[tag] || close_queued(tag))) closes_behind_port++;
+      if (close_deadline[tag] < cycle + 200) close_deadline[tag] = cycle + 200;
     end
 
     // Drive the stream, close and error sinks
@@ -1013,6 +1049,11 @@ module tb_mbo_rd_mover
         errors++;
       end
       cmd_records[tag]++;
+      cmd_record_out[tag] = 1'b1;
+      port_last_due = cycle + 2 + records_seen % 4;
+      if (port_due.size() != 0 && port_last_due < port_due[$]) port_last_due = port_due[$];
+      port_tags.push_back(tag);
+      port_due.push_back(port_last_due);
     end
 
     if (derr_take) begin
@@ -1051,6 +1092,9 @@ module tb_mbo_rd_mover
     cpl_rd_close           = '0;
     cpl_rd_derr_ready      = 1'b0;
     err_rd_ready           = 1'b0;
+    err_rd_taken_valid     = 1'b0;
+    err_rd_taken           = '0;
+    port_held              = 1'b0;
     last_r_id              = -1;
     in_flight_limit        = MAX_IN_FLIGHT;
     ar_offer_cycle         = 0;
@@ -1216,10 +1260,34 @@ module tb_mbo_rd_mover
     end
     $display("tb_mbo_rd_mover: held release phase done, %0d errors", errors);
 
+    // Hold the error port across read errors, so each close must wait for its record
+    $display("tb_mbo_rd_mover: held port phase, %0d read errors, port held %0d cycles",
+             PORT_COMMANDS, PORT_HOLD_CYCLES);
+    port_held  = 1'b1;
+    port_waits = closes_behind_port;
+    for (int i = 0; i < PORT_COMMANDS; i++) begin
+      do port_tag = int'(pick(IO_POOL)); while (tag_in_use[port_tag]);
+      error_command(port_tag, pick(8), 1'b0);
+    end
+    repeat (PORT_HOLD_CYCLES) step();
+    port_held = 1'b0;
+    run_until_idle(RANDOM_COMMANDS + 3 + SPLIT_COMMANDS + SPEED_COMMANDS + WINDOW_COMMANDS +
+                   DRAIN_COMMANDS + held_commands + PORT_COMMANDS);
+    port_waits = closes_behind_port - port_waits;
+    if (port_waits < PORT_COMMANDS / 2) begin
+      $display("ERROR only %0d of %0d closes waited behind the held port", port_waits,
+               PORT_COMMANDS);
+      errors++;
+    end
+    $display("tb_mbo_rd_mover: held port phase done, %0d closes waited for their record, %0d errors",
+             port_waits, errors);
+
     $display("tb_mbo_rd_mover: %0d commands, %0d beats checked, %0d interleaved R beats",
              commands_done, beats_checked, interleaved_beats);
     $display("tb_mbo_rd_mover: %0d read error commands, %0d records, %0d derrs, %0d early closes",
              read_error_commands, records_seen, derrs_seen, early_close_commands);
+    $display("tb_mbo_rd_mover: %0d closes waited for the port to take their record",
+             closes_behind_port);
     $display("tb_mbo_rd_mover: %0d late closes, %0d cut short, %0d list errors",
              late_close_commands, cut_commands, list_error_commands);
     $display("tb_mbo_rd_mover: %0d failed chunks started inside a flagged beat", split_error_beats);
