@@ -130,10 +130,12 @@ class mbo_tests_datarec extends mbo_tests;
     env.bar.wait_posted();
   endtask
 
-  // Data records while firmware holds the error port. Tagless doorbell errors first take most of
+  // Data records while firmware holds the error port. Tagless doorbell errors first take half of
   // the merge FIFO and leave room for the data records, so their commands can complete while the
-  // records wait behind the held port. More doorbell errors then overflow the stream, and the
-  // port is released only after every command has sent its completion request.
+  // records wait behind the held port. The reads run first, because the completion engine closes
+  // tags in order and a held write close would hold their CQEs too. More doorbell errors then
+  // overflow the stream, and the port is released after every command has sent its completion
+  // request.
   static task data_record_held();
     mbo_ref_sq sqs[$];
     mbo_datarec_probe probe;
@@ -163,20 +165,6 @@ class mbo_tests_datarec extends mbo_tests;
     bad_doorbells(first_fill);
     env.note($sformatf("tests: error port held, %0d bad doorbells sent", first_fill));
 
-    // Submit writes whose host reads fail
-    for (int unsigned n = 0; n < per_kind; n++) begin
-      mbo_ref_cmd c;
-      longint unsigned frame;
-      host.alloc_frame(frame);
-      model.add_error(frame + 1024, frame + 1536, 0);
-      env.mem.add_error(frame + 1024, frame + 1536, 0, -1, error_resp);
-      host.fill_random(frame, 0, 0, 4096);
-      host.submit(sqs[0], host.make_sqe(8'h01, 1, frame, 0, $urandom, 0, 7), c, '{frame});
-      expect_true(c.read_error, $sformatf("data_record_held: %s read error not predicted",
-                                          c.name()));
-      probe.watch(c, ERR_DATA_READ);
-    end
-
     // Submit reads whose host writes fail
     for (int unsigned n = 0; n < per_kind; n++) begin
       mbo_ref_cmd c;
@@ -197,9 +185,33 @@ class mbo_tests_datarec extends mbo_tests;
       stretch(c, 2);
       probe.watch(c, ERR_D2H_EXCESS);
     end
-    env.note($sformatf("tests: %0d commands of each data error submitted", per_kind));
+    env.note($sformatf("tests: %0d reads with write errors and %0d with extra beats submitted",
+                       per_kind, per_kind));
+
+    // Let the reads complete before any write holds the close order
+    while (!probe.all_requested() && waited < 40000) begin
+      @(posedge env.vif.clk);
+      waited++;
+    end
+    repeat (2000) @(posedge env.vif.clk);
+
+    // Submit writes whose host reads fail
+    for (int unsigned n = 0; n < per_kind; n++) begin
+      mbo_ref_cmd c;
+      longint unsigned frame;
+      host.alloc_frame(frame);
+      model.add_error(frame + 1024, frame + 1536, 0);
+      env.mem.add_error(frame + 1024, frame + 1536, 0, -1, error_resp);
+      host.fill_random(frame, 0, 0, 4096);
+      host.submit(sqs[0], host.make_sqe(8'h01, 1, frame, 0, $urandom, 0, 7), c, '{frame});
+      expect_true(c.read_error, $sformatf("data_record_held: %s read error not predicted",
+                                          c.name()));
+      probe.watch(c, ERR_DATA_READ);
+    end
+    env.note($sformatf("tests: %0d writes with read errors submitted", per_kind));
 
     // Wait for every completion request, then overflow the stream
+    waited = 0;
     while (!probe.all_requested() && waited < 40000) begin
       @(posedge env.vif.clk);
       waited++;
