@@ -647,8 +647,8 @@ commands are in flight.
 Host read mover
 ~~~~~~~~~~~~~~~
 
-``mbo_rd_mover`` holds the stop and busy bits per tag and answers closes. The rest of the mover is
-split into five modules that share the types of ``mbo_rd_mover_pkg``.
+``mbo_rd_mover`` holds the stop, busy and record bits per tag and answers closes. The rest of the
+mover is split into five modules that share the types of ``mbo_rd_mover_pkg``.
 
 .. list-table::
    :header-rows: 1
@@ -711,8 +711,14 @@ is offered at its input and no chunk request of the tag is active or in flight, 
 engine frees the tag after its ``tlast``. An early completion can overtake its command's release in
 the parser. Its close then waits for the release and for the flagged ``tlast`` that ends the
 command short, because the stop of the tag is kept until the close is answered and the walker
-has already closed the tag. A read
-error is reported once per command, with an error record and a data error.
+has already closed the tag.
+
+A read error is reported once per command, with an error record and a data error. A record bit per
+tag is set while the record is offered to the error merge and cleared when the merge reports that
+the error port has taken it (``err_rd_taken_valid`` with the tag, registered before its decode).
+The close of a tag also waits for that bit, so the record reaches the error port ahead of the
+command's CQE. While firmware holds ``err_ready`` low, the close of a command with a read error
+waits, and every later close waits behind it. Tags at or above a lowered ``NUM_TAGS`` have no record bit and do not wait.
 
 Host write mover
 ~~~~~~~~~~~~~~~~
@@ -1004,7 +1010,7 @@ tagless record only when that register is full. Tagged records wait for room. So
 (``regs_err_drop`` and ``qctx_err_drop``) add records lost inside those units to the sticky 16-bit
 overflow count. Each record carries its source index through the output FIFO, and a cycle after the
 port takes a record, ``taken_valid`` pulses for its source with the record in ``taken_record``.
-Only the walker uses the pulse.
+The walker and the read mover use the pulse.
 
 Unit handshakes
 ---------------
@@ -1092,6 +1098,10 @@ Unit handshakes
      - err_merge
      - prp_walk
      - tag of a walker record taken at the error port, a pulse without ready
+   * - ``err_rd_taken_valid``, ``err_rd_taken``
+     - err_merge
+     - rd_mover
+     - tag of a read mover record taken at the error port, a pulse without ready
    * - ``cpl_qctx_head``, ``cpl_qctx_post``
      - cpl
      - qctx

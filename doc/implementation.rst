@@ -200,10 +200,10 @@ The parser's admin tags keep their numbers from 1,024 on at every ``IO_TAG_COUNT
 and ``CONTEXTS`` must not exceed their defaults, because the queued reads and writes carry the slot
 and the context in fields of the package width. A tag at or above ``NUM_TAGS`` must never reach the
 completion engine. The read mover moves such a tag, but it cannot stop it and does not wait for its
-beats at a close. The benches of these units also run at a reduced size in ``make test`` (the suite
-names that end in ``_reduced`` or ``_layout``), with their tags and queues drawn within range. The
-read mover's bench checks the H2D rate only at 48 slots, because fewer slots cannot cover the
-460-cycle host latency.
+beats or its read error record at a close. The benches of these units also run at a reduced size in
+``make test`` (the suite names that end in ``_reduced`` or ``_layout``), with their tags and queues
+drawn within range. The read mover's bench checks the H2D rate only at 48 slots, because fewer
+slots cannot cover the 460-cycle host latency.
 
 The figures below come from ``make pnr-synth-<unit>`` with ``mbo_unit_<unit>_pnr_params`` given on
 the command line.
@@ -242,8 +242,9 @@ the command line.
 The parser's cells fall far less than its tag count, because most of them hold and move the
 64-byte entries in the five pipeline stages, the two six-entry dispatch queues and the two offer
 stages. A layout of the parser therefore takes its submodules one by one (see Units in pieces). In
-the read mover the per-tag bits take about 13 cells a tag, and 32 slots fewer save about 14,700
-cells. The release FIFO of 64 commands, the AR queue and the 256-bit data path stay at every size.
+the read mover the busy and stop bits take about 13 cells a tag and the record bit about 5 more
+(4,994 cells at the 1,088 tags of the PF build), and 32 slots fewer save about 14,700 cells. The
+release FIFO of 64 commands, the AR queue and the 256-bit data path stay at every size.
 Halving the write mover's contexts saves 12,000 cells, and its finish bit per tag, the 16 drain
 slots, the 48 write IDs and the realigner stay. The completion engine keeps 79,519 cells at a
 quarter of its queues and tags, because its list RAMs then fall under the macro threshold and are
@@ -1503,8 +1504,8 @@ Results
        read mover at their present RTL, present port budgets)
      - every unit meets setup and hold at both corners; least setup margin at WC the error merge
        (+82.2 ps), least hold margin at BC the fetcher (+1.4 ps); the host port has +294.5 ps
-       (19,527 cells, ``fetch_hport_ar`` to ``hport_walk_ar_ready``) and the read mover +253.8 ps
-       (70,899 cells, ``parse_rd_release`` to ``rd_cpl_close_ready``); the figures of each unit are
+       (19,527 cells, ``fetch_hport_ar`` to ``hport_walk_ar_ready``) and the read mover +262.1 ps
+       (75,893 cells, ``parse_rd_release`` to ``rd_cpl_close_ready``); the figures of each unit are
        in the README
      - ``make synth-units``
    * - layouts at the repaired RTL and present port budgets
@@ -1638,8 +1639,10 @@ commits given. A TNS is given where it is negative. At the RTL of commit
 the write mover and the completion engine, the three units whose RTL changed after that commit, at
 the RTL of commit 4a79945 at both sizes. At the RTL of commit 4cc8acc the walker and the error
 merge meet setup and hold at both corners at PF size, and the walker was not run at SR-IOV size
-there. The error merge has no size parameter, so its PF row also stands for the SR-IOV build. The
-figures at the repaired RTL are in the README under Measured results.
+there. At the RTL of commit c1ba143 the read mover meets setup and hold at both corners at PF
+size, with its worst WC path still from ``parse_rd_release`` to ``rd_cpl_close_ready``, and it was
+not run at SR-IOV size there. The error merge has no size parameter, so its PF row also stands for
+the SR-IOV build. The figures at the repaired RTL are in the README under Measured results.
 
 .. list-table:: Units synthesized alone (``make synth-units``)
    :header-rows: 1
@@ -1763,6 +1766,26 @@ figures at the repaired RTL are in the README under Measured results.
      - +460.2
      - +67.2
      - +863.7
+     - +13.4
+   * - rd_mover
+     - PF
+     - 7e567ee
+     - 70,899
+     - 9,512.4
+     - 24
+     - +253.8
+     - +67.2
+     - +484.8
+     - +13.4
+   * - rd_mover
+     - PF
+     - c1ba143
+     - 75,893
+     - 10,290.6
+     - 24
+     - +262.1
+     - +67.2
+     - +486.6
      - +13.4
    * - wr_mover
      - PF

@@ -398,6 +398,20 @@ directed at one feature or corner case each.
    * - ``data_errors_decerr``
      - 2
      - ``data_errors`` with DECERR in place of SLVERR
+   * - ``data_record_held``
+     - 2
+     - in both builds, with the error port held and the back end serving each command in one
+       cycle: 16 doorbells to queue ID 200, then three 4 KiB reads with SLVERR on a host write and
+       three 4 KiB reads whose back end sends two beats past the length, and once these have their
+       completion requests taken and 2,000 more cycles have passed, three 4 KiB writes with SLVERR
+       on a host read. The reads go first because the completion engine closes tags in order, so a
+       held write close would also hold their CQEs. Once every command has its completion request
+       taken, 48 more doorbells overflow the stream, and the port is released 2,000 cycles later
+       to firmware that takes a record every 20 cycles. Every ``ERR_DATA_READ``, ``ERR_DATA_WRITE`` and
+       ``ERR_D2H_EXCESS`` record must name the live command that owns its tag and expects that
+       code, and must be taken on the error port before that command's CQE is written. The test
+       fails unless a tagless record was dropped and unless, for each of the three codes, at least
+       one record was taken after its command's completion request
    * - ``cq_full``
      - 2
      - a CQ of 8 entries shared by two SQs that the host stops consuming, while a third pair
@@ -1903,9 +1917,9 @@ Features against tests
    * - PRP lists, chains, list errors and early completion
      - ``list_*``, ``early_cpl_cut``, ``early_cpl_cut_pages``, ``parser_checks``
    * - read mover (H2D)
-     - every test with writes, ``data_errors``
+     - every test with writes, ``data_errors``, ``data_record_held``
    * - write mover (D2H)
-     - every test with reads, ``d2h_interleave``, ``cpl_after_last_beat``
+     - every test with reads, ``d2h_interleave``, ``cpl_after_last_beat``, ``data_record_held``
    * - completions, status substitution, CQ-full parking
      - every test, ``data_errors``, ``cq_full``
    * - MSI-X
