@@ -58,6 +58,8 @@ TOP_TESTS += review_parse_mbx_disable@1 review_parse_mixed_disable@1
 TOP_TESTS_SRIOV += review_parse_mbx_disable@1 review_parse_flr_held@1 review_parse_mixed_disable@1
 TOP_TESTS += review_fetch_admin_io_held@1
 TOP_TESTS_SRIOV += review_fetch_admin_io_held@1
+TOP_TESTS += data_record_held@1
+TOP_TESTS_SRIOV += data_record_held@1
 
 TOP_TESTS_RANDINIT += first_release_rw@4 reset_traffic@5
 
