@@ -18,9 +18,7 @@ bind mbo_wr_mover mbo_wr_mover_sva #(
     .ctx_valid_bits         (ctx_valid_bits),
     .ctx_tag_bits           (ctx_tag_bits),
     .ctx_used               (ctx_used),
-    .wr_cpl_drain_done_valid(wr_cpl_drain_done_valid),
-    .desc_push              (desc_push),
-    .desc_in_ready          (desc_in_ready)
+    .wr_cpl_drain_done_valid(wr_cpl_drain_done_valid)
 );
 
 bind mbo_wr_req mbo_wr_req_sva #(
@@ -33,7 +31,9 @@ bind mbo_wr_req mbo_wr_req_sva #(
     .ctx_walking     (ctx_walking),
     .walk_ctx_ready  (walk_ctx_ready),
     .req_err_push    (req_err_push),
-    .req_err_in_ready(req_err_in_ready)
+    .req_err_in_ready(req_err_in_ready),
+    .desc_push       (desc_push),
+    .desc_in_ready   (desc_in_ready)
 );
 
 bind mbo_wr_mover mbo_vr_sva #(

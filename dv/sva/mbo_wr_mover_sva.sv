@@ -21,9 +21,7 @@ module mbo_wr_mover_sva
     input logic    [ CONTEXTS-1:0]            ctx_valid_bits,
     input logic    [ CONTEXTS-1:0][TAG_W-1:0] ctx_tag_bits,
     input logic    [ CONTEXTS-1:0][ RING_W:0] ctx_used,
-    input logic                               wr_cpl_drain_done_valid,
-    input logic                               desc_push,
-    input logic                               desc_in_ready
+    input logic                               wr_cpl_drain_done_valid
 );
 
   // Waive the mixed reset warning in checkers. The disable iff clause samples rst_n,
@@ -59,11 +57,6 @@ module mbo_wr_mover_sva
   assert property (@(posedge clk) disable iff (!rst_n)
       hport_wr_b_valid |-> hport_wr_b.id < HID_W'(ID_WR_NUM) && id_busy[hport_wr_b.id])
   else $error("B for idle write ID %0d", hport_wr_b.id);
-
-  // Pushes that no ready guards find room
-  a_desc_room :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_push |-> desc_in_ready)
-  else $error("descriptor pushed into a full queue");
 
   // Ring occupancy and one context per tag
   logic ring_over;

@@ -10,7 +10,9 @@ module mbo_wr_req_sva #(
     input logic [CONTEXTS-1:0] ctx_walking,
     input logic                walk_ctx_ready,
     input logic                req_err_push,
-    input logic                req_err_in_ready
+    input logic                req_err_in_ready,
+    input logic                desc_push,
+    input logic                desc_in_ready
 );
 
   // Waive the mixed reset warning in checkers. The disable iff clause samples rst_n,
@@ -21,6 +23,10 @@ module mbo_wr_req_sva #(
   a_record_room :
   assert property (@(posedge clk) disable iff (!rst_n) req_err_push |-> req_err_in_ready)
   else $error("error record pushed into a full queue");
+
+  a_desc_room :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_push |-> desc_in_ready)
+  else $error("descriptor pushed into a full queue");
 
   a_walk_room :
   assert property (@(posedge clk) disable iff (!rst_n) walk_issue |-> walk_ctx_ready)

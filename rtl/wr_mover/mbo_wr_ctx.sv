@@ -41,12 +41,7 @@ module mbo_wr_ctx
     input logic [ DWORD_W-1:0] rsp_new_dword,
     input logic [CONTEXTS-1:0] drop_grant,
     input logic                drop_record,
-
-    // Descriptor queue occupancy
-    input logic             desc_push,
-    input logic [CTX_W-1:0] desc_push_ctx,
-    input logic             desc_pop,
-    input logic [CTX_W-1:0] desc_pop_ctx,
+    input logic [    RING_W:0] drop_to,
 
     // Ring release by the W reader
     input logic             release_valid,
@@ -54,7 +49,7 @@ module mbo_wr_ctx
     input logic [ RING_W:0] release_to,
 
     // Drain
-    input  logic                drain_accept,
+    input  logic                drain_valid,
     input  logic [   TAG_W-1:0] drain_tag,
     output logic                drain_hold,
     output logic [CONTEXTS-1:0] ctx_drain_match,
@@ -70,7 +65,6 @@ module mbo_wr_ctx
   localparam int IDLE_LIMIT = 256;
   localparam int IDLE_W = $clog2(IDLE_LIMIT);
   localparam int AGE_W = 12;
-  localparam int OWED_W = WR_DESC_COUNT_W;
   localparam int EVICT_WAIT = 32;
   localparam int EVICT_WAIT_W = $clog2(EVICT_WAIT + 1);
   localparam int CROWD_HOLD = 1024;
@@ -100,7 +94,6 @@ module mbo_wr_ctx
   logic     [        RING_W:0]               ctx_flush_left  [CONTEXTS];
   logic     [        RING_W:0]               ctx_avail_beats [CONTEXTS];
   logic     [     AVAIL_W-1:0]               ctx_avail_bytes [CONTEXTS];
-  logic     [      OWED_W-1:0]               ctx_owed        [CONTEXTS];
   logic     [       AGE_W-1:0]               ctx_stamp       [CONTEXTS];
   logic     [    CONTEXTS-1:0]               free_candidate;
   logic     [    CONTEXTS-1:0]               free_onehot;
@@ -377,33 +370,17 @@ module mbo_wr_ctx
     end
   end
 
-  // Count the descriptors of each context still waiting for a write ID
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int c = 0; c < CONTEXTS; c++) begin
-        ctx_owed[c] <= '0;
-      end
-    end else begin
-      for (int c = 0; c < CONTEXTS; c++) begin
-        if (desc_push && desc_push_ctx == CTX_W'(c) && !(desc_pop && desc_pop_ctx == CTX_W'(c))) begin
-          ctx_owed[c] <= ctx_owed[c] + 1'b1;
-        end else if (desc_pop && desc_pop_ctx == CTX_W'(c) &&
-                     !(desc_push && desc_push_ctx == CTX_W'(c))) begin
-          ctx_owed[c] <= ctx_owed[c] - 1'b1;
-        end
-      end
-    end
-  end
-
-  // Close a context once every beat is in a descriptor that holds a write ID
-  // The W reads of a closed context may still be running. A new tag in that context carries
-  // on at the old write position, and the release cursor keeps it off the beats in flight.
+  // Close a context once every beat is in a queued descriptor
+  // The descriptors of a closed context may still wait for write IDs and its W reads may still
+  // run. The drain tracks the queued descriptors itself. A new tag in that context carries on at
+  // the old write position, and the release cursor keeps it off the beats in flight. A drain
+  // flushes its tag's context while it is offered, before a drain slot takes it.
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
       ctx_close[c] = ctx[c].valid && ctx[c].write == ctx[c].req && !ctx_walking[c] &&
-          ctx_owed[c] == '0 && !(in_take && in_onehot[c]);
+          !(in_take && in_onehot[c]);
       ctx_drain_match[c] = ctx[c].valid && ctx[c].tag == drain_tag;
-      ctx_drained[c] = drain_accept && ctx_drain_match[c];
+      ctx_drained[c] = ctx_drain_match[c] && drain_valid && !drain_hold;
       ctx_flush_start[c] = ctx_drained[c] || idle_flush || ctx_aged[c] ||
           (evict && victim_q == CTX_W'(c));
     end
@@ -457,7 +434,7 @@ module mbo_wr_ctx
             end
           end
           if (drop_grant[c]) begin
-            ctx[c].req   <= ctx[c].write;
+            ctx[c].req   <= drop_to;
             ctx[c].dword <= '0;
             if (drop_record) begin
               ctx[c].excess_sent <= 1'b1;

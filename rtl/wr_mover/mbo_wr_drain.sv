@@ -5,7 +5,8 @@ module mbo_wr_drain
 #(
     parameter  int CONTEXTS = 8,
     localparam int WR_IDS   = ID_WR_NUM,
-    localparam int WR_ID_W  = $clog2(WR_IDS)
+    localparam int WR_ID_W  = $clog2(WR_IDS),
+    localparam int SERIAL_W = mbo_wr_pkg::WR_DESC_SERIAL_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,7 +16,6 @@ module mbo_wr_drain
     output logic     drain_ready,
     input  mbo_tag_t drain,
     input  logic     drain_hold,
-    output logic     drain_accept,
     output logic     done_valid,
     output mbo_tag_t done,
     output logic     finish_valid,
@@ -24,6 +24,10 @@ module mbo_wr_drain
     // Contexts of the drained tag
     input logic [CONTEXTS-1:0] ctx_match,
     input logic [CONTEXTS-1:0] ctx_close,
+
+    // Descriptors without a write ID
+    input logic [SERIAL_W-1:0] desc_pushes,
+    input logic                desc_pop,
 
     // Write IDs
     input logic [ WR_IDS-1:0]            id_busy,
@@ -34,7 +38,10 @@ module mbo_wr_drain
     input logic [  TAG_W-1:0]            id_alloc_tag
 );
 
-  localparam int DRAIN_SLOTS = 16;
+  // Size the slots for every drained tag that has no open context left
+  // Such a tag still holds a write ID or a queued descriptor, so its drain is taken at once
+  // however late the write responses come, and its context is freed for a tag still sending.
+  localparam int DRAIN_SLOTS = WR_IDS + mbo_wr_pkg::WR_DESC_DEPTH;
   localparam int DRAIN_IDX_W = $clog2(DRAIN_SLOTS);
 
   logic     [DRAIN_SLOTS-1:0]               slot_valid;
@@ -48,8 +55,12 @@ module mbo_wr_drain
   logic     [   CONTEXTS-1:0]               accept_ctxs;
   logic     [     WR_IDS-1:0]               accept_ids;
   logic     [     WR_IDS-1:0]               id_alloc_mask;
+  logic                                     drain_accept;
   logic                                     done_q;
   mbo_tag_t                                 done_tag_q;
+  logic     [   SERIAL_W-1:0]               desc_pops;
+  logic     [DRAIN_SLOTS-1:0]               slot_desc_wait;
+  logic     [   SERIAL_W-1:0]               slot_desc_mark[DRAIN_SLOTS];
 
   // Hold a drain while a beat of its tag waits at the input
   assign drain_ready  = free_valid && !drain_hold;
@@ -66,7 +77,7 @@ module mbo_wr_drain
         free_valid = 1'b1;
         free_index = DRAIN_IDX_W'(d);
       end
-      if (slot_valid[d] && slot_ctxs[d] == '0 && slot_ids[d] == '0) begin
+      if (slot_valid[d] && slot_ctxs[d] == '0 && slot_ids[d] == '0 && !slot_desc_wait[d]) begin
         ready_valid = 1'b1;
         ready_index = DRAIN_IDX_W'(d);
       end
@@ -80,6 +91,38 @@ module mbo_wr_drain
       id_alloc_mask[i] = id_alloc && id_next == WR_ID_W'(i);
       accept_ids[i] = ((id_busy[i] && id_tag[i] == drain.tag) ||
           (id_alloc_mask[i] && id_alloc_tag == drain.tag)) && !id_release[i];
+    end
+  end
+
+  // Count the descriptors that have taken a write ID
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_pops <= '0;
+    end else if (desc_pop) begin
+      desc_pops <= desc_pops + 1'b1;
+    end
+  end
+
+  // Wait for every descriptor queued when a context of the tag closed
+  // A closed context's last descriptors can still wait in the queue, where no tag is seen.
+  // The slot marks the push count and waits until as many descriptors have taken a write ID,
+  // which then count among its IDs. The drain's own accept marks the queue in the same way.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_desc_wait <= '0;
+      for (int d = 0; d < DRAIN_SLOTS; d++) begin
+        slot_desc_mark[d] <= '0;
+      end
+    end else begin
+      for (int d = 0; d < DRAIN_SLOTS; d++) begin
+        if ((drain_accept && free_index == DRAIN_IDX_W'(d)) ||
+            (slot_valid[d] && (slot_ctxs[d] & ctx_close) != '0)) begin
+          slot_desc_wait[d] <= desc_pushes != desc_pops;
+          slot_desc_mark[d] <= desc_pushes;
+        end else if (desc_pops == slot_desc_mark[d]) begin
+          slot_desc_wait[d] <= 1'b0;
+        end
+      end
     end
   end
 

@@ -79,15 +79,14 @@ module mbo_wr_mover
   logic         [ DWORD_W-1:0]              rsp_new_dword;
   logic         [CONTEXTS-1:0]              drop_grant;
   logic                                     drop_record;
-  logic                                     desc_push;
-  logic         [   CTX_W-1:0]              desc_push_ctx;
+  logic         [    RING_W:0]              drop_to;
+  logic         [WR_DESC_SERIAL_W-1:0]      desc_pushes;
   logic                                     desc_out_valid;
   logic                                     desc_out_ready;
   wr_desc_t                                 desc_out;
   logic                                     req_err_out_valid;
   logic                                     req_err_out_ready;
   mbo_err_rec_t                             req_err_out;
-  logic                                     drain_accept;
   logic         [CONTEXTS-1:0]              ctx_drain_match;
   logic         [CONTEXTS-1:0]              ctx_close;
   logic                                     drain_hold;
@@ -95,7 +94,6 @@ module mbo_wr_mover
   mbo_tag_t                                 drain_finish;
   // These are read only by the checker and the unit bench.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                     desc_in_ready;
   logic                                     evict;
   logic                                     walk_wait;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -148,14 +146,11 @@ module mbo_wr_mover
       .rsp_new_dword  (rsp_new_dword),
       .drop_grant     (drop_grant),
       .drop_record    (drop_record),
-      .desc_push      (desc_push),
-      .desc_push_ctx  (desc_push_ctx),
-      .desc_pop       (desc_out_ready),
-      .desc_pop_ctx   (desc_out.ctx[CTX_W-1:0]),
+      .drop_to        (drop_to),
       .release_valid  (wq_out_ready),
       .release_ctx    (wq_out.ctx[CTX_W-1:0]),
       .release_to     (wq_out.free_to),
-      .drain_accept   (drain_accept),
+      .drain_valid    (cpl_wr_drain_valid),
       .drain_tag      (cpl_wr_drain.tag),
       .drain_hold     (drain_hold),
       .ctx_drain_match(ctx_drain_match),
@@ -184,14 +179,13 @@ module mbo_wr_mover
       .rsp_new_dword     (rsp_new_dword),
       .drop_grant        (drop_grant),
       .drop_record       (drop_record),
+      .drop_to           (drop_to),
       .wr_walk_req_valid (wr_walk_req_valid),
       .walk_wr_req_ready (walk_wr_req_ready),
       .wr_walk_req       (wr_walk_req),
       .walk_wr_rsp_valid (walk_wr_rsp_valid),
       .walk_wr_rsp       (walk_wr_rsp),
-      .desc_push         (desc_push),
-      .desc_push_ctx     (desc_push_ctx),
-      .desc_in_ready     (desc_in_ready),
+      .desc_pushes       (desc_pushes),
       .desc_out_valid    (desc_out_valid),
       .desc_out_ready    (desc_out_ready),
       .desc_out          (desc_out),
@@ -311,13 +305,14 @@ module mbo_wr_mover
       .drain_ready (wr_cpl_drain_ready),
       .drain       (cpl_wr_drain),
       .drain_hold  (drain_hold),
-      .drain_accept(drain_accept),
       .done_valid  (wr_cpl_drain_done_valid),
       .done        (wr_cpl_drain_done),
       .finish_valid(drain_finish_valid),
       .finish      (drain_finish),
       .ctx_match   (ctx_drain_match),
       .ctx_close   (ctx_close),
+      .desc_pushes (desc_pushes),
+      .desc_pop    (desc_out_ready),
       .id_busy     (id_busy),
       .id_tag      (id_tag),
       .id_release  (id_release),

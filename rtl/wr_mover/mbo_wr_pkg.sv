@@ -15,6 +15,7 @@ package mbo_wr_pkg;
   localparam int WR_AVAIL_W = WR_RING_W + WR_LANE_W + 1;
   localparam int WR_DESC_DEPTH = 8;
   localparam int WR_DESC_COUNT_W = $clog2(WR_DESC_DEPTH + 1);
+  localparam int WR_DESC_SERIAL_W = WR_DESC_COUNT_W + 1;
 
   // Request engine modes
   typedef enum logic [1:0] {

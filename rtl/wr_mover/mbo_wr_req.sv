@@ -8,7 +8,8 @@ module mbo_wr_req
     parameter  int CONTEXTS  = WR_CONTEXTS,
     localparam int CTX_W     = $clog2(CONTEXTS),
     localparam int RING_W    = WR_RING_W,
-    localparam int DWORD_W   = WR_DWORD_W
+    localparam int DWORD_W   = WR_DWORD_W,
+    localparam int SERIAL_W  = WR_DESC_SERIAL_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,6 +31,7 @@ module mbo_wr_req
     output logic [ DWORD_W-1:0] rsp_new_dword,
     output logic [CONTEXTS-1:0] drop_grant,
     output logic                drop_record,
+    output logic [    RING_W:0] drop_to,
 
     // Chunk service
     output logic           wr_walk_req_valid,
@@ -39,12 +41,10 @@ module mbo_wr_req
     input  mbo_chunk_rsp_t walk_wr_rsp,
 
     // Descriptor queue
-    output logic                 desc_push,
-    output logic     [CTX_W-1:0] desc_push_ctx,
-    output logic                 desc_in_ready,
-    output logic                 desc_out_valid,
-    input  logic                 desc_out_ready,
-    output wr_desc_t             desc_out,
+    output logic     [SERIAL_W-1:0] desc_pushes,
+    output logic                    desc_out_valid,
+    input  logic                    desc_out_ready,
+    output wr_desc_t                desc_out,
 
     // Error records
     output logic         req_err_out_valid,
@@ -156,6 +156,13 @@ module mbo_wr_req
   logic           [    CONTEXTS-1:0] grant_all;
   logic           [    CONTEXTS-1:0] grant_walk;
   logic           [    CONTEXTS-1:0] drop_grant_all;
+  logic           [    CONTEXTS-1:0] drop_grant_now;
+  logic                              drop_record_now;
+  logic                              desc_push;
+  // The queue is never pushed full, which the checker confirms.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                              desc_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                              drop_push_all;
   logic                              record_all;
   logic                              record_walk;
@@ -191,7 +198,7 @@ module mbo_wr_req
       ROOM_W'(req_err_count) + ROOM_W'(walk_owed) < ROOM_W'(ERR_DEPTH);
   assign walk_room = engine_room && !walk_req_valid_q && walk_ctx_ready;
   assign walk_candidates = ctx_want_walk & ~ctx_walking & {CONTEXTS{walk_room}};
-  assign drop_candidates = ctx_want_drop & {CONTEXTS{engine_room}};
+  assign drop_candidates = ctx_want_drop & ~drop_grant & {CONTEXTS{engine_room}};
 
   // Serve the contexts in turn
   // A walker answer holds back the drops of its cycle, and it arrives late. Arbitrate with and
@@ -233,10 +240,10 @@ module mbo_wr_req
     end
   end
 
-  // Decode the grant for the context block
-  // These outputs go straight to the context block, so each is decoded from both halves of
-  // the arbitration before the wrap and the answer valid select it. Only walk requests remain
-  // while an answer is taken.
+  // Decode the grant for the queues and the context block
+  // These feed the queue pushes and the registered grant, so each is decoded from both halves
+  // of the arbitration before the wrap and the answer valid select it. Only walk requests
+  // remain while an answer is taken.
   always_comb begin
     if (wrap_all) begin
       sel_all       = lowest_index(requests_all);
@@ -256,9 +263,24 @@ module mbo_wr_req
 
   assign drop_grant_all = grant_all & ~ctx_want_walk;
   assign walk_issue = walk_wr_rsp_valid ? walk_candidates != '0 : (grant_all & ctx_want_walk) != '0;
-  assign drop_grant = walk_wr_rsp_valid ? '0 : drop_grant_all;
+  assign drop_grant_now = walk_wr_rsp_valid ? '0 : drop_grant_all;
   assign drop_push = !walk_wr_rsp_valid && drop_push_all;
-  assign drop_record = walk_wr_rsp_valid ? record_walk : record_all;
+  assign drop_record_now = walk_wr_rsp_valid ? record_walk : record_all;
+
+  // Register the drop grant for the context block
+  // The context moves its cursor a cycle after the drop, to the write position the drop
+  // covered. Its stale request of that cycle is masked above.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_grant  <= '0;
+      drop_record <= 1'b0;
+      drop_to     <= '0;
+    end else begin
+      drop_grant  <= drop_grant_now;
+      drop_record <= drop_record_now;
+      drop_to     <= sel_ctx.write;
+    end
+  end
 
   // Take the cursor of the answered context from its request slot
   // A context's cursor does not move while its request is in flight.
@@ -317,7 +339,7 @@ module mbo_wr_req
         req_err_in.code = ERR_D2H_CLOSED;
       end
       req_err_in.info = 32'(walk_head.tag);
-    end else if (drop_push && drop_record) begin
+    end else if (drop_push && drop_record_now) begin
       req_err_push         = 1'b1;
       req_err_in.code      = ERR_D2H_EXCESS;
       req_err_in.fn        = sel_ctx.fn;
@@ -387,10 +409,14 @@ module mbo_wr_req
     end
   end
 
-  // Give the context of a pushed descriptor
-  // The context block reads this index only with desc_push, so it carries the answered or the
-  // granted context without waiting for the push decode.
-  assign desc_push_ctx = walk_wr_rsp_valid ? walk_head.ctx[CTX_W-1:0] : sel_all;
+  // Count the pushed descriptors for the drain
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_pushes <= '0;
+    end else if (desc_push) begin
+      desc_pushes <= desc_pushes + 1'b1;
+    end
+  end
 
   // Descriptor and record queues
   mbo_fifo #(

@@ -33,6 +33,13 @@ module tb_mbo_wr_mover
   localparam int OPEN_COMMANDS = 36;
   localparam int OPEN_BYTES_MIN = 1024;
   localparam int OPEN_BYTES_MAX = 12288;
+  localparam int SLOW_ROUNDS = 2;
+  localparam int SLOW_COMMANDS = 150;
+  localparam int SLOW_LATENCY_MIN = 455;
+  localparam int SLOW_LATENCY_MAX = 465;
+  localparam int SLOW_BYTES_MIN = 256;
+  localparam int SLOW_BYTES_MAX = 1024;
+  localparam int SLOW_CROWDED_MIN = 1000;
   // The mover flushes a context after 4,095 beats of other tags, so the stale stretch must be
   // gone a little after that.
   localparam int STALE_BEATS = 4200;
@@ -105,6 +112,7 @@ module tb_mbo_wr_mover
 
   // Knobs per phase
   int              max_active;
+  int              max_started;
   int              max_packet;
   int              gap_percent;
   int              walk_ready_percent;
@@ -130,6 +138,8 @@ module tb_mbo_wr_mover
   int              commands_done;
   int              commands_drained;
   int              commands_sent;
+  int              commands_written;
+  int              tags_started;
   int              closed_in_flight;
   int              evictions;
   int              writes_seen;
@@ -155,6 +165,8 @@ module tb_mbo_wr_mover
   int              last_tid;
   int              forced_tag;
   int              stale_mark;
+  bit              slow_phase;
+  int              crowded_cycles;
 
   // Derive D2H data from the command and stream offset
   function automatic logic [7:0] stream_byte(input int unsigned tag, input int unsigned s);
@@ -392,6 +404,7 @@ module tb_mbo_wr_mover
           end else begin
             byte_written[w_tag][int'(s)] = 1'b1;
             cmd_written[w_tag]++;
+            if (cmd_written[w_tag] == cmd_length[w_tag]) commands_written++;
             if (w.data[8*k+:8] != stream_byte(w_tag, int'(s))) begin
               $display("ERROR tag %0d stream byte %0d at %h: got %h want %h", w_tag, s, addr,
                        w.data[8*k+:8], stream_byte(w_tag, int'(s)));
@@ -469,6 +482,11 @@ module tb_mbo_wr_mover
     if (drain_taken) cpl_wr_drain_valid = 1'b0;
     if (u_wr_mover.evict) evictions++;
 
+    // Count cycles with max_started tags part sent and a sent tag still unwritten
+    if (slow_phase && tags_started == max_started && commands_sent > commands_written) begin
+      crowded_cycles++;
+    end
+
     // Retire drained tags once their late records have had time to arrive
     if (retire_queue.size() != 0 && retire_due[0] <= cycle) begin
       retire_tag(retire_queue.pop_front());
@@ -497,9 +515,16 @@ module tb_mbo_wr_mover
 
     // Drive the D2H source
     if (!presenting) begin
-      if (job_current < 0 && jobs.size() != 0) begin
+      // Start no new tag while max_started tags have data left
+      int unsigned allowed[$];
+      foreach (jobs[i]) begin
+        if (max_started == 0 || tags_started < max_started || cmd_sent_beats[jobs[i]] != 0) begin
+          allowed.push_back(i);
+        end
+      end
+      if (job_current < 0 && allowed.size() != 0) begin
         int unsigned index;
-        index = pick(jobs.size());
+        index = allowed[pick(allowed.size())];
         job_current = int'(jobs[index]);
         jobs.delete(index);
         packet_left = 1 + pick(max_packet);
@@ -590,7 +615,9 @@ module tb_mbo_wr_mover
       tag = job_current;
       presenting = 1'b0;
       beats_accepted++;
+      if (cmd_sent_beats[tag] == 0) tags_started++;
       cmd_sent_beats[tag]++;
+      if (cmd_sent_beats[tag] == cmd_beats[tag]) tags_started--;
       packet_left--;
       if (rate_phase) begin
         if (rate_beats == 0) rate_first_cycle = cycle;
@@ -946,6 +973,52 @@ module tb_mbo_wr_mover
                  INTERLEAVE_TAGS);
         errors++;
       end
+    end
+
+    // Repeat the open rounds with short commands and write responses after about 460 cycles
+    // Many sent tags then wait for their write responses while the other tags keep every
+    // context busy, and a new tag starts as soon as one of 32 has sent its last beat.
+    $display(
+        "tb_mbo_wr_mover: slow open phase, %0d rounds of %0d commands of %0d to %0d bytes, up to %0d tags part sent, B latency %0d to %0d",
+        SLOW_ROUNDS, SLOW_COMMANDS, SLOW_BYTES_MIN, SLOW_BYTES_MAX, INTERLEAVE_TAGS,
+        SLOW_LATENCY_MIN, SLOW_LATENCY_MAX);
+    b_latency_min  = SLOW_LATENCY_MIN;
+    b_latency_max  = SLOW_LATENCY_MAX;
+    max_active     = INTERLEAVE_TAGS + 4;
+    max_started    = INTERLEAVE_TAGS;
+    gap_percent    = 0;
+    length_min     = SLOW_BYTES_MIN;
+    length_max     = SLOW_BYTES_MAX;
+    crowded_cycles = 0;
+    slow_phase     = 1'b1;
+    for (int round = 0; round < SLOW_ROUNDS; round++) begin
+      int evictions_before;
+      full_before           = full_writes;
+      writes_before         = writes_seen;
+      predicted_full_before = predicted_full;
+      predicted_before      = predicted_writes;
+      evictions_before      = evictions;
+      feed(SLOW_COMMANDS, 1'b0);
+      run_until_idle();
+      $display(
+          "tb_mbo_wr_mover: slow open round %0d, %0d writes, %0d full, model %0d writes, %0d full, %0d evictions",
+          round, writes_seen - writes_before, full_writes - full_before,
+          predicted_writes - predicted_before, predicted_full - predicted_full_before,
+          evictions - evictions_before);
+      if (full_writes - full_before < predicted_full - predicted_full_before ||
+          writes_seen - writes_before != predicted_writes - predicted_before) begin
+        $display("ERROR writes with slow write responses do not match the model");
+        errors++;
+      end
+    end
+    slow_phase  = 1'b0;
+    max_started = 0;
+    $display("tb_mbo_wr_mover: %0d cycles with %0d tags part sent and a sent tag unwritten",
+             crowded_cycles, INTERLEAVE_TAGS);
+    if (crowded_cycles < SLOW_CROWDED_MIN) begin
+      $display("ERROR slow open phase reached that state in fewer than %0d cycles",
+               SLOW_CROWDED_MIN);
+      errors++;
     end
     limit_open = 1'b0;
     length_max = 0;
