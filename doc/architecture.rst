@@ -692,13 +692,13 @@ its beats are free and a context that closes is offered to a new tag one cycle l
 stamps its last write with a count of accepted beats, so its age needs one compare instead of a
 counter.
 
-A context closes as soon as every one of its beats is in a descriptor that holds a write ID, with no
-walker request in flight, so a new tag does not wait for the W reads of the old one. A new tag in a
-closed context starts at the ring position where the old tag stopped, and the release cursor keeps
-its beats off the positions still being read. A new tag that finds every context open and none
+A context closes as soon as every one of its beats is in a queued descriptor, with no walker request
+in flight, so a new tag waits neither for the write IDs nor for the W reads of the old one. A new
+tag in a closed context starts at the ring position where the old tag stopped, and the release
+cursor keeps its beats off the positions still being read. A new tag that finds every context open and none
 flushed flushes the least recently written one and waits for it to close. Unless a context was
 evicted in the last 1,024 cycles, the new tag first waits 32 cycles for a context to close or be
-flushed. A tag that has sent its last beat still holds an open context until its drain arrives, and
+flushed. A tag that has sent its last beat still holds an open context until its drain is offered, and
 that drain normally comes within the wait, so with at most 32 tags sending no chunk of a tag that is
 still sending is cut. While more tags than contexts are sending, evictions follow each other closely
 and go ahead without the wait. A context counts as flushed from its flush until it closes or takes
@@ -706,7 +706,9 @@ another beat of its tag.
 
 A request engine in ``mbo_wr_req`` serves the contexts round robin with up to four walker requests
 in flight, one per context. The contexts' requests are registered, and a context whose cursor moved
-in the last cycle sits out one cycle. The walker answers in request order, so a four-entry queue
+in the last cycle sits out one cycle. A drop grant is registered as well and reaches the context one
+cycle after the drop with the write position the drop covered, and the context's request of that
+cycle is masked. The walker answers in request order, so a four-entry queue
 holds the context and cursor of each request. A context's cursor does not move while its request is
 in flight. The walker answers without a ready, so a request or a drop starts only when the
 eight-entry descriptor queue and the six-entry record queue have room for it and for every answer
@@ -714,7 +716,7 @@ still owed. A context asks for a chunk once it holds 512 unrequested bytes, or h
 flushing, and exactly the returned length is taken. A flush covers the beats present when it was
 asked for, so a tag that keeps sending goes back to full chunks. A context is flushed in four cases:
 
-* a drain for its tag arrives,
+* a drain for its tag is offered, whether or not a drain slot is free,
 * it is the least recently written open context when a new tag finds no context and none is
   flushed, after the wait described above,
 * the D2H stream has been idle for 256 cycles,
@@ -737,10 +739,15 @@ released beat cannot be written again before it has been read. Write responses a
 are kept in ``mbo_wr_resp``. A write that returns an error is reported with an error record and a
 data error, and its ID is freed once both are taken.
 
-Drain tracking sits in ``mbo_wr_drain``, which has 16 drain slots. A drain waits while a beat of its
-tag sits in the input register. When it is accepted, its slot takes a snapshot of the contexts that
-hold the tag and the write IDs in flight for it, adds IDs the tag takes later, and answers when both
-sets are empty.
+Drain tracking sits in ``mbo_wr_drain``, which has 56 drain slots. A drained tag that no longer
+holds a context still holds a write ID or one of the eight queued descriptors, so the 48 IDs and
+the queue bound the number of such tags, and their drains never wait for a write response to free
+a slot. A drain waits while a beat of its tag sits in the input register. When it is accepted, its
+slot takes a snapshot of the contexts that hold the tag and the write IDs in flight for it, adds IDs
+the tag takes later, and answers when both sets are empty. A closed context's last descriptors can
+still wait in the queue without an ID, so the slot also notes the count of pushed descriptors at
+its accept and at the close of each of its contexts, and answers only once that many descriptors
+have taken a write ID.
 
 Completion engine
 ~~~~~~~~~~~~~~~~~

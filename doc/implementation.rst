@@ -243,7 +243,7 @@ The parser's cells fall far less than its tag count, because most of them hold a
 stages. A layout of the parser therefore takes its submodules one by one (see Units in pieces). In
 the read mover the per-tag bits take about 13 cells a tag, and 32 slots fewer save about 14,700
 cells. The release FIFO of 64 commands, the AR queue and the 256-bit data path stay at every size.
-Halving the write mover's contexts saves 12,000 cells, and its finish bit per tag, the 16 drain
+Halving the write mover's contexts saves 12,000 cells, and its finish bit per tag, the 56 drain
 slots, the 48 write IDs and the realigner stay. The completion engine keeps 79,519 cells at a
 quarter of its queues and tags, because its list RAMs then fall under the macro threshold and are
 built from flops (see Units in pieces).
@@ -541,14 +541,14 @@ macros. The cells outside the pieces come from the hierarchy tables above.
      - +7.5
    * - wr_mover_ctx
      - ``mbo_wr_ctx``, ``CONTEXTS`` 32
-     - 22,358
-     - +309.3
+     - 22,197
+     - +245.9
      - +36.4
    * - wr_mover_req
      - ``mbo_wr_req``, ``NUM_FUNCS`` 1, ``CONTEXTS`` 32
-     - 15,946
-     - +107.9
-     - +38.1
+     - 16,161
+     - +205.1
+     - +45.9
    * - wr_mover_drain
      - ``mbo_wr_drain``, ``CONTEXTS`` 32
      - 8,889
@@ -596,9 +596,10 @@ macros. The cells outside the pieces come from the hierarchy tables above.
      - not timed alone
 
 Every piece fits the limit and meets setup at WC and hold at BC alone. The write mover's request
-piece keeps +107.9 ps at WC on its worst path, which runs from a context's walk request
-(``ctx_want_walk``) through the arbitration to the ``drop_record`` output, an input-to-output path
-of the piece. The CQ pick registers the CQ it picks (``pick_post_valid_s1`` and ``pick_post_cq_s1``)
+piece registers its drop grant, record flag and covered write position, so no path runs from a
+context's walk request (``ctx_want_walk``) through the arbitration to an output. Its worst path
+runs from the walker's answer (``walk_wr_rsp``) through the cursor sum to ``rsp_req_next``, an
+input-to-output path of the piece. The CQ pick registers the CQ it picks (``pick_post_valid_s1`` and ``pick_post_cq_s1``)
 inside the piece, so no path runs from the function state through its arbiters to an output. Its
 worst path runs from ``list_pick_dropping`` through the OR of the per-function activity to
 ``pick_all_fn_list_active``, where the disabling bit is applied once per function after the OR.
@@ -999,10 +1000,11 @@ the tag's fan-out took the rest. Its first layout, under the earlier budgets, mi
 the same kind of path. The query answer needs a register inside the piece, as the pick has, which
 adds a cycle to the CQ engine's data error check.
 
-The write mover's request piece (``wr_mover_req``) misses setup by 8.7 ps at WC in its first layout,
-on the path from a context's walk request (``ctx_want_walk``) through the arbitration to its
-``drop_grant`` output, again from an input to an output. After synthesis alone its worst path, of
-the same kind, had +107.9 ps.
+The write mover's request piece (``wr_mover_req``) missed setup by 8.7 ps at WC in its layout of
+earlier RTL, on the path from a context's walk request (``ctx_want_walk``) through the arbitration
+to its ``drop_grant`` output, again from an input to an output. The drop grant is now registered
+inside the piece. The pieces ``wr_mover_req``, ``wr_mover_ctx`` and ``wr_mover_drain`` have not been
+laid out at the present RTL.
 
 The queue contexts (37,113 cells alone at PF size, ``make synth-units``) have no layout at their
 present RTL. A run at the repaired RTL was stopped in its first pass of the detailed router, at 13
