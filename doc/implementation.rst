@@ -215,10 +215,10 @@ the command line.
      - cells
    * - cmd_parse
      - ``IO_TAG_COUNT`` 256
-     - 89,337
+     - 92,072
    * - cmd_parse
      - ``IO_TAG_COUNT`` 32
-     - 73,082
+     - 75,641
    * - prp_walk
      - ``NUM_IO_TAGS`` 192, ``NUM_LIST_SLOTS`` 16
      - 57,406 and 6 macros
@@ -321,51 +321,51 @@ for example) is folded into its parent, and small FIFOs and skid buffers are gro
      - with submodules
    * - top
      - ``mbo_cmd_parse``
-     - 13,768
-     - 83,313 and 35 macros
+     - 17,283
+     - 84,294 and 35 macros
    * - ``u_dispatch``
      - ``mbo_cmd_parse_dispatch``
-     - 5,566
-     - 60,668 and 13 macros
+     - 5,031
+     - 57,979 and 13 macros
    * - ``u_dispatch.u_io_queue``
      - ``mbo_cmd_parse_queue``
-     - 20,539
-     - 20,539
+     - 20,215
+     - 20,215
    * - ``u_dispatch.u_admin_queue``
      - ``mbo_cmd_parse_queue``
-     - 20,539
-     - 20,539
+     - 20,215
+     - 20,215
    * - ``u_dispatch.u_held``
      - ``mbo_cmd_parse_held``
-     - 3,303
-     - 6,676 and 13 macros
+     - 3,519
+     - 5,503 and 13 macros (five round-robin pickers of 1,957 cells among them)
    * - ``u_dispatch.u_cmd_offer``, ``u_mbx_offer``
      - ``mbo_cmd_parse_offer``
      - 273 each
      - 2,167 each
    * - ``u_dispatch.g_head[0..1].u_head``
      - ``mbo_cmd_parse_head``
-     - 881 each
-     - 881 each
+     - 885 each
+     - 885 each
    * - FIFOs and skid buffers of ``u_dispatch``
      - ``mbo_fifo``, ``mbo_skid``
-     - 1,252
-     - 1,252
+     - 911
+     - 911
    * - ``u_tags``
      - ``mbo_cmd_parse_tags``
-     - 3,545
-     - 8,184 and 6 macros
+     - 3,583
+     - 8,359 and 6 macros
    * - ``u_opcode_table``
      - ``mbo_ram_1r1w``
-     - 661
-     - 693 and 16 macros
+     - 641
+     - 673 and 16 macros
 
 Half of the parser is in the two dispatch queues, which keep their six 64-byte entries in flops.
 Neither queue depends on the tag count, and only the tag block grows with it, so the parser is laid
 out in three pieces at PF size. Both queues have the same parameters, so the queue piece serves
 the two instances. The pipeline stages, the opcode table and the dispatch logic around the queues
 (the two heads, the offer stages, the skid buffers and the free FIFOs) stay outside the pieces.
-They take 27,375 cells at 32 tags and are counted with the held-command piece.
+They take 30,002 cells at 32 tags and are counted with the held-command piece.
 
 .. list-table:: Write mover at 16 contexts, hierarchy kept (``make pnr-hier-wr_mover``)
    :header-rows: 1
@@ -521,9 +521,9 @@ macros. The cells outside the pieces come from the hierarchy tables above.
      - +36.6
    * - cmd_parse_held
      - ``mbo_cmd_parse_held``
-     - 6,773 and 13 macros
-     - +258.1
-     - +38.8
+     - 5,143 and 13 macros
+     - +280.1
+     - +37.3
    * - cmd_parse_tags
      - ``mbo_cmd_parse_tags``, ``NUM_FUNCS`` 1, ``IO_TAG_COUNT`` 1024
      - 30,994 and 100 macros
@@ -531,7 +531,7 @@ macros. The cells outside the pieces come from the hierarchy tables above.
      - +19.3
    * - outside the parser's pieces
      - pipeline, opcode table, dispatch logic
-     - 27,375 at 32 tags, 34,148 with the held-command piece
+     - 30,002 at 32 tags, 35,505 with the held-command piece
      - not timed alone
      - not timed alone
    * - wr_mover_align
@@ -1482,8 +1482,8 @@ Results
      - register block 55,609 cells, +488.2 and +78.4 ps at WC, +869.8 and +27.8 ps at BC; queue
        contexts 66,630 cells, +362.9 and +73.8 ps, +543.3 and +10.5 ps; arbiter 66,530 cells,
        +42.2 and +79.3 ps, +650.0 and +36.8 ps; fetcher 43,908 cells, +235.4 and +54.8 ps,
-       +473.6 and +1.4 ps; parser 137,447 cells, +4.9 and +74.7 ps, +371.7 and +25.5 ps (setup,
-       then hold); host port 44,068 cells, -28.0 ps setup at WC on ``wr_hport_aw`` through the
+       +473.6 and +1.4 ps; parser at its present RTL 138,808 cells, +148.4 and +74.7 ps, +442.4
+       and +22.7 ps (setup, then hold); host port 44,068 cells, -28.0 ps setup at WC on ``wr_hport_aw`` through the
        32-way bus master enable select to ``hport_cpl_aw_ready``, +348.8 ps at BC, hold +79.9 and
        +37.0 ps; the other units were not run at SR-IOV size on the repaired RTL
      - ``make synth-units SYN_BUILD=sriov``
@@ -2066,11 +2066,10 @@ results.
      - +509.8
      - +40.8
 
-The parser's paths from the function state inputs to the walker registration payload run through
-the epoch checks of its two dispatch heads into the select of the payload. To keep them short, the
-parser reads only its build's function epochs, keeps each dispatch slot's function one-hot when it
-has more than one function, and lets the epoch check of the head whose turn it is flip an owner
-and payload that are formed ahead of the check. The RAM wrapper passes its staged write address
+The parser picks the owner of the walker port from the wants of its two dispatch heads alone, so
+the registration payload does not wait for the epoch checks and only the registration valid reads
+the function state. To keep the epoch checks short, the parser reads only its build's function
+epochs and keeps each dispatch slot's function one-hot when it has more than one function. The RAM wrapper passes its staged write address
 and data through an AND with the group's write enable, because flops that drive the macro data
 pins directly miss hold at BC (the completion engine at commit c1d7a59).
 
@@ -2110,9 +2109,9 @@ walker, both movers, the completion engine, the interrupt block and the controll
 SR-IOV size, one unit at a time on 2 cores. The parser has the least margin of them, +5.3 ps at WC,
 on the input to output path from the function state (``ctrl_all_fn_state``) to the walker
 registration payload (``parse_walk_reg``). The path runs through the epoch compare of all 32
-functions in the check of the head whose turn it is, and the result of that check flips the payload
-select, which is buffered out to every payload bit. The path would leave the port if the payload
-were registered in a buffer ahead of the walker, at the cost of one cycle for each registration.
+functions in the check of the head whose turn it is, and at that RTL the result of that check
+flipped the payload select, which was buffered out to every payload bit. The owner no longer
+depends on that check.
 
 The read mover, the queue contexts and the controller give the same figures as at commit c1d7a59.
 The interrupt block has 54.4 ps less setup margin at WC than at that commit, and its worst path
