@@ -551,9 +551,9 @@ macros. The cells outside the pieces come from the hierarchy tables above.
      - +45.9
    * - wr_mover_drain
      - ``mbo_wr_drain``, ``CONTEXTS`` 32
-     - 8,889
-     - +537.9
-     - +44.4
+     - 33,237
+     - +282.3
+     - +41.1
    * - wr_mover_resp
      - ``mbo_wr_resp``
      - 6,736
