@@ -68,7 +68,7 @@ Layout
 The runs go one after another in ``PNR_DIR`` (``build/pnr`` by default) on ``PNR_CORES`` cores
 (4 by default). ``PNR_UNITS`` selects some units, and ``make pnr-<unit>`` lays out one.
 ``make pnr-report`` prints the table again from the folders that exist. At SR-IOV size the
-arbiter has 66,530 cells, so the unit list lays it out at PF size and the SR-IOV function arbiter
+arbiter has 66,454 cells, so the unit list lays it out at PF size and the SR-IOV function arbiter
 on its own.
 
 A unit is laid out at the size it has in its build where it is under about 40,000 cells. A larger
@@ -82,8 +82,9 @@ clears the unit's folder when they differ from those of its last run.
 The table gives the parameters that ``make pnr`` uses and the unit's cells synthesized alone. The
 counts come from ``make synth-units`` at the RTL of commit 74d947b, at SR-IOV size for the
 function arbiter, except that of the read mover, which comes from ``make pnr-synth-rd_mover`` at its
-layout size (66,986 and 24 macros at PF size), and that of the walker at its reduced size from
-``make pnr-synth-prp_walk``. The counts at the repaired RTL are in the README under Measured
+layout size (66,986 and 24 macros at PF size), that of the walker at its reduced size from
+``make pnr-synth-prp_walk``, and that of the fetcher, which comes from ``make pnr-synth-sq_fetch``
+at its layout size. The counts at the repaired RTL are in the README under Measured
 results.
 
 .. list-table:: Units and their layout parameters
@@ -107,8 +108,10 @@ results.
      - 14,077
    * - sq_fetch
      - ``mbo_sq_fetch``
-     - PF size
-     - 40,839 and 2 macros
+     - 16 slots (``SLOTS``), which keep the 8 read IDs, both class rings, the parser queues and the
+       drain and offer paths and leave out half of the slot records, read queue and slot lists and
+       one of the two buffer macros
+     - 28,820 and 1 macro at the layout size, 43,070 and 2 macros at PF size
    * - cmd_parse
      - ``mbo_cmd_parse``
      - in three pieces at PF size (see Units in pieces)
@@ -1006,7 +1009,7 @@ to its ``drop_grant`` output, again from an input to an output. The drop grant i
 inside the piece. The pieces ``wr_mover_req``, ``wr_mover_ctx`` and ``wr_mover_drain`` have not been
 laid out at the present RTL.
 
-The queue contexts (37,113 cells alone at PF size, ``make synth-units``) have no layout at their
+The queue contexts (37,071 cells alone at PF size, ``make synth-units``) have no layout at their
 present RTL. A run at the repaired RTL was stopped in its first pass of the detailed router, at 13
 GB, to leave memory to the suite. The interrupt block was laid out only under the earlier budgets,
 with one 30% delay for setup and hold on every port, at RTL unchanged since (commit 74d947b, 24,741
@@ -1014,9 +1017,14 @@ cells and 12 macros, 3,659.4 um2, +116.0 and +80.5 ps at WC, +661.4 and +6.8 ps 
 violations and 0 unrouted nets). Its detailed router took 114 minutes on 3 threads and peaked at
 10.6 GB.
 
-The fetcher (43,908 cells) is past the limit. The read mover at its layout size, the parser's three
-pieces, the completion engine's list piece (``cpl_list``) and the write mover's realigner piece
-(``wr_mover_align``) have no layout, and the walker has no layout plan. ``make pnr`` as a whole has
+The fetcher is past the limit at PF size (43,070 cells) and is laid out at 16 slots. At that size
+``make pnr-synth-sq_fetch`` gives 28,820 cells and 1 macro, and ``make pnr-time-sq_fetch`` gives
++219.2 ps setup at WC, on the same path as at PF size from ``parse_fetch_admin_ready`` to
+``fetch_parse_sqe``, and −2.0 ps hold at BC from the R beat register (``r_s1``) into the write data
+of the buffer macro, which at PF size drives two macros and has +1.4 ps. The fetcher has not been
+laid out. The read mover at its layout size, the parser's three pieces, the completion engine's
+list piece (``cpl_list``) and the write mover's realigner piece (``wr_mover_align``) have no
+layout, and the walker has no layout plan. ``make pnr`` as a whole has
 therefore not run, and ``make pnr-report`` over every unit fails on the units that have no check
 log.
 
@@ -1465,10 +1473,10 @@ Results
      - the units and pieces of the table under Layout results, each with every net routed, 0 DRC
        violations and positive setup and hold slack at WC and BC
      - ``make pnr-<unit>``
-   * - queue contexts alone at their present RTL (commit ab45eb1, a flop per SQ in the SQ delete
-       count)
-     - 37,113 cells at PF size, +427.8 ps setup at WC, +567.1 ps at BC, hold +73.8 and +10.5 ps;
-       66,855 cells at SR-IOV size, +350.7 ps setup at WC, +550.9 ps at BC, hold +73.8 and
+   * - queue contexts alone at their present RTL (commit ccade84, the CQ operation select with a
+       post as its default)
+     - 37,071 cells at PF size, +438.3 ps setup at WC, +574.0 ps at BC, hold +73.8 and +10.5 ps;
+       67,115 cells at SR-IOV size, +400.2 ps setup at WC, +553.4 ps at BC, hold +73.8 and
        +10.5 ps
      - ``make synth-units SYN_UNITS=qctx``, with ``SYN_BUILD=sriov`` for the second size
    * - synthesized SR-IOV build (repaired RTL, commit b54f89d, present port budgets)
@@ -1480,10 +1488,10 @@ Results
      - ``make synth-sriov``
    * - units alone at SR-IOV size (repaired RTL, present port budgets)
      - register block 55,609 cells, +488.2 and +78.4 ps at WC, +869.8 and +27.8 ps at BC; queue
-       contexts 66,630 cells, +362.9 and +73.8 ps, +543.3 and +10.5 ps; arbiter 66,530 cells,
-       +42.2 and +79.3 ps, +650.0 and +36.8 ps; fetcher 43,908 cells, +235.4 and +54.8 ps,
-       +473.6 and +1.4 ps; parser at its present RTL 138,808 cells, +148.4 and +74.7 ps, +442.4
-       and +22.7 ps (setup, then hold); host port 44,068 cells, -28.0 ps setup at WC on ``wr_hport_aw`` through the
+       contexts 66,630 cells, +362.9 and +73.8 ps, +543.3 and +10.5 ps; arbiter 66,454 cells,
+       +12.5 and +78.8 ps, +643.1 and +36.8 ps (per-class fetch slot credits); fetcher 43,070
+       cells, +227.5 and +54.8 ps, +470.9 and +1.4 ps (per-class fetch slots); parser at its
+       present RTL 138,808 cells, +148.4 and +74.7 ps, +442.4 and +22.7 ps (setup, then hold); host port 44,068 cells, -28.0 ps setup at WC on ``wr_hport_aw`` through the
        32-way bus master enable select to ``hport_cpl_aw_ready``, +348.8 ps at BC, hold +79.9 and
        +37.0 ps; the other units were not run at SR-IOV size on the repaired RTL
      - ``make synth-units SYN_BUILD=sriov``
@@ -2088,6 +2096,13 @@ with its worst path from ``parse_arb_entry_done_valid`` into the outstanding lim
 (``io_limit_s1``). At PF size it meets setup by 272.7 ps at WC with 14,077 cells (RTL of commit
 74d947b, unchanged at commit 4a79945).
 
+While the completion engine's post valid steered the CQ operation select of the queue contexts,
+the worst path of both whole builds at commit b54f89d ran from ``ctrl_all_fn_state`` through the
+engine's drop check and that select into ``op_s1``. The select now takes a post as its default
+(see the microarchitecture, Queue context store), and in the queue contexts alone at SR-IOV size
+the worst path from ``cpl_qctx_post_valid`` ends at a read enable of the CQ context RAM with
++896.9 ps at WC (``make synth-units SYN_UNITS=qctx SYN_BUILD=sriov``).
+
 At commit 74d947b the host port and the completion engine have the least setup margin at PF size
 alone at WC. The host port has +19.4 ps from the interrupt block's AW request to
 ``hport_cpl_aw_ready``, and the completion engine +23.4 ps from ``ctrl_all_fn_state`` to
@@ -2157,6 +2172,7 @@ at the RTL of commit 4a79945 is given below.
 
 The fetcher has the two size parameters but uses neither, because its queue IDs have the package
 width ``QID_W`` in both builds. At SR-IOV size it gives the same netlist and figures as at PF size.
+Its slot count (``SLOTS``) is set only for layout.
 
 At PF size the parser, the walker, both movers, the completion engine and the fetcher are past the
 40,000 cells of one layout run.
