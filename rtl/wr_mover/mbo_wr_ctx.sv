@@ -16,6 +16,7 @@ module mbo_wr_ctx
     input  logic               d2h_tvalid,
     output logic               d2h_tready,
     input  logic [HDATA_W-1:0] d2h_tdata,
+    input  logic               d2h_tlast,
     input  logic [  TAG_W-1:0] d2h_tid,
 
     // Ring writes
@@ -28,6 +29,7 @@ module mbo_wr_ctx
     output wr_ctx_t [CONTEXTS-1:0]              ctx_state,
     output logic    [CONTEXTS-1:0]              ctx_want_walk,
     output logic    [CONTEXTS-1:0]              ctx_want_drop,
+    output logic    [CONTEXTS-1:0]              ctx_want_push,
     output logic    [CONTEXTS-1:0][CHUNK_W-1:0] ctx_max_bytes,
 
     // Request engine updates
@@ -42,6 +44,10 @@ module mbo_wr_ctx
     input logic [CONTEXTS-1:0] drop_grant,
     input logic                drop_record,
     input logic [    RING_W:0] drop_to,
+    input logic                grant_push,
+    input logic                rsp_keep,
+    input logic [ HADDR_W-1:0] rsp_addr,
+    input logic [ CHUNK_W-1:0] rsp_length,
 
     // Ring release by the W reader
     input logic             release_valid,
@@ -65,14 +71,11 @@ module mbo_wr_ctx
   localparam int IDLE_LIMIT = 256;
   localparam int IDLE_W = $clog2(IDLE_LIMIT);
   localparam int AGE_W = 12;
-  localparam int EVICT_WAIT = 32;
-  localparam int EVICT_WAIT_W = $clog2(EVICT_WAIT + 1);
-  localparam int CROWD_HOLD = 1024;
-  localparam int CROWD_W = $clog2(CROWD_HOLD + 1);
 
   // Beat held at the input
   typedef struct packed {
     logic [TAG_W-1:0]   tag;
+    logic               last;
     logic [HDATA_W-1:0] data;
   } in_beat_t;
 
@@ -90,6 +93,11 @@ module mbo_wr_ctx
   logic     [    CONTEXTS-1:0]               ctx_aged;
   logic     [    CONTEXTS-1:0]               want_walk;
   logic     [    CONTEXTS-1:0]               want_drop;
+  logic     [    CONTEXTS-1:0]               want_push;
+  logic     [    CONTEXTS-1:0]               ctx_held;
+  logic     [    CONTEXTS-1:0]               ctx_packet_end;
+  logic     [    CONTEXTS-1:0]               ctx_busy;
+  logic                                      busy_q;
   logic     [        RING_W:0]               ctx_used        [CONTEXTS];
   logic     [        RING_W:0]               ctx_flush_left  [CONTEXTS];
   logic     [        RING_W:0]               ctx_avail_beats [CONTEXTS];
@@ -115,9 +123,6 @@ module mbo_wr_ctx
   logic     [       CTX_W-1:0]               victim;
   logic     [       CTX_W-1:0]               victim_q;
   logic                                      evict_due;
-  logic     [EVICT_WAIT_W-1:0]               evict_wait;
-  logic     [     CROWD_W-1:0]               crowd_age;
-  logic                                      crowded;
   logic     [      IDLE_W-1:0]               idle_count;
   logic                                      idle_flush;
   logic     [       AGE_W-1:0]               beat_count;
@@ -135,7 +140,7 @@ module mbo_wr_ctx
 
   always_ff @(posedge clk) begin
     if (d2h_tvalid && d2h_tready) begin
-      in_beat <= '{tag: d2h_tid, data: d2h_tdata};
+      in_beat <= '{tag: d2h_tid, last: d2h_tlast, data: d2h_tdata};
     end
   end
 
@@ -256,33 +261,24 @@ module mbo_wr_ctx
   end
 
   // Flush the oldest open context when a new tag finds every context open
-  // A tag that has sent its last beat still looks open until its drain arrives and flushes
-  // it, so evicting at once can cut the chunk of a tag that is still sending while at most
-  // 32 tags are open. The new tag therefore waits EVICT_WAIT cycles for a context to close or
-  // flush, unless a context was evicted in the last CROWD_HOLD cycles, which means more tags
-  // than contexts are sending and the wait would only stall the stream. The victim is a cycle
-  // old, which at worst flushes a context that was just written.
+  // Hold the eviction until no context has work left. A tag that has sent its last byte then
+  // has written its last block and closed, so only a tag that still waits for its own data is
+  // cut. The input is stalled meanwhile, so the contexts settle. The busy view is a cycle old,
+  // which is why the beat and answer of that cycle count as busy too.
   assign evict_due = in_valid && !in_hit && ctx_kept == '1;
-  assign crowded   = crowd_age != CROWD_W'(CROWD_HOLD);
-  assign evict     = evict_due && (crowded || evict_wait == EVICT_WAIT_W'(EVICT_WAIT));
+  assign evict     = evict_due && !busy_q && ctx_walking == '0;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      evict_wait <= '0;
-    end else if (!evict_due) begin
-      evict_wait <= '0;
-    end else if (evict_wait != EVICT_WAIT_W'(EVICT_WAIT)) begin
-      evict_wait <= evict_wait + 1'b1;
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      ctx_busy[c] = want_walk[c] || want_push[c] || want_drop[c] || ctx_close[c];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      crowd_age <= CROWD_W'(CROWD_HOLD);
-    end else if (evict) begin
-      crowd_age <= '0;
-    end else if (crowded) begin
-      crowd_age <= crowd_age + 1'b1;
+      busy_q <= 1'b0;
+    end else begin
+      busy_q <= ctx_busy != '0 || in_take || rsp_take || drop_grant != '0;
     end
   end
 
@@ -334,7 +330,11 @@ module mbo_wr_ctx
 
   // Size each ring's unrequested data
   // A flush covers the beats present when it was asked for, so a tag that keeps sending
-  // goes back to full chunks.
+  // goes back to full chunks. A context also asks for its bytes at each packet end, because
+  // only the walker knows whether the tag has sent its last byte. An answer that does not
+  // reach the block end or the last byte is held, and its write waits for the rest of the
+  // block. A held part is written alone only when its context is flushed or its tag closes,
+  // and it is written before any drop of that ring.
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
       ctx_flush_left[c] = ctx[c].flush_to - ctx[c].req;
@@ -342,10 +342,14 @@ module mbo_wr_ctx
           ctx_flush_left[c] <= (RING_W + 1)'(RING_BEATS);
       ctx_avail_beats[c] = ctx[c].write - ctx[c].req;
       ctx_avail_bytes[c] = (AVAIL_W'(ctx_avail_beats[c]) << LANE_W) - (AVAIL_W'(ctx[c].dword) << 2);
-      want_walk[c] = ctx[c].valid && ctx[c].mode == MODE_LIVE &&
+      ctx_held[c] = ctx[c].hold_length != '0;
+      want_push[c] = ctx[c].valid && ctx_held[c] && !ctx_walking[c] &&
+          (ctx[c].mode != MODE_LIVE || (ctx[c].hold_out && !ctx_flushing[c]));
+      want_walk[c] = ctx[c].valid && ctx[c].mode == MODE_LIVE && !want_push[c] &&
           (ctx_avail_bytes[c] >= AVAIL_W'(CHUNK_BYTES) ||
-           (ctx_flushing[c] && ctx_avail_bytes[c] != '0));
-      want_drop[c] = ctx[c].valid && ctx[c].mode != MODE_LIVE && ctx_avail_beats[c] != '0;
+           (ctx_avail_bytes[c] != '0 && (ctx_flushing[c] || ctx_packet_end[c])));
+      want_drop[c] = ctx[c].valid && ctx[c].mode != MODE_LIVE && ctx_avail_beats[c] != '0 &&
+          !ctx_held[c];
       ctx_updated[c] = (rsp_take && rsp_ctx == CTX_W'(c)) || drop_grant[c];
     end
   end
@@ -357,12 +361,14 @@ module mbo_wr_ctx
     if (!rst_n) begin
       ctx_want_walk <= '0;
       ctx_want_drop <= '0;
+      ctx_want_push <= '0;
       for (int c = 0; c < CONTEXTS; c++) begin
         ctx_max_bytes[c] <= '0;
       end
     end else begin
       ctx_want_walk <= want_walk & ~ctx_updated;
       ctx_want_drop <= want_drop & ~ctx_updated;
+      ctx_want_push <= want_push & ~ctx_updated;
       for (int c = 0; c < CONTEXTS; c++) begin
         ctx_max_bytes[c] <= (ctx_avail_bytes[c] >= AVAIL_W'(CHUNK_BYTES)) ?
             CHUNK_W'(CHUNK_BYTES) : CHUNK_W'(ctx_avail_bytes[c]);
@@ -370,7 +376,7 @@ module mbo_wr_ctx
     end
   end
 
-  // Close a context once every beat is in a queued descriptor
+  // Close a context once every beat is in a queued descriptor and nothing is held
   // The descriptors of a closed context may still wait for write IDs and its W reads may still
   // run. The drain tracks the queued descriptors itself. A new tag in that context carries on at
   // the old write position, and the release cursor keeps it off the beats in flight. A drain
@@ -378,7 +384,7 @@ module mbo_wr_ctx
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
       ctx_close[c] = ctx[c].valid && ctx[c].write == ctx[c].req && !ctx_walking[c] &&
-          !(in_take && in_onehot[c]);
+          !ctx_held[c] && !(in_take && in_onehot[c]);
       ctx_drain_match[c] = ctx[c].valid && ctx[c].tag == drain_tag;
       ctx_drained[c] = ctx_drain_match[c] && drain_valid && !drain_hold;
       ctx_flush_start[c] = ctx_drained[c] || idle_flush || ctx_aged[c] ||
@@ -407,6 +413,8 @@ module mbo_wr_ctx
           ctx[c].req         <= ctx[c].write;
           ctx[c].dword       <= '0;
           ctx[c].write       <= ctx[c].write + 1'b1;
+          ctx[c].hold_length <= '0;
+          ctx[c].hold_out    <= 1'b0;
         end else begin
           if (ctx_close[c]) begin
             ctx[c].valid <= 1'b0;
@@ -416,6 +424,11 @@ module mbo_wr_ctx
             ctx[c].flush_to <= ctx[c].write;
           end else if (!ctx_flushing[c]) begin
             ctx[c].flush <= 1'b0;
+          end
+          if (ctx_flush_start[c]) begin
+            ctx[c].hold_out <= 1'b1;
+          end else if (!ctx_held[c] && !ctx_walking[c] && !ctx_flushing[c]) begin
+            ctx[c].hold_out <= 1'b0;
           end
           if (in_take && in_onehot[c]) begin
             ctx[c].write <= ctx[c].write + 1'b1;
@@ -428,12 +441,24 @@ module mbo_wr_ctx
               if (rsp_last) begin
                 ctx[c].mode <= MODE_FINISHED;
               end
+              if (!rsp_keep) begin
+                ctx[c].hold_length <= '0;
+              end else begin
+                ctx[c].hold_length <= ctx[c].hold_length + rsp_length;
+                if (!ctx_held[c]) begin
+                  ctx[c].hold_addr  <= rsp_addr;
+                  ctx[c].hold_beat  <= ctx[c].req[RING_W-1:0];
+                  ctx[c].hold_dword <= ctx[c].dword;
+                end
+              end
             end else begin
               ctx[c].mode        <= MODE_DEAD;
               ctx[c].excess_sent <= 1'b1;
             end
           end
-          if (drop_grant[c]) begin
+          if (drop_grant[c] && grant_push) begin
+            ctx[c].hold_length <= '0;
+          end else if (drop_grant[c]) begin
             ctx[c].req   <= drop_to;
             ctx[c].dword <= '0;
             if (drop_record) begin
@@ -451,6 +476,19 @@ module mbo_wr_ctx
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
       ctx_state[c] = ctx[c];
+    end
+  end
+
+  // Note whether each ring's last beat ended a packet
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_packet_end <= '0;
+    end else if (in_take) begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (in_onehot[c]) begin
+          ctx_packet_end[c] <= in_beat.last;
+        end
+      end
     end
   end
 

@@ -38,10 +38,9 @@ module mbo_wr_drain
     input logic [  TAG_W-1:0]            id_alloc_tag
 );
 
-  // Size the slots for every drained tag that has no open context left
-  // Such a tag still holds a write ID or a queued descriptor, so its drain is taken at once
-  // however late the write responses come, and its context is freed for a tag still sending.
-  localparam int DRAIN_SLOTS = WR_IDS + mbo_wr_pkg::WR_DESC_DEPTH;
+  // Match the drains the completion engine keeps outstanding
+  // A finished tag closes its context at its last byte, so no context waits for a drain slot.
+  localparam int DRAIN_SLOTS = 16;
   localparam int DRAIN_IDX_W = $clog2(DRAIN_SLOTS);
 
   logic     [DRAIN_SLOTS-1:0]               slot_valid;

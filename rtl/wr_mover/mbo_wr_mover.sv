@@ -14,10 +14,7 @@ module mbo_wr_mover
     input  logic               d2h_tvalid,
     output logic               d2h_tready,
     input  logic [HDATA_W-1:0] d2h_tdata,
-    // Chunks follow the tag's own byte count, so packet ends add nothing here.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic               d2h_tlast,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic [  TAG_W-1:0] d2h_tid,
 
     // Chunk service
@@ -68,6 +65,7 @@ module mbo_wr_mover
   wr_ctx_t      [CONTEXTS-1:0]              ctx_state;
   logic         [CONTEXTS-1:0]              ctx_want_walk;
   logic         [CONTEXTS-1:0]              ctx_want_drop;
+  logic         [CONTEXTS-1:0]              ctx_want_push;
   logic         [CONTEXTS-1:0][CHUNK_W-1:0] ctx_max_bytes;
   logic         [CONTEXTS-1:0]              ctx_walking;
   logic                                     rsp_take;
@@ -80,6 +78,10 @@ module mbo_wr_mover
   logic         [CONTEXTS-1:0]              drop_grant;
   logic                                     drop_record;
   logic         [    RING_W:0]              drop_to;
+  logic                                     grant_push;
+  logic                                     rsp_keep;
+  logic         [ HADDR_W-1:0]              rsp_addr;
+  logic         [ CHUNK_W-1:0]              rsp_length;
   logic         [WR_DESC_SERIAL_W-1:0]      desc_pushes;
   logic                                     desc_out_valid;
   logic                                     desc_out_ready;
@@ -127,6 +129,7 @@ module mbo_wr_mover
       .d2h_tvalid     (d2h_tvalid),
       .d2h_tready     (d2h_tready),
       .d2h_tdata      (d2h_tdata),
+      .d2h_tlast      (d2h_tlast),
       .d2h_tid        (d2h_tid),
       .buf_write      (buf_write),
       .buf_write_ctx  (buf_write_ctx),
@@ -135,6 +138,7 @@ module mbo_wr_mover
       .ctx_state      (ctx_state),
       .ctx_want_walk  (ctx_want_walk),
       .ctx_want_drop  (ctx_want_drop),
+      .ctx_want_push  (ctx_want_push),
       .ctx_max_bytes  (ctx_max_bytes),
       .ctx_walking    (ctx_walking),
       .rsp_take       (rsp_take),
@@ -147,6 +151,10 @@ module mbo_wr_mover
       .drop_grant     (drop_grant),
       .drop_record    (drop_record),
       .drop_to        (drop_to),
+      .grant_push     (grant_push),
+      .rsp_keep       (rsp_keep),
+      .rsp_addr       (rsp_addr),
+      .rsp_length     (rsp_length),
       .release_valid  (wq_out_ready),
       .release_ctx    (wq_out.ctx[CTX_W-1:0]),
       .release_to     (wq_out.free_to),
@@ -168,6 +176,7 @@ module mbo_wr_mover
       .ctx_state         (ctx_state),
       .ctx_want_walk     (ctx_want_walk),
       .ctx_want_drop     (ctx_want_drop),
+      .ctx_want_push     (ctx_want_push),
       .ctx_max_bytes     (ctx_max_bytes),
       .ctx_walking       (ctx_walking),
       .rsp_take          (rsp_take),
@@ -180,6 +189,10 @@ module mbo_wr_mover
       .drop_grant        (drop_grant),
       .drop_record       (drop_record),
       .drop_to           (drop_to),
+      .grant_push        (grant_push),
+      .rsp_keep          (rsp_keep),
+      .rsp_addr          (rsp_addr),
+      .rsp_length        (rsp_length),
       .wr_walk_req_valid (wr_walk_req_valid),
       .walk_wr_req_ready (walk_wr_req_ready),
       .wr_walk_req       (wr_walk_req),

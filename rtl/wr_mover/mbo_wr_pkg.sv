@@ -25,6 +25,7 @@ package mbo_wr_pkg;
   } wr_mode_e;
 
   // Open chunk context, one tag's beats in its own ring
+  // The hold is a translated part of a block whose write waits for the rest of the block.
   typedef struct packed {
     logic                  valid;
     logic [TAG_W-1:0]      tag;
@@ -37,6 +38,11 @@ package mbo_wr_pkg;
     logic [WR_RING_W:0]    req;
     logic [WR_DWORD_W-1:0] dword;
     logic [WR_RING_W:0]    free;
+    logic [CHUNK_W-1:0]    hold_length;
+    logic [HADDR_W-1:0]    hold_addr;
+    logic [WR_RING_W-1:0]  hold_beat;
+    logic [WR_DWORD_W-1:0] hold_dword;
+    logic                  hold_out;
   } wr_ctx_t;
 
   // Context answer owed by the walker

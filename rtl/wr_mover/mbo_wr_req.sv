@@ -18,6 +18,7 @@ module mbo_wr_req
     input wr_ctx_t [CONTEXTS-1:0]              ctx_state,
     input logic    [CONTEXTS-1:0]              ctx_want_walk,
     input logic    [CONTEXTS-1:0]              ctx_want_drop,
+    input logic    [CONTEXTS-1:0]              ctx_want_push,
     input logic    [CONTEXTS-1:0][CHUNK_W-1:0] ctx_max_bytes,
 
     // Context updates
@@ -32,6 +33,10 @@ module mbo_wr_req
     output logic [CONTEXTS-1:0] drop_grant,
     output logic                drop_record,
     output logic [    RING_W:0] drop_to,
+    output logic                grant_push,
+    output logic                rsp_keep,
+    output logic [ HADDR_W-1:0] rsp_addr,
+    output logic [ CHUNK_W-1:0] rsp_length,
 
     // Chunk service
     output logic           wr_walk_req_valid,
@@ -69,10 +74,10 @@ module mbo_wr_req
   localparam int ERR_DEPTH = 6;
   localparam int ERR_COUNT_W = $clog2(ERR_DEPTH + 1);
   localparam int ROOM_W = $clog2(DESC_DEPTH + ERR_DEPTH + WALK_DEPTH + 1);
-  localparam int SPAN_W = CHUNK_W + 1;
   localparam int PICK_W = 1 << CTX_W;
   localparam int REQ_SUM_W = RING_W + 1 + LANE_W;
   localparam int ROUND_UP_BYTES = HBEAT_BYTES - 4;
+  localparam int BLOCK_W = $clog2(CHUNK_BYTES);
 
   // OR all lower bits in log2(CONTEXTS) levels
   function automatic logic [CONTEXTS-1:0] any_below(input logic [CONTEXTS-1:0] bits);
@@ -158,6 +163,22 @@ module mbo_wr_req
   logic           [    CONTEXTS-1:0] drop_grant_all;
   logic           [    CONTEXTS-1:0] drop_grant_now;
   logic                              drop_record_now;
+  logic                              push_all;
+  logic                              rsp_ends;
+  logic                              head_held;
+  // The answer reads only the held part of its context.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wr_ctx_t                           head_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [     BLOCK_W-1:0] rsp_end;
+  logic           [     BLOCK_W-1:0] hold_end;
+  // Only the beat of the write's start counts.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic           [     BLOCK_W-1:0] start_low;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [        TAGS-1:0] tag_excess;
+  logic                              excess_mark;
+  logic           [       TAG_W-1:0] excess_tag;
   logic                              desc_push;
   // The queue is never pushed full, which the checker confirms.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -188,7 +209,6 @@ module mbo_wr_req
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Cursor arithmetic of a response
-  logic           [      SPAN_W-1:0] rsp_span_m1;
 
   // Reserve queue room for every answer still owed
   // The walker answers without a ready, so a request or a drop is started only when the
@@ -198,7 +218,8 @@ module mbo_wr_req
       ROOM_W'(req_err_count) + ROOM_W'(walk_owed) < ROOM_W'(ERR_DEPTH);
   assign walk_room = engine_room && !walk_req_valid_q && walk_ctx_ready;
   assign walk_candidates = ctx_want_walk & ~ctx_walking & {CONTEXTS{walk_room}};
-  assign drop_candidates = ctx_want_drop & ~drop_grant & {CONTEXTS{engine_room}};
+  assign drop_candidates = (ctx_want_drop | ctx_want_push) & ~drop_grant &
+      {CONTEXTS{engine_room}};
 
   // Serve the contexts in turn
   // A walker answer holds back the drops of its cycle, and it arrives late. Arbitrate with and
@@ -249,10 +270,12 @@ module mbo_wr_req
       sel_all       = lowest_index(requests_all);
       drop_push_all = lowest_marked(requests_all, ~ctx_want_walk);
       record_all    = lowest_marked(requests_all, ctx_record);
+      push_all      = lowest_marked(requests_all, ctx_want_push);
     end else begin
       sel_all       = lowest_index(masked_all);
       drop_push_all = lowest_marked(masked_all, ~ctx_want_walk);
       record_all    = lowest_marked(masked_all, ctx_record);
+      push_all      = lowest_marked(masked_all, ctx_want_push);
     end
     if (masked_walk == '0) begin
       record_walk = lowest_marked(walk_candidates, ctx_record);
@@ -275,10 +298,12 @@ module mbo_wr_req
       drop_grant  <= '0;
       drop_record <= 1'b0;
       drop_to     <= '0;
+      grant_push  <= 1'b0;
     end else begin
       drop_grant  <= drop_grant_now;
       drop_record <= drop_record_now;
       drop_to     <= sel_ctx.write;
+      grant_push  <= push_all;
     end
   end
 
@@ -289,6 +314,19 @@ module mbo_wr_req
   assign rsp_last = walk_wr_rsp.last;
   assign rsp_ctx = walk_head.ctx[CTX_W-1:0];
   assign rsp_fn = walk_wr_rsp.fn;
+  assign rsp_addr = walk_wr_rsp.addr;
+  assign rsp_length = walk_wr_rsp.length;
+
+  // Write an answer at once when it reaches the block end or the last byte, else hold it
+  // A held part lies in the same block just ahead of the answer, so the write starts at the
+  // held address and ends where the answer ends.
+  assign head_ctx  = ctx_state[walk_head.ctx[CTX_W-1:0]];
+  assign head_held = head_ctx.hold_length != '0;
+  assign rsp_end   = BLOCK_W'(walk_wr_rsp.addr[BLOCK_W-1:0] + walk_wr_rsp.length[BLOCK_W-1:0] -
+      1'b1);
+  assign rsp_ends  = walk_wr_rsp.last || rsp_end == '1;
+  assign rsp_keep  = !rsp_ends;
+  assign start_low = head_held ? head_ctx.hold_addr[BLOCK_W-1:0] : walk_wr_rsp.addr[BLOCK_W-1:0];
 
   assign rsp_new_dword = walk_wr_rsp.last ? '0 : walk_head.dword + walk_wr_rsp.length[LANE_W-1:2];
 
@@ -298,10 +336,11 @@ module mbo_wr_req
   assign rsp_req_next = (RING_W + 1)'((REQ_SUM_W'({walk_head.req, {LANE_W{1'b0}}}) +
       REQ_SUM_W'({walk_head.dword, 2'b00}) + REQ_SUM_W'(walk_wr_rsp.length) +
       REQ_SUM_W'(walk_wr_rsp.last ? ROUND_UP_BYTES : 0)) >> LANE_W);
-  assign rsp_span_m1 = SPAN_W'(walk_wr_rsp.addr[LANE_W-1:0]) + SPAN_W'(walk_wr_rsp.length) - 1'b1;
+  assign hold_end = BLOCK_W'(sel_ctx.hold_addr[BLOCK_W-1:0] + sel_ctx.hold_length[BLOCK_W-1:0] -
+      1'b1);
 
   // Build the descriptor for a translated chunk or a dropped stretch
-  assign desc_push = walk_wr_rsp_valid ? walk_wait && rsp_ok : drop_push_all;
+  assign desc_push = walk_wr_rsp_valid ? walk_wait && rsp_ok && rsp_ends : drop_push_all;
 
   // The queue takes the descriptor only with desc_push, so a drop needs no select of its own.
   always_comb begin
@@ -310,13 +349,25 @@ module mbo_wr_req
       desc_in.write       = 1'b1;
       desc_in.tag         = walk_head.tag;
       desc_in.fn          = walk_wr_rsp.fn;
-      desc_in.addr        = walk_wr_rsp.addr;
+      desc_in.addr        = head_held ? head_ctx.hold_addr : walk_wr_rsp.addr;
       desc_in.ctx         = walk_head.ctx;
-      desc_in.start_beat  = walk_head.req[RING_W-1:0];
-      desc_in.start_dword = walk_head.dword;
-      desc_in.beats_m1    = OUT_BEATS_W'(rsp_span_m1 >> LANE_W);
-      desc_in.last_lane   = rsp_span_m1[LANE_W-1:0];
+      desc_in.start_beat  = head_held ? head_ctx.hold_beat : walk_head.req[RING_W-1:0];
+      desc_in.start_dword = head_held ? head_ctx.hold_dword : walk_head.dword;
+      desc_in.beats_m1    = OUT_BEATS_W'(rsp_end[BLOCK_W-1:LANE_W] - start_low[BLOCK_W-1:LANE_W]);
+      desc_in.last_lane   = rsp_end[LANE_W-1:0];
       desc_in.free_to     = rsp_req_next;
+    end else if (push_all) begin
+      desc_in.write       = 1'b1;
+      desc_in.tag         = sel_ctx.tag;
+      desc_in.fn          = sel_ctx.fn;
+      desc_in.addr        = sel_ctx.hold_addr;
+      desc_in.ctx         = WR_CTX_W'(sel);
+      desc_in.start_beat  = sel_ctx.hold_beat;
+      desc_in.start_dword = sel_ctx.hold_dword;
+      desc_in.beats_m1    = OUT_BEATS_W'(hold_end[BLOCK_W-1:LANE_W] -
+          sel_ctx.hold_addr[BLOCK_W-1:LANE_W]);
+      desc_in.last_lane   = hold_end[LANE_W-1:0];
+      desc_in.free_to     = sel_ctx.req;
     end else begin
       desc_in.tag     = sel_ctx.tag;
       desc_in.ctx     = WR_CTX_W'(sel);
@@ -328,7 +379,8 @@ module mbo_wr_req
   always_comb begin
     req_err_push = 1'b0;
     req_err_in   = '0;
-    if (rsp_take && !rsp_ok && walk_wr_rsp.status == CHUNK_CLOSED) begin
+    if (rsp_take && !rsp_ok && walk_wr_rsp.status == CHUNK_CLOSED &&
+        !tag_excess[walk_head.tag]) begin
       req_err_push = 1'b1;
       if (tag_finished[walk_head.tag]) begin
         req_err_in.code      = ERR_D2H_EXCESS;
@@ -339,7 +391,7 @@ module mbo_wr_req
         req_err_in.code = ERR_D2H_CLOSED;
       end
       req_err_in.info = 32'(walk_head.tag);
-    end else if (drop_push && drop_record_now) begin
+    end else if (drop_push && drop_record_now && !push_all) begin
       req_err_push         = 1'b1;
       req_err_in.code      = ERR_D2H_EXCESS;
       req_err_in.fn        = sel_ctx.fn;
@@ -449,18 +501,33 @@ module mbo_wr_req
       .count    (req_err_count)
   );
 
-  // Remember which tags reached their last byte
-  // The mark stays until the drain has finished, because the drain's flush can still find
-  // bytes past the length.
+  // Remember which tags reached their last byte and which reported bytes past it
+  // The marks stay until the drain has finished, because a tag's context closes at its last
+  // byte and later packets open a new one, which must not report the excess again.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      excess_mark <= 1'b0;
+      excess_tag  <= '0;
+    end else begin
+      excess_mark <= req_err_push && req_err_in.code == ERR_D2H_EXCESS;
+      excess_tag  <= req_err_in.tag;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_finished <= '0;
+      tag_excess   <= '0;
     end else begin
       if (rsp_take && rsp_ok && rsp_last) begin
         tag_finished[walk_wr_rsp.tag] <= 1'b1;
       end
+      if (excess_mark) begin
+        tag_excess[excess_tag] <= 1'b1;
+      end
       if (drain_finish_valid) begin
         tag_finished[drain_finish.tag] <= 1'b0;
+        tag_excess[drain_finish.tag]   <= 1'b0;
       end
     end
   end
