@@ -187,10 +187,11 @@ module mbo_wr_ctx
   end
 
   // Pick a free context for the next new tag
-  // A context freed in this cycle is offered from the next one on. The room of a closed
-  // context can only grow, so last cycle's room is enough.
+  // A context that closes in this cycle is offered in the next one. The room of a closed
+  // context can only grow, and a closing context was not written in the last cycle, so last
+  // cycle's room is enough.
   always_comb begin
-    free_candidate = ~ctx_valid & ctx_room_q & ~alloc_onehot;
+    free_candidate = (~ctx_valid | ctx_close) & ctx_room_q & ~alloc_onehot;
     free_onehot    = free_candidate & ~(free_candidate - 1'b1);
     free_index     = '0;
     for (int c = 0; c < CONTEXTS; c++) begin
@@ -344,7 +345,8 @@ module mbo_wr_ctx
       ctx_avail_bytes[c] = (AVAIL_W'(ctx_avail_beats[c]) << LANE_W) - (AVAIL_W'(ctx[c].dword) << 2);
       ctx_held[c] = ctx[c].hold_length != '0;
       want_push[c] = ctx[c].valid && ctx_held[c] && !ctx_walking[c] &&
-          (ctx[c].mode != MODE_LIVE || (ctx[c].hold_out && !ctx_flushing[c]));
+          (ctx[c].mode != MODE_LIVE || (ctx[c].hold_out && !ctx_flushing[c]) ||
+           (ctx_flush_start[c] && ctx_avail_bytes[c] == '0));
       want_walk[c] = ctx[c].valid && ctx[c].mode == MODE_LIVE && !want_push[c] &&
           (ctx_avail_bytes[c] >= AVAIL_W'(CHUNK_BYTES) ||
            (ctx_avail_bytes[c] != '0 && (ctx_flushing[c] || ctx_packet_end[c])));
@@ -384,7 +386,7 @@ module mbo_wr_ctx
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
       ctx_close[c] = ctx[c].valid && ctx[c].write == ctx[c].req && !ctx_walking[c] &&
-          !ctx_held[c] && !(in_take && in_onehot[c]);
+          (!ctx_held[c] || (drop_grant[c] && grant_push)) && !(in_take && in_onehot[c]);
       ctx_drain_match[c] = ctx[c].valid && ctx[c].tag == drain_tag;
       ctx_drained[c] = ctx_drain_match[c] && drain_valid && !drain_hold;
       ctx_flush_start[c] = ctx_drained[c] || idle_flush || ctx_aged[c] ||

@@ -40,6 +40,9 @@ module tb_mbo_wr_mover
   localparam int SLOW_BYTES_MIN = 256;
   localparam int SLOW_BYTES_MAX = 1024;
   localparam int SLOW_CROWDED_MIN = 1000;
+  // Drains come this late in the late drain phase, far past any wait a context could afford.
+  localparam int LATE_DRAIN_DELAY = 2000;
+  localparam int LATE_WAITING_MIN = 1000;
   // The mover flushes a context after 4,095 beats of other tags, so the stale stretch must be
   // gone a little after that.
   localparam int STALE_BEATS = 4200;
@@ -125,6 +128,7 @@ module tb_mbo_wr_mover
   int              excess_percent;
   int              closed_percent;
   int              drain_delay_max;
+  int              drain_delay_min;
   int              err_ready_percent;
   int unsigned     rate_length;
   bit              limit_open;
@@ -167,6 +171,8 @@ module tb_mbo_wr_mover
   int              stale_mark;
   bit              slow_phase;
   int              crowded_cycles;
+  bit              late_phase;
+  int              late_cycles;
 
   // Derive D2H data from the command and stream offset
   function automatic logic [7:0] stream_byte(input int unsigned tag, input int unsigned s);
@@ -487,6 +493,11 @@ module tb_mbo_wr_mover
       crowded_cycles++;
     end
 
+    // Count cycles with max_started tags part sent and a finished tag still waiting for its drain
+    if (late_phase && tags_started == max_started && drain_queue.size() != 0) begin
+      late_cycles++;
+    end
+
     // Retire drained tags once their late records have had time to arrive
     if (retire_queue.size() != 0 && retire_due[0] <= cycle) begin
       retire_tag(retire_queue.pop_front());
@@ -629,7 +640,8 @@ module tb_mbo_wr_mover
         if (cmd_length[tag] != 0) commands_sent++;
         if (cmd_length[tag] != 0) begin
           drain_queue.push_back(tag);
-          drain_due.push_back(cycle + (chance(50) ? 0 : int'(pick(drain_delay_max + 1))));
+          drain_due.push_back(cycle + drain_delay_min +
+                              (chance(50) ? 0 : int'(pick(drain_delay_max + 1))));
         end else begin
           closed_in_flight--;
         end
@@ -1020,6 +1032,45 @@ module tb_mbo_wr_mover
                SLOW_CROWDED_MIN);
       errors++;
     end
+
+    // Repeat one slow open round with every drain held back for 2,000 cycles
+    // A finished tag must then free its context on its own, because its drain comes long
+    // after the next tag has started.
+    $display(
+        "tb_mbo_wr_mover: late drain phase, %0d commands, up to %0d tags part sent, drains after %0d cycles",
+        SLOW_COMMANDS, INTERLEAVE_TAGS, LATE_DRAIN_DELAY);
+    max_started     = INTERLEAVE_TAGS;
+    drain_delay_min = LATE_DRAIN_DELAY;
+    late_cycles     = 0;
+    late_phase      = 1'b1;
+    begin
+      int evictions_before;
+      full_before           = full_writes;
+      writes_before         = writes_seen;
+      predicted_full_before = predicted_full;
+      predicted_before      = predicted_writes;
+      evictions_before      = evictions;
+      feed(SLOW_COMMANDS, 1'b0);
+      run_until_idle();
+      $display(
+          "tb_mbo_wr_mover: late drain round, %0d writes, %0d full, model %0d writes, %0d full, %0d evictions, %0d cycles with %0d tags part sent and a drain waiting",
+          writes_seen - writes_before, full_writes - full_before,
+          predicted_writes - predicted_before, predicted_full - predicted_full_before,
+          evictions - evictions_before, late_cycles, INTERLEAVE_TAGS);
+      if (full_writes - full_before < predicted_full - predicted_full_before ||
+          writes_seen - writes_before != predicted_writes - predicted_before) begin
+        $display("ERROR writes with late drains do not match the model");
+        errors++;
+      end
+    end
+    if (late_cycles < LATE_WAITING_MIN) begin
+      $display("ERROR late drain phase reached that state in fewer than %0d cycles",
+               LATE_WAITING_MIN);
+      errors++;
+    end
+    late_phase      = 1'b0;
+    max_started     = 0;
+    drain_delay_min = 0;
     limit_open = 1'b0;
     length_max = 0;
 
