@@ -47,7 +47,10 @@ module mbo_wr_ctx
     input logic                grant_push,
     input logic                rsp_keep,
     input logic [ HADDR_W-1:0] rsp_addr,
+    // A held part ends inside its block, so the top length bit is not needed.
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic [ CHUNK_W-1:0] rsp_length,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Ring release by the W reader
     input logic             release_valid,
@@ -68,6 +71,8 @@ module mbo_wr_ctx
   localparam int RING_BEATS = WR_RING_BEATS;
   localparam int AVAIL_W = WR_AVAIL_W;
   localparam int LANE_W = WR_LANE_W;
+  localparam int BLOCK_W = $clog2(CHUNK_BYTES);
+  localparam int OUT_BEATS_W = WR_OUT_BEATS_W;
   localparam int IDLE_LIMIT = 256;
   localparam int IDLE_W = $clog2(IDLE_LIMIT);
   localparam int AGE_W = 12;
@@ -98,6 +103,8 @@ module mbo_wr_ctx
   logic     [    CONTEXTS-1:0]               ctx_packet_end;
   logic     [    CONTEXTS-1:0]               ctx_busy;
   logic                                      busy_q;
+  logic     [     BLOCK_W-1:0]               rsp_end;
+  logic     [ OUT_BEATS_W-1:0]               hold_span    [CONTEXTS];
   logic     [        RING_W:0]               ctx_used        [CONTEXTS];
   logic     [        RING_W:0]               ctx_flush_left  [CONTEXTS];
   logic     [        RING_W:0]               ctx_avail_beats [CONTEXTS];
@@ -343,7 +350,7 @@ module mbo_wr_ctx
           ctx_flush_left[c] <= (RING_W + 1)'(RING_BEATS);
       ctx_avail_beats[c] = ctx[c].write - ctx[c].req;
       ctx_avail_bytes[c] = (AVAIL_W'(ctx_avail_beats[c]) << LANE_W) - (AVAIL_W'(ctx[c].dword) << 2);
-      ctx_held[c] = ctx[c].hold_length != '0;
+      ctx_held[c] = ctx[c].hold_valid;
       want_push[c] = ctx[c].valid && ctx_held[c] && !ctx_walking[c] &&
           (ctx[c].mode != MODE_LIVE || (ctx[c].hold_out && !ctx_flushing[c]) ||
            (ctx_flush_start[c] && ctx_avail_bytes[c] == '0));
@@ -375,6 +382,17 @@ module mbo_wr_ctx
         ctx_max_bytes[c] <= (ctx_avail_bytes[c] >= AVAIL_W'(CHUNK_BYTES)) ?
             CHUNK_W'(CHUNK_BYTES) : CHUNK_W'(ctx_avail_bytes[c]);
       end
+    end
+  end
+
+  // Size a held part from its start to the end of the answer
+  // The answer lies in the same block just past any part held before it.
+  assign rsp_end = BLOCK_W'(rsp_addr[BLOCK_W-1:0] + rsp_length[BLOCK_W-1:0] - 1'b1);
+
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      hold_span[c] = rsp_end[BLOCK_W-1:LANE_W] -
+          (ctx_held[c] ? ctx[c].hold_addr[BLOCK_W-1:LANE_W] : rsp_addr[BLOCK_W-1:LANE_W]);
     end
   end
 
@@ -415,7 +433,7 @@ module mbo_wr_ctx
           ctx[c].req         <= ctx[c].write;
           ctx[c].dword       <= '0;
           ctx[c].write       <= ctx[c].write + 1'b1;
-          ctx[c].hold_length <= '0;
+          ctx[c].hold_valid  <= 1'b0;
           ctx[c].hold_out    <= 1'b0;
         end else begin
           if (ctx_close[c]) begin
@@ -444,9 +462,11 @@ module mbo_wr_ctx
                 ctx[c].mode <= MODE_FINISHED;
               end
               if (!rsp_keep) begin
-                ctx[c].hold_length <= '0;
+                ctx[c].hold_valid <= 1'b0;
               end else begin
-                ctx[c].hold_length <= ctx[c].hold_length + rsp_length;
+                ctx[c].hold_valid    <= 1'b1;
+                ctx[c].hold_beats_m1 <= hold_span[c];
+                ctx[c].hold_lane     <= rsp_end[LANE_W-1:0];
                 if (!ctx_held[c]) begin
                   ctx[c].hold_addr  <= rsp_addr;
                   ctx[c].hold_beat  <= ctx[c].req[RING_W-1:0];
@@ -459,7 +479,7 @@ module mbo_wr_ctx
             end
           end
           if (drop_grant[c] && grant_push) begin
-            ctx[c].hold_length <= '0;
+            ctx[c].hold_valid <= 1'b0;
           end else if (drop_grant[c]) begin
             ctx[c].req   <= drop_to;
             ctx[c].dword <= '0;

@@ -38,11 +38,13 @@ package mbo_wr_pkg;
     logic [WR_RING_W:0]    req;
     logic [WR_DWORD_W-1:0] dword;
     logic [WR_RING_W:0]    free;
-    logic [CHUNK_W-1:0]    hold_length;
-    logic [HADDR_W-1:0]    hold_addr;
-    logic [WR_RING_W-1:0]  hold_beat;
-    logic [WR_DWORD_W-1:0] hold_dword;
-    logic                  hold_out;
+    logic                      hold_valid;
+    logic [HADDR_W-1:0]        hold_addr;
+    logic [WR_RING_W-1:0]      hold_beat;
+    logic [WR_DWORD_W-1:0]     hold_dword;
+    logic [WR_OUT_BEATS_W-1:0] hold_beats_m1;
+    logic [WR_LANE_W-1:0]      hold_lane;
+    logic                      hold_out;
   } wr_ctx_t;
 
   // Context answer owed by the walker

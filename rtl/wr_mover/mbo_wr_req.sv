@@ -163,7 +163,7 @@ module mbo_wr_req
   logic           [    CONTEXTS-1:0] drop_grant_all;
   logic           [    CONTEXTS-1:0] drop_grant_now;
   logic                              drop_record_now;
-  logic                              push_all;
+  logic                              sel_push;
   logic                              rsp_ends;
   logic                              head_held;
   // The answer reads only the held part of its context.
@@ -171,7 +171,7 @@ module mbo_wr_req
   wr_ctx_t                           head_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
   logic           [     BLOCK_W-1:0] rsp_end;
-  logic           [     BLOCK_W-1:0] hold_end;
+  logic           [ OUT_BEATS_W-1:0] rsp_beats_m1;
   // Only the beat of the write's start counts.
   /* verilator lint_off UNUSEDSIGNAL */
   logic           [     BLOCK_W-1:0] start_low;
@@ -270,12 +270,10 @@ module mbo_wr_req
       sel_all       = lowest_index(requests_all);
       drop_push_all = lowest_marked(requests_all, ~ctx_want_walk);
       record_all    = lowest_marked(requests_all, ctx_record);
-      push_all      = lowest_marked(requests_all, ctx_want_push);
     end else begin
       sel_all       = lowest_index(masked_all);
       drop_push_all = lowest_marked(masked_all, ~ctx_want_walk);
       record_all    = lowest_marked(masked_all, ctx_record);
-      push_all      = lowest_marked(masked_all, ctx_want_push);
     end
     if (masked_walk == '0) begin
       record_walk = lowest_marked(walk_candidates, ctx_record);
@@ -303,7 +301,7 @@ module mbo_wr_req
       drop_grant  <= drop_grant_now;
       drop_record <= drop_record_now;
       drop_to     <= sel_ctx.write;
-      grant_push  <= push_all;
+      grant_push  <= sel_push;
     end
   end
 
@@ -321,12 +319,13 @@ module mbo_wr_req
   // A held part lies in the same block just ahead of the answer, so the write starts at the
   // held address and ends where the answer ends.
   assign head_ctx  = ctx_state[walk_head.ctx[CTX_W-1:0]];
-  assign head_held = head_ctx.hold_length != '0;
+  assign head_held = head_ctx.hold_valid;
   assign rsp_end   = BLOCK_W'(walk_wr_rsp.addr[BLOCK_W-1:0] + walk_wr_rsp.length[BLOCK_W-1:0] -
       1'b1);
   assign rsp_ends  = walk_wr_rsp.last || rsp_end == '1;
   assign rsp_keep  = !rsp_ends;
   assign start_low = head_held ? head_ctx.hold_addr[BLOCK_W-1:0] : walk_wr_rsp.addr[BLOCK_W-1:0];
+  assign rsp_beats_m1 = OUT_BEATS_W'(rsp_end[BLOCK_W-1:LANE_W] - start_low[BLOCK_W-1:LANE_W]);
 
   assign rsp_new_dword = walk_wr_rsp.last ? '0 : walk_head.dword + walk_wr_rsp.length[LANE_W-1:2];
 
@@ -336,13 +335,15 @@ module mbo_wr_req
   assign rsp_req_next = (RING_W + 1)'((REQ_SUM_W'({walk_head.req, {LANE_W{1'b0}}}) +
       REQ_SUM_W'({walk_head.dword, 2'b00}) + REQ_SUM_W'(walk_wr_rsp.length) +
       REQ_SUM_W'(walk_wr_rsp.last ? ROUND_UP_BYTES : 0)) >> LANE_W);
-  assign hold_end = BLOCK_W'(sel_ctx.hold_addr[BLOCK_W-1:0] + sel_ctx.hold_length[BLOCK_W-1:0] -
-      1'b1);
 
   // Build the descriptor for a translated chunk or a dropped stretch
   assign desc_push = walk_wr_rsp_valid ? walk_wait && rsp_ok && rsp_ends : drop_push_all;
 
   // The queue takes the descriptor only with desc_push, so a drop needs no select of its own.
+  // A granted context that holds a part is writing it, because a context with a held part
+  // never asks for a drop.
+  assign sel_push = sel_ctx.hold_valid;
+
   always_comb begin
     desc_in = '0;
     if (rsp_take && rsp_ok) begin
@@ -353,10 +354,10 @@ module mbo_wr_req
       desc_in.ctx         = walk_head.ctx;
       desc_in.start_beat  = head_held ? head_ctx.hold_beat : walk_head.req[RING_W-1:0];
       desc_in.start_dword = head_held ? head_ctx.hold_dword : walk_head.dword;
-      desc_in.beats_m1    = OUT_BEATS_W'(rsp_end[BLOCK_W-1:LANE_W] - start_low[BLOCK_W-1:LANE_W]);
+      desc_in.beats_m1    = rsp_beats_m1;
       desc_in.last_lane   = rsp_end[LANE_W-1:0];
       desc_in.free_to     = rsp_req_next;
-    end else if (push_all) begin
+    end else if (sel_push) begin
       desc_in.write       = 1'b1;
       desc_in.tag         = sel_ctx.tag;
       desc_in.fn          = sel_ctx.fn;
@@ -364,9 +365,8 @@ module mbo_wr_req
       desc_in.ctx         = WR_CTX_W'(sel);
       desc_in.start_beat  = sel_ctx.hold_beat;
       desc_in.start_dword = sel_ctx.hold_dword;
-      desc_in.beats_m1    = OUT_BEATS_W'(hold_end[BLOCK_W-1:LANE_W] -
-          sel_ctx.hold_addr[BLOCK_W-1:LANE_W]);
-      desc_in.last_lane   = hold_end[LANE_W-1:0];
+      desc_in.beats_m1    = sel_ctx.hold_beats_m1;
+      desc_in.last_lane   = sel_ctx.hold_lane;
       desc_in.free_to     = sel_ctx.req;
     end else begin
       desc_in.tag     = sel_ctx.tag;
@@ -391,7 +391,7 @@ module mbo_wr_req
         req_err_in.code = ERR_D2H_CLOSED;
       end
       req_err_in.info = 32'(walk_head.tag);
-    end else if (drop_push && drop_record_now && !push_all) begin
+    end else if (drop_push && drop_record_now) begin
       req_err_push         = 1'b1;
       req_err_in.code      = ERR_D2H_EXCESS;
       req_err_in.fn        = sel_ctx.fn;
