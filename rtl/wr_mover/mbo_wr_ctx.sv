@@ -94,6 +94,7 @@ module mbo_wr_ctx
   logic     [    CONTEXTS-1:0]               ctx_flushing;
   logic     [    CONTEXTS-1:0]               ctx_flush_start;
   logic     [    CONTEXTS-1:0]               ctx_drained;
+  logic     [    CONTEXTS-1:0]               ctx_drained_q;
   logic     [    CONTEXTS-1:0]               ctx_updated;
   logic     [    CONTEXTS-1:0]               ctx_aged;
   logic     [    CONTEXTS-1:0]               want_walk;
@@ -407,12 +408,24 @@ module mbo_wr_ctx
           (!ctx_held[c] || (drop_grant[c] && grant_push)) && !(in_take && in_onehot[c]);
       ctx_drain_match[c] = ctx[c].valid && ctx[c].tag == drain_tag;
       ctx_drained[c] = ctx_drain_match[c] && drain_valid && !drain_hold;
-      ctx_flush_start[c] = ctx_drained[c] || idle_flush || ctx_aged[c] ||
+      ctx_flush_start[c] = ctx_drained_q[c] || idle_flush || ctx_aged[c] ||
           (evict && victim_q == CTX_W'(c));
     end
   end
 
   assign drain_hold = in_valid && in_beat.tag == drain_tag;
+
+  // Flush a drained context one cycle after its drain is offered
+  // This keeps the drain's tag match off the flush and close logic, so the match drives only
+  // the drain. A context that closes meanwhile ignores the flush, and a new tag can take it
+  // only a cycle after the close.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_drained_q <= '0;
+    end else begin
+      ctx_drained_q <= ctx_drained;
+    end
+  end
 
   // Update the contexts
   always_ff @(posedge clk or negedge rst_n) begin
