@@ -714,7 +714,8 @@ to its ring unless the ring is full, and a beat of a new tag takes a free contex
 is 2,048 beats in two 1R1W banks of 1,024 × 256 bits by beat parity, so an unaligned chunk reads two
 adjacent beats in one cycle. Each bank is made of eight RAMs of 128 words, one row of
 register-file macros each, and the ring write is registered once more, with its enable decoded per
-RAM, before the banks. Context state (tag, function, cursors, flush mark and age) is held in flops.
+RAM, before the banks. Context state (tag, function, cursors, flush mark, age and held part) is
+held in flops.
 
 The input beat's match against the 32 context tags is computed in the cycle before the beat reaches
 the input register, from the tags as they will be after that cycle's opens and closes. Ring room
@@ -723,41 +724,53 @@ its beats are free and a context that closes is offered to a new tag one cycle l
 stamps its last write with a count of accepted beats, so its age needs one compare instead of a
 counter.
 
+A context asks the walker for a chunk once it holds 512 unrequested bytes, and also at the end of
+each packet of its tag while it holds any, because only the walker knows whether the tag has sent
+its last byte. The walker stops a chunk at the 512-byte block end and at the command's last byte.
+An answer that reaches either is written at once, together with any part of the same block held
+before it. An answer that reaches neither is held in the context (address, ring position and size)
+until the rest of its block has been translated. So a tag's last block is written as soon as its
+last packet has arrived, whatever the write-response latency and whenever its drain comes. A
+context with short packets therefore asks the walker about once a packet instead of once a block.
+
 A context closes as soon as every one of its beats is in a queued descriptor, with no walker request
-in flight, so a new tag waits neither for the write IDs nor for the W reads of the old one. A new
-tag in a closed context starts at the ring position where the old tag stopped, and the release
-cursor keeps its beats off the positions still being read. A new tag that finds every context open and none
-flushed flushes the least recently written one and waits for it to close. Unless a context was
-evicted in the last 1,024 cycles, the new tag first waits 32 cycles for a context to close or be
-flushed. A tag that has sent its last beat still holds an open context until its drain is offered, and
-that drain normally comes within the wait, so with at most 32 tags sending no chunk of a tag that is
-still sending is cut. While more tags than contexts are sending, evictions follow each other closely
-and go ahead without the wait. A context counts as flushed from its flush until it closes or takes
-another beat of its tag.
+in flight and no held part, so a finished tag never keeps a context and a new tag waits neither for
+the write IDs nor for the W reads of the old one. A new tag in a closed context starts at the ring
+position where the old tag stopped, and the release cursor keeps its beats off the positions still
+being read.
+
+A new tag that finds every context open and none flushed waits until no context has a request, a
+write or a drop left, and then flushes the least recently written one and waits for it to close.
+Every context is then waiting for data of its own tag, so more than 32 tags have data in progress.
+The input is stalled meanwhile, so the contexts settle within a walker round trip or two. A context
+counts as flushed from its flush until it closes or takes another beat of its tag.
 
 A request engine in ``mbo_wr_req`` serves the contexts round robin with up to four walker requests
 in flight, one per context. The contexts' requests are registered, and a context whose cursor moved
-in the last cycle sits out one cycle. A drop grant is registered as well and reaches the context one
-cycle after the drop with the write position the drop covered, and the context's request of that
-cycle is masked. The walker answers in request order, so a four-entry queue
+in the last cycle sits out one cycle. A drop or held-part grant is registered as well and reaches
+the context one cycle after the grant, with the write position a drop covered, and the context's
+request of that cycle is masked. The walker answers in request order, so a four-entry queue
 holds the context and cursor of each request. A context's cursor does not move while its request is
-in flight. The walker answers without a ready, so a request or a drop starts only when the
-eight-entry descriptor queue and the six-entry record queue have room for it and for every answer
-still owed. A context asks for a chunk once it holds 512 unrequested bytes, or holds any while it is
-flushing, and exactly the returned length is taken. A flush covers the beats present when it was
-asked for, so a tag that keeps sending goes back to full chunks. A context is flushed in four cases:
+in flight. The walker answers without a ready, so a request, a drop or a held-part write starts only
+when the eight-entry descriptor queue and the six-entry record queue have room for it and for every
+answer still owed. A flush covers the beats present when it was asked for, so a tag that keeps
+sending goes back to full chunks. A flushed context asks for its unrequested bytes, writes its held
+part alone and closes. A context is flushed in four cases:
 
 * a drain for its tag is offered, whether or not a drain slot is free,
-* it is the least recently written open context when a new tag finds no context and none is
-  flushed, after the wait described above,
+* it is the least recently written open context when a new tag finds no context, as described above,
 * the D2H stream has been idle for 256 cycles,
 * 4,095 beats of other tags have passed since its last beat.
 
 The last two exist because data for a closed tag gets no drain, and a tag closed for data can be
-completed and reused while its bytes still wait. A ``CHUNK_CLOSED`` answer makes the context drop
-the rest of its beats, with ``ERR_D2H_EXCESS`` when the tag has already reached its last byte and
-``ERR_D2H_CLOSED`` otherwise. Beats that arrive after the tag's last chunk are dropped with
-``ERR_D2H_EXCESS``, and a ``CHUNK_ERROR`` answer drops the beats without a record.
+completed and reused while its bytes still wait. A ``CHUNK_CLOSED`` answer makes the context write
+its held part and drop the rest of its beats, with ``ERR_D2H_EXCESS`` when the tag has already
+reached its last byte and ``ERR_D2H_CLOSED`` otherwise. Beats that arrive after the tag's last chunk
+are dropped with ``ERR_D2H_EXCESS``, and a ``CHUNK_ERROR`` answer drops the beats without a record.
+A held part is always written ahead of a drop of its ring, because a drop releases the ring up to
+its end. Bytes past the length are reported once per tag until its drain finishes, because packets
+that arrive after the close of its context open a new one, whose ``CHUNK_CLOSED`` answer then gives
+no second record.
 
 Each write takes the lowest free of 48 IDs, goes out as an AW and a queued descriptor, and is
 rotated to the host alignment with its strobes set in ``mbo_wr_align``. The W reader picks a beat
@@ -770,11 +783,9 @@ released beat cannot be written again before it has been read. Write responses a
 are kept in ``mbo_wr_resp``. A write that returns an error is reported with an error record and a
 data error, and its ID is freed once both are taken.
 
-Drain tracking sits in ``mbo_wr_drain``, which has 56 drain slots. A drained tag that no longer
-holds a context still holds a write ID or one of the eight queued descriptors, so the 48 IDs and
-the queue bound the number of such tags, and their drains never wait for a write response to free
-a slot. A drain waits while a beat of its tag sits in the input register. When it is accepted, its
-slot takes a snapshot of the contexts that hold the tag and the write IDs in flight for it, adds IDs
+Drain tracking sits in ``mbo_wr_drain``, which has 16 drain slots, as many as the completion
+engine keeps drains outstanding. No context waits for a drain slot. A drain waits while a beat of
+its tag sits in the input register. When it is accepted, its slot takes a snapshot of the contexts that hold the tag and the write IDs in flight for it, adds IDs
 the tag takes later, and answers when both sets are empty. A closed context's last descriptors can
 still wait in the queue without an ID, so the slot also notes the count of pushed descriptors at
 its accept and at the close of each of its contexts, and answers only once that many descriptors

@@ -838,9 +838,11 @@ outside those pages is read or written.
 
 Host accesses for data never cross a 512-byte boundary of host memory or a memory page. In steady
 state, every data write is a full 512-byte burst whatever the PRP1 offset. For D2H data this holds
-while packets interleave across at most 32 tags. A packet of a further tag makes the least recently
-written tag's open chunk go out early as a shorter burst, and waits until that tag's chunks are
-queued for writing. With packets shorter than a chunk across more than 32 tags, every write can
+while packets interleave across at most 32 tags that have data left to send, at any write-response
+latency and whenever the completion comes, because a tag's last block is written once its last
+packet has arrived. A packet of a further tag waits until the tags already open are known to have
+data left, then makes the least recently written tag's open block go out early as a shorter burst,
+and waits until that tag's chunks are queued for writing. With packets shorter than a chunk across more than 32 tags, every write can
 carry as little as one packet, and the 48 write IDs, each held until its write response, then limit
 the D2H input to 48 packets per round trip of a host write. With one-beat packets and host writes answered
 after 800 ns that is about 0.1 beats a cycle, against about one beat a cycle within 32 tags. Data

@@ -146,9 +146,10 @@ not rerun on the repaired RTL, and it says so where the RTL of its unit is uncha
 | the same with full claims, SQ reads delayed to 800 cycles | 711 of 711 claims of 8 entries, grant and command shares 0.0675, 0.1350, 0.2672 and 0.5302 | `make test` (`sriov_fn_shares_burst_s1`) |
 | MSI-X messages counted against the interrupt model, one vector masked and then at its aggregation threshold and time | six CQEs under a table entry mask and under INTMS give no message and a set PBA bit, then exactly one message inside the unmask window and a clear PBA bit; at THR 3 each round of four CQEs gives exactly one message, after the write response of the fourth; at TIME 3 one and three CQEs give exactly one message inside the time window | `make test` (`top_msix_merge_mask_s1`, `top_msix_merge_threshold_s1`) |
 | H2D stream busy at the read mover, 460-cycle host latency, beat-interleaved reads, 512-byte chunks | 99.17% of cycles, 80,340 beats in 81,016 cycles (seed 1) | `make test` (`unit_tb_mbo_rd_mover`) |
-| D2H stream busy at the write mover, 4 KiB commands on up to 64 tags, packets up to 128 beats, 460-cycle write responses | 95.98% of cycles, 192,000 beats in 200,041 cycles (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
-| host W busy at the write mover, 16 KiB commands on 32 tags, packets up to 4 beats, 460-cycle write responses | 99.83% of cycles, 5,884 of 6,221 writes full, as many as the bench's model predicts (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
-| writes at the write mover, commands of 256 to 1,024 bytes with at most 32 tags part sent, packets up to 4 beats, write responses after 455 to 465 cycles | 615 writes, 86 of them full, exactly the writes of the bench's model, and no eviction, with 2,259 cycles in which 32 tags were part sent and a sent tag was not yet written (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
+| D2H stream busy at the write mover, 4 KiB commands on up to 64 tags, packets up to 128 beats, 460-cycle write responses | 95.44% of cycles, 192,000 beats in 201,184 cycles (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
+| host W busy at the write mover, 16 KiB commands on 32 tags, packets up to 4 beats, 460-cycle write responses | 99.81% of cycles, 5,908 of 6,235 writes full, as many as the bench's model predicts (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
+| writes at the write mover, commands of 256 to 1,024 bytes with at most 32 tags part sent, packets up to 4 beats, write responses after 455 to 465 cycles | 599 writes, 71 of them full, exactly the writes of the bench's model, and no eviction, with 5,284 cycles in which 32 tags were part sent and a sent tag was not yet written (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
+| the same with every drain offered 2,000 cycles after its tag's last beat | 309 writes, 43 of them full, exactly the writes of the bench's model, and no eviction, with 3,685 cycles in which 32 tags were part sent and a drain was waiting (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
 | line and branch coverage of `rtl/`, instrumented tests that passed in both builds (167 data files) | lines 99.3% (5,094 of 5,132), branches 98.6% (2,222 of 2,254), every unit at least 95.7% of lines and 93.0% of branches (control); 292 of 298 cover points hit, each of the 6 unhit with a written reason | `make coverage` |
 | formal proofs: exactly-once fetch (4 slots, 2 IDs, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 23 passed, 0 failed, 1,023 s on 2 jobs of a loaded machine after the harness builds; the time of each job is in the verification plan | `make formal` |
 | planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors, 11.7 minutes on 8 jobs after the bench builds | `make mutants` |
@@ -205,7 +206,6 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Held list report holds later CQEs | While a list report waits on a held error stream, the walker holds the close of its tag. The completion engine closes tags in order, so every later CQE waits too. |
 | List report dropped at a disable | A disable drops the first list report of a released command of the disabling function, because that tag ends without a CQE. The specification says that a record with `tag_valid` is never dropped. |
 | Status after two list errors | The specification's precedence does not say whether a bad entry behind an earlier failed entry counts. The design then completes with PRP Offset Invalid (0x0013), and the reference model accepts 0x0004 or 0x0013. |
-| Full bursts with 32 interleaved D2H tags | A tag that has sent its last beat keeps its context until its drain is offered to the write mover, because a context cannot tell a finished tag from one between packets until then. A new tag that finds all 32 contexts open waits up to 32 cycles for one to close before it evicts, and evicts at once after an eviction in the last 1,024 cycles, so full bursts are kept only when that drain is offered within the wait. The write mover frees a drained tag's context without waiting for write IDs or for a drain slot. The completion engine, however, keeps at most 16 drains outstanding, each until its tag's writes are acknowledged, so with many short commands and host writes answered after 800 ns a finished tag's drain can wait about one write round trip there. `d2h_interleave_32_tags` (both builds) checks every command for exactly as many bursts as the 512-byte blocks it touches, with the back end keeping 32 tags open, and the write mover bench checks every write against its model with commands of 256 to 1,024 bytes and write responses after 455 to 465 cycles. |
 | More than 32 interleaved D2H tags | Interleaving across more tags than the 32 contexts gives partial writes and slows the D2H input. With packets shorter than a chunk every write can carry as little as one packet, and the 48 write IDs limit the input to about 0.1 beats a cycle for one-beat packets at 800 ns. With the random-read load and a back end that interleaves about 1,000 tags in packets of 1 to 128 beats, the rate was 3.760 million completions a second (not rerun for this release). |
 | Completion CQ binding | A completion is bound at parse, not at fetch, to its SQ's CQ and a 4-bit CQ generation. A completion held across 16 creates of its CQ's ID, which the interface specification does not allow firmware, can post to the last one, an SQ deleted and created again between fetch and parse binds to the new CQ, and the CQE of an SQ deleted and created again carries the new SQ's consumed head. `cpl_sq_deleted` and `cpl_cq_recreated` (both builds) check the binding across an SQ delete and across a CQ deleted and created again 0 to 8 cycles after the completions. |
 | Completion bound to a deleted CQ | Such a completion is dropped only at its post, so behind a full CQ created again with the same ID it waits for that CQ's head doorbell before its tag is freed. |
