@@ -154,8 +154,8 @@ not rerun on the repaired RTL, and it says so where the RTL of its unit is uncha
 | formal proofs: exactly-once fetch (4 slots, 2 IDs, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 23 passed, 0 failed, 1,023 s on 2 jobs of a loaded machine after the harness builds; the time of each job is in the verification plan | `make formal` |
 | planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors, 11.7 minutes on 8 jobs after the bench builds | `make mutants` |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s with Rumur 2025.02.02. The models read no RTL and were not rerun at the repaired RTL | `make model` |
-| timing of units synthesized alone at PF size (after driver resizing, WC and BC, the present port budgets) | every unit meets setup and hold at both corners alone. Setup at WC: host port +32.3 ps (from `cpl_hport_aw` to `hport_intr_aw_ready`, input to output), error merge +82.2 ps, PRP walker +183.0 ps, completion engine +206.7 ps, fetcher +227.5 ps, arbiter +239.9 ps, read mover +270.8 ps, parser +271.1 ps, write mover +414.2 ps, queue contexts +438.3 ps, interrupts +498.5 ps, register block +655.5 ps, controller +805.8 ps. Least hold margin at BC: fetcher +1.4 ps. Each unit's figures are in the implementation guide | `make synth-units` |
-| cells of units synthesized alone at PF size (macros in parentheses) | registers 15,179 (18), queue contexts 37,071 (30), arbiter 13,624, fetcher 43,070 (2), parser 99,115 (129), PRP walker 107,030 (20), read mover 66,539 (24), write mover 99,582 (64), completion engine 89,967 (86), interrupts 25,891 (12), host port 17,894, control 9,672, error merge 19,154; the fetcher, parser, walker, both movers and the completion engine are past the 40,000 cells of one layout run, and the fetcher has 28,820 (1) at its layout size of 16 slots (`make pnr-synth-sq_fetch`) | `make synth-units` |
+| timing of units synthesized alone at PF size (after driver resizing, WC and BC, the present port budgets) | every unit meets setup and hold at both corners alone. Setup at WC: host port +32.3 ps (from `cpl_hport_aw` to `hport_intr_aw_ready`, input to output), error merge +82.2 ps, PRP walker +183.0 ps, completion engine +206.7 ps, fetcher +227.5 ps, arbiter +239.9 ps, read mover +270.8 ps, parser +271.1 ps, write mover +316.1 ps, queue contexts +438.3 ps, interrupts +498.5 ps, register block +655.5 ps, controller +805.8 ps. Least hold margin at BC: fetcher +1.4 ps. Each unit's figures are in the implementation guide | `make synth-units` |
+| cells of units synthesized alone at PF size (macros in parentheses) | registers 15,179 (18), queue contexts 37,071 (30), arbiter 13,624, fetcher 43,070 (2), parser 99,115 (129), PRP walker 107,030 (20), read mover 66,539 (24), write mover 100,101 (64), completion engine 89,967 (86), interrupts 25,891 (12), host port 17,894, control 9,672, error merge 19,154; the fetcher, parser, walker, both movers and the completion engine are past the 40,000 cells of one layout run, and the fetcher has 28,820 (1) at its layout size of 16 slots (`make pnr-synth-sq_fetch`) | `make synth-units` |
 | cells of the large units synthesized alone at reduced sizes | parser 92,072 at 256 I/O tags and 75,641 at 32 at its present RTL; PRP walker 57,406 (6 macros) at 192 I/O tags and 16 list slots; read mover 56,190 (24) at 256 tags, 41,468 (8) at 256 tags and 16 slots, and 39,594 (8) at 128 tags and 16 slots, its layout size; write mover 62,202 (32) at 16 contexts at earlier RTL, with 16 drain slots; completion engine 79,519 (4) at 32 queues and 256 tags | `make pnr-synth-<unit>` |
 | unit layouts at the size of the unit in its build, every net routed, 0 DRC violations, setup and hold slack at WC and BC | at the repaired RTL and the present port budgets, 6 units and 4 pieces meet every check, and the piece `cpl_derr` misses setup at WC by 42.7 ps; the write mover's pieces `wr_mover_ctx`, `wr_mover_req` and `wr_mover_drain` are laid out only at earlier RTL; each is in the layout table below | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
 | synthesized PF build | 578,493 standard cells (80,070.0 µm²) and 385 macros (87,638.6 µm²) | `make synth-pf` |
