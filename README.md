@@ -130,7 +130,7 @@ not rerun on the repaired RTL, and it says so where the RTL of its unit is uncha
 |---|---|---|
 | unit testbenches and top-level tests of both builds | 186 tests, 175 passed, and the 11 listed tests failed as listed: `list_report_held`, `early_cpl_stop_ar_held`, `aw_after_w`, `class_list_mbx_held` and `class_list_cmd_held` in both builds, and `sriov_disable_list_behind_fn_s1` | `make test` |
 | suite wall time | 55.8 minutes for `.ci/run` on the 8 cores of a machine shared with two layouts and other builds (200.7 CPU minutes), of which the planted faults took 11.7 minutes; the last run on 2 cores (`taskset -c 0,1`, commit f977abe, 137 tests) took 116.2 minutes | `.ci/run` |
-| 128 KiB sequential reads on 8 queues at depth 32, 800 ns host latency, back-end service 20 to 200 cycles | host W busy 100.0% in the window (262,272 beats in 262,272 cycles) and over the 1,344,144 beats of the run; with PRP1 at offset 1000, 100.0% (262,336 of 262,336) and 257 writes per 256-chunk command; with D2H packets of up to 4 beats interleaved across tags, 100.0% (260,991 of 260,991) and all 83,968 data writes full 512-byte bursts; every queue at 32 outstanding commands at every sampled cycle in all three | `make test` (`top_list_read_bw_s1`, `top_list_read_bw_offset_s1`, `top_list_read_bw_interleave_s1`) |
+| 128 KiB sequential reads on 8 queues at depth 32, 800 ns host latency, back-end service 20 to 200 cycles | host W busy 100.0% in the window (262,272 beats in 262,272 cycles) and over the 1,344,144 beats of the run; with PRP1 at offset 1000, 100.0% (262,336 of 262,336) and 257 writes per 256-chunk command; with D2H packets of up to 4 beats interleaved across tags, 100.0% (259,920 of 259,920) and all 83,968 data writes full 512-byte bursts; every queue at 32 outstanding commands at every sampled cycle in all three | `make test` (`top_list_read_bw_s1`, `top_list_read_bw_offset_s1`, `top_list_read_bw_interleave_s1`) |
 | 2 MiB writes through chained PRP lists at 4 KiB pages, 800 ns host latency, back-end service 20 cycles | H2D busy 99.9% over 196,608 beats, 0 list-entry stalls in 196,480 data cycles | `make test` (`top_list_write_bw_s1`) |
 | 4 KiB random reads over 128 queues at depth 64, one doorbell per command, 800 ns host latency, each command one D2H packet in arrival order | 4.422 million completions a second (769 in 100,000 cycles after 131,499 cycles of warm-up), every queue at 64 outstanding commands at every sampled cycle, every check passed on the drain after the window, 413 s on the uninstrumented build | `make test` (`top_perf_rand_read_s1`) |
 | the same load on 64 queues at depth 64 with interrupt coalescing | 2.060 million completions and 0.441 million MSI-X messages a second, every SQ at 64 commands through the window (uninstrumented build) | `make test` (`top_coal_load_s1`) |
