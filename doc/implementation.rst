@@ -544,19 +544,19 @@ macros. The cells outside the pieces come from the hierarchy tables above.
      - +7.5
    * - wr_mover_ctx
      - ``mbo_wr_ctx``, ``CONTEXTS`` 32
-     - 22,358
-     - +309.3
+     - 35,269
+     - +304.9
      - +36.4
    * - wr_mover_req
      - ``mbo_wr_req``, ``NUM_FUNCS`` 1, ``CONTEXTS`` 32
-     - 15,946
-     - +107.9
-     - +38.1
+     - 28,620
+     - +186.0
+     - +39.3
    * - wr_mover_drain
      - ``mbo_wr_drain``, ``CONTEXTS`` 32
-     - 8,889
-     - +537.9
-     - +44.4
+     - 10,096
+     - +550.0
+     - +44.3
    * - wr_mover_resp
      - ``mbo_wr_resp``
      - 6,736
@@ -599,9 +599,12 @@ macros. The cells outside the pieces come from the hierarchy tables above.
      - not timed alone
 
 Every piece fits the limit and meets setup at WC and hold at BC alone. The write mover's request
-piece keeps +107.9 ps at WC on its worst path, which runs from a context's walk request
-(``ctx_want_walk``) through the arbitration to the ``drop_record`` output, an input-to-output path
-of the piece. The CQ pick registers the CQ it picks (``pick_post_valid_s1`` and ``pick_post_cq_s1``)
+piece registers its drop grant, record flag and covered write position, so no path runs from a
+context's walk request (``ctx_want_walk``) through the arbitration to an output. Its worst path
+runs from the walker's answer (``walk_wr_rsp``) through the cursor sum to ``rsp_req_next``, an
+input-to-output path of the piece. The context piece flushes a drained context from a registered
+copy of the drain's tag match, and its worst path runs from the registered held-part grant
+(``grant_push``) to ``ctx_close``, also from an input to an output. The CQ pick registers the CQ it picks (``pick_post_valid_s1`` and ``pick_post_cq_s1``)
 inside the piece, so no path runs from the function state through its arbiters to an output. Its
 worst path runs from ``list_pick_dropping`` through the OR of the per-function activity to
 ``pick_all_fn_list_active``, where the disabling bit is applied once per function after the OR. The
@@ -1086,10 +1089,11 @@ output. After synthesis alone that RTL had +194.6 ps, and the router's buffering
 fan-out took the rest. The present RTL ends the path at a register inside the piece and has +622.1
 ps at WC after synthesis (18,004 cells, ``make pnr-time-cpl_derr``), and it has no layout yet.
 
-The write mover's request piece (``wr_mover_req``) misses setup by 8.7 ps at WC in its first layout,
-on the path from a context's walk request (``ctx_want_walk``) through the arbitration to its
-``drop_grant`` output, again from an input to an output. After synthesis alone its worst path, of
-the same kind, had +107.9 ps.
+The write mover's request piece (``wr_mover_req``) missed setup by 8.7 ps at WC in its layout of
+earlier RTL, on the path from a context's walk request (``ctx_want_walk``) through the arbitration
+to its ``drop_grant`` output, again from an input to an output. The drop grant is now registered
+inside the piece. The pieces ``wr_mover_req``, ``wr_mover_ctx`` and ``wr_mover_drain`` have not been
+laid out at the present RTL.
 
 The queue contexts (37,071 cells alone at PF size, ``make synth-units``) have no layout at their
 present RTL. A run at the repaired RTL was stopped in its first pass of the detailed router, at 13

@@ -14,10 +14,7 @@ module mbo_wr_mover
     input  logic               d2h_tvalid,
     output logic               d2h_tready,
     input  logic [HDATA_W-1:0] d2h_tdata,
-    // Chunks follow the tag's own byte count, so packet ends add nothing here.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic               d2h_tlast,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic [  TAG_W-1:0] d2h_tid,
 
     // Chunk service
@@ -68,6 +65,7 @@ module mbo_wr_mover
   wr_ctx_t      [CONTEXTS-1:0]              ctx_state;
   logic         [CONTEXTS-1:0]              ctx_want_walk;
   logic         [CONTEXTS-1:0]              ctx_want_drop;
+  logic         [CONTEXTS-1:0]              ctx_want_push;
   logic         [CONTEXTS-1:0][CHUNK_W-1:0] ctx_max_bytes;
   logic         [CONTEXTS-1:0]              ctx_walking;
   logic                                     rsp_take;
@@ -79,15 +77,18 @@ module mbo_wr_mover
   logic         [ DWORD_W-1:0]              rsp_new_dword;
   logic         [CONTEXTS-1:0]              drop_grant;
   logic                                     drop_record;
-  logic                                     desc_push;
-  logic         [   CTX_W-1:0]              desc_push_ctx;
+  logic         [    RING_W:0]              drop_to;
+  logic                                     grant_push;
+  logic                                     rsp_keep;
+  logic         [ HADDR_W-1:0]              rsp_addr;
+  logic         [ CHUNK_W-1:0]              rsp_length;
+  logic         [WR_DESC_SERIAL_W-1:0]      desc_pushes;
   logic                                     desc_out_valid;
   logic                                     desc_out_ready;
   wr_desc_t                                 desc_out;
   logic                                     req_err_out_valid;
   logic                                     req_err_out_ready;
   mbo_err_rec_t                             req_err_out;
-  logic                                     drain_accept;
   logic         [CONTEXTS-1:0]              ctx_drain_match;
   logic         [CONTEXTS-1:0]              ctx_close;
   logic                                     drain_hold;
@@ -95,7 +96,6 @@ module mbo_wr_mover
   mbo_tag_t                                 drain_finish;
   // These are read only by the checker and the unit bench.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                     desc_in_ready;
   logic                                     evict;
   logic                                     walk_wait;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -129,6 +129,7 @@ module mbo_wr_mover
       .d2h_tvalid     (d2h_tvalid),
       .d2h_tready     (d2h_tready),
       .d2h_tdata      (d2h_tdata),
+      .d2h_tlast      (d2h_tlast),
       .d2h_tid        (d2h_tid),
       .buf_write      (buf_write),
       .buf_write_ctx  (buf_write_ctx),
@@ -137,6 +138,7 @@ module mbo_wr_mover
       .ctx_state      (ctx_state),
       .ctx_want_walk  (ctx_want_walk),
       .ctx_want_drop  (ctx_want_drop),
+      .ctx_want_push  (ctx_want_push),
       .ctx_max_bytes  (ctx_max_bytes),
       .ctx_walking    (ctx_walking),
       .rsp_take       (rsp_take),
@@ -148,14 +150,15 @@ module mbo_wr_mover
       .rsp_new_dword  (rsp_new_dword),
       .drop_grant     (drop_grant),
       .drop_record    (drop_record),
-      .desc_push      (desc_push),
-      .desc_push_ctx  (desc_push_ctx),
-      .desc_pop       (desc_out_ready),
-      .desc_pop_ctx   (desc_out.ctx[CTX_W-1:0]),
+      .drop_to        (drop_to),
+      .grant_push     (grant_push),
+      .rsp_keep       (rsp_keep),
+      .rsp_addr       (rsp_addr),
+      .rsp_length     (rsp_length),
       .release_valid  (wq_out_ready),
       .release_ctx    (wq_out.ctx[CTX_W-1:0]),
       .release_to     (wq_out.free_to),
-      .drain_accept   (drain_accept),
+      .drain_valid    (cpl_wr_drain_valid),
       .drain_tag      (cpl_wr_drain.tag),
       .drain_hold     (drain_hold),
       .ctx_drain_match(ctx_drain_match),
@@ -173,6 +176,7 @@ module mbo_wr_mover
       .ctx_state         (ctx_state),
       .ctx_want_walk     (ctx_want_walk),
       .ctx_want_drop     (ctx_want_drop),
+      .ctx_want_push     (ctx_want_push),
       .ctx_max_bytes     (ctx_max_bytes),
       .ctx_walking       (ctx_walking),
       .rsp_take          (rsp_take),
@@ -184,14 +188,17 @@ module mbo_wr_mover
       .rsp_new_dword     (rsp_new_dword),
       .drop_grant        (drop_grant),
       .drop_record       (drop_record),
+      .drop_to           (drop_to),
+      .grant_push        (grant_push),
+      .rsp_keep          (rsp_keep),
+      .rsp_addr          (rsp_addr),
+      .rsp_length        (rsp_length),
       .wr_walk_req_valid (wr_walk_req_valid),
       .walk_wr_req_ready (walk_wr_req_ready),
       .wr_walk_req       (wr_walk_req),
       .walk_wr_rsp_valid (walk_wr_rsp_valid),
       .walk_wr_rsp       (walk_wr_rsp),
-      .desc_push         (desc_push),
-      .desc_push_ctx     (desc_push_ctx),
-      .desc_in_ready     (desc_in_ready),
+      .desc_pushes       (desc_pushes),
       .desc_out_valid    (desc_out_valid),
       .desc_out_ready    (desc_out_ready),
       .desc_out          (desc_out),
@@ -311,13 +318,14 @@ module mbo_wr_mover
       .drain_ready (wr_cpl_drain_ready),
       .drain       (cpl_wr_drain),
       .drain_hold  (drain_hold),
-      .drain_accept(drain_accept),
       .done_valid  (wr_cpl_drain_done_valid),
       .done        (wr_cpl_drain_done),
       .finish_valid(drain_finish_valid),
       .finish      (drain_finish),
       .ctx_match   (ctx_drain_match),
       .ctx_close   (ctx_close),
+      .desc_pushes (desc_pushes),
+      .desc_pop    (desc_out_ready),
       .id_busy     (id_busy),
       .id_tag      (id_tag),
       .id_release  (id_release),

@@ -15,6 +15,7 @@ package mbo_wr_pkg;
   localparam int WR_AVAIL_W = WR_RING_W + WR_LANE_W + 1;
   localparam int WR_DESC_DEPTH = 8;
   localparam int WR_DESC_COUNT_W = $clog2(WR_DESC_DEPTH + 1);
+  localparam int WR_DESC_SERIAL_W = WR_DESC_COUNT_W + 1;
 
   // Request engine modes
   typedef enum logic [1:0] {
@@ -24,6 +25,7 @@ package mbo_wr_pkg;
   } wr_mode_e;
 
   // Open chunk context, one tag's beats in its own ring
+  // The hold is a translated part of a block whose write waits for the rest of the block.
   typedef struct packed {
     logic                  valid;
     logic [TAG_W-1:0]      tag;
@@ -36,6 +38,13 @@ package mbo_wr_pkg;
     logic [WR_RING_W:0]    req;
     logic [WR_DWORD_W-1:0] dword;
     logic [WR_RING_W:0]    free;
+    logic                      hold_valid;
+    logic [HADDR_W-1:0]        hold_addr;
+    logic [WR_RING_W-1:0]      hold_beat;
+    logic [WR_DWORD_W-1:0]     hold_dword;
+    logic [WR_OUT_BEATS_W-1:0] hold_beats_m1;
+    logic [WR_LANE_W-1:0]      hold_lane;
+    logic                      hold_out;
   } wr_ctx_t;
 
   // Context answer owed by the walker
