@@ -807,6 +807,18 @@ still wait in the queue without an ID, so the slot also notes the count of pushe
 its accept and at the close of each of its contexts, and answers only once that many descriptors
 have taken a write ID.
 
+A drain also waits for the error port to take the write mover's tagged records
+(``ERR_DATA_WRITE`` and ``ERR_D2H_EXCESS``), so that no such record reaches firmware after the
+CQE of its command. A tag is marked when a B error of one of its writes arrives or when the
+request engine queues its excess record, and the mark is cleared when the tag's drain is
+answered. The mover counts its tagged records that the port has not yet taken, using the merge's
+``taken_valid`` pulse for its source, registered. A slot whose tag is marked at its accept, or
+is marked while the slot is open, answers only when that count is zero. The count is shared by
+all tags because B error records overtake queued excess records, so the records do not leave in
+the order they were made. While firmware holds the port, only the drains of tags with records
+wait. Beats that arrive after a tag's drain was answered still make an ``ERR_D2H_EXCESS`` record,
+which can then reach the port after the CQE.
+
 Completion engine
 ~~~~~~~~~~~~~~~~~
 
@@ -1028,7 +1040,7 @@ tagless record only when that register is full. Tagged records wait for room. So
 (``regs_err_drop`` and ``qctx_err_drop``) add records lost inside those units to the sticky 16-bit
 overflow count. Each record carries its source index through the output FIFO, and a cycle after the
 port takes a record, ``taken_valid`` pulses for its source with the record in ``taken_record``.
-The walker and the read mover use the pulse.
+The walker and the two movers use the pulse.
 
 Unit handshakes
 ---------------
@@ -1120,6 +1132,10 @@ Unit handshakes
      - err_merge
      - rd_mover
      - tag of a read mover record taken at the error port, a pulse without ready
+   * - ``err_wr_taken_valid``, ``err_wr_taken``
+     - err_merge
+     - wr_mover
+     - write mover record taken at the error port, a pulse without ready
    * - ``cpl_qctx_head``, ``cpl_qctx_post``
      - cpl
      - qctx

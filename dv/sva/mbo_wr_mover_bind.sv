@@ -18,7 +18,13 @@ bind mbo_wr_mover mbo_wr_mover_sva #(
     .ctx_valid_bits         (ctx_valid_bits),
     .ctx_tag_bits           (ctx_tag_bits),
     .ctx_used               (ctx_used),
-    .wr_cpl_drain_done_valid(wr_cpl_drain_done_valid)
+    .wr_cpl_drain_done_valid(wr_cpl_drain_done_valid),
+    .wr_cpl_drain_done      (wr_cpl_drain_done),
+    .wr_err_valid           (wr_err_valid),
+    .err_wr_ready           (err_wr_ready),
+    .wr_err_record          (wr_err_record),
+    .err_wr_taken_valid     (err_wr_taken_valid),
+    .err_wr_taken           (err_wr_taken)
 );
 
 bind mbo_wr_req mbo_wr_req_sva #(

@@ -21,7 +21,13 @@ module mbo_wr_mover_sva
     input logic    [ CONTEXTS-1:0]            ctx_valid_bits,
     input logic    [ CONTEXTS-1:0][TAG_W-1:0] ctx_tag_bits,
     input logic    [ CONTEXTS-1:0][ RING_W:0] ctx_used,
-    input logic                               wr_cpl_drain_done_valid
+    input logic                               wr_cpl_drain_done_valid,
+    input mbo_tag_t                           wr_cpl_drain_done,
+    input logic                               wr_err_valid,
+    input logic                               err_wr_ready,
+    input mbo_err_rec_t                       wr_err_record,
+    input logic                               err_wr_taken_valid,
+    input mbo_err_rec_t                       err_wr_taken
 );
 
   // Waive the mixed reset warning in checkers. The disable iff clause samples rst_n,
@@ -123,6 +129,43 @@ module mbo_wr_mover_sva
   a_done_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(wr_cpl_drain_done_valid))
   else $error("drain done unknown");
+
+  // Answer a drain only after the port has taken every record of its tag
+  // The CQE follows the answer, and a record taken after it could name a later command.
+  localparam int TAG_SPACE = 1 << TAG_W;
+
+  logic [7:0] records_out [TAG_SPACE];
+  logic       taken_tagged;
+  logic       sent_tagged;
+
+  assign taken_tagged = err_wr_taken_valid && err_wr_taken.tag_valid;
+  assign sent_tagged  = wr_err_valid && err_wr_ready && wr_err_record.tag_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int t = 0; t < TAG_SPACE; t++) begin
+        records_out[t] <= '0;
+      end
+    end else begin
+      for (int t = 0; t < TAG_SPACE; t++) begin
+        records_out[t] <= records_out[t] +
+            8'(sent_tagged && wr_err_record.tag == TAG_W'(t)) -
+            8'(taken_tagged && err_wr_taken.tag == TAG_W'(t));
+      end
+    end
+  end
+
+  a_taken_known :
+  assert property (@(posedge clk) disable iff (!rst_n) taken_tagged |->
+      records_out[err_wr_taken.tag] != 8'd0)
+  else $error("error port took a write mover record of tag %0d that was not sent",
+              err_wr_taken.tag);
+
+  a_close_after_record :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_cpl_drain_done_valid |->
+      records_out[wr_cpl_drain_done.tag] == 8'd0 &&
+      !(wr_err_valid && wr_err_record.tag_valid && wr_err_record.tag == wr_cpl_drain_done.tag))
+  else $error("drain of tag %0d answered before the port took its record", wr_cpl_drain_done.tag);
 
   /* verilator lint_on SYNCASYNCNET */
 

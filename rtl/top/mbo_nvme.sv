@@ -353,8 +353,7 @@ module mbo_nvme
   logic [ERR_REC_W-1:0] err_src_record[ERR_SOURCES];
   logic [ERR_SOURCES-1:0] err_src_drop;
   // verilator lint_off UNUSEDSIGNAL
-  // Only the walker and the read mover wait for their records to leave the merge, and they need
-  // their tags alone.
+  // Only the walker and the two movers wait for their records to leave the merge.
   logic [ERR_SOURCES-1:0] err_src_taken;
   mbo_err_rec_t err_taken_record;
   // verilator lint_on UNUSEDSIGNAL
@@ -715,7 +714,9 @@ module mbo_nvme
     .wr_cpl_derr(wr_cpl_derr),
     .wr_err_valid(wr_err_valid),
     .err_wr_ready(err_wr_ready),
-    .wr_err_record(wr_err_record)
+    .wr_err_record(wr_err_record),
+    .err_wr_taken_valid(err_src_taken[ERR_SRC_WR]),
+    .err_wr_taken(err_taken_record)
   );
 
   mbo_cpl #(

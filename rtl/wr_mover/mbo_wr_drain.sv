@@ -3,7 +3,8 @@
 module mbo_wr_drain
   import mbo_pkg::*;
 #(
-    parameter  int CONTEXTS = 8,
+    parameter  int NUM_FUNCS = PF_FUNCS,
+    parameter  int CONTEXTS  = 8,
     localparam int WR_IDS   = ID_WR_NUM,
     localparam int WR_ID_W  = $clog2(WR_IDS),
     localparam int SERIAL_W = mbo_wr_pkg::WR_DESC_SERIAL_W
@@ -35,13 +36,23 @@ module mbo_wr_drain
     input logic [ WR_IDS-1:0]            id_release,
     input logic                          id_alloc,
     input logic [WR_ID_W-1:0]            id_next,
-    input logic [  TAG_W-1:0]            id_alloc_tag
+    input logic [  TAG_W-1:0]            id_alloc_tag,
+
+    // Tagged error records made and taken
+    input logic                record_write_valid,
+    input logic [   TAG_W-1:0] record_write_tag,
+    input logic                record_excess_valid,
+    input logic [   TAG_W-1:0] record_excess_tag,
+    input logic                taken_valid
 );
 
   // Match the drains the completion engine keeps outstanding
   // A finished tag closes its context at its last byte, so no context waits for a drain slot.
   localparam int DRAIN_SLOTS = 16;
   localparam int DRAIN_IDX_W = $clog2(DRAIN_SLOTS);
+  localparam int TAGS = num_tags_of(NUM_FUNCS);
+  localparam int TAG_INDEX_W = $clog2(TAGS);
+  localparam int RECORDS_W = 8;
 
   logic     [DRAIN_SLOTS-1:0]               slot_valid;
   logic     [      TAG_W-1:0]               slot_tag      [DRAIN_SLOTS];
@@ -60,6 +71,12 @@ module mbo_wr_drain
   logic     [   SERIAL_W-1:0]               desc_pops;
   logic     [DRAIN_SLOTS-1:0]               slot_desc_wait;
   logic     [   SERIAL_W-1:0]               slot_desc_mark[DRAIN_SLOTS];
+  logic     [DRAIN_SLOTS-1:0]               slot_record;
+  logic     [       TAGS-1:0]               tag_record;
+  logic                                     accept_record;
+  logic                                     taken_valid_q;
+  logic     [  RECORDS_W-1:0]               records_out;
+  logic                                     records_quiet;
 
   // Hold a drain while a beat of its tag waits at the input
   assign drain_ready  = free_valid && !drain_hold;
@@ -76,7 +93,8 @@ module mbo_wr_drain
         free_valid = 1'b1;
         free_index = DRAIN_IDX_W'(d);
       end
-      if (slot_valid[d] && slot_ctxs[d] == '0 && slot_ids[d] == '0 && !slot_desc_wait[d]) begin
+      if (slot_valid[d] && slot_ctxs[d] == '0 && slot_ids[d] == '0 && !slot_desc_wait[d] &&
+          (!slot_record[d] || records_quiet)) begin
         ready_valid = 1'b1;
         ready_index = DRAIN_IDX_W'(d);
       end
@@ -120,6 +138,62 @@ module mbo_wr_drain
           slot_desc_mark[d] <= desc_pushes;
         end else if (desc_pops == slot_desc_mark[d]) begin
           slot_desc_wait[d] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Count the tagged records not yet taken by the error port
+  // The records leave out of order, because B error records go ahead of the queued excess
+  // records. A slot of a tag with a record therefore waits until every record of the write mover
+  // is taken. The taken pulse comes straight from the merge output handshake, so register it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_valid_q <= 1'b0;
+      records_out   <= '0;
+    end else begin
+      taken_valid_q <= taken_valid;
+      records_out <= records_out + RECORDS_W'(record_write_valid) +
+          RECORDS_W'(record_excess_valid) - RECORDS_W'(taken_valid_q);
+    end
+  end
+
+  assign records_quiet = records_out == '0;
+
+  // Mark tags with a record since their last drain
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_record <= '0;
+    end else begin
+      if (done_q && done_tag_q.tag < TAG_W'(TAGS)) begin
+        tag_record[done_tag_q.tag[TAG_INDEX_W-1:0]] <= 1'b0;
+      end
+      if (record_write_valid && record_write_tag < TAG_W'(TAGS)) begin
+        tag_record[record_write_tag[TAG_INDEX_W-1:0]] <= 1'b1;
+      end
+      if (record_excess_valid && record_excess_tag < TAG_W'(TAGS)) begin
+        tag_record[record_excess_tag[TAG_INDEX_W-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  // Mark the slots whose tag has a record
+  // A tag at or above TAGS has no mark of its own, so its drain always waits for the records.
+  assign accept_record = drain.tag >= TAG_W'(TAGS) || tag_record[drain.tag[TAG_INDEX_W-1:0]] ||
+      (record_write_valid && record_write_tag == drain.tag) ||
+      (record_excess_valid && record_excess_tag == drain.tag);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_record <= '0;
+    end else begin
+      for (int d = 0; d < DRAIN_SLOTS; d++) begin
+        if (drain_accept && free_index == DRAIN_IDX_W'(d)) begin
+          slot_record[d] <= accept_record;
+        end else if (slot_valid[d] &&
+                     ((record_write_valid && record_write_tag == slot_tag[d]) ||
+                      (record_excess_valid && record_excess_tag == slot_tag[d]))) begin
+          slot_record[d] <= 1'b1;
         end
       end
     end

@@ -47,7 +47,12 @@ module mbo_wr_mover
     // Error records
     output logic         wr_err_valid,
     input  logic         err_wr_ready,
-    output mbo_err_rec_t wr_err_record
+    output mbo_err_rec_t wr_err_record,
+    input  logic         err_wr_taken_valid,
+    // Only the tag flag is used, and the checker reads the tag.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mbo_err_rec_t err_wr_taken
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int RING_BEATS = WR_RING_BEATS;
@@ -117,6 +122,10 @@ module mbo_wr_mover
   logic         [ WR_ID_W-1:0]              id_next;
   logic                                     id_alloc;
   logic         [  WR_IDS-1:0]              id_release;
+  logic                                     record_write_valid;
+  logic         [   TAG_W-1:0]              record_write_tag;
+  logic                                     record_excess_valid;
+  logic         [   TAG_W-1:0]              record_excess_tag;
 
   // Open chunk contexts
   // A layout run can lower CONTEXTS. It must not exceed WR_CONTEXTS, because the queued
@@ -205,6 +214,8 @@ module mbo_wr_mover
       .req_err_out_valid (req_err_out_valid),
       .req_err_out_ready (req_err_out_ready),
       .req_err_out       (req_err_out),
+      .record_excess_valid(record_excess_valid),
+      .record_excess_tag (record_excess_tag),
       .drain_finish_valid(drain_finish_valid),
       .drain_finish      (drain_finish),
       .walk_wait         (walk_wait)
@@ -297,6 +308,8 @@ module mbo_wr_mover
       .id_release       (id_release),
       .hport_wr_b_valid (hport_wr_b_valid),
       .hport_wr_b       (hport_wr_b),
+      .record_write_valid(record_write_valid),
+      .record_write_tag (record_write_tag),
       .wr_cpl_derr_valid(wr_cpl_derr_valid),
       .cpl_wr_derr_ready(cpl_wr_derr_ready),
       .wr_cpl_derr      (wr_cpl_derr),
@@ -310,7 +323,8 @@ module mbo_wr_mover
 
   // Drain tracking
   mbo_wr_drain #(
-      .CONTEXTS(CONTEXTS)
+      .NUM_FUNCS(NUM_FUNCS),
+      .CONTEXTS (CONTEXTS)
   ) u_drain (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -331,7 +345,12 @@ module mbo_wr_mover
       .id_release  (id_release),
       .id_alloc    (id_alloc),
       .id_next     (id_next),
-      .id_alloc_tag(desc_out.tag)
+      .id_alloc_tag(desc_out.tag),
+      .record_write_valid (record_write_valid),
+      .record_write_tag   (record_write_tag),
+      .record_excess_valid(record_excess_valid),
+      .record_excess_tag  (record_excess_tag),
+      .taken_valid        (err_wr_taken_valid && err_wr_taken.tag_valid)
   );
 
   // Flatten the context state for the checker

@@ -52,9 +52,11 @@ module mbo_wr_req
     output wr_desc_t                desc_out,
 
     // Error records
-    output logic         req_err_out_valid,
-    input  logic         req_err_out_ready,
-    output mbo_err_rec_t req_err_out,
+    output logic             req_err_out_valid,
+    input  logic             req_err_out_ready,
+    output mbo_err_rec_t     req_err_out,
+    output logic             record_excess_valid,
+    output logic [TAG_W-1:0] record_excess_tag,
 
     // Drain end, which clears the finished mark of its tag
     input logic     drain_finish_valid,
@@ -513,6 +515,9 @@ module mbo_wr_req
       excess_tag  <= req_err_in.tag;
     end
   end
+
+  assign record_excess_valid = excess_mark;
+  assign record_excess_tag   = excess_tag;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -20,8 +20,10 @@ module mbo_wr_resp
     output logic [ WR_IDS-1:0]            id_release,
 
     // Host write responses
-    input logic   hport_wr_b_valid,
-    input mbo_b_t hport_wr_b,
+    input  logic             hport_wr_b_valid,
+    input  mbo_b_t           hport_wr_b,
+    output logic             record_write_valid,
+    output logic [TAG_W-1:0] record_write_tag,
 
     // Completion engine
     output logic          wr_cpl_derr_valid,
@@ -58,6 +60,8 @@ module mbo_wr_resp
   logic                       err_out_valid;
   mbo_err_rec_t               err_out;
   logic                       err_out_load;
+  logic                       b_error_q;
+  logic         [WR_ID_W-1:0] b_index_q;
 
   // Pick the lowest free write ID
   always_comb begin
@@ -118,6 +122,21 @@ module mbo_wr_resp
       id_fn[id_next]  <= id_alloc_fn;
     end
   end
+
+  // Tell the drain which tag a B error will report
+  // The ID keeps its tag until the record is loaded, so the tag can be read a cycle late.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_error_q <= 1'b0;
+      b_index_q <= '0;
+    end else begin
+      b_error_q <= b_error;
+      b_index_q <= b_index;
+    end
+  end
+
+  assign record_write_valid = b_error_q;
+  assign record_write_tag   = id_tag[b_index_q];
 
   // Pick the lowest ID owing a data error report
   always_comb begin

@@ -1,7 +1,7 @@
 // Write mover under test
 
   // The including module must declare NUM_FUNCS, CONTEXTS and the wires of
-  // tb_mbo_wr_cpl_wires.svh ahead of this file.
+  // tb_mbo_wr_cpl_wires.svh ahead of this file, and drive the taken pulse of the error port.
   logic                         d2h_tvalid;
   logic                         d2h_tready;
   logic           [HDATA_W-1:0] d2h_tdata;
@@ -23,6 +23,8 @@
   logic                         wr_err_valid;
   logic                         err_wr_ready;
   mbo_err_rec_t                 wr_err_record;
+  logic                         err_wr_taken_valid;
+  mbo_err_rec_t                 err_wr_taken;
 
   mbo_wr_mover #(
       .NUM_FUNCS(NUM_FUNCS),
@@ -58,5 +60,7 @@
       .wr_cpl_derr            (wr_cpl_derr),
       .wr_err_valid           (wr_err_valid),
       .err_wr_ready           (err_wr_ready),
-      .wr_err_record          (wr_err_record)
+      .wr_err_record          (wr_err_record),
+      .err_wr_taken_valid     (err_wr_taken_valid),
+      .err_wr_taken           (err_wr_taken)
   );

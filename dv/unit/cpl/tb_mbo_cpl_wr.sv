@@ -41,6 +41,12 @@ module tb_mbo_cpl_wr
   assign qctx_cpl_cq_deleted_gq    = '0;
   assign err_cpl_ready             = 1'b1;
 
+  // Take every write mover record a cycle after it is offered
+  always_ff @(posedge clk) begin
+    err_wr_taken_valid <= rst_n && wr_err_valid;
+    err_wr_taken       <= wr_err_record;
+  end
+
   // ------------------------------------------------------------------
   // Bench state
   // ------------------------------------------------------------------

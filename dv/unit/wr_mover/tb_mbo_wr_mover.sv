@@ -50,6 +50,9 @@ module tb_mbo_wr_mover
   // busy for 78% of cycles.
   localparam real SPREAD_BUSY_MIN = 0.78;
   localparam int TIMEOUT = 400000;
+  localparam int PORT_DELAY = 3;
+  localparam int PORT_COMMANDS = 8;
+  localparam int PORT_HOLD_CYCLES = 6000;
 
   logic clk;
   logic rst_n;
@@ -80,6 +83,8 @@ module tb_mbo_wr_mover
   int unsigned     cmd_records        [       TAGS];
   int unsigned     cmd_excess_records [       TAGS];
   bit              drain_expected     [       TAGS];
+  int unsigned     cmd_records_out    [       TAGS];
+  bit              cmd_drain_waited   [       TAGS];
   bit              byte_written       [       TAGS]      [int unsigned];
 
   // Host blocks owned by commands
@@ -112,6 +117,10 @@ module tb_mbo_wr_mover
   int              drain_due          [          $];
   int unsigned     closed_jobs        [CLOSED_TAGS];
   int unsigned     closed_records     [CLOSED_TAGS];
+  mbo_err_rec_t    port_records       [          $];
+  int              port_due           [          $];
+  bit              port_held;
+  int              drains_behind_port;
 
   // Knobs per phase
   int              max_active;
@@ -517,6 +526,13 @@ module tb_mbo_wr_mover
                    tag, cmd_written[tag], cmd_length[tag], cmd_acked[tag]);
           errors++;
         end
+        if (cmd_records_out[tag] != 0) begin
+          $display("ERROR drain done for tag %0d before the port took its %0d records", tag,
+                   cmd_records_out[tag]);
+          errors++;
+        end
+        if (cmd_drain_waited[tag]) drains_behind_port++;
+        cmd_drain_waited[tag] = 1'b0;
         drain_expected[tag] = 1'b0;
         commands_drained++;
         retire_queue.push_back(tag);
@@ -593,6 +609,19 @@ module tb_mbo_wr_mover
         if (tag >= 0) cmd_acked[tag] += b_bytes[id].pop_front();
         else void'(b_bytes[id].pop_front());
         void'(b_due[id].pop_front());
+      end
+    end
+
+    // Pulse the port's take of the oldest record
+    // The delay is fixed so that the random stream, and with it every other phase, is unchanged.
+    err_wr_taken_valid = 1'b0;
+    if (!port_held && port_records.size() != 0 && port_due[0] <= cycle) begin
+      err_wr_taken       = port_records.pop_front();
+      err_wr_taken_valid = 1'b1;
+      void'(port_due.pop_front());
+      if (err_wr_taken.tag_valid && int'(err_wr_taken.tag) < TAGS) begin
+        cmd_records_out[err_wr_taken.tag]--;
+        if (drain_expected[err_wr_taken.tag]) cmd_drain_waited[err_wr_taken.tag] = 1'b1;
       end
     end
 
@@ -692,6 +721,9 @@ module tb_mbo_wr_mover
     if (err_take) begin
       int tag;
       tag = int'(wr_err_record.tag);
+      port_records.push_back(wr_err_record);
+      port_due.push_back(cycle + PORT_DELAY);
+      if (wr_err_record.tag_valid && tag < TAGS) cmd_records_out[tag]++;
       case (wr_err_record.code)
         ERR_DATA_WRITE: begin
           if (!wr_err_record.tag_valid || tag >= TAGS || !tag_in_use[tag] ||
@@ -774,6 +806,9 @@ module tb_mbo_wr_mover
     cpl_wr_drain       = '0;
     cpl_wr_derr_ready  = 1'b0;
     err_wr_ready       = 1'b0;
+    err_wr_taken_valid = 1'b0;
+    err_wr_taken       = '0;
+    port_held          = 1'b0;
     job_current        = -1;
     last_tid           = -1;
     forced_tag         = -1;
@@ -1073,6 +1108,33 @@ module tb_mbo_wr_mover
     drain_delay_min = 0;
     limit_open = 1'b0;
     length_max = 0;
+
+    // Hold the error port across failed and excess writes, so their drains must wait
+    $display("tb_mbo_wr_mover: held port phase, %0d commands with errors, port held %0d cycles",
+             PORT_COMMANDS, PORT_HOLD_CYCLES);
+    begin
+      int waited_before;
+      int drained_before;
+      waited_before   = drains_behind_port;
+      b_error_percent = 40;
+      excess_percent  = 50;
+      closed_percent  = 0;
+      max_active      = PORT_COMMANDS;
+      port_held       = 1'b1;
+      feed(PORT_COMMANDS, 1'b0);
+      repeat (PORT_HOLD_CYCLES) step();
+      drained_before = commands_drained;
+      port_held = 1'b0;
+      run_until_idle();
+      $display(
+          "tb_mbo_wr_mover: held port phase done, %0d drains waited for their records, %0d answered after the hold, %0d errors",
+          drains_behind_port - waited_before, commands_drained - drained_before, errors);
+      if (drains_behind_port - waited_before < PORT_COMMANDS / 2) begin
+        $display("ERROR only %0d of %0d drains waited behind the held port",
+                 drains_behind_port - waited_before, PORT_COMMANDS);
+        errors++;
+      end
+    end
 
     // Require coverage and rate
     $display(
