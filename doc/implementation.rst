@@ -245,8 +245,8 @@ stages. A layout of the parser therefore takes its submodules one by one (see Un
 the read mover the busy and stop bits take about 13 cells a tag and the record bit about 5 more
 (4,994 cells at the 1,088 tags of the PF build), and 32 slots fewer save about 14,700 cells. The
 release FIFO of 64 commands, the AR queue and the 256-bit data path stay at every size.
-Halving the write mover's contexts saves 12,000 cells, and its finish bit per tag, the 16 drain
-slots, the 48 write IDs and the realigner stay. The completion engine keeps 79,519 cells at a
+Halving the write mover's contexts saves 12,000 cells, and its finish and record bits per tag, the
+16 drain slots, the 48 write IDs and the realigner stay. The completion engine keeps 79,519 cells at a
 quarter of its queues and tags, because its list RAMs then fall under the macro threshold and are
 built from flops (see Units in pieces).
 
@@ -549,14 +549,14 @@ macros. The cells outside the pieces come from the hierarchy tables above.
      - +36.4
    * - wr_mover_req
      - ``mbo_wr_req``, ``NUM_FUNCS`` 1, ``CONTEXTS`` 32
-     - 28,620
-     - +186.0
-     - +39.3
+     - 28,649
+     - +158.5
+     - +42.5
    * - wr_mover_drain
-     - ``mbo_wr_drain``, ``CONTEXTS`` 32
-     - 10,096
-     - +550.0
-     - +44.3
+     - ``mbo_wr_drain``, ``NUM_FUNCS`` 1, ``CONTEXTS`` 32
+     - 17,137
+     - +485.4
+     - +41.7
    * - wr_mover_resp
      - ``mbo_wr_resp``
      - 6,736
@@ -602,7 +602,8 @@ Every piece fits the limit and meets setup at WC and hold at BC alone. The write
 piece registers its drop grant, record flag and covered write position, so no path runs from a
 context's walk request (``ctx_want_walk``) through the arbitration to an output. Its worst path
 runs from the walker's answer (``walk_wr_rsp``) through the cursor sum to ``rsp_req_next``, an
-input-to-output path of the piece. The context piece flushes a drained context from a registered
+input-to-output path of the piece. The drain piece's worst path runs from the count of records
+not yet taken (``records_out``) through the slot pick to ``finish``. The context piece flushes a drained context from a registered
 copy of the drain's tag match, and its worst path runs from the registered held-part grant
 (``grant_push``) to ``ctx_close``, also from an input to an output. The CQ pick registers the CQ it picks (``pick_post_valid_s1`` and ``pick_post_cq_s1``)
 inside the piece, so no path runs from the function state through its arbiters to an output. Its
