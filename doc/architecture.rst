@@ -225,8 +225,8 @@ for the outstanding limit keeps its class in the round.
 In the SR-IOV build a function round robin sits above this order. Each function has a credit of
 weight plus one grants a round from ``FWC_SET_FN_ARB``, and admin and I/O grants both spend it. A
 function without a candidate is left out of the request, and a new round starts when no function
-with work has credit. A function with a claim in flight counts as having work, so a function that
-waits only for its own claims keeps its credit and the round does not end early. The outstanding
+with work that can be granted has credit. A function with a claim in flight counts as having work,
+so a function that waits only for its own claims keeps its credit and the round does not end early. The outstanding
 limit masks only the I/O candidates, so a function at its limit is still offered for its admin SQ.
 ``FWC_SET_FN_ARB`` settings apply at once. The function credits, settings and outstanding counts
 are placed in ``mbo_sq_arb_fn``, which only the SR-IOV build instantiates.
@@ -266,8 +266,11 @@ grant goes to a function that is stopped in the grant's cycle (``a_grant_fn_ok``
 
 The arbiter keeps one fetch slot credit for I/O claims (28 slots) and one for admin claims (4
 slots). An admin SQ without an admin credit is left out at the first level, so its function offers
-its I/O SQs instead. The I/O credit masks the I/O offers at the second level but not the function's
-work, so a function round does not end while the I/O slots are taken.
+its I/O SQs instead. The I/O credit masks the I/O offers at the second level. In the SR-IOV build
+it also masks the I/O work that holds a function round open, so while the I/O slots are all taken
+a function with I/O SQs and credit left does not keep the admin SQ of a function with spent credit
+waiting. With every I/O slot taken no I/O SQ is offered, so a round can end there only at an admin
+grant, and I/O traffic alone keeps its function shares.
 
 A grant needs a free fetch slot of its class and a free claim port, and it is followed by one idle
 cycle, so the first level always sees the in-flight bits, tag promises and credits of the previous

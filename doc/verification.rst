@@ -1955,6 +1955,14 @@ Features against tests
        and ``class_fetch_io_held`` and ``class_fetch_list_wait`` at the top level.
        ``review_fetch_admin_io_held`` rings admin commands one at a time while the I/O slots are
        held, with the I/O SQs in another function in the SR-IOV build
+   * - an admin SQ whose function credit is spent, while another function with credit left holds
+       every I/O slot (SR-IOV build)
+     - the arbiter's own testbench, which rings the admin SQ of function 0 eight times, one entry
+       at a time, while function 1 (weight 7) holds the 28 I/O slots. Each admin claim must be
+       granted within 2,000 cycles, and at least one entry must be rung while the model's credit
+       of function 0 is spent and that of function 1 is not. Its function round model counts an
+       I/O SQ as work only while an I/O slot is free. ``review_fetch_admin_io_held`` checks the
+       same case from the top
    * - no MSI-X start once a disable has begun, the tick floor, the merge rule at the
        interrupt block with AW held back, and scan fairness with two groups kept pending
      - the interrupt block's own testbench (``tb_mbo_intr``), which moves the disable one cycle at

@@ -361,8 +361,6 @@ module mbo_sq_arb
   // The second level sees the function state only through the first level, so a function that
   // stops is still offered in the first cycle of the stop. That cycle is kept free of grants
   // below, which keeps the state input out of the function pick.
-  // The I/O slot credit masks the I/O offers here and not in the function work, so a round
-  // does not end while the I/O slots are taken.
   assign admin_candidate = admin_req_s1;
 
   for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_ring
@@ -424,9 +422,20 @@ module mbo_sq_arb
   // Admin and I/O grants both spend the function credit.
   if (SRIOV) begin : g_fn_arb
     logic [NUM_FUNCS-1:0] fn_disabling;
+    logic [NUM_FUNCS-1:0] fn_grantable;
 
     for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_state
       assign fn_disabling[f] = ctrl_all_fn_state[f].disabling;
+    end
+
+    // Hold the round only with work that can be granted now
+    // I/O work counts only while an I/O slot is free. Otherwise a function whose reads fill the
+    // I/O slots keeps the round open and shuts out the admin SQs of functions whose credit is
+    // spent. No I/O is offered while the slots are taken, so only an admin grant can end a
+    // round there, and I/O traffic keeps its function weights.
+    for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_grantable
+      assign fn_grantable[f] = admin_candidate[f]
+          || (|group_work_s1[f*GROUPS_PER_FUNC+:GROUPS_PER_FUNC] && io_slot_ok);
     end
 
     mbo_sq_arb_fn #(
@@ -452,7 +461,7 @@ module mbo_sq_arb
         .ctrl_all_cfg_wr_valid     (ctrl_all_cfg_wr_valid),
         .ctrl_all_cfg_wr           (ctrl_all_cfg_wr),
         .fn_candidate              (fn_candidate),
-        .fn_work                   (fn_work),
+        .fn_work                   (fn_grantable),
         .fn_request                (fn_request),
         .fn_below_limit            (fn_below_limit),
         .fn_room                   (fn_room),

@@ -246,8 +246,8 @@ module mbo_sq_arb_fn
     assign fn_room[f] = fn_below_limit[f] ? cap(TAG_W'(room)) : '0;
   end
 
-  // A round ends when no function with work or a claim in flight has credit. A function whose
-  // group is masked for the cycle after its grant still counts as having work.
+  // A round ends when no function with grantable work or a claim in flight has credit. A
+  // function whose group is masked for the cycle after its grant still counts as having work.
   assign fn_new_round = !(|has_credit);
   assign fn_request   = fn_new_round ? fn_candidate : fn_candidate & has_credit;
 

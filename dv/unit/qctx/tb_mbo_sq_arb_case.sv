@@ -100,6 +100,7 @@ module tb_mbo_sq_arb_case
   longint                    slot_due         [SLOT_CLASSES] [$];
   bit                        slot_held        [SLOT_CLASSES];
   longint                    admin_slot_since;
+  longint                    io_slot_since;
   int                        parse_due        [         $];
   longint                    parse_time       [         $];
   int                        tag_free_due     [         $];
@@ -194,7 +195,7 @@ module tb_mbo_sq_arb_case
 
   // A function has work when an SQ is eligible and its pool has had a tag that no claim has
   // counted on for a few cycles
-  // An admin SQ also needs one of the admin fetch slots, which the admin SQs of every function
+  // Each SQ also needs a fetch slot of its class, which the SQs of that class in every function
   // share.
   function automatic bit admin_eligible(input int fn);
     return eligible(fn * QUEUES_PER_FUNC) && cycle - admin_tags_since[fn] >= SETTLE
@@ -202,7 +203,8 @@ module tb_mbo_sq_arb_case
   endfunction
 
   function automatic bit io_eligible(input int gq);
-    return eligible(gq) && cycle - io_tags_since >= SETTLE;
+    return eligible(gq) && cycle - io_tags_since >= SETTLE && slots_used[0] < IO_SLOTS
+        && cycle - io_slot_since >= SETTLE;
   endfunction
 
   // Start a class round from the settings written so far
@@ -491,6 +493,7 @@ module tb_mbo_sq_arb_case
       fetch_arb_slot_free[c] <= slot_free;
     end
     if (slots_used[1] >= ADMIN_SLOTS) admin_slot_since = cycle;
+    if (slots_used[0] >= IO_SLOTS) io_slot_since = cycle;
 
     // Parsed entries take their tags, one a cycle
     // Entries of an ended enable go first and are discarded without a tag.
@@ -1091,6 +1094,72 @@ module tb_mbo_sq_arb_case
     drain();
   endtask
 
+  // Ring the admin SQ of a function one entry at a time while another function fills the I/O
+  // slots and they are held
+  // The holder has the larger weight, so the admin SQ is often rung with its function credit
+  // spent while the holder still has credit and I/O SQs that no slot can take.
+  task automatic run_admin_io_slots_held();
+    localparam int HOLDER = 1;
+    localparam int RINGS = 8;
+    localparam longint ADMIN_WAIT = 2000;
+    int met;
+    int longest;
+    longint start;
+    $display("tb_mbo_sq_arb: %s admin SQ of function 0 with the I/O slots held by function %0d",
+             NAME, HOLDER);
+    set_mode(0);
+    reset_functions();
+    for (int f = 0; f < NUM_FUNCS; f++) set_fn_arb(f, IO_TAGS, (f == HOLDER) ? 7 : 0);
+    check_fn_rounds = 1;
+
+    // Fill the I/O slots from the holder alone
+    slot_held[0] = 1;
+    refill = 1;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      refill_of[q] = !is_admin(q) && queue_fn(q) == HOLDER;
+      entries[q]   = refill_of[q] ? 16 : 0;
+    end
+    start = cycle;
+    do @(negedge clk); while (slots_used[0] < IO_SLOTS && cycle < start + 100000);
+    if (slots_used[0] != IO_SLOTS) begin
+      fail($sformatf("function %0d took %0d of the %0d I/O slots", HOLDER, slots_used[0],
+                     IO_SLOTS));
+    end
+
+    // Ring the admin SQ and time each grant
+    met = 0;
+    longest = 0;
+    for (int i = 0; i < RINGS; i++) begin
+      bit spent;
+      bit granted;
+      spent = fn_credit[0] == 0 && fn_credit[HOLDER] != 0;
+      granted = 0;
+      entries[0] = 1;
+      start = cycle;
+      while (!granted && cycle < start + ADMIN_WAIT) begin
+        @(negedge clk);
+        if (arb_qctx_claim_valid && qctx_arb_claim_ready && arb_qctx_claim.gq == '0) granted = 1;
+      end
+      if (!granted) begin
+        fail($sformatf("admin entry %0d of function 0 not granted in %0d cycles, credits %0d, %0d",
+                       i, ADMIN_WAIT, fn_credit[0], fn_credit[HOLDER]));
+      end
+      if (spent) met++;
+      if (int'(cycle - start) > longest) longest = int'(cycle - start);
+      do @(negedge clk); while (in_flight[0] || entries[0] != 0);
+      if (slots_used[0] != IO_SLOTS) fail("the I/O slots were freed while held");
+    end
+    check_fn_rounds = 0;
+
+    // Require entries rung with the function credit spent
+    if (met == 0) fail("no admin entry was rung with its function credit spent");
+    $display("tb_mbo_sq_arb: %s %0d admin grants, %0d with the credit spent, longest %0d cycles",
+             NAME, RINGS, met, longest);
+    slot_held[0] = 0;
+    drain();
+    for (int f = 0; f < NUM_FUNCS; f++) set_fn_arb(f, IO_TAGS, 0);
+  endtask
+
   task automatic run_function_stops();
     localparam int STOPS = 2000;
     int met;
@@ -1361,6 +1430,7 @@ module tb_mbo_sq_arb_case
       run_function_limit();
       run_function_limit_lowered();
       run_function_reenable();
+      run_admin_io_slots_held();
     end
     run_function_reset();
     done = 1'b1;
