@@ -996,8 +996,11 @@ Formal proofs
 with cover statements that the proofs reach the cases they are about, and runs the same properties
 as concurrent assertions in Verilator. The RTL is read unchanged. The fetch slot count, the fetch
 ID count and the claim size are package constants, so the proofs read a copy of the package made
-by the target in which they are reduced to 4 slots, 2 IDs and 2 entries a claim. The target fails
-when that edit does not apply.
+by the target in which they are reduced to 4 slots, 2 IDs and 2 entries a claim. The exactly-once
+fetch proof also runs from a second copy with 8 slots, 4 IDs and 2 entries a claim. There the fetch
+buffer holds 8,192 bits, which the RAM model would map to its macro model, so that job reads a
+copy of the RAM model whose flop limit is raised to 8,192 bits. The target fails when any of these
+edits does not apply.
 
 Each harness drives every input of its unit freely from the first cycle after reset, within the
 rules the unit relies on. One queue (or one pair of queues) is chosen freely during reset and held,
@@ -1010,7 +1013,7 @@ Exactly-once fetch
 ~~~~~~~~~~~~~~~~~~
 
 ``mbo_sq_fetch_fv`` offers claims of 0 to 2 entries for two queues, never more than the free slot
-credit of the claim's class (2 I/O and 2 admin slots at the proof sizes). Host memory accepts
+credit of the claim's class. Host memory accepts
 reads at random, returns reads of different IDs in any order with beats interleaved, keeps the
 order within one ID and answers any beat with an error. Queue 0 is the admin
 queue. The parser room of each class, the retire port and the error port stall at random, the
@@ -1033,6 +1036,35 @@ as data, so every delivered entry names its queue and its place in the ring. The
 
 The harness runs two functions, and every other function stays ready and idle. A disable of one
 function therefore meets live claims of the other.
+
+The two proof sizes differ in what the I/O class can do:
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - slots
+     - read IDs
+     - I/O slots and IDs
+     - admin slots and ID
+   * - ``fetch_once``
+     - 4
+     - 2
+     - 2, ID 0
+     - 2, ID 1
+   * - ``fetch_once_ids``
+     - 8
+     - 4
+     - 6, IDs 0 to 2
+     - 2, ID 3
+
+With one I/O read ID the reads of a class return in claim order. Only ``fetch_once_ids`` meets a
+later I/O slot whose read arrives before the oldest one of its class, and an I/O allocation that
+steps from one ID to the next. A copy of the fetcher whose drain takes any arrived slot of the
+class instead of the class's head passes ``fetch_once`` and fails ``fetch_once_ids`` in its
+induction step, on the drain position and the first half of the entry in the drain stage. The
+harness simulation at that size (``sim_fetch_ids``) fails the same copy within 190 cycles of
+reset with each of seeds 1 to 3.
 
 Induction needs the slot, ID and ring state pinned down, because the stalls let any state persist.
 ``mbo_sq_fetch_fv_inv`` keeps a shadow of the two slot rings built from the claim, read, beat and
@@ -1063,7 +1095,9 @@ Its invariants tie the fetcher and the host model to that shadow:
 The checks are unclocked, so an induction step assumes them on the state it starts from. Each one
 is also a concurrent assertion in ``mbo_sq_fetch_fv_inv_sva``, bound in the harness simulations.
 The buffer words are read only while the buffer is kept in flops, so the full-size simulation
-skips that group, and ``sim_fetch_small`` runs the harness at the proof sizes to test it.
+skips that group, and ``sim_fetch_small`` and ``sim_fetch_ids`` run the harness at the two proof
+sizes to test it. The harness parameter ``RAM_FLOP_BITS`` must match the flop limit of the RAM model
+it is built with.
 
 The cover job ``fetch_reach`` shows that both rings reach slot reuse from reset, with the
 invariants left out and the stalls turned off. The third I/O claim with entries, which takes the
@@ -1114,6 +1148,11 @@ other work, about four times its core count in load.
      - smtbmc bitwuzla, sby mode ``prove``
      - induction over 1 cycle, unbounded
      - pass, 45 s
+   * - ``fetch_once_ids``
+     - 8 slots, 4 IDs, 2 entries a claim, 2 queues, 2 functions, buffer in flops
+     - smtbmc bitwuzla, sby mode ``prove``
+     - induction over 1 cycle, unbounded
+     - pass, 168 s
    * - ``arb_wait_pf``
      - 1 function, 4 I/O SQs
      - smtbmc bitwuzla
@@ -1149,6 +1188,11 @@ other work, about four times its core count in load.
      - Verilator
      - none
      - pass, 11 to 254 s each
+   * - ``sim_fetch_ids_s<n>``
+     - package of ``fetch_once_ids``, 4 queues, 40,000 cycles, seeds 1 to 3, every invariant
+     - Verilator
+     - none
+     - pass, 2 to 4 s each
    * - ``sim_arb_pf_s<n>``, ``sim_arb_sriov_s<n>``, ``sim_arb_ring_s<n>``
      - 1 function of 16 I/O SQs, 4 functions of 8, 1 function of 16 in groups of 4, 100,000
        cycles, seeds 1 to 3
@@ -1168,9 +1212,13 @@ Measured results. The arbiter times in the table come from a run of the arbiter 
 simulations alone, one job after another, on a machine under a load of about 20 (covers 16 s, 46 s
 and 26 s). The fetch times come from a run of the fetch jobs alone (231 s for the two sby jobs and six
 simulations, after the two simulation builds) on a machine that was also running synthesis and
-layout. A failed induction step does not always come with a trace from reset, because the base
-case covers the reset cycle only. To tell a fault from a missing invariant, set the ``once`` task
-of ``dv/formal/sq_fetch.sby`` to mode ``bmc`` with a depth of about 30 and run it again.
+layout. The times of ``fetch_once_ids`` and ``sim_fetch_ids`` come from one whole ``make formal``
+on 2 jobs, which passed its 27 jobs in 277 s after the harness builds. A failed induction step
+does not always come with a trace from reset, because the base case covers the reset cycle only.
+To tell a fault from a missing invariant, set the ``prove`` options of ``dv/formal/sq_fetch.sby``
+to mode ``bmc`` with a depth of about 30 and run it again.
+The engine can stop while it writes the Yosys witness file of an induction trace at 8 slots, and
+the job then reports ``ERROR`` in place of ``FAIL``. The VCD trace is written before that.
 
 Planted faults
 --------------

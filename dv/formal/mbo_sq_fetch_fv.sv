@@ -8,6 +8,8 @@ module mbo_sq_fetch_fv
     parameter int FUNCS = MAX_FUNCS,
     parameter bit STALLS = 1'b1,
     parameter bit INVARIANTS = 1'b1,
+    // Largest RAM kept in flops by the RAM model the harness is built with
+    parameter int RAM_FLOP_BITS = 4096,
     localparam int NUMBER_W = $clog2(FETCH_SLOTS * FETCH_MAX_ENTRIES) + 1,
     localparam int ID_SLOT_W = $clog2(ID_FETCH_NUM)
 ) (
@@ -337,7 +339,7 @@ module mbo_sq_fetch_fv
     localparam int OUT_PTR_W = $clog2(INV_OUT_DEPTH);
     localparam int BUFFER_BITS = INV_BUFFER_DEPTH * HDATA_W;
     // The buffer words are read only while the buffer is kept in flops, as at the proof sizes.
-    localparam bit BUFFER_SEEN = BUFFER_BITS <= 4096;
+    localparam bit BUFFER_SEEN = BUFFER_BITS <= RAM_FLOP_BITS;
 
     logic        [    ID_FETCH_NUM-1:0][   READ_PTR_W-1:0]              host_head;
     logic        [    ID_FETCH_NUM-1:0][   READ_PTR_W-1:0]              host_tail;

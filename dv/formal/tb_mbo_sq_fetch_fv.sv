@@ -2,8 +2,11 @@
 
 `timescale 1ps / 1ps
 
-module tb_mbo_sq_fetch_fv;
+module tb_mbo_sq_fetch_fv
   import mbo_pkg::*;
+#(
+    parameter int RAM_FLOP_BITS = 4096
+);
 
   localparam int CLOCK_PERIOD = 1739;
   localparam int QUEUE_ID_W = 2;
@@ -40,7 +43,8 @@ module tb_mbo_sq_fetch_fv;
   bit                             draining;
 
   mbo_sq_fetch_fv #(
-      .QUEUE_ID_W(QUEUE_ID_W)
+      .QUEUE_ID_W   (QUEUE_ID_W),
+      .RAM_FLOP_BITS(RAM_FLOP_BITS)
   ) u_harness (
       .clk              (clk),
       .rst_n            (rst_n),
