@@ -68,7 +68,7 @@ Layout
 The runs go one after another in ``PNR_DIR`` (``build/pnr`` by default) on ``PNR_CORES`` cores
 (4 by default). ``PNR_UNITS`` selects some units, and ``make pnr-<unit>`` lays out one.
 ``make pnr-report`` prints the table again from the folders that exist. At SR-IOV size the
-arbiter has 66,454 cells, so the unit list lays it out at PF size and the SR-IOV function arbiter
+arbiter has 66,351 cells, so the unit list lays it out at PF size and the SR-IOV function arbiter
 on its own.
 
 A unit is laid out at the size it has in its build where it is under about 40,000 cells. A larger
@@ -1526,8 +1526,8 @@ Results
      - ``make synth-sriov``
    * - units alone at SR-IOV size (repaired RTL, present port budgets)
      - register block 55,609 cells, +488.2 and +78.4 ps at WC, +869.8 and +27.8 ps at BC; queue
-       contexts 66,630 cells, +362.9 and +73.8 ps, +543.3 and +10.5 ps; arbiter 66,454 cells,
-       +12.5 and +78.8 ps, +643.1 and +36.8 ps (per-class fetch slot credits); fetcher 43,070
+       contexts 66,630 cells, +362.9 and +73.8 ps, +543.3 and +10.5 ps; arbiter at its present RTL
+       66,351 cells, +147.4 and +77.9 ps, +700.5 and +36.0 ps; fetcher 43,070
        cells, +227.5 and +54.8 ps, +470.9 and +1.4 ps (per-class fetch slots); parser at its
        present RTL 138,808 cells, +148.4 and +74.7 ps, +442.4 and +22.7 ps (setup, then hold);
        host port at its present RTL 45,892 cells, +188.3 and +79.8 ps, +513.3 and +37.0 ps, worst
@@ -2152,10 +2152,15 @@ from the registered claim size to ``fn_room``.
 
 Each pool of the arbiter adds the claim of the picked function's offer ahead of the grant, which
 only selects between the two counts, so no path runs from ``ctrl_all_fn_state`` through the
-function pick and the grant into the tag promises. At SR-IOV size it meets setup by 59.4 ps at WC,
-with its worst path from ``parse_arb_entry_done_valid`` into the outstanding limit register
-(``io_limit_s1``). At PF size it meets setup by 272.7 ps at WC with 14,077 cells (RTL of commit
-74d947b, unchanged at commit 4a79945).
+function pick and the grant into the tag promises.
+
+The claim size of an I/O offer takes the pool's unpromised tag count last, after AB, the
+function's room and the class credit, because that count comes from ``parse_all_io_free`` and
+the parser's entry handshake late in the cycle. At its present RTL the arbiter alone meets setup
+by 147.4 ps at WC at SR-IOV size (66,351 cells, worst path from ``parse_arb_entry_done`` into
+``io_limit_s1``, ``make synth-units SYN_UNITS=sq_arb SYN_BUILD=sriov``) and by 244.3 ps at PF
+size (14,036 cells, from ``ctrl_all_fn_state`` into a group pick's priority mask,
+``make synth-units SYN_UNITS=sq_arb``).
 
 While the completion engine's post valid steered the CQ operation select of the queue contexts,
 the worst path of both whole builds at commit b54f89d ran from ``ctrl_all_fn_state`` through the

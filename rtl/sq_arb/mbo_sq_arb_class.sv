@@ -133,13 +133,13 @@ module mbo_sq_arb_class
   assign round_end = !(|has_credit) && weighted_pending == '0;
 
   // Size the claims
+  // The pool count arrives late from the parser, so it is taken last, through one compare.
   always_comb begin
-    limit = smaller(burst_entries(arb_active.burst), cap(io_unpromised));
-    limit = smaller(limit, fn_room);
+    limit = smaller(burst_entries(arb_active.burst), fn_room);
     if (select_class != CLASS_URGENT) begin
       limit = smaller(limit, cap(TAG_W'(credit)));
     end
-    io_limit = limit;
+    io_limit = smaller(limit, cap(io_unpromised));
     admin_limit = smaller(burst_entries(arb_active.burst), cap(TAG_W'(admin_unpromised)));
   end
 
