@@ -72,3 +72,12 @@ export SKIP_CTS_REPAIR_TIMING  = 1
 export POST_CTS_TCL            = $(MBO_ROOT)/syn/cts_repair.tcl
 export MBO_HOLD_BUFFER_PERCENT = 50
 endif
+
+# Queue contexts
+# Their input ports reach about 4,000 flops and the CQ and SQ context macros
+# over a deep clock tree, so the 100 ps port hold budget asks for hold buffers
+# on paths that are also long for setup. Take a smaller core to shorten the
+# clock tree and the hold repair.
+ifeq ($(MBO_UNIT),qctx)
+export CORE_UTILIZATION = 40
+endif
