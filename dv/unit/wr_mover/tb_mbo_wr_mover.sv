@@ -4,7 +4,8 @@ module tb_mbo_wr_mover
   import mbo_pkg::*;
   import tb_mbo_mover_pkg::*;
 #(
-    parameter int CONTEXTS = mbo_wr_pkg::WR_CONTEXTS
+    parameter int CONTEXTS = mbo_wr_pkg::WR_CONTEXTS,
+    parameter bit REVIEW   = 1'b0
 );
 
   // Waive unused bits for the whole bench. Model variables are plain ints wider than the
@@ -53,6 +54,13 @@ module tb_mbo_wr_mover
   localparam int PORT_DELAY = 3;
   localparam int PORT_COMMANDS = 8;
   localparam int PORT_HOLD_CYCLES = 6000;
+  // A drain may wait for its own records, so allow it this long once they are taken and its
+  // writes are answered. Far more error records of other tags pass it in the starve case.
+  localparam int STARVE_COMMANDS = 400;
+  localparam int STARVE_DRAIN_LIMIT = 300;
+  localparam int STARVE_PASSED_MIN = 50;
+  localparam int CLOSE_TAG = 7;
+  localparam int CLOSE_WAIT = 1000;
 
   logic clk;
   logic rst_n;
@@ -86,6 +94,12 @@ module tb_mbo_wr_mover
   int unsigned     cmd_records_out    [       TAGS];
   bit              cmd_drain_waited   [       TAGS];
   bit              byte_written       [       TAGS]      [int unsigned];
+  int              tag_writes         [       TAGS];
+  int              last_b_cycle       [       TAGS];
+  int              last_taken_cycle   [       TAGS];
+  int              drain_done_cycle   [       TAGS];
+  int              watch_tag;
+  int              watch_passed;
 
   // Host blocks owned by commands
   int              block_owner        [longint unsigned];
@@ -438,6 +452,7 @@ module tb_mbo_wr_mover
       int latency;
       id = int'(aw.id) - ID_WR_BASE;
       writes_seen++;
+      if (w_tag >= 0) tag_writes[w_tag]++;
       if (aw.addr % 512 == 0 && aw.len == 15 && w_bytes == 512) full_writes++;
       latency = b_latency_min + int'(pick(b_latency_max - b_latency_min + 1));
       b_due[id].push_back(cycle + latency);
@@ -532,6 +547,7 @@ module tb_mbo_wr_mover
           errors++;
         end
         if (cmd_drain_waited[tag]) drains_behind_port++;
+        drain_done_cycle[tag] = cycle;
         cmd_drain_waited[tag] = 1'b0;
         drain_expected[tag] = 1'b0;
         commands_drained++;
@@ -606,6 +622,7 @@ module tb_mbo_wr_mover
           failed_writes++;
           if (tag >= 0) cmd_failed[tag]++;
         end
+        if (tag >= 0) last_b_cycle[tag] = cycle;
         if (tag >= 0) cmd_acked[tag] += b_bytes[id].pop_front();
         else void'(b_bytes[id].pop_front());
         void'(b_due[id].pop_front());
@@ -621,6 +638,10 @@ module tb_mbo_wr_mover
       void'(port_due.pop_front());
       if (err_wr_taken.tag_valid && int'(err_wr_taken.tag) < TAGS) begin
         cmd_records_out[err_wr_taken.tag]--;
+        last_taken_cycle[err_wr_taken.tag] = cycle;
+        if (watch_tag >= 0 && drain_expected[watch_tag] && int'(err_wr_taken.tag) != watch_tag) begin
+          watch_passed++;
+        end
         if (drain_expected[err_wr_taken.tag]) cmd_drain_waited[err_wr_taken.tag] = 1'b1;
       end
     end
@@ -772,6 +793,155 @@ module tb_mbo_wr_mover
     end
   endtask
 
+  // Drain a failed command while other tags keep failing their writes
+  task automatic starve_case();
+    int first;
+    int ready_cycle;
+    int stream_end;
+    $display("tb_mbo_wr_mover_review: starve case, %0d commands of 64 bytes, every write fails",
+             STARVE_COMMANDS);
+    max_active         = 8;
+    max_packet         = 2;
+    gap_percent        = 0;
+    walk_ready_percent = 100;
+    walk_latency_max   = 3;
+    aw_ready_percent   = 100;
+    w_ready_percent    = 100;
+    b_latency_min      = 20;
+    b_latency_max      = 40;
+    b_error_percent    = 100;
+    excess_percent     = 0;
+    closed_percent     = 0;
+    drain_delay_min    = 0;
+    drain_delay_max    = 0;
+    err_ready_percent  = 30;
+    length_min         = 64;
+    length_max         = 64;
+    limit_open         = 1'b1;
+
+    // Watch the first command of the case
+    first = -1;
+    while (commands_made < STARVE_COMMANDS) begin
+      if (commands_made - commands_sent < max_active) begin
+        new_command(1'b0);
+        if (first < 0) begin
+          first        = int'(jobs[$]);
+          watch_tag    = first;
+          watch_passed = 0;
+        end
+      end
+      step();
+    end
+    stream_end = cycle;
+    run_until_idle();
+
+    ready_cycle = last_b_cycle[first] > last_taken_cycle[first] ? last_b_cycle[first] :
+        last_taken_cycle[first];
+    $display(
+        "tb_mbo_wr_mover_review: tag %0d answered, writes %0d failed, records taken by cycle %0d, last B %0d, drain done %0d",
+        first, cmd_failed[first], last_taken_cycle[first], last_b_cycle[first],
+        drain_done_cycle[first]);
+    $display("tb_mbo_wr_mover_review: last command of the case made at cycle %0d", stream_end);
+    if (cmd_failed[first] == 0 || cmd_records[first] == 0) begin
+      $display("ERROR tag %0d had no failed write, so its drain had no record to wait for", first);
+      errors++;
+    end
+    $display("tb_mbo_wr_mover_review: %0d records of other tags taken while its drain waited",
+             watch_passed);
+    if (watch_passed < STARVE_PASSED_MIN) begin
+      $display("ERROR only %0d records of other tags passed the drain", watch_passed);
+      errors++;
+    end
+    if (drain_done_cycle[first] - ready_cycle > STARVE_DRAIN_LIMIT) begin
+      $display(
+          "ERROR drain of tag %0d answered %0d cycles after its writes were answered and its records taken, behind records of other tags",
+          first, drain_done_cycle[first] - ready_cycle);
+      errors++;
+    end
+    limit_open      = 1'b0;
+    length_max      = 0;
+    b_error_percent = 0;
+    watch_tag       = -1;
+  endtask
+
+  // Close a tag at the walker while its context holds a translated part
+  // The disable of a function closes its tags for data and then waits only for host accesses
+  // in flight. A part held in a context is none, so it must not be written after the close.
+  task automatic close_case();
+    int tag;
+    int context_held;
+    int closed_at;
+    int written_at;
+    $display("tb_mbo_wr_mover_review: close case, tag %0d closed with 64 bytes held", CLOSE_TAG);
+    max_active      = 1;
+    max_packet      = 2;
+    excess_percent  = 0;
+    closed_percent  = 0;
+    b_error_percent = 0;
+    length_min      = 1024;
+    length_max      = 1024;
+    drain_delay_min = 100000;
+    forced_tag      = CLOSE_TAG;
+    new_command(1'b0);
+    forced_tag = -1;
+    tag        = CLOSE_TAG;
+
+    // Move the command to the start of a block plus 64 bytes, so two beats stay in one block
+    for (int unsigned s = 0; s < cmd_length[tag]; s += 512) begin
+      block_owner.delete(host_address(tag, s) >> 9);
+    end
+    block_owner.delete(host_address(tag, 0) >> 9);
+    block_owner.delete(host_address(tag, cmd_length[tag] - 1) >> 9);
+    cmd_mps[tag]  = 0;
+    cmd_prp1[tag] = (cmd_prp1[tag] & ~64'hfff) | 64'h40;
+    if (!claim_blocks(tag)) begin
+      $display("ERROR blocks of tag %0d taken", tag);
+      errors++;
+    end
+    cmd_beats[tag] = 2;
+
+    // Send the two beats and let the walker answer
+    for (int wait_cycles = 0; wait_cycles < 2000; wait_cycles++) begin
+      if (cmd_sent_beats[tag] == 2 && walk_cursor[tag] == 64 && walk_pipe.size() == 0) break;
+      step();
+    end
+    repeat (20) step();
+    context_held = 0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (u_wr_mover.ctx_state[c].valid && int'(u_wr_mover.ctx_state[c].tag) == tag &&
+          u_wr_mover.ctx_state[c].hold_valid) begin
+        context_held++;
+      end
+    end
+    $display("tb_mbo_wr_mover_review: %0d contexts of tag %0d hold a part, %0d writes so far",
+             context_held, tag, tag_writes[tag]);
+    if (context_held != 1 || tag_writes[tag] != 0 || aw_queue.size() != 0) begin
+      $display("ERROR tag %0d did not reach a held part with no write in flight", tag);
+      errors++;
+    end
+
+    // Close the tag and watch its writes
+    walk_open[tag] = 1'b0;
+    closed_at      = cycle;
+    written_at     = -1;
+    repeat (CLOSE_WAIT) begin
+      step();
+      if (written_at < 0 && tag_writes[tag] != 0) written_at = cycle;
+    end
+    $display("tb_mbo_wr_mover_review: %0d writes of tag %0d in %0d cycles after its close",
+             tag_writes[tag], tag, CLOSE_WAIT);
+    if (tag_writes[tag] != 0) begin
+      $display("ERROR tag %0d written %0d cycles after its close with nothing in flight", tag,
+               written_at - closed_at);
+      errors++;
+    end
+  endtask
+
+  task automatic review_cases();
+    starve_case();
+    close_case();
+  endtask
+
   initial begin
     int  seed;
     int  full_before;
@@ -812,8 +982,18 @@ module tb_mbo_wr_mover
     job_current        = -1;
     last_tid           = -1;
     forced_tag         = -1;
+    watch_tag          = -1;
     repeat (5) @(posedge clk);
     #1 rst_n = 1'b1;
+
+    if (REVIEW) begin
+      review_cases();
+      if (errors != 0) begin
+        $fatal(1, "FAIL tb_mbo_wr_mover_review: %0d errors", errors);
+      end
+      $display("PASS tb_mbo_wr_mover_review");
+      $finish;
+    end
 
     // Interleave up to as many tags as there are contexts
     $display("tb_mbo_wr_mover: random phase, %0d commands, up to %0d tags at once",
