@@ -54,11 +54,12 @@ module tb_mbo_wr_mover
   localparam int PORT_DELAY = 3;
   localparam int PORT_COMMANDS = 8;
   localparam int PORT_HOLD_CYCLES = 6000;
-  // A drain may wait for its own records, so allow it this long once they are taken and its
-  // writes are answered. Far more error records of other tags pass it in the starve case.
-  localparam int STARVE_COMMANDS = 400;
+  // A drain may wait for its own writes and records, so allow it this long once they are done.
+  localparam int STARVE_CYCLES = 6000;
+  localparam int STARVE_TAGS_MAX = 800;
+  localparam int STARVE_ERROR_PERCENT = 50;
   localparam int STARVE_DRAIN_LIMIT = 300;
-  localparam int STARVE_PASSED_MIN = 50;
+  localparam int STARVE_DRAINS_MIN = 100;
   localparam int CLOSE_TAG = 7;
   localparam int CLOSE_WAIT = 1000;
 
@@ -98,8 +99,14 @@ module tb_mbo_wr_mover
   int              last_b_cycle       [       TAGS];
   int              last_taken_cycle   [       TAGS];
   int              drain_done_cycle   [       TAGS];
-  int              watch_tag;
-  int              watch_passed;
+  int              drain_accept_cycle [       TAGS];
+  int              ready_snapshot     [       TAGS];
+  int              records_taken;
+  bit              starve_phase;
+  int              starve_drains;
+  int              starve_worst;
+  int              starve_worst_tag;
+  int              starve_worst_passed;
 
   // Host blocks owned by commands
   int              block_owner        [longint unsigned];
@@ -342,6 +349,7 @@ module tb_mbo_wr_mover
     cmd_derrs[tag]          = 0;
     cmd_records[tag]        = 0;
     cmd_excess_records[tag] = 0;
+    tag_writes[tag]         = 0;
     drain_expected[tag]     = 1'b0;
     byte_written[tag].delete();
     if (cmd_excess[tag]) excess_commands++;
@@ -548,6 +556,18 @@ module tb_mbo_wr_mover
         end
         if (cmd_drain_waited[tag]) drains_behind_port++;
         drain_done_cycle[tag] = cycle;
+        if (starve_phase && cmd_records[tag] != 0) begin
+          int ready;
+          ready = drain_accept_cycle[tag];
+          if (last_b_cycle[tag] > ready) ready = last_b_cycle[tag];
+          if (last_taken_cycle[tag] > ready) ready = last_taken_cycle[tag];
+          starve_drains++;
+          if (cycle - ready > starve_worst) begin
+            starve_worst        = cycle - ready;
+            starve_worst_tag    = int'(tag);
+            starve_worst_passed = records_taken - ready_snapshot[tag];
+          end
+        end
         cmd_drain_waited[tag] = 1'b0;
         drain_expected[tag] = 1'b0;
         commands_drained++;
@@ -622,7 +642,10 @@ module tb_mbo_wr_mover
           failed_writes++;
           if (tag >= 0) cmd_failed[tag]++;
         end
-        if (tag >= 0) last_b_cycle[tag] = cycle;
+        if (tag >= 0) begin
+          last_b_cycle[tag]   = cycle;
+          ready_snapshot[tag] = records_taken;
+        end
         if (tag >= 0) cmd_acked[tag] += b_bytes[id].pop_front();
         else void'(b_bytes[id].pop_front());
         void'(b_due[id].pop_front());
@@ -638,10 +661,9 @@ module tb_mbo_wr_mover
       void'(port_due.pop_front());
       if (err_wr_taken.tag_valid && int'(err_wr_taken.tag) < TAGS) begin
         cmd_records_out[err_wr_taken.tag]--;
+        records_taken++;
         last_taken_cycle[err_wr_taken.tag] = cycle;
-        if (watch_tag >= 0 && drain_expected[watch_tag] && int'(err_wr_taken.tag) != watch_tag) begin
-          watch_passed++;
-        end
+        ready_snapshot[err_wr_taken.tag]   = records_taken;
         if (drain_expected[err_wr_taken.tag]) cmd_drain_waited[err_wr_taken.tag] = 1'b1;
       end
     end
@@ -737,6 +759,8 @@ module tb_mbo_wr_mover
         drain_at_once++;
       end
       drain_expected[tag] = 1'b1;
+      drain_accept_cycle[tag] = cycle;
+      ready_snapshot[tag]     = records_taken;
     end
 
     if (err_take) begin
@@ -793,13 +817,15 @@ module tb_mbo_wr_mover
     end
   endtask
 
-  // Drain a failed command while other tags keep failing their writes
+  // Drain failed commands while other tags keep failing their writes
+  // Half of the writes fail, so tags without a record keep retiring and the stream goes on.
+  // Every drain of a command with a record is timed from its accept, its last write response
+  // and the take of its last record, whichever comes last.
   task automatic starve_case();
-    int first;
-    int ready_cycle;
-    int stream_end;
-    $display("tb_mbo_wr_mover_review: starve case, %0d commands of 64 bytes, every write fails",
-             STARVE_COMMANDS);
+    int start;
+    $display(
+        "tb_mbo_wr_mover_review: starve case, commands of 64 bytes for %0d cycles, %0d%% of writes failing",
+        STARVE_CYCLES, STARVE_ERROR_PERCENT);
     max_active         = 8;
     max_packet         = 2;
     gap_percent        = 0;
@@ -809,7 +835,7 @@ module tb_mbo_wr_mover
     w_ready_percent    = 100;
     b_latency_min      = 20;
     b_latency_max      = 40;
-    b_error_percent    = 100;
+    b_error_percent    = STARVE_ERROR_PERCENT;
     excess_percent     = 0;
     closed_percent     = 0;
     drain_delay_min    = 0;
@@ -818,50 +844,38 @@ module tb_mbo_wr_mover
     length_min         = 64;
     length_max         = 64;
     limit_open         = 1'b1;
+    starve_phase       = 1'b1;
+    starve_drains      = 0;
+    starve_worst       = 0;
 
-    // Watch the first command of the case
-    first = -1;
-    while (commands_made < STARVE_COMMANDS) begin
-      if (commands_made - commands_sent < max_active) begin
+    // Run the stream, then let every drain finish
+    start = cycle;
+    while (cycle - start < STARVE_CYCLES) begin
+      if (commands_made - commands_sent < max_active &&
+          commands_made - commands_done < STARVE_TAGS_MAX) begin
         new_command(1'b0);
-        if (first < 0) begin
-          first        = int'(jobs[$]);
-          watch_tag    = first;
-          watch_passed = 0;
-        end
       end
       step();
     end
-    stream_end = cycle;
     run_until_idle();
+    starve_phase = 1'b0;
 
-    ready_cycle = last_b_cycle[first] > last_taken_cycle[first] ? last_b_cycle[first] :
-        last_taken_cycle[first];
     $display(
-        "tb_mbo_wr_mover_review: tag %0d answered, writes %0d failed, records taken by cycle %0d, last B %0d, drain done %0d",
-        first, cmd_failed[first], last_taken_cycle[first], last_b_cycle[first],
-        drain_done_cycle[first]);
-    $display("tb_mbo_wr_mover_review: last command of the case made at cycle %0d", stream_end);
-    if (cmd_failed[first] == 0 || cmd_records[first] == 0) begin
-      $display("ERROR tag %0d had no failed write, so its drain had no record to wait for", first);
+        "tb_mbo_wr_mover_review: %0d drains of commands with a record, longest wait %0d cycles on tag %0d, %0d records of other tags taken meanwhile",
+        starve_drains, starve_worst, starve_worst_tag, starve_worst_passed);
+    if (starve_drains < STARVE_DRAINS_MIN) begin
+      $display("ERROR only %0d drains of commands with a record", starve_drains);
       errors++;
     end
-    $display("tb_mbo_wr_mover_review: %0d records of other tags taken while its drain waited",
-             watch_passed);
-    if (watch_passed < STARVE_PASSED_MIN) begin
-      $display("ERROR only %0d records of other tags passed the drain", watch_passed);
-      errors++;
-    end
-    if (drain_done_cycle[first] - ready_cycle > STARVE_DRAIN_LIMIT) begin
+    if (starve_worst > STARVE_DRAIN_LIMIT) begin
       $display(
-          "ERROR drain of tag %0d answered %0d cycles after its writes were answered and its records taken, behind records of other tags",
-          first, drain_done_cycle[first] - ready_cycle);
+          "ERROR drain of tag %0d answered %0d cycles after its accept, its write responses and the take of its records, behind %0d records of other tags",
+          starve_worst_tag, starve_worst, starve_worst_passed);
       errors++;
     end
     limit_open      = 1'b0;
     length_max      = 0;
     b_error_percent = 0;
-    watch_tag       = -1;
   endtask
 
   // Close a tag at the walker while its context holds a translated part
@@ -982,7 +996,6 @@ module tb_mbo_wr_mover
     job_current        = -1;
     last_tid           = -1;
     forced_tag         = -1;
-    watch_tag          = -1;
     repeat (5) @(posedge clk);
     #1 rst_n = 1'b1;
 
