@@ -61,6 +61,10 @@ module tb_mbo_wr_mover
   localparam int STARVE_DRAIN_LIMIT = 300;
   localparam int STARVE_DRAINS_MIN = 100;
   localparam int CLOSE_TAG = 7;
+  // The slow tag sends a packet each time this many beats of another tag have passed.
+  localparam int SLOW_TAG = 9;
+  localparam int SLOW_TAG_GAP = 4200;
+  localparam int SLOW_TAG_BYTES = 2048;
   localparam int CLOSE_WAIT = 1000;
 
   logic clk;
@@ -96,6 +100,7 @@ module tb_mbo_wr_mover
   bit              cmd_drain_waited   [       TAGS];
   bit              byte_written       [       TAGS]      [int unsigned];
   int              tag_writes         [       TAGS];
+  int              tag_full_writes    [       TAGS];
   int              last_b_cycle       [       TAGS];
   int              last_taken_cycle   [       TAGS];
   int              drain_done_cycle   [       TAGS];
@@ -350,6 +355,7 @@ module tb_mbo_wr_mover
     cmd_records[tag]        = 0;
     cmd_excess_records[tag] = 0;
     tag_writes[tag]         = 0;
+    tag_full_writes[tag]    = 0;
     drain_expected[tag]     = 1'b0;
     byte_written[tag].delete();
     if (cmd_excess[tag]) excess_commands++;
@@ -461,6 +467,9 @@ module tb_mbo_wr_mover
       id = int'(aw.id) - ID_WR_BASE;
       writes_seen++;
       if (w_tag >= 0) tag_writes[w_tag]++;
+      if (w_tag >= 0 && aw.addr % 512 == 0 && aw.len == 15 && w_bytes == 512) begin
+        tag_full_writes[w_tag]++;
+      end
       if (aw.addr % 512 == 0 && aw.len == 15 && w_bytes == 512) full_writes++;
       latency = b_latency_min + int'(pick(b_latency_max - b_latency_min + 1));
       b_due[id].push_back(cycle + latency);
@@ -951,8 +960,97 @@ module tb_mbo_wr_mover
     end
   endtask
 
+  // Interleave a block-aligned tag that sends a packet only every 4,200 beats of another tag
+  // Two tags interleave, so every write of the slow tag must be a full burst.
+  task automatic slow_tag_case();
+    int tag;
+    int sent;
+    int mark;
+    int gaps;
+    bit parked;
+    $display(
+        "tb_mbo_wr_mover_review: slow tag case, tag %0d sends %0d bytes a packet at a time every %0d beats of 64 KiB commands",
+        SLOW_TAG, SLOW_TAG_BYTES, SLOW_TAG_GAP);
+    max_packet         = 16;
+    gap_percent        = 0;
+    walk_ready_percent = 100;
+    walk_latency_max   = 3;
+    aw_ready_percent   = 100;
+    w_ready_percent    = 100;
+    b_latency_min      = 20;
+    b_latency_max      = 40;
+    b_error_percent    = 0;
+    excess_percent     = 0;
+    closed_percent     = 0;
+    drain_delay_min    = 0;
+    drain_delay_max    = 0;
+    err_ready_percent  = 100;
+    rate_length        = 65536;
+    length_min         = SLOW_TAG_BYTES;
+    length_max         = SLOW_TAG_BYTES;
+    forced_tag         = SLOW_TAG;
+    new_command(1'b0);
+    forced_tag = -1;
+    tag        = SLOW_TAG;
+
+    // Move the slow command to the start of a page
+    for (int unsigned s = 0; s < cmd_length[tag]; s += 512) begin
+      block_owner.delete(host_address(tag, s) >> 9);
+    end
+    block_owner.delete(host_address(tag, 0) >> 9);
+    block_owner.delete(host_address(tag, cmd_length[tag] - 1) >> 9);
+    cmd_mps[tag]  = 0;
+    cmd_prp1[tag] = cmd_prp1[tag] & ~64'hfff;
+    if (!claim_blocks(tag)) begin
+      $display("ERROR blocks of tag %0d taken", tag);
+      errors++;
+    end
+
+    // Keep one long command sending and let the slow tag in only after each gap
+    sent   = 0;
+    mark   = beats_accepted;
+    gaps   = 0;
+    parked = 1'b0;
+    while (cmd_sent_beats[tag] < cmd_beats[tag]) begin
+      if (commands_made - commands_sent < 2) new_command(1'b1);
+      if (int'(cmd_sent_beats[tag]) != sent) begin
+        sent = int'(cmd_sent_beats[tag]);
+        mark = beats_accepted;
+      end
+      for (int i = 0; i < jobs.size(); i++) begin
+        if (jobs[i] == tag && job_current != tag && beats_accepted - mark < SLOW_TAG_GAP) begin
+          jobs.delete(i);
+          parked = 1'b1;
+          break;
+        end
+      end
+      if (parked && beats_accepted - mark >= SLOW_TAG_GAP) begin
+        jobs.push_back(tag);
+        parked = 1'b0;
+        gaps++;
+      end
+      step();
+    end
+    run_until_idle();
+
+    $display(
+        "tb_mbo_wr_mover_review: slow tag %0d, %0d packets after a gap, %0d writes, %0d full, %0d of %0d bytes written",
+        tag, gaps, tag_writes[tag], tag_full_writes[tag], cmd_written[tag], cmd_length[tag]);
+    if (gaps < 3 || cmd_written[tag] != cmd_length[tag]) begin
+      $display("ERROR slow tag %0d sent after only %0d gaps or was not written", tag, gaps);
+      errors++;
+    end
+    if (tag_writes[tag] != SLOW_TAG_BYTES / 512 || tag_full_writes[tag] != SLOW_TAG_BYTES / 512) begin
+      $display("ERROR slow tag %0d took %0d writes, %0d full, for %0d full blocks", tag,
+               tag_writes[tag], tag_full_writes[tag], SLOW_TAG_BYTES / 512);
+      errors++;
+    end
+    length_max = 0;
+  endtask
+
   task automatic review_cases();
     starve_case();
+    slow_tag_case();
     close_case();
   endtask
 

@@ -207,6 +207,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 |---|---|
 | Held record holds later CQEs | Until the error port has taken a list report or an `ERR_DATA_READ` record, the walker or the read mover holds the close of its tag. The write mover holds the drain of a tag with an `ERR_DATA_WRITE` or `ERR_D2H_EXCESS` record until the port has taken every tagged record of the write mover, because it counts those records for all tags together. The completion engine closes tags in order, so while firmware holds the error port every later CQE waits too. The count also stays above zero while write errors of other tags keep coming faster than the port takes their records, and `unit_tb_mbo_wr_mover_review` shows such a drain answered 6,571 cycles after its own record was taken. |
 | Held part after a disable | A write mover context holds a translated part of a block until the rest of the block arrives. When the tag is closed for data, the part is still written at the next packet end, idle flush, age flush or drain of the tag, and the disable does not wait for it, so a host byte of the function can be written after CSTS.RDY clears. `unit_tb_mbo_wr_mover_review` shows the write after a close with nothing of the tag in flight. |
+| Slow D2H tag | A write mover context is flushed once 4,095 beats of other tags have passed its last beat, so a tag that sends its packets further apart than that gets short writes even with fewer than 32 tags interleaved. The interface specification does not state this limit. `unit_tb_mbo_wr_mover_review` shows a page-aligned tag of 2,048 bytes written in 12 short writes at a gap of 4,200 beats, and in four full bursts at 3,000. |
 | Excess record after its CQE | D2H beats of a tag that arrive after the write mover has answered its drain still give an `ERR_D2H_EXCESS` record, which can reach the error port after the command's CQE. |
 | List report dropped at a disable | A disable drops the first list report of a released command of the disabling function, because that tag ends without a CQE. The specification says that a record with `tag_valid` is never dropped. |
 | Status after two list errors | The specification's precedence does not say whether a bad entry behind an earlier failed entry counts. The design then completes with PRP Offset Invalid (0x0013), and the reference model accepts 0x0004 or 0x0013. |
