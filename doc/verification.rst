@@ -1967,7 +1967,9 @@ Features against tests
    * - read mover (H2D)
      - every test with writes, ``data_errors``, ``data_record_held``
    * - write mover (D2H)
-     - every test with reads, ``d2h_interleave``, ``cpl_after_last_beat``, ``data_record_held``
+     - every test with reads, ``d2h_interleave``, ``cpl_after_last_beat``, ``data_record_held``,
+       and the write mover bench cases of ``unit_tb_mbo_wr_mover_review`` (a held part after a close,
+       drains behind records of other tags, a tag slower than the age flush)
    * - completions, status substitution, CQ-full parking
      - every test, ``data_errors``, ``cq_full``
    * - MSI-X

@@ -84,7 +84,7 @@ below is met in full.
 | both whole builds synthesized and timed at the final RTL, setup met at WC and BC | not met: at the repaired RTL (commit b54f89d) the PF build meets setup and hold at both corners before placement (+205.4 ps setup at WC, +1.4 ps hold at BC), and the SR-IOV build misses setup by 56.6 ps at WC (TNS −283.2 ps) on the controller's function state into the queue contexts' CQ operation register and meets setup (+913.2 ps) and hold (+1.4 ps) at BC. The queue contexts have changed since, and neither build has been synthesized again |
 | every unit meeting timing alone | met at PF size: every unit meets setup and hold at both corners alone with the present port budgets, the queue contexts, the parser and the host port at their present RTL and the others at the repaired RTL. Not known at SR-IOV size, where the host port (+188.3 ps at WC), the register block, the queue contexts, the arbiter, the fetcher and the parser meet both corners (the parser by +148.4 ps at WC), and the other units were not run |
 | the first-release test on the synthesized netlist | not met: `make gl-test` has no result for the whole netlist (killed for lack of memory in its Verilator step at an earlier commit). With unit netlists in the RTL top (`make gl-test-units`), five builds at the repaired RTL replace every PF unit at least once and each ends as the RTL run does. `make gl-reset` passes on the repaired PF netlist |
-| no listed failing test | not met: `dv/tests/known_issues.txt` lists `data_record_held` (both builds), which fails on the write mover's records (see Known issues). The suite figures under Measured results are of an earlier commit |
+| no listed failing test | not met: `dv/tests/known_issues.txt` lists `unit_tb_mbo_wr_mover_review`, which fails on a held part after a disable, drains behind records of other tags and a slow D2H tag (see Known issues). The suite figures under Measured results are of an earlier commit |
 | CI within half an hour, the aim of the requirements once every unit runs at the top level | not met (see the suite wall time under Measured results) |
 
 ## Running the checks
