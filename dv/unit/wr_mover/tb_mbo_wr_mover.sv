@@ -4,7 +4,8 @@ module tb_mbo_wr_mover
   import mbo_pkg::*;
   import tb_mbo_mover_pkg::*;
 #(
-    parameter int CONTEXTS = mbo_wr_pkg::WR_CONTEXTS
+    parameter int CONTEXTS = mbo_wr_pkg::WR_CONTEXTS,
+    parameter bit REVIEW   = 1'b0
 );
 
   // Waive unused bits for the whole bench. Model variables are plain ints wider than the
@@ -53,6 +54,18 @@ module tb_mbo_wr_mover
   localparam int PORT_DELAY = 3;
   localparam int PORT_COMMANDS = 8;
   localparam int PORT_HOLD_CYCLES = 6000;
+  // A drain may wait for its own writes and records, so allow it this long once they are done.
+  localparam int STARVE_CYCLES = 6000;
+  localparam int STARVE_TAGS_MAX = 800;
+  localparam int STARVE_ERROR_PERCENT = 50;
+  localparam int STARVE_DRAIN_LIMIT = 300;
+  localparam int STARVE_DRAINS_MIN = 100;
+  localparam int CLOSE_TAG = 7;
+  // The slow tag sends a packet each time this many beats of another tag have passed.
+  localparam int SLOW_TAG = 9;
+  localparam int SLOW_TAG_GAP = 4200;
+  localparam int SLOW_TAG_BYTES = 2048;
+  localparam int CLOSE_WAIT = 1000;
 
   logic clk;
   logic rst_n;
@@ -86,6 +99,19 @@ module tb_mbo_wr_mover
   int unsigned     cmd_records_out    [       TAGS];
   bit              cmd_drain_waited   [       TAGS];
   bit              byte_written       [       TAGS]      [int unsigned];
+  int              tag_writes         [       TAGS];
+  int              tag_full_writes    [       TAGS];
+  int              last_b_cycle       [       TAGS];
+  int              last_taken_cycle   [       TAGS];
+  int              drain_done_cycle   [       TAGS];
+  int              drain_accept_cycle [       TAGS];
+  int              ready_snapshot     [       TAGS];
+  int              records_taken;
+  bit              starve_phase;
+  int              starve_drains;
+  int              starve_worst;
+  int              starve_worst_tag;
+  int              starve_worst_passed;
 
   // Host blocks owned by commands
   int              block_owner        [longint unsigned];
@@ -328,6 +354,8 @@ module tb_mbo_wr_mover
     cmd_derrs[tag]          = 0;
     cmd_records[tag]        = 0;
     cmd_excess_records[tag] = 0;
+    tag_writes[tag]         = 0;
+    tag_full_writes[tag]    = 0;
     drain_expected[tag]     = 1'b0;
     byte_written[tag].delete();
     if (cmd_excess[tag]) excess_commands++;
@@ -438,6 +466,10 @@ module tb_mbo_wr_mover
       int latency;
       id = int'(aw.id) - ID_WR_BASE;
       writes_seen++;
+      if (w_tag >= 0) tag_writes[w_tag]++;
+      if (w_tag >= 0 && aw.addr % 512 == 0 && aw.len == 15 && w_bytes == 512) begin
+        tag_full_writes[w_tag]++;
+      end
       if (aw.addr % 512 == 0 && aw.len == 15 && w_bytes == 512) full_writes++;
       latency = b_latency_min + int'(pick(b_latency_max - b_latency_min + 1));
       b_due[id].push_back(cycle + latency);
@@ -532,6 +564,19 @@ module tb_mbo_wr_mover
           errors++;
         end
         if (cmd_drain_waited[tag]) drains_behind_port++;
+        drain_done_cycle[tag] = cycle;
+        if (starve_phase && cmd_records[tag] != 0) begin
+          int ready;
+          ready = drain_accept_cycle[tag];
+          if (last_b_cycle[tag] > ready) ready = last_b_cycle[tag];
+          if (last_taken_cycle[tag] > ready) ready = last_taken_cycle[tag];
+          starve_drains++;
+          if (cycle - ready > starve_worst) begin
+            starve_worst        = cycle - ready;
+            starve_worst_tag    = int'(tag);
+            starve_worst_passed = records_taken - ready_snapshot[tag];
+          end
+        end
         cmd_drain_waited[tag] = 1'b0;
         drain_expected[tag] = 1'b0;
         commands_drained++;
@@ -606,6 +651,10 @@ module tb_mbo_wr_mover
           failed_writes++;
           if (tag >= 0) cmd_failed[tag]++;
         end
+        if (tag >= 0) begin
+          last_b_cycle[tag]   = cycle;
+          ready_snapshot[tag] = records_taken;
+        end
         if (tag >= 0) cmd_acked[tag] += b_bytes[id].pop_front();
         else void'(b_bytes[id].pop_front());
         void'(b_due[id].pop_front());
@@ -621,6 +670,9 @@ module tb_mbo_wr_mover
       void'(port_due.pop_front());
       if (err_wr_taken.tag_valid && int'(err_wr_taken.tag) < TAGS) begin
         cmd_records_out[err_wr_taken.tag]--;
+        records_taken++;
+        last_taken_cycle[err_wr_taken.tag] = cycle;
+        ready_snapshot[err_wr_taken.tag]   = records_taken;
         if (drain_expected[err_wr_taken.tag]) cmd_drain_waited[err_wr_taken.tag] = 1'b1;
       end
     end
@@ -716,6 +768,8 @@ module tb_mbo_wr_mover
         drain_at_once++;
       end
       drain_expected[tag] = 1'b1;
+      drain_accept_cycle[tag] = cycle;
+      ready_snapshot[tag]     = records_taken;
     end
 
     if (err_take) begin
@@ -772,6 +826,234 @@ module tb_mbo_wr_mover
     end
   endtask
 
+  // Drain failed commands while other tags keep failing their writes
+  // Half of the writes fail, so tags without a record keep retiring and the stream goes on.
+  // Every drain of a command with a record is timed from its accept, its last write response
+  // and the take of its last record, whichever comes last.
+  task automatic starve_case();
+    int start;
+    $display(
+        "tb_mbo_wr_mover_review: starve case, commands of 64 bytes for %0d cycles, %0d%% of writes failing",
+        STARVE_CYCLES, STARVE_ERROR_PERCENT);
+    max_active         = 8;
+    max_packet         = 2;
+    gap_percent        = 0;
+    walk_ready_percent = 100;
+    walk_latency_max   = 3;
+    aw_ready_percent   = 100;
+    w_ready_percent    = 100;
+    b_latency_min      = 20;
+    b_latency_max      = 40;
+    b_error_percent    = STARVE_ERROR_PERCENT;
+    excess_percent     = 0;
+    closed_percent     = 0;
+    drain_delay_min    = 0;
+    drain_delay_max    = 0;
+    err_ready_percent  = 30;
+    length_min         = 64;
+    length_max         = 64;
+    limit_open         = 1'b1;
+    starve_phase       = 1'b1;
+    starve_drains      = 0;
+    starve_worst       = 0;
+
+    // Run the stream, then let every drain finish
+    start = cycle;
+    while (cycle - start < STARVE_CYCLES) begin
+      if (commands_made - commands_sent < max_active &&
+          commands_made - commands_done < STARVE_TAGS_MAX) begin
+        new_command(1'b0);
+      end
+      step();
+    end
+    run_until_idle();
+    starve_phase = 1'b0;
+
+    $display(
+        "tb_mbo_wr_mover_review: %0d drains of commands with a record, longest wait %0d cycles on tag %0d, %0d records of other tags taken meanwhile",
+        starve_drains, starve_worst, starve_worst_tag, starve_worst_passed);
+    if (starve_drains < STARVE_DRAINS_MIN) begin
+      $display("ERROR only %0d drains of commands with a record", starve_drains);
+      errors++;
+    end
+    if (starve_worst > STARVE_DRAIN_LIMIT) begin
+      $display(
+          "ERROR drain of tag %0d answered %0d cycles after its accept, its write responses and the take of its records, behind %0d records of other tags",
+          starve_worst_tag, starve_worst, starve_worst_passed);
+      errors++;
+    end
+    limit_open      = 1'b0;
+    length_max      = 0;
+    b_error_percent = 0;
+  endtask
+
+  // Close a tag at the walker while its context holds a translated part
+  // The disable of a function closes its tags for data and then waits only for host accesses
+  // in flight. A part held in a context is none, so it must not be written after the close.
+  task automatic close_case();
+    int tag;
+    int context_held;
+    int closed_at;
+    int written_at;
+    $display("tb_mbo_wr_mover_review: close case, tag %0d closed with 64 bytes held", CLOSE_TAG);
+    max_active      = 1;
+    max_packet      = 2;
+    excess_percent  = 0;
+    closed_percent  = 0;
+    b_error_percent = 0;
+    length_min      = 1024;
+    length_max      = 1024;
+    drain_delay_min = 100000;
+    forced_tag      = CLOSE_TAG;
+    new_command(1'b0);
+    forced_tag = -1;
+    tag        = CLOSE_TAG;
+
+    // Move the command to the start of a block plus 64 bytes, so two beats stay in one block
+    for (int unsigned s = 0; s < cmd_length[tag]; s += 512) begin
+      block_owner.delete(host_address(tag, s) >> 9);
+    end
+    block_owner.delete(host_address(tag, 0) >> 9);
+    block_owner.delete(host_address(tag, cmd_length[tag] - 1) >> 9);
+    cmd_mps[tag]  = 0;
+    cmd_prp1[tag] = (cmd_prp1[tag] & ~64'hfff) | 64'h40;
+    if (!claim_blocks(tag)) begin
+      $display("ERROR blocks of tag %0d taken", tag);
+      errors++;
+    end
+    cmd_beats[tag] = 2;
+
+    // Send the two beats and let the walker answer
+    for (int wait_cycles = 0; wait_cycles < 2000; wait_cycles++) begin
+      if (cmd_sent_beats[tag] == 2 && walk_cursor[tag] == 64 && walk_pipe.size() == 0) break;
+      step();
+    end
+    repeat (20) step();
+    context_held = 0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (u_wr_mover.ctx_state[c].valid && int'(u_wr_mover.ctx_state[c].tag) == tag &&
+          u_wr_mover.ctx_state[c].hold_valid) begin
+        context_held++;
+      end
+    end
+    $display("tb_mbo_wr_mover_review: %0d contexts of tag %0d hold a part, %0d writes so far",
+             context_held, tag, tag_writes[tag]);
+    if (context_held != 1 || tag_writes[tag] != 0 || aw_queue.size() != 0) begin
+      $display("ERROR tag %0d did not reach a held part with no write in flight", tag);
+      errors++;
+    end
+
+    // Close the tag and watch its writes
+    walk_open[tag] = 1'b0;
+    closed_at      = cycle;
+    written_at     = -1;
+    repeat (CLOSE_WAIT) begin
+      step();
+      if (written_at < 0 && tag_writes[tag] != 0) written_at = cycle;
+    end
+    $display("tb_mbo_wr_mover_review: %0d writes of tag %0d in %0d cycles after its close",
+             tag_writes[tag], tag, CLOSE_WAIT);
+    if (tag_writes[tag] != 0) begin
+      $display("ERROR tag %0d written %0d cycles after its close with nothing in flight", tag,
+               written_at - closed_at);
+      errors++;
+    end
+  endtask
+
+  // Interleave a block-aligned tag that sends a packet only every 4,200 beats of another tag
+  // Two tags interleave, so every write of the slow tag must be a full burst.
+  task automatic slow_tag_case();
+    int tag;
+    int sent;
+    int mark;
+    int gaps;
+    bit parked;
+    $display(
+        "tb_mbo_wr_mover_review: slow tag case, tag %0d sends %0d bytes a packet at a time every %0d beats of 64 KiB commands",
+        SLOW_TAG, SLOW_TAG_BYTES, SLOW_TAG_GAP);
+    max_packet         = 16;
+    gap_percent        = 0;
+    walk_ready_percent = 100;
+    walk_latency_max   = 3;
+    aw_ready_percent   = 100;
+    w_ready_percent    = 100;
+    b_latency_min      = 20;
+    b_latency_max      = 40;
+    b_error_percent    = 0;
+    excess_percent     = 0;
+    closed_percent     = 0;
+    drain_delay_min    = 0;
+    drain_delay_max    = 0;
+    err_ready_percent  = 100;
+    rate_length        = 65536;
+    length_min         = SLOW_TAG_BYTES;
+    length_max         = SLOW_TAG_BYTES;
+    forced_tag         = SLOW_TAG;
+    new_command(1'b0);
+    forced_tag = -1;
+    tag        = SLOW_TAG;
+
+    // Move the slow command to the start of a page
+    for (int unsigned s = 0; s < cmd_length[tag]; s += 512) begin
+      block_owner.delete(host_address(tag, s) >> 9);
+    end
+    block_owner.delete(host_address(tag, 0) >> 9);
+    block_owner.delete(host_address(tag, cmd_length[tag] - 1) >> 9);
+    cmd_mps[tag]  = 0;
+    cmd_prp1[tag] = cmd_prp1[tag] & ~64'hfff;
+    if (!claim_blocks(tag)) begin
+      $display("ERROR blocks of tag %0d taken", tag);
+      errors++;
+    end
+
+    // Keep one long command sending and let the slow tag in only after each gap
+    sent   = 0;
+    mark   = beats_accepted;
+    gaps   = 0;
+    parked = 1'b0;
+    while (cmd_sent_beats[tag] < cmd_beats[tag]) begin
+      if (commands_made - commands_sent < 2) new_command(1'b1);
+      if (int'(cmd_sent_beats[tag]) != sent) begin
+        sent = int'(cmd_sent_beats[tag]);
+        mark = beats_accepted;
+      end
+      for (int i = 0; i < jobs.size(); i++) begin
+        if (jobs[i] == tag && job_current != tag && beats_accepted - mark < SLOW_TAG_GAP) begin
+          jobs.delete(i);
+          parked = 1'b1;
+          break;
+        end
+      end
+      if (parked && beats_accepted - mark >= SLOW_TAG_GAP) begin
+        jobs.push_back(tag);
+        parked = 1'b0;
+        gaps++;
+      end
+      step();
+    end
+    run_until_idle();
+
+    $display(
+        "tb_mbo_wr_mover_review: slow tag %0d, %0d packets after a gap, %0d writes, %0d full, %0d of %0d bytes written",
+        tag, gaps, tag_writes[tag], tag_full_writes[tag], cmd_written[tag], cmd_length[tag]);
+    if (gaps < 3 || cmd_written[tag] != cmd_length[tag]) begin
+      $display("ERROR slow tag %0d sent after only %0d gaps or was not written", tag, gaps);
+      errors++;
+    end
+    if (tag_writes[tag] != SLOW_TAG_BYTES / 512 || tag_full_writes[tag] != SLOW_TAG_BYTES / 512) begin
+      $display("ERROR slow tag %0d took %0d writes, %0d full, for %0d full blocks", tag,
+               tag_writes[tag], tag_full_writes[tag], SLOW_TAG_BYTES / 512);
+      errors++;
+    end
+    length_max = 0;
+  endtask
+
+  task automatic review_cases();
+    starve_case();
+    slow_tag_case();
+    close_case();
+  endtask
+
   initial begin
     int  seed;
     int  full_before;
@@ -814,6 +1096,15 @@ module tb_mbo_wr_mover
     forced_tag         = -1;
     repeat (5) @(posedge clk);
     #1 rst_n = 1'b1;
+
+    if (REVIEW) begin
+      review_cases();
+      if (errors != 0) begin
+        $fatal(1, "FAIL tb_mbo_wr_mover_review: %0d errors", errors);
+      end
+      $display("PASS tb_mbo_wr_mover_review");
+      $finish;
+    end
 
     // Interleave up to as many tags as there are contexts
     $display("tb_mbo_wr_mover: random phase, %0d commands, up to %0d tags at once",
