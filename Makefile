@@ -134,10 +134,11 @@ $(foreach t,$(UNIT_TESTS),$(eval $(call unit_rule,$(t))))
 UNIT_BINS := $(foreach t,$(UNIT_TESTS),$(BUILD_DIR)/unit/$(t)/V$($(t)_TOP))
 
 # Assemble the suite: one line per test, name then command
+# A unit bench that sets <bench>_CASES gives one entry per case, each run with +CASE=<case>.
 $(BUILD_DIR)/test_list.txt: FORCE
 	@mkdir -p $(BUILD_DIR) $(if $(filter 1,$(COVERAGE)),$(COV_DIR))
 	@: > $@
-	@$(foreach t,$(UNIT_TESTS),echo "unit_$(t) $(BUILD_DIR)/unit/$(t)/V$($(t)_TOP) +SEED=1$(call cov-arg,unit_$(t))" >> $@;)
+	@$(foreach t,$(UNIT_TESTS),$(if $($(t)_CASES),$(foreach c,$($(t)_CASES),echo "unit_$(t)_$(c) $(BUILD_DIR)/unit/$(t)/V$($(t)_TOP) +SEED=1 +CASE=$(c)$(call cov-arg,unit_$(t)_$(c))" >> $@;),echo "unit_$(t) $(BUILD_DIR)/unit/$(t)/V$($(t)_TOP) +SEED=1$(call cov-arg,unit_$(t))" >> $@;))
 	@$(foreach t,$(TOP_TESTS),echo "top_$(subst @,_s,$(t)) $(if $(call tb-fast,$(t)),$(TB_PF_FAST_BIN),$(TB_PF_BIN)) +TEST=$(word 1,$(subst @, ,$(t))) +SEED=$(word 2,$(subst @, ,$(t)) 1)$(if $(call tb-fast,$(t)),,$(call cov-arg,top_$(subst @,_s,$(t))))" >> $@;)
 	@$(foreach t,$(TOP_TESTS_SRIOV),echo "sriov_$(subst @,_s,$(t)) $(TB_SRIOV_BIN) +TEST=$(word 1,$(subst @, ,$(t))) +SEED=$(word 2,$(subst @, ,$(t)) 1)$(call cov-arg,sriov_$(subst @,_s,$(t)))" >> $@;)
 	@$(foreach t,$(TOP_TESTS_RANDINIT),echo "randinit_$(subst @,_s,$(t)) $(TB_PF_BIN) +TEST=$(word 1,$(subst @, ,$(t))) +SEED=$(word 2,$(subst @, ,$(t)) 1) +verilator+rand+reset+2 +verilator+seed+$(word 2,$(subst @, ,$(t)) 1)$(call cov-arg,randinit_$(subst @,_s,$(t)))" >> $@;)

@@ -1968,8 +1968,11 @@ Features against tests
      - every test with writes, ``data_errors``, ``data_record_held``
    * - write mover (D2H)
      - every test with reads, ``d2h_interleave``, ``cpl_after_last_beat``, ``data_record_held``,
-       and the write mover bench cases of ``unit_tb_mbo_wr_mover_review`` (a held part after a close,
-       drains behind records of other tags, a tag slower than the age flush)
+       and the write mover review cases ``unit_tb_mbo_wr_mover_review_close`` (a held part after
+       its tag's close), ``unit_tb_mbo_wr_mover_review_starve`` (drains behind records of other
+       tags) and ``unit_tb_mbo_wr_mover_review_slow`` (a tag slower than the age flush). Each runs
+       the review bench with its own ``+CASE``. The close case fails on any write of the tag in
+       the 1,000 cycles after its close and on more than one ``ERR_D2H_CLOSED`` record per beat
    * - completions, status substitution, CQ-full parking
      - every test, ``data_errors``, ``cq_full``
    * - MSI-X

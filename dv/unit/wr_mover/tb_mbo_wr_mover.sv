@@ -112,6 +112,8 @@ module tb_mbo_wr_mover
   int              starve_worst;
   int              starve_worst_tag;
   int              starve_worst_passed;
+  bit              close_phase;
+  int              close_records;
 
   // Host blocks owned by commands
   int              block_owner        [longint unsigned];
@@ -800,7 +802,10 @@ module tb_mbo_wr_mover
         ERR_D2H_CLOSED: begin
           int index;
           index = int'(wr_err_record.info) - CLOSED_TAG_BASE;
-          if (wr_err_record.tag_valid || index < 0 || index >= CLOSED_TAGS) begin
+          if (close_phase && !wr_err_record.tag_valid && int'(wr_err_record.info) == CLOSE_TAG)
+          begin
+            close_records++;
+          end else if (wr_err_record.tag_valid || index < 0 || index >= CLOSED_TAGS) begin
             $display("ERROR closed record for tag %0d", wr_err_record.info);
             errors++;
           end else begin
@@ -890,21 +895,31 @@ module tb_mbo_wr_mover
   // Close a tag at the walker while its context holds a translated part
   // The disable of a function closes its tags for data and then waits only for host accesses
   // in flight. A part held in a context is none, so it must not be written after the close.
+  // The part may give an ERR_D2H_CLOSED record, at most one per beat.
   task automatic close_case();
     int tag;
     int context_held;
     int closed_at;
     int written_at;
     $display("tb_mbo_wr_mover_review: close case, tag %0d closed with 64 bytes held", CLOSE_TAG);
-    max_active      = 1;
-    max_packet      = 2;
-    excess_percent  = 0;
-    closed_percent  = 0;
-    b_error_percent = 0;
-    length_min      = 1024;
-    length_max      = 1024;
-    drain_delay_min = 100000;
-    forced_tag      = CLOSE_TAG;
+    max_active         = 1;
+    max_packet         = 2;
+    gap_percent        = 0;
+    walk_ready_percent = 100;
+    walk_latency_max   = 3;
+    aw_ready_percent   = 100;
+    w_ready_percent    = 100;
+    b_latency_min      = 20;
+    b_latency_max      = 40;
+    excess_percent     = 0;
+    closed_percent     = 0;
+    b_error_percent    = 0;
+    err_ready_percent  = 100;
+    length_min         = 1024;
+    length_max         = 1024;
+    drain_delay_min    = 100000;
+    drain_delay_max    = 0;
+    forced_tag         = CLOSE_TAG;
     new_command(1'b0);
     forced_tag = -1;
     tag        = CLOSE_TAG;
@@ -947,15 +962,24 @@ module tb_mbo_wr_mover
     walk_open[tag] = 1'b0;
     closed_at      = cycle;
     written_at     = -1;
+    close_phase    = 1'b1;
+    close_records  = 0;
     repeat (CLOSE_WAIT) begin
       step();
       if (written_at < 0 && tag_writes[tag] != 0) written_at = cycle;
     end
+    close_phase = 1'b0;
     $display("tb_mbo_wr_mover_review: %0d writes of tag %0d in %0d cycles after its close",
              tag_writes[tag], tag, CLOSE_WAIT);
     if (tag_writes[tag] != 0) begin
       $display("ERROR tag %0d written %0d cycles after its close with nothing in flight", tag,
                written_at - closed_at);
+      errors++;
+    end
+    $display("tb_mbo_wr_mover_review: %0d closed records of tag %0d after its close",
+             close_records, tag);
+    if (close_records > 2) begin
+      $display("ERROR tag %0d gave %0d closed records for 2 beats", tag, close_records);
       errors++;
     end
   endtask
@@ -1048,10 +1072,25 @@ module tb_mbo_wr_mover
     length_max = 0;
   endtask
 
+  // Run the review case named by +CASE, or all three without it
   task automatic review_cases();
-    starve_case();
-    slow_tag_case();
-    close_case();
+    string name;
+    if (!$value$plusargs("CASE=%s", name)) name = "all";
+    $display("tb_mbo_wr_mover_review: case %s", name);
+    case (name)
+      "close":  close_case();
+      "starve": starve_case();
+      "slow":   slow_tag_case();
+      "all": begin
+        starve_case();
+        slow_tag_case();
+        close_case();
+      end
+      default: begin
+        $display("ERROR unknown case %s", name);
+        errors++;
+      end
+    endcase
   endtask
 
   initial begin

@@ -38,6 +38,7 @@ tb_mbo_wr_mover_layout_SRCS := $(tb_mbo_wr_mover_SRCS) $(WR_MOVER_UNIT_DIR)/tb_m
 
 # Same bench running only the cases of the write mover's record hold and held parts
 tb_mbo_wr_mover_review_TOP := tb_mbo_wr_mover_review
+tb_mbo_wr_mover_review_CASES := close starve slow
 tb_mbo_wr_mover_review_SRCS := $(tb_mbo_wr_mover_SRCS) $(WR_MOVER_UNIT_DIR)/tb_mbo_wr_mover_review.sv
 
 # Rebuild when a shared bench include changes
