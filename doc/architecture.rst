@@ -536,6 +536,9 @@ takes every other cycle while the movers ask, and the two movers alternate when 
 request is taken only when the translation queue has room for it and for every request still ahead
 of the queue, so the queue never refuses a push. The valid bits of both movers' tags are looked up
 before the pick, and only a select of the two follows the request valids, which arrive late.
+A write mover request may ask for zero bytes. Its cursor stays, and the answer is ``CHUNK_OK`` with
+length 0 for an open tag and ``CHUNK_CLOSED`` otherwise, which tells the write mover whether a held
+part may still be written.
 
 The walker has two size parameters, ``NUM_IO_TAGS`` and ``NUM_LIST_SLOTS``. Their defaults are the
 package's 1,024 I/O tags and 32 list slots, and the top leaves them there. The per-tag RAMs and
@@ -774,7 +777,10 @@ in flight. The walker answers without a ready, so a request, a drop or a held-pa
 when the eight-entry descriptor queue and the six-entry record queue have room for it and for every
 answer still owed. A flush covers the beats present when it was asked for, so a tag that keeps
 sending goes back to full chunks. A flushed context asks for its unrequested bytes, writes its held
-part alone and closes. A context is flushed in four cases:
+part alone and closes. Before the held part is written alone, a zero-byte request asks the walker
+whether the tag is still open, because a disable closes the tag without waiting for held parts. A
+``CHUNK_OK`` answer of zero bytes starts just past the held part, so its descriptor covers exactly
+the held part. A context is flushed in four cases:
 
 * a drain for its tag is offered, whether or not a drain slot is free,
 * it is the least recently written open context when a new tag finds no context, as described above,
@@ -782,14 +788,15 @@ part alone and closes. A context is flushed in four cases:
 * 4,095 beats of other tags have passed since its last beat.
 
 The last two exist because data for a closed tag gets no drain, and a tag closed for data can be
-completed and reused while its bytes still wait. A ``CHUNK_CLOSED`` answer makes the context write
-its held part and drop the rest of its beats, with ``ERR_D2H_EXCESS`` when the tag has already
-reached its last byte and ``ERR_D2H_CLOSED`` otherwise. Beats that arrive after the tag's last chunk
-are dropped with ``ERR_D2H_EXCESS``, and a ``CHUNK_ERROR`` answer drops the beats without a record.
-A held part is always written ahead of a drop of its ring, because a drop releases the ring up to
-its end. Bytes past the length are reported once per tag until its drain finishes, because packets
-that arrive after the close of its context open a new one, whose ``CHUNK_CLOSED`` answer then gives
-no second record.
+completed and reused while its bytes still wait. A ``CHUNK_CLOSED`` answer makes the context drop
+its held part with the rest of its beats, with ``ERR_D2H_EXCESS`` when the tag has already
+reached its last byte and ``ERR_D2H_CLOSED`` otherwise. The context moves its cursor back to the
+start of the held part, so the drop releases the held beats too. Beats that arrive after the tag's
+last chunk are dropped with ``ERR_D2H_EXCESS``. A ``CHUNK_ERROR`` answer drops the beats without a
+record, and the held part of that context is written ahead of the drop, because a drop releases
+the ring up to its end. Bytes past the length are reported once per tag until its drain finishes,
+because packets that arrive after the close of its context open a new one, whose ``CHUNK_CLOSED``
+answer then gives no second record.
 
 Each write takes the lowest free of 48 IDs, goes out as an AW and a queued descriptor, and is
 rotated to the host alignment with its strobes set in ``mbo_wr_align``. The W reader picks a beat

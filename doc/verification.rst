@@ -1972,7 +1972,8 @@ Features against tests
        its tag's close), ``unit_tb_mbo_wr_mover_review_starve`` (drains behind records of other
        tags) and ``unit_tb_mbo_wr_mover_review_slow`` (a tag slower than the age flush). Each runs
        the review bench with its own ``+CASE``. The close case fails on any write of the tag in
-       the 1,000 cycles after its close and on more than one ``ERR_D2H_CLOSED`` record per beat
+       the 1,000 cycles after its close, on no ``ERR_D2H_CLOSED`` record or more than one per beat,
+       and on a context of the tag left open after the close
    * - completions, status substitution, CQ-full parking
      - every test, ``data_errors``, ``cq_full``
    * - MSI-X

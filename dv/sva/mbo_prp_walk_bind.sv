@@ -41,7 +41,8 @@ bind mbo_prp_walk mbo_prp_walk_sva #(
     .advance_s2                (advance_s2),
     .cursor_s2                 (state_s2.cursor),
     .finish_s2                 (state_s2.finish),
-    .next_cursor_s2            (next_cursor_s2)
+    .next_cursor_s2            (next_cursor_s2),
+    .max_bytes_s2              (op_s2.max_bytes)
 );
 
 bind mbo_prp_list mbo_prp_list_sva u_mbo_prp_list_sva (

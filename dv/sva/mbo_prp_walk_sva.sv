@@ -46,7 +46,8 @@ module mbo_prp_walk_sva
     input logic                     advance_s2,
     input logic           [LEN_W:0] cursor_s2,
     input logic           [LEN_W:0] finish_s2,
-    input logic           [LEN_W:0] next_cursor_s2
+    input logic           [LEN_W:0] next_cursor_s2,
+    input logic         [CHUNK_W-1:0] max_bytes_s2
 );
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -167,9 +168,10 @@ module mbo_prp_walk_sva
       rd_walk_req.max_bytes != '0 && rd_walk_req.max_bytes <= CHUNK_W'(CHUNK_BYTES))
   else $error("read mover asked for %0d bytes", rd_walk_req.max_bytes);
 
+  // The write mover asks for zero bytes to learn whether a held part's tag is still open
   a_wr_max_bytes :
   assume property (@(posedge clk) disable iff (!rst_n) wr_walk_req_valid |->
-      wr_walk_req.max_bytes != '0 && wr_walk_req.max_bytes <= CHUNK_W'(CHUNK_BYTES))
+      wr_walk_req.max_bytes <= CHUNK_W'(CHUNK_BYTES))
   else $error("write mover asked for %0d bytes", wr_walk_req.max_bytes);
 
   a_reg_tag_range :
@@ -231,7 +233,8 @@ module mbo_prp_walk_sva
   // Keep the cursor inside the transfer
   a_cursor_bound :
   assert property (@(posedge clk) disable iff (!rst_n) advance_s2 |->
-      next_cursor_s2 <= finish_s2 && next_cursor_s2 > cursor_s2)
+      next_cursor_s2 <= finish_s2 &&
+      ((max_bytes_s2 == '0) ? next_cursor_s2 == cursor_s2 : next_cursor_s2 > cursor_s2))
   else $error("cursor %0d moved to %0d with finish %0d", cursor_s2, next_cursor_s2, finish_s2);
 
   // Check the list outputs

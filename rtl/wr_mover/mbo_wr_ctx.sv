@@ -36,6 +36,7 @@ module mbo_wr_ctx
     input logic [CONTEXTS-1:0] ctx_walking,
     input logic                rsp_take,
     input logic                rsp_ok,
+    input logic                rsp_closed,
     input logic                rsp_last,
     input logic [   CTX_W-1:0] rsp_ctx,
     input logic [    FN_W-1:0] rsp_fn,
@@ -100,6 +101,7 @@ module mbo_wr_ctx
   logic     [    CONTEXTS-1:0]               want_walk;
   logic     [    CONTEXTS-1:0]               want_drop;
   logic     [    CONTEXTS-1:0]               want_push;
+  logic     [    CONTEXTS-1:0]               want_probe;
   logic     [    CONTEXTS-1:0]               ctx_held;
   logic     [    CONTEXTS-1:0]               ctx_packet_end;
   logic     [    CONTEXTS-1:0]               ctx_busy;
@@ -107,6 +109,7 @@ module mbo_wr_ctx
   logic     [     BLOCK_W-1:0]               rsp_end;
   logic     [ OUT_BEATS_W-1:0]               hold_span    [CONTEXTS];
   logic     [        RING_W:0]               ctx_used        [CONTEXTS];
+  logic     [        RING_W:0]               hold_start      [CONTEXTS];
   logic     [        RING_W:0]               ctx_flush_left  [CONTEXTS];
   logic     [        RING_W:0]               ctx_avail_beats [CONTEXTS];
   logic     [     AVAIL_W-1:0]               ctx_avail_bytes [CONTEXTS];
@@ -342,8 +345,9 @@ module mbo_wr_ctx
   // goes back to full chunks. A context also asks for its bytes at each packet end, because
   // only the walker knows whether the tag has sent its last byte. An answer that does not
   // reach the block end or the last byte is held, and its write waits for the rest of the
-  // block. A held part is written alone only when its context is flushed or its tag closes,
-  // and it is written before any drop of that ring.
+  // block. A held part goes out alone only when its context is flushed, and then only after
+  // a zero-byte request has found its tag still open, because a disable closes the tag
+  // without waiting for held parts. A held part of a closed tag is dropped with the ring.
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
       ctx_flush_left[c] = ctx[c].flush_to - ctx[c].req;
@@ -352,12 +356,13 @@ module mbo_wr_ctx
       ctx_avail_beats[c] = ctx[c].write - ctx[c].req;
       ctx_avail_bytes[c] = (AVAIL_W'(ctx_avail_beats[c]) << LANE_W) - (AVAIL_W'(ctx[c].dword) << 2);
       ctx_held[c] = ctx[c].hold_valid;
-      want_push[c] = ctx[c].valid && ctx_held[c] && !ctx_walking[c] &&
-          (ctx[c].mode != MODE_LIVE || (ctx[c].hold_out && !ctx_flushing[c]) ||
-           (ctx_flush_start[c] && ctx_avail_bytes[c] == '0));
-      want_walk[c] = ctx[c].valid && ctx[c].mode == MODE_LIVE && !want_push[c] &&
-          (ctx_avail_bytes[c] >= AVAIL_W'(CHUNK_BYTES) ||
-           (ctx_avail_bytes[c] != '0 && (ctx_flushing[c] || ctx_packet_end[c])));
+      want_probe[c] = ctx[c].valid && ctx[c].mode == MODE_LIVE && ctx_held[c] &&
+          !ctx_walking[c] && ((ctx[c].hold_out && !ctx_flushing[c]) ||
+          (ctx_flush_start[c] && ctx_avail_bytes[c] == '0));
+      want_push[c] = ctx[c].valid && ctx[c].mode != MODE_LIVE && ctx_held[c] && !ctx_walking[c];
+      want_walk[c] = ctx[c].valid && ctx[c].mode == MODE_LIVE && (want_probe[c] ||
+          ctx_avail_bytes[c] >= AVAIL_W'(CHUNK_BYTES) ||
+          (ctx_avail_bytes[c] != '0 && (ctx_flushing[c] || ctx_packet_end[c])));
       want_drop[c] = ctx[c].valid && ctx[c].mode != MODE_LIVE && ctx_avail_beats[c] != '0 &&
           !ctx_held[c];
       ctx_updated[c] = (rsp_take && rsp_ctx == CTX_W'(c)) || drop_grant[c];
@@ -380,8 +385,13 @@ module mbo_wr_ctx
       ctx_want_drop <= want_drop & ~ctx_updated;
       ctx_want_push <= want_push & ~ctx_updated;
       for (int c = 0; c < CONTEXTS; c++) begin
-        ctx_max_bytes[c] <= (ctx_avail_bytes[c] >= AVAIL_W'(CHUNK_BYTES)) ?
-            CHUNK_W'(CHUNK_BYTES) : CHUNK_W'(ctx_avail_bytes[c]);
+        if (want_probe[c]) begin
+          ctx_max_bytes[c] <= '0;
+        end else if (ctx_avail_bytes[c] >= AVAIL_W'(CHUNK_BYTES)) begin
+          ctx_max_bytes[c] <= CHUNK_W'(CHUNK_BYTES);
+        end else begin
+          ctx_max_bytes[c] <= CHUNK_W'(ctx_avail_bytes[c]);
+        end
       end
     end
   end
@@ -394,6 +404,15 @@ module mbo_wr_ctx
     for (int c = 0; c < CONTEXTS; c++) begin
       hold_span[c] = rsp_end[BLOCK_W-1:LANE_W] -
           (ctx_held[c] ? ctx[c].hold_addr[BLOCK_W-1:LANE_W] : rsp_addr[BLOCK_W-1:LANE_W]);
+    end
+  end
+
+  // Find the ring position of each held part
+  // The held part lies less than a ring behind the cursor, so the ring offset gives it.
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      hold_start[c] = ctx[c].req -
+          (RING_W + 1)'(RING_W'(ctx[c].req[RING_W-1:0] - ctx[c].hold_beat));
     end
   end
 
@@ -489,6 +508,13 @@ module mbo_wr_ctx
             end else begin
               ctx[c].mode        <= MODE_DEAD;
               ctx[c].excess_sent <= 1'b1;
+
+              // Drop a held part of a closed tag with the rest of the ring
+              if (rsp_closed && ctx_held[c]) begin
+                ctx[c].hold_valid <= 1'b0;
+                ctx[c].req        <= hold_start[c];
+                ctx[c].dword      <= '0;
+              end
             end
           end
           if (drop_grant[c] && grant_push) begin

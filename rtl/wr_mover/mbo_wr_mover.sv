@@ -84,6 +84,7 @@ module mbo_wr_mover
   logic                                     drop_record;
   logic         [    RING_W:0]              drop_to;
   logic                                     grant_push;
+  logic                                     rsp_closed;
   logic                                     rsp_keep;
   logic         [ HADDR_W-1:0]              rsp_addr;
   logic         [ CHUNK_W-1:0]              rsp_length;
@@ -161,6 +162,7 @@ module mbo_wr_mover
       .drop_record    (drop_record),
       .drop_to        (drop_to),
       .grant_push     (grant_push),
+      .rsp_closed     (rsp_closed),
       .rsp_keep       (rsp_keep),
       .rsp_addr       (rsp_addr),
       .rsp_length     (rsp_length),
@@ -199,6 +201,7 @@ module mbo_wr_mover
       .drop_record       (drop_record),
       .drop_to           (drop_to),
       .grant_push        (grant_push),
+      .rsp_closed        (rsp_closed),
       .rsp_keep          (rsp_keep),
       .rsp_addr          (rsp_addr),
       .rsp_length        (rsp_length),

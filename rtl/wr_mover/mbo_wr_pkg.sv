@@ -48,11 +48,13 @@ package mbo_wr_pkg;
   } wr_ctx_t;
 
   // Context answer owed by the walker
+  // A probe is a zero-byte request that asks whether the tag is still open.
   typedef struct packed {
     logic [WR_CTX_W-1:0]   ctx;
     logic [TAG_W-1:0]      tag;
     logic [WR_RING_W:0]    req;
     logic [WR_DWORD_W-1:0] dword;
+    logic                  probe;
   } wr_walk_slot_t;
 
   // One host write or one dropped stretch of a ring

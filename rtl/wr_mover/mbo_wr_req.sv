@@ -25,6 +25,7 @@ module mbo_wr_req
     output logic [CONTEXTS-1:0] ctx_walking,
     output logic                rsp_take,
     output logic                rsp_ok,
+    output logic                rsp_closed,
     output logic                rsp_last,
     output logic [   CTX_W-1:0] rsp_ctx,
     output logic [    FN_W-1:0] rsp_fn,
@@ -310,7 +311,8 @@ module mbo_wr_req
   // Take the cursor of the answered context from its request slot
   // A context's cursor does not move while its request is in flight.
   assign rsp_take = walk_wait && walk_wr_rsp_valid;
-  assign rsp_ok = walk_wr_rsp.status == CHUNK_OK && walk_wr_rsp.length != '0;
+  assign rsp_ok = walk_wr_rsp.status == CHUNK_OK && (walk_wr_rsp.length != '0 || walk_head.probe);
+  assign rsp_closed = walk_wr_rsp.status == CHUNK_CLOSED;
   assign rsp_last = walk_wr_rsp.last;
   assign rsp_ctx = walk_head.ctx[CTX_W-1:0];
   assign rsp_fn = walk_wr_rsp.fn;
@@ -319,12 +321,13 @@ module mbo_wr_req
 
   // Write an answer at once when it reaches the block end or the last byte, else hold it
   // A held part lies in the same block just ahead of the answer, so the write starts at the
-  // held address and ends where the answer ends.
+  // held address and ends where the answer ends. A zero-byte answer starts just past the held
+  // part, so it writes exactly the held part.
   assign head_ctx  = ctx_state[walk_head.ctx[CTX_W-1:0]];
   assign head_held = head_ctx.hold_valid;
   assign rsp_end   = BLOCK_W'(walk_wr_rsp.addr[BLOCK_W-1:0] + walk_wr_rsp.length[BLOCK_W-1:0] -
       1'b1);
-  assign rsp_ends  = walk_wr_rsp.last || rsp_end == '1;
+  assign rsp_ends  = walk_wr_rsp.last || rsp_end == '1 || walk_head.probe;
   assign rsp_keep  = !rsp_ends;
   assign start_low = head_held ? head_ctx.hold_addr[BLOCK_W-1:0] : walk_wr_rsp.addr[BLOCK_W-1:0];
   assign rsp_beats_m1 = OUT_BEATS_W'(rsp_end[BLOCK_W-1:LANE_W] - start_low[BLOCK_W-1:LANE_W]);
@@ -343,7 +346,8 @@ module mbo_wr_req
 
   // The queue takes the descriptor only with desc_push, so a drop needs no select of its own.
   // A granted context that holds a part is writing it, because a context with a held part
-  // never asks for a drop.
+  // never asks for a drop. Only a context whose tag failed its translation writes a held part
+  // without a walker answer.
   assign sel_push = sel_ctx.hold_valid;
 
   always_comb begin
@@ -428,7 +432,8 @@ module mbo_wr_req
           ctx: WR_CTX_W'(sel),
           tag: sel_ctx.tag,
           req: sel_ctx.req,
-          dword: sel_ctx.dword
+          dword: sel_ctx.dword,
+          probe: sel_max_bytes == '0
       };
 
   mbo_fifo #(

@@ -114,6 +114,7 @@ module tb_mbo_wr_mover
   int              starve_worst_passed;
   bit              close_phase;
   int              close_records;
+  int              probes;
 
   // Host blocks owned by commands
   int              block_owner        [longint unsigned];
@@ -737,9 +738,27 @@ module tb_mbo_wr_mover
     if (walk_take) begin
       int due;
       due = cycle + 1 + int'(pick(walk_latency_max));
-      if (wr_walk_req.max_bytes == 0 || wr_walk_req.max_bytes > CHUNK_W'(CHUNK_BYTES)) begin
+      if (wr_walk_req.max_bytes > CHUNK_W'(CHUNK_BYTES)) begin
         $display("ERROR chunk request for %0d bytes", wr_walk_req.max_bytes);
         errors++;
+      end
+
+      // Check that a zero-byte request comes from a context that holds a part of its tag
+      if (wr_walk_req.max_bytes == 0) begin
+        bit held;
+        held = 1'b0;
+        for (int c = 0; c < CONTEXTS; c++) begin
+          if (u_wr_mover.ctx_state[c].valid && u_wr_mover.ctx_state[c].tag == wr_walk_req.tag &&
+              u_wr_mover.ctx_state[c].hold_valid) begin
+            held = 1'b1;
+          end
+        end
+        if (!held) begin
+          $display("ERROR zero-byte chunk request for tag %0d without a held part",
+                   wr_walk_req.tag);
+          errors++;
+        end
+        probes++;
       end
       walk_pipe.push_back(walk_chunk(int'(wr_walk_req.tag), int'(wr_walk_req.max_bytes)));
       walk_due.push_back(due);
@@ -899,8 +918,11 @@ module tb_mbo_wr_mover
   task automatic close_case();
     int tag;
     int context_held;
+    int held_index;
     int closed_at;
     int written_at;
+    int probes_before;
+    bit left_open;
     $display("tb_mbo_wr_mover_review: close case, tag %0d closed with 64 bytes held", CLOSE_TAG);
     max_active         = 1;
     max_packet         = 2;
@@ -945,10 +967,12 @@ module tb_mbo_wr_mover
     end
     repeat (20) step();
     context_held = 0;
+    held_index   = 0;
     for (int c = 0; c < CONTEXTS; c++) begin
       if (u_wr_mover.ctx_state[c].valid && int'(u_wr_mover.ctx_state[c].tag) == tag &&
           u_wr_mover.ctx_state[c].hold_valid) begin
         context_held++;
+        held_index = c;
       end
     end
     $display("tb_mbo_wr_mover_review: %0d contexts of tag %0d hold a part, %0d writes so far",
@@ -962,6 +986,7 @@ module tb_mbo_wr_mover
     walk_open[tag] = 1'b0;
     closed_at      = cycle;
     written_at     = -1;
+    probes_before  = probes;
     close_phase    = 1'b1;
     close_records  = 0;
     repeat (CLOSE_WAIT) begin
@@ -976,10 +1001,25 @@ module tb_mbo_wr_mover
                written_at - closed_at);
       errors++;
     end
-    $display("tb_mbo_wr_mover_review: %0d closed records of tag %0d after its close",
-             close_records, tag);
-    if (close_records > 2) begin
-      $display("ERROR tag %0d gave %0d closed records for 2 beats", tag, close_records);
+
+    // Check that the part was dropped on a closed answer and its ring released
+    left_open = 1'b0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (u_wr_mover.ctx_state[c].valid && int'(u_wr_mover.ctx_state[c].tag) == tag) begin
+        left_open = 1'b1;
+      end
+    end
+    $display(
+        "tb_mbo_wr_mover_review: %0d zero-byte requests, %0d closed records, context %0d used %0d beats",
+        probes - probes_before, close_records, held_index, u_wr_mover.ctx_used[held_index]);
+    if (probes == probes_before || close_records < 1 || close_records > 2) begin
+      $display("ERROR tag %0d gave %0d zero-byte requests and %0d closed records after its close",
+               tag, probes - probes_before, close_records);
+      errors++;
+    end
+    if (left_open || u_wr_mover.ctx_used[held_index] != 0) begin
+      $display("ERROR context %0d of tag %0d still open or its ring not released", held_index,
+               tag);
       errors++;
     end
   endtask
@@ -1483,8 +1523,9 @@ module tb_mbo_wr_mover
         errors++;
       end
     end
+    $display("tb_mbo_wr_mover: %0d zero-byte requests before a held part went out alone", probes);
     if (mid_beat_endings < 100 || switches < 5000 || excess_commands < 20 || failed_writes < 20 ||
-        drain_at_once < 50) begin
+        drain_at_once < 50 || probes < 20) begin
       $display("ERROR coverage target missed");
       errors++;
     end

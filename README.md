@@ -84,7 +84,7 @@ below is met in full.
 | both whole builds synthesized and timed at the final RTL, setup met at WC and BC | not met: at the repaired RTL (commit b54f89d) the PF build meets setup and hold at both corners before placement (+205.4 ps setup at WC, +1.4 ps hold at BC), and the SR-IOV build misses setup by 56.6 ps at WC (TNS −283.2 ps) on the controller's function state into the queue contexts' CQ operation register and meets setup (+913.2 ps) and hold (+1.4 ps) at BC. The queue contexts have changed since, and neither build has been synthesized again |
 | every unit meeting timing alone | met at PF size: every unit meets setup and hold at both corners alone with the present port budgets, the queue contexts, the parser and the host port at their present RTL and the others at the repaired RTL. Not known at SR-IOV size, where the host port (+188.3 ps at WC), the register block, the queue contexts, the arbiter, the fetcher and the parser meet both corners (the parser by +148.4 ps at WC), and the other units were not run |
 | the first-release test on the synthesized netlist | not met: `make gl-test` has no result for the whole netlist (killed for lack of memory in its Verilator step at an earlier commit). With unit netlists in the RTL top (`make gl-test-units`), five builds at the repaired RTL replace every PF unit at least once and each ends as the RTL run does. `make gl-reset` passes on the repaired PF netlist |
-| no listed failing test | not met: `dv/tests/known_issues.txt` lists `disable_traffic` (seeds 1 and 2) and `unit_tb_mbo_wr_mover_review_close`, `unit_tb_mbo_wr_mover_review_starve` and `unit_tb_mbo_wr_mover_review_slow`, which fail on a held part after a disable, drains behind records of other tags and a slow D2H tag (see Known issues). The suite figures under Measured results are of an earlier commit |
+| no listed failing test | not met: `dv/tests/known_issues.txt` lists `unit_tb_mbo_wr_mover_review_starve` and `unit_tb_mbo_wr_mover_review_slow`, which fail on drains behind records of other tags and on a slow D2H tag (see Known issues). The suite figures under Measured results are of an earlier commit |
 | CI within half an hour, the aim of the requirements once every unit runs at the top level | not met (see the suite wall time under Measured results) |
 
 ## Running the checks
@@ -206,7 +206,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | issue | reason |
 |---|---|
 | Held record holds later CQEs | Until the error port has taken a list report or an `ERR_DATA_READ` record, the walker or the read mover holds the close of its tag. The write mover holds the drain of a tag with an `ERR_DATA_WRITE` or `ERR_D2H_EXCESS` record until the port has taken every tagged record of the write mover, because it counts those records for all tags together. The completion engine closes tags in order, so while firmware holds the error port every later CQE waits too. The count also stays above zero while write errors of other tags keep coming faster than the port takes their records, and `unit_tb_mbo_wr_mover_review_starve` shows such a drain answered 6,571 cycles after its own record was taken. |
-| Held part after a disable | A write mover context holds a translated part of a block until the rest of the block arrives. When the tag is closed for data, the part is still written at the next packet end, idle flush, age flush or drain of the tag, and the disable does not wait for it, so a host byte of the function can be written after CSTS.RDY clears. `unit_tb_mbo_wr_mover_review_close` shows the write 233 cycles after a close with nothing of the tag in flight, and `disable_traffic` (seeds 1 and 2) fails on such writes after CSTS.RDY clears. The write mover learns of a close only from a `CHUNK_CLOSED` answer, and a context whose held part ends its data has no bytes left to ask about. |
+| Queued write after a disable | A write mover context asks the walker with a zero-byte request before it writes a held part alone, and drops the part on a `CHUNK_CLOSED` answer, so a part held when a disable closes its tag is not written (`unit_tb_mbo_wr_mover_review_close`). A descriptor queued before the walker saw the disable can still wait for a write ID, and the disable waits only for accesses at the host port, so that write could land after CSTS.RDY clears. No test reaches this case. |
 | Slow D2H tag | A write mover context is flushed once 4,095 beats of other tags have passed its last beat, so a tag that sends its packets further apart than that gets short writes even with fewer than 32 tags interleaved. The interface specification does not state this limit. `unit_tb_mbo_wr_mover_review_slow` shows a page-aligned tag of 2,048 bytes written in 9 writes, one of them a full burst, at a gap of 4,200 beats, and in four full bursts at 3,000. |
 | Excess record after its CQE | D2H beats of a tag that arrive after the write mover has answered its drain still give an `ERR_D2H_EXCESS` record, which can reach the error port after the command's CQE. |
 | List report dropped at a disable | A disable drops the first list report of a released command of the disabling function, because that tag ends without a CQE. The specification says that a record with `tag_valid` is never dropped. |
