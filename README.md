@@ -167,25 +167,32 @@ is unchanged since.
 | error merge netlist against its RTL (commit 4cc8acc, 20,149 cells) | all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out | `make gl-unit` |
 | `first_release_rw` seed 1 with unit netlists in the RTL top, at the repaired RTL with the netlists of `make synth-units` at commit 328317b | 0 errors after 103,809 cycles, 320 commands and 32 admin commands, controller ready at cycle 1,890, as in the RTL run, in each of five builds: queue contexts, arbiter, interrupts, register block, host port, controller and error merge (138,749 cells, 60 macros); fetcher and read mover (110,447 cells, 26 macros); completion engine and write mover (165,653 cells, 150 macros); parser (99,809 cells, 129 macros); PRP walker (107,030 cells, 20 macros). The step times and peaks are in the implementation guide | `make gl-test-units GL_UNITS=...` |
 
-Layouts at the repaired RTL and the present port budgets (`make pnr-<unit>`, read by `make pnr-report`), with cells after layout and slack in ps:
+Layouts at the present RTL and port budgets (`make pnr-<unit>`, read by `make pnr-report`), with cells after layout and slack in ps. Every run below routed every net with 0 DRC violations and meets setup and hold at both corners:
 
 | unit or piece | cells | area µm² | macros | setup WC | hold WC | setup BC | hold BC | DRC | unrouted |
 |---|---|---|---|---|---|---|---|---|---|
 | controller (`ctrl`) | 10,478 | 1,473.1 | 0 | +599.1 | +32.3 | +926.9 | +36.5 | 0 | 0 |
 | register block (`regs`) | 15,937 | 2,225.0 | 18 | +413.6 | +83.2 | +829.4 | +21.6 | 0 | 0 |
-| arbiter (`sq_arb`) | 14,350 | 1,677.3 | 0 | +99.9 | +48.9 | +716.5 | +37.3 | 0 | 0 |
-| host port (`host_port`), RTL of commit fc50a30 | 23,306 | 2,957.2 | 0 | +7.2 | +49.2 | +379.6 | +37.2 | 0 | 0 |
-| SR-IOV function arbiter (`fn_arb`) | 20,970 | 2,693.4 | 0 | +13.2 | +43.1 | +422.2 | +41.1 | 0 | 0 |
-| error merge (`err_merge`) | 22,426 | 3,008.4 | 0 | +28.8 | +42.9 | +391.9 | +37.6 | 0 | 0 |
+| queue contexts (`qctx`) | 41,760 | 5,478.4 | 30 | +33.1 | +84.2 | +395.7 | +9.7 | 0 | 0 |
 | `cpl_head` | 4,780 | 647.1 | 0 | +366.7 | +19.6 | +553.7 | +44.8 | 0 | 0 |
 | `cpl_close` | 2,390 | 343.7 | 0 | +437.7 | +19.9 | +617.8 | +46.8 | 0 | 0 |
 | `cpl_pick` | 4,922 | 655.1 | 0 | +27.1 | +27.3 | +399.1 | +37.5 | 0 | 0 |
-| `cpl_derr`, answer not registered, misses setup | 16,963 | 2,378.1 | 0 | −42.7 | +42.8 | +304.3 | +48.3 | 0 | 0 |
-| `wr_mover_resp` | 7,321 | 956.8 | 0 | +336.6 | +34.1 | +536.1 | +37.2 | 0 | 0 |
-| `wr_mover_drain`, earlier RTL | 8,927 | 1,347.7 | 0 | +72.9 | +29.8 | +603.7 | +45.9 | 0 | 0 |
-| `wr_mover_ctx`, earlier RTL | 25,489 | 3,707.4 | 0 | +45.0 | +22.3 | +444.2 | +36.5 | 0 | 0 |
-| `wr_mover_req`, earlier RTL, misses setup | 17,565 | 2,394.9 | 0 | −8.7 | +51.7 | +373.3 | +38.3 | 0 | 0 |
-| `cmd_parse_held`, at commit 3db3f6e | 8,828 | 981.5 | 13 | +20.9 | +31.6 | +454.3 | +26.5 | 0 | 0 |
+| `cpl_derr` | 17,143 | 2,337.6 | 0 | +430.2 | +31.6 | +825.4 | +42.8 | 0 | 0 |
+| `cmd_parse_held` | 8,828 | 981.5 | 13 | +20.9 | +31.6 | +454.3 | +26.5 | 0 | 0 |
+| `prp_walk_queue` | 6,748 | 969.0 | 0 | +381.0 | +30.6 | +553.6 | +46.0 | 0 | 0 |
+
+Layouts of earlier RTL of their unit, at the present port budgets. The RTL of each has changed since the commit given, so these figures do not stand for the present design:
+
+| unit or piece | RTL commit | cells | area µm² | macros | setup WC | hold WC | setup BC | hold BC | DRC | unrouted |
+|---|---|---|---|---|---|---|---|---|---|---|
+| arbiter (`sq_arb`) | b54f89d | 14,350 | 1,677.3 | 0 | +99.9 | +48.9 | +716.5 | +37.3 | 0 | 0 |
+| host port (`host_port`) | fc50a30 | 23,306 | 2,957.2 | 0 | +7.2 | +49.2 | +379.6 | +37.2 | 0 | 0 |
+| SR-IOV function arbiter (`fn_arb`) | b54f89d | 20,970 | 2,693.4 | 0 | +13.2 | +43.1 | +422.2 | +41.1 | 0 | 0 |
+| error merge (`err_merge`) | b54f89d | 22,426 | 3,008.4 | 0 | +28.8 | +42.9 | +391.9 | +37.6 | 0 | 0 |
+| `wr_mover_resp` | b54f89d | 7,321 | 956.8 | 0 | +336.6 | +34.1 | +536.1 | +37.2 | 0 | 0 |
+| `wr_mover_drain` | b54f89d | 8,927 | 1,347.7 | 0 | +72.9 | +29.8 | +603.7 | +45.9 | 0 | 0 |
+| `wr_mover_ctx` | b54f89d | 25,489 | 3,707.4 | 0 | +45.0 | +22.3 | +444.2 | +36.5 | 0 | 0 |
+| `wr_mover_req`, misses setup | b54f89d | 17,565 | 2,394.9 | 0 | −8.7 | +51.7 | +373.3 | +38.3 | 0 | 0 |
 
 | requirement target | status |
 |---|---|
@@ -254,7 +261,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Margins of units alone | At SR-IOV size the arbiter and the parser have the least setup margin alone, +147.4 ps (66,351 cells, from `parse_arb_entry_done` into the claim size register `io_limit_s1`) and +148.4 ps. The walker, both movers, the completion engine, the interrupt block, the controller, the error merge and `fn_arb` were not run at SR-IOV size at the repaired RTL. |
 | Hold margin of the PF build | The PF build has +1.4 ps hold at BC before clock tree synthesis, so a layout of the whole build must keep the hold repair of the unit layouts. |
 | Port budgets | Every input has a hold delay of 100 ps and every output 0, and a synthesis alone times hold with an ideal clock, so its hold figures say little about the ports. The setup budgets of 30% on each side leave paths between units to the whole-build synthesis before placement, so the unit runs do not cover paths between units. The interrupt block's layout ran under the earlier budgets, with one 30% delay for both setup and hold, so its hold figures at the ports are not those of the present constraints. |
-| Layout | The layout table under Measured results gives the units and pieces laid out at the repaired RTL and the present port budgets. The data error piece `cpl_derr` has no layout at its present RTL. Its layout in the table (16,963 cells, `make pnr-cpl_derr`) is of the RTL before the answer register and misses setup by 42.7 ps at WC, on the path from the CQ engine's query tag (`cq_derr_query_tag`) through the select of one of 1,088 flag rows to the `derr_cq_query_list` output. The present RTL registers the answer inside the piece, and the path then ends at a flop with +622.1 ps at WC after synthesis (`make pnr-time-cpl_derr`). The layouts of the write mover's pieces `wr_mover_ctx`, `wr_mover_req` and `wr_mover_drain` in the table are of earlier RTL, and at the present RTL they have been synthesized and timed alone but not laid out. The request piece missed setup there by 8.7 ps at WC (17,565 cells, `make pnr-wr_mover_req`), on the path from a context's walk request (`ctx_want_walk`) through the arbitration to its `drop_grant` output, a path that now ends in a register inside the piece. The queue contexts (37,071 cells alone at PF size) have no layout at their present RTL, because a run at the repaired RTL was stopped in its detailed router at 13 GB to leave memory to the suite. The interrupt block has a layout only under the earlier budgets, at RTL unchanged since (24,741 cells and 12 macros, +116.0 ps setup at WC, +6.8 ps hold at BC). The held-command piece `cmd_parse_held` meets hold only with settings of its own and 2,529 hold buffers at the write data of its macros, which the 100 ps hold budget of its inputs asks for. In the parser those inputs come from the dispatch queues' flops on the same clock tree, so the buffer count of the piece does not carry over to a layout of the whole parser. The fetcher at its layout size of 16 slots (28,820 cells, +219.2 ps setup at WC and −2.0 ps hold at BC after synthesis, from the R beat register into the buffer macro, `make pnr-time-sq_fetch`), the read mover at its layout size, the parser's pieces `cmd_parse_queue` and `cmd_parse_tags`, the list piece `cpl_list`, the write mover's realigner piece `wr_mover_align` and the walker's pieces `prp_walk_list` and `prp_walk_queue` have no layout. `make pnr` as a whole has not run, and `make pnr-report` over every unit fails on the units that have no check log. |
+| Layout | Three units (controller, register block, queue contexts) and six pieces (`cpl_head`, `cpl_close`, `cpl_pick`, `cpl_derr`, `cmd_parse_held`, `prp_walk_queue`) are laid out at the present RTL with every check met (the tables under Measured results). The queue contexts met only in their second layout at the present RTL, in a core of 40% utilization, with +33.1 ps setup at WC against +134.6 ps for the smaller queue contexts before the SQ delete count. Their first layout at this RTL, in the default core of 30%, missed setup by 25.4 ps at WC (41,941 cells), because the hold repair for the 100 ps input budget put delay buffers on input paths into the context macros that are also long for setup. The held-command piece `cmd_parse_held` meets hold only with settings of its own and 2,529 hold buffers at the write data of its macros, which the 100 ps hold budget of its inputs asks for. In the parser those inputs come from the dispatch queues' flops on the same clock tree, so the buffer count of the piece does not carry over to a layout of the whole parser. The arbiter, the host port, the function arbiter, the error merge and the write mover's pieces `wr_mover_resp`, `wr_mover_drain`, `wr_mover_ctx` and `wr_mover_req` have layouts only of earlier RTL, and the request piece missed setup there by 8.7 ps at WC on a path that now ends in a register inside the piece. A host port layout at the present RTL was stopped in its detailed router by the out-of-memory handler beside the queue context layout. The fetcher at its layout size of 16 slots (28,820 cells, +219.2 ps setup at WC and −2.0 ps hold at BC after synthesis, `make pnr-time-sq_fetch`), the read mover at its layout size, the parser's pieces `cmd_parse_queue` and `cmd_parse_tags`, the list piece `cpl_list` (its detailed router passed 15 GB in its first pass and was stopped to leave memory to the builds), the write mover's realigner piece `wr_mover_align` and the walker's list piece `prp_walk_list` have no layout. The interrupt block has a layout only under the earlier budgets, at RTL unchanged since (24,741 cells and 12 macros, +116.0 ps setup at WC, +6.8 ps hold at BC). `make pnr` as a whole has not run, and `make pnr-report` over every unit fails on the units that have no check log. |
 | Pieces and reduced sizes | The logic outside the pieces (30,002 cells in the parser at 32 tags, 3,214 in the write mover, 26,965 in the completion engine, 7,363 in the walker at 192 I/O tags) is not placed in any piece run, and no timing across piece boundaries is checked. The walker's list piece `prp_walk_list` runs at 13 of the 32 list slots of the build, so its layout leaves out the other 19 slots with their compares, one level of every select over the slots, and the second cache macro of each bank with its read select. The walker's layout benches run at 16 slots, not 13. The list piece's worst path after synthesis runs from `lookup_entry` to `lookup_go` with +143.7 ps at WC (`make pnr-time-prp_walk_list`), a path from an input to an output of the kind that lost up to about 240 ps in layout. At earlier RTL the write mover's request piece had +107.9 ps after synthesis on such a path and −8.7 ps after layout, and the data error piece, while its answer was not registered, went from +194.6 to −42.7 ps in the same way. |
 | Whole-netlist gate-level test | `make gl-test` has no result. Its Verilator step on the PF netlist was killed by the out-of-memory handler at 10.96 GB, and it needs well over 11 GB, so the time and peak of its compile and test are not known. |
 | Gate-level runs with unit netlists | No build holds every unit at gate level at once, and a replaced unit loses its own bound checkers and cover points. `make gl-test-units` warns that a netlist is stale when any RTL file is newer, and it does not spread the cells over module copies. The error merge netlist is made by the rule of `make gl-unit`, which depends on its RTL files, so a netlist copied in from another tree is synthesized again unless make is given `-o` with its path. `make gl-race` relies on the event order of Icarus Verilog 13.0, and the latch primitive of the cell models is left as it is because no unit netlist holds a latch. |
