@@ -798,13 +798,12 @@ unrouted net.
 Layout results
 ~~~~~~~~~~~~~~
 
-Each routed unit and piece below was laid out with ``make pnr-<unit>`` and read with ``make pnr-report
-PNR_UNITS=<unit>``, at the RTL of commit b54f89d and the present port budgets (see Constraints). The
-held-command piece was laid out later, at the RTL of commit 3db3f6e. The RTL of every unit in the
-table is the same in the tree as laid out. Cells are counted after layout, so they include the
-buffers that placement, clock tree synthesis and timing repair add. Slack is in ps.
+Each run below was laid out with ``make pnr-<unit>`` and read with ``make pnr-report
+PNR_UNITS=<unit>`` under the present port budgets (see Constraints). Cells are counted after layout,
+so they include the buffers that placement, clock tree synthesis and timing repair add. Slack is in
+ps. The first table holds the runs whose RTL is the same in the tree as laid out.
 
-.. list-table:: Routed units and pieces at the repaired RTL
+.. list-table:: Routed units and pieces at the present RTL
    :header-rows: 1
 
    * - unit
@@ -837,44 +836,14 @@ buffers that placement, clock tree synthesis and timing repair add. Slack is in 
      - +21.6
      - 0
      - 0
-   * - sq_arb
-     - 14,350
-     - 1,677.3
-     - 0
-     - +99.9
-     - +48.9
-     - +716.5
-     - +37.3
-     - 0
-     - 0
-   * - host_port
-     - 23,306
-     - 2,957.2
-     - 0
-     - +7.2
-     - +49.2
-     - +379.6
-     - +37.2
-     - 0
-     - 0
-   * - fn_arb
-     - 20,970
-     - 2,693.4
-     - 0
-     - +13.2
-     - +43.1
-     - +422.2
-     - +41.1
-     - 0
-     - 0
-   * - err_merge
-     - 22,426
-     - 3,008.4
-     - 0
-     - +28.8
-     - +42.9
-     - +391.9
-     - +37.6
+   * - qctx
+     - 41,760
+     - 5,478.4
+     - 30
+     - +33.1
+     - +84.2
+     - +395.7
+     - +9.7
      - 0
      - 0
    * - cpl_head (piece)
@@ -907,54 +876,14 @@ buffers that placement, clock tree synthesis and timing repair add. Slack is in 
      - +37.5
      - 0
      - 0
-   * - cpl_derr (piece, answer not registered)
-     - 16,963
-     - 2,378.1
+   * - cpl_derr (piece)
+     - 17,143
+     - 2,337.6
      - 0
-     - -42.7
+     - +430.2
+     - +31.6
+     - +825.4
      - +42.8
-     - +304.3
-     - +48.3
-     - 0
-     - 0
-   * - wr_mover_resp (piece)
-     - 7,321
-     - 956.8
-     - 0
-     - +336.6
-     - +34.1
-     - +536.1
-     - +37.2
-     - 0
-     - 0
-   * - wr_mover_drain (piece)
-     - 8,927
-     - 1,347.7
-     - 0
-     - +72.9
-     - +29.8
-     - +603.7
-     - +45.9
-     - 0
-     - 0
-   * - wr_mover_req (piece)
-     - 17,565
-     - 2,394.9
-     - 0
-     - -8.7
-     - +51.7
-     - +373.3
-     - +38.3
-     - 0
-     - 0
-   * - wr_mover_ctx (piece)
-     - 25,489
-     - 3,707.4
-     - 0
-     - +45.0
-     - +22.3
-     - +444.2
-     - +36.5
      - 0
      - 0
    * - cmd_parse_held (piece)
@@ -967,19 +896,26 @@ buffers that placement, clock tree synthesis and timing repair add. Slack is in 
      - +26.5
      - 0
      - 0
+   * - prp_walk_queue (piece)
+     - 6,748
+     - 969.0
+     - 0
+     - +381.0
+     - +30.6
+     - +553.6
+     - +46.0
+     - 0
+     - 0
 
-Every run in the table routed every net with 0 DRC violations, and every run but ``cpl_derr`` and
-``wr_mover_req`` meets setup and hold at both corners. The host port run is of the RTL of commit
-fc50a30, before its read stops and address slices, and its worst WC path runs from the read mover's
-AR request (``rd_hport_ar``) to the fetcher's AR ready (``hport_fetch_ar_ready``). The error merge's
-worst path runs from a source valid (``src_valid``) to a source ready (``src_ready``). Both are paths
-from an input to an output, which have 695.6 ps between the two port budgets. The arbiter's worst
-path runs from the CC register state (``regs_all_cc``) into the priority mask of a group pick, and
-the function arbiter's from its registered admin grant (``grant_admin_s1``) to its ``fn_room``
-output. The held-command piece's worst WC path runs from a slot flag (``slot_stale``) through the
-entry picks to ``rd_claim``, and its worst hold at BC is at the write data of a macro.
+Every run in the table routed every net with 0 DRC violations and meets setup and hold at both
+corners. The queue contexts ran at the RTL of commit 8722552 in a core of 40% utilization, their
+second layout at this RTL (see below), and their worst WC path runs from ``ctrl_qctx_op_valid`` to
+``qctx_regs_commit_ready``, a path from an input to an output. The held-command piece's worst WC path
+runs from a slot flag (``slot_stale``) through the entry picks to ``rd_claim``, and its worst hold at
+BC is at the write data of a macro. The data error piece registers its answer inside the piece, and
+its first layout at this RTL has +430.2 ps at WC where the earlier RTL missed by 42.7 ps.
 
-.. list-table:: Detailed router at the repaired RTL
+.. list-table:: Detailed router of the runs at the present RTL
    :header-rows: 1
 
    * - unit
@@ -1000,30 +936,12 @@ entry picks to ``rd_claim``, and its worst hold at BC is at the write data of a 
      - 460, 9 minutes
      - 285, 3 minutes
      - 0 after 7 passes, 27 minutes, 7.8 GB, 46 minutes in all
-   * - sq_arb
+   * - qctx
      - 3
-     - 6,204, 18 minutes
-     - 1,290, 19 minutes
-     - 1,040, 11 minutes
-     - 0 after 5 passes, 57 minutes, 5.7 GB, 70 minutes in all
-   * - host_port
-     - 3
-     - 5,143, 19 minutes
-     - 653, 14 minutes
-     - 412, 14 minutes
-     - 0 after 5 passes, 56 minutes, 8.4 GB, 69 minutes in all
-   * - fn_arb
-     - 4
-     - 4,662, 10 minutes
-     - 421, 10 minutes
-     - 193, 8 minutes
-     - 0 after 4 passes, 35 minutes, 8.1 GB, 81 minutes in all
-   * - err_merge
-     - 3
-     - 5,373, 10 minutes
-     - 860, 13 minutes
-     - 671, 5 minutes
-     - 0 after 5 passes, 34 minutes, 8.1 GB, 51 minutes in all
+     - 12,867, 15 minutes
+     - 1,439, 16 minutes
+     - 739, 7 minutes
+     - 0 after 6 passes, 47 minutes, 15.9 GB, 65 minutes in all
    * - cpl_head
      - 3
      - 1,004, 3 minutes
@@ -1043,77 +961,160 @@ entry picks to ``rd_claim``, and its worst hold at BC is at the write data of a 
      - 139, 2 minutes
      - 0 after 4 passes, 15 minutes, 3.1 GB, 26 minutes in all
    * - cpl_derr
-     - 4
-     - 6,581, 8 minutes
-     - 1,264, 12 minutes
-     - 840, 7 minutes
-     - 0 after 7 passes, 32 minutes, 7.5 GB, 47 minutes in all
-   * - wr_mover_resp
      - 3
-     - 1,848, 8 minutes
-     - 195, 3 minutes
-     - 87, 2 minutes
-     - 0 after 6 passes, 16 minutes, 5.8 GB, 20 minutes in all
-   * - wr_mover_drain
-     - 3
-     - 2,872, 10 minutes
-     - 312, 4 minutes
-     - 218, 3 minutes
-     - 0 after 5 passes, 19 minutes, 4.8 GB, 25 minutes in all
-   * - wr_mover_req
-     - 4
-     - 5,793, 6 minutes
-     - 975, 7 minutes
-     - 796, 4 minutes
-     - 0 after 6 passes, 21 minutes, 8.0 GB, 32 minutes in all
-   * - wr_mover_ctx
-     - 4
-     - 7,212, 9 minutes
-     - 767, 9 minutes
-     - 521, 4 minutes
-     - 0 after 7 passes, 27 minutes, 11.4 GB, 39 minutes in all
+     - 6,371, 8 minutes
+     - 1,103, 8 minutes
+     - 1,034, 7 minutes
+     - 0 after 7 passes, 28 minutes, 7.2 GB, 36 minutes in all
    * - cmd_parse_held
      - 2
      - 3,728, 7 minutes
      - 924, 9 minutes
      - 507, 5 minutes
      - 0 after 7 passes, 25 minutes, 3.9 GB, 32 minutes in all
+   * - prp_walk_queue
+     - 2
+     - 1,191, 3 minutes
+     - 80, 3 minutes
+     - 40, 1 minute
+     - 0 after 4 passes, 9 minutes, 3.1 GB, 12 minutes in all
 
-The runs went two at a time on 3 or 4 threads each, beside builds, tests and the suite on the other
-cores of an 8-core machine. The held-command piece ran on 2 threads beside one other layout. The
-time given as in all runs from the start of synthesis to the end of the flow's last step.
+The runs went two at a time on 2 or 3 threads each, beside builds, tests and syntheses on the other
+cores of an 8-core machine. The time given as in all runs from the start of synthesis to the end of
+the flow's last step.
 
-The layout of the data error piece (``cpl_derr``) in the table is of the RTL before its answer was
-registered. It misses setup by 42.7 ps at WC, on the path from the tag of the CQ engine's query
-(``cq_derr_query_tag``) through the select of one of 1,088 flag rows to the ``derr_cq_query_list``
-output. After synthesis alone that RTL had +194.6 ps, and the router's buffering of the tag's
-fan-out took the rest. The present RTL ends the path at a register inside the piece and has +622.1
-ps at WC after synthesis (18,004 cells, ``make pnr-time-cpl_derr``), and it has no layout yet.
+The first layout of the queue contexts at this RTL, in the default core of 30% utilization, routed
+with 0 DRC violations but missed setup by 25.4 ps at WC (41,941 cells, +76.2 ps hold at WC, +382.0
+and +26.4 ps at BC). Their input ports reach about 4,000 flops and the context macros behind a clock
+tree five levels deep, so the 100 ps input hold budget left up to 359 ps of hold to repair, and the
+delay buffers went onto input paths into the macros that are also long for setup. Its detailed router
+peaked at 17.5 GB. The second layout takes a core of 40% utilization for this unit alone
+(``syn/config.mk``), which shortens the clock tree and the hold repair.
 
-The write mover's request piece (``wr_mover_req``) missed setup by 8.7 ps at WC in its layout of
-earlier RTL, on the path from a context's walk request (``ctx_want_walk``) through the arbitration
-to its ``drop_grant`` output, again from an input to an output. The drop grant is now registered
-inside the piece. The pieces ``wr_mover_req``, ``wr_mover_ctx`` and ``wr_mover_drain`` have not been
-laid out at the present RTL.
+.. list-table:: Routed units and pieces of earlier RTL
+   :header-rows: 1
 
-The queue contexts (37,071 cells alone at PF size, ``make synth-units``) have no layout at their
-present RTL. A run at the repaired RTL was stopped in its first pass of the detailed router, at 13
-GB, to leave memory to the suite. The interrupt block was laid out only under the earlier budgets,
-with one 30% delay for setup and hold on every port, at RTL unchanged since (commit 74d947b, 24,741
-cells and 12 macros, 3,659.4 um2, +116.0 and +80.5 ps at WC, +661.4 and +6.8 ps at BC, 0 DRC
-violations and 0 unrouted nets). Its detailed router took 114 minutes on 3 threads and peaked at
-10.6 GB.
+   * - unit
+     - RTL commit
+     - cells
+     - area (um2)
+     - macros
+     - setup WC
+     - hold WC
+     - setup BC
+     - hold BC
+     - DRC
+     - unrouted
+   * - sq_arb
+     - b54f89d
+     - 14,350
+     - 1,677.3
+     - 0
+     - +99.9
+     - +48.9
+     - +716.5
+     - +37.3
+     - 0
+     - 0
+   * - host_port
+     - fc50a30
+     - 23,306
+     - 2,957.2
+     - 0
+     - +7.2
+     - +49.2
+     - +379.6
+     - +37.2
+     - 0
+     - 0
+   * - fn_arb
+     - b54f89d
+     - 20,970
+     - 2,693.4
+     - 0
+     - +13.2
+     - +43.1
+     - +422.2
+     - +41.1
+     - 0
+     - 0
+   * - err_merge
+     - b54f89d
+     - 22,426
+     - 3,008.4
+     - 0
+     - +28.8
+     - +42.9
+     - +391.9
+     - +37.6
+     - 0
+     - 0
+   * - wr_mover_resp (piece)
+     - b54f89d
+     - 7,321
+     - 956.8
+     - 0
+     - +336.6
+     - +34.1
+     - +536.1
+     - +37.2
+     - 0
+     - 0
+   * - wr_mover_drain (piece)
+     - b54f89d
+     - 8,927
+     - 1,347.7
+     - 0
+     - +72.9
+     - +29.8
+     - +603.7
+     - +45.9
+     - 0
+     - 0
+   * - wr_mover_ctx (piece)
+     - b54f89d
+     - 25,489
+     - 3,707.4
+     - 0
+     - +45.0
+     - +22.3
+     - +444.2
+     - +36.5
+     - 0
+     - 0
+   * - wr_mover_req (piece), misses setup
+     - b54f89d
+     - 17,565
+     - 2,394.9
+     - 0
+     - -8.7
+     - +51.7
+     - +373.3
+     - +38.3
+     - 0
+     - 0
+
+The RTL of each unit in this table has changed since the commit given, so its figures do not stand
+for the present design. At the present RTL the write mover's request piece registers its drop grant,
+on the path that missed by 8.7 ps. A host port layout at the present RTL was stopped in its detailed
+router by the out-of-memory handler beside the queue context layout.
+
+The interrupt block was laid out only under the earlier budgets, with one 30% delay for setup and
+hold on every port, at RTL unchanged since (commit 74d947b, 24,741 cells and 12 macros, 3,659.4 um2,
++116.0 and +80.5 ps at WC, +661.4 and +6.8 ps at BC, 0 DRC violations and 0 unrouted nets). Its
+detailed router took 114 minutes on 3 threads and peaked at 10.6 GB. A layout of the list piece
+(``cpl_list``, 35,132 cells after synthesis) was stopped in the first pass of its detailed router at
+15 GB, to leave memory to the builds beside it.
 
 The fetcher is past the limit at PF size (43,070 cells) and is laid out at 16 slots. At that size
 ``make pnr-synth-sq_fetch`` gives 28,820 cells and 1 macro, and ``make pnr-time-sq_fetch`` gives
 +219.2 ps setup at WC, on the same path as at PF size from ``parse_fetch_admin_ready`` to
-``fetch_parse_sqe``, and −2.0 ps hold at BC from the R beat register (``r_s1``) into the write data
-of the buffer macro, which at PF size drives two macros and has +1.4 ps. The fetcher has not been
-laid out. The read mover at its layout size, the parser's queue and tag pieces, the completion engine's
-list piece (``cpl_list``), the write mover's realigner piece (``wr_mover_align``) and the
-walker's pieces (``prp_walk_list`` and ``prp_walk_queue``) have no layout. ``make pnr`` as a whole has
-therefore not run, and ``make pnr-report`` over every unit fails on the units that have no check
-log.
+``fetch_parse_sqe``, and -2.0 ps hold at BC from the R beat register (``r_s1``) into the write data
+of the buffer macro, which at PF size drives two macros and has +1.4 ps. The fetcher, the read mover
+at its layout size, the parser's queue and tag pieces, the list piece, the write mover's realigner
+piece (``wr_mover_align``) and the walker's list piece (``prp_walk_list``) have no layout. ``make
+pnr`` as a whole has therefore not run, and ``make pnr-report`` over every unit fails on the units
+that have no check log.
 
 Gate-level checks
 -----------------
