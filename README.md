@@ -132,28 +132,28 @@ is unchanged since.
 |---|---|---|
 | unit testbenches and top-level tests of both builds | 186 tests, 175 passed, and the 11 listed tests failed as listed: `list_report_held`, `early_cpl_stop_ar_held`, `aw_after_w`, `class_list_mbx_held` and `class_list_cmd_held` in both builds, and `sriov_disable_list_behind_fn_s1` | `make test` |
 | suite wall time | 55.8 minutes for `.ci/run` on the 8 cores of a machine shared with two layouts and other builds (200.7 CPU minutes), of which the planted faults took 11.7 minutes; the last run on 2 cores (`taskset -c 0,1`, commit f977abe, 137 tests) took 116.2 minutes | `.ci/run` |
-| 128 KiB sequential reads on 8 queues at depth 32, 800 ns host latency, back-end service 20 to 200 cycles | host W busy 100.0% in the window (262,272 beats in 262,272 cycles) and over the 1,344,144 beats of the run; with PRP1 at offset 1000, 100.0% (262,336 of 262,336) and 257 writes per 256-chunk command; with D2H packets of up to 4 beats interleaved across tags, 100.0% (259,920 of 259,920) and all 83,968 data writes full 512-byte bursts; every queue at 32 outstanding commands at every sampled cycle in all three | `make test` (`top_list_read_bw_s1`, `top_list_read_bw_offset_s1`, `top_list_read_bw_interleave_s1`) |
+| 128 KiB sequential reads on 8 queues at depth 32, 800 ns host latency, back-end service 20 to 200 cycles | host W busy 100.0% in the window (262,272 beats in 262,272 cycles) and over the 1,344,144 beats of the run; with PRP1 at offset 1000, 100.0% (262,336 of 262,337) and 257 writes per 256-chunk command; with D2H packets of up to 4 beats interleaved across tags, 100.0% (260,400 of 260,400) and all 83,968 data writes full 512-byte bursts; every queue at 32 outstanding commands at every sampled cycle in all three | `make test` (`top_list_read_bw_s1`, `top_list_read_bw_offset_s1`, `top_list_read_bw_interleave_s1`) |
 | 2 MiB writes through chained PRP lists at 4 KiB pages, 800 ns host latency, back-end service 20 cycles | H2D busy 99.9% over 196,608 beats, 0 list-entry stalls in 196,480 data cycles | `make test` (`top_list_write_bw_s1`) |
 | 4 KiB random reads over 128 queues at depth 64, one doorbell per command, 800 ns host latency, each command one D2H packet in arrival order | 4.422 million completions a second (769 in 100,000 cycles after 131,499 cycles of warm-up), every queue at 64 outstanding commands at every sampled cycle, every check passed on the drain after the window, 413 s on the uninstrumented build | `make test` (`top_perf_rand_read_s1`) |
-| the same load on 64 queues at depth 64 with interrupt coalescing | 2.060 million completions and 0.441 million MSI-X messages a second, every SQ at 64 commands through the window (uninstrumented build) | `make test` (`top_coal_load_s1`) |
+| the same load on 64 queues at depth 64 with interrupt coalescing | 1.438 million completions and 0.402 million MSI-X messages a second, every SQ at 64 commands through the window (uninstrumented build); 40,393 data writes for 4,388 commands of 4 KiB, 28,086 of them full bursts | `make test` (`top_coal_load_s1`) |
 | longest extra wait of a chunk request on the list cache, 800 ns host latency, one 512-byte request every 3 cycles, six transfers with short list groups (chain pointers to slots 63, 447 and 127, chain-only first groups, a one-entry first group before the chain) | 0 cycles in each transfer, longest answer 7 cycles over 50,178 timed requests (seed 1) | `make test` (`unit_tb_mbo_prp_walk_list`) |
-| saturated weighted round robin, HPW 7, MPW 3, LPW 1, 800 ns host latency | shares 0.5714, 0.2857 and 0.1429 over 97,901 fetched entries (100,011 commands in 5,842,667 cycles, 1,050 s on the uninstrumented build, seed 1), one run at commit b8916e0 | `make test` (`top_arb_wrr_shares_s1`) |
+| saturated weighted round robin, HPW 7, MPW 3, LPW 1, 800 ns host latency | shares 0.5714, 0.2857 and 0.1429 over 97,901 fetched entries (100,011 commands in 5,842,606 cycles, uninstrumented build, seed 1) | `make test` (`top_arb_wrr_shares_s1`) |
 | the same weights with three SQs per class at AB 0, 2 and 7 | shares 0.5714, 0.2855 and 0.1431 at each AB, over 6,822, 6,808 and 6,808 fetched entries | `make test` (`top_arb_burst_s1`) |
-| weights changed by `FWC_SET_ARB` under saturated traffic, host reads answered in 4 cycles: HPW 7, MPW 3, LPW 1, AB 3, then HPW 1, MPW 3, LPW 7, AB 2, then equal weights at AB 1 | shares within 0.03 points of the arbitration model in each phase (0.5714, 0.2857, 0.1429, then 0.1428, 0.2855, 0.5717, then 0.3332, 0.3334, 0.3334), largest claims 8, 4 and 2, none of the 848, 2,579 and 7,253 claims whose limits allow 2^AB entries below the model's floor, 996 to 1,024 free I/O tags reported | `make test` (`top_arb_set_traffic_s1`) |
+| weights changed by `FWC_SET_ARB` under saturated traffic, host reads answered in 4 cycles: HPW 7, MPW 3, LPW 1, AB 3, then HPW 1, MPW 3, LPW 7, AB 2, then equal weights at AB 1 | shares within 0.03 points of the arbitration model in each phase (0.5713, 0.2857, 0.1430, then 0.1428, 0.2856, 0.5716, then 0.3334, 0.3334, 0.3332), largest claims 8, 4 and 2, none of the 848, 2,578 and 7,253 claims whose limits allow 2^AB entries below the model's floor, 1,000 to 1,024 free I/O tags reported | `make test` (`top_arb_set_traffic_s1`) |
 | admin SQ and 16 I/O SQs kept 64 entries ahead of their fetches, host reads answered in 1 cycle, the command stream and the mailbox held in runs (ready about 12 cycles, held about 24 and 72 cycles) | 2,916 admin and 5,605 I/O commands in a 40,000-cycle window, with both parser heads holding a parsed entry in 93.8% of the cycles and 16 fetched entries of each class waiting in 92.7%; while the parser held a parsed entry of its class and the sink was ready (9,168 cycles on the command stream, 5,457 on the mailbox), each output went at most 2 cycles without a command, against the bound of 4 (seed 1) | `make test` (`top_parse_admin_fair_s1`) |
 | longest wait of the admin and I/O heads of the parser for a shared step, both heads busy | 1 grant to the other head, the bound of the specification (seed 1) | `make test` (`unit_tb_mbo_cmd_parse`) |
 | round-robin grant bound over ready I/O SQs in the arbiter alone | 127 grants (PF), 7 (SR-IOV, per function); with the lower half and the last I/O SQ busy, which puts ready SQs in both groups of 64, at most 64 (PF) and 4 (SR-IOV), and no SQ passed over twice by the same rival | `make test` (`unit_sq_arb`) |
-| wait of a busy admin SQ in the arbiter alone, SR-IOV, function weights 0 to 3, every SQ busy | at most 78 grants to other functions, against the bound of 107 to 110 | `make test` (`unit_sq_arb`) |
-| function round robin in the SR-IOV build, weights 0, 1, 3 and 7 | grant shares 0.0667, 0.1333, 0.2667 and 0.5333 over 19,348 grants, command shares 0.0668, 0.1335, 0.2668 and 0.5329 over 21,688 commands | `make test` (`sriov_fn_shares_s1`) |
+| wait of a busy admin SQ in the arbiter alone, SR-IOV, function weights 0 to 3, every SQ busy | at most 83 grants to other functions, against the bound of 107 to 110 | `make test` (`unit_sq_arb`) |
+| function round robin in the SR-IOV build, weights 0, 1, 3 and 7 | grant shares 0.0667, 0.1334, 0.2667 and 0.5332 over 19,346 grants, command shares 0.0669, 0.1338, 0.2667 and 0.5326 over 21,688 commands | `make test` (`sriov_fn_shares_s1`) |
 | the same with full claims, SQ reads delayed to 800 cycles | 711 of 711 claims of 8 entries, grant and command shares 0.0675, 0.1350, 0.2672 and 0.5302 | `make test` (`sriov_fn_shares_burst_s1`) |
 | MSI-X messages counted against the interrupt model, one vector masked and then at its aggregation threshold and time | six CQEs under a table entry mask and under INTMS give no message and a set PBA bit, then exactly one message inside the unmask window and a clear PBA bit; at THR 3 each round of four CQEs gives exactly one message, after the write response of the fourth; at TIME 3 one and three CQEs give exactly one message inside the time window | `make test` (`top_msix_merge_mask_s1`, `top_msix_merge_threshold_s1`) |
 | H2D stream busy at the read mover, 460-cycle host latency, beat-interleaved reads, 512-byte chunks | 99.17% of cycles, 80,340 beats in 81,016 cycles (seed 1) | `make test` (`unit_tb_mbo_rd_mover`) |
-| D2H stream busy at the write mover, 4 KiB commands on up to 64 tags, packets up to 128 beats, 460-cycle write responses | 95.23% of cycles, 192,000 beats in 201,623 cycles (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
-| host W busy at the write mover, 16 KiB commands on 32 tags, packets up to 4 beats, 460-cycle write responses | 99.84% of cycles, 5,890 of 6,226 writes full, as many as the bench's model predicts (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
-| writes at the write mover, commands of 256 to 1,024 bytes with at most 32 tags part sent, packets up to 4 beats, write responses after 455 to 465 cycles | 612 writes, 86 of them full, exactly the writes of the bench's model, and no eviction, with 5,906 cycles in which 32 tags were part sent and a sent tag was not yet written (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
-| the same with every drain offered 2,000 cycles after its tag's last beat | 311 writes, 36 of them full, exactly the writes of the bench's model, and no eviction, with 2,950 cycles in which 32 tags were part sent and a drain was waiting (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
-| line and branch coverage of `rtl/`, instrumented tests that passed in both builds (167 data files) | lines 99.3% (5,094 of 5,132), branches 98.6% (2,222 of 2,254), every unit at least 95.7% of lines and 93.0% of branches (control); 292 of 298 cover points hit, each of the 6 unhit with a written reason | `make coverage` |
-| formal proofs: exactly-once fetch (4 slots and 2 IDs, and 8 slots and 4 IDs, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 27 passed, 0 failed, 277 s on 2 jobs of a loaded machine after the harness builds; the time of each job is in the verification plan | `make formal` |
+| D2H stream busy at the write mover, 4 KiB commands on up to 64 tags, packets up to 128 beats, 460-cycle write responses | 94.55% of cycles, 192,000 beats in 203,065 cycles, with 918 evictions (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
+| host W busy at the write mover, 16 KiB commands on 32 tags, packets up to 4 beats, 460-cycle write responses | 99.86% of cycles, 5,895 of 6,224 writes full, as many as the bench's model predicts (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
+| writes at the write mover, commands of 256 to 1,024 bytes with at most 32 tags part sent, packets up to 4 beats, write responses after 455 to 465 cycles | 619 writes, 82 of them full, exactly the writes of the bench's model, and no eviction, with 4,822 cycles in which 32 tags were part sent and a sent tag was not yet written (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
+| the same with every drain offered 2,000 cycles after its tag's last beat | 313 writes, 42 of them full, exactly the writes of the bench's model, and no eviction, with 3,754 cycles in which 32 tags were part sent and a drain was waiting (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
+| line and branch coverage of `rtl/`, instrumented tests that passed in both builds (200 data files) | lines 99.2% (5,325 of 5,366), branches 98.5% (2,302 of 2,336), every unit at least 95.7% of lines and 93.0% of branches (control); 292 of 298 cover points hit, each of the 6 unhit with a written reason | `make coverage` |
+| formal proofs: exactly-once fetch (4 slots and 2 IDs, and 8 slots and 4 IDs, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 27 passed, 0 failed, 80 s on 8 jobs after the harness builds; the time of each job is in the verification plan | `make formal` |
 | planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors, 11.7 minutes on 8 jobs after the bench builds | `make mutants` |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s with Rumur 2025.02.02. The models read no RTL and were not rerun at the repaired RTL | `make model` |
 | timing of units synthesized alone at PF size (after driver resizing, WC and BC, the present port budgets) | every unit meets setup and hold at both corners alone. Setup at WC: PRP walker +136.8 ps (from `parse_walk_reg_valid` to `walk_wr_req_ready`, input to output), error merge +146.4 ps, fetcher +227.5 ps, arbiter +244.3 ps, read mover +262.1 ps, completion engine +262.2 ps, parser +271.1 ps, host port +294.5 ps (from `fetch_hport_ar` to `hport_walk_ar_ready`, input to output), write mover +345.6 ps, queue contexts +438.3 ps, interrupts +498.5 ps, register block +655.5 ps, controller +805.8 ps. Least hold margin at BC: fetcher +1.4 ps. Each unit's figures are in the implementation guide | `make synth-units` |
@@ -253,6 +253,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Equivalence checks outside the tree | The CQ pick's register move and the write request block's arbitration were checked by a Yosys equivalence induction and a SymbiYosys k-induction in build folders, and their scripts are not in the tree. |
 | Two planted faults are waived | The CQ operation default (`m06`) and the list slot pick default (`m09`) change only registered state that never reaches a valid output. The reasons are in `dv/mutants/mutants.tsv`, and no eqy proof was written for them. |
 | Planted faults leave out the top | `rtl/top` and `rtl/common/asap7` have no share of the 30 faults. A fault in the top would need a top testbench build of 10 to 20 minutes, and the asap7 folder holds macro simulation models. |
+| Coalesced load rate | `coal_load` (64 SQs at depth 64, 4 KiB reads, D2H packets of up to 128 beats, 460-cycle host latency) gives 1.438 million completions a second at the present RTL, against 2.060 million at commit ab45eb1, and 40,393 data writes for its 4,388 commands, of which 28,086 are full bursts. Its packets interleave across far more than 32 tags, outside the full-burst rule, so the write mover evicts contexts, and each eviction now waits for the walker's answer on the tag that ended a packet. The cause of the lower rate was not traced further, and `coal_load` checks no rate. |
 | Suite time | The CI aim of half an hour is missed (see the suite wall time under Measured results). The suite's longest test, `top_arb_wrr_shares_s1` at the 800 ns host latency of the targets, ran 1,280 s on one core. On 2 cores the time goes mostly to the tests (about 73 CPU minutes) and the unit bench builds (about 34 CPU minutes with a cold compiler cache), and the two PRP list benches make up a third of the unit benches' C++. No 2-core run has been made since the planted-fault builds began to reuse the suite's compiled files. |
 | Unhit cover points | 6 of the 298 cover points are not hit, each with its reason in `dv/coverage/exclusions.txt`. Three cannot occur, and three need a change of state in a window of one to a few cycles that no test times. The eight tests that run on the uninstrumented build are not in the coverage figure. |
 | Coverage-directed search | `make cdg` gained no branch over the 1,980 of 2,015 PF branches of its baseline, so no winning knob set is committed. The search has run in the PF build only. |
