@@ -1540,17 +1540,18 @@ Results
    * - figure
      - result
      - measured by
-   * - synthesized PF build (repaired RTL, commit b54f89d, present port budgets)
-     - 578,493 standard cells (80,070.0 um2) and 385 macros (87,638.6 um2)
+   * - synthesized PF build (present RTL, commit 2284c4c, present port budgets)
+     - 619,210 standard cells (86,051.6 um2) and 385 macros (87,638.6 um2), synthesis 30 minutes
+       on 3 cores at 4.6 GB
      - ``make synth-pf``
-   * - timing of the synthesized PF build before placement (repaired RTL)
-     - setup +205.4 ps at WC and +912.1 ps at BC, TNS 0, hold +54.8 ps at WC and +1.4 ps at BC;
-       the worst WC path runs from the controller's function state into the CQ operation register
-       of the queue contexts
+   * - timing of the synthesized PF build before placement (present RTL)
+     - setup +302.7 ps at WC and +889.9 ps at BC, TNS 0, hold +54.8 ps at WC and +1.4 ps at BC;
+       the worst WC path runs from the read pointer of the parser's I/O dispatch queue into the
+       walker's list registration register (``list_reg_s1``)
      - ``make synth-pf``
-   * - reset of the PF netlist (repaired RTL, 578,493 cells) from unknown state in Icarus Verilog
-     - every control output known in all 201 samples from the end of reset, compile 168 s at
-       7.58 GB, simulation 136 s at 3.04 GB
+   * - reset of the PF netlist (present RTL, 619,210 cells) from unknown state in Icarus Verilog
+     - every control output known in all 201 samples from the end of reset, compile 152 s at
+       8.20 GB, simulation 162 s at 3.31 GB
      - ``make gl-reset``
    * - units alone at PF size (repaired RTL, the queue contexts, the parser, the host port and the
        read mover at their present RTL, present port budgets)
