@@ -1571,12 +1571,13 @@ Results
        67,115 cells at SR-IOV size, +400.2 ps setup at WC, +553.4 ps at BC, hold +73.8 and
        +10.5 ps
      - ``make synth-units SYN_UNITS=qctx``, with ``SYN_BUILD=sriov`` for the second size
-   * - synthesized SR-IOV build (repaired RTL, commit b54f89d, present port budgets)
-     - 842,993 standard cells (115,028.3 um2) and 490 macros (100,031.5 um2)
+   * - synthesized SR-IOV build (present RTL, commit 2284c4c, present port budgets)
+     - 887,538 standard cells (121,650.2 um2) and 490 macros (100,031.5 um2), synthesis 50 minutes
+       on 2 cores at 6.6 GB
      - ``make synth-sriov``
-   * - timing of the synthesized SR-IOV build before placement (repaired RTL)
-     - setup -56.6 ps at WC (TNS -283.2 ps) and +913.2 ps at BC, hold +54.8 ps at WC and +1.4 ps
-       at BC; the worst WC path is the PF build's worst path at 32 functions
+   * - timing of the synthesized SR-IOV build before placement (present RTL)
+     - setup +208.2 ps at WC (TNS 0) and +920.6 ps at BC, hold +54.8 ps at WC and +1.4 ps at BC;
+       the worst WC path is the PF build's worst path at 32 functions
      - ``make synth-sriov``
    * - units alone at SR-IOV size (repaired RTL, present port budgets)
      - register block 55,609 cells, +488.2 and +78.4 ps at WC, +869.8 and +27.8 ps at BC; queue

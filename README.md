@@ -80,7 +80,7 @@ write mover unit bench cases listed as failing. The release checks below are not
 | release check | status |
 |---|---|
 | every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met: at the repaired RTL and the present port budgets, 6 of 14 units (controller, host port, register block, arbiter, SR-IOV function arbiter, error merge) and 5 pieces (`cpl_head`, `cpl_close`, `cpl_pick`, `wr_mover_resp`, `cmd_parse_held`) are laid out and meet every check, the write mover's pieces `wr_mover_ctx`, `wr_mover_req` and `wr_mover_drain` have layouts only of earlier RTL, and the layout of `cpl_derr` (−42.7 ps) is of its RTL before the answer register. The other units have layouts of earlier RTL or budgets, or none (see Known issues, Layout) |
-| both whole builds synthesized and timed at the final RTL, setup met at WC and BC | not met: at the repaired RTL (commit b54f89d) the PF build meets setup and hold at both corners before placement (+205.4 ps setup at WC, +1.4 ps hold at BC), and the SR-IOV build misses setup by 56.6 ps at WC (TNS −283.2 ps) on the controller's function state into the queue contexts' CQ operation register and meets setup (+913.2 ps) and hold (+1.4 ps) at BC. The queue contexts have changed since, and neither build has been synthesized again |
+| both whole builds synthesized and timed at the final RTL, setup met at WC and BC | met before placement at the present RTL (commit 2284c4c): the PF build has +302.7 ps setup at WC (TNS 0) and +889.9 ps at BC, and the SR-IOV build +208.2 ps at WC (TNS 0) and +920.6 ps at BC, with hold +54.8 ps at WC and +1.4 ps at BC in both. No whole build has been placed |
 | every unit meeting timing alone | met at PF size: every unit meets setup and hold at both corners alone with the present port budgets, each timed at the RTL of its last change. Not known at SR-IOV size, where the host port (+188.3 ps at WC), the register block, the queue contexts, the arbiter (+147.4 ps), the fetcher and the parser (+148.4 ps) meet both corners, and the other units were not run |
 | the first-release test on the synthesized netlist | not met: `make gl-test` has no result for the whole netlist (killed for lack of memory in its Verilator step at an earlier commit). With unit netlists in the RTL top (`make gl-test-units`), five builds at the repaired RTL replace every PF unit at least once and each ends as the RTL run does. `make gl-reset` passes on the repaired PF netlist |
 | no listed failing test | not met: `dv/tests/known_issues.txt` lists `unit_tb_mbo_wr_mover_review_starve` and `unit_tb_mbo_wr_mover_review_slow`, which fail on drains behind records of other tags and on a slow D2H tag (see Known issues). The suite figures under Measured results are of an earlier commit |
@@ -156,7 +156,7 @@ and it says so where the RTL of its unit is unchanged since.
 | unit layouts at the size of the unit in its build, every net routed, 0 DRC violations, setup and hold slack at WC and BC | at the repaired RTL and the present port budgets, 6 units and 5 pieces meet every check, the host port among them at the RTL before its read stops, and the write mover's pieces `wr_mover_ctx`, `wr_mover_req` and `wr_mover_drain` are laid out only at earlier RTL. The layout of `cpl_derr` in the table below is of its RTL before the answer register | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
 | synthesized PF build at the present RTL (commit 2284c4c) | 619,210 standard cells (86,051.6 µm²) and 385 macros (87,638.6 µm²), 30 minutes of synthesis on 3 cores at 4.6 GB | `make synth-pf` |
 | timing before placement, PF build | setup +302.7 ps at WC (TNS 0) and +889.9 ps at BC, hold +54.8 ps at WC and +1.4 ps at BC; worst WC path from the read pointer of the parser's I/O dispatch queue into the walker's list registration register (`list_reg_s1`) | `make synth-pf` |
-| synthesized SR-IOV build | 842,993 standard cells (115,028.3 µm²) and 490 macros (100,031.5 µm²); setup −56.6 ps at WC (TNS −283.2 ps) on the path of the PF build's worst path, and +913.2 ps at BC, hold +54.8 ps at WC and +1.4 ps at BC | `make synth-sriov` |
+| synthesized SR-IOV build at the present RTL (commit 2284c4c) | 887,538 standard cells (121,650.2 µm²) and 490 macros (100,031.5 µm²), 50 minutes of synthesis on 2 cores at 6.6 GB; setup +208.2 ps at WC (TNS 0) on the PF build's worst path at 32 functions and +920.6 ps at BC, hold +54.8 ps at WC and +1.4 ps at BC | `make synth-sriov` |
 | PF netlist of the present RTL from unknown values in Icarus Verilog, nonblocking flop copy of the cell models | every control output known in all 201 samples from the end of reset; compile 152 s at 8.20 GB, simulation 162 s at 3.31 GB | `make gl-reset` |
 | error merge netlist against its RTL (commit 4cc8acc, 20,149 cells) | all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out | `make gl-unit` |
 | `first_release_rw` seed 1 with unit netlists in the RTL top, at the repaired RTL with the netlists of `make synth-units` at commit 328317b | 0 errors after 103,809 cycles, 320 commands and 32 admin commands, controller ready at cycle 1,890, as in the RTL run, in each of five builds: queue contexts, arbiter, interrupts, register block, host port, controller and error merge (138,749 cells, 60 macros); fetcher and read mover (110,447 cells, 26 macros); completion engine and write mover (165,653 cells, 150 macros); parser (99,809 cells, 129 macros); PRP walker (107,030 cells, 20 macros). The step times and peaks are in the implementation guide | `make gl-test-units GL_UNITS=...` |
@@ -252,7 +252,6 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Unhit cover points | 6 of the 298 cover points are not hit, each with its reason in `dv/coverage/exclusions.txt`. Three cannot occur, and three need a change of state in a window of one to a few cycles that no test times. The eight tests that run on the uninstrumented build are not in the coverage figure. |
 | Coverage-directed search | `make cdg` gained no branch over the 1,980 of 2,015 PF branches of its baseline, so no winning knob set is committed. The search has run in the PF build only. |
 | Reach of the formal proofs | The grant-wait proofs are bounded at 24 cycles, with the PF group ring at two groups of two SQs and the SR-IOV function ring at two functions of two SQs. No cover shows every slot of the exactly-once fetch proof reused twice. At 4 slots and 2 read IDs (`fetch_once`, `fetch_reach`) the I/O class has one read ID, so its reads return in claim order. Reads of one class that return out of claim order are proved only by `fetch_once_ids` at 8 slots and 4 IDs, where the I/O class has IDs 0 to 2. That job reads the fetch buffer from a copy of the RAM model with its flop limit raised to 8,192 bits, because the model would otherwise map the buffer to the macro model, which the proof does not read. No cover job runs at that size. |
-| Setup timing of the SR-IOV build | At the repaired RTL (commit b54f89d) the SR-IOV build missed setup by 56.6 ps at WC before placement (TNS −283.2 ps, `make synth-sriov`). The path ran from the controller's function state (`ctrl_all_fn_state`) through the completion engine's drop check to `cpl_qctx_post_valid`, and from there through the queue contexts' CQ operation select into `op_s1`, where an AOI21x1 drove all 27 operation bits. The select now takes a post as its default, so the post valid reaches only `valid_s1` and the read enables of the CQ context RAM. No path from `cpl_qctx_post_valid` reaches `op_s1` in the queue contexts alone at SR-IOV size (see the implementation guide, Results). Neither whole build has been synthesized since, so the present figure of the SR-IOV build is not known. |
 | Margins of units alone | At SR-IOV size the arbiter and the parser have the least setup margin alone, +147.4 ps (66,351 cells, from `parse_arb_entry_done` into the claim size register `io_limit_s1`) and +148.4 ps. The walker, both movers, the completion engine, the interrupt block, the controller, the error merge and `fn_arb` were not run at SR-IOV size at the repaired RTL. |
 | Hold margin of the PF build | The PF build has +1.4 ps hold at BC before clock tree synthesis, so a layout of the whole build must keep the hold repair of the unit layouts. |
 | Port budgets | Every input has a hold delay of 100 ps and every output 0, and a synthesis alone times hold with an ideal clock, so its hold figures say little about the ports. The setup budgets of 30% on each side leave paths between units to the whole-build synthesis before placement, so the unit runs do not cover paths between units. The interrupt block's layout ran under the earlier budgets, with one 30% delay for both setup and hold, so its hold figures at the ports are not those of the present constraints. |
