@@ -846,6 +846,16 @@ ps. The first table holds the runs whose RTL is the same in the tree as laid out
      - +9.7
      - 0
      - 0
+   * - host_port
+     - 26,530
+     - 3,293.1
+     - 0
+     - +113.4
+     - +59.8
+     - +428.2
+     - +36.5
+     - 0
+     - 0
    * - cpl_head (piece)
      - 4,780
      - 647.1
@@ -910,7 +920,9 @@ ps. The first table holds the runs whose RTL is the same in the tree as laid out
 Every run in the table routed every net with 0 DRC violations and meets setup and hold at both
 corners. The queue contexts ran at the RTL of commit 8722552 in a core of 40% utilization, their
 second layout at this RTL (see below), and their worst WC path runs from ``ctrl_qctx_op_valid`` to
-``qctx_regs_commit_ready``, a path from an input to an output. The held-command piece's worst WC path
+``qctx_regs_commit_ready``, a path from an input to an output. The host port's worst WC path runs
+from the fetcher's AR request (``fetch_hport_ar``) to the walker's AR ready (``hport_walk_ar_ready``),
+again from an input to an output. The held-command piece's worst WC path
 runs from a slot flag (``slot_stale``) through the entry picks to ``rd_claim``, and its worst hold at
 BC is at the write data of a macro. The data error piece registers its answer inside the piece, and
 its first layout at this RTL has +430.2 ps at WC where the earlier RTL missed by 42.7 ps.
@@ -942,6 +954,13 @@ its first layout at this RTL has +430.2 ps at WC where the earlier RTL missed by
      - 1,439, 16 minutes
      - 739, 7 minutes
      - 0 after 6 passes, 47 minutes, 15.9 GB, 65 minutes in all
+   * - host_port
+     - 3
+     - 5,249, 7 minutes
+     - 503, 8 minutes
+     - 256, 3 minutes
+     - 0 after 7 passes, 24 minutes, 9.0 GB, the route resumed after the global route of a run
+       stopped in its router
    * - cpl_head
      - 3
      - 1,004, 3 minutes
@@ -1016,17 +1035,6 @@ peaked at 17.5 GB. The second layout takes a core of 40% utilization for this un
      - +37.3
      - 0
      - 0
-   * - host_port
-     - fc50a30
-     - 23,306
-     - 2,957.2
-     - 0
-     - +7.2
-     - +49.2
-     - +379.6
-     - +37.2
-     - 0
-     - 0
    * - fn_arb
      - b54f89d
      - 20,970
@@ -1096,8 +1104,7 @@ peaked at 17.5 GB. The second layout takes a core of 40% utilization for this un
 
 The RTL of each unit in this table has changed since the commit given, so its figures do not stand
 for the present design. At the present RTL the write mover's request piece registers its drop grant,
-on the path that missed by 8.7 ps. A host port layout at the present RTL was stopped in its detailed
-router by the out-of-memory handler beside the queue context layout.
+on the path that missed by 8.7 ps.
 
 The interrupt block was laid out only under the earlier budgets, with one 30% delay for setup and
 hold on every port, at RTL unchanged since (commit 74d947b, 24,741 cells and 12 macros, 3,659.4 um2,
