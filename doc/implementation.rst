@@ -1560,17 +1560,16 @@ Results
      - every control output known in all 201 samples from the end of reset, compile 152 s at
        8.20 GB, simulation 162 s at 3.31 GB
      - ``make gl-reset``
-   * - units alone at PF size (repaired RTL, the queue contexts, the parser, the host port and the
-       read mover at their present RTL, present port budgets)
+   * - units alone at PF size (each at the RTL of its last change, present port budgets)
      - every unit meets setup and hold at both corners; least setup margin at WC the error merge
        (+82.2 ps), least hold margin at BC the fetcher (+1.4 ps); the host port has +294.5 ps
        (19,527 cells, ``fetch_hport_ar`` to ``hport_walk_ar_ready``) and the read mover +262.1 ps
        (75,893 cells, ``parse_rd_release`` to ``rd_cpl_close_ready``); the figures of each unit are
        in the README
      - ``make synth-units``
-   * - layouts at the repaired RTL and present port budgets
-     - the units and pieces of the table under Layout results, each with every net routed, 0 DRC
-       violations and positive setup and hold slack at WC and BC
+   * - layouts at the present RTL and port budgets
+     - the units and pieces of the first table under Layout results, each with every net routed, 0
+       DRC violations and positive setup and hold slack at WC and BC
      - ``make pnr-<unit>``
    * - queue contexts alone at their present RTL (commit ccade84, the CQ operation select with a
        post as its default)
