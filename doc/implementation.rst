@@ -1561,8 +1561,8 @@ Results
        8.20 GB, simulation 162 s at 3.31 GB
      - ``make gl-reset``
    * - units alone at PF size (each at the RTL of its last change, present port budgets)
-     - every unit meets setup and hold at both corners; least setup margin at WC the error merge
-       (+82.2 ps), least hold margin at BC the fetcher (+1.4 ps); the host port has +294.5 ps
+     - every unit meets setup and hold at both corners; least setup margin at WC the PRP walker
+       (+136.8 ps), least hold margin at BC the fetcher (+1.4 ps); the host port has +294.5 ps
        (19,527 cells, ``fetch_hport_ar`` to ``hport_walk_ar_ready``) and the read mover +262.1 ps
        (75,893 cells, ``parse_rd_release`` to ``rd_cpl_close_ready``); the figures of each unit are
        in the README
