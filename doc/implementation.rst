@@ -916,6 +916,26 @@ ps. The first table holds the runs whose RTL is the same in the tree as laid out
      - +46.0
      - 0
      - 0
+   * - sq_arb
+     - 14,462
+     - 1,684.2
+     - 0
+     - +103.0
+     - +42.8
+     - +695.2
+     - +36.6
+     - 0
+     - 0
+   * - wr_mover_resp (piece)
+     - 8,207
+     - 1,045.6
+     - 0
+     - +263.5
+     - +30.9
+     - +508.5
+     - +37.3
+     - 0
+     - 0
 
 Every run in the table routed every net with 0 DRC violations and meets setup and hold at both
 corners. The queue contexts ran at the RTL of commit 8722552 in a core of 40% utilization, their
@@ -997,6 +1017,18 @@ its first layout at this RTL has +430.2 ps at WC where the earlier RTL missed by
      - 80, 3 minutes
      - 40, 1 minute
      - 0 after 4 passes, 9 minutes, 3.1 GB, 12 minutes in all
+   * - sq_arb
+     - 2
+     - 5,567, 8 minutes
+     - 1,184, 9 minutes
+     - 999, 7 minutes
+     - 0 after 7 passes, 30 minutes, 5.5 GB, 39 minutes in all
+   * - wr_mover_resp
+     - 2
+     - 2,484, 4 minutes
+     - 245, 4 minutes
+     - 143, 3 minutes
+     - 0 after 6 passes, 15 minutes, 3.8 GB, 19 minutes in all
 
 The runs went two at a time on 2 or 3 threads each, beside builds, tests and syntheses on the other
 cores of an 8-core machine. The time given as in all runs from the start of synthesis to the end of
@@ -1024,17 +1056,6 @@ peaked at 17.5 GB. The second layout takes a core of 40% utilization for this un
      - hold BC
      - DRC
      - unrouted
-   * - sq_arb
-     - b54f89d
-     - 14,350
-     - 1,677.3
-     - 0
-     - +99.9
-     - +48.9
-     - +716.5
-     - +37.3
-     - 0
-     - 0
    * - fn_arb
      - b54f89d
      - 20,970
@@ -1055,17 +1076,6 @@ peaked at 17.5 GB. The second layout takes a core of 40% utilization for this un
      - +42.9
      - +391.9
      - +37.6
-     - 0
-     - 0
-   * - wr_mover_resp (piece)
-     - b54f89d
-     - 7,321
-     - 956.8
-     - 0
-     - +336.6
-     - +34.1
-     - +536.1
-     - +37.2
      - 0
      - 0
    * - wr_mover_drain (piece)
