@@ -1030,7 +1030,7 @@ its first layout at this RTL has +430.2 ps at WC where the earlier RTL missed by
      - 143, 3 minutes
      - 0 after 6 passes, 15 minutes, 3.8 GB, 19 minutes in all
 
-The runs went two at a time on 2 or 3 threads each, beside builds, tests and syntheses on the other
+The runs went two to four at a time on 2 or 3 threads each, beside builds, tests and syntheses on the other
 cores of an 8-core machine. The time given as in all runs from the start of synthesis to the end of
 the flow's last step.
 
