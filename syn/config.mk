@@ -83,3 +83,10 @@ endif
 ifeq ($(MBO_UNIT),qctx)
 export CORE_UTILIZATION = 40
 endif
+
+# Write request piece
+# Its 5,275 ports need a longer die edge than a core of 30% utilization gives,
+# so take a larger core for it.
+ifeq ($(MBO_UNIT),wr_mover_req)
+export CORE_UTILIZATION = 22
+endif
