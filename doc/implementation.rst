@@ -936,6 +936,16 @@ ps. The first table holds the runs whose RTL is the same in the tree as laid out
      - +37.3
      - 0
      - 0
+   * - err_merge
+     - 23,438
+     - 3,146.6
+     - 0
+     - +35.1
+     - +47.9
+     - +394.8
+     - +39.3
+     - 0
+     - 0
 
 Every run in the table routed every net with 0 DRC violations and meets setup and hold at both
 corners. The queue contexts ran at the RTL of commit 8722552 in a core of 40% utilization, their
@@ -1029,6 +1039,12 @@ its first layout at this RTL has +430.2 ps at WC where the earlier RTL missed by
      - 245, 4 minutes
      - 143, 3 minutes
      - 0 after 6 passes, 15 minutes, 3.8 GB, 19 minutes in all
+   * - err_merge
+     - 2
+     - 5,579, 9 minutes
+     - 939, 10 minutes
+     - 587, 6 minutes
+     - 0 after 5 passes, 32 minutes, 7.2 GB, 42 minutes in all
 
 The runs went two to four at a time on 2 or 3 threads each, beside builds, tests and syntheses on the other
 cores of an 8-core machine. The time given as in all runs from the start of synthesis to the end of
@@ -1065,17 +1081,6 @@ peaked at 17.5 GB. The second layout takes a core of 40% utilization for this un
      - +43.1
      - +422.2
      - +41.1
-     - 0
-     - 0
-   * - err_merge
-     - b54f89d
-     - 22,426
-     - 3,008.4
-     - 0
-     - +28.8
-     - +42.9
-     - +391.9
-     - +37.6
      - 0
      - 0
    * - wr_mover_drain (piece)
