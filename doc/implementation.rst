@@ -1058,6 +1058,11 @@ delay buffers went onto input paths into the macros that are also long for setup
 peaked at 17.5 GB. The second layout takes a core of 40% utilization for this unit alone
 (``syn/config.mk``), which shortens the clock tree and the hold repair.
 
+The error merge takes the held-command piece's settings (the repair hook with a limit of 50% and a
+core of 40%). Its first layout at this RTL stopped in clock tree synthesis, where the flow's repair
+reached its buffer limit at 4,300 hold buffers with -74 ps of hold left at the registers behind its
+record inputs. With the settings the repair inserted 3,403 hold buffers.
+
 .. list-table:: Routed units and pieces of earlier RTL
    :header-rows: 1
 
