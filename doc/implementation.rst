@@ -946,6 +946,16 @@ ps. The first table holds the runs whose RTL is the same in the tree as laid out
      - +39.3
      - 0
      - 0
+   * - fn_arb
+     - 20,970
+     - 2,693.4
+     - 0
+     - +13.2
+     - +43.1
+     - +422.2
+     - +41.1
+     - 0
+     - 0
 
 Every run in the table routed every net with 0 DRC violations and meets setup and hold at both
 corners. The queue contexts ran at the RTL of commit 8722552 in a core of 40% utilization, their
@@ -1045,6 +1055,12 @@ its first layout at this RTL has +430.2 ps at WC where the earlier RTL missed by
      - 939, 10 minutes
      - 587, 6 minutes
      - 0 after 5 passes, 32 minutes, 7.2 GB, 42 minutes in all
+   * - fn_arb
+     - 2
+     - 4,662, 8 minutes
+     - 421, 8 minutes
+     - 193, 4 minutes
+     - 0 after 4 passes, 23 minutes, 7.5 GB, 39 minutes in all
 
 The runs went two to four at a time on 2 or 3 threads each, beside builds, tests and syntheses on the other
 cores of an 8-core machine. The time given as in all runs from the start of synthesis to the end of
@@ -1077,17 +1093,6 @@ record inputs. With the settings the repair inserted 3,403 hold buffers.
      - hold BC
      - DRC
      - unrouted
-   * - fn_arb
-     - b54f89d
-     - 20,970
-     - 2,693.4
-     - 0
-     - +13.2
-     - +43.1
-     - +422.2
-     - +41.1
-     - 0
-     - 0
    * - wr_mover_drain (piece)
      - b54f89d
      - 8,927

@@ -178,12 +178,12 @@ Layouts at the present RTL and port budgets (`make pnr-<unit>`, read by `make pn
 | arbiter (`sq_arb`) | 14,462 | 1,684.2 | 0 | +103.0 | +42.8 | +695.2 | +36.6 | 0 | 0 |
 | `wr_mover_resp` | 8,207 | 1,045.6 | 0 | +263.5 | +30.9 | +508.5 | +37.3 | 0 | 0 |
 | error merge (`err_merge`) | 23,438 | 3,146.6 | 0 | +35.1 | +47.9 | +394.8 | +39.3 | 0 | 0 |
+| SR-IOV function arbiter (`fn_arb`) | 20,970 | 2,693.4 | 0 | +13.2 | +43.1 | +422.2 | +41.1 | 0 | 0 |
 
 Layouts of earlier RTL of their unit, at the present port budgets. The RTL of each has changed since the commit given, so these figures do not stand for the present design:
 
 | unit or piece | RTL commit | cells | area µm² | macros | setup WC | hold WC | setup BC | hold BC | DRC | unrouted |
 |---|---|---|---|---|---|---|---|---|---|---|
-| SR-IOV function arbiter (`fn_arb`) | b54f89d | 20,970 | 2,693.4 | 0 | +13.2 | +43.1 | +422.2 | +41.1 | 0 | 0 |
 | `wr_mover_drain` | b54f89d | 8,927 | 1,347.7 | 0 | +72.9 | +29.8 | +603.7 | +45.9 | 0 | 0 |
 | `wr_mover_ctx` | b54f89d | 25,489 | 3,707.4 | 0 | +45.0 | +22.3 | +444.2 | +36.5 | 0 | 0 |
 | `wr_mover_req`, misses setup | b54f89d | 17,565 | 2,394.9 | 0 | −8.7 | +51.7 | +373.3 | +38.3 | 0 | 0 |
