@@ -956,6 +956,16 @@ ps. The first table holds the runs whose RTL is the same in the tree as laid out
      - +41.1
      - 0
      - 0
+   * - wr_mover_drain (piece)
+     - 17,071
+     - 2,579.1
+     - 0
+     - +22.9
+     - +51.7
+     - +626.1
+     - +45.3
+     - 0
+     - 0
 
 Every run in the table routed every net with 0 DRC violations and meets setup and hold at both
 corners. The queue contexts ran at the RTL of commit 8722552 in a core of 40% utilization, their
@@ -1061,6 +1071,12 @@ its first layout at this RTL has +430.2 ps at WC where the earlier RTL missed by
      - 421, 8 minutes
      - 193, 4 minutes
      - 0 after 4 passes, 23 minutes, 7.5 GB, 39 minutes in all
+   * - wr_mover_drain
+     - 2
+     - 7,789, 12 minutes
+     - 1,334, 13 minutes
+     - 1,000, 11 minutes
+     - 0 after 7 passes, 46 minutes, 8.0 GB, 56 minutes in all
 
 The runs went two to four at a time on 2 or 3 threads each, beside builds, tests and syntheses on the other
 cores of an 8-core machine. The time given as in all runs from the start of synthesis to the end of
@@ -1093,17 +1109,6 @@ record inputs. With the settings the repair inserted 3,403 hold buffers.
      - hold BC
      - DRC
      - unrouted
-   * - wr_mover_drain (piece)
-     - b54f89d
-     - 8,927
-     - 1,347.7
-     - 0
-     - +72.9
-     - +29.8
-     - +603.7
-     - +45.9
-     - 0
-     - 0
    * - wr_mover_ctx (piece)
      - b54f89d
      - 25,489
