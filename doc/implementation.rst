@@ -1134,7 +1134,9 @@ record inputs. With the settings the repair inserted 3,403 hold buffers.
 
 The RTL of each unit in this table has changed since the commit given, so its figures do not stand
 for the present design. At the present RTL the write mover's request piece registers its drop grant,
-on the path that missed by 8.7 ps.
+on the path that missed by 8.7 ps. Its 5,275 ports need a longer die edge than a core of 30% gives,
+so a layout at the present RTL stopped in pin placement, and the piece now takes a core of 22%
+(``syn/config.mk``). A layout in that core was still routing when these figures were taken.
 
 The interrupt block was laid out only under the earlier budgets, with one 30% delay for setup and
 hold on every port, at RTL unchanged since (commit 74d947b, 24,741 cells and 12 macros, 3,659.4 um2,
