@@ -854,6 +854,37 @@ module tb_mbo_wr_mover
   // Half of the writes fail, so tags without a record keep retiring and the stream goes on.
   // Every drain of a command with a record is timed from its accept, its last write response
   // and the take of its last record, whichever comes last.
+  // Run one round of commands and check its writes against the model
+  // At least the model's full writes and exactly its write count, because a flush may merge
+  // parts the model writes apart but never split a block the model writes whole.
+  task automatic model_round(input string label, input int unsigned commands,
+                             input string situation, input bit show_late);
+    int full_before;
+    int writes_before;
+    int predicted_full_before;
+    int predicted_before;
+    int evictions_before;
+    string late_text;
+    full_before           = full_writes;
+    writes_before         = writes_seen;
+    predicted_full_before = predicted_full;
+    predicted_before      = predicted_writes;
+    evictions_before      = evictions;
+    feed(commands, 1'b0);
+    run_until_idle();
+    late_text = show_late ? $sformatf(", %0d cycles with %0d tags part sent and a drain waiting",
+                                      late_cycles, INTERLEAVE_TAGS) : "";
+    $display("tb_mbo_wr_mover: %s, %0d writes, %0d full, model %0d writes, %0d full, %0d evictions%s",
+             label, writes_seen - writes_before, full_writes - full_before,
+             predicted_writes - predicted_before, predicted_full - predicted_full_before,
+             evictions - evictions_before, late_text);
+    if (full_writes - full_before < predicted_full - predicted_full_before ||
+        writes_seen - writes_before != predicted_writes - predicted_before) begin
+      $display("ERROR writes with %s do not match the model", situation);
+      errors++;
+    end
+  endtask
+
   task automatic starve_case();
     int start;
     $display(
@@ -1371,25 +1402,8 @@ module tb_mbo_wr_mover
     length_max         = OPEN_BYTES_MAX;
     limit_open         = 1'b1;
     for (int round = 0; round < OPEN_ROUNDS; round++) begin
-      int evictions_before;
-      full_before           = full_writes;
-      writes_before         = writes_seen;
-      predicted_full_before = predicted_full;
-      predicted_before      = predicted_writes;
-      evictions_before      = evictions;
-      feed(OPEN_COMMANDS, 1'b0);
-      run_until_idle();
-      $display(
-          "tb_mbo_wr_mover: open round %0d, %0d writes, %0d full, model %0d writes, %0d full, %0d evictions",
-          round, writes_seen - writes_before, full_writes - full_before,
-          predicted_writes - predicted_before, predicted_full - predicted_full_before,
-          evictions - evictions_before);
-      if (full_writes - full_before < predicted_full - predicted_full_before ||
-          writes_seen - writes_before != predicted_writes - predicted_before) begin
-        $display("ERROR writes with at most %0d tags sending do not match the model",
-                 INTERLEAVE_TAGS);
-        errors++;
-      end
+      model_round($sformatf("open round %0d", round), OPEN_COMMANDS,
+                  $sformatf("at most %0d tags sending", INTERLEAVE_TAGS), 1'b0);
     end
 
     // Repeat the open rounds with short commands and write responses after about 460 cycles
@@ -1409,24 +1423,8 @@ module tb_mbo_wr_mover
     crowded_cycles = 0;
     slow_phase     = 1'b1;
     for (int round = 0; round < SLOW_ROUNDS; round++) begin
-      int evictions_before;
-      full_before           = full_writes;
-      writes_before         = writes_seen;
-      predicted_full_before = predicted_full;
-      predicted_before      = predicted_writes;
-      evictions_before      = evictions;
-      feed(SLOW_COMMANDS, 1'b0);
-      run_until_idle();
-      $display(
-          "tb_mbo_wr_mover: slow open round %0d, %0d writes, %0d full, model %0d writes, %0d full, %0d evictions",
-          round, writes_seen - writes_before, full_writes - full_before,
-          predicted_writes - predicted_before, predicted_full - predicted_full_before,
-          evictions - evictions_before);
-      if (full_writes - full_before < predicted_full - predicted_full_before ||
-          writes_seen - writes_before != predicted_writes - predicted_before) begin
-        $display("ERROR writes with slow write responses do not match the model");
-        errors++;
-      end
+      model_round($sformatf("slow open round %0d", round), SLOW_COMMANDS,
+                  "slow write responses", 1'b0);
     end
     slow_phase  = 1'b0;
     max_started = 0;
@@ -1448,26 +1446,7 @@ module tb_mbo_wr_mover
     drain_delay_min = LATE_DRAIN_DELAY;
     late_cycles     = 0;
     late_phase      = 1'b1;
-    begin
-      int evictions_before;
-      full_before           = full_writes;
-      writes_before         = writes_seen;
-      predicted_full_before = predicted_full;
-      predicted_before      = predicted_writes;
-      evictions_before      = evictions;
-      feed(SLOW_COMMANDS, 1'b0);
-      run_until_idle();
-      $display(
-          "tb_mbo_wr_mover: late drain round, %0d writes, %0d full, model %0d writes, %0d full, %0d evictions, %0d cycles with %0d tags part sent and a drain waiting",
-          writes_seen - writes_before, full_writes - full_before,
-          predicted_writes - predicted_before, predicted_full - predicted_full_before,
-          evictions - evictions_before, late_cycles, INTERLEAVE_TAGS);
-      if (full_writes - full_before < predicted_full - predicted_full_before ||
-          writes_seen - writes_before != predicted_writes - predicted_before) begin
-        $display("ERROR writes with late drains do not match the model");
-        errors++;
-      end
-    end
+    model_round("late drain round", SLOW_COMMANDS, "late drains", 1'b1);
     if (late_cycles < LATE_WAITING_MIN) begin
       $display("ERROR late drain phase reached that state in fewer than %0d cycles",
                LATE_WAITING_MIN);
