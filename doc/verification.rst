@@ -74,6 +74,12 @@ Testbench
        due. Two dues can share one message when it lies in both windows.
    * - port assertions
      - Concurrent assertions bound to ``mbo_nvme`` on every port.
+   * - load probe
+     - Counts, while a test holds its window open, the handshakes of the D2H input and of host AW
+       and W, the write mover's writes and full bursts, its waits for a W queue slot or a write
+       ID, its walker requests and answers, the reasons an input beat waits, and the evictions
+       with their waits. It prints the counts when the window closes. Only ``coal_load`` opens a
+       window, and no check reads the counts.
 
 You run one test with ``make tb-test-<name> TB_SEED=<seed>``, adding ``TB_SRIOV=1`` for the SR-IOV
 build, and the suite with ``make test``. The suite runner starts up to ``JOBS`` tests at once (the
@@ -831,7 +837,8 @@ directed at one feature or corner case each.
      - 4 KiB reads on 64 queue pairs with SQs of 128 entries over 8 vectors with THR 7, TIME 1 and a
        5,000-cycle tick, each SQ kept at 64 outstanding reads as in ``perf_rand_read``, whose
        depth check it shares. The completion and message rates are printed, and each vector
-       sends between 1/8 of its CQEs and fewer than its CQEs
+       sends between 1/8 of its CQEs and fewer than its CQEs. The load probe prints its counts of
+       the window, which no check reads
    * - ``msix_merge_mask``
      - 2
      - THR and TIME 0 on vector 1, masked by its table entry and then by INTMS, with three CQEs

@@ -117,4 +117,7 @@ interface mbo_tb_if
   logic                  parse_take;
   logic                  parse_take_admin;
 
+  // Measurement window of the load probe
+  logic                  probe_window = 1'b0;
+
 endinterface

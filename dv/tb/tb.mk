@@ -45,7 +45,7 @@ TB_VFLAGS_BASE := --binary --timing --assert -Wall -j $(TB_JOBS) \
 	--x-assign unique --x-initial unique \
 	--top-module tb_top -o Vtb_top --timescale 1ps/1ps \
 	$(TB_CXX_FLAGS) \
-	$(if $(TB_HAVE_TESTS),+define+MBO_HAVE_TESTS) \
+	$(if $(TB_HAVE_TESTS),+define+MBO_HAVE_TESTS) +define+MBO_PERF_PROBE \
 	-I$(TB_ROOT)/dv/env -I$(TB_ROOT)/dv/tests -I$(TB_ROOT)/dv/model -I$(TB_ROOT)/dv/tb \
 	-y $(TB_ROOT)/rtl/common -y $(TB_ROOT)/rtl/common/asap7 \
 	$(TB_ROOT)/dv/tb/tb_waivers.vlt
@@ -53,7 +53,8 @@ TB_VFLAGS := $(TB_VFLAGS_BASE) $(TB_COV_FLAGS)
 
 TB_ENV_FILES := $(TB_ROOT)/dv/env/mbo_tb_pkg.sv $(TB_TEST_SV) \
 	$(TB_ROOT)/dv/tb/mbo_tb_if.sv $(TB_ROOT)/dv/tb/tb_top.sv $(TB_ROOT)/dv/tb/mbo_tb_dpi.cpp
-TB_BASE_FILES := $(if $(TB_ASAP7_F),-F $(TB_ASAP7_F)) $(TB_SVA) $(TB_ENV_FILES)
+TB_PROBE_FILES := $(TB_ROOT)/dv/tb/mbo_perf_probe.sv
+TB_BASE_FILES := $(if $(TB_ASAP7_F),-F $(TB_ASAP7_F)) $(TB_SVA) $(TB_ENV_FILES) $(TB_PROBE_FILES)
 TB_COMMON_FILES := $(TB_BASE_FILES) $(TB_COV_FILES)
 
 # Long target tests run from a PF build without coverage instrumentation, which about halves

@@ -117,6 +117,14 @@ module tb_top;
 `ifndef MBO_GL_NETLIST
   assign bus.parse_take = dut.u_nvme.fetch_parse_sqe_valid && dut.u_nvme.parse_fetch_sqe_ready;
   assign bus.parse_take_admin = dut.u_nvme.fetch_parse_sqe.qid == '0;
+
+  // Measure the write path while a test holds its window open
+`ifdef MBO_PERF_PROBE
+  mbo_perf_probe u_perf_probe (
+      .clk   (clk),
+      .window(bus.probe_window)
+  );
+`endif
 `else
   assign bus.parse_take = 1'b0;
   assign bus.parse_take_admin = 1'b0;

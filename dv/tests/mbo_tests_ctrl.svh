@@ -1768,7 +1768,9 @@ class mbo_tests_ctrl extends mbo_tests;
     msgs_before = 64'(env.msix.msgs.size());
     window_start = env.cycle;
     sample_depth(sqs);
+    env.vif.probe_window = 1'b1;
     repeat (60000) @(posedge env.vif.clk);
+    env.vif.probe_window = 1'b0;
     cycles = real'(env.cycle - window_start);
     check_depth("coal_load", sqs, depth);
     $display("coal_load: %0.3f million completions and %0.3f million messages a second",
