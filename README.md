@@ -129,7 +129,7 @@ and it says so where the RTL of its unit is unchanged since.
 | 128 KiB sequential reads on 8 queues at depth 32, 800 ns host latency, back-end service 20 to 200 cycles | host W busy 100.0% in the window (262,272 beats in 262,272 cycles) and over the 1,344,144 beats of the run; with PRP1 at offset 1000, 100.0% (262,336 of 262,337) and 257 writes per 256-chunk command; with D2H packets of up to 4 beats interleaved across tags, 100.0% (260,400 of 260,400) and all 83,968 data writes full 512-byte bursts; every queue at 32 outstanding commands at every sampled cycle in all three | `make test` (`top_list_read_bw_s1`, `top_list_read_bw_offset_s1`, `top_list_read_bw_interleave_s1`) |
 | 2 MiB writes through chained PRP lists at 4 KiB pages, 800 ns host latency, back-end service 20 cycles | H2D busy 99.9% over 196,608 beats, 0 list-entry stalls in 196,480 data cycles | `make test` (`top_list_write_bw_s1`) |
 | 4 KiB random reads over 128 queues at depth 64, one doorbell per command, 800 ns host latency, each command one D2H packet in arrival order | 4.422 million completions a second (769 in 100,000 cycles after 131,499 cycles of warm-up), every queue at 64 outstanding commands at every sampled cycle, every check passed on the drain after the window, 413 s on the uninstrumented build | `make test` (`top_perf_rand_read_s1`) |
-| the same load on 64 queues at depth 64 with interrupt coalescing | 1.438 million completions and 0.402 million MSI-X messages a second, every SQ at 64 commands through the window (uninstrumented build); 40,393 data writes for 4,388 commands of 4 KiB, 28,086 of them full bursts | `make test` (`top_coal_load_s1`) |
+| the same load on 64 queues at depth 64 with interrupt coalescing | 1.438 million completions and 0.402 million MSI-X messages a second, every SQ at 64 commands through the window (uninstrumented build); 40,393 data writes for 4,388 commands of 4 KiB, 28,086 of them full bursts; in the window the D2H input took a beat in 72.9% of 60,000 cycles and host W was busy 73.3%, with 564 evictions | `make test` (`top_coal_load_s1`), `make COVERAGE=0 tb-test-coal_load` for the window counts |
 | longest extra wait of a chunk request on the list cache, 800 ns host latency, one 512-byte request every 3 cycles, six transfers with short list groups (chain pointers to slots 63, 447 and 127, chain-only first groups, a one-entry first group before the chain) | 0 cycles in each transfer, longest answer 7 cycles over 50,178 timed requests (seed 1) | `make test` (`unit_tb_mbo_prp_walk_list`) |
 | saturated weighted round robin, HPW 7, MPW 3, LPW 1, 800 ns host latency | shares 0.5714, 0.2857 and 0.1429 over 97,901 fetched entries (100,011 commands in 5,842,606 cycles, uninstrumented build, seed 1) | `make test` (`top_arb_wrr_shares_s1`) |
 | the same weights with three SQs per class at AB 0, 2 and 7 | shares 0.5714, 0.2855 and 0.1431 at each AB, over 6,822, 6,808 and 6,808 fetched entries | `make test` (`top_arb_burst_s1`) |
@@ -212,7 +212,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Excess record after its CQE | D2H beats of a tag that arrive after the write mover has answered its drain still give an `ERR_D2H_EXCESS` record, which can reach the error port after the command's CQE. |
 | List report dropped at a disable | A disable drops the first list report of a released command of the disabling function, because that tag ends without a CQE. The specification says that a record with `tag_valid` is never dropped. |
 | Status after two list errors | The specification's precedence does not say whether a bad entry behind an earlier failed entry counts. The design then completes with PRP Offset Invalid (0x0013), and the reference model accepts 0x0004 or 0x0013. |
-| More than 32 interleaved D2H tags | Interleaving across more tags than the 32 contexts gives partial writes and slows the D2H input. With packets shorter than a chunk every write can carry as little as one packet, and the 48 write IDs limit the input to about 0.1 beats a cycle for one-beat packets at 800 ns. With the random-read load and a back end that interleaves about 1,000 tags in packets of 1 to 128 beats, the rate was 3.760 million completions a second (not rerun for this release). |
+| More than 32 interleaved D2H tags | Interleaving across more tags than the 32 contexts gives partial writes and slows the D2H input. With packets shorter than a chunk every write can carry as little as one packet. A packet of a new tag then costs the input a wait for the open contexts to settle and an eviction, about 22 cycles on average in `coal_load`, and that limits the input before the 48 write IDs do. The interface specification gives the write IDs as the limit, about 0.1 beats a cycle for one-beat packets at 800 ns, and no test measures one-beat packets across more than 32 tags. With the random-read load and a back end that interleaves about 1,000 tags in packets of 1 to 128 beats, the rate was 3.760 million completions a second (not rerun for this release). |
 | Completion CQ binding | A completion is bound at parse, not at fetch, to its SQ's CQ and a 4-bit CQ generation. A completion held across 16 creates of its CQ's ID, which the interface specification does not allow firmware, can post to the last one, an SQ deleted and created again between fetch and parse binds to the new CQ, and the CQE of an SQ deleted and created again carries the new SQ's consumed head. `cpl_sq_deleted` and `cpl_cq_recreated` (both builds) check the binding across an SQ delete and across a CQ deleted and created again 0 to 8 cycles after the completions. |
 | Completion bound to a deleted CQ | Such a completion is dropped only at its post, so behind a full CQ created again with the same ID it waits for that CQ's head doorbell before its tag is freed. |
 | Fetch slots per class | I/O claims hold at most 28 of the 32 fetch slots and admin claims at most 4, so a load of I/O commands alone has at most 28 fetches outstanding, below the 32 fetches outstanding that the requirements give. Keeping 32 for I/O would need four more slots with a read ID of their own. The admin SQs of the 32 functions of the SR-IOV build share the 4 admin slots, so the wait bound of an admin SQ in the function rounds holds only while an admin slot is free, and the arbiter testbench restarts its count whenever the admin slots are all taken. |
@@ -247,7 +247,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Equivalence checks outside the tree | The CQ pick's register move and the write request block's arbitration were checked by a Yosys equivalence induction and a SymbiYosys k-induction in build folders, and their scripts are not in the tree. |
 | Two planted faults are waived | The CQ operation default (`m06`) and the list slot pick default (`m09`) change only registered state that never reaches a valid output. The reasons are in `dv/mutants/mutants.tsv`, and no eqy proof was written for them. |
 | Planted faults leave out the top | `rtl/top` and `rtl/common/asap7` have no share of the 30 faults. A fault in the top would need a top testbench build of 10 to 20 minutes, and the asap7 folder holds macro simulation models. |
-| Coalesced load rate | `coal_load` (64 SQs at depth 64, 4 KiB reads, D2H packets of up to 128 beats, 460-cycle host latency) gives 1.438 million completions a second at the present RTL, against 2.060 million at commit ab45eb1, and 40,393 data writes for its 4,388 commands, of which 28,086 are full bursts. Its packets interleave across far more than 32 tags, outside the full-burst rule, so the write mover evicts contexts, and each eviction now waits for the walker's answer on the tag that ended a packet. The cause of the lower rate was not traced further, and `coal_load` checks no rate. |
+| Coalesced load rate | `coal_load` (64 SQs at depth 64, 4 KiB reads, D2H packets of up to 128 beats, 460-cycle host latency) gives 1.438 million completions a second at the present RTL, against 2.060 million at commit ab45eb1. The write mover's D2H input sets the rate. In the 60,000-cycle window the input is valid in every cycle and takes a beat in 72.9% of them, against 84.7% at ab45eb1, while host W never waits for WREADY, no write waits for an ID and the walker takes every request at once. The packets interleave across far more than 32 tags, so 746 of the window's 787 packets start a tag that finds every context open, and the input stalls until a context is free. 564 of these waits end in an eviction, and the others take the context of a tag that has just sent its last byte. An eviction waits until every open context has settled, which takes 13.4 cycles a wait (mostly the walker answer for the tag that ended the last packet). The evicted context then asks the walker for zero bytes before its held part is written, which takes about 8 cycles more. Each eviction thus holds the input for 28.8 cycles, against 13.9 at ab45eb1, which evicted at once while more tags than contexts were sending. The writes are unchanged (9.2 a command, 70% of them full bursts). The completion figure falls further than the input rate, because the window closes while completions are still speeding up, so it counts only the first commands to finish. `coal_load` checks no rate. |
 | Suite time | The CI aim of half an hour is missed (see the suite wall time under Measured results). The suite's longest test, `top_arb_wrr_shares_s1` at the 800 ns host latency of the targets, ran 1,297 s on one core. The suite now has 210 entries and took 184.4 CPU minutes in its last run. On 2 cores the time goes mostly to the tests (about 73 CPU minutes) and the unit bench builds (about 34 CPU minutes with a cold compiler cache), and the two PRP list benches make up a third of the unit benches' C++. No 2-core run has been made since the planted-fault builds began to reuse the suite's compiled files. |
 | Unhit cover points | 6 of the 298 cover points are not hit, each with its reason in `dv/coverage/exclusions.txt`. Three cannot occur, and three need a change of state in a window of one to a few cycles that no test times. The eight tests that run on the uninstrumented build are not in the coverage figure. |
 | Coverage-directed search | `make cdg` gained no branch over the 1,980 of 2,015 PF branches of its baseline, so no winning knob set is committed. The search has run in the PF build only. |
