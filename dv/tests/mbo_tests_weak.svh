@@ -640,6 +640,8 @@ class mbo_tests_weak extends mbo_tests_stop;
         total_extra += probe.extra[c];
       end
     end
+    // The specification gives no count of ERR_D2H_EXCESS records per command, so only the
+    // lower bound is checked here and the probe checks that each stretched command has one
     void'(model.expect_record(ERR_D2H_EXCESS, host.fn, -1, -1, probe.extra.num(), 1 << 20));
     foreach (sqs[i]) host.ring(sqs[i]);
     env.note($sformatf("tests: %0d D2H reads rung, %0d of them with %0d beats past their length in all",
@@ -659,10 +661,11 @@ class mbo_tests_weak extends mbo_tests_stop;
       last = probe.last_excess.exists(c) ? probe.last_excess[c] : 0;
       if (probe.split.exists(c)) packets = " in packets of their own";
       if (shown < 12 || !probe.record_cycle.exists(c) || !probe.cqe_issue.exists(c)) begin
-        env.note($sformatf("tests: %s tag %0d, %0d bytes, %0d of %0d extra beats taken by cycle %0d%s, completion %0d, last data write response %0d, record %0d, CQE offered %0d",
+        env.note($sformatf("tests: %s tag %0d, %0d bytes, %0d of %0d extra beats taken by cycle %0d%s, completion %0d, last data write response %0d, %0d records, first taken %0d, CQE offered %0d",
                            c.name(), c.tag, c.length, taken, probe.extra[c], last, packets,
                            c.cpl_cycle,
                            probe.last_write_b.exists(c) ? longint'(probe.last_write_b[c]) : -1,
+                           probe.records.exists(c) ? probe.records[c] : 0,
                            probe.record_cycle.exists(c) ? longint'(probe.record_cycle[c]) : -1,
                            probe.cqe_issue.exists(c) ? longint'(probe.cqe_issue[c]) : -1));
         shown++;
