@@ -413,6 +413,23 @@ directed at one feature or corner case each.
        on a host read. The reads go first because the completion engine closes tags in order, so a
        held write close would also hold their CQEs. Once every command has its completion request
        taken, 48 more doorbells overflow the stream, and the port is released 2,000 cycles later
+   * - ``weak_disable_queued_write``
+     - 2
+     - in both builds, 128 reads of 8 KiB on 8 SQs in D2H packets of up to 16 beats across at
+       most 32 tags, with host writes answered 800 to 1,150 cycles after their AW. Once all 48 data
+       write IDs are held and at least 6 KiB of whole blocks wait, write responses are held 60
+       more cycles and CC.EN is cleared (two rounds, and in the SR-IOV build a third in which
+       another function holds most of the IDs). No AW, W beat, write or write response of the
+       function may come after the CSTS read that returns RDY 0. At the CC.EN write response all
+       48 IDs must be outstanding with at least 4 KiB of whole blocks not yet on AW
+   * - ``weak_excess_before_cpl``
+     - 2
+     - in both builds, 40 D2H reads of 4 bytes to 12 KiB in packets of 1 to 4 beats, 27 of them
+       with 1 to 40 beats past their length and the completion right after the last beat, with
+       the error port taking one record every 40 cycles. Each stretched command must give exactly
+       one ``ERR_D2H_EXCESS`` record, taken before its CQE is first offered on AW, and no excess
+       byte may be written. At least one record must be taken after its command's last data write
+       response
        to firmware that takes a record every 20 cycles. Every ``ERR_DATA_READ``, ``ERR_DATA_WRITE`` and
        ``ERR_D2H_EXCESS`` record must name the live command that owns its tag and expects that
        code, and must be taken on the error port before that command's CQE is written. The test

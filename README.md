@@ -207,9 +207,9 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | issue | reason |
 |---|---|
 | Held record holds later CQEs | Until the error port has taken a list report or an `ERR_DATA_READ` record, the walker or the read mover holds the close of its tag. The write mover holds the drain of a tag with an `ERR_DATA_WRITE` or `ERR_D2H_EXCESS` record until the port has taken every tagged record of the write mover, because it counts those records for all tags together. The completion engine closes tags in order, so while firmware holds the error port every later CQE waits too. The count also stays above zero while write errors of other tags keep coming faster than the port takes their records, and `unit_tb_mbo_wr_mover_review_starve` shows such a drain answered 6,571 cycles after its own record was taken. |
-| Queued write after a disable | A write mover context asks the walker with a zero-byte request before it writes a held part alone, and drops the part on a `CHUNK_CLOSED` answer, so a part held when a disable closes its tag is not written (`unit_tb_mbo_wr_mover_review_close`). A descriptor queued before the walker saw the disable can still wait for a write ID, and the disable waits only for accesses at the host port, so that write could land after CSTS.RDY clears. No test reaches this case. |
+| Queued write after a disable | A write mover context asks the walker with a zero-byte request before it writes a held part alone, and drops the part on a `CHUNK_CLOSED` answer, so a part held when a disable closes its tag is not written (`unit_tb_mbo_wr_mover_review_close`). `weak_disable_queued_write` clears CC.EN while all 48 data write IDs are outstanding and at least 4 KiB of whole blocks wait for an ID, and no write of the function comes after the CSTS read that returns RDY 0 (seed 1, both builds). The disable waits for accesses at the host port, so a descriptor that is queued in the write mover but not yet offered to the host port at the moment of that check could still be written after CSTS.RDY clears. No test times that window, and it was not traced in the RTL. |
 | Slow D2H tag | A write mover context is flushed once 4,095 beats of other tags have passed its last beat, so a tag that sends its packets further apart than that gets short writes even with fewer than 32 tags interleaved. The interface specification does not state this limit. `unit_tb_mbo_wr_mover_review_slow` shows a page-aligned tag of 2,048 bytes written in 9 writes, one of them a full burst, at a gap of 4,200 beats, and in four full bursts at 3,000. |
-| Excess record after its CQE | D2H beats of a tag that arrive after the write mover has answered its drain still give an `ERR_D2H_EXCESS` record, which can reach the error port after the command's CQE. |
+| Excess record after its CQE | The sender rules of the interface specification put a command's completion after its tag's last D2H beat and do not say what happens to beats that come later. The write mover gives such beats an `ERR_D2H_EXCESS` record, which can reach the error port after the command's CQE. Beats past the length that come before the completion give exactly one record ahead of the CQE (`weak_excess_before_cpl`, both builds). |
 | List report dropped at a disable | A disable drops the first list report of a released command of the disabling function, because that tag ends without a CQE. The specification says that a record with `tag_valid` is never dropped. |
 | Status after two list errors | The specification's precedence does not say whether a bad entry behind an earlier failed entry counts. The design then completes with PRP Offset Invalid (0x0013), and the reference model accepts 0x0004 or 0x0013. |
 | More than 32 interleaved D2H tags | Interleaving across more tags than the 32 contexts gives partial writes and slows the D2H input. With packets shorter than a chunk every write can carry as little as one packet. A packet of a new tag then costs the input a wait for the open contexts to settle and an eviction, about 22 cycles on average in `coal_load`, and that limits the input before the 48 write IDs do. The interface specification gives the write IDs as the limit, about 0.1 beats a cycle for one-beat packets at 800 ns, and no test measures one-beat packets across more than 32 tags. With the random-read load and a back end that interleaves about 1,000 tags in packets of 1 to 128 beats, the rate was 3.760 million completions a second (not rerun for this release). |
