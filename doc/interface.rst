@@ -843,11 +843,11 @@ while packets interleave across at most 32 tags that have data left to send, at 
 latency and whenever the completion comes, because a tag's last block is written once its last
 packet has arrived. A packet of a further tag waits until the tags already open are known to have
 data left, then makes the least recently written tag's open block go out early as a shorter burst,
-and waits until that tag's chunks are queued for writing. With packets shorter than a chunk across more than 32 tags, every write can
-carry as little as one packet, and the 48 write IDs, each held until its write response, then limit
-the D2H input to 48 packets per round trip of a host write. With one-beat packets and host writes answered
-after 800 ns that is about 0.1 beats a cycle, against about one beat a cycle within 32 tags. Data
-reads are issued for the 32-byte lines that cover the requested bytes.
+and waits until that tag's chunks are queued for writing. With packets shorter than a chunk across
+more than 32 tags, every write can carry as little as one packet, and each packet of a tag without
+a context waits for such an eviction, so the D2H input falls well below one beat a cycle. The block
+gives no rate for that case. Data reads are issued for the 32-byte lines that cover the requested
+bytes.
 
 PRP lists
 ~~~~~~~~~

@@ -212,7 +212,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Excess record after its CQE | The sender rules of the interface specification put a command's completion after its tag's last D2H beat and do not say what happens to beats that come later. The write mover gives such beats an `ERR_D2H_EXCESS` record, which can reach the error port after the command's CQE. Beats past the length that come before the completion give exactly one record ahead of the CQE (`weak_excess_before_cpl`, both builds). |
 | List report dropped at a disable | A disable drops the first list report of a released command of the disabling function, because that tag ends without a CQE. The specification says that a record with `tag_valid` is never dropped. |
 | Status after two list errors | The specification's precedence does not say whether a bad entry behind an earlier failed entry counts. The design then completes with PRP Offset Invalid (0x0013), and the reference model accepts 0x0004 or 0x0013. |
-| More than 32 interleaved D2H tags | Interleaving across more tags than the 32 contexts gives partial writes and slows the D2H input. With packets shorter than a chunk every write can carry as little as one packet. A packet of a new tag then costs the input a wait for the open contexts to settle and an eviction, about 22 cycles on average in `coal_load`, and that limits the input before the 48 write IDs do. The interface specification gives the write IDs as the limit, about 0.1 beats a cycle for one-beat packets at 800 ns, and no test measures one-beat packets across more than 32 tags. With the random-read load and a back end that interleaves about 1,000 tags in packets of 1 to 128 beats, the rate was 3.760 million completions a second (not rerun for this release). |
+| More than 32 interleaved D2H tags | Interleaving across more tags than the 32 contexts gives partial writes and slows the D2H input. With packets shorter than a chunk every write can carry as little as one packet. A packet of a new tag then costs the input a wait for the open contexts to settle and an eviction, about 22 cycles on average in `coal_load`, and that limits the input before the 48 write IDs do. The interface specification gives no rate for this case, and no test measures one-beat packets across more than 32 tags. With the random-read load and a back end that interleaves about 1,000 tags in packets of 1 to 128 beats, the rate was 3.760 million completions a second (not rerun for this release). |
 | Completion CQ binding | A completion is bound at parse, not at fetch, to its SQ's CQ and a 4-bit CQ generation. A completion held across 16 creates of its CQ's ID, which the interface specification does not allow firmware, can post to the last one, an SQ deleted and created again between fetch and parse binds to the new CQ, and the CQE of an SQ deleted and created again carries the new SQ's consumed head. `cpl_sq_deleted` and `cpl_cq_recreated` (both builds) check the binding across an SQ delete and across a CQ deleted and created again 0 to 8 cycles after the completions. |
 | Completion bound to a deleted CQ | Such a completion is dropped only at its post, so behind a full CQ created again with the same ID it waits for that CQ's head doorbell before its tag is freed. |
 | Fetch slots per class | I/O claims hold at most 28 of the 32 fetch slots and admin claims at most 4, so a load of I/O commands alone has at most 28 fetches outstanding, below the 32 fetches outstanding that the requirements give. Keeping 32 for I/O would need four more slots with a read ID of their own. The admin SQs of the 32 functions of the SR-IOV build share the 4 admin slots, so the wait bound of an admin SQ in the function rounds holds only while an admin slot is free, and the arbiter testbench restarts its count whenever the admin slots are all taken. |
