@@ -168,6 +168,7 @@ module tb_mbo_host_port_case
   bit                           aw_offer_open;
   bit                           directed;
   bit                           hold_ready;
+  bit                           release_ready;
   logic         [MAX_FUNCS-1:0] directed_en;
   int                           ar_issued;
   int                           aw_issued;
@@ -182,6 +183,7 @@ module tb_mbo_host_port_case
   int                           b_real;
   int                           b_blocked;
   int                           records_seen;
+  int                           stopped_releases;
 
   assign ar_ready = {walk_ar_ready, fetch_ar_ready, rd_ar_ready};
   assign r_valid = {walk_r_valid, fetch_r_valid, rd_r_valid};
@@ -775,7 +777,7 @@ module tb_mbo_host_port_case
       if (err_valid && err_ready) begin
         take_record(err_record);
       end
-      m_axi_arready <= !hold_ready && $urandom_range(3) != 0;
+      m_axi_arready <= release_ready || (!hold_ready && $urandom_range(3) != 0);
       m_axi_awready <= !hold_ready && $urandom_range(3) != 0;
       m_axi_wready  <= $urandom_range(3) != 0;
       err_ready     <= $urandom_range(1) != 0;
@@ -797,6 +799,13 @@ module tb_mbo_host_port_case
       rd_id_stopped <= '0;
     end else begin
       rd_id_stopped <= stop_request;
+    end
+  end
+
+  // Count held reads cancelled by a stop in the cycle that frees the address register
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_rd.u_addr.cancel && u_dut.u_rd.u_addr.main_load) begin
+      stopped_releases++;
     end
   end
 
@@ -844,10 +853,13 @@ module tb_mbo_host_port_case
     int aw_before;
     int cancels_before;
     int quiet_before;
+    int releases_before;
     done       = 1'b0;
     directed   = 1'b0;
     stop_request = '0;
     hold_ready = 1'b0;
+    release_ready = 1'b0;
+    stopped_releases = 0;
     @(posedge rst_n);
     wait_idle();
     $display("tb_mbo_host_port: %s: random traffic done, %0d cancels", NAME, cancels);
@@ -893,6 +905,34 @@ module tb_mbo_host_port_case
       fail($sformatf("%0d reads issued and %0d answered inside after the stop, expected 1 and %0d",
                      ar_issued - ar_before, quiet_answers - quiet_before, HELD_ACCESSES - 1));
     end
+
+    // Stop every read mover ID in the cycle that opens AR ready again
+    // The held read is then stopped just as the address register frees, and it must be
+    // cancelled rather than moved on offer.
+    $display("tb_mbo_host_port: %s: stop at release phase", NAME);
+    repeat (4) @(posedge clk);
+    hold_ready      = 1'b1;
+    ar_before       = ar_issued;
+    quiet_before    = quiet_answers;
+    releases_before = stopped_releases;
+    reads_left[0]   = HELD_ACCESSES;
+    repeat (HOLD_CYCLES) @(posedge clk);
+    stop_request  = '1;
+    hold_ready    = 1'b0;
+    release_ready = 1'b1;
+    @(posedge clk);
+    release_ready = 1'b0;
+    wait_idle();
+    stop_request = '0;
+    if (ar_issued - ar_before != 1 || quiet_answers - quiet_before != HELD_ACCESSES - 1) begin
+      fail($sformatf("%0d reads issued and %0d answered inside after the stop at release, expected 1 and %0d",
+                     ar_issued - ar_before, quiet_answers - quiet_before, HELD_ACCESSES - 1));
+    end
+    if (stopped_releases == releases_before) begin
+      fail("no held read was stopped in the cycle that freed the address register");
+    end
+    $display("tb_mbo_host_port: %s: stop at release phase done, %0d held reads cancelled as the register freed",
+             NAME, stopped_releases - releases_before);
     repeat (4) @(posedge clk);
     if (fn_idle != '1) begin
       fail("functions not idle at the end");
