@@ -54,6 +54,9 @@ module tb_mbo_wr_mover
   localparam int PORT_DELAY = 3;
   localparam int PORT_COMMANDS = 8;
   localparam int PORT_HOLD_CYCLES = 6000;
+  localparam int RECORD_COMMANDS = 4;
+  localparam int RECORD_HOLD_CYCLES = 4000;
+  localparam int RECORD_CLOSED_JOBS = 16;
   // A drain may wait for its own writes and records, so allow it this long once they are done.
   localparam int STARVE_CYCLES = 6000;
   localparam int STARVE_TAGS_MAX = 800;
@@ -184,6 +187,7 @@ module tb_mbo_wr_mover
   int              tags_started;
   int              closed_in_flight;
   int              evictions;
+  int              record_full_cycles;
   int              writes_seen;
   int              full_writes;
   int              predicted_writes;
@@ -531,6 +535,7 @@ module tb_mbo_wr_mover
 
     if (drain_taken) cpl_wr_drain_valid = 1'b0;
     if (u_wr_mover.evict) evictions++;
+    if (!u_wr_mover.u_req.req_err_in_ready) record_full_cycles++;
 
     // Count cycles with max_started tags part sent and a sent tag still unwritten
     if (slow_phase && tags_started == max_started && commands_sent > commands_written) begin
@@ -1481,6 +1486,35 @@ module tb_mbo_wr_mover
       if (drains_behind_port - waited_before < PORT_COMMANDS / 2) begin
         $display("ERROR only %0d of %0d drains waited behind the held port",
                  drains_behind_port - waited_before, PORT_COMMANDS);
+        errors++;
+      end
+    end
+
+    // Close the record port while closed tags and excess commands send data
+    // Each chunk answer of a closed tag gives a record, and several closed tags send at once, so
+    // the chunk requests must stop while the queued records and the answers owed fill the queue.
+    $display("tb_mbo_wr_mover: closed record port phase, %0d excess commands and %0d closed tags, port closed %0d cycles",
+             RECORD_COMMANDS, RECORD_CLOSED_JOBS, RECORD_HOLD_CYCLES);
+    begin
+      int record_full_before;
+      record_full_before = record_full_cycles;
+      b_error_percent   = 0;
+      excess_percent    = 100;
+      closed_percent    = 0;
+      walk_latency_max  = 40;
+      err_ready_percent = 0;
+      max_active        = RECORD_COMMANDS;
+      for (int j = 0; j < RECORD_CLOSED_JOBS; j++) begin
+        new_closed_job();
+      end
+      feed(RECORD_COMMANDS, 1'b0);
+      repeat (RECORD_HOLD_CYCLES) step();
+      err_ready_percent = 100;
+      run_until_idle();
+      $display("tb_mbo_wr_mover: closed record port phase done, record queue full for %0d cycles, %0d errors",
+               record_full_cycles - record_full_before, errors);
+      if (record_full_cycles == record_full_before) begin
+        $display("ERROR the record queue never filled while the record port was closed");
         errors++;
       end
     end
