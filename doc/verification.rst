@@ -1475,6 +1475,164 @@ without a fault. The first two runs were made on a shared 8-core machine under a
 where one fault took 40 seconds to 10 minutes to build and run. One bench build
 took 41 seconds on 2 threads at a load of about 10 (``tb_mbo_cpl_wr``).
 
+Checker probes
+~~~~~~~~~~~~~~
+
+A probe is a one-line fault aimed at one assertion. It breaks the rule that the assertion states
+in the RTL the assertion watches, to show that the assertion can fail. The probes are listed in
+``dv/mutants/probes.tsv``, in the format of the fault table with the assertion in place of the
+class, and every row is a deliberate test bug. ``make probes`` runs them through the same runner,
+one at a time (``PROBE_JOBS``), in copies under ``$(BUILD_DIR)/scratch``, after it has passed
+each named test on the unmodified tree. It is not part of ``make mutants`` or CI. You can run some rows alone with ``make probes PROBE_ONLY="p06 p11"``.
+
+The copies are built with the build's ``COVERAGE``, and each run of a fault is given
+``+verilator+error+limit+20``, so the run goes on past its first assertion failure. The runner
+reads the failures from the log in their order. The first failure and every assertion that failed
+at the same time form the first cycle. A bench check prints no time, so it forms a first cycle of
+its own.
+
+.. list-table:: Probe outcomes
+   :header-rows: 1
+
+   * - outcome
+     - condition
+   * - fires
+     - the probe's assertion is in the first cycle
+   * - other
+     - another check fails first, and the runner gives the time at which the probe's assertion
+       failed later, if it did
+   * - survives
+     - the test passes and no check fails
+   * - error
+     - as for ``make mutants``, except that a run stopped at the wall-clock limit is judged by its
+       log when the log holds a failure
+
+The target fails when an outcome differs from the first word of the row's status.
+
+.. list-table:: Probe results
+   :header-rows: 1
+
+   * - row
+     - fault
+     - checker
+     - bench
+     - result
+   * - p01
+     - the grant's ready output keeps every qualified request, not only the lowest
+     - ``a_grant_onehot``
+     - ``tb_mbo_host_port``
+     - fires, with ``a_ready_copy`` and ``a_take_kind``
+   * - p02
+     - the ready copy falls back to the valid clients instead of the qualified requests
+     - ``a_take_granted``
+     - ``tb_mbo_host_port``
+     - fires, with ``a_ready_copy`` and ``a_take_kind``
+   * - p03
+     - the ready copy masks the requests with its inverted pointer taken as it is
+     - ``a_index_granted``
+     - ``tb_mbo_host_port``
+     - fires, with ``a_ready_copy`` and ``a_take_kind``
+   * - p04
+     - the ready copy stores its pointer without the inversion
+     - ``a_ready_copy``
+     - ``tb_mbo_host_port``
+     - fires, with ``a_index_granted`` and ``a_take_kind``
+   * - p05
+     - the read mover's address slice is popped by the grant of any read client
+     - ``a_address_held``
+     - ``tb_mbo_host_port``
+     - fires alone
+   * - p06
+     - a held read moves on offer without the check of its stop
+     - ``a_offer_not_stopped``
+     - ``tb_mbo_host_port``
+     - fires, with ``a_offer_order``, ``a_no_grant_while_held`` and ``a_settle_issue``
+   * - p07
+     - a blocked grant is not queued for its internal answer, only a cancel is
+     - ``a_block_queued``
+     - ``tb_mbo_host_port``
+     - fires alone
+   * - p08
+     - the address register loads the grant's pick in place of the held address
+     - ``a_aw_match``
+     - ``tb_mbo_host_port``
+     - other: ``a_offer_order`` of the read side fails first, and ``a_aw_match`` fails later in
+       the same cycle as ``a_offer_order`` of the write side
+   * - p09
+     - a cancelled write burst is sent on the bus instead of dropped
+     - ``a_w_issued``
+     - ``tb_mbo_host_port``
+     - other: ``a_fate_known`` and ``a_w_after_aw`` fail at its first beat, and ``a_w_issued``
+       never fails
+   * - p16
+     - every client W beat goes to the bus, blocked bursts included
+     - ``a_w_issued``
+     - ``tb_mbo_host_port``
+     - other: ``a_wlast_matches`` and the bench's W beat check fail at its first beat, and
+       ``a_w_issued`` never fails
+   * - p10
+     - the descriptor room leaves out the answers owed
+     - ``a_desc_room``
+     - ``tb_mbo_wr_mover``
+     - fires alone
+   * - p11
+     - the record room leaves out the answers owed
+     - ``a_record_room``
+     - ``tb_mbo_wr_mover``
+     - fires alone
+   * - p12
+     - a chunk request is started without a free request slot
+     - ``a_walk_room``
+     - ``tb_mbo_wr_mover``
+     - fires alone
+   * - p13
+     - a context with a request in flight may ask again
+     - ``a_walk_once``
+     - ``tb_mbo_wr_mover``
+     - fires alone
+   * - p14
+     - the close answer takes its tag from the close input instead of the pending close
+     - ``a_close_answer_known``
+     - ``tb_mbo_rd_mover``
+     - fires alone
+   * - p15
+     - the drain steps without an active command
+     - ``a_beat_owed``
+     - ``tb_mbo_rd_mover``
+     - other: ``a_head_owner`` fails first, and ``a_beat_owed`` fails later alone
+
+Every fault in the table is caught by some check. The results are from ``make probes COVERAGE=0
+JOBS=2`` with seed 1, whose 16 rows took 5.9 minutes on one job after the bench builds.
+
+Two faults survived the benches as they were, and each bench gained a phase that catches its
+fault. Both phases pass without a fault.
+
+* p06 survived ``tb_mbo_host_port``, because its stopped read phase stops the reads while AR ready
+  is held, so the held read is cancelled before the address register frees. The stop at release
+  phase queues four read mover reads behind a held AR channel, then stops every read mover ID in
+  the cycle that opens AR ready again, with AR ready forced high for that cycle. It expects one
+  read issued and three answered inside, and it fails unless a held read was cancelled in the
+  cycle that freed the address register.
+* p11 survived ``tb_mbo_wr_mover``, because the error port never stayed closed while several chunk
+  answers that carry records were owed. The closed record port phase holds the error port ready
+  low for 4,000 cycles while 4 commands with bytes past their length and 16 closed tags send data,
+  with walker latency up to 40 cycles. It then opens the port and runs until idle with every
+  record checked as usual, and it fails unless the record queue was full in at least one cycle.
+
+Note the following limits of the assertions probed.
+
+* ``a_ready_copy`` adds no detection of its own. The arbiter's grant is one-hot at
+  ``grant_index`` whenever ``take`` is set and zero otherwise, so a ready vector that differs from
+  the grant also fails ``a_grant_onehot``, ``a_take_granted`` or ``a_index_granted`` in the same
+  cycle.
+* ``a_aw_match`` checks the same AW offer as ``a_offer_order`` of the write side's address
+  checker, and no probe made one fail without the other.
+* ``a_w_issued`` was not seen to fail. Every fault tried that breaks its rule puts a wrong W beat
+  on the bus, and the bench's W beat check (which stops the run), ``a_fate_known`` or
+  ``a_wlast_matches`` fails at that beat, at least a cycle before ``a_w_issued`` samples the end
+  of the burst. The probes were not run in the top-level testbench.
+* ``a_beat_owed`` was seen to fail only after a drain assertion.
+
 Coverage
 --------
 
@@ -2043,6 +2201,8 @@ Features against tests
      - ``make formal`` (exactly-once fetch and bounded grant wait)
    * - planted faults
      - ``make mutants`` (30 one-line faults in the unit benches)
+   * - assertions that can fail
+     - ``make probes`` (16 one-line faults, each aimed at one assertion, see Checker probes)
 
 Faults of the design review
 ---------------------------

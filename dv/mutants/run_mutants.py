@@ -4,6 +4,7 @@
 import argparse
 import hashlib
 import os
+import re
 import shutil
 import signal
 import subprocess
@@ -115,10 +116,59 @@ def kill_reason(code, log):
     if "FAIL" in text:
         return "test check"
     if "Assertion failed" in text:
-        return "bound assertion"
+        named = [name for name, time in failures(log) if time is not None]
+        return f"bound assertion {named[0]}" if named else "bound assertion"
     if code != 0:
         return f"exit {code}"
     return "no PASS line"
+
+
+# List the checks that failed in a log, in the order they were printed
+# Verilator prints an assertion as "[<time>] %Error: <file>:<line>: Assertion failed in
+# <scope>.<label>: <message>". A bench check carries no time.
+ASSERTION = re.compile(r"^\[(\d+)\] %Error: \S+: Assertion failed in (\S+?): ")
+
+
+def failures(log):
+    found = []
+    for text in Path(log).read_text(errors="replace").splitlines():
+        hit = ASSERTION.match(text)
+        if hit:
+            found.append((hit.group(2).rsplit(".", 1)[-1], int(hit.group(1))))
+        elif text.startswith(("FAIL", "ERROR")) or "%Fatal" in text:
+            found.append(("watchdog" if "watchdog" in text.lower() else "test check", None))
+    return found
+
+
+# Tell whether the probe's own assertion fired first
+# The first failure and every assertion of the same time form the first cycle. An assertion that
+# failed under a raised error limit does not always fail the run, so any message counts.
+def probe_outcome(row, code, log):
+    found = failures(log)
+    if not found:
+        if passed(code, log):
+            return "survives", f"{row['test']} passes with the fault"
+        return "other", f"exit {code} without a check message"
+    target = row["kind"]
+    name, time = found[0]
+    first = [name]
+    if time is not None:
+        first = []
+        for name, when in found:
+            if when != time:
+                break
+            if name not in first:
+                first.append(name)
+    if target in first:
+        others = [name for name in first if name != target]
+        beside = f", with {' '.join(others)} in the same cycle" if others else ", alone in its cycle"
+        return "fires", f"{target} at {time}{beside}"
+    when = [time for name, time in found if name == target]
+    if not when:
+        return "other", f"{' '.join(first)} first, {target} never"
+    beside = sorted({name for name, time in found if time == when[0] and name != target})
+    company = f" with {' '.join(beside)}" if beside else " alone"
+    return "other", f"{' '.join(first)} first, {target} at {when[0]}{company}"
 
 
 def read_durations(path):
@@ -254,7 +304,7 @@ def mutate_copy(args, root, row):
     # cache serves every file the fault leaves alone.
     test = row["test"].removeprefix("unit_")
     make = ["make", "-C", str(copy), f"BUILD_DIR={build}", f"JOBS={args.build_jobs}",
-            f"SOURCE_ROOT={root}"]
+            f"SOURCE_ROOT={root}"] + args.make_var
     if run(make + [f"{build}/test_list.txt"], work / "list.log", 300) != 0:
         return result("error", "no test list")
     command = suite_command(build / "test_list.txt", row["test"])
@@ -269,11 +319,17 @@ def mutate_copy(args, root, row):
 
     # Run the bench and judge it
     log = work / "run.log"
-    code = run(["bash", "-c", command], log, args.run_timeout, cwd=copy)
+    code = run(["bash", "-c", " ".join([command] + args.run_arg)], log, args.run_timeout, cwd=copy)
+    if code is None and args.probes and failures(log):
+        kind, detail = probe_outcome(row, code, log)
+        return result(kind, f"{detail}, run stopped at the {args.run_timeout}s limit{moved}")
     if code is None:
         return result("error", f"run hit the {args.run_timeout}s limit")
     if code < 0 or code > 128:
         return result("error", f"run crashed with code {code} (log {log})")
+    if args.probes:
+        kind, detail = probe_outcome(row, code, log)
+        return result(kind, detail + moved)
     if not passed(code, log):
         return result("killed", kill_reason(code, log) + moved)
     status = row["status"]
@@ -350,11 +406,18 @@ def main():
     parser.add_argument("--mutant-durations", type=Path)
     parser.add_argument("--suite-logs", type=Path)
     parser.add_argument("--keep-copies", action="store_true")
+    parser.add_argument("--probes", action="store_true",
+                        help="the class column names the assertion that must fire first")
+    parser.add_argument("--make-var", action="append", default=[],
+                        help="NAME=VALUE for the build of each copy")
+    parser.add_argument("--run-arg", action="append", default=[],
+                        help="argument added to the command of each faulty run")
     args = parser.parse_args()
     root = args.root.resolve()
     args.build = args.build.resolve()
     args.build.mkdir(parents=True, exist_ok=True)
     started = time.time()
+    label = "probes" if args.probes else "mutants"
 
     rows = read_table(root / args.table)
     if args.only:
@@ -367,31 +430,36 @@ def main():
     for row in rows:
         units.setdefault(row["unit"], []).append(row["id"])
     for unit, ids in units.items():
-        print(f"mutants: {unit:10} {len(ids)} mutants ({' '.join(ids)})")
-    for folder, reason in LATER:
-        print(f"mutants: {folder} still to come, {reason}")
+        print(f"{label}: {unit:10} {len(ids)} faults ({' '.join(ids)})")
+    if not args.probes:
+        for folder, reason in LATER:
+            print(f"mutants: {folder} still to come, {reason}")
 
     # Run every named test on the unmodified tree first
     tests = sorted({row["test"] for row in rows})
-    print(f"mutants: checking {len(tests)} tests without faults on {args.jobs} jobs")
+    print(f"{label}: checking {len(tests)} tests without faults on {args.jobs} jobs")
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(check_base, args, root, test) for test in tests]
         for future in as_completed(futures):
             test, problem, where = future.result()
             if problem:
-                print(f"mutants: {test} {problem}", flush=True)
+                print(f"{label}: {test} {problem}", flush=True)
                 errors += 1
             else:
-                print(f"mutants: {test} passes without a fault{where}", flush=True)
+                print(f"{label}: {test} passes without a fault{where}", flush=True)
     if errors:
-        print(f"mutants: {errors} errors before any mutant ran")
+        print(f"{label}: {errors} errors before any fault ran")
         return 1
 
-    # Run the mutants, the longest first
+    # Run the faults, the longest first
     # A mutant's own recorded time goes first, because a fault that hangs its bench runs to the
     # watchdog, far beyond the test's time in the suite. A mutant without a record takes its test's.
-    counts = {"killed": 0, "proved": 0, "waived": 0, "survived": 0, "error": 0}
-    print(f"mutants: running {len(rows)} mutants on {args.jobs} jobs")
+    if args.probes:
+        counts = {"fires": 0, "other": 0, "survives": 0, "error": 0}
+    else:
+        counts = {"killed": 0, "proved": 0, "waived": 0, "survived": 0, "error": 0}
+    changed = 0
+    print(f"{label}: running {len(rows)} faults on {args.jobs} jobs")
     took_test = read_durations(args.durations)
     took_mutant = read_durations(args.mutant_durations)
     ordered = sorted(rows, key=lambda row: -took_mutant.get(row["id"], took_test.get(row["test"], 0)))
@@ -404,9 +472,19 @@ def main():
             counts[kind] += 1
             with record.open("a") as out:
                 out.write(f"{row['id']} {took}\n")
-            print(f"mutants: {row['id']} {row['unit']:10} {row['test']:28} {kind} ({detail})", flush=True)
+            note = ""
+            if args.probes and kind != row["status"].split()[0]:
+                changed += 1
+                note = f", table says {row['status'].split()[0]}"
+            print(f"{label}: {row['id']} {row['unit']:10} {row['test']:28} {kind} ({detail}{note})",
+                  flush=True)
 
     minutes = (time.time() - started) / 60
+    if args.probes:
+        print(f"probes: {counts['fires']} fire, {counts['other']} caught by another check first, "
+              f"{counts['survives']} survive, {counts['error']} errors, {changed} differ from the "
+              f"table in {minutes:.1f} minutes")
+        return 1 if changed or counts["error"] else 0
     print(f"mutants: {counts['killed']} killed, {counts['proved']} proved, {counts['waived']} waived, "
           f"{counts['survived']} survived, {counts['error']} errors in {minutes:.1f} minutes")
     return 1 if counts["survived"] or counts["error"] else 0

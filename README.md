@@ -113,6 +113,7 @@ When ccache is on the PATH, every Verilator build compiles its C++ through it, w
 | `make coverage` | line and branch coverage of `rtl/` from the data of the last `make test`, per unit and in total, failing below 90%, and the hits of the test plan's cover points, failing on an unhit cover point without a written reason in `dv/coverage/exclusions.txt` |
 | `make formal` | SymbiYosys proofs at reduced sizes of exactly-once fetch (unbounded, by induction) and bounded grant wait, their cover checks, and the same properties as assertions in Verilator harness simulations |
 | `make mutants` | the 30 planted one-line faults of `dv/mutants/mutants.tsv`, each built into a copy of the tree and run against its unit test, failing on a survivor that is neither proved nor waived |
+| `make probes` | the one-line faults of `dv/mutants/probes.tsv`, each aimed at one assertion, run like the planted faults and failing when an outcome differs from the table (not part of `make mutants`, not run in CI, see the verification plan, Checker probes) |
 
 ## Measured results
 
@@ -149,6 +150,7 @@ and it says so where the RTL of its unit is unchanged since.
 | line and branch coverage of `rtl/`, instrumented tests that passed in both builds (200 data files) | lines 99.2% (5,325 of 5,366), branches 98.5% (2,302 of 2,336), every unit at least 95.7% of lines and 93.0% of branches (control); 292 of 298 cover points hit, each of the 6 unhit with a written reason | `make coverage` |
 | formal proofs: exactly-once fetch (4 slots and 2 IDs, and 8 slots and 4 IDs, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 27 passed, 0 failed, 80 s on 8 jobs after the harness builds; the time of each job is in the verification plan | `make formal` |
 | planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors, 8.0 minutes on 8 jobs after the bench builds | `make mutants` |
+| one-line faults aimed at single assertions (16) | 12 fail the assertion they aim at in the first failing cycle and 4 are caught by another check first, 0 survive, 5.9 minutes on one job after the bench builds | `make probes COVERAGE=0 JOBS=2` |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s with Rumur 2025.02.02. The models read no RTL and were not rerun at the repaired RTL | `make model` |
 | timing of units synthesized alone at PF size (after driver resizing, WC and BC, the present port budgets) | every unit meets setup and hold at both corners alone. Setup at WC: PRP walker +136.8 ps (from `parse_walk_reg_valid` to `walk_wr_req_ready`, input to output), error merge +146.4 ps, fetcher +227.5 ps, arbiter +244.3 ps, read mover +262.1 ps, completion engine +262.2 ps, parser +271.1 ps, host port +294.5 ps (from `fetch_hport_ar` to `hport_walk_ar_ready`, input to output), write mover +345.6 ps, queue contexts +438.3 ps, interrupts +498.5 ps, register block +655.5 ps, controller +805.8 ps. Least hold margin at BC: fetcher +1.4 ps. Each unit's figures are in the implementation guide | `make synth-units` |
 | cells of units synthesized alone at PF size (macros in parentheses) | registers 15,179 (18), queue contexts 37,071 (30), arbiter 14,036, fetcher 43,070 (2), parser 99,115 (129), PRP walker 107,841 (20), read mover 75,893 (24), write mover 109,019 (64) before its held-part drop, completion engine 90,460 (86), interrupts 25,891 (12), host port 19,527, control 9,672, error merge 20,149; the fetcher, parser, walker, both movers and the completion engine are past the 40,000 cells of one layout run, and the fetcher has 28,820 (1) at its layout size of 16 slots (`make pnr-synth-sq_fetch`) | `make synth-units` |
@@ -243,7 +245,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Read mover stops during a drain | The specification sets no limit on the beats that may still leave after a stop, and the design sends up to about four. When every read of a command has returned before its stop, a design that ignored the stop would pass every check at the ports, and the walker cut check and the stop check count already-read data differently, so the specification should say which it means. |
 | MSI-X merging of an unmasked vector | A CQE that makes an unmasked vector due while its message is on the way to the AW port is merged into that message. The specification leaves that merge free, so the top-level checks also pass one message per CQE, and `msix_merge_mask` and `msix_merge_threshold` run in the PF build only. The test plan places that merge rule in the interrupt block's own testbench (`tb_mbo_intr`), with AW held back. |
 | Reference model windows | The model accepts the code of any list error whose read began within 16 cycles after the first revealing read ended. The bytes of beats after a list error are not checked, because the specification does not define them. The MSI-X time window ends at the due cycle plus one tick, 16 cycles and the vector count, and the unmask window opens 10 cycles before the register write returns, so an early message after an unmask is caught only by the message count. |
-| Checkers and tests not run against a planted fault | The host port grant checker (`mbo_host_port_grant_sva`), the write request checker (`mbo_wr_req_sva`), the MSI-X merge tests and the testbench's offer-cycle tracker have not been run against a planted fault, nor have `a_w_issued`, `a_aw_match`, `a_block_queued`, `a_offer_not_stopped`, `a_ready_copy` and `a_address_held` of the host port checkers and `a_beat_owed` and `a_close_answer_known` of the read mover checker. The write-side checker tells the fate of a burst by its AW fields, so two equal AWs with a cancel between them, or more than two cancels in a row, can mislead it, and `a_fate_room` still reads the settle queue's own signals. The completion engine's data-error checks take the moment of the CQE status read from inside the CQ stage, and a report that comes after the free cannot be told at the engine's ports from one for the tag's next command. The host memory model keeps an AW tracker of its own. |
+| Checkers and tests not run against a planted fault | The MSI-X merge tests and the testbench's offer-cycle tracker have not been run against a planted fault. `a_w_issued` of the host port write checker has not been seen to fail, because every fault tried in the host port bench reaches the bench's W beat check, `a_fate_known` or `a_wlast_matches` first, and it was not probed in the top-level testbench. `a_aw_match` fails only in the same cycle as `a_offer_order`, which checks the same AW offer, `a_ready_copy` fails only together with another assertion of the grant checker, and `a_beat_owed` was seen to fail only after a drain assertion of the read mover (`make probes`). The write-side checker tells the fate of a burst by its AW fields, so two equal AWs with a cancel between them, or more than two cancels in a row, can mislead it, and `a_fate_room` still reads the settle queue's own signals. The completion engine's data-error checks take the moment of the CQE status read from inside the CQ stage, and a report that comes after the free cannot be told at the engine's ports from one for the tag's next command. The host memory model keeps an AW tracker of its own. |
 | Equivalence checks outside the tree | The CQ pick's register move and the write request block's arbitration were checked by a Yosys equivalence induction and a SymbiYosys k-induction in build folders, and their scripts are not in the tree. |
 | Two planted faults are waived | The CQ operation default (`m06`) and the list slot pick default (`m09`) change only registered state that never reaches a valid output. The reasons are in `dv/mutants/mutants.tsv`, and no eqy proof was written for them. |
 | Planted faults leave out the top | `rtl/top` and `rtl/common/asap7` have no share of the 30 faults. A fault in the top would need a top testbench build of 10 to 20 minutes, and the asap7 folder holds macro simulation models. |
