@@ -413,6 +413,11 @@ directed at one feature or corner case each.
        on a host read. The reads go first because the completion engine closes tags in order, so a
        held write close would also hold their CQEs. Once every command has its completion request
        taken, 48 more doorbells overflow the stream, and the port is released 2,000 cycles later
+       to firmware that takes a record every 20 cycles. Every ``ERR_DATA_READ``, ``ERR_DATA_WRITE`` and
+       ``ERR_D2H_EXCESS`` record must name the live command that owns its tag and expects that
+       code, and must be taken on the error port before that command's CQE is written. The test
+       fails unless a tagless record was dropped and unless, for each of the three codes, at least
+       one record was taken after its command's completion request
    * - ``weak_disable_queued_write``
      - 2
      - in both builds, 128 reads of 8 KiB on 8 SQs in D2H packets of up to 16 beats across at
@@ -430,11 +435,6 @@ directed at one feature or corner case each.
        one ``ERR_D2H_EXCESS`` record, taken before its CQE is first offered on AW, and no excess
        byte may be written. At least one record must be taken after its command's last data write
        response
-       to firmware that takes a record every 20 cycles. Every ``ERR_DATA_READ``, ``ERR_DATA_WRITE`` and
-       ``ERR_D2H_EXCESS`` record must name the live command that owns its tag and expects that
-       code, and must be taken on the error port before that command's CQE is written. The test
-       fails unless a tagless record was dropped and unless, for each of the three codes, at least
-       one record was taken after its command's completion request
    * - ``cq_full``
      - 2
      - a CQ of 8 entries shared by two SQs that the host stops consuming, while a third pair
