@@ -192,7 +192,7 @@ class mbo_tests_ctrl extends mbo_tests;
 
   // Share of each weighted class against weight / (HPW + MPW + LPW + 3)
   static function void check_shares(string what, int fn, bit [63:0] lo, bit [63:0] hi,
-                                    int epoch = -1);
+                                    int epoch = -1, longint unsigned min_total = 0);
     longint unsigned by_class[4];
     longint unsigned total;
     real targets[4];
@@ -208,6 +208,9 @@ class mbo_tests_ctrl extends mbo_tests;
                          hi));
       return;
     end
+    if (total < min_total)
+      env.fail($sformatf("%s: %0d weighted entries fetched in the window, fewer than the %0d the shares are measured over",
+                         what, total, min_total));
     for (int c = int'(CLASS_HIGH); c <= int'(CLASS_LOW); c++) begin
       real share = real'(by_class[c]) / real'(total);
       real target = targets[c];
@@ -252,7 +255,7 @@ class mbo_tests_ctrl extends mbo_tests;
     host.head_db_pct = 10;
   endfunction
 
-  // Weighted round robin 8:4:2 over 100,000 commands, host answering after 800 ns
+  // Weighted round robin 8:4:2 over 100,000 fetched commands, host answering after 800 ns
   static task arb_wrr_shares();
     mbo_ref_sq sqs[$];
     bit [63:0] begin_cycle;
@@ -261,17 +264,18 @@ class mbo_tests_ctrl extends mbo_tests;
     fast_models();
     env.mem.latency = 460;
 
-    // Raise the watchdog, because 100,000 commands take about 5.3 million cycles at 800 ns
+    // Raise the watchdog, because 103,000 commands take about 6.1 million cycles at 800 ns
     env.cycle_limit = 8_000_000;
 
+    // Feed past 100,000, so the saturated window alone holds 100,000 fetched entries
     class_queues(4, 256, sqs);
     set_arb(host, 7, 3, 1, 3);
     begin_cycle = env.cycle;
-    feed_all(sqs, 100000, 32);
+    feed_all(sqs, 103000, 32);
     wait_fed();
     check_saturated("arb_wrr_shares", sqs);
     host.wait_done();
-    check_shares("arb_wrr_shares", 0, all_started(sqs, begin_cycle), stop_cycle);
+    check_shares("arb_wrr_shares", 0, all_started(sqs, begin_cycle), stop_cycle, -1, 100000);
     host.final_check();
   endtask
 
