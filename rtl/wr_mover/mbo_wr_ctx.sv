@@ -76,7 +76,6 @@ module mbo_wr_ctx
   localparam int OUT_BEATS_W = WR_OUT_BEATS_W;
   localparam int IDLE_LIMIT = 256;
   localparam int IDLE_W = $clog2(IDLE_LIMIT);
-  localparam int AGE_W = 12;
 
   // Beat held at the input
   typedef struct packed {
@@ -97,7 +96,6 @@ module mbo_wr_ctx
   logic     [    CONTEXTS-1:0]               ctx_drained;
   logic     [    CONTEXTS-1:0]               ctx_drained_q;
   logic     [    CONTEXTS-1:0]               ctx_updated;
-  logic     [    CONTEXTS-1:0]               ctx_aged;
   logic     [    CONTEXTS-1:0]               want_walk;
   logic     [    CONTEXTS-1:0]               want_drop;
   logic     [    CONTEXTS-1:0]               want_push;
@@ -113,7 +111,6 @@ module mbo_wr_ctx
   logic     [        RING_W:0]               ctx_flush_left  [CONTEXTS];
   logic     [        RING_W:0]               ctx_avail_beats [CONTEXTS];
   logic     [     AVAIL_W-1:0]               ctx_avail_bytes [CONTEXTS];
-  logic     [       AGE_W-1:0]               ctx_stamp       [CONTEXTS];
   logic     [    CONTEXTS-1:0]               free_candidate;
   logic     [    CONTEXTS-1:0]               free_onehot;
   logic                                      free_valid_q;
@@ -136,7 +133,6 @@ module mbo_wr_ctx
   logic                                      evict_due;
   logic     [      IDLE_W-1:0]               idle_count;
   logic                                      idle_flush;
-  logic     [       AGE_W-1:0]               beat_count;
 
   // Input register
   assign d2h_tready = !in_valid || in_take;
@@ -295,8 +291,9 @@ module mbo_wr_ctx
   end
 
   // Flush every partial chunk once the stream has been idle for a while
-  // Data for a closed tag gets no drain, so its bytes and record would otherwise wait for
-  // the next eviction.
+  // A held part of a tag closed for data would otherwise keep its ring and its closed record
+  // until the tag's drain or an eviction. Contexts are not flushed by age, because a tag is
+  // freed only through its drain and a slow tag among 32 must keep full bursts.
   assign idle_flush = idle_count == IDLE_W'(IDLE_LIMIT - 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -306,37 +303,6 @@ module mbo_wr_ctx
       idle_count <= '0;
     end else begin
       idle_count <= idle_count + 1'b1;
-    end
-  end
-
-  // Flush a context once 4,095 beats of other tags have passed it
-  // A tag closed for data can be completed without a drain and then reused, so its bytes must
-  // not wait in a context for the next command on that tag. The limit is long enough that a
-  // tag among 32 interleaved ones is rarely cut. Each context keeps the beat count of its last
-  // write, and the count comes round to that stamp after 4,096 accepted beats.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      beat_count <= '0;
-    end else if (in_take) begin
-      beat_count <= beat_count + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctx_aged <= '0;
-      for (int c = 0; c < CONTEXTS; c++) begin
-        ctx_stamp[c] <= '0;
-      end
-    end else begin
-      for (int c = 0; c < CONTEXTS; c++) begin
-        if (in_take && in_onehot[c]) begin
-          ctx_aged[c]  <= 1'b0;
-          ctx_stamp[c] <= beat_count;
-        end else if (ctx_stamp[c] == beat_count) begin
-          ctx_aged[c] <= 1'b1;
-        end
-      end
     end
   end
 
@@ -427,8 +393,7 @@ module mbo_wr_ctx
           (!ctx_held[c] || (drop_grant[c] && grant_push)) && !(in_take && in_onehot[c]);
       ctx_drain_match[c] = ctx[c].valid && ctx[c].tag == drain_tag;
       ctx_drained[c] = ctx_drain_match[c] && drain_valid && !drain_hold;
-      ctx_flush_start[c] = ctx_drained_q[c] || idle_flush || ctx_aged[c] ||
-          (evict && victim_q == CTX_W'(c));
+      ctx_flush_start[c] = ctx_drained_q[c] || idle_flush || (evict && victim_q == CTX_W'(c));
     end
   end
 

@@ -44,8 +44,8 @@ module tb_mbo_wr_mover
   // Drains come this late in the late drain phase, far past any wait a context could afford.
   localparam int LATE_DRAIN_DELAY = 2000;
   localparam int LATE_WAITING_MIN = 1000;
-  // The mover flushes a context after 4,095 beats of other tags, so the stale stretch must be
-  // gone a little after that.
+  // Beats of other tags sent after the stale stretch, which must be dropped before its tag
+  // is used again.
   localparam int STALE_BEATS = 4200;
   // The random-read target of 609 completions of 4 KiB per 100,000 cycles needs the stream
   // busy for 78% of cycles.
