@@ -62,6 +62,9 @@ module mbo_wr_resp
   logic                       err_out_load;
   logic                       b_error_q;
   logic         [WR_ID_W-1:0] b_index_q;
+  logic                       derr_load;
+  logic                       brec_load;
+  logic                       queue_first;
 
   // Pick the lowest free write ID
   always_comb begin
@@ -138,23 +141,39 @@ module mbo_wr_resp
   assign record_write_valid = b_error_q;
   assign record_write_tag   = id_tag[b_index_q];
 
-  // Pick the lowest ID owing a data error report
-  always_comb begin
-    derr_pick_valid = 1'b0;
-    derr_pick_id    = '0;
-    brec_pick_valid = 1'b0;
-    brec_pick_id    = '0;
-    for (int i = WR_IDS - 1; i >= 0; i--) begin
-      if (id_derr_todo[i]) begin
-        derr_pick_valid = 1'b1;
-        derr_pick_id    = WR_ID_W'(i);
-      end
-      if (id_record_todo[i]) begin
-        brec_pick_valid = 1'b1;
-        brec_pick_id    = WR_ID_W'(i);
-      end
-    end
-  end
+  // Pick the IDs owing reports in turn
+  // A fixed order would let busy low IDs hold back the report of a high ID, and with it the
+  // drain of that ID's tag, for as long as errors keep coming.
+  assign derr_load = !derr_out_valid && derr_pick_valid;
+  assign brec_load = !brec_valid && brec_pick_valid;
+
+  mbo_rr_arb #(
+      .N(WR_IDS)
+  ) u_derr_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (id_derr_todo),
+      .advance    (derr_load),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .grant      (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .grant_index(derr_pick_id),
+      .grant_valid(derr_pick_valid)
+  );
+
+  mbo_rr_arb #(
+      .N(WR_IDS)
+  ) u_brec_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (id_record_todo),
+      .advance    (brec_load),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .grant      (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .grant_index(brec_pick_id),
+      .grant_valid(brec_pick_valid)
+  );
 
   assign derr_take = derr_out_valid && cpl_wr_derr_ready;
 
@@ -162,7 +181,7 @@ module mbo_wr_resp
     if (!rst_n) begin
       derr_out_valid <= 1'b0;
       derr_out_id    <= '0;
-    end else if (!derr_out_valid && derr_pick_valid) begin
+    end else if (derr_load) begin
       derr_out_valid <= 1'b1;
       derr_out_id    <= derr_pick_id;
     end else if (derr_take) begin
@@ -178,7 +197,7 @@ module mbo_wr_resp
     if (!rst_n) begin
       brec_valid <= 1'b0;
       brec_id    <= '0;
-    end else if (!brec_valid && brec_pick_valid) begin
+    end else if (brec_load) begin
       brec_valid <= 1'b1;
       brec_id    <= brec_pick_id;
     end else if (brec_take) begin
@@ -186,10 +205,19 @@ module mbo_wr_resp
     end
   end
 
-  // Load the output register, write errors first
+  // Load the output register, taking turns when both kinds wait
+  // Write errors alone could keep the queued records of the request engine waiting.
   assign err_out_load      = !err_out_valid || err_wr_ready;
-  assign brec_take         = err_out_load && brec_valid;
-  assign req_err_out_ready = err_out_load && !brec_valid;
+  assign brec_take         = err_out_load && brec_valid && !(queue_first && req_err_out_valid);
+  assign req_err_out_ready = err_out_load && !brec_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_first <= 1'b0;
+    end else if (err_out_load && brec_valid && req_err_out_valid) begin
+      queue_first <= !queue_first;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -197,7 +225,7 @@ module mbo_wr_resp
       err_out       <= '0;
     end else if (err_out_load) begin
       err_out_valid <= brec_valid || req_err_out_valid;
-      if (brec_valid) begin
+      if (brec_take) begin
         err_out <= '{
             code: ERR_DATA_WRITE,
             fn: id_fn[brec_id],
