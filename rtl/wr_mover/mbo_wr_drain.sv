@@ -43,6 +43,10 @@ module mbo_wr_drain
     input logic [   TAG_W-1:0] record_write_tag,
     input logic                record_excess_valid,
     input logic [   TAG_W-1:0] record_excess_tag,
+    input logic                out_valid,
+    input logic                out_ready,
+    input logic                out_excess,
+    input logic [   TAG_W-1:0] out_tag,
     input logic                taken_valid
 );
 
@@ -71,12 +75,19 @@ module mbo_wr_drain
   logic     [   SERIAL_W-1:0]               desc_pops;
   logic     [DRAIN_SLOTS-1:0]               slot_desc_wait;
   logic     [   SERIAL_W-1:0]               slot_desc_mark[DRAIN_SLOTS];
-  logic     [DRAIN_SLOTS-1:0]               slot_record;
   logic     [       TAGS-1:0]               tag_record;
   logic                                     accept_record;
+  logic                                     out_send;
   logic                                     taken_valid_q;
-  logic     [  RECORDS_W-1:0]               records_out;
-  logic                                     records_quiet;
+  logic     [  RECORDS_W-1:0]               records_sent;
+  logic     [  RECORDS_W-1:0]               records_taken;
+  logic     [  RECORDS_W-1:0]               excess_made;
+  logic     [  RECORDS_W-1:0]               excess_sent;
+  logic     [DRAIN_SLOTS-1:0]               slot_taken_wait;
+  logic     [  RECORDS_W-1:0]               slot_taken_mark [DRAIN_SLOTS];
+  logic     [DRAIN_SLOTS-1:0]               slot_excess_wait;
+  logic     [  RECORDS_W-1:0]               slot_excess_mark[DRAIN_SLOTS];
+  logic     [DRAIN_SLOTS-1:0]               slot_out_held;
 
   // Hold a drain while a beat of its tag waits at the input
   assign drain_ready  = free_valid && !drain_hold;
@@ -94,7 +105,7 @@ module mbo_wr_drain
         free_index = DRAIN_IDX_W'(d);
       end
       if (slot_valid[d] && slot_ctxs[d] == '0 && slot_ids[d] == '0 && !slot_desc_wait[d] &&
-          (!slot_record[d] || records_quiet)) begin
+          !slot_taken_wait[d] && !slot_excess_wait[d] && !slot_out_held[d]) begin
         ready_valid = 1'b1;
         ready_index = DRAIN_IDX_W'(d);
       end
@@ -143,22 +154,28 @@ module mbo_wr_drain
     end
   end
 
-  // Count the tagged records not yet taken by the error port
-  // The records leave out of order, because B error records go ahead of the queued excess
-  // records. A slot of a tag with a record therefore waits until every record of the write mover
-  // is taken. The taken pulse comes straight from the merge output handshake, so register it.
+  // Count the tagged records at each stage
+  // Tagged records leave the mover and reach the port in the order they are sent, so a count
+  // of sends marks a record and the count of takes reaches that mark once it is taken. The
+  // excess records wait in the request engine's queue in order as well. The taken pulse comes
+  // straight from the merge output handshake, so register it.
+  assign out_send = out_valid && out_ready;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       taken_valid_q <= 1'b0;
-      records_out   <= '0;
+      records_sent  <= '0;
+      records_taken <= '0;
+      excess_made   <= '0;
+      excess_sent   <= '0;
     end else begin
       taken_valid_q <= taken_valid;
-      records_out <= records_out + RECORDS_W'(record_write_valid) +
-          RECORDS_W'(record_excess_valid) - RECORDS_W'(taken_valid_q);
+      records_sent  <= records_sent + RECORDS_W'(out_send);
+      records_taken <= records_taken + RECORDS_W'(taken_valid_q);
+      excess_made   <= excess_made + RECORDS_W'(record_excess_valid);
+      excess_sent   <= excess_sent + RECORDS_W'(out_send && out_excess);
     end
   end
-
-  assign records_quiet = records_out == '0;
 
   // Mark tags with a record since their last drain
   always_ff @(posedge clk or negedge rst_n) begin
@@ -177,23 +194,47 @@ module mbo_wr_drain
     end
   end
 
-  // Mark the slots whose tag has a record
-  // A tag at or above TAGS has no mark of its own, so its drain always waits for the records.
+  // Wait for the records of the slot's own tag
+  // A B error record leaves its write ID for the output register, and the slot keeps the ID
+  // until then, so after that only the register and the sent records remain. A drain of a
+  // marked tag cannot tell which earlier records are its own, so it waits for every record
+  // sent or queued before its accept, which the output FIFO and the record queue bound. Later
+  // records are matched by tag. A tag at or above TAGS has no mark and always waits this way.
   assign accept_record = drain.tag >= TAG_W'(TAGS) || tag_record[drain.tag[TAG_INDEX_W-1:0]] ||
       (record_write_valid && record_write_tag == drain.tag) ||
       (record_excess_valid && record_excess_tag == drain.tag);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_record <= '0;
+      slot_taken_wait  <= '0;
+      slot_excess_wait <= '0;
+      slot_out_held    <= '0;
+      for (int d = 0; d < DRAIN_SLOTS; d++) begin
+        slot_taken_mark[d]  <= '0;
+        slot_excess_mark[d] <= '0;
+      end
     end else begin
       for (int d = 0; d < DRAIN_SLOTS; d++) begin
         if (drain_accept && free_index == DRAIN_IDX_W'(d)) begin
-          slot_record[d] <= accept_record;
-        end else if (slot_valid[d] &&
-                     ((record_write_valid && record_write_tag == slot_tag[d]) ||
-                      (record_excess_valid && record_excess_tag == slot_tag[d]))) begin
-          slot_record[d] <= 1'b1;
+          slot_taken_wait[d]  <= accept_record;
+          slot_taken_mark[d]  <= records_sent + RECORDS_W'(out_send);
+          slot_excess_wait[d] <= accept_record;
+          slot_excess_mark[d] <= excess_made + RECORDS_W'(record_excess_valid);
+          slot_out_held[d]    <= out_valid && !out_ready && out_tag == drain.tag;
+        end else begin
+          if (out_send && out_tag == slot_tag[d]) begin
+            slot_taken_wait[d] <= 1'b1;
+            slot_taken_mark[d] <= records_sent + 1'b1;
+          end else if (records_taken == slot_taken_mark[d]) begin
+            slot_taken_wait[d] <= 1'b0;
+          end
+          if (record_excess_valid && record_excess_tag == slot_tag[d]) begin
+            slot_excess_wait[d] <= 1'b1;
+            slot_excess_mark[d] <= excess_made + 1'b1;
+          end else if (excess_sent == slot_excess_mark[d]) begin
+            slot_excess_wait[d] <= 1'b0;
+          end
+          slot_out_held[d] <= out_valid && !out_ready && out_tag == slot_tag[d];
         end
       end
     end

@@ -353,6 +353,10 @@ module mbo_wr_mover
       .record_write_tag   (record_write_tag),
       .record_excess_valid(record_excess_valid),
       .record_excess_tag  (record_excess_tag),
+      .out_valid          (wr_err_valid && wr_err_record.tag_valid),
+      .out_ready          (err_wr_ready),
+      .out_excess         (wr_err_record.code == ERR_D2H_EXCESS),
+      .out_tag            (wr_err_record.tag),
       .taken_valid        (err_wr_taken_valid && err_wr_taken.tag_valid)
   );
 
