@@ -736,15 +736,13 @@ to its ring unless the ring is full, and a beat of a new tag takes a free contex
 is 2,048 beats in two 1R1W banks of 1,024 × 256 bits by beat parity, so an unaligned chunk reads two
 adjacent beats in one cycle. Each bank is made of eight RAMs of 128 words, one row of
 register-file macros each, and the ring write is registered once more, with its enable decoded per
-RAM, before the banks. Context state (tag, function, cursors, flush mark, age and held part) is
-held in flops.
+RAM, before the banks. Context state (tag, function, cursors, flush mark and held part) is held
+in flops.
 
 The input beat's match against the 32 context tags is computed in the cycle before the beat reaches
 the input register, from the tags as they will be after that cycle's opens and closes. Ring room
 and the free context are also taken from registers, so a ring counts as having room while two of
-its beats are free and a context that closes is offered to a new tag one cycle later. Each context
-stamps its last write with a count of accepted beats, so its age needs one compare instead of a
-counter.
+its beats are free and a context that closes is offered to a new tag one cycle later.
 
 A context asks the walker for a chunk once it holds 512 unrequested bytes, and also at the end of
 each packet of its tag while it holds any, because only the walker knows whether the tag has sent
@@ -780,18 +778,21 @@ sending goes back to full chunks. A flushed context asks for its unrequested byt
 part alone and closes. Before the held part is written alone, a zero-byte request asks the walker
 whether the tag is still open, because a disable closes the tag without waiting for held parts. A
 ``CHUNK_OK`` answer of zero bytes starts just past the held part, so its descriptor covers exactly
-the held part. A context is flushed in four cases:
+the held part. A context is flushed in three cases:
 
 * a drain for its tag is offered, whether or not a drain slot is free,
 * it is the least recently written open context when a new tag finds no context, as described above,
-* the D2H stream has been idle for 256 cycles,
-* 4,095 beats of other tags have passed since its last beat.
+* the D2H stream has been idle for 256 cycles.
 
-The last two exist because data for a closed tag gets no drain, and a tag closed for data can be
-completed and reused while its bytes still wait. A ``CHUNK_CLOSED`` answer makes the context drop
-its held part with the rest of its beats, with ``ERR_D2H_EXCESS`` when the tag has already
-reached its last byte and ``ERR_D2H_CLOSED`` otherwise. The context moves its cursor back to the
-start of the held part, so the drop releases the held beats too. Beats that arrive after the tag's
+A context is not flushed by age, so a tag that sends its packets far apart keeps full bursts while
+at most 32 tags interleave. Held bytes cannot meet a later command on the same tag, because a tag is
+freed only after its drain, and a stale completion after a disable drains its tag too. A part held
+for a tag that has been closed for data therefore waits for the tag's drain, or for an eviction,
+where it is the first victim because it is not written again. The idle flush lets such a part give
+its record and free its ring sooner when the stream stops. A ``CHUNK_CLOSED`` answer makes the
+context drop its held part with the rest of its beats, with ``ERR_D2H_EXCESS`` when the tag has
+already reached its last byte and ``ERR_D2H_CLOSED`` otherwise. The context moves its cursor back to
+the start of the held part, so the drop releases the held beats too. Beats that arrive after the tag's
 last chunk are dropped with ``ERR_D2H_EXCESS``. A ``CHUNK_ERROR`` answer drops the beats without a
 record, and the held part of that context is written ahead of the drop, because a drop releases
 the ring up to its end. Bytes past the length are reported once per tag until its drain finishes,
@@ -817,17 +818,30 @@ still wait in the queue without an ID, so the slot also notes the count of pushe
 its accept and at the close of each of its contexts, and answers only once that many descriptors
 have taken a write ID.
 
-A drain also waits for the error port to take the write mover's tagged records
-(``ERR_DATA_WRITE`` and ``ERR_D2H_EXCESS``), so that no such record reaches firmware after the
-CQE of its command. A tag is marked when a B error of one of its writes arrives or when the
-request engine queues its excess record, and the mark is cleared when the tag's drain is
-answered. The mover counts its tagged records that the port has not yet taken, using the merge's
-``taken_valid`` pulse for its source, registered. A slot whose tag is marked at its accept, or
-is marked while the slot is open, answers only when that count is zero. The count is shared by
-all tags because B error records overtake queued excess records, so the records do not leave in
-the order they were made. While firmware holds the port, only the drains of tags with records
-wait. Beats that arrive after a tag's drain was answered still make an ``ERR_D2H_EXCESS`` record,
-which can then reach the port after the CQE.
+A drain also waits for the error port to take the tagged records of its tag (``ERR_DATA_WRITE``
+and ``ERR_D2H_EXCESS``), so that no such record reaches firmware after the CQE of its command. The
+records reach the port in the order they leave the write mover's output register, and the excess
+records also leave the request engine's six-entry queue in order. The drain therefore counts the
+tagged records sent, the records taken (the merge's ``taken_valid`` pulse for its source,
+registered), the excess records queued and the excess records sent. Each slot keeps a mark on the
+sent count and one on the excess count, and its records are followed as below:
+
+* a record of its tag that is sent moves the sent mark just past it,
+* an excess record of its tag that is queued moves the excess mark just past it,
+* a B error record is covered by its write ID, which the slot holds until the record has been
+  loaded into the output register,
+* a registered flag covers a record of its tag that waits in the output register.
+
+The slot answers once the taken count has reached its sent mark, the excess sent count has reached
+its excess mark, and the flag is clear. A slot cannot tell which records were its own before its
+accept, so when its tag has had a record since its last drain it starts with its marks at the
+present counts. It then also waits for the records of other tags that were already sent or queued,
+at most the 32 entries of the merge FIFO and the six of the queue. The data errors and B records of
+the 48 write IDs are picked round robin, and the output register alternates between a B record and
+a queued record when both wait, so a drain never waits without bound on the records of other tags.
+While firmware holds the port, only the drains of tags with records wait. Beats that arrive after a
+tag's drain was answered still make an ``ERR_D2H_EXCESS`` record, which can then reach the port
+after the CQE.
 
 Completion engine
 ~~~~~~~~~~~~~~~~~

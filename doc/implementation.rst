@@ -544,9 +544,9 @@ macros. The cells outside the pieces come from the hierarchy tables above.
      - +7.5
    * - wr_mover_ctx
      - ``mbo_wr_ctx``, ``CONTEXTS`` 32
-     - 35,269
-     - +304.9
-     - +36.4
+     - 34,295
+     - +297.1
+     - +36.3
    * - wr_mover_req
      - ``mbo_wr_req``, ``NUM_FUNCS`` 1, ``CONTEXTS`` 32
      - 28,649
@@ -554,14 +554,14 @@ macros. The cells outside the pieces come from the hierarchy tables above.
      - +42.5
    * - wr_mover_drain
      - ``mbo_wr_drain``, ``NUM_FUNCS`` 1, ``CONTEXTS`` 32
-     - 17,137
-     - +485.4
-     - +41.7
+     - 19,303
+     - +504.4
+     - +38.5
    * - wr_mover_resp
      - ``mbo_wr_resp``
-     - 6,736
-     - +432.1
-     - +37.1
+     - 8,719
+     - +435.1
+     - +36.1
    * - outside the write mover's pieces
      - W queue, AW skid buffer
      - 3,214 at 16 contexts, 9,950 with the response piece
@@ -602,8 +602,10 @@ Every piece fits the limit and meets setup at WC and hold at BC alone. The write
 piece registers its drop grant, record flag and covered write position, so no path runs from a
 context's walk request (``ctx_want_walk``) through the arbitration to an output. Its worst path
 runs from the walker's answer (``walk_wr_rsp``) through the cursor sum to ``rsp_req_next``, an
-input-to-output path of the piece. The drain piece's worst path runs from the count of records
-not yet taken (``records_out``) through the slot pick to ``finish``. The context piece flushes a drained context from a registered
+input-to-output path of the piece. The drain piece's worst path runs from a slot's context flags
+(``slot_ctxs``) through the slot pick to ``finish``, because a slot's answer depends on registered
+flags only. The response piece's worst path runs from the error port's ready (``err_wr_ready``) to
+``req_err_out_ready``, an input-to-output path. The context piece flushes a drained context from a registered
 copy of the drain's tag match, and its worst path runs from the registered held-part grant
 (``grant_push``) to ``ctx_close``, also from an input to an output. The CQ pick registers the CQ it picks (``pick_post_valid_s1`` and ``pick_post_cq_s1``)
 inside the piece, so no path runs from the function state through its arbiters to an output. Its
@@ -926,16 +928,6 @@ ps. The first table holds the runs whose RTL is the same in the tree as laid out
      - +36.6
      - 0
      - 0
-   * - wr_mover_resp (piece)
-     - 8,207
-     - 1,045.6
-     - 0
-     - +263.5
-     - +30.9
-     - +508.5
-     - +37.3
-     - 0
-     - 0
    * - err_merge
      - 23,438
      - 3,146.6
@@ -956,16 +948,6 @@ ps. The first table holds the runs whose RTL is the same in the tree as laid out
      - +41.1
      - 0
      - 0
-   * - wr_mover_drain (piece)
-     - 17,071
-     - 2,579.1
-     - 0
-     - +22.9
-     - +51.7
-     - +626.1
-     - +45.3
-     - 0
-     - 0
 
 Every run in the table routed every net with 0 DRC violations and meets setup and hold at both
 corners. The queue contexts ran at the RTL of commit 8722552 in a core of 40% utilization, their
@@ -977,7 +959,7 @@ runs from a slot flag (``slot_stale``) through the entry picks to ``rd_claim``, 
 BC is at the write data of a macro. The data error piece registers its answer inside the piece, and
 its first layout at this RTL has +430.2 ps at WC where the earlier RTL missed by 42.7 ps.
 
-.. list-table:: Detailed router of the runs at the present RTL
+.. list-table:: Detailed router of the runs above and of the write mover's drain and response pieces
    :header-rows: 1
 
    * - unit
@@ -1131,12 +1113,37 @@ record inputs. With the settings the repair inserted 3,403 hold buffers.
      - +38.3
      - 0
      - 0
+   * - wr_mover_resp (piece)
+     - d656ed5
+     - 8,207
+     - 1,045.6
+     - 0
+     - +263.5
+     - +30.9
+     - +508.5
+     - +37.3
+     - 0
+     - 0
+   * - wr_mover_drain (piece)
+     - d656ed5
+     - 17,071
+     - 2,579.1
+     - 0
+     - +22.9
+     - +51.7
+     - +626.1
+     - +45.3
+     - 0
+     - 0
 
 The RTL of each unit in this table has changed since the commit given, so its figures do not stand
 for the present design. At the present RTL the write mover's request piece registers its drop grant,
 on the path that missed by 8.7 ps. Its 5,275 ports need a longer die edge than a core of 30% gives,
 so a layout at the present RTL stopped in pin placement, and the piece now takes a core of 22%
-(``syn/config.mk``). A layout in that core was still routing when these figures were taken.
+(``syn/config.mk``). A layout in that core was still routing when these figures were taken. The
+drain and response pieces were laid out before the drain waited only for the records of its own tag
+and before the response piece picked its reports round robin. Neither has a layout at the present
+RTL, and their figures after synthesis are in the table of pieces (see Units in pieces).
 
 The interrupt block was laid out only under the earlier budgets, with one 30% delay for setup and
 hold on every port, at RTL unchanged since (commit 74d947b, 24,741 cells and 12 macros, 3,659.4 um2,

@@ -1970,8 +1970,8 @@ Features against tests
      - every test with reads, ``d2h_interleave``, ``cpl_after_last_beat``, ``data_record_held``,
        and the write mover review cases ``unit_tb_mbo_wr_mover_review_close`` (a held part after
        its tag's close), ``unit_tb_mbo_wr_mover_review_starve`` (drains behind records of other
-       tags) and ``unit_tb_mbo_wr_mover_review_slow`` (a tag slower than the age flush). Each runs
-       the review bench with its own ``+CASE``. The close case fails on any write of the tag in
+       tags) and ``unit_tb_mbo_wr_mover_review_slow`` (a tag that sends a packet only every 4,200
+       beats of another). Each runs the review bench with its own ``+CASE``. The close case fails on any write of the tag in
        the 1,000 cycles after its close, on no ``ERR_D2H_CLOSED`` record or more than one per beat,
        and on a context of the tag left open after the close
    * - completions, status substitution, CQ-full parking

@@ -79,11 +79,11 @@ write mover unit bench cases listed as failing. The release checks below are not
 
 | release check | status |
 |---|---|
-| every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met: at the present RTL and port budgets, 7 of 14 units (controller, register block, queue contexts, host port, arbiter, SR-IOV function arbiter, error merge) and 8 pieces (`cpl_head`, `cpl_close`, `cpl_pick`, `cpl_derr`, `cmd_parse_held`, `prp_walk_queue`, `wr_mover_resp`, `wr_mover_drain`) are laid out and meet every check. The write mover's pieces `wr_mover_ctx` and `wr_mover_req` have layouts only of earlier RTL, and the fetcher, the read mover, the parser's queue and tag pieces, the walker's list piece, the completion engine's list piece and the write mover's realigner piece have none. The interrupt block has a layout only under the earlier port budgets (see Known issues, Layout) |
-| both whole builds synthesized and timed at the final RTL, setup met at WC and BC | met before placement at the present RTL (commit 2284c4c): the PF build has +302.7 ps setup at WC (TNS 0) and +889.9 ps at BC, and the SR-IOV build +208.2 ps at WC (TNS 0) and +920.6 ps at BC, with hold +54.8 ps at WC and +1.4 ps at BC in both. No whole build has been placed |
-| every unit meeting timing alone | met at PF size: every unit meets setup and hold at both corners alone with the present port budgets, each timed at the RTL of its last change. Not known at SR-IOV size, where the host port (+188.3 ps at WC), the register block, the queue contexts, the arbiter (+147.4 ps), the fetcher and the parser (+148.4 ps) meet both corners, and the other units were not run |
+| every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met: at the present RTL and port budgets, 7 of 14 units (controller, register block, queue contexts, host port, arbiter, SR-IOV function arbiter, error merge) and 6 pieces (`cpl_head`, `cpl_close`, `cpl_pick`, `cpl_derr`, `cmd_parse_held`, `prp_walk_queue`) are laid out and meet every check. The write mover's pieces `wr_mover_ctx`, `wr_mover_req`, `wr_mover_drain` and `wr_mover_resp` have layouts only of earlier RTL, and the fetcher, the read mover, the parser's queue and tag pieces, the walker's list piece, the completion engine's list piece and the write mover's realigner piece have none. The interrupt block has a layout only under the earlier port budgets (see Known issues, Layout) |
+| both whole builds synthesized and timed at the final RTL, setup met at WC and BC | met before placement at the RTL of commit 2284c4c, before the last change of the write mover: the PF build has +302.7 ps setup at WC (TNS 0) and +889.9 ps at BC, and the SR-IOV build +208.2 ps at WC (TNS 0) and +920.6 ps at BC, with hold +54.8 ps at WC and +1.4 ps at BC in both. No whole build has been placed |
+| every unit meeting timing alone | met at PF size: every unit meets setup and hold at both corners alone with the present port budgets, each timed at the RTL of its last change, except the write mover, whose last change was timed piece by piece (`make pnr-time-wr_mover_ctx`, `make pnr-time-wr_mover_drain`, `make pnr-time-wr_mover_resp`). Not known at SR-IOV size, where the host port (+188.3 ps at WC), the register block, the queue contexts, the arbiter (+147.4 ps), the fetcher and the parser (+148.4 ps) meet both corners, and the other units were not run |
 | the first-release test on the synthesized netlist | not met: `make gl-test` has no result for the whole netlist (killed for lack of memory in its Verilator step at an earlier commit). With unit netlists in the RTL top (`make gl-test-units`), five builds at the repaired RTL replace every PF unit at least once and each ends as the RTL run does. `make gl-reset` passes on the repaired PF netlist |
-| no listed failing test | not met: `dv/tests/known_issues.txt` lists `unit_tb_mbo_wr_mover_review_starve` and `unit_tb_mbo_wr_mover_review_slow`, which fail on drains behind records of other tags and on a slow D2H tag (see Known issues). The suite figures under Measured results are of an earlier commit |
+| no listed failing test | not known: `dv/tests/known_issues.txt` lists no test, but `make test` has not run on the present RTL, and the suite figures under Measured results are of an earlier commit |
 | CI within half an hour, the aim of the requirements once every unit runs at the top level | not met (see the suite wall time under Measured results) |
 
 ## Running the checks
@@ -117,7 +117,7 @@ When ccache is on the PATH, every Verilator build compiles its C++ through it, w
 ## Measured results
 
 Each figure names the make target that measured it and, for a test, its suite name. The suite
-figures come from `.ci/run` on a clean clone of commit 2284c4c, the present RTL, with an empty HOME,
+figures come from `.ci/run` on a clean clone of commit 2284c4c, the RTL before the last change of the write mover, with an empty HOME,
 on the 8 cores of a machine shared with layouts and a synthesis. Both whole-build syntheses and the
 reset check ran on that RTL too. A row that gives an earlier commit was not rerun on the present RTL,
 and it says so where the RTL of its unit is unchanged since.
@@ -142,10 +142,10 @@ and it says so where the RTL of its unit is unchanged since.
 | the same with full claims, SQ reads delayed to 800 cycles | 711 of 711 claims of 8 entries, grant and command shares 0.0675, 0.1350, 0.2672 and 0.5302 | `make test` (`sriov_fn_shares_burst_s1`) |
 | MSI-X messages counted against the interrupt model, one vector masked and then at its aggregation threshold and time | six CQEs under a table entry mask and under INTMS give no message and a set PBA bit, then exactly one message inside the unmask window and a clear PBA bit; at THR 3 each round of four CQEs gives exactly one message, after the write response of the fourth; at TIME 3 one and three CQEs give exactly one message inside the time window | `make test` (`top_msix_merge_mask_s1`, `top_msix_merge_threshold_s1`) |
 | H2D stream busy at the read mover, 460-cycle host latency, beat-interleaved reads, 512-byte chunks | 99.17% of cycles, 80,340 beats in 81,016 cycles (seed 1) | `make test` (`unit_tb_mbo_rd_mover`) |
-| D2H stream busy at the write mover, 4 KiB commands on up to 64 tags, packets up to 128 beats, 460-cycle write responses | 94.55% of cycles, 192,000 beats in 203,065 cycles, with 918 evictions (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
-| host W busy at the write mover, 16 KiB commands on 32 tags, packets up to 4 beats, 460-cycle write responses | 99.86% of cycles, 5,895 of 6,224 writes full, as many as the bench's model predicts (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
-| writes at the write mover, commands of 256 to 1,024 bytes with at most 32 tags part sent, packets up to 4 beats, write responses after 455 to 465 cycles | 619 writes, 82 of them full, exactly the writes of the bench's model, and no eviction, with 4,822 cycles in which 32 tags were part sent and a sent tag was not yet written (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
-| the same with every drain offered 2,000 cycles after its tag's last beat | 313 writes, 42 of them full, exactly the writes of the bench's model, and no eviction, with 3,754 cycles in which 32 tags were part sent and a drain was waiting (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
+| D2H stream busy at the write mover, 4 KiB commands on up to 64 tags, packets up to 128 beats, 460-cycle write responses | 91.77% of cycles, 192,000 beats in 209,212 cycles, with 1,025 evictions (seed 1, present RTL) | `make test` (`unit_tb_mbo_wr_mover`) |
+| host W busy at the write mover, 16 KiB commands on 32 tags, packets up to 4 beats, 460-cycle write responses | 99.86% of cycles, 5,879 of 6,224 writes full, as many as the bench's model predicts (seed 1, present RTL) | `make test` (`unit_tb_mbo_wr_mover`) |
+| writes at the write mover, commands of 256 to 1,024 bytes with at most 32 tags part sent, packets up to 4 beats, write responses after 455 to 465 cycles | 615 writes, 70 of them full, exactly the writes of the bench's model, and no eviction, with 6,029 cycles in which 32 tags were part sent and a sent tag was not yet written (seed 1, present RTL) | `make test` (`unit_tb_mbo_wr_mover`) |
+| the same with every drain offered 2,000 cycles after its tag's last beat | 299 writes, 41 of them full, exactly the writes of the bench's model, and no eviction, with 2,535 cycles in which 32 tags were part sent and a drain was waiting (seed 1, present RTL) | `make test` (`unit_tb_mbo_wr_mover`) |
 | line and branch coverage of `rtl/`, instrumented tests that passed in both builds (200 data files) | lines 99.2% (5,325 of 5,366), branches 98.5% (2,302 of 2,336), every unit at least 95.7% of lines and 93.0% of branches (control); 292 of 298 cover points hit, each of the 6 unhit with a written reason | `make coverage` |
 | formal proofs: exactly-once fetch (4 slots and 2 IDs, and 8 slots and 4 IDs, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 27 passed, 0 failed, 80 s on 8 jobs after the harness builds; the time of each job is in the verification plan | `make formal` |
 | planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors, 8.0 minutes on 8 jobs after the bench builds | `make mutants` |
@@ -153,11 +153,11 @@ and it says so where the RTL of its unit is unchanged since.
 | timing of units synthesized alone at PF size (after driver resizing, WC and BC, the present port budgets) | every unit meets setup and hold at both corners alone. Setup at WC: PRP walker +136.8 ps (from `parse_walk_reg_valid` to `walk_wr_req_ready`, input to output), error merge +146.4 ps, fetcher +227.5 ps, arbiter +244.3 ps, read mover +262.1 ps, completion engine +262.2 ps, parser +271.1 ps, host port +294.5 ps (from `fetch_hport_ar` to `hport_walk_ar_ready`, input to output), write mover +345.6 ps, queue contexts +438.3 ps, interrupts +498.5 ps, register block +655.5 ps, controller +805.8 ps. Least hold margin at BC: fetcher +1.4 ps. Each unit's figures are in the implementation guide | `make synth-units` |
 | cells of units synthesized alone at PF size (macros in parentheses) | registers 15,179 (18), queue contexts 37,071 (30), arbiter 14,036, fetcher 43,070 (2), parser 99,115 (129), PRP walker 107,841 (20), read mover 75,893 (24), write mover 109,019 (64) before its held-part drop, completion engine 90,460 (86), interrupts 25,891 (12), host port 19,527, control 9,672, error merge 20,149; the fetcher, parser, walker, both movers and the completion engine are past the 40,000 cells of one layout run, and the fetcher has 28,820 (1) at its layout size of 16 slots (`make pnr-synth-sq_fetch`) | `make synth-units` |
 | cells of the large units synthesized alone at reduced sizes | parser 92,072 at 256 I/O tags and 75,641 at 32 at its present RTL; PRP walker 57,406 (6 macros) at 192 I/O tags and 16 list slots, and its list block 37,355 (3) at 13 slots, the size of its layout piece; read mover 56,190 (24) at 256 tags, 41,468 (8) at 256 tags and 16 slots, and 39,594 (8) at 128 tags and 16 slots, its layout size, at the RTL before its read stops; write mover 62,202 (32) at 16 contexts at earlier RTL; completion engine 79,519 (4) at 32 queues and 256 tags | `make pnr-synth-<unit>` |
-| unit layouts at the size of the unit in its build, every net routed, 0 DRC violations, setup and hold slack at WC and BC | at the present RTL and port budgets, 7 units and 8 pieces meet every check; the write mover's pieces `wr_mover_ctx` and `wr_mover_req` are laid out only at earlier RTL; each is in the layout tables below | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
-| synthesized PF build at the present RTL (commit 2284c4c) | 619,210 standard cells (86,051.6 µm²) and 385 macros (87,638.6 µm²), 30 minutes of synthesis on 3 cores at 4.6 GB | `make synth-pf` |
+| unit layouts at the size of the unit in its build, every net routed, 0 DRC violations, setup and hold slack at WC and BC | at the present RTL and port budgets, 7 units and 6 pieces meet every check; the write mover's pieces `wr_mover_ctx`, `wr_mover_req`, `wr_mover_drain` and `wr_mover_resp` are laid out only at earlier RTL; each is in the layout tables below | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
+| synthesized PF build at commit 2284c4c | 619,210 standard cells (86,051.6 µm²) and 385 macros (87,638.6 µm²), 30 minutes of synthesis on 3 cores at 4.6 GB | `make synth-pf` |
 | timing before placement, PF build | setup +302.7 ps at WC (TNS 0) and +889.9 ps at BC, hold +54.8 ps at WC and +1.4 ps at BC; worst WC path from the read pointer of the parser's I/O dispatch queue into the walker's list registration register (`list_reg_s1`) | `make synth-pf` |
-| synthesized SR-IOV build at the present RTL (commit 2284c4c) | 887,538 standard cells (121,650.2 µm²) and 490 macros (100,031.5 µm²), 50 minutes of synthesis on 2 cores at 6.6 GB; setup +208.2 ps at WC (TNS 0) on the PF build's worst path at 32 functions and +920.6 ps at BC, hold +54.8 ps at WC and +1.4 ps at BC | `make synth-sriov` |
-| PF netlist of the present RTL from unknown values in Icarus Verilog, nonblocking flop copy of the cell models | every control output known in all 201 samples from the end of reset; compile 152 s at 8.20 GB, simulation 162 s at 3.31 GB | `make gl-reset` |
+| synthesized SR-IOV build at commit 2284c4c | 887,538 standard cells (121,650.2 µm²) and 490 macros (100,031.5 µm²), 50 minutes of synthesis on 2 cores at 6.6 GB; setup +208.2 ps at WC (TNS 0) on the PF build's worst path at 32 functions and +920.6 ps at BC, hold +54.8 ps at WC and +1.4 ps at BC | `make synth-sriov` |
+| PF netlist of commit 2284c4c from unknown values in Icarus Verilog, nonblocking flop copy of the cell models | every control output known in all 201 samples from the end of reset; compile 152 s at 8.20 GB, simulation 162 s at 3.31 GB | `make gl-reset` |
 | error merge netlist against its RTL (commit 4cc8acc, 20,149 cells) | all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out | `make gl-unit` |
 | `first_release_rw` seed 1 with unit netlists in the RTL top, at the repaired RTL with the netlists of `make synth-units` at commit 328317b | 0 errors after 103,809 cycles, 320 commands and 32 admin commands, controller ready at cycle 1,890, as in the RTL run, in each of five builds: queue contexts, arbiter, interrupts, register block, host port, controller and error merge (138,749 cells, 60 macros); fetcher and read mover (110,447 cells, 26 macros); completion engine and write mover (165,653 cells, 150 macros); parser (99,809 cells, 129 macros); PRP walker (107,030 cells, 20 macros). The step times and peaks are in the implementation guide | `make gl-test-units GL_UNITS=...` |
 
@@ -176,10 +176,8 @@ Layouts at the present RTL and port budgets (`make pnr-<unit>`, read by `make pn
 | `cmd_parse_held` | 8,828 | 981.5 | 13 | +20.9 | +31.6 | +454.3 | +26.5 | 0 | 0 |
 | `prp_walk_queue` | 6,748 | 969.0 | 0 | +381.0 | +30.6 | +553.6 | +46.0 | 0 | 0 |
 | arbiter (`sq_arb`) | 14,462 | 1,684.2 | 0 | +103.0 | +42.8 | +695.2 | +36.6 | 0 | 0 |
-| `wr_mover_resp` | 8,207 | 1,045.6 | 0 | +263.5 | +30.9 | +508.5 | +37.3 | 0 | 0 |
 | error merge (`err_merge`) | 23,438 | 3,146.6 | 0 | +35.1 | +47.9 | +394.8 | +39.3 | 0 | 0 |
 | SR-IOV function arbiter (`fn_arb`) | 20,970 | 2,693.4 | 0 | +13.2 | +43.1 | +422.2 | +41.1 | 0 | 0 |
-| `wr_mover_drain` | 17,071 | 2,579.1 | 0 | +22.9 | +51.7 | +626.1 | +45.3 | 0 | 0 |
 
 Layouts of earlier RTL of their unit, at the present port budgets. The RTL of each has changed since the commit given, so these figures do not stand for the present design:
 
@@ -187,6 +185,8 @@ Layouts of earlier RTL of their unit, at the present port budgets. The RTL of ea
 |---|---|---|---|---|---|---|---|---|---|---|
 | `wr_mover_ctx` | b54f89d | 25,489 | 3,707.4 | 0 | +45.0 | +22.3 | +444.2 | +36.5 | 0 | 0 |
 | `wr_mover_req`, misses setup | b54f89d | 17,565 | 2,394.9 | 0 | −8.7 | +51.7 | +373.3 | +38.3 | 0 | 0 |
+| `wr_mover_resp` | d656ed5 | 8,207 | 1,045.6 | 0 | +263.5 | +30.9 | +508.5 | +37.3 | 0 | 0 |
+| `wr_mover_drain` | d656ed5 | 17,071 | 2,579.1 | 0 | +22.9 | +51.7 | +626.1 | +45.3 | 0 | 0 |
 
 | requirement target | status |
 |---|---|
@@ -206,13 +206,12 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 
 | issue | reason |
 |---|---|
-| Held record holds later CQEs | Until the error port has taken a list report or an `ERR_DATA_READ` record, the walker or the read mover holds the close of its tag. The write mover holds the drain of a tag with an `ERR_DATA_WRITE` or `ERR_D2H_EXCESS` record until the port has taken every tagged record of the write mover, because it counts those records for all tags together. The completion engine closes tags in order, so while firmware holds the error port every later CQE waits too. The count also stays above zero while write errors of other tags keep coming faster than the port takes their records, and `unit_tb_mbo_wr_mover_review_starve` shows such a drain answered 6,571 cycles after its own record was taken. |
+| Held record holds later CQEs | Until the error port has taken a list report or an `ERR_DATA_READ` record, the walker or the read mover holds the close of its tag. The write mover holds the drain of a tag until the port has taken that tag's `ERR_DATA_WRITE` and `ERR_D2H_EXCESS` records. A drain of a tag that has had such a record since its last drain also waits for the records of other tags already sent or queued at its accept, which the merge FIFO and the request engine's record queue bound, because the mover cannot tell which of them are its own. The completion engine closes tags in order, so while firmware holds the error port every later CQE waits too. `unit_tb_mbo_wr_mover_review_starve` shows such drains answered at most 73 cycles after their own writes were answered and their own records taken (seed 1). |
 | Queued write after a disable | A write mover context asks the walker with a zero-byte request before it writes a held part alone, and drops the part on a `CHUNK_CLOSED` answer, so a part held when a disable closes its tag is not written (`unit_tb_mbo_wr_mover_review_close`). A descriptor queued before the walker saw the disable can still wait for a write ID, and the disable waits only for accesses at the host port, so that write could land after CSTS.RDY clears. No test reaches this case. |
-| Slow D2H tag | A write mover context is flushed once 4,095 beats of other tags have passed its last beat, so a tag that sends its packets further apart than that gets short writes even with fewer than 32 tags interleaved. The interface specification does not state this limit. `unit_tb_mbo_wr_mover_review_slow` shows a page-aligned tag of 2,048 bytes written in 9 writes, one of them a full burst, at a gap of 4,200 beats, and in four full bursts at 3,000. |
 | Excess record after its CQE | D2H beats of a tag that arrive after the write mover has answered its drain still give an `ERR_D2H_EXCESS` record, which can reach the error port after the command's CQE. |
 | List report dropped at a disable | A disable drops the first list report of a released command of the disabling function, because that tag ends without a CQE. The specification says that a record with `tag_valid` is never dropped. |
 | Status after two list errors | The specification's precedence does not say whether a bad entry behind an earlier failed entry counts. The design then completes with PRP Offset Invalid (0x0013), and the reference model accepts 0x0004 or 0x0013. |
-| More than 32 interleaved D2H tags | Interleaving across more tags than the 32 contexts gives partial writes and slows the D2H input. With packets shorter than a chunk every write can carry as little as one packet, and the 48 write IDs limit the input to about 0.1 beats a cycle for one-beat packets at 800 ns. With the random-read load and a back end that interleaves about 1,000 tags in packets of 1 to 128 beats, the rate was 3.760 million completions a second (not rerun for this release). |
+| More than 32 interleaved D2H tags | Interleaving across more tags than the 32 contexts gives partial writes and slows the D2H input. With packets shorter than a chunk every write can carry as little as one packet, and the 48 write IDs limit the input to about 0.1 beats a cycle for one-beat packets at 800 ns. Each eviction stalls the input until the contexts have settled, because no context is flushed ahead of a new tag, so with 64 interleaved tags the D2H stream is idle on more cycles than with 32 (see Measured results). With the random-read load and a back end that interleaves about 1,000 tags in packets of 1 to 128 beats, the rate was 3.760 million completions a second (not rerun for this release). |
 | Completion CQ binding | A completion is bound at parse, not at fetch, to its SQ's CQ and a 4-bit CQ generation. A completion held across 16 creates of its CQ's ID, which the interface specification does not allow firmware, can post to the last one, an SQ deleted and created again between fetch and parse binds to the new CQ, and the CQE of an SQ deleted and created again carries the new SQ's consumed head. `cpl_sq_deleted` and `cpl_cq_recreated` (both builds) check the binding across an SQ delete and across a CQ deleted and created again 0 to 8 cycles after the completions. |
 | Completion bound to a deleted CQ | Such a completion is dropped only at its post, so behind a full CQ created again with the same ID it waits for that CQ's head doorbell before its tag is freed. |
 | Fetch slots per class | I/O claims hold at most 28 of the 32 fetch slots and admin claims at most 4, so a load of I/O commands alone has at most 28 fetches outstanding, below the 32 fetches outstanding that the requirements give. Keeping 32 for I/O would need four more slots with a read ID of their own. The admin SQs of the 32 functions of the SR-IOV build share the 4 admin slots, so the wait bound of an admin SQ in the function rounds holds only while an admin slot is free, and the arbiter testbench restarts its count whenever the admin slots are all taken. |
@@ -255,7 +254,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Margins of units alone | At SR-IOV size the arbiter and the parser have the least setup margin alone, +147.4 ps (66,351 cells, from `parse_arb_entry_done` into the claim size register `io_limit_s1`) and +148.4 ps. The walker, both movers, the completion engine, the interrupt block, the controller, the error merge and `fn_arb` were not run at SR-IOV size at the repaired RTL. |
 | Hold margin of the PF build | The PF build has +1.4 ps hold at BC before clock tree synthesis, so a layout of the whole build must keep the hold repair of the unit layouts. |
 | Port budgets | Every input has a hold delay of 100 ps and every output 0, and a synthesis alone times hold with an ideal clock, so its hold figures say little about the ports. The setup budgets of 30% on each side leave paths between units to the whole-build synthesis before placement, so the unit runs do not cover paths between units. The interrupt block's layout ran under the earlier budgets, with one 30% delay for both setup and hold, so its hold figures at the ports are not those of the present constraints. |
-| Layout | Seven units (controller, register block, queue contexts, host port, arbiter, SR-IOV function arbiter, error merge) and eight pieces (`cpl_head`, `cpl_close`, `cpl_pick`, `cpl_derr`, `cmd_parse_held`, `prp_walk_queue`, `wr_mover_resp`, `wr_mover_drain`) are laid out at the present RTL with every check met (the tables under Measured results). The queue contexts met only in their second layout at the present RTL, in a core of 40% utilization, with +33.1 ps setup at WC against +134.6 ps for the smaller queue contexts before the SQ delete count. Their first layout at this RTL, in the default core of 30%, missed setup by 25.4 ps at WC (41,941 cells), because the hold repair for the 100 ps input budget put delay buffers on input paths into the context macros that are also long for setup. The held-command piece `cmd_parse_held` meets hold only with settings of its own and 2,529 hold buffers at the write data of its macros, which the 100 ps hold budget of its inputs asks for. In the parser those inputs come from the dispatch queues' flops on the same clock tree, so the buffer count of the piece does not carry over to a layout of the whole parser. The error merge takes the same settings, because its first layout at this RTL stopped in clock tree synthesis at the flow's buffer limit with 74 ps of hold left, and it then needs 3,403 hold buffers for the same reason at its record inputs. The write mover's pieces `wr_mover_ctx` and `wr_mover_req` have layouts only of earlier RTL, and the request piece missed setup there by 8.7 ps at WC on a path that now ends in a register inside the piece. A layout of the request piece at the present RTL stopped in pin placement, because its 5,275 ports need a longer die edge than the default core gives, and it now takes a core of 22%, in which a layout was still routing when these figures were taken. The fetcher at its layout size of 16 slots (28,820 cells, +219.2 ps setup at WC and −2.0 ps hold at BC after synthesis, `make pnr-time-sq_fetch`), the read mover at its layout size, the parser's pieces `cmd_parse_queue` and `cmd_parse_tags`, the list piece `cpl_list` (its detailed router passed 15 GB in its first pass and was stopped to leave memory to the builds), the write mover's realigner piece `wr_mover_align` and the walker's list piece `prp_walk_list` have no layout. The interrupt block has a layout only under the earlier budgets, at RTL unchanged since (24,741 cells and 12 macros, +116.0 ps setup at WC, +6.8 ps hold at BC). `make pnr` as a whole has not run, and `make pnr-report` over every unit fails on the units that have no check log. |
+| Layout | Seven units (controller, register block, queue contexts, host port, arbiter, SR-IOV function arbiter, error merge) and six pieces (`cpl_head`, `cpl_close`, `cpl_pick`, `cpl_derr`, `cmd_parse_held`, `prp_walk_queue`) are laid out at the present RTL with every check met (the tables under Measured results). The queue contexts met only in their second layout at the present RTL, in a core of 40% utilization, with +33.1 ps setup at WC against +134.6 ps for the smaller queue contexts before the SQ delete count. Their first layout at this RTL, in the default core of 30%, missed setup by 25.4 ps at WC (41,941 cells), because the hold repair for the 100 ps input budget put delay buffers on input paths into the context macros that are also long for setup. The held-command piece `cmd_parse_held` meets hold only with settings of its own and 2,529 hold buffers at the write data of its macros, which the 100 ps hold budget of its inputs asks for. In the parser those inputs come from the dispatch queues' flops on the same clock tree, so the buffer count of the piece does not carry over to a layout of the whole parser. The error merge takes the same settings, because its first layout at this RTL stopped in clock tree synthesis at the flow's buffer limit with 74 ps of hold left, and it then needs 3,403 hold buffers for the same reason at its record inputs. The write mover's pieces `wr_mover_ctx`, `wr_mover_req`, `wr_mover_drain` and `wr_mover_resp` have layouts only of earlier RTL, and the request piece missed setup there by 8.7 ps at WC on a path that now ends in a register inside the piece. A layout of the request piece at the present RTL stopped in pin placement, because its 5,275 ports need a longer die edge than the default core gives, and it now takes a core of 22%, in which a layout was still routing when these figures were taken. The fetcher at its layout size of 16 slots (28,820 cells, +219.2 ps setup at WC and −2.0 ps hold at BC after synthesis, `make pnr-time-sq_fetch`), the read mover at its layout size, the parser's pieces `cmd_parse_queue` and `cmd_parse_tags`, the list piece `cpl_list` (its detailed router passed 15 GB in its first pass and was stopped to leave memory to the builds), the write mover's realigner piece `wr_mover_align` and the walker's list piece `prp_walk_list` have no layout. The interrupt block has a layout only under the earlier budgets, at RTL unchanged since (24,741 cells and 12 macros, +116.0 ps setup at WC, +6.8 ps hold at BC). `make pnr` as a whole has not run, and `make pnr-report` over every unit fails on the units that have no check log. |
 | Pieces and reduced sizes | The logic outside the pieces (30,002 cells in the parser at 32 tags, 3,214 in the write mover, 26,965 in the completion engine, 7,363 in the walker at 192 I/O tags) is not placed in any piece run, and no timing across piece boundaries is checked. The walker's list piece `prp_walk_list` runs at 13 of the 32 list slots of the build, so its layout leaves out the other 19 slots with their compares, one level of every select over the slots, and the second cache macro of each bank with its read select. The walker's layout benches run at 16 slots, not 13. The list piece's worst path after synthesis runs from `lookup_entry` to `lookup_go` with +143.7 ps at WC (`make pnr-time-prp_walk_list`), a path from an input to an output of the kind that lost up to about 240 ps in layout. At earlier RTL the write mover's request piece had +107.9 ps after synthesis on such a path and −8.7 ps after layout, and the data error piece, while its answer was not registered, went from +194.6 to −42.7 ps in the same way. |
 | Whole-netlist gate-level test | `make gl-test` has no result. Its Verilator step on the PF netlist was killed by the out-of-memory handler at 10.96 GB, and it needs well over 11 GB, so the time and peak of its compile and test are not known. |
 | Gate-level runs with unit netlists | No build holds every unit at gate level at once, and a replaced unit loses its own bound checkers and cover points. `make gl-test-units` warns that a netlist is stale when any RTL file is newer, and it does not spread the cells over module copies. The error merge netlist is made by the rule of `make gl-unit`, which depends on its RTL files, so a netlist copied in from another tree is synthesized again unless make is given `-o` with its path. `make gl-race` relies on the event order of Icarus Verilog 13.0, and the latch primitive of the cell models is left as it is because no unit netlist holds a latch. |
