@@ -79,13 +79,10 @@ after synthesis with a message, so a unit that has grown past the limit never st
 the machine cannot hold. The synthesis log is ``synth.log`` in the unit's folder and the log of the
 later steps is ``flow.log``. The flow does not track the parameters, so ``make pnr-synth-<unit>``
 clears the unit's folder when they differ from those of its last run.
-The table gives the parameters that ``make pnr`` uses and the unit's cells synthesized alone. The
-counts come from ``make synth-units`` at the RTL of commit 74d947b, at SR-IOV size for the
-function arbiter, except that of the read mover, which comes from ``make pnr-synth-rd_mover`` at its
-layout size (66,986 and 24 macros at PF size), that of the walker at its reduced size from
-``make pnr-synth-prp_walk``, and that of the fetcher, which comes from ``make pnr-synth-sq_fetch``
-at its layout size. The counts at the repaired RTL are in the README under Measured
-results.
+The table gives the parameters that ``make pnr`` uses and the cells of each unit synthesized
+alone. A count at PF size comes from ``make synth-units`` at the commit given (see Results), and a
+count at a reduced size from ``make pnr-synth-<unit>``. The function arbiter is counted at SR-IOV
+size.
 
 .. list-table:: Units and their layout parameters
    :header-rows: 1
@@ -97,67 +94,70 @@ results.
    * - regs
      - ``mbo_regs``
      - PF size
-     - 15,179 and 18 macros
+     - 15,179 and 18 macros (commit b54f89d)
    * - qctx
      - ``mbo_qctx``
      - PF size
-     - 17,434 and 30 macros
+     - 37,071 and 30 macros (commit ccade84)
    * - sq_arb
      - ``mbo_sq_arb``
      - PF size
-     - 14,077
+     - 14,036 (commit c6afc38)
    * - sq_fetch
      - ``mbo_sq_fetch``
      - 16 slots (``SLOTS``), which keep the 8 read IDs, both class rings, the parser queues and the
        drain and offer paths and leave out half of the slot records, read queue and slot lists and
        one of the two buffer macros
-     - 28,820 and 1 macro at the layout size, 43,070 and 2 macros at PF size
+     - 28,820 and 1 macro at the layout size, 43,070 and 2 macros at PF size (commit b7e5f61)
    * - cmd_parse
      - ``mbo_cmd_parse``
      - in three pieces at PF size (see Units in pieces)
-     - 96,009 and 129 macros
+     - 99,115 and 129 macros (commit 4867dc7)
    * - prp_walk
      - ``mbo_prp_walk``
      - in two pieces, the list block at 13 list slots (see Units in pieces)
-     - 57,406 and 6 macros at 192 I/O tags and 16 list slots, 106,918 and 20 macros at PF size
+     - 57,406 and 6 macros at 192 I/O tags and 16 list slots (commit be73727), 107,841 and 20
+       macros at PF size (commit 4cc8acc)
    * - rd_mover
      - ``mbo_rd_mover``
      - ``NUM_TAGS`` 128, ``NUM_SLOTS`` 16, the largest powers of two under the limit, because the
        FIFOs and the slot table that the slot count sets hold most of the flops
-     - 39,594 and 8 macros
+     - 39,594 and 8 macros at the layout size (commit 74d947b), 75,893 and 24 macros at PF size
+       (commit c1ba143)
    * - wr_mover
      - ``mbo_wr_mover``
      - in five pieces at PF size (see Units in pieces)
-     - 73,902 and 64 macros
+     - 109,019 and 64 macros (commit e96afdc, RTL changed since)
    * - cpl
      - ``mbo_cpl``
      - in five pieces at PF size (see Units in pieces)
-     - 86,605 and 86 macros
+     - 90,460 and 86 macros (commit 102db99)
    * - intr
      - ``mbo_intr``
      - PF size
-     - 25,891 and 12 macros
+     - 25,891 and 12 macros (commit b54f89d)
    * - host_port
      - ``mbo_host_port``
      - PF size
-     - 17,548
+     - 19,527 (commit cee8855)
    * - ctrl
      - ``mbo_ctrl``
      - PF size
-     - 9,672
+     - 9,672 (commit b54f89d)
    * - err_merge
      - ``mbo_err_merge``
      - as the top sets it (11 sources, 65-bit records, 32 entries)
-     - 19,154
+     - 20,149 (commit 4cc8acc)
    * - fn_arb
      - ``mbo_sq_arb_fn``
      - SR-IOV size (32 functions)
-     - 19,305
+     - 19,305 (commit 74d947b, RTL changed since)
 
-Four units are past the limit at PF size and at every reduced size that their benches run: the
-parser, the PRP walker, the write mover and the completion engine. All four are laid out in pieces
-instead (see Units in pieces). All five large units have size parameters that default to the sizes
-of their build, so the tops set none of them. You set them for layout through
+Six units are past the limit at PF size: the fetcher, the parser, the PRP walker, both movers and
+the completion engine. The fetcher and the read mover are laid out at reduced sizes. The parser,
+the walker, the write mover and the completion engine stay past the limit at every reduced size
+that their benches run, so they are laid out in pieces (see Units in pieces). The size parameters
+of the six units default to the sizes of their build, so the tops set none of them. You set them for layout through
 ``mbo_unit_<unit>_pnr_params`` in ``syn/units.mk``.
 
 .. list-table:: Size parameters of the large units
@@ -167,6 +167,10 @@ of their build, so the tops set none of them. You set them for layout through
      - parameter
      - default
      - what it sizes
+   * - ``mbo_sq_fetch``
+     - ``SLOTS``
+     - ``FETCH_SLOTS`` of the package
+     - slot records, read queue, slot lists and fetch buffer
    * - ``mbo_cmd_parse``
      - ``IO_TAG_COUNT``
      - 1,024
@@ -370,7 +374,7 @@ the two instances. The pipeline stages, the opcode table and the dispatch logic 
 (the two heads, the offer stages, the skid buffers and the free FIFOs) stay outside the pieces.
 They take 30,002 cells at 32 tags and are counted with the held-command piece.
 
-.. list-table:: Write mover at 16 contexts, hierarchy kept (``make pnr-hier-wr_mover``)
+.. list-table:: Write mover at 16 contexts, hierarchy kept (``make pnr-hier-wr_mover``, RTL before commit ee1c835)
    :header-rows: 1
 
    * - instance
@@ -430,8 +434,6 @@ arrives late, so it only selects between the two results at the end. The grant, 
 the push and its context are decoded from both halves of each arbitration before that select, and
 the grants are those of one arbiter over the requests of the cycle. The checks on the walk requests
 and the record queue are bound to the request block itself, because those signals do not leave it.
-The hierarchy figures above are of the request block before it kept its descriptors (RTL before
-commit ee1c835).
 
 .. list-table:: Completion engine, hierarchy kept (``make pnr-hier-cpl``), cells with submodules
    :header-rows: 1
@@ -620,14 +622,12 @@ engine queries in the cycle of its context RAM read and uses the registered answ
 data in the next cycle, so the register adds no cycle to the CQE build and takes no pick slot. The
 registered CQ of the pick selects a list head in the list piece, and the head tag is registered in
 the CQ engine. The realigner holds only +7.5 ps at BC before clock tree synthesis, and the tag block
-carries 100 of the parser's 129 macros, more than any unit or piece laid out so far.
+carries 100 of the parser's 129 macros, more than any other unit or piece.
 
 A path from an input to an output of a piece loses up to about 240 ps in layout, because the
-router buffers the fan-out of the input. The data error piece, laid out while its answer was still
-an output of the row select, went from +194.6 ps after synthesis to -42.7 ps (see Layout results).
-The list and the tag block have worst paths of this kind, and each needs a register inside the
-piece, as the pick and the data error piece have, before its layout can be expected to meet setup.
-The request piece's +107.9 ps after synthesis is also on such a path.
+router buffers the fan-out of the input. The list and the tag block have worst paths of this kind,
+and each needs a register inside the piece, as the pick and the data error piece have, before its
+layout can be expected to meet setup.
 
 .. list-table:: PRP walker at 192 I/O tags and 13 list slots, hierarchy kept (``make pnr-hier-prp_walk``)
    :header-rows: 1
@@ -714,14 +714,15 @@ piece.
 
 The detailed router sets the time of a layout. Its first two passes take most of that time, and the
 later passes, which work on the violations left, take minutes each (see Layout results). The global
-routes of the units laid out so far have no overflow on any layer and use at most 37% of a layer
+routes of the laid-out units have no overflow on any layer and use at most 37% of a layer
 (M2 of the arbiter), so no unit has a congestion setting of its own and every unit runs with the
 settings below. Most of the violations after the first pass are M2 end-of-line keep-out at cell
 pins. The iteration limit of the detailed router is left at the flow's default, so a run never
 ends early with violations left, and the report fails on any that remain.
 
-The detailed router also needs far more memory than the earlier steps, up to 10.6 GB for one unit
-(the interrupt block, under Layout results, where the table gives the peak of every other run, up to 11.4 GB for the write mover's context piece). Two routers beside a
+The detailed router also needs far more memory than the earlier steps, up to 15.9 GB for one unit
+(the queue contexts, under Layout results, where the table gives the peak of each run), and the
+router of the list piece ``cpl_list`` passed 15 GB in its first pass. Two routers beside a
 whole-build synthesis and testbench builds can leave less than 1 GB of a 23 GB machine, so run at
 most two unit layouts at once, with no whole-build synthesis beside them. A rerun of
 ``make pnr-<unit>`` goes on from the last step that the flow finished, and the log of the run before
@@ -760,34 +761,39 @@ The flow runs with the settings below besides the platform defaults.
      - ``fake.*``
      - the RAM macros have no layout
 
-The held-command piece (``cmd_parse_held``) has three settings of its own in ``syn/config.mk``,
-which no other run takes. Its inputs reach the write data of its 13 ``fakeregfile_32x46`` macros
-through little more than an input buffer, and every macro input has a hold time of 50 ps. Against
-the 100 ps hold budget of the ports (see Constraints), the clock tree to the macros leaves about 80
-ps to repair at WC on each of about 570 data pins, which takes about four buffers a pin. The flow's
-repair after clock tree synthesis inserts at most 20% of the instance count in buffers, which is not
-enough. The piece therefore skips that repair (``SKIP_CTS_REPAIR_TIMING``) and runs the same repair
-from a hook (``syn/cts_repair.tcl``, set as ``POST_CTS_TCL``) with a limit of 50%. The repair keeps
-the setup and hold margins of every run, and the constraints are those of every run. The piece also
-takes a smaller core, because a shorter clock tree leaves less hold to repair. In the layout under
-Layout results the repair inserts 2,529 hold buffers, and the piece grows from 5,156 cells after
-synthesis to 8,828.
+Four runs take settings of their own in ``syn/config.mk``. Their constraints are those of every
+run, and the hook (``syn/cts_repair.tcl``, set as ``POST_CTS_TCL``) runs the flow's repair after
+clock tree synthesis with the setup and hold margins of every run, followed by detailed placement.
 
-.. list-table:: Settings of the held-command piece
+.. list-table:: Settings of single runs
    :header-rows: 1
 
-   * - setting
-     - value
+   * - run
+     - settings
      - reason
-   * - ``CORE_UTILIZATION``
-     - 40
-     - a smaller die (73 um instead of 84 um a side) and a shorter clock tree to the macros
-   * - ``SKIP_CTS_REPAIR_TIMING``, ``POST_CTS_TCL``
-     - 1, ``syn/cts_repair.tcl``
-     - the repair after clock tree synthesis runs from the hook, followed by detailed placement
-   * - ``MBO_HOLD_BUFFER_PERCENT``
-     - 50
-     - buffer limit of that repair, in percent of the instance count
+   * - ``cmd_parse_held``
+     - ``CORE_UTILIZATION`` 40, ``SKIP_CTS_REPAIR_TIMING`` 1, ``POST_CTS_TCL``
+       ``syn/cts_repair.tcl``, ``MBO_HOLD_BUFFER_PERCENT`` 50
+     - Its inputs reach the write data of its 13 ``fakeregfile_32x46`` macros through little more
+       than an input buffer, and every macro input has a hold time of 50 ps. Against the 100 ps
+       hold budget of the ports the clock tree leaves about 80 ps to repair at WC on each of about
+       570 data pins, about four buffers a pin, which is more than the flow's limit of 20% of the
+       instance count. The hook repairs with a limit of 50%, and the smaller core (73 µm instead of
+       84 µm a side) shortens the clock tree to the macros. The layout inserts 2,529 hold buffers,
+       and the piece grows from 5,156 cells after synthesis to 8,828.
+   * - ``err_merge``
+     - the same as ``cmd_parse_held``
+     - Its eleven record inputs reach their hold registers in the same way. The layout inserts
+       3,403 hold buffers.
+   * - ``qctx``
+     - ``CORE_UTILIZATION`` 40
+     - Its input ports reach about 4,000 flops and the context macros behind a clock tree five
+       levels deep, so the hold repair for the 100 ps input budget puts delay buffers on input
+       paths into the macros that are also long for setup. The smaller core shortens the clock
+       tree and the repair.
+   * - ``wr_mover_req``
+     - ``CORE_UTILIZATION`` 22
+     - Its 5,275 ports need a longer die edge than a core of 30% gives.
 
 After the flow's last step a check script (``syn/pnr_check.tcl``) loads the routed design with its
 extracted parasitics and reports the cell count without fill and tap cells, the cell area, the
@@ -810,7 +816,7 @@ ps. The first table holds the runs whose RTL is the same in the tree as laid out
 
    * - unit
      - cells
-     - area (um2)
+     - area (µm²)
      - macros
      - setup WC
      - hold WC
@@ -950,16 +956,15 @@ ps. The first table holds the runs whose RTL is the same in the tree as laid out
      - 0
 
 Every run in the table routed every net with 0 DRC violations and meets setup and hold at both
-corners. The queue contexts ran at the RTL of commit 8722552 in a core of 40% utilization, their
-second layout at this RTL (see below), and their worst WC path runs from ``ctrl_qctx_op_valid`` to
+corners. The queue contexts ran at the RTL of commit 8722552 in a core of 40% utilization (see
+Settings of single runs), and their worst WC path runs from ``ctrl_qctx_op_valid`` to
 ``qctx_regs_commit_ready``, a path from an input to an output. The host port's worst WC path runs
 from the fetcher's AR request (``fetch_hport_ar``) to the walker's AR ready (``hport_walk_ar_ready``),
 again from an input to an output. The held-command piece's worst WC path
 runs from a slot flag (``slot_stale``) through the entry picks to ``rd_claim``, and its worst hold at
-BC is at the write data of a macro. The data error piece registers its answer inside the piece, and
-its first layout at this RTL has +430.2 ps at WC where the earlier RTL missed by 42.7 ps.
+BC is at the write data of a macro.
 
-.. list-table:: Detailed router of the runs above and of the write mover's drain and response pieces
+.. list-table:: Detailed router of the runs above and of the write mover's drain and response pieces (commit d656ed5)
    :header-rows: 1
 
    * - unit
@@ -1060,22 +1065,8 @@ its first layout at this RTL has +430.2 ps at WC where the earlier RTL missed by
      - 1,000, 11 minutes
      - 0 after 7 passes, 46 minutes, 8.0 GB, 56 minutes in all
 
-The runs went two to four at a time on 2 or 3 threads each, beside builds, tests and syntheses on the other
-cores of an 8-core machine. The time given as in all runs from the start of synthesis to the end of
-the flow's last step.
-
-The first layout of the queue contexts at this RTL, in the default core of 30% utilization, routed
-with 0 DRC violations but missed setup by 25.4 ps at WC (41,941 cells, +76.2 ps hold at WC, +382.0
-and +26.4 ps at BC). Their input ports reach about 4,000 flops and the context macros behind a clock
-tree five levels deep, so the 100 ps input hold budget left up to 359 ps of hold to repair, and the
-delay buffers went onto input paths into the macros that are also long for setup. Its detailed router
-peaked at 17.5 GB. The second layout takes a core of 40% utilization for this unit alone
-(``syn/config.mk``), which shortens the clock tree and the hold repair.
-
-The error merge takes the held-command piece's settings (the repair hook with a limit of 50% and a
-core of 40%). Its first layout at this RTL stopped in clock tree synthesis, where the flow's repair
-reached its buffer limit at 4,300 hold buffers with -74 ps of hold left at the registers behind its
-record inputs. With the settings the repair inserted 3,403 hold buffers.
+Each run took 2 or 3 threads beside builds, tests and syntheses on the other cores of an 8-core
+machine. The time "in all" runs from the start of synthesis to the end of the flow's last step.
 
 .. list-table:: Routed units and pieces of earlier RTL
    :header-rows: 1
@@ -1083,7 +1074,7 @@ record inputs. With the settings the repair inserted 3,403 hold buffers.
    * - unit
      - RTL commit
      - cells
-     - area (um2)
+     - area (µm²)
      - macros
      - setup WC
      - hold WC
@@ -1107,7 +1098,7 @@ record inputs. With the settings the repair inserted 3,403 hold buffers.
      - 17,565
      - 2,394.9
      - 0
-     - -8.7
+     - −8.7
      - +51.7
      - +373.3
      - +38.3
@@ -1137,25 +1128,23 @@ record inputs. With the settings the repair inserted 3,403 hold buffers.
      - 0
 
 The RTL of each unit in this table has changed since the commit given, so its figures do not stand
-for the present design. At the present RTL the write mover's request piece registers its drop grant,
-on the path that missed by 8.7 ps. Its 5,275 ports need a longer die edge than a core of 30% gives,
-so a layout at the present RTL stopped in pin placement, and the piece now takes a core of 22%
-(``syn/config.mk``). A layout in that core was still routing when these figures were taken. The
-drain and response pieces were laid out before the drain waited only for the records of its own tag
-and before the response piece picked its reports round robin. Neither has a layout at the present
-RTL, and their figures after synthesis are in the table of pieces (see Units in pieces).
+for the present design. At the present RTL the write mover's request piece registers its drop
+grant on the path that missed by 8.7 ps, and it takes a core of 22% (see Settings of single runs).
+The drain piece waits only for the records of its own tag, and the response piece picks its
+reports round robin. None of the four pieces has a layout at the present RTL, and their figures
+after synthesis are in the table of pieces (see Units in pieces).
 
 The interrupt block was laid out only under the earlier budgets, with one 30% delay for setup and
-hold on every port, at RTL unchanged since (commit 74d947b, 24,741 cells and 12 macros, 3,659.4 um2,
+hold on every port, at RTL unchanged since (commit 74d947b, 24,741 cells and 12 macros, 3,659.4 µm²,
 +116.0 and +80.5 ps at WC, +661.4 and +6.8 ps at BC, 0 DRC violations and 0 unrouted nets). Its
-detailed router took 114 minutes on 3 threads and peaked at 10.6 GB. A layout of the list piece
-(``cpl_list``, 35,132 cells after synthesis) was stopped in the first pass of its detailed router at
-15 GB, to leave memory to the builds beside it.
+detailed router took 114 minutes on 3 threads and peaked at 10.6 GB. The list piece (``cpl_list``,
+35,132 cells after synthesis) has no layout, and its detailed router passed 15 GB in its first
+pass.
 
 The fetcher is past the limit at PF size (43,070 cells) and is laid out at 16 slots. At that size
 ``make pnr-synth-sq_fetch`` gives 28,820 cells and 1 macro, and ``make pnr-time-sq_fetch`` gives
 +219.2 ps setup at WC, on the same path as at PF size from ``parse_fetch_admin_ready`` to
-``fetch_parse_sqe``, and -2.0 ps hold at BC from the R beat register (``r_s1``) into the write data
+``fetch_parse_sqe``, and −2.0 ps hold at BC from the R beat register (``r_s1``) into the write data
 of the buffer macro, which at PF size drives two macros and has +1.4 ps. The fetcher, the read mover
 at its layout size, the parser's queue and tag pieces, the list piece, the write mover's realigner
 piece (``wr_mover_align``) and the walker's list piece (``prp_walk_list``) have no layout. ``make
@@ -1175,18 +1164,15 @@ build in Verilator (``make gl-test``).
 
 The PF checks read the netlist that ``make synth`` writes,
 ``build/syn/pf/results/asap7/mbo_nvme_pf/base/1_2_yosys.v``. When that file is missing, ``make gl``
-runs ``make synth-pf`` first, whose synthesis step takes about two hours on 2 cores of a loaded
-machine. You can name another netlist with ``GL_NETLIST``, for example one from a synthesis
+runs ``make synth-pf`` first, whose synthesis took 30 minutes on 3 cores at 4.6 GB at commit
+2284c4c. You can name another netlist with ``GL_NETLIST``, for example one from a synthesis
 run in another tree, and it is then used as it is and never synthesized. The netlist is not remade
-when the RTL changes, because a touched file would otherwise start a synthesis of two hours. Each
+when the RTL changes, because a touched file would otherwise start a whole-build synthesis. Each
 check prints a note when a file in ``rtl/`` is newer than the netlist, and you then run
 ``make synth-pf`` again.
 
-The whole PF build is simulated, not a build with fewer queues. A build with one function and 16
-I/O queue pairs, the smallest on which the first-release test runs, had 509,317 cells and 325
-macros in ``make synth`` of the previous release, against 548,243 cells and 385 macros for the PF
-build at the RTL of commit 74d947b (``make synth-pf``), because the tag, buffer and list storage
-does not shrink with the queue count.
+The whole PF build is simulated, not a build with fewer queues, because the tag, buffer and list
+storage does not shrink with the queue count.
 
 Cell models
 ~~~~~~~~~~~
@@ -1215,10 +1201,7 @@ that form the timing conditions of the flop cells, the check primitives on the f
 (``altos_dff_err`` and its kin) and the delayed copies of the pins, whose users then read the pins
 themselves. None of it reaches a cell output in Verilator, but it is about 29% of the primitive
 instances in the PF netlist (524,000 of 1,827,000), and Verilator carries it through its early
-passes. The copy stops the build when any of it is left. With the shorter copy the Verilator step of
-``make gl-test-units GL_UNITS=host_port`` took 124 s at 0.71 GB, against 140 s at 0.81 GB with the
-full copy on the same loaded machine, and the test still ended as the RTL run does. The compile then
-took 1,447 s at 0.64 GB with part of the objects from the compiler cache, and the run 23 s.
+passes. The copy stops the build when any of it is left.
 
 Icarus Verilog reads a copy of its own in ``build/gl/cells_icarus``, in which each of the two flop
 primitives is placed in a module of ``dv/gl/gl_cell_flops_icarus.sv``. The primitive keeps its
@@ -1275,13 +1258,19 @@ starts, and the compiler runs on 2 jobs (``GL_JOBS``) at ``-O1``. Each step prin
 and the peak memory of its largest process. The top-level testbench probes the parser's intake
 inside the DUT, and a flattened netlist has no unit hierarchy, so this build ties that probe off.
 
-``make gl-test`` has no result on the whole PF netlist. It was run twice at the RTL of commit
-4a79945, with ``GL_NETLIST`` naming the netlist of ``make synth-pf`` at commit 74d947b (548,243
-cells and 385 macros), while two layouts ran on the same machine. Both times the kernel's
-out-of-memory handler killed the Verilator step, and the C++ compile and the test never started.
-The first run came before the cells were spread over module copies (see below) and got less than
-half of a core. It also used an earlier version of the shorter cell copy, which dropped some gates
-of the cell functions as well.
+Verilator 5.052 decides which modules to inline by counting the instances of each module once for
+every instance, so the decision grows with the square of the instance count of one cell (AO21x1
+alone has 84,120 instances in the PF netlist). ``make gl-test`` therefore spreads the instances
+over numbered copies of their cell modules, at most 1,000 instances to a copy
+(``GL_SPREAD_SIZE``), which gives 588 copies of 55 cell types for the PF netlist. The copies and
+the renamed netlist are written to ``build/gl/spread``. Keeping the cells as modules instead
+(``no_inline``) is not used, because the linking after scoping then grows as fast and takes about
+45% more memory.
+
+``make gl-test`` has no result on the whole PF netlist. Both runs below were made at the RTL of
+commit 4a79945 on the netlist of ``make synth-pf`` at commit 74d947b (548,243 cells and 385
+macros), and in both the out-of-memory handler killed the Verilator step, so the C++ compile and
+the test never started.
 
 .. list-table:: Verilator step of ``make gl-test`` on the whole PF netlist
    :header-rows: 1
@@ -1299,29 +1288,9 @@ of the cell functions as well.
      - 332 s
      - 10.96 GB
 
-Both runs reached 5.4 to 5.8 GB within two minutes, while reading and linking the design. The first
-then spent most of its remaining 33 minutes in the inline decision. The second got through it and
-grew from 5.8 GB to 11 GB in the next two minutes, until it was killed.
-
-Verilator 5.052 decides which modules to inline by counting the instances of each module once for
-every instance, so the decision grows with the square of the instance count of one cell. AO21x1
-alone has 84,120 instances in the PF netlist. On test netlists of a single cell type the decision
-took 8 s for 10,000 instances and 166 s for 20,000. ``make gl-test`` therefore spreads the
-instances over numbered copies of their cell modules, at most 1,000 instances to a copy
-(``GL_SPREAD_SIZE``), which gives 588 copies of 55 cell types for the PF netlist. The copies and the
-renamed netlist are written to ``build/gl/spread``. With 100 copies the decision on the
-20,000-instance netlist took 3 s. For a 20,000-cell sample of the PF netlist, Verilator wrote
-210,637 lines of C++ without the spread and 210,636 with it, and the differences seen were in the
-order of statements and the names of temporaries. The host port netlist, spread by hand over 217
-copies of at most 100 instances and built as ``make gl-test-units GL_UNITS=host_port`` builds it,
-ran ``first_release_rw`` seed 1 to the same end as the RTL run.
-Keeping the cells as modules instead (``no_inline``) skips the decision, but the
-linking after scoping then grew as fast (7 s for 10,000 and 158 s for 20,000 instances) and the
-step used about 45% more memory, so that option is not used.
-
-Memory is the limit. The Verilator step needs more than 11 GB for the whole netlist, and its
-final peak is not known, nor are the time and peak of the C++ compile and the length of the run.
-Start ``make gl-test`` only on a machine that has well over 11 GB free for the whole build.
+The Verilator step was killed at 10.96 GB, and its peak is not known, nor are the time and peak of
+the C++ compile and the length of the run. Start ``make gl-test`` only on a machine that has well
+over 11 GB free for the whole build.
 
 Top-level test with unit netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1357,12 +1326,10 @@ is not qualified by its valid can differ from the start, because the netlist's f
 start from other values than the RTL's. The build goes to a folder of its own with the suffix
 ``-shadow``.
 
-The table below gives the builds at the repaired RTL (commit b54f89d), which together replace
-every unit of the PF build at least once. Their netlists come from ``make synth-units`` at commit
-328317b, whose ``rtl/`` and ``syn/`` are the same as those of commit b54f89d, and were copied into
-the build folder with their file times. Each build printed the note that ``rtl/top/mbo_nvme_pf.sv``
-is newer than the netlist. The note compares file times only, and here it came from the tree being
-checked out after the synthesis.
+The table below gives the builds at commit b54f89d, which together replace every unit of the PF
+build at least once. Their netlists come from ``make synth-units`` at commit 328317b, whose
+``rtl/`` and ``syn/`` are the same as those of commit b54f89d. The RTL has changed since in 32
+files, the whole write mover among them, and these builds have not been rerun.
 
 When you bring netlists from another tree, also name the error merge netlist with ``-o`` and its
 full path, for example::
@@ -1382,7 +1349,7 @@ cycles, 320 commands and 32 admin commands, with the controller ready at cycle 1
 below, each of the 12 progress lines of the log also equals that of the RTL run. Every command also
 sets ``GL_CXX_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"``.
 
-.. list-table:: First-release test with unit netlists at the repaired RTL
+.. list-table:: First-release test with unit netlists at commit b54f89d
    :header-rows: 1
 
    * - command
@@ -1439,132 +1406,6 @@ peak of its Verilator step grows roughly with the cells it holds, from 2.38 GB f
 3.87 GB for the completion engine and the write mover together, so make sure that well over 4 GB
 is free before you start a build of that size.
 
-The builds below ran on earlier RTL under the same conditions. The first three were run on the RTL
-of commit 74d947b and the later ones name their own commit. At that RTL the RTL run of the test
-ends after 99,889 cycles, with the other figures as above.
-
-.. list-table:: First-release test with unit netlists at earlier RTL
-   :header-rows: 1
-
-   * - command
-     - netlist
-     - Verilator step
-     - compile
-     - run
-     - result
-   * - ``make gl-test-units GL_UNITS="qctx sq_arb intr"``
-     - 57,402 cells and 42 macros
-     - 182 s at 1.73 GB
-     - 2,594 s at 0.67 GB
-     - 662 s
-     - passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands, controller
-       ready at cycle 1,890
-   * - ``make gl-test-units GL_UNITS=sq_fetch``
-     - 40,839 cells and 2 macros
-     - 330 s at 1.21 GB
-     - 1,768 s at 0.65 GB
-     - 199 s
-     - passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands, controller
-       ready at cycle 1,890
-   * - ``make gl-test-units GL_UNITS=rd_mover``
-     - 66,986 cells and 24 macros
-     - 237 s at 1.65 GB
-     - 1,442 s at 0.67 GB
-     - 277 s
-     - passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands, controller
-       ready at cycle 1,890
-   * - ``make gl-test-units GL_UNITS=cmd_parse``
-     - 96,009 cells and 129 macros
-     - 1,071 s at 2.31 GB
-     - 2,257 s at 0.71 GB
-     - 430 s
-     - passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands, controller
-       ready at cycle 1,890, on the RTL of commit c53bdf7
-   * - ``make gl-test-units GL_UNITS=cmd_parse``
-     - 96,009 cells and 129 macros
-     - 359 s at 2.31 GB
-     - 820 s at 0.72 GB
-     - 307 s
-     - passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands, controller
-       ready at cycle 1,890, on the RTL of commit 4a79945
-   * - ``make gl-test-units GL_UNITS=cpl``
-     - 86,611 cells and 86 macros
-     - 257 s at 2.10 GB
-     - 1,103 s at 0.69 GB
-     - 257 s
-     - passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands, controller
-       ready at cycle 1,890, on the RTL of commit 4a79945
-   * - ``make gl-test-units GL_UNITS=prp_walk``
-     - 108,108 cells and 20 macros (RTL of commit c53bdf7)
-     - 1,106 s at 2.77 GB
-     - 2,107 s at 0.72 GB
-     - 419 s
-     - passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands, controller
-       ready at cycle 1,890
-   * - ``make gl-test-units GL_UNITS=``
-     - none, the RTL run (RTL of commit 4a79945)
-     - 79 s at 0.37 GB
-     - 1,279 s at 0.64 GB
-     - 211 s
-     - passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands, controller
-       ready at cycle 1,890
-   * - ``make gl-test-units GL_UNITS=wr_mover``
-     - 75,376 cells and 64 macros (RTL of commit 4a79945)
-     - 216 s at 2.01 GB
-     - 727 s at 0.72 GB
-     - 243 s
-     - passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands, controller
-       ready at cycle 1,890
-   * - ``make gl-test-units GL_UNITS=prp_walk``
-     - 107,074 cells and 20 macros (RTL of commit 4a79945)
-     - 339 s at 2.74 GB
-     - 842 s at 0.72 GB
-     - 397 s
-     - passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands, controller
-       ready at cycle 1,890
-
-The netlists of all nine units were made again with ``make synth-units SYN_UNITS=<unit>`` for
-these builds, and their cells, area, macros and slacks equal the rows of commit 74d947b in the
-table of units synthesized alone.
-
-The read mover build used the shorter cell copy described under Cell models. It found no netlist
-in its build folder and synthesized the unit first, which took about 6 minutes, and the netlist
-equals the row of commit 74d947b in that table. Its compile started from an empty compiler cache
-and built all 404 objects. The whole command ran for 38 minutes.
-
-The first parser build was run on the RTL of commit c53bdf7, whose parser RTL equals that of commit
-4a79945. At commit c53bdf7 the RTL run of the same test
-(``make tb-test-first_release_rw TB_FAST=1``) ends with the figures given in the table. The parser
-netlist was made beforehand with ``make synth-units SYN_UNITS=cmd_parse`` on 2 cores in about 13
-minutes, and it equals the row of commit 74d947b in the table of units synthesized alone. The
-compile started from an empty compiler cache and built all 410 objects, and the command ran for 66
-minutes.
-
-The completion engine build and the second parser build were run on the RTL, testbench and
-reference model of commit 4a79945, whose RTL run of the same test also ends with the figures given
-in the table. The second parser build took the netlist of the first. The completion engine netlist
-was made beforehand in the same way, in about 13 minutes, and it equals the row of commit fb6f51a
-in the table of units synthesized alone. The compiler cache served 13 of the 407 objects of the
-completion engine build and 7 of the 412 of the second parser build. These commands ran for 29 and
-25 minutes.
-
-On the same netlist the Verilator step of the two parser builds took 1,071 s and then 359 s, and
-the compile 2,257 s and then 820 s, so the step times on the shared machine can vary by a factor
-of three. Note that this target does not spread the cells over copies of their modules as
-``make gl-test`` does, and a spread unit netlist has not been tried.
-
-The walker row at commit c53bdf7 precedes the RTL of commit 4a79945, which changed the error
-reports of the walker's list unit and the request piece of the write mover, so both units have a
-row at commit 4a79945 after their own synthesis with ``make synth-units``. The run without unit
-netlists (``GL_UNITS=`` empty) at commit 4a79945 ends with the same figures as the runs at earlier
-RTL. The compiler cache served almost none of the objects of these four builds (35 hits in 1,657
-compiler calls), and their step times follow the load of the machine more than the cell count.
-The walker command at commit 4a79945 ran for 26 minutes and the write mover command for 20 minutes,
-each after its own synthesis, and a walker build needs more than 3 GB free.
-
-At that RTL every one of the thirteen PF units passed this test at gate level in at least one build,
-each large unit in a build of its own.
-
 Reset from unknown state
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1580,693 +1421,270 @@ end of reset, which shows that the run started from unknown state.
 Results
 -------
 
+Each figure names the make target that measured it and the commit of the RTL it was measured on.
+The layouts are given under Layout results.
+
 .. list-table:: Measured results
    :header-rows: 1
 
    * - figure
      - result
      - measured by
-   * - synthesized PF build (present RTL, commit 2284c4c, present port budgets)
-     - 619,210 standard cells (86,051.6 um2) and 385 macros (87,638.6 um2), synthesis 30 minutes
+   * - synthesized PF build (commit 2284c4c, present port budgets)
+     - 619,210 standard cells (86,051.6 µm²) and 385 macros (87,638.6 µm²), synthesis 30 minutes
        on 3 cores at 4.6 GB
      - ``make synth-pf``
-   * - timing of the synthesized PF build before placement (present RTL)
-     - setup +302.7 ps at WC and +889.9 ps at BC, TNS 0, hold +54.8 ps at WC and +1.4 ps at BC;
-       the worst WC path runs from the read pointer of the parser's I/O dispatch queue into the
-       walker's list registration register (``list_reg_s1``)
+   * - timing of the synthesized PF build before placement (commit 2284c4c)
+     - setup +302.7 ps at WC and +889.9 ps at BC, TNS 0, hold +54.8 ps at WC and +1.4 ps at BC.
+       The worst WC path runs from the read pointer of the parser's I/O dispatch queue into the
+       walker's list registration register (``list_reg_s1``).
      - ``make synth-pf``
-   * - reset of the PF netlist (present RTL, 619,210 cells) from unknown state in Icarus Verilog
+   * - synthesized SR-IOV build (commit 2284c4c, present port budgets)
+     - 887,538 standard cells (121,650.2 µm²) and 490 macros (100,031.5 µm²), synthesis 50 minutes
+       on 2 cores at 6.6 GB
+     - ``make synth-sriov``
+   * - timing of the synthesized SR-IOV build before placement (commit 2284c4c)
+     - setup +208.2 ps at WC (TNS 0) and +920.6 ps at BC, hold +54.8 ps at WC and +1.4 ps at BC.
+       The worst WC path is the PF build's worst path at 32 functions.
+     - ``make synth-sriov``
+   * - reset of the PF netlist (commit 2284c4c, 619,210 cells) from unknown state in Icarus Verilog
      - every control output known in all 201 samples from the end of reset, compile 152 s at
        8.20 GB, simulation 162 s at 3.31 GB
      - ``make gl-reset``
-   * - units alone at PF size (each at the RTL of its last change, present port budgets)
-     - every unit meets setup and hold at both corners; least setup margin at WC the PRP walker
-       (+136.8 ps), least hold margin at BC the fetcher (+1.4 ps); the host port has +294.5 ps
-       (19,527 cells, ``fetch_hport_ar`` to ``hport_walk_ar_ready``) and the read mover +262.1 ps
-       (75,893 cells, ``parse_rd_release`` to ``rd_cpl_close_ready``); the figures of each unit are
-       in the README
-     - ``make synth-units``
-   * - layouts at the present RTL and port budgets
-     - the units and pieces of the first table under Layout results, each with every net routed, 0
-       DRC violations and positive setup and hold slack at WC and BC
-     - ``make pnr-<unit>``
-   * - queue contexts alone at their present RTL (commit ccade84, the CQ operation select with a
-       post as its default)
-     - 37,071 cells at PF size, +438.3 ps setup at WC, +574.0 ps at BC, hold +73.8 and +10.5 ps;
-       67,115 cells at SR-IOV size, +400.2 ps setup at WC, +553.4 ps at BC, hold +73.8 and
-       +10.5 ps
-     - ``make synth-units SYN_UNITS=qctx``, with ``SYN_BUILD=sriov`` for the second size
-   * - synthesized SR-IOV build (present RTL, commit 2284c4c, present port budgets)
-     - 887,538 standard cells (121,650.2 um2) and 490 macros (100,031.5 um2), synthesis 50 minutes
-       on 2 cores at 6.6 GB
-     - ``make synth-sriov``
-   * - timing of the synthesized SR-IOV build before placement (present RTL)
-     - setup +208.2 ps at WC (TNS 0) and +920.6 ps at BC, hold +54.8 ps at WC and +1.4 ps at BC;
-       the worst WC path is the PF build's worst path at 32 functions
-     - ``make synth-sriov``
-   * - units alone at SR-IOV size (repaired RTL, present port budgets)
-     - register block 55,609 cells, +488.2 and +78.4 ps at WC, +869.8 and +27.8 ps at BC; queue
-       contexts 66,630 cells, +362.9 and +73.8 ps, +543.3 and +10.5 ps; arbiter at its present RTL
-       66,351 cells, +147.4 and +77.9 ps, +700.5 and +36.0 ps; fetcher 43,070
-       cells, +227.5 and +54.8 ps, +470.9 and +1.4 ps (per-class fetch slots); parser at its
-       present RTL 138,808 cells, +148.4 and +74.7 ps, +442.4 and +22.7 ps (setup, then hold);
-       host port at its present RTL 45,892 cells, +188.3 and +79.8 ps, +513.3 and +37.0 ps, worst
-       WC path from ``fetch_hport_ar`` into the per-function count; the other units were not run
-       at SR-IOV size on the repaired RTL
-     - ``make synth-units SYN_BUILD=sriov``
-   * - ``first_release_rw`` seed 1 with unit netlists in the RTL top (repaired RTL, netlists of
-       ``make synth-units`` at commit 328317b)
-     - passes with 0 errors after 103,809 cycles, 320 commands and 32 admin commands, controller
-       ready at cycle 1,890, as in the RTL run, in each of five builds that together replace
-       every unit of the PF build. Verilator 201 to 387 s at 2.38 to 3.87 GB, compile at ``-O0``
-       425 to 610 s at 0.70 to 0.82 GB, run 91 to 117 s
-     - ``make gl-test-units GL_UNITS="<units>"``
-   * - synthesized PF build (RTL of commit 4a79945)
-     - 550,016 standard cells (76,429.8 um2) and 385 macros (87,638.6 um2)
-     - ``make synth-pf``
-   * - timing of the synthesized PF build before placement (RTL of commit 4a79945)
-     - setup +197.8 ps at WC and +913.1 ps at BC, TNS 0, hold +54.8 ps at WC and +1.4 ps at BC;
-       the worst WC path runs from the controller's function state into the CQ operation register
-       of the queue contexts, as at commit 74d947b
-     - ``make synth-pf``
-   * - synthesized PF build (RTL of commit 74d947b)
-     - 548,243 standard cells (76,269.6 um2) and 385 macros (87,638.6 um2)
-     - ``make synth-pf``
-   * - timing of the synthesized PF build before placement (RTL of commit 74d947b)
-     - setup +173.1 ps at WC and +879.2 ps at BC, TNS 0, hold +54.8 ps at WC and +1.4 ps at BC;
-       the worst WC path runs from the controller's function state into the CQ operation register
-       of the queue contexts
-     - ``make synth-pf``
-   * - timing of the synthesized PF build before placement (RTL of commit c1d7a59)
-     - setup +253.7 ps at WC and +907.8 ps at BC, TNS 0, hold +47.8 ps at WC and -1.9 ps at BC
-       (TNS -233.0 ps, the completion engine's staged context RAM writes into the macro data pins)
-     - ``make synth-pf``
-   * - synthesized SR-IOV build (RTL of commit 4a79945)
-     - 787,834 standard cells (107,763.6 um2) and 490 macros (100,031.5 um2)
-     - ``make synth-sriov``
-   * - timing of the synthesized SR-IOV build before placement (RTL of commit 4a79945)
-     - setup -52.3 ps at WC (TNS -64.2 ps) and +904.6 ps at BC, hold +54.8 ps at WC and +1.4 ps at
-       BC; the worst WC path is again the PF build's worst path at 32 functions, through the same
-       AOI21x1 with a fanout of 28, which takes 874 ps before placement
-     - ``make synth-sriov``
-   * - synthesized SR-IOV build (RTL of commit 74d947b)
-     - 789,305 standard cells (107,834.5 um2) and 490 macros (100,031.5 um2)
-     - ``make synth-sriov``
-   * - timing of the synthesized SR-IOV build before placement (RTL of commit 74d947b)
-     - setup -49.1 ps at WC (TNS -152.5 ps) and +907.1 ps at BC, hold +54.8 ps at WC and +1.4 ps at
-       BC; the worst WC path is the PF build's worst path at 32 functions, whose last gate (an
-       AOI21x1 with a fanout of 28) takes 874 ps before placement
-     - ``make synth-sriov``
-   * - PF netlist for the gate-level checks (RTL of commit 74d947b)
-     - 548,243 standard cells and 385 macros
-     - ``make synth-pf``, counted by ``make gl-reset``
-   * - error merge netlist against its RTL (RTL of commit 74d947b, 19,154 cells)
-     - all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out
-       (984 s for both builds and runs, 0.49 GB at most), and the same again with the flop modules
-       in the Verilator cell models (commit 012961b) and with the Icarus copy of the cell models
-       (RTL of commit c53bdf7). At the RTL of commit 4cc8acc (20,149 cells, with the taken pulse
-       and record compared as well) the result is the same, in 351 s for both builds and runs
+   * - error merge netlist against its RTL (commit 4cc8acc, 20,149 cells)
+     - all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, with the taken pulse
+       and the record compared, 14,986 records out, 351 s for both builds and runs
      - ``make gl-unit``
    * - same-edge race of the cell model flops in Icarus Verilog 13.0 and Verilator 5.052
      - with the unchanged primitives in Icarus Verilog, 1 of 6 skewed flop pairs sampled a cycle
-       early in 87 of 200 cycles, and with the Icarus and Verilator copies all 12 pairs agree and
-       the flops held in set or reset are known
+       early in 87 of 200 cycles. With the Icarus and Verilator copies all 12 pairs agree and the
+       flops held in set or reset are known.
      - ``make gl-race``
-   * - ``first_release_rw`` seed 1 with the host port netlist (17,548 cells, RTL of commit 74d947b)
-     - passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands, as in the RTL
-       run. Verilator 65 s at 0.81 GB, compile at ``-O1`` 577 s at 0.64 GB with part of the objects
-       from the compiler cache, run 23 s
-     - ``make gl-test-units GL_UNITS=host_port``
-   * - ``first_release_rw`` seed 1 with the netlists of the error merge, controller and register
-       block (44,005 cells and 18 macros, RTL of commit 74d947b)
-     - passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands, as in the RTL
-       run, controller ready at cycle 1,890. Verilator 125 s at 1.34 GB, compile at ``-O0`` 540 s
-       at 0.66 GB with part of the objects from the compiler cache, run 240 s
-     - ``make gl-test-units GL_UNITS="err_merge ctrl regs"
-       GL_CXX_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"``
-   * - ``first_release_rw`` seed 1 with the netlists of the error merge, controller and host port
-       (46,374 cells, RTL of commit 74d947b, flop modules of commit 012961b)
-     - passes with 0 errors after 99,889 cycles, 320 commands and 32 admin commands, as in the RTL
-       run, controller ready at cycle 1,890. Verilator 127 s at 1.47 GB, compile at ``-O1`` 673 s
-       at 0.65 GB with part of the objects from the compiler cache, run 32 s
-     - ``make gl-test-units``
-   * - reset of the PF netlist (RTL of commit 4a79945, 550,016 cells) from unknown state in
-       Icarus Verilog, with the Icarus copy of the cell models
-     - every control output 0 or 1 in all 201 samples, at the end of reset and on each of the 200
-       cycles after it; compile 181 s at 6.37 GB, simulation 216 s at 2.33 GB
-     - ``make gl-reset``
-   * - reset of the PF netlist (RTL of commit 74d947b) from unknown state in Icarus Verilog
-     - every control output 0 or 1 in all 201 samples, at the end of reset and on each of the 200
-       cycles after it; compile 171 s at 6.35 GB, simulation 188 s at 2.32 GB
-     - ``make gl-reset``
-
-The layouts are given under Layout results. The first-release test on the whole PF netlist
-(``make gl-test``) has no result, for the reasons given under Top-level test. The RTL run of
-``first_release_rw`` seed 1 (``make test``, with the RTL and testbench of commit 74d947b) ends with
-0 errors after 99,889 cycles, 320 commands and 32 admin commands, and its controller is ready at
-cycle 1,890. The rows of ``make gl-test-units`` above were measured with the flop modules of commit
-012961b in the Verilator cell models (see Cell models), and each ends as the RTL run does. At the repaired RTL the same run
-(``top_first_release_rw_s1`` in the suite run of commit 328317b) ends after 103,809 cycles with
-the other figures unchanged.
+   * - ``first_release_rw`` seed 1 with unit netlists in the RTL top (commit b54f89d, netlists of
+       ``make synth-units`` at commit 328317b)
+     - passes with 0 errors after 103,809 cycles, 320 commands and 32 admin commands, controller
+       ready at cycle 1,890, as in the RTL run, in each of five builds that together replace
+       every unit of the PF build (see Top-level test with unit netlists)
+     - ``make gl-test-units GL_UNITS="<units>"``
 
 Each unit below was synthesized alone at the size that its build gives it and timed with the
 whole build's script, so the slacks are in ps after driver resizing with the 30% port budgets.
-Every row is measured by ``make synth-units SYN_UNITS=<unit>``, with ``SYN_BUILD=sriov`` for the
-SR-IOV rows, on the RTL of the commit given. A unit with more than one row was run at each of the
-commits given. A TNS is given where it is negative. At the RTL of commit
-74d947b every unit of both builds meets setup and hold at both corners alone, and so do the walker,
-the write mover and the completion engine, the three units whose RTL changed after that commit, at
-the RTL of commit 4a79945 at both sizes. At the RTL of commit 4cc8acc the walker and the error
-merge meet setup and hold at both corners at PF size, and the walker was not run at SR-IOV size
-there. At the RTL of commit c1ba143 the read mover meets setup and hold at both corners at PF
-size, with its worst WC path still from ``parse_rd_release`` to ``rd_cpl_close_ready``, and it was
-not run at SR-IOV size there. The error merge has no size parameter, so its PF row also stands for
-the SR-IOV build. The figures at the repaired RTL are in the README under Measured results.
+Each row is the unit's last run, on the RTL of the commit given. Every unit meets setup and hold at
+both corners at PF size, and the least hold margin is that of the fetcher (+1.4 ps at BC). The
+write mover's last change was timed piece by piece (see Units in pieces), so its row is of earlier
+RTL.
 
-.. list-table:: Units synthesized alone (``make synth-units``)
+.. list-table:: Units synthesized alone at PF size (``make synth-units SYN_UNITS=<unit>``)
    :header-rows: 1
 
    * - unit
-     - build
      - RTL
      - cells
-     - area (um2)
      - macros
-     - WC setup (TNS)
-     - WC hold
-     - BC setup (TNS)
-     - BC hold
+     - setup WC
+     - notes
    * - regs
-     - PF
-     - 74d947b
+     - b54f89d
      - 15,179
-     - 2,089.9
      - 18
-     - +668.0
-     - +79.2
-     - +951.2
-     - +22.2
+     - +655.5
+     -
    * - qctx
-     - PF
-     - 74d947b
-     - 17,434
-     - 2,296.4
+     - ccade84
+     - 37,071
      - 30
-     - +335.9
-     - +73.8
-     - +526.7
-     - +10.5
+     - +438.3
+     - hold +73.8 at WC, setup +574.0 and hold +10.5 at BC
    * - sq_arb
-     - PF
-     - 74d947b
-     - 14,077
-     - 1,623.2
+     - c6afc38
+     - 14,036
      - 0
-     - +272.7
-     - +79.3
-     - +760.9
-     - +36.8
+     - +244.3
+     - worst path from ``ctrl_all_fn_state`` into a group pick's priority mask
    * - sq_fetch
-     - PF
-     - 74d947b
-     - 40,839
-     - 5,530.6
+     - b7e5f61
+     - 43,070
      - 2
-     - +626.6
-     - +54.8
-     - +935.2
-     - +1.4
+     - +227.5
+     - worst path from ``parse_fetch_admin_ready`` to ``fetch_parse_sqe``, hold +1.4 at BC
    * - cmd_parse
-     - PF
-     - c1d7a59
-     - 99,342
-     - 14,126.9
+     - 4867dc7
+     - 99,115
      - 129
-     - -105.7 (-14,834.3)
-     - +54.9
-     - +318.8
-     - +1.4
-   * - cmd_parse
-     - PF
-     - 74d947b
-     - 96,009
-     - 13,833.9
-     - 129
-     - +126.6
-     - +77.9
-     - +425.5
-     - +19.3
+     - +271.1
+     -
    * - prp_walk
-     - PF
-     - c1d7a59
-     - 103,499
-     - 13,893.5
-     - 20
-     - -250.5 (-165,474.6)
-     - +66.5
-     - +562.4
-     - +13.4
-   * - prp_walk
-     - PF
-     - 74d947b
-     - 106,918
-     - 14,291.1
-     - 20
-     - +293.9
-     - +67.2
-     - +499.8
-     - +13.4
-   * - prp_walk
-     - PF
-     - 4a79945
-     - 107,074
-     - 14,355.8
-     - 20
-     - +313.2
-     - +67.2
-     - +509.1
-     - +13.4
-   * - prp_walk
-     - PF
      - 4cc8acc
      - 107,841
-     - 14,468.6
      - 20
      - +136.8
-     - +67.2
-     - +434.5
-     - +13.4
+     - worst path from ``parse_walk_reg_valid`` to ``walk_wr_req_ready``
    * - rd_mover
-     - PF
-     - 74d947b
-     - 66,986
-     - 9,015.1
-     - 24
-     - +460.2
-     - +67.2
-     - +863.7
-     - +13.4
-   * - rd_mover
-     - PF
-     - 7e567ee
-     - 70,899
-     - 9,512.4
-     - 24
-     - +253.8
-     - +67.2
-     - +484.8
-     - +13.4
-   * - rd_mover
-     - PF
      - c1ba143
      - 75,893
-     - 10,290.6
      - 24
      - +262.1
-     - +67.2
-     - +486.6
-     - +13.4
+     - worst path from ``parse_rd_release`` to ``rd_cpl_close_ready``
    * - wr_mover
-     - PF
-     - 74d947b
-     - 73,902
-     - 10,530.1
+     - e96afdc, RTL changed since
+     - 109,019
      - 64
-     - +338.2
-     - +67.6
-     - +530.9
-     - +7.5
-   * - wr_mover
-     - PF
-     - ee1c835
-     - 75,376
-     - 10,685.1
-     - 64
-     - +340.0
-     - +67.6
-     - +532.0
-     - +7.5
+     - +345.6
+     -
    * - cpl
-     - PF
-     - c1d7a59
-     - 87,038
-     - 11,910.4
+     - 102db99
+     - 90,460
      - 86
-     - +135.9
-     - +47.8
-     - +438.8
-     - -1.9
-   * - cpl
-     - PF
-     - 74d947b
-     - 86,605
-     - 11,669.8
-     - 86
-     - +23.4
-     - +79.1
-     - +386.9
-     - +14.1
-   * - cpl
-     - PF
-     - fb6f51a
-     - 86,611
-     - 11,669.7
-     - 86
-     - +219.0
-     - +78.6
-     - +472.6
-     - +14.2
+     - +262.2
+     -
    * - intr
-     - PF
-     - 74d947b
+     - b54f89d
      - 25,891
-     - 3,597.9
      - 12
-     - +506.4
-     - +61.3
-     - +880.9
-     - +4.5
+     - +498.5
+     -
    * - host_port
-     - PF
-     - 74d947b
-     - 17,548
-     - 2,431.1
+     - cee8855
+     - 19,527
      - 0
-     - +19.4
-     - +79.4
-     - +372.3
-     - +37.0
+     - +294.5
+     - worst path from ``fetch_hport_ar`` to ``hport_walk_ar_ready``
    * - ctrl
-     - PF
-     - 74d947b
+     - b54f89d
      - 9,672
-     - 1,363.7
      - 0
-     - +811.7
-     - +78.3
-     - +1,021.5
-     - +36.6
+     - +805.8
+     -
    * - err_merge
-     - PF
-     - 74d947b
-     - 19,154
-     - 2,669.7
-     - 0
-     - +87.7
-     - +80.6
-     - +399.4
-     - +37.3
-   * - err_merge
-     - PF
      - 4cc8acc
      - 20,149
-     - 2,803.5
      - 0
      - +146.4
-     - +82.5
-     - +430.3
-     - +38.4
+     - hold +82.5 at WC, setup +430.3 and hold +38.4 at BC
+
+At SR-IOV size six units were timed at the RTL of their last change. The others were last run at
+earlier RTL, and the intr and ctrl rows under the earlier port budgets. The error merge has no
+size parameter, so its PF row also stands for the SR-IOV build.
+
+.. list-table:: Units synthesized alone at SR-IOV size (``make synth-units SYN_UNITS=<unit> SYN_BUILD=sriov``)
+   :header-rows: 1
+
+   * - unit
+     - RTL
+     - cells
+     - setup WC
+     - hold WC
+     - setup BC
+     - hold BC
    * - regs
-     - SR-IOV
-     - c1d7a59
-     - 56,720
-     - 7,818.9
-     - 36
-     - +548.2
-     - +78.6
-     - +899.2
-     - +27.8
-   * - regs
-     - SR-IOV
-     - 74d947b
+     - b54f89d
      - 55,609
-     - 7,723.4
-     - 36
-     - +493.3
+     - +488.2
      - +78.4
-     - +872.3
+     - +869.8
      - +27.8
    * - qctx
-     - SR-IOV
-     - c1d7a59
-     - 24,080
-     - 3,229.2
-     - 37
-     - +331.5
-     - +74.6
-     - +524.8
-     - +11.0
-   * - qctx
-     - SR-IOV
-     - 74d947b
-     - 24,080
-     - 3,229.2
-     - 37
-     - +331.5
-     - +74.6
-     - +524.8
-     - +11.0
+     - ccade84
+     - 67,115
+     - +400.2
+     - +73.8
+     - +553.4
+     - +10.5
    * - sq_arb
-     - SR-IOV
-     - c1d7a59
-     - 68,972
-     - 8,679.0
-     - 0
-     - -59.0 (-4,939.2)
-     - +78.4
-     - +601.7
-     - +36.1
-   * - sq_arb
-     - SR-IOV
-     - 74d947b
-     - 66,530
-     - 8,359.1
-     - 0
-     - +59.4
-     - +79.3
-     - +660.5
-     - +36.8
+     - c6afc38
+     - 66,351
+     - +147.4
+     - +77.9
+     - +700.5
+     - +36.0
    * - sq_fetch
-     - SR-IOV
-     - 74d947b
-     - 40,839
-     - 5,530.6
-     - 2
-     - +626.6
+     - b7e5f61
+     - 43,070
+     - +227.5
      - +54.8
-     - +935.2
+     - +470.9
      - +1.4
    * - cmd_parse
-     - SR-IOV
-     - be266cc
-     - 125,204
-     - 17,693.3
-     - 173
-     - -89.8 (-12,869.0)
+     - 4867dc7
+     - 138,808
+     - +148.4
      - +74.7
-     - +323.8
-     - +19.3
-   * - cmd_parse
-     - SR-IOV
-     - f13b0b8
-     - 126,986
-     - 18,004.7
-     - 173
-     - +72.7
-     - +74.7
-     - +398.2
-     - +20.8
-   * - cmd_parse
-     - SR-IOV
-     - 74d947b
-     - 127,835
-     - 18,065.7
-     - 173
-     - +5.3
-     - +74.7
-     - +372.2
-     - +22.0
+     - +442.4
+     - +22.7
+   * - host_port
+     - cee8855
+     - 45,892
+     - +188.3
+     - +79.8
+     - +513.3
+     - +37.0
    * - prp_walk
-     - SR-IOV
-     - 74d947b
-     - 107,380
-     - 14,454.4
-     - 21
-     - +316.4
-     - +67.2
-     - +512.2
-     - +13.4
-   * - prp_walk
-     - SR-IOV
-     - 4a79945
+     - 4a79945, RTL changed since
      - 108,875
-     - 14,595.7
-     - 21
      - +349.9
      - +67.2
      - +529.1
      - +13.4
    * - rd_mover
-     - SR-IOV
-     - c1d7a59
+     - 74d947b, RTL changed since
      - 69,603
-     - 9,372.6
-     - 24
-     - +386.4
-     - +67.2
-     - +825.6
-     - +13.4
-   * - rd_mover
-     - SR-IOV
-     - 74d947b
-     - 69,603
-     - 9,372.6
-     - 24
      - +386.4
      - +67.2
      - +825.6
      - +13.4
    * - wr_mover
-     - SR-IOV
-     - 74d947b
-     - 75,528
-     - 10,694.5
-     - 64
-     - +318.8
-     - +67.6
-     - +530.9
-     - +7.5
-   * - wr_mover
-     - SR-IOV
-     - 4a79945
+     - 4a79945, RTL changed since
      - 76,707
-     - 10,837.8
-     - 64
      - +374.2
      - +67.6
      - +548.2
      - +7.5
    * - cpl
-     - SR-IOV
-     - c1d7a59
-     - 135,426
-     - 18,403.7
-     - 100
-     - +205.7
-     - +54.8
-     - +466.9
-     - +1.4
-   * - cpl
-     - SR-IOV
-     - 25500d5
-     - 135,865
-     - 18,379.0
-     - 100
-     - +200.8
-     - +78.7
-     - +466.4
-     - +16.0
-   * - cpl
-     - SR-IOV
-     - 74d947b
-     - 135,463
-     - 18,393.1
-     - 100
-     - +202.9
-     - +78.8
-     - +466.5
-     - +16.0
-   * - cpl
-     - SR-IOV
-     - 4a79945
+     - 4a79945, RTL changed since
      - 137,505
-     - 18,548.8
-     - 100
      - +205.3
      - +78.8
      - +467.3
      - +14.3
    * - intr
-     - SR-IOV
-     - c1d7a59
-     - 31,955
-     - 4,263.3
-     - 29
-     - +319.9
-     - +73.8
-     - +701.7
-     - +10.5
-   * - intr
-     - SR-IOV
      - 74d947b
      - 32,331
-     - 4,292.5
-     - 29
      - +265.5
      - +73.8
      - +701.3
      - +10.5
-   * - host_port
-     - SR-IOV
-     - 74d947b
-     - 43,010
-     - 5,795.3
-     - 0
-     - +4.0
-     - +79.8
-     - +364.4
-     - +37.0
    * - ctrl
-     - SR-IOV
-     - c1d7a59
-     - 15,587
-     - 2,217.5
-     - 4
-     - +773.3
-     - +76.6
-     - +1,007.4
-     - +35.7
-   * - ctrl
-     - SR-IOV
      - 74d947b
      - 15,587
-     - 2,217.5
-     - 4
      - +773.3
      - +76.6
      - +1,007.4
      - +35.7
    * - fn_arb
-     - SR-IOV
-     - c1d7a59
-     - 21,049
-     - 2,657.3
-     - 0
-     - -137.9 (-1,078.1)
-     - +88.4
-     - +295.9
-     - +40.8
-   * - fn_arb
-     - SR-IOV
-     - 74d947b
+     - 74d947b, RTL changed since
      - 19,305
-     - 2,480.9
-     - 0
      - +227.8
      - +88.4
      - +509.8
      - +40.8
 
+The arbiter's SR-IOV worst path runs from ``parse_arb_entry_done`` into the claim size register
+``io_limit_s1``, and the host port's from ``fetch_hport_ar`` into the per-function count of
+outstanding reads, from an input to a register.
+
+Timing notes
+~~~~~~~~~~~~
+
 The parser picks the owner of the walker port from the wants of its two dispatch heads alone, so
 the registration payload does not wait for the epoch checks and only the registration valid reads
 the function state. To keep the epoch checks short, the parser reads only its build's function
-epochs and keeps each dispatch slot's function one-hot when it has more than one function. The RAM wrapper passes its staged write address
-and data through an AND with the group's write enable, because flops that drive the macro data
-pins directly miss hold at BC (the completion engine at commit c1d7a59).
+epochs and keeps each dispatch slot's function one-hot when it has more than one function. The RAM
+wrapper passes its staged write address and data through an AND with the group's write enable,
+because flops that drive the macro data pins directly miss hold at BC.
 
 The walker looks up the valid bits of both movers' tags ahead of the mover pick, so only a select
 follows the pick, and a registration writes its valid bit under its own tag. Its worst path at WC
-is the input to output path from ``rd_walk_req_valid`` through the pick to ``walk_wr_req_ready``.
+is the input to output path from ``parse_walk_reg_valid`` to ``walk_wr_req_ready``.
 
 The function arbiter's ``fn_underflow`` output, which only the bound checker reads, comes from a
 flop, and the checker compares it with the function state of the cycle before. Its worst path runs
@@ -2274,101 +1692,21 @@ from the registered claim size to ``fn_room``.
 
 Each pool of the arbiter adds the claim of the picked function's offer ahead of the grant, which
 only selects between the two counts, so no path runs from ``ctrl_all_fn_state`` through the
-function pick and the grant into the tag promises.
+function pick and the grant into the tag promises. The claim size of an I/O offer takes the pool's
+unpromised tag count last, after AB, the function's room and the class credit, because that count
+comes from ``parse_all_io_free`` and the parser's entry handshake late in the cycle.
 
-The claim size of an I/O offer takes the pool's unpromised tag count last, after AB, the
-function's room and the class credit, because that count comes from ``parse_all_io_free`` and
-the parser's entry handshake late in the cycle. At its present RTL the arbiter alone meets setup
-by 147.4 ps at WC at SR-IOV size (66,351 cells, worst path from ``parse_arb_entry_done`` into
-``io_limit_s1``, ``make synth-units SYN_UNITS=sq_arb SYN_BUILD=sriov``) and by 244.3 ps at PF
-size (14,036 cells, from ``ctrl_all_fn_state`` into a group pick's priority mask,
-``make synth-units SYN_UNITS=sq_arb``).
+The CQ operation select of the queue contexts takes a post as its default, so the post valid
+drives only the stage valid and the RAM read enable (see the microarchitecture, Queue context
+store). In the queue contexts alone at SR-IOV size the worst path from ``cpl_qctx_post_valid`` ends
+at a read enable of the CQ context RAM with +896.9 ps at WC (``make synth-units SYN_UNITS=qctx
+SYN_BUILD=sriov``, commit ccade84).
 
-While the completion engine's post valid steered the CQ operation select of the queue contexts,
-the worst path of both whole builds at commit b54f89d ran from ``ctrl_all_fn_state`` through the
-engine's drop check and that select into ``op_s1``. The select now takes a post as its default
-(see the microarchitecture, Queue context store), and in the queue contexts alone at SR-IOV size
-the worst path from ``cpl_qctx_post_valid`` ends at a read enable of the CQ context RAM with
-+896.9 ps at WC (``make synth-units SYN_UNITS=qctx SYN_BUILD=sriov``).
-
-At commit 74d947b the host port and the completion engine have the least setup margin at PF size
-alone at WC. The host port has +19.4 ps from the interrupt block's AW request to
-``hport_cpl_aw_ready``, and the completion engine +23.4 ps from ``ctrl_all_fn_state`` to
-``cpl_ctrl_fn_idle``. Both are paths from an input to an output of the unit, which the 30% port
-budgets make tighter than they are in the build. The CQ pick applies the disabling bit to its
-per-function activity after the OR over the function's CQs, and with that the completion engine
-has +219.0 ps at WC (commit fb6f51a), with its worst path from ``ctrl_all_fn_state`` to
-``cpl_qctx_post_valid``.
-
-At SR-IOV size the host port meets setup alone by 4.0 ps at WC (43,010 cells, RTL of commit
-74d947b, unchanged at commit 4a79945), with its worst path from the walker's AR request to
-``hport_fetch_ar_ready``, the least margin of every unit run at that commit. A second copy of the
-client arbiter for the address select does not help (−41.2 ps at WC, TNS −75.2 ps, from the
-completion engine's AW function to ``hport_wr_aw_ready``), because mapping folds the copy into the
-request nets and buffers them in a chain.
-
-At its present RTL the host port meets setup alone by +188.3 ps at WC at SR-IOV size (45,892
-cells) and by +294.5 ps at PF size (19,527 cells, ``make synth-units SYN_UNITS=host_port``, with
-``SYN_BUILD=sriov`` for the first). Its worst SR-IOV path runs from ``fetch_hport_ar`` into the
-per-function count of outstanding reads, from an input to a register. The read and write movers reach the grant
-through a skid register, the other clients' IDs are decoded on three bits, and the enable select
-works from a registered enable per client. The ready outputs come from a copy of the arbiter whose
-pointer is stored inverted, so mapping keeps it apart and its grant drives only the outputs.
-
-At the RTL of commit 4a79945 the register block, the queue contexts, the fetcher, the parser, the
-walker, both movers, the completion engine, the interrupt block and the controller were run at
-SR-IOV size, one unit at a time on 2 cores. The parser has the least margin of them, +5.3 ps at WC,
-on the input to output path from the function state (``ctrl_all_fn_state``) to the walker
-registration payload (``parse_walk_reg``). The path runs through the epoch compare of all 32
-functions in the check of the head whose turn it is, and at that RTL the result of that check
-flipped the payload select, which was buffered out to every payload bit. The owner no longer
-depends on that check.
-
-The read mover, the queue contexts and the controller give the same figures as at commit c1d7a59.
-The interrupt block has 54.4 ps less setup margin at WC than at that commit, and its worst path
-runs from ``ctrl_all_fn_state`` into the coalescing stage. The worst setup path of each unit at WC
-at the RTL of commit 4a79945 is given below.
-
-.. list-table:: Worst setup paths at WC at SR-IOV size (``make synth-units SYN_BUILD=sriov``)
-   :header-rows: 1
-
-   * - unit
-     - start
-     - end
-   * - regs
-     - ``ctrl_all_fn_state``
-     - admin SQ registers of the register file (``asq_q``)
-   * - qctx
-     - ``ctrl_qctx_op_valid``
-     - ``qctx_arb_claim_ready``
-   * - sq_fetch
-     - ``qctx_fetch_claim``
-     - AR request queue
-   * - cmd_parse
-     - ``ctrl_all_fn_state``
-     - ``parse_walk_reg``
-   * - prp_walk
-     - ``parse_walk_reg_valid``
-     - ``walk_wr_req_ready``
-   * - rd_mover
-     - close tag register
-     - ``rd_cpl_close_ready``
-   * - wr_mover
-     - ``walk_wr_rsp_valid``
-     - owed count of the write context (``ctx_owed``)
-   * - cpl
-     - ``ctrl_all_fn_state``
-     - ``cpl_qctx_post_valid``
-   * - intr
-     - ``ctrl_all_fn_state``
-     - ``live_s1`` of the coalescing stage
-   * - ctrl
-     - ``qctx_ctrl_op_status``
-     - CQ created flags (``cq_created``)
+In the host port the read and write movers reach the grant through a skid register, the other
+clients' IDs are decoded on three bits, and the enable select works from a registered enable per
+client. The ready outputs come from a copy of the arbiter whose grant drives only the outputs. A
+plain copy is folded by mapping, so the copy keeps its pointer inverted.
 
 The fetcher has the two size parameters but uses neither, because its queue IDs have the package
 width ``QID_W`` in both builds. At SR-IOV size it gives the same netlist and figures as at PF size.
 Its slot count (``SLOTS``) is set only for layout.
-
-At PF size the parser, the walker, both movers, the completion engine and the fetcher are past the
-40,000 cells of one layout run.
