@@ -79,11 +79,11 @@ write mover unit bench cases listed as failing. The release checks below are not
 
 | release check | status |
 |---|---|
-| every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met: at the present RTL and port budgets, 7 of 14 units (controller, register block, queue contexts, host port, arbiter, SR-IOV function arbiter, error merge) and 6 pieces (`cpl_head`, `cpl_close`, `cpl_pick`, `cpl_derr`, `cmd_parse_held`, `prp_walk_queue`) are laid out and meet every check. The write mover's pieces `wr_mover_ctx`, `wr_mover_req`, `wr_mover_drain` and `wr_mover_resp` have layouts only of earlier RTL, and the fetcher, the read mover, the parser's queue and tag pieces, the walker's list piece, the completion engine's list piece and the write mover's realigner piece have none. The interrupt block has a layout only under the earlier port budgets (see Known issues, Layout) |
+| every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met. At the present RTL and port budgets, 7 of 14 units (controller, register block, queue contexts, host port, arbiter, SR-IOV function arbiter, error merge) and 6 pieces (`cpl_head`, `cpl_close`, `cpl_pick`, `cpl_derr`, `cmd_parse_held`, `prp_walk_queue`) are laid out and meet every check. The write mover's pieces `wr_mover_ctx`, `wr_mover_req`, `wr_mover_drain` and `wr_mover_resp` have layouts only of earlier RTL. The fetcher, the read mover, the parser's queue and tag pieces, the walker's list piece, the completion engine's list piece and the write mover's realigner piece have none, and the interrupt block has one only under the earlier port budgets (see Known issues, Layout) |
 | both whole builds synthesized and timed at the final RTL, setup met at WC and BC | met before placement at the RTL of commit 2284c4c, before the last change of the write mover: the PF build has +302.7 ps setup at WC (TNS 0) and +889.9 ps at BC, and the SR-IOV build +208.2 ps at WC (TNS 0) and +920.6 ps at BC, with hold +54.8 ps at WC and +1.4 ps at BC in both. No whole build has been placed |
 | every unit meeting timing alone | met at PF size: every unit meets setup and hold at both corners alone with the present port budgets, each timed at the RTL of its last change, except the write mover, whose last change was timed piece by piece (`make pnr-time-wr_mover_ctx`, `make pnr-time-wr_mover_drain`, `make pnr-time-wr_mover_resp`). Not known at SR-IOV size, where the host port (+188.3 ps at WC), the register block, the queue contexts, the arbiter (+147.4 ps), the fetcher and the parser (+148.4 ps) meet both corners, and the other units were not run |
-| the first-release test on the synthesized netlist | not met: `make gl-test` has no result for the whole netlist (killed for lack of memory in its Verilator step at an earlier commit). With unit netlists in the RTL top (`make gl-test-units`), five builds at the repaired RTL replace every PF unit at least once and each ends as the RTL run does. `make gl-reset` passes on the repaired PF netlist |
-| no listed failing test | not known: `dv/tests/known_issues.txt` lists no test, but `make test` has not run on the present RTL, and the suite figures under Measured results are of an earlier commit |
+| the first-release test on the synthesized netlist | not met. `make gl-test` has no result for the whole netlist, because its Verilator step was killed for lack of memory. With unit netlists in the RTL top (`make gl-test-units`), five builds at commit b54f89d replaced every PF unit at least once, and each ended as the RTL run does. The RTL has changed since, and they have not been rerun. `make gl-reset` passes on the PF netlist of commit 2284c4c |
+| no listed failing test | not known. `dv/tests/known_issues.txt` lists no test, but `make test` has not run on the present RTL. The suite figures under Measured results come from commit 2284c4c, and `weak_disable_queued_write` and `weak_excess_before_cpl`, added in both builds after that run, have not run in the suite |
 | CI within half an hour, the aim of the requirements once every unit runs at the top level | not met (see the suite wall time under Measured results) |
 
 ## Running the checks
@@ -125,43 +125,47 @@ and it says so where the RTL of its unit is unchanged since.
 
 | result | figure | measured by |
 |---|---|---|
-| unit testbenches and top-level tests of both builds | 210 tests, 208 passed, and the 2 listed tests failed as listed: `unit_tb_mbo_wr_mover_review_starve` and `unit_tb_mbo_wr_mover_review_slow` | `make test` |
+| unit testbenches and top-level tests of both builds | the suite run of commit 2284c4c had 210 entries, of which 208 passed and the 2 then listed failed as listed (`unit_tb_mbo_wr_mover_review_starve` and `unit_tb_mbo_wr_mover_review_slow`). The suite now has 214 entries | `make test` |
 | suite wall time | 39.5 minutes for `.ci/run` on a clean clone of commit 2284c4c with an empty HOME, on the 8 cores of a machine shared with layouts and a synthesis (184.4 CPU minutes), of which the planted faults took 8.0 minutes; the last run on 2 cores (`taskset -c 0,1`, commit f977abe, 137 tests) took 116.2 minutes | `.ci/run` |
-| 128 KiB sequential reads on 8 queues at depth 32, 800 ns host latency, back-end service 20 to 200 cycles | host W busy 100.0% in the window (262,272 beats in 262,272 cycles) and over the 1,344,144 beats of the run; with PRP1 at offset 1000, 100.0% (262,336 of 262,337) and 257 writes per 256-chunk command; with D2H packets of up to 4 beats interleaved across tags, 100.0% (260,400 of 260,400) and all 83,968 data writes full 512-byte bursts; every queue at 32 outstanding commands at every sampled cycle in all three | `make test` (`top_list_read_bw_s1`, `top_list_read_bw_offset_s1`, `top_list_read_bw_interleave_s1`) |
+| 128 KiB sequential reads on 8 queues at depth 32, 800 ns host latency, back-end service 20 to 200 cycles | host W busy 100.0% in the window (262,272 beats in 262,272 cycles) and over the 1,344,144 beats of the run, every queue at 32 outstanding commands at every sampled cycle | `make test` (`top_list_read_bw_s1`) |
+| the same with PRP1 at offset 1000 | host W busy 100.0% (262,336 of 262,337), 257 writes per 256-chunk command, every queue at 32 outstanding commands at every sampled cycle | `make test` (`top_list_read_bw_offset_s1`) |
+| the same with D2H packets of up to 4 beats interleaved across tags | host W busy 100.0% (260,400 of 260,400), all 83,968 data writes full 512-byte bursts, every queue at 32 outstanding commands at every sampled cycle | `make test` (`top_list_read_bw_interleave_s1`) |
 | 2 MiB writes through chained PRP lists at 4 KiB pages, 800 ns host latency, back-end service 20 cycles | H2D busy 99.9% over 196,608 beats, 0 list-entry stalls in 196,480 data cycles | `make test` (`top_list_write_bw_s1`) |
 | 4 KiB random reads over 128 queues at depth 64, one doorbell per command, 800 ns host latency, each command one D2H packet in arrival order | 4.422 million completions a second (769 in 100,000 cycles after 131,499 cycles of warm-up), every queue at 64 outstanding commands at every sampled cycle, every check passed on the drain after the window, 413 s on the uninstrumented build | `make test` (`top_perf_rand_read_s1`) |
-| the same load on 64 queues at depth 64 with interrupt coalescing | 1.438 million completions and 0.402 million MSI-X messages a second, every SQ at 64 commands through the window (uninstrumented build); 40,393 data writes for 4,388 commands of 4 KiB, 28,086 of them full bursts; in the window the D2H input took a beat in 72.9% of 60,000 cycles and host W was busy 73.3%, with 564 evictions | `make test` (`top_coal_load_s1`), `make COVERAGE=0 tb-test-coal_load` for the window counts |
+| the same load on 64 queues at depth 64 with interrupt coalescing | 1.438 million completions and 0.402 million MSI-X messages a second, every SQ at 64 commands through the window (uninstrumented build), 40,393 data writes for 4,388 commands of 4 KiB, 28,086 of them full bursts | `make test` (`top_coal_load_s1`) |
+| write path in the 60,000-cycle window of `coal_load`, commit 4876f82 (the write mover RTL of commit 2284c4c) | the D2H input took a beat in 72.9% of the cycles and host W was busy 73.3%, with 564 evictions, each holding the input for 28.8 cycles on average | `make COVERAGE=0 tb-test-coal_load` |
 | longest extra wait of a chunk request on the list cache, 800 ns host latency, one 512-byte request every 3 cycles, six transfers with short list groups (chain pointers to slots 63, 447 and 127, chain-only first groups, a one-entry first group before the chain) | 0 cycles in each transfer, longest answer 7 cycles over 50,178 timed requests (seed 1) | `make test` (`unit_tb_mbo_prp_walk_list`) |
 | saturated weighted round robin, HPW 7, MPW 3, LPW 1, 800 ns host latency | shares 0.5714, 0.2857 and 0.1429 over 97,901 fetched entries (100,011 commands in 5,842,606 cycles, uninstrumented build, seed 1) | `make test` (`top_arb_wrr_shares_s1`) |
 | the same weights with three SQs per class at AB 0, 2 and 7 | shares 0.5714, 0.2855 and 0.1431 at each AB, over 6,822, 6,808 and 6,808 fetched entries | `make test` (`top_arb_burst_s1`) |
 | weights changed by `FWC_SET_ARB` under saturated traffic, host reads answered in 4 cycles: HPW 7, MPW 3, LPW 1, AB 3, then HPW 1, MPW 3, LPW 7, AB 2, then equal weights at AB 1 | shares within 0.03 points of the arbitration model in each phase (0.5713, 0.2857, 0.1430, then 0.1428, 0.2856, 0.5716, then 0.3334, 0.3334, 0.3332), largest claims 8, 4 and 2, none of the 848, 2,578 and 7,253 claims whose limits allow 2^AB entries below the model's floor, 1,000 to 1,024 free I/O tags reported | `make test` (`top_arb_set_traffic_s1`) |
-| admin SQ and 16 I/O SQs kept 64 entries ahead of their fetches, host reads answered in 1 cycle, the command stream and the mailbox held in runs (ready about 12 cycles, held about 24 and 72 cycles) | 2,916 admin and 5,605 I/O commands in a 40,000-cycle window, with both parser heads holding a parsed entry in 93.8% of the cycles and 16 fetched entries of each class waiting in 92.7%; while the parser held a parsed entry of its class and the sink was ready (9,168 cycles on the command stream, 5,457 on the mailbox), each output went at most 2 cycles without a command, against the bound of 4 (seed 1) | `make test` (`top_parse_admin_fair_s1`) |
+| admin SQ and 16 I/O SQs kept 64 entries ahead of their fetches, host reads answered in 1 cycle, the command stream and the mailbox held in runs (ready about 12 cycles, held about 24 and 72 cycles) | 2,916 admin and 5,605 I/O commands in a 40,000-cycle window, with both parser heads holding a parsed entry in 93.8% of the cycles and 16 fetched entries of each class waiting in 92.7%. While the parser held a parsed entry of its class and the sink was ready (9,168 cycles on the command stream, 5,457 on the mailbox), each output went at most 2 cycles without a command, against the bound of 4 (seed 1) | `make test` (`top_parse_admin_fair_s1`) |
 | longest wait of the admin and I/O heads of the parser for a shared step, both heads busy | 1 grant to the other head, the bound of the specification (seed 1) | `make test` (`unit_tb_mbo_cmd_parse`) |
-| round-robin grant bound over ready I/O SQs in the arbiter alone | 127 grants (PF), 7 (SR-IOV, per function); with the lower half and the last I/O SQ busy, which puts ready SQs in both groups of 64, at most 64 (PF) and 4 (SR-IOV), and no SQ passed over twice by the same rival | `make test` (`unit_sq_arb`) |
+| round-robin grant bound over ready I/O SQs in the arbiter alone | 127 grants (PF), 7 (SR-IOV, per function). With the lower half and the last I/O SQ busy, which puts ready SQs in both groups of 64, at most 64 (PF) and 4 (SR-IOV), and no SQ passed over twice by the same rival | `make test` (`unit_sq_arb`) |
 | wait of a busy admin SQ in the arbiter alone, SR-IOV, function weights 0 to 3, every SQ busy | at most 83 grants to other functions, against the bound of 107 to 110 | `make test` (`unit_sq_arb`) |
 | function round robin in the SR-IOV build, weights 0, 1, 3 and 7 | grant shares 0.0667, 0.1334, 0.2667 and 0.5332 over 19,346 grants, command shares 0.0669, 0.1338, 0.2667 and 0.5326 over 21,688 commands | `make test` (`sriov_fn_shares_s1`) |
 | the same with full claims, SQ reads delayed to 800 cycles | 711 of 711 claims of 8 entries, grant and command shares 0.0675, 0.1350, 0.2672 and 0.5302 | `make test` (`sriov_fn_shares_burst_s1`) |
-| MSI-X messages counted against the interrupt model, one vector masked and then at its aggregation threshold and time | six CQEs under a table entry mask and under INTMS give no message and a set PBA bit, then exactly one message inside the unmask window and a clear PBA bit; at THR 3 each round of four CQEs gives exactly one message, after the write response of the fourth; at TIME 3 one and three CQEs give exactly one message inside the time window | `make test` (`top_msix_merge_mask_s1`, `top_msix_merge_threshold_s1`) |
+| MSI-X messages counted against the interrupt model, one vector masked | six CQEs under a table entry mask and under INTMS give no message and a set PBA bit, then exactly one message inside the unmask window and a clear PBA bit | `make test` (`top_msix_merge_mask_s1`) |
+| MSI-X messages counted against the interrupt model at the aggregation threshold and time | at THR 3 each round of four CQEs gives exactly one message, after the write response of the fourth, and at TIME 3 one and three CQEs give exactly one message inside the time window | `make test` (`top_msix_merge_threshold_s1`) |
 | H2D stream busy at the read mover, 460-cycle host latency, beat-interleaved reads, 512-byte chunks | 99.17% of cycles, 80,340 beats in 81,016 cycles (seed 1) | `make test` (`unit_tb_mbo_rd_mover`) |
 | D2H stream busy at the write mover, 4 KiB commands on up to 64 tags, packets up to 128 beats, 460-cycle write responses | 91.77% of cycles, 192,000 beats in 209,212 cycles, with 1,025 evictions (seed 1, present RTL) | `make test` (`unit_tb_mbo_wr_mover`) |
 | host W busy at the write mover, 16 KiB commands on 32 tags, packets up to 4 beats, 460-cycle write responses | 99.86% of cycles, 5,879 of 6,224 writes full, as many as the bench's model predicts (seed 1, present RTL) | `make test` (`unit_tb_mbo_wr_mover`) |
 | writes at the write mover, commands of 256 to 1,024 bytes with at most 32 tags part sent, packets up to 4 beats, write responses after 455 to 465 cycles | 615 writes, 70 of them full, exactly the writes of the bench's model, and no eviction, with 6,029 cycles in which 32 tags were part sent and a sent tag was not yet written (seed 1, present RTL) | `make test` (`unit_tb_mbo_wr_mover`) |
 | the same with every drain offered 2,000 cycles after its tag's last beat | 299 writes, 41 of them full, exactly the writes of the bench's model, and no eviction, with 2,535 cycles in which 32 tags were part sent and a drain was waiting (seed 1, present RTL) | `make test` (`unit_tb_mbo_wr_mover`) |
-| line and branch coverage of `rtl/`, instrumented tests that passed in both builds (200 data files) | lines 99.2% (5,325 of 5,366), branches 98.5% (2,302 of 2,336), every unit at least 95.7% of lines and 93.0% of branches (control); 292 of 298 cover points hit, each of the 6 unhit with a written reason | `make coverage` |
-| formal proofs: exactly-once fetch (4 slots and 2 IDs, and 8 slots and 4 IDs, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 27 passed, 0 failed, 80 s on 8 jobs after the harness builds; the time of each job is in the verification plan | `make formal` |
+| line and branch coverage of `rtl/`, instrumented tests that passed in both builds (200 data files) | lines 99.2% (5,325 of 5,366), branches 98.5% (2,302 of 2,336), every unit at least 95.7% of lines and 93.0% of branches (control). 292 of 298 cover points hit, each of the 6 unhit with a written reason | `make coverage` |
+| formal proofs: exactly-once fetch (4 slots and 2 IDs, and 8 slots and 4 IDs, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 27 passed, 0 failed, 80 s on 8 jobs after the harness builds. The time of each job is in the verification plan | `make formal` |
 | planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors, 8.0 minutes on 8 jobs after the bench builds | `make mutants` |
 | one-line faults aimed at single assertions (16) | 12 fail the assertion they aim at in the first failing cycle and 4 are caught by another check first, 0 survive, 5.9 minutes on one job after the bench builds | `make probes COVERAGE=0 JOBS=2` |
-| protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s with Rumur 2025.02.02. The models read no RTL and were not rerun at the repaired RTL | `make model` |
-| timing of units synthesized alone at PF size (after driver resizing, WC and BC, the present port budgets) | every unit meets setup and hold at both corners alone. Setup at WC: PRP walker +136.8 ps (from `parse_walk_reg_valid` to `walk_wr_req_ready`, input to output), error merge +146.4 ps, fetcher +227.5 ps, arbiter +244.3 ps, read mover +262.1 ps, completion engine +262.2 ps, parser +271.1 ps, host port +294.5 ps (from `fetch_hport_ar` to `hport_walk_ar_ready`, input to output), write mover +345.6 ps, queue contexts +438.3 ps, interrupts +498.5 ps, register block +655.5 ps, controller +805.8 ps. Least hold margin at BC: fetcher +1.4 ps. Each unit's figures are in the implementation guide | `make synth-units` |
-| cells of units synthesized alone at PF size (macros in parentheses) | registers 15,179 (18), queue contexts 37,071 (30), arbiter 14,036, fetcher 43,070 (2), parser 99,115 (129), PRP walker 107,841 (20), read mover 75,893 (24), write mover 109,019 (64) before its held-part drop, completion engine 90,460 (86), interrupts 25,891 (12), host port 19,527, control 9,672, error merge 20,149; the fetcher, parser, walker, both movers and the completion engine are past the 40,000 cells of one layout run, and the fetcher has 28,820 (1) at its layout size of 16 slots (`make pnr-synth-sq_fetch`) | `make synth-units` |
-| cells of the large units synthesized alone at reduced sizes | parser 92,072 at 256 I/O tags and 75,641 at 32 at its present RTL; PRP walker 57,406 (6 macros) at 192 I/O tags and 16 list slots, and its list block 37,355 (3) at 13 slots, the size of its layout piece; read mover 56,190 (24) at 256 tags, 41,468 (8) at 256 tags and 16 slots, and 39,594 (8) at 128 tags and 16 slots, its layout size, at the RTL before its read stops; write mover 62,202 (32) at 16 contexts at earlier RTL; completion engine 79,519 (4) at 32 queues and 256 tags | `make pnr-synth-<unit>` |
-| unit layouts at the size of the unit in its build, every net routed, 0 DRC violations, setup and hold slack at WC and BC | at the present RTL and port budgets, 7 units and 6 pieces meet every check; the write mover's pieces `wr_mover_ctx`, `wr_mover_req`, `wr_mover_drain` and `wr_mover_resp` are laid out only at earlier RTL; each is in the layout tables below | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
+| protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s with Rumur 2025.02.02. The models read no RTL | `make model` |
+| timing of units synthesized alone at PF size (after driver resizing, WC and BC, the present port budgets) | every unit meets setup and hold at both corners alone. The least setup margin at WC is that of the PRP walker (+136.8 ps, from `parse_walk_reg_valid` to `walk_wr_req_ready`, input to output), and the least hold margin at BC that of the fetcher (+1.4 ps). The figures of each unit, with the commit of its run, are in the implementation guide, Results | `make synth-units` |
+| cells of units synthesized alone at PF size | the fetcher, the parser, the walker, both movers and the completion engine are past the 40,000 cells of one layout run, and the fetcher has 28,820 cells and 1 macro at its layout size of 16 slots (`make pnr-synth-sq_fetch`). The count of each unit is in the implementation guide, Results | `make synth-units` |
+| cells of the large units synthesized alone at reduced sizes | parser 92,072 at 256 I/O tags and 75,641 at 32 (commit 4867dc7). PRP walker 57,406 (6 macros) at 192 I/O tags and 16 list slots, and its list block 37,355 (3) at 13 slots, the size of its layout piece. Read mover 56,190 (24) at 256 tags, 41,468 (8) at 256 tags and 16 slots, and 39,594 (8) at 128 tags and 16 slots, its layout size (commit 74d947b). Write mover 62,202 (32) at 16 contexts, at earlier RTL whose commit is not recorded. Completion engine 79,519 (4) at 32 queues and 256 tags | `make pnr-synth-<unit>` |
+| unit layouts at the size of the unit in its build, every net routed, 0 DRC violations, setup and hold slack at WC and BC | at the present RTL and port budgets, 7 units and 6 pieces meet every check. The write mover's pieces `wr_mover_ctx`, `wr_mover_req`, `wr_mover_drain` and `wr_mover_resp` are laid out only at earlier RTL. Each is in the layout tables below | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
 | synthesized PF build at commit 2284c4c | 619,210 standard cells (86,051.6 µm²) and 385 macros (87,638.6 µm²), 30 minutes of synthesis on 3 cores at 4.6 GB | `make synth-pf` |
-| timing before placement, PF build | setup +302.7 ps at WC (TNS 0) and +889.9 ps at BC, hold +54.8 ps at WC and +1.4 ps at BC; worst WC path from the read pointer of the parser's I/O dispatch queue into the walker's list registration register (`list_reg_s1`) | `make synth-pf` |
-| synthesized SR-IOV build at commit 2284c4c | 887,538 standard cells (121,650.2 µm²) and 490 macros (100,031.5 µm²), 50 minutes of synthesis on 2 cores at 6.6 GB; setup +208.2 ps at WC (TNS 0) on the PF build's worst path at 32 functions and +920.6 ps at BC, hold +54.8 ps at WC and +1.4 ps at BC | `make synth-sriov` |
-| PF netlist of commit 2284c4c from unknown values in Icarus Verilog, nonblocking flop copy of the cell models | every control output known in all 201 samples from the end of reset; compile 152 s at 8.20 GB, simulation 162 s at 3.31 GB | `make gl-reset` |
+| timing before placement, PF build | setup +302.7 ps at WC (TNS 0) and +889.9 ps at BC, hold +54.8 ps at WC and +1.4 ps at BC. Worst WC path from the read pointer of the parser's I/O dispatch queue into the walker's list registration register (`list_reg_s1`) | `make synth-pf` |
+| synthesized SR-IOV build at commit 2284c4c | 887,538 standard cells (121,650.2 µm²) and 490 macros (100,031.5 µm²), 50 minutes of synthesis on 2 cores at 6.6 GB. Setup +208.2 ps at WC (TNS 0) on the PF build's worst path at 32 functions and +920.6 ps at BC, hold +54.8 ps at WC and +1.4 ps at BC | `make synth-sriov` |
+| PF netlist of commit 2284c4c from unknown values in Icarus Verilog, nonblocking flop copy of the cell models | every control output known in all 201 samples from the end of reset. Compile 152 s at 8.20 GB, simulation 162 s at 3.31 GB | `make gl-reset` |
 | error merge netlist against its RTL (commit 4cc8acc, 20,149 cells) | all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out | `make gl-unit` |
-| `first_release_rw` seed 1 with unit netlists in the RTL top, at the repaired RTL with the netlists of `make synth-units` at commit 328317b | 0 errors after 103,809 cycles, 320 commands and 32 admin commands, controller ready at cycle 1,890, as in the RTL run, in each of five builds: queue contexts, arbiter, interrupts, register block, host port, controller and error merge (138,749 cells, 60 macros); fetcher and read mover (110,447 cells, 26 macros); completion engine and write mover (165,653 cells, 150 macros); parser (99,809 cells, 129 macros); PRP walker (107,030 cells, 20 macros). The step times and peaks are in the implementation guide | `make gl-test-units GL_UNITS=...` |
+| `first_release_rw` seed 1 with unit netlists in the RTL top, commit b54f89d, netlists of `make synth-units` at commit 328317b | 0 errors after 103,809 cycles, 320 commands and 32 admin commands, controller ready at cycle 1,890, as in the RTL run, in each of five builds: queue contexts, arbiter, interrupts, register block, host port, controller and error merge (138,749 cells, 60 macros), fetcher and read mover (110,447 cells, 26 macros), completion engine and write mover (165,653 cells, 150 macros), parser (99,809 cells, 129 macros), PRP walker (107,030 cells, 20 macros). The step times and peaks are in the implementation guide. Not rerun since | `make gl-test-units GL_UNITS=...` |
 
 Layouts at the present RTL and port budgets (`make pnr-<unit>`, read by `make pnr-report`), with cells after layout and slack in ps. Every run below routed every net with 0 DRC violations and meets setup and hold at both corners:
 
@@ -200,7 +204,7 @@ Layouts of earlier RTL of their unit, at the present port budgets. The RTL of ea
 The design tolerates about 0.5 µs of spread in host read latency beyond 800 ns, because 48 reads of
 512 bytes cover 1.33 µs at full rate. The 90% D2H target assumes a mean back-end service time per
 128 KiB read below about 245 µs, because list commands hold their list slot while the back end
-serves them.
+serves them. Both figures are worked out from the 48 × 512-byte read window, not measured.
 
 ## Known issues
 
@@ -208,16 +212,14 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 
 | issue | reason |
 |---|---|
-| Held record holds later CQEs | Until the error port has taken a list report or an `ERR_DATA_READ` record, the walker or the read mover holds the close of its tag. The write mover holds the drain of a tag until the port has taken that tag's `ERR_DATA_WRITE` and `ERR_D2H_EXCESS` records. A drain of a tag that has had such a record since its last drain also waits for the records of other tags already sent or queued at its accept, which the merge FIFO and the request engine's record queue bound, because the mover cannot tell which of them are its own. The completion engine closes tags in order, so while firmware holds the error port every later CQE waits too. `unit_tb_mbo_wr_mover_review_starve` shows such drains answered at most 73 cycles after their own writes were answered and their own records taken (seed 1). |
-| Queued write after a disable | A write mover context asks the walker with a zero-byte request before it writes a held part alone, and drops the part on a `CHUNK_CLOSED` answer, so a part held when a disable closes its tag is not written (`unit_tb_mbo_wr_mover_review_close`). `weak_disable_queued_write` clears CC.EN while all 48 data write IDs are outstanding and at least 4 KiB of whole blocks wait for an ID, and no write of the function comes after the CSTS read that returns RDY 0 (seed 1, both builds). The disable waits for accesses at the host port, so a descriptor that is queued in the write mover but not yet offered to the host port at the moment of that check could still be written after CSTS.RDY clears. No test times that window, and it was not traced in the RTL. |
-| Excess record after its CQE | The sender rules of the interface specification put a command's completion after its tag's last D2H beat and do not say what happens to beats that come later. The write mover gives such beats an `ERR_D2H_EXCESS` record, which can reach the error port after the command's CQE. Beats past the length that come before the completion give exactly one record ahead of the CQE (`weak_excess_before_cpl`, both builds). |
-| List report dropped at a disable | A disable drops the first list report of a released command of the disabling function, because that tag ends without a CQE. The specification says that a record with `tag_valid` is never dropped. |
+| Held record holds later CQEs | The close of a tag waits until the error port has taken the tag's list report or `ERR_DATA_READ` record, and a write mover drain until it has taken the tag's `ERR_DATA_WRITE` and `ERR_D2H_EXCESS` records. The completion engine closes tags in order, so while firmware holds the error port every later CQE waits too. `unit_tb_mbo_wr_mover_review_starve` shows such drains answered at most 73 cycles after their own writes were answered and their own records taken (seed 1). |
+| Queued write after a disable | The disable waits for accesses at the host port, so a write descriptor that is queued in the write mover but not yet offered to the host port when the disable checks could still be written after CSTS.RDY clears. `weak_disable_queued_write` looks for such writes after the CSTS read that returns RDY 0, but no test times that window and it was not traced in the RTL. A part held when a disable closes its tag is dropped (`unit_tb_mbo_wr_mover_review_close`). |
 | Status after two list errors | The specification's precedence does not say whether a bad entry behind an earlier failed entry counts. The design then completes with PRP Offset Invalid (0x0013), and the reference model accepts 0x0004 or 0x0013. |
-| More than 32 interleaved D2H tags | Interleaving across more tags than the 32 contexts gives partial writes and slows the D2H input. With packets shorter than a chunk every write can carry as little as one packet. A packet of a new tag then costs the input a wait for the open contexts to settle and an eviction, about 22 cycles on average in `coal_load`, and that limits the input before the 48 write IDs do. No context is flushed ahead of a new tag, so with 64 interleaved tags the D2H stream is idle on more cycles than with 32 (see Measured results). The interface specification gives no rate for this case, and no test measures one-beat packets across more than 32 tags. With the random-read load and a back end that interleaves about 1,000 tags in packets of 1 to 128 beats, the rate was 3.760 million completions a second (not rerun for this release). |
+| More than 32 interleaved D2H tags | Interleaving across more tags than the 32 contexts gives partial writes and slows the D2H input. With packets shorter than a chunk every write can carry as little as one packet, and a packet of a new tag costs the input an eviction (see Coalesced load rate), which limits the input before the 48 write IDs do. No context is flushed ahead of a new tag, so with 64 interleaved tags the D2H stream is idle on more cycles than with 32. The interface specification gives no rate for this case, and no test measures one-beat packets across more than 32 tags. |
 | Completion CQ binding | A completion is bound at parse, not at fetch, to its SQ's CQ and a 4-bit CQ generation. A completion held across 16 creates of its CQ's ID, which the interface specification does not allow firmware, can post to the last one, an SQ deleted and created again between fetch and parse binds to the new CQ, and the CQE of an SQ deleted and created again carries the new SQ's consumed head. `cpl_sq_deleted` and `cpl_cq_recreated` (both builds) check the binding across an SQ delete and across a CQ deleted and created again 0 to 8 cycles after the completions. |
 | Completion bound to a deleted CQ | Such a completion is dropped only at its post, so behind a full CQ created again with the same ID it waits for that CQ's head doorbell before its tag is freed. |
 | Fetch slots per class | I/O claims hold at most 28 of the 32 fetch slots and admin claims at most 4, so a load of I/O commands alone has at most 28 fetches outstanding, below the 32 fetches outstanding that the requirements give. Keeping 32 for I/O would need four more slots with a read ID of their own. The admin SQs of the 32 functions of the SR-IOV build share the 4 admin slots, so the wait bound of an admin SQ in the function rounds holds only while an admin slot is free, and the arbiter testbench restarts its count whenever the admin slots are all taken. |
-| SQ delete and its claims | The SQ delete waits on a per-SQ count of claimed entries not yet checked by the parser (`mbo_qctx_sq_flight`), which takes the queue contexts from 17,434 cells before it (commit 74d947b) to 37,071 at PF size, and to 67,115 at SR-IOV size (`make synth-units`). A tracker per fetch slot would be far smaller but needs the entries to carry their slot. An `FWC_DELETE_SQ` of a live function also waits for the back end when its entries sit behind held commands in the parser, and `delete_sq_claims_in_flight` (both builds) checks that every claimed entry is handed over or reported by 64 cycles after the delete answers. A flop per SQ notes whether it has claimed since its create, so the delete of an SQ created again after a disable does not wait for entries of its last life, and it adds 231 cells at PF size and 225 at SR-IOV size. That rests on the entries of one SQ reaching the parser in claim order, which the exactly-once fetch proof asserts. Were that order broken, a delete would wait longer but never answer early. |
+| SQ delete and its claims | The SQ delete waits on a per-SQ count of claimed entries not yet checked by the parser (`mbo_qctx_sq_flight`). The queue contexts have 37,071 cells at PF size and 67,115 at SR-IOV size (`make synth-units`). A tracker per fetch slot would be far smaller but needs the entries to carry their slot. An `FWC_DELETE_SQ` of a live function also waits for the back end when its entries sit behind held commands in the parser, and `delete_sq_claims_in_flight` (both builds) checks that every claimed entry is handed over or reported by 64 cycles after the delete answers. A flop per SQ notes whether it has claimed since its create, so the delete of an SQ created again after a disable does not wait for entries of its last life, and it adds 231 cells at PF size and 225 at SR-IOV size. That rests on the entries of one SQ reaching the parser in claim order, which the exactly-once fetch proof asserts. Were that order broken, a delete would wait longer but never answer early. |
 | Tail commit after an SQ delete | When `FWC_DELETE_SQ` lands in the cycle a pending tail entry's drain is picked, the register block still sends a commit of the unchanged tail for the deleted SQ, where the specification discards the doorbell with the queue. The commit changes nothing and no test fails on it. The drain assertion `a_drain_pending` accepts an entry that a delete wiped in the cycle before its drain, so `delete_sq_doorbell_race` (both builds) passes on that case. |
 | Outstanding limit lowered | In the first cycle after `FWC_SET_FN_ARB` lowers a function's outstanding limit, a grant picked a cycle earlier against the old limit can still be made. The assertion `a_outstanding` accepts such a grant, and `sriov_fn_limit_lowered_s1` lowers the limit with no entries rung, so no top-level test meets that cycle. |
 | Walker slots at a disable | At a disable the walker frees the list slots of commands already handed over once their reads return, so their later closes find no slot. No test shows harm. |
@@ -225,7 +227,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Data write records of one command | The specification does not say how many `ERR_DATA_WRITE` records one command with several failed writes sends, and the design sends 30 to 32 for one 16 KiB command. |
 | Early completion tests | `early_cpl_held_release` counts in its first round how many writes are handed over before the read side takes no more, and fails the last ones in later rounds, so its input follows the design's stop point, though its expected values do not. The check that a CQE follows its command's cut `tlast` skips commands closed by a disable, and it is made at the CQE write rather than at its write response, which frees the tag. A cut stream may carry every byte read for its command, also bytes read after the completion was taken, and an early-completed write whose reads were all issued may deliver its whole data without a cut. |
 | W behind a held AW | A burst's W beats go out once its AW is on offer, without waiting for AWREADY. The AW behind an offered one waits in the host port's held entry, where a bus master clear can still cancel it, so its beats wait until the AW ahead of it is accepted. A subordinate that accepts an AW only while WVALID is high, after it has already taken every beat of that AW's burst, therefore stalls. `aw_after_w` (both builds) raises AWREADY also while W beats taken ahead of their AW wait, and passes. |
-| Reads of a cut command | The stop of an early completion cancels the command's reads in the host port's held entry and its read mover slice, but a cut placed by the walker at a disable kills only the reads still queued in the read mover. Up to four reads of the command that wait in the host port or at the head of the read mover's AR queue can still be first offered on AR after the walker's refusal, where the specification applies the bound of the early stop. No test checks that bound at a disable. |
+| Reads of a cut command | After a disable closes a tag, up to four reads of the command that already wait in the host port or at the head of the read mover's AR queue can still be issued, which the interface specification allows. No test checks that bound at a disable. |
 | Record window of the SQ delete test | `delete_sq_claims_in_flight` lets the records and hand-overs of the claimed entries arrive up to 64 cycles after the delete's answer. It accepts a hand-over in place of an `ERR_CMD_SQ_DELETING` record for any entry, although with fetch reads answered after at least 300 cycles every entry reaches the parser while the delete runs, and it only requires that some entry is reported. |
 | Disable start under load | The specification gives the start of a disable only for an idle controller. The controller takes one job at a time in order, so under load earlier CC events, an enable or disable in progress, a firmware queue operation (an SQ delete waits for host latency) and an event record waiting for firmware all delay it, with no bound in cycles. |
 | Disable before CSTS.RDY clears | The scoreboard checks host accesses only after CSTS.RDY clears. Nothing checks that no command, CQE or MSI-X write starts between the CC.EN write and the start of the disable, and `top_review_disable_inflight_s1` counts such starts (0) without judging them. |
@@ -242,23 +244,24 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Parser output rate | The command stream and the mailbox each take one entry every two cycles, so the parser's peak rate is one command every two cycles. Back-to-back tag allocation is exercised only while the dispatch queue fills (at least four pairs per phase in `unit_tb_mbo_cmd_parse`). |
 | Release after a chain pointer in the first group | When a list command's first group holds the chain pointer, the walker releases the command only once the next group is resident too, about one host latency later. Short groups after a chain pointer with a qword offset are exercised only in `unit_tb_mbo_prp_walk_list`, because the top-level list tests use aligned chain pointers. |
 | Read mover stops during a drain | The specification sets no limit on the beats that may still leave after a stop, and the design sends up to about four. When every read of a command has returned before its stop, a design that ignored the stop would pass every check at the ports, and the walker cut check and the stop check count already-read data differently, so the specification should say which it means. |
-| MSI-X merging of an unmasked vector | A CQE that makes an unmasked vector due while its message is on the way to the AW port is merged into that message. The specification leaves that merge free, so the top-level checks also pass one message per CQE, and `msix_merge_mask` and `msix_merge_threshold` run in the PF build only. The test plan places that merge rule in the interrupt block's own testbench (`tb_mbo_intr`), with AW held back. |
+| MSI-X merging of an unmasked vector | A CQE that makes an unmasked vector due before its message starts shares that message, and a CQE after the start gets a message of its own. The specification leaves that merge free, so the top-level checks also pass one message per CQE, and `msix_merge_mask` and `msix_merge_threshold` run in the PF build only. The test plan places that merge rule in the interrupt block's own testbench (`tb_mbo_intr`), with AW held back. |
 | Reference model windows | The model accepts the code of any list error whose read began within 16 cycles after the first revealing read ended. The bytes of beats after a list error are not checked, because the specification does not define them. The MSI-X time window ends at the due cycle plus one tick, 16 cycles and the vector count, and the unmask window opens 10 cycles before the register write returns, so an early message after an unmask is caught only by the message count. |
 | Checkers and tests not run against a planted fault | The MSI-X merge tests and the testbench's offer-cycle tracker have not been run against a planted fault. `a_w_issued` of the host port write checker has not been seen to fail, because every fault tried in the host port bench reaches the bench's W beat check, `a_fate_known` or `a_wlast_matches` first, and it was not probed in the top-level testbench. `a_aw_match` fails only in the same cycle as `a_offer_order`, which checks the same AW offer, `a_ready_copy` fails only together with another assertion of the grant checker, and `a_beat_owed` was seen to fail only after a drain assertion of the read mover (`make probes`). The write-side checker tells the fate of a burst by its AW fields, so two equal AWs with a cancel between them, or more than two cancels in a row, can mislead it, and `a_fate_room` still reads the settle queue's own signals. The completion engine's data-error checks take the moment of the CQE status read from inside the CQ stage, and a report that comes after the free cannot be told at the engine's ports from one for the tag's next command. The host memory model keeps an AW tracker of its own. |
 | Equivalence checks outside the tree | The CQ pick's register move and the write request block's arbitration were checked by a Yosys equivalence induction and a SymbiYosys k-induction in build folders, and their scripts are not in the tree. |
 | Two planted faults are waived | The CQ operation default (`m06`) and the list slot pick default (`m09`) change only registered state that never reaches a valid output. The reasons are in `dv/mutants/mutants.tsv`, and no eqy proof was written for them. |
 | Planted faults leave out the top | `rtl/top` and `rtl/common/asap7` have no share of the 30 faults. A fault in the top would need a top testbench build of 10 to 20 minutes, and the asap7 folder holds macro simulation models. |
-| Coalesced load rate | `coal_load` (64 SQs at depth 64, 4 KiB reads, D2H packets of up to 128 beats, 460-cycle host latency) gives 1.438 million completions a second at the present RTL, against 2.060 million at commit ab45eb1. The write mover's D2H input sets the rate. In the 60,000-cycle window the input is valid in every cycle and takes a beat in 72.9% of them, against 84.7% at ab45eb1, while host W never waits for WREADY, no write waits for an ID and the walker takes every request at once. The packets interleave across far more than 32 tags, so 746 of the window's 787 packets start a tag that finds every context open, and the input stalls until a context is free. 564 of these waits end in an eviction, and the others take the context of a tag that has just sent its last byte. An eviction waits until every open context has settled, which takes 13.4 cycles a wait (mostly the walker answer for the tag that ended the last packet). The evicted context then asks the walker for zero bytes before its held part is written, which takes about 8 cycles more. Each eviction thus holds the input for 28.8 cycles, against 13.9 at ab45eb1, which evicted at once while more tags than contexts were sending. The writes are unchanged (9.2 a command, 70% of them full bursts). The completion figure falls further than the input rate, because the window closes while completions are still speeding up, so it counts only the first commands to finish. `coal_load` checks no rate. |
+| Coalesced load rate | `coal_load` gives 1.438 million completions a second, and the write mover's D2H input sets that rate. Its packets interleave across far more than 32 tags, so most packets start a tag that finds every context open, and the input waits for a context. An eviction holds the input for 28.8 cycles on average, because it waits for the open contexts to settle and then for a zero-byte walker request of the evicted context (verification plan, Performance tests). `coal_load` checks no rate. |
 | Suite time | The CI aim of half an hour is missed (see the suite wall time under Measured results). The suite's longest test, `top_arb_wrr_shares_s1` at the 800 ns host latency of the targets, ran 1,297 s on one core. The suite now has 210 entries and took 184.4 CPU minutes in its last run. On 2 cores the time goes mostly to the tests (about 73 CPU minutes) and the unit bench builds (about 34 CPU minutes with a cold compiler cache), and the two PRP list benches make up a third of the unit benches' C++. No 2-core run has been made since the planted-fault builds began to reuse the suite's compiled files. |
 | Unhit cover points | 6 of the 298 cover points are not hit, each with its reason in `dv/coverage/exclusions.txt`. Three cannot occur, and three need a change of state in a window of one to a few cycles that no test times. The eight tests that run on the uninstrumented build are not in the coverage figure. |
 | Coverage-directed search | `make cdg` gained no branch over the 1,980 of 2,015 PF branches of its baseline, so no winning knob set is committed. The search has run in the PF build only. |
+| Search runs that failed on data | In the last `make cdg` search, four runs failed with up to 28 H2D bytes differing from the model after a host read error on a write whose PRP1 carries a dword offset, and two with the H2D stream ending after 32 bytes after a list read error on an H2D list command. The cases `read_error_offset` and `list_read_error_h2d` made from them pass, and the cause of the six failures was not traced. |
 | Reach of the formal proofs | The grant-wait proofs are bounded at 24 cycles, with the PF group ring at two groups of two SQs and the SR-IOV function ring at two functions of two SQs. No cover shows every slot of the exactly-once fetch proof reused twice. At 4 slots and 2 read IDs (`fetch_once`, `fetch_reach`) the I/O class has one read ID, so its reads return in claim order. Reads of one class that return out of claim order are proved only by `fetch_once_ids` at 8 slots and 4 IDs, where the I/O class has IDs 0 to 2. That job reads the fetch buffer from a copy of the RAM model with its flop limit raised to 8,192 bits, because the model would otherwise map the buffer to the macro model, which the proof does not read. No cover job runs at that size. |
-| Margins of units alone | At SR-IOV size the arbiter and the parser have the least setup margin alone, +147.4 ps (66,351 cells, from `parse_arb_entry_done` into the claim size register `io_limit_s1`) and +148.4 ps. The walker, both movers, the completion engine, the interrupt block, the controller, the error merge and `fn_arb` were not run at SR-IOV size at the repaired RTL. |
+| Margins of units alone | At SR-IOV size the arbiter and the parser have the least setup margin alone, +147.4 ps (66,351 cells, from `parse_arb_entry_done` into the claim size register `io_limit_s1`) and +148.4 ps. The walker, both movers, the completion engine, the interrupt block, the controller and `fn_arb` were not run at SR-IOV size at the RTL of their last change. The error merge has no size parameter. |
 | Hold margin of the PF build | The PF build has +1.4 ps hold at BC before clock tree synthesis, so a layout of the whole build must keep the hold repair of the unit layouts. |
 | Port budgets | Every input has a hold delay of 100 ps and every output 0, and a synthesis alone times hold with an ideal clock, so its hold figures say little about the ports. The setup budgets of 30% on each side leave paths between units to the whole-build synthesis before placement, so the unit runs do not cover paths between units. The interrupt block's layout ran under the earlier budgets, with one 30% delay for both setup and hold, so its hold figures at the ports are not those of the present constraints. |
-| Layout | Seven units (controller, register block, queue contexts, host port, arbiter, SR-IOV function arbiter, error merge) and six pieces (`cpl_head`, `cpl_close`, `cpl_pick`, `cpl_derr`, `cmd_parse_held`, `prp_walk_queue`) are laid out at the present RTL with every check met (the tables under Measured results). The queue contexts met only in their second layout at the present RTL, in a core of 40% utilization, with +33.1 ps setup at WC against +134.6 ps for the smaller queue contexts before the SQ delete count. Their first layout at this RTL, in the default core of 30%, missed setup by 25.4 ps at WC (41,941 cells), because the hold repair for the 100 ps input budget put delay buffers on input paths into the context macros that are also long for setup. The held-command piece `cmd_parse_held` meets hold only with settings of its own and 2,529 hold buffers at the write data of its macros, which the 100 ps hold budget of its inputs asks for. In the parser those inputs come from the dispatch queues' flops on the same clock tree, so the buffer count of the piece does not carry over to a layout of the whole parser. The error merge takes the same settings, because its first layout at this RTL stopped in clock tree synthesis at the flow's buffer limit with 74 ps of hold left, and it then needs 3,403 hold buffers for the same reason at its record inputs. The write mover's pieces `wr_mover_ctx`, `wr_mover_req`, `wr_mover_drain` and `wr_mover_resp` have layouts only of earlier RTL, and the request piece missed setup there by 8.7 ps at WC on a path that now ends in a register inside the piece. A layout of the request piece at the present RTL stopped in pin placement, because its 5,275 ports need a longer die edge than the default core gives, and it now takes a core of 22%, in which a layout was still routing when these figures were taken. The fetcher at its layout size of 16 slots (28,820 cells, +219.2 ps setup at WC and −2.0 ps hold at BC after synthesis, `make pnr-time-sq_fetch`), the read mover at its layout size, the parser's pieces `cmd_parse_queue` and `cmd_parse_tags`, the list piece `cpl_list` (its detailed router passed 15 GB in its first pass and was stopped to leave memory to the builds), the write mover's realigner piece `wr_mover_align` and the walker's list piece `prp_walk_list` have no layout. The interrupt block has a layout only under the earlier budgets, at RTL unchanged since (24,741 cells and 12 macros, +116.0 ps setup at WC, +6.8 ps hold at BC). `make pnr` as a whole has not run, and `make pnr-report` over every unit fails on the units that have no check log. |
-| Pieces and reduced sizes | The logic outside the pieces (30,002 cells in the parser at 32 tags, 3,214 in the write mover, 26,965 in the completion engine, 7,363 in the walker at 192 I/O tags) is not placed in any piece run, and no timing across piece boundaries is checked. The walker's list piece `prp_walk_list` runs at 13 of the 32 list slots of the build, so its layout leaves out the other 19 slots with their compares, one level of every select over the slots, and the second cache macro of each bank with its read select. The walker's layout benches run at 16 slots, not 13. The list piece's worst path after synthesis runs from `lookup_entry` to `lookup_go` with +143.7 ps at WC (`make pnr-time-prp_walk_list`), a path from an input to an output of the kind that lost up to about 240 ps in layout. At earlier RTL the write mover's request piece had +107.9 ps after synthesis on such a path and −8.7 ps after layout, and the data error piece, while its answer was not registered, went from +194.6 to −42.7 ps in the same way. |
-| Whole-netlist gate-level test | `make gl-test` has no result. Its Verilator step on the PF netlist was killed by the out-of-memory handler at 10.96 GB, and it needs well over 11 GB, so the time and peak of its compile and test are not known. |
+| Layout | Seven units and six pieces are laid out at the present RTL with every check met (the tables under Measured results). The queue contexts, the error merge and `cmd_parse_held` meet hold only with layout settings of their own (implementation guide, Settings of single runs). The write mover's four pieces have layouts only of earlier RTL, and the request piece missed setup there by 8.7 ps at WC. The fetcher at its layout size of 16 slots (−2.0 ps hold at BC after synthesis, `make pnr-time-sq_fetch`), the read mover, `cmd_parse_queue`, `cmd_parse_tags`, `cpl_list`, `wr_mover_align` and `prp_walk_list` have no layout. The interrupt block has a layout only under the earlier budgets. `make pnr` as a whole has not run, and `make pnr-report` over every unit fails on the units that have no check log. |
+| Pieces and reduced sizes | The logic outside the pieces (30,002 cells in the parser at 32 tags, 3,214 in the write mover, 26,965 in the completion engine, 7,363 in the walker at 192 I/O tags) is not placed in any piece run, and no timing across piece boundaries is checked. The walker's list piece `prp_walk_list` runs at 13 of the 32 list slots of the build, while the walker's layout benches run at 16. Its worst path after synthesis runs from `lookup_entry` to `lookup_go` with +143.7 ps at WC (`make pnr-time-prp_walk_list`), a path from an input to an output of the piece. Such paths lose up to about 240 ps in layout. |
+| Whole-netlist gate-level test | `make gl-test` has no result. Its Verilator step on the PF netlist was killed by the out-of-memory handler at 10.96 GB, and its peak is not known, nor are the time and peak of its compile and test. |
 | Gate-level runs with unit netlists | No build holds every unit at gate level at once, and a replaced unit loses its own bound checkers and cover points. `make gl-test-units` warns that a netlist is stale when any RTL file is newer, and it does not spread the cells over module copies. The error merge netlist is made by the rule of `make gl-unit`, which depends on its RTL files, so a netlist copied in from another tree is synthesized again unless make is given `-o` with its path. `make gl-race` relies on the event order of Icarus Verilog 13.0, and the latch primitive of the cell models is left as it is because no unit netlist holds a latch. |
 | Repeated-code count | The repeated-code tool reads `.sv` files but not `.svh`, so its pair counts leave out the testbench classes. |
 | Duplicated controller function | The controller's `queue_index` function is written in both `mbo_ctrl_engine` and `mbo_ctrl_fwc`, because it depends on a module parameter. |
