@@ -200,10 +200,11 @@ and discard such beats.
 
 The host reads of an early-completed command stop when the block claims the completion, at most 6
 cycles after it is accepted on ``cpl_req``. From then on no read address of the command is first
-offered on AR, and a
-read address already offered is still issued because AXI does not let it be withdrawn, so at most
-one read of up to 512 bytes is issued after the claim. A disable stops the command's reads in the
-same way once the walker refuses its next chunk.
+offered on AR, and a read address already offered is still issued because AXI does not let it be
+withdrawn, so at most one read of up to 512 bytes is issued after the claim. A disable stops the
+command's reads once the walker refuses its next chunk. After a disable closes the tag, up to four
+reads of the command that already wait in the host port or at the head of the read mover's AR
+queue can still be issued.
 
 D2H data stream
 ~~~~~~~~~~~~~~~
@@ -410,7 +411,9 @@ front end detects and every controller event.
    * - 0
      - ``tag_valid``
 
-A record with ``tag_valid`` set is never dropped, and its source waits for room. A record without a
+A record with ``tag_valid`` set is never dropped, and its source waits for room. The one exception
+is a disable, which drops the list record of a released command of the disabling function, because
+that tag ends without a CQE. A record without a
 tag is dropped when the stream cannot take it, and the drop is counted in a sticky 16-bit
 saturating count read with ``FWC_READ_STATUS``. Every record without a tag that the block does not
 deliver, wherever inside the block it is lost, is counted there.
@@ -591,10 +594,9 @@ the parser. Commands of other functions keep their order. An entry that was
 discarded without a tag still sends its ``ERR_ENTRY_DISCARDED`` record. That record and the
 ``ERR_FETCH_READ`` and ``ERR_BME_BLOCKED`` records of entries fetched before the disable can arrive
 after ``EVT_DISABLED``, even after the function has been enabled again. They then describe the
-queues from before the disable, and an SQ ID in them may by then name a new SQ.
-Released tags return to the pool only when firmware or
-the back end completes them, which may be
-after CSTS.RDY has cleared and after a new enable. Such a completion is recognized by a stale mark
+queues from before the disable, and an SQ ID in them may by then name a new SQ. Released tags
+return to the pool only when firmware or the back end completes them, which may be after CSTS.RDY
+has cleared and after a new enable. Such a completion is recognized by a stale mark
 that the disable sets on the tag, so the epoch's wrap never makes an old tag look current. No host
 byte, CQE or MSI-X message of the function is written after CSTS.RDY clears, until the host sets
 CC.EN again. Setting CC.EN while the disable is still in progress takes effect once it has
@@ -629,10 +631,9 @@ while it runs. The disable begins at most 3 cycles after the pulse. When the con
 then taken up work for function *f* (a CC event, an enable, an event record or the end of a
 disable), the disable begins at most 2 cycles after that work has finished instead. The reset
 also returns the function's registers (CC, AQA, ASQ, ACQ, INTMS), its MSI-X table entries
-(masked), its PBA bits, its coalescing and arbitration settings to their reset values.
-When all of this is done, ``cfg_flr_done[f]`` pulses and an ``EVT_FLR_DONE`` record is sent in
-place of ``EVT_DISABLED``. The
-other functions keep running. BAR0 accesses to a resetting function complete normally, writes are
+(masked), its PBA bits, its coalescing and arbitration settings to their reset values. When all of
+this is done, ``cfg_flr_done[f]`` pulses and an ``EVT_FLR_DONE`` record is sent in place of
+``EVT_DISABLED``. The other functions keep running. BAR0 accesses to a resetting function complete normally, writes are
 ignored and reads return reset values. The opcode and namespace tables are not affected.
 
 Queue deletion with commands outstanding
@@ -640,17 +641,16 @@ Queue deletion with commands outstanding
 
 ``FWC_DELETE_SQ`` answers once every entry already claimed has been retired and has passed the
 parser's checks. During a disable of its function the delete does not wait for those entries,
-because they are discarded. No entry of the SQ is
-claimed once its delete has begun, so entries not yet claimed stay in the ring. Entries of the SQ
+because they are discarded. No entry of the SQ is claimed once its delete has begun, so entries not yet claimed stay in the ring. Entries of the SQ
 that reach the parser after the delete has begun are reported with ``ERR_CMD_SQ_DELETING`` and
 their tag, so firmware completes them as aborted. Commands of the SQ already released keep running,
 and their completions post to the CQ that the SQ was bound to when the command was parsed, also
 after the SQ has been deleted. ``FWC_DELETE_CQ`` discards every parked completion of the CQ. Each of
 them, and every later completion bound to the CQ, frees its tag without a CQE and is reported with
 ``ERR_CPL_CQ_ABSENT``. This holds also when a CQ with the same ID has been created since, as long as
-that ID has been created fewer than 16 times since the command was parsed, because a completion
-belongs to the CQ it was bound to and not to its ID, so firmware must not hold a completion across
-16 creates of its CQ's ID.
+that ID has been created fewer than 16 times since the command was parsed. A completion belongs to
+the CQ it was bound to, not to its ID. Firmware must not hold a completion across 16 creates of its
+CQ's ID.
 
 Submission queues
 -----------------
@@ -1107,7 +1107,8 @@ requests can meet on one address or resource.
      - the CQE write is issued only after the record has been taken on the error port, so the
        tag in the record has not been freed and cannot name a later command. The CQE waits while
        firmware holds ``err_ready`` low. ``ERR_CQE_WRITE`` reports the CQE write itself and
-       follows it
+       follows it. An ``ERR_D2H_EXCESS`` record for beats that arrive after the command's
+       completion request can be taken after its CQE
 
 Limits
 ------
