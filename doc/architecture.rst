@@ -207,8 +207,8 @@ while the group has a requesting SQ at or past its pointer, and otherwise hands 
 group with a request, which is served from its lowest SQ. A class is therefore served in the order
 of one round robin over every SQ of the function. While the group of the last grant sits out, the
 class is not offered at all, because that group's next SQ is not known yet. A function with two
-groups so gets at most one I/O grant in a class every four cycles, as a function with one group
-does.
+groups therefore gets at most one I/O grant in a class every four cycles, as a function with one
+group does.
 
 The class choice, claim sizing, settings and credits of each function are held in
 ``mbo_sq_arb_class``, and the grant notes, in-flight bits, fetch slot credits and tag promises in
@@ -469,8 +469,8 @@ The controller keeps one state record per function.
    * - ``settle``
      - 3-bit count of cycles since the last disable start or acknowledgement
 
-CC events enter a FIFO with room for every function (4 entries in the PF build, 32 in the SR-IOV
-build), and one engine serves them in order. The engine and the firmware control port share the
+CC events enter a FIFO of 4 entries in the PF build and 32 in the SR-IOV build, and one engine
+serves them in order. The engine and the firmware control port share the
 queue context port through a lock. The owner keeps it from its first operation to its release, so a
 firmware create cannot slip in behind a disable, and a create checks the function's readiness again
 while it holds the lock.
@@ -612,11 +612,6 @@ bank. While the lookups are in one bank, the other two hold or fetch the next tw
 group (the first group after a PRP2 offset, the first group of a page reached through a chain
 pointer with an offset, or a group of one entry) is therefore followed by a group that was asked
 for one group earlier, and the consumer does not wait for it in steady state.
-
-The third bank costs 512 lines of 256 bits (131,072 RAM bits, two more 256 × 256 macros) and
-about 1,000 flops, counted from the RTL and not from synthesis. These are 30 per slot (the bank's
-flags, bounds and offset, one more bit of bank pointer and one more bit of read count) or 960 in
-all, 27 in the lookup snapshot, 8 in the read contexts and 2 for the bank of the lookup read.
 
 A slot asks for its release when its first group has arrived, unless it is killed or is being killed
 or closed in that cycle. When the first group carries the chain pointer, the release waits for the
