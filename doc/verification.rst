@@ -161,9 +161,10 @@ group, so it catches a walker that fails the group from that line.
    * - cut H2D stream of an early completion
      - only bytes already read, each the host's, then exactly one beat with ``tuser`` and
        ``tlast``. The whole data without ``tuser`` is accepted only when every byte had been
-       read. No data read of the command may be issued more than 200 cycles after its
-       completion request, the time allowed for the request to reach the movers, and a test can
-       set a shorter window. The CQE of the command must come after its cut ``tlast``, so no
+       read. No data read of the command may be first offered more than 200 cycles after
+       its completion request is accepted. This default only catches reads that ignore the stop.
+       The specification's bound of 6 cycles is held by ``early_cpl_stop_bound``,
+       ``early_cpl_stop_ar_held`` and ``early_cpl_stop_ar_long``, which set the window to 6. The CQE of the command must come after its cut ``tlast``, so no
        beat leaves under a tag that its CQE has freed.
    * - D2H bytes after a list error
      - none before release, exactly the pages ahead of the failed entry after it
@@ -625,8 +626,8 @@ directed at one feature or corner case each.
        group of one entry) chained at offset 2048, 4 KiB pages, 460-cycle host latency, back-end
        service 20 cycles. Measures H2D busy between the beats at 5 % and 95 % of the run (target
        at least 88 %) and list-entry stalls per H2D data cycle after the first page (target under
-       1 %). A stall is a cycle after a command's first page in which a list read of the command
-       is outstanding, no data read is, and no H2D beat moves.
+       1 %). A stall is a cycle after a command's first page in which a list read of that command
+       is outstanding, no data read of any command is outstanding, and no H2D beat moves.
    * - ``list_read_bw``, ``list_read_bw_offset``, ``list_read_bw_interleave``
      - 2
      - 128 KiB reads on 8 SQs of 64 entries, each SQ kept at 32 outstanding reads. The depth is
@@ -957,6 +958,19 @@ directed at one feature or corner case each.
      - 2
      - 0x4E564D65 written to NSSR under traffic. NSSR reads 0 and CAP, CC and CSTS are unchanged
 
+The write mover's D2H input sets the rate of ``coal_load``. In its 60,000-cycle window at commit
+4876f82 (``make COVERAGE=0 tb-test-coal_load``, the write mover RTL of commit 2284c4c) the input
+is valid in every cycle and takes a beat in 72.9% of them, host W never waits for WREADY, no write
+waits for an ID and the walker takes every request at once. The packets interleave across far
+more than 32 tags, so 746 of the window's 787 packets start a tag that finds every context open,
+and the input waits until a context is free. 564 of these waits end in an eviction, and the others
+take the context of a tag that has just sent its last byte. An eviction holds the input for 28.8
+cycles on average, of which about 17.8 pass while the open contexts settle and 11.1 until the
+evicted context closes, which includes its zero-byte walker request. The writes come to 9.2 a command, 70% of them full bursts. The
+completion figure falls further than the input rate, because the window closes while completions
+are still speeding up and counts only the first commands to finish. The write mover has changed
+since, and the window has not been counted again.
+
 .. list-table:: SR-IOV build tests
    :header-rows: 1
    :widths: 22 8 70
@@ -1045,7 +1059,7 @@ rules the unit relies on. One queue (or one pair of queues) is chosen freely dur
 so a pass holds for every choice. The fetch proof is unbounded. It passes by induction over one
 cycle, so its properties hold in every state reachable from reset. The grant-wait proofs are
 bounded, and a bounded proof passes when no counterexample exists within its depth, counted in
-cycles from reset. ``abc pdr`` did not close the PF arbiter proof within 10 minutes.
+cycles from reset.
 
 Exactly-once fetch
 ~~~~~~~~~~~~~~~~~~
@@ -1170,8 +1184,7 @@ harness simulation ``sim_arb_ring`` runs one function of 16 I/O SQs in four grou
 Results
 ~~~~~~~
 
-The times are those of one ``make formal`` on 2 jobs (``FORMAL_JOBS=2``) while the machine ran
-other work, about four times its core count in load.
+The times of the table come from three runs on a loaded machine, which are described below it.
 
 .. list-table::
    :header-rows: 1
@@ -1407,45 +1420,34 @@ run name the files of the tree, whose planted line differs from the copy.
 Survivors and waivers
 ~~~~~~~~~~~~~~~~~~~~~
 
-Without the tests and watchdogs named below, five faults survive and three end in errors, and two
-of the survivors are waived. The table gives, for each, its outcome without that test and the test
-or reason that settles it. The fault m16 ends in an error only with the short-group phases of the
-list bench, and is killed without them.
+The table gives, for each fault that needs a particular test, watchdog or phase, the test or the
+reason that settles it. Two of them are waived.
 
 .. list-table::
    :header-rows: 1
 
    * - row
-     - without the named test
      - settled by
    * - m02 (doorbell update kill in the pending-tail table)
-     - survived
      - killed by the step of ``tb_mbo_regs_ctrl`` that rings the admin SQ at 20 offsets across
        the create and delete of another CQ and expects exactly one commit with the written value
        each time
    * - m11 (list slots reset as busy)
-     - error, the parser bench hangs
      - killed by the 1,000,000-cycle watchdog of ``tb_mbo_cmd_parse``
    * - m22 (completion idle without the CQ list term)
-     - survived
      - killed by the check in ``tb_mbo_cpl_wr`` (steps 1 and 2, where no CQ is full) that a
        claimed completion keeps its function busy from 16 cycles after the claim reply until its
        tag is freed
    * - m23 (inverted epoch of a posted completion)
-     - survived
      - killed by ``tb_mbo_cpl_park``, whose step 5 expects ``ERR_CPL_CQ_ABSENT`` for a deleted CQ
    * - m24 (inverted MSI-X BAR read select)
-     - error, the interrupt bench hangs
      - killed by the 1,000,000-cycle watchdog of ``tb_mbo_intr``
    * - m16 (wrong function of a list slot)
-     - error, because the list bench with its short-group phases hangs without a watchdog
      - killed by the 5,000,000-cycle watchdog of ``tb_mbo_prp_walk_list``
    * - m06 (CQ operation default of all ones)
-     - survived
      - waived, because the value field of a CQ operation is read only for a head update, which
        always sets it, and otherwise reaches only the info field of a record that is never valid
    * - m09 (list slot pick default of all ones)
-     - survived
      - waived, because the default differs only while every list slot is busy, and then it reaches
        the offered slot only for a command without a list, whose slot field is forced to zero
 
@@ -1456,48 +1458,7 @@ on the pipeline, and the two waivers rest on the reasoning above.
 Results
 ~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-
-   * - run
-     - faults
-     - killed
-     - proved
-     - waived
-     - survived
-     - errors
-     - wall time
-   * - ``make mutants JOBS=2``, without the tests and watchdogs above and without the short-group
-       phases of the list bench
-     - 30
-     - 23
-     - 0
-     - 0
-     - 5
-     - 2
-     - 72 minutes
-   * - ``make mutants JOBS=2 MUTANT_ONLY="m02 m06 m09 m11 m22 m23 m24"``
-     - 7
-     - 5
-     - 0
-     - 2
-     - 0
-     - 0
-     - 17 minutes
-   * - ``make mutants`` in the 2-core timed run of ``.ci/run`` (commit f977abe)
-     - 30
-     - 28
-     - 0
-     - 2
-     - 0
-     - 0
-     - 35.9 minutes
-
-The planted faults of the suite run are given in the README under Measured results. The run of
-the seven rows includes the builds of the five changed benches
-without a fault. The first two runs were made on a shared 8-core machine under a load of about 24,
-where one fault took 40 seconds to 10 minutes to build and run. One bench build
-took 41 seconds on 2 threads at a load of about 10 (``tb_mbo_cpl_wr``).
+The planted faults of the suite run are given in the README under Measured results.
 
 Checker probes
 ~~~~~~~~~~~~~~
@@ -1628,17 +1589,14 @@ The target fails when an outcome differs from the first word of the row's status
 Every fault in the table is caught by some check. The results are from ``make probes COVERAGE=0
 JOBS=2`` with seed 1, whose 16 rows took 5.9 minutes on one job after the bench builds.
 
-Two faults survived the benches as they were, and each bench gained a phase that catches its
-fault. Both phases pass without a fault.
+The stop at release phase of ``tb_mbo_host_port`` catches p06, and the closed record port phase
+of ``tb_mbo_wr_mover`` catches p11. Both phases pass without a fault.
 
-* p06 survived ``tb_mbo_host_port``, because its stopped read phase stops the reads while AR ready
-  is held, so the held read is cancelled before the address register frees. The stop at release
-  phase queues four read mover reads behind a held AR channel, then stops every read mover ID in
+* The stop at release phase queues four read mover reads behind a held AR channel, then stops every read mover ID in
   the cycle that opens AR ready again, with AR ready forced high for that cycle. It expects one
   read issued and three answered inside, and it fails unless a held read was cancelled in the
   cycle that freed the address register.
-* p11 survived ``tb_mbo_wr_mover``, because the error port never stayed closed while several chunk
-  answers that carry records were owed. The closed record port phase holds the error port ready
+* The closed record port phase holds the error port ready
   low for 4,000 cycles while 4 commands with bytes past their length and 16 closed tags send data,
   with walker latency up to 40 cycles. It then opens the port and runs until idle with every
   record checked as usual, and it fails unless the record queue was full in at least one cycle.
@@ -1819,7 +1777,8 @@ and its ``other`` bin would stay at 0 while grants go to seven functions.
 Directed cover tests
 ~~~~~~~~~~~~~~~~~~~~
 
-The tests below were written for points that the other tests left unhit. Each checks every
+The tests below aim at points that the other tests leave unhit. ``cover_event_stopped`` does not
+hit ``c_event_stopped``, whose window no test times. Each checks every
 command, byte and record against the reference model and the scoreboard as the other tests do.
 
 .. list-table::
@@ -1889,8 +1848,7 @@ Instrumentation cost was measured on ``unit_sq_arb``, with the plain and the ins
 run at the same time on a loaded machine. It took 42.3 s of CPU time without coverage and 103.6 s
 with it, 2.4 times as much. On the PF testbench ``list_read_bw`` ran at 1,075 cycles per CPU second
 instrumented and 2,343 without instrumentation, and the warm-up of ``perf_rand_read`` at 600 and
-1,000, each over a stretch of 60,000 to 280,000 cycles on a loaded machine with the testbench of
-the previous release.
+1,000, each over a stretch of 60,000 to 280,000 cycles on a loaded machine.
 
 Coverage-directed search
 ------------------------
@@ -1903,7 +1861,7 @@ line with ``+KNOBS=<file>``. The file holds one ``name value`` pair a line, and 
 with ``#`` are comments. A name that the test does not know, a line it cannot parse or a missing
 file fails the run. Knobs that are not in the file keep their defaults. You run one case with::
 
-   make tb-test-knobs TB_SEED=1 TB_RUN_ARGS=+KNOBS=dv/tests/cases/cdg_00.knobs
+   make tb-test-knobs TB_SEED=1 TB_RUN_ARGS=+KNOBS=dv/tests/cases/read_error_offset.knobs
 
 The test uses the host driver, host memory, back end, firmware model, reference model and
 scoreboard of the other tests, and it ends with the final checks of ``final_check`` on every
@@ -2095,12 +2053,13 @@ generation came from the secondary term alone.
 Eight runs failed. Two reached the 300-second limit on the loaded machine, and one of them passed
 alone in 146 seconds without a limit. Four failed with a host read error on a write whose PRP1
 carries a dword offset, where up to 28 H2D bytes of the command differ from the model. The case
-``read_error_offset`` reproduces this on its own. The design sets ``tuser`` on the beat that holds
+``read_error_offset`` is made from these runs. The design sets ``tuser`` on the beat that holds
 the failed chunk's first byte and sends that whole beat as zero, as the H2D data stream rules
 require. The model expects the same, and the case passes at seeds 1 to 3. Two failed with a
 list read error on an H2D list command, where the H2D stream ends after 32 bytes while the model
-expects the command's whole length. The case ``list_read_error_h2d`` reproduces this on its own,
-and it passes.
+expects the command's whole length. The case ``list_read_error_h2d`` is made from these runs,
+and it passes. The cause of the six failures was not traced, so the two cases do not show that
+it is gone (README, Known issues).
 
 The committed cases also pass in the SR-IOV build at seed 1, ``read_error_offset`` in 6 seconds
 and ``list_read_error_h2d`` in 46 seconds, run by the suite runner of ``make test`` on one job of a
@@ -2150,10 +2109,10 @@ Features against tests
      - every test with writes, ``data_errors``, ``data_record_held``
    * - write mover (D2H)
      - every test with reads, ``d2h_interleave``, ``cpl_after_last_beat``, ``data_record_held``,
-       and the write mover review cases ``unit_tb_mbo_wr_mover_review_close`` (a held part after
+       and the write mover hold cases ``unit_tb_mbo_wr_mover_review_close`` (a held part after
        its tag's close), ``unit_tb_mbo_wr_mover_review_starve`` (drains behind records of other
        tags) and ``unit_tb_mbo_wr_mover_review_slow`` (a tag that sends a packet only every 4,200
-       beats of another). Each runs the review bench with its own ``+CASE``. The close case fails on any write of the tag in
+       beats of another). Each runs the hold bench with its own ``+CASE``. The close case fails on any write of the tag in
        the 1,000 cycles after its close, on no ``ERR_D2H_CLOSED`` record or more than one per beat,
        and on a context of the tag left open after the close
    * - completions, status substitution, CQ-full parking
@@ -2231,15 +2190,16 @@ Features against tests
 Faults of the design review
 ---------------------------
 
-The first table of the Design review lists twelve faults of the architecture, and the architecture
-was changed for each before design work. The table below gives, for each fault, the tests that
-provoke its case at the top level, how they reach it, and the check that fails if the design
-behaves as the architecture did before the change. The number after a fault is its row in that
+The first table of the Design review lists twelve faults of an earlier architecture. The table
+below gives, for each fault, the tests that provoke its case at the top level, how they reach it,
+and the check that fails on the faulty behavior. The number after a fault is its row in that
 table of the Design review. Where a test reaches its case through timing rather than by
 construction, it counts how often the case occurred and fails when it occurred too rarely. The
 counts below are from seed 1 (``make tb-test-<name>``) on the testbenches built without coverage.
 
-The ``review_*`` tests use a probe on the top's ports. It counts the host reads and writes
+``review_disable_inflight``, ``review_list_leak``, ``review_cpl_drain``, ``review_cq_isolation``,
+``review_cq_isolation_fn``, ``review_err_fifo_full``, ``review_group1_stall`` and
+``review_write_bw_interleave`` use a probe on the top's ports. It counts the host reads and writes
 outstanding by ID range (fetch, list, data, CQE, MSI-X), takes a snapshot of these counts when the
 BAR accepts a CC write with EN clear, records the first and last H2D beat of each tag, counts R
 beats that interleave with an unfinished burst of another ID, and, at every completion request of
@@ -2252,7 +2212,7 @@ a D2H command, counts the bytes of the command that are not yet written and ackn
    * - fault
      - tests
      - how the case is reached
-     - check that fails on the unfixed behavior
+     - check that fails on the faulty behavior
    * - fetch in flight at disable (1)
      - ``disable_fetch_race``, ``review_disable_inflight``, and ``disable_traffic`` by chance
      - ``disable_fetch_race`` delays the reads of SQ 1 by 3,000 cycles and clears CC.EN 0 to 200
@@ -2315,7 +2275,7 @@ a D2H command, counts the bytes of the command that are not yet written and ackn
        for 25,000 cycles each and then sends Identify and Set Features. Measured: 1,024 I/O
        commands in the back end at once.
      - A byte of admin data that differs from the model, fewer than 1,024 I/O commands in the back
-       end at once (the unfixed grant rule stops near 985), a free I/O tag count other than 0, or
+       end at once (the faulty grant rule stops near 985), a free I/O tag count other than 0, or
        admin commands that do not complete while every I/O tag is out.
    * - read mover rotation changed at the page crossing (7)
      - ``dword_offsets``, ``prp2_page``, ``list_offsets_4k`` to ``list_offsets_64k``
@@ -2345,8 +2305,8 @@ a D2H command, counts the bytes of the command that are not yet written and ackn
        leaves unread, so 63 completions post and 63 park, and then runs 128 reads and writes on
        eight other queue pairs. ``review_cq_isolation_fn`` does the same in function 3 of the
        SR-IOV build while functions 12 and 27 run 128 reads and writes on four pairs each.
-       ``cq_full`` parks only 13 completions, fewer than the 32 entries of the unfixed pool, so
-       it would pass on the unfixed design. Measured in ``review_cq_isolation``: 126 of 126
+       ``cq_full`` parks only 13 completions, fewer than the 32 entries of the faulty pool, so
+       it would pass on the faulty design. Measured in ``review_cq_isolation``: 126 of 126
        completions accepted, 63 parked, and the 128 other commands completed in 18,608 cycles
        while CQ 1 stayed full. In ``review_cq_isolation_fn``: 126 of 126 accepted, 63 parked,
        and the 128 commands of the other functions completed in 27,741 cycles.
@@ -2363,13 +2323,13 @@ a D2H command, counts the bytes of the command that are not yet written and ackn
      - ``review_group1_stall``
      - One write at a time, 16 KiB and 64 KiB, with the list at offset 504 (a first group of one
        entry) and at offset 0, six writes each. The H2D span from the first to the last beat is
-       compared between the two. Without the fix the second group is read one host latency
-       later, which leaves a gap of at least 460 cycles less the 256 beats of the first two pages.
+       compared between the two. A walker that reads the second group one host latency later
+       leaves a gap of at least 460 cycles less the 256 beats of the first two pages.
        Measured: spans of 511 and 2,047 cycles, one beat a cycle, in both layouts, so the
        one-entry first group added 0 cycles.
      - A one-entry first group that adds 100 cycles or more to the average span.
 
-The list-entry stall figure of ``list_write_bw_group1`` counts only cycles without a data read
+The list-entry stall count of ``list_write_bw_group1`` leaves out every cycle with a data read
 outstanding. The wait for the second group overlaps the data reads of the first two pages, and one
 such wait in a 2 MiB write is below 0.2 % of its H2D time, so that test does not detect fault 12,
 and ``review_group1_stall`` is the top-level test for it. The short

@@ -250,7 +250,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Equivalence checks outside the tree | The CQ pick's register move and the write request block's arbitration were checked by a Yosys equivalence induction and a SymbiYosys k-induction in build folders, and their scripts are not in the tree. |
 | Two planted faults are waived | The CQ operation default (`m06`) and the list slot pick default (`m09`) change only registered state that never reaches a valid output. The reasons are in `dv/mutants/mutants.tsv`, and no eqy proof was written for them. |
 | Planted faults leave out the top | `rtl/top` and `rtl/common/asap7` have no share of the 30 faults. A fault in the top would need a top testbench build of 10 to 20 minutes, and the asap7 folder holds macro simulation models. |
-| Coalesced load rate | `coal_load` gives 1.438 million completions a second, and the write mover's D2H input sets that rate. Its packets interleave across far more than 32 tags, so most packets start a tag that finds every context open, and the input waits for a context. An eviction holds the input for 28.8 cycles on average, because it waits for the open contexts to settle and then for a zero-byte walker request of the evicted context (verification plan, Performance tests). `coal_load` checks no rate. |
+| Coalesced load rate | `coal_load` gives 1.438 million completions a second, and the write mover's D2H input sets that rate. Its packets interleave across far more than 32 tags, so most packets start a tag that finds every context open, and the input waits for a context. An eviction holds the input for 28.8 cycles on average, because it waits for the open contexts to settle and then for a zero-byte walker request of the evicted context (verification plan, Tests). `coal_load` checks no rate. |
 | Suite time | The CI aim of half an hour is missed (see the suite wall time under Measured results). The suite's longest test, `top_arb_wrr_shares_s1` at the 800 ns host latency of the targets, ran 1,297 s on one core. The suite now has 210 entries and took 184.4 CPU minutes in its last run. On 2 cores the time goes mostly to the tests (about 73 CPU minutes) and the unit bench builds (about 34 CPU minutes with a cold compiler cache), and the two PRP list benches make up a third of the unit benches' C++. No 2-core run has been made since the planted-fault builds began to reuse the suite's compiled files. |
 | Unhit cover points | 6 of the 298 cover points are not hit, each with its reason in `dv/coverage/exclusions.txt`. Three cannot occur, and three need a change of state in a window of one to a few cycles that no test times. The eight tests that run on the uninstrumented build are not in the coverage figure. |
 | Coverage-directed search | `make cdg` gained no branch over the 1,980 of 2,015 PF branches of its baseline, so no winning knob set is committed. The search has run in the PF build only. |
