@@ -23,7 +23,7 @@ are listed in the second table and in Protocol models (Counterexamples).
        function's entries, no CQE or MSI-X write is started, older-epoch completions free their tags
        silently, and queued completions and interrupts are discarded after outstanding host accesses
        return.
-     - ``review_disable_inflight`` (the disable lands with a fetch, a list read, a data read, a data
+     - ``disable_inflight`` (the disable lands with a fetch, a list read, a data read, a data
        write and a CQE write outstanding), ``disable_fetch_race``, ``disable_traffic``, and the fetcher's and parser's own testbenches (``tb_mbo_sq_fetch``,
        ``tb_mbo_cmd_parse``).
    * - A list command waiting for its first group leaks its tag when a disable closes it, because
@@ -31,7 +31,7 @@ are listed in the second table and in Protocol models (Counterexamples).
      - high
      - A tag closed before its release is returned to the pool by the front end once its list reads
        have returned or been dropped.
-     - ``review_list_leak`` and ``disable_list_leak`` (forty disables, each with a list read
+     - ``disable_list_inflight`` and ``disable_list_leak`` (forty disables, each with a list read
        outstanding), and ``tb_mbo_prp_walk_list`` (disable while list reads are in flight).
    * - A PRP list read error on a D2H command completes as success with data missing.
      - high
@@ -45,14 +45,14 @@ are listed in the second table and in Protocol models (Counterexamples).
      - high
      - A completion drains its tag first. The close and the CQE follow only when every accepted D2H
        byte is written and acknowledged.
-     - ``review_cpl_drain`` (8 KiB and 128 KiB list reads whose completion arrives with bytes not
+     - ``cpl_drain_tail`` (8 KiB and 128 KiB list reads whose completion arrives with bytes not
        yet written) and ``cpl_after_last_beat``
    * - A full error FIFO drops records that carry tags, so those commands are never completed and
        the tag pool drains away.
      - high
      - A record with a tag is never dropped, and its sender waits. Only tagless records are dropped
        and counted.
-     - ``review_err_fifo_full`` (the error stream held until tagless records are dropped, so the
+     - ``err_fifo_full`` (the error stream held until tagless records are dropped, so the
        FIFO is shown full). ``err_burst_slow_fw`` does not show that the FIFO filled.
    * - Admin commands with data had no data path, and 32 admin tags inside a 1,024-entry table
        capped I/O in flight near 985.
@@ -81,14 +81,14 @@ are listed in the second table and in Protocol models (Counterexamples).
        interleaving.
      - high
      - The reassembly buffer takes one write and one read every cycle without conflict.
-     - ``review_write_bw_interleave`` (2 MiB list writes with interleaved read beats against the
+     - ``list_write_bw_interleave`` (2 MiB list writes with interleaved read beats against the
        88% target) and the read mover's own testbench measure the H2D busy fraction under beat
        interleaving. ``list_write_bw`` measures the 2 MiB write target without interleaving.
    * - A completion pool of 32 entries lets one full CQ stall every CQ.
      - medium
      - A parked completion is held in its tag's entry and linked on a list per CQ, retried in order at
        that CQ's head doorbell.
-     - ``review_cq_isolation`` and ``review_cq_isolation_fn`` (SR-IOV), which park 63 completions
+     - ``cq_full_isolation`` and ``cq_full_isolation_fn`` (SR-IOV), which park 63 completions
        on one full CQ, past the old pool of 32, while other CQs complete. ``cq_full`` parks fewer
        than 32.
    * - An offset PRP1 doubles the write count, and 48 write IDs then cap the 128 KiB read target near
@@ -101,7 +101,7 @@ are listed in the second table and in Protocol models (Counterexamples).
      - low
      - The walker asks for the first groups of a list at registration (three in the design, one
        for each bank of the list cache).
-     - ``review_group1_stall`` (one write at a time, so the added latency of the one-entry group is
+     - ``list_group1_stall`` (one write at a time, so the added latency of the one-entry group is
        measured alone) and ``tb_mbo_prp_walk_list``. ``list_write_bw_group1`` cannot show the stall,
        because it leaves out the cycles with data reads outstanding.
 

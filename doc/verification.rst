@@ -419,7 +419,7 @@ directed at one feature or corner case each.
        code, and must be taken on the error port before that command's CQE is written. The test
        fails unless a tagless record was dropped and unless, for each of the three codes, at least
        one record was taken after its command's completion request
-   * - ``weak_disable_queued_write``
+   * - ``disable_queued_write``
      - 2
      - in both builds, 128 reads of 8 KiB on 8 SQs in D2H packets of up to 16 beats across at
        most 32 tags, with host writes answered 800 to 1,150 cycles after their AW. Once all 48 data
@@ -428,7 +428,7 @@ directed at one feature or corner case each.
        another function holds most of the IDs). No AW, W beat, write or write response of the
        function may come after the CSTS read that returns RDY 0. At the CC.EN write response all
        48 IDs must be outstanding with at least 4 KiB of whole blocks not yet on AW
-   * - ``weak_excess_before_cpl``
+   * - ``excess_before_cpl``
      - 2
      - in both builds, 40 D2H reads of 4 bytes to 12 KiB in packets of 1 to 4 beats, 27 of them
        with 1 to 40 beats past their length and the completion right after the last beat, with
@@ -809,7 +809,7 @@ directed at one feature or corner case each.
        of function 0 fetched behind them. Function 0 is disabled and enabled again and creates
        SQ 1 anew, and ``FWC_DELETE_SQ`` of that SQ, which has claimed nothing, must be answered
        within 20,000 cycles while the stream stays held
-   * - ``review_parse_mbx_disable``
+   * - ``parse_mbx_disable``
      - 2
      - in both builds, ``mbx_ready`` held low with a Get Features offered and a 12 KiB vendor
        admin read (opcode C2h) behind it with its first list group back, then four 12 KiB I/O
@@ -817,7 +817,7 @@ directed at one feature or corner case each.
        cleared, and CSTS.RDY must clear with the mailbox still held. In the SR-IOV build four more
        list commands of function 1 must complete during the disable. Once the mailbox opens, the
        Get Features must be handed over once and the vendor read never
-   * - ``review_parse_flr_held``
+   * - ``parse_flr_held``
      - 2
      - SR-IOV build, a flush and a Get Features of function 0 offered on the held command stream
        and mailbox, and a 12 KiB I/O list read and a 12 KiB vendor admin read of function 1
@@ -825,7 +825,7 @@ directed at one feature or corner case each.
        finish within 20,000 cycles with both outputs held. Neither list command of function 1
        may be handed over or reported once the outputs open, and four list commands of
        function 0 must then complete
-   * - ``review_parse_mixed_disable``
+   * - ``parse_mixed_disable``
      - 2
      - in both builds, four rounds of eight I/O list commands of 12 to 24 KiB and four vendor
        admin reads, the outputs 90 % held for up to 300 cycles and then held, CC.EN cleared 20
@@ -2109,9 +2109,9 @@ Features against tests
      - every test with writes, ``data_errors``, ``data_record_held``
    * - write mover (D2H)
      - every test with reads, ``d2h_interleave``, ``cpl_after_last_beat``, ``data_record_held``,
-       and the write mover hold cases ``unit_tb_mbo_wr_mover_review_close`` (a held part after
-       its tag's close), ``unit_tb_mbo_wr_mover_review_starve`` (drains behind records of other
-       tags) and ``unit_tb_mbo_wr_mover_review_slow`` (a tag that sends a packet only every 4,200
+       and the write mover hold cases ``unit_tb_mbo_wr_mover_hold_close_held_part`` (a held part after
+       its tag's close), ``unit_tb_mbo_wr_mover_hold_drain_starve`` (drains behind records of other
+       tags) and ``unit_tb_mbo_wr_mover_hold_slow_tag`` (a tag that sends a packet only every 4,200
        beats of another). Each runs the hold bench with its own ``+CASE``. The close case fails on any write of the tag in
        the 1,000 cycles after its close, on no ``ERR_D2H_CLOSED`` record or more than one per beat,
        and on a context of the tag left open after the close
@@ -2162,7 +2162,7 @@ Features against tests
        slot it may take and then passes 96 claims of the other, the arbiter's own testbench
        (``unit_sq_arb``), which holds the slots of one class and counts 200 grants of the other,
        and ``class_fetch_io_held`` and ``class_fetch_list_wait`` at the top level.
-       ``review_fetch_admin_io_held`` rings admin commands one at a time while the I/O slots are
+       ``fetch_admin_io_held`` rings admin commands one at a time while the I/O slots are
        held, with the I/O SQs in another function in the SR-IOV build
    * - an admin SQ whose function credit is spent, while another function with credit left holds
        every I/O slot (SR-IOV build)
@@ -2170,7 +2170,7 @@ Features against tests
        at a time, while function 1 (weight 7) holds the 28 I/O slots. Each admin claim must be
        granted within 2,000 cycles, and at least one entry must be rung while the model's credit
        of function 0 is spent and that of function 1 is not. Its function round model counts an
-       I/O SQ as work only while an I/O slot is free. ``review_fetch_admin_io_held`` checks the
+       I/O SQ as work only while an I/O slot is free. ``fetch_admin_io_held`` checks the
        same case from the top
    * - no MSI-X start once a disable has begun, the tick floor, the merge rule at the
        interrupt block with AW held back, and scan fairness with two groups kept pending
@@ -2197,9 +2197,9 @@ table of the Design review. Where a test reaches its case through timing rather 
 construction, it counts how often the case occurred and fails when it occurred too rarely. The
 counts below are from seed 1 (``make tb-test-<name>``) on the testbenches built without coverage.
 
-``review_disable_inflight``, ``review_list_leak``, ``review_cpl_drain``, ``review_cq_isolation``,
-``review_cq_isolation_fn``, ``review_err_fifo_full``, ``review_group1_stall`` and
-``review_write_bw_interleave`` use a probe on the top's ports. It counts the host reads and writes
+``disable_inflight``, ``disable_list_inflight``, ``cpl_drain_tail``, ``cq_full_isolation``,
+``cq_full_isolation_fn``, ``err_fifo_full``, ``list_group1_stall`` and
+``list_write_bw_interleave`` use a probe on the top's ports. It counts the host reads and writes
 outstanding by ID range (fetch, list, data, CQE, MSI-X), takes a snapshot of these counts when the
 BAR accepts a CC write with EN clear, records the first and last H2D beat of each tag, counts R
 beats that interleave with an unfinished burst of another ID, and, at every completion request of
@@ -2214,10 +2214,10 @@ a D2H command, counts the bytes of the command that are not yet written and ackn
      - how the case is reached
      - check that fails on the faulty behavior
    * - fetch in flight at disable (1)
-     - ``disable_fetch_race``, ``review_disable_inflight``, and ``disable_traffic`` by chance
+     - ``disable_fetch_race``, ``disable_inflight``, and ``disable_traffic`` by chance
      - ``disable_fetch_race`` delays the reads of SQ 1 by 3,000 cycles and clears CC.EN 0 to 200
        cycles after the fetch of its claim of eight is issued, in three rounds, so the fetch
-       returns after the disable has begun. ``review_disable_inflight`` clears CC.EN in six rounds
+       returns after the disable has begun. ``disable_inflight`` clears CC.EN in six rounds
        of mixed list and two-page traffic only once a fetch, a list read, a data read, a data
        write and a CQE write are outstanding together, with CQ 1 left unread so that completions
        park and vector 2 masked so that an interrupt is pending. It fails when a kind of access
@@ -2231,9 +2231,9 @@ a D2H command, counts the bytes of the command that are not yet written and ackn
        MSI-X), on a PBA bit left set, on free tag counts short of full after the disable, and on
        traffic that does not resume.
    * - list command waiting for its first group leaks its tag (2)
-     - ``disable_list_leak``, ``review_list_leak``
+     - ``disable_list_leak``, ``disable_list_inflight``
      - Forty rounds of three 16 KiB list commands whose list reads are delayed by 1,500 cycles,
-       with CC.EN cleared 600 to 1,400 cycles after the doorbell. ``review_list_leak`` runs the
+       with CC.EN cleared 600 to 1,400 cycles after the doorbell. ``disable_list_inflight`` runs the
        same rounds and fails unless every CC write is accepted with a list read outstanding.
        Measured: 40 of 40.
      - The free I/O tag count after each disable is below 1,024 when a tag leaks, and a waiting
@@ -2248,18 +2248,18 @@ a D2H command, counts the bytes of the command that are not yet written and ackn
        for a list read error after release, so a success status fails. A byte written at or
        after the failed entry fails as well.
    * - normal completion while the last D2H data is buffered (4)
-     - ``cpl_after_last_beat``, ``review_cpl_drain``
+     - ``cpl_after_last_beat``, ``cpl_drain_tail``
      - The back end serves each read in one cycle and sends its completion in the cycle after the
        last D2H beat is accepted, with AW and W ready 40 % of cycles and responses reordered.
-       ``review_cpl_drain`` runs 8 KiB reads and 128 KiB list reads and fails unless at least a
+       ``cpl_drain_tail`` runs 8 KiB reads and 128 KiB list reads and fails unless at least a
        quarter of the completions of each size arrive while bytes of their tag are not yet
        written. Measured: 24 of 24 completions of each size, with up to 2,048 bytes (8 KiB) and
        2,416 bytes (128 KiB) not yet written.
      - A CQE before every byte is written and acknowledged, a byte that differs from the back
        end's data (as from a reused list slot), or a command that never completes.
    * - full error FIFO drops records that carry tags (5)
-     - ``review_err_fifo_full``, ``err_burst_slow_fw``
-     - ``review_err_fifo_full`` stalls the error stream, submits 64 entries on each of eight SQs,
+     - ``err_fifo_full``, ``err_burst_slow_fw``
+     - ``err_fifo_full`` stalls the error stream, submits 64 entries on each of eight SQs,
        60 of them with an unsupported opcode, then posts 64 doorbells to queue ID 200, and then
        lets firmware take one record every 61 cycles. The tagless ``ERR_DB_RANGE`` records are
        dropped only if the stream is full while the tagged records wait, and the test fails
@@ -2292,23 +2292,23 @@ a D2H command, counts the bytes of the command that are not yet written and ackn
      - A weighted claim while an urgent SQ has rung entries and no fetch in flight, and the
        weighted shares after the bursts. The proofs state the bound per class.
    * - banked reassembly buffer under read interleaving (9)
-     - ``review_write_bw_interleave``, ``list_write_bw``
-     - ``review_write_bw_interleave`` runs the 2 MiB write target (three writes through chained
+     - ``list_write_bw_interleave``, ``list_write_bw``
+     - ``list_write_bw_interleave`` runs the 2 MiB write target (three writes through chained
        lists at 460 cycles host latency) with host memory returning the beats of ready IDs one
        at a time in turn, and fails unless at least half of the R beats interleave.
        ``list_write_bw`` returns each burst whole. Measured: 177,587 of 197,015 R beats
        interleaved, and H2D busy 99.9 %.
      - H2D busy under 88 % (the banked buffer settles near 80 %).
    * - 32-entry completion pool and one full CQ (10)
-     - ``review_cq_isolation``, ``review_cq_isolation_fn`` (SR-IOV), ``cq_full``
-     - ``review_cq_isolation`` binds two SQs of 64 entries to CQ 1 of 64 entries, which the host
+     - ``cq_full_isolation``, ``cq_full_isolation_fn`` (SR-IOV), ``cq_full``
+     - ``cq_full_isolation`` binds two SQs of 64 entries to CQ 1 of 64 entries, which the host
        leaves unread, so 63 completions post and 63 park, and then runs 128 reads and writes on
-       eight other queue pairs. ``review_cq_isolation_fn`` does the same in function 3 of the
+       eight other queue pairs. ``cq_full_isolation_fn`` does the same in function 3 of the
        SR-IOV build while functions 12 and 27 run 128 reads and writes on four pairs each.
        ``cq_full`` parks only 13 completions, fewer than the 32 entries of the faulty pool, so
-       it would pass on the faulty design. Measured in ``review_cq_isolation``: 126 of 126
+       it would pass on the faulty design. Measured in ``cq_full_isolation``: 126 of 126
        completions accepted, 63 parked, and the 128 other commands completed in 18,608 cycles
-       while CQ 1 stayed full. In ``review_cq_isolation_fn``: 126 of 126 accepted, 63 parked,
+       while CQ 1 stayed full. In ``cq_full_isolation_fn``: 126 of 126 accepted, 63 parked,
        and the 128 commands of the other functions completed in 27,741 cycles.
      - Fewer than 126 completions accepted for CQ 1 (a 32-entry pool stalls the completion port
        after 95), a command of another SQ not completed while CQ 1 is full, or parked CQEs out of
@@ -2320,7 +2320,7 @@ a D2H command, counts the bytes of the command that are not yet written and ackn
      - More than 1.01 times as many data writes per command as 512-byte host chunks (257), and
        W busy under 90 %.
    * - one-entry first list group stalls the walker (12)
-     - ``review_group1_stall``
+     - ``list_group1_stall``
      - One write at a time, 16 KiB and 64 KiB, with the list at offset 504 (a first group of one
        entry) and at offset 0, six writes each. The H2D span from the first to the last beat is
        compared between the two. A walker that reads the second group one host latency later
@@ -2332,7 +2332,7 @@ a D2H command, counts the bytes of the command that are not yet written and ackn
 The list-entry stall count of ``list_write_bw_group1`` leaves out every cycle with a data read
 outstanding. The wait for the second group overlaps the data reads of the first two pages, and one
 such wait in a 2 MiB write is below 0.2 % of its H2D time, so that test does not detect fault 12,
-and ``review_group1_stall`` is the top-level test for it. The short
+and ``list_group1_stall`` is the top-level test for it. The short
 group phase of the walker's own testbench (``tb_mbo_prp_walk_list``) bounds the consumer wait for
 a one-entry first group ahead of a chain slot, which is a neighboring layout rather than the
 case of fault 12.

@@ -7,17 +7,17 @@ typedef class mbo_tests_msix;
 typedef class mbo_tests_reset;
 typedef class mbo_tests_knobs;
 typedef class mbo_tests_cover;
-typedef class mbo_tests_review;
+typedef class mbo_tests_load;
 typedef class mbo_tests_repair_b;
 typedef class mbo_tests_repair_a;
 typedef class mbo_tests_hold;
 typedef class mbo_tests_held_list;
 typedef class mbo_tests_class;
 typedef class mbo_tests_stop;
-typedef class mbo_tests_review_parse;
-typedef class mbo_tests_review_fetch;
+typedef class mbo_tests_parse_held;
+typedef class mbo_tests_fetch_held;
 typedef class mbo_tests_datarec;
-typedef class mbo_tests_weak;
+typedef class mbo_tests_late_write;
 
 class mbo_tests;
   static mbo_env env;
@@ -1066,10 +1066,10 @@ class mbo_tests;
           "cover_chain_errors", "cover_big_queues", "cover_msix_off", "cover_event_stopped",
           "cover_fn_all", "cover_fn_states":
       mbo_tests_cover::run(name, env);
-      "review_disable_inflight", "review_list_leak", "review_cpl_drain", "review_cq_isolation",
-          "review_cq_isolation_fn", "review_err_fifo_full", "review_group1_stall",
-          "review_write_bw_interleave":
-      mbo_tests_review::run(name, env);
+      "disable_inflight", "disable_list_inflight", "cpl_drain_tail", "cq_full_isolation",
+          "cq_full_isolation_fn", "err_fifo_full", "list_group1_stall",
+          "list_write_bw_interleave":
+      mbo_tests_load::run(name, env);
       "bme_clear_queued", "class_cmd_held", "class_mbx_held", "class_list_slots",
           "d2h_interleave_32_tags", "fn_limit_lowered", "delete_sq_doorbell_race":
       mbo_tests_repair_b::run(name, env);
@@ -1084,11 +1084,11 @@ class mbo_tests;
       mbo_tests_class::run(name, env);
       "early_cpl_stop_ar_long", "aw_only_with_w", "d2h_interleave_32_tags_slow_b":
       mbo_tests_stop::run(name, env);
-      "review_parse_mbx_disable", "review_parse_flr_held", "review_parse_mixed_disable":
-      mbo_tests_review_parse::run(name, env);
-      "review_fetch_admin_io_held": mbo_tests_review_fetch::run(name, env);
+      "parse_mbx_disable", "parse_flr_held", "parse_mixed_disable":
+      mbo_tests_parse_held::run(name, env);
+      "fetch_admin_io_held": mbo_tests_fetch_held::run(name, env);
       "data_record_held": mbo_tests_datarec::run(name, env);
-      "weak_disable_queued_write", "weak_excess_before_cpl": mbo_tests_weak::run(name, env);
+      "disable_queued_write", "excess_before_cpl": mbo_tests_late_write::run(name, env);
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     env.note($sformatf("tests: %s done", name));

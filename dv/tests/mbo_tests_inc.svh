@@ -18,17 +18,17 @@
 `include "mbo_tests_reset.svh"
 `include "mbo_tests_knobs.svh"
 `include "mbo_tests_cover.svh"
-`include "mbo_tests_review.svh"
+`include "mbo_tests_load.svh"
 `include "mbo_tests_repair_b.svh"
 `include "mbo_tests_repair_a.svh"
 `include "mbo_tests_hold.svh"
 `include "mbo_tests_held_list.svh"
 `include "mbo_tests_class.svh"
 `include "mbo_tests_stop.svh"
-`include "mbo_tests_review_parse.svh"
-`include "mbo_tests_review_fetch.svh"
+`include "mbo_tests_parse_held.svh"
+`include "mbo_tests_fetch_held.svh"
 `include "mbo_tests_datarec.svh"
-`include "mbo_tests_weak.svh"
+`include "mbo_tests_late_write.svh"
 /* verilator lint_on UNDRIVEN */
 /* verilator lint_on VARHIDDEN */
 /* verilator lint_on DECLFILENAME */

@@ -1,6 +1,6 @@
 // Early completion, disable and queue deletion cases
 
-class mbo_tests_repair_a extends mbo_tests_review;
+class mbo_tests_repair_a extends mbo_tests_load;
   // Cycles from an early completion's handshake to the last data read address of its command
   // that may still be first offered on AR
   static int unsigned early_stop_bound = 6;

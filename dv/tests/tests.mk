@@ -33,9 +33,9 @@ TOP_TESTS += err_overflow@1 disable_err_tag@1 disable_held_stream@1
 TOP_TESTS += cover_pages_8k@1 cover_pages_16k@1 cover_pages_32k@1 cover_pages_64k@1
 TOP_TESTS += cover_chain_errors@1 cover_big_queues@1 cover_msix_off@1 cover_event_stopped@1
 
-TOP_TESTS += review_disable_inflight@1 review_list_leak@1 review_cpl_drain@1
-TOP_TESTS += review_cq_isolation@1 review_err_fifo_full@1 review_group1_stall@1
-TOP_TESTS += review_write_bw_interleave@1
+TOP_TESTS += disable_inflight@1 disable_list_inflight@1 cpl_drain_tail@1
+TOP_TESTS += cq_full_isolation@1 err_fifo_full@1 list_group1_stall@1
+TOP_TESTS += list_write_bw_interleave@1
 
 TOP_TESTS += bme_clear_queued@1 class_cmd_held@1 class_mbx_held@1 class_list_slots@1
 TOP_TESTS += d2h_interleave_32_tags@1 delete_sq_doorbell_race@1
@@ -54,14 +54,14 @@ TOP_TESTS += class_fetch_io_held@1 class_fetch_list_wait@1 class_list_admin_list
 TOP_TESTS_SRIOV += class_fetch_io_held@1 class_fetch_list_wait@1 class_list_admin_list@1
 TOP_TESTS += early_cpl_stop_ar_long@1 aw_only_with_w@1 d2h_interleave_32_tags_slow_b@1
 TOP_TESTS_SRIOV += early_cpl_stop_ar_long@1 aw_only_with_w@1 d2h_interleave_32_tags_slow_b@1
-TOP_TESTS += review_parse_mbx_disable@1 review_parse_mixed_disable@1
-TOP_TESTS_SRIOV += review_parse_mbx_disable@1 review_parse_flr_held@1 review_parse_mixed_disable@1
-TOP_TESTS += review_fetch_admin_io_held@1
-TOP_TESTS_SRIOV += review_fetch_admin_io_held@1
+TOP_TESTS += parse_mbx_disable@1 parse_mixed_disable@1
+TOP_TESTS_SRIOV += parse_mbx_disable@1 parse_flr_held@1 parse_mixed_disable@1
+TOP_TESTS += fetch_admin_io_held@1
+TOP_TESTS_SRIOV += fetch_admin_io_held@1
 TOP_TESTS += data_record_held@1
 TOP_TESTS_SRIOV += data_record_held@1
-TOP_TESTS += weak_disable_queued_write@1 weak_excess_before_cpl@1
-TOP_TESTS_SRIOV += weak_disable_queued_write@1 weak_excess_before_cpl@1
+TOP_TESTS += disable_queued_write@1 excess_before_cpl@1
+TOP_TESTS_SRIOV += disable_queued_write@1 excess_before_cpl@1
 
 TOP_TESTS_RANDINIT += first_release_rw@4 reset_traffic@5
 
@@ -69,7 +69,7 @@ TOP_TESTS_SRIOV += fn_first_release@1 fn_first_release@2 fn_regs@1 fn_shares@1 f
 TOP_TESTS_SRIOV += fn_limit@1 fn_aer_tags@1
 TOP_TESTS_SRIOV += fetched_before_reset@1 flr_traffic@1
 TOP_TESTS_SRIOV += cover_fn_all@1 cover_fn_states@1
-TOP_TESTS_SRIOV += review_cq_isolation_fn@1 list_report_held@1
+TOP_TESTS_SRIOV += cq_full_isolation_fn@1 list_report_held@1
 
 TOP_TESTS_KNOBS += read_error_offset@1 list_read_error_h2d@1
 TOP_TESTS_KNOBS_SRIOV += read_error_offset@1 list_read_error_h2d@1

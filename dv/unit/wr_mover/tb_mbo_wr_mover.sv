@@ -4,8 +4,8 @@ module tb_mbo_wr_mover
   import mbo_pkg::*;
   import tb_mbo_mover_pkg::*;
 #(
-    parameter int CONTEXTS = mbo_wr_pkg::WR_CONTEXTS,
-    parameter bit REVIEW   = 1'b0
+    parameter int CONTEXTS   = mbo_wr_pkg::WR_CONTEXTS,
+    parameter bit HOLD_CASES = 1'b0
 );
 
   // Waive unused bits for the whole bench. Model variables are plain ints wider than the
@@ -893,7 +893,7 @@ module tb_mbo_wr_mover
   task automatic starve_case();
     int start;
     $display(
-        "tb_mbo_wr_mover_review: starve case, commands of 64 bytes for %0d cycles, %0d%% of writes failing",
+        "tb_mbo_wr_mover_hold: starve case, commands of 64 bytes for %0d cycles, %0d%% of writes failing",
         STARVE_CYCLES, STARVE_ERROR_PERCENT);
     max_active         = 8;
     max_packet         = 2;
@@ -930,7 +930,7 @@ module tb_mbo_wr_mover
     starve_phase = 1'b0;
 
     $display(
-        "tb_mbo_wr_mover_review: %0d drains of commands with a record, longest wait %0d cycles on tag %0d, %0d records of other tags taken meanwhile",
+        "tb_mbo_wr_mover_hold: %0d drains of commands with a record, longest wait %0d cycles on tag %0d, %0d records of other tags taken meanwhile",
         starve_drains, starve_worst, starve_worst_tag, starve_worst_passed);
     if (starve_drains < STARVE_DRAINS_MIN) begin
       $display("ERROR only %0d drains of commands with a record", starve_drains);
@@ -959,7 +959,7 @@ module tb_mbo_wr_mover
     int written_at;
     int probes_before;
     bit left_open;
-    $display("tb_mbo_wr_mover_review: close case, tag %0d closed with 64 bytes held", CLOSE_TAG);
+    $display("tb_mbo_wr_mover_hold: close case, tag %0d closed with 64 bytes held", CLOSE_TAG);
     max_active         = 1;
     max_packet         = 2;
     gap_percent        = 0;
@@ -1011,7 +1011,7 @@ module tb_mbo_wr_mover
         held_index = c;
       end
     end
-    $display("tb_mbo_wr_mover_review: %0d contexts of tag %0d hold a part, %0d writes so far",
+    $display("tb_mbo_wr_mover_hold: %0d contexts of tag %0d hold a part, %0d writes so far",
              context_held, tag, tag_writes[tag]);
     if (context_held != 1 || tag_writes[tag] != 0 || aw_queue.size() != 0) begin
       $display("ERROR tag %0d did not reach a held part with no write in flight", tag);
@@ -1030,7 +1030,7 @@ module tb_mbo_wr_mover
       if (written_at < 0 && tag_writes[tag] != 0) written_at = cycle;
     end
     close_phase = 1'b0;
-    $display("tb_mbo_wr_mover_review: %0d writes of tag %0d in %0d cycles after its close",
+    $display("tb_mbo_wr_mover_hold: %0d writes of tag %0d in %0d cycles after its close",
              tag_writes[tag], tag, CLOSE_WAIT);
     if (tag_writes[tag] != 0) begin
       $display("ERROR tag %0d written %0d cycles after its close with nothing in flight", tag,
@@ -1046,7 +1046,7 @@ module tb_mbo_wr_mover
       end
     end
     $display(
-        "tb_mbo_wr_mover_review: %0d zero-byte requests, %0d closed records, context %0d used %0d beats",
+        "tb_mbo_wr_mover_hold: %0d zero-byte requests, %0d closed records, context %0d used %0d beats",
         probes - probes_before, close_records, held_index, u_wr_mover.ctx_used[held_index]);
     if (probes == probes_before || close_records < 1 || close_records > 2) begin
       $display("ERROR tag %0d gave %0d zero-byte requests and %0d closed records after its close",
@@ -1069,7 +1069,7 @@ module tb_mbo_wr_mover
     int gaps;
     bit parked;
     $display(
-        "tb_mbo_wr_mover_review: slow tag case, tag %0d sends %0d bytes a packet at a time every %0d beats of 64 KiB commands",
+        "tb_mbo_wr_mover_hold: slow tag case, tag %0d sends %0d bytes a packet at a time every %0d beats of 64 KiB commands",
         SLOW_TAG, SLOW_TAG_BYTES, SLOW_TAG_GAP);
     max_packet         = 16;
     gap_percent        = 0;
@@ -1134,7 +1134,7 @@ module tb_mbo_wr_mover
     run_until_idle();
 
     $display(
-        "tb_mbo_wr_mover_review: slow tag %0d, %0d packets after a gap, %0d writes, %0d full, %0d of %0d bytes written",
+        "tb_mbo_wr_mover_hold: slow tag %0d, %0d packets after a gap, %0d writes, %0d full, %0d of %0d bytes written",
         tag, gaps, tag_writes[tag], tag_full_writes[tag], cmd_written[tag], cmd_length[tag]);
     if (gaps < 3 || cmd_written[tag] != cmd_length[tag]) begin
       $display("ERROR slow tag %0d sent after only %0d gaps or was not written", tag, gaps);
@@ -1148,15 +1148,15 @@ module tb_mbo_wr_mover
     length_max = 0;
   endtask
 
-  // Run the review case named by +CASE, or all three without it
-  task automatic review_cases();
+  // Run the case named by +CASE, or all three without it
+  task automatic hold_cases();
     string name;
     if (!$value$plusargs("CASE=%s", name)) name = "all";
-    $display("tb_mbo_wr_mover_review: case %s", name);
+    $display("tb_mbo_wr_mover_hold: case %s", name);
     case (name)
-      "close":  close_case();
-      "starve": starve_case();
-      "slow":   slow_tag_case();
+      "close_held_part": close_case();
+      "drain_starve":    starve_case();
+      "slow_tag":        slow_tag_case();
       "all": begin
         starve_case();
         slow_tag_case();
@@ -1212,12 +1212,12 @@ module tb_mbo_wr_mover
     repeat (5) @(posedge clk);
     #1 rst_n = 1'b1;
 
-    if (REVIEW) begin
-      review_cases();
+    if (HOLD_CASES) begin
+      hold_cases();
       if (errors != 0) begin
-        $fatal(1, "FAIL tb_mbo_wr_mover_review: %0d errors", errors);
+        $fatal(1, "FAIL tb_mbo_wr_mover_hold: %0d errors", errors);
       end
-      $display("PASS tb_mbo_wr_mover_review");
+      $display("PASS tb_mbo_wr_mover_hold");
       $finish;
     end
 

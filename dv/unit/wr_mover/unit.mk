@@ -3,7 +3,7 @@
 WR_MOVER_UNIT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 WR_MOVER_ROOT := $(abspath $(WR_MOVER_UNIT_DIR)/../../..)
 
-UNIT_TESTS += tb_mbo_wr_mover tb_mbo_wr_mover_layout tb_mbo_wr_mover_review
+UNIT_TESTS += tb_mbo_wr_mover tb_mbo_wr_mover_layout tb_mbo_wr_mover_hold
 
 tb_mbo_wr_mover_TOP := tb_mbo_wr_mover
 tb_mbo_wr_mover_SRCS := \
@@ -37,9 +37,9 @@ tb_mbo_wr_mover_layout_TOP := tb_mbo_wr_mover_layout
 tb_mbo_wr_mover_layout_SRCS := $(tb_mbo_wr_mover_SRCS) $(WR_MOVER_UNIT_DIR)/tb_mbo_wr_mover_layout.sv
 
 # Same bench running only the cases of the write mover's record hold and held parts
-tb_mbo_wr_mover_review_TOP := tb_mbo_wr_mover_review
-tb_mbo_wr_mover_review_CASES := close starve slow
-tb_mbo_wr_mover_review_SRCS := $(tb_mbo_wr_mover_SRCS) $(WR_MOVER_UNIT_DIR)/tb_mbo_wr_mover_review.sv
+tb_mbo_wr_mover_hold_TOP := tb_mbo_wr_mover_hold
+tb_mbo_wr_mover_hold_CASES := close_held_part drain_starve slow_tag
+tb_mbo_wr_mover_hold_SRCS := $(tb_mbo_wr_mover_SRCS) $(WR_MOVER_UNIT_DIR)/tb_mbo_wr_mover_hold.sv
 
 # Rebuild when a shared bench include changes
 # The benches name these files by their path from the repository root, where Verilator runs.
@@ -48,4 +48,4 @@ WR_MOVER_INCLUDES := $(addprefix $(WR_MOVER_ROOT)/dv/unit/common/, \
 	tb_mbo_wr_mover_dut.svh)
 $(BUILD_DIR)/unit/tb_mbo_wr_mover/V$(tb_mbo_wr_mover_TOP): $(WR_MOVER_INCLUDES)
 $(BUILD_DIR)/unit/tb_mbo_wr_mover_layout/V$(tb_mbo_wr_mover_layout_TOP): $(WR_MOVER_INCLUDES)
-$(BUILD_DIR)/unit/tb_mbo_wr_mover_review/V$(tb_mbo_wr_mover_review_TOP): $(WR_MOVER_INCLUDES)
+$(BUILD_DIR)/unit/tb_mbo_wr_mover_hold/V$(tb_mbo_wr_mover_hold_TOP): $(WR_MOVER_INCLUDES)

@@ -1,6 +1,6 @@
 // Queued writes at a disable and excess D2H beats
 
-class mbo_weak_event;
+class mbo_port_event;
   bit [63:0] cycle;
   bit [HID_W-1:0] id;
   int fn;
@@ -9,7 +9,7 @@ class mbo_weak_event;
 endclass
 
 // Host writes around a disable, seen at the ports and in the host memory write log
-class mbo_weak_writes extends mbo_mem_observer;
+class mbo_write_watch extends mbo_mem_observer;
   mbo_env env;
   mbo_scoreboard sb;
   mbo_ref_model model;
@@ -26,10 +26,10 @@ class mbo_weak_writes extends mbo_mem_observer;
   int unsigned waiting_at[bit [63:0]];
   int unsigned ids_at[bit [63:0]];
   int unsigned other_ids_at[bit [63:0]];
-  mbo_weak_event aw_log[$];
-  mbo_weak_event w_log[$];
-  mbo_weak_event b_log[$];
-  mbo_weak_event write_log[$];
+  mbo_port_event aw_log[$];
+  mbo_port_event w_log[$];
+  mbo_port_event b_log[$];
+  mbo_port_event write_log[$];
 
   function new(mbo_env env, mbo_scoreboard sb, mbo_ref_model model, int fn);
     this.env = env;
@@ -47,8 +47,8 @@ class mbo_weak_writes extends mbo_mem_observer;
     return $sformatf("%s tag %0d", c.name(), c.tag);
   endfunction
 
-  function mbo_weak_event make_event(bit [HID_W-1:0] id, int owner_fn, longint unsigned addr);
-    mbo_weak_event e = new;
+  function mbo_port_event make_event(bit [HID_W-1:0] id, int owner_fn, longint unsigned addr);
+    mbo_port_event e = new;
     e.cycle = env.cycle;
     e.id = id;
     e.fn = owner_fn;
@@ -167,22 +167,22 @@ class mbo_weak_writes extends mbo_mem_observer;
     end
   endtask
 
-  function int unsigned count_between(mbo_weak_event log[$], bit [63:0] from, bit [63:0] to);
+  function int unsigned count_between(mbo_port_event log[$], bit [63:0] from, bit [63:0] to);
     int unsigned count = 0;
     foreach (log[i]) if (log[i].fn == fn && log[i].cycle > from && log[i].cycle < to) count++;
     return count;
   endfunction
 
   // Fail every event of the function after the line and before the new enable
-  function int unsigned check_after(string kind, mbo_weak_event log[$], bit [63:0] line,
+  function int unsigned check_after(string kind, mbo_port_event log[$], bit [63:0] line,
                                     bit [63:0] reopen);
     int unsigned count = 0;
     foreach (log[i]) begin
-      mbo_weak_event e = log[i];
+      mbo_port_event e = log[i];
       if (e.fn != fn || e.cycle <= line || e.cycle >= reopen) continue;
       count++;
       if (count <= 8)
-        env.fail($sformatf("weak_disable_queued_write: %s id %0d at %h (%s) of function %0d at cycle %0d, %0d cycles after CSTS.RDY read 0 at cycle %0d",
+        env.fail($sformatf("disable_queued_write: %s id %0d at %h (%s) of function %0d at cycle %0d, %0d cycles after CSTS.RDY read 0 at cycle %0d",
                            kind, e.id, e.addr, e.owner == "" ? owner_of(e.addr, e.id) : e.owner,
                            fn, e.cycle, e.cycle - line, line));
     end
@@ -202,7 +202,7 @@ class mbo_weak_writes extends mbo_mem_observer;
 endclass
 
 // D2H jobs stretched past their length, their ERR_D2H_EXCESS records and CQEs
-class mbo_weak_excess extends mbo_mem_observer;
+class mbo_excess_watch extends mbo_mem_observer;
   mbo_env env;
   mbo_scoreboard sb;
   bit stopped;
@@ -261,10 +261,10 @@ class mbo_weak_excess extends mbo_mem_observer;
     if (c == null || cqe_issue.exists(c)) return;
     cqe_issue[c] = a.issue_cycle;
     if (!record_cycle.exists(c))
-      env.fail($sformatf("weak_excess_before_cpl: CQE of %s first offered on AW at cycle %0d, and no ERR_D2H_EXCESS record of it was taken by its last W beat at cycle %0d",
+      env.fail($sformatf("excess_before_cpl: CQE of %s first offered on AW at cycle %0d, and no ERR_D2H_EXCESS record of it was taken by its last W beat at cycle %0d",
                          c.name(), a.issue_cycle, a.cycle));
     else if (record_cycle[c] >= a.issue_cycle)
-      env.fail($sformatf("weak_excess_before_cpl: CQE of %s first offered on AW at cycle %0d, its ERR_D2H_EXCESS record taken at cycle %0d",
+      env.fail($sformatf("excess_before_cpl: CQE of %s first offered on AW at cycle %0d, its ERR_D2H_EXCESS record taken at cycle %0d",
                          c.name(), a.issue_cycle, record_cycle[c]));
   endfunction
 
@@ -300,13 +300,13 @@ class mbo_weak_excess extends mbo_mem_observer;
       mbo_err_rec_t r = env.vif.err_record;
       records_seen++;
       if (!r.tag_valid) begin
-        env.fail($sformatf("weak_excess_before_cpl: ERR_D2H_EXCESS record without a tag (tag field %0d)",
+        env.fail($sformatf("excess_before_cpl: ERR_D2H_EXCESS record without a tag (tag field %0d)",
                            r.tag));
       end else if (!sb.tag_owner.exists(int'(r.tag))) begin
-        env.fail($sformatf("weak_excess_before_cpl: ERR_D2H_EXCESS record names tag %0d, which no command holds",
+        env.fail($sformatf("excess_before_cpl: ERR_D2H_EXCESS record names tag %0d, which no command holds",
                            r.tag));
       end else if (!extra.exists(sb.tag_owner[int'(r.tag)])) begin
-        env.fail($sformatf("weak_excess_before_cpl: ERR_D2H_EXCESS record for %s, which sent no beat past its length",
+        env.fail($sformatf("excess_before_cpl: ERR_D2H_EXCESS record for %s, which sent no beat past its length",
                            sb.tag_owner[int'(r.tag)].name()));
       end else begin
         mbo_ref_cmd c = sb.tag_owner[int'(r.tag)];
@@ -329,7 +329,7 @@ class mbo_weak_excess extends mbo_mem_observer;
   endtask
 endclass
 
-class mbo_tests_weak extends mbo_tests_stop;
+class mbo_tests_late_write extends mbo_tests_stop;
   // Function whose write responses come later, and by how many cycles
   static int late_fn = -1;
   static int unsigned late_cycles;
@@ -406,10 +406,10 @@ class mbo_tests_weak extends mbo_tests_stop;
     h.db_pct = 0;
   endtask
 
-  // One disable of function 0 in weak_disable_queued_write. With a busy function, that function
+  // One disable of function 0 in disable_queued_write. With a busy function, that function
   // keeps reads of its own running, and its write responses come later than those of function 0,
   // so most write IDs are held by its writes when CC.EN clears.
-  static task queued_write_round(mbo_weak_writes watch, int round, mbo_host_driver h,
+  static task queued_write_round(mbo_write_watch watch, int round, mbo_host_driver h,
                                  mbo_host_driver busy_host);
     mbo_ref_sq sqs[$];
     mbo_ref_sq busy_sqs[$];
@@ -505,7 +505,7 @@ class mbo_tests_weak extends mbo_tests_stop;
     end while (value[0] && polls < 20000);
     line = h.last_response;
     expect_true(!value[0],
-                $sformatf("weak_disable_queued_write: CSTS.RDY still set after %0d reads", polls));
+                $sformatf("disable_queued_write: CSTS.RDY still set after %0d reads", polls));
     disable_finished(h, "disable");
     env.note($sformatf("tests: round %0d, CSTS.RDY read 0 at cycle %0d, %0d cycles after the CC.EN clear, %0d data writes of function %0d put on AW in between",
                        round, line, line - mark, watch.count_between(watch.aw_log, mark, line + 1),
@@ -517,7 +517,7 @@ class mbo_tests_weak extends mbo_tests_stop;
       busy_host.wait_done();
       busy_host.settle();
     end
-    tags_return(h, "weak_disable_queued_write");
+    tags_return(h, "disable_queued_write");
     reopen = env.cycle;
     watch.logging = 0;
     violations = watch.check_quiet(line, reopen);
@@ -537,16 +537,16 @@ class mbo_tests_weak extends mbo_tests_stop;
     env.note($sformatf("tests: round %0d, %0d of %0d reads lost with the queues, %0d of them not fully written",
                        round, lost, cmds.size(), unwritten));
     expect_true(busy == ID_WR_NUM,
-                $sformatf("weak_disable_queued_write: round %0d, %0d of %0d data write IDs held at the CC.EN clear",
+                $sformatf("disable_queued_write: round %0d, %0d of %0d data write IDs held at the CC.EN clear",
                           round, busy, ID_WR_NUM));
     expect_true(busy_host == null || others >= other_floor,
-                $sformatf("weak_disable_queued_write: round %0d, %0d data write IDs held by other functions at the CC.EN clear, at least %0d needed",
+                $sformatf("disable_queued_write: round %0d, %0d data write IDs held by other functions at the CC.EN clear, at least %0d needed",
                           round, others, other_floor));
     expect_true(waiting >= floor_bytes,
-                $sformatf("weak_disable_queued_write: round %0d, %0d bytes of whole blocks waiting for AW at the CC.EN clear, at least %0d needed",
+                $sformatf("disable_queued_write: round %0d, %0d bytes of whole blocks waiting for AW at the CC.EN clear, at least %0d needed",
                           round, waiting, floor_bytes));
     expect_true(unwritten != 0,
-                $sformatf("weak_disable_queued_write: round %0d, every read was written before the disable finished",
+                $sformatf("disable_queued_write: round %0d, every read was written before the disable finished",
                           round));
 
     // Restore the write responses and enable again
@@ -562,9 +562,9 @@ class mbo_tests_weak extends mbo_tests_stop;
   // round in which function 1 holds most write IDs with writes of its own. No AW, W beat or
   // committed write of function 0 may follow the CSTS read that returns RDY clear, and no
   // write of it may be answered after that read, until the host sets CC.EN again.
-  static task weak_disable_queued_write();
+  static task disable_queued_write();
     int fns[$] = '{0};
-    mbo_weak_writes watch;
+    mbo_write_watch watch;
     mbo_ref_sq sqs[$];
     if (TB_FUNCS > 1) fns.push_back(1);
     start(fns, 0, 1024);
@@ -600,9 +600,9 @@ class mbo_tests_weak extends mbo_tests_stop;
   // beats always come before it. Every such command must give an ERR_D2H_EXCESS record with its
   // tag, taken on the error port before its CQE write is first offered, and no other command
   // may give one.
-  static task weak_excess_before_cpl();
+  static task excess_before_cpl();
     mbo_ref_sq sqs[$];
-    mbo_weak_excess probe;
+    mbo_excess_watch probe;
     mbo_ref_cmd cmds[$];
     int unsigned choices[8] = '{1, 2, 3, 5, 8, 16, 17, 40};
     int unsigned total_extra = 0;
@@ -671,14 +671,14 @@ class mbo_tests_weak extends mbo_tests_stop;
         shown++;
       end
       expect_true(probe.record_cycle.exists(c),
-                  $sformatf("weak_excess_before_cpl: no ERR_D2H_EXCESS record for %s", c.name()));
+                  $sformatf("excess_before_cpl: no ERR_D2H_EXCESS record for %s", c.name()));
       expect_true(probe.cqe_issue.exists(c),
-                  $sformatf("weak_excess_before_cpl: no CQE seen for %s", c.name()));
+                  $sformatf("excess_before_cpl: no CQE seen for %s", c.name()));
 
       // Floor of the case
       expect_true(probe.job_of.exists(c) && taken == probe.extra[c] && c.cpl_sent &&
                   last < c.cpl_cycle,
-                  $sformatf("weak_excess_before_cpl: %s did not take all %0d extra beats before its completion (%0d taken)",
+                  $sformatf("excess_before_cpl: %s did not take all %0d extra beats before its completion (%0d taken)",
                             c.name(), probe.extra[c], taken));
       if (c.cpl_sent && taken != 0 && c.cpl_cycle - last <= 4) tight++;
       if (probe.record_cycle.exists(c) && probe.record_cycle[c] > c.cpl_cycle) behind++;
@@ -691,20 +691,20 @@ class mbo_tests_weak extends mbo_tests_stop;
     env.note($sformatf("tests: %0d stretched commands, %0d completed within 4 cycles of their last extra beat, %0d with the record taken after the completion and %0d after the last data write response, %0d with the extra beats in packets of their own and %0d inside the last packet",
                        probe.extra.num(), tight, behind, held, split, joined));
     expect_true(2 * tight >= probe.extra.num(),
-                $sformatf("weak_excess_before_cpl: only %0d of %0d completions came within 4 cycles of their last extra beat",
+                $sformatf("excess_before_cpl: only %0d of %0d completions came within 4 cycles of their last extra beat",
                           tight, probe.extra.num()));
     expect_true(held != 0,
-                "weak_excess_before_cpl: every record was taken before the last data write response of its command, so no CQE waited for its record alone");
+                "excess_before_cpl: every record was taken before the last data write response of its command, so no CQE waited for its record alone");
     expect_true(split != 0 && joined != 0,
-                $sformatf("weak_excess_before_cpl: %0d commands with extra beats in packets of their own and %0d inside the last packet, both needed",
+                $sformatf("excess_before_cpl: %0d commands with extra beats in packets of their own and %0d inside the last packet, both needed",
                           split, joined));
   endtask
 
   static task run(string name, mbo_env e);
     env = e;
     case (name)
-      "weak_disable_queued_write": weak_disable_queued_write();
-      "weak_excess_before_cpl": weak_excess_before_cpl();
+      "disable_queued_write": disable_queued_write();
+      "excess_before_cpl": excess_before_cpl();
       default: env.fail($sformatf("unknown test %s", name));
     endcase
   endtask

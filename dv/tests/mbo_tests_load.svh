@@ -1,7 +1,7 @@
-// Architecture review cases
+// Disables, full CQs and list stalls under load
 
 // Pin-level counts of what the block has in flight, sampled like the scoreboard
-class mbo_review_probe;
+class mbo_access_probe;
   mbo_env env;
 
   // Host accesses outstanding by kind
@@ -162,8 +162,8 @@ class mbo_review_probe;
   endtask
 endclass
 
-class mbo_tests_review extends mbo_tests_reset;
-  static mbo_review_probe probe;
+class mbo_tests_load extends mbo_tests_reset;
+  static mbo_access_probe probe;
 
   static function void start_probe();
     probe = new(env);
@@ -208,7 +208,7 @@ class mbo_tests_review extends mbo_tests_reset;
 
   // Disables that land while fetches, list reads, data reads, data writes and CQE writes are
   // all outstanding, with a CQ left full so that completions park and vector 2 masked
-  static task review_disable_inflight();
+  static task disable_inflight();
     mbo_ref_sq sqs[$];
     int unsigned rounds = 6;
     int unsigned reached[5] = '{0, 0, 0, 0, 0};
@@ -228,7 +228,7 @@ class mbo_tests_review extends mbo_tests_reset;
       end
       disable_fn(host);
       if (probe.snap_cycle.size() != round + 1) begin
-        env.fail($sformatf("review_disable_inflight: %0d CC.EN clears seen in %0d rounds",
+        env.fail($sformatf("disable_inflight: %0d CC.EN clears seen in %0d rounds",
                            probe.snap_cycle.size(), round + 1));
         return;
       end
@@ -240,7 +240,7 @@ class mbo_tests_review extends mbo_tests_reset;
       if (probe.snap_data_write[round] > 0) reached[3]++;
       if (probe.snap_cqe[round] > 0) reached[4]++;
       wait_background();
-      tags_return(host, "review_disable_inflight");
+      tags_return(host, "disable_inflight");
       reenable(host);
     end
     env.note($sformatf("tests: of %0d disables, %0d with a fetch, %0d with a list read, %0d with a data read, %0d with a data write and %0d with a CQE write outstanding",
@@ -249,7 +249,7 @@ class mbo_tests_review extends mbo_tests_reset;
                        probe.late_cmd, probe.late_cqe, probe.late_msix));
     foreach (reached[i])
       expect_true(reached[i] >= rounds - 2,
-                  $sformatf("review_disable_inflight: access kind %0d outstanding at only %0d of %0d disables",
+                  $sformatf("disable_inflight: access kind %0d outstanding at only %0d of %0d disables",
                             i, reached[i], rounds));
 
     // Traffic resumes on new queues
@@ -260,7 +260,7 @@ class mbo_tests_review extends mbo_tests_reset;
   endtask
 
   // The forty disables of disable_list_leak, each checked to land with a list read outstanding
-  static task review_list_leak();
+  static task disable_list_inflight();
     int unsigned with_list = 0;
     start_probe();
     disable_list_leak();
@@ -271,13 +271,13 @@ class mbo_tests_review extends mbo_tests_reset;
     env.note($sformatf("tests: %0d of %0d disables landed with a list read outstanding", with_list,
                        probe.snap_list.size()));
     expect_true(probe.snap_list.size() == 40 && with_list == 40,
-                $sformatf("review_list_leak: %0d of %0d disables with a list read outstanding",
+                $sformatf("disable_list_inflight: %0d of %0d disables with a list read outstanding",
                           with_list, probe.snap_list.size()));
   endtask
 
   // 8 KiB and 128 KiB reads under AW and W backpressure, each completed in the cycle after its
   // last D2H beat, so that its tail is still in the write mover when the completion arrives
-  static task review_cpl_drain();
+  static task cpl_drain_tail();
     mbo_ref_sq sqs[$];
     setup(env, 0, 1400);
     start_probe();
@@ -311,14 +311,14 @@ class mbo_tests_review extends mbo_tests_reset;
                          probe.d2h_buffered[kind], probe.d2h_cpls[kind], what,
                          probe.most_missing[kind]));
       expect_true(probe.d2h_cpls[kind] == 24 && 4 * probe.d2h_buffered[kind] >= probe.d2h_cpls[kind],
-                  $sformatf("review_cpl_drain: %0d of %0d %s completions found data still buffered",
+                  $sformatf("cpl_drain_tail: %0d of %0d %s completions found data still buffered",
                             probe.d2h_buffered[kind], probe.d2h_cpls[kind], what));
     end
   endtask
 
   // Two SQs of 64 fill a CQ of 64 that the host leaves unread, so 63 completions park, while
   // eight other queue pairs keep completing
-  static task review_cq_isolation();
+  static task cq_full_isolation();
     mbo_ref_sq s1;
     mbo_ref_sq s2;
     mbo_ref_sq others[$];
@@ -357,9 +357,9 @@ class mbo_tests_review extends mbo_tests_reset;
     env.note($sformatf("tests: CQ 1 holds %0d CQEs with %0d of 126 completions accepted",
                        cq1.posted, sb.arrivals[g1].size()));
     expect_true(sb.arrivals[g1].size() == 126,
-                $sformatf("review_cq_isolation: %0d of 126 completions to CQ 1 accepted",
+                $sformatf("cq_full_isolation: %0d of 126 completions to CQ 1 accepted",
                           sb.arrivals[g1].size()));
-    expect_true(cq1.posted == 63, $sformatf("review_cq_isolation: %0d CQEs in a CQ of 64 entries",
+    expect_true(cq1.posted == 63, $sformatf("cq_full_isolation: %0d CQEs in a CQ of 64 entries",
                                             cq1.posted));
 
     // Other queues complete while CQ 1 stays full
@@ -376,12 +376,12 @@ class mbo_tests_review extends mbo_tests_reset;
     env.note($sformatf("tests: %0d commands of 8 other SQs completed in %0d cycles while CQ 1 held %0d CQEs",
                        done_after - done_before, env.cycle - started, cq1.posted));
     expect_true(done_after - done_before == other_count,
-                $sformatf("review_cq_isolation: %0d of %0d commands of the other SQs completed while CQ 1 was full",
+                $sformatf("cq_full_isolation: %0d of %0d commands of the other SQs completed while CQ 1 was full",
                           done_after - done_before, other_count));
-    expect_true(cq1.posted == 63, $sformatf("review_cq_isolation: CQ 1 holds %0d CQEs", cq1.posted));
+    expect_true(cq1.posted == 63, $sformatf("cq_full_isolation: CQ 1 holds %0d CQEs", cq1.posted));
     host.start_consumer(cq1);
     host.wait_done();
-    check_parked_order("review_cq_isolation", cq1, g1, 63);
+    check_parked_order("cq_full_isolation", cq1, g1, 63);
     host.final_check();
   endtask
 
@@ -410,7 +410,7 @@ class mbo_tests_review extends mbo_tests_reset;
 
   // In the SR-IOV build, one function's CQ of 64 is held full with 63 completions parked while
   // two other functions keep completing
-  static task review_cq_isolation_fn();
+  static task cq_full_isolation_fn();
     int fns[$] = '{3, 12, 27};
     mbo_host_driver held;
     mbo_ref_sq s1;
@@ -446,7 +446,7 @@ class mbo_tests_review extends mbo_tests_reset;
     env.note($sformatf("tests: CQ 1 of function 3 holds %0d CQEs with %0d of 126 completions accepted",
                        cq1.posted, sb.arrivals[g1].size()));
     expect_true(sb.arrivals[g1].size() == 126 && cq1.posted == 63,
-                $sformatf("review_cq_isolation_fn: %0d of 126 completions accepted, %0d CQEs posted",
+                $sformatf("cq_full_isolation_fn: %0d of 126 completions accepted, %0d CQEs posted",
                           sb.arrivals[g1].size(), cq1.posted));
 
     // The other functions complete while CQ 1 of function 3 stays full
@@ -477,20 +477,20 @@ class mbo_tests_review extends mbo_tests_reset;
     env.note($sformatf("tests: %0d of %0d commands of functions 12 and 27 completed in %0d cycles while CQ 1 of function 3 held %0d CQEs",
                        other_done, other_count, env.cycle - started, cq1.posted));
     expect_true(other_count == 128 && other_done == other_count,
-                $sformatf("review_cq_isolation_fn: %0d of %0d commands of the other functions completed while CQ 1 was full",
+                $sformatf("cq_full_isolation_fn: %0d of %0d commands of the other functions completed while CQ 1 was full",
                           other_done, other_count));
-    expect_true(cq1.posted == 63, $sformatf("review_cq_isolation_fn: CQ 1 holds %0d CQEs",
+    expect_true(cq1.posted == 63, $sformatf("cq_full_isolation_fn: CQ 1 holds %0d CQEs",
                                             cq1.posted));
     held.start_consumer(cq1);
     held.wait_done();
-    check_parked_order("review_cq_isolation_fn", cq1, g1, 63);
+    check_parked_order("cq_full_isolation_fn", cq1, g1, 63);
     final_all();
   endtask
 
   // Failing commands on eight queues fill the error stream while firmware takes nothing, then
   // drain slowly. Tagless doorbell records sent meanwhile are dropped and counted, which shows
   // that the stream was full while tagged records waited.
-  static task review_err_fifo_full();
+  static task err_fifo_full();
     mbo_ref_sq sqs[$];
     bit [31:0] first_count;
     bit [31:0] count;
@@ -529,9 +529,9 @@ class mbo_tests_review extends mbo_tests_reset;
     env.note($sformatf("tests: %0d of %0d range records delivered, overflow count %0d to %0d",
                        delivered, bad, first_count, count));
     expect_true(count > first_count,
-                "review_err_fifo_full: no tagless record dropped, so the stream never filled");
+                "err_fifo_full: no tagless record dropped, so the stream never filled");
     expect_true(delivered + (count - first_count) == bad,
-                $sformatf("review_err_fifo_full: %0d delivered and %0d counted of %0d records",
+                $sformatf("err_fifo_full: %0d delivered and %0d counted of %0d records",
                           delivered, count - first_count, bad));
     host.final_check();
   endtask
@@ -539,7 +539,7 @@ class mbo_tests_review extends mbo_tests_reset;
   // One write at a time, so no other command hides a wait for the second list group. The
   // H2D span of a list whose first group holds one entry is compared with that of the same
   // write whose list starts a group.
-  static task review_group1_stall();
+  static task list_group1_stall();
     mbo_ref_sq sqs[$];
     real span_sum[2] = '{0.0, 0.0};
     int unsigned spans[2] = '{0, 0};
@@ -561,10 +561,10 @@ class mbo_tests_review extends mbo_tests_reset;
         host.list_rw(sqs[0], 1, length, 0, list_offset, chain, c);
         host.wait_done();
         expect_true(c.first_group == (layout != 0 ? 1 : c.slot_addr.size()),
-                    $sformatf("review_group1_stall: first group of %0d entries at list offset %0d",
+                    $sformatf("list_group1_stall: first group of %0d entries at list offset %0d",
                               c.first_group, list_offset));
         if (!probe.h2d_first.exists(c.tag)) begin
-          env.fail($sformatf("review_group1_stall: no H2D beat for %s", c.name()));
+          env.fail($sformatf("list_group1_stall: no H2D beat for %s", c.name()));
           continue;
         end
         span = probe.h2d_last[c.tag] - probe.h2d_first[c.tag];
@@ -577,15 +577,15 @@ class mbo_tests_review extends mbo_tests_reset;
       end
     end
     extra = span_sum[1] / real'(spans[1]) - span_sum[0] / real'(spans[0]);
-    env.note($sformatf("tests: a one-entry first group adds %0.1f cycles to the H2D span on average (limit 100, the review's stall is about 357)",
+    env.note($sformatf("tests: a one-entry first group adds %0.1f cycles to the H2D span on average (limit 100, a second group read one host latency later adds about 357)",
                        extra));
     expect_true(extra < 100.0,
-                $sformatf("review_group1_stall: one-entry first group adds %0.1f cycles", extra));
+                $sformatf("list_group1_stall: one-entry first group adds %0.1f cycles", extra));
     host.final_check();
   endtask
 
   // The 2 MiB write target with read data of different IDs returned beat by beat in turn
-  static task review_write_bw_interleave();
+  static task list_write_bw_interleave();
     start_probe();
     env.mem.interleave = 1;
     env.note("tests: host memory returns read data of different IDs beat by beat in turn");
@@ -593,7 +593,7 @@ class mbo_tests_review extends mbo_tests_reset;
     env.note($sformatf("tests: %0d of %0d R beats followed a beat of another ID inside its burst",
                        probe.r_interleaved, probe.r_beats));
     expect_true(2 * probe.r_interleaved >= probe.r_beats,
-                $sformatf("review_write_bw_interleave: only %0d of %0d R beats interleaved",
+                $sformatf("list_write_bw_interleave: only %0d of %0d R beats interleaved",
                           probe.r_interleaved, probe.r_beats));
   endtask
 
@@ -601,14 +601,14 @@ class mbo_tests_review extends mbo_tests_reset;
   static task run(string name, mbo_env e);
     env = e;
     case (name)
-      "review_disable_inflight": review_disable_inflight();
-      "review_list_leak": review_list_leak();
-      "review_cpl_drain": review_cpl_drain();
-      "review_cq_isolation": review_cq_isolation();
-      "review_cq_isolation_fn": review_cq_isolation_fn();
-      "review_err_fifo_full": review_err_fifo_full();
-      "review_group1_stall": review_group1_stall();
-      "review_write_bw_interleave": review_write_bw_interleave();
+      "disable_inflight": disable_inflight();
+      "disable_list_inflight": disable_list_inflight();
+      "cpl_drain_tail": cpl_drain_tail();
+      "cq_full_isolation": cq_full_isolation();
+      "cq_full_isolation_fn": cq_full_isolation_fn();
+      "err_fifo_full": err_fifo_full();
+      "list_group1_stall": list_group1_stall();
+      "list_write_bw_interleave": list_write_bw_interleave();
       default: env.fail($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -1,10 +1,10 @@
 // Fetch slots of one class held
 
-class mbo_tests_review_fetch extends mbo_tests_review_parse;
+class mbo_tests_fetch_held extends mbo_tests_parse_held;
   // Admin commands one at a time while every I/O slot waits on the held command stream
   // In the SR-IOV build the I/O SQs belong to function 1, so the admin SQ of function 0 meets
   // the round of another function.
-  static task review_fetch_admin_io_held();
+  static task fetch_admin_io_held();
     int fns[$];
     mbo_host_driver h;
     mbo_host_driver other;
@@ -51,10 +51,10 @@ class mbo_tests_review_fetch extends mbo_tests_review_parse;
     env.note($sformatf("tests: %0d of %0d reads fetched by cycle %0d, %0d taken on the command stream",
                        fetched, io.size(), env.cycle, cmd_handshakes));
     expect_true(fetched >= 200,
-                $sformatf("review_fetch_admin_io_held: only %0d reads fetched behind the held command stream, 200 needed",
+                $sformatf("fetch_admin_io_held: only %0d reads fetched behind the held command stream, 200 needed",
                           fetched));
     expect_true(cmd_ready_cycles == 0 && cmd_handshakes == 0,
-                "review_fetch_admin_io_held: cmd_ready rose while the command stream was to be held");
+                "fetch_admin_io_held: cmd_ready rose while the command stream was to be held");
 
     // Ring eight Get Features one at a time, each after the last reached the mailbox
     for (int n = 0; n < 8; n++) begin
@@ -76,9 +76,9 @@ class mbo_tests_review_fetch extends mbo_tests_review_parse;
     env.note($sformatf("tests: %0d of 8 Get Features handed over, longest wait %0d cycles, %0d mailbox handshakes",
                        handed, longest, mbx_handshakes));
     expect_true(cmd_ready_cycles == 0 && cmd_handshakes == 0,
-                "review_fetch_admin_io_held: the held command stream took a command");
+                "fetch_admin_io_held: the held command stream took a command");
     expect_true(handed == 8,
-                $sformatf("review_fetch_admin_io_held: Get Features %0d of function 0 did not reach the mailbox within 2000 cycles while %0d reads of function %0d waited for the held command stream",
+                $sformatf("fetch_admin_io_held: Get Features %0d of function 0 did not reach the mailbox within 2000 cycles while %0d reads of function %0d waited for the held command stream",
                           handed, fetched, other.fn));
 
     // Open the stream and drain every command
@@ -91,7 +91,7 @@ class mbo_tests_review_fetch extends mbo_tests_review_parse;
   static task run(string name, mbo_env e);
     env = e;
     case (name)
-      "review_fetch_admin_io_held": review_fetch_admin_io_held();
+      "fetch_admin_io_held": fetch_admin_io_held();
       default: env.fail($sformatf("unknown test %s", name));
     endcase
   endtask

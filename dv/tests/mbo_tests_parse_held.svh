@@ -1,6 +1,6 @@
 // Held list releases at a disable
 
-class mbo_tests_review_parse extends mbo_tests_class;
+class mbo_tests_parse_held extends mbo_tests_class;
   // Vendor admin read of three pages through a PRP list, for any function
   static task admin_list_read_of(mbo_host_driver h, output mbo_ref_cmd c);
     longint unsigned frames[$];
@@ -44,7 +44,7 @@ class mbo_tests_review_parse extends mbo_tests_class;
   // Mailbox held with an admin list read waiting behind the offered entry, then CC.EN cleared.
   // The list read must be closed in the block and never reach the mailbox, and I/O list reads
   // must pass the held mailbox before and during the disable.
-  static task review_parse_mbx_disable();
+  static task parse_mbx_disable();
     int fns[$];
     mbo_host_driver h;
     mbo_host_driver io_host;
@@ -75,11 +75,11 @@ class mbo_tests_review_parse extends mbo_tests_class;
     // Hold Get Features on the mailbox, then queue an admin list read behind it
     get_queues_of(h, offered);
     admin_list_read_of(h, picked);
-    wait_first_group(picked, "review_parse_mbx_disable");
+    wait_first_group(picked, "parse_mbx_disable");
     expect_true(mbx_offers(offered),
-                "review_parse_mbx_disable: Get Features is not the entry offered on the held mailbox");
+                "parse_mbx_disable: Get Features is not the entry offered on the held mailbox");
     expect_true(picked.dispatches == 0,
-                "review_parse_mbx_disable: the admin list read reached the held mailbox");
+                "parse_mbx_disable: the admin list read reached the held mailbox");
 
     // Pass I/O list reads by the held mailbox
     for (int n = 0; n < 4; n++) begin
@@ -91,7 +91,7 @@ class mbo_tests_review_parse extends mbo_tests_class;
     env.note($sformatf("tests: %0d of %0d I/O list commands completed in %0d cycles with the mailbox held",
                        count_with_cqe(first_lists), first_lists.size(), waited));
     expect_true(count_with_cqe(first_lists) == first_lists.size(),
-                "review_parse_mbx_disable: I/O list commands did not complete while the mailbox was held");
+                "parse_mbx_disable: I/O list commands did not complete while the mailbox was held");
 
     // Clear CC.EN of function 0 with the mailbox still held
     held_at_disable = mbx_offers(offered) && picked.dispatches == 0
@@ -105,7 +105,7 @@ class mbo_tests_review_parse extends mbo_tests_class;
     env.note($sformatf("tests: CC.EN of function 0 cleared with B at cycle %0d, mailbox held %0d, %s waiting with its first list group back",
                        mark, held_at_disable, picked.name()));
     expect_true(held_at_disable,
-                "review_parse_mbx_disable: the mailbox was not held with the list read waiting when CC.EN cleared");
+                "parse_mbx_disable: the mailbox was not held with the list read waiting when CC.EN cleared");
 
     // Send more I/O list reads of the other function while the disable runs
     if (TB_FUNCS > 1) begin
@@ -125,16 +125,16 @@ class mbo_tests_review_parse extends mbo_tests_class;
     env.note($sformatf("tests: CSTS.RDY of function 0 %s %0d cycles after the B, %0d mailbox entries taken",
                        state, env.cycle - mark, env.fw.mbx_log.size() - mailbox_before));
     expect_true(!value[0],
-                "review_parse_mbx_disable: the disable waited for the held mailbox");
+                "parse_mbx_disable: the disable waited for the held mailbox");
     expect_true(env.fw.mbx_log.size() == mailbox_before,
-                "review_parse_mbx_disable: the held mailbox took an entry during the disable");
+                "parse_mbx_disable: the held mailbox took an entry during the disable");
     disable_finished(h, "disable");
     if (TB_FUNCS > 1) begin
       wait_consumed(second_lists, 20000, waited);
       env.note($sformatf("tests: %0d of %0d I/O list commands of function 1 completed %0d cycles after the disable",
                          count_with_cqe(second_lists), second_lists.size(), waited));
       expect_true(count_with_cqe(second_lists) == second_lists.size(),
-                  "review_parse_mbx_disable: I/O list commands of function 1 did not complete during the disable");
+                  "parse_mbx_disable: I/O list commands of function 1 did not complete during the disable");
     end
 
     // Open the mailbox and check that only the offered entry leaves
@@ -143,18 +143,18 @@ class mbo_tests_review_parse extends mbo_tests_class;
     env.note($sformatf("tests: mailbox open, %s taken %0d times, %s taken %0d times",
                        offered.name(), offered.dispatches, picked.name(), picked.dispatches));
     expect_true(offered.dispatches == 1,
-                $sformatf("review_parse_mbx_disable: the offered Get Features was handed over %0d times",
+                $sformatf("parse_mbx_disable: the offered Get Features was handed over %0d times",
                           offered.dispatches));
     expect_true(picked.dispatches == 0,
-                "review_parse_mbx_disable: the admin list read that waited at the disable reached the mailbox");
-    tags_return(h, "review_parse_mbx_disable");
+                "parse_mbx_disable: the admin list read that waited at the disable reached the mailbox");
+    tags_return(h, "parse_mbx_disable");
     reenable(h);
     final_all();
   endtask
 
   // Both outputs held by commands of function 0 while list releases of function 1 wait behind
   // them in both classes, then a function-level reset of function 1
-  static task review_parse_flr_held();
+  static task parse_flr_held();
     int fns[$] = '{0, 1};
     mbo_host_driver h;
     mbo_host_driver victim;
@@ -171,7 +171,7 @@ class mbo_tests_review_parse extends mbo_tests_class;
     bit held_at_reset;
     string state;
     if (TB_FUNCS == 1) begin
-      env.fail("review_parse_flr_held: needs the SR-IOV build");
+      env.fail("parse_flr_held: needs the SR-IOV build");
       return;
     end
     start(fns, 0, 512);
@@ -193,14 +193,14 @@ class mbo_tests_review_parse extends mbo_tests_class;
     victim.list_rw(victim_sq, 0, 12288, 0, 0, '{}, io_list);
     victim.ring(victim_sq);
     admin_list_read_of(victim, admin_list);
-    wait_first_group(io_list, "review_parse_flr_held");
-    wait_first_group(admin_list, "review_parse_flr_held");
+    wait_first_group(io_list, "parse_flr_held");
+    wait_first_group(admin_list, "parse_flr_held");
     held_at_reset = cmd_offers(flush_cmd) && mbx_offers(features) && io_list.dispatches == 0
         && admin_list.dispatches == 0 && io_list.reports == 0 && admin_list.reports == 0;
     env.note($sformatf("tests: flush and Get Features of function 0 offered %0d, %s and %s of function 1 waiting",
                        held_at_reset, io_list.name(), admin_list.name()));
     expect_true(held_at_reset,
-                "review_parse_flr_held: the outputs were not held by function 0 with both list releases waiting");
+                "parse_flr_held: the outputs were not held by function 0 with both list releases waiting");
 
     // Reset function 1 with both outputs held
     victim.halted = 1;
@@ -217,9 +217,9 @@ class mbo_tests_review_parse extends mbo_tests_class;
     env.note($sformatf("tests: function-level reset of function 1 %s %0d cycles after cycle %0d, outputs held %0d",
                        state, waited, mark, cmd_offers(flush_cmd) && mbx_offers(features)));
     expect_true(env.flr_done_seen[victim.fn],
-                "review_parse_flr_held: the reset of function 1 waited for outputs held by function 0");
+                "parse_flr_held: the reset of function 1 waited for outputs held by function 0");
     expect_true(cmd_offers(flush_cmd) && mbx_offers(features),
-                "review_parse_flr_held: the offered commands of function 0 changed during the reset");
+                "parse_flr_held: the offered commands of function 0 changed during the reset");
     disable_finished(victim, "function-level reset");
 
     // Open both outputs, then check that function 1 sent nothing and function 0 runs on
@@ -236,12 +236,12 @@ class mbo_tests_review_parse extends mbo_tests_class;
                        io_list.name(), io_list.dispatches, admin_list.name(),
                        admin_list.dispatches, count_with_cqe(later_lists), later_lists.size()));
     expect_true(io_list.dispatches == 0 && admin_list.dispatches == 0,
-                "review_parse_flr_held: a list release of function 1 that waited at the reset was handed over");
+                "parse_flr_held: a list release of function 1 that waited at the reset was handed over");
     expect_true(io_list.reports == 0 && admin_list.reports == 0,
-                "review_parse_flr_held: a list release of function 1 that waited at the reset was reported");
+                "parse_flr_held: a list release of function 1 that waited at the reset was reported");
     expect_true(count_with_cqe(later_lists) == later_lists.size(),
-                "review_parse_flr_held: list commands of function 0 did not complete after the reset");
-    tags_return(victim, "review_parse_flr_held");
+                "parse_flr_held: list commands of function 0 did not complete after the reset");
+    tags_return(victim, "parse_flr_held");
     reenable(victim);
     final_all();
   endtask
@@ -258,7 +258,7 @@ class mbo_tests_review_parse extends mbo_tests_class;
   // List commands of both classes on mostly held outputs, then both outputs held and CC.EN
   // cleared at a random point once a command of each class waits with its first group back, in
   // several rounds
-  static task review_parse_mixed_disable();
+  static task parse_mixed_disable();
     int fns[$];
     mbo_host_driver h;
     mbo_ref_sq other_sq;
@@ -339,7 +339,7 @@ class mbo_tests_review_parse extends mbo_tests_class;
         h.reg_read(14'h1C, value);
         polls++;
       end while (value[0] && polls < 20000);
-      expect_true(!value[0], "review_parse_mixed_disable: CSTS.RDY of function 0 still set");
+      expect_true(!value[0], "parse_mixed_disable: CSTS.RDY of function 0 still set");
       disable_finished(h, "disable");
 
       // Count each class whose waiting command was closed in the block
@@ -356,13 +356,13 @@ class mbo_tests_review_parse extends mbo_tests_class;
         hosts[1].wait_done();
         hosts[1].settle();
       end
-      tags_return(h, $sformatf("review_parse_mixed_disable round %0d", round));
+      tags_return(h, $sformatf("parse_mixed_disable round %0d", round));
       reenable(h);
     end
     env.note($sformatf("tests: %0d of %0d disables closed a waiting I/O list command, %0d a waiting admin list command",
                        caught_io, rounds, caught_admin));
     expect_true(caught_io != 0 && caught_admin != 0,
-                "review_parse_mixed_disable: no disable closed a waiting list command of each class");
+                "parse_mixed_disable: no disable closed a waiting list command of each class");
 
     // Run list commands of both classes again
     begin
@@ -382,9 +382,9 @@ class mbo_tests_review_parse extends mbo_tests_class;
   static task run(string name, mbo_env e);
     env = e;
     case (name)
-      "review_parse_mbx_disable": review_parse_mbx_disable();
-      "review_parse_flr_held": review_parse_flr_held();
-      "review_parse_mixed_disable": review_parse_mixed_disable();
+      "parse_mbx_disable": parse_mbx_disable();
+      "parse_flr_held": parse_flr_held();
+      "parse_mixed_disable": parse_mixed_disable();
       default: env.fail($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -83,7 +83,7 @@ write mover unit bench cases listed as failing. The release checks below are not
 | both whole builds synthesized and timed at the final RTL, setup met at WC and BC | met before placement at the RTL of commit 2284c4c, before the last change of the write mover: the PF build has +302.7 ps setup at WC (TNS 0) and +889.9 ps at BC, and the SR-IOV build +208.2 ps at WC (TNS 0) and +920.6 ps at BC, with hold +54.8 ps at WC and +1.4 ps at BC in both. No whole build has been placed |
 | every unit meeting timing alone | met at PF size: every unit meets setup and hold at both corners alone with the present port budgets, each timed at the RTL of its last change, except the write mover, whose last change was timed piece by piece (`make pnr-time-wr_mover_ctx`, `make pnr-time-wr_mover_drain`, `make pnr-time-wr_mover_resp`). Not known at SR-IOV size, where the host port (+188.3 ps at WC), the register block, the queue contexts, the arbiter (+147.4 ps), the fetcher and the parser (+148.4 ps) meet both corners, and the other units were not run |
 | the first-release test on the synthesized netlist | not met. `make gl-test` has no result for the whole netlist, because its Verilator step was killed for lack of memory. With unit netlists in the RTL top (`make gl-test-units`), five builds at commit b54f89d replaced every PF unit at least once, and each ended as the RTL run does. The RTL has changed since, and they have not been rerun. `make gl-reset` passes on the PF netlist of commit 2284c4c |
-| no listed failing test | not known. `dv/tests/known_issues.txt` lists no test, but `make test` has not run on the present RTL. The suite figures under Measured results come from commit 2284c4c, and `weak_disable_queued_write` and `weak_excess_before_cpl`, added in both builds after that run, have not run in the suite |
+| no listed failing test | not known. `dv/tests/known_issues.txt` lists no test, but `make test` has not run on the present RTL. The suite figures under Measured results come from commit 2284c4c, and `disable_queued_write` and `excess_before_cpl`, added in both builds after that run, have not run in the suite |
 | CI within half an hour, the aim of the requirements once every unit runs at the top level | not met (see the suite wall time under Measured results) |
 
 ## Running the checks
@@ -125,7 +125,7 @@ and it says so where the RTL of its unit is unchanged since.
 
 | result | figure | measured by |
 |---|---|---|
-| unit testbenches and top-level tests of both builds | the suite run of commit 2284c4c had 210 entries, of which 208 passed and the 2 then listed failed as listed (`unit_tb_mbo_wr_mover_review_starve` and `unit_tb_mbo_wr_mover_review_slow`). The suite now has 214 entries | `make test` |
+| unit testbenches and top-level tests of both builds | the suite run of commit 2284c4c had 210 entries, of which 208 passed and the 2 then listed failed as listed (`unit_tb_mbo_wr_mover_hold_drain_starve` and `unit_tb_mbo_wr_mover_hold_slow_tag`). The suite now has 214 entries | `make test` |
 | suite wall time | 39.5 minutes for `.ci/run` on a clean clone of commit 2284c4c with an empty HOME, on the 8 cores of a machine shared with layouts and a synthesis (184.4 CPU minutes), of which the planted faults took 8.0 minutes; the last run on 2 cores (`taskset -c 0,1`, commit f977abe, 137 tests) took 116.2 minutes | `.ci/run` |
 | 128 KiB sequential reads on 8 queues at depth 32, 800 ns host latency, back-end service 20 to 200 cycles | host W busy 100.0% in the window (262,272 beats in 262,272 cycles) and over the 1,344,144 beats of the run, every queue at 32 outstanding commands at every sampled cycle | `make test` (`top_list_read_bw_s1`) |
 | the same with PRP1 at offset 1000 | host W busy 100.0% (262,336 of 262,337), 257 writes per 256-chunk command, every queue at 32 outstanding commands at every sampled cycle | `make test` (`top_list_read_bw_offset_s1`) |
@@ -212,8 +212,8 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 
 | issue | reason |
 |---|---|
-| Held record holds later CQEs | The close of a tag waits until the error port has taken the tag's list report or `ERR_DATA_READ` record, and a write mover drain until it has taken the tag's `ERR_DATA_WRITE` and `ERR_D2H_EXCESS` records. The completion engine closes tags in order, so while firmware holds the error port every later CQE waits too. `unit_tb_mbo_wr_mover_review_starve` shows such drains answered at most 73 cycles after their own writes were answered and their own records taken (seed 1). |
-| Queued write after a disable | The disable waits for accesses at the host port, so a write descriptor that is queued in the write mover but not yet offered to the host port when the disable checks could still be written after CSTS.RDY clears. `weak_disable_queued_write` looks for such writes after the CSTS read that returns RDY 0, but no test times that window and it was not traced in the RTL. A part held when a disable closes its tag is dropped (`unit_tb_mbo_wr_mover_review_close`). |
+| Held record holds later CQEs | The close of a tag waits until the error port has taken the tag's list report or `ERR_DATA_READ` record, and a write mover drain until it has taken the tag's `ERR_DATA_WRITE` and `ERR_D2H_EXCESS` records. The completion engine closes tags in order, so while firmware holds the error port every later CQE waits too. `unit_tb_mbo_wr_mover_hold_drain_starve` shows such drains answered at most 73 cycles after their own writes were answered and their own records taken (seed 1). |
+| Queued write after a disable | The disable waits for accesses at the host port, so a write descriptor that is queued in the write mover but not yet offered to the host port when the disable checks could still be written after CSTS.RDY clears. `disable_queued_write` looks for such writes after the CSTS read that returns RDY 0, but no test times that window and it was not traced in the RTL. A part held when a disable closes its tag is dropped (`unit_tb_mbo_wr_mover_hold_close_held_part`). |
 | Status after two list errors | The specification's precedence does not say whether a bad entry behind an earlier failed entry counts. The design then completes with PRP Offset Invalid (0x0013), and the reference model accepts 0x0004 or 0x0013. |
 | More than 32 interleaved D2H tags | Interleaving across more tags than the 32 contexts gives partial writes and slows the D2H input. With packets shorter than a chunk every write can carry as little as one packet, and a packet of a new tag costs the input an eviction (see Coalesced load rate), which limits the input before the 48 write IDs do. No context is flushed ahead of a new tag, so with 64 interleaved tags the D2H stream is idle on more cycles than with 32. The interface specification gives no rate for this case, and no test measures one-beat packets across more than 32 tags. |
 | Completion CQ binding | A completion is bound at parse, not at fetch, to its SQ's CQ and a 4-bit CQ generation. A completion held across 16 creates of its CQ's ID, which the interface specification does not allow firmware, can post to the last one, an SQ deleted and created again between fetch and parse binds to the new CQ, and the CQE of an SQ deleted and created again carries the new SQ's consumed head. `cpl_sq_deleted` and `cpl_cq_recreated` (both builds) check the binding across an SQ delete and across a CQ deleted and created again 0 to 8 cycles after the completions. |
@@ -230,7 +230,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Reads of a cut command | After a disable closes a tag, up to four reads of the command that already wait in the host port or at the head of the read mover's AR queue can still be issued, which the interface specification allows. No test checks that bound at a disable. |
 | Record window of the SQ delete test | `delete_sq_claims_in_flight` lets the records and hand-overs of the claimed entries arrive up to 64 cycles after the delete's answer. It accepts a hand-over in place of an `ERR_CMD_SQ_DELETING` record for any entry, although with fetch reads answered after at least 300 cycles every entry reaches the parser while the delete runs, and it only requires that some entry is reported. |
 | Disable start under load | The specification gives the start of a disable only for an idle controller. The controller takes one job at a time in order, so under load earlier CC events, an enable or disable in progress, a firmware queue operation (an SQ delete waits for host latency) and an event record waiting for firmware all delay it, with no bound in cycles. |
-| Disable before CSTS.RDY clears | The scoreboard checks host accesses only after CSTS.RDY clears. Nothing checks that no command, CQE or MSI-X write starts between the CC.EN write and the start of the disable, and `top_review_disable_inflight_s1` counts such starts (0) without judging them. |
+| Disable before CSTS.RDY clears | The scoreboard checks host accesses only after CSTS.RDY clears. Nothing checks that no command, CQE or MSI-X write starts between the CC.EN write and the start of the disable, and `top_disable_inflight_s1` counts such starts (0) without judging them. |
 | Disable and reset marks of the scoreboard | After a disable has begun, at most one command on each output may still be handed over, and it must have been offered by the mark. The mark of a CC.EN clear is the BAR write response, which is loose by any backpressure on that response. For a function-level reset the mark is the first CC read that returns the reset value, which assumes that the disable has reached the parser by then and is looser than the 3 cycles after the pulse that the specification gives. |
 | Reset of the CQ list's drop flag | `drop_last` in the CQ list has no reset. It is read only while its CQ is dropping, so no output depends on it, but a gate-level run can carry an unknown value in it. |
 | Parser registration offers | The walker ties `walk_parse_reg_ready` to 1, so the parser's offered-registration paths (`reg_offered`, `slot_offered`) never act in the top, though they count in the parser's cells and timing. |
