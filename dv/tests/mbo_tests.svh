@@ -17,6 +17,7 @@ typedef class mbo_tests_stop;
 typedef class mbo_tests_review_parse;
 typedef class mbo_tests_review_fetch;
 typedef class mbo_tests_datarec;
+typedef class mbo_tests_fetch32;
 
 class mbo_tests;
   static mbo_env env;
@@ -1087,6 +1088,7 @@ class mbo_tests;
       mbo_tests_review_parse::run(name, env);
       "review_fetch_admin_io_held": mbo_tests_review_fetch::run(name, env);
       "data_record_held": mbo_tests_datarec::run(name, env);
+      "fetch_io_outstanding": mbo_tests_fetch32::run(name, env);
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     env.note($sformatf("tests: %s done", name));

@@ -28,6 +28,7 @@
 `include "mbo_tests_review_parse.svh"
 `include "mbo_tests_review_fetch.svh"
 `include "mbo_tests_datarec.svh"
+`include "mbo_tests_fetch32.svh"
 /* verilator lint_on UNDRIVEN */
 /* verilator lint_on VARHIDDEN */
 /* verilator lint_on DECLFILENAME */

@@ -60,6 +60,8 @@ TOP_TESTS += review_fetch_admin_io_held@1
 TOP_TESTS_SRIOV += review_fetch_admin_io_held@1
 TOP_TESTS += data_record_held@1
 TOP_TESTS_SRIOV += data_record_held@1
+TOP_TESTS += fetch_io_outstanding@1
+TOP_TESTS_SRIOV += fetch_io_outstanding@1
 
 TOP_TESTS_RANDINIT += first_release_rw@4 reset_traffic@5
 
