@@ -30,7 +30,7 @@ export SYNTH_ARGS         = -noabc
 # Macros behind the RAM wrappers
 # Add a shape here when a wrapper starts to use it, because the front end
 # stops on a macro that has no Liberty view.
-MBO_MACROS = fakeram7_256x256 fakeram7_64x25 fakeram_256x128 \
+MBO_MACROS = fakeram7_256x256 fakeram7_64x25 fakeram7_64x256 fakeram_256x128 \
              fakeregfile_128x64 fakeregfile_32x46 fakeregfile_64x64
 
 export ADDITIONAL_LEFS = $(foreach macro,$(MBO_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)

@@ -40,11 +40,11 @@ mbo_unit_err_merge_params = N_SRC 11 REC_W 65 DEPTH 32 TAG_BIT 0 NO_DROP_MASK 10
 # Layout sizes of units past the limit at their build size
 mbo_unit_rd_mover_pnr_params = NUM_FUNCS 1 NUM_TAGS 128 NUM_SLOTS 16
 
-# The fetcher at 16 slots keeps its 8 read IDs, both class rings (14 I/O and 2
-# admin slots), the parser queues and the drain and offer paths whole. It leaves
-# out half of the slot records, read queue places and slot list places, and one
-# of the two buffer macros.
-mbo_unit_sq_fetch_pnr_params = SLOTS 16
+# The fetcher at 16 I/O slots keeps its 8 read IDs, both class rings, the 4 admin
+# slots with their buffer macro and shared read ID, the parser queues and the
+# drain and offer paths whole. It leaves out half of the I/O slot records, read
+# queue places and slot list places, and one of the two I/O buffer macros.
+mbo_unit_sq_fetch_pnr_params = IO_SLOTS 16 ADMIN_SLOTS 4
 
 # Parameters of a unit in a build: $(call mbo_unit_params,<unit>,<build>)
 mbo_unit_params = $(foreach size,$(call mbo_unit_sizes,$(1)),$(size) $(mbo_build_$(2)_$(size))) \

@@ -58,7 +58,8 @@ module mbo_sq_arb_fv
   mbo_fn_state_t   [   MAX_FUNCS-1:0]      fn_state_all;
 
   // Claim model
-  mbo_claim_req_t                          claim_queue            [FETCH_SLOTS];
+  // Sized to the pointer range, because the slot count need not be a power of two
+  mbo_claim_req_t                          claim_queue            [2**CLAIM_PTR_W];
   logic            [ CLAIM_PTR_W-1:0]      claim_head;
   logic            [ CLAIM_PTR_W-1:0]      claim_tail;
   logic            [SLOT_COUNT_W-1:0]      claim_count;

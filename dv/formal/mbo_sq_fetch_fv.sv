@@ -42,9 +42,13 @@ module mbo_sq_fetch_fv
 );
 
   localparam int SLOT_COUNT_W = $clog2(FETCH_SLOTS + 1);
-  localparam int READS_PER_ID = FETCH_SLOTS / ID_FETCH_NUM;
+  localparam int READS_PER_ID = INV_IO_ROUNDS;
   localparam int READ_PTR_W = (READS_PER_ID > 1) ? $clog2(READS_PER_ID) : 1;
   localparam int READ_COUNT_W = $clog2(READS_PER_ID + 1);
+  localparam int ADMIN_PTR_W = (FETCH_ADMIN_SLOTS > 1) ? $clog2(FETCH_ADMIN_SLOTS) : 1;
+  localparam int ADMIN_COUNT_W = $clog2(FETCH_ADMIN_SLOTS + 1);
+  localparam int ORDER_PTR_W = $clog2(INV_SHARED_DEPTH);
+  localparam int ORDER_COUNT_W = $clog2(INV_SHARED_DEPTH + 1);
   localparam int NUMBER_LSB = 6;
   localparam int GQ_LSB = NUMBER_LSB + NUMBER_W + 1;
   localparam int WORD_W = GQ_LSB + QUEUE_ID_W;
@@ -53,8 +57,8 @@ module mbo_sq_fetch_fv
   // Retires of two slots can wait in the fetcher after their slots are free again
   localparam logic [NUMBER_W-1:0] UNRETIRED_MAX = NUMBER_W'((FETCH_SLOTS + 2) * FETCH_MAX_ENTRIES);
   localparam int USES_W = $clog2(3 * FETCH_SLOTS + 1);
-  localparam int ADMIN_SLOTS = FETCH_SLOTS / ID_FETCH_NUM;
-  localparam int IO_SLOTS = FETCH_SLOTS - ADMIN_SLOTS;
+  localparam int ADMIN_SLOTS = FETCH_ADMIN_SLOTS;
+  localparam int IO_SLOTS = FETCH_IO_SLOTS;
   localparam logic [USES_W-1:0] USES_REUSED = USES_W'(3 * IO_SLOTS);
 
   typedef struct packed {
@@ -90,7 +94,19 @@ module mbo_sq_fetch_fv
   logic [ID_FETCH_NUM-1:0][READ_PTR_W-1:0] read_tail;
   logic [ID_FETCH_NUM-1:0][READ_COUNT_W-1:0] read_count;
   logic [ID_FETCH_NUM-1:0][HLEN_W-1:0] read_beat;
+  read_t admin_queue[FETCH_ADMIN_SLOTS];
+  logic [ADMIN_PTR_W-1:0] admin_head;
+  logic [ADMIN_PTR_W-1:0] admin_tail;
+  logic [ADMIN_COUNT_W-1:0] admin_count;
+  logic [INV_SHARED_DEPTH-1:0] order;
+  logic [ORDER_PTR_W-1:0] order_head;
+  logic [ORDER_PTR_W-1:0] order_tail;
+  logic [ORDER_COUNT_W-1:0] order_count;
   logic [ID_SLOT_W-1:0] ar_slot;
+  logic ar_admin;
+  logic ar_push;
+  logic r_admin;
+  logic r_pop;
   read_t r_read;
   logic [HADDR_W-1:0] r_addr;
 
@@ -194,14 +210,22 @@ module mbo_sq_fetch_fv
 
   assign slots_total = slots_used[0] + slots_used[1];
 
-  // Accept reads while the ID has room
+  // Accept reads while the queue of their class has room
+  // The queue shows in the address, and admin reads share the last ID with I/O reads, so that
+  // ID also keeps the class of each read in issue order.
   assign ar_slot  = ar.id[ID_SLOT_W-1:0];
-  assign ar_ready = (ar_accept || !STALLS) && read_count[ar_slot] != READ_COUNT_W'(READS_PER_ID);
+  assign ar_admin = ar.addr[GQ_LSB+:QUEUE_ID_W] == '0;
+  assign ar_ready = (ar_accept || !STALLS) && (ar_admin ?
+      admin_count != ADMIN_COUNT_W'(FETCH_ADMIN_SLOTS) :
+      read_count[ar_slot] != READ_COUNT_W'(READS_PER_ID));
+  assign ar_push  = ar_valid && ar_ready;
 
   // Return beats of any ID, in order within the ID
-  assign r_read   = read_queue[r_pick][read_head[r_pick]];
+  assign r_admin  = r_pick == ID_SLOT_W'(INV_ADMIN_ID) && order_count != '0 && order[order_head];
+  assign r_read   = r_admin ? admin_queue[admin_head] : read_queue[r_pick][read_head[r_pick]];
   assign r_addr   = r_read.addr + (HADDR_W'(read_beat[r_pick]) << BEAT_SHIFT);
-  assign r_valid  = r_try && read_count[r_pick] != '0;
+  assign r_valid  = r_try && (r_admin || read_count[r_pick] != '0);
+  assign r_pop    = r_valid && r.last;
 
   always_comb begin
     r      = '0;
@@ -221,13 +245,17 @@ module mbo_sq_fetch_fv
       for (int id = 0; id < ID_FETCH_NUM; id++) begin
         logic push;
         logic pop;
-        push = ar_valid && ar_ready && ar_slot == ID_SLOT_W'(id);
-        pop  = r_valid && r.last && r_pick == ID_SLOT_W'(id);
+        push = ar_push && !ar_admin && ar_slot == ID_SLOT_W'(id);
+        pop  = r_pop && !r_admin && r_pick == ID_SLOT_W'(id);
         if (push) begin
-          read_tail[id] <= read_tail[id] + 1'b1;
+          read_tail[id] <= (read_tail[id] == READ_PTR_W'(READS_PER_ID - 1)) ? '0
+              : read_tail[id] + 1'b1;
         end
         if (pop) begin
-          read_head[id] <= read_head[id] + 1'b1;
+          read_head[id] <= (read_head[id] == READ_PTR_W'(READS_PER_ID - 1)) ? '0
+              : read_head[id] + 1'b1;
+        end
+        if (r_pop && r_pick == ID_SLOT_W'(id)) begin
           read_beat[id] <= '0;
         end else if (r_valid && r_pick == ID_SLOT_W'(id)) begin
           read_beat[id] <= read_beat[id] + 1'b1;
@@ -237,9 +265,43 @@ module mbo_sq_fetch_fv
     end
   end
 
+  // Admin reads and the class order of the shared ID
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admin_head  <= '0;
+      admin_tail  <= '0;
+      admin_count <= '0;
+      order_head  <= '0;
+      order_tail  <= '0;
+      order_count <= '0;
+    end else begin
+      if (ar_push && ar_admin) begin
+        admin_tail <= (admin_tail == ADMIN_PTR_W'(FETCH_ADMIN_SLOTS - 1)) ? '0 : admin_tail + 1'b1;
+      end
+      if (r_pop && r_admin) begin
+        admin_head <= (admin_head == ADMIN_PTR_W'(FETCH_ADMIN_SLOTS - 1)) ? '0 : admin_head + 1'b1;
+      end
+      admin_count <= admin_count + ADMIN_COUNT_W'(ar_push && ar_admin)
+          - ADMIN_COUNT_W'(r_pop && r_admin);
+      if (ar_push && ar_slot == ID_SLOT_W'(INV_ADMIN_ID)) begin
+        order_tail <= (order_tail == ORDER_PTR_W'(INV_SHARED_DEPTH - 1)) ? '0 : order_tail + 1'b1;
+      end
+      if (r_pop && r_pick == ID_SLOT_W'(INV_ADMIN_ID)) begin
+        order_head <= (order_head == ORDER_PTR_W'(INV_SHARED_DEPTH - 1)) ? '0 : order_head + 1'b1;
+      end
+      order_count <= order_count + ORDER_COUNT_W'(ar_push && ar_slot == ID_SLOT_W'(INV_ADMIN_ID))
+          - ORDER_COUNT_W'(r_pop && r_pick == ID_SLOT_W'(INV_ADMIN_ID));
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (ar_valid && ar_ready) begin
+    if (ar_push && ar_admin) begin
+      admin_queue[admin_tail] <= '{addr: ar.addr, len: ar.len};
+    end else if (ar_push) begin
       read_queue[ar_slot][read_tail[ar_slot]] <= '{addr: ar.addr, len: ar.len};
+    end
+    if (ar_push && ar_slot == ID_SLOT_W'(INV_ADMIN_ID)) begin
+      order[order_tail] <= ar_admin;
     end
   end
 
@@ -337,8 +399,9 @@ module mbo_sq_fetch_fv
     localparam int ENTRY_W = $clog2(FETCH_MAX_ENTRIES);
     localparam int BEAT_W = ENTRY_W + 1;
     localparam int OUT_PTR_W = $clog2(INV_OUT_DEPTH);
-    localparam int BUFFER_BITS = INV_BUFFER_DEPTH * HDATA_W;
+    localparam int BUFFER_BITS = INV_MAIN_DEPTH * HDATA_W;
     // The buffer words are read only while the buffer is kept in flops, as at the proof sizes.
+    // The second RAM is never larger than the first.
     localparam bit BUFFER_SEEN = BUFFER_BITS <= RAM_FLOP_BITS;
 
     logic        [    ID_FETCH_NUM-1:0][   READ_PTR_W-1:0]              host_head;
@@ -350,6 +413,8 @@ module mbo_sq_fetch_fv
     logic        [     FETCH_SLOTS-1:0][       HLEN_W-1:0]              dut_ar_len;
     logic        [    ID_FETCH_NUM-1:0][   READ_PTR_W-1:0]              dut_rx_round;
     logic        [    ID_FETCH_NUM-1:0][       BEAT_W-1:0]              dut_rx_beat;
+    logic        [INV_SHARED_DEPTH-1:0]                                 host_order;
+    logic        [INV_SHARED_DEPTH-1:0]                                 dut_shared;
     logic        [     FETCH_SLOTS-1:0][         GQ_W-1:0]              dut_meta_gq;
     logic        [     FETCH_SLOTS-1:0][      CLAIM_W-1:0]              dut_meta_count;
     logic        [     FETCH_SLOTS-1:0]                                 dut_meta_admin;
@@ -385,8 +450,13 @@ module mbo_sq_fetch_fv
         dut_rx_beat[id]  = u_dut.rx_beat[id];
       end
       for (int s = 0; s < FETCH_SLOTS; s++) begin
-        host_word[s]         = read_queue[s%ID_FETCH_NUM][s/ID_FETCH_NUM].addr[WORD_W-1:0];
-        host_len[s]          = read_queue[s%ID_FETCH_NUM][s/ID_FETCH_NUM].len;
+        if (s >= FETCH_IO_SLOTS) begin
+          host_word[s] = admin_queue[s-FETCH_IO_SLOTS].addr[WORD_W-1:0];
+          host_len[s]  = admin_queue[s-FETCH_IO_SLOTS].len;
+        end else begin
+          host_word[s] = read_queue[s%ID_FETCH_NUM][s/ID_FETCH_NUM].addr[WORD_W-1:0];
+          host_len[s]  = read_queue[s%ID_FETCH_NUM][s/ID_FETCH_NUM].len;
+        end
         ar_entry             = u_dut.u_ar_fifo.g_flop.memory[s];
         dut_ar_id[s]         = ar_entry.id[ID_SLOT_W-1:0];
         dut_ar_word[s]       = ar_entry.addr[WORD_W-1:0];
@@ -395,6 +465,11 @@ module mbo_sq_fetch_fv
         dut_meta_count[s]    = u_dut.slot_meta[s].count;
         dut_meta_admin[s]    = u_dut.slot_meta[s].admin;
         dut_meta_qid_zero[s] = u_dut.slot_meta[s].qid == '0;
+      end
+      for (int k = 0; k < INV_SHARED_DEPTH; k++) begin
+        host_order[k] = order[(int'(order_head) + k) % INV_SHARED_DEPTH];
+        dut_shared[k] = u_dut.u_shared.g_flop.memory[(int'(u_dut.u_shared.g_flop.read_pointer) + k)
+            % INV_SHARED_DEPTH];
       end
       for (int i = 0; i < INV_RETIRE_DEPTH; i++) begin
         retire_entry          = u_dut.u_retire_fifo.g_flop.memory[i];
@@ -428,9 +503,11 @@ module mbo_sq_fetch_fv
     end
 
     if (BUFFER_SEEN) begin : g_buffer_seen
-      always_comb begin
-        for (int a = 0; a < INV_BUFFER_DEPTH; a++) begin
-          dut_buffer_word[a] = u_dut.u_buffer.g_flop.memory[a][WORD_W-1:0];
+      for (genvar a = 0; a < INV_BUFFER_DEPTH; a++) begin : g_word
+        if (a < INV_MAIN_DEPTH) begin : g_main
+          assign dut_buffer_word[a] = u_dut.u_buffer.g_flop.memory[a][WORD_W-1:0];
+        end else begin : g_extra
+          assign dut_buffer_word[a] = u_dut.g_extra.u_extra.g_flop.memory[a-INV_MAIN_DEPTH][WORD_W-1:0];
         end
       end
     end else begin : g_buffer_unseen
@@ -470,8 +547,15 @@ module mbo_sq_fetch_fv
         .host_beat           (read_beat),
         .host_word           (host_word),
         .host_len            (host_len),
-        .dut_io_alloc_slot   ({u_dut.io_alloc_round, u_dut.io_alloc_id}),
-        .dut_admin_alloc_round(u_dut.admin_alloc_round),
+        .host_admin_head     (admin_head),
+        .host_admin_tail     (admin_tail),
+        .host_admin_count    (admin_count),
+        .host_order_count    (order_count),
+        .host_order_head     (order_head),
+        .host_order_tail     (order_tail),
+        .host_order          (host_order),
+        .dut_io_alloc_slot   (u_dut.io_alloc_slot),
+        .dut_admin_alloc_place(u_dut.admin_alloc_place),
         .dut_ar_count        (u_dut.u_ar_fifo.count),
         .dut_ar_read_ptr     (u_dut.u_ar_fifo.g_flop.read_pointer),
         .dut_ar_write_ptr    (u_dut.u_ar_fifo.g_flop.write_pointer),
@@ -484,6 +568,12 @@ module mbo_sq_fetch_fv
         .dut_fill_last       (u_dut.r_s1.last),
         .dut_rx_round        (dut_rx_round),
         .dut_rx_beat         (dut_rx_beat),
+        .dut_rx_admin        (u_dut.rx_admin_place),
+        .dut_fill_admin      (u_dut.fill_admin_s1),
+        .dut_shared_count    (u_dut.shared_count),
+        .dut_shared_read_ptr (u_dut.u_shared.g_flop.read_pointer),
+        .dut_shared_write_ptr(u_dut.u_shared.g_flop.write_pointer),
+        .dut_shared          (dut_shared),
         .dut_arrived         (u_dut.slot_arrived),
         .dut_unretired       (u_dut.slot_unretired),
         .dut_meta_gq         (dut_meta_gq),

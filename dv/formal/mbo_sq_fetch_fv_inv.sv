@@ -11,11 +11,15 @@ module mbo_sq_fetch_fv_inv
     parameter bit BUFFER_SEEN = 1'b1,
     localparam int SLOT_W = $clog2(FETCH_SLOTS),
     localparam int ID_SLOT_W = $clog2(ID_FETCH_NUM),
-    localparam int ROUND_W = SLOT_W - ID_SLOT_W,
+    localparam int ROUND_W = (INV_IO_ROUNDS > 1) ? $clog2(INV_IO_ROUNDS) : 1,
+    localparam int ADMIN_W = (FETCH_ADMIN_SLOTS > 1) ? $clog2(FETCH_ADMIN_SLOTS) : 1,
+    localparam int ADMIN_COUNT_W = $clog2(FETCH_ADMIN_SLOTS + 1),
+    localparam int ORDER_COUNT_W = $clog2(INV_SHARED_DEPTH + 1),
+    localparam int ORDER_PTR_W = $clog2(INV_SHARED_DEPTH),
     localparam int ENTRY_W = $clog2(FETCH_MAX_ENTRIES),
     localparam int BEAT_W = ENTRY_W + 1,
     localparam int SLOT_COUNT_W = $clog2(FETCH_SLOTS + 1),
-    localparam int READ_COUNT_W = $clog2(FETCH_SLOTS / ID_FETCH_NUM + 1),
+    localparam int READ_COUNT_W = $clog2(INV_IO_ROUNDS + 1),
     localparam int OUT_PTR_W = $clog2(INV_OUT_DEPTH),
     localparam int OUT_COUNT_W = $clog2(INV_OUT_DEPTH + 1),
     localparam int RETIRE_PTR_W = $clog2(INV_RETIRE_DEPTH),
@@ -48,10 +52,17 @@ module mbo_sq_fetch_fv_inv
     input logic [ID_FETCH_NUM-1:0][      HLEN_W-1:0] host_beat,
     input logic [ FETCH_SLOTS-1:0][      WORD_W-1:0] host_word,
     input logic [ FETCH_SLOTS-1:0][      HLEN_W-1:0] host_len,
+    input logic [     ADMIN_W-1:0]                   host_admin_head,
+    input logic [     ADMIN_W-1:0]                   host_admin_tail,
+    input logic [ADMIN_COUNT_W-1:0]                  host_admin_count,
+    input logic [ORDER_COUNT_W-1:0]                  host_order_count,
+    input logic [  ORDER_PTR_W-1:0]                  host_order_head,
+    input logic [  ORDER_PTR_W-1:0]                  host_order_tail,
+    input logic [INV_SHARED_DEPTH-1:0]               host_order,
 
     // Fetcher state
     input logic [          SLOT_W-1:0]                                 dut_io_alloc_slot,
-    input logic [         ROUND_W-1:0]                                 dut_admin_alloc_round,
+    input logic [         ADMIN_W-1:0]                                 dut_admin_alloc_place,
     input logic [    SLOT_COUNT_W-1:0]                                 dut_ar_count,
     input logic [          SLOT_W-1:0]                                 dut_ar_read_ptr,
     input logic [          SLOT_W-1:0]                                 dut_ar_write_ptr,
@@ -64,6 +75,12 @@ module mbo_sq_fetch_fv_inv
     input logic                                                        dut_fill_last,
     input logic [    ID_FETCH_NUM-1:0][      ROUND_W-1:0]              dut_rx_round,
     input logic [    ID_FETCH_NUM-1:0][       BEAT_W-1:0]              dut_rx_beat,
+    input logic [         ADMIN_W-1:0]                                 dut_rx_admin,
+    input logic                                                        dut_fill_admin,
+    input logic [   ORDER_COUNT_W-1:0]                                 dut_shared_count,
+    input logic [     ORDER_PTR_W-1:0]                                 dut_shared_read_ptr,
+    input logic [     ORDER_PTR_W-1:0]                                 dut_shared_write_ptr,
+    input logic [INV_SHARED_DEPTH-1:0]                                 dut_shared,
     input logic [     FETCH_SLOTS-1:0]                                 dut_arrived,
     input logic [     FETCH_SLOTS-1:0]                                 dut_unretired,
     input logic [     FETCH_SLOTS-1:0][         GQ_W-1:0]              dut_meta_gq,
@@ -115,9 +132,8 @@ module mbo_sq_fetch_fv_inv
   localparam int GQ_LSB = NUMBER_LSB + NUMBER_W + 1;
   localparam int SUM_W = CLAIM_W + SLOT_W + 2;
   localparam int ADMIN_ID = ID_FETCH_NUM - 1;
-  localparam int IO_IDS = ID_FETCH_NUM - 1;
-  localparam int ADMIN_SLOTS = FETCH_SLOTS / ID_FETCH_NUM;
-  localparam int IO_SLOTS = FETCH_SLOTS - ADMIN_SLOTS;
+  localparam int ADMIN_SLOTS = FETCH_ADMIN_SLOTS;
+  localparam int IO_SLOTS = FETCH_IO_SLOTS;
 
   // Checks, each a condition and two values that must then agree
   logic [      CHECKS-1:0]                                check_need;
@@ -148,6 +164,8 @@ module mbo_sq_fetch_fv_inv
   logic [ INV_CLASSES-1:0][SLOT_COUNT_W-1:0]              issued_count;
   logic [ INV_CLASSES-1:0][      SLOT_W-1:0]              ar_next;
   logic [      SLOT_W-1:0]                                fill_slot;
+  logic                                                   shared_next;
+  logic                                                   fill_shared;
   logic [ FETCH_SLOTS-1:0][      SLOT_W-1:0]              offset;
   logic [ FETCH_SLOTS-1:0]                                slot_admin;
   logic [ FETCH_SLOTS-1:0]                                slot_class;
@@ -174,8 +192,7 @@ module mbo_sq_fetch_fv_inv
   logic [ INV_CLASSES-1:0][ INV_OUT_DEPTH:0][ENTRY_W-1:0] pos_entry;
 
   // Map between ring places and slots
-  // Admin claims take the slots of the last ID, I/O claims those of the other IDs, and each
-  // class ring runs through its IDs before it moves to the next round.
+  // I/O claims take the low slots in ring order and admin claims the slots above them.
   function automatic int class_slots(input int c);
     return (c == 1) ? ADMIN_SLOTS : IO_SLOTS;
   endfunction
@@ -189,17 +206,45 @@ module mbo_sq_fetch_fv_inv
   endfunction
 
   function automatic logic [SLOT_W-1:0] place_slot(input int c, input int place);
-    if (c == 1) begin
-      return SLOT_W'(place * ID_FETCH_NUM + ADMIN_ID);
-    end
-    return SLOT_W'((place / IO_IDS) * ID_FETCH_NUM + place % IO_IDS);
+    return SLOT_W'((c == 1) ? IO_SLOTS + place : place);
+  endfunction
+
+  function automatic logic [ID_SLOT_W-1:0] slot_read_id(input int s);
+    return ID_SLOT_W'((s >= IO_SLOTS) ? ADMIN_ID : s % ID_FETCH_NUM);
+  endfunction
+
+  // Places of a FIFO of every slot and rounds of one ID, neither a power of two in general
+  // Both operands lie inside the queue, so one compare takes the place of a division.
+  function automatic logic [SLOT_W-1:0] fifo_add(input logic [SLOT_W-1:0] pointer,
+                                                 input logic [SLOT_W:0] step);
+    logic [SLOT_W+1:0] sum;
+    sum = (SLOT_W + 2)'(pointer) + (SLOT_W + 2)'(step);
+    return (sum >= (SLOT_W + 2)'(FETCH_SLOTS)) ? SLOT_W'(sum - (SLOT_W + 2)'(FETCH_SLOTS))
+        : SLOT_W'(sum);
+  endfunction
+
+  function automatic logic [SLOT_W-1:0] fifo_sub(input logic [SLOT_W-1:0] pointer,
+                                                 input logic [SLOT_W-1:0] step);
+    return (pointer >= step) ? pointer - step : SLOT_W'((SLOT_W + 1)'(pointer)
+        + (SLOT_W + 1)'(FETCH_SLOTS) - (SLOT_W + 1)'(step));
+  endfunction
+
+  function automatic logic [ORDER_PTR_W-1:0] order_sub(input logic [ORDER_PTR_W-1:0] pointer,
+                                                       input logic [ORDER_PTR_W-1:0] step);
+    return (pointer >= step) ? pointer - step : ORDER_PTR_W'((ORDER_PTR_W + 1)'(pointer)
+        + (ORDER_PTR_W + 1)'(INV_SHARED_DEPTH) - (ORDER_PTR_W + 1)'(step));
+  endfunction
+
+  function automatic logic [ROUND_W-1:0] round_add(input int round, input int step);
+    return ROUND_W'((round + step) % INV_IO_ROUNDS);
+  endfunction
+
+  function automatic logic [ROUND_W-1:0] round_sub(input int round, input int step);
+    return ROUND_W'((round + INV_IO_ROUNDS - step % INV_IO_ROUNDS) % INV_IO_ROUNDS);
   endfunction
 
   function automatic int slot_place(input int s);
-    if (s % ID_FETCH_NUM == ADMIN_ID) begin
-      return s / ID_FETCH_NUM;
-    end
-    return (s / ID_FETCH_NUM) * IO_IDS + s % ID_FETCH_NUM;
+    return (s >= IO_SLOTS) ? s - IO_SLOTS : s;
   endfunction
 
   assign claim_alloc = claim_valid && claim_count != '0;
@@ -207,8 +252,12 @@ module mbo_sq_fetch_fv_inv
   assign ar_admin    = ar_class[0];
   assign ar_total    = ar_pending[0] + ar_pending[1];
   assign host_last   = r_valid && r_last;
-  assign host_slot   = {host_head[r_pick], r_pick};
-  assign fill_slot   = {dut_rx_round[dut_fill_id], dut_fill_id};
+  assign shared_next = host_order_count != '0 && host_order[0];
+  assign host_slot   = (r_pick == ID_SLOT_W'(ADMIN_ID) && shared_next)
+      ? SLOT_W'(IO_SLOTS) + SLOT_W'(host_admin_head) : SLOT_W'({host_head[r_pick], r_pick});
+  assign fill_slot   = dut_fill_admin ? SLOT_W'(IO_SLOTS) + SLOT_W'(dut_rx_admin)
+      : SLOT_W'({dut_rx_round[dut_fill_id], dut_fill_id});
+  assign fill_shared = dut_fill_valid && dut_fill_last && dut_fill_id == ID_SLOT_W'(ADMIN_ID);
 
   // Place every slot in the ring of its class
   // Live slots of a class run from its oldest one, which is freed next, up to its allocation
@@ -226,7 +275,7 @@ module mbo_sq_fetch_fv_inv
       end
     end
     for (int s = 0; s < FETCH_SLOTS; s++) begin
-      slot_class[s] = s % ID_FETCH_NUM == ADMIN_ID;
+      slot_class[s] = s >= IO_SLOTS;
       offset[s] = ring_sub(int'(slot_class[s]), slot_place(s), int'(oldest[slot_class[s]]));
       slot_admin[s] = slot_word[s][GQ_LSB+:QUEUE_ID_W] == '0;
       live[s] = SLOT_COUNT_W'(offset[s]) < live_count[slot_class[s]];
@@ -321,6 +370,13 @@ module mbo_sq_fetch_fv_inv
     end
   end
 
+  function automatic logic [SLOT_W-1:0] host_slot_of(input logic [ID_SLOT_W-1:0] id,
+                                                     input logic admin,
+                                                     input logic [ROUND_W-1:0] round,
+                                                     input logic [ADMIN_W-1:0] place);
+    return admin ? SLOT_W'(IO_SLOTS) + SLOT_W'(place) : SLOT_W'({round, id});
+  endfunction
+
   function automatic logic [WORD_W-1:0] beat_word(input logic [WORD_W-1:0] base,
                                                   input logic [BEAT_W-1:0] beat);
     return base + WORD_W'(beat) * WORD_W'(HBEAT_BYTES);
@@ -337,7 +393,6 @@ module mbo_sq_fetch_fv_inv
     logic [   ID_SLOT_W-1:0] slot_id;
     logic [     ROUND_W-1:0] slot_round;
     logic [     ROUND_W-1:0] next_round;
-    logic                    id_class;
     logic                    entry_class;
     logic [SLOT_COUNT_W-1:0] entry_rank;
     logic [      SLOT_W-1:0] due_slot;
@@ -363,6 +418,15 @@ module mbo_sq_fetch_fv_inv
     logic [     ENTRY_W-1:0] stage_pos_entry;
     logic [      WORD_W-1:0] entry_low;
     logic                    counts_ok;
+    logic [   ID_SLOT_W-1:0] front_id;
+    logic [      SLOT_W-1:0] front_slot;
+    logic                    front_valid;
+    logic [SLOT_COUNT_W-1:0] admin_due;
+    logic [ORDER_COUNT_W-1:0] order_admin;
+    logic [ORDER_COUNT_W-1:0] queued_shared;
+    logic [INV_SHARED_DEPTH-1:0] queued_class;
+    logic [      SLOT_W-1:0] rx_slot;
+    int                      shared_place;
 
     for (int k = 0; k < CHECKS; k++) begin
       check_need[k] = 1'b0;
@@ -376,8 +440,8 @@ module mbo_sq_fetch_fv_inv
     check_due[C_ALLOC] = CHECK_W'(place_slot(0, int'(alloc[0])));
 
     check_need[C_ADMIN_ALLOC] = 1'b1;
-    check_seen[C_ADMIN_ALLOC] = CHECK_W'({dut_admin_alloc_round, ID_SLOT_W'(ADMIN_ID)});
-    check_due[C_ADMIN_ALLOC] = CHECK_W'(place_slot(1, int'(alloc[1])));
+    check_seen[C_ADMIN_ALLOC] = CHECK_W'(dut_admin_alloc_place);
+    check_due[C_ADMIN_ALLOC] = CHECK_W'(alloc[1]);
 
     counts_ok = 1'b1;
     for (int c = 0; c < INV_CLASSES; c++) begin
@@ -391,6 +455,27 @@ module mbo_sq_fetch_fv_inv
           && drained_count[c] <= live_count[c] && 32'(alloc[c]) < class_slots(c)
           && queued == ar_pending[c];
     end
+    // Keep every pointer inside its queue, because not every depth is a power of two
+    counts_ok = counts_ok && 32'(dut_ar_read_ptr) < FETCH_SLOTS && 32'(dut_ar_write_ptr) < FETCH_SLOTS
+        && 32'(dut_shared_read_ptr) < INV_SHARED_DEPTH && 32'(dut_shared_write_ptr) < INV_SHARED_DEPTH
+        && 32'(host_order_head) < INV_SHARED_DEPTH && 32'(host_order_tail) < INV_SHARED_DEPTH
+        && 32'(host_admin_head) < FETCH_ADMIN_SLOTS && 32'(host_admin_tail) < FETCH_ADMIN_SLOTS
+        && 32'(dut_rx_admin) < FETCH_ADMIN_SLOTS && 32'(dut_admin_alloc_place) < FETCH_ADMIN_SLOTS
+        && 32'(dut_io_alloc_slot) < IO_SLOTS
+        && order_sub(dut_shared_write_ptr, dut_shared_read_ptr)
+            == ((32'(dut_shared_count) == INV_SHARED_DEPTH) ? '0 : ORDER_PTR_W'(dut_shared_count))
+        && order_sub(host_order_tail, host_order_head)
+            == ((32'(host_order_count) == INV_SHARED_DEPTH) ? '0 : ORDER_PTR_W'(host_order_count))
+        && 32'(dut_shared_count) <= INV_SHARED_DEPTH && 32'(host_order_count) <= INV_SHARED_DEPTH;
+    for (int c = 0; c < INV_CLASSES; c++) begin
+      counts_ok = counts_ok && 32'(dut_list_read_ptr[c]) < FETCH_SLOTS
+          && 32'(dut_list_write_ptr[c]) < FETCH_SLOTS;
+    end
+    for (int id = 0; id < ID_FETCH_NUM; id++) begin
+      counts_ok = counts_ok && 32'(dut_rx_round[id]) < INV_IO_ROUNDS
+          && 32'(host_head[id]) < INV_IO_ROUNDS && 32'(host_tail[id]) < INV_IO_ROUNDS;
+    end
+
     check_need[C_COUNTS] = 1'b1;
     check_seen[C_COUNTS] = CHECK_W'(counts_ok);
     check_due[C_COUNTS] = CHECK_W'(1);
@@ -407,11 +492,13 @@ module mbo_sq_fetch_fv_inv
     check_due[C_AR_COUNT] = CHECK_W'(ar_total);
 
     check_need[C_AR_PTRS] = 1'b1;
-    check_seen[C_AR_PTRS] = CHECK_W'(SLOT_W'(dut_ar_write_ptr - dut_ar_read_ptr));
-    check_due[C_AR_PTRS] = CHECK_W'(SLOT_W'(ar_total));
+    check_seen[C_AR_PTRS] = CHECK_W'(fifo_sub(dut_ar_write_ptr, dut_ar_read_ptr));
+    check_due[C_AR_PTRS] = CHECK_W'(fifo_add('0, (SLOT_W + 1)'(ar_total)));
 
+    queued_shared = '0;
+    queued_class = '0;
     for (int j = 0; j < FETCH_SLOTS; j++) begin
-      ar_place = dut_ar_read_ptr + SLOT_W'(j);
+      ar_place = fifo_add(dut_ar_read_ptr, (SLOT_W + 1)'(j));
       entry_class = ar_class[j];
       entry_rank = '0;
       for (int k = 0; k < j; k++) begin
@@ -423,27 +510,36 @@ module mbo_sq_fetch_fv_inv
         dut_ar_id[ar_place], dut_ar_word[ar_place], dut_ar_len[ar_place]
       });
       check_due[C_AR_ENTRY+j] = CHECK_W'({
-        due_slot[ID_SLOT_W-1:0], slot_word[due_slot], slot_len[due_slot]
+        slot_read_id(int'(due_slot)), slot_word[due_slot], slot_len[due_slot]
       });
+      if (SLOT_COUNT_W'(j) < ar_total && slot_read_id(int'(due_slot)) == ID_SLOT_W'(ADMIN_ID)) begin
+        queued_class[int'(queued_shared)] = entry_class;
+        queued_shared = queued_shared + 1'b1;
+      end
     end
 
     // Host reads by ID and the registered beat
-    // The next read of an ID is the first slot of that ID at or past the next read of its class.
+    // The next I/O read of an ID is the first I/O slot of that ID at or past the next I/O read.
+    // The last ID also carries the admin reads, and its class order decides which read is
+    // answered next.
     for (int id = 0; id < ID_FETCH_NUM; id++) begin
-      id_class = id == ADMIN_ID;
-      if (id_class) begin
-        next_round = ROUND_W'(ar_next[1]);
-      end else begin
-        next_round = ROUND_W'(int'(ar_next[0]) / IO_IDS
-            + ((id < int'(ar_next[0]) % IO_IDS) ? 1 : 0));
-      end
+      next_round = round_add(int'(ar_next[0]) / ID_FETCH_NUM,
+                             (id < int'(ar_next[0]) % ID_FETCH_NUM) ? 1 : 0);
       host_due = '0;
-      for (int s = 0; s < FETCH_SLOTS; s++) begin
+      for (int s = 0; s < IO_SLOTS; s++) begin
         if (s % ID_FETCH_NUM == id) begin
           host_due = host_due + SLOT_COUNT_W'(at_host[s]);
         end
       end
       fill_here = dut_fill_valid && dut_fill_id == ID_SLOT_W'(id);
+      front_id = ID_SLOT_W'(id);
+      if (id == ADMIN_ID) begin
+        front_valid = host_order_count != '0;
+        front_slot  = host_slot_of(front_id, shared_next, host_head[id], host_admin_head);
+      end else begin
+        front_valid = host_count[id] != '0;
+        front_slot  = host_slot_of(front_id, 1'b0, host_head[id], host_admin_head);
+      end
 
       check_need[C_HOST_TAIL+id] = 1'b1;
       check_seen[C_HOST_TAIL+id] = CHECK_W'(host_tail[id]);
@@ -455,21 +551,74 @@ module mbo_sq_fetch_fv_inv
 
       check_need[C_HOST_HEAD+id] = 1'b1;
       check_seen[C_HOST_HEAD+id] = CHECK_W'(host_head[id]);
-      check_due[C_HOST_HEAD+id] = CHECK_W'(ROUND_W'(host_tail[id] - ROUND_W'(host_count[id])));
+      check_due[C_HOST_HEAD+id] = CHECK_W'(round_sub(int'(host_tail[id]), int'(host_count[id])));
 
       check_need[C_HOST_BEAT+id] = 1'b1;
-      check_seen[C_HOST_BEAT+id] = CHECK_W'((host_count[id] == '0) ? host_beat[id] == '0
-          : host_beat[id] <= slot_len[{host_head[id], ID_SLOT_W'(id)}]);
+      check_seen[C_HOST_BEAT+id] = CHECK_W'(!front_valid ? host_beat[id] == '0
+          : host_beat[id] <= slot_len[front_slot]);
       check_due[C_HOST_BEAT+id] = CHECK_W'(1);
 
       check_need[C_RX+id] = 1'b1;
       check_seen[C_RX+id] = CHECK_W'({host_head[id], host_beat[id]});
-      if (fill_here && dut_fill_last) begin
-        check_due[C_RX+id] = CHECK_W'({ROUND_W'(dut_rx_round[id] + 1'b1), HLEN_W'(0)});
+      if (fill_here && dut_fill_last && !dut_fill_admin) begin
+        check_due[C_RX+id] = CHECK_W'({round_add(int'(dut_rx_round[id]), 1), HLEN_W'(0)});
+      end else if (fill_here && dut_fill_last) begin
+        check_due[C_RX+id] = CHECK_W'({dut_rx_round[id], HLEN_W'(0)});
       end else if (fill_here) begin
         check_due[C_RX+id] = CHECK_W'({dut_rx_round[id], HLEN_W'(dut_rx_beat[id]) + 1'b1});
       end else begin
         check_due[C_RX+id] = CHECK_W'({dut_rx_round[id], HLEN_W'(dut_rx_beat[id])});
+      end
+    end
+
+    // Admin reads at the host and the class order of the shared ID
+    admin_due = '0;
+    for (int s = IO_SLOTS; s < FETCH_SLOTS; s++) begin
+      admin_due = admin_due + SLOT_COUNT_W'(at_host[s]);
+    end
+    order_admin = '0;
+    for (int k = 0; k < INV_SHARED_DEPTH; k++) begin
+      order_admin = order_admin + ORDER_COUNT_W'(ORDER_COUNT_W'(k) < host_order_count
+          && host_order[k]);
+    end
+
+    check_need[C_ADMIN_TAIL] = 1'b1;
+    check_seen[C_ADMIN_TAIL] = CHECK_W'(host_admin_tail);
+    check_due[C_ADMIN_TAIL] = CHECK_W'(ADMIN_W'(ar_next[1]));
+
+    check_need[C_ADMIN_COUNT] = 1'b1;
+    check_seen[C_ADMIN_COUNT] = CHECK_W'({32'(host_admin_count), 32'(order_admin)});
+    check_due[C_ADMIN_COUNT] = CHECK_W'({32'(admin_due), 32'(admin_due)});
+
+    check_need[C_ADMIN_HEAD] = 1'b1;
+    check_seen[C_ADMIN_HEAD] = CHECK_W'(host_admin_head);
+    check_due[C_ADMIN_HEAD] = CHECK_W'(ADMIN_W'(ring_sub(1, int'(host_admin_tail),
+                                                          int'(host_admin_count))));
+
+    check_need[C_ADMIN_RX] = 1'b1;
+    check_seen[C_ADMIN_RX] = CHECK_W'(host_admin_head);
+    check_due[C_ADMIN_RX] = CHECK_W'((fill_shared && dut_fill_admin)
+        ? ADMIN_W'(ring_add(1, int'(dut_rx_admin), 1)) : dut_rx_admin);
+
+    check_need[C_ORDER_COUNT] = 1'b1;
+    check_seen[C_ORDER_COUNT] = CHECK_W'(host_order_count);
+    check_due[C_ORDER_COUNT] = CHECK_W'(32'(host_count[ADMIN_ID]) + 32'(host_admin_count));
+
+    // The shared class queue of the fetcher holds the read whose last beat is registered, then
+    // the reads at the host, then the queued reads of the shared ID
+    check_need[C_SHARED_COUNT] = 1'b1;
+    check_seen[C_SHARED_COUNT] = CHECK_W'(dut_shared_count);
+    check_due[C_SHARED_COUNT] = CHECK_W'(32'(fill_shared) + 32'(host_order_count)
+        + 32'(queued_shared));
+
+    for (int k = 0; k < INV_SHARED_DEPTH; k++) begin
+      shared_place = k - (fill_shared ? 1 : 0);
+      check_need[C_SHARED_ENTRY+k] = ORDER_COUNT_W'(k) < dut_shared_count && shared_place >= 0;
+      check_seen[C_SHARED_ENTRY+k] = CHECK_W'(dut_shared[k]);
+      if (shared_place >= 0 && shared_place < int'(host_order_count)) begin
+        check_due[C_SHARED_ENTRY+k] = CHECK_W'(host_order[shared_place]);
+      end else begin
+        check_due[C_SHARED_ENTRY+k] = CHECK_W'(queued_class[shared_place-int'(host_order_count)]);
       end
     end
 
@@ -495,8 +644,13 @@ module mbo_sq_fetch_fv_inv
       slot_id = ID_SLOT_W'(s);
       check_need[C_HOST_WINDOW+s] = 1'b1;
       check_seen[C_HOST_WINDOW+s] = CHECK_W'(at_host[s]);
-      check_due[C_HOST_WINDOW+s] = CHECK_W'(READ_COUNT_W'(ROUND_W'(host_tail[slot_id] - 1'b1
-          - slot_round)) < host_count[slot_id]);
+      if (s >= IO_SLOTS) begin
+        check_due[C_HOST_WINDOW+s] = CHECK_W'(ADMIN_COUNT_W'(ring_sub(1, int'(host_admin_tail),
+            slot_place(s) + 1)) < host_admin_count);
+      end else begin
+        check_due[C_HOST_WINDOW+s] = CHECK_W'(READ_COUNT_W'(round_sub(int'(host_tail[slot_id]),
+            int'(slot_round) + 1)) < host_count[slot_id]);
+      end
 
       check_need[C_META+s] = live[s];
       check_seen[C_META+s] = CHECK_W'({
@@ -544,11 +698,11 @@ module mbo_sq_fetch_fv_inv
       check_due[C_LIST_COUNT+c] = CHECK_W'(live_count[c] - drained_count[c]);
 
       check_need[C_LIST_PTRS+c] = 1'b1;
-      check_seen[C_LIST_PTRS+c] = CHECK_W'(SLOT_W'(dut_list_write_ptr[c] - dut_list_read_ptr[c]));
-      check_due[C_LIST_PTRS+c] = CHECK_W'(SLOT_W'(dut_list_count[c]));
+      check_seen[C_LIST_PTRS+c] = CHECK_W'(fifo_sub(dut_list_write_ptr[c], dut_list_read_ptr[c]));
+      check_due[C_LIST_PTRS+c] = CHECK_W'(fifo_add('0, (SLOT_W + 1)'(dut_list_count[c])));
 
       for (int j = 0; j < FETCH_SLOTS; j++) begin
-        list_place = dut_list_read_ptr[c] + SLOT_W'(j);
+        list_place = fifo_add(dut_list_read_ptr[c], (SLOT_W + 1)'(j));
         list_rank = SLOT_W'(drained_count[c]) + SLOT_W'(j);
         check_need[C_LIST_ENTRY+c*FETCH_SLOTS+j] = SLOT_COUNT_W'(j) < dut_list_count[c];
         check_seen[C_LIST_ENTRY+c*FETCH_SLOTS+j] = CHECK_W'(dut_list_slot[c][list_place]);
@@ -742,9 +896,11 @@ module mbo_sq_fetch_fv_inv
     for (int a = 0; a < INV_BUFFER_DEPTH; a++) begin
       beat_slot = SLOT_W'(a >> BEAT_W);
       beat_index = BEAT_W'(a);
-      beat_id = beat_slot[ID_SLOT_W-1:0];
+      beat_id = slot_read_id(int'(beat_slot));
+      rx_slot = host_slot_of(beat_id, beat_id == ID_SLOT_W'(ADMIN_ID) && dut_shared_count != '0
+          && dut_shared[0], dut_rx_round[beat_id], dut_rx_admin);
       beat_seen  = filled[beat_slot] || (issued[beat_slot] && !filled[beat_slot]
-          && {dut_rx_round[beat_id], beat_id} == beat_slot && beat_index < dut_rx_beat[beat_id]);
+          && rx_slot == beat_slot && beat_index < dut_rx_beat[beat_id]);
       check_need[C_BUFFER+a] = BUFFER_SEEN && live[beat_slot]
           && (CLAIM_W + 1)'(beat_index) < {slot_count[beat_slot], 1'b0} && beat_seen;
       check_seen[C_BUFFER+a] = CHECK_W'(dut_buffer_word[a]);

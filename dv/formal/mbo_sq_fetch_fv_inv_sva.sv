@@ -16,6 +16,7 @@ module mbo_sq_fetch_fv_inv_sva
   // Name a check by its group and place
   function automatic string check_name(input int k);
     if (k >= C_BUFFER) return $sformatf("buffer word %0d", k - C_BUFFER);
+    if (k >= C_SHARED_ENTRY) return $sformatf("shared ID class queue entry %0d", k - C_SHARED_ENTRY);
     if (k >= C_RETIRE_ENTRY) return $sformatf("retire entry %0d", k - C_RETIRE_ENTRY);
     if (k >= C_OUT_ENTRY)
       return $sformatf(
@@ -71,6 +72,12 @@ module mbo_sq_fetch_fv_inv_sva
       C_HELD_SUM: return "held entries of the watched queue";
       C_FILL_SLOT: return "slot of the registered beat";
       C_FILL_DATA: return "registered beat";
+      C_ADMIN_TAIL: return "host admin tail";
+      C_ADMIN_COUNT: return "host admin reads";
+      C_ADMIN_HEAD: return "host admin head";
+      C_ADMIN_RX: return "admin beat position";
+      C_ORDER_COUNT: return "host class order of the shared ID";
+      C_SHARED_COUNT: return "shared ID class queue count";
       default: return $sformatf("check %0d", k);
     endcase
   endfunction

@@ -9,6 +9,18 @@ package mbo_sq_fetch_fv_pkg;
   localparam int INV_RETIRE_DEPTH = 2;
   localparam int INV_BUFFER_DEPTH = FETCH_SLOTS * FETCH_MAX_ENTRIES * (SQE_BYTES / HBEAT_BYTES);
 
+  // Slot map
+  // I/O slots come first and read on the ID of their low bits. Admin slots follow and read on
+  // the last ID, which they share with I/O slots.
+  localparam int INV_ADMIN_ID = ID_FETCH_NUM - 1;
+  localparam int INV_IO_ROUNDS = FETCH_IO_SLOTS / ID_FETCH_NUM;
+  localparam int INV_SHARED_DEPTH = INV_IO_ROUNDS + FETCH_ADMIN_SLOTS;
+
+  // The buffer words of the slots past the largest power of two are held in a second RAM
+  localparam int INV_SLOT_W = $clog2(FETCH_SLOTS);
+  localparam int INV_MAIN_SLOTS = (FETCH_SLOTS == 2 ** INV_SLOT_W) ? FETCH_SLOTS : 2 ** (INV_SLOT_W - 1);
+  localparam int INV_MAIN_DEPTH = INV_MAIN_SLOTS * FETCH_MAX_ENTRIES * (SQE_BYTES / HBEAT_BYTES);
+
   // Single checks
   localparam int C_ALLOC = 0;
   localparam int C_COUNTS = 1;
@@ -25,9 +37,15 @@ package mbo_sq_fetch_fv_pkg;
   localparam int C_FILL_SLOT = 12;
   localparam int C_FILL_DATA = 13;
   localparam int C_ADMIN_ALLOC = 14;
+  localparam int C_ADMIN_TAIL = 15;
+  localparam int C_ADMIN_COUNT = 16;
+  localparam int C_ADMIN_HEAD = 17;
+  localparam int C_ADMIN_RX = 18;
+  localparam int C_ORDER_COUNT = 19;
+  localparam int C_SHARED_COUNT = 20;
 
   // Checks per class
-  localparam int C_LIST_COUNT = 15;
+  localparam int C_LIST_COUNT = 21;
   localparam int C_LIST_PTRS = C_LIST_COUNT + INV_CLASSES;
   localparam int C_DRAIN_POS = C_LIST_PTRS + INV_CLASSES;
   localparam int C_IN_FLIGHT = C_DRAIN_POS + INV_CLASSES;
@@ -56,7 +74,8 @@ package mbo_sq_fetch_fv_pkg;
   localparam int C_CLASS = C_NUMBER + FETCH_SLOTS;
   localparam int C_OUT_ENTRY = C_CLASS + FETCH_SLOTS;
   localparam int C_RETIRE_ENTRY = C_OUT_ENTRY + INV_CLASSES * INV_OUT_DEPTH;
-  localparam int C_BUFFER = C_RETIRE_ENTRY + INV_RETIRE_DEPTH;
+  localparam int C_SHARED_ENTRY = C_RETIRE_ENTRY + INV_RETIRE_DEPTH;
+  localparam int C_BUFFER = C_SHARED_ENTRY + INV_SHARED_DEPTH;
   localparam int CHECKS = C_BUFFER + INV_BUFFER_DEPTH;
 
 endpackage

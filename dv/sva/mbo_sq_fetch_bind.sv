@@ -41,5 +41,9 @@ bind mbo_sq_fetch mbo_sq_fetch_sva u_mbo_sq_fetch_sva (
     .early_retire           (early_retire),
     .early_slot             (early_slot),
     .out_last_pop           (out_last_pop),
-    .out_slot               (offer_head.slot)
+    .out_slot               (offer_head.slot),
+    .shared_push            (shared_push),
+    .shared_in_ready        (shared_in_ready),
+    .shared_pop             (shared_pop),
+    .shared_valid           (shared_valid)
 );

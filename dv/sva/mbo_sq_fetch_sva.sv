@@ -45,7 +45,11 @@ module mbo_sq_fetch_sva
     input logic                                    early_retire,
     input logic          [$clog2(FETCH_SLOTS)-1:0] early_slot,
     input logic                                    out_last_pop,
-    input logic          [$clog2(FETCH_SLOTS)-1:0] out_slot
+    input logic          [$clog2(FETCH_SLOTS)-1:0] out_slot,
+    input logic                                    shared_push,
+    input logic                                    shared_in_ready,
+    input logic                                    shared_pop,
+    input logic                                    shared_valid
 );
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -55,9 +59,8 @@ module mbo_sq_fetch_sva
 
   localparam int CREDIT_W = $clog2(FETCH_SLOTS + 1) + 1;
   localparam int OUTSTANDING_W = $clog2(FETCH_SLOTS + 1);
-  localparam int ADMIN_SLOTS = FETCH_SLOTS / ID_FETCH_NUM;
-  localparam int IO_SLOTS = FETCH_SLOTS - ADMIN_SLOTS;
-  localparam int ADMIN_ID = ID_FETCH_NUM - 1;
+  localparam int ADMIN_SLOTS = FETCH_ADMIN_SLOTS;
+  localparam int IO_SLOTS = FETCH_IO_SLOTS;
 
   logic [                     1:0][CREDIT_W-1:0] credit_used;
   logic                                         claim_admin;
@@ -156,8 +159,7 @@ module mbo_sq_fetch_sva
 
   a_alloc_class :
   assert property (@(posedge clk) disable iff (!rst_n)
-    claim_alloc |-> (alloc_slot[$clog2(ID_FETCH_NUM)-1:0] == $clog2(ID_FETCH_NUM)'(ADMIN_ID))
-        == claim_admin)
+    claim_alloc |-> (alloc_slot >= $clog2(FETCH_SLOTS)'(IO_SLOTS)) == claim_admin)
   else $error("slot %0d taken by a claim of the other class", alloc_slot);
 
   // Reads and their beats
@@ -176,6 +178,14 @@ module mbo_sq_fetch_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     fetch_hport_ar_valid |-> fetch_hport_ar.addr[5:0] == '0)
   else $error("fetch ARADDR %h not entry aligned", fetch_hport_ar.addr);
+
+  a_shared_room :
+  assert property (@(posedge clk) disable iff (!rst_n) shared_push |-> shared_in_ready)
+  else $error("class queue of the shared read ID overflow");
+
+  a_shared_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) shared_pop |-> shared_valid)
+  else $error("read of the shared ID answered with no read noted");
 
   a_ar_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) claim_alloc |-> ar_fifo_in_ready)

@@ -69,9 +69,11 @@ package mbo_pkg;
   localparam int SQE_BYTES = 64;
   localparam int SQE_W = SQE_BYTES * 8;
   localparam int CQE_BYTES = 16;
-  localparam int FETCH_SLOTS = 32;
+  localparam int FETCH_IO_SLOTS = 32;
+  localparam int FETCH_ADMIN_SLOTS = 4;
   localparam int FETCH_MAX_ENTRIES = 8;
   localparam int CLAIM_W = 4;
+  localparam int FETCH_SLOTS = FETCH_IO_SLOTS + FETCH_ADMIN_SLOTS;
 
   // BAR0
   localparam int BAR_ADDR_W = 14;

@@ -26,8 +26,9 @@ module mbo_qctx_sq_flight
     output logic [NUM_QUEUES-1:0] idle
 );
 
-  // Twice the fetch buffer, which covers the entries that have left it and not yet been checked
-  localparam int COUNT_W = $clog2(2 * FETCH_SLOTS * FETCH_MAX_ENTRIES);
+  // Twice the fetch slots of one class, because one queue holds slots of its own class only, and
+  // the other half covers the entries that have left the buffer and not yet been checked
+  localparam int COUNT_W = $clog2(2 * FETCH_IO_SLOTS * FETCH_MAX_ENTRIES);
 
   logic                               checked_valid_q;
   logic [   INDEX_W-1:0]              checked_index_q;

@@ -8,8 +8,9 @@ module mbo_sq_fetch
     parameter int NUM_FUNCS = PF_FUNCS,
     parameter int IOQ_PER_FUNC = PF_IOQ_PER_FUNC,
     /* verilator lint_on UNUSEDPARAM */
-    // Fetch slots, a multiple of ID_FETCH_NUM, reduced only for layout
-    parameter int SLOTS = FETCH_SLOTS
+    // Fetch slots of each class, reduced only for layout
+    parameter int IO_SLOTS = FETCH_IO_SLOTS,
+    parameter int ADMIN_SLOTS = FETCH_ADMIN_SLOTS
 ) (
     input logic clk,
     input logic rst_n,
@@ -45,15 +46,23 @@ module mbo_sq_fetch
     output mbo_err_rec_t fetch_err_record
 );
 
+  localparam int SLOTS = IO_SLOTS + ADMIN_SLOTS;
   localparam int SLOT_W = $clog2(SLOTS);
   localparam int ID_SLOT_W = $clog2(ID_FETCH_NUM);
-  localparam int ROUND_W = SLOT_W - ID_SLOT_W;
+  localparam int IO_ROUNDS = IO_SLOTS / ID_FETCH_NUM;
+  localparam int ROUND_W = (IO_ROUNDS > 1) ? $clog2(IO_ROUNDS) : 1;
+  localparam int ADMIN_W = (ADMIN_SLOTS > 1) ? $clog2(ADMIN_SLOTS) : 1;
+  localparam int SHARED_DEPTH = IO_ROUNDS + ADMIN_SLOTS;
   localparam int ENTRY_W = $clog2(FETCH_MAX_ENTRIES);
   localparam int BEATS_PER_ENTRY = SQE_BYTES / HBEAT_BYTES;
   localparam int HALF_W = $clog2(BEATS_PER_ENTRY);
   localparam int BEAT_W = ENTRY_W + HALF_W;
   localparam int BUFFER_DEPTH = SLOTS * FETCH_MAX_ENTRIES * BEATS_PER_ENTRY;
   localparam int BUFFER_ADDR_W = $clog2(BUFFER_DEPTH);
+  localparam int SLOT_DEPTH = FETCH_MAX_ENTRIES * BEATS_PER_ENTRY;
+  localparam int MAIN_SLOTS = (SLOTS == 2 ** SLOT_W) ? SLOTS : 2 ** (SLOT_W - 1);
+  localparam int MAIN_DEPTH = MAIN_SLOTS * SLOT_DEPTH;
+  localparam int EXTRA_DEPTH = (SLOTS - MAIN_SLOTS) * SLOT_DEPTH;
   localparam int OUT_DEPTH = 2;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int OUT_PTR_W = $clog2(OUT_DEPTH);
@@ -65,7 +74,6 @@ module mbo_sq_fetch
   localparam int CLASS_ADMIN = 1;
   localparam int CLASSES = 2;
   localparam int ADMIN_ID = ID_FETCH_NUM - 1;
-  localparam int IO_IDS = ID_FETCH_NUM - 1;
 
   typedef struct packed {
     logic [GQ_W-1:0]    gq;
@@ -105,9 +113,9 @@ module mbo_sq_fetch
   logic         [                 SLOTS-1:0]                   slot_returned;
   logic         [                 SLOTS-1:0]                   slot_unretired;
   logic         [                SLOT_W-1:0]                   alloc_slot;
-  logic         [             ID_SLOT_W-1:0]                   io_alloc_id;
-  logic         [               ROUND_W-1:0]                   io_alloc_round;
-  logic         [               ROUND_W-1:0]                   admin_alloc_round;
+  logic         [             ID_SLOT_W-1:0]                   alloc_id;
+  logic         [                SLOT_W-1:0]                   io_alloc_slot;
+  logic         [               ADMIN_W-1:0]                   admin_alloc_place;
 
   // Claim intake
   logic                                                        claim_alloc;
@@ -129,6 +137,11 @@ module mbo_sq_fetch
   logic         [                BEAT_W-1:0]                   fill_beat_s1;
   logic         [               ROUND_W-1:0]                   rx_round            [ID_FETCH_NUM];
   logic         [                BEAT_W-1:0]                   rx_beat             [ID_FETCH_NUM];
+  logic         [               ADMIN_W-1:0]                   rx_admin_place;
+  logic                                                        fill_admin_s1;
+  logic                                                        shared_push;
+  logic                                                        shared_pop;
+  logic                                                        shared_head_admin;
 
   // Drain path
   logic         [               CLASSES-1:0][      SLOT_W-1:0] class_head_slot;
@@ -156,6 +169,10 @@ module mbo_sq_fetch
   logic                                                        buffer_we;
   logic         [         BUFFER_ADDR_W-1:0]                   buffer_addr;
   logic         [               HDATA_W-1:0]                   buffer_rdata_s1;
+  logic                                                        buffer_extra;
+  logic                                                        buffer_extra_s1;
+  logic         [               HDATA_W-1:0]                   main_rdata_s1;
+  logic         [               HDATA_W-1:0]                   extra_rdata_s1;
 
   // Output queues
   logic         [               CLASSES-1:0]                   out_push;
@@ -194,6 +211,9 @@ module mbo_sq_fetch
   logic         [               CLASSES-1:0]                   class_list_in_ready;
   logic         [               CLASSES-1:0]                   out_in_ready;
   logic         [   $clog2(ERR_DEPTH+1)-1:0]                   err_count;
+  logic                                                        shared_in_ready;
+  logic                                                        shared_valid;
+  logic         [ $clog2(SHARED_DEPTH+1)-1:0]                   shared_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic         [$clog2(RETIRE_DEPTH+1)-1:0]                   retire_count;
   logic         [               CLASSES-1:0][FREE_PENDING_W-1:0] free_pending;
@@ -221,48 +241,56 @@ module mbo_sq_fetch
     end
   end
 
-  // Split the slots between the classes by ID
-  // Admin claims take the slots of the last ID and I/O claims the rest, each class in its own
-  // ring order. A held class then never holds a slot of the other, and the reads of every ID
-  // still leave in ring order, which the fill path relies on.
-  assign alloc_slot = claim_admin ? {admin_alloc_round, ID_SLOT_W'(ADMIN_ID)}
-                                  : {io_alloc_round, io_alloc_id};
+  // Give each class slots of its own
+  // I/O claims take the low slots in ring order, so the ID of an I/O slot is its low bits and
+  // every ID carries the same number of I/O reads, which is what the host port allows per ID.
+  // Admin claims take the slots above them in their own ring and read on the last ID. A held
+  // class then never holds a slot of the other.
+  assign alloc_slot = claim_admin ? SLOT_W'(IO_SLOTS) + SLOT_W'(admin_alloc_place) : io_alloc_slot;
+  assign alloc_id   = claim_admin ? ID_SLOT_W'(ADMIN_ID) : io_alloc_slot[ID_SLOT_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      io_alloc_id       <= '0;
-      io_alloc_round    <= '0;
-      admin_alloc_round <= '0;
+      io_alloc_slot     <= '0;
+      admin_alloc_place <= '0;
     end else if (claim_alloc && claim_admin) begin
-      admin_alloc_round <= admin_alloc_round + 1'b1;
-    end else if (claim_alloc) begin
-      if (io_alloc_id == ID_SLOT_W'(IO_IDS - 1)) begin
-        io_alloc_id    <= '0;
-        io_alloc_round <= io_alloc_round + 1'b1;
+      if (admin_alloc_place == ADMIN_W'(ADMIN_SLOTS - 1)) begin
+        admin_alloc_place <= '0;
       end else begin
-        io_alloc_id <= io_alloc_id + 1'b1;
+        admin_alloc_place <= admin_alloc_place + 1'b1;
+      end
+    end else if (claim_alloc) begin
+      if (io_alloc_slot == SLOT_W'(IO_SLOTS - 1)) begin
+        io_alloc_slot <= '0;
+      end else begin
+        io_alloc_slot <= io_alloc_slot + 1'b1;
       end
     end
   end
 
+  // Write the slot records one by one
+  // An indexed write into an array whose length is not a power of two is mapped onto the whole
+  // index range, which would add 28 records that no slot uses.
   always_ff @(posedge clk) begin
-    if (claim_alloc) begin
-      slot_meta[alloc_slot] <= '{
-          gq: qctx_fetch_claim.gq,
-          fn: qctx_fetch_claim.fn,
-          qid: qctx_fetch_claim.qid,
-          index: qctx_fetch_claim.index,
-          count: qctx_fetch_claim.count,
-          epoch: claim_epoch,
-          admin: claim_admin
-      };
+    for (int s = 0; s < SLOTS; s++) begin
+      if (claim_alloc && alloc_slot == SLOT_W'(s)) begin
+        slot_meta[s] <= '{
+            gq: qctx_fetch_claim.gq,
+            fn: qctx_fetch_claim.fn,
+            qid: qctx_fetch_claim.qid,
+            index: qctx_fetch_claim.index,
+            count: qctx_fetch_claim.count,
+            epoch: claim_epoch,
+            admin: claim_admin
+        };
+      end
     end
   end
 
   // Queue one read per slot
   always_comb begin
     claim_ar      = '0;
-    claim_ar.id   = HID_W'(ID_FETCH_BASE) + HID_W'(alloc_slot[ID_SLOT_W-1:0]);
+    claim_ar.id   = HID_W'(ID_FETCH_BASE) + HID_W'(alloc_id);
     claim_ar.addr = qctx_fetch_claim.addr;
     claim_ar.len  = HLEN_W'({qctx_fetch_claim.count, {HALF_W{1'b0}}}) - 1'b1;
     claim_ar.fn   = qctx_fetch_claim.fn;
@@ -299,12 +327,35 @@ module mbo_sq_fetch
     end
   end
 
+  // Note the class of each read on the shared ID
+  // Reads of one ID are answered in order, and on the last ID the two classes take turns in
+  // claim order, so a bit per read tells which ring the next answer belongs to.
+  assign shared_push = claim_alloc && (alloc_id == ID_SLOT_W'(ADMIN_ID));
+  assign shared_pop  = r_valid_s1 && r_s1.last && (fill_id_s1 == ID_SLOT_W'(ADMIN_ID));
+
+  mbo_fifo #(
+      .WIDTH(1),
+      .DEPTH(SHARED_DEPTH)
+  ) u_shared (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (shared_push),
+      .in_ready (shared_in_ready),
+      .in_data  (claim_admin),
+      .out_valid(shared_valid),
+      .out_ready(shared_pop),
+      .out_data (shared_head_admin),
+      .count    (shared_count)
+  );
+
   // Locate the beat in its slot
-  // Slots sharing an ID belong to one class and are issued in its ring order and answered in
-  // order, so a two-bit round counter per ID names the slot that receives the next beat.
-  assign fill_id_s1   = r_s1.id[ID_SLOT_W-1:0];
-  assign fill_slot_s1 = {rx_round[fill_id_s1], fill_id_s1};
-  assign fill_beat_s1 = rx_beat[fill_id_s1];
+  // The I/O reads of an ID are issued in ring order and answered in order, so a round counter
+  // per ID names the I/O slot that receives the next beat, and one more counter the admin slot.
+  assign fill_id_s1    = r_s1.id[ID_SLOT_W-1:0];
+  assign fill_admin_s1 = (fill_id_s1 == ID_SLOT_W'(ADMIN_ID)) && shared_head_admin;
+  assign fill_slot_s1  = fill_admin_s1 ? SLOT_W'(IO_SLOTS) + SLOT_W'(rx_admin_place)
+                                       : SLOT_W'({rx_round[fill_id_s1], fill_id_s1});
+  assign fill_beat_s1  = rx_beat[fill_id_s1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -312,9 +363,15 @@ module mbo_sq_fetch
         rx_round[id] <= '0;
         rx_beat[id]  <= '0;
       end
+      rx_admin_place <= '0;
     end else if (r_valid_s1) begin
-      if (r_s1.last) begin
-        rx_round[fill_id_s1] <= rx_round[fill_id_s1] + 1'b1;
+      if (r_s1.last && fill_admin_s1) begin
+        rx_admin_place <= (rx_admin_place == ADMIN_W'(ADMIN_SLOTS - 1)) ? '0
+            : rx_admin_place + 1'b1;
+        rx_beat[fill_id_s1] <= '0;
+      end else if (r_s1.last) begin
+        rx_round[fill_id_s1] <= (rx_round[fill_id_s1] == ROUND_W'(IO_ROUNDS - 1)) ? '0
+            : rx_round[fill_id_s1] + 1'b1;
         rx_beat[fill_id_s1]  <= '0;
       end else begin
         rx_beat[fill_id_s1] <= rx_beat[fill_id_s1] + 1'b1;
@@ -446,17 +503,46 @@ module mbo_sq_fetch
   assign buffer_addr = r_valid_s1 ? {fill_slot_s1, fill_beat_s1}
                                   : {head_slot, drain_entry, drain_half};
 
+  // Keep the slots past the largest power of two in a RAM of their own
+  // One RAM of the whole depth would take the small macro shape for every part of it.
+  if (EXTRA_DEPTH != 0) begin : g_extra
+    assign buffer_extra = buffer_addr[BUFFER_ADDR_W-1];
+
+    mbo_ram_sp #(
+        .DEPTH(EXTRA_DEPTH),
+        .WIDTH(HDATA_W)
+    ) u_extra (
+        .clk  (clk),
+        .en   (buffer_en && buffer_extra),
+        .we   (buffer_we),
+        .addr (buffer_addr[$clog2(EXTRA_DEPTH)-1:0]),
+        .wdata(r_s1.data),
+        .rdata(extra_rdata_s1)
+    );
+  end else begin : g_whole
+    assign buffer_extra   = 1'b0;
+    assign extra_rdata_s1 = '0;
+  end
+
   mbo_ram_sp #(
-      .DEPTH(BUFFER_DEPTH),
+      .DEPTH(MAIN_DEPTH),
       .WIDTH(HDATA_W)
   ) u_buffer (
       .clk  (clk),
-      .en   (buffer_en),
+      .en   (buffer_en && !buffer_extra),
       .we   (buffer_we),
-      .addr (buffer_addr),
+      .addr (buffer_addr[$clog2(MAIN_DEPTH)-1:0]),
       .wdata(r_s1.data),
-      .rdata(buffer_rdata_s1)
+      .rdata(main_rdata_s1)
   );
+
+  always_ff @(posedge clk) begin
+    if (buffer_en && !buffer_we) begin
+      buffer_extra_s1 <= buffer_extra;
+    end
+  end
+
+  assign buffer_rdata_s1 = buffer_extra_s1 ? extra_rdata_s1 : main_rdata_s1;
 
   // Pair the two beats of an entry
   always_ff @(posedge clk or negedge rst_n) begin

@@ -23,9 +23,10 @@ module tb_mbo_sq_fetch;
   localparam int CLASSES = 2;
   localparam int PASS_WINDOW = 2000;
   localparam int CREDIT_WAIT = 4000;
-  localparam int IO_SLOTS = 28;
+  localparam int IO_SLOTS = 32;
   localparam int ADMIN_SLOTS = 4;
   localparam int ADMIN_READ_ID = 7;
+  localparam int ADMIN_BASE = 32;
 
   typedef struct {
     logic [GQ_W-1:0]  gq;
@@ -256,7 +257,7 @@ module tb_mbo_sq_fetch;
         fail("read issued for an empty claim");
       end
       fetch = fetches[ar_count];
-      if (fetch_hport_ar.id != HID_W'(ID_FETCH_BASE + (fetch.slot % ID_FETCH_NUM))) begin
+      if (fetch_hport_ar.id != HID_W'(ID_FETCH_BASE + slot_read_id(fetch.slot))) begin
         fail($sformatf("ARID %0d for slot %0d", fetch_hport_ar.id, fetch.slot));
       end
       if (fetch_hport_ar.addr != fetch.addr) begin
@@ -457,13 +458,17 @@ module tb_mbo_sq_fetch;
   endtask
 
   // Slot of the next claim of a class
-  // Admin claims take the slots of read ID 7 and I/O claims those of IDs 0 to 6, each class in
-  // ring order.
+  // I/O claims take slots 0 to 31 in ring order, admin claims slots 32 to 35.
   function automatic int unsigned class_slot(input int unsigned c, input int unsigned place);
     if (c == CLASS_ADMIN) begin
-      return place * ID_FETCH_NUM + ADMIN_READ_ID;
+      return ADMIN_BASE + place;
     end
-    return (place / ADMIN_READ_ID) * ID_FETCH_NUM + place % ADMIN_READ_ID;
+    return place;
+  endfunction
+
+  // Read ID of a slot, the low bits of an I/O slot and ID 7 for every admin slot
+  function automatic int unsigned slot_read_id(input int unsigned slot);
+    return (slot >= ADMIN_BASE) ? ADMIN_READ_ID : slot % ID_FETCH_NUM;
   endfunction
 
   // A claim is dropped if its function was not live at the claim or began a disable after it.
