@@ -128,7 +128,7 @@ class mbo_arb_model extends mbo_mem_observer;
   endfunction
 
   // Claims of one round of the previous settings plus every claim already granted, which the
-  // 32 fetch slots bound, may follow a change
+  // fetch slots of both classes bound, may follow a change
   function int unsigned change_grace(int fn);
     int unsigned entries[4];
     int unsigned claims[4];

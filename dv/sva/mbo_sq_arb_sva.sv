@@ -44,8 +44,8 @@ module mbo_sq_arb_sva
 
   localparam int INDEX_W = $clog2(NUM_QUEUES);
   localparam int CREDIT_W = $clog2(FETCH_SLOTS + 1);
-  localparam int ADMIN_SLOTS = FETCH_SLOTS / ID_FETCH_NUM;
-  localparam int IO_SLOTS = FETCH_SLOTS - ADMIN_SLOTS;
+  localparam int ADMIN_SLOTS = FETCH_ADMIN_SLOTS;
+  localparam int IO_SLOTS = FETCH_IO_SLOTS;
   localparam int WAIT_BOUND = IOQ_PER_FUNC - 1;
   localparam int FN_INDEX_W = (NUM_FUNCS > 1) ? $clog2(NUM_FUNCS) : 1;
   localparam int WAIT_W = $clog2(IOQ_PER_FUNC) + 1;

@@ -9,9 +9,7 @@ module mbo_sq_arb_claim
     localparam int NUM_QUEUES      = NUM_FUNCS * QUEUES_PER_FUNC,
     localparam int CREDIT_W        = $clog2(FETCH_SLOTS + 1),
     localparam int NOTE_COUNT_W    = $clog2(FETCH_SLOTS + 1),
-    localparam int ADMIN_FREE_W    = 7,
-    localparam int ADMIN_SLOTS     = FETCH_SLOTS / ID_FETCH_NUM,
-    localparam int IO_SLOTS        = FETCH_SLOTS - ADMIN_SLOTS
+    localparam int ADMIN_FREE_W    = 7
 ) (
     input logic clk,
     input logic rst_n,
@@ -137,11 +135,10 @@ module mbo_sq_arb_claim
   end
 
   // Count free fetch slots per class
-  // The fetcher gives admin claims the slots of one read ID and I/O claims the rest.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      io_slot_credit    <= CREDIT_W'(IO_SLOTS);
-      admin_slot_credit <= CREDIT_W'(ADMIN_SLOTS);
+      io_slot_credit    <= CREDIT_W'(FETCH_IO_SLOTS);
+      admin_slot_credit <= CREDIT_W'(FETCH_ADMIN_SLOTS);
     end else begin
       if ((grant && !grant_admin) != fetch_arb_slot_free[0]) begin
         io_slot_credit <= fetch_arb_slot_free[0] ? io_slot_credit + 1'b1 : io_slot_credit - 1'b1;

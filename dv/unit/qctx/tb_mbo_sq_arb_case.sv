@@ -26,7 +26,7 @@ module tb_mbo_sq_arb_case
   localparam int RETURN_LAG = 2;
   localparam bit SRIOV = NUM_FUNCS > 1;
   localparam int SLOT_CLASSES = 2;
-  localparam int IO_SLOTS = 28;
+  localparam int IO_SLOTS = 32;
   localparam int ADMIN_SLOTS = 4;
   localparam int SLOT_HOLD_GRANTS = 200;
 
