@@ -264,7 +264,7 @@ offers a function in the first cycle of its stop, so no grant is issued in a cyc
 function with work stops. That cycle moves no pointer or credit. The bound checker asserts that no
 grant goes to a function that is stopped in the grant's cycle (``a_grant_fn_ok``).
 
-The arbiter keeps one fetch slot credit for I/O claims (28 slots) and one for admin claims (4
+The arbiter keeps one fetch slot credit for I/O claims (32 slots) and one for admin claims (4
 slots). An admin SQ without an admin credit is left out at the first level, so its function offers
 its I/O SQs instead. The I/O credit masks the I/O offers at the second level. In the SR-IOV build
 it also masks the I/O work that holds a function round open, so while the I/O slots are all taken
@@ -282,15 +282,23 @@ Submission fetcher
 ~~~~~~~~~~~~~~~~~~
 
 A claim with a non-zero count takes the next slot of its class and queues one read, so a claim is
-never refused. Admin claims use the 4 slots of fetch ID 7 (ARID 55) and I/O claims the 28 slots of
-IDs 0 to 6, and each class takes its slots in its own ring order, ID by ID and then round by round.
-The slot records the function's epoch at the claim, and a slot claimed for a function that is not
-ready or is disabling is marked dropped at once. The slots that share an ID belong to one class and
-are issued in its order, so a two-bit counter per ID finds the slot of an arriving beat. Beats are
-written into the 16 KiB single-port fetch buffer, where fills always win.
+never refused. I/O claims take slots 0 to 31 in ring order and read on the fetch ID of the slot
+number modulo 8, so each of the 8 fetch IDs carries 4 I/O reads, the most that the host port keeps
+outstanding on one ID. Admin claims take slots 32 to 35 in a ring of their own and read on fetch ID
+7 (ARID 55), which they share with I/O slots 7, 15, 23 and 31. The slot records the function's
+epoch at the claim, and a slot claimed for a function that is not ready or is disabling is marked
+dropped at once.
+
+Reads of one ID are issued in claim order and answered in order. A two-bit round counter per ID
+therefore finds the I/O slot of an arriving beat. On ID 7 a bit per read, queued at the claim
+(``u_shared``), tells whether the next answer belongs to an admin or an I/O slot, and a counter of
+its own finds the admin slot. Beats are written into the 18 KiB single-port fetch buffer, where
+fills always win. The buffer is placed in two RAMs, 16 KiB for the I/O slots in two 256 × 256
+macros and 2 KiB for the admin slots in one 64 × 256 macro, because one RAM of 576 lines would be
+tiled from nine of the small macro.
 
 A claim for an admin SQ (QID 0) is admin class, every other claim is I/O class. Each class keeps
-the slots of its claims in claim order in a 32-place slot list, and its head slot drains once all
+the slots of its claims in claim order in a 36-place slot list, and its head slot drains once all
 its beats have arrived, two reads per entry, into the two-entry output queue of the class. The two
 classes take turns at the buffer port entry by entry. The parser reports whether each class has
 room (``parse_fetch_io_ready``, ``parse_fetch_admin_ready``), and the fetcher offers the head of a
@@ -301,6 +309,9 @@ one SQ belong to one class, so they still reach the parser in ring order.
 A slot is freed when its last entry leaves for the parser. The slots of a class reach the parser in
 the ring order of the class, so the freed slot is always the oldest of its class. A class whose
 parser queue stays full holds at most its own slots, and the other class keeps its slots turning.
+Note that an admin read can still wait at the host port while the 4 I/O reads of ID 7 are
+outstanding. Those reads are answered whether or not the parser takes their entries, so the admin
+read leaves once the host has answered an I/O read of ID 7.
 
 The fetcher registers the rising edge of each function's ``disabling`` bit. That pulse marks every
 slot of the function and every entry in the output queues as dropped. An entry that slips past the

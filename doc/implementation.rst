@@ -108,10 +108,11 @@ results.
      - 14,077
    * - sq_fetch
      - ``mbo_sq_fetch``
-     - 16 slots (``SLOTS``), which keep the 8 read IDs, both class rings, the parser queues and the
-       drain and offer paths and leave out half of the slot records, read queue and slot lists and
-       one of the two buffer macros
-     - 28,820 and 1 macro at the layout size, 43,070 and 2 macros at PF size
+     - 16 I/O and 4 admin slots (``IO_SLOTS``, ``ADMIN_SLOTS``), which keep the 8 read IDs, both
+       class rings, the admin slots with their buffer macro and shared read ID, the parser queues
+       and the drain and offer paths, and leave out half of the I/O slot records, read queue and
+       slot lists and one of the two I/O buffer macros
+     - 33,333 and 2 macros at the layout size, 46,931 and 3 macros at PF size
    * - cmd_parse
      - ``mbo_cmd_parse``
      - in three pieces at PF size (see Units in pieces)
@@ -1145,11 +1146,13 @@ detailed router took 114 minutes on 3 threads and peaked at 10.6 GB. A layout of
 (``cpl_list``, 35,132 cells after synthesis) was stopped in the first pass of its detailed router at
 15 GB, to leave memory to the builds beside it.
 
-The fetcher is past the limit at PF size (43,070 cells) and is laid out at 16 slots. At that size
-``make pnr-synth-sq_fetch`` gives 28,820 cells and 1 macro, and ``make pnr-time-sq_fetch`` gives
-+219.2 ps setup at WC, on the same path as at PF size from ``parse_fetch_admin_ready`` to
-``fetch_parse_sqe``, and -2.0 ps hold at BC from the R beat register (``r_s1``) into the write data
-of the buffer macro, which at PF size drives two macros and has +1.4 ps. The fetcher, the read mover
+The fetcher is past the limit at PF size (46,931 cells and 3 macros) and is laid out at 16 I/O and
+4 admin slots. At that size ``make pnr-synth-sq_fetch`` gives 33,333 cells and 2 macros, and ``make
+pnr-time-sq_fetch`` gives +159.4 ps setup at WC, from ``parse_fetch_admin_ready`` to
+``fetch_parse_sqe``, and +1.4 ps hold at BC from the R beat register (``r_s1``) into the write data
+of the admin slots' 64 × 256 macro. At PF size the worst setup path runs from
+``parse_fetch_io_ready`` to ``fetch_parse_sqe`` (+229.6 ps at WC), and the same hold path has
++4.5 ps at BC. The fetcher, the read mover
 at its layout size, the parser's queue and tag pieces, the list piece, the write mover's realigner
 piece (``wr_mover_align``) and the walker's list piece (``prp_walk_list``) have no layout. ``make
 pnr`` as a whole has therefore not run, and ``make pnr-report`` over every unit fails on the units
@@ -1594,8 +1597,9 @@ Results
      - ``make gl-reset``
    * - units alone at PF size (each at the RTL of its last change, present port budgets)
      - every unit meets setup and hold at both corners; least setup margin at WC the PRP walker
-       (+136.8 ps), least hold margin at BC the fetcher (+1.4 ps); the host port has +294.5 ps
-       (19,527 cells, ``fetch_hport_ar`` to ``hport_walk_ar_ready``) and the read mover +262.1 ps
+       (+136.8 ps), least hold margin at BC the fetcher and the interrupt block (+4.5 ps); the
+       host port has +294.5 ps (19,527 cells, ``fetch_hport_ar`` to ``hport_walk_ar_ready``) and
+       the read mover +262.1 ps
        (75,893 cells, ``parse_rd_release`` to ``rd_cpl_close_ready``); the figures of each unit are
        in the README
      - ``make synth-units``
@@ -1620,8 +1624,8 @@ Results
    * - units alone at SR-IOV size (repaired RTL, present port budgets)
      - register block 55,609 cells, +488.2 and +78.4 ps at WC, +869.8 and +27.8 ps at BC; queue
        contexts 66,630 cells, +362.9 and +73.8 ps, +543.3 and +10.5 ps; arbiter at its present RTL
-       66,351 cells, +147.4 and +77.9 ps, +700.5 and +36.0 ps; fetcher 43,070
-       cells, +227.5 and +54.8 ps, +470.9 and +1.4 ps (per-class fetch slots); parser at its
+       67,376 cells, +126.6 and +79.3 ps, +699.3 and +36.8 ps; fetcher at its present RTL 46,931
+       cells, +229.6 and +61.3 ps, +471.7 and +4.5 ps (32 I/O and 4 admin slots); parser at its
        present RTL 138,808 cells, +148.4 and +74.7 ps, +442.4 and +22.7 ps (setup, then hold);
        host port at its present RTL 45,892 cells, +188.3 and +79.8 ps, +513.3 and +37.0 ps, worst
        WC path from ``fetch_hport_ar`` into the per-function count; the other units were not run
@@ -2361,7 +2365,7 @@ at the RTL of commit 4a79945 is given below.
 
 The fetcher has the two size parameters but uses neither, because its queue IDs have the package
 width ``QID_W`` in both builds. At SR-IOV size it gives the same netlist and figures as at PF size.
-Its slot count (``SLOTS``) is set only for layout.
+Its slot counts (``IO_SLOTS`` and ``ADMIN_SLOTS``) are set only for layout.
 
 At PF size the parser, the walker, both movers, the completion engine and the fetcher are past the
 40,000 cells of one layout run.

@@ -109,7 +109,7 @@ the order of responses within one ID. A response other than OKAY is an error.
      - read mover (one ID per reassembly slot)
      - write mover
    * - 48 to 55
-     - submission fetcher (fetch slot modulo 8, with ID 55 for admin SQs)
+     - submission fetcher (I/O fetch slot modulo 8, with ID 55 also for admin SQs)
      - completion engine (CQE)
    * - 56 to 63
      - PRP walker (list reads)
@@ -683,9 +683,10 @@ Fetch and the consumed head
 
 A grant claims up to eight entries of one SQ from its fetch pointer. The claim never passes the
 tail, the end of the ring or a 4 KiB boundary of host memory, so one claim is one read of 64 bytes
-per entry. Up to 32 claims are in flight, at most 28 of them for I/O SQs and 4 for admin SQs, so
-commands of one class that are held never take a fetch slot of the other. Entries reach the parser
-in ring order, and the SQ's consumed head advances when a claim's read has returned. The SQ head
+per entry. Up to 36 claims are in flight, at most 32 of them for I/O SQs and 4 for admin SQs, so
+commands of one class that are held never take a fetch slot of the other. At most 32 fetch reads
+are outstanding at the host port, because each of the 8 fetch IDs carries at most 4. Entries reach
+the parser in ring order, and the SQ's consumed head advances when a claim's read has returned. The SQ head
 reported in a CQE is the consumed head read while the completion is processed. It always lies past
 the command's own entry and never past the tail the host has written, but its exact value depends
 on fetch timing. For an

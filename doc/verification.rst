@@ -768,6 +768,13 @@ directed at one feature or corner case each.
      - in both builds, 280 reads of 12 to 24 KiB through PRP lists on five SQs with their
        completions held, so that 32 hold every list slot and the rest wait, then one Get
        Features, which must reach the mailbox within 8,000 cycles
+   * - ``fetch_io_outstanding``
+     - 2
+     - in both builds, 40 reads of 512 bytes rung on each of eight I/O SQs, with host reads
+       answered after 460 cycles (800 ns) and writes after 40. The testbench counts the fetch
+       reads at the host port from the AR to the last R beat. 32 I/O fetch reads must be
+       outstanding within 3,000 cycles with no admin fetch read, and four Get Features rung while
+       they are out must reach the mailbox within 3,000 cycles
    * - ``class_list_admin_list``
      - 2
      - in both builds, ``cmd_ready`` held low with two 12 KiB I/O list reads fetched, then a
@@ -959,7 +966,7 @@ directed at one feature or corner case each.
    * - ``fn_shares_burst``
      - 2
      - the functions, weights and SQs of ``fn_shares`` for 8,000 commands, with I/O SQ reads
-       delayed to 800 cycles, so the 32 fetch slots limit the rate and tags stay free. Every I/O
+       delayed to 800 cycles, so the 32 I/O fetch slots limit the rate and tags stay free. Every I/O
        claim in the window must take 8 entries (AB 3). The saturation checks and the grant and
        command shares against the reference model are those of ``fn_shares``
    * - ``fn_limit``
@@ -1008,13 +1015,14 @@ Formal proofs
 
 ``make formal`` proves the exactly-once fetch and the bounded grant wait with SymbiYosys, checks
 with cover statements that the proofs reach the cases they are about, and runs the same properties
-as concurrent assertions in Verilator. The RTL is read unchanged. The fetch slot count, the fetch
-ID count and the claim size are package constants, so the proofs read a copy of the package made
-by the target in which they are reduced to 4 slots, 2 IDs and 2 entries a claim. The exactly-once
-fetch proof also runs from a second copy with 8 slots, 4 IDs and 2 entries a claim. There the fetch
-buffer holds 8,192 bits, which the RAM model would map to its macro model, so that job reads a
-copy of the RAM model whose flop limit is raised to 8,192 bits. The target fails when any of these
-edits does not apply.
+as concurrent assertions in Verilator. The RTL is read unchanged. The slot counts of both classes,
+the fetch ID count and the claim size are package constants, so the proofs read a copy of the
+package made by the target in which they are reduced to 2 I/O and 2 admin slots, 2 IDs and 2
+entries a claim. The exactly-once fetch proof also runs from a second copy with 8 I/O and 2 admin
+slots, 4 IDs and 2 entries a claim, where the I/O ring takes two rounds and the admin reads meet two
+I/O reads on the shared ID. There the RAM of the I/O slots holds 8,192 bits, which the RAM model
+would map to its macro model, so that job reads a copy of the RAM model whose flop limit is raised
+to 8,192 bits. The target fails when any of these edits does not apply.
 
 Each harness drives every input of its unit freely from the first cycle after reset, within the
 rules the unit relies on. One queue (or one pair of queues) is chosen freely during reset and held,
@@ -1064,21 +1072,17 @@ The two proof sizes differ in what the I/O class can do:
    * - ``fetch_once``
      - 4
      - 2
-     - 2, ID 0
+     - 2, IDs 0 and 1, one round
      - 2, ID 1
    * - ``fetch_once_ids``
-     - 8
+     - 10
      - 4
-     - 6, IDs 0 to 2
+     - 8, IDs 0 to 3, two rounds
      - 2, ID 3
 
-With one I/O read ID the reads of a class return in claim order. Only ``fetch_once_ids`` meets a
-later I/O slot whose read arrives before the oldest one of its class, and an I/O allocation that
-steps from one ID to the next. A copy of the fetcher whose drain takes any arrived slot of the
-class instead of the class's head passes ``fetch_once`` and fails ``fetch_once_ids`` in its
-induction step, on the drain position and the first half of the entry in the drain stage. The
-harness simulation at that size (``sim_fetch_ids``) fails the same copy within 190 cycles of
-reset with each of seeds 1 to 3.
+In both sizes the reads of the I/O class can return out of claim order, and the admin reads share
+the last ID with I/O reads in any interleaving, as in the build. Only ``fetch_once_ids`` meets an
+I/O ring that wraps over more than one round and a fetch buffer in two RAMs.
 
 Induction needs the slot, ID and ring state pinned down, because the stalls let any state persist.
 ``mbo_sq_fetch_fv_inv`` keeps a shadow of the two slot rings built from the claim, read, beat and
@@ -1091,10 +1095,13 @@ Its invariants tie the fetcher and the host model to that shadow:
 
 * The allocation pointers of both classes, the read queue's count, pointers and entries, and the
   slot credit of each class (live slots plus pending frees) match the shadow, and every live slot
-  belongs to the class of its read ID.
-* Each ID's host reads are exactly the issued slots of that ID whose last beat has not left the
-  host, placed by their round, and the host's beat position equals the fetcher's beat counter of
-  the ID plus the registered beat.
+  belongs to the class of its slot number.
+* Each ID's host I/O reads, and the host's admin reads, are exactly the issued slots of that ring
+  whose last beat has not left the host, placed by their round or ring place, and the host's beat
+  position equals the fetcher's beat counter of the ID plus the registered beat.
+* The fetcher's class queue of the shared ID holds the class of the read whose last beat is
+  registered, then the class order that the host keeps for that ID, then the classes of the
+  queued reads of that ID in claim order.
 * Every live slot's record holds its queue and count. A slot is marked arrived exactly when all of
   its beats are in the buffer and it is not yet drained, and every buffer word received so far
   holds the beat of its address.
@@ -1158,35 +1165,35 @@ other work, about four times its core count in load.
      - depth
      - result
    * - ``fetch_once``
-     - 4 slots, 2 IDs, 2 entries a claim, 2 queues, 2 functions
+     - 2 I/O and 2 admin slots, 2 IDs, 2 entries a claim, 2 queues, 2 functions
      - smtbmc bitwuzla, sby mode ``prove``
      - induction over 1 cycle, unbounded
-     - pass, 45 s
+     - pass, 23 s
    * - ``fetch_once_ids``
-     - 8 slots, 4 IDs, 2 entries a claim, 2 queues, 2 functions, buffer in flops
+     - 8 I/O and 2 admin slots, 4 IDs, 2 entries a claim, 2 queues, 2 functions, buffer in flops
      - smtbmc bitwuzla, sby mode ``prove``
      - induction over 1 cycle, unbounded
-     - pass, 168 s
+     - pass, 522 s
    * - ``arb_wait_pf``
      - 1 function, 4 I/O SQs
      - smtbmc bitwuzla
      - 24
-     - pass, 150 s
+     - pass, 95 s
    * - ``arb_wait_sriov``
      - 2 functions, 2 I/O SQs each
      - smtbmc bitwuzla
      - 24
-     - pass, 269 s
+     - pass, 138 s
    * - ``arb_wait_ring``
      - 1 function, 4 I/O SQs in two groups of 2
      - smtbmc bitwuzla
      - 24
-     - pass, 173 s
+     - pass, 67 s
    * - ``fetch_reach``
      - as ``fetch_once``, no stalls, no invariants
      - smtbmc bitwuzla cover
      - 30
-     - every cover reached, the last at step 20, 131 s
+     - every cover reached, the last at step 20, 54 s
    * - ``arb_reach_pf``, ``arb_reach_sriov``, ``arb_reach_ring``
      - as above
      - smtbmc cover
@@ -1196,17 +1203,17 @@ other work, about four times its core count in load.
      - full package, 4 queues, 40,000 cycles, seeds 1 to 3, every invariant but the buffer words
      - Verilator
      - none
-     - pass, 55 to 436 s each
+     - pass, 26 to 38 s each
    * - ``sim_fetch_small_s<n>``
      - proof package, 4 queues, 40,000 cycles, seeds 1 to 3, every invariant
      - Verilator
      - none
-     - pass, 11 to 254 s each
+     - pass, 2 to 3 s each
    * - ``sim_fetch_ids_s<n>``
      - package of ``fetch_once_ids``, 4 queues, 40,000 cycles, seeds 1 to 3, every invariant
      - Verilator
      - none
-     - pass, 2 to 4 s each
+     - pass, 3 to 4 s each
    * - ``sim_arb_pf_s<n>``, ``sim_arb_sriov_s<n>``, ``sim_arb_ring_s<n>``
      - 1 function of 16 I/O SQs, 4 functions of 8, 1 function of 16 in groups of 4, 100,000
        cycles, seeds 1 to 3
@@ -2026,7 +2033,7 @@ Features against tests
    * - an admin SQ whose function credit is spent, while another function with credit left holds
        every I/O slot (SR-IOV build)
      - the arbiter's own testbench, which rings the admin SQ of function 0 eight times, one entry
-       at a time, while function 1 (weight 7) holds the 28 I/O slots. Each admin claim must be
+       at a time, while function 1 (weight 7) holds the 32 I/O slots. Each admin claim must be
        granted within 2,000 cycles, and at least one entry must be rung while the model's credit
        of function 0 is spent and that of function 1 is not. Its function round model counts an
        I/O SQ as work only while an I/O slot is free. ``review_fetch_admin_io_held`` checks the

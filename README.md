@@ -46,7 +46,7 @@ ASAP7 fakeram and fakeregfile macros. Simulation models of those macros are list
   settings taken at the next round, and in the SR-IOV build a firmware-weighted round robin across
   functions, which also serves each function's admin SQ, with a per-function limit on outstanding
   I/O commands.
-- Submission fetch of up to eight entries a read, with 32 claims in flight (28 I/O and 4 admin), returned in ring order.
+- Submission fetch of up to eight entries a read, with 36 claims in flight (32 I/O and 4 admin), returned in ring order.
   Each claim carries its function's epoch, so entries fetched before a reset are discarded.
 - Command parser with opcode and namespace tables, 1,024 I/O tags, 64 admin tags (PF) or eight per
   function (SR-IOV), the admin mailbox, the error stream and a stale mark per tag.
@@ -81,7 +81,7 @@ write mover unit bench cases listed as failing. The release checks below are not
 |---|---|
 | every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met: at the present RTL and port budgets, 7 of 14 units (controller, register block, queue contexts, host port, arbiter, SR-IOV function arbiter, error merge) and 8 pieces (`cpl_head`, `cpl_close`, `cpl_pick`, `cpl_derr`, `cmd_parse_held`, `prp_walk_queue`, `wr_mover_resp`, `wr_mover_drain`) are laid out and meet every check. The write mover's pieces `wr_mover_ctx` and `wr_mover_req` have layouts only of earlier RTL, and the fetcher, the read mover, the parser's queue and tag pieces, the walker's list piece, the completion engine's list piece and the write mover's realigner piece have none. The interrupt block has a layout only under the earlier port budgets (see Known issues, Layout) |
 | both whole builds synthesized and timed at the final RTL, setup met at WC and BC | met before placement at the present RTL (commit 2284c4c): the PF build has +302.7 ps setup at WC (TNS 0) and +889.9 ps at BC, and the SR-IOV build +208.2 ps at WC (TNS 0) and +920.6 ps at BC, with hold +54.8 ps at WC and +1.4 ps at BC in both. No whole build has been placed |
-| every unit meeting timing alone | met at PF size: every unit meets setup and hold at both corners alone with the present port budgets, each timed at the RTL of its last change. Not known at SR-IOV size, where the host port (+188.3 ps at WC), the register block, the queue contexts, the arbiter (+147.4 ps), the fetcher and the parser (+148.4 ps) meet both corners, and the other units were not run |
+| every unit meeting timing alone | met at PF size: every unit meets setup and hold at both corners alone with the present port budgets, each timed at the RTL of its last change. Not known at SR-IOV size, where the host port (+188.3 ps at WC), the register block, the queue contexts, the arbiter (+126.6 ps), the fetcher and the parser (+148.4 ps) meet both corners, and the other units were not run |
 | the first-release test on the synthesized netlist | not met: `make gl-test` has no result for the whole netlist (killed for lack of memory in its Verilator step at an earlier commit). With unit netlists in the RTL top (`make gl-test-units`), five builds at the repaired RTL replace every PF unit at least once and each ends as the RTL run does. `make gl-reset` passes on the repaired PF netlist |
 | no listed failing test | not met: `dv/tests/known_issues.txt` lists `unit_tb_mbo_wr_mover_review_starve` and `unit_tb_mbo_wr_mover_review_slow`, which fail on drains behind records of other tags and on a slow D2H tag (see Known issues). The suite figures under Measured results are of an earlier commit |
 | CI within half an hour, the aim of the requirements once every unit runs at the top level | not met (see the suite wall time under Measured results) |
@@ -147,11 +147,11 @@ and it says so where the RTL of its unit is unchanged since.
 | writes at the write mover, commands of 256 to 1,024 bytes with at most 32 tags part sent, packets up to 4 beats, write responses after 455 to 465 cycles | 619 writes, 82 of them full, exactly the writes of the bench's model, and no eviction, with 4,822 cycles in which 32 tags were part sent and a sent tag was not yet written (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
 | the same with every drain offered 2,000 cycles after its tag's last beat | 313 writes, 42 of them full, exactly the writes of the bench's model, and no eviction, with 3,754 cycles in which 32 tags were part sent and a drain was waiting (seed 1) | `make test` (`unit_tb_mbo_wr_mover`) |
 | line and branch coverage of `rtl/`, instrumented tests that passed in both builds (200 data files) | lines 99.2% (5,325 of 5,366), branches 98.5% (2,302 of 2,336), every unit at least 95.7% of lines and 93.0% of branches (control); 292 of 298 cover points hit, each of the 6 unhit with a written reason | `make coverage` |
-| formal proofs: exactly-once fetch (4 slots and 2 IDs, and 8 slots and 4 IDs, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 27 passed, 0 failed, 80 s on 8 jobs after the harness builds; the time of each job is in the verification plan | `make formal` |
+| formal proofs: exactly-once fetch (2 I/O and 2 admin slots on 2 IDs, and 8 I/O and 2 admin slots on 4 IDs, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 27 passed, 0 failed, 522 s on 3 jobs after the harness builds, on a loaded machine; the time of each job is in the verification plan | `make formal` |
 | planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors, 8.0 minutes on 8 jobs after the bench builds | `make mutants` |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s with Rumur 2025.02.02. The models read no RTL and were not rerun at the repaired RTL | `make model` |
-| timing of units synthesized alone at PF size (after driver resizing, WC and BC, the present port budgets) | every unit meets setup and hold at both corners alone. Setup at WC: PRP walker +136.8 ps (from `parse_walk_reg_valid` to `walk_wr_req_ready`, input to output), error merge +146.4 ps, fetcher +227.5 ps, arbiter +244.3 ps, read mover +262.1 ps, completion engine +262.2 ps, parser +271.1 ps, host port +294.5 ps (from `fetch_hport_ar` to `hport_walk_ar_ready`, input to output), write mover +345.6 ps, queue contexts +438.3 ps, interrupts +498.5 ps, register block +655.5 ps, controller +805.8 ps. Least hold margin at BC: fetcher +1.4 ps. Each unit's figures are in the implementation guide | `make synth-units` |
-| cells of units synthesized alone at PF size (macros in parentheses) | registers 15,179 (18), queue contexts 37,071 (30), arbiter 14,036, fetcher 43,070 (2), parser 99,115 (129), PRP walker 107,841 (20), read mover 75,893 (24), write mover 109,019 (64) before its held-part drop, completion engine 90,460 (86), interrupts 25,891 (12), host port 19,527, control 9,672, error merge 20,149; the fetcher, parser, walker, both movers and the completion engine are past the 40,000 cells of one layout run, and the fetcher has 28,820 (1) at its layout size of 16 slots (`make pnr-synth-sq_fetch`) | `make synth-units` |
+| timing of units synthesized alone at PF size (after driver resizing, WC and BC, the present port budgets) | every unit meets setup and hold at both corners alone. Setup at WC: PRP walker +136.8 ps (from `parse_walk_reg_valid` to `walk_wr_req_ready`, input to output), error merge +146.4 ps, arbiter +165.5 ps, fetcher +229.6 ps, read mover +262.1 ps, completion engine +262.2 ps, parser +271.1 ps, host port +294.5 ps (from `fetch_hport_ar` to `hport_walk_ar_ready`, input to output), write mover +345.6 ps, queue contexts +438.3 ps, interrupts +498.5 ps, register block +655.5 ps, controller +805.8 ps. Least hold margin at BC: fetcher and interrupt block, +4.5 ps each. Each unit's figures are in the implementation guide | `make synth-units` |
+| cells of units synthesized alone at PF size (macros in parentheses) | registers 15,179 (18), queue contexts 37,071 (30), arbiter 13,313, fetcher 46,931 (3), parser 99,115 (129), PRP walker 107,841 (20), read mover 75,893 (24), write mover 109,019 (64) before its held-part drop, completion engine 90,460 (86), interrupts 25,891 (12), host port 19,527, control 9,672, error merge 20,149; the fetcher, parser, walker, both movers and the completion engine are past the 40,000 cells of one layout run, and the fetcher has 33,333 (2) at its layout size of 16 I/O and 4 admin slots (`make pnr-synth-sq_fetch`) | `make synth-units` |
 | cells of the large units synthesized alone at reduced sizes | parser 92,072 at 256 I/O tags and 75,641 at 32 at its present RTL; PRP walker 57,406 (6 macros) at 192 I/O tags and 16 list slots, and its list block 37,355 (3) at 13 slots, the size of its layout piece; read mover 56,190 (24) at 256 tags, 41,468 (8) at 256 tags and 16 slots, and 39,594 (8) at 128 tags and 16 slots, its layout size, at the RTL before its read stops; write mover 62,202 (32) at 16 contexts at earlier RTL; completion engine 79,519 (4) at 32 queues and 256 tags | `make pnr-synth-<unit>` |
 | unit layouts at the size of the unit in its build, every net routed, 0 DRC violations, setup and hold slack at WC and BC | at the present RTL and port budgets, 7 units and 8 pieces meet every check; the write mover's pieces `wr_mover_ctx` and `wr_mover_req` are laid out only at earlier RTL; each is in the layout tables below | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
 | synthesized PF build at the present RTL (commit 2284c4c) | 619,210 standard cells (86,051.6 µm²) and 385 macros (87,638.6 µm²), 30 minutes of synthesis on 3 cores at 4.6 GB | `make synth-pf` |
@@ -215,7 +215,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | More than 32 interleaved D2H tags | Interleaving across more tags than the 32 contexts gives partial writes and slows the D2H input. With packets shorter than a chunk every write can carry as little as one packet, and the 48 write IDs limit the input to about 0.1 beats a cycle for one-beat packets at 800 ns. With the random-read load and a back end that interleaves about 1,000 tags in packets of 1 to 128 beats, the rate was 3.760 million completions a second (not rerun for this release). |
 | Completion CQ binding | A completion is bound at parse, not at fetch, to its SQ's CQ and a 4-bit CQ generation. A completion held across 16 creates of its CQ's ID, which the interface specification does not allow firmware, can post to the last one, an SQ deleted and created again between fetch and parse binds to the new CQ, and the CQE of an SQ deleted and created again carries the new SQ's consumed head. `cpl_sq_deleted` and `cpl_cq_recreated` (both builds) check the binding across an SQ delete and across a CQ deleted and created again 0 to 8 cycles after the completions. |
 | Completion bound to a deleted CQ | Such a completion is dropped only at its post, so behind a full CQ created again with the same ID it waits for that CQ's head doorbell before its tag is freed. |
-| Fetch slots per class | I/O claims hold at most 28 of the 32 fetch slots and admin claims at most 4, so a load of I/O commands alone has at most 28 fetches outstanding, below the 32 fetches outstanding that the requirements give. Keeping 32 for I/O would need four more slots with a read ID of their own. The admin SQs of the 32 functions of the SR-IOV build share the 4 admin slots, so the wait bound of an admin SQ in the function rounds holds only while an admin slot is free, and the arbiter testbench restarts its count whenever the admin slots are all taken. |
+| Admin fetch reads on a shared ID | Admin claims have 4 fetch slots of their own, but their reads use fetch ID 7 (ARID 55) together with four I/O slots, because the host port keeps at most four reads outstanding on one ID and the 32 I/O reads fill all eight fetch IDs. Under an I/O load an admin read therefore waits at the host port until an I/O read of ID 7 is answered, at most one host read latency. In `fetch_io_outstanding` (seed 1) four Get Features rung with 32 I/O reads out took 995 cycles to reach the mailbox in the PF build, with reads answered after 460 cycles. The admin SQs of the 32 functions of the SR-IOV build share the 4 admin slots, so the wait bound of an admin SQ in the function rounds holds only while an admin slot is free, and the arbiter testbench restarts its count whenever the admin slots are all taken. |
 | SQ delete and its claims | The SQ delete waits on a per-SQ count of claimed entries not yet checked by the parser (`mbo_qctx_sq_flight`), which takes the queue contexts from 17,434 cells before it (commit 74d947b) to 37,071 at PF size, and to 67,115 at SR-IOV size (`make synth-units`). A tracker per fetch slot would be far smaller but needs the entries to carry their slot. An `FWC_DELETE_SQ` of a live function also waits for the back end when its entries sit behind held commands in the parser, and `delete_sq_claims_in_flight` (both builds) checks that every claimed entry is handed over or reported by 64 cycles after the delete answers. A flop per SQ notes whether it has claimed since its create, so the delete of an SQ created again after a disable does not wait for entries of its last life, and it adds 231 cells at PF size and 225 at SR-IOV size. That rests on the entries of one SQ reaching the parser in claim order, which the exactly-once fetch proof asserts. Were that order broken, a delete would wait longer but never answer early. |
 | Tail commit after an SQ delete | When `FWC_DELETE_SQ` lands in the cycle a pending tail entry's drain is picked, the register block still sends a commit of the unchanged tail for the deleted SQ, where the specification discards the doorbell with the queue. The commit changes nothing and no test fails on it. The drain assertion `a_drain_pending` accepts an entry that a delete wiped in the cycle before its drain, so `delete_sq_doorbell_race` (both builds) passes on that case. |
 | Outstanding limit lowered | In the first cycle after `FWC_SET_FN_ARB` lowers a function's outstanding limit, a grant picked a cycle earlier against the old limit can still be made. The assertion `a_outstanding` accepts such a grant, and `sriov_fn_limit_lowered_s1` lowers the limit with no entries rung, so no top-level test meets that cycle. |
@@ -252,10 +252,10 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Unhit cover points | 6 of the 298 cover points are not hit, each with its reason in `dv/coverage/exclusions.txt`. Three cannot occur, and three need a change of state in a window of one to a few cycles that no test times. The eight tests that run on the uninstrumented build are not in the coverage figure. |
 | Coverage-directed search | `make cdg` gained no branch over the 1,980 of 2,015 PF branches of its baseline, so no winning knob set is committed. The search has run in the PF build only. |
 | Reach of the formal proofs | The grant-wait proofs are bounded at 24 cycles, with the PF group ring at two groups of two SQs and the SR-IOV function ring at two functions of two SQs. No cover shows every slot of the exactly-once fetch proof reused twice. At 4 slots and 2 read IDs (`fetch_once`, `fetch_reach`) the I/O class has one read ID, so its reads return in claim order. Reads of one class that return out of claim order are proved only by `fetch_once_ids` at 8 slots and 4 IDs, where the I/O class has IDs 0 to 2. That job reads the fetch buffer from a copy of the RAM model with its flop limit raised to 8,192 bits, because the model would otherwise map the buffer to the macro model, which the proof does not read. No cover job runs at that size. |
-| Margins of units alone | At SR-IOV size the arbiter and the parser have the least setup margin alone, +147.4 ps (66,351 cells, from `parse_arb_entry_done` into the claim size register `io_limit_s1`) and +148.4 ps. The walker, both movers, the completion engine, the interrupt block, the controller, the error merge and `fn_arb` were not run at SR-IOV size at the repaired RTL. |
+| Margins of units alone | At SR-IOV size the arbiter has the least setup margin alone, +126.6 ps (67,376 cells, from `parse_arb_entry_done_valid` into the admin claim size register `admin_limit_s1`), and the parser +148.4 ps. The walker, both movers, the completion engine, the interrupt block, the controller, the error merge and `fn_arb` were not run at SR-IOV size at the repaired RTL. |
 | Hold margin of the PF build | The PF build has +1.4 ps hold at BC before clock tree synthesis, so a layout of the whole build must keep the hold repair of the unit layouts. |
 | Port budgets | Every input has a hold delay of 100 ps and every output 0, and a synthesis alone times hold with an ideal clock, so its hold figures say little about the ports. The setup budgets of 30% on each side leave paths between units to the whole-build synthesis before placement, so the unit runs do not cover paths between units. The interrupt block's layout ran under the earlier budgets, with one 30% delay for both setup and hold, so its hold figures at the ports are not those of the present constraints. |
-| Layout | Seven units (controller, register block, queue contexts, host port, arbiter, SR-IOV function arbiter, error merge) and eight pieces (`cpl_head`, `cpl_close`, `cpl_pick`, `cpl_derr`, `cmd_parse_held`, `prp_walk_queue`, `wr_mover_resp`, `wr_mover_drain`) are laid out at the present RTL with every check met (the tables under Measured results). The queue contexts met only in their second layout at the present RTL, in a core of 40% utilization, with +33.1 ps setup at WC against +134.6 ps for the smaller queue contexts before the SQ delete count. Their first layout at this RTL, in the default core of 30%, missed setup by 25.4 ps at WC (41,941 cells), because the hold repair for the 100 ps input budget put delay buffers on input paths into the context macros that are also long for setup. The held-command piece `cmd_parse_held` meets hold only with settings of its own and 2,529 hold buffers at the write data of its macros, which the 100 ps hold budget of its inputs asks for. In the parser those inputs come from the dispatch queues' flops on the same clock tree, so the buffer count of the piece does not carry over to a layout of the whole parser. The error merge takes the same settings, because its first layout at this RTL stopped in clock tree synthesis at the flow's buffer limit with 74 ps of hold left, and it then needs 3,403 hold buffers for the same reason at its record inputs. The write mover's pieces `wr_mover_ctx` and `wr_mover_req` have layouts only of earlier RTL, and the request piece missed setup there by 8.7 ps at WC on a path that now ends in a register inside the piece. A layout of the request piece at the present RTL stopped in pin placement, because its 5,275 ports need a longer die edge than the default core gives, and it now takes a core of 22%, in which a layout was still routing when these figures were taken. The fetcher at its layout size of 16 slots (28,820 cells, +219.2 ps setup at WC and −2.0 ps hold at BC after synthesis, `make pnr-time-sq_fetch`), the read mover at its layout size, the parser's pieces `cmd_parse_queue` and `cmd_parse_tags`, the list piece `cpl_list` (its detailed router passed 15 GB in its first pass and was stopped to leave memory to the builds), the write mover's realigner piece `wr_mover_align` and the walker's list piece `prp_walk_list` have no layout. The interrupt block has a layout only under the earlier budgets, at RTL unchanged since (24,741 cells and 12 macros, +116.0 ps setup at WC, +6.8 ps hold at BC). `make pnr` as a whole has not run, and `make pnr-report` over every unit fails on the units that have no check log. |
+| Layout | Seven units (controller, register block, queue contexts, host port, arbiter, SR-IOV function arbiter, error merge) and eight pieces (`cpl_head`, `cpl_close`, `cpl_pick`, `cpl_derr`, `cmd_parse_held`, `prp_walk_queue`, `wr_mover_resp`, `wr_mover_drain`) are laid out at the present RTL with every check met (the tables under Measured results). The queue contexts met only in their second layout at the present RTL, in a core of 40% utilization, with +33.1 ps setup at WC against +134.6 ps for the smaller queue contexts before the SQ delete count. Their first layout at this RTL, in the default core of 30%, missed setup by 25.4 ps at WC (41,941 cells), because the hold repair for the 100 ps input budget put delay buffers on input paths into the context macros that are also long for setup. The held-command piece `cmd_parse_held` meets hold only with settings of its own and 2,529 hold buffers at the write data of its macros, which the 100 ps hold budget of its inputs asks for. In the parser those inputs come from the dispatch queues' flops on the same clock tree, so the buffer count of the piece does not carry over to a layout of the whole parser. The error merge takes the same settings, because its first layout at this RTL stopped in clock tree synthesis at the flow's buffer limit with 74 ps of hold left, and it then needs 3,403 hold buffers for the same reason at its record inputs. The write mover's pieces `wr_mover_ctx` and `wr_mover_req` have layouts only of earlier RTL, and the request piece missed setup there by 8.7 ps at WC on a path that now ends in a register inside the piece. A layout of the request piece at the present RTL stopped in pin placement, because its 5,275 ports need a longer die edge than the default core gives, and it now takes a core of 22%, in which a layout was still routing when these figures were taken. The fetcher at its layout size of 16 I/O and 4 admin slots (33,333 cells, +159.4 ps setup at WC and +1.4 ps hold at BC after synthesis, `make pnr-time-sq_fetch`), the read mover at its layout size, the parser's pieces `cmd_parse_queue` and `cmd_parse_tags`, the list piece `cpl_list` (its detailed router passed 15 GB in its first pass and was stopped to leave memory to the builds), the write mover's realigner piece `wr_mover_align` and the walker's list piece `prp_walk_list` have no layout. The interrupt block has a layout only under the earlier budgets, at RTL unchanged since (24,741 cells and 12 macros, +116.0 ps setup at WC, +6.8 ps hold at BC). `make pnr` as a whole has not run, and `make pnr-report` over every unit fails on the units that have no check log. |
 | Pieces and reduced sizes | The logic outside the pieces (30,002 cells in the parser at 32 tags, 3,214 in the write mover, 26,965 in the completion engine, 7,363 in the walker at 192 I/O tags) is not placed in any piece run, and no timing across piece boundaries is checked. The walker's list piece `prp_walk_list` runs at 13 of the 32 list slots of the build, so its layout leaves out the other 19 slots with their compares, one level of every select over the slots, and the second cache macro of each bank with its read select. The walker's layout benches run at 16 slots, not 13. The list piece's worst path after synthesis runs from `lookup_entry` to `lookup_go` with +143.7 ps at WC (`make pnr-time-prp_walk_list`), a path from an input to an output of the kind that lost up to about 240 ps in layout. At earlier RTL the write mover's request piece had +107.9 ps after synthesis on such a path and −8.7 ps after layout, and the data error piece, while its answer was not registered, went from +194.6 to −42.7 ps in the same way. |
 | Whole-netlist gate-level test | `make gl-test` has no result. Its Verilator step on the PF netlist was killed by the out-of-memory handler at 10.96 GB, and it needs well over 11 GB, so the time and peak of its compile and test are not known. |
 | Gate-level runs with unit netlists | No build holds every unit at gate level at once, and a replaced unit loses its own bound checkers and cover points. `make gl-test-units` warns that a netlist is stale when any RTL file is newer, and it does not spread the cells over module copies. The error merge netlist is made by the rule of `make gl-unit`, which depends on its RTL files, so a netlist copied in from another tree is synthesized again unless make is given `-o` with its path. `make gl-race` relies on the event order of Icarus Verilog 13.0, and the latch primitive of the cell models is left as it is because no unit netlist holds a latch. |
