@@ -917,16 +917,6 @@ ps. The first table holds the runs whose RTL is the same in the tree as laid out
      - +46.0
      - 0
      - 0
-   * - sq_arb
-     - 14,462
-     - 1,684.2
-     - 0
-     - +103.0
-     - +42.8
-     - +695.2
-     - +36.6
-     - 0
-     - 0
    * - wr_mover_resp (piece)
      - 8,207
      - 1,045.6
@@ -1048,12 +1038,6 @@ its first layout at this RTL has +430.2 ps at WC where the earlier RTL missed by
      - 80, 3 minutes
      - 40, 1 minute
      - 0 after 4 passes, 9 minutes, 3.1 GB, 12 minutes in all
-   * - sq_arb
-     - 2
-     - 5,567, 8 minutes
-     - 1,184, 9 minutes
-     - 999, 7 minutes
-     - 0 after 7 passes, 30 minutes, 5.5 GB, 39 minutes in all
    * - wr_mover_resp
      - 2
      - 2,484, 4 minutes
@@ -1132,12 +1116,25 @@ record inputs. With the settings the repair inserted 3,403 hold buffers.
      - +38.3
      - 0
      - 0
+   * - sq_arb
+     - 4876f82
+     - 14,462
+     - 1,684.2
+     - 0
+     - +103.0
+     - +42.8
+     - +695.2
+     - +36.6
+     - 0
+     - 0
 
 The RTL of each unit in this table has changed since the commit given, so its figures do not stand
 for the present design. At the present RTL the write mover's request piece registers its drop grant,
 on the path that missed by 8.7 ps. Its 5,275 ports need a longer die edge than a core of 30% gives,
 so a layout at the present RTL stopped in pin placement, and the piece now takes a core of 22%
 (``syn/config.mk``). A layout in that core was still routing when these figures were taken.
+The arbiter has since loaded 32 I/O slot credits and keeps 36 grant notes, and it has not been laid
+out again. Its detailed router took 7 passes and 30 minutes on 2 threads at 5.5 GB.
 
 The interrupt block was laid out only under the earlier budgets, with one 30% delay for setup and
 hold on every port, at RTL unchanged since (commit 74d947b, 24,741 cells and 12 macros, 3,659.4 um2,

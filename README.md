@@ -79,7 +79,7 @@ write mover unit bench cases listed as failing. The release checks below are not
 
 | release check | status |
 |---|---|
-| every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met: at the present RTL and port budgets, 7 of 14 units (controller, register block, queue contexts, host port, arbiter, SR-IOV function arbiter, error merge) and 8 pieces (`cpl_head`, `cpl_close`, `cpl_pick`, `cpl_derr`, `cmd_parse_held`, `prp_walk_queue`, `wr_mover_resp`, `wr_mover_drain`) are laid out and meet every check. The write mover's pieces `wr_mover_ctx` and `wr_mover_req` have layouts only of earlier RTL, and the fetcher, the read mover, the parser's queue and tag pieces, the walker's list piece, the completion engine's list piece and the write mover's realigner piece have none. The interrupt block has a layout only under the earlier port budgets (see Known issues, Layout) |
+| every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met: at the present RTL and port budgets, 6 of 14 units (controller, register block, queue contexts, host port, SR-IOV function arbiter, error merge) and 8 pieces (`cpl_head`, `cpl_close`, `cpl_pick`, `cpl_derr`, `cmd_parse_held`, `prp_walk_queue`, `wr_mover_resp`, `wr_mover_drain`) are laid out and meet every check. The arbiter and the write mover's pieces `wr_mover_ctx` and `wr_mover_req` have layouts only of earlier RTL, and the fetcher, the read mover, the parser's queue and tag pieces, the walker's list piece, the completion engine's list piece and the write mover's realigner piece have none. The interrupt block has a layout only under the earlier port budgets (see Known issues, Layout) |
 | both whole builds synthesized and timed at the final RTL, setup met at WC and BC | met before placement at the present RTL (commit 2284c4c): the PF build has +302.7 ps setup at WC (TNS 0) and +889.9 ps at BC, and the SR-IOV build +208.2 ps at WC (TNS 0) and +920.6 ps at BC, with hold +54.8 ps at WC and +1.4 ps at BC in both. No whole build has been placed |
 | every unit meeting timing alone | met at PF size: every unit meets setup and hold at both corners alone with the present port budgets, each timed at the RTL of its last change. Not known at SR-IOV size, where the host port (+188.3 ps at WC), the register block, the queue contexts, the arbiter (+126.6 ps), the fetcher and the parser (+148.4 ps) meet both corners, and the other units were not run |
 | the first-release test on the synthesized netlist | not met: `make gl-test` has no result for the whole netlist (killed for lack of memory in its Verilator step at an earlier commit). With unit netlists in the RTL top (`make gl-test-units`), five builds at the repaired RTL replace every PF unit at least once and each ends as the RTL run does. `make gl-reset` passes on the repaired PF netlist |
@@ -153,7 +153,7 @@ and it says so where the RTL of its unit is unchanged since.
 | timing of units synthesized alone at PF size (after driver resizing, WC and BC, the present port budgets) | every unit meets setup and hold at both corners alone. Setup at WC: PRP walker +136.8 ps (from `parse_walk_reg_valid` to `walk_wr_req_ready`, input to output), error merge +146.4 ps, arbiter +165.5 ps, fetcher +229.6 ps, read mover +262.1 ps, completion engine +262.2 ps, parser +271.1 ps, host port +294.5 ps (from `fetch_hport_ar` to `hport_walk_ar_ready`, input to output), write mover +345.6 ps, queue contexts +438.3 ps, interrupts +498.5 ps, register block +655.5 ps, controller +805.8 ps. Least hold margin at BC: fetcher and interrupt block, +4.5 ps each. Each unit's figures are in the implementation guide | `make synth-units` |
 | cells of units synthesized alone at PF size (macros in parentheses) | registers 15,179 (18), queue contexts 37,071 (30), arbiter 13,313, fetcher 46,931 (3), parser 99,115 (129), PRP walker 107,841 (20), read mover 75,893 (24), write mover 109,019 (64) before its held-part drop, completion engine 90,460 (86), interrupts 25,891 (12), host port 19,527, control 9,672, error merge 20,149; the fetcher, parser, walker, both movers and the completion engine are past the 40,000 cells of one layout run, and the fetcher has 33,333 (2) at its layout size of 16 I/O and 4 admin slots (`make pnr-synth-sq_fetch`) | `make synth-units` |
 | cells of the large units synthesized alone at reduced sizes | parser 92,072 at 256 I/O tags and 75,641 at 32 at its present RTL; PRP walker 57,406 (6 macros) at 192 I/O tags and 16 list slots, and its list block 37,355 (3) at 13 slots, the size of its layout piece; read mover 56,190 (24) at 256 tags, 41,468 (8) at 256 tags and 16 slots, and 39,594 (8) at 128 tags and 16 slots, its layout size, at the RTL before its read stops; write mover 62,202 (32) at 16 contexts at earlier RTL; completion engine 79,519 (4) at 32 queues and 256 tags | `make pnr-synth-<unit>` |
-| unit layouts at the size of the unit in its build, every net routed, 0 DRC violations, setup and hold slack at WC and BC | at the present RTL and port budgets, 7 units and 8 pieces meet every check; the write mover's pieces `wr_mover_ctx` and `wr_mover_req` are laid out only at earlier RTL; each is in the layout tables below | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
+| unit layouts at the size of the unit in its build, every net routed, 0 DRC violations, setup and hold slack at WC and BC | at the present RTL and port budgets, 6 units and 8 pieces meet every check; the arbiter and the write mover's pieces `wr_mover_ctx` and `wr_mover_req` are laid out only at earlier RTL; each is in the layout tables below | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
 | synthesized PF build at the present RTL (commit 2284c4c) | 619,210 standard cells (86,051.6 µm²) and 385 macros (87,638.6 µm²), 30 minutes of synthesis on 3 cores at 4.6 GB | `make synth-pf` |
 | timing before placement, PF build | setup +302.7 ps at WC (TNS 0) and +889.9 ps at BC, hold +54.8 ps at WC and +1.4 ps at BC; worst WC path from the read pointer of the parser's I/O dispatch queue into the walker's list registration register (`list_reg_s1`) | `make synth-pf` |
 | synthesized SR-IOV build at the present RTL (commit 2284c4c) | 887,538 standard cells (121,650.2 µm²) and 490 macros (100,031.5 µm²), 50 minutes of synthesis on 2 cores at 6.6 GB; setup +208.2 ps at WC (TNS 0) on the PF build's worst path at 32 functions and +920.6 ps at BC, hold +54.8 ps at WC and +1.4 ps at BC | `make synth-sriov` |
@@ -175,7 +175,6 @@ Layouts at the present RTL and port budgets (`make pnr-<unit>`, read by `make pn
 | `cpl_derr` | 17,143 | 2,337.6 | 0 | +430.2 | +31.6 | +825.4 | +42.8 | 0 | 0 |
 | `cmd_parse_held` | 8,828 | 981.5 | 13 | +20.9 | +31.6 | +454.3 | +26.5 | 0 | 0 |
 | `prp_walk_queue` | 6,748 | 969.0 | 0 | +381.0 | +30.6 | +553.6 | +46.0 | 0 | 0 |
-| arbiter (`sq_arb`) | 14,462 | 1,684.2 | 0 | +103.0 | +42.8 | +695.2 | +36.6 | 0 | 0 |
 | `wr_mover_resp` | 8,207 | 1,045.6 | 0 | +263.5 | +30.9 | +508.5 | +37.3 | 0 | 0 |
 | error merge (`err_merge`) | 23,438 | 3,146.6 | 0 | +35.1 | +47.9 | +394.8 | +39.3 | 0 | 0 |
 | SR-IOV function arbiter (`fn_arb`) | 20,970 | 2,693.4 | 0 | +13.2 | +43.1 | +422.2 | +41.1 | 0 | 0 |
@@ -187,6 +186,7 @@ Layouts of earlier RTL of their unit, at the present port budgets. The RTL of ea
 |---|---|---|---|---|---|---|---|---|---|---|
 | `wr_mover_ctx` | b54f89d | 25,489 | 3,707.4 | 0 | +45.0 | +22.3 | +444.2 | +36.5 | 0 | 0 |
 | `wr_mover_req`, misses setup | b54f89d | 17,565 | 2,394.9 | 0 | −8.7 | +51.7 | +373.3 | +38.3 | 0 | 0 |
+| arbiter (`sq_arb`) | 4876f82 | 14,462 | 1,684.2 | 0 | +103.0 | +42.8 | +695.2 | +36.6 | 0 | 0 |
 
 | requirement target | status |
 |---|---|
@@ -255,7 +255,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Margins of units alone | At SR-IOV size the arbiter has the least setup margin alone, +126.6 ps (67,376 cells, from `parse_arb_entry_done_valid` into the admin claim size register `admin_limit_s1`), and the parser +148.4 ps. The walker, both movers, the completion engine, the interrupt block, the controller, the error merge and `fn_arb` were not run at SR-IOV size at the repaired RTL. |
 | Hold margin of the PF build | The PF build has +1.4 ps hold at BC before clock tree synthesis, so a layout of the whole build must keep the hold repair of the unit layouts. |
 | Port budgets | Every input has a hold delay of 100 ps and every output 0, and a synthesis alone times hold with an ideal clock, so its hold figures say little about the ports. The setup budgets of 30% on each side leave paths between units to the whole-build synthesis before placement, so the unit runs do not cover paths between units. The interrupt block's layout ran under the earlier budgets, with one 30% delay for both setup and hold, so its hold figures at the ports are not those of the present constraints. |
-| Layout | Seven units (controller, register block, queue contexts, host port, arbiter, SR-IOV function arbiter, error merge) and eight pieces (`cpl_head`, `cpl_close`, `cpl_pick`, `cpl_derr`, `cmd_parse_held`, `prp_walk_queue`, `wr_mover_resp`, `wr_mover_drain`) are laid out at the present RTL with every check met (the tables under Measured results). The queue contexts met only in their second layout at the present RTL, in a core of 40% utilization, with +33.1 ps setup at WC against +134.6 ps for the smaller queue contexts before the SQ delete count. Their first layout at this RTL, in the default core of 30%, missed setup by 25.4 ps at WC (41,941 cells), because the hold repair for the 100 ps input budget put delay buffers on input paths into the context macros that are also long for setup. The held-command piece `cmd_parse_held` meets hold only with settings of its own and 2,529 hold buffers at the write data of its macros, which the 100 ps hold budget of its inputs asks for. In the parser those inputs come from the dispatch queues' flops on the same clock tree, so the buffer count of the piece does not carry over to a layout of the whole parser. The error merge takes the same settings, because its first layout at this RTL stopped in clock tree synthesis at the flow's buffer limit with 74 ps of hold left, and it then needs 3,403 hold buffers for the same reason at its record inputs. The write mover's pieces `wr_mover_ctx` and `wr_mover_req` have layouts only of earlier RTL, and the request piece missed setup there by 8.7 ps at WC on a path that now ends in a register inside the piece. A layout of the request piece at the present RTL stopped in pin placement, because its 5,275 ports need a longer die edge than the default core gives, and it now takes a core of 22%, in which a layout was still routing when these figures were taken. The fetcher at its layout size of 16 I/O and 4 admin slots (33,333 cells, +159.4 ps setup at WC and +1.4 ps hold at BC after synthesis, `make pnr-time-sq_fetch`), the read mover at its layout size, the parser's pieces `cmd_parse_queue` and `cmd_parse_tags`, the list piece `cpl_list` (its detailed router passed 15 GB in its first pass and was stopped to leave memory to the builds), the write mover's realigner piece `wr_mover_align` and the walker's list piece `prp_walk_list` have no layout. The interrupt block has a layout only under the earlier budgets, at RTL unchanged since (24,741 cells and 12 macros, +116.0 ps setup at WC, +6.8 ps hold at BC). `make pnr` as a whole has not run, and `make pnr-report` over every unit fails on the units that have no check log. |
+| Layout | Six units (controller, register block, queue contexts, host port, SR-IOV function arbiter, error merge) and eight pieces (`cpl_head`, `cpl_close`, `cpl_pick`, `cpl_derr`, `cmd_parse_held`, `prp_walk_queue`, `wr_mover_resp`, `wr_mover_drain`) are laid out at the present RTL with every check met (the tables under Measured results). The queue contexts met only in their second layout at the present RTL, in a core of 40% utilization, with +33.1 ps setup at WC against +134.6 ps for the smaller queue contexts before the SQ delete count. Their first layout at this RTL, in the default core of 30%, missed setup by 25.4 ps at WC (41,941 cells), because the hold repair for the 100 ps input budget put delay buffers on input paths into the context macros that are also long for setup. The held-command piece `cmd_parse_held` meets hold only with settings of its own and 2,529 hold buffers at the write data of its macros, which the 100 ps hold budget of its inputs asks for. In the parser those inputs come from the dispatch queues' flops on the same clock tree, so the buffer count of the piece does not carry over to a layout of the whole parser. The error merge takes the same settings, because its first layout at this RTL stopped in clock tree synthesis at the flow's buffer limit with 74 ps of hold left, and it then needs 3,403 hold buffers for the same reason at its record inputs. The arbiter has a layout only of the RTL before its 32 I/O slot credits (commit 4876f82, +103.0 ps setup at WC). The write mover's pieces `wr_mover_ctx` and `wr_mover_req` have layouts only of earlier RTL, and the request piece missed setup there by 8.7 ps at WC on a path that now ends in a register inside the piece. A layout of the request piece at the present RTL stopped in pin placement, because its 5,275 ports need a longer die edge than the default core gives, and it now takes a core of 22%, in which a layout was still routing when these figures were taken. The fetcher at its layout size of 16 I/O and 4 admin slots (33,333 cells, +159.4 ps setup at WC and +1.4 ps hold at BC after synthesis, `make pnr-time-sq_fetch`), the read mover at its layout size, the parser's pieces `cmd_parse_queue` and `cmd_parse_tags`, the list piece `cpl_list` (its detailed router passed 15 GB in its first pass and was stopped to leave memory to the builds), the write mover's realigner piece `wr_mover_align` and the walker's list piece `prp_walk_list` have no layout. The interrupt block has a layout only under the earlier budgets, at RTL unchanged since (24,741 cells and 12 macros, +116.0 ps setup at WC, +6.8 ps hold at BC). `make pnr` as a whole has not run, and `make pnr-report` over every unit fails on the units that have no check log. |
 | Pieces and reduced sizes | The logic outside the pieces (30,002 cells in the parser at 32 tags, 3,214 in the write mover, 26,965 in the completion engine, 7,363 in the walker at 192 I/O tags) is not placed in any piece run, and no timing across piece boundaries is checked. The walker's list piece `prp_walk_list` runs at 13 of the 32 list slots of the build, so its layout leaves out the other 19 slots with their compares, one level of every select over the slots, and the second cache macro of each bank with its read select. The walker's layout benches run at 16 slots, not 13. The list piece's worst path after synthesis runs from `lookup_entry` to `lookup_go` with +143.7 ps at WC (`make pnr-time-prp_walk_list`), a path from an input to an output of the kind that lost up to about 240 ps in layout. At earlier RTL the write mover's request piece had +107.9 ps after synthesis on such a path and −8.7 ps after layout, and the data error piece, while its answer was not registered, went from +194.6 to −42.7 ps in the same way. |
 | Whole-netlist gate-level test | `make gl-test` has no result. Its Verilator step on the PF netlist was killed by the out-of-memory handler at 10.96 GB, and it needs well over 11 GB, so the time and peak of its compile and test are not known. |
 | Gate-level runs with unit netlists | No build holds every unit at gate level at once, and a replaced unit loses its own bound checkers and cover points. `make gl-test-units` warns that a netlist is stale when any RTL file is newer, and it does not spread the cells over module copies. The error merge netlist is made by the rule of `make gl-unit`, which depends on its RTL files, so a netlist copied in from another tree is synthesized again unless make is given `-o` with its path. `make gl-race` relies on the event order of Icarus Verilog 13.0, and the latch primitive of the cell models is left as it is because no unit netlist holds a latch. |
