@@ -102,13 +102,14 @@ size.
    * - sq_arb
      - ``mbo_sq_arb``
      - PF size
-     - 14,036 (commit c6afc38)
+     - 13,313 (commit 14ef61f)
    * - sq_fetch
      - ``mbo_sq_fetch``
-     - 16 slots (``SLOTS``), which keep the 8 read IDs, both class rings, the parser queues and the
-       drain and offer paths and leave out half of the slot records, read queue and slot lists and
-       one of the two buffer macros
-     - 28,820 and 1 macro at the layout size, 43,070 and 2 macros at PF size (commit b7e5f61)
+     - 16 I/O and 4 admin slots (``IO_SLOTS``, ``ADMIN_SLOTS``), which keep the 8 read IDs, both
+       class rings, the admin slots with their buffer macro and shared read ID, the parser queues
+       and the drain and offer paths, and leave out half of the I/O slot records, read queue and
+       slot lists and one of the two I/O buffer macros
+     - 33,333 and 2 macros at the layout size, 46,931 and 3 macros at PF size
    * - cmd_parse
      - ``mbo_cmd_parse``
      - in three pieces at PF size (see Units in pieces)
@@ -168,9 +169,9 @@ of the six units default to the sizes of their build, so the tops set none of th
      - default
      - what it sizes
    * - ``mbo_sq_fetch``
-     - ``SLOTS``
-     - ``FETCH_SLOTS`` of the package
-     - slot records, read queue, slot lists and fetch buffer
+     - ``IO_SLOTS``, ``ADMIN_SLOTS``
+     - ``FETCH_IO_SLOTS`` and ``FETCH_ADMIN_SLOTS`` of the package
+     - slot records, read queue, slot lists and fetch buffers of each class
    * - ``mbo_cmd_parse``
      - ``IO_TAG_COUNT``
      - 1,024
@@ -924,16 +925,6 @@ ps. The first table holds the runs whose RTL is the same in the tree as laid out
      - +46.0
      - 0
      - 0
-   * - sq_arb
-     - 14,462
-     - 1,684.2
-     - 0
-     - +103.0
-     - +42.8
-     - +695.2
-     - +36.6
-     - 0
-     - 0
    * - err_merge
      - 23,438
      - 3,146.6
@@ -1034,12 +1025,6 @@ BC is at the write data of a macro.
      - 80, 3 minutes
      - 40, 1 minute
      - 0 after 4 passes, 9 minutes, 3.1 GB, 12 minutes in all
-   * - sq_arb
-     - 2
-     - 5,567, 8 minutes
-     - 1,184, 9 minutes
-     - 999, 7 minutes
-     - 0 after 7 passes, 30 minutes, 5.5 GB, 39 minutes in all
    * - wr_mover_resp
      - 2
      - 2,484, 4 minutes
@@ -1126,6 +1111,17 @@ machine. The time "in all" runs from the start of synthesis to the end of the fl
      - +45.3
      - 0
      - 0
+   * - sq_arb
+     - 4876f82
+     - 14,462
+     - 1,684.2
+     - 0
+     - +103.0
+     - +42.8
+     - +695.2
+     - +36.6
+     - 0
+     - 0
 
 The RTL of each unit in this table has changed since the commit given, so its figures do not stand
 for the present design. At the present RTL the write mover's request piece registers its drop
@@ -1133,6 +1129,8 @@ grant on the path that missed by 8.7 ps, and it takes a core of 22% (see Setting
 The drain piece waits only for the records of its own tag, and the response piece picks its
 reports round robin. None of the four pieces has a layout at the present RTL, and their figures
 after synthesis are in the table of pieces (see Units in pieces).
+The arbiter at the present RTL loads 32 I/O slot credits and keeps 36 grant notes, and it has no
+layout at the present RTL.
 
 The interrupt block was laid out only under the earlier budgets, with one 30% delay for setup and
 hold on every port, at RTL unchanged since (commit 74d947b, 24,741 cells and 12 macros, 3,659.4 µm²,
@@ -1141,11 +1139,13 @@ detailed router took 114 minutes on 3 threads and peaked at 10.6 GB. The list pi
 35,132 cells after synthesis) has no layout, and its detailed router passed 15 GB in its first
 pass.
 
-The fetcher is past the limit at PF size (43,070 cells) and is laid out at 16 slots. At that size
-``make pnr-synth-sq_fetch`` gives 28,820 cells and 1 macro, and ``make pnr-time-sq_fetch`` gives
-+219.2 ps setup at WC, on the same path as at PF size from ``parse_fetch_admin_ready`` to
-``fetch_parse_sqe``, and −2.0 ps hold at BC from the R beat register (``r_s1``) into the write data
-of the buffer macro, which at PF size drives two macros and has +1.4 ps. The fetcher, the read mover
+The fetcher is past the limit at PF size (46,931 cells and 3 macros) and is laid out at 16 I/O and
+4 admin slots. At that size ``make pnr-synth-sq_fetch`` gives 33,333 cells and 2 macros, and ``make
+pnr-time-sq_fetch`` gives +159.4 ps setup at WC, from ``parse_fetch_admin_ready`` to
+``fetch_parse_sqe``, and +1.4 ps hold at BC from the R beat register (``r_s1``) into the write data
+of the admin slots' 64 × 256 macro. At PF size the worst setup path runs from
+``parse_fetch_io_ready`` to ``fetch_parse_sqe`` (+229.6 ps at WC), and the same hold path has
++4.5 ps at BC. The fetcher, the read mover
 at its layout size, the parser's queue and tag pieces, the list piece, the write mover's realigner
 piece (``wr_mover_align``) and the walker's list piece (``prp_walk_list``) have no layout. ``make
 pnr`` as a whole has therefore not run, and ``make pnr-report`` over every unit fails on the units
@@ -1470,7 +1470,7 @@ The layouts are given under Layout results.
 Each unit below was synthesized alone at the size that its build gives it and timed with the
 whole build's script, so the slacks are in ps after driver resizing with the 30% port budgets.
 Each row is the unit's last run, on the RTL of the commit given. Every unit meets setup and hold at
-both corners at PF size, and the least hold margin is that of the fetcher (+1.4 ps at BC). The
+both corners at PF size. The
 write mover's last change was timed piece by piece (see Units in pieces), so its row is of earlier
 RTL.
 
@@ -1496,17 +1496,17 @@ RTL.
      - +438.3
      - hold +73.8 at WC, setup +574.0 and hold +10.5 at BC
    * - sq_arb
-     - c6afc38
-     - 14,036
+     - 14ef61f
+     - 13,313
      - 0
-     - +244.3
-     - worst path from ``ctrl_all_fn_state`` into a group pick's priority mask
+     - +165.5
+     - hold +79.3 at WC, setup +711.0 and hold +36.8 at BC
    * - sq_fetch
-     - b7e5f61
-     - 43,070
-     - 2
-     - +227.5
-     - worst path from ``parse_fetch_admin_ready`` to ``fetch_parse_sqe``, hold +1.4 at BC
+     - a9f045d
+     - 46,931
+     - 3
+     - +229.6
+     - worst path from ``parse_fetch_io_ready`` to ``fetch_parse_sqe``, hold +4.5 at BC
    * - cmd_parse
      - 4867dc7
      - 99,115
@@ -1591,19 +1591,19 @@ size parameter, so its PF row also stands for the SR-IOV build.
      - +553.4
      - +10.5
    * - sq_arb
-     - c6afc38
-     - 66,351
-     - +147.4
-     - +77.9
-     - +700.5
-     - +36.0
+     - 14ef61f
+     - 67,376
+     - +126.6
+     - +79.3
+     - +699.3
+     - +36.8
    * - sq_fetch
-     - b7e5f61
-     - 43,070
-     - +227.5
-     - +54.8
-     - +470.9
-     - +1.4
+     - a9f045d
+     - 46,931
+     - +229.6
+     - +61.3
+     - +471.7
+     - +4.5
    * - cmd_parse
      - 4867dc7
      - 138,808
@@ -1709,4 +1709,4 @@ plain copy is folded by mapping, so the copy keeps its pointer inverted.
 
 The fetcher has the two size parameters but uses neither, because its queue IDs have the package
 width ``QID_W`` in both builds. At SR-IOV size it gives the same netlist and figures as at PF size.
-Its slot count (``SLOTS``) is set only for layout.
+Its slot counts (``IO_SLOTS`` and ``ADMIN_SLOTS``) are set only for layout.

@@ -18,6 +18,7 @@ typedef class mbo_tests_parse_held;
 typedef class mbo_tests_fetch_held;
 typedef class mbo_tests_datarec;
 typedef class mbo_tests_late_write;
+typedef class mbo_tests_fetch32;
 
 class mbo_tests;
   static mbo_env env;
@@ -1089,6 +1090,7 @@ class mbo_tests;
       "fetch_admin_io_held": mbo_tests_fetch_held::run(name, env);
       "data_record_held": mbo_tests_datarec::run(name, env);
       "disable_queued_write", "excess_before_cpl": mbo_tests_late_write::run(name, env);
+      "fetch_io_outstanding": mbo_tests_fetch32::run(name, env);
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     env.note($sformatf("tests: %s done", name));

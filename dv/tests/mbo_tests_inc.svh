@@ -29,6 +29,7 @@
 `include "mbo_tests_fetch_held.svh"
 `include "mbo_tests_datarec.svh"
 `include "mbo_tests_late_write.svh"
+`include "mbo_tests_fetch32.svh"
 /* verilator lint_on UNDRIVEN */
 /* verilator lint_on VARHIDDEN */
 /* verilator lint_on DECLFILENAME */
