@@ -339,7 +339,9 @@ request and in request order.
    * - ``FWC_READ_STATUS`` (11)
      - ``aux`` 3:0 selects, ``fn``
      - ``data`` returns the error overflow count (0), free I/O tags (1), free admin tags of ``fn``
-       (2), or the function state (3: ready 0, disabling 1, quiesce 2, resetting 3, epoch 7:4)
+       (2), or the function state (3: ready 0, disabling 1, quiesce 2, resetting 3, epoch 7:4,
+       CSTS.RDY 8, CSTS.CFS 9, CSTS.SHST 11:10, enabled 12). Bit 12 is set when the controller
+       takes CC.EN = 1 and clears when a disable or reset starts. Bits 31:13 read as zero
    * - ``FWC_SHUTDOWN_ACK`` (12)
      - ``fn``
      - firmware has finished its own shutdown work for the function (see Shutdown). It answers
