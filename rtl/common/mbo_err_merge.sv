@@ -2,7 +2,7 @@
 
 module mbo_err_merge #(
     parameter int N_SRC = 4,
-    parameter int REC_W = 66,
+    parameter int REC_W = mbo_pkg::ERR_REC_W,
     parameter int DEPTH = 32,
     parameter int TAG_BIT = 0,
     parameter logic [N_SRC-1:0] NO_DROP_MASK = '0

@@ -71,7 +71,6 @@ module mbo_ctrl_fwc
   endfunction
 
   mbo_fwc_req_t              fwc_req_q;
-  logic                      fwc_fn_ok;
   logic                      fwc_qid_ok;
   logic                      fwc_cqid_ok;
   logic                      fwc_vector_ok;
@@ -92,7 +91,6 @@ module mbo_ctrl_fwc
   // Take one firmware request at a time
   assign fwc_req_ready = fwc_state == FWC_IDLE;
   assign fwc_fn_index  = FN_INDEX_W'(fwc_req_q.fn);
-  assign fwc_fn_ok     = (NUM_FUNCS == 1) || ({1'b0, fwc_req_q.fn} < (FN_W + 1)'(NUM_FUNCS));
 
   always_comb begin
     fwc_fn_ready    = 1'b0;
@@ -110,7 +108,7 @@ module mbo_ctrl_fwc
   assign fwc_cqid_ok = (fwc_req_q.aux != '0) && (fwc_req_q.aux <= 16'(IOQ_PER_FUNC));
   assign fwc_vector_ok = fwc_req_q.aux < 16'(QUEUES_PER_FUNC);
   assign fwc_coalesce_vector_ok = fwc_req_q.aux[8:0] < 9'(QUEUES_PER_FUNC);
-  assign fwc_param_ok = fwc_fn_ok && fwc_req_q.flags[FWC_FLAG_PC]
+  assign fwc_param_ok = fwc_req_q.flags[FWC_FLAG_PC]
       && (fwc_req_q.addr[BASE_ALIGN_W-1:0] == '0);
 
   always_comb begin
@@ -127,7 +125,7 @@ module mbo_ctrl_fwc
       FWC_CREATE_CQ, FWC_CREATE_SQ: begin
         if (!fwc_qid_ok) begin
           fwc_decode_status = FWS_BAD_QID;
-        end else if (fwc_fn_ok && !fwc_fn_ready) begin
+        end else if (!fwc_fn_ready) begin
           fwc_decode_status = FWS_NOT_READY;
         end else if (fwc_req_q.size == '0) begin
           fwc_decode_status = FWS_BAD_SIZE;
@@ -144,8 +142,6 @@ module mbo_ctrl_fwc
       FWC_DELETE_SQ, FWC_DELETE_CQ: begin
         if (!fwc_qid_ok) begin
           fwc_decode_status = FWS_BAD_QID;
-        end else if (!fwc_fn_ok) begin
-          fwc_decode_status = FWS_BAD_PARAM;
         end else begin
           fwc_needs_port = 1'b1;
         end
@@ -156,20 +152,17 @@ module mbo_ctrl_fwc
         fwc_decode_cfg_wr.index  = {1'b0, fwc_req_q.aux[OPCODE_W-1:0]};
       end
       FWC_SET_NAMESPACE: begin
-        fwc_decode_cfg           = fwc_fn_ok;
+        fwc_decode_cfg           = 1'b1;
         fwc_decode_cfg_wr.target = CFG_NAMESPACE;
         fwc_decode_cfg_wr.index  = 9'(fwc_req_q.aux[NSID_W-1:0]);
-        fwc_decode_status        = fwc_fn_ok ? FWS_OK : FWS_BAD_PARAM;
       end
       FWC_SET_ARB: begin
-        fwc_decode_cfg           = fwc_fn_ok;
+        fwc_decode_cfg           = 1'b1;
         fwc_decode_cfg_wr.target = CFG_ARB;
-        fwc_decode_status        = fwc_fn_ok ? FWS_OK : FWS_BAD_PARAM;
       end
       FWC_SET_FN_ARB: begin
-        fwc_decode_cfg           = fwc_fn_ok;
+        fwc_decode_cfg           = 1'b1;
         fwc_decode_cfg_wr.target = CFG_FN_ARB;
-        fwc_decode_status        = fwc_fn_ok ? FWS_OK : FWS_BAD_PARAM;
       end
       FWC_SET_COALESCE: begin
         if (fwc_req_q.aux[COALESCE_VECTOR_BIT]) begin
@@ -180,9 +173,7 @@ module mbo_ctrl_fwc
           fwc_decode_cfg_wr.target = CFG_COALESCE_FN;
           fwc_decode_cfg_wr.data   = fwc_req_q.data & COALESCE_FN_MASK;
         end
-        if (!fwc_fn_ok) begin
-          fwc_decode_status = FWS_BAD_PARAM;
-        end else if (fwc_req_q.aux[COALESCE_VECTOR_BIT] && !fwc_coalesce_vector_ok) begin
+        if (fwc_req_q.aux[COALESCE_VECTOR_BIT] && !fwc_coalesce_vector_ok) begin
           fwc_decode_status = FWS_BAD_VECTOR;
         end else begin
           fwc_decode_cfg = 1'b1;
@@ -195,9 +186,7 @@ module mbo_ctrl_fwc
         fwc_decode_cfg_wr.data   = fwc_req_q.data & TICK_MASK;
       end
       FWC_SHUTDOWN_ACK: begin
-        if (!fwc_fn_ok) begin
-          fwc_decode_status = FWS_BAD_PARAM;
-        end else if (fwc_fn_shutdown == SD_NONE) begin
+        if (fwc_fn_shutdown == SD_NONE) begin
           fwc_decode_status = FWS_NOT_READY;
         end
       end
@@ -229,9 +218,6 @@ module mbo_ctrl_fwc
           end
           default:           fwc_decode_status = FWS_BAD_PARAM;
         endcase
-        if (!fwc_fn_ok) begin
-          fwc_decode_status = FWS_BAD_PARAM;
-        end
       end
       default: fwc_decode_status = FWS_BAD_OP;
     endcase
