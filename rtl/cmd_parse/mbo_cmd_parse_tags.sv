@@ -428,7 +428,7 @@ module mbo_cmd_parse_tags
 
   // Command table
   // Register the write next to each group of banks, because the tag and entry of S5 would
-  // otherwise drive every one of the 40 banks.
+  // otherwise drive every bank of the table.
   mbo_ram_1r1w #(
       .DEPTH      (TAGS),
       .WIDTH      (CMD_ENT_W),

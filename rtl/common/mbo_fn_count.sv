@@ -42,6 +42,7 @@ module mbo_fn_count
   end
 
   // Update the counts
+  // No overflow check is made, because the caller sizes COUNT_W for the largest count.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int f = 0; f < NUM_FUNCS; f++) begin

@@ -239,7 +239,7 @@ package mbo_pkg;
     CQOP_POST   = 2'd3
   } mbo_cqop_e;
 
-  // Queue-create requests from the controller
+  // Queue operations from the controller
   typedef enum logic [1:0] {
     QOP_CREATE_SQ = 2'd0,
     QOP_CREATE_CQ = 2'd1,
@@ -247,9 +247,7 @@ package mbo_pkg;
     QOP_DELETE_CQ = 2'd3
   } mbo_qop_e;
 
-  // ------------------------------------------------------------------
   // Top-level port payloads
-  // ------------------------------------------------------------------
 
   // Command stream beat
   typedef struct packed {
@@ -312,9 +310,7 @@ package mbo_pkg;
   localparam int FWC_FLAG_IEN = 1;
   localparam int FWC_FLAG_CLASS_LSB = 2;
 
-  // ------------------------------------------------------------------
   // Internal interfaces
-  // ------------------------------------------------------------------
 
   // Controller register fields
   typedef struct packed {

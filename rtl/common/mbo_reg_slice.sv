@@ -15,7 +15,8 @@ module mbo_reg_slice #(
 
   logic load;
 
-  // Take a new entry only into an empty stage, so no ready path runs through it
+  // Take an entry only while empty
+  // No ready path runs through the slice, and it passes one entry every two cycles.
   assign in_ready = !out_valid;
   assign load     = in_valid && in_ready;
 

@@ -105,12 +105,12 @@ module mbo_cpl
   localparam int PEND_DEPTH = 16;
   localparam int PEND_COUNT_W = $clog2(PEND_DEPTH + 1);
   localparam int RETIRE_DEPTH = 4;
-  localparam int TAGS = NUM_TAGS;
-  localparam int TAG_INDEX_W = $clog2(TAGS);
-  localparam int TAG_COUNT_W = $clog2(TAGS + 1);
 
   // A layout run can lower NUM_TAGS and the queue count. The per-tag arrays then hold only the
   // tags below NUM_TAGS, and a larger tag must never reach the engine.
+  localparam int TAGS = NUM_TAGS;
+  localparam int TAG_INDEX_W = $clog2(TAGS);
+  localparam int TAG_COUNT_W = $clog2(TAGS + 1);
   localparam int CTX_W = $bits(mbo_cpl_ctx_t);
 
   // Claimed completion waiting for the drain queue
@@ -121,9 +121,7 @@ module mbo_cpl
     logic [QID_W-1:0] qid;
   } pend_ent_t;
 
-  // ------------------------------------------------------------------
   // Claim at the command table
-  // ------------------------------------------------------------------
 
   logic                            req_in_fire;
   logic                            req_skid_ready;
@@ -180,7 +178,9 @@ module mbo_cpl
   assign claim_fire            = cpl_parse_claim_valid && parse_cpl_claim_ready;
   assign req_out_ready         = claim_fire;
 
-  // Hold the requests of claims in flight; the table answers in claim order
+  // Hold the requests of claims in flight
+  // The table answers in claim order. The occupancy is not needed, because in_ready gates the
+  // claims.
   mbo_fifo #(
       .WIDTH($bits(mbo_cpl_req_t)),
       .DEPTH(CLAIM_DEPTH)
@@ -193,14 +193,12 @@ module mbo_cpl
       .out_valid(flight_out_valid),
       .out_ready(parse_cpl_claim_rsp_valid),
       .out_data (flight_out),
-      /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed, in_ready gates the claims
+      /* verilator lint_off PINCONNECTEMPTY */
       .count    ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // ------------------------------------------------------------------
   // Take the claim reply
-  // ------------------------------------------------------------------
 
   // Opcode and length of the entry are not needed for the completion.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -354,9 +352,7 @@ module mbo_cpl
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // ------------------------------------------------------------------
   // Drain at the write mover, then close
-  // ------------------------------------------------------------------
 
   logic     closed_out_valid;
   logic     closed_out_ready;
@@ -386,9 +382,7 @@ module mbo_cpl
       .close_head_tag         (closed_out)
   );
 
-  // ------------------------------------------------------------------
   // SQ head read
-  // ------------------------------------------------------------------
 
   logic            append_out_valid;
   logic            append_out_ready;
@@ -430,9 +424,7 @@ module mbo_cpl
       .head_retire_stale       (closed_stale_out)
   );
 
-  // ------------------------------------------------------------------
   // Data error flags
-  // ------------------------------------------------------------------
 
   logic [TAG_W-1:0] derr_query_tag;
   logic             derr_query_list;
@@ -459,9 +451,7 @@ module mbo_cpl
       .derr_cq_query_transfer(derr_query_transfer)
   );
 
-  // ------------------------------------------------------------------
   // CQ lists, posting and CQE writes
-  // ------------------------------------------------------------------
 
   logic                          cq_retire_valid;
   logic                          cq_retire_ready;
@@ -533,9 +523,7 @@ module mbo_cpl
   );
 
 
-  // ------------------------------------------------------------------
-  // Retire: free the tag, report the CQE and the error
-  // ------------------------------------------------------------------
+  // Retire the completion
 
   mbo_cpl_retire u_retire (
       .clk                     (clk),
@@ -571,9 +559,7 @@ module mbo_cpl
       .cpl_err_record          (cpl_err_record)
   );
 
-  // ------------------------------------------------------------------
   // Function idle
-  // ------------------------------------------------------------------
 
   logic                   append_fire;
   logic [TAG_COUNT_W-1:0] fn_outside  [MAX_FUNCS];

@@ -113,9 +113,7 @@ module mbo_cpl_cq
     post_ent_t             ent;
   } post_head_t;
 
-  // ------------------------------------------------------------------
   // Per-CQ lists
-  // ------------------------------------------------------------------
 
   logic [NUM_QUEUES-1:0] list_nonempty;
   logic [NUM_QUEUES-1:0] cq_dropping;
@@ -167,9 +165,7 @@ module mbo_cpl_cq
       .list_pick_dropping       (cq_dropping)
   );
 
-  // ------------------------------------------------------------------
   // Pick a CQ to post its list head
-  // ------------------------------------------------------------------
 
   logic                    post_valid_s3;
   logic [        CQ_W-1:0] post_cq_s3;
@@ -251,9 +247,7 @@ module mbo_cpl_cq
     end
   end
 
-  // ------------------------------------------------------------------
   // Post to the CQ
-  // ------------------------------------------------------------------
 
   post_ent_t                     post_wait_in;
   logic                          post_queue_out_valid;
@@ -396,9 +390,7 @@ module mbo_cpl_cq
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // ------------------------------------------------------------------
   // Post result
-  // ------------------------------------------------------------------
 
   logic                    id_available;
   logic    [ CQE_ID_W-1:0] id_next;
@@ -499,9 +491,7 @@ module mbo_cpl_cq
   );
 
 
-  // ------------------------------------------------------------------
   // CQE write IDs and B responses
-  // ------------------------------------------------------------------
 
   mbo_cpl_cqe_ent_t cqe_ent;
   mbo_cpl_cqe_ent_t absent_ent;

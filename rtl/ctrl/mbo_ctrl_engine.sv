@@ -123,6 +123,7 @@ module mbo_ctrl_engine
   logic                                            defer_valid;
   mbo_cc_evt_t                                     defer_evt;
   // verilator lint_off UNUSEDSIGNAL
+  // Each lookup reads only the fields its decision needs.
   mbo_ctrl_fn_t                                    defer_fn_state;
   mbo_ctrl_fn_t                                    head_fn_state;
   // verilator lint_on UNUSEDSIGNAL
@@ -137,6 +138,7 @@ module mbo_ctrl_engine
   logic             [               NUM_FUNCS-1:0] shutdown_idle_s1;
   logic             [              FN_INDEX_W-1:0] scan_fn_index;
   // verilator lint_off UNUSEDSIGNAL
+  // Each lookup reads only the fields its decision needs.
   mbo_ctrl_fn_t                                    scan_fn_state;
   // verilator lint_on UNUSEDSIGNAL
   logic                                            scan_idle;
@@ -320,8 +322,8 @@ module mbo_ctrl_engine
     end
   end
 
-  // Trust the idle inputs only once the settle count has reached seven, because the other units
-  // see a new disabling bit or acknowledgement and report on it a few cycles later.
+  // Trust the idle inputs only once the settle count is full, because the other units see a new
+  // disabling bit or acknowledgement and report on it a few cycles later.
   assign scan_finish = scan_fn_state.disabling && !scan_fn_state.flr_pending
       && (scan_fn_state.settle == '1) && scan_idle;
   assign scan_shutdown_done = (scan_fn_state.shutdown == SD_WAIT_IDLE)

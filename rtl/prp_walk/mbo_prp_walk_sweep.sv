@@ -50,8 +50,10 @@ module mbo_prp_walk_sweep
 
   // Sweep the tags of disabled functions
   // A disabled function's tags must stay closed for data after the function is enabled again,
-  // so every tag is visited once, one every other cycle, and cleared when its function is
-  // being swept. The epoch is not used because it wraps. The admin tags follow the last I/O tag.
+  // so every tag is visited once and cleared when its function is being swept. Registrations go
+  // first. Otherwise a step is taken in each cycle in which no mover request can be taken, and
+  // on alternate cycles while one can. The epoch is not used because it wraps. The admin tags
+  // follow the last I/O tag.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sweep_pending <= '0;

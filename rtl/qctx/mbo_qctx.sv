@@ -82,7 +82,8 @@ module mbo_qctx
 
   logic                                           ctrl_busy;
   // verilator lint_off UNUSEDSIGNAL
-  // The held request is read for its create fields only; op, gq and fn are used at accept.
+  // The held request is read for its create fields only. The op and gq are read from the
+  // request as it is accepted, and fn is not needed.
   mbo_qop_t                                       ctrl_op;
   // verilator lint_on UNUSEDSIGNAL
   logic                                           ctrl_accept;
