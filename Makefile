@@ -42,9 +42,8 @@ SIM_FLAGS := $(call sim-flags,-O1)
 # A short bench spends most of its CPU time in the compiler, which -O0 cuts by about a third while
 # the run takes three to five times as long. The benches that run long keep -O1, and so do those
 # that carry planted faults, because a planted fault recompiles only a file or two and then runs,
-# often to the watchdog. The layout-size list bench is compiled at -O0 even so, because its test
-# sequence becomes coroutines of several megabytes that -O1 compiles in three times the CPU time,
-# about 230 s more for a run that is only 50 s shorter.
+# often to the watchdog. The layout-size list bench stays at -O0 even so, because at -O1, ungrouped
+# and with its sequence files at -O0, it took 66 s more CPU to build for a run only 49 s shorter.
 UNIT_LONG_RUNS := \
 	sq_arb \
 	tb_mbo_prp_walk_list \
@@ -107,6 +106,15 @@ TOP_TESTS_KNOBS_SRIOV :=
 # serves every other file from the suite's build.
 unit-groups = $(if $(filter $(1),$(MUTANT_TESTS)),--output-groups 0)
 
+# Compile the files of timed initial blocks in an ungrouped bench as slow code, at -O0
+# Verilator inlines every task of a bench sequence at each call, so these coroutines make up most
+# of the C++ of the list and write mover benches (84 of 88 MB in the list bench) and most of their
+# compile time at -O1. The model's evaluation, where a run spends most of its time, stays at -O1.
+# A grouped bench is left alone, because its group files mix the sequence with the model.
+unit-sequence-mk = $(1)/V$($(2)_TOP)_sequence.mk
+unit-sequence = python3 $(ROOT)/dv/unit/common/sequence_opt.py $(1) V$($(2)_TOP) \
+	> $(call unit-sequence-mk,$(1),$(2)) &&
+
 # Write the paths of SOURCE_ROOT into the generated C++ of a unit bench
 # A planted fault is built in a copy of the tree, and Verilator puts the absolute path of every
 # source into the messages and cover points of the code it writes. With the original paths put
@@ -125,7 +133,9 @@ $(BUILD_DIR)/unit/$(1)/V$$($(1)_TOP): $$($(1)_SRCS)
 		-Mdir $(BUILD_DIR)/unit/$(1) \
 		-o V$$($(1)_TOP) $$($(1)_SRCS) && \
 		$(call unit-paths,$(BUILD_DIR)/unit/$(1)) \
-		make -C $(BUILD_DIR)/unit/$(1) -f V$$($(1)_TOP).mk -j $(JOBS) \
+		$(call unit-sequence,$(BUILD_DIR)/unit/$(1),$(1)) \
+		make -C $(BUILD_DIR)/unit/$(1) -f V$$($(1)_TOP).mk \
+		-f $(call unit-sequence-mk,$(BUILD_DIR)/unit/$(1),$(1)) -j $(JOBS) \
 		$(call sim-make-flags,$(call unit-opt,$(1))) ) > $(BUILD_DIR)/unit/$(1)/build.log 2>&1 || \
 		(tail -n 30 $(BUILD_DIR)/unit/$(1)/build.log; exit 1)
 endef

@@ -1380,6 +1380,11 @@ fault then changes one or a few files, ccache serves the others from the suite's
 fault costs its Verilator run, a small recompile and the test. Note that the messages of a fault's
 run name the files of the tree, whose planted line differs from the copy.
 
+In the unit benches compiled at ``-O1``, a generated file that holds only pieces of timed initial
+blocks, the bench's test sequence, is compiled as slow code at ``-O0`` with the slow precompiled
+header. ``dv/unit/common/sequence_opt.py`` picks these files after each Verilator run, in the suite
+and in every copy alike, so a fault does not change the level of a file it leaves alone.
+
 Survivors and waivers
 ~~~~~~~~~~~~~~~~~~~~~
 
