@@ -18,6 +18,11 @@ export OBJCACHE := ccache
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 export CCACHE_MAXSIZE := 5G
+
+# Take the include list of a compile from the compiler's dependency file
+# Without this, every miss also runs the preprocessor, which with an empty cache costs about 8% of
+# a bench build (126 against 117 CPU seconds for tb_mbo_cmd_parse, the same as without ccache).
+export CCACHE_DEPEND := 1
 endif
 
 BUILDS := pf sriov
