@@ -125,7 +125,7 @@ and it says so where the RTL of its unit is unchanged since.
 | result | figure | measured by |
 |---|---|---|
 | unit testbenches and top-level tests of both builds | 210 tests, 208 passed, and the 2 listed tests failed as listed: `unit_tb_mbo_wr_mover_review_starve` and `unit_tb_mbo_wr_mover_review_slow` | `make test` |
-| suite wall time | 39.5 minutes for `.ci/run` on a clean clone of commit 2284c4c with an empty HOME, on the 8 cores of a machine shared with layouts and a synthesis (184.4 CPU minutes), of which the planted faults took 8.0 minutes; the last run on 2 cores (`taskset -c 0,1`, commit f977abe, 137 tests) took 116.2 minutes | `.ci/run` |
+| suite wall time | 39.5 minutes for `.ci/run` on a clean clone of commit 2284c4c with an empty HOME, on the 8 cores of a machine shared with layouts and a synthesis (184.4 CPU minutes), of which the planted faults took 8.0 minutes; the last run on 2 cores (`taskset -c 0,1`, commit f977abe, 137 tests) took 116.2 minutes. CPU time of each step from an empty compiler cache, measured one build or test at a time on 2 cores of the shared machine (`taskset -c 6,7`, load 17 to 34), before the test sequences of the ungrouped unit benches were compiled at -O0 and ccache took its include lists from the dependency files: lint 59 s, elaboration 100 s, the top-level testbenches 512 s (SR-IOV), 357 s (PF) and 256 s (uninstrumented PF) at up to 1.9 GB, the 29 unit benches about 2,080 s (the PRP list bench 426 s), the six formal harness simulations 116 s. After the change the unit benches take about 1,730 s, and 22 planted faults on the changed benches took 830 CPU seconds with the check of their 9 tests. The coverage merge of 200 data files of 1.5 MB took 11 s. The timed tests used 78 to 95% of their time in `dv/tests/durations.txt` as CPU, which puts the suite at about 100 CPU minutes. `make test` on 2 jobs there was stopped after `top_arb_wrr_shares_s1` reached the 1,800 s limit at cycle 3,120,021 of 5,842,606, so no 2-core wall time of the suite was measured | `.ci/run`, `make lint`, `make elab`, `make test`, `make mutants`, `make formal`, `make coverage` |
 | 128 KiB sequential reads on 8 queues at depth 32, 800 ns host latency, back-end service 20 to 200 cycles | host W busy 100.0% in the window (262,272 beats in 262,272 cycles) and over the 1,344,144 beats of the run; with PRP1 at offset 1000, 100.0% (262,336 of 262,337) and 257 writes per 256-chunk command; with D2H packets of up to 4 beats interleaved across tags, 100.0% (260,400 of 260,400) and all 83,968 data writes full 512-byte bursts; every queue at 32 outstanding commands at every sampled cycle in all three | `make test` (`top_list_read_bw_s1`, `top_list_read_bw_offset_s1`, `top_list_read_bw_interleave_s1`) |
 | 2 MiB writes through chained PRP lists at 4 KiB pages, 800 ns host latency, back-end service 20 cycles | H2D busy 99.9% over 196,608 beats, 0 list-entry stalls in 196,480 data cycles | `make test` (`top_list_write_bw_s1`) |
 | 4 KiB random reads over 128 queues at depth 64, one doorbell per command, 800 ns host latency, each command one D2H packet in arrival order | 4.422 million completions a second (769 in 100,000 cycles after 131,499 cycles of warm-up), every queue at 64 outstanding commands at every sampled cycle, every check passed on the drain after the window, 413 s on the uninstrumented build | `make test` (`top_perf_rand_read_s1`) |
@@ -248,7 +248,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Two planted faults are waived | The CQ operation default (`m06`) and the list slot pick default (`m09`) change only registered state that never reaches a valid output. The reasons are in `dv/mutants/mutants.tsv`, and no eqy proof was written for them. |
 | Planted faults leave out the top | `rtl/top` and `rtl/common/asap7` have no share of the 30 faults. A fault in the top would need a top testbench build of 10 to 20 minutes, and the asap7 folder holds macro simulation models. |
 | Coalesced load rate | `coal_load` (64 SQs at depth 64, 4 KiB reads, D2H packets of up to 128 beats, 460-cycle host latency) gives 1.438 million completions a second at the present RTL, against 2.060 million at commit ab45eb1, and 40,393 data writes for its 4,388 commands, of which 28,086 are full bursts. Its packets interleave across far more than 32 tags, outside the full-burst rule, so the write mover evicts contexts, and each eviction now waits for the walker's answer on the tag that ended a packet. The cause of the lower rate was not traced further, and `coal_load` checks no rate. |
-| Suite time | The CI aim of half an hour is missed (see the suite wall time under Measured results). The suite's longest test, `top_arb_wrr_shares_s1` at the 800 ns host latency of the targets, ran 1,297 s on one core. The suite now has 210 entries and took 184.4 CPU minutes in its last run. On 2 cores the time goes mostly to the tests (about 73 CPU minutes) and the unit bench builds (about 34 CPU minutes with a cold compiler cache), and the two PRP list benches make up a third of the unit benches' C++. No 2-core run has been made since the planted-fault builds began to reuse the suite's compiled files. |
+| Suite time | The CI aim of half an hour is missed. From the CPU times under Measured results (suite wall time), with the formal jobs at their time in the verification plan and the eight planted faults not timed there at their recorded times, a CI run on 2 cores needs about 176 CPU minutes, of which the tests take about 100 and the builds about 50, or about 90 minutes if both cores stay busy. This is an estimate, because `.ci/run` has not run on 2 cores since commit f977abe. The longest test, `top_arb_wrr_shares_s1` at the 800 ns host latency of the targets, ran 1,297 s on one core of an 8-core run, against the limit of 1,800 s per test of `dv/run_tests.sh`. On 2 cores shared with other jobs it reached the limit halfway and failed, so a loaded 2-core machine can fail the suite on time alone. |
 | Unhit cover points | 6 of the 298 cover points are not hit, each with its reason in `dv/coverage/exclusions.txt`. Three cannot occur, and three need a change of state in a window of one to a few cycles that no test times. The eight tests that run on the uninstrumented build are not in the coverage figure. |
 | Coverage-directed search | `make cdg` gained no branch over the 1,980 of 2,015 PF branches of its baseline, so no winning knob set is committed. The search has run in the PF build only. |
 | Reach of the formal proofs | The grant-wait proofs are bounded at 24 cycles, with the PF group ring at two groups of two SQs and the SR-IOV function ring at two functions of two SQs. No cover shows every slot of the exactly-once fetch proof reused twice. At 4 slots and 2 read IDs (`fetch_once`, `fetch_reach`) the I/O class has one read ID, so its reads return in claim order. Reads of one class that return out of claim order are proved only by `fetch_once_ids` at 8 slots and 4 IDs, where the I/O class has IDs 0 to 2. That job reads the fetch buffer from a copy of the RAM model with its flop limit raised to 8,192 bits, because the model would otherwise map the buffer to the macro model, which the proof does not read. No cover job runs at that size. |
