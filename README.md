@@ -125,7 +125,7 @@ and it says so where the RTL of its unit is unchanged since.
 | result | figure | measured by |
 |---|---|---|
 | unit testbenches and top-level tests of both builds | 210 tests, 208 passed, and the 2 listed tests failed as listed: `unit_tb_mbo_wr_mover_review_starve` and `unit_tb_mbo_wr_mover_review_slow` | `make test` |
-| suite wall time | 39.5 minutes for `.ci/run` on a clean clone of commit 2284c4c with an empty HOME, on the 8 cores of a machine shared with layouts and a synthesis (184.4 CPU minutes), of which the planted faults took 8.0 minutes; the last run on 2 cores (`taskset -c 0,1`, commit f977abe, 137 tests) took 116.2 minutes. CPU time of each step from an empty compiler cache, measured one build or test at a time on 2 cores of the shared machine (`taskset -c 6,7`, load 17 to 34), before the test sequences of the ungrouped unit benches were compiled at -O0 and ccache took its include lists from the dependency files: lint 59 s, elaboration 100 s, the top-level testbenches 512 s (SR-IOV), 357 s (PF) and 256 s (uninstrumented PF) at up to 1.9 GB, the 29 unit benches about 2,080 s (the PRP list bench 426 s), the six formal harness simulations 116 s. After the change the unit benches take about 1,730 s, and 22 planted faults on the changed benches took 830 CPU seconds with the check of their 9 tests. The coverage merge of 200 data files of 1.5 MB took 11 s. The timed tests used 78 to 95% of their time in `dv/tests/durations.txt` as CPU, which puts the suite at about 100 CPU minutes. `make test` on 2 jobs there was stopped after `top_arb_wrr_shares_s1` reached the 1,800 s limit at cycle 3,120,021 of 5,842,606, so no 2-core wall time of the suite was measured | `.ci/run`, `make lint`, `make elab`, `make test`, `make mutants`, `make formal`, `make coverage` |
+| suite wall time | 39.5 minutes for `.ci/run` on a clean clone of commit 2284c4c with an empty HOME, on the 8 cores of a machine shared with layouts and a synthesis (184.4 CPU minutes), of which the planted faults took 8.0 minutes; the last run on 2 cores (`taskset -c 0,1`, commit f977abe, 137 tests) took 116.2 minutes. CPU time of each step from an empty compiler cache, measured one build or test at a time on 2 cores of the shared machine (`taskset -c 6,7`, load 17 to 34), before the test sequences of the ungrouped unit benches were compiled at -O0 and ccache took its include lists from the dependency files: lint 59 s, elaboration 100 s, the top-level testbenches 512 s (SR-IOV), 357 s (PF) and 256 s (uninstrumented PF) at up to 1.9 GB, the 29 unit benches about 2,080 s (the PRP list bench 426 s), the six formal harness simulations 116 s. With ccache's include lists taken from the dependency files, the uninstrumented PF testbench took 220 s and gave the same binary byte for byte. After the change of the sequence files the unit benches take about 1,730 s, and 22 planted faults on the changed benches took 830 CPU seconds with the check of their 9 tests. The coverage merge of 200 data files of 1.5 MB took 11 s. The timed tests used 78 to 95% of their time in `dv/tests/durations.txt` as CPU, which puts the suite at about 100 CPU minutes. `make test` on 2 jobs there was stopped after `top_arb_wrr_shares_s1` reached the 1,800 s limit at cycle 3,120,021 of 5,842,606, so no 2-core wall time of the suite was measured | `.ci/run`, `make lint`, `make elab`, `make test`, `make mutants`, `make formal`, `make coverage` |
 | 128 KiB sequential reads on 8 queues at depth 32, 800 ns host latency, back-end service 20 to 200 cycles | host W busy 100.0% in the window (262,272 beats in 262,272 cycles) and over the 1,344,144 beats of the run; with PRP1 at offset 1000, 100.0% (262,336 of 262,337) and 257 writes per 256-chunk command; with D2H packets of up to 4 beats interleaved across tags, 100.0% (260,400 of 260,400) and all 83,968 data writes full 512-byte bursts; every queue at 32 outstanding commands at every sampled cycle in all three | `make test` (`top_list_read_bw_s1`, `top_list_read_bw_offset_s1`, `top_list_read_bw_interleave_s1`) |
 | 2 MiB writes through chained PRP lists at 4 KiB pages, 800 ns host latency, back-end service 20 cycles | H2D busy 99.9% over 196,608 beats, 0 list-entry stalls in 196,480 data cycles | `make test` (`top_list_write_bw_s1`) |
 | 4 KiB random reads over 128 queues at depth 64, one doorbell per command, 800 ns host latency, each command one D2H packet in arrival order | 4.422 million completions a second (769 in 100,000 cycles after 131,499 cycles of warm-up), every queue at 64 outstanding commands at every sampled cycle, every check passed on the drain after the window, 413 s on the uninstrumented build | `make test` (`top_perf_rand_read_s1`) |
