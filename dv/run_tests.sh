@@ -6,7 +6,7 @@ list=$1
 known=${2:-/dev/null}
 logdir=${3:-build/logs}
 durations=${4:-$(dirname "$0")/tests/durations.txt}
-limit=${TEST_TIMEOUT:-1800}
+limit=${TEST_TIMEOUT:-3600}
 jobs=${JOBS:-$(nproc 2>/dev/null || echo 1)}
 mkdir -p "$logdir"
 verdict=$(dirname "$0")/verdict.sh

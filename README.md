@@ -251,7 +251,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Two planted faults are waived | The CQ operation default (`m06`) and the list slot pick default (`m09`) change only registered state that never reaches a valid output. The reasons are in `dv/mutants/mutants.tsv`, and no eqy proof was written for them. |
 | Planted faults leave out the top | `rtl/top` and `rtl/common/asap7` have no share of the 30 faults. A fault in the top would need a top testbench build of 10 to 20 minutes, and the asap7 folder holds macro simulation models. |
 | Coalesced load rate | `coal_load` gives 1.438 million completions a second, and the write mover's D2H input sets that rate. Its packets interleave across far more than 32 tags, so most packets start a tag that finds every context open, and the input waits for a context. An eviction holds the input for 28.8 cycles on average, because it waits for the open contexts to settle and then for a zero-byte walker request of the evicted context (verification plan, Tests). `coal_load` checks no rate. |
-| Suite time | The CI aim of half an hour is missed. From the CPU times under Measured results (suite wall time), with the formal jobs at their time in the verification plan and the eight planted faults not timed there at their recorded times, a CI run on 2 cores needs about 176 CPU minutes, of which the tests take about 100 and the builds about 50, or about 90 minutes if both cores stay busy. This is an estimate, because `.ci/run` has not run on 2 cores since commit f977abe. The longest test, `top_arb_wrr_shares_s1` at the 800 ns host latency of the targets, ran 1,297 s on one core of an 8-core run, against the limit of 1,800 s per test of `dv/run_tests.sh`. On 2 cores shared with other jobs it reached the limit halfway and failed, so a loaded 2-core machine can fail the suite on time alone. |
+| Suite time | The CI aim of half an hour is missed. From the CPU times under Measured results (suite wall time), with the formal jobs at their time in the verification plan and the eight planted faults not timed there at their recorded times, a CI run on 2 cores needs about 176 CPU minutes, of which the tests take about 100 and the builds about 50, or about 90 minutes if both cores stay busy. This is an estimate, because `.ci/run` has not run on 2 cores since commit f977abe. The longest test, `top_arb_wrr_shares_s1` at the 800 ns host latency of the targets, ran 1,297 s on one core of an 8-core run, and `dv/run_tests.sh` stops a test after 3,600 s (`TEST_TIMEOUT`). On 2 cores shared with other jobs it reached cycle 3,120,021 of 5,842,606 in 1,800 s, so a heavily loaded machine can still fail the suite on time alone. |
 | Unhit cover points | 6 of the 298 cover points are not hit, each with its reason in `dv/coverage/exclusions.txt`. Three cannot occur, and three need a change of state in a window of one to a few cycles that no test times. The eight tests that run on the uninstrumented build are not in the coverage figure. |
 | Coverage-directed search | `make cdg` gained no branch over the 1,980 of 2,015 PF branches of its baseline, so no winning knob set is committed. The search has run in the PF build only. |
 | Search runs that failed on data | In the last `make cdg` search, four runs failed with up to 28 H2D bytes differing from the model after a host read error on a write whose PRP1 carries a dword offset, and two with the H2D stream ending after 32 bytes after a list read error on an H2D list command. The cases `read_error_offset` and `list_read_error_h2d` made from them pass, and the cause of the six failures was not traced. |
