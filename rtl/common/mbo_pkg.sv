@@ -50,6 +50,8 @@ package mbo_pkg;
   localparam int HID_W = 6;
   localparam int HLEN_W = 8;
   localparam logic [2:0] HSIZE_BEAT = 3'd5;
+  // Reads the host port keeps outstanding on one ID
+  localparam int HID_READS = 4;
 
   // Host port ID map
   localparam int ID_RD_BASE = 0;

@@ -15,7 +15,7 @@ package mbo_host_port_pkg;
 
   // Outstanding tracking
   localparam int NUM_IDS = 1 << HID_W;
-  localparam int ID_DEPTH = 4;
+  localparam int ID_DEPTH = HID_READS;
   localparam int BLOCKED_DEPTH = 8;
   localparam int FN_COUNT_W = 10;
   localparam int ERR_DEPTH = 2;
