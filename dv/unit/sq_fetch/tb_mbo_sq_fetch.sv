@@ -50,6 +50,7 @@ module tb_mbo_sq_fetch;
     bit                 claim_drop;
     logic [EPOCH_W-1:0] epoch;
     bit                 retired;
+    bit                 issued;
     longint unsigned    retire_cycle;
   } fetch_t;
 
@@ -75,6 +76,9 @@ module tb_mbo_sq_fetch;
   mbo_retire_t                   fetch_qctx_retire;
   logic                          fetch_hport_ar_valid;
   logic                          hport_fetch_ar_ready;
+  logic                          host_ar_ready;
+  int unsigned                   id_limit;
+  int unsigned                   id_reads             [ID_FETCH_NUM];
   mbo_ax_t                       fetch_hport_ar;
   logic                          hport_fetch_r_valid;
   mbo_r_t                        hport_fetch_r;
@@ -113,6 +117,10 @@ module tb_mbo_sq_fetch;
       .fetch_err_record       (fetch_err_record)
   );
 
+  // Hold an AR whose ID already has id_limit reads out, as the host port does
+  assign hport_fetch_ar_ready = host_ar_ready && (id_limit == 0
+      || id_reads[fetch_hport_ar.id[$clog2(ID_FETCH_NUM)-1:0]] < id_limit);
+
   // Test state
   queue_t          queues               [      QUEUES];
   fetch_t          fetches              [           $];
@@ -128,6 +136,7 @@ module tb_mbo_sq_fetch;
   int unsigned     slots_done;
   int unsigned     free_pulses;
   int unsigned     ar_count;
+  int unsigned     ar_next_by_id        [ID_FETCH_NUM];
   int unsigned     entry_count;
   int unsigned     drop_count;
   int unsigned     retire_count;
@@ -167,7 +176,7 @@ module tb_mbo_sq_fetch;
   int unsigned     err_ready_pct;
 
   // Burst measurements
-  longint unsigned last_ar_cycle;
+  longint unsigned id_full_cycle        [ID_FETCH_NUM];
   int unsigned     ar_gaps;
   longint unsigned last_beat_cycle;
   longint unsigned last_entry_cycle;
@@ -211,6 +220,18 @@ module tb_mbo_sq_fetch;
     return ($urandom % 100) < percent;
   endfunction
 
+  // Keep the failed reads of a class in claim order
+  // A read may leave after those of later claims, but its record still comes first, because the
+  // entries of a class reach the parser in claim order.
+  function automatic void note_failed(input int unsigned c, input int unsigned n);
+    int unsigned place;
+    place = failed_by_class[c].size();
+    while (place > err_fetch[c] && failed_by_class[c][place-1] > n) begin
+      place--;
+    end
+    failed_by_class[c].insert(place, n);
+  endfunction
+
   task automatic fail(input string message);
     error_count++;
     $display("FAIL tb_mbo_sq_fetch: cycle %0d: %s", cycle, message);
@@ -241,22 +262,51 @@ module tb_mbo_sq_fetch;
       fetches[n].epoch = ctrl_all_fn_state[fn].epoch;
     end
 
-    // AR against the next fetch with entries
+    // Count the cycles without a read while one could leave
+    // A read can leave two cycles after its claim, and on the third cycle after its ID last had
+    // every place at the host in use, because the fetcher counts a read on the shared ID until
+    // its last beat is registered.
+    for (int id = 0; id < ID_FETCH_NUM; id++) begin
+      if (id_reads[id] >= HID_READS) begin
+        id_full_cycle[id] = cycle;
+      end
+    end
+    if (!(fetch_hport_ar_valid && hport_fetch_ar_ready) && host_ar_ready) begin
+      int unsigned first;
+      first = ar_next_by_id[0];
+      for (int id = 1; id < ID_FETCH_NUM; id++) begin
+        if (ar_next_by_id[id] < first) first = ar_next_by_id[id];
+      end
+      for (int n = first; n < fetches.size(); n++) begin
+        int unsigned id;
+        id = slot_read_id(fetches[n].slot);
+        if (fetches[n].count != 0 && !fetches[n].issued && fetches[n].claim_cycle + 2 <= cycle
+            && cycle > id_full_cycle[id] + 2) begin
+          ar_gaps++;
+          break;
+        end
+      end
+    end
+
+    // AR against the next fetch with entries on its ID
+    // Reads of one ID leave in claim order, but the reads of different IDs may pass each other.
     if (fetch_hport_ar_valid && hport_fetch_ar_ready) begin
       read_t read;
       fetch_t fetch;
       int unsigned id;
       int unsigned latency;
-      if (ar_count >= fetches.size()) begin
-        fail("read issued with no claim outstanding");
+      int unsigned n;
+      id = 32'(fetch_hport_ar.id[$clog2(ID_FETCH_NUM)-1:0]);
+      n = ar_next_by_id[id];
+      while (n < fetches.size() && (fetches[n].count == 0 || slot_read_id(fetches[n].slot) != id)) begin
+        n++;
       end
-      while (ar_count < fetches.size() && fetches[ar_count].count == 0) begin
-        ar_count++;
+      if (n >= fetches.size()) begin
+        fail($sformatf("read issued on ARID %0d with no claim of that ID outstanding", fetch_hport_ar.id));
       end
-      if (ar_count >= fetches.size()) begin
-        fail("read issued for an empty claim");
-      end
-      fetch = fetches[ar_count];
+      ar_next_by_id[id] = n + 1;
+      fetches[n].issued = 1'b1;
+      fetch = fetches[n];
       if (fetch_hport_ar.id != HID_W'(ID_FETCH_BASE + slot_read_id(fetch.slot))) begin
         fail($sformatf("ARID %0d for slot %0d", fetch_hport_ar.id, fetch.slot));
       end
@@ -269,12 +319,7 @@ module tb_mbo_sq_fetch;
       if (fetch_hport_ar.fn != queues[fetch.queue].fn) begin
         fail("AxUSER is not the function");
       end
-      if (last_ar_cycle != 0 && cycle != last_ar_cycle + 1) begin
-        ar_gaps++;
-      end
-      last_ar_cycle = cycle;
-      id = 32'(fetch_hport_ar.id) - ID_FETCH_BASE;
-      read.fetch = ar_count;
+      read.fetch = n;
       read.id = id;
       read.addr = fetch_hport_ar.addr;
       read.beats = 32'(fetch_hport_ar.len) + 1;
@@ -283,12 +328,13 @@ module tb_mbo_sq_fetch;
       read.ready_cycle = cycle + longint'(latency);
       read.failed = chance(fail_pct);
       read.fail_beat = $urandom % read.beats;
-      fetches[ar_count].failed = read.failed;
+      fetches[n].failed = read.failed;
       if (read.failed) begin
-        failed_fetches.push_back(ar_count);
-        failed_by_class[queue_class(fetch.queue)].push_back(ar_count);
+        failed_fetches.push_back(n);
+        note_failed(queue_class(fetch.queue), n);
       end
       reads[id].push_back(read);
+      id_reads[id]++;
       ar_count++;
     end
 
@@ -549,6 +595,7 @@ module tb_mbo_sq_fetch;
     fetch.read_done = 1'b0;
     fetch.received = 0;
     fetch.retired = 1'b0;
+    fetch.issued = 1'b0;
     fetch.retire_cycle = 0;
     fetch.slot = class_slot(queue_class(q), next_place[queue_class(q)]);
     fetch.claim_cycle = cycle;
@@ -629,12 +676,13 @@ module tb_mbo_sq_fetch;
       if (beat.last) begin
         fetches[read.fetch].read_done = 1'b1;
         void'(reads[id].pop_front());
+        id_reads[id]--;
       end
       last_beat_cycle = cycle;
       entries_at_last_beat = entry_count;
     end
 
-    hport_fetch_ar_ready <= chance(ar_ready_pct);
+    host_ar_ready <= chance(ar_ready_pct);
     for (int c = 0; c < CLASSES; c++) begin
       parse_class_ready[c] <= !class_held[c] && chance(parse_ready_pct);
     end
@@ -863,6 +911,81 @@ module tb_mbo_sq_fetch;
     wait_drained("class slots case");
   endtask
 
+
+  // Count the reads of a class out at the host
+  function automatic int unsigned class_reads_out(input int unsigned c);
+    int unsigned n;
+    n = 0;
+    for (int id = 0; id < ID_FETCH_NUM; id++) begin
+      foreach (reads[id][i]) begin
+        if (queue_class(fetches[reads[id][i].fetch].queue) == c) n++;
+      end
+    end
+    return n;
+  endfunction
+
+  // Claim 32 I/O slots behind some admin claims, with four reads an ID at the host
+  task automatic shared_id_case(input int unsigned admin_claims);
+    int unsigned waited;
+    int unsigned peak;
+    int unsigned cycles_to_peak;
+    int unsigned shared_io;
+    int unsigned io_at_once;
+    claims_on = 1'b0;
+    repeat (2) @(posedge clk);
+    parse_ready_pct = 100;
+    retire_ready_pct = 100;
+    err_ready_pct = 100;
+    fail_pct = 0;
+    ar_ready_pct = 100;
+    beat_pct = 100;
+    latency_min = 460;
+    latency_max = 460;
+    id_limit = 4;
+
+    // Expect every I/O read out at once but those that find the shared ID full
+    shared_io = IO_SLOTS / ID_FETCH_NUM;
+    io_at_once = IO_SLOTS;
+    if (admin_claims + shared_io > id_limit) begin
+      io_at_once = IO_SLOTS - (admin_claims + shared_io - id_limit);
+    end
+
+    for (int n = 0; n < admin_claims; n++) begin
+      claim_with_credit(0, 1);
+    end
+    for (int n = 0; n < IO_SLOTS; n++) begin
+      claim_with_credit(1 + n % (QUEUES - 1), 1);
+    end
+    peak = 0;
+    cycles_to_peak = 0;
+    waited = 0;
+    while (waited < 1500) begin
+      @(posedge clk);
+      waited++;
+      if (class_reads_out(CLASS_IO) > peak) begin
+        peak = class_reads_out(CLASS_IO);
+        cycles_to_peak = waited;
+      end
+      if (waited == 100) begin
+        $display("tb_mbo_sq_fetch: shared ID case, %0d admin claims, %0d I/O reads out 100 cycles after the claims",
+                 admin_claims, class_reads_out(CLASS_IO));
+        if (class_reads_out(CLASS_ADMIN) != admin_claims) begin
+          fail($sformatf("shared ID case, %0d of %0d admin reads out", class_reads_out(CLASS_ADMIN),
+                         admin_claims));
+        end
+        if (class_reads_out(CLASS_IO) != io_at_once) begin
+          fail($sformatf("shared ID case, %0d I/O reads out behind %0d admin reads, %0d expected",
+                         class_reads_out(CLASS_IO), admin_claims, io_at_once));
+        end
+      end
+    end
+    $display("tb_mbo_sq_fetch: shared ID case, %0d admin claims, at most %0d I/O reads out, reached after %0d cycles",
+             admin_claims, peak, cycles_to_peak);
+    claim_target = claims_issued;
+    wait_drained("shared ID case");
+    id_limit = $test$plusargs("ID_LIMIT") ? 4 : 0;
+  endtask
+
   initial begin
     int unsigned seed;
     int unsigned burst_entries;
@@ -888,7 +1011,9 @@ module tb_mbo_sq_fetch;
     rst_n = 1'b0;
     qctx_fetch_claim_valid = 1'b0;
     qctx_fetch_claim = '0;
-    hport_fetch_ar_ready = 1'b0;
+    host_ar_ready = 1'b0;
+    id_limit = 0;
+    id_reads = '{default: 0};
     hport_fetch_r_valid = 1'b0;
     hport_fetch_r = '0;
     parse_class_ready = '0;
@@ -911,6 +1036,7 @@ module tb_mbo_sq_fetch;
     repeat (5) @(posedge clk);
 
     early_count = 0;
+    if ($test$plusargs("ID_LIMIT")) id_limit = 4;
 
     // Random traffic with reordering, interleaving, errors and back-pressure
     $display("tb_mbo_sq_fetch: random phase, %0d claims", RANDOM_CLAIMS);
@@ -971,7 +1097,6 @@ module tb_mbo_sq_fetch;
       queues[q].next_index = 0;
     end
     burst_first_entry = entry_count;
-    last_ar_cycle = 0;
     ar_gaps = 0;
     claim_target = claims_issued + BURST_CLAIMS;
     claims_on = 1'b1;
@@ -981,7 +1106,7 @@ module tb_mbo_sq_fetch;
       fail($sformatf("burst phase claimed %0d entries, expected full claims", burst_entries));
     end
     if (ar_gaps != 0) begin
-      fail($sformatf("burst reads not back to back, %0d gaps", ar_gaps));
+      fail($sformatf("burst reads not back to back, %0d cycles without a read that could leave", ar_gaps));
     end
     $display(
         "tb_mbo_sq_fetch: burst reads back to back, %0d entries in %0d cycles after the last beat",
@@ -1108,6 +1233,10 @@ module tb_mbo_sq_fetch;
     // One class held with every slot it may take
     class_slots_case(CLASS_IO, 3 * FETCH_SLOTS, 1);
     class_slots_case(CLASS_ADMIN, 3 * FETCH_SLOTS, FETCH_MAX_ENTRIES);
+
+    // I/O reads behind admin reads on the shared ID
+    shared_id_case(0);
+    shared_id_case(4);
 
     if (error_count == 0) begin
       $display("PASS tb_mbo_sq_fetch");
