@@ -105,10 +105,11 @@ $(FORMAL_PKG): $(FORMAL_ROOT)/rtl/common/mbo_pkg.sv
 		-e 's/^\(  localparam int FETCH_ADMIN_SLOTS = \)4;/\12;/' \
 		-e 's/^\(  localparam int ID_FETCH_NUM = \)8;/\12;/' \
 		-e 's/^\(  localparam int FETCH_MAX_ENTRIES = \)8;/\12;/' \
+		-e 's/^\(  localparam int HID_READS = \)4;/\12;/' \
 		$(FORMAL_ROOT)/rtl/common/mbo_pkg.sv > $(FORMAL_PKG)
-	@test "$$(grep -c -E '^  localparam int (FETCH_IO_SLOTS = 2|FETCH_ADMIN_SLOTS = 2|ID_FETCH_NUM = 2|FETCH_MAX_ENTRIES = 2);' $(FORMAL_PKG))" = 4 || \
+	@test "$$(grep -c -E '^  localparam int (FETCH_IO_SLOTS = 2|FETCH_ADMIN_SLOTS = 2|ID_FETCH_NUM = 2|FETCH_MAX_ENTRIES = 2|HID_READS = 2);' $(FORMAL_PKG))" = 5 || \
 		(echo "formal: cannot shrink the fetch sizes in rtl/common/mbo_pkg.sv"; rm -f $(FORMAL_PKG); exit 1)
-	@echo "formal: proof package with 2 I/O and 2 admin fetch slots, 2 fetch IDs and 2 entries a claim"
+	@echo "formal: proof package with 2 I/O and 2 admin fetch slots, 2 fetch IDs, 2 entries a claim and 2 reads an ID"
 
 # Give the fetcher four read IDs and two I/O rounds, so that reads can return out of claim order
 # and the admin reads meet two I/O reads on the shared ID. The first buffer RAM of 8,192 bits
@@ -120,10 +121,11 @@ $(FORMAL_IDS_PKG): $(FORMAL_ROOT)/rtl/common/mbo_pkg.sv
 		-e 's/^\(  localparam int FETCH_ADMIN_SLOTS = \)4;/\12;/' \
 		-e 's/^\(  localparam int ID_FETCH_NUM = \)8;/\14;/' \
 		-e 's/^\(  localparam int FETCH_MAX_ENTRIES = \)8;/\12;/' \
+		-e 's/^\(  localparam int HID_READS = \)4;/\12;/' \
 		$(FORMAL_ROOT)/rtl/common/mbo_pkg.sv > $(FORMAL_IDS_PKG)
-	@test "$$(grep -c -E '^  localparam int (FETCH_IO_SLOTS = 8|FETCH_ADMIN_SLOTS = 2|ID_FETCH_NUM = 4|FETCH_MAX_ENTRIES = 2);' $(FORMAL_IDS_PKG))" = 4 || \
+	@test "$$(grep -c -E '^  localparam int (FETCH_IO_SLOTS = 8|FETCH_ADMIN_SLOTS = 2|ID_FETCH_NUM = 4|FETCH_MAX_ENTRIES = 2|HID_READS = 2);' $(FORMAL_IDS_PKG))" = 5 || \
 		(echo "formal: cannot shrink the fetch sizes in rtl/common/mbo_pkg.sv"; rm -f $(FORMAL_IDS_PKG); exit 1)
-	@echo "formal: proof package with 8 I/O and 2 admin fetch slots, 4 fetch IDs and 2 entries a claim"
+	@echo "formal: proof package with 8 I/O and 2 admin fetch slots, 4 fetch IDs, 2 entries a claim and 2 reads an ID"
 
 $(FORMAL_IDS_RAM): $(FORMAL_ROOT)/rtl/common/mbo_ram_sp.sv
 	@mkdir -p $(FORMAL_DIR)/ids

@@ -408,9 +408,9 @@ module mbo_sq_fetch_fv
     logic        [    ID_FETCH_NUM-1:0][   READ_PTR_W-1:0]              host_tail;
     logic        [     FETCH_SLOTS-1:0][       WORD_W-1:0]              host_word;
     logic        [     FETCH_SLOTS-1:0][       HLEN_W-1:0]              host_len;
-    logic        [     FETCH_SLOTS-1:0][    ID_SLOT_W-1:0]              dut_ar_id;
-    logic        [     FETCH_SLOTS-1:0][       WORD_W-1:0]              dut_ar_word;
-    logic        [     FETCH_SLOTS-1:0][       HLEN_W-1:0]              dut_ar_len;
+    logic        [    INV_AR_DEPTH-1:0][    ID_SLOT_W-1:0]              dut_ar_id;
+    logic        [    INV_AR_DEPTH-1:0][       WORD_W-1:0]              dut_ar_word;
+    logic        [    INV_AR_DEPTH-1:0][       HLEN_W-1:0]              dut_ar_len;
     logic        [    ID_FETCH_NUM-1:0][   READ_PTR_W-1:0]              dut_rx_round;
     logic        [    ID_FETCH_NUM-1:0][       BEAT_W-1:0]              dut_rx_beat;
     logic        [INV_SHARED_DEPTH-1:0]                                 host_order;
@@ -457,14 +457,20 @@ module mbo_sq_fetch_fv
           host_word[s] = read_queue[s%ID_FETCH_NUM][s/ID_FETCH_NUM].addr[WORD_W-1:0];
           host_len[s]  = read_queue[s%ID_FETCH_NUM][s/ID_FETCH_NUM].len;
         end
-        ar_entry             = u_dut.u_ar_fifo.g_flop.memory[s];
-        dut_ar_id[s]         = ar_entry.id[ID_SLOT_W-1:0];
-        dut_ar_word[s]       = ar_entry.addr[WORD_W-1:0];
-        dut_ar_len[s]        = ar_entry.len;
         dut_meta_gq[s]       = u_dut.slot_meta[s].gq;
         dut_meta_count[s]    = u_dut.slot_meta[s].count;
         dut_meta_admin[s]    = u_dut.slot_meta[s].admin;
         dut_meta_qid_zero[s] = u_dut.slot_meta[s].qid == '0;
+      end
+      for (int k = 0; k < INV_AR_DEPTH; k++) begin
+        if (k < INV_LOW_DEPTH) begin
+          ar_entry = u_dut.u_ar_low.g_flop.memory[k];
+        end else begin
+          ar_entry = u_dut.u_ar_shared.g_flop.memory[k-INV_LOW_DEPTH];
+        end
+        dut_ar_id[k]   = ar_entry.id[ID_SLOT_W-1:0];
+        dut_ar_word[k] = ar_entry.addr[WORD_W-1:0];
+        dut_ar_len[k]  = ar_entry.len;
       end
       for (int k = 0; k < INV_SHARED_DEPTH; k++) begin
         host_order[k] = order[(int'(order_head) + k) % INV_SHARED_DEPTH];
@@ -531,6 +537,7 @@ module mbo_sq_fetch_fv
         .claim_count         (claim_count),
         .claim_word          (claim.addr[WORD_W-1:0]),
         .ar_handshake        (ar_valid && ar_ready),
+        .ar_shared           (ar_slot == ID_SLOT_W'(INV_ADMIN_ID)),
         .r_valid             (r_valid),
         .r_pick              (r_pick),
         .r_last              (r.last),
@@ -556,12 +563,18 @@ module mbo_sq_fetch_fv
         .host_order          (host_order),
         .dut_io_alloc_slot   (u_dut.io_alloc_slot),
         .dut_admin_alloc_place(u_dut.admin_alloc_place),
-        .dut_ar_count        (u_dut.u_ar_fifo.count),
-        .dut_ar_read_ptr     (u_dut.u_ar_fifo.g_flop.read_pointer),
-        .dut_ar_write_ptr    (u_dut.u_ar_fifo.g_flop.write_pointer),
+        .dut_low_count       (u_dut.ar_low_count),
+        .dut_low_read_ptr    (u_dut.u_ar_low.g_flop.read_pointer),
+        .dut_low_write_ptr   (u_dut.u_ar_low.g_flop.write_pointer),
+        .dut_sar_count       (u_dut.ar_shared_count),
+        .dut_sar_read_ptr    (u_dut.u_ar_shared.g_flop.read_pointer),
+        .dut_sar_write_ptr   (u_dut.u_ar_shared.g_flop.write_pointer),
         .dut_ar_id           (dut_ar_id),
         .dut_ar_word         (dut_ar_word),
         .dut_ar_len          (dut_ar_len),
+        .dut_shared_out      (u_dut.shared_out),
+        .dut_ar_waiting      (u_dut.ar_waiting),
+        .dut_ar_waiting_shared(u_dut.ar_waiting_shared),
         .dut_fill_valid      (u_dut.r_valid_s1),
         .dut_fill_id         (u_dut.fill_id_s1),
         .dut_fill_word       (u_dut.r_s1.data[WORD_W-1:0]),
@@ -633,6 +646,8 @@ module mbo_sq_fetch_fv
       assert (!retire_pop || (retire.count != '0 && retire.count <= CLAIM_W'(FETCH_MAX_ENTRIES)));
       assert (unretired <= UNRETIRED_MAX);
       assert (slots_total != '0 || retire_valid || unretired == '0);
+      assert (!ar_valid || ar_slot != ID_SLOT_W'(INV_ADMIN_ID)
+          || order_count < ORDER_COUNT_W'(HID_READS));
     end
   end
 

@@ -16,6 +16,9 @@ module mbo_sq_fetch_fv_inv
     localparam int ADMIN_COUNT_W = $clog2(FETCH_ADMIN_SLOTS + 1),
     localparam int ORDER_COUNT_W = $clog2(INV_SHARED_DEPTH + 1),
     localparam int ORDER_PTR_W = $clog2(INV_SHARED_DEPTH),
+    localparam int LOW_COUNT_W = $clog2(INV_LOW_DEPTH + 1),
+    localparam int LOW_PTR_W = $clog2(INV_LOW_DEPTH),
+    localparam int SHARED_OUT_W = $clog2(HID_READS + 1),
     localparam int ENTRY_W = $clog2(FETCH_MAX_ENTRIES),
     localparam int BEAT_W = ENTRY_W + 1,
     localparam int SLOT_COUNT_W = $clog2(FETCH_SLOTS + 1),
@@ -34,6 +37,7 @@ module mbo_sq_fetch_fv_inv
     input logic [     CLAIM_W-1:0] claim_count,
     input logic [      WORD_W-1:0] claim_word,
     input logic                    ar_handshake,
+    input logic                    ar_shared,
     input logic                    r_valid,
     input logic [   ID_SLOT_W-1:0] r_pick,
     input logic                    r_last,
@@ -63,12 +67,18 @@ module mbo_sq_fetch_fv_inv
     // Fetcher state
     input logic [          SLOT_W-1:0]                                 dut_io_alloc_slot,
     input logic [         ADMIN_W-1:0]                                 dut_admin_alloc_place,
-    input logic [    SLOT_COUNT_W-1:0]                                 dut_ar_count,
-    input logic [          SLOT_W-1:0]                                 dut_ar_read_ptr,
-    input logic [          SLOT_W-1:0]                                 dut_ar_write_ptr,
-    input logic [     FETCH_SLOTS-1:0][    ID_SLOT_W-1:0]              dut_ar_id,
-    input logic [     FETCH_SLOTS-1:0][       WORD_W-1:0]              dut_ar_word,
-    input logic [     FETCH_SLOTS-1:0][       HLEN_W-1:0]              dut_ar_len,
+    input logic [     LOW_COUNT_W-1:0]                                 dut_low_count,
+    input logic [       LOW_PTR_W-1:0]                                 dut_low_read_ptr,
+    input logic [       LOW_PTR_W-1:0]                                 dut_low_write_ptr,
+    input logic [   ORDER_COUNT_W-1:0]                                 dut_sar_count,
+    input logic [     ORDER_PTR_W-1:0]                                 dut_sar_read_ptr,
+    input logic [     ORDER_PTR_W-1:0]                                 dut_sar_write_ptr,
+    input logic [    INV_AR_DEPTH-1:0][    ID_SLOT_W-1:0]              dut_ar_id,
+    input logic [    INV_AR_DEPTH-1:0][       WORD_W-1:0]              dut_ar_word,
+    input logic [    INV_AR_DEPTH-1:0][       HLEN_W-1:0]              dut_ar_len,
+    input logic [    SHARED_OUT_W-1:0]                                 dut_shared_out,
+    input logic                                                        dut_ar_waiting,
+    input logic                                                        dut_ar_waiting_shared,
     input logic                                                        dut_fill_valid,
     input logic [       ID_SLOT_W-1:0]                                 dut_fill_id,
     input logic [          WORD_W-1:0]                                 dut_fill_word,
@@ -144,7 +154,8 @@ module mbo_sq_fetch_fv_inv
   logic [ INV_CLASSES-1:0][      SLOT_W-1:0]              alloc;
   logic [ INV_CLASSES-1:0][SLOT_COUNT_W-1:0]              live_count;
   logic [ INV_CLASSES-1:0][SLOT_COUNT_W-1:0]              ar_pending;
-  logic [ FETCH_SLOTS-1:0]                                ar_class;
+  logic [INV_SHARED_DEPTH-1:0]                            ar_class;
+  logic [SLOT_COUNT_W-1:0]                                low_pending;
   logic [ FETCH_SLOTS-1:0][      WORD_W-1:0]              slot_word;
   logic [ FETCH_SLOTS-1:0][     CLAIM_W-1:0]              slot_count;
   logic [ FETCH_SLOTS-1:0]                                slot_back;
@@ -158,6 +169,9 @@ module mbo_sq_fetch_fv_inv
   logic                                                   claim_admin;
   logic                                                   ar_admin;
   logic [SLOT_COUNT_W-1:0]                                ar_total;
+  logic                                                   claim_shared;
+  logic                                                   shared_ar;
+  logic                                                   low_ar;
   logic                                                   host_last;
   logic [      SLOT_W-1:0]                                host_slot;
   logic [ INV_CLASSES-1:0][      SLOT_W-1:0]              oldest;
@@ -171,6 +185,10 @@ module mbo_sq_fetch_fv_inv
   logic [ FETCH_SLOTS-1:0]                                slot_class;
   logic [ FETCH_SLOTS-1:0]                                live;
   logic [ FETCH_SLOTS-1:0]                                issued;
+  logic [ FETCH_SLOTS-1:0]                                slot_shared;
+  logic [ FETCH_SLOTS-1:0][SLOT_COUNT_W-1:0]              stream_rank;
+  logic [             1:0][SLOT_COUNT_W-1:0]              stream_live;
+  logic [             1:0][SLOT_COUNT_W-1:0]              stream_pending;
   logic [ FETCH_SLOTS-1:0]                                watched;
   logic [ FETCH_SLOTS-1:0]                                at_host;
   logic [ FETCH_SLOTS-1:0]                                filled;
@@ -235,6 +253,28 @@ module mbo_sq_fetch_fv_inv
         + (ORDER_PTR_W + 1)'(INV_SHARED_DEPTH) - (ORDER_PTR_W + 1)'(step));
   endfunction
 
+  function automatic logic [LOW_PTR_W-1:0] low_add(input logic [LOW_PTR_W-1:0] pointer,
+                                                 input logic [LOW_PTR_W:0] step);
+    logic [LOW_PTR_W+1:0] sum;
+    sum = (LOW_PTR_W + 2)'(pointer) + (LOW_PTR_W + 2)'(step);
+    return (sum >= (LOW_PTR_W + 2)'(INV_LOW_DEPTH)) ? LOW_PTR_W'(sum - (LOW_PTR_W + 2)'(INV_LOW_DEPTH))
+        : LOW_PTR_W'(sum);
+  endfunction
+
+  function automatic logic [LOW_PTR_W-1:0] low_sub(input logic [LOW_PTR_W-1:0] pointer,
+                                                 input logic [LOW_PTR_W-1:0] step);
+    return (pointer >= step) ? pointer - step : LOW_PTR_W'((LOW_PTR_W + 1)'(pointer)
+        + (LOW_PTR_W + 1)'(INV_LOW_DEPTH) - (LOW_PTR_W + 1)'(step));
+  endfunction
+
+  function automatic logic [ORDER_PTR_W-1:0] order_add(input logic [ORDER_PTR_W-1:0] pointer,
+                                                       input logic [ORDER_PTR_W:0] step);
+    logic [ORDER_PTR_W+1:0] sum;
+    sum = (ORDER_PTR_W + 2)'(pointer) + (ORDER_PTR_W + 2)'(step);
+    return (sum >= (ORDER_PTR_W + 2)'(INV_SHARED_DEPTH))
+        ? ORDER_PTR_W'(sum - (ORDER_PTR_W + 2)'(INV_SHARED_DEPTH)) : ORDER_PTR_W'(sum);
+  endfunction
+
   function automatic logic [ROUND_W-1:0] round_add(input int round, input int step);
     return ROUND_W'((round + step) % INV_IO_ROUNDS);
   endfunction
@@ -249,8 +289,12 @@ module mbo_sq_fetch_fv_inv
 
   assign claim_alloc = claim_valid && claim_count != '0;
   assign claim_admin = claim_word[GQ_LSB+:QUEUE_ID_W] == '0;
-  assign ar_admin    = ar_class[0];
-  assign ar_total    = ar_pending[0] + ar_pending[1];
+  assign claim_shared = claim_alloc && (claim_admin
+      || slot_read_id(int'(place_slot(0, int'(alloc[0])))) == ID_SLOT_W'(ADMIN_ID));
+  assign shared_ar   = ar_handshake && ar_shared;
+  assign low_ar      = ar_handshake && !ar_shared;
+  assign ar_admin    = shared_ar && ar_class[0];
+  assign ar_total    = ar_pending[0] + ar_pending[1] - low_pending;
   assign host_last   = r_valid && r_last;
   assign shared_next = host_order_count != '0 && host_order[0];
   assign host_slot   = (r_pick == ID_SLOT_W'(ADMIN_ID) && shared_next)
@@ -261,15 +305,17 @@ module mbo_sq_fetch_fv_inv
 
   // Place every slot in the ring of its class
   // Live slots of a class run from its oldest one, which is freed next, up to its allocation
-  // pointer. Reads of a class leave in its ring order, so its issued slots are its oldest live
-  // ones.
+  // pointer. The reads of the shared ID and those of the other IDs leave from queues of their
+  // own, each in ring order, so the issued I/O slots of each of the two streams are its oldest
+  // live ones. Every admin read is on the shared ID, so the issued admin slots are the oldest
+  // live admin slots.
   always_comb begin
     for (int c = 0; c < INV_CLASSES; c++) begin
       oldest[c] = ring_sub(c, int'(alloc[c]), int'(live_count[c]));
       issued_count[c] = live_count[c] - ar_pending[c];
       ar_next[c] = ring_add(c, int'(oldest[c]), int'(issued_count[c]));
       class_alloc[c] = claim_alloc && (claim_admin == (c == 1));
-      class_ar[c] = ar_handshake && (ar_admin == (c == 1));
+      class_ar[c] = (c == 1) ? ar_admin : (low_ar || (shared_ar && !ar_class[0]));
       for (int r = 0; r < FETCH_SLOTS; r++) begin
         rank_slot[c][r] = place_slot(c, int'(ring_add(c, int'(oldest[c]), r)));
       end
@@ -279,13 +325,32 @@ module mbo_sq_fetch_fv_inv
       offset[s] = ring_sub(int'(slot_class[s]), slot_place(s), int'(oldest[slot_class[s]]));
       slot_admin[s] = slot_word[s][GQ_LSB+:QUEUE_ID_W] == '0;
       live[s] = SLOT_COUNT_W'(offset[s]) < live_count[slot_class[s]];
-      issued[s] = SLOT_COUNT_W'(offset[s]) < issued_count[slot_class[s]];
+      slot_shared[s] = slot_read_id(s) == ID_SLOT_W'(ADMIN_ID);
       watched[s] = slot_word[s][GQ_LSB+:QUEUE_ID_W] == watch_gq;
-      at_host[s] = live[s] && issued[s] && !slot_back[s];
       filled[s] = live[s] && slot_back[s]
           && !(dut_fill_valid && dut_fill_last && fill_slot == SLOT_W'(s));
       slot_len[s] = HLEN_W'({slot_count[s], 1'b0}) - 1'b1;
       drained[s] = live[s] && SLOT_COUNT_W'(offset[s]) < drained_count[slot_class[s]];
+    end
+    stream_pending[0] = low_pending;
+    stream_pending[1] = ar_pending[0] - low_pending;
+    stream_live = '0;
+    for (int s = 0; s < IO_SLOTS; s++) begin
+      stream_live[slot_shared[s]] = stream_live[slot_shared[s]] + SLOT_COUNT_W'(live[s]);
+    end
+    for (int s = 0; s < FETCH_SLOTS; s++) begin
+      stream_rank[s] = '0;
+      if (s < IO_SLOTS) begin
+        for (int k = 0; k < IO_SLOTS; k++) begin
+          stream_rank[s] = stream_rank[s] + SLOT_COUNT_W'(live[k]
+              && slot_shared[k] == slot_shared[s] && offset[k] < offset[s]);
+        end
+        issued[s] = live[s] && stream_rank[s]
+            < stream_live[slot_shared[s]] - stream_pending[slot_shared[s]];
+      end else begin
+        issued[s] = SLOT_COUNT_W'(offset[s]) < issued_count[1];
+      end
+      at_host[s] = live[s] && issued[s] && !slot_back[s];
     end
     for (int c = 0; c < INV_CLASSES; c++) begin
       pop_valid[c]  = live_count[c] != '0;
@@ -306,6 +371,7 @@ module mbo_sq_fetch_fv_inv
       live_count    <= '0;
       ar_pending    <= '0;
       ar_class      <= '0;
+      low_pending   <= '0;
       drained_count <= '0;
       pop_entry     <= '0;
       slot_back     <= '0;
@@ -325,13 +391,15 @@ module mbo_sq_fetch_fv_inv
           pop_entry[c] <= pop_entry[c] + 1'b1;
         end
       end
-      for (int k = 0; k < FETCH_SLOTS; k++) begin
+      low_pending <= low_pending + SLOT_COUNT_W'(claim_alloc && !claim_shared)
+          - SLOT_COUNT_W'(low_ar);
+      for (int k = 0; k < INV_SHARED_DEPTH; k++) begin
         logic [SLOT_COUNT_W-1:0] place;
-        place = ar_handshake ? SLOT_COUNT_W'(k + 1) : SLOT_COUNT_W'(k);
-        if (claim_alloc && place == ar_total) begin
+        place = shared_ar ? SLOT_COUNT_W'(k + 1) : SLOT_COUNT_W'(k);
+        if (claim_shared && place == ar_total) begin
           ar_class[k] <= claim_admin;
-        end else if (ar_handshake) begin
-          ar_class[k] <= (k + 1 < FETCH_SLOTS) ? ar_class[k+1] : 1'b0;
+        end else if (shared_ar) begin
+          ar_class[k] <= (k + 1 < INV_SHARED_DEPTH) ? ar_class[k+1] : 1'b0;
         end
       end
       if (claim_alloc) begin
@@ -398,7 +466,7 @@ module mbo_sq_fetch_fv_inv
     logic [      SLOT_W-1:0] due_slot;
     logic [   OUT_PTR_W-1:0] out_place;
     logic [RETIRE_PTR_W-1:0] retire_place;
-    logic [      SLOT_W-1:0] ar_place;
+    logic [$clog2(INV_AR_DEPTH)-1:0] ar_place;
     logic [      SLOT_W-1:0] list_place;
     logic [      SLOT_W-1:0] list_rank;
     logic                    fill_here;
@@ -443,20 +511,23 @@ module mbo_sq_fetch_fv_inv
     check_seen[C_ADMIN_ALLOC] = CHECK_W'(dut_admin_alloc_place);
     check_due[C_ADMIN_ALLOC] = CHECK_W'(alloc[1]);
 
-    counts_ok = 1'b1;
+    counts_ok = low_pending <= ar_pending[0] && stream_pending[0] <= stream_live[0]
+        && stream_pending[1] <= stream_live[1] && 32'(ar_total) <= INV_SHARED_DEPTH;
     for (int c = 0; c < INV_CLASSES; c++) begin
       logic [SLOT_COUNT_W-1:0] queued;
       queued = '0;
-      for (int k = 0; k < FETCH_SLOTS; k++) begin
+      for (int k = 0; k < INV_SHARED_DEPTH; k++) begin
         queued = queued + SLOT_COUNT_W'(SLOT_COUNT_W'(k) < ar_total && ar_class[k] == (c == 1));
       end
       counts_ok = counts_ok && live_count[c] <= SLOT_COUNT_W'(class_slots(c))
           && ar_pending[c] <= live_count[c] && slots_used[c] <= SLOT_COUNT_W'(class_slots(c))
           && drained_count[c] <= live_count[c] && 32'(alloc[c]) < class_slots(c)
-          && queued == ar_pending[c];
+          && queued == ((c == 1) ? ar_pending[1] : stream_pending[1]);
     end
     // Keep every pointer inside its queue, because not every depth is a power of two
-    counts_ok = counts_ok && 32'(dut_ar_read_ptr) < FETCH_SLOTS && 32'(dut_ar_write_ptr) < FETCH_SLOTS
+    counts_ok = counts_ok && 32'(dut_low_read_ptr) < INV_LOW_DEPTH
+        && 32'(dut_low_write_ptr) < INV_LOW_DEPTH
+        && 32'(dut_sar_read_ptr) < INV_SHARED_DEPTH && 32'(dut_sar_write_ptr) < INV_SHARED_DEPTH
         && 32'(dut_shared_read_ptr) < INV_SHARED_DEPTH && 32'(dut_shared_write_ptr) < INV_SHARED_DEPTH
         && 32'(host_order_head) < INV_SHARED_DEPTH && 32'(host_order_tail) < INV_SHARED_DEPTH
         && 32'(host_admin_head) < FETCH_ADMIN_SLOTS && 32'(host_admin_tail) < FETCH_ADMIN_SLOTS
@@ -486,45 +557,101 @@ module mbo_sq_fetch_fv_inv
       32'(live_count[1]) + 32'(dut_free_pending[1]), 32'(live_count[0]) + 32'(dut_free_pending[0])
     });
 
-    // Read queue, with the class of each place in claim order
+    // Read queues, with the class of each place of the shared ID queue in claim order
     check_need[C_AR_COUNT] = 1'b1;
-    check_seen[C_AR_COUNT] = CHECK_W'(dut_ar_count);
-    check_due[C_AR_COUNT] = CHECK_W'(ar_total);
+    check_seen[C_AR_COUNT] = CHECK_W'({32'(dut_low_count), 32'(dut_sar_count)});
+    check_due[C_AR_COUNT] = CHECK_W'({32'(low_pending), 32'(ar_total)});
 
     check_need[C_AR_PTRS] = 1'b1;
-    check_seen[C_AR_PTRS] = CHECK_W'(fifo_sub(dut_ar_write_ptr, dut_ar_read_ptr));
-    check_due[C_AR_PTRS] = CHECK_W'(fifo_add('0, (SLOT_W + 1)'(ar_total)));
+    check_seen[C_AR_PTRS] = CHECK_W'({
+      32'(low_sub(dut_low_write_ptr, dut_low_read_ptr)),
+      32'(order_sub(dut_sar_write_ptr, dut_sar_read_ptr))
+    });
+    check_due[C_AR_PTRS] = CHECK_W'({
+      32'(low_add('0, (LOW_PTR_W + 1)'(low_pending))), 32'(order_add('0, (ORDER_PTR_W + 1)'(ar_total)))
+    });
 
-    queued_shared = '0;
-    queued_class = '0;
-    for (int j = 0; j < FETCH_SLOTS; j++) begin
-      ar_place = fifo_add(dut_ar_read_ptr, (SLOT_W + 1)'(j));
-      entry_class = ar_class[j];
-      entry_rank = '0;
-      for (int k = 0; k < j; k++) begin
-        entry_rank = entry_rank + SLOT_COUNT_W'(ar_class[k] == entry_class);
+    for (int j = 0; j < INV_LOW_DEPTH; j++) begin
+      ar_place = $clog2(INV_AR_DEPTH)'(low_add(dut_low_read_ptr, (LOW_PTR_W + 1)'(j)));
+      due_slot = '0;
+      for (int s = 0; s < IO_SLOTS; s++) begin
+        if (live[s] && !slot_shared[s]
+            && stream_rank[s] == stream_live[0] - stream_pending[0] + SLOT_COUNT_W'(j)) begin
+          due_slot = SLOT_W'(s);
+        end
       end
-      due_slot = rank_slot[entry_class][issued_count[entry_class]+entry_rank];
-      check_need[C_AR_ENTRY+j] = SLOT_COUNT_W'(j) < ar_total;
+      check_need[C_AR_ENTRY+j] = SLOT_COUNT_W'(j) < low_pending;
       check_seen[C_AR_ENTRY+j] = CHECK_W'({
         dut_ar_id[ar_place], dut_ar_word[ar_place], dut_ar_len[ar_place]
       });
       check_due[C_AR_ENTRY+j] = CHECK_W'({
         slot_read_id(int'(due_slot)), slot_word[due_slot], slot_len[due_slot]
       });
-      if (SLOT_COUNT_W'(j) < ar_total && slot_read_id(int'(due_slot)) == ID_SLOT_W'(ADMIN_ID)) begin
-        queued_class[int'(queued_shared)] = entry_class;
-        queued_shared = queued_shared + 1'b1;
-      end
     end
 
+    queued_shared = ar_total;
+    queued_class = ar_class;
+    for (int j = 0; j < INV_SHARED_DEPTH; j++) begin
+      ar_place = $clog2(INV_AR_DEPTH)'(INV_LOW_DEPTH)
+          + $clog2(INV_AR_DEPTH)'(order_add(dut_sar_read_ptr, (ORDER_PTR_W + 1)'(j)));
+      entry_class = ar_class[j];
+      entry_rank = '0;
+      for (int k = 0; k < j; k++) begin
+        entry_rank = entry_rank + SLOT_COUNT_W'(ar_class[k] == entry_class);
+      end
+      if (entry_class) begin
+        due_slot = rank_slot[1][issued_count[1]+entry_rank];
+      end else begin
+        due_slot = '0;
+        for (int s = 0; s < IO_SLOTS; s++) begin
+          if (live[s] && slot_shared[s]
+              && stream_rank[s] == stream_live[1] - stream_pending[1] + entry_rank) begin
+            due_slot = SLOT_W'(s);
+          end
+        end
+      end
+      check_need[C_AR_ENTRY+INV_LOW_DEPTH+j] = SLOT_COUNT_W'(j) < ar_total;
+      check_seen[C_AR_ENTRY+INV_LOW_DEPTH+j] = CHECK_W'({
+        dut_ar_id[ar_place], dut_ar_word[ar_place], dut_ar_len[ar_place]
+      });
+      check_due[C_AR_ENTRY+INV_LOW_DEPTH+j] = CHECK_W'({
+        slot_read_id(int'(due_slot)), slot_word[due_slot], slot_len[due_slot]
+      });
+    end
+
+    // Reads out on the shared ID and the held offer
+    // The fetcher counts a read of the shared ID until its last beat is registered, and an offer
+    // that waits stays with the queue it came from.
+    check_need[C_SHARED_OUT] = 1'b1;
+    check_seen[C_SHARED_OUT] = CHECK_W'(dut_shared_out);
+    check_due[C_SHARED_OUT] = CHECK_W'(32'(fill_shared) + 32'(host_order_count));
+
+    check_need[C_AR_WAIT] = dut_ar_waiting;
+    check_seen[C_AR_WAIT] = CHECK_W'(dut_ar_waiting_shared ? (ar_total != '0
+        && dut_shared_out < SHARED_OUT_W'(HID_READS)) : low_pending != '0);
+    check_due[C_AR_WAIT] = CHECK_W'(1);
+
     // Host reads by ID and the registered beat
-    // The next I/O read of an ID is the first I/O slot of that ID at or past the next I/O read.
+    // The next I/O read of an ID is the oldest I/O slot of that ID not yet issued, or its oldest
+    // slot when all of them are out.
     // The last ID also carries the admin reads, and its class order decides which read is
     // answered next.
     for (int id = 0; id < ID_FETCH_NUM; id++) begin
-      next_round = round_add(int'(ar_next[0]) / ID_FETCH_NUM,
-                             (id < int'(ar_next[0]) % ID_FETCH_NUM) ? 1 : 0);
+      next_round = '0;
+      for (int o = IO_SLOTS - 1; o >= 0; o--) begin
+        logic [SLOT_W-1:0] ring_slot;
+        ring_slot = place_slot(0, int'(ring_add(0, int'(oldest[0]), o)));
+        if (32'(ring_slot) % ID_FETCH_NUM == id) begin
+          next_round = ROUND_W'(32'(ring_slot) / ID_FETCH_NUM);
+        end
+      end
+      for (int o = IO_SLOTS - 1; o >= 0; o--) begin
+        logic [SLOT_W-1:0] ring_slot;
+        ring_slot = place_slot(0, int'(ring_add(0, int'(oldest[0]), o)));
+        if (32'(ring_slot) % ID_FETCH_NUM == id && !issued[ring_slot]) begin
+          next_round = ROUND_W'(32'(ring_slot) / ID_FETCH_NUM);
+        end
+      end
       host_due = '0;
       for (int s = 0; s < IO_SLOTS; s++) begin
         if (s % ID_FETCH_NUM == id) begin

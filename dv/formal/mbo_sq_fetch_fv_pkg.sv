@@ -15,6 +15,8 @@ package mbo_sq_fetch_fv_pkg;
   localparam int INV_ADMIN_ID = ID_FETCH_NUM - 1;
   localparam int INV_IO_ROUNDS = FETCH_IO_SLOTS / ID_FETCH_NUM;
   localparam int INV_SHARED_DEPTH = INV_IO_ROUNDS + FETCH_ADMIN_SLOTS;
+  localparam int INV_LOW_DEPTH = (FETCH_IO_SLOTS - INV_IO_ROUNDS > 1) ? FETCH_IO_SLOTS - INV_IO_ROUNDS : 2;
+  localparam int INV_AR_DEPTH = INV_LOW_DEPTH + INV_SHARED_DEPTH;
 
   // The buffer words of the slots past the largest power of two are held in a second RAM
   localparam int INV_SLOT_W = $clog2(FETCH_SLOTS);
@@ -43,9 +45,11 @@ package mbo_sq_fetch_fv_pkg;
   localparam int C_ADMIN_RX = 18;
   localparam int C_ORDER_COUNT = 19;
   localparam int C_SHARED_COUNT = 20;
+  localparam int C_SHARED_OUT = 21;
+  localparam int C_AR_WAIT = 22;
 
   // Checks per class
-  localparam int C_LIST_COUNT = 21;
+  localparam int C_LIST_COUNT = 23;
   localparam int C_LIST_PTRS = C_LIST_COUNT + INV_CLASSES;
   localparam int C_DRAIN_POS = C_LIST_PTRS + INV_CLASSES;
   localparam int C_IN_FLIGHT = C_DRAIN_POS + INV_CLASSES;
@@ -57,7 +61,7 @@ package mbo_sq_fetch_fv_pkg;
   // Checks per slot list place, read queue place, ID, slot, output place and buffer word
   localparam int C_LIST_ENTRY = C_POP_ENTRY + INV_CLASSES;
   localparam int C_AR_ENTRY = C_LIST_ENTRY + INV_CLASSES * FETCH_SLOTS;
-  localparam int C_HOST_TAIL = C_AR_ENTRY + FETCH_SLOTS;
+  localparam int C_HOST_TAIL = C_AR_ENTRY + INV_AR_DEPTH;
   localparam int C_HOST_COUNT = C_HOST_TAIL + ID_FETCH_NUM;
   localparam int C_HOST_HEAD = C_HOST_COUNT + ID_FETCH_NUM;
   localparam int C_HOST_BEAT = C_HOST_HEAD + ID_FETCH_NUM;

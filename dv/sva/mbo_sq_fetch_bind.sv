@@ -23,7 +23,7 @@ bind mbo_sq_fetch mbo_sq_fetch_sva u_mbo_sq_fetch_sva (
     .err_fetch_ready        (err_fetch_ready),
     .fetch_err_record       (fetch_err_record),
     .claim_alloc            (claim_alloc),
-    .ar_fifo_in_ready       (ar_fifo_in_ready),
+    .ar_queue_in_ready      (ar_queue_in_ready),
     .out_push               (out_push),
     .out_in_ready           (out_in_ready),
     .fill_valid_s1          (r_valid_s1),

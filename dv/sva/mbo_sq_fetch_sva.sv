@@ -27,7 +27,7 @@ module mbo_sq_fetch_sva
     input logic                                    err_fetch_ready,
     input mbo_err_rec_t                            fetch_err_record,
     input logic                                    claim_alloc,
-    input logic                                    ar_fifo_in_ready,
+    input logic                                    ar_queue_in_ready,
     input logic          [                    1:0] out_push,
     input logic          [                    1:0] out_in_ready,
     input logic                                    fill_valid_s1,
@@ -188,8 +188,14 @@ module mbo_sq_fetch_sva
   else $error("read of the shared ID answered with no read noted");
 
   a_ar_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) claim_alloc |-> ar_fifo_in_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) claim_alloc |-> ar_queue_in_ready)
   else $error("read queue overflow");
+
+  // Offer a read only on an ID with room at the host port
+  a_ar_id_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_hport_ar_valid |-> outstanding[ar_id] < OUTSTANDING_W'(HID_READS))
+  else $error("read offered on fetch ID %0d with %0d reads out", ar_id, outstanding[ar_id]);
 
   a_r_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n)

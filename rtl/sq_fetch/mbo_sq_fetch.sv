@@ -53,6 +53,9 @@ module mbo_sq_fetch
   localparam int ROUND_W = (IO_ROUNDS > 1) ? $clog2(IO_ROUNDS) : 1;
   localparam int ADMIN_W = (ADMIN_SLOTS > 1) ? $clog2(ADMIN_SLOTS) : 1;
   localparam int SHARED_DEPTH = IO_ROUNDS + ADMIN_SLOTS;
+  // Keep two places at the smallest proof size, where one would leave the FIFO no pointer bit
+  localparam int LOW_DEPTH = (IO_SLOTS - IO_ROUNDS > 1) ? IO_SLOTS - IO_ROUNDS : 2;
+  localparam int SHARED_OUT_W = $clog2(HID_READS + 1);
   localparam int ENTRY_W = $clog2(FETCH_MAX_ENTRIES);
   localparam int BEATS_PER_ENTRY = SQE_BYTES / HBEAT_BYTES;
   localparam int HALF_W = $clog2(BEATS_PER_ENTRY);
@@ -124,6 +127,19 @@ module mbo_sq_fetch
   logic                                                        claim_fn_live;
   logic         [               EPOCH_W-1:0]                   claim_epoch;
   logic                                                        claim_admin;
+
+  // Read queues
+  logic                                                        ar_low_valid;
+  logic                                                        ar_low_pop;
+  mbo_ax_t                                                     ar_low_head;
+  logic                                                        ar_shared_valid;
+  logic                                                        ar_shared_pop;
+  mbo_ax_t                                                     ar_shared_head;
+  logic         [          SHARED_OUT_W-1:0]                   shared_out;
+  logic                                                        ar_shared_open;
+  logic                                                        ar_pick_shared;
+  logic                                                        ar_waiting;
+  logic                                                        ar_waiting_shared;
 
   // Disable starts
   logic         [             MAX_FUNCS-1:0]                   disabling_prev;
@@ -205,8 +221,11 @@ module mbo_sq_fetch
 
   // Queue levels seen only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                        ar_fifo_in_ready;
-  logic         [       $clog2(SLOTS+1)-1:0]                   ar_fifo_count;
+  logic                                                        ar_queue_in_ready;
+  logic                                                        ar_low_in_ready;
+  logic                                                        ar_shared_in_ready;
+  logic         [   $clog2(LOW_DEPTH+1)-1:0]                   ar_low_count;
+  logic         [$clog2(SHARED_DEPTH+1)-1:0]                   ar_shared_count;
   logic         [               CLASSES-1:0][LIST_COUNT_W-1:0] class_list_count;
   logic         [               CLASSES-1:0]                   class_list_in_ready;
   logic         [               CLASSES-1:0]                   out_in_ready;
@@ -296,21 +315,74 @@ module mbo_sq_fetch
     claim_ar.fn   = qctx_fetch_claim.fn;
   end
 
-  // The arbiter never grants past the slot credits, so this queue cannot overflow.
+  // Queue the reads of the shared ID apart
+  // Reads of the shared ID wait in a queue of their own, so a read that the host port cannot
+  // take yet on that ID never holds the reads of the other IDs. The arbiter never grants past
+  // the slot credits, so neither queue can overflow.
+  assign shared_push = claim_alloc && (alloc_id == ID_SLOT_W'(ADMIN_ID));
+
   mbo_fifo #(
       .WIDTH($bits(mbo_ax_t)),
-      .DEPTH(SLOTS)
-  ) u_ar_fifo (
+      .DEPTH(LOW_DEPTH)
+  ) u_ar_low (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (claim_alloc),
-      .in_ready (ar_fifo_in_ready),
+      .in_valid (claim_alloc && !shared_push),
+      .in_ready (ar_low_in_ready),
       .in_data  (claim_ar),
-      .out_valid(fetch_hport_ar_valid),
-      .out_ready(hport_fetch_ar_ready),
-      .out_data (fetch_hport_ar),
-      .count    (ar_fifo_count)
+      .out_valid(ar_low_valid),
+      .out_ready(ar_low_pop),
+      .out_data (ar_low_head),
+      .count    (ar_low_count)
   );
+
+  mbo_fifo #(
+      .WIDTH($bits(mbo_ax_t)),
+      .DEPTH(SHARED_DEPTH)
+  ) u_ar_shared (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (shared_push),
+      .in_ready (ar_shared_in_ready),
+      .in_data  (claim_ar),
+      .out_valid(ar_shared_valid),
+      .out_ready(ar_shared_pop),
+      .out_data (ar_shared_head),
+      .count    (ar_shared_count)
+  );
+
+  assign ar_queue_in_ready = shared_push ? ar_shared_in_ready : ar_low_in_ready;
+
+  // Count the reads out on the shared ID
+  // A read counts from its grant until its last beat is registered, which is a cycle after the
+  // host port frees its place, so the count never runs below that of the host port.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shared_out <= '0;
+    end else if (ar_shared_pop != shared_pop) begin
+      shared_out <= ar_shared_pop ? shared_out + 1'b1 : shared_out - 1'b1;
+    end
+  end
+
+  // Offer the shared head while the host port has room on its ID
+  // An offer is held until it is taken, so the choice of queue is kept while the offer waits.
+  assign ar_shared_open = ar_shared_valid && (shared_out < SHARED_OUT_W'(HID_READS));
+  assign ar_pick_shared = ar_waiting ? ar_waiting_shared : ar_shared_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_waiting        <= 1'b0;
+      ar_waiting_shared <= 1'b0;
+    end else begin
+      ar_waiting        <= fetch_hport_ar_valid && !hport_fetch_ar_ready;
+      ar_waiting_shared <= ar_pick_shared;
+    end
+  end
+
+  assign fetch_hport_ar_valid = ar_pick_shared || ar_low_valid;
+  assign fetch_hport_ar       = ar_pick_shared ? ar_shared_head : ar_low_head;
+  assign ar_shared_pop        = ar_pick_shared && hport_fetch_ar_ready;
+  assign ar_low_pop           = !ar_pick_shared && ar_low_valid && hport_fetch_ar_ready;
 
   // Register the R beats
   always_ff @(posedge clk or negedge rst_n) begin
@@ -330,8 +402,7 @@ module mbo_sq_fetch
   // Note the class of each read on the shared ID
   // Reads of one ID are answered in order, and on the last ID the two classes take turns in
   // claim order, so a bit per read tells which ring the next answer belongs to.
-  assign shared_push = claim_alloc && (alloc_id == ID_SLOT_W'(ADMIN_ID));
-  assign shared_pop  = r_valid_s1 && r_s1.last && (fill_id_s1 == ID_SLOT_W'(ADMIN_ID));
+  assign shared_pop = r_valid_s1 && r_s1.last && (fill_id_s1 == ID_SLOT_W'(ADMIN_ID));
 
   mbo_fifo #(
       .WIDTH(1),
