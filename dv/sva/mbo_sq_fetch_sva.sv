@@ -34,11 +34,16 @@ module mbo_sq_fetch_sva
     input logic                                    fill_last_s1,
     input logic          [                    3:0] fill_beat_s1,
     input logic          [            CLAIM_W-1:0] fill_count_s1,
+    input logic                                    fill_admin_s1,
+    input logic                                    fill_slot_admin_s1,
+    input logic          [$clog2(FETCH_SLOTS)-1:0] fill_slot_s1,
+    input logic          [$clog2(ID_FETCH_NUM)-1:0] fill_id_s1,
     input logic                                    drain_read,
     input logic                                    buffer_we,
     input mbo_fn_state_t [          MAX_FUNCS-1:0] ctrl_all_fn_state,
     input logic          [        FETCH_SLOTS-1:0] slot_dropped,
     input logic          [$clog2(FETCH_SLOTS)-1:0] alloc_slot,
+    input logic          [$clog2(ID_FETCH_NUM)-1:0] alloc_id,
     input logic          [        FETCH_SLOTS-1:0] slot_returned,
     input logic          [        FETCH_SLOTS-1:0] slot_unretired,
     input logic                                    first_retire,
@@ -67,6 +72,7 @@ module mbo_sq_fetch_sva
   logic [       OUTSTANDING_W-1:0]              outstanding   [ID_FETCH_NUM];
   logic [$clog2(ID_FETCH_NUM)-1:0]              ar_id;
   logic [$clog2(ID_FETCH_NUM)-1:0]              r_id;
+  logic [$clog2(ID_FETCH_NUM)-1:0]              fill_slot_id;
   logic                                         offer_waiting;
   logic [           MAX_FUNCS-1:0][EPOCH_W-1:0] epoch_d1;
   logic [           MAX_FUNCS-1:0][EPOCH_W-1:0] epoch_d2;
@@ -162,6 +168,11 @@ module mbo_sq_fetch_sva
     claim_alloc |-> (alloc_slot >= $clog2(FETCH_SLOTS)'(IO_SLOTS)) == claim_admin)
   else $error("slot %0d taken by a claim of the other class", alloc_slot);
 
+  a_admin_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    claim_alloc && claim_admin |-> alloc_id == $clog2(ID_FETCH_NUM)'(ID_FETCH_NUM - 1))
+  else $error("admin claim allocated on fetch ID %0d", alloc_id);
+
   // Reads and their beats
   a_ar_id_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -213,6 +224,22 @@ module mbo_sq_fetch_sva
         fill_count_s1,
         2 * fill_count_s1 - 1
     );
+
+  // Fill each beat into a slot of its class and ID
+  assign fill_slot_id = (fill_slot_s1 >= $clog2(FETCH_SLOTS)'(IO_SLOTS))
+      ? $clog2(ID_FETCH_NUM)'(ID_FETCH_NUM - 1) : fill_slot_s1[$clog2(ID_FETCH_NUM)-1:0];
+
+  a_fill_class :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_valid_s1 |-> fill_admin_s1 == fill_slot_admin_s1)
+  else $error("beat of class %0b filled into slot %0d of class %0b", fill_admin_s1, fill_slot_s1,
+              fill_slot_admin_s1);
+
+  a_fill_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_valid_s1 |-> fill_slot_id == fill_id_s1)
+  else $error("beat of fetch ID %0d filled into slot %0d, which reads on ID %0d", fill_id_s1,
+              fill_slot_s1, fill_slot_id);
 
   // Buffer port and queues
   a_fill_priority :
