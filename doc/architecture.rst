@@ -289,6 +289,14 @@ outstanding on one ID. Admin claims take slots 32 to 35 in a ring of their own a
 epoch at the claim, and a slot claimed for a function that is not ready or is disabling is marked
 dropped at once.
 
+Reads leave the fetcher through two queues. The reads of ID 7 (admin reads and those of I/O slots
+7, 15, 23 and 31) wait in a queue of 8 places of their own (``u_ar_shared``), and the reads of IDs
+0 to 6 in a queue of 28 places (``u_ar_low``). The fetcher counts its reads outstanding on ID 7,
+from the grant until the last beat is registered, and offers the head of the ID 7 queue only while
+that count is below 4. Otherwise it offers the head of the other queue. An offer is held with its
+payload until the host port takes it, even if the other queue becomes eligible in the meantime.
+Each queue keeps claim order, so the reads of one ID still leave in claim order.
+
 Reads of one ID are issued in claim order and answered in order. A two-bit round counter per ID
 therefore finds the I/O slot of an arriving beat. On ID 7 a bit per read, queued at the claim
 (``u_shared``), tells whether the next answer belongs to an admin or an I/O slot, and a counter of
@@ -309,9 +317,12 @@ one SQ belong to one class, so they still reach the parser in ring order.
 A slot is freed when its last entry leaves for the parser. The slots of a class reach the parser in
 the ring order of the class, so the freed slot is always the oldest of its class. A class whose
 parser queue stays full holds at most its own slots, and the other class keeps its slots turning.
-Note that an admin read can still wait at the host port while the 4 I/O reads of ID 7 are
-outstanding. Those reads are answered whether or not the parser takes their entries, so the admin
-read leaves once the host has answered an I/O read of ID 7.
+A read of ID 7 waits in its queue while 4 reads of ID 7 are outstanding, and it leaves once the
+host has answered one of them. Those reads are answered whether or not the parser takes their
+entries, so the wait is bounded by one host read latency. Reads of IDs 0 to 6 never wait behind it.
+Note that an I/O slot of ID 7 whose read waits still holds the later I/O slots at the drain,
+because the I/O class drains in claim order. With 4 admin reads outstanding, 28 I/O reads are at
+the host at once and the other 4 follow as the admin reads are answered.
 
 The fetcher registers the rising edge of each function's ``disabling`` bit. That pulse marks every
 slot of the function and every entry in the output queues as dropped. An entry that slips past the

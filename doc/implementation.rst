@@ -107,9 +107,9 @@ size.
      - ``mbo_sq_fetch``
      - 16 I/O and 4 admin slots (``IO_SLOTS``, ``ADMIN_SLOTS``), which keep the 8 read IDs, both
        class rings, the admin slots with their buffer macro and shared read ID, the parser queues
-       and the drain and offer paths, and leave out half of the I/O slot records, read queue and
-       slot lists and one of the two I/O buffer macros
-     - 33,333 and 2 macros at the layout size, 46,931 and 3 macros at PF size
+       and the drain and offer paths, and leave out half of the I/O slot records, read queues
+       and slot lists and one of the two I/O buffer macros
+     - 32,340 and 2 macros at the layout size, 46,713 and 3 macros at PF size
    * - cmd_parse
      - ``mbo_cmd_parse``
      - in three pieces at PF size (see Units in pieces)
@@ -171,7 +171,7 @@ of the six units default to the sizes of their build, so the tops set none of th
    * - ``mbo_sq_fetch``
      - ``IO_SLOTS``, ``ADMIN_SLOTS``
      - ``FETCH_IO_SLOTS`` and ``FETCH_ADMIN_SLOTS`` of the package
-     - slot records, read queue, slot lists and fetch buffers of each class
+     - slot records, read queues, slot lists and fetch buffers of each class
    * - ``mbo_cmd_parse``
      - ``IO_TAG_COUNT``
      - 1,024
@@ -1139,12 +1139,12 @@ detailed router took 114 minutes on 3 threads and peaked at 10.6 GB. The list pi
 35,132 cells after synthesis) has no layout, and its detailed router passed 15 GB in its first
 pass.
 
-The fetcher is past the limit at PF size (46,931 cells and 3 macros) and is laid out at 16 I/O and
-4 admin slots. At that size ``make pnr-synth-sq_fetch`` gives 33,333 cells and 2 macros, and ``make
-pnr-time-sq_fetch`` gives +159.4 ps setup at WC, from ``parse_fetch_admin_ready`` to
+The fetcher is past the limit at PF size (46,713 cells and 3 macros) and is laid out at 16 I/O and
+4 admin slots. At that size ``make pnr-synth-sq_fetch`` gives 32,340 cells and 2 macros, and ``make
+pnr-time-sq_fetch`` gives +233.6 ps setup at WC, from ``parse_fetch_io_ready`` to
 ``fetch_parse_sqe``, and +1.4 ps hold at BC from the R beat register (``r_s1``) into the write data
 of the admin slots' 64 × 256 macro. At PF size the worst setup path runs from
-``parse_fetch_io_ready`` to ``fetch_parse_sqe`` (+229.6 ps at WC), and the same hold path has
+``parse_fetch_io_ready`` to ``fetch_parse_sqe`` (+221.6 ps at WC), and the same hold path has
 +4.5 ps at BC. The fetcher, the read mover
 at its layout size, the parser's queue and tag pieces, the list piece, the write mover's realigner
 piece (``wr_mover_align``) and the walker's list piece (``prp_walk_list``) have no layout. ``make
@@ -1502,10 +1502,10 @@ RTL.
      - +165.5
      - hold +79.3 at WC, setup +711.0 and hold +36.8 at BC
    * - sq_fetch
-     - a9f045d
-     - 46,931
+     - 563cb4b
+     - 46,713
      - 3
-     - +229.6
+     - +221.6
      - worst path from ``parse_fetch_io_ready`` to ``fetch_parse_sqe``, hold +4.5 at BC
    * - cmd_parse
      - 4867dc7
@@ -1598,11 +1598,11 @@ size parameter, so its PF row also stands for the SR-IOV build.
      - +699.3
      - +36.8
    * - sq_fetch
-     - a9f045d
-     - 46,931
-     - +229.6
+     - 563cb4b
+     - 46,713
+     - +221.6
      - +61.3
-     - +471.7
+     - +468.3
      - +4.5
    * - cmd_parse
      - 4867dc7

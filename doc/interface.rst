@@ -1126,7 +1126,7 @@ Limits
    * - commands in flight
      - 1,024 I/O, and 64 admin (PF) or 8 admin per function (SR-IOV)
    * - fetches in flight
-     - 32 claims of up to 8 entries, 28 for I/O SQs and 4 for admin SQs
+     - 36 claims of up to 8 entries, 32 for I/O SQs and 4 for admin SQs
    * - transfer length
      - 2 MiB
    * - memory page size

@@ -1120,20 +1120,28 @@ The two proof sizes differ in what the I/O class can do:
 
 In both sizes the reads of the I/O class can return out of claim order, and the admin reads share
 the last ID with I/O reads in any interleaving, as in the build. Only ``fetch_once_ids`` meets an
-I/O ring that wraps over more than one round and a fetch buffer in two RAMs.
+I/O ring that wraps over more than one round and a fetch buffer in two RAMs. Both proof packages
+also lower the host port's reads per ID (``HID_READS``) from 4 to 2, so the shared ID fills at the
+proof sizes and its reads wait in their own queue while the reads of the other IDs pass.
 
 Induction needs the slot, ID and ring state pinned down, because the stalls let any state persist.
 ``mbo_sq_fetch_fv_inv`` keeps a shadow of the two slot rings built from the claim, read, beat and
 parser handshakes and from the drain's slot-done pulse. For each class it keeps the allocation
 pointer, the number of live slots (claimed and not yet freed), the reads not yet issued, the number
-of its live slots drained, counted in claim order, and the next entry due at the parser. It also
-keeps the class of every read still queued, in claim order, and the claim address, entry count and
-read state of every slot. A slot leaves the shadow with its last entry to the parser.
+of its live slots drained, counted in claim order, and the next entry due at the parser. For the
+I/O class it also counts the reads not yet issued on IDs other than the shared one. It keeps the
+class of every read still queued for the shared ID, in claim order, and the claim address, entry
+count and read state of every slot. The issued I/O slots of each of the two read queues are the
+oldest live slots of that queue. A slot leaves the shadow with its last entry to the parser.
 Its invariants tie the fetcher and the host model to that shadow:
 
-* The allocation pointers of both classes, the read queue's count, pointers and entries, and the
-  slot credit of each class (live slots plus pending frees) match the shadow, and every live slot
-  belongs to the class of its slot number.
+* The allocation pointers of both classes, the counts, pointers and entries of both read queues,
+  and the slot credit of each class (live slots plus pending frees) match the shadow, and every
+  live slot belongs to the class of its slot number.
+* The fetcher's count of reads out on the shared ID equals the host's reads of that ID plus the
+  read whose last beat is registered. A read offer that waits comes from a queue that is not
+  empty, and from the shared ID queue only while that count is below ``HID_READS``. The harness
+  asserts that no read is offered on the shared ID while the host holds ``HID_READS`` of its reads.
 * Each ID's host I/O reads, and the host's admin reads, are exactly the issued slots of that ring
   whose last beat has not left the host, placed by their round or ring place, and the host's beat
   position equals the fetcher's beat counter of the ID plus the registered beat.
@@ -1202,15 +1210,16 @@ The times of the table come from three runs on a loaded machine, which are descr
      - depth
      - result
    * - ``fetch_once``
-     - 2 I/O and 2 admin slots, 2 IDs, 2 entries a claim, 2 queues, 2 functions
+     - 2 I/O and 2 admin slots, 2 IDs, 2 reads an ID, 2 entries a claim, 2 queues, 2 functions
      - smtbmc bitwuzla, sby mode ``prove``
      - induction over 1 cycle, unbounded
-     - pass, 23 s
+     - pass, 16 s
    * - ``fetch_once_ids``
-     - 8 I/O and 2 admin slots, 4 IDs, 2 entries a claim, 2 queues, 2 functions, buffer in flops
+     - 8 I/O and 2 admin slots, 4 IDs, 2 reads an ID, 2 entries a claim, 2 queues, 2 functions,
+       buffer in flops
      - smtbmc bitwuzla, sby mode ``prove``
      - induction over 1 cycle, unbounded
-     - pass, 522 s
+     - pass, 374 s
    * - ``arb_wait_pf``
      - 1 function, 4 I/O SQs
      - smtbmc bitwuzla
@@ -1230,7 +1239,7 @@ The times of the table come from three runs on a loaded machine, which are descr
      - as ``fetch_once``, no stalls, no invariants
      - smtbmc bitwuzla cover
      - 30
-     - every cover reached, the last at step 20, 54 s
+     - every cover reached, the last at step 20, 27 s
    * - ``arb_reach_pf``, ``arb_reach_sriov``, ``arb_reach_ring``
      - as above
      - smtbmc cover
@@ -1240,17 +1249,17 @@ The times of the table come from three runs on a loaded machine, which are descr
      - full package, 4 queues, 40,000 cycles, seeds 1 to 3, every invariant but the buffer words
      - Verilator
      - none
-     - pass, 26 to 38 s each
+     - pass, 70 to 82 s each
    * - ``sim_fetch_small_s<n>``
      - proof package, 4 queues, 40,000 cycles, seeds 1 to 3, every invariant
      - Verilator
      - none
-     - pass, 2 to 3 s each
+     - pass, 3 to 5 s each
    * - ``sim_fetch_ids_s<n>``
      - package of ``fetch_once_ids``, 4 queues, 40,000 cycles, seeds 1 to 3, every invariant
      - Verilator
      - none
-     - pass, 3 to 4 s each
+     - pass, 6 to 9 s each
    * - ``sim_arb_pf_s<n>``, ``sim_arb_sriov_s<n>``, ``sim_arb_ring_s<n>``
      - 1 function of 16 I/O SQs, 4 functions of 8, 1 function of 16 in groups of 4, 100,000
        cycles, seeds 1 to 3
@@ -1268,10 +1277,9 @@ failure, an error, a time-out (``FORMAL_TIMEOUT``, 900 s a job) or an unreached 
 target. The count and time of the whole target in the suite run are given in the README under
 Measured results. The arbiter times in the table come from a run of the arbiter jobs and
 simulations alone, one job after another, on a machine under a load of about 20 (covers 16 s, 46 s
-and 26 s). The fetch times come from a run of the fetch jobs alone (231 s for the two sby jobs and six
-simulations, after the two simulation builds) on a machine that was also running synthesis and
-layout. The times of ``fetch_once_ids`` and ``sim_fetch_ids`` come from one whole ``make formal``
-on 2 jobs, which passed its 27 jobs in 277 s after the harness builds. A failed induction step
+and 26 s). The fetch times, for the three fetch sby jobs and the nine fetch simulations, come from
+one whole ``make formal`` on 4 jobs (``FORMAL_JOBS=4``), which passed its 27 jobs in 374 s after
+the harness builds on a machine that was also running synthesis and layout. A failed induction step
 does not always come with a trace from reset, because the base case covers the reset cycle only.
 To tell a fault from a missing invariant, set the ``prove`` options of ``dv/formal/sq_fetch.sby``
 to mode ``bmc`` with a depth of about 30 and run it again.
@@ -2171,11 +2179,20 @@ Features against tests
      - ``parse_admin_fair``
    * - one class held with its SQs kept rung while the other class is fetched
      - the fetcher's own testbench (``unit_tb_mbo_sq_fetch``), which holds each class with every
-       slot it may take and then passes 96 claims of the other, the arbiter's own testbench
+       slot it may take and then passes 108 claims of the other, the arbiter's own testbench
        (``unit_sq_arb``), which holds the slots of one class and counts 200 grants of the other,
        and ``class_fetch_io_held`` and ``class_fetch_list_wait`` at the top level.
        ``fetch_admin_io_held`` rings admin commands one at a time while the I/O slots are
        held, with the I/O SQs in another function in the SR-IOV build
+   * - fetch reads of IDs 0 to 6 while the shared fetch ID has 4 reads at the host
+     - the fetcher's own testbench, whose host holds an AR on an ID with 4 reads out. Its shared
+       ID case claims the 32 I/O slots behind 0 and then 4 admin claims, with reads answered
+       after 460 cycles, and 100 cycles after the claims expects every admin read out and 32 or
+       28 I/O reads, that is every I/O read but those that find ID 7 full. With ``+ID_LIMIT``
+       the random and burst phases run under the same host, and the burst phase fails on any
+       cycle in which a read claimed 2 cycles before, on an ID with room for the last 3 cycles,
+       does not leave. The checker's ``a_ar_id_room`` fails a read offered on an ID with 4 reads
+       out at the port
    * - an admin SQ whose function credit is spent, while another function with credit left holds
        every I/O slot (SR-IOV build)
      - the arbiter's own testbench, which rings the admin SQ of function 0 eight times, one entry
