@@ -647,12 +647,12 @@ directed at one feature or corner case each.
    * - ``arb_wrr_shares``
      - 2
      - CC.AMS = 1 with HPW 7, MPW 3 and LPW 1 (weights 8:4:2), four SQs of 256 entries per class
-       kept stocked with flushes for 100,000 commands, 460-cycle (800 ns) host latency and the fast
-       back end of the other arbitration tests. The rings hold more
-       entries than there are I/O tags, so every class keeps rung entries at every fetch in the
-       window (the test checks this at each fetch), and each class's share of fetched entries is within 5% of 8/14, 4/14 and
-       2/14 (the test prints the three shares). The run takes about 5.3 million cycles, so the
-       test raises the cycle watchdog to 8 million
+       kept stocked with flushes for 103,000 commands, 460-cycle (800 ns) host latency and the fast
+       back end of the other arbitration tests. The rings hold more entries than there are I/O
+       tags, so every class keeps rung entries at every fetch in the window (the test checks this
+       at each fetch). At least 100,000 commands must be fetched in that window, and each class's
+       share of them must be within 5% of 8/14, 4/14 and 2/14 (the test prints the three shares).
+       The run takes about 6.0 million cycles, so the test raises the cycle watchdog to 8 million
    * - ``arb_set_traffic``
      - 2
      - the queues and feed of ``arb_wrr_shares`` for 42,000 commands, with the host answering in

@@ -135,7 +135,7 @@ and it says so where the RTL of its unit is unchanged since.
 | the same load on 64 queues at depth 64 with interrupt coalescing | 1.438 million completions and 0.402 million MSI-X messages a second, every SQ at 64 commands through the window (uninstrumented build), 40,393 data writes for 4,388 commands of 4 KiB, 28,086 of them full bursts | `make test` (`top_coal_load_s1`) |
 | write path in the 60,000-cycle window of `coal_load`, commit 4876f82 (the write mover RTL of commit 2284c4c) | the D2H input took a beat in 72.9% of the cycles and host W was busy 73.3%, with 564 evictions, each holding the input for 28.8 cycles on average | `make COVERAGE=0 tb-test-coal_load` |
 | longest extra wait of a chunk request on the list cache, 800 ns host latency, one 512-byte request every 3 cycles, six transfers with short list groups (chain pointers to slots 63, 447 and 127, chain-only first groups, a one-entry first group before the chain) | 0 cycles in each transfer, longest answer 7 cycles over 50,178 timed requests (seed 1) | `make test` (`unit_tb_mbo_prp_walk_list`) |
-| saturated weighted round robin, HPW 7, MPW 3, LPW 1, 800 ns host latency | shares 0.5714, 0.2857 and 0.1429 over 97,901 fetched entries (100,011 commands in 5,842,606 cycles, uninstrumented build, seed 1) | `make test` (`top_arb_wrr_shares_s1`) |
+| saturated weighted round robin, HPW 7, MPW 3, LPW 1, 800 ns host latency | shares 0.5714, 0.2857 and 0.1429 over 100,900 commands fetched while every class was saturated (103,011 commands in 6,017,356 cycles, uninstrumented build, seed 1). The test fails below 100,000 fetched commands in that window | `make test` (`top_arb_wrr_shares_s1`) |
 | the same weights with three SQs per class at AB 0, 2 and 7 | shares 0.5714, 0.2855 and 0.1431 at each AB, over 6,822, 6,808 and 6,808 fetched entries | `make test` (`top_arb_burst_s1`) |
 | weights changed by `FWC_SET_ARB` under saturated traffic, host reads answered in 4 cycles: HPW 7, MPW 3, LPW 1, AB 3, then HPW 1, MPW 3, LPW 7, AB 2, then equal weights at AB 1 | shares within 0.03 points of the arbitration model in each phase (0.5713, 0.2857, 0.1430, then 0.1428, 0.2856, 0.5716, then 0.3334, 0.3334, 0.3332), largest claims 8, 4 and 2, none of the 848, 2,578 and 7,253 claims whose limits allow 2^AB entries below the model's floor, 1,000 to 1,024 free I/O tags reported | `make test` (`top_arb_set_traffic_s1`) |
 | admin SQ and 16 I/O SQs kept 64 entries ahead of their fetches, host reads answered in 1 cycle, the command stream and the mailbox held in runs (ready about 12 cycles, held about 24 and 72 cycles) | 2,916 admin and 5,605 I/O commands in a 40,000-cycle window, with both parser heads holding a parsed entry in 93.8% of the cycles and 16 fetched entries of each class waiting in 92.7%. While the parser held a parsed entry of its class and the sink was ready (9,168 cycles on the command stream, 5,457 on the mailbox), each output went at most 2 cycles without a command, against the bound of 4 (seed 1) | `make test` (`top_parse_admin_fair_s1`) |
@@ -199,7 +199,7 @@ Layouts of earlier RTL of their unit, at the present port budgets. The RTL of ea
 | 128 KiB sequential reads on 8 queues at depth 32, D2H busy at least 90% | met (host W channel busy 100.0% in the window, every queue at 32 at every sampled cycle) |
 | 4 KiB random reads over 128 queues at depth 64, 3.5 M completions a second | met (4.422 M, every queue at 64 at every sampled cycle) |
 | 2 MiB chained-list writes, H2D busy at least 88%, list stalls under 1% | met (99.9%, 0%) |
-| weighted round robin 8:4:2 within 5% over 100,000 commands | met (0.5714, 0.2857 and 0.1429 over 97,901 fetched entries of 100,011 commands) |
+| weighted round robin 8:4:2 within 5% over 100,000 commands | met (0.5714, 0.2857 and 0.1429 over 100,900 saturated commands) |
 
 The design tolerates about 0.5 µs of spread in host read latency beyond 800 ns, because 48 reads of
 512 bytes cover 1.33 µs at full rate. The 90% D2H target assumes a mean back-end service time per
