@@ -171,7 +171,6 @@ Layouts at the present RTL and port budgets (`make pnr-<unit>`, read by `make pn
 
 | unit or piece | cells | area µm² | macros | setup WC | hold WC | setup BC | hold BC | DRC | unrouted |
 |---|---|---|---|---|---|---|---|---|---|
-| controller (`ctrl`) | 10,478 | 1,473.1 | 0 | +599.1 | +32.3 | +926.9 | +36.5 | 0 | 0 |
 | register block (`regs`) | 15,937 | 2,225.0 | 18 | +413.6 | +83.2 | +829.4 | +21.6 | 0 | 0 |
 | queue contexts (`qctx`) | 41,760 | 5,478.4 | 30 | +33.1 | +84.2 | +395.7 | +9.7 | 0 | 0 |
 | host port (`host_port`) | 26,530 | 3,293.1 | 0 | +113.4 | +59.8 | +428.2 | +36.5 | 0 | 0 |
@@ -183,6 +182,8 @@ Layouts at the present RTL and port budgets (`make pnr-<unit>`, read by `make pn
 | `prp_walk_queue` | 6,748 | 969.0 | 0 | +381.0 | +30.6 | +553.6 | +46.0 | 0 | 0 |
 | error merge (`err_merge`) | 23,438 | 3,146.6 | 0 | +35.1 | +47.9 | +394.8 | +39.3 | 0 | 0 |
 | SR-IOV function arbiter (`fn_arb`) | 20,970 | 2,693.4 | 0 | +13.2 | +43.1 | +422.2 | +41.1 | 0 | 0 |
+| arbiter (`sq_arb`) | 13,852 | 1,616.5 | 0 | +96.5 | +40.8 | +705.9 | +37.4 | 0 | 0 |
+| interrupts (`intr`) | 25,978 | 3,750.0 | 12 | +242.6 | +82.1 | +711.8 | +5.8 | 0 | 0 |
 
 Layouts of earlier RTL of their unit, at the present port budgets. The RTL of each has changed since the commit given, so these figures do not stand for the present design:
 
@@ -192,7 +193,7 @@ Layouts of earlier RTL of their unit, at the present port budgets. The RTL of ea
 | `wr_mover_req`, misses setup | b54f89d | 17,565 | 2,394.9 | 0 | −8.7 | +51.7 | +373.3 | +38.3 | 0 | 0 |
 | `wr_mover_resp` | d656ed5 | 8,207 | 1,045.6 | 0 | +263.5 | +30.9 | +508.5 | +37.3 | 0 | 0 |
 | `wr_mover_drain` | d656ed5 | 17,071 | 2,579.1 | 0 | +22.9 | +51.7 | +626.1 | +45.3 | 0 | 0 |
-| arbiter (`sq_arb`) | 4876f82 | 14,462 | 1,684.2 | 0 | +103.0 | +42.8 | +695.2 | +36.6 | 0 | 0 |
+| controller (`ctrl`) | 2284c4c | 10,478 | 1,473.1 | 0 | +599.1 | +32.3 | +926.9 | +36.5 | 0 | 0 |
 
 | requirement target | status |
 |---|---|
