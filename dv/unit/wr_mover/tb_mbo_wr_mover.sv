@@ -571,6 +571,13 @@ module tb_mbo_wr_mover
                    cmd_records_out[tag]);
           errors++;
         end
+        // Check that every record owed before the drain was sent
+        if (cmd_records[tag] != cmd_failed[tag] ||
+            (cmd_beats[tag] > (cmd_length[tag] + 31) / 32 && cmd_excess_records[tag] == 0)) begin
+          $display("ERROR drain done for tag %0d with %0d of %0d write records and %0d excess records sent",
+                   tag, cmd_records[tag], cmd_failed[tag], cmd_excess_records[tag]);
+          errors++;
+        end
         if (cmd_drain_waited[tag]) drains_behind_port++;
         drain_done_cycle[tag] = cycle;
         if (starve_phase && cmd_records[tag] != 0) begin
@@ -1148,7 +1155,205 @@ module tb_mbo_wr_mover
     length_max = 0;
   endtask
 
-  // Run the case named by +CASE, or all three without it
+  // Count the closed-tag jobs sent so far
+  function automatic int closed_total();
+    int total = 0;
+    foreach (closed_jobs[i]) total += closed_jobs[i];
+    return total;
+  endfunction
+
+  // Mix failing writes, excess beats and closed tags under a slow record port
+  task automatic record_mix_case();
+    int failed_before;
+    int excess_before;
+    int closed_before;
+    failed_before = failed_writes;
+    excess_before = excess_commands;
+    closed_before = closed_total();
+    $display("tb_mbo_wr_mover_hold: record mix case, failing writes and excess beats, port ready 25%%");
+    max_active         = 24;
+    max_packet         = 4;
+    gap_percent        = 5;
+    walk_ready_percent = 80;
+    walk_latency_max   = 40;
+    aw_ready_percent   = 80;
+    w_ready_percent    = 80;
+    b_latency_min      = 5;
+    b_latency_max      = 120;
+    b_error_percent    = 30;
+    excess_percent     = 50;
+    closed_percent     = 20;
+    drain_delay_min    = 0;
+    drain_delay_max    = 3;
+    err_ready_percent  = 25;
+    length_min         = 32;
+    length_max         = 1024;
+    feed(1500, 1'b0);
+    run_until_idle();
+    $display("tb_mbo_wr_mover_hold: record mix done, %0d commands, %0d failed writes, %0d excess commands, %0d errors",
+             commands_done, failed_writes, excess_commands, errors);
+    length_max = 0;
+
+    // Check that the mix reached failing writes, excess beats and closed tags
+    if (failed_writes - failed_before < 100 || excess_commands - excess_before < 100 ||
+        closed_total() - closed_before < 20) begin
+      $display("ERROR record mix reached %0d failed writes, %0d excess commands, %0d closed jobs",
+               failed_writes - failed_before, excess_commands - excess_before,
+               closed_total() - closed_before);
+      errors++;
+    end
+  endtask
+
+  // Report whether a tag still has an open context
+  function automatic bit tag_open(input int tag);
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (u_wr_mover.ctx_state[c].valid && int'(u_wr_mover.ctx_state[c].tag) == tag) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Move a command to a block start plus an offset
+  task automatic place_command(input int tag, input longint unsigned offset);
+    for (int unsigned s = 0; s < cmd_length[tag]; s += 512) begin
+      block_owner.delete(host_address(tag, s) >> 9);
+    end
+    block_owner.delete(host_address(tag, 0) >> 9);
+    block_owner.delete(host_address(tag, cmd_length[tag] - 1) >> 9);
+    cmd_mps[tag]  = 0;
+    cmd_prp1[tag] = (cmd_prp1[tag] & ~64'hfff) | offset;
+    if (!claim_blocks(tag)) begin
+      $display("ERROR blocks of tag %0d taken", tag);
+      errors++;
+    end
+  endtask
+
+  // Hold a part of a slow tag, then of a tag closed for data, then stream 30 and 31 other tags
+  // Only the slow tag and the streaming tags have data left, at most 32 of them.
+  task automatic closed_hold_case();
+    int slow;
+    int closed;
+    int evictions_before;
+    int start;
+    int closed_index;
+    $display("tb_mbo_wr_mover_hold: closed hold case, tag %0d held and closed, slow tag %0d held",
+             CLOSE_TAG, SLOW_TAG);
+    max_active         = 1;
+    max_packet         = 2;
+    gap_percent        = 0;
+    walk_ready_percent = 100;
+    walk_latency_max   = 3;
+    aw_ready_percent   = 100;
+    w_ready_percent    = 100;
+    b_latency_min      = 20;
+    b_latency_max      = 40;
+    excess_percent     = 0;
+    closed_percent     = 0;
+    b_error_percent    = 0;
+    err_ready_percent  = 100;
+    drain_delay_min    = 0;
+    drain_delay_max    = 0;
+    slow               = SLOW_TAG;
+    closed             = CLOSE_TAG;
+
+    // Send one packet of the slow tag and park it
+    length_min = SLOW_TAG_BYTES;
+    length_max = SLOW_TAG_BYTES;
+    forced_tag = slow;
+    new_command(1'b0);
+    forced_tag = -1;
+    place_command(slow, 64'h0);
+    while (cmd_sent_beats[slow] == 0 || job_current == slow) step();
+    foreach (jobs[i]) if (jobs[i] == slow) begin
+      jobs.delete(i);
+      break;
+    end
+    repeat (40) step();
+
+    // Send two beats of the closed tag, let them be held, then close it
+    if (!$test$plusargs("NO_CLOSED")) begin
+    length_min = 1024;
+    length_max = 1024;
+    forced_tag = closed;
+    new_command(1'b0);
+    forced_tag = -1;
+    place_command(closed, 64'h40);
+    cmd_beats[closed] = 2;
+    while (cmd_sent_beats[closed] != 2) step();
+    closed_index = -1;
+    foreach (drain_queue[i]) if (drain_queue[i] == closed) closed_index = i;
+    if (closed_index >= 0) begin
+      drain_queue.delete(closed_index);
+      drain_due.delete(closed_index);
+    end
+    repeat (40) step();
+    walk_open[closed] = 1'b0;
+    close_phase       = 1'b1;
+    close_records     = 0;
+    end
+    $display("tb_mbo_wr_mover_hold: slow tag %0d sent %0d beats, open %0d, closed tag %0d open %0d",
+             slow, cmd_sent_beats[slow], tag_open(slow), closed, tag_open(closed));
+    if (!tag_open(slow) || (!$test$plusargs("NO_CLOSED") && !tag_open(closed))) begin
+      $display("ERROR closed hold case did not reach a held slow tag and a held closed tag");
+      errors++;
+    end
+
+    // Stream 30 other tags of 16 KiB commands for 6000 cycles
+    rate_length      = 16384;
+    max_packet       = 4;
+    limit_open       = 1'b1;
+    evictions_before = evictions;
+    start            = cycle;
+    while (cycle - start < 6000) begin
+      if (commands_made - commands_sent < 31) new_command(1'b1);
+      step();
+    end
+    $display("tb_mbo_wr_mover_hold: %0d cycles of 30 tags, slow tag open %0d, closed tag open %0d, %0d evictions",
+             cycle - start, tag_open(slow), tag_open(closed), evictions - evictions_before);
+
+    // Stream 31 tags, so 32 have data left
+    evictions_before = evictions;
+    start            = cycle;
+    while (cycle - start < 3000) begin
+      if (commands_made - commands_sent < 32) new_command(1'b1);
+      step();
+    end
+    $display("tb_mbo_wr_mover_hold: %0d cycles of 31 tags, slow tag open %0d, closed tag open %0d, %0d evictions",
+             cycle - start, tag_open(slow), tag_open(closed), evictions - evictions_before);
+    if (!$test$plusargs("NO_CLOSED") && tag_open(closed)) begin
+      $display("ERROR closed tag %0d still holds a context with 32 tags sending", closed);
+      errors++;
+    end
+
+    // Finish the slow tag and drain the closed one
+    // A disable leaves the closed tag's bytes unwritten, so the model owes none of them.
+    jobs.push_back(slow);
+    if (!$test$plusargs("NO_CLOSED")) begin
+      cmd_written[closed] = cmd_length[closed];
+      cmd_acked[closed]   = cmd_length[closed];
+      drain_queue.push_back(closed);
+      drain_due.push_back(cycle);
+    end
+    close_phase = 1'b1;
+    run_until_idle();
+    close_phase = 1'b0;
+    limit_open = 1'b0;
+    length_max = 0;
+
+    // Check that the closed tag's part was dropped with one closed record
+    if (!$test$plusargs("NO_CLOSED") && (close_records < 1 || close_records > 2)) begin
+      $display("ERROR closed tag %0d gave %0d closed records", closed, close_records);
+      errors++;
+    end
+    $display("tb_mbo_wr_mover_hold: slow tag %0d, %0d writes, %0d full, %0d of %0d bytes written",
+             slow, tag_writes[slow], tag_full_writes[slow], cmd_written[slow], cmd_length[slow]);
+    if (tag_writes[slow] != SLOW_TAG_BYTES / 512 || tag_full_writes[slow] != SLOW_TAG_BYTES / 512) begin
+      $display("ERROR slow tag %0d took %0d writes, %0d full, with at most 32 tags sending",
+               slow, tag_writes[slow], tag_full_writes[slow]);
+      errors++;
+    end
+  endtask
+
+  // Run the case named by +CASE, or every case without it
   task automatic hold_cases();
     string name;
     if (!$value$plusargs("CASE=%s", name)) name = "all";
@@ -1157,10 +1362,14 @@ module tb_mbo_wr_mover
       "close_held_part": close_case();
       "drain_starve":    starve_case();
       "slow_tag":        slow_tag_case();
+      "record_mix":      record_mix_case();
+      "closed_hold":     closed_hold_case();
       "all": begin
         starve_case();
         slow_tag_case();
         close_case();
+        record_mix_case();
+        closed_hold_case();
       end
       default: begin
         $display("ERROR unknown case %s", name);

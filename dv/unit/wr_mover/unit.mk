@@ -38,7 +38,7 @@ tb_mbo_wr_mover_layout_SRCS := $(tb_mbo_wr_mover_SRCS) $(WR_MOVER_UNIT_DIR)/tb_m
 
 # Same bench running only the cases of the write mover's record hold and held parts
 tb_mbo_wr_mover_hold_TOP := tb_mbo_wr_mover_hold
-tb_mbo_wr_mover_hold_CASES := close_held_part drain_starve slow_tag
+tb_mbo_wr_mover_hold_CASES := close_held_part drain_starve slow_tag record_mix closed_hold
 tb_mbo_wr_mover_hold_SRCS := $(tb_mbo_wr_mover_SRCS) $(WR_MOVER_UNIT_DIR)/tb_mbo_wr_mover_hold.sv
 
 # Rebuild when a shared bench include changes
