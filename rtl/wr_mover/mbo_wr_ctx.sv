@@ -37,6 +37,7 @@ module mbo_wr_ctx
     input logic                rsp_take,
     input logic                rsp_ok,
     input logic                rsp_closed,
+    input logic                rsp_check,
     input logic                rsp_last,
     input logic [   CTX_W-1:0] rsp_ctx,
     input logic [    FN_W-1:0] rsp_fn,
@@ -76,6 +77,8 @@ module mbo_wr_ctx
   localparam int OUT_BEATS_W = WR_OUT_BEATS_W;
   localparam int IDLE_LIMIT = 256;
   localparam int IDLE_W = $clog2(IDLE_LIMIT);
+  localparam int CHECK_PERIOD = 4096;
+  localparam int CHECK_W = $clog2(CHECK_PERIOD);
 
   // Beat held at the input
   typedef struct packed {
@@ -131,6 +134,13 @@ module mbo_wr_ctx
   logic     [       CTX_W-1:0]               victim;
   logic     [       CTX_W-1:0]               victim_q;
   logic                                      evict_due;
+  logic                                      evict_ready;
+  logic                                      check_start;
+  logic                                      check_round;
+  logic     [    CONTEXTS-1:0]               ctx_checking;
+  logic     [    CONTEXTS-1:0]               ctx_known_open;
+  logic     [     CHECK_W-1:0]               check_count;
+  logic                                      check_expire;
   logic     [      IDLE_W-1:0]               idle_count;
   logic                                      idle_flush;
 
@@ -273,8 +283,60 @@ module mbo_wr_ctx
   // has written its last block and closed, so only a tag that still waits for its own data is
   // cut. The input is stalled meanwhile, so the contexts settle. The busy view is a cycle old,
   // which is why the beat and answer of that cycle count as busy too.
-  assign evict_due = in_valid && !in_hit && ctx_kept == '1;
-  assign evict     = evict_due && !busy_q && ctx_walking == '0;
+  assign evict_due   = in_valid && !in_hit && ctx_kept == '1;
+  assign evict_ready = evict_due && !busy_q && ctx_walking == '0 && ctx_checking == '0;
+  assign check_start = evict_ready && !check_round;
+  assign evict       = evict_ready && check_round;
+
+  // Check the held parts before the eviction
+  // A tag closed for data after its part was held keeps the context until its drain, which
+  // can come at any time. Each context that holds a part of a live tag and has had no open
+  // answer in the present check period sends one zero-byte request. A closed answer drops the
+  // part and frees the context, so the new tag takes it and no live tag is cut. An open answer
+  // leaves the part held. Checking every held part at every eviction would stall the input
+  // for dozens of walker round trips each time, so an open answer of any request spares its
+  // context until the period ends, which bounds the checks to one per context a period.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_round <= 1'b0;
+    end else if (!evict_due || evict) begin
+      check_round <= 1'b0;
+    end else if (check_start) begin
+      check_round <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      ctx_checking[c] = ctx[c].check && ctx[c].valid && ctx[c].mode == MODE_LIVE &&
+          ctx[c].hold_valid;
+    end
+  end
+
+  // Forget the open answers at the end of each check period
+  assign check_expire = check_count == '1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_count <= '0;
+    end else begin
+      check_count <= check_count + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_known_open <= '0;
+    end else begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (check_expire || alloc_onehot[c]) begin
+          ctx_known_open[c] <= 1'b0;
+        end else if (rsp_take && rsp_ok && rsp_ctx == CTX_W'(c)) begin
+          ctx_known_open[c] <= 1'b1;
+        end
+      end
+    end
+  end
 
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
@@ -323,7 +385,7 @@ module mbo_wr_ctx
       ctx_avail_bytes[c] = (AVAIL_W'(ctx_avail_beats[c]) << LANE_W) - (AVAIL_W'(ctx[c].dword) << 2);
       ctx_held[c] = ctx[c].hold_valid;
       want_probe[c] = ctx[c].valid && ctx[c].mode == MODE_LIVE && ctx_held[c] &&
-          !ctx_walking[c] && ((ctx[c].hold_out && !ctx_flushing[c]) ||
+          !ctx_walking[c] && ((ctx[c].hold_out && !ctx_flushing[c]) || ctx[c].check ||
           (ctx_flush_start[c] && ctx_avail_bytes[c] == '0));
       want_push[c] = ctx[c].valid && ctx[c].mode != MODE_LIVE && ctx_held[c] && !ctx_walking[c];
       want_walk[c] = ctx[c].valid && ctx[c].mode == MODE_LIVE && (want_probe[c] ||
@@ -432,7 +494,14 @@ module mbo_wr_ctx
           ctx[c].write       <= ctx[c].write + 1'b1;
           ctx[c].hold_valid  <= 1'b0;
           ctx[c].hold_out    <= 1'b0;
+          ctx[c].check       <= 1'b0;
         end else begin
+          if (check_start) begin
+            ctx[c].check <= ctx[c].valid && ctx[c].mode == MODE_LIVE && ctx_held[c] &&
+                !ctx[c].hold_out && !ctx_known_open[c];
+          end else if (rsp_take && rsp_ctx == CTX_W'(c)) begin
+            ctx[c].check <= 1'b0;
+          end
           if (ctx_close[c]) begin
             ctx[c].valid <= 1'b0;
             ctx[c].flush <= 1'b0;
@@ -450,7 +519,8 @@ module mbo_wr_ctx
           if (in_take && in_onehot[c]) begin
             ctx[c].write <= ctx[c].write + 1'b1;
           end
-          if (rsp_take && rsp_ctx == CTX_W'(c)) begin
+          // Keep the held part when a check finds its tag open
+          if (rsp_take && rsp_ctx == CTX_W'(c) && !(rsp_ok && rsp_check)) begin
             if (rsp_ok) begin
               ctx[c].fn    <= rsp_fn;
               ctx[c].req   <= rsp_req_next;

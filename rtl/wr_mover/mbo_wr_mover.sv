@@ -85,6 +85,7 @@ module mbo_wr_mover
   logic         [    RING_W:0]              drop_to;
   logic                                     grant_push;
   logic                                     rsp_closed;
+  logic                                     rsp_check;
   logic                                     rsp_keep;
   logic         [ HADDR_W-1:0]              rsp_addr;
   logic         [ CHUNK_W-1:0]              rsp_length;
@@ -163,6 +164,7 @@ module mbo_wr_mover
       .drop_to        (drop_to),
       .grant_push     (grant_push),
       .rsp_closed     (rsp_closed),
+      .rsp_check      (rsp_check),
       .rsp_keep       (rsp_keep),
       .rsp_addr       (rsp_addr),
       .rsp_length     (rsp_length),
@@ -202,6 +204,7 @@ module mbo_wr_mover
       .drop_to           (drop_to),
       .grant_push        (grant_push),
       .rsp_closed        (rsp_closed),
+      .rsp_check         (rsp_check),
       .rsp_keep          (rsp_keep),
       .rsp_addr          (rsp_addr),
       .rsp_length        (rsp_length),

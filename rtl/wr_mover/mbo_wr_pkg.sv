@@ -45,16 +45,19 @@ package mbo_wr_pkg;
     logic [WR_OUT_BEATS_W-1:0] hold_beats_m1;
     logic [WR_LANE_W-1:0]      hold_lane;
     logic                      hold_out;
+    logic                      check;
   } wr_ctx_t;
 
   // Context answer owed by the walker
-  // A probe is a zero-byte request that asks whether the tag is still open.
+  // A probe is a zero-byte request that asks whether the tag is still open. A check is a
+  // probe before an eviction, whose open answer leaves the held part in place.
   typedef struct packed {
     logic [WR_CTX_W-1:0]   ctx;
     logic [TAG_W-1:0]      tag;
     logic [WR_RING_W:0]    req;
     logic [WR_DWORD_W-1:0] dword;
     logic                  probe;
+    logic                  check;
   } wr_walk_slot_t;
 
   // One host write or one dropped stretch of a ring

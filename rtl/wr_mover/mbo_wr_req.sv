@@ -26,6 +26,7 @@ module mbo_wr_req
     output logic                rsp_take,
     output logic                rsp_ok,
     output logic                rsp_closed,
+    output logic                rsp_check,
     output logic                rsp_last,
     output logic [   CTX_W-1:0] rsp_ctx,
     output logic [    FN_W-1:0] rsp_fn,
@@ -313,6 +314,7 @@ module mbo_wr_req
   assign rsp_take = walk_wait && walk_wr_rsp_valid;
   assign rsp_ok = walk_wr_rsp.status == CHUNK_OK && (walk_wr_rsp.length != '0 || walk_head.probe);
   assign rsp_closed = walk_wr_rsp.status == CHUNK_CLOSED;
+  assign rsp_check = walk_head.check;
   assign rsp_last = walk_wr_rsp.last;
   assign rsp_ctx = walk_head.ctx[CTX_W-1:0];
   assign rsp_fn = walk_wr_rsp.fn;
@@ -342,7 +344,8 @@ module mbo_wr_req
       REQ_SUM_W'(walk_wr_rsp.last ? ROUND_UP_BYTES : 0)) >> LANE_W);
 
   // Build the descriptor for a translated chunk or a dropped stretch
-  assign desc_push = walk_wr_rsp_valid ? walk_wait && rsp_ok && rsp_ends : drop_push_all;
+  assign desc_push = walk_wr_rsp_valid ? walk_wait && rsp_ok && rsp_ends && !walk_head.check :
+      drop_push_all;
 
   // The queue takes the descriptor only with desc_push, so a drop needs no select of its own.
   // A granted context that holds a part is writing it, because a context with a held part
@@ -433,7 +436,8 @@ module mbo_wr_req
           tag: sel_ctx.tag,
           req: sel_ctx.req,
           dword: sel_ctx.dword,
-          probe: sel_max_bytes == '0
+          probe: sel_max_bytes == '0,
+          check: sel_max_bytes == '0 && sel_ctx.check && !sel_ctx.hold_out
       };
 
   mbo_fifo #(
