@@ -178,18 +178,21 @@ module mbo_wr_drain
   end
 
   // Mark tags with a record since their last drain
+  // The clear at the drain answer comes last, so it wins over a record of the same cycle. That
+  // record was queued while the slot became ready and belongs to the drained command, and a
+  // mark left by it would make the tag's next drain wait for every record outstanding.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_record <= '0;
     end else begin
-      if (done_q && done_tag_q.tag < TAG_W'(TAGS)) begin
-        tag_record[done_tag_q.tag[TAG_INDEX_W-1:0]] <= 1'b0;
-      end
       if (record_write_valid && record_write_tag < TAG_W'(TAGS)) begin
         tag_record[record_write_tag[TAG_INDEX_W-1:0]] <= 1'b1;
       end
       if (record_excess_valid && record_excess_tag < TAG_W'(TAGS)) begin
         tag_record[record_excess_tag[TAG_INDEX_W-1:0]] <= 1'b1;
+      end
+      if (done_q && done_tag_q.tag < TAG_W'(TAGS)) begin
+        tag_record[done_tag_q.tag[TAG_INDEX_W-1:0]] <= 1'b0;
       end
     end
   end
