@@ -24,7 +24,11 @@ bind mbo_wr_mover mbo_wr_mover_sva #(
     .err_wr_ready           (err_wr_ready),
     .wr_err_record          (wr_err_record),
     .err_wr_taken_valid     (err_wr_taken_valid),
-    .err_wr_taken           (err_wr_taken)
+    .err_wr_taken           (err_wr_taken),
+    .record_write_valid     (record_write_valid),
+    .record_write_tag       (record_write_tag),
+    .record_excess_valid    (record_excess_valid),
+    .record_excess_tag      (record_excess_tag)
 );
 
 bind mbo_wr_req mbo_wr_req_sva #(

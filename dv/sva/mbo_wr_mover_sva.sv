@@ -27,7 +27,11 @@ module mbo_wr_mover_sva
     input logic                               err_wr_ready,
     input mbo_err_rec_t                       wr_err_record,
     input logic                               err_wr_taken_valid,
-    input mbo_err_rec_t                       err_wr_taken
+    input mbo_err_rec_t                       err_wr_taken,
+    input logic                               record_write_valid,
+    input logic    [    TAG_W-1:0]            record_write_tag,
+    input logic                               record_excess_valid,
+    input logic    [    TAG_W-1:0]            record_excess_tag
 );
 
   // Waive the mixed reset warning in checkers. The disable iff clause samples rst_n,
@@ -166,6 +170,40 @@ module mbo_wr_mover_sva
       records_out[wr_cpl_drain_done.tag] == 8'd0 &&
       !(wr_err_valid && wr_err_record.tag_valid && wr_err_record.tag == wr_cpl_drain_done.tag))
   else $error("drain of tag %0d answered before the port took its record", wr_cpl_drain_done.tag);
+
+  // Answer a drain only after the port has taken every record made for its tag
+  // This counts from the record made inside the mover, so a record still in the queues or the
+  // merge at the answer is caught too.
+  logic [7:0] records_made[TAG_SPACE];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int t = 0; t < TAG_SPACE; t++) begin
+        records_made[t] <= '0;
+      end
+    end else begin
+      for (int t = 0; t < TAG_SPACE; t++) begin
+        records_made[t] <= records_made[t] +
+            8'(record_write_valid && record_write_tag == TAG_W'(t)) +
+            8'(record_excess_valid && record_excess_tag == TAG_W'(t)) -
+            8'(taken_tagged && err_wr_taken.tag == TAG_W'(t));
+      end
+    end
+  end
+
+  a_taken_made :
+  assert property (@(posedge clk) disable iff (!rst_n) taken_tagged |->
+      records_made[err_wr_taken.tag] != 8'd0)
+  else $error("error port took a record of tag %0d that the write mover did not make",
+              err_wr_taken.tag);
+
+  a_drain_after_made :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_cpl_drain_done_valid |->
+      records_made[wr_cpl_drain_done.tag] == 8'd0 &&
+      !(record_write_valid && record_write_tag == wr_cpl_drain_done.tag) &&
+      !(record_excess_valid && record_excess_tag == wr_cpl_drain_done.tag))
+  else $error("drain of tag %0d answered with %0d of its records not taken",
+              wr_cpl_drain_done.tag, records_made[wr_cpl_drain_done.tag]);
 
   /* verilator lint_on SYNCASYNCNET */
 
