@@ -766,10 +766,20 @@ position where the old tag stopped, and the release cursor keeps its beats off t
 being read.
 
 A new tag that finds every context open and none flushed waits until no context has a request, a
-write or a drop left, and then flushes the least recently written one and waits for it to close.
-Every context is then waiting for data of its own tag, so more than 32 tags have data in progress.
-The input is stalled meanwhile, so the contexts settle within a walker round trip or two. A context
+write or a drop left. Then every context that holds a part of a live tag and has had no
+``CHUNK_OK`` answer in the present check period sends one zero-byte request (a check) to the
+walker. A check period is 4,096 cycles, and every open answer is forgotten at its end. A
+``CHUNK_CLOSED`` answer drops the part and frees the context, which the new tag then takes. A
+``CHUNK_OK`` answer leaves the part held and writes nothing. Only when the checks have freed no
+context is the least recently written context flushed, and the new tag waits for it to close. The
+input is stalled meanwhile, so the contexts settle within a few walker round trips. A context
 counts as flushed from its flush until it closes or takes another beat of its tag.
+
+The checks cost each context at most one walker request a period. Checking every held part at
+every eviction would instead stall the input for up to 32 walker round trips per new tag. Note
+that a tag closed for data within 4,096 cycles of its last open answer is not checked again until
+the period ends, so an eviction in that time can still cut a live tag while the closed tag keeps
+its context.
 
 A request engine in ``mbo_wr_req`` serves the contexts round robin with up to four walker requests
 in flight, one per context. The contexts' requests are registered, and a context whose cursor moved
@@ -793,11 +803,11 @@ the held part. A context is flushed in three cases:
 A context is not flushed by age, so a tag that sends its packets far apart keeps full bursts while
 at most 32 tags interleave. Held bytes cannot meet a later command on the same tag, because a tag is
 freed only after its drain, and a stale completion after a disable drains its tag too. A part held
-for a tag that has been closed for data therefore waits for the tag's drain, or for an eviction,
-where it is the first victim because it is not written again. The idle flush lets such a part give
-its record and free its ring sooner when the stream stops. A ``CHUNK_CLOSED`` answer makes the
-context drop its held part with the rest of its beats, with ``ERR_D2H_EXCESS`` when the tag has
-already reached its last byte and ``ERR_D2H_CLOSED`` otherwise. The context moves its cursor back to
+for a tag that has been closed for data therefore waits for the tag's drain, for the checks ahead
+of an eviction or for the idle flush, which lets it give its record and free its ring when the
+stream stops. A ``CHUNK_CLOSED`` answer makes the context drop its held part with the rest of its
+beats, with ``ERR_D2H_EXCESS`` when the tag has already reached its last byte and
+``ERR_D2H_CLOSED`` otherwise. The context moves its cursor back to
 the start of the held part, so the drop releases the held beats too. Beats that arrive after the tag's
 last chunk are dropped with ``ERR_D2H_EXCESS``. A ``CHUNK_ERROR`` answer drops the beats without a
 record, and the held part of that context is written ahead of the drop, because a drop releases
@@ -845,9 +855,11 @@ present counts. It then also waits for the records of other tags that were alrea
 at most the 32 entries of the merge FIFO and the six of the queue. The data errors and B records of
 the 48 write IDs are picked round robin, and the output register alternates between a B record and
 a queued record when both wait, so a drain never waits without bound on the records of other tags.
-While firmware holds the port, only the drains of tags with records wait. Beats that arrive after a
-tag's drain was answered still make an ``ERR_D2H_EXCESS`` record, which can then reach the port
-after the CQE.
+While firmware holds the port, only the drains of tags with records wait. The mark of a tag is
+cleared in the cycle its drain is answered, also when a record of the tag arrives in that cycle, so
+the tag's next drain waits only if a record comes after it. Beats that arrive after a tag's drain
+was accepted can still make an ``ERR_D2H_EXCESS`` record, which can then reach the port after the
+CQE.
 
 Completion engine
 ~~~~~~~~~~~~~~~~~

@@ -547,9 +547,9 @@ macros. The cells outside the pieces come from the hierarchy tables above.
      - +7.5
    * - wr_mover_ctx
      - ``mbo_wr_ctx``, ``CONTEXTS`` 32
-     - 34,295
-     - +297.1
-     - +36.3
+     - 34,929
+     - +331.5
+     - +36.4
    * - wr_mover_req
      - ``mbo_wr_req``, ``NUM_FUNCS`` 1, ``CONTEXTS`` 32
      - 28,649
@@ -557,8 +557,8 @@ macros. The cells outside the pieces come from the hierarchy tables above.
      - +42.5
    * - wr_mover_drain
      - ``mbo_wr_drain``, ``NUM_FUNCS`` 1, ``CONTEXTS`` 32
-     - 19,303
-     - +504.4
+     - 19,826
+     - +515.0
      - +38.5
    * - wr_mover_resp
      - ``mbo_wr_resp``
@@ -609,8 +609,8 @@ input-to-output path of the piece. The drain piece's worst path runs from a slot
 (``slot_ctxs``) through the slot pick to ``finish``, because a slot's answer depends on registered
 flags only. The response piece's worst path runs from the error port's ready (``err_wr_ready``) to
 ``req_err_out_ready``, an input-to-output path. The context piece flushes a drained context from a registered
-copy of the drain's tag match, and its worst path runs from the registered held-part grant
-(``grant_push``) to ``ctx_close``, also from an input to an output. The CQ pick registers the CQ it picks (``pick_post_valid_s1`` and ``pick_post_cq_s1``)
+copy of the drain's tag match, and its worst path runs from the drain's tag (``drain_tag``)
+through the tag compare to ``ctx_drain_match``, also from an input to an output. The CQ pick registers the CQ it picks (``pick_post_valid_s1`` and ``pick_post_cq_s1``)
 inside the piece, so no path runs from the function state through its arbiters to an output. Its
 worst path runs from ``list_pick_dropping`` through the OR of the per-function activity to
 ``pick_all_fn_list_active``, where the disabling bit is applied once per function after the OR. The

@@ -2123,8 +2123,14 @@ Features against tests
      - every test with reads, ``d2h_interleave``, ``cpl_after_last_beat``, ``data_record_held``,
        and the write mover hold cases ``unit_tb_mbo_wr_mover_hold_close_held_part`` (a held part after
        its tag's close), ``unit_tb_mbo_wr_mover_hold_drain_starve`` (drains behind records of other
-       tags) and ``unit_tb_mbo_wr_mover_hold_slow_tag`` (a tag that sends a packet only every 4,200
-       beats of another). Each runs the hold bench with its own ``+CASE``. The close case fails on any write of the tag in
+       tags), ``unit_tb_mbo_wr_mover_hold_slow_tag`` (a tag that sends a packet only every 4,200
+       beats of another), ``unit_tb_mbo_wr_mover_hold_record_mix`` (failing writes, excess beats
+       and closed tags against an error port ready 25% of cycles) and
+       ``unit_tb_mbo_wr_mover_hold_closed_hold`` (a slow tag and a closed tag holding parts while
+       30 and then 31 other tags stream). Each runs the hold bench with its own ``+CASE``. The
+       closed hold case fails unless the slow tag is written in four full bursts and the closed
+       tag gives up its context with one or two ``ERR_D2H_CLOSED`` records. Run it with
+       ``+NO_CLOSED`` to drive the same load without the closed tag. The close case fails on any write of the tag in
        the 1,000 cycles after its close, on no ``ERR_D2H_CLOSED`` record or more than one per beat,
        and on a context of the tag left open after the close
    * - completions, status substitution, CQ-full parking
