@@ -319,7 +319,10 @@ the ring order of the class, so the freed slot is always the oldest of its class
 parser queue stays full holds at most its own slots, and the other class keeps its slots turning.
 A read of ID 7 waits in its queue while 4 reads of ID 7 are outstanding, and it leaves once the
 host has answered one of them. Those reads are answered whether or not the parser takes their
-entries, so the wait is bounded by one host read latency. Reads of IDs 0 to 6 never wait behind it.
+entries, so the wait is bounded by one host read latency. Reads of IDs 0 to 6 do not wait behind
+it for room on ID 7. An offer of ID 7 that the host port has already refused for another reason
+(a read blocked at a bus master stop waiting at the head of the blocked queue, for example) is held
+until it is taken, and the reads of IDs 0 to 6 wait behind that offer for the same bounded time.
 Note that an I/O slot of ID 7 whose read waits still holds the later I/O slots at the drain,
 because the I/O class drains in claim order. With 4 admin reads outstanding, 28 I/O reads are at
 the host at once and the other 4 follow as the admin reads are answered.

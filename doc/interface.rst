@@ -844,7 +844,9 @@ Host accesses for data never cross a 512-byte boundary of host memory or a memor
 state, every data write is a full 512-byte burst whatever the PRP1 offset. For D2H data this holds
 while packets interleave across at most 32 tags that have data left to send, at any write-response
 latency and whenever the completion comes, because a tag's last block is written once its last
-packet has arrived. A packet of a further tag waits until the tags already open are known to have
+packet has arrived. A tag that the walker has closed for data (after a disable, say) still counts as one
+of those 32 until its drain or until up to 4,096 cycles after the block last found it open,
+whichever comes first. A packet of a further tag waits until the tags already open are known to have
 data left, then makes the least recently written tag's open block go out early as a shorter burst,
 and waits until that tag's chunks are queued for writing. With packets shorter than a chunk across
 more than 32 tags, every write can carry as little as one packet, and each packet of a tag without

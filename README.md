@@ -217,7 +217,8 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Queued write after a disable | The disable waits for accesses at the host port, so a write descriptor that is queued in the write mover but not yet offered to the host port when the disable checks could still be written after CSTS.RDY clears. `disable_queued_write` looks for such writes after the CSTS read that returns RDY 0, but no test times that window and it was not traced in the RTL. A part held when a disable closes its tag is dropped (`unit_tb_mbo_wr_mover_hold_close_held_part`). |
 | Status after two list errors | The specification's precedence does not say whether a bad entry behind an earlier failed entry counts. The design then completes with PRP Offset Invalid (0x0013), and the reference model accepts 0x0004 or 0x0013. |
 | More than 32 interleaved D2H tags | Interleaving across more tags than the 32 contexts gives partial writes and slows the D2H input. With packets shorter than a chunk every write can carry as little as one packet, and a packet of a new tag costs the input an eviction (see Coalesced load rate), which limits the input before the 48 write IDs do. No context is flushed ahead of a new tag, so with 64 interleaved tags the D2H stream is idle on more cycles than with 32. Each eviction also waits for the checks of held parts described in the next row. The interface specification gives no rate for this case, and no test measures one-beat packets across more than 32 tags. |
-| Held part of a closed tag | Before an eviction, each context that holds a part and has had no open walker answer in the present 4,096-cycle check period sends a zero-byte request, so a tag closed for data gives up its context before a live tag is evicted (`unit_tb_mbo_wr_mover_hold_closed_hold`). A tag closed less than 4,096 cycles after its last open answer is not checked again until the period ends, and an eviction in that time can still cut the writes of a live tag. No test covers that window. |
+| Held part of a closed tag | Before an eviction, each context that holds a part and has had no open walker answer in the present 4,096-cycle check period sends a zero-byte request, so a tag closed for data gives up its context before a live tag is evicted (`unit_tb_mbo_wr_mover_hold_closed_hold`). A tag closed less than 4,096 cycles after its last open answer is not checked again until the period ends, and an eviction in that time can still cut the writes of a live tag. No test covers that window. The interface specification, Data transfer, states this limit. |
+| Excess beats after a completion request | The sender rules forbid D2H beats of a tag after its completion request. If they come anyway, the `ERR_D2H_EXCESS` record made in the cycle the tag's drain slot becomes ready, or in the cycle after, leaves no mark on the tag, so a later drain of the same tag does not wait for it, and the checker `a_drain_after_made` fails on such a drain. No test sends such beats. |
 | Completion CQ binding | A completion is bound at parse, not at fetch, to its SQ's CQ and a 4-bit CQ generation. A completion held across 16 creates of its CQ's ID, which the interface specification does not allow firmware, can post to the last one, an SQ deleted and created again between fetch and parse binds to the new CQ, and the CQE of an SQ deleted and created again carries the new SQ's consumed head. `cpl_sq_deleted` and `cpl_cq_recreated` (both builds) check the binding across an SQ delete and across a CQ deleted and created again 0 to 8 cycles after the completions. |
 | Completion bound to a deleted CQ | Such a completion is dropped only at its post, so behind a full CQ created again with the same ID it waits for that CQ's head doorbell before its tag is freed. |
 | Admin fetch reads on a shared ID | Admin claims have 4 fetch slots of their own, but their reads use fetch ID 7 (ARID 55) together with four I/O slots, because the host port keeps at most four reads outstanding on one ID and the 32 I/O reads fill all eight fetch IDs. The fetcher keeps the reads of ID 7 in a queue of their own and offers one only while fewer than four reads of ID 7 are out, so reads of the other IDs pass it. Under an I/O load an admin read therefore waits in that queue until a read of ID 7 is answered, at most one host read latency. In the same way, with four admin reads out the four I/O reads of ID 7 wait, so 28 I/O reads are out at once, and the I/O class, which drains in claim order, waits at slot 7 for them. In `fetch_io_outstanding` (seed 1) four Get Features rung with 32 I/O reads out took 995 cycles to reach the mailbox in the PF build, with reads answered after 460 cycles. The admin SQs of the 32 functions of the SR-IOV build share the 4 admin slots, so the wait bound of an admin SQ in the function rounds holds only while an admin slot is free, and the arbiter testbench restarts its count whenever the admin slots are all taken. |
