@@ -65,10 +65,12 @@ endif
 # and the macros need 50 ps of hold. The 100 ps port budget then takes about
 # four hold buffers on each of about 570 data pins, more than the 20% buffer
 # limit of the flow's repair after clock tree synthesis allows. The error
-# merge's eleven record inputs reach their hold registers the same way, and so
-# does the fetcher's read data into its buffer macros. Run that repair from a
-# hook with a higher limit, and take a smaller core to shorten the clock tree.
-ifneq ($(filter $(MBO_UNIT),cmd_parse_held err_merge sq_fetch),)
+# merge's eleven record inputs reach their hold registers the same way. The
+# fetcher and the read mover pass their read data through one register into
+# their buffer macros, and the tag piece its command entries into the write
+# registers of every bank group. Run that repair from a hook with a higher
+# limit, and take a smaller core to shorten the clock tree.
+ifneq ($(filter $(MBO_UNIT),cmd_parse_held err_merge sq_fetch rd_mover cmd_parse_tags),)
 export CORE_UTILIZATION        = 40
 export SKIP_CTS_REPAIR_TIMING  = 1
 export POST_CTS_TCL            = $(MBO_ROOT)/syn/cts_repair.tcl
