@@ -86,9 +86,12 @@ ifeq ($(MBO_UNIT),qctx)
 export CORE_UTILIZATION = 40
 endif
 
-# Write request piece
-# Its 5,275 ports need a longer die edge than a core of 30% utilization gives,
-# so take a larger core for it.
+# Write request and context pieces
+# Their 5,275 and 5,604 ports need a longer die edge than a core of 30%
+# utilization gives, so take larger cores for them.
 ifeq ($(MBO_UNIT),wr_mover_req)
 export CORE_UTILIZATION = 22
+endif
+ifeq ($(MBO_UNIT),wr_mover_ctx)
+export CORE_UTILIZATION = 26
 endif
