@@ -184,6 +184,7 @@ Layouts at the present RTL and port budgets (`make pnr-<unit>`, read by `make pn
 | SR-IOV function arbiter (`fn_arb`) | 20,970 | 2,693.4 | 0 | +13.2 | +43.1 | +422.2 | +41.1 | 0 | 0 |
 | arbiter (`sq_arb`) | 13,852 | 1,616.5 | 0 | +96.5 | +40.8 | +705.9 | +37.4 | 0 | 0 |
 | interrupts (`intr`) | 25,978 | 3,750.0 | 12 | +242.6 | +82.1 | +711.8 | +5.8 | 0 | 0 |
+| fetcher (`sq_fetch`) at 16 I/O and 4 admin slots | 36,162 | 4,957.0 | 2 | +35.8 | +79.4 | +354.7 | +7.4 | 0 | 0 |
 
 Layouts of earlier RTL of their unit, at the present port budgets. The RTL of each has changed since the commit given, so these figures do not stand for the present design:
 
