@@ -1164,8 +1164,8 @@ build in Verilator (``make gl-test``).
 
 The PF checks read the netlist that ``make synth`` writes,
 ``build/syn/pf/results/asap7/mbo_nvme_pf/base/1_2_yosys.v``. When that file is missing, ``make gl``
-runs ``make synth-pf`` first, whose synthesis took 30 minutes on 3 cores at 4.6 GB at commit
-2284c4c. You can name another netlist with ``GL_NETLIST``, for example one from a synthesis
+runs ``make synth-pf`` first, whose synthesis took 26 minutes on 3 cores at 4.7 GB at commit
+b1d4182. You can name another netlist with ``GL_NETLIST``, for example one from a synthesis
 run in another tree, and it is then used as it is and never synthesized. The netlist is not remade
 when the RTL changes, because a touched file would otherwise start a whole-build synthesis. Each
 check prints a note when a file in ``rtl/`` is newer than the netlist, and you then run
@@ -1430,26 +1430,26 @@ The layouts are given under Layout results.
    * - figure
      - result
      - measured by
-   * - synthesized PF build (commit 2284c4c, present port budgets)
-     - 619,210 standard cells (86,051.6 µm²) and 385 macros (87,638.6 µm²), synthesis 30 minutes
-       on 3 cores at 4.6 GB
+   * - synthesized PF build (commit b1d4182, present port budgets)
+     - 626,664 standard cells (86,686.9 µm²) and 386 macros (89,194.7 µm²), synthesis 26 minutes
+       on 3 cores at 4.7 GB
      - ``make synth-pf``
-   * - timing of the synthesized PF build before placement (commit 2284c4c)
-     - setup +302.7 ps at WC and +889.9 ps at BC, TNS 0, hold +54.8 ps at WC and +1.4 ps at BC.
+   * - timing of the synthesized PF build before placement (commit b1d4182)
+     - setup +279.7 ps at WC and +878.1 ps at BC, TNS 0, hold +61.3 ps at WC and +4.5 ps at BC.
        The worst WC path runs from the read pointer of the parser's I/O dispatch queue into the
-       walker's list registration register (``list_reg_s1``).
+       walker's registration match register (``match_s3_s1``).
      - ``make synth-pf``
-   * - synthesized SR-IOV build (commit 2284c4c, present port budgets)
-     - 887,538 standard cells (121,650.2 µm²) and 490 macros (100,031.5 µm²), synthesis 50 minutes
-       on 2 cores at 6.6 GB
+   * - synthesized SR-IOV build (commit b1d4182, present port budgets)
+     - 897,442 standard cells (122,617.0 µm²) and 491 macros (101,587.6 µm²), synthesis 51 minutes
+       on 3 cores at 6.7 GB
      - ``make synth-sriov``
-   * - timing of the synthesized SR-IOV build before placement (commit 2284c4c)
-     - setup +208.2 ps at WC (TNS 0) and +920.6 ps at BC, hold +54.8 ps at WC and +1.4 ps at BC.
-       The worst WC path is the PF build's worst path at 32 functions.
+   * - timing of the synthesized SR-IOV build before placement (commit b1d4182)
+     - setup +226.7 ps at WC (TNS 0) and +907.8 ps at BC, hold +61.3 ps at WC and +4.5 ps at BC.
+       The worst WC path runs inside the parser's held stage, from ``slot_stale`` to ``stale_s1``.
      - ``make synth-sriov``
-   * - reset of the PF netlist (commit 2284c4c, 619,210 cells) from unknown state in Icarus Verilog
-     - every control output known in all 201 samples from the end of reset, compile 152 s at
-       8.20 GB, simulation 162 s at 3.31 GB
+   * - reset of the PF netlist (commit b1d4182, 626,664 cells) from unknown state in Icarus Verilog
+     - every control output known in all 201 samples from the end of reset, compile 188 s at
+       8.26 GB, simulation 157 s at 3.32 GB
      - ``make gl-reset``
    * - error merge netlist against its RTL (commit 4cc8acc, 20,149 cells)
      - all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, with the taken pulse

@@ -80,9 +80,9 @@ write mover unit bench cases listed as failing. The release checks below are not
 | release check | status |
 |---|---|
 | every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met. At the present RTL and port budgets, 6 of 14 units (controller, register block, queue contexts, host port, SR-IOV function arbiter, error merge) and 6 pieces (`cpl_head`, `cpl_close`, `cpl_pick`, `cpl_derr`, `cmd_parse_held`, `prp_walk_queue`) are laid out and meet every check. The arbiter and the write mover's pieces `wr_mover_ctx`, `wr_mover_req`, `wr_mover_drain` and `wr_mover_resp` have layouts only of earlier RTL. The fetcher, the read mover, the parser's queue and tag pieces, the walker's list piece, the completion engine's list piece and the write mover's realigner piece have none, and the interrupt block has one only under the earlier port budgets (see Known issues, Layout) |
-| both whole builds synthesized and timed at the final RTL, setup met at WC and BC | met before placement at the RTL of commit 2284c4c, before the last changes of the write mover and the fetcher: the PF build has +302.7 ps setup at WC (TNS 0) and +889.9 ps at BC, and the SR-IOV build +208.2 ps at WC (TNS 0) and +920.6 ps at BC, with hold +54.8 ps at WC and +1.4 ps at BC in both. No whole build has been placed |
+| both whole builds synthesized and timed at the final RTL, setup met at WC and BC | met before placement at the present RTL (commit b1d4182): the PF build has +279.7 ps setup at WC (TNS 0) and +878.1 ps at BC, and the SR-IOV build +226.7 ps at WC (TNS 0) and +907.8 ps at BC, with hold +61.3 ps at WC and +4.5 ps at BC in both. No whole build has been placed |
 | every unit meeting timing alone | met at PF size: every unit meets setup and hold at both corners alone with the present port budgets, each timed at the RTL of its last change, except the write mover, whose last change was timed piece by piece (`make pnr-time-wr_mover_ctx`, `make pnr-time-wr_mover_drain`, `make pnr-time-wr_mover_resp`). Not known at SR-IOV size, where the host port (+188.3 ps at WC), the register block, the queue contexts, the arbiter (+126.6 ps), the fetcher and the parser (+148.4 ps) meet both corners, and the other units were not run |
-| the first-release test on the synthesized netlist | not met. `make gl-test` has no result for the whole netlist, because its Verilator step was killed for lack of memory. With unit netlists in the RTL top (`make gl-test-units`), five builds at commit b54f89d replaced every PF unit at least once, and each ended as the RTL run does. The RTL has changed since, and they have not been rerun. `make gl-reset` passes on the PF netlist of commit 2284c4c |
+| the first-release test on the synthesized netlist | not met. `make gl-test` has no result for the whole netlist, because its Verilator step was killed for lack of memory. With unit netlists in the RTL top (`make gl-test-units`), five builds at commit b54f89d replaced every PF unit at least once, and each ended as the RTL run does. The RTL has changed since, and they have not been rerun. `make gl-reset` passes on the PF netlist of the present RTL (commit b1d4182) |
 | no listed failing test | not known. `dv/tests/known_issues.txt` lists no test, but `make test` has not run on the present RTL. The suite figures under Measured results come from commit 2284c4c, and `disable_queued_write` and `excess_before_cpl`, added in both builds after that run, have not run in the suite |
 | CI within half an hour, the aim of the requirements once every unit runs at the top level | not met (see the suite wall time under Measured results) |
 
@@ -160,10 +160,10 @@ and it says so where the RTL of its unit is unchanged since.
 | cells of units synthesized alone at PF size | the fetcher, the parser, the walker, both movers and the completion engine are past the 40,000 cells of one layout run, and the fetcher has 32,340 cells and 2 macros at its layout size of 16 I/O and 4 admin slots (`make pnr-synth-sq_fetch`). The count of each unit is in the implementation guide, Results | `make synth-units` |
 | cells of the large units synthesized alone at reduced sizes | parser 92,072 at 256 I/O tags and 75,641 at 32 (commit 4867dc7). PRP walker 57,406 (6 macros) at 192 I/O tags and 16 list slots, and its list block 37,355 (3) at 13 slots, the size of its layout piece. Read mover 56,190 (24) at 256 tags, 41,468 (8) at 256 tags and 16 slots, and 39,594 (8) at 128 tags and 16 slots, its layout size (commit 74d947b). Write mover 62,202 (32) at 16 contexts, at earlier RTL whose commit is not recorded. Completion engine 79,519 (4) at 32 queues and 256 tags | `make pnr-synth-<unit>` |
 | unit layouts at the size of the unit in its build, every net routed, 0 DRC violations, setup and hold slack at WC and BC | at the present RTL and port budgets, 6 units and 6 pieces meet every check. The arbiter and the write mover's pieces `wr_mover_ctx`, `wr_mover_req`, `wr_mover_drain` and `wr_mover_resp` are laid out only at earlier RTL. Each is in the layout tables below | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
-| synthesized PF build at commit 2284c4c | 619,210 standard cells (86,051.6 µm²) and 385 macros (87,638.6 µm²), 30 minutes of synthesis on 3 cores at 4.6 GB | `make synth-pf` |
-| timing before placement, PF build | setup +302.7 ps at WC (TNS 0) and +889.9 ps at BC, hold +54.8 ps at WC and +1.4 ps at BC. Worst WC path from the read pointer of the parser's I/O dispatch queue into the walker's list registration register (`list_reg_s1`) | `make synth-pf` |
-| synthesized SR-IOV build at commit 2284c4c | 887,538 standard cells (121,650.2 µm²) and 490 macros (100,031.5 µm²), 50 minutes of synthesis on 2 cores at 6.6 GB. Setup +208.2 ps at WC (TNS 0) on the PF build's worst path at 32 functions and +920.6 ps at BC, hold +54.8 ps at WC and +1.4 ps at BC | `make synth-sriov` |
-| PF netlist of commit 2284c4c from unknown values in Icarus Verilog, nonblocking flop copy of the cell models | every control output known in all 201 samples from the end of reset. Compile 152 s at 8.20 GB, simulation 162 s at 3.31 GB | `make gl-reset` |
+| synthesized PF build at commit b1d4182, the present RTL | 626,664 standard cells (86,686.9 µm²) and 386 macros (89,194.7 µm²), 26 minutes of synthesis on 3 cores at 4.7 GB | `make synth-pf` |
+| timing before placement, PF build | setup +279.7 ps at WC (TNS 0) and +878.1 ps at BC, hold +61.3 ps at WC and +4.5 ps at BC. Worst WC path from the read pointer of the parser's I/O dispatch queue into the walker's registration match register (`match_s3_s1`) | `make synth-pf` |
+| synthesized SR-IOV build at commit b1d4182, the present RTL | 897,442 standard cells (122,617.0 µm²) and 491 macros (101,587.6 µm²), 51 minutes of synthesis on 3 cores at 6.7 GB. Setup +226.7 ps at WC (TNS 0) on a path inside the parser's held stage (`slot_stale` to `stale_s1`) and +907.8 ps at BC, hold +61.3 ps at WC and +4.5 ps at BC | `make synth-sriov` |
+| PF netlist of commit b1d4182 from unknown values in Icarus Verilog, nonblocking flop copy of the cell models | every control output known in all 201 samples from the end of reset. Compile 188 s at 8.26 GB, simulation 157 s at 3.32 GB | `make gl-reset` |
 | error merge netlist against its RTL (commit 4cc8acc, 20,149 cells) | all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out | `make gl-unit` |
 | `first_release_rw` seed 1 with unit netlists in the RTL top, commit b54f89d, netlists of `make synth-units` at commit 328317b | 0 errors after 103,809 cycles, 320 commands and 32 admin commands, controller ready at cycle 1,890, as in the RTL run, in each of five builds: queue contexts, arbiter, interrupts, register block, host port, controller and error merge (138,749 cells, 60 macros), fetcher and read mover (110,447 cells, 26 macros), completion engine and write mover (165,653 cells, 150 macros), parser (99,809 cells, 129 macros), PRP walker (107,030 cells, 20 macros). The step times and peaks are in the implementation guide. Not rerun since | `make gl-test-units GL_UNITS=...` |
 
@@ -261,7 +261,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Search runs that failed on data | In the last `make cdg` search, four runs failed with up to 28 H2D bytes differing from the model after a host read error on a write whose PRP1 carries a dword offset, and two with the H2D stream ending after 32 bytes after a list read error on an H2D list command. The cases `read_error_offset` and `list_read_error_h2d` made from them pass, and the cause of the six failures was not traced. |
 | Reach of the formal proofs | The grant-wait proofs are bounded at 24 cycles, with the PF group ring at two groups of two SQs and the SR-IOV function ring at two functions of two SQs. No cover shows every slot of the exactly-once fetch proof reused twice. At 4 slots and 2 read IDs (`fetch_once`, `fetch_reach`) the I/O class has one read ID, so its reads return in claim order. Reads of one class that return out of claim order are proved only by `fetch_once_ids` at 8 slots and 4 IDs, where the I/O class has IDs 0 to 2. That job reads the fetch buffer from a copy of the RAM model with its flop limit raised to 8,192 bits, because the model would otherwise map the buffer to the macro model, which the proof does not read. No cover job runs at that size. |
 | Margins of units alone | At SR-IOV size the arbiter has the least setup margin alone, +126.6 ps (67,376 cells, from `parse_arb_entry_done_valid` into the admin claim size register `admin_limit_s1`), and the parser +148.4 ps. The walker, both movers, the completion engine, the interrupt block, the controller and `fn_arb` were not run at SR-IOV size at the RTL of their last change. The error merge has no size parameter. |
-| Hold margin of the PF build | The PF build has +1.4 ps hold at BC before clock tree synthesis, so a layout of the whole build must keep the hold repair of the unit layouts. |
+| Hold margin of the PF build | The PF build has +4.5 ps hold at BC before clock tree synthesis, so a layout of the whole build must keep the hold repair of the unit layouts. |
 | Port budgets | Every input has a hold delay of 100 ps and every output 0, and a synthesis alone times hold with an ideal clock, so its hold figures say little about the ports. The setup budgets of 30% on each side leave paths between units to the whole-build synthesis before placement, so the unit runs do not cover paths between units. The interrupt block's layout ran under the earlier budgets, with one 30% delay for both setup and hold, so its hold figures at the ports are not those of the present constraints. |
 | Layout | Six units and six pieces are laid out at the present RTL with every check met (the tables under Measured results). The queue contexts, the error merge and `cmd_parse_held` meet hold only with layout settings of their own (implementation guide, Settings of single runs). The arbiter and the write mover's four pieces have layouts only of earlier RTL, and the request piece missed setup there by 8.7 ps at WC. The fetcher at its layout size of 16 I/O and 4 admin slots (+1.4 ps hold at BC after synthesis, `make pnr-time-sq_fetch`), the read mover, `cmd_parse_queue`, `cmd_parse_tags`, `cpl_list`, `wr_mover_align` and `prp_walk_list` have no layout. The interrupt block has a layout only under the earlier budgets. `make pnr` as a whole has not run, and `make pnr-report` over every unit fails on the units that have no check log. |
 | Pieces and reduced sizes | The logic outside the pieces (30,002 cells in the parser at 32 tags, 3,214 in the write mover, 26,965 in the completion engine, 7,363 in the walker at 192 I/O tags) is not placed in any piece run, and no timing across piece boundaries is checked. The walker's list piece `prp_walk_list` runs at 13 of the 32 list slots of the build, while the walker's layout benches run at 16. Its worst path after synthesis runs from `lookup_entry` to `lookup_go` with +143.7 ps at WC (`make pnr-time-prp_walk_list`), a path from an input to an output of the piece. Such paths lose up to about 240 ps in layout. |
