@@ -1535,9 +1535,12 @@ module tb_mbo_qctx_case
       // Hold the parser checks now and then, so deletes of a disable leave entries behind
       if (random_below(300) == 0) checks_hold = !checks_hold;
     end
+
+    // Release the parser checks before waiting for the controller
+    // A delete can be waiting for entries held at the parser, and it answers only once they pass.
+    checks_hold = 1'b0;
     while (ctrl_waiting || busy[C_CTRL]) @(negedge clk);
     qctx_fn_state = '0;
-    checks_hold   = 1'b0;
     random_on     = 0;
     wait_idle();
     do @(negedge clk); while (claims.size() > 0 || busy[C_RETIRE]);
