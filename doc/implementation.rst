@@ -715,19 +715,20 @@ piece.
 
 The detailed router sets the time of a layout. Its first two passes take most of that time, and the
 later passes, which work on the violations left, take minutes each (see Layout results). The global
-routes of the laid-out units have no overflow on any layer and use at most 37% of a layer
-(M2 of the arbiter), so no unit has a congestion setting of its own and every unit runs with the
-settings below. Most of the violations after the first pass are M2 end-of-line keep-out at cell
-pins. The iteration limit of the detailed router is left at the flow's default, so a run never
-ends early with violations left, and the report fails on any that remain.
+routes of the laid-out units have no overflow on any layer and use at most 37% of a layer, so no
+unit has a congestion setting of its own. Most of the violations after the first pass are M2
+end-of-line keep-out at cell pins. The iteration limit of the detailed router is left at the flow's
+default, so a run never ends early with violations left, and the report fails on any that remain.
 
-The detailed router also needs far more memory than the earlier steps, up to 15.9 GB for one unit
-(the queue contexts, under Layout results, where the table gives the peak of each run), and the
-router of the list piece ``cpl_list`` passed 15 GB in its first pass. Two routers beside a
-whole-build synthesis and testbench builds can leave less than 1 GB of a 23 GB machine, so run at
-most two unit layouts at once, with no whole-build synthesis beside them. A rerun of
-``make pnr-<unit>`` goes on from the last step that the flow finished, and the log of the run before
-it is kept as ``flow.previous.log``.
+The detailed router also needs far more memory than the earlier steps. The largest peaks are 19.4 GB
+for the walker's list piece (``prp_walk_list``, stopped after its first pass), 17.5 GB for the queue
+contexts in a core of 30%, 16.1 GB for the write context piece (``wr_mover_ctx``, stopped by the
+out-of-memory handler) and 15.9 GB for the queue contexts in the core of 40% that they take. These
+peaks were reached with at most two layouts on the machine at once, and the table under Layout
+results gives the peak of every finished run. Two routers beside a whole-build synthesis and
+testbench builds can leave less than 1 GB of a 23 GB machine, so run at most two unit layouts at
+once, with no whole-build synthesis beside them. A rerun of ``make pnr-<unit>`` goes on from the
+last step that the flow finished, and the log of the run before it is kept as ``flow.previous.log``.
 
 The flow runs with the settings below besides the platform defaults.
 
@@ -762,7 +763,7 @@ The flow runs with the settings below besides the platform defaults.
      - ``fake.*``
      - the RAM macros have no layout
 
-Four runs take settings of their own in ``syn/config.mk``. Their constraints are those of every
+Some runs take settings of their own in ``syn/config.mk``. Their constraints are those of every
 run, and the hook (``syn/cts_repair.tcl``, set as ``POST_CTS_TCL``) runs the flow's repair after
 clock tree synthesis with the setup and hold margins of every run, followed by detailed placement.
 
@@ -786,6 +787,15 @@ clock tree synthesis with the setup and hold margins of every run, followed by d
      - the same as ``cmd_parse_held``
      - Its eleven record inputs reach their hold registers in the same way. The layout inserts
        3,403 hold buffers.
+   * - ``sq_fetch``
+     - the same as ``cmd_parse_held``
+     - Its R beats pass one register (``r_s1``) into the write data of its buffer macros. Under
+       the flow's limit the repair in clock tree synthesis stops at 7,008 hold buffers with 3,491
+       endpoints still failing hold. The layout with the hook inserts 4,257 hold buffers.
+   * - ``rd_mover``, ``cmd_parse_tags``
+     - the same as ``cmd_parse_held``
+     - The read mover passes its read data through one register into its buffer macros, and the
+       tag piece its command entries into the write registers of every bank group.
    * - ``qctx``
      - ``CORE_UTILIZATION`` 40
      - Its input ports reach about 4,000 flops and the context macros behind a clock tree five
@@ -795,6 +805,10 @@ clock tree synthesis with the setup and hold margins of every run, followed by d
    * - ``wr_mover_req``
      - ``CORE_UTILIZATION`` 22
      - Its 5,275 ports need a longer die edge than a core of 30% gives.
+   * - ``wr_mover_ctx``
+     - ``CORE_UTILIZATION`` 26
+     - Its 5,604 ports are more than the 5,388 pin positions on the edge of a core of 30%, where
+       pin placement stops.
 
 After the flow's last step a check script (``syn/pnr_check.tcl``) loads the routed design with its
 extracted parasitics and reports the cell count without fill and tap cells, the cell area, the
@@ -825,16 +839,6 @@ ps. The first table holds the runs whose RTL is the same in the tree as laid out
      - hold BC
      - DRC
      - unrouted
-   * - ctrl
-     - 10,478
-     - 1,473.1
-     - 0
-     - +599.1
-     - +32.3
-     - +926.9
-     - +36.5
-     - 0
-     - 0
    * - regs
      - 15,937
      - 2,225.0
@@ -945,6 +949,36 @@ ps. The first table holds the runs whose RTL is the same in the tree as laid out
      - +41.1
      - 0
      - 0
+   * - sq_arb
+     - 13,852
+     - 1,616.5
+     - 0
+     - +96.5
+     - +40.8
+     - +705.9
+     - +37.4
+     - 0
+     - 0
+   * - intr
+     - 25,978
+     - 3,750.0
+     - 12
+     - +242.6
+     - +82.1
+     - +711.8
+     - +5.8
+     - 0
+     - 0
+   * - sq_fetch (16 I/O and 4 admin slots)
+     - 36,162
+     - 4,957.0
+     - 2
+     - +35.8
+     - +79.4
+     - +354.7
+     - +7.4
+     - 0
+     - 0
 
 Every run in the table routed every net with 0 DRC violations and meets setup and hold at both
 corners. The queue contexts ran at the RTL of commit 8722552 in a core of 40% utilization (see
@@ -955,7 +989,7 @@ again from an input to an output. The held-command piece's worst WC path
 runs from a slot flag (``slot_stale``) through the entry picks to ``rd_claim``, and its worst hold at
 BC is at the write data of a macro.
 
-.. list-table:: Detailed router of the runs above and of the write mover's drain and response pieces (commit d656ed5)
+.. list-table:: Detailed router of the layouts
    :header-rows: 1
 
    * - unit
@@ -964,12 +998,6 @@ BC is at the write data of a macro.
      - second pass
      - third pass
      - end
-   * - ctrl
-     - 3
-     - 2,365, 4 minutes
-     - 133, 4 minutes
-     - 45, 1 minute
-     - 0 after 4 passes, 11 minutes, 4.7 GB, 21 minutes from synthesis to the last step
    * - regs
      - 3
      - 4,438, 7 minutes
@@ -1025,12 +1053,6 @@ BC is at the write data of a macro.
      - 80, 3 minutes
      - 40, 1 minute
      - 0 after 4 passes, 9 minutes, 3.1 GB, 12 minutes in all
-   * - wr_mover_resp
-     - 2
-     - 2,484, 4 minutes
-     - 245, 4 minutes
-     - 143, 3 minutes
-     - 0 after 6 passes, 15 minutes, 3.8 GB, 19 minutes in all
    * - err_merge
      - 2
      - 5,579, 9 minutes
@@ -1043,15 +1065,47 @@ BC is at the write data of a macro.
      - 421, 8 minutes
      - 193, 4 minutes
      - 0 after 4 passes, 23 minutes, 7.5 GB, 39 minutes in all
-   * - wr_mover_drain
+   * - sq_arb
+     - 3
+     - 5,345, 11 minutes
+     - 1,077, 9 minutes
+     - 916, 8 minutes
+     - 0 after 7 passes, 36 minutes, 6.3 GB, 45 minutes in all
+   * - intr
+     - 3
+     - 8,067, 10 minutes
+     - 1,340, 11 minutes
+     - 973, 8 minutes
+     - 0 after 7 passes, 37 minutes, 10.6 GB, the router resumed after a stop to leave
+       memory
+   * - sq_fetch
+     - 3
+     - 8,157, 13 minutes
+     - 877, 15 minutes
+     - 468, 6 minutes
+     - 0 after 5 passes, 42 minutes, 13.6 GB, 59 minutes in all
+   * - ctrl (commit 2284c4c)
+     - 3
+     - 2,365, 4 minutes
+     - 133, 4 minutes
+     - 45, 1 minute
+     - 0 after 4 passes, 11 minutes, 4.7 GB, 21 minutes from synthesis to the last step
+   * - wr_mover_resp (commit d656ed5)
+     - 2
+     - 2,484, 4 minutes
+     - 245, 4 minutes
+     - 143, 3 minutes
+     - 0 after 6 passes, 15 minutes, 3.8 GB, 19 minutes in all
+   * - wr_mover_drain (commit d656ed5)
      - 2
      - 7,789, 12 minutes
      - 1,334, 13 minutes
      - 1,000, 11 minutes
      - 0 after 7 passes, 46 minutes, 8.0 GB, 56 minutes in all
 
-Each run took 2 or 3 threads beside builds, tests and syntheses on the other cores of an 8-core
-machine. The time "in all" runs from the start of synthesis to the end of the flow's last step.
+A row that gives a commit is a layout of earlier RTL (see the table below). Each run took 2 or 3
+threads beside builds, tests and syntheses on the other cores of an 8-core machine. The time "in
+all" runs from the start of synthesis to the end of the flow's last step.
 
 .. list-table:: Routed units and pieces of earlier RTL
    :header-rows: 1
@@ -1111,45 +1165,56 @@ machine. The time "in all" runs from the start of synthesis to the end of the fl
      - +45.3
      - 0
      - 0
-   * - sq_arb
-     - 4876f82
-     - 14,462
-     - 1,684.2
+   * - ctrl
+     - 2284c4c
+     - 10,478
+     - 1,473.1
      - 0
-     - +103.0
-     - +42.8
-     - +695.2
-     - +36.6
+     - +599.1
+     - +32.3
+     - +926.9
+     - +36.5
      - 0
      - 0
 
-The RTL of each unit in this table has changed since the commit given, so its figures do not stand
-for the present design. At the present RTL the write mover's request piece registers its drop
-grant on the path that missed by 8.7 ps, and it takes a core of 22% (see Settings of single runs).
-The drain piece waits only for the records of its own tag, and the response piece picks its
-reports round robin. None of the four pieces has a layout at the present RTL, and their figures
-after synthesis are in the table of pieces (see Units in pieces).
-The arbiter at the present RTL loads 32 I/O slot credits and keeps 36 grant notes, and it has no
-layout at the present RTL.
+The RTL of each unit in this table differs from the commit given, so its figures do not stand for
+the present design. The controller's firmware decoder at the present RTL leaves out a function check
+that is constant in both builds. A Yosys sequential equivalence check of ``mbo_ctrl`` against commit
+2284c4c proves the two equal in both builds, but the mapped netlist differs slightly (9,673 cells
+against 9,672 with the unit synthesized alone, and +771.1 ps setup at WC against +805.8 ps). In the
+write mover the request piece registers its drop grant on the path that missed by 8.7 ps, the drain
+piece waits only for the records of its own tag, and the response piece picks its reports round
+robin. The figures of the write mover's pieces after synthesis are in the table of pieces (see Units
+in pieces).
 
-The interrupt block was laid out only under the earlier budgets, with one 30% delay for setup and
-hold on every port, at RTL unchanged since (commit 74d947b, 24,741 cells and 12 macros, 3,659.4 µm²,
-+116.0 and +80.5 ps at WC, +661.4 and +6.8 ps at BC, 0 DRC violations and 0 unrouted nets). Its
-detailed router took 114 minutes on 3 threads and peaked at 10.6 GB. The list piece (``cpl_list``,
-35,132 cells after synthesis) has no layout, and its detailed router passed 15 GB in its first
-pass.
+The request and context pieces of the write mover take larger cores for their ports (see Settings
+of single runs). The request piece has 28,630 cells after synthesis at the present RTL. In its core
+of 22% the global route had no overflow, and the timing repair after it found no setup or hold
+violation. Its detailed router left 14,900, 3,593 and 3,109 violations after its first three
+passes (57, 35 and 20 minutes on 3 threads, with a peak of 15.3 GB), and the run was stopped early
+in the fourth pass to leave memory for other runs. In its core of 26% the detailed router of the
+context piece passed 16.1 GB in its first pass and was stopped by the out-of-memory handler after
+28 min 33 s, with 8,261 violations at 90% of that pass.
+
+The walker's list piece (``prp_walk_list``) has 37,892 cells after synthesis and 46,630 before
+detailed routing. Its global route had no overflow at 10.1% use. Its detailed router was stopped
+after the first pass (12,894 violations) at 19.4 GB, to leave memory for the suite run and the two
+whole-build syntheses. The detailed router of the completion engine's list piece (``cpl_list``,
+35,132 cells after synthesis) passed 15 GB in its first pass in an earlier run, and the piece was
+not run again.
 
 The fetcher is past the limit at PF size (46,713 cells and 3 macros) and is laid out at 16 I/O and
-4 admin slots. At that size ``make pnr-synth-sq_fetch`` gives 32,340 cells and 2 macros, and ``make
+4 admin slots with the hold repair settings of ``cmd_parse_held`` (see Settings of single runs). At
+that size ``make pnr-synth-sq_fetch`` gives 32,340 cells and 2 macros, and ``make
 pnr-time-sq_fetch`` gives +233.6 ps setup at WC, from ``parse_fetch_io_ready`` to
 ``fetch_parse_sqe``, and +1.4 ps hold at BC from the R beat register (``r_s1``) into the write data
-of the admin slots' 64 × 256 macro. At PF size the worst setup path runs from
-``parse_fetch_io_ready`` to ``fetch_parse_sqe`` (+221.6 ps at WC), and the same hold path has
-+4.5 ps at BC. The fetcher, the read mover
-at its layout size, the parser's queue and tag pieces, the list piece, the write mover's realigner
-piece (``wr_mover_align``) and the walker's list piece (``prp_walk_list``) have no layout. ``make
-pnr`` as a whole has therefore not run, and ``make pnr-report`` over every unit fails on the units
-that have no check log.
+of the admin slots' 64 × 256 macro. At PF size the worst setup path is the same (+221.6 ps at WC),
+and the same hold path has +4.5 ps at BC.
+
+Besides the units and pieces in the table of earlier RTL, the read mover at its layout size,
+``cmd_parse_queue``, ``cmd_parse_tags``, ``cpl_list``, ``wr_mover_align`` and ``prp_walk_list``
+have no layout at the present RTL. ``make pnr`` as a whole has therefore not run, and ``make
+pnr-report`` over every unit fails on the units that have no check log.
 
 Gate-level checks
 -----------------
