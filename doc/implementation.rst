@@ -144,7 +144,7 @@ size.
    * - ctrl
      - ``mbo_ctrl``
      - PF size
-     - 9,672 (commit b54f89d)
+     - 9,673 (commit 651a010)
    * - err_merge
      - ``mbo_err_merge``
      - as the top sets it (11 sources, 65-bit records, 32 entries)
@@ -1615,10 +1615,10 @@ RTL.
      - +294.5
      - worst path from ``fetch_hport_ar`` to ``hport_walk_ar_ready``
    * - ctrl
-     - b54f89d
-     - 9,672
+     - 651a010
+     - 9,673
      - 0
-     - +805.8
+     - +771.1
      -
    * - err_merge
      - 4cc8acc
@@ -1719,7 +1719,7 @@ size parameter, so its PF row also stands for the SR-IOV build.
      - +701.3
      - +10.5
    * - ctrl
-     - 74d947b
+     - 74d947b, RTL changed since
      - 15,587
      - +773.3
      - +76.6

@@ -159,7 +159,7 @@ and it says so where the RTL of its unit is unchanged since.
 | timing of units synthesized alone at PF size (after driver resizing, WC and BC, the present port budgets) | every unit meets setup and hold at both corners alone. The least setup margin at WC is that of the PRP walker (+136.8 ps, from `parse_walk_reg_valid` to `walk_wr_req_ready`, input to output), and the least hold margin at BC that of the fetcher and the interrupt block (+4.5 ps). The figures of each unit, with the commit of its run, are in the implementation guide, Results | `make synth-units` |
 | cells of units synthesized alone at PF size | the fetcher, the parser, the walker, both movers and the completion engine are past the 40,000 cells of one layout run, and the fetcher has 32,340 cells and 2 macros at its layout size of 16 I/O and 4 admin slots (`make pnr-synth-sq_fetch`). The count of each unit is in the implementation guide, Results | `make synth-units` |
 | cells of the large units synthesized alone at reduced sizes | parser 92,072 at 256 I/O tags and 75,641 at 32 (commit 4867dc7). PRP walker 57,406 (6 macros) at 192 I/O tags and 16 list slots, and its list block 37,355 (3) at 13 slots, the size of its layout piece. Read mover 56,190 (24) at 256 tags, 41,468 (8) at 256 tags and 16 slots, and 39,594 (8) at 128 tags and 16 slots, its layout size (commit 74d947b). Write mover 62,202 (32) at 16 contexts, at earlier RTL whose commit is not recorded. Completion engine 79,519 (4) at 32 queues and 256 tags | `make pnr-synth-<unit>` |
-| unit layouts at the size of the unit in its build, every net routed, 0 DRC violations, setup and hold slack at WC and BC | at the present RTL and port budgets, 6 units and 6 pieces meet every check. The arbiter and the write mover's pieces `wr_mover_ctx`, `wr_mover_req`, `wr_mover_drain` and `wr_mover_resp` are laid out only at earlier RTL. Each is in the layout tables below | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
+| unit layouts at the size of the unit in its build, every net routed, 0 DRC violations, setup and hold slack at WC and BC | the units and pieces of the first table below meet every check at the present RTL and port budgets, and the second table holds layouts of earlier RTL. The units and pieces with no layout at the present RTL are listed under Known issues, Layout | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
 | synthesized PF build at commit b1d4182, the present RTL | 626,664 standard cells (86,686.9 µm²) and 386 macros (89,194.7 µm²), 26 minutes of synthesis on 3 cores at 4.7 GB | `make synth-pf` |
 | timing before placement, PF build | setup +279.7 ps at WC (TNS 0) and +878.1 ps at BC, hold +61.3 ps at WC and +4.5 ps at BC. Worst WC path from the read pointer of the parser's I/O dispatch queue into the walker's registration match register (`match_s3_s1`) | `make synth-pf` |
 | synthesized SR-IOV build at commit b1d4182, the present RTL | 897,442 standard cells (122,617.0 µm²) and 491 macros (101,587.6 µm²), 51 minutes of synthesis on 3 cores at 6.7 GB. Setup +226.7 ps at WC (TNS 0) on a path inside the parser's held stage (`slot_stale` to `stale_s1`) and +907.8 ps at BC, hold +61.3 ps at WC and +4.5 ps at BC | `make synth-sriov` |
@@ -262,8 +262,8 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Reach of the formal proofs | The grant-wait proofs are bounded at 24 cycles, with the PF group ring at two groups of two SQs and the SR-IOV function ring at two functions of two SQs. No cover shows every slot of the exactly-once fetch proof reused twice. At 4 slots and 2 read IDs (`fetch_once`, `fetch_reach`) the I/O class has one read ID, so its reads return in claim order. Reads of one class that return out of claim order are proved only by `fetch_once_ids` at 8 slots and 4 IDs, where the I/O class has IDs 0 to 2. That job reads the fetch buffer from a copy of the RAM model with its flop limit raised to 8,192 bits, because the model would otherwise map the buffer to the macro model, which the proof does not read. No cover job runs at that size. |
 | Margins of units alone | At SR-IOV size the arbiter has the least setup margin alone, +126.6 ps (67,376 cells, from `parse_arb_entry_done_valid` into the admin claim size register `admin_limit_s1`), and the parser +148.4 ps. The walker, both movers, the completion engine, the interrupt block, the controller and `fn_arb` were not run at SR-IOV size at the RTL of their last change. The error merge has no size parameter. |
 | Hold margin of the PF build | The PF build has +4.5 ps hold at BC before clock tree synthesis, so a layout of the whole build must keep the hold repair of the unit layouts. |
-| Port budgets | Every input has a hold delay of 100 ps and every output 0, and a synthesis alone times hold with an ideal clock, so its hold figures say little about the ports. The setup budgets of 30% on each side leave paths between units to the whole-build synthesis before placement, so the unit runs do not cover paths between units. The interrupt block's layout ran under the earlier budgets, with one 30% delay for both setup and hold, so its hold figures at the ports are not those of the present constraints. |
-| Layout | The units and pieces in the first layout table under Measured results are laid out at the present RTL with every check met. The queue contexts, the error merge, `cmd_parse_held` and the fetcher meet hold only with layout settings of their own, and the write request and context pieces take larger cores for their ports (implementation guide, Settings of single runs). The write request piece `wr_mover_req` missed after two attempts at this RTL: the first stopped in pin placement, and in the second, after a global route without overflow and with no setup or hold violation, the detailed router still had 3,109 violations after its third pass and was stopped after 1 h 45 min at 14.8 GB. The write context piece `wr_mover_ctx` stopped in pin placement in a 30% core, and in a 26% core its detailed router was stopped by the out-of-memory handler at 16.1 GB in its first pass. The walker's list piece `prp_walk_list` was stopped in its first detailed-routing pass at 19.4 GB (12,894 violations), to leave memory for the suite run and the whole-build syntheses. The read mover, `cmd_parse_tags` and `cpl_list` have no layout at this RTL (the list piece's router passed 15 GB in an earlier run). The controller's layout is of RTL whose logic a Yosys equivalence check proved equal to the present RTL, but whose mapped netlist differs slightly. `make pnr` as a whole has not run, and `make pnr-report` over every unit fails on the units that have no check log. |
+| Port budgets | Every input has a hold delay of 100 ps and every output 0, and a synthesis alone times hold with an ideal clock, so its hold figures say little about the ports. The setup budgets of 30% on each side leave paths between units to the whole-build synthesis before placement, so the unit runs do not cover paths between units. |
+| Layout | The units and pieces in the first layout table under Measured results are laid out at the present RTL with every check met. The queue contexts, the error merge, `cmd_parse_held` and the fetcher meet hold only with layout settings of their own, and the write request and context pieces take larger cores for their ports (implementation guide, Settings of single runs). The write request piece `wr_mover_req` missed after two attempts at this RTL: the first stopped in pin placement, and in the second, after a global route without overflow and with no setup or hold violation, the detailed router still had 3,109 violations after its third pass (57, 35 and 20 minutes, 15.3 GB at its peak) and was stopped. The write context piece `wr_mover_ctx` stopped in pin placement in a 30% core, and in a 26% core its detailed router was stopped by the out-of-memory handler at 16.1 GB in its first pass. The walker's list piece `prp_walk_list` was stopped in its first detailed-routing pass at 19.4 GB (12,894 violations), to leave memory for the suite run and the whole-build syntheses. The read mover, `cmd_parse_tags` and `cpl_list` have no layout at this RTL (the list piece's router passed 15 GB in an earlier run). The controller's layout is of RTL whose logic a Yosys equivalence check proved equal to the present RTL, but whose mapped netlist differs slightly. `make pnr` as a whole has not run, and `make pnr-report` over every unit fails on the units that have no check log. |
 | Pieces and reduced sizes | The logic outside the pieces (30,002 cells in the parser at 32 tags, 3,214 in the write mover, 26,965 in the completion engine, 7,363 in the walker at 192 I/O tags) is not placed in any piece run, and no timing across piece boundaries is checked. The walker's list piece `prp_walk_list` runs at 13 of the 32 list slots of the build, while the walker's layout benches run at 16. Its worst path after synthesis runs from `lookup_entry` to `lookup_go` with +143.7 ps at WC (`make pnr-time-prp_walk_list`), a path from an input to an output of the piece. Such paths lose up to about 240 ps in layout. |
 | Whole-netlist gate-level test | `make gl-test` has no result. Its Verilator step on the PF netlist was killed by the out-of-memory handler at 10.96 GB, and its peak is not known, nor are the time and peak of its compile and test. |
 | Gate-level runs with unit netlists | No build holds every unit at gate level at once, and a replaced unit loses its own bound checkers and cover points. `make gl-test-units` warns that a netlist is stale when any RTL file is newer, and it does not spread the cells over module copies. The error merge netlist is made by the rule of `make gl-unit`, which depends on its RTL files, so a netlist copied in from another tree is synthesized again unless make is given `-o` with its path. `make gl-race` relies on the event order of Icarus Verilog 13.0, and the latch primitive of the cell models is left as it is because no unit netlist holds a latch. |
