@@ -74,15 +74,15 @@ microarchitecture, Design review, Protocol models, Verification plan and Impleme
 ## Release status
 
 This tree is not release 1.0. Every feature of the first three releases is in RTL and runs at the
-top level of both builds, and `make lint elab test coverage formal mutants` passes, with two
-write mover unit bench cases listed as failing. The release checks below are not all met.
+top level of both builds, and `dv/tests/known_issues.txt` lists no failing test. The release checks
+below are not all met.
 
 | release check | status |
 |---|---|
-| every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met. At the present RTL and port budgets, 6 of 14 units (controller, register block, queue contexts, host port, SR-IOV function arbiter, error merge) and 6 pieces (`cpl_head`, `cpl_close`, `cpl_pick`, `cpl_derr`, `cmd_parse_held`, `prp_walk_queue`) are laid out and meet every check. The arbiter and the write mover's pieces `wr_mover_ctx`, `wr_mover_req`, `wr_mover_drain` and `wr_mover_resp` have layouts only of earlier RTL. The fetcher, the read mover, the parser's queue and tag pieces, the walker's list piece, the completion engine's list piece and the write mover's realigner piece have none, and the interrupt block has one only under the earlier port budgets (see Known issues, Layout) |
+| every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met. The units and pieces in the first layout table under Measured results meet every check at the present RTL. The write mover's context, request, realigner and response pieces, the read mover, the parser's queue and tag pieces, the walker's list piece and the completion engine's list piece have no layout at the present RTL, and the controller's layout is of logic proved equal to the present RTL (see Known issues, Layout) |
 | both whole builds synthesized and timed at the final RTL, setup met at WC and BC | met before placement at the present RTL (commit b1d4182): the PF build has +279.7 ps setup at WC (TNS 0) and +878.1 ps at BC, and the SR-IOV build +226.7 ps at WC (TNS 0) and +907.8 ps at BC, with hold +61.3 ps at WC and +4.5 ps at BC in both. No whole build has been placed |
-| every unit meeting timing alone | met at PF size: every unit meets setup and hold at both corners alone with the present port budgets, each timed at the RTL of its last change, except the write mover, whose last change was timed piece by piece (`make pnr-time-wr_mover_ctx`, `make pnr-time-wr_mover_drain`, `make pnr-time-wr_mover_resp`). Not known at SR-IOV size, where the host port (+188.3 ps at WC), the register block, the queue contexts, the arbiter (+126.6 ps), the fetcher and the parser (+148.4 ps) meet both corners, and the other units were not run |
-| the first-release test on the synthesized netlist | not met. `make gl-test` has no result for the whole netlist, because its Verilator step was killed for lack of memory. With unit netlists in the RTL top (`make gl-test-units`), five builds at commit b54f89d replaced every PF unit at least once, and each ended as the RTL run does. The RTL has changed since, and they have not been rerun. `make gl-reset` passes on the PF netlist of the present RTL (commit b1d4182) |
+| every unit meeting timing alone | met at PF size: every unit meets setup and hold at both corners alone with the present port budgets, each timed at the RTL of its last change, the write mover piece by piece (`make pnr-time-wr_mover_ctx`, `make pnr-time-wr_mover_drain`, `make pnr-time-wr_mover_resp`) and the fetcher at its layout size (`make pnr-time-sq_fetch`). Not known at SR-IOV size, where the host port (+188.3 ps at WC), the register block, the queue contexts, the arbiter (+126.6 ps), the fetcher and the parser (+148.4 ps) meet both corners, and the other units were not run |
+| the first-release test on the synthesized netlist | not met. `make gl-test` has no result for the whole netlist, because its Verilator step needs more memory than the machine could give beside the layouts. With unit netlists in the RTL top (`make gl-test-units`), five builds at commit b54f89d replaced every PF unit at least once, and each ended as the RTL run does. The RTL has changed since, and they have not been rerun. `make gl-reset` passes on the PF netlist of the present RTL (commit b1d4182) |
 | no listed failing test | not known. `dv/tests/known_issues.txt` lists no test, but `make test` has not run on the present RTL. The suite figures under Measured results come from commit 2284c4c, and `disable_queued_write` and `excess_before_cpl`, added in both builds after that run, have not run in the suite |
 | CI within half an hour, the aim of the requirements once every unit runs at the top level | not met (see the suite wall time under Measured results) |
 
