@@ -979,6 +979,26 @@ ps. The first table holds the runs whose RTL is the same in the tree as laid out
      - +7.4
      - 0
      - 0
+   * - wr_mover_drain (piece)
+     - 19,852
+     - 2,893.0
+     - 0
+     - +30.9
+     - +38.8
+     - +615.4
+     - +39.2
+     - 0
+     - 0
+   * - cmd_parse_queue (piece)
+     - 23,493
+     - 3,046.2
+     - 0
+     - +56.8
+     - +63.0
+     - +438.9
+     - +37.3
+     - 0
+     - 0
 
 Every run in the table routed every net with 0 DRC violations and meets setup and hold at both
 corners. The queue contexts ran at the RTL of commit 8722552 in a core of 40% utilization (see
@@ -1084,6 +1104,18 @@ BC is at the write data of a macro.
      - 877, 15 minutes
      - 468, 6 minutes
      - 0 after 5 passes, 42 minutes, 13.6 GB, 59 minutes in all
+   * - wr_mover_drain
+     - 3
+     - 8,372, 18 minutes
+     - 1,700, 12 minutes
+     - 1,426, 7 minutes
+     - 0 after 7 passes, 45 minutes, 8.8 GB
+   * - cmd_parse_queue
+     - 3
+     - 3,793, 7 minutes
+     - 309, 7 minutes
+     - 122, 2 minutes
+     - 0 after 5 passes, 21 minutes, 8.2 GB
    * - ctrl (commit 2284c4c)
      - 3
      - 2,365, 4 minutes
@@ -1154,17 +1186,6 @@ all" runs from the start of synthesis to the end of the flow's last step.
      - +37.3
      - 0
      - 0
-   * - wr_mover_drain (piece)
-     - d656ed5
-     - 17,071
-     - 2,579.1
-     - 0
-     - +22.9
-     - +51.7
-     - +626.1
-     - +45.3
-     - 0
-     - 0
    * - ctrl
      - 2284c4c
      - 10,478
@@ -1212,8 +1233,8 @@ of the admin slots' 64 × 256 macro. At PF size the worst setup path is the same
 and the same hold path has +4.5 ps at BC.
 
 Besides the units and pieces in the table of earlier RTL, the read mover at its layout size,
-``cmd_parse_queue``, ``cmd_parse_tags``, ``cpl_list``, ``wr_mover_align`` and ``prp_walk_list``
-have no layout at the present RTL. ``make pnr`` as a whole has therefore not run, and ``make
+``cmd_parse_tags``, ``cpl_list``, ``wr_mover_align`` and ``prp_walk_list`` have no layout at the
+present RTL. ``make pnr`` as a whole has therefore not run, and ``make
 pnr-report`` over every unit fails on the units that have no check log.
 
 Gate-level checks
