@@ -999,6 +999,16 @@ ps. The first table holds the runs whose RTL is the same in the tree as laid out
      - +37.3
      - 0
      - 0
+   * - wr_mover_resp (piece)
+     - 9,320
+     - 1,179.4
+     - 0
+     - +210.0
+     - +29.2
+     - +497.7
+     - +37.2
+     - 0
+     - 0
 
 Every run in the table routed every net with 0 DRC violations and meets setup and hold at both
 corners. The queue contexts ran at the RTL of commit 8722552 in a core of 40% utilization (see
@@ -1116,24 +1126,18 @@ BC is at the write data of a macro.
      - 309, 7 minutes
      - 122, 2 minutes
      - 0 after 5 passes, 21 minutes, 8.2 GB
+   * - wr_mover_resp
+     - 3
+     - 2,817, 3 minutes
+     - 291, 4 minutes
+     - 166, 2 minutes
+     - 0 after 5 passes, 13 minutes, 4.2 GB
    * - ctrl (commit 2284c4c)
      - 3
      - 2,365, 4 minutes
      - 133, 4 minutes
      - 45, 1 minute
      - 0 after 4 passes, 11 minutes, 4.7 GB, 21 minutes from synthesis to the last step
-   * - wr_mover_resp (commit d656ed5)
-     - 2
-     - 2,484, 4 minutes
-     - 245, 4 minutes
-     - 143, 3 minutes
-     - 0 after 6 passes, 15 minutes, 3.8 GB, 19 minutes in all
-   * - wr_mover_drain (commit d656ed5)
-     - 2
-     - 7,789, 12 minutes
-     - 1,334, 13 minutes
-     - 1,000, 11 minutes
-     - 0 after 7 passes, 46 minutes, 8.0 GB, 56 minutes in all
 
 A row that gives a commit is a layout of earlier RTL (see the table below). Each run took 2 or 3
 threads beside builds, tests and syntheses on the other cores of an 8-core machine. The time "in
@@ -1173,17 +1177,6 @@ all" runs from the start of synthesis to the end of the flow's last step.
      - +51.7
      - +373.3
      - +38.3
-     - 0
-     - 0
-   * - wr_mover_resp (piece)
-     - d656ed5
-     - 8,207
-     - 1,045.6
-     - 0
-     - +263.5
-     - +30.9
-     - +508.5
-     - +37.3
      - 0
      - 0
    * - ctrl

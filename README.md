@@ -79,7 +79,7 @@ below are not all met.
 
 | release check | status |
 |---|---|
-| every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met. The units and pieces in the first layout table under Measured results meet every check at the present RTL. The write mover's context, request, realigner and response pieces, the read mover, the parser's tag piece, the walker's list piece and the completion engine's list piece have no layout at the present RTL, and the controller's layout is of logic proved equal to the present RTL (see Known issues, Layout) |
+| every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met. The units and pieces in the first layout table under Measured results meet every check at the present RTL. The write mover's context, request and realigner pieces, the read mover, the parser's tag piece, the walker's list piece and the completion engine's list piece have no layout at the present RTL, and the controller's layout is of logic proved equal to the present RTL (see Known issues, Layout) |
 | both whole builds synthesized and timed at the final RTL, setup met at WC and BC | met before placement at the present RTL (commit b1d4182): the PF build has +279.7 ps setup at WC (TNS 0) and +878.1 ps at BC, and the SR-IOV build +226.7 ps at WC (TNS 0) and +907.8 ps at BC, with hold +61.3 ps at WC and +4.5 ps at BC in both. No whole build has been placed |
 | every unit meeting timing alone | met at PF size: every unit meets setup and hold at both corners alone with the present port budgets, each timed at the RTL of its last change, the write mover piece by piece (`make pnr-time-wr_mover_ctx`, `make pnr-time-wr_mover_drain`, `make pnr-time-wr_mover_resp`) and the fetcher at its layout size (`make pnr-time-sq_fetch`). Not known at SR-IOV size, where the host port (+188.3 ps at WC), the register block, the queue contexts, the arbiter (+126.6 ps), the fetcher and the parser (+148.4 ps) meet both corners, and the other units were not run |
 | the first-release test on the synthesized netlist | not met. `make gl-test` has no result for the whole netlist, because its Verilator step needs more memory than the machine could give beside the layouts. With unit netlists in the RTL top (`make gl-test-units`), five builds at commit b54f89d replaced every PF unit at least once, and each ended as the RTL run does. The RTL has changed since, and they have not been rerun. `make gl-reset` passes on the PF netlist of the present RTL (commit b1d4182) |
@@ -187,6 +187,7 @@ Layouts at the present RTL and port budgets (`make pnr-<unit>`, read by `make pn
 | fetcher (`sq_fetch`) at 16 I/O and 4 admin slots | 36,162 | 4,957.0 | 2 | +35.8 | +79.4 | +354.7 | +7.4 | 0 | 0 |
 | `wr_mover_drain` | 19,852 | 2,893.0 | 0 | +30.9 | +38.8 | +615.4 | +39.2 | 0 | 0 |
 | `cmd_parse_queue` | 23,493 | 3,046.2 | 0 | +56.8 | +63.0 | +438.9 | +37.3 | 0 | 0 |
+| `wr_mover_resp` | 9,320 | 1,179.4 | 0 | +210.0 | +29.2 | +497.7 | +37.2 | 0 | 0 |
 
 Layouts of earlier RTL of their unit, at the present port budgets. The RTL of each has changed since the commit given, so these figures do not stand for the present design:
 
@@ -194,7 +195,6 @@ Layouts of earlier RTL of their unit, at the present port budgets. The RTL of ea
 |---|---|---|---|---|---|---|---|---|---|---|
 | `wr_mover_ctx` | b54f89d | 25,489 | 3,707.4 | 0 | +45.0 | +22.3 | +444.2 | +36.5 | 0 | 0 |
 | `wr_mover_req`, misses setup | b54f89d | 17,565 | 2,394.9 | 0 | −8.7 | +51.7 | +373.3 | +38.3 | 0 | 0 |
-| `wr_mover_resp` | d656ed5 | 8,207 | 1,045.6 | 0 | +263.5 | +30.9 | +508.5 | +37.3 | 0 | 0 |
 | controller (`ctrl`) | 2284c4c | 10,478 | 1,473.1 | 0 | +599.1 | +32.3 | +926.9 | +36.5 | 0 | 0 |
 
 | requirement target | status |
