@@ -1196,9 +1196,8 @@ the present design. The controller's firmware decoder at the present RTL leaves 
 that is constant in both builds. A Yosys sequential equivalence check of ``mbo_ctrl`` against commit
 2284c4c proves the two equal in both builds, but the mapped netlist differs slightly (9,673 cells
 against 9,672 with the unit synthesized alone, and +771.1 ps setup at WC against +805.8 ps). In the
-write mover the request piece registers its drop grant on the path that missed by 8.7 ps, the drain
-piece waits only for the records of its own tag, and the response piece picks its reports round
-robin. The figures of the write mover's pieces after synthesis are in the table of pieces (see Units
+write mover the request piece registers its drop grant on the path that missed by 8.7 ps, and the
+context piece checks held parts with the walker before an eviction. The figures of the write mover's pieces after synthesis are in the table of pieces (see Units
 in pieces).
 
 The request and context pieces of the write mover take larger cores for their ports (see Settings
