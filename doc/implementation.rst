@@ -1340,35 +1340,34 @@ Verilator 5.052 decides which modules to inline by counting the instances of eac
 every instance, so the decision grows with the square of the instance count of one cell (AO21x1
 alone has 84,120 instances in the PF netlist). ``make gl-test`` therefore spreads the instances
 over numbered copies of their cell modules, at most 1,000 instances to a copy
-(``GL_SPREAD_SIZE``), which gives 588 copies of 55 cell types for the PF netlist. The copies and
+(``GL_SPREAD_SIZE``), which gives 662 copies of 51 cell types for the PF netlist at commit b1d4182. The copies and
 the renamed netlist are written to ``build/gl/spread``. Keeping the cells as modules instead
 (``no_inline``) is not used, because the linking after scoping then grows as fast and takes about
 45% more memory.
 
-``make gl-test`` has no result on the whole PF netlist. Both runs below were made at the RTL of
-commit 4a79945 on the netlist of ``make synth-pf`` at commit 74d947b (548,243 cells and 385
-macros), and in both the out-of-memory handler killed the Verilator step, so the C++ compile and
-the test never started.
+On the netlist of ``make synth-pf`` at commit b1d4182 (626,664 cells and 386 macros, 662 module
+copies of 51 cell types after the spread), ``first_release_rw`` seed 1 passes with 0 errors after
+117,798 cycles, 320 commands and 32 admin commands, controller ready at cycle 1,890, the same
+counts as the RTL run of that commit in ``make test``.
 
-.. list-table:: Verilator step of ``make gl-test`` on the whole PF netlist
+.. list-table:: ``make gl-test`` on the whole PF netlist (commit b1d4182)
    :header-rows: 1
 
-   * - run
-     - how far it got
+   * - step
      - wall time
      - peak
-   * - without the spread
-     - deciding which modules to inline
-     - 2,139 s
-     - 5.44 GB
-   * - with the spread
-     - past the inlining, memory still growing
-     - 332 s
-     - 10.96 GB
+   * - Verilator
+     - 706 s
+     - 13.41 GB
+   * - C++ compile on 2 jobs
+     - 824 s
+     - 1.05 GB
+   * - ``first_release_rw`` seed 1
+     - 51 s
+     - 0.04 GB
 
-The Verilator step was killed at 10.96 GB, and its peak is not known, nor are the time and peak of
-the C++ compile and the length of the run. Start ``make gl-test`` only on a machine that has well
-over 11 GB free for the whole build.
+The whole target took 26 minutes 27 seconds, with 14.06 GB at its peak. Start ``make gl-test``
+only on a machine that has at least 15 GB free for the Verilator step.
 
 Top-level test with unit netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -82,7 +82,7 @@ below are not all met.
 | every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met. The units and pieces in the first layout table under Measured results meet every check at the present RTL. The write mover's context, request and realigner pieces, the read mover, the parser's tag piece, the walker's list piece and the completion engine's list piece have no layout at the present RTL, and the controller's layout is of logic proved equal to the present RTL (see Known issues, Layout) |
 | both whole builds synthesized and timed at the final RTL, setup met at WC and BC | met before placement at the present RTL (commit b1d4182): the PF build has +279.7 ps setup at WC (TNS 0) and +878.1 ps at BC, and the SR-IOV build +226.7 ps at WC (TNS 0) and +907.8 ps at BC, with hold +61.3 ps at WC and +4.5 ps at BC in both. No whole build has been placed |
 | every unit meeting timing alone | met at PF size: every unit meets setup and hold at both corners alone with the present port budgets, each timed at the RTL of its last change, the write mover piece by piece (`make pnr-time-wr_mover_ctx`, `make pnr-time-wr_mover_drain`, `make pnr-time-wr_mover_resp`) and the fetcher at its layout size (`make pnr-time-sq_fetch`). Not known at SR-IOV size, where the host port (+188.3 ps at WC), the register block, the queue contexts, the arbiter (+126.6 ps), the fetcher and the parser (+148.4 ps) meet both corners, and the other units were not run |
-| the first-release test on the synthesized netlist | not met. `make gl-test` has no result for the whole netlist, because its Verilator step needs more memory than the machine could give beside the layouts. With unit netlists in the RTL top (`make gl-test-units`), five builds at commit b54f89d replaced every PF unit at least once, and each ended as the RTL run does. The RTL has changed since, and they have not been rerun. `make gl-reset` passes on the PF netlist of the present RTL (commit b1d4182) |
+| the first-release test on the synthesized netlist | met for the PF build: `make gl-test` runs `first_release_rw` seed 1 on the whole PF netlist of the present RTL (commit b1d4182) with 0 errors and the same cycle and command counts as the RTL run, and `make gl-reset` passes on that netlist. The SR-IOV netlist has not been run. The unit-netlist builds of `make gl-test-units` are of commit b54f89d and have not been rerun |
 | no listed failing test | not known. `dv/tests/known_issues.txt` lists no test, but `make test` has not run on the present RTL. The suite figures under Measured results come from commit 2284c4c, and `disable_queued_write` and `excess_before_cpl`, added in both builds after that run, have not run in the suite |
 | CI within half an hour, the aim of the requirements once every unit runs at the top level | not met (see the suite wall time under Measured results) |
 
@@ -164,6 +164,7 @@ and it says so where the RTL of its unit is unchanged since.
 | timing before placement, PF build | setup +279.7 ps at WC (TNS 0) and +878.1 ps at BC, hold +61.3 ps at WC and +4.5 ps at BC. Worst WC path from the read pointer of the parser's I/O dispatch queue into the walker's registration match register (`match_s3_s1`) | `make synth-pf` |
 | synthesized SR-IOV build at commit b1d4182, the present RTL | 897,442 standard cells (122,617.0 µm²) and 491 macros (101,587.6 µm²), 51 minutes of synthesis on 3 cores at 6.7 GB. Setup +226.7 ps at WC (TNS 0) on a path inside the parser's held stage (`slot_stale` to `stale_s1`) and +907.8 ps at BC, hold +61.3 ps at WC and +4.5 ps at BC | `make synth-sriov` |
 | PF netlist of commit b1d4182 from unknown values in Icarus Verilog, nonblocking flop copy of the cell models | every control output known in all 201 samples from the end of reset. Compile 188 s at 8.26 GB, simulation 157 s at 3.32 GB | `make gl-reset` |
+| `first_release_rw` seed 1 on the whole PF netlist of commit b1d4182 (626,664 cells, 386 macros) in Verilator | 0 errors after 117,798 cycles, 320 commands and 32 admin commands, as in the RTL run. Verilator 706 s at 13.41 GB, C++ compile on 2 jobs 824 s at 1.05 GB, run 51 s, 26.5 minutes in all | `make gl-test` |
 | error merge netlist against its RTL (commit 4cc8acc, 20,149 cells) | all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out | `make gl-unit` |
 | `first_release_rw` seed 1 with unit netlists in the RTL top, commit b54f89d, netlists of `make synth-units` at commit 328317b | 0 errors after 103,809 cycles, 320 commands and 32 admin commands, controller ready at cycle 1,890, as in the RTL run, in each of five builds: queue contexts, arbiter, interrupts, register block, host port, controller and error merge (138,749 cells, 60 macros), fetcher and read mover (110,447 cells, 26 macros), completion engine and write mover (165,653 cells, 150 macros), parser (99,809 cells, 129 macros), PRP walker (107,030 cells, 20 macros). The step times and peaks are in the implementation guide. Not rerun since | `make gl-test-units GL_UNITS=...` |
 
@@ -266,7 +267,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Port budgets | Every input has a hold delay of 100 ps and every output 0, and a synthesis alone times hold with an ideal clock, so its hold figures say little about the ports. The setup budgets of 30% on each side leave paths between units to the whole-build synthesis before placement, so the unit runs do not cover paths between units. |
 | Layout | The units and pieces in the first layout table under Measured results are laid out at the present RTL with every check met. The queue contexts, the error merge, `cmd_parse_held` and the fetcher meet hold only with layout settings of their own, and the write request and context pieces take larger cores for their ports (implementation guide, Settings of single runs). The write request piece `wr_mover_req` missed after two attempts at this RTL: the first stopped in pin placement, and in the second, after a global route without overflow and with no setup or hold violation, the detailed router still had 3,109 violations after its third pass (57, 35 and 20 minutes, 15.3 GB at its peak) and was stopped. The write context piece `wr_mover_ctx` stopped in pin placement in a 30% core, and in a 26% core its detailed router was stopped by the out-of-memory handler at 16.1 GB in its first pass. The walker's list piece `prp_walk_list` was stopped in its first detailed-routing pass at 19.4 GB (12,894 violations), to leave memory for the suite run and the whole-build syntheses. The read mover, `cmd_parse_tags` and `cpl_list` have no layout at this RTL (the list piece's router passed 15 GB in an earlier run). The controller's layout is of RTL whose logic a Yosys equivalence check proved equal to the present RTL, but whose mapped netlist differs slightly. `make pnr` as a whole has not run, and `make pnr-report` over every unit fails on the units that have no check log. |
 | Pieces and reduced sizes | The logic outside the pieces (30,002 cells in the parser at 32 tags, 3,214 in the write mover, 26,965 in the completion engine, 7,363 in the walker at 192 I/O tags) is not placed in any piece run, and no timing across piece boundaries is checked. The walker's list piece `prp_walk_list` runs at 13 of the 32 list slots of the build, while the walker's layout benches run at 16. Its worst path after synthesis runs from `lookup_entry` to `lookup_go` with +143.7 ps at WC (`make pnr-time-prp_walk_list`), a path from an input to an output of the piece. Such paths lose up to about 240 ps in layout. |
-| Whole-netlist gate-level test | `make gl-test` has no result. Its Verilator step on the PF netlist was killed by the out-of-memory handler at 10.96 GB, and its peak is not known, nor are the time and peak of its compile and test. |
+| Whole-netlist gate-level test | `make gl-test` runs `first_release_rw` at one seed only, without the bound checkers and cover points, which name RTL signals, and its Verilator step needs 13.4 GB. The SR-IOV netlist has not been run. |
 | Gate-level runs with unit netlists | No build holds every unit at gate level at once, and a replaced unit loses its own bound checkers and cover points. `make gl-test-units` warns that a netlist is stale when any RTL file is newer, and it does not spread the cells over module copies. The error merge netlist is made by the rule of `make gl-unit`, which depends on its RTL files, so a netlist copied in from another tree is synthesized again unless make is given `-o` with its path. `make gl-race` relies on the event order of Icarus Verilog 13.0, and the latch primitive of the cell models is left as it is because no unit netlist holds a latch. |
 | Repeated-code count | The repeated-code tool reads `.sv` files but not `.svh`, so its pair counts leave out the testbench classes. |
 | Repeated logic left in units that are laid out | A read of the RTL found code that could be shared, and it was left as it is because the units holding it are laid out or synthesized at this RTL. The controller decides enable, disable and shutdown in both `mbo_ctrl_engine` and `mbo_ctrl_fn`, and writes `queue_index` in `mbo_ctrl_engine` and `mbo_ctrl_fwc` beside the package function `global_queue`, which the register block also repeats inline. The flop limit of the RAM wrappers is defined in three files, the 4 KiB page shift in four, and the field layout of the configuration broadcast and the admin free count width are bare numbers at both ends. The doorbell block's priority functions repeat those of `mbo_rr_arb`, `fn_select` and `tag_in_range` are written twice, the CQ pick and the interrupt scan each hold a copy of one group-hold picker, the CQ and SQ context pipelines repeat one shell, and the ASQ and ACQ update blocks are alike. The register block keeps a constant function check in two flops (`wr_fn_ok_s1`, `rd_fn_ok_s1`), and the parser's `cfg_fn_in_build` is constant only because the controller forces the function to 0 in the PF build. The queue contexts keep a drop counter (`err_drop_count`) that only the checkers read. Several readies depend on valids of other units in the same cycle (for example `qctx_arb_claim_ready` and `walk_rd_req_ready`), which the whole-build synthesis times but the architecture does not list. |
