@@ -839,6 +839,16 @@ ps. The first table holds the runs whose RTL is the same in the tree as laid out
      - hold BC
      - DRC
      - unrouted
+   * - ctrl
+     - 10,532
+     - 1,476.9
+     - 0
+     - +606.2
+     - +31.2
+     - +928.0
+     - +24.6
+     - 0
+     - 0
    * - regs
      - 15,937
      - 2,225.0
@@ -1132,12 +1142,12 @@ BC is at the write data of a macro.
      - 291, 4 minutes
      - 166, 2 minutes
      - 0 after 5 passes, 13 minutes, 4.2 GB
-   * - ctrl (commit 2284c4c)
+   * - ctrl
      - 3
-     - 2,365, 4 minutes
-     - 133, 4 minutes
-     - 45, 1 minute
-     - 0 after 4 passes, 11 minutes, 4.7 GB, 21 minutes from synthesis to the last step
+     - 2,230, 4 minutes
+     - 132, 4 minutes
+     - 53, 1 minute
+     - 0 after 4 passes, 10 minutes, 4.7 GB, 16 minutes in all
 
 A row that gives a commit is a layout of earlier RTL (see the table below). Each run took 2 or 3
 threads beside builds, tests and syntheses on the other cores of an 8-core machine. The time "in
@@ -1179,24 +1189,9 @@ all" runs from the start of synthesis to the end of the flow's last step.
      - +38.3
      - 0
      - 0
-   * - ctrl
-     - 2284c4c
-     - 10,478
-     - 1,473.1
-     - 0
-     - +599.1
-     - +32.3
-     - +926.9
-     - +36.5
-     - 0
-     - 0
 
 The RTL of each unit in this table differs from the commit given, so its figures do not stand for
-the present design. The controller's firmware decoder at the present RTL leaves out a function check
-that is constant in both builds. A Yosys sequential equivalence check of ``mbo_ctrl`` against commit
-2284c4c proves the two equal in both builds, but the mapped netlist differs slightly (9,673 cells
-against 9,672 with the unit synthesized alone, and +771.1 ps setup at WC against +805.8 ps). In the
-write mover the request piece registers its drop grant on the path that missed by 8.7 ps, and the
+the present design. In the write mover the request piece registers its drop grant on the path that missed by 8.7 ps, and the
 context piece checks held parts with the walker before an eviction. The figures of the write mover's pieces after synthesis are in the table of pieces (see Units
 in pieces).
 
