@@ -1191,9 +1191,10 @@ all" runs from the start of synthesis to the end of the flow's last step.
      - 0
 
 The RTL of each unit in this table differs from the commit given, so its figures do not stand for
-the present design. In the write mover the request piece registers its drop grant on the path that missed by 8.7 ps, and the
-context piece checks held parts with the walker before an eviction. The figures of the write mover's pieces after synthesis are in the table of pieces (see Units
-in pieces).
+the present design. In the write mover the request piece registers its drop grant on the path that
+missed by 8.7 ps, and the context piece checks held parts with the walker before an eviction. The
+figures of the write mover's pieces after synthesis are in the table of pieces (see Units in
+pieces).
 
 The request and context pieces of the write mover take larger cores for their ports (see Settings
 of single runs). The request piece has 28,630 cells after synthesis at the present RTL. In its core
