@@ -83,8 +83,8 @@ below are not all met.
 | both whole builds synthesized and timed at the final RTL, setup met at WC and BC | met before placement at the present RTL (commit b1d4182): the PF build has +279.7 ps setup at WC (TNS 0) and +878.1 ps at BC, and the SR-IOV build +226.7 ps at WC (TNS 0) and +907.8 ps at BC, with hold +61.3 ps at WC and +4.5 ps at BC in both. No whole build has been placed |
 | every unit meeting timing alone | met at PF size: every unit meets setup and hold at both corners alone with the present port budgets, each timed at the RTL of its last change, the write mover piece by piece (`make pnr-time-wr_mover_ctx`, `make pnr-time-wr_mover_drain`, `make pnr-time-wr_mover_resp`) and the fetcher at its layout size (`make pnr-time-sq_fetch`). Not known at SR-IOV size, where the host port (+188.3 ps at WC), the register block, the queue contexts, the arbiter (+126.6 ps), the fetcher and the parser (+148.4 ps) meet both corners, and the other units were not run |
 | the first-release test on the synthesized netlist | met for the PF build: `make gl-test` runs `first_release_rw` seed 1 on the whole PF netlist of the present RTL (commit b1d4182) with 0 errors and the same cycle and command counts as the RTL run, and `make gl-reset` passes on that netlist. The SR-IOV netlist has not been run. The unit-netlist builds of `make gl-test-units` are of commit b54f89d and have not been rerun |
-| no listed failing test | not known. `dv/tests/known_issues.txt` lists no test, but `make test` has not run on the present RTL. The suite figures under Measured results come from commit 2284c4c, and `disable_queued_write` and `excess_before_cpl`, added in both builds after that run, have not run in the suite |
-| CI within half an hour, the aim of the requirements once every unit runs at the top level | not met (see the suite wall time under Measured results) |
+| no listed failing test | met in the tree: `dv/tests/known_issues.txt` lists no test. In the last suite run (2 cores, commit 704e72a, the present RTL) every test passed except `unit_qctx`, then listed, whose failure was a fault of its own bench, mended after that run (commit d6a993e) and passing at seeds 1 to 8 in runs of the bench alone. No full suite run has been made on the tree with that mend |
+| CI within half an hour, the aim of the requirements once every unit runs at the top level | not met. On 2 cores `.ci/run` took 102 minutes through formal, before its planted faults (see the suite wall time under Measured results) |
 
 ## Running the checks
 
@@ -110,7 +110,7 @@ When ccache is on the PATH, every Verilator build compiles its C++ through it, w
 | `make gl` | gate-level checks (not run in CI): the error merge netlist against its RTL in Verilator and Icarus Verilog (`make gl-unit`), reset of the PF netlist from unknown values in Icarus Verilog (`make gl-reset`), the first-release read and write test on that netlist in Verilator (`make gl-test`), and skewed pairs of cell-model flops that show whether a simulator lets a flop sample a value updated at the same edge (`make gl-race`). They read the netlist of the last `make synth` and run `make synth-pf` only when it is missing, so after an RTL change you run `make synth-pf` yourself. `GL_NETLIST` names another netlist |
 | `make gl-test-units` | the first-release test on the RTL top with the units in `GL_UNITS` replaced by their netlists from `make synth-units` (not part of `make gl`, not run in CI) |
 | `make cdg` | the coverage-directed search over the knobs test, from the coverage of the last `make test` (not run in CI, see the verification plan, Coverage-directed search) |
-| `make coverage` | line and branch coverage of `rtl/` from the data of the last `make test`, per unit and in total, failing below 90%, and the hits of the test plan's cover points, failing on an unhit cover point without a written reason in `dv/coverage/exclusions.txt` |
+| `make coverage` | line and branch coverage of `rtl/`, instrumented tests that passed in both builds (209 data files, without `unit_qctx`, which was then listed) | lines 99.3% (5,366 of 5,405), branches 98.7% (2,332 of 2,363). 292 of 298 cover points hit, each of the 6 unhit with a written reason | `make coverage` |
 | `make formal` | SymbiYosys proofs at reduced sizes of exactly-once fetch (unbounded, by induction) and bounded grant wait, their cover checks, and the same properties as assertions in Verilator harness simulations |
 | `make mutants` | the 30 planted one-line faults of `dv/mutants/mutants.tsv`, each built into a copy of the tree and run against its unit test, failing on a survivor that is neither proved nor waived |
 | `make probes` | the one-line faults of `dv/mutants/probes.tsv`, each aimed at one assertion, run like the planted faults and failing when an outcome differs from the table (not part of `make mutants`, not run in CI, see the verification plan, Checker probes) |
@@ -118,22 +118,24 @@ When ccache is on the PATH, every Verilator build compiles its C++ through it, w
 ## Measured results
 
 Each figure names the make target that measured it and, for a test, its suite name. The suite
-figures come from `.ci/run` on a clean clone of commit 2284c4c, the RTL before the last change of the write mover, with an empty HOME,
-on the 8 cores of a machine shared with layouts and a synthesis. Both whole-build syntheses and the
-reset check ran on that RTL too. A row that gives an earlier commit was not rerun on the present RTL,
-and it says so where the RTL of its unit is unchanged since.
+figures come from `.ci/run` on a clean clone of commit 704e72a, whose RTL is the present RTL
+(commit b1d4182), with an empty HOME, on 2 cores (`taskset -c 6,7`) of a machine whose other cores
+ran layouts. The bandwidth, random-read, coalesced-load, weighted-share, coverage and formal rows
+were read from that run. The other test rows were not compared with its logs. Both whole-build
+syntheses and the gate-level checks ran on the present RTL. A row that gives an earlier commit was
+not rerun on the present RTL.
 
 | result | figure | measured by |
 |---|---|---|
-| unit testbenches and top-level tests of both builds | the suite run of commit 2284c4c had 210 entries, of which 208 passed and the 2 then listed failed as listed (`unit_tb_mbo_wr_mover_hold_drain_starve` and `unit_tb_mbo_wr_mover_hold_slow_tag`). The suite now has 214 entries | `make test` |
-| suite wall time | 39.5 minutes for `.ci/run` on a clean clone of commit 2284c4c with an empty HOME, on the 8 cores of a machine shared with layouts and a synthesis (184.4 CPU minutes), of which the planted faults took 8.0 minutes; the last run on 2 cores (`taskset -c 0,1`, commit f977abe, 137 tests) took 116.2 minutes. CPU time of each step from an empty compiler cache, measured one build or test at a time on 2 cores of the shared machine (`taskset -c 6,7`, load 17 to 34), before the test sequences of the ungrouped unit benches were compiled at -O0 and ccache took its include lists from the dependency files: lint 59 s, elaboration 100 s, the top-level testbenches 512 s (SR-IOV), 357 s (PF) and 256 s (uninstrumented PF) at up to 1.9 GB, the 29 unit benches about 2,080 s (the PRP list bench 426 s), the six formal harness simulations 116 s. With ccache's include lists taken from the dependency files, the uninstrumented PF testbench took 220 s and gave the same binary byte for byte. After the change of the sequence files the unit benches take about 1,730 s, and 22 planted faults on the changed benches took 830 CPU seconds with the check of their 9 tests. The coverage merge of 200 data files of 1.5 MB took 11 s. The timed tests used 78 to 95% of their time in `dv/tests/durations.txt` as CPU, which puts the suite at about 100 CPU minutes. `make test` on 2 jobs there was stopped after `top_arb_wrr_shares_s1` reached the 1,800 s limit at cycle 3,120,021 of 5,842,606, so no 2-core wall time of the suite was measured | `.ci/run`, `make lint`, `make elab`, `make test`, `make mutants`, `make formal`, `make coverage` |
-| 128 KiB sequential reads on 8 queues at depth 32, 800 ns host latency, back-end service 20 to 200 cycles | host W busy 100.0% in the window (262,272 beats in 262,272 cycles) and over the 1,344,144 beats of the run, every queue at 32 outstanding commands at every sampled cycle | `make test` (`top_list_read_bw_s1`) |
+| unit testbenches and top-level tests of both builds | 218 entries: 217 passed, and `unit_qctx`, then listed, failed as listed on its cycle watchdog. That failure was the bench's own, which held the parser checks while it waited for an SQ delete that needed them. With the bench mended (commit d6a993e), `unit_qctx` passes at seeds 1 to 8 uninstrumented and at seed 1 instrumented, and `dv/tests/known_issues.txt` lists no test | `make test` |
+| suite wall time | 102 minutes on 2 cores for `.ci/run` through lint, elaboration, the suite, coverage and formal (about 37 minutes of builds from an empty compiler cache and about 60 minutes of tests, the longest `top_arb_wrr_shares_s1` at 1,459 s). `make mutants` then stopped at its check without a fault, because `unit_qctx` was listed, so the planted faults did not run in that CI run. Run alone afterwards on the present tree in the same clone, on 6 jobs, they took 5.4 minutes | `.ci/run`, `make mutants` |
+| 128 KiB sequential reads on 8 queues at depth 32, 800 ns host latency, back-end service 20 to 200 cycles | host W busy 100.0% in the window (262,256 beats in 262,256 cycles) and over the 1,344,144 beats of the run, every queue at 32 outstanding commands at every sampled cycle | `make test` (`top_list_read_bw_s1`) |
 | the same with PRP1 at offset 1000 | host W busy 100.0% (262,336 of 262,337), 257 writes per 256-chunk command, every queue at 32 outstanding commands at every sampled cycle | `make test` (`top_list_read_bw_offset_s1`) |
-| the same with D2H packets of up to 4 beats interleaved across tags | host W busy 100.0% (260,400 of 260,400), all 83,968 data writes full 512-byte bursts, every queue at 32 outstanding commands at every sampled cycle | `make test` (`top_list_read_bw_interleave_s1`) |
+| the same with D2H packets of up to 4 beats interleaved across tags | host W busy 100.0% (260,513 of 260,513), all 83,968 data writes full 512-byte bursts, every queue at 32 outstanding commands at every sampled cycle | `make test` (`top_list_read_bw_interleave_s1`) |
 | 2 MiB writes through chained PRP lists at 4 KiB pages, 800 ns host latency, back-end service 20 cycles | H2D busy 99.9% over 196,608 beats, 0 list-entry stalls in 196,480 data cycles | `make test` (`top_list_write_bw_s1`) |
-| 4 KiB random reads over 128 queues at depth 64, one doorbell per command, 800 ns host latency, each command one D2H packet in arrival order | 4.422 million completions a second (769 in 100,000 cycles after 131,499 cycles of warm-up), every queue at 64 outstanding commands at every sampled cycle, every check passed on the drain after the window, 413 s on the uninstrumented build | `make test` (`top_perf_rand_read_s1`) |
-| the same load on 64 queues at depth 64 with interrupt coalescing | 1.438 million completions and 0.402 million MSI-X messages a second, every SQ at 64 commands through the window (uninstrumented build), 40,393 data writes for 4,388 commands of 4 KiB, 28,086 of them full bursts | `make test` (`top_coal_load_s1`) |
-| write path in the 60,000-cycle window of `coal_load`, commit 4876f82 (the write mover RTL of commit 2284c4c) | the D2H input took a beat in 72.9% of the cycles and host W was busy 73.3%, with 564 evictions, each holding the input for 28.8 cycles on average | `make COVERAGE=0 tb-test-coal_load` |
+| 4 KiB random reads over 128 queues at depth 64, one doorbell per command, 800 ns host latency, each command one D2H packet in arrival order | 4.422 million completions a second (769 in 100,000 cycles after 131,499 cycles of warm-up), every queue at 64 outstanding commands at every sampled cycle, every check passed on the drain after the window, 341 s on the uninstrumented build on one core of the 2-core run | `make test` (`top_perf_rand_read_s1`) |
+| the same load on 64 queues at depth 64 with interrupt coalescing | 1.552 million completions and 0.402 million MSI-X messages a second, every SQ at 64 commands through the window (uninstrumented build), 40,511 data writes for 4,400 commands of 4 KiB, 28,149 of them full bursts | `make test` (`top_coal_load_s1`) |
+| write path in the 60,000-cycle window of `coal_load` | the D2H input took a beat in 71.0% of the cycles and host W was busy 71.3%, with 545 evictions and 20.9 cycles of eviction wait per eviction | `make test` (`top_coal_load_s1`, probe lines) |
 | longest extra wait of a chunk request on the list cache, 800 ns host latency, one 512-byte request every 3 cycles, six transfers with short list groups (chain pointers to slots 63, 447 and 127, chain-only first groups, a one-entry first group before the chain) | 0 cycles in each transfer, longest answer 7 cycles over 50,178 timed requests (seed 1) | `make test` (`unit_tb_mbo_prp_walk_list`) |
 | saturated weighted round robin, HPW 7, MPW 3, LPW 1, 800 ns host latency | shares 0.5714, 0.2857 and 0.1429 over 100,900 commands fetched while every class was saturated (103,011 commands in 6,017,356 cycles, uninstrumented build, seed 1). The test fails below 100,000 fetched commands in that window | `make test` (`top_arb_wrr_shares_s1`) |
 | the same weights with three SQs per class at AB 0, 2 and 7 | shares 0.5714, 0.2855 and 0.1431 at each AB, over 6,822, 6,808 and 6,808 fetched entries | `make test` (`top_arb_burst_s1`) |
@@ -152,8 +154,8 @@ and it says so where the RTL of its unit is unchanged since.
 | writes at the write mover, commands of 256 to 1,024 bytes with at most 32 tags part sent, packets up to 4 beats, write responses after 455 to 465 cycles | 606 writes, 78 of them full, exactly the writes of the bench's model, and no eviction, with 5,306 cycles in which 32 tags were part sent and a sent tag was not yet written (seed 1, present RTL) | `make test` (`unit_tb_mbo_wr_mover`) |
 | the same with every drain offered 2,000 cycles after its tag's last beat | 303 writes, 39 of them full, exactly the writes of the bench's model, and no eviction, with 3,463 cycles in which 32 tags were part sent and a drain was waiting (seed 1, present RTL) | `make test` (`unit_tb_mbo_wr_mover`) |
 | line and branch coverage of `rtl/`, instrumented tests that passed in both builds (200 data files) | lines 99.2% (5,325 of 5,366), branches 98.5% (2,302 of 2,336), every unit at least 95.7% of lines and 93.0% of branches (control). 292 of 298 cover points hit, each of the 6 unhit with a written reason | `make coverage` |
-| formal proofs: exactly-once fetch (2 I/O and 2 admin slots on 2 IDs, and 8 I/O and 2 admin slots on 4 IDs, 2 reads an ID, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 27 passed, 0 failed, 374 s on 4 jobs after the harness builds, on a loaded machine. The time of each job is in the verification plan | `make formal` |
-| planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors, 8.0 minutes on 8 jobs after the bench builds | `make mutants` |
+| formal proofs: exactly-once fetch (2 I/O and 2 admin slots on 2 IDs, and 8 I/O and 2 admin slots on 4 IDs, 2 reads an ID, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 27 passed, 0 failed, 247 s on 2 jobs after the harness builds, in the 2-core CI run. The time of each job is in the verification plan | `make formal` |
+| planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors, 5.4 minutes on 6 jobs after the bench builds (run alone on the present tree after the 2-core CI run) | `make mutants` |
 | one-line faults aimed at single assertions (16) | 12 fail the assertion they aim at in the first failing cycle and 4 are caught by another check first, 0 survive, 5.9 minutes on one job after the bench builds | `make probes COVERAGE=0 JOBS=2` |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s with Rumur 2025.02.02. The models read no RTL | `make model` |
 | timing of units synthesized alone at PF size (after driver resizing, WC and BC, the present port budgets) | every unit meets setup and hold at both corners alone. The least setup margin at WC is that of the PRP walker (+136.8 ps, from `parse_walk_reg_valid` to `walk_wr_req_ready`, input to output), and the least hold margin at BC that of the fetcher and the interrupt block (+4.5 ps). The figures of each unit, with the commit of its run, are in the implementation guide, Results | `make synth-units` |
@@ -257,7 +259,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Two planted faults are waived | The CQ operation default (`m06`) and the list slot pick default (`m09`) change only registered state that never reaches a valid output. The reasons are in `dv/mutants/mutants.tsv`, and no eqy proof was written for them. |
 | Planted faults leave out the top | `rtl/top` and `rtl/common/asap7` have no share of the 30 faults. A fault in the top would need a top testbench build of 10 to 20 minutes, and the asap7 folder holds macro simulation models. |
 | Coalesced load rate | `coal_load` gives 1.438 million completions a second, and the write mover's D2H input sets that rate. Its packets interleave across far more than 32 tags, so most packets start a tag that finds every context open, and the input waits for a context. An eviction holds the input for 28.8 cycles on average, because it waits for the open contexts to settle and then for a zero-byte walker request of the evicted context (verification plan, Tests). `coal_load` checks no rate. |
-| Suite time | The CI aim of half an hour is missed. From the CPU times under Measured results (suite wall time), with the formal jobs at their time in the verification plan and the eight planted faults not timed there at their recorded times, a CI run on 2 cores needs about 176 CPU minutes, of which the tests take about 100 and the builds about 50, or about 90 minutes if both cores stay busy. This is an estimate, because `.ci/run` has not run on 2 cores since commit f977abe. The longest test, `top_arb_wrr_shares_s1` at the 800 ns host latency of the targets, ran 1,297 s on one core of an 8-core run, and `dv/run_tests.sh` stops a test after 3,600 s (`TEST_TIMEOUT`). On 2 cores shared with other jobs it reached cycle 3,120,021 of 5,842,606 in 1,800 s, so a heavily loaded machine can still fail the suite on time alone. |
+| Suite time | The CI aim of half an hour is missed. On 2 cores `.ci/run` took 102 minutes up to the planted faults, which stopped at their check without a fault in that run (see Measured results), and the faults alone took 5.4 minutes afterwards on 6 jobs, about 16 minutes of 2 cores. A full run on 2 cores therefore takes about 118 minutes, just inside the 120 minutes a CI run may take, with no margin for a slower machine. The longest test, `top_arb_wrr_shares_s1` at the 800 ns host latency of the targets, ran 1,459 s on one core of the 2-core run, and `dv/run_tests.sh` stops a test after 3,600 s (`TEST_TIMEOUT`). |
 | Unhit cover points | 6 of the 298 cover points are not hit, each with its reason in `dv/coverage/exclusions.txt`. Three cannot occur, and three need a change of state in a window of one to a few cycles that no test times. The eight tests that run on the uninstrumented build are not in the coverage figure. |
 | Coverage-directed search | `make cdg` gained no branch over the 1,980 of 2,015 PF branches of its baseline, so no winning knob set is committed. The search has run in the PF build only. |
 | Search runs that failed on data | In the last `make cdg` search, four runs failed with up to 28 H2D bytes differing from the model after a host read error on a write whose PRP1 carries a dword offset, and two with the H2D stream ending after 32 bytes after a list read error on an H2D list command. The cases `read_error_offset` and `list_read_error_h2d` made from them pass, and the cause of the six failures was not traced. |
