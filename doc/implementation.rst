@@ -1205,6 +1205,11 @@ in the fourth pass to leave memory for other runs. In its core of 26% the detail
 context piece passed 16.1 GB in its first pass and was stopped by the out-of-memory handler after
 28 min 33 s, with 8,261 violations at 90% of that pass.
 
+The write mover's realigner piece (``wr_mover_align``) has 24,861 cells and 64 macros after
+synthesis. Its global router could not remove the overflow in 30 extra iterations, dropped the
+non-default rule of a clock net and was stopped in the 18th iteration of a second round, so it has
+no layout.
+
 The walker's list piece (``prp_walk_list``) has 37,892 cells after synthesis and 46,630 before
 detailed routing. Its global route had no overflow at 10.1% use. Its detailed router was stopped
 after the first pass (12,894 violations) at 19.4 GB, to leave memory for the suite run and the two

@@ -267,7 +267,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Margins of units alone | At SR-IOV size the arbiter has the least setup margin alone, +126.6 ps (67,376 cells, from `parse_arb_entry_done_valid` into the admin claim size register `admin_limit_s1`), and the parser +148.4 ps. The walker, both movers, the completion engine, the interrupt block, the controller and `fn_arb` were not run at SR-IOV size at the RTL of their last change. The error merge has no size parameter. |
 | Hold margin of the PF build | The PF build has +4.5 ps hold at BC before clock tree synthesis, so a layout of the whole build must keep the hold repair of the unit layouts. |
 | Port budgets | Every input has a hold delay of 100 ps and every output 0, and a synthesis alone times hold with an ideal clock, so its hold figures say little about the ports. The setup budgets of 30% on each side leave paths between units to the whole-build synthesis before placement, so the unit runs do not cover paths between units. |
-| Layout | The units and pieces in the first layout table under Measured results are laid out at the present RTL with every check met. The queue contexts, the error merge, `cmd_parse_held` and the fetcher meet hold only with layout settings of their own, and the write request and context pieces take larger cores for their ports (implementation guide, Settings of single runs). The write request piece `wr_mover_req` missed after two attempts at this RTL: the first stopped in pin placement, and in the second, after a global route without overflow and with no setup or hold violation, the detailed router still had 3,109 violations after its third pass (57, 35 and 20 minutes, 15.3 GB at its peak) and was stopped. The write context piece `wr_mover_ctx` stopped in pin placement in a 30% core, and in a 26% core its detailed router was stopped by the out-of-memory handler at 16.1 GB in its first pass. The walker's list piece `prp_walk_list` was stopped in its first detailed-routing pass at 19.4 GB (12,894 violations), to leave memory for the suite run and the whole-build syntheses. The read mover, `cmd_parse_tags` and `cpl_list` have no layout at this RTL (the list piece's router passed 15 GB in an earlier run). `make pnr` as a whole has not run, and `make pnr-report` over every unit fails on the units that have no check log. |
+| Layout | The units and pieces in the first layout table under Measured results are laid out at the present RTL with every check met. The queue contexts, the error merge, `cmd_parse_held` and the fetcher meet hold only with layout settings of their own, and the write request and context pieces take larger cores for their ports (implementation guide, Settings of single runs). The write request piece `wr_mover_req` missed after two attempts at this RTL: the first stopped in pin placement, and in the second, after a global route without overflow and with no setup or hold violation, the detailed router still had 3,109 violations after its third pass (57, 35 and 20 minutes, 15.3 GB at its peak) and was stopped. The write context piece `wr_mover_ctx` stopped in pin placement in a 30% core, and in a 26% core its detailed router was stopped by the out-of-memory handler at 16.1 GB in its first pass. The walker's list piece `prp_walk_list` was stopped in its first detailed-routing pass at 19.4 GB (12,894 violations), to leave memory for the suite run and the whole-build syntheses. The write mover's realigner piece `wr_mover_align` (24,861 cells and 64 macros after synthesis) reached global routing, where 30 extra iterations did not remove the overflow, and a second round was stopped in its 18th iteration at the end of the run. The read mover, `cmd_parse_tags` and `cpl_list` have no layout at this RTL (the list piece's router passed 15 GB in an earlier run). `make pnr` as a whole has not run, and `make pnr-report` over every unit fails on the units that have no check log. |
 | Pieces and reduced sizes | The logic outside the pieces (30,002 cells in the parser at 32 tags, 3,214 in the write mover, 26,965 in the completion engine, 7,363 in the walker at 192 I/O tags) is not placed in any piece run, and no timing across piece boundaries is checked. The walker's list piece `prp_walk_list` runs at 13 of the 32 list slots of the build, while the walker's layout benches run at 16. Its worst path after synthesis runs from `lookup_entry` to `lookup_go` with +143.7 ps at WC (`make pnr-time-prp_walk_list`), a path from an input to an output of the piece. Such paths lose up to about 240 ps in layout. |
 | Whole-netlist gate-level test | `make gl-test` runs `first_release_rw` at one seed only, without the bound checkers and cover points, which name RTL signals, and its Verilator step needs 13.4 GB. The SR-IOV netlist has not been run. |
 | Gate-level runs with unit netlists | No build holds every unit at gate level at once, and a replaced unit loses its own bound checkers and cover points. `make gl-test-units` warns that a netlist is stale when any RTL file is newer, and it does not spread the cells over module copies. The error merge netlist is made by the rule of `make gl-unit`, which depends on its RTL files, so a netlist copied in from another tree is synthesized again unless make is given `-o` with its path. `make gl-race` relies on the event order of Icarus Verilog 13.0, and the latch primitive of the cell models is left as it is because no unit netlist holds a latch. |
