@@ -742,6 +742,16 @@ module tb_mbo_sq_fetch;
   endtask
 
   // Hold one class at the parser and claim the other
+  // Stop the random claims and open every sink, with no read failing
+  task automatic quiet_start();
+    claims_on = 1'b0;
+    repeat (2) @(posedge clk);
+    parse_ready_pct = 100;
+    retire_ready_pct = 100;
+    err_ready_pct = 100;
+    fail_pct = 0;
+  endtask
+
   task automatic held_class_case(input int unsigned held, input int unsigned held_queue,
                                  input int unsigned held_entries, input int unsigned pass_queue,
                                  input int unsigned pass_entries, input int unsigned pass_size);
@@ -753,12 +763,7 @@ module tb_mbo_sq_fetch;
     $display(
         "tb_mbo_sq_fetch: held class case, %0d entries of class %0d held, %0d of class %0d claimed",
         held_entries, held, pass_entries, other);
-    claims_on = 1'b0;
-    repeat (2) @(posedge clk);
-    parse_ready_pct = 100;
-    retire_ready_pct = 100;
-    err_ready_pct = 100;
-    fail_pct = 0;
+    quiet_start();
     latency_min = 4;
     latency_max = 40;
     class_held[held] = 1'b1;
@@ -848,12 +853,7 @@ module tb_mbo_sq_fetch;
     end
     $display("tb_mbo_sq_fetch: class slots case, class %0d held with its queues kept claimed",
              held);
-    claims_on = 1'b0;
-    repeat (2) @(posedge clk);
-    parse_ready_pct = 100;
-    retire_ready_pct = 100;
-    err_ready_pct = 100;
-    fail_pct = 0;
+    quiet_start();
     latency_min = 4;
     latency_max = 40;
     class_held[held] = 1'b1;
@@ -931,12 +931,7 @@ module tb_mbo_sq_fetch;
     int unsigned cycles_to_peak;
     int unsigned shared_io;
     int unsigned io_at_once;
-    claims_on = 1'b0;
-    repeat (2) @(posedge clk);
-    parse_ready_pct = 100;
-    retire_ready_pct = 100;
-    err_ready_pct = 100;
-    fail_pct = 0;
+    quiet_start();
     ar_ready_pct = 100;
     beat_pct = 100;
     latency_min = 460;
