@@ -218,6 +218,9 @@ a packet. The sender must follow these rules:
 * Every packet except the last one of a command carries a multiple of 32 bytes.
 * Packets of different tags interleave only at ``tlast``.
 * The completion of a tag is sent only after the last D2H beat of that tag has been accepted.
+* Data is sent only for tags of D2H commands. Data for the tag of an H2D command takes bytes of
+  that command's transfer, so they can be written to its host pages and are missing from its H2D
+  data.
 
 There is no ``tkeep``. Lanes past the command's length in its last beat are ignored, and bytes sent
 past the length are accepted, dropped and reported with ``ERR_D2H_EXCESS``.
@@ -1026,7 +1029,7 @@ Errors
    * - data write error
      - status becomes 0x0004
      - ``ERR_DATA_WRITE`` with tag
-   * - D2H data for a tag without an open data transfer
+   * - D2H data for a free tag or a tag closed for data
      - accepted and dropped
      - ``ERR_D2H_CLOSED`` (no tag, ``fn`` and ``qid`` 0, ``info`` = TID), one for each chunk
        request that the walker answers as closed. The data of a closed tag makes at least one,
