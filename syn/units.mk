@@ -38,7 +38,7 @@ mbo_build_sriov_IOQ_PER_FUNC = 8
 mbo_unit_err_merge_params = N_SRC 11 REC_W 65 DEPTH 32 TAG_BIT 0 NO_DROP_MASK 1024
 
 # Layout sizes of units past the limit at their build size
-mbo_unit_rd_mover_pnr_params = NUM_FUNCS 1 NUM_TAGS 128 NUM_SLOTS 16
+mbo_unit_rd_mover_pnr_params = NUM_FUNCS 1 NUM_TAGS 64 NUM_SLOTS 16
 
 # The fetcher at 16 I/O slots keeps its 8 read IDs, both class rings, the 4 admin
 # slots with their buffer macro and shared read ID, the parser queues and the
