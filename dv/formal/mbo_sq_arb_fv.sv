@@ -279,6 +279,41 @@ module mbo_sq_arb_fv
     end
   end
 
+  // Check the admin wait list of the SR-IOV build
+  // While the watched function's admin SQ is listed, an admin grant goes only to the head of the
+  // list, and no other function's admin SQ is granted twice.
+  if (NUM_FUNCS > 1) begin : g_admin_list
+    logic                 listed;
+    logic                 admin_granted;
+    logic                 watch_admin_granted;
+    logic [NUM_FUNCS-1:0] passed;
+
+    assign listed = u_dut.admin_listed[watch_fn];
+    assign admin_granted = u_dut.grant && u_dut.win_admin;
+    assign watch_admin_granted = admin_granted && u_dut.win_fn == FN_W'(watch_fn);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        passed <= '0;
+      end else if (!listed) begin
+        passed <= '0;
+      end else if (admin_granted) begin
+        passed[u_dut.win_fn[FN_INDEX_W-1:0]] <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        assert (!(admin_granted && u_dut.admin_waiting
+                  && !u_dut.admin_head[u_dut.win_fn[FN_INDEX_W-1:0]]));
+        assert (!(listed && admin_granted && !watch_admin_granted
+                  && passed[u_dut.win_fn[FN_INDEX_W-1:0]]));
+        cover (listed && admin_granted && !watch_admin_granted);
+        cover (listed && watch_admin_granted && passed != '0);
+      end
+    end
+  end
+
   // Reach a hand-over of the group ring while the target waits, and the grant after it
   if (GROUP_SIZE < IOQ_PER_FUNC) begin : g_ring
     localparam int NUM_GROUPS = NUM_FUNCS * IOQ_PER_FUNC / GROUP_SIZE;

@@ -33,7 +33,10 @@ bind mbo_sq_arb mbo_sq_arb_sva #(
     .fn_outstanding           (fn_outstanding),
     .fn_limit                 (fn_limit),
     .fn_underflow             (fn_underflow),
-    .fn_entries               (fn_entries)
+    .fn_entries               (fn_entries),
+    .admin_head               (admin_head),
+    .admin_listed             (admin_listed),
+    .admin_waiting            (admin_waiting)
 );
 
 bind mbo_sq_arb mbo_vr_sva #(

@@ -37,7 +37,10 @@ module mbo_sq_arb_sva
     input logic           [            NUM_FUNCS-1:0][10:0]      fn_outstanding,
     input logic           [            NUM_FUNCS-1:0][10:0]      fn_limit,
     input logic           [            NUM_FUNCS-1:0]            fn_underflow,
-    input logic           [            NUM_FUNCS-1:0][ 8:0]      fn_entries
+    input logic           [            NUM_FUNCS-1:0][ 8:0]      fn_entries,
+    input logic           [            NUM_FUNCS-1:0]            admin_head,
+    input logic           [            NUM_FUNCS-1:0]            admin_listed,
+    input logic                                                  admin_waiting
 );
 
   /* verilator lint_off SYNCASYNCNET */
@@ -128,6 +131,43 @@ module mbo_sq_arb_sva
   assert property (@(posedge clk) disable iff (!rst_n) grant && win_weighted |->
       9'(win_limit) <= class_credit[win_fn[FN_INDEX_W-1:0]][win_class-2'd1])
   else $error("weighted claim above the class credit");
+
+  // Keep the admin wait list whole
+  // Its head is one of the listed SQs, and an SQ is listed only while the list has a head.
+  a_admin_list_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0(admin_head) && admin_waiting == |admin_head && (admin_head & ~admin_listed) == '0
+      && (admin_waiting || admin_listed == '0))
+  else $error("admin wait list state broken");
+
+  // Grant admin SQs only from the head while the list holds one
+  a_admin_list_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant && win_admin && admin_waiting |-> admin_head[win_fn[FN_INDEX_W-1:0]])
+  else $error("admin SQ of function %0d granted past the admin wait list", win_fn);
+
+  // Hand out the admin slots in list order
+  // While an SQ is listed, every other function's admin SQ is granted at most once, because
+  // one granted behind it has to join again at the back.
+  for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_admin_order
+    logic [NUM_FUNCS-1:0] passed;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        passed <= '0;
+      end else if (!admin_listed[f]) begin
+        passed <= '0;
+      end else if (grant && win_admin) begin
+        passed[win_fn[FN_INDEX_W-1:0]] <= 1'b1;
+      end
+    end
+
+    a_admin_list_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        admin_listed[f] && grant && win_admin && win_fn != FN_W'(f)
+        |-> !passed[win_fn[FN_INDEX_W-1:0]])
+    else $error("admin SQ of function %0d granted twice while function %0d was listed", win_fn, f);
+  end
 
   // Bound the wait of every ready I/O SQ
   // The count holds the grants to other SQs of the function in the same class since the SQ

@@ -108,6 +108,7 @@ module mbo_sq_arb
   // verilator lint_on UNUSEDSIGNAL
 
   // First level
+  logic [NUM_FUNCS-1:0] admin_want;
   logic [NUM_FUNCS-1:0] admin_req;
   logic [CLASSES-1:0][NUM_IO-1:0] class_req;
   logic [NUM_FUNCS-1:0][CLASSES-1:0] class_any;
@@ -139,12 +140,23 @@ module mbo_sq_arb
   logic [NUM_FUNCS-1:0][1:0] class_s1;
   logic [NUM_FUNCS-1:0][CLAIM_W-1:0] io_limit_s1;
 
+  // Admin wait list, a head and the SQs queued behind it
+  // verilator lint_off UNUSEDSIGNAL
+  // The PF build has no list, and the bound checker reads its state.
+  logic [NUM_FUNCS-1:0] admin_head;
+  logic [NUM_FUNCS-1:0] admin_listed;
+  logic admin_waiting;
+  logic [NUM_FUNCS-1:0] fn_first;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [NUM_FUNCS-1:0] admin_turn;
+
   // Second level
   logic [NUM_FUNCS-1:0] admin_candidate;
   logic [NUM_FUNCS-1:0] fn_candidate;
   logic [NUM_FUNCS-1:0] fn_work;
   logic [NUM_FUNCS-1:0] fn_stopping;
   logic [NUM_FUNCS-1:0] fn_request;
+  logic fn_first_go;
   logic fn_valid;
   logic [FN_INDEX_W-1:0] fn_index;
   logic [NUM_FUNCS-1:0][RING_W-1:0] ring_index;
@@ -205,14 +217,16 @@ module mbo_sq_arb
 
   // Gather admin requests
   // An admin SQ without a slot credit is left out at the first level, so that its function
-  // offers its I/O SQs instead of waiting on a held admin class.
+  // offers its I/O SQs instead of waiting on a held admin class. While the wait list holds an
+  // SQ, only its head is offered.
   assign io_slot_ok    = io_slot_credit != '0;
   assign admin_slot_ok = admin_slot_credit != '0;
 
   for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_admin_req
     localparam int GQ = f * QUEUES_PER_FUNC;
-    assign admin_req[f] = qctx_arb_sq_ready[GQ] && !in_flight[GQ] && fn_ok[f]
-        && admin_unpromised[f] != '0 && admin_slot_ok;
+    assign admin_want[f] = qctx_arb_sq_ready[GQ] && !in_flight[GQ] && fn_ok[f]
+        && admin_unpromised[f] != '0;
+    assign admin_req[f] = admin_want[f] && admin_slot_ok && admin_turn[f];
   end
 
   // Place each I/O SQ by its function's mode and its own class
@@ -361,7 +375,7 @@ module mbo_sq_arb
   // The second level sees the function state only through the first level, so a function that
   // stops is still offered in the first cycle of the stop. That cycle is kept free of grants
   // below, which keeps the state input out of the function pick.
-  assign admin_candidate = admin_req_s1;
+  assign admin_candidate = admin_req_s1 & admin_turn;
 
   for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_ring
     localparam int FIRST = f * GROUPS_PER_FUNC;
@@ -417,9 +431,122 @@ module mbo_sq_arb
     end
   end
 
+  // Keep the admin wait list
+  // The admin SQs of every function share the admin slots. An SQ that can take no slot, or that
+  // finds others already waiting, joins the list, one a cycle in round-robin order, and the list
+  // hands the slots out in the order of joining. The head is offered alone and goes ahead of the
+  // function round robin while its function has credit in the round.
+  // The list takes the admin requests through registers, which keeps it off the paths of the
+  // late pool count.
+  if (SRIOV) begin : g_admin_wait
+    logic [ NUM_FUNCS-1:0] stalled;
+    logic [ NUM_FUNCS-1:0] stalled_s1;
+    logic [ NUM_FUNCS-1:0] want_s1;
+    logic [ NUM_FUNCS-1:0] join_onehot;
+    logic [FN_INDEX_W-1:0] join_index;
+    logic                  join_valid;
+    logic                  served;
+    logic                  dropped;
+    logic                  leave;
+    logic                  take;
+    logic                  queued;
+    logic [FN_INDEX_W-1:0] queued_index;
+    logic                  push;
+    logic                  pop;
+    logic [ NUM_FUNCS-1:0] head_next;
+
+    assign stalled = admin_want & ~admin_listed
+        & {NUM_FUNCS{!admin_slot_ok || admin_waiting}};
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stalled_s1 <= '0;
+        want_s1    <= '0;
+      end else begin
+        stalled_s1 <= stalled;
+        want_s1    <= admin_want;
+      end
+    end
+
+    // Take one new SQ a cycle
+    mbo_rr_arb #(
+        .N(NUM_FUNCS)
+    ) u_join (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req        (stalled_s1 & ~admin_listed),
+        .advance    (1'b1),
+        .grant      (join_onehot),
+        .grant_index(join_index),
+        .grant_valid(join_valid)
+    );
+
+    // Retire the head at its grant, or when its SQ stops waiting
+    assign served  = grant && win_admin && admin_waiting;
+    assign dropped = admin_waiting && !(|(want_s1 & admin_head));
+    assign leave   = served || dropped;
+
+    // Queue the SQs behind the head
+    // A function is listed at most once, so the queue never holds more than the others.
+    assign take = leave || !admin_waiting;
+    assign pop  = take && queued;
+    assign push = join_valid && !(take && !queued);
+
+    /* verilator lint_off PINCONNECTEMPTY */
+    mbo_fifo #(
+        .WIDTH(FN_INDEX_W),
+        .DEPTH(NUM_FUNCS)
+    ) u_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (push),
+        .in_ready (),
+        .in_data  (join_index),
+        .out_valid(queued),
+        .out_ready(pop),
+        .out_data (queued_index),
+        .count    ()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    // Move the head
+    always_comb begin
+      head_next = admin_head;
+      if (pop) begin
+        head_next = NUM_FUNCS'(1) << queued_index;
+      end else if (take) begin
+        head_next = join_valid ? join_onehot : '0;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        admin_head    <= '0;
+        admin_listed  <= '0;
+        admin_waiting <= 1'b0;
+        admin_turn    <= '1;
+      end else begin
+        admin_head    <= head_next;
+        admin_listed  <= (admin_listed & ~(leave ? admin_head : '0))
+            | (join_valid ? join_onehot : '0);
+        admin_waiting <= |head_next;
+        admin_turn    <= (|head_next) ? head_next : '1;
+      end
+    end
+
+    assign fn_first = admin_waiting ? admin_candidate : '0;
+  end else begin : g_admin_all
+    assign admin_head    = '0;
+    assign admin_listed  = '0;
+    assign admin_waiting = 1'b0;
+    assign admin_turn    = '1;
+    assign fn_first      = '0;
+  end
+
   // Pick the function
   // A function without a candidate is left out of the request, so it costs no grant slot.
-  // Admin and I/O grants both spend the function credit.
+  // Admin and I/O grants both spend the function credit. A grant to the head of the admin wait
+  // list leaves the round-robin pointer where it is.
   if (SRIOV) begin : g_fn_arb
     logic [NUM_FUNCS-1:0] fn_disabling;
     logic [NUM_FUNCS-1:0] fn_grantable;
@@ -462,7 +589,9 @@ module mbo_sq_arb
         .ctrl_all_cfg_wr           (ctrl_all_cfg_wr),
         .fn_candidate              (fn_candidate),
         .fn_work                   (fn_grantable),
+        .fn_first                  (fn_first),
         .fn_request                (fn_request),
+        .fn_first_go               (fn_first_go),
         .fn_below_limit            (fn_below_limit),
         .fn_room                   (fn_room),
         .fn_outstanding            (fn_outstanding),
@@ -478,6 +607,7 @@ module mbo_sq_arb
     assign fn_underflow   = '0;
     assign fn_entries     = '0;
     assign fn_request     = fn_candidate;
+    assign fn_first_go    = 1'b0;
   end
 
   mbo_rr_arb #(
@@ -486,7 +616,7 @@ module mbo_sq_arb
       .clk        (clk),
       .rst_n      (rst_n),
       .req        (fn_request),
-      .advance    (grant),
+      .advance    (grant && !fn_first_go),
       .grant      (fn_onehot),
       .grant_index(fn_index),
       .grant_valid(fn_valid)

@@ -39,7 +39,9 @@ module mbo_sq_arb_fn
     // Candidates and the function request
     input  logic [NUM_FUNCS-1:0]                    fn_candidate,
     input  logic [NUM_FUNCS-1:0]                    fn_work,
+    input  logic [NUM_FUNCS-1:0]                    fn_first,
     output logic [NUM_FUNCS-1:0]                    fn_request,
+    output logic                                    fn_first_go,
     output logic [NUM_FUNCS-1:0]                    fn_below_limit,
     output logic [NUM_FUNCS-1:0][      CLAIM_W-1:0] fn_room,
     output logic [NUM_FUNCS-1:0][      LIMIT_W-1:0] fn_outstanding,
@@ -249,6 +251,12 @@ module mbo_sq_arb_fn
   // A round ends when no function with grantable work or a claim in flight has credit. A
   // function whose group is masked for the cycle after its grant still counts as having work.
   assign fn_new_round = !(|has_credit);
-  assign fn_request   = fn_new_round ? fn_candidate : fn_candidate & has_credit;
+
+  // Request the first function alone while it has credit or a round starts
+  // The first function is the head of the admin wait list, a candidate with grantable work. Once
+  // its credit is spent the others take their turns, and the next round serves it first.
+  assign fn_first_go = |(fn_first & has_credit) || (fn_new_round && |fn_first);
+  assign fn_request  = fn_first_go ? fn_first
+      : fn_new_round ? fn_candidate : fn_candidate & has_credit;
 
 endmodule

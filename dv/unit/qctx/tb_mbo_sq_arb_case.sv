@@ -111,6 +111,10 @@ module tb_mbo_sq_arb_case
   int                        admin_promised   [ NUM_FUNCS];
   int                        slots_used       [SLOT_CLASSES];
   int                        slot_hold;
+  int                        read_latency;
+  int                        tag_free_min     [SLOT_CLASSES];
+  int                        tag_free_span    [SLOT_CLASSES];
+  int                        refill_level     [NUM_QUEUES];
   int                        class_grants     [   CLASSES];
   int                        class_entries    [   CLASSES];
   int                        grants;
@@ -155,13 +159,17 @@ module tb_mbo_sq_arb_case
   bit                        stale_pipe       [         2];
   int                        admin_grants     [ NUM_FUNCS];
   int                        admin_waited     [ NUM_FUNCS];
+  int                        admin_passed     [ NUM_FUNCS];
   int                        worst_admin_wait;
+  int                        worst_admin_pass;
   bit                        check_admin_wait;
+  bit                        check_admin_total;
   int                        admin_wait_bound [ NUM_FUNCS];
   longint                    io_tags_since;
   int                        io_returned      [RETURN_LAG];
   int                        admin_returned   [ NUM_FUNCS] [RETURN_LAG];
   longint                    admin_tags_since [ NUM_FUNCS];
+  longint                    admin_ready_last [ NUM_FUNCS];
 
   task automatic fail(input string message);
     $display("FAIL tb_mbo_sq_arb: %s cycle %0d: %s", NAME, cycle, message);
@@ -200,6 +208,21 @@ module tb_mbo_sq_arb_case
   function automatic bit admin_eligible(input int fn);
     return eligible(fn * QUEUES_PER_FUNC) && cycle - admin_tags_since[fn] >= SETTLE
         && slots_used[1] < ADMIN_SLOTS && cycle - admin_slot_since >= SETTLE;
+  endfunction
+
+  // An admin SQ that can take a free admin slot is known to be grantable only while no other
+  // admin SQ has been ready lately, because admin SQs that wait together are served from the
+  // admin wait list in an order the bench does not follow.
+  function automatic bit admin_grantable(input int fn);
+    for (int f = 0; f < NUM_FUNCS; f++) begin
+      if (f != fn && cycle - admin_ready_last[f] <= SETTLE) return 0;
+    end
+    return admin_eligible(fn);
+  endfunction
+
+  // An admin SQ waits while it is eligible and its pool has a tag, whatever the admin slots
+  function automatic bit admin_waiting(input int fn);
+    return eligible(fn * QUEUES_PER_FUNC) && cycle - admin_tags_since[fn] >= SETTLE;
   endfunction
 
   function automatic bit io_eligible(input int gq);
@@ -294,7 +317,7 @@ module tb_mbo_sq_arb_case
         if (check_fn_rounds) begin
           for (int f = 0; f < NUM_FUNCS; f++) begin
             bit busy;
-            busy = admin_eligible(f) || in_flight[f*QUEUES_PER_FUNC];
+            busy = admin_grantable(f) || in_flight[f*QUEUES_PER_FUNC];
             for (int q = f * QUEUES_PER_FUNC + 1; q < (f + 1) * QUEUES_PER_FUNC; q++) begin
               if (io_eligible(q) || in_flight[q]) busy = 1;
             end
@@ -319,20 +342,25 @@ module tb_mbo_sq_arb_case
       if (outstanding[fn] > worst_outstanding[fn]) worst_outstanding[fn] = outstanding[fn];
     end
 
-    // Wait of every eligible admin SQ in grants to other functions
-    // The admin SQs of all functions share the admin fetch slots, so the wait restarts whenever
-    // those slots are all taken.
+    // Wait of every waiting admin SQ in grants to other functions
+    // The count runs on while the admin fetch slots are all taken. The admin grants among them
+    // are bounded for every input, all grants together only where the case asks for it.
     for (int f = 0; f < NUM_FUNCS; f++) begin
       int aq;
       aq = f * QUEUES_PER_FUNC;
-      if (slots_used[1] >= ADMIN_SLOTS) begin
-        admin_waited[f] = 0;
-      end else if (aq == gq) begin
+      if (aq == gq) begin
         if (admin_waited[f] > worst_admin_wait) worst_admin_wait = admin_waited[f];
+        if (admin_passed[f] > worst_admin_pass) worst_admin_pass = admin_passed[f];
         admin_waited[f] = 0;
-      end else if (f != fn && admin_eligible(f)) begin
+        admin_passed[f] = 0;
+      end else if (f != fn && admin_waiting(f)) begin
         admin_waited[f]++;
-        if (check_admin_wait && admin_waited[f] > admin_wait_bound[f]) begin
+        if (is_admin(gq)) admin_passed[f]++;
+        if (check_admin_wait && admin_passed[f] > admin_wait_bound[f] + NUM_FUNCS - 1) begin
+          fail($sformatf("admin SQ of function %0d passed over by %0d admin grants", f,
+                         admin_passed[f]));
+        end
+        if (check_admin_total && admin_waited[f] > admin_wait_bound[f]) begin
           fail($sformatf("admin SQ of function %0d passed over for %0d grants", f, admin_waited[f]
                ));
         end
@@ -445,7 +473,9 @@ module tb_mbo_sq_arb_case
       entries[p.gq] -= done_count;
       if (!is_admin(p.gq)) class_entries[prio_of[p.gq]] += done_count;
       if (refill && refill_of[p.gq] && shallow) entries[p.gq] = 1 + $urandom % 3;
-      else if (refill && refill_of[p.gq] && entries[p.gq] < 16) entries[p.gq] += 16;
+      else if (refill && refill_of[p.gq] && refill_level[p.gq] != 0) begin
+        entries[p.gq] = refill_level[p.gq];
+      end else if (refill && refill_of[p.gq] && entries[p.gq] < 16) entries[p.gq] += 16;
       in_flight[p.gq] = 0;
       qctx_arb_claim_done_valid <= 1'b1;
       qctx_arb_claim_done <= '{
@@ -466,17 +496,42 @@ module tb_mbo_sq_arb_case
           credit[fn][class_id] += p.limit - done_count;
         end
       end
+      // Free the slot once its last entry reaches the parser
+      // With a host read latency the entries arrive when the read is answered and drain at two
+      // buffer reads each.
       if (done_count == 0) slot_due[is_admin(p.gq)].push_back(cycle + 1);
-      else
+      else if (read_latency != 0) begin
+        int     latency;
+        longint answer;
+        latency = read_latency + int'($urandom_range(10));
+        answer  = cycle + longint'(latency);
+        slot_due[is_admin(p.gq)].push_back(answer + 2 * longint'(done_count));
+        for (int k = 0; k < done_count; k++) begin
+          parse_due.push_back(p.gq);
+          parse_time.push_back(answer + 2 * longint'(k) + 1);
+        end
+      end else begin
         slot_due[is_admin(
             p.gq
         )].push_back(
             cycle + longint'(slot_hold) + longint'($urandom % (10 * slot_hold))
         );
-      for (int k = 0; k < done_count; k++) begin
-        parse_due.push_back(p.gq);
-        parse_time.push_back(cycle + 10 + $urandom % 100);
+        for (int k = 0; k < done_count; k++) begin
+          parse_due.push_back(p.gq);
+          parse_time.push_back(cycle + 10 + $urandom % 100);
+        end
       end
+    end
+
+    // Note when each class last had every slot taken
+    // The arbiter takes the slot at the grant and sees a free a cycle after the bench, so a claim
+    // that the port still holds counts, and the count is taken ahead of this cycle's frees.
+    begin
+      int held_class;
+      held_class = (arb_qctx_claim_valid && !qctx_arb_claim_ready)
+          ? int'(is_admin(int'(arb_qctx_claim.gq))) : -1;
+      if (slots_used[1] + int'(held_class == 1) >= ADMIN_SLOTS) admin_slot_since = cycle;
+      if (slots_used[0] + int'(held_class == 0) >= IO_SLOTS) io_slot_since = cycle;
     end
 
     // Slot frees, one a cycle per class, none while the class is held
@@ -492,8 +547,6 @@ module tb_mbo_sq_arb_case
       end
       fetch_arb_slot_free[c] <= slot_free;
     end
-    if (slots_used[1] >= ADMIN_SLOTS) admin_slot_since = cycle;
-    if (slots_used[0] >= IO_SLOTS) io_slot_since = cycle;
 
     // Parsed entries take their tags, one a cycle
     // Entries of an ended enable go first and are discarded without a tag.
@@ -529,8 +582,10 @@ module tb_mbo_sq_arb_case
       if (!entry_admin && hold_tags[entry_fn]) begin
         held[entry_fn].push_back(gq);
       end else begin
+        int hold;
+        hold = tag_free_min[entry_admin] + int'($urandom % 32'(tag_free_span[entry_admin] + 1));
         tag_free_due.push_back(gq);
-        tag_free_time.push_back(cycle + 50 + $urandom % 300);
+        tag_free_time.push_back(cycle + longint'(hold));
       end
     end
     parse_arb_entry_done_valid <= entry_done;
@@ -582,6 +637,11 @@ module tb_mbo_sq_arb_case
     end
 
     // Queue readiness follows the claim results
+    for (int f = 0; f < NUM_FUNCS; f++) begin
+      int aq;
+      aq = f * QUEUES_PER_FUNC;
+      if (qctx_arb_sq_ready[aq] && !in_flight[aq]) admin_ready_last[f] = cycle;
+    end
     for (int q = 0; q < NUM_QUEUES; q++) begin
       ready[q] = entries[q] > 0;
       if (!(qctx_arb_sq_ready[q] && !in_flight[q])) ready_since[q] = cycle + 1;
@@ -1000,6 +1060,7 @@ module tb_mbo_sq_arb_case
     int total;
     int weight_sum;
     int admin_total;
+    longint start;
     $display("tb_mbo_sq_arb: %s admin SQs inside the function rounds", NAME);
     set_mode(0);
     reset_functions();
@@ -1011,6 +1072,7 @@ module tb_mbo_sq_arb_case
       fn_grants[f] = 0;
       admin_grants[f] = 0;
       admin_waited[f] = 0;
+      admin_passed[f] = 0;
     end
     worst_admin_wait = 0;
     check_fn_rounds = 1;
@@ -1020,14 +1082,17 @@ module tb_mbo_sq_arb_case
     for (int f = 0; f < NUM_FUNCS; f++) begin
       admin_wait_bound[f] = weight_sum - (f % 4 + 1) + NUM_FUNCS - 1;
       admin_waited[f] = 0;
+      admin_passed[f] = 0;
     end
     worst_admin_wait = 0;
+    worst_admin_pass = 0;
     check_admin_wait = 1;
     for (int f = 0; f < NUM_FUNCS; f++) begin
       fn_grants[f] = 0;
       admin_grants[f] = 0;
     end
     total = fn_rounds;
+    start = cycle;
     wait (fn_rounds >= total + 100);
     check_fn_rounds = 0;
     check_admin_wait = 0;
@@ -1039,10 +1104,116 @@ module tb_mbo_sq_arb_case
       if (admin_grants[f] == 0) fail($sformatf("admin SQ of function %0d never granted", f));
     end
     drain();
-    $display(
-        "tb_mbo_sq_arb: %s %0d grants, %0d of them admin, worst admin wait %0d grants (bound %0d)",
-        NAME, total, admin_total, worst_admin_wait, weight_sum - 1 + NUM_FUNCS - 1);
+    $display("tb_mbo_sq_arb: %s %0d grants in %0d cycles, %0d of them admin", NAME, total,
+             cycle - start, admin_total);
+    $display("tb_mbo_sq_arb: %s worst admin wait %0d grants, %0d admin (admin bound %0d)", NAME,
+             worst_admin_wait, worst_admin_pass, weight_sum - 1 + 2 * (NUM_FUNCS - 1));
     for (int f = 0; f < NUM_FUNCS; f++) set_fn_arb(f, IO_TAGS, 0);
+  endtask
+
+  // Ring one admin entry at a time on a function while seven others keep their admin SQs full
+  // Every function keeps its first I/O SQ 40 entries ahead, reads are answered after 455 to 465
+  // cycles, and the back end and firmware free tags after 0 to 4 and 1 to 60 cycles, so the
+  // admin slots are nearly always taken when the entry is rung. The grants to other functions
+  // are counted from the ring to the admin grant, without a restart when the slots fill.
+  task automatic run_admin_slots_shared();
+    localparam int ACTIVE = 8;
+    localparam int LISTENER = ACTIVE - 1;
+    localparam int RINGS = 8;
+    localparam longint ADMIN_WAIT = 20000;
+    int bound;
+    int full;
+    int most;
+    int longest;
+    longint start;
+    $display("tb_mbo_sq_arb: %s admin SQ of function %0d rung alone beside %0d full ones", NAME,
+             LISTENER, ACTIVE - 1);
+    set_mode(0);
+    reset_functions();
+    bound = NUM_FUNCS - 1 + NUM_FUNCS - 1;
+    read_latency = 455;
+    tag_free_min[0] = 0;
+    tag_free_span[0] = 4;
+    tag_free_min[1] = 1;
+    tag_free_span[1] = 59;
+    for (int f = 0; f < NUM_FUNCS; f++) begin
+      admin_wait_bound[f] = bound;
+      admin_waited[f] = 0;
+      admin_passed[f] = 0;
+    end
+    worst_admin_wait = 0;
+    worst_admin_pass = 0;
+    check_fn_rounds = 1;
+    check_admin_wait = 1;
+    check_admin_total = 1;
+
+    // Fill the I/O SQs and the seven admin SQs
+    refill = 1;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      int fn;
+      fn = queue_fn(q);
+      refill_of[q] = fn < ACTIVE && (is_admin(q) ? fn != LISTENER : q % QUEUES_PER_FUNC == 1);
+      refill_level[q] = refill_of[q] ? (is_admin(q) ? 16 : 40) : 0;
+      entries[q] = refill_level[q];
+    end
+    repeat (3000) @(negedge clk);
+
+    // Ring the listener's admin SQ at random spacing and count the grants until its own
+    full = 0;
+    most = 0;
+    longest = 0;
+    for (int i = 0; i < RINGS; i++) begin
+      int     passed;
+      bit     granted;
+      bit     taken;
+      longint wait_cycles;
+      repeat (200 + $urandom % 1800) @(negedge clk);
+      taken = slots_used[1] >= ADMIN_SLOTS;
+      entries[LISTENER*QUEUES_PER_FUNC] = 1;
+      start = cycle;
+      passed = 0;
+      granted = 0;
+      while (!granted && cycle < start + ADMIN_WAIT) begin
+        @(negedge clk);
+        if (slots_used[1] >= ADMIN_SLOTS) taken = 1;
+        if (arb_qctx_claim_valid && qctx_arb_claim_ready) begin
+          if (int'(arb_qctx_claim.gq) == LISTENER * QUEUES_PER_FUNC) granted = 1;
+          else if (queue_fn(int'(arb_qctx_claim.gq)) != LISTENER) passed++;
+        end
+      end
+      wait_cycles = cycle - start;
+      if (!granted) begin
+        fail($sformatf("admin entry %0d of function %0d not granted in %0d cycles", i, LISTENER,
+                       ADMIN_WAIT));
+      end
+      if (taken) full++;
+      if (passed > most) most = passed;
+      if (int'(wait_cycles) > longest) longest = int'(wait_cycles);
+      $display("tb_mbo_sq_arb: %s ring %0d waited %0d grants, %0d cycles, admin slots %s", NAME,
+               i, passed, wait_cycles, taken ? "taken" : "free");
+      if (passed > bound) begin
+        fail($sformatf("admin SQ of function %0d passed over for %0d grants, bound %0d", LISTENER,
+                       passed, bound));
+      end
+      do @(negedge clk); while (in_flight[LISTENER*QUEUES_PER_FUNC]);
+    end
+    check_fn_rounds = 0;
+    check_admin_wait = 0;
+    check_admin_total = 0;
+
+    // Require rings that met the admin slots all taken
+    if (full == 0) fail("no ring met the admin slots all taken");
+    $display("tb_mbo_sq_arb: %s %0d rings, %0d with the admin slots taken, worst %0d grants (bound %0d), %0d cycles",
+             NAME, RINGS, full, most, bound, longest);
+    $display("tb_mbo_sq_arb: %s worst wait of every admin SQ %0d grants, %0d admin", NAME,
+             worst_admin_wait, worst_admin_pass);
+    drain();
+    read_latency = 0;
+    for (int c = 0; c < SLOT_CLASSES; c++) begin
+      tag_free_min[c]  = 50;
+      tag_free_span[c] = 299;
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) refill_level[q] = 0;
   endtask
 
   // Shut down random functions for one to three cycles under traffic
@@ -1247,6 +1418,7 @@ module tb_mbo_sq_arb_case
       for (int r = 0; r < NUM_QUEUES; r++) passed_by[q][r] = 0;
       prio_of[q] = 0;
       refill_of[q] = 1;
+      refill_level[q] = 0;
       ready_since[q] = 0;
     end
     for (int f = 0; f < NUM_FUNCS; f++) begin
@@ -1268,7 +1440,9 @@ module tb_mbo_sq_arb_case
       fn_grants[f] = 0;
       admin_grants[f] = 0;
       admin_waited[f] = 0;
+      admin_passed[f] = 0;
       admin_tags_since[f] = 0;
+      admin_ready_last[f] = -100;
     end
     io_tags_since = 0;
     for (int k = 0; k < RETURN_LAG; k++) begin
@@ -1278,11 +1452,18 @@ module tb_mbo_sq_arb_case
     stale_pipe[0] = 1'b0;
     stale_pipe[1] = 1'b0;
     worst_admin_wait = 0;
+    worst_admin_pass = 0;
     check_admin_wait = 0;
+    check_admin_total = 0;
     fn_rounds = 0;
     check_rounds = 0;
     check_fn_rounds = 0;
     slot_hold = 20;
+    read_latency = 0;
+    for (int c = 0; c < SLOT_CLASSES; c++) begin
+      tag_free_min[c]  = 50;
+      tag_free_span[c] = 299;
+    end
     claim_latency = CLAIM_LATENCY;
     qctx_arb_sq_ready = '0;
     qctx_arb_sq_prio = '0;
@@ -1431,6 +1612,7 @@ module tb_mbo_sq_arb_case
       run_function_limit_lowered();
       run_function_reenable();
       run_admin_io_slots_held();
+      run_admin_slots_shared();
     end
     run_function_reset();
     done = 1'b1;
