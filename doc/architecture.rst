@@ -198,7 +198,8 @@ per function in the PF build, one group of 8 in the SR-IOV build). Each pick off
 requesting SQ at or past its pointer, wrapping to the lowest one, and also offers the lowest
 requesting SQ on its own. The second level picks the function round robin among those with a
 waiting admin SQ or I/O group, then the admin SQ of the winning function if it waits, and otherwise
-the group ring inside that function. The pick that granted is advanced a cycle after the grant with
+the group ring inside that function. In the SR-IOV build the head of the admin wait list, described
+below, goes ahead of that round robin. The pick that granted is advanced a cycle after the grant with
 only the winner requesting, so its pointer moves past the granted SQ. The group then sits out the
 next grant in that class only.
 
@@ -271,6 +272,41 @@ it also masks the I/O work that holds a function round open, so while the I/O sl
 a function with I/O SQs and credit left does not keep the admin SQ of a function with spent credit
 waiting. With every I/O slot taken no I/O SQ is offered, so a round can end there only at an admin
 grant, and I/O traffic alone keeps its function shares.
+
+In the SR-IOV build the 32 admin SQs share the 4 admin slots through the admin wait list
+(``g_admin_wait``), which is held in three parts. The PF build has one admin SQ and no list.
+
+.. list-table:: Admin wait list
+   :header-rows: 1
+
+   * - part
+     - contents
+   * - ``admin_head``
+     - one-hot register of the function at the head, zero while the list is empty
+   * - ``u_queue``
+     - ``mbo_fifo`` of 32 function numbers queued behind the head, in joining order
+   * - ``admin_listed``
+     - one bit per function on the list, head included
+
+The first level marks an admin SQ as stalled when it could be granted except that no admin credit
+is free or the list holds an SQ, and its function is not listed yet. The stalled bits and the
+admin requests are registered, and a round robin (``u_join``) takes one stalled function a cycle
+onto the list, into the head register if it is empty and into the queue otherwise. The list thus
+sees the late pool count only through registers. While the list holds an SQ, ``admin_turn``
+(registered with the head) masks every other admin request at the first level and every other
+admin candidate at the second, so no other admin SQ is offered. The head leaves at its grant, or
+when its registered request shows that it no longer waits, and the queue's oldest entry moves into
+the head register at the same clock edge. The bound checker asserts that the three parts agree
+(``a_admin_list_state``), that every admin grant goes to the head while the list holds an SQ
+(``a_admin_list_head``), and that no admin SQ is granted twice while another function's admin SQ is
+listed (``a_admin_list_order``).
+
+The head is passed to ``mbo_sq_arb_fn`` as ``fn_first``. While its function has credit, or when a
+round starts, ``fn_first_go`` requests that function alone, so it is granted ahead of the round
+robin. That grant spends its credit as any other but leaves the round-robin pointer in place, so
+the order of the other functions is kept. A head whose function has spent its credit waits for the
+next round and holds the free admin slot meanwhile. Functions on the list keep offering their I/O
+SQs, and the list never masks an I/O offer, so a held admin class does not slow I/O grants.
 
 A grant needs a free fetch slot of its class and a free claim port, and it is followed by one idle
 cycle, so the first level always sees the in-flight bits, tag promises and credits of the previous

@@ -739,10 +739,32 @@ otherwise to one of its I/O SQs. A function that is not ready, or that has no SQ
 granted, is skipped without costing a grant slot. A function whose outstanding I/O commands (tags
 allocated since the function was last enabled and not yet freed, plus entries claimed and not yet
 parsed) reach its limit gets no I/O grant until one of them ends. Admin commands are not counted
-against the limit and are still granted at it. While an admin SQ with a free admin tag waits, the
-other functions receive at most ``S − (weight_f + 1) + 31`` grants, where *S* is the sum of
-``weight + 1`` over all functions. The admin SQs of all functions share the 4 admin fetch slots, so
-the count starts again whenever those slots are all taken.
+against the limit and are still granted at it.
+
+The admin SQs of all functions share the 4 admin fetch slots. An admin SQ with a free admin tag
+that finds no admin slot free, or finds other admin SQs already waiting for one, joins the admin
+wait list. SQs join one a cycle, in round-robin order of their functions when several are waiting
+to join, and leave the list in the order they joined. Only the SQ at the head of the list is
+offered. It is granted at the first free admin slot ahead of the function round robin while its
+function has credit left in the round, and otherwise as the first grant of the next round. No other
+admin SQ is granted while the list holds one. A function whose admin SQ is on the list still offers
+its I/O SQs, so an admin class that is held downstream stops admin grants only. An SQ that stops
+waiting (its function stops, for example) leaves the list when it reaches the head.
+
+While an admin SQ with a free admin tag waits, the other functions receive:
+
+* at most ``S − (weight_f + 1) + 31`` grants while it is offered, where *S* is the sum of
+  ``weight + 1`` over all functions,
+* at most 16 grants in the at most 32 cycles it takes to join the list,
+* one admin grant for each SQ that joined the list ahead of it (at most 31), and no other admin
+  grant,
+* I/O grants while it is on the list, which only the 32 I/O fetch slots limit, to 32 plus the
+  number of I/O slots freed meanwhile.
+
+The first bound is therefore the bound of the whole wait exactly when an admin slot is free and the
+list is empty from the start of the wait to the grant. With the admin slots taken, the I/O grants
+during the list wait depend on how fast the host answers the fetch reads, and no bound in grants
+holds for every input.
 
 Commands
 --------
