@@ -1043,6 +1043,19 @@ since, and the window has not been counted again.
        of function 17 and a shutdown of function 30 while function 0 keeps running. Function 5
        reads reset values in CC, CSTS, AQA, ASQ, ACQ, INTMS, its MSI-X table (masked) and PBA
        after ``cfg_flr_done``, and ``EVT_FLR_DONE`` is sent. All four functions then carry traffic
+   * - ``sriov_admin_wait``
+     - 2
+     - functions 0 to 7 of weight 0 set with ``FWC_SET_FN_ARB``, each with CQ 1 and SQ 1 of 1,024
+       entries kept 40 flushes ahead of its fetches, and functions 0 to 6 with 16 Get Features
+       kept rung on their admin SQs of 32 entries. Host reads are answered after 455 to 465
+       cycles, the back end completes after 0 to 4 cycles and firmware completes each admin
+       command 1 to 60 cycles after taking it. Eight times, at random spacing, one Get Features is
+       rung on the admin SQ of function 7, and the fetch reads of the other functions (function
+       from ``ARUSER``) are counted from the response of its doorbell write to its own admin fetch
+       read. No wait may exceed S − (weight + 1) + 31 = 62 grants, with S = 32 over the 32
+       functions, and the count does not start again when the 4 admin fetch slots are all taken.
+       The test prints each wait in grants and cycles and the I/O fetch reads of every function.
+       Seeds 1 and 3
    * - ``knobs``
      - 2
      - traffic shaped by a knob file (see Coverage-directed search), for cases that the search

@@ -155,6 +155,11 @@ class mbo_firmware;
     end
   endtask
 
+  // Admin service time drawn per command. With a nonzero range the commands are served side by
+  // side, each after its own delay, so a slow one does not hold up the rest.
+  int unsigned admin_delay_min = 0;
+  int unsigned admin_delay_max = 0;
+
   // Admin command service
   task run();
     fork
@@ -164,8 +169,21 @@ class mbo_firmware;
       mbo_mbx_t entry;
       while (mbx_queue.size() == 0) mbo_wait::cycle();
       entry = mbx_queue.pop_front();
-      serve_admin(entry);
+      if (admin_delay_max == 0) serve_admin(entry);
+      else serve_later(entry);
     end
+  endtask
+
+  // Serve one admin command after its delay unless a device reset comes first
+  task serve_later(mbo_mbx_t entry);
+    int unsigned delay = $urandom_range(admin_delay_min, admin_delay_max);
+    int unsigned started = generation;
+    fork
+      begin
+        mbo_wait::cycles(delay);
+        if (generation == started) serve_admin(entry);
+      end
+    join_none
   endtask
 
   // Shutdown acknowledgement

@@ -64,6 +64,7 @@ TOP_TESTS += disable_queued_write@1 excess_before_cpl@1
 TOP_TESTS_SRIOV += disable_queued_write@1 excess_before_cpl@1
 TOP_TESTS += fetch_io_outstanding@1
 TOP_TESTS_SRIOV += fetch_io_outstanding@1
+TOP_TESTS_SRIOV += sriov_admin_wait@1 sriov_admin_wait@3
 
 TOP_TESTS_RANDINIT += first_release_rw@4 reset_traffic@5
 
