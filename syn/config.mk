@@ -77,6 +77,22 @@ export POST_CTS_TCL            = $(MBO_ROOT)/syn/cts_repair.tcl
 export MBO_HOLD_BUFFER_PERCENT = 50
 endif
 
+# Tag piece
+# Its 100 macros leave rows too short for the hold buffers of the hook in a
+# core of 40%, so it keeps the default core.
+ifeq ($(MBO_UNIT),cmd_parse_tags)
+export CORE_UTILIZATION = 30
+endif
+
+# Realigner piece
+# Its 64 ring macros sit close together in a core of 30%, and the global
+# router could not clear the overflow between their pins. Give it a larger
+# core and wider channels around the macros.
+ifeq ($(MBO_UNIT),wr_mover_align)
+export CORE_UTILIZATION = 20
+export MACRO_PLACE_HALO = 5 5
+endif
+
 # Queue contexts
 # Their input ports reach about 4,000 flops and the CQ and SQ context macros
 # over a deep clock tree, so the 100 ps port hold budget asks for hold buffers
