@@ -78,10 +78,13 @@ export MBO_HOLD_BUFFER_PERCENT = 50
 endif
 
 # Tag piece
-# Its 100 macros leave rows too short for the hold buffers of the hook in a
-# core of 40%, so it keeps the default core.
+# Its 100 macros leave slivers of rows between them, where the hold buffers
+# of the hook and the buffers of the repair after global routing could not be
+# placed in a core of 40% or with the common halo. Keep the default core and
+# widen the channels around the macros.
 ifeq ($(MBO_UNIT),cmd_parse_tags)
 export CORE_UTILIZATION = 30
+export MACRO_PLACE_HALO = 5 5
 endif
 
 # Realigner piece
