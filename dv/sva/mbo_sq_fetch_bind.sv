@@ -50,5 +50,8 @@ bind mbo_sq_fetch mbo_sq_fetch_sva u_mbo_sq_fetch_sva (
     .shared_push            (shared_push),
     .shared_in_ready        (shared_in_ready),
     .shared_pop             (shared_pop),
-    .shared_valid           (shared_valid)
+    .shared_valid           (shared_valid),
+    .shared_io_valid        (ar_shared_valid),
+    .shared_io_pop          (ar_shared_pop),
+    .admin_ar_pop           (ar_admin_pop)
 );

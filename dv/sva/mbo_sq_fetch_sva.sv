@@ -54,7 +54,10 @@ module mbo_sq_fetch_sva
     input logic                                    shared_push,
     input logic                                    shared_in_ready,
     input logic                                    shared_pop,
-    input logic                                    shared_valid
+    input logic                                    shared_valid,
+    input logic                                    shared_io_valid,
+    input logic                                    shared_io_pop,
+    input logic                                    admin_ar_pop
 );
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -74,6 +77,7 @@ module mbo_sq_fetch_sva
   logic [$clog2(ID_FETCH_NUM)-1:0]              r_id;
   logic [$clog2(ID_FETCH_NUM)-1:0]              fill_slot_id;
   logic                                         offer_waiting;
+  logic [$clog2(FETCH_SLOTS+1)-1:0]             admin_passes;
   logic [           MAX_FUNCS-1:0][EPOCH_W-1:0] epoch_d1;
   logic [           MAX_FUNCS-1:0][EPOCH_W-1:0] epoch_d2;
   logic [           MAX_FUNCS-1:0][EPOCH_W-1:0] epoch_d3;
@@ -197,6 +201,22 @@ module mbo_sq_fetch_sva
   a_shared_answer :
   assert property (@(posedge clk) disable iff (!rst_n) shared_pop |-> shared_valid)
   else $error("read of the shared ID answered with no read noted");
+
+  // Admin reads pass a waiting I/O read of the shared ID at most once per admin slot
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admin_passes <= '0;
+    end else if (!shared_io_valid || shared_io_pop) begin
+      admin_passes <= '0;
+    end else if (admin_ar_pop) begin
+      admin_passes <= admin_passes + 1'b1;
+    end
+  end
+
+  a_admin_passes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    admin_passes <= ($bits(admin_passes))'(ADMIN_SLOTS))
+  else $error("%0d admin reads passed one waiting I/O read of the shared ID", admin_passes);
 
   a_ar_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) claim_alloc |-> ar_queue_in_ready)

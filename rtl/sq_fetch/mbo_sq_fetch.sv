@@ -52,9 +52,10 @@ module mbo_sq_fetch
   localparam int IO_ROUNDS = IO_SLOTS / ID_FETCH_NUM;
   localparam int ROUND_W = (IO_ROUNDS > 1) ? $clog2(IO_ROUNDS) : 1;
   localparam int ADMIN_W = (ADMIN_SLOTS > 1) ? $clog2(ADMIN_SLOTS) : 1;
-  localparam int SHARED_DEPTH = IO_ROUNDS + ADMIN_SLOTS;
-  // Keep two places at the smallest proof size, where one would leave the FIFO no pointer bit
+  // Keep two places at the smallest proof size, where one would leave a FIFO no pointer bit
   localparam int LOW_DEPTH = (IO_SLOTS - IO_ROUNDS > 1) ? IO_SLOTS - IO_ROUNDS : 2;
+  localparam int SHARED_IO_DEPTH = (IO_ROUNDS > 1) ? IO_ROUNDS : 2;
+  localparam int ADMIN_QUEUE_DEPTH = (ADMIN_SLOTS > 1) ? ADMIN_SLOTS : 2;
   localparam int SHARED_OUT_W = $clog2(HID_READS + 1);
   localparam int ENTRY_W = $clog2(FETCH_MAX_ENTRIES);
   localparam int BEATS_PER_ENTRY = SQE_BYTES / HBEAT_BYTES;
@@ -87,6 +88,12 @@ module mbo_sq_fetch
     logic [EPOCH_W-1:0] epoch;
     logic               admin;
   } slot_meta_t;
+
+  typedef struct packed {
+    logic [HADDR_W-1:0] addr;
+    logic [HLEN_W-1:0]  len;
+    logic [FN_W-1:0]    fn;
+  } shared_read_t;
 
   typedef struct packed {
     mbo_sqe_t           sqe;
@@ -124,6 +131,7 @@ module mbo_sq_fetch
   logic                                                        claim_alloc;
   logic                                                        claim_zero;
   mbo_ax_t                                                     claim_ar;
+  shared_read_t                                                claim_shared_read;
   logic                                                        claim_fn_live;
   logic         [               EPOCH_W-1:0]                   claim_epoch;
   logic                                                        claim_admin;
@@ -132,14 +140,23 @@ module mbo_sq_fetch
   logic                                                        ar_low_valid;
   logic                                                        ar_low_pop;
   mbo_ax_t                                                     ar_low_head;
+  logic                                                        ar_shared_push;
   logic                                                        ar_shared_valid;
   logic                                                        ar_shared_pop;
-  mbo_ax_t                                                     ar_shared_head;
-  logic         [          SHARED_OUT_W-1:0]                   shared_out;
+  shared_read_t                                                ar_shared_head;
+  logic                                                        ar_admin_push;
+  logic                                                        ar_admin_valid;
+  logic                                                        ar_admin_pop;
+  shared_read_t                                                ar_admin_head;
+  shared_read_t                                                ar_shared_pick;
+  logic                                                        ar_shared_room;
   logic                                                        ar_shared_open;
+  logic                                                        ar_admin_open;
   logic                                                        ar_pick_shared;
+  logic                                                        ar_pick_admin;
   logic                                                        ar_waiting;
   logic                                                        ar_waiting_shared;
+  logic                                                        ar_waiting_admin;
 
   // Disable starts
   logic         [             MAX_FUNCS-1:0]                   disabling_prev;
@@ -225,15 +242,17 @@ module mbo_sq_fetch
   logic                                                        ar_low_in_ready;
   logic                                                        ar_shared_in_ready;
   logic         [   $clog2(LOW_DEPTH+1)-1:0]                   ar_low_count;
-  logic         [$clog2(SHARED_DEPTH+1)-1:0]                   ar_shared_count;
+  logic                                                        ar_admin_in_ready;
+  logic         [$clog2(SHARED_IO_DEPTH+1)-1:0]                ar_shared_count;
+  logic         [$clog2(ADMIN_QUEUE_DEPTH+1)-1:0]              ar_admin_count;
   logic         [               CLASSES-1:0][LIST_COUNT_W-1:0] class_list_count;
   logic         [               CLASSES-1:0]                   class_list_in_ready;
   logic         [               CLASSES-1:0]                   out_in_ready;
   logic         [   $clog2(ERR_DEPTH+1)-1:0]                   err_count;
   logic                                                        shared_in_ready;
   logic                                                        shared_valid;
-  logic         [ $clog2(SHARED_DEPTH+1)-1:0]                   shared_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic         [          SHARED_OUT_W-1:0]                   shared_count;
   logic         [$clog2(RETIRE_DEPTH+1)-1:0]                   retire_count;
   logic         [               CLASSES-1:0][FREE_PENDING_W-1:0] free_pending;
 
@@ -315,11 +334,15 @@ module mbo_sq_fetch
     claim_ar.fn   = qctx_fetch_claim.fn;
   end
 
-  // Queue the reads of the shared ID apart
-  // Reads of the shared ID wait in a queue of their own, so a read that the host port cannot
-  // take yet on that ID never holds the reads of the other IDs. The arbiter never grants past
-  // the slot credits, so neither queue can overflow.
-  assign shared_push = claim_alloc && (alloc_id == ID_SLOT_W'(ADMIN_ID));
+  assign claim_shared_read = '{addr: claim_ar.addr, len: claim_ar.len, fn: claim_ar.fn};
+
+  // Queue the reads of the shared ID apart, one queue per class
+  // Reads of the shared ID wait in queues of their own, so a read that the host port cannot
+  // take yet on that ID never holds the reads of the other IDs. Those queues leave out the ID,
+  // which is the same for all of their reads. The arbiter never grants past the slot credits,
+  // so no queue can overflow.
+  assign ar_admin_push  = claim_alloc && claim_admin;
+  assign ar_shared_push = claim_alloc && !claim_admin && (alloc_id == ID_SLOT_W'(ADMIN_ID));
 
   mbo_fifo #(
       .WIDTH($bits(mbo_ax_t)),
@@ -327,7 +350,7 @@ module mbo_sq_fetch
   ) u_ar_low (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (claim_alloc && !shared_push),
+      .in_valid (claim_alloc && !ar_admin_push && !ar_shared_push),
       .in_ready (ar_low_in_ready),
       .in_data  (claim_ar),
       .out_valid(ar_low_valid),
@@ -337,51 +360,80 @@ module mbo_sq_fetch
   );
 
   mbo_fifo #(
-      .WIDTH($bits(mbo_ax_t)),
-      .DEPTH(SHARED_DEPTH)
+      .WIDTH($bits(shared_read_t)),
+      .DEPTH(SHARED_IO_DEPTH)
   ) u_ar_shared (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (shared_push),
+      .in_valid (ar_shared_push),
       .in_ready (ar_shared_in_ready),
-      .in_data  (claim_ar),
+      .in_data  (claim_shared_read),
       .out_valid(ar_shared_valid),
       .out_ready(ar_shared_pop),
       .out_data (ar_shared_head),
       .count    (ar_shared_count)
   );
 
-  assign ar_queue_in_ready = shared_push ? ar_shared_in_ready : ar_low_in_ready;
+  mbo_fifo #(
+      .WIDTH($bits(shared_read_t)),
+      .DEPTH(ADMIN_QUEUE_DEPTH)
+  ) u_ar_admin (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ar_admin_push),
+      .in_ready (ar_admin_in_ready),
+      .in_data  (claim_shared_read),
+      .out_valid(ar_admin_valid),
+      .out_ready(ar_admin_pop),
+      .out_data (ar_admin_head),
+      .count    (ar_admin_count)
+  );
 
-  // Count the reads out on the shared ID
-  // A read counts from its grant until its last beat is registered, which is a cycle after the
-  // host port frees its place, so the count never runs below that of the host port.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      shared_out <= '0;
-    end else if (ar_shared_pop != shared_pop) begin
-      shared_out <= ar_shared_pop ? shared_out + 1'b1 : shared_out - 1'b1;
-    end
-  end
+  assign ar_queue_in_ready = ar_admin_push ? ar_admin_in_ready
+      : ar_shared_push ? ar_shared_in_ready : ar_low_in_ready;
 
-  // Offer the shared head while the host port has room on its ID
-  // An offer is held until it is taken, so the choice of queue is kept while the offer waits.
-  assign ar_shared_open = ar_shared_valid && (shared_out < SHARED_OUT_W'(HID_READS));
-  assign ar_pick_shared = ar_waiting ? ar_waiting_shared : ar_shared_open;
+  // Offer an admin read first while the host port has room on the shared ID
+  // A waiting I/O read of the shared ID leaves at the latest when the first admin read that
+  // passed it is answered. Reads of one ID are answered in issue order, so the other reads then
+  // out on the ID are admin reads that passed it, and the answered slot is claimed again only
+  // after its entries have left. No admin read can be queued at that point, so at most one admin
+  // read per admin slot passes it. An offer is held until it is taken, so the choice of queue is
+  // kept while the offer waits.
+  assign ar_shared_room = shared_count < SHARED_OUT_W'(HID_READS);
+  assign ar_admin_open  = ar_admin_valid && ar_shared_room;
+  assign ar_shared_open = ar_shared_valid && ar_shared_room;
+  assign ar_pick_admin  = ar_waiting ? ar_waiting_admin : ar_admin_open;
+  assign ar_pick_shared = ar_waiting ? ar_waiting_shared : (ar_admin_open || ar_shared_open);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ar_waiting        <= 1'b0;
       ar_waiting_shared <= 1'b0;
+      ar_waiting_admin  <= 1'b0;
     end else begin
       ar_waiting        <= fetch_hport_ar_valid && !hport_fetch_ar_ready;
       ar_waiting_shared <= ar_pick_shared;
+      ar_waiting_admin  <= ar_pick_admin;
+    end
+  end
+
+  assign ar_shared_pick = ar_pick_admin ? ar_admin_head : ar_shared_head;
+
+  always_comb begin
+    fetch_hport_ar = ar_low_head;
+    if (ar_pick_shared) begin
+      fetch_hport_ar = '{
+          id: HID_W'(ID_FETCH_BASE + ADMIN_ID),
+          addr: ar_shared_pick.addr,
+          len: ar_shared_pick.len,
+          fn: ar_shared_pick.fn
+      };
     end
   end
 
   assign fetch_hport_ar_valid = ar_pick_shared || ar_low_valid;
-  assign fetch_hport_ar       = ar_pick_shared ? ar_shared_head : ar_low_head;
-  assign ar_shared_pop        = ar_pick_shared && hport_fetch_ar_ready;
+  assign ar_admin_pop         = ar_pick_admin && hport_fetch_ar_ready;
+  assign ar_shared_pop        = ar_pick_shared && !ar_pick_admin && hport_fetch_ar_ready;
   assign ar_low_pop           = !ar_pick_shared && ar_low_valid && hport_fetch_ar_ready;
 
   // Register the R beats
@@ -399,20 +451,23 @@ module mbo_sq_fetch
     end
   end
 
-  // Note the class of each read on the shared ID
-  // Reads of one ID are answered in order, and on the last ID the two classes take turns in
-  // claim order, so a bit per read tells which ring the next answer belongs to.
-  assign shared_pop = r_valid_s1 && r_s1.last && (fill_id_s1 == ID_SLOT_W'(ADMIN_ID));
+  // Note the class of each read out on the shared ID
+  // Reads of one ID are answered in issue order, so a bit per read, queued at the grant, tells
+  // which ring the next answer belongs to. A read counts from its grant until its last beat is
+  // registered, which is a cycle after the host port frees its place, so the count of the queue
+  // never runs below that of the host port and serves as the room check.
+  assign shared_push = ar_pick_shared && hport_fetch_ar_ready;
+  assign shared_pop  = r_valid_s1 && r_s1.last && (fill_id_s1 == ID_SLOT_W'(ADMIN_ID));
 
   mbo_fifo #(
       .WIDTH(1),
-      .DEPTH(SHARED_DEPTH)
+      .DEPTH(HID_READS)
   ) u_shared (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (shared_push),
       .in_ready (shared_in_ready),
-      .in_data  (claim_admin),
+      .in_data  (ar_pick_admin),
       .out_valid(shared_valid),
       .out_ready(shared_pop),
       .out_data (shared_head_admin),

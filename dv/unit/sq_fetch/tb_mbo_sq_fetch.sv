@@ -51,6 +51,7 @@ module tb_mbo_sq_fetch;
     logic [EPOCH_W-1:0] epoch;
     bit                 retired;
     bit                 issued;
+    longint unsigned    issue_cycle;
     longint unsigned    retire_cycle;
   } fetch_t;
 
@@ -137,6 +138,7 @@ module tb_mbo_sq_fetch;
   int unsigned     free_pulses;
   int unsigned     ar_count;
   int unsigned     ar_next_by_id        [ID_FETCH_NUM];
+  int unsigned     ar_next_admin;
   int unsigned     entry_count;
   int unsigned     drop_count;
   int unsigned     retire_count;
@@ -174,6 +176,17 @@ module tb_mbo_sq_fetch;
   bit              class_held           [     CLASSES];
   int unsigned     retire_ready_pct;
   int unsigned     err_ready_pct;
+
+  // Shared ID order
+  bit              admin_first_check;
+  int unsigned     shared_io_passes;
+  int              shared_io_first_passer;
+  longint unsigned shared_io_due_cycle;
+  int              shared_io_head;
+  longint unsigned shared_io_head_cycle;
+  int unsigned     max_shared_io_passes;
+  int unsigned     max_shared_io_wait;
+  longint unsigned shared_answers       [           $];
 
   // Burst measurements
   longint unsigned id_full_cycle        [ID_FETCH_NUM];
@@ -250,6 +263,13 @@ module tb_mbo_sq_fetch;
   end
 
   task automatic check_outputs();
+    bit shared_free;
+    bit admin_due;
+    bit admin_ar;
+    bit shared_io_due;
+    int unsigned admin_next;
+    int unsigned shared_io_next;
+
     // Note the function state each claim met
     // The state and a claim driven in one step reach the fetcher in the same cycle, so the
     // state is read one step later, once both have settled.
@@ -273,8 +293,8 @@ module tb_mbo_sq_fetch;
     end
     if (!(fetch_hport_ar_valid && hport_fetch_ar_ready) && host_ar_ready) begin
       int unsigned first;
-      first = ar_next_by_id[0];
-      for (int id = 1; id < ID_FETCH_NUM; id++) begin
+      first = ar_next_admin;
+      for (int id = 0; id < ID_FETCH_NUM; id++) begin
         if (ar_next_by_id[id] < first) first = ar_next_by_id[id];
       end
       for (int n = first; n < fetches.size(); n++) begin
@@ -288,8 +308,23 @@ module tb_mbo_sq_fetch;
       end
     end
 
+    // Note whether the fetcher has a free place of the shared ID
+    // It counts a read until its last beat is registered and frees the place a cycle later, so
+    // an answer is still counted in the two cycles after its last beat.
+    while (shared_answers.size() != 0 && shared_answers[0] + 2 < cycle) begin
+      void'(shared_answers.pop_front());
+    end
+    shared_free = id_reads[ADMIN_READ_ID] + shared_answers.size() < HID_READS;
+    admin_next = next_read(ADMIN_READ_ID, CLASS_ADMIN);
+    admin_due = admin_next < fetches.size() && fetches[admin_next].claim_cycle + 2 <= cycle;
+    shared_io_next = next_read(ADMIN_READ_ID, CLASS_IO);
+    shared_io_due = shared_io_next < fetches.size()
+        && fetches[shared_io_next].claim_cycle + 2 <= cycle;
+    admin_ar = 1'b0;
+
     // AR against the next fetch with entries on its ID
-    // Reads of one ID leave in claim order, but the reads of different IDs may pass each other.
+    // Reads of one ID and class leave in claim order. Reads of different IDs may pass each other,
+    // and on the shared ID admin reads may pass I/O reads.
     if (fetch_hport_ar_valid && hport_fetch_ar_ready) begin
       read_t read;
       fetch_t fetch;
@@ -297,15 +332,22 @@ module tb_mbo_sq_fetch;
       int unsigned latency;
       int unsigned n;
       id = 32'(fetch_hport_ar.id[$clog2(ID_FETCH_NUM)-1:0]);
-      n = ar_next_by_id[id];
-      while (n < fetches.size() && (fetches[n].count == 0 || slot_read_id(fetches[n].slot) != id)) begin
-        n++;
+      n = next_read(id, CLASS_IO);
+      if (id == ADMIN_READ_ID && admin_next < fetches.size()
+          && fetch_hport_ar.addr == fetches[admin_next].addr) begin
+        n = admin_next;
+        admin_ar = 1'b1;
       end
       if (n >= fetches.size()) begin
         fail($sformatf("read issued on ARID %0d with no claim of that ID outstanding", fetch_hport_ar.id));
       end
-      ar_next_by_id[id] = n + 1;
+      if (admin_ar) begin
+        ar_next_admin = n + 1;
+      end else begin
+        ar_next_by_id[id] = n + 1;
+      end
       fetches[n].issued = 1'b1;
+      fetches[n].issue_cycle = cycle;
       fetch = fetches[n];
       if (fetch_hport_ar.id != HID_W'(ID_FETCH_BASE + slot_read_id(fetch.slot))) begin
         fail($sformatf("ARID %0d for slot %0d", fetch_hport_ar.id, fetch.slot));
@@ -336,6 +378,53 @@ module tb_mbo_sq_fetch;
       reads[id].push_back(read);
       id_reads[id]++;
       ar_count++;
+      if (id == ADMIN_READ_ID && !admin_ar && admin_first_check && admin_due) begin
+        fail($sformatf("I/O read of fetch %0d issued on the shared ID while admin fetch %0d waits",
+                       n, admin_next));
+      end
+    end
+
+    // Admin reads take the first free place of the shared ID
+    if (admin_first_check && shared_free && admin_due && !admin_ar) begin
+      fail($sformatf("admin fetch %0d not offered at a free place of the shared ID", admin_next));
+    end
+
+    // Count the admin reads that pass the oldest waiting I/O read of the shared ID
+    // It leaves at the latest when the first of them is answered, so at most one passes per
+    // admin slot.
+    if (shared_io_due && shared_io_head != int'(shared_io_next)) begin
+      shared_io_head = shared_io_next;
+      shared_io_head_cycle = cycle;
+    end
+    if (shared_io_due && admin_ar) begin
+      if (shared_io_passes == 0) begin
+        shared_io_first_passer = admin_next;
+      end
+      shared_io_passes++;
+      if (shared_io_passes > ADMIN_SLOTS) begin
+        fail($sformatf("%0d admin reads passed I/O fetch %0d on the shared ID", shared_io_passes,
+                       shared_io_next));
+      end
+    end
+    if (shared_io_due && !fetches[shared_io_next].issued && shared_io_passes != 0
+        && fetches[shared_io_first_passer].read_done) begin
+      if (shared_io_due_cycle == 0) begin
+        shared_io_due_cycle = cycle;
+      end
+      if (admin_first_check && cycle > shared_io_due_cycle + 2) begin
+        fail($sformatf("I/O fetch %0d still waits on the shared ID after the answer to admin fetch %0d",
+                       shared_io_next, shared_io_first_passer));
+      end
+    end
+    if (shared_io_due && fetches[shared_io_next].issued) begin
+      if (shared_io_passes > max_shared_io_passes) begin
+        max_shared_io_passes = shared_io_passes;
+      end
+      if (cycle - shared_io_head_cycle > longint'(max_shared_io_wait)) begin
+        max_shared_io_wait = 32'(cycle - shared_io_head_cycle);
+      end
+      shared_io_passes = 0;
+      shared_io_due_cycle = 0;
     end
 
     // Entries in claim order within each class
@@ -517,6 +606,23 @@ module tb_mbo_sq_fetch;
     return (slot >= ADMIN_BASE) ? ADMIN_READ_ID : slot % ID_FETCH_NUM;
   endfunction
 
+  // Next read of an ID and class not yet issued, or the number of fetches if none
+  // The pointer of the ID and class moves past the fetches that can no longer match.
+  function automatic int unsigned next_read(input int unsigned id, input int unsigned c);
+    int unsigned n;
+    n = (c == CLASS_ADMIN) ? ar_next_admin : ar_next_by_id[id];
+    while (n < fetches.size() && (fetches[n].count == 0 || fetches[n].issued
+           || slot_read_id(fetches[n].slot) != id || queue_class(fetches[n].queue) != c)) begin
+      n++;
+    end
+    if (c == CLASS_ADMIN) begin
+      ar_next_admin = n;
+    end else begin
+      ar_next_by_id[id] = n;
+    end
+    return n;
+  endfunction
+
   // A claim is dropped if its function was not live at the claim or began a disable after it.
   // A disable start shortly before the entry was first offered may not have reached it, and
   // an entry on offer is not changed, because the parser checks the epoch itself.
@@ -596,6 +702,7 @@ module tb_mbo_sq_fetch;
     fetch.received = 0;
     fetch.retired = 1'b0;
     fetch.issued = 1'b0;
+    fetch.issue_cycle = 0;
     fetch.retire_cycle = 0;
     fetch.slot = class_slot(queue_class(q), next_place[queue_class(q)]);
     fetch.claim_cycle = cycle;
@@ -674,6 +781,9 @@ module tb_mbo_sq_fetch;
       hport_fetch_r <= beat;
       reads[id][0].sent++;
       if (beat.last) begin
+        if (id == ADMIN_READ_ID) begin
+          shared_answers.push_back(cycle);
+        end
         fetches[read.fetch].read_done = 1'b1;
         void'(reads[id].pop_front());
         id_reads[id]--;
@@ -981,6 +1091,127 @@ module tb_mbo_sq_fetch;
     id_limit = $test$plusargs("ID_LIMIT") ? 4 : 0;
   endtask
 
+  // Count the I/O reads of the shared ID that wait for the host
+  function automatic int unsigned shared_io_queued();
+    int unsigned n;
+    n = 0;
+    for (int f = ar_next_by_id[ADMIN_READ_ID]; f < fetches.size(); f++) begin
+      if (fetches[f].count != 0 && !fetches[f].issued && queue_class(fetches[f].queue) == CLASS_IO
+          && slot_read_id(fetches[f].slot) == ADMIN_READ_ID) begin
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
+  // Claim admin reads while the shared ID is full and I/O reads of it wait
+  // Two admin reads and every I/O slot are claimed first, so the shared ID carries the admin
+  // reads and I/O slots 7 and 15 while slots 23 and 31 wait. Each admin read claimed then must
+  // take the next free place of the shared ID ahead of the waiting I/O reads.
+  task automatic admin_first_case(input int unsigned admin_claims);
+    int unsigned first_admin;
+    int unsigned queued;
+    int unsigned waited;
+    bit all_issued;
+    $display("tb_mbo_sq_fetch: admin first case, %0d admin claims behind a full shared ID",
+             admin_claims);
+    quiet_start();
+    ar_ready_pct = 100;
+    beat_pct = 100;
+    latency_min = 460;
+    latency_max = 460;
+    id_limit = 4;
+
+    // Fill the shared ID and queue I/O reads behind it
+    for (int n = 0; n < 2; n++) begin
+      claim_with_credit(0, 1);
+    end
+    for (int n = 0; n < IO_SLOTS; n++) begin
+      claim_with_credit(1 + n % (QUEUES - 1), 1);
+    end
+    repeat (20) @(posedge clk);
+    queued = shared_io_queued();
+    if (id_reads[ADMIN_READ_ID] != HID_READS || queued != 2) begin
+      fail($sformatf(
+           "admin first case, %0d reads out on the shared ID and %0d I/O reads waiting, 4 and 2 expected",
+           id_reads[ADMIN_READ_ID],
+           queued
+           ));
+    end
+
+    // Claim the admin reads and wait for them
+    admin_first_check = 1'b1;
+    first_admin = fetches.size();
+    for (int n = 0; n < admin_claims; n++) begin
+      claim_with_credit(0, 1);
+    end
+    waited = 0;
+    all_issued = 1'b0;
+    while (!all_issued) begin
+      @(posedge clk);
+      waited++;
+      all_issued = 1'b1;
+      for (int f = first_admin; f < first_admin + admin_claims; f++) begin
+        all_issued = all_issued && fetches[f].issued;
+      end
+      if (waited > 2000) begin
+        fail("admin first case, admin reads not issued in 2000 cycles");
+      end
+    end
+    for (int f = first_admin; f < first_admin + admin_claims; f++) begin
+      $display(
+          "tb_mbo_sq_fetch: admin first case, admin fetch %0d issued %0d cycles after its claim, %0d I/O reads of the shared ID still waiting",
+          f, fetches[f].issue_cycle - fetches[f].claim_cycle, shared_io_queued());
+    end
+    claim_target = claims_issued;
+    wait_drained("admin first case");
+    admin_first_check = 1'b0;
+    id_limit = $test$plusargs("ID_LIMIT") ? 4 : 0;
+  endtask
+
+  // Keep every admin slot claimed under an I/O load
+  // An admin claim is made whenever an admin slot is free, so admin reads pass the I/O reads of
+  // the shared ID as often as they can. Each waiting I/O read must still leave once the first
+  // admin read that passed it is answered.
+  task automatic admin_load_case(input int unsigned cycles);
+    longint unsigned start;
+    int unsigned admin_first;
+    int unsigned io_first;
+    $display("tb_mbo_sq_fetch: admin load case, %0d cycles", cycles);
+    quiet_start();
+    ar_ready_pct = 100;
+    beat_pct = 100;
+    latency_min = 455;
+    latency_max = 465;
+    id_limit = 4;
+    max_shared_io_passes = 0;
+    max_shared_io_wait = 0;
+    admin_first = class_claims[CLASS_ADMIN];
+    io_first = class_claims[CLASS_IO];
+    admin_first_check = 1'b1;
+    start = cycle;
+    while (cycle < start + longint'(cycles)) begin
+      if (class_has_credit(CLASS_ADMIN)) begin
+        issue_claim(0, 1);
+      end else if (class_has_credit(CLASS_IO)) begin
+        issue_claim(1 + $urandom % (QUEUES - 1), 1);
+      end else begin
+        @(posedge clk);
+      end
+    end
+    claim_target = claims_issued;
+    wait_drained("admin load case");
+    admin_first_check = 1'b0;
+    $display(
+        "tb_mbo_sq_fetch: admin load case, %0d admin and %0d I/O claims, at most %0d admin reads passed an I/O read of the shared ID, which waited at most %0d cycles at the head of its queue",
+        class_claims[CLASS_ADMIN] - admin_first, class_claims[CLASS_IO] - io_first,
+        max_shared_io_passes, max_shared_io_wait);
+    if (max_shared_io_passes == 0) begin
+      fail("admin load case, no admin read passed an I/O read of the shared ID");
+    end
+    id_limit = $test$plusargs("ID_LIMIT") ? 4 : 0;
+  endtask
+
   initial begin
     int unsigned seed;
     int unsigned burst_entries;
@@ -1009,6 +1240,7 @@ module tb_mbo_sq_fetch;
     host_ar_ready = 1'b0;
     id_limit = 0;
     id_reads = '{default: 0};
+    shared_io_head = -1;
     hport_fetch_r_valid = 1'b0;
     hport_fetch_r = '0;
     parse_class_ready = '0;
@@ -1232,6 +1464,10 @@ module tb_mbo_sq_fetch;
     // I/O reads behind admin reads on the shared ID
     shared_id_case(0);
     shared_id_case(4);
+
+    // Admin reads ahead of the I/O reads of the shared ID
+    admin_first_case(2);
+    admin_load_case(8000);
 
     if (error_count == 0) begin
       $display("PASS tb_mbo_sq_fetch");
