@@ -325,21 +325,25 @@ outstanding on one ID. Admin claims take slots 32 to 35 in a ring of their own a
 epoch at the claim, and a slot claimed for a function that is not ready or is disabling is marked
 dropped at once.
 
-Reads leave the fetcher through two queues. The reads of ID 7 (admin reads and those of I/O slots
-7, 15, 23 and 31) wait in a queue of 8 places of their own (``u_ar_shared``), and the reads of IDs
-0 to 6 in a queue of 28 places (``u_ar_low``). The fetcher counts its reads outstanding on ID 7,
-from the grant until the last beat is registered, and offers the head of the ID 7 queue only while
-that count is below 4. Otherwise it offers the head of the other queue. An offer is held with its
-payload until the host port takes it, even if the other queue becomes eligible in the meantime.
-Each queue keeps claim order, so the reads of one ID still leave in claim order.
+Reads leave the fetcher through three queues. Admin reads wait in a queue of 4 places
+(``u_ar_admin``), the reads of I/O slots 7, 15, 23 and 31, which also use ID 7, in a queue of 4
+places (``u_ar_shared``), and the reads of IDs 0 to 6 in a queue of 28 places (``u_ar_low``). The
+two queues of ID 7 store no ID, because it is the same for all of their reads. The fetcher counts
+its reads outstanding on ID 7, from the grant until the last beat is registered, and offers a read
+of ID 7 only while that count is below 4. The admin head is offered first, then the I/O head of ID
+7, and otherwise the head of ``u_ar_low``. An offer is held with its payload until the host port
+takes it, even if another queue becomes eligible in the meantime. Each queue keeps claim order, so
+the reads of one class on one ID leave in claim order, while on ID 7 admin reads can pass I/O
+reads.
 
-Reads of one ID are issued in claim order and answered in order. A two-bit round counter per ID
-therefore finds the I/O slot of an arriving beat. On ID 7 a bit per read, queued at the claim
-(``u_shared``), tells whether the next answer belongs to an admin or an I/O slot, and a counter of
-its own finds the admin slot. Beats are written into the 18 KiB single-port fetch buffer, where
-fills always win. The buffer is placed in two RAMs, 16 KiB for the I/O slots in two 256 × 256
-macros and 2 KiB for the admin slots in one 64 × 256 macro, because one RAM of 576 lines would be
-tiled from nine of the small macro.
+Reads of one ID are answered in the order they were issued. The I/O reads of an ID leave in claim
+order, so a two-bit round counter per ID finds the I/O slot of an arriving beat. On ID 7 a bit per
+read, queued at the grant (``u_shared``, 4 places), tells whether the next answer belongs to an
+admin or an I/O slot, and a counter of its own finds the admin slot. The count of that queue is
+the count of reads outstanding on ID 7. Beats are written into the 18 KiB single-port fetch
+buffer, where fills always win. The buffer is placed in two RAMs, 16 KiB for the I/O slots in two
+256 × 256 macros and 2 KiB for the admin slots in one 64 × 256 macro, because one RAM of 576 lines
+would be tiled from nine of the small macro.
 
 A claim for an admin SQ (QID 0) is admin class, every other claim is I/O class. Each class keeps
 the slots of its claims in claim order in a 36-place slot list, and its head slot drains once all
@@ -353,10 +357,16 @@ one SQ belong to one class, so they still reach the parser in ring order.
 A slot is freed when its last entry leaves for the parser. The slots of a class reach the parser in
 the ring order of the class, so the freed slot is always the oldest of its class. A class whose
 parser queue stays full holds at most its own slots, and the other class keeps its slots turning.
-A read of ID 7 waits in its queue while 4 reads of ID 7 are outstanding, and it leaves once the
-host has answered one of them. Those reads are answered whether or not the parser takes their
-entries, so the wait is bounded by one host read latency. Reads of IDs 0 to 6 do not wait behind
-it for room on ID 7. An offer of ID 7 that the host port has already refused for another reason
+An admin read waits at the head of its queue only while 4 reads of ID 7 are outstanding, and it
+takes the first place that the host frees on ID 7, ahead of any I/O read of ID 7. Those reads are
+answered whether or not the parser takes their entries, so its wait is bounded by one host read
+latency. An I/O read of ID 7 at the head of its queue can be passed by at most 4 admin reads, one
+per admin slot (assertion ``a_admin_passes``). It leaves at the latest when the first admin read
+that passed it is answered. Reads of one ID are answered in issue order, so every other read then
+out on ID 7 has passed it as well, and an admin slot is claimed again only after its entries have
+left, so no admin read can be queued at that point. The wait of an I/O read at the head of its
+queue is therefore bounded by two host read latencies. Reads of IDs 0 to 6 do not wait behind ID 7
+for room. An offer of ID 7 that the host port has already refused for another reason
 (a read blocked at a bus master stop waiting at the head of the blocked queue, for example) is held
 until it is taken, and the reads of IDs 0 to 6 wait behind that offer for the same bounded time.
 Note that an I/O slot of ID 7 whose read waits still holds the later I/O slots at the drain,

@@ -690,7 +690,10 @@ A grant claims up to eight entries of one SQ from its fetch pointer. The claim n
 tail, the end of the ring or a 4 KiB boundary of host memory, so one claim is one read of 64 bytes
 per entry. Up to 36 claims are in flight, at most 32 of them for I/O SQs and 4 for admin SQs, so
 commands of one class that are held never take a fetch slot of the other. At most 32 fetch reads
-are outstanding at the host port, because each of the 8 fetch IDs carries at most 4. Entries reach
+are outstanding at the host port, because each of the 8 fetch IDs carries at most 4. The fetch
+reads of admin SQs use ID 55 together with four I/O fetch slots. When ID 55 has room, an admin
+fetch read is issued ahead of the I/O fetch reads that wait for that ID, and an I/O fetch read
+waiting for ID 55 is passed by at most 4 admin fetch reads. Entries reach
 the parser in ring order, and the SQ's consumed head advances when a claim's read has returned. The SQ head
 reported in a CQE is the consumed head read while the completion is processed. It always lies past
 the command's own entry and never past the tail the host has written, but its exact value depends
