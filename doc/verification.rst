@@ -1106,6 +1106,12 @@ as data, so every delivered entry names its queue and its place in the ring. The
   been retired. A claim of a disabling function can retire ahead of older claims, so the retire
   order is not checked here. The fetcher's own checker, bound in the harness simulation, asserts
   that each slot retires once, early only when dropped and read, and before its slot is freed.
+* Every admin read is offered on the shared ID, and no read is offered on that ID while the host
+  holds ``HID_READS`` of its reads.
+* An admin read goes first on the shared ID. When no offer is waiting, an admin claim has not yet
+  been issued and the shared ID has room, the offer is an admin read. The harness counts the room
+  from the host's reads of the ID plus the read whose last beat the host sent in the cycle before,
+  because the fetcher frees a place once that beat is registered.
 
 The harness runs two functions, and every other function stays ready and idle. A disable of one
 function therefore meets live claims of the other.
@@ -1135,7 +1141,8 @@ In both sizes the reads of the I/O class can return out of claim order, and the 
 the last ID with I/O reads in any interleaving, as in the build. Only ``fetch_once_ids`` meets an
 I/O ring that wraps over more than one round and a fetch buffer in two RAMs. Both proof packages
 also lower the host port's reads per ID (``HID_READS``) from 4 to 2, so the shared ID fills at the
-proof sizes and its reads wait in their own queue while the reads of the other IDs pass.
+proof sizes. Its admin and I/O reads then wait in their two queues while the reads of the other
+IDs pass, and an admin read can be issued ahead of an older I/O read of the shared ID.
 
 Induction needs the slot, ID and ring state pinned down, because the stalls let any state persist.
 ``mbo_sq_fetch_fv_inv`` keeps a shadow of the two slot rings built from the claim, read, beat and
@@ -1143,24 +1150,29 @@ parser handshakes and from the drain's slot-done pulse. For each class it keeps 
 pointer, the number of live slots (claimed and not yet freed), the reads not yet issued, the number
 of its live slots drained, counted in claim order, and the next entry due at the parser. For the
 I/O class it also counts the reads not yet issued on IDs other than the shared one. It keeps the
-class of every read still queued for the shared ID, in claim order, and the claim address, entry
-count and read state of every slot. The issued I/O slots of each of the two read queues are the
-oldest live slots of that queue. A slot leaves the shadow with its last entry to the parser.
-Its invariants tie the fetcher and the host model to that shadow:
+claim address, entry count and read state of every slot, and it takes the class of each read
+issued on the shared ID from the queue in its address. The fetcher issues the reads of each of its
+three read queues in claim order, so the issued I/O slots of each of the two I/O read queues (IDs
+other than the shared one, and the shared ID) are the oldest live slots of that queue, and the
+issued admin slots are the oldest live admin slots. A slot leaves the shadow with its last entry
+to the parser. Its invariants tie the fetcher and the host model to that shadow:
 
-* The allocation pointers of both classes, the counts, pointers and entries of both read queues,
-  and the slot credit of each class (live slots plus pending frees) match the shadow, and every
-  live slot belongs to the class of its slot number.
-* The fetcher's count of reads out on the shared ID equals the host's reads of that ID plus the
-  read whose last beat is registered. A read offer that waits comes from a queue that is not
-  empty, and from the shared ID queue only while that count is below ``HID_READS``. The harness
-  asserts that no read is offered on the shared ID while the host holds ``HID_READS`` of its reads.
+* The allocation pointers of both classes and the slot credit of each class (live slots plus
+  pending frees) match the shadow, and every live slot belongs to the class of its slot number.
+* The counts and pointers of the three read queues match the shadow. The queue of the other IDs
+  holds their unissued I/O reads, and the I/O and admin queues of the shared ID each hold the
+  unissued reads of their class on that ID, all in claim order with the address and length of
+  their slots.
+* The fetcher's class queue of the shared ID, which is written at the grant, holds the class of
+  the read whose last beat is registered, then the class order that the host keeps for that ID.
+  Its count is therefore the number of reads out on the shared ID, which the fetcher checks for
+  room. A read offer that waits comes from a queue that is not empty and keeps the queue it was
+  taken from, and an offer of the shared ID waits only while that count is below ``HID_READS``.
+  The harness's own record of a waiting offer, of the admin reads not yet issued and of the last
+  beat of the shared ID sent in the cycle before matches the fetcher.
 * Each ID's host I/O reads, and the host's admin reads, are exactly the issued slots of that ring
   whose last beat has not left the host, placed by their round or ring place, and the host's beat
   position equals the fetcher's beat counter of the ID plus the registered beat.
-* The fetcher's class queue of the shared ID holds the class of the read whose last beat is
-  registered, then the class order that the host keeps for that ID, then the classes of the
-  queued reads of that ID in claim order.
 * Every live slot's record holds its queue and count. A slot is marked arrived exactly when all of
   its beats are in the buffer and it is not yet drained, and every buffer word received so far
   holds the beat of its address.
@@ -1178,6 +1190,14 @@ The buffer words are read only while the buffer is kept in flops, so the full-si
 skips that group, and ``sim_fetch_small`` and ``sim_fetch_ids`` run the harness at the two proof
 sizes to test it. The harness parameter ``RAM_FLOP_BITS`` must match the flop limit of the RAM model
 it is built with.
+
+Each harness simulation also counts the admin reads issued ahead of an older I/O read of the shared
+ID, with the slot of each I/O claim taken from the ring order of the claims. Where the I/O ring has
+more than one round, at least one such read is required. At the size of ``fetch_once`` the one I/O
+slot of the shared ID can be passed only behind an offer that waits at the host port, which random
+traffic rarely meets, so the count is reported there but not required. Seeds 1 to 3 give 272, 257
+and 270 such reads at the full size, 97, 101 and 139 at the size of ``fetch_once_ids``, and 4, 0
+and 1 at the size of ``fetch_once``.
 
 The cover job ``fetch_reach`` shows that both rings reach slot reuse from reset, with the
 invariants left out and the stalls turned off. The third I/O claim with entries, which takes the
@@ -1212,7 +1232,7 @@ harness simulation ``sim_arb_ring`` runs one function of 16 I/O SQs in four grou
 Results
 ~~~~~~~
 
-The times of the table come from three runs on a loaded machine, which are described below it.
+The times of the table come from runs on a loaded machine, which are described below it.
 
 .. list-table::
    :header-rows: 1
@@ -1226,13 +1246,13 @@ The times of the table come from three runs on a loaded machine, which are descr
      - 2 I/O and 2 admin slots, 2 IDs, 2 reads an ID, 2 entries a claim, 2 queues, 2 functions
      - smtbmc bitwuzla, sby mode ``prove``
      - induction over 1 cycle, unbounded
-     - pass, 16 s
+     - pass, 6 s
    * - ``fetch_once_ids``
      - 8 I/O and 2 admin slots, 4 IDs, 2 reads an ID, 2 entries a claim, 2 queues, 2 functions,
        buffer in flops
      - smtbmc bitwuzla, sby mode ``prove``
      - induction over 1 cycle, unbounded
-     - pass, 374 s
+     - pass, 170 s
    * - ``arb_wait_pf``
      - 1 function, 4 I/O SQs
      - smtbmc bitwuzla
@@ -1252,7 +1272,7 @@ The times of the table come from three runs on a loaded machine, which are descr
      - as ``fetch_once``, no stalls, no invariants
      - smtbmc bitwuzla cover
      - 30
-     - every cover reached, the last at step 20, 27 s
+     - every cover reached, the last at step 20, 17 s
    * - ``arb_reach_pf``, ``arb_reach_sriov``, ``arb_reach_ring``
      - as above
      - smtbmc cover
@@ -1262,17 +1282,17 @@ The times of the table come from three runs on a loaded machine, which are descr
      - full package, 4 queues, 40,000 cycles, seeds 1 to 3, every invariant but the buffer words
      - Verilator
      - none
-     - pass, 70 to 82 s each
+     - pass, 22 s each
    * - ``sim_fetch_small_s<n>``
      - proof package, 4 queues, 40,000 cycles, seeds 1 to 3, every invariant
      - Verilator
      - none
-     - pass, 3 to 5 s each
+     - pass, 1 to 2 s each
    * - ``sim_fetch_ids_s<n>``
      - package of ``fetch_once_ids``, 4 queues, 40,000 cycles, seeds 1 to 3, every invariant
      - Verilator
      - none
-     - pass, 6 to 9 s each
+     - pass, 2 to 3 s each
    * - ``sim_arb_pf_s<n>``, ``sim_arb_sriov_s<n>``, ``sim_arb_ring_s<n>``
      - 1 function of 16 I/O SQs, 4 functions of 8, 1 function of 16 in groups of 4, 100,000
        cycles, seeds 1 to 3
@@ -1291,8 +1311,10 @@ target. The count and time of the whole target in the suite run are given in the
 Measured results. The arbiter times in the table come from a run of the arbiter jobs and
 simulations alone, one job after another, on a machine under a load of about 20 (covers 16 s, 46 s
 and 26 s). The fetch times, for the three fetch sby jobs and the nine fetch simulations, come from
-one whole ``make formal`` on 4 jobs (``FORMAL_JOBS=4``), which passed its 27 jobs in 374 s after
-the harness builds on a machine that was also running synthesis and layout. A failed induction step
+a run of those 12 jobs alone on 2 jobs (``FORMAL_JOBS=2``), which passed in 170 s after the harness
+builds on a machine under a load of about 7. You can run such a subset
+by setting ``FORMAL_PROOFS`` and ``FORMAL_SIMS`` on the ``make formal`` command line to the rows of
+``dv/formal/formal.mk`` that you want. A failed induction step
 does not always come with a trace from reset, because the base case covers the reset cycle only.
 To tell a fault from a missing invariant, set the ``prove`` options of ``dv/formal/sq_fetch.sby``
 to mode ``bmc`` with a depth of about 30 and run it again.

@@ -47,8 +47,8 @@ module mbo_sq_fetch_fv
   localparam int READ_COUNT_W = $clog2(READS_PER_ID + 1);
   localparam int ADMIN_PTR_W = (FETCH_ADMIN_SLOTS > 1) ? $clog2(FETCH_ADMIN_SLOTS) : 1;
   localparam int ADMIN_COUNT_W = $clog2(FETCH_ADMIN_SLOTS + 1);
-  localparam int ORDER_PTR_W = $clog2(INV_SHARED_DEPTH);
-  localparam int ORDER_COUNT_W = $clog2(INV_SHARED_DEPTH + 1);
+  localparam int ORDER_PTR_W = $clog2(INV_ORDER_DEPTH);
+  localparam int ORDER_COUNT_W = $clog2(INV_ORDER_DEPTH + 1);
   localparam int NUMBER_LSB = 6;
   localparam int GQ_LSB = NUMBER_LSB + NUMBER_W + 1;
   localparam int WORD_W = GQ_LSB + QUEUE_ID_W;
@@ -65,6 +65,13 @@ module mbo_sq_fetch_fv
     logic [HADDR_W-1:0] addr;
     logic [HLEN_W-1:0]  len;
   } read_t;
+
+  // Place of a fetcher queue of the shared ID, which leaves out the ID
+  typedef struct packed {
+    logic [HADDR_W-1:0] addr;
+    logic [HLEN_W-1:0]  len;
+    logic [FN_W-1:0]    fn;
+  } shared_read_t;
 
   // Fetcher ports
   logic claim_valid;
@@ -98,7 +105,7 @@ module mbo_sq_fetch_fv
   logic [ADMIN_PTR_W-1:0] admin_head;
   logic [ADMIN_PTR_W-1:0] admin_tail;
   logic [ADMIN_COUNT_W-1:0] admin_count;
-  logic [INV_SHARED_DEPTH-1:0] order;
+  logic [INV_ORDER_DEPTH-1:0] order;
   logic [ORDER_PTR_W-1:0] order_head;
   logic [ORDER_PTR_W-1:0] order_tail;
   logic [ORDER_COUNT_W-1:0] order_count;
@@ -109,6 +116,12 @@ module mbo_sq_fetch_fv
   logic r_pop;
   read_t r_read;
   logic [HADDR_W-1:0] r_addr;
+
+  // Read port as the fetcher sees it
+  logic ar_held;
+  logic shared_answered;
+  logic shared_room;
+  logic [ADMIN_COUNT_W-1:0] admin_queued;
 
   // Shadow state
   logic reset_seen = 1'b0;
@@ -284,10 +297,10 @@ module mbo_sq_fetch_fv
       admin_count <= admin_count + ADMIN_COUNT_W'(ar_push && ar_admin)
           - ADMIN_COUNT_W'(r_pop && r_admin);
       if (ar_push && ar_slot == ID_SLOT_W'(INV_ADMIN_ID)) begin
-        order_tail <= (order_tail == ORDER_PTR_W'(INV_SHARED_DEPTH - 1)) ? '0 : order_tail + 1'b1;
+        order_tail <= (order_tail == ORDER_PTR_W'(INV_ORDER_DEPTH - 1)) ? '0 : order_tail + 1'b1;
       end
       if (r_pop && r_pick == ID_SLOT_W'(INV_ADMIN_ID)) begin
-        order_head <= (order_head == ORDER_PTR_W'(INV_SHARED_DEPTH - 1)) ? '0 : order_head + 1'b1;
+        order_head <= (order_head == ORDER_PTR_W'(INV_ORDER_DEPTH - 1)) ? '0 : order_head + 1'b1;
       end
       order_count <= order_count + ORDER_COUNT_W'(ar_push && ar_slot == ID_SLOT_W'(INV_ADMIN_ID))
           - ORDER_COUNT_W'(r_pop && r_pick == ID_SLOT_W'(INV_ADMIN_ID));
@@ -304,6 +317,24 @@ module mbo_sq_fetch_fv
       order[order_tail] <= ar_admin;
     end
   end
+
+  // Follow held offers, the admin reads not yet issued and the room of the shared ID
+  // A read of the shared ID keeps its place in the fetcher until the cycle after its last beat,
+  // when that beat is registered.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_held         <= 1'b0;
+      shared_answered <= 1'b0;
+      admin_queued    <= '0;
+    end else begin
+      ar_held         <= ar_valid && !ar_ready;
+      shared_answered <= r_pop && r_pick == ID_SLOT_W'(INV_ADMIN_ID);
+      admin_queued    <= admin_queued + ADMIN_COUNT_W'(claim_valid && claim_admin
+          && claim_count != '0) - ADMIN_COUNT_W'(ar_push && ar_admin);
+    end
+  end
+
+  assign shared_room = 32'(order_count) + 32'(shared_answered) < HID_READS;
 
   mbo_sq_fetch u_dut (
       .clk                    (clk),
@@ -413,8 +444,8 @@ module mbo_sq_fetch_fv
     logic        [    INV_AR_DEPTH-1:0][       HLEN_W-1:0]              dut_ar_len;
     logic        [    ID_FETCH_NUM-1:0][   READ_PTR_W-1:0]              dut_rx_round;
     logic        [    ID_FETCH_NUM-1:0][       BEAT_W-1:0]              dut_rx_beat;
-    logic        [INV_SHARED_DEPTH-1:0]                                 host_order;
-    logic        [INV_SHARED_DEPTH-1:0]                                 dut_shared;
+    logic        [ INV_ORDER_DEPTH-1:0]                                 host_order;
+    logic        [       HID_READS-1:0]                                 dut_shared;
     logic        [     FETCH_SLOTS-1:0][         GQ_W-1:0]              dut_meta_gq;
     logic        [     FETCH_SLOTS-1:0][      CLAIM_W-1:0]              dut_meta_count;
     logic        [     FETCH_SLOTS-1:0]                                 dut_meta_admin;
@@ -439,6 +470,7 @@ module mbo_sq_fetch_fv
     // verilator lint_off UNUSEDSIGNAL
     // Only the queue and number bits of each word take part.
     mbo_ax_t                                                            ar_entry;
+    shared_read_t                                                       shared_entry;
     mbo_retire_t                                                        retire_entry;
     // verilator lint_on UNUSEDSIGNAL
 
@@ -462,20 +494,30 @@ module mbo_sq_fetch_fv
         dut_meta_admin[s]    = u_dut.slot_meta[s].admin;
         dut_meta_qid_zero[s] = u_dut.slot_meta[s].qid == '0;
       end
+      // List the low queue, then the I/O and admin queues of the shared ID, which hold no ID
       for (int k = 0; k < INV_AR_DEPTH; k++) begin
         if (k < INV_LOW_DEPTH) begin
-          ar_entry = u_dut.u_ar_low.g_flop.memory[k];
+          ar_entry       = u_dut.u_ar_low.g_flop.memory[k];
+          dut_ar_id[k]   = ar_entry.id[ID_SLOT_W-1:0];
+          dut_ar_word[k] = ar_entry.addr[WORD_W-1:0];
+          dut_ar_len[k]  = ar_entry.len;
         end else begin
-          ar_entry = u_dut.u_ar_shared.g_flop.memory[k-INV_LOW_DEPTH];
+          if (k < INV_LOW_DEPTH + INV_SHARED_IO_DEPTH) begin
+            shared_entry = u_dut.u_ar_shared.g_flop.memory[k-INV_LOW_DEPTH];
+          end else begin
+            shared_entry = u_dut.u_ar_admin.g_flop.memory[k-INV_LOW_DEPTH-INV_SHARED_IO_DEPTH];
+          end
+          dut_ar_id[k]   = '0;
+          dut_ar_word[k] = shared_entry.addr[WORD_W-1:0];
+          dut_ar_len[k]  = shared_entry.len;
         end
-        dut_ar_id[k]   = ar_entry.id[ID_SLOT_W-1:0];
-        dut_ar_word[k] = ar_entry.addr[WORD_W-1:0];
-        dut_ar_len[k]  = ar_entry.len;
       end
-      for (int k = 0; k < INV_SHARED_DEPTH; k++) begin
-        host_order[k] = order[(int'(order_head) + k) % INV_SHARED_DEPTH];
+      for (int k = 0; k < INV_ORDER_DEPTH; k++) begin
+        host_order[k] = order[(int'(order_head) + k) % INV_ORDER_DEPTH];
+      end
+      for (int k = 0; k < HID_READS; k++) begin
         dut_shared[k] = u_dut.u_shared.g_flop.memory[(int'(u_dut.u_shared.g_flop.read_pointer) + k)
-            % INV_SHARED_DEPTH];
+            % HID_READS];
       end
       for (int i = 0; i < INV_RETIRE_DEPTH; i++) begin
         retire_entry          = u_dut.u_retire_fifo.g_flop.memory[i];
@@ -538,6 +580,10 @@ module mbo_sq_fetch_fv
         .claim_word          (claim.addr[WORD_W-1:0]),
         .ar_handshake        (ar_valid && ar_ready),
         .ar_shared           (ar_slot == ID_SLOT_W'(INV_ADMIN_ID)),
+        .ar_admin            (ar_admin),
+        .ar_held             (ar_held),
+        .shared_answered     (shared_answered),
+        .admin_queued        (admin_queued),
         .r_valid             (r_valid),
         .r_pick              (r_pick),
         .r_last              (r.last),
@@ -569,12 +615,15 @@ module mbo_sq_fetch_fv
         .dut_sar_count       (u_dut.ar_shared_count),
         .dut_sar_read_ptr    (u_dut.u_ar_shared.g_flop.read_pointer),
         .dut_sar_write_ptr   (u_dut.u_ar_shared.g_flop.write_pointer),
+        .dut_aar_count       (u_dut.ar_admin_count),
+        .dut_aar_read_ptr    (u_dut.u_ar_admin.g_flop.read_pointer),
+        .dut_aar_write_ptr   (u_dut.u_ar_admin.g_flop.write_pointer),
         .dut_ar_id           (dut_ar_id),
         .dut_ar_word         (dut_ar_word),
         .dut_ar_len          (dut_ar_len),
-        .dut_shared_out      (u_dut.shared_out),
         .dut_ar_waiting      (u_dut.ar_waiting),
         .dut_ar_waiting_shared(u_dut.ar_waiting_shared),
+        .dut_ar_waiting_admin(u_dut.ar_waiting_admin),
         .dut_fill_valid      (u_dut.r_valid_s1),
         .dut_fill_id         (u_dut.fill_id_s1),
         .dut_fill_word       (u_dut.r_s1.data[WORD_W-1:0]),
@@ -648,6 +697,8 @@ module mbo_sq_fetch_fv
       assert (slots_total != '0 || retire_valid || unretired == '0);
       assert (!ar_valid || ar_slot != ID_SLOT_W'(INV_ADMIN_ID)
           || order_count < ORDER_COUNT_W'(HID_READS));
+      assert (!ar_valid || !ar_admin || ar_slot == ID_SLOT_W'(INV_ADMIN_ID));
+      assert (ar_held || admin_queued == '0 || !shared_room || (ar_valid && ar_admin));
     end
   end
 

@@ -21,7 +21,14 @@ bind mbo_sq_fetch_fv mbo_sq_fetch_fv_sva #(
     .retire_pop  (retire_pop),
     .retire_valid(retire_valid),
     .retire_count(retire.count),
-    .unretired   (unretired)
+    .unretired   (unretired),
+    .ar_valid    (ar_valid),
+    .ar_admin    (ar_admin),
+    .ar_on_shared(ar_slot == ID_SLOT_W'(INV_ADMIN_ID)),
+    .ar_held     (ar_held),
+    .shared_full (order_count >= ORDER_COUNT_W'(HID_READS)),
+    .shared_room (shared_room),
+    .admin_queued(admin_queued != '0)
 );
 
 bind mbo_sq_fetch_fv_inv mbo_sq_fetch_fv_inv_sva u_mbo_sq_fetch_fv_inv_sva (

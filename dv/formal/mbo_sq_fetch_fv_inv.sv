@@ -14,11 +14,16 @@ module mbo_sq_fetch_fv_inv
     localparam int ROUND_W = (INV_IO_ROUNDS > 1) ? $clog2(INV_IO_ROUNDS) : 1,
     localparam int ADMIN_W = (FETCH_ADMIN_SLOTS > 1) ? $clog2(FETCH_ADMIN_SLOTS) : 1,
     localparam int ADMIN_COUNT_W = $clog2(FETCH_ADMIN_SLOTS + 1),
-    localparam int ORDER_COUNT_W = $clog2(INV_SHARED_DEPTH + 1),
-    localparam int ORDER_PTR_W = $clog2(INV_SHARED_DEPTH),
+    localparam int ORDER_COUNT_W = $clog2(INV_ORDER_DEPTH + 1),
+    localparam int ORDER_PTR_W = $clog2(INV_ORDER_DEPTH),
+    localparam int SHARED_IO_COUNT_W = $clog2(INV_SHARED_IO_DEPTH + 1),
+    localparam int SHARED_IO_PTR_W = $clog2(INV_SHARED_IO_DEPTH),
+    localparam int ADMIN_AR_COUNT_W = $clog2(INV_ADMIN_AR_DEPTH + 1),
+    localparam int ADMIN_AR_PTR_W = $clog2(INV_ADMIN_AR_DEPTH),
+    localparam int SHARED_PTR_W = $clog2(HID_READS),
     localparam int LOW_COUNT_W = $clog2(INV_LOW_DEPTH + 1),
     localparam int LOW_PTR_W = $clog2(INV_LOW_DEPTH),
-    localparam int SHARED_OUT_W = $clog2(HID_READS + 1),
+    localparam int SHARED_COUNT_W = $clog2(HID_READS + 1),
     localparam int ENTRY_W = $clog2(FETCH_MAX_ENTRIES),
     localparam int BEAT_W = ENTRY_W + 1,
     localparam int SLOT_COUNT_W = $clog2(FETCH_SLOTS + 1),
@@ -38,6 +43,10 @@ module mbo_sq_fetch_fv_inv
     input logic [      WORD_W-1:0] claim_word,
     input logic                    ar_handshake,
     input logic                    ar_shared,
+    input logic                    ar_admin,
+    input logic                    ar_held,
+    input logic                    shared_answered,
+    input logic [ADMIN_COUNT_W-1:0] admin_queued,
     input logic                    r_valid,
     input logic [   ID_SLOT_W-1:0] r_pick,
     input logic                    r_last,
@@ -62,7 +71,7 @@ module mbo_sq_fetch_fv_inv
     input logic [ORDER_COUNT_W-1:0]                  host_order_count,
     input logic [  ORDER_PTR_W-1:0]                  host_order_head,
     input logic [  ORDER_PTR_W-1:0]                  host_order_tail,
-    input logic [INV_SHARED_DEPTH-1:0]               host_order,
+    input logic [INV_ORDER_DEPTH-1:0]                host_order,
 
     // Fetcher state
     input logic [          SLOT_W-1:0]                                 dut_io_alloc_slot,
@@ -70,15 +79,18 @@ module mbo_sq_fetch_fv_inv
     input logic [     LOW_COUNT_W-1:0]                                 dut_low_count,
     input logic [       LOW_PTR_W-1:0]                                 dut_low_read_ptr,
     input logic [       LOW_PTR_W-1:0]                                 dut_low_write_ptr,
-    input logic [   ORDER_COUNT_W-1:0]                                 dut_sar_count,
-    input logic [     ORDER_PTR_W-1:0]                                 dut_sar_read_ptr,
-    input logic [     ORDER_PTR_W-1:0]                                 dut_sar_write_ptr,
+    input logic [SHARED_IO_COUNT_W-1:0]                                dut_sar_count,
+    input logic [  SHARED_IO_PTR_W-1:0]                                dut_sar_read_ptr,
+    input logic [  SHARED_IO_PTR_W-1:0]                                dut_sar_write_ptr,
+    input logic [ ADMIN_AR_COUNT_W-1:0]                                dut_aar_count,
+    input logic [   ADMIN_AR_PTR_W-1:0]                                dut_aar_read_ptr,
+    input logic [   ADMIN_AR_PTR_W-1:0]                                dut_aar_write_ptr,
     input logic [    INV_AR_DEPTH-1:0][    ID_SLOT_W-1:0]              dut_ar_id,
     input logic [    INV_AR_DEPTH-1:0][       WORD_W-1:0]              dut_ar_word,
     input logic [    INV_AR_DEPTH-1:0][       HLEN_W-1:0]              dut_ar_len,
-    input logic [    SHARED_OUT_W-1:0]                                 dut_shared_out,
     input logic                                                        dut_ar_waiting,
     input logic                                                        dut_ar_waiting_shared,
+    input logic                                                        dut_ar_waiting_admin,
     input logic                                                        dut_fill_valid,
     input logic [       ID_SLOT_W-1:0]                                 dut_fill_id,
     input logic [          WORD_W-1:0]                                 dut_fill_word,
@@ -87,10 +99,10 @@ module mbo_sq_fetch_fv_inv
     input logic [    ID_FETCH_NUM-1:0][       BEAT_W-1:0]              dut_rx_beat,
     input logic [         ADMIN_W-1:0]                                 dut_rx_admin,
     input logic                                                        dut_fill_admin,
-    input logic [   ORDER_COUNT_W-1:0]                                 dut_shared_count,
-    input logic [     ORDER_PTR_W-1:0]                                 dut_shared_read_ptr,
-    input logic [     ORDER_PTR_W-1:0]                                 dut_shared_write_ptr,
-    input logic [INV_SHARED_DEPTH-1:0]                                 dut_shared,
+    input logic [  SHARED_COUNT_W-1:0]                                 dut_shared_count,
+    input logic [    SHARED_PTR_W-1:0]                                 dut_shared_read_ptr,
+    input logic [    SHARED_PTR_W-1:0]                                 dut_shared_write_ptr,
+    input logic [       HID_READS-1:0]                                 dut_shared,
     input logic [     FETCH_SLOTS-1:0]                                 dut_arrived,
     input logic [     FETCH_SLOTS-1:0]                                 dut_unretired,
     input logic [     FETCH_SLOTS-1:0][         GQ_W-1:0]              dut_meta_gq,
@@ -154,7 +166,6 @@ module mbo_sq_fetch_fv_inv
   logic [ INV_CLASSES-1:0][      SLOT_W-1:0]              alloc;
   logic [ INV_CLASSES-1:0][SLOT_COUNT_W-1:0]              live_count;
   logic [ INV_CLASSES-1:0][SLOT_COUNT_W-1:0]              ar_pending;
-  logic [INV_SHARED_DEPTH-1:0]                            ar_class;
   logic [SLOT_COUNT_W-1:0]                                low_pending;
   logic [ FETCH_SLOTS-1:0][      WORD_W-1:0]              slot_word;
   logic [ FETCH_SLOTS-1:0][     CLAIM_W-1:0]              slot_count;
@@ -167,8 +178,7 @@ module mbo_sq_fetch_fv_inv
   // Ring positions
   logic                                                   claim_alloc;
   logic                                                   claim_admin;
-  logic                                                   ar_admin;
-  logic [SLOT_COUNT_W-1:0]                                ar_total;
+  logic                                                   admin_ar;
   logic                                                   claim_shared;
   logic                                                   shared_ar;
   logic                                                   low_ar;
@@ -250,7 +260,20 @@ module mbo_sq_fetch_fv_inv
   function automatic logic [ORDER_PTR_W-1:0] order_sub(input logic [ORDER_PTR_W-1:0] pointer,
                                                        input logic [ORDER_PTR_W-1:0] step);
     return (pointer >= step) ? pointer - step : ORDER_PTR_W'((ORDER_PTR_W + 1)'(pointer)
-        + (ORDER_PTR_W + 1)'(INV_SHARED_DEPTH) - (ORDER_PTR_W + 1)'(step));
+        + (ORDER_PTR_W + 1)'(INV_ORDER_DEPTH) - (ORDER_PTR_W + 1)'(step));
+  endfunction
+
+  // Places of the short queues of the shared ID, given their depth
+  function automatic logic [7:0] queue_add(input logic [7:0] pointer, input logic [7:0] step,
+                                           input logic [8:0] depth);
+    logic [8:0] sum;
+    sum = 9'(pointer) + 9'(step);
+    return (sum >= depth) ? 8'(sum - depth) : 8'(sum);
+  endfunction
+
+  function automatic logic [7:0] queue_sub(input logic [7:0] pointer, input logic [7:0] step,
+                                           input logic [8:0] depth);
+    return (pointer >= step) ? pointer - step : 8'(9'(pointer) + depth - 9'(step));
   endfunction
 
   function automatic logic [LOW_PTR_W-1:0] low_add(input logic [LOW_PTR_W-1:0] pointer,
@@ -265,14 +288,6 @@ module mbo_sq_fetch_fv_inv
                                                  input logic [LOW_PTR_W-1:0] step);
     return (pointer >= step) ? pointer - step : LOW_PTR_W'((LOW_PTR_W + 1)'(pointer)
         + (LOW_PTR_W + 1)'(INV_LOW_DEPTH) - (LOW_PTR_W + 1)'(step));
-  endfunction
-
-  function automatic logic [ORDER_PTR_W-1:0] order_add(input logic [ORDER_PTR_W-1:0] pointer,
-                                                       input logic [ORDER_PTR_W:0] step);
-    logic [ORDER_PTR_W+1:0] sum;
-    sum = (ORDER_PTR_W + 2)'(pointer) + (ORDER_PTR_W + 2)'(step);
-    return (sum >= (ORDER_PTR_W + 2)'(INV_SHARED_DEPTH))
-        ? ORDER_PTR_W'(sum - (ORDER_PTR_W + 2)'(INV_SHARED_DEPTH)) : ORDER_PTR_W'(sum);
   endfunction
 
   function automatic logic [ROUND_W-1:0] round_add(input int round, input int step);
@@ -293,8 +308,7 @@ module mbo_sq_fetch_fv_inv
       || slot_read_id(int'(place_slot(0, int'(alloc[0])))) == ID_SLOT_W'(ADMIN_ID));
   assign shared_ar   = ar_handshake && ar_shared;
   assign low_ar      = ar_handshake && !ar_shared;
-  assign ar_admin    = shared_ar && ar_class[0];
-  assign ar_total    = ar_pending[0] + ar_pending[1] - low_pending;
+  assign admin_ar    = shared_ar && ar_admin;
   assign host_last   = r_valid && r_last;
   assign shared_next = host_order_count != '0 && host_order[0];
   assign host_slot   = (r_pick == ID_SLOT_W'(ADMIN_ID) && shared_next)
@@ -305,17 +319,17 @@ module mbo_sq_fetch_fv_inv
 
   // Place every slot in the ring of its class
   // Live slots of a class run from its oldest one, which is freed next, up to its allocation
-  // pointer. The reads of the shared ID and those of the other IDs leave from queues of their
+  // pointer. The I/O reads of the shared ID and those of the other IDs leave from queues of their
   // own, each in ring order, so the issued I/O slots of each of the two streams are its oldest
-  // live ones. Every admin read is on the shared ID, so the issued admin slots are the oldest
-  // live admin slots.
+  // live ones. Admin reads leave from a third queue in ring order, so the issued admin slots are
+  // the oldest live admin slots.
   always_comb begin
     for (int c = 0; c < INV_CLASSES; c++) begin
       oldest[c] = ring_sub(c, int'(alloc[c]), int'(live_count[c]));
       issued_count[c] = live_count[c] - ar_pending[c];
       ar_next[c] = ring_add(c, int'(oldest[c]), int'(issued_count[c]));
       class_alloc[c] = claim_alloc && (claim_admin == (c == 1));
-      class_ar[c] = (c == 1) ? ar_admin : (low_ar || (shared_ar && !ar_class[0]));
+      class_ar[c] = (c == 1) ? admin_ar : (low_ar || (shared_ar && !ar_admin));
       for (int r = 0; r < FETCH_SLOTS; r++) begin
         rank_slot[c][r] = place_slot(c, int'(ring_add(c, int'(oldest[c]), r)));
       end
@@ -370,7 +384,6 @@ module mbo_sq_fetch_fv_inv
       alloc         <= '0;
       live_count    <= '0;
       ar_pending    <= '0;
-      ar_class      <= '0;
       low_pending   <= '0;
       drained_count <= '0;
       pop_entry     <= '0;
@@ -393,15 +406,6 @@ module mbo_sq_fetch_fv_inv
       end
       low_pending <= low_pending + SLOT_COUNT_W'(claim_alloc && !claim_shared)
           - SLOT_COUNT_W'(low_ar);
-      for (int k = 0; k < INV_SHARED_DEPTH; k++) begin
-        logic [SLOT_COUNT_W-1:0] place;
-        place = shared_ar ? SLOT_COUNT_W'(k + 1) : SLOT_COUNT_W'(k);
-        if (claim_shared && place == ar_total) begin
-          ar_class[k] <= claim_admin;
-        end else if (shared_ar) begin
-          ar_class[k] <= (k + 1 < INV_SHARED_DEPTH) ? ar_class[k+1] : 1'b0;
-        end
-      end
       if (claim_alloc) begin
         slot_back[place_slot(int'(claim_admin), int'(alloc[claim_admin]))] <= 1'b0;
       end
@@ -461,8 +465,6 @@ module mbo_sq_fetch_fv_inv
     logic [   ID_SLOT_W-1:0] slot_id;
     logic [     ROUND_W-1:0] slot_round;
     logic [     ROUND_W-1:0] next_round;
-    logic                    entry_class;
-    logic [SLOT_COUNT_W-1:0] entry_rank;
     logic [      SLOT_W-1:0] due_slot;
     logic [   OUT_PTR_W-1:0] out_place;
     logic [RETIRE_PTR_W-1:0] retire_place;
@@ -491,10 +493,8 @@ module mbo_sq_fetch_fv_inv
     logic                    front_valid;
     logic [SLOT_COUNT_W-1:0] admin_due;
     logic [ORDER_COUNT_W-1:0] order_admin;
-    logic [ORDER_COUNT_W-1:0] queued_shared;
-    logic [INV_SHARED_DEPTH-1:0] queued_class;
     logic [      SLOT_W-1:0] rx_slot;
-    int                      shared_place;
+    logic [ ORDER_PTR_W-1:0] shared_place;
 
     for (int k = 0; k < CHECKS; k++) begin
       check_need[k] = 1'b0;
@@ -512,32 +512,31 @@ module mbo_sq_fetch_fv_inv
     check_due[C_ADMIN_ALLOC] = CHECK_W'(alloc[1]);
 
     counts_ok = low_pending <= ar_pending[0] && stream_pending[0] <= stream_live[0]
-        && stream_pending[1] <= stream_live[1] && 32'(ar_total) <= INV_SHARED_DEPTH;
+        && stream_pending[1] <= stream_live[1]
+        && 32'(stream_pending[1]) <= INV_SHARED_IO_DEPTH
+        && 32'(ar_pending[1]) <= INV_ADMIN_AR_DEPTH;
     for (int c = 0; c < INV_CLASSES; c++) begin
-      logic [SLOT_COUNT_W-1:0] queued;
-      queued = '0;
-      for (int k = 0; k < INV_SHARED_DEPTH; k++) begin
-        queued = queued + SLOT_COUNT_W'(SLOT_COUNT_W'(k) < ar_total && ar_class[k] == (c == 1));
-      end
       counts_ok = counts_ok && live_count[c] <= SLOT_COUNT_W'(class_slots(c))
           && ar_pending[c] <= live_count[c] && slots_used[c] <= SLOT_COUNT_W'(class_slots(c))
-          && drained_count[c] <= live_count[c] && 32'(alloc[c]) < class_slots(c)
-          && queued == ((c == 1) ? ar_pending[1] : stream_pending[1]);
+          && drained_count[c] <= live_count[c] && 32'(alloc[c]) < class_slots(c);
     end
     // Keep every pointer inside its queue, because not every depth is a power of two
     counts_ok = counts_ok && 32'(dut_low_read_ptr) < INV_LOW_DEPTH
         && 32'(dut_low_write_ptr) < INV_LOW_DEPTH
-        && 32'(dut_sar_read_ptr) < INV_SHARED_DEPTH && 32'(dut_sar_write_ptr) < INV_SHARED_DEPTH
-        && 32'(dut_shared_read_ptr) < INV_SHARED_DEPTH && 32'(dut_shared_write_ptr) < INV_SHARED_DEPTH
-        && 32'(host_order_head) < INV_SHARED_DEPTH && 32'(host_order_tail) < INV_SHARED_DEPTH
+        && 32'(dut_sar_read_ptr) < INV_SHARED_IO_DEPTH
+        && 32'(dut_sar_write_ptr) < INV_SHARED_IO_DEPTH
+        && 32'(dut_aar_read_ptr) < INV_ADMIN_AR_DEPTH
+        && 32'(dut_aar_write_ptr) < INV_ADMIN_AR_DEPTH
+        && 32'(dut_shared_read_ptr) < HID_READS && 32'(dut_shared_write_ptr) < HID_READS
+        && 32'(host_order_head) < INV_ORDER_DEPTH && 32'(host_order_tail) < INV_ORDER_DEPTH
         && 32'(host_admin_head) < FETCH_ADMIN_SLOTS && 32'(host_admin_tail) < FETCH_ADMIN_SLOTS
         && 32'(dut_rx_admin) < FETCH_ADMIN_SLOTS && 32'(dut_admin_alloc_place) < FETCH_ADMIN_SLOTS
         && 32'(dut_io_alloc_slot) < IO_SLOTS
-        && order_sub(dut_shared_write_ptr, dut_shared_read_ptr)
-            == ((32'(dut_shared_count) == INV_SHARED_DEPTH) ? '0 : ORDER_PTR_W'(dut_shared_count))
+        && queue_sub(8'(dut_shared_write_ptr), 8'(dut_shared_read_ptr), 9'(HID_READS))
+            == queue_add('0, 8'(dut_shared_count), 9'(HID_READS))
         && order_sub(host_order_tail, host_order_head)
-            == ((32'(host_order_count) == INV_SHARED_DEPTH) ? '0 : ORDER_PTR_W'(host_order_count))
-        && 32'(dut_shared_count) <= INV_SHARED_DEPTH && 32'(host_order_count) <= INV_SHARED_DEPTH;
+            == ((32'(host_order_count) == INV_ORDER_DEPTH) ? '0 : ORDER_PTR_W'(host_order_count))
+        && 32'(dut_shared_count) <= HID_READS && 32'(host_order_count) <= INV_ORDER_DEPTH;
     for (int c = 0; c < INV_CLASSES; c++) begin
       counts_ok = counts_ok && 32'(dut_list_read_ptr[c]) < FETCH_SLOTS
           && 32'(dut_list_write_ptr[c]) < FETCH_SLOTS;
@@ -557,18 +556,25 @@ module mbo_sq_fetch_fv_inv
       32'(live_count[1]) + 32'(dut_free_pending[1]), 32'(live_count[0]) + 32'(dut_free_pending[0])
     });
 
-    // Read queues, with the class of each place of the shared ID queue in claim order
+    // Read queues, the low one and the I/O and admin ones of the shared ID
     check_need[C_AR_COUNT] = 1'b1;
-    check_seen[C_AR_COUNT] = CHECK_W'({32'(dut_low_count), 32'(dut_sar_count)});
-    check_due[C_AR_COUNT] = CHECK_W'({32'(low_pending), 32'(ar_total)});
+    check_seen[C_AR_COUNT] = CHECK_W'({
+      16'(dut_low_count), 16'(dut_sar_count), 16'(dut_aar_count)
+    });
+    check_due[C_AR_COUNT] = CHECK_W'({
+      16'(low_pending), 16'(stream_pending[1]), 16'(ar_pending[1])
+    });
 
     check_need[C_AR_PTRS] = 1'b1;
     check_seen[C_AR_PTRS] = CHECK_W'({
-      32'(low_sub(dut_low_write_ptr, dut_low_read_ptr)),
-      32'(order_sub(dut_sar_write_ptr, dut_sar_read_ptr))
+      16'(low_sub(dut_low_write_ptr, dut_low_read_ptr)),
+      16'(queue_sub(8'(dut_sar_write_ptr), 8'(dut_sar_read_ptr), 9'(INV_SHARED_IO_DEPTH))),
+      16'(queue_sub(8'(dut_aar_write_ptr), 8'(dut_aar_read_ptr), 9'(INV_ADMIN_AR_DEPTH)))
     });
     check_due[C_AR_PTRS] = CHECK_W'({
-      32'(low_add('0, (LOW_PTR_W + 1)'(low_pending))), 32'(order_add('0, (ORDER_PTR_W + 1)'(ar_total)))
+      16'(low_add('0, (LOW_PTR_W + 1)'(low_pending))),
+      16'(queue_add('0, 8'(stream_pending[1]), 9'(INV_SHARED_IO_DEPTH))),
+      16'(queue_add('0, 8'(ar_pending[1]), 9'(INV_ADMIN_AR_DEPTH)))
     });
 
     for (int j = 0; j < INV_LOW_DEPTH; j++) begin
@@ -589,47 +595,51 @@ module mbo_sq_fetch_fv_inv
       });
     end
 
-    queued_shared = ar_total;
-    queued_class = ar_class;
-    for (int j = 0; j < INV_SHARED_DEPTH; j++) begin
-      ar_place = $clog2(INV_AR_DEPTH)'(INV_LOW_DEPTH)
-          + $clog2(INV_AR_DEPTH)'(order_add(dut_sar_read_ptr, (ORDER_PTR_W + 1)'(j)));
-      entry_class = ar_class[j];
-      entry_rank = '0;
-      for (int k = 0; k < j; k++) begin
-        entry_rank = entry_rank + SLOT_COUNT_W'(ar_class[k] == entry_class);
-      end
-      if (entry_class) begin
-        due_slot = rank_slot[1][issued_count[1]+entry_rank];
-      end else begin
-        due_slot = '0;
-        for (int s = 0; s < IO_SLOTS; s++) begin
-          if (live[s] && slot_shared[s]
-              && stream_rank[s] == stream_live[1] - stream_pending[1] + entry_rank) begin
-            due_slot = SLOT_W'(s);
-          end
+    // Each queue of the shared ID holds the oldest unissued reads of its class in claim order
+    for (int j = 0; j < INV_SHARED_IO_DEPTH; j++) begin
+      ar_place = $clog2(INV_AR_DEPTH)'(INV_LOW_DEPTH) + $clog2(INV_AR_DEPTH)'(
+          queue_add(8'(dut_sar_read_ptr), 8'(j), 9'(INV_SHARED_IO_DEPTH)));
+      due_slot = '0;
+      for (int s = 0; s < IO_SLOTS; s++) begin
+        if (live[s] && slot_shared[s]
+            && stream_rank[s] == stream_live[1] - stream_pending[1] + SLOT_COUNT_W'(j)) begin
+          due_slot = SLOT_W'(s);
         end
       end
-      check_need[C_AR_ENTRY+INV_LOW_DEPTH+j] = SLOT_COUNT_W'(j) < ar_total;
+      check_need[C_AR_ENTRY+INV_LOW_DEPTH+j] = SLOT_COUNT_W'(j) < stream_pending[1];
       check_seen[C_AR_ENTRY+INV_LOW_DEPTH+j] = CHECK_W'({
-        dut_ar_id[ar_place], dut_ar_word[ar_place], dut_ar_len[ar_place]
+        dut_ar_word[ar_place], dut_ar_len[ar_place]
       });
-      check_due[C_AR_ENTRY+INV_LOW_DEPTH+j] = CHECK_W'({
-        slot_read_id(int'(due_slot)), slot_word[due_slot], slot_len[due_slot]
+      check_due[C_AR_ENTRY+INV_LOW_DEPTH+j] = CHECK_W'({slot_word[due_slot], slot_len[due_slot]});
+    end
+
+    for (int j = 0; j < INV_ADMIN_AR_DEPTH; j++) begin
+      ar_place = $clog2(INV_AR_DEPTH)'(INV_LOW_DEPTH + INV_SHARED_IO_DEPTH)
+          + $clog2(INV_AR_DEPTH)'(queue_add(8'(dut_aar_read_ptr), 8'(j), 9'(INV_ADMIN_AR_DEPTH)));
+      due_slot = rank_slot[1][issued_count[1]+SLOT_COUNT_W'(j)];
+      check_need[C_AR_ENTRY+INV_LOW_DEPTH+INV_SHARED_IO_DEPTH+j] = SLOT_COUNT_W'(j) < ar_pending[1];
+      check_seen[C_AR_ENTRY+INV_LOW_DEPTH+INV_SHARED_IO_DEPTH+j] = CHECK_W'({
+        dut_ar_word[ar_place], dut_ar_len[ar_place]
+      });
+      check_due[C_AR_ENTRY+INV_LOW_DEPTH+INV_SHARED_IO_DEPTH+j] = CHECK_W'({
+        slot_word[due_slot], slot_len[due_slot]
       });
     end
 
-    // Reads out on the shared ID and the held offer
-    // The fetcher counts a read of the shared ID until its last beat is registered, and an offer
-    // that waits stays with the queue it came from.
-    check_need[C_SHARED_OUT] = 1'b1;
-    check_seen[C_SHARED_OUT] = CHECK_W'(dut_shared_out);
-    check_due[C_SHARED_OUT] = CHECK_W'(32'(fill_shared) + 32'(host_order_count));
-
+    // Held offer and the harness view of the read port
+    // An offer that waits stays with the queue it came from, and one of the shared ID waits only
+    // while the ID has room. The harness follows the held offer, the admin reads not yet issued
+    // and the answer that frees a place on the shared ID from the ports alone.
     check_need[C_AR_WAIT] = dut_ar_waiting;
-    check_seen[C_AR_WAIT] = CHECK_W'(dut_ar_waiting_shared ? (ar_total != '0
-        && dut_shared_out < SHARED_OUT_W'(HID_READS)) : low_pending != '0);
+    check_seen[C_AR_WAIT] = CHECK_W'(dut_ar_waiting_shared ? ((dut_ar_waiting_admin
+        ? ar_pending[1] != '0 : stream_pending[1] != '0)
+        && dut_shared_count < SHARED_COUNT_W'(HID_READS)) : (!dut_ar_waiting_admin
+        && low_pending != '0));
     check_due[C_AR_WAIT] = CHECK_W'(1);
+
+    check_need[C_PORT_VIEW] = 1'b1;
+    check_seen[C_PORT_VIEW] = CHECK_W'({ar_held, shared_answered, 16'(admin_queued)});
+    check_due[C_PORT_VIEW] = CHECK_W'({dut_ar_waiting, fill_shared, 16'(ar_pending[1])});
 
     // Host reads by ID and the registered beat
     // The next I/O read of an ID is the oldest I/O slot of that ID not yet issued, or its oldest
@@ -704,7 +714,7 @@ module mbo_sq_fetch_fv_inv
       admin_due = admin_due + SLOT_COUNT_W'(at_host[s]);
     end
     order_admin = '0;
-    for (int k = 0; k < INV_SHARED_DEPTH; k++) begin
+    for (int k = 0; k < INV_ORDER_DEPTH; k++) begin
       order_admin = order_admin + ORDER_COUNT_W'(ORDER_COUNT_W'(k) < host_order_count
           && host_order[k]);
     end
@@ -731,22 +741,18 @@ module mbo_sq_fetch_fv_inv
     check_seen[C_ORDER_COUNT] = CHECK_W'(host_order_count);
     check_due[C_ORDER_COUNT] = CHECK_W'(32'(host_count[ADMIN_ID]) + 32'(host_admin_count));
 
-    // The shared class queue of the fetcher holds the read whose last beat is registered, then
-    // the reads at the host, then the queued reads of the shared ID
+    // The class queue of the shared ID holds the read whose last beat is registered, then the
+    // class order that the host keeps for that ID
     check_need[C_SHARED_COUNT] = 1'b1;
     check_seen[C_SHARED_COUNT] = CHECK_W'(dut_shared_count);
-    check_due[C_SHARED_COUNT] = CHECK_W'(32'(fill_shared) + 32'(host_order_count)
-        + 32'(queued_shared));
+    check_due[C_SHARED_COUNT] = CHECK_W'(32'(fill_shared) + 32'(host_order_count));
 
-    for (int k = 0; k < INV_SHARED_DEPTH; k++) begin
-      shared_place = k - (fill_shared ? 1 : 0);
-      check_need[C_SHARED_ENTRY+k] = ORDER_COUNT_W'(k) < dut_shared_count && shared_place >= 0;
+    for (int k = 0; k < HID_READS; k++) begin
+      shared_place = ORDER_PTR_W'((fill_shared && k > 0) ? k - 1 : k);
+      check_need[C_SHARED_ENTRY+k] = SHARED_COUNT_W'(k) < dut_shared_count
+          && !(fill_shared && k == 0);
       check_seen[C_SHARED_ENTRY+k] = CHECK_W'(dut_shared[k]);
-      if (shared_place >= 0 && shared_place < int'(host_order_count)) begin
-        check_due[C_SHARED_ENTRY+k] = CHECK_W'(host_order[shared_place]);
-      end else begin
-        check_due[C_SHARED_ENTRY+k] = CHECK_W'(queued_class[shared_place-int'(host_order_count)]);
-      end
+      check_due[C_SHARED_ENTRY+k] = CHECK_W'(host_order[shared_place]);
     end
 
     check_need[C_FILL_SLOT] = dut_fill_valid;

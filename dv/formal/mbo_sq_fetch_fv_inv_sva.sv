@@ -39,8 +39,12 @@ module mbo_sq_fetch_fv_inv_sva
     if (k >= C_HOST_HEAD) return $sformatf("host head of ID %0d", k - C_HOST_HEAD);
     if (k >= C_HOST_COUNT) return $sformatf("host reads of ID %0d", k - C_HOST_COUNT);
     if (k >= C_HOST_TAIL) return $sformatf("host tail of ID %0d", k - C_HOST_TAIL);
+    if (k >= C_AR_ENTRY + INV_LOW_DEPTH + INV_SHARED_IO_DEPTH)
+      return $sformatf(
+          "admin read queue entry %0d", k - C_AR_ENTRY - INV_LOW_DEPTH - INV_SHARED_IO_DEPTH
+      );
     if (k >= C_AR_ENTRY + INV_LOW_DEPTH)
-      return $sformatf("shared ID read queue entry %0d", k - C_AR_ENTRY - INV_LOW_DEPTH);
+      return $sformatf("shared ID I/O read queue entry %0d", k - C_AR_ENTRY - INV_LOW_DEPTH);
     if (k >= C_AR_ENTRY) return $sformatf("read queue entry %0d", k - C_AR_ENTRY);
     if (k >= C_LIST_ENTRY)
       return $sformatf(
@@ -80,7 +84,7 @@ module mbo_sq_fetch_fv_inv_sva
       C_ADMIN_RX: return "admin beat position";
       C_ORDER_COUNT: return "host class order of the shared ID";
       C_SHARED_COUNT: return "shared ID class queue count";
-      C_SHARED_OUT: return "shared ID reads out";
+      C_PORT_VIEW: return "harness view of the read port";
       C_AR_WAIT: return "read offer held";
       default: return $sformatf("check %0d", k);
     endcase

@@ -14,9 +14,15 @@ package mbo_sq_fetch_fv_pkg;
   // the last ID, which they share with I/O slots.
   localparam int INV_ADMIN_ID = ID_FETCH_NUM - 1;
   localparam int INV_IO_ROUNDS = FETCH_IO_SLOTS / ID_FETCH_NUM;
-  localparam int INV_SHARED_DEPTH = INV_IO_ROUNDS + FETCH_ADMIN_SLOTS;
+
+  // Read queues of the fetcher, in the order the harness lists their places
   localparam int INV_LOW_DEPTH = (FETCH_IO_SLOTS - INV_IO_ROUNDS > 1) ? FETCH_IO_SLOTS - INV_IO_ROUNDS : 2;
-  localparam int INV_AR_DEPTH = INV_LOW_DEPTH + INV_SHARED_DEPTH;
+  localparam int INV_SHARED_IO_DEPTH = (INV_IO_ROUNDS > 1) ? INV_IO_ROUNDS : 2;
+  localparam int INV_ADMIN_AR_DEPTH = (FETCH_ADMIN_SLOTS > 1) ? FETCH_ADMIN_SLOTS : 2;
+  localparam int INV_AR_DEPTH = INV_LOW_DEPTH + INV_SHARED_IO_DEPTH + INV_ADMIN_AR_DEPTH;
+
+  // Class order of the shared ID at the host, which can hold every read of that ID at once
+  localparam int INV_ORDER_DEPTH = INV_IO_ROUNDS + FETCH_ADMIN_SLOTS;
 
   // The buffer words of the slots past the largest power of two are held in a second RAM
   localparam int INV_SLOT_W = $clog2(FETCH_SLOTS);
@@ -45,7 +51,7 @@ package mbo_sq_fetch_fv_pkg;
   localparam int C_ADMIN_RX = 18;
   localparam int C_ORDER_COUNT = 19;
   localparam int C_SHARED_COUNT = 20;
-  localparam int C_SHARED_OUT = 21;
+  localparam int C_PORT_VIEW = 21;
   localparam int C_AR_WAIT = 22;
 
   // Checks per class
@@ -79,7 +85,7 @@ package mbo_sq_fetch_fv_pkg;
   localparam int C_OUT_ENTRY = C_CLASS + FETCH_SLOTS;
   localparam int C_RETIRE_ENTRY = C_OUT_ENTRY + INV_CLASSES * INV_OUT_DEPTH;
   localparam int C_SHARED_ENTRY = C_RETIRE_ENTRY + INV_RETIRE_DEPTH;
-  localparam int C_BUFFER = C_SHARED_ENTRY + INV_SHARED_DEPTH;
+  localparam int C_BUFFER = C_SHARED_ENTRY + HID_READS;
   localparam int CHECKS = C_BUFFER + INV_BUFFER_DEPTH;
 
 endpackage

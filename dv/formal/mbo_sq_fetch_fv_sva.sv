@@ -23,7 +23,14 @@ module mbo_sq_fetch_fv_sva
     input logic                    retire_pop,
     input logic                    retire_valid,
     input logic [     CLAIM_W-1:0] retire_count,
-    input logic [    NUMBER_W-1:0] unretired
+    input logic [    NUMBER_W-1:0] unretired,
+    input logic                    ar_valid,
+    input logic                    ar_admin,
+    input logic                    ar_on_shared,
+    input logic                    ar_held,
+    input logic                    shared_full,
+    input logic                    shared_room,
+    input logic                    admin_queued
 );
 
   /* verilator lint_off SYNCASYNCNET */
@@ -69,6 +76,20 @@ module mbo_sq_fetch_fv_sva
   assert property (@(posedge clk) disable iff (!rst_n)
       slots_used == '0 && !retire_valid |-> unretired == '0)
   else $error("%0d claimed entries never retired with every slot free", unretired);
+
+  // Reads of the shared ID
+  a_shared_id_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_valid && ar_on_shared |-> !shared_full)
+  else $error("read offered on the shared ID with every host place of it taken");
+
+  a_admin_id :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_valid && ar_admin |-> ar_on_shared)
+  else $error("admin read offered off the shared ID");
+
+  a_admin_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ar_held && admin_queued && shared_room |-> ar_valid && ar_admin)
+  else $error("admin read held back while the shared ID has room and no offer waits");
 
   /* verilator lint_on SYNCASYNCNET */
 

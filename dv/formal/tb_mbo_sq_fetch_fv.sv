@@ -15,6 +15,10 @@ module tb_mbo_sq_fetch_fv
   localparam int REPORT_CYCLES = 10000;
   localparam int DRAIN_TIMEOUT = 5000;
   localparam int PHASE_CYCLES = 2000;
+  localparam int SHARED_ID = ID_FETCH_NUM - 1;
+  // With one I/O round an admin read passes an older I/O read of the shared ID only behind an offer
+  // that waits at the port, which random traffic rarely meets, so only the count is reported there.
+  localparam bit PASS_DUE = FETCH_IO_SLOTS / ID_FETCH_NUM > 1;
 
   logic                           clk;
   logic                           rst_n;
@@ -40,6 +44,11 @@ module tb_mbo_sq_fetch_fv
   int unsigned                    parse_percent;
   int unsigned                    delivered_total;
   int unsigned                    watch_total;
+  int unsigned                    claims_taken;
+  int unsigned                    io_claims;
+  int unsigned                    admin_passes;
+  int unsigned                    shared_io_order[$];
+  int unsigned                    admin_order[$];
   bit                             draining;
 
   mbo_sq_fetch_fv #(
@@ -112,6 +121,41 @@ module tb_mbo_sq_fetch_fv
     end
   end
 
+  // Count admin reads issued ahead of an older I/O read of the shared ID
+  // I/O claims with entries take the I/O slots in ring order, so the count of such claims gives
+  // the slot and read ID of each one.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      claims_taken <= 0;
+      io_claims    <= 0;
+      admin_passes <= 0;
+      shared_io_order.delete();
+      admin_order.delete();
+    end else begin
+      if (u_harness.ar_push && u_harness.ar_slot == ID_SLOT_W'(SHARED_ID)) begin
+        if (u_harness.ar_admin) begin
+          if (shared_io_order.size() != 0 && shared_io_order[0] < admin_order[0]) begin
+            admin_passes <= admin_passes + 1;
+          end
+          void'(admin_order.pop_front());
+        end else begin
+          void'(shared_io_order.pop_front());
+        end
+      end
+      if (u_harness.claim_valid && u_harness.claim_count != '0) begin
+        claims_taken <= claims_taken + 1;
+        if (u_harness.claim_admin) begin
+          admin_order.push_back(claims_taken);
+        end else begin
+          io_claims <= io_claims + 1;
+          if ((io_claims % FETCH_IO_SLOTS) % ID_FETCH_NUM == SHARED_ID) begin
+            shared_io_order.push_back(claims_taken);
+          end
+        end
+      end
+    end
+  end
+
   initial begin
     if (!$value$plusargs("SEED=%d", seed)) begin
       seed = 1;
@@ -143,6 +187,8 @@ module tb_mbo_sq_fetch_fv
       if (cycle % REPORT_CYCLES == 0) begin
         $display("tb_mbo_sq_fetch_fv: cycle %0d, %0d entries delivered, %0d of the watched queue",
                  cycle, delivered_total, watch_total);
+        $display("tb_mbo_sq_fetch_fv: %0d admin reads issued ahead of older I/O reads of ID %0d",
+                 admin_passes, SHARED_ID);
       end
     end
 
@@ -169,8 +215,13 @@ module tb_mbo_sq_fetch_fv
     if (watch_total == 0) begin
       $fatal(1, "tb_mbo_sq_fetch_fv: FAIL, no entry of the watched queue was delivered");
     end
+    if (PASS_DUE && admin_passes == 0) begin
+      $fatal(1, "tb_mbo_sq_fetch_fv: FAIL, no admin read was issued ahead of an older I/O read");
+    end
     $display("tb_mbo_sq_fetch_fv: PASS, %0d entries delivered, %0d of the watched queue",
              delivered_total, watch_total);
+    $display("tb_mbo_sq_fetch_fv: %0d admin reads issued ahead of older I/O reads of ID %0d",
+             admin_passes, SHARED_ID);
     $finish;
   end
 
