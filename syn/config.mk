@@ -68,9 +68,10 @@ endif
 # merge's eleven record inputs reach their hold registers the same way. The
 # fetcher and the read mover pass their read data through one register into
 # their buffer macros, and the tag piece its command entries into the write
-# registers of every bank group. Run that repair from a hook with a higher
+# registers of every bank group. The host port's bus master enables reach the
+# grant registers of both channels the same way. Run that repair from a hook with a higher
 # limit, and take a smaller core to shorten the clock tree.
-ifneq ($(filter $(MBO_UNIT),cmd_parse_held err_merge sq_fetch rd_mover cmd_parse_tags),)
+ifneq ($(filter $(MBO_UNIT),cmd_parse_held err_merge sq_fetch rd_mover cmd_parse_tags host_port),)
 export CORE_UTILIZATION        = 40
 export SKIP_CTS_REPAIR_TIMING  = 1
 export POST_CTS_TCL            = $(MBO_ROOT)/syn/cts_repair.tcl
