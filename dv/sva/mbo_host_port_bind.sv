@@ -86,8 +86,9 @@ bind mbo_host_port_grant mbo_host_port_grant_sva u_mbo_host_port_grant_sva (
 );
 
 bind mbo_host_port_addr mbo_host_port_addr_sva #(
-    .NUM_FUNCS(NUM_FUNCS),
-    .STOPS    (STOPS)
+    .NUM_FUNCS (NUM_FUNCS),
+    .STOPS     (STOPS),
+    .HELD_DEPTH(HELD_DEPTH)
 ) u_mbo_host_port_addr_sva (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -104,6 +105,8 @@ bind mbo_host_port_addr mbo_host_port_addr_sva #(
     .queue_len        (queue_len),
     .queue_fn         (queue_fn),
     .queue_stopped    (queue_stopped),
+    .commit           (COMMITS && commit),
+    .held_commit      (held_commit),
     .settle_valid     (settle_valid),
     .settle_cancel    (settle_cancel),
     .m_axi_axvalid    (m_axi_axvalid),
@@ -119,8 +122,10 @@ bind mbo_host_port_wr mbo_host_port_wr_sva #(
 ) u_mbo_host_port_wr_sva (
     .clk              (clk),
     .rst_n            (rst_n),
-    .settle_valid     (aw_settle_valid),
+    .fate_in_valid    (fate_in_valid),
     .fate_in_ready    (unused_fate_ready),
+    .settle_valid     (aw_settle_valid),
+    .settle_cancel    (aw_settle_cancel),
     .cfg_bus_master_en(cfg_bus_master_en),
     .client_aw_valid  (client_aw_valid),
     .client_aw_ready  (client_aw_ready),

@@ -41,58 +41,77 @@ module mbo_host_port_sva
   localparam int MODEL_PTR_W = $clog2(MODEL_DEPTH);
   localparam int MODEL_COUNT_W = 16;
 
-  logic [       HLEN_W-1:0] aw_len_queue  [MODEL_DEPTH];
-  logic [  MODEL_PTR_W-1:0] aw_len_write;
-  logic [  MODEL_PTR_W-1:0] aw_len_read;
-  logic [    MODEL_PTR_W:0] aw_len_count;
+  logic [       HLEN_W-1:0] len_queue     [MODEL_DEPTH];
+  logic [  MODEL_PTR_W-1:0] len_write;
+  logic [  MODEL_PTR_W-1:0] len_read;
+  int                       aw_ahead;
   logic [       HLEN_W-1:0] w_beat;
+  logic                     w_mid;
   logic [MODEL_COUNT_W-1:0] client_bursts [    CLIENTS];
   logic [MODEL_COUNT_W-1:0] rd_outstanding[    NUM_IDS];
   logic [MODEL_COUNT_W-1:0] wr_outstanding[    NUM_IDS];
   logic                     aw_fire;
   logic                     aw_offer;
   logic                     aw_open_q;
+  logic                     w_len_known;
   logic [       HLEN_W-1:0] w_head_len;
   logic                     w_fire;
+  logic                     w_end;
+  logic                     len_push;
+  logic                     len_pop;
+  logic [       HLEN_W-1:0] len_in;
+  int                       w_lead;
   logic                     ar_fire;
   logic                     r_fire;
   logic                     b_fire;
 
   assign aw_fire = m_axi_awvalid && m_axi_awready;
   assign aw_offer = m_axi_awvalid && !aw_open_q;
-  assign w_head_len = (aw_len_count == '0) ? m_axi_awlen : aw_len_queue[aw_len_read];
   assign w_fire = m_axi_wvalid && m_axi_wready;
+  assign w_end = w_fire && m_axi_wlast;
   assign ar_fire = m_axi_arvalid && m_axi_arready;
   assign r_fire = m_axi_rvalid && m_axi_rready;
   assign b_fire = m_axi_bvalid && m_axi_bready;
 
-  // Model the AW lengths in bus order, from the first cycle of each offer
+  // Pair AW offers with bus W bursts in order
+  // W bursts can run ahead of their AW offers, so the queue holds the lengths of whichever side
+  // is ahead: AW lengths while aw_ahead is positive, finished W burst lengths while it is
+  // negative.
+  assign w_len_known = aw_ahead > 0 || (aw_ahead == 0 && aw_offer);
+  assign w_head_len = (aw_ahead > 0) ? len_queue[len_read] : m_axi_awlen;
+  assign len_push = (aw_offer && aw_ahead >= 0 && !(aw_ahead == 0 && w_end)) ||
+      (w_end && aw_ahead <= 0 && !(aw_ahead == 0 && aw_offer));
+  assign len_pop = (aw_offer && aw_ahead < 0) || (w_end && aw_ahead > 0);
+  assign len_in = (aw_offer && aw_ahead >= 0) ? m_axi_awlen : w_beat;
+  assign w_lead = int'((w_mid || m_axi_wvalid) && !w_len_known) - aw_ahead;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aw_open_q    <= 1'b0;
-      aw_len_write <= '0;
-      aw_len_read  <= '0;
-      aw_len_count <= '0;
-      w_beat       <= '0;
+      aw_open_q <= 1'b0;
+      len_write <= '0;
+      len_read  <= '0;
+      aw_ahead  <= 0;
+      w_beat    <= '0;
+      w_mid     <= 1'b0;
     end else begin
       aw_open_q <= m_axi_awvalid && !m_axi_awready;
-      if (aw_offer) begin
-        aw_len_write <= aw_len_write + 1'b1;
+      if (len_push) begin
+        len_write <= len_write + 1'b1;
       end
-      if (w_fire && m_axi_wlast) begin
-        aw_len_read <= aw_len_read + 1'b1;
+      if (len_pop) begin
+        len_read <= len_read + 1'b1;
       end
-      aw_len_count <= aw_len_count + (MODEL_PTR_W + 1)'(aw_offer)
-          - (MODEL_PTR_W + 1)'(w_fire && m_axi_wlast);
+      aw_ahead <= aw_ahead + int'(aw_offer) - int'(w_end);
       if (w_fire) begin
         w_beat <= m_axi_wlast ? '0 : w_beat + 1'b1;
+        w_mid  <= !m_axi_wlast;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (aw_offer) begin
-      aw_len_queue[aw_len_write] <= m_axi_awlen;
+    if (len_push) begin
+      len_queue[len_write] <= len_in;
     end
   end
 
@@ -147,20 +166,25 @@ module mbo_host_port_sva
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_bready |=> m_axi_bready)
   else $error("BREADY dropped");
 
-  // W beats follow the offer of their AW on the bus, which can be in the same cycle
-  a_w_after_aw :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_wvalid |-> aw_len_count != '0 || aw_offer)
-  else $error("W beat without an offered AW");
+  // W bursts run ahead of their AW offers by no more than the held AW entries
+  a_w_lead :
+  assert property (@(posedge clk) disable iff (!rst_n) w_lead <= WR_HELD_DEPTH)
+  else $error("%0d W bursts ahead of their AW offers", w_lead);
 
+  // Every W burst has the length of its AW, whichever of the two comes first
   a_wlast_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_wvalid |-> m_axi_wlast == (w_beat == w_head_len))
+      m_axi_wvalid && w_len_known |-> m_axi_wlast == (w_beat == w_head_len))
   else $error("WLAST does not match AWLEN");
+
+  a_awlen_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_offer && aw_ahead < 0 |-> m_axi_awlen == len_queue[len_read])
+  else $error("AWLEN %0d does not match its W burst, which came first", m_axi_awlen);
 
   a_aw_model_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      aw_len_count < (MODEL_PTR_W + 1)'(MODEL_DEPTH))
+      aw_ahead < MODEL_DEPTH && -aw_ahead < MODEL_DEPTH)
   else $error("AW length model full");
 
   // Clients send W only for granted AWs

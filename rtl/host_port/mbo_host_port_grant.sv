@@ -174,7 +174,8 @@ module mbo_host_port_grant
   assign block_quiet      = block && enabled[grant_index];
 
   // Take blocks from the grant or from a cancelled held address
-  // The caller grants nothing while it holds an address, so the two never meet.
+  // The caller lets a grant be blocked only while no held address can be cancelled, so the
+  // two never meet.
   assign blocked_new      = block || cancel_valid;
   assign record_new       = (block && !block_quiet) || (cancel_valid && cancel_record);
   assign blocked_id       = cancel_valid ? cancel_id : pick.id;

@@ -26,7 +26,7 @@ module mbo_host_port_ids
   logic [COUNT_W-1:0] id_count[NUM_IDS];
 
   // Count accesses per ID
-  // A cancel takes back the youngest push of its ID and never comes with a push.
+  // A cancel takes back the youngest push of its ID and never comes with a push of that ID.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int id = 0; id < NUM_IDS; id++) begin
@@ -62,10 +62,11 @@ module mbo_host_port_ids
           read_slot[id]  <= '0;
         end
       end else begin
+        if (cancel_valid) begin
+          write_slot[cancel_id] <= write_slot[cancel_id] - 1'b1;
+        end
         if (push_valid) begin
           write_slot[push_id] <= write_slot[push_id] + 1'b1;
-        end else if (cancel_valid) begin
-          write_slot[cancel_id] <= write_slot[cancel_id] - 1'b1;
         end
         if (pop_valid) begin
           read_slot[pop_id] <= read_slot[pop_id] + 1'b1;

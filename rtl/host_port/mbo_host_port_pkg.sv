@@ -20,6 +20,7 @@ package mbo_host_port_pkg;
   localparam int FN_COUNT_W = 10;
   localparam int ERR_DEPTH = 2;
   localparam int WSTEER_DEPTH = 16;
+  localparam int WR_HELD_DEPTH = 8;
 
   // Record sources
   localparam int ERR_SOURCES = 2;

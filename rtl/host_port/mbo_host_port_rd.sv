@@ -41,8 +41,10 @@ module mbo_host_port_rd
   logic                  [       CLIENT_W-1:0] unused_grant_index;
   logic                                        unused_ar_take;
   logic                                        unused_ar_block;
+  logic                                        unused_ar_held_commit;
   logic                                        unused_ar_settle_valid;
   logic                                        unused_ar_settle_cancel;
+  logic                                        unused_ar_settle_committed;
   logic                                        ar_queue_block;
   logic                  [          HID_W-1:0] ar_queue_id;
   logic                  [         HLEN_W-1:0] ar_queue_len;
@@ -60,8 +62,8 @@ module mbo_host_port_rd
   logic                  [         HLEN_W-1:0] internal_beat;
   logic                  [        CLIENTS-1:0] r_valid_s1;
   logic                  [        CLIENTS-1:0] r_internal_s1;
-  logic                  [          HID_W-1:0] r_id_s1                 [CLIENTS];
-  logic                  [                1:0] r_resp_s1               [CLIENTS];
+  logic                  [          HID_W-1:0] r_id_s1                    [CLIENTS];
+  logic                  [                1:0] r_resp_s1                  [CLIENTS];
   logic                  [        CLIENTS-1:0] r_last_s1;
   logic                  [        HDATA_W-1:0] r_data_s1;
   logic                  [BLOCKED_COUNT_W-1:0] unused_blocked_count;
@@ -90,8 +92,11 @@ module mbo_host_port_rd
       .queue_len         (ar_queue_len),
       .queue_fn          (ar_queue_fn),
       .queue_stopped     (ar_queue_stopped),
+      .commit            (1'b0),
+      .held_commit       (unused_ar_held_commit),
       .settle_valid      (unused_ar_settle_valid),
       .settle_cancel     (unused_ar_settle_cancel),
+      .settle_committed  (unused_ar_settle_committed),
       .m_axi_axvalid     (m_axi_arvalid),
       .m_axi_axready     (m_axi_arready),
       .m_axi_axid        (m_axi_arid),

@@ -51,10 +51,16 @@ module mbo_host_port_wr
   logic                  [                HLEN_W-1:0] unused_aw_queue_len;
   logic                  [                  FN_W-1:0] aw_queue_fn;
   logic                                               unused_aw_queue_stopped;
+  logic                                               aw_commit;
+  logic                                               unused_aw_held_commit;
   logic                                               aw_settle_valid;
   logic                                               aw_settle_cancel;
+  logic                                               aw_settle_committed;
+  logic                                               fate_in_valid;
   logic                                               fate_valid;
+  logic                                               fate_out_cancel;
   logic                                               fate_cancel;
+  logic                                               w_commit_mid;
   logic                                               head_drop;
   logic                  [$clog2(WSTEER_DEPTH+1)-1:0] unused_fate_count;
   logic                                               unused_fate_ready;
@@ -63,7 +69,6 @@ module mbo_host_port_wr
   logic                                               wsteer_in_ready;
   logic                                               wsteer_out_valid;
   mbo_hport_wsteer_t                                  wsteer_head;
-  logic                                               w_sent_open;
   logic                                               w_open;
   mbo_w_t                                             w_pick;
   logic                                               w_move;
@@ -85,7 +90,9 @@ module mbo_host_port_wr
 
   // Issue write addresses and count the writes
   mbo_host_port_addr #(
-      .NUM_FUNCS(NUM_FUNCS)
+      .NUM_FUNCS (NUM_FUNCS),
+      .HELD_DEPTH(WR_HELD_DEPTH),
+      .COMMITS   (1'b1)
   ) u_addr (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -106,8 +113,11 @@ module mbo_host_port_wr
       .queue_len         (unused_aw_queue_len),
       .queue_fn          (aw_queue_fn),
       .queue_stopped     (unused_aw_queue_stopped),
+      .commit            (aw_commit),
+      .held_commit       (unused_aw_held_commit),
       .settle_valid      (aw_settle_valid),
       .settle_cancel     (aw_settle_cancel),
+      .settle_committed  (aw_settle_committed),
       .m_axi_axvalid     (m_axi_awvalid),
       .m_axi_axready     (m_axi_awready),
       .m_axi_axid        (m_axi_awid),
@@ -149,33 +159,47 @@ module mbo_host_port_wr
       .count    (unused_wsteer_count)
   );
 
-  // Settle each sent burst as issued or cancelled
-  // Sent AWs settle in grant order and their bursts leave in the same order, so the head of
-  // this queue belongs to the first burst that was not blocked at its grant. The queue holds
-  // no more entries than the steering FIFO.
+  // Settle each sent burst that was not committed as issued or cancelled
+  // Such AWs settle in grant order and their bursts leave in the same order, so the head of
+  // this queue belongs to the oldest such burst whose beats have not all been taken. The queue
+  // holds no more entries than the steering FIFO.
+  assign fate_in_valid = aw_settle_valid && !aw_settle_committed;
+
   mbo_fifo #(
       .WIDTH(1),
       .DEPTH(WSTEER_DEPTH)
   ) u_fate (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (aw_settle_valid),
+      .in_valid (fate_in_valid),
       .in_ready (unused_fate_ready),
       .in_data  (aw_settle_cancel),
       .out_valid(fate_valid),
-      .out_ready(w_move && w_pick.last && !wsteer_head.drop),
-      .out_data (fate_cancel),
+      .out_ready(w_move && w_pick.last && !wsteer_head.drop && !w_commit_mid),
+      .out_data (fate_out_cancel),
       .count    (unused_fate_count)
   );
 
-  // Open a sent burst once its AW has settled
-  // An AW settles as issued when it goes on offer, where it can no longer be cancelled, so
-  // its beats need not wait for AWREADY. A cancelled one is dropped like a blocked one.
+  // Open every burst without waiting for AWREADY
+  // A sent burst whose AW has not settled when its first beat is taken commits that AW, which
+  // then goes on offer whatever its function's enable. A burst with a settle entry follows it,
+  // and a cancelled one is dropped like a blocked one.
+  assign fate_cancel = fate_valid && !w_commit_mid && fate_out_cancel;
   assign head_drop   = wsteer_head.drop || fate_cancel;
-  assign w_sent_open = fate_valid && (fate_cancel || w_slice_ready);
-  assign w_open      = wsteer_out_valid && (wsteer_head.drop || w_sent_open);
+  assign w_open      = wsteer_out_valid && (head_drop || w_slice_ready);
   assign w_pick      = client_w[wsteer_head.client];
   assign w_move      = w_open && client_w_valid[wsteer_head.client];
+  assign aw_commit   = w_move && !wsteer_head.drop && !w_commit_mid && !fate_valid;
+
+  // Follow a committed burst to its last beat
+  // Settle entries behind it belong to later bursts.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_commit_mid <= 1'b0;
+    end else if (w_move) begin
+      w_commit_mid <= (aw_commit || w_commit_mid) && !w_pick.last;
+    end
+  end
 
   always_comb begin
     for (int c = 0; c < CLIENTS; c++) begin

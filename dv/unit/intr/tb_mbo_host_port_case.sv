@@ -19,6 +19,20 @@ module tb_mbo_host_port_case
   localparam int HOLD_CYCLES = 100;
   localparam int CLEAR_CYCLES = 20;
   localparam int HELD_ACCESSES = 4;
+  localparam int COMMIT_WRITES = 10;
+  localparam int CLEAR_GUARD = 4;
+  localparam int STRICT_WRITES = 160;
+  localparam int STRICT_SINGLES = 3;
+  localparam int STRICT_STALL_CYCLES = 1000;
+
+  // Writes granted before a bus master clear that can still be issued (interface
+  // specification, Host AXI4 manager)
+  localparam int BME_WRITE_BOUND = 9;
+
+  // Progress of a write burst on the bus W channel
+  localparam int BUS_NONE = 0;
+  localparam int BUS_STARTED = 1;
+  localparam int BUS_DONE = 2;
 
   typedef struct {
     logic [HADDR_W-1:0] addr;
@@ -28,7 +42,22 @@ module tb_mbo_host_port_case
     bit                 issued;
     bit                 quiet;
     int                 accept_cycle;
+    int                 serial;
   } access_t;
+
+  typedef struct {
+    logic [HADDR_W-1:0] addr;
+    int                 len;
+    int                 id;
+    int                 fn;
+    bit                 sent;
+    int                 accept_cycle;
+    int                 begin_cycle;
+    int                 offer_cycle;
+    bit                 accepted;
+    bit                 cancelled;
+    int                 bus_state;
+  } write_t;
 
   typedef struct {
     logic [HADDR_W-1:0] addr;
@@ -36,15 +65,6 @@ module tb_mbo_host_port_case
     int                 beat;
     int                 ready_cycle;
   } host_access_t;
-
-  typedef struct {
-    logic [HADDR_W-1:0] addr;
-    int                 len;
-    int                 id;
-    int                 beat;
-    bit                 aw_done;
-    bit                 w_done;
-  } burst_t;
 
   typedef struct {
     int          fn;
@@ -152,8 +172,15 @@ module tb_mbo_host_port_case
   int                           rd_beat         [  NUM_IDS];
   access_t                      wr_expect       [  NUM_IDS] [$];
   access_t                      wr_host_expect  [  NUM_IDS] [$];
-  burst_t                       aw_order        [        $];
-  burst_t                       b_wait          [        $];
+  write_t                       writes          [     int];
+  int                           client_grants   [  CLIENTS] [$];
+  int                           aw_wait         [        $];
+  int                           aw_accept       [        $];
+  int                           w_wait          [        $];
+  int                           b_order         [        $];
+  int                           w_current;
+  int                           w_current_beat;
+  int                           next_serial;
   host_access_t                 wr_host         [  NUM_IDS] [$];
   access_t                      w_todo          [  CLIENTS] [$];
   int                           w_beat          [  CLIENTS];
@@ -169,10 +196,35 @@ module tb_mbo_host_port_case
   bit                           directed;
   bit                           hold_ready;
   bit                           release_ready;
+  logic         [  CLIENTS-1:0] hold_w;
+  int                           w_len_min;
+  int                           w_len_max;
+  bit                           w_short;
+  int                           w_single_run;
+  int                           w_todo_max;
+  int                           w_valid_pct;
+  int                           aw_ready_pct;
+  int                           bme_period;
+  int                           late_offers;
+  bit                           churn;
+  bit                           ids_in_turn;
+  int                           id_turn         [  CLIENTS];
+  int                           w_early;
+  logic                         aw_ready_q;
+  logic                         aw_coin;
+  logic                         strict_q;
+  logic                         fallback_q;
+  bit                           strict;
+  bit                           strict_fallback;
+  int                           strict_last_beat;
+  int                           w_lead;
+  int                           w_lead_max;
+  int                           aw_handshakes;
   logic         [MAX_FUNCS-1:0] directed_en;
   int                           ar_issued;
   int                           aw_issued;
-  int                           cancels;
+  int                           rd_cancels;
+  int                           wr_cancels;
   int                           quiet_answers;
   int                           outstanding     [MAX_FUNCS];
   int                           reads_left      [  CLIENTS];
@@ -313,6 +365,24 @@ module tb_mbo_host_port_case
     return (NUM_FUNCS > 1) ? int'($urandom_range(NUM_FUNCS - 1)) : 0;
   endfunction
 
+  // Pick a write ID, in turn when the next write must not wait for an older one of its ID
+  function automatic int pick_id(input int c);
+    if (!ids_in_turn) return int'($urandom_range(id_count(c) - 1));
+    id_turn[c] = (id_turn[c] + 1) % id_count(c);
+    return id_turn[c];
+  endfunction
+
+  // Pick a burst length, some of them one or two beats long when short bursts are mixed in
+  // A run of single beats can be asked for first, which puts W ahead of the AWs at once.
+  function automatic int pick_len();
+    if (w_single_run > 0) begin
+      w_single_run--;
+      return 0;
+    end
+    if (w_short && $urandom_range(3) == 0) return int'($urandom_range(1));
+    return int'($urandom_range(w_len_max, w_len_min));
+  endfunction
+
   function automatic logic [HADDR_W-1:0] pick_addr();
     return {$urandom(), $urandom()} & ~64'h1F;
   endfunction
@@ -323,8 +393,9 @@ module tb_mbo_host_port_case
 
   // Note an accepted request and the error record owed for a blocked function
   // An access taken while its function is enabled is expected on the bus, unless the enable
-  // clears before the access goes on offer.
-  function automatic void accept(input bit write, input mbo_ax_t request);
+  // clears before the access goes on offer. Every write is kept in grant order as well, for
+  // the W beats its client sends and, if it was sent, for its AW and W bursts on the bus.
+  function automatic void accept(input bit write, input int client, input mbo_ax_t request);
     access_t access;
     access.addr         = request.addr;
     access.len          = int'(request.len);
@@ -334,7 +405,21 @@ module tb_mbo_host_port_case
     access.quiet        = !write && !access.blocked && int'(request.id) < ID_RD_NUM &&
         rd_id_stopped[request.id];
     access.accept_cycle = cycle;
+    access.serial       = -1;
     if (access.quiet) access.blocked = 1'b1;
+    if (write) begin
+      access.serial = next_serial++;
+      writes[access.serial] = '{addr: access.addr, len: access.len, id: int'(request.id),
+                                fn: access.fn, sent: !access.blocked, accept_cycle: cycle,
+                                begin_cycle: -1, offer_cycle: -1, accepted: 1'b0,
+                                cancelled: 1'b0, bus_state: BUS_NONE};
+      client_grants[client].push_back(access.serial);
+      if (!access.blocked) begin
+        aw_wait.push_back(access.serial);
+        w_wait.push_back(access.serial);
+        b_order.push_back(access.serial);
+      end
+    end
     if (write) wr_expect[request.id].push_back(access);
     else rd_expect[request.id].push_back(access);
     if (access.quiet) begin
@@ -438,8 +523,12 @@ module tb_mbo_host_port_case
     if (host.addr != access.addr) begin
       fail($sformatf("cancelled access at %h is not the next one of its ID", access.addr));
     end
-    if (write) wr_expect[id][0].blocked = 1'b1;
-    else rd_expect[id][0].blocked = 1'b1;
+    if (write) begin
+      wr_expect[id][0].blocked = 1'b1;
+      cancel_write(access.serial, "answered inside");
+    end else begin
+      rd_expect[id][0].blocked = 1'b1;
+    end
     record = find_record(early_records, access.fn, access.addr[31:0]);
     if (record >= 0) begin
       early_records.delete(record);
@@ -449,17 +538,105 @@ module tb_mbo_host_port_case
       records.push_back(maybe_records[record]);
       maybe_records.delete(record);
     end
-    cancels++;
+    if (write) wr_cancels++;
+    else rd_cancels++;
   endtask
 
   // Check that a new address goes on offer only for an enabled function and a live read
+  // A write whose first W beat was taken before its AW went on offer can no longer be
+  // cancelled, so it may be offered after its function lost bus master enable.
   task automatic check_offer(input string channel, input logic [FN_W-1:0] fn,
-                             input logic [HID_W-1:0] id);
-    if (!en_seen_last[(NUM_FUNCS>1)?fn : '0]) begin
+                             input logic [HID_W-1:0] id, input bit committed);
+    if (!en_seen_last[(NUM_FUNCS>1)?fn : '0] && !committed) begin
       fail($sformatf("%s offered for fn %0d after its bus master enable cleared", channel, fn));
     end
     if (channel == "AR" && int'(id) < ID_RD_NUM && stop_seen_last[id]) begin
       fail($sformatf("AR offered for ID %0d after it was stopped", id));
+    end
+  endtask
+
+  // Mark a sent write as answered inside the block
+  // Only a write whose function lost bus master enable after its grant, and whose AW and W
+  // beats never reached the bus, can be cancelled.
+  task automatic cancel_write(input int serial, input string seen);
+    write_t write;
+    write = writes[serial];
+    if (write.cancelled) return;
+    if (!write.sent) begin
+      fail($sformatf("write at %h blocked at its grant %s again", write.addr, seen));
+    end
+    if (disabled_cycle[write.fn] < write.accept_cycle) begin
+      fail($sformatf("write at %h %s with bus master enable set since its grant", write.addr,
+                     seen));
+    end
+    if (write.offer_cycle >= 0 || write.bus_state != BUS_NONE) begin
+      fail($sformatf("write at %h %s after its AW (cycle %0d) or W beats reached the bus",
+                     write.addr, seen, write.offer_cycle));
+    end
+    writes[serial].cancelled = 1'b1;
+  endtask
+
+  // Match a new AW offer to the oldest waiting sent write
+  // Writes passed over were cancelled inside the block.
+  task automatic offer_aw();
+    int serial;
+    serial = -1;
+    while (aw_wait.size() > 0 && serial < 0) begin
+      serial = aw_wait.pop_front();
+      if (writes[serial].cancelled) begin
+        serial = -1;
+      end else if (writes[serial].addr != m_axi_awaddr || writes[serial].len != int'(m_axi_awlen)
+                   || writes[serial].id != int'(m_axi_awid)
+                   || writes[serial].fn != int'(m_axi_awuser)) begin
+        cancel_write(serial, "passed over by a later AW");
+        serial = -1;
+      end
+    end
+    if (serial < 0) begin
+      fail($sformatf("AW of ID %0d at %h matches no waiting write", m_axi_awid, m_axi_awaddr));
+    end
+    check_offer("AW", m_axi_awuser, m_axi_awid, writes[serial].begin_cycle >= 0);
+    if (!en_seen_last[(NUM_FUNCS>1)?m_axi_awuser : '0]) late_offers++;
+    writes[serial].offer_cycle = cycle;
+    aw_accept.push_back(serial);
+  endtask
+
+  // Take a bus W beat for the oldest uncancelled sent write
+  // W beats can run ahead of their AW, so a burst is told by its data. A burst passed over
+  // was cancelled inside the block.
+  task automatic take_bus_w();
+    if (w_current < 0) begin
+      while (w_wait.size() > 0 && w_current < 0) begin
+        w_current = w_wait.pop_front();
+        if (writes[w_current].cancelled) begin
+          w_current = -1;
+        end else if (m_axi_wdata != line_data(writes[w_current].addr) || m_axi_wstrb != '1) begin
+          cancel_write(w_current, "passed over on the W channel");
+          w_current = -1;
+        end
+      end
+      if (w_current < 0) begin
+        fail("W beat that belongs to no waiting write");
+      end
+      writes[w_current].bus_state = BUS_STARTED;
+      w_current_beat = 0;
+      if (writes[w_current].offer_cycle < 0) w_early++;
+    end
+    if (m_axi_wdata != line_data(writes[w_current].addr + HADDR_W'(32 * w_current_beat))
+        || m_axi_wstrb != '1) begin
+      fail($sformatf("W beat %0d of ID %0d carries wrong data", w_current_beat,
+                     writes[w_current].id));
+    end
+    if (m_axi_wlast != (w_current_beat == writes[w_current].len)) begin
+      fail($sformatf("WLAST at beat %0d of %0d", w_current_beat, writes[w_current].len));
+    end
+    if (m_axi_wlast) begin
+      writes[w_current].bus_state = BUS_DONE;
+      if (!writes[w_current].accepted) w_lead++;
+      if (w_lead > w_lead_max) w_lead_max = w_lead;
+      w_current = -1;
+    end else begin
+      w_current_beat++;
     end
   endtask
 
@@ -472,7 +649,10 @@ module tb_mbo_host_port_case
       m_axi_rvalid  <= 1'b0;
       m_axi_bvalid  <= 1'b0;
       m_axi_arready <= 1'b0;
-      m_axi_awready <= 1'b0;
+      aw_ready_q    <= 1'b0;
+      aw_coin       <= 1'b0;
+      strict_q      <= 1'b0;
+      fallback_q    <= 1'b0;
       m_axi_wready  <= 1'b0;
       err_ready     <= 1'b0;
       for (int c = 0; c < CLIENTS; c++) begin
@@ -494,19 +674,15 @@ module tb_mbo_host_port_case
       stop_seen_last = '0;
       ar_offer_open = 1'b0;
       aw_offer_open = 1'b0;
+      w_current     = -1;
       cycle = 0;
     end else begin
       int candidates[$];
       cycle++;
 
       // Check new offers against last cycle's enables
-      if (m_axi_arvalid && !ar_offer_open) check_offer("AR", m_axi_aruser, m_axi_arid);
-      if (m_axi_awvalid && !aw_offer_open) begin
-        check_offer("AW", m_axi_awuser, m_axi_awid);
-        aw_order.push_back('{addr: m_axi_awaddr, len: int'(m_axi_awlen), id: int'(m_axi_awid),
-                             beat: 0, aw_done: 1'b0, w_done: 1'b0});
-        b_wait.push_back(aw_order[$]);
-      end
+      if (m_axi_arvalid && !ar_offer_open) check_offer("AR", m_axi_aruser, m_axi_arid, 1'b0);
+      if (m_axi_awvalid && !aw_offer_open) offer_aw();
       ar_offer_open = m_axi_arvalid && !m_axi_arready;
       aw_offer_open = m_axi_awvalid && !m_axi_awready;
       for (int f = 0; f < MAX_FUNCS; f++) begin
@@ -524,7 +700,7 @@ module tb_mbo_host_port_case
 
       // Clients: accepted reads
       for (int c = 0; c < CLIENTS; c++) begin
-        if (u_dut.rd_ar_valid[c] && u_dut.rd_ar_ready[c]) accept(1'b0, u_dut.rd_ar[c]);
+        if (u_dut.rd_ar_valid[c] && u_dut.rd_ar_ready[c]) accept(1'b0, c, u_dut.rd_ar[c]);
         if (!ar_valid_q[c] || ar_ready[c]) begin
           if (reads_left[c] > 0 && $urandom_range(3) != 0) begin
             ar_valid_q[c] <= 1'b1;
@@ -585,15 +761,15 @@ module tb_mbo_host_port_case
 
       // Clients: accepted writes and their W bursts
       for (int c = 0; c < CLIENTS; c++) begin
-        if (u_dut.wr_aw_valid[c] && u_dut.wr_aw_ready[c]) accept(1'b1, u_dut.wr_aw[c]);
+        if (u_dut.wr_aw_valid[c] && u_dut.wr_aw_ready[c]) accept(1'b1, c, u_dut.wr_aw[c]);
         if (!aw_valid_q[c] || aw_ready[c]) begin
-          if (writes_left[c] > 0 && w_todo[c].size() < 4 && $urandom_range(3) != 0) begin
+          if (writes_left[c] > 0 && w_todo[c].size() < w_todo_max && $urandom_range(3) != 0) begin
             access_t access;
             mbo_ax_t request;
             request = '{
-                id: HID_W'(id_base(c) + int'($urandom_range(id_count(c) - 1))),
+                id: HID_W'(id_base(c) + pick_id(c)),
                 addr: pick_addr(),
-                len: HLEN_W'($urandom_range(7)),
+                len: HLEN_W'(pick_len()),
                 fn: FN_W'(pick_fn())
             };
             aw_valid_q[c] <= 1'b1;
@@ -609,15 +785,20 @@ module tb_mbo_host_port_case
           end
         end
         if (w_valid_q[c] && w_ready[c]) begin
+          if (client_grants[c].size() == 0) begin
+            fail($sformatf("W beat taken from client %0d without a granted write", c));
+          end
+          if (w_beat[c] == 0) writes[client_grants[c][0]].begin_cycle = cycle;
           if (w_q[c].last) begin
             void'(w_todo[c].pop_front());
+            void'(client_grants[c].pop_front());
             w_beat[c] = 0;
           end else begin
             w_beat[c]++;
           end
         end
         if (!w_valid_q[c] || w_ready[c]) begin
-          if (w_todo[c].size() > 0 && $urandom_range(3) != 0) begin
+          if (w_todo[c].size() > 0 && !hold_w[c] && $urandom_range(99) < w_valid_pct) begin
             w_valid_q[c] <= 1'b1;
             w_q[c] <= '{
                 data: line_data(w_todo[c][0].addr + HADDR_W'(32 * w_beat[c])),
@@ -679,6 +860,7 @@ module tb_mbo_host_port_case
       if (m_axi_awvalid && m_axi_awready) begin
         access_t access;
         int id;
+        int serial;
         id = int'(m_axi_awid);
         if (wr_host_expect[id].size() == 0) begin
           fail($sformatf("AW ID %0d not expected on the bus", id));
@@ -686,51 +868,31 @@ module tb_mbo_host_port_case
         mark_issued(1'b1, id, m_axi_awaddr);
         access = wr_host_expect[id].pop_front();
         aw_issued++;
+        aw_handshakes++;
         if (m_axi_awaddr != access.addr || int'(m_axi_awlen) != access.len
             || int'(m_axi_awuser) != access.fn || m_axi_awsize != 3'd5 || m_axi_awburst != 2'b01) begin
           fail($sformatf("AW ID %0d fields differ from the client request", id));
         end
-        foreach (b_wait[i]) begin
-          if (!b_wait[i].aw_done) begin
-            b_wait[i].aw_done = 1'b1;
-            break;
-          end
-        end
+        serial = aw_accept.pop_front();
+        writes[serial].accepted = 1'b1;
+        if (writes[serial].bus_state == BUS_DONE) w_lead--;
       end
 
-      // Host: write data in AW offer order
-      // W beats can arrive before their AW is accepted, so the B waits for both.
+      // Host: write data in grant order, ahead of its AW or behind it
       if (m_axi_wvalid && m_axi_wready) begin
-        burst_t burst;
-        if (aw_order.size() == 0) begin
-          fail("W beat before its AW is offered");
-        end
-        burst = aw_order[0];
-        if (m_axi_wdata != line_data(
-                burst.addr + HADDR_W'(32 * burst.beat)
-            ) || m_axi_wstrb != '1) begin
-          fail($sformatf("W beat %0d of ID %0d carries wrong data", burst.beat, burst.id));
-        end
-        if (m_axi_wlast != (burst.beat == burst.len)) begin
-          fail($sformatf("WLAST at beat %0d of %0d", burst.beat, burst.len));
-        end
-        if (m_axi_wlast) begin
-          void'(aw_order.pop_front());
-          foreach (b_wait[i]) begin
-            if (!b_wait[i].w_done) begin
-              b_wait[i].w_done = 1'b1;
-              break;
-            end
-          end
-        end else begin
-          aw_order[0].beat++;
-        end
+        take_bus_w();
+        strict_last_beat = cycle;
       end
 
-      while (b_wait.size() > 0 && b_wait[0].aw_done && b_wait[0].w_done) begin
-        wr_host[b_wait[0].id].push_back('{addr: b_wait[0].addr, len: 0, beat: 0,
-                                        ready_cycle: cycle + int'($urandom_range(20))});
-        void'(b_wait.pop_front());
+      // Answer each write once both its AW and its W burst are taken
+      while (b_order.size() > 0 && (writes[b_order[0]].cancelled ||
+             (writes[b_order[0]].accepted && writes[b_order[0]].bus_state == BUS_DONE))) begin
+        int serial;
+        serial = b_order.pop_front();
+        if (!writes[serial].cancelled) begin
+          wr_host[writes[serial].id].push_back('{addr: writes[serial].addr, len: 0, beat: 0,
+                                               ready_cycle: cycle + int'($urandom_range(20))});
+        end
       end
 
       // Host: read beats interleaved across IDs
@@ -778,11 +940,19 @@ module tb_mbo_host_port_case
         take_record(err_record);
       end
       m_axi_arready <= release_ready || (!hold_ready && $urandom_range(3) != 0);
-      m_axi_awready <= !hold_ready && $urandom_range(3) != 0;
-      m_axi_wready  <= $urandom_range(3) != 0;
+      aw_ready_q    <= !hold_ready && $urandom_range(99) < aw_ready_pct;
+      aw_coin       <= $urandom_range(9) == 0;
+      strict_q      <= strict;
+      fallback_q    <= strict_fallback;
+      m_axi_wready  <= strict || $urandom_range(3) != 0;
       err_ready     <= $urandom_range(1) != 0;
     end
   end
+
+  // Accept AWs only in cycles with WVALID high while strict
+  // Such a subordinate stalls any manager once a burst's beats are all taken ahead of its AW
+  // and no more beats follow, so it accepts any AW once every beat of the phase is taken.
+  assign m_axi_awready = strict_q ? aw_coin && (m_axi_wvalid || fallback_q) : aw_ready_q;
 
   // Follow the enables a cycle late, as the block registers them
   always @(posedge clk or negedge rst_n) begin
@@ -810,16 +980,31 @@ module tb_mbo_host_port_case
   end
 
   // Change bus mastering now and then
+  // In the churn phase the W beats also come fast or slow from one period to the next, so that
+  // held writes are committed in some periods and wait uncommitted in others.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bus_master_en <= '1;
     end else if (directed) begin
       bus_master_en <= directed_en;
-    end else if (cycle % 400 == 0) begin
+    end else if (cycle % bme_period == 0) begin
       bus_master_en <= (NUM_FUNCS > 1) ? ($urandom() | $urandom()) :
           MAX_FUNCS'($urandom_range(3) != 0);
+      if (churn) w_valid_pct <= ($urandom_range(1) != 0) ? 100 : 10;
     end
   end
+
+  // Tell whether every beat of every write has been taken and no more writes will come
+  function automatic bit writes_drained();
+    if (u_dut.wr_slice_valid || w_current >= 0) return 1'b0;
+    for (int c = 0; c < CLIENTS; c++) begin
+      if (writes_left[c] != 0 || aw_valid_q[c] || client_grants[c].size() != 0) return 1'b0;
+    end
+    foreach (w_wait[i]) begin
+      if (!writes[w_wait[i]].cancelled) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
 
   // Wait for every access and record to finish
   task automatic wait_idle();
@@ -835,6 +1020,16 @@ module tb_mbo_host_port_case
       for (int f = 0; f < MAX_FUNCS; f++) begin
         busy += outstanding[f];
       end
+      if (strict && !strict_fallback) begin
+        if (writes_drained()) begin
+          strict_fallback = 1'b1;
+          $display("tb_mbo_host_port: %s: every W beat taken by cycle %0d, AWREADY no longer waits for WVALID",
+                   NAME, cycle);
+        end else if (cycle - strict_last_beat > STRICT_STALL_CYCLES) begin
+          fail($sformatf("no W beat for %0d cycles while AWREADY waits for WVALID, %0d AWs offered and not taken",
+                         cycle - strict_last_beat, aw_accept.size()));
+        end
+      end
       if (busy == 0 && records.size() == 0 && early_records.size() == 0) begin
         break;
       end
@@ -845,48 +1040,207 @@ module tb_mbo_host_port_case
     if (maybe_records.size() != 0) begin
       fail($sformatf("%0d accesses neither issued nor answered inside", maybe_records.size()));
     end
+
+    // Every sent write was issued in full or answered inside
+    while (aw_wait.size() > 0 && writes[aw_wait[0]].cancelled) void'(aw_wait.pop_front());
+    while (w_wait.size() > 0 && writes[w_wait[0]].cancelled) void'(w_wait.pop_front());
+    if (aw_wait.size() != 0 || w_wait.size() != 0 || aw_accept.size() != 0 ||
+        b_order.size() != 0 || w_current >= 0 || w_lead != 0) begin
+      fail($sformatf("writes left on the bus: %0d AWs and %0d W bursts waiting, %0d AWs offered, %0d unanswered, W lead %0d",
+                     aw_wait.size(), w_wait.size(), aw_accept.size(), b_order.size(), w_lead));
+    end
   endtask
 
-  // Run random traffic, then clear the enables behind a held address
+  // Check the writes of a phase against a bus master clear
+  // A write granted before the clear must still be issued once its AW was on offer or its
+  // first W beat was taken before the clear, and must be answered inside otherwise.
+  task automatic check_clear(input string phase, input int first, input int clear_cycle,
+                             input int min_kept, input int min_cancelled);
+    int granted;
+    int kept;
+    int cancelled;
+    granted   = 0;
+    kept      = 0;
+    cancelled = 0;
+    for (int serial = first; serial < next_serial; serial++) begin
+      write_t write;
+      bit     keep;
+      write = writes[serial];
+      if (!write.sent) continue;
+      if ((write.accept_cycle > clear_cycle - CLEAR_GUARD &&
+           write.accept_cycle < clear_cycle + CLEAR_GUARD) ||
+          (write.begin_cycle > clear_cycle - CLEAR_GUARD &&
+           write.begin_cycle < clear_cycle + CLEAR_GUARD)) begin
+        fail($sformatf("%s phase: write at %h granted at cycle %0d or begun at %0d, too near the clear at %0d",
+                       phase, write.addr, write.accept_cycle, write.begin_cycle, clear_cycle));
+      end
+      if (write.accept_cycle > clear_cycle) continue;
+      granted++;
+      keep = (write.begin_cycle >= 0 && write.begin_cycle < clear_cycle) ||
+          (write.offer_cycle >= 0 && write.offer_cycle < clear_cycle);
+      if (keep && !write.accepted) begin
+        fail($sformatf("%s phase: write at %h begun or offered before the clear was not issued",
+                       phase, write.addr));
+      end
+      if (!keep && !write.cancelled) begin
+        fail($sformatf("%s phase: write at %h neither begun nor offered before the clear was issued",
+                       phase, write.addr));
+      end
+      kept += int'(keep);
+      cancelled += int'(write.cancelled);
+    end
+    $display("tb_mbo_host_port: %s: %s phase: %0d writes granted before the clear, %0d issued and %0d answered inside",
+             NAME, phase, granted, kept, cancelled);
+    if (kept > BME_WRITE_BOUND) begin
+      fail($sformatf("%s phase: %0d writes issued from before the clear, at most %0d allowed", phase,
+                     kept, BME_WRITE_BOUND));
+    end
+    if (kept < min_kept || cancelled < min_cancelled) begin
+      fail($sformatf("%s phase: %0d writes issued and %0d cancelled, at least %0d and %0d expected",
+                     phase, kept, cancelled, min_kept, min_cancelled));
+    end
+  endtask
+
+  // Run random traffic, a subordinate that takes AWs only with WVALID, then clear the enables
+  // behind held addresses
   initial begin
     int ar_before;
-    int aw_before;
-    int cancels_before;
+    int rd_cancels_before;
     int quiet_before;
     int releases_before;
+    int handshakes_before;
+    int wr_cancels_before;
+    int offers_before;
+    int first;
+    int clear_cycle;
     done       = 1'b0;
     directed   = 1'b0;
     stop_request = '0;
     hold_ready = 1'b0;
     release_ready = 1'b0;
+    hold_w     = '0;
+    w_len_min  = 0;
+    w_len_max  = 7;
+    w_short    = 1'b0;
+    w_single_run = 0;
+    w_todo_max = 4;
+    w_valid_pct = 75;
+    aw_ready_pct = 75;
+    bme_period = 400;
+    late_offers = 0;
+    churn      = 1'b0;
+    ids_in_turn = 1'b0;
+    id_turn    = '{default: 0};
+    w_early    = 0;
+    strict     = 1'b0;
+    strict_fallback = 1'b0;
+    strict_last_beat = 0;
+    w_lead     = 0;
+    w_lead_max = 0;
+    aw_handshakes = 0;
+    next_serial = 0;
     stopped_releases = 0;
     @(posedge rst_n);
     wait_idle();
-    $display("tb_mbo_host_port: %s: random traffic done, %0d cancels", NAME, cancels);
+    $display("tb_mbo_host_port: %s: random traffic done, %0d read and %0d write cancels", NAME,
+             rd_cancels, wr_cancels);
 
-    // Stall both address channels with addresses queued, then clear bus master enable
-    $display("tb_mbo_host_port: %s: held address phase", NAME);
+    // Take AWs only with WVALID high, in a tenth of such cycles, from all three write clients
+    $display("tb_mbo_host_port: %s: AW with W phase", NAME);
     directed_en = '1;
     directed    = 1'b1;
     repeat (4) @(posedge clk);
-    hold_ready     = 1'b1;
-    ar_before      = ar_issued;
-    aw_before      = aw_issued;
-    cancels_before = cancels;
-    reads_left[0]  = HELD_ACCESSES;
-    writes_left[0] = HELD_ACCESSES;
+    w_len_min         = 39;
+    w_len_max         = 63;
+    w_short           = 1'b1;
+    w_single_run      = STRICT_SINGLES;
+    w_todo_max        = 1;
+    ids_in_turn       = 1'b1;
+    w_lead_max        = 0;
+    w_early           = 0;
+    handshakes_before = aw_handshakes;
+    strict_last_beat  = cycle;
+    strict            = 1'b1;
+    for (int c = 0; c < CLIENTS; c++) writes_left[c] = STRICT_WRITES;
+    wait_idle();
+    strict          = 1'b0;
+    strict_fallback = 1'b0;
+    w_len_min       = 0;
+    w_len_max       = 7;
+    w_short         = 1'b0;
+    w_todo_max      = 4;
+    $display("tb_mbo_host_port: %s: AW with W phase done, %0d AW handshakes, %0d bursts begun ahead of their AW offer, up to %0d taken ahead of their AW",
+             NAME, aw_handshakes - handshakes_before, w_early, w_lead_max);
+    if (w_early == 0) begin
+      fail("no W burst began ahead of its AW offer");
+    end
+
+    // Clear bus mastering often while AWs wait and W beats come fast or slowly
+    // Held writes are then cancelled or committed by their first beat in every order.
+    $display("tb_mbo_host_port: %s: bus master churn phase", NAME);
+    directed          = 1'b0;
+    ids_in_turn       = 1'b0;
+    wr_cancels_before = wr_cancels;
+    offers_before     = late_offers;
+    bme_period        = 60;
+    aw_ready_pct      = 8;
+    churn             = 1'b1;
+    for (int c = 0; c < CLIENTS; c++) begin
+      reads_left[c]  = READS_PER_CLIENT / 3;
+      writes_left[c] = WRITES_PER_CLIENT;
+    end
+    wait_idle();
+    churn        = 1'b0;
+    bme_period   = 400;
+    aw_ready_pct = 75;
+    w_valid_pct  = 75;
+    ids_in_turn  = 1'b1;
+    directed_en  = '1;
+    directed     = 1'b1;
+    $display("tb_mbo_host_port: %s: bus master churn phase done, %0d writes cancelled, %0d AWs offered after their enable cleared",
+             NAME, wr_cancels - wr_cancels_before, late_offers - offers_before);
+    if (wr_cancels == wr_cancels_before || late_offers == offers_before) begin
+      fail("no held write was cancelled or none was offered after its enable cleared");
+    end
+
+    // Stall both address channels with addresses queued and W held, then clear bus master enable
+    $display("tb_mbo_host_port: %s: held address phase", NAME);
+    repeat (4) @(posedge clk);
+    hold_ready        = 1'b1;
+    hold_w[0]         = 1'b1;
+    ar_before         = ar_issued;
+    rd_cancels_before = rd_cancels;
+    first             = next_serial;
+    reads_left[0]     = HELD_ACCESSES;
+    writes_left[0]    = HELD_ACCESSES;
     repeat (HOLD_CYCLES) @(posedge clk);
+    clear_cycle = cycle;
+    directed_en = '0;
+    repeat (CLEAR_CYCLES) @(posedge clk);
+    hold_ready = 1'b0;
+    hold_w     = '0;
+    wait_idle();
+    if (ar_issued - ar_before != 1 || rd_cancels - rd_cancels_before != 1) begin
+      fail($sformatf("%0d reads issued and %0d cancelled behind the held address, expected 1 each",
+                     ar_issued - ar_before, rd_cancels - rd_cancels_before));
+    end
+    check_clear("held address", first, clear_cycle, 1, 2);
+
+    // Stall the AW channel while W runs, then clear bus master enable
+    $display("tb_mbo_host_port: %s: committed write phase", NAME);
+    directed_en = '1;
+    repeat (4) @(posedge clk);
+    hold_ready     = 1'b1;
+    first          = next_serial;
+    writes_left[0] = COMMIT_WRITES;
+    repeat (3 * HOLD_CYCLES) @(posedge clk);
+    clear_cycle = cycle;
     directed_en = '0;
     repeat (CLEAR_CYCLES) @(posedge clk);
     hold_ready = 1'b0;
     wait_idle();
-    if (ar_issued - ar_before != 1 || aw_issued - aw_before != 1) begin
-      fail($sformatf("%0d reads and %0d writes issued behind the held address, expected 1 each",
-                     ar_issued - ar_before, aw_issued - aw_before));
-    end
-    if (cancels - cancels_before != 2) begin
-      fail($sformatf("%0d held addresses cancelled, expected 2", cancels - cancels_before));
-    end
+    check_clear("committed write", first, clear_cycle, 3, 0);
+
     // Stall the read channel with read mover reads queued, then stop every read mover ID
     $display("tb_mbo_host_port: %s: stopped read phase", NAME);
     directed_en = '1;
