@@ -1050,12 +1050,17 @@ and the grant is sorted into sent and blocked after the select. The ready output
 of the arbiter that keeps its pointer inverted, so synthesis does not merge the two and the load of
 the address select stays off the outputs. The rate stays one address a cycle on each channel.
 
-The AXI address register has a second entry behind it that takes a grant while the offered address
-waits for its ready, and nothing is granted while that entry is full. The entry is checked against
-the enables again before it goes on offer. If its function has lost bus master enable, the access is
+The AXI address register has a queue of held entries behind it that take grants while the offered
+address waits for its ready. The read side holds one entry, the write side eight
+(``WR_HELD_DEPTH``), and nothing is sent while the queue is full. A held entry is checked against
+the enables again when it moves on offer. If its function has lost bus master enable, the access is
 cancelled into the blocked path. It leaves the per-ID tracker, counts as a blocked access of its ID
 and is answered inside with SLVERR and an ``ERR_BME_BLOCKED`` record. The offered address itself is
-always issued, because AXI does not let it be withdrawn.
+always issued, because AXI does not let it be withdrawn, and so is a committed write (see below).
+The write side grants no address whose ID already waits in the queue, so a cancel always takes back
+the youngest access of its ID. It also blocks a grant only while every held entry is committed,
+because a later cancel would put an older write behind that grant in the blocked path, whose
+answers follow the order of the dropped bursts.
 
 The read mover marks the IDs of its slots whose tag is stopped (``rd_hport_id_stopped``). A read of
 a marked ID is answered inside when it is granted and when it waits in the held entry. It takes no
@@ -1064,15 +1069,19 @@ The stop is known only after the grant, so a read mover read is granted only whe
 has room. A function without bus master enable takes precedence, and its read is answered with
 SLVERR and a record.
 
-A 16-entry FIFO of granted bursts steers W. A second queue settles every sent AW in grant order, as
-issued when it goes on offer and as cancelled when it leaves the held entry into the blocked path.
-The head burst of a sent AW waits for its entry there, and then its beats go out without waiting
-for AWREADY, because an offered AW can no longer be cancelled. The W beats of a cancelled AW are
-taken from the client and dropped like those of a blocked one, and its B is answered inside after
-them. Note that the AW behind an offered one waits in the held entry, where it can still be
-cancelled, so its burst waits until the AW ahead of it is accepted. R and B are routed by ID range
-through one register stage. RREADY and BREADY are held high once out of reset. A counter per
-function of outstanding reads and writes drives ``hport_ctrl_fn_idle``.
+A 16-entry FIFO of granted bursts steers W in grant order, and no W beat waits for an AW handshake.
+When the first beat of a sent burst is taken while its AW still waits in the held queue, the AW is
+committed. It can no longer be cancelled and goes on offer whatever its function's enable.
+Committed entries are always the oldest held ones, so the address channel keeps a count of them
+rather than a flag per entry. A second queue settles every other sent AW in grant order, as issued
+when it goes on offer and as cancelled when it leaves the held queue into the blocked path, and a
+burst whose AW has settled follows its entry there. The W beats of a cancelled AW are taken from
+the client and dropped like those of a blocked one, and its B is answered inside after them. W can
+therefore run up to eight bursts ahead of the AW offers. A subordinate that takes an AW only while
+WVALID is high stalls the port only when the offered AW and the eight held behind it have all sent
+their beats. R and B are routed by ID range through one register stage. RREADY and BREADY are held
+high once out of reset. A counter per function of outstanding reads and writes drives
+``hport_ctrl_fn_idle``.
 
 Shared blocks
 ~~~~~~~~~~~~~

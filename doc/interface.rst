@@ -94,10 +94,11 @@ reads and writes, completion queue entries and MSI-X messages.
 ``ARADDR`` is always 32-byte aligned. ``AWADDR`` is the byte address of the first byte written and
 can be unaligned. Beat *i* of a write covers the 32-byte line at ``(AWADDR & ~31) + 32·i``, and
 ``WSTRB`` marks the bytes written. No data burst crosses a 512-byte boundary of host memory, and no
-burst of any kind crosses 4 KiB. The W beats of a burst can start once its AW is on offer, before
-the AW handshake. Several accesses can be outstanding on one ID. The subordinate can return responses
-of different IDs in any order and interleave read beats of different IDs beat by beat, but keeps
-the order of responses within one ID. A response other than OKAY is an error.
+burst of any kind crosses 4 KiB. W beats never wait for AWREADY. The W beats of a burst can start
+before its AW is on offer, and W can run up to eight bursts ahead of the AW offers. Several
+accesses can be outstanding on one ID. The subordinate can return responses of different IDs in
+any order and interleave read beats of different IDs beat by beat, but keeps the order of
+responses within one ID. A response other than OKAY is an error.
 
 .. list-table:: ID map
    :header-rows: 1
@@ -118,8 +119,11 @@ the order of responses within one ID. A response other than OKAY is an error.
 A function whose ``cfg_bus_master_en`` bit is clear issues no host access. An access that it would
 have made is completed inside the block with SLVERR, and an ``ERR_BME_BLOCKED`` record is sent. An
 address already on offer on AR or AW when the bit clears is still issued, because AXI does not let
-it be withdrawn, and every later address of the function is completed inside. A write completed
-inside sends no W beat, and its SLVERR answer keeps the order of its ID.
+it be withdrawn. A write whose W beats have begun is still issued too, because its beats can
+already be on the W channel. At most nine writes of the function can therefore be issued after
+the clear: the one on offer and up to eight whose W beats have begun. Every other access of the
+function is completed inside. A write completed inside sends no W beat, and its SLVERR answer
+keeps the order of its ID.
 
 BAR0 AXI4-Lite subordinate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
