@@ -234,7 +234,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Scoreboard at a bus master clear | The scoreboard treats the data of a read that was on offer when bus mastering cleared as valid, so a design that also failed that read would be reported wrong. For a D2H command under way at the clear, the expected status follows from the bytes the design wrote, and which of its writes were blocked is not checked. `ERR_BME_BLOCKED` is expected 1 to 512 times over a test, not per phase. |
 | Data write records of one command | The specification does not say how many `ERR_DATA_WRITE` records one command with several failed writes sends, and the design sends 30 to 32 for one 16 KiB command. |
 | Early completion tests | `early_cpl_held_release` counts in its first round how many writes are handed over before the read side takes no more, and fails the last ones in later rounds, so its input follows the design's stop point, though its expected values do not. The check that a CQE follows its command's cut `tlast` skips commands closed by a disable, and it is made at the CQE write rather than at its write response, which frees the tag. A cut stream may carry every byte read for its command, also bytes read after the completion was taken, and an early-completed write whose reads were all issued may deliver its whole data without a cut. |
-| W ahead of held AWs | A burst's W beats never wait for AWREADY, so they can run up to eight bursts ahead of the AW offers, and a write whose beats have begun is issued even after its function's bus master enable clears (interface specification, Host AXI4 manager). A subordinate that accepts an AW only while WVALID is high still stalls the port once the offered AW and the eight held behind it have sent all their beats, as it would any manager with finite buffering. The AW with W phase of `tb_mbo_host_port` runs such a subordinate at 10% for 480 bursts in each build and stops on a stall. At seeds 1 to 100 it passed, with at most 7 bursts taken ahead of their AW handshakes, so longer or denser runs of short bursts could still reach the limit. `bme_clear_queued` and the scoreboard's bus master check still allow only the address on offer to be issued after a clear, so `bme_clear_queued` fails on the writes whose beats had begun (both builds). |
+| W ahead of held AWs | A burst's W beats never wait for AWREADY, so they can run up to eight bursts ahead of the AW offers, and a write whose beats have begun is issued even after its function's bus master enable clears (interface specification, Host AXI4 manager). A subordinate that accepts an AW only while WVALID is high still stalls the port once the offered AW and the eight held behind it have sent all their beats, as it would any manager with finite buffering. The AW with W phase of `tb_mbo_host_port` runs such a subordinate at 10% for 480 bursts in each build and stops on a stall. At seeds 1 to 100 it passed, with at most 7 bursts taken ahead of their AW handshakes, so longer or denser runs of short bursts could still reach the limit. `bme_clear_queued` and the scoreboard's bus master check still allow only the address on offer to be issued after a clear, so `bme_clear_queued` fails on the writes whose beats had begun (both builds), and the host model of `tb_mbo_intr` still rejects a W beat ahead of its AW offer, so `unit_tb_mbo_intr` fails at the first one. |
 | Reads of a cut command | After a disable closes a tag, up to four reads of the command that already wait in the host port or at the head of the read mover's AR queue can still be issued, which the interface specification allows. No test checks that bound at a disable. |
 | Record window of the SQ delete test | `delete_sq_claims_in_flight` lets the records and hand-overs of the claimed entries arrive up to 64 cycles after the delete's answer. It accepts a hand-over in place of an `ERR_CMD_SQ_DELETING` record for any entry, although with fetch reads answered after at least 300 cycles every entry reaches the parser while the delete runs, and it only requires that some entry is reported. |
 | Disable start under load | The specification gives the start of a disable only for an idle controller. The controller takes one job at a time in order, so under load earlier CC events, an enable or disable in progress, a firmware queue operation (an SQ delete waits for host latency) and an event record waiting for firmware all delay it, with no bound in cycles. |
