@@ -620,6 +620,24 @@ directed at one feature or corner case each.
        more than 32 tags with data in progress. Every command must be written in exactly as many
        bursts as the 512-byte blocks it touches. The run must spend cycles with 32 tags in
        progress while a finished command still has bytes unwritten.
+   * - ``aw_wait_for_w``
+     - 2
+     - in both builds, eight 4 KiB reads on one SQ while the host raises AWREADY only in cycles
+       in which WVALID is high, in 90 % of them at random, then eight more at 10 % with WREADY
+       high in every cycle. The testbench places each W beat in the burst of the AW it follows.
+       Every data beat of the eight reads must be taken on W within 20,000 cycles. The host then
+       also accepts an AW while beats taken ahead of it wait, because once the last burst's beats
+       are all taken no manager can raise WVALID for its AW, and the usual final checks apply.
+   * - ``d2h_many_tags_rate``
+     - 2
+     - in both builds, 96 reads of 1 KiB on twelve SQs (eight in the SR-IOV build) of one CQ, rung
+       with ``cmd_ready`` low, which then rises. The back end sends one-beat packets without a
+       gap, each for a random tag with data left. Host reads are answered after 5 to 40 cycles
+       and write responses after 455 to 465 cycles, with AWREADY and WREADY high. Over 10,000
+       cycles in which at least 95 tags have data left, the D2H input must take at least 0.095
+       beats a cycle. The interface specification (Data transfer) gives no rate for this case,
+       so the floor is taken from the 48 write IDs, each held for one round trip of a host write,
+       which carry about 0.104 one-beat packets a cycle.
    * - ``list_write_bw``, ``list_write_bw_group1``
      - 2
      - three 2 MiB writes on two SQs through lists at offset 3072 (``_group1``: offset 504, a first

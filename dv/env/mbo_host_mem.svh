@@ -503,8 +503,15 @@ class mbo_host_mem;
     w_ready = !mbo_chance(w_bp_pct);
   endfunction
 
+  // AWREADY only in a cycle whose WVALID is high, drawn at this percentage of them (0 for off).
+  // It is drawn after the edge from the WVALID the block drives in that cycle.
+  int unsigned aw_in_w_pct = 0;
+
   // Outputs after the edge
   function void drive();
+    if (aw_in_w_pct != 0)
+      aw_ready = vif.m_axi_wvalid === 1'b1 && writes_outstanding < max_writes &&
+          mbo_chance(aw_in_w_pct);
     vif.m_axi_arready <= ar_ready;
     vif.m_axi_awready <= aw_ready;
     vif.m_axi_wready <= w_ready;

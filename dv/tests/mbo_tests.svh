@@ -19,6 +19,7 @@ typedef class mbo_tests_fetch_held;
 typedef class mbo_tests_datarec;
 typedef class mbo_tests_late_write;
 typedef class mbo_tests_fetch32;
+typedef class mbo_tests_write_port;
 
 class mbo_tests;
   static mbo_env env;
@@ -1091,6 +1092,7 @@ class mbo_tests;
       "data_record_held": mbo_tests_datarec::run(name, env);
       "disable_queued_write", "excess_before_cpl": mbo_tests_late_write::run(name, env);
       "fetch_io_outstanding": mbo_tests_fetch32::run(name, env);
+      "aw_wait_for_w", "d2h_many_tags_rate": mbo_tests_write_port::run(name, env);
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     env.note($sformatf("tests: %s done", name));

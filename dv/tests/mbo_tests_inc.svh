@@ -30,6 +30,7 @@
 `include "mbo_tests_datarec.svh"
 `include "mbo_tests_late_write.svh"
 `include "mbo_tests_fetch32.svh"
+`include "mbo_tests_write_port.svh"
 /* verilator lint_on UNDRIVEN */
 /* verilator lint_on VARHIDDEN */
 /* verilator lint_on DECLFILENAME */

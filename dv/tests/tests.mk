@@ -64,6 +64,8 @@ TOP_TESTS += disable_queued_write@1 excess_before_cpl@1
 TOP_TESTS_SRIOV += disable_queued_write@1 excess_before_cpl@1
 TOP_TESTS += fetch_io_outstanding@1
 TOP_TESTS_SRIOV += fetch_io_outstanding@1
+TOP_TESTS += aw_wait_for_w@1 d2h_many_tags_rate@1
+TOP_TESTS_SRIOV += aw_wait_for_w@1 d2h_many_tags_rate@1
 
 TOP_TESTS_RANDINIT += first_release_rw@4 reset_traffic@5
 
