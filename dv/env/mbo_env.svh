@@ -61,9 +61,10 @@ class mbo_env;
   bit [MAX_FUNCS-1:0] flr_req = '0;
   bit [MAX_FUNCS-1:0] flr_done_seen = '0;
 
-  // Cycle whose drive last cleared each function's bus master enable
+  // Cycles whose drive last cleared and last set each function's bus master enable
   bit [MAX_FUNCS-1:0] bus_master_driven = '1;
   bit [63:0] bme_clear_cycle[MAX_FUNCS];
+  bit [63:0] bme_set_cycle[MAX_FUNCS];
 
   int unsigned errors;
   int unsigned max_printed = 50;
@@ -128,8 +129,10 @@ class mbo_env;
       cpl_port.drive();
       d2h_port.drive();
       if (bus_master_driven != bus_master_en) begin
-        for (int f = 0; f < MAX_FUNCS; f++)
+        for (int f = 0; f < MAX_FUNCS; f++) begin
           if (bus_master_driven[f] && !bus_master_en[f]) bme_clear_cycle[f] = cycle;
+          if (!bus_master_driven[f] && bus_master_en[f]) bme_set_cycle[f] = cycle;
+        end
         bus_master_driven = bus_master_en;
       end
       vif.cfg_bus_master_en <= bus_master_en;

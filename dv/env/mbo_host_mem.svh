@@ -60,6 +60,9 @@ class mbo_host_mem;
   // AWREADY only once a W beat is valid or held ahead of its address, as AXI allows
   bit aw_after_w = 0;
 
+  // W bursts allowed on the bus ahead of the AW offers
+  int unsigned w_lead_limit = 8;
+
   // Storage
   mbo_mem_page pages[longint unsigned];
   mbo_mem_error errors[$];
@@ -87,6 +90,8 @@ class mbo_host_mem;
   logic [HDATA_W-1:0] w_early_data[$];
   logic [HSTRB_W-1:0] w_early_strb[$];
   bit w_early_last[$];
+  bit [63:0] w_lead_cycles[$];
+  bit w_started;
   mbo_mem_write b_queue[64][$];
   mbo_mem_write b_wheel[longint unsigned][$];
   int unsigned b_ready_ids[$];
@@ -103,10 +108,12 @@ class mbo_host_mem;
   longint unsigned write_count;
   longint unsigned r_beats;
   longint unsigned w_beats;
+  int unsigned w_lead_max;
 
   function new(mbo_env env, virtual mbo_tb_if vif);
     this.env = env;
     this.vif = vif;
+    void'($value$plusargs("W_LEAD_LIMIT=%d", w_lead_limit));
   endfunction
 
   // Backdoor access
@@ -317,6 +324,7 @@ class mbo_host_mem;
     access.base = addr & ~64'h1F;
     access.issue_cycle = aw_valid_since;
     access.aw_cycle = env.cycle;
+    if (w_lead_cycles.size() != 0) access.w_cycle = w_lead_cycles.pop_front();
     aw_waiting = 0;
     access.len = 32 * burst.beats;
     access.data = new[access.len];
@@ -336,9 +344,26 @@ class mbo_host_mem;
     end
   endfunction
 
+  // First W beat of a burst on the bus, which can come before its AW
+  function void w_burst_start();
+    int unsigned lead;
+    w_started = 1;
+    if (aw_queue.size() != 0) begin
+      aw_queue[0].access.w_cycle = env.cycle;
+      return;
+    end
+    w_lead_cycles.push_back(env.cycle);
+    lead = w_lead_cycles.size() - int'(vif.m_axi_awvalid === 1'b1);
+    if (lead > w_lead_max) w_lead_max = lead;
+    if (lead > w_lead_limit)
+      env.fail($sformatf("host W burst %0d ahead of the AW offers, at most %0d allowed", lead,
+                         w_lead_limit));
+  endfunction
+
   // W handshake
   function void accept_w();
     w_beats++;
+    if (vif.m_axi_wlast) w_started = 0;
     if (aw_queue.size() == 0) begin
       w_early_data.push_back(vif.m_axi_wdata);
       w_early_strb.push_back(vif.m_axi_wstrb);
@@ -471,6 +496,7 @@ class mbo_host_mem;
       aw_waiting = 1;
       aw_valid_since = env.cycle;
     end
+    if (vif.m_axi_wvalid && !w_started) w_burst_start();
 
     if (vif.m_axi_arvalid && ar_ready) accept_read();
     if (vif.m_axi_awvalid && aw_ready) accept_aw();
@@ -546,6 +572,8 @@ class mbo_host_mem;
     w_early_data.delete();
     w_early_strb.delete();
     w_early_last.delete();
+    w_lead_cycles.delete();
+    w_started = 0;
     read_current = null;
     b_current = null;
     ar_waiting = 0;

@@ -10,6 +10,7 @@ class mbo_mem_access;
   bit [63:0] cycle;
   bit [63:0] issue_cycle;
   bit [63:0] aw_cycle;
+  bit [63:0] w_cycle;
   bit [1:0] resp;
   byte unsigned data[];
   bit strb[];

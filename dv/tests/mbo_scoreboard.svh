@@ -62,8 +62,13 @@ class mbo_scoreboard extends mbo_mem_observer;
   bit msix_trace = $test$plusargs("MSIX_TRACE");
   bit check_bme = 1;
 
-  // Accesses of a function with bus mastering off whose address was already on offer
+  // Accesses of a function issued after its bus mastering cleared
   longint unsigned bme_on_offer;
+  longint unsigned bme_begun;
+  int unsigned bme_write_limit = 9;
+  bit [63:0] bme_counted_clear[int];
+  int unsigned bme_reads_after[int];
+  int unsigned bme_writes_after[int];
 
   // Count every D2H command's data writes against the 512-byte blocks it touches
   bit check_write_bursts;
@@ -123,6 +128,7 @@ class mbo_scoreboard extends mbo_mem_observer;
     env.be.add_observer(be_observer);
     env.mem.add_observer(this);
     void'($value$plusargs("MSIX_LATENCY=%d", msix_latency));
+    void'($value$plusargs("BME_WRITE_LIMIT=%d", bme_write_limit));
   endfunction
 
   function void fail(string msg);
@@ -164,17 +170,61 @@ class mbo_scoreboard extends mbo_mem_observer;
     return frame_owner[frame];
   endfunction
 
-  // The bus master enable is registered, so an address first offered in the cycle after the
-  // input cleared may still be issued, and one already on offer cannot be withdrawn
-  function bit bme_blocked(mbo_mem_access a);
+  // Check an access issued while its function's bus mastering was off
+  // The enable is registered, so the clear of cycle C is taken as seen from cycle C + 1. An
+  // access counts as issued after the clear when its address handshake comes after cycle C and
+  // before the enable is set again. The address on offer in cycle C + 1 is the one that cannot
+  // be withdrawn. A later write passes only when its first W beat was on the bus by cycle C + 1
+  // or before its AW was first offered, the two signs at the ports that its beats had begun.
+  function void bme_check(mbo_mem_access a);
     int f = int'(a.fn);
-    if (!check_bme || env.bus_master_en[f]) return 0;
-    if (a.issue_cycle > env.bme_clear_cycle[f] + 1) return 1;
-    bme_on_offer++;
-    env.note($sformatf("scoreboard: host %s id %0d at %h offered from cycle %0d, bus mastering cleared in cycle %0d, issued",
-                       a.is_write ? "write" : "read", a.id, a.addr, a.issue_cycle,
-                       env.bme_clear_cycle[f]));
-    return 0;
+    bit [63:0] clear = env.bme_clear_cycle[f];
+    bit [63:0] set = env.bme_set_cycle[f];
+    bit [63:0] taken = a.is_write ? a.aw_cycle : a.cycle;
+    bit on_offer = a.issue_cycle <= clear + 1;
+    bit begun;
+    if (!check_bme || clear == 0 || taken <= clear || (set > clear && taken > set)) return;
+
+    // Count from the latest clear of the function
+    if (!bme_counted_clear.exists(f) || bme_counted_clear[f] != clear) begin
+      bme_counted_clear[f] = clear;
+      bme_reads_after[f] = 0;
+      bme_writes_after[f] = 0;
+    end
+
+    if (!a.is_write) begin
+      bme_reads_after[f]++;
+      if (!on_offer) begin
+        fail($sformatf("host read id %0d at %h first offered in cycle %0d, bus mastering of function %0d cleared in cycle %0d",
+                       a.id, a.addr, a.issue_cycle, a.fn, clear));
+        return;
+      end
+      bme_on_offer++;
+      env.note($sformatf("scoreboard: host read id %0d at %h offered from cycle %0d, bus mastering cleared in cycle %0d, issued",
+                         a.id, a.addr, a.issue_cycle, clear));
+      if (bme_reads_after[f] > 1)
+        fail($sformatf("%0d host reads of function %0d issued after the clear of cycle %0d, one allowed",
+                       bme_reads_after[f], a.fn, clear));
+      return;
+    end
+
+    bme_writes_after[f]++;
+    begun = a.w_cycle != 0 && (a.w_cycle <= clear + 1 || a.w_cycle < a.issue_cycle);
+    if (on_offer) begin
+      bme_on_offer++;
+      env.note($sformatf("scoreboard: host write id %0d at %h offered from cycle %0d, bus mastering cleared in cycle %0d, issued",
+                         a.id, a.addr, a.issue_cycle, clear));
+    end else if (begun) begin
+      bme_begun++;
+      env.note($sformatf("scoreboard: host write id %0d at %h with W data from cycle %0d, offered from cycle %0d, bus mastering cleared in cycle %0d, issued",
+                         a.id, a.addr, a.w_cycle, a.issue_cycle, clear));
+    end else begin
+      fail($sformatf("host write id %0d at %h first offered in cycle %0d with W data from cycle %0d, bus mastering of function %0d cleared in cycle %0d",
+                     a.id, a.addr, a.issue_cycle, a.w_cycle, a.fn, clear));
+    end
+    if (bme_writes_after[f] > bme_write_limit)
+      fail($sformatf("%0d host writes of function %0d issued after the clear of cycle %0d, at most %0d allowed",
+                     bme_writes_after[f], a.fn, clear, bme_write_limit));
   endfunction
 
   // Transfers not finished when a function's bus mastering clears may lose any access after it
@@ -193,10 +243,7 @@ class mbo_scoreboard extends mbo_mem_observer;
 
   // Host reads
   virtual function void access(mbo_mem_access a);
-    if (bme_blocked(a))
-      fail($sformatf("host %s id %0d at %h first offered in cycle %0d, bus mastering of function %0d cleared in cycle %0d",
-                     a.is_write ? "write" : "read", a.id, a.addr, a.issue_cycle, a.fn,
-                     env.bme_clear_cycle[int'(a.fn)]));
+    bme_check(a);
     if (quiet.exists(int'(a.fn)) && quiet[int'(a.fn)])
       fail($sformatf("host %s id %0d at %h of function %0d after CSTS.RDY cleared",
                      a.is_write ? "write" : "read", a.id, a.addr, a.fn));

@@ -45,14 +45,23 @@ class mbo_tests_repair_b extends mbo_tests_ctrl;
   endtask
 
   // Bus mastering cleared while an address waits for its ready and more accesses are queued
+  // The scoreboard checks every access issued after the clear. At most one read, the one on
+  // offer, and at most nine writes may be issued. Each write but the one on offer must have its
+  // first W beat on the bus by the cycle after the clear or before its AW is first offered. The
+  // ports do not show when the block took a beat from its client, so a write begun inside the
+  // block after the clear passes when its beats lead its AW, and one begun before the clear
+  // that shows neither sign fails.
   static task bme_phase(mbo_ref_sq sq, bit h2d);
     string kind = h2d ? "read" : "write";
     mbo_ref_cmd cmds[$];
     longint unsigned reads_before = sb.data_reads;
     longint unsigned writes_before = sb.data_writes;
     longint unsigned offered_before = sb.bme_on_offer;
+    longint unsigned begun_before = sb.bme_begun;
     longint unsigned reads_at_clear;
     longint unsigned writes_at_clear;
+    longint unsigned issued;
+    longint unsigned allowed = h2d ? 1 : 64'(sb.bme_write_limit);
     bit offered;
     bit [63:0] offer_addr;
     bit [63:0] clear_cycle;
@@ -87,8 +96,8 @@ class mbo_tests_repair_b extends mbo_tests_ctrl;
     env.bus_master_en[host.fn] = 0;
     clear_cycle = env.cycle;
     sb.bus_master_cleared(host.fn);
-    env.note($sformatf("tests: bus mastering cleared in cycle %0d with the %s address %h on offer",
-                       clear_cycle, kind, offer_addr));
+    env.note($sformatf("tests: bus mastering cleared in cycle %0d with the %s address %h on offer, W up to %0d bursts ahead of the AW offers so far",
+                       clear_cycle, kind, offer_addr, env.mem.w_lead_max));
     repeat (20) @(posedge env.vif.clk);
     env.mem.ar_bp_pct = 0;
     env.mem.aw_bp_pct = 0;
@@ -104,14 +113,19 @@ class mbo_tests_repair_b extends mbo_tests_ctrl;
                 $sformatf("bme_clear_queued: %0d of %0d transfers ended with bus mastering off",
                           env.be.held.size(), cmds.size()));
     repeat (200) @(posedge env.vif.clk);
-    env.note($sformatf("tests: %0d data %ss issued after the clear, %0d of them on offer at the clear (one allowed)",
-                       h2d ? sb.data_reads - reads_at_clear : sb.data_writes - writes_at_clear,
-                       kind, sb.bme_on_offer - offered_before));
+    issued = h2d ? sb.data_reads - reads_at_clear : sb.data_writes - writes_at_clear;
+    env.note($sformatf("tests: %0d data %ss issued after the clear, %0d on offer at the clear%s, at most %0d allowed",
+                       issued, kind, sb.bme_on_offer - offered_before,
+                       h2d ? "" : $sformatf(", %0d with W beats begun", sb.bme_begun - begun_before),
+                       allowed));
 
-    // The held address cannot be withdrawn, so exactly it is issued
+    // The held address cannot be withdrawn, so exactly it is issued, with only begun writes
     expect_true(sb.bme_on_offer - offered_before == 1,
                 $sformatf("bme_clear_queued: %0d %s addresses issued from before the clear, the one on offer expected",
                           sb.bme_on_offer - offered_before, kind));
+    expect_true(issued <= allowed,
+                $sformatf("bme_clear_queued: %0d data %ss issued after the clear, at most %0d allowed",
+                          issued, kind, allowed));
 
     // Restore bus mastering before any CQE is written
     env.bus_master_en[host.fn] = 1;

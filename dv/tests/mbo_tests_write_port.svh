@@ -152,8 +152,9 @@ class mbo_tests_write_port extends mbo_tests_stop;
 
     // Floor of the case
     foreach (sb.msix_messages[v]) messages += sb.msix_messages[v];
-    env.note($sformatf("tests: %0d AW requests accepted under the strict AWREADY, %0d W beats of the test taken ahead of their AW, %0d of them before it was on offer, %0d data writes, %0d MSI-X messages",
-                       aw_strict, beats_ahead, beats_before_offer, sb.data_writes, messages));
+    env.note($sformatf("tests: %0d AW requests accepted under the strict AWREADY, %0d W beats of the test taken ahead of their AW, %0d of them before it was on offer, W up to %0d bursts ahead of the AW offers, %0d data writes, %0d MSI-X messages",
+                       aw_strict, beats_ahead, beats_before_offer, env.mem.w_lead_max,
+                       sb.data_writes, messages));
     expect_true(aw_strict != 0, "aw_wait_for_w: no AW accepted under the strict AWREADY");
     expect_true(messages != 0, "aw_wait_for_w: no MSI-X message");
   endtask
