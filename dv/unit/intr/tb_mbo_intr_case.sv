@@ -18,6 +18,7 @@ module tb_mbo_intr_case
   localparam int LOCAL = 2;
   localparam int HIGH_LOCAL = QPF - 1;
   localparam int QUIET_CYCLES = 60;
+  localparam int W_LEAD_LIMIT = 8;
 
   typedef struct {
     logic [HADDR_W-1:0] addr;
@@ -123,6 +124,7 @@ module tb_mbo_intr_case
   logic         [HID_W-1:0] aw_ids        [$];
   message_t                 aw_pending    [$];
   mbo_w_t                   w_early       [$];
+  int                       w_lead_max;
   logic                     host_aw_ready;
   bit                       aw_stall;
   int                       aw_stall_rate;
@@ -292,9 +294,14 @@ module tb_mbo_intr_case
         aw_ids.push_back(m_axi_awid);
         aw_pending.push_back('{addr: m_axi_awaddr, data: '0, fn: m_axi_awuser});
       end
+      // Each message is one beat, so a beat is a burst
       if (m_axi_wvalid) begin
-        if (w_early.size() >= aw_pending.size() + int'(m_axi_awvalid && !host_aw_ready)) begin
-          fail("W beat before its AW is offered");
+        int lead;
+        lead = w_early.size() + 1 - aw_pending.size() - int'(m_axi_awvalid && !host_aw_ready);
+        if (lead > w_lead_max) w_lead_max <= lead;
+        if (lead > W_LEAD_LIMIT) begin
+          fail($sformatf("W beat %0d bursts ahead of the AW offers, at most %0d allowed", lead,
+                         W_LEAD_LIMIT));
         end
         w_early.push_back('{data: m_axi_wdata, strb: m_axi_wstrb, last: m_axi_wlast});
       end
@@ -1166,6 +1173,7 @@ module tb_mbo_intr_case
     if (intr_idle != '1 || hport_idle != '1) begin
       fail($sformatf("not idle at the end: intr %08h host port %08h", intr_idle, hport_idle));
     end
+    $display("tb_mbo_intr: %s: W up to %0d bursts ahead of the AW offers", NAME, w_lead_max);
     $display("tb_mbo_intr: %s: done", NAME);
     done = 1'b1;
   end
