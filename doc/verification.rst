@@ -22,7 +22,9 @@ Testbench
        injected SLVERR or DECERR ranges. When page checking is on, every access outside the
        registered 4 KiB frames (rings, MSI-X window, data and list frames) fails the test.
        Observers see every read at its address handshake, every write when its last W beat is
-       taken, and the end of every read.
+       taken, and the end of every read. The model notes the first cycle in which each burst's
+       first W beat is valid, pairs it with its AW in order, and fails a W burst that starts more
+       than eight bursts ahead of the AW offers (``+W_LEAD_LIMIT=<n>`` changes the eight).
    * - BAR driver
      - AXI4-Lite manager for register, doorbell and MSI-X table accesses, blocking or posted.
    * - back end
@@ -239,11 +241,24 @@ Checks
    * - CQ not overrun
      - A CQE must not go into a slot that the host has not freed with a head doorbell.
    * - bus master gating
-     - No host access of a function while its ``cfg_bus_master_en`` bit is clear, except one whose
-       address was first offered no later than the cycle after the input cleared. A transfer
-       still under way at the clear may fail from the first 512-byte chunk that no issued read
-       covers (H2D), or may leave bytes unwritten (D2H). It then needs the 0x0004 status and its
-       ``ERR_DATA_READ`` record, or one ``ERR_DATA_WRITE`` record or more, up to one per block.
+     - No host access of a function while its ``cfg_bus_master_en`` bit is clear, with the
+       exceptions of the interface specification. The block registers the input, so a clear
+       driven in cycle C is taken as seen in cycle C + 1. An access is issued after the clear
+       when its address handshake comes after cycle C and before the bit is set again. The read
+       and the write whose address was first offered by cycle C + 1 are the ones on offer. Any
+       other read issued after the clear fails the check. Any other write must show begun W
+       beats at the ports, that is, its first W beat valid by cycle C + 1 or before its AW was
+       first offered. At most one read and nine writes of the function may be issued after one
+       clear (``+BME_WRITE_LIMIT=<n>`` changes the nine). A transfer still under way at the
+       clear may fail from the first 512-byte chunk that no issued read covers (H2D), or may
+       leave bytes unwritten (D2H). It then needs the 0x0004 status and its ``ERR_DATA_READ``
+       record, or one ``ERR_DATA_WRITE`` record or more, up to one per block. Note that the
+       ports do not show when the block took a beat from its client. A write whose first beat
+       was still inside the block at the clear passes only when its beats lead its AW, so a
+       design that offers such an AW before the beat reaches the bus would fail the check
+       while keeping the rule. A write that the block took and began after the clear passes
+       when its beats lead its AW, within the nine. The commit rule itself is checked at the
+       host port (see Features against tests).
    * - whole write bursts
      - When a test turns the check on, a D2H command without an error must be written in exactly
        as many bursts as the 512-byte host blocks it touches.
@@ -455,8 +470,11 @@ directed at one feature or corner case each.
        cycles, bus mastering is cleared with a read address on offer, and ARREADY rises 20 cycles
        later. Only that address may be issued, the other reads fail inside the block
        (``ERR_BME_BLOCKED``, ``tuser`` from the first chunk not read, status 0x0004). A second
-       phase does the same to AWREADY with four 16 KiB reads. The back end holds the completions
-       until bus mastering is set again
+       phase does the same to AWREADY with four 16 KiB reads while W keeps running, so bursts
+       begin ahead of the held AWs. The write on offer must be issued, with at most eight more
+       whose W beats had begun (the bus master gating check above), and the other writes fail
+       inside. At seed 1, 6 begun writes are issued in the PF build and 5 in the SR-IOV build.
+       The back end holds the completions until bus mastering is set again
    * - ``shutdown_idle``
      - 2
      - CC.SHN = 01 on an idle controller with the firmware acknowledgement held back.
@@ -624,7 +642,8 @@ directed at one feature or corner case each.
      - 2
      - in both builds, eight 4 KiB reads on one SQ while the host raises AWREADY only in cycles
        in which WVALID is high, in 90 % of them at random, then eight more at 10 % with WREADY
-       high in every cycle. The testbench places each W beat in the burst of the AW it follows.
+       high in every cycle. The testbench places each W beat in its burst in AW order, whichever
+       of the two comes first.
        Every data beat of the eight reads must be taken on W within 20,000 cycles. The host then
        also accepts an AW while beats taken ahead of it wait, because once the last burst's beats
        are all taken no manager can raise WVALID for its AW, and the usual final checks apply.
@@ -1549,7 +1568,7 @@ The target fails when an outcome differs from the first word of the row's status
      - the ready copy falls back to the valid clients instead of the qualified requests
      - ``a_take_granted``
      - ``tb_mbo_host_port``
-     - fires, with ``a_ready_copy`` and ``a_take_kind``
+     - fires, with ``a_ready_copy``, ``a_take_kind`` and ``a_no_grant_while_held``
    * - p03
      - the ready copy masks the requests with its inverted pointer taken as it is
      - ``a_index_granted``
@@ -1569,7 +1588,7 @@ The target fails when an outcome differs from the first word of the row's status
      - a held read moves on offer without the check of its stop
      - ``a_offer_not_stopped``
      - ``tb_mbo_host_port``
-     - fires, with ``a_offer_order``, ``a_no_grant_while_held`` and ``a_settle_issue``
+     - fires, with ``a_offer_order``, ``a_block_behind_held`` and ``a_settle_issue``
    * - p07
      - a blocked grant is not queued for its internal answer, only a cancel is
      - ``a_block_queued``
@@ -1579,20 +1598,19 @@ The target fails when an outcome differs from the first word of the row's status
      - the address register loads the grant's pick in place of the held address
      - ``a_aw_match``
      - ``tb_mbo_host_port``
-     - other: ``a_offer_order`` of the read side fails first, and ``a_aw_match`` fails later in
-       the same cycle as ``a_offer_order`` of the write side
+     - fires, with ``a_offer_order`` of the write side and of the read side
    * - p09
      - a cancelled write burst is sent on the bus instead of dropped
      - ``a_w_issued``
      - ``tb_mbo_host_port``
-     - other: ``a_fate_known`` and ``a_w_after_aw`` fail at its first beat, and ``a_w_issued``
-       never fails
+     - other: the bench's W beat check fails at a beat of the cancelled burst and stops the run,
+       and no assertion fails before it
    * - p16
      - every client W beat goes to the bus, blocked bursts included
      - ``a_w_issued``
      - ``tb_mbo_host_port``
-     - other: ``a_wlast_matches`` and the bench's W beat check fail at its first beat, and
-       ``a_w_issued`` never fails
+     - other: the bench's W beat check fails at a beat of the blocked burst and stops the run,
+       and no assertion fails before it
    * - p10
      - the descriptor room leaves out the answers owed
      - ``a_desc_room``
@@ -1607,7 +1625,7 @@ The target fails when an outcome differs from the first word of the row's status
      - a chunk request is started without a free request slot
      - ``a_walk_room``
      - ``tb_mbo_wr_mover``
-     - fires alone
+     - error: the run reaches the 600-second limit with no failure in its log
    * - p13
      - a context with a request in flight may ask again
      - ``a_walk_once``
@@ -1624,8 +1642,10 @@ The target fails when an outcome differs from the first word of the row's status
      - ``tb_mbo_rd_mover``
      - other: ``a_head_owner`` fails first, and ``a_beat_owed`` fails later alone
 
-Every fault in the table is caught by some check. The results are from ``make probes COVERAGE=0
-JOBS=2`` with seed 1, whose 16 rows took 5.9 minutes on one job after the bench builds.
+Every fault in the table but p12 is caught by some check. The results are from ``make probes
+COVERAGE=0 JOBS=2`` with seed 1, whose 16 rows took 22.1 minutes on one job after the bench
+builds, 11 of them in p12. The ten host port rows took 4.0 minutes. The table still expects p12
+to fire, so the target fails on that row until its cause in the write mover bench is found.
 
 The stop at release phase of ``tb_mbo_host_port`` catches p06, and the closed record port phase
 of ``tb_mbo_wr_mover`` catches p11. Both phases pass without a fault.
@@ -1648,9 +1668,12 @@ Note the following limits of the assertions probed.
 * ``a_aw_match`` checks the same AW offer as ``a_offer_order`` of the write side's address
   checker, and no probe made one fail without the other.
 * ``a_w_issued`` was not seen to fail. Every fault tried that breaks its rule puts a wrong W beat
-  on the bus, and the bench's W beat check (which stops the run), ``a_fate_known`` or
-  ``a_wlast_matches`` fails at that beat, at least a cycle before ``a_w_issued`` samples the end
-  of the burst. The probes were not run in the top-level testbench.
+  on the bus, and the bench's W beat check, which matches bus beats to writes by their data,
+  stops the run at that beat. The probes were not run in the top-level testbench.
+* ``a_w_lead``, which bounds W at eight bursts ahead of the AW offers, has no probe. The host
+  models of the top-level testbench and of ``tb_mbo_intr``, which check the same bound, fail when
+  it is lowered (to 4 in ``bme_clear_queued`` and to 6 in ``tb_mbo_intr``), but no fault has been
+  planted against them.
 * ``a_beat_owed`` was seen to fail only after a drain assertion.
 
 Coverage
@@ -2165,7 +2188,25 @@ Features against tests
      - every test checks that each message has an acknowledged CQE of its own before it and that
        the last CQE of each vector is followed by a message. ``msix_mask``, ``msix_merge_mask``
    * - bus master gating
-     - ``bme_clear``
+     - ``bme_clear``, ``bme_clear_queued``, and three phases of the host port's own testbench
+       (``tb_mbo_host_port``). The held address phase holds both address channels and W with
+       four reads and four writes queued, then clears the enable, and expects one read and one
+       write issued and the rest answered inside. The committed write phase holds only AWREADY
+       while W runs, then clears the enable, and expects every write granted before the clear
+       whose AW was on offer or whose first W beat was taken before it to be issued, at most nine
+       and at least three, and every other one answered inside. The bus master churn phase
+       changes the enables every 60 cycles while AWREADY is high in 8 % of cycles and W comes
+       fast or slowly by turns, and fails unless some held write was cancelled and some AW was
+       offered after its enable cleared. The write checker's ``a_offer_committed`` and
+       ``a_cancel_unbegun`` hold in every phase
+   * - W beats ahead of the AW offers
+     - ``aw_after_w``, ``aw_only_with_w``, ``aw_wait_for_w``, and the AW with W phase of
+       ``tb_mbo_host_port``, whose subordinate takes an AW only in a cycle with WVALID high, at
+       10 %, for 480 bursts from all three write clients. The bursts are 40 to 64 beats long,
+       with one in four of one or two beats and a first run of three single beats. The phase
+       fails on 1,000 cycles without a W beat and unless some burst began ahead of its AW offer.
+       The host models of the top-level testbench and of ``tb_mbo_intr`` and the port checker's
+       ``a_w_lead`` fail a W burst more than eight bursts ahead of the AW offers
    * - shutdown acknowledged by firmware
      - ``shutdown_idle``, ``regs_reset``
    * - D2H bytes past the length, D2H to a closed tag, completion for a free tag, CQE and MSI-X

@@ -231,10 +231,10 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Tail commit after an SQ delete | When `FWC_DELETE_SQ` lands in the cycle a pending tail entry's drain is picked, the register block still sends a commit of the unchanged tail for the deleted SQ, where the specification discards the doorbell with the queue. The commit changes nothing and no test fails on it. The drain assertion `a_drain_pending` accepts an entry that a delete wiped in the cycle before its drain, so `delete_sq_doorbell_race` (both builds) passes on that case. |
 | Outstanding limit lowered | In the first cycle after `FWC_SET_FN_ARB` lowers a function's outstanding limit, a grant picked a cycle earlier against the old limit can still be made. The assertion `a_outstanding` accepts such a grant, and `sriov_fn_limit_lowered_s1` lowers the limit with no entries rung, so no top-level test meets that cycle. |
 | Walker slots at a disable | At a disable the walker frees the list slots of commands already handed over once their reads return, so their later closes find no slot. No test shows harm. |
-| Scoreboard at a bus master clear | The scoreboard treats the data of a read that was on offer when bus mastering cleared as valid, so a design that also failed that read would be reported wrong. For a D2H command under way at the clear, the expected status follows from the bytes the design wrote, and which of its writes were blocked is not checked. `ERR_BME_BLOCKED` is expected 1 to 512 times over a test, not per phase. |
+| Scoreboard at a bus master clear | The scoreboard treats the data of a read that was on offer when bus mastering cleared as valid, so a design that also failed that read would be reported wrong. For a D2H command under way at the clear, the expected status follows from the bytes the design wrote, and which of its writes were blocked is not checked. `ERR_BME_BLOCKED` is expected 1 to 512 times over a test, not per phase. The writes issued after a clear are judged by what the ports show. A write other than the one on offer passes when its first W beat was on the bus by the cycle after the clear or before its AW was first offered, so a write that the block took and began after the clear also passes when its beats lead its AW, within the bound of nine, and a write begun inside the block before the clear whose AW is offered ahead of its first bus beat would be reported wrong. That such a write had its first beat taken from its client before the clear is checked only at the host port, by `a_offer_committed` and `a_cancel_unbegun` and by the held address and committed write phases of `tb_mbo_host_port`. |
 | Data write records of one command | The specification does not say how many `ERR_DATA_WRITE` records one command with several failed writes sends, and the design sends 30 to 32 for one 16 KiB command. |
 | Early completion tests | `early_cpl_held_release` counts in its first round how many writes are handed over before the read side takes no more, and fails the last ones in later rounds, so its input follows the design's stop point, though its expected values do not. The check that a CQE follows its command's cut `tlast` skips commands closed by a disable, and it is made at the CQE write rather than at its write response, which frees the tag. A cut stream may carry every byte read for its command, also bytes read after the completion was taken, and an early-completed write whose reads were all issued may deliver its whole data without a cut. |
-| W ahead of held AWs | A burst's W beats never wait for AWREADY, so they can run up to eight bursts ahead of the AW offers, and a write whose beats have begun is issued even after its function's bus master enable clears (interface specification, Host AXI4 manager). A subordinate that accepts an AW only while WVALID is high still stalls the port once the offered AW and the eight held behind it have sent all their beats, as it would any manager with finite buffering. The AW with W phase of `tb_mbo_host_port` runs such a subordinate at 10% for 480 bursts in each build and stops on a stall. At seeds 1 to 100 it passed, with at most 7 bursts taken ahead of their AW handshakes, so longer or denser runs of short bursts could still reach the limit. `bme_clear_queued` and the scoreboard's bus master check still allow only the address on offer to be issued after a clear, so `bme_clear_queued` fails on the writes whose beats had begun (both builds), and the host model of `tb_mbo_intr` still rejects a W beat ahead of its AW offer, so `unit_tb_mbo_intr` fails at the first one. |
+| W ahead of held AWs | A burst's W beats never wait for AWREADY, so they can run up to eight bursts ahead of the AW offers, and a write whose beats have begun is issued even after its function's bus master enable clears (interface specification, Host AXI4 manager). A subordinate that accepts an AW only while WVALID is high still stalls the port once the offered AW and the eight held behind it have sent all their beats, as it would any manager with finite buffering. The AW with W phase of `tb_mbo_host_port` runs such a subordinate at 10% for 480 bursts in each build and stops on a stall. At seeds 1 to 100 it passed, with at most 7 bursts taken ahead of their AW handshakes, so longer or denser runs of short bursts could still reach the limit. The host models of the top-level testbench and of `tb_mbo_intr` fail a W burst that starts more than eight bursts ahead of the AW offers. W ran up to 7 messages ahead in `tb_mbo_intr` at seeds 1 to 4, up to 5 bursts (PF) and 4 (SR-IOV) in `bme_clear_queued` by its clear, and up to 2 in `aw_wait_for_w`, so no test of either model has reached the limit. |
 | Reads of a cut command | After a disable closes a tag, up to four reads of the command that already wait in the host port or at the head of the read mover's AR queue can still be issued, which the interface specification allows. No test checks that bound at a disable. |
 | Record window of the SQ delete test | `delete_sq_claims_in_flight` lets the records and hand-overs of the claimed entries arrive up to 64 cycles after the delete's answer. It accepts a hand-over in place of an `ERR_CMD_SQ_DELETING` record for any entry, although with fetch reads answered after at least 300 cycles every entry reaches the parser while the delete runs, and it only requires that some entry is reported. |
 | Disable start under load | The specification gives the start of a disable only for an idle controller. The controller takes one job at a time in order, so under load earlier CC events, an enable or disable in progress, a firmware queue operation (an SQ delete waits for host latency) and an event record waiting for firmware all delay it, with no bound in cycles. |
@@ -254,7 +254,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Read mover stops during a drain | The specification sets no limit on the beats that may still leave after a stop, and the design sends up to about four. When every read of a command has returned before its stop, a design that ignored the stop would pass every check at the ports, and the walker cut check and the stop check count already-read data differently, so the specification should say which it means. |
 | MSI-X merging of an unmasked vector | A CQE that makes an unmasked vector due before its message starts shares that message, and a CQE after the start gets a message of its own. The specification leaves that merge free, so the top-level checks also pass one message per CQE, and `msix_merge_mask` and `msix_merge_threshold` run in the PF build only. The test plan places that merge rule in the interrupt block's own testbench (`tb_mbo_intr`), with AW held back. |
 | Reference model windows | The model accepts the code of any list error whose read began within 16 cycles after the first revealing read ended. The bytes of beats after a list error are not checked, because the specification does not define them. The MSI-X time window ends at the due cycle plus one tick, 16 cycles and the vector count, and the unmask window opens 10 cycles before the register write returns, so an early message after an unmask is caught only by the message count. |
-| Checkers and tests not run against a planted fault | The MSI-X merge tests and the testbench's offer-cycle tracker have not been run against a planted fault. `a_w_issued` of the host port write checker has not been seen to fail, because every fault tried in the host port bench reaches the bench's W beat check, `a_fate_known` or `a_wlast_matches` first, and it was not probed in the top-level testbench. `a_aw_match` fails only in the same cycle as `a_offer_order`, which checks the same AW offer, `a_ready_copy` fails only together with another assertion of the grant checker, and `a_beat_owed` was seen to fail only after a drain assertion of the read mover (`make probes`). The write-side checker tells the fate of a burst by its AW fields, so two equal AWs with a cancel between them, or more than two cancels in a row, can mislead it, and `a_fate_room` still reads the settle queue's own signals. The completion engine's data-error checks take the moment of the CQE status read from inside the CQ stage, and a report that comes after the free cannot be told at the engine's ports from one for the tag's next command. The host memory model keeps an AW tracker of its own. |
+| Checkers and tests not run against a planted fault | The MSI-X merge tests and the testbench's offer-cycle tracker have not been run against a planted fault, nor have the scoreboard's bus master check and the W lead checks of the two host models, which were seen to fail only with their bounds lowered or, for the bus master check, without the allowance for beats ahead of the AW. `a_w_issued` of the host port write checker has not been seen to fail, because every fault tried in the host port bench reaches the bench's W beat check first, which stops the run, and it was not probed in the top-level testbench. `a_w_lead` has no probe. `a_aw_match` fails only in the same cycle as `a_offer_order`, which checks the same AW offer, `a_ready_copy` fails only together with another assertion of the grant checker, and `a_beat_owed` was seen to fail only after a drain assertion of the read mover (`make probes`). The write-side checker takes the cancels from the block's own settle signals, and `a_fate_room` reads the settle queue's own signals. The completion engine's data-error checks take the moment of the CQE status read from inside the CQ stage, and a report that comes after the free cannot be told at the engine's ports from one for the tag's next command. The host memory model keeps an AW tracker of its own. |
 | Equivalence checks outside the tree | The CQ pick's register move and the write request block's arbitration were checked by a Yosys equivalence induction and a SymbiYosys k-induction in build folders, and their scripts are not in the tree. |
 | Two planted faults are waived | The CQ operation default (`m06`) and the list slot pick default (`m09`) change only registered state that never reaches a valid output. The reasons are in `dv/mutants/mutants.tsv`, and no eqy proof was written for them. |
 | Planted faults leave out the top | `rtl/top` and `rtl/common/asap7` have no share of the 30 faults. A fault in the top would need a top testbench build of 10 to 20 minutes, and the asap7 folder holds macro simulation models. |
