@@ -20,6 +20,7 @@ typedef class mbo_tests_datarec;
 typedef class mbo_tests_late_write;
 typedef class mbo_tests_fetch32;
 typedef class mbo_tests_admin_wait;
+typedef class mbo_tests_write_port;
 
 class mbo_tests;
   static mbo_env env;
@@ -1093,6 +1094,7 @@ class mbo_tests;
       "disable_queued_write", "excess_before_cpl": mbo_tests_late_write::run(name, env);
       "fetch_io_outstanding": mbo_tests_fetch32::run(name, env);
       "sriov_admin_wait": mbo_tests_admin_wait::run(name, env);
+      "aw_wait_for_w", "d2h_many_tags_rate": mbo_tests_write_port::run(name, env);
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     env.note($sformatf("tests: %s done", name));
