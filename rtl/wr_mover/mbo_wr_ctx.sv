@@ -7,7 +7,9 @@ module mbo_wr_ctx
     parameter  int CONTEXTS = WR_CONTEXTS,
     localparam int CTX_W    = $clog2(CONTEXTS),
     localparam int RING_W   = WR_RING_W,
-    localparam int DWORD_W  = WR_DWORD_W
+    localparam int DWORD_W  = WR_DWORD_W,
+    localparam int LANE_W   = WR_LANE_W,
+    localparam int BEATS_W  = WR_OUT_BEATS_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -38,6 +40,7 @@ module mbo_wr_ctx
     input logic                rsp_ok,
     input logic                rsp_closed,
     input logic                rsp_check,
+    input logic                rsp_evict,
     input logic                rsp_last,
     input logic [   CTX_W-1:0] rsp_ctx,
     input logic [    FN_W-1:0] rsp_fn,
@@ -49,10 +52,8 @@ module mbo_wr_ctx
     input logic                grant_push,
     input logic                rsp_keep,
     input logic [ HADDR_W-1:0] rsp_addr,
-    // A held part ends inside its block, so the top length bit is not needed.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic [ CHUNK_W-1:0] rsp_length,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [ BEATS_W-1:0] rsp_beats_m1,
+    input logic [  LANE_W-1:0] rsp_lane,
 
     // Ring release by the W reader
     input logic             release_valid,
@@ -66,19 +67,24 @@ module mbo_wr_ctx
     output logic [CONTEXTS-1:0] ctx_drain_match,
     output logic [CONTEXTS-1:0] ctx_close,
 
-    // Eviction, seen by the unit bench
-    output logic evict
+    // Eviction
+    output logic             evict_ready,
+    output logic [CTX_W-1:0] evict_ctx,
+    output logic             evict
 );
 
   localparam int RING_BEATS = WR_RING_BEATS;
   localparam int AVAIL_W = WR_AVAIL_W;
-  localparam int LANE_W = WR_LANE_W;
-  localparam int BLOCK_W = $clog2(CHUNK_BYTES);
-  localparam int OUT_BEATS_W = WR_OUT_BEATS_W;
   localparam int IDLE_LIMIT = 256;
   localparam int IDLE_W = $clog2(IDLE_LIMIT);
   localparam int CHECK_PERIOD = 4096;
   localparam int CHECK_W = $clog2(CHECK_PERIOD);
+  localparam int PAIRS = CONTEXTS * (CONTEXTS - 1) / 2;
+
+  // Number each pair of contexts c < j
+  function automatic int pair_of(input int c, input int j);
+    return c * CONTEXTS - c * (c + 1) / 2 + j - c - 1;
+  endfunction
 
   // Beat held at the input
   typedef struct packed {
@@ -105,10 +111,19 @@ module mbo_wr_ctx
   logic     [    CONTEXTS-1:0]               want_probe;
   logic     [    CONTEXTS-1:0]               ctx_held;
   logic     [    CONTEXTS-1:0]               ctx_packet_end;
-  logic     [    CONTEXTS-1:0]               ctx_busy;
+  logic     [    CONTEXTS-1:0]               ctx_requested;
+  logic     [    CONTEXTS-1:0]               ctx_empty;
+  logic     [    CONTEXTS-1:0]               probe_due;
+  logic     [    CONTEXTS-1:0]               push_due;
+  logic     [    CONTEXTS-1:0]               data_due;
+  logic     [    CONTEXTS-1:0]               close_due;
+  logic     [    CONTEXTS-1:0]               ctx_work;
+  logic                                      others_idle;
+  logic                                      all_idle;
+  // Read only by the performance probe of the testbench
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                                      busy_q;
-  logic     [     BLOCK_W-1:0]               rsp_end;
-  logic     [ OUT_BEATS_W-1:0]               hold_span    [CONTEXTS];
+  /* verilator lint_on UNUSEDSIGNAL */
   logic     [        RING_W:0]               ctx_used        [CONTEXTS];
   logic     [        RING_W:0]               hold_start      [CONTEXTS];
   logic     [        RING_W:0]               ctx_flush_left  [CONTEXTS];
@@ -121,6 +136,7 @@ module mbo_wr_ctx
   logic     [       CTX_W-1:0]               free_index;
   logic     [       CTX_W-1:0]               free_index_q;
   logic     [    CONTEXTS-1:0]               in_onehot;
+  logic     [       TAG_W-1:0]               next_tag;
   logic     [    CONTEXTS-1:0]               match_next;
   logic     [    CONTEXTS-1:0]               alloc_onehot;
   logic     [       CTX_W-1:0]               in_hit_index;
@@ -131,16 +147,27 @@ module mbo_wr_ctx
   logic                                      in_take;
   logic                                      in_alloc;
   logic     [    CONTEXTS-1:0][CONTEXTS-1:0] recent;
+  logic     [       PAIRS-1:0]               pair_newer;
+  logic     [    CONTEXTS-1:0]               victim_pick;
   logic     [       CTX_W-1:0]               victim;
   logic     [       CTX_W-1:0]               victim_q;
+  logic     [    CONTEXTS-1:0]               victim_mark;
+  logic     [    CONTEXTS-1:0]               victim_flush;
+  logic                                      victim_ready;
+  logic                                      victim_room;
   logic                                      evict_due;
-  logic                                      evict_ready;
+  logic                                      evict_due_q;
+  logic                                      evict_start;
+  logic                                      evict_open;
+  logic                                      evict_arm;
+  logic                                      evict_take;
+  logic                                      evict_again;
+  logic                                      victim_behind;
   logic                                      check_start;
-  logic                                      check_round;
-  logic     [    CONTEXTS-1:0]               ctx_checking;
   logic     [    CONTEXTS-1:0]               ctx_known_open;
   logic     [     CHECK_W-1:0]               check_count;
   logic                                      check_expire;
+  logic                                      check_expire_q;
   logic     [      IDLE_W-1:0]               idle_count;
   logic                                      idle_flush;
 
@@ -163,17 +190,15 @@ module mbo_wr_ctx
 
   // Match the next input beat against the next context tags
   // The match is registered with the beat, so a context that closes or opens in this cycle
-  // is taken into account here.
+  // is taken into account here. A held beat is matched again in every cycle.
+  assign next_tag = d2h_tready ? d2h_tid : in_beat.tag;
+
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
       ctx_valid[c]    = ctx[c].valid;
       alloc_onehot[c] = in_alloc && in_onehot[c];
-      if (d2h_tready) begin
-        match_next[c] = (alloc_onehot[c] && in_beat.tag == d2h_tid) ||
-            (ctx[c].valid && !ctx_close[c] && ctx[c].tag == d2h_tid);
-      end else begin
-        match_next[c] = ctx[c].valid && !ctx_close[c] && ctx[c].tag == in_beat.tag;
-      end
+      match_next[c]   = (alloc_onehot[c] && in_beat.tag == d2h_tid) ||
+          (ctx[c].valid && !ctx_close[c] && ctx[c].tag == next_tag);
     end
   end
 
@@ -206,7 +231,8 @@ module mbo_wr_ctx
   // Pick a free context for the next new tag
   // A context that closes in this cycle is offered in the next one. The room of a closed
   // context can only grow, and a closing context was not written in the last cycle, so last
-  // cycle's room is enough.
+  // cycle's room is enough. An evicted context is offered in the cycle after its held part
+  // is written, when it closes, because no other context can be free during an eviction.
   always_comb begin
     free_candidate = (~ctx_valid | ctx_close) & ctx_room_q & ~alloc_onehot;
     free_onehot    = free_candidate & ~(free_candidate - 1'b1);
@@ -224,9 +250,9 @@ module mbo_wr_ctx
       free_onehot_q <= '0;
       free_index_q  <= '0;
     end else begin
-      free_valid_q  <= free_candidate != '0;
-      free_onehot_q <= free_onehot;
-      free_index_q  <= free_index;
+      free_valid_q  <= free_candidate != '0 || evict_take;
+      free_onehot_q <= free_onehot | (victim_mark & {CONTEXTS{evict_take}});
+      free_index_q  <= free_index | (evict_take ? victim_q : '0);
     end
   end
 
@@ -264,29 +290,61 @@ module mbo_wr_ctx
       ctx_kept[c] = ctx[c].valid && !ctx_leaving[c];
     end
     for (int c = 0; c < CONTEXTS; c++) begin
-      if (ctx_kept[c] && (recent[c] & ctx_kept) == '0) begin
-        victim = CTX_W'(c);
+      victim_pick[c] = ctx_kept[c] && (recent[c] & ctx_kept) == '0;
+      if (victim_pick[c]) begin
+        victim = victim | CTX_W'(c);
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      victim_q <= '0;
+      evict_due_q <= 1'b0;
+      victim_q    <= '0;
     end else begin
-      victim_q <= victim;
+      evict_due_q <= evict_due;
+      if (evict_start) begin
+        victim_q <= victim;
+      end
     end
   end
 
-  // Flush the oldest open context when a new tag finds every context open
-  // Hold the eviction until no context has work left. A tag that has sent its last byte then
-  // has written its last block and closed, so only a tag that still waits for its own data is
-  // cut. The input is stalled meanwhile, so the contexts settle. The busy view is a cycle old,
-  // which is why the beat and answer of that cycle count as busy too.
-  assign evict_due   = in_valid && !in_hit && ctx_kept == '1;
-  assign evict_ready = evict_due && !busy_q && ctx_walking == '0 && ctx_checking == '0;
-  assign check_start = evict_ready && !check_round;
-  assign evict       = evict_ready && check_round;
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      victim_mark[c] = victim_q == CTX_W'(c);
+    end
+  end
+
+  // Evict the least recently written context when a new tag finds every context open
+  // The victim sends a check at once, alongside the checks of the held parts. Its open answer
+  // writes its held part only if that answer is the only one owed and no other context has
+  // work left or is closing. A context that would free itself, such as that of a tag that has
+  // sent its last byte, has then closed, so only a tag that still waits for its own data is
+  // cut. The walker answers in order, so the requests ahead of the check have been answered by
+  // then. An answer that finds the contexts unsettled leaves the part held, and the victim
+  // checks again. The input is stalled meanwhile, so the contexts settle.
+  assign evict_due      = in_valid && !in_hit && ctx_kept == '1;
+  assign evict_start    = evict_due && !evict_due_q;
+  assign evict_open     = evict_due && evict_due_q && !check_expire_q;
+  assign evict_arm      = evict_open && all_idle && ctx_walking == '0;
+  assign victim_ready   = (victim_mark & ctx_requested) != '0;
+  assign victim_room    = (victim_mark & ctx_room) != '0;
+  assign evict_ready    = evict_open && others_idle && victim_ready;
+  assign evict_ctx      = victim_q;
+  assign evict          = rsp_take && rsp_ok && rsp_check && rsp_evict;
+  assign evict_take     = evict && victim_room;
+  assign evict_again    = rsp_ok && rsp_check && evict_due && evict_due_q && victim_ready &&
+      !rsp_evict;
+  assign check_start    = evict_start || (evict_due && check_expire_q);
+
+  // Flush the victim and send its check at the start, and again once every context is idle
+  // The flush requests any beats of the victim's ring, so the ring is fully requested when the
+  // contexts settle.
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      victim_flush[c] = (evict_start && victim_pick[c]) || (evict_arm && victim_mark[c]);
+    end
+  end
 
   // Check the held parts before the eviction
   // A tag closed for data after its part was held keeps the context until its drain, which
@@ -295,32 +353,17 @@ module mbo_wr_ctx
   // part and frees the context, so the new tag takes it and no live tag is cut. An open answer
   // leaves the part held. Checking every held part at every eviction would stall the input
   // for dozens of walker round trips each time, so an open answer of any request spares its
-  // context until the period ends, which bounds the checks to one per context a period.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      check_round <= 1'b0;
-    end else if (!evict_due || evict) begin
-      check_round <= 1'b0;
-    end else if (check_start) begin
-      check_round <= 1'b1;
-    end
-  end
-
-  always_comb begin
-    for (int c = 0; c < CONTEXTS; c++) begin
-      ctx_checking[c] = ctx[c].check && ctx[c].valid && ctx[c].mode == MODE_LIVE &&
-          ctx[c].hold_valid;
-    end
-  end
-
-  // Forget the open answers at the end of each check period
+  // context until the period ends, which bounds the checks to one per context a period. A
+  // period that ends during an eviction starts the checks again.
   assign check_expire = check_count == '1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      check_count <= '0;
+      check_count    <= '0;
+      check_expire_q <= 1'b0;
     end else begin
-      check_count <= check_count + 1'b1;
+      check_count    <= check_count + 1'b1;
+      check_expire_q <= check_expire;
     end
   end
 
@@ -338,17 +381,26 @@ module mbo_wr_ctx
     end
   end
 
+  // Find the work each context has left besides a request in flight
+  // The eviction reads this only while no other context has a request in flight, so the
+  // in-flight flags of the request engine stay off its path. A held part that is being
+  // written counts as work, because only a context that has finished or failed writes one
+  // without the walker.
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
-      ctx_busy[c] = want_walk[c] || want_push[c] || want_drop[c] || ctx_close[c];
+      ctx_work[c] = (ctx[c].valid && ctx[c].mode == MODE_LIVE && (probe_due[c] || data_due[c])) ||
+          push_due[c] || want_drop[c] || close_due[c];
     end
   end
+
+  assign others_idle = (ctx_work & ~victim_mark) == '0;
+  assign all_idle    = ctx_work == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q <= 1'b0;
     end else begin
-      busy_q <= ctx_busy != '0 || in_take || rsp_take || drop_grant != '0;
+      busy_q <= !all_idle;
     end
   end
 
@@ -384,13 +436,15 @@ module mbo_wr_ctx
       ctx_avail_beats[c] = ctx[c].write - ctx[c].req;
       ctx_avail_bytes[c] = (AVAIL_W'(ctx_avail_beats[c]) << LANE_W) - (AVAIL_W'(ctx[c].dword) << 2);
       ctx_held[c] = ctx[c].hold_valid;
-      want_probe[c] = ctx[c].valid && ctx[c].mode == MODE_LIVE && ctx_held[c] &&
-          !ctx_walking[c] && ((ctx[c].hold_out && !ctx_flushing[c]) || ctx[c].check ||
+      probe_due[c] = ctx[c].valid && ctx[c].mode == MODE_LIVE && ctx_held[c] &&
+          (((ctx[c].hold_out || ctx[c].check) && !ctx_flushing[c]) ||
           (ctx_flush_start[c] && ctx_avail_bytes[c] == '0));
-      want_push[c] = ctx[c].valid && ctx[c].mode != MODE_LIVE && ctx_held[c] && !ctx_walking[c];
-      want_walk[c] = ctx[c].valid && ctx[c].mode == MODE_LIVE && (want_probe[c] ||
-          ctx_avail_bytes[c] >= AVAIL_W'(CHUNK_BYTES) ||
-          (ctx_avail_bytes[c] != '0 && (ctx_flushing[c] || ctx_packet_end[c])));
+      push_due[c] = ctx[c].valid && ctx[c].mode != MODE_LIVE && ctx_held[c];
+      data_due[c] = ctx_avail_bytes[c] >= AVAIL_W'(CHUNK_BYTES) ||
+          (ctx_avail_bytes[c] != '0 && (ctx_flushing[c] || ctx_packet_end[c]));
+      want_probe[c] = probe_due[c] && !ctx_walking[c];
+      want_push[c] = push_due[c] && !ctx_walking[c];
+      want_walk[c] = ctx[c].valid && ctx[c].mode == MODE_LIVE && (want_probe[c] || data_due[c]);
       want_drop[c] = ctx[c].valid && ctx[c].mode != MODE_LIVE && ctx_avail_beats[c] != '0 &&
           !ctx_held[c];
       ctx_updated[c] = (rsp_take && rsp_ctx == CTX_W'(c)) || drop_grant[c];
@@ -399,7 +453,11 @@ module mbo_wr_ctx
 
   // Register the requests of the contexts
   // A context whose cursor moves in this cycle sits out the next one, because its request
-  // was judged on the old cursor.
+  // was judged on the old cursor. The victim of an eviction waits until every other request
+  // that can go out has gone, because the arbiter serves the contexts in turn and its check
+  // must be answered after them.
+  assign victim_behind = evict_due && (want_walk & ~ctx_walking & ~victim_mark) != '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_want_walk <= '0;
@@ -409,7 +467,7 @@ module mbo_wr_ctx
         ctx_max_bytes[c] <= '0;
       end
     end else begin
-      ctx_want_walk <= want_walk & ~ctx_updated;
+      ctx_want_walk <= want_walk & ~ctx_updated & ~(victim_mark & {CONTEXTS{victim_behind}});
       ctx_want_drop <= want_drop & ~ctx_updated;
       ctx_want_push <= want_push & ~ctx_updated;
       for (int c = 0; c < CONTEXTS; c++) begin
@@ -424,23 +482,13 @@ module mbo_wr_ctx
     end
   end
 
-  // Size a held part from its start to the end of the answer
-  // The answer lies in the same block just past any part held before it.
-  assign rsp_end = BLOCK_W'(rsp_addr[BLOCK_W-1:0] + rsp_length[BLOCK_W-1:0] - 1'b1);
-
-  always_comb begin
-    for (int c = 0; c < CONTEXTS; c++) begin
-      hold_span[c] = rsp_end[BLOCK_W-1:LANE_W] -
-          (ctx_held[c] ? ctx[c].hold_addr[BLOCK_W-1:LANE_W] : rsp_addr[BLOCK_W-1:LANE_W]);
-    end
-  end
-
   // Find the ring position of each held part
-  // The held part lies less than a ring behind the cursor, so the ring offset gives it.
+  // The held part lies less than a ring behind the cursor, so it starts at its ring offset,
+  // one lap back when that offset lies past the cursor's.
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
-      hold_start[c] = ctx[c].req -
-          (RING_W + 1)'(RING_W'(ctx[c].req[RING_W-1:0] - ctx[c].hold_beat));
+      hold_start[c] = {ctx[c].req[RING_W] ^ (ctx[c].hold_beat > ctx[c].req[RING_W-1:0]),
+                       ctx[c].hold_beat};
     end
   end
 
@@ -448,14 +496,18 @@ module mbo_wr_ctx
   // The descriptors of a closed context may still wait for write IDs and its W reads may still
   // run. The drain tracks the queued descriptors itself. A new tag in that context carries on at
   // the old write position, and the release cursor keeps it off the beats in flight. A drain
-  // flushes its tag's context while it is offered, before a drain slot takes it.
+  // flushes its tag's context while it is offered, before a drain slot takes it. An evicted
+  // context closes in the cycle a new tag takes it.
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
-      ctx_close[c] = ctx[c].valid && ctx[c].write == ctx[c].req && !ctx_walking[c] &&
-          (!ctx_held[c] || (drop_grant[c] && grant_push)) && !(in_take && in_onehot[c]);
+      ctx_requested[c] = ctx[c].write == ctx[c].req;
+      close_due[c] = ctx[c].valid && ctx_requested[c] && !ctx_held[c];
+      ctx_empty[c] = ctx[c].valid && ctx_requested[c] && !ctx_walking[c] &&
+          (!ctx_held[c] || (drop_grant[c] && grant_push));
+      ctx_close[c] = ctx_empty[c] && !(in_take && in_hit && ctx_match_q[c]);
       ctx_drain_match[c] = ctx[c].valid && ctx[c].tag == drain_tag;
       ctx_drained[c] = ctx_drain_match[c] && drain_valid && !drain_hold;
-      ctx_flush_start[c] = ctx_drained_q[c] || idle_flush || (evict && victim_q == CTX_W'(c));
+      ctx_flush_start[c] = ctx_drained_q[c] || idle_flush;
     end
   end
 
@@ -497,15 +549,17 @@ module mbo_wr_ctx
           ctx[c].check       <= 1'b0;
         end else begin
           if (check_start) begin
-            ctx[c].check <= ctx[c].valid && ctx[c].mode == MODE_LIVE && ctx_held[c] &&
-                !ctx[c].hold_out && !ctx_known_open[c];
+            ctx[c].check <= (ctx[c].valid && ctx[c].mode == MODE_LIVE && ctx_held[c] &&
+                !ctx[c].hold_out && !ctx_known_open[c]) || victim_flush[c];
+          end else if (victim_flush[c]) begin
+            ctx[c].check <= 1'b1;
           end else if (rsp_take && rsp_ctx == CTX_W'(c)) begin
-            ctx[c].check <= 1'b0;
+            ctx[c].check <= victim_mark[c] && evict_again;
           end
           if (ctx_close[c]) begin
             ctx[c].valid <= 1'b0;
             ctx[c].flush <= 1'b0;
-          end else if (ctx_flush_start[c]) begin
+          end else if (ctx_flush_start[c] || victim_flush[c]) begin
             ctx[c].flush    <= 1'b1;
             ctx[c].flush_to <= ctx[c].write;
           end else if (!ctx_flushing[c]) begin
@@ -519,8 +573,8 @@ module mbo_wr_ctx
           if (in_take && in_onehot[c]) begin
             ctx[c].write <= ctx[c].write + 1'b1;
           end
-          // Keep the held part when a check finds its tag open
-          if (rsp_take && rsp_ctx == CTX_W'(c) && !(rsp_ok && rsp_check)) begin
+          // Keep the held part when a check finds its tag open, unless it is the eviction's
+          if (rsp_take && rsp_ctx == CTX_W'(c) && !(rsp_ok && rsp_check && !rsp_evict)) begin
             if (rsp_ok) begin
               ctx[c].fn    <= rsp_fn;
               ctx[c].req   <= rsp_req_next;
@@ -532,8 +586,8 @@ module mbo_wr_ctx
                 ctx[c].hold_valid <= 1'b0;
               end else begin
                 ctx[c].hold_valid    <= 1'b1;
-                ctx[c].hold_beats_m1 <= hold_span[c];
-                ctx[c].hold_lane     <= rsp_end[LANE_W-1:0];
+                ctx[c].hold_beats_m1 <= rsp_beats_m1;
+                ctx[c].hold_lane     <= rsp_lane;
                 if (!ctx_held[c]) begin
                   ctx[c].hold_addr  <= rsp_addr;
                   ctx[c].hold_beat  <= ctx[c].req[RING_W-1:0];
@@ -589,21 +643,32 @@ module mbo_wr_ctx
   end
 
   // Order the contexts by their last beat
+  // One bit per pair tells whether the lower context was written after the higher one.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int c = 0; c < CONTEXTS; c++) begin
-        for (int j = 0; j < CONTEXTS; j++) begin
-          recent[c][j] <= c > j;
-        end
-      end
+      pair_newer <= '0;
     end else if (in_take) begin
       for (int c = 0; c < CONTEXTS; c++) begin
-        for (int j = 0; j < CONTEXTS; j++) begin
-          if (in_onehot[c] && j != c) begin
-            recent[c][j] <= 1'b1;
+        for (int j = c + 1; j < CONTEXTS; j++) begin
+          if (in_onehot[c]) begin
+            pair_newer[pair_of(c, j)] <= 1'b1;
           end else if (in_onehot[j]) begin
-            recent[c][j] <= 1'b0;
+            pair_newer[pair_of(c, j)] <= 1'b0;
           end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      for (int j = 0; j < CONTEXTS; j++) begin
+        if (c < j) begin
+          recent[c][j] = pair_newer[pair_of(c, j)];
+        end else if (c > j) begin
+          recent[c][j] = !pair_newer[pair_of(j, c)];
+        end else begin
+          recent[c][j] = 1'b0;
         end
       end
     end
@@ -619,7 +684,7 @@ module mbo_wr_ctx
           ctx_leaving[c] <= 1'b0;
         end else if (ctx_close[c]) begin
           ctx_leaving[c] <= 1'b0;
-        end else if (ctx_flush_start[c]) begin
+        end else if (ctx_flush_start[c] || (evict && victim_mark[c])) begin
           ctx_leaving[c] <= 1'b1;
         end
       end

@@ -86,9 +86,13 @@ module mbo_wr_mover
   logic                                     grant_push;
   logic                                     rsp_closed;
   logic                                     rsp_check;
+  logic                                     evict_ready;
+  logic         [   CTX_W-1:0]              evict_ctx;
+  logic                                     rsp_evict;
   logic                                     rsp_keep;
   logic         [ HADDR_W-1:0]              rsp_addr;
-  logic         [ CHUNK_W-1:0]              rsp_length;
+  logic         [WR_OUT_BEATS_W-1:0]        rsp_beats_m1;
+  logic         [   LANE_W-1:0]              rsp_lane;
   logic         [WR_DESC_SERIAL_W-1:0]      desc_pushes;
   logic                                     desc_out_valid;
   logic                                     desc_out_ready;
@@ -165,9 +169,11 @@ module mbo_wr_mover
       .grant_push     (grant_push),
       .rsp_closed     (rsp_closed),
       .rsp_check      (rsp_check),
+      .rsp_evict      (rsp_evict),
       .rsp_keep       (rsp_keep),
       .rsp_addr       (rsp_addr),
-      .rsp_length     (rsp_length),
+      .rsp_beats_m1   (rsp_beats_m1),
+      .rsp_lane       (rsp_lane),
       .release_valid  (wq_out_ready),
       .release_ctx    (wq_out.ctx[CTX_W-1:0]),
       .release_to     (wq_out.free_to),
@@ -176,6 +182,8 @@ module mbo_wr_mover
       .drain_hold     (drain_hold),
       .ctx_drain_match(ctx_drain_match),
       .ctx_close      (ctx_close),
+      .evict_ready    (evict_ready),
+      .evict_ctx      (evict_ctx),
       .evict          (evict)
   );
 
@@ -205,9 +213,13 @@ module mbo_wr_mover
       .grant_push        (grant_push),
       .rsp_closed        (rsp_closed),
       .rsp_check         (rsp_check),
+      .rsp_evict         (rsp_evict),
       .rsp_keep          (rsp_keep),
       .rsp_addr          (rsp_addr),
-      .rsp_length        (rsp_length),
+      .rsp_beats_m1      (rsp_beats_m1),
+      .rsp_lane          (rsp_lane),
+      .evict_ready       (evict_ready),
+      .evict_ctx         (evict_ctx),
       .wr_walk_req_valid (wr_walk_req_valid),
       .walk_wr_req_ready (walk_wr_req_ready),
       .wr_walk_req       (wr_walk_req),

@@ -9,7 +9,9 @@ module mbo_wr_req
     localparam int CTX_W     = $clog2(CONTEXTS),
     localparam int RING_W    = WR_RING_W,
     localparam int DWORD_W   = WR_DWORD_W,
-    localparam int SERIAL_W  = WR_DESC_SERIAL_W
+    localparam int SERIAL_W  = WR_DESC_SERIAL_W,
+    localparam int LANE_W    = WR_LANE_W,
+    localparam int BEATS_W   = WR_OUT_BEATS_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,6 +29,7 @@ module mbo_wr_req
     output logic                rsp_ok,
     output logic                rsp_closed,
     output logic                rsp_check,
+    output logic                rsp_evict,
     output logic                rsp_last,
     output logic [   CTX_W-1:0] rsp_ctx,
     output logic [    FN_W-1:0] rsp_fn,
@@ -38,7 +41,12 @@ module mbo_wr_req
     output logic                grant_push,
     output logic                rsp_keep,
     output logic [ HADDR_W-1:0] rsp_addr,
-    output logic [ CHUNK_W-1:0] rsp_length,
+    output logic [ BEATS_W-1:0] rsp_beats_m1,
+    output logic [  LANE_W-1:0] rsp_lane,
+
+    // Eviction of a context whose check is answered alone
+    input logic             evict_ready,
+    input logic [CTX_W-1:0] evict_ctx,
 
     // Chunk service
     output logic           wr_walk_req_valid,
@@ -69,8 +77,6 @@ module mbo_wr_req
 );
 
   localparam int TAGS = num_tags_of(NUM_FUNCS);
-  localparam int LANE_W = WR_LANE_W;
-  localparam int OUT_BEATS_W = WR_OUT_BEATS_W;
   localparam int WALK_DEPTH = 4;
   localparam int WALK_COUNT_W = $clog2(WALK_DEPTH + 1);
   localparam int DESC_DEPTH = WR_DESC_DEPTH;
@@ -175,7 +181,6 @@ module mbo_wr_req
   wr_ctx_t                           head_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
   logic           [     BLOCK_W-1:0] rsp_end;
-  logic           [ OUT_BEATS_W-1:0] rsp_beats_m1;
   // Only the beat of the write's start counts.
   /* verilator lint_off UNUSEDSIGNAL */
   logic           [     BLOCK_W-1:0] start_low;
@@ -319,7 +324,10 @@ module mbo_wr_req
   assign rsp_ctx = walk_head.ctx[CTX_W-1:0];
   assign rsp_fn = walk_wr_rsp.fn;
   assign rsp_addr = walk_wr_rsp.addr;
-  assign rsp_length = walk_wr_rsp.length;
+
+  // Let the victim's check write its held part when no other answer is owed
+  assign rsp_evict = evict_ready && walk_owed == WALK_COUNT_W'(1) &&
+      walk_head.ctx[CTX_W-1:0] == evict_ctx;
 
   // Write an answer at once when it reaches the block end or the last byte, else hold it
   // A held part lies in the same block just ahead of the answer, so the write starts at the
@@ -332,7 +340,8 @@ module mbo_wr_req
   assign rsp_ends  = walk_wr_rsp.last || rsp_end == '1 || walk_head.probe;
   assign rsp_keep  = !rsp_ends;
   assign start_low = head_held ? head_ctx.hold_addr[BLOCK_W-1:0] : walk_wr_rsp.addr[BLOCK_W-1:0];
-  assign rsp_beats_m1 = OUT_BEATS_W'(rsp_end[BLOCK_W-1:LANE_W] - start_low[BLOCK_W-1:LANE_W]);
+  assign rsp_beats_m1 = BEATS_W'(rsp_end[BLOCK_W-1:LANE_W] - start_low[BLOCK_W-1:LANE_W]);
+  assign rsp_lane = rsp_end[LANE_W-1:0];
 
   assign rsp_new_dword = walk_wr_rsp.last ? '0 : walk_head.dword + walk_wr_rsp.length[LANE_W-1:2];
 
@@ -344,8 +353,9 @@ module mbo_wr_req
       REQ_SUM_W'(walk_wr_rsp.last ? ROUND_UP_BYTES : 0)) >> LANE_W);
 
   // Build the descriptor for a translated chunk or a dropped stretch
-  assign desc_push = walk_wr_rsp_valid ? walk_wait && rsp_ok && rsp_ends && !walk_head.check :
-      drop_push_all;
+  // A check writes nothing, except the eviction's check, which writes the victim's held part.
+  assign desc_push = walk_wr_rsp_valid ?
+      walk_wait && rsp_ok && rsp_ends && (!walk_head.check || rsp_evict) : drop_push_all;
 
   // The queue takes the descriptor only with desc_push, so a drop needs no select of its own.
   // A granted context that holds a part is writing it, because a context with a held part
@@ -364,7 +374,7 @@ module mbo_wr_req
       desc_in.start_beat  = head_held ? head_ctx.hold_beat : walk_head.req[RING_W-1:0];
       desc_in.start_dword = head_held ? head_ctx.hold_dword : walk_head.dword;
       desc_in.beats_m1    = rsp_beats_m1;
-      desc_in.last_lane   = rsp_end[LANE_W-1:0];
+      desc_in.last_lane   = rsp_lane;
       desc_in.free_to     = rsp_req_next;
     end else if (sel_push) begin
       desc_in.write       = 1'b1;
