@@ -69,6 +69,16 @@ module tb_mbo_wr_mover
   localparam int SLOW_TAG_GAP = 4200;
   localparam int SLOW_TAG_BYTES = 2048;
   localparam int CLOSE_WAIT = 1000;
+  // Eviction rate case
+  // Walker answers come up to 10 cycles after the request, about the walker's latency in the
+  // top-level testbench, because the eviction waits for walker round trips.
+  localparam int EVICT_TAGS = 96;
+  localparam int EVICT_BYTES = 1024;
+  localparam int EVICT_WALK_LATENCY = 10;
+  localparam int EVICT_WARMUP = 2000;
+  localparam int EVICT_WINDOW = 10000;
+  localparam int EVICT_LEFT_MIN = 95;
+  localparam real EVICT_RATE_MIN = 0.095;
 
   logic clk;
   logic rst_n;
@@ -534,7 +544,6 @@ module tb_mbo_wr_mover
     cycle++;
 
     if (drain_taken) cpl_wr_drain_valid = 1'b0;
-    if (u_wr_mover.evict) evictions++;
     if (!u_wr_mover.u_req.req_err_in_ready) record_full_cycles++;
 
     // Count cycles with max_started tags part sent and a sent tag still unwritten
@@ -710,6 +719,23 @@ module tb_mbo_wr_mover
     drain_taken = drain_take;
     err_take    = wr_err_valid && err_wr_ready;
     derr_take   = wr_cpl_derr_valid && cpl_wr_derr_ready;
+
+    // Count an eviction in the cycle its held part is written, which follows the walker answer
+    if (u_wr_mover.evict) evictions++;
+
+    // Check that a new tag takes an open context only once its old tag's beats are all queued
+    if (u_wr_mover.buf_write) begin
+      int c;
+      c = int'(u_wr_mover.buf_write_ctx);
+      if (u_wr_mover.ctx_state[c].valid &&
+          u_wr_mover.ctx_state[c].tag != u_wr_mover.u_ctx.in_beat.tag &&
+          (u_wr_mover.ctx_state[c].write != u_wr_mover.ctx_state[c].req ||
+           u_wr_mover.ctx_state[c].hold_valid || u_wr_mover.ctx_walking[c])) begin
+        $display("ERROR tag %0d written into context %0d of tag %0d with beats not yet queued",
+                 u_wr_mover.u_ctx.in_beat.tag, c, u_wr_mover.ctx_state[c].tag);
+        errors++;
+      end
+    end
 
     if (w_phase && w_take) begin
       if (w_beats == 0) w_first_cycle = cycle;
@@ -1353,6 +1379,81 @@ module tb_mbo_wr_mover
     end
   endtask
 
+  // Send one-beat packets for random tags of 96 commands of 1 KiB, all made before the stream
+  // Each packet goes to a tag picked among those with data left, so about two packets in three
+  // find no context of their tag. The rate counts only a window in which at least 95 tags
+  // have data left.
+  task automatic evict_rate_case();
+    int case_tags[$];
+    int beats_before;
+    int evictions_before;
+    int writes_before;
+    int ids_full;
+    int fewest_left;
+    int left;
+    real rate;
+    $display(
+        "tb_mbo_wr_mover_hold: eviction rate case, %0d commands of %0d bytes, one-beat packets, B latency %0d to %0d",
+        EVICT_TAGS, EVICT_BYTES, SLOW_LATENCY_MIN, SLOW_LATENCY_MAX);
+    max_active         = EVICT_TAGS;
+    max_packet         = 1;
+    gap_percent        = 0;
+    walk_ready_percent = 100;
+    walk_latency_max   = EVICT_WALK_LATENCY;
+    aw_ready_percent   = 100;
+    w_ready_percent    = 100;
+    b_latency_min      = SLOW_LATENCY_MIN;
+    b_latency_max      = SLOW_LATENCY_MAX;
+    b_error_percent    = 0;
+    excess_percent     = 0;
+    closed_percent     = 0;
+    drain_delay_min    = 0;
+    drain_delay_max    = 3;
+    err_ready_percent  = 100;
+    length_min         = EVICT_BYTES;
+    length_max         = EVICT_BYTES;
+
+    // Make every command before the first beat
+    for (int i = 0; i < EVICT_TAGS; i++) begin
+      new_command(1'b0);
+      case_tags.push_back(int'(jobs[$]));
+    end
+    repeat (EVICT_WARMUP) step();
+
+    // Count the beats taken in the window
+    beats_before     = beats_accepted;
+    evictions_before = evictions;
+    writes_before    = writes_seen;
+    ids_full         = 0;
+    fewest_left      = EVICT_TAGS;
+    repeat (EVICT_WINDOW) begin
+      step();
+      if (!u_wr_mover.id_available) ids_full++;
+      left = 0;
+      foreach (case_tags[i]) if (cmd_sent_beats[case_tags[i]] < cmd_beats[case_tags[i]]) left++;
+      if (left < fewest_left) fewest_left = left;
+    end
+    rate = real'(beats_accepted - beats_before) / real'(EVICT_WINDOW);
+    $display(
+        "tb_mbo_wr_mover_hold: D2H input %0.4f beats a cycle (%0d beats in %0d cycles), at least %0d tags with data left, %0d evictions, %0d writes, every write ID busy in %0d cycles",
+        rate, beats_accepted - beats_before, EVICT_WINDOW, fewest_left,
+        evictions - evictions_before, writes_seen - writes_before, ids_full);
+    if (fewest_left < EVICT_LEFT_MIN) begin
+      $display("ERROR only %0d tags had data left in the window", fewest_left);
+      errors++;
+    end
+    if (rate < EVICT_RATE_MIN) begin
+      $display("ERROR D2H input below %0.3f beats a cycle", EVICT_RATE_MIN);
+      errors++;
+    end
+
+    // Send the rest and check every byte
+    run_until_idle();
+    $display("tb_mbo_wr_mover_hold: eviction rate case done, %0d commands, %0d errors",
+             commands_done, errors);
+    length_max = 0;
+  endtask
+
   // Run the case named by +CASE, or every case without it
   task automatic hold_cases();
     string name;
@@ -1364,12 +1465,14 @@ module tb_mbo_wr_mover
       "slow_tag":        slow_tag_case();
       "record_mix":      record_mix_case();
       "closed_hold":     closed_hold_case();
+      "evict_rate":      evict_rate_case();
       "all": begin
         starve_case();
         slow_tag_case();
         close_case();
         record_mix_case();
         closed_hold_case();
+        evict_rate_case();
       end
       default: begin
         $display("ERROR unknown case %s", name);

@@ -36,9 +36,9 @@ tb_mbo_wr_mover_SRCS := \
 tb_mbo_wr_mover_layout_TOP := tb_mbo_wr_mover_layout
 tb_mbo_wr_mover_layout_SRCS := $(tb_mbo_wr_mover_SRCS) $(WR_MOVER_UNIT_DIR)/tb_mbo_wr_mover_layout.sv
 
-# Same bench running only the cases of the write mover's record hold and held parts
+# Same bench running only the cases of the write mover's record hold, held parts and evictions
 tb_mbo_wr_mover_hold_TOP := tb_mbo_wr_mover_hold
-tb_mbo_wr_mover_hold_CASES := close_held_part drain_starve slow_tag record_mix closed_hold
+tb_mbo_wr_mover_hold_CASES := close_held_part drain_starve slow_tag record_mix closed_hold evict_rate
 tb_mbo_wr_mover_hold_SRCS := $(tb_mbo_wr_mover_SRCS) $(WR_MOVER_UNIT_DIR)/tb_mbo_wr_mover_hold.sv
 
 # Rebuild when a shared bench include changes
