@@ -779,14 +779,22 @@ the write IDs nor for the W reads of the old one. A new tag in a closed context 
 position where the old tag stopped, and the release cursor keeps its beats off the positions still
 being read.
 
-A new tag that finds every context open and none flushed waits until no context has a request, a
-write or a drop left. Then every context that holds a part of a live tag and has had no
-``CHUNK_OK`` answer in the present check period sends one zero-byte request (a check) to the
-walker. A check period is 4,096 cycles, and every open answer is forgotten at its end. A
-``CHUNK_CLOSED`` answer drops the part and frees the context, which the new tag then takes. A
-``CHUNK_OK`` answer leaves the part held and writes nothing. Only when the checks have freed no
-context is the least recently written context flushed, and the new tag waits for it to close. The
-input is stalled meanwhile, so the contexts settle within a few walker round trips. A context
+A new tag that finds every context open and none flushed starts an eviction. The least recently
+written context becomes the victim. It asks the walker for any unrequested bytes and then sends a
+zero-byte request (a check). At the same time, every other context that holds a part of a live tag
+and has had no ``CHUNK_OK`` answer in the present check period sends a check too. A check period is
+4,096 cycles, and every open answer is forgotten at its end, which starts the checks of an
+eviction under way again. A ``CHUNK_CLOSED`` answer drops the part and frees the context, which the
+new tag then takes. A ``CHUNK_OK`` answer to a check leaves the part held and writes nothing, except
+for the victim's check when the contexts have settled in the cycle of its answer: no other context
+has a request, a write or a drop left or is closing, and no other request is in flight. The
+answer then writes the victim's held part, and the new tag takes the victim in the next cycle, as
+the victim closes, without the registered pick of a free context. The victim's check waits until
+every other request that can go out has gone, and the walker answers in request order, so the
+requests ahead of it have been answered by then. A context that would free itself, such as that of
+a tag that has sent its last byte, therefore frees first and takes the new tag, and no live tag is
+cut for it. An answer that finds the contexts unsettled leaves the part held, and the victim checks
+again. The input is stalled meanwhile, so an eviction takes about one walker round trip. A context
 counts as flushed from its flush until it closes or takes another beat of its tag.
 
 The checks cost each context at most one walker request a period. Checking every held part at
@@ -808,10 +816,9 @@ sending goes back to full chunks. A flushed context asks for its unrequested byt
 part alone and closes. Before the held part is written alone, a zero-byte request asks the walker
 whether the tag is still open, because a disable closes the tag without waiting for held parts. A
 ``CHUNK_OK`` answer of zero bytes starts just past the held part, so its descriptor covers exactly
-the held part. A context is flushed in three cases:
+the held part. A context is flushed in two cases:
 
 * a drain for its tag is offered, whether or not a drain slot is free,
-* it is the least recently written open context when a new tag finds no context, as described above,
 * the D2H stream has been idle for 256 cycles.
 
 A context is not flushed by age, so a tag that sends its packets far apart keeps full bursts while

@@ -849,10 +849,13 @@ of those 32 until its drain or until up to 4,096 cycles after the block last fou
 whichever comes first. A packet of a further tag waits until the tags already open are known to have
 data left, then makes the least recently written tag's open block go out early as a shorter burst,
 and waits until that tag's chunks are queued for writing. With packets shorter than a chunk across
-more than 32 tags, every write can carry as little as one packet, and each packet of a tag without
-a context waits for such an eviction, so the D2H input falls well below one beat a cycle. The block
-gives no rate for that case. Data reads are issued for the 32-byte lines that cover the requested
-bytes.
+more than 32 tags, every write can carry as little as one packet. Each packet of a tag without a
+context then waits for such an eviction, which takes about one round trip of the PRP walker, and
+the 48 write IDs, each held until its write response, allow at most 48 writes per round trip of a
+host write. With one-beat packets for 96 tags and host writes answered after 800 ns, the D2H input
+takes about 0.1 beats a cycle and no less than 0.095, against about one beat a cycle within 32
+tags. With more tags, fewer packets find their tag's block open and the rate is lower. Data reads
+are issued for the 32-byte lines that cover the requested bytes.
 
 PRP lists
 ~~~~~~~~~

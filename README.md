@@ -134,8 +134,8 @@ not rerun on the present RTL.
 | the same with D2H packets of up to 4 beats interleaved across tags | host W busy 100.0% (260,513 of 260,513), all 83,968 data writes full 512-byte bursts, every queue at 32 outstanding commands at every sampled cycle | `make test` (`top_list_read_bw_interleave_s1`) |
 | 2 MiB writes through chained PRP lists at 4 KiB pages, 800 ns host latency, back-end service 20 cycles | H2D busy 99.9% over 196,608 beats, 0 list-entry stalls in 196,480 data cycles | `make test` (`top_list_write_bw_s1`) |
 | 4 KiB random reads over 128 queues at depth 64, one doorbell per command, 800 ns host latency, each command one D2H packet in arrival order | 4.422 million completions a second (769 in 100,000 cycles after 131,499 cycles of warm-up), every queue at 64 outstanding commands at every sampled cycle, every check passed on the drain after the window, 341 s on the uninstrumented build on one core of the 2-core run | `make test` (`top_perf_rand_read_s1`) |
-| the same load on 64 queues at depth 64 with interrupt coalescing | 1.552 million completions and 0.402 million MSI-X messages a second, every SQ at 64 commands through the window (uninstrumented build), 40,511 data writes for 4,400 commands of 4 KiB, 28,149 of them full bursts | `make test` (`top_coal_load_s1`) |
-| write path in the 60,000-cycle window of `coal_load` | the D2H input took a beat in 71.0% of the cycles and host W was busy 71.3%, with 545 evictions and 20.9 cycles of eviction wait per eviction | `make test` (`top_coal_load_s1`, probe lines) |
+| the same load on 64 queues at depth 64 with interrupt coalescing | 1.687 million completions and 0.402 million MSI-X messages a second, every SQ at 64 commands through the window (uninstrumented build), 40,678 data writes for 4,413 commands, 28,200 of them full bursts (present RTL, run outside the CI run) | `make test` (`top_coal_load_s1`) |
+| write path in the 60,000-cycle window of `coal_load` | the D2H input took a beat in 78.1% of the cycles and host W was busy 78.5%, with 607 evictions, 20.5 cycles of eviction wait per eviction and 2.88 walker requests in each wait, 26.1 of the 48 write IDs busy on average and never all of them (present RTL, run outside the CI run) | `make test` (`top_coal_load_s1`, probe lines) |
 | longest extra wait of a chunk request on the list cache, 800 ns host latency, one 512-byte request every 3 cycles, six transfers with short list groups (chain pointers to slots 63, 447 and 127, chain-only first groups, a one-entry first group before the chain) | 0 cycles in each transfer, longest answer 7 cycles over 50,178 timed requests (seed 1) | `make test` (`unit_tb_mbo_prp_walk_list`) |
 | saturated weighted round robin, HPW 7, MPW 3, LPW 1, 800 ns host latency | shares 0.5714, 0.2857 and 0.1429 over 100,900 commands fetched while every class was saturated (103,011 commands in 6,017,356 cycles, uninstrumented build, seed 1). The test fails below 100,000 fetched commands in that window | `make test` (`top_arb_wrr_shares_s1`) |
 | the same weights with three SQs per class at AB 0, 2 and 7 | shares 0.5714, 0.2855 and 0.1431 at each AB, over 6,822, 6,808 and 6,808 fetched entries | `make test` (`top_arb_burst_s1`) |
@@ -221,8 +221,8 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Held record holds later CQEs | The close of a tag waits until the error port has taken the tag's list report or `ERR_DATA_READ` record, and a write mover drain until it has taken the tag's `ERR_DATA_WRITE` and `ERR_D2H_EXCESS` records. The completion engine closes tags in order, so while firmware holds the error port every later CQE waits too. `unit_tb_mbo_wr_mover_hold_drain_starve` shows such drains answered at most 73 cycles after their own writes were answered and their own records taken (seed 1). |
 | Queued write after a disable | The disable waits for accesses at the host port, so a write descriptor that is queued in the write mover but not yet offered to the host port when the disable checks could still be written after CSTS.RDY clears. `disable_queued_write` looks for such writes after the CSTS read that returns RDY 0, but no test times that window and it was not traced in the RTL. A part held when a disable closes its tag is dropped (`unit_tb_mbo_wr_mover_hold_close_held_part`). |
 | Status after two list errors | The specification's precedence does not say whether a bad entry behind an earlier failed entry counts. The design then completes with PRP Offset Invalid (0x0013), and the reference model accepts 0x0004 or 0x0013. |
-| More than 32 interleaved D2H tags | Interleaving across more tags than the 32 contexts gives partial writes and slows the D2H input. With packets shorter than a chunk every write can carry as little as one packet, and a packet of a new tag costs the input an eviction (see Coalesced load rate), which limits the input before the 48 write IDs do. No context is flushed ahead of a new tag, so with 64 interleaved tags the D2H stream is idle on more cycles than with 32. Each eviction also waits for the checks of held parts described in the next row. The interface specification gives no rate for this case, and no test measures one-beat packets across more than 32 tags. |
-| Held part of a closed tag | Before an eviction, each context that holds a part and has had no open walker answer in the present 4,096-cycle check period sends a zero-byte request, so a tag closed for data gives up its context before a live tag is evicted (`unit_tb_mbo_wr_mover_hold_closed_hold`). A tag closed less than 4,096 cycles after its last open answer is not checked again until the period ends, and an eviction in that time can still cut the writes of a live tag. No test covers that window. The interface specification, Data transfer, states this limit. |
+| More than 32 interleaved D2H tags | Interleaving across more tags than the 32 contexts gives partial writes and slows the D2H input. With packets shorter than a chunk every write can carry as little as one packet, and a packet of a tag without a context waits for an eviction of about one walker round trip. With one-beat packets for 96 commands of 1 KiB, write responses after 455 to 465 cycles and walker answers within 10 cycles, the input takes 0.1005 beats a cycle over 10,000 cycles with all 96 tags sending, with 678 evictions and 719 writes and no cycle with all 48 write IDs busy, so the evictions and not the write IDs set that rate (`unit_tb_mbo_wr_mover_hold_evict_rate`, seed 1, which fails below 0.095). Seeds 2 to 8 of the same bench give 0.0977 to 0.1039. No context is flushed ahead of a new tag, so with 64 interleaved tags the D2H stream is idle on more cycles than with 32. No top-level test measures this rate. |
+| Held part of a closed tag | During an eviction, each context that holds a part and has had no open walker answer in the present 4,096-cycle check period sends a zero-byte request alongside the victim's, and the victim's part is written only after those requests have been answered, so a tag closed for data gives up its context before a live tag is evicted (`unit_tb_mbo_wr_mover_hold_closed_hold`). A tag closed less than 4,096 cycles after its last open answer is not checked again until the period ends, and an eviction in that time can still cut the writes of a live tag. No test covers that window. The interface specification, Data transfer, states this limit. |
 | Excess beats after a completion request | The sender rules forbid D2H beats of a tag after its completion request. If they come anyway, the `ERR_D2H_EXCESS` record made in the cycle the tag's drain slot becomes ready, or in the cycle after, leaves no mark on the tag, so a later drain of the same tag does not wait for it, and the checker `a_drain_after_made` fails on such a drain. No test sends such beats. |
 | Completion CQ binding | A completion is bound at parse, not at fetch, to its SQ's CQ and a 4-bit CQ generation. A completion held across 16 creates of its CQ's ID, which the interface specification does not allow firmware, can post to the last one, an SQ deleted and created again between fetch and parse binds to the new CQ, and the CQE of an SQ deleted and created again carries the new SQ's consumed head. `cpl_sq_deleted` and `cpl_cq_recreated` (both builds) check the binding across an SQ delete and across a CQ deleted and created again 0 to 8 cycles after the completions. |
 | Completion bound to a deleted CQ | Such a completion is dropped only at its post, so behind a full CQ created again with the same ID it waits for that CQ's head doorbell before its tag is freed. |
@@ -258,7 +258,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Equivalence checks outside the tree | The CQ pick's register move and the write request block's arbitration were checked by a Yosys equivalence induction and a SymbiYosys k-induction in build folders, and their scripts are not in the tree. |
 | Two planted faults are waived | The CQ operation default (`m06`) and the list slot pick default (`m09`) change only registered state that never reaches a valid output. The reasons are in `dv/mutants/mutants.tsv`, and no eqy proof was written for them. |
 | Planted faults leave out the top | `rtl/top` and `rtl/common/asap7` have no share of the 30 faults. A fault in the top would need a top testbench build of 10 to 20 minutes, and the asap7 folder holds macro simulation models. |
-| Coalesced load rate | `coal_load` gives 1.438 million completions a second, and the write mover's D2H input sets that rate. Its packets interleave across far more than 32 tags, so most packets start a tag that finds every context open, and the input waits for a context. An eviction holds the input for 28.8 cycles on average, because it waits for the open contexts to settle and then for a zero-byte walker request of the evicted context (verification plan, Tests). `coal_load` checks no rate. |
+| Coalesced load rate | `coal_load` gives 1.687 million completions a second, and the write mover's D2H input sets that rate. Its packets interleave across far more than 32 tags, so most packets start a tag that finds every context open, and the input waits for an eviction. An eviction holds the input for 20.5 cycles on average, with 2.88 walker requests in each wait, because the victim's held part is written only once the open contexts have settled and no other request is in flight. `coal_load` checks no rate. |
 | Suite time | The CI aim of half an hour is missed. On 2 cores `.ci/run` took 102 minutes up to the planted faults, which stopped at their check without a fault in that run (see Measured results), and the faults alone took 5.4 minutes afterwards on 6 jobs, about 16 minutes of 2 cores. A full run on 2 cores therefore takes about 118 minutes, just inside the 120 minutes a CI run may take, with no margin for a slower machine. The longest test, `top_arb_wrr_shares_s1` at the 800 ns host latency of the targets, ran 1,459 s on one core of the 2-core run, and `dv/run_tests.sh` stops a test after 3,600 s (`TEST_TIMEOUT`). |
 | Unhit cover points | 6 of the 298 cover points are not hit, each with its reason in `dv/coverage/exclusions.txt`. Three cannot occur, and three need a change of state in a window of one to a few cycles that no test times. The eight tests that run on the uninstrumented build are not in the coverage figure. |
 | Coverage-directed search | `make cdg` gained no branch over the 1,980 of 2,015 PF branches of its baseline, so no winning knob set is committed. The search has run in the PF build only. |
