@@ -78,14 +78,22 @@ export POST_CTS_TCL            = $(MBO_ROOT)/syn/cts_repair.tcl
 export MBO_HOLD_BUFFER_PERCENT = 50
 endif
 
+# Fetcher
+# With the hook alone its BC hold after routing ended 0.2 ps short, on the R
+# beat register into the admin buffer macro, so repair hold with a wider
+# margin.
+ifeq ($(MBO_UNIT),sq_fetch)
+export HOLD_SLACK_MARGIN = 25
+endif
+
 # Tag piece
 # Its 100 macros leave slivers of rows between them, where the hold buffers
 # of the hook and the buffers of the repair after global routing could not be
-# placed in a core of 40% or with the common halo. Keep the default core and
+# placed in a core of 40% or with the common halo. Take a larger core and
 # widen the channels around the macros.
 ifeq ($(MBO_UNIT),cmd_parse_tags)
-export CORE_UTILIZATION = 30
-export MACRO_PLACE_HALO = 5 5
+export CORE_UTILIZATION = 25
+export MACRO_PLACE_HALO = 3 3
 endif
 
 # Realigner piece
