@@ -836,6 +836,14 @@ directed at one feature or corner case each.
        reads at the host port from the AR to the last R beat. 32 I/O fetch reads must be
        outstanding within 3,000 cycles with no admin fetch read, and four Get Features rung while
        they are out must reach the mailbox within 3,000 cycles
+   * - ``fetch_admin_io_held``
+     - 2
+     - in both builds, ``cmd_ready`` held low with 120 reads of 512 bytes rung on each of eight I/O
+       SQs of 128 entries (of function 1 in the SR-IOV build, so the admin SQ of function 0 meets
+       the rounds of another function). At least 200 reads must be fetched within 3,000 cycles,
+       which holds every I/O fetch slot. Eight Get Features are then rung on the admin SQ of
+       function 0 one at a time, and each must reach the mailbox within 2,000 cycles while the
+       stream stays held
    * - ``class_list_admin_list``
      - 2
      - in both builds, ``cmd_ready`` held low with two 12 KiB I/O list reads fetched, then a
@@ -1002,18 +1010,16 @@ directed at one feature or corner case each.
      - 2
      - 0x4E564D65 written to NSSR under traffic. NSSR reads 0 and CAP, CC and CSTS are unchanged
 
-The write mover's D2H input sets the rate of ``coal_load``. In its 60,000-cycle window at commit
-4876f82 (``make COVERAGE=0 tb-test-coal_load``, the write mover RTL of commit 2284c4c) the input
-is valid in every cycle and takes a beat in 72.9% of them, host W never waits for WREADY, no write
-waits for an ID and the walker takes every request at once. The packets interleave across far
-more than 32 tags, so 746 of the window's 787 packets start a tag that finds every context open,
-and the input waits until a context is free. 564 of these waits end in an eviction, and the others
-take the context of a tag that has just sent its last byte. An eviction holds the input for 28.8
-cycles on average, of which about 17.8 pass while the open contexts settle and 11.1 until the
-evicted context closes, which includes its zero-byte walker request. The writes come to 9.2 a command, 70% of them full bursts. The
-completion figure falls further than the input rate, because the window closes while completions
-are still speeding up and counts only the first commands to finish. The write mover has changed
-since, and the window has not been counted again.
+The write mover's D2H input sets the rate of ``coal_load``. In its 60,000-cycle window at seed 1
+the input is valid in every cycle and takes a beat in 78.1% of them. Host W never waits for
+WREADY, no descriptor waits for a W queue slot, an AW or a write ID, 26.1 of the 48 write IDs are
+busy on average and never all of them, and the walker takes every request at once. The packets
+interleave across far more than 32 tags, so the open contexts average 31.99 of 32, and in 20.7% of
+the cycles the input waits because every context is open. Of the 806 such waits, 607 end in an
+eviction and the others take the context of a tag that has just sent its last byte. An eviction is
+due for 20.5 cycles on average. The victim's held part is written only by an answer that finds the
+other contexts settled, so each wait spans 2.88 walker requests, which are answered after 8.0
+cycles on average. Over the run the writes come to 9.2 a command, 69% of them full bursts.
 
 .. list-table:: SR-IOV build tests
    :header-rows: 1
@@ -1258,6 +1264,14 @@ in the cycle before. The proof also asserts that the target is never granted aga
 claim has been applied, and that no function is granted in a cycle in which it is not ready or is
 quiescing, disabling or resetting.
 
+The SR-IOV harness also checks the admin wait list. While the list holds an SQ, every admin grant
+must go to its head, and while the watched function's admin SQ is listed, no other function's
+admin SQ may be granted twice, because one granted behind it has to join again at the back. Two
+covers show an admin grant to another function while the watched SQ is listed and the watched
+SQ's own grant after such a grant. At the proof size of two functions the list holds at most two
+SQs. Longer lists are checked only in simulation, by the harness simulation of four functions and
+by the arbiter's checker in its own testbench (see Features against tests).
+
 The PF and SR-IOV proof sizes have one first-level group per function. The group ring of the PF
 build (two groups of 64 SQs) is proved at the reduced size of one function of 4 I/O SQs in two
 groups of 2, where the arbiter's ``GROUP_SIZE`` parameter is set to 2. There the ring hands over
@@ -1283,43 +1297,44 @@ The times of the table come from runs on a loaded machine, which are described b
      - 2 I/O and 2 admin slots, 2 IDs, 2 reads an ID, 2 entries a claim, 2 queues, 2 functions
      - smtbmc bitwuzla, sby mode ``prove``
      - induction over 1 cycle, unbounded
-     - pass, 6 s
+     - pass, 6 to 9 s
    * - ``fetch_once_ids``
      - 8 I/O and 2 admin slots, 4 IDs, 2 reads an ID, 2 entries a claim, 2 queues, 2 functions,
        buffer in flops
      - smtbmc bitwuzla, sby mode ``prove``
      - induction over 1 cycle, unbounded
-     - pass, 170 s
+     - pass, 170 to 185 s
    * - ``arb_wait_pf``
      - 1 function, 4 I/O SQs
      - smtbmc bitwuzla
      - 24
-     - pass, 95 s
+     - pass, 31 s
    * - ``arb_wait_sriov``
      - 2 functions, 2 I/O SQs each
      - smtbmc bitwuzla
      - 24
-     - pass, 138 s
+     - pass, 52 s
    * - ``arb_wait_ring``
      - 1 function, 4 I/O SQs in two groups of 2
      - smtbmc bitwuzla
      - 24
-     - pass, 67 s
+     - pass, 22 s
    * - ``fetch_reach``
      - as ``fetch_once``, no stalls, no invariants
      - smtbmc bitwuzla cover
      - 30
-     - every cover reached, the last at step 20, 17 s
+     - every cover reached, the last at step 20, 17 to 20 s
    * - ``arb_reach_pf``, ``arb_reach_sriov``, ``arb_reach_ring``
      - as above
      - smtbmc cover
      - 24, 24, 24
-     - every cover reached
+     - every cover reached, 5 s, 252 s and 8 s. The last SR-IOV cover, the watched admin SQ's
+       grant after another function's, is reached at step 12
    * - ``sim_fetch_s<n>``
      - full package, 4 queues, 40,000 cycles, seeds 1 to 3, every invariant but the buffer words
      - Verilator
      - none
-     - pass, 22 s each
+     - pass, 22 to 25 s each
    * - ``sim_fetch_small_s<n>``
      - proof package, 4 queues, 40,000 cycles, seeds 1 to 3, every invariant
      - Verilator
@@ -1345,11 +1360,11 @@ up to ``FORMAL_JOBS`` jobs at once (the number of cores by default), in the orde
 with the proofs first, prints each result as its job finishes and ends with a count line. A
 failure, an error, a time-out (``FORMAL_TIMEOUT``, 900 s a job) or an unreached cover fails the
 target. The count and time of the whole target in the suite run are given in the README under
-Measured results. The arbiter times in the table come from a run of the arbiter jobs and
-simulations alone, one job after another, on a machine under a load of about 20 (covers 16 s, 46 s
-and 26 s). The fetch times, for the three fetch sby jobs and the nine fetch simulations, come from
-a run of those 12 jobs alone on 2 jobs (``FORMAL_JOBS=2``), which passed in 170 s after the harness
-builds on a machine under a load of about 7. You can run such a subset
+Measured results. The arbiter times in the table come from a run of the six arbiter sby jobs and
+the nine arbiter simulations alone on 2 jobs (``FORMAL_JOBS=2``) on a machine shared with layout
+runs. The fetch times, for the three fetch sby jobs and the nine fetch simulations, come from two
+runs of those 12 jobs alone on 2 jobs, which passed in 170 s and 185 s after the harness builds on
+a machine under a load of about 7. You can run such a subset
 by setting ``FORMAL_PROOFS`` and ``FORMAL_SIMS`` on the ``make formal`` command line to the rows of
 ``dv/formal/formal.mk`` that you want. A failed induction step
 does not always come with a trace from reset, because the base case covers the reset cycle only.
@@ -1709,6 +1724,9 @@ Note the following limits of the assertions probed.
   models of the top-level testbench and of ``tb_mbo_intr``, which check the same bound, fail when
   it is lowered (to 4 in ``bme_clear_queued`` and to 6 in ``tb_mbo_intr``), but no fault has been
   planted against them.
+* ``a_admin_passes`` of the fetcher's checker and ``a_admin_list_state``, ``a_admin_list_head``
+  and ``a_admin_list_order`` of the arbiter's checker have no probe, and no fault has been planted
+  against the admin wait list assertions of the SR-IOV proof harness.
 * ``a_beat_owed`` was seen to fail only after a drain assertion.
 
 Coverage
@@ -2216,7 +2234,17 @@ Features against tests
        tag gives up its context with one or two ``ERR_D2H_CLOSED`` records. Run it with
        ``+NO_CLOSED`` to drive the same load without the closed tag. The close case fails on any write of the tag in
        the 1,000 cycles after its close, on no ``ERR_D2H_CLOSED`` record or more than one per beat,
-       and on a context of the tag left open after the close
+       and on a context of the tag left open after the close. Every write mover bench also fails
+       when a beat of a new tag is written into an open context whose old tag still has beats not
+       queued for a write, a held part or a walker request in flight
+   * - D2H input rate with one-beat packets across more than 32 tags
+     - ``d2h_many_tags_rate`` and the hold case ``unit_tb_mbo_wr_mover_hold_evict_rate``. The case
+       makes 96 commands of 1 KiB before the stream and sends one-beat packets for random tags with
+       data left, with walker answers within 10 cycles and write responses after 455 to 465
+       cycles. Like the top-level test, it fails below 0.095 beats a cycle over a 10,000-cycle
+       window in which at least 95 tags have data left, and it then checks every byte of the
+       commands. The case prints its evictions, its writes and the cycles with every write ID
+       busy, and the test the write IDs waiting for a response on average
    * - completions, status substitution, CQ-full parking
      - every test, ``data_errors``, ``cq_full``
    * - MSI-X
@@ -2293,6 +2321,18 @@ Features against tests
        cycle in which a read claimed 2 cycles before, on an ID with room for the last 3 cycles,
        does not leave. The checker's ``a_ar_id_room`` fails a read offered on an ID with 4 reads
        out at the port
+   * - admin fetch reads ahead of the I/O reads of the shared fetch ID
+     - the fetcher's own testbench, which matches every read to the oldest unissued claim of its
+       ID and class. Its admin first case fills ID 7 with two admin reads and I/O slots 7 and 15,
+       with slots 23 and 31 queued behind them, and then claims two more admin reads. Its admin
+       load case claims an admin slot whenever one is free under an I/O load for 8,000 cycles,
+       with reads answered after 455 to 465 cycles, and fails unless some admin read passes an
+       I/O read of ID 7. In both, an admin read claimed two cycles earlier must take the first
+       free place of ID 7, and no I/O read of ID 7 may leave while it waits. In every test an I/O
+       read of ID 7 may be passed by at most 4 admin reads, and in both cases it must leave
+       within two cycles of the answer to the first admin read that passed it. The checker's
+       ``a_admin_passes`` bounds the admin reads that pass one waiting I/O read of ID 7 at the
+       number of admin slots
    * - an admin SQ whose function credit is spent, while another function with credit left holds
        every I/O slot (SR-IOV build)
      - the arbiter's own testbench, which rings the admin SQ of function 0 eight times, one entry
@@ -2301,6 +2341,24 @@ Features against tests
        of function 0 is spent and that of function 1 is not. Its function round model counts an
        I/O SQ as work only while an I/O slot is free. ``fetch_admin_io_held`` checks the
        same case from the top
+   * - admin SQs waiting for an admin fetch slot on the admin wait list (SR-IOV build)
+     - the arbiter's own testbench, ``sriov_admin_wait`` at the top, the arbiter's checker and the
+       SR-IOV grant-wait proof. The testbench counts the grants to other functions for every
+       admin SQ from the start of its wait to its grant, also while the admin slots are all taken,
+       and in every case at most S − (weight + 1) + 31 + 31 of them may be admin grants, the bound
+       of the function rounds plus one grant for each SQ listed ahead. At the end of each function
+       round it counts an admin SQ as work only when it could take a free admin slot and no other
+       admin SQ was ready in the last 4 cycles, because admin SQs that wait together are served in
+       list order, which the bench does not model. Its admin slots case gives functions 0 to 7
+       weight 0 and an I/O SQ kept 40 entries ahead, keeps the admin SQs of functions 0 to 6 at 16
+       entries, answers reads after 455 to 465 cycles and frees tags after 0 to 4 cycles (I/O) and
+       1 to 60 cycles (admin). It rings one entry on the admin SQ of function 7 eight times at
+       random spacing. Each entry must be granted within 20,000 cycles, every admin SQ of the case
+       must wait no more than 62 grants to other functions in all, and at least one ring must meet
+       the admin slots all taken. The checker's ``a_admin_list_state`` requires at most one head,
+       a listed one, and no listed SQ without a head, ``a_admin_list_head`` that every admin grant
+       goes to the head while the list holds an SQ, and ``a_admin_list_order`` that no other
+       function's admin SQ is granted twice while an SQ is listed
    * - no MSI-X start once a disable has begun, the tick floor, the merge rule at the
        interrupt block with AW held back, and scan fairness with two groups kept pending
      - the interrupt block's own testbench (``tb_mbo_intr``), which moves the disable one cycle at
