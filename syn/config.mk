@@ -123,3 +123,10 @@ endif
 ifeq ($(MBO_UNIT),wr_mover_ctx)
 export CORE_UTILIZATION = 26
 endif
+
+# The context piece's global route ends with an overflow of about 150 in a
+# small patch where the D2H data crosses to the ring write data. Go on to the
+# detailed router, which clears such local overflow.
+ifeq ($(MBO_UNIT),wr_mover_ctx)
+export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose -allow_congestion
+endif
