@@ -357,19 +357,18 @@ one SQ belong to one class, so they still reach the parser in ring order.
 A slot is freed when its last entry leaves for the parser. The slots of a class reach the parser in
 the ring order of the class, so the freed slot is always the oldest of its class. A class whose
 parser queue stays full holds at most its own slots, and the other class keeps its slots turning.
-An admin read waits at the head of its queue only while 4 reads of ID 7 are outstanding, and it
-takes the first place that the host frees on ID 7, ahead of any I/O read of ID 7. Those reads are
-answered whether or not the parser takes their entries, so its wait is bounded by one host read
-latency. An I/O read of ID 7 at the head of its queue can be passed by at most 4 admin reads, one
-per admin slot (assertion ``a_admin_passes``). It leaves at the latest when the first admin read
-that passed it is answered. Reads of one ID are answered in issue order, so every other read then
-out on ID 7 has passed it as well, and an admin slot is claimed again only after its entries have
-left, so no admin read can be queued at that point. The wait of an I/O read at the head of its
-queue is therefore bounded by two host read latencies. Reads of IDs 0 to 6 do not wait behind ID 7
-for room. An offer of ID 7 that the host port has already refused for another reason
-(a read blocked at a bus master stop waiting at the head of the blocked queue, for example) is held
-until it is taken, and the reads of IDs 0 to 6 wait behind that offer for the same bounded time.
-Note that an I/O slot of ID 7 whose read waits still holds the later I/O slots at the drain,
+Apart from an offer that the host port has not yet taken, an admin read waits at the head of its
+queue only while 4 reads of ID 7 are outstanding. Those reads are answered whether or not the
+parser takes their entries, so its wait is bounded by one host read latency. An I/O read of ID 7
+at the head of its queue can be passed by at most 4 admin reads, one per admin slot (assertion
+``a_admin_passes``). It leaves at the latest when the first admin read that passed it is answered.
+Every other read then out on ID 7 has passed it as well, and an admin slot is claimed again only
+after its entries have left, so no admin read can be queued at that point. The wait of an I/O read
+at the head of its queue is therefore bounded by two host read latencies. Reads of IDs 0 to 6 do
+not wait behind ID 7 for room. An offer of ID 7 that the host port has already refused for another
+reason (a read blocked at a bus master stop waiting at the head of the blocked queue, for example)
+is held until it is taken, and the reads of IDs 0 to 6 wait behind that offer for the same bounded
+time. Note that an I/O slot of ID 7 whose read waits still holds the later I/O slots at the drain,
 because the I/O class drains in claim order. With 4 admin reads outstanding, 28 I/O reads are at
 the host at once and the other 4 follow as the admin reads are answered.
 
@@ -1124,7 +1123,7 @@ SLVERR and a record.
 
 A 16-entry FIFO of granted bursts steers W in grant order, and no W beat waits for an AW handshake.
 When the first beat of a sent burst is taken while its AW still waits in the held queue, the AW is
-committed. It can no longer be cancelled and goes on offer whatever its function's enable.
+committed. A committed AW is not cancelled and goes on offer whatever its function's enable.
 Committed entries are always the oldest held ones, so the address channel keeps a count of them
 rather than a flag per entry. A second queue settles every other sent AW in grant order, as issued
 when it goes on offer and as cancelled when it leaves the held queue into the blocked path, and a

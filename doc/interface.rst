@@ -94,11 +94,11 @@ reads and writes, completion queue entries and MSI-X messages.
 ``ARADDR`` is always 32-byte aligned. ``AWADDR`` is the byte address of the first byte written and
 can be unaligned. Beat *i* of a write covers the 32-byte line at ``(AWADDR & ~31) + 32·i``, and
 ``WSTRB`` marks the bytes written. No data burst crosses a 512-byte boundary of host memory, and no
-burst of any kind crosses 4 KiB. W beats never wait for AWREADY. The W beats of a burst can start
-before its AW is on offer, and W can run up to eight bursts ahead of the AW offers. Several
-accesses can be outstanding on one ID. The subordinate can return responses of different IDs in
-any order and interleave read beats of different IDs beat by beat, but keeps the order of
-responses within one ID. A response other than OKAY is an error.
+burst of any kind crosses 4 KiB. The W beats of a burst can start before its AW is on offer. W can
+run up to eight bursts ahead of the AW offers, and it waits for AWREADY only when it is that far
+ahead. Several accesses can be outstanding on one ID. The subordinate can return responses of
+different IDs in any order and interleave read beats of different IDs beat by beat, but keeps the
+order of responses within one ID. A response other than OKAY is an error.
 
 .. list-table:: ID map
    :header-rows: 1
@@ -761,20 +761,15 @@ admin SQ is granted while the list holds one. A function whose admin SQ is on th
 its I/O SQs, so an admin class that is held downstream stops admin grants only. An SQ that stops
 waiting (its function stops, for example) leaves the list when it reaches the head.
 
-While an admin SQ with a free admin tag waits, the other functions receive:
-
-* at most ``S − (weight_f + 1) + 31`` grants while it is offered, where *S* is the sum of
-  ``weight + 1`` over all functions,
-* at most 16 grants in the at most 32 cycles it takes to join the list,
-* one admin grant for each SQ that joined the list ahead of it (at most 31), and no other admin
-  grant,
-* I/O grants while it is on the list, which only the 32 I/O fetch slots limit, to 32 plus the
-  number of I/O slots freed meanwhile.
-
-The first bound is therefore the bound of the whole wait exactly when an admin slot is free and the
-list is empty from the start of the wait to the grant. With the admin slots taken, the I/O grants
-during the list wait depend on how fast the host answers the fetch reads, and no bound in grants
-holds for every input.
+An admin SQ of function *f* with a free admin tag never joins the list when, in every cycle from the
+start of its wait to its grant, the list is empty and at least one admin slot is free. The other
+functions then receive at most ``S − (weight_f + 1) + 31`` grants during the wait, where *S* is the
+sum of ``weight + 1`` over all functions. An SQ that joins the list is passed by one admin grant for
+each SQ that joined ahead of it (at most 31), and once it is at the head with an admin slot free,
+the other functions receive at most ``S − (weight_f + 1)`` grants before its own. No bound in grants
+holds for a wait in which every admin slot is taken, because the I/O grants to other functions
+meanwhile are limited only by the 32 I/O fetch slots and the time the host takes to answer fetch
+reads.
 
 Commands
 --------

@@ -654,9 +654,7 @@ directed at one feature or corner case each.
        gap, each for a random tag with data left. Host reads are answered after 5 to 40 cycles
        and write responses after 455 to 465 cycles, with AWREADY and WREADY high. Over 10,000
        cycles in which at least 95 tags have data left, the D2H input must take at least 0.095
-       beats a cycle. The interface specification (Data transfer) gives no rate for this case,
-       so the floor is taken from the 48 write IDs, each held for one round trip of a host write,
-       which carry about 0.104 one-beat packets a cycle.
+       beats a cycle, the floor of the interface specification (Data transfer).
    * - ``list_write_bw``, ``list_write_bw_group1``
      - 2
      - three 2 MiB writes on two SQs through lists at offset 3072 (``_group1``: offset 504, a first
@@ -1095,8 +1093,11 @@ cycles on average. Over the run the writes come to 9.2 a command, 69% of them fu
        command 1 to 60 cycles after taking it. Eight times, at random spacing, one Get Features is
        rung on the admin SQ of function 7, and the fetch reads of the other functions (function
        from ``ARUSER``) are counted from the response of its doorbell write to its own admin fetch
-       read. No wait may exceed S − (weight + 1) + 31 = 62 grants, with S = 32 over the 32
-       functions, and the count does not start again when the 4 admin fetch slots are all taken.
+       read. No wait may exceed 62 grants, the bound of the interface specification
+       (Arbitration) with all 32 functions at weight 0, and the count does not start again when
+       the 4 admin fetch slots are all taken. The specification gives no bound for a wait in
+       which every admin slot is taken, so for such a wait the 62 grants are a limit that the
+       test sets for its own input.
        The test prints each wait in grants and cycles and the I/O fetch reads of every function.
        Seeds 1 and 3
    * - ``knobs``
@@ -2241,10 +2242,9 @@ Features against tests
      - ``d2h_many_tags_rate`` and the hold case ``unit_tb_mbo_wr_mover_hold_evict_rate``. The case
        makes 96 commands of 1 KiB before the stream and sends one-beat packets for random tags with
        data left, with walker answers within 10 cycles and write responses after 455 to 465
-       cycles. Like the top-level test, it fails below 0.095 beats a cycle over a 10,000-cycle
-       window in which at least 95 tags have data left, and it then checks every byte of the
-       commands. The case prints its evictions, its writes and the cycles with every write ID
-       busy, and the test the write IDs waiting for a response on average
+       cycles. It applies the floor and the window of the top-level test, and it then checks
+       every byte of the commands. The case prints its evictions, its writes and the cycles with
+       every write ID busy, and the test the write IDs waiting for a response on average
    * - completions, status substitution, CQ-full parking
      - every test, ``data_errors``, ``cq_full``
    * - MSI-X
@@ -2354,11 +2354,12 @@ Features against tests
        entries, answers reads after 455 to 465 cycles and frees tags after 0 to 4 cycles (I/O) and
        1 to 60 cycles (admin). It rings one entry on the admin SQ of function 7 eight times at
        random spacing. Each entry must be granted within 20,000 cycles, every admin SQ of the case
-       must wait no more than 62 grants to other functions in all, and at least one ring must meet
-       the admin slots all taken. The checker's ``a_admin_list_state`` requires at most one head,
-       a listed one, and no listed SQ without a head, ``a_admin_list_head`` that every admin grant
-       goes to the head while the list holds an SQ, and ``a_admin_list_order`` that no other
-       function's admin SQ is granted twice while an SQ is listed
+       must wait no more than 62 grants to other functions in all, a limit that the bench sets
+       for this input as ``sriov_admin_wait`` does, and at least one ring must meet the admin
+       slots all taken. The checker's ``a_admin_list_state`` requires at most one head, a listed
+       one, and no listed SQ without a head, ``a_admin_list_head`` that every admin grant goes to
+       the head while the list holds an SQ, and ``a_admin_list_order`` that no other function's
+       admin SQ is granted twice while an SQ is listed
    * - no MSI-X start once a disable has begun, the tick floor, the merge rule at the
        interrupt block with AW held back, and scan fairness with two groups kept pending
      - the interrupt block's own testbench (``tb_mbo_intr``), which moves the disable one cycle at
