@@ -218,3 +218,54 @@ Two limits were worked out from the architecture and noted without a change. The
 host read latency that reads of 512 bytes retired in order tolerate, and the back end's mean service
 time that the 90% D2H target needs while list commands hold their list slot. Both are given in the
 README under Measured results.
+
+Faults found in the RTL
+-----------------------
+
+These faults were found in the RTL. The fix column describes the design, and the last column names
+the tests that exercise the case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - exercised by
+   * - The W beats of a write burst wait for the AW handshake of the burst before it, so a
+       subordinate that takes an AW only while WVALID is high stalls the write port.
+     - high
+     - W bursts are steered in grant order without waiting for AWREADY, up to eight bursts ahead
+       of the AW offers. The first beat of a burst commits its held AW, which is then issued
+       whatever its function's bus master enable.
+     - ``aw_wait_for_w`` and ``aw_only_with_w`` (both builds), and the AW with W phase of
+       ``tb_mbo_host_port``
+   * - With one-beat D2H packets across more than 32 interleaved tags, each eviction waits for
+       the open contexts to settle, then for a round of checks and then for the victim's flush, so
+       the D2H input falls below the floor of the interface specification (Data transfer).
+     - medium
+     - The victim sends its check at once, alongside the checks of the held parts, and its open
+       answer writes its held part when no other answer is owed and no other context has work
+       left or is closing, so an eviction takes about one walker round trip.
+     - ``unit_tb_mbo_wr_mover_hold_evict_rate`` and ``d2h_many_tags_rate`` (both builds)
+   * - In the SR-IOV build the admin SQs of the 32 functions take the 4 admin fetch slots in the
+       order the function round robin meets them, so an admin SQ can wait past the bound of its
+       function rounds while other admin SQs take the slots it waits for.
+     - medium
+     - An admin SQ that finds no admin slot free, or other admin SQs waiting, joins the admin wait
+       list, which hands the slots out in joining order. The head goes ahead of the function round
+       robin while its function has credit.
+     - ``sriov_admin_wait`` (SR-IOV), the admin slots case of the arbiter's own testbench
+       (``unit_sq_arb``), and the admin wait list assertions of the arbiter's checker
+   * - Admin fetch reads share fetch ID 7 with four I/O slots and wait with the I/O reads of that
+       ID in one queue in claim order. Under I/O load the ID is nearly always full, so an admin
+       read waits behind every I/O read of ID 7 claimed before it while its admin slot stays
+       taken.
+     - medium
+     - The reads of ID 7 wait in an admin and an I/O queue, and the admin head is offered first
+       whenever the ID has room. An I/O read of ID 7 is passed by at most one admin read per admin
+       slot.
+     - the admin first and admin load cases of ``tb_mbo_sq_fetch``, the checker's
+       ``a_admin_passes``, and the exactly-once fetch proofs ``fetch_once`` and
+       ``fetch_once_ids`` of ``make formal``
