@@ -764,9 +764,9 @@ waiting (its function stops, for example) leaves the list when it reaches the he
 An admin SQ of function *f* with a free admin tag never joins the list when, in every cycle from the
 start of its wait to its grant, the list is empty and at least one admin slot is free. The other
 functions then receive at most ``S − (weight_f + 1) + 31`` grants during the wait, where *S* is the
-sum of ``weight + 1`` over all functions. An SQ that joins the list is passed by one admin grant for
-each SQ that joined ahead of it (at most 31), and once it is at the head with an admin slot free,
-the other functions receive at most ``S − (weight_f + 1)`` grants before its own. No bound in grants
+sum of ``weight + 1`` over all functions. An SQ on the list is passed by one admin grant for each
+SQ that joined ahead of it (at most 31), and once it is at the head with an admin slot free, the
+other functions receive at most ``S − (weight_f + 1)`` grants before its own. No bound in grants
 holds for a wait in which every admin slot is taken, because the I/O grants to other functions
 meanwhile are limited only by the 32 I/O fetch slots and the time the host takes to answer fetch
 reads.
