@@ -647,6 +647,8 @@ directed at one feature or corner case each.
        Every data beat of the eight reads must be taken on W within 20,000 cycles. The host then
        also accepts an AW while beats taken ahead of it wait, because once the last burst's beats
        are all taken no manager can raise WVALID for its AW, and the usual final checks apply.
+       Each read must also end within 20,000 cycles of its ring, so its CQE and MSI-X writes
+       are issued under that later AWREADY.
    * - ``d2h_many_tags_rate``
      - 2
      - in both builds, 96 reads of 1 KiB on twelve SQs (eight in the SR-IOV build) of one CQ, rung

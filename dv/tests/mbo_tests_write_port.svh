@@ -89,6 +89,7 @@ class mbo_tests_write_port extends mbo_tests_stop;
     int unsigned done = 0;
     longint unsigned taken;
     bit [63:0] fallback;
+    bit [63:0] rung;
 
     // Submit the reads under the strict AWREADY
     for (int n = 0; n < commands; n++) begin
@@ -99,6 +100,7 @@ class mbo_tests_write_port extends mbo_tests_stop;
     env.mem.aw_after_w = 0;
     env.mem.aw_in_w_pct = pct;
     host.ring(sq);
+    rung = env.cycle;
     env.note($sformatf("tests: %s, %0d reads of 4 KiB rung, AWREADY only with WVALID high in %0d%% of those cycles",
                        label, commands, pct));
 
@@ -128,6 +130,15 @@ class mbo_tests_write_port extends mbo_tests_stop;
     env.mem.aw_in_w_pct = 0;
     env.mem.aw_after_w = 1;
     fallback = env.cycle;
+
+    // Wait for every read to end within the window of the ring
+    while (ended(cmds) < commands && env.cycle - rung < 64'(window)) @(posedge env.vif.clk);
+    done = ended(cmds);
+    env.note($sformatf("tests: %s, %0d of %0d reads ended %0d cycles after the ring",
+                       label, done, commands, env.cycle - rung));
+    expect_true(done == commands,
+                $sformatf("aw_wait_for_w: %s, %0d of %0d reads ended within %0d cycles of the ring",
+                          label, done, commands, window));
     host.wait_done();
     host.settle();
     env.note($sformatf("tests: %s, %0d of %0d reads ended and their writes settled %0d cycles after the fallback",
@@ -138,6 +149,7 @@ class mbo_tests_write_port extends mbo_tests_stop;
     mbo_ref_sq sqs[$];
     int unsigned window = 20000;
     int messages = 0;
+    void'($value$plusargs("WINDOW=%d", window));
     setup(env);
     pairs(1, 16, 16, sqs);
     host.poll_limit = 2 * window;
