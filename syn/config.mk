@@ -125,8 +125,12 @@ export CORE_UTILIZATION = 26
 endif
 
 # The context piece's global route ends with an overflow of about 150 in a
-# small patch where the D2H data crosses to the ring write data. Go on to the
-# detailed router, which clears such local overflow.
+# small patch where the D2H data crosses to the ring write data, and the
+# incremental route after the repair then stops on it. Its use is 23% over
+# the whole core, so cut the layer capacities by 12% rather than 25% to give
+# the patch room, and let the first route go on with any overflow left.
 ifeq ($(MBO_UNIT),wr_mover_ctx)
-export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose -allow_congestion
+export GLOBAL_ROUTE_ARGS        = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose -allow_congestion
+export PRE_GLOBAL_ROUTE_TCL     = $(MBO_ROOT)/syn/grt_layers.tcl
+export MBO_GRT_LAYER_ADJUSTMENT = 0.12
 endif
