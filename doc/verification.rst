@@ -619,9 +619,10 @@ directed at one feature or corner case each.
        cycles. AWREADY then stops waiting for W, and the usual final checks apply.
    * - ``early_cpl_stop_ar_long``
      - 2
-     - in both builds, eight writes of 16 to 64 KiB on one SQ with host reads answered after 20
-       to 100 cycles, each failed by the back end after its first H2D beat, while ARREADY is held
-       low from the write's first read data until 260 cycles after its completion. No data read
+     - in both builds, eight writes of 16 to 64 KiB on one SQ, each rung once the write before it
+       has ended its H2D data and failed by the back end after its first H2D beat, with host reads
+       answered after 20 to 100 cycles and ARREADY held low from the write's first read data until
+       260 cycles after its completion and high in 10 % of the other cycles. No data read
        of a failed write may be first offered more than 6 cycles after its completion is taken,
        and at most one may be issued after the claim. ARREADY must be low at each completion with
        at least two reads of the write still to issue.

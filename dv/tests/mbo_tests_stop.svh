@@ -41,6 +41,11 @@ class mbo_stop_reads extends mbo_mem_observer;
   int unsigned arm_limit = 400;
   int unsigned arm_timeouts;
 
+  // Keep ARREADY low in this share of the cycles outside a hold. Left high, it let the read
+  // mover issue up to 40 reads of a write before the write's first read data came back and its
+  // hold began, nearly every read of a 16 KiB write.
+  int unsigned free_bp_pct = 90;
+
   function mbo_stop_record record_of(longint unsigned addr, bit [FN_W-1:0] fn);
     mbo_ref_cmd c = mbo_tests::sb.cmd_at(addr, mbo_tests::model.page_size(int'(fn)));
     longint unsigned key;
@@ -110,7 +115,7 @@ class mbo_stop_reads extends mbo_mem_observer;
     end
     if (hold && !holding) hold_from = mbo_tests::env.cycle + 1;
     holding = hold;
-    mbo_tests::env.mem.ar_bp_pct = hold ? 100 : 0;
+    mbo_tests::env.mem.ar_bp_pct = hold ? 100 : free_bp_pct;
   endfunction
 endclass
 
@@ -152,8 +157,9 @@ class mbo_tests_stop extends mbo_tests_repair_a;
   static longint unsigned b_moved;
   static bit b_after_w;
 
-  // Eight writes of 16 to 64 KiB, each failed right after its first H2D beat, with ARREADY
-  // held low from the first read data of each write until 260 cycles after its completion
+  // Eight writes of 16 to 64 KiB rung one at a time, each failed right after its first H2D beat,
+  // with ARREADY held low from the first read data of each write until 260 cycles after its
+  // completion and high in 10% of the other cycles
   static task early_cpl_stop_ar_long();
     mbo_ref_sq sq;
     mbo_stop_reads reads = new;
@@ -162,6 +168,7 @@ class mbo_tests_stop extends mbo_tests_repair_a;
     int unsigned shown = 0;
     int unsigned held = 0;
     int unsigned stopped = 0;
+    int unsigned write_limit = 20000;
     setup(env, 0, 1024);
     load_dword_write();
     env.mem.latency = 20;
@@ -183,18 +190,36 @@ class mbo_tests_stop extends mbo_tests_repair_a;
       end
     join_none
 
-    // Submit the writes, each failed after its first beat
+    // Submit the writes one at a time, each failed after its first beat
+    // The next write is rung only once the one before has ended its cut H2D data. Rung together,
+    // the read mover filled its 48 slots with a later write's reads while the cut tlast of the
+    // write ahead was still owed and no hold could begin, so a write of up to 24 KiB was read in
+    // full before its completion.
+    env.note($sformatf("tests: 8 writes of 16 to 64 KiB rung one at a time, host reads answered after %0d to %0d cycles, ARREADY held until %0d cycles after each completion and high in %0d%% of other cycles",
+                       env.mem.latency, env.mem.latency + env.mem.reorder_spread, reads.hold_after,
+                       100 - reads.free_bp_pct));
     for (int n = 0; n < 8; n++) begin
       mbo_ref_cmd c;
       mbo_stop_record r;
+      int unsigned waited = 0;
       early_write(sq, 4 * $urandom_range(4096, 16384), 1, c);
       r = new(c);
       reads.records[model.key(c.fn, c.sqid, c.cid)] = r;
       records.push_back(r);
+      host.ring(sq);
+
+      // Wait for its completion and the end of its H2D data
+      while (!(r.completed && c.h2d_checked) && waited < write_limit) begin
+        @(posedge env.vif.clk);
+        waited++;
+      end
+      env.note($sformatf("tests: write %0d, %s of %0d bytes, completion %s, H2D data %s, %0d cycles from its doorbell",
+                         n, c.name(), c.length, r.completed ? "taken" : "missing",
+                         c.h2d_checked ? "ended" : "not ended", waited));
+      expect_true(r.completed && c.h2d_checked,
+                  $sformatf("early_cpl_stop_ar_long: %s has no completion and end of H2D data within %0d cycles of its doorbell",
+                            c.name(), write_limit));
     end
-    host.ring(sq);
-    env.note($sformatf("tests: 8 writes of 16 to 64 KiB rung, host reads answered after %0d to %0d cycles, ARREADY held until %0d cycles after each completion",
-                       env.mem.latency, env.mem.latency + env.mem.reorder_spread, reads.hold_after));
     host.final_check();
 
     // Check each write against the stop rule
