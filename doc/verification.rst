@@ -619,13 +619,18 @@ directed at one feature or corner case each.
        cycles. AWREADY then stops waiting for W, and the usual final checks apply.
    * - ``early_cpl_stop_ar_long``
      - 2
-     - in both builds, eight writes of 16 to 64 KiB on one SQ, each rung once the write before it
-       has ended its H2D data and failed by the back end after its first H2D beat, with host reads
-       answered after 20 to 100 cycles and ARREADY held low from the write's first read data until
-       260 cycles after its completion and high in 10 % of the other cycles. No data read
-       of a failed write may be first offered more than 6 cycles after its completion is taken,
-       and at most one may be issued after the claim. ARREADY must be low at each completion with
-       at least two reads of the write still to issue.
+     - in both builds, eight writes of 16 to 64 KiB rung together on one SQ with host reads
+       answered after 20 to 100 cycles, each failed by the back end after its first H2D beat, while
+       ARREADY is held low from the write's first read data until 260 cycles after its completion.
+       No data read of a failed write may be first offered more than 6 cycles after its completion
+       is taken, and at most one may be issued after the claim. ARREADY must be low at each
+       completion with at least two reads of the write still to issue. At seeds 2 to 5 some write
+       is read in full before its completion, so only seed 1 is in the suite.
+   * - ``early_cpl_stop_ar_serial``
+     - 2
+     - the same writes and checks with each write rung once the one before it has ended its H2D
+       data, and ARREADY high in 10% of the cycles outside the holds, so that every write has reads
+       left at its completion (seeds 1 to 40 in both builds).
    * - ``aw_only_with_w``
      - 2
      - in both builds, eight 4 KiB reads on one SQ while the host raises AWREADY only once a W

@@ -1085,7 +1085,7 @@ class mbo_tests;
       mbo_tests_held_list::run(name, env);
       "class_fetch_io_held", "class_fetch_list_wait", "class_list_admin_list":
       mbo_tests_class::run(name, env);
-      "early_cpl_stop_ar_long", "aw_only_with_w", "d2h_interleave_32_tags_slow_b":
+      "early_cpl_stop_ar_long", "early_cpl_stop_ar_serial", "aw_only_with_w", "d2h_interleave_32_tags_slow_b":
       mbo_tests_stop::run(name, env);
       "parse_mbx_disable", "parse_flr_held", "parse_mixed_disable":
       mbo_tests_parse_held::run(name, env);

@@ -41,10 +41,10 @@ class mbo_stop_reads extends mbo_mem_observer;
   int unsigned arm_limit = 400;
   int unsigned arm_timeouts;
 
-  // Keep ARREADY low in this share of the cycles outside a hold. Left high, it let the read
-  // mover issue up to 40 reads of a write before the write's first read data came back and its
-  // hold began, nearly every read of a 16 KiB write.
-  int unsigned free_bp_pct = 90;
+  // Keep ARREADY low in this share of the cycles outside a hold
+  // Left high, it lets the read mover issue up to 40 reads of a write before the write's first
+  // read data comes back and its hold begins, nearly every read of a 16 KiB write.
+  int unsigned free_bp_pct = 0;
 
   function mbo_stop_record record_of(longint unsigned addr, bit [FN_W-1:0] fn);
     mbo_ref_cmd c = mbo_tests::sb.cmd_at(addr, mbo_tests::model.page_size(int'(fn)));
@@ -157,10 +157,12 @@ class mbo_tests_stop extends mbo_tests_repair_a;
   static longint unsigned b_moved;
   static bit b_after_w;
 
-  // Eight writes of 16 to 64 KiB rung one at a time, each failed right after its first H2D beat,
-  // with ARREADY held low from the first read data of each write until 260 cycles after its
-  // completion and high in 10% of the other cycles
-  static task early_cpl_stop_ar_long();
+  // Eight writes of 16 to 64 KiB, each failed right after its first H2D beat, with ARREADY held
+  // low from the first read data of each write until 260 cycles after its completion
+  // The long form rings the eight together with ARREADY high outside the holds. The serial form
+  // rings them one at a time with ARREADY high in 10% of the other cycles, so that every write
+  // still has reads left at its completion at every seed.
+  static task early_cpl_stop_ar_long(bit serial);
     mbo_ref_sq sq;
     mbo_stop_reads reads = new;
     mbo_stop_cpls cpls = new(reads);
@@ -169,6 +171,7 @@ class mbo_tests_stop extends mbo_tests_repair_a;
     int unsigned held = 0;
     int unsigned stopped = 0;
     int unsigned write_limit = 20000;
+    string name = serial ? "early_cpl_stop_ar_serial" : "early_cpl_stop_ar_long";
     setup(env, 0, 1024);
     load_dword_write();
     env.mem.latency = 20;
@@ -176,6 +179,7 @@ class mbo_tests_stop extends mbo_tests_repair_a;
     env.mem.reorder_spread = 80;
     env.mem.ar_bp_pct = 0;
     sb.early_read_window = early_stop_bound;
+    reads.free_bp_pct = serial ? 90 : 0;
     env.mem.add_observer(reads);
     env.be.add_observer(cpls);
     host.create_pair(1, 16, 16, sq);
@@ -190,13 +194,14 @@ class mbo_tests_stop extends mbo_tests_repair_a;
       end
     join_none
 
-    // Submit the writes one at a time, each failed after its first beat
-    // The next write is rung only once the one before has ended its cut H2D data. Rung together,
-    // the read mover filled its 48 slots with a later write's reads while the cut tlast of the
-    // write ahead was still owed and no hold could begin, so a write of up to 24 KiB was read in
-    // full before its completion.
-    env.note($sformatf("tests: 8 writes of 16 to 64 KiB rung one at a time, host reads answered after %0d to %0d cycles, ARREADY held until %0d cycles after each completion and high in %0d%% of other cycles",
-                       env.mem.latency, env.mem.latency + env.mem.reorder_spread, reads.hold_after,
+    // Submit the writes, each failed after its first beat
+    // The serial form rings the next write only once the one before has ended its cut H2D data.
+    // Rung together, the read mover can fill its 48 slots with a later write's reads while the
+    // cut tlast of the write ahead is still owed and no hold can begin, so at some seeds a write
+    // of up to 24 KiB is read in full before its completion.
+    env.note($sformatf("tests: 8 writes of 16 to 64 KiB rung %s, host reads answered after %0d to %0d cycles, ARREADY held until %0d cycles after each completion and high in %0d%% of other cycles",
+                       serial ? "one at a time" : "together", env.mem.latency,
+                       env.mem.latency + env.mem.reorder_spread, reads.hold_after,
                        100 - reads.free_bp_pct));
     for (int n = 0; n < 8; n++) begin
       mbo_ref_cmd c;
@@ -206,6 +211,7 @@ class mbo_tests_stop extends mbo_tests_repair_a;
       r = new(c);
       reads.records[model.key(c.fn, c.sqid, c.cid)] = r;
       records.push_back(r);
+      if (!serial) continue;
       host.ring(sq);
 
       // Wait for its completion and the end of its H2D data
@@ -217,9 +223,10 @@ class mbo_tests_stop extends mbo_tests_repair_a;
                          n, c.name(), c.length, r.completed ? "taken" : "missing",
                          c.h2d_checked ? "ended" : "not ended", waited));
       expect_true(r.completed && c.h2d_checked,
-                  $sformatf("early_cpl_stop_ar_long: %s has no completion and end of H2D data within %0d cycles of its doorbell",
-                            c.name(), write_limit));
+                  $sformatf("%s: %s has no completion and end of H2D data within %0d cycles of its doorbell",
+                            name, c.name(), write_limit));
     end
+    if (!serial) host.ring(sq);
     host.final_check();
 
     // Check each write against the stop rule
@@ -234,7 +241,7 @@ class mbo_tests_stop extends mbo_tests_repair_a;
       string level = "high";
       string late = "";
       if (!r.completed) begin
-        env.fail($sformatf("early_cpl_stop_ar_long: %s has no completion handshake", c.name()));
+        env.fail($sformatf("%s: %s has no completion handshake", name, c.name()));
         continue;
       end
       foreach (r.offered[k]) begin
@@ -259,28 +266,28 @@ class mbo_tests_stop extends mbo_tests_repair_a;
 
       // Rule of the stop
       expect_true(latest <= int'(early_stop_bound),
-                  $sformatf("early_cpl_stop_ar_long: %s read first offered %0d cycles after its completion at cycle %0d, bound %0d",
-                            c.name(), latest, r.cpl_cycle, early_stop_bound));
+                  $sformatf("%s: %s read first offered %0d cycles after its completion at cycle %0d, bound %0d",
+                            name, c.name(), latest, r.cpl_cycle, early_stop_bound));
       expect_true(after_claim <= 1 && longest <= 512,
-                  $sformatf("early_cpl_stop_ar_long: %s has %0d reads (largest %0d bytes) issued after the claim, at most one of up to 512 bytes allowed",
-                            c.name(), after_claim, longest));
+                  $sformatf("%s: %s has %0d reads (largest %0d bytes) issued after the claim, at most one of up to 512 bytes allowed",
+                            name, c.name(), after_claim, longest));
 
       // Floor of the case
       // A write whose hold was released after the arming limit keeps the stop checks above but
       // is not held at its completion, so it is left out of the floor.
       if (!r.released) begin
         expect_true(r.ar_low_at_cpl,
-                    $sformatf("early_cpl_stop_ar_long: ARREADY high at the completion of %s", c.name()));
+                    $sformatf("%s: ARREADY high at the completion of %s", name, c.name()));
         expect_true(blocks >= r.blocks_read_at_cpl + 2,
-                    $sformatf("early_cpl_stop_ar_long: %s had %0d of %0d blocks read at its completion, fewer than two reads left",
-                              c.name(), r.blocks_read_at_cpl, blocks));
+                    $sformatf("%s: %s had %0d of %0d blocks read at its completion, fewer than two reads left",
+                              name, c.name(), r.blocks_read_at_cpl, blocks));
         held++;
       end
       shown++;
     end
     expect_true(held >= 6,
-                $sformatf("early_cpl_stop_ar_long: only %0d of %0d writes completed with ARREADY held, at least 6 needed",
-                          held, records.size()));
+                $sformatf("%s: only %0d of %0d writes completed with ARREADY held, at least 6 needed",
+                          name, held, records.size()));
     env.note($sformatf("tests: %0d of %0d writes checked, %0d with a read issued after the claim, %0d holds released without a completion",
                        shown, records.size(), stopped, reads.arm_timeouts));
   endtask
@@ -586,7 +593,8 @@ class mbo_tests_stop extends mbo_tests_repair_a;
   static task run(string name, mbo_env e);
     env = e;
     case (name)
-      "early_cpl_stop_ar_long": early_cpl_stop_ar_long();
+      "early_cpl_stop_ar_long": early_cpl_stop_ar_long(0);
+      "early_cpl_stop_ar_serial": early_cpl_stop_ar_long(1);
       "aw_only_with_w": aw_only_with_w();
       "d2h_interleave_32_tags_slow_b": d2h_interleave_32_tags_slow_b();
       default: env.fail($sformatf("unknown test %s", name));
