@@ -624,8 +624,9 @@ directed at one feature or corner case each.
        ARREADY is held low from the write's first read data until 260 cycles after its completion.
        No data read of a failed write may be first offered more than 6 cycles after its completion
        is taken, and at most one may be issued after the claim. ARREADY must be low at each
-       completion with at least two reads of the write still to issue. At seeds 2 to 5 some write
-       is read in full before its completion, so only seed 1 is in the suite.
+       completion with at least two reads of the write still to issue. At seeds 2 to 5 of the PF
+       build and seeds 2, 3 and 5 of the SR-IOV build some write is read in full before its
+       completion, so only seed 1 is in the suite.
    * - ``early_cpl_stop_ar_serial``
      - 2
      - the same writes and checks with each write rung once the one before it has ended its H2D
