@@ -81,9 +81,12 @@ endif
 # Fetcher
 # With the hook alone its BC hold after routing ended 0.2 ps short, on the R
 # beat register into the admin buffer macro, so repair hold with a wider
-# margin.
+# margin. Its parser ready to entry path, from an input to an output, ended
+# 0.8 ps short after the repair at global routing, so repair setup there
+# with a margin too.
 ifeq ($(MBO_UNIT),sq_fetch)
-export HOLD_SLACK_MARGIN = 25
+export HOLD_SLACK_MARGIN  = 25
+export SETUP_SLACK_MARGIN = 20
 endif
 
 # Tag piece
@@ -111,6 +114,14 @@ endif
 # on paths that are also long for setup. Take a smaller core to shorten the
 # clock tree and the hold repair.
 ifeq ($(MBO_UNIT),qctx)
+export CORE_UTILIZATION = 40
+endif
+
+# Function arbiter
+# Its room and limit outputs come from a deep select after the grant
+# registers, and in a core of 30% the clock tree latency left them 55 ps
+# short of the output budget. Take a smaller core to shorten the tree.
+ifeq ($(MBO_UNIT),fn_arb)
 export CORE_UTILIZATION = 40
 endif
 
