@@ -1508,24 +1508,29 @@ The layouts are given under Layout results.
    * - figure
      - result
      - measured by
-   * - synthesized PF build (commit b1d4182, present port budgets)
-     - 626,664 standard cells (86,686.9 µm²) and 386 macros (89,194.7 µm²), synthesis 26 minutes
-       on 3 cores at 4.7 GB
+   * - synthesized PF build (commit 11b65ff, the present RTL and port budgets)
+     - 627,686 standard cells (86,822.1 µm²) and 386 macros (89,194.7 µm²), synthesis 32 minutes
+       on 3 cores at 4.7 GB beside layouts
      - ``make synth-pf``
-   * - timing of the synthesized PF build before placement (commit b1d4182)
-     - setup +279.7 ps at WC and +878.1 ps at BC, TNS 0, hold +61.3 ps at WC and +4.5 ps at BC.
-       The worst WC path runs from the read pointer of the parser's I/O dispatch queue into the
-       walker's registration match register (``match_s3_s1``).
+   * - timing of the synthesized PF build before placement (commit 11b65ff)
+     - setup −63.5 ps at WC (TNS −134.7 ps) and +799.4 ps at BC, hold +61.3 ps at WC and +4.5 ps
+       at BC. The two failing WC paths run from the read pointer of the parser's I/O dispatch
+       queue into the walker's registration match registers (``match_s2_s1``, ``match_s3_s1``)
+       through an ``AOI21x1`` that drives 18 loads with a slew of 1,016 ps against the limit of
+       320 ps (see Timing notes)
      - ``make synth-pf``
-   * - synthesized SR-IOV build (commit b1d4182, present port budgets)
-     - 897,442 standard cells (122,617.0 µm²) and 491 macros (101,587.6 µm²), synthesis 51 minutes
-       on 3 cores at 6.7 GB
+   * - synthesized SR-IOV build (commit 11b65ff, the present RTL and port budgets)
+     - 896,594 standard cells (122,796.1 µm²) and 491 macros (101,587.6 µm²), synthesis 64
+       minutes on 3 cores at 6.6 GB beside layouts
      - ``make synth-sriov``
-   * - timing of the synthesized SR-IOV build before placement (commit b1d4182)
-     - setup +226.7 ps at WC (TNS 0) and +907.8 ps at BC, hold +61.3 ps at WC and +4.5 ps at BC.
-       The worst WC path runs inside the parser's held stage, from ``slot_stale`` to ``stale_s1``.
+   * - timing of the synthesized SR-IOV build before placement (commit 11b65ff)
+     - setup +174.5 ps at WC (TNS 0) and +763.0 ps at BC, hold +58.3 ps at WC and +2.3 ps at BC.
+       The worst WC path runs inside the parser's held stage, from ``slot_stale`` to ``stale_s1``,
+       and the worst BC path from the write mover's context match register (``ctx_match_q``) to
+       ``d2h_tready``.
      - ``make synth-sriov``
-   * - reset of the PF netlist (commit b1d4182, 626,664 cells) from unknown state in Icarus Verilog
+   * - reset of the PF netlist of commit b1d4182 (626,664 cells), earlier RTL, from unknown state
+       in Icarus Verilog
      - every control output known in all 201 samples from the end of reset, compile 188 s at
        8.26 GB, simulation 157 s at 3.32 GB
      - ``make gl-reset``
@@ -1548,9 +1553,7 @@ The layouts are given under Layout results.
 Each unit below was synthesized alone at the size that its build gives it and timed with the
 whole build's script, so the slacks are in ps after driver resizing with the 30% port budgets.
 Each row is the unit's last run, on the RTL of the commit given. Every unit meets setup and hold at
-both corners at PF size. The
-write mover's last change was timed piece by piece (see Units in pieces), so its row is of earlier
-RTL.
+both corners at PF size.
 
 .. list-table:: Units synthesized alone at PF size (``make synth-units SYN_UNITS=<unit>``)
    :header-rows: 1
@@ -1574,17 +1577,18 @@ RTL.
      - +438.3
      - hold +73.8 at WC, setup +574.0 and hold +10.5 at BC
    * - sq_arb
-     - 14ef61f
-     - 13,313
+     - 11b65ff
+     - 13,229
      - 0
-     - +165.5
-     - hold +79.3 at WC, setup +711.0 and hold +36.8 at BC
+     - +162.1
+     - hold +78.6 at WC, setup +703.3 and hold +36.5 at BC
    * - sq_fetch
-     - 563cb4b
-     - 46,713
+     - 11b65ff
+     - 46,693
      - 3
-     - +221.6
-     - worst path from ``parse_fetch_io_ready`` to ``fetch_parse_sqe``, hold +4.5 at BC
+     - +236.1
+     - worst path from ``parse_fetch_io_ready`` to ``fetch_parse_sqe``, hold +61.3 at WC, setup
+       +474.7 and hold +4.5 at BC
    * - cmd_parse
      - 4867dc7
      - 99,115
@@ -1604,11 +1608,12 @@ RTL.
      - +262.1
      - worst path from ``parse_rd_release`` to ``rd_cpl_close_ready``
    * - wr_mover
-     - e96afdc, RTL changed since
-     - 109,019
+     - 11b65ff
+     - 110,075
      - 64
-     - +345.6
-     -
+     - +284.9
+     - worst path from ``cpl_wr_drain`` to ``wr_cpl_drain_ready``, hold +67.6 at WC, setup
+       +502.4 and hold +7.5 at BC
    * - cpl
      - 102db99
      - 90,460
@@ -1622,11 +1627,12 @@ RTL.
      - +498.5
      -
    * - host_port
-     - cee8855
-     - 19,527
+     - 11b65ff
+     - 23,120
      - 0
-     - +294.5
-     - worst path from ``fetch_hport_ar`` to ``hport_walk_ar_ready``
+     - +265.0
+     - worst path from ``fetch_hport_ar`` to ``hport_walk_ar_ready``, hold +79.9 at WC, setup
+       +492.6 and hold +37.0 at BC
    * - ctrl
      - 651a010
      - 9,673
@@ -1640,9 +1646,9 @@ RTL.
      - +146.4
      - hold +82.5 at WC, setup +430.3 and hold +38.4 at BC
 
-At SR-IOV size six units were timed at the RTL of their last change. The others were last run at
-earlier RTL, and the intr and ctrl rows under the earlier port budgets. The error merge has no
-size parameter, so its PF row also stands for the SR-IOV build.
+At SR-IOV size every unit was timed at the RTL of its last change, with the present port budgets,
+and meets setup and hold at both corners. The error merge has no size parameter, so its PF row also
+stands for the SR-IOV build.
 
 .. list-table:: Units synthesized alone at SR-IOV size (``make synth-units SYN_UNITS=<unit> SYN_BUILD=sriov``)
    :header-rows: 1
@@ -1669,18 +1675,18 @@ size parameter, so its PF row also stands for the SR-IOV build.
      - +553.4
      - +10.5
    * - sq_arb
-     - 14ef61f
-     - 67,376
-     - +126.6
-     - +79.3
-     - +699.3
+     - 11b65ff
+     - 69,449
+     - +141.8
+     - +79.5
+     - +693.9
      - +36.8
    * - sq_fetch
-     - 563cb4b
-     - 46,713
-     - +221.6
+     - 11b65ff
+     - 46,693
+     - +236.1
      - +61.3
-     - +468.3
+     - +474.7
      - +4.5
    * - cmd_parse
      - 4867dc7
@@ -1690,65 +1696,66 @@ size parameter, so its PF row also stands for the SR-IOV build.
      - +442.4
      - +22.7
    * - host_port
-     - cee8855
-     - 45,892
-     - +188.3
-     - +79.8
-     - +513.3
-     - +37.0
+     - 11b65ff
+     - 49,525
+     - +181.6
+     - +79.2
+     - +457.3
+     - +36.9
    * - prp_walk
-     - 4a79945, RTL changed since
-     - 108,875
-     - +349.9
-     - +67.2
-     - +529.1
-     - +13.4
+     - ff4ab2d
+     - 109,671
+     - +208.9
+     - not recorded
+     - +470.8
+     - not recorded
    * - rd_mover
-     - 74d947b, RTL changed since
-     - 69,603
-     - +386.4
+     - ff4ab2d
+     - 78,583
+     - +308.5
      - +67.2
-     - +825.6
+     - +508.1
      - +13.4
    * - wr_mover
-     - 4a79945, RTL changed since
-     - 76,707
-     - +374.2
+     - 11b65ff
+     - 113,948
+     - +339.5
      - +67.6
-     - +548.2
+     - +537.9
      - +7.5
    * - cpl
-     - 4a79945, RTL changed since
-     - 137,505
-     - +205.3
-     - +78.8
-     - +467.3
-     - +14.3
+     - ff4ab2d
+     - 138,194
+     - +247.7
+     - +79.1
+     - +489.7
+     - +17.2
    * - intr
-     - 74d947b
+     - ff4ab2d
      - 32,331
-     - +265.5
+     - +260.3
      - +73.8
-     - +701.3
+     - +698.9
      - +10.5
    * - ctrl
-     - 74d947b, RTL changed since
-     - 15,587
-     - +773.3
-     - +76.6
-     - +1,007.4
-     - +35.7
+     - ff4ab2d
+     - 15,671
+     - +733.9
+     - +65.1
+     - +988.0
+     - +36.0
    * - fn_arb
-     - 74d947b, RTL changed since
-     - 19,305
-     - +227.8
+     - 11b65ff
+     - 19,062
+     - +184.3
      - +88.4
-     - +509.8
+     - +461.0
      - +40.8
 
 The arbiter's SR-IOV worst path runs from ``parse_arb_entry_done`` into the claim size register
-``io_limit_s1``, and the host port's from ``fetch_hport_ar`` into the per-function count of
-outstanding reads, from an input to a register.
+``io_limit_s1``, and the host port's from ``cpl_hport_aw`` into the per-function count of
+outstanding writes, from an input to a register. The function arbiter's runs from ``fn_work`` to
+``fn_request``, from an input to an output.
 
 Timing notes
 ~~~~~~~~~~~~

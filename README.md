@@ -110,7 +110,7 @@ When ccache is on the PATH, every Verilator build compiles its C++ through it, w
 | `make gl` | gate-level checks (not run in CI): the error merge netlist against its RTL in Verilator and Icarus Verilog (`make gl-unit`), reset of the PF netlist from unknown values in Icarus Verilog (`make gl-reset`), the first-release read and write test on that netlist in Verilator (`make gl-test`), and skewed pairs of cell-model flops that show whether a simulator lets a flop sample a value updated at the same edge (`make gl-race`). They read the netlist of the last `make synth` and run `make synth-pf` only when it is missing, so after an RTL change you run `make synth-pf` yourself. `GL_NETLIST` names another netlist |
 | `make gl-test-units` | the first-release test on the RTL top with the units in `GL_UNITS` replaced by their netlists from `make synth-units` (not part of `make gl`, not run in CI) |
 | `make cdg` | the coverage-directed search over the knobs test, from the coverage of the last `make test` (not run in CI, see the verification plan, Coverage-directed search) |
-| `make coverage` | line and branch coverage of `rtl/`, instrumented tests that passed in both builds (209 data files, without `unit_qctx`, which was then listed) | lines 99.3% (5,366 of 5,405), branches 98.7% (2,332 of 2,363). 292 of 298 cover points hit, each of the 6 unhit with a written reason | `make coverage` |
+| `make coverage` | line and branch coverage of `rtl/` from the instrumented tests that passed in both builds, and the cover points of the test plan, failing below 90% of lines or branches or on an unhit cover point without a written reason |
 | `make formal` | SymbiYosys proofs at reduced sizes of exactly-once fetch (unbounded, by induction) and bounded grant wait, their cover checks, and the same properties as assertions in Verilator harness simulations |
 | `make mutants` | the 30 planted one-line faults of `dv/mutants/mutants.tsv`, each built into a copy of the tree and run against its unit test, failing on a survivor that is neither proved nor waived |
 | `make probes` | the one-line faults of `dv/mutants/probes.tsv`, each aimed at one assertion, run like the planted faults and failing when an outcome differs from the table (not part of `make mutants`, not run in CI, see the verification plan, Checker probes) |
@@ -118,23 +118,24 @@ When ccache is on the PATH, every Verilator build compiles its C++ through it, w
 ## Measured results
 
 Each figure names the make target that measured it and, for a test, its suite name. The suite
-figures come from `.ci/run` on a clean clone of commit 704e72a, whose RTL is the present RTL
-(commit b1d4182), with an empty HOME, on 2 cores (`taskset -c 6,7`) of a machine whose other cores
-ran layouts. The bandwidth, random-read, coalesced-load, weighted-share, coverage and formal rows
-were read from that run. The other test rows were not compared with its logs. Both whole-build
-syntheses and the gate-level checks ran on the present RTL. A row that gives an earlier commit was
-not rerun on the present RTL.
+figures come from `.ci/run` on a clean clone of commit 11b65ff, whose RTL is the present RTL, with
+an empty HOME, on 2 cores (`taskset -c 6,7`) of a machine whose other cores ran layouts and
+syntheses. The bandwidth, random-read, coalesced-load, weighted-share, admin-wait, D2H-rate,
+coverage, formal and planted-fault rows were read from that run. The other test rows were not
+compared with its logs. Both whole-build syntheses ran on the present RTL. A row that gives an
+earlier commit was not rerun on the present RTL.
 
 | result | figure | measured by |
 |---|---|---|
-| unit testbenches and top-level tests of both builds | 218 entries: 217 passed, and `unit_qctx`, then listed, failed as listed on its cycle watchdog. That failure was the bench's own, which held the parser checks while it waited for an SQ delete that needed them. With the bench mended (commit d6a993e), `unit_qctx` passes at seeds 1 to 8 uninstrumented and at seed 1 instrumented, and `dv/tests/known_issues.txt` lists no test | `make test` |
-| suite wall time | 102 minutes on 2 cores for `.ci/run` through lint, elaboration, the suite, coverage and formal (about 37 minutes of builds from an empty compiler cache and about 60 minutes of tests, the longest `top_arb_wrr_shares_s1` at 1,459 s). `make mutants` then stopped at its check without a fault, because `unit_qctx` was listed, so the planted faults did not run in that CI run. Run alone afterwards on the present tree in the same clone, on 6 jobs, they took 5.4 minutes | `.ci/run`, `make mutants` |
+| unit testbenches and top-level tests of both builds | 225 entries, 225 passed, and `dv/tests/known_issues.txt` lists no test. The four entries of `early_cpl_stop_ar_serial` (seeds 1 and 2 in both builds) were added after that run and pass in runs of the test alone | `make test` |
+| suite wall time | 109 minutes on 2 cores for the whole of `.ci/run`: about 86 minutes through lint, elaboration, the builds from an empty compiler cache and the suite (the longest test `top_arb_wrr_shares_s1` at 1,565 s, 118 minutes of test time in all), about 9 minutes for coverage and formal, and 13.5 minutes for the planted faults | `.ci/run` |
 | 128 KiB sequential reads on 8 queues at depth 32, 800 ns host latency, back-end service 20 to 200 cycles | host W busy 100.0% in the window (262,256 beats in 262,256 cycles) and over the 1,344,144 beats of the run, every queue at 32 outstanding commands at every sampled cycle | `make test` (`top_list_read_bw_s1`) |
 | the same with PRP1 at offset 1000 | host W busy 100.0% (262,336 of 262,337), 257 writes per 256-chunk command, every queue at 32 outstanding commands at every sampled cycle | `make test` (`top_list_read_bw_offset_s1`) |
 | the same with D2H packets of up to 4 beats interleaved across tags | host W busy 100.0% (260,513 of 260,513), all 83,968 data writes full 512-byte bursts, every queue at 32 outstanding commands at every sampled cycle | `make test` (`top_list_read_bw_interleave_s1`) |
 | 2 MiB writes through chained PRP lists at 4 KiB pages, 800 ns host latency, back-end service 20 cycles | H2D busy 99.9% over 196,608 beats, 0 list-entry stalls in 196,480 data cycles | `make test` (`top_list_write_bw_s1`) |
 | 4 KiB random reads over 128 queues at depth 64, one doorbell per command, 800 ns host latency, each command one D2H packet in arrival order | 4.422 million completions a second (769 in 100,000 cycles after 131,499 cycles of warm-up), every queue at 64 outstanding commands at every sampled cycle, every check passed on the drain after the window, 341 s on the uninstrumented build on one core of the 2-core run | `make test` (`top_perf_rand_read_s1`) |
 | the same load on 64 queues at depth 64 with interrupt coalescing | 1.687 million completions and 0.402 million MSI-X messages a second, every SQ at 64 commands through the window (uninstrumented build), 40,678 data writes for 4,413 commands, 28,200 of them full bursts (present RTL, run outside the CI run) | `make test` (`top_coal_load_s1`) |
+| D2H input with one-beat packets for 96 commands of 1 KiB, each packet for a random tag with data left, host writes answered after 455 to 465 cycles | 0.103 beats a cycle over the 10,000 cycles in which at least 95 tags have data left, in both builds (1,028 beats PF, 1,032 SR-IOV), against the floor of 0.095. The write mover bench with the same load and walker answers within 10 cycles gives 0.1005 beats a cycle with 678 evictions and 719 writes and no cycle with all 48 write IDs busy (seed 1), and 0.0977 to 0.1039 at seeds 2 to 8 | `make test` (`top_d2h_many_tags_rate_s1`, `sriov_d2h_many_tags_rate_s1`, `unit_tb_mbo_wr_mover_hold_evict_rate`) |
 | write path in the 60,000-cycle window of `coal_load` | the D2H input took a beat in 78.1% of the cycles and host W was busy 78.5%, with 607 evictions, 20.5 cycles of eviction wait per eviction and 2.88 walker requests in each wait, 26.1 of the 48 write IDs busy on average and never all of them (present RTL, run outside the CI run) | `make test` (`top_coal_load_s1`, probe lines) |
 | longest extra wait of a chunk request on the list cache, 800 ns host latency, one 512-byte request every 3 cycles, six transfers with short list groups (chain pointers to slots 63, 447 and 127, chain-only first groups, a one-entry first group before the chain) | 0 cycles in each transfer, longest answer 7 cycles over 50,178 timed requests (seed 1) | `make test` (`unit_tb_mbo_prp_walk_list`) |
 | saturated weighted round robin, HPW 7, MPW 3, LPW 1, 800 ns host latency | shares 0.5714, 0.2857 and 0.1429 over 100,900 commands fetched while every class was saturated (103,011 commands in 6,017,356 cycles, uninstrumented build, seed 1). The test fails below 100,000 fetched commands in that window | `make test` (`top_arb_wrr_shares_s1`) |
@@ -155,10 +156,10 @@ not rerun on the present RTL.
 | host W busy at the write mover, 16 KiB commands on 32 tags, packets up to 4 beats, 460-cycle write responses | 99.93% of cycles, 5,895 of 6,234 writes full, as many as the bench's model predicts (seed 1, present RTL) | `make test` (`unit_tb_mbo_wr_mover`) |
 | writes at the write mover, commands of 256 to 1,024 bytes with at most 32 tags part sent, packets up to 4 beats, write responses after 455 to 465 cycles | 610 writes, 84 of them full, exactly the writes of the bench's model, and no eviction, with 5,475 cycles in which 32 tags were part sent and a sent tag was not yet written (seed 1, present RTL) | `make test` (`unit_tb_mbo_wr_mover`) |
 | the same with every drain offered 2,000 cycles after its tag's last beat | 293 writes, 28 of them full, exactly the writes of the bench's model, and no eviction, with 2,724 cycles in which 32 tags were part sent and a drain was waiting (seed 1, present RTL) | `make test` (`unit_tb_mbo_wr_mover`) |
-| line and branch coverage of `rtl/`, instrumented tests that passed in both builds (200 data files) | lines 99.2% (5,325 of 5,366), branches 98.5% (2,302 of 2,336), every unit at least 95.7% of lines and 93.0% of branches (control). 292 of 298 cover points hit, each of the 6 unhit with a written reason | `make coverage` |
-| formal proofs: exactly-once fetch (2 I/O and 2 admin slots on 2 IDs, and 8 I/O and 2 admin slots on 4 IDs, 2 reads an ID, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 27 passed, 0 failed, 247 s on 2 jobs after the harness builds, in the 2-core CI run. The time of each job is in the verification plan | `make formal` |
-| planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors, 5.4 minutes on 6 jobs after the bench builds (run alone on the present tree after the 2-core CI run) | `make mutants` |
-| one-line faults aimed at single assertions (16) | 12 fail the assertion they aim at in the first failing cycle and 4 are caught by another check first, 0 survive, 5.9 minutes on one job after the bench builds | `make probes COVERAGE=0 JOBS=2` |
+| line and branch coverage of `rtl/`, instrumented tests that passed in both builds (217 data files) | lines 99.4% (5,437 of 5,472), branches 98.9% (2,368 of 2,395), every unit at least 97.1% of lines and 95.9% of branches (control). 292 of 298 cover points hit, each of the 6 unhit with a written reason | `make coverage` |
+| formal proofs: exactly-once fetch (2 I/O and 2 admin slots on 2 IDs, and 8 I/O and 2 admin slots on 4 IDs, 2 reads an ID, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 27 passed, 0 failed, 470 s on 2 jobs after the harness builds, in the 2-core CI run. The time of each job is in the verification plan | `make formal` |
+| planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors, 13.5 minutes on 2 cores in the CI run | `make mutants` |
+| one-line faults aimed at single assertions (24) | 20 fail the assertion they aim at in the first failing cycle and 4 are caught by another check first, 0 survive, 0 errors, 30.7 minutes on one job after the bench builds (commit f0582f8, the present RTL) | `make probes COVERAGE=0 JOBS=1` |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s with Rumur 2025.02.02. The models read no RTL | `make model` |
 | timing of units synthesized alone at PF size (after driver resizing, WC and BC, the present port budgets) | every unit meets setup and hold at both corners alone. The least setup margin at WC is that of the PRP walker (+136.8 ps, from `parse_walk_reg_valid` to `walk_wr_req_ready`, input to output), and the least hold margin at BC that of the fetcher and the interrupt block (+4.5 ps). The figures of each unit, with the commit of its run, are in the implementation guide, Results | `make synth-units` |
 | cells of units synthesized alone at PF size | the fetcher, the parser, the walker, both movers and the completion engine are past the 40,000 cells of one layout run, and the fetcher has 32,340 cells and 2 macros at its layout size of 16 I/O and 4 admin slots (`make pnr-synth-sq_fetch`). The count of each unit is in the implementation guide, Results | `make synth-units` |
@@ -223,20 +224,22 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Held record holds later CQEs | The close of a tag waits until the error port has taken the tag's list report or `ERR_DATA_READ` record, and a write mover drain until it has taken the tag's `ERR_DATA_WRITE` and `ERR_D2H_EXCESS` records. The completion engine closes tags in order, so while firmware holds the error port every later CQE waits too. `unit_tb_mbo_wr_mover_hold_drain_starve` shows such drains answered at most 73 cycles after their own writes were answered and their own records taken (seed 1). |
 | Queued write after a disable | The disable waits for accesses at the host port, so a write descriptor that is queued in the write mover but not yet offered to the host port when the disable checks could still be written after CSTS.RDY clears. `disable_queued_write` looks for such writes after the CSTS read that returns RDY 0, but no test times that window and it was not traced in the RTL. A part held when a disable closes its tag is dropped (`unit_tb_mbo_wr_mover_hold_close_held_part`). |
 | Status after two list errors | The specification's precedence does not say whether a bad entry behind an earlier failed entry counts. The design then completes with PRP Offset Invalid (0x0013), and the reference model accepts 0x0004 or 0x0013. |
-| More than 32 interleaved D2H tags | Interleaving across more tags than the 32 contexts gives partial writes and slows the D2H input. With packets shorter than a chunk every write can carry as little as one packet, and a packet of a tag without a context waits for an eviction of about one walker round trip. With one-beat packets for 96 commands of 1 KiB, write responses after 455 to 465 cycles and walker answers within 10 cycles, the input takes 0.1005 beats a cycle over 10,000 cycles with all 96 tags sending, with 678 evictions and 719 writes and no cycle with all 48 write IDs busy, so the evictions and not the write IDs set that rate (`unit_tb_mbo_wr_mover_hold_evict_rate`, seed 1, which fails below 0.095). Seeds 2 to 8 of the same bench give 0.0977 to 0.1039. `d2h_many_tags_rate` runs the same load at the top with the same floor and takes 0.103 beats a cycle in both builds (seed 1), with 31.7 (PF) and 31.3 (SR-IOV) of the 48 write IDs waiting for a response on average and never all of them. No context is flushed ahead of a new tag, so with 64 interleaved tags the D2H stream is idle on more cycles than with 32. |
+| More than 32 interleaved D2H tags | Interleaving across more tags than the 32 contexts gives partial writes, because a packet of a tag without a context makes the least recently written tag's open block go out early. With packets shorter than a chunk every write can then carry as little as one packet, and each such packet waits for an eviction of about one walker round trip. The interface specification (Data transfer) gives about 0.1 beats a cycle, and no less than 0.095, for one-beat packets over 96 tags with host writes answered after 800 ns (see Measured results). With more tags fewer packets find their tag's block open, so the rate is lower, and no context is flushed ahead of a new tag, so with 64 interleaved tags the D2H stream is idle on more cycles than with 32. |
 | Held part of a closed tag | During an eviction, each context that holds a part and has had no open walker answer in the present 4,096-cycle check period sends a zero-byte request alongside the victim's, and the victim's part is written only after those requests have been answered, so a tag closed for data gives up its context before a live tag is evicted (`unit_tb_mbo_wr_mover_hold_closed_hold`). A tag closed less than 4,096 cycles after its last open answer is not checked again until the period ends, and an eviction in that time can still cut the writes of a live tag. No test covers that window. The interface specification, Data transfer, states this limit. |
 | Excess beats after a completion request | The sender rules forbid D2H beats of a tag after its completion request. If they come anyway, the `ERR_D2H_EXCESS` record made in the cycle the tag's drain slot becomes ready, or in the cycle after, leaves no mark on the tag, so a later drain of the same tag does not wait for it, and the checker `a_drain_after_made` fails on such a drain. No test sends such beats. |
 | Completion CQ binding | A completion is bound at parse, not at fetch, to its SQ's CQ and a 4-bit CQ generation. A completion held across 16 creates of its CQ's ID, which the interface specification does not allow firmware, can post to the last one, an SQ deleted and created again between fetch and parse binds to the new CQ, and the CQE of an SQ deleted and created again carries the new SQ's consumed head. `cpl_sq_deleted` and `cpl_cq_recreated` (both builds) check the binding across an SQ delete and across a CQ deleted and created again 0 to 8 cycles after the completions. |
 | Completion bound to a deleted CQ | Such a completion is dropped only at its post, so behind a full CQ created again with the same ID it waits for that CQ's head doorbell before its tag is freed. |
 | Admin fetch reads on a shared ID | Admin claims have 4 fetch slots of their own, but their reads use fetch ID 7 (ARID 55) together with four I/O slots, because the host port keeps at most four reads outstanding on one ID and the 32 I/O reads fill all eight fetch IDs. The fetcher offers a read of ID 7 only while fewer than four reads of ID 7 are out, and it offers admin reads ahead of the I/O reads of ID 7. Under an I/O load an admin read therefore still waits until a read of ID 7 is answered, at most one host read latency, but not behind the I/O reads of ID 7 claimed before it. An I/O read of ID 7 is passed by at most 4 admin reads and waits at most two host read latencies at the head of its queue (at most 903 cycles with reads answered after 455 to 465 cycles, in the fetcher testbench's admin load case, seeds 1 to 4). With four admin reads out the four I/O reads of ID 7 wait, so 28 I/O reads are out at once, and the I/O class, which drains in claim order, waits at slot 7 for them. In `fetch_io_outstanding` (seed 1) four Get Features rung with 32 I/O reads out took 995 cycles to reach the mailbox in the PF build, with reads answered after 460 cycles, because all four I/O slots of ID 7 were already out. The admin SQs of the 32 functions of the SR-IOV build share the 4 admin slots through the admin wait list, so the function-round bound of an admin SQ's wait covers the whole wait only while an admin slot is free and no other admin SQ waits. With the slots taken, the I/O grants to other functions during the wait are limited by the I/O slots alone (Interface specification, Arbitration). In `sriov_admin_wait` (seeds 1 to 12, bound 62) the admin SQ of function 7 waited at most 35 grants and 1,413 cycles. ID 55 was full in 96% to 97% of the cycles of each wait, and in 83 of the 96 waits all four admin reads were out at some point. In the arbiter testbench's case of eight functions of weight 0 (bound 62), seven of them with full admin SQs and reads answered after 455 to 465 cycles, an admin SQ rung alone waited at most 43 grants and 855 cycles (seeds 1 to 5), and every admin SQ of the case at most 51 grants. The list costs admin throughput when many admin SQs wait. In the arbiter testbench's function round case, with every SQ of the 32 functions busy, 505 of 4,618 grants in 12,139 cycles went to admin SQs (`unit_sq_arb`, seed 1), against 818 of 6,099 in 14,917 cycles for the same bench run on the arbiter RTL without the list. |
+| Admin SQ wait with the admin slots taken | The interface specification (Arbitration) bounds the grants to other functions while an admin SQ waits only while an admin fetch slot is free or the SQ is at the head of the admin wait list with one free. While every one of the 4 admin slots is taken, the I/O grants to other functions are limited only by the 32 I/O slots and the host's read latency. `sriov_admin_wait` holds the old bound of 62 grants for its input, where the slots were taken for most of every wait, and gave at most 27 (seed 1) and 22 (seed 3) in the CI run, and 19 to 35 at seeds 1 to 12. It counts the other functions' fetch reads at their AR handshake in place of grants, so it counts reads granted before the doorbell and misses grants whose read leaves after the watched one. The unit bench's admin slots case holds the same 62. |
 | SQ delete and its claims | The SQ delete waits on a per-SQ count of claimed entries not yet checked by the parser (`mbo_qctx_sq_flight`). The queue contexts have 37,071 cells at PF size and 67,115 at SR-IOV size (`make synth-units`). A tracker per fetch slot would be far smaller but needs the entries to carry their slot. An `FWC_DELETE_SQ` of a live function also waits for the back end when its entries sit behind held commands in the parser, and `delete_sq_claims_in_flight` (both builds) checks that every claimed entry is handed over or reported by 64 cycles after the delete answers. A flop per SQ notes whether it has claimed since its create, so the delete of an SQ created again after a disable does not wait for entries of its last life, and it adds 231 cells at PF size and 225 at SR-IOV size. That rests on the entries of one SQ reaching the parser in claim order, which the exactly-once fetch proof asserts. Were that order broken, a delete would wait longer but never answer early. |
 | Tail commit after an SQ delete | When `FWC_DELETE_SQ` lands in the cycle a pending tail entry's drain is picked, the register block still sends a commit of the unchanged tail for the deleted SQ, where the specification discards the doorbell with the queue. The commit changes nothing and no test fails on it. The drain assertion `a_drain_pending` accepts an entry that a delete wiped in the cycle before its drain, so `delete_sq_doorbell_race` (both builds) passes on that case. |
 | Outstanding limit lowered | In the first cycle after `FWC_SET_FN_ARB` lowers a function's outstanding limit, a grant picked a cycle earlier against the old limit can still be made. The assertion `a_outstanding` accepts such a grant, and `sriov_fn_limit_lowered_s1` lowers the limit with no entries rung, so no top-level test meets that cycle. |
 | Walker slots at a disable | At a disable the walker frees the list slots of commands already handed over once their reads return, so their later closes find no slot. No test shows harm. |
 | Scoreboard at a bus master clear | The scoreboard treats the data of a read that was on offer when bus mastering cleared as valid, so a design that also failed that read would be reported wrong. For a D2H command under way at the clear, the expected status follows from the bytes the design wrote, and which of its writes were blocked is not checked. `ERR_BME_BLOCKED` is expected 1 to 512 times over a test, not per phase. The writes issued after a clear are judged by what the ports show. A write other than the one on offer passes when its first W beat was on the bus by the cycle after the clear or before its AW was first offered, so a write that the block took and began after the clear also passes when its beats lead its AW, within the bound of nine, and a write begun inside the block before the clear whose AW is offered ahead of its first bus beat would be reported wrong. That such a write had its first beat taken from its client before the clear is checked only at the host port, by `a_offer_committed` and `a_cancel_unbegun` and by the held address and committed write phases of `tb_mbo_host_port`. |
 | Data write records of one command | The specification does not say how many `ERR_DATA_WRITE` records one command with several failed writes sends, and the design sends 30 to 32 for one 16 KiB command. |
-| Early completion tests | `early_cpl_held_release` counts in its first round how many writes are handed over before the read side takes no more, and fails the last ones in later rounds, so its input follows the design's stop point, though its expected values do not. The check that a CQE follows its command's cut `tlast` skips commands closed by a disable, and it is made at the CQE write rather than at its write response, which frees the tag. A cut stream may carry every byte read for its command, also bytes read after the completion was taken, and an early-completed write whose reads were all issued may deliver its whole data without a cut. |
+| Early completion tests | `early_cpl_held_release` counts in its first round how many writes are handed over before the read side takes no more, and fails the last ones in later rounds, so its input follows the design's stop point, though its expected values do not. The check that a CQE follows its command's cut `tlast` skips commands closed by a disable, and it is made at the CQE write rather than at its write response, which frees the tag. A cut stream may carry every byte read for its command, also bytes read after the completion was taken, and an early-completed write whose reads were all issued may deliver its whole data without a cut. `early_cpl_stop_ar_long` rings its eight writes together, and at seeds 2 to 5 of the PF build and 2, 3 and 5 of the SR-IOV build one write is read in full before its completion, which the test's own floor reports, so only seed 1 is in the suite. `early_cpl_stop_ar_serial` rings them one at a time and reaches the case at seeds 1 to 40 in both builds, but no later write's reads then wait in the read mover when a write stops. In both tests the read already on offer holds ARVALID through the hold, so the 6-cycle bound itself is checked by `early_cpl_stop_bound` and `early_cpl_stop_ar_held`. A write whose first chunk is shorter than a beat waits for its second read before its first H2D beat, and the documents do not say whether it should. |
 | W ahead of held AWs | A burst's W beats never wait for AWREADY, so they can run up to eight bursts ahead of the AW offers, and a write whose beats have begun is issued even after its function's bus master enable clears (interface specification, Host AXI4 manager). A subordinate that accepts an AW only while WVALID is high still stalls the port once the offered AW and the eight held behind it have sent all their beats, as it would any manager with finite buffering. The AW with W phase of `tb_mbo_host_port` runs such a subordinate at 10% for 480 bursts in each build and stops on a stall. At seeds 1 to 100 it passed, with at most 7 bursts taken ahead of their AW handshakes, so longer or denser runs of short bursts could still reach the limit. The host models of the top-level testbench and of `tb_mbo_intr` fail a W burst that starts more than eight bursts ahead of the AW offers. W ran up to 7 messages ahead in `tb_mbo_intr` at seeds 1 to 4, up to 5 bursts (PF) and 4 (SR-IOV) in `bme_clear_queued` by its clear, and up to 2 in `aw_wait_for_w`, so no test of either model has reached the limit. |
+| Write port tests against a strict subordinate | `aw_wait_for_w` switches its host to a looser AWREADY rule once every data beat has been taken, so the CQE and MSI-X writes at the end of each phase go out under that looser host, and a design whose CQE or MSI-X beats waited for an earlier AW would pass. Under the strict rule the AW of the last one-beat write never sees WVALID again, whatever the manager does. `aw_only_with_w` raises AWREADY in the cycle after WVALID or while beats are held ahead, so it catches W waiting for its own AW but not for an earlier one. The host port grants no write whose ID already waits in its held AW entries. That write's W would wait for AWREADY, but the present write clients hold an ID until its response, so no input reaches it. |
 | Reads of a cut command | After a disable closes a tag, up to four reads of the command that already wait in the host port or at the head of the read mover's AR queue can still be issued, which the interface specification allows. No test checks that bound at a disable. |
 | Record window of the SQ delete test | `delete_sq_claims_in_flight` lets the records and hand-overs of the claimed entries arrive up to 64 cycles after the delete's answer. It accepts a hand-over in place of an `ERR_CMD_SQ_DELETING` record for any entry, although with fetch reads answered after at least 300 cycles every entry reaches the parser while the delete runs, and it only requires that some entry is reported. |
 | Disable start under load | The specification gives the start of a disable only for an idle controller. The controller takes one job at a time in order, so under load earlier CC events, an enable or disable in progress, a firmware queue operation (an SQ delete waits for host latency) and an event record waiting for firmware all delay it, with no bound in cycles. |
@@ -261,13 +264,13 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Two planted faults are waived | The CQ operation default (`m06`) and the list slot pick default (`m09`) change only registered state that never reaches a valid output. The reasons are in `dv/mutants/mutants.tsv`, and no eqy proof was written for them. |
 | Planted faults leave out the top | `rtl/top` and `rtl/common/asap7` have no share of the 30 faults. A fault in the top would need a top testbench build of 10 to 20 minutes, and the asap7 folder holds macro simulation models. |
 | Coalesced load rate | `coal_load` gives 1.687 million completions a second, and the write mover's D2H input sets that rate (see Measured results and the verification plan, Tests). Its packets interleave across far more than 32 tags, so most packets start a tag that finds every context open, and the input waits for an eviction. The eviction holds the input until an answer to the victim's check finds the other open contexts settled with no other walker request in flight, so in `coal_load` each wait spans several walker requests rather than the single round trip of an idle walker. The requirements set no target for this load, and `coal_load` checks no rate. |
-| Suite time | The CI aim of half an hour is missed. On 2 cores `.ci/run` took 102 minutes up to the planted faults, which stopped at their check without a fault in that run (see Measured results), and the faults alone took 5.4 minutes afterwards on 6 jobs, about 16 minutes of 2 cores. A full run on 2 cores therefore takes about 118 minutes, just inside the 120 minutes a CI run may take, with no margin for a slower machine. The longest test, `top_arb_wrr_shares_s1` at the 800 ns host latency of the targets, ran 1,459 s on one core of the 2-core run, and `dv/run_tests.sh` stops a test after 3,600 s (`TEST_TIMEOUT`). |
+| Suite time | The CI aim of half an hour is missed. On 2 cores `.ci/run` took 109 minutes with its planted faults (see Measured results), inside the 120 minutes a CI run may take by a small margin. The longest test, `top_arb_wrr_shares_s1` at the 800 ns host latency of the targets, ran 1,565 s on one core of the 2-core run, and `dv/run_tests.sh` stops a test after 3,600 s (`TEST_TIMEOUT`). |
 | Unhit cover points | 6 of the 298 cover points are not hit, each with its reason in `dv/coverage/exclusions.txt`. Three cannot occur, and three need a change of state in a window of one to a few cycles that no test times. The eight tests that run on the uninstrumented build are not in the coverage figure. |
 | Coverage-directed search | `make cdg` gained no branch over the 1,980 of 2,015 PF branches of its baseline, so no winning knob set is committed. The search has run in the PF build only. |
 | Search runs that failed on data | In the last `make cdg` search, four runs failed with up to 28 H2D bytes differing from the model after a host read error on a write whose PRP1 carries a dword offset, and two with the H2D stream ending after 32 bytes after a list read error on an H2D list command. The cases `read_error_offset` and `list_read_error_h2d` made from them pass, and the cause of the six failures was not traced. |
 | Reach of the formal proofs | The grant-wait proofs are bounded at 24 cycles, with the PF group ring at two groups of two SQs and the SR-IOV function ring at two functions of two SQs, so the admin wait list of the SR-IOV proof never holds more than two SQs. In the exactly-once fetch proof the reads of the shared ID wait in two queues, admin and I/O, beside the queue of the other IDs. No cover shows an admin read passing an older I/O read of the shared ID, and at 2 I/O slots and 2 read IDs (`fetch_once`, `fetch_reach`) the harness simulations gave only 0 to 4 such passes (`make formal`, `sim_fetch_small`, seeds 1 to 3), because the one I/O slot of that ID can be passed only behind an offer held at the host port. Among the proofs, an I/O ring of more than one round and a fetch buffer in two RAMs are reached only by `fetch_once_ids`, at 8 I/O and 2 admin slots on 4 IDs, whose harness simulations gave 97 to 139 passes (`sim_fetch_ids`). That job reads the fetch buffer from a copy of the RAM model with its flop limit raised to 8,192 bits, because the model would otherwise map the buffer to the macro model, which the proof does not read. No cover job runs at that size, and no cover shows every slot of the fetch proof reused twice. |
 | Margins of units alone | At SR-IOV size the arbiter has the least setup margin alone, +126.6 ps (67,376 cells, from `parse_arb_entry_done_valid` into the admin claim size register `admin_limit_s1`), and the parser +148.4 ps. The walker, both movers, the completion engine, the interrupt block, the controller and `fn_arb` were not run at SR-IOV size at the RTL of their last change. The error merge has no size parameter. |
-| Hold margin of the PF build | The PF build has +4.5 ps hold at BC before clock tree synthesis, so a layout of the whole build must keep the hold repair of the unit layouts. |
+| Hold margin of the whole builds | The PF build has +4.5 ps and the SR-IOV build +2.3 ps hold at BC before clock tree synthesis, so a layout of a whole build must keep the hold repair of the unit layouts. |
 | Port budgets | Every input has a hold delay of 100 ps and every output 0, and a synthesis alone times hold with an ideal clock, so its hold figures say little about the ports. The setup budgets of 30% on each side leave paths between units to the whole-build synthesis before placement, so the unit runs do not cover paths between units. |
 | Layout | The units and pieces in the first layout table under Measured results are laid out at the present RTL with every check met. The queue contexts, the error merge, `cmd_parse_held` and the fetcher meet hold only with layout settings of their own, and the write request and context pieces take larger cores for their ports (implementation guide, Settings of single runs). The write request piece `wr_mover_req` missed after two attempts at this RTL: the first stopped in pin placement, and in the second, after a global route without overflow and with no setup or hold violation, the detailed router still had 3,109 violations after its third pass (57, 35 and 20 minutes, 15.3 GB at its peak) and was stopped. The write context piece `wr_mover_ctx` stopped in pin placement in a 30% core, and in a 26% core its detailed router was stopped by the out-of-memory handler at 16.1 GB in its first pass. The walker's list piece `prp_walk_list` was stopped in its first detailed-routing pass at 19.4 GB (12,894 violations), to leave memory for the suite run and the whole-build syntheses. The write mover's realigner piece `wr_mover_align` (24,861 cells and 64 macros after synthesis) reached global routing, where 30 extra iterations did not remove the overflow, and a second round was stopped in its 18th iteration at the end of the run. The read mover, `cmd_parse_tags` and `cpl_list` have no layout at this RTL (the list piece's router passed 15 GB in an earlier run). `make pnr` as a whole has not run, and `make pnr-report` over every unit fails on the units that have no check log. |
 | Pieces and reduced sizes | The logic outside the pieces (30,002 cells in the parser at 32 tags, 3,214 in the write mover, 26,965 in the completion engine, 7,363 in the walker at 192 I/O tags) is not placed in any piece run, and no timing across piece boundaries is checked. The walker's list piece `prp_walk_list` runs at 13 of the 32 list slots of the build, while the walker's layout benches run at 16. Its worst path after synthesis runs from `lookup_entry` to `lookup_go` with +143.7 ps at WC (`make pnr-time-prp_walk_list`), a path from an input to an output of the piece. Such paths lose up to about 240 ps in layout. |
