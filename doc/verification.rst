@@ -1725,12 +1725,159 @@ Note the following limits of the assertions probed.
   stops the run at that beat. The probes were not run in the top-level testbench.
 * ``a_w_lead``, which bounds W at eight bursts ahead of the AW offers, has no probe. The host
   models of the top-level testbench and of ``tb_mbo_intr``, which check the same bound, fail when
-  it is lowered (to 4 in ``bme_clear_queued`` and to 6 in ``tb_mbo_intr``), but no fault has been
-  planted against them.
+  it is lowered (to 4 in ``bme_clear_queued`` and to 6 in ``tb_mbo_intr``). A raised held AW depth
+  did not make the top-level model fail (see Testbench checks against planted faults), and no
+  fault has been planted against the model of ``tb_mbo_intr``.
 * ``a_admin_passes`` of the fetcher's checker and ``a_admin_list_state``, ``a_admin_list_head``
   and ``a_admin_list_order`` of the arbiter's checker have no probe, and no fault has been planted
   against the admin wait list assertions of the SR-IOV proof harness.
 * ``a_beat_owed`` was seen to fail only after a drain assertion.
+
+Testbench checks against planted faults
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Four checks of the top-level testbench were run against one-line faults in the RTL. They are the
+scoreboard's bus master check, the W lead check of the host memory model, the MSI-X merge tests
+and the offer-cycle tracker, which gives the scoreboard the cycle in which a command stream or
+mailbox entry was first offered. Every fault is a deliberate test bug that breaks the rule the
+check guards. Each was applied to a copy of the tree outside the repository and built alone in
+the PF build, and the product RTL never contains it. The faults are not part of ``make probes``
+or CI, because the probe runner builds unit benches only.
+
+Each copy was built with ``make COVERAGE=0 JOBS=1 TB_JOBS=1 <build>/tb_pf/Vtb_top``, and each test
+was run as ``Vtb_top +TEST=<name> +SEED=<seed>`` and judged by ``dv/verdict.sh``. The unmodified
+tree passes ``bme_clear_queued`` at seeds 1 to 6 and ``aw_wait_for_w``, ``aw_after_w``,
+``aw_only_with_w``, ``msix_merge_mask``, ``msix_merge_threshold``, ``parse_mbx_disable``,
+``parse_mixed_disable``, ``disable_held_stream`` and ``disable_traffic`` at seed 1. The outcomes
+are those of the checker probes. A fault fires when the aimed check is among the first failures.
+
+.. list-table:: Testbench checks against planted faults
+   :header-rows: 1
+
+   * - check
+     - file
+     - old text
+     - new text
+     - test
+     - seed
+     - outcome
+   * - bus master check
+     - ``rtl/host_port/mbo_host_port_addr.sv``
+     - ``assign held_enabled = held_bus_en || held_commit;``
+     - ``assign held_enabled = held_bus_en || held_commit || COMMITS;``
+     - ``bme_clear_queued``
+     - 1, 2, 4, 5, 6
+     - survives
+   * - bus master check
+     - as above
+     - as above
+     - as above
+     - ``bme_clear_queued``
+     - 3
+     - other: ``a_held_disabled_stays``, ``a_offer_enabled`` and ``a_offer_committed`` fail in
+       cycle 6415 at the AW offer of ID 8, and the bus master check fails at its handshake in
+       cycle 6432
+   * - bus master check
+     - as above
+     - as above
+     - as above
+     - ``bme_clear``
+     - 1
+     - survives
+   * - W lead check
+     - ``rtl/host_port/mbo_host_port_pkg.sv``
+     - ``localparam int WR_HELD_DEPTH = 8;``
+     - ``localparam int WR_HELD_DEPTH = 9;``
+     - ``aw_wait_for_w``, ``aw_after_w``, ``aw_only_with_w``, ``d2h_interleave``,
+       ``cpl_after_last_beat``, ``first_release_rw``, ``d2h_interleave_32_tags_slow_b``,
+       ``disable_queued_write``
+     - 1
+     - survives
+   * - W lead check
+     - as above
+     - as above
+     - ``localparam int WR_HELD_DEPTH = 9;``
+     - ``bme_clear_queued``
+     - 1 to 6
+     - survives
+   * - W lead check
+     - as above
+     - as above
+     - ``localparam int WR_HELD_DEPTH = 16;``
+     - the tests of the depth 9 rows
+     - as there
+     - survives
+   * - ``msix_merge_mask``
+     - ``rtl/intr/mbo_intr.sv``
+     - ``pending_next[event_vector] = 1'b1;``
+     - ``pending_next[event_vector] = pending_next[event_vector] || !vector_mask[event_vector];``
+     - ``msix_merge_mask``
+     - 1
+     - fires: PBA bit 1 reads 0 while the table entry masks the vector (cycle 7776), and no
+       message follows the unmask (cycle 9788)
+   * - ``msix_merge_threshold``
+     - ``rtl/intr/mbo_intr_coalesce.sv``
+     - ``if (op_s2.immediate || state_s2.count == setting_s2.threshold) begin``
+     - ``if (op_s2.immediate || state_s2.count + 1'b1 == setting_s2.threshold) begin``
+     - ``msix_merge_threshold``
+     - 1
+     - fires: a message after 3 of 4 CQEs at THR 3 (cycle 8103)
+   * - offer-cycle tracker
+     - ``rtl/cmd_parse/mbo_cmd_parse_offer.sv``
+     - ``mbo_reg_slice #(``
+     - ``mbo_skid #(``
+     - ``parse_mixed_disable``
+     - 1
+     - fires: a command first offered in cycle 3482, after the disable had begun by cycle 3479,
+       together with the scoreboard's check of a second hand-over after the disable
+   * - offer-cycle tracker
+     - as above
+     - as above
+     - as above
+     - ``disable_held_stream``
+     - 1
+     - other: CSTS.RDY is still set 20,000 polls after the disable (cycle 103727). The tracker
+       check fails in cycle 103730, and the run ends at the watchdog
+   * - offer-cycle tracker
+     - as above
+     - as above
+     - as above
+     - ``parse_mbx_disable``
+     - 1
+     - other: the test's check that the disable did not wait for the held mailbox (cycle
+       106564), then the tracker check on the mailbox in cycle 106568
+   * - offer-cycle tracker
+     - ``rtl/cmd_parse/mbo_cmd_parse_head.sv``
+     - ``assign need_rel = !head_old && !head.discard && (head.admin || head_valid_cmd) && !need_hold;``
+     - ``assign need_rel = !head.discard && (head.admin || head_valid_cmd) && !need_hold;``
+     - ``disable_traffic``
+     - 1
+     - other: ``a_release_epoch_current`` of the parser checker fails in cycle 48878, and the
+       tracker check fails alone in cycle 48879 at the first command handed over after the
+       disable
+   * - offer-cycle tracker
+     - as above
+     - as above
+     - as above
+     - ``parse_mixed_disable``, ``parse_mbx_disable``, ``disable_held_stream``
+     - 1
+     - survives
+
+Note the following about these results.
+
+* The held write fault leaves ``bme_clear_queued`` unchanged at seeds 1, 2, 4, 5 and 6, each log
+  equal to that of the unmodified tree but for the run time. In those runs no held write reached
+  the head of the held queue without begun W beats after the clear, so no held write was
+  cancelled and the fault had nothing to change. The test's own count of writes after the clear
+  passes at seed 3 as well (7 of the 9 allowed).
+* None of the tests run made the W lead check fail. Only ``bme_clear_queued`` and
+  ``aw_wait_for_w`` report the largest lead, which is 5 bursts in the first, whose AWREADY is held
+  for 120 cycles, and 2 in the second, far short of the bound of eight. ``a_w_lead`` takes its bound from
+  ``WR_HELD_DEPTH`` and moves with this fault, so the host models are the only checks of the
+  bound of eight.
+* The tracker check failed alone only with the ``need_rel`` fault, one cycle after the parser's
+  assertion. With the skid fault it fails in the same cycle as the check of a second hand-over,
+  which does not read the tracker.
 
 Coverage
 --------
