@@ -788,14 +788,31 @@ clock tree synthesis with the setup and hold margins of every run, followed by d
      - Its eleven record inputs reach their hold registers in the same way. The layout inserts
        3,403 hold buffers.
    * - ``sq_fetch``
-     - the same as ``cmd_parse_held``
+     - the same as ``cmd_parse_held``, and ``HOLD_SLACK_MARGIN`` 25 ps and ``SETUP_SLACK_MARGIN``
+       20 ps
      - Its R beats pass one register (``r_s1``) into the write data of its buffer macros. Under
        the flow's limit the repair in clock tree synthesis stops at 7,008 hold buffers with 3,491
-       endpoints still failing hold. The layout with the hook inserts 4,257 hold buffers.
-   * - ``rd_mover``, ``cmd_parse_tags``
+       endpoints still failing hold. With the hook and the common hold margin the BC hold after
+       routing ended 0.2 ps short on the R beat register into the admin buffer macro, and with the
+       wider hold margin alone the path from the parser's admin ready to the entry output
+       (``parse_fetch_admin_ready`` to ``fetch_parse_sqe``) ended 0.8 ps short after the repair at
+       global routing.
+   * - ``rd_mover``
      - the same as ``cmd_parse_held``
-     - The read mover passes its read data through one register into its buffer macros, and the
-       tag piece its command entries into the write registers of every bank group.
+     - The read mover passes its read data through one register into its buffer macros.
+   * - ``cmd_parse_tags``
+     - the same as ``cmd_parse_held``, and ``CORE_UTILIZATION`` 25 and ``MACRO_PLACE_HALO``
+       ``3 3``
+     - The tag piece passes its command entries into the write registers of every bank group. Its
+       100 macros leave slivers of rows between them, where the hold buffers of the hook and the
+       buffers of the repair after global routing could not be placed in a core of 40% or with
+       the common halo.
+   * - ``host_port``
+     - the same as ``cmd_parse_held``
+     - The bus master enables of the functions reach the grant registers of both channels through
+       little more than an input buffer. Without the hook the repair in clock tree synthesis
+       stopped at the flow's buffer limit with hold at −139.2 ps on a grant register
+       (``enabled_s1``).
    * - ``qctx``
      - ``CORE_UTILIZATION`` 40
      - Its input ports reach about 4,000 flops and the context macros behind a clock tree five
@@ -806,9 +823,22 @@ clock tree synthesis with the setup and hold margins of every run, followed by d
      - ``CORE_UTILIZATION`` 22
      - Its 5,275 ports need a longer die edge than a core of 30% gives.
    * - ``wr_mover_ctx``
-     - ``CORE_UTILIZATION`` 26
+     - ``CORE_UTILIZATION`` 26, ``GLOBAL_ROUTE_ARGS`` with ``-allow_congestion``,
+       ``PRE_GLOBAL_ROUTE_TCL`` ``syn/grt_layers.tcl`` with ``MBO_GRT_LAYER_ADJUSTMENT`` 0.12
      - Its 5,604 ports are more than the 5,388 pin positions on the edge of a core of 30%, where
-       pin placement stops.
+       pin placement stops. In its core of 26% the global route ended with an overflow of 149 in a
+       small patch where the D2H data crosses to the ring write data, and the incremental route
+       after the repair stopped on it. The script lowers the capacity cut of the signal layers
+       from the platform's 25% to 12%, and the route then ends without overflow at 19.4% use.
+   * - ``wr_mover_align``
+     - ``CORE_UTILIZATION`` 20, ``MACRO_PLACE_HALO`` ``5 5``
+     - Its 64 ring macros sit close together in a core of 30%, and the global router could not
+       clear the overflow between their pins.
+   * - ``fn_arb``
+     - ``CORE_UTILIZATION`` 40
+     - Its room and limit outputs come from a deep select after the grant registers, and in a
+       core of 30% the clock tree latency left them 55.4 ps short of the output budget after the
+       repair at global routing. In a core of 40% the shortfall was 12.5 ps.
 
 After the flow's last step a check script (``syn/pnr_check.tcl``) loads the routed design with its
 extracted parasitics and reports the cell count without fill and tap cells, the cell area, the

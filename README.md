@@ -259,7 +259,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Read mover stops during a drain | The specification sets no limit on the beats that may still leave after a stop, and the design sends up to about four. When every read of a command has returned before its stop, a design that ignored the stop would pass every check at the ports, and the walker cut check and the stop check count already-read data differently, so the specification should say which it means. |
 | MSI-X merging of an unmasked vector | A CQE that makes an unmasked vector due before its message starts shares that message, and a CQE after the start gets a message of its own. The specification leaves that merge free, so the top-level checks also pass one message per CQE, and `msix_merge_mask` and `msix_merge_threshold` run in the PF build only. The test plan places that merge rule in the interrupt block's own testbench (`tb_mbo_intr`), with AW held back. |
 | Reference model windows | The model accepts the code of any list error whose read began within 16 cycles after the first revealing read ended. The bytes of beats after a list error are not checked, because the specification does not define them. The MSI-X time window ends at the due cycle plus one tick, 16 cycles and the vector count, and the unmask window opens 10 cycles before the register write returns, so an early message after an unmask is caught only by the message count. |
-| Checkers and tests not run against a planted fault | The W lead check of the top-level host model did not fail with the held AW depth raised to 9 or 16, in 13 runs of 9 tests. The two tests that report the lead run W at most five bursts ahead of the AW offers, and `a_w_lead` takes its bound from that depth, so it moves with the fault. The W lead check of the `tb_mbo_intr` host model has been seen to fail only with its bound lowered. With a held write left uncancelled at a bus master clear, `bme_clear_queued` fails at one of six seeds, where the scoreboard's bus master check fails 17 cycles after the host port assertions, and passes unchanged at the other five. The offer-cycle tracker's check failed alone only after an assertion of the parser checker, and the MSI-X merge tests fail on a planted mask and threshold fault (verification plan, Testbench checks against planted faults). `a_w_issued` of the host port write checker has not been seen to fail, because every fault tried in the host port bench reaches the bench's W beat check first, which stops the run, and it was not probed in the top-level testbench. `a_w_lead` has no probe. Neither have `a_admin_passes` of the fetcher checker and `a_admin_list_state`, `a_admin_list_head` and `a_admin_list_order` of the arbiter checker, and no fault has been planted against the admin wait list assertions of the SR-IOV arbiter proof or against the write mover benches' check that a new tag takes an open context only once the old tag's beats are all queued. `a_aw_match` fails only in the same cycle as `a_offer_order`, which checks the same AW offer, `a_ready_copy` fails only together with another assertion of the grant checker, and `a_beat_owed` was seen to fail only after a drain assertion of the read mover (`make probes`). The write-side checker takes the cancels from the block's own settle signals, and `a_fate_room` reads the settle queue's own signals. The completion engine's data-error checks take the moment of the CQE status read from inside the CQ stage, and a report that comes after the free cannot be told at the engine's ports from one for the tag's next command. The host memory model keeps an AW tracker of its own. |
+| Checkers and tests not run against a planted fault | The W lead check of the top-level host model did not fail with the held AW depth raised to 9 or 16, in 13 runs of 9 tests. The two tests that report the lead run W at most five bursts ahead of the AW offers, and `a_w_lead` takes its bound from that depth, so it moves with the fault. The W lead check of the `tb_mbo_intr` host model has been seen to fail only with its bound lowered. With a held write left uncancelled at a bus master clear, `bme_clear_queued` fails at one of six seeds, where the scoreboard's bus master check fails 17 cycles after the host port assertions, and passes unchanged at the other five. The offer-cycle tracker's check failed alone only after an assertion of the parser checker, and the MSI-X merge tests fail on a planted mask and threshold fault (verification plan, Testbench checks against planted faults). `a_w_issued` of the host port write checker has not been seen to fail, because every fault tried in the host port bench reaches the bench's W beat check first, which stops the run, and it was not probed in the top-level testbench. `a_admin_passes` of the fetcher checker has not been seen to fail either, because the fetcher bench's own check of the same rule stops the run a cycle earlier (`make probes`, p21). `a_cancel_unbegun` and `a_offer_committed` fail only in the same cycle as assertions of the address checker (p19, p20). No fault has been planted against the admin wait list assertions of the SR-IOV arbiter proof or against the write mover benches' check that a new tag takes an open context only once the old tag's beats are all queued. `a_aw_match` fails only in the same cycle as `a_offer_order`, which checks the same AW offer, `a_ready_copy` fails only together with another assertion of the grant checker, and `a_beat_owed` was seen to fail only after a drain assertion of the read mover (`make probes`). The write-side checker takes the cancels from the block's own settle signals, and `a_fate_room` reads the settle queue's own signals. The completion engine's data-error checks take the moment of the CQE status read from inside the CQ stage, and a report that comes after the free cannot be told at the engine's ports from one for the tag's next command. The host memory model keeps an AW tracker of its own. |
 | Equivalence checks outside the tree | The CQ pick's register move and the write request block's arbitration were checked by a Yosys equivalence induction and a SymbiYosys k-induction in build folders, and their scripts are not in the tree. |
 | Two planted faults are waived | The CQ operation default (`m06`) and the list slot pick default (`m09`) change only registered state that never reaches a valid output. The reasons are in `dv/mutants/mutants.tsv`, and no eqy proof was written for them. |
 | Planted faults leave out the top | `rtl/top` and `rtl/common/asap7` have no share of the 30 faults. A fault in the top would need a top testbench build of 10 to 20 minutes, and the asap7 folder holds macro simulation models. |
