@@ -1790,6 +1790,18 @@ outstanding writes, from an input to a register. The function arbiter's runs fro
 Timing notes
 ~~~~~~~~~~~~
 
+The PF build misses setup at WC before placement on two paths from the read pointer of the
+parser's I/O dispatch queue into the walker's registration match registers. Both pass an
+``AOI21x1`` in the walker's match logic that drives 18 loads, with a slew of 1,016 ps against the
+Liberty limit of 320 ps and 73.1 fF of load against its limit of 23.0 fF. The driver resizing of the
+timing script (``repair_design``) resizes 121 drivers of the unplaced netlist and inserts no buffer,
+and ``AOI21x1`` is already the largest AOI21 of the library, so that net keeps its slew and adds
+about 420 ps to the path. With gate sizing after the resizing (``repair_timing -setup -sequence
+sizeup``, run once on the netlist of ``make synth-pf`` at commit 11b65ff, outside the make
+targets), the worst WC setup slack becomes +1.0 ps with TNS 0, with that net still unbuffered. The
+same paths had +279.7 ps at commit b1d4182, whose parser and walker RTL is the same, so the
+difference comes from how the synthesis mapped the match logic.
+
 The parser picks the owner of the walker port from the wants of its two dispatch heads alone, so
 the registration payload does not wait for the epoch checks and only the registration valid reads
 the function state. To keep the epoch checks short, the parser reads only its build's function
