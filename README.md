@@ -270,7 +270,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Search runs that failed on data | In the last `make cdg` search, four runs failed with up to 28 H2D bytes differing from the model after a host read error on a write whose PRP1 carries a dword offset, and two with the H2D stream ending after 32 bytes after a list read error on an H2D list command. The cases `read_error_offset` and `list_read_error_h2d` made from them pass, and the cause of the six failures was not traced. |
 | Reach of the formal proofs | The grant-wait proofs are bounded at 24 cycles, with the PF group ring at two groups of two SQs and the SR-IOV function ring at two functions of two SQs, so the admin wait list of the SR-IOV proof never holds more than two SQs. In the exactly-once fetch proof the reads of the shared ID wait in two queues, admin and I/O, beside the queue of the other IDs. No cover shows an admin read passing an older I/O read of the shared ID, and at 2 I/O slots and 2 read IDs (`fetch_once`, `fetch_reach`) the harness simulations gave only 0 to 4 such passes (`make formal`, `sim_fetch_small`, seeds 1 to 3), because the one I/O slot of that ID can be passed only behind an offer held at the host port. Among the proofs, an I/O ring of more than one round and a fetch buffer in two RAMs are reached only by `fetch_once_ids`, at 8 I/O and 2 admin slots on 4 IDs, whose harness simulations gave 97 to 139 passes (`sim_fetch_ids`). That job reads the fetch buffer from a copy of the RAM model with its flop limit raised to 8,192 bits, because the model would otherwise map the buffer to the macro model, which the proof does not read. No cover job runs at that size, and no cover shows every slot of the fetch proof reused twice. |
 | Margins of units alone | At SR-IOV size the arbiter has the least setup margin alone, +126.6 ps (67,376 cells, from `parse_arb_entry_done_valid` into the admin claim size register `admin_limit_s1`), and the parser +148.4 ps. The walker, both movers, the completion engine, the interrupt block, the controller and `fn_arb` were not run at SR-IOV size at the RTL of their last change. The error merge has no size parameter. |
-| PF setup before placement | At the present RTL `make synth-pf` gives −63.5 ps setup at WC (TNS −134.7 ps) on two paths from the parser's I/O dispatch queue into the walker's registration match registers. Both pass an `AOI21x1` that drives 18 loads with a slew of 1,016 ps, three times the Liberty limit, which the timing script's driver resizing cannot repair without placement. Gate sizing alone on the same netlist gives +1.0 ps (implementation guide, Timing notes), so a layout of the whole build, which buffers such nets, is expected to close it, but no whole build has been placed. The same paths had +279.7 ps at commit b1d4182 with the same parser and walker RTL. |
+| PF setup before placement | At the present RTL `make synth-pf` gives −63.5 ps setup at WC (TNS −134.7 ps) on two paths from the parser's I/O dispatch queue into the walker's registration match registers. Both pass an `AOI21x1` that drives 18 loads with a slew of 1,016 ps, three times the Liberty limit, which the timing script's driver resizing cannot repair without placement. Gate sizing alone on the same netlist gives +1.0 ps (implementation guide, Timing notes). The placement steps of the flow buffer such nets, but no whole build has been placed, so the miss stands. The same paths had +279.7 ps at commit b1d4182 with the same parser and walker RTL. |
 | Hold margin of the whole builds | The PF build has +4.5 ps and the SR-IOV build +2.3 ps hold at BC before clock tree synthesis, so a layout of a whole build must keep the hold repair of the unit layouts. |
 | Port budgets | Every input has a hold delay of 100 ps and every output 0, and a synthesis alone times hold with an ideal clock, so its hold figures say little about the ports. The setup budgets of 30% on each side leave paths between units to the whole-build synthesis before placement, so the unit runs do not cover paths between units. |
 | Layout | The units and pieces in the first layout table under Measured results are laid out at the present RTL with every check met. The queue contexts, the error merge, `cmd_parse_held` and the fetcher meet hold only with layout settings of their own, and the write request and context pieces take larger cores for their ports (implementation guide, Settings of single runs). The write request piece `wr_mover_req` missed after two attempts at this RTL: the first stopped in pin placement, and in the second, after a global route without overflow and with no setup or hold violation, the detailed router still had 3,109 violations after its third pass (57, 35 and 20 minutes, 15.3 GB at its peak) and was stopped. The write context piece `wr_mover_ctx` stopped in pin placement in a 30% core, and in a 26% core its detailed router was stopped by the out-of-memory handler at 16.1 GB in its first pass. The walker's list piece `prp_walk_list` was stopped in its first detailed-routing pass at 19.4 GB (12,894 violations), to leave memory for the suite run and the whole-build syntheses. The write mover's realigner piece `wr_mover_align` (24,861 cells and 64 macros after synthesis) reached global routing, where 30 extra iterations did not remove the overflow, and a second round was stopped in its 18th iteration at the end of the run. The read mover, `cmd_parse_tags` and `cpl_list` have no layout at this RTL (the list piece's router passed 15 GB in an earlier run). `make pnr` as a whole has not run, and `make pnr-report` over every unit fails on the units that have no check log. |
