@@ -900,13 +900,13 @@ ps. The first table holds the runs whose RTL is the same in the tree as laid out
      - 0
      - 0
    * - host_port
-     - 26,530
-     - 3,293.1
+     - 28,788
+     - 3,727.0
      - 0
-     - +113.4
-     - +59.8
-     - +428.2
-     - +36.5
+     - +108.7
+     - +40.9
+     - +426.4
+     - +37.4
      - 0
      - 0
    * - cpl_head (piece)
@@ -980,23 +980,23 @@ ps. The first table holds the runs whose RTL is the same in the tree as laid out
      - 0
      - 0
    * - fn_arb
-     - 20,970
-     - 2,693.4
+     - 20,354
+     - 2,631.1
      - 0
-     - +13.2
-     - +43.1
-     - +422.2
+     - +30.8
+     - +36.8
+     - +406.2
      - +41.1
      - 0
      - 0
    * - sq_arb
-     - 13,852
-     - 1,616.5
+     - 13,939
+     - 1,619.6
      - 0
-     - +96.5
-     - +40.8
-     - +705.9
-     - +37.4
+     - +78.5
+     - +31.9
+     - +696.1
+     - +37.1
      - 0
      - 0
    * - intr
@@ -1081,12 +1081,11 @@ BC is at the write data of a macro.
      - 739, 7 minutes
      - 0 after 6 passes, 47 minutes, 15.9 GB, 65 minutes in all
    * - host_port
-     - 3
-     - 5,249, 7 minutes
-     - 503, 8 minutes
-     - 256, 3 minutes
-     - 0 after 7 passes, 24 minutes, 9.0 GB, the route resumed after the global route of a run
-       stopped in its router
+     - 2
+     - 6,258, 11 minutes
+     - 669, 12 minutes
+     - 279, 5 minutes
+     - 0 after 4 passes, 35 minutes, 8.4 GB
    * - cpl_head
      - 3
      - 1,004, 3 minutes
@@ -1130,17 +1129,17 @@ BC is at the write data of a macro.
      - 587, 6 minutes
      - 0 after 5 passes, 32 minutes, 7.2 GB, 42 minutes in all
    * - fn_arb
-     - 2
-     - 4,662, 8 minutes
-     - 421, 8 minutes
-     - 193, 4 minutes
-     - 0 after 4 passes, 23 minutes, 7.5 GB, 39 minutes in all
+     - 3
+     - 4,526, 6 minutes
+     - 483, 6 minutes
+     - 245, 3 minutes
+     - 0 after 4 passes, 17 minutes, 6.8 GB
    * - sq_arb
      - 3
-     - 5,345, 11 minutes
-     - 1,077, 9 minutes
-     - 916, 8 minutes
-     - 0 after 7 passes, 36 minutes, 6.3 GB, 45 minutes in all
+     - 5,543, 21 minutes
+     - 1,080, 21 minutes
+     - 825, 10 minutes
+     - 0 after 4 passes, 65 minutes, 6.6 GB
    * - intr
      - 3
      - 8,067, 10 minutes
