@@ -1685,7 +1685,7 @@ The target fails when an outcome differs from the first word of the row's status
      - a chunk request is started without a free request slot
      - ``a_walk_room``
      - ``tb_mbo_wr_mover``
-     - error: the run reaches the 600-second limit with no failure in its log
+     - fires alone
    * - p13
      - a context with a request in flight may ask again
      - ``a_walk_once``
@@ -1701,11 +1701,52 @@ The target fails when an outcome differs from the first word of the row's status
      - ``a_beat_owed``
      - ``tb_mbo_rd_mover``
      - other: ``a_head_owner`` fails first, and ``a_beat_owed`` fails later alone
+   * - p17
+     - the write side holds one AW more than ``WR_HELD_DEPTH``
+     - ``a_w_lead``
+     - ``tb_mbo_host_port``
+     - fires alone, with W nine bursts ahead
+   * - p18
+     - W beats wait while an AW is offered and not taken
+     - ``a_w_no_wait``
+     - ``tb_mbo_host_port``
+     - fires alone
+   * - p19
+     - a held write is cancelled at a bus master clear even when its W beats have begun
+     - ``a_cancel_unbegun``
+     - ``tb_mbo_host_port``
+     - fires, with ``a_cancel_held``
+   * - p20
+     - held writes are never cancelled at a bus master clear
+     - ``a_offer_committed``
+     - ``tb_mbo_host_port``
+     - fires, with ``a_offer_enabled`` and ``a_held_disabled_stays``
+   * - p21
+     - the shared ID's I/O read waits while an admin read of that ID is out
+     - ``a_admin_passes``
+     - ``tb_mbo_sq_fetch``
+     - other: the bench's admin pass check fails at the AR handshake of the fifth admin read past
+       the waiting I/O read and stops the run a cycle before the assertion would fail
+   * - p22
+     - the admin wait list never clears the listed flag of an SQ that leaves
+     - ``a_admin_list_state``
+     - ``unit_sq_arb``
+     - fires alone
+   * - p23
+     - every function's admin SQ is offered while the list holds one
+     - ``a_admin_list_head``
+     - ``unit_sq_arb``
+     - fires alone
+   * - p24
+     - an SQ that joins in the cycle the head leaves is dropped from the queue
+     - ``a_admin_list_order``
+     - ``unit_sq_arb``
+     - fires alone
 
-Every fault in the table but p12 is caught by some check. The results are from ``make probes
-COVERAGE=0 JOBS=2`` with seed 1, whose 16 rows took 22.1 minutes on one job after the bench
-builds, 11 of them in p12. The ten host port rows took 4.0 minutes. The table still expects p12
-to fire, so the target fails on that row until its cause in the write mover bench is found.
+Every fault in the table is caught by some check. The results are from ``make probes
+COVERAGE=0 JOBS=1`` with seed 1 at commit f0582f8, the present RTL, whose 24 rows took 30.7
+minutes on one job after the bench builds, beside layouts on the other cores: 20 fire and 4 are
+caught by another check first.
 
 The stop at release phase of ``tb_mbo_host_port`` catches p06, and the closed record port phase
 of ``tb_mbo_wr_mover`` catches p11. Both phases pass without a fault.
@@ -1730,14 +1771,18 @@ Note the following limits of the assertions probed.
 * ``a_w_issued`` was not seen to fail. Every fault tried that breaks its rule puts a wrong W beat
   on the bus, and the bench's W beat check, which matches bus beats to writes by their data,
   stops the run at that beat. The probes were not run in the top-level testbench.
-* ``a_w_lead``, which bounds W at eight bursts ahead of the AW offers, has no probe. The host
-  models of the top-level testbench and of ``tb_mbo_intr``, which check the same bound, fail when
-  it is lowered (to 4 in ``bme_clear_queued`` and to 6 in ``tb_mbo_intr``). A raised held AW depth
-  did not make the top-level model fail (see Testbench checks against planted faults), and no
-  fault has been planted against the model of ``tb_mbo_intr``.
-* ``a_admin_passes`` of the fetcher's checker and ``a_admin_list_state``, ``a_admin_list_head``
-  and ``a_admin_list_order`` of the arbiter's checker have no probe, and no fault has been planted
-  against the admin wait list assertions of the SR-IOV proof harness.
+* ``a_w_lead`` takes its bound from ``WR_HELD_DEPTH``, so it fails on p17 only because the bench
+  instance keeps the depth of the package. A raised depth in the package moves the bound with it.
+  The host models of the top-level testbench and of ``tb_mbo_intr``, which check the eight bursts
+  of the specification, fail when their bound is lowered (to 4 in ``bme_clear_queued`` and to 6
+  in ``tb_mbo_intr``). A raised held AW depth did not make the top-level model fail (see Testbench
+  checks against planted faults), and no fault has been planted against the model of
+  ``tb_mbo_intr``.
+* ``a_cancel_unbegun`` and ``a_offer_committed`` fail only in the same cycle as assertions of the
+  address checker.
+* ``a_admin_passes`` adds no detection in the fetcher bench, whose own check of the same rule stops
+  the run first. No fault has been planted against the admin wait list assertions of the SR-IOV
+  proof harness.
 * ``a_beat_owed`` was seen to fail only after a drain assertion.
 
 Testbench checks against planted faults
@@ -2529,7 +2574,7 @@ Features against tests
    * - planted faults
      - ``make mutants`` (30 one-line faults in the unit benches)
    * - assertions that can fail
-     - ``make probes`` (16 one-line faults, each aimed at one assertion, see Checker probes)
+     - ``make probes`` (24 one-line faults, each aimed at one assertion, see Checker probes)
 
 Faults of the design review
 ---------------------------
