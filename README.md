@@ -80,11 +80,11 @@ below are not all met.
 | release check | status |
 |---|---|
 | every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met. The units and pieces in the first layout table under Measured results meet every check at the present RTL. The write mover's context, request and realigner pieces, the read mover, the parser's tag piece, the walker's list piece and the completion engine's list piece have no layout at the present RTL (see Known issues, Layout) |
-| both whole builds synthesized and timed at the final RTL, setup met at WC and BC | met before placement at the present RTL (commit b1d4182): the PF build has +279.7 ps setup at WC (TNS 0) and +878.1 ps at BC, and the SR-IOV build +226.7 ps at WC (TNS 0) and +907.8 ps at BC, with hold +61.3 ps at WC and +4.5 ps at BC in both. No whole build has been placed |
-| every unit meeting timing alone | met at PF size: every unit meets setup and hold at both corners alone with the present port budgets, each timed at the RTL of its last change, the write mover piece by piece (`make pnr-time-wr_mover_ctx`, `make pnr-time-wr_mover_drain`, `make pnr-time-wr_mover_resp`) and the fetcher at its layout size (`make pnr-time-sq_fetch`). Not known at SR-IOV size, where the host port (+188.3 ps at WC), the register block, the queue contexts, the arbiter (+126.6 ps), the fetcher and the parser (+148.4 ps) meet both corners, and the other units were not run |
-| the first-release test on the synthesized netlist | met for the PF build: `make gl-test` runs `first_release_rw` seed 1 on the whole PF netlist of the present RTL (commit b1d4182) with 0 errors and the same cycle and command counts as the RTL run, and `make gl-reset` passes on that netlist. The SR-IOV netlist has not been run. The unit-netlist builds of `make gl-test-units` are of commit b54f89d and have not been rerun |
-| no listed failing test | met in the tree: `dv/tests/known_issues.txt` lists no test. In the last suite run (2 cores, commit 704e72a, the present RTL) every test passed except `unit_qctx`, then listed, whose failure was a fault of its own bench, mended after that run (commit d6a993e) and passing at seeds 1 to 8 in runs of the bench alone. No full suite run has been made on the tree with that mend |
-| CI within half an hour, the aim of the requirements once every unit runs at the top level | not met. On 2 cores `.ci/run` took 102 minutes through formal, before its planted faults (see the suite wall time under Measured results) |
+| both whole builds synthesized and timed at the final RTL, setup met at WC and BC | not met for the PF build. At the present RTL (commit 11b65ff) the SR-IOV build has +174.5 ps setup at WC (TNS 0) and +763.0 ps at BC, with hold +58.3 ps at WC and +2.3 ps at BC. The PF build misses setup at WC by 63.5 ps before placement (TNS −134.7 ps, see Known issues, PF setup before placement) and has +799.4 ps at BC, with hold +61.3 ps at WC and +4.5 ps at BC. No whole build has been placed |
+| every unit meeting timing alone | met at both sizes: every unit meets setup and hold at both corners alone at PF size and at SR-IOV size with the present port budgets, each timed at the RTL of its last change (implementation guide, Results). At the present RTL the least setup margin at WC is that of the PRP walker at PF size (+136.8 ps) and of the arbiter at SR-IOV size (+141.8 ps) |
+| the first-release test on the synthesized netlist | not met at the present RTL. `make gl-test` and `make gl-reset` passed on the whole PF netlist of commit b1d4182, before the last changes to the host port, the arbiter, the fetcher and the write mover, and have not been run on the netlist of the present RTL. The SR-IOV netlist has not been run. The unit-netlist builds of `make gl-test-units` are of commit b54f89d |
+| no listed failing test | met: `dv/tests/known_issues.txt` lists no test, and in the CI run on commit 11b65ff (2 cores, the present RTL) all 225 suite entries passed. The four entries of `early_cpl_stop_ar_serial`, added after that run, pass in runs of the test alone |
+| CI within half an hour, the aim of the requirements once every unit runs at the top level | not met. On 2 cores `.ci/run` took 109 minutes with its planted faults (see the suite wall time under Measured results) |
 
 ## Running the checks
 
