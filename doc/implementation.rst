@@ -1600,7 +1600,7 @@ both corners at PF size.
      - +655.5
      -
    * - qctx
-     - ccade84
+     - 11b65ff
      - 37,071
      - 30
      - +438.3
