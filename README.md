@@ -103,10 +103,10 @@ When ccache is on the PATH, every Verilator build compiles its C++ through it, w
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys elaboration of both builds, failing on latches, loops and bad drivers |
-| `make test` | unit testbenches and the top-level tests of both builds, run in parallel on every core (set `JOBS` to change that), with a closing `N passed, N failed` line; tests named in `dv/tests/known_issues.txt` run but do not fail the suite |
+| `make test` | unit testbenches and the top-level tests of both builds, run in parallel on every core (set `JOBS` to change that), with a closing `N passed, N failed` line. Tests named in `dv/tests/known_issues.txt` run but do not fail the suite |
 | `make model` | the Murphi protocol models (needs the Debian package `rumur`, not run in CI) |
-| `make synth` | synthesis and pre-layout timing of the PF build with the OpenROAD flow scripts (`SYN_BUILD=sriov` for the other build), then each unit synthesized alone and timed at both corners, with its cells, slack, TNS and worst path; `make synth-units` runs the unit part only (not run in CI) |
-| `make pnr` | layout of every unit of the PF build and the SR-IOV function arbiter, one after another, and a table of cells, area, setup and hold slack at WC and BC, DRC count and unrouted nets per unit; `make pnr-<unit>` lays out one (not run in CI, see the implementation guide, Layout) |
+| `make synth` | synthesis and pre-layout timing of the PF build with the OpenROAD flow scripts (`SYN_BUILD=sriov` for the other build), then each unit synthesized alone and timed at both corners, with its cells, slack, TNS and worst path. `make synth-units` runs the unit part only (not run in CI) |
+| `make pnr` | layout of every unit of the PF build and the SR-IOV function arbiter, one after another, and a table of cells, area, setup and hold slack at WC and BC, DRC count and unrouted nets per unit. `make pnr-<unit>` lays out one (not run in CI, see the implementation guide, Layout) |
 | `make gl` | gate-level checks (not run in CI): the error merge netlist against its RTL in Verilator and Icarus Verilog (`make gl-unit`), reset of the PF netlist from unknown values in Icarus Verilog (`make gl-reset`), the first-release read and write test on that netlist in Verilator (`make gl-test`), and skewed pairs of cell-model flops that show whether a simulator lets a flop sample a value updated at the same edge (`make gl-race`). They read the netlist of the last `make synth` and run `make synth-pf` only when it is missing, so after an RTL change you run `make synth-pf` yourself. `GL_NETLIST` names another netlist |
 | `make gl-test-units` | the first-release test on the RTL top with the units in `GL_UNITS` replaced by their netlists from `make synth-units` (not part of `make gl`, not run in CI) |
 | `make cdg` | the coverage-directed search over the knobs test, from the coverage of the last `make test` (not run in CI, see the verification plan, Coverage-directed search) |
@@ -134,9 +134,9 @@ earlier commit was not rerun on the present RTL.
 | the same with D2H packets of up to 4 beats interleaved across tags | host W busy 100.0% (260,513 of 260,513), all 83,968 data writes full 512-byte bursts, every queue at 32 outstanding commands at every sampled cycle | `make test` (`top_list_read_bw_interleave_s1`) |
 | 2 MiB writes through chained PRP lists at 4 KiB pages, 800 ns host latency, back-end service 20 cycles | H2D busy 99.9% over 196,608 beats, 0 list-entry stalls in 196,480 data cycles | `make test` (`top_list_write_bw_s1`) |
 | 4 KiB random reads over 128 queues at depth 64, one doorbell per command, 800 ns host latency, each command one D2H packet in arrival order | 4.422 million completions a second (769 in 100,000 cycles after 131,499 cycles of warm-up), every queue at 64 outstanding commands at every sampled cycle, every check passed on the drain after the window, 341 s on the uninstrumented build on one core of the 2-core run | `make test` (`top_perf_rand_read_s1`) |
-| the same load on 64 queues at depth 64 with interrupt coalescing | 1.687 million completions and 0.402 million MSI-X messages a second, every SQ at 64 commands through the window (uninstrumented build), 40,678 data writes for 4,413 commands, 28,200 of them full bursts (present RTL, run outside the CI run) | `make test` (`top_coal_load_s1`) |
+| the same load on 64 queues at depth 64 with interrupt coalescing | 1.687 million completions and 0.402 million MSI-X messages a second, every SQ at 64 commands through the window (uninstrumented build), 40,678 data writes for 4,413 commands, 28,200 of them full bursts | `make test` (`top_coal_load_s1`) |
 | D2H input with one-beat packets for 96 commands of 1 KiB, each packet for a random tag with data left, host writes answered after 455 to 465 cycles | 0.103 beats a cycle over the 10,000 cycles in which at least 95 tags have data left, in both builds (1,028 beats PF, 1,032 SR-IOV), against the floor of 0.095. The write mover bench with the same load and walker answers within 10 cycles gives 0.1005 beats a cycle with 678 evictions and 719 writes and no cycle with all 48 write IDs busy (seed 1), and 0.0977 to 0.1039 at seeds 2 to 8 | `make test` (`top_d2h_many_tags_rate_s1`, `sriov_d2h_many_tags_rate_s1`, `unit_tb_mbo_wr_mover_hold_evict_rate`) |
-| write path in the 60,000-cycle window of `coal_load` | the D2H input took a beat in 78.1% of the cycles and host W was busy 78.5%, with 607 evictions, 20.5 cycles of eviction wait per eviction and 2.88 walker requests in each wait, 26.1 of the 48 write IDs busy on average and never all of them (present RTL, run outside the CI run) | `make test` (`top_coal_load_s1`, probe lines) |
+| write path in the 60,000-cycle window of `coal_load` | the D2H input took a beat in 78.1% of the cycles and host W was busy 78.5%, with 607 evictions, 20.5 cycles of eviction wait per eviction and 2.88 walker requests in each wait, 26.1 of the 48 write IDs busy on average and never all of them | `make test` (`top_coal_load_s1`, probe lines) |
 | longest extra wait of a chunk request on the list cache, 800 ns host latency, one 512-byte request every 3 cycles, six transfers with short list groups (chain pointers to slots 63, 447 and 127, chain-only first groups, a one-entry first group before the chain) | 0 cycles in each transfer, longest answer 7 cycles over 50,178 timed requests (seed 1) | `make test` (`unit_tb_mbo_prp_walk_list`) |
 | saturated weighted round robin, HPW 7, MPW 3, LPW 1, 800 ns host latency | shares 0.5714, 0.2857 and 0.1429 over 100,900 commands fetched while every class was saturated (103,011 commands in 6,017,356 cycles, uninstrumented build, seed 1). The test fails below 100,000 fetched commands in that window | `make test` (`top_arb_wrr_shares_s1`) |
 | the same weights with three SQs per class at AB 0, 2 and 7 | shares 0.5714, 0.2855 and 0.1431 at each AB, over 6,822, 6,808 and 6,808 fetched entries | `make test` (`top_arb_burst_s1`) |
@@ -161,13 +161,13 @@ earlier commit was not rerun on the present RTL.
 | planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors, 13.5 minutes on 2 cores in the CI run | `make mutants` |
 | one-line faults aimed at single assertions (24) | 20 fail the assertion they aim at in the first failing cycle and 4 are caught by another check first, 0 survive, 0 errors, 30.7 minutes on one job after the bench builds (commit f0582f8, the present RTL) | `make probes COVERAGE=0 JOBS=1` |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s with Rumur 2025.02.02. The models read no RTL | `make model` |
-| timing of units synthesized alone at PF size (after driver resizing, WC and BC, the present port budgets) | every unit meets setup and hold at both corners alone. The least setup margin at WC is that of the PRP walker (+136.8 ps, from `parse_walk_reg_valid` to `walk_wr_req_ready`, input to output), and the least hold margin at BC that of the fetcher and the interrupt block (+4.5 ps). The figures of each unit, with the commit of its run, are in the implementation guide, Results | `make synth-units` |
+| timing of units synthesized alone at PF and SR-IOV size (after driver resizing, WC and BC, the present port budgets) | every unit meets setup and hold at both corners alone at both sizes. The least setup margin at WC is that of the PRP walker at PF size (+136.8 ps, from `parse_walk_reg_valid` to `walk_wr_req_ready`, input to output) and of the arbiter at SR-IOV size (+141.8 ps, from `parse_arb_entry_done` into the claim size register `io_limit_s1`), and the least hold margin at BC that of the fetcher (+4.5 ps). The figures of each unit, with the commit of its run, are in the implementation guide, Results | `make synth-pf-units`, `make synth-sriov-units` |
 | cells of units synthesized alone at PF size | the fetcher, the parser, the walker, both movers and the completion engine are past the 40,000 cells of one layout run, and the fetcher has 32,340 cells and 2 macros at its layout size of 16 I/O and 4 admin slots (`make pnr-synth-sq_fetch`). The count of each unit is in the implementation guide, Results | `make synth-units` |
 | cells of the large units synthesized alone at reduced sizes | parser 92,072 at 256 I/O tags and 75,641 at 32 (commit 4867dc7). PRP walker 57,406 (6 macros) at 192 I/O tags and 16 list slots, and its list block 37,355 (3) at 13 slots, the size of its layout piece. Read mover 56,190 (24) at 256 tags, 41,468 (8) at 256 tags and 16 slots, and 39,594 (8) at 128 tags and 16 slots, its layout size (commit 74d947b). Write mover 62,202 (32) at 16 contexts, at earlier RTL whose commit is not recorded. Completion engine 79,519 (4) at 32 queues and 256 tags | `make pnr-synth-<unit>` |
 | unit layouts at the size of the unit in its build, every net routed, 0 DRC violations, setup and hold slack at WC and BC | the units and pieces of the first table below meet every check at the present RTL and port budgets, and the second table holds layouts of earlier RTL. The units and pieces with no layout at the present RTL are listed under Known issues, Layout | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
-| synthesized PF build at commit b1d4182, the present RTL | 626,664 standard cells (86,686.9 µm²) and 386 macros (89,194.7 µm²), 26 minutes of synthesis on 3 cores at 4.7 GB | `make synth-pf` |
-| timing before placement, PF build | setup +279.7 ps at WC (TNS 0) and +878.1 ps at BC, hold +61.3 ps at WC and +4.5 ps at BC. Worst WC path from the read pointer of the parser's I/O dispatch queue into the walker's registration match register (`match_s3_s1`) | `make synth-pf` |
-| synthesized SR-IOV build at commit b1d4182, the present RTL | 897,442 standard cells (122,617.0 µm²) and 491 macros (101,587.6 µm²), 51 minutes of synthesis on 3 cores at 6.7 GB. Setup +226.7 ps at WC (TNS 0) on a path inside the parser's held stage (`slot_stale` to `stale_s1`) and +907.8 ps at BC, hold +61.3 ps at WC and +4.5 ps at BC | `make synth-sriov` |
+| synthesized PF build at commit 11b65ff, the present RTL | 627,686 standard cells (86,822.1 µm²) and 386 macros (89,194.7 µm²), 32 minutes of synthesis on 3 cores at 4.7 GB beside layouts | `make synth-pf` |
+| timing before placement, PF build | setup −63.5 ps at WC (TNS −134.7 ps) and +799.4 ps at BC, hold +61.3 ps at WC and +4.5 ps at BC. Both failing WC paths run from the read pointer of the parser's I/O dispatch queue into the walker's registration match registers (see Known issues, PF setup before placement) | `make synth-pf` |
+| synthesized SR-IOV build at commit 11b65ff, the present RTL | 896,594 standard cells (122,796.1 µm²) and 491 macros (101,587.6 µm²), 64 minutes of synthesis on 3 cores at 6.6 GB beside layouts. Setup +174.5 ps at WC (TNS 0) on a path inside the parser's held stage (`slot_stale` to `stale_s1`) and +763.0 ps at BC, hold +58.3 ps at WC and +2.3 ps at BC | `make synth-sriov` |
 | PF netlist of commit b1d4182 from unknown values in Icarus Verilog, nonblocking flop copy of the cell models | every control output known in all 201 samples from the end of reset. Compile 188 s at 8.26 GB, simulation 157 s at 3.32 GB | `make gl-reset` |
 | `first_release_rw` seed 1 on the whole PF netlist of commit b1d4182 (626,664 cells, 386 macros) in Verilator | 0 errors after 117,798 cycles, 320 commands and 32 admin commands, as in the RTL run. Verilator 706 s at 13.41 GB, C++ compile on 2 jobs 824 s at 1.05 GB, run 51 s, 26.5 minutes in all | `make gl-test` |
 | error merge netlist against its RTL (commit 4cc8acc, 20,149 cells) | all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out | `make gl-unit` |
@@ -203,12 +203,12 @@ Layouts of earlier RTL of their unit, at the present port budgets. The RTL of ea
 | `wr_mover_ctx` | b54f89d | 25,489 | 3,707.4 | 0 | +45.0 | +22.3 | +444.2 | +36.5 | 0 | 0 |
 | `wr_mover_req`, misses setup | b54f89d | 17,565 | 2,394.9 | 0 | −8.7 | +51.7 | +373.3 | +38.3 | 0 | 0 |
 
-| requirement target | status |
-|---|---|
-| 128 KiB sequential reads on 8 queues at depth 32, D2H busy at least 90% | met (host W channel busy 100.0% in the window, every queue at 32 at every sampled cycle) |
-| 4 KiB random reads over 128 queues at depth 64, 3.5 M completions a second | met (4.422 M, every queue at 64 at every sampled cycle) |
-| 2 MiB chained-list writes, H2D busy at least 88%, list stalls under 1% | met (99.9%, 0%) |
-| weighted round robin 8:4:2 within 5% over 100,000 commands | met (0.5714, 0.2857 and 0.1429 over 100,900 saturated commands) |
+| requirement target | status | measured by |
+|---|---|---|
+| 128 KiB sequential reads on 8 queues at depth 32, D2H busy at least 90% | met (host W channel busy 100.0% in the window, every queue at 32 at every sampled cycle) | `make test` (`top_list_read_bw_s1`) |
+| 4 KiB random reads over 128 queues at depth 64, 3.5 M completions a second | met (4.422 M, every queue at 64 at every sampled cycle) | `make test` (`top_perf_rand_read_s1`) |
+| 2 MiB chained-list writes, H2D busy at least 88%, list stalls under 1% | met (99.9%, 0%) | `make test` (`top_list_write_bw_s1`) |
+| weighted round robin 8:4:2 within 5% over 100,000 commands | met (0.5714, 0.2857 and 0.1429 over 100,900 saturated commands) | `make test` (`top_arb_wrr_shares_s1`) |
 
 The design tolerates about 0.5 µs of spread in host read latency beyond 800 ns, because 48 reads of
 512 bytes cover 1.33 µs at full rate. The 90% D2H target assumes a mean back-end service time per
@@ -230,7 +230,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Completion CQ binding | A completion is bound at parse, not at fetch, to its SQ's CQ and a 4-bit CQ generation. A completion held across 16 creates of its CQ's ID, which the interface specification does not allow firmware, can post to the last one, an SQ deleted and created again between fetch and parse binds to the new CQ, and the CQE of an SQ deleted and created again carries the new SQ's consumed head. `cpl_sq_deleted` and `cpl_cq_recreated` (both builds) check the binding across an SQ delete and across a CQ deleted and created again 0 to 8 cycles after the completions. |
 | Completion bound to a deleted CQ | Such a completion is dropped only at its post, so behind a full CQ created again with the same ID it waits for that CQ's head doorbell before its tag is freed. |
 | Admin fetch reads on a shared ID | Admin claims have 4 fetch slots of their own, but their reads use fetch ID 7 (ARID 55) together with four I/O slots, because the host port keeps at most four reads outstanding on one ID and the 32 I/O reads fill all eight fetch IDs. The fetcher offers a read of ID 7 only while fewer than four reads of ID 7 are out, and it offers admin reads ahead of the I/O reads of ID 7. Under an I/O load an admin read therefore still waits until a read of ID 7 is answered, at most one host read latency, but not behind the I/O reads of ID 7 claimed before it. An I/O read of ID 7 is passed by at most 4 admin reads and waits at most two host read latencies at the head of its queue (at most 903 cycles with reads answered after 455 to 465 cycles, in the fetcher testbench's admin load case, seeds 1 to 4). With four admin reads out the four I/O reads of ID 7 wait, so 28 I/O reads are out at once, and the I/O class, which drains in claim order, waits at slot 7 for them. In `fetch_io_outstanding` (seed 1) four Get Features rung with 32 I/O reads out took 995 cycles to reach the mailbox in the PF build, with reads answered after 460 cycles, because all four I/O slots of ID 7 were already out. The admin SQs of the 32 functions of the SR-IOV build share the 4 admin slots through the admin wait list, so the function-round bound of an admin SQ's wait covers the whole wait only while an admin slot is free and no other admin SQ waits. With the slots taken, the I/O grants to other functions during the wait are limited by the I/O slots alone (Interface specification, Arbitration). In `sriov_admin_wait` (seeds 1 to 12, bound 62) the admin SQ of function 7 waited at most 35 grants and 1,413 cycles. ID 55 was full in 96% to 97% of the cycles of each wait, and in 83 of the 96 waits all four admin reads were out at some point. In the arbiter testbench's case of eight functions of weight 0 (bound 62), seven of them with full admin SQs and reads answered after 455 to 465 cycles, an admin SQ rung alone waited at most 43 grants and 855 cycles (seeds 1 to 5), and every admin SQ of the case at most 51 grants. The list costs admin throughput when many admin SQs wait. In the arbiter testbench's function round case, with every SQ of the 32 functions busy, 505 of 4,618 grants in 12,139 cycles went to admin SQs (`unit_sq_arb`, seed 1), against 818 of 6,099 in 14,917 cycles for the same bench run on the arbiter RTL without the list. |
-| Admin SQ wait with the admin slots taken | The interface specification (Arbitration) bounds the grants to other functions while an admin SQ waits only while an admin fetch slot is free or the SQ is at the head of the admin wait list with one free. While every one of the 4 admin slots is taken, the I/O grants to other functions are limited only by the 32 I/O slots and the host's read latency. `sriov_admin_wait` holds the old bound of 62 grants for its input, where the slots were taken for most of every wait, and gave at most 27 (seed 1) and 22 (seed 3) in the CI run, and 19 to 35 at seeds 1 to 12. It counts the other functions' fetch reads at their AR handshake in place of grants, so it counts reads granted before the doorbell and misses grants whose read leaves after the watched one. The unit bench's admin slots case holds the same 62. |
+| Admin SQ wait with the admin slots taken | The interface specification (Arbitration) bounds the grants to other functions while an admin SQ waits only while an admin fetch slot is free or the SQ is at the head of the admin wait list with one free. While every one of the 4 admin slots is taken, the I/O grants to other functions are limited only by the 32 I/O slots and the host's read latency. `sriov_admin_wait` holds a bound of 62 grants, S − (weight_f + 1) + 31 at weight 0, for its input, where the slots were taken for most of every wait, and gave at most 27 (seed 1) and 22 (seed 3) in the CI run, and 19 to 35 at seeds 1 to 12. It counts the other functions' fetch reads at their AR handshake in place of grants, so it counts reads granted before the doorbell and misses grants whose read leaves after the watched one. The unit bench's admin slots case holds the same 62. |
 | SQ delete and its claims | The SQ delete waits on a per-SQ count of claimed entries not yet checked by the parser (`mbo_qctx_sq_flight`). The queue contexts have 37,071 cells at PF size and 67,115 at SR-IOV size (`make synth-units`). A tracker per fetch slot would be far smaller but needs the entries to carry their slot. An `FWC_DELETE_SQ` of a live function also waits for the back end when its entries sit behind held commands in the parser, and `delete_sq_claims_in_flight` (both builds) checks that every claimed entry is handed over or reported by 64 cycles after the delete answers. A flop per SQ notes whether it has claimed since its create, so the delete of an SQ created again after a disable does not wait for entries of its last life, and it adds 231 cells at PF size and 225 at SR-IOV size. That rests on the entries of one SQ reaching the parser in claim order, which the exactly-once fetch proof asserts. Were that order broken, a delete would wait longer but never answer early. |
 | Tail commit after an SQ delete | When `FWC_DELETE_SQ` lands in the cycle a pending tail entry's drain is picked, the register block still sends a commit of the unchanged tail for the deleted SQ, where the specification discards the doorbell with the queue. The commit changes nothing and no test fails on it. The drain assertion `a_drain_pending` accepts an entry that a delete wiped in the cycle before its drain, so `delete_sq_doorbell_race` (both builds) passes on that case. |
 | Outstanding limit lowered | In the first cycle after `FWC_SET_FN_ARB` lowers a function's outstanding limit, a grant picked a cycle earlier against the old limit can still be made. The assertion `a_outstanding` accepts such a grant, and `sriov_fn_limit_lowered_s1` lowers the limit with no entries rung, so no top-level test meets that cycle. |
@@ -238,7 +238,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Scoreboard at a bus master clear | The scoreboard treats the data of a read that was on offer when bus mastering cleared as valid, so a design that also failed that read would be reported wrong. For a D2H command under way at the clear, the expected status follows from the bytes the design wrote, and which of its writes were blocked is not checked. `ERR_BME_BLOCKED` is expected 1 to 512 times over a test, not per phase. The writes issued after a clear are judged by what the ports show. A write other than the one on offer passes when its first W beat was on the bus by the cycle after the clear or before its AW was first offered, so a write that the block took and began after the clear also passes when its beats lead its AW, within the bound of nine, and a write begun inside the block before the clear whose AW is offered ahead of its first bus beat would be reported wrong. That such a write had its first beat taken from its client before the clear is checked only at the host port, by `a_offer_committed` and `a_cancel_unbegun` and by the held address and committed write phases of `tb_mbo_host_port`. |
 | Data write records of one command | The specification does not say how many `ERR_DATA_WRITE` records one command with several failed writes sends, and the design sends 30 to 32 for one 16 KiB command. |
 | Early completion tests | `early_cpl_held_release` counts in its first round how many writes are handed over before the read side takes no more, and fails the last ones in later rounds, so its input follows the design's stop point, though its expected values do not. The check that a CQE follows its command's cut `tlast` skips commands closed by a disable, and it is made at the CQE write rather than at its write response, which frees the tag. A cut stream may carry every byte read for its command, also bytes read after the completion was taken, and an early-completed write whose reads were all issued may deliver its whole data without a cut. `early_cpl_stop_ar_long` rings its eight writes together, and at seeds 2 to 5 of the PF build and 2, 3 and 5 of the SR-IOV build one write is read in full before its completion, which the test's own floor reports, so only seed 1 is in the suite. `early_cpl_stop_ar_serial` rings them one at a time and reaches the case at seeds 1 to 40 in both builds, but no later write's reads then wait in the read mover when a write stops. In both tests the read already on offer holds ARVALID through the hold, so the 6-cycle bound itself is checked by `early_cpl_stop_bound` and `early_cpl_stop_ar_held`. A write whose first chunk is shorter than a beat waits for its second read before its first H2D beat, and the documents do not say whether it should. |
-| W ahead of held AWs | A burst's W beats never wait for AWREADY, so they can run up to eight bursts ahead of the AW offers, and a write whose beats have begun is issued even after its function's bus master enable clears (interface specification, Host AXI4 manager). A subordinate that accepts an AW only while WVALID is high still stalls the port once the offered AW and the eight held behind it have sent all their beats, as it would any manager with finite buffering. The AW with W phase of `tb_mbo_host_port` runs such a subordinate at 10% for 480 bursts in each build and stops on a stall. At seeds 1 to 100 it passed, with at most 7 bursts taken ahead of their AW handshakes, so longer or denser runs of short bursts could still reach the limit. The host models of the top-level testbench and of `tb_mbo_intr` fail a W burst that starts more than eight bursts ahead of the AW offers. W ran up to 7 messages ahead in `tb_mbo_intr` at seeds 1 to 4, up to 5 bursts (PF) and 4 (SR-IOV) in `bme_clear_queued` by its clear, and up to 2 in `aw_wait_for_w`, so no test of either model has reached the limit. |
+| W ahead of held AWs | A burst's W beats do not wait for the AW handshake of their own or an earlier burst while they are at most eight bursts ahead of the AW offers, and a write whose beats have begun is issued even after its function's bus master enable clears (interface specification, Host AXI4 manager). A subordinate that accepts an AW only while WVALID is high still stalls the port once the offered AW and the eight held behind it have sent all their beats, as it would any manager with finite buffering. The AW with W phase of `tb_mbo_host_port` runs such a subordinate at 10% for 480 bursts in each build and stops on a stall. At seeds 1 to 100 it passed, with at most 7 bursts taken ahead of their AW handshakes, so longer or denser runs of short bursts could still reach the limit. The host models of the top-level testbench and of `tb_mbo_intr` fail a W burst that starts more than eight bursts ahead of the AW offers. W ran up to 7 messages ahead in `tb_mbo_intr` at seeds 1 to 4, up to 5 bursts (PF) and 4 (SR-IOV) in `bme_clear_queued` by its clear, and up to 2 in `aw_wait_for_w`, so no test of either model has reached the limit. |
 | Write port tests against a strict subordinate | `aw_wait_for_w` switches its host to a looser AWREADY rule once every data beat has been taken, so the CQE and MSI-X writes at the end of each phase go out under that looser host, and a design whose CQE or MSI-X beats waited for an earlier AW would pass. Under the strict rule the AW of the last one-beat write never sees WVALID again, whatever the manager does. `aw_only_with_w` raises AWREADY in the cycle after WVALID or while beats are held ahead, so it catches W waiting for its own AW but not for an earlier one. The host port grants no write whose ID already waits in its held AW entries. That write's W would wait for AWREADY, but the present write clients hold an ID until its response, so no input reaches it. |
 | Reads of a cut command | After a disable closes a tag, up to four reads of the command that already wait in the host port or at the head of the read mover's AR queue can still be issued, which the interface specification allows. No test checks that bound at a disable. |
 | Record window of the SQ delete test | `delete_sq_claims_in_flight` lets the records and hand-overs of the claimed entries arrive up to 64 cycles after the delete's answer. It accepts a hand-over in place of an `ERR_CMD_SQ_DELETING` record for any entry, although with fetch reads answered after at least 300 cycles every entry reaches the parser while the delete runs, and it only requires that some entry is reported. |
@@ -259,7 +259,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Read mover stops during a drain | The specification sets no limit on the beats that may still leave after a stop, and the design sends up to about four. When every read of a command has returned before its stop, a design that ignored the stop would pass every check at the ports, and the walker cut check and the stop check count already-read data differently, so the specification should say which it means. |
 | MSI-X merging of an unmasked vector | A CQE that makes an unmasked vector due before its message starts shares that message, and a CQE after the start gets a message of its own. The specification leaves that merge free, so the top-level checks also pass one message per CQE, and `msix_merge_mask` and `msix_merge_threshold` run in the PF build only. The test plan places that merge rule in the interrupt block's own testbench (`tb_mbo_intr`), with AW held back. |
 | Reference model windows | The model accepts the code of any list error whose read began within 16 cycles after the first revealing read ended. The bytes of beats after a list error are not checked, because the specification does not define them. The MSI-X time window ends at the due cycle plus one tick, 16 cycles and the vector count, and the unmask window opens 10 cycles before the register write returns, so an early message after an unmask is caught only by the message count. |
-| Checkers and tests not run against a planted fault | The W lead check of the top-level host model did not fail with the held AW depth raised to 9 or 16, in 13 runs of 9 tests. The two tests that report the lead run W at most five bursts ahead of the AW offers, and `a_w_lead` takes its bound from that depth, so it moves with the fault. The W lead check of the `tb_mbo_intr` host model has been seen to fail only with its bound lowered. With a held write left uncancelled at a bus master clear, `bme_clear_queued` fails at one of six seeds, where the scoreboard's bus master check fails 17 cycles after the host port assertions, and passes unchanged at the other five. The offer-cycle tracker's check failed alone only after an assertion of the parser checker, and the MSI-X merge tests fail on a planted mask and threshold fault (verification plan, Testbench checks against planted faults). `a_w_issued` of the host port write checker has not been seen to fail, because every fault tried in the host port bench reaches the bench's W beat check first, which stops the run, and it was not probed in the top-level testbench. `a_admin_passes` of the fetcher checker has not been seen to fail either, because the fetcher bench's own check of the same rule stops the run a cycle earlier (`make probes`, p21). `a_cancel_unbegun` and `a_offer_committed` fail only in the same cycle as assertions of the address checker (p19, p20). No fault has been planted against the admin wait list assertions of the SR-IOV arbiter proof or against the write mover benches' check that a new tag takes an open context only once the old tag's beats are all queued. `a_aw_match` fails only in the same cycle as `a_offer_order`, which checks the same AW offer, `a_ready_copy` fails only together with another assertion of the grant checker, and `a_beat_owed` was seen to fail only after a drain assertion of the read mover (`make probes`). The write-side checker takes the cancels from the block's own settle signals, and `a_fate_room` reads the settle queue's own signals. The completion engine's data-error checks take the moment of the CQE status read from inside the CQ stage, and a report that comes after the free cannot be told at the engine's ports from one for the tag's next command. The host memory model keeps an AW tracker of its own. |
+| Checkers and tests not run against a planted fault | The W lead check of the top-level host model did not fail with the held AW depth raised to 9 or 16, in 14 runs of 9 tests. The two tests that report the lead run W at most five bursts ahead of the AW offers, and `a_w_lead` takes its bound from that depth, so it moves with the fault. The W lead check of the `tb_mbo_intr` host model has been seen to fail only with its bound lowered. With a held write left uncancelled at a bus master clear, `bme_clear_queued` fails at one of six seeds, where the scoreboard's bus master check fails 17 cycles after the host port assertions, and passes unchanged at the other five. The offer-cycle tracker's check failed alone only after an assertion of the parser checker, and the MSI-X merge tests fail on a planted mask and threshold fault (verification plan, Testbench checks against planted faults). `a_w_issued` of the host port write checker has not been seen to fail, because every fault tried in the host port bench reaches the bench's W beat check first, which stops the run, and it was not probed in the top-level testbench. `a_admin_passes` of the fetcher checker has not been seen to fail either, because the fetcher bench's own check of the same rule stops the run a cycle earlier (`make probes`, p21). `a_cancel_unbegun` and `a_offer_committed` fail only in the same cycle as assertions of the address checker (p19, p20). No fault has been planted against the admin wait list assertions of the SR-IOV arbiter proof or against the write mover benches' check that a new tag takes an open context only once the old tag's beats are all queued. `a_aw_match` fails only in the same cycle as `a_offer_order`, which checks the same AW offer, `a_ready_copy` fails only together with another assertion of the grant checker, and `a_beat_owed` was seen to fail only after a drain assertion of the read mover (`make probes`). The write-side checker takes the cancels from the block's own settle signals, and `a_fate_room` reads the settle queue's own signals. The completion engine's data-error checks take the moment of the CQE status read from inside the CQ stage, and a report that comes after the free cannot be told at the engine's ports from one for the tag's next command. The host memory model keeps an AW tracker of its own. |
 | Equivalence checks outside the tree | The CQ pick's register move and the write request block's arbitration were checked by a Yosys equivalence induction and a SymbiYosys k-induction in build folders, and their scripts are not in the tree. |
 | Two planted faults are waived | The CQ operation default (`m06`) and the list slot pick default (`m09`) change only registered state that never reaches a valid output. The reasons are in `dv/mutants/mutants.tsv`, and no eqy proof was written for them. |
 | Planted faults leave out the top | `rtl/top` and `rtl/common/asap7` have no share of the 30 faults. A fault in the top would need a top testbench build of 10 to 20 minutes, and the asap7 folder holds macro simulation models. |
@@ -269,7 +269,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Coverage-directed search | `make cdg` gained no branch over the 1,980 of 2,015 PF branches of its baseline, so no winning knob set is committed. The search has run in the PF build only. |
 | Search runs that failed on data | In the last `make cdg` search, four runs failed with up to 28 H2D bytes differing from the model after a host read error on a write whose PRP1 carries a dword offset, and two with the H2D stream ending after 32 bytes after a list read error on an H2D list command. The cases `read_error_offset` and `list_read_error_h2d` made from them pass, and the cause of the six failures was not traced. |
 | Reach of the formal proofs | The grant-wait proofs are bounded at 24 cycles, with the PF group ring at two groups of two SQs and the SR-IOV function ring at two functions of two SQs, so the admin wait list of the SR-IOV proof never holds more than two SQs. In the exactly-once fetch proof the reads of the shared ID wait in two queues, admin and I/O, beside the queue of the other IDs. No cover shows an admin read passing an older I/O read of the shared ID, and at 2 I/O slots and 2 read IDs (`fetch_once`, `fetch_reach`) the harness simulations gave only 0 to 4 such passes (`make formal`, `sim_fetch_small`, seeds 1 to 3), because the one I/O slot of that ID can be passed only behind an offer held at the host port. Among the proofs, an I/O ring of more than one round and a fetch buffer in two RAMs are reached only by `fetch_once_ids`, at 8 I/O and 2 admin slots on 4 IDs, whose harness simulations gave 97 to 139 passes (`sim_fetch_ids`). That job reads the fetch buffer from a copy of the RAM model with its flop limit raised to 8,192 bits, because the model would otherwise map the buffer to the macro model, which the proof does not read. No cover job runs at that size, and no cover shows every slot of the fetch proof reused twice. |
-| Margins of units alone | At SR-IOV size the arbiter has the least setup margin alone, +126.6 ps (67,376 cells, from `parse_arb_entry_done_valid` into the admin claim size register `admin_limit_s1`), and the parser +148.4 ps. The walker, both movers, the completion engine, the interrupt block, the controller and `fn_arb` were not run at SR-IOV size at the RTL of their last change. The error merge has no size parameter. |
+| Margins of units alone | At SR-IOV size the arbiter has the least setup margin alone, +141.8 ps (69,449 cells, from `parse_arb_entry_done` into the claim size register `io_limit_s1`), and the parser +148.4 ps (`make synth-sriov-units`). The error merge has no size parameter. |
 | PF setup before placement | At the present RTL `make synth-pf` gives −63.5 ps setup at WC (TNS −134.7 ps) on two paths from the parser's I/O dispatch queue into the walker's registration match registers. Both pass an `AOI21x1` that drives 18 loads with a slew of 1,016 ps, three times the Liberty limit, which the timing script's driver resizing cannot repair without placement. Gate sizing alone on the same netlist gives +1.0 ps (implementation guide, Timing notes). The placement steps of the flow buffer such nets, but no whole build has been placed, so the miss stands. The same paths had +279.7 ps at commit b1d4182 with the same parser and walker RTL. |
 | Hold margin of the whole builds | The PF build has +4.5 ps and the SR-IOV build +2.3 ps hold at BC before clock tree synthesis, so a layout of a whole build must keep the hold repair of the unit layouts. |
 | Port budgets | Every input has a hold delay of 100 ps and every output 0, and a synthesis alone times hold with an ideal clock, so its hold figures say little about the ports. The setup budgets of 30% on each side leave paths between units to the whole-build synthesis before placement, so the unit runs do not cover paths between units. |
