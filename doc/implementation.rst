@@ -68,7 +68,7 @@ Layout
 The runs go one after another in ``PNR_DIR`` (``build/pnr`` by default) on ``PNR_CORES`` cores
 (4 by default). ``PNR_UNITS`` selects some units, and ``make pnr-<unit>`` lays out one.
 ``make pnr-report`` prints the table again from the folders that exist. At SR-IOV size the
-arbiter has 66,351 cells, so the unit list lays it out at PF size and the SR-IOV function arbiter
+arbiter has 69,449 cells, so the unit list lays it out at PF size and the SR-IOV function arbiter
 on its own.
 
 A unit is laid out at the size it has in its build where it is under about 40,000 cells. A larger
@@ -98,18 +98,19 @@ size.
    * - qctx
      - ``mbo_qctx``
      - PF size
-     - 37,071 and 30 macros (commit ccade84)
+     - 37,071 and 30 macros (commit 11b65ff)
    * - sq_arb
      - ``mbo_sq_arb``
      - PF size
-     - 13,313 (commit 14ef61f)
+     - 13,229 (commit 11b65ff)
    * - sq_fetch
      - ``mbo_sq_fetch``
      - 16 I/O and 4 admin slots (``IO_SLOTS``, ``ADMIN_SLOTS``), which keep the 8 read IDs, both
        class rings, the admin slots with their buffer macro and shared read ID, the parser queues
        and the drain and offer paths, and leave out half of the I/O slot records, read queues
        and slot lists and one of the two I/O buffer macros
-     - 32,340 and 2 macros at the layout size, 46,713 and 3 macros at PF size
+     - 32,665 and 2 macros at the layout size (commit 1246d39), 46,693 and 3 macros at PF size
+       (commit 11b65ff)
    * - cmd_parse
      - ``mbo_cmd_parse``
      - in three pieces at PF size (see Units in pieces)
@@ -121,14 +122,14 @@ size.
        macros at PF size (commit 4cc8acc)
    * - rd_mover
      - ``mbo_rd_mover``
-     - ``NUM_TAGS`` 128, ``NUM_SLOTS`` 16, the largest powers of two under the limit, because the
+     - ``NUM_TAGS`` 64, ``NUM_SLOTS`` 16, the largest powers of two under the limit, because the
        FIFOs and the slot table that the slot count sets hold most of the flops
-     - 39,594 and 8 macros at the layout size (commit 74d947b), 75,893 and 24 macros at PF size
+     - 39,295 and 8 macros at the layout size (commit 25d1e47), 75,893 and 24 macros at PF size
        (commit c1ba143)
    * - wr_mover
      - ``mbo_wr_mover``
      - in five pieces at PF size (see Units in pieces)
-     - 109,019 and 64 macros (commit e96afdc, RTL changed since)
+     - 110,075 and 64 macros (commit 11b65ff)
    * - cpl
      - ``mbo_cpl``
      - in five pieces at PF size (see Units in pieces)
@@ -140,7 +141,7 @@ size.
    * - host_port
      - ``mbo_host_port``
      - PF size
-     - 19,527 (commit cee8855)
+     - 23,120 (commit 11b65ff)
    * - ctrl
      - ``mbo_ctrl``
      - PF size
@@ -152,7 +153,7 @@ size.
    * - fn_arb
      - ``mbo_sq_arb_fn``
      - SR-IOV size (32 functions)
-     - 19,305 (commit 74d947b, RTL changed since)
+     - 19,062 (commit 11b65ff)
 
 Six units are past the limit at PF size: the fetcher, the parser, the PRP walker, both movers and
 the completion engine. The fetcher and the read mover are laid out at reduced sizes. The parser,
@@ -235,8 +236,11 @@ the command line.
      - ``NUM_TAGS`` 256, ``NUM_SLOTS`` 16
      - 41,468 and 8 macros
    * - rd_mover
-     - ``NUM_TAGS`` 128, ``NUM_SLOTS`` 16
+     - ``NUM_TAGS`` 128, ``NUM_SLOTS`` 16 (commit 74d947b)
      - 39,594 and 8 macros
+   * - rd_mover
+     - ``NUM_TAGS`` 64, ``NUM_SLOTS`` 16 (commit 25d1e47)
+     - 39,295 and 8 macros
    * - wr_mover
      - ``CONTEXTS`` 16
      - 62,202 and 32 macros
@@ -838,7 +842,8 @@ clock tree synthesis with the setup and hold margins of every run, followed by d
      - ``CORE_UTILIZATION`` 40
      - Its room and limit outputs come from a deep select after the grant registers, and in a
        core of 30% the clock tree latency left them 55.4 ps short of the output budget after the
-       repair at global routing. In a core of 40% the shortfall was 12.5 ps.
+       repair at global routing. In a core of 40% the estimate after the repair at global routing
+       is 12.5 ps short, and the routed design meets setup with +30.8 ps.
 
 After the flow's last step a check script (``syn/pnr_check.tcl``) loads the routed design with its
 extracted parasitics and reports the cell count without fill and tap cells, the cell area, the
@@ -1246,13 +1251,13 @@ whole-build syntheses. The detailed router of the completion engine's list piece
 35,132 cells after synthesis) passed 15 GB in its first pass in an earlier run, and the piece was
 not run again.
 
-The fetcher is past the limit at PF size (46,713 cells and 3 macros) and is laid out at 16 I/O and
-4 admin slots with the hold repair settings of ``cmd_parse_held`` (see Settings of single runs). At
-that size ``make pnr-synth-sq_fetch`` gives 32,340 cells and 2 macros, and ``make
-pnr-time-sq_fetch`` gives +233.6 ps setup at WC, from ``parse_fetch_io_ready`` to
-``fetch_parse_sqe``, and +1.4 ps hold at BC from the R beat register (``r_s1``) into the write data
-of the admin slots' 64 × 256 macro. At PF size the worst setup path is the same (+221.6 ps at WC),
-and the same hold path has +4.5 ps at BC.
+The fetcher is past the limit at PF size (46,693 cells and 3 macros) and is laid out at 16 I/O and
+4 admin slots with the hold repair settings of ``cmd_parse_held`` and margins of its own (see
+Settings of single runs). At that size ``make pnr-synth-sq_fetch`` gives 32,665 cells and 2
+macros, and ``make pnr-time-sq_fetch`` gives +165.9 ps setup at WC and +1.4 ps hold at BC from the
+R beat register (``r_s1``) into the write data of the admin slots' 64 × 256 macro. At PF size the
+worst setup path runs from ``parse_fetch_io_ready`` to ``fetch_parse_sqe`` (+236.1 ps at WC), and
+the same hold path has +4.5 ps at BC.
 
 Besides the units and pieces in the table of earlier RTL, the read mover at its layout size,
 ``cmd_parse_tags``, ``cpl_list``, ``wr_mover_align`` and ``prp_walk_list`` have no layout at the
@@ -1813,8 +1818,8 @@ follows the pick, and a registration writes its valid bit under its own tag. Its
 is the input to output path from ``parse_walk_reg_valid`` to ``walk_wr_req_ready``.
 
 The function arbiter's ``fn_underflow`` output, which only the bound checker reads, comes from a
-flop, and the checker compares it with the function state of the cycle before. Its worst path runs
-from the registered claim size to ``fn_room``.
+flop, and the checker compares it with the function state of the cycle before. Its worst path at SR-IOV
+size runs from ``fn_work`` to ``fn_request``, from an input to an output.
 
 Each pool of the arbiter adds the claim of the picked function's offer ahead of the grant, which
 only selects between the two counts, so no path runs from ``ctrl_all_fn_state`` through the

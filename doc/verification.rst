@@ -166,7 +166,7 @@ group, so it catches a walker that fails the group from that line.
        read. No data read of the command may be first offered more than 200 cycles after
        its completion request is accepted. This default only catches reads that ignore the stop.
        The specification's bound of 6 cycles is held by ``early_cpl_stop_bound``,
-       ``early_cpl_stop_ar_held`` and ``early_cpl_stop_ar_long``, which set the window to 6. The CQE of the command must come after its cut ``tlast``, so no
+       ``early_cpl_stop_ar_held``, ``early_cpl_stop_ar_long`` and ``early_cpl_stop_ar_serial``, which set the window to 6. The CQE of the command must come after its cut ``tlast``, so no
        beat leaves under a tag that its CQE has freed.
    * - D2H bytes after a list error
      - none before release, exactly the pages ahead of the failed entry after it
@@ -631,7 +631,8 @@ directed at one feature or corner case each.
      - 2
      - the same writes and checks with each write rung once the one before it has ended its H2D
        data, and ARREADY high in 10% of the cycles outside the holds, so that every write has reads
-       left at its completion (seeds 1 to 40 in both builds).
+       left at its completion. Seeds 1 and 2 are in the suite, and seeds 1 to 40 passed in runs of
+       the test alone in both builds.
    * - ``aw_only_with_w``
      - 2
      - in both builds, eight 4 KiB reads on one SQ while the host raises AWREADY only once a W
