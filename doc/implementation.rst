@@ -536,8 +536,8 @@ macros. The cells outside the pieces come from the hierarchy tables above.
      - +37.3
    * - cmd_parse_tags
      - ``mbo_cmd_parse_tags``, ``NUM_FUNCS`` 1, ``IO_TAG_COUNT`` 1024
-     - 30,994 and 100 macros
-     - +493.9
+     - 31,823 and 100 macros
+     - +443.6
      - +19.3
    * - outside the parser's pieces
      - pipeline, opcode table, dispatch logic
@@ -547,18 +547,18 @@ macros. The cells outside the pieces come from the hierarchy tables above.
    * - wr_mover_align
      - ``mbo_wr_align``, ``CONTEXTS`` 32, ``RING_BEATS`` 64
      - 24,861 and 64 macros
-     - +342.5
+     - +328.6
      - +7.5
    * - wr_mover_ctx
      - ``mbo_wr_ctx``, ``CONTEXTS`` 32
-     - 34,929
-     - +331.5
-     - +36.4
+     - 33,908
+     - +329.1
+     - +35.9
    * - wr_mover_req
      - ``mbo_wr_req``, ``NUM_FUNCS`` 1, ``CONTEXTS`` 32
-     - 28,649
-     - +158.5
-     - +42.5
+     - 28,240
+     - +127.4
+     - +38.5
    * - wr_mover_drain
      - ``mbo_wr_drain``, ``NUM_FUNCS`` 1, ``CONTEXTS`` 32
      - 19,826
@@ -608,7 +608,7 @@ macros. The cells outside the pieces come from the hierarchy tables above.
 Every piece fits the limit and meets setup at WC and hold at BC alone. The write mover's request
 piece registers its drop grant, record flag and covered write position, so no path runs from a
 context's walk request (``ctx_want_walk``) through the arbitration to an output. Its worst path
-runs from the walker's answer (``walk_wr_rsp``) through the cursor sum to ``rsp_req_next``, an
+runs from the walker's answer (``walk_wr_rsp``) through the beat count to ``rsp_beats_m1``, an
 input-to-output path of the piece. The drain piece's worst path runs from a slot's context flags
 (``slot_ctxs``) through the slot pick to ``finish``, because a slot's answer depends on registered
 flags only. The response piece's worst path runs from the error port's ready (``err_wr_ready``) to
