@@ -1056,8 +1056,8 @@ ps. The first table holds the runs whose RTL is the same in the tree as laid out
      - 0
 
 Every run in the table routed every net with 0 DRC violations and meets setup and hold at both
-corners. The queue contexts ran at the RTL of commit 8722552 in a core of 40% utilization (see
-Settings of single runs), and their worst WC path runs from ``ctrl_qctx_op_valid`` to
+corners. The queue contexts ran at commit 8722552, whose queue context logic is that of the present RTL,
+in a core of 40% utilization (see Settings of single runs), and their worst WC path runs from ``ctrl_qctx_op_valid`` to
 ``qctx_regs_commit_ready``, a path from an input to an output. The host port's worst WC path runs
 from the fetcher's AR request (``fetch_hport_ar``) to the walker's AR ready (``hport_walk_ar_ready``),
 again from an input to an output. The held-command piece's worst WC path
