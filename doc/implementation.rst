@@ -1015,13 +1015,13 @@ ps. The first table holds the runs whose RTL is the same in the tree as laid out
      - 0
      - 0
    * - sq_fetch (16 I/O and 4 admin slots)
-     - 36,162
-     - 4,957.0
+     - 39,628
+     - 5,221.4
      - 2
-     - +35.8
-     - +79.4
-     - +354.7
-     - +7.4
+     - +22.2
+     - +82.7
+     - +334.4
+     - +15.1
      - 0
      - 0
    * - wr_mover_drain (piece)
@@ -1153,11 +1153,11 @@ BC is at the write data of a macro.
      - 0 after 7 passes, 37 minutes, 10.6 GB, the router resumed after a stop to leave
        memory
    * - sq_fetch
-     - 3
-     - 8,157, 13 minutes
-     - 877, 15 minutes
-     - 468, 6 minutes
-     - 0 after 5 passes, 42 minutes, 13.6 GB, 59 minutes in all
+     - 2
+     - 8,191, 16 minutes
+     - 894, 21 minutes
+     - 420, 7 minutes
+     - 0 after 4 passes, 53 minutes, 13.2 GB
    * - wr_mover_drain
      - 3
      - 8,372, 18 minutes

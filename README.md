@@ -191,7 +191,7 @@ Layouts at the present RTL and port budgets (`make pnr-<unit>`, read by `make pn
 | SR-IOV function arbiter (`fn_arb`) | 20,354 | 2,631.1 | 0 | +30.8 | +36.8 | +406.2 | +41.1 | 0 | 0 |
 | arbiter (`sq_arb`) | 13,939 | 1,619.6 | 0 | +78.5 | +31.9 | +696.1 | +37.1 | 0 | 0 |
 | interrupts (`intr`) | 25,978 | 3,750.0 | 12 | +242.6 | +82.1 | +711.8 | +5.8 | 0 | 0 |
-| fetcher (`sq_fetch`) at 16 I/O and 4 admin slots | 36,162 | 4,957.0 | 2 | +35.8 | +79.4 | +354.7 | +7.4 | 0 | 0 |
+| fetcher (`sq_fetch`) at 16 I/O and 4 admin slots | 39,628 | 5,221.4 | 2 | +22.2 | +82.7 | +334.4 | +15.1 | 0 | 0 |
 | `wr_mover_drain` | 19,852 | 2,893.0 | 0 | +30.9 | +38.8 | +615.4 | +39.2 | 0 | 0 |
 | `cmd_parse_queue` | 23,493 | 3,046.2 | 0 | +56.8 | +63.0 | +438.9 | +37.3 | 0 | 0 |
 | `wr_mover_resp` | 9,320 | 1,179.4 | 0 | +210.0 | +29.2 | +497.7 | +37.2 | 0 | 0 |
