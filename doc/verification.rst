@@ -1294,7 +1294,8 @@ harness simulation ``sim_arb_ring`` runs one function of 16 I/O SQs in four grou
 Results
 ~~~~~~~
 
-The times of the table come from runs on a loaded machine, which are described below it.
+The times of the table come from ``make formal`` on 2 jobs in the 2-core CI run on commit 11b65ff,
+whose other cores ran layouts.
 
 .. list-table::
    :header-rows: 1
@@ -1308,44 +1309,44 @@ The times of the table come from runs on a loaded machine, which are described b
      - 2 I/O and 2 admin slots, 2 IDs, 2 reads an ID, 2 entries a claim, 2 queues, 2 functions
      - smtbmc bitwuzla, sby mode ``prove``
      - induction over 1 cycle, unbounded
-     - pass, 6 to 9 s
+     - pass, 11 s
    * - ``fetch_once_ids``
      - 8 I/O and 2 admin slots, 4 IDs, 2 reads an ID, 2 entries a claim, 2 queues, 2 functions,
        buffer in flops
      - smtbmc bitwuzla, sby mode ``prove``
      - induction over 1 cycle, unbounded
-     - pass, 170 to 185 s
+     - pass, 174 s
    * - ``arb_wait_pf``
      - 1 function, 4 I/O SQs
      - smtbmc bitwuzla
      - 24
-     - pass, 31 s
+     - pass, 26 s
    * - ``arb_wait_sriov``
      - 2 functions, 2 I/O SQs each
      - smtbmc bitwuzla
      - 24
-     - pass, 52 s
+     - pass, 46 s
    * - ``arb_wait_ring``
      - 1 function, 4 I/O SQs in two groups of 2
      - smtbmc bitwuzla
      - 24
-     - pass, 22 s
+     - pass, 25 s
    * - ``fetch_reach``
      - as ``fetch_once``, no stalls, no invariants
      - smtbmc bitwuzla cover
      - 30
-     - every cover reached, the last at step 20, 17 to 20 s
+     - every cover reached, the last at step 20, 19 s
    * - ``arb_reach_pf``, ``arb_reach_sriov``, ``arb_reach_ring``
      - as above
      - smtbmc cover
      - 24, 24, 24
-     - every cover reached, 5 s, 252 s and 8 s. The last SR-IOV cover, the watched admin SQ's
+     - every cover reached, 5 s, 337 s and 8 s. The last SR-IOV cover, the watched admin SQ's
        grant after another function's, is reached at step 12
    * - ``sim_fetch_s<n>``
      - full package, 4 queues, 40,000 cycles, seeds 1 to 3, every invariant but the buffer words
      - Verilator
      - none
-     - pass, 22 to 25 s each
+     - pass, 21 to 25 s each
    * - ``sim_fetch_small_s<n>``
      - proof package, 4 queues, 40,000 cycles, seeds 1 to 3, every invariant
      - Verilator
@@ -1355,7 +1356,7 @@ The times of the table come from runs on a loaded machine, which are described b
      - package of ``fetch_once_ids``, 4 queues, 40,000 cycles, seeds 1 to 3, every invariant
      - Verilator
      - none
-     - pass, 2 to 3 s each
+     - pass, 3 s each
    * - ``sim_arb_pf_s<n>``, ``sim_arb_sriov_s<n>``, ``sim_arb_ring_s<n>``
      - 1 function of 16 I/O SQs, 4 functions of 8, 1 function of 16 in groups of 4, 100,000
        cycles, seeds 1 to 3
@@ -1371,11 +1372,7 @@ up to ``FORMAL_JOBS`` jobs at once (the number of cores by default), in the orde
 with the proofs first, prints each result as its job finishes and ends with a count line. A
 failure, an error, a time-out (``FORMAL_TIMEOUT``, 900 s a job) or an unreached cover fails the
 target. The count and time of the whole target in the suite run are given in the README under
-Measured results. The arbiter times in the table come from a run of the six arbiter sby jobs and
-the nine arbiter simulations alone on 2 jobs (``FORMAL_JOBS=2``) on a machine shared with layout
-runs. The fetch times, for the three fetch sby jobs and the nine fetch simulations, come from two
-runs of those 12 jobs alone on 2 jobs, which passed in 170 s and 185 s after the harness builds on
-a machine under a load of about 7. You can run such a subset
+Measured results. You can run a subset
 by setting ``FORMAL_PROOFS`` and ``FORMAL_SIMS`` on the ``make formal`` command line to the rows of
 ``dv/formal/formal.mk`` that you want. A failed induction step
 does not always come with a trace from reset, because the base case covers the reset cycle only.
