@@ -1054,6 +1054,16 @@ ps. The first table holds the runs whose RTL is the same in the tree as laid out
      - +37.2
      - 0
      - 0
+   * - rd_mover (64 tags, 16 slots)
+     - 44,949
+     - 6,014.7
+     - 8
+     - +37.5
+     - +50.4
+     - +397.0
+     - +8.3
+     - 0
+     - 0
 
 Every run in the table routed every net with 0 DRC violations and meets setup and hold at both
 corners. The queue contexts ran at commit 8722552, whose queue context logic is that of the present RTL,
@@ -1182,74 +1192,60 @@ BC is at the write data of a macro.
      - 132, 4 minutes
      - 53, 1 minute
      - 0 after 4 passes, 10 minutes, 4.7 GB, 16 minutes in all
+   * - rd_mover
+     - 3
+     - not kept
+     - not kept
+     - not kept
+     - 0, 50 minutes, 15.2 GB
 
-A row that gives a commit is a layout of earlier RTL (see the table below). Each run took 2 or 3
-threads beside builds, tests and syntheses on the other cores of an 8-core machine. The time "in
-all" runs from the start of synthesis to the end of the flow's last step.
+Each run took 2 or 3 threads beside builds, tests and syntheses on the other cores of an 8-core
+machine. The time "in all" runs from the start of synthesis to the end of the flow's last step. The
+read mover's run was made on the read mover RTL of the present tree at its present layout size, and
+its folder, with the router's log, was not kept.
 
-.. list-table:: Routed units and pieces of earlier RTL
+The write mover's context and request pieces were taken through the flow at the present RTL and
+miss a check. Their figures come from the flow's reports, because neither reached the check script.
+
+.. list-table:: Runs at the present RTL that miss a check
    :header-rows: 1
 
-   * - unit
-     - RTL commit
-     - cells
-     - area (µm²)
-     - macros
-     - setup WC
-     - hold WC
-     - setup BC
-     - hold BC
-     - DRC
-     - unrouted
-   * - wr_mover_ctx (piece)
-     - b54f89d
-     - 25,489
-     - 3,707.4
-     - 0
-     - +45.0
-     - +22.3
-     - +444.2
-     - +36.5
-     - 0
-     - 0
-   * - wr_mover_req (piece), misses setup
-     - b54f89d
-     - 17,565
-     - 2,394.9
-     - 0
-     - −8.7
-     - +51.7
-     - +373.3
-     - +38.3
-     - 0
-     - 0
+   * - piece
+     - attempts
+     - best run
+   * - ``wr_mover_ctx``
+     - Three in a core of 26%. The global route of the first stopped on an overflow of 149 in the
+       patch where the D2H data crosses to the ring write data. In the second, with
+       ``-allow_congestion``, the incremental route after the repair stopped on the same overflow
+       (GRT-0232).
+     - The third, with the layer capacity of ``syn/grt_layers.tcl``, routed globally without
+       overflow at 19.4% use and 48,285 placed instances. After the repair at global routing the
+       setup slack at WC is −63.4 ps on the path from a context state register through the
+       eviction settle check (``others_idle``, ``victim_ready``) to the ``evict_ready`` output,
+       behind 294 ps of clock tree, and hold is met. Its detailed router on 2 threads left 17,292,
+       3,640, 3,169 and 1,066 violations after its first four passes (26, 26, 17 and 10 minutes)
+       and 520 after its eleventh, at 15.8 GB, and was stopped to leave time for other runs.
+   * - ``wr_mover_req``
+     - Two. In a core of 25% pin placement stopped, because its 5,275 ports need a longer edge.
+     - In its core of 22% the global route had no overflow at 29.5% use, with 35,302 placed
+       instances. After the repair at global routing the setup slack at WC is −38.8 ps on the
+       path from the walker's answer (``walk_wr_rsp``) through the beat count to
+       ``rsp_beats_m1``, from an input to an output. Its detailed router was not run. In earlier
+       runs at this core, on RTL before the last change of the piece, it left 14,900, 3,593 and
+       3,109 violations after its first three passes (57, 35 and 20 minutes on 3 threads, 15.3 GB).
 
-The RTL of each unit in this table differs from the commit given, so its figures do not stand for
-the present design. In the write mover the request piece registers its drop grant on the path that
-missed by 8.7 ps, and the context piece checks held parts with the walker before an eviction. The
-figures of the write mover's pieces after synthesis are in the table of pieces (see Units in
-pieces).
-
-The request and context pieces of the write mover take larger cores for their ports (see Settings
-of single runs). The request piece has 28,630 cells after synthesis at the present RTL. In its core
-of 22% the global route had no overflow, and the timing repair after it found no setup or hold
-violation. Its detailed router left 14,900, 3,593 and 3,109 violations after its first three
-passes (57, 35 and 20 minutes on 3 threads, with a peak of 15.3 GB), and the run was stopped early
-in the fourth pass to leave memory for other runs. In its core of 26% the detailed router of the
-context piece passed 16.1 GB in its first pass and was stopped by the out-of-memory handler after
-28 min 33 s, with 8,261 violations at 90% of that pass.
-
-The write mover's realigner piece (``wr_mover_align``) has 24,861 cells and 64 macros after
-synthesis. Its global router could not remove the overflow in 30 extra iterations, dropped the
-non-default rule of a clock net and was stopped in the 18th iteration of a second round, so it has
-no layout.
+The parser's tag piece (``cmd_parse_tags``, 31,823 cells and 100 macros after synthesis) routed
+globally without overflow at 23.0% use with +0.9 ps setup at WC after the repair, in a core of 25%
+with the halo of Settings of single runs. Its detailed router passed 20 GB in its first pass on 3
+threads and was stopped. The write mover's realigner piece (``wr_mover_align``, 24,861 cells and
+64 macros) routed globally without overflow at 15.9% use in a core of 20%, and its incremental
+route after the repair had not ended after 90 minutes, when it was stopped.
 
 The walker's list piece (``prp_walk_list``) has 37,892 cells after synthesis and 46,630 before
 detailed routing. Its global route had no overflow at 10.1% use. Its detailed router was stopped
-after the first pass (12,894 violations) at 19.4 GB, to leave memory for the suite run and the two
-whole-build syntheses. The detailed router of the completion engine's list piece (``cpl_list``,
-35,132 cells after synthesis) passed 15 GB in its first pass in an earlier run, and the piece was
-not run again.
+after the first pass (12,894 violations) at 19.4 GB, in a run on the present walker RTL. The
+detailed router of the completion engine's list piece (``cpl_list``, 35,132 cells after synthesis)
+passed 15 GB in its first pass in an earlier run, and the piece was not run again.
 
 The fetcher is past the limit at PF size (46,693 cells and 3 macros) and is laid out at 16 I/O and
 4 admin slots with the hold repair settings of ``cmd_parse_held`` and margins of its own (see
@@ -1259,10 +1255,10 @@ R beat register (``r_s1``) into the write data of the admin slots' 64 × 256 mac
 worst setup path runs from ``parse_fetch_io_ready`` to ``fetch_parse_sqe`` (+236.1 ps at WC), and
 the same hold path has +4.5 ps at BC.
 
-Besides the units and pieces in the table of earlier RTL, the read mover at its layout size,
-``cmd_parse_tags``, ``cpl_list``, ``wr_mover_align`` and ``prp_walk_list`` have no layout at the
-present RTL. ``make pnr`` as a whole has therefore not run, and ``make
-pnr-report`` over every unit fails on the units that have no check log.
+``wr_mover_ctx``, ``wr_mover_req``, ``cmd_parse_tags``, ``wr_mover_align``, ``prp_walk_list`` and
+``cpl_list`` have no layout at the present RTL that meets every check. ``make pnr`` as a whole has
+therefore not run, and ``make pnr-report`` over every unit fails on the units that have no check
+log.
 
 Gate-level checks
 -----------------
