@@ -144,7 +144,7 @@ earlier commit was not rerun on the present RTL.
 | admin SQ and 16 I/O SQs kept 64 entries ahead of their fetches, host reads answered in 1 cycle, the command stream and the mailbox held in runs (ready about 12 cycles, held about 24 and 72 cycles) | 2,916 admin and 5,605 I/O commands in a 40,000-cycle window, with both parser heads holding a parsed entry in 93.8% of the cycles and 16 fetched entries of each class waiting in 92.7%. While the parser held a parsed entry of its class and the sink was ready (9,168 cycles on the command stream, 5,457 on the mailbox), each output went at most 2 cycles without a command, against the bound of 4 (seed 1) | `make test` (`top_parse_admin_fair_s1`) |
 | longest wait of the admin and I/O heads of the parser for a shared step, both heads busy | 1 grant to the other head, the bound of the specification (seed 1) | `make test` (`unit_tb_mbo_cmd_parse`) |
 | round-robin grant bound over ready I/O SQs in the arbiter alone | 127 grants (PF), 7 (SR-IOV, per function). With the lower half and the last I/O SQ busy, which puts ready SQs in both groups of 64, at most 64 (PF) and 4 (SR-IOV), and no SQ passed over twice by the same rival | `make test` (`unit_sq_arb`) |
-| wait of a busy admin SQ in the arbiter alone, SR-IOV, function weights 0 to 3, every SQ busy | at most 152 to 155 grants to other functions in all, of which 30 are admin grants, against the admin-grant bound of 141 (seeds 1 to 5). With every admin slot taken the I/O grants during the wait are limited by the I/O slots alone, so the total has no bound in this case | `make test` (`unit_sq_arb`) |
+| wait of a busy admin SQ in the arbiter alone, SR-IOV, function weights 0 to 3, every SQ busy | at most 152 to 155 grants to other functions in all, of which 30 are admin grants, against the bench's bound of 141 admin grants, S − (weight_f + 1) + 31 for the head of the list plus 31 for the SQs listed ahead (seeds 1 to 5). With every admin slot taken the I/O grants during the wait are limited by the I/O slots alone, so the total has no bound in this case | `make test` (`unit_sq_arb`) |
 | wait of an admin SQ rung alone in the arbiter, SR-IOV, eight functions of weight 0 (bound 62), seven with full admin SQs, reads answered after 455 to 465 cycles | at most 32 to 43 grants to other functions for the SQ rung alone, and at most 43 to 51 for every admin SQ of the case (seeds 1 to 5) | `make test` (`unit_sq_arb`) |
 | the same input at the top level, with the fetcher's admin reads first on the shared ID | at most 27 grants and 1,148 cycles (seed 1) and 22 grants and 1,224 cycles (seed 3), 0 of 16 waits over the bound of 62. Seeds 1 to 12 gave 19 to 35 grants | `make test` (`sriov_sriov_admin_wait_s1`, `_s3`) |
 | function round robin in the SR-IOV build, weights 0, 1, 3 and 7 | grant shares 0.0667, 0.1334, 0.2667 and 0.5332 over 19,346 grants, command shares 0.0669, 0.1338, 0.2667 and 0.5326 over 21,688 commands | `make test` (`sriov_fn_shares_s1`) |
