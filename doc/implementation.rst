@@ -1698,7 +1698,7 @@ stands for the SR-IOV build.
      - +869.8
      - +27.8
    * - qctx
-     - ccade84
+     - ec10ef2
      - 67,115
      - +400.2
      - +73.8
@@ -1733,12 +1733,12 @@ stands for the SR-IOV build.
      - +457.3
      - +36.9
    * - prp_walk
-     - ff4ab2d
+     - ec10ef2
      - 109,671
      - +208.9
-     - not recorded
+     - +67.2
      - +470.8
-     - not recorded
+     - +13.4
    * - rd_mover
      - ff4ab2d
      - 78,583
