@@ -230,7 +230,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Excess beats after a completion request | The sender rules forbid D2H beats of a tag after its completion request. If they come anyway, the `ERR_D2H_EXCESS` record made in the cycle the tag's drain slot becomes ready, or in the cycle after, leaves no mark on the tag, so a later drain of the same tag does not wait for it, and the checker `a_drain_after_made` fails on such a drain. No test sends such beats. |
 | Completion CQ binding | A completion is bound at parse, not at fetch, to its SQ's CQ and a 4-bit CQ generation. A completion held across 16 creates of its CQ's ID, which the interface specification does not allow firmware, can post to the last one, an SQ deleted and created again between fetch and parse binds to the new CQ, and the CQE of an SQ deleted and created again carries the new SQ's consumed head. `cpl_sq_deleted` and `cpl_cq_recreated` (both builds) check the binding across an SQ delete and across a CQ deleted and created again 0 to 8 cycles after the completions. |
 | Completion bound to a deleted CQ | Such a completion is dropped only at its post, so behind a full CQ created again with the same ID it waits for that CQ's head doorbell before its tag is freed. |
-| Admin fetch reads on a shared ID | Admin claims have 4 fetch slots of their own, but their reads use fetch ID 7 (ARID 55) together with four I/O slots, because the host port keeps at most four reads outstanding on one ID and the 32 I/O reads fill all eight fetch IDs. The fetcher offers a read of ID 7 only while fewer than four reads of ID 7 are out, and it offers admin reads ahead of the I/O reads of ID 7. Under an I/O load an admin read therefore still waits until a read of ID 7 is answered, at most one host read latency, but not behind the I/O reads of ID 7 claimed before it. An I/O read of ID 7 is passed by at most 4 admin reads and waits at most two host read latencies at the head of its queue (at most 903 cycles with reads answered after 455 to 465 cycles, in the fetcher testbench's admin load case, seeds 1 to 4). With four admin reads out the four I/O reads of ID 7 wait, so 28 I/O reads are out at once, and the I/O class, which drains in claim order, waits at slot 7 for them. In `fetch_io_outstanding` (seed 1) four Get Features rung with 32 I/O reads out took 995 cycles to reach the mailbox in the PF build, with reads answered after 460 cycles, because all four I/O slots of ID 7 were already out. The admin SQs of the 32 functions of the SR-IOV build share the 4 admin slots through the admin wait list, so the function-round bound of an admin SQ's wait covers the whole wait only while an admin slot is free and no other admin SQ waits. With the slots taken, the I/O grants to other functions during the wait are limited by the I/O slots alone (Interface specification, Arbitration). In `sriov_admin_wait` (seeds 1 to 12, bound 62) the admin SQ of function 7 waited at most 35 grants and 1,413 cycles. ID 55 was full in 96% to 97% of the cycles of each wait, and in 83 of the 96 waits all four admin reads were out at some point. In the arbiter testbench's case of eight functions of weight 0 (bound 62), seven of them with full admin SQs and reads answered after 455 to 465 cycles, an admin SQ rung alone waited at most 43 grants and 855 cycles (seeds 1 to 5), and every admin SQ of the case at most 51 grants. The list costs admin throughput when many admin SQs wait. In the arbiter testbench's function round case, with every SQ of the 32 functions busy, 505 of 4,618 grants in 12,139 cycles went to admin SQs (`unit_sq_arb`, seed 1), against 818 of 6,099 in 14,917 cycles for the same bench run on the arbiter RTL without the list. |
+| Admin fetch reads on a shared ID | Admin claims have 4 fetch slots of their own, but their reads use fetch ID 7 (ARID 55) together with four I/O slots, because the host port keeps at most four reads outstanding on one ID and the 32 I/O reads fill all eight fetch IDs. The fetcher offers a read of ID 7 only while fewer than four reads of ID 7 are out, and it offers admin reads ahead of the I/O reads of ID 7. Under an I/O load an admin read therefore still waits until a read of ID 7 is answered, at most one host read latency, but not behind the I/O reads of ID 7 claimed before it. An I/O read of ID 7 is passed by at most 4 admin reads and waits at most two host read latencies at the head of its queue (at most 903 cycles with reads answered after 455 to 465 cycles, in the fetcher testbench's admin load case, seeds 1 to 4). With four admin reads out the four I/O reads of ID 7 wait, so 28 I/O reads are out at once, and the I/O class, which drains in claim order, waits at slot 7 for them. In `fetch_io_outstanding` (seed 1) four Get Features rung with 32 I/O reads out took 995 cycles to reach the mailbox in the PF build, with reads answered after 460 cycles, because all four I/O slots of ID 7 were already out. The admin SQs of the 32 functions of the SR-IOV build share the 4 admin slots through the admin wait list, so the function-round bound of an admin SQ's wait covers the whole wait only while an admin slot is free and no other admin SQ waits. With the slots taken, the I/O grants to other functions during the wait are limited by the I/O slots alone (Interface specification, Arbitration). In `sriov_admin_wait` (seeds 1 to 12, bound 62) the admin SQ of function 7 waited at most 35 grants and 1,413 cycles. ID 55 was full in 96% to 97% of the cycles of each wait, and in 83 of the 96 waits all four admin reads were out at some point. In the arbiter testbench's case of eight functions of weight 0 (bound 62), seven of them with full admin SQs and reads answered after 455 to 465 cycles, an admin SQ rung alone waited at most 43 grants and 855 cycles (seeds 1 to 5), and every admin SQ of the case at most 51 grants. The list costs admin throughput when many admin SQs wait. In the arbiter testbench's function round case, with every SQ of the 32 functions busy, 505 of 4,618 grants in 12,139 cycles went to admin SQs (`unit_sq_arb`, seed 1), because the admin SQs wait in turn on the list for the 4 admin slots. |
 | Admin SQ wait with the admin slots taken | The interface specification (Arbitration) bounds the grants to other functions while an admin SQ waits only while an admin fetch slot is free or the SQ is at the head of the admin wait list with one free. While every one of the 4 admin slots is taken, the I/O grants to other functions are limited only by the 32 I/O slots and the host's read latency. `sriov_admin_wait` holds a bound of 62 grants, S − (weight_f + 1) + 31 at weight 0, for its input, where the slots were taken for most of every wait, and gave at most 27 (seed 1) and 22 (seed 3) in the CI run (`make test`, `sriov_sriov_admin_wait_s1`, `_s3`), and 19 to 35 at seeds 1 to 12. It counts the other functions' fetch reads at their AR handshake in place of grants, so it counts reads granted before the doorbell and misses grants whose read leaves after the watched one. The unit bench's admin slots case holds the same 62. |
 | SQ delete and its claims | The SQ delete waits on a per-SQ count of claimed entries not yet checked by the parser (`mbo_qctx_sq_flight`). The queue contexts have 37,071 cells at PF size and 67,115 at SR-IOV size (`make synth-units`). A tracker per fetch slot would be far smaller but needs the entries to carry their slot. An `FWC_DELETE_SQ` of a live function also waits for the back end when its entries sit behind held commands in the parser, and `delete_sq_claims_in_flight` (both builds) checks that every claimed entry is handed over or reported by 64 cycles after the delete answers. A flop per SQ notes whether it has claimed since its create, so the delete of an SQ created again after a disable does not wait for entries of its last life, and it adds 231 cells at PF size and 225 at SR-IOV size. That rests on the entries of one SQ reaching the parser in claim order, which the exactly-once fetch proof asserts. Were that order broken, a delete would wait longer but never answer early. |
 | Tail commit after an SQ delete | When `FWC_DELETE_SQ` lands in the cycle a pending tail entry's drain is picked, the register block still sends a commit of the unchanged tail for the deleted SQ, where the specification discards the doorbell with the queue. The commit changes nothing and no test fails on it. The drain assertion `a_drain_pending` accepts an entry that a delete wiped in the cycle before its drain, so `delete_sq_doorbell_race` (both builds) passes on that case. |
