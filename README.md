@@ -142,7 +142,7 @@ earlier commit was not rerun on the present RTL.
 | the same weights with three SQs per class at AB 0, 2 and 7 | shares 0.5714, 0.2855 and 0.1431 at each AB, over 6,822, 6,808 and 6,808 fetched entries | `make test` (`top_arb_burst_s1`) |
 | weights changed by `FWC_SET_ARB` under saturated traffic, host reads answered in 4 cycles: HPW 7, MPW 3, LPW 1, AB 3, then HPW 1, MPW 3, LPW 7, AB 2, then equal weights at AB 1 | shares within 0.03 points of the arbitration model in each phase (0.5713, 0.2857, 0.1430, then 0.1428, 0.2856, 0.5716, then 0.3334, 0.3334, 0.3332), largest claims 8, 4 and 2, none of the 848, 2,578 and 7,253 claims whose limits allow 2^AB entries below the model's floor, 1,000 to 1,024 free I/O tags reported | `make test` (`top_arb_set_traffic_s1`) |
 | admin SQ and 16 I/O SQs kept 64 entries ahead of their fetches, host reads answered in 1 cycle, the command stream and the mailbox held in runs (ready about 12 cycles, held about 24 and 72 cycles) | 2,916 admin and 5,605 I/O commands in a 40,000-cycle window, with both parser heads holding a parsed entry in 93.8% of the cycles and 16 fetched entries of each class waiting in 92.7%. While the parser held a parsed entry of its class and the sink was ready (9,168 cycles on the command stream, 5,457 on the mailbox), each output went at most 2 cycles without a command, against the bound of 4 (seed 1) | `make test` (`top_parse_admin_fair_s1`) |
-| longest wait of the admin and I/O heads of the parser for a shared step, both heads busy | 1 grant to the other head, the bound of the specification (seed 1) | `make test` (`unit_tb_mbo_cmd_parse`) |
+| longest wait of the admin and I/O heads of the parser for a shared step, both heads busy | 1 grant to the other head, the bound of the interface specification, Parser checks (seed 1) | `make test` (`unit_tb_mbo_cmd_parse`) |
 | round-robin grant bound over ready I/O SQs in the arbiter alone | 127 grants (PF), 7 (SR-IOV, per function). With the lower half and the last I/O SQ busy, which puts ready SQs in both groups of 64, at most 64 (PF) and 4 (SR-IOV), and no SQ passed over twice by the same rival | `make test` (`unit_sq_arb`) |
 | wait of a busy admin SQ in the arbiter alone, SR-IOV, function weights 0 to 3, every SQ busy | at most 152 to 155 grants to other functions in all, of which 30 are admin grants, against the bench's bound of 141 admin grants, S − (weight_f + 1) + 31 for the head of the list plus 31 for the SQs listed ahead (seeds 1 to 5). With every admin slot taken the I/O grants during the wait are limited by the I/O slots alone, so the total has no bound in this case | `make test` (`unit_sq_arb`) |
 | wait of an admin SQ rung alone in the arbiter, SR-IOV, eight functions of weight 0 (bound 62), seven with full admin SQs, reads answered after 455 to 465 cycles | at most 32 to 43 grants to other functions for the SQ rung alone, and at most 43 to 51 for every admin SQ of the case (seeds 1 to 5) | `make test` (`unit_sq_arb`) |
@@ -233,7 +233,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Admin fetch reads on a shared ID | Admin claims have 4 fetch slots of their own, but their reads use fetch ID 7 (ARID 55) together with four I/O slots, because the host port keeps at most four reads outstanding on one ID and the 32 I/O reads fill all eight fetch IDs. The fetcher offers a read of ID 7 only while fewer than four reads of ID 7 are out, and it offers admin reads ahead of the I/O reads of ID 7. Under an I/O load an admin read therefore still waits until a read of ID 7 is answered, at most one host read latency, but not behind the I/O reads of ID 7 claimed before it. An I/O read of ID 7 is passed by at most 4 admin reads and waits at most two host read latencies at the head of its queue (at most 903 cycles with reads answered after 455 to 465 cycles, in the fetcher testbench's admin load case, seeds 1 to 4). With four admin reads out the four I/O reads of ID 7 wait, so 28 I/O reads are out at once, and the I/O class, which drains in claim order, waits at slot 7 for them. In `fetch_io_outstanding` (seed 1) four Get Features rung with 32 I/O reads out took 995 cycles to reach the mailbox in the PF build, with reads answered after 460 cycles, because all four I/O slots of ID 7 were already out. The admin SQs of the 32 functions of the SR-IOV build share the 4 admin slots through the admin wait list, so the function-round bound of an admin SQ's wait covers the whole wait only while an admin slot is free and no other admin SQ waits. With the slots taken, the I/O grants to other functions during the wait are limited by the I/O slots alone (Interface specification, Arbitration). In `sriov_admin_wait` (seeds 1 to 12, bound 62) the admin SQ of function 7 waited at most 35 grants and 1,413 cycles. ID 55 was full in 96% to 97% of the cycles of each wait, and in 83 of the 96 waits all four admin reads were out at some point. In the arbiter testbench's case of eight functions of weight 0 (bound 62), seven of them with full admin SQs and reads answered after 455 to 465 cycles, an admin SQ rung alone waited at most 43 grants and 855 cycles (seeds 1 to 5), and every admin SQ of the case at most 51 grants. The list costs admin throughput when many admin SQs wait. In the arbiter testbench's function round case, with every SQ of the 32 functions busy, 505 of 4,618 grants in 12,139 cycles went to admin SQs (`unit_sq_arb`, seed 1), because the admin SQs wait in turn on the list for the 4 admin slots. |
 | Admin SQ wait with the admin slots taken | The interface specification (Arbitration) bounds the grants to other functions while an admin SQ waits only while an admin fetch slot is free or the SQ is at the head of the admin wait list with one free. While every one of the 4 admin slots is taken, the I/O grants to other functions are limited only by the 32 I/O slots and the host's read latency. `sriov_admin_wait` holds a bound of 62 grants, S − (weight_f + 1) + 31 at weight 0, for its input, where the slots were taken for most of every wait, and gave at most 27 (seed 1) and 22 (seed 3) in the CI run (`make test`, `sriov_sriov_admin_wait_s1`, `_s3`), and 19 to 35 at seeds 1 to 12. It counts the other functions' fetch reads at their AR handshake in place of grants, so it counts reads granted before the doorbell and misses grants whose read leaves after the watched one. The unit bench's admin slots case holds the same 62. |
 | SQ delete and its claims | The SQ delete waits on a per-SQ count of claimed entries not yet checked by the parser (`mbo_qctx_sq_flight`). The queue contexts have 37,071 cells at PF size and 67,115 at SR-IOV size (`make synth-units`). A tracker per fetch slot would be far smaller but needs the entries to carry their slot. An `FWC_DELETE_SQ` of a live function also waits for the back end when its entries sit behind held commands in the parser, and `delete_sq_claims_in_flight` (both builds) checks that every claimed entry is handed over or reported by 64 cycles after the delete answers. A flop per SQ notes whether it has claimed since its create, so the delete of an SQ created again after a disable does not wait for entries of its last life, and it adds 231 cells at PF size and 225 at SR-IOV size. That rests on the entries of one SQ reaching the parser in claim order, which the exactly-once fetch proof asserts. Were that order broken, a delete would wait longer but never answer early. |
-| Tail commit after an SQ delete | When `FWC_DELETE_SQ` lands in the cycle a pending tail entry's drain is picked, the register block still sends a commit of the unchanged tail for the deleted SQ, where the specification discards the doorbell with the queue. The commit changes nothing and no test fails on it. The drain assertion `a_drain_pending` accepts an entry that a delete wiped in the cycle before its drain, so `delete_sq_doorbell_race` (both builds) passes on that case. |
+| Tail commit after an SQ delete | When `FWC_DELETE_SQ` lands in the cycle a pending tail entry's drain is picked, the register block still sends a commit of the unchanged tail for the deleted SQ, where the interface specification (Queue deletion with commands outstanding) discards the doorbell with the queue. The commit changes nothing and no test fails on it. The drain assertion `a_drain_pending` accepts an entry that a delete wiped in the cycle before its drain, so `delete_sq_doorbell_race` (both builds) passes on that case. |
 | Outstanding limit lowered | In the first cycle after `FWC_SET_FN_ARB` lowers a function's outstanding limit, a grant picked a cycle earlier against the old limit can still be made. The assertion `a_outstanding` accepts such a grant, and `sriov_fn_limit_lowered_s1` lowers the limit with no entries rung, so no top-level test meets that cycle. |
 | Walker slots at a disable | At a disable the walker frees the list slots of commands already handed over once their reads return, so their later closes find no slot. No test shows harm. |
 | Scoreboard at a bus master clear | The scoreboard treats the data of a read that was on offer when bus mastering cleared as valid, so a design that also failed that read would be reported wrong. For a D2H command under way at the clear, the expected status follows from the bytes the design wrote, and which of its writes were blocked is not checked. `ERR_BME_BLOCKED` is expected 1 to 512 times over a test, not per phase. The writes issued after a clear are judged by what the ports show. A write other than the one on offer passes when its first W beat was on the bus by the cycle after the clear or before its AW was first offered, so a write that the block took and began after the clear also passes when its beats lead its AW, within the bound of nine, and a write begun inside the block before the clear whose AW is offered ahead of its first bus beat would be reported wrong. That such a write had its first beat taken from its client before the clear is checked only at the host port, by `a_offer_committed` and `a_cancel_unbegun` and by the held address and committed write phases of `tb_mbo_host_port`. |
@@ -245,21 +245,21 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Record window of the SQ delete test | `delete_sq_claims_in_flight` lets the records and hand-overs of the claimed entries arrive up to 64 cycles after the delete's answer. It accepts a hand-over in place of an `ERR_CMD_SQ_DELETING` record for any entry, although with fetch reads answered after at least 300 cycles every entry reaches the parser while the delete runs, and it only requires that some entry is reported. |
 | Disable start under load | The specification gives the start of a disable only for an idle controller. The controller takes one job at a time in order, so under load earlier CC events, an enable or disable in progress, a firmware queue operation (an SQ delete waits for host latency) and an event record waiting for firmware all delay it, with no bound in cycles. |
 | Disable before CSTS.RDY clears | The scoreboard checks host accesses only after CSTS.RDY clears. Nothing checks that no command, CQE or MSI-X write starts between the CC.EN write and the start of the disable, and `top_disable_inflight_s1` counts such starts (0) without judging them. |
-| Disable and reset marks of the scoreboard | After a disable has begun, at most one command on each output may still be handed over, and it must have been offered by the mark. The mark of a CC.EN clear is the BAR write response, which is loose by any backpressure on that response. For a function-level reset the mark is the first CC read that returns the reset value, which assumes that the disable has reached the parser by then and is looser than the 3 cycles after the pulse that the specification gives. |
+| Disable and reset marks of the scoreboard | After a disable has begun, at most one command on each output may still be handed over, and it must have been offered by the mark. The mark of a CC.EN clear is the BAR write response, which is loose by any backpressure on that response. For a function-level reset the mark is the first CC read that returns the reset value, which assumes that the disable has reached the parser by then and is looser than the 3 cycles after the pulse that the interface specification gives (Function-level reset). |
 | Reset of the CQ list's drop flag | `drop_last` in the CQ list has no reset. It is read only while its CQ is dropping, so no output depends on it, but a gate-level run can carry an unknown value in it. |
 | Parser registration offers | The walker ties `walk_parse_reg_ready` to 1, so the parser's offered-registration paths (`reg_offered`, `slot_offered`) never act in the top, though they count in the parser's cells and timing. |
-| Entries checked while a delete starts | An entry of an SQ that passes the parser check in the cycles between the queue contexts' accept of `FWC_DELETE_SQ` and their write of the deleting flag is handed over as a normal command. The delete waits for it, so nothing is lost, but the specification can be read as asking for `ERR_CMD_SQ_DELETING` from the firmware request on. |
+| Entries checked while a delete starts | An entry of an SQ that passes the parser check in the cycles between the queue contexts' accept of `FWC_DELETE_SQ` and their write of the deleting flag is handed over as a normal command. The delete waits for it, so nothing is lost, but the interface specification (Queue deletion with commands outstanding) can be read as asking for `ERR_CMD_SQ_DELETING` from the firmware request on. |
 | Checker of the drain | `a_drain_pending` accepts an entry wiped by any queue-info pulse, a create as well as a delete. |
 | Data error bypass | No test reports a data error for a tag in the cycle before its flags are queried, so the data error piece's bypass of its registered reports is never exercised. With the bypass removed, `data_errors` and `list_read_errors_h2d` still pass in the PF build (seed 1). The checker `a_derr_answer` compares every answer with its own model of the reports and frees, so it would catch a fault there once a test reaches that timing. |
 | Held list release against the head's error record | The held stage reads one entry a cycle and keeps the heads off only the output it picked, so a head's error record can pass a waiting held list-error release by up to about three cycles, where the ordering table puts a list command whose first group has arrived ahead of both. The tag close step is never held off for it. No test times such a cycle. |
 | Held H2D release and a full read mover | The held stage's room check leaves out the read mover, so a held I/O H2D list release that the read mover cannot take is retried every other cycle, and each retry keeps the I/O heads off the command stream. The specification sets no rule for it. |
-| Tagged records queued at a disable | An error record with its tag that already waits in the parser's error skid or in the error merge is delivered after a disable, while the held stage closes one a step earlier. The Disable and Errors sections of the specification do not say which rule wins. |
+| Tagged records queued at a disable | An error record with its tag that already waits in the parser's error skid or in the error merge is delivered after a disable, while the held stage closes one a step earlier. The Disable and Errors sections of the interface specification do not say which rule wins. |
 | Parser stale answer | Nothing checks the parser's stale answer on tag frees directly, because the parser's bench ignores that output and the arbiter's bench models it. |
 | Parser output rate | The command stream and the mailbox each take one entry every two cycles, so the parser's peak rate is one command every two cycles. Back-to-back tag allocation is exercised only while the dispatch queue fills (at least four pairs per phase in `unit_tb_mbo_cmd_parse`). |
 | Release after a chain pointer in the first group | When a list command's first group holds the chain pointer, the walker releases the command only once the next group is resident too, about one host latency later. Short groups after a chain pointer with a qword offset are exercised only in `unit_tb_mbo_prp_walk_list`, because the top-level list tests use aligned chain pointers. |
-| Read mover stops during a drain | The specification sets no limit on the beats that may still leave after a stop, and the design sends up to about four. When every read of a command has returned before its stop, a design that ignored the stop would pass every check at the ports, and the walker cut check and the stop check count already-read data differently, so the specification should say which it means. |
+| Read mover stops during a drain | The specification sets no limit on the beats that may still leave after a stop, and the design sends up to about four. When every read of a command has returned before its stop, a design that ignored the stop would pass every check at the ports, and the walker cut check and the stop check count already-read data differently, so the interface specification should say which it means. |
 | MSI-X merging of an unmasked vector | A CQE that makes an unmasked vector due before its message starts shares that message, and a CQE after the start gets a message of its own. The specification leaves that merge free, so the top-level checks also pass one message per CQE, and `msix_merge_mask` and `msix_merge_threshold` run in the PF build only. The test plan places that merge rule in the interrupt block's own testbench (`tb_mbo_intr`), with AW held back. |
-| Reference model windows | The model accepts the code of any list error whose read began within 16 cycles after the first revealing read ended. The bytes of beats after a list error are not checked, because the specification does not define them. The MSI-X time window ends at the due cycle plus one tick, 16 cycles and the vector count, and the unmask window opens 10 cycles before the register write returns, so an early message after an unmask is caught only by the message count. |
+| Reference model windows | The model accepts the code of any list error whose read began within 16 cycles after the first revealing read ended. The bytes of beats after a list error are not checked, because the interface specification (Errors) does not define them. The MSI-X time window ends at the due cycle plus one tick, 16 cycles and the vector count, and the unmask window opens 10 cycles before the register write returns, so an early message after an unmask is caught only by the message count. |
 | Checkers and tests not run against a planted fault | The W lead check of the top-level host model did not fail with the held AW depth raised to 9 or 16, in 14 runs of 9 tests. The two tests that report the lead run W at most five bursts ahead of the AW offers, and `a_w_lead` takes its bound from that depth, so it moves with the fault. The W lead check of the `tb_mbo_intr` host model has been seen to fail only with its bound lowered. With a held write left uncancelled at a bus master clear, `bme_clear_queued` fails at one of six seeds, where the scoreboard's bus master check fails 17 cycles after the host port assertions, and passes unchanged at the other five. The offer-cycle tracker's check failed alone only after an assertion of the parser checker, and the MSI-X merge tests fail on a planted mask and threshold fault (verification plan, Testbench checks against planted faults). `a_w_issued` of the host port write checker has not been seen to fail, because every fault tried in the host port bench reaches the bench's W beat check first, which stops the run, and it was not probed in the top-level testbench. `a_admin_passes` of the fetcher checker has not been seen to fail either, because the fetcher bench's own check of the same rule stops the run a cycle earlier (`make probes`, p21). `a_cancel_unbegun` and `a_offer_committed` fail only in the same cycle as assertions of the address checker (p19, p20). No fault has been planted against the admin wait list assertions of the SR-IOV arbiter proof or against the write mover benches' check that a new tag takes an open context only once the old tag's beats are all queued. `a_aw_match` fails only in the same cycle as `a_offer_order`, which checks the same AW offer, `a_ready_copy` fails only together with another assertion of the grant checker, and `a_beat_owed` was seen to fail only after a drain assertion of the read mover (`make probes`). The write-side checker takes the cancels from the block's own settle signals, and `a_fate_room` reads the settle queue's own signals. The completion engine's data-error checks take the moment of the CQE status read from inside the CQ stage, and a report that comes after the free cannot be told at the engine's ports from one for the tag's next command. The host memory model keeps an AW tracker of its own. |
 | Equivalence checks outside the tree | The CQ pick's register move and the write request block's arbitration were checked by a Yosys equivalence induction and a SymbiYosys k-induction in build folders, and their scripts are not in the tree. |
 | Two planted faults are waived | The CQ operation default (`m06`) and the list slot pick default (`m09`) change only registered state that never reaches a valid output. The reasons are in `dv/mutants/mutants.tsv`, and no eqy proof was written for them. |
