@@ -142,7 +142,7 @@ earlier commit was not rerun on the present RTL.
 | the same weights with three SQs per class at AB 0, 2 and 7 | shares 0.5714, 0.2855 and 0.1431 at each AB, over 6,822, 6,808 and 6,808 fetched entries | `make test` (`top_arb_burst_s1`) |
 | weights changed by `FWC_SET_ARB` under saturated traffic, host reads answered in 4 cycles: HPW 7, MPW 3, LPW 1, AB 3, then HPW 1, MPW 3, LPW 7, AB 2, then equal weights at AB 1 | shares within 0.03 points of the arbitration model in each phase (0.5713, 0.2857, 0.1430, then 0.1428, 0.2856, 0.5716, then 0.3334, 0.3334, 0.3332), largest claims 8, 4 and 2, none of the 848, 2,578 and 7,253 claims whose limits allow 2^AB entries below the model's floor, 1,000 to 1,024 free I/O tags reported | `make test` (`top_arb_set_traffic_s1`) |
 | admin SQ and 16 I/O SQs kept 64 entries ahead of their fetches, host reads answered in 1 cycle, the command stream and the mailbox held in runs (ready about 12 cycles, held about 24 and 72 cycles) | 2,916 admin and 5,605 I/O commands in a 40,000-cycle window, with both parser heads holding a parsed entry in 93.8% of the cycles and 16 fetched entries of each class waiting in 92.7%. While the parser held a parsed entry of its class and the sink was ready (9,168 cycles on the command stream, 5,457 on the mailbox), each output went at most 2 cycles without a command, against the bound of 4 (seed 1) | `make test` (`top_parse_admin_fair_s1`) |
-| longest wait of the admin and I/O heads of the parser for a shared step, both heads busy | 1 grant to the other head, the bound of the interface specification, Parser checks (seed 1) | `make test` (`unit_tb_mbo_cmd_parse`) |
+| longest wait of the admin and I/O heads of the parser for a shared step, both heads busy | 1 grant to the other head, the bound that the parser bench checks (seed 1) | `make test` (`unit_tb_mbo_cmd_parse`) |
 | round-robin grant bound over ready I/O SQs in the arbiter alone | 127 grants (PF), 7 (SR-IOV, per function). With the lower half and the last I/O SQ busy, which puts ready SQs in both groups of 64, at most 64 (PF) and 4 (SR-IOV), and no SQ passed over twice by the same rival | `make test` (`unit_sq_arb`) |
 | wait of a busy admin SQ in the arbiter alone, SR-IOV, function weights 0 to 3, every SQ busy | at most 152 to 155 grants to other functions in all, of which 30 are admin grants, against the bench's bound of 141 admin grants, S − (weight_f + 1) + 31 for the head of the list plus 31 for the SQs listed ahead (seeds 1 to 5). With every admin slot taken the I/O grants during the wait are limited by the I/O slots alone, so the total has no bound in this case | `make test` (`unit_sq_arb`) |
 | wait of an admin SQ rung alone in the arbiter, SR-IOV, eight functions of weight 0 (bound 62), seven with full admin SQs, reads answered after 455 to 465 cycles | at most 32 to 43 grants to other functions for the SQ rung alone, and at most 43 to 51 for every admin SQ of the case (seeds 1 to 5) | `make test` (`unit_sq_arb`) |
