@@ -1236,8 +1236,9 @@ miss a check. Their figures come from the flow's reports, because neither reache
 
 The parser's tag piece (``cmd_parse_tags``, 31,823 cells and 100 macros after synthesis) routed
 globally without overflow at 23.0% use with +0.9 ps setup at WC after the repair, in a core of 25%
-with the halo of Settings of single runs. Its detailed router passed 20 GB in its first pass on 3
-threads and was stopped. The write mover's realigner piece (``wr_mover_align``, 24,861 cells and
+with the halo of Settings of single runs. Its detailed router passed 20 GB at 30% of its first pass on
+3 threads and 21.8 GB at 60% of it on 2 threads (11,535 violations), and was stopped both times to
+keep the memory of the machine. The write mover's realigner piece (``wr_mover_align``, 24,861 cells and
 64 macros) routed globally without overflow at 15.9% use in a core of 20%, and its incremental
 route after the repair had not ended after 90 minutes, when it was stopped.
 
