@@ -1560,10 +1560,10 @@ The layouts are given under Layout results.
        and the worst BC path from the write mover's context match register (``ctx_match_q``) to
        ``d2h_tready``.
      - ``make synth-sriov``
-   * - reset of the PF netlist of commit b1d4182 (626,664 cells), earlier RTL, from unknown state
-       in Icarus Verilog
-     - every control output known in all 201 samples from the end of reset, compile 188 s at
-       8.26 GB, simulation 157 s at 3.32 GB
+   * - reset of the PF netlist of commit 11b65ff (627,686 cells), the present RTL, from unknown
+       state in Icarus Verilog
+     - every control output known in all 201 samples from the end of reset, compile 149 s at
+       8.26 GB, simulation 131 s at 3.33 GB
      - ``make gl-reset``
    * - error merge netlist against its RTL (commit 4cc8acc, 20,149 cells)
      - all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, with the taken pulse

@@ -168,7 +168,7 @@ earlier commit was not rerun on the present RTL.
 | synthesized PF build at commit 11b65ff, the present RTL | 627,686 standard cells (86,822.1 µm²) and 386 macros (89,194.7 µm²), 32 minutes of synthesis on 3 cores at 4.7 GB beside layouts | `make synth-pf` |
 | timing before placement, PF build | setup −63.5 ps at WC (TNS −134.7 ps) and +799.4 ps at BC, hold +61.3 ps at WC and +4.5 ps at BC. Both failing WC paths run from the read pointer of the parser's I/O dispatch queue into the walker's registration match registers (see Known issues, PF setup before placement) | `make synth-pf` |
 | synthesized SR-IOV build at commit 11b65ff, the present RTL | 896,594 standard cells (122,796.1 µm²) and 491 macros (101,587.6 µm²), 64 minutes of synthesis on 3 cores at 6.6 GB beside layouts. Setup +174.5 ps at WC (TNS 0) on a path inside the parser's held stage (`slot_stale` to `stale_s1`) and +763.0 ps at BC, hold +58.3 ps at WC and +2.3 ps at BC | `make synth-sriov` |
-| PF netlist of commit b1d4182 from unknown values in Icarus Verilog, nonblocking flop copy of the cell models | every control output known in all 201 samples from the end of reset. Compile 188 s at 8.26 GB, simulation 157 s at 3.32 GB | `make gl-reset` |
+| PF netlist of commit 11b65ff, the present RTL (627,686 cells, 386 macros), from unknown values in Icarus Verilog, nonblocking flop copy of the cell models | every control output known in all 201 samples from the end of reset. Compile 149 s at 8.26 GB, simulation 131 s at 3.33 GB | `make gl-reset` |
 | `first_release_rw` seed 1 on the whole PF netlist of commit b1d4182 (626,664 cells, 386 macros) in Verilator | 0 errors after 117,798 cycles, 320 commands and 32 admin commands, as in the RTL run. Verilator 706 s at 13.41 GB, C++ compile on 2 jobs 824 s at 1.05 GB, run 51 s, 26.5 minutes in all | `make gl-test` |
 | error merge netlist against its RTL (commit 4cc8acc, 20,149 cells) | all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out | `make gl-unit` |
 | `first_release_rw` seed 1 with unit netlists in the RTL top, commit b54f89d, netlists of `make synth-units` at commit 328317b | 0 errors after 103,809 cycles, 320 commands and 32 admin commands, controller ready at cycle 1,890, as in the RTL run, in each of five builds: queue contexts, arbiter, interrupts, register block, host port, controller and error merge (138,749 cells, 60 macros), fetcher and read mover (110,447 cells, 26 macros), completion engine and write mover (165,653 cells, 150 macros), parser (99,809 cells, 129 macros), PRP walker (107,030 cells, 20 macros). The step times and peaks are in the implementation guide. Not rerun since | `make gl-test-units GL_UNITS=...` |
