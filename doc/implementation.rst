@@ -1377,28 +1377,28 @@ the renamed netlist are written to ``build/gl/spread``. Keeping the cells as mod
 (``no_inline``) is not used, because the linking after scoping then grows as fast and takes about
 45% more memory.
 
-On the netlist of ``make synth-pf`` at commit b1d4182 (626,664 cells and 386 macros, 662 module
-copies of 51 cell types after the spread), ``first_release_rw`` seed 1 passes with 0 errors after
-117,798 cycles, 320 commands and 32 admin commands, controller ready at cycle 1,890, the same
-counts as the RTL run of that commit in ``make test``.
+On the netlist of ``make synth-pf`` at commit 11b65ff, the present RTL (627,686 cells and 386
+macros, 668 module copies of 61 cell types after the spread), ``first_release_rw`` seed 1 passes
+with 0 errors after 105,708 cycles, 320 commands and 32 admin commands, the same counts as the RTL
+run of the suite (``top_first_release_rw_s1``).
 
-.. list-table:: ``make gl-test`` on the whole PF netlist (commit b1d4182)
+.. list-table:: ``make gl-test`` on the whole PF netlist (commit 11b65ff)
    :header-rows: 1
 
    * - step
      - wall time
      - peak
    * - Verilator
-     - 706 s
+     - 518 s
      - 13.41 GB
    * - C++ compile on 2 jobs
-     - 824 s
+     - 674 s
      - 1.05 GB
    * - ``first_release_rw`` seed 1
-     - 51 s
+     - 38 s
      - 0.04 GB
 
-The whole target took 26 minutes 27 seconds, with 14.06 GB at its peak. Start ``make gl-test``
+The whole target took 20 minutes. Start ``make gl-test``
 only on a machine that has at least 15 GB free for the Verilator step.
 
 Top-level test with unit netlists

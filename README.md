@@ -82,7 +82,7 @@ below are not all met.
 | every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met. The units and pieces in the first layout table under Measured results meet every check at the present RTL, among them the host port, both arbiters, the fetcher and the read mover. The write mover's context and request pieces miss after two attempts each, and the parser's tag piece, the write mover's realigner piece, the walker's list piece and the completion engine's list piece have no layout at the present RTL (see Known issues, Layout) |
 | both whole builds synthesized and timed at the final RTL, setup met at WC and BC | not met for the PF build. At the present RTL (commit 11b65ff) the SR-IOV build has +174.5 ps setup at WC (TNS 0) and +763.0 ps at BC, with hold +58.3 ps at WC and +2.3 ps at BC. The PF build misses setup at WC by 63.5 ps before placement (TNS −134.7 ps, see Known issues, PF setup before placement) and has +799.4 ps at BC, with hold +61.3 ps at WC and +4.5 ps at BC. No whole build has been placed |
 | every unit meeting timing alone | met at both sizes: every unit meets setup and hold at both corners alone at PF size and at SR-IOV size with the present port budgets, each timed at the RTL of its last change (implementation guide, Results). At the present RTL the least setup margin at WC is that of the PRP walker at PF size (+136.8 ps) and of the arbiter at SR-IOV size (+141.8 ps) |
-| the first-release test on the synthesized netlist | not met at the present RTL. `make gl-test` and `make gl-reset` passed on the whole PF netlist of commit b1d4182, before the last changes to the host port, the arbiter, the fetcher and the write mover, and have not been run on the netlist of the present RTL. The SR-IOV netlist has not been run. The unit-netlist builds of `make gl-test-units` are of commit b54f89d |
+| the first-release test on the synthesized netlist | met for the PF build: `make gl-test` runs `first_release_rw` seed 1 on the whole PF netlist of the present RTL (commit 11b65ff) with 0 errors and the same cycle and command counts as the RTL run of the suite, and `make gl-reset` passes on that netlist. The SR-IOV netlist has not been run. The unit-netlist builds of `make gl-test-units` are of commit b54f89d and have not been rerun |
 | no listed failing test | met: `dv/tests/known_issues.txt` lists no test, and in the CI run on commit 5e39b43 (2 cores, the present RTL and tests) all 229 suite entries passed |
 | CI within half an hour, the aim of the requirements once every unit runs at the top level | not met. On 2 cores `.ci/run` took 94 minutes with its planted faults (see the suite wall time under Measured results) |
 
@@ -169,7 +169,7 @@ earlier commit was not rerun on the present RTL.
 | timing before placement, PF build | setup −63.5 ps at WC (TNS −134.7 ps) and +799.4 ps at BC, hold +61.3 ps at WC and +4.5 ps at BC. Both failing WC paths run from the read pointer of the parser's I/O dispatch queue into the walker's registration match registers (see Known issues, PF setup before placement) | `make synth-pf` |
 | synthesized SR-IOV build at commit 11b65ff, the present RTL | 896,594 standard cells (122,796.1 µm²) and 491 macros (101,587.6 µm²), 64 minutes of synthesis on 3 cores at 6.6 GB beside layouts. Setup +174.5 ps at WC (TNS 0) on a path inside the parser's held stage (`slot_stale` to `stale_s1`) and +763.0 ps at BC, hold +58.3 ps at WC and +2.3 ps at BC | `make synth-sriov` |
 | PF netlist of commit 11b65ff, the present RTL (627,686 cells, 386 macros), from unknown values in Icarus Verilog, nonblocking flop copy of the cell models | every control output known in all 201 samples from the end of reset. Compile 149 s at 8.26 GB, simulation 131 s at 3.33 GB | `make gl-reset` |
-| `first_release_rw` seed 1 on the whole PF netlist of commit b1d4182 (626,664 cells, 386 macros) in Verilator | 0 errors after 117,798 cycles, 320 commands and 32 admin commands, as in the RTL run. Verilator 706 s at 13.41 GB, C++ compile on 2 jobs 824 s at 1.05 GB, run 51 s, 26.5 minutes in all | `make gl-test` |
+| `first_release_rw` seed 1 on the whole PF netlist of commit 11b65ff (627,686 cells, 386 macros) in Verilator | 0 errors after 105,708 cycles, 320 commands and 32 admin commands, as in the RTL run of `top_first_release_rw_s1`. Verilator 518 s at 13.41 GB, C++ compile on 2 jobs 674 s at 1.05 GB, run 38 s, 20 minutes in all | `make gl-test` |
 | error merge netlist against its RTL (commit 4cc8acc, 20,149 cells) | all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out | `make gl-unit` |
 | `first_release_rw` seed 1 with unit netlists in the RTL top, commit b54f89d, netlists of `make synth-units` at commit 328317b | 0 errors after 103,809 cycles, 320 commands and 32 admin commands, controller ready at cycle 1,890, as in the RTL run, in each of five builds: queue contexts, arbiter, interrupts, register block, host port, controller and error merge (138,749 cells, 60 macros), fetcher and read mover (110,447 cells, 26 macros), completion engine and write mover (165,653 cells, 150 macros), parser (99,809 cells, 129 macros), PRP walker (107,030 cells, 20 macros). The step times and peaks are in the implementation guide. Not rerun since | `make gl-test-units GL_UNITS=...` |
 
