@@ -79,7 +79,7 @@ below are not all met.
 
 | release check | status |
 |---|---|
-| every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met. The units and pieces in the first layout table under Measured results meet every check at the present RTL, among them the host port, both arbiters, the fetcher and the read mover. The write mover's context and request pieces miss after two attempts each, and the parser's tag piece, the write mover's realigner piece, the walker's list piece and the completion engine's list piece have no layout at the present RTL (see Known issues, Layout) |
+| every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met. The units and pieces in the first layout table under Measured results meet every check at the present RTL, among them the host port, both arbiters, the fetcher and the read mover. The write mover's context and request pieces miss, after three and two attempts, and the parser's tag piece, the write mover's realigner piece, the walker's list piece and the completion engine's list piece have no layout at the present RTL (see Known issues, Layout) |
 | both whole builds synthesized and timed at the final RTL, setup met at WC and BC | not met for the PF build. At the present RTL (commit 11b65ff) the SR-IOV build has +174.5 ps setup at WC (TNS 0) and +763.0 ps at BC, with hold +58.3 ps at WC and +2.3 ps at BC. The PF build misses setup at WC by 63.5 ps before placement (TNS −134.7 ps, see Known issues, PF setup before placement) and has +799.4 ps at BC, with hold +61.3 ps at WC and +4.5 ps at BC. No whole build has been placed |
 | every unit meeting timing alone | met at both sizes: every unit meets setup and hold at both corners alone at PF size and at SR-IOV size with the present port budgets, each timed at the RTL of its last change (implementation guide, Results). At the present RTL the least setup margin at WC is that of the PRP walker at PF size (+136.8 ps) and of the arbiter at SR-IOV size (+141.8 ps) |
 | the first-release test on the synthesized netlist | met for the PF build: `make gl-test` runs `first_release_rw` seed 1 on the whole PF netlist of the present RTL (commit 11b65ff) with 0 errors and the same cycle and command counts as the RTL run of the suite, and `make gl-reset` passes on that netlist. The SR-IOV netlist has not been run. The unit-netlist builds of `make gl-test-units` are of commit b54f89d and have not been rerun |
