@@ -1230,9 +1230,11 @@ miss a check. Their figures come from the flow's reports, because neither reache
      - In its core of 22% the global route had no overflow at 29.5% use, with 35,302 placed
        instances. After the repair at global routing the setup slack at WC is −38.8 ps on the
        path from the walker's answer (``walk_wr_rsp``) through the beat count to
-       ``rsp_beats_m1``, from an input to an output. Its detailed router was not run. In earlier
-       runs at this core, on RTL before the last change of the piece, it left 14,900, 3,593 and
-       3,109 violations after its first three passes (57, 35 and 20 minutes on 3 threads, 15.3 GB).
+       ``rsp_beats_m1``, from an input to an output. Its detailed router on 2 threads was stopped at
+       40% of its first pass with 3,339 violations at 10.9 GB, to leave memory for ``make gl-test``.
+       In earlier runs at this core, on RTL before the last change of the piece, it left 14,900,
+       3,593 and 3,109 violations after its first three passes (57, 35 and 20 minutes on 3
+       threads, 15.3 GB).
 
 The parser's tag piece (``cmd_parse_tags``, 31,823 cells and 100 macros after synthesis) routed
 globally without overflow at 23.0% use with +0.9 ps setup at WC after the repair, in a core of 25%

@@ -202,7 +202,7 @@ The read mover's run was made on the read mover RTL of the present tree at its p
 | piece | placed instances | last step | setup WC after the repair at global routing | worst setup path | detailed router |
 |---|---|---|---|---|---|
 | `wr_mover_ctx` | 48,285 | detailed routing, stopped | −63.4 ps | from a context state register through the eviction settle check to `evict_ready`, an output | 520 violations after 11 passes (26, 26, 17 and 10 minutes for the first four, then 3 to 5 minutes each) on 2 threads, 15.8 GB, stopped to leave time for other runs |
-| `wr_mover_req` | 35,302 | global routing | −38.8 ps | from the walker's answer (`walk_wr_rsp`) through the beat count to `rsp_beats_m1`, input to output | not run |
+| `wr_mover_req` | 35,302 | detailed routing, stopped | −38.8 ps | from the walker's answer (`walk_wr_rsp`) through the beat count to `rsp_beats_m1`, input to output | 3,339 violations at 40% of its first pass on 2 threads, 10.9 GB, stopped to leave memory for `make gl-test` |
 
 | requirement target | status | measured by |
 |---|---|---|
@@ -274,7 +274,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | PF setup before placement | At the present RTL `make synth-pf` gives −63.5 ps setup at WC (TNS −134.7 ps) on two paths from the parser's I/O dispatch queue into the walker's registration match registers. Both pass an `AOI21x1` that drives 18 loads with a slew of 1,016 ps, three times the Liberty limit, which the timing script's driver resizing cannot repair without placement. Gate sizing alone on the same netlist gives +1.0 ps (implementation guide, Timing notes). The placement steps of the flow buffer such nets, but no whole build has been placed, so the miss stands. The same paths had +279.7 ps at commit b1d4182 with the same parser and walker RTL. |
 | Hold margin of the whole builds | The PF build has +4.5 ps and the SR-IOV build +2.3 ps hold at BC before clock tree synthesis, so a layout of a whole build must keep the hold repair of the unit layouts. |
 | Port budgets | Every input has a hold delay of 100 ps and every output 0, and a synthesis alone times hold with an ideal clock, so its hold figures say little about the ports. The setup budgets of 30% on each side leave paths between units to the whole-build synthesis before placement, so the unit runs do not cover paths between units. |
-| Layout | The units and pieces in the first layout table under Measured results are laid out at the present RTL with every check met. The queue contexts meet setup at WC with +33.1 ps, less than the +134.6 ps of their layout at an earlier RTL, after two attempts (a core of 30% missed by 25.4 ps, and a core of 40% met). The queue contexts, the error merge, `cmd_parse_held`, the host port and the fetcher meet hold only with layout settings of their own, the function arbiter meets setup in a smaller core, and the write request and context pieces take larger cores for their ports (implementation guide, Settings of single runs). The write context piece `wr_mover_ctx` missed after three attempts at the present RTL: the global route of the first stopped on an overflow of 149, the incremental route after the repair in the second stopped on the same overflow, and in the third, with more layer capacity, the route had no overflow but left −63.4 ps setup at WC on its `evict_ready` output, and the detailed router was stopped after 11 passes with 520 violations (15.8 GB on 2 threads). The write request piece `wr_mover_req` missed after two attempts: in a core of 25% pin placement stopped, and in its core of 22% the repair at global routing left −38.8 ps at WC on the path from `walk_wr_rsp` to `rsp_beats_m1`, and its detailed router, whose earlier runs at this core held over 3,000 violations after three passes at 15.3 GB, was not run. The tag piece `cmd_parse_tags` routed globally without overflow and with +0.9 ps setup at WC, and its detailed router passed 20 GB in its first pass on 3 threads and 21.8 GB at 60% of that pass on 2 threads, so it was stopped both times to keep the machine's memory. The realigner piece `wr_mover_align` routed globally without overflow in a core of 20%, and its incremental route after the repair did not end within 90 minutes, so it was stopped. The walker's list piece `prp_walk_list` was stopped in its first detailed-routing pass at 19.4 GB (12,894 violations) in a run on the present walker RTL, and the completion engine's list piece `cpl_list` passed 15 GB in its first pass in an earlier run, and neither was run again. `make pnr` as a whole has not run, and `make pnr-report` over every unit fails on the units that have no check log. |
+| Layout | The units and pieces in the first layout table under Measured results are laid out at the present RTL with every check met. The queue contexts meet setup at WC with +33.1 ps, less than the +134.6 ps of their layout at an earlier RTL, after two attempts (a core of 30% missed by 25.4 ps, and a core of 40% met). The queue contexts, the error merge, `cmd_parse_held`, the host port and the fetcher meet hold only with layout settings of their own, the function arbiter meets setup in a smaller core, and the write request and context pieces take larger cores for their ports (implementation guide, Settings of single runs). The write context piece `wr_mover_ctx` missed after three attempts at the present RTL: the global route of the first stopped on an overflow of 149, the incremental route after the repair in the second stopped on the same overflow, and in the third, with more layer capacity, the route had no overflow but left −63.4 ps setup at WC on its `evict_ready` output, and the detailed router was stopped after 11 passes with 520 violations (15.8 GB on 2 threads). The write request piece `wr_mover_req` missed after two attempts: in a core of 25% pin placement stopped, and in its core of 22% the repair at global routing left −38.8 ps at WC on the path from `walk_wr_rsp` to `rsp_beats_m1`, and its detailed router was stopped at 40% of its first pass with 3,339 violations (10.9 GB on 2 threads) to leave memory for `make gl-test`. Earlier runs at this core held over 3,000 violations after three passes at 15.3 GB. The tag piece `cmd_parse_tags` routed globally without overflow and with +0.9 ps setup at WC, and its detailed router passed 20 GB in its first pass on 3 threads and 21.8 GB at 60% of that pass on 2 threads, so it was stopped both times to keep the machine's memory. The realigner piece `wr_mover_align` routed globally without overflow in a core of 20%, and its incremental route after the repair did not end within 90 minutes, so it was stopped. The walker's list piece `prp_walk_list` was stopped in its first detailed-routing pass at 19.4 GB (12,894 violations) in a run on the present walker RTL, and the completion engine's list piece `cpl_list` passed 15 GB in its first pass in an earlier run, and neither was run again. `make pnr` as a whole has not run, and `make pnr-report` over every unit fails on the units that have no check log. |
 | Pieces and reduced sizes | The logic outside the pieces (30,002 cells in the parser at 32 tags, 3,214 in the write mover, 26,965 in the completion engine, 7,363 in the walker at 192 I/O tags) is not placed in any piece run, and no timing across piece boundaries is checked. The walker's list piece `prp_walk_list` runs at 13 of the 32 list slots of the build, while the walker's layout benches run at 16. Its worst path after synthesis runs from `lookup_entry` to `lookup_go` with +143.7 ps at WC (`make pnr-time-prp_walk_list`), a path from an input to an output of the piece. Such paths lose up to about 240 ps in layout. |
 | Whole-netlist gate-level test | `make gl-test` runs `first_release_rw` at one seed only, without the bound checkers and cover points, which name RTL signals, and its Verilator step needs 13.4 GB. The SR-IOV netlist has not been run. |
 | Gate-level runs with unit netlists | No build holds every unit at gate level at once, and a replaced unit loses its own bound checkers and cover points. `make gl-test-units` warns that a netlist is stale when any RTL file is newer, and it does not spread the cells over module copies. The error merge netlist is made by the rule of `make gl-unit`, which depends on its RTL files, so a netlist copied in from another tree is synthesized again unless make is given `-o` with its path. `make gl-race` relies on the event order of Icarus Verilog 13.0, and the latch primitive of the cell models is left as it is because no unit netlist holds a latch. |
