@@ -44,16 +44,15 @@ module mbo_wr_ctx
     input logic                rsp_last,
     input logic [   CTX_W-1:0] rsp_ctx,
     input logic [    FN_W-1:0] rsp_fn,
-    input logic [    RING_W:0] rsp_req_next,
-    input logic [ DWORD_W-1:0] rsp_new_dword,
+    input logic                rsp_probe,
+    input logic [    RING_W:0] rsp_slot_req,
+    input logic [ DWORD_W-1:0] rsp_slot_dword,
+    input logic [ HADDR_W-1:0] rsp_addr,
+    input logic [ CHUNK_W-1:0] rsp_length,
     input logic [CONTEXTS-1:0] drop_grant,
     input logic                drop_record,
     input logic [    RING_W:0] drop_to,
     input logic                grant_push,
-    input logic                rsp_keep,
-    input logic [ HADDR_W-1:0] rsp_addr,
-    input logic [ BEATS_W-1:0] rsp_beats_m1,
-    input logic [  LANE_W-1:0] rsp_lane,
 
     // Ring release by the W reader
     input logic             release_valid,
@@ -80,11 +79,23 @@ module mbo_wr_ctx
   localparam int CHECK_PERIOD = 4096;
   localparam int CHECK_W = $clog2(CHECK_PERIOD);
   localparam int PAIRS = CONTEXTS * (CONTEXTS - 1) / 2;
+  localparam int REQ_SUM_W = RING_W + 1 + LANE_W;
+  localparam int ROUND_UP_BYTES = HBEAT_BYTES - 4;
+  localparam int BLOCK_W = $clog2(CHUNK_BYTES);
 
   // Number each pair of contexts c < j
   function automatic int pair_of(input int c, input int j);
     return c * CONTEXTS - c * (c + 1) / 2 + j - c - 1;
   endfunction
+
+  // Held part of a context
+  typedef struct packed {
+    logic [HADDR_W-1:0] addr;
+    logic [RING_W-1:0]  beat;
+    logic [DWORD_W-1:0] dword;
+    logic [BEATS_W-1:0] beats_m1;
+    logic [LANE_W-1:0]  lane;
+  } hold_part_t;
 
   // Beat held at the input
   typedef struct packed {
@@ -94,6 +105,8 @@ module mbo_wr_ctx
   } in_beat_t;
 
   wr_ctx_t                                   ctx             [CONTEXTS];
+  wr_ctx_t                                   ctx_q           [CONTEXTS];
+  hold_part_t                                hold_part       [CONTEXTS];
   logic     [    CONTEXTS-1:0]               ctx_valid;
   logic     [    CONTEXTS-1:0]               ctx_match_q;
   logic     [    CONTEXTS-1:0]               ctx_room;
@@ -118,7 +131,28 @@ module mbo_wr_ctx
   logic     [    CONTEXTS-1:0]               data_due;
   logic     [    CONTEXTS-1:0]               close_due;
   logic     [    CONTEXTS-1:0]               ctx_work;
-  logic                                      others_idle;
+  logic     [    CONTEXTS-1:0]               ctx_work_unchecked;
+  logic     [    CONTEXTS-1:0]               ctx_answered;
+  logic     [    CONTEXTS-1:0]               ctx_changed;
+  logic     [        RING_W:0]               answer_write;
+  logic     [        RING_W:0]               answer_flush_to;
+  logic     [        RING_W:0]               answer_flush_left;
+  logic     [        RING_W:0]               answer_avail_beats;
+  logic     [     AVAIL_W-1:0]               answer_avail_bytes;
+  logic                                      answer_live;
+  logic                                      answer_was_flushing;
+  logic                                      answer_flushing;
+  logic                                      answer_hold_out;
+  logic                                      answer_packet_end;
+  logic                                      answer_work;
+  logic     [    CONTEXTS-1:0]               cursor_changed;
+  logic     [    CONTEXTS-1:0]               work_next;
+  logic     [    CONTEXTS-1:0]               leaving_next;
+  logic     [    CONTEXTS-1:0]               kept_next;
+  logic                                      in_valid_next;
+  logic                                      evict_open_next;
+  logic                                      evict_ready_q;
+  logic                                      rsp_check_open;
   logic                                      all_idle;
   // Read only by the performance probe of the testbench
   /* verilator lint_off UNUSEDSIGNAL */
@@ -170,6 +204,15 @@ module mbo_wr_ctx
   logic                                      check_expire_q;
   logic     [      IDLE_W-1:0]               idle_count;
   logic                                      idle_flush;
+  logic     [     BLOCK_W-1:0]               rsp_end;
+  logic                                      rsp_keep;
+  logic     [      LANE_W-1:0]               rsp_lane;
+  logic     [     BEATS_W-1:0]               rsp_beats_m1;
+  logic     [     DWORD_W-1:0]               rsp_new_dword;
+  logic     [        RING_W:0]               rsp_req_next;
+  logic                                      rsp_held;
+  logic     [     BEATS_W-1:0]               rsp_held_beat;
+  logic     [     BEATS_W-1:0]               rsp_start_beat;
 
   // Input register
   assign d2h_tready = !in_valid || in_take;
@@ -329,7 +372,7 @@ module mbo_wr_ctx
   assign evict_arm      = evict_open && all_idle && ctx_walking == '0;
   assign victim_ready   = (victim_mark & ctx_requested) != '0;
   assign victim_room    = (victim_mark & ctx_room) != '0;
-  assign evict_ready    = evict_open && others_idle && victim_ready;
+  assign evict_ready    = evict_ready_q;
   assign evict_ctx      = victim_q;
   assign evict          = rsp_take && rsp_ok && rsp_check && rsp_evict;
   assign evict_take     = evict && victim_room;
@@ -390,11 +433,88 @@ module mbo_wr_ctx
     for (int c = 0; c < CONTEXTS; c++) begin
       ctx_work[c] = (ctx[c].valid && ctx[c].mode == MODE_LIVE && (probe_due[c] || data_due[c])) ||
           push_due[c] || want_drop[c] || close_due[c];
+      ctx_work_unchecked[c] = (ctx[c].valid && ctx[c].mode == MODE_LIVE && (data_due[c] ||
+          (ctx_held[c] && ((ctx[c].hold_out && !ctx_flushing[c]) ||
+          (ctx_flush_start[c] && ctx_avail_bytes[c] == '0))))) ||
+          push_due[c] || want_drop[c] || close_due[c];
     end
   end
 
-  assign others_idle = (ctx_work & ~victim_mark) == '0;
-  assign all_idle    = ctx_work == '0;
+  assign all_idle = ctx_work == '0;
+
+  // Settle the eviction a cycle ahead
+  // The request engine reads evict_ready in the cycle the victim's check is answered, so it
+  // leaves a register, set from the next values of the registers it would be decoded from.
+  // The answer of the cycle is worked through for its own context. Any other change to a
+  // context makes it count as busy and its ring as not fully requested, which at worst sends
+  // the victim's check again.
+  assign rsp_check_open = rsp_ok && rsp_check && !rsp_evict;
+  assign in_valid_next  = d2h_tready ? d2h_tvalid : in_valid;
+
+  // Select the answered context
+  always_comb begin
+    answer_write        = '0;
+    answer_flush_to     = '0;
+    answer_live         = 1'b0;
+    answer_was_flushing = 1'b0;
+    answer_hold_out     = 1'b0;
+    answer_packet_end   = 1'b0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (rsp_ctx == CTX_W'(c)) begin
+        answer_write        = answer_write | ctx[c].write;
+        answer_flush_to     = answer_flush_to | ctx[c].flush_to;
+        answer_live         = answer_live | (ctx[c].mode == MODE_LIVE);
+        answer_was_flushing = answer_was_flushing | ctx_flushing[c];
+        answer_hold_out     = answer_hold_out | ctx[c].hold_out;
+        answer_packet_end   = answer_packet_end | ctx_packet_end[c];
+      end
+    end
+  end
+
+  // Find the work the answer leaves its context
+  // A closed answer or a last one always leaves a drop, a push or a close.
+  assign answer_avail_beats = answer_write - rsp_req_next;
+  assign answer_avail_bytes = (AVAIL_W'(answer_avail_beats) << LANE_W) -
+      (AVAIL_W'(rsp_new_dword) << 2);
+  assign answer_flush_left  = answer_flush_to - rsp_req_next;
+  assign answer_flushing    = answer_was_flushing && answer_flush_left != '0 &&
+      answer_flush_left <= (RING_W + 1)'(RING_BEATS);
+  assign answer_work        = !rsp_ok || rsp_last || !answer_live ||
+      (!rsp_keep && answer_avail_beats == '0) || (rsp_keep && answer_hold_out && !answer_flushing) ||
+      answer_avail_bytes >= AVAIL_W'(CHUNK_BYTES) ||
+      (answer_avail_bytes != '0 && (answer_flushing || answer_packet_end));
+
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      ctx_answered[c]   = rsp_take && rsp_ctx == CTX_W'(c);
+      cursor_changed[c] = alloc_onehot[c] || (in_take && in_onehot[c]) || drop_grant[c] ||
+          (ctx_answered[c] && !rsp_check_open);
+      ctx_changed[c] = alloc_onehot[c] || (in_take && in_onehot[c]) || drop_grant[c] ||
+          ctx_close[c] || ctx_flush_start[c] || ctx_drained[c] || victim_flush[c] || check_start;
+      if (ctx_changed[c]) begin
+        work_next[c] = 1'b1;
+      end else if (ctx_answered[c]) begin
+        work_next[c] = rsp_check_open ? ctx_work_unchecked[c] : answer_work;
+      end else begin
+        work_next[c] = ctx_work[c];
+      end
+      leaving_next[c] = !(in_take && in_onehot[c]) && !ctx_close[c] &&
+          (ctx_leaving[c] || ctx_flush_start[c] || (evict && victim_mark[c]));
+      kept_next[c] = (alloc_onehot[c] || (ctx[c].valid && !ctx_close[c])) && !leaving_next[c];
+    end
+  end
+
+  assign evict_open_next = in_valid_next && match_next == '0 && kept_next == '1 && evict_due &&
+      !check_expire;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evict_ready_q <= 1'b0;
+    end else begin
+      evict_ready_q <= evict_open_next && (work_next & ~victim_mark) == '0 &&
+          (victim_mark & ctx_requested & ~cursor_changed) != '0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -500,7 +620,7 @@ module mbo_wr_ctx
   // context closes in the cycle a new tag takes it.
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
-      ctx_requested[c] = ctx[c].write == ctx[c].req;
+      ctx_requested[c] = ctx_avail_beats[c] == '0;
       close_due[c] = ctx[c].valid && ctx_requested[c] && !ctx_held[c];
       ctx_empty[c] = ctx[c].valid && ctx_requested[c] && !ctx_walking[c] &&
           (!ctx_held[c] || (drop_grant[c] && grant_push));
@@ -525,101 +645,148 @@ module mbo_wr_ctx
     end
   end
 
+  // Work out the new cursor and the held part from the walker answer
+  // The request engine does the same sums for its descriptors. Doing them again here keeps the
+  // adders off the path from the walker port through the request engine.
+  assign rsp_end       = BLOCK_W'(rsp_addr[BLOCK_W-1:0] + rsp_length[BLOCK_W-1:0] - 1'b1);
+  assign rsp_keep      = !(rsp_last || rsp_end == '1 || rsp_probe);
+  assign rsp_lane      = rsp_end[LANE_W-1:0];
+  assign rsp_new_dword = rsp_last ? '0 : rsp_slot_dword + rsp_length[LANE_W-1:2];
+  assign rsp_req_next  = (RING_W + 1)'((REQ_SUM_W'({rsp_slot_req, {LANE_W{1'b0}}}) +
+      REQ_SUM_W'({rsp_slot_dword, 2'b00}) + REQ_SUM_W'(rsp_length) +
+      REQ_SUM_W'(rsp_last ? ROUND_UP_BYTES : 0)) >> LANE_W);
+
+  // Count the beats from the start of the held part, or of the answer when none is held
+  always_comb begin
+    rsp_held      = 1'b0;
+    rsp_held_beat = '0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (rsp_ctx == CTX_W'(c) && ctx_held[c]) begin
+        rsp_held      = 1'b1;
+        rsp_held_beat = rsp_held_beat | ctx[c].hold_addr[BLOCK_W-1:LANE_W];
+      end
+    end
+  end
+
+  assign rsp_start_beat = rsp_held ? rsp_held_beat : rsp_addr[BLOCK_W-1:LANE_W];
+  assign rsp_beats_m1   = rsp_end[BLOCK_W-1:LANE_W] - rsp_start_beat;
+
   // Update the contexts
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int c = 0; c < CONTEXTS; c++) begin
-        ctx[c] <= '0;
+        ctx_q[c] <= '0;
       end
     end else begin
       for (int c = 0; c < CONTEXTS; c++) begin
         if (alloc_onehot[c]) begin
-          ctx[c].valid       <= 1'b1;
-          ctx[c].tag         <= in_beat.tag;
-          ctx[c].fn          <= '0;
-          ctx[c].mode        <= MODE_LIVE;
-          ctx[c].excess_sent <= 1'b0;
-          ctx[c].flush       <= 1'b0;
-          ctx[c].flush_to    <= ctx[c].write;
-          ctx[c].req         <= ctx[c].write;
-          ctx[c].dword       <= '0;
-          ctx[c].write       <= ctx[c].write + 1'b1;
-          ctx[c].hold_valid  <= 1'b0;
-          ctx[c].hold_out    <= 1'b0;
-          ctx[c].check       <= 1'b0;
+          ctx_q[c].valid       <= 1'b1;
+          ctx_q[c].tag         <= in_beat.tag;
+          ctx_q[c].fn          <= '0;
+          ctx_q[c].mode        <= MODE_LIVE;
+          ctx_q[c].excess_sent <= 1'b0;
+          ctx_q[c].flush       <= 1'b0;
+          ctx_q[c].flush_to    <= ctx[c].write;
+          ctx_q[c].req         <= ctx[c].write;
+          ctx_q[c].dword       <= '0;
+          ctx_q[c].write       <= ctx[c].write + 1'b1;
+          ctx_q[c].hold_valid  <= 1'b0;
+          ctx_q[c].hold_out    <= 1'b0;
+          ctx_q[c].check       <= 1'b0;
         end else begin
           if (check_start) begin
-            ctx[c].check <= (ctx[c].valid && ctx[c].mode == MODE_LIVE && ctx_held[c] &&
+            ctx_q[c].check <= (ctx[c].valid && ctx[c].mode == MODE_LIVE && ctx_held[c] &&
                 !ctx[c].hold_out && !ctx_known_open[c]) || victim_flush[c];
           end else if (victim_flush[c]) begin
-            ctx[c].check <= 1'b1;
+            ctx_q[c].check <= 1'b1;
           end else if (rsp_take && rsp_ctx == CTX_W'(c)) begin
-            ctx[c].check <= victim_mark[c] && evict_again;
+            ctx_q[c].check <= victim_mark[c] && evict_again;
           end
           if (ctx_close[c]) begin
-            ctx[c].valid <= 1'b0;
-            ctx[c].flush <= 1'b0;
+            ctx_q[c].valid <= 1'b0;
+            ctx_q[c].flush <= 1'b0;
           end else if (ctx_flush_start[c] || victim_flush[c]) begin
-            ctx[c].flush    <= 1'b1;
-            ctx[c].flush_to <= ctx[c].write;
+            ctx_q[c].flush    <= 1'b1;
+            ctx_q[c].flush_to <= ctx[c].write;
           end else if (!ctx_flushing[c]) begin
-            ctx[c].flush <= 1'b0;
+            ctx_q[c].flush <= 1'b0;
           end
           if (ctx_flush_start[c]) begin
-            ctx[c].hold_out <= 1'b1;
+            ctx_q[c].hold_out <= 1'b1;
           end else if (!ctx_held[c] && !ctx_walking[c] && !ctx_flushing[c]) begin
-            ctx[c].hold_out <= 1'b0;
+            ctx_q[c].hold_out <= 1'b0;
           end
           if (in_take && in_onehot[c]) begin
-            ctx[c].write <= ctx[c].write + 1'b1;
+            ctx_q[c].write <= ctx[c].write + 1'b1;
           end
           // Keep the held part when a check finds its tag open, unless it is the eviction's
           if (rsp_take && rsp_ctx == CTX_W'(c) && !(rsp_ok && rsp_check && !rsp_evict)) begin
             if (rsp_ok) begin
-              ctx[c].fn    <= rsp_fn;
-              ctx[c].req   <= rsp_req_next;
-              ctx[c].dword <= rsp_new_dword;
+              ctx_q[c].fn    <= rsp_fn;
+              ctx_q[c].req   <= rsp_req_next;
+              ctx_q[c].dword <= rsp_new_dword;
               if (rsp_last) begin
-                ctx[c].mode <= MODE_FINISHED;
+                ctx_q[c].mode <= MODE_FINISHED;
               end
               if (!rsp_keep) begin
-                ctx[c].hold_valid <= 1'b0;
+                ctx_q[c].hold_valid <= 1'b0;
               end else begin
-                ctx[c].hold_valid    <= 1'b1;
-                ctx[c].hold_beats_m1 <= rsp_beats_m1;
-                ctx[c].hold_lane     <= rsp_lane;
-                if (!ctx_held[c]) begin
-                  ctx[c].hold_addr  <= rsp_addr;
-                  ctx[c].hold_beat  <= ctx[c].req[RING_W-1:0];
-                  ctx[c].hold_dword <= ctx[c].dword;
-                end
+                ctx_q[c].hold_valid <= 1'b1;
               end
             end else begin
-              ctx[c].mode        <= MODE_DEAD;
-              ctx[c].excess_sent <= 1'b1;
+              ctx_q[c].mode        <= MODE_DEAD;
+              ctx_q[c].excess_sent <= 1'b1;
 
               // Drop a held part of a closed tag with the rest of the ring
               if (rsp_closed && ctx_held[c]) begin
-                ctx[c].hold_valid <= 1'b0;
-                ctx[c].req        <= hold_start[c];
-                ctx[c].dword      <= '0;
+                ctx_q[c].hold_valid <= 1'b0;
+                ctx_q[c].req        <= hold_start[c];
+                ctx_q[c].dword      <= '0;
               end
             end
           end
           if (drop_grant[c] && grant_push) begin
-            ctx[c].hold_valid <= 1'b0;
+            ctx_q[c].hold_valid <= 1'b0;
           end else if (drop_grant[c]) begin
-            ctx[c].req   <= drop_to;
-            ctx[c].dword <= '0;
+            ctx_q[c].req   <= drop_to;
+            ctx_q[c].dword <= '0;
             if (drop_record) begin
-              ctx[c].excess_sent <= 1'b1;
+              ctx_q[c].excess_sent <= 1'b1;
             end
           end
         end
         if (release_valid && release_ctx == CTX_W'(c)) begin
-          ctx[c].free <= release_to;
+          ctx_q[c].free <= release_to;
         end
       end
+    end
+  end
+
+  // Keep the held part of each context
+  // Its fields are read only while hold_valid is set, so they are not reset.
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (!alloc_onehot[c] && ctx_answered[c] && !rsp_check_open && rsp_ok && rsp_keep) begin
+        hold_part[c].beats_m1 <= rsp_beats_m1;
+        hold_part[c].lane     <= rsp_lane;
+        if (!ctx_held[c]) begin
+          hold_part[c].addr  <= rsp_addr;
+          hold_part[c].beat  <= ctx[c].req[RING_W-1:0];
+          hold_part[c].dword <= ctx[c].dword;
+        end
+      end
+    end
+  end
+
+  // Merge the held parts into the context view
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      ctx[c]               = ctx_q[c];
+      ctx[c].hold_addr     = hold_part[c].addr;
+      ctx[c].hold_beat     = hold_part[c].beat;
+      ctx[c].hold_dword    = hold_part[c].dword;
+      ctx[c].hold_beats_m1 = hold_part[c].beats_m1;
+      ctx[c].hold_lane     = hold_part[c].lane;
     end
   end
 

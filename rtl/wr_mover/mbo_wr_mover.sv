@@ -62,6 +62,7 @@ module mbo_wr_mover
   localparam int LANE_W = WR_LANE_W;
   localparam int WR_IDS = ID_WR_NUM;
   localparam int WQ_DEPTH = 4;
+  localparam int BLOCK_W = $clog2(CHUNK_BYTES);
 
   logic                                     buf_write;
   logic         [   CTX_W-1:0]              buf_write_ctx;
@@ -78,8 +79,9 @@ module mbo_wr_mover
   logic                                     rsp_last;
   logic         [   CTX_W-1:0]              rsp_ctx;
   logic         [    FN_W-1:0]              rsp_fn;
-  logic         [    RING_W:0]              rsp_req_next;
-  logic         [ DWORD_W-1:0]              rsp_new_dword;
+  logic                                     rsp_probe;
+  logic         [    RING_W:0]              rsp_slot_req;
+  logic         [ DWORD_W-1:0]              rsp_slot_dword;
   logic         [CONTEXTS-1:0]              drop_grant;
   logic                                     drop_record;
   logic         [    RING_W:0]              drop_to;
@@ -89,10 +91,8 @@ module mbo_wr_mover
   logic                                     evict_ready;
   logic         [   CTX_W-1:0]              evict_ctx;
   logic                                     rsp_evict;
-  logic                                     rsp_keep;
   logic         [ HADDR_W-1:0]              rsp_addr;
-  logic         [WR_OUT_BEATS_W-1:0]        rsp_beats_m1;
-  logic         [   LANE_W-1:0]              rsp_lane;
+  logic         [ CHUNK_W-1:0]              rsp_length;
   logic         [WR_DESC_SERIAL_W-1:0]      desc_pushes;
   logic                                     desc_out_valid;
   logic                                     desc_out_ready;
@@ -105,10 +105,11 @@ module mbo_wr_mover
   logic                                     drain_hold;
   logic                                     drain_finish_valid;
   mbo_tag_t                                 drain_finish;
-  // These are read only by the checker and the unit bench.
+  // These are read only by the checker, the unit bench and the testbench probe.
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                     evict;
   logic                                     walk_wait;
+  logic                                     rsp_keep;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                     wq_in_valid;
   logic                                     wq_in_ready;
@@ -161,8 +162,8 @@ module mbo_wr_mover
       .rsp_last       (rsp_last),
       .rsp_ctx        (rsp_ctx),
       .rsp_fn         (rsp_fn),
-      .rsp_req_next   (rsp_req_next),
-      .rsp_new_dword  (rsp_new_dword),
+      .rsp_slot_req   (rsp_slot_req),
+      .rsp_slot_dword (rsp_slot_dword),
       .drop_grant     (drop_grant),
       .drop_record    (drop_record),
       .drop_to        (drop_to),
@@ -170,10 +171,9 @@ module mbo_wr_mover
       .rsp_closed     (rsp_closed),
       .rsp_check      (rsp_check),
       .rsp_evict      (rsp_evict),
-      .rsp_keep       (rsp_keep),
+      .rsp_probe      (rsp_probe),
       .rsp_addr       (rsp_addr),
-      .rsp_beats_m1   (rsp_beats_m1),
-      .rsp_lane       (rsp_lane),
+      .rsp_length     (rsp_length),
       .release_valid  (wq_out_ready),
       .release_ctx    (wq_out.ctx[CTX_W-1:0]),
       .release_to     (wq_out.free_to),
@@ -205,8 +205,8 @@ module mbo_wr_mover
       .rsp_last          (rsp_last),
       .rsp_ctx           (rsp_ctx),
       .rsp_fn            (rsp_fn),
-      .rsp_req_next      (rsp_req_next),
-      .rsp_new_dword     (rsp_new_dword),
+      .rsp_slot_req      (rsp_slot_req),
+      .rsp_slot_dword    (rsp_slot_dword),
       .drop_grant        (drop_grant),
       .drop_record       (drop_record),
       .drop_to           (drop_to),
@@ -214,10 +214,9 @@ module mbo_wr_mover
       .rsp_closed        (rsp_closed),
       .rsp_check         (rsp_check),
       .rsp_evict         (rsp_evict),
-      .rsp_keep          (rsp_keep),
+      .rsp_probe         (rsp_probe),
       .rsp_addr          (rsp_addr),
-      .rsp_beats_m1      (rsp_beats_m1),
-      .rsp_lane          (rsp_lane),
+      .rsp_length        (rsp_length),
       .evict_ready       (evict_ready),
       .evict_ctx         (evict_ctx),
       .wr_walk_req_valid (wr_walk_req_valid),
@@ -238,6 +237,10 @@ module mbo_wr_mover
       .drain_finish      (drain_finish),
       .walk_wait         (walk_wait)
   );
+
+  // Tell the testbench probe whether an answer leaves its part held
+  assign rsp_keep = !(walk_wr_rsp.last || rsp_probe ||
+      BLOCK_W'(walk_wr_rsp.addr[BLOCK_W-1:0] + walk_wr_rsp.length[BLOCK_W-1:0] - 1'b1) == '1);
 
   // Issue a write with the lowest free ID
   assign desc_out_ready = desc_out_valid && wq_in_ready &&

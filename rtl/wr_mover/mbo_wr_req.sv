@@ -33,16 +33,15 @@ module mbo_wr_req
     output logic                rsp_last,
     output logic [   CTX_W-1:0] rsp_ctx,
     output logic [    FN_W-1:0] rsp_fn,
-    output logic [    RING_W:0] rsp_req_next,
-    output logic [ DWORD_W-1:0] rsp_new_dword,
+    output logic                rsp_probe,
+    output logic [    RING_W:0] rsp_slot_req,
+    output logic [ DWORD_W-1:0] rsp_slot_dword,
+    output logic [ HADDR_W-1:0] rsp_addr,
+    output logic [ CHUNK_W-1:0] rsp_length,
     output logic [CONTEXTS-1:0] drop_grant,
     output logic                drop_record,
     output logic [    RING_W:0] drop_to,
     output logic                grant_push,
-    output logic                rsp_keep,
-    output logic [ HADDR_W-1:0] rsp_addr,
-    output logic [ BEATS_W-1:0] rsp_beats_m1,
-    output logic [  LANE_W-1:0] rsp_lane,
 
     // Eviction of a context whose check is answered alone
     input logic             evict_ready,
@@ -175,6 +174,9 @@ module mbo_wr_req
   logic                              drop_record_now;
   logic                              sel_push;
   logic                              rsp_ends;
+  logic           [     BEATS_W-1:0] rsp_beats_m1;
+  logic           [      LANE_W-1:0] rsp_lane;
+  logic           [        RING_W:0] rsp_req_next;
   logic                              head_held;
   // The answer reads only the held part of its context.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -324,6 +326,10 @@ module mbo_wr_req
   assign rsp_ctx = walk_head.ctx[CTX_W-1:0];
   assign rsp_fn = walk_wr_rsp.fn;
   assign rsp_addr = walk_wr_rsp.addr;
+  assign rsp_length = walk_wr_rsp.length;
+  assign rsp_probe = walk_head.probe;
+  assign rsp_slot_req = walk_head.req;
+  assign rsp_slot_dword = walk_head.dword;
 
   // Let the victim's check write its held part when no other answer is owed
   assign rsp_evict = evict_ready && walk_owed == WALK_COUNT_W'(1) &&
@@ -338,12 +344,9 @@ module mbo_wr_req
   assign rsp_end   = BLOCK_W'(walk_wr_rsp.addr[BLOCK_W-1:0] + walk_wr_rsp.length[BLOCK_W-1:0] -
       1'b1);
   assign rsp_ends  = walk_wr_rsp.last || rsp_end == '1 || walk_head.probe;
-  assign rsp_keep  = !rsp_ends;
   assign start_low = head_held ? head_ctx.hold_addr[BLOCK_W-1:0] : walk_wr_rsp.addr[BLOCK_W-1:0];
   assign rsp_beats_m1 = BEATS_W'(rsp_end[BLOCK_W-1:LANE_W] - start_low[BLOCK_W-1:LANE_W]);
   assign rsp_lane = rsp_end[LANE_W-1:0];
-
-  assign rsp_new_dword = walk_wr_rsp.last ? '0 : walk_head.dword + walk_wr_rsp.length[LANE_W-1:2];
 
   // Add the cursor, the chunk and the round-up of a last chunk in one sum
   // The 28 bytes added to a last chunk carry into the next beat once the chunk ends past the

@@ -1872,4 +1872,16 @@ module tb_mbo_wr_mover
 
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Check the registered eviction settle against the contexts of its cycle
+  // The context block sets evict_ready a cycle ahead, so decode the settle again from the
+  // present registers and fail on a ready that they do not bear out.
+  always @(posedge clk) begin
+    if (rst_n && u_wr_mover.evict_ready &&
+        !(u_wr_mover.u_ctx.evict_open && u_wr_mover.u_ctx.victim_ready &&
+          (u_wr_mover.u_ctx.ctx_work & ~u_wr_mover.u_ctx.victim_mark) == '0)) begin
+      $display("ERROR evict_ready in cycle %0d while the contexts have not settled", cycle);
+      errors++;
+    end
+  end
+
 endmodule
