@@ -551,14 +551,14 @@ macros. The cells outside the pieces come from the hierarchy tables above.
      - +7.5
    * - wr_mover_ctx
      - ``mbo_wr_ctx``, ``CONTEXTS`` 32
-     - 33,908
-     - +329.1
-     - +35.9
+     - 32,069
+     - +153.3
+     - +38.2
    * - wr_mover_req
      - ``mbo_wr_req``, ``NUM_FUNCS`` 1, ``CONTEXTS`` 32
-     - 28,240
-     - +127.4
-     - +38.5
+     - 29,203
+     - +335.4
+     - +37.3
    * - wr_mover_drain
      - ``mbo_wr_drain``, ``NUM_FUNCS`` 1, ``CONTEXTS`` 32
      - 19,826
@@ -607,14 +607,20 @@ macros. The cells outside the pieces come from the hierarchy tables above.
 
 Every piece fits the limit and meets setup at WC and hold at BC alone. The write mover's request
 piece registers its drop grant, record flag and covered write position, so no path runs from a
-context's walk request (``ctx_want_walk``) through the arbitration to an output. Its worst path
-runs from the walker's answer (``walk_wr_rsp``) through the beat count to ``rsp_beats_m1``, an
-input-to-output path of the piece. The drain piece's worst path runs from a slot's context flags
+context's walk request (``ctx_want_walk``) through the arbitration to an output. It passes the
+walker's answer and the cursor of the answer's request slot to the context piece, which does the
+cursor and beat sums of the answer itself, so only the answer's status check (``rsp_ok``) lies
+between the walker port and an output. The request piece's worst path runs from ``ctx_want_walk``
+through the arbitration into the round-robin pointer (``priority_mask``). The context piece sets
+``evict_ready`` a cycle ahead from the next values of the registers that the eviction settle reads,
+so the output comes straight from a flop. The drain piece's worst path runs from a slot's context flags
 (``slot_ctxs``) through the slot pick to ``finish``, because a slot's answer depends on registered
 flags only. The response piece's worst path runs from the error port's ready (``err_wr_ready``) to
 ``req_err_out_ready``, an input-to-output path. The context piece flushes a drained context from a registered
 copy of the drain's tag match, and its worst path runs from the drain's tag (``drain_tag``)
-through the tag compare to ``ctx_drain_match``, also from an input to an output. The CQ pick registers the CQ it picks (``pick_post_valid_s1`` and ``pick_post_cq_s1``)
+through the tag compare to ``ctx_drain_match``, also from an input to an output. Synthesis maps
+the compare into four levels behind the tag's buffer tree, so this path keeps little margin for
+the layout. The CQ pick registers the CQ it picks (``pick_post_valid_s1`` and ``pick_post_cq_s1``)
 inside the piece, so no path runs from the function state through its arbiters to an output. Its
 worst path runs from ``list_pick_dropping`` through the OR of the per-function activity to
 ``pick_all_fn_list_active``, where the disabling bit is applied once per function after the OR. The
@@ -1204,10 +1210,11 @@ machine. The time "in all" runs from the start of synthesis to the end of the fl
 read mover's run was made on the read mover RTL of the present tree at its present layout size, and
 its folder, with the router's log, was not kept.
 
-The write mover's context and request pieces were taken through the flow at the present RTL and
-miss a check. Their figures come from the flow's reports, because neither reached the check script.
+The write mover's context and request pieces were taken through the flow at the RTL before commit
+3032028 and miss a check. Their figures come from the flow's reports, because neither reached the
+check script. Neither piece has been laid out since.
 
-.. list-table:: Runs at the present RTL that miss a check
+.. list-table:: Runs of the write mover's pieces before commit 3032028 that miss a check
    :header-rows: 1
 
    * - piece
