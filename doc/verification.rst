@@ -2436,7 +2436,8 @@ Features against tests
        the 1,000 cycles after its close, on no ``ERR_D2H_CLOSED`` record or more than one per beat,
        and on a context of the tag left open after the close. Every write mover bench also fails
        when a beat of a new tag is written into an open context whose old tag still has beats not
-       queued for a write, a held part or a walker request in flight
+       queued for a write, a held part or a walker request in flight, and when ``evict_ready`` is
+       set in a cycle whose registers do not show the contexts settled
    * - D2H input rate with one-beat packets across more than 32 tags
      - ``d2h_many_tags_rate`` and the hold case ``unit_tb_mbo_wr_mover_hold_evict_rate``. The case
        makes 96 commands of 1 KiB before the stream and sends one-beat packets for random tags with
