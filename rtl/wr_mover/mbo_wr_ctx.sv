@@ -779,6 +779,7 @@ module mbo_wr_ctx
   end
 
   // Merge the held parts into the context view
+  // The held fields of ctx_q are never written, so they stay at reset and synthesis drops them.
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
       ctx[c]               = ctx_q[c];
