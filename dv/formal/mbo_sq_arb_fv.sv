@@ -32,6 +32,7 @@ module mbo_sq_arb_fv
     input logic               done_try,
     input logic [CLAIM_W-1:0] done_count,
     input logic [        1:0] slot_free_try,
+    input logic               admin_held_try,
 
     // Tag pool choices
     input logic                                 entry_done_valid,
@@ -205,6 +206,7 @@ module mbo_sq_arb_fv
       .qctx_arb_claim_done_valid (done_valid),
       .qctx_arb_claim_done       (done),
       .fetch_arb_slot_free       (slot_free),
+      .fetch_arb_admin_held      (admin_held_try),
       .parse_arb_entry_done_valid(entry_done_valid),
       .parse_arb_entry_done      (entry_done),
       .parse_all_io_free         (io_free),

@@ -336,6 +336,7 @@ module mbo_sq_fetch_fv
 
   assign shared_room = 32'(order_count) + 32'(shared_answered) < HID_READS;
 
+  /* verilator lint_off PINCONNECTEMPTY */
   mbo_sq_fetch u_dut (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -343,6 +344,7 @@ module mbo_sq_fetch_fv
       .qctx_fetch_claim_valid (claim_valid),
       .qctx_fetch_claim       (claim),
       .fetch_arb_slot_free    (slot_free),
+      .fetch_arb_admin_held   (),
       .fetch_qctx_retire_valid(retire_valid),
       .qctx_fetch_retire_ready(retire_ready || !STALLS),
       .fetch_qctx_retire      (retire),
@@ -360,6 +362,7 @@ module mbo_sq_fetch_fv
       .err_fetch_ready        (err_ready || !STALLS),
       .fetch_err_record       (err_record)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Take an entry while its class has room, as the parser does
   assign sqe_admin   = sqe.qid == '0;

@@ -33,6 +33,7 @@ module tb_mbo_sq_arb_fv;
   logic                                  done_try;
   logic            [   CLAIM_W-1:0]      done_count;
   logic                  [          1:0] slot_free_try;
+  logic                                  admin_held_try;
   logic                                  entry_done_valid;
   mbo_entry_done_t                       entry_done;
   logic            [     TAG_W-1:0]      io_free;
@@ -66,6 +67,7 @@ module tb_mbo_sq_arb_fv;
       .done_try        (done_try),
       .done_count      (done_count),
       .slot_free_try   (slot_free_try),
+      .admin_held_try  (admin_held_try),
       .entry_done_valid(entry_done_valid),
       .entry_done      (entry_done),
       .io_free         (io_free),
@@ -101,6 +103,7 @@ module tb_mbo_sq_arb_fv;
     done_try         = $urandom_range(1) == 0;
     done_count       = CLAIM_W'($urandom_range(u_harness.done.limit));
     slot_free_try    = 2'($urandom);
+    admin_held_try   = 1'($urandom);
     entry_done_valid = $urandom_range(3) == 0;
     entry_done       = '0;
     entry_done.admin = $urandom_range(7) == 0;

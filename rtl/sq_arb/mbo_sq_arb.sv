@@ -24,6 +24,10 @@ module mbo_sq_arb
 
     // Fetch slot credits, I/O in bit 0 and admin in bit 1
     input logic [1:0] fetch_arb_slot_free,
+    // verilator lint_off UNUSEDSIGNAL
+    // The PF build has no admin wait hold.
+    input logic       fetch_arb_admin_held,
+    // verilator lint_on UNUSEDSIGNAL
 
     // Tag pools
     input logic                                 parse_arb_entry_done_valid,
@@ -149,6 +153,12 @@ module mbo_sq_arb
   logic [NUM_FUNCS-1:0] fn_first;
   // verilator lint_on UNUSEDSIGNAL
   logic [NUM_FUNCS-1:0] admin_turn;
+  logic [NUM_FUNCS-1:0] fn_io_hold;
+  // verilator lint_off UNUSEDSIGNAL
+  // The PF build has no admin wait hold.
+  logic [NUM_FUNCS-1:0] admin_wait;
+  logic admin_list_force;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Second level
   logic [NUM_FUNCS-1:0] admin_candidate;
@@ -381,7 +391,8 @@ module mbo_sq_arb
     localparam int FIRST = f * GROUPS_PER_FUNC;
 
     assign fn_candidate[f] = admin_candidate[f]
-        || (|group_valid_s1[FIRST+:GROUPS_PER_FUNC] && !ring_block[f] && io_slot_ok);
+        || (|group_valid_s1[FIRST+:GROUPS_PER_FUNC] && !ring_block[f] && io_slot_ok
+            && !fn_io_hold[f]);
     assign fn_work[f] = admin_candidate[f] || |group_work_s1[FIRST+:GROUPS_PER_FUNC];
     assign fn_stopping[f] = fn_work[f] && !fn_ok[f];
 
@@ -455,8 +466,10 @@ module mbo_sq_arb
     logic                  pop;
     logic [ NUM_FUNCS-1:0] head_next;
 
+    // While an admin wait is over its count, every waiting admin SQ goes through the list, so the
+    // admin grants during the hold are those of the SQs listed ahead.
     assign stalled = admin_want & ~admin_listed
-        & {NUM_FUNCS{!admin_slot_ok || admin_waiting}};
+        & {NUM_FUNCS{!admin_slot_ok || admin_waiting || admin_list_force}};
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -530,16 +543,18 @@ module mbo_sq_arb
         admin_listed  <= (admin_listed & ~(leave ? admin_head : '0))
             | (join_valid ? join_onehot : '0);
         admin_waiting <= |head_next;
-        admin_turn    <= (|head_next) ? head_next : '1;
+        admin_turn    <= (|head_next) ? head_next : {NUM_FUNCS{!admin_list_force}};
       end
     end
 
-    assign fn_first = admin_waiting ? admin_candidate : '0;
+    assign admin_wait = want_s1;
+    assign fn_first   = admin_waiting ? admin_candidate : '0;
   end else begin : g_admin_all
     assign admin_head    = '0;
     assign admin_listed  = '0;
     assign admin_waiting = 1'b0;
     assign admin_turn    = '1;
+    assign admin_wait    = '0;
     assign fn_first      = '0;
   end
 
@@ -562,7 +577,7 @@ module mbo_sq_arb
     // round there, and I/O traffic keeps its function weights.
     for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_grantable
       assign fn_grantable[f] = admin_candidate[f]
-          || (|group_work_s1[f*GROUPS_PER_FUNC+:GROUPS_PER_FUNC] && io_slot_ok);
+          || (|group_work_s1[f*GROUPS_PER_FUNC+:GROUPS_PER_FUNC] && io_slot_ok && !fn_io_hold[f]);
     end
 
     mbo_sq_arb_fn #(
@@ -587,6 +602,11 @@ module mbo_sq_arb
         .fn_disabling              (fn_disabling),
         .ctrl_all_cfg_wr_valid     (ctrl_all_cfg_wr_valid),
         .ctrl_all_cfg_wr           (ctrl_all_cfg_wr),
+        .admin_wait                (admin_wait),
+        .admin_slots_full          (!admin_slot_ok),
+        .fetch_admin_held          (fetch_arb_admin_held),
+        .fn_io_hold                (fn_io_hold),
+        .admin_list_force          (admin_list_force),
         .fn_candidate              (fn_candidate),
         .fn_work                   (fn_grantable),
         .fn_first                  (fn_first),
@@ -608,6 +628,8 @@ module mbo_sq_arb
     assign fn_entries     = '0;
     assign fn_request     = fn_candidate;
     assign fn_first_go    = 1'b0;
+    assign fn_io_hold     = '0;
+    assign admin_list_force = 1'b0;
   end
 
   mbo_rr_arb #(

@@ -36,6 +36,13 @@ module mbo_sq_arb_fn
     input mbo_cfg_wr_t                 ctrl_all_cfg_wr,
     // verilator lint_on UNUSEDSIGNAL
 
+    // Admin waits and the admin class downstream
+    input  logic [NUM_FUNCS-1:0] admin_wait,
+    input  logic                 admin_slots_full,
+    input  logic                 fetch_admin_held,
+    output logic [NUM_FUNCS-1:0] fn_io_hold,
+    output logic                 admin_list_force,
+
     // Candidates and the function request
     input  logic [NUM_FUNCS-1:0]                    fn_candidate,
     input  logic [NUM_FUNCS-1:0]                    fn_work,
@@ -55,6 +62,11 @@ module mbo_sq_arb_fn
   localparam int NOTE_COUNT_W = $clog2(FETCH_SLOTS + 1);
   localparam logic [LIMIT_W-1:0] FN_LIMIT_RESET = LIMIT_W'(IO_TAGS);
   localparam logic [CLAIM_W-1:0] CLAIM_MAX = CLAIM_W'(FETCH_MAX_ENTRIES);
+  localparam int SUM_W = $clog2(NUM_FUNCS * (1 << WEIGHT_W) + 1);
+  localparam int SUM_GROUP = (NUM_FUNCS >= 4) ? 4 : NUM_FUNCS;
+  localparam int SUM_GROUPS = NUM_FUNCS / SUM_GROUP;
+  localparam int HELD_CYCLES = 64;
+  localparam int HELD_W = $clog2(HELD_CYCLES + 1);
 
   // Function arbitration settings
   typedef struct packed {
@@ -83,6 +95,17 @@ module mbo_sq_arb_fn
   logic tag_free_s2;
   logic [FN_W-1:0] tag_free_fn_s1;
   logic [FN_W-1:0] tag_free_fn_s2;
+
+  // Admin wait counts
+  logic [SUM_GROUPS-1:0][SUM_W-1:0] weight_part;
+  logic [SUM_GROUPS-1:0][SUM_W-1:0] part_next;
+  logic [SUM_W-1:0] weight_sum;
+  logic [SUM_W-1:0] sum_next;
+  logic [NUM_FUNCS-1:0][SUM_W-1:0] wait_limit;
+  logic [NUM_FUNCS-1:0][SUM_W-1:0] wait_count;
+  logic [NUM_FUNCS-1:0] wait_over;
+  logic [HELD_W-1:0] held_run;
+  logic admin_held;
 
   // Register each grant for the credit and count updates
   // The updates land a cycle after the grant, which the next grant never precedes because a
@@ -258,5 +281,86 @@ module mbo_sq_arb_fn
   assign fn_first_go = |(fn_first & has_credit) || (fn_new_round && |fn_first);
   assign fn_request  = fn_first_go ? fn_first
       : fn_new_round ? fn_candidate : fn_candidate & has_credit;
+
+  // Sum weight + 1 over the functions
+  // The sum is built over two registered stages and the limits over a third, so a new weight
+  // reaches the limits three cycles after it is written.
+  always_comb begin
+    part_next = '0;
+    for (int g = 0; g < SUM_GROUPS; g++) begin
+      part_next[g] = SUM_W'(SUM_GROUP);
+      for (int i = 0; i < SUM_GROUP; i++) begin
+        part_next[g] = part_next[g] + SUM_W'(fn_cfg[g*SUM_GROUP+i].weight);
+      end
+    end
+    sum_next = '0;
+    for (int g = 0; g < SUM_GROUPS; g++) sum_next = sum_next + weight_part[g];
+  end
+
+  // Set each limit below the bound S - (weight + 1) + NUM_FUNCS - 1
+  // It leaves room for one admin grant to each other function, which can be listed ahead of the
+  // waiting SQ, for the grant that passes while the count is late, and for one spare.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      weight_part <= '0;
+      weight_sum  <= '0;
+      wait_limit  <= '0;
+    end else begin
+      weight_part <= part_next;
+      weight_sum  <= sum_next;
+      for (int f = 0; f < NUM_FUNCS; f++) begin
+        wait_limit[f] <= (weight_sum - SUM_W'(fn_cfg[f].weight) > SUM_W'(3))
+            ? weight_sum - SUM_W'(fn_cfg[f].weight) - SUM_W'(3) : '0;
+      end
+    end
+  end
+
+  // Find the admin class held downstream
+  // A held class counts only after a run of cycles, because the parser fills its admin queue
+  // for a few cycles in normal operation.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_run   <= '0;
+      admin_held <= 1'b0;
+    end else begin
+      if (!fetch_admin_held) begin
+        held_run <= '0;
+      end else if (held_run != HELD_W'(HELD_CYCLES)) begin
+        held_run <= held_run + 1'b1;
+      end
+      admin_held <= admin_slots_full && held_run == HELD_W'(HELD_CYCLES);
+    end
+  end
+
+  // Count the grants to other functions during each admin wait
+  // The count sees each grant two cycles late, so the hold leaves one more grant through.
+  for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_wait
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wait_count[f] <= '0;
+      end else if (!admin_wait[f]) begin
+        wait_count[f] <= '0;
+      end else if (grant_s1 && !granted_fn_s1[f] && wait_count[f] != '1) begin
+        wait_count[f] <= wait_count[f] + 1'b1;
+      end
+    end
+
+    assign wait_over[f] = admin_wait[f] && wait_count[f] >= wait_limit[f] && !admin_held;
+  end
+
+  // Hold the other functions' I/O while a count is over its limit
+  // The admin SQs are sent through the wait list from the same cycle, as the turn register there
+  // takes the flag a cycle ahead.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fn_io_hold <= '0;
+    end else begin
+      for (int f = 0; f < NUM_FUNCS; f++) begin
+        fn_io_hold[f] <= |(wait_over & ~(NUM_FUNCS'(1) << f));
+      end
+    end
+  end
+
+  assign admin_list_force = |wait_over;
 
 endmodule

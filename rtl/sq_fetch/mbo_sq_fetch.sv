@@ -22,6 +22,7 @@ module mbo_sq_fetch
     input  logic        qctx_fetch_claim_valid,
     input  mbo_claim_t  qctx_fetch_claim,
     output logic [1:0]  fetch_arb_slot_free,
+    output logic        fetch_arb_admin_held,
     output logic        fetch_qctx_retire_valid,
     input  logic        qctx_fetch_retire_ready,
     output mbo_retire_t fetch_qctx_retire,
@@ -782,6 +783,9 @@ module mbo_sq_fetch
   assign out_pop = fetch_parse_sqe_valid && parse_fetch_sqe_ready;
   assign out_first_pop = out_pop && offer_head.first;
   assign out_last_pop = out_pop && offer_head.last;
+
+  // Tell the arbiter that a fetched admin entry waits for room in the parser
+  assign fetch_arb_admin_held = out_valid[CLASS_ADMIN] && !class_ready[CLASS_ADMIN];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

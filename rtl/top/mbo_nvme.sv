@@ -178,6 +178,7 @@ module mbo_nvme
   logic arb_qctx_claim_valid;
   mbo_claim_req_t arb_qctx_claim;
   logic [1:0] fetch_arb_slot_free;
+  logic fetch_arb_admin_held;
   logic fetch_qctx_retire_valid;
   mbo_retire_t fetch_qctx_retire;
   logic fetch_hport_ar_valid;
@@ -484,6 +485,7 @@ module mbo_nvme
     .qctx_arb_claim_done_valid(qctx_arb_claim_done_valid),
     .qctx_arb_claim_done(qctx_arb_claim_done),
     .fetch_arb_slot_free(fetch_arb_slot_free),
+    .fetch_arb_admin_held(fetch_arb_admin_held),
     .parse_arb_entry_done_valid(parse_arb_entry_done_valid),
     .parse_arb_entry_done(parse_arb_entry_done),
     .parse_arb_free_stale(parse_arb_free_stale),
@@ -507,6 +509,7 @@ module mbo_nvme
     .qctx_fetch_claim_valid(qctx_fetch_claim_valid),
     .qctx_fetch_claim(qctx_fetch_claim),
     .fetch_arb_slot_free(fetch_arb_slot_free),
+    .fetch_arb_admin_held(fetch_arb_admin_held),
     .fetch_qctx_retire_valid(fetch_qctx_retire_valid),
     .qctx_fetch_retire_ready(qctx_fetch_retire_ready),
     .fetch_qctx_retire(fetch_qctx_retire),

@@ -93,6 +93,7 @@ module tb_mbo_sq_fetch;
 
   mbo_fn_state_t [MAX_FUNCS-1:0] ctrl_all_fn_state;
 
+  /* verilator lint_off PINCONNECTEMPTY */
   mbo_sq_fetch u_dut (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -100,6 +101,7 @@ module tb_mbo_sq_fetch;
       .qctx_fetch_claim_valid (qctx_fetch_claim_valid),
       .qctx_fetch_claim       (qctx_fetch_claim),
       .fetch_arb_slot_free    (fetch_arb_slot_free),
+      .fetch_arb_admin_held   (),
       .fetch_qctx_retire_valid(fetch_qctx_retire_valid),
       .qctx_fetch_retire_ready(qctx_fetch_retire_ready),
       .fetch_qctx_retire      (fetch_qctx_retire),
@@ -117,6 +119,7 @@ module tb_mbo_sq_fetch;
       .err_fetch_ready        (err_fetch_ready),
       .fetch_err_record       (fetch_err_record)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Hold an AR whose ID already has id_limit reads out, as the host port does
   assign hport_fetch_ar_ready = host_ar_ready && (id_limit == 0
