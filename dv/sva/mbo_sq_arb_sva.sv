@@ -13,6 +13,13 @@ module mbo_sq_arb_sva
     input logic                                                  arb_qctx_claim_valid,
     input mbo_claim_req_t                                        arb_qctx_claim,
     input logic                                                  qctx_arb_claim_done_valid,
+    input mbo_claim_done_t                                       qctx_arb_claim_done,
+    input logic           [                      1:0]            fetch_arb_slot_free,
+    input logic                                                  fetch_arb_admin_held,
+    input logic                                                  parse_arb_entry_done_valid,
+    input mbo_entry_done_t                                       parse_arb_entry_done,
+    input logic                                                  ctrl_all_cfg_wr_valid,
+    input mbo_cfg_wr_t                                           ctrl_all_cfg_wr,
     input logic           [                TAG_W-1:0]            parse_all_io_free,
     input logic           [            MAX_FUNCS-1:0][ 6:0]      parse_all_admin_free,
     input logic           [           NUM_QUEUES-1:0]            qctx_arb_sq_ready,
@@ -216,6 +223,110 @@ module mbo_sq_arb_sva
       a_grant_wait :
       assert property (@(posedge clk) disable iff (!rst_n) waited <= WAIT_W'(WAIT_BOUND))
       else $error("SQ %0d passed over by %0d grants", GQ, waited);
+    end
+  end
+
+  // Bound the wait of every admin SQ in grants to other functions
+  // The checker keeps its own weights, admin slot count, admin claims in flight and promised
+  // admin tags. The count of a wait runs from the first cycle the SQ can be granted on its own
+  // (ready, no claim in flight, function ok and a tag no claim counts on) to its grant, whatever
+  // the admin slots do. A wait that meets the admin class held downstream (every admin slot
+  // taken after 64 cycles with a fetched admin entry the parser has no room for) is not checked.
+  if (NUM_FUNCS > 1) begin : g_admin_bound
+    localparam int HELD_CYCLES = 64;
+    localparam int COUNT_W = 16;
+
+    logic [NUM_FUNCS-1:0][7:0] weight;
+    logic [COUNT_W-1:0] weight_sum;
+    logic [$clog2(ADMIN_SLOTS+1)-1:0] slots_free;
+    logic [$clog2(HELD_CYCLES+1)-1:0] held_run;
+    logic class_held;
+    logic done_admin;
+    logic [FN_INDEX_W-1:0] done_fn;
+
+    always_comb begin
+      weight_sum = '0;
+      for (int f = 0; f < NUM_FUNCS; f++) weight_sum = weight_sum + COUNT_W'(weight[f]) + 1'b1;
+    end
+
+    assign done_admin = qctx_arb_claim_done_valid
+        && 32'(qctx_arb_claim_done.gq) % QUEUES_PER_FUNC == 0;
+    assign done_fn = FN_INDEX_W'(32'(qctx_arb_claim_done.gq) / QUEUES_PER_FUNC);
+    assign class_held = slots_free == '0 && held_run == ($bits(held_run))'(HELD_CYCLES);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        weight     <= '0;
+        slots_free <= ($bits(slots_free))'(ADMIN_SLOTS);
+        held_run   <= '0;
+      end else begin
+        for (int f = 0; f < NUM_FUNCS; f++) begin
+          if (ctrl_all_fn_state[f].resetting) begin
+            weight[f] <= '0;
+          end else if (ctrl_all_cfg_wr_valid && ctrl_all_cfg_wr.target == CFG_FN_ARB
+                       && ctrl_all_cfg_wr.fn == FN_W'(f)) begin
+            weight[f] <= ctrl_all_cfg_wr.data[7:0];
+          end
+        end
+        slots_free <= slots_free - ($bits(slots_free))'(grant && win_admin)
+            + ($bits(slots_free))'(fetch_arb_slot_free[1]);
+        if (!fetch_arb_admin_held) begin
+          held_run <= '0;
+        end else if (held_run != ($bits(held_run))'(HELD_CYCLES)) begin
+          held_run <= held_run + 1'b1;
+        end
+      end
+    end
+
+    for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_fn
+      localparam int AQ = f * QUEUES_PER_FUNC;
+      logic               fn_ok;
+      logic               busy;
+      logic [        7:0] promised;
+      logic [        7:0] promised_now;
+      logic               waiting;
+      logic               exempt;
+      logic [COUNT_W-1:0] passed;
+      logic [COUNT_W-1:0] bound;
+
+      assign fn_ok = ctrl_all_fn_state[f].ready && !ctrl_all_fn_state[f].quiesce
+          && !ctrl_all_fn_state[f].disabling && !ctrl_all_fn_state[f].resetting;
+      assign promised_now = promised - 8'(parse_arb_entry_done_valid
+          && parse_arb_entry_done.admin && parse_arb_entry_done.fn == FN_W'(f));
+      assign waiting = qctx_arb_sq_ready[AQ] && !busy && fn_ok
+          && 8'(parse_all_admin_free[f]) > promised_now;
+      assign bound = weight_sum - COUNT_W'(weight[f]) - 1'b1 + COUNT_W'(NUM_FUNCS - 1);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          busy     <= 1'b0;
+          promised <= '0;
+          passed   <= '0;
+          exempt   <= 1'b0;
+        end else begin
+          if (grant && win_admin && win_fn == FN_W'(f)) begin
+            busy <= 1'b1;
+          end else if (done_admin && done_fn == FN_INDEX_W'(f)) begin
+            busy <= 1'b0;
+          end
+          promised <= promised_now
+              + ((grant && win_admin && win_fn == FN_W'(f)) ? 8'(win_limit) : '0)
+              - ((done_admin && done_fn == FN_INDEX_W'(f))
+                 ? 8'(qctx_arb_claim_done.limit - qctx_arb_claim_done.count) : '0);
+          if (!waiting) begin
+            passed <= '0;
+            exempt <= 1'b0;
+          end else begin
+            if (grant && win_fn != FN_W'(f) && passed != '1) passed <= passed + 1'b1;
+            if (class_held) exempt <= 1'b1;
+          end
+        end
+      end
+
+      a_admin_wait_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) !exempt |-> passed <= bound)
+      else $error("admin SQ of function %0d passed over by %0d grants, bound %0d", f, passed,
+                  bound);
     end
   end
 

@@ -39,6 +39,7 @@ module tb_mbo_sq_arb_case
   logic                                  qctx_arb_claim_done_valid;
   mbo_claim_done_t                       qctx_arb_claim_done;
   logic                  [          1:0] fetch_arb_slot_free;
+  logic                                  fetch_arb_admin_held;
   logic                                  parse_arb_entry_done_valid;
   mbo_entry_done_t                       parse_arb_entry_done;
   logic            [     TAG_W-1:0]      parse_all_io_free;
@@ -65,6 +66,7 @@ module tb_mbo_sq_arb_case
       .qctx_arb_claim_done_valid (qctx_arb_claim_done_valid),
       .qctx_arb_claim_done       (qctx_arb_claim_done),
       .fetch_arb_slot_free       (fetch_arb_slot_free),
+      .fetch_arb_admin_held      (fetch_arb_admin_held),
       .parse_arb_entry_done_valid(parse_arb_entry_done_valid),
       .parse_arb_entry_done      (parse_arb_entry_done),
       .parse_all_io_free         (parse_all_io_free),
@@ -111,7 +113,7 @@ module tb_mbo_sq_arb_case
   int                        admin_promised   [ NUM_FUNCS];
   int                        slots_used       [SLOT_CLASSES];
   int                        slot_hold;
-  int                        read_latency;
+  int                        read_latency     [SLOT_CLASSES];
   int                        tag_free_min     [SLOT_CLASSES];
   int                        tag_free_span    [SLOT_CLASSES];
   int                        refill_level     [NUM_QUEUES];
@@ -160,6 +162,7 @@ module tb_mbo_sq_arb_case
   int                        admin_grants     [ NUM_FUNCS];
   int                        admin_waited     [ NUM_FUNCS];
   int                        admin_passed     [ NUM_FUNCS];
+  int                        admin_seen       [ NUM_FUNCS];
   int                        worst_admin_wait;
   int                        worst_admin_pass;
   bit                        check_admin_wait;
@@ -223,6 +226,26 @@ module tb_mbo_sq_arb_case
   // An admin SQ waits while it is eligible and its pool has a tag, whatever the admin slots
   function automatic bit admin_waiting(input int fn);
     return eligible(fn * QUEUES_PER_FUNC) && cycle - admin_tags_since[fn] >= SETTLE;
+  endfunction
+
+  // Sum weight + 1 over the functions, the S of the admin wait bound
+  function automatic int weight_total();
+    int total;
+    total = 0;
+    for (int f = 0; f < NUM_FUNCS; f++) total += fn_weight[f] + 1;
+    return total;
+  endfunction
+
+  // The I/O SQs of a function may be held while another function's admin wait has passed
+  // S - (weight + 1) - 2 grants to other functions. The count here runs from the last grant of
+  // the admin SQ for as long as it has entries, so it is never below the count of the wait.
+  function automatic bit io_may_hold(input int fn);
+    for (int f = 0; f < NUM_FUNCS; f++) begin
+      if (f != fn && admin_seen[f] >= weight_total() - (fn_weight[f] + 1) - 2) begin
+        return 1;
+      end
+    end
+    return 0;
   endfunction
 
   function automatic bit io_eligible(input int gq);
@@ -319,7 +342,7 @@ module tb_mbo_sq_arb_case
             bit busy;
             busy = admin_grantable(f) || in_flight[f*QUEUES_PER_FUNC];
             for (int q = f * QUEUES_PER_FUNC + 1; q < (f + 1) * QUEUES_PER_FUNC; q++) begin
-              if (io_eligible(q) || in_flight[q]) busy = 1;
+              if ((io_eligible(q) && !io_may_hold(f)) || in_flight[q]) busy = 1;
             end
             if (fn_credit[f] != 0 && busy) begin
               fail($sformatf("function round ended with function %0d credit %0d", f, fn_credit[f]));
@@ -344,10 +367,13 @@ module tb_mbo_sq_arb_case
 
     // Wait of every waiting admin SQ in grants to other functions
     // The count runs on while the admin fetch slots are all taken. The admin grants among them
-    // are bounded for every input, all grants together only where the case asks for it.
+    // are bounded for every input, all grants together where the case asks for it, because the
+    // held admin class of the slot hold case has no bound.
     for (int f = 0; f < NUM_FUNCS; f++) begin
       int aq;
       aq = f * QUEUES_PER_FUNC;
+      if (aq == gq) admin_seen[f] = 0;
+      else if (f != fn) admin_seen[f]++;
       if (aq == gq) begin
         if (admin_waited[f] > worst_admin_wait) worst_admin_wait = admin_waited[f];
         if (admin_passed[f] > worst_admin_pass) worst_admin_pass = admin_passed[f];
@@ -500,10 +526,10 @@ module tb_mbo_sq_arb_case
       // With a host read latency the entries arrive when the read is answered and drain at two
       // buffer reads each.
       if (done_count == 0) slot_due[is_admin(p.gq)].push_back(cycle + 1);
-      else if (read_latency != 0) begin
+      else if (read_latency[is_admin(p.gq)] != 0) begin
         int     latency;
         longint answer;
-        latency = read_latency + int'($urandom_range(10));
+        latency = read_latency[is_admin(p.gq)] + int'($urandom_range(10));
         answer  = cycle + longint'(latency);
         slot_due[is_admin(p.gq)].push_back(answer + 2 * longint'(done_count));
         for (int k = 0; k < done_count; k++) begin
@@ -547,6 +573,9 @@ module tb_mbo_sq_arb_case
       end
       fetch_arb_slot_free[c] <= slot_free;
     end
+
+    // A held admin class has fetched entries that the parser does not take
+    fetch_arb_admin_held <= slot_held[1] && slots_used[1] != 0;
 
     // Parsed entries take their tags, one a cycle
     // Entries of an ended enable go first and are discarded without a tag.
@@ -647,6 +676,18 @@ module tb_mbo_sq_arb_case
       if (!(qctx_arb_sq_ready[q] && !in_flight[q])) ready_since[q] = cycle + 1;
     end
     qctx_arb_sq_ready <= ready;
+
+    // End the count of an admin SQ that stops waiting without a grant
+    for (int f = 0; f < NUM_FUNCS; f++) begin
+      if (!admin_waiting(f)) begin
+        admin_waited[f] = 0;
+        admin_passed[f] = 0;
+      end
+      if (entries[f*QUEUES_PER_FUNC] == 0 && !in_flight[f*QUEUES_PER_FUNC]
+          && !qctx_arb_sq_ready[f*QUEUES_PER_FUNC]) begin
+        admin_seen[f] = 0;
+      end
+    end
     ready_history[2] = ready_history[1];
     ready_history[1] = ready_history[0];
     ready_history[0] = ready;
@@ -1087,6 +1128,7 @@ module tb_mbo_sq_arb_case
     worst_admin_wait = 0;
     worst_admin_pass = 0;
     check_admin_wait = 1;
+    check_admin_total = 1;
     for (int f = 0; f < NUM_FUNCS; f++) begin
       fn_grants[f] = 0;
       admin_grants[f] = 0;
@@ -1096,6 +1138,7 @@ module tb_mbo_sq_arb_case
     wait (fn_rounds >= total + 100);
     check_fn_rounds = 0;
     check_admin_wait = 0;
+    check_admin_total = 0;
     total = 0;
     admin_total = 0;
     for (int f = 0; f < NUM_FUNCS; f++) begin
@@ -1106,17 +1149,19 @@ module tb_mbo_sq_arb_case
     drain();
     $display("tb_mbo_sq_arb: %s %0d grants in %0d cycles, %0d of them admin", NAME, total,
              cycle - start, admin_total);
-    $display("tb_mbo_sq_arb: %s worst admin wait %0d grants, %0d admin (admin bound %0d)", NAME,
-             worst_admin_wait, worst_admin_pass, weight_sum - 1 + 2 * (NUM_FUNCS - 1));
+    $display("tb_mbo_sq_arb: %s worst admin wait %0d grants, %0d admin (bound %0d to %0d)", NAME,
+             worst_admin_wait, worst_admin_pass, weight_sum - 4 + NUM_FUNCS - 1,
+             weight_sum - 1 + NUM_FUNCS - 1);
     for (int f = 0; f < NUM_FUNCS; f++) set_fn_arb(f, IO_TAGS, 0);
   endtask
 
   // Ring one admin entry at a time on a function while seven others keep their admin SQs full
-  // Every function keeps its first I/O SQ 40 entries ahead, reads are answered after 455 to 465
-  // cycles, and the back end and firmware free tags after 0 to 4 and 1 to 60 cycles, so the
-  // admin slots are nearly always taken when the entry is rung. The grants to other functions
-  // are counted from the ring to the admin grant, without a restart when the slots fill.
-  task automatic run_admin_slots_shared();
+  // Every function keeps its first I/O SQ 40 entries ahead, admin reads are answered after 455
+  // to 465 cycles and I/O reads after io_latency to io_latency + 10, and the back end and
+  // firmware free tags after 0 to 4 and 1 to 60 cycles, so the admin slots are nearly always
+  // taken when the entry is rung. The grants to other functions are counted from the ring to the
+  // admin grant, without a restart when the slots fill.
+  task automatic run_admin_slots_shared(input int io_latency);
     localparam int ACTIVE = 8;
     localparam int LISTENER = ACTIVE - 1;
     localparam int RINGS = 8;
@@ -1126,12 +1171,13 @@ module tb_mbo_sq_arb_case
     int most;
     int longest;
     longint start;
-    $display("tb_mbo_sq_arb: %s admin SQ of function %0d rung alone beside %0d full ones", NAME,
-             LISTENER, ACTIVE - 1);
+    $display("tb_mbo_sq_arb: %s admin SQ of function %0d rung alone beside %0d full ones, I/O reads after %0d cycles",
+             NAME, LISTENER, ACTIVE - 1, io_latency);
     set_mode(0);
     reset_functions();
-    bound = NUM_FUNCS - 1 + NUM_FUNCS - 1;
-    read_latency = 455;
+    bound = weight_total() - (fn_weight[LISTENER] + 1) + NUM_FUNCS - 1;
+    read_latency[0] = io_latency;
+    read_latency[1] = 455;
     tag_free_min[0] = 0;
     tag_free_span[0] = 4;
     tag_free_min[1] = 1;
@@ -1208,7 +1254,7 @@ module tb_mbo_sq_arb_case
     $display("tb_mbo_sq_arb: %s worst wait of every admin SQ %0d grants, %0d admin", NAME,
              worst_admin_wait, worst_admin_pass);
     drain();
-    read_latency = 0;
+    for (int c = 0; c < SLOT_CLASSES; c++) read_latency[c] = 0;
     for (int c = 0; c < SLOT_CLASSES; c++) begin
       tag_free_min[c]  = 50;
       tag_free_span[c] = 299;
@@ -1441,6 +1487,7 @@ module tb_mbo_sq_arb_case
       admin_grants[f] = 0;
       admin_waited[f] = 0;
       admin_passed[f] = 0;
+      admin_seen[f] = 0;
       admin_tags_since[f] = 0;
       admin_ready_last[f] = -100;
     end
@@ -1459,7 +1506,7 @@ module tb_mbo_sq_arb_case
     check_rounds = 0;
     check_fn_rounds = 0;
     slot_hold = 20;
-    read_latency = 0;
+    for (int c = 0; c < SLOT_CLASSES; c++) read_latency[c] = 0;
     for (int c = 0; c < SLOT_CLASSES; c++) begin
       tag_free_min[c]  = 50;
       tag_free_span[c] = 299;
@@ -1471,6 +1518,7 @@ module tb_mbo_sq_arb_case
     qctx_arb_claim_done_valid = 1'b0;
     qctx_arb_claim_done = '0;
     fetch_arb_slot_free = '0;
+    fetch_arb_admin_held = 1'b0;
     parse_arb_entry_done_valid = 1'b0;
     parse_arb_entry_done = '0;
     io_free = IO_TAGS;
@@ -1612,7 +1660,8 @@ module tb_mbo_sq_arb_case
       run_function_limit_lowered();
       run_function_reenable();
       run_admin_io_slots_held();
-      run_admin_slots_shared();
+      run_admin_slots_shared(455);
+      run_admin_slots_shared(1);
     end
     run_function_reset();
     done = 1'b1;
