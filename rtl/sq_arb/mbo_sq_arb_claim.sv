@@ -73,6 +73,9 @@ module mbo_sq_arb_claim
   } grant_note_t;
 
   logic        [    TAG_W-1:0]                   io_promised;
+  logic                                          io_entry_done;
+  logic        [    TAG_W-1:0]                   io_free_kept;
+  logic        [    TAG_W-1:0]                   io_free_done;
   logic        [NUM_FUNCS-1:0][ADMIN_FREE_W-1:0] admin_promised;
   grant_note_t                                   grant_note;
   logic        [  CLAIM_W-1:0]                   io_claim;
@@ -90,10 +93,15 @@ module mbo_sq_arb_claim
 
   // The free counts already reflect an entry finishing this cycle, so its promise is dropped
   // here too to keep the pools exact.
-  assign io_promised_now = io_promised
-      - TAG_W'(parse_arb_entry_done_valid && !parse_arb_entry_done.admin);
-  assign io_unpromised   = (parse_all_io_free > io_promised_now)
-      ? parse_all_io_free - io_promised_now : '0;
+  // The entry arrives late, so the free tags are counted for both cases and the entry only
+  // selects between them.
+  assign io_entry_done   = parse_arb_entry_done_valid && !parse_arb_entry_done.admin;
+  assign io_promised_now = io_promised - TAG_W'(io_entry_done);
+  assign io_free_kept    = (parse_all_io_free > io_promised)
+      ? parse_all_io_free - io_promised : '0;
+  assign io_free_done    = (io_promised != '0 && parse_all_io_free >= io_promised)
+      ? parse_all_io_free - io_promised + 1'b1 : '0;
+  assign io_unpromised   = io_entry_done ? io_free_done : io_free_kept;
 
   // Remember each grant until its claim is done
   assign grant_note = '{
