@@ -306,7 +306,38 @@ round starts, ``fn_first_go`` requests that function alone, so it is granted ahe
 robin. That grant spends its credit as any other but leaves the round-robin pointer in place, so
 the order of the other functions is kept. A head whose function has spent its credit waits for the
 next round and holds the free admin slot meanwhile. Functions on the list keep offering their I/O
-SQs, and the list never masks an I/O offer, so a held admin class does not slow I/O grants.
+SQs, and the list itself never masks an I/O offer.
+
+The admin wait bound of the interface specification (Arbitration) is kept by a hold in
+``mbo_sq_arb_fn``, described in the table below. Each function has a count of the grants to other
+functions while its registered admin request is set, which is cleared when the request drops. The
+count takes the registered grant, so it sees each grant two cycles late, and one more grant can
+pass before the hold. Once a count reaches its limit, ``fn_io_hold`` masks the I/O candidates and
+the I/O round work of every other function from the next cycle, and ``admin_list_force`` sends
+every waiting admin SQ through the wait list, where only the SQs listed ahead are granted.
+
+.. list-table:: Admin wait hold
+   :header-rows: 1
+
+   * - register
+     - contents
+   * - ``weight_part``, ``weight_sum``
+     - sum of ``weight + 1`` in groups of four functions, then over all functions (*S*)
+   * - ``wait_limit``
+     - per function ``S − weight − 3``, the bound less 31 admin grants listed ahead, the late grant
+       and one spare
+   * - ``wait_count``
+     - per function, grants to other functions during the admin wait, saturating
+   * - ``held_run``, ``admin_held``
+     - cycles in a row of ``fetch_arb_admin_held`` up to 64, and the held admin class with every
+       admin slot taken
+   * - ``fn_io_hold``
+     - per function, I/O held for another function's admin wait
+
+A new weight reaches the limits three cycles after it is written. While ``admin_held`` is set no
+count is over its limit, so the I/O of every function goes on while firmware holds the mailbox.
+``fetch_arb_admin_held`` is the fetcher's flag that its admin output queue holds an entry and the
+parser has no admin room.
 
 A grant needs a free fetch slot of its class and a free claim port, and it is followed by one idle
 cycle, so the first level always sees the in-flight bits, tag promises and credits of the previous
@@ -381,7 +412,9 @@ head read for one of its commands comes later and has lower priority in the cont
 every CQE reports a head past its own entry. A failed read is reported once, with the first entry.
 The slot credit returns when the slot is freed, and an empty claim returns its credit without a
 slot. Credits go back to the arbiter one a cycle for each class, I/O on bit 0 of
-``fetch_arb_slot_free`` and admin on bit 1.
+``fetch_arb_slot_free`` and admin on bit 1. ``fetch_arb_admin_held`` is set while the admin output
+queue holds an entry and ``parse_fetch_admin_ready`` is low, which tells the arbiter's admin wait
+hold that the admin class is held downstream and not waiting for reads.
 
 A slot that is marked dropped retires as soon as its read has returned, without waiting for its
 turn at the parser, because its entries are discarded anyway. Each slot has a bit that is set at
@@ -1185,6 +1218,10 @@ Unit handshakes
      - sq_fetch
      - sq_arb
      - one fetch slot credit a pulse, I/O on bit 0 and admin on bit 1
+   * - ``fetch_arb_admin_held``
+     - sq_fetch
+     - sq_arb
+     - a fetched admin entry waits and the parser has no admin room
    * - ``fetch_parse_sqe``
      - sq_fetch
      - cmd_parse

@@ -255,9 +255,12 @@ the tests that exercise the case.
      - medium
      - An admin SQ that finds no admin slot free, or other admin SQs waiting, joins the admin wait
        list, which hands the slots out in joining order. The head goes ahead of the function round
-       robin while its function has credit.
-     - ``sriov_admin_wait`` (SR-IOV), the admin slots case of the arbiter's own testbench
-       (``unit_sq_arb``), and the admin wait list assertions of the arbiter's checker
+       robin while its function has credit. Once the other functions have had
+       S − (weight + 1) − 2 grants during a wait, their I/O is held until the SQ is granted, unless
+       the admin class is held downstream.
+     - ``sriov_admin_wait`` (SR-IOV), the admin slots cases of the arbiter's own testbench
+       (``unit_sq_arb``), with I/O reads slow and fast, and the admin wait list assertions and
+       ``a_admin_wait_bound`` of the arbiter's checker
    * - Admin fetch reads share fetch ID 7 with four I/O slots and wait with the I/O reads of that
        ID in one queue in claim order. Under I/O load the ID is nearly always full, so an admin
        read waits behind every I/O read of ID 7 claimed before it while its admin slot stays

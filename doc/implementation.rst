@@ -68,8 +68,8 @@ Layout
 The runs go one after another in ``PNR_DIR`` (``build/pnr`` by default) on ``PNR_CORES`` cores
 (4 by default). ``PNR_UNITS`` selects some units, and ``make pnr-<unit>`` lays out one.
 ``make pnr-report`` prints the table again from the folders that exist. At SR-IOV size the
-arbiter has 69,449 cells, so the unit list lays it out at PF size and the SR-IOV function arbiter
-on its own.
+arbiter has 78,106 cells (commit 66aa8e7), so the unit list lays it out at PF size and the SR-IOV
+function arbiter on its own.
 
 A unit is laid out at the size it has in its build where it is under about 40,000 cells. A larger
 unit is laid out at reduced parameters, or in pieces, both given in ``syn/units.mk`` (see Units in
@@ -102,15 +102,15 @@ size.
    * - sq_arb
      - ``mbo_sq_arb``
      - PF size
-     - 13,229 (commit 11b65ff)
+     - 13,945 (commit 66aa8e7)
    * - sq_fetch
      - ``mbo_sq_fetch``
      - 16 I/O and 4 admin slots (``IO_SLOTS``, ``ADMIN_SLOTS``), which keep the 8 read IDs, both
        class rings, the admin slots with their buffer macro and shared read ID, the parser queues
        and the drain and offer paths, and leave out half of the I/O slot records, read queues
        and slot lists and one of the two I/O buffer macros
-     - 32,665 and 2 macros at the layout size (commit 1246d39), 46,693 and 3 macros at PF size
-       (commit 11b65ff)
+     - 32,665 and 2 macros at the layout size (commit 1246d39), 46,643 and 3 macros at PF size
+       (commit 00cb76f)
    * - cmd_parse
      - ``mbo_cmd_parse``
      - in three pieces at PF size (see Units in pieces)
@@ -153,7 +153,7 @@ size.
    * - fn_arb
      - ``mbo_sq_arb_fn``
      - SR-IOV size (32 functions)
-     - 19,062 (commit 11b65ff)
+     - 27,268 (commit 00cb76f)
 
 Six units are past the limit at PF size: the fetcher, the parser, the PRP walker, both movers and
 the completion engine. The fetcher and the read mover are laid out at reduced sizes. The parser,
@@ -984,26 +984,6 @@ ps. The first table holds the runs whose RTL is the same in the tree as laid out
      - +39.3
      - 0
      - 0
-   * - fn_arb
-     - 20,354
-     - 2,631.1
-     - 0
-     - +30.8
-     - +36.8
-     - +406.2
-     - +41.1
-     - 0
-     - 0
-   * - sq_arb
-     - 13,939
-     - 1,619.6
-     - 0
-     - +78.5
-     - +31.9
-     - +696.1
-     - +37.1
-     - 0
-     - 0
    * - intr
      - 25,978
      - 3,750.0
@@ -1012,16 +992,6 @@ ps. The first table holds the runs whose RTL is the same in the tree as laid out
      - +82.1
      - +711.8
      - +5.8
-     - 0
-     - 0
-   * - sq_fetch (16 I/O and 4 admin slots)
-     - 39,628
-     - 5,221.4
-     - 2
-     - +22.2
-     - +82.7
-     - +334.4
-     - +15.1
      - 0
      - 0
    * - wr_mover_drain (piece)
@@ -1065,7 +1035,55 @@ ps. The first table holds the runs whose RTL is the same in the tree as laid out
      - 0
      - 0
 
-Every run in the table routed every net with 0 DRC violations and meets setup and hold at both
+The function arbiter, the arbiter and the fetcher below were laid out at the RTL before commit
+00cb76f, which added the admin wait hold to both arbiters and one output to the fetcher. They
+have not been laid out at the present RTL.
+
+.. list-table:: Routed units at the RTL before the admin wait hold
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area (µm²)
+     - macros
+     - setup WC
+     - hold WC
+     - setup BC
+     - hold BC
+     - DRC
+     - unrouted
+   * - fn_arb
+     - 20,354
+     - 2,631.1
+     - 0
+     - +30.8
+     - +36.8
+     - +406.2
+     - +41.1
+     - 0
+     - 0
+   * - sq_arb
+     - 13,939
+     - 1,619.6
+     - 0
+     - +78.5
+     - +31.9
+     - +696.1
+     - +37.1
+     - 0
+     - 0
+   * - sq_fetch (16 I/O and 4 admin slots)
+     - 39,628
+     - 5,221.4
+     - 2
+     - +22.2
+     - +82.7
+     - +334.4
+     - +15.1
+     - 0
+     - 0
+
+Every run in the two tables routed every net with 0 DRC violations and meets setup and hold at both
 corners. The queue contexts ran at commit 8722552, whose queue context logic is that of the present RTL,
 in a core of 40% utilization (see Settings of single runs), and their worst WC path runs from ``ctrl_qctx_op_valid`` to
 ``qctx_regs_commit_ready``, a path from an input to an output. The host port's worst WC path runs
@@ -1250,7 +1268,7 @@ after the first pass (12,894 violations) at 19.4 GB, in a run on the present wal
 detailed router of the completion engine's list piece (``cpl_list``, 35,132 cells after synthesis)
 passed 15 GB in its first pass in an earlier run, and the piece was not run again.
 
-The fetcher is past the limit at PF size (46,693 cells and 3 macros) and is laid out at 16 I/O and
+The fetcher is past the limit at PF size (46,643 cells and 3 macros) and is laid out at 16 I/O and
 4 admin slots with the hold repair settings of ``cmd_parse_held`` and margins of its own (see
 Settings of single runs). At that size ``make pnr-synth-sq_fetch`` gives 32,665 cells and 2
 macros, and ``make pnr-time-sq_fetch`` gives +165.9 ps setup at WC and +1.4 ps hold at BC from the
@@ -1610,18 +1628,18 @@ both corners at PF size.
      - +438.3
      - hold +73.8 at WC, setup +574.0 and hold +10.5 at BC
    * - sq_arb
-     - 11b65ff
-     - 13,229
+     - 66aa8e7
+     - 13,945
      - 0
-     - +162.1
-     - hold +78.6 at WC, setup +703.3 and hold +36.5 at BC
+     - +251.4
+     - hold +78.6 at WC, setup +743.1 and hold +36.5 at BC
    * - sq_fetch
-     - 11b65ff
-     - 46,693
+     - 00cb76f
+     - 46,643
      - 3
-     - +236.1
+     - +226.6
      - worst path from ``parse_fetch_io_ready`` to ``fetch_parse_sqe``, hold +61.3 at WC, setup
-       +474.7 and hold +4.5 at BC
+       +470.5 and hold +4.5 at BC
    * - cmd_parse
      - 4867dc7
      - 99,115
@@ -1708,18 +1726,18 @@ stands for the SR-IOV build.
      - +553.4
      - +10.5
    * - sq_arb
-     - 11b65ff
-     - 69,449
-     - +141.8
-     - +79.5
-     - +693.9
+     - 66aa8e7
+     - 78,106
+     - +179.4
+     - +79.3
+     - +724.4
      - +36.8
    * - sq_fetch
-     - 11b65ff
-     - 46,693
-     - +236.1
+     - 00cb76f
+     - 46,643
+     - +226.6
      - +61.3
-     - +474.7
+     - +470.5
      - +4.5
    * - cmd_parse
      - 4867dc7
@@ -1778,15 +1796,15 @@ stands for the SR-IOV build.
      - +988.0
      - +36.0
    * - fn_arb
-     - 11b65ff
-     - 19,062
-     - +184.3
-     - +88.4
-     - +461.0
-     - +40.8
+     - 00cb76f
+     - 27,268
+     - +185.2
+     - +80.6
+     - +461.1
+     - +37.3
 
-The arbiter's SR-IOV worst path runs from ``parse_arb_entry_done`` into the claim size register
-``io_limit_s1``, and the host port's from ``cpl_hport_aw`` into the per-function count of
+The arbiter's SR-IOV worst path runs from ``parse_arb_entry_done`` into the admin claim size
+register ``admin_limit_s1``, and the host port's from ``cpl_hport_aw`` into the per-function count of
 outstanding writes, from an input to a register. The function arbiter's runs from ``fn_work`` to
 ``fn_request``, from an input to an output.
 
@@ -1824,7 +1842,16 @@ Each pool of the arbiter adds the claim of the picked function's offer ahead of 
 only selects between the two counts, so no path runs from ``ctrl_all_fn_state`` through the
 function pick and the grant into the tag promises. The claim size of an I/O offer takes the pool's
 unpromised tag count last, after AB, the function's room and the class credit, because that count
-comes from ``parse_all_io_free`` and the parser's entry handshake late in the cycle.
+comes from ``parse_all_io_free`` and the parser's entry handshake late in the cycle. The count is
+formed both with and without an I/O entry finishing in the cycle, and the entry handshake only
+selects between the two.
+
+The admin wait hold of the function arbiter keeps the grant path free of its counts. The
+per-function I/O masks (``fn_io_hold``) are registers, so the second level only ANDs them into the
+candidates and the round work. The flag that sends admin SQs through the wait list
+(``admin_list_force``) is the one output of the function arbiter taken from logic, an OR of the
+32 count compares, and it ends in the stall and turn registers of the wait list. The sum of the
+weights and the per-function limits take three register stages.
 
 The CQ operation select of the queue contexts takes a post as its default, so the post valid
 drives only the stage valid and the RAM read enable (see the microarchitecture, Queue context

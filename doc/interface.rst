@@ -761,15 +761,21 @@ admin SQ is granted while the list holds one. A function whose admin SQ is on th
 its I/O SQs, so an admin class that is held downstream stops admin grants only. An SQ that stops
 waiting (its function stops, for example) leaves the list when it reaches the head.
 
-An admin SQ of function *f* with a free admin tag never joins the list when, in every cycle from the
-start of its wait to its grant, the list is empty and at least one admin slot is free. The other
-functions then receive at most ``S − (weight_f + 1) + 31`` grants during the wait, where *S* is the
-sum of ``weight + 1`` over all functions. An SQ on the list is passed by one admin grant for each
-SQ that joined ahead of it (at most 31), and once it is at the head with an admin slot free, the
-other functions receive at most ``S − (weight_f + 1)`` grants before its own. No bound in grants
-holds for a wait in which every admin slot is taken, because the I/O grants to other functions
-meanwhile are limited only by the 32 I/O fetch slots and the time the host takes to answer fetch
-reads.
+An admin SQ of function *f* waits from the first cycle in which it is ready, has no claim in flight,
+has a free admin tag that no claim counts on and its function is ready and not shutting down, to
+its grant, on the wait list or not. While it waits, the other functions receive at most
+``S − (weight_f + 1) + 31`` grants, where *S* is the sum of ``weight + 1`` over all functions. The
+bound also holds while every admin slot is taken, and the count does not start again when the
+slots fill. To keep it, once the other functions have received ``S − (weight_f + 1) − 2`` grants
+during the wait, they receive at most one more grant before their I/O SQs are held until the
+waiting SQ is granted. Held I/O SQs are not offered and do not keep a function round open. Every
+admin SQ that waits meanwhile joins the list, and the SQs listed ahead, at most 31, are still
+granted as admin slots free.
+
+The bound does not hold for a wait in which the admin class is held downstream. The admin class
+counts as held in a cycle in which every admin slot is taken and, in each of the 64 cycles before
+it, the fetcher held a fetched admin entry for which the parser had no room. The I/O hold then
+ends, so the other functions' I/O keeps going while firmware does not take mailbox commands.
 
 Commands
 --------

@@ -1105,9 +1105,7 @@ cycles on average. Over the run the writes come to 9.2 a command, 69% of them fu
        from ``ARUSER``) are counted from the response of its doorbell write to its own admin fetch
        read. No wait may exceed 62 grants, the bound of the interface specification
        (Arbitration) with all 32 functions at weight 0, and the count does not start again when
-       the 4 admin fetch slots are all taken. The specification gives no bound for a wait in
-       which every admin slot is taken, so for such a wait the 62 grants are a limit that the
-       test sets for its own input.
+       the 4 admin fetch slots are all taken.
        The test prints each wait in grants and cycles and the I/O fetch reads of every function.
        Seeds 1 and 3
    * - ``knobs``
@@ -1740,11 +1738,18 @@ The target fails when an outcome differs from the first word of the row's status
      - ``a_admin_list_order``
      - ``unit_sq_arb``
      - fires alone
+   * - p25
+     - the admin wait hold never masks the other functions' I/O
+     - ``a_admin_wait_bound``
+     - ``unit_sq_arb``
+     - fires alone
 
-Every fault in the table is caught by some check. The results are from ``make probes
-COVERAGE=0 JOBS=1`` with seed 1 at commit f0582f8, the present RTL, whose 24 rows took 30.7
-minutes on one job after the bench builds, beside layouts on the other cores: 20 fire and 4 are
-caught by another check first.
+Every fault in the table is caught by some check. The results of p01 to p24 are from ``make
+probes COVERAGE=0 JOBS=1`` with seed 1 at commit f0582f8, whose 24 rows took 30.7 minutes on one
+job after the bench builds, beside layouts on the other cores: 20 fire and 4 are caught by another
+check first. Rows p23 and p25 were run again at commit 4312277 with ``PROBE_ONLY="p23 p25"`` and
+COVERAGE=0, and both fire alone in their cycle (6.1 minutes on one job). The other rows were not
+run at the present RTL.
 
 The stop at release phase of ``tb_mbo_host_port`` catches p06, and the closed record port phase
 of ``tb_mbo_wr_mover`` catches p11. Both phases pass without a fault.
@@ -2544,18 +2549,27 @@ Features against tests
      - the arbiter's own testbench, ``sriov_admin_wait`` at the top, the arbiter's checker and the
        SR-IOV grant-wait proof. The testbench counts the grants to other functions for every
        admin SQ from the start of its wait to its grant, also while the admin slots are all taken,
-       and in every case at most S − (weight + 1) + 31 + 31 of them may be admin grants, the bound
-       of the function rounds plus one grant for each SQ listed ahead. At the end of each function
-       round it counts an admin SQ as work only when it could take a free admin slot and no other
-       admin SQ was ready in the last 4 cycles, because admin SQs that wait together are served in
-       list order, which the bench does not model. Its admin slots case gives functions 0 to 7
-       weight 0 and an I/O SQ kept 40 entries ahead, keeps the admin SQs of functions 0 to 6 at 16
-       entries, answers reads after 455 to 465 cycles and frees tags after 0 to 4 cycles (I/O) and
-       1 to 60 cycles (admin). It rings one entry on the admin SQ of function 7 eight times at
-       random spacing. Each entry must be granted within 20,000 cycles, every admin SQ of the case
-       must wait no more than 62 grants to other functions in all, a limit that the bench sets
-       for this input as ``sriov_admin_wait`` does, and at least one ring must meet the admin
-       slots all taken. The checker's ``a_admin_list_state`` requires at most one head, a listed
+       and in every case at most S − (weight + 1) + 31 + 31 of them may be admin grants. In the
+       function round case and the admin slots cases all grants together may be at most
+       S − (weight + 1) + 31, with S taken from the bench's own weights. At the end of each
+       function round it counts an admin SQ as work only when it could take a free admin slot and
+       no other admin SQ was ready in the last 4 cycles, because admin SQs that wait together are
+       served in list order, which the bench does not model. It counts an I/O SQ as work only
+       while no other function's admin SQ has had S − (weight + 1) − 2 grants to other functions
+       since its own last grant, because the I/O may then be held. Its admin slots cases give
+       functions 0 to 7 weight 0 and an I/O SQ kept 40 entries ahead, keep the admin SQs of
+       functions 0 to 6 at 16 entries, answer admin reads after 455 to 465 cycles and free tags
+       after 0 to 4 cycles (I/O) and 1 to 60 cycles (admin). I/O reads are answered after 455 to
+       465 cycles in the first case and after 1 to 11 cycles in the second. Each case rings one
+       entry on the admin SQ of function 7 eight times at random spacing. Each entry must be
+       granted within 20,000 cycles, every admin SQ of the case must wait no more than 62 grants
+       to other functions in all, and at least one ring must meet the admin slots all taken. In
+       the slot hold case the bench raises ``fetch_arb_admin_held`` while the admin slots are
+       held, so the admin class counts as held there. The checker's ``a_admin_wait_bound``
+       keeps its own weights, admin slot count, admin claims in flight and promised admin tags,
+       counts the grants to other functions during every admin wait and fails above
+       S − (weight_f + 1) + 31, except for a wait that met the admin class held downstream. Its
+       ``a_admin_list_state`` requires at most one head, a listed
        one, and no listed SQ without a head, ``a_admin_list_head`` that every admin grant goes to
        the head while the list holds an SQ, and ``a_admin_list_order`` that no other function's
        admin SQ is granted twice while an SQ is listed
@@ -2572,7 +2586,7 @@ Features against tests
    * - planted faults
      - ``make mutants`` (30 one-line faults in the unit benches)
    * - assertions that can fail
-     - ``make probes`` (24 one-line faults, each aimed at one assertion, see Checker probes)
+     - ``make probes`` (25 one-line faults, each aimed at one assertion, see Checker probes)
 
 Faults of the design review
 ---------------------------

@@ -79,9 +79,9 @@ below are not all met.
 
 | release check | status |
 |---|---|
-| every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met. The units and pieces in the first layout table under Measured results meet every check at the present RTL, among them the host port, both arbiters, the fetcher and the read mover. The write mover's context and request pieces miss, after three and two attempts, and the parser's tag piece, the write mover's realigner piece, the walker's list piece and the completion engine's list piece have no layout at the present RTL (see Known issues, Layout) |
+| every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met. The units and pieces in the first layout table under Measured results meet every check at the present RTL, among them the host port and the read mover. Both arbiters and the fetcher met every check at the RTL before commit 00cb76f and have not been laid out since. The write mover's context and request pieces miss, after three and two attempts, and the parser's tag piece, the write mover's realigner piece, the walker's list piece and the completion engine's list piece have no layout at the present RTL (see Known issues, Layout) |
 | both whole builds synthesized and timed at the final RTL, setup met at WC and BC | not met for the PF build. At the present RTL (commit 11b65ff) the SR-IOV build has +174.5 ps setup at WC (TNS 0) and +763.0 ps at BC, with hold +58.3 ps at WC and +2.3 ps at BC. The PF build misses setup at WC by 63.5 ps before placement (TNS −134.7 ps, see Known issues, PF setup before placement) and has +799.4 ps at BC, with hold +61.3 ps at WC and +4.5 ps at BC. No whole build has been placed |
-| every unit meeting timing alone | met at both sizes: every unit meets setup and hold at both corners alone at PF size and at SR-IOV size with the present port budgets, each timed at the RTL of its last change (implementation guide, Results). At the present RTL the least setup margin at WC is that of the PRP walker at PF size (+136.8 ps) and of the arbiter at SR-IOV size (+141.8 ps) |
+| every unit meeting timing alone | met at both sizes: every unit meets setup and hold at both corners alone at PF size and at SR-IOV size with the present port budgets, each timed at the RTL of its last change (implementation guide, Results). At the present RTL the least setup margin at WC is that of the PRP walker at PF size (+136.8 ps) and of the parser at SR-IOV size (+148.4 ps) |
 | the first-release test on the synthesized netlist | met for the PF build: `make gl-test` runs `first_release_rw` seed 1 on the whole PF netlist of the present RTL (commit 11b65ff) with 0 errors and the same cycle and command counts as the RTL run of the suite, and `make gl-reset` passes on that netlist. The SR-IOV netlist has not been run. The unit-netlist builds of `make gl-test-units` are of commit b54f89d and have not been rerun |
 | no listed failing test | met: `dv/tests/known_issues.txt` lists no test, and in the CI run on commit 5e39b43 (2 cores, the present RTL and tests) all 229 suite entries passed |
 | CI within half an hour, the aim of the requirements once every unit runs at the top level | not met. On 2 cores `.ci/run` took 94 minutes with its planted faults (see the suite wall time under Measured results) |
@@ -144,10 +144,11 @@ earlier commit was not rerun on the present RTL.
 | admin SQ and 16 I/O SQs kept 64 entries ahead of their fetches, host reads answered in 1 cycle, the command stream and the mailbox held in runs (ready about 12 cycles, held about 24 and 72 cycles) | 2,916 admin and 5,605 I/O commands in a 40,000-cycle window, with both parser heads holding a parsed entry in 93.8% of the cycles and 16 fetched entries of each class waiting in 92.7%. While the parser held a parsed entry of its class and the sink was ready (9,168 cycles on the command stream, 5,457 on the mailbox), each output went at most 2 cycles without a command, against the bound of 4 (seed 1) | `make test` (`top_parse_admin_fair_s1`) |
 | longest wait of the admin and I/O heads of the parser for a shared step, both heads busy | 1 grant to the other head, the bound that the parser bench checks (seed 1) | `make test` (`unit_tb_mbo_cmd_parse`) |
 | round-robin grant bound over ready I/O SQs in the arbiter alone | 127 grants (PF), 7 (SR-IOV, per function). With the lower half and the last I/O SQ busy, which puts ready SQs in both groups of 64, at most 64 (PF) and 4 (SR-IOV), and no SQ passed over twice by the same rival | `make test` (`unit_sq_arb`) |
-| wait of a busy admin SQ in the arbiter alone, SR-IOV, function weights 0 to 3, every SQ busy | at most 152 to 155 grants to other functions in all, of which 30 are admin grants, against the bench's bound of 141 admin grants, S − (weight_f + 1) + 31 for the head of the list plus 31 for the SQs listed ahead (seeds 1 to 5). With every admin slot taken the I/O grants during the wait are limited by the I/O slots alone, so the total has no bound in this case | `make test` (`unit_sq_arb`) |
-| wait of an admin SQ rung alone in the arbiter, SR-IOV, eight functions of weight 0 (bound 62), seven with full admin SQs, reads answered after 455 to 465 cycles | at most 32 to 43 grants to other functions for the SQ rung alone, and at most 43 to 51 for every admin SQ of the case (seeds 1 to 5) | `make test` (`unit_sq_arb`) |
-| the same input at the top level, with the fetcher's admin reads first on the shared ID | at most 27 grants and 1,148 cycles (seed 1) and 22 grants and 1,224 cycles (seed 3), 0 of 16 waits over the bound of 62. Seeds 1 to 12 gave 19 to 35 grants | `make test` (`sriov_sriov_admin_wait_s1`, `_s3`) |
-| function round robin in the SR-IOV build, weights 0, 1, 3 and 7 | grant shares 0.0667, 0.1334, 0.2667 and 0.5332 over 19,346 grants, command shares 0.0669, 0.1338, 0.2667 and 0.5326 over 21,688 commands | `make test` (`sriov_fn_shares_s1`) |
+| wait of a busy admin SQ in the arbiter alone, SR-IOV, function weights 0 to 3, every SQ busy | at most 85 to 94 grants to other functions in all, of which 30 are admin grants, against the bench's bound of S − (weight_f + 1) + 31, 107 to 110 (seeds 1 to 5, runs on the present RTL outside the CI run) | `make test` (`unit_sq_arb`) |
+| wait of an admin SQ rung alone in the arbiter, SR-IOV, eight functions of weight 0 (bound 62), seven with full admin SQs, reads answered after 455 to 465 cycles | at most 18 to 31 grants to other functions and 405 to 862 cycles for the SQ rung alone, and at most 31 grants for every admin SQ of the case (seeds 1 to 5, outside the CI run) | `make test` (`unit_sq_arb`) |
+| the same with admin reads answered after 455 to 465 cycles and I/O reads after 1 to 11 | at most 30 to 31 grants to other functions and 297 to 575 cycles for the SQ rung alone, and at most 31 grants for every admin SQ of the case (seeds 1 to 5, outside the CI run) | `make test` (`unit_sq_arb`) |
+| the same input at the top level, with the fetcher's admin reads first on the shared ID | at most 35 grants and 1,284 cycles (seed 1) and 30 grants and 1,210 cycles (seed 3), 0 of 16 waits over the bound of 62, in runs on the present RTL outside the CI run | `make test` (`sriov_sriov_admin_wait_s1`, `_s3`) |
+| function round robin in the SR-IOV build, weights 0, 1, 3 and 7 | grant shares 0.0667, 0.1333, 0.2667 and 0.5333 over 19,364 grants, command shares 0.0668, 0.1337, 0.2666 and 0.5329 over 21,688 commands, in a run on the present RTL outside the CI run | `make test` (`sriov_fn_shares_s1`) |
 | the same with full claims, SQ reads delayed to 800 cycles | 711 of 711 claims of 8 entries, grant and command shares 0.0675, 0.1350, 0.2672 and 0.5302 | `make test` (`sriov_fn_shares_burst_s1`) |
 | MSI-X messages counted against the interrupt model, one vector masked | six CQEs under a table entry mask and under INTMS give no message and a set PBA bit, then exactly one message inside the unmask window and a clear PBA bit | `make test` (`top_msix_merge_mask_s1`) |
 | MSI-X messages counted against the interrupt model at the aggregation threshold and time | at THR 3 each round of four CQEs gives exactly one message, after the write response of the fourth, and at TIME 3 one and three CQEs give exactly one message inside the time window | `make test` (`top_msix_merge_threshold_s1`) |
@@ -159,12 +160,12 @@ earlier commit was not rerun on the present RTL.
 | line and branch coverage of `rtl/`, instrumented tests that passed in both builds (221 data files) | lines 99.4% (5,437 of 5,472), branches 98.9% (2,368 of 2,395), every unit at least 97.1% of lines and 95.9% of branches (control). 292 of 298 cover points hit, each of the 6 unhit with a written reason | `make coverage` |
 | formal proofs: exactly-once fetch (2 I/O and 2 admin slots on 2 IDs, and 8 I/O and 2 admin slots on 4 IDs, 2 reads an ID, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 27 passed, 0 failed, 346 s on 2 jobs after the harness builds, in the 2-core CI run. The time of each job is in the verification plan | `make formal` |
 | planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors, 11.9 minutes on 2 cores in the CI run | `make mutants` |
-| one-line faults aimed at single assertions (24) | 20 fail the assertion they aim at in the first failing cycle and 4 are caught by another check first, 0 survive, 0 errors, 30.7 minutes on one job after the bench builds (commit f0582f8, the present RTL) | `make probes COVERAGE=0 JOBS=1` |
+| one-line faults aimed at single assertions (25) | of the first 24, at commit f0582f8, 20 fail the assertion they aim at in the first failing cycle and 4 are caught by another check first, 0 survive, 0 errors, 30.7 minutes on one job after the bench builds. p23 and p25 at commit 4312277 fail their assertion alone in its cycle. The other rows were not run at the present RTL | `make probes COVERAGE=0 JOBS=1`, `PROBE_ONLY="p23 p25"` |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s with Rumur 2025.02.02. The models read no RTL | `make model` |
-| timing of units synthesized alone at PF and SR-IOV size (after driver resizing, WC and BC, the present port budgets) | every unit meets setup and hold at both corners alone at both sizes. The least setup margin at WC is that of the PRP walker at PF size (+136.8 ps, from `parse_walk_reg_valid` to `walk_wr_req_ready`, input to output) and of the arbiter at SR-IOV size (+141.8 ps, from `parse_arb_entry_done` into the claim size register `io_limit_s1`), and the least hold margin at BC that of the fetcher (+4.5 ps). The figures of each unit, with the commit of its run, are in the implementation guide, Results | `make synth-pf-units`, `make synth-sriov-units` |
+| timing of units synthesized alone at PF and SR-IOV size (after driver resizing, WC and BC, the present port budgets) | every unit meets setup and hold at both corners alone at both sizes. The least setup margin at WC is that of the PRP walker at PF size (+136.8 ps, from `parse_walk_reg_valid` to `walk_wr_req_ready`, input to output) and of the parser at SR-IOV size (+148.4 ps), and the least hold margin at BC that of the fetcher (+4.5 ps). The figures of each unit, with the commit of its run, are in the implementation guide, Results | `make synth-pf-units`, `make synth-sriov-units` |
 | cells of units synthesized alone at PF size | the fetcher, the parser, the walker, both movers and the completion engine are past the 40,000 cells of one layout run, and the fetcher has 32,340 cells and 2 macros at its layout size of 16 I/O and 4 admin slots (`make pnr-synth-sq_fetch`). The count of each unit is in the implementation guide, Results | `make synth-units` |
 | cells of the large units synthesized alone at reduced sizes | parser 92,072 at 256 I/O tags and 75,641 at 32 (commit 4867dc7). PRP walker 57,406 (6 macros) at 192 I/O tags and 16 list slots, and its list block 37,355 (3) at 13 slots, the size of its layout piece. Read mover 56,190 (24) at 256 tags, 41,468 (8) at 256 tags and 16 slots, and 39,594 (8) at 128 tags and 16 slots, its layout size (commit 74d947b). Write mover 62,202 (32) at 16 contexts, at earlier RTL whose commit is not recorded. Completion engine 79,519 (4) at 32 queues and 256 tags | `make pnr-synth-<unit>` |
-| unit layouts at the size of the unit in its build, every net routed, 0 DRC violations, setup and hold slack at WC and BC | the units and pieces of the first table below meet every check at the present RTL and port budgets, and the second table gives the pieces that were taken through the flow at the present RTL and miss a check. The units and pieces with no layout at the present RTL are listed under Known issues, Layout | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
+| unit layouts at the size of the unit in its build, every net routed, 0 DRC violations, setup and hold slack at WC and BC | the units and pieces of the first table below meet every check at the present port budgets, at the present RTL except both arbiters and the fetcher, which are of the RTL before commit 00cb76f, and the second table gives the pieces that were taken through the flow at the present RTL and miss a check. The units and pieces with no layout at the present RTL are listed under Known issues, Layout | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
 | synthesized PF build at commit 11b65ff, the present RTL | 627,686 standard cells (86,822.1 µm²) and 386 macros (89,194.7 µm²), 32 minutes of synthesis on 3 cores at 4.7 GB beside layouts | `make synth-pf` |
 | timing before placement, PF build | setup −63.5 ps at WC (TNS −134.7 ps) and +799.4 ps at BC, hold +61.3 ps at WC and +4.5 ps at BC. Both failing WC paths run from the read pointer of the parser's I/O dispatch queue into the walker's registration match registers (see Known issues, PF setup before placement) | `make synth-pf` |
 | synthesized SR-IOV build at commit 11b65ff, the present RTL | 896,594 standard cells (122,796.1 µm²) and 491 macros (101,587.6 µm²), 64 minutes of synthesis on 3 cores at 6.6 GB beside layouts. Setup +174.5 ps at WC (TNS 0) on a path inside the parser's held stage (`slot_stale` to `stale_s1`) and +763.0 ps at BC, hold +58.3 ps at WC and +2.3 ps at BC | `make synth-sriov` |
@@ -173,7 +174,7 @@ earlier commit was not rerun on the present RTL.
 | error merge netlist against its RTL (commit 4cc8acc, 20,149 cells) | all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out | `make gl-unit` |
 | `first_release_rw` seed 1 with unit netlists in the RTL top, commit b54f89d, netlists of `make synth-units` at commit 328317b | 0 errors after 103,809 cycles, 320 commands and 32 admin commands, controller ready at cycle 1,890, as in the RTL run, in each of five builds: queue contexts, arbiter, interrupts, register block, host port, controller and error merge (138,749 cells, 60 macros), fetcher and read mover (110,447 cells, 26 macros), completion engine and write mover (165,653 cells, 150 macros), parser (99,809 cells, 129 macros), PRP walker (107,030 cells, 20 macros). The step times and peaks are in the implementation guide. Not rerun since | `make gl-test-units GL_UNITS=...` |
 
-Layouts at the present RTL and port budgets (`make pnr-<unit>`, read by `make pnr-report`), with cells after layout and slack in ps. Every run below routed every net with 0 DRC violations and meets setup and hold at both corners:
+Layouts at the present port budgets (`make pnr-<unit>`, read by `make pnr-report`), with cells after layout and slack in ps, all at the present RTL except the function arbiter, the arbiter and the fetcher, which were laid out at the RTL before commit 00cb76f. Every run below routed every net with 0 DRC violations and meets setup and hold at both corners:
 
 | unit or piece | cells | area µm² | macros | setup WC | hold WC | setup BC | hold BC | DRC | unrouted |
 |---|---|---|---|---|---|---|---|---|---|
@@ -230,8 +231,8 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Excess beats after a completion request | The sender rules forbid D2H beats of a tag after its completion request. If they come anyway, the `ERR_D2H_EXCESS` record made in the cycle the tag's drain slot becomes ready, or in the cycle after, leaves no mark on the tag, so a later drain of the same tag does not wait for it, and the checker `a_drain_after_made` fails on such a drain. No test sends such beats. |
 | Completion CQ binding | A completion is bound at parse, not at fetch, to its SQ's CQ and a 4-bit CQ generation. A completion held across 16 creates of its CQ's ID, which the interface specification does not allow firmware, can post to the last one, an SQ deleted and created again between fetch and parse binds to the new CQ, and the CQE of an SQ deleted and created again carries the new SQ's consumed head. `cpl_sq_deleted` and `cpl_cq_recreated` (both builds) check the binding across an SQ delete and across a CQ deleted and created again 0 to 8 cycles after the completions. |
 | Completion bound to a deleted CQ | Such a completion is dropped only at its post, so behind a full CQ created again with the same ID it waits for that CQ's head doorbell before its tag is freed. |
-| Admin fetch reads on a shared ID | Admin claims have 4 fetch slots of their own, but their reads use fetch ID 7 (ARID 55) together with four I/O slots, because the host port keeps at most four reads outstanding on one ID and the 32 I/O reads fill all eight fetch IDs. The fetcher offers a read of ID 7 only while fewer than four reads of ID 7 are out, and it offers admin reads ahead of the I/O reads of ID 7. Under an I/O load an admin read therefore still waits until a read of ID 7 is answered, at most one host read latency, but not behind the I/O reads of ID 7 claimed before it. An I/O read of ID 7 is passed by at most 4 admin reads and waits at most two host read latencies at the head of its queue (at most 903 cycles with reads answered after 455 to 465 cycles, in the fetcher testbench's admin load case, seeds 1 to 4). With four admin reads out the four I/O reads of ID 7 wait, so 28 I/O reads are out at once, and the I/O class, which drains in claim order, waits at slot 7 for them. In `fetch_io_outstanding` (seed 1) four Get Features rung with 32 I/O reads out took 995 cycles to reach the mailbox in the PF build, with reads answered after 460 cycles, because all four I/O slots of ID 7 were already out. The admin SQs of the 32 functions of the SR-IOV build share the 4 admin slots through the admin wait list, so the function-round bound of an admin SQ's wait covers the whole wait only while an admin slot is free and no other admin SQ waits. With the slots taken, the I/O grants to other functions during the wait are limited by the I/O slots alone (Interface specification, Arbitration). In `sriov_admin_wait` (seeds 1 to 12, bound 62) the admin SQ of function 7 waited at most 35 grants and 1,413 cycles. ID 55 was full in 96% to 97% of the cycles of each wait, and in 83 of the 96 waits all four admin reads were out at some point. In the arbiter testbench's case of eight functions of weight 0 (bound 62), seven of them with full admin SQs and reads answered after 455 to 465 cycles, an admin SQ rung alone waited at most 43 grants and 855 cycles (seeds 1 to 5), and every admin SQ of the case at most 51 grants. The list costs admin throughput when many admin SQs wait. In the arbiter testbench's function round case, with every SQ of the 32 functions busy, 505 of 4,618 grants in 12,139 cycles went to admin SQs (`unit_sq_arb`, seed 1), because the admin SQs wait in turn on the list for the 4 admin slots. |
-| Admin SQ wait with the admin slots taken | The interface specification (Arbitration) bounds the grants to other functions while an admin SQ waits only while an admin fetch slot is free or the SQ is at the head of the admin wait list with one free. While every one of the 4 admin slots is taken, the I/O grants to other functions are limited only by the 32 I/O slots and the host's read latency. `sriov_admin_wait` holds a bound of 62 grants, S − (weight_f + 1) + 31 at weight 0, for its input, where the slots were taken for most of every wait, and gave at most 27 (seed 1) and 22 (seed 3) in the CI run (`make test`, `sriov_sriov_admin_wait_s1`, `_s3`), and 19 to 35 at seeds 1 to 12. It counts the other functions' fetch reads at their AR handshake in place of grants, so it counts reads granted before the doorbell and misses grants whose read leaves after the watched one. The unit bench's admin slots case holds the same 62. |
+| Admin fetch reads on a shared ID | Admin claims have 4 fetch slots of their own, but their reads use fetch ID 7 (ARID 55) together with four I/O slots, because the host port keeps at most four reads outstanding on one ID and the 32 I/O reads fill all eight fetch IDs. The fetcher offers a read of ID 7 only while fewer than four reads of ID 7 are out, and it offers admin reads ahead of the I/O reads of ID 7. Under an I/O load an admin read therefore still waits until a read of ID 7 is answered, at most one host read latency, but not behind the I/O reads of ID 7 claimed before it. An I/O read of ID 7 is passed by at most 4 admin reads and waits at most two host read latencies at the head of its queue (at most 903 cycles with reads answered after 455 to 465 cycles, in the fetcher testbench's admin load case, seeds 1 to 4). With four admin reads out the four I/O reads of ID 7 wait, so 28 I/O reads are out at once, and the I/O class, which drains in claim order, waits at slot 7 for them. In `fetch_io_outstanding` (seed 1) four Get Features rung with 32 I/O reads out took 995 cycles to reach the mailbox in the PF build, with reads answered after 460 cycles, because all four I/O slots of ID 7 were already out. The admin SQs of the 32 functions of the SR-IOV build share the 4 admin slots through the admin wait list, so an admin read that waits on ID 7 also keeps the admin SQs listed behind it waiting, and the arbiter's admin wait hold then stops the I/O grants of the other functions until the waiting SQ is granted (Interface specification, Arbitration). The list costs admin throughput when many admin SQs wait. In the arbiter testbench's function round case, with every SQ of the 32 functions busy, 490 of 4,812 grants in 12,644 cycles went to admin SQs (`unit_sq_arb`, seed 1), because the admin SQs wait in turn on the list for the 4 admin slots. |
+| Admin wait hold | Once the other functions have had S − (weight_f + 1) − 2 grants during an admin SQ's wait, their I/O SQs are not granted until that SQ is granted, so with slow admin reads the other functions' I/O stops for most of a wait. In the arbiter testbench's admin slots cases, with admin reads answered after 455 to 465 cycles, the SQ rung alone waited up to 862 cycles with I/O reads as slow and up to 575 cycles with I/O reads answered after 1 to 11 cycles (`unit_sq_arb`, seeds 1 to 5). The bound does not hold for a wait that meets the admin class held downstream, where the hold ends after 64 cycles. `sriov_admin_wait` counts the other functions' fetch reads at their AR handshake in place of grants, so it counts reads granted before the doorbell and misses grants whose read leaves after the watched one. |
 | SQ delete and its claims | The SQ delete waits on a per-SQ count of claimed entries not yet checked by the parser (`mbo_qctx_sq_flight`). The queue contexts have 37,071 cells at PF size and 67,115 at SR-IOV size (`make synth-units`). A tracker per fetch slot would be far smaller but needs the entries to carry their slot. An `FWC_DELETE_SQ` of a live function also waits for the back end when its entries sit behind held commands in the parser, and `delete_sq_claims_in_flight` (both builds) checks that every claimed entry is handed over or reported by 64 cycles after the delete answers. A flop per SQ notes whether it has claimed since its create, so the delete of an SQ created again after a disable does not wait for entries of its last life, and it adds 231 cells at PF size and 225 at SR-IOV size. That rests on the entries of one SQ reaching the parser in claim order, which the exactly-once fetch proof asserts. Were that order broken, a delete would wait longer but never answer early. |
 | Tail commit after an SQ delete | When `FWC_DELETE_SQ` lands in the cycle a pending tail entry's drain is picked, the register block still sends a commit of the unchanged tail for the deleted SQ, where the interface specification (Queue deletion with commands outstanding) discards the doorbell with the queue. The commit changes nothing and no test fails on it. The drain assertion `a_drain_pending` accepts an entry that a delete wiped in the cycle before its drain, so `delete_sq_doorbell_race` (both builds) passes on that case. |
 | Outstanding limit lowered | In the first cycle after `FWC_SET_FN_ARB` lowers a function's outstanding limit, a grant picked a cycle earlier against the old limit can still be made. The assertion `a_outstanding` accepts such a grant, and `sriov_fn_limit_lowered_s1` lowers the limit with no entries rung, so no top-level test meets that cycle. |
@@ -270,7 +271,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Coverage-directed search | `make cdg` gained no branch over the 1,980 of 2,015 PF branches of its baseline, so no winning knob set is committed. The search has run in the PF build only. |
 | Search runs that failed on data | In the last `make cdg` search, four runs failed with up to 28 H2D bytes differing from the model after a host read error on a write whose PRP1 carries a dword offset, and two with the H2D stream ending after 32 bytes after a list read error on an H2D list command. The cases `read_error_offset` and `list_read_error_h2d` made from them pass, and the cause of the six failures was not traced. |
 | Reach of the formal proofs | The grant-wait proofs are bounded at 24 cycles, with the PF group ring at two groups of two SQs and the SR-IOV function ring at two functions of two SQs, so the admin wait list of the SR-IOV proof never holds more than two SQs. In the exactly-once fetch proof the reads of the shared ID wait in two queues, admin and I/O, beside the queue of the other IDs. No cover shows an admin read passing an older I/O read of the shared ID, and at 2 I/O slots and 2 read IDs (`fetch_once`, `fetch_reach`) the harness simulations gave only 0 to 4 such passes (`make formal`, `sim_fetch_small`, seeds 1 to 3), because the one I/O slot of that ID can be passed only behind an offer held at the host port. Among the proofs, an I/O ring of more than one round and a fetch buffer in two RAMs are reached only by `fetch_once_ids`, at 8 I/O and 2 admin slots on 4 IDs, whose harness simulations gave 97 to 139 passes (`sim_fetch_ids`). That job reads the fetch buffer from a copy of the RAM model with its flop limit raised to 8,192 bits, because the model would otherwise map the buffer to the macro model, which the proof does not read. No cover job runs at that size, and no cover shows every slot of the fetch proof reused twice. |
-| Margins of units alone | At SR-IOV size the arbiter has the least setup margin alone, +141.8 ps (69,449 cells, from `parse_arb_entry_done` into the claim size register `io_limit_s1`), and the parser +148.4 ps (`make synth-sriov-units`). The error merge has no size parameter. |
+| Margins of units alone | At SR-IOV size the parser has the least setup margin alone, +148.4 ps, and the arbiter +179.4 ps (78,106 cells, from `parse_arb_entry_done` into the admin claim size register `admin_limit_s1`) (`make synth-sriov-units`). The error merge has no size parameter. |
 | PF setup before placement | At the present RTL `make synth-pf` gives −63.5 ps setup at WC (TNS −134.7 ps) on two paths from the parser's I/O dispatch queue into the walker's registration match registers. Both pass an `AOI21x1` that drives 18 loads with a slew of 1,016 ps, three times the Liberty limit, which the timing script's driver resizing cannot repair without placement. Gate sizing alone on the same netlist gives +1.0 ps (implementation guide, Timing notes). The placement steps of the flow buffer such nets, but no whole build has been placed, so the miss stands. The same paths had +279.7 ps at commit b1d4182 with the same parser and walker RTL. |
 | Hold margin of the whole builds | The PF build has +4.5 ps and the SR-IOV build +2.3 ps hold at BC before clock tree synthesis, so a layout of a whole build must keep the hold repair of the unit layouts. |
 | Port budgets | Every input has a hold delay of 100 ps and every output 0, and a synthesis alone times hold with an ideal clock, so its hold figures say little about the ports. The setup budgets of 30% on each side leave paths between units to the whole-build synthesis before placement, so the unit runs do not cover paths between units. |
