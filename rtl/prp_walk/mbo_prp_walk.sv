@@ -182,6 +182,8 @@ module mbo_prp_walk
     end
   endfunction
 
+  logic                                           reg_valid_s0;
+  mbo_prp_reg_t                                   reg_s0;
   logic                                           reg_take_s0;
   logic                                           sweep_take_s0;
   logic                                           rd_take_s0;
@@ -299,16 +301,36 @@ module mbo_prp_walk
       .sweep_mask       (sweep_mask)
   );
 
+  // Take the registration into a flop
+  // The parser drives the registration from deep in its dispatch queue, so it enters S0 a cycle
+  // after the walker takes it. A mover request taken in the cycle of the take is answered from
+  // the tag's earlier state. No command leaves the parser ahead of its registration, so no mover
+  // asks for the tag that early.
+  assign walk_parse_reg_ready = 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_valid_s0 <= 1'b0;
+    end else begin
+      reg_valid_s0 <= parse_walk_reg_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (parse_walk_reg_valid) begin
+      reg_s0 <= parse_walk_reg;
+    end
+  end
+
   // Accept one operation a cycle
   // Registration wins the slot, then a sweep step on alternate cycles, and the two movers
   // alternate when both ask. A mover request is taken only when the translation queue has room
   // for it and for every request still ahead of the queue.
-  assign walk_parse_reg_ready = 1'b1;
   assign in_flight = 2'(op_s1.valid && !op_s1.registration && !op_s1.sweep) +
       2'(op_s2.valid && !op_s2.registration && !op_s2.sweep);
   assign mover_room_s0 = (QUEUE_COUNT_W + 1)'(queue_count) + (QUEUE_COUNT_W + 1)'(in_flight) +
       (QUEUE_COUNT_W + 1)'(push_s3) < (QUEUE_COUNT_W + 1)'(QUEUE_DEPTH);
-  assign reg_take_s0 = parse_walk_reg_valid;
+  assign reg_take_s0 = reg_valid_s0;
   assign sweep_take_s0 = !reg_take_s0 && sweep_active &&
       (sweep_turn || !(rd_walk_req_valid || wr_walk_req_valid) || !mover_room_s0);
   assign rd_take_s0 = !reg_take_s0 && !sweep_take_s0 && mover_room_s0 && rd_walk_req_valid &&
@@ -329,7 +351,7 @@ module mbo_prp_walk
   // Build the operation
   always_comb begin
     if (reg_take_s0) begin
-      tag_s0 = parse_walk_reg.tag;
+      tag_s0 = reg_s0.tag;
     end else if (sweep_take_s0) begin
       tag_s0 = sweep_tag;
     end else if (wr_take_s0) begin
@@ -339,10 +361,10 @@ module mbo_prp_walk
     end
   end
 
-  assign reg_in_range_s0  = tag_in_range(parse_walk_reg.tag);
+  assign reg_in_range_s0  = tag_in_range(reg_s0.tag);
   assign rd_in_range_s0   = tag_in_range(rd_walk_req.tag);
   assign wr_in_range_s0   = tag_in_range(wr_walk_req.tag);
-  assign reg_disabling_s0 = fn_disabling[parse_walk_reg.fn] || fn_disabling_q[parse_walk_reg.fn];
+  assign reg_disabling_s0 = fn_disabling[reg_s0.fn] || fn_disabling_q[reg_s0.fn];
 
   // Look up the valid bit of both movers' tags ahead of the pick
   // The pick waits for the late request valids, so only a select of the two lookups may follow
@@ -366,13 +388,13 @@ module mbo_prp_walk
     op_s0.from_wr = wr_take_s0;
     op_s0.tag = tag_s0;
     op_s0.max_bytes = wr_take_s0 ? wr_walk_req.max_bytes : rd_walk_req.max_bytes;
-    op_s0.fn = parse_walk_reg.fn;
-    op_s0.shift        = (parse_walk_reg.mps > MPS_W'(MPS_MAX)) ? SHIFT_W'(MPS_MAX) :
-        SHIFT_W'(parse_walk_reg.mps);
-    op_s0.list = parse_walk_reg.list;
-    op_s0.list_slot = parse_walk_reg.list_slot;
-    op_s0.prp1_offset = parse_walk_reg.prp1[PAGE_OFFSET_W-1:0];
-    op_s0.length = parse_walk_reg.length;
+    op_s0.fn = reg_s0.fn;
+    op_s0.shift        = (reg_s0.mps > MPS_W'(MPS_MAX)) ? SHIFT_W'(MPS_MAX) :
+        SHIFT_W'(reg_s0.mps);
+    op_s0.list = reg_s0.list;
+    op_s0.list_slot = reg_s0.list_slot;
+    op_s0.prp1_offset = reg_s0.prp1[PAGE_OFFSET_W-1:0];
+    op_s0.length = reg_s0.length;
     op_s0.tag_valid = (rd_take_s0 && rd_tag_valid_s0) || (wr_take_s0 && wr_tag_valid_s0);
     op_s0.writes = (reg_take_s0 && reg_in_range_s0) || op_s0.tag_valid;
   end
@@ -382,11 +404,16 @@ module mbo_prp_walk
   // sampled the valid bit before the clear. A registration of a disabling function stays
   // closed, because the sweep may already have passed its tag. A stop closes an H2D tag at its
   // claim, ahead of its close. Only a registration writes a set bit, so its write takes the
-  // registration's own tag and stays off the path of the mover pick.
+  // registration's own tag and stays off the path of the mover pick. A close or stop of the tag
+  // in the cycle its registration is in S0 wins, because the walker took the registration a
+  // cycle earlier.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_valid <= '0;
     end else begin
+      if (reg_take_s0 && reg_in_range_s0) begin
+        tag_valid[tag_row(reg_s0.tag)] <= !reg_disabling_s0;
+      end
       if (sweep_clear_s2) begin
         tag_valid[tag_row(op_s2.tag)] <= 1'b0;
       end
@@ -395,9 +422,6 @@ module mbo_prp_walk
       end
       if (cpl_walk_stop_valid && tag_in_range(cpl_walk_stop.tag)) begin
         tag_valid[tag_row(cpl_walk_stop.tag)] <= 1'b0;
-      end
-      if (reg_take_s0 && reg_in_range_s0) begin
-        tag_valid[tag_row(parse_walk_reg.tag)] <= !reg_disabling_s0;
       end
     end
   end
@@ -423,7 +447,7 @@ module mbo_prp_walk
       .en   (prp_read_s0),
       .we   (op_s0.registration),
       .addr (tag_row(op_s0.tag)),
-      .wdata({parse_walk_reg.prp1, parse_walk_reg.prp2}),
+      .wdata({reg_s0.prp1, reg_s0.prp2}),
       .rdata(ram_prp_s1)
   );
 
@@ -537,7 +561,7 @@ module mbo_prp_walk
   // A registration of the same tag behind the sweep step keeps its valid bit.
   assign sweep_clear_s2 = op_s2.valid && op_s2.sweep && sweep_mask[state_s2.fn] &&
       !(op_s1.valid && op_s1.registration && op_s1.tag == op_s2.tag) &&
-      !(reg_take_s0 && parse_walk_reg.tag == op_s2.tag);
+      !(reg_take_s0 && reg_s0.tag == op_s2.tag);
 
   // Form the host address
   // The page offset never carries into the page base, so the address is an OR and needs no
@@ -645,16 +669,16 @@ module mbo_prp_walk
       list_reg_s1 <= '0;
       list_reg_s2 <= '0;
     end else begin
-      list_reg_s1.valid <= reg_take_s0 && reg_in_range_s0 && parse_walk_reg.list;
+      list_reg_s1.valid <= reg_take_s0 && reg_in_range_s0 && reg_s0.list;
       if (reg_take_s0) begin
-        list_reg_s1.slot <= parse_walk_reg.list_slot;
-        list_reg_s1.tag <= parse_walk_reg.tag;
-        list_reg_s1.fn <= parse_walk_reg.fn;
+        list_reg_s1.slot <= reg_s0.list_slot;
+        list_reg_s1.tag <= reg_s0.tag;
+        list_reg_s1.fn <= reg_s0.fn;
         list_reg_s1.shift <= op_s0.shift;
-        list_reg_s1.prp2 <= parse_walk_reg.prp2;
+        list_reg_s1.prp2 <= reg_s0.prp2;
         list_reg_s1.last_byte <= (POS_W'(op_s0.prp1_offset) & page_mask(
             op_s0.shift
-        )) + POS_W'(parse_walk_reg.length) - 1'b1;
+        )) + POS_W'(reg_s0.length) - 1'b1;
       end
       list_reg_s2 <= list_reg_s1;
     end

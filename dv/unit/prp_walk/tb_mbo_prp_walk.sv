@@ -54,6 +54,8 @@ module tb_mbo_prp_walk
   bit                    last_accept_valid;
   int unsigned           closed_tag_seen    [  NUM_TAGS_PF];
   int                    stops;
+  int                    closes_after_reg;
+  int                    stops_after_reg;
 
   // Translate the next chunk from the PRP rules
   function automatic mbo_chunk_rsp_t model_chunk(input int unsigned tag,
@@ -229,10 +231,15 @@ module tb_mbo_prp_walk
       end
 
       // Drive a close, a stop and a registration
-      // A close is held until the walker takes it. A stop is a single pulse.
+      // A close is held until the walker takes it. A stop is a single pulse. Some closes and
+      // stops hit the tag registered in the cycle before.
       if (!cpl_walk_close_valid || close_take) begin
         cpl_walk_close_valid = 1'b0;
-        if (stimulus && pick(100) < 4) begin
+        if (stimulus && reg_take && pick(100) < 5) begin
+          cpl_walk_close_valid = 1'b1;
+          cpl_walk_close.tag   = parse_walk_reg.tag;
+          closes_after_reg++;
+        end else if (stimulus && pick(100) < 4) begin
           int unsigned candidate;
           candidate = pool[pick(POOL)];
           if (model_valid[candidate] && (model_cursor[candidate] == model_length[candidate] ||
@@ -243,7 +250,11 @@ module tb_mbo_prp_walk
         end
       end
       cpl_walk_stop_valid = 1'b0;
-      if (stimulus && pick(100) < 2) begin
+      if (stimulus && reg_take && pick(100) < 10) begin
+        cpl_walk_stop_valid = 1'b1;
+        cpl_walk_stop.tag   = parse_walk_reg.tag;
+        stops_after_reg++;
+      end else if (stimulus && pick(100) < 2) begin
         int unsigned candidate;
         candidate = pool[pick(POOL)];
         if (model_valid[candidate]) begin
@@ -318,13 +329,14 @@ module tb_mbo_prp_walk
              closed_never, closed_after_close, closed_done);
     $display("tb_mbo_prp_walk: registrations with 4 KiB pages %0d, 64 KiB pages %0d", small_pages,
              big_pages);
-    $display("tb_mbo_prp_walk: %0d stops", stops);
+    $display("tb_mbo_prp_walk: %0d stops, %0d closes and %0d stops in the cycle after the registration",
+             stops, closes_after_reg, stops_after_reg);
 
     // Require the interesting cases and end the run
     finish_bench(checked < 20000 || back_to_back < 2000 || second_page < 500 || page_end_cut < 20 ||
                  block_cut < 500 || max_cut < 500 || closed_never < 100 ||
                  closed_after_close < 50 || closed_done < 100 || small_pages < 50 ||
-                 big_pages < 50 || stops < 100);
+                 big_pages < 50 || stops < 100 || closes_after_reg < 20 || stops_after_reg < 20);
   end
 
   /* verilator lint_on UNUSEDSIGNAL */

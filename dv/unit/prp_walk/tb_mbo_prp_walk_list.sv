@@ -1129,6 +1129,8 @@ module tb_mbo_prp_walk_list
     drive_hands();
 
     // Register a new command
+    // A tag that a mover asks for in this cycle is left for later, because the walker answers
+    // that request from the tag's state before the registration.
     parse_walk_reg_valid = 1'b0;
     if (register_pending) begin
       parse_walk_reg_valid = 1'b1;
@@ -1147,7 +1149,9 @@ module tb_mbo_prp_walk_list
       if ((!registered[tag] || (close_sent[tag] && pending_rsp[tag] == 0 &&
           !(is_list[tag] && slot_state[slot_of[tag]] != SLOT_FREE &&
           slot_tag[slot_of[tag]] == tag))) &&
-          !(cpl_walk_close_valid && cpl_walk_close.tag == TAG_W'(tag)) && (!list || slot >= 0)) begin
+          !(cpl_walk_close_valid && cpl_walk_close.tag == TAG_W'(tag)) &&
+          !(rd_walk_req_valid && rd_walk_req.tag == TAG_W'(tag)) &&
+          !(wr_walk_req_valid && wr_walk_req.tag == TAG_W'(tag)) && (!list || slot >= 0)) begin
         new_command(tag, slot, list, entry);
         if (list) begin
           slot_state[slot] = SLOT_BUSY;
