@@ -601,6 +601,13 @@ PRP walker
 PRP1 and PRP2 are kept in a single-port RAM, because they change only at registration. The per-tag
 chunk state (cursor, finish position, function, page shift, list flag and list slot) is kept in a
 1R1W RAM, because every chunk request reads it and writes it back. The valid bit per tag is a flop.
+
+The walker always accepts a registration from the parser and holds it in a flop, so the
+registration enters S0 in the next cycle. A mover request taken in the cycle of that accept is
+answered from the tag's earlier state, and a close or stop of the tag in the cycle the registration
+is in S0 leaves the tag closed. The parser releases no command ahead of its registration, so no
+mover asks for the tag that early.
+
 S0 accepts one operation a cycle. A registration wins, then a step of the disable sweep, which
 takes every other cycle while the movers ask, and the two movers alternate when both ask. A mover
 request is taken only when the translation queue has room for it and for every request still ahead
@@ -650,7 +657,7 @@ in the list cache. The cache is three single-port RAMs of 512 lines of 256 bits,
 addressed by slot and beat, so each bank has 16 lines per slot. A fill takes the port of its bank first, and a lookup of the same bank
 in that cycle waits one cycle, while a lookup of another bank goes ahead. The read issue is
 ``mbo_prp_list_issue`` and the beat return is ``mbo_prp_list_read``. Their types are in
-``mbo_prp_walk_pkg``. A registration reaches the list slots two cycles after the walker takes it,
+``mbo_prp_walk_pkg``. A registration reaches the list slots three cycles after the walker takes it,
 with the number of list entries the transfer needs. Each registration advances the slot's 4-bit
 generation.
 

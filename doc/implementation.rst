@@ -1379,7 +1379,7 @@ the renamed netlist are written to ``build/gl/spread``. Keeping the cells as mod
 (``no_inline``) is not used, because the linking after scoping then grows as fast and takes about
 45% more memory.
 
-On the netlist of ``make synth-pf`` at commit 11b65ff, the present RTL (627,686 cells and 386
+On the netlist of ``make synth-pf`` at commit 11b65ff (627,686 cells and 386
 macros, 668 module copies of 61 cell types after the spread), ``first_release_rw`` seed 1 passes
 with 0 errors after 105,708 cycles, 320 commands and 32 admin commands, the same counts as the RTL
 run of the suite (``top_first_release_rw_s1``).
@@ -1541,18 +1541,17 @@ The layouts are given under Layout results.
    * - figure
      - result
      - measured by
-   * - synthesized PF build (commit 11b65ff, the present RTL and port budgets)
-     - 627,686 standard cells (86,822.1 µm²) and 386 macros (89,194.7 µm²), synthesis 32 minutes
-       on 3 cores at 4.7 GB beside layouts
+   * - synthesized PF build (commit 32d67c8, the present RTL and port budgets)
+     - 627,305 standard cells (86,867.4 µm²) and 386 macros (89,194.7 µm²), synthesis 44 minutes
+       on 2 cores at 4.8 GB beside other runs
      - ``make synth-pf``
-   * - timing of the synthesized PF build before placement (commit 11b65ff)
-     - setup −63.5 ps at WC (TNS −134.7 ps) and +799.4 ps at BC, hold +61.3 ps at WC and +4.5 ps
-       at BC. The two failing WC paths run from the read pointer of the parser's I/O dispatch
-       queue into the walker's registration match registers (``match_s2_s1``, ``match_s3_s1``)
-       through an ``AOI21x1`` that drives 18 loads with a slew of 1,016 ps against the limit of
-       320 ps (see Timing notes)
+   * - timing of the synthesized PF build before placement (commit 32d67c8)
+     - setup +114.8 ps at WC (TNS 0) and +794.6 ps at BC, hold +61.3 ps at WC and +4.5 ps at BC.
+       The worst WC path runs inside the parser's held stage, from ``slot_stale`` to
+       ``stale_s1``, and the worst BC path from the write mover's context match register
+       (``ctx_match_q``) to ``d2h_tready``
      - ``make synth-pf``
-   * - synthesized SR-IOV build (commit 11b65ff, the present RTL and port budgets)
+   * - synthesized SR-IOV build (commit 11b65ff, the port budgets of the present tree)
      - 896,594 standard cells (122,796.1 µm²) and 491 macros (101,587.6 µm²), synthesis 64
        minutes on 3 cores at 6.6 GB beside layouts
      - ``make synth-sriov``
@@ -1562,7 +1561,7 @@ The layouts are given under Layout results.
        and the worst BC path from the write mover's context match register (``ctx_match_q``) to
        ``d2h_tready``.
      - ``make synth-sriov``
-   * - reset of the PF netlist of commit 11b65ff (627,686 cells), the present RTL, from unknown
+   * - reset of the PF netlist of commit 11b65ff (627,686 cells) from unknown
        state in Icarus Verilog
      - every control output known in all 201 samples from the end of reset, compile 149 s at
        8.26 GB, simulation 131 s at 3.33 GB
@@ -1629,11 +1628,12 @@ both corners at PF size.
      - +271.1
      -
    * - prp_walk
-     - 4cc8acc
-     - 107,841
+     - 32d67c8
+     - 109,551
      - 20
-     - +136.8
-     - worst path from ``parse_walk_reg_valid`` to ``walk_wr_req_ready``
+     - +361.5
+     - worst path from ``rd_walk_req_valid`` to ``walk_wr_req_ready``, hold +67.2 at WC, setup
+       +532.2 and hold +10.5 at BC
    * - rd_mover
      - c1ba143
      - 75,893
@@ -1736,12 +1736,12 @@ stands for the SR-IOV build.
      - +457.3
      - +36.9
    * - prp_walk
-     - ec10ef2
-     - 109,671
-     - +208.9
+     - 32d67c8
+     - 111,307
+     - +354.4
      - +67.2
-     - +470.8
-     - +13.4
+     - +530.5
+     - +10.5
    * - rd_mover
      - ff4ab2d
      - 78,583
@@ -1793,17 +1793,9 @@ outstanding writes, from an input to a register. The function arbiter's runs fro
 Timing notes
 ~~~~~~~~~~~~
 
-The PF build misses setup at WC before placement on two paths from the read pointer of the
-parser's I/O dispatch queue into the walker's registration match registers. Both pass an
-``AOI21x1`` in the walker's match logic that drives 18 loads, with a slew of 1,016 ps against the
-Liberty limit of 320 ps and 73.1 fF of load against its limit of 23.0 fF. The driver resizing of the
-timing script (``repair_design``) resizes 121 drivers of the unplaced netlist and inserts no buffer,
-and ``AOI21x1`` is already the largest AOI21 of the library, so that net keeps its slew and adds
-about 420 ps to the path. With gate sizing after the resizing (``repair_timing -setup -sequence
-sizeup``, run once on the netlist of ``make synth-pf`` at commit 11b65ff, outside the make
-targets), the worst WC setup slack becomes +1.0 ps with TNS 0, with that net still unbuffered. The
-same paths had +279.7 ps at commit b1d4182, whose parser and walker RTL is the same, so the
-difference comes from how the synthesis mapped the match logic.
+The PF build meets setup before placement with +114.8 ps at WC. At WC the driver resizing of the
+timing script (``repair_design``) finds 218 slew and 33 load violations on the unplaced netlist,
+resizes 120 drivers and inserts no buffer. The worst WC path lies inside the parser's held stage.
 
 The parser picks the owner of the walker port from the wants of its two dispatch heads alone, so
 the registration payload does not wait for the epoch checks and only the registration valid reads
@@ -1812,9 +1804,12 @@ epochs and keeps each dispatch slot's function one-hot when it has more than one
 wrapper passes its staged write address and data through an AND with the group's write enable,
 because flops that drive the macro data pins directly miss hold at BC.
 
-The walker looks up the valid bits of both movers' tags ahead of the mover pick, so only a select
-follows the pick, and a registration writes its valid bit under its own tag. Its worst path at WC
-is the input to output path from ``parse_walk_reg_valid`` to ``walk_wr_req_ready``.
+The walker takes the parser's registration into a flop ahead of S0, so no path runs from the
+parser's dispatch queues into the walker's operation pick, its match compares or its RAM addresses,
+and the registration valid no longer reaches the movers' ready. It looks up the valid bits of both
+movers' tags ahead of the mover pick, so only a select follows the pick, and a registration writes
+its valid bit under its own tag. Its worst path at WC is the input to output path from
+``rd_walk_req_valid`` to ``walk_wr_req_ready``.
 
 The function arbiter's ``fn_underflow`` output, which only the bound checker reads, comes from a
 flop, and the checker compares it with the function state of the cycle before. Its worst path at SR-IOV

@@ -80,10 +80,10 @@ below are not all met.
 | release check | status |
 |---|---|
 | every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met. The units and pieces in the first layout table under Measured results meet every check at the present RTL, among them the host port, both arbiters, the fetcher and the read mover. The write mover's context and request pieces miss, after three and two attempts, and the parser's tag piece, the write mover's realigner piece, the walker's list piece and the completion engine's list piece have no layout at the present RTL (see Known issues, Layout) |
-| both whole builds synthesized and timed at the final RTL, setup met at WC and BC | not met for the PF build. At the present RTL (commit 11b65ff) the SR-IOV build has +174.5 ps setup at WC (TNS 0) and +763.0 ps at BC, with hold +58.3 ps at WC and +2.3 ps at BC. The PF build misses setup at WC by 63.5 ps before placement (TNS −134.7 ps, see Known issues, PF setup before placement) and has +799.4 ps at BC, with hold +61.3 ps at WC and +4.5 ps at BC. No whole build has been placed |
-| every unit meeting timing alone | met at both sizes: every unit meets setup and hold at both corners alone at PF size and at SR-IOV size with the present port budgets, each timed at the RTL of its last change (implementation guide, Results). At the present RTL the least setup margin at WC is that of the PRP walker at PF size (+136.8 ps) and of the arbiter at SR-IOV size (+141.8 ps) |
-| the first-release test on the synthesized netlist | met for the PF build: `make gl-test` runs `first_release_rw` seed 1 on the whole PF netlist of the present RTL (commit 11b65ff) with 0 errors and the same cycle and command counts as the RTL run of the suite, and `make gl-reset` passes on that netlist. The SR-IOV netlist has not been run. The unit-netlist builds of `make gl-test-units` are of commit b54f89d and have not been rerun |
-| no listed failing test | met: `dv/tests/known_issues.txt` lists no test, and in the CI run on commit 5e39b43 (2 cores, the present RTL and tests) all 229 suite entries passed |
+| both whole builds synthesized and timed at the final RTL, setup met at WC and BC | met for the PF build at the present RTL (commit 32d67c8), with +114.8 ps setup at WC (TNS 0) and +794.6 ps at BC and hold +61.3 ps at WC and +4.5 ps at BC before placement. The SR-IOV build was last synthesized at commit 11b65ff, before the walker took the parser's registration into a flop, and had +174.5 ps setup at WC (TNS 0) and +763.0 ps at BC, with hold +58.3 ps at WC and +2.3 ps at BC. It has not been run on the present RTL. No whole build has been placed |
+| every unit meeting timing alone | met at both sizes: every unit meets setup and hold at both corners alone at PF size and at SR-IOV size with the present port budgets, each timed at the RTL of its last change (implementation guide, Results). At the present RTL the least setup margin at WC is that of the error merge at PF size (+146.4 ps) and of the arbiter at SR-IOV size (+141.8 ps) |
+| the first-release test on the synthesized netlist | met for the PF build: `make gl-test` runs `first_release_rw` seed 1 on the whole PF netlist of commit 11b65ff with 0 errors and the same cycle and command counts as the RTL run of the suite, and `make gl-reset` passes on that netlist. The PF netlist of the present RTL and the SR-IOV netlist have not been run. The unit-netlist builds of `make gl-test-units` are of commit b54f89d and have not been rerun |
+| no listed failing test | met: `dv/tests/known_issues.txt` lists no test, and in the CI run on commit 5e39b43 (2 cores) all 229 suite entries passed. Its RTL and tests differ from the present tree only in the PRP walker and the walker benches. At commit 32d67c8 the walker and parser benches, the five list bandwidth and random-read tests, 40 other PF tests and 36 SR-IOV tests passed |
 | CI within half an hour, the aim of the requirements once every unit runs at the top level | not met. On 2 cores `.ci/run` took 94 minutes with its planted faults (see the suite wall time under Measured results) |
 
 ## Running the checks
@@ -118,22 +118,23 @@ When ccache is on the PATH, every Verilator build compiles its C++ through it, w
 ## Measured results
 
 Each figure names the make target that measured it and, for a test, its suite name. The suite
-figures come from `.ci/run` on a clean clone of commit 5e39b43, whose RTL and tests are those of
-the present tree, with an empty HOME, on 2 cores (`taskset -c 6,7`) of a machine whose other
-cores ran layouts. The bandwidth, random-read, coalesced-load, weighted-share, admin-wait, D2H-rate,
-coverage, formal and planted-fault rows were read from that run. The other test rows were not
-compared with its logs. Both whole-build syntheses ran on the present RTL. A row that gives an
-earlier commit was not rerun on the present RTL.
+figures come from `.ci/run` on a clean clone of commit 5e39b43, whose RTL and tests differ from
+the present tree only in the PRP walker and its benches, with an empty HOME, on 2 cores
+(`taskset -c 6,7`) of a machine whose other cores ran layouts. The coalesced-load, weighted-share,
+admin-wait, D2H-rate, coverage, formal and planted-fault rows were read from that run. The four
+list bandwidth rows and the random-read row were measured again at commit 32d67c8 by the suite's
+entries on one core. The other test rows were not compared with its logs. The PF synthesis ran on
+the present RTL. A row that gives an earlier commit was not rerun on the present RTL.
 
 | result | figure | measured by |
 |---|---|---|
 | unit testbenches and top-level tests of both builds | 229 entries, 229 passed, and `dv/tests/known_issues.txt` lists no test | `make test` |
 | suite wall time | 94 minutes on 2 cores for the whole of `.ci/run`, with the builds from an empty compiler cache, 107 minutes of test time in all (the longest test `top_arb_wrr_shares_s1` at 1,336 s), coverage, formal and 11.9 minutes of planted faults | `.ci/run` |
-| 128 KiB sequential reads on 8 queues at depth 32, 800 ns host latency, back-end service 20 to 200 cycles | host W busy 100.0% in the window (262,256 beats in 262,256 cycles) and over the 1,344,144 beats of the run, every queue at 32 outstanding commands at every sampled cycle | `make test` (`top_list_read_bw_s1`) |
-| the same with PRP1 at offset 1000 | host W busy 100.0% (262,336 of 262,337), 257 writes per 256-chunk command, every queue at 32 outstanding commands at every sampled cycle | `make test` (`top_list_read_bw_offset_s1`) |
-| the same with D2H packets of up to 4 beats interleaved across tags | host W busy 100.0% (260,513 of 260,513), all 83,968 data writes full 512-byte bursts, every queue at 32 outstanding commands at every sampled cycle | `make test` (`top_list_read_bw_interleave_s1`) |
+| 128 KiB sequential reads on 8 queues at depth 32, 800 ns host latency, back-end service 20 to 200 cycles | host W busy 100.0% in the window (262,288 beats in 262,288 cycles) and over the 1,344,144 beats of the run, every queue at 32 outstanding commands at every sampled cycle | `make test` (`top_list_read_bw_s1`) |
+| the same with PRP1 at offset 1000 | host W busy 100.0% (262,336 of 262,336), 257 writes per 256-chunk command, every queue at 32 outstanding commands at every sampled cycle | `make test` (`top_list_read_bw_offset_s1`) |
+| the same with D2H packets of up to 4 beats interleaved across tags | host W busy 100.0% (260,752 of 260,752), all 83,968 data writes full 512-byte bursts, every queue at 32 outstanding commands at every sampled cycle | `make test` (`top_list_read_bw_interleave_s1`) |
 | 2 MiB writes through chained PRP lists at 4 KiB pages, 800 ns host latency, back-end service 20 cycles | H2D busy 99.9% over 196,608 beats, 0 list-entry stalls in 196,480 data cycles | `make test` (`top_list_write_bw_s1`) |
-| 4 KiB random reads over 128 queues at depth 64, one doorbell per command, 800 ns host latency, each command one D2H packet in arrival order | 4.422 million completions a second (769 in 100,000 cycles after 131,499 cycles of warm-up), every queue at 64 outstanding commands at every sampled cycle, every check passed on the drain after the window, 341 s on the uninstrumented build on one core of the 2-core run | `make test` (`top_perf_rand_read_s1`) |
+| 4 KiB random reads over 128 queues at depth 64, one doorbell per command, 800 ns host latency, each command one D2H packet in arrival order | 4.422 million completions a second (769 in 100,000 cycles after 131,505 cycles of warm-up), every queue at 64 outstanding commands at every sampled cycle, every check passed on the drain after the window, 527 s on the uninstrumented build on one core shared with a synthesis | `make test` (`top_perf_rand_read_s1`) |
 | the same load on 64 queues at depth 64 with interrupt coalescing | 1.687 million completions and 0.402 million MSI-X messages a second, every SQ at 64 commands through the window (uninstrumented build), 40,678 data writes for 4,413 commands, 28,200 of them full bursts | `make test` (`top_coal_load_s1`) |
 | D2H input with one-beat packets for 96 commands of 1 KiB, each packet for a random tag with data left, host writes answered after 455 to 465 cycles | 0.103 beats a cycle over the 10,000 cycles in which at least 95 tags have data left, in both builds (1,028 beats PF, 1,032 SR-IOV), against the floor of 0.095. The write mover bench with the same load and walker answers within 10 cycles gives 0.1005 beats a cycle with 678 evictions and 719 writes and no cycle with all 48 write IDs busy (seed 1), and 0.0977 to 0.1039 at seeds 2 to 8 | `make test` (`top_d2h_many_tags_rate_s1`, `sriov_d2h_many_tags_rate_s1`, `unit_tb_mbo_wr_mover_hold_evict_rate`) |
 | write path in the 60,000-cycle window of `coal_load` | the D2H input took a beat in 78.1% of the cycles and host W was busy 78.5%, with 607 evictions, 20.5 cycles of eviction wait per eviction and 2.88 walker requests in each wait, 26.1 of the 48 write IDs busy on average and never all of them | `make test` (`top_coal_load_s1`, probe lines) |
@@ -165,10 +166,10 @@ earlier commit was not rerun on the present RTL.
 | cells of units synthesized alone at PF size | the fetcher, the parser, the walker, both movers and the completion engine are past the 40,000 cells of one layout run, and the fetcher has 32,340 cells and 2 macros at its layout size of 16 I/O and 4 admin slots (`make pnr-synth-sq_fetch`). The count of each unit is in the implementation guide, Results | `make synth-units` |
 | cells of the large units synthesized alone at reduced sizes | parser 92,072 at 256 I/O tags and 75,641 at 32 (commit 4867dc7). PRP walker 57,406 (6 macros) at 192 I/O tags and 16 list slots, and its list block 37,355 (3) at 13 slots, the size of its layout piece. Read mover 56,190 (24) at 256 tags, 41,468 (8) at 256 tags and 16 slots, and 39,594 (8) at 128 tags and 16 slots, its layout size (commit 74d947b). Write mover 62,202 (32) at 16 contexts, at earlier RTL whose commit is not recorded. Completion engine 79,519 (4) at 32 queues and 256 tags | `make pnr-synth-<unit>` |
 | unit layouts at the size of the unit in its build, every net routed, 0 DRC violations, setup and hold slack at WC and BC | the units and pieces of the first table below meet every check at the present RTL and port budgets, and the second table gives the pieces that were taken through the flow at the present RTL and miss a check. The units and pieces with no layout at the present RTL are listed under Known issues, Layout | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
-| synthesized PF build at commit 11b65ff, the present RTL | 627,686 standard cells (86,822.1 µm²) and 386 macros (89,194.7 µm²), 32 minutes of synthesis on 3 cores at 4.7 GB beside layouts | `make synth-pf` |
-| timing before placement, PF build | setup −63.5 ps at WC (TNS −134.7 ps) and +799.4 ps at BC, hold +61.3 ps at WC and +4.5 ps at BC. Both failing WC paths run from the read pointer of the parser's I/O dispatch queue into the walker's registration match registers (see Known issues, PF setup before placement) | `make synth-pf` |
-| synthesized SR-IOV build at commit 11b65ff, the present RTL | 896,594 standard cells (122,796.1 µm²) and 491 macros (101,587.6 µm²), 64 minutes of synthesis on 3 cores at 6.6 GB beside layouts. Setup +174.5 ps at WC (TNS 0) on a path inside the parser's held stage (`slot_stale` to `stale_s1`) and +763.0 ps at BC, hold +58.3 ps at WC and +2.3 ps at BC | `make synth-sriov` |
-| PF netlist of commit 11b65ff, the present RTL (627,686 cells, 386 macros), from unknown values in Icarus Verilog, nonblocking flop copy of the cell models | every control output known in all 201 samples from the end of reset. Compile 149 s at 8.26 GB, simulation 131 s at 3.33 GB | `make gl-reset` |
+| synthesized PF build at commit 32d67c8, the present RTL | 627,305 standard cells (86,867.4 µm²) and 386 macros (89,194.7 µm²), 44 minutes of synthesis on 2 cores at 4.8 GB beside other runs | `make synth-pf` |
+| timing before placement, PF build | setup +114.8 ps at WC (TNS 0) and +794.6 ps at BC, hold +61.3 ps at WC and +4.5 ps at BC. The worst WC path runs inside the parser's held stage (`slot_stale` to `stale_s1`), and the worst BC path from the write mover's context match register (`ctx_match_q`) to `d2h_tready` | `make synth-pf` |
+| synthesized SR-IOV build at commit 11b65ff | 896,594 standard cells (122,796.1 µm²) and 491 macros (101,587.6 µm²), 64 minutes of synthesis on 3 cores at 6.6 GB beside layouts. Setup +174.5 ps at WC (TNS 0) on a path inside the parser's held stage (`slot_stale` to `stale_s1`) and +763.0 ps at BC, hold +58.3 ps at WC and +2.3 ps at BC | `make synth-sriov` |
+| PF netlist of commit 11b65ff (627,686 cells, 386 macros), from unknown values in Icarus Verilog, nonblocking flop copy of the cell models | every control output known in all 201 samples from the end of reset. Compile 149 s at 8.26 GB, simulation 131 s at 3.33 GB | `make gl-reset` |
 | `first_release_rw` seed 1 on the whole PF netlist of commit 11b65ff (627,686 cells, 386 macros) in Verilator | 0 errors after 105,708 cycles, 320 commands and 32 admin commands, as in the RTL run of `top_first_release_rw_s1`. Verilator 518 s at 13.41 GB, C++ compile on 2 jobs 674 s at 1.05 GB, run 38 s, 20 minutes in all | `make gl-test` |
 | error merge netlist against its RTL (commit 4cc8acc, 20,149 cells) | all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out | `make gl-unit` |
 | `first_release_rw` seed 1 with unit netlists in the RTL top, commit b54f89d, netlists of `make synth-units` at commit 328317b | 0 errors after 103,809 cycles, 320 commands and 32 admin commands, controller ready at cycle 1,890, as in the RTL run, in each of five builds: queue contexts, arbiter, interrupts, register block, host port, controller and error merge (138,749 cells, 60 macros), fetcher and read mover (110,447 cells, 26 macros), completion engine and write mover (165,653 cells, 150 macros), parser (99,809 cells, 129 macros), PRP walker (107,030 cells, 20 macros). The step times and peaks are in the implementation guide. Not rerun since | `make gl-test-units GL_UNITS=...` |
@@ -271,7 +272,6 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Search runs that failed on data | In the last `make cdg` search, four runs failed with up to 28 H2D bytes differing from the model after a host read error on a write whose PRP1 carries a dword offset, and two with the H2D stream ending after 32 bytes after a list read error on an H2D list command. The cases `read_error_offset` and `list_read_error_h2d` made from them pass, and the cause of the six failures was not traced. |
 | Reach of the formal proofs | The grant-wait proofs are bounded at 24 cycles, with the PF group ring at two groups of two SQs and the SR-IOV function ring at two functions of two SQs, so the admin wait list of the SR-IOV proof never holds more than two SQs. In the exactly-once fetch proof the reads of the shared ID wait in two queues, admin and I/O, beside the queue of the other IDs. No cover shows an admin read passing an older I/O read of the shared ID, and at 2 I/O slots and 2 read IDs (`fetch_once`, `fetch_reach`) the harness simulations gave only 0 to 4 such passes (`make formal`, `sim_fetch_small`, seeds 1 to 3), because the one I/O slot of that ID can be passed only behind an offer held at the host port. Among the proofs, an I/O ring of more than one round and a fetch buffer in two RAMs are reached only by `fetch_once_ids`, at 8 I/O and 2 admin slots on 4 IDs, whose harness simulations gave 97 to 139 passes (`sim_fetch_ids`). That job reads the fetch buffer from a copy of the RAM model with its flop limit raised to 8,192 bits, because the model would otherwise map the buffer to the macro model, which the proof does not read. No cover job runs at that size, and no cover shows every slot of the fetch proof reused twice. |
 | Margins of units alone | At SR-IOV size the arbiter has the least setup margin alone, +141.8 ps (69,449 cells, from `parse_arb_entry_done` into the claim size register `io_limit_s1`), and the parser +148.4 ps (`make synth-sriov-units`). The error merge has no size parameter. |
-| PF setup before placement | At the present RTL `make synth-pf` gives −63.5 ps setup at WC (TNS −134.7 ps) on two paths from the parser's I/O dispatch queue into the walker's registration match registers. Both pass an `AOI21x1` that drives 18 loads with a slew of 1,016 ps, three times the Liberty limit, which the timing script's driver resizing cannot repair without placement. Gate sizing alone on the same netlist gives +1.0 ps (implementation guide, Timing notes). The placement steps of the flow buffer such nets, but no whole build has been placed, so the miss stands. The same paths had +279.7 ps at commit b1d4182 with the same parser and walker RTL. |
 | Hold margin of the whole builds | The PF build has +4.5 ps and the SR-IOV build +2.3 ps hold at BC before clock tree synthesis, so a layout of a whole build must keep the hold repair of the unit layouts. |
 | Port budgets | Every input has a hold delay of 100 ps and every output 0, and a synthesis alone times hold with an ideal clock, so its hold figures say little about the ports. The setup budgets of 30% on each side leave paths between units to the whole-build synthesis before placement, so the unit runs do not cover paths between units. |
 | Layout | The units and pieces in the first layout table under Measured results are laid out at the present RTL with every check met. The queue contexts meet setup at WC with +33.1 ps, less than the +134.6 ps of their layout at an earlier RTL, after two attempts (a core of 30% missed by 25.4 ps, and a core of 40% met). The queue contexts, the error merge, `cmd_parse_held`, the host port and the fetcher meet hold only with layout settings of their own, the function arbiter meets setup in a smaller core, and the write request and context pieces take larger cores for their ports (implementation guide, Settings of single runs). The write context piece `wr_mover_ctx` missed after three attempts at the present RTL: the global route of the first stopped on an overflow of 149, the incremental route after the repair in the second stopped on the same overflow, and in the third, with more layer capacity, the route had no overflow but left −63.4 ps setup at WC on its `evict_ready` output, and the detailed router was stopped after 11 passes with 520 violations (15.8 GB on 2 threads). The write request piece `wr_mover_req` missed after two attempts: in a core of 25% pin placement stopped, and in its core of 22% the repair at global routing left −38.8 ps at WC on the path from `walk_wr_rsp` to `rsp_beats_m1`, and its detailed router was stopped at 40% of its first pass with 3,339 violations (10.9 GB on 2 threads) to leave memory for `make gl-test`. Earlier runs at this core held over 3,000 violations after three passes at 15.3 GB. The tag piece `cmd_parse_tags` routed globally without overflow and with +0.9 ps setup at WC, and its detailed router passed 20 GB in its first pass on 3 threads and 21.8 GB at 60% of that pass on 2 threads, so it was stopped both times to keep the machine's memory. The realigner piece `wr_mover_align` routed globally without overflow in a core of 20%, and its incremental route after the repair did not end within 90 minutes, so it was stopped. The walker's list piece `prp_walk_list` was stopped in its first detailed-routing pass at 19.4 GB (12,894 violations) in a run on the present walker RTL, and the completion engine's list piece `cpl_list` passed 15 GB in its first pass in an earlier run, and neither was run again. `make pnr` as a whole has not run, and `make pnr-report` over every unit fails on the units that have no check log. |
