@@ -1110,6 +1110,25 @@ cycles on average. Over the run the writes come to 9.2 a command, 69% of them fu
        test sets for its own input.
        The test prints each wait in grants and cycles and the I/O fetch reads of every function.
        Seeds 1 and 3
+   * - ``sriov_admin_wait_flood``
+     - 2
+     - the input of ``sriov_admin_wait`` on all 32 functions, with functions 0 to 30 keeping Get
+       Features rung and function 31 ringing one at a time. Only the reads of ID 55 are answered
+       after 455 to 465 cycles, and every other host access after 5 to 40 cycles, so the admin
+       reads keep the 4 admin slots taken while the I/O reads of IDs 48 to 54 return fast. The
+       bound is S − (weight + 1) + 31 from the weights the test programs, 62 here, for every wait.
+       Seeds 1 and 3, both listed in ``dv/tests/known_issues.txt``
+   * - ``sriov_admin_held_io``
+     - 2
+     - functions 0 to 7 of weight 0, each with CQ 1 and SQ 1 of 1,024 entries kept 40 flushes
+       ahead, functions 0 to 6 with 16 Get Features kept rung, and the host answers of
+       ``sriov_admin_wait_flood``. After 3,000 cycles firmware holds ``mbx_ready`` low for 20,000
+       cycles, while function 7 rings seven Get Features one at a time. In every 2,000-cycle step
+       of the hold each function must complete at least half its share (from the function
+       weights) of the I/O commands completed in that step, and at least one. The mailbox must
+       take nothing in the hold, at least one admin SQ must end the hold with rung entries and a
+       free admin tag, and every function must have an admin command waiting. Every admin command
+       waiting at the release must complete within 40,000 cycles. Seeds 1 and 2
    * - ``knobs``
      - 2
      - traffic shaped by a knob file (see Coverage-directed search), for cases that the search
@@ -2541,8 +2560,9 @@ Features against tests
        I/O SQ as work only while an I/O slot is free. ``fetch_admin_io_held`` checks the
        same case from the top
    * - admin SQs waiting for an admin fetch slot on the admin wait list (SR-IOV build)
-     - the arbiter's own testbench, ``sriov_admin_wait`` at the top, the arbiter's checker and the
-       SR-IOV grant-wait proof. The testbench counts the grants to other functions for every
+     - the arbiter's own testbench, ``sriov_admin_wait`` and ``sriov_admin_wait_flood`` at the top,
+       the arbiter's checker and the SR-IOV grant-wait proof. ``sriov_admin_held_io`` checks at the
+       top that the I/O of every function goes on while firmware takes no admin command. The testbench counts the grants to other functions for every
        admin SQ from the start of its wait to its grant, also while the admin slots are all taken,
        and in every case at most S − (weight + 1) + 31 + 31 of them may be admin grants, the bound
        of the function rounds plus one grant for each SQ listed ahead. At the end of each function

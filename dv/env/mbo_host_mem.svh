@@ -63,6 +63,10 @@ class mbo_host_mem;
   // W bursts allowed on the bus ahead of the AW offers
   int unsigned w_lead_limit = 8;
 
+  // Read latency range of single IDs, in place of the latency and spread above
+  int unsigned id_latency_min[int];
+  int unsigned id_latency_max[int];
+
   // Storage
   mbo_mem_page pages[longint unsigned];
   mbo_mem_error errors[$];
@@ -188,6 +192,11 @@ class mbo_host_mem;
     delays.push_back(delay);
   endfunction
 
+  function void set_id_latency(int id, int unsigned lo, int unsigned hi);
+    id_latency_min[id] = lo;
+    id_latency_max[id] = hi;
+  endfunction
+
   function int unsigned extra_latency(longint unsigned lo, longint unsigned hi);
     foreach (delays[i]) if (lo < delays[i].hi && hi > delays[i].lo) return delays[i].cycles;
     return 0;
@@ -300,8 +309,13 @@ class mbo_host_mem;
     read_queue[burst.id].push_back(burst);
     reads_outstanding++;
     read_count++;
-    ready_cycle = env.cycle + 64'(latency) + 64'(reorder ? $urandom_range(0, reorder_spread) : 0) +
-        64'(extra_latency(addr, addr + 64'(access.len)));
+    if (id_latency_min.exists(int'(burst.id)))
+      ready_cycle = env.cycle + 64'($urandom_range(id_latency_min[int'(burst.id)],
+                                                   id_latency_max[int'(burst.id)])) +
+          64'(extra_latency(addr, addr + 64'(access.len)));
+    else
+      ready_cycle = env.cycle + 64'(latency) + 64'(reorder ? $urandom_range(0, reorder_spread) : 0) +
+          64'(extra_latency(addr, addr + 64'(access.len)));
     read_wheel[ready_cycle].push_back(burst);
     foreach (observers[i]) observers[i].access(access);
   endfunction

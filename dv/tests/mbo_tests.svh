@@ -1093,7 +1093,8 @@ class mbo_tests;
       "data_record_held": mbo_tests_datarec::run(name, env);
       "disable_queued_write", "excess_before_cpl": mbo_tests_late_write::run(name, env);
       "fetch_io_outstanding": mbo_tests_fetch32::run(name, env);
-      "sriov_admin_wait": mbo_tests_admin_wait::run(name, env);
+      "sriov_admin_wait", "sriov_admin_wait_flood", "sriov_admin_held_io":
+        mbo_tests_admin_wait::run(name, env);
       "aw_wait_for_w", "d2h_many_tags_rate": mbo_tests_write_port::run(name, env);
       default: env.fail($sformatf("unknown test %s", name));
     endcase

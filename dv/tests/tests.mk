@@ -67,6 +67,8 @@ TOP_TESTS_SRIOV += disable_queued_write@1 excess_before_cpl@1
 TOP_TESTS += fetch_io_outstanding@1
 TOP_TESTS_SRIOV += fetch_io_outstanding@1
 TOP_TESTS_SRIOV += sriov_admin_wait@1 sriov_admin_wait@3
+TOP_TESTS_SRIOV += sriov_admin_wait_flood@1 sriov_admin_wait_flood@3
+TOP_TESTS_SRIOV += sriov_admin_held_io@1 sriov_admin_held_io@2
 TOP_TESTS += aw_wait_for_w@1 d2h_many_tags_rate@1
 TOP_TESTS_SRIOV += aw_wait_for_w@1 d2h_many_tags_rate@1
 

@@ -74,8 +74,9 @@ microarchitecture, Design review, Protocol models, Verification plan and Impleme
 ## Release status
 
 This tree is not release 1.0. Every feature of the first three releases is in RTL and runs at the
-top level of both builds, and `dv/tests/known_issues.txt` lists no failing test. The release checks
-below are not all met.
+top level of both builds, and `dv/tests/known_issues.txt` lists one failing test at two seeds,
+`sriov_admin_wait_flood` (see Known issues, Admin SQ wait with the admin slots taken). The release
+checks below are not all met.
 
 | release check | status |
 |---|---|
@@ -83,7 +84,7 @@ below are not all met.
 | both whole builds synthesized and timed at the final RTL, setup met at WC and BC | not met for the PF build. At the present RTL (commit 11b65ff) the SR-IOV build has +174.5 ps setup at WC (TNS 0) and +763.0 ps at BC, with hold +58.3 ps at WC and +2.3 ps at BC. The PF build misses setup at WC by 63.5 ps before placement (TNS −134.7 ps, see Known issues, PF setup before placement) and has +799.4 ps at BC, with hold +61.3 ps at WC and +4.5 ps at BC. No whole build has been placed |
 | every unit meeting timing alone | met at both sizes: every unit meets setup and hold at both corners alone at PF size and at SR-IOV size with the present port budgets, each timed at the RTL of its last change (implementation guide, Results). At the present RTL the least setup margin at WC is that of the PRP walker at PF size (+136.8 ps) and of the arbiter at SR-IOV size (+141.8 ps) |
 | the first-release test on the synthesized netlist | met for the PF build: `make gl-test` runs `first_release_rw` seed 1 on the whole PF netlist of the present RTL (commit 11b65ff) with 0 errors and the same cycle and command counts as the RTL run of the suite, and `make gl-reset` passes on that netlist. The SR-IOV netlist has not been run. The unit-netlist builds of `make gl-test-units` are of commit b54f89d and have not been rerun |
-| no listed failing test | met: `dv/tests/known_issues.txt` lists no test, and in the CI run on commit 5e39b43 (2 cores, the present RTL and tests) all 229 suite entries passed |
+| no listed failing test | not met: `dv/tests/known_issues.txt` lists `sriov_sriov_admin_wait_flood_s1` and `_s3`, which fail on the present RTL. In the CI run on commit 5e39b43 (2 cores, the present RTL) all 229 suite entries of that commit passed |
 | CI within half an hour, the aim of the requirements once every unit runs at the top level | not met. On 2 cores `.ci/run` took 94 minutes with its planted faults (see the suite wall time under Measured results) |
 
 ## Running the checks
@@ -127,7 +128,7 @@ earlier commit was not rerun on the present RTL.
 
 | result | figure | measured by |
 |---|---|---|
-| unit testbenches and top-level tests of both builds | 229 entries, 229 passed, and `dv/tests/known_issues.txt` lists no test | `make test` |
+| unit testbenches and top-level tests of both builds | 229 entries, 229 passed, at commit 5e39b43, before the four entries of `sriov_admin_wait_flood` and `sriov_admin_held_io` were added. Those four were run alone through the suite runner, and both flood entries fail as listed in `dv/tests/known_issues.txt` | `make test` |
 | suite wall time | 94 minutes on 2 cores for the whole of `.ci/run`, with the builds from an empty compiler cache, 107 minutes of test time in all (the longest test `top_arb_wrr_shares_s1` at 1,336 s), coverage, formal and 11.9 minutes of planted faults | `.ci/run` |
 | 128 KiB sequential reads on 8 queues at depth 32, 800 ns host latency, back-end service 20 to 200 cycles | host W busy 100.0% in the window (262,256 beats in 262,256 cycles) and over the 1,344,144 beats of the run, every queue at 32 outstanding commands at every sampled cycle | `make test` (`top_list_read_bw_s1`) |
 | the same with PRP1 at offset 1000 | host W busy 100.0% (262,336 of 262,337), 257 writes per 256-chunk command, every queue at 32 outstanding commands at every sampled cycle | `make test` (`top_list_read_bw_offset_s1`) |
@@ -147,6 +148,7 @@ earlier commit was not rerun on the present RTL.
 | wait of a busy admin SQ in the arbiter alone, SR-IOV, function weights 0 to 3, every SQ busy | at most 152 to 155 grants to other functions in all, of which 30 are admin grants, against the bench's bound of 141 admin grants, S − (weight_f + 1) + 31 for the head of the list plus 31 for the SQs listed ahead (seeds 1 to 5). With every admin slot taken the I/O grants during the wait are limited by the I/O slots alone, so the total has no bound in this case | `make test` (`unit_sq_arb`) |
 | wait of an admin SQ rung alone in the arbiter, SR-IOV, eight functions of weight 0 (bound 62), seven with full admin SQs, reads answered after 455 to 465 cycles | at most 32 to 43 grants to other functions for the SQ rung alone, and at most 43 to 51 for every admin SQ of the case (seeds 1 to 5) | `make test` (`unit_sq_arb`) |
 | the same input at the top level, with the fetcher's admin reads first on the shared ID | at most 27 grants and 1,148 cycles (seed 1) and 22 grants and 1,224 cycles (seed 3), 0 of 16 waits over the bound of 62. Seeds 1 to 12 gave 19 to 35 grants | `make test` (`sriov_sriov_admin_wait_s1`, `_s3`) |
+| I/O of eight functions of weight 0 while firmware takes no admin command for 20,000 cycles, with Get Features waiting on every admin SQ, reads of ID 55 answered after 455 to 465 cycles and every other access after 5 to 40 | 4,970 I/O completions in the hold (seed 1) and 4,959 (seed 2), every function at least 50 in every 2,000-cycle step against floors of 29 to 31, half its share of the step. All 154 and 151 admin commands waiting at the release completed 4,499 and 3,945 cycles after it. Both entries were run alone through the suite runner on one core, 19 s and 18 s | `make test` (`sriov_sriov_admin_held_io_s1`, `_s2`) |
 | function round robin in the SR-IOV build, weights 0, 1, 3 and 7 | grant shares 0.0667, 0.1334, 0.2667 and 0.5332 over 19,346 grants, command shares 0.0669, 0.1338, 0.2667 and 0.5326 over 21,688 commands | `make test` (`sriov_fn_shares_s1`) |
 | the same with full claims, SQ reads delayed to 800 cycles | 711 of 711 claims of 8 entries, grant and command shares 0.0675, 0.1350, 0.2672 and 0.5302 | `make test` (`sriov_fn_shares_burst_s1`) |
 | MSI-X messages counted against the interrupt model, one vector masked | six CQEs under a table entry mask and under INTMS give no message and a set PBA bit, then exactly one message inside the unmask window and a clear PBA bit | `make test` (`top_msix_merge_mask_s1`) |
@@ -231,7 +233,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Completion CQ binding | A completion is bound at parse, not at fetch, to its SQ's CQ and a 4-bit CQ generation. A completion held across 16 creates of its CQ's ID, which the interface specification does not allow firmware, can post to the last one, an SQ deleted and created again between fetch and parse binds to the new CQ, and the CQE of an SQ deleted and created again carries the new SQ's consumed head. `cpl_sq_deleted` and `cpl_cq_recreated` (both builds) check the binding across an SQ delete and across a CQ deleted and created again 0 to 8 cycles after the completions. |
 | Completion bound to a deleted CQ | Such a completion is dropped only at its post, so behind a full CQ created again with the same ID it waits for that CQ's head doorbell before its tag is freed. |
 | Admin fetch reads on a shared ID | Admin claims have 4 fetch slots of their own, but their reads use fetch ID 7 (ARID 55) together with four I/O slots, because the host port keeps at most four reads outstanding on one ID and the 32 I/O reads fill all eight fetch IDs. The fetcher offers a read of ID 7 only while fewer than four reads of ID 7 are out, and it offers admin reads ahead of the I/O reads of ID 7. Under an I/O load an admin read therefore still waits until a read of ID 7 is answered, at most one host read latency, but not behind the I/O reads of ID 7 claimed before it. An I/O read of ID 7 is passed by at most 4 admin reads and waits at most two host read latencies at the head of its queue (at most 903 cycles with reads answered after 455 to 465 cycles, in the fetcher testbench's admin load case, seeds 1 to 4). With four admin reads out the four I/O reads of ID 7 wait, so 28 I/O reads are out at once, and the I/O class, which drains in claim order, waits at slot 7 for them. In `fetch_io_outstanding` (seed 1) four Get Features rung with 32 I/O reads out took 995 cycles to reach the mailbox in the PF build, with reads answered after 460 cycles, because all four I/O slots of ID 7 were already out. The admin SQs of the 32 functions of the SR-IOV build share the 4 admin slots through the admin wait list, so the function-round bound of an admin SQ's wait covers the whole wait only while an admin slot is free and no other admin SQ waits. With the slots taken, the I/O grants to other functions during the wait are limited by the I/O slots alone (Interface specification, Arbitration). In `sriov_admin_wait` (seeds 1 to 12, bound 62) the admin SQ of function 7 waited at most 35 grants and 1,413 cycles. ID 55 was full in 96% to 97% of the cycles of each wait, and in 83 of the 96 waits all four admin reads were out at some point. In the arbiter testbench's case of eight functions of weight 0 (bound 62), seven of them with full admin SQs and reads answered after 455 to 465 cycles, an admin SQ rung alone waited at most 43 grants and 855 cycles (seeds 1 to 5), and every admin SQ of the case at most 51 grants. The list costs admin throughput when many admin SQs wait. In the arbiter testbench's function round case, with every SQ of the 32 functions busy, 505 of 4,618 grants in 12,139 cycles went to admin SQs (`unit_sq_arb`, seed 1), because the admin SQs wait in turn on the list for the 4 admin slots. |
-| Admin SQ wait with the admin slots taken | The interface specification (Arbitration) bounds the grants to other functions while an admin SQ waits only while an admin fetch slot is free or the SQ is at the head of the admin wait list with one free. While every one of the 4 admin slots is taken, the I/O grants to other functions are limited only by the 32 I/O slots and the host's read latency. `sriov_admin_wait` holds a bound of 62 grants, S − (weight_f + 1) + 31 at weight 0, for its input, where the slots were taken for most of every wait, and gave at most 27 (seed 1) and 22 (seed 3) in the CI run (`make test`, `sriov_sriov_admin_wait_s1`, `_s3`), and 19 to 35 at seeds 1 to 12. It counts the other functions' fetch reads at their AR handshake in place of grants, so it counts reads granted before the doorbell and misses grants whose read leaves after the watched one. The unit bench's admin slots case holds the same 62. |
+| Admin SQ wait with the admin slots taken | The interface specification (Arbitration) bounds the grants to other functions while an admin SQ waits only while an admin fetch slot is free or the SQ is at the head of the admin wait list with one free. While every one of the 4 admin slots is taken, the I/O grants to other functions are limited only by the 32 I/O slots and the host's read latency. `sriov_admin_wait` holds a bound of 62 grants, S − (weight_f + 1) + 31 at weight 0, for its input, where the slots were taken for most of every wait, and gave at most 27 (seed 1) and 22 (seed 3) in the CI run (`make test`, `sriov_sriov_admin_wait_s1`, `_s3`), and 19 to 35 at seeds 1 to 12. It counts the other functions' fetch reads at their AR handshake in place of grants, so it counts reads granted before the doorbell and misses grants whose read leaves after the watched one. The unit bench's admin slots case holds the same 62. `sriov_admin_wait_flood` holds the same bound on all 32 functions, 31 of them with Get Features kept rung, with the reads of ID 55 answered after 455 to 465 cycles and every other access after 5 to 40, so the admin reads keep the 4 admin slots taken. Every one of its waits passes the bound, with 82 to 138 grants to other functions (26 to 32 of them admin) in 4,164 to 5,453 cycles at seed 1 and 104 to 199 grants in 4,672 to 6,509 cycles at seed 3, so both seeds are listed in `dv/tests/known_issues.txt` (`make test`, `sriov_sriov_admin_wait_flood_s1`, `_s3`). Its count ends at the watched function's own fetch read, and ID 55 held 4 reads in 95% to 97% of the cycles of each wait, so the count can also take in I/O grants made after the watched grant while its read waits for room on ID 55. |
 | SQ delete and its claims | The SQ delete waits on a per-SQ count of claimed entries not yet checked by the parser (`mbo_qctx_sq_flight`). The queue contexts have 37,071 cells at PF size and 67,115 at SR-IOV size (`make synth-units`). A tracker per fetch slot would be far smaller but needs the entries to carry their slot. An `FWC_DELETE_SQ` of a live function also waits for the back end when its entries sit behind held commands in the parser, and `delete_sq_claims_in_flight` (both builds) checks that every claimed entry is handed over or reported by 64 cycles after the delete answers. A flop per SQ notes whether it has claimed since its create, so the delete of an SQ created again after a disable does not wait for entries of its last life, and it adds 231 cells at PF size and 225 at SR-IOV size. That rests on the entries of one SQ reaching the parser in claim order, which the exactly-once fetch proof asserts. Were that order broken, a delete would wait longer but never answer early. |
 | Tail commit after an SQ delete | When `FWC_DELETE_SQ` lands in the cycle a pending tail entry's drain is picked, the register block still sends a commit of the unchanged tail for the deleted SQ, where the interface specification (Queue deletion with commands outstanding) discards the doorbell with the queue. The commit changes nothing and no test fails on it. The drain assertion `a_drain_pending` accepts an entry that a delete wiped in the cycle before its drain, so `delete_sq_doorbell_race` (both builds) passes on that case. |
 | Outstanding limit lowered | In the first cycle after `FWC_SET_FN_ARB` lowers a function's outstanding limit, a grant picked a cycle earlier against the old limit can still be made. The assertion `a_outstanding` accepts such a grant, and `sriov_fn_limit_lowered_s1` lowers the limit with no entries rung, so no top-level test meets that cycle. |
