@@ -1117,6 +1117,10 @@ cycles on average. Over the run the writes come to 9.2 a command, 69% of them fu
        after 455 to 465 cycles, and every other host access after 5 to 40 cycles, so the admin
        reads keep the 4 admin slots taken while the I/O reads of IDs 48 to 54 return fast. The
        bound is S − (weight + 1) + 31 from the weights the test programs, 62 here, for every wait.
+       The I/O SQ of every other function must keep rung entries in every cycle of each wait, and
+       the admin SQ of every other function must be fetched while the waits are measured. Unlike
+       ``sriov_admin_wait`` the test does not require I/O reads of every function, because the
+       bound can hold the I/O of some functions through the whole run.
        Seeds 1 and 3, both listed in ``dv/tests/known_issues.txt``
    * - ``sriov_admin_held_io``
      - 2

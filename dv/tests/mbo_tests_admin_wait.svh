@@ -225,6 +225,7 @@ class mbo_tests_admin_wait extends mbo_tests_ctrl;
       int unsigned own_io = 0;
       int unsigned id_full = 0;
       int unsigned admin_peak = 0;
+      int unsigned dry_cycles = 0;
       int unsigned cycles;
       bit [63:0] rung;
       foreach (admin_by_fn[f]) admin_by_fn[f] = 0;
@@ -242,6 +243,12 @@ class mbo_tests_admin_wait extends mbo_tests_ctrl;
         if (!op.done) continue;
         if (probe.id_now[SHARED_ID - ID_FETCH_BASE] >= HID_READS) id_full++;
         if (probe.admin_now > admin_peak) admin_peak = probe.admin_now;
+        if (flood)
+          foreach (sqs[i])
+            if (sqs[i].fn != watched.fn && sqs[i].db_tail == sqs[i].fetch_low) begin
+              dry_cycles++;
+              break;
+            end
       end
       if (!op.done || !probe.seen) begin
         env.fail($sformatf("%s: Get Features %0d of function %0d rung at cycle %0d, doorbell %s, no admin fetch read within %0d cycles",
@@ -267,6 +274,10 @@ class mbo_tests_admin_wait extends mbo_tests_ctrl;
                          n, op.done_cycle, probe.fetch_cycle, cycles, grants, admin_grants,
                          admin_most, grants - admin_grants, own_io, watched.fn, SHARED_ID,
                          HID_READS, id_full, admin_peak));
+      if (flood)
+        expect_true(dry_cycles == 0,
+                    $sformatf("%s: in %0d cycles of wait %0d an I/O SQ of another function had no rung entry left to fetch, so the wait was not measured under I/O load",
+                              name, dry_cycles, n));
       if (grants > bound) begin
         over++;
         env.fail($sformatf("%s: Get Features %0d on the admin SQ of function %0d, doorbell answered at cycle %0d with 7 of its 8 admin tags free: expected at most %0d grants to other functions before its admin fetch read, seen %0d (%0d admin, %0d I/O) in %0d cycles",
@@ -292,8 +303,13 @@ class mbo_tests_admin_wait extends mbo_tests_ctrl;
       int f = fns[i];
       line = {line, $sformatf(" %0d:%0d/%0d", f, probe.io_reads[f] - io_before[f],
                               probe.admin_reads[f] - admin_before[f])};
-      expect_true(probe.io_reads[f] != io_before[f],
-                  $sformatf("%s: no I/O fetch read of function %0d while the waits were measured", name, f));
+
+      // Require I/O reads of every function without the flood only. Under the flood the bound can
+      // leave a function without an I/O grant for the whole run, so the waits check instead that
+      // no I/O SQ ran dry.
+      if (!flood)
+        expect_true(probe.io_reads[f] != io_before[f],
+                    $sformatf("%s: no I/O fetch read of function %0d while the waits were measured", name, f));
       if (f != watched.fn)
         expect_true(probe.admin_reads[f] != admin_before[f],
                     $sformatf("%s: no admin fetch read of function %0d while the waits were measured, so its admin SQ put no load on the admin slots",
