@@ -149,6 +149,8 @@ the present RTL. A row that gives an earlier commit was not rerun on the present
 | wait of an admin SQ rung alone in the arbiter, SR-IOV, eight functions of weight 0 (bound 62), seven with full admin SQs, reads answered after 455 to 465 cycles | at most 18 to 31 grants to other functions and 405 to 862 cycles for the SQ rung alone, and at most 31 grants for every admin SQ of the case (seeds 1 to 5, outside the CI run) | `make test` (`unit_sq_arb`) |
 | the same with admin reads answered after 455 to 465 cycles and I/O reads after 1 to 11 | at most 30 to 31 grants to other functions and 297 to 575 cycles for the SQ rung alone, and at most 31 grants for every admin SQ of the case (seeds 1 to 5, outside the CI run) | `make test` (`unit_sq_arb`) |
 | the same input at the top level, with the fetcher's admin reads first on the shared ID | at most 35 grants and 1,284 cycles (seed 1) and 30 grants and 1,210 cycles (seed 3), 0 of 16 waits over the bound of 62, in runs on the present RTL outside the CI run | `make test` (`sriov_sriov_admin_wait_s1`, `_s3`) |
+| the same on all 32 functions, 31 of them with Get Features kept rung, reads of ID 55 answered after 455 to 465 cycles and every other access after 5 to 40, so the admin reads keep the 4 admin slots taken | at most 32 grants and 3,860 cycles (seed 1) and 34 grants and 4,106 cycles (seed 3), 0 of 16 waits over the bound of 62. At the RTL before the wait hold every wait passed the bound, with 82 to 199 grants. Run alone through the suite runner on one core, about 50 s a seed | `make test` (`sriov_sriov_admin_wait_flood_s1`, `_s3`) |
+| I/O of eight functions of weight 0 while firmware takes no admin command for 20,000 cycles, with Get Features waiting on every admin SQ and the host answers of the flood case | 4,957 I/O completions in the hold (seed 1) and 4,974 (seed 2), every function at least 52 in every 2,000-cycle step against floors of 29 to 31, half its share of the step. All 152 admin commands waiting at the release completed 4,319 and 4,136 cycles after it. Run alone through the suite runner on one core, about 19 s a seed | `make test` (`sriov_sriov_admin_held_io_s1`, `_s2`) |
 | function round robin in the SR-IOV build, weights 0, 1, 3 and 7 | grant shares 0.0667, 0.1333, 0.2667 and 0.5333 over 19,364 grants, command shares 0.0668, 0.1337, 0.2666 and 0.5329 over 21,688 commands, in a run on the present RTL outside the CI run | `make test` (`sriov_fn_shares_s1`) |
 | the same with full claims, SQ reads delayed to 800 cycles | 711 of 711 claims of 8 entries, grant and command shares 0.0675, 0.1350, 0.2672 and 0.5302 | `make test` (`sriov_fn_shares_burst_s1`) |
 | MSI-X messages counted against the interrupt model, one vector masked | six CQEs under a table entry mask and under INTMS give no message and a set PBA bit, then exactly one message inside the unmask window and a clear PBA bit | `make test` (`top_msix_merge_mask_s1`) |
@@ -233,7 +235,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Completion CQ binding | A completion is bound at parse, not at fetch, to its SQ's CQ and a 4-bit CQ generation. A completion held across 16 creates of its CQ's ID, which the interface specification does not allow firmware, can post to the last one, an SQ deleted and created again between fetch and parse binds to the new CQ, and the CQE of an SQ deleted and created again carries the new SQ's consumed head. `cpl_sq_deleted` and `cpl_cq_recreated` (both builds) check the binding across an SQ delete and across a CQ deleted and created again 0 to 8 cycles after the completions. |
 | Completion bound to a deleted CQ | Such a completion is dropped only at its post, so behind a full CQ created again with the same ID it waits for that CQ's head doorbell before its tag is freed. |
 | Admin fetch reads on a shared ID | Admin claims have 4 fetch slots of their own, but their reads use fetch ID 7 (ARID 55) together with four I/O slots, because the host port keeps at most four reads outstanding on one ID and the 32 I/O reads fill all eight fetch IDs. The fetcher offers a read of ID 7 only while fewer than four reads of ID 7 are out, and it offers admin reads ahead of the I/O reads of ID 7. Under an I/O load an admin read therefore still waits until a read of ID 7 is answered, at most one host read latency, but not behind the I/O reads of ID 7 claimed before it. An I/O read of ID 7 is passed by at most 4 admin reads and waits at most two host read latencies at the head of its queue (at most 903 cycles with reads answered after 455 to 465 cycles, in the fetcher testbench's admin load case, seeds 1 to 4). With four admin reads out the four I/O reads of ID 7 wait, so 28 I/O reads are out at once, and the I/O class, which drains in claim order, waits at slot 7 for them. In `fetch_io_outstanding` (seed 1) four Get Features rung with 32 I/O reads out took 995 cycles to reach the mailbox in the PF build, with reads answered after 460 cycles, because all four I/O slots of ID 7 were already out. The admin SQs of the 32 functions of the SR-IOV build share the 4 admin slots through the admin wait list, so an admin read that waits on ID 7 also keeps the admin SQs listed behind it waiting, and the arbiter's admin wait hold then stops the I/O grants of the other functions until the waiting SQ is granted (Interface specification, Arbitration). The list costs admin throughput when many admin SQs wait. In the arbiter testbench's function round case, with every SQ of the 32 functions busy, 490 of 4,812 grants in 12,644 cycles went to admin SQs (`unit_sq_arb`, seed 1), because the admin SQs wait in turn on the list for the 4 admin slots. |
-| Admin wait hold | Once the other functions have had S − (weight_f + 1) − 2 grants during an admin SQ's wait, their I/O SQs are not granted until that SQ is granted, so with slow admin reads the other functions' I/O stops for most of a wait. In the arbiter testbench's admin slots cases, with admin reads answered after 455 to 465 cycles, the SQ rung alone waited up to 862 cycles with I/O reads as slow and up to 575 cycles with I/O reads answered after 1 to 11 cycles (`unit_sq_arb`, seeds 1 to 5). The bound does not hold for a wait that meets the admin class held downstream, where the hold ends after 64 cycles. `sriov_admin_wait` counts the other functions' fetch reads at their AR handshake in place of grants, so it counts reads granted before the doorbell and misses grants whose read leaves after the watched one. |
+| Admin wait hold | Once the other functions have had S − (weight_f + 1) − 2 grants during an admin SQ's wait, their I/O SQs are not granted until that SQ is granted, so with slow admin reads the other functions' I/O stops for most of a wait. In the arbiter testbench's admin slots cases, with admin reads answered after 455 to 465 cycles, the SQ rung alone waited up to 862 cycles with I/O reads as slow and up to 575 cycles with I/O reads answered after 1 to 11 cycles (`unit_sq_arb`, seeds 1 to 5). The bound does not hold for a wait that meets the admin class held downstream, where the hold ends after 64 cycles. `sriov_admin_wait` and `sriov_admin_wait_flood` count the other functions' fetch reads at their AR handshake in place of grants, so they count reads granted before the doorbell and miss grants whose read leaves after the watched one. With many admin SQs kept busy the hold costs most of the I/O: in `sriov_admin_wait_flood`, with 31 functions keeping Get Features rung, about 48 I/O fetch reads were made across the 32 functions in the measured stretch, against about 1,000 at the RTL before the hold, and 11 of the 32 functions (8 at seed 3) had no I/O read in the whole run. That follows from the bound, because each of the 31 waiting admin SQs waits for the admin grants of those listed ahead of it while the others' grants are limited to the bound. |
 | SQ delete and its claims | The SQ delete waits on a per-SQ count of claimed entries not yet checked by the parser (`mbo_qctx_sq_flight`). The queue contexts have 37,071 cells at PF size and 67,115 at SR-IOV size (`make synth-units`). A tracker per fetch slot would be far smaller but needs the entries to carry their slot. An `FWC_DELETE_SQ` of a live function also waits for the back end when its entries sit behind held commands in the parser, and `delete_sq_claims_in_flight` (both builds) checks that every claimed entry is handed over or reported by 64 cycles after the delete answers. A flop per SQ notes whether it has claimed since its create, so the delete of an SQ created again after a disable does not wait for entries of its last life, and it adds 231 cells at PF size and 225 at SR-IOV size. That rests on the entries of one SQ reaching the parser in claim order, which the exactly-once fetch proof asserts. Were that order broken, a delete would wait longer but never answer early. |
 | Tail commit after an SQ delete | When `FWC_DELETE_SQ` lands in the cycle a pending tail entry's drain is picked, the register block still sends a commit of the unchanged tail for the deleted SQ, where the interface specification (Queue deletion with commands outstanding) discards the doorbell with the queue. The commit changes nothing and no test fails on it. The drain assertion `a_drain_pending` accepts an entry that a delete wiped in the cycle before its drain, so `delete_sq_doorbell_race` (both builds) passes on that case. |
 | Outstanding limit lowered | In the first cycle after `FWC_SET_FN_ARB` lowers a function's outstanding limit, a grant picked a cycle earlier against the old limit can still be made. The assertion `a_outstanding` accepts such a grant, and `sriov_fn_limit_lowered_s1` lowers the limit with no entries rung, so no top-level test meets that cycle. |
