@@ -126,13 +126,13 @@ export CORE_UTILIZATION = 40
 endif
 
 # Write request and context pieces
-# Their 5,275 and 5,604 ports need a longer die edge than a core of 30%
+# Their 5,315 and 5,611 ports need a longer die edge than a core of 30%
 # utilization gives, so take larger cores for them.
 ifeq ($(MBO_UNIT),wr_mover_req)
 export CORE_UTILIZATION = 22
 endif
 ifeq ($(MBO_UNIT),wr_mover_ctx)
-export CORE_UTILIZATION = 26
+export CORE_UTILIZATION = 25
 endif
 
 # The context piece's global route ends with an overflow of about 150 in a
@@ -144,4 +144,10 @@ ifeq ($(MBO_UNIT),wr_mover_ctx)
 export GLOBAL_ROUTE_ARGS        = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose -allow_congestion
 export PRE_GLOBAL_ROUTE_TCL     = $(MBO_ROOT)/syn/grt_layers.tcl
 export MBO_GRT_LAYER_ADJUSTMENT = 0.12
+endif
+
+# The detailed router of the context piece left hundreds of violations in the
+# same patch after many passes at the default density, so spread its cells.
+ifeq ($(MBO_UNIT),wr_mover_ctx)
+export PLACE_DENSITY = 0.45
 endif
