@@ -56,6 +56,8 @@ module mbo_perf_probe (
     EVICT_WAIT_HELD,
     EVICT_WAIT_LONG,
     EVICT_WAIT_MAX,
+    EVICT_RELEASE,
+    EVICT_NEXT_PACKET,
     CTX_OPEN_SUM,
     DRAIN,
     DRAIN_STALL,
@@ -66,6 +68,9 @@ module mbo_perf_probe (
   longint unsigned counts[NUM_COUNTS];
   longint unsigned wait_length;
   bit              due_q;
+  bit              d2h_evict_hold_q;
+  bit              d2h_released_q;
+  bit              d2h_inside_q;
 
   function automatic int ones(input logic [63:0] bits);
     int total = 0;
@@ -154,6 +159,18 @@ module mbo_perf_probe (
       end
       if (tb_top.dut.u_nvme.u_wr_mover.u_ctx.evict) counts[EVICT]++;
 
+      // D2H beats held while an eviction was due, and new packets right after their release
+      if (d2h_released_q && tb_top.bus.d2h_tvalid && !d2h_inside_q) counts[EVICT_NEXT_PACKET]++;
+      d2h_released_q = d2h_evict_hold_q && tb_top.bus.d2h_tvalid && tb_top.bus.d2h_tready;
+      if (d2h_released_q) counts[EVICT_RELEASE]++;
+      if (tb_top.bus.d2h_tvalid && tb_top.bus.d2h_tready) begin
+        d2h_evict_hold_q = 1'b0;
+        d2h_inside_q = !tb_top.bus.d2h_tlast;
+      end
+      if (tb_top.bus.d2h_tvalid && !tb_top.bus.d2h_tready &&
+          tb_top.dut.u_nvme.u_wr_mover.u_ctx.evict_due)
+        d2h_evict_hold_q = 1'b1;
+
       // Walker traffic inside each wait for an eviction
       if (tb_top.dut.u_nvme.u_wr_mover.u_ctx.evict_due) begin
         if (!due_q) begin
@@ -234,6 +251,8 @@ module mbo_perf_probe (
              real'(counts[EVICT_WAIT_RSP]) / real'(counts[EVICT_WAITS] + 64'(counts[EVICT_WAITS] == 0)),
              real'(counts[EVICT_WAIT_HELD]) / real'(counts[EVICT_WAITS] + 64'(counts[EVICT_WAITS] == 0)),
              counts[EVICT_WAIT_LONG], counts[EVICT_WAIT_MAX]);
+    $display("probe: %0d D2H beats taken after waiting for an eviction, %0d of them followed by a new packet in the next cycle",
+             counts[EVICT_RELEASE], counts[EVICT_NEXT_PACKET]);
     $display("probe: open contexts %0.2f of %0d on average", real'(counts[CTX_OPEN_SUM]) / cycles,
              CONTEXTS);
     $display("probe: drains %0d, drain valid without ready %0.1f %%, drains done %0d",

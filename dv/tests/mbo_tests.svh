@@ -21,6 +21,7 @@ typedef class mbo_tests_late_write;
 typedef class mbo_tests_fetch32;
 typedef class mbo_tests_admin_wait;
 typedef class mbo_tests_write_port;
+typedef class mbo_tests_evict;
 
 class mbo_tests;
   static mbo_env env;
@@ -1095,6 +1096,7 @@ class mbo_tests;
       "fetch_io_outstanding": mbo_tests_fetch32::run(name, env);
       "sriov_admin_wait": mbo_tests_admin_wait::run(name, env);
       "aw_wait_for_w", "d2h_many_tags_rate": mbo_tests_write_port::run(name, env);
+      "d2h_evict_stress": mbo_tests_evict::run(name, env);
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     env.note($sformatf("tests: %s done", name));

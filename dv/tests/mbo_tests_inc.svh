@@ -32,6 +32,7 @@
 `include "mbo_tests_fetch32.svh"
 `include "mbo_tests_admin_wait.svh"
 `include "mbo_tests_write_port.svh"
+`include "mbo_tests_evict.svh"
 /* verilator lint_on UNDRIVEN */
 /* verilator lint_on VARHIDDEN */
 /* verilator lint_on DECLFILENAME */

@@ -69,6 +69,8 @@ TOP_TESTS_SRIOV += fetch_io_outstanding@1
 TOP_TESTS_SRIOV += sriov_admin_wait@1 sriov_admin_wait@3
 TOP_TESTS += aw_wait_for_w@1 d2h_many_tags_rate@1
 TOP_TESTS_SRIOV += aw_wait_for_w@1 d2h_many_tags_rate@1
+TOP_TESTS += d2h_evict_stress@1
+TOP_TESTS_SRIOV += d2h_evict_stress@1
 
 TOP_TESTS_RANDINIT += first_release_rw@4 reset_traffic@5
 
