@@ -137,6 +137,7 @@ earlier commit was not rerun on the present RTL.
 | the same load on 64 queues at depth 64 with interrupt coalescing | 1.687 million completions and 0.402 million MSI-X messages a second, every SQ at 64 commands through the window (uninstrumented build), 40,678 data writes for 4,413 commands, 28,200 of them full bursts | `make test` (`top_coal_load_s1`) |
 | D2H input with one-beat packets for 96 commands of 1 KiB, each packet for a random tag with data left, host writes answered after 455 to 465 cycles | 0.103 beats a cycle over the 10,000 cycles in which at least 95 tags have data left, in both builds (1,028 beats PF, 1,032 SR-IOV), against the floor of 0.095. The write mover bench with the same load and walker answers within 10 cycles gives 0.1005 beats a cycle with 678 evictions and 719 writes and no cycle with all 48 write IDs busy (seed 1), and 0.0977 to 0.1039 at seeds 2 to 8 | `make test` (`top_d2h_many_tags_rate_s1`, `sriov_d2h_many_tags_rate_s1`, `unit_tb_mbo_wr_mover_hold_evict_rate`) |
 | write path in the 60,000-cycle window of `coal_load` | the D2H input took a beat in 78.1% of the cycles and host W was busy 78.5%, with 607 evictions, 20.5 cycles of eviction wait per eviction and 2.88 walker requests in each wait, 26.1 of the 48 write IDs busy on average and never all of them | `make test` (`top_coal_load_s1`, probe lines) |
+| D2H reads of 4 bytes to 14 KiB, half of them at a dword PRP1 offset, in nine rounds across 33 to 64 open tags, with packets of 1 to 6 beats, AWREADY and WREADY low in up to half of the cycles, write responses after 10 to 700 cycles, and CC.EN cleared in the seventh round while a D2H beat is held | every byte of every read in host memory equal to the model's D2H data and every byte beside the data unchanged (1,958,968 bytes at seed 1). At seed 1 the D2H input took 0.508 beats a cycle over the stress rounds, with 2,215 evictions and 399 reads that had a block written in more than one burst (PF), and 0.502 with 2,303 evictions (SR-IOV). Seeds 2 to 4 gave 0.359 to 0.474 (PF) and 0.363 to 0.478 (SR-IOV) | `make tb-test-d2h_evict_stress COVERAGE=0 TB_SEED=<seed>`, with `TB_SRIOV=1` for the SR-IOV build (test and probe lines) |
 | longest extra wait of a chunk request on the list cache, 800 ns host latency, one 512-byte request every 3 cycles, six transfers with short list groups (chain pointers to slots 63, 447 and 127, chain-only first groups, a one-entry first group before the chain) | 0 cycles in each transfer, longest answer 7 cycles over 50,178 timed requests (seed 1) | `make test` (`unit_tb_mbo_prp_walk_list`) |
 | saturated weighted round robin, HPW 7, MPW 3, LPW 1, 800 ns host latency | shares 0.5714, 0.2857 and 0.1429 over 100,900 commands fetched while every class was saturated (103,011 commands in 6,017,356 cycles, uninstrumented build, seed 1). The test fails below 100,000 fetched commands in that window | `make test` (`top_arb_wrr_shares_s1`) |
 | the same weights with three SQs per class at AB 0, 2 and 7 | shares 0.5714, 0.2855 and 0.1431 at each AB, over 6,822, 6,808 and 6,808 fetched entries | `make test` (`top_arb_burst_s1`) |
