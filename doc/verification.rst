@@ -665,6 +665,16 @@ directed at one feature or corner case each.
        and write responses after 455 to 465 cycles, with AWREADY and WREADY high. Over 10,000
        cycles in which at least 95 tags have data left, the D2H input must take at least 0.095
        beats a cycle, the floor of the interface specification (Data transfer).
+   * - ``d2h_evict_stress``
+     - 2
+     - in both builds, nine rounds of D2H reads of 4 bytes to 14 KiB, half at a dword PRP1 offset,
+       with 33 to 64 tags open at once and a few H2D writes beside them. Packets are 1 to 6 beats
+       for random tags, AWREADY and WREADY are low in up to half of the cycles (in some rounds
+       AWREADY rises only with WVALID), and write responses come after 10 to 700 cycles. The
+       seventh round clears CC.EN while a D2H beat is held. After every round each byte of every
+       read must equal the model's D2H data, the bytes beside each read must be unchanged, and no
+       access may land outside the registered pages. A round that never opens more than 32 tags
+       fails, and so does a run in which no read had a block written in more than one burst.
    * - ``list_write_bw``, ``list_write_bw_group1``
      - 2
      - three 2 MiB writes on two SQs through lists at offset 3072 (``_group1``: offset 504, a first
