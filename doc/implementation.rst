@@ -1040,10 +1040,20 @@ ps. The first table holds the runs whose RTL is the same in the tree as laid out
      - +8.3
      - 0
      - 0
+   * - sq_arb
+     - 14,581
+     - 1,693.2
+     - 0
+     - +101.2
+     - +38.0
+     - +697.2
+     - +37.0
+     - 0
+     - 0
 
-The function arbiter, the arbiter and the fetcher below were laid out at the RTL before commit
-00cb76f, which added the admin wait hold to both arbiters and one output to the fetcher. They
-have not been laid out at the present RTL.
+The function arbiter and the fetcher below were laid out at the RTL before commit 00cb76f, which
+added the admin wait hold to both arbiters and one output to the fetcher. They have not been laid
+out at the present RTL.
 
 .. list-table:: Routed units at the RTL before the admin wait hold
    :header-rows: 1
@@ -1066,16 +1076,6 @@ have not been laid out at the present RTL.
      - +36.8
      - +406.2
      - +41.1
-     - 0
-     - 0
-   * - sq_arb
-     - 13,939
-     - 1,619.6
-     - 0
-     - +78.5
-     - +31.9
-     - +696.1
-     - +37.1
      - 0
      - 0
    * - sq_fetch (16 I/O and 4 admin slots)
@@ -1174,11 +1174,11 @@ BC is at the write data of a macro.
      - 245, 3 minutes
      - 0 after 4 passes, 17 minutes, 6.8 GB
    * - sq_arb
-     - 3
-     - 5,543, 21 minutes
-     - 1,080, 21 minutes
-     - 825, 10 minutes
-     - 0 after 4 passes, 65 minutes, 6.6 GB
+     - 2
+     - 5,714, 8 minutes
+     - 1,138, 9 minutes
+     - 826, 7 minutes
+     - 0 after 6 passes, 29 minutes, 5.6 GB, the router resumed after a stop to leave memory
    * - intr
      - 3
      - 8,067, 10 minutes
