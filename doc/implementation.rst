@@ -831,15 +831,16 @@ clock tree synthesis with the setup and hold margins of every run, followed by d
        tree and the repair.
    * - ``wr_mover_req``
      - ``CORE_UTILIZATION`` 22
-     - Its 5,275 ports need a longer die edge than a core of 30% gives.
+     - Its 5,315 ports need a longer die edge than a core of 30% gives.
    * - ``wr_mover_ctx``
-     - ``CORE_UTILIZATION`` 26, ``GLOBAL_ROUTE_ARGS`` with ``-allow_congestion``,
+     - ``CORE_UTILIZATION`` 25, ``GLOBAL_ROUTE_ARGS`` with ``-allow_congestion``,
        ``PRE_GLOBAL_ROUTE_TCL`` ``syn/grt_layers.tcl`` with ``MBO_GRT_LAYER_ADJUSTMENT`` 0.12
-     - Its 5,604 ports are more than the 5,388 pin positions on the edge of a core of 30%, where
-       pin placement stops. In its core of 26% the global route ended with an overflow of 149 in a
-       small patch where the D2H data crosses to the ring write data, and the incremental route
-       after the repair stopped on it. The script lowers the capacity cut of the signal layers
-       from the platform's 25% to 12%, and the route then ends without overflow at 19.4% use.
+     - Its 5,611 ports are more than the pin positions on the edge of a core of 30% or 26%, where
+       pin placement stops. At the RTL before commit 3032028, in a core of 26%, the global route
+       ended with an overflow of 149 in a small patch where the D2H data crosses to the ring write
+       data, and the incremental route after the repair stopped on it. The script lowers the
+       capacity cut of the signal layers from the platform's 25% to 12%, and the route then ends
+       without overflow (22.9% use at the present RTL in a core of 25%).
    * - ``wr_mover_align``
      - ``CORE_UTILIZATION`` 20, ``MACRO_PLACE_HALO`` ``5 5``
      - Its 64 ring macros sit close together in a core of 30%, and the global router could not
@@ -1228,38 +1229,45 @@ machine. The time "in all" runs from the start of synthesis to the end of the fl
 read mover's run was made on the read mover RTL of the present tree at its present layout size, and
 its folder, with the router's log, was not kept.
 
-The write mover's context and request pieces were taken through the flow at the RTL before commit
-3032028 and miss a check. Their figures come from the flow's reports, because neither reached the
-check script. Neither piece has been laid out since.
+The write mover's context piece was taken through the flow once at the present RTL, and the
+request piece only at the RTL before commit 3032028, which moved the sums of the walker answer from
+the request piece into the context piece and registered ``evict_ready``. Neither run reached the
+check script, so their figures come from the flow's reports.
 
-.. list-table:: Runs of the write mover's pieces before commit 3032028 that miss a check
+.. list-table:: Runs of the write mover's context and request pieces that miss a check
    :header-rows: 1
 
    * - piece
      - attempts
      - best run
    * - ``wr_mover_ctx``
-     - Three in a core of 26%. The global route of the first stopped on an overflow of 149 in the
-       patch where the D2H data crosses to the ring write data. In the second, with
-       ``-allow_congestion``, the incremental route after the repair stopped on the same overflow
-       (GRT-0232).
-     - The third, with the layer capacity of ``syn/grt_layers.tcl``, routed globally without
-       overflow at 19.4% use and 48,285 placed instances. After the repair at global routing the
-       setup slack at WC is −63.4 ps on the path from a context state register through the
-       eviction settle check (``others_idle``, ``victim_ready``) to the ``evict_ready`` output,
-       behind 294 ps of clock tree, and hold is met. Its detailed router on 2 threads left 17,292,
-       3,640, 3,169 and 1,066 violations after its first four passes (26, 26, 17 and 10 minutes)
-       and 520 after its eleventh, at 15.8 GB, and was stopped to leave time for other runs.
+     - Three at the RTL before commit 3032028, in a core of 26%. The global route of the first
+       stopped on an overflow of 149 in the patch where the D2H data crosses to the ring write
+       data. In the second, with ``-allow_congestion``, the incremental route after the repair
+       stopped on the same overflow (GRT-0232). The third, with the layer capacity of
+       ``syn/grt_layers.tcl``, routed globally without overflow and left −63.4 ps setup at WC on
+       ``evict_ready``. Its detailed router left 17,292, 3,640, 3,169 and 1,066 violations after its
+       first four passes and 520 after its eleventh, at 15.8 GB, and was stopped. At the present
+       RTL the piece has 5,611 ports, and pin placement stopped in the core of 26% because the
+       edge holds only 5,592 positions.
+     - The fourth, at the present RTL in a core of 25% with a placement density of 0.45, routed
+       globally without overflow at 22.9% use with 45,674 instances, and after the repair at global
+       routing setup at WC was +4.4 ps (on ``ctx_close``) with hold met. Its detailed router on 2
+       threads left 15,890 violations after its first pass (25 minutes) and still 5,792 at 90% of
+       its second (28 minutes), at 15.9 GB, more than the third run at that point. It was stopped
+       to free the memory for the SR-IOV synthesis and the other layouts.
    * - ``wr_mover_req``
-     - Two. In a core of 25% pin placement stopped, because its 5,275 ports need a longer edge.
+     - Two at the RTL before commit 3032028. In a core of 25% pin placement stopped, because its
+       5,275 ports need a longer edge.
      - In its core of 22% the global route had no overflow at 29.5% use, with 35,302 placed
-       instances. After the repair at global routing the setup slack at WC is −38.8 ps on the
+       instances. After the repair at global routing the setup slack at WC was −38.8 ps on the
        path from the walker's answer (``walk_wr_rsp``) through the beat count to
-       ``rsp_beats_m1``, from an input to an output. Its detailed router on 2 threads was stopped at
-       40% of its first pass with 3,339 violations at 10.9 GB, to leave memory for ``make gl-test``.
-       In earlier runs at this core, on RTL before the last change of the piece, it left 14,900,
-       3,593 and 3,109 violations after its first three passes (57, 35 and 20 minutes on 3
-       threads, 15.3 GB).
+       ``rsp_beats_m1``, a path that the present RTL no longer has. Its detailed router on 2
+       threads was stopped at 40% of its first pass with 3,339 violations at 10.9 GB. In earlier
+       runs at this core it left 14,900, 3,593 and 3,109 violations after its first three passes
+       (57, 35 and 20 minutes on 3 threads, 15.3 GB). The piece has not been run at the present
+       RTL, because the memory of the machine held only one of the two write pieces' routers
+       beside the other runs.
 
 The parser's tag piece (``cmd_parse_tags``, 31,823 cells and 100 macros after synthesis) routed
 globally without overflow at 23.0% use with +0.9 ps setup at WC after the repair, in a core of 25%
@@ -1267,7 +1275,12 @@ with the halo of Settings of single runs. Its detailed router passed 20 GB at 30
 3 threads and 21.8 GB at 60% of it on 2 threads (11,535 violations), and was stopped both times to
 keep the memory of the machine. The write mover's realigner piece (``wr_mover_align``, 24,861 cells and
 64 macros) routed globally without overflow at 15.9% use in a core of 20%, and its incremental
-route after the repair had not ended after 90 minutes, when it was stopped.
+route after the repair had not ended after 90 minutes, when it was stopped. In a third run with the
+global route arguments of the context piece, the clock tree reached the registers after about
+777 ps, so after clock tree synthesis the piece was −109 ps short at WC from the output FIFO's read
+pointer to ``w_beat`` and needed 984 hold buffers on its input registers. The repair at global
+routing brought setup to +10.1 ps in 41 minutes, and the incremental route after it again had not
+ended after 37 minutes, when it was stopped.
 
 The walker's list piece (``prp_walk_list``) has 37,892 cells after synthesis and 46,630 before
 detailed routing. Its global route had no overflow at 10.1% use. Its detailed router was stopped

@@ -145,9 +145,3 @@ export GLOBAL_ROUTE_ARGS        = -congestion_iterations 30 -congestion_report_i
 export PRE_GLOBAL_ROUTE_TCL     = $(MBO_ROOT)/syn/grt_layers.tcl
 export MBO_GRT_LAYER_ADJUSTMENT = 0.12
 endif
-
-# The detailed router of the context piece left hundreds of violations in the
-# same patch after many passes at the default density, so spread its cells.
-ifeq ($(MBO_UNIT),wr_mover_ctx)
-export PLACE_DENSITY = 0.45
-endif
