@@ -1579,15 +1579,15 @@ The layouts are given under Layout results.
    * - figure
      - result
      - measured by
-   * - synthesized PF build (commit 32d67c8, the present RTL and port budgets)
-     - 627,305 standard cells (86,867.4 µm²) and 386 macros (89,194.7 µm²), synthesis 44 minutes
-       on 2 cores at 4.8 GB beside other runs
+   * - synthesized PF build (commit 0b9c719, the present RTL and port budgets)
+     - 628,554 standard cells (86,905.7 µm²) and 386 macros (89,194.7 µm²), synthesis 34 minutes
+       on 3 cores at 4.7 GB beside layouts
      - ``make synth-pf``
-   * - timing of the synthesized PF build before placement (commit 32d67c8)
-     - setup +114.8 ps at WC (TNS 0) and +794.6 ps at BC, hold +61.3 ps at WC and +4.5 ps at BC.
-       The worst WC path runs inside the parser's held stage, from ``slot_stale`` to
-       ``stale_s1``, and the worst BC path from the write mover's context match register
-       (``ctx_match_q``) to ``d2h_tready``
+   * - timing of the synthesized PF build before placement (commit 0b9c719)
+     - setup +338.9 ps at WC (TNS 0) and +855.9 ps at BC, hold +61.3 ps at WC and +4.5 ps at BC.
+       The worst WC path runs inside the fetcher, from the read pointer of the admin class list to
+       the count of the I/O class list, and the worst BC path from the D2H input (``d2h_tid``) to
+       the write mover's registered ``evict_ready``
      - ``make synth-pf``
    * - synthesized SR-IOV build (commit 11b65ff, the port budgets of the present tree)
      - 896,594 standard cells (122,796.1 µm²) and 491 macros (101,587.6 µm²), synthesis 64

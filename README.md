@@ -170,8 +170,8 @@ the present RTL. A row that gives an earlier commit was not rerun on the present
 | cells of units synthesized alone at PF size | the fetcher, the parser, the walker, both movers and the completion engine are past the 40,000 cells of one layout run, and the fetcher has 32,340 cells and 2 macros at its layout size of 16 I/O and 4 admin slots (`make pnr-synth-sq_fetch`). The count of each unit is in the implementation guide, Results | `make synth-units` |
 | cells of the large units synthesized alone at reduced sizes | parser 92,072 at 256 I/O tags and 75,641 at 32 (commit 4867dc7). PRP walker 57,406 (6 macros) at 192 I/O tags and 16 list slots, and its list block 37,355 (3) at 13 slots, the size of its layout piece. Read mover 56,190 (24) at 256 tags, 41,468 (8) at 256 tags and 16 slots, and 39,594 (8) at 128 tags and 16 slots, its layout size (commit 74d947b). Write mover 62,202 (32) at 16 contexts, at earlier RTL whose commit is not recorded. Completion engine 79,519 (4) at 32 queues and 256 tags | `make pnr-synth-<unit>` |
 | unit layouts at the size of the unit in its build, every net routed, 0 DRC violations, setup and hold slack at WC and BC | the units and pieces of the first table below meet every check at the present port budgets, at the present RTL except both arbiters and the fetcher, which are of the RTL before commit 00cb76f, and the second table gives the write mover's pieces that were taken through the flow at the RTL before commit 3032028 and miss a check. The units and pieces with no layout at the present RTL are listed under Known issues, Layout | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
-| synthesized PF build at commit 32d67c8 | 627,305 standard cells (86,867.4 µm²) and 386 macros (89,194.7 µm²), 44 minutes of synthesis on 2 cores at 4.8 GB beside other runs | `make synth-pf` |
-| timing before placement, PF build | setup +114.8 ps at WC (TNS 0) and +794.6 ps at BC, hold +61.3 ps at WC and +4.5 ps at BC. The worst WC path runs inside the parser's held stage (`slot_stale` to `stale_s1`), and the worst BC path from the write mover's context match register (`ctx_match_q`) to `d2h_tready` | `make synth-pf` |
+| synthesized PF build at commit 0b9c719, the present RTL | 628,554 standard cells (86,905.7 µm²) and 386 macros (89,194.7 µm²), 34 minutes of synthesis on 3 cores at 4.7 GB beside layouts | `make synth-pf` |
+| timing before placement, PF build | setup +338.9 ps at WC (TNS 0) and +855.9 ps at BC, hold +61.3 ps at WC and +4.5 ps at BC. The worst WC path runs inside the fetcher, from the read pointer of the admin class list to the count of the I/O class list, and the worst BC path from `d2h_tid` to the write mover's registered `evict_ready` | `make synth-pf` |
 | synthesized SR-IOV build at commit 11b65ff | 896,594 standard cells (122,796.1 µm²) and 491 macros (101,587.6 µm²), 64 minutes of synthesis on 3 cores at 6.6 GB beside layouts. Setup +174.5 ps at WC (TNS 0) on a path inside the parser's held stage (`slot_stale` to `stale_s1`) and +763.0 ps at BC, hold +58.3 ps at WC and +2.3 ps at BC | `make synth-sriov` |
 | PF netlist of commit 11b65ff (627,686 cells, 386 macros), from unknown values in Icarus Verilog, nonblocking flop copy of the cell models | every control output known in all 201 samples from the end of reset. Compile 149 s at 8.26 GB, simulation 131 s at 3.33 GB | `make gl-reset` |
 | `first_release_rw` seed 1 on the whole PF netlist of commit 11b65ff (627,686 cells, 386 macros) in Verilator | 0 errors after 105,708 cycles, 320 commands and 32 admin commands, as in the RTL run of `top_first_release_rw_s1`. Verilator 518 s at 13.41 GB, C++ compile on 2 jobs 674 s at 1.05 GB, run 38 s, 20 minutes in all | `make gl-test` |
