@@ -84,7 +84,7 @@ below are not all met.
 | every unit meeting timing alone | met at both sizes: every unit meets setup and hold at both corners alone at PF size and at SR-IOV size with the present port budgets, each timed at the RTL of its last change (implementation guide, Results). At the present RTL the least setup margin at WC is that of the PRP walker at PF size (+136.8 ps) and of the parser at SR-IOV size (+148.4 ps) |
 | the first-release test on the synthesized netlist | met for the PF build: `make gl-test` runs `first_release_rw` seed 1 on the whole PF netlist of commit 11b65ff with 0 errors and the same cycle and command counts as the RTL run of the suite, and `make gl-reset` passes on that netlist. The PF netlist of the present RTL and the SR-IOV netlist have not been run. The unit-netlist builds of `make gl-test-units` are of commit b54f89d and have not been rerun |
 | no listed failing test | met: `dv/tests/known_issues.txt` lists no test, and in the CI run on commit 5e39b43 (2 cores) all 229 suite entries passed. Its RTL and tests differ from the present tree in the PRP walker, the arbiter, the fetcher and the write mover. At commit 32d67c8 the walker and parser benches, the five list bandwidth and random-read tests, 40 other PF tests and 36 SR-IOV tests passed |
-| CI within half an hour, the aim of the requirements once every unit runs at the top level | not met. On 2 cores `.ci/run` took 94 minutes with its planted faults (see the suite wall time under Measured results) |
+| CI within half an hour, the aim of the requirements once every unit runs at the top level | not met. On 2 cores `.ci/run` took 107 minutes with its planted faults, beside layouts and syntheses on the other cores (see the suite wall time under Measured results) |
 
 ## Running the checks
 
@@ -118,27 +118,26 @@ When ccache is on the PATH, every Verilator build compiles its C++ through it, w
 ## Measured results
 
 Each figure names the make target that measured it and, for a test, its suite name. The suite
-figures come from `.ci/run` on a clean clone of commit 5e39b43, whose RTL and tests differ from
-the present tree only in the PRP walker and its benches, with an empty HOME, on 2 cores
-(`taskset -c 6,7`) of a machine whose other cores ran layouts. The coalesced-load, weighted-share,
-admin-wait, D2H-rate, coverage, formal and planted-fault rows were read from that run. The four
-list bandwidth rows and the random-read row were measured again at commit 32d67c8 by the suite's
-entries on one core. The other test rows were not compared with its logs. The PF synthesis ran on
-the present RTL. A row that gives an earlier commit was not rerun on the present RTL.
+figures come from `.ci/run` on a clean clone of commit 0b9c719, whose RTL and tests are those of
+the present tree, with an empty HOME, on 2 cores (`taskset -c 6,7`) of a machine whose other cores
+ran layouts and syntheses. The bandwidth, random-read, coalesced-load, weighted-share, admin-wait,
+D2H-rate, eviction-stress, coverage, formal and planted-fault rows were read from that run. The
+other test rows were not compared with its logs. Both whole-build syntheses ran on the present
+RTL. A row that gives an earlier commit was not rerun on the present RTL.
 
 | result | figure | measured by |
 |---|---|---|
-| unit testbenches and top-level tests of both builds | 229 entries, 229 passed, and `dv/tests/known_issues.txt` lists no test | `make test` |
-| suite wall time | 94 minutes on 2 cores for the whole of `.ci/run`, with the builds from an empty compiler cache, 107 minutes of test time in all (the longest test `top_arb_wrr_shares_s1` at 1,336 s), coverage, formal and 11.9 minutes of planted faults | `.ci/run` |
+| unit testbenches and top-level tests of both builds | 235 entries, 235 passed, and `dv/tests/known_issues.txt` lists no test | `make test` |
+| suite wall time | 107 minutes on 2 cores for the whole of `.ci/run`, with the builds from an empty compiler cache, 119 minutes of test time in all (the longest test `top_arb_wrr_shares_s1` at 1,457 s), coverage, formal and 15.8 minutes of planted faults, while layouts and syntheses ran on the other 6 cores | `.ci/run` |
 | 128 KiB sequential reads on 8 queues at depth 32, 800 ns host latency, back-end service 20 to 200 cycles | host W busy 100.0% in the window (262,288 beats in 262,288 cycles) and over the 1,344,144 beats of the run, every queue at 32 outstanding commands at every sampled cycle | `make test` (`top_list_read_bw_s1`) |
 | the same with PRP1 at offset 1000 | host W busy 100.0% (262,336 of 262,336), 257 writes per 256-chunk command, every queue at 32 outstanding commands at every sampled cycle | `make test` (`top_list_read_bw_offset_s1`) |
 | the same with D2H packets of up to 4 beats interleaved across tags | host W busy 100.0% (260,752 of 260,752), all 83,968 data writes full 512-byte bursts, every queue at 32 outstanding commands at every sampled cycle | `make test` (`top_list_read_bw_interleave_s1`) |
 | 2 MiB writes through chained PRP lists at 4 KiB pages, 800 ns host latency, back-end service 20 cycles | H2D busy 99.9% over 196,608 beats, 0 list-entry stalls in 196,480 data cycles | `make test` (`top_list_write_bw_s1`) |
-| 4 KiB random reads over 128 queues at depth 64, one doorbell per command, 800 ns host latency, each command one D2H packet in arrival order | 4.422 million completions a second (769 in 100,000 cycles after 131,505 cycles of warm-up), every queue at 64 outstanding commands at every sampled cycle, every check passed on the drain after the window, 527 s on the uninstrumented build on one core shared with a synthesis | `make test` (`top_perf_rand_read_s1`) |
-| the same load on 64 queues at depth 64 with interrupt coalescing | 1.687 million completions and 0.402 million MSI-X messages a second, every SQ at 64 commands through the window (uninstrumented build), 40,678 data writes for 4,413 commands, 28,200 of them full bursts | `make test` (`top_coal_load_s1`) |
-| D2H input with one-beat packets for 96 commands of 1 KiB, each packet for a random tag with data left, host writes answered after 455 to 465 cycles | 0.103 beats a cycle over the 10,000 cycles in which at least 95 tags have data left, in both builds (1,028 beats PF, 1,032 SR-IOV), against the floor of 0.095. The write mover bench with the same load and walker answers within 10 cycles gives 0.1005 beats a cycle with 678 evictions and 719 writes and no cycle with all 48 write IDs busy (seed 1), and 0.0977 to 0.1039 at seeds 2 to 8 | `make test` (`top_d2h_many_tags_rate_s1`, `sriov_d2h_many_tags_rate_s1`, `unit_tb_mbo_wr_mover_hold_evict_rate`) |
-| write path in the 60,000-cycle window of `coal_load` | the D2H input took a beat in 78.1% of the cycles and host W was busy 78.5%, with 607 evictions, 20.5 cycles of eviction wait per eviction and 2.88 walker requests in each wait, 26.1 of the 48 write IDs busy on average and never all of them | `make test` (`top_coal_load_s1`, probe lines) |
-| D2H reads of 4 bytes to 14 KiB, half of them at a dword PRP1 offset, in nine rounds across 33 to 64 open tags, with packets of 1 to 6 beats, AWREADY and WREADY low in up to half of the cycles, write responses after 10 to 700 cycles, and CC.EN cleared in the seventh round while a D2H beat is held | every byte of every read in host memory equal to the model's D2H data and every byte beside the data unchanged (1,958,968 bytes at seed 1). At seed 1 the D2H input took 0.508 beats a cycle over the stress rounds, with 2,215 evictions and 399 reads that had a block written in more than one burst (PF), and 0.502 with 2,303 evictions (SR-IOV). Seeds 2 to 4 gave 0.359 to 0.474 (PF) and 0.363 to 0.478 (SR-IOV) | `make tb-test-d2h_evict_stress COVERAGE=0 TB_SEED=<seed>`, with `TB_SRIOV=1` for the SR-IOV build (test and probe lines) |
+| 4 KiB random reads over 128 queues at depth 64, one doorbell per command, 800 ns host latency, each command one D2H packet in arrival order | 4.422 million completions a second (769 in 100,000 cycles after 131,505 cycles of warm-up), every queue at 64 outstanding commands at every sampled cycle, every check passed on the drain after the window, 310 s on the uninstrumented build on one core of the 2-core run | `make test` (`top_perf_rand_read_s1`) |
+| the same load on 64 queues at depth 64 with interrupt coalescing | 1.591 million completions and 0.402 million MSI-X messages a second, every SQ at 64 commands through the window (uninstrumented build), 40,644 data writes for 4,407 commands, 28,123 of them full bursts | `make test` (`top_coal_load_s1`) |
+| D2H input with one-beat packets for 96 commands of 1 KiB, each packet for a random tag with data left, host writes answered after 455 to 465 cycles | 0.105 beats a cycle over the 10,000 cycles in which at least 95 tags have data left, in both builds (1,054 beats PF, 1,051 SR-IOV), against the floor of 0.095. The write mover bench with the same load and walker answers within 10 cycles gives 0.1005 beats a cycle with 678 evictions and 719 writes and no cycle with all 48 write IDs busy (seed 1), and 0.0977 to 0.1039 at seeds 2 to 8 | `make test` (`top_d2h_many_tags_rate_s1`, `sriov_d2h_many_tags_rate_s1`, `unit_tb_mbo_wr_mover_hold_evict_rate`) |
+| write path in the 60,000-cycle window of `coal_load` | the D2H input took a beat in 77.7% of the cycles and host W was busy 78.0%, with 615 evictions, 20.8 cycles of eviction wait per eviction and 2.94 walker requests in each wait, 26.0 of the 48 write IDs busy on average and never all of them | `make test` (`top_coal_load_s1`, probe lines) |
+| D2H reads of 4 bytes to 14 KiB, half of them at a dword PRP1 offset, in nine rounds across 33 to 64 open tags, with packets of 1 to 6 beats, AWREADY and WREADY low in up to half of the cycles, write responses after 10 to 700 cycles, and CC.EN cleared in the seventh round while a D2H beat is held | every byte of every read in host memory equal to the model's D2H data and every byte beside the data unchanged (2,052,168 bytes PF, 1,958,968 SR-IOV). The D2H input took 0.523 beats a cycle over the stress rounds, with 2,377 evictions and 417 reads that had a block written in more than one burst (PF), and 0.507 with 2,310 evictions and 405 such reads (SR-IOV). At the RTL before the arbiter's wait hold and the walker's registration flop, seeds 2 to 4 gave 0.359 to 0.474 (PF) and 0.363 to 0.478 (SR-IOV) | `make test` (`top_d2h_evict_stress_s1`, `sriov_d2h_evict_stress_s1`, test and probe lines) |
 | longest extra wait of a chunk request on the list cache, 800 ns host latency, one 512-byte request every 3 cycles, six transfers with short list groups (chain pointers to slots 63, 447 and 127, chain-only first groups, a one-entry first group before the chain) | 0 cycles in each transfer, longest answer 7 cycles over 50,178 timed requests (seed 1) | `make test` (`unit_tb_mbo_prp_walk_list`) |
 | saturated weighted round robin, HPW 7, MPW 3, LPW 1, 800 ns host latency | shares 0.5714, 0.2857 and 0.1429 over 100,900 commands fetched while every class was saturated (103,011 commands in 6,017,356 cycles, uninstrumented build, seed 1). The test fails below 100,000 fetched commands in that window | `make test` (`top_arb_wrr_shares_s1`) |
 | the same weights with three SQs per class at AB 0, 2 and 7 | shares 0.5714, 0.2855 and 0.1431 at each AB, over 6,822, 6,808 and 6,808 fetched entries | `make test` (`top_arb_burst_s1`) |
@@ -161,9 +160,9 @@ the present RTL. A row that gives an earlier commit was not rerun on the present
 | host W busy at the write mover, 16 KiB commands on 32 tags, packets up to 4 beats, 460-cycle write responses | 99.93% of cycles, 5,895 of 6,234 writes full, as many as the bench's model predicts (seed 1, present RTL) | `make test` (`unit_tb_mbo_wr_mover`) |
 | writes at the write mover, commands of 256 to 1,024 bytes with at most 32 tags part sent, packets up to 4 beats, write responses after 455 to 465 cycles | 610 writes, 84 of them full, exactly the writes of the bench's model, and no eviction, with 5,475 cycles in which 32 tags were part sent and a sent tag was not yet written (seed 1, present RTL) | `make test` (`unit_tb_mbo_wr_mover`) |
 | the same with every drain offered 2,000 cycles after its tag's last beat | 293 writes, 28 of them full, exactly the writes of the bench's model, and no eviction, with 2,724 cycles in which 32 tags were part sent and a drain was waiting (seed 1, present RTL) | `make test` (`unit_tb_mbo_wr_mover`) |
-| line and branch coverage of `rtl/`, instrumented tests that passed in both builds (221 data files) | lines 99.4% (5,437 of 5,472), branches 98.9% (2,368 of 2,395), every unit at least 97.1% of lines and 95.9% of branches (control). 292 of 298 cover points hit, each of the 6 unhit with a written reason | `make coverage` |
-| formal proofs: exactly-once fetch (2 I/O and 2 admin slots on 2 IDs, and 8 I/O and 2 admin slots on 4 IDs, 2 reads an ID, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 27 passed, 0 failed, 346 s on 2 jobs after the harness builds, in the 2-core CI run. The time of each job is in the verification plan | `make formal` |
-| planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors, 11.9 minutes on 2 cores in the CI run | `make mutants` |
+| line and branch coverage of `rtl/`, instrumented tests that passed in both builds (227 data files) | lines 99.4% (5,541 of 5,575), branches 98.9% (2,409 of 2,435), every unit at least 97.1% of lines and 95.4% of branches (completion engine). 292 of 298 cover points hit, each of the 6 unhit with a written reason | `make coverage` |
+| formal proofs: exactly-once fetch (2 I/O and 2 admin slots on 2 IDs, and 8 I/O and 2 admin slots on 4 IDs, 2 reads an ID, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 27 passed, 0 failed, 298 s on 2 jobs after the harness builds, in the 2-core CI run. The time of each job is in the verification plan | `make formal` |
+| planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors, 15.8 minutes on 2 cores in the CI run | `make mutants` |
 | one-line faults aimed at single assertions (25) | of the first 24, at commit f0582f8, 20 fail the assertion they aim at in the first failing cycle and 4 are caught by another check first, 0 survive, 0 errors, 30.7 minutes on one job after the bench builds. p23 and p25 at commit 4312277 fail their assertion alone in its cycle. The other rows were not run at the present RTL | `make probes COVERAGE=0 JOBS=1`, `PROBE_ONLY="p23 p25"` |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s with Rumur 2025.02.02. The models read no RTL | `make model` |
 | timing of units synthesized alone at PF and SR-IOV size (after driver resizing, WC and BC, the present port budgets) | every unit meets setup and hold at both corners alone at both sizes. The least setup margin at WC is that of the PRP walker at PF size (+136.8 ps, from `parse_walk_reg_valid` to `walk_wr_req_ready`, input to output) and of the parser at SR-IOV size (+148.4 ps), and the least hold margin at BC that of the fetcher (+4.5 ps). The figures of each unit, with the commit of its run, are in the implementation guide, Results | `make synth-pf-units`, `make synth-sriov-units` |
@@ -269,7 +268,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Equivalence checks outside the tree | The CQ pick's register move and the write request block's arbitration were checked by a Yosys equivalence induction and a SymbiYosys k-induction in build folders, and their scripts are not in the tree. |
 | Two planted faults are waived | The CQ operation default (`m06`) and the list slot pick default (`m09`) change only registered state that never reaches a valid output. The reasons are in `dv/mutants/mutants.tsv`, and no eqy proof was written for them. |
 | Planted faults leave out the top | `rtl/top` and `rtl/common/asap7` have no share of the 30 faults. A fault in the top would need a top testbench build of 10 to 20 minutes, and the asap7 folder holds macro simulation models. |
-| Coalesced load rate | `coal_load` gives 1.687 million completions a second, and the write mover's D2H input sets that rate (see Measured results and the verification plan, Tests). Its packets interleave across far more than 32 tags, so most packets start a tag that finds every context open, and the input waits for an eviction. The eviction holds the input until an answer to the victim's check finds the other open contexts settled with no other walker request in flight, so in `coal_load` each wait spans several walker requests rather than the single round trip of an idle walker. The requirements set no target for this load, and `coal_load` checks no rate. |
+| Coalesced load rate | `coal_load` gives 1.591 million completions a second at seed 1 in the CI run, and 1.773, 1.792 and 1.850 at seeds 2 to 4 in runs of the uninstrumented build outside it (`Vtb_top +TEST=coal_load +SEED=<seed>` of `make tb-pf-fast`). With the walker's registration flop taken out on a copy of the tree, seed 1 gives 1.687, and before the arbiter's wait hold and that flop seeds 1 to 4 gave 1.572 to 1.802, so the rate moves with the timing of the run by more than the change of one seed shows. The write mover's D2H input sets that rate (see Measured results and the verification plan, Tests). Its packets interleave across far more than 32 tags, so most packets start a tag that finds every context open, and the input waits for an eviction. The eviction holds the input until an answer to the victim's check finds the other open contexts settled with no other walker request in flight, so in `coal_load` each wait spans several walker requests rather than the single round trip of an idle walker. The requirements set no target for this load, and `coal_load` checks no rate. |
 | Suite time | The CI aim of half an hour is missed. On 2 cores `.ci/run` took 94 minutes with its planted faults (see Measured results), and an earlier run of the same RTL beside heavier layout load took 109 minutes, inside the 120 minutes a CI run may take by a small margin. The longest test, `top_arb_wrr_shares_s1` at the 800 ns host latency of the targets, ran 1,336 s on one core of the 2-core run, and `dv/run_tests.sh` stops a test after 3,600 s (`TEST_TIMEOUT`). |
 | Unhit cover points | 6 of the 298 cover points are not hit, each with its reason in `dv/coverage/exclusions.txt`. Three cannot occur, and three need a change of state in a window of one to a few cycles that no test times. The eight tests that run on the uninstrumented build are not in the coverage figure. |
 | Coverage-directed search | `make cdg` gained no branch over the 1,980 of 2,015 PF branches of its baseline, so no winning knob set is committed. The search has run in the PF build only. |
