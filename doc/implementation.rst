@@ -1041,6 +1041,16 @@ ps. The first table holds the runs whose RTL is the same in the tree as laid out
      - +8.3
      - 0
      - 0
+   * - fn_arb
+     - 28,936
+     - 3,817.6
+     - 0
+     - +33.0
+     - +52.9
+     - +390.7
+     - +37.6
+     - 0
+     - 0
    * - sq_arb
      - 14,581
      - 1,693.2
@@ -1052,9 +1062,8 @@ ps. The first table holds the runs whose RTL is the same in the tree as laid out
      - 0
      - 0
 
-The function arbiter and the fetcher below were laid out at the RTL before commit 00cb76f, which
-added the admin wait hold to both arbiters and one output to the fetcher. They have not been laid
-out at the present RTL.
+The fetcher below was laid out at the RTL before commit 00cb76f, which added one output to it for
+the admin wait hold of the arbiters. It has not been laid out at the present RTL.
 
 .. list-table:: Routed units at the RTL before the admin wait hold
    :header-rows: 1
@@ -1069,16 +1078,6 @@ out at the present RTL.
      - hold BC
      - DRC
      - unrouted
-   * - fn_arb
-     - 20,354
-     - 2,631.1
-     - 0
-     - +30.8
-     - +36.8
-     - +406.2
-     - +41.1
-     - 0
-     - 0
    * - sq_fetch (16 I/O and 4 admin slots)
      - 39,628
      - 5,221.4
@@ -1169,17 +1168,17 @@ BC is at the write data of a macro.
      - 587, 6 minutes
      - 0 after 5 passes, 32 minutes, 7.2 GB, 42 minutes in all
    * - fn_arb
-     - 3
-     - 4,526, 6 minutes
-     - 483, 6 minutes
-     - 245, 3 minutes
-     - 0 after 4 passes, 17 minutes, 6.8 GB
+     - 2
+     - 7,355, 14 minutes
+     - 669, 14 minutes
+     - 424, 7 minutes
+     - 0 after 7 passes, 39 minutes, 9.2 GB, the router started again after two stops to leave memory
    * - sq_arb
      - 2
      - 5,714, 8 minutes
      - 1,138, 9 minutes
      - 826, 7 minutes
-     - 0 after 6 passes, 29 minutes, 5.6 GB, the router resumed after a stop to leave memory
+     - 0 after 6 passes, 29 minutes, 5.6 GB, the router started again after a stop to leave memory
    * - intr
      - 3
      - 8,067, 10 minutes

@@ -192,7 +192,7 @@ Layouts at the present port budgets (`make pnr-<unit>`, read by `make pnr-report
 | `cmd_parse_held` | 8,828 | 981.5 | 13 | +20.9 | +31.6 | +454.3 | +26.5 | 0 | 0 |
 | `prp_walk_queue` | 6,748 | 969.0 | 0 | +381.0 | +30.6 | +553.6 | +46.0 | 0 | 0 |
 | error merge (`err_merge`) | 23,438 | 3,146.6 | 0 | +35.1 | +47.9 | +394.8 | +39.3 | 0 | 0 |
-| SR-IOV function arbiter (`fn_arb`) | 20,354 | 2,631.1 | 0 | +30.8 | +36.8 | +406.2 | +41.1 | 0 | 0 |
+| SR-IOV function arbiter (`fn_arb`) | 28,936 | 3,817.6 | 0 | +33.0 | +52.9 | +390.7 | +37.6 | 0 | 0 |
 | arbiter (`sq_arb`) | 14,581 | 1,693.2 | 0 | +101.2 | +38.0 | +697.2 | +37.0 | 0 | 0 |
 | interrupts (`intr`) | 25,978 | 3,750.0 | 12 | +242.6 | +82.1 | +711.8 | +5.8 | 0 | 0 |
 | fetcher (`sq_fetch`) at 16 I/O and 4 admin slots | 39,628 | 5,221.4 | 2 | +22.2 | +82.7 | +334.4 | +15.1 | 0 | 0 |
