@@ -201,12 +201,12 @@ Layouts at the present port budgets (`make pnr-<unit>`, read by `make pnr-report
 | `wr_mover_resp` | 9,320 | 1,179.4 | 0 | +210.0 | +29.2 | +497.7 | +37.2 | 0 | 0 |
 | read mover (`rd_mover`) at 64 tags and 16 slots | 44,949 | 6,014.7 | 8 | +37.5 | +50.4 | +397.0 | +8.3 | 0 | 0 |
 
-The read mover's run was made on the read mover RTL of the present tree at its present layout size (commit 6d9979c of `syn/units.mk`), and its run folder was not kept. The write mover's context and request pieces were taken through the flow at the RTL before commit 3032028 and miss a check (`make pnr-wr_mover_ctx`, `make pnr-wr_mover_req`, figures from the flow's reports, because neither reached the check script):
+The read mover's run was made on the read mover RTL of the present tree at its present layout size (commit 6d9979c of `syn/units.mk`), and its run folder was not kept. The write mover's context piece was taken through the flow at the present RTL and misses a check, and the request piece was last taken through it at the RTL before commit 3032028 (`make pnr-wr_mover_ctx`, `make pnr-wr_mover_req`, figures from the flow's reports, because neither reached the check script):
 
-| piece | placed instances | last step | setup WC after the repair at global routing | worst setup path | detailed router |
+| piece | RTL | placed instances | last step | setup WC after the repair at global routing | detailed router |
 |---|---|---|---|---|---|
-| `wr_mover_ctx` | 48,285 | detailed routing, stopped | −63.4 ps | from a context state register through the eviction settle check to `evict_ready`, an output | 520 violations after 11 passes (26, 26, 17 and 10 minutes for the first four, then 3 to 5 minutes each) on 2 threads, 15.8 GB, stopped to leave time for other runs |
-| `wr_mover_req` | 35,302 | detailed routing, stopped | −38.8 ps | from the walker's answer (`walk_wr_rsp`) through the beat count to `rsp_beats_m1`, input to output | 3,339 violations at 40% of its first pass on 2 threads, 10.9 GB, stopped to leave memory for `make gl-test` |
+| `wr_mover_ctx` | present, core of 25%, placement density 0.45 | 45,674 | detailed routing, stopped | +4.4 ps, hold met | 15,890 violations after the first pass (25 minutes) and 5,792 at 90% of the second (28 minutes) on 2 threads, 15.9 GB, stopped to leave memory for the SR-IOV synthesis and the other layouts |
+| `wr_mover_req` | before commit 3032028, core of 22% | 35,302 | detailed routing, stopped | −38.8 ps, from `walk_wr_rsp` through the beat count to `rsp_beats_m1`, a path the present RTL no longer has | 3,339 violations at 40% of its first pass on 2 threads, 10.9 GB, stopped to leave memory for `make gl-test` |
 
 | requirement target | status | measured by |
 |---|---|---|
@@ -269,7 +269,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Two planted faults are waived | The CQ operation default (`m06`) and the list slot pick default (`m09`) change only registered state that never reaches a valid output. The reasons are in `dv/mutants/mutants.tsv`, and no eqy proof was written for them. |
 | Planted faults leave out the top | `rtl/top` and `rtl/common/asap7` have no share of the 30 faults. A fault in the top would need a top testbench build of 10 to 20 minutes, and the asap7 folder holds macro simulation models. |
 | Coalesced load rate | `coal_load` gives 1.591 million completions a second at seed 1 in the CI run, and 1.773, 1.792 and 1.850 at seeds 2 to 4 in runs of the uninstrumented build outside it (`Vtb_top +TEST=coal_load +SEED=<seed>` of `make tb-pf-fast`). With the walker's registration flop taken out on a copy of the tree, seed 1 gives 1.687, and before the arbiter's wait hold and that flop seeds 1 to 4 gave 1.572 to 1.802, so the rate moves with the timing of the run by more than the change of one seed shows. The write mover's D2H input sets that rate (see Measured results and the verification plan, Tests). Its packets interleave across far more than 32 tags, so most packets start a tag that finds every context open, and the input waits for an eviction. The eviction holds the input until an answer to the victim's check finds the other open contexts settled with no other walker request in flight, so in `coal_load` each wait spans several walker requests rather than the single round trip of an idle walker. The requirements set no target for this load, and `coal_load` checks no rate. |
-| Suite time | The CI aim of half an hour is missed. On 2 cores `.ci/run` took 94 minutes with its planted faults (see Measured results), and an earlier run of the same RTL beside heavier layout load took 109 minutes, inside the 120 minutes a CI run may take by a small margin. The longest test, `top_arb_wrr_shares_s1` at the 800 ns host latency of the targets, ran 1,336 s on one core of the 2-core run, and `dv/run_tests.sh` stops a test after 3,600 s (`TEST_TIMEOUT`). |
+| Suite time | The CI aim of half an hour is missed. On 2 cores `.ci/run` took 107 minutes with its planted faults while layouts and syntheses ran on the other cores (see Measured results), inside the 120 minutes a CI run may take by a small margin. An earlier run beside lighter load took 94 minutes with 6 fewer suite entries. The longest test, `top_arb_wrr_shares_s1` at the 800 ns host latency of the targets, ran 1,457 s on one core of the 2-core run, and `dv/run_tests.sh` stops a test after 3,600 s (`TEST_TIMEOUT`). |
 | Unhit cover points | 6 of the 298 cover points are not hit, each with its reason in `dv/coverage/exclusions.txt`. Three cannot occur, and three need a change of state in a window of one to a few cycles that no test times. The eight tests that run on the uninstrumented build are not in the coverage figure. |
 | Coverage-directed search | `make cdg` gained no branch over the 1,980 of 2,015 PF branches of its baseline, so no winning knob set is committed. The search has run in the PF build only. |
 | Search runs that failed on data | In the last `make cdg` search, four runs failed with up to 28 H2D bytes differing from the model after a host read error on a write whose PRP1 carries a dword offset, and two with the H2D stream ending after 32 bytes after a list read error on an H2D list command. The cases `read_error_offset` and `list_read_error_h2d` made from them pass, and the cause of the six failures was not traced. |
@@ -279,7 +279,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Port budgets | Every input has a hold delay of 100 ps and every output 0, and a synthesis alone times hold with an ideal clock, so its hold figures say little about the ports. The setup budgets of 30% on each side leave paths between units to the whole-build synthesis before placement, so the unit runs do not cover paths between units. |
 | Layout | The units and pieces in the first layout table under Measured results are laid out at the present RTL with every check met. The queue contexts meet setup at WC with +33.1 ps, less than the +134.6 ps of their layout at an earlier RTL, after two attempts (a core of 30% missed by 25.4 ps, and a core of 40% met). The queue contexts, the error merge, `cmd_parse_held`, the host port and the fetcher meet hold only with layout settings of their own, the function arbiter meets setup in a smaller core, and the write request and context pieces take larger cores for their ports (implementation guide, Settings of single runs). The write context piece `wr_mover_ctx` missed after three attempts at the RTL before commit 3032028: the global route of the first stopped on an overflow of 149, the incremental route after the repair in the second stopped on the same overflow, and in the third, with more layer capacity, the route had no overflow but left −63.4 ps setup at WC on its `evict_ready` output, and the detailed router was stopped after 11 passes with 520 violations (15.8 GB on 2 threads). The write request piece `wr_mover_req` missed after two attempts at that RTL: in a core of 25% pin placement stopped, and in its core of 22% the repair at global routing left −38.8 ps at WC on the path from `walk_wr_rsp` to `rsp_beats_m1`, and its detailed router was stopped at 40% of its first pass with 3,339 violations (10.9 GB on 2 threads) to leave memory for `make gl-test`. Earlier runs at this core held over 3,000 violations after three passes at 15.3 GB. Neither piece has been laid out at the present RTL. The tag piece `cmd_parse_tags` routed globally without overflow and with +0.9 ps setup at WC, and its detailed router passed 20 GB in its first pass on 3 threads and 21.8 GB at 60% of that pass on 2 threads, so it was stopped both times to keep the machine's memory. The realigner piece `wr_mover_align` routed globally without overflow in a core of 20%, and its incremental route after the repair did not end within 90 minutes, so it was stopped. The walker's list piece `prp_walk_list` was stopped in its first detailed-routing pass at 19.4 GB (12,894 violations) in a run on the present walker RTL, and the completion engine's list piece `cpl_list` passed 15 GB in its first pass in an earlier run, and neither was run again. `make pnr` as a whole has not run, and `make pnr-report` over every unit fails on the units that have no check log. |
 | Pieces and reduced sizes | The logic outside the pieces (30,002 cells in the parser at 32 tags, 3,214 in the write mover, 26,965 in the completion engine, 7,363 in the walker at 192 I/O tags) is not placed in any piece run, and no timing across piece boundaries is checked. The walker's list piece `prp_walk_list` runs at 13 of the 32 list slots of the build, while the walker's layout benches run at 16. Its worst path after synthesis runs from `lookup_entry` to `lookup_go` with +143.7 ps at WC (`make pnr-time-prp_walk_list`), a path from an input to an output of the piece. Such paths lose up to about 240 ps in layout. |
-| Whole-netlist gate-level test | `make gl-test` runs `first_release_rw` at one seed only, without the bound checkers and cover points, which name RTL signals, and its Verilator step needs 13.4 GB. The SR-IOV netlist has not been run. |
+| Whole-netlist gate-level test | `make gl-test` runs `first_release_rw` at one seed only, without the bound checkers and cover points, which name RTL signals, and its Verilator step needs 13.4 GB. It and `make gl-reset` last ran on the PF netlist of commit 11b65ff, and the netlist of the present RTL has not been run, because the layouts held the memory. The SR-IOV netlist has not been run. |
 | Gate-level runs with unit netlists | No build holds every unit at gate level at once, and a replaced unit loses its own bound checkers and cover points. `make gl-test-units` warns that a netlist is stale when any RTL file is newer, and it does not spread the cells over module copies. The error merge netlist is made by the rule of `make gl-unit`, which depends on its RTL files, so a netlist copied in from another tree is synthesized again unless make is given `-o` with its path. `make gl-race` relies on the event order of Icarus Verilog 13.0, and the latch primitive of the cell models is left as it is because no unit netlist holds a latch. |
 | Repeated-code count | The repeated-code tool reads `.sv` files but not `.svh`, so its pair counts leave out the testbench classes. |
 | Repeated logic left in units that are laid out | A read of the RTL found code that could be shared, and it was left as it is because the units holding it are laid out or synthesized at this RTL. The controller decides enable, disable and shutdown in both `mbo_ctrl_engine` and `mbo_ctrl_fn`, and writes `queue_index` in `mbo_ctrl_engine` and `mbo_ctrl_fwc` beside the package function `global_queue`, which the register block also repeats inline. The flop limit of the RAM wrappers is defined in three files, the 4 KiB page shift in four, and the field layout of the configuration broadcast and the admin free count width are bare numbers at both ends. The doorbell block's priority functions repeat those of `mbo_rr_arb`, `fn_select` and `tag_in_range` are written twice, the CQ pick and the interrupt scan each hold a copy of one group-hold picker, the CQ and SQ context pipelines repeat one shell, and the ASQ and ACQ update blocks are alike. The register block keeps a constant function check in two flops (`wr_fn_ok_s1`, `rd_fn_ok_s1`), and the parser's `cfg_fn_in_build` is constant only because the controller forces the function to 0 in the PF build. The queue contexts keep a drop counter (`err_drop_count`) that only the checkers read. Several readies depend on valids of other units in the same cycle (for example `qctx_arb_claim_ready` and `walk_rd_req_ready`), which the whole-build synthesis times but the architecture does not list. |
