@@ -1588,15 +1588,15 @@ The layouts are given under Layout results.
        the count of the I/O class list, and the worst BC path from the D2H input (``d2h_tid``) to
        the write mover's registered ``evict_ready``
      - ``make synth-pf``
-   * - synthesized SR-IOV build (commit 11b65ff, the port budgets of the present tree)
-     - 896,594 standard cells (122,796.1 µm²) and 491 macros (101,587.6 µm²), synthesis 64
-       minutes on 3 cores at 6.6 GB beside layouts
+   * - synthesized SR-IOV build (commit 0b9c719, the present RTL and port budgets)
+     - 907,698 standard cells (123,965.9 µm²) and 491 macros (101,587.6 µm²), synthesis 67
+       minutes on 3 cores at 6.7 GB beside layouts
      - ``make synth-sriov``
-   * - timing of the synthesized SR-IOV build before placement (commit 11b65ff)
-     - setup +174.5 ps at WC (TNS 0) and +763.0 ps at BC, hold +58.3 ps at WC and +2.3 ps at BC.
+   * - timing of the synthesized SR-IOV build before placement (commit 0b9c719)
+     - setup +225.9 ps at WC (TNS 0) and +817.9 ps at BC, hold +58.3 ps at WC and +2.3 ps at BC.
        The worst WC path runs inside the parser's held stage, from ``slot_stale`` to ``stale_s1``,
-       and the worst BC path from the write mover's context match register (``ctx_match_q``) to
-       ``d2h_tready``.
+       and the worst BC path from the D2H input (``d2h_tid``) to the write mover's registered
+       ``evict_ready``
      - ``make synth-sriov``
    * - reset of the PF netlist of commit 11b65ff (627,686 cells) from unknown
        state in Icarus Verilog

@@ -80,10 +80,10 @@ below are not all met.
 | release check | status |
 |---|---|
 | every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met. The units and pieces in the first layout table under Measured results meet every check at the present RTL, among them the host port and the read mover. Both arbiters and the fetcher met every check at the RTL before commit 00cb76f and have not been laid out since. The write mover's context and request pieces missed, after three and two attempts, at the RTL before commit 3032028 and have not been laid out since, and the parser's tag piece, the write mover's realigner piece, the walker's list piece and the completion engine's list piece have no layout at the present RTL (see Known issues, Layout) |
-| both whole builds synthesized and timed at the final RTL, setup met at WC and BC | met for the PF build at commit 32d67c8, whose RTL differs from the present tree in the arbiter, the fetcher and the write mover,, with +114.8 ps setup at WC (TNS 0) and +794.6 ps at BC and hold +61.3 ps at WC and +4.5 ps at BC before placement. The SR-IOV build was last synthesized at commit 11b65ff, before the walker took the parser's registration into a flop, and had +174.5 ps setup at WC (TNS 0) and +763.0 ps at BC, with hold +58.3 ps at WC and +2.3 ps at BC. It has not been run on the present RTL. No whole build has been placed |
+| both whole builds synthesized and timed at the final RTL, setup met at WC and BC | met before placement at the present RTL (commit 0b9c719). The PF build has +338.9 ps setup at WC (TNS 0) and +855.9 ps at BC, with hold +61.3 ps at WC and +4.5 ps at BC, and the SR-IOV build +225.9 ps at WC (TNS 0) and +817.9 ps at BC, with hold +58.3 ps at WC and +2.3 ps at BC. No whole build has been placed |
 | every unit meeting timing alone | met at both sizes: every unit meets setup and hold at both corners alone at PF size and at SR-IOV size with the present port budgets, each timed at the RTL of its last change (implementation guide, Results). At the present RTL the least setup margin at WC is that of the PRP walker at PF size (+136.8 ps) and of the parser at SR-IOV size (+148.4 ps) |
-| the first-release test on the synthesized netlist | met for the PF build: `make gl-test` runs `first_release_rw` seed 1 on the whole PF netlist of commit 11b65ff with 0 errors and the same cycle and command counts as the RTL run of the suite, and `make gl-reset` passes on that netlist. The PF netlist of the present RTL and the SR-IOV netlist have not been run. The unit-netlist builds of `make gl-test-units` are of commit b54f89d and have not been rerun |
-| no listed failing test | met: `dv/tests/known_issues.txt` lists no test, and in the CI run on commit 5e39b43 (2 cores) all 229 suite entries passed. Its RTL and tests differ from the present tree in the PRP walker, the arbiter, the fetcher and the write mover. At commit 32d67c8 the walker and parser benches, the five list bandwidth and random-read tests, 40 other PF tests and 36 SR-IOV tests passed |
+| the first-release test on the synthesized netlist | not met at the present RTL. `make gl-test` ran `first_release_rw` seed 1 on the whole PF netlist of commit 11b65ff with 0 errors and the same cycle and command counts as the RTL run of the suite, and `make gl-reset` passed on that netlist. The PF netlist of the present RTL and the SR-IOV netlist have not been run. The unit-netlist builds of `make gl-test-units` are of commit b54f89d and have not been rerun |
+| no listed failing test | met: `dv/tests/known_issues.txt` lists no test, and in the CI run on commit 0b9c719 (2 cores, the present RTL and tests) all 235 suite entries passed |
 | CI within half an hour, the aim of the requirements once every unit runs at the top level | not met. On 2 cores `.ci/run` took 107 minutes with its planted faults, beside layouts and syntheses on the other cores (see the suite wall time under Measured results) |
 
 ## Running the checks
@@ -171,7 +171,7 @@ RTL. A row that gives an earlier commit was not rerun on the present RTL.
 | unit layouts at the size of the unit in its build, every net routed, 0 DRC violations, setup and hold slack at WC and BC | the units and pieces of the first table below meet every check at the present port budgets, at the present RTL except both arbiters and the fetcher, which are of the RTL before commit 00cb76f, and the second table gives the write mover's pieces that were taken through the flow at the RTL before commit 3032028 and miss a check. The units and pieces with no layout at the present RTL are listed under Known issues, Layout | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
 | synthesized PF build at commit 0b9c719, the present RTL | 628,554 standard cells (86,905.7 µm²) and 386 macros (89,194.7 µm²), 34 minutes of synthesis on 3 cores at 4.7 GB beside layouts | `make synth-pf` |
 | timing before placement, PF build | setup +338.9 ps at WC (TNS 0) and +855.9 ps at BC, hold +61.3 ps at WC and +4.5 ps at BC. The worst WC path runs inside the fetcher, from the read pointer of the admin class list to the count of the I/O class list, and the worst BC path from `d2h_tid` to the write mover's registered `evict_ready` | `make synth-pf` |
-| synthesized SR-IOV build at commit 11b65ff | 896,594 standard cells (122,796.1 µm²) and 491 macros (101,587.6 µm²), 64 minutes of synthesis on 3 cores at 6.6 GB beside layouts. Setup +174.5 ps at WC (TNS 0) on a path inside the parser's held stage (`slot_stale` to `stale_s1`) and +763.0 ps at BC, hold +58.3 ps at WC and +2.3 ps at BC | `make synth-sriov` |
+| synthesized SR-IOV build at commit 0b9c719, the present RTL | 907,698 standard cells (123,965.9 µm²) and 491 macros (101,587.6 µm²), 67 minutes of synthesis on 3 cores at 6.7 GB beside layouts. Setup +225.9 ps at WC (TNS 0) on a path inside the parser's held stage (`slot_stale` to `stale_s1`) and +817.9 ps at BC, hold +58.3 ps at WC and +2.3 ps at BC | `make synth-sriov` |
 | PF netlist of commit 11b65ff (627,686 cells, 386 macros), from unknown values in Icarus Verilog, nonblocking flop copy of the cell models | every control output known in all 201 samples from the end of reset. Compile 149 s at 8.26 GB, simulation 131 s at 3.33 GB | `make gl-reset` |
 | `first_release_rw` seed 1 on the whole PF netlist of commit 11b65ff (627,686 cells, 386 macros) in Verilator | 0 errors after 105,708 cycles, 320 commands and 32 admin commands, as in the RTL run of `top_first_release_rw_s1`. Verilator 518 s at 13.41 GB, C++ compile on 2 jobs 674 s at 1.05 GB, run 38 s, 20 minutes in all | `make gl-test` |
 | error merge netlist against its RTL (commit 4cc8acc, 20,149 cells) | all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out | `make gl-unit` |
