@@ -1678,12 +1678,12 @@ both corners at PF size.
      - +262.1
      - worst path from ``parse_rd_release`` to ``rd_cpl_close_ready``
    * - wr_mover
-     - 11b65ff
-     - 110,075
+     - 0b9c719
+     - 109,651
      - 64
-     - +284.9
-     - worst path from ``cpl_wr_drain`` to ``wr_cpl_drain_ready``, hold +67.6 at WC, setup
-       +502.4 and hold +7.5 at BC
+     - +227.9
+     - worst path from ``walk_wr_rsp`` to the registered ``evict_ready``, hold +67.6 at WC,
+       setup +529.7 and hold +7.5 at BC
    * - cpl
      - 102db99
      - 90,460
@@ -1787,11 +1787,11 @@ stands for the SR-IOV build.
      - +508.1
      - +13.4
    * - wr_mover
-     - 11b65ff
-     - 113,948
-     - +339.5
+     - 0b9c719
+     - 113,319
+     - +250.2
      - +67.6
-     - +537.9
+     - +538.9
      - +7.5
    * - cpl
      - ff4ab2d

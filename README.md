@@ -81,7 +81,7 @@ below are not all met.
 |---|---|
 | every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met. The units and pieces in the first layout table under Measured results meet every check at the present RTL, among them the host port and the read mover. Both arbiters and the fetcher met every check at the RTL before commit 00cb76f and have not been laid out since. The write mover's context and request pieces missed, after three and two attempts, at the RTL before commit 3032028 and have not been laid out since, and the parser's tag piece, the write mover's realigner piece, the walker's list piece and the completion engine's list piece have no layout at the present RTL (see Known issues, Layout) |
 | both whole builds synthesized and timed at the final RTL, setup met at WC and BC | met before placement at the present RTL (commit 0b9c719). The PF build has +338.9 ps setup at WC (TNS 0) and +855.9 ps at BC, with hold +61.3 ps at WC and +4.5 ps at BC, and the SR-IOV build +225.9 ps at WC (TNS 0) and +817.9 ps at BC, with hold +58.3 ps at WC and +2.3 ps at BC. No whole build has been placed |
-| every unit meeting timing alone | met at both sizes: every unit meets setup and hold at both corners alone at PF size and at SR-IOV size with the present port budgets, each timed at the RTL of its last change (implementation guide, Results). At the present RTL the least setup margin at WC is that of the PRP walker at PF size (+136.8 ps) and of the parser at SR-IOV size (+148.4 ps) |
+| every unit meeting timing alone | met at both sizes: every unit meets setup and hold at both corners alone at PF size and at SR-IOV size with the present port budgets, each timed at the RTL of its last change (implementation guide, Results). At the present RTL the least setup margin at WC is that of the error merge (+146.4 ps) at PF size and of the parser at SR-IOV size (+148.4 ps) |
 | the first-release test on the synthesized netlist | not met at the present RTL. `make gl-test` ran `first_release_rw` seed 1 on the whole PF netlist of commit 11b65ff with 0 errors and the same cycle and command counts as the RTL run of the suite, and `make gl-reset` passed on that netlist. The PF netlist of the present RTL and the SR-IOV netlist have not been run. The unit-netlist builds of `make gl-test-units` are of commit b54f89d and have not been rerun |
 | no listed failing test | met: `dv/tests/known_issues.txt` lists no test, and in the CI run on commit 0b9c719 (2 cores, the present RTL and tests) all 235 suite entries passed |
 | CI within half an hour, the aim of the requirements once every unit runs at the top level | not met. On 2 cores `.ci/run` took 107 minutes with its planted faults, beside layouts and syntheses on the other cores (see the suite wall time under Measured results) |
@@ -165,7 +165,7 @@ RTL. A row that gives an earlier commit was not rerun on the present RTL.
 | planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors, 15.8 minutes on 2 cores in the CI run | `make mutants` |
 | one-line faults aimed at single assertions (25) | of the first 24, at commit f0582f8, 20 fail the assertion they aim at in the first failing cycle and 4 are caught by another check first, 0 survive, 0 errors, 30.7 minutes on one job after the bench builds. p23 and p25 at commit 4312277 fail their assertion alone in its cycle. The other rows were not run at the present RTL | `make probes COVERAGE=0 JOBS=1`, `PROBE_ONLY="p23 p25"` |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s with Rumur 2025.02.02. The models read no RTL | `make model` |
-| timing of units synthesized alone at PF and SR-IOV size (after driver resizing, WC and BC, the present port budgets) | every unit meets setup and hold at both corners alone at both sizes. The least setup margin at WC is that of the PRP walker at PF size (+136.8 ps, from `parse_walk_reg_valid` to `walk_wr_req_ready`, input to output) and of the parser at SR-IOV size (+148.4 ps), and the least hold margin at BC that of the fetcher (+4.5 ps). The figures of each unit, with the commit of its run, are in the implementation guide, Results | `make synth-pf-units`, `make synth-sriov-units` |
+| timing of units synthesized alone at PF and SR-IOV size (after driver resizing, WC and BC, the present port budgets) | every unit meets setup and hold at both corners alone at both sizes. The least setup margin at WC is that of the error merge at PF size (+146.4 ps) and of the parser at SR-IOV size (+148.4 ps), and the least hold margin at BC that of the fetcher (+4.5 ps). The figures of each unit, with the commit of its run, are in the implementation guide, Results | `make synth-pf-units`, `make synth-sriov-units` |
 | cells of units synthesized alone at PF size | the fetcher, the parser, the walker, both movers and the completion engine are past the 40,000 cells of one layout run, and the fetcher has 32,340 cells and 2 macros at its layout size of 16 I/O and 4 admin slots (`make pnr-synth-sq_fetch`). The count of each unit is in the implementation guide, Results | `make synth-units` |
 | cells of the large units synthesized alone at reduced sizes | parser 92,072 at 256 I/O tags and 75,641 at 32 (commit 4867dc7). PRP walker 57,406 (6 macros) at 192 I/O tags and 16 list slots, and its list block 37,355 (3) at 13 slots, the size of its layout piece. Read mover 56,190 (24) at 256 tags, 41,468 (8) at 256 tags and 16 slots, and 39,594 (8) at 128 tags and 16 slots, its layout size (commit 74d947b). Write mover 62,202 (32) at 16 contexts, at earlier RTL whose commit is not recorded. Completion engine 79,519 (4) at 32 queues and 256 tags | `make pnr-synth-<unit>` |
 | unit layouts at the size of the unit in its build, every net routed, 0 DRC violations, setup and hold slack at WC and BC | the units and pieces of the first table below meet every check at the present port budgets, at the present RTL except both arbiters and the fetcher, which are of the RTL before commit 00cb76f, and the second table gives the write mover's pieces that were taken through the flow at the RTL before commit 3032028 and miss a check. The units and pieces with no layout at the present RTL are listed under Known issues, Layout | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
