@@ -1598,10 +1598,10 @@ The layouts are given under Layout results.
        and the worst BC path from the D2H input (``d2h_tid``) to the write mover's registered
        ``evict_ready``
      - ``make synth-sriov``
-   * - reset of the PF netlist of commit 11b65ff (627,686 cells) from unknown
+   * - reset of the PF netlist of commit 0b9c719 (628,554 cells) from unknown
        state in Icarus Verilog
-     - every control output known in all 201 samples from the end of reset, compile 149 s at
-       8.26 GB, simulation 131 s at 3.33 GB
+     - every control output known in all 201 samples from the end of reset, compile 188 s at
+       8.21 GB, simulation 172 s at 3.30 GB
      - ``make gl-reset``
    * - error merge netlist against its RTL (commit 4cc8acc, 20,149 cells)
      - all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, with the taken pulse

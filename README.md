@@ -172,7 +172,7 @@ RTL. A row that gives an earlier commit was not rerun on the present RTL.
 | synthesized PF build at commit 0b9c719, the present RTL | 628,554 standard cells (86,905.7 µm²) and 386 macros (89,194.7 µm²), 34 minutes of synthesis on 3 cores at 4.7 GB beside layouts | `make synth-pf` |
 | timing before placement, PF build | setup +338.9 ps at WC (TNS 0) and +855.9 ps at BC, hold +61.3 ps at WC and +4.5 ps at BC. The worst WC path runs inside the fetcher, from the read pointer of the admin class list to the count of the I/O class list, and the worst BC path from `d2h_tid` to the write mover's registered `evict_ready` | `make synth-pf` |
 | synthesized SR-IOV build at commit 0b9c719, the present RTL | 907,698 standard cells (123,965.9 µm²) and 491 macros (101,587.6 µm²), 67 minutes of synthesis on 3 cores at 6.7 GB beside layouts. Setup +225.9 ps at WC (TNS 0) on a path inside the parser's held stage (`slot_stale` to `stale_s1`) and +817.9 ps at BC, hold +58.3 ps at WC and +2.3 ps at BC | `make synth-sriov` |
-| PF netlist of commit 11b65ff (627,686 cells, 386 macros), from unknown values in Icarus Verilog, nonblocking flop copy of the cell models | every control output known in all 201 samples from the end of reset. Compile 149 s at 8.26 GB, simulation 131 s at 3.33 GB | `make gl-reset` |
+| PF netlist of commit 0b9c719, the present RTL (628,554 cells, 386 macros), from unknown values in Icarus Verilog, nonblocking flop copy of the cell models | every control output known in all 201 samples from the end of reset. Compile 188 s at 8.21 GB, simulation 172 s at 3.30 GB | `make gl-reset` |
 | `first_release_rw` seed 1 on the whole PF netlist of commit 11b65ff (627,686 cells, 386 macros) in Verilator | 0 errors after 105,708 cycles, 320 commands and 32 admin commands, as in the RTL run of `top_first_release_rw_s1`. Verilator 518 s at 13.41 GB, C++ compile on 2 jobs 674 s at 1.05 GB, run 38 s, 20 minutes in all | `make gl-test` |
 | error merge netlist against its RTL (commit 4cc8acc, 20,149 cells) | all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out | `make gl-unit` |
 | `first_release_rw` seed 1 with unit netlists in the RTL top, commit b54f89d, netlists of `make synth-units` at commit 328317b | 0 errors after 103,809 cycles, 320 commands and 32 admin commands, controller ready at cycle 1,890, as in the RTL run, in each of five builds: queue contexts, arbiter, interrupts, register block, host port, controller and error merge (138,749 cells, 60 macros), fetcher and read mover (110,447 cells, 26 macros), completion engine and write mover (165,653 cells, 150 macros), parser (99,809 cells, 129 macros), PRP walker (107,030 cells, 20 macros). The step times and peaks are in the implementation guide. Not rerun since | `make gl-test-units GL_UNITS=...` |
@@ -279,7 +279,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Port budgets | Every input has a hold delay of 100 ps and every output 0, and a synthesis alone times hold with an ideal clock, so its hold figures say little about the ports. The setup budgets of 30% on each side leave paths between units to the whole-build synthesis before placement, so the unit runs do not cover paths between units. |
 | Layout | The units and pieces in the first layout table under Measured results are laid out at the present RTL with every check met. The queue contexts meet setup at WC with +33.1 ps, less than the +134.6 ps of their layout at an earlier RTL, after two attempts (a core of 30% missed by 25.4 ps, and a core of 40% met). The queue contexts, the error merge, `cmd_parse_held`, the host port and the fetcher meet hold only with layout settings of their own, the function arbiter meets setup in a smaller core, and the write request and context pieces take larger cores for their ports (implementation guide, Settings of single runs). The write context piece `wr_mover_ctx` missed after three attempts at the RTL before commit 3032028: the global route of the first stopped on an overflow of 149, the incremental route after the repair in the second stopped on the same overflow, and in the third, with more layer capacity, the route had no overflow but left −63.4 ps setup at WC on its `evict_ready` output, and the detailed router was stopped after 11 passes with 520 violations (15.8 GB on 2 threads). The write request piece `wr_mover_req` missed after two attempts at that RTL: in a core of 25% pin placement stopped, and in its core of 22% the repair at global routing left −38.8 ps at WC on the path from `walk_wr_rsp` to `rsp_beats_m1`, and its detailed router was stopped at 40% of its first pass with 3,339 violations (10.9 GB on 2 threads) to leave memory for `make gl-test`. Earlier runs at this core held over 3,000 violations after three passes at 15.3 GB. Neither piece has been laid out at the present RTL. The tag piece `cmd_parse_tags` routed globally without overflow and with +0.9 ps setup at WC, and its detailed router passed 20 GB in its first pass on 3 threads and 21.8 GB at 60% of that pass on 2 threads, so it was stopped both times to keep the machine's memory. The realigner piece `wr_mover_align` routed globally without overflow in a core of 20%, and its incremental route after the repair did not end within 90 minutes, so it was stopped. The walker's list piece `prp_walk_list` was stopped in its first detailed-routing pass at 19.4 GB (12,894 violations) in a run on the present walker RTL, and the completion engine's list piece `cpl_list` passed 15 GB in its first pass in an earlier run, and neither was run again. `make pnr` as a whole has not run, and `make pnr-report` over every unit fails on the units that have no check log. |
 | Pieces and reduced sizes | The logic outside the pieces (30,002 cells in the parser at 32 tags, 3,214 in the write mover, 26,965 in the completion engine, 7,363 in the walker at 192 I/O tags) is not placed in any piece run, and no timing across piece boundaries is checked. The walker's list piece `prp_walk_list` runs at 13 of the 32 list slots of the build, while the walker's layout benches run at 16. Its worst path after synthesis runs from `lookup_entry` to `lookup_go` with +143.7 ps at WC (`make pnr-time-prp_walk_list`), a path from an input to an output of the piece. Such paths lose up to about 240 ps in layout. |
-| Whole-netlist gate-level test | `make gl-test` runs `first_release_rw` at one seed only, without the bound checkers and cover points, which name RTL signals, and its Verilator step needs 13.4 GB. It and `make gl-reset` last ran on the PF netlist of commit 11b65ff, and the netlist of the present RTL has not been run, because the layouts held the memory. The SR-IOV netlist has not been run. |
+| Whole-netlist gate-level test | `make gl-test` runs `first_release_rw` at one seed only, without the bound checkers and cover points, which name RTL signals, and its Verilator step needs 13.4 GB. It last ran on the PF netlist of commit 11b65ff. The SR-IOV netlist has not been run. |
 | Gate-level runs with unit netlists | No build holds every unit at gate level at once, and a replaced unit loses its own bound checkers and cover points. `make gl-test-units` warns that a netlist is stale when any RTL file is newer, and it does not spread the cells over module copies. The error merge netlist is made by the rule of `make gl-unit`, which depends on its RTL files, so a netlist copied in from another tree is synthesized again unless make is given `-o` with its path. `make gl-race` relies on the event order of Icarus Verilog 13.0, and the latch primitive of the cell models is left as it is because no unit netlist holds a latch. |
 | Repeated-code count | The repeated-code tool reads `.sv` files but not `.svh`, so its pair counts leave out the testbench classes. |
 | Repeated logic left in units that are laid out | A read of the RTL found code that could be shared, and it was left as it is because the units holding it are laid out or synthesized at this RTL. The controller decides enable, disable and shutdown in both `mbo_ctrl_engine` and `mbo_ctrl_fn`, and writes `queue_index` in `mbo_ctrl_engine` and `mbo_ctrl_fwc` beside the package function `global_queue`, which the register block also repeats inline. The flop limit of the RAM wrappers is defined in three files, the 4 KiB page shift in four, and the field layout of the configuration broadcast and the admin free count width are bare numbers at both ends. The doorbell block's priority functions repeat those of `mbo_rr_arb`, `fn_select` and `tag_in_range` are written twice, the CQ pick and the interrupt scan each hold a copy of one group-hold picker, the CQ and SQ context pipelines repeat one shell, and the ASQ and ACQ update blocks are alike. The register block keeps a constant function check in two flops (`wr_fn_ok_s1`, `rd_fn_ok_s1`), and the parser's `cfg_fn_in_build` is constant only because the controller forces the function to 0 in the PF build. The queue contexts keep a drop counter (`err_drop_count`) that only the checkers read. Several readies depend on valids of other units in the same cycle (for example `qctx_arb_claim_ready` and `walk_rd_req_ready`), which the whole-build synthesis times but the architecture does not list. |
