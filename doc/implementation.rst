@@ -866,7 +866,7 @@ Layout results
 Each run below was laid out with ``make pnr-<unit>`` and read with ``make pnr-report
 PNR_UNITS=<unit>`` under the present port budgets (see Constraints). Cells are counted after layout,
 so they include the buffers that placement, clock tree synthesis and timing repair add. Slack is in
-ps. The first table holds the runs whose RTL is the same in the tree as laid out.
+ps. The table holds the runs whose RTL is the same in the tree as laid out.
 
 .. list-table:: Routed units and pieces at the present RTL
    :header-rows: 1
@@ -1051,6 +1051,16 @@ ps. The first table holds the runs whose RTL is the same in the tree as laid out
      - +37.6
      - 0
      - 0
+   * - sq_fetch (16 I/O and 4 admin slots)
+     - 39,002
+     - 5,164.8
+     - 2
+     - +22.0
+     - +82.1
+     - +319.8
+     - +17.0
+     - 0
+     - 0
    * - sq_arb
      - 14,581
      - 1,693.2
@@ -1062,34 +1072,7 @@ ps. The first table holds the runs whose RTL is the same in the tree as laid out
      - 0
      - 0
 
-The fetcher below was laid out at the RTL before commit 00cb76f, which added one output to it for
-the admin wait hold of the arbiters. It has not been laid out at the present RTL.
-
-.. list-table:: Routed units at the RTL before the admin wait hold
-   :header-rows: 1
-
-   * - unit
-     - cells
-     - area (µm²)
-     - macros
-     - setup WC
-     - hold WC
-     - setup BC
-     - hold BC
-     - DRC
-     - unrouted
-   * - sq_fetch (16 I/O and 4 admin slots)
-     - 39,628
-     - 5,221.4
-     - 2
-     - +22.2
-     - +82.7
-     - +334.4
-     - +15.1
-     - 0
-     - 0
-
-Every run in the two tables routed every net with 0 DRC violations and meets setup and hold at both
+Every run in the table routed every net with 0 DRC violations and meets setup and hold at both
 corners. The queue contexts ran at commit 8722552, whose queue context logic is that of the present RTL,
 in a core of 40% utilization (see Settings of single runs), and their worst WC path runs from ``ctrl_qctx_op_valid`` to
 ``qctx_regs_commit_ready``, a path from an input to an output. The host port's worst WC path runs
@@ -1188,10 +1171,10 @@ BC is at the write data of a macro.
        memory
    * - sq_fetch
      - 2
-     - 8,191, 16 minutes
-     - 894, 21 minutes
-     - 420, 7 minutes
-     - 0 after 4 passes, 53 minutes, 13.2 GB
+     - 8,356, 20 minutes
+     - 902, 24 minutes
+     - 515, 10 minutes
+     - 0 after 7 passes, 59 minutes, 13.2 GB, the router started again after a stop to leave memory
    * - wr_mover_drain
      - 3
      - 8,372, 18 minutes
@@ -1289,11 +1272,12 @@ passed 15 GB in its first pass in an earlier run, and the piece was not run agai
 
 The fetcher is past the limit at PF size (46,643 cells and 3 macros) and is laid out at 16 I/O and
 4 admin slots with the hold repair settings of ``cmd_parse_held`` and margins of its own (see
-Settings of single runs). At that size ``make pnr-synth-sq_fetch`` gives 32,665 cells and 2
-macros, and ``make pnr-time-sq_fetch`` gives +165.9 ps setup at WC and +1.4 ps hold at BC from the
-R beat register (``r_s1``) into the write data of the admin slots' 64 × 256 macro. At PF size the
-worst setup path runs from ``parse_fetch_io_ready`` to ``fetch_parse_sqe`` (+236.1 ps at WC), and
-the same hold path has +4.5 ps at BC.
+Settings of single runs). At that size ``make pnr-synth-sq_fetch`` gives 32,893 cells and 2
+macros at the present RTL. At the RTL before commit 00cb76f ``make pnr-time-sq_fetch`` gave
++165.9 ps setup at WC and +1.4 ps hold at BC from the R beat register (``r_s1``) into the write data
+of the admin slots' 64 × 256 macro. At PF size the worst setup path runs from
+``parse_fetch_io_ready`` to ``fetch_parse_sqe`` (+226.6 ps at WC), and the same hold path has
++4.5 ps at BC.
 
 ``wr_mover_ctx``, ``wr_mover_req``, ``cmd_parse_tags``, ``wr_mover_align``, ``prp_walk_list`` and
 ``cpl_list`` have no layout at the present RTL that meets every check. ``make pnr`` as a whole has

@@ -79,7 +79,7 @@ below are not all met.
 
 | release check | status |
 |---|---|
-| every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met. The units and pieces in the first layout table under Measured results meet every check at the present RTL, among them the host port and the read mover. Both arbiters and the fetcher met every check at the RTL before commit 00cb76f and have not been laid out since. The write mover's context and request pieces missed, after three and two attempts, at the RTL before commit 3032028 and have not been laid out since, and the parser's tag piece, the write mover's realigner piece, the walker's list piece and the completion engine's list piece have no layout at the present RTL (see Known issues, Layout) |
+| every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met. The units and pieces in the first layout table under Measured results meet every check at the present RTL, among them both arbiters, the fetcher, the host port and the read mover. The write mover's context piece misses after four attempts, one of them at the present RTL, the request piece missed after two attempts at the RTL before commit 3032028 and has not been laid out since, and the parser's tag piece, the write mover's realigner piece, the walker's list piece and the completion engine's list piece have no layout that meets every check (see Known issues, Layout) |
 | both whole builds synthesized and timed at the final RTL, setup met at WC and BC | met before placement at the present RTL (commit 0b9c719). The PF build has +338.9 ps setup at WC (TNS 0) and +855.9 ps at BC, with hold +61.3 ps at WC and +4.5 ps at BC, and the SR-IOV build +225.9 ps at WC (TNS 0) and +817.9 ps at BC, with hold +58.3 ps at WC and +2.3 ps at BC. No whole build has been placed |
 | every unit meeting timing alone | met at both sizes: every unit meets setup and hold at both corners alone at PF size and at SR-IOV size with the present port budgets, each timed at the RTL of its last change (implementation guide, Results). At the present RTL the least setup margin at WC is that of the error merge (+146.4 ps) at PF size and of the parser at SR-IOV size (+148.4 ps) |
 | the first-release test on the synthesized netlist | not met at the present RTL. `make gl-test` ran `first_release_rw` seed 1 on the whole PF netlist of commit 11b65ff with 0 errors and the same cycle and command counts as the RTL run of the suite, and `make gl-reset` passed on that netlist. The PF netlist of the present RTL and the SR-IOV netlist have not been run. The unit-netlist builds of `make gl-test-units` are of commit b54f89d and have not been rerun |
@@ -166,7 +166,7 @@ RTL. A row that gives an earlier commit was not rerun on the present RTL.
 | one-line faults aimed at single assertions (25) | of the first 24, at commit f0582f8, 20 fail the assertion they aim at in the first failing cycle and 4 are caught by another check first, 0 survive, 0 errors, 30.7 minutes on one job after the bench builds. p23 and p25 at commit 4312277 fail their assertion alone in its cycle. The other rows were not run at the present RTL | `make probes COVERAGE=0 JOBS=1`, `PROBE_ONLY="p23 p25"` |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s with Rumur 2025.02.02. The models read no RTL | `make model` |
 | timing of units synthesized alone at PF and SR-IOV size (after driver resizing, WC and BC, the present port budgets) | every unit meets setup and hold at both corners alone at both sizes. The least setup margin at WC is that of the error merge at PF size (+146.4 ps) and of the parser at SR-IOV size (+148.4 ps), and the least hold margin at BC that of the fetcher (+4.5 ps). The figures of each unit, with the commit of its run, are in the implementation guide, Results | `make synth-pf-units`, `make synth-sriov-units` |
-| cells of units synthesized alone at PF size | the fetcher, the parser, the walker, both movers and the completion engine are past the 40,000 cells of one layout run, and the fetcher has 32,340 cells and 2 macros at its layout size of 16 I/O and 4 admin slots (`make pnr-synth-sq_fetch`). The count of each unit is in the implementation guide, Results | `make synth-units` |
+| cells of units synthesized alone at PF size | the fetcher, the parser, the walker, both movers and the completion engine are past the 40,000 cells of one layout run, and the fetcher has 32,893 cells and 2 macros at its layout size of 16 I/O and 4 admin slots (`make pnr-synth-sq_fetch`). The count of each unit is in the implementation guide, Results | `make synth-units` |
 | cells of the large units synthesized alone at reduced sizes | parser 92,072 at 256 I/O tags and 75,641 at 32 (commit 4867dc7). PRP walker 57,406 (6 macros) at 192 I/O tags and 16 list slots, and its list block 37,355 (3) at 13 slots, the size of its layout piece. Read mover 56,190 (24) at 256 tags, 41,468 (8) at 256 tags and 16 slots, and 39,594 (8) at 128 tags and 16 slots, its layout size (commit 74d947b). Write mover 62,202 (32) at 16 contexts, at earlier RTL whose commit is not recorded. Completion engine 79,519 (4) at 32 queues and 256 tags | `make pnr-synth-<unit>` |
 | unit layouts at the size of the unit in its build, every net routed, 0 DRC violations, setup and hold slack at WC and BC | the units and pieces of the first table below meet every check at the present port budgets, at the present RTL except both arbiters and the fetcher, which are of the RTL before commit 00cb76f, and the second table gives the write mover's pieces that were taken through the flow at the RTL before commit 3032028 and miss a check. The units and pieces with no layout at the present RTL are listed under Known issues, Layout | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
 | synthesized PF build at commit 0b9c719, the present RTL | 628,554 standard cells (86,905.7 µm²) and 386 macros (89,194.7 µm²), 34 minutes of synthesis on 3 cores at 4.7 GB beside layouts | `make synth-pf` |
@@ -195,7 +195,7 @@ Layouts at the present port budgets (`make pnr-<unit>`, read by `make pnr-report
 | SR-IOV function arbiter (`fn_arb`) | 28,936 | 3,817.6 | 0 | +33.0 | +52.9 | +390.7 | +37.6 | 0 | 0 |
 | arbiter (`sq_arb`) | 14,581 | 1,693.2 | 0 | +101.2 | +38.0 | +697.2 | +37.0 | 0 | 0 |
 | interrupts (`intr`) | 25,978 | 3,750.0 | 12 | +242.6 | +82.1 | +711.8 | +5.8 | 0 | 0 |
-| fetcher (`sq_fetch`) at 16 I/O and 4 admin slots | 39,628 | 5,221.4 | 2 | +22.2 | +82.7 | +334.4 | +15.1 | 0 | 0 |
+| fetcher (`sq_fetch`) at 16 I/O and 4 admin slots | 39,002 | 5,164.8 | 2 | +22.0 | +82.1 | +319.8 | +17.0 | 0 | 0 |
 | `wr_mover_drain` | 19,852 | 2,893.0 | 0 | +30.9 | +38.8 | +615.4 | +39.2 | 0 | 0 |
 | `cmd_parse_queue` | 23,493 | 3,046.2 | 0 | +56.8 | +63.0 | +438.9 | +37.3 | 0 | 0 |
 | `wr_mover_resp` | 9,320 | 1,179.4 | 0 | +210.0 | +29.2 | +497.7 | +37.2 | 0 | 0 |
@@ -277,7 +277,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Margins of units alone | At SR-IOV size the parser has the least setup margin alone, +148.4 ps, and the arbiter +179.4 ps (78,106 cells, from `parse_arb_entry_done` into the admin claim size register `admin_limit_s1`) (`make synth-sriov-units`). The error merge has no size parameter. |
 | Hold margin of the whole builds | The PF build has +4.5 ps and the SR-IOV build +2.3 ps hold at BC before clock tree synthesis, so a layout of a whole build must keep the hold repair of the unit layouts. |
 | Port budgets | Every input has a hold delay of 100 ps and every output 0, and a synthesis alone times hold with an ideal clock, so its hold figures say little about the ports. The setup budgets of 30% on each side leave paths between units to the whole-build synthesis before placement, so the unit runs do not cover paths between units. |
-| Layout | The units and pieces in the first layout table under Measured results are laid out at the present RTL with every check met. The queue contexts meet setup at WC with +33.1 ps, less than the +134.6 ps of their layout at an earlier RTL, after two attempts (a core of 30% missed by 25.4 ps, and a core of 40% met). The queue contexts, the error merge, `cmd_parse_held`, the host port and the fetcher meet hold only with layout settings of their own, the function arbiter meets setup in a smaller core, and the write request and context pieces take larger cores for their ports (implementation guide, Settings of single runs). The write context piece `wr_mover_ctx` missed after three attempts at the RTL before commit 3032028: the global route of the first stopped on an overflow of 149, the incremental route after the repair in the second stopped on the same overflow, and in the third, with more layer capacity, the route had no overflow but left −63.4 ps setup at WC on its `evict_ready` output, and the detailed router was stopped after 11 passes with 520 violations (15.8 GB on 2 threads). The write request piece `wr_mover_req` missed after two attempts at that RTL: in a core of 25% pin placement stopped, and in its core of 22% the repair at global routing left −38.8 ps at WC on the path from `walk_wr_rsp` to `rsp_beats_m1`, and its detailed router was stopped at 40% of its first pass with 3,339 violations (10.9 GB on 2 threads) to leave memory for `make gl-test`. Earlier runs at this core held over 3,000 violations after three passes at 15.3 GB. Neither piece has been laid out at the present RTL. The tag piece `cmd_parse_tags` routed globally without overflow and with +0.9 ps setup at WC, and its detailed router passed 20 GB in its first pass on 3 threads and 21.8 GB at 60% of that pass on 2 threads, so it was stopped both times to keep the machine's memory. The realigner piece `wr_mover_align` routed globally without overflow in a core of 20%, and its incremental route after the repair did not end within 90 minutes, so it was stopped. The walker's list piece `prp_walk_list` was stopped in its first detailed-routing pass at 19.4 GB (12,894 violations) in a run on the present walker RTL, and the completion engine's list piece `cpl_list` passed 15 GB in its first pass in an earlier run, and neither was run again. `make pnr` as a whole has not run, and `make pnr-report` over every unit fails on the units that have no check log. |
+| Layout | The units and pieces in the first layout table under Measured results are laid out at the present RTL with every check met, both arbiters among them. The queue contexts meet setup at WC with +33.1 ps, less than the +134.6 ps of their layout at an earlier RTL, after two attempts (a core of 30% missed by 25.4 ps, and a core of 40% met). The queue contexts, the error merge, `cmd_parse_held`, the host port and the fetcher meet hold only with layout settings of their own, the function arbiter meets setup in a smaller core, and the write request and context pieces take larger cores for their ports (implementation guide, Settings of single runs). Both arbiters and the fetcher, which the admin wait hold changed, were laid out again at the present RTL and meet every check, with +101.2 ps (arbiter), +33.0 ps (function arbiter) and +22.0 ps (fetcher) setup at WC. The write context piece `wr_mover_ctx` misses after four attempts. At the RTL before commit 3032028 the global route of the first stopped on an overflow of 149, the incremental route after the repair in the second stopped on the same overflow, and in the third, with more layer capacity, the route had no overflow but left −63.4 ps setup at WC on its `evict_ready` output, and the detailed router was stopped after 11 passes with 520 violations (15.8 GB on 2 threads). At the present RTL, whose 5,611 ports no longer fit the edge of a core of 26%, the fourth run in a core of 25% met setup (+4.4 ps at WC) and hold after the repair at global routing, and its detailed router left 15,890 violations after its first pass and 5,792 at 90% of its second at 15.9 GB, more than the third run at that point, so it was stopped to leave the memory to the SR-IOV synthesis and the other layouts. The best figure of the piece is therefore that of the third run. The write request piece `wr_mover_req` missed after two attempts at the RTL before commit 3032028: in a core of 25% pin placement stopped, and in its core of 22% the repair at global routing left −38.8 ps at WC on the path from `walk_wr_rsp` to `rsp_beats_m1`, which the present RTL no longer has, and its detailed router was stopped at 40% of its first pass with 3,339 violations (10.9 GB on 2 threads). Earlier runs at this core held over 3,000 violations after three passes at 15.3 GB. It has not been laid out at the present RTL, because the machine's memory held only one of the two write pieces' routers beside the other runs. The tag piece `cmd_parse_tags` routed globally without overflow and with +0.9 ps setup at WC, and its detailed router passed 20 GB in its first pass on 3 threads and 21.8 GB at 60% of that pass on 2 threads, so it was stopped both times to keep the machine's memory. The realigner piece `wr_mover_align` misses after three attempts in a core of 20%: the incremental route after the repair at global routing did not end within 90 minutes in the second, and in the third, with the global route arguments of the context piece, the repair brought setup at WC from −109 ps after clock tree synthesis, where the tree reaches the registers after about 777 ps, to +10.1 ps, and the incremental route after it again had not ended after 37 minutes, when it was stopped. The walker's list piece `prp_walk_list` was stopped in its first detailed-routing pass at 19.4 GB (12,894 violations) in a run on the walker RTL before its registration flop, whose list piece is unchanged, and the completion engine's list piece `cpl_list` passed 15 GB in its first pass in an earlier run, and neither was run again. `make pnr` as a whole has not run, and `make pnr-report` over every unit fails on the units that have no check log. |
 | Pieces and reduced sizes | The logic outside the pieces (30,002 cells in the parser at 32 tags, 3,214 in the write mover, 26,965 in the completion engine, 7,363 in the walker at 192 I/O tags) is not placed in any piece run, and no timing across piece boundaries is checked. The walker's list piece `prp_walk_list` runs at 13 of the 32 list slots of the build, while the walker's layout benches run at 16. Its worst path after synthesis runs from `lookup_entry` to `lookup_go` with +143.7 ps at WC (`make pnr-time-prp_walk_list`), a path from an input to an output of the piece. Such paths lose up to about 240 ps in layout. |
 | Whole-netlist gate-level test | `make gl-test` runs `first_release_rw` at one seed only, without the bound checkers and cover points, which name RTL signals, and its Verilator step needs 13.4 GB. It last ran on the PF netlist of commit 11b65ff. The SR-IOV netlist has not been run. |
 | Gate-level runs with unit netlists | No build holds every unit at gate level at once, and a replaced unit loses its own bound checkers and cover points. `make gl-test-units` warns that a netlist is stale when any RTL file is newer, and it does not spread the cells over module copies. The error merge netlist is made by the rule of `make gl-unit`, which depends on its RTL files, so a netlist copied in from another tree is synthesized again unless make is given `-o` with its path. `make gl-race` relies on the event order of Icarus Verilog 13.0, and the latch primitive of the cell models is left as it is because no unit netlist holds a latch. |
