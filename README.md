@@ -168,7 +168,7 @@ RTL. A row that gives an earlier commit was not rerun on the present RTL.
 | timing of units synthesized alone at PF and SR-IOV size (after driver resizing, WC and BC, the present port budgets) | every unit meets setup and hold at both corners alone at both sizes. The least setup margin at WC is that of the error merge at PF size (+146.4 ps) and of the parser at SR-IOV size (+148.4 ps), and the least hold margin at BC that of the fetcher (+4.5 ps). The figures of each unit, with the commit of its run, are in the implementation guide, Results | `make synth-pf-units`, `make synth-sriov-units` |
 | cells of units synthesized alone at PF size | the fetcher, the parser, the walker, both movers and the completion engine are past the 40,000 cells of one layout run, and the fetcher has 32,893 cells and 2 macros at its layout size of 16 I/O and 4 admin slots (`make pnr-synth-sq_fetch`). The count of each unit is in the implementation guide, Results | `make synth-units` |
 | cells of the large units synthesized alone at reduced sizes | parser 92,072 at 256 I/O tags and 75,641 at 32 (commit 4867dc7). PRP walker 57,406 (6 macros) at 192 I/O tags and 16 list slots, and its list block 37,355 (3) at 13 slots, the size of its layout piece. Read mover 56,190 (24) at 256 tags, 41,468 (8) at 256 tags and 16 slots, and 39,594 (8) at 128 tags and 16 slots, its layout size (commit 74d947b). Write mover 62,202 (32) at 16 contexts, at earlier RTL whose commit is not recorded. Completion engine 79,519 (4) at 32 queues and 256 tags | `make pnr-synth-<unit>` |
-| unit layouts at the size of the unit in its build, every net routed, 0 DRC violations, setup and hold slack at WC and BC | the units and pieces of the first table below meet every check at the present port budgets, at the present RTL except both arbiters and the fetcher, which are of the RTL before commit 00cb76f, and the second table gives the write mover's pieces that were taken through the flow at the RTL before commit 3032028 and miss a check. The units and pieces with no layout at the present RTL are listed under Known issues, Layout | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
+| unit layouts at the size of the unit in its build, every net routed, 0 DRC violations, setup and hold slack at WC and BC | the units and pieces of the first table below meet every check at the present RTL and port budgets, and the second table gives the write mover's context piece at the present RTL and its request piece at the RTL before commit 3032028, which miss a check. The units and pieces with no layout at the present RTL are listed under Known issues, Layout | `make pnr-<unit>`, `make pnr-report PNR_UNITS=<unit>` |
 | synthesized PF build at commit 0b9c719, the present RTL | 628,554 standard cells (86,905.7 µm²) and 386 macros (89,194.7 µm²), 34 minutes of synthesis on 3 cores at 4.7 GB beside layouts | `make synth-pf` |
 | timing before placement, PF build | setup +338.9 ps at WC (TNS 0) and +855.9 ps at BC, hold +61.3 ps at WC and +4.5 ps at BC. The worst WC path runs inside the fetcher, from the read pointer of the admin class list to the count of the I/O class list, and the worst BC path from `d2h_tid` to the write mover's registered `evict_ready` | `make synth-pf` |
 | synthesized SR-IOV build at commit 0b9c719, the present RTL | 907,698 standard cells (123,965.9 µm²) and 491 macros (101,587.6 µm²), 67 minutes of synthesis on 3 cores at 6.7 GB beside layouts. Setup +225.9 ps at WC (TNS 0) on a path inside the parser's held stage (`slot_stale` to `stale_s1`) and +817.9 ps at BC, hold +58.3 ps at WC and +2.3 ps at BC | `make synth-sriov` |
@@ -177,7 +177,7 @@ RTL. A row that gives an earlier commit was not rerun on the present RTL.
 | error merge netlist against its RTL (commit 4cc8acc, 20,149 cells) | all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out | `make gl-unit` |
 | `first_release_rw` seed 1 with unit netlists in the RTL top, commit b54f89d, netlists of `make synth-units` at commit 328317b | 0 errors after 103,809 cycles, 320 commands and 32 admin commands, controller ready at cycle 1,890, as in the RTL run, in each of five builds: queue contexts, arbiter, interrupts, register block, host port, controller and error merge (138,749 cells, 60 macros), fetcher and read mover (110,447 cells, 26 macros), completion engine and write mover (165,653 cells, 150 macros), parser (99,809 cells, 129 macros), PRP walker (107,030 cells, 20 macros). The step times and peaks are in the implementation guide. Not rerun since | `make gl-test-units GL_UNITS=...` |
 
-Layouts at the present port budgets (`make pnr-<unit>`, read by `make pnr-report`), with cells after layout and slack in ps, all at the present RTL except the function arbiter, the arbiter and the fetcher, which were laid out at the RTL before commit 00cb76f. Every run below routed every net with 0 DRC violations and meets setup and hold at both corners:
+Layouts at the present port budgets (`make pnr-<unit>`, read by `make pnr-report`), with cells after layout and slack in ps, all at the present RTL. Every run below routed every net with 0 DRC violations and meets setup and hold at both corners:
 
 | unit or piece | cells | area µm² | macros | setup WC | hold WC | setup BC | hold BC | DRC | unrouted |
 |---|---|---|---|---|---|---|---|---|---|
