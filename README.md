@@ -163,7 +163,7 @@ RTL. A row that gives an earlier commit was not rerun on the present RTL.
 | line and branch coverage of `rtl/`, instrumented tests that passed in both builds (227 data files) | lines 99.4% (5,541 of 5,575), branches 98.9% (2,409 of 2,435), every unit at least 97.1% of lines and 95.4% of branches (completion engine). 292 of 298 cover points hit, each of the 6 unhit with a written reason | `make coverage` |
 | formal proofs: exactly-once fetch (2 I/O and 2 admin slots on 2 IDs, and 8 I/O and 2 admin slots on 4 IDs, 2 reads an ID, 2 queues, 2 functions, unbounded by induction), grant wait (PF-like, SR-IOV-like and two-group arbiters, depth 24), covers and harness simulations | 27 passed, 0 failed, 298 s on 2 jobs after the harness builds, in the 2-core CI run. The time of each job is in the verification plan | `make formal` |
 | planted one-line faults in the unit benches (30, shared by unit size, 15 in control logic) | 28 killed, 2 waived, 0 proved, 0 survived, 0 errors, 15.8 minutes on 2 cores in the CI run | `make mutants` |
-| one-line faults aimed at single assertions (25) | of the first 24, at commit f0582f8, 20 fail the assertion they aim at in the first failing cycle and 4 are caught by another check first, 0 survive, 0 errors, 30.7 minutes on one job after the bench builds. p23 and p25 at commit 4312277 fail their assertion alone in its cycle. The other rows were not run at the present RTL | `make probes COVERAGE=0 JOBS=1`, `PROBE_ONLY="p23 p25"` |
+| one-line faults aimed at single assertions (25) | of the first 24, at commit f0582f8, 20 fail the assertion they aim at in the first failing cycle and 4 are caught by another check first, 0 survive, 0 errors, 30.7 minutes on one job after the bench builds. p23 and p25 at commit 4312277 fail their assertion alone in its cycle, and p06 and p07, whose lines were brought to the present host port text, fire their assertion at the present RTL (p07 alone, p06 with three other host port assertions in the same cycle). The other rows were not run at the present RTL | `make probes COVERAGE=0 JOBS=1`, `PROBE_ONLY="p23 p25"`, `PROBE_ONLY="p06 p07"` |
 | protocol models: queue protocol, SQ pipeline with one and two queues, and the negative check without S5 | 4 passed, longest check 145 s with Rumur 2025.02.02. The models read no RTL | `make model` |
 | timing of units synthesized alone at PF and SR-IOV size (after driver resizing, WC and BC, the present port budgets) | every unit meets setup and hold at both corners alone at both sizes. The least setup margin at WC is that of the error merge at PF size (+146.4 ps) and of the parser at SR-IOV size (+148.4 ps), and the least hold margin at BC that of the fetcher (+4.5 ps). The figures of each unit, with the commit of its run, are in the implementation guide, Results | `make synth-pf-units`, `make synth-sriov-units` |
 | cells of units synthesized alone at PF size | the fetcher, the parser, the walker, both movers and the completion engine are past the 40,000 cells of one layout run, and the fetcher has 32,893 cells and 2 macros at its layout size of 16 I/O and 4 admin slots (`make pnr-synth-sq_fetch`). The count of each unit is in the implementation guide, Results | `make synth-units` |
@@ -264,7 +264,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Read mover stops during a drain | The specification sets no limit on the beats that may still leave after a stop, and the design sends up to about four. When every read of a command has returned before its stop, a design that ignored the stop would pass every check at the ports, and the walker cut check and the stop check count already-read data differently, so the interface specification should say which it means. |
 | MSI-X merging of an unmasked vector | A CQE that makes an unmasked vector due before its message starts shares that message, and a CQE after the start gets a message of its own. The specification leaves that merge free, so the top-level checks also pass one message per CQE, and `msix_merge_mask` and `msix_merge_threshold` run in the PF build only. The test plan places that merge rule in the interrupt block's own testbench (`tb_mbo_intr`), with AW held back. |
 | Reference model windows | The model accepts the code of any list error whose read began within 16 cycles after the first revealing read ended. The bytes of beats after a list error are not checked, because the interface specification (Errors) does not define them. The MSI-X time window ends at the due cycle plus one tick, 16 cycles and the vector count, and the unmask window opens 10 cycles before the register write returns, so an early message after an unmask is caught only by the message count. |
-| Checkers and tests not run against a planted fault | The W lead check of the top-level host model did not fail with the held AW depth raised to 9 or 16, in 14 runs of 9 tests. The two tests that report the lead run W at most five bursts ahead of the AW offers, and `a_w_lead` takes its bound from that depth, so it moves with the fault. The W lead check of the `tb_mbo_intr` host model has been seen to fail only with its bound lowered. With a held write left uncancelled at a bus master clear, `bme_clear_queued` fails at one of six seeds, where the scoreboard's bus master check fails 17 cycles after the host port assertions, and passes unchanged at the other five. The offer-cycle tracker's check failed alone only after an assertion of the parser checker, and the MSI-X merge tests fail on a planted mask and threshold fault (verification plan, Testbench checks against planted faults). `a_w_issued` of the host port write checker has not been seen to fail, because every fault tried in the host port bench reaches the bench's W beat check first, which stops the run, and it was not probed in the top-level testbench. `a_admin_passes` of the fetcher checker has not been seen to fail either, because the fetcher bench's own check of the same rule stops the run a cycle earlier (`make probes`, p21). `a_cancel_unbegun` and `a_offer_committed` fail only in the same cycle as assertions of the address checker (p19, p20). No fault has been planted against the admin wait list assertions of the SR-IOV arbiter proof or against the write mover benches' check that a new tag takes an open context only once the old tag's beats are all queued. `a_aw_match` fails only in the same cycle as `a_offer_order`, which checks the same AW offer, `a_ready_copy` fails only together with another assertion of the grant checker, and `a_beat_owed` was seen to fail only after a drain assertion of the read mover (`make probes`). The write-side checker takes the cancels from the block's own settle signals, and `a_fate_room` reads the settle queue's own signals. The completion engine's data-error checks take the moment of the CQE status read from inside the CQ stage, and a report that comes after the free cannot be told at the engine's ports from one for the tag's next command. The host memory model keeps an AW tracker of its own. |
+| Checkers and tests not run against a planted fault | The W lead check of the top-level host model did not fail with the held AW depth raised to 9 or 16, in 14 runs of 9 tests. The two tests that report the lead run W at most five bursts ahead of the AW offers, and `a_w_lead` takes its bound from that depth, so it moves with the fault. The W lead check of the `tb_mbo_intr` host model has been seen to fail only with its bound lowered. With a held write left uncancelled at a bus master clear, `bme_clear_queued` fails at one of six seeds, where the scoreboard's bus master check fails 17 cycles after the host port assertions, and passes unchanged at the other five. The offer-cycle tracker's check failed alone only after an assertion of the parser checker, and the MSI-X merge tests fail on a planted mask and threshold fault (verification plan, Testbench checks against planted faults). `a_w_issued` of the host port write checker has not been seen to fail, because every fault tried in the host port bench reaches the bench's W beat check first, which stops the run, and it was not probed in the top-level testbench. `a_admin_passes` of the fetcher checker has not been seen to fail either, because the fetcher bench's own check of the same rule stops the run a cycle earlier (`make probes`, p21). `a_cancel_unbegun` and `a_offer_committed` fail only in the same cycle as assertions of the address checker (p19, p20). No fault has been planted against the admin wait list assertions of the SR-IOV arbiter proof or against the write mover benches' check that a new tag takes an open context only once the old tag's beats are all queued. `a_aw_match` fails only in the same cycle as `a_offer_order`, which checks the same AW offer, `a_ready_copy` fails only together with another assertion of the grant checker, and `a_beat_owed` was seen to fail only after a drain assertion of the read mover (`make probes`). The write-side checker takes the cancels from the block's own settle signals, and `a_fate_room` reads the settle queue's own signals. The completion engine's data-error checks take the moment of the CQE status read from inside the CQ stage, and a report that comes after the free cannot be told at the engine's ports from one for the tag's next command. The host memory model keeps an AW tracker of its own. `d2h_evict_stress` has not been run against a planted fault, and its probe line reads names inside the write mover. |
 | Equivalence checks outside the tree | The CQ pick's register move and the write request block's arbitration were checked by a Yosys equivalence induction and a SymbiYosys k-induction in build folders, and their scripts are not in the tree. |
 | Two planted faults are waived | The CQ operation default (`m06`) and the list slot pick default (`m09`) change only registered state that never reaches a valid output. The reasons are in `dv/mutants/mutants.tsv`, and no eqy proof was written for them. |
 | Planted faults leave out the top | `rtl/top` and `rtl/common/asap7` have no share of the 30 faults. A fault in the top would need a top testbench build of 10 to 20 minutes, and the asap7 folder holds macro simulation models. |
@@ -278,6 +278,8 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Hold margin of the whole builds | The PF build has +4.5 ps and the SR-IOV build +2.3 ps hold at BC before clock tree synthesis, so a layout of a whole build must keep the hold repair of the unit layouts. |
 | Port budgets | Every input has a hold delay of 100 ps and every output 0, and a synthesis alone times hold with an ideal clock, so its hold figures say little about the ports. The setup budgets of 30% on each side leave paths between units to the whole-build synthesis before placement, so the unit runs do not cover paths between units. |
 | Layout | The units and pieces in the first layout table under Measured results are laid out at the present RTL with every check met, both arbiters among them. The queue contexts meet setup at WC with +33.1 ps, less than the +134.6 ps of their layout at an earlier RTL, after two attempts (a core of 30% missed by 25.4 ps, and a core of 40% met). The queue contexts, the error merge, `cmd_parse_held`, the host port and the fetcher meet hold only with layout settings of their own, the function arbiter meets setup in a smaller core, and the write request and context pieces take larger cores for their ports (implementation guide, Settings of single runs). Both arbiters and the fetcher, which the admin wait hold changed, were laid out again at the present RTL and meet every check, with +101.2 ps (arbiter), +33.0 ps (function arbiter) and +22.0 ps (fetcher) setup at WC. The write context piece `wr_mover_ctx` misses after four attempts. At the RTL before commit 3032028 the global route of the first stopped on an overflow of 149, the incremental route after the repair in the second stopped on the same overflow, and in the third, with more layer capacity, the route had no overflow but left −63.4 ps setup at WC on its `evict_ready` output, and the detailed router was stopped after 11 passes with 520 violations (15.8 GB on 2 threads). At the present RTL, whose 5,611 ports no longer fit the edge of a core of 26%, the fourth run in a core of 25% met setup (+4.4 ps at WC) and hold after the repair at global routing, and its detailed router left 15,890 violations after its first pass and 5,792 at 90% of its second at 15.9 GB, more than the third run at that point, so it was stopped to leave the memory to the SR-IOV synthesis and the other layouts. The best figure of the piece is therefore that of the third run. The write request piece `wr_mover_req` missed after two attempts at the RTL before commit 3032028: in a core of 25% pin placement stopped, and in its core of 22% the repair at global routing left −38.8 ps at WC on the path from `walk_wr_rsp` to `rsp_beats_m1`, which the present RTL no longer has, and its detailed router was stopped at 40% of its first pass with 3,339 violations (10.9 GB on 2 threads). Earlier runs at this core held over 3,000 violations after three passes at 15.3 GB. It has not been laid out at the present RTL, because the machine's memory held only one of the two write pieces' routers beside the other runs. The tag piece `cmd_parse_tags` routed globally without overflow and with +0.9 ps setup at WC, and its detailed router passed 20 GB in its first pass on 3 threads and 21.8 GB at 60% of that pass on 2 threads, so it was stopped both times to keep the machine's memory. The realigner piece `wr_mover_align` misses after three attempts in a core of 20%: the incremental route after the repair at global routing did not end within 90 minutes in the second, and in the third, with the global route arguments of the context piece, the repair brought setup at WC from −109 ps after clock tree synthesis, where the tree reaches the registers after about 777 ps, to +10.1 ps, and the incremental route after it again had not ended after 37 minutes, when it was stopped. The walker's list piece `prp_walk_list` was stopped in its first detailed-routing pass at 19.4 GB (12,894 violations) in a run on the walker RTL before its registration flop, whose list piece is unchanged, and the completion engine's list piece `cpl_list` passed 15 GB in its first pass in an earlier run, and neither was run again. `make pnr` as a whole has not run, and `make pnr-report` over every unit fails on the units that have no check log. |
+| Boundary paths of the write context piece | After synthesis the worst WC path of `wr_mover_ctx` runs from `drain_tag` to `ctx_drain_match`, from an input to an output of the piece, with +153.3 ps (`make pnr-time-wr_mover_ctx`), and in its fourth layout the path from `grant_push` to `ctx_close` ended with +4.4 ps after the repair at global routing. Registering the drain match would move a cycle into the drain piece, which is laid out at the present RTL. |
+| Registration and a mover request in one cycle | The walker takes the parser's registration into a flop, so a mover request taken in the cycle of that take is answered from the tag's earlier state. The parser never hands a command over before its registration, so no mover asks that early in the top, but no assertion checks that rule, and the walker's list bench keeps its stimulus out of that cycle. |
 | Pieces and reduced sizes | The logic outside the pieces (30,002 cells in the parser at 32 tags, 3,214 in the write mover, 26,965 in the completion engine, 7,363 in the walker at 192 I/O tags) is not placed in any piece run, and no timing across piece boundaries is checked. The walker's list piece `prp_walk_list` runs at 13 of the 32 list slots of the build, while the walker's layout benches run at 16. Its worst path after synthesis runs from `lookup_entry` to `lookup_go` with +143.7 ps at WC (`make pnr-time-prp_walk_list`), a path from an input to an output of the piece. Such paths lose up to about 240 ps in layout. |
 | Whole-netlist gate-level test | `make gl-test` runs `first_release_rw` at one seed only, without the bound checkers and cover points, which name RTL signals, and its Verilator step needs 13.4 GB. It last ran on the PF netlist of commit 11b65ff. The SR-IOV netlist has not been run. |
 | Gate-level runs with unit netlists | No build holds every unit at gate level at once, and a replaced unit loses its own bound checkers and cover points. `make gl-test-units` warns that a netlist is stale when any RTL file is newer, and it does not spread the cells over module copies. The error merge netlist is made by the rule of `make gl-unit`, which depends on its RTL files, so a netlist copied in from another tree is synthesized again unless make is given `-o` with its path. `make gl-race` relies on the event order of Icarus Verilog 13.0, and the latch primitive of the cell models is left as it is because no unit netlist holds a latch. |
