@@ -129,7 +129,7 @@ size.
    * - wr_mover
      - ``mbo_wr_mover``
      - in five pieces at PF size (see Units in pieces)
-     - 110,075 and 64 macros (commit 11b65ff)
+     - 109,651 and 64 macros (commit 0b9c719)
    * - cpl
      - ``mbo_cpl``
      - in five pieces at PF size (see Units in pieces)
@@ -1400,28 +1400,28 @@ the renamed netlist are written to ``build/gl/spread``. Keeping the cells as mod
 (``no_inline``) is not used, because the linking after scoping then grows as fast and takes about
 45% more memory.
 
-On the netlist of ``make synth-pf`` at commit 11b65ff (627,686 cells and 386
-macros, 668 module copies of 61 cell types after the spread), ``first_release_rw`` seed 1 passes
-with 0 errors after 105,708 cycles, 320 commands and 32 admin commands, the same counts as the RTL
-run of the suite (``top_first_release_rw_s1``).
+On the netlist of ``make synth-pf`` at commit 0b9c719 (628,554 cells and 386 macros, 671 module
+copies of 58 cell types after the spread), ``first_release_rw`` seed 1 passes with 0 errors after
+106,188 cycles, 320 commands and 32 admin commands, the same counts as the RTL run of the suite
+(``top_first_release_rw_s1``).
 
-.. list-table:: ``make gl-test`` on the whole PF netlist (commit 11b65ff)
+.. list-table:: ``make gl-test`` on the whole PF netlist (commit 0b9c719)
    :header-rows: 1
 
    * - step
      - wall time
      - peak
    * - Verilator
-     - 518 s
-     - 13.41 GB
-   * - C++ compile on 2 jobs
-     - 674 s
-     - 1.05 GB
+     - 690 s
+     - 13.39 GB
+   * - C++ compile on 3 jobs
+     - 507 s
+     - 1.29 GB
    * - ``first_release_rw`` seed 1
-     - 38 s
+     - 49 s
      - 0.04 GB
 
-The whole target took 20 minutes. Start ``make gl-test``
+The whole target took 22 minutes. Start ``make gl-test``
 only on a machine that has at least 15 GB free for the Verilator step.
 
 Top-level test with unit netlists

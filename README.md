@@ -82,7 +82,7 @@ below are not all met.
 | every unit laid out with every net routed, no DRC violation and no negative slack at WC and BC | not met. The units and pieces in the first layout table under Measured results meet every check at the present RTL, among them both arbiters, the fetcher, the host port and the read mover. The write mover's context piece misses after four attempts, one of them at the present RTL, the request piece missed after two attempts at the RTL before commit 3032028 and has not been laid out since, and the parser's tag piece, the write mover's realigner piece, the walker's list piece and the completion engine's list piece have no layout that meets every check (see Known issues, Layout) |
 | both whole builds synthesized and timed at the final RTL, setup met at WC and BC | met before placement at the present RTL (commit 0b9c719). The PF build has +338.9 ps setup at WC (TNS 0) and +855.9 ps at BC, with hold +61.3 ps at WC and +4.5 ps at BC, and the SR-IOV build +225.9 ps at WC (TNS 0) and +817.9 ps at BC, with hold +58.3 ps at WC and +2.3 ps at BC. No whole build has been placed |
 | every unit meeting timing alone | met at both sizes: every unit meets setup and hold at both corners alone at PF size and at SR-IOV size with the present port budgets, each timed at the RTL of its last change (implementation guide, Results). At the present RTL the least setup margin at WC is that of the error merge (+146.4 ps) at PF size and of the parser at SR-IOV size (+148.4 ps) |
-| the first-release test on the synthesized netlist | not met at the present RTL. `make gl-test` ran `first_release_rw` seed 1 on the whole PF netlist of commit 11b65ff with 0 errors and the same cycle and command counts as the RTL run of the suite, and `make gl-reset` passed on that netlist. The PF netlist of the present RTL and the SR-IOV netlist have not been run. The unit-netlist builds of `make gl-test-units` are of commit b54f89d and have not been rerun |
+| the first-release test on the synthesized netlist | met for the PF build: `make gl-test` runs `first_release_rw` seed 1 on the whole PF netlist of the present RTL (commit 0b9c719) with 0 errors and the same cycle and command counts as the RTL run of the suite, and `make gl-reset` passes on that netlist. The SR-IOV netlist has not been run. The unit-netlist builds of `make gl-test-units` are of commit b54f89d and have not been rerun |
 | no listed failing test | met: `dv/tests/known_issues.txt` lists no test, and in the CI run on commit 0b9c719 (2 cores, the present RTL and tests) all 235 suite entries passed |
 | CI within half an hour, the aim of the requirements once every unit runs at the top level | not met. On 2 cores `.ci/run` took 107 minutes with its planted faults, beside layouts and syntheses on the other cores (see the suite wall time under Measured results) |
 
@@ -173,7 +173,7 @@ RTL. A row that gives an earlier commit was not rerun on the present RTL.
 | timing before placement, PF build | setup +338.9 ps at WC (TNS 0) and +855.9 ps at BC, hold +61.3 ps at WC and +4.5 ps at BC. The worst WC path runs inside the fetcher, from the read pointer of the admin class list to the count of the I/O class list, and the worst BC path from `d2h_tid` to the write mover's registered `evict_ready` | `make synth-pf` |
 | synthesized SR-IOV build at commit 0b9c719, the present RTL | 907,698 standard cells (123,965.9 µm²) and 491 macros (101,587.6 µm²), 67 minutes of synthesis on 3 cores at 6.7 GB beside layouts. Setup +225.9 ps at WC (TNS 0) on a path inside the parser's held stage (`slot_stale` to `stale_s1`) and +817.9 ps at BC, hold +58.3 ps at WC and +2.3 ps at BC | `make synth-sriov` |
 | PF netlist of commit 0b9c719, the present RTL (628,554 cells, 386 macros), from unknown values in Icarus Verilog, nonblocking flop copy of the cell models | every control output known in all 201 samples from the end of reset. Compile 188 s at 8.21 GB, simulation 172 s at 3.30 GB | `make gl-reset` |
-| `first_release_rw` seed 1 on the whole PF netlist of commit 11b65ff (627,686 cells, 386 macros) in Verilator | 0 errors after 105,708 cycles, 320 commands and 32 admin commands, as in the RTL run of `top_first_release_rw_s1`. Verilator 518 s at 13.41 GB, C++ compile on 2 jobs 674 s at 1.05 GB, run 38 s, 20 minutes in all | `make gl-test` |
+| `first_release_rw` seed 1 on the whole PF netlist of commit 0b9c719, the present RTL (628,554 cells, 386 macros) in Verilator | 0 errors after 106,188 cycles, 320 commands and 32 admin commands, as in the RTL run of `top_first_release_rw_s1` in the CI run. Verilator 690 s at 13.39 GB, C++ compile on 3 jobs 507 s at 1.29 GB, run 49 s | `make gl-test` |
 | error merge netlist against its RTL (commit 4cc8acc, 20,149 cells) | all 20,000 cycles equal in Verilator and in the Icarus Verilog replay, 14,986 records out | `make gl-unit` |
 | `first_release_rw` seed 1 with unit netlists in the RTL top, commit b54f89d, netlists of `make synth-units` at commit 328317b | 0 errors after 103,809 cycles, 320 commands and 32 admin commands, controller ready at cycle 1,890, as in the RTL run, in each of five builds: queue contexts, arbiter, interrupts, register block, host port, controller and error merge (138,749 cells, 60 macros), fetcher and read mover (110,447 cells, 26 macros), completion engine and write mover (165,653 cells, 150 macros), parser (99,809 cells, 129 macros), PRP walker (107,030 cells, 20 macros). The step times and peaks are in the implementation guide. Not rerun since | `make gl-test-units GL_UNITS=...` |
 
@@ -281,7 +281,7 @@ The tests named in `dv/tests/known_issues.txt` run in `make test` but do not fai
 | Boundary paths of the write context piece | After synthesis the worst WC path of `wr_mover_ctx` runs from `drain_tag` to `ctx_drain_match`, from an input to an output of the piece, with +153.3 ps (`make pnr-time-wr_mover_ctx`), and in its fourth layout the path from `grant_push` to `ctx_close` ended with +4.4 ps after the repair at global routing. Registering the drain match would move a cycle into the drain piece, which is laid out at the present RTL. |
 | Registration and a mover request in one cycle | The walker takes the parser's registration into a flop, so a mover request taken in the cycle of that take is answered from the tag's earlier state. The parser never hands a command over before its registration, so no mover asks that early in the top, but no assertion checks that rule, and the walker's list bench keeps its stimulus out of that cycle. |
 | Pieces and reduced sizes | The logic outside the pieces (30,002 cells in the parser at 32 tags, 3,214 in the write mover, 26,965 in the completion engine, 7,363 in the walker at 192 I/O tags) is not placed in any piece run, and no timing across piece boundaries is checked. The walker's list piece `prp_walk_list` runs at 13 of the 32 list slots of the build, while the walker's layout benches run at 16. Its worst path after synthesis runs from `lookup_entry` to `lookup_go` with +143.7 ps at WC (`make pnr-time-prp_walk_list`), a path from an input to an output of the piece. Such paths lose up to about 240 ps in layout. |
-| Whole-netlist gate-level test | `make gl-test` runs `first_release_rw` at one seed only, without the bound checkers and cover points, which name RTL signals, and its Verilator step needs 13.4 GB. It last ran on the PF netlist of commit 11b65ff. The SR-IOV netlist has not been run. |
+| Whole-netlist gate-level test | `make gl-test` runs `first_release_rw` at one seed only, without the bound checkers and cover points, which name RTL signals, and its Verilator step needs 13.4 GB. The SR-IOV netlist has not been run. |
 | Gate-level runs with unit netlists | No build holds every unit at gate level at once, and a replaced unit loses its own bound checkers and cover points. `make gl-test-units` warns that a netlist is stale when any RTL file is newer, and it does not spread the cells over module copies. The error merge netlist is made by the rule of `make gl-unit`, which depends on its RTL files, so a netlist copied in from another tree is synthesized again unless make is given `-o` with its path. `make gl-race` relies on the event order of Icarus Verilog 13.0, and the latch primitive of the cell models is left as it is because no unit netlist holds a latch. |
 | Repeated-code count | The repeated-code tool reads `.sv` files but not `.svh`, so its pair counts leave out the testbench classes. |
 | Repeated logic left in units that are laid out | A read of the RTL found code that could be shared, and it was left as it is because the units holding it are laid out or synthesized at this RTL. The controller decides enable, disable and shutdown in both `mbo_ctrl_engine` and `mbo_ctrl_fn`, and writes `queue_index` in `mbo_ctrl_engine` and `mbo_ctrl_fwc` beside the package function `global_queue`, which the register block also repeats inline. The flop limit of the RAM wrappers is defined in three files, the 4 KiB page shift in four, and the field layout of the configuration broadcast and the admin free count width are bare numbers at both ends. The doorbell block's priority functions repeat those of `mbo_rr_arb`, `fn_select` and `tag_in_range` are written twice, the CQ pick and the interrupt scan each hold a copy of one group-hold picker, the CQ and SQ context pipelines repeat one shell, and the ASQ and ACQ update blocks are alike. The register block keeps a constant function check in two flops (`wr_fn_ok_s1`, `rd_fn_ok_s1`), and the parser's `cfg_fn_in_build` is constant only because the controller forces the function to 0 in the PF build. The queue contexts keep a drop counter (`err_drop_count`) that only the checkers read. Several readies depend on valids of other units in the same cycle (for example `qctx_arb_claim_ready` and `walk_rd_req_ready`), which the whole-build synthesis times but the architecture does not list. |
