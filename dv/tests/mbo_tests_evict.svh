@@ -107,8 +107,8 @@ class mbo_tests_evict extends mbo_tests_write_port;
   static task submit_round(mbo_ref_sq sqs[$], int unsigned open_limit, output int unsigned count);
     mbo_ref_cmd reads[$];
     int unsigned writes = 0;
-    int unsigned fetched = 0;
-    int unsigned waited = 0;
+    int unsigned fetched;
+    int unsigned waited;
     count = open_limit + $urandom_range(8, 20);
     for (int unsigned n = 0; n < count; n++) begin
       mbo_ref_cmd c;
@@ -123,13 +123,7 @@ class mbo_tests_evict extends mbo_tests_write_port;
 
     // Ring with the command stream held
     env.be.cmd_bp_pct = 100;
-    foreach (sqs[i]) host.ring(sqs[i]);
-    while (fetched < count && waited < 20000) begin
-      @(posedge env.vif.clk);
-      waited++;
-      fetched = 0;
-      foreach (reads[i]) if (reads[i].fetched) fetched++;
-    end
+    ring_and_fetch(sqs, reads, 20000, fetched, waited);
     env.be.cmd_bp_pct = 0;
     env.note($sformatf("tests: %0d reads and %0d writes rung, %0d reads fetched in %0d cycles with cmd_ready low",
                        count, writes, fetched, waited));

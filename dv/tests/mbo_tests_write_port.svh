@@ -183,6 +183,20 @@ class mbo_tests_write_port extends mbo_tests_stop;
     return env.d2h_port.active.size() + (env.d2h_port.current != null ? 1 : 0);
   endfunction
 
+  // Ring the SQs and wait until every one of the commands is fetched, or the limit passes
+  static task ring_and_fetch(mbo_ref_sq sqs[$], mbo_ref_cmd cmds[$], int unsigned limit,
+                             output int unsigned fetched, output int unsigned waited);
+    waited = 0;
+    foreach (sqs[i]) host.ring(sqs[i]);
+    while (waited < limit) begin
+      fetched = 0;
+      foreach (cmds[i]) if (cmds[i].fetched) fetched++;
+      if (fetched >= cmds.size()) break;
+      @(posedge env.vif.clk);
+      waited++;
+    end
+  endtask
+
   // 96 reads of 1 KiB handed over at once, then one-beat packets for random tags with write
   // responses after 455 to 465 cycles
   static task d2h_many_tags_rate();
@@ -230,14 +244,7 @@ class mbo_tests_write_port extends mbo_tests_stop;
         cmds.push_back(c);
       end
     end
-    foreach (sqs[i]) host.ring(sqs[i]);
-    while (waited < 5000) begin
-      fetched = 0;
-      foreach (cmds[i]) if (cmds[i].fetched) fetched++;
-      if (fetched >= RATE_COMMANDS) break;
-      @(posedge env.vif.clk);
-      waited++;
-    end
+    ring_and_fetch(sqs, cmds, 5000, fetched, waited);
     env.note($sformatf("tests: %0d reads of 1 KiB rung (%0d per SQ), %0d fetched in %0d cycles with cmd_ready low",
                        RATE_COMMANDS, per_queue, fetched, waited));
 
